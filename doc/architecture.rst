@@ -1,0 +1,142 @@
+Microarchitecture
+=================
+
+The block runs on one clock (``clk``, 320 MHz) with one asynchronous reset
+(``rst_n``) whose release is synchronized in ``mtr_top``. Every unit is
+parameterized by ``ANT``, ``LAY`` and ``TEN``. The sizes derived from them are
+in ``rtl/include/mtr_cfg.vh`` and the codes in ``rtl/include/mtr_defs.vh``.
+
+Data flow
+---------
+
+.. code-block:: text
+
+   est_s --> mtr_gram --> mtr_ldl --> mtr_filt --write--> mtr_cmem
+               | H buffer  ^                                 |
+               +-----------|---------------------------------+ prefetch
+                           |                                 v
+   ul_ant_s[4] --> mtr_io ingress --vector--> mtr_apply --x--> mtr_demap
+   lay_s ------->  (per tenant rings)           ^                 |
+                        ^                       | ops             | LLRs
+                        +------ mtr_sched ------+                 v
+                                                       mtr_io egress --> llr_m
+   APB --> mtr_csr --> configuration, descriptors, counters, error logs, irq
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - role
+     - rate
+   * - mtr_io
+     - stream ports, lockstep check, ingress rings per tenant, LLR packer,
+       egress banks and credit-gated ``llr_m``
+     - one antenna vector and one layer vector per cycle in, two LLR beats
+       per cycle into egress, one beat out
+   * - mtr_sched
+     - descriptor queues, validation, admission, activation, bank binding,
+       batch formation, array issue, deadlines, completion queues
+     - one full op per cycle
+   * - mtr_gram
+     - Gram upper triangle, block exponent, H buffer, user norms and ranking
+     - one H row per cycle
+   * - mtr_ldl
+     - LDL^H with pivot floor, triangular inversion
+     - at most 256 cycles per group
+   * - mtr_filt
+     - A^-1, MMSE filter, gain and error variance per layer, record writes
+     - at most 300 cycles per group
+   * - mtr_cmem
+     - coefficient SRAM, partition check, bank state and binding
+     - one prefetch read and one filter write per cycle
+   * - mtr_apply
+     - 1,024 complex MACs, coefficient prefetch, active and shadow sets
+     - one vector per cycle
+   * - mtr_demap
+     - per-layer gain and SINR, max-log LLRs, 6-bit saturation
+     - one vector per cycle
+   * - mtr_csr
+     - APB slave, host and tenant pages, shadow and commit, counters,
+       error logs, interrupts
+     - one access at a time
+
+Unit boundaries
+---------------
+
+Every boundary below is a point-to-point connection made in ``mtr_top``.
+Per-tenant vectors are flattened with tenant 0 in the low bits. Signals are
+named ``<source>_<destination>_<name>`` with the unit prefixes ``io``, ``sch``,
+``gr``, ``ldl``, ``flt``, ``cm``, ``ap``, ``dm`` and ``csr``.
+
+Configuration from mtr_csr
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``mtr_csr`` drives the committed value of every configuration register as a
+flat bus, named ``csr_cfg_<register>`` (tenant pages, ``TEN`` copies) and
+``csr_host_<register>`` (host page). Shadow copies never leave the unit.
+Tenant configuration changes only in the cycle of a slot strobe.
+``csr_ten_rst`` is a one-cycle pulse per tenant (soft reset) and
+``csr_ten_en`` the enable bit per tenant.
+
+Events into mtr_csr
+~~~~~~~~~~~~~~~~~~~
+
+Each unit that reports errors or counts has an event port: ``<u>_csr_ev_valid``
+(one bit), ``<u>_csr_ev_tenant``, ``<u>_csr_ev_src`` (an ``EL_`` code),
+``<u>_csr_ev_code``, ``<u>_csr_ev_tag`` and ``<u>_csr_ev_info`` (16 bits).
+An event is written to the tenant's error log and counted. The port has no
+ready, so ``mtr_csr`` takes one event per source per cycle. Plain counters
+without a log entry use one-cycle pulse vectors ``<u>_csr_cnt_<name>[TEN]``.
+
+Filter path
+~~~~~~~~~~~
+
+``mtr_sched`` publishes the active EST job of each tenant to ``mtr_gram``:
+``sch_gr_est_act[TEN]``, and per tenant the target slot, group count,
+layers, mask, kind, bank base address in cmem and a 4-bit job id. A group
+travels from ``mtr_gram`` through ``mtr_ldl`` to ``mtr_filt`` with a tag of
+tenant, job id, group index, last-group flag, kind, layers, mask, bank base
+and H buffer slot. ``mtr_filt`` reads H rows from the H buffer inside
+``mtr_gram`` (read latency one cycle) and frees the slot when the group's
+record is written. ``mtr_filt`` writes records with a valid and ready
+handshake (``flt_cm_wr_*``: tenant, address, data) and reports the end of an
+EST job (``flt_sch_est_done``: tenant, job id, floored group count).
+``mtr_cmem`` returns a partition fault to ``mtr_filt`` and to ``mtr_csr``.
+
+Bank binding
+~~~~~~~~~~~~
+
+``mtr_cmem`` keeps two banks per tenant. ``mtr_sched`` claims a bank for an
+EST job (``sch_cm_claim_*``) and gets the bank index and base in the same
+cycle, binds a bank for a data job (``sch_cm_bind_*``) and gets bank index,
+base, kind, layers, mask, bundle, first PRB and PRB count in the same cycle,
+and releases a bank reference (``sch_cm_rel_*``). ``mtr_filt`` marks the
+bank ready at the end of the EST job (``flt_cm_done_*``).
+
+Array path
+~~~~~~~~~~
+
+``mtr_sched`` issues one op per cycle. A full op reads one antenna vector
+from the tenant's ingress ring (``sch_io_rd_*``, read data at ``mtr_apply``
+two cycles later) and carries an op record through ``mtr_apply`` and
+``mtr_demap`` to ``mtr_io``: tenant, job id, modulation, layers, first and
+last vector of the batch, last vector of the job. At the prefetch point
+``mtr_sched`` tells ``mtr_apply`` the record address of the next batch
+(``sch_ap_pf_*``); ``mtr_apply`` reads the record from ``mtr_cmem`` at one
+word per cycle into its shadow set, forwards the header word to
+``mtr_demap``, and reports ``ap_sch_pf_done``. The first op of a batch swaps
+the shadow set in. ``mtr_demap`` swaps its per-layer parameters at the same
+op.
+
+Egress and completion
+~~~~~~~~~~~~~~~~~~~~~
+
+``mtr_demap`` delivers one LLR vector per cycle to the tenant's packer in
+``mtr_io``. ``mtr_sched`` closes a packet on abort (``sch_io_term_*``:
+tenant, job id, status). ``mtr_io`` closes it with ``ST_OK`` after the last
+vector of the job, drops vectors of a closed job, and reports each closed
+packet (``io_sch_closed_*``: tenant, job id, status). ``mtr_sched`` posts
+the completion entry on that report.

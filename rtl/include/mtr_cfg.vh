@@ -1,0 +1,64 @@
+// Sizes derived from the ANT, LAY and TEN parameters of the including module
+
+// STREAMS
+localparam SMP_W       = 16;                 // one I or Q sample
+localparam CPX_W       = 2 * SMP_W;          // {Q, I}
+localparam LANES       = 4;
+localparam LANE_ANT    = ANT / LANES;        // antennas per lane beat
+localparam LANE_W      = LANE_ANT * CPX_W;   // 512 at full size
+localparam AVEC_W      = ANT * CPX_W;        // one antenna vector
+localparam LVEC_W      = LAY * CPX_W;        // one layer vector or H row
+localparam LLR_BEAT_W  = LAY * CPX_W;        // llr_m beat
+localparam TID_W       = 2;
+localparam TEN_W       = (TEN > 1) ? $clog2(TEN) : 1;
+localparam ANT_W       = $clog2(ANT + 1);
+localparam LAY_W       = $clog2(LAY + 1);
+localparam LAY_IDX_W   = (LAY > 1) ? $clog2(LAY) : 1;
+localparam ANT_IDX_W   = $clog2(ANT);
+
+// LLR
+localparam LLR_W       = 6;
+localparam LLR_VEC_W   = LAY * 8 * LLR_W;    // 16 layers x 8 bits x 6 = 768
+localparam LLR_CNT_W   = $clog2(LAY * 8 + 1);
+
+// COEFFICIENT RECORD
+localparam COEF_W      = 12;                 // mantissa of I and of Q
+localparam COEF_CPX_W  = 2 * COEF_W;         // {Q, I}
+localparam CMEM_W      = 64 * LAY;           // 1,024 at full size
+localparam REC_CWORDS  = 3 * ANT / 8;        // 24 coefficient words
+localparam REC_WORDS   = REC_CWORDS + 1;     // plus the header word
+localparam COEF_SET_W  = LAY * ANT * COEF_CPX_W;  // 24,576 at full size
+localparam CMEM_DEPTH  = 8 * ANT * LAY;      // 8,192 words at full size
+localparam CMEM_AW     = $clog2(CMEM_DEPTH);
+localparam CMEM_SUBS   = (CMEM_DEPTH >= 8192) ? 32 : 8;
+localparam CMEM_SUB_W  = $clog2(CMEM_SUBS);
+localparam CMEM_SUB_DEPTH = CMEM_DEPTH / CMEM_SUBS;
+localparam CMEM_SUB_AW = $clog2(CMEM_SUB_DEPTH);
+
+// INGRESS AND EGRESS
+localparam AING_DEPTH  = 2048;               // antenna vectors, all tenants
+localparam AING_AW     = $clog2(AING_DEPTH);
+localparam LING_DEPTH  = 512;                // layer vectors, all tenants
+localparam LING_AW     = $clog2(LING_DEPTH);
+localparam EGR_DEPTH   = 4096;               // LLR beats in two banks
+localparam EGR_AW      = $clog2(EGR_DEPTH);
+localparam DLQ_DEPTH   = 64;                 // DL output FIFO
+
+// H BUFFER
+localparam HBUF_GROUPS = 4;
+localparam HBUF_DEPTH  = HBUF_GROUPS * ANT;
+localparam HBUF_AW     = $clog2(HBUF_DEPTH);
+
+// WORK
+localparam PRB_MAX     = 273;
+localparam PRB_W       = 9;
+localparam SC_PER_PRB  = 12;
+localparam GROUP_W     = 8;                  // group index inside one job
+localparam BATCH_MAX   = 48;
+localparam BATCH_W     = 6;
+localparam DESCQ_DEPTH = 16;
+localparam CPLQ_DEPTH  = 16;
+localparam SLOT_W      = 8;
+localparam SYM_W       = 4;
+localparam SYMS_PER_SLOT = 14;
+localparam CYC_W       = 16;                 // cycle counts inside one symbol
