@@ -140,3 +140,79 @@ tenant, job id, status). ``mtr_io`` closes it with ``ST_OK`` after the last
 vector of the job, drops vectors of a closed job, and reports each closed
 packet (``io_sch_closed_*``: tenant, job id, status). ``mtr_sched`` posts
 the completion entry on that report.
+
+Configuration buses
+~~~~~~~~~~~~~~~~~~~
+
+Committed configuration leaves ``mtr_csr`` on these buses (per tenant,
+tenant 0 in the low bits). Every unit that needs a value takes it from here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - bus
+     - width per tenant
+     - meaning
+   * - csr_ten_en
+     - 1
+     - tenant enabled (host page)
+   * - csr_ten_rst
+     - 1
+     - soft reset pulse, first cycle of the reset (host page)
+   * - csr_ten_in_rst
+     - 1
+     - soft reset in progress (host page)
+   * - csr_host_rsv
+     - 16
+     - reserved array cycles per symbol R_T
+   * - csr_host_fbud
+     - 8
+     - filter budget F_T, groups per slot
+   * - csr_host_rate
+     - 8
+     - peak arrival rate r_T in 1/256 vectors per cycle
+   * - csr_host_cmem_base, csr_host_cmem_limit
+     - CMEM_AW + 1
+     - cmem partition [base, limit)
+   * - csr_host_aing_base, csr_host_aing_size
+     - AING_AW + 1
+     - antenna ingress partition
+   * - csr_host_ling_base, csr_host_ling_size
+     - LING_AW + 1
+     - layer ingress partition
+   * - csr_host_egr_base, csr_host_egr_size
+     - EGR_AW + 1
+     - egress partition in beats
+   * - csr_host_sym_cycles
+     - 16 (one copy)
+     - symbol length in cycles, default 11,400
+   * - csr_cfg_nprb
+     - 9
+     - carrier width in PRBs
+   * - csr_cfg_bundle
+     - 2
+     - bundle code, 2 << code PRBs per group
+   * - csr_cfg_kinds
+     - 4
+     - allowed EST kinds, bit per ``KIND_`` code
+   * - csr_cfg_rho
+     - 32
+     - noise variance, LSB^2 of y
+   * - csr_cfg_floor
+     - 32
+     - pivot floor, LSB^2 of y
+   * - csr_cfg_llr_scale
+     - 16
+     - LLR scale, unsigned Q8.8
+   * - csr_cfg_ul_deadline
+     - 16
+     - UL deadline offset in cycles after the target symbol strobe
+   * - csr_cfg_dl_lead
+     - 16
+     - DL lead in cycles before the target symbol strobe
+   * - csr_cfg_admm_budget
+     - 8
+     - ADMM groups per bank for AUTO
+   * - csr_cfg_auto_thr
+     - 32
+     - AUTO threshold on the minimum pivot

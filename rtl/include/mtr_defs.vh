@@ -106,3 +106,19 @@ localparam HD_LAYER_W    = 32;               // {v[15:0], mu[15:0]}
 // APB PAGES
 localparam PAGE_W        = 12;               // 4 KB per page
 localparam APB_AW        = 16;
+
+// OP RECORD, travels with every full op from mtr_sched to mtr_io
+localparam OPM_TEN_LSB   = 0;                // tenant, 2 bits
+localparam OPM_JID_LSB   = 2;                // job id, 4 bits
+localparam OPM_MOD_LSB   = 6;                // modulation, 2 bits
+localparam OPM_LAY_LSB   = 8;                // layers, 5 bits
+localparam OPM_FIRST_BIT = 13;               // first op of the batch
+localparam OPM_LASTB_BIT = 14;               // last op of the batch
+localparam OPM_LASTJ_BIT = 15;               // last vector of the job
+localparam OPM_W         = 16;
+
+// BUNDLE CODES, PRBs per group = 2 << code
+localparam [1:0] BUN_2  = 2'd0;
+localparam [1:0] BUN_4  = 2'd1;
+localparam [1:0] BUN_8  = 2'd2;
+localparam [1:0] BUN_16 = 2'd3;

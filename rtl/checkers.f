@@ -1,0 +1,1 @@
+rtl/checkers/mtr_fifo_chk.sv
