@@ -216,3 +216,96 @@ tenant 0 in the low bits). Every unit that needs a value takes it from here.
    * - csr_cfg_auto_thr
      - 32
      - AUTO threshold on the minimum pivot
+
+Port contracts
+~~~~~~~~~~~~~~
+
+The names below are the wires in ``mtr_top``. A per-tenant bus is ``TEN``
+copies of the width given, tenant 0 in the low bits. Pulses are one cycle.
+
+EST job and filter pipeline
+  * ``sch_gr_est_act[TEN]`` level, ``sch_gr_est_slot`` (8), ``sch_gr_est_ngroups``
+    (8), ``sch_gr_est_layers`` (LAY_W), ``sch_gr_est_mask`` (4),
+    ``sch_gr_est_kind`` (2), ``sch_gr_est_bank`` (1), ``sch_gr_est_base``
+    (CMEM_AW), ``sch_gr_est_jid`` (4), all per tenant. The job is active from
+    the cycle ``act`` rises until it falls. A change of ``jid`` while ``act``
+    stays high starts a new job.
+  * ``mtr_gram`` to ``mtr_ldl`` and ``mtr_ldl`` to ``mtr_filt``: defined in the
+    filter build section of the interface specification. The group tag
+    carries tenant, jid, group index, last-group flag, kind, layers, mask,
+    bank, base and H buffer slot.
+  * H buffer read: ``flt_gr_hb_re``, ``flt_gr_hb_raddr`` (HBUF_AW, slot in the
+    top bits, row in the low bits), ``gr_flt_hb_rdata`` (LVEC_W, one cycle
+    later). Slot release: ``flt_gr_hb_free`` pulse with ``flt_gr_hb_free_slot``
+    (2).
+  * ``flt_sch_est_done`` pulse with ``flt_sch_est_tenant``, ``flt_sch_est_jid``
+    (4), ``flt_sch_est_nfloor`` (8, groups that hit the pivot floor),
+    ``flt_sch_est_fault`` (a record write was refused by the partition
+    check).
+
+cmem
+  * Write: ``flt_cm_wr_valid``, ``flt_cm_wr_ready``, ``flt_cm_wr_tenant``,
+    ``flt_cm_wr_addr`` (CMEM_AW), ``flt_cm_wr_data`` (CMEM_W). A refused write
+    returns ``cm_flt_fault`` pulse with ``cm_flt_fault_tenant``.
+  * Read: ``ap_cm_rd_valid``, ``ap_cm_rd_tenant``, ``ap_cm_rd_addr``. Two
+    cycles later ``cm_ap_rd_valid``, ``cm_ap_rd_data``, ``cm_ap_rd_fault`` (data
+    zero on a fault). Reads are never refused for a conflict.
+  * Claim for an EST job (answer in the same cycle): ``sch_cm_claim_valid``,
+    ``_tenant``, ``_slot``, ``_kind``, ``_layers``, ``_mask``, ``_bundle``,
+    ``_prb0``, ``_nprb``; ``cm_sch_claim_ok``, ``cm_sch_claim_bank``,
+    ``cm_sch_claim_base``. A granted bank is building (not ready).
+  * ``sch_cm_ready_valid``, ``_tenant``, ``_bank``: the EST job ended well,
+    the bank becomes ready with the slot tag given at claim.
+    ``sch_cm_cancel_valid``, ``_tenant``, ``_bank``: the EST job was aborted,
+    the bank becomes empty.
+  * Bind for a data job (answer in the same cycle): ``sch_cm_bind_valid``,
+    ``_tenant``, ``_slot``; ``cm_sch_bind_ok``, ``cm_sch_bind_bank``,
+    ``cm_sch_bind_base``, ``cm_sch_bind_kind``, ``cm_sch_bind_layers``,
+    ``cm_sch_bind_mask``, ``cm_sch_bind_bundle``, ``cm_sch_bind_prb0``,
+    ``cm_sch_bind_nprb``. A granted bind takes one reference.
+    ``sch_cm_rel_valid``, ``_tenant``, ``_bank`` drops one reference.
+
+Ingress and egress (``mtr_io``)
+  * Receiving UL job per tenant: ``sch_io_rx_act`` (level), ``sch_io_rx_slot``
+    (8), ``sch_io_rx_sym`` (4), ``sch_io_rx_nvec`` (12), ``sch_io_rx_jid`` (4).
+    ``io_sch_rx_done`` pulse per tenant with ``io_sch_rx_status`` (4 per
+    tenant): OK at a TLAST on vector nvec-1, LENGTH at a TLAST elsewhere or
+    no TLAST on vector nvec-1, OVERFLOW when a vector of the job found the
+    ring full. After ``rx_done`` the tenant matches no beat until ``mtr_sched``
+    sets the next job (new ``jid``).
+  * ``io_sch_avail`` (AING_AW + 1 per tenant): vectors in the tenant's ring.
+  * Pop: ``sch_io_rd_valid``, ``sch_io_rd_tenant``. ``io_ap_vec`` (AVEC_W) is
+    valid exactly two cycles later. Skip: ``sch_io_skip_valid``,
+    ``sch_io_skip_tenant``, ``sch_io_skip_cnt`` (AING_AW + 1) drops that many
+    vectors from the head of the ring.
+  * ``io_sch_egr_room`` (EGR_AW + 1 per tenant): free egress beats minus one
+    reserved beat per open packet. ``sch_io_open`` pulse per tenant with
+    ``sch_io_open_jid`` opens a packet and reserves its beat.
+  * LLRs: ``dm_io_valid``, ``dm_io_meta`` (OPM_W), ``dm_io_llr`` (LLR_VEC_W,
+    LLR 0 in the low bits, layer-major then bit order).
+  * Close on abort: ``sch_io_term_valid``, ``_tenant``, ``_jid``, ``_status``.
+    Report: ``io_sch_closed_valid``, ``_tenant``, ``_jid``, ``_status``.
+
+Array (``mtr_apply``, ``mtr_demap``)
+  * Prefetch: ``sch_ap_pf_valid``, ``sch_ap_pf_tenant``, ``sch_ap_pf_addr``
+    (record base), ``ap_sch_pf_ready`` (shadow set free). ``ap_sch_pf_done``
+    pulse with ``ap_sch_pf_fault``.
+  * Op: ``sch_ap_op_valid`` and ``sch_ap_op_meta`` (OPM_W), issued in the same
+    cycle as the pop ``sch_io_rd_valid``. The op with ``first`` set swaps the
+    shadow set in, and may only issue after ``ap_sch_pf_done``.
+  * ``ap_dm_hdr_valid``, ``ap_dm_hdr`` (CMEM_W): header word of the record being
+    prefetched. ``ap_dm_valid``, ``ap_dm_meta``, ``ap_dm_x`` (LAY x 32, Q3.12).
+
+APB side (``mtr_csr``)
+  * Push: ``csr_sch_push_valid`` pulse, ``csr_sch_push_tenant``,
+    ``csr_sch_push_desc`` (96, DESC2 in the top word); ``sch_csr_push_done``
+    pulse with ``sch_csr_push_err`` (4, a ``VE_`` code, zero when accepted).
+    The APB write completes on ``push_done``.
+  * Completion queue: ``csr_sch_cq_pop`` pulse per tenant,
+    ``sch_csr_cq_head`` (32 per tenant, valid bit set when not empty),
+    ``sch_csr_cq_count`` (5 per tenant).
+  * Events: ``<u>_csr_ev_valid``, ``_tenant``, ``_src`` (4), ``_code`` (4),
+    ``_tag`` (8), ``_info`` (16) from ``sch``, ``io``, ``gr``, ``ldl``,
+    ``flt`` and ``cm``. Counter pulses ``<u>_csr_cnt_<name>`` per tenant.
+  * Ranking: ``gr_csr_rank_valid`` pulse per tenant, ``gr_csr_rank``
+    (LAY x LAY_IDX_W per tenant, strongest user first).
