@@ -1,0 +1,348 @@
+.. _registers:
+
+The block has one APB slave with 32-bit data. The host page sits at
+0x0000 and tenant t's page at 0x1000 * (t + 1). Bits [1:0] of ``paddr`` are
+ignored. An access completes with ``pready`` high in the second cycle of
+the access phase (one wait state), except a write to ``DESC2``, which completes
+when the scheduler has validated the descriptor. A read of an offset that no
+table below lists returns zero, and a write to it is ignored. Neither raises
+``pslverr``. Bits not listed in a register read as zero.
+
+Access types: RO read only, RW read and write, RS read with a side effect
+(the read pops a queue), W1C write one to clear, W1S write one to set.
+
+Host page
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4D545201
+     - block identifier and version
+   * - 0x004
+     - PARAMS
+     - RO
+     - build
+     - [7:0] ANT, [15:8] LAY, [23:16] TEN
+   * - 0x008
+     - TEN_EN
+     - RW
+     - 0
+     - bit t enables tenant t
+   * - 0x00C
+     - TEN_RST
+     - W1S
+     - 0
+     - bit t starts a soft reset of tenant t, reads one while it lasts
+   * - 0x010
+     - SYM_CYCLES
+     - RW
+     - 11400
+     - [15:0] symbol length in cycles
+   * - 0x014
+     - HOST_IRQ_STATUS
+     - W1C
+     - 0
+     - [0] misaligned antenna beat, [1] refused host setting
+   * - 0x018
+     - HOST_IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as HOST_IRQ_STATUS
+   * - 0x01C
+     - LOCKSTEP_COUNT
+     - RO
+     - 0
+     - cycles in which antenna lane beats were dropped as misaligned
+   * - 0x020
+     - HOST_ERR_LOG
+     - RS
+     - 0
+     - pops the oldest host error-log entry
+   * - 0x024
+     - HOST_ERR_COUNT
+     - RO
+     - 0
+     - [4:0] entries in the host error log, [31] an entry was lost
+   * - 0x028
+     - BACKLOG_CYCLES
+     - RW
+     - 2048
+     - [15:0] window used by the ingress size check
+   * - 0x040 + 0x40 t
+     - CMEM_BASE
+     - RW
+     - 0
+     - first cmem word of tenant t
+   * - 0x044 + 0x40 t
+     - CMEM_LIMIT
+     - RW
+     - 0
+     - first cmem word after tenant t's partition
+   * - 0x048 + 0x40 t
+     - AING_BASE
+     - RW
+     - 0
+     - first antenna ingress vector of tenant t
+   * - 0x04C + 0x40 t
+     - AING_SIZE
+     - RW
+     - 0
+     - antenna ingress vectors of tenant t
+   * - 0x050 + 0x40 t
+     - LING_BASE
+     - RW
+     - 0
+     - first layer ingress vector of tenant t
+   * - 0x054 + 0x40 t
+     - LING_SIZE
+     - RW
+     - 0
+     - layer ingress vectors of tenant t
+   * - 0x058 + 0x40 t
+     - EGR_BASE
+     - RW
+     - 0
+     - first egress beat of tenant t
+   * - 0x05C + 0x40 t
+     - EGR_SIZE
+     - RW
+     - 0
+     - egress beats of tenant t
+   * - 0x060 + 0x40 t
+     - RSV
+     - RW
+     - 0
+     - [15:0] reserved array cycles per symbol R_T
+   * - 0x064 + 0x40 t
+     - FBUD
+     - RW
+     - 0
+     - [7:0] filter budget F_T in groups per slot
+   * - 0x068 + 0x40 t
+     - RATE
+     - RW
+     - 0
+     - [7:0] peak arrival rate r_T in 1/256 vectors per cycle
+
+The per-tenant host registers (0x040 to 0x068 + 0x40 t) can be written only
+while the tenant is disabled. A write to them while ``TEN_EN`` bit t is set
+is refused with ``pslverr``, sets HOST_IRQ_STATUS bit 1 and logs an
+``EL_CONFIG`` entry with the tenant in the tag field.
+
+A write to ``TEN_EN`` that sets a bit checks that tenant's settings against
+every tenant that stays or becomes enabled. The write is refused as a whole
+(``pslverr``, HOST_IRQ_STATUS bit 1, ``EL_CONFIG`` entry, ``TEN_EN``
+unchanged) when any of the following fails for a tenant being enabled:
+
+* every partition lies inside its memory (base + size at most the memory
+  depth, CMEM_BASE < CMEM_LIMIT <= CMEM_DEPTH) and does not overlap the same
+  partition of another enabled tenant;
+* AING_SIZE >= 96 + ceil(RATE * BACKLOG_CYCLES / 256), and EGR_SIZE >= 2;
+* the sum of RSV over the enabled tenants is at most SYM_CYCLES.
+
+Clearing a bit of ``TEN_EN`` is never refused. A disabled tenant's beats are
+dropped and counted, and its pushes are refused with ``VE_DISABLED``. Jobs
+already admitted run on.
+
+Tenant page
+~~~~~~~~~~~
+
+Configuration registers (offsets 0x000 to 0x024) are written into a shadow
+copy. A write of one to ``COMMIT`` requests a commit, and at the next slot
+strobe every shadow value of the tenant becomes the committed value in one
+cycle. A read of a configuration register returns the shadow value. The
+committed values drive the datapath.
+
+.. list-table::
+   :header-rows: 1
+
+   * - offset
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - CFG_NPRB
+     - RW
+     - 273
+     - [8:0] carrier width in PRBs
+   * - 0x004
+     - CFG_BUNDLE
+     - RW
+     - 1
+     - [1:0] bundle code, 2 << code PRBs per group
+   * - 0x008
+     - CFG_KINDS
+     - RW
+     - 0x1
+     - [3:0] allowed EST kinds, one bit per kind code
+   * - 0x00C
+     - CFG_RHO
+     - RW
+     - 0
+     - noise variance in LSB^2 of the antenna samples
+   * - 0x010
+     - CFG_FLOOR
+     - RW
+     - 0
+     - pivot floor in LSB^2 of the antenna samples
+   * - 0x014
+     - CFG_LLR_SCALE
+     - RW
+     - 0x0100
+     - [15:0] LLR scale, unsigned Q8.8
+   * - 0x018
+     - CFG_UL_DEADLINE
+     - RW
+     - 11400
+     - [15:0] UL deadline, cycles after the target symbol strobe
+   * - 0x01C
+     - CFG_DL_LEAD
+     - RW
+     - 0
+     - [15:0] DL lead, cycles before the target symbol strobe
+   * - 0x020
+     - CFG_ADMM_BUDGET
+     - RW
+     - 0
+     - [7:0] ADMM groups per bank for AUTO
+   * - 0x024
+     - CFG_AUTO_THR
+     - RW
+     - 0
+     - AUTO threshold on the minimum pivot
+   * - 0x03C
+     - COMMIT
+     - W1S
+     - 0
+     - [0] commit requested, clears at the committing slot strobe
+   * - 0x040
+     - DESC0
+     - RW
+     - 0
+     - descriptor word 0
+   * - 0x044
+     - DESC1
+     - RW
+     - 0
+     - descriptor word 1
+   * - 0x048
+     - DESC2
+     - RW
+     - 0
+     - descriptor word 2, a write pushes the descriptor
+   * - 0x050
+     - CQ_HEAD
+     - RS
+     - 0
+     - pops the oldest completion entry, zero when empty
+   * - 0x054
+     - CQ_COUNT
+     - RO
+     - 0
+     - [4:0] entries in the completion queue
+   * - 0x058
+     - STATUS
+     - RO
+     - 0
+     - scheduler status of the tenant
+   * - 0x060
+     - ERR_LOG
+     - RS
+     - 0
+     - pops the oldest error-log entry, zero when empty
+   * - 0x064
+     - ERR_COUNT
+     - RO
+     - 0
+     - [4:0] entries in the error log, [31] an entry was lost
+   * - 0x080
+     - CNT_ADMIT
+     - RO
+     - 0
+     - jobs admitted
+   * - 0x084
+     - CNT_DONE
+     - RO
+     - 0
+     - jobs completed with status OK
+   * - 0x088
+     - CNT_REFUSED
+     - RO
+     - 0
+     - descriptors refused at push
+   * - 0x08C
+     - CNT_DROP
+     - RO
+     - 0
+     - ``ul_ant_s`` and ``lay_s`` vectors dropped
+   * - 0x090
+     - CNT_EST_DROP
+     - RO
+     - 0
+     - ``est_s`` rows dropped
+   * - 0x094
+     - CNT_PIVOT
+     - RO
+     - 0
+     - groups that hit the pivot floor
+   * - 0x098
+     - CNT_CMEM_FAULT
+     - RO
+     - 0
+     - cmem accesses refused by the partition check
+   * - 0x0A0 + 4 s
+     - CNT_ABORT_s
+     - RO
+     - 0
+     - jobs ended with status s, for s from 1 to 7
+   * - 0x0C0
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] completion posted, [1] error logged, [2] pivot floor hit
+   * - 0x0C4
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x100
+     - RANK0
+     - RO
+     - 0
+     - user ranking, rank r in bits [4r +: 4] for r from 0 to 7
+   * - 0x104
+     - RANK1
+     - RO
+     - 0
+     - user ranking, rank r in bits [4(r - 8) +: 4] for r from 8 to 15
+
+Counters are 32 bits, wrap, and are cleared only by ``rst_n``. ``irq_tenant``
+bit t is high while (IRQ_STATUS & IRQ_ENABLE) of tenant t is non-zero, and
+``irq_host`` likewise for the host page.
+
+Error log
+~~~~~~~~~
+
+Each tenant has a 16-entry error log and the host page one more. An entry is
+``{valid, info[14:0], tag[7:0], src[3:0], code[3:0]}`` with the ``EL_`` source
+and code positions of ``mtr_defs.vh`` (valid in bit 31, info in [30:16]).
+When the log is full a new entry is lost and ERR_COUNT bit 31 is set until
+the next read of ERR_LOG. Several events in one cycle are logged in the order
+scheduler, io, gram, ldl, filt, cmem.
+
+Soft reset timing
+~~~~~~~~~~~~~~~~~
+
+A write of one to ``TEN_RST`` bit t raises the soft reset of tenant t for 16
+cycles, starting in the cycle after the write completes. ``TEN_RST`` bit t
+reads one during those cycles. A second write during them is ignored.
