@@ -1,0 +1,320 @@
+.. _streams:
+
+All input streams are consumed by ``mtr_io`` at the rate they arrive, and the
+only output that a downstream stall can hold is ``llr_m``. We keep per-tenant
+state (rings, packers, credits) behind every shared port, so a tenant's jobs,
+errors and resets decide only which of its own beats are kept. ``W`` below is
+the beat width ``LLR_BEAT_W`` (512 at full size, 128 in the layout build).
+
+Ingress matching
+~~~~~~~~~~~~~~~~
+
+``ul_ant_s_tready`` (all lanes) and ``lay_s_tready`` are high in every cycle
+that ``rst_n`` is high, whatever the tenants do. A beat presented in cycle t
+is registered and matched in cycle t+1 against the receiving job of its
+tenant (``sch_io_rx_*`` of cycle t+1). A written vector is counted in
+``io_sch_avail`` from cycle t+2, and ``io_sch_rx_done`` pulses in cycle t+2
+when the beat ended the receive.
+
+An antenna vector that passes the lockstep check carries tenant T (the common
+TID), slot, symbol, ``sos`` and TLAST. T has a receiving job while
+``sch_io_rx_act[T]`` is high and the job has not ended. A new job begins in
+a cycle where ``sch_io_rx_act[T]`` is high and either was low in the cycle
+before or ``sch_io_rx_jid[T]`` changed. It starts with k = 0 accepted
+vectors. The rules below are tried in order, and the first that applies
+decides.
+
+.. list-table:: Antenna vector of tenant T, k vectors accepted so far
+   :header-rows: 1
+
+   * - condition
+     - outcome
+   * - T is in soft reset (``csr_ten_rst`` or ``csr_ten_in_rst``)
+     - dropped, not counted
+   * - T is discarding and slot and symbol equal the discarded job's
+     - dropped, not counted; TLAST ends the discard
+   * - T is disabled, or has no receiving job
+     - dropped and counted, code 0
+   * - slot or symbol differ from ``sch_io_rx_slot`` and ``sch_io_rx_sym``
+     - dropped and counted, code 1
+   * - k = 0 and ``sos`` is low
+     - dropped and counted, code 2
+   * - T's ring is full
+     - dropped, the receive ends with OVERFLOW, and without TLAST the
+       discard starts
+   * - TLAST and k differs from nvec-1
+     - dropped, the receive ends with LENGTH
+   * - no TLAST and k = nvec-1
+     - dropped, the receive ends with LENGTH, and the discard starts
+   * - otherwise
+     - written to T's ring, k increments, and TLAST (then k = nvec-1) ends
+       the receive with OK
+
+``sos`` is checked only for the first vector. A beat with a slot or symbol
+different from the discarded job ends the discard and is then matched
+normally. The discard also starts when a receive that has accepted at least
+one vector loses its job before it ends (``sch_io_rx_act[T]`` falls or the
+jid changes). This way the tail of an aborted symbol is thrown away quietly
+instead of being logged beat by beat.
+
+A counted drop pulses ``io_csr_cnt_drop[T]`` and sends an ``EL_DROP`` event
+with tenant T, the code from the table, tag = the beat's slot and info =
+{10'b0, TLAST, ``sos``, symbol[3:0]}. A receive that ends pulses
+``io_sch_rx_done[T]`` with ``io_sch_rx_status`` of T set to ST_OK,
+ST_LENGTH or ST_OVERFLOW. The dropped vector that ends a receive is not a
+counted drop, because its status reports it.
+
+A cycle that fails the lockstep check (some but not all lanes valid, or TID,
+TUSER or TLAST differ between the lanes) pulses ``io_csr_host_lockstep`` and
+no tenant state changes. A TID of ``TEN`` or above is dropped without being
+counted.
+
+Ingress partitions
+~~~~~~~~~~~~~~~~~~
+
+Antenna vectors sit in one 1R1W SRAM of ``AING_DEPTH`` words of ``AVEC_W``
+bits. Tenant T's ring is the word range [``aing_base_T``,
+``aing_base_T`` + ``aing_size_T``) from ``csr_host_aing_base`` and
+``csr_host_aing_size``. Words are written and read in address order, and the
+address after the last word of the range is its first word. The ring is
+full when it holds ``aing_size_T`` vectors. The host changes a partition
+only while the tenant is disabled, and the ring of a disabled or reset tenant
+is held empty.
+
+Per cycle at most one vector is written and one popped. Occupancy, reported
+as ``io_sch_avail`` of T, is updated at the end of the cycle as
+occupancy + written - popped - skipped.
+
+* A pop (``sch_io_rd_valid`` with ``sch_io_rd_tenant``) in cycle c reads the
+  head of the ring, and the vector is on ``io_ap_vec`` in cycle c+2. The
+  head entry is free from cycle c+1.
+* A skip (``sch_io_skip_valid``, ``sch_io_skip_tenant``, ``sch_io_skip_cnt``)
+  drops that many vectors from the head. A skip and a pop of the same tenant
+  in one cycle remove 1 + cnt vectors, the pop reading the old head. The
+  scheduler never pops an empty ring or skips more than the ring holds.
+* The full check of a vector uses the occupancy at the start of its cycle,
+  so a pop in the same cycle does not make room for it.
+* A pop may read the vector written in the cycle before.
+
+Layer vectors (``lay_s``) go to a second SRAM of ``LING_DEPTH`` words of
+``LVEC_W`` bits, partitioned by ``csr_host_ling_base`` and
+``csr_host_ling_size`` in the same way, and are matched with the same rules
+against a DL receiving job. DL jobs are not built yet. Until they are, no
+tenant has a DL receiving job, so every ``lay_s`` beat of a tenant out of
+soft reset is dropped and pulses ``io_csr_cnt_lay_drop[T]``. Layer drops
+are counted but not logged. The port and the ring are built at their final
+width.
+
+The channel estimate stream ``est_s`` is not handled here. It goes straight
+to ``mtr_gram``.
+
+LLR packets
+~~~~~~~~~~~
+
+Each UL job produces one packet on ``llr_m``. The packet is the job's LLRs as
+one bit stream: LLR i of the packet (counting over the vectors in subcarrier
+order, within a vector in the order ``mtr_demap`` delivers them) is at packet
+bit 6i, and beat b carries packet bits [W b +: W]. Every beat of the packet
+has ``llr_m_tdest`` = T, and ``llr_m_tuser`` is zero except on the TLAST
+beat, which carries the job status.
+
+* A job that ends with ST_OK (after its last vector) has ceil(6N / W) beats
+  for N LLRs. The last beat is zero above the last LLR.
+* A job closed by ``sch_io_term`` has floor(6N / W) full beats for the N LLRs
+  accepted before the close, followed by one terminating beat that carries
+  the remaining 6N mod W bits, zero-padded. A job closed before any LLR
+  arrived therefore sends one all-zero beat with TLAST and its status.
+
+One vector from ``mtr_demap`` (``dm_io_valid``, ``dm_io_meta``,
+``dm_io_llr``) holds n = layers x q LLRs, where q is 2, 4, 6 or 8 for
+QPSK, 16-QAM, 64-QAM and 256-QAM (from the op record's modulation and layer
+fields). LLR j is in ``dm_io_llr`` bits [6j +: 6]. LLR j belongs to layer
+j / q and is bit j mod q of that layer, so layer 0 comes first and each layer
+lists b0, b1 and so on. Bits at and above 6n are ignored. At 16 layers and
+256-QAM a vector is 768 bits, 1.5 beats.
+
+Packets and the packer
+~~~~~~~~~~~~~~~~~~~~~~
+
+A packet is opened by ``sch_io_open[T]`` with ``sch_io_open_jid``. Opening
+reserves one beat of T's egress partition for the packet's last beat. Every
+tenant has one packer, which holds the partial beat, and the open packets of
+a tenant are filled in the order they were opened. A vector is appended when
+its tenant T is out of soft reset and its jid equals the jid of T's oldest
+open packet. Any other vector is dropped without a count (its job was closed
+or aborted).
+
+A packet closes in one of two ways:
+
+* the vector with the last-of-job bit is appended, and the packet closes with
+  ST_OK;
+* ``sch_io_term_valid`` names the tenant and the jid of its oldest open
+  packet, and the packet closes with ``sch_io_term_status``. A term that
+  names any other jid is ignored.
+
+Timing is counted from the cycle a request is at the ports. An open in cycle c
+applies to vectors delivered in cycle c+1 or later. A term in cycle c closes
+the packet before the vector delivered in cycle c, so that vector and all
+later vectors of the job are dropped.
+
+When the last beat of a packet is in the egress SRAM, ``io_sch_closed_valid``
+pulses once with the tenant, jid and status. Reports come one per cycle, in
+each tenant's packet order. A tenant can have at most two packets that are
+opened and not yet reported closed, and the scheduler opens a third only
+after the first is reported. A vector of a tenant never reaches ``mtr_io``
+in the cycle after an open of that tenant (the array latency is longer).
+
+Egress partitions
+~~~~~~~~~~~~~~~~~
+
+The egress SRAM has ``EGR_DEPTH`` beat addresses in two banks of
+``EGR_DEPTH`` / 2 words. Beat address a is in bank a mod 2 at word a / 2.
+A word holds the beat and its TLAST and TUSER. Tenant T's partition is the
+beat range [``egr_base_T``, ``egr_base_T`` + ``egr_size_T``) from
+``csr_host_egr_base`` and ``csr_host_egr_size``, used as a ring like the
+ingress partitions. Bit 0 of both settings is ignored (taken as zero), so
+consecutive beats of a tenant always alternate between the banks.
+
+The packer writes up to two beats per cycle, one to each bank, so one vector
+per cycle at 768 bits never stalls. The last beat of a packet that does not
+fit in the cycle (a third beat, or a bank already taken) waits in a tenant
+register and is written in a later cycle in which its bank is free. One such
+beat is written per cycle, round robin among tenants. Beats that follow it
+in the tenant's ring are written at once but leave only after it.
+
+``io_sch_egr_room`` of T is ``egr_size_T`` - used - open, where used counts
+beat addresses of T that are written or assigned and not yet read out, and
+open counts packets opened and not yet closed. A beat address is assigned
+when the packer completes a beat or closes a packet, in the cycle after the
+vector or term is at the ports. A beat is read out, and its address freed,
+when it is chosen for ``llr_m``, two or more cycles before it is presented
+(a four-beat queue sits in front of the output register). While a tenant is
+disabled its egress partition is held empty, as in a soft reset. The
+scheduler issues
+a batch only when the room covers all the beats the batch can complete, so
+the partition never overflows.
+
+Credits and llr_m
+~~~~~~~~~~~~~~~~~
+
+Each tenant has a 16-bit credit counter. It is zero after ``rst_n``. It is
+incremented in every cycle ``llr_credit[T]`` is high and decremented by every
+beat of T that transfers on ``llr_m``. In a cycle with both it is unchanged.
+A soft reset keeps it. Downstream never holds more than 65,535 unused credits
+for a tenant.
+
+A beat of T is presented on ``llr_m`` only while T's counter exceeds the
+number of T's beats already presented and not yet transferred, so the
+counter never goes negative. Among tenants with a beat waiting and a credit,
+the next beat is chosen round robin, one per cycle. At full rate (TREADY and
+credits always high) ``llr_m`` sends a beat in every cycle.
+
+The port follows the AXI4-Stream hold rule. Once ``llr_m_tvalid`` is high,
+TDATA, TLAST, TUSER and TDEST stay unchanged and TVALID stays high until the
+beat transfers. A beat is presented from an output register, so no
+per-tenant condition, reset or credit changes a presented beat.
+
+Tenant soft reset
+~~~~~~~~~~~~~~~~~
+
+While tenant T is in soft reset (``csr_ten_rst`` or ``csr_ten_in_rst``
+high):
+
+* T's beats on ``ul_ant_s`` and ``lay_s`` are dropped without being counted,
+  and T's rings are empty;
+* vectors, opens and terms of T are ignored, and no close of T is reported,
+  because ``mtr_sched`` ends T's jobs itself;
+* T's partial beat, waiting last beats and egress partition are discarded,
+  and ``io_sch_egr_room`` of T returns to ``egr_size_T``;
+* a beat of T already presented on ``llr_m`` stays there until it transfers;
+* credits are kept.
+
+If the last beat of T presented on ``llr_m`` before the reset was not a TLAST
+beat, T's next beat after the reset is one all-zero beat with TLAST and
+ST_RESET, sent like any beat (it needs a credit). Packets that had not begun
+on ``llr_m`` are discarded whole. No beat of T is presented while T is in
+soft reset other than the one already there.
+
+DL antenna output
+~~~~~~~~~~~~~~~~~
+
+``dl_ant_m`` is fed by a FIFO of ``DLQ_DEPTH`` antenna vectors, each sent as
+one beat on all four lanes with the same TID, TUSER and TLAST. Each lane
+holds its beat until its own TREADY, and the next vector is presented once
+every lane has transferred. The DL path that fills the FIFO is not built
+yet, so ``dl_ant_m_tvalid`` stays low.
+
+Requests that meet in mtr_io
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - vector arrives for a full ring, and a pop of that ring in one cycle
+     - the vector is dropped with OVERFLOW, the pop is served
+   * - vector written, pop and skip of one ring in one cycle
+     - occupancy changes by 1 - 1 - cnt
+   * - pop of the vector written in the previous cycle
+     - served with that vector
+   * - credit return and a beat of that tenant transferred in one cycle
+     - counter unchanged
+   * - term and a vector of the same job in one cycle
+     - the vector is dropped, the packet closes with the term status
+   * - term of one tenant and a vector of another in one cycle
+     - both take effect
+   * - last beats of several tenants waiting
+     - one written per cycle, round robin, only into a bank the packer
+       leaves free
+   * - beats of several tenants waiting with credits
+     - round robin, one beat per cycle
+   * - soft reset against a presented beat of the tenant
+     - the beat completes, then the RESET beat closes the packet if it was
+       not the last
+   * - soft reset against a beat read out but not yet presented
+     - the beat is discarded and its credit is kept
+   * - ``rst_n`` low against a presented stream beat
+     - not accepted, every TREADY is low and ``llr_m_tvalid`` is low
+
+Ports of mtr_io
+~~~~~~~~~~~~~~~
+
+Besides the stream ports of the block and the ingress and egress port
+contract, ``mtr_io`` has these ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - csr_host_aing_base, csr_host_aing_size
+     - in
+     - TEN x (AING_AW + 1)
+     - antenna ingress partitions
+   * - csr_host_ling_base, csr_host_ling_size
+     - in
+     - TEN x (LING_AW + 1)
+     - layer ingress partitions
+   * - csr_host_egr_base, csr_host_egr_size
+     - in
+     - TEN x (EGR_AW + 1)
+     - egress partitions, bit 0 ignored
+   * - csr_ten_en, csr_ten_rst, csr_ten_in_rst
+     - in
+     - TEN
+     - tenant enable, soft reset pulse and soft reset in progress
+   * - io_csr_ev_valid, _tenant, _src, _code, _tag, _info
+     - out
+     - 1, 2, 4, 4, 8, 16
+     - ``EL_DROP`` events of ``ul_ant_s``
+   * - io_csr_host_lockstep
+     - out
+     - 1
+     - pulse per misaligned antenna cycle
+   * - io_csr_cnt_drop, io_csr_cnt_lay_drop
+     - out
+     - TEN
+     - counted drops on ``ul_ant_s`` and ``lay_s``

@@ -1,0 +1,517 @@
+// LLR packing, credits, AXI hold rules, soft reset and ingress matching against a spec model.
+
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <random>
+#include <vector>
+
+#include "Vmtr_io.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kAnt = PARAM_ANT;
+constexpr int kLay = PARAM_LAY;
+constexpr int kTen = PARAM_TEN;
+constexpr int kBeatW = kLay * 32;
+constexpr int kBeatWords = kBeatW / 32;
+constexpr int kLaneW = kAnt / 4 * 32;
+constexpr int kAvecWords = kAnt;            // 32 bits per antenna
+constexpr int kEgrCw = 13;
+constexpr int kAingCw = 12;
+constexpr int kLingCw = 10;
+constexpr uint64_t kWatchdog = 400000;
+
+constexpr int kStOk = 0, kStDeadline = 2, kStOverflow = 3, kStLength = 4, kStReset = 6;
+
+using Beat = std::vector<uint32_t>;  // kBeatWords words
+
+struct Expected {
+  Beat data;
+  bool last;
+  int user;
+};
+
+// Packet of one job from the spec: full beats, then the last beat by close kind.
+std::deque<Expected> pack_packet(const std::vector<int>& llrs, int status, bool by_term) {
+  std::deque<Expected> out;
+  const size_t bits = llrs.size() * 6;
+  size_t beats = by_term ? bits / kBeatW + 1 : (bits + kBeatW - 1) / kBeatW;
+  if (beats == 0) beats = 1;
+  for (size_t b = 0; b < beats; ++b) out.push_back({Beat(kBeatWords, 0), false, 0});
+  for (size_t i = 0; i < llrs.size(); ++i) {
+    for (int k = 0; k < 6; ++k) {
+      if ((llrs[i] >> k) & 1) {
+        size_t bit = 6 * i + k;
+        out[bit / kBeatW].data[(bit % kBeatW) / 32] |= 1u << (bit % 32);
+      }
+    }
+  }
+  out.back().last = true;
+  out.back().user = status;
+  return out;
+}
+
+struct Job {
+  int jid;
+  int layers;
+  int mod;
+  int nvec;
+  int sent = 0;
+  int term_at = -1;          // vector index before which the job is closed by a term
+  bool opened = false;
+  uint64_t open_cycle = 0;
+  std::vector<int> llrs;     // accepted LLRs
+  size_t pushed = 0;         // beats already expected
+};
+
+// Expected beats of a job so far: full beats while open, the whole packet once closed.
+void expect_beats(std::deque<Expected>& queue, Job& j, bool closed, int status, bool by_term) {
+  std::deque<Expected> packet = pack_packet(j.llrs, status, by_term);
+  size_t upto = closed ? packet.size() : j.llrs.size() * 6 / kBeatW;
+  for (size_t b = j.pushed; b < upto; ++b) {
+    if (!closed) {
+      packet[b].last = false;
+      packet[b].user = 0;
+    }
+    queue.push_back(packet[b]);
+  }
+  j.pushed = upto;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  const char* seed_arg = context->commandArgsPlusMatch("seed=");
+  const uint32_t seed = (seed_arg && *seed_arg) ? std::strtoul(seed_arg + 6, nullptr, 10) : 1;
+  std::printf("mtr_io ANT %d LAY %d TEN %d seed %u\n", kAnt, kLay, kTen, seed);
+  std::mt19937_64 rng(seed);
+  auto coin = [&](double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; };
+  auto pick = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
+
+  auto dut = std::make_unique<Vmtr_io>(context.get());
+  uint64_t cycle = 0, errors = 0;
+  auto fail = [&](const char* what, long got, long expected) {
+    if (errors++ < 20) {
+      std::printf("FAIL cycle %" PRIu64 " %s: got %ld expected %ld\n", cycle, what, got, expected);
+    }
+  };
+
+  // IDLE INPUTS
+  auto idle = [&]() {
+    for (int w = 0; w < kAvecWords; ++w) dut->ul_ant_s_tdata[w] = 0;
+    dut->ul_ant_s_tvalid = 0;
+    dut->ul_ant_s_tlast = 0;
+    dut->ul_ant_s_tid = 0;
+    dut->ul_ant_s_tuser = 0;
+    dut->lay_s_tvalid = 0;
+    dut->dl_ant_m_tready = 0xF;
+    dut->sch_io_rd_valid = 0;
+    dut->sch_io_skip_valid = 0;
+    dut->sch_io_open = 0;
+    dut->sch_io_open_jid = 0;
+    dut->dm_io_valid = 0;
+    dut->sch_io_term_valid = 0;
+    dut->csr_ten_rst = 0;
+    dut->llr_credit = 0;
+  };
+
+  auto tick = [&]() {
+    dut->clk = 0;
+    dut->eval();
+    context->timeInc(1);
+    dut->clk = 1;
+    dut->eval();
+    context->timeInc(1);
+    ++cycle;
+  };
+
+  // RESET AND PARTITIONS
+  idle();
+  dut->rst_n = 0;
+  dut->llr_m_tready = 0;
+  dut->csr_ten_en = 0;
+  dut->csr_ten_in_rst = 0;
+  dut->sch_io_rx_act = 0;
+  uint64_t egr_base = 0, egr_size = 0, aing_base = 0, aing_size = 0, ling = 0;
+  const int egr_part = 4096 / kTen;
+  const int aing_part = 2048 / kTen;
+  for (int t = 0; t < kTen; ++t) {
+    egr_base |= uint64_t(t * egr_part) << (kEgrCw * t);
+    egr_size |= uint64_t(egr_part) << (kEgrCw * t);
+    aing_base |= uint64_t(t * aing_part) << (kAingCw * t);
+    aing_size |= uint64_t(t == 0 ? 8 : aing_part) << (kAingCw * t);
+    ling |= uint64_t(t * 64) << (kLingCw * t);
+  }
+  dut->csr_host_egr_base = egr_base;
+  dut->csr_host_egr_size = egr_size;
+  dut->csr_host_aing_base = aing_base;
+  dut->csr_host_aing_size = aing_size;
+  dut->csr_host_ling_base = ling;
+  dut->csr_host_ling_size = ling;
+  for (int i = 0; i < 4; ++i) tick();
+  if (dut->ul_ant_s_tready != 0 || dut->lay_s_tready != 0 || dut->llr_m_tvalid != 0) {
+    fail("ready or valid during reset", 1, 0);
+  }
+  dut->rst_n = 1;
+  dut->csr_ten_en = (1u << kTen) - 1;
+  tick();
+  if (dut->ul_ant_s_tready != 0xF || dut->lay_s_tready != 1) fail("tready after reset", 0, 1);
+
+  // SCOREBOARD
+  std::vector<std::deque<Expected>> expect(kTen);
+  std::vector<std::deque<Job>> jobs(kTen);
+  std::vector<int> outstanding(kTen, 0), next_jid(kTen, 0), jobs_done(kTen, 0);
+  std::vector<long> credit(kTen, 0);
+  std::vector<bool> mid(kTen, false);
+  bool held = false;
+  Beat held_data(kBeatWords);
+  int held_dest = 0, held_last = 0, held_user = 0;
+  uint64_t beats_out = 0, double_cycles = 0;
+  int wide_run = 0;
+
+  // One cycle of egress traffic. Returns after the clock edge.
+  auto egress_cycle = [&](double ready_p, double credit_p, bool allow_new, int reset_ten) {
+    idle();
+    dut->llr_m_tready = coin(ready_p);
+    uint32_t credits = 0;
+    for (int t = 0; t < kTen; ++t) {
+      if (coin(credit_p)) credits |= 1u << t;
+    }
+    dut->llr_credit = credits;
+
+    // open, vector or term, at most one of each per cycle
+    int t0 = pick(0, kTen - 1);
+    bool vector_sent = false;
+    for (int k = 0; k < kTen && reset_ten < 0; ++k) {
+      int t = (t0 + k) % kTen;
+      if (allow_new && outstanding[t] < 2 && jobs[t].size() < 2 && coin(0.3)) {
+        Job j;
+        j.jid = next_jid[t];
+        next_jid[t] = (next_jid[t] + 1) % 16;
+        j.layers = coin(0.5) ? kLay : pick(1, kLay);
+        j.mod = coin(0.5) ? 3 : pick(0, 3);
+        j.nvec = pick(1, 40);
+        if (coin(0.2)) j.term_at = pick(0, j.nvec - 1);
+        j.opened = true;
+        j.open_cycle = cycle;
+        dut->sch_io_open |= 1u << t;
+        dut->sch_io_open_jid |= uint32_t(j.jid) << (4 * t);
+        jobs[t].push_back(j);
+        ++outstanding[t];
+        break;
+      }
+    }
+    for (int k = 0; k < kTen && !vector_sent; ++k) {
+      int t = (t0 + k) % kTen;
+      if (jobs[t].empty() || t == reset_ten) continue;
+      Job& j = jobs[t].front();
+      if (cycle < j.open_cycle + 2) continue;
+      uint64_t room = (dut->io_sch_egr_room >> (kEgrCw * t)) & ((1u << kEgrCw) - 1);
+      if (j.sent == j.term_at) {
+        dut->sch_io_term_valid = 1;
+        dut->sch_io_term_tenant = t;
+        dut->sch_io_term_jid = j.jid;
+        dut->sch_io_term_status = kStDeadline;
+        expect_beats(expect[t], j, true, kStDeadline, true);
+        jobs[t].pop_front();
+        break;
+      }
+      if (room < 8) continue;
+      bool lastj = (j.sent == j.nvec - 1);
+      int n = j.layers * 2 * (j.mod + 1);
+      for (int w = 0; w < kLay * 8 * 6 / 32; ++w) dut->dm_io_llr[w] = uint32_t(rng());
+      for (int i = 0; i < n; ++i) {
+        int v = pick(0, 63);
+        j.llrs.push_back(v);
+        for (int b = 0; b < 6; ++b) {
+          int bit = 6 * i + b;
+          uint32_t& word = dut->dm_io_llr[bit / 32];
+          word = (word & ~(1u << (bit % 32))) | (uint32_t((v >> b) & 1) << (bit % 32));
+        }
+      }
+      dut->dm_io_valid = 1;
+      dut->dm_io_meta = t | (j.jid << 2) | (j.mod << 6) | (j.layers << 8) | (lastj << 15);
+      ++j.sent;
+      vector_sent = true;
+      if (n * 6 > kBeatW) ++wide_run;
+      expect_beats(expect[t], j, lastj, kStOk, false);
+      if (lastj) jobs[t].pop_front();
+    }
+
+    dut->eval();
+
+    // llr_m checks before the edge
+    if (held) {
+      bool same = dut->llr_m_tvalid && dut->llr_m_tdest == held_dest && dut->llr_m_tlast == held_last &&
+                  dut->llr_m_tuser == held_user;
+      for (int w = 0; w < kBeatWords && same; ++w) same = dut->llr_m_tdata[w] == held_data[w];
+      if (!same) fail("llr_m changed before TREADY", 0, 1);
+    }
+    if (dut->llr_m_tvalid) {
+      int d = dut->llr_m_tdest;
+      if (dut->llr_m_tready) {
+        if (credit[d] < 1) fail("beat sent without credit", credit[d], 1);
+        --credit[d];
+        ++beats_out;
+        if (expect[d].empty()) {
+          fail("unexpected beat for tenant", d, -1);
+        } else {
+          const Expected& e = expect[d].front();
+          bool ok = e.last == bool(dut->llr_m_tlast) && e.user == int(dut->llr_m_tuser);
+          for (int w = 0; w < kBeatWords && ok; ++w) ok = e.data[w] == dut->llr_m_tdata[w];
+          if (!ok) {
+            fail("llr_m beat mismatch, tenant", d, d);
+            std::printf("  word0 got %08x expected %08x last %d/%d user %d/%d\n", dut->llr_m_tdata[0],
+                        e.data[0], dut->llr_m_tlast, e.last, dut->llr_m_tuser, e.user);
+          }
+          expect[d].pop_front();
+        }
+        mid[d] = !dut->llr_m_tlast;
+        held = false;
+      } else {
+        held = true;
+        held_dest = dut->llr_m_tdest;
+        held_last = dut->llr_m_tlast;
+        held_user = dut->llr_m_tuser;
+        for (int w = 0; w < kBeatWords; ++w) held_data[w] = dut->llr_m_tdata[w];
+      }
+    }
+    for (int t = 0; t < kTen; ++t) credit[t] += (credits >> t) & 1;
+
+    if (dut->io_sch_closed_valid) {
+      int t = dut->io_sch_closed_tenant;
+      if (outstanding[t] <= 0) fail("close report without packet", t, -1);
+      --outstanding[t];
+      ++jobs_done[t];
+    }
+    tick();
+  };
+
+  // PHASE 1: RANDOM TRAFFIC WITH BACKPRESSURE
+  for (int i = 0; i < 40000 && cycle < kWatchdog; ++i) {
+    double ready = (i / 4000) % 2 ? 0.9 : 0.4;
+    egress_cycle(ready, 0.6, true, -1);
+  }
+  for (int i = 0; i < 20000 && cycle < kWatchdog; ++i) {
+    bool busy = false;
+    for (int t = 0; t < kTen; ++t) busy = busy || !jobs[t].empty() || !expect[t].empty();
+    if (!busy) break;
+    egress_cycle(0.9, 0.8, false, -1);
+  }
+  for (int t = 0; t < kTen; ++t) {
+    if (!expect[t].empty() || !jobs[t].empty()) fail("beats left after drain, tenant", t, -1);
+    std::printf("tenant %d packets %d\n", t, jobs_done[t]);
+  }
+  std::printf("phase 1: %" PRIu64 " beats, %d vectors wider than a beat\n", beats_out, wide_run);
+
+  // PHASE 2: TWO BEATS PER CYCLE, 16 LAYERS 256-QAM BACK TO BACK
+  {
+    for (int t = 0; t < kTen; ++t) credit[t] += 0;
+    idle();
+    dut->sch_io_open = 1;
+    dut->sch_io_open_jid = 5;
+    outstanding[0]++;
+    tick();
+    idle();
+    tick();
+    tick();
+    std::vector<int> all;
+    const int nvec = 40;
+    for (int v = 0; v < nvec; ++v) {
+      idle();
+      dut->llr_m_tready = 0;
+      int n = kLay * 8;
+      for (int i = 0; i < n; ++i) {
+        int x = pick(0, 63);
+        all.push_back(x);
+        for (int b = 0; b < 6; ++b) {
+          int bit = 6 * i + b;
+          uint32_t& word = dut->dm_io_llr[bit / 32];
+          word = (word & ~(1u << (bit % 32))) | (uint32_t((x >> b) & 1) << (bit % 32));
+        }
+      }
+      dut->dm_io_valid = 1;
+      dut->dm_io_meta = 0 | (5 << 2) | (3 << 6) | (kLay << 8) | ((v == nvec - 1) << 15);
+      tick();
+      uint64_t room = dut->io_sch_egr_room & ((1u << kEgrCw) - 1);
+      (void)room;
+    }
+    for (auto& e : pack_packet(all, kStOk, false)) expect[0].push_back(e);
+    double_cycles = nvec;
+    for (int i = 0; i < 400; ++i) egress_cycle(1.0, 1.0, false, -1);
+    if (!expect[0].empty()) fail("phase 2 beats missing", expect[0].size(), 0);
+    std::printf("phase 2: %d vectors of %d bits in %" PRIu64 " cycles\n", nvec, kLay * 48,
+                double_cycles);
+  }
+
+  // PHASE 3: SOFT RESET IN MID-PACKET WITH A BEAT HELD UNDER TREADY LOW
+  {
+    const int t = 1;
+    idle();
+    dut->sch_io_open = 1u << t;
+    dut->sch_io_open_jid = 9u << (4 * t);
+    outstanding[t]++;
+    tick();
+    idle();
+    tick();
+    tick();
+    for (int v = 0; v < 6; ++v) {
+      idle();
+      dut->llr_credit = 1u << t;
+      credit[t]++;
+      for (int w = 0; w < kLay * 8 * 6 / 32; ++w) dut->dm_io_llr[w] = uint32_t(rng());
+      dut->dm_io_valid = 1;
+      dut->dm_io_meta = t | (9 << 2) | (3 << 6) | (kLay << 8);
+      tick();
+    }
+    // wait until a beat of the tenant is presented and hold it
+    idle();
+    dut->llr_m_tready = 0;
+    for (int i = 0; i < 20 && !(dut->llr_m_tvalid && dut->llr_m_tdest == t); ++i) tick();
+    if (!(dut->llr_m_tvalid && dut->llr_m_tdest == t)) fail("no beat presented before reset", 0, 1);
+    Beat presented(kBeatWords);
+    for (int w = 0; w < kBeatWords; ++w) presented[w] = dut->llr_m_tdata[w];
+    bool presented_last = dut->llr_m_tlast;
+    dut->csr_ten_rst = 1u << t;
+    dut->csr_ten_in_rst = 1u << t;
+    tick();
+    idle();
+    dut->csr_ten_in_rst = 1u << t;
+    for (int i = 0; i < 5; ++i) {
+      dut->llr_m_tready = 0;
+      tick();
+      if (!dut->llr_m_tvalid || dut->llr_m_tdest != t) fail("presented beat withdrawn in reset", 0, 1);
+    }
+    dut->csr_ten_in_rst = 0;
+    outstanding[t] = 0;
+    expect[t].clear();
+    expect[t].push_back({presented, presented_last, 0});
+    if (!presented_last) expect[t].push_back({Beat(kBeatWords, 0), true, kStReset});
+    held = false;
+    for (int i = 0; i < 200; ++i) egress_cycle(0.5, 0.5, false, -1);
+    if (!expect[t].empty()) fail("reset close beats missing", expect[t].size(), 0);
+    // the tenant runs a new job after the reset
+    for (int i = 0; i < 3000; ++i) egress_cycle(0.8, 0.7, i < 1500, -1);
+    for (int i = 0; i < 3000; ++i) {
+      bool busy = false;
+      for (int k = 0; k < kTen; ++k) busy = busy || !jobs[k].empty() || !expect[k].empty();
+      if (!busy) break;
+      egress_cycle(1.0, 1.0, false, -1);
+    }
+    for (int k = 0; k < kTen; ++k) {
+      if (!expect[k].empty() || !jobs[k].empty()) {
+        fail("beats left after reset phase, tenant", k, -1);
+        std::printf("  expected %zu jobs %zu outstanding %d room %d credit %ld\n", expect[k].size(),
+                    jobs[k].size(), outstanding[k],
+                    int((dut->io_sch_egr_room >> (kEgrCw * k)) & ((1u << kEgrCw) - 1)), credit[k]);
+        if (!jobs[k].empty()) {
+          std::printf("  job sent %d of %d term_at %d\n", jobs[k].front().sent, jobs[k].front().nvec,
+                      jobs[k].front().term_at);
+        }
+      }
+    }
+  }
+
+  // PHASE 4: INGRESS MATCHING, OVERFLOW, LOCKSTEP AND POP LATENCY
+  {
+    auto send_vector = [&](int t, int slot, int sym, bool sos, bool last, uint32_t tag, uint32_t lanes) {
+      idle();
+      for (int w = 0; w < kAvecWords; ++w) dut->ul_ant_s_tdata[w] = tag * 1000 + w;
+      dut->ul_ant_s_tvalid = lanes;
+      dut->ul_ant_s_tlast = last ? 0xF : 0;
+      uint64_t user = (uint64_t(slot) << 5) | (uint64_t(sos) << 4) | sym;
+      uint64_t tid = 0, users = 0;
+      for (int l = 0; l < 4; ++l) {
+        tid |= uint64_t(t) << (2 * l);
+        users |= user << (13 * l);
+      }
+      dut->ul_ant_s_tid = tid;
+      dut->ul_ant_s_tuser = users;
+    };
+    int done_status = -1, drops = 0, lockstep = 0;
+    auto step = [&]() {
+      tick();
+      if (dut->io_sch_rx_done & 1) done_status = dut->io_sch_rx_status & 0xF;
+      if (dut->io_csr_cnt_drop & 1) ++drops;
+      lockstep += dut->io_csr_host_lockstep;
+    };
+    // tenant 0 ring holds 8, a 12-vector job overflows at vector 8
+    dut->sch_io_rx_act = 1;
+    dut->sch_io_rx_slot = 3;
+    dut->sch_io_rx_sym = 2;
+    dut->sch_io_rx_nvec = 12;
+    dut->sch_io_rx_jid = 1;
+    for (int v = 0; v < 12; ++v) {
+      send_vector(0, 3, 2, v == 0, v == 11, v, 0xF);
+      step();
+    }
+    idle();
+    step();
+    step();
+    if (done_status != kStOverflow) fail("overflow status", done_status, kStOverflow);
+    if (drops != 0) fail("discarded beats counted", drops, 0);
+    uint64_t avail = dut->io_sch_avail & 0xFFF;
+    if (avail != 8) fail("ring occupancy after overflow", avail, 8);
+    // pops return the vectors in order, two cycles later
+    for (int v = 0; v < 8; ++v) {
+      idle();
+      dut->sch_io_rd_valid = 1;
+      dut->sch_io_rd_tenant = 0;
+      step();
+      idle();
+      step();
+      if (dut->io_ap_vec[5] != uint32_t(v * 1000 + 5)) fail("popped vector", dut->io_ap_vec[5], v * 1000 + 5);
+    }
+    // new job: a misaligned cycle, a beat without sos, then a clean 3-vector receive
+    done_status = -1;
+    dut->sch_io_rx_jid = 2;
+    dut->sch_io_rx_nvec = 3;
+    send_vector(0, 3, 2, true, false, 50, 0x7);
+    step();
+    send_vector(0, 3, 2, false, false, 51, 0xF);
+    step();
+    for (int v = 0; v < 3; ++v) {
+      send_vector(0, 3, 2, v == 0, v == 2, 60 + v, 0xF);
+      step();
+    }
+    idle();
+    step();
+    step();
+    if (lockstep != 1) fail("lockstep pulses", lockstep, 1);
+    if (drops != 1) fail("counted drops", drops, 1);
+    if (done_status != kStOk) fail("receive status", done_status, kStOk);
+    avail = dut->io_sch_avail & 0xFFF;
+    if (avail != 3) fail("ring occupancy", avail, 3);
+    // early TLAST ends the receive with LENGTH
+    done_status = -1;
+    dut->sch_io_rx_jid = 3;
+    dut->sch_io_rx_nvec = 5;
+    for (int v = 0; v < 2; ++v) {
+      send_vector(0, 3, 2, v == 0, v == 1, 70 + v, 0xF);
+      step();
+    }
+    idle();
+    step();
+    step();
+    if (done_status != kStLength) fail("length status", done_status, kStLength);
+    dut->sch_io_rx_act = 0;
+    idle();
+    step();
+  }
+
+  std::printf("%" PRIu64 " cycles, %" PRIu64 " errors\n", cycle, errors);
+  if (cycle >= kWatchdog) fail("watchdog", cycle, kWatchdog);
+  dut->final();
+  if (errors == 0) {
+    std::printf("PASS mtr_io\n");
+    return 0;
+  }
+  std::printf("FAIL mtr_io\n");
+  return 1;
+}
