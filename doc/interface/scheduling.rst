@@ -1,0 +1,394 @@
+.. _scheduling:
+
+The scheduler (``mtr_sched``) keeps one descriptor queue and one completion
+queue per tenant. A pushed descriptor is validated and costed, and if it is
+admitted it waits in its tenant's queue. Jobs leave the queue in order, claim
+or bind a coefficient bank, and then run: an EST job in the filter pipeline,
+an UL job as a series of batches on the apply array. Every admitted job ends
+with exactly one completion entry, in the order in which its tenant pushed
+it.
+
+The rules below use these constants. The figures are for the full build
+(``ANT`` = 64, ``LAY`` = 16), the formulas hold at every size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - name
+     - value
+     - meaning
+   * - P_M
+     - REC_WORDS + 1 = 26
+     - prefetch time of an MMSE or ZF record
+   * - P_A
+     - P_M + ceil(3 LAY / 8) = 32
+     - prefetch time of an ADMM record with its inverse slot
+   * - BATCH_PRB
+     - 4 (48 vectors)
+     - largest batch
+   * - TILE_RT
+     - 12
+     - tile round trip of an ADMM iteration
+   * - PF_LEAD
+     - REC_WORDS + 5 = 30
+     - ops of the current batch left when the next batch is chosen
+   * - EGR_SLACK
+     - 8
+     - egress beats kept free for packer and report delay
+   * - DEADLINE_SPAN
+     - 8
+     - symbol strobes over which UL deadlines are timed
+
+Time and deadlines
+~~~~~~~~~~~~~~~~~~
+
+We count strobes. The slot counter resets to 255 and the symbol counter to
+13, so the first ``slot_stb`` starts slot 0, symbol 0. A ``slot_stb``
+increments the slot counter modulo 256 and clears the symbol counter. A
+``sym_stb`` without ``slot_stb`` increments the symbol counter. A free
+running symbol index counts every ``sym_stb``. Counters change at the end of
+the strobe cycle, so every rule below sees in cycle c the strobes of the
+cycles before c.
+
+At push the target (slot, symbol) is turned into a target symbol index:
+t = index + 14 d + symbol - current symbol, where d is the slot distance
+(target slot minus current slot, modulo 256). An EST job gets the index of
+symbol 0 of its slot. The deadline rules then work on indices only, so they
+assume 14 symbol strobes per slot.
+
+Two instants are derived from an index x:
+
+* The strobe of x, and the cycles elapsed since it. The scheduler keeps the
+  elapsed count of the last ``DEADLINE_SPAN`` strobes (saturating).
+* The lead point L(x), the instant ``csr_cfg_dl_lead`` cycles before the
+  strobe of x as predicted from ``csr_host_sym_cycles``. L(x) has passed in
+  cycle c when the current index is x or later, or when it is x - 1 and the
+  cycles since the last strobe plus ``csr_cfg_dl_lead`` reach
+  ``csr_host_sym_cycles``. A lead of a whole symbol or more therefore puts
+  L(x) at the strobe of x - 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - deadline
+   * - UL, target index t
+     - the strobe of t has passed and more than ``csr_cfg_ul_deadline``
+       cycles have elapsed since it, or t lies ``DEADLINE_SPAN`` or more
+       strobes back
+   * - DL, target index t
+     - L(t)
+   * - EST, slot s starting at index t
+     - L(t - 1), the lead point of the last symbol of slot s - 1
+
+L(t - 1) of slot s is also the bind instant of the slot: no data job for
+slot s binds a bank before it (see activation). A ZF bank therefore has a
+whole symbol between its deadline and the deadline of the first DL job that
+uses it.
+
+An UL job is checked against its deadline until its last op is issued, a DL
+job until its last op is issued and an EST job until it ends. The deadline
+flags are registered, so the scheduler acts on a deadline one cycle after it
+passes. A job whose
+deadline has passed when it reaches the head of its queue ends at once with
+DEADLINE.
+
+Push and validation
+~~~~~~~~~~~~~~~~~~~
+
+``mtr_csr`` hands the three descriptor words to the scheduler and holds the
+APB write until ``sch_csr_push_done``, which comes six cycles after
+``csr_sch_push_valid``. Only one push is in flight. The rules below are
+checked in this order, and the first one that fails gives the code in
+``sch_csr_push_err`` and in the ``EL_PUSH`` log entry. A refused descriptor
+changes no queue, cost or counter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - refused when
+   * - VE_DISABLED
+     - the tenant is disabled (``csr_ten_en`` low) or in soft reset
+       (``csr_ten_rst`` or ``csr_ten_in_rst`` high in any cycle of the push)
+   * - VE_TYPE
+     - type is 3
+   * - VE_PRB
+     - PRB count is 0, or first PRB + count exceeds ``csr_cfg_nprb``
+   * - VE_LAYERS
+     - layers is 0 or above LAY, the mask is zero, or layers exceeds
+       (ANT / 4) times the number of mask bits set
+   * - VE_MODE
+     - the kind bit is clear in ``csr_cfg_kinds``, or the kind does not suit
+       the type: UL takes MMSE, ADMM or AUTO, DL takes ZF, EST takes any
+   * - VE_MOD
+     - never in this build, because every 2-bit modulation code is valid
+   * - VE_ITER
+     - an UL job of kind ADMM or AUTO has K outside 1 to 8
+   * - VE_WINDOW
+     - the target is outside the admission window below
+   * - VE_CMEM
+     - (EST) the bank size exceeds half of the tenant's cmem partition
+   * - VE_ADMIT
+     - (UL, DL) the job cost plus the cost already charged to its interval
+       exceeds ``csr_host_rsv``
+   * - VE_FBUDGET
+     - (EST) the groups of the job plus the groups already admitted for its
+       target slot exceed ``csr_host_fbud``
+   * - VE_QFULL
+     - the descriptor queue holds 16 descriptors
+   * - VE_CQ_ROOM
+     - 16 admitted jobs of the tenant are not yet popped from its completion
+       queue
+   * - VE_BUNDLE
+     - never in this build, because every bundle code is valid
+
+The admission window uses the slot distance d defined above:
+
+* EST: d is 1 or 2.
+* UL: d is 0 to 2, the symbol is at most 13, and for d = 0 the symbol is at
+  or after the current symbol.
+* DL: as UL, but for d = 0 the symbol must be after the current symbol.
+
+The bundle of a job is ``csr_cfg_bundle`` at push, B = 2 << code PRBs, and
+it is kept with the descriptor. Groups lie on the carrier's bundle grid:
+group g holds PRBs g B to g B + B - 1. A job with PRBs p0 to p1 covers
+groups p0 / B to p1 / B (shifts), G groups in all. The bank size of an EST
+job in cmem words is G x REC_WORDS, plus G x ceil(3 LAY / 8) for ADMM, plus
+min(G, ``csr_cfg_admm_budget``) x ceil(3 LAY / 8) for AUTO. It must not
+exceed (limit - base) / 2 of the tenant's partition.
+
+Cost and admission
+~~~~~~~~~~~~~~~~~~
+
+A job's PRBs split at group boundaries into portions, and a portion of m
+PRBs splits into batches of ``BATCH_PRB`` PRBs, the last one holding
+m mod 4 PRBs when that is not zero. A batch of v = 12 n vectors costs:
+
+* MMSE and ZF: max(v, P_M)
+* ADMM: max(v, P_A) + K x max(ceil(v / 4), TILE_RT), which is
+  max(v, P_A) + 12 K for every batch size up to 48
+
+An UL or DL job costs the sum over its batches. AUTO is costed as MMSE plus
+min(G, ``csr_cfg_admm_budget``) x b x (12 K + P_A - P_M), where b is the
+number of batches of a full group (1 for B = 2 and B = 4, B / 4 otherwise).
+The cost is an upper bound of the ADMM share whichever groups end up ADMM.
+
+Each tenant has a charge per symbol interval. An UL job is charged to the
+interval of its target symbol t. A DL job is charged to interval t - 1,
+because it runs before L(t). A job is admitted only if the charge of its
+interval plus its cost is at most ``csr_host_rsv``. Admission adds the cost
+to the charge and nothing ever refunds it, not even when the job is aborted.
+EST jobs cost no array cycles. Their groups are charged per target slot
+against ``csr_host_fbud`` in the same way.
+
+With 4-PRB bundles, a 273-PRB MMSE job costs 68 x 48 + 26 = 3,290 and an
+ADMM job at K = 3 costs 68 x (48 + 36) + 32 + 36 = 5,780.
+
+An admitted descriptor gets a job id equal to the position of its entry in
+the tenant's completion queue (4 bits). The entry is reserved at admission,
+so ids are unique among the tenant's jobs that are not yet popped.
+
+Activation
+~~~~~~~~~~
+
+The head of each tenant's queue is activated in order. One tenant is served
+per cycle, round robin, and an activation takes four cycles during which the
+tenant's head is not looked at again.
+
+An EST job activates when the tenant has no active EST job. It claims a bank
+(``sch_cm_claim_*``). If the claim is refused it stays at the head and
+claims again later. Once granted, ``sch_gr_est_act`` rises with the job's
+fields, and the group count on ``sch_gr_est_ngroups`` is G.
+
+An UL job waits at the head until the bind instant of its slot has passed,
+the tenant's EST job for that slot or an earlier one has ended and its bank
+state has been sent to ``mtr_cmem``, the tenant has no job receiving
+vectors, fewer than two UL jobs are active, and ``io_sch_egr_room`` is at
+least 1. It then binds (``sch_cm_bind_*``):
+
+* No bank: the job ends with NOT_READY.
+* A bank whose kind, layers, mask or bundle differ from the job, or whose
+  PRB range does not contain the job's range: the reference is released
+  and the job ends with MALFORMED.
+* Otherwise the job opens its packet (``sch_io_open``), becomes the
+  receiving job (``sch_io_rx_act`` with nvec = 12 x PRB count) and starts
+  its batches.
+
+Jobs that end at the head send nothing to ``mtr_io``, so they leave no
+packet on ``llr_m``. DL jobs follow the UL rules with a ZF bank, and in this
+build they wait at the head until their deadline.
+
+Batches and issue
+~~~~~~~~~~~~~~~~~
+
+The batches of an UL job issue in PRB order, and batches of one tenant
+issue in queue order. A batch of tenant T is ready when:
+
+* its vectors are in the ingress ring, that is ``io_sch_avail`` minus the
+  vectors of T's chosen batches not yet popped is at least v;
+* egress has room, that is floor((D + v w) / 512) + ``EGR_SLACK`` is at most
+  ``io_sch_egr_room``, where w is layers x bits per symbol and D is the LLR
+  bits of T's issued ops not yet seen on ``dm_io_valid``.
+
+The next batch is chosen when no batch is waiting for its prefetch and the
+current batch has at most ``PF_LEAD`` ops left, or there is no current batch,
+and ``ap_sch_pf_ready`` is high. Among the tenants with a ready batch the
+choice is round robin, starting after the tenant chosen last. The choice
+sends ``sch_ap_pf_*`` with the record base, bank base + REC_WORDS x (g - g0)
+for group g and the bank's first group g0, in the next cycle. The first op
+of the batch issues in the cycle after the current batch's last op, and no
+earlier than the cycle after ``ap_sch_pf_done``. Ops then issue one per
+cycle, each with ``sch_io_rd_valid`` and ``sch_ap_op_valid`` in the same
+cycle, so batches run back to back when ``mtr_apply`` reports the prefetch
+within ``PF_LEAD`` - 2 cycles. A batch shorter than that leaves the array
+idle for the difference.
+
+The op record carries the job's tenant, id, modulation and layers, the first
+and last op of the batch and the last vector of the job. A prefetch that
+ends with ``ap_sch_pf_fault`` drops its batch, gives back its vectors and
+aborts the job with PARTITION. After a dropped prefetch the next one is sent
+without a first op in between, so ``mtr_apply`` must accept it.
+
+Each tenant has a deficit counter, loaded with ``csr_host_rsv`` at every
+``sym_stb`` and reduced by the cost of every batch chosen for the tenant,
+not below zero. Arbitration does not use it yet. The deficit classes of the
+microarchitecture will take the round robin's place without changing the
+rest of this section.
+
+Once a tenant has a ready batch, it issues its first op within
+(TEN + 1) x max(48, ``PF_LEAD``) + ``PF_LEAD`` cycles: the current batch,
+the batch already chosen and one batch of every other tenant can go first,
+each occupying the array for at most max(48, ``PF_LEAD``) cycles, and then
+its own prefetch runs.
+
+Ingress accounting
+~~~~~~~~~~~~~~~~~~
+
+We assume that ``io_sch_avail`` reflects every pop and skip issued up to the
+previous cycle and, by the cycle of ``io_sch_rx_done``, every vector of the
+job that ended. The vectors of a tenant's UL jobs lie in its ring in queue
+order. ``io_sch_rx_done`` with OK gives the job nvec vectors. With LENGTH or
+OVERFLOW the job holds the vectors written so far and is aborted with that
+status. An aborted job chooses no new batch. Its remaining vectors are
+dropped with ``sch_io_skip_*`` once the tenant has no chosen batch still
+popping. The vectors of a job whose receive was cut short are counted in the
+cycle after ``sch_io_rx_act`` falls. Batches chosen before the abort issue, and
+``mtr_io`` drops their results.
+
+Aborts
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - cause
+     - action
+   * - deadline, UL
+     - ``sch_io_term`` with DEADLINE; if the job is receiving,
+       ``sch_io_rx_act`` falls at once, so ``mtr_io`` discards the rest of
+       its symbol, and the vectors already written are skipped
+   * - ingress error (``io_sch_rx_done`` with LENGTH or OVERFLOW)
+     - ``sch_io_term`` with that status
+   * - prefetch fault
+     - ``sch_io_term`` with PARTITION
+   * - deadline, EST
+     - ``sch_gr_est_act`` falls, ``sch_cm_cancel``, entry DEADLINE
+   * - EST ended with ``flt_sch_est_fault``
+     - ``sch_cm_cancel``, entry PARTITION
+   * - soft reset
+     - every queued and active job of the tenant ends with RESET
+
+A term is sent only for the tenant's oldest open packet, so the term of a
+newer job waits until the older packet is reported closed. An UL job ends
+when ``io_sch_closed`` reports it, and the entry takes the
+reported status. Its bank reference is released then (``sch_cm_rel``). Only
+the first abort of a job counts. An EST job ends OK on ``flt_sch_est_done``
+with its id, the bank is marked ready (``sch_cm_ready``) and the entry info
+holds ``flt_sch_est_nfloor``.
+
+On ``csr_ten_rst`` the tenant's descriptor queue is emptied, its EST job is
+cancelled, its UL jobs release their banks, ops of the tenant stop issuing
+at once and a batch chosen but not started is dropped. Every entry of the
+tenant's completion queue reserved and not yet ended takes RESET, so the
+entries keep their order. ``mtr_io`` closes the tenant's open packet itself,
+so no ``sch_io_term`` is sent. While ``csr_ten_in_rst`` is high, reports of
+the tenant from ``mtr_io`` and ``mtr_filt`` are ignored and nothing of the
+tenant activates.
+
+Completion queue
+~~~~~~~~~~~~~~~~
+
+An entry is written when its job ends and becomes visible once every older
+entry of the tenant is visible, at most one entry per tenant per cycle.
+``sch_csr_cq_count`` counts visible entries, ``sch_csr_cq_head`` shows the
+oldest one with bit 31 set, or zero, and ``csr_sch_cq_pop`` removes it.
+
+.. list-table:: Completion entry
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [7:0]
+     - tag of the descriptor
+   * - [11:8]
+     - status (``ST_`` code)
+   * - [13:12]
+     - type
+   * - [23:16]
+     - EST: groups that hit the pivot floor, zero otherwise
+   * - [31]
+     - valid
+
+When an entry becomes visible the scheduler pulses ``sch_csr_cnt_done``
+(status OK) or ``sch_csr_cnt_abort`` (any other status) for the tenant. An
+entry with a status other than OK also logs an ``EL_JOB`` event with the
+status as code, the tag, and the job id and type in info bits [3:0] and
+[5:4]. A refused push logs ``EL_PUSH`` with the ``VE_`` code, the tag, and
+the type in info bits [1:0]. ``sch_csr_cnt_admit`` pulses for every admitted
+descriptor. The event port carries one event per cycle. ``EL_PUSH`` goes
+first, then ``EL_JOB`` round robin over the tenants, and an entry waits for
+its event before it becomes visible.
+
+Status word
+~~~~~~~~~~~
+
+.. list-table:: ``sch_csr_status``, per tenant
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - [4:0]
+     - descriptors in the queue
+   * - [9:5]
+     - admitted jobs not yet popped
+   * - [10]
+     - EST job active
+   * - [11]
+     - UL job receiving
+   * - [13:12]
+     - active UL jobs
+   * - [14]
+     - soft reset in progress
+   * - [31:16]
+     - deficit counter
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - ``io_sch_closed`` and the deadline of the same job in one cycle
+     - the close wins, no term is sent
+   * - ``flt_sch_est_done`` and the EST deadline in one cycle
+     - the job ends OK
+   * - push and ``csr_ten_rst`` of its tenant during the push
+     - refused with ``VE_DISABLED``
+   * - completion posted and the pop of the same tenant in one cycle
+     - the pop removes the old head, the new entry becomes visible later
+   * - ``sym_stb`` and a push in flight
+     - the window and the interval are those of the cycle after
+       ``csr_sch_push_valid``

@@ -1,0 +1,681 @@
+// Scheduler unit test with small models of io, cmem, apply, demap and the filter pipeline.
+
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <random>
+#include <vector>
+
+#include "Vmtr_sched.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kAnt = PARAM_ANT;
+constexpr int kLay = PARAM_LAY;
+constexpr int kTen = PARAM_TEN;
+constexpr int kRecWords = 3 * kAnt / 8 + 1;
+constexpr int kSlotWords = (3 * kLay + 7) / 8;
+constexpr int kPm = kRecWords + 1;
+constexpr int kPa = kPm + kSlotWords;
+constexpr int kCmemAw = [] { int a = 0; while ((1 << a) < 8 * kAnt * kLay) ++a; return a; }();
+constexpr int kLayW = [] { int a = 0; while ((1 << a) < kLay + 1) ++a; return a; }();
+constexpr int kPfLatency = kRecWords + 3;  // apply prefetch, pf_valid to pf_done
+constexpr int kDmLatency = 9;
+constexpr int kCloseLatency = 4;
+constexpr int kSymCycles = 3000;
+constexpr uint64_t kWatchdog = 400000;
+constexpr int kFlowPrb = (kAnt == 64) ? 64 : 24;  // fits half of a quarter of cmem
+
+enum { EST = 0, UL = 1, DL = 2 };
+enum { MMSE = 0, ADMM = 1, AUTO = 2, ZF = 3 };
+enum { ST_OK = 0, ST_MALFORMED = 1, ST_DEADLINE = 2, ST_RESET = 6, ST_NOT_READY = 7 };
+enum {
+  VE_NONE = 0, VE_TYPE = 1, VE_PRB = 2, VE_LAYERS = 3, VE_MODE = 4, VE_ITER = 6, VE_WINDOW = 7,
+  VE_CMEM = 8, VE_ADMIT = 9, VE_FBUDGET = 10, VE_QFULL = 11, VE_CQ_ROOM = 12, VE_DISABLED = 13
+};
+
+uint64_t errors = 0;
+
+void check(bool ok, const char* what, long got, long want) {
+  if (!ok && errors++ < 20) std::printf("FAIL %s: got %ld expected %ld\n", what, got, want);
+}
+
+template <typename T>
+uint64_t field(const T& v, int lsb, int w) {
+  uint64_t r = 0;
+  for (int i = 0; i < w; ++i) {
+    int b = lsb + i;
+    r |= (uint64_t)((v[b / 32] >> (b % 32)) & 1u) << i;
+  }
+  return r;
+}
+uint64_t qfield(uint64_t v, int lsb, int w) { return (v >> lsb) & ((w == 64) ? ~0ull : ((1ull << w) - 1)); }
+void qset(uint64_t& v, int lsb, int w, uint64_t x) {
+  uint64_t m = ((w == 64) ? ~0ull : ((1ull << w) - 1)) << lsb;
+  v = (v & ~m) | ((x << lsb) & m);
+}
+template <typename T>
+void qsetp(T& port, int lsb, int w, uint64_t x) {
+  uint64_t v = port;
+  qset(v, lsb, w, x);
+  port = v;
+}
+
+struct Desc {
+  int type = UL, tag = 0, slot = 0, sym = 0, prb0 = 0, nprb = 4, mask = 0xF, layers = 1;
+  int kind = MMSE, mod = 0, iter = 1;
+};
+
+// Job cost from the scheduling rules, written without reference to the RTL.
+long portion_cost(int m, bool admm, int k) {
+  long cost = 0;
+  int pf = admm ? kPa : kPm;
+  while (m > 0) {
+    int n = m < 4 ? m : 4;
+    int v = 12 * n;
+    cost += (v > pf ? v : pf);
+    if (admm) cost += (long)k * ((v + 3) / 4 > 12 ? (v + 3) / 4 : 12);
+    m -= n;
+  }
+  return cost;
+}
+long job_cost(const Desc& d, int bundle_code, int budget) {
+  int b = 2 << bundle_code;
+  int p1 = d.prb0 + d.nprb - 1;
+  bool admm = d.kind == ADMM;
+  long cost = 0;
+  int groups = 0;
+  for (int g = d.prb0 / b; g <= p1 / b; ++g) {
+    int lo = g * b > d.prb0 ? g * b : d.prb0;
+    int hi = (g + 1) * b - 1 < p1 ? (g + 1) * b - 1 : p1;
+    cost += portion_cost(hi - lo + 1, admm, d.iter);
+    ++groups;
+  }
+  if (d.kind == AUTO) {
+    int per_group = b <= 4 ? 1 : b / 4;
+    int g = groups < budget ? groups : budget;
+    cost += (long)g * per_group * (12 * d.iter + kPa - kPm);
+  }
+  return cost;
+}
+
+struct Bank {
+  int state = 0;  // 0 empty, 1 building, 2 ready
+  int tag = 0, kind = 0, layers = 0, mask = 0, bundle = 0, prb0 = 0, nprb = 0, refs = 0;
+};
+
+struct Tenant {
+  Bank bank[2];
+  int last = 0;
+  // io
+  int avail = 0;
+  int rx_left = 0;        // vectors still to deliver for the receiving job
+  int rx_jid = -1;
+  bool rx_prev = false;
+  int rx_feed_from = -1;  // symbol index from which vectors may flow
+  bool feed = true;       // front end delivers vectors for this tenant
+  std::deque<int> open;   // open packets by jid
+  std::deque<int> closed_q;
+  std::deque<std::pair<int, int>> closed_pending;  // (ready cycle, jid/status)
+  // completion bookkeeping
+  std::deque<std::pair<int, int>> expect;  // (tag, status), status -1 means any
+  int est_timer = -1, est_jid = 0;
+  bool est_prev = false;
+  long ops = 0;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  const char* seed_arg = context->commandArgsPlusMatch("seed=");
+  const uint32_t seed = (seed_arg && *seed_arg) ? std::strtoul(seed_arg + 6, nullptr, 10) : 1;
+  std::printf("mtr_sched ant %d lay %d ten %d seed %u\n", kAnt, kLay, kTen, seed);
+  std::mt19937 rng(seed);
+  auto dut = std::make_unique<Vmtr_sched>(context.get());
+
+  Tenant ten[kTen];
+  uint64_t cycle = 0;
+  long sym_index = 0;
+  int slot = 255, sym = 13;
+  int cyc_in_sym = 0;
+  bool strobes = false;
+  int pf_timer = -1, pf_ten = 0;
+  bool shadow_full = false;
+  std::deque<std::pair<uint64_t, uint16_t>> dm_pipe;
+  bool pf_done_seen = false;
+  long op_cycles = 0, first_op = -1, last_op = -1;
+  int bundle_code = 1;
+
+  // CONFIGURATION
+  auto configure = [&]() {
+    dut->csr_ten_en = (1 << kTen) - 1;
+    dut->csr_ten_rst = 0;
+    dut->csr_ten_in_rst = 0;
+    dut->csr_host_sym_cycles = kSymCycles;
+    uint64_t rsv = 0, fbud = 0, base = 0, limit = 0, nprb = 0, bun = 0, kinds = 0, uld = 0, lead = 0,
+             budget = 0;
+    int part = (8 * kAnt * kLay) / kTen;
+    for (int t = 0; t < kTen; ++t) {
+      qset(rsv, 16 * t, 16, 2000);
+      qset(fbud, 8 * t, 8, 40);
+      qset(base, (kCmemAw + 1) * t, kCmemAw + 1, t * part);
+      qset(limit, (kCmemAw + 1) * t, kCmemAw + 1, (t + 1) * part);
+      qset(nprb, 9 * t, 9, 64);
+      qset(bun, 2 * t, 2, bundle_code);
+      qset(kinds, 4 * t, 4, 0x7);
+      qset(uld, 16 * t, 16, 2 * kSymCycles);
+      qset(lead, 16 * t, 16, 200);
+      qset(budget, 8 * t, 8, 4);
+    }
+    dut->csr_host_rsv = rsv;
+    dut->csr_host_fbud = fbud;
+    dut->csr_host_cmem_base = base;
+    dut->csr_host_cmem_limit = limit;
+    dut->csr_cfg_nprb = nprb;
+    dut->csr_cfg_bundle = bun;
+    dut->csr_cfg_kinds = kinds;
+    dut->csr_cfg_ul_deadline = uld;
+    dut->csr_cfg_dl_lead = lead;
+    dut->csr_cfg_admm_budget = budget;
+  };
+  auto set_rsv = [&](int t, int value) { qsetp(dut->csr_host_rsv, 16 * t, 16, value); };
+
+  // ONE CLOCK CYCLE WITH NEIGHBOUR MODELS
+  auto step = [&]() {
+    // strobes
+    bool sym_stb = false, slot_stb = false;
+    if (strobes && ++cyc_in_sym >= kSymCycles) {
+      cyc_in_sym = 0;
+      sym_stb = true;
+      slot_stb = (sym == 13);
+    }
+    dut->sym_stb = sym_stb;
+    dut->slot_stb = slot_stb;
+
+    // io inputs
+    uint64_t avail = 0, room = 0;
+    uint32_t rx_done = 0;
+    uint64_t rx_status = 0;
+    for (int t = 0; t < kTen; ++t) {
+      qset(avail, 12 * t, 12, ten[t].avail);
+      qset(room, 13 * t, 13, 2000);
+    }
+    dut->io_sch_avail = avail;
+    dut->io_sch_egr_room = room;
+
+    // closed reports, one per cycle
+    dut->io_sch_closed_valid = 0;
+    for (int t = 0; t < kTen; ++t) {
+      if (!ten[t].closed_pending.empty() && ten[t].closed_pending.front().first <= (long)cycle) {
+        int v = ten[t].closed_pending.front().second;
+        ten[t].closed_pending.pop_front();
+        dut->io_sch_closed_valid = 1;
+        dut->io_sch_closed_tenant = t;
+        dut->io_sch_closed_jid = v & 15;
+        dut->io_sch_closed_status = v >> 4;
+        break;
+      }
+    }
+
+    // filter pipeline
+    dut->flt_sch_est_done = 0;
+    for (int t = 0; t < kTen; ++t) {
+      if (ten[t].est_timer == 0) {
+        dut->flt_sch_est_done = 1;
+        dut->flt_sch_est_tenant = t;
+        dut->flt_sch_est_jid = ten[t].est_jid;
+        dut->flt_sch_est_nfloor = 3;
+        dut->flt_sch_est_fault = 0;
+        ten[t].est_timer = -1;
+        break;
+      }
+    }
+
+    // apply prefetch
+    dut->ap_sch_pf_done = (pf_timer == 0);
+    dut->ap_sch_pf_fault = 0;
+    dut->ap_sch_pf_ready = (pf_timer < 0) && !shadow_full;
+
+    // demapper output
+    dut->dm_io_valid = 0;
+    if (!dm_pipe.empty() && dm_pipe.front().first == cycle) {
+      dut->dm_io_valid = 1;
+      dut->dm_io_meta = dm_pipe.front().second;
+      dm_pipe.pop_front();
+    }
+
+    // cmem answers depend on the request of this cycle
+    dut->eval();
+    dut->cm_sch_claim_ok = 0;
+    dut->cm_sch_bind_ok = 0;
+    if (dut->sch_cm_claim_valid) {
+      Tenant& tt = ten[dut->sch_cm_claim_tenant];
+      int pick = -1;
+      for (int b = 0; b < 2; ++b)
+        if (tt.bank[b].refs == 0 && tt.bank[b].state == 0 && pick < 0) pick = b;
+      for (int b = 0; b < 2; ++b)
+        if (tt.bank[b].refs == 0 && tt.bank[b].state == 2 && pick < 0 && b != tt.last) pick = b;
+      if (pick >= 0) {
+        dut->cm_sch_claim_ok = 1;
+        dut->cm_sch_claim_bank = pick;
+        dut->cm_sch_claim_base = pick * 256;
+        Bank& bk = tt.bank[pick];
+        bk = Bank();
+        bk.state = 1;
+        bk.tag = dut->sch_cm_claim_slot;
+        bk.kind = dut->sch_cm_claim_kind;
+        bk.layers = dut->sch_cm_claim_layers;
+        bk.mask = dut->sch_cm_claim_mask;
+        bk.bundle = dut->sch_cm_claim_bundle;
+        bk.prb0 = dut->sch_cm_claim_prb0;
+        bk.nprb = dut->sch_cm_claim_nprb;
+      }
+    }
+    if (dut->sch_cm_bind_valid) {
+      Tenant& tt = ten[dut->sch_cm_bind_tenant];
+      int s = dut->sch_cm_bind_slot, pick = -1;
+      for (int b = 0; b < 2; ++b) {
+        const Bank& bk = tt.bank[b];
+        if (bk.state == 2 && ((s - bk.tag) & 255) < 128) {
+          if (pick < 0 || ((bk.tag - tt.bank[pick].tag) & 255) < 128) pick = b;
+        }
+      }
+      if (pick >= 0) {
+        Bank& bk = tt.bank[pick];
+        bk.refs++;
+        dut->cm_sch_bind_ok = 1;
+        dut->cm_sch_bind_bank = pick;
+        dut->cm_sch_bind_base = pick * 256;
+        dut->cm_sch_bind_kind = bk.kind;
+        dut->cm_sch_bind_layers = bk.layers;
+        dut->cm_sch_bind_mask = bk.mask;
+        dut->cm_sch_bind_bundle = bk.bundle;
+        dut->cm_sch_bind_prb0 = bk.prb0;
+        dut->cm_sch_bind_nprb = bk.nprb;
+      }
+    }
+    dut->eval();
+
+    // outputs seen at this edge
+    if (dut->sch_cm_ready_valid) {
+      Tenant& tt = ten[dut->sch_cm_ready_tenant];
+      tt.bank[dut->sch_cm_ready_bank].state = 2;
+      tt.last = dut->sch_cm_ready_bank;
+    }
+    if (dut->sch_cm_cancel_valid) ten[dut->sch_cm_cancel_tenant].bank[dut->sch_cm_cancel_bank].state = 0;
+    if (dut->sch_cm_rel_valid) {
+      Bank& bk = ten[dut->sch_cm_rel_tenant].bank[dut->sch_cm_rel_bank];
+      if (bk.refs > 0) bk.refs--;
+    }
+    if (dut->sch_ap_pf_valid) {
+      check(pf_timer < 0, "prefetch while busy", pf_timer, -1);
+      pf_timer = kPfLatency;
+      pf_ten = dut->sch_ap_pf_tenant;
+      shadow_full = false;
+    }
+    if (dut->ap_sch_pf_done) pf_done_seen = true;
+    if (dut->sch_ap_op_valid) {
+      uint16_t meta = dut->sch_ap_op_meta;
+      int t = meta & 3;
+      check(dut->sch_io_rd_valid && dut->sch_io_rd_tenant == t, "pop with op", 0, 1);
+      if (meta & (1 << 13)) {
+        check(pf_done_seen, "first op before pf_done", 0, 1);
+        pf_done_seen = false;
+        shadow_full = false;
+      }
+      check(ten[t].avail > 0, "pop of an empty ring", ten[t].avail, 1);
+      ten[t].avail--;
+      ten[t].ops++;
+      op_cycles++;
+      if (first_op < 0) first_op = cycle;
+      last_op = cycle;
+      dm_pipe.push_back({cycle + kDmLatency, meta});
+      if (meta & (1 << 15)) {
+        int jid = (meta >> 2) & 15;
+        if (!ten[t].open.empty() && ten[t].open.front() == jid) {
+          ten[t].open.pop_front();
+          ten[t].closed_pending.push_back({(int)cycle + kDmLatency + kCloseLatency, jid | (ST_OK << 4)});
+        }
+      }
+    }
+    if (dut->sch_io_skip_valid) {
+      int t = dut->sch_io_skip_tenant;
+      check((int)dut->sch_io_skip_cnt <= ten[t].avail, "skip beyond ring", dut->sch_io_skip_cnt, ten[t].avail);
+      ten[t].avail -= dut->sch_io_skip_cnt;
+    }
+    if (dut->sch_io_term_valid) {
+      int t = dut->sch_io_term_tenant, jid = dut->sch_io_term_jid;
+      if (!ten[t].open.empty() && ten[t].open.front() == jid) {
+        ten[t].open.pop_front();
+        ten[t].closed_pending.push_back({(int)cycle + 3, jid | (dut->sch_io_term_status << 4)});
+      }
+    }
+    for (int t = 0; t < kTen; ++t) {
+      bool gate = ((dut->csr_ten_rst | dut->csr_ten_in_rst) >> t) & 1;
+      if (gate) {
+        ten[t].avail = 0;
+        ten[t].open.clear();
+        ten[t].closed_pending.clear();
+        ten[t].rx_left = 0;
+      }
+      if ((dut->sch_io_open >> t) & 1) ten[t].open.push_back(qfield(dut->sch_io_open_jid, 4 * t, 4));
+      bool act = (dut->sch_io_rx_act >> t) & 1;
+      int jid = qfield(dut->sch_io_rx_jid, 4 * t, 4);
+      if (act && (!ten[t].rx_prev || jid != ten[t].rx_jid)) {
+        ten[t].rx_left = qfield(dut->sch_io_rx_nvec, 12 * t, 12);
+        ten[t].rx_jid = jid;
+      }
+      if (!act) ten[t].rx_left = 0;
+      ten[t].rx_prev = act;
+      // one vector per cycle per tenant once its symbol has started
+      int rsym = qfield(dut->sch_io_rx_sym, 4 * t, 4);
+      int rslot = qfield(dut->sch_io_rx_slot, 8 * t, 8);
+      bool started = ((slot - rslot) & 255) < 128 && (slot != rslot || sym >= rsym);
+      if (act && ten[t].feed && started && ten[t].rx_left > 0 && !gate) {
+        ten[t].avail++;
+        if (--ten[t].rx_left == 0) {
+          rx_done |= 1u << t;
+          qset(rx_status, 4 * t, 4, ST_OK);
+        }
+      }
+      bool est = (dut->sch_gr_est_act >> t) & 1;
+      int ejid = qfield(dut->sch_gr_est_jid, 4 * t, 4);
+      if (est && (!ten[t].est_prev || ejid != ten[t].est_jid)) {
+        ten[t].est_jid = ejid;
+        ten[t].est_timer = 200;
+      }
+      if (!est && ten[t].est_timer > 0) ten[t].est_timer = -1;
+      ten[t].est_prev = est;
+      if (ten[t].est_timer > 0) ten[t].est_timer--;
+    }
+    if (pf_timer >= 0) {
+      if (pf_timer == 0) shadow_full = true;
+      pf_timer--;
+    }
+
+    dut->clk = 1;
+    dut->eval();
+    dut->clk = 0;
+    dut->io_sch_rx_done = rx_done;
+    dut->io_sch_rx_status = rx_status;
+    dut->csr_sch_push_valid = 0;
+    dut->csr_sch_cq_pop = 0;
+    dut->csr_ten_rst = 0;
+    dut->eval();
+    if (sym_stb) {
+      sym_index++;
+      if (slot_stb) {
+        slot = (slot + 1) & 255;
+        sym = 0;
+      } else {
+        sym++;
+      }
+    }
+    cycle++;
+    if (cycle > kWatchdog) {
+      std::printf("FAIL watchdog at cycle %" PRIu64 "\n", cycle);
+      std::exit(1);
+    }
+  };
+
+  // PUSH AND COMPLETIONS
+  auto push = [&](int t, const Desc& d) {
+    uint32_t w0 = d.type | (d.tag << 8) | ((d.slot & 255) << 16) | (d.sym << 24);
+    uint32_t w1 = d.prb0 | (d.nprb << 16);
+    uint32_t w2 = d.mask | (d.layers << 8) | (d.kind << 16) | (d.mod << 20) | (d.iter << 24);
+    dut->csr_sch_push_valid = 1;
+    dut->csr_sch_push_tenant = t;
+    dut->csr_sch_push_desc[0] = w0;
+    dut->csr_sch_push_desc[1] = w1;
+    dut->csr_sch_push_desc[2] = w2;
+    int wait = 0;
+    step();
+    while (!dut->sch_csr_push_done) {
+      step();
+      if (++wait > 20) {
+        std::printf("FAIL push_done missing\n");
+        std::exit(1);
+      }
+    }
+    check(wait == 5, "push latency", wait + 1, 6);
+    int err = dut->sch_csr_push_err;
+    step();
+    return err;
+  };
+  auto expect_push = [&](const char* name, int t, const Desc& d, int want, int status = ST_OK) {
+    int got = push(t, d);
+    check(got == want, name, got, want);
+    if (got == VE_NONE) ten[t].expect.push_back({d.tag, status});
+  };
+  auto drain_cq = [&]() {
+    for (int t = 0; t < kTen; ++t) {
+      uint32_t head = dut->sch_csr_cq_head[t];
+      if (qfield(dut->sch_csr_cq_count, 5 * t, 5) > 0 && (head >> 31)) {
+        int tag = head & 255, status = (head >> 8) & 15;
+        if (ten[t].expect.empty()) {
+          check(false, "completion without admission", tag, -1);
+        } else {
+          auto e = ten[t].expect.front();
+          ten[t].expect.pop_front();
+          check(tag == e.first, "completion order (tag)", tag, e.first);
+          if (e.second >= 0) check(status == e.second, "completion status", status, e.second);
+          if (getenv("TB_TRACE")) std::printf("cq t%d tag %d status %d cycle %lu slot %d sym %d\n", t, tag, status, (unsigned long)cycle, slot, sym);
+        }
+        dut->csr_sch_cq_pop = 1u << t;
+        step();
+        return true;
+      }
+    }
+    return false;
+  };
+  auto run = [&](int cycles) {
+    for (int i = 0; i < cycles; ++i) {
+      if (!drain_cq()) step();
+    }
+  };
+
+  // RESET
+  dut->clk = 0;
+  dut->rst_n = 0;
+  configure();
+  for (int i = 0; i < 5; ++i) {
+    dut->eval();
+    dut->clk = 1;
+    dut->eval();
+    dut->clk = 0;
+    dut->eval();
+  }
+  dut->rst_n = 1;
+  step();
+
+  // VALIDATION, EACH CODE
+  strobes = true;
+  while (!(slot == 0 && sym == 0)) step();
+  {
+    Desc d;
+    d.type = UL, d.slot = 1, d.sym = 2, d.tag = 1;
+    Desc x = d;
+    x.type = 3;
+    expect_push("VE_TYPE", 0, x, VE_TYPE);
+    x = d, x.nprb = 0;
+    expect_push("VE_PRB count", 0, x, VE_PRB);
+    x = d, x.prb0 = 60, x.nprb = 5;
+    expect_push("VE_PRB range", 0, x, VE_PRB);
+    x = d, x.layers = kLay + 1;
+    expect_push("VE_LAYERS", 0, x, VE_LAYERS);
+    x = d, x.mask = 0;
+    expect_push("VE_LAYERS mask", 0, x, VE_LAYERS);
+    x = d, x.mask = 1, x.layers = kAnt / 4 + 1;
+    if (x.layers <= kLay) expect_push("VE_LAYERS group", 0, x, VE_LAYERS);
+    x = d, x.kind = ZF;
+    expect_push("VE_MODE", 0, x, VE_MODE);
+    x = d, x.kind = ADMM, x.iter = 9;
+    expect_push("VE_ITER", 0, x, VE_ITER);
+    x = d, x.slot = 3;
+    expect_push("VE_WINDOW", 0, x, VE_WINDOW);
+    x = d, x.type = EST, x.slot = 0;
+    expect_push("VE_WINDOW est", 0, x, VE_WINDOW);
+    x = d, x.type = EST, x.slot = 1, x.prb0 = 0, x.nprb = 64;
+    int groups = 64 / (2 << bundle_code);
+    uint64_t limit_saved = dut->csr_host_cmem_limit;
+    qsetp(dut->csr_host_cmem_limit, 0, kCmemAw + 1, 2 * groups * kRecWords - 1);
+    expect_push("VE_CMEM", 0, x, VE_CMEM);
+    dut->csr_host_cmem_limit = limit_saved;
+    x = d, x.nprb = 40;
+    set_rsv(0, job_cost(x, bundle_code, 4) - 1);
+    expect_push("VE_ADMIT", 0, x, VE_ADMIT);
+    x = d;
+    dut->csr_ten_en = (1 << kTen) - 2;
+    expect_push("VE_DISABLED", 0, x, VE_DISABLED);
+    dut->csr_ten_en = (1 << kTen) - 1;
+    x = d, x.type = EST, x.nprb = 4 * (2 << bundle_code);
+    qsetp(dut->csr_host_fbud, 0, 8, 3);
+    expect_push("VE_FBUDGET", 0, x, VE_FBUDGET);
+    qsetp(dut->csr_host_fbud, 0, 8, 40);
+  }
+
+  // ADMISSION AT THE RESERVATION BOUNDARY
+  {
+    Desc d;
+    d.type = UL, d.slot = 2, d.sym = 5, d.prb0 = 3, d.nprb = 23, d.tag = 10;
+    long c1 = job_cost(d, bundle_code, 4);
+    Desc e = d;
+    e.prb0 = 30, e.nprb = 7, e.tag = 11, e.kind = ADMM, e.iter = 3;
+    long c2 = job_cost(e, bundle_code, 4);
+    Desc f = d;
+    f.prb0 = 40, f.nprb = 9, f.tag = 12, f.kind = AUTO, f.iter = 2;
+    long c3 = job_cost(f, bundle_code, 4);
+    set_rsv(1, c1 + c2 + c3);
+    expect_push("admit first", 1, d, VE_NONE, -1);
+    expect_push("admit second", 1, e, VE_NONE, -1);
+    Desc g = f;
+    g.nprb = 10, g.tag = 13;
+    if (job_cost(g, bundle_code, 4) > c3) expect_push("refuse past rsv", 1, g, VE_ADMIT);
+    expect_push("admit exactly rsv", 1, f, VE_NONE, -1);
+    Desc h = f;
+    h.nprb = 1, h.kind = MMSE, h.tag = 14;
+    expect_push("refuse when full", 1, h, VE_ADMIT);
+    h.sym = 6, h.tag = 15;
+    expect_push("other interval", 1, h, VE_NONE, -1);
+    std::printf("costs %ld %ld %ld\n", c1, c2, c3);
+  }
+
+  // QUEUE AND COMPLETION-QUEUE LIMITS
+  {
+    set_rsv(2, 60000);
+    Desc d;
+    d.type = UL, d.slot = 2, d.sym = 12, d.nprb = 1;
+    for (int i = 0; i < 16; ++i) {
+      d.tag = 100 + i;
+      expect_push("fill queue", 2, d, VE_NONE, -1);
+    }
+    d.tag = 99;
+    expect_push("VE_QFULL", 2, d, VE_QFULL);
+    // soft reset ends every queued job with RESET in order
+    dut->csr_ten_rst = 1u << 2;
+    dut->csr_ten_in_rst = 1u << 2;
+    step();
+    for (int i = 0; i < 4; ++i) step();
+    dut->csr_ten_in_rst = 0;
+    for (auto& e : ten[2].expect) e.second = ST_RESET;
+    run(100);
+    check(ten[2].expect.empty(), "reset entries delivered", ten[2].expect.size(), 0);
+  }
+
+  // EST AND UL FLOW ON TWO TENANTS, BACK TO BACK ISSUE
+  {
+    while (!(sym == 2)) run(1);
+    for (int t = 0; t < kTen; t += 2) set_rsv(t, 60000);
+    for (int t = 0; t < kTen; t += 2) {
+      Desc est;
+      est.type = EST, est.slot = slot + 1, est.prb0 = 0, est.nprb = kFlowPrb, est.layers = 4, est.tag = 40 + t;
+      est.kind = MMSE;
+      expect_push("est push", t, est, VE_NONE, ST_OK);
+      for (int s = 0; s < 3; ++s) {
+        Desc ul;
+        ul.type = UL, ul.slot = slot + 1, ul.sym = s, ul.prb0 = 0, ul.nprb = kFlowPrb, ul.layers = 4;
+        ul.tag = 50 + 10 * t + s, ul.mod = 3;
+        expect_push("ul push", t, ul, VE_NONE, ST_OK);
+      }
+    }
+    long ops_before = op_cycles;
+    first_op = -1;
+    for (int i = 0; i < 36; ++i) {
+      run(kSymCycles / 2);
+      if (getenv("TB_TRACE"))
+        std::printf("trace slot %d sym %d status %08x %08x est %x rx %x avail %" PRIx64 " ops %ld\n", slot, sym,
+                    (unsigned)dut->sch_csr_status[0], (unsigned)dut->sch_csr_status[1], dut->sch_gr_est_act,
+                    dut->sch_io_rx_act, (uint64_t)dut->io_sch_avail, op_cycles);
+    }
+    long vectors = 2 * 3 * kFlowPrb * 12;
+    check(op_cycles - ops_before == vectors, "ops issued", op_cycles - ops_before, vectors);
+    for (int t = 0; t < kTen; t += 2) check(ten[t].expect.empty(), "flow completions", ten[t].expect.size(), 0);
+    std::printf("flow: %ld ops\n", op_cycles - ops_before);
+  }
+
+  // BACK TO BACK: vectors already waiting for two tenants
+  {
+    for (int t = 0; t < kTen; t += 2) ten[t].feed = false;
+    while (!(sym == 2)) run(1);
+    int target = (slot + 1) & 255;
+    for (int t = 0; t < kTen; t += 2) {
+      Desc est;
+      est.type = EST, est.slot = target, est.prb0 = 0, est.nprb = kFlowPrb, est.layers = 4, est.tag = 70 + t;
+      expect_push("est push 2", t, est, VE_NONE, ST_OK);
+      Desc ul;
+      ul.type = UL, ul.slot = target, ul.sym = 1, ul.prb0 = 0, ul.nprb = kFlowPrb, ul.layers = 4, ul.tag = 80 + t;
+      expect_push("ul push 2", t, ul, VE_NONE, ST_OK);
+    }
+    while (!(slot == target && sym == 2)) run(1);
+    for (int t = 0; t < kTen; t += 2) {
+      ten[t].avail += ten[t].rx_left;
+      ten[t].rx_left = 0;
+    }
+    uint32_t done = 5;
+    dut->io_sch_rx_done = done;
+    dut->io_sch_rx_status = 0;
+    dut->eval();
+    long ops_before = op_cycles;
+    first_op = -1;
+    run(3000);
+    long vectors = 2 * kFlowPrb * 12;
+    long span = last_op - first_op + 1;
+    check(op_cycles - ops_before == vectors, "back-to-back ops", op_cycles - ops_before, vectors);
+    check(span == vectors, "one op per cycle, no gaps", span, vectors);
+    std::printf("back to back: %ld ops in %ld cycles\n", op_cycles - ops_before, span);
+    for (int t = 0; t < kTen; t += 2) {
+      ten[t].feed = true;
+      check(ten[t].expect.empty(), "b2b completions", ten[t].expect.size(), 0);
+    }
+  }
+
+  // DEADLINE: the vectors of tenant 3 stop half way
+  {
+    ten[3].feed = false;
+    set_rsv(3, 60000);
+    while (!(sym == 2)) run(1);
+    int target = (slot + 1) & 255;
+    Desc est;
+    est.type = EST, est.slot = target, est.prb0 = 0, est.nprb = 16, est.layers = 2, est.tag = 90;
+    expect_push("est push 3", 3, est, VE_NONE, ST_OK);
+    Desc ul;
+    ul.type = UL, ul.slot = target, ul.sym = 0, ul.prb0 = 0, ul.nprb = 16, ul.layers = 2, ul.tag = 91;
+    expect_push("ul late", 3, ul, VE_NONE, ST_DEADLINE);
+    run(20 * kSymCycles);
+    check(ten[3].expect.empty(), "deadline completions", ten[3].expect.size(), 0);
+    ten[3].feed = true;
+  }
+
+  for (int t = 0; t < kTen; ++t) check(ten[t].expect.empty(), "all completions", ten[t].expect.size(), 0);
+  if (errors == 0) {
+    std::printf("PASS mtr_sched ant %d lay %d (%" PRIu64 " cycles)\n", kAnt, kLay, cycle);
+    return 0;
+  }
+  std::printf("FAIL mtr_sched %" PRIu64 " errors\n", errors);
+  return 1;
+}

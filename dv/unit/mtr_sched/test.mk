@@ -1,0 +1,7 @@
+UNIT_TESTS += test-mtr_sched
+
+MTR_SCHED_TB := dv/unit/mtr_sched/tb_mtr_sched.cpp
+
+test-mtr_sched:
+	$(call vl_test,mtr_sched/full,mtr_sched,ANT=64 LAY=16 TEN=4,$(MTR_SCHED_TB),21)
+	$(call vl_test,mtr_sched/small,mtr_sched,ANT=8 LAY=4 TEN=4,$(MTR_SCHED_TB),22)

@@ -1,0 +1,906 @@
+// Scheduler: descriptor and completion queues, admission, activation, deadlines and array issue.
+
+module mtr_sched #(
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4
+) (
+    clk,
+    rst_n,
+    sym_stb,
+    slot_stb,
+    csr_ten_en,
+    csr_ten_rst,
+    csr_ten_in_rst,
+    csr_host_rsv,
+    csr_host_fbud,
+    csr_host_sym_cycles,
+    csr_host_cmem_base,
+    csr_host_cmem_limit,
+    csr_cfg_nprb,
+    csr_cfg_bundle,
+    csr_cfg_kinds,
+    csr_cfg_ul_deadline,
+    csr_cfg_dl_lead,
+    csr_cfg_admm_budget,
+    csr_sch_push_valid,
+    csr_sch_push_tenant,
+    csr_sch_push_desc,
+    sch_csr_push_done,
+    sch_csr_push_err,
+    csr_sch_cq_pop,
+    sch_csr_cq_head,
+    sch_csr_cq_count,
+    sch_csr_ev_valid,
+    sch_csr_ev_tenant,
+    sch_csr_ev_src,
+    sch_csr_ev_code,
+    sch_csr_ev_tag,
+    sch_csr_ev_info,
+    sch_csr_cnt_admit,
+    sch_csr_cnt_done,
+    sch_csr_cnt_abort,
+    sch_csr_status,
+    sch_gr_est_act,
+    sch_gr_est_slot,
+    sch_gr_est_ngroups,
+    sch_gr_est_layers,
+    sch_gr_est_mask,
+    sch_gr_est_kind,
+    sch_gr_est_bank,
+    sch_gr_est_base,
+    sch_gr_est_jid,
+    flt_sch_est_done,
+    flt_sch_est_tenant,
+    flt_sch_est_jid,
+    flt_sch_est_nfloor,
+    flt_sch_est_fault,
+    sch_cm_claim_valid,
+    sch_cm_claim_tenant,
+    sch_cm_claim_slot,
+    sch_cm_claim_kind,
+    sch_cm_claim_layers,
+    sch_cm_claim_mask,
+    sch_cm_claim_bundle,
+    sch_cm_claim_prb0,
+    sch_cm_claim_nprb,
+    cm_sch_claim_ok,
+    cm_sch_claim_bank,
+    cm_sch_claim_base,
+    sch_cm_ready_valid,
+    sch_cm_ready_tenant,
+    sch_cm_ready_bank,
+    sch_cm_cancel_valid,
+    sch_cm_cancel_tenant,
+    sch_cm_cancel_bank,
+    sch_cm_bind_valid,
+    sch_cm_bind_tenant,
+    sch_cm_bind_slot,
+    cm_sch_bind_ok,
+    cm_sch_bind_bank,
+    cm_sch_bind_base,
+    cm_sch_bind_kind,
+    cm_sch_bind_layers,
+    cm_sch_bind_mask,
+    cm_sch_bind_bundle,
+    cm_sch_bind_prb0,
+    cm_sch_bind_nprb,
+    sch_cm_rel_valid,
+    sch_cm_rel_tenant,
+    sch_cm_rel_bank,
+    sch_io_rx_act,
+    sch_io_rx_slot,
+    sch_io_rx_sym,
+    sch_io_rx_nvec,
+    sch_io_rx_jid,
+    io_sch_rx_done,
+    io_sch_rx_status,
+    io_sch_avail,
+    sch_io_rd_valid,
+    sch_io_rd_tenant,
+    sch_io_skip_valid,
+    sch_io_skip_tenant,
+    sch_io_skip_cnt,
+    io_sch_egr_room,
+    sch_io_open,
+    sch_io_open_jid,
+    dm_io_valid,
+    dm_io_meta,
+    sch_io_term_valid,
+    sch_io_term_tenant,
+    sch_io_term_jid,
+    sch_io_term_status,
+    io_sch_closed_valid,
+    io_sch_closed_tenant,
+    io_sch_closed_jid,
+    io_sch_closed_status,
+    sch_ap_pf_valid,
+    sch_ap_pf_tenant,
+    sch_ap_pf_addr,
+    ap_sch_pf_ready,
+    ap_sch_pf_done,
+    ap_sch_pf_fault,
+    sch_ap_op_valid,
+    sch_ap_op_meta
+);
+
+  `include "mtr_cfg.vh"
+  `include "mtr_defs.vh"
+
+  localparam IDX_W = 12;
+  localparam EL_W = 17;
+  localparam SPAN = 8;
+  localparam CM_W = CMEM_AW + 1;
+  localparam POS_W = AING_AW + 1;
+  localparam ROOM_W = EGR_AW + 1;
+  localparam QE_W = 96;
+
+  // Field positions of the queue entry, low bits first.
+  localparam QF_BUNDLE = 8;
+  localparam QF_KIND = 16;
+  localparam QF_LAYERS = 18;
+  localparam QF_MASK = 23;
+  localparam QF_NPRB = 36;
+  localparam QF_PRB0 = 45;
+  localparam QF_SLOT = 58;
+
+  // CLOCK, RESET AND STROBES
+  input wire clk;
+  input wire rst_n;
+  input wire sym_stb;
+  input wire slot_stb;
+
+  // CONFIGURATION
+  input wire [TEN-1:0] csr_ten_en;
+  input wire [TEN-1:0] csr_ten_rst;
+  input wire [TEN-1:0] csr_ten_in_rst;
+  input wire [TEN*16-1:0] csr_host_rsv;
+  input wire [TEN*8-1:0] csr_host_fbud;
+  input wire [15:0] csr_host_sym_cycles;
+  input wire [TEN*CM_W-1:0] csr_host_cmem_base;
+  input wire [TEN*CM_W-1:0] csr_host_cmem_limit;
+  input wire [TEN*9-1:0] csr_cfg_nprb;
+  input wire [TEN*2-1:0] csr_cfg_bundle;
+  input wire [TEN*4-1:0] csr_cfg_kinds;
+  input wire [TEN*16-1:0] csr_cfg_ul_deadline;
+  input wire [TEN*16-1:0] csr_cfg_dl_lead;
+  input wire [TEN*8-1:0] csr_cfg_admm_budget;
+
+  // APB SIDE
+  input wire csr_sch_push_valid;
+  input wire [TEN_W-1:0] csr_sch_push_tenant;
+  input wire [95:0] csr_sch_push_desc;
+  output wire sch_csr_push_done;
+  output wire [3:0] sch_csr_push_err;
+  input wire [TEN-1:0] csr_sch_cq_pop;
+  output wire [TEN*32-1:0] sch_csr_cq_head;
+  output wire [TEN*5-1:0] sch_csr_cq_count;
+  output reg sch_csr_ev_valid;
+  output reg [TEN_W-1:0] sch_csr_ev_tenant;
+  output reg [3:0] sch_csr_ev_src;
+  output reg [3:0] sch_csr_ev_code;
+  output reg [7:0] sch_csr_ev_tag;
+  output reg [15:0] sch_csr_ev_info;
+  output wire [TEN-1:0] sch_csr_cnt_admit;
+  output wire [TEN-1:0] sch_csr_cnt_done;
+  output wire [TEN-1:0] sch_csr_cnt_abort;
+  output wire [TEN*32-1:0] sch_csr_status;
+
+  // EST JOB
+  output wire [TEN-1:0] sch_gr_est_act;
+  output wire [TEN*8-1:0] sch_gr_est_slot;
+  output wire [TEN*8-1:0] sch_gr_est_ngroups;
+  output wire [TEN*LAY_W-1:0] sch_gr_est_layers;
+  output wire [TEN*4-1:0] sch_gr_est_mask;
+  output wire [TEN*2-1:0] sch_gr_est_kind;
+  output wire [TEN-1:0] sch_gr_est_bank;
+  output wire [TEN*CMEM_AW-1:0] sch_gr_est_base;
+  output wire [TEN*4-1:0] sch_gr_est_jid;
+  input wire flt_sch_est_done;
+  input wire [TEN_W-1:0] flt_sch_est_tenant;
+  input wire [3:0] flt_sch_est_jid;
+  input wire [7:0] flt_sch_est_nfloor;
+  input wire flt_sch_est_fault;
+
+  // BANKS
+  output wire sch_cm_claim_valid;
+  output wire [TEN_W-1:0] sch_cm_claim_tenant;
+  output wire [SLOT_W-1:0] sch_cm_claim_slot;
+  output wire [1:0] sch_cm_claim_kind;
+  output wire [LAY_W-1:0] sch_cm_claim_layers;
+  output wire [3:0] sch_cm_claim_mask;
+  output wire [1:0] sch_cm_claim_bundle;
+  output wire [PRB_W-1:0] sch_cm_claim_prb0;
+  output wire [PRB_W-1:0] sch_cm_claim_nprb;
+  input wire cm_sch_claim_ok;
+  input wire cm_sch_claim_bank;
+  input wire [CMEM_AW-1:0] cm_sch_claim_base;
+  output wire sch_cm_ready_valid;
+  output wire [TEN_W-1:0] sch_cm_ready_tenant;
+  output wire sch_cm_ready_bank;
+  output wire sch_cm_cancel_valid;
+  output wire [TEN_W-1:0] sch_cm_cancel_tenant;
+  output wire sch_cm_cancel_bank;
+  output wire sch_cm_bind_valid;
+  output wire [TEN_W-1:0] sch_cm_bind_tenant;
+  output wire [SLOT_W-1:0] sch_cm_bind_slot;
+  input wire cm_sch_bind_ok;
+  input wire cm_sch_bind_bank;
+  input wire [CMEM_AW-1:0] cm_sch_bind_base;
+  input wire [1:0] cm_sch_bind_kind;
+  input wire [LAY_W-1:0] cm_sch_bind_layers;
+  input wire [3:0] cm_sch_bind_mask;
+  input wire [1:0] cm_sch_bind_bundle;
+  input wire [PRB_W-1:0] cm_sch_bind_prb0;
+  input wire [PRB_W-1:0] cm_sch_bind_nprb;
+  output wire sch_cm_rel_valid;
+  output wire [TEN_W-1:0] sch_cm_rel_tenant;
+  output wire sch_cm_rel_bank;
+
+  // INGRESS AND EGRESS
+  output wire [TEN-1:0] sch_io_rx_act;
+  output wire [TEN*8-1:0] sch_io_rx_slot;
+  output wire [TEN*4-1:0] sch_io_rx_sym;
+  output wire [TEN*12-1:0] sch_io_rx_nvec;
+  output wire [TEN*4-1:0] sch_io_rx_jid;
+  input wire [TEN-1:0] io_sch_rx_done;
+  input wire [TEN*4-1:0] io_sch_rx_status;
+  input wire [TEN*POS_W-1:0] io_sch_avail;
+  output wire sch_io_rd_valid;
+  output wire [TEN_W-1:0] sch_io_rd_tenant;
+  output wire sch_io_skip_valid;
+  output wire [TEN_W-1:0] sch_io_skip_tenant;
+  output wire [POS_W-1:0] sch_io_skip_cnt;
+  input wire [TEN*ROOM_W-1:0] io_sch_egr_room;
+  output wire [TEN-1:0] sch_io_open;
+  output wire [TEN*4-1:0] sch_io_open_jid;
+  input wire dm_io_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // only tenant, modulation and layers are needed
+  input wire [OPM_W-1:0] dm_io_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire sch_io_term_valid;
+  output wire [TEN_W-1:0] sch_io_term_tenant;
+  output wire [3:0] sch_io_term_jid;
+  output wire [3:0] sch_io_term_status;
+  input wire io_sch_closed_valid;
+  input wire [TEN_W-1:0] io_sch_closed_tenant;
+  input wire [3:0] io_sch_closed_jid;
+  input wire [3:0] io_sch_closed_status;
+
+  // ARRAY
+  output wire sch_ap_pf_valid;
+  output wire [TEN_W-1:0] sch_ap_pf_tenant;
+  output wire [CMEM_AW-1:0] sch_ap_pf_addr;
+  input wire ap_sch_pf_ready;
+  input wire ap_sch_pf_done;
+  input wire ap_sch_pf_fault;
+  output wire sch_ap_op_valid;
+  output wire [OPM_W-1:0] sch_ap_op_meta;
+
+  // TIME
+  wire [7:0] time_slot;
+  wire [3:0] time_sym;
+  wire [IDX_W-1:0] time_idx;
+  wire [EL_W-1:0] time_cyc;
+  wire [SPAN*EL_W-1:0] time_elapsed;
+
+  mtr_sched_time #(
+      .IDX_W(IDX_W),
+      .EL_W (EL_W),
+      .SPAN (SPAN)
+  ) u_time (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sym_stb     (sym_stb),
+      .slot_stb    (slot_stb),
+      .time_slot   (time_slot),
+      .time_sym    (time_sym),
+      .time_idx    (time_idx),
+      .time_cyc    (time_cyc),
+      .time_elapsed(time_elapsed)
+  );
+
+  // ADMISSION
+  wire [TEN*5-1:0] queue_count;
+  wire [TEN*5-1:0] cq_alloc_count;
+  wire commit_valid;
+  wire [TEN_W-1:0] commit_tenant;
+  wire [1:0] commit_type;
+  wire [7:0] commit_tag;
+  wire [IDX_W-1:0] commit_tsym;
+  wire [IDX_W-1:0] commit_bidx;
+  wire [7:0] commit_slot;
+  wire [3:0] commit_sym;
+  wire [8:0] commit_prb0;
+  wire [8:0] commit_nprb;
+  wire [8:0] commit_p1;
+  wire [3:0] commit_mask;
+  wire [4:0] commit_layers;
+  wire [1:0] commit_kind;
+  wire [1:0] commit_mod;
+  wire [3:0] commit_iter;
+  wire [1:0] commit_bundle;
+  wire [7:0] commit_ngroups;
+  wire push_ev_valid;
+  wire [TEN_W-1:0] push_ev_tenant;
+  wire [3:0] push_ev_code;
+  wire [7:0] push_ev_tag;
+  wire [15:0] push_ev_info;
+
+  mtr_sched_admit #(
+      .ANT  (ANT),
+      .LAY  (LAY),
+      .TEN  (TEN),
+      .IDX_W(IDX_W)
+  ) u_admit (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .push_valid         (csr_sch_push_valid),
+      .push_tenant        (csr_sch_push_tenant),
+      .push_desc          (csr_sch_push_desc),
+      .push_done          (sch_csr_push_done),
+      .push_err           (sch_csr_push_err),
+      .csr_ten_en         (csr_ten_en),
+      .csr_ten_rst        (csr_ten_rst),
+      .csr_ten_in_rst     (csr_ten_in_rst),
+      .csr_host_rsv       (csr_host_rsv),
+      .csr_host_fbud      (csr_host_fbud),
+      .csr_host_cmem_base (csr_host_cmem_base),
+      .csr_host_cmem_limit(csr_host_cmem_limit),
+      .csr_cfg_nprb       (csr_cfg_nprb),
+      .csr_cfg_bundle     (csr_cfg_bundle),
+      .csr_cfg_kinds      (csr_cfg_kinds),
+      .csr_cfg_admm_budget(csr_cfg_admm_budget),
+      .sym_stb            (sym_stb),
+      .time_slot          (time_slot),
+      .time_sym           (time_sym),
+      .time_idx           (time_idx),
+      .queue_count        (queue_count),
+      .cq_count           (cq_alloc_count),
+      .commit_valid       (commit_valid),
+      .commit_tenant      (commit_tenant),
+      .commit_type        (commit_type),
+      .commit_tag         (commit_tag),
+      .commit_tsym        (commit_tsym),
+      .commit_bidx        (commit_bidx),
+      .commit_slot        (commit_slot),
+      .commit_sym         (commit_sym),
+      .commit_prb0        (commit_prb0),
+      .commit_nprb        (commit_nprb),
+      .commit_p1          (commit_p1),
+      .commit_mask        (commit_mask),
+      .commit_layers      (commit_layers),
+      .commit_kind        (commit_kind),
+      .commit_mod         (commit_mod),
+      .commit_iter        (commit_iter),
+      .commit_bundle      (commit_bundle),
+      .commit_ngroups     (commit_ngroups),
+      .ev_valid           (push_ev_valid),
+      .ev_tenant          (push_ev_tenant),
+      .ev_code            (push_ev_code),
+      .ev_tag             (push_ev_tag),
+      .ev_info            (push_ev_info)
+  );
+
+  // SHARED REQUEST BUSES
+  wire [TEN-1:0] act_req;
+  wire [TEN-1:0] act_est;
+  reg [TEN-1:0] act_gnt;
+  wire [TEN-1:0] act_pick;
+  wire [TEN-1:0] note_req;
+  wire [TEN-1:0] note_cancel;
+  wire [TEN-1:0] note_bank;
+  wire [TEN-1:0] note_gnt;
+  wire [TEN-1:0] rel_req;
+  wire [TEN-1:0] rel_bank;
+  wire [TEN-1:0] rel_gnt;
+  wire [TEN-1:0] skip_req;
+  wire [TEN*POS_W-1:0] skip_cnt;
+  wire [TEN-1:0] skip_gnt;
+  wire [TEN-1:0] term_req;
+  wire [TEN*4-1:0] term_jid;
+  wire [TEN*4-1:0] term_status;
+  wire [TEN-1:0] term_gnt;
+  wire [TEN-1:0] cand_rdy;
+  wire [TEN*4-1:0] cand_jid;
+  wire [TEN*2-1:0] cand_mod;
+  wire [TEN*5-1:0] cand_lay;
+  wire [TEN*3-1:0] cand_n;
+  wire [TEN*CMEM_AW-1:0] cand_addr;
+  wire [TEN-1:0] cand_lastj;
+  wire [TEN-1:0] choose_gnt;
+  wire [TEN-1:0] pf_fault_ten;
+  wire [TEN-1:0] cq_ev_req;
+  wire [TEN*4-1:0] cq_ev_code;
+  wire [TEN*8-1:0] cq_ev_tag;
+  wire [TEN*6-1:0] cq_ev_info;
+  wire [TEN-1:0] cq_ev_gnt;
+  /* verilator lint_off UNUSEDSIGNAL */  // observed by the bound checker
+  wire [TEN*5-1:0] cq_pending;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TEN-1:0] gate = csr_ten_rst | csr_ten_in_rst;
+
+  // DEMAPPER OUTPUT BITS
+  reg dm_valid;
+  reg [TEN_W-1:0] dm_ten;
+  reg [10:0] dm_bits;
+  wire [4:0] dm_lay = dm_io_meta[OPM_LAY_LSB+:5];
+  wire [1:0] dm_mod = dm_io_meta[OPM_MOD_LSB+:2];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dm_valid <= 1'b0;
+    end else begin
+      dm_valid <= dm_io_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    dm_ten  <= dm_io_meta[OPM_TEN_LSB+:TEN_W];
+    dm_bits <= {6'd0, dm_lay} * {7'd0, dm_mod + 2'd1, 1'b0};
+  end
+
+  // ISSUE
+  mtr_sched_issue #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_issue (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cand_rdy        (cand_rdy),
+      .cand_jid        (cand_jid),
+      .cand_mod        (cand_mod),
+      .cand_lay        (cand_lay),
+      .cand_n          (cand_n),
+      .cand_addr       (cand_addr),
+      .cand_lastj      (cand_lastj),
+      .choose_gnt      (choose_gnt),
+      .gate            (gate),
+      .sch_ap_pf_valid (sch_ap_pf_valid),
+      .sch_ap_pf_tenant(sch_ap_pf_tenant),
+      .sch_ap_pf_addr  (sch_ap_pf_addr),
+      .ap_sch_pf_ready (ap_sch_pf_ready),
+      .ap_sch_pf_done  (ap_sch_pf_done),
+      .ap_sch_pf_fault (ap_sch_pf_fault),
+      .pf_fault_ten    (pf_fault_ten),
+      .sch_ap_op_valid (sch_ap_op_valid),
+      .sch_ap_op_meta  (sch_ap_op_meta),
+      .sch_io_rd_valid (sch_io_rd_valid),
+      .sch_io_rd_tenant(sch_io_rd_tenant)
+  );
+
+  // ACTIVATION ARBITER
+  mtr_sched_rr #(
+      .N(TEN)
+  ) u_act_rr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (act_req),
+      .advance(1'b1),
+      .gnt    (act_pick)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_gnt <= {TEN{1'b0}};
+    end else begin
+      act_gnt <= act_pick;
+    end
+  end
+
+  // PER-TENANT QUEUES AND JOBS
+  wire [QE_W*TEN-1:0] head_data;
+  wire [TEN-1:0] head_valid;
+  wire [TEN-1:0] head_pop;
+  /* verilator lint_off UNUSEDSIGNAL */  // LAY_W bits leave the unit
+  wire [TEN*5-1:0] est_layers_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TEN-1:0] status_rx;
+  wire [TEN*2-1:0] status_jobs;
+  wire [TEN*16-1:0] deficit;
+  wire [TEN*4-1:0] alloc_jid;
+  wire [TEN*4-1:0] hpost_jid;
+  wire [TEN*4-1:0] hpost_status;
+  wire [TEN-1:0] hpost_valid;
+  wire [TEN*4-1:0] epost_jid;
+  wire [TEN*4-1:0] epost_status;
+  wire [TEN*8-1:0] epost_info;
+  wire [TEN-1:0] epost_valid;
+  wire [TEN*4-1:0] upost_jid;
+  wire [TEN*4-1:0] upost_status;
+  wire [TEN-1:0] upost_valid;
+  wire [TEN-1:0] admit_pulse;
+
+  genvar t;
+  generate
+    for (t = 0; t < TEN; t = t + 1) begin : g_ten
+      wire [QE_W-1:0] entry_in = {
+        commit_type,
+        alloc_jid[t*4+:4],
+        commit_tsym,
+        commit_bidx,
+        commit_slot,
+        commit_sym,
+        commit_prb0,
+        commit_nprb,
+        commit_p1,
+        commit_mask,
+        commit_layers,
+        commit_kind,
+        commit_mod,
+        commit_iter,
+        commit_bundle,
+        commit_ngroups
+      };
+      wire [QE_W-1:0] entry = head_data[t*QE_W+:QE_W];
+      wire [1:0] h_type;
+      wire [3:0] h_jid;
+      wire [IDX_W-1:0] h_tsym;
+      wire [IDX_W-1:0] h_bidx;
+      wire [7:0] h_slot;
+      wire [3:0] h_sym;
+      wire [8:0] h_prb0;
+      wire [8:0] h_nprb;
+      wire [8:0] h_p1;
+      wire [3:0] h_mask;
+      wire [4:0] h_layers;
+      wire [1:0] h_kind;
+      wire [1:0] h_mod;
+      wire [3:0] h_iter;
+      wire [1:0] h_bundle;
+      wire [7:0] h_ngroups;
+      wire in_valid_unused;
+      wire push = commit_valid && (commit_tenant == t);
+
+      assign {h_type, h_jid, h_tsym, h_bidx, h_slot, h_sym, h_prb0, h_nprb, h_p1, h_mask,
+              h_layers, h_kind, h_mod, h_iter, h_bundle, h_ngroups} = entry;
+      assign admit_pulse[t] = push;
+
+      mtr_fifo #(
+          .WIDTH(QE_W),
+          .DEPTH(DESCQ_DEPTH)
+      ) u_queue (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .clear    (csr_ten_rst[t]),
+          .in_valid (push),
+          .in_ready (in_valid_unused),
+          .in_data  (entry_in),
+          .out_valid(head_valid[t]),
+          .out_ready(head_pop[t]),
+          .out_data (head_data[t*QE_W+:QE_W]),
+          .count    (queue_count[t*5+:5])
+      );
+
+      mtr_sched_cq u_cq (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .ten_rst      (csr_ten_rst[t]),
+          .alloc        (push),
+          .alloc_tag    (commit_tag),
+          .alloc_type   (commit_type),
+          .alloc_jid    (alloc_jid[t*4+:4]),
+          .alloc_count  (cq_alloc_count[t*5+:5]),
+          .post_a_valid (hpost_valid[t]),
+          .post_a_jid   (hpost_jid[t*4+:4]),
+          .post_a_status(hpost_status[t*4+:4]),
+          .post_b_valid (epost_valid[t]),
+          .post_b_jid   (epost_jid[t*4+:4]),
+          .post_b_status(epost_status[t*4+:4]),
+          .post_b_info  (epost_info[t*8+:8]),
+          .post_c_valid (upost_valid[t]),
+          .post_c_jid   (upost_jid[t*4+:4]),
+          .post_c_status(upost_status[t*4+:4]),
+          .pop          (csr_sch_cq_pop[t]),
+          .head         (sch_csr_cq_head[t*32+:32]),
+          .count        (sch_csr_cq_count[t*5+:5]),
+          .ev_req       (cq_ev_req[t]),
+          .ev_code      (cq_ev_code[t*4+:4]),
+          .ev_tag       (cq_ev_tag[t*8+:8]),
+          .ev_info      (cq_ev_info[t*6+:6]),
+          .ev_gnt       (cq_ev_gnt[t]),
+          .cnt_done     (sch_csr_cnt_done[t]),
+          .cnt_abort    (sch_csr_cnt_abort[t]),
+          .pending      (cq_pending[t*5+:5])
+      );
+
+      mtr_sched_ten #(
+          .ANT  (ANT),
+          .LAY  (LAY),
+          .IDX_W(IDX_W),
+          .EL_W (EL_W),
+          .SPAN (SPAN)
+      ) u_ten (
+          .clk(clk),
+          .rst_n(rst_n),
+          .cfg_ul_deadline(csr_cfg_ul_deadline[t*16+:16]),
+          .cfg_dl_lead(csr_cfg_dl_lead[t*16+:16]),
+          .cfg_rsv(csr_host_rsv[t*16+:16]),
+          .host_sym_cycles(csr_host_sym_cycles),
+          .ten_rst(csr_ten_rst[t]),
+          .ten_in_rst(csr_ten_in_rst[t]),
+          .sym_stb(sym_stb),
+          .time_idx(time_idx),
+          .time_cyc(time_cyc),
+          .time_elapsed(time_elapsed),
+          .head_valid(head_valid[t]),
+          .head_type(h_type),
+          .head_jid(h_jid),
+          .head_tsym(h_tsym),
+          .head_bidx(h_bidx),
+          .head_slot(h_slot),
+          .head_sym(h_sym),
+          .head_prb0(h_prb0),
+          .head_nprb(h_nprb),
+          .head_p1(h_p1),
+          .head_mask(h_mask),
+          .head_layers(h_layers),
+          .head_kind(h_kind),
+          .head_mod(h_mod),
+          .head_iter(h_iter),
+          .head_bundle(h_bundle),
+          .head_ngroups(h_ngroups),
+          .head_pop(head_pop[t]),
+          .act_req(act_req[t]),
+          .act_est(act_est[t]),
+          .act_gnt(act_gnt[t]),
+          .claim_ok(cm_sch_claim_ok),
+          .claim_bank(cm_sch_claim_bank),
+          .claim_base(cm_sch_claim_base),
+          .bind_ok(cm_sch_bind_ok),
+          .bind_bank(cm_sch_bind_bank),
+          .bind_base(cm_sch_bind_base),
+          .bind_kind(cm_sch_bind_kind),
+          .bind_layers({{(5 - LAY_W) {1'b0}}, cm_sch_bind_layers}),
+          .bind_mask(cm_sch_bind_mask),
+          .bind_bundle(cm_sch_bind_bundle),
+          .bind_prb0(cm_sch_bind_prb0),
+          .bind_nprb(cm_sch_bind_nprb),
+          .est_act(sch_gr_est_act[t]),
+          .est_slot(sch_gr_est_slot[t*8+:8]),
+          .est_ngroups(sch_gr_est_ngroups[t*8+:8]),
+          .est_layers(est_layers_full[t*5+:5]),
+          .est_mask(sch_gr_est_mask[t*4+:4]),
+          .est_kind(sch_gr_est_kind[t*2+:2]),
+          .est_bank(sch_gr_est_bank[t]),
+          .est_base(sch_gr_est_base[t*CMEM_AW+:CMEM_AW]),
+          .est_jid(sch_gr_est_jid[t*4+:4]),
+          .est_done(flt_sch_est_done && (flt_sch_est_tenant == t)),
+          .est_done_jid(flt_sch_est_jid),
+          .est_done_nfloor(flt_sch_est_nfloor),
+          .est_done_fault(flt_sch_est_fault),
+          .note_req(note_req[t]),
+          .note_cancel(note_cancel[t]),
+          .note_bank(note_bank[t]),
+          .note_gnt(note_gnt[t]),
+          .rel_req(rel_req[t]),
+          .rel_bank(rel_bank[t]),
+          .rel_gnt(rel_gnt[t]),
+          .rx_act(sch_io_rx_act[t]),
+          .rx_slot(sch_io_rx_slot[t*8+:8]),
+          .rx_sym(sch_io_rx_sym[t*4+:4]),
+          .rx_nvec(sch_io_rx_nvec[t*12+:12]),
+          .rx_jid(sch_io_rx_jid[t*4+:4]),
+          .rx_done(io_sch_rx_done[t]),
+          .rx_status(io_sch_rx_status[t*4+:4]),
+          .avail(io_sch_avail[t*POS_W+:POS_W]),
+          .egr_room(io_sch_egr_room[t*ROOM_W+:ROOM_W]),
+          .open(sch_io_open[t]),
+          .open_jid(sch_io_open_jid[t*4+:4]),
+          .skip_req(skip_req[t]),
+          .skip_cnt(skip_cnt[t*POS_W+:POS_W]),
+          .skip_gnt(skip_gnt[t]),
+          .term_req(term_req[t]),
+          .term_jid(term_jid[t*4+:4]),
+          .term_status(term_status[t*4+:4]),
+          .term_gnt(term_gnt[t]),
+          .closed(io_sch_closed_valid && (io_sch_closed_tenant == t)),
+          .closed_jid(io_sch_closed_jid),
+          .closed_status(io_sch_closed_status),
+          .cand_rdy(cand_rdy[t]),
+          .cand_jid(cand_jid[t*4+:4]),
+          .cand_mod(cand_mod[t*2+:2]),
+          .cand_lay(cand_lay[t*5+:5]),
+          .cand_n(cand_n[t*3+:3]),
+          .cand_addr(cand_addr[t*CMEM_AW+:CMEM_AW]),
+          .cand_lastj(cand_lastj[t]),
+          .choose_gnt(choose_gnt[t]),
+          .pop(sch_io_rd_valid && (sch_io_rd_tenant == t)),
+          .lastj_issued   (sch_ap_op_valid && sch_ap_op_meta[OPM_LASTJ_BIT] &&
+                           (sch_io_rd_tenant == t)),
+          .lastj_jid(sch_ap_op_meta[OPM_JID_LSB+:4]),
+          .pf_fault(pf_fault_ten[t]),
+          .dm_valid(dm_valid && (dm_ten == t)),
+          .dm_bits(dm_bits),
+          .hpost_valid(hpost_valid[t]),
+          .hpost_jid(hpost_jid[t*4+:4]),
+          .hpost_status(hpost_status[t*4+:4]),
+          .epost_valid(epost_valid[t]),
+          .epost_jid(epost_jid[t*4+:4]),
+          .epost_status(epost_status[t*4+:4]),
+          .epost_info(epost_info[t*8+:8]),
+          .upost_valid(upost_valid[t]),
+          .upost_jid(upost_jid[t*4+:4]),
+          .upost_status(upost_status[t*4+:4]),
+          .status_rx(status_rx[t]),
+          .status_jobs(status_jobs[t*2+:2]),
+          .deficit(deficit[t*16+:16])
+      );
+
+      assign sch_gr_est_layers[t*LAY_W+:LAY_W] = est_layers_full[t*5+:LAY_W];
+      assign sch_csr_status[t*32+:32] = {
+        deficit[t*16+:16],
+        1'b0,
+        gate[t],
+        status_jobs[t*2+:2],
+        status_rx[t],
+        sch_gr_est_act[t],
+        cq_alloc_count[t*5+:5],
+        queue_count[t*5+:5]
+      };
+    end
+  endgenerate
+
+  assign sch_csr_cnt_admit = admit_pulse;
+
+  // CLAIM AND BIND FOR THE GRANTED HEAD
+  reg [TEN_W-1:0] act_ten;
+  integer i;
+  always @* begin
+    act_ten = {TEN_W{1'b0}};
+    for (i = 0; i < TEN; i = i + 1) begin
+      if (act_gnt[i]) begin
+        act_ten = i[TEN_W-1:0];
+      end
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the claim uses a subset of the entry
+  wire [QE_W-1:0] act_entry = head_data[act_ten*QE_W+:QE_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire act_any = (act_gnt != {TEN{1'b0}});
+  wire act_is_est = act_est[act_ten];
+
+  assign sch_cm_claim_valid  = act_any && act_is_est;
+  assign sch_cm_claim_tenant = act_ten;
+  assign sch_cm_claim_slot   = act_entry[QF_SLOT+:8];
+  assign sch_cm_bind_valid   = act_any && !act_is_est;
+  assign sch_cm_bind_tenant  = act_ten;
+
+
+  assign sch_cm_bind_slot    = act_entry[QF_SLOT+:8];
+  assign sch_cm_claim_kind   = act_entry[QF_KIND+:2];
+  assign sch_cm_claim_layers = act_entry[QF_LAYERS+:LAY_W];
+  assign sch_cm_claim_mask   = act_entry[QF_MASK+:4];
+  assign sch_cm_claim_bundle = act_entry[QF_BUNDLE+:2];
+  assign sch_cm_claim_prb0   = act_entry[QF_PRB0+:9];
+  assign sch_cm_claim_nprb   = act_entry[QF_NPRB+:9];
+
+  // BANK NOTES, RELEASES, SKIPS AND TERMS
+  mtr_sched_rr #(
+      .N(TEN)
+  ) u_note_rr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (note_req),
+      .advance(1'b1),
+      .gnt    (note_gnt)
+  );
+
+  mtr_sched_rr #(
+      .N(TEN)
+  ) u_rel_rr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (rel_req),
+      .advance(1'b1),
+      .gnt    (rel_gnt)
+  );
+
+  mtr_sched_rr #(
+      .N(TEN)
+  ) u_skip_rr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (skip_req),
+      .advance(1'b1),
+      .gnt    (skip_gnt)
+  );
+
+  mtr_sched_rr #(
+      .N(TEN)
+  ) u_term_rr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (term_req),
+      .advance(1'b1),
+      .gnt    (term_gnt)
+  );
+
+  reg [TEN_W-1:0] note_ten;
+  reg [TEN_W-1:0] rel_ten;
+  reg [TEN_W-1:0] skip_ten;
+  reg [TEN_W-1:0] term_ten;
+  always @* begin
+    note_ten = {TEN_W{1'b0}};
+    rel_ten  = {TEN_W{1'b0}};
+    skip_ten = {TEN_W{1'b0}};
+    term_ten = {TEN_W{1'b0}};
+    for (i = 0; i < TEN; i = i + 1) begin
+      if (note_gnt[i]) note_ten = i[TEN_W-1:0];
+      if (rel_gnt[i]) rel_ten = i[TEN_W-1:0];
+      if (skip_gnt[i]) skip_ten = i[TEN_W-1:0];
+      if (term_gnt[i]) term_ten = i[TEN_W-1:0];
+    end
+  end
+
+  wire note_any = (note_gnt != {TEN{1'b0}});
+  assign sch_cm_ready_valid   = note_any && !note_cancel[note_ten];
+  assign sch_cm_ready_tenant  = note_ten;
+  assign sch_cm_ready_bank    = note_bank[note_ten];
+  assign sch_cm_cancel_valid  = note_any && note_cancel[note_ten];
+  assign sch_cm_cancel_tenant = note_ten;
+  assign sch_cm_cancel_bank   = note_bank[note_ten];
+
+  assign sch_cm_rel_valid     = (rel_gnt != {TEN{1'b0}});
+  assign sch_cm_rel_tenant    = rel_ten;
+  assign sch_cm_rel_bank      = rel_bank[rel_ten];
+
+  assign sch_io_skip_valid    = (skip_gnt != {TEN{1'b0}});
+  assign sch_io_skip_tenant   = skip_ten;
+  assign sch_io_skip_cnt      = skip_cnt[skip_ten*POS_W+:POS_W];
+
+  assign sch_io_term_valid    = (term_gnt != {TEN{1'b0}});
+  assign sch_io_term_tenant   = term_ten;
+  assign sch_io_term_jid      = term_jid[term_ten*4+:4];
+  assign sch_io_term_status   = term_status[term_ten*4+:4];
+
+  // EVENTS
+  wire [  TEN-1:0] ev_pick;
+  reg  [TEN_W-1:0] ev_ten;
+
+  mtr_sched_rr #(
+      .N(TEN)
+  ) u_ev_rr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (push_ev_valid ? {TEN{1'b0}} : cq_ev_req),
+      .advance(1'b1),
+      .gnt    (ev_pick)
+  );
+
+  assign cq_ev_gnt = ev_pick;
+
+  always @* begin
+    ev_ten = {TEN_W{1'b0}};
+    for (i = 0; i < TEN; i = i + 1) begin
+      if (ev_pick[i]) ev_ten = i[TEN_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sch_csr_ev_valid <= 1'b0;
+    end else begin
+      sch_csr_ev_valid <= push_ev_valid || (ev_pick != {TEN{1'b0}});
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push_ev_valid) begin
+      sch_csr_ev_tenant <= push_ev_tenant;
+      sch_csr_ev_src    <= EL_PUSH;
+      sch_csr_ev_code   <= push_ev_code;
+      sch_csr_ev_tag    <= push_ev_tag;
+      sch_csr_ev_info   <= push_ev_info;
+    end else begin
+      sch_csr_ev_tenant <= ev_ten;
+      sch_csr_ev_src    <= EL_JOB;
+      sch_csr_ev_code   <= cq_ev_code[ev_ten*4+:4];
+      sch_csr_ev_tag    <= cq_ev_tag[ev_ten*8+:8];
+      sch_csr_ev_info   <= {10'd0, cq_ev_info[ev_ten*6+:6]};
+    end
+  end
+
+endmodule

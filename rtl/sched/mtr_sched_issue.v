@@ -1,0 +1,229 @@
+// Array issue: next-batch choice, record prefetch and one full op per cycle.
+
+module mtr_sched_issue #(
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4
+) (
+    clk,
+    rst_n,
+    cand_rdy,
+    cand_jid,
+    cand_mod,
+    cand_lay,
+    cand_n,
+    cand_addr,
+    cand_lastj,
+    choose_gnt,
+    gate,
+    sch_ap_pf_valid,
+    sch_ap_pf_tenant,
+    sch_ap_pf_addr,
+    ap_sch_pf_ready,
+    ap_sch_pf_done,
+    ap_sch_pf_fault,
+    pf_fault_ten,
+    sch_ap_op_valid,
+    sch_ap_op_meta,
+    sch_io_rd_valid,
+    sch_io_rd_tenant
+);
+
+  `include "mtr_defs.vh"
+
+  localparam AW = $clog2(8 * ANT * LAY);
+  localparam TEN_W = (TEN > 1) ? $clog2(TEN) : 1;
+  localparam REC_WORDS = 3 * ANT / 8 + 1;
+  localparam PF_LEAD_INT = REC_WORDS + 5;
+  localparam [5:0] PF_LEAD = PF_LEAD_INT[5:0];
+
+  input wire clk;
+  input wire rst_n;
+
+  // CANDIDATES
+  input wire [TEN-1:0] cand_rdy;
+  input wire [TEN*4-1:0] cand_jid;
+  input wire [TEN*2-1:0] cand_mod;
+  input wire [TEN*5-1:0] cand_lay;
+  input wire [TEN*3-1:0] cand_n;
+  input wire [TEN*AW-1:0] cand_addr;
+  input wire [TEN-1:0] cand_lastj;
+  output wire [TEN-1:0] choose_gnt;
+  input wire [TEN-1:0] gate;  // tenant in soft reset
+
+  // PREFETCH
+  output reg sch_ap_pf_valid;
+  output reg [TEN_W-1:0] sch_ap_pf_tenant;
+  output reg [AW-1:0] sch_ap_pf_addr;
+  input wire ap_sch_pf_ready;
+  input wire ap_sch_pf_done;
+  input wire ap_sch_pf_fault;
+  output reg [TEN-1:0] pf_fault_ten;
+
+  // OPS
+  output wire sch_ap_op_valid;
+  output wire [15:0] sch_ap_op_meta;
+  output wire sch_io_rd_valid;
+  output wire [TEN_W-1:0] sch_io_rd_tenant;
+
+
+  // CURRENT AND NEXT BATCH
+  reg              cur_valid;
+  reg  [      5:0] cur_left;
+  reg              cur_first;
+  reg  [TEN_W-1:0] cur_ten;
+  reg  [      3:0] cur_jid;
+  reg  [      1:0] cur_mod;
+  reg  [      4:0] cur_lay;
+  reg              cur_lastj;
+
+  reg              nxt_valid;
+  reg              nxt_done;
+  reg              nxt_drop;
+  reg  [TEN_W-1:0] nxt_ten;
+  reg  [      3:0] nxt_jid;
+  reg  [      1:0] nxt_mod;
+  reg  [      4:0] nxt_lay;
+  reg  [      2:0] nxt_n;
+  reg              nxt_lastj;
+
+  reg              pf_busy;
+  reg              overwrite;  // a dropped prefetch left the shadow set unused
+
+  reg              op_valid;
+  reg  [     15:0] op_meta;
+
+  wire             issue = cur_valid && !gate[cur_ten];
+  wire             cur_end = cur_valid && (gate[cur_ten] || (cur_left == 6'd1));
+  wire             pf_ok = nxt_done || (pf_busy && ap_sch_pf_done && !ap_sch_pf_fault);
+  wire             nxt_dead = nxt_drop || gate[nxt_ten];
+  wire             promote = nxt_valid && !nxt_dead && pf_ok && (!cur_valid || cur_end);
+  wire             pf_fault_now = pf_busy && ap_sch_pf_done && ap_sch_pf_fault;
+  wire             drop = nxt_valid && nxt_dead && (nxt_done || (pf_busy && ap_sch_pf_done));
+  wire             slot_free = !nxt_valid && !pf_busy && (ap_sch_pf_ready || overwrite);
+  wire             choose_time = !cur_valid || (!cur_first && (cur_left <= PF_LEAD));
+  wire [  TEN-1:0] rr_gnt;
+  wire             choose = slot_free && choose_time && (rr_gnt != {TEN{1'b0}});
+
+  mtr_sched_rr #(
+      .N(TEN)
+  ) u_rr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (cand_rdy & ~gate),
+      .advance(choose),
+      .gnt    (rr_gnt)
+  );
+
+  assign choose_gnt = choose ? rr_gnt : {TEN{1'b0}};
+
+  reg [TEN_W-1:0] pick;
+  integer i;
+  always @* begin
+    pick = {TEN_W{1'b0}};
+    for (i = 0; i < TEN; i = i + 1) begin
+      if (rr_gnt[i]) begin
+        pick = i[TEN_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_valid       <= 1'b0;
+      cur_left        <= 6'd0;
+      cur_first       <= 1'b0;
+      nxt_valid       <= 1'b0;
+      nxt_done        <= 1'b0;
+      nxt_drop        <= 1'b0;
+      pf_busy         <= 1'b0;
+      overwrite       <= 1'b0;
+      sch_ap_pf_valid <= 1'b0;
+      pf_fault_ten    <= {TEN{1'b0}};
+      op_valid        <= 1'b0;
+    end else begin
+      sch_ap_pf_valid <= choose;
+      pf_fault_ten    <= {TEN{1'b0}};
+      op_valid        <= issue;
+
+      // current batch
+      if (promote) begin
+        cur_valid <= 1'b1;
+        cur_left  <= {nxt_n, 3'd0} + {1'b0, nxt_n, 2'd0};
+        cur_first <= 1'b1;
+      end else if (cur_end) begin
+        cur_valid <= 1'b0;
+      end else if (issue) begin
+        cur_left  <= cur_left - 1'b1;
+        cur_first <= 1'b0;
+      end
+
+      // prefetch state
+      if (choose) begin
+        pf_busy <= 1'b1;
+      end else if (ap_sch_pf_done) begin
+        pf_busy <= 1'b0;
+      end
+      if (choose) begin
+        nxt_valid <= 1'b1;
+        nxt_done  <= 1'b0;
+        nxt_drop  <= 1'b0;
+        overwrite <= 1'b0;
+      end else if (promote) begin
+        nxt_valid <= 1'b0;
+      end else if (pf_fault_now && nxt_valid) begin
+        nxt_valid <= 1'b0;
+        overwrite <= 1'b1;
+        if (!gate[nxt_ten]) begin
+          pf_fault_ten[nxt_ten] <= 1'b1;
+        end
+      end else if (drop) begin
+        nxt_valid <= 1'b0;
+        overwrite <= 1'b1;
+      end else begin
+        if (pf_busy && ap_sch_pf_done) begin
+          nxt_done <= 1'b1;
+        end
+        if (nxt_valid && gate[nxt_ten]) begin
+          nxt_drop <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (choose) begin
+      nxt_ten          <= pick;
+      nxt_jid          <= cand_jid[pick*4+:4];
+      nxt_mod          <= cand_mod[pick*2+:2];
+      nxt_lay          <= cand_lay[pick*5+:5];
+      nxt_n            <= cand_n[pick*3+:3];
+      nxt_lastj        <= cand_lastj[pick];
+      sch_ap_pf_tenant <= pick;
+      sch_ap_pf_addr   <= cand_addr[pick*AW+:AW];
+    end
+    if (promote) begin
+      cur_ten   <= nxt_ten;
+      cur_jid   <= nxt_jid;
+      cur_mod   <= nxt_mod;
+      cur_lay   <= nxt_lay;
+      cur_lastj <= nxt_lastj;
+    end
+    op_meta <= 16'd0;
+    op_meta[OPM_TEN_LSB+:2] <= {{(2 - TEN_W) {1'b0}}, cur_ten};
+    op_meta[OPM_JID_LSB+:4] <= cur_jid;
+    op_meta[OPM_MOD_LSB+:2] <= cur_mod;
+    op_meta[OPM_LAY_LSB+:5] <= cur_lay;
+    op_meta[OPM_FIRST_BIT] <= cur_first;
+    op_meta[OPM_LASTB_BIT] <= (cur_left == 6'd1);
+    op_meta[OPM_LASTJ_BIT] <= cur_lastj && (cur_left == 6'd1);
+  end
+
+  // A soft reset stops the tenant's ops in the cycle it starts.
+  wire [TEN_W-1:0] op_ten = op_meta[OPM_TEN_LSB+:TEN_W];
+  assign sch_ap_op_valid  = op_valid && !gate[op_ten];
+  assign sch_ap_op_meta   = op_meta;
+  assign sch_io_rd_valid  = sch_ap_op_valid;
+  assign sch_io_rd_tenant = op_ten;
+
+endmodule
