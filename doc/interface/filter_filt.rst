@@ -1,0 +1,149 @@
+Filter and record
+~~~~~~~~~~~~~~~~~
+
+``mtr_filt`` takes the L^-1 beats of a group from ``mtr_ldl``, forms the
+upper triangle of A^-1 = L^-H D^-1 L^-1, multiplies it by H^H read back from
+the H buffer, quantizes the result and writes the group's record to
+``mtr_cmem``. The header carries the gain and the error variance of the filter
+that was actually built, including the effect of a floored pivot.
+
+Three stages work on consecutive groups at once: the inverse (about 200
+cycles), the filter product on 64 complex multipliers (256 cycles) and the
+record output (256 cycles). A new group is taken at most every 300 cycles.
+Groups leave in the order they arrived and no stage waits on a condition of
+one tenant.
+
+Below, L is the group's layer count, indices run over 0 to ``LAY``-1, and
+every operation is on integers. "round(x >> s)" is round half up, (x + 2^(s-1))
+>>> s for s > 0, and bitlen(x) is the number of bits of x > 0 without leading
+zeros (bitlen(0) = 0). From the boundary we use, per row k, M[k][c] =
+``ldl_flt_linv`` (Q5.18, c < k), r_k = ``ldl_flt_dinv_mant``, e_k =
+``ldl_flt_dinv_exp`` and delta_k = ``ldl_flt_delta``, and per group E =
+``ldl_flt_exp`` and rho = ``ldl_flt_rho``. The unit diagonal is M[k][k] =
+2^18, and M[k][c] = 0 for c > k.
+
+Inverse
+^^^^^^^
+
+1. Alignment. e_min = min over k < L of e_k. For k < L,
+   q_k = round(r_k >> (e_k - e_min)) (no rounding when the shift is zero),
+   and q_k = 0 for k >= L. q_k is at most 2^23.
+2. Scaled rows. For every k and c,
+   P[k][c] = sat24(round(q_k M[k][c] >> 23)) on I and Q separately.
+3. Products. For i <= j, C[i][j] = sum over k of P[k][j] conj(M[k][i]),
+   exact (53 bits). The imaginary part of C[i][i] is replaced by zero.
+4. Block exponent. c_max = max over i < L of C[i][i], bB = bitlen(c_max) and
+   sB = max(bB - 23, 0).
+5. Mantissas. U[i][j] = sat24(round(C[i][j] >> sB)) on I and Q (no rounding
+   when sB = 0), for i <= j. U[i][j] = 0 when i >= L or j >= L.
+
+A^-1 in the normalized scale of the boundary is U x 2^b with
+b = sB - 14 - e_min, and for j < i we read U[i][j] = conj(U[j][i]). Because
+A^-1 is positive definite, every entry is bounded by the largest diagonal
+entry, so no off-diagonal mantissa saturates except by rounding.
+
+Filter product
+^^^^^^^^^^^^^^
+
+Row a of the H buffer slot of the group holds the masked H[a][l] (16-bit I
+and Q). For every layer k and antenna a,
+
+   F[k][a] = sum over j of U[k][j] conj(H[a][j])
+
+exact, 45 bits per part. F is zero for k >= L and for masked antennas. The
+filter the array needs is W = A^-1 H^H = F x 2^(b - E) per LSB of y.
+
+Coefficients
+^^^^^^^^^^^^
+
+With f_max = max over k and a of max(|Re F[k][a]|, |Im F[k][a]|),
+bF = bitlen(f_max) and c = b - E + 12 = sB - e_min - E - 2, the record shift
+and coefficients are
+
+* shift = min(max(11 - bF - c, 0), 63),
+* z = min(max(shift + c, -46), 12),
+* w[k][a] = sat12(F[k][a] << z) for z >= 0, and
+  sat12(round(F[k][a] >> -z)) for z < 0, on I and Q separately.
+
+When the shift is not clamped, the largest |I| or |Q| mantissa of the group
+lies in [1024, 2047] (2048 after rounding saturates to 2047). The array then
+computes x_k = sat16(round(sum over a of w[k][a] y[a] >> shift)), which is
+W y in Q3.12.
+
+Gain and error variance
+^^^^^^^^^^^^^^^^^^^^^^^
+
+With R = diag(rho + delta_j) and B = (G + R)^-1 the inverse actually
+factored, the output of layer k is x_k = mu_k s_k + e_k with
+
+* mu_k = 1 - (rho + delta_k) B[k][k],
+* v_k = rho B[k][k] - (1 - mu_k)^2 + sum over j of |B[k][j]|^2 (rho + delta_j)
+  delta_j,
+
+for unit-energy symbols and noise of variance rho in the normalized scale.
+Without a floored pivot v_k = mu_k (1 - mu_k). The terms come from the
+interference sum over j != k of |B[k][j]|^2 (rho + delta_j)^2 and the noise
+rho (B G B)[k][k], and they are computed in fixed point as follows.
+
+1. Per layer j: s_j = rho + delta_j (25 bits) and
+   g_j = round(s_j delta_j >> 24) (25 bits).
+2. Per layer k < L, with the real diagonal U[k][k]:
+   tau_k = s_k U[k][k] and alpha_k = rho U[k][k], exact.
+3. Per k < L and every j: beta[k][j] = round(|U[k][j]|^2 >> 23), with
+   |U|^2 = Re^2 + Im^2 exact, and sigma_k = sum over j of beta[k][j] g_j,
+   exact.
+4. Scaling to Q.32. Let sc(x, s) = x << s for s >= 0 and round(x >> -s)
+   for s < 0, with s first clamped to [-63, 41] and the result clamped to
+   [0, 2^40 - 1]. Then T_k = min(sc(tau_k, b + 10), 2^33 - 1),
+   A_k = sc(alpha_k, b + 10) and S_k = sc(sigma_k, 2b + 35).
+5. T2_k = round(T_k^2 >> 32) and
+   V_k = min(max(A_k - T2_k + S_k, 0), 2^40 - 1).
+6. mu field: min(max(round((2^32 - T_k) >> 17), 0), 65535), the shift being
+   arithmetic.
+
+For k >= L the mu and v fields are zero and V_k takes no part below.
+
+Variance exponent
+^^^^^^^^^^^^^^^^^
+
+With V_max = max over k < L of V_k and bV = bitlen(V_max):
+
+* V_max = 0: vexp = 0 and every v field is zero.
+* Otherwise vexp = bV - 32, and the v field of layer k is
+  min(round(V_k >> (bV - 16)), 65535) when bV > 16 and V_k << (16 - bV)
+  when bV <= 16.
+
+So v_k = v x 2^(vexp - 16), and the largest v field lies in [2^15, 2^16).
+
+Header and record
+^^^^^^^^^^^^^^^^^
+
+The header (layout in the cmem section) gets kind ``KIND_MMSE``, the shift,
+L, the floor bit (``ldl_flt_floor``), vexp, side slot zero and the mu and v
+fields. The coefficient words carry w[k][a] at index n = k x ``ANT`` + a.
+Group g of the job is written to ``ldl_flt_base`` + ``REC_WORDS`` x g + word,
+header first and then words 1 to ``REC_CWORDS`` in order, one write per
+word.
+
+Records of every kind are built as MMSE records for now. A group of an ADMM,
+AUTO or ZF job therefore gets an MMSE record and record kind ``KIND_MMSE``.
+The ADMM side slot, the AUTO choice and the ZF precoder take the place of the
+filter product and coefficient steps when they are added, with the same
+inverse, header and output stages.
+
+Handshakes and completion
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+* ``flt_ldl_ready`` is high while the inverse stage can hold a new group,
+  which is whenever it is not still reading the previous group's L^-1. A
+  group is taken as its ``LAY`` beats, row 0 first.
+* The filter product reads the H rows of the group's slot with
+  ``flt_gr_hb_re`` and pulses ``flt_gr_hb_free`` for the slot once its
+  last row has been read, before the record is written.
+* Records go out on ``flt_cm_wr_*`` in group order. A write that waits for
+  ``flt_cm_wr_ready`` keeps its payload.
+* Per tenant, a floored-group count and a fault flag start at zero on group 0
+  of a job. Every floored group adds one (saturating at 255) and every
+  ``cm_flt_fault`` of the tenant sets the flag. Two cycles after the last word
+  of the job's last group is accepted, ``flt_sch_est_done`` pulses with the
+  tenant, jid, count and flag.

@@ -1,0 +1,375 @@
+// Groups from the model's gram and ldl through mtr_filt, records checked bit-exact against the model.
+
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vmtr_filt.h"
+#include "verilated.h"
+#include "../../model/mtr_model.h"
+
+namespace {
+
+constexpr int kAnt = PARAM_ANT;
+constexpr int kLay = PARAM_LAY;
+constexpr int kTen = 4;
+constexpr int kRecWords = 3 * kAnt / 8 + 1;
+constexpr int kCmemW = 64 * kLay;
+constexpr int kCmemDepth = 8 * kAnt * kLay;
+constexpr int kGroupBudget = 300;
+constexpr uint64_t kWatchdog = 200000;
+
+mtr::Sizes sizes() { return mtr::Sizes{kAnt, kLay, kTen}; }
+
+// BIT ACCESS ON VERILATOR WIDE SIGNALS
+template <typename W>
+void set_bits(W& wide, int lsb, int width, uint64_t value) {
+  for (int b = 0; b < width; ++b) {
+    const int pos = lsb + b;
+    const uint32_t bit = 1u << (pos % 32);
+    if ((value >> b) & 1) {
+      wide[pos / 32] |= bit;
+    } else {
+      wide[pos / 32] &= ~bit;
+    }
+  }
+}
+
+template <typename W>
+mtr::Bits get_bits(const W& wide, int width) {
+  mtr::Bits out(width);
+  for (int b = 0; b < width; ++b) {
+    if ((wide[b / 32] >> (b % 32)) & 1) out.set(b, 1, 1);
+  }
+  return out;
+}
+
+template <typename W>
+void set_from(W& wide, const mtr::Bits& bits) {
+  for (int b = 0; b < bits.width; ++b) set_bits(wide, b, 1, bits.get(b, 1));
+}
+
+// GROUPS AND JOBS
+struct Group {
+  std::string name;
+  int tenant = 0;
+  int jid = 0;
+  int index = 0;
+  bool last = false;
+  int layers = kLay;
+  unsigned mask = 0xF;
+  int base = 0;
+  bool fault = false;  // every write of the group is reported as a partition fault
+  mtr::CMat h;         // masked
+  mtr::LdlOut ldl;
+  mtr::Record expect;
+};
+
+struct Done {
+  int tenant;
+  int jid;
+  int nfloor;
+  bool fault;
+};
+
+mtr::CMat channel(mtr::Rng& rng, double scale, bool twins) {
+  mtr::CMat h = mtr::quantize16(mtr::rayleigh(rng, kAnt, kLay), scale);
+  if (twins) {
+    for (int a = 0; a < kAnt; ++a) h[a * kLay + 1] = h[a * kLay + 0];
+  }
+  return h;
+}
+
+Group make_group(mtr::Rng& rng, const std::string& name, int tenant, int jid, int index, bool last,
+                 int layers, unsigned mask, int base, bool twins, uint32_t rho, uint32_t floor) {
+  const mtr::Sizes sz = sizes();
+  Group g;
+  g.name = name;
+  g.tenant = tenant;
+  g.jid = jid;
+  g.index = index;
+  g.last = last;
+  g.layers = layers;
+  g.mask = mask;
+  g.base = base;
+  const double scale = 200.0 + rng.uniform() * 6000.0;
+  const mtr::CMat raw = channel(rng, scale, twins);
+  g.h = mtr::mask_h(sz, raw, mask, layers);
+  const mtr::GramOut gram = mtr::gram(sz, raw, mask, layers, rho, floor);
+  g.ldl = mtr::ldl(sz, gram, layers);
+  mtr::FiltParams params;
+  params.kind = mtr::KIND_MMSE;
+  params.layers = layers;
+  params.mask = mask;
+  params.rho = rho;
+  g.expect = mtr::filt(sz, g.ldl, raw, params);
+  return g;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  const char* seed_arg = context->commandArgsPlusMatch("seed=");
+  const uint32_t seed = (seed_arg && *seed_arg) ? std::strtoul(seed_arg + 6, nullptr, 10) : 1;
+  std::printf("mtr_filt ant %d lay %d seed %u\n", kAnt, kLay, seed);
+  mtr::Rng rng(seed);
+  const mtr::Sizes sz = sizes();
+  auto dut = std::make_unique<Vmtr_filt>(context.get());
+  int errors = 0;
+
+  auto fail = [&](const std::string& what) {
+    if (errors++ < 20) std::printf("FAIL %s\n", what.c_str());
+  };
+
+  // STIMULUS
+  // Random jobs over four tenants, then a back-to-back run of full groups for the throughput check.
+  std::vector<Group> groups;
+  std::vector<Done> expect_done;
+  const unsigned full_mask = (kAnt >= 64) ? 0xF : 0xF;
+  int jid = 0;
+  for (int job = 0; job < 10; ++job) {
+    const int tenant = job % kTen;
+    const int ngroups = 1 + rng.below(3);
+    const int layers = (job % 3 == 0) ? kLay : 1 + rng.below(kLay);
+    unsigned mask = 1u + static_cast<unsigned>(rng.below(15));
+    const bool fault = (job == 7);
+    const bool twins = (job % 4 == 1) && layers >= 2;
+    const uint32_t rho = 1u << (4 + rng.below(16));
+    const uint32_t floor = (job % 5 == 2) ? (1u << 30) : ((job % 5 == 4) ? rho : 0u);
+    int nfloor = 0;
+    for (int g = 0; g < ngroups; ++g) {
+      Group grp = make_group(rng, "job" + std::to_string(job) + "/g" + std::to_string(g), tenant,
+                             jid, g, g == ngroups - 1, layers, mask, (kCmemDepth / 4) * tenant + (fault ? kCmemDepth / 8 : 0), twins, rho,
+                             floor);
+      grp.fault = fault;
+      if (grp.ldl.floor_hit) ++nfloor;
+      groups.push_back(grp);
+    }
+    expect_done.push_back(Done{tenant, jid, nfloor, fault});
+    jid = (jid + 1) % 16;
+  }
+  const size_t throughput_first = groups.size();
+  const int throughput_groups = 8;
+  for (int g = 0; g < throughput_groups; ++g) {
+    Group grp = make_group(rng, "rate/g" + std::to_string(g), 1, jid, g, g == throughput_groups - 1,
+                           kLay, full_mask, kCmemDepth / 4 + kCmemDepth / 8, false, 1u << 12, 0);
+    groups.push_back(grp);
+  }
+  {
+    int nfloor = 0;
+    for (size_t i = throughput_first; i < groups.size(); ++i) nfloor += groups[i].ldl.floor_hit;
+    expect_done.push_back(Done{1, jid, nfloor, false});
+  }
+
+  // RESET
+  dut->clk = 0;
+  dut->rst_n = 0;
+  dut->ldl_flt_valid = 0;
+  dut->flt_cm_wr_ready = 0;
+  dut->cm_flt_fault = 0;
+  dut->eval();
+  for (int i = 0; i < 4; ++i) {
+    dut->clk = 1;
+    dut->eval();
+    dut->clk = 0;
+    dut->eval();
+  }
+  dut->rst_n = 1;
+  dut->eval();
+
+  // RUN
+  std::vector<mtr::CMat> slot_h(4);
+  std::vector<bool> slot_busy(4, false);
+  std::map<int, int> slot_of_group;
+  size_t next_group = 0;
+  int next_row = 0;
+  int feeding_slot = -1;
+  std::map<int, mtr::Bits> written;  // cmem address -> word
+  std::map<int, int> written_count;
+  std::deque<std::pair<uint64_t, int>> faults;  // cycle, tenant
+  std::vector<Done> got_done;
+  std::vector<uint64_t> done_cycle;
+  std::vector<uint64_t> group_done_cycle(groups.size(), 0);
+  std::map<int, size_t> group_of_base_word;
+  for (size_t i = 0; i < groups.size(); ++i) {
+    group_of_base_word[groups[i].base + kRecWords * groups[i].index + kRecWords - 1] =
+        static_cast<int>(i);
+  }
+  bool rate_phase = false;
+  bool holding = false;
+  int hb_addr = -1;
+  uint64_t cycle = 0;
+
+  for (; cycle < kWatchdog && got_done.size() < expect_done.size(); ++cycle) {
+    rate_phase = next_group >= throughput_first;
+
+    // ldl beats
+    if (feeding_slot < 0 && next_group < groups.size()) {
+      for (int s = 0; s < 4; ++s) {
+        if (!slot_busy[s]) {
+          feeding_slot = s;
+          slot_busy[s] = true;
+          slot_h[s] = groups[next_group].h;
+          slot_of_group[static_cast<int>(next_group)] = s;
+          next_row = 0;
+          break;
+        }
+      }
+    }
+    // A beat once offered is held until it is taken.
+    const bool offer = feeding_slot >= 0 && (holding || rate_phase || rng.uniform() < 0.7);
+    holding = offer;
+    dut->ldl_flt_valid = offer;
+    if (offer) {
+      const Group& g = groups[next_group];
+      const mtr::LdlOut& l = g.ldl;
+      set_from(dut->ldl_flt_linv, mtr::ldl_linv_beat(sz, l, next_row));
+      dut->ldl_flt_row = next_row;
+      dut->ldl_flt_last = next_row == kLay - 1;
+      dut->ldl_flt_dinv_mant = static_cast<uint32_t>(l.dinv[next_row]);
+      dut->ldl_flt_dinv_exp = static_cast<uint32_t>(l.dinv_exp[next_row]);
+      dut->ldl_flt_pivot = static_cast<uint32_t>(l.pivot[next_row]);
+      dut->ldl_flt_delta = static_cast<uint32_t>(l.delta[next_row]);
+      dut->ldl_flt_exp = static_cast<uint32_t>(l.exp);
+      dut->ldl_flt_rho = static_cast<uint32_t>(l.nrho);
+      dut->ldl_flt_minpiv = static_cast<uint32_t>(l.min_pivot);
+      dut->ldl_flt_floor = l.floor_hit;
+      dut->ldl_flt_tenant = g.tenant;
+      dut->ldl_flt_jid = g.jid;
+      dut->ldl_flt_group = g.index;
+      dut->ldl_flt_lastg = g.last;
+      dut->ldl_flt_kind = mtr::KIND_MMSE;
+      dut->ldl_flt_layers = g.layers;
+      dut->ldl_flt_mask = g.mask;
+      dut->ldl_flt_bank = 0;
+      dut->ldl_flt_base = g.base;
+      dut->ldl_flt_hslot = feeding_slot;
+    }
+
+    // H buffer read data, one cycle after the request
+    if (hb_addr >= 0) {
+      const int s = hb_addr / kAnt;
+      const int a = hb_addr % kAnt;
+      for (int l = 0; l < kLay; ++l) {
+        const mtr::CInt& v = slot_h[s][a * kLay + l];
+        set_bits(dut->gr_flt_hb_rdata, 32 * l, 16, static_cast<uint64_t>(v.re));
+        set_bits(dut->gr_flt_hb_rdata, 32 * l + 16, 16, static_cast<uint64_t>(v.im));
+      }
+    }
+
+    // cmem side
+    dut->flt_cm_wr_ready = rate_phase || rng.uniform() < 0.75;
+    dut->cm_flt_fault = 0;
+    while (!faults.empty() && faults.front().first < cycle) faults.pop_front();
+    if (!faults.empty() && faults.front().first == cycle) {
+      dut->cm_flt_fault = 1;
+      dut->cm_flt_fault_tenant = faults.front().second;
+    }
+    dut->eval();
+
+    // events of this cycle
+    if (offer && dut->flt_ldl_ready) {
+      holding = false;
+      if (++next_row == kLay) {
+        ++next_group;
+        feeding_slot = -1;
+      }
+    }
+    hb_addr = dut->flt_gr_hb_re ? static_cast<int>(dut->flt_gr_hb_raddr) : -1;
+    if (dut->flt_gr_hb_free) slot_busy[dut->flt_gr_hb_free_slot] = false;
+    if (dut->flt_cm_wr_valid && dut->flt_cm_wr_ready) {
+      const int addr = static_cast<int>(dut->flt_cm_wr_addr);
+      written[addr] = get_bits(dut->flt_cm_wr_data, kCmemW);
+      ++written_count[addr];
+      auto it = group_of_base_word.find(addr);
+      if (it != group_of_base_word.end()) group_done_cycle[it->second] = cycle;
+      const int tenant = static_cast<int>(dut->flt_cm_wr_tenant);
+      for (const Group& g : groups) {
+        if (g.fault && g.tenant == tenant && addr >= g.base &&
+            addr < g.base + kRecWords * (g.index + 1)) {
+          faults.push_back({cycle + 2, tenant});
+          break;
+        }
+      }
+    }
+    if (dut->flt_sch_est_done) {
+      got_done.push_back(Done{static_cast<int>(dut->flt_sch_est_tenant),
+                              static_cast<int>(dut->flt_sch_est_jid),
+                              static_cast<int>(dut->flt_sch_est_nfloor),
+                              static_cast<bool>(dut->flt_sch_est_fault)});
+      done_cycle.push_back(cycle);
+    }
+
+    dut->clk = 1;
+    dut->eval();
+    dut->clk = 0;
+    dut->eval();
+  }
+
+  if (cycle >= kWatchdog) fail("watchdog: " + std::to_string(got_done.size()) + " of " +
+                               std::to_string(expect_done.size()) + " jobs done");
+
+  // RECORDS
+  // Groups of the throughput run share one bank, so only the last of each index survives.
+  std::map<int, const Group*> final_group;
+  for (const Group& g : groups) final_group[g.base + kRecWords * g.index] = &g;
+  int words_checked = 0;
+  for (const auto& entry : final_group) {
+    const Group& g = *entry.second;
+    for (int w = 0; w < kRecWords; ++w) {
+      const int addr = entry.first + w;
+      auto it = written.find(addr);
+      if (it == written.end()) {
+        fail(g.name + " word " + std::to_string(w) + " never written");
+        continue;
+      }
+      if (it->second != g.expect.words[w]) {
+        fail(g.name + " word " + std::to_string(w) + "\n  got    " + it->second.hex() +
+             "\n  expect " + g.expect.words[w].hex());
+      }
+      ++words_checked;
+    }
+  }
+
+  // COMPLETIONS
+  if (got_done.size() != expect_done.size()) {
+    fail("est_done count " + std::to_string(got_done.size()) + " expected " +
+         std::to_string(expect_done.size()));
+  }
+  for (size_t i = 0; i < got_done.size() && i < expect_done.size(); ++i) {
+    const Done& a = got_done[i];
+    const Done& e = expect_done[i];
+    if (a.tenant != e.tenant || a.jid != e.jid || a.nfloor != e.nfloor || a.fault != e.fault) {
+      char text[160];
+      std::snprintf(text, sizeof(text),
+                    "est_done %zu: tenant %d jid %d nfloor %d fault %d, expected %d %d %d %d", i,
+                    a.tenant, a.jid, a.nfloor, a.fault, e.tenant, e.jid, e.nfloor, e.fault);
+      fail(text);
+    }
+  }
+
+  // THROUGHPUT
+  uint64_t worst = 0;
+  for (size_t i = throughput_first + 1; i < groups.size(); ++i) {
+    worst = std::max(worst, group_done_cycle[i] - group_done_cycle[i - 1]);
+  }
+  std::printf("records %d words checked, %zu jobs, %" PRIu64 " cycles, worst group interval %" PRIu64
+              " cycles\n",
+              words_checked, got_done.size(), cycle, worst);
+  if (worst > kGroupBudget) fail("group interval above " + std::to_string(kGroupBudget));
+
+  dut->final();
+  if (errors == 0) {
+    std::printf("PASS mtr_filt\n");
+    return 0;
+  }
+  std::printf("FAIL mtr_filt, %d errors\n", errors);
+  return 1;
+}

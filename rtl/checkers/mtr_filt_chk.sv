@@ -1,0 +1,74 @@
+// Bound assertions for the filter build.
+
+module mtr_filt_chk #(
+    parameter CMEM_AW = 13,
+    parameter CMEM_W = 1024,
+    parameter TEN_W = 2
+) (
+    input wire               clk,
+    input wire               rst_n,
+    input wire               ldl_flt_valid,
+    input wire               flt_ldl_ready,
+    input wire               flt_cm_wr_valid,
+    input wire               flt_cm_wr_ready,
+    input wire [  TEN_W-1:0] flt_cm_wr_tenant,
+    input wire [CMEM_AW-1:0] flt_cm_wr_addr,
+    input wire [ CMEM_W-1:0] flt_cm_wr_data,
+    input wire               wq_in_valid,
+    input wire               wq_in_ready,
+    input wire               prod_start,
+    input wire               prod_busy,
+    input wire               inv_u_we,
+    input wire               out_start,
+    input wire               out_busy
+);
+
+  // WRITE HANDSHAKE
+  a_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_cm_wr_valid && !flt_cm_wr_ready |=> flt_cm_wr_valid &&
+      $stable(flt_cm_wr_addr) && $stable(flt_cm_wr_tenant) && $stable(flt_cm_wr_data));
+
+  // WRITE QUEUE NEVER OVERFLOWS
+  a_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wq_in_valid |-> wq_in_ready);
+
+  // STAGE HAND-OFFS
+  a_prod_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) prod_start |-> !prod_busy);
+  a_out_start_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) out_start |-> !out_busy);
+
+  // LDL BEATS HELD UNTIL TAKEN
+  a_ldl_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ldl_flt_valid && !flt_ldl_ready |=> ldl_flt_valid);
+
+  // CONTROL KNOWN
+  a_u_write_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(inv_u_we));
+
+endmodule
+
+bind mtr_filt mtr_filt_chk #(
+    .CMEM_AW(CMEM_AW),
+    .CMEM_W(CMEM_W),
+    .TEN_W(TEN_W)
+) u_mtr_filt_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ldl_flt_valid(ldl_flt_valid),
+    .flt_ldl_ready(flt_ldl_ready),
+    .flt_cm_wr_valid(flt_cm_wr_valid),
+    .flt_cm_wr_ready(flt_cm_wr_ready),
+    .flt_cm_wr_tenant(flt_cm_wr_tenant),
+    .flt_cm_wr_addr(flt_cm_wr_addr),
+    .flt_cm_wr_data(flt_cm_wr_data),
+    .wq_in_valid(u_out.wq_in_valid),
+    .wq_in_ready(u_out.wq_in_ready),
+    .prod_start(prod_start),
+    .prod_busy(prod_busy),
+    .inv_u_we(inv_u_we),
+    .out_start(out_start),
+    .out_busy(out_busy)
+);

@@ -1,0 +1,264 @@
+// Bank state of every tenant with claim, ready, cancel, bind and release.
+
+module mtr_cmem_banks #(
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4
+) (
+    clk,
+    rst_n,
+    sch_cm_claim_valid,
+    sch_cm_claim_tenant,
+    sch_cm_claim_slot,
+    sch_cm_claim_kind,
+    sch_cm_claim_layers,
+    sch_cm_claim_mask,
+    sch_cm_claim_bundle,
+    sch_cm_claim_prb0,
+    sch_cm_claim_nprb,
+    cm_sch_claim_ok,
+    cm_sch_claim_bank,
+    cm_sch_claim_base,
+    sch_cm_ready_valid,
+    sch_cm_ready_tenant,
+    sch_cm_ready_bank,
+    sch_cm_cancel_valid,
+    sch_cm_cancel_tenant,
+    sch_cm_cancel_bank,
+    sch_cm_bind_valid,
+    sch_cm_bind_tenant,
+    sch_cm_bind_slot,
+    cm_sch_bind_ok,
+    cm_sch_bind_bank,
+    cm_sch_bind_base,
+    cm_sch_bind_kind,
+    cm_sch_bind_layers,
+    cm_sch_bind_mask,
+    cm_sch_bind_bundle,
+    cm_sch_bind_prb0,
+    cm_sch_bind_nprb,
+    sch_cm_rel_valid,
+    sch_cm_rel_tenant,
+    sch_cm_rel_bank,
+    csr_host_cmem_base,
+    csr_host_cmem_limit,
+    csr_ten_rst
+);
+
+  `include "mtr_cfg.vh"
+
+  localparam BOUND_W = CMEM_AW + 1;
+  localparam BANKS = 2 * TEN;
+  localparam REF_W = 5;
+  localparam MASK_W = LANES;
+
+  localparam [1:0] BANK_EMPTY = 2'd0;
+  localparam [1:0] BANK_BUILDING = 2'd1;
+  localparam [1:0] BANK_READY = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+
+  // CLAIM
+  input wire sch_cm_claim_valid;
+  input wire [TEN_W-1:0] sch_cm_claim_tenant;
+  input wire [SLOT_W-1:0] sch_cm_claim_slot;
+  input wire [1:0] sch_cm_claim_kind;
+  input wire [LAY_W-1:0] sch_cm_claim_layers;
+  input wire [MASK_W-1:0] sch_cm_claim_mask;
+  input wire [1:0] sch_cm_claim_bundle;
+  input wire [PRB_W-1:0] sch_cm_claim_prb0;
+  input wire [PRB_W-1:0] sch_cm_claim_nprb;
+  output wire cm_sch_claim_ok;
+  output wire cm_sch_claim_bank;
+  output wire [CMEM_AW-1:0] cm_sch_claim_base;
+
+  // READY AND CANCEL
+  input wire sch_cm_ready_valid;
+  input wire [TEN_W-1:0] sch_cm_ready_tenant;
+  input wire sch_cm_ready_bank;
+  input wire sch_cm_cancel_valid;
+  input wire [TEN_W-1:0] sch_cm_cancel_tenant;
+  input wire sch_cm_cancel_bank;
+
+  // BIND AND RELEASE
+  input wire sch_cm_bind_valid;
+  input wire [TEN_W-1:0] sch_cm_bind_tenant;
+  input wire [SLOT_W-1:0] sch_cm_bind_slot;
+  output wire cm_sch_bind_ok;
+  output wire cm_sch_bind_bank;
+  output wire [CMEM_AW-1:0] cm_sch_bind_base;
+  output wire [1:0] cm_sch_bind_kind;
+  output wire [LAY_W-1:0] cm_sch_bind_layers;
+  output wire [MASK_W-1:0] cm_sch_bind_mask;
+  output wire [1:0] cm_sch_bind_bundle;
+  output wire [PRB_W-1:0] cm_sch_bind_prb0;
+  output wire [PRB_W-1:0] cm_sch_bind_nprb;
+  input wire sch_cm_rel_valid;
+  input wire [TEN_W-1:0] sch_cm_rel_tenant;
+  input wire sch_cm_rel_bank;
+
+  // HOST CONFIGURATION
+  input wire [TEN*BOUND_W-1:0] csr_host_cmem_base;
+  input wire [TEN*BOUND_W-1:0] csr_host_cmem_limit;
+  input wire [TEN-1:0] csr_ten_rst;
+
+  integer i;
+
+  // BANK TABLE, entry 2 t + bank
+  reg [1:0] bank_state[0:BANKS-1];
+  reg [SLOT_W-1:0] bank_tag[0:BANKS-1];
+  reg [1:0] bank_kind[0:BANKS-1];
+  reg [LAY_W-1:0] bank_layers[0:BANKS-1];
+  reg [MASK_W-1:0] bank_mask[0:BANKS-1];
+  reg [1:0] bank_bundle[0:BANKS-1];
+  reg [PRB_W-1:0] bank_prb0[0:BANKS-1];
+  reg [PRB_W-1:0] bank_nprb[0:BANKS-1];
+  reg [REF_W-1:0] bank_refs[0:BANKS-1];
+  reg [TEN-1:0] last_ready;  // bank that became ready most recently
+
+  // Bank 1 is the newer of two ready banks. Equal tags, or tags half the
+  // serial space apart, fall back to the order in which they became ready.
+  function newer_one;
+    input [SLOT_W-1:0] tag0;
+    input [SLOT_W-1:0] tag1;
+    input last;
+    reg [SLOT_W-1:0] diff;
+    begin
+      diff = tag0 - tag1;
+      if (diff[SLOT_W-2:0] == {(SLOT_W - 1) {1'b0}}) begin
+        newer_one = last;
+      end else begin
+        newer_one = diff[SLOT_W-1];
+      end
+    end
+  endfunction
+
+  // The low bit of the span and the carry out of the start are dropped by design.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function [CMEM_AW-1:0] bank_start;
+    input [BOUND_W-1:0] base;
+    input [BOUND_W-1:0] limit;
+    input bank;
+    reg [BOUND_W-1:0] span;
+    reg [BOUND_W-1:0] start;
+    begin
+      span = limit - base;
+      start = base + (bank ? {1'b0, span[BOUND_W-1:1]} : {BOUND_W{1'b0}});
+      bank_start = start[CMEM_AW-1:0];
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // BIND
+  wire [TEN_W:0] bind_lo = {sch_cm_bind_tenant, 1'b0};
+  wire [TEN_W:0] bind_hi = {sch_cm_bind_tenant, 1'b1};
+  wire [SLOT_W-1:0] bind_age0 = sch_cm_bind_slot - bank_tag[bind_lo];
+  wire [SLOT_W-1:0] bind_age1 = sch_cm_bind_slot - bank_tag[bind_hi];
+  wire bind_cand0 = (bank_state[bind_lo] == BANK_READY) && !bind_age0[SLOT_W-1];
+  wire bind_cand1 = (bank_state[bind_hi] == BANK_READY) && !bind_age1[SLOT_W-1];
+  wire bind_newer1 = newer_one(
+      bank_tag[bind_lo], bank_tag[bind_hi], last_ready[sch_cm_bind_tenant]
+  );
+  wire bind_pick = (bind_cand0 && bind_cand1) ? bind_newer1 : bind_cand1;
+  wire bind_grant = sch_cm_bind_valid && (bind_cand0 || bind_cand1) &&
+      !csr_ten_rst[sch_cm_bind_tenant];
+  wire [TEN_W:0] bind_entry = {sch_cm_bind_tenant, bind_pick};
+
+  assign cm_sch_bind_ok = bind_grant;
+  assign cm_sch_bind_bank = bind_grant && bind_pick;
+  assign cm_sch_bind_base = bind_grant ? bank_start(
+      csr_host_cmem_base[sch_cm_bind_tenant*BOUND_W+:BOUND_W],
+      csr_host_cmem_limit[sch_cm_bind_tenant*BOUND_W+:BOUND_W],
+      bind_pick
+  ) : {CMEM_AW{1'b0}};
+  assign cm_sch_bind_kind = bind_grant ? bank_kind[bind_entry] : 2'd0;
+  assign cm_sch_bind_layers = bind_grant ? bank_layers[bind_entry] : {LAY_W{1'b0}};
+  assign cm_sch_bind_mask = bind_grant ? bank_mask[bind_entry] : {MASK_W{1'b0}};
+  assign cm_sch_bind_bundle = bind_grant ? bank_bundle[bind_entry] : 2'd0;
+  assign cm_sch_bind_prb0 = bind_grant ? bank_prb0[bind_entry] : {PRB_W{1'b0}};
+  assign cm_sch_bind_nprb = bind_grant ? bank_nprb[bind_entry] : {PRB_W{1'b0}};
+
+  // CLAIM
+  // A bank bound in this cycle already carries a reference, so it is not free.
+  wire [TEN_W:0] claim_lo = {sch_cm_claim_tenant, 1'b0};
+  wire [TEN_W:0] claim_hi = {sch_cm_claim_tenant, 1'b1};
+  wire claim_bound0 = bind_grant && (sch_cm_bind_tenant == sch_cm_claim_tenant) && !bind_pick;
+  wire claim_bound1 = bind_grant && (sch_cm_bind_tenant == sch_cm_claim_tenant) && bind_pick;
+  wire claim_ready0 = bank_state[claim_lo] == BANK_READY;
+  wire claim_ready1 = bank_state[claim_hi] == BANK_READY;
+  wire claim_free0 = (bank_refs[claim_lo] == {REF_W{1'b0}}) &&
+      (bank_state[claim_lo] != BANK_BUILDING) && !claim_bound0;
+  wire claim_free1 = (bank_refs[claim_hi] == {REF_W{1'b0}}) &&
+      (bank_state[claim_hi] != BANK_BUILDING) && !claim_bound1;
+  wire claim_newer1 = newer_one(
+      bank_tag[claim_lo], bank_tag[claim_hi], last_ready[sch_cm_claim_tenant]
+  );
+  wire claim_both_pick = (claim_ready0 && claim_ready1) ? !claim_newer1 : claim_ready0;
+  wire claim_pick = (claim_free0 && claim_free1) ? claim_both_pick : claim_free1;
+  wire claim_grant = sch_cm_claim_valid && (claim_free0 || claim_free1) &&
+      !csr_ten_rst[sch_cm_claim_tenant];
+
+  assign cm_sch_claim_ok = claim_grant;
+  assign cm_sch_claim_bank = claim_grant && claim_pick;
+  assign cm_sch_claim_base = claim_grant ? bank_start(
+      csr_host_cmem_base[sch_cm_claim_tenant*BOUND_W+:BOUND_W],
+      csr_host_cmem_limit[sch_cm_claim_tenant*BOUND_W+:BOUND_W],
+      claim_pick
+  ) : {CMEM_AW{1'b0}};
+
+  // STATE UPDATE
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < BANKS; i = i + 1) begin
+        bank_state[i] <= BANK_EMPTY;
+        bank_tag[i] <= {SLOT_W{1'b0}};
+        bank_kind[i] <= 2'd0;
+        bank_layers[i] <= {LAY_W{1'b0}};
+        bank_mask[i] <= {MASK_W{1'b0}};
+        bank_bundle[i] <= 2'd0;
+        bank_prb0[i] <= {PRB_W{1'b0}};
+        bank_nprb[i] <= {PRB_W{1'b0}};
+        bank_refs[i] <= {REF_W{1'b0}};
+      end
+      last_ready <= {TEN{1'b0}};
+    end else begin
+      for (i = 0; i < BANKS; i = i + 1) begin
+        if (csr_ten_rst[i/2]) begin
+          bank_state[i] <= BANK_EMPTY;
+          bank_refs[i]  <= {REF_W{1'b0}};
+        end else begin
+          if (claim_grant && ({sch_cm_claim_tenant, claim_pick} == i[TEN_W:0])) begin
+            bank_state[i] <= BANK_BUILDING;
+            bank_tag[i] <= sch_cm_claim_slot;
+            bank_kind[i] <= sch_cm_claim_kind;
+            bank_layers[i] <= sch_cm_claim_layers;
+            bank_mask[i] <= sch_cm_claim_mask;
+            bank_bundle[i] <= sch_cm_claim_bundle;
+            bank_prb0[i] <= sch_cm_claim_prb0;
+            bank_nprb[i] <= sch_cm_claim_nprb;
+          end else if (sch_cm_cancel_valid &&
+                       ({sch_cm_cancel_tenant, sch_cm_cancel_bank} == i[TEN_W:0]) &&
+                       (bank_state[i] == BANK_BUILDING)) begin
+            bank_state[i] <= BANK_EMPTY;
+          end else if (sch_cm_ready_valid &&
+                       ({sch_cm_ready_tenant, sch_cm_ready_bank} == i[TEN_W:0]) &&
+                       (bank_state[i] == BANK_BUILDING)) begin
+            bank_state[i] <= BANK_READY;
+            last_ready[i/2] <= i[0];
+          end
+
+          if (bind_grant && (bind_entry == i[TEN_W:0])) begin
+            if (!(sch_cm_rel_valid && ({sch_cm_rel_tenant, sch_cm_rel_bank} == i[TEN_W:0]))) begin
+              bank_refs[i] <= bank_refs[i] + 1'b1;
+            end
+          end else if (sch_cm_rel_valid && ({sch_cm_rel_tenant, sch_cm_rel_bank} == i[TEN_W:0]) &&
+                       (bank_refs[i] != {REF_W{1'b0}})) begin
+            bank_refs[i] <= bank_refs[i] - 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+endmodule

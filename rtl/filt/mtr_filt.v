@@ -1,0 +1,399 @@
+// MMSE filter build from L^-1, D^-1 and H into cmem records.
+
+module mtr_filt #(
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4
+) (
+    clk,
+    rst_n,
+    ldl_flt_valid,
+    flt_ldl_ready,
+    ldl_flt_row,
+    ldl_flt_last,
+    ldl_flt_linv,
+    ldl_flt_dinv_mant,
+    ldl_flt_dinv_exp,
+    ldl_flt_pivot,
+    ldl_flt_delta,
+    ldl_flt_exp,
+    ldl_flt_rho,
+    ldl_flt_minpiv,
+    ldl_flt_floor,
+    ldl_flt_tenant,
+    ldl_flt_jid,
+    ldl_flt_group,
+    ldl_flt_lastg,
+    ldl_flt_kind,
+    ldl_flt_layers,
+    ldl_flt_mask,
+    ldl_flt_bank,
+    ldl_flt_base,
+    ldl_flt_hslot,
+    flt_gr_hb_re,
+    flt_gr_hb_raddr,
+    gr_flt_hb_rdata,
+    flt_gr_hb_free,
+    flt_gr_hb_free_slot,
+    flt_cm_wr_valid,
+    flt_cm_wr_ready,
+    flt_cm_wr_tenant,
+    flt_cm_wr_addr,
+    flt_cm_wr_data,
+    cm_flt_fault,
+    cm_flt_fault_tenant,
+    flt_sch_est_done,
+    flt_sch_est_tenant,
+    flt_sch_est_jid,
+    flt_sch_est_nfloor,
+    flt_sch_est_fault
+);
+
+  `include "mtr_cfg.vh"
+
+  localparam ENT_W = 24;
+  localparam ENT_C = 2 * ENT_W;
+  localparam DEXP_W = 5;
+  localparam GEXP_W = 6;
+  localparam EXP_W = 8;
+  localparam FLEN_W = 6;
+  localparam MASK_W = LANES;
+  localparam IDX_W = LAY_IDX_W;
+  localparam QUADS = ANT / 4;
+  localparam PROD_W = ENT_W + SMP_W + 1;
+  localparam F_W = PROD_W + 4;
+  localparam FWORD_W = 4 * 2 * F_W;
+  localparam FBUF_DEPTH = 2 * LAY * QUADS;
+  localparam FBUF_AW = $clog2(FBUF_DEPTH);
+  // group context {tenant, jid, group, lastg, layers, base, hslot, floor}
+  localparam TAG_W = TEN_W + 4 + GROUP_W + 1 + LAY_W + CMEM_AW + 2 + 1;
+  localparam CTX_W = TAG_W + 2 * EXP_W + LAY * 32;
+
+  input wire clk;
+  input wire rst_n;
+
+  // LDL BOUNDARY
+  input wire ldl_flt_valid;
+  output wire flt_ldl_ready;
+  input wire [IDX_W-1:0] ldl_flt_row;
+  // verilator lint_off UNUSEDSIGNAL
+  // Rows come in order, so the last flag, the pivots, the minimum pivot, the
+  // mask and the bank are not needed until ADMM, AUTO and ZF records exist.
+  input wire ldl_flt_last;
+  input wire [ENT_W-1:0] ldl_flt_pivot;
+  input wire [ENT_W-1:0] ldl_flt_minpiv;
+  input wire [1:0] ldl_flt_kind;
+  input wire [MASK_W-1:0] ldl_flt_mask;
+  input wire ldl_flt_bank;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire [LAY*ENT_C-1:0] ldl_flt_linv;
+  input wire [ENT_W-1:0] ldl_flt_dinv_mant;
+  input wire [DEXP_W-1:0] ldl_flt_dinv_exp;
+  input wire [ENT_W-1:0] ldl_flt_delta;
+  input wire [GEXP_W-1:0] ldl_flt_exp;
+  input wire [ENT_W-1:0] ldl_flt_rho;
+  input wire ldl_flt_floor;
+  input wire [TEN_W-1:0] ldl_flt_tenant;
+  input wire [3:0] ldl_flt_jid;
+  input wire [GROUP_W-1:0] ldl_flt_group;
+  input wire ldl_flt_lastg;
+  input wire [LAY_W-1:0] ldl_flt_layers;
+  input wire [CMEM_AW-1:0] ldl_flt_base;
+  input wire [1:0] ldl_flt_hslot;
+
+  // H BUFFER
+  output wire flt_gr_hb_re;
+  output wire [HBUF_AW-1:0] flt_gr_hb_raddr;
+  input wire [LVEC_W-1:0] gr_flt_hb_rdata;
+  output wire flt_gr_hb_free;
+  output wire [1:0] flt_gr_hb_free_slot;
+
+  // CMEM WRITE
+  output wire flt_cm_wr_valid;
+  input wire flt_cm_wr_ready;
+  output wire [TEN_W-1:0] flt_cm_wr_tenant;
+  output wire [CMEM_AW-1:0] flt_cm_wr_addr;
+  output wire [CMEM_W-1:0] flt_cm_wr_data;
+  input wire cm_flt_fault;
+  input wire [TEN_W-1:0] cm_flt_fault_tenant;
+
+  // EST JOB DONE
+  output wire flt_sch_est_done;
+  output wire [TEN_W-1:0] flt_sch_est_tenant;
+  output wire [3:0] flt_sch_est_jid;
+  output wire [7:0] flt_sch_est_nfloor;
+  output wire flt_sch_est_fault;
+
+  genvar gb;
+  genvar gi;
+  genvar gj;
+
+  // GROUP TAG
+  reg [TAG_W-1:0] tag_in;
+  wire capture = ldl_flt_valid && flt_ldl_ready;
+
+  always @(posedge clk) begin
+    if (capture && (ldl_flt_row == {IDX_W{1'b0}})) begin
+      tag_in <= {
+        ldl_flt_tenant,
+        ldl_flt_jid,
+        ldl_flt_group,
+        ldl_flt_lastg,
+        ldl_flt_layers,
+        ldl_flt_base,
+        ldl_flt_hslot,
+        ldl_flt_floor
+      };
+    end
+  end
+
+  // INVERSE STAGE
+  wire inv_buf_free;
+  wire inv_u_we;
+  wire [IDX_W-1:0] inv_u_row;
+  wire [IDX_W-1:0] inv_u_col;
+  wire [ENT_C-1:0] inv_u_data;
+  wire [IDX_W-1:0] inv_u_rd_row;
+  wire [LAY*ENT_C-1:0] inv_u_rowdata;
+  wire inv_done;
+  wire [EXP_W-1:0] inv_coef_exp;
+  wire [EXP_W-1:0] inv_vexp;
+  wire [LAY*32-1:0] inv_gain;
+
+  mtr_filt_inv #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_inv (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ldl_flt_valid(ldl_flt_valid),
+      .flt_ldl_ready(flt_ldl_ready),
+      .ldl_flt_row(ldl_flt_row),
+      .ldl_flt_linv(ldl_flt_linv),
+      .ldl_flt_dinv_mant(ldl_flt_dinv_mant),
+      .ldl_flt_dinv_exp(ldl_flt_dinv_exp),
+      .ldl_flt_delta(ldl_flt_delta),
+      .ldl_flt_exp(ldl_flt_exp),
+      .ldl_flt_rho(ldl_flt_rho),
+      .ldl_flt_layers(ldl_flt_layers),
+      .inv_buf_free(inv_buf_free),
+      .inv_u_we(inv_u_we),
+      .inv_u_row(inv_u_row),
+      .inv_u_col(inv_u_col),
+      .inv_u_data(inv_u_data),
+      .inv_u_rd_row(inv_u_rd_row),
+      .inv_u_rowdata(inv_u_rowdata),
+      .inv_done(inv_done),
+      .inv_coef_exp(inv_coef_exp),
+      .inv_vexp(inv_vexp),
+      .inv_gain(inv_gain)
+  );
+
+  // INVERSE BUFFERS, upper triangle of U, two groups
+  reg [1:0] u_full;
+  reg u_wsel;
+  reg u_rsel;
+  reg [CTX_W-1:0] u_ctx[0:1];
+  wire [LAY*LAY*ENT_C-1:0] u_flat[0:1];
+  wire [IDX_W-1:0] prod_u_row;
+  wire [LAY*ENT_C-1:0] prod_u_rowdata;
+
+  generate
+    for (gb = 0; gb < 2; gb = gb + 1) begin : g_ubuf
+      for (gi = 0; gi < LAY; gi = gi + 1) begin : g_row
+        for (gj = 0; gj < LAY; gj = gj + 1) begin : g_col
+          if (gj >= gi) begin : g_upper
+            reg [ENT_C-1:0] entry;
+            always @(posedge clk) begin
+              if (inv_u_we && (u_wsel == gb) && (inv_u_row == gi) && (inv_u_col == gj)) begin
+                entry <= inv_u_data;
+              end
+            end
+            assign u_flat[gb][(gi*LAY+gj)*ENT_C+:ENT_C] = entry;
+          end else begin : g_lower
+            assign u_flat[gb][(gi*LAY+gj)*ENT_C+:ENT_C] = {ENT_C{1'b0}};
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // Row k of A^-1 reads the upper triangle and conjugates below the diagonal.
+  function [LAY*ENT_C-1:0] u_row;
+    input [LAY*LAY*ENT_C-1:0] flat;
+    input [IDX_W-1:0] k;
+    integer j;
+    integer row;
+    reg [ENT_C-1:0] entry;
+    begin
+      row = {{(32 - IDX_W) {1'b0}}, k};
+      for (j = 0; j < LAY; j = j + 1) begin
+        if (j >= row) begin
+          entry = flat[(row*LAY+j)*ENT_C+:ENT_C];
+        end else begin
+          entry = flat[(j*LAY+row)*ENT_C+:ENT_C];
+          entry = {-entry[ENT_C-1:ENT_W], entry[ENT_W-1:0]};
+        end
+        u_row[j*ENT_C+:ENT_C] = entry;
+      end
+    end
+  endfunction
+
+  assign inv_u_rowdata = u_row(u_flat[u_wsel], inv_u_rd_row);
+  assign prod_u_rowdata = u_row(u_flat[u_rsel], prod_u_row);
+  assign inv_buf_free = !u_full[u_wsel];
+
+  // PRODUCT STAGE
+  wire prod_busy;
+  wire prod_u_free;
+  wire prod_done;
+  wire [FLEN_W-1:0] prod_flen;
+  wire prod_wr_en;
+  wire [FBUF_AW-1:0] prod_wr_addr;
+  wire [FWORD_W-1:0] prod_wr_data;
+  reg [1:0] w_full;
+  reg w_wsel;
+  reg w_rsel;
+  reg w_cur;
+  reg [CTX_W-1:0] w_ctx[0:1];
+  reg [FLEN_W-1:0] w_flen[0:1];
+  wire [CTX_W-1:0] ctx_head = u_ctx[u_rsel];
+  wire prod_start = !prod_busy && u_full[u_rsel] && !w_full[w_wsel];
+
+  mtr_filt_prod #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_prod (
+      .clk(clk),
+      .rst_n(rst_n),
+      .prod_start(prod_start),
+      .prod_hslot(ctx_head[CTX_W-TAG_W+1+:2]),
+      .prod_half(w_wsel),
+      .prod_busy(prod_busy),
+      .prod_u_row(prod_u_row),
+      .prod_u_rowdata(prod_u_rowdata),
+      .prod_u_free(prod_u_free),
+      .prod_done(prod_done),
+      .prod_flen(prod_flen),
+      .flt_gr_hb_re(flt_gr_hb_re),
+      .flt_gr_hb_raddr(flt_gr_hb_raddr),
+      .gr_flt_hb_rdata(gr_flt_hb_rdata),
+      .flt_gr_hb_free(flt_gr_hb_free),
+      .flt_gr_hb_free_slot(flt_gr_hb_free_slot),
+      .prod_wr_en(prod_wr_en),
+      .prod_wr_addr(prod_wr_addr),
+      .prod_wr_data(prod_wr_data)
+  );
+
+  // PRODUCT BUFFER
+  wire out_rd_en;
+  wire [FBUF_AW-1:0] out_rd_addr;
+  wire [FWORD_W-1:0] out_rd_data;
+
+  mtr_sram_1r1w #(
+      .DEPTH(FBUF_DEPTH),
+      .WIDTH(FWORD_W)
+  ) u_fbuf (
+      .clk(clk),
+      .we(prod_wr_en),
+      .waddr(prod_wr_addr),
+      .wdata(prod_wr_data),
+      .re(out_rd_en),
+      .raddr(out_rd_addr),
+      .rdata(out_rd_data)
+  );
+
+  // OUTPUT STAGE
+  wire out_busy;
+  wire out_free;
+  wire [CTX_W-1:0] ctx_out = w_ctx[w_rsel];
+  wire out_start = !out_busy && w_full[w_rsel];
+  wire [TAG_W-1:0] tag_out = ctx_out[CTX_W-1-:TAG_W];
+
+  mtr_filt_out #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .out_start(out_start),
+      .out_busy(out_busy),
+      .out_half(w_rsel),
+      .out_flen(w_flen[w_rsel]),
+      .out_tenant(tag_out[TAG_W-1-:TEN_W]),
+      .out_jid(tag_out[TAG_W-TEN_W-1-:4]),
+      .out_group(tag_out[TAG_W-TEN_W-5-:GROUP_W]),
+      .out_lastg(tag_out[LAY_W+CMEM_AW+3]),
+      .out_layers(tag_out[CMEM_AW+3+:LAY_W]),
+      .out_base(tag_out[3+:CMEM_AW]),
+      .out_floor(tag_out[0]),
+      .out_coef_exp(ctx_out[LAY*32+EXP_W+:EXP_W]),
+      .out_vexp(ctx_out[LAY*32+:EXP_W]),
+      .out_gain(ctx_out[LAY*32-1:0]),
+      .out_free(out_free),
+      .out_rd_en(out_rd_en),
+      .out_rd_addr(out_rd_addr),
+      .out_rd_data(out_rd_data),
+      .flt_cm_wr_valid(flt_cm_wr_valid),
+      .flt_cm_wr_ready(flt_cm_wr_ready),
+      .flt_cm_wr_tenant(flt_cm_wr_tenant),
+      .flt_cm_wr_addr(flt_cm_wr_addr),
+      .flt_cm_wr_data(flt_cm_wr_data),
+      .cm_flt_fault(cm_flt_fault),
+      .cm_flt_fault_tenant(cm_flt_fault_tenant),
+      .flt_sch_est_done(flt_sch_est_done),
+      .flt_sch_est_tenant(flt_sch_est_tenant),
+      .flt_sch_est_jid(flt_sch_est_jid),
+      .flt_sch_est_nfloor(flt_sch_est_nfloor),
+      .flt_sch_est_fault(flt_sch_est_fault)
+  );
+
+  // BUFFER HAND-OFFS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      u_full <= 2'b00;
+      u_wsel <= 1'b0;
+      u_rsel <= 1'b0;
+      w_full <= 2'b00;
+      w_wsel <= 1'b0;
+      w_rsel <= 1'b0;
+      w_cur  <= 1'b0;
+    end else begin
+      if (inv_done) begin
+        u_full[u_wsel] <= 1'b1;
+        u_wsel <= !u_wsel;
+      end
+      if (prod_u_free) begin
+        u_full[u_rsel] <= 1'b0;
+        u_rsel <= !u_rsel;
+      end
+      if (prod_start) begin
+        w_wsel <= !w_wsel;
+        w_cur  <= w_wsel;
+      end
+      if (prod_done) begin
+        w_full[w_cur] <= 1'b1;
+      end
+      if (out_free) begin
+        w_full[w_rsel] <= 1'b0;
+        w_rsel <= !w_rsel;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (inv_done) begin
+      u_ctx[u_wsel] <= {tag_in, inv_coef_exp, inv_vexp, inv_gain};
+    end
+    if (prod_start) begin
+      w_ctx[w_wsel] <= ctx_head;
+    end
+    if (prod_done) begin
+      w_flen[w_cur] <= prod_flen;
+    end
+  end
+
+endmodule
