@@ -1,0 +1,159 @@
+Verification
+============
+
+Every expected value in the testbenches comes from one transaction-level
+reference model in ``dv/model``, written from the interface specification
+without reading the RTL. The model is plain C++17 with no library beyond
+the standard one. It runs at any ``ANT``, ``LAY`` and ``TEN`` given at run
+time (``full_sizes()`` and ``layout_sizes()`` give the two shipped builds).
+Where the model and the RTL disagree, the specification decides which one
+is fixed.
+
+Reference model
+---------------
+
+The model has one function per stage, bit-exact at the boundaries that the
+specification defines, so a unit testbench can feed a stage the same
+inputs as the RTL and compare its outputs word by word. Each numeric stage
+also has a double-precision counterpart.
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - functions
+     - boundary checked
+   * - gram
+     - ``gram``, ``normalize``, ``mask_h``, ``rank_users``
+     - exact Gram, block exponent E, N(G), N(rho), N(floor), norms, ranking
+   * - ldl
+     - ``ldl``, ``ldl_linv_beat``, ``recip``, ``rsqrt``
+     - every field of the ldl-to-filter beat, table entries, leaf outputs
+   * - filt
+     - ``filt_inverse``, ``filt_product``, ``filt``, ``record_pack``
+     - U and its exponent, F, the 25 record words
+   * - apply
+     - ``apply``, ``record_coefs``, ``header_unpack``
+     - x in Q3.12 per op
+   * - demap
+     - ``demap_params``, ``demap_op``, ``llr_vector_bits``
+     - per-layer gain mantissa and exponent, ``dm_io_llr``
+   * - egress
+     - ``pack_llrs``
+     - ``llr_m`` beats with TLAST, TUSER and TDEST
+   * - scheduler
+     - ``validate_push``, ``job_cost``, ``job_batch_list``, ``bank_words``,
+       ``record_addr``, ``completion_entry``, ``error_entry``,
+       ``wait_bound``
+     - push codes in rule order, charges per interval and slot, batch
+       split, entry words
+   * - cmem banks
+     - ``BankTable``, ``bind_status``
+     - claim, ready, cancel, bind and release of one tenant's two banks,
+       bank bases, NOT_READY and MALFORMED at activation
+   * - double path
+     - ``mmse_double``, ``rzf_double``, ``apply_double``, ``demap_double``
+     - W, P, x, gain, SINR, max-log LLRs
+
+The top-level harness uses the two job-level entry points. ``est_job``
+turns an EST descriptor, the tenant configuration and the H groups into
+the bank image that ``mtr_filt`` must write. ``ul_job`` turns an UL
+descriptor, the bound bank and the antenna vectors into the expected LLR
+packet and completion entry. A stage whose bit-level rules are not yet
+specified stops the program with a message instead of returning a value
+(today the AUTO choice, the ADMM side slots and the ZF precoder).
+
+Unit tests of the model
+-----------------------
+
+``make test-model`` builds the model as a library and runs its self-test.
+The expected values are known answers that do not come from the model:
+
+* the reciprocal against 1/x over every 7th 24-bit mantissa (relative
+  error below 2^-17) and the inverse square root against double;
+* the Gram of hand-made H (one non-zero entry, masked groups, layers past
+  L) against a long-double sum, the exponent and N() rounding;
+* the LDL of the identity, the LDL of 50 regularized Rayleigh Grams
+  rebuilt as L^-H D^-1 L^-1 and multiplied by A, and two identical users
+  that hit the pivot floor;
+* records against a double MMSE filter of the same integer H, including
+  mu and v, and the floored case against (G + diag(rho + delta))^-1;
+* the apply array on hand-placed coefficients, one of them straddling two
+  cmem words, with rounding, saturation and shift 63;
+* every QAM label against the TS 38.211 formulas typed in per
+  modulation, and the demapper against the piecewise max-log LLR in real
+  arithmetic (at most one LSB apart over 4,000 random headers);
+* LLR packing of hand-made vectors, an LLR straddling a beat, the OK and
+  terminated packet lengths and the 128-bit layout beat;
+* descriptor packing, the cost figures of the scheduling section (3,290
+  and 5,780), batch portions, bank sizes and each push code in rule order;
+* bank claims and binds through every case of the claim rule, tags 128
+  apart, and the activation checks.
+
+``make test-model-py`` runs ``dv/py/crosscheck.py`` against a dump of 40
+seeded cases from the model (both build sizes, random masks and layer
+counts). NumPy and SciPy solve the MMSE filter and the RZF precoder on
+their own, and py3gpp ``nrSymbolModulate`` maps every bit pattern of QPSK
+to 256-QAM for comparison with the model's constellation. The Python
+packages are pinned in ``dv/py/requirements.txt``.
+
+Accuracy
+--------
+
+``make test-accuracy`` measures the two accuracy targets on the
+bit-accurate model. The top-level tests bit-match the RTL against the same
+model on seeded subsets, so the figures hold for the RTL too.
+
+* Symbol error. 2,000 i.i.d. Rayleigh 64x16 channels (amplitude 1,000 LSB
+  per entry, SNR per antenna and layer cycling through 10, 20 and 30 dB),
+  12 vectors of 256-QAM symbols each. The error is the fixed-point x minus
+  W y in double for the same integer H, rho and samples, relative to the
+  symbol energy.
+* BER. Uncoded 64-QAM over 1,000 channels of 12 vectors per SNR point,
+  0 to 8 dB in 1 dB steps (1,152,000 bits per point). The fixed path
+  decides on the sign of the 6-bit LLR at an LLR scale of 2.0, a zero LLR
+  counting as half an error. The double path decides on the exact max-log
+  LLR. The SNR at 1e-3 is interpolated on log10(BER).
+
+.. list-table::
+   :header-rows: 1
+
+   * - measurement
+     - target
+     - result
+   * - MMSE symbol error relative to double
+     - at least 38 dB below signal
+     - 67.9 dB below
+   * - 64-QAM BER 1e-3, fixed against double
+     - within 0.3 dB
+     - 5.86 dB against 5.81 dB, 0.05 dB
+
+Cover points
+------------
+
+These are the cover points of the top-level tests:
+
+* every push code of the validation table, including the window edges
+  (d = 0 at the current symbol, d = 2, EST at d = 1 and 2);
+* every job status on ``llr_m`` TUSER and in the completion queue;
+* a floored group (two identical users) and a group without a floor;
+* every modulation at 1, 4 and 16 layers, and every antenna mask with one
+  bit set;
+* an OK packet whose LLRs end exactly on a beat boundary, and a terminated
+  packet that ends there too (extra all-zero beat);
+* bundles of 2, 4, 8 and 16 PRBs, with a job that starts and ends inside a
+  group;
+* full-scale antenna samples at the 256-QAM corner points;
+* a record coefficient that straddles two cmem words, and a shift of zero.
+
+Not yet covered
+---------------
+
+* ADMM and AUTO records, the AUTO choice and the ZF precoder are not
+  specified bit by bit, so the model stops there. The RZF double path is
+  checked by Python only.
+* The model does not time anything: arbitration order, the latency bound
+  and deadline aborts are checked by the harness from cycle counts, with
+  ``wait_bound`` as the limit.
+* ``AdmitState`` only counts what a push can see. The caller lowers its
+  queue and completion counts when jobs activate and entries are popped.

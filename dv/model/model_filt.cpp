@@ -1,0 +1,214 @@
+#include <algorithm>
+#include <cstdlib>
+
+#include "mtr_model.h"
+
+namespace mtr {
+
+using i128 = __int128;
+
+static int bitlen(uint64_t x) {
+  int n = 0;
+  while (x) {
+    ++n;
+    x >>= 1;
+  }
+  return n;
+}
+
+static int bitlen128(i128 x) {
+  int n = 0;
+  while (x > 0) {
+    ++n;
+    x >>= 1;
+  }
+  return n;
+}
+
+// round(x >> s), half up; s = 0 leaves x.
+static i128 round_right(i128 x, int s) {
+  if (s <= 0) return x;
+  return (x + (i128(1) << (s - 1))) >> s;
+}
+
+static int64_t clamp128(i128 x, int64_t lo, int64_t hi) {
+  return x < lo ? lo : (x > hi ? hi : static_cast<int64_t>(x));
+}
+
+// INVERSE
+
+FiltInverse filt_inverse(const Sizes& sz, const LdlOut& l, int layers) {
+  const int n = sz.lay;
+  FiltInverse inv;
+
+  // Alignment
+  inv.e_min = l.dinv_exp[0];
+  for (int k = 0; k < layers; ++k) inv.e_min = std::min(inv.e_min, l.dinv_exp[k]);
+  std::vector<int64_t> q(n, 0);
+  for (int k = 0; k < layers; ++k) q[k] = static_cast<int64_t>(round_right(l.dinv[k], l.dinv_exp[k] - inv.e_min));
+
+  // Unit lower triangular M with the diagonal made explicit
+  CMat m(static_cast<size_t>(n) * n);
+  for (int k = 0; k < n; ++k) {
+    for (int c = 0; c < k; ++c) m[k * n + c] = l.linv[k * n + c];
+    m[k * n + k] = CInt{int64_t(1) << 18, 0};
+  }
+
+  // Scaled rows
+  CMat p(static_cast<size_t>(n) * n);
+  for (int k = 0; k < n; ++k)
+    for (int c = 0; c < n; ++c) {
+      p[k * n + c].re = saturate(static_cast<int64_t>(round_right(i128(q[k]) * m[k * n + c].re, 23)), 24);
+      p[k * n + c].im = saturate(static_cast<int64_t>(round_right(i128(q[k]) * m[k * n + c].im, 23)), 24);
+    }
+
+  // Products C[i][j] = sum_k P[k][j] conj(M[k][i])
+  std::vector<i128> cre(static_cast<size_t>(n) * n, 0), cim(static_cast<size_t>(n) * n, 0);
+  for (int i = 0; i < n; ++i)
+    for (int j = i; j < n; ++j) {
+      i128 re = 0, im = 0;
+      for (int k = 0; k < n; ++k) {
+        const CInt& a = p[k * n + j];
+        const CInt& b = m[k * n + i];
+        re += i128(a.re) * b.re + i128(a.im) * b.im;
+        im += i128(a.im) * b.re - i128(a.re) * b.im;
+      }
+      cre[i * n + j] = re;
+      cim[i * n + j] = i == j ? 0 : im;
+    }
+
+  // Block exponent
+  i128 cmax = 0;
+  for (int i = 0; i < layers; ++i) cmax = std::max(cmax, cre[i * n + i]);
+  inv.sb = std::max(bitlen128(cmax) - 23, 0);
+  inv.b = inv.sb - 14 - inv.e_min;
+
+  // Mantissas
+  inv.u.assign(static_cast<size_t>(n) * n, CInt{});
+  for (int i = 0; i < layers; ++i)
+    for (int j = i; j < layers; ++j) {
+      inv.u[i * n + j].re = clamp128(round_right(cre[i * n + j], inv.sb), -(1 << 23), (1 << 23) - 1);
+      inv.u[i * n + j].im = clamp128(round_right(cim[i * n + j], inv.sb), -(1 << 23), (1 << 23) - 1);
+    }
+  return inv;
+}
+
+// FILTER PRODUCT
+
+CMat filt_product(const Sizes& sz, const FiltInverse& inv, const CMat& h, int layers) {
+  const int n = sz.lay;
+  CMat f(static_cast<size_t>(n) * sz.ant);
+  for (int k = 0; k < layers; ++k)
+    for (int a = 0; a < sz.ant; ++a) {
+      int64_t re = 0, im = 0;
+      for (int j = 0; j < n; ++j) {
+        // U below the diagonal is the conjugate of its mirror.
+        CInt u = j >= k ? inv.u[k * n + j] : CInt{inv.u[j * n + k].re, -inv.u[j * n + k].im};
+        const CInt& y = h[a * n + j];
+        re += u.re * y.re + u.im * y.im;
+        im += u.im * y.re - u.re * y.im;
+      }
+      f[k * sz.ant + a] = CInt{re, im};
+    }
+  return f;
+}
+
+// RECORD
+
+Record record_pack(const Sizes& sz, const Header& h, const CMat& w) {
+  Record r;
+  r.words.assign(sz.rec_words(), Bits(sz.cmem_w()));
+  r.words[0] = header_pack(sz, h);
+  for (int k = 0; k < sz.lay; ++k)
+    for (int a = 0; a < sz.ant; ++a) record_set_coef(sz, r, k, a, w[k * sz.ant + a]);
+  return r;
+}
+
+// scaling to Q.32
+static int64_t scale_q32(i128 x, int s) {
+  s = std::max(-63, std::min(41, s));
+  i128 v = s >= 0 ? x << s : round_right(x, -s);
+  return clamp128(v, 0, (int64_t(1) << 40) - 1);
+}
+
+Record filt(const Sizes& sz, const LdlOut& l, const CMat& h_in, const FiltParams& p) {
+  const int n = sz.lay;
+  const int layers = p.layers;
+  const CMat h = mask_h(sz, h_in, p.mask, layers);
+  const FiltInverse inv = filt_inverse(sz, l, layers);
+  const CMat f = filt_product(sz, inv, h, layers);
+
+  // COEFFICIENTS
+  int64_t fmax = 0;
+  for (const CInt& e : f) fmax = std::max<int64_t>({fmax, std::abs(e.re), std::abs(e.im)});
+  const int bf = bitlen(static_cast<uint64_t>(fmax));
+  const int c = inv.sb - inv.e_min - l.exp - 2;
+  const int shift = std::min(std::max(11 - bf - c, 0), 63);
+  const int z = std::min(std::max(shift + c, -46), 12);
+  CMat w(f.size());
+  for (size_t i = 0; i < f.size(); ++i) {
+    if (z >= 0) {
+      w[i].re = saturate(f[i].re * (int64_t(1) << z), 12);
+      w[i].im = saturate(f[i].im * (int64_t(1) << z), 12);
+    } else {
+      w[i].re = saturate(static_cast<int64_t>(round_right(f[i].re, -z)), 12);
+      w[i].im = saturate(static_cast<int64_t>(round_right(f[i].im, -z)), 12);
+    }
+  }
+
+  // GAIN AND ERROR VARIANCE
+  const int64_t rho = l.nrho;
+  std::vector<int64_t> s(n), g(n);
+  for (int j = 0; j < n; ++j) {
+    s[j] = rho + l.delta[j];
+    g[j] = static_cast<int64_t>(round_right(i128(s[j]) * l.delta[j], 24));
+  }
+  Header hd;
+  hd.kind = KIND_MMSE;
+  hd.shift = shift;
+  hd.layers = layers;
+  hd.floor_hit = l.floor_hit;
+  hd.slot = 0;
+  hd.mu.assign(n, 0);
+  hd.v.assign(n, 0);
+  std::vector<int64_t> var(n, 0);
+  for (int k = 0; k < layers; ++k) {
+    const int64_t ukk = inv.u[k * n + k].re;
+    const i128 tau = i128(s[k]) * ukk;
+    const i128 alpha = i128(rho) * ukk;
+    i128 sigma = 0;
+    for (int j = 0; j < n; ++j) {
+      const CInt& u = j >= k ? inv.u[k * n + j] : inv.u[j * n + k];
+      const i128 mag = i128(u.re) * u.re + i128(u.im) * u.im;
+      sigma += round_right(mag, 23) * g[j];
+    }
+    const int64_t t = std::min<int64_t>(scale_q32(tau, inv.b + 10), (int64_t(1) << 33) - 1);
+    const int64_t a = scale_q32(alpha, inv.b + 10);
+    const int64_t sk = scale_q32(sigma, 2 * inv.b + 35);
+    const int64_t t2 = static_cast<int64_t>(round_right(i128(t) * t, 32));
+    var[k] = clamp128(i128(a) - t2 + sk, 0, (int64_t(1) << 40) - 1);
+    const i128 mu = round_right((i128(1) << 32) - t, 17);
+    hd.mu[k] = static_cast<int>(clamp128(mu, 0, 65535));
+  }
+
+  // VARIANCE EXPONENT
+  int64_t vmax = 0;
+  for (int k = 0; k < layers; ++k) vmax = std::max(vmax, var[k]);
+  const int bv = bitlen(static_cast<uint64_t>(vmax));
+  if (vmax == 0) {
+    hd.vexp = 0;
+  } else {
+    hd.vexp = bv - 32;
+    for (int k = 0; k < layers; ++k) {
+      if (bv > 16)
+        hd.v[k] = static_cast<int>(std::min<i128>(round_right(var[k], bv - 16), 65535));
+      else
+        hd.v[k] = static_cast<int>(var[k] << (16 - bv));
+    }
+  }
+  return record_pack(sz, hd, w);
+}
+
+bool filt_auto_choose(const LdlOut&, uint32_t, int, int) { unspecified("filt_auto_choose (AUTO choice)"); }
+
+}  // namespace mtr

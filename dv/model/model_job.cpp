@@ -1,0 +1,84 @@
+#include <cstdio>
+
+#include "mtr_model.h"
+
+namespace mtr {
+
+// EST JOB
+
+Bank est_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const std::vector<CMat>& h_groups) {
+  Bank bank;
+  bank.kind = d.kind;
+  bank.layers = d.layers;
+  bank.mask = d.mask;
+  bank.bundle = cfg.bundle;
+  bank.prb0 = d.prb0;
+  bank.nprb = d.nprb;
+
+  const int groups = job_groups(d, cfg);
+  if (static_cast<int>(h_groups.size()) < groups) {
+    std::fprintf(stderr, "mtr model: est_job needs %d H groups, got %zu\n", groups, h_groups.size());
+    std::abort();
+  }
+
+  std::vector<uint64_t> norm(sz.lay, 0);
+  for (int g = 0; g < groups; ++g) {
+    const GramOut go = gram(sz, h_groups[g], d.mask, d.layers, cfg.rho, cfg.floor);
+    for (int l = 0; l < sz.lay; ++l) norm[l] += go.norm[l];
+    const LdlOut lo = ldl(sz, go, d.layers);
+
+    FiltParams p;
+    p.kind = d.kind;
+    p.layers = d.layers;
+    p.mask = d.mask;
+    p.rho = cfg.rho;
+    p.auto_thr = cfg.auto_thr;
+    // Every kind is built as an MMSE record until the ADMM, AUTO and ZF builds are specified.
+
+    Record rec = filt(sz, lo, mask_h(sz, h_groups[g], d.mask, d.layers), p);
+    if (lo.floor_hit) ++bank.floored;
+    bank.records.push_back(rec);
+  }
+
+  // BANK IMAGE
+  const int side_base = groups * sz.rec_words();
+  bank.words.assign(bank_words(sz, d, cfg), Bits(sz.cmem_w()));
+  for (int g = 0; g < groups; ++g) {
+    const Record& rec = bank.records[g];
+    for (int w = 0; w < sz.rec_words(); ++w) bank.words[g * sz.rec_words() + w] = rec.words[w];
+    if (!rec.side.empty()) {
+      const Header h = header_unpack(sz, rec.words[0]);
+      for (int w = 0; w < side_words(sz); ++w)
+        bank.words.at(side_base + h.slot * side_words(sz) + w) = rec.side[w];
+    }
+  }
+  bank.rank = rank_users(sz, norm);
+  return bank;
+}
+
+// UL JOB
+
+UlResult ul_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank& bank,
+                const std::vector<CVec>& y, int tenant, int status) {
+  UlResult r;
+  TenantCfg bank_cfg = cfg;
+  bank_cfg.bundle = bank.bundle;
+  const int g0 = bank.prb0 / bank_cfg.prbs_per_group();
+
+  for (const Batch& b : job_batch_list(d, bank_cfg)) {
+    if (b.first_vec >= static_cast<int>(y.size())) break;
+    const Record& rec = bank.records.at(b.group - g0);
+    const Header h = header_unpack(sz, rec.words.at(0));
+    const std::vector<DemapLayer> params = demap_params(sz, h, cfg.llr_scale);
+    for (int i = b.first_vec; i < b.first_vec + b.nvec && i < static_cast<int>(y.size()); ++i) {
+      CVec x = apply(sz, rec, y[i], d.layers);
+      r.llrs.push_back(demap_op(params, x, d.mod, d.layers));
+      r.x.push_back(x);
+    }
+  }
+  r.beats = pack_llrs(sz, tenant, r.llrs, status);
+  r.completion = completion_entry(d.tag, status, JOB_UL, 0);
+  return r;
+}
+
+}  // namespace mtr

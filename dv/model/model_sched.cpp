@@ -1,0 +1,266 @@
+#include <algorithm>
+
+#include "mtr_model.h"
+
+namespace mtr {
+
+static const int kBatchPrb = 4;
+static const int kTileRoundTrip = 12;
+static const int kQueueDepth = 16;
+static const int kCplDepth = 16;
+
+// COMPLETION
+
+uint32_t completion_entry(int tag, int status, int type, int info) {
+  return (1u << 31) | ((uint32_t(info) & 0xFFu) << 16) | ((uint32_t(type) & 3u) << 12) |
+         ((uint32_t(status) & 0xFu) << 8) | (uint32_t(tag) & 0xFFu);
+}
+
+// GROUPS AND BATCHES
+
+int side_words(const Sizes& sz) { return (3 * sz.lay + 7) / 8; }
+
+int prefetch_cycles(const Sizes& sz, int kind) {
+  int pm = sz.rec_words() + 1;
+  return kind == KIND_ADMM ? pm + side_words(sz) : pm;
+}
+
+int job_groups(const Desc& d, const TenantCfg& cfg) {
+  const int b = cfg.prbs_per_group();
+  const int p1 = d.prb0 + d.nprb - 1;
+  return p1 / b - d.prb0 / b + 1;
+}
+
+std::vector<Batch> job_batch_list(const Desc& d, const TenantCfg& cfg) {
+  const int b = cfg.prbs_per_group();
+  std::vector<Batch> list;
+  int prb = d.prb0;
+  const int end = d.prb0 + d.nprb;
+  while (prb < end) {
+    const int group = prb / b;
+    const int portion_end = std::min(end, (group + 1) * b);
+    while (prb < portion_end) {
+      const int n = std::min(kBatchPrb, portion_end - prb);
+      list.push_back(Batch{group, 12 * (prb - d.prb0), 12 * n});
+      prb += n;
+    }
+  }
+  return list;
+}
+
+std::vector<int> job_batches(const Desc& d, const TenantCfg& cfg) {
+  std::vector<int> v;
+  for (const Batch& b : job_batch_list(d, cfg)) v.push_back(b.nvec);
+  return v;
+}
+
+int record_addr(const Sizes& sz, int bank_base, const Desc& bank_job, const TenantCfg& cfg, int g) {
+  const int g0 = bank_job.prb0 / cfg.prbs_per_group();
+  return bank_base + sz.rec_words() * (g - g0);
+}
+
+// COST
+
+static uint32_t batch_cost(const Sizes& sz, int kind, int v, int iter) {
+  const int pm = prefetch_cycles(sz, KIND_MMSE);
+  const int pa = prefetch_cycles(sz, KIND_ADMM);
+  if (kind == KIND_ADMM) return std::max(v, pa) + iter * std::max((v + 3) / 4, kTileRoundTrip);
+  return std::max(v, pm);
+}
+
+uint32_t job_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
+  if (d.type == JOB_EST) return 0;
+  const int kind = d.type == JOB_DL ? KIND_ZF : d.kind;
+  uint32_t cost = 0;
+  for (int v : job_batches(d, cfg)) cost += batch_cost(sz, kind == KIND_AUTO ? KIND_MMSE : kind, v, d.iter);
+  if (kind == KIND_AUTO) {
+    const int b = cfg.prbs_per_group() <= 4 ? 1 : cfg.prbs_per_group() / 4;
+    const int share = std::min(job_groups(d, cfg), cfg.admm_budget);
+    cost += static_cast<uint32_t>(share * b *
+                                  (kTileRoundTrip * d.iter + prefetch_cycles(sz, KIND_ADMM) -
+                                   prefetch_cycles(sz, KIND_MMSE)));
+  }
+  return cost;
+}
+
+int bank_words(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
+  const int g = job_groups(d, cfg);
+  int words = g * sz.rec_words();
+  if (d.kind == KIND_ADMM) words += g * side_words(sz);
+  if (d.kind == KIND_AUTO) words += std::min(g, cfg.admm_budget) * side_words(sz);
+  return words;
+}
+
+uint32_t wait_bound(const Sizes& sz) {
+  const int pf_lead = sz.rec_words() + 5;
+  return static_cast<uint32_t>((sz.ten + 1) * std::max(48, pf_lead) + pf_lead);
+}
+
+// TIME
+
+void AdmitState::strobe(bool slot_stb) {
+  ++index;
+  if (slot_stb) {
+    slot = (slot + 1) & 0xFF;
+    sym = 0;
+  } else {
+    sym = (sym + 1) & 0xF;
+  }
+}
+
+static int slot_distance(const Desc& d, const AdmitState& st) { return (d.slot - st.slot) & 0xFF; }
+
+int64_t target_index(const Desc& d, const AdmitState& st) {
+  const int sym = d.type == JOB_EST ? 0 : d.sym;
+  return st.index + 14 * slot_distance(d, st) + sym - st.sym;
+}
+
+// VALIDATION AND ADMISSION
+
+static int popcount4(unsigned m) {
+  int n = 0;
+  for (int i = 0; i < 4; ++i) n += (m >> i) & 1u;
+  return n;
+}
+
+int validate_push(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const HostCfg&, AdmitState& st) {
+  if (!cfg.enabled || st.in_reset) return VE_DISABLED;
+  if (d.type == 3) return VE_TYPE;
+  if (d.nprb == 0 || d.prb0 + d.nprb > cfg.nprb) return VE_PRB;
+  if (d.layers == 0 || d.layers > sz.lay || (d.mask & 0xF) == 0 ||
+      d.layers > (sz.ant / 4) * popcount4(d.mask))
+    return VE_LAYERS;
+
+  const bool kind_allowed = (cfg.kinds >> d.kind) & 1u;
+  const bool kind_suits = d.type == JOB_EST || (d.type == JOB_UL && d.kind != KIND_ZF) ||
+                          (d.type == JOB_DL && d.kind == KIND_ZF);
+  if (!kind_allowed || !kind_suits) return VE_MODE;
+  if (d.type == JOB_UL && (d.kind == KIND_ADMM || d.kind == KIND_AUTO) && (d.iter < 1 || d.iter > 8))
+    return VE_ITER;
+
+  const int dist = slot_distance(d, st);
+  bool in_window;
+  if (d.type == JOB_EST)
+    in_window = dist == 1 || dist == 2;
+  else if (d.type == JOB_UL)
+    in_window = dist <= 2 && d.sym <= 13 && (dist != 0 || d.sym >= st.sym);
+  else
+    in_window = dist <= 2 && d.sym <= 13 && (dist != 0 || d.sym > st.sym);
+  if (!in_window) return VE_WINDOW;
+
+  const int64_t t = target_index(d, st);
+  if (d.type == JOB_EST) {
+    const int64_t half = (static_cast<int64_t>(cfg.cmem_limit) - cfg.cmem_base) / 2;
+    if (bank_words(sz, d, cfg) > half) return VE_CMEM;
+  }
+  const int64_t interval = d.type == JOB_DL ? t - 1 : t;
+  const uint32_t cost = job_cost(sz, d, cfg);
+  if (d.type != JOB_EST) {
+    auto it = st.charge.find(interval);
+    const uint64_t charged = it == st.charge.end() ? 0 : it->second;
+    if (charged + cost > cfg.rsv) return VE_ADMIT;
+  } else {
+    auto it = st.groups.find(t);
+    const int charged = it == st.groups.end() ? 0 : it->second;
+    if (charged + job_groups(d, cfg) > cfg.fbud) return VE_FBUDGET;
+  }
+  if (st.queued >= kQueueDepth) return VE_QFULL;
+  if (st.unpopped >= kCplDepth) return VE_CQ_ROOM;
+
+  if (d.type == JOB_EST)
+    st.groups[t] += job_groups(d, cfg);
+  else
+    st.charge[interval] += cost;
+  ++st.queued;
+  ++st.unpopped;
+  return VE_NONE;
+}
+
+// BANKS
+
+int BankTable::bank_base(const TenantCfg& cfg, int bank) {
+  const int half = cfg.cmem_limit > cfg.cmem_base ? (cfg.cmem_limit - cfg.cmem_base) / 2 : 0;
+  return cfg.cmem_base + (bank ? half : 0);
+}
+
+int BankTable::newer() const {
+  const int d = (bank[0].tag - bank[1].tag) & 0xFF;
+  if (d >= 1 && d <= 127) return 0;
+  if (d >= 129) return 1;
+  return last;
+}
+
+int BankTable::claim(int slot, const Desc& est, int bundle) {
+  bool free[2];
+  for (int b = 0; b < 2; ++b) free[b] = bank[b].refs == 0 && bank[b].state != BUILDING;
+  int pick = -1;
+  if (free[0] && free[1]) {
+    const bool r0 = bank[0].state == READY, r1 = bank[1].state == READY;
+    if (r0 && r1)
+      pick = 1 - newer();
+    else if (r0 != r1)
+      pick = r0 ? 1 : 0;
+    else
+      pick = 0;
+  } else if (free[0]) {
+    pick = 0;
+  } else if (free[1]) {
+    pick = 1;
+  }
+  if (pick < 0) return -1;
+  Entry& e = bank[pick];
+  e.state = BUILDING;
+  e.tag = slot & 0xFF;
+  e.kind = est.kind;
+  e.layers = est.layers;
+  e.mask = est.mask;
+  e.bundle = bundle;
+  e.prb0 = est.prb0;
+  e.nprb = est.nprb;
+  e.refs = 0;
+  return pick;
+}
+
+void BankTable::ready(int b) {
+  if (bank[b].state != BUILDING) return;
+  bank[b].state = READY;
+  last = b;
+}
+
+void BankTable::cancel(int b) {
+  if (bank[b].state == BUILDING) bank[b].state = EMPTY;
+}
+
+int BankTable::bind(int slot) {
+  bool cand[2];
+  for (int b = 0; b < 2; ++b) cand[b] = bank[b].state == READY && ((slot - bank[b].tag) & 0xFF) < 128;
+  int pick = -1;
+  if (cand[0] && cand[1])
+    pick = newer();
+  else if (cand[0])
+    pick = 0;
+  else if (cand[1])
+    pick = 1;
+  if (pick >= 0) ++bank[pick].refs;
+  return pick;
+}
+
+void BankTable::release(int b) {
+  if (bank[b].refs > 0) --bank[b].refs;
+}
+
+void BankTable::reset() {
+  bank[0] = Entry();
+  bank[1] = Entry();
+}
+
+int bind_status(const Desc& d, int job_bundle, const BankTable::Entry* bank) {
+  if (bank == nullptr) return ST_NOT_READY;
+  const bool covers = bank->prb0 <= d.prb0 && d.prb0 + d.nprb <= bank->prb0 + bank->nprb;
+  if (bank->kind != d.kind || bank->layers != d.layers || bank->mask != (d.mask & 0xF) ||
+      bank->bundle != job_bundle || !covers)
+    return ST_MALFORMED;
+  return ST_OK;
+}
+
+}  // namespace mtr

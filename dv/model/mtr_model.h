@@ -1,0 +1,519 @@
+#pragma once
+
+#include <array>
+#include <complex>
+#include <map>
+#include <cstdint>
+#include <string>
+#include <vector>
+
+namespace mtr {
+
+// CODES (mirror rtl/include/mtr_defs.vh)
+
+enum JobType : int { JOB_EST = 0, JOB_UL = 1, JOB_DL = 2 };
+enum Kind : int { KIND_MMSE = 0, KIND_ADMM = 1, KIND_AUTO = 2, KIND_ZF = 3 };
+enum Mod : int { MOD_QPSK = 0, MOD_QAM16 = 1, MOD_QAM64 = 2, MOD_QAM256 = 3 };
+enum Bundle : int { BUN_2 = 0, BUN_4 = 1, BUN_8 = 2, BUN_16 = 3 };
+
+enum Status : int {
+  ST_OK = 0,
+  ST_MALFORMED = 1,
+  ST_DEADLINE = 2,
+  ST_OVERFLOW = 3,
+  ST_LENGTH = 4,
+  ST_PARTITION = 5,
+  ST_RESET = 6,
+  ST_NOT_READY = 7
+};
+
+enum PushError : int {
+  VE_NONE = 0,
+  VE_TYPE = 1,
+  VE_PRB = 2,
+  VE_LAYERS = 3,
+  VE_MODE = 4,
+  VE_MOD = 5,
+  VE_ITER = 6,
+  VE_WINDOW = 7,
+  VE_CMEM = 8,
+  VE_ADMIT = 9,
+  VE_FBUDGET = 10,
+  VE_QFULL = 11,
+  VE_CQ_ROOM = 12,
+  VE_DISABLED = 13,
+  VE_BUNDLE = 14
+};
+
+// SIZES
+
+// Build sizes; every derived figure follows rtl/include/mtr_cfg.vh.
+struct Sizes {
+  int ant = 64;
+  int lay = 16;
+  int ten = 4;
+
+  int lane_ant() const { return ant / 4; }                   // antennas per lane beat
+  int cmem_w() const { return 64 * lay; }                    // coefficient word bits
+  int rec_cwords() const { return 3 * ant / 8; }             // coefficient words per record
+  int rec_words() const { return rec_cwords() + 1; }         // plus the header word
+  int cmem_depth() const { return 8 * ant * lay; }           // coefficient words
+  int llr_beat_w() const { return lay * 32; }                // llr_m beat bits
+  int llr_vec_w() const { return lay * 8 * 6; }              // demapper output bits
+};
+
+// Full build (64, 16, 4) and layout build (8, 4, 4).
+Sizes full_sizes();
+Sizes layout_sizes();
+
+// BIT VECTORS
+
+// Little-endian bit vector of fixed width (cmem words, llr_m beats, headers).
+struct Bits {
+  int width = 0;
+  std::vector<uint64_t> limb;
+
+  Bits() = default;
+  explicit Bits(int w) : width(w), limb((w + 63) / 64, 0) {}
+
+  uint64_t get(int lsb, int w) const;                 // unsigned field, w <= 64
+  int64_t get_signed(int lsb, int w) const;           // sign-extended field, w <= 64
+  void set(int lsb, int w, uint64_t value);           // writes the low w bits of value
+  bool operator==(const Bits& other) const { return width == other.width && limb == other.limb; }
+  bool operator!=(const Bits& other) const { return !(*this == other); }
+  std::string hex() const;                            // MSB first, width/4 digits
+};
+
+// SCALARS AND VECTORS
+
+// Complex integer; the width of each part is given by the function using it.
+struct CInt {
+  int64_t re = 0;
+  int64_t im = 0;
+  bool operator==(const CInt& o) const { return re == o.re && im == o.im; }
+  bool operator!=(const CInt& o) const { return !(*this == o); }
+};
+
+using CVec = std::vector<CInt>;                 // vector, element 0 first
+using CMat = std::vector<CInt>;                 // row-major matrix, size given by the caller
+using CDouble = std::complex<double>;
+using DVec = std::vector<CDouble>;
+using DMat = std::vector<CDouble>;              // row-major
+
+// Round half up of value / 2^shift (shift >= 0), as the interface defines "round".
+int64_t round_shift(int64_t value, int shift);
+// Clamp to [-2^(bits-1), 2^(bits-1)-1].
+int64_t saturate(int64_t value, int bits);
+
+// Pack a complex 16-bit vector {Q, I} per element into bits, element 0 low.
+Bits pack_cvec16(const CVec& v);
+// Unpack n complex 16-bit elements from bits.
+CVec unpack_cvec16(const Bits& b, int n);
+
+// CONFIGURATION
+
+// Committed tenant page plus the tenant's host-page settings.
+struct TenantCfg {
+  int nprb = 273;
+  int bundle = 1;                 // code, 2 << code PRBs per group
+  unsigned kinds = 0x1;           // allowed EST kinds, bit per Kind
+  uint32_t rho = 0;               // noise variance, LSB^2 of y
+  uint32_t floor = 0;             // pivot floor, LSB^2 of y
+  uint16_t llr_scale = 0x0100;    // unsigned Q8.8
+  uint16_t ul_deadline = 11400;
+  uint16_t dl_lead = 0;
+  int admm_budget = 0;
+  uint32_t auto_thr = 0;
+  bool enabled = true;
+  uint16_t rsv = 0;               // reserved array cycles per symbol R_T
+  int fbud = 0;                   // filter budget F_T, groups per slot
+  int rate = 0;                   // peak rate r_T, 1/256 vectors per cycle
+  int cmem_base = 0;
+  int cmem_limit = 0;
+  int aing_base = 0, aing_size = 0;
+  int ling_base = 0, ling_size = 0;
+  int egr_base = 0, egr_size = 0;
+
+  int prbs_per_group() const { return 2 << bundle; }
+};
+
+struct HostCfg {
+  uint16_t sym_cycles = 11400;
+  uint16_t backlog_cycles = 2048;
+};
+
+// DESCRIPTORS
+
+struct Desc {
+  int type = JOB_UL;
+  int tag = 0;
+  int slot = 0;
+  int sym = 0;
+  int prb0 = 0;
+  int nprb = 1;
+  unsigned mask = 0xF;            // antenna group mask, bit k enables antennas 16k..16k+15 (ANT/4 at layout size)
+  int layers = 16;
+  int kind = KIND_MMSE;           // EST only
+  int mod = MOD_QPSK;             // UL only
+  int iter = 1;                   // ADMM iterations K
+
+  std::array<uint32_t, 3> pack() const;                        // DESC0, DESC1, DESC2
+  static Desc unpack(uint32_t desc0, uint32_t desc1, uint32_t desc2);
+  int nvec() const { return 12 * nprb; }                       // subcarrier vectors of a data job
+};
+
+// STAGE: GRAM
+
+// Gram stage output for one group, in the gram-to-ldl boundary format.
+struct GramOut {
+  CMat graw;                      // LAY x LAY exact Gram of the masked H, upper triangle (row <= col)
+  CMat g;                         // LAY x LAY normalized N(G), upper triangle valid, 24-bit parts
+  int exp = 0;                    // block exponent E = bitlen(max G[i][i] + rho)
+  int64_t nrho = 0;               // N(rho), Q1.22
+  int64_t nfloor = 0;             // N(floor), saturated to 2^23-1
+  std::vector<uint64_t> norm;     // G[l][l] of this group (LAY), what the job's norms accumulate
+};
+
+// Masked H group (ANT rows x LAY columns, 16-bit parts) + rho + floor -> normalized Gram and exponent.
+GramOut gram(const Sizes& sz, const CMat& h, unsigned mask, int layers, uint32_t rho, uint32_t pivot_floor);
+
+// Normalization N(x) of a value in LSB^2 of y to the group exponent E (per part, no saturation).
+int64_t normalize(int64_t value, int exp);
+
+// Masked copy of an H group: rows of disabled antenna groups and columns l >= layers are zero.
+CMat mask_h(const Sizes& sz, const CMat& h, unsigned mask, int layers);
+
+// User ranking from accumulated norms, strongest first (LAY indices).
+std::vector<int> rank_users(const Sizes& sz, const std::vector<uint64_t>& norm);
+// RANK0 and RANK1 register values of a ranking (rank r in bits [4r +: 4]).
+std::array<uint32_t, 2> rank_registers(const std::vector<int>& rank);
+
+// STAGE: LDL
+
+// Mantissa and exponent of mtr_recip and mtr_rsqrt.
+struct MantExp {
+  int64_t mant = 0;
+  int exp = 0;
+};
+
+// Reciprocal by table plus one Newton-Raphson step: 1/x = mant * 2^-(23+exp).
+MantExp recip(uint64_t x);
+// Inverse square root by table plus one Newton-Raphson step: 1/sqrt(x) = mant * 2^-(23+exp).
+MantExp rsqrt(uint64_t x);
+// Table entries T[i] and R[i] of the two units.
+int recip_table(int index);
+int rsqrt_table(int index);
+
+// LDL stage output for one group, in the ldl-to-filt boundary format (row r per beat).
+struct LdlOut {
+  CMat linv;                      // LAY x LAY L^-1 in Q5.18, entries c >= r zero (unit diagonal implied)
+  std::vector<int64_t> dinv;      // r_r, D^-1 mantissa
+  std::vector<int> dinv_exp;      // e_r
+  std::vector<int64_t> pivot;     // d_r, Q1.22
+  std::vector<int64_t> delta;     // delta_r, Q1.22 unsigned
+  int exp = 0;                    // E
+  int64_t nrho = 0;               // N(rho), Q1.22
+  int64_t min_pivot = 0;          // smallest d_k over k < L, Q1.22
+  bool floor_hit = false;         // any delta_k non-zero
+  int k_first = 0;                // first floored layer (event info)
+  int n_floor = 0;                // floored layers (event info)
+  CMat lh;                        // LAY x LAY rows W of L^H as computed (Q5.18, j > k), for debug
+};
+
+// Normalized G with N(rho), N(floor) and layer count -> L^-1, D^-1, pivots, delta, flags.
+LdlOut ldl(const Sizes& sz, const GramOut& g, int layers);
+
+// Info field {jid[3:0], 3'b0, k_first[3:0], n_floor[4:0]} of the EL_PIVOT event of a floored group.
+uint32_t pivot_event_info(const LdlOut& l, int jid);
+
+// ldl-to-filt beat r packed as ldl_flt_linv (LAY x 48 bits, {Q, I} per entry).
+Bits ldl_linv_beat(const Sizes& sz, const LdlOut& l, int row);
+
+// STAGE: FILT
+
+// Per-group inputs to mtr_filt that do not come through the ldl boundary.
+struct FiltParams {
+  int kind = KIND_MMSE;           // bank kind
+  int layers = 16;
+  unsigned mask = 0xF;
+  uint32_t rho = 0;
+  uint32_t auto_thr = 0;
+  int admm_slot = 0;              // side-area slot for an ADMM record
+  bool auto_use_admm = false;     // AUTO decision for this group (from filt_auto_choose)
+};
+
+// Record of one group: REC_WORDS words (word 0 header), plus the 6-word side slot for ADMM.
+struct Record {
+  std::vector<Bits> words;        // REC_WORDS cmem words, header first
+  std::vector<Bits> side;         // empty, or the ADMM inverse slot words
+};
+
+// Inverse stage of mtr_filt: upper triangle of A^-1 as 24-bit mantissas U with A^-1 = U x 2^b.
+struct FiltInverse {
+  CMat u;                         // LAY x LAY, upper triangle (i <= j), zero at i or j >= L
+  int e_min = 0;
+  int sb = 0;                     // sB
+  int b = 0;                      // sB - 14 - e_min
+};
+
+FiltInverse filt_inverse(const Sizes& sz, const LdlOut& l, int layers);
+
+// Filter product F = U H^H (LAY x ANT, exact) from the inverse and the masked H.
+CMat filt_product(const Sizes& sz, const FiltInverse& inv, const CMat& h, int layers);
+
+// ldl output + masked H -> the record words (every kind is built as an MMSE record for now).
+Record filt(const Sizes& sz, const LdlOut& l, const CMat& h, const FiltParams& p);
+
+
+// AUTO choice for one group: ADMM when min pivot under threshold and budget not used up.
+bool filt_auto_choose(const LdlOut& l, uint32_t auto_thr, int admm_used, int admm_budget);
+
+// Decoded record header.
+struct Header {
+  int kind = 0;
+  int shift = 0;                  // coefficient shift
+  int layers = 0;
+  bool floor_hit = false;
+  int vexp = 0;                   // shared exponent of v (signed)
+  int slot = 0;                   // ADMM side slot
+  std::vector<int> v;             // LAY, 16-bit v field per layer
+  std::vector<int> mu;            // LAY, 16-bit mu field per layer
+};
+
+Header header_unpack(const Sizes& sz, const Bits& word);
+Bits header_pack(const Sizes& sz, const Header& h);
+
+// Pack a header and LAY x ANT 12-bit coefficients into REC_WORDS words.
+Record record_pack(const Sizes& sz, const Header& h, const CMat& w);
+
+// Coefficient W[layer][antenna] (12-bit I and Q mantissas) from a record.
+CMat record_coefs(const Sizes& sz, const Record& r);
+// Write one coefficient {Q, I} at index layer * ANT + antenna of words 1..REC_CWORDS.
+void record_set_coef(const Sizes& sz, Record& r, int layer, int antenna, const CInt& w);
+
+// STAGE: APPLY
+
+// Record + antenna vector (ANT complex 16-bit) -> x (LAY complex, Q3.12); layers < 0 takes the header's.
+CVec apply(const Sizes& sz, const Record& r, const CVec& y, int layers = -1);
+
+// STAGE: DEMAP
+
+// Bits per symbol of a modulation code (2, 4, 6, 8).
+int mod_bits(int mod);
+// TS 38.211 5.1 constellation point of a label (bit 0 first in bits[0]), unit average energy.
+CDouble qam_point(int mod, unsigned label);
+
+// Per-layer demapper parameters computed from a header (shadow set).
+struct DemapLayer {
+  int64_t mg = 0;                 // gain mantissa mG, 0 when G = 0
+  int ge = 0;                     // gain exponent gE
+  int64_t mu = 0;                 // M, kept for the threshold
+};
+
+// Header + LLR scale (unsigned Q8.8) -> LAY per-layer parameters.
+std::vector<DemapLayer> demap_params(const Sizes& sz, const Header& h, uint16_t llr_scale);
+
+// Per-layer parameters + x + modulation -> LLRs, layer-major then b0..b(q-1), layers x q values in [-32, 31].
+std::vector<int> demap_op(const std::vector<DemapLayer>& params, const CVec& x, int mod, int layers);
+
+// Header + x + modulation + LLR scale -> LLRs of one vector; layers < 0 takes the header's.
+std::vector<int> demap(const Sizes& sz, const Header& h, const CVec& x, int mod, uint16_t llr_scale,
+                       int layers = -1);
+
+// dm_io_llr word (LLR_VEC_W bits, LLR j in [6j +: 6]).
+Bits llr_vector_bits(const Sizes& sz, const std::vector<int>& llrs);
+
+// STAGE: LLR PACKING
+
+struct Beat {
+  Bits data;                      // LLR_BEAT_W bits
+  bool last = false;
+  int user = 0;                   // status on the TLAST beat, zero otherwise
+  int dest = 0;                   // tenant
+  bool operator==(const Beat& o) const {
+    return data == o.data && last == o.last && user == o.user && dest == o.dest;
+  }
+};
+
+// One job's packet from its accepted LLR vectors: ceil(6N/W) beats for ST_OK, else floor(6N/W) plus a terminating beat.
+std::vector<Beat> pack_llrs(const Sizes& sz, int tenant, const std::vector<std::vector<int>>& llrs,
+                            int status);
+
+// STAGE: SCHEDULING
+
+// Completion entry word {valid, info, type, status, tag}.
+uint32_t completion_entry(int tag, int status, int type, int info);
+
+// Error-log entry word {valid, info[14:0], tag, src, code}.
+uint32_t error_entry(int src, int code, int tag, int info);
+
+// Groups of a job over its PRB range with the tenant's bundle.
+int job_groups(const Desc& d, const TenantCfg& cfg);
+
+// Batches of a data job as vector counts, in issue order.
+std::vector<int> job_batches(const Desc& d, const TenantCfg& cfg);
+
+// Prefetch time: P_M = REC_WORDS + 1 for MMSE and ZF, P_A = P_M + SIDE_WORDS for ADMM.
+int prefetch_cycles(const Sizes& sz, int kind);
+
+// Side-area inverse slot size ceil(3 LAY / 8).
+int side_words(const Sizes& sz);
+
+// Array-cycle cost of a data job against R_T (AUTO costed with the tenant's ADMM budget).
+uint32_t job_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
+
+// Cmem words a bank of this EST job needs.
+int bank_words(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
+
+// Admission state of one tenant that a push is checked against.
+struct AdmitState {
+  bool in_reset = false;          // csr_ten_rst or csr_ten_in_rst during the push
+  int queued = 0;                 // descriptors in the queue
+  int unpopped = 0;               // admitted jobs not yet popped from the completion queue
+  int64_t index = 0;              // free-running symbol index
+  int slot = 255;                 // slot counter, 255 after reset
+  int sym = 13;                   // symbol counter, 13 after reset
+  std::map<int64_t, uint32_t> charge;  // array cycles charged per symbol interval
+  std::map<int64_t, int> groups;       // EST groups charged per target slot (index of its symbol 0)
+
+  void strobe(bool slot_stb);     // one sym_stb, with or without slot_stb
+};
+
+// Target symbol index of a descriptor at the state's current time (EST: symbol 0 of its slot).
+int64_t target_index(const Desc& d, const AdmitState& st);
+
+// Push validation and admission -> VE_ code (VE_NONE when admitted); charges st when admitted.
+int validate_push(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const HostCfg& host,
+                  AdmitState& st);
+
+// Cycles within which a tenant's ready batch issues its first op (round-robin bound).
+uint32_t wait_bound(const Sizes& sz);
+
+// Record address of group g (absolute group on the bundle grid) in a bank based at bank_base.
+int record_addr(const Sizes& sz, int bank_base, const Desc& bank_job, const TenantCfg& cfg, int g);
+
+// One batch of a data job.
+struct Batch {
+  int group = 0;                  // absolute group on the carrier's bundle grid
+  int first_vec = 0;              // first vector index in the job
+  int nvec = 0;                   // v
+};
+
+// Batches of a data job in issue order.
+std::vector<Batch> job_batch_list(const Desc& d, const TenantCfg& cfg);
+
+// BANK STATE (one tenant's two banks in mtr_cmem)
+
+class BankTable {
+ public:
+  enum State : int { EMPTY = 0, BUILDING = 1, READY = 2 };
+  struct Entry {
+    int state = EMPTY;
+    int tag = 0;                  // slot tag
+    int kind = 0, layers = 0, bundle = 0, prb0 = 0, nprb = 0;
+    unsigned mask = 0;
+    int refs = 0;
+  };
+
+  // Bank start in cmem: base, or base + floor((limit - base) / 2).
+  static int bank_base(const TenantCfg& cfg, int bank);
+  // Claim for an EST job (bank fields from the descriptor and bundle) -> bank index, or -1 when refused.
+  int claim(int slot, const Desc& est, int bundle);
+  // End of a building bank: ready (sets last) or cancelled (empty).
+  void ready(int bank);
+  void cancel(int bank);
+  // Bind for a data job with target slot -> bank index (refs + 1), or -1 when no bank is a candidate.
+  int bind(int slot);
+  // Drop one reference.
+  void release(int bank);
+  // Soft reset: both banks empty.
+  void reset();
+  // Index of the newer of two ready banks.
+  int newer() const;
+
+  Entry bank[2];
+  int last = 0;                   // bank that became ready most recently
+};
+
+// Activation check of a data job against its bound bank: ST_OK, ST_NOT_READY (no bank) or ST_MALFORMED.
+int bind_status(const Desc& d, int job_bundle, const BankTable::Entry* bank);
+
+// JOB LEVEL (harness entry points)
+
+// Bank contents: words relative to the bank base, records then side area.
+struct Bank {
+  int kind = KIND_MMSE;
+  int layers = 16;
+  unsigned mask = 0xF;
+  int bundle = 1;
+  int prb0 = 0;
+  int nprb = 0;
+  int floored = 0;                // groups that hit the pivot floor
+  std::vector<Record> records;    // one per group
+  std::vector<Bits> words;        // flattened image relative to the bank base
+  std::vector<int> rank;          // user ranking of the job, strongest first
+};
+
+// EST job: descriptor + tenant config + H groups (ANT x LAY each, 16-bit) -> bank image.
+Bank est_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const std::vector<CMat>& h_groups);
+
+// Expected outcome of one UL job.
+struct UlResult {
+  std::vector<std::vector<int>> llrs;  // per vector
+  std::vector<CVec> x;                 // per vector, Q3.12
+  std::vector<Beat> beats;             // llr_m packet
+  uint32_t completion = 0;             // completion entry
+};
+
+// UL job: descriptor + config + bound bank + the vectors whose LLRs reached the packer -> packet and entry.
+// A job that ends at the head of its queue sends no packet; the caller drops beats for it.
+UlResult ul_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank& bank,
+                const std::vector<CVec>& y, int tenant, int status = ST_OK);
+
+// DOUBLE-PRECISION PATH
+
+// Double results of one group: W (LAY x ANT), diag of A^-1, per-layer gain mu and SINR.
+struct DoubleFilter {
+  DMat w;
+  std::vector<double> ainv_diag;
+  std::vector<double> gain;
+  std::vector<double> sinr;
+};
+
+// MMSE W = (H^H H + rho I)^-1 H^H over masked antennas and active layers.
+DoubleFilter mmse_double(const Sizes& sz, const DMat& h, unsigned mask, int layers, double rho);
+// Regularized ZF P = conj(H) (H^T conj(H) + rho I)^-1 scaled so ||P||_F^2 = power (ANT x LAY).
+DMat rzf_double(const Sizes& sz, const DMat& h, unsigned mask, int layers, double rho, double power);
+// x = W y in double.
+DVec apply_double(const Sizes& sz, const DMat& w, const DVec& y, int layers);
+// Max-log LLRs in double (unscaled, noise variance from the filter), layer-major then bit order.
+std::vector<double> demap_double(const DVec& x, const DoubleFilter& f, int layers, int mod);
+
+// CHANNEL AND RANDOM NUMBERS
+
+// Seeded xoshiro256** generator.
+class Rng {
+ public:
+  explicit Rng(uint64_t seed);
+  uint64_t next();
+  double uniform();               // [0, 1)
+  double normal();                // N(0, 1)
+  int below(int n);               // [0, n)
+
+ private:
+  uint64_t s_[4];
+};
+
+// i.i.d. Rayleigh channel, ANT x LAY, each entry CN(0, 1).
+DMat rayleigh(Rng& rng, int ant, int lay);
+// Scale and round a double matrix to 16-bit complex integers.
+CMat quantize16(const DMat& m, double scale);
+// Complex Gaussian noise vector with total variance per element.
+DVec noise(Rng& rng, int n, double variance);
+
+// SPEC GAPS
+
+// Stops the program: the stage named has no bit-level specification yet.
+[[noreturn]] void unspecified(const char* what);
+
+}  // namespace mtr

@@ -1,0 +1,123 @@
+#!/usr/bin/env python3
+
+import subprocess
+import sys
+
+import numpy as np
+import scipy.linalg
+from py3gpp import nrSymbolModulate
+
+MOD_NAMES = ["QPSK", "16QAM", "64QAM", "256QAM"]
+BITS = [2, 4, 6, 8]
+TOL = 1e-9
+
+
+def read_dump(text):
+    lines = iter(text.splitlines())
+    cases, qam = [], {}
+
+    def matrix(header):
+        name, rows, cols = header.split()
+        values = [complex(*map(float, next(lines).split())) for _ in range(int(rows) * int(cols))]
+        return name, np.array(values).reshape(int(rows), int(cols))
+
+    def vector(header):
+        name, n = header.split()
+        return name, np.array([float(next(lines)) for _ in range(int(n))])
+
+    for line in lines:
+        if line.startswith("case"):
+            f = line.split()
+            case = {f[i]: float(f[i + 1]) for i in range(2, len(f), 2)}
+            for reader in (matrix, matrix, vector, vector, matrix):
+                name, value = reader(next(lines))
+                case[name] = value
+            cases.append(case)
+        elif line.startswith("qam"):
+            mod = int(line.split()[1])
+            _, points = matrix(next(lines))
+            qam[mod] = points[:, 0]
+    return cases, qam
+
+
+def active(case):
+    ant, lay = int(case["ant"]), int(case["lay"])
+    mask, layers = int(case["mask"]), int(case["layers"])
+    rows = [a for a in range(ant) if (mask >> (a // (ant // 4))) & 1]
+    return rows, layers
+
+
+def check_mmse(case):
+    rows, layers = active(case)
+    h = case["h"][rows, :layers]
+    rho = case["rho"]
+    a = h.conj().T @ h + rho * np.eye(layers)
+    w = scipy.linalg.solve(a, h.conj().T, assume_a="pos")
+    full = np.zeros_like(case["w"])
+    full[:layers, rows] = w
+    err = np.max(np.abs(full - case["w"])) / np.max(np.abs(full))
+
+    t = w @ h
+    gain = np.real(np.diag(t))
+    interference = np.sum(np.abs(t) ** 2, axis=1) - np.abs(np.diag(t)) ** 2
+    noise = rho * np.sum(np.abs(w) ** 2, axis=1)
+    sinr = gain**2 / (interference + noise)
+    gain_err = np.max(np.abs(gain - case["gain"]))
+    sinr_err = np.max(np.abs(sinr - case["sinr"]) / sinr)
+    return max(err, gain_err, sinr_err)
+
+
+def check_rzf(case):
+    rows, layers = active(case)
+    h = case["h"][rows, :layers]
+    rho, power = case["rho"], case["power"]
+    p = np.conj(h) @ np.linalg.inv(h.T @ np.conj(h) + rho * np.eye(layers))
+    p *= np.sqrt(power / np.sum(np.abs(p) ** 2))
+    full = np.zeros_like(case["p"])
+    full[np.ix_(rows, range(layers))] = p
+    return np.max(np.abs(full - case["p"])) / np.max(np.abs(full))
+
+
+def check_qam(qam):
+    worst = 0.0
+    for mod, name in enumerate(MOD_NAMES):
+        q = BITS[mod]
+        labels = np.arange(1 << q)
+        bits = ((labels[:, None] >> np.arange(q)[None, :]) & 1).reshape(-1)
+        ref = np.asarray(nrSymbolModulate(bits.astype(np.int8), name))
+        worst = max(worst, float(np.max(np.abs(ref - qam[mod]))))
+    return worst
+
+
+def main():
+    if len(sys.argv) < 2:
+        print("FAIL crosscheck (usage: crosscheck.py MODEL_DUMP [CASES])")
+        return 1
+    cases = sys.argv[2] if len(sys.argv) > 2 else "40"
+    dump = subprocess.run([sys.argv[1], cases, "7"], capture_output=True, text=True, check=True).stdout
+    if not dump.rstrip().endswith("end"):
+        print("FAIL crosscheck (truncated model dump)")
+        return 1
+    data, qam = read_dump(dump)
+    status = 0
+
+    mmse = max(check_mmse(c) for c in data)
+    rzf = max(check_rzf(c) for c in data)
+    for name, worst in (("MMSE filter, gain and SINR", mmse), ("RZF precoder", rzf)):
+        verdict = "PASS" if worst < TOL else "FAIL"
+        status |= verdict == "FAIL"
+        print(f"{verdict} crosscheck {name}: {len(data)} cases, worst relative error {worst:.2e} (limit {TOL:g})")
+
+    if len(qam) != 4:
+        print("FAIL crosscheck QAM labels (model dump has no constellations)")
+        return 1
+    worst = check_qam(qam)
+    verdict = "PASS" if worst < 1e-12 else "FAIL"
+    status |= verdict == "FAIL"
+    print(f"{verdict} crosscheck QAM labels against py3gpp nrSymbolModulate: every label of "
+          f"{', '.join(MOD_NAMES)}, worst distance {worst:.2e}")
+    return status
+
+
+if __name__ == "__main__":
+    sys.exit(main())

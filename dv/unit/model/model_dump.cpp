@@ -1,0 +1,53 @@
+#include <cstdio>
+#include <cstdlib>
+
+#include "mtr_model.h"
+
+using namespace mtr;
+
+static void put_mat(const char* name, const DMat& m, int rows, int cols) {
+  std::printf("%s %d %d\n", name, rows, cols);
+  for (int i = 0; i < rows * cols; ++i) std::printf("%.17g %.17g\n", m[i].real(), m[i].imag());
+}
+
+static void put_vec(const char* name, const std::vector<double>& v, int n) {
+  std::printf("%s %d\n", name, n);
+  for (int i = 0; i < n; ++i) std::printf("%.17g\n", v[i]);
+}
+
+// Writes the double path of seeded cases and the model's constellations for the Python cross-checks.
+int main(int argc, char** argv) {
+  const int cases = argc > 1 ? std::atoi(argv[1]) : 20;
+  const uint64_t seed = argc > 2 ? std::strtoull(argv[2], nullptr, 0) : 1;
+  Rng rng(seed);
+  for (int c = 0; c < cases; ++c) {
+    Sizes sz = c % 4 == 3 ? layout_sizes() : full_sizes();
+    unsigned mask = c % 3 == 0 ? 0xF : 1 + rng.below(15);
+    int antennas = 0;
+    for (int k = 0; k < 4; ++k) antennas += ((mask >> k) & 1) * sz.lane_ant();
+    int layers = 1 + rng.below(std::min(sz.lay, antennas));
+    double scale = 100.0 + 4000.0 * rng.uniform();
+    DMat h = rayleigh(rng, sz.ant, sz.lay);
+    for (auto& e : h) e *= scale;
+    double rho = scale * scale * sz.ant * std::pow(10.0, -(rng.below(30)) / 10.0);
+    double power = 0.5 + 4.0 * rng.uniform();
+    DoubleFilter f = mmse_double(sz, h, mask, layers, rho);
+    DMat p = rzf_double(sz, h, mask, layers, rho, power);
+    std::printf("case %d ant %d lay %d mask %u layers %d rho %.17g power %.17g\n", c, sz.ant, sz.lay, mask, layers,
+                rho, power);
+    put_mat("h", h, sz.ant, sz.lay);
+    put_mat("w", f.w, sz.lay, sz.ant);
+    put_vec("gain", f.gain, layers);
+    put_vec("sinr", f.sinr, layers);
+    put_mat("p", p, sz.ant, sz.lay);
+  }
+  for (int mod = 0; mod < 4; ++mod) {
+    int n = 1 << mod_bits(mod);
+    DMat points(n);
+    for (int label = 0; label < n; ++label) points[label] = qam_point(mod, label);
+    std::printf("qam %d\n", mod);
+    put_mat("points", points, n, 1);
+  }
+  std::printf("end\n");
+  return 0;
+}

@@ -1,0 +1,48 @@
+UNIT_TESTS += test-model test-model-py
+
+MODEL_SRCS := $(wildcard dv/model/*.cpp)
+MODEL_CXX ?= g++
+MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Idv/model
+MODEL_DIR := $(BUILD)/unit/model
+MODEL_OBJS := $(patsubst dv/model/%.cpp,$(MODEL_DIR)/obj/%.o,$(MODEL_SRCS))
+MODEL_LIB := $(MODEL_DIR)/libmtr_model.a
+
+# REFERENCE MODEL LIBRARY
+# Testbenches link $(MODEL_LIB) and build it under flock on $(MODEL_DIR)/lib.lock, because
+# several test targets may ask for it at once.
+$(MODEL_DIR)/obj/%.o: dv/model/%.cpp dv/model/mtr_model.h
+	@mkdir -p $(dir $@)
+	@$(MODEL_CXX) $(MODEL_CXXFLAGS) -c $< -o $@
+
+$(MODEL_LIB): $(MODEL_OBJS)
+	@rm -f $@; ar rcs $@ $^
+
+# $(call model_cxx,OUTPUT,SOURCE) links one program against the model, 0 on success.
+model_cxx = { mkdir -p $(MODEL_DIR) && flock $(MODEL_DIR)/lib.lock $(MAKE) --no-print-directory -j $(NUM) $(MODEL_LIB) > $(MODEL_DIR)/lib.log 2>&1 && $(MODEL_CXX) $(MODEL_CXXFLAGS) -o $(1) $(2) $(MODEL_LIB) > $(1).build.log 2>&1; }
+
+# SELF-TEST
+test-model:
+	@mkdir -p $(MODEL_DIR); log=$(MODEL_DIR)/run.log; \
+	if ! $(call model_cxx,$(MODEL_DIR)/model_test,dv/unit/model/model_test.cpp); then \
+	  tail -n 20 $(MODEL_DIR)/lib.log $(MODEL_DIR)/model_test.build.log; \
+	  echo "FAIL model (build, see $(MODEL_DIR))" | tee -a $(TEST_RESULTS); \
+	elif $(MODEL_DIR)/model_test > $$log 2>&1 && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then \
+	  echo "PASS model" | tee -a $(TEST_RESULTS); \
+	else \
+	  grep '^FAIL' $$log | head -n 20; echo "FAIL model (see $$log)" | tee -a $(TEST_RESULTS); \
+	fi
+
+# PYTHON CROSS-CHECKS of the double path and the QAM labels
+test-model-py:
+	@mkdir -p $(MODEL_DIR); log=$(MODEL_DIR)/crosscheck.log; \
+	if ! $(call model_cxx,$(MODEL_DIR)/model_dump,dv/unit/model/model_dump.cpp); then \
+	  echo "FAIL model crosscheck (build of model_dump, see $(MODEL_DIR))" | tee -a $(TEST_RESULTS); \
+	elif [ ! -x "$(PYTHON)" ]; then \
+	  echo "FAIL model crosscheck (no Python at $(PYTHON))" | tee -a $(TEST_RESULTS); \
+	else \
+	  $(PYTHON) dv/py/crosscheck.py $(MODEL_DIR)/model_dump > $$log 2>&1; cat $$log; \
+	  if grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then grep '^PASS' $$log >> $(TEST_RESULTS); \
+	  else { grep '^FAIL' $$log || echo "FAIL model crosscheck (see $$log)"; } >> $(TEST_RESULTS); fi; \
+	fi
+
+-include dv/accuracy/test.mk
