@@ -1,0 +1,197 @@
+In uplink MMSE detection the apply array (``mtr_apply``) multiplies every
+antenna vector by the 16 x 64 filter of its group, x = W y, and the
+demapper (``mtr_demap``) turns each layer symbol x_k into max-log LLRs. The
+array holds two coefficient sets, so the record of the next batch is loaded
+while the current batch runs. The demapper likewise holds two sets of
+per-layer parameters, computed from the header of each record.
+
+All arithmetic below is on integers. "Round" is round half up and "floor"
+is rounding towards minus infinity, both applied to the exact value. We
+write bitlen(q) for the number of bits of an unsigned integer q without
+leading zeros.
+
+Apply array
+~~~~~~~~~~~
+
+For layer k of an op, with y[a] antenna a of the vector (16-bit I and Q),
+w[k][a] the coefficient of layer k and antenna a of the active record
+(12-bit I and Q, layout in the cmem section) and s the record's shift
+(header bits [13:8], 0 to 63):
+
+* Each product w[k][a] y[a] is exact, 28 bits per real product and 29 bits
+  per real or imaginary part of the complex product.
+* The sum acc_k over the ``ANT`` antennas is exact, 35 bits for I and for Q.
+* x_k = sat16((acc_k + 2^(s-1)) >>> s) for s > 0 and x_k = sat16(acc_k)
+  for s = 0, separately for I and Q. For s >= 35 the result is 0.
+
+x_k is a Q3.12 value. Layers k at or above the op's layer count (``OPM``
+layers field) give x_k = 0 whatever the coefficients. The array carries no
+state from one vector to the next besides the coefficient sets, so every op
+is computed on its own.
+
+Prefetch and swap
+~~~~~~~~~~~~~~~~~
+
+``ap_sch_pf_ready`` is high while the shadow set is free, that is while no
+prefetch runs and no loaded record waits for its swap. A prefetch starts in
+a cycle where ``sch_ap_pf_valid`` and ``ap_sch_pf_ready`` are both high.
+From the next cycle ``mtr_apply`` reads the ``REC_WORDS`` words of the record,
+base address first, one word per cycle with ``ap_cm_rd_tenant`` set to
+``sch_ap_pf_tenant``. The header word is passed to ``mtr_demap`` in the cycle
+it returns, with ``ap_dm_hdr_tenant``. Words 1 to ``REC_CWORDS`` fill the
+shadow set. ``ap_sch_pf_done`` pulses in the cycle after the last word
+returned, with ``ap_sch_pf_fault`` high when any of the words returned a
+fault (a faulted word is zero, so the record is used as read).
+
+The op with the first flag set swaps the shadow set in, and that op and the
+rest of its batch use it. It may issue in the cycle of ``ap_sch_pf_done`` or
+later. A prefetched record stays in the shadow set until such an op arrives
+or the scheduler abandons it with ``sch_ap_pf_drop`` (its job was aborted or
+the prefetch faulted). A drop in cycle c frees the shadow set from cycle
+c + 1, and the demapper discards the parameters of that header, also when
+they are still being computed. The demapper swaps its parameters at the
+same op as the array.
+
+.. list-table:: Timing, cycles counted from the op issue
+   :header-rows: 1
+
+   * - cycle
+     - event
+   * - 0
+     - ``sch_ap_op_valid``, ``sch_ap_op_meta``
+   * - 1
+     - the shadow set becomes active when the op has the first flag
+   * - 2
+     - ``io_ap_vec`` is sampled
+   * - 9
+     - ``ap_dm_valid``, ``ap_dm_meta``, ``ap_dm_x``
+   * - 18
+     - ``dm_io_valid``, ``dm_io_meta``, ``dm_io_llr``
+
+Both units take one op per cycle without a stall. ``ap_sch_pf_ready`` is
+high again from cycle 2 after a swap, so the next prefetch can start then.
+
+Demapper model
+~~~~~~~~~~~~~~
+
+The filter output of layer k is x_k = mu_k s_k + e_k, where s_k is a
+unit-energy TS 38.211 symbol and e_k has variance v_k. With norm = 2, 10,
+42 and 170 for QPSK, 16-QAM, 64-QAM and 256-QAM, the equalized value in PAM
+units is z = x_k sqrt(norm) / mu_k, whose I and Q parts are near the levels
++-1, +-3 and so on. The SINR is mu_k^2 / v_k. Per dimension the demapper
+uses the piecewise-linear max-log form
+
+* L(b0) = z,
+* L(b2) = A - |L(b0)|, with A = 2, 4 and 8 for 16-QAM, 64-QAM and 256-QAM,
+* L(b4) = A/2 - |L(b2)|,
+* L(b6) = A/4 - |L(b4)|,
+
+on the I part of z, and the same on the Q part for b1, b3, b5 and b7. Each
+value is scaled by c = 2 SINR_k S / norm, where S is the LLR scale. A
+positive LLR means the bit is more likely 0. Note that the exact max-log LLR
+of the inner region is twice this, so S = 2.0 gives LLRs in natural units.
+
+We fold the equalizer gain into the scale so that no reciprocal of mu_k is
+needed. The LLRs are c z = K x_k and the thresholds c A = K t_k, with
+
+   K = c sqrt(norm) / mu_k = 2 mu_k S / (v_k sqrt(norm)),
+   t_k = mu_k A / sqrt(norm),
+
+so the demapper works on x_k directly. A layer with mu_k = 0 gives zero
+LLRs, and only v_k is inverted.
+
+Per-layer parameters
+~~~~~~~~~~~~~~~~~~~~
+
+When a header arrives, the demapper computes for every layer k < ``LAY``,
+from the header fields M = mu_k (unsigned Q1.15), V = v_k (16-bit
+unsigned), E = vexp (8-bit signed) and Sr = ``csr_cfg_llr_scale`` of the
+tenant given with the header (unsigned Q8.8):
+
+1. Variance floor. The variance v = V 2^(E-16) is raised to 2^-20 in the
+   scale of x. With p the index of the leading one of V, the floor applies
+   when V = 0 or p + E < -4, and then V' = 1 and E' = -4. Otherwise V' = V
+   and E' = E.
+2. Reciprocal. (mant, p') = ``mtr_recip`` of V' with a 16-bit input, as in
+   the filter build section, so 1/V' = mant 2^-(23+p').
+3. Gain. Q = M Sr mant, exact (at most 56 bits). G = 2 mu S / v is then
+   Q 2^-(29+p'+E'). With n = bitlen(Q), the mantissa is
+   mG = floor(Q / 2^(n-16)) (so 2^15 <= mG < 2^16) and the exponent
+   gE = n - 45 - p' - E', so that G is mG 2^gE truncated to 16 bits.
+   When Q = 0 (M = 0 or Sr = 0), G = 0 and every LLR of the layer is zero.
+
+The LLR scale is the tenant's committed value in the cycle the header
+arrives. A change of ``CFG_LLR_SCALE`` therefore applies from the next
+prefetched record, and a job running across the committing slot strobe
+may see both values.
+
+Per-op computation
+~~~~~~~~~~~~~~~~~~
+
+Each op uses the modulation of its op record. With mod the ``MOD_`` code
+(0 to 3), the constant C(mod) = 46341, 41449, 40450, 40211 is
+round(2^(16+mod) / sqrt(norm)). For every layer k below the op's layer
+count:
+
+1. Gain. P = mG C(mod), a 32-bit product with 2^30 <= P < 2^32. When bit 31
+   of P is set, Km = floor(P / 2^16) and eK = gE - mod, otherwise
+   Km = floor(P / 2^15) and eK = gE - mod - 1. K is Km 2^eK with
+   2^15 <= Km < 2^16. When eK > -3, K saturates: Km = 65535 and eK = -3.
+   For G = 0, Km = 0 and eK = -3.
+2. Threshold. For mod >= 1, t = floor(M C(mod) / 2^17), the threshold in
+   units of 2^-14 of x (at most 20,723).
+3. Scaled values in units of 1/16 LLR, for the I part X of x_k (and the Q
+   part alike):
+
+   * w = floor(X Km / 2^(8-eK)),
+   * T = floor(t Km / 2^(10-eK)).
+
+   The shifts are at least 11 and 13. The products are at most 32 bits, so
+   w is in [-2^20, 2^20] and T below 2^18.
+4. Piecewise values, exact integers: L0 = w, L2 = T - |L0|,
+   L4 = floor(T/2) - |L2|, L6 = floor(T/4) - |L4|.
+5. LLR = sat6(floor((L + 8) / 16)), so in [-32, 31].
+
+The I part gives the even bits (b0 = L0, b2 = L2, b4 = L4, b6 = L6) and the
+Q part the odd bits (b1, b3, b5, b7). A modulation with q bits per symbol
+(2, 4, 6, 8) uses b0 to b(q-1).
+
+Label check
+^^^^^^^^^^^
+
+The bit labels follow the TS 38.211 modulation mapper. QPSK maps
+d = ((1 - 2b0) + j(1 - 2b1)) / sqrt(2) and 16-QAM maps
+d = ((1 - 2b0)(2 - (1 - 2b2)) + j(1 - 2b1)(2 - (1 - 2b3))) / sqrt(10). For
+the I part of 16-QAM the level is 1 or 3 when b2 is 0 or 1, so
+L(b2) = 2 - |z| is positive for the inner level, as it must be. The same
+nesting 8 - (1 - 2b2)(4 - (1 - 2b4)(2 - (1 - 2b6))) for 256-QAM gives
+b4 = 0 on the levels 5, 7, 9, 11 and b6 = 0 on 3, 5, 11, 13, which are the
+points where L(b4) and L(b6) are positive. An exact constellation point at
+high SINR therefore demaps to LLRs whose signs are the mapped bits.
+
+LLR vector
+~~~~~~~~~~
+
+``dm_io_llr`` carries the LLRs of one op, LLR j in bits [6j +: 6]. Layer 0
+comes first and, within a layer, b0 to b(q-1), so LLR j is bit j mod q of
+layer floor(j / q). Only layers below the op's layer count produce LLRs, so
+an op yields L q LLRs and every higher bit of ``dm_io_llr`` is zero.
+``dm_io_meta`` is the op record unchanged.
+
+Parameter swap
+~~~~~~~~~~~~~~
+
+The demapper keeps the raw fields of one pending header, a shadow set and
+an active set of per-layer parameters. The pending header is computed into
+the shadow set once the shadow set is free, and the op with the first flag
+makes it active. Two ``mtr_recip`` instances take two layers per cycle, so
+the shadow set is complete ``LAY`` / 2 + 10 cycles after it was started (18
+at full size).
+
+A header can arrive before the previous batch has swapped at the
+demapper, because the array swaps eight cycles earlier. Counted from the
+array's swap in cycle u, the next header reaches the demapper in cycle u + 4
+at the earliest, the demapper's shadow set is free from u + 9, and the first
+op of the next batch reaches the demapper in u + 38 at the earliest. The
+shadow set is then complete by u + 27, so the computation never delays an
+op.

@@ -1,0 +1,428 @@
+// Headers and layer vectors through mtr_demap: TS 38.211 labels of exact constellation points,
+// full-scale and saturating inputs, and random batches bit-exact against the reference model.
+
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vmtr_demap.h"
+#include "verilated.h"
+#include "../../model/mtr_model.h"
+
+namespace {
+
+constexpr int kAnt = PARAM_ANT;
+constexpr int kLay = PARAM_LAY;
+constexpr int kTen = 4;
+constexpr int kLatency = 9;
+constexpr int kCmemW = 64 * kLay;
+constexpr int kLlrVecW = kLay * 8 * 6;
+constexpr int kOpmModLsb = 6;
+constexpr int kOpmLayLsb = 8;
+constexpr int kOpmFirst = 13;
+constexpr int kOpmLastB = 14;
+constexpr uint64_t kWatchdog = 100000;
+
+// Cycles from a header to the first op of its batch, and from one first op to the next, that the
+// apply array guarantees (prefetch of 25 words, swap two cycles after the op issue).
+constexpr int kHeaderToFirst = 33;
+constexpr int kFirstToFirst = 29;
+constexpr int kHeaderBeforeFirst = 4;  // next header this many cycles before the previous first op
+
+mtr::Sizes sizes() { return mtr::Sizes{kAnt, kLay, kTen}; }
+
+template <typename W>
+void put_bits(W& wide, const mtr::Bits& b) {
+  for (int i = 0; i < (b.width + 31) / 32; ++i) {
+    const int w = std::min(32, b.width - 32 * i);
+    wide[i] = static_cast<uint32_t>(b.get(32 * i, w));
+  }
+}
+
+template <typename W>
+mtr::Bits get_bits(const W& wide, int width) {
+  mtr::Bits b(width);
+  for (int i = 0; i < width; i += 32) b.set(i, std::min(32, width - i), wide[i / 32]);
+  return b;
+}
+
+int64_t llr_at(const mtr::Bits& b, int j) { return b.get_signed(6 * j, 6); }
+
+struct Batch {
+  std::string label;
+  mtr::Header hdr;
+  int tenant = 0;
+  int mod = 0;
+  int layers = kLay;
+  std::vector<mtr::CVec> xs;
+  std::vector<std::vector<unsigned>> labels;  // per op and layer, empty when not a label test
+};
+
+struct Expect {
+  uint64_t cycle = 0;
+  int scale = 0;
+  mtr::CVec x;
+  std::vector<mtr::DemapLayer> params;
+  int meta = 0;
+  mtr::Bits llr;
+  const Batch* batch = nullptr;
+  int op = 0;
+};
+
+mtr::Header base_header() {
+  mtr::Header h;
+  h.layers = kLay;
+  h.mu.assign(kLay, 0);
+  h.v.assign(kLay, 0);
+  return h;
+}
+
+class Bench {
+ public:
+  explicit Bench(uint64_t seed) : rng_(seed) {
+    ctx_ = std::make_unique<VerilatedContext>();
+    top_ = std::make_unique<Vmtr_demap>(ctx_.get());
+    for (int t = 0; t < kTen; ++t) scale_[t] = 0x0100;
+  }
+
+  int failures = 0;
+  int label_checks = 0;
+  int saturated = 0;
+  uint64_t checked = 0;
+
+  void fail(const std::string& what) {
+    if (failures < 20) std::printf("FAIL %s (cycle %" PRIu64 ")\n", what.c_str(), cycle_);
+    ++failures;
+  }
+
+  std::mt19937_64& rng() { return rng_; }
+
+  void reset() {
+    top_->clk = 0;
+    top_->rst_n = 0;
+    top_->ap_dm_hdr_valid = 0;
+    top_->sch_ap_pf_drop = 0;
+    top_->ap_dm_valid = 0;
+    drive_scales();
+    top_->eval();
+    for (int i = 0; i < 4; ++i) edge();
+    top_->rst_n = 1;
+    top_->eval();
+    edge();
+  }
+
+  // Exact constellation points of every label at high SINR, mu = mu_value.
+  Batch label_batch(int mod, int mu_value, double amplitude) {
+    Batch b;
+    b.label = "labels";
+    b.mod = mod;
+    b.hdr = base_header();
+    b.hdr.vexp = -20;
+    for (int k = 0; k < kLay; ++k) {
+      b.hdr.mu[k] = mu_value;
+      b.hdr.v[k] = 0x8000;  // 2^-21, below the floor
+    }
+    b.tenant = static_cast<int>(rng_() % kTen);
+    const unsigned count = 1u << mtr::mod_bits(mod);
+    for (unsigned first = 0; first < count; first += kLay) {
+      mtr::CVec x(kLay);
+      std::vector<unsigned> labels(kLay);
+      for (int k = 0; k < kLay; ++k) {
+        const unsigned label = (first + k) % count;
+        const mtr::CDouble s = mtr::qam_point(mod, label) * amplitude * (mu_value / 32768.0);
+        x[k].re = std::llround(s.real() * 4096.0);
+        x[k].im = std::llround(s.imag() * 4096.0);
+        labels[k] = label;
+      }
+      b.xs.push_back(x);
+      b.labels.push_back(labels);
+    }
+    return b;
+  }
+
+  // Full-scale x on 256-QAM: every point lies beyond the corner, so the label is the corner's.
+  Batch full_scale_batch() {
+    Batch b;
+    b.label = "full scale";
+    b.mod = mtr::MOD_QAM256;
+    b.hdr = base_header();
+    b.hdr.vexp = -8;
+    for (int k = 0; k < kLay; ++k) {
+      b.hdr.mu[k] = 32768;
+      b.hdr.v[k] = 0x4000;
+    }
+    const int64_t rails[4][2] = {{32767, 32767}, {-32768, 32767}, {32767, -32768}, {-32768, -32768}};
+    for (int op = 0; op < 4; ++op) {
+      mtr::CVec x(kLay);
+      std::vector<unsigned> labels(kLay);
+      for (int k = 0; k < kLay; ++k) {
+        const auto& r = rails[(op + k) % 4];
+        x[k].re = r[0];
+        x[k].im = r[1];
+        // corner level 15 has b2 = b4 = b6 = 1 on both parts
+        labels[k] = (r[0] < 0 ? 1u : 0u) | (r[1] < 0 ? 2u : 0u) | 0xFCu;
+      }
+      b.xs.push_back(x);
+      b.labels.push_back(labels);
+    }
+    return b;
+  }
+
+  Batch random_batch(int nvec) {
+    Batch b;
+    b.label = "random";
+    b.mod = static_cast<int>(rng_() % 4);
+    b.layers = 1 + static_cast<int>(rng_() % kLay);
+    b.tenant = static_cast<int>(rng_() % kTen);
+    b.hdr = base_header();
+    b.hdr.layers = b.layers;
+    b.hdr.shift = static_cast<int>(rng_() % 64);
+    b.hdr.vexp = static_cast<int>(rng_() % 48) - 36;
+    if (rng_() % 8 == 0) b.hdr.vexp = static_cast<int>(rng_() % 256) - 128;
+    for (int k = 0; k < kLay; ++k) {
+      const int pick = static_cast<int>(rng_() % 16);
+      b.hdr.mu[k] = pick == 0 ? 0 : pick == 1 ? static_cast<int>(rng_() % 16) : static_cast<int>(rng_() & 0xFFFF);
+      b.hdr.v[k] = pick == 2 ? 0 : pick == 3 ? static_cast<int>(rng_() % 8) : static_cast<int>(rng_() & 0xFFFF);
+    }
+    for (int v = 0; v < nvec; ++v) {
+      mtr::CVec x(kLay);
+      for (auto& s : x) {
+        const int64_t range = (rng_() % 4 == 0) ? 65536 : 8192;
+        s.re = static_cast<int64_t>(rng_() % range) - range / 2;
+        s.im = static_cast<int64_t>(rng_() % range) - range / 2;
+      }
+      b.xs.push_back(x);
+    }
+    return b;
+  }
+
+  void run(const std::vector<Batch>& batches) {
+    // TIMELINE
+    std::map<uint64_t, int> headers;                  // cycle -> batch
+    std::map<uint64_t, std::pair<int, int>> ops;      // cycle -> batch, op
+    uint64_t header = cycle_ + 3;
+    uint64_t first = 0;
+    uint64_t prev_first = 0;
+    uint64_t prev_end = 0;
+    for (size_t i = 0; i < batches.size(); ++i) {
+      headers[header] = static_cast<int>(i);
+      first = header + kHeaderToFirst;
+      if (i > 0) first = std::max({first, prev_first + kFirstToFirst, prev_end});
+      const int gap = (rng_() % 4 == 0) ? 1 + static_cast<int>(rng_() % 3) : 0;
+      uint64_t at = first;
+      for (size_t op = 0; op < batches[i].xs.size(); ++op) {
+        ops[at] = {static_cast<int>(i), static_cast<int>(op)};
+        at += 1 + (op % 5 == 4 ? gap : 0);
+      }
+      prev_first = first;
+      prev_end = at;
+      header = first - kHeaderBeforeFirst;
+    }
+    const uint64_t end = prev_end + kLatency + 4;
+
+    std::vector<std::vector<mtr::DemapLayer>> params(batches.size());
+    scale_at_header_.assign(batches.size(), 0);
+    while (cycle_ < end) {
+      if (cycle_ > kWatchdog) {
+        fail("watchdog");
+        return;
+      }
+
+      // LLR SCALES CHANGE NOW AND THEN, A HEADER TAKES ITS TENANT'S VALUE OF THAT CYCLE
+      if (rng_() % 50 == 0) {
+        const int t = static_cast<int>(rng_() % kTen);
+        const int pick = static_cast<int>(rng_() % 6);
+        scale_[t] = pick == 0 ? 0 : pick == 1 ? 0xFFFF : pick == 2 ? 0x0100 : static_cast<uint16_t>(rng_() & 0x0FFF);
+        if (fixed_scale_) scale_[t] = 0x0100;
+        drive_scales();
+      }
+
+      top_->ap_dm_hdr_valid = 0;
+      auto h = headers.find(cycle_);
+      if (h != headers.end()) {
+        const Batch& b = batches[h->second];
+        top_->ap_dm_hdr_valid = 1;
+        top_->ap_dm_hdr_tenant = b.tenant;
+        put_bits(top_->ap_dm_hdr, mtr::header_pack(sizes(), b.hdr));
+        params[h->second] = mtr::demap_params(sizes(), b.hdr, scale_[b.tenant]);
+        scale_at_header_[h->second] = scale_[b.tenant];
+      } else {
+        mtr::Bits junk(kCmemW);
+        for (int i = 0; i < kCmemW; i += 32) junk.set(i, 32, rng_());
+        put_bits(top_->ap_dm_hdr, junk);
+      }
+
+      top_->ap_dm_valid = 0;
+      auto o = ops.find(cycle_);
+      mtr::CVec x(kLay);
+      for (auto& s : x) s = {static_cast<int64_t>(rng_() % 65536) - 32768, 0};
+      if (o != ops.end()) {
+        const Batch& b = batches[o->second.first];
+        const int op = o->second.second;
+        int meta = (b.tenant & 3) | (b.mod << kOpmModLsb) | (b.layers << kOpmLayLsb);
+        if (op == 0) meta |= 1 << kOpmFirst;
+        if (op + 1 == static_cast<int>(b.xs.size())) meta |= 1 << kOpmLastB;
+        top_->ap_dm_valid = 1;
+        top_->ap_dm_meta = meta;
+        x = b.xs[op];
+        Expect e;
+        e.cycle = cycle_ + kLatency;
+        e.meta = meta;
+        e.llr = mtr::llr_vector_bits(sizes(), mtr::demap_op(params[o->second.first], x, b.mod, b.layers));
+        e.batch = &b;
+        e.op = op;
+        e.scale = scale_at_header_[o->second.first];
+        e.x = x;
+        e.params = params[o->second.first];
+        expect_.push_back(e);
+      }
+      put_bits(top_->ap_dm_x, mtr::pack_cvec16(x));
+
+      top_->eval();
+      if (top_->dm_io_valid) check_output();
+      edge();
+    }
+    if (!expect_.empty()) fail("ops without output");
+    expect_.clear();
+  }
+
+  void fixed_scale(bool on) {
+    fixed_scale_ = on;
+    for (int t = 0; t < kTen; ++t) scale_[t] = 0x0100;
+    drive_scales();
+  }
+
+ private:
+  void drive_scales() {
+    uint64_t v = 0;
+    for (int t = 0; t < kTen; ++t) v |= static_cast<uint64_t>(scale_[t]) << (16 * t);
+    top_->csr_cfg_llr_scale = v;
+  }
+
+  void check_output() {
+    if (expect_.empty()) {
+      fail("output without an op");
+      return;
+    }
+    const Expect e = expect_.front();
+    expect_.pop_front();
+    if (e.cycle != cycle_) fail("output latency");
+    if (static_cast<int>(top_->dm_io_meta) != e.meta) fail("op record not carried");
+    const mtr::Bits got = get_bits(top_->dm_io_llr, kLlrVecW);
+    if (got != e.llr) {
+      char text[200];
+      const int q = mtr::mod_bits(e.batch->mod);
+      bool found = false;
+      for (int j = 0; j < e.batch->layers * q && !found; ++j) {
+        if (llr_at(got, j) != llr_at(e.llr, j)) {
+          std::snprintf(text, sizeof text, "%s mod %d op %d layer %d bit %d got %" PRId64 " expected %" PRId64,
+                        e.batch->label.c_str(), e.batch->mod, e.op, j / q, j % q, llr_at(got, j), llr_at(e.llr, j));
+          fail(text);
+          found = true;
+          const int k = j / q;
+          if (failures < 6) {
+            std::printf("  mu %d v %d vexp %d scale %d x (%" PRId64 ", %" PRId64 ") mg %" PRId64 " ge %d\n",
+                        e.batch->hdr.mu[k], e.batch->hdr.v[k], e.batch->hdr.vexp, e.scale, e.x[k].re, e.x[k].im,
+                        e.params[k].mg, e.params[k].ge);
+          }
+        }
+      }
+      if (!found) fail(e.batch->label + " LLR vector differs past the layer count");
+    }
+
+    // LABEL SIGNS, independent of the model
+    const int q = mtr::mod_bits(e.batch->mod);
+    for (int j = 0; j < e.batch->layers * q; ++j) {
+      const int64_t v = llr_at(got, j);
+      if (v == 31 || v == -32) ++saturated;
+    }
+    if (!e.batch->labels.empty()) {
+      for (int k = 0; k < e.batch->layers; ++k) {
+        const unsigned label = e.batch->labels[e.op][k];
+        for (int bit = 0; bit < q; ++bit) {
+          const int64_t v = llr_at(got, k * q + bit);
+          const bool one = (label >> bit) & 1u;
+          if (v == 0 || (v < 0) != one) {
+            char text[160];
+            std::snprintf(text, sizeof text, "%s mod %d label %u bit %d has LLR %" PRId64, e.batch->label.c_str(),
+                          e.batch->mod, label, bit, v);
+            fail(text);
+          }
+          ++label_checks;
+        }
+      }
+    }
+    ++checked;
+  }
+
+  void edge() {
+    ctx_->timeInc(1);
+    top_->clk = 1;
+    top_->eval();
+    ctx_->timeInc(1);
+    top_->clk = 0;
+    top_->eval();
+    ++cycle_;
+  }
+
+  std::mt19937_64 rng_;
+  std::unique_ptr<VerilatedContext> ctx_;
+  std::unique_ptr<Vmtr_demap> top_;
+  uint64_t cycle_ = 0;
+  uint16_t scale_[kTen];
+  bool fixed_scale_ = false;
+  std::deque<Expect> expect_;
+  std::vector<int> scale_at_header_;
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  uint64_t seed = 1;
+  for (int i = 1; i < argc; ++i) {
+    const std::string arg = argv[i];
+    if (arg.rfind("+seed=", 0) == 0) seed = std::strtoull(arg.c_str() + 6, nullptr, 10);
+  }
+  Verilated::commandArgs(argc, argv);
+  std::printf("mtr_demap ANT=%d LAY=%d seed=%" PRIu64 "\n", kAnt, kLay, seed);
+
+  Bench bench(seed);
+  bench.reset();
+
+  // TS 38.211 labels at high SINR, unit gain and gain near two
+  bench.fixed_scale(true);
+  {
+    std::vector<Batch> batches;
+    for (int mod = 0; mod < 4; ++mod) batches.push_back(bench.label_batch(mod, 32768, 1.0));
+    for (int mod = 0; mod < 4; ++mod) batches.push_back(bench.label_batch(mod, 65000, 1.0));
+    batches.push_back(bench.full_scale_batch());
+    bench.run(batches);
+  }
+  const int label_checks = bench.label_checks;
+  const int saturated_labels = bench.saturated;
+  std::printf("labels: %d LLR signs checked, %d saturated\n", label_checks, saturated_labels);
+  if (label_checks == 0 || saturated_labels == 0) bench.fail("label test checked nothing or never saturated");
+
+  // random batches back to back, per-tenant scales changing
+  bench.fixed_scale(false);
+  {
+    std::vector<Batch> batches;
+    for (int i = 0; i < 40; ++i) batches.push_back(bench.random_batch(1 + static_cast<int>(bench.rng()() % 48)));
+    bench.run(batches);
+  }
+  std::printf("random: %" PRIu64 " vectors checked in all, %d saturated LLRs\n", bench.checked, bench.saturated);
+
+  if (bench.failures == 0) {
+    std::printf("PASS mtr_demap %" PRIu64 " vectors bit-exact\n", bench.checked);
+    return 0;
+  }
+  std::printf("FAIL mtr_demap %d mismatches\n", bench.failures);
+  return 1;
+}

@@ -1,0 +1,132 @@
+// One tile of the apply array: LAY rows, each summing LANE_ANT complex products.
+
+module mtr_apply_tile #(
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4
+) (
+    clk,
+    rst_n,
+    in_valid,
+    coef,
+    vec,
+    sum
+);
+
+  `include "mtr_cfg.vh"
+
+  localparam ROWS = LAY;
+  localparam COLS = LANE_ANT;
+  localparam PROD_W = COEF_W + SMP_W + 1;  // one part of a complex product
+  localparam PART_W = PROD_W + 2;  // after the first tree stage
+  localparam SUM_W = PROD_W + 4;  // after the second tree stage
+  localparam GROUPS = (COLS + 3) / 4;  // at most four, so COLS is at most 16
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [ROWS*COLS*COEF_CPX_W-1:0] coef;  // row r, column c at index r * COLS + c
+  input wire [LANE_W-1:0] vec;
+  output reg [ROWS*2*SUM_W-1:0] sum;  // row r as {Q, I}, four cycles after vec
+
+  // STAGE ENABLES
+  reg valid_s1;
+  reg valid_s2;
+  reg valid_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      valid_s2 <= 1'b0;
+      valid_s3 <= 1'b0;
+    end else begin
+      valid_s1 <= in_valid;
+      valid_s2 <= valid_s1;
+      valid_s3 <= valid_s2;
+    end
+  end
+
+  genvar row;
+  genvar col;
+  genvar group;
+
+  generate
+    for (row = 0; row < ROWS; row = row + 1) begin : g_row
+
+      // PRODUCTS
+      wire [4*GROUPS*PROD_W-1:0] prod_re_s2;
+      wire [4*GROUPS*PROD_W-1:0] prod_im_s2;
+
+      for (col = 0; col < COLS; col = col + 1) begin : g_col
+        localparam IDX = row * COLS + col;
+
+        mtr_cmul #(
+            .AW(COEF_W),
+            .BW(SMP_W)
+        ) u_cmul (
+            .clk(clk),
+            .en(in_valid | valid_s1),
+            .conj_b(1'b0),
+            .a_re(coef[IDX*COEF_CPX_W+:COEF_W]),
+            .a_im(coef[IDX*COEF_CPX_W+COEF_W+:COEF_W]),
+            .b_re(vec[col*CPX_W+:SMP_W]),
+            .b_im(vec[col*CPX_W+SMP_W+:SMP_W]),
+            .p_re(prod_re_s2[col*PROD_W+:PROD_W]),
+            .p_im(prod_im_s2[col*PROD_W+:PROD_W])
+        );
+      end
+
+      if (4 * GROUPS > COLS) begin : g_pad
+        assign prod_re_s2[4*GROUPS*PROD_W-1:COLS*PROD_W] = {(4 * GROUPS - COLS) * PROD_W{1'b0}};
+        assign prod_im_s2[4*GROUPS*PROD_W-1:COLS*PROD_W] = {(4 * GROUPS - COLS) * PROD_W{1'b0}};
+      end
+
+      // TREE STAGE ONE
+      wire [4*GROUPS*PART_W-1:0] ext_re_s2;
+      wire [4*GROUPS*PART_W-1:0] ext_im_s2;
+      wire [        4*SUM_W-1:0] part_re_s3;
+      wire [        4*SUM_W-1:0] part_im_s3;
+
+      for (col = 0; col < 4 * GROUPS; col = col + 1) begin : g_ext
+        wire [PROD_W-1:0] re = prod_re_s2[col*PROD_W+:PROD_W];
+        wire [PROD_W-1:0] im = prod_im_s2[col*PROD_W+:PROD_W];
+
+        assign ext_re_s2[col*PART_W+:PART_W] = {{2{re[PROD_W-1]}}, re};
+        assign ext_im_s2[col*PART_W+:PART_W] = {{2{im[PROD_W-1]}}, im};
+      end
+
+      for (group = 0; group < 4; group = group + 1) begin : g_group
+        if (group < GROUPS) begin : g_used
+          reg [PART_W-1:0] re_s3;
+          reg [PART_W-1:0] im_s3;
+
+          always @(posedge clk) begin
+            if (valid_s2) begin
+              re_s3 <= (ext_re_s2[(4*group+0)*PART_W+:PART_W] + ext_re_s2[(4*group+1)*PART_W+:PART_W])
+                  + (ext_re_s2[(4*group+2)*PART_W+:PART_W] + ext_re_s2[(4*group+3)*PART_W+:PART_W]);
+              im_s3 <= (ext_im_s2[(4*group+0)*PART_W+:PART_W] + ext_im_s2[(4*group+1)*PART_W+:PART_W])
+                  + (ext_im_s2[(4*group+2)*PART_W+:PART_W] + ext_im_s2[(4*group+3)*PART_W+:PART_W]);
+            end
+          end
+
+          assign part_re_s3[group*SUM_W+:SUM_W] = {{2{re_s3[PART_W-1]}}, re_s3};
+          assign part_im_s3[group*SUM_W+:SUM_W] = {{2{im_s3[PART_W-1]}}, im_s3};
+        end else begin : g_unused
+          assign part_re_s3[group*SUM_W+:SUM_W] = {SUM_W{1'b0}};
+          assign part_im_s3[group*SUM_W+:SUM_W] = {SUM_W{1'b0}};
+        end
+      end
+
+      // TREE STAGE TWO
+      always @(posedge clk) begin
+        if (valid_s3) begin
+          sum[row*2*SUM_W+:SUM_W] <= (part_re_s3[0+:SUM_W] + part_re_s3[SUM_W+:SUM_W])
+              + (part_re_s3[2*SUM_W+:SUM_W] + part_re_s3[3*SUM_W+:SUM_W]);
+          sum[row*2*SUM_W+SUM_W+:SUM_W] <= (part_im_s3[0+:SUM_W] + part_im_s3[SUM_W+:SUM_W])
+              + (part_im_s3[2*SUM_W+:SUM_W] + part_im_s3[3*SUM_W+:SUM_W]);
+        end
+      end
+    end
+  endgenerate
+
+endmodule

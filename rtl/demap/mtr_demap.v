@@ -1,0 +1,177 @@
+// Max-log demapper for one layer vector per cycle with per-batch layer gains.
+
+module mtr_demap #(
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4
+) (
+    clk,
+    rst_n,
+    ap_dm_hdr_valid,
+    ap_dm_hdr,
+    ap_dm_hdr_tenant,
+    ap_dm_valid,
+    ap_dm_meta,
+    ap_dm_x,
+    sch_ap_pf_drop,
+    csr_cfg_llr_scale,
+    dm_io_valid,
+    dm_io_meta,
+    dm_io_llr
+);
+
+  `include "mtr_cfg.vh"
+  `include "mtr_defs.vh"
+
+  localparam MANT_W = 16;
+  localparam GEXP_W = 10;
+  localparam FIELD_W = 16;
+  localparam SCALE_W = 16;
+  localparam BITS_MAX = 8;  // LLRs per layer at 256-QAM
+  localparam LAYER_LLR_W = BITS_MAX * LLR_W;
+  localparam LAYER_FIELD_W = 5;
+  localparam STAGES = 8;  // ap_dm_valid to dm_io_valid is one more
+
+  input wire clk;
+  input wire rst_n;
+
+  // FROM APPLY
+  input wire ap_dm_hdr_valid;
+  input wire [CMEM_W-1:0] ap_dm_hdr;
+  input wire [TEN_W-1:0] ap_dm_hdr_tenant;
+  input wire ap_dm_valid;
+  input wire [OPM_W-1:0] ap_dm_meta;
+  input wire [LVEC_W-1:0] ap_dm_x;
+  input wire sch_ap_pf_drop;  // the prefetched record is abandoned
+
+  // CONFIGURATION
+  input wire [TEN*SCALE_W-1:0] csr_cfg_llr_scale;
+
+  // TO IO
+  output reg dm_io_valid;
+  output reg [OPM_W-1:0] dm_io_meta;
+  output reg [LLR_VEC_W-1:0] dm_io_llr;
+
+  // PARAMETER SETS
+  wire                   shadow_full;
+  wire                   swap = ap_dm_valid && ap_dm_meta[OPM_FIRST_BIT] && shadow_full;
+  wire [ LAY*MANT_W-1:0] shadow_gain_mant;
+  wire [ LAY*GEXP_W-1:0] shadow_gain_exp;
+  wire [LAY*FIELD_W-1:0] shadow_mu;
+  reg  [ LAY*MANT_W-1:0] active_gain_mant;
+  reg  [ LAY*GEXP_W-1:0] active_gain_exp;
+  reg  [LAY*FIELD_W-1:0] active_mu;
+
+  mtr_demap_param #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_param (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hdr_valid(ap_dm_hdr_valid),
+      .hdr(ap_dm_hdr),
+      .hdr_tenant(ap_dm_hdr_tenant),
+      .csr_cfg_llr_scale(csr_cfg_llr_scale),
+      .swap(swap),
+      .drop(sch_ap_pf_drop),
+      .shadow_full(shadow_full),
+      .shadow_gain_mant(shadow_gain_mant),
+      .shadow_gain_exp(shadow_gain_exp),
+      .shadow_mu(shadow_mu)
+  );
+
+  always @(posedge clk) begin
+    if (swap) begin
+      active_gain_mant <= shadow_gain_mant;
+      active_gain_exp  <= shadow_gain_exp;
+      active_mu        <= shadow_mu;
+    end
+  end
+
+  // OP PIPELINE
+  reg     [  STAGES:1] op_valid;
+  reg     [ OPM_W-1:0] op_meta  [1:STAGES];
+  reg     [LVEC_W-1:0] x_s1;
+  integer              stage;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid <= {STAGES{1'b0}};
+    end else begin
+      op_valid <= {op_valid[STAGES-1:1], ap_dm_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    op_meta[1] <= ap_dm_meta;
+    x_s1       <= ap_dm_x;
+    for (stage = 2; stage <= STAGES; stage = stage + 1) begin
+      op_meta[stage] <= op_meta[stage-1];
+    end
+  end
+
+  // LAYERS
+  wire [LAY*LAYER_LLR_W-1:0] layer_llr_s8;
+
+  genvar layer;
+  generate
+    for (layer = 0; layer < LAY; layer = layer + 1) begin : g_layer
+      mtr_demap_layer u_layer (
+          .clk(clk),
+          .mod_s1(op_meta[1][OPM_MOD_LSB+:2]),
+          .x_s1(x_s1[layer*CPX_W+:CPX_W]),
+          .gain_mant_s1(active_gain_mant[layer*MANT_W+:MANT_W]),
+          .gain_exp_s1(active_gain_exp[layer*GEXP_W+:GEXP_W]),
+          .mu_s1(active_mu[layer*FIELD_W+:FIELD_W]),
+          .llr_s8(layer_llr_s8[layer*LAYER_LLR_W+:LAYER_LLR_W])
+      );
+    end
+  endgenerate
+
+  // PACKING
+  // LLR j is bit j mod q of layer j / q, q = 2, 4, 6 or 8 by modulation.
+  wire [              1:0] mod_s8 = op_meta[STAGES][OPM_MOD_LSB+:2];
+  wire [LAYER_FIELD_W-1:0] layers_s8 = op_meta[STAGES][OPM_LAY_LSB+:LAYER_FIELD_W];
+
+  genvar llr;
+  genvar mod;
+  generate
+    for (llr = 0; llr < LAY * BITS_MAX; llr = llr + 1) begin : g_llr
+      wire [4*LLR_W-1:0] choice;
+
+      for (mod = 0; mod < 4; mod = mod + 1) begin : g_mod
+        localparam BITS = 2 * mod + 2;
+        localparam LAYER = llr / BITS;
+        localparam BIT = llr % BITS;
+
+        if (LAYER < LAY) begin : g_some
+          localparam [LAYER_FIELD_W-1:0] LAYER_ID = LAYER[LAYER_FIELD_W-1:0];
+
+          assign choice[mod*LLR_W+:LLR_W] = (LAYER_ID < layers_s8) ?
+              layer_llr_s8[LAYER*LAYER_LLR_W+BIT*LLR_W+:LLR_W] : {LLR_W{1'b0}};
+        end else begin : g_none
+          assign choice[mod*LLR_W+:LLR_W] = {LLR_W{1'b0}};
+        end
+      end
+
+      always @(posedge clk) begin
+        dm_io_llr[llr*LLR_W+:LLR_W] <= choice[mod_s8*LLR_W+:LLR_W];
+      end
+    end
+  endgenerate
+
+  // OUTPUT
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dm_io_valid <= 1'b0;
+    end else begin
+      dm_io_valid <= op_valid[STAGES];
+    end
+  end
+
+  always @(posedge clk) begin
+    dm_io_meta <= op_meta[STAGES];
+  end
+
+endmodule
