@@ -153,7 +153,7 @@ LdlOut ldl(const Sizes& sz, const GramOut& g, int layers) {
 }
 
 uint32_t pivot_event_info(const LdlOut& l, int jid) {
-  return ((static_cast<uint32_t>(jid) & 0xFu) << 12) | ((static_cast<uint32_t>(l.k_first) & 0xFu) << 5) |
+  return ((static_cast<uint32_t>(jid) & 0xFu) << 11) | ((static_cast<uint32_t>(l.k_first) & 0xFu) << 5) |
          (static_cast<uint32_t>(l.n_floor) & 0x1Fu);
 }
 

@@ -17,10 +17,7 @@ module mtr_cmul #(
 
   localparam PROD_W = AW + BW;
   localparam SUM_W = AW + BW + 1;
-  // verilator lint_off UNUSEDPARAM
-  // Not read inside, it states the delay from inputs to p_re and p_im for instantiating units.
-  localparam LATENCY = 2;
-  // verilator lint_on UNUSEDPARAM
+  localparam LATENCY = 2;  // inputs to p_re and p_im
 
   reg signed  [PROD_W-1:0] re_re_s1;
   reg signed  [PROD_W-1:0] im_im_s1;

@@ -18,9 +18,8 @@ module mtr_fifo #(
 
   localparam PTR_W = $clog2(DEPTH);
   localparam CNT_W = $clog2(DEPTH + 1);
-  localparam [CNT_W-1:0] FULL_COUNT = DEPTH;
 
-  reg  [WIDTH-1:0] mem      [0:DEPTH-1];
+  reg  [WIDTH-1:0] mem    [0:DEPTH-1];
   reg  [PTR_W-1:0] wr_ptr;
   reg  [PTR_W-1:0] rd_ptr;
 
@@ -28,7 +27,8 @@ module mtr_fifo #(
   wire             pop;
 
   // HANDSHAKE
-  assign in_ready  = (count != FULL_COUNT);
+  // DEPTH is a power of two, so the top count bit alone marks a full FIFO.
+  assign in_ready  = !count[CNT_W-1];
   assign out_valid = (count != {CNT_W{1'b0}});
   assign push      = in_valid && in_ready;
   assign pop       = out_valid && out_ready;

@@ -1,0 +1,7 @@
+UNIT_TESTS += test-mtr_gram
+
+MTR_GRAM_TB := dv/unit/mtr_gram/tb_mtr_gram.cpp dv/model/model_common.cpp dv/model/model_gram.cpp
+
+test-mtr_gram:
+	$(call vl_test,mtr_gram/full,mtr_gram,ANT=64 LAY=16 TEN=4,$(MTR_GRAM_TB),41)
+	$(call vl_test,mtr_gram/small,mtr_gram,ANT=8 LAY=4 TEN=4,$(MTR_GRAM_TB),42)

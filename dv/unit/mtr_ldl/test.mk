@@ -1,0 +1,13 @@
+UNIT_TESTS += test-mtr_ldl
+
+MTR_LDL_MODEL := dv/model/model_common.cpp dv/model/model_gram.cpp dv/model/model_ldl.cpp
+MTR_LDL_TB := dv/unit/mtr_ldl/tb_mtr_ldl.cpp $(MTR_LDL_MODEL)
+MTR_RECIP_TB := dv/unit/mtr_ldl/tb_mtr_recip.cpp $(MTR_LDL_MODEL)
+
+test-mtr_ldl:
+	$(call vl_test,mtr_ldl/full,mtr_ldl,ANT=64 LAY=16 TEN=4,$(MTR_LDL_TB),31)
+	$(call vl_test,mtr_ldl/small,mtr_ldl,ANT=8 LAY=4 TEN=4,$(MTR_LDL_TB),32)
+	$(call vl_test,mtr_ldl/recip24,mtr_recip,IN_W=24,$(MTR_RECIP_TB),33)
+	$(call vl_test,mtr_ldl/recip32,mtr_recip,IN_W=32,$(MTR_RECIP_TB),34)
+	$(call vl_test,mtr_ldl/rsqrt24,mtr_rsqrt,IN_W=24,$(MTR_RECIP_TB),35,-CFLAGS -DTB_RSQRT)
+	$(call vl_test,mtr_ldl/rsqrt32,mtr_rsqrt,IN_W=32,$(MTR_RECIP_TB),36,-CFLAGS -DTB_RSQRT)

@@ -1,0 +1,488 @@
+// Channel estimate intake, Gram accumulation, H buffer and hand-off of each group to mtr_ldl.
+
+module mtr_gram #(
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // ESTIMATE STREAM
+    input  wire [LAY*32-1:0] est_s_tdata,
+    input  wire              est_s_tvalid,
+    output wire              est_s_tready,
+    input  wire              est_s_tlast,
+    input  wire [       1:0] est_s_tid,
+    input  wire [      15:0] est_s_tuser,
+
+    // ACTIVE EST JOBS
+    input wire [                      TEN-1:0] sch_gr_est_act,
+    input wire [                    TEN*8-1:0] sch_gr_est_slot,
+    input wire [                    TEN*8-1:0] sch_gr_est_ngroups,
+    input wire [      TEN*$clog2(LAY + 1)-1:0] sch_gr_est_layers,
+    input wire [                    TEN*4-1:0] sch_gr_est_mask,
+    input wire [                    TEN*2-1:0] sch_gr_est_kind,
+    input wire [                      TEN-1:0] sch_gr_est_bank,
+    input wire [TEN*$clog2(8 * ANT * LAY)-1:0] sch_gr_est_base,
+    input wire [                    TEN*4-1:0] sch_gr_est_jid,
+
+    // TENANT CONFIGURATION
+    input wire [TEN*32-1:0] csr_cfg_rho,
+    input wire [TEN*32-1:0] csr_cfg_floor,
+    input wire [   TEN-1:0] csr_ten_rst,
+    input wire [   TEN-1:0] csr_ten_in_rst,
+
+    // HAND-OFF TO LDL
+    output wire                                     gr_ldl_valid,
+    input  wire                                     ldl_gr_ready,
+    output wire [           (LAY*(LAY+1)/2)*48-1:0] gr_ldl_gram,
+    output wire [                              5:0] gr_ldl_exp,
+    output wire [                             23:0] gr_ldl_rho,
+    output wire [                             23:0] gr_ldl_floor,
+    output reg  [((TEN > 1) ? $clog2(TEN) : 1)-1:0] gr_ldl_tenant,
+    output reg  [                              3:0] gr_ldl_jid,
+    output reg  [                              7:0] gr_ldl_group,
+    output reg                                      gr_ldl_lastg,
+    output reg  [                              1:0] gr_ldl_kind,
+    output reg  [              $clog2(LAY + 1)-1:0] gr_ldl_layers,
+    output reg  [                              3:0] gr_ldl_mask,
+    output reg                                      gr_ldl_bank,
+    output reg  [        $clog2(8 * ANT * LAY)-1:0] gr_ldl_base,
+    output reg  [                              1:0] gr_ldl_hslot,
+
+    // H BUFFER READ AND RELEASE
+    input  wire                       flt_gr_hb_re,
+    input  wire [$clog2(4 * ANT)-1:0] flt_gr_hb_raddr,
+    output wire [         LAY*32-1:0] gr_flt_hb_rdata,
+    input  wire                       flt_gr_hb_free,
+    input  wire [                1:0] flt_gr_hb_free_slot,
+
+    // COUNTERS, EVENTS, RANKING
+    output reg  [                                  TEN-1:0] gr_csr_cnt_est_drop,
+    output wire                                             gr_csr_ev_valid,
+    output wire [        ((TEN > 1) ? $clog2(TEN) : 1)-1:0] gr_csr_ev_tenant,
+    output wire [                                      3:0] gr_csr_ev_src,
+    output wire [                                      3:0] gr_csr_ev_code,
+    output wire [                                      7:0] gr_csr_ev_tag,
+    output wire [                                     15:0] gr_csr_ev_info,
+    output wire [                                  TEN-1:0] gr_csr_rank_valid,
+    output wire [TEN*LAY*((LAY > 1) ? $clog2(LAY) : 1)-1:0] gr_csr_rank
+);
+
+  // Each module reads only some of the shared sizes and codes.
+  // verilator lint_off UNUSEDPARAM
+  `include "mtr_cfg.vh"
+  `include "mtr_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam PROD_W = 2 * SMP_W + 1;  // one exact complex product part
+  localparam ACC_W = PROD_W + ANT_IDX_W;  // exact Gram entry
+  localparam NTRI = LAY * (LAY + 1) / 2;
+  localparam SLOTS = HBUF_GROUPS;
+  localparam [31:0] LAST_ROW32 = ANT - 1;
+  localparam [ANT_IDX_W-1:0] LAST_ROW = LAST_ROW32[ANT_IDX_W-1:0];
+  localparam [31:0] TEN32 = TEN;
+  localparam [TID_W:0] TEN_COUNT = TEN32[TID_W:0];
+
+  // Dropped estimates are counted, not logged, so the event port stays idle.
+  assign gr_csr_ev_valid  = 1'b0;
+  assign gr_csr_ev_tenant = {TEN_W{1'b0}};
+  assign gr_csr_ev_src    = EL_DROP;
+  assign gr_csr_ev_code   = 4'd0;
+  assign gr_csr_ev_tag    = 8'd0;
+  assign gr_csr_ev_info   = 16'd0;
+
+  // INTAKE STATE
+  reg                    rst_done;
+  reg                    open;
+  reg  [      TEN_W-1:0] open_ten;
+  reg  [  ANT_IDX_W-1:0] open_rows;
+  reg  [            1:0] open_hslot;
+  reg  [    GROUP_W-1:0] open_group;
+  reg  [     SLOT_W-1:0] open_slot;
+  reg  [            3:0] open_jid;
+  reg  [            1:0] open_kind;
+  reg  [      LAY_W-1:0] open_layers;
+  reg  [            3:0] open_mask;
+  reg                    open_bank;
+  reg  [    CMEM_AW-1:0] open_base;
+  reg                    open_lastg;
+  reg  [        TEN-1:0] skip;
+  reg  [TEN*GROUP_W-1:0] next_group;
+  reg  [        TEN-1:0] act_q;
+  reg  [      TEN*4-1:0] jid_q;
+  reg  [      SLOTS-1:0] hb_busy;
+  reg                    handoff_busy;
+
+  // JOB STARTS
+  wire [        TEN-1:0] job_start;
+
+  genvar ten_g;
+  generate
+    for (ten_g = 0; ten_g < TEN; ten_g = ten_g + 1) begin : g_job
+      assign job_start[ten_g] = sch_gr_est_act[ten_g]
+          && (!act_q[ten_g] || sch_gr_est_jid[ten_g*4+:4] != jid_q[ten_g*4+:4]);
+    end
+  endgenerate
+
+  // BEAT DECODE
+  wire beat = est_s_tvalid && est_s_tready;
+  wire [TEN_W-1:0] ten = est_s_tid[TEN_W-1:0];
+  wire ten_ok = ({1'b0, est_s_tid} < TEN_COUNT);
+  wire [GROUP_W-1:0] beat_group = est_s_tuser[TE_GROUP_LSB+:GROUP_W];
+  wire [SLOT_W-1:0] beat_slot = est_s_tuser[TE_SLOT_LSB+:SLOT_W];
+  wire [GROUP_W-1:0] expect_group = job_start[ten] ? {GROUP_W{1'b0}} : next_group[ten*GROUP_W+:GROUP_W];
+  wire               beat_match = sch_gr_est_act[ten]
+      && beat_slot == sch_gr_est_slot[ten*8+:8]
+      && beat_group == expect_group
+      && beat_group < sch_gr_est_ngroups[ten*8+:8];
+  wire beat_live = beat && ten_ok && !csr_ten_in_rst[ten];
+
+  wire cancel = open && csr_ten_rst[open_ten];
+  wire open_eff = open && !cancel;
+  wire same = open_eff && open_ten == ten;
+  wire               cont = same && beat_group == open_group && beat_slot == open_slot
+      && sch_gr_est_act[ten] && sch_gr_est_jid[ten*4+:4] == open_jid && !job_start[ten];
+  wire at_last = (open_rows == LAST_ROW);
+
+  // ACTIONS
+  reg act_add;  // row of the open group
+  reg act_done;  // last row, group complete
+  reg act_open;  // row 0 of a new group
+  reg act_drop_open;  // open group dropped and counted
+  reg [TEN-1:0] drop_cnt;
+  reg [TEN-1:0] skip_set;
+  reg [TEN-1:0] skip_clr;
+
+  always @(*) begin
+    act_add       = 1'b0;
+    act_done      = 1'b0;
+    act_open      = 1'b0;
+    act_drop_open = 1'b0;
+    drop_cnt      = {TEN{1'b0}};
+    skip_set      = {TEN{1'b0}};
+    skip_clr      = csr_ten_rst;
+    if (beat_live) begin
+      if (same) begin
+        if (cont && !at_last && !est_s_tlast) begin
+          act_add = 1'b1;
+        end else if (cont && at_last && est_s_tlast) begin
+          act_done = 1'b1;
+        end else begin
+          act_drop_open = 1'b1;
+          drop_cnt[ten] = 1'b1;
+          skip_set[ten] = !est_s_tlast;
+        end
+      end else begin
+        if (open_eff) begin
+          act_drop_open      = 1'b1;
+          drop_cnt[open_ten] = 1'b1;
+          skip_set[open_ten] = 1'b1;
+        end
+        if (skip[ten]) begin
+          skip_clr[ten] = est_s_tlast;
+        end else if (beat_match && !est_s_tlast) begin
+          act_open = 1'b1;
+        end else begin
+          drop_cnt[ten] = 1'b1;
+          skip_set[ten] = !est_s_tlast;
+        end
+      end
+    end
+  end
+
+  // SLOT CHOICE
+  wire [SLOTS-1:0] freeing = (act_drop_open || cancel) ? (4'b0001 << open_hslot) : {SLOTS{1'b0}};
+  wire [SLOTS-1:0] free_now = ~hb_busy | freeing;
+  reg  [      1:0] pick;
+
+  always @(*) begin : lowest_free
+    integer slot;
+    pick = 2'd0;
+    for (slot = SLOTS - 1; slot >= 0; slot = slot - 1) begin
+      if (free_now[slot]) begin
+        pick = slot[1:0];
+      end
+    end
+  end
+
+  assign est_s_tready = rst_n && rst_done && (open || (hb_busy != {SLOTS{1'b1}})) && !(open && at_last && handoff_busy);
+
+  // ROW MASKING
+  wire [ANT_IDX_W-1:0] row_index = act_open ? {ANT_IDX_W{1'b0}} : open_rows;
+  wire [          3:0] row_mask = act_open ? sch_gr_est_mask[ten*4+:4] : open_mask;
+  wire [    LAY_W-1:0] row_layers = act_open ? sch_gr_est_layers[ten*LAY_W+:LAY_W] : open_layers;
+  wire                 row_on = row_mask[row_index[ANT_IDX_W-1-:2]];
+  reg  [   LVEC_W-1:0] row_masked;
+
+  always @(*) begin : mask_row
+    integer layer;
+    for (layer = 0; layer < LAY; layer = layer + 1) begin
+      if (row_on && layer < row_layers) begin
+        row_masked[layer*CPX_W+:CPX_W] = est_s_tdata[layer*CPX_W+:CPX_W];
+      end else begin
+        row_masked[layer*CPX_W+:CPX_W] = {CPX_W{1'b0}};
+      end
+    end
+  end
+
+  // INTAKE REGISTERS
+  always @(posedge clk or negedge rst_n) begin : intake_state
+    integer t;
+    if (!rst_n) begin
+      rst_done            <= 1'b0;
+      open                <= 1'b0;
+      open_ten            <= {TEN_W{1'b0}};
+      open_rows           <= {ANT_IDX_W{1'b0}};
+      open_hslot          <= 2'd0;
+      skip                <= {TEN{1'b0}};
+      next_group          <= {(TEN * GROUP_W) {1'b0}};
+      act_q               <= {TEN{1'b0}};
+      jid_q               <= {(TEN * 4) {1'b0}};
+      hb_busy             <= {SLOTS{1'b0}};
+      handoff_busy        <= 1'b0;
+      gr_csr_cnt_est_drop <= {TEN{1'b0}};
+    end else begin
+      rst_done            <= 1'b1;
+      act_q               <= sch_gr_est_act;
+      jid_q               <= sch_gr_est_jid;
+      skip                <= (skip & ~skip_clr) | skip_set;
+      gr_csr_cnt_est_drop <= drop_cnt;
+
+      for (t = 0; t < TEN; t = t + 1) begin
+        if (job_start[t]) begin
+          next_group[t*GROUP_W+:GROUP_W] <= {GROUP_W{1'b0}};
+        end
+      end
+      if (act_done) begin
+        next_group[ten*GROUP_W+:GROUP_W] <= open_group + 1'b1;
+      end
+
+      if (act_open) begin
+        open       <= 1'b1;
+        open_ten   <= ten;
+        open_rows  <= {{(ANT_IDX_W - 1) {1'b0}}, 1'b1};
+        open_hslot <= pick;
+      end else if (act_add) begin
+        open_rows <= open_rows + 1'b1;
+      end else if (act_done || act_drop_open || cancel) begin
+        open <= 1'b0;
+      end
+
+      hb_busy <= (hb_busy & ~freeing
+          & ~((flt_gr_hb_free ? 4'b0001 : 4'b0000) << flt_gr_hb_free_slot))
+          | (act_open ? (4'b0001 << pick) : 4'b0000);
+
+      if (act_done) begin
+        handoff_busy <= 1'b1;
+      end else if (gr_ldl_valid && ldl_gr_ready) begin
+        handoff_busy <= 1'b0;
+      end
+    end
+  end
+
+  // GROUP TAG AT ROW 0
+  always @(posedge clk) begin
+    if (act_open) begin
+      open_group  <= beat_group;
+      open_slot   <= beat_slot;
+      open_jid    <= sch_gr_est_jid[ten*4+:4];
+      open_kind   <= sch_gr_est_kind[ten*2+:2];
+      open_layers <= sch_gr_est_layers[ten*LAY_W+:LAY_W];
+      open_mask   <= sch_gr_est_mask[ten*4+:4];
+      open_bank   <= sch_gr_est_bank[ten];
+      open_base   <= sch_gr_est_base[ten*CMEM_AW+:CMEM_AW];
+      open_lastg  <= (beat_group == sch_gr_est_ngroups[ten*8+:8] - 8'd1);
+    end
+  end
+
+  // HAND-OFF TAG AT COMPLETION
+  reg [31:0] done_rho;
+  reg [31:0] done_floor;
+
+  always @(posedge clk) begin
+    if (act_done) begin
+      gr_ldl_tenant <= open_ten;
+      gr_ldl_jid    <= open_jid;
+      gr_ldl_group  <= open_group;
+      gr_ldl_lastg  <= open_lastg;
+      gr_ldl_kind   <= open_kind;
+      gr_ldl_layers <= open_layers;
+      gr_ldl_mask   <= open_mask;
+      gr_ldl_bank   <= open_bank;
+      gr_ldl_base   <= open_base;
+      gr_ldl_hslot  <= open_hslot;
+      done_rho      <= csr_cfg_rho[ten*32+:32];
+      done_floor    <= csr_cfg_floor[ten*32+:32];
+    end
+  end
+
+  // ROW PIPELINE
+  reg               row_v_s1;
+  reg               row_first_s1;
+  reg               row_last_s1;
+  reg [HBUF_AW-1:0] row_addr_s1;
+  reg [ LVEC_W-1:0] row_data_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_v_s1     <= 1'b0;
+      row_first_s1 <= 1'b0;
+      row_last_s1  <= 1'b0;
+    end else begin
+      row_v_s1     <= act_open || act_add || act_done;
+      row_first_s1 <= act_open;
+      row_last_s1  <= act_done;
+    end
+  end
+
+  always @(posedge clk) begin
+    row_addr_s1 <= {(act_open ? pick : open_hslot), row_index};
+    row_data_s1 <= row_masked;
+  end
+
+  // H BUFFER
+  mtr_sram_1r1w #(
+      .DEPTH(HBUF_DEPTH),
+      .WIDTH(LVEC_W)
+  ) u_hbuf (
+      .clk(clk),
+      .we(row_v_s1),
+      .waddr(row_addr_s1),
+      .wdata(row_data_s1),
+      .re(flt_gr_hb_re),
+      .raddr(flt_gr_hb_raddr),
+      .rdata(gr_flt_hb_rdata)
+  );
+
+  // PRODUCTS
+  wire signed [PROD_W-1:0] prod_re_s3[0:NTRI-1];
+  wire signed [PROD_W-1:0] prod_im_s3[0:NTRI-1];
+
+  genvar row_g;
+  genvar col_g;
+  generate
+    for (row_g = 0; row_g < LAY; row_g = row_g + 1) begin : g_row
+      for (col_g = row_g; col_g < LAY; col_g = col_g + 1) begin : g_col
+        localparam integer TIDX = row_g * LAY - (row_g * (row_g - 1)) / 2 + col_g - row_g;
+        mtr_cmul #(
+            .AW(SMP_W),
+            .BW(SMP_W)
+        ) u_cmul (
+            .clk(clk),
+            .en(1'b1),
+            .conj_b(1'b1),
+            .a_re(row_data_s1[col_g*CPX_W+:SMP_W]),
+            .a_im(row_data_s1[col_g*CPX_W+SMP_W+:SMP_W]),
+            .b_re(row_data_s1[row_g*CPX_W+:SMP_W]),
+            .b_im(row_data_s1[row_g*CPX_W+SMP_W+:SMP_W]),
+            .p_re(prod_re_s3[TIDX]),
+            .p_im(prod_im_s3[TIDX])
+        );
+      end
+    end
+  endgenerate
+
+  reg row_v_s2;
+  reg row_first_s2;
+  reg row_last_s2;
+  reg row_v_s3;
+  reg row_first_s3;
+  reg row_last_s3;
+  reg row_last_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_v_s2     <= 1'b0;
+      row_first_s2 <= 1'b0;
+      row_last_s2  <= 1'b0;
+      row_v_s3     <= 1'b0;
+      row_first_s3 <= 1'b0;
+      row_last_s3  <= 1'b0;
+      row_last_s4  <= 1'b0;
+    end else begin
+      row_v_s2     <= row_v_s1;
+      row_first_s2 <= row_first_s1;
+      row_last_s2  <= row_last_s1;
+      row_v_s3     <= row_v_s2;
+      row_first_s3 <= row_first_s2;
+      row_last_s3  <= row_last_s2;
+      row_last_s4  <= row_last_s3;
+    end
+  end
+
+  // ACCUMULATORS
+  reg signed [ACC_W-1:0] acc_re[0:NTRI-1];
+  reg signed [ACC_W-1:0] acc_im[0:NTRI-1];
+  reg [NTRI*2*ACC_W-1:0] acc_next;
+
+  always @(*) begin : accumulate
+    integer entry;
+    for (entry = 0; entry < NTRI; entry = entry + 1) begin
+      if (row_first_s3) begin
+        acc_next[entry*2*ACC_W+:ACC_W] = {
+          {ANT_IDX_W{prod_re_s3[entry][PROD_W-1]}}, prod_re_s3[entry]
+        };
+        acc_next[entry*2*ACC_W+ACC_W+:ACC_W] = {
+          {ANT_IDX_W{prod_im_s3[entry][PROD_W-1]}}, prod_im_s3[entry]
+        };
+      end else begin
+        acc_next[entry*2*ACC_W+:ACC_W] = acc_re[entry] + {{ANT_IDX_W{prod_re_s3[entry][PROD_W-1]}}, prod_re_s3[entry]};
+        acc_next[entry*2*ACC_W+ACC_W+:ACC_W] = acc_im[entry]
+            + {{ANT_IDX_W{prod_im_s3[entry][PROD_W-1]}}, prod_im_s3[entry]};
+      end
+    end
+  end
+
+  always @(posedge clk) begin : accumulators
+    integer entry;
+    if (row_v_s3) begin
+      for (entry = 0; entry < NTRI; entry = entry + 1) begin
+        acc_re[entry] <= acc_next[entry*2*ACC_W+:ACC_W];
+        acc_im[entry] <= acc_next[entry*2*ACC_W+ACC_W+:ACC_W];
+      end
+    end
+  end
+
+  // NORMALIZATION AND HAND-OFF
+  wire [LAY*(ACC_W-1)-1:0] diag_raw;
+
+  mtr_gram_norm #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_norm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .snap_load(row_v_s3 && row_last_s3),
+      .snap_gram(acc_next),
+      .snap_rho(done_rho),
+      .snap_floor(done_floor),
+      .gr_ldl_valid(gr_ldl_valid),
+      .ldl_gr_ready(ldl_gr_ready),
+      .gr_ldl_gram(gr_ldl_gram),
+      .gr_ldl_exp(gr_ldl_exp),
+      .gr_ldl_rho(gr_ldl_rho),
+      .gr_ldl_floor(gr_ldl_floor),
+      .diag_raw(diag_raw)
+  );
+
+  // NORMS AND RANKING
+  mtr_gram_rank #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_rank (
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_start(job_start),
+      .group_add(row_last_s4),
+      .group_tenant(gr_ldl_tenant),
+      .group_last(gr_ldl_lastg),
+      .group_diag(diag_raw),
+      .gr_csr_rank_valid(gr_csr_rank_valid),
+      .gr_csr_rank(gr_csr_rank)
+  );
+
+endmodule

@@ -1,0 +1,257 @@
+// Block-exponent normalization of a completed Gram and the hand-off register to mtr_ldl.
+
+module mtr_gram_norm #(
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // COMPLETED GROUP
+    input wire                                          snap_load,
+    input wire [(LAY*(LAY+1)/2)*2*(33+$clog2(ANT))-1:0] snap_gram,
+    input wire [                                  31:0] snap_rho,
+    input wire [                                  31:0] snap_floor,
+
+    // HAND-OFF
+    output reg                           gr_ldl_valid,
+    input  wire                          ldl_gr_ready,
+    output reg  [(LAY*(LAY+1)/2)*48-1:0] gr_ldl_gram,
+    output reg  [                   5:0] gr_ldl_exp,
+    output reg  [                  23:0] gr_ldl_rho,
+    output reg  [                  23:0] gr_ldl_floor,
+
+    // DIAGONAL FOR THE NORMS
+    output wire [LAY*(32+$clog2(ANT))-1:0] diag_raw
+);
+
+  // Each module reads only some of the shared sizes and codes.
+  // verilator lint_off UNUSEDPARAM
+  `include "mtr_cfg.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam ACC_W = 33 + ANT_IDX_W;  // exact Gram entry
+  localparam DIAG_W = ACC_W - 1;  // diagonal, non-negative
+  localparam SUM_W = ACC_W + 1;  // max diagonal plus rho
+  localparam NTRI = LAY * (LAY + 1) / 2;
+  localparam ENT_W = 24;
+  localparam FRAC_W = 22;
+  localparam EXP_W = 6;
+  localparam QUAD = (LAY >= 4) ? LAY / 4 : 1;
+  localparam WIDE_W = ACC_W + FRAC_W + 1;  // room for the left shift
+
+  // SNAPSHOT
+  reg [NTRI*2*ACC_W-1:0] snap;
+  reg [31:0] rho_q;
+  reg [31:0] floor_q;
+  reg snap_v_n1;
+  reg snap_v_n2;
+  reg snap_v_n3;
+  reg snap_v_n4;
+
+  always @(posedge clk) begin
+    if (snap_load) begin
+      snap    <= snap_gram;
+      rho_q   <= snap_rho;
+      floor_q <= snap_floor;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_v_n1 <= 1'b0;
+      snap_v_n2 <= 1'b0;
+      snap_v_n3 <= 1'b0;
+      snap_v_n4 <= 1'b0;
+    end else begin
+      snap_v_n1 <= snap_load;
+      snap_v_n2 <= snap_v_n1;
+      snap_v_n3 <= snap_v_n2;
+      snap_v_n4 <= snap_v_n3;
+    end
+  end
+
+  // DIAGONAL
+  genvar diag_g;
+  generate
+    for (diag_g = 0; diag_g < LAY; diag_g = diag_g + 1) begin : g_diag
+      localparam integer TIDX = diag_g * LAY - (diag_g * (diag_g - 1)) / 2;
+      assign diag_raw[diag_g*DIAG_W+:DIAG_W] = snap[TIDX*2*ACC_W+:DIAG_W];
+    end
+  endgenerate
+
+  // MAX OF QUADS
+  // Two comparator levels per stage, pairs first.
+  function [DIAG_W-1:0] max2;
+    input [DIAG_W-1:0] first;
+    input [DIAG_W-1:0] second;
+    begin
+      max2 = (first > second) ? first : second;
+    end
+  endfunction
+
+  reg [DIAG_W-1:0] diag_pad[0:4*QUAD-1];
+  reg [DIAG_W-1:0] quad_max_n2[0:QUAD-1];
+
+  always @(*) begin : pad_diag
+    integer index;
+    for (index = 0; index < 4 * QUAD; index = index + 1) begin
+      if (index < LAY) begin
+        diag_pad[index] = diag_raw[index*DIAG_W+:DIAG_W];
+      end else begin
+        diag_pad[index] = {DIAG_W{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin : quad_max
+    integer quad;
+    for (quad = 0; quad < QUAD; quad = quad + 1) begin
+      quad_max_n2[quad] <= max2(max2(diag_pad[4*quad], diag_pad[4*quad+1]),
+                                max2(diag_pad[4*quad+2], diag_pad[4*quad+3]));
+    end
+  end
+
+  // MAX OVER QUADS
+  reg [DIAG_W-1:0] quad_pad[0:3];
+  reg [DIAG_W-1:0] diag_max_n3;
+
+  always @(*) begin : pad_quads
+    integer index;
+    for (index = 0; index < 4; index = index + 1) begin
+      if (index < QUAD) begin
+        quad_pad[index] = quad_max_n2[index];
+      end else begin
+        quad_pad[index] = {DIAG_W{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    diag_max_n3 <= max2(max2(quad_pad[0], quad_pad[1]), max2(quad_pad[2], quad_pad[3]));
+  end
+
+  // PLUS RHO
+  reg [SUM_W-1:0] bound_n4;
+
+  always @(posedge clk) begin
+    bound_n4 <= {2'b00, diag_max_n3} + {{(SUM_W - 32) {1'b0}}, rho_q};
+  end
+
+  // EXPONENT
+  reg [EXP_W-1:0] exp_n4;
+
+  always @(*) begin : bit_length
+    integer bit_index;
+    exp_n4 = {EXP_W{1'b0}};
+    for (bit_index = 0; bit_index < SUM_W; bit_index = bit_index + 1) begin
+      if (bound_n4[bit_index]) begin
+        exp_n4 = bit_index[EXP_W-1:0] + 1'b1;
+      end
+    end
+  end
+
+  reg [EXP_W-1:0] exp_n5;
+  reg             right_n5;  // E > 22, round and shift right
+  reg [EXP_W-1:0] shift_n5;
+
+  always @(posedge clk) begin
+    exp_n5   <= exp_n4;
+    right_n5 <= (exp_n4 > FRAC_W);
+    shift_n5 <= (exp_n4 > FRAC_W) ? exp_n4 - FRAC_W : FRAC_W - exp_n4;
+  end
+
+  reg snap_v_n5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snap_v_n5 <= 1'b0;
+    end else begin
+      snap_v_n5 <= snap_v_n4;
+    end
+  end
+
+  // NORMALIZE
+  // Round half up before a right shift, exact left shift otherwise.
+  function [WIDE_W-1:0] normalize;
+    input [WIDE_W-1:0] value;
+    input right;
+    input [EXP_W-1:0] shift;
+    reg [WIDE_W-1:0] half;
+    begin
+      if (right) begin
+        half      = {{(WIDE_W - 1) {1'b0}}, 1'b1} << (shift - 1'b1);
+        normalize = $signed(value + half) >>> shift;
+      end else begin
+        normalize = value << shift;
+      end
+    end
+  endfunction
+
+  function [ENT_W-1:0] sat_unsigned;
+    input [WIDE_W-1:0] value;
+    begin
+      if (value > {{(WIDE_W - ENT_W + 1) {1'b0}}, {(ENT_W - 1) {1'b1}}}) begin
+        sat_unsigned = {1'b0, {(ENT_W - 1) {1'b1}}};
+      end else begin
+        sat_unsigned = value[ENT_W-1:0];
+      end
+    end
+  endfunction
+
+  reg [WIDE_W-1:0] norm_tmp_re[0:NTRI-1];
+  reg [WIDE_W-1:0] norm_tmp_im[0:NTRI-1];
+  // N(rho) stays below 2^23 because rho is part of the bound.
+  // verilator lint_off UNUSEDSIGNAL
+  reg [WIDE_W-1:0] rho_tmp;
+  // verilator lint_on UNUSEDSIGNAL
+  reg [WIDE_W-1:0] floor_tmp;
+
+  always @(*) begin : normalize_all
+    integer entry;
+    for (entry = 0; entry < NTRI; entry = entry + 1) begin
+      norm_tmp_re[entry] = normalize(
+        {
+          {(WIDE_W - ACC_W) {snap[entry*2*ACC_W+ACC_W-1]}}, snap[entry*2*ACC_W+:ACC_W]
+        },
+        right_n5,
+        shift_n5
+      );
+      norm_tmp_im[entry] = normalize(
+        {
+          {(WIDE_W - ACC_W) {snap[entry*2*ACC_W+2*ACC_W-1]}}, snap[entry*2*ACC_W+ACC_W+:ACC_W]
+        },
+        right_n5,
+        shift_n5
+      );
+    end
+    rho_tmp   = normalize({{(WIDE_W - 32) {1'b0}}, rho_q}, right_n5, shift_n5);
+    floor_tmp = normalize({{(WIDE_W - 32) {1'b0}}, floor_q}, right_n5, shift_n5);
+  end
+
+  // HAND-OFF REGISTER
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gr_ldl_valid <= 1'b0;
+    end else if (snap_v_n5) begin
+      gr_ldl_valid <= 1'b1;
+    end else if (ldl_gr_ready) begin
+      gr_ldl_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin : handoff_data
+    integer entry;
+    if (snap_v_n5) begin
+      for (entry = 0; entry < NTRI; entry = entry + 1) begin
+        gr_ldl_gram[entry*2*ENT_W+:ENT_W]       <= norm_tmp_re[entry][ENT_W-1:0];
+        gr_ldl_gram[entry*2*ENT_W+ENT_W+:ENT_W] <= norm_tmp_im[entry][ENT_W-1:0];
+      end
+      gr_ldl_exp   <= exp_n5;
+      gr_ldl_rho   <= rho_tmp[ENT_W-1:0];
+      gr_ldl_floor <= sat_unsigned(floor_tmp);
+    end
+  end
+
+endmodule

@@ -1,0 +1,612 @@
+// LDL^H factorization of the regularized Gram with pivot floor and inversion of L.
+
+module mtr_ldl #(
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // GRAM HAND-OFF
+    input  wire                                     gr_ldl_valid,
+    output wire                                     ldl_gr_ready,
+    input  wire [           (LAY*(LAY+1)/2)*48-1:0] gr_ldl_gram,
+    input  wire [                              5:0] gr_ldl_exp,
+    input  wire [                             23:0] gr_ldl_rho,
+    input  wire [                             23:0] gr_ldl_floor,
+    input  wire [((TEN > 1) ? $clog2(TEN) : 1)-1:0] gr_ldl_tenant,
+    input  wire [                              3:0] gr_ldl_jid,
+    input  wire [                              7:0] gr_ldl_group,
+    input  wire                                     gr_ldl_lastg,
+    input  wire [                              1:0] gr_ldl_kind,
+    input  wire [              $clog2(LAY + 1)-1:0] gr_ldl_layers,
+    input  wire [                              3:0] gr_ldl_mask,
+    input  wire                                     gr_ldl_bank,
+    input  wire [        $clog2(8 * ANT * LAY)-1:0] gr_ldl_base,
+    input  wire [                              1:0] gr_ldl_hslot,
+
+    // FILTER BOUNDARY
+    output wire                                     ldl_flt_valid,
+    input  wire                                     flt_ldl_ready,
+    output wire [((LAY > 1) ? $clog2(LAY) : 1)-1:0] ldl_flt_row,
+    output wire                                     ldl_flt_last,
+    output reg  [                       LAY*48-1:0] ldl_flt_linv,
+    output wire [                             23:0] ldl_flt_dinv_mant,
+    output wire [                              4:0] ldl_flt_dinv_exp,
+    output wire [                             23:0] ldl_flt_pivot,
+    output wire [                             23:0] ldl_flt_delta,
+    output wire [                              5:0] ldl_flt_exp,
+    output wire [                             23:0] ldl_flt_rho,
+    output wire [                             23:0] ldl_flt_minpiv,
+    output wire                                     ldl_flt_floor,
+    output wire [((TEN > 1) ? $clog2(TEN) : 1)-1:0] ldl_flt_tenant,
+    output wire [                              3:0] ldl_flt_jid,
+    output wire [                              7:0] ldl_flt_group,
+    output wire                                     ldl_flt_lastg,
+    output wire [                              1:0] ldl_flt_kind,
+    output wire [              $clog2(LAY + 1)-1:0] ldl_flt_layers,
+    output wire [                              3:0] ldl_flt_mask,
+    output wire                                     ldl_flt_bank,
+    output wire [        $clog2(8 * ANT * LAY)-1:0] ldl_flt_base,
+    output wire [                              1:0] ldl_flt_hslot,
+
+    // COUNTERS AND EVENTS
+    output reg  [                          TEN-1:0] ldl_csr_cnt_floor,
+    output reg                                      ldl_csr_ev_valid,
+    output reg  [((TEN > 1) ? $clog2(TEN) : 1)-1:0] ldl_csr_ev_tenant,
+    output wire [                              3:0] ldl_csr_ev_src,
+    output wire [                              3:0] ldl_csr_ev_code,
+    output reg  [                              7:0] ldl_csr_ev_tag,
+    output reg  [                             15:0] ldl_csr_ev_info
+);
+
+  // Each module reads only some of the shared sizes and codes.
+  // verilator lint_off UNUSEDPARAM
+  `include "mtr_cfg.vh"
+  `include "mtr_defs.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam ENT_W = 24;  // Q1.22 for A, Q5.18 for W and L^-1
+  localparam CPX_E = 2 * ENT_W;  // {Q, I}
+  localparam GEXP_W = 6;  // group exponent E
+  localparam DEXP_W = 5;  // reciprocal exponent
+  localparam PROD_W = 2 * ENT_W + 1;  // exact complex product part
+  localparam WPROD_W = 2 * ENT_W + 1;  // A times mantissa
+  localparam DIFF_W = ENT_W + 8;
+  localparam [ENT_W-1:0] ONE_A = 24'd4194304;  // 1.0 in Q1.22
+  localparam [ENT_W-1:0] ONE_L = 24'd262144;  // 1.0 in Q5.18
+  localparam [ENT_W-1:0] ENT_MAX = 24'h7fffff;
+  localparam [ENT_W-1:0] ENT_MIN = 24'h800000;
+  localparam RECIP_LAT = 6;
+  localparam [31:0] LAST_K32 = LAY - 1;
+  localparam [LAY_IDX_W-1:0] LAST_K = LAST_K32[LAY_IDX_W-1:0];
+  localparam signed [PROD_W-1:0] HALF18 = 1 <<< 17;
+  localparam signed [WPROD_W-1:0] WROUND = 1;
+
+  // SATURATION HELPERS
+  function [ENT_W-1:0] sat_ent;
+    input signed [DIFF_W-1:0] value;
+    begin
+      if (value > $signed({{(DIFF_W - ENT_W) {1'b0}}, ENT_MAX})) begin
+        sat_ent = ENT_MAX;
+      end else if (value < $signed({{(DIFF_W - ENT_W) {1'b1}}, ENT_MIN})) begin
+        sat_ent = ENT_MIN;
+      end else begin
+        sat_ent = value[ENT_W-1:0];
+      end
+    end
+  endfunction
+
+  function [ENT_W-1:0] sat_w;
+    input signed [WPROD_W-1:0] value;
+    begin
+      if (value > $signed({{(WPROD_W - ENT_W) {1'b0}}, ENT_MAX})) begin
+        sat_w = ENT_MAX;
+      end else if (value < $signed({{(WPROD_W - ENT_W) {1'b1}}, ENT_MIN})) begin
+        sat_w = ENT_MIN;
+      end else begin
+        sat_w = value[ENT_W-1:0];
+      end
+    end
+  endfunction
+
+  // MATRIX STORE
+  // Upper triangle with diagonal holds A, strictly lower holds B = L^-1.
+  reg  [    CPX_E-1:0] mat                                  [0:LAY*LAY-1];
+
+  // GROUP STATE
+  reg                  busy;
+  reg                  out_act;
+  reg  [LAY_IDX_W-1:0] out_row;
+  reg  [    ENT_W-1:0] floor_eff;
+  reg  [    LAY_W-1:0] layers;
+  reg  [   GEXP_W-1:0] group_exp;
+  reg  [    ENT_W-1:0] rho_norm;
+  reg  [    TEN_W-1:0] tag_tenant;
+  reg  [          3:0] tag_jid;
+  reg  [  GROUP_W-1:0] tag_group;
+  reg                  tag_lastg;
+  reg  [          1:0] tag_kind;
+  reg  [          3:0] tag_mask;
+  reg                  tag_bank;
+  reg  [  CMEM_AW-1:0] tag_base;
+  reg  [          1:0] tag_hslot;
+
+  // PER LAYER RESULTS
+  reg  [    ENT_W-1:0] piv_d                                [    0:LAY-1];
+  reg  [    ENT_W-1:0] piv_delta                            [    0:LAY-1];
+  reg  [    ENT_W-1:0] dinv_mant                            [    0:LAY-1];
+  reg  [   DEXP_W-1:0] dinv_exp                             [    0:LAY-1];
+  reg  [    ENT_W-1:0] min_pivot;
+  reg                  floored;
+  reg  [LAY_IDX_W-1:0] floor_first;
+  reg  [    LAY_W-1:0] floor_count;
+
+  wire                 load = gr_ldl_valid && !busy;
+  wire                 beat_done = out_act && flt_ldl_ready;
+
+  assign ldl_gr_ready = !busy;
+
+  // ISSUE CONTROL
+  reg                  iss_act;
+  reg  [LAY_IDX_W-1:0] iss_k;
+  reg  [LAY_IDX_W-1:0] iss_row;
+  reg                  wnext_v;
+  reg  [LAY_IDX_W-1:0] wnext_k;
+  reg  [    CPX_E-1:0] wnext                                        [0:LAY-1];
+  reg  [    CPX_E-1:0] wcur                                         [0:LAY-1];
+
+  wire                 iss_first = !iss_act && wnext_v;
+  wire                 iss_v = iss_act || wnext_v;
+  wire [LAY_IDX_W-1:0] cur_k = iss_act ? iss_k : wnext_k;
+  wire [LAY_IDX_W-1:0] cur_row = iss_act ? iss_row : wnext_k + 1'b1;
+  wire                 iss_end = iss_v && (cur_row == LAST_K);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_act <= 1'b0;
+      iss_k   <= {LAY_IDX_W{1'b0}};
+      iss_row <= {LAY_IDX_W{1'b0}};
+    end else if (iss_v) begin
+      iss_act <= !iss_end;
+      iss_k   <= cur_k;
+      iss_row <= cur_row + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin : wcur_load
+    integer lane;
+    if (iss_first) begin
+      for (lane = 0; lane < LAY; lane = lane + 1) begin
+        wcur[lane] <= wnext[lane];
+      end
+    end
+  end
+
+  // ROW READS
+  reg [CPX_E-1:0] row_i[0:LAY-1];  // row under update, or output row
+  reg [CPX_E-1:0] row_k[0:LAY-1];  // pivot row
+  reg [CPX_E-1:0] w_use[0:LAY-1];
+  wire [LAY_IDX_W-1:0] read_i = out_act ? out_row : cur_row;
+
+  always @(*) begin : row_reads
+    integer lane;
+    for (lane = 0; lane < LAY; lane = lane + 1) begin
+      row_i[lane] = mat[read_i*LAY+lane];
+      row_k[lane] = mat[cur_k*LAY+lane];
+      w_use[lane] = iss_first ? wnext[lane] : wcur[lane];
+    end
+  end
+
+  // OPERAND STAGE
+  reg                 op_v_s1;
+  reg                 op_tok_s1;
+  reg [LAY_IDX_W-1:0] op_row_s1;
+  reg [      LAY-1:0] op_en_s1;
+  reg [    CPX_E-1:0] op_a_s1   [0:LAY-1];
+  reg [    CPX_E-1:0] op_b_s1   [0:LAY-1];
+  reg [    CPX_E-1:0] op_old_s1 [0:LAY-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_v_s1   <= 1'b0;
+      op_tok_s1 <= 1'b0;
+    end else begin
+      op_v_s1   <= iss_v;
+      op_tok_s1 <= iss_first;
+    end
+  end
+
+  always @(posedge clk) begin : operand_stage
+    integer lane;
+    op_row_s1 <= cur_row;
+    for (lane = 0; lane < LAY; lane = lane + 1) begin
+      op_old_s1[lane] <= row_i[lane];
+      if (lane > cur_k) begin
+        op_a_s1[lane] <= w_use[lane];
+      end else if (lane[LAY_IDX_W-1:0] == cur_k) begin
+        op_a_s1[lane] <= {{ENT_W{1'b0}}, ONE_L};
+      end else begin
+        op_a_s1[lane] <= row_k[lane];
+      end
+      if (lane >= cur_row) begin
+        op_b_s1[lane] <= row_k[cur_row];
+      end else begin
+        op_b_s1[lane] <= w_use[cur_row];
+      end
+      op_en_s1[lane] <= (lane >= cur_row) || (lane <= cur_k);
+    end
+  end
+
+  // PRODUCTS
+  wire signed [PROD_W-1:0] prod_re_s3[0:LAY-1];
+  wire signed [PROD_W-1:0] prod_im_s3[0:LAY-1];
+
+  genvar lane_g;
+  generate
+    for (lane_g = 0; lane_g < LAY; lane_g = lane_g + 1) begin : g_lane
+      mtr_cmul #(
+          .AW(ENT_W),
+          .BW(ENT_W)
+      ) u_cmul (
+          .clk(clk),
+          .en(1'b1),
+          .conj_b(1'b1),
+          .a_re(op_a_s1[lane_g][ENT_W-1:0]),
+          .a_im(op_a_s1[lane_g][CPX_E-1:ENT_W]),
+          .b_re(op_b_s1[lane_g][ENT_W-1:0]),
+          .b_im(op_b_s1[lane_g][CPX_E-1:ENT_W]),
+          .p_re(prod_re_s3[lane_g]),
+          .p_im(prod_im_s3[lane_g])
+      );
+    end
+  endgenerate
+
+  reg                 op_v_s2;
+  reg                 op_tok_s2;
+  reg [LAY_IDX_W-1:0] op_row_s2;
+  reg [      LAY-1:0] op_en_s2;
+  reg [    CPX_E-1:0] op_old_s2 [0:LAY-1];
+  reg                 op_v_s3;
+  reg                 op_tok_s3;
+  reg [LAY_IDX_W-1:0] op_row_s3;
+  reg [      LAY-1:0] op_en_s3;
+  reg [    CPX_E-1:0] op_old_s3 [0:LAY-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_v_s2   <= 1'b0;
+      op_tok_s2 <= 1'b0;
+      op_v_s3   <= 1'b0;
+      op_tok_s3 <= 1'b0;
+    end else begin
+      op_v_s2   <= op_v_s1;
+      op_tok_s2 <= op_tok_s1;
+      op_v_s3   <= op_v_s2;
+      op_tok_s3 <= op_tok_s2;
+    end
+  end
+
+  always @(posedge clk) begin : operand_delay
+    integer lane;
+    op_row_s2 <= op_row_s1;
+    op_en_s2  <= op_en_s1;
+    op_row_s3 <= op_row_s2;
+    op_en_s3  <= op_en_s2;
+    for (lane = 0; lane < LAY; lane = lane + 1) begin
+      op_old_s2[lane] <= op_old_s1[lane];
+      op_old_s3[lane] <= op_old_s2[lane];
+    end
+  end
+
+  // WRITE-BACK VALUES
+  reg [CPX_E-1:0] wb_new[0:LAY-1];
+
+  always @(*) begin : writeback_values
+    integer lane;
+    // The rounded product fits in DIFF_W bits, the top bits are sign copies.
+    // verilator lint_off UNUSEDSIGNAL
+    reg signed [PROD_W-1:0] rnd_re;
+    reg signed [PROD_W-1:0] rnd_im;
+    // verilator lint_on UNUSEDSIGNAL
+    reg signed [DIFF_W-1:0] diff_re;
+    reg signed [DIFF_W-1:0] diff_im;
+    for (lane = 0; lane < LAY; lane = lane + 1) begin
+      rnd_re = (prod_re_s3[lane] + HALF18) >>> 18;
+      rnd_im = (prod_im_s3[lane] + HALF18) >>> 18;
+      diff_re = {{(DIFF_W - ENT_W) {op_old_s3[lane][ENT_W-1]}}, op_old_s3[lane][ENT_W-1:0]} - rnd_re[DIFF_W-1:0];
+      diff_im = {{(DIFF_W - ENT_W) {op_old_s3[lane][CPX_E-1]}}, op_old_s3[lane][CPX_E-1:ENT_W]} - rnd_im[DIFF_W-1:0];
+      wb_new[lane][ENT_W-1:0] = sat_ent(diff_re);
+      if (lane[LAY_IDX_W-1:0] == op_row_s3) begin
+        wb_new[lane][CPX_E-1:ENT_W] = {ENT_W{1'b0}};
+      end else begin
+        wb_new[lane][CPX_E-1:ENT_W] = sat_ent(diff_im);
+      end
+    end
+  end
+
+  // MATRIX WRITES
+  always @(posedge clk) begin : matrix_write
+    integer row;
+    integer col;
+    integer tri_index;
+    reg [ENT_W:0] diag_sum;
+    if (load) begin
+      tri_index = 0;
+      for (row = 0; row < LAY; row = row + 1) begin
+        for (col = 0; col < LAY; col = col + 1) begin
+          if (col >= row) begin
+            mat[row*LAY+col] <= gr_ldl_gram[tri_index*CPX_E+:CPX_E];
+            tri_index = tri_index + 1;
+          end else begin
+            mat[row*LAY+col] <= {CPX_E{1'b0}};
+          end
+        end
+      end
+      for (row = 0; row < LAY; row = row + 1) begin
+        diag_sum = {1'b0, gr_ldl_gram[(row*LAY-(row*(row-1))/2)*CPX_E+:ENT_W]} + {1'b0, gr_ldl_rho};
+        mat[row*LAY+row] <= {{ENT_W{1'b0}}, sat_ent({{(DIFF_W - ENT_W - 1) {1'b0}}, diag_sum})};
+      end
+    end else if (op_v_s3) begin
+      for (col = 0; col < LAY; col = col + 1) begin
+        if (op_en_s3[col]) begin
+          mat[op_row_s3*LAY+col] <= wb_new[col];
+        end
+      end
+    end
+  end
+
+  // PIVOT STAGE
+  // The token of row k+1 reaches this stage in the cycle its write-back is visible.
+  reg                         tok_v_s4;
+  reg         [LAY_IDX_W-1:0] tok_k_s4;
+  wire        [LAY_IDX_W-1:0] fk = tok_k_s4;
+  wire signed [    ENT_W-1:0] piv_raw = mat[{fk, fk}][ENT_W-1:0];
+  wire                        piv_active = ({1'b0, fk} < layers);
+  wire                        piv_low = piv_active && (piv_raw < $signed(floor_eff));
+  wire        [    ENT_W-1:0] piv_val = !piv_active ? ONE_A : (piv_low ? floor_eff : piv_raw);
+  wire        [    ENT_W-1:0] piv_add = piv_low ? floor_eff - piv_raw : {ENT_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tok_v_s4 <= 1'b0;
+      tok_k_s4 <= {LAY_IDX_W{1'b0}};
+    end else if (load) begin
+      tok_v_s4 <= 1'b1;
+      tok_k_s4 <= {LAY_IDX_W{1'b0}};
+    end else begin
+      tok_v_s4 <= op_tok_s3;
+      tok_k_s4 <= op_row_s3;
+    end
+  end
+
+  reg                 rcp_in_v;
+  reg [    ENT_W-1:0] rcp_in_x;
+  reg [LAY_IDX_W-1:0] rcp_k_pipe[0:RECIP_LAT];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rcp_in_v <= 1'b0;
+    end else begin
+      rcp_in_v <= tok_v_s4;
+    end
+  end
+
+  always @(posedge clk) begin : pivot_stage
+    integer stage;
+    if (tok_v_s4) begin
+      piv_d[fk]     <= piv_val;
+      piv_delta[fk] <= piv_add;
+    end
+    rcp_in_x      <= piv_val;
+    rcp_k_pipe[0] <= fk;
+    for (stage = 1; stage <= RECIP_LAT; stage = stage + 1) begin
+      rcp_k_pipe[stage] <= rcp_k_pipe[stage-1];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      min_pivot   <= {ENT_W{1'b1}};
+      floored     <= 1'b0;
+      floor_first <= {LAY_IDX_W{1'b0}};
+      floor_count <= {LAY_W{1'b0}};
+    end else if (load) begin
+      min_pivot   <= {ENT_W{1'b1}};
+      floored     <= 1'b0;
+      floor_first <= {LAY_IDX_W{1'b0}};
+      floor_count <= {LAY_W{1'b0}};
+    end else if (tok_v_s4 && piv_active) begin
+      if (piv_val < min_pivot) begin
+        min_pivot <= piv_val;
+      end
+      if (piv_low) begin
+        floored     <= 1'b1;
+        floor_count <= floor_count + 1'b1;
+        if (!floored) begin
+          floor_first <= fk;
+        end
+      end
+    end
+  end
+
+  // RECIPROCAL
+  wire                 rcp_out_v;
+  wire [    ENT_W-1:0] rcp_mant;
+  wire [   DEXP_W-1:0] rcp_exp;
+  wire [LAY_IDX_W-1:0] rk = rcp_k_pipe[RECIP_LAT];
+
+  mtr_recip #(
+      .IN_W(ENT_W)
+  ) u_recip (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(rcp_in_v),
+      .in_x(rcp_in_x),
+      .out_valid(rcp_out_v),
+      .out_mant(rcp_mant),
+      .out_exp(rcp_exp)
+  );
+
+  always @(posedge clk) begin
+    if (rcp_out_v) begin
+      dinv_mant[rk] <= rcp_mant;
+      dinv_exp[rk]  <= rcp_exp;
+    end
+  end
+
+  // ROW OF L^H
+  reg                        w_v_s1;
+  reg        [LAY_IDX_W-1:0] w_k_s1;
+  reg        [     DEXP_W:0] w_shift_s1;
+  reg signed [  WPROD_W-1:0] w_prod_re_s1                          [0:LAY-1];
+  reg signed [  WPROD_W-1:0] w_prod_im_s1                          [0:LAY-1];
+  reg                        w_v_s2;
+  reg        [LAY_IDX_W-1:0] w_k_s2;
+  reg signed [  WPROD_W-1:0] w_half_re_s2                          [0:LAY-1];
+  reg signed [  WPROD_W-1:0] w_half_im_s2                          [0:LAY-1];
+  wire                       w_start = rcp_out_v && (rk != LAST_K);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_v_s1  <= 1'b0;
+      w_v_s2  <= 1'b0;
+      wnext_v <= 1'b0;
+      wnext_k <= {LAY_IDX_W{1'b0}};
+    end else begin
+      w_v_s1 <= w_start;
+      w_v_s2 <= w_v_s1;
+      if (w_v_s2) begin
+        wnext_v <= 1'b1;
+        wnext_k <= w_k_s2;
+      end else if (iss_first) begin
+        wnext_v <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : w_pipe
+    integer lane;
+    w_k_s1     <= rk;
+    w_shift_s1 <= {1'b0, rcp_exp} + 6'd4;
+    w_k_s2     <= w_k_s1;
+    for (lane = 0; lane < LAY; lane = lane + 1) begin
+      w_prod_re_s1[lane] <= $signed(mat[rk*LAY+lane][ENT_W-1:0]) * $signed({1'b0, rcp_mant});
+      w_prod_im_s1[lane] <= $signed(mat[rk*LAY+lane][CPX_E-1:ENT_W]) * $signed({1'b0, rcp_mant});
+      w_half_re_s2[lane] <= w_prod_re_s1[lane] >>> w_shift_s1;
+      w_half_im_s2[lane] <= w_prod_im_s1[lane] >>> w_shift_s1;
+      if (w_v_s2) begin
+        wnext[lane] <= {
+          sat_w((w_half_im_s2[lane] + WROUND) >>> 1), sat_w((w_half_re_s2[lane] + WROUND) >>> 1)
+        };
+      end
+    end
+  end
+
+  // GROUP LOAD AND OUTPUT
+  wire compute_done = rcp_out_v && (rk == LAST_K);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy    <= 1'b0;
+      out_act <= 1'b0;
+      out_row <= {LAY_IDX_W{1'b0}};
+    end else begin
+      if (load) begin
+        busy <= 1'b1;
+      end else if (beat_done && ldl_flt_last) begin
+        busy <= 1'b0;
+      end
+      if (compute_done) begin
+        out_act <= 1'b1;
+        out_row <= {LAY_IDX_W{1'b0}};
+      end else if (beat_done) begin
+        out_act <= !ldl_flt_last;
+        out_row <= out_row + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (load) begin
+      floor_eff  <= (gr_ldl_floor == {ENT_W{1'b0}}) ? {{(ENT_W - 1) {1'b0}}, 1'b1} : gr_ldl_floor;
+      layers     <= gr_ldl_layers;
+      group_exp  <= gr_ldl_exp;
+      rho_norm   <= gr_ldl_rho;
+      tag_tenant <= gr_ldl_tenant;
+      tag_jid    <= gr_ldl_jid;
+      tag_group  <= gr_ldl_group;
+      tag_lastg  <= gr_ldl_lastg;
+      tag_kind   <= gr_ldl_kind;
+      tag_mask   <= gr_ldl_mask;
+      tag_bank   <= gr_ldl_bank;
+      tag_base   <= gr_ldl_base;
+      tag_hslot  <= gr_ldl_hslot;
+    end
+  end
+
+  always @(*) begin : linv_row
+    integer col;
+    for (col = 0; col < LAY; col = col + 1) begin
+      if (col < out_row) begin
+        ldl_flt_linv[col*CPX_E+:CPX_E] = row_i[col];
+      end else begin
+        ldl_flt_linv[col*CPX_E+:CPX_E] = {CPX_E{1'b0}};
+      end
+    end
+  end
+
+  assign ldl_flt_valid     = out_act;
+  assign ldl_flt_row       = out_row;
+  assign ldl_flt_last      = (out_row == LAST_K);
+  assign ldl_flt_dinv_mant = dinv_mant[out_row];
+  assign ldl_flt_dinv_exp  = dinv_exp[out_row];
+  assign ldl_flt_pivot     = piv_d[out_row];
+  assign ldl_flt_delta     = piv_delta[out_row];
+  assign ldl_flt_exp       = group_exp;
+  assign ldl_flt_rho       = rho_norm;
+  assign ldl_flt_minpiv    = min_pivot;
+  assign ldl_flt_floor     = floored;
+  assign ldl_flt_tenant    = tag_tenant;
+  assign ldl_flt_jid       = tag_jid;
+  assign ldl_flt_group     = tag_group;
+  assign ldl_flt_lastg     = tag_lastg;
+  assign ldl_flt_kind      = tag_kind;
+  assign ldl_flt_layers    = layers;
+  assign ldl_flt_mask      = tag_mask;
+  assign ldl_flt_bank      = tag_bank;
+  assign ldl_flt_base      = tag_base;
+  assign ldl_flt_hslot     = tag_hslot;
+
+  // FLOOR COUNTER AND EVENT
+  // Padded to the event fields, the top bits are zero.
+  // verilator lint_off UNUSEDSIGNAL
+  wire [LAY_IDX_W+3:0] first_wide = {4'd0, floor_first};
+  wire [LAY_W+4:0] count_wide = {5'd0, floor_count};
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign ldl_csr_ev_src  = EL_PIVOT;
+  assign ldl_csr_ev_code = 4'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ldl_csr_cnt_floor <= {TEN{1'b0}};
+      ldl_csr_ev_valid  <= 1'b0;
+      ldl_csr_ev_tenant <= {TEN_W{1'b0}};
+      ldl_csr_ev_tag    <= 8'd0;
+      ldl_csr_ev_info   <= 16'd0;
+    end else begin
+      ldl_csr_cnt_floor <= {TEN{1'b0}};
+      ldl_csr_ev_valid  <= 1'b0;
+      if (compute_done && floored) begin
+        ldl_csr_cnt_floor[tag_tenant] <= 1'b1;
+        ldl_csr_ev_valid  <= 1'b1;
+        ldl_csr_ev_tenant <= tag_tenant;
+        ldl_csr_ev_tag    <= tag_group;
+        ldl_csr_ev_info   <= {1'b0, tag_jid, 2'b00, first_wide[3:0], count_wide[4:0]};
+      end
+    end
+  end
+
+endmodule
