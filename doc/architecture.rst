@@ -168,9 +168,6 @@ tenant 0 in the low bits). Every unit that needs a value takes it from here.
    * - csr_host_fbud
      - 8
      - filter budget F_T, groups per slot
-   * - csr_host_rate
-     - 8
-     - peak arrival rate r_T in 1/256 vectors per cycle
    * - csr_host_cmem_base, csr_host_cmem_limit
      - CMEM_AW + 1
      - cmem partition [base, limit)
@@ -290,6 +287,9 @@ Array (``mtr_apply``, ``mtr_demap``)
   * Prefetch: ``sch_ap_pf_valid``, ``sch_ap_pf_tenant``, ``sch_ap_pf_addr``
     (record base), ``ap_sch_pf_ready`` (shadow set free). ``ap_sch_pf_done``
     pulse with ``ap_sch_pf_fault``.
+  * ``sch_ap_pf_drop`` pulse: the scheduler abandons the loaded record (its
+    job was aborted or its prefetch faulted). ``mtr_apply`` frees the shadow
+    set and ``mtr_demap`` drops the parameters of its header.
   * Op: ``sch_ap_op_valid`` and ``sch_ap_op_meta`` (OPM_W), issued in the same
     cycle as the pop ``sch_io_rd_valid``. The op with ``first`` set swaps the
     shadow set in, and may only issue after ``ap_sch_pf_done``.
@@ -305,7 +305,7 @@ APB side (``mtr_csr``)
     ``sch_csr_cq_head`` (32 per tenant, valid bit set when not empty),
     ``sch_csr_cq_count`` (5 per tenant).
   * Events: ``<u>_csr_ev_valid``, ``_tenant``, ``_src`` (4), ``_code`` (4),
-    ``_tag`` (8), ``_info`` (16) from ``sch``, ``io``, ``gr``, ``ldl``,
-    ``flt`` and ``cm``. Counter pulses ``<u>_csr_cnt_<name>`` per tenant.
+    ``_tag`` (8), ``_info`` (16) from ``sch``, ``io``, ``gr``, ``ldl`` and
+    ``cm``. Counter pulses ``<u>_csr_cnt_<name>`` per tenant.
   * Ranking: ``gr_csr_rank_valid`` pulse per tenant, ``gr_csr_rank``
     (LAY x LAY_IDX_W per tenant, strongest user first).

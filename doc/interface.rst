@@ -264,8 +264,9 @@ the queue, the admitted costs or the completion queue.
      - 1 to 16
    * - DESC2
      - [17:16]
-     - kind (EST)
-     - 0 MMSE, 1 ADMM, 2 AUTO, 3 ZF
+     - kind
+     - 0 MMSE, 1 ADMM, 2 AUTO, 3 ZF: the bank kind an EST job builds, or
+       the bank kind an UL or DL job expects
    * - DESC2
      - [21:20]
      - modulation (UL)
@@ -354,8 +355,9 @@ not ready). On ``llr_m`` a beat already presented completes, an open packet
 is closed with a RESET terminating beat, and the rest of the tenant's egress
 partition is discarded. Downstream credits survive the soft reset. The
 tenant's configuration, committed and shadow, and its counters and error log
-are kept. The soft reset takes effect in the cycle after the write to
-``TEN_RST`` and lasts until ``TEN_RST`` reads zero for that tenant. While it
+are kept. The soft reset takes effect in the cycle in which the write to
+``TEN_RST`` completes and lasts 16 cycles, while ``TEN_RST`` reads one for
+that tenant. While it
 lasts, the tenant's beats on the input streams are dropped without being
 counted and pushes to its queue are refused with ``VE_DISABLED``.
 

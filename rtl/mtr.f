@@ -1,6 +1,42 @@
 +incdir+rtl/include
-rtl/common/mtr_rst_sync.v
-rtl/common/mtr_sram_1rw.v
-rtl/common/mtr_sram_1r1w.v
-rtl/common/mtr_fifo.v
++incdir+rtl/common
 rtl/common/mtr_cmul.v
+rtl/common/mtr_fifo.v
+rtl/common/mtr_recip.v
+rtl/common/mtr_rsqrt.v
+rtl/common/mtr_rst_sync.v
+rtl/common/mtr_sram_1r1w.v
+rtl/common/mtr_sram_1rw.v
+rtl/apply/mtr_apply.v
+rtl/apply/mtr_apply_tile.v
+rtl/cmem/mtr_cmem.v
+rtl/cmem/mtr_cmem_banks.v
+rtl/csr/mtr_csr.v
+rtl/csr/mtr_csr_log.v
+rtl/demap/mtr_demap.v
+rtl/demap/mtr_demap_layer.v
+rtl/demap/mtr_demap_param.v
+rtl/filt/mtr_filt.v
+rtl/filt/mtr_filt_inv.v
+rtl/filt/mtr_filt_out.v
+rtl/filt/mtr_filt_prod.v
+rtl/gram/mtr_gram.v
+rtl/gram/mtr_gram_norm.v
+rtl/gram/mtr_gram_rank.v
+rtl/io/mtr_io.v
+rtl/io/mtr_io_dlq.v
+rtl/io/mtr_io_egress.v
+rtl/io/mtr_io_ingress.v
+rtl/io/mtr_io_pack.v
+rtl/ldl/mtr_ldl.v
+rtl/sched/mtr_sched.v
+rtl/sched/mtr_sched_admit.v
+rtl/sched/mtr_sched_cq.v
+rtl/sched/mtr_sched_issue.v
+rtl/sched/mtr_sched_rr.v
+rtl/sched/mtr_sched_ten.v
+rtl/sched/mtr_sched_time.v
+rtl/sched/mtr_sched_ul.v
+rtl/sched/mtr_sched_req.v
+rtl/sched/mtr_sched_ev.v
+rtl/mtr_top.v

@@ -338,11 +338,12 @@ Each tenant has a 16-entry error log and the host page one more. An entry is
 and code positions of ``mtr_defs.vh`` (valid in bit 31, info in [30:16]).
 When the log is full a new entry is lost and ERR_COUNT bit 31 is set until
 the next read of ERR_LOG. Several events in one cycle are logged in the order
-scheduler, io, gram, ldl, filt, cmem.
+scheduler, io, gram, ldl, cmem.
 
 Soft reset timing
 ~~~~~~~~~~~~~~~~~
 
 A write of one to ``TEN_RST`` bit t raises the soft reset of tenant t for 16
-cycles, starting in the cycle after the write completes. ``TEN_RST`` bit t
+cycles, starting in the cycle in which the write completes (``pready`` high).
+``csr_ten_rst`` pulses in that first cycle. ``TEN_RST`` bit t
 reads one during those cycles. A second write during them is ignored.

@@ -31,8 +31,11 @@ module mtr_apply #(
     ap_dm_x
 );
 
+  // Each module reads only some of the shared sizes and codes.
+  /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam SHIFT_W = 6;
   localparam WORD_W = $clog2(REC_WORDS);

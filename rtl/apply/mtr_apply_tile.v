@@ -13,7 +13,10 @@ module mtr_apply_tile #(
     sum
 );
 
+  // Each module reads only some of the shared sizes and codes.
+  /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam ROWS = LAY;
   localparam COLS = LANE_ANT;

@@ -29,7 +29,6 @@ module mtr_csr #(
     output wire [                  TEN-1:0] csr_ten_in_rst,
     output wire [               TEN*16-1:0] csr_host_rsv,
     output wire [                TEN*8-1:0] csr_host_fbud,
-    output wire [                TEN*8-1:0] csr_host_rate,
     output wire [TEN*($clog2(8*ANT*LAY)+1)-1:0] csr_host_cmem_base,
     output wire [TEN*($clog2(8*ANT*LAY)+1)-1:0] csr_host_cmem_limit,
     output wire [               TEN*12-1:0] csr_host_aing_base,
@@ -63,14 +62,14 @@ module mtr_csr #(
     input  wire [                TEN*5-1:0] sch_csr_cq_count,
     input  wire [               TEN*32-1:0] sch_csr_status,
 
-    // EVENTS, in logging order sch, io, gr, ldl, flt, cm
-    input  wire [                      5:0] ev_valid,
-    input  wire [  6*((TEN > 1) ? $clog2(TEN) : 1)-1:0] ev_tenant,
-    input  wire [                    6*4-1:0] ev_src,
-    input  wire [                    6*4-1:0] ev_code,
-    input  wire [                    6*8-1:0] ev_tag,
+    // EVENTS, in logging order sch, io, gr, ldl, cm
+    input  wire [                      4:0] ev_valid,
+    input  wire [  5*((TEN > 1) ? $clog2(TEN) : 1)-1:0] ev_tenant,
+    input  wire [                    5*4-1:0] ev_src,
+    input  wire [                    5*4-1:0] ev_code,
+    input  wire [                    5*8-1:0] ev_tag,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [                   6*16-1:0] ev_info,  // the log keeps bits [14:0]
+    input  wire [                   5*16-1:0] ev_info,  // the log keeps bits [14:0]
     /* verilator lint_on UNUSEDSIGNAL */
 
     // COUNTER PULSES
@@ -80,6 +79,8 @@ module mtr_csr #(
     input  wire [                  TEN-1:0] io_csr_cnt_lay_drop,
     input  wire [                  TEN-1:0] gr_csr_cnt_est_drop,
     input  wire [                  TEN-1:0] ldl_csr_cnt_floor,
+    input  wire [                  TEN-1:0] cm_csr_cnt_rdfault,
+    input  wire [                  TEN-1:0] cm_csr_cnt_wrfault,
     input  wire                             io_csr_host_lockstep,
 
     // USER RANKING
@@ -87,10 +88,13 @@ module mtr_csr #(
     input  wire [TEN*LAY*((LAY > 1) ? $clog2(LAY) : 1)-1:0] gr_csr_rank
 );
 
+  // Each module reads only some of the shared sizes and codes.
+  /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
-  localparam NSRC = 6;
+  localparam NSRC = 5;
   localparam CMB_W = CMEM_AW + 1;
   localparam AIB_W = 12;
   localparam LIB_W = 10;
@@ -247,7 +251,6 @@ module mtr_csr #(
   assign csr_ten_rst         = host_rst_pulse;
   assign csr_host_rsv        = host_rsv;
   assign csr_host_fbud       = host_fbud;
-  assign csr_host_rate       = host_rate;
   assign csr_host_cmem_base  = host_cmem_base;
   assign csr_host_cmem_limit = host_cmem_limit;
   assign csr_host_aing_base  = host_aing_base;
@@ -779,8 +782,9 @@ module mtr_csr #(
         end
         if (gr_csr_cnt_est_drop[t]) ten_count[(t*NCNT+4)*32+:32] <= ten_count[(t*NCNT+4)*32+:32] + 32'd1;
         if (ldl_csr_cnt_floor[t]) ten_count[(t*NCNT+5)*32+:32] <= ten_count[(t*NCNT+5)*32+:32] + 32'd1;
-        if (log_valid[t*NSRC+5] && (ev_src[5*4+:4] == EL_CMEM)) begin
-          ten_count[(t*NCNT+6)*32+:32] <= ten_count[(t*NCNT+6)*32+:32] + 32'd1;
+        if (cm_csr_cnt_rdfault[t] || cm_csr_cnt_wrfault[t]) begin
+          ten_count[(t*NCNT+6)*32+:32] <= ten_count[(t*NCNT+6)*32+:32] +
+              {31'd0, cm_csr_cnt_rdfault[t]} + {31'd0, cm_csr_cnt_wrfault[t]};
         end
         for (u = 1; u < 8; u = u + 1) begin
           if (log_valid[t*NSRC+0] && (ev_src[3:0] == EL_JOB) && (ev_code[3:0] == u[3:0])) begin

@@ -20,8 +20,11 @@ module mtr_demap #(
     dm_io_llr
 );
 
+  // Each module reads only some of the shared sizes and codes.
+  /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam MANT_W = 16;
   localparam GEXP_W = 10;

@@ -19,8 +19,11 @@ module mtr_demap_param #(
     shadow_mu
 );
 
+  // Each module reads only some of the shared sizes and codes.
+  /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam LANES_R = 2;  // reciprocal units
   localparam ISSUE = LAY / LANES_R;  // issue cycles per header

@@ -49,7 +49,10 @@ module mtr_filt #(
     flt_sch_est_fault
 );
 
+  // Each module reads only some of the shared sizes and codes.
+  /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam ENT_W = 24;
   localparam ENT_C = 2 * ENT_W;

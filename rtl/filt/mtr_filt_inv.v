@@ -30,7 +30,10 @@ module mtr_filt_inv #(
     inv_gain
 );
 
+  // Each module reads only some of the shared sizes and codes.
+  /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam ENT_W = 24;  // M, P and U parts
   localparam ENT_C = 2 * ENT_W;

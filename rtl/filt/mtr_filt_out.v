@@ -39,8 +39,11 @@ module mtr_filt_out #(
     flt_sch_est_fault
 );
 
+  // Each module reads only some of the shared sizes and codes.
+  /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam ENT_W = 24;
   localparam QUADS = ANT / 4;
@@ -58,7 +61,6 @@ module mtr_filt_out #(
   localparam FILL_W = $clog2(FILL_SLOTS);
   localparam ACC_W = CMEM_W + 64;
   localparam CWORD_W = $clog2(REC_WORDS + 1);
-  localparam MASK_W = LANES;
   localparam WQ_DEPTH = 4;
   localparam WQ_CNT_W = $clog2(WQ_DEPTH + 1);
   localparam WQ_W = CMEM_W + CMEM_AW + TEN_W + 4 + 4;  // plus jid and word flags

@@ -26,7 +26,10 @@ module mtr_filt_prod #(
     prod_wr_data
 );
 
+  // Each module reads only some of the shared sizes and codes.
+  /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam ENT_W = 24;
   localparam ENT_C = 2 * ENT_W;

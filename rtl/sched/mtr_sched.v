@@ -120,12 +120,16 @@ module mtr_sched #(
     ap_sch_pf_ready,
     ap_sch_pf_done,
     ap_sch_pf_fault,
+    sch_ap_pf_drop,
     sch_ap_op_valid,
     sch_ap_op_meta
 );
 
+  // Each module reads only some of the shared sizes and codes.
+  /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam IDX_W = 12;
   localparam EL_W = 17;
@@ -134,15 +138,7 @@ module mtr_sched #(
   localparam POS_W = AING_AW + 1;
   localparam ROOM_W = EGR_AW + 1;
   localparam QE_W = 96;
-
-  // Field positions of the queue entry, low bits first.
-  localparam QF_BUNDLE = 8;
-  localparam QF_KIND = 16;
-  localparam QF_LAYERS = 18;
-  localparam QF_MASK = 23;
-  localparam QF_NPRB = 36;
-  localparam QF_PRB0 = 45;
-  localparam QF_SLOT = 58;
+  localparam JOB_W = QE_W - 6;
 
   // CLOCK, RESET AND STROBES
   input wire clk;
@@ -175,12 +171,12 @@ module mtr_sched #(
   input wire [TEN-1:0] csr_sch_cq_pop;
   output wire [TEN*32-1:0] sch_csr_cq_head;
   output wire [TEN*5-1:0] sch_csr_cq_count;
-  output reg sch_csr_ev_valid;
-  output reg [TEN_W-1:0] sch_csr_ev_tenant;
-  output reg [3:0] sch_csr_ev_src;
-  output reg [3:0] sch_csr_ev_code;
-  output reg [7:0] sch_csr_ev_tag;
-  output reg [15:0] sch_csr_ev_info;
+  output wire sch_csr_ev_valid;
+  output wire [TEN_W-1:0] sch_csr_ev_tenant;
+  output wire [3:0] sch_csr_ev_src;
+  output wire [3:0] sch_csr_ev_code;
+  output wire [7:0] sch_csr_ev_tag;
+  output wire [15:0] sch_csr_ev_info;
   output wire [TEN-1:0] sch_csr_cnt_admit;
   output wire [TEN-1:0] sch_csr_cnt_done;
   output wire [TEN-1:0] sch_csr_cnt_abort;
@@ -274,6 +270,7 @@ module mtr_sched #(
   input wire ap_sch_pf_ready;
   input wire ap_sch_pf_done;
   input wire ap_sch_pf_fault;
+  output wire sch_ap_pf_drop;
   output wire sch_ap_op_valid;
   output wire [OPM_W-1:0] sch_ap_op_meta;
 
@@ -307,20 +304,7 @@ module mtr_sched #(
   wire [TEN_W-1:0] commit_tenant;
   wire [1:0] commit_type;
   wire [7:0] commit_tag;
-  wire [IDX_W-1:0] commit_tsym;
-  wire [IDX_W-1:0] commit_bidx;
-  wire [7:0] commit_slot;
-  wire [3:0] commit_sym;
-  wire [8:0] commit_prb0;
-  wire [8:0] commit_nprb;
-  wire [8:0] commit_p1;
-  wire [3:0] commit_mask;
-  wire [4:0] commit_layers;
-  wire [1:0] commit_kind;
-  wire [1:0] commit_mod;
-  wire [3:0] commit_iter;
-  wire [1:0] commit_bundle;
-  wire [7:0] commit_ngroups;
+  wire [JOB_W-1:0] commit_job;
   wire push_ev_valid;
   wire [TEN_W-1:0] push_ev_tenant;
   wire [3:0] push_ev_code;
@@ -361,20 +345,7 @@ module mtr_sched #(
       .commit_tenant      (commit_tenant),
       .commit_type        (commit_type),
       .commit_tag         (commit_tag),
-      .commit_tsym        (commit_tsym),
-      .commit_bidx        (commit_bidx),
-      .commit_slot        (commit_slot),
-      .commit_sym         (commit_sym),
-      .commit_prb0        (commit_prb0),
-      .commit_nprb        (commit_nprb),
-      .commit_p1          (commit_p1),
-      .commit_mask        (commit_mask),
-      .commit_layers      (commit_layers),
-      .commit_kind        (commit_kind),
-      .commit_mod         (commit_mod),
-      .commit_iter        (commit_iter),
-      .commit_bundle      (commit_bundle),
-      .commit_ngroups     (commit_ngroups),
+      .commit_job         (commit_job),
       .ev_valid           (push_ev_valid),
       .ev_tenant          (push_ev_tenant),
       .ev_code            (push_ev_code),
@@ -385,8 +356,7 @@ module mtr_sched #(
   // SHARED REQUEST BUSES
   wire [TEN-1:0] act_req;
   wire [TEN-1:0] act_est;
-  reg [TEN-1:0] act_gnt;
-  wire [TEN-1:0] act_pick;
+  wire [TEN-1:0] act_gnt;
   wire [TEN-1:0] note_req;
   wire [TEN-1:0] note_cancel;
   wire [TEN-1:0] note_bank;
@@ -463,31 +433,13 @@ module mtr_sched #(
       .ap_sch_pf_ready (ap_sch_pf_ready),
       .ap_sch_pf_done  (ap_sch_pf_done),
       .ap_sch_pf_fault (ap_sch_pf_fault),
+      .sch_ap_pf_drop  (sch_ap_pf_drop),
       .pf_fault_ten    (pf_fault_ten),
       .sch_ap_op_valid (sch_ap_op_valid),
       .sch_ap_op_meta  (sch_ap_op_meta),
       .sch_io_rd_valid (sch_io_rd_valid),
       .sch_io_rd_tenant(sch_io_rd_tenant)
   );
-
-  // ACTIVATION ARBITER
-  mtr_sched_rr #(
-      .N(TEN)
-  ) u_act_rr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (act_req),
-      .advance(1'b1),
-      .gnt    (act_pick)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      act_gnt <= {TEN{1'b0}};
-    end else begin
-      act_gnt <= act_pick;
-    end
-  end
 
   // PER-TENANT QUEUES AND JOBS
   wire [QE_W*TEN-1:0] head_data;
@@ -515,46 +467,10 @@ module mtr_sched #(
   genvar t;
   generate
     for (t = 0; t < TEN; t = t + 1) begin : g_ten
-      wire [QE_W-1:0] entry_in = {
-        commit_type,
-        alloc_jid[t*4+:4],
-        commit_tsym,
-        commit_bidx,
-        commit_slot,
-        commit_sym,
-        commit_prb0,
-        commit_nprb,
-        commit_p1,
-        commit_mask,
-        commit_layers,
-        commit_kind,
-        commit_mod,
-        commit_iter,
-        commit_bundle,
-        commit_ngroups
-      };
-      wire [QE_W-1:0] entry = head_data[t*QE_W+:QE_W];
-      wire [1:0] h_type;
-      wire [3:0] h_jid;
-      wire [IDX_W-1:0] h_tsym;
-      wire [IDX_W-1:0] h_bidx;
-      wire [7:0] h_slot;
-      wire [3:0] h_sym;
-      wire [8:0] h_prb0;
-      wire [8:0] h_nprb;
-      wire [8:0] h_p1;
-      wire [3:0] h_mask;
-      wire [4:0] h_layers;
-      wire [1:0] h_kind;
-      wire [1:0] h_mod;
-      wire [3:0] h_iter;
-      wire [1:0] h_bundle;
-      wire [7:0] h_ngroups;
+      wire [QE_W-1:0] entry_in = {commit_type, alloc_jid[t*4+:4], commit_job};
       wire in_valid_unused;
       wire push = commit_valid && (commit_tenant == t);
 
-      assign {h_type, h_jid, h_tsym, h_bidx, h_slot, h_sym, h_prb0, h_nprb, h_p1, h_mask,
-              h_layers, h_kind, h_mod, h_iter, h_bundle, h_ngroups} = entry;
       assign admit_pulse[t] = push;
 
       mtr_fifo #(
@@ -625,22 +541,7 @@ module mtr_sched #(
           .time_cyc(time_cyc),
           .time_elapsed(time_elapsed),
           .head_valid(head_valid[t]),
-          .head_type(h_type),
-          .head_jid(h_jid),
-          .head_tsym(h_tsym),
-          .head_bidx(h_bidx),
-          .head_slot(h_slot),
-          .head_sym(h_sym),
-          .head_prb0(h_prb0),
-          .head_nprb(h_nprb),
-          .head_p1(h_p1),
-          .head_mask(h_mask),
-          .head_layers(h_layers),
-          .head_kind(h_kind),
-          .head_mod(h_mod),
-          .head_iter(h_iter),
-          .head_bundle(h_bundle),
-          .head_ngroups(h_ngroups),
+          .head_entry(head_data[t*QE_W+:QE_W]),
           .head_pop(head_pop[t]),
           .act_req(act_req[t]),
           .act_est(act_est[t]),
@@ -744,163 +645,83 @@ module mtr_sched #(
 
   assign sch_csr_cnt_admit = admit_pulse;
 
-  // CLAIM AND BIND FOR THE GRANTED HEAD
-  reg [TEN_W-1:0] act_ten;
-  integer i;
-  always @* begin
-    act_ten = {TEN_W{1'b0}};
-    for (i = 0; i < TEN; i = i + 1) begin
-      if (act_gnt[i]) begin
-        act_ten = i[TEN_W-1:0];
-      end
-    end
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */  // the claim uses a subset of the entry
-  wire [QE_W-1:0] act_entry = head_data[act_ten*QE_W+:QE_W];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire act_any = (act_gnt != {TEN{1'b0}});
-  wire act_is_est = act_est[act_ten];
-
-  assign sch_cm_claim_valid  = act_any && act_is_est;
-  assign sch_cm_claim_tenant = act_ten;
-  assign sch_cm_claim_slot   = act_entry[QF_SLOT+:8];
-  assign sch_cm_bind_valid   = act_any && !act_is_est;
-  assign sch_cm_bind_tenant  = act_ten;
-
-
-  assign sch_cm_bind_slot    = act_entry[QF_SLOT+:8];
-  assign sch_cm_claim_kind   = act_entry[QF_KIND+:2];
-  assign sch_cm_claim_layers = act_entry[QF_LAYERS+:LAY_W];
-  assign sch_cm_claim_mask   = act_entry[QF_MASK+:4];
-  assign sch_cm_claim_bundle = act_entry[QF_BUNDLE+:2];
-  assign sch_cm_claim_prb0   = act_entry[QF_PRB0+:9];
-  assign sch_cm_claim_nprb   = act_entry[QF_NPRB+:9];
-
-  // BANK NOTES, RELEASES, SKIPS AND TERMS
-  mtr_sched_rr #(
-      .N(TEN)
-  ) u_note_rr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (note_req),
-      .advance(1'b1),
-      .gnt    (note_gnt)
+  // SHARED REQUESTS AND EVENTS
+  mtr_sched_req #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_req (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .act_req             (act_req),
+      .act_est             (act_est),
+      .act_gnt             (act_gnt),
+      .head_data           (head_data),
+      .note_req            (note_req),
+      .note_cancel         (note_cancel),
+      .note_bank           (note_bank),
+      .note_gnt            (note_gnt),
+      .rel_req             (rel_req),
+      .rel_bank            (rel_bank),
+      .rel_gnt             (rel_gnt),
+      .skip_req            (skip_req),
+      .skip_cnt            (skip_cnt),
+      .skip_gnt            (skip_gnt),
+      .term_req            (term_req),
+      .term_jid            (term_jid),
+      .term_status         (term_status),
+      .term_gnt            (term_gnt),
+      .sch_cm_claim_valid  (sch_cm_claim_valid),
+      .sch_cm_claim_tenant (sch_cm_claim_tenant),
+      .sch_cm_claim_slot   (sch_cm_claim_slot),
+      .sch_cm_claim_kind   (sch_cm_claim_kind),
+      .sch_cm_claim_layers (sch_cm_claim_layers),
+      .sch_cm_claim_mask   (sch_cm_claim_mask),
+      .sch_cm_claim_bundle (sch_cm_claim_bundle),
+      .sch_cm_claim_prb0   (sch_cm_claim_prb0),
+      .sch_cm_claim_nprb   (sch_cm_claim_nprb),
+      .sch_cm_ready_valid  (sch_cm_ready_valid),
+      .sch_cm_ready_tenant (sch_cm_ready_tenant),
+      .sch_cm_ready_bank   (sch_cm_ready_bank),
+      .sch_cm_cancel_valid (sch_cm_cancel_valid),
+      .sch_cm_cancel_tenant(sch_cm_cancel_tenant),
+      .sch_cm_cancel_bank  (sch_cm_cancel_bank),
+      .sch_cm_bind_valid   (sch_cm_bind_valid),
+      .sch_cm_bind_tenant  (sch_cm_bind_tenant),
+      .sch_cm_bind_slot    (sch_cm_bind_slot),
+      .sch_cm_rel_valid    (sch_cm_rel_valid),
+      .sch_cm_rel_tenant   (sch_cm_rel_tenant),
+      .sch_cm_rel_bank     (sch_cm_rel_bank),
+      .sch_io_skip_valid   (sch_io_skip_valid),
+      .sch_io_skip_tenant  (sch_io_skip_tenant),
+      .sch_io_skip_cnt     (sch_io_skip_cnt),
+      .sch_io_term_valid   (sch_io_term_valid),
+      .sch_io_term_tenant  (sch_io_term_tenant),
+      .sch_io_term_jid     (sch_io_term_jid),
+      .sch_io_term_status  (sch_io_term_status)
   );
 
-  mtr_sched_rr #(
-      .N(TEN)
-  ) u_rel_rr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (rel_req),
-      .advance(1'b1),
-      .gnt    (rel_gnt)
+  mtr_sched_ev #(
+      .TEN(TEN)
+  ) u_ev (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .push_ev_valid    (push_ev_valid),
+      .push_ev_tenant   (push_ev_tenant),
+      .push_ev_code     (push_ev_code),
+      .push_ev_tag      (push_ev_tag),
+      .push_ev_info     (push_ev_info),
+      .cq_ev_req        (cq_ev_req),
+      .cq_ev_code       (cq_ev_code),
+      .cq_ev_tag        (cq_ev_tag),
+      .cq_ev_info       (cq_ev_info),
+      .cq_ev_gnt        (cq_ev_gnt),
+      .sch_csr_ev_valid (sch_csr_ev_valid),
+      .sch_csr_ev_tenant(sch_csr_ev_tenant),
+      .sch_csr_ev_src   (sch_csr_ev_src),
+      .sch_csr_ev_code  (sch_csr_ev_code),
+      .sch_csr_ev_tag   (sch_csr_ev_tag),
+      .sch_csr_ev_info  (sch_csr_ev_info)
   );
-
-  mtr_sched_rr #(
-      .N(TEN)
-  ) u_skip_rr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (skip_req),
-      .advance(1'b1),
-      .gnt    (skip_gnt)
-  );
-
-  mtr_sched_rr #(
-      .N(TEN)
-  ) u_term_rr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (term_req),
-      .advance(1'b1),
-      .gnt    (term_gnt)
-  );
-
-  reg [TEN_W-1:0] note_ten;
-  reg [TEN_W-1:0] rel_ten;
-  reg [TEN_W-1:0] skip_ten;
-  reg [TEN_W-1:0] term_ten;
-  always @* begin
-    note_ten = {TEN_W{1'b0}};
-    rel_ten  = {TEN_W{1'b0}};
-    skip_ten = {TEN_W{1'b0}};
-    term_ten = {TEN_W{1'b0}};
-    for (i = 0; i < TEN; i = i + 1) begin
-      if (note_gnt[i]) note_ten = i[TEN_W-1:0];
-      if (rel_gnt[i]) rel_ten = i[TEN_W-1:0];
-      if (skip_gnt[i]) skip_ten = i[TEN_W-1:0];
-      if (term_gnt[i]) term_ten = i[TEN_W-1:0];
-    end
-  end
-
-  wire note_any = (note_gnt != {TEN{1'b0}});
-  assign sch_cm_ready_valid   = note_any && !note_cancel[note_ten];
-  assign sch_cm_ready_tenant  = note_ten;
-  assign sch_cm_ready_bank    = note_bank[note_ten];
-  assign sch_cm_cancel_valid  = note_any && note_cancel[note_ten];
-  assign sch_cm_cancel_tenant = note_ten;
-  assign sch_cm_cancel_bank   = note_bank[note_ten];
-
-  assign sch_cm_rel_valid     = (rel_gnt != {TEN{1'b0}});
-  assign sch_cm_rel_tenant    = rel_ten;
-  assign sch_cm_rel_bank      = rel_bank[rel_ten];
-
-  assign sch_io_skip_valid    = (skip_gnt != {TEN{1'b0}});
-  assign sch_io_skip_tenant   = skip_ten;
-  assign sch_io_skip_cnt      = skip_cnt[skip_ten*POS_W+:POS_W];
-
-  assign sch_io_term_valid    = (term_gnt != {TEN{1'b0}});
-  assign sch_io_term_tenant   = term_ten;
-  assign sch_io_term_jid      = term_jid[term_ten*4+:4];
-  assign sch_io_term_status   = term_status[term_ten*4+:4];
-
-  // EVENTS
-  wire [  TEN-1:0] ev_pick;
-  reg  [TEN_W-1:0] ev_ten;
-
-  mtr_sched_rr #(
-      .N(TEN)
-  ) u_ev_rr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (push_ev_valid ? {TEN{1'b0}} : cq_ev_req),
-      .advance(1'b1),
-      .gnt    (ev_pick)
-  );
-
-  assign cq_ev_gnt = ev_pick;
-
-  always @* begin
-    ev_ten = {TEN_W{1'b0}};
-    for (i = 0; i < TEN; i = i + 1) begin
-      if (ev_pick[i]) ev_ten = i[TEN_W-1:0];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sch_csr_ev_valid <= 1'b0;
-    end else begin
-      sch_csr_ev_valid <= push_ev_valid || (ev_pick != {TEN{1'b0}});
-    end
-  end
-
-  always @(posedge clk) begin
-    if (push_ev_valid) begin
-      sch_csr_ev_tenant <= push_ev_tenant;
-      sch_csr_ev_src    <= EL_PUSH;
-      sch_csr_ev_code   <= push_ev_code;
-      sch_csr_ev_tag    <= push_ev_tag;
-      sch_csr_ev_info   <= push_ev_info;
-    end else begin
-      sch_csr_ev_tenant <= ev_ten;
-      sch_csr_ev_src    <= EL_JOB;
-      sch_csr_ev_code   <= cq_ev_code[ev_ten*4+:4];
-      sch_csr_ev_tag    <= cq_ev_tag[ev_ten*8+:8];
-      sch_csr_ev_info   <= {10'd0, cq_ev_info[ev_ten*6+:6]};
-    end
-  end
 
 endmodule

@@ -34,20 +34,7 @@ module mtr_sched_admit #(
     commit_tenant,
     commit_type,
     commit_tag,
-    commit_tsym,
-    commit_bidx,
-    commit_slot,
-    commit_sym,
-    commit_prb0,
-    commit_nprb,
-    commit_p1,
-    commit_mask,
-    commit_layers,
-    commit_kind,
-    commit_mod,
-    commit_iter,
-    commit_bundle,
-    commit_ngroups,
+    commit_job,
     ev_valid,
     ev_tenant,
     ev_code,
@@ -55,8 +42,13 @@ module mtr_sched_admit #(
     ev_info
 );
 
+  // Each module reads only some of the shared sizes and codes.
+  /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam JOB_W = 2 * IDX_W + 66;
 
   input wire clk;
   input wire rst_n;
@@ -96,20 +88,7 @@ module mtr_sched_admit #(
   output reg [TEN_W-1:0] commit_tenant;
   output reg [1:0] commit_type;
   output reg [7:0] commit_tag;
-  output reg [IDX_W-1:0] commit_tsym;
-  output reg [IDX_W-1:0] commit_bidx;
-  output reg [7:0] commit_slot;
-  output reg [3:0] commit_sym;
-  output reg [8:0] commit_prb0;
-  output reg [8:0] commit_nprb;
-  output reg [8:0] commit_p1;
-  output reg [3:0] commit_mask;
-  output reg [4:0] commit_layers;
-  output reg [1:0] commit_kind;
-  output reg [1:0] commit_mod;
-  output reg [3:0] commit_iter;
-  output reg [1:0] commit_bundle;
-  output reg [7:0] commit_ngroups;
+  output reg [JOB_W-1:0] commit_job;  // queue entry fields below the type and job id
 
   // REFUSAL EVENT
   output reg ev_valid;
@@ -591,20 +570,22 @@ module mtr_sched_admit #(
     commit_tenant  <= s5_ten;
     commit_type    <= s5_type;
     commit_tag     <= s5_tag;
-    commit_tsym    <= s5_tsym;
-    commit_bidx    <= s5_bidx;
-    commit_slot    <= s5_slot;
-    commit_sym     <= s5_sym;
-    commit_prb0    <= s5_prb0;
-    commit_nprb    <= s5_nprb;
-    commit_p1      <= s5_p1;
-    commit_mask    <= s5_mask;
-    commit_layers  <= s5_layers;
-    commit_kind    <= s5_kind;
-    commit_mod     <= s5_mod;
-    commit_iter    <= s5_iter;
-    commit_bundle  <= s5_bundle;
-    commit_ngroups <= (s5_groups > 9'd255) ? 8'd255 : s5_groups[7:0];
+    commit_job     <= {
+      s5_tsym,
+      s5_bidx,
+      s5_slot,
+      s5_sym,
+      s5_prb0,
+      s5_nprb,
+      s5_p1,
+      s5_mask,
+      s5_layers,
+      s5_kind,
+      s5_mod,
+      s5_iter,
+      s5_bundle,
+      (s5_groups > 9'd255) ? 8'd255 : s5_groups[7:0]
+    };
     ev_tenant      <= s5_ten;
     ev_code        <= s5_result;
     ev_tag         <= s5_tag;

@@ -41,7 +41,10 @@ module mtr_sched_cq (
     output wire [4:0] pending  // reserved and not yet retired
 );
 
+  // Each module reads only some of the shared sizes and codes.
+  /* verilator lint_off UNUSEDPARAM */
   `include "mtr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam DEPTH = 16;
 

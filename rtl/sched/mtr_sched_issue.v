@@ -22,6 +22,7 @@ module mtr_sched_issue #(
     ap_sch_pf_ready,
     ap_sch_pf_done,
     ap_sch_pf_fault,
+    sch_ap_pf_drop,
     pf_fault_ten,
     sch_ap_op_valid,
     sch_ap_op_meta,
@@ -29,7 +30,10 @@ module mtr_sched_issue #(
     sch_io_rd_tenant
 );
 
+  // Each module reads only some of the shared sizes and codes.
+  /* verilator lint_off UNUSEDPARAM */
   `include "mtr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam AW = $clog2(8 * ANT * LAY);
   localparam TEN_W = (TEN > 1) ? $clog2(TEN) : 1;
@@ -58,6 +62,7 @@ module mtr_sched_issue #(
   input wire ap_sch_pf_ready;
   input wire ap_sch_pf_done;
   input wire ap_sch_pf_fault;
+  output reg sch_ap_pf_drop;  // the loaded record will never be swapped in
   output reg [TEN-1:0] pf_fault_ten;
 
   // OPS
@@ -88,7 +93,6 @@ module mtr_sched_issue #(
   reg              nxt_lastj;
 
   reg              pf_busy;
-  reg              overwrite;  // a dropped prefetch left the shadow set unused
 
   reg              op_valid;
   reg  [     15:0] op_meta;
@@ -100,7 +104,7 @@ module mtr_sched_issue #(
   wire             promote = nxt_valid && !nxt_dead && pf_ok && (!cur_valid || cur_end);
   wire             pf_fault_now = pf_busy && ap_sch_pf_done && ap_sch_pf_fault;
   wire             drop = nxt_valid && nxt_dead && (nxt_done || (pf_busy && ap_sch_pf_done));
-  wire             slot_free = !nxt_valid && !pf_busy && (ap_sch_pf_ready || overwrite);
+  wire             slot_free = !nxt_valid && !pf_busy && ap_sch_pf_ready;
   wire             choose_time = !cur_valid || (!cur_first && (cur_left <= PF_LEAD));
   wire [  TEN-1:0] rr_gnt;
   wire             choose = slot_free && choose_time && (rr_gnt != {TEN{1'b0}});
@@ -137,12 +141,13 @@ module mtr_sched_issue #(
       nxt_done        <= 1'b0;
       nxt_drop        <= 1'b0;
       pf_busy         <= 1'b0;
-      overwrite       <= 1'b0;
+      sch_ap_pf_drop  <= 1'b0;
       sch_ap_pf_valid <= 1'b0;
       pf_fault_ten    <= {TEN{1'b0}};
       op_valid        <= 1'b0;
     end else begin
       sch_ap_pf_valid <= choose;
+      sch_ap_pf_drop  <= 1'b0;
       pf_fault_ten    <= {TEN{1'b0}};
       op_valid        <= issue;
 
@@ -168,18 +173,17 @@ module mtr_sched_issue #(
         nxt_valid <= 1'b1;
         nxt_done  <= 1'b0;
         nxt_drop  <= 1'b0;
-        overwrite <= 1'b0;
       end else if (promote) begin
         nxt_valid <= 1'b0;
       end else if (pf_fault_now && nxt_valid) begin
         nxt_valid <= 1'b0;
-        overwrite <= 1'b1;
+        sch_ap_pf_drop <= 1'b1;
         if (!gate[nxt_ten]) begin
           pf_fault_ten[nxt_ten] <= 1'b1;
         end
       end else if (drop) begin
         nxt_valid <= 1'b0;
-        overwrite <= 1'b1;
+        sch_ap_pf_drop <= 1'b1;
       end else begin
         if (pf_busy && ap_sch_pf_done) begin
           nxt_done <= 1'b1;

@@ -138,6 +138,8 @@ static void clear_events() {
   dut->ldl_csr_cnt_floor = 0;
   dut->io_csr_host_lockstep = 0;
   dut->gr_csr_rank_valid = 0;
+  dut->cm_csr_cnt_rdfault = 0;
+  dut->cm_csr_cnt_wrfault = 0;
 }
 
 static void set_event(int source, int tenant, int src, int code, int tag, int info) {
@@ -288,7 +290,8 @@ int main(int argc, char** argv) {
   // ERROR LOG ORDER AND COUNTERS
   clear_events();
   set_event(0, 1, MTR_EL_JOB, MTR_ST_DEADLINE, 0x5A, 7);
-  set_event(5, 1, MTR_EL_CMEM, 0, 0x00, 3);
+  set_event(4, 1, MTR_EL_CMEM, 0, 0x00, 3);
+  dut->cm_csr_cnt_wrfault = 0x2;
   set_event(2, 0, MTR_EL_DROP, 0, 0x01, 1);
   tick();
   clear_events();

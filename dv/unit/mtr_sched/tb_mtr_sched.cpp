@@ -26,12 +26,15 @@ constexpr int kPfLatency = kRecWords + 3;  // apply prefetch, pf_valid to pf_don
 constexpr int kDmLatency = 9;
 constexpr int kCloseLatency = 4;
 constexpr int kSymCycles = 3000;
-constexpr uint64_t kWatchdog = 400000;
+constexpr uint64_t kWatchdog = 1200000;
 constexpr int kFlowPrb = (kAnt == 64) ? 64 : 24;  // fits half of a quarter of cmem
 
 enum { EST = 0, UL = 1, DL = 2 };
 enum { MMSE = 0, ADMM = 1, AUTO = 2, ZF = 3 };
-enum { ST_OK = 0, ST_MALFORMED = 1, ST_DEADLINE = 2, ST_RESET = 6, ST_NOT_READY = 7 };
+enum {
+  ST_OK = 0, ST_MALFORMED = 1, ST_DEADLINE = 2, ST_OVERFLOW = 3, ST_LENGTH = 4, ST_PARTITION = 5, ST_RESET = 6,
+  ST_NOT_READY = 7
+};
 enum {
   VE_NONE = 0, VE_TYPE = 1, VE_PRB = 2, VE_LAYERS = 3, VE_MODE = 4, VE_ITER = 6, VE_WINDOW = 7,
   VE_CMEM = 8, VE_ADMIT = 9, VE_FBUDGET = 10, VE_QFULL = 11, VE_CQ_ROOM = 12, VE_DISABLED = 13
@@ -125,7 +128,26 @@ struct Tenant {
   int est_timer = -1, est_jid = 0;
   bool est_prev = false;
   long ops = 0;
+  // stimulus knobs and observations for the directed cases
+  int feed_budget = -1;          // vectors still to deliver, -1 unlimited
+  int given = 0;                 // vectors delivered to the receiving job
+  int cut_after = -1;            // end the next receive after this many vectors
+  int cut_status = 0;
+  int est_block = -1;            // EST jobs of this slot never finish
+  bool hold = false;             // software leaves the completion queue alone
+  std::vector<int> opened;
+  std::vector<std::pair<int, int>> terms;
+  int rels = 0, cancels = 0;
 };
+
+// Bind outcome from the activation rules: no ready bank, a bank that does not suit the job, or a match.
+int bind_status(const Bank* bank, const Desc& d, int bundle) {
+  if (!bank) return ST_NOT_READY;
+  bool same = bank->kind == d.kind && bank->layers == d.layers && bank->mask == d.mask &&
+              bank->bundle == bundle && d.prb0 >= bank->prb0 &&
+              d.prb0 + d.nprb <= bank->prb0 + bank->nprb;
+  return same ? ST_OK : ST_MALFORMED;
+}
 
 }  // namespace
 
@@ -145,6 +167,8 @@ int main(int argc, char** argv) {
   int cyc_in_sym = 0;
   bool strobes = false;
   int pf_timer = -1, pf_ten = 0;
+  int fault_ten = -1;  // the next prefetch of this tenant faults
+  bool pf_faulting = false;
   bool shadow_full = false;
   std::deque<std::pair<uint64_t, uint16_t>> dm_pipe;
   bool pf_done_seen = false;
@@ -238,7 +262,7 @@ int main(int argc, char** argv) {
 
     // apply prefetch
     dut->ap_sch_pf_done = (pf_timer == 0);
-    dut->ap_sch_pf_fault = 0;
+    dut->ap_sch_pf_fault = (pf_timer == 0) && pf_faulting;
     dut->ap_sch_pf_ready = (pf_timer < 0) && !shadow_full;
 
     // demapper output
@@ -307,18 +331,26 @@ int main(int argc, char** argv) {
       tt.bank[dut->sch_cm_ready_bank].state = 2;
       tt.last = dut->sch_cm_ready_bank;
     }
-    if (dut->sch_cm_cancel_valid) ten[dut->sch_cm_cancel_tenant].bank[dut->sch_cm_cancel_bank].state = 0;
+    if (dut->sch_cm_cancel_valid) {
+      ten[dut->sch_cm_cancel_tenant].bank[dut->sch_cm_cancel_bank].state = 0;
+      ten[dut->sch_cm_cancel_tenant].cancels++;
+    }
     if (dut->sch_cm_rel_valid) {
+      ten[dut->sch_cm_rel_tenant].rels++;
       Bank& bk = ten[dut->sch_cm_rel_tenant].bank[dut->sch_cm_rel_bank];
       if (bk.refs > 0) bk.refs--;
     }
+    if (dut->sch_ap_pf_drop) shadow_full = false;
     if (dut->sch_ap_pf_valid) {
       check(pf_timer < 0, "prefetch while busy", pf_timer, -1);
+      check(!shadow_full, "prefetch over a waiting record", 1, 0);
       pf_timer = kPfLatency;
       pf_ten = dut->sch_ap_pf_tenant;
       shadow_full = false;
+      pf_faulting = (pf_ten == fault_ten);
+      if (pf_faulting) fault_ten = -1;
     }
-    if (dut->ap_sch_pf_done) pf_done_seen = true;
+    if (dut->ap_sch_pf_done && !dut->ap_sch_pf_fault) pf_done_seen = true;
     if (dut->sch_ap_op_valid) {
       uint16_t meta = dut->sch_ap_op_meta;
       int t = meta & 3;
@@ -350,6 +382,7 @@ int main(int argc, char** argv) {
     }
     if (dut->sch_io_term_valid) {
       int t = dut->sch_io_term_tenant, jid = dut->sch_io_term_jid;
+      ten[t].terms.push_back({jid, (int)dut->sch_io_term_status});
       if (!ten[t].open.empty() && ten[t].open.front() == jid) {
         ten[t].open.pop_front();
         ten[t].closed_pending.push_back({(int)cycle + 3, jid | (dut->sch_io_term_status << 4)});
@@ -363,12 +396,16 @@ int main(int argc, char** argv) {
         ten[t].closed_pending.clear();
         ten[t].rx_left = 0;
       }
-      if ((dut->sch_io_open >> t) & 1) ten[t].open.push_back(qfield(dut->sch_io_open_jid, 4 * t, 4));
+      if ((dut->sch_io_open >> t) & 1) {
+        ten[t].open.push_back(qfield(dut->sch_io_open_jid, 4 * t, 4));
+        ten[t].opened.push_back(qfield(dut->sch_io_open_jid, 4 * t, 4));
+      }
       bool act = (dut->sch_io_rx_act >> t) & 1;
       int jid = qfield(dut->sch_io_rx_jid, 4 * t, 4);
       if (act && (!ten[t].rx_prev || jid != ten[t].rx_jid)) {
         ten[t].rx_left = qfield(dut->sch_io_rx_nvec, 12 * t, 12);
         ten[t].rx_jid = jid;
+        ten[t].given = 0;
       }
       if (!act) ten[t].rx_left = 0;
       ten[t].rx_prev = act;
@@ -376,9 +413,16 @@ int main(int argc, char** argv) {
       int rsym = qfield(dut->sch_io_rx_sym, 4 * t, 4);
       int rslot = qfield(dut->sch_io_rx_slot, 8 * t, 8);
       bool started = ((slot - rslot) & 255) < 128 && (slot != rslot || sym >= rsym);
-      if (act && ten[t].feed && started && ten[t].rx_left > 0 && !gate) {
+      if (act && ten[t].feed && ten[t].feed_budget != 0 && started && ten[t].rx_left > 0 && !gate) {
         ten[t].avail++;
-        if (--ten[t].rx_left == 0) {
+        ten[t].given++;
+        if (ten[t].feed_budget > 0) ten[t].feed_budget--;
+        if (ten[t].given == ten[t].cut_after) {
+          rx_done |= 1u << t;
+          qset(rx_status, 4 * t, 4, ten[t].cut_status);
+          ten[t].rx_left = 0;
+          ten[t].cut_after = -1;
+        } else if (--ten[t].rx_left == 0) {
           rx_done |= 1u << t;
           qset(rx_status, 4 * t, 4, ST_OK);
         }
@@ -387,14 +431,17 @@ int main(int argc, char** argv) {
       int ejid = qfield(dut->sch_gr_est_jid, 4 * t, 4);
       if (est && (!ten[t].est_prev || ejid != ten[t].est_jid)) {
         ten[t].est_jid = ejid;
-        ten[t].est_timer = 200;
+        ten[t].est_timer = ((int)qfield(dut->sch_gr_est_slot, 8 * t, 8) == ten[t].est_block) ? -1 : 200;
       }
       if (!est && ten[t].est_timer > 0) ten[t].est_timer = -1;
       ten[t].est_prev = est;
       if (ten[t].est_timer > 0) ten[t].est_timer--;
     }
     if (pf_timer >= 0) {
-      if (pf_timer == 0) shadow_full = true;
+      if (pf_timer == 0) {
+        shadow_full = !pf_faulting;
+        pf_faulting = false;
+      }
       pf_timer--;
     }
 
@@ -454,6 +501,7 @@ int main(int argc, char** argv) {
   };
   auto drain_cq = [&]() {
     for (int t = 0; t < kTen; ++t) {
+      if (ten[t].hold) continue;
       uint32_t head = dut->sch_csr_cq_head[t];
       if (qfield(dut->sch_csr_cq_count, 5 * t, 5) > 0 && (head >> 31)) {
         int tag = head & 255, status = (head >> 8) & 15;
@@ -464,7 +512,7 @@ int main(int argc, char** argv) {
           ten[t].expect.pop_front();
           check(tag == e.first, "completion order (tag)", tag, e.first);
           if (e.second >= 0) check(status == e.second, "completion status", status, e.second);
-          if (getenv("TB_TRACE")) std::printf("cq t%d tag %d status %d cycle %lu slot %d sym %d\n", t, tag, status, (unsigned long)cycle, slot, sym);
+          if (getenv("TB_TRACE") || (e.second >= 0 && status != e.second)) std::printf("cq t%d tag %d status %d cycle %lu slot %d sym %d +%d\n", t, tag, status, (unsigned long)cycle, slot, sym, cyc_in_sym);
         }
         dut->csr_sch_cq_pop = 1u << t;
         step();
@@ -669,6 +717,200 @@ int main(int argc, char** argv) {
     run(20 * kSymCycles);
     check(ten[3].expect.empty(), "deadline completions", ten[3].expect.size(), 0);
     ten[3].feed = true;
+  }
+
+  // Ready bank that a bind for slot s would find in the cmem model, newest first.
+  auto ready_bank = [&](int t, int s) -> const Bank* {
+    const Bank* pick = nullptr;
+    for (int b = 0; b < 2; ++b) {
+      const Bank& bk = ten[t].bank[b];
+      if (bk.state == 2 && ((s - bk.tag) & 255) < 128 && (!pick || ((bk.tag - pick->tag) & 255) < 128)) pick = &bk;
+    }
+    return pick;
+  };
+  auto refs = [&](int t) { return ten[t].bank[0].refs + ten[t].bank[1].refs; };
+  auto has_term = [&](int t, int status) {
+    for (auto& x : ten[t].terms)
+      if (x.second == status) return true;
+    return false;
+  };
+  for (int t = 0; t < kTen; ++t) set_rsv(t, 60000);
+
+  // NOT_READY AND VE_CQ_ROOM: tenant 1 has never built a bank
+  {
+    while (!(sym == 2)) run(1);
+    ten[1].hold = true;
+    ten[1].opened.clear();
+    Desc d;
+    d.type = UL, d.slot = slot, d.sym = sym + 1, d.nprb = 1, d.layers = 1;
+    int want = bind_status(ready_bank(1, d.slot), d, bundle_code);
+    check(want == ST_NOT_READY, "tenant 1 has no bank", want, ST_NOT_READY);
+    for (int i = 0; i < 16; ++i) {
+      d.tag = 120 + i;
+      expect_push("not ready push", 1, d, VE_NONE, want);
+    }
+    run(300);
+    int visible = qfield(dut->sch_csr_cq_count, 5 * 1, 5);
+    check(visible == 16, "entries waiting for software", visible, 16);
+    check((dut->sch_csr_status[1] & 31) == 0, "queue drained", dut->sch_csr_status[1] & 31, 0);
+    d.tag = 140;
+    expect_push("VE_CQ_ROOM", 1, d, VE_CQ_ROOM);
+    ten[1].hold = false;
+    run(100);
+    check(ten[1].expect.empty(), "not ready completions", ten[1].expect.size(), 0);
+    d.tag = 141;
+    expect_push("room after pop", 1, d, VE_NONE, want);
+    run(100);
+    check(ten[1].opened.empty(), "no packet for a job that ends at the head", ten[1].opened.size(), 0);
+    check(refs(1) == 0, "no bank reference", refs(1), 0);
+  }
+
+  // PREFETCH FAULT, LENGTH, OVERFLOW AND MALFORMED ON ONE SLOT
+  {
+    while (!(sym == 2)) run(1);
+    int target = (slot + 1) & 255;
+    for (int t = 0; t < kTen; ++t) {
+      ten[t].opened.clear();
+      ten[t].terms.clear();
+      ten[t].rels = 0;
+    }
+    Desc est;
+    est.type = EST, est.slot = target, est.prb0 = 0, est.nprb = kFlowPrb, est.layers = 4, est.kind = MMSE;
+    Bank built;  // the bank the EST job describes
+    built.kind = est.kind, built.layers = est.layers, built.mask = est.mask, built.bundle = bundle_code;
+    built.prb0 = est.prb0, built.nprb = est.nprb;
+    Desc ul;
+    ul.type = UL, ul.slot = target, ul.prb0 = 0, ul.nprb = kFlowPrb, ul.layers = 4, ul.mod = 1;
+    for (int t = 0; t < kTen; ++t) {
+      est.tag = 150 + t;
+      expect_push("est push 4", t, est, VE_NONE, ST_OK);
+    }
+    // tenant 0: the first prefetch faults, the next job runs
+    fault_ten = 0;
+    Desc a = ul, b = ul;
+    a.sym = 0, a.tag = 160, b.sym = 1, b.tag = 161;
+    expect_push("fault job", 0, a, VE_NONE, ST_PARTITION);
+    expect_push("after fault", 0, b, VE_NONE, ST_OK);
+    // tenants 1 and 2: the ingress ends the receive early
+    ten[1].cut_after = 30, ten[1].cut_status = ST_LENGTH;
+    ten[2].cut_after = 50, ten[2].cut_status = ST_OVERFLOW;
+    for (int t = 1; t <= 2; ++t) {
+      a.tag = 162 + 2 * t, b.tag = 163 + 2 * t;
+      expect_push("cut job", t, a, VE_NONE, ten[t].cut_status);
+      expect_push("after cut", t, b, VE_NONE, ST_OK);
+    }
+    // tenant 3: jobs that do not suit the bank, then one that does
+    Desc m[5];
+    for (int i = 0; i < 5; ++i) m[i] = ul, m[i].sym = 0, m[i].tag = 170 + i;
+    m[0].layers = 2;
+    m[1].mask = 0x7;
+    m[2].kind = ADMM, m[2].iter = 2;
+    // the bundle is taken from the configuration at push
+    for (int i = 0; i < 5; ++i) {
+      int bundle = (i == 3) ? bundle_code + 1 : bundle_code;
+      qsetp(dut->csr_cfg_bundle, 2 * 3, 2, bundle);
+      expect_push("bind check", 3, m[i], VE_NONE, bind_status(&built, m[i], bundle));
+    }
+    qsetp(dut->csr_cfg_bundle, 2 * 3, 2, bundle_code);
+    check(bind_status(&built, m[4], bundle_code) == ST_OK, "matching job", 1, 0);
+    long ops0 = ten[0].ops;
+    for (int i = 0; i < 36; ++i) run(kSymCycles / 2);
+    for (int t = 0; t < kTen; ++t) {
+      check(ten[t].expect.empty(), "directed completions", ten[t].expect.size(), 0);
+      check(ten[t].avail == 0, "ring emptied by pops and skips", ten[t].avail, 0);
+      check(refs(t) == 0, "bank references released", refs(t), 0);
+    }
+    check(has_term(0, ST_PARTITION), "term with PARTITION", 0, 1);
+    check(has_term(1, ST_LENGTH), "term with LENGTH", 0, 1);
+    check(has_term(2, ST_OVERFLOW), "term with OVERFLOW", 0, 1);
+    check(ten[0].ops - ops0 <= 2L * 12 * kFlowPrb, "faulted batch not issued", ten[0].ops - ops0, 2L * 12 * kFlowPrb);
+    check(ten[0].ops - ops0 >= 12L * kFlowPrb, "next job issued in full", ten[0].ops - ops0, 12L * kFlowPrb);
+    check(ten[3].opened.size() == 1, "packets of tenant 3", ten[3].opened.size(), 1);
+    check(ten[3].rels == 5, "releases of tenant 3", ten[3].rels, 5);
+    check(ten[3].terms.empty(), "no term for MALFORMED", ten[3].terms.size(), 0);
+  }
+
+  // DEADLINE PASSED BEFORE THE HEAD: an UL job waits behind a DL job
+  {
+    while (!(sym == 2)) run(1);
+    qsetp(dut->csr_cfg_kinds, 4 * 2, 4, 0xF);
+    qsetp(dut->csr_cfg_ul_deadline, 16 * 2, 16, 100);
+    ten[2].opened.clear();
+    Desc dl;
+    dl.type = DL, dl.slot = slot, dl.sym = sym + 2, dl.kind = ZF, dl.tag = 180;
+    Desc ul;
+    ul.type = UL, ul.slot = slot, ul.sym = sym + 1, ul.tag = 181;
+    // The DL job leaves the head at its lead point in symbol sym + 1, long after the UL deadline.
+    check(kSymCycles - 200 > 100, "UL deadline before the DL lead point", 0, 1);
+    expect_push("dl at head", 2, dl, VE_NONE, ST_DEADLINE);
+    expect_push("ul behind dl", 2, ul, VE_NONE, ST_DEADLINE);
+    run(4 * kSymCycles);
+    check(ten[2].expect.empty(), "head deadline completions", ten[2].expect.size(), 0);
+    check(ten[2].opened.empty(), "no packet for a late head", ten[2].opened.size(), 0);
+    qsetp(dut->csr_cfg_kinds, 4 * 2, 4, 0x7);
+    qsetp(dut->csr_cfg_ul_deadline, 16 * 2, 16, 2 * kSymCycles);
+  }
+
+  // SOFT RESET WITH AN ACTIVE UL JOB, AN ACTIVE EST JOB AND QUEUED JOBS
+  {
+    while (!(sym == 2)) run(1);
+    int s1 = (slot + 1) & 255, s2 = (slot + 2) & 255;
+    ten[0].terms.clear();
+    ten[0].opened.clear();
+    ten[0].cancels = 0;
+    ten[0].est_block = s2;
+    Desc est;
+    est.type = EST, est.slot = s1, est.prb0 = 0, est.nprb = kFlowPrb, est.layers = 4, est.tag = 190;
+    expect_push("est before reset", 0, est, VE_NONE, ST_OK);
+    Desc est2 = est;
+    est2.slot = s2, est2.tag = 193;
+    expect_push("est active at reset", 0, est2, VE_NONE, ST_RESET);
+    Desc ul;
+    ul.type = UL, ul.slot = s1, ul.sym = 0, ul.prb0 = 0, ul.nprb = kFlowPrb, ul.layers = 4, ul.tag = 191;
+    expect_push("active at reset", 0, ul, VE_NONE, ST_RESET);
+    ul.sym = 1, ul.tag = 192;
+    expect_push("queued at reset", 0, ul, VE_NONE, ST_RESET);
+    ul.slot = s2, ul.sym = 0, ul.tag = 194;
+    expect_push("queued behind est", 0, ul, VE_NONE, ST_RESET);
+    ten[0].feed_budget = 100;
+    while (!(slot == s1 && sym == 0)) run(1);
+    run(1000);
+    check((dut->sch_io_rx_act & 1) == 1, "UL job receiving at reset", dut->sch_io_rx_act & 1, 1);
+    check((dut->sch_gr_est_act & 1) == 1, "EST job active at reset", dut->sch_gr_est_act & 1, 1);
+    check(refs(0) == 1, "bank bound at reset", refs(0), 1);
+    size_t terms_before = ten[0].terms.size();
+    long ops_at_reset = ten[0].ops;
+    dut->csr_ten_rst = 1;
+    dut->csr_ten_in_rst = 1;
+    step();
+    check(ten[0].ops == ops_at_reset, "ops stop in the reset cycle", ten[0].ops - ops_at_reset, 0);
+    for (int i = 0; i < 20; ++i) step();
+    dut->csr_ten_in_rst = 0;
+    ten[0].feed_budget = -1;
+    ten[0].est_block = -1;
+    run(200);
+    check(ten[0].expect.empty(), "one RESET entry per job", ten[0].expect.size(), 0);
+    check(ten[0].terms.size() == terms_before, "no term for a reset tenant", ten[0].terms.size(), terms_before);
+    check(refs(0) == 0, "bank released by reset", refs(0), 0);
+    check(ten[0].cancels == 1, "EST bank cancelled", ten[0].cancels, 1);
+    check(qfield(dut->sch_csr_status[0], 10, 4) == 0, "no active job after reset", dut->sch_csr_status[0], 0);
+    // the tenant runs again
+    while (!(sym == 2)) run(1);
+    int s3 = (slot + 1) & 255;
+    long ops_before = ten[0].ops;
+    est.slot = s3, est.tag = 195;
+    expect_push("est after reset", 0, est, VE_NONE, ST_OK);
+    ul.slot = s3, ul.sym = 0, ul.tag = 196;
+    expect_push("ul after reset", 0, ul, VE_NONE, ST_OK);
+    for (int i = 0; i < 10; ++i) {
+      run(kSymCycles / 2);
+      if (getenv("TB_TRACE"))
+        std::printf("reset trace slot %d sym %d status %08x est %x rx %x avail %d ops %ld refs %d b0 %d/%d b1 %d/%d\n", slot, sym,
+                    (unsigned)dut->sch_csr_status[0], dut->sch_gr_est_act, dut->sch_io_rx_act, ten[0].avail, ten[0].ops,
+                    refs(0), ten[0].bank[0].state, ten[0].bank[0].tag, ten[0].bank[1].state, ten[0].bank[1].tag);
+    }
+    check(ten[0].expect.empty(), "completions after reset", ten[0].expect.size(), 0);
+    check(ten[0].ops - ops_before == 12L * kFlowPrb, "ops after reset", ten[0].ops - ops_before, 12L * kFlowPrb);
   }
 
   for (int t = 0; t < kTen; ++t) check(ten[t].expect.empty(), "all completions", ten[t].expect.size(), 0);
