@@ -86,8 +86,8 @@ partitions disjoint. The check is made on every read and every write:
 * A read outside the partition does not enable any sub-bank. Its answer has
   ``cm_ap_rd_fault`` high and ``cm_ap_rd_data`` zero.
 * A write outside the partition is accepted by the handshake as usual and
-  then dropped. ``cm_flt_fault`` pulses with the tenant one cycle after the
-  acceptance.
+  then dropped. ``cm_flt_fault`` pulses with the tenant two cycles after the
+  acceptance, which is one cycle after the write reached its sub-bank.
 * Both raise an ``EL_CMEM`` event for the tenant of the access and for no
   other tenant.
 
@@ -123,12 +123,14 @@ Fault events
 Each fault is reported on ``cm_csr_ev_*`` with ``src`` = ``EL_CMEM``,
 ``tag`` zero and ``info`` the word address (zero-extended). The code is 0 for
 a read and 1 for a write. A read fault is reported two cycles after the read
-was presented. A write fault is reported one cycle after the write was
-accepted, unless a read fault is reported in that cycle. Then it waits in a
-pending flag of its tenant, and pending write faults are reported, lowest
-tenant first, in cycles without a new fault to report. A write fault of a
-tenant whose pending flag is already set is merged into it (the pending
-address is kept). A soft reset of tenant T clears T's pending flag.
+was presented. A write fault is reported two cycles after the write was
+accepted (with its ``cm_flt_fault`` pulse), unless a read fault is reported in
+that cycle. Then it waits in a pending flag of its tenant, and pending write
+faults are reported, lowest tenant first, in cycles without a new fault to
+report. A write fault of a tenant whose pending flag is already set is merged
+into it (the pending address is kept). A soft reset of tenant T clears T's
+pending flag, and a pending fault of T is not reported after the cycle of the
+reset.
 
 Because events can merge, the fault counter is fed by two pulse vectors
 instead: ``cm_csr_cnt_rdfault`` (TEN) pulses for tenant T in the cycle a read
@@ -141,6 +143,7 @@ Banks
 
 Each tenant has two banks inside its partition. With ``half = floor((limit_T -
 base_T) / 2)``, bank 0 starts at ``base_T`` and bank 1 at ``base_T + half``.
+For an empty partition ``half`` is zero.
 A bank holds ``floor(half / REC_WORDS)`` records, and ``mtr_sched`` validates
 an EST job against that count. ``cm_sch_claim_base`` and ``cm_sch_bind_base``
 return the bank start computed from the partition in the cycle of the
@@ -202,7 +205,8 @@ and ``refs`` zero. A refused claim changes nothing.
 
 **Ready and cancel.** ``sch_cm_ready_valid`` turns a building bank ready and
 sets ``last`` to it. ``sch_cm_cancel_valid`` turns a building bank empty. Both
-are ignored for a bank that is not building.
+are ignored for a bank that is not building. A ready and a cancel of one bank
+in one cycle leave it empty.
 
 **Bind.** A bank is a candidate for a bind with target slot ``s`` when it is
 ready and ``(s - tag) mod 256 < 128``. The bind is granted (``cm_sch_bind_ok``)

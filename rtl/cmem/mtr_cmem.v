@@ -66,10 +66,13 @@ module mtr_cmem #(
     cm_csr_cnt_wrfault
 );
 
+  // Each module reads only some of the shared sizes and codes.
+  /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
-  localparam BOUND_W = CMEM_AW + 1;          // partition bound, CMEM_DEPTH included
+  localparam BOUND_W = CMEM_AW + 1;  // partition bound, CMEM_DEPTH included
   localparam MASK_W = LANES;
   localparam ROW_W = CMEM_AW - CMEM_SUB_W;
 
@@ -172,6 +175,8 @@ module mtr_cmem #(
   wire wr_inside_s1;
   wire rd_go_s1;
   wire wr_go_s1;
+  wire rd_fault_s1;
+  wire wr_fault_s1;
   wire [CMEM_SUB_W-1:0] rd_sub_s1;
   wire [CMEM_SUB_W-1:0] wr_sub_s1;
   wire [CMEM_SUBS-1:0] sram_ce;
@@ -182,15 +187,14 @@ module mtr_cmem #(
   reg rd_valid_s2;
   reg rd_fault_s2;
   reg [TEN_W-1:0] rd_tenant_s2;
-  reg [CMEM_AW-1:0] rd_addr_s2;
+  reg [CMEM_SUB_W-1:0] rd_sub_s2;
   reg wr_fault_s2;
   reg [TEN_W-1:0] wr_tenant_s2;
-  reg [CMEM_AW-1:0] wr_addr_s2;
-  wire rd_fault_now;
 
   // PENDING WRITE FAULTS
   reg [TEN-1:0] pend_valid;
   reg [CMEM_AW-1:0] pend_addr[0:TEN-1];
+  wire [TEN-1:0] pend_live;
   reg pend_pick_valid;
   reg [TEN_W-1:0] pend_pick;
 
@@ -231,6 +235,8 @@ module mtr_cmem #(
   assign wr_inside_s1 = ({1'b0, wr_addr_s1} >= wr_base_s1) && ({1'b0, wr_addr_s1} < wr_limit_s1);
   assign rd_go_s1 = rd_valid_s1 && rd_inside_s1;
   assign wr_go_s1 = wr_valid_s1 && wr_inside_s1;
+  assign rd_fault_s1 = rd_valid_s1 && !rd_inside_s1;
+  assign wr_fault_s1 = wr_valid_s1 && !wr_inside_s1;
   assign rd_sub_s1 = rd_addr_s1[CMEM_SUB_W-1:0];
   assign wr_sub_s1 = wr_addr_s1[CMEM_SUB_W-1:0];
 
@@ -267,29 +273,26 @@ module mtr_cmem #(
       wr_fault_s2 <= 1'b0;
     end else begin
       rd_valid_s2 <= rd_valid_s1;
-      rd_fault_s2 <= rd_valid_s1 && !rd_inside_s1;
-      wr_fault_s2 <= wr_valid_s1 && !wr_inside_s1;
+      rd_fault_s2 <= rd_fault_s1;
+      wr_fault_s2 <= wr_fault_s1;
     end
   end
 
   always @(posedge clk) begin
     if (rd_valid_s1) begin
       rd_tenant_s2 <= rd_tenant_s1;
-      rd_addr_s2   <= rd_addr_s1;
+      rd_sub_s2    <= rd_sub_s1;
     end
     if (wr_valid_s1) begin
       wr_tenant_s2 <= wr_tenant_s1;
-      wr_addr_s2   <= wr_addr_s1;
     end
   end
 
   assign cm_ap_rd_valid = rd_valid_s2;
   assign cm_ap_rd_fault = rd_fault_s2;
-  assign cm_ap_rd_data = rd_fault_s2 ? {CMEM_W{1'b0}} :
-      sram_rdata[rd_addr_s2[CMEM_SUB_W-1:0]*CMEM_W+:CMEM_W];
+  assign cm_ap_rd_data = rd_fault_s2 ? {CMEM_W{1'b0}} : sram_rdata[rd_sub_s2*CMEM_W+:CMEM_W];
   assign cm_flt_fault = wr_fault_s2;
   assign cm_flt_fault_tenant = wr_tenant_s2;
-  assign rd_fault_now = rd_fault_s2;
 
   generate
     for (gs = 0; gs < TEN; gs = gs + 1) begin : g_count
@@ -299,11 +302,15 @@ module mtr_cmem #(
   endgenerate
 
   // FAULT EVENTS
+  // The event registers load from the SRAM stage so that a fault is logged in the
+  // cycle its answer or its cm_flt_fault pulse is on the outputs.
+  assign pend_live = pend_valid & ~csr_ten_rst;
+
   always @(*) begin
     pend_pick_valid = 1'b0;
     pend_pick = {TEN_W{1'b0}};
     for (t = TEN - 1; t >= 0; t = t - 1) begin
-      if (pend_valid[t]) begin
+      if (pend_live[t]) begin
         pend_pick_valid = 1'b1;
         pend_pick = t[TEN_W-1:0];
       end
@@ -321,27 +328,28 @@ module mtr_cmem #(
       cm_csr_ev_info <= 16'd0;
       pend_valid <= {TEN{1'b0}};
     end else begin
-      cm_csr_ev_valid <= rd_fault_now || wr_fault_s2 || pend_pick_valid;
-      if (rd_fault_now) begin
-        cm_csr_ev_tenant <= rd_tenant_s2;
-        cm_csr_ev_code <= FAULT_READ;
-        cm_csr_ev_info <= {{(16 - CMEM_AW) {1'b0}}, rd_addr_s2};
-      end else if (wr_fault_s2) begin
-        cm_csr_ev_tenant <= wr_tenant_s2;
-        cm_csr_ev_code <= FAULT_WRITE;
-        cm_csr_ev_info <= {{(16 - CMEM_AW) {1'b0}}, wr_addr_s2};
+      cm_csr_ev_valid <= rd_fault_s1 || wr_fault_s1 || pend_pick_valid;
+      if (rd_fault_s1) begin
+        cm_csr_ev_tenant <= rd_tenant_s1;
+        cm_csr_ev_code   <= FAULT_READ;
+        cm_csr_ev_info   <= {{(16 - CMEM_AW) {1'b0}}, rd_addr_s1};
+      end else if (wr_fault_s1) begin
+        cm_csr_ev_tenant <= wr_tenant_s1;
+        cm_csr_ev_code   <= FAULT_WRITE;
+        cm_csr_ev_info   <= {{(16 - CMEM_AW) {1'b0}}, wr_addr_s1};
       end else if (pend_pick_valid) begin
         cm_csr_ev_tenant <= pend_pick;
-        cm_csr_ev_code <= FAULT_WRITE;
-        cm_csr_ev_info <= {{(16 - CMEM_AW) {1'b0}}, pend_addr[pend_pick]};
+        cm_csr_ev_code   <= FAULT_WRITE;
+        cm_csr_ev_info   <= {{(16 - CMEM_AW) {1'b0}}, pend_addr[pend_pick]};
       end
 
       for (t = 0; t < TEN; t = t + 1) begin
         if (csr_ten_rst[t]) begin
           pend_valid[t] <= 1'b0;
-        end else if (rd_fault_now && wr_fault_s2 && (wr_tenant_s2 == t[TEN_W-1:0])) begin
+        end else if (rd_fault_s1 && wr_fault_s1 && (wr_tenant_s1 == t[TEN_W-1:0])) begin
           pend_valid[t] <= 1'b1;
-        end else if (!rd_fault_now && !wr_fault_s2 && pend_pick_valid && (pend_pick == t[TEN_W-1:0])) begin
+        end else if (!rd_fault_s1 && !wr_fault_s1 && pend_pick_valid &&
+                     (pend_pick == t[TEN_W-1:0])) begin
           pend_valid[t] <= 1'b0;
         end
       end
@@ -350,8 +358,8 @@ module mtr_cmem #(
 
   always @(posedge clk) begin
     for (t = 0; t < TEN; t = t + 1) begin
-      if (rd_fault_now && wr_fault_s2 && (wr_tenant_s2 == t[TEN_W-1:0]) && !pend_valid[t]) begin
-        pend_addr[t] <= wr_addr_s2;
+      if (rd_fault_s1 && wr_fault_s1 && (wr_tenant_s1 == t[TEN_W-1:0]) && !pend_valid[t]) begin
+        pend_addr[t] <= wr_addr_s1;
       end
     end
   end

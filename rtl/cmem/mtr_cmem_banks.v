@@ -45,7 +45,10 @@ module mtr_cmem_banks #(
     csr_ten_rst
 );
 
+  // Each module reads only some of the shared sizes and codes.
+  /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
 
   localparam BOUND_W = CMEM_AW + 1;
   localparam BANKS = 2 * TEN;
@@ -134,7 +137,8 @@ module mtr_cmem_banks #(
     end
   endfunction
 
-  // The low bit of the span and the carry out of the start are dropped by design.
+  // A limit below the base counts as an empty partition. The low bit of the span and
+  // the carry out of the start are dropped by design.
   /* verilator lint_off UNUSEDSIGNAL */
   function [CMEM_AW-1:0] bank_start;
     input [BOUND_W-1:0] base;
@@ -143,7 +147,7 @@ module mtr_cmem_banks #(
     reg [BOUND_W-1:0] span;
     reg [BOUND_W-1:0] start;
     begin
-      span = limit - base;
+      span = (limit > base) ? limit - base : {BOUND_W{1'b0}};
       start = base + (bank ? {1'b0, span[BOUND_W-1:1]} : {BOUND_W{1'b0}});
       bank_start = start[CMEM_AW-1:0];
     end
@@ -244,7 +248,7 @@ module mtr_cmem_banks #(
           end else if (sch_cm_ready_valid &&
                        ({sch_cm_ready_tenant, sch_cm_ready_bank} == i[TEN_W:0]) &&
                        (bank_state[i] == BANK_BUILDING)) begin
-            bank_state[i] <= BANK_READY;
+            bank_state[i]   <= BANK_READY;
             last_ready[i/2] <= i[0];
           end
 
