@@ -247,8 +247,10 @@ idle for the difference.
 The op record carries the job's tenant, id, modulation and layers, the first
 and last op of the batch and the last vector of the job. A prefetch that
 ends with ``ap_sch_pf_fault`` drops its batch, gives back its vectors and
-aborts the job with PARTITION. After a dropped prefetch the next one is sent
-without a first op in between, so ``mtr_apply`` must accept it.
+aborts the job with PARTITION. Whenever the scheduler abandons a prefetched
+record, because its prefetch faulted or its tenant went into soft reset, it
+pulses ``sch_ap_pf_drop``. The next prefetch waits for ``ap_sch_pf_ready`` as
+usual.
 
 Each tenant has a deficit counter, loaded with ``csr_host_rsv`` at every
 ``sym_stb`` and reduced by the cost of every batch chosen for the tenant,

@@ -549,6 +549,23 @@ module mtr_sched_admit #(
     s5_cmem_over <= s4_bank_words > {{(COST_W - CM_W + 1) {1'b0}}, s4_part[CM_W-1:1]};
   end
 
+  wire [JOB_W-1:0] s5_job = {
+    s5_tsym,
+    s5_bidx,
+    s5_slot,
+    s5_sym,
+    s5_prb0,
+    s5_nprb,
+    s5_p1,
+    s5_mask,
+    s5_layers,
+    s5_kind,
+    s5_mod,
+    s5_iter,
+    s5_bundle,
+    (s5_groups > 9'd255) ? 8'd255 : s5_groups[7:0]
+  };
+
   // RESULT
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -567,31 +584,16 @@ module mtr_sched_admit #(
   end
 
   always @(posedge clk) begin
-    commit_tenant  <= s5_ten;
-    commit_type    <= s5_type;
-    commit_tag     <= s5_tag;
-    commit_job     <= {
-      s5_tsym,
-      s5_bidx,
-      s5_slot,
-      s5_sym,
-      s5_prb0,
-      s5_nprb,
-      s5_p1,
-      s5_mask,
-      s5_layers,
-      s5_kind,
-      s5_mod,
-      s5_iter,
-      s5_bundle,
-      (s5_groups > 9'd255) ? 8'd255 : s5_groups[7:0]
-    };
-    ev_tenant      <= s5_ten;
-    ev_code        <= s5_result;
-    ev_tag         <= s5_tag;
-    ev_info        <= {14'd0, s5_type};
-    chg_waddr      <= {s5_ten, s5_charge_idx[CHG_IDX_W-1:0]};
-    chg_wdata      <= {s5_charge_idx[IDX_W-1-:CHG_TAG_W], s5_total[15:0]};
+    commit_tenant <= s5_ten;
+    commit_type   <= s5_type;
+    commit_tag    <= s5_tag;
+    commit_job    <= s5_job;
+    ev_tenant     <= s5_ten;
+    ev_code       <= s5_result;
+    ev_tag        <= s5_tag;
+    ev_info       <= {14'd0, s5_type};
+    chg_waddr     <= {s5_ten, s5_charge_idx[CHG_IDX_W-1:0]};
+    chg_wdata     <= {s5_charge_idx[IDX_W-1-:CHG_TAG_W], s5_total[15:0]};
   end
 
   // Interval entries are valid only after a write, and the entry of the interval that just

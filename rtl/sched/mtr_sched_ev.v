@@ -55,8 +55,8 @@ module mtr_sched_ev #(
 
   integer i;
 
-  wire [  TEN-1:0] ev_pick;
-  reg  [TEN_W-1:0] ev_ten;
+  wire [TEN-1:0] ev_pick;
+  reg [TEN_W-1:0] ev_ten;
 
   mtr_sched_rr #(
       .N(TEN)

@@ -265,8 +265,9 @@ module mtr_sched_ten #(
   wire in_reset = ten_rst || ten_in_rst;
 
   // LEAD POINT AND DEADLINE TESTS
-  reg lead_ok;
-  wire [EL_W:0] cyc_next = sym_stb ? {{EL_W{1'b0}}, 1'b1} : {1'b0, time_cyc} + 1'b1;
+  // Not registered, so the lead test and time_idx change in the same cycle.
+  wire lead_ok = ({1'b0, time_cyc} + {{(EL_W - 15) {1'b0}}, cfg_dl_lead}) >=
+      {{(EL_W - 15) {1'b0}}, host_sym_cycles};
 
   function lead_passed;
     input [IDX_W-1:0] now;
@@ -351,14 +352,11 @@ module mtr_sched_ten #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lead_ok   <= 1'b0;
       head_seen <= 1'b0;
       head_late <= 1'b0;
       head_bind <= 1'b0;
       est_late  <= 1'b0;
     end else begin
-      // Built from the cycle count of the next cycle, so it changes together with time_idx.
-      lead_ok   <= (cyc_next + {{(EL_W - 15) {1'b0}}, cfg_dl_lead}) >= {{(EL_W - 15) {1'b0}}, host_sym_cycles};
       head_late <= (head_type == JOB_UL) ? ul_late(
           time_idx, head_tsym, time_elapsed, cfg_ul_deadline
       ) : (head_type == JOB_DL) ? lead_passed(

@@ -226,8 +226,8 @@ static void test_ldl_floor() {
         (long long)g.nfloor);
   CHECK(l.min_pivot == g.nfloor, "min pivot");
   CHECK(l.delta[0] == 0 && l.pivot[0] == g.g[0].re, "pivot 0");
-  // {jid, 3'b0, k_first, n_floor}
-  CHECK(pivot_event_info(l, 9) == ((9u << 12) | (1u << 5) | static_cast<uint32_t>(l.n_floor)), "pivot info");
+  // {1'b0, jid, 2'b0, k_first, n_floor}
+  CHECK(pivot_event_info(l, 9) == ((9u << 11) | (1u << 5) | static_cast<uint32_t>(l.n_floor)), "pivot info");
 }
 
 // FILTER RECORD

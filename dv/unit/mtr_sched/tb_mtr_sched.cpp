@@ -902,13 +902,8 @@ int main(int argc, char** argv) {
     expect_push("est after reset", 0, est, VE_NONE, ST_OK);
     ul.slot = s3, ul.sym = 0, ul.tag = 196;
     expect_push("ul after reset", 0, ul, VE_NONE, ST_OK);
-    for (int i = 0; i < 10; ++i) {
-      run(kSymCycles / 2);
-      if (getenv("TB_TRACE"))
-        std::printf("reset trace slot %d sym %d status %08x est %x rx %x avail %d ops %ld refs %d b0 %d/%d b1 %d/%d\n", slot, sym,
-                    (unsigned)dut->sch_csr_status[0], dut->sch_gr_est_act, dut->sch_io_rx_act, ten[0].avail, ten[0].ops,
-                    refs(0), ten[0].bank[0].state, ten[0].bank[0].tag, ten[0].bank[1].state, ten[0].bank[1].tag);
-    }
+    while (!(slot == s3 && sym == 3)) run(1);
+    run(kSymCycles);
     check(ten[0].expect.empty(), "completions after reset", ten[0].expect.size(), 0);
     check(ten[0].ops - ops_before == 12L * kFlowPrb, "ops after reset", ten[0].ops - ops_before, 12L * kFlowPrb);
   }
