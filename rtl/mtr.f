@@ -13,6 +13,7 @@ rtl/cmem/mtr_cmem.v
 rtl/cmem/mtr_cmem_banks.v
 rtl/csr/mtr_csr.v
 rtl/csr/mtr_csr_log.v
+rtl/csr/mtr_csr_page.v
 rtl/demap/mtr_demap.v
 rtl/demap/mtr_demap_layer.v
 rtl/demap/mtr_demap_param.v

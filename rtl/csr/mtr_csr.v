@@ -101,7 +101,6 @@ module mtr_csr #(
   localparam EGB_W = 13;
   localparam RST_CYCLES = 5'd16;
   localparam [31:0] ID_VALUE = 32'h4D54_5201;
-  localparam NCNT = 14;  // admit, done, refused, drop, est_drop, pivot, cmem, abort 1..7
 
   // APB states
   localparam [1:0] ST_IDLE = 2'd0;
@@ -109,31 +108,8 @@ module mtr_csr #(
   localparam [1:0] ST_CHECK = 2'd2;
   localparam [1:0] ST_FINISH = 2'd3;
 
-  // tenant configuration word offsets
-  localparam [9:0] W_NPRB = 10'h000;
-  localparam [9:0] W_BUNDLE = 10'h001;
-  localparam [9:0] W_KINDS = 10'h002;
-  localparam [9:0] W_RHO = 10'h003;
-  localparam [9:0] W_FLOOR = 10'h004;
-  localparam [9:0] W_LLR = 10'h005;
-  localparam [9:0] W_ULDL = 10'h006;
-  localparam [9:0] W_DLLEAD = 10'h007;
-  localparam [9:0] W_BUDGET = 10'h008;
-  localparam [9:0] W_THR = 10'h009;
-  localparam [9:0] W_COMMIT = 10'h00F;
-  localparam [9:0] W_DESC0 = 10'h010;
-  localparam [9:0] W_DESC1 = 10'h011;
+  // tenant page word that pushes
   localparam [9:0] W_DESC2 = 10'h012;
-  localparam [9:0] W_CQHEAD = 10'h014;
-  localparam [9:0] W_CQCOUNT = 10'h015;
-  localparam [9:0] W_STATUS = 10'h016;
-  localparam [9:0] W_ERRLOG = 10'h018;
-  localparam [9:0] W_ERRCNT = 10'h019;
-  localparam [9:0] W_CNT0 = 10'h020;
-  localparam [9:0] W_IRQST = 10'h030;
-  localparam [9:0] W_IRQEN = 10'h031;
-  localparam [9:0] W_RANK0 = 10'h040;
-  localparam [9:0] W_RANK1 = 10'h041;
 
   // host word offsets
   localparam [9:0] H_ID = 10'h000;
@@ -184,44 +160,11 @@ module mtr_csr #(
   reg  [    TEN*24-1:0] host_need;  // ingress vectors the size check asks for
   reg                   host_cfg_event;
 
-  // TENANT REGISTERS, shadow and committed
-  reg  [     TEN*9-1:0] sh_nprb;
-  reg  [     TEN*2-1:0] sh_bundle;
-  reg  [     TEN*4-1:0] sh_kinds;
-  reg  [    TEN*32-1:0] sh_rho;
-  reg  [    TEN*32-1:0] sh_floor;
-  reg  [    TEN*16-1:0] sh_llr;
-  reg  [    TEN*16-1:0] sh_uldl;
-  reg  [    TEN*16-1:0] sh_dllead;
-  reg  [     TEN*8-1:0] sh_budget;
-  reg  [    TEN*32-1:0] sh_thr;
-  reg  [     TEN*9-1:0] cm_nprb;
-  reg  [     TEN*2-1:0] cm_bundle;
-  reg  [     TEN*4-1:0] cm_kinds;
-  reg  [    TEN*32-1:0] cm_rho;
-  reg  [    TEN*32-1:0] cm_floor;
-  reg  [    TEN*16-1:0] cm_llr;
-  reg  [    TEN*16-1:0] cm_uldl;
-  reg  [    TEN*16-1:0] cm_dllead;
-  reg  [     TEN*8-1:0] cm_budget;
-  reg  [    TEN*32-1:0] cm_thr;
-  reg  [       TEN-1:0] ten_commit;
-  reg  [    TEN*32-1:0] ten_desc0;
-  reg  [    TEN*32-1:0] ten_desc1;
-  reg  [    TEN*32-1:0] ten_desc2;
-  reg  [     TEN*3-1:0] ten_irq_status;
-  reg  [     TEN*3-1:0] ten_irq_enable;
-  reg  [TEN*LAY*LAY_IDX_W-1:0] ten_rank;
-  reg  [TEN*NCNT*32-1:0] ten_count;
-  reg  [     TEN*5-1:0] ten_cq_count_q;
-  reg  [       TEN-1:0] ten_cq_pop_q;
-
-  // ERROR LOGS
-  wire [     TEN*32-1:0] log_head;
-  wire [      TEN*5-1:0] log_count;
-  wire [        TEN-1:0] log_lost;
-  wire [        TEN-1:0] log_logged;
-  reg  [        TEN-1:0] log_pop;
+  // TENANT PAGES
+  wire [     TEN*32-1:0] page_rdata;
+  wire [     TEN*64-1:0] page_desc;
+  wire [        TEN-1:0] page_wr;
+  wire [        TEN-1:0] page_rd;
   wire [           31:0] host_log_head;
   wire [            4:0] host_log_count;
   wire                   host_log_lost;
@@ -235,11 +178,15 @@ module mtr_csr #(
   wire [         2*31-1:0] host_ev_entry;
 
   reg  [           31:0] csr_rdata;
+  wire                   csr_do_write;
+  wire                   csr_do_read;
   integer                t;
   integer                u;
   genvar                 g;
 
   // DECODE
+  assign csr_do_write = (csr_state == ST_FINISH) && csr_wr_q;
+  assign csr_do_read = (csr_state == ST_FINISH) && !csr_wr_q;
   assign csr_access     = psel && penable && (csr_state == ST_IDLE) && !pready;
   assign csr_page       = paddr[15:12];
   assign csr_word       = paddr[11:2];
@@ -260,21 +207,10 @@ module mtr_csr #(
   assign csr_host_egr_base   = host_egr_base;
   assign csr_host_egr_size   = host_egr_size;
   assign csr_host_sym_cycles = host_sym_cycles;
-  assign csr_cfg_nprb        = cm_nprb;
-  assign csr_cfg_bundle      = cm_bundle;
-  assign csr_cfg_kinds       = cm_kinds;
-  assign csr_cfg_rho         = cm_rho;
-  assign csr_cfg_floor       = cm_floor;
-  assign csr_cfg_llr_scale   = cm_llr;
-  assign csr_cfg_ul_deadline = cm_uldl;
-  assign csr_cfg_dl_lead     = cm_dllead;
-  assign csr_cfg_admm_budget = cm_budget;
-  assign csr_cfg_auto_thr    = cm_thr;
 
   generate
     for (g = 0; g < TEN; g = g + 1) begin : g_rst
       assign csr_ten_in_rst[g] = (host_rst_timer[g*5+:5] != 5'd0);
-      assign irq_tenant[g]     = |(ten_irq_status[g*3+:3] & ten_irq_enable[g*3+:3]);
     end
   endgenerate
   assign irq_host = |(host_irq_status & host_irq_enable);
@@ -298,19 +234,50 @@ module mtr_csr #(
   end
 
   generate
-    for (g = 0; g < TEN; g = g + 1) begin : g_log
-      mtr_csr_log #(
+    for (g = 0; g < TEN; g = g + 1) begin : g_page
+      assign page_wr[g] = csr_do_write && (csr_page_q != 4'd0) && (csr_tenant == g[TEN_W-1:0]);
+      assign page_rd[g] = csr_do_read && (csr_page_q != 4'd0) && (csr_tenant == g[TEN_W-1:0]);
+
+      mtr_csr_page #(
+          .LAY (LAY),
           .NSRC(NSRC)
-      ) u_log (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .ev_valid(log_valid[g*NSRC+:NSRC]),
-          .ev_entry(log_entry),
-          .pop     (log_pop[g]),
-          .head    (log_head[g*32+:32]),
-          .count   (log_count[g*5+:5]),
-          .lost    (log_lost[g]),
-          .logged  (log_logged[g])
+      ) u_page (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .slot_stb       (slot_stb),
+          .page_wr        (page_wr[g]),
+          .page_rd        (page_rd[g]),
+          .page_word      (csr_word_q),
+          .page_wdata     (csr_wdata_q),
+          .page_rdata     (page_rdata[g*32+:32]),
+          .cfg_nprb       (csr_cfg_nprb[g*9+:9]),
+          .cfg_bundle     (csr_cfg_bundle[g*2+:2]),
+          .cfg_kinds      (csr_cfg_kinds[g*4+:4]),
+          .cfg_rho        (csr_cfg_rho[g*32+:32]),
+          .cfg_floor      (csr_cfg_floor[g*32+:32]),
+          .cfg_llr_scale  (csr_cfg_llr_scale[g*16+:16]),
+          .cfg_ul_deadline(csr_cfg_ul_deadline[g*16+:16]),
+          .cfg_dl_lead    (csr_cfg_dl_lead[g*16+:16]),
+          .cfg_admm_budget(csr_cfg_admm_budget[g*8+:8]),
+          .cfg_auto_thr   (csr_cfg_auto_thr[g*32+:32]),
+          .desc_staged    (page_desc[g*64+:64]),
+          .cq_pop         (csr_sch_cq_pop[g]),
+          .cq_head        (sch_csr_cq_head[g*32+:32]),
+          .cq_count       (sch_csr_cq_count[g*5+:5]),
+          .status         (sch_csr_status[g*32+:32]),
+          .ev_valid       (log_valid[g*NSRC+:NSRC]),
+          .ev_entry       (log_entry),
+          .cnt_admit      (sch_csr_cnt_admit[g]),
+          .cnt_done       (sch_csr_cnt_done[g]),
+          .cnt_drop       (io_csr_cnt_drop[g]),
+          .cnt_lay_drop   (io_csr_cnt_lay_drop[g]),
+          .cnt_est_drop   (gr_csr_cnt_est_drop[g]),
+          .cnt_floor      (ldl_csr_cnt_floor[g]),
+          .cnt_rdfault    (cm_csr_cnt_rdfault[g]),
+          .cnt_wrfault    (cm_csr_cnt_wrfault[g]),
+          .rank_valid     (gr_csr_rank_valid[g]),
+          .rank           (gr_csr_rank[g*LAY*LAY_IDX_W+:LAY*LAY_IDX_W]),
+          .irq            (irq_tenant[g])
       );
     end
   endgenerate
@@ -457,59 +424,9 @@ module mtr_csr #(
         end
       endcase
     end else begin
-      for (t = 0; t < TEN; t = t + 1) begin
-        if (csr_tenant == t[TEN_W-1:0]) begin
-          case (csr_word_q)
-            W_NPRB:    csr_rdata[8:0] = sh_nprb[t*9+:9];
-            W_BUNDLE:  csr_rdata[1:0] = sh_bundle[t*2+:2];
-            W_KINDS:   csr_rdata[3:0] = sh_kinds[t*4+:4];
-            W_RHO:     csr_rdata = sh_rho[t*32+:32];
-            W_FLOOR:   csr_rdata = sh_floor[t*32+:32];
-            W_LLR:     csr_rdata[15:0] = sh_llr[t*16+:16];
-            W_ULDL:    csr_rdata[15:0] = sh_uldl[t*16+:16];
-            W_DLLEAD:  csr_rdata[15:0] = sh_dllead[t*16+:16];
-            W_BUDGET:  csr_rdata[7:0] = sh_budget[t*8+:8];
-            W_THR:     csr_rdata = sh_thr[t*32+:32];
-            W_COMMIT:  csr_rdata[0] = ten_commit[t];
-            W_DESC0:   csr_rdata = ten_desc0[t*32+:32];
-            W_DESC1:   csr_rdata = ten_desc1[t*32+:32];
-            W_DESC2:   csr_rdata = ten_desc2[t*32+:32];
-            W_CQHEAD:  csr_rdata = sch_csr_cq_head[t*32+:32];
-            W_CQCOUNT: csr_rdata[4:0] = sch_csr_cq_count[t*5+:5];
-            W_STATUS:  csr_rdata = sch_csr_status[t*32+:32];
-            W_ERRLOG:  csr_rdata = log_head[t*32+:32];
-            W_ERRCNT:  csr_rdata = {log_lost[t], 26'd0, log_count[t*5+:5]};
-            W_IRQST:   csr_rdata[2:0] = ten_irq_status[t*3+:3];
-            W_IRQEN:   csr_rdata[2:0] = ten_irq_enable[t*3+:3];
-            W_RANK0:   csr_rdata = rank_word(ten_rank[t*LAY*LAY_IDX_W+:LAY*LAY_IDX_W], 0);
-            W_RANK1:   csr_rdata = rank_word(ten_rank[t*LAY*LAY_IDX_W+:LAY*LAY_IDX_W], 8);
-            default: begin
-              if ((csr_word_q >= W_CNT0) && (csr_word_q < W_CNT0 + 10'd7)) begin
-                csr_rdata = ten_count[(t*NCNT+{22'd0, csr_word_q}-{22'd0, W_CNT0})*32+:32];
-              end else if ((csr_word_q >= W_CNT0 + 10'd9) && (csr_word_q < W_CNT0 + 10'd16)) begin
-                csr_rdata = ten_count[(t*NCNT+{22'd0, csr_word_q}-{22'd0, W_CNT0}-2)*32+:32];
-              end
-            end
-          endcase
-        end
-      end
+      csr_rdata = page_rdata[csr_tenant*32+:32];
     end
   end
-
-  // Ranking fields are four bits wide on the page whatever LAY is.
-  function [31:0] rank_word;
-    input [LAY*LAY_IDX_W-1:0] rank;
-    input integer first;
-    integer r;
-    begin
-      rank_word = 32'd0;
-      for (r = 0; r < 8; r = r + 1) begin
-        if (first + r < LAY) begin
-          rank_word[r*4+:4] = {{(4 - LAY_IDX_W) {1'b0}}, rank[(first+r)*LAY_IDX_W+:LAY_IDX_W]};
-        end
-      end
-    end
-  endfunction
 
   // APB SEQUENCING
   always @(posedge clk or negedge rst_n) begin
@@ -552,9 +469,7 @@ module mtr_csr #(
           end else if ((csr_page_q != 4'd0) && (csr_word_q == W_DESC2)) begin
             csr_sch_push_valid  <= 1'b1;
             csr_sch_push_tenant <= csr_tenant;
-            csr_sch_push_desc   <= {
-              csr_wdata_q, ten_desc1[csr_tenant*32+:32], ten_desc0[csr_tenant*32+:32]
-            };
+            csr_sch_push_desc   <= {csr_wdata_q, page_desc[csr_tenant*64+:64]};
             csr_state <= ST_PUSH;
           end else if ((csr_page_q == 4'd0) && (csr_word_q == H_TEN_EN) &&
                        ((csr_wdata_q[TEN-1:0] & ~csr_ten_en) != {TEN{1'b0}})) begin
@@ -599,8 +514,6 @@ module mtr_csr #(
     end
   endfunction
 
-  wire csr_do_write = (csr_state == ST_FINISH) && csr_wr_q;
-  wire csr_do_read = (csr_state == ST_FINISH) && !csr_wr_q;
 
   // HOST REGISTER WRITES
   always @(posedge clk or negedge rst_n) begin
@@ -703,142 +616,6 @@ module mtr_csr #(
       if (io_csr_host_lockstep) begin
         host_lockstep      <= host_lockstep + 32'd1;
         host_irq_status[0] <= 1'b1;
-      end
-    end
-  end
-
-  // TENANT REGISTER WRITES, COMMIT AND COUNTERS
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (t = 0; t < TEN; t = t + 1) begin
-        sh_nprb[t*9+:9]     <= 9'd273;
-        sh_bundle[t*2+:2]   <= BUN_4;
-        sh_kinds[t*4+:4]    <= 4'b0001;
-        sh_llr[t*16+:16]    <= 16'h0100;
-        sh_uldl[t*16+:16]   <= 16'd11400;
-        cm_nprb[t*9+:9]     <= 9'd273;
-        cm_bundle[t*2+:2]   <= BUN_4;
-        cm_kinds[t*4+:4]    <= 4'b0001;
-        cm_llr[t*16+:16]    <= 16'h0100;
-        cm_uldl[t*16+:16]   <= 16'd11400;
-      end
-      sh_rho         <= {TEN * 32{1'b0}};
-      sh_floor       <= {TEN * 32{1'b0}};
-      sh_dllead      <= {TEN * 16{1'b0}};
-      sh_budget      <= {TEN * 8{1'b0}};
-      sh_thr         <= {TEN * 32{1'b0}};
-      cm_rho         <= {TEN * 32{1'b0}};
-      cm_floor       <= {TEN * 32{1'b0}};
-      cm_dllead      <= {TEN * 16{1'b0}};
-      cm_budget      <= {TEN * 8{1'b0}};
-      cm_thr         <= {TEN * 32{1'b0}};
-      ten_commit     <= {TEN{1'b0}};
-      ten_desc0      <= {TEN * 32{1'b0}};
-      ten_desc1      <= {TEN * 32{1'b0}};
-      ten_desc2      <= {TEN * 32{1'b0}};
-      ten_irq_status <= {TEN * 3{1'b0}};
-      ten_irq_enable <= {TEN * 3{1'b0}};
-      ten_rank       <= {TEN * LAY * LAY_IDX_W{1'b0}};
-      ten_count      <= {TEN * NCNT * 32{1'b0}};
-      ten_cq_count_q <= {TEN * 5{1'b0}};
-      ten_cq_pop_q   <= {TEN{1'b0}};
-      csr_sch_cq_pop <= {TEN{1'b0}};
-      log_pop        <= {TEN{1'b0}};
-    end else begin
-      csr_sch_cq_pop <= {TEN{1'b0}};
-      log_pop        <= {TEN{1'b0}};
-      ten_cq_count_q <= sch_csr_cq_count;
-      ten_cq_pop_q   <= csr_sch_cq_pop;
-
-      for (t = 0; t < TEN; t = t + 1) begin
-        // commit at the slot strobe; a write in the same cycle lands in the shadow
-        if (slot_stb && ten_commit[t]) begin
-          cm_nprb[t*9+:9]     <= sh_nprb[t*9+:9];
-          cm_bundle[t*2+:2]   <= sh_bundle[t*2+:2];
-          cm_kinds[t*4+:4]    <= sh_kinds[t*4+:4];
-          cm_rho[t*32+:32]    <= sh_rho[t*32+:32];
-          cm_floor[t*32+:32]  <= sh_floor[t*32+:32];
-          cm_llr[t*16+:16]    <= sh_llr[t*16+:16];
-          cm_uldl[t*16+:16]   <= sh_uldl[t*16+:16];
-          cm_dllead[t*16+:16] <= sh_dllead[t*16+:16];
-          cm_budget[t*8+:8]   <= sh_budget[t*8+:8];
-          cm_thr[t*32+:32]    <= sh_thr[t*32+:32];
-          ten_commit[t]       <= 1'b0;
-        end
-
-        if (gr_csr_rank_valid[t]) begin
-          ten_rank[t*LAY*LAY_IDX_W+:LAY*LAY_IDX_W] <= gr_csr_rank[t*LAY*LAY_IDX_W+:LAY*LAY_IDX_W];
-        end
-
-        // counters
-        if (sch_csr_cnt_admit[t]) ten_count[(t*NCNT+0)*32+:32] <= ten_count[(t*NCNT+0)*32+:32] + 32'd1;
-        if (sch_csr_cnt_done[t]) ten_count[(t*NCNT+1)*32+:32] <= ten_count[(t*NCNT+1)*32+:32] + 32'd1;
-        if (log_valid[t*NSRC+0] && (ev_src[3:0] == EL_PUSH)) begin
-          ten_count[(t*NCNT+2)*32+:32] <= ten_count[(t*NCNT+2)*32+:32] + 32'd1;
-        end
-        if (io_csr_cnt_drop[t] || io_csr_cnt_lay_drop[t]) begin
-          ten_count[(t*NCNT+3)*32+:32] <= ten_count[(t*NCNT+3)*32+:32] +
-              {31'd0, io_csr_cnt_drop[t]} + {31'd0, io_csr_cnt_lay_drop[t]};
-        end
-        if (gr_csr_cnt_est_drop[t]) ten_count[(t*NCNT+4)*32+:32] <= ten_count[(t*NCNT+4)*32+:32] + 32'd1;
-        if (ldl_csr_cnt_floor[t]) ten_count[(t*NCNT+5)*32+:32] <= ten_count[(t*NCNT+5)*32+:32] + 32'd1;
-        if (cm_csr_cnt_rdfault[t] || cm_csr_cnt_wrfault[t]) begin
-          ten_count[(t*NCNT+6)*32+:32] <= ten_count[(t*NCNT+6)*32+:32] +
-              {31'd0, cm_csr_cnt_rdfault[t]} + {31'd0, cm_csr_cnt_wrfault[t]};
-        end
-        for (u = 1; u < 8; u = u + 1) begin
-          if (log_valid[t*NSRC+0] && (ev_src[3:0] == EL_JOB) && (ev_code[3:0] == u[3:0])) begin
-            ten_count[(t*NCNT+6+u)*32+:32] <= ten_count[(t*NCNT+6+u)*32+:32] + 32'd1;
-          end
-        end
-      end
-
-      // accesses
-      if (csr_do_read && (csr_page_q != 4'd0)) begin
-        if (csr_word_q == W_CQHEAD) begin
-          csr_sch_cq_pop[csr_tenant] <= sch_csr_cq_head[csr_tenant*32+31];
-        end
-        if (csr_word_q == W_ERRLOG) begin
-          log_pop[csr_tenant] <= 1'b1;
-        end
-      end
-      if (csr_do_write && (csr_page_q != 4'd0)) begin
-        case (csr_word_q)
-          W_NPRB:   sh_nprb[csr_tenant*9+:9] <= csr_wdata_q[8:0];
-          W_BUNDLE: sh_bundle[csr_tenant*2+:2] <= csr_wdata_q[1:0];
-          W_KINDS:  sh_kinds[csr_tenant*4+:4] <= csr_wdata_q[3:0];
-          W_RHO:    sh_rho[csr_tenant*32+:32] <= csr_wdata_q;
-          W_FLOOR:  sh_floor[csr_tenant*32+:32] <= csr_wdata_q;
-          W_LLR:    sh_llr[csr_tenant*16+:16] <= csr_wdata_q[15:0];
-          W_ULDL:   sh_uldl[csr_tenant*16+:16] <= csr_wdata_q[15:0];
-          W_DLLEAD: sh_dllead[csr_tenant*16+:16] <= csr_wdata_q[15:0];
-          W_BUDGET: sh_budget[csr_tenant*8+:8] <= csr_wdata_q[7:0];
-          W_THR:    sh_thr[csr_tenant*32+:32] <= csr_wdata_q;
-          W_COMMIT: begin
-            if (csr_wdata_q[0]) begin
-              ten_commit[csr_tenant] <= 1'b1;
-            end
-          end
-          W_DESC0:  ten_desc0[csr_tenant*32+:32] <= csr_wdata_q;
-          W_DESC1:  ten_desc1[csr_tenant*32+:32] <= csr_wdata_q;
-          W_DESC2:  ten_desc2[csr_tenant*32+:32] <= csr_wdata_q;
-          W_IRQST:  ten_irq_status[csr_tenant*3+:3] <= ten_irq_status[csr_tenant*3+:3] & ~csr_wdata_q[2:0];
-          W_IRQEN:  ten_irq_enable[csr_tenant*3+:3] <= csr_wdata_q[2:0];
-          default:  ;
-        endcase
-      end
-
-      // interrupt sources, a new event wins over a clear in the same cycle
-      for (t = 0; t < TEN; t = t + 1) begin
-        if (ten_cq_count_q[t*5+:5] - {4'd0, ten_cq_pop_q[t]} < sch_csr_cq_count[t*5+:5]) begin
-          ten_irq_status[t*3+0] <= 1'b1;
-        end
-        if (log_logged[t]) begin
-          ten_irq_status[t*3+1] <= 1'b1;
-        end
-        if (ldl_csr_cnt_floor[t]) begin
-          ten_irq_status[t*3+2] <= 1'b1;
-        end
       end
     end
   end
