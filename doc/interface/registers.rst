@@ -3,8 +3,10 @@
 The block has one APB slave with 32-bit data. The host page sits at
 0x0000 and tenant t's page at 0x1000 * (t + 1). Bits [1:0] of ``paddr`` are
 ignored. An access completes with ``pready`` high in the second cycle of
-the access phase (one wait state), except a write to ``DESC2``, which completes
-when the scheduler has validated the descriptor. A read of an offset that no
+the access phase (one wait state), with two exceptions. A write to ``DESC2``
+completes when the scheduler has validated the descriptor, and a write to
+``TEN_EN`` that sets a bit completes one cycle later than others, after the
+partition check. A read of an offset that no
 table below lists returns zero, and a write to it is ignored. Neither raises
 ``pslverr``. Bits not listed in a register read as zero.
 

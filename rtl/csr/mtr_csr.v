@@ -132,6 +132,7 @@ module mtr_csr #(
   reg  [          9:0] csr_word_q;
   reg  [         31:0] csr_wdata_q;
   wire                 csr_access;
+  reg                  csr_hit_q;
   wire [          3:0] csr_page;
   wire [          9:0] csr_word;
   wire                 csr_host;
@@ -185,9 +186,10 @@ module mtr_csr #(
   genvar                 g;
 
   // DECODE
-  assign csr_do_write = (csr_state == ST_FINISH) && csr_wr_q;
-  assign csr_do_read = (csr_state == ST_FINISH) && !csr_wr_q;
-  assign csr_access     = psel && penable && (csr_state == ST_IDLE) && !pready;
+  assign csr_do_write = (csr_state == ST_FINISH) && csr_wr_q && csr_hit_q;
+  assign csr_do_read = (csr_state == ST_FINISH) && !csr_wr_q && csr_hit_q;
+  // The access is decoded in the setup phase, so pready can follow in the second access cycle.
+  assign csr_access     = psel && !penable && (csr_state == ST_IDLE);
   assign csr_page       = paddr[15:12];
   assign csr_word       = paddr[11:2];
   assign csr_host       = (csr_page == 4'd0);
@@ -436,6 +438,7 @@ module mtr_csr #(
       csr_page_q          <= 4'd0;
       csr_word_q          <= 10'd0;
       csr_wdata_q         <= 32'd0;
+      csr_hit_q           <= 1'b0;
       pready              <= 1'b0;
       pslverr             <= 1'b0;
       prdata              <= 32'd0;
@@ -453,16 +456,16 @@ module mtr_csr #(
             csr_page_q  <= csr_page;
             csr_word_q  <= csr_word;
             csr_wdata_q <= pwdata;
-            if (!(csr_host || csr_tenant_hit)) begin
-              prdata <= 32'd0;
-              pready <= 1'b1;
-            end else begin
-              csr_state <= ST_FINISH;
-            end
+            csr_hit_q   <= csr_host || csr_tenant_hit;
+            csr_state   <= ST_FINISH;
           end
         end
         ST_FINISH: begin
-          if (!csr_wr_q) begin
+          if (!csr_hit_q) begin
+            prdata    <= 32'd0;
+            pready    <= 1'b1;
+            csr_state <= ST_IDLE;
+          end else if (!csr_wr_q) begin
             prdata    <= csr_rdata;
             pready    <= 1'b1;
             csr_state <= ST_IDLE;

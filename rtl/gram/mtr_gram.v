@@ -94,7 +94,6 @@ module mtr_gram #(
   assign gr_csr_ev_info   = 16'd0;
 
   // INTAKE STATE
-  reg                    rst_done;
   reg                    open;
   reg  [      TEN_W-1:0] open_ten;
   reg  [  ANT_IDX_W-1:0] open_rows;
@@ -207,7 +206,7 @@ module mtr_gram #(
     end
   end
 
-  assign est_s_tready = rst_n && rst_done && (open || (hb_busy != {SLOTS{1'b1}})) && !(open && at_last && handoff_busy);
+  assign est_s_tready = rst_n && (open || (hb_busy != {SLOTS{1'b1}})) && !(open && at_last && handoff_busy);
 
   // ROW MASKING
   wire [ANT_IDX_W-1:0] row_index = act_open ? {ANT_IDX_W{1'b0}} : open_rows;
@@ -231,7 +230,6 @@ module mtr_gram #(
   always @(posedge clk or negedge rst_n) begin : intake_state
     integer t;
     if (!rst_n) begin
-      rst_done            <= 1'b0;
       open                <= 1'b0;
       open_ten            <= {TEN_W{1'b0}};
       open_rows           <= {ANT_IDX_W{1'b0}};
@@ -244,7 +242,6 @@ module mtr_gram #(
       handoff_busy        <= 1'b0;
       gr_csr_cnt_est_drop <= {TEN{1'b0}};
     end else begin
-      rst_done            <= 1'b1;
       act_q               <= sch_gr_est_act;
       jid_q               <= sch_gr_est_jid;
       skip                <= (skip & ~skip_clr) | skip_set;

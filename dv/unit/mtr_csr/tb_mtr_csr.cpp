@@ -30,6 +30,7 @@ static uint32_t push_err_code = 0;
 static std::vector<uint32_t> pushed;
 static int pop_pulses[TEN];
 static int rst_pulses[TEN];
+static int last_waits = 0;  // access cycles before the one with pready
 
 static void check(bool ok, const std::string& what) {
   if (!ok) {
@@ -108,6 +109,7 @@ static uint32_t apb(bool write, uint32_t addr, uint32_t data, bool* err) {
       exit(1);
     }
   }
+  last_waits = waits;
   uint32_t rdata = dut->prdata;
   if (err) *err = dut->pslverr;
   tick();
@@ -198,6 +200,12 @@ int main(int argc, char** argv) {
   bool err = false;
   uint32_t id = apb(false, MTR_HOST_PAGE + MTR_ID, 0, &err);
   check(id == MTR_ID_VALUE && !err, "ID right after reset");
+  check(last_waits == 1, "one wait state on a read");
+  check(!wr(MTR_TENANT_PAGE(0) + MTR_CFG_FLOOR, 0), "plain write");
+  check(last_waits == 1, "one wait state on a write");
+  check(rd(0x8000 + MTR_CQ_HEAD) == 0 && last_waits == 1, "unmapped page reads zero");
+  check(!wr(0x5000 + MTR_CFG_RHO, 0x1234u), "write to an unmapped page is ignored");
+  for (int t = 0; t < TEN; t++) check(rd(MTR_TENANT_PAGE(t) + MTR_CFG_RHO) == 0, "unmapped write did not alias a tenant");
 
   // RESET VALUES
   uint32_t params = rd(MTR_PARAMS);
