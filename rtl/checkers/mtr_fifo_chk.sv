@@ -16,37 +16,41 @@ module mtr_fifo_chk #(
 );
 
   localparam CNT_W = $clog2(DEPTH + 1);
+  localparam [CNT_W-1:0] FULL = CNT_W'(DEPTH);
 
-  wire push = in_valid && in_ready;
-  wire pop = out_valid && out_ready;
+  wire             push = in_valid && in_ready;
+  wire             pop = out_valid && out_ready;
+  wire [CNT_W-1:0] next_count = count + CNT_W'(push) - CNT_W'(pop);
+
+  default clocking @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
 
   // COUNT RANGE
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= CNT_W'(DEPTH));
+  assert property (count <= FULL);
 
   // NO PUSH WHEN FULL, NO POP WHEN EMPTY
   a_no_push_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> count < CNT_W'(DEPTH));
+  assert property (push |-> count != FULL);
   a_no_pop_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> count != '0);
+  assert property (pop |-> count != '0);
 
   // FLAGS FOLLOW COUNT
   a_ready_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) in_ready == (count != CNT_W'(DEPTH)));
+  assert property (in_ready == (count != FULL));
   a_valid_flag :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid == (count != '0));
+  assert property (out_valid == (count != '0));
 
   // COUNT TRACKS HANDSHAKES
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !clear |=> count == $past(count + CNT_W'(push) - CNT_W'(pop)));
+  assert property (rst_n && !clear |=> count == $past(next_count));
   a_clear_empties :
-  assert property (@(posedge clk) disable iff (!rst_n) clear |=> count == '0);
+  assert property (rst_n && clear |=> count == '0);
 
   // HEAD HELD UNDER BACKPRESSURE
   a_head_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready && !clear |=> out_valid && $stable(out_data));
+  assert property (rst_n && out_valid && !out_ready && !clear |=> out_valid && $stable(out_data));
 
 endmodule
 

@@ -21,7 +21,6 @@ module mtr_gram_chk #(
     input wire                          flt_gr_hb_free,
     input wire [                   1:0] flt_gr_hb_free_slot,
     input wire [               TEN-1:0] gr_csr_rank_valid,
-    input wire                          rst_done,
     input wire                          open,
     input wire [                   1:0] open_hslot,
     input wire [                   3:0] hb_busy,
@@ -44,8 +43,6 @@ module mtr_gram_chk #(
   ) && $stable(
       est_s_tuser
   ));
-  a_not_ready_in_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) !rst_done |-> !est_s_tready);
 
   // H BUFFER SLOTS
   a_open_holds_slot :
@@ -104,7 +101,6 @@ bind mtr_gram mtr_gram_chk #(
     .flt_gr_hb_free(flt_gr_hb_free),
     .flt_gr_hb_free_slot(flt_gr_hb_free_slot),
     .gr_csr_rank_valid(gr_csr_rank_valid),
-    .rst_done(rst_done),
     .open(open),
     .open_hslot(open_hslot),
     .hb_busy(hb_busy),

@@ -1,0 +1,165 @@
+NUM       := $(shell nproc)
+BUILD     ?= build
+VERILATOR ?= verilator
+SLANG     ?= slang
+YOSYS     ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
+PYTHON    ?= $(CURDIR)/build/venv/bin/python3
+
+export TMPDIR := /tmp
+
+RTL_F := rtl/mtr.f
+CHK_F := rtl/checkers.f
+VLT   := rtl/lint/verilator.vlt
+TEST_RESULTS := $(BUILD)/test_results.txt
+TEST_TIMEOUT ?= 1800
+
+# SHIPPED SIZES
+SIZE_SETS := ANT=64,LAY=16,TEN=4 ANT=8,LAY=4,TEN=4
+
+# Before rtl/mtr_top.v exists every module of the file list is linted as its own top.
+RTL_MODULES := $(basename $(notdir $(filter %.v,$(shell cat $(RTL_F)))))
+LINT_TOPS ?= $(if $(wildcard rtl/mtr_top.v),mtr_top,$(RTL_MODULES))
+ELAB_TOPS ?= $(LINT_TOPS)
+
+# Verilator lints the RTL without the checkers, whose disable iff counts as a synchronous use of
+# the asynchronous reset (SYNCASYNCNET). slang checks the checkers and their bind statements.
+VLINT_FLAGS := --lint-only -Wall --quiet +1364-2005ext+v $(VLT) -f $(RTL_F)
+SLANG_FLAGS := -q -Werror --error-limit 20 -f $(RTL_F) -f $(CHK_F)
+VFLAGS := --assert --x-assign unique --x-initial unique -O2 --build -j $(NUM) \
+	--quiet +1364-2005ext+v -Irtl/include $(VLT) -f $(CHK_F)
+
+.PHONY: all ci lint elab test format format-check clean
+all: ci
+
+# LINT
+# Modules with the size parameters are linted at both sizes, others at their defaults.
+lint:
+	@status=0; for top in $(LINT_TOPS); do \
+	  src=$$(grep -E "(^|/)$$top\.s?v$$" $(RTL_F) | head -n 1); \
+	  sets=default; \
+	  if [ -n "$$src" ] && grep -Eq 'parameter[^;]*\bANT\b' $$src; then sets="$(SIZE_SETS)"; fi; \
+	  for set in $$sets; do \
+	    gen=$$(echo ",$$set" | sed 's/,default//; s/,/ -G/g'); \
+	    echo "lint $$top $$set"; \
+	    $(VERILATOR) $(VLINT_FLAGS) --top-module $$top $$gen || status=1; \
+	    $(SLANG) $(SLANG_FLAGS) --top $$top $$gen || status=1; \
+	  done; \
+	done; exit $$status
+
+# ELABORATION CHECKS
+# Every top and size runs as its own Yosys job, all at once.
+elab:
+	@mkdir -p $(BUILD)/elab; pids=""; for top in $(ELAB_TOPS); do for set in $(SIZE_SETS); do \
+	  gen=$$(echo ",$$set" | sed 's/,/ -G/g'); \
+	  log=$(BUILD)/elab/$$top-$$(echo $$set | tr -d ',=').log; \
+	  echo "elab $$top $$set"; \
+	  ( $(YOSYS) -q -l $$log -p "read_slang -f $(RTL_F) --top $$top $$gen" -p "script syn/elab.ys" \
+	      > /dev/null 2>&1 || { grep -E '^(Warning|ERROR)' $$log | head -n 60; \
+	      echo "elab of $$top $$set failed, see $$log"; exit 1; } ) & pids="$$pids $$!"; \
+	done; done; status=0; for pid in $$pids; do wait $$pid || status=1; done; exit $$status
+
+# TESTS
+# $(call vl_build,DIR,TOP,PARAMS,CPP_SOURCES[,EXTRA_VFLAGS]) builds DIR/sim, log in DIR/build.log.
+# PARAMS is a space-separated list such as "ANT=8 LAY=4", also seen by the C++ as PARAM_ANT and PARAM_LAY.
+define vl_build
+	@mkdir -p $(1); rm -f $(1)/sim
+	@$(VERILATOR) $(VFLAGS) $(5) --cc --exe --top-module $(2) $(addprefix -G,$(3)) $(addprefix -CFLAGS -DPARAM_,$(3)) \
+	  --Mdir $(1)/obj -o ../sim -f $(RTL_F) $(abspath $(4)) > $(1)/build.log 2>&1 \
+	  || { tail -n 30 $(1)/build.log; echo "build of $(1) failed"; }
+endef
+
+# $(call vl_run,NAME,DIR,SEED[,PLUSARGS]) runs DIR/sim and records PASS or FAIL NAME.
+# A run passes when it exits 0, prints a PASS line and prints no FAIL line.
+define vl_run
+	@log=$(2)/run_$(subst /,_,$(1))_$(3).log; \
+	if [ ! -x $(2)/sim ]; then \
+	  echo "FAIL $(1) seed=$(3) (no simulator, see $(2)/build.log)" | tee -a $(TEST_RESULTS); \
+	elif timeout $(TEST_TIMEOUT) $(2)/sim +verilator+rand+reset+2 +verilator+seed+$(3) +seed=$(3) \
+	    $(4) > $$log 2>&1 && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then \
+	  echo "PASS $(1) seed=$(3)" | tee -a $(TEST_RESULTS); \
+	else \
+	  tail -n 20 $$log; echo "FAIL $(1) seed=$(3) (see $$log)" | tee -a $(TEST_RESULTS); \
+	fi
+endef
+
+# $(call vl_test,NAME,TOP,PARAMS,CPP_SOURCES,SEED[,EXTRA_VFLAGS]) builds in build/unit/NAME and runs once.
+define vl_test
+	$(call vl_build,$(BUILD)/unit/$(1),$(2),$(3),$(4),$(6))
+	$(call vl_run,$(1),$(BUILD)/unit/$(1),$(5))
+endef
+
+UNIT_TESTS :=
+TOP_TESTS :=
+include $(wildcard dv/unit/*/test.mk)
+-include dv/top/test.mk
+.PHONY: $(UNIT_TESTS) $(TOP_TESTS)
+
+test:
+	@mkdir -p $(BUILD); rm -f $(TEST_RESULTS); touch $(TEST_RESULTS)
+	@$(if $(strip $(UNIT_TESTS) $(TOP_TESTS)),$(MAKE) --no-print-directory -k $(UNIT_TESTS) $(TOP_TESTS) \
+	  || grep -q '^FAIL' $(TEST_RESULTS) || echo "FAIL make (a test target exited non-zero)" >> $(TEST_RESULTS),true)
+	@passed=$$(grep -c '^PASS' $(TEST_RESULTS) || true); failed=$$(grep -c '^FAIL' $(TEST_RESULTS) || true); \
+	grep '^FAIL' $(TEST_RESULTS) || true; \
+	echo "$$passed passed, $$failed failed"; \
+	[ "$$failed" -eq 0 ] && [ "$$passed" -gt 0 ]
+
+# CI
+# Every stage runs even after a failure. Lint and elab count as one result each.
+ci:
+	@mkdir -p $(BUILD); : > $(BUILD)/ci_results.txt; rm -f $(BUILD)/ci_summary.txt
+	@for stage in lint test elab; do \
+	  if $(MAKE) --no-print-directory $$stage; then status=PASS; else status=FAIL; fi; \
+	  echo "$$status $$stage" >> $(BUILD)/ci_results.txt; \
+	done
+	@grep -v ' test$$' $(BUILD)/ci_results.txt > $(BUILD)/ci_all.txt; \
+	cat $(TEST_RESULTS) >> $(BUILD)/ci_all.txt 2>/dev/null || true; \
+	if grep -q '^FAIL test$$' $(BUILD)/ci_results.txt && ! grep -q '^FAIL' $(BUILD)/ci_all.txt; then \
+	  echo "FAIL test" >> $(BUILD)/ci_all.txt; fi; \
+	passed=$$(grep -c '^PASS' $(BUILD)/ci_all.txt || true); failed=$$(grep -c '^FAIL' $(BUILD)/ci_all.txt || true); \
+	grep '^FAIL' $(BUILD)/ci_all.txt || true; \
+	echo "$$passed passed, $$failed failed" | tee $(BUILD)/ci_summary.txt; \
+	[ "$$failed" -eq 0 ] && [ "$$passed" -gt 0 ]
+
+# FORMAT
+FORMAT_FILES = $(shell find rtl -name '*.v' -o -name '*.sv')
+
+format:
+	$(VERIBLE_FORMAT) --inplace $(FORMAT_FILES)
+
+format-check:
+	@status=0; for f in $(FORMAT_FILES); do \
+	  $(VERIBLE_FORMAT) --verify $$f > /dev/null 2>&1 || { echo "needs format: $$f"; status=1; }; \
+	done; exit $$status
+
+clean:
+	rm -rf $(BUILD) obj_dir
+
+# SYNTHESIS AND LAYOUT
+# Not part of CI. The flow reads a copy of rtl/ and writes only below build/syn.
+FLOW_HOME ?= /opt/orfs/flow
+SYN_TOP   ?= mtr_apply
+SYN_SIZE  ?= full
+SYN_WORK   = $(abspath $(BUILD))/syn/$(SYN_TOP)_$(SYN_SIZE)
+SYN_NETLIST = $(SYN_WORK)/results/asap7/$(SYN_TOP)_$(SYN_SIZE)/base/1_2_yosys.v
+SYN_FLOW   = flock $(abspath $(BUILD))/syn/flow.lock $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) SYN_TOP=$(SYN_TOP) SYN_SIZE=$(SYN_SIZE) NUM_CORES=4
+SYN_STA    = $(SYN_FLOW) OPENROAD_EXE=$(shell command -v sta) run
+
+.PHONY: synth pnr syn-copy
+pnr: SYN_TOP = mtr_top
+pnr: SYN_SIZE = layout
+
+syn-copy:
+	@mkdir -p $(SYN_WORK); rm -rf $(SYN_WORK)/rtl; cp -rp rtl $(SYN_WORK)/rtl
+
+# The flow's own synth target also loads the netlist into OpenROAD, and the full-size array
+# (about 7 million cells) does not fit in memory there. Only the Yosys netlist is built, and
+# OpenSTA times it with the multipliers replaced by models.
+synth: syn-copy
+	$(SYN_FLOW) $(SYN_NETLIST)
+	$(SYN_STA) RUN_SCRIPT=$(CURDIR)/syn/model.tcl RUN_LOG_NAME_STEM=1_3_model
+	$(SYN_STA) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=1_4_sta
+
+pnr: syn-copy
+	$(SYN_FLOW) finish
