@@ -142,8 +142,8 @@ is refused with ``pslverr``, sets HOST_IRQ_STATUS bit 1 and logs an
 
 A write to ``TEN_EN`` that sets a bit checks that tenant's settings against
 every tenant that stays or becomes enabled. The write is refused as a whole
-(``pslverr``, HOST_IRQ_STATUS bit 1, ``EL_CONFIG`` entry, ``TEN_EN``
-unchanged) when any of the following fails for a tenant being enabled:
+(``pslverr``, HOST_IRQ_STATUS bit 1, ``EL_CONFIG`` entry with the written
+enable mask in the tag field, ``TEN_EN`` unchanged) when any of the following fails for a tenant being enabled:
 
 * every partition lies inside its memory (base + size at most the memory
   depth, CMEM_BASE < CMEM_LIMIT <= CMEM_DEPTH) and does not overlap the same

@@ -160,6 +160,7 @@ module mtr_csr #(
   reg  [       TEN-1:0] host_rst_pulse;
   reg  [    TEN*24-1:0] host_need;  // ingress vectors the size check asks for
   reg                   host_cfg_event;
+  reg  [           7:0] host_cfg_tag;  // tenant of a refused host write, or the refused enable mask
 
   // TENANT PAGES
   wire [     TEN*32-1:0] page_rdata;
@@ -287,7 +288,7 @@ module mtr_csr #(
   // HOST LOG
   assign host_ev_valid = {host_cfg_event, io_csr_host_lockstep};
   assign host_ev_entry = {
-    {15'd0, csr_wdata_q[7:0], EL_CONFIG, 4'd0}, {15'd0, 8'd0, EL_LOCKSTEP, 4'd0}
+    {15'd0, host_cfg_tag, EL_CONFIG, 4'd0}, {15'd0, 8'd0, EL_LOCKSTEP, 4'd0}
   };
 
   mtr_csr_log #(
@@ -541,6 +542,7 @@ module mtr_csr #(
       host_rst_timer  <= {TEN * 5{1'b0}};
       host_rst_pulse  <= {TEN{1'b0}};
       host_cfg_event  <= 1'b0;
+      host_cfg_tag    <= 8'd0;
       host_log_pop    <= 1'b0;
     end else begin
       host_rst_pulse <= {TEN{1'b0}};
@@ -560,6 +562,7 @@ module mtr_csr #(
         end else begin
           host_irq_status[1] <= 1'b1;
           host_cfg_event     <= 1'b1;
+          host_cfg_tag       <= {{(8 - TEN) {1'b0}}, csr_wdata_q[TEN-1:0]};
         end
       end
 
@@ -591,6 +594,7 @@ module mtr_csr #(
             if (host_locked_write(csr_page_q, csr_word_q)) begin
               host_irq_status[1] <= 1'b1;
               host_cfg_event     <= 1'b1;
+              host_cfg_tag       <= {2'b00, csr_word_q[9:4] - H_TBLOCK[9:4]};
             end else begin
               for (t = 0; t < TEN; t = t + 1) begin
                 if (csr_word_q[9:4] == (H_TBLOCK[9:4] + t[5:0])) begin

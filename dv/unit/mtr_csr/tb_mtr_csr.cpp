@@ -265,6 +265,7 @@ int main(int argc, char** argv) {
   {
     uint32_t e = rd(MTR_HOST_ERR_LOG);
     check((e & MTR_EL_VALID) && MTR_EL_SRC(e) == MTR_EL_CONFIG, "host log EL_CONFIG");
+    check(MTR_EL_TAG(e) == 1, "EL_CONFIG tag names the tenant");
   }
   check(!wr(MTR_HOST_IRQ_STATUS, MTR_HOST_IRQ_CONFIG), "host irq clear");
   check((rd(MTR_HOST_IRQ_STATUS) & MTR_HOST_IRQ_CONFIG) == 0, "host irq cleared");
@@ -272,6 +273,10 @@ int main(int argc, char** argv) {
   setup_tenant(2, 2 * q, 3 * q, 800, 512, 2048, 512, 0);
   check(wr(MTR_TEN_EN, 0x7), "overlapping partition refused");
   check(rd(MTR_TEN_EN) == 0x3, "TEN_EN unchanged after refusal");
+  {
+    uint32_t e = rd(MTR_HOST_ERR_LOG);
+    check(MTR_EL_SRC(e) == MTR_EL_CONFIG && MTR_EL_TAG(e) == 0x7, "refused enable logs the mask");
+  }
   // reservations over the symbol
   check(!wr(MTR_AING_BASE(2), 1024), "move tenant 2 ingress");
   check(!wr(MTR_RSV(2), 100), "rsv 2");
