@@ -1,0 +1,17 @@
+#pragma once
+
+#include <vector>
+
+#include "tb_env.h"
+
+namespace tb {
+
+struct TestCase {
+  const char* name;
+  void (*run)(Env& env);
+};
+
+const std::vector<TestCase>& all_tests();
+const TestCase* find_test(const std::string& name);
+
+}  // namespace tb
