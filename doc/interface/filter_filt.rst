@@ -9,9 +9,9 @@ that was actually built, including the effect of a floored pivot.
 
 Three stages work on consecutive groups at once: the inverse (about 200
 cycles), the filter product on 64 complex multipliers (256 cycles) and the
-record output (256 cycles). A new group is taken at most every 300 cycles.
-Groups leave in the order they arrived and no stage waits on a condition of
-one tenant.
+record output (256 cycles of coefficients, then about 14 for the header). A
+new group is taken at most every 300 cycles. Groups leave in the order they
+arrived and no stage waits on a condition of one tenant.
 
 Below, L is the group's layer count, indices run over 0 to ``LAY``-1, and
 every operation is on integers. "round(x >> s)" is round half up, (x + 2^(s-1))
@@ -74,34 +74,68 @@ Gain and error variance
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 With R = diag(rho + delta_j) and B = (G + R)^-1 the inverse actually
-factored, the output of layer k is x_k = mu_k s_k + e_k with
+factored, the output of layer k is x_k = mu_k s_k + e_k for unit-energy
+symbols, where
 
 * mu_k = 1 - (rho + delta_k) B[k][k],
-* v_k = rho B[k][k] - (1 - mu_k)^2 + sum over j of |B[k][j]|^2 (rho + delta_j)
-  delta_j,
+* v_k = rho ||w_k||^2 + sum over j != k of |B[k][j]|^2 (rho + delta_j)^2.
 
-for unit-energy symbols and noise of variance rho in the normalized scale.
-Without a floored pivot v_k = mu_k (1 - mu_k). The terms come from the
-interference sum over j != k of |B[k][j]|^2 (rho + delta_j)^2 and the noise
-rho (B G B)[k][k], and they are computed in fixed point as follows.
+The first term of v_k is the noise through row k of the filter as written
+to the record, and the second is the interference left by the regularized
+inverse. Both are sums of non-negative terms, so no precision is lost to
+cancellation even when v_k is many orders of magnitude below one. The gain comes from the
+inverse stage and the noise term from the record output stage, in fixed
+point as follows.
 
-1. Per layer j: s_j = rho + delta_j (25 bits) and
-   g_j = round(s_j delta_j >> 24) (25 bits).
-2. Per layer k < L, with the real diagonal U[k][k]:
-   tau_k = s_k U[k][k] and alpha_k = rho U[k][k], exact.
-3. Per k < L and every j: beta[k][j] = round(|U[k][j]|^2 >> 23), with
-   |U|^2 = Re^2 + Im^2 exact, and sigma_k = sum over j of beta[k][j] g_j,
-   exact.
-4. Scaling to Q.32. Let sc(x, s) = x << s for s >= 0 and round(x >> -s)
-   for s < 0, with s first clamped to [-63, 41] and the result clamped to
-   [0, 2^40 - 1]. Then T_k = min(sc(tau_k, b + 10), 2^33 - 1),
-   A_k = sc(alpha_k, b + 10) and S_k = sc(sigma_k, 2b + 35).
-5. T2_k = round(T_k^2 >> 32) and
-   V_k = min(max(A_k - T2_k + S_k, 0), 2^40 - 1).
-6. mu field: min(max(round((2^32 - T_k) >> 17), 0), 65535), the shift being
+Gain. For every layer k < L:
+
+1. tau_k = (rho + delta_k) U[k][k], exact (the sum has 25 bits).
+2. Let sc32(x, s) = x << s for s >= 0 and round(x >> -s) for s < 0, with s
+   first clamped to [-63, 41] and the result clamped to [0, 2^40 - 1]. Then
+   T_k = min(sc32(tau_k, b + 10), 2^33 - 1), which is (rho + delta_k)
+   B[k][k] in Q.32.
+3. mu field: min(max(round((2^32 - T_k) >> 17), 0), 65535), the shift being
    arithmetic.
 
-For k >= L the mu and v fields are zero and V_k takes no part below.
+Interference. For every layer k < L:
+
+1. g_j = min(rho + delta_j, 2^24 - 1) for every j. The limit is reached
+   only for a pivot far below zero.
+2. X[k][j] = U[k][j] g_j on I and Q separately, exact (48 bits), for every
+   j != k, with row k read as in the inverse step (U[k][j] = conj(U[j][k])
+   for j < k). X[k][j] is zero for j >= L.
+3. m_k = max over j != k of max(|Re X[k][j]|, |Im X[k][j]|),
+   bX_k = bitlen(m_k) and sX_k = max(bX_k - 26, 0). For L = 1 every X[k][j]
+   is zero, so sX_k = 0 and Q_k = 0.
+4. X'[k][j] = round(X[k][j] >> sX_k) on I and Q (no rounding when
+   sX_k = 0), so every part lies in [-2^26, 2^26].
+5. Q_k = sum over j != k of Re(X'[k][j])^2 + Im(X'[k][j])^2, exact (below
+   2^57).
+
+The interference of layer k is Q_k x 2^(2 sX_k + 2b - 44). The rounding in
+step 4 changes Q_k by less than 2^-23 of its value whenever Q_k > 0.
+
+Noise. For every layer k < L, with w[k][a] the 12-bit coefficients written
+to the record (both parts as signed integers):
+
+1. S_k = sum over a of Re(w[k][a])^2 + Im(w[k][a])^2, exact (at most
+   2^29).
+2. N_k = rho S_k, exact (below 2^52).
+
+The filter value of a coefficient is w x 2^-(shift + 12) per LSB of y and
+rho stands for rho x 2^(E - 22) in LSB^2 of y, so the noise of layer k is
+N_k x 2^(E - 46 - 2 shift).
+
+Sum. The variance is formed in Q.64. Let sc64(x, s) = x << s for s >= 0
+and round(x >> -s) for s < 0, with s first clamped to [-64, 72] and the
+result clamped to 2^72 - 1 (the clamp on s does not change the result for
+x below 2^57). Then
+
+   V_k = min(sc64(N_k, E + 18 - 2 shift) + sc64(Q_k, 2 sX_k + 2b + 20),
+   2^72 - 1)
+
+with the record shift of the coefficient step. For k >= L the mu and v
+fields are zero and V_k takes no part below.
 
 Variance exponent
 ^^^^^^^^^^^^^^^^^
@@ -109,11 +143,12 @@ Variance exponent
 With V_max = max over k < L of V_k and bV = bitlen(V_max):
 
 * V_max = 0: vexp = 0 and every v field is zero.
-* Otherwise vexp = bV - 32, and the v field of layer k is
+* Otherwise vexp = bV - 64, and the v field of layer k is
   min(round(V_k >> (bV - 16)), 65535) when bV > 16 and V_k << (16 - bV)
   when bV <= 16.
 
-So v_k = v x 2^(vexp - 16), and the largest v field lies in [2^15, 2^16).
+So v_k = v x 2^(vexp - 16), the largest v field lies in [2^15, 2^16), and
+vexp lies in [-63, 8].
 
 Header and record
 ^^^^^^^^^^^^^^^^^
@@ -122,8 +157,9 @@ The header (layout in the cmem section) gets kind ``KIND_MMSE``, the shift,
 L, the floor bit (``ldl_flt_floor``), vexp, side slot zero and the mu and v
 fields. The coefficient words carry w[k][a] at index n = k x ``ANT`` + a.
 Group g of the job is written to ``ldl_flt_base`` + ``REC_WORDS`` x g + word,
-header first and then words 1 to ``REC_CWORDS`` in order, one write per
-word.
+one write per word. Words 1 to ``REC_CWORDS`` go first in order and the
+header (word 0) goes last, because the noise term needs every coefficient of
+the group. No reader takes a record before its EST job is done.
 
 Records of every kind are built as MMSE records for now. A group of an ADMM,
 AUTO or ZF job therefore gets an MMSE record and record kind ``KIND_MMSE``.

@@ -124,11 +124,52 @@ Record record_pack(const Sizes& sz, const Header& h, const CMat& w) {
   return r;
 }
 
-// scaling to Q.32
+// Scaling to Q.32 of the gain
 static int64_t scale_q32(i128 x, int s) {
   s = std::max(-63, std::min(41, s));
   i128 v = s >= 0 ? x << s : round_right(x, -s);
   return clamp128(v, 0, (int64_t(1) << 40) - 1);
+}
+
+// Scaling to Q.64 of the variance, for x below 2^57
+static i128 scale_q64(i128 x, int s) {
+  const i128 top = (i128(1) << 72) - 1;
+  s = std::max(-64, std::min(72, s));
+  if (s >= 0) return x > (top >> s) ? top : x << s;
+  return std::min(round_right(x, -s), top);
+}
+
+// Interference of layer k as Q x 2^(2 sX + 2b - 44)
+struct Interference {
+  i128 q = 0;
+  int sx = 0;
+};
+
+static Interference interference(const Sizes& sz, const FiltInverse& inv, const LdlOut& l, int layers, int k) {
+  const int n = sz.lay;
+  const int64_t slim = (int64_t(1) << 24) - 1;
+
+  // Scaled row
+  std::vector<CInt> x(n);
+  int64_t xmax = 0;
+  for (int j = 0; j < layers; ++j) {
+    if (j == k) continue;
+    const int64_t s = std::min<int64_t>(l.nrho + l.delta[j], slim);
+    const CInt u = j > k ? inv.u[k * n + j] : CInt{inv.u[j * n + k].re, -inv.u[j * n + k].im};
+    x[j] = CInt{u.re * s, u.im * s};
+    xmax = std::max<int64_t>({xmax, std::abs(x[j].re), std::abs(x[j].im)});
+  }
+
+  // Block shift and sum of squares
+  Interference r;
+  r.sx = std::max(bitlen(static_cast<uint64_t>(xmax)) - 26, 0);
+  for (int j = 0; j < layers; ++j) {
+    if (j == k) continue;
+    const i128 re = round_right(x[j].re, r.sx);
+    const i128 im = round_right(x[j].im, r.sx);
+    r.q += re * re + im * im;
+  }
+  return r;
 }
 
 Record filt(const Sizes& sz, const LdlOut& l, const CMat& h_in, const FiltParams& p) {
@@ -156,13 +197,6 @@ Record filt(const Sizes& sz, const LdlOut& l, const CMat& h_in, const FiltParams
     }
   }
 
-  // GAIN AND ERROR VARIANCE
-  const int64_t rho = l.nrho;
-  std::vector<int64_t> s(n), g(n);
-  for (int j = 0; j < n; ++j) {
-    s[j] = rho + l.delta[j];
-    g[j] = static_cast<int64_t>(round_right(i128(s[j]) * l.delta[j], 24));
-  }
   Header hd;
   hd.kind = KIND_MMSE;
   hd.shift = shift;
@@ -171,34 +205,38 @@ Record filt(const Sizes& sz, const LdlOut& l, const CMat& h_in, const FiltParams
   hd.slot = 0;
   hd.mu.assign(n, 0);
   hd.v.assign(n, 0);
-  std::vector<int64_t> var(n, 0);
+
+  // GAIN
+  const int64_t rho = l.nrho;
   for (int k = 0; k < layers; ++k) {
-    const int64_t ukk = inv.u[k * n + k].re;
-    const i128 tau = i128(s[k]) * ukk;
-    const i128 alpha = i128(rho) * ukk;
-    i128 sigma = 0;
-    for (int j = 0; j < n; ++j) {
-      const CInt& u = j >= k ? inv.u[k * n + j] : inv.u[j * n + k];
-      const i128 mag = i128(u.re) * u.re + i128(u.im) * u.im;
-      sigma += round_right(mag, 23) * g[j];
-    }
+    const i128 tau = i128(rho + l.delta[k]) * inv.u[k * n + k].re;
     const int64_t t = std::min<int64_t>(scale_q32(tau, inv.b + 10), (int64_t(1) << 33) - 1);
-    const int64_t a = scale_q32(alpha, inv.b + 10);
-    const int64_t sk = scale_q32(sigma, 2 * inv.b + 35);
-    const int64_t t2 = static_cast<int64_t>(round_right(i128(t) * t, 32));
-    var[k] = clamp128(i128(a) - t2 + sk, 0, (int64_t(1) << 40) - 1);
     const i128 mu = round_right((i128(1) << 32) - t, 17);
     hd.mu[k] = static_cast<int>(clamp128(mu, 0, 65535));
   }
 
+  // ERROR VARIANCE
+  const i128 vtop = (i128(1) << 72) - 1;
+  std::vector<i128> var(n, 0);
+  for (int k = 0; k < layers; ++k) {
+    const Interference x = interference(sz, inv, l, layers, k);
+    i128 sum = 0;
+    for (int a = 0; a < sz.ant; ++a) {
+      const CInt& e = w[k * sz.ant + a];
+      sum += i128(e.re) * e.re + i128(e.im) * e.im;
+    }
+    const i128 noise = i128(rho) * sum;
+    var[k] = std::min(scale_q64(noise, l.exp + 18 - 2 * shift) + scale_q64(x.q, 2 * x.sx + 2 * inv.b + 20), vtop);
+  }
+
   // VARIANCE EXPONENT
-  int64_t vmax = 0;
+  i128 vmax = 0;
   for (int k = 0; k < layers; ++k) vmax = std::max(vmax, var[k]);
-  const int bv = bitlen(static_cast<uint64_t>(vmax));
+  const int bv = bitlen128(vmax);
   if (vmax == 0) {
     hd.vexp = 0;
   } else {
-    hd.vexp = bv - 32;
+    hd.vexp = bv - 64;
     for (int k = 0; k < layers; ++k) {
       if (bv > 16)
         hd.v[k] = static_cast<int>(std::min<i128>(round_right(var[k], bv - 16), 65535));

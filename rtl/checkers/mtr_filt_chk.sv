@@ -2,8 +2,8 @@
 
 module mtr_filt_chk #(
     parameter CMEM_AW = 13,
-    parameter CMEM_W = 1024,
-    parameter TEN_W = 2
+    parameter CMEM_W  = 1024,
+    parameter TEN_W   = 2
 ) (
     input wire               clk,
     input wire               rst_n,
@@ -20,14 +20,23 @@ module mtr_filt_chk #(
     input wire               prod_busy,
     input wire               inv_u_we,
     input wire               out_start,
-    input wire               out_busy
+    input wire               out_busy,
+    input wire               head_push,
+    input wire               read_valid,
+    input wire               chunk_valid
 );
 
   // WRITE HANDSHAKE
   a_wr_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       flt_cm_wr_valid && !flt_cm_wr_ready |=> flt_cm_wr_valid &&
-      $stable(flt_cm_wr_addr) && $stable(flt_cm_wr_tenant) && $stable(flt_cm_wr_data));
+      $stable(
+      flt_cm_wr_addr
+  ) && $stable(
+      flt_cm_wr_tenant
+  ) && $stable(
+      flt_cm_wr_data
+  ));
 
   // WRITE QUEUE NEVER OVERFLOWS
   a_queue_room :
@@ -38,6 +47,10 @@ module mtr_filt_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) prod_start |-> !prod_busy);
   a_out_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) out_start |-> !out_busy);
+
+  // HEADER AFTER THE LAST COEFFICIENT WORD
+  a_header_last :
+  assert property (@(posedge clk) disable iff (!rst_n) head_push |-> !read_valid && !chunk_valid);
 
   // LDL BEATS HELD UNTIL TAKEN
   a_ldl_hold :
@@ -52,8 +65,8 @@ endmodule
 
 bind mtr_filt mtr_filt_chk #(
     .CMEM_AW(CMEM_AW),
-    .CMEM_W(CMEM_W),
-    .TEN_W(TEN_W)
+    .CMEM_W (CMEM_W),
+    .TEN_W  (TEN_W)
 ) u_mtr_filt_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -70,5 +83,8 @@ bind mtr_filt mtr_filt_chk #(
     .prod_busy(prod_busy),
     .inv_u_we(inv_u_we),
     .out_start(out_start),
-    .out_busy(out_busy)
+    .out_busy(out_busy),
+    .head_push(u_out.head_push),
+    .read_valid(u_out.read_valid),
+    .chunk_valid(u_out.chunk_valid)
 );

@@ -70,7 +70,15 @@ module mtr_filt #(
   localparam FBUF_AW = $clog2(FBUF_DEPTH);
   // group context {tenant, jid, group, lastg, layers, base, hslot, floor}
   localparam TAG_W = TEN_W + 4 + GROUP_W + 1 + LAY_W + CMEM_AW + 2 + 1;
-  localparam CTX_W = TAG_W + 2 * EXP_W + LAY * 32;
+  localparam ISUM_W = 57;
+  localparam SCALE_W = GEXP_W + ENT_W;  // {E, rho}
+  // context {tag, c, E, rho, mu, interference exponents, interference sums}
+  localparam IEXP_LSB = LAY * ISUM_W;
+  localparam MU_LSB = IEXP_LSB + LAY * EXP_W;
+  localparam RHO_LSB = MU_LSB + LAY * 16;
+  localparam GEXP_LSB = RHO_LSB + ENT_W;
+  localparam CEXP_LSB = GEXP_LSB + GEXP_W;
+  localparam CTX_W = CEXP_LSB + EXP_W + TAG_W;
 
   input wire clk;
   input wire rst_n;
@@ -133,6 +141,7 @@ module mtr_filt #(
 
   // GROUP TAG
   reg [TAG_W-1:0] tag_in;
+  reg [SCALE_W-1:0] scale_in;
   wire capture = ldl_flt_valid && flt_ldl_ready;
 
   always @(posedge clk) begin
@@ -147,6 +156,7 @@ module mtr_filt #(
         ldl_flt_hslot,
         ldl_flt_floor
       };
+      scale_in <= {ldl_flt_exp, ldl_flt_rho};
     end
   end
 
@@ -160,8 +170,9 @@ module mtr_filt #(
   wire [LAY*ENT_C-1:0] inv_u_rowdata;
   wire inv_done;
   wire [EXP_W-1:0] inv_coef_exp;
-  wire [EXP_W-1:0] inv_vexp;
-  wire [LAY*32-1:0] inv_gain;
+  wire [LAY*16-1:0] inv_mu;
+  wire [LAY*EXP_W-1:0] inv_intf_exp;
+  wire [LAY*ISUM_W-1:0] inv_intf_sum;
 
   mtr_filt_inv #(
       .ANT(ANT),
@@ -189,8 +200,9 @@ module mtr_filt #(
       .inv_u_rowdata(inv_u_rowdata),
       .inv_done(inv_done),
       .inv_coef_exp(inv_coef_exp),
-      .inv_vexp(inv_vexp),
-      .inv_gain(inv_gain)
+      .inv_mu(inv_mu),
+      .inv_intf_exp(inv_intf_exp),
+      .inv_intf_sum(inv_intf_sum)
   );
 
   // INVERSE BUFFERS, upper triangle of U, two groups
@@ -243,9 +255,9 @@ module mtr_filt #(
     end
   endfunction
 
-  assign inv_u_rowdata = u_row(u_flat[u_wsel], inv_u_rd_row);
+  assign inv_u_rowdata  = u_row(u_flat[u_wsel], inv_u_rd_row);
   assign prod_u_rowdata = u_row(u_flat[u_rsel], prod_u_row);
-  assign inv_buf_free = !u_full[u_wsel];
+  assign inv_buf_free   = !u_full[u_wsel];
 
   // PRODUCT STAGE
   wire prod_busy;
@@ -333,9 +345,12 @@ module mtr_filt #(
       .out_layers(tag_out[CMEM_AW+3+:LAY_W]),
       .out_base(tag_out[3+:CMEM_AW]),
       .out_floor(tag_out[0]),
-      .out_coef_exp(ctx_out[LAY*32+EXP_W+:EXP_W]),
-      .out_vexp(ctx_out[LAY*32+:EXP_W]),
-      .out_gain(ctx_out[LAY*32-1:0]),
+      .out_coef_exp(ctx_out[CEXP_LSB+:EXP_W]),
+      .out_group_exp(ctx_out[GEXP_LSB+:GEXP_W]),
+      .out_rho(ctx_out[RHO_LSB+:ENT_W]),
+      .out_mu(ctx_out[MU_LSB+:LAY*16]),
+      .out_intf_exp(ctx_out[IEXP_LSB+:LAY*EXP_W]),
+      .out_intf_sum(ctx_out[0+:LAY*ISUM_W]),
       .out_free(out_free),
       .out_rd_en(out_rd_en),
       .out_rd_addr(out_rd_addr),
@@ -389,7 +404,7 @@ module mtr_filt #(
 
   always @(posedge clk) begin
     if (inv_done) begin
-      u_ctx[u_wsel] <= {tag_in, inv_coef_exp, inv_vexp, inv_gain};
+      u_ctx[u_wsel] <= {tag_in, inv_coef_exp, scale_in, inv_mu, inv_intf_exp, inv_intf_sum};
     end
     if (prod_start) begin
       w_ctx[w_wsel] <= ctx_head;

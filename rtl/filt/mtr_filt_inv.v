@@ -1,4 +1,4 @@
-// Inverse stage of the filter: upper triangle of A^-1, gain and error variance per layer.
+// Inverse stage of the filter: upper triangle of A^-1, gain and interference per layer.
 
 module mtr_filt_inv #(
     parameter ANT = 64,
@@ -26,8 +26,9 @@ module mtr_filt_inv #(
     inv_u_rowdata,
     inv_done,
     inv_coef_exp,
-    inv_vexp,
-    inv_gain
+    inv_mu,
+    inv_intf_exp,
+    inv_intf_sum
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -47,6 +48,13 @@ module mtr_filt_inv #(
   localparam EXP_W = 8;  // signed block exponents
   localparam BIG_W = SUM_W + 43;
   localparam IDX_W = LAY_IDX_W;
+  localparam X_W = 48;  // parts of X = U g
+  localparam XLEN_W = 6;
+  localparam XR_W = 28;  // rounded parts, [-2^26, 2^26]
+  localparam SQ_W = 53;
+  localparam ISUM_W = 57;
+  localparam QUARTERS = (2 * LAY + 3) / 4;
+  localparam HALVES = (QUARTERS + 3) / 4;
 
   localparam [PROD_W-1:0] HALF_P = 1 << 22;
   localparam [PROD_W-1:0] MAX_P = {{(PROD_W - 23) {1'b0}}, {23{1'b1}}};
@@ -57,8 +65,8 @@ module mtr_filt_inv #(
   localparam [T_W+1:0] ONE_Q32 = 35'h1_0000_0000;
   localparam [T_W+1:0] HALF_MU = 1 << 16;
   localparam [T_W+1:0] MAX_MU = {{(T_W - 14) {1'b0}}, {16{1'b1}}};
-  localparam [SCL_W:0] ONE_V = 1;
-  localparam [SCL_W:0] MAX_V = {{(SCL_W - 15) {1'b0}}, {16{1'b1}}};
+  localparam [X_W:0] ONE_X = 1;
+  localparam [OPB_W-1:0] MAX_SC = {1'b0, {(OPB_W - 1) {1'b1}}};
   localparam integer LAY_LAST_I = LAY - 1;
   localparam [IDX_W:0] LAY_LAST = LAY_LAST_I[IDX_W:0];
 
@@ -108,8 +116,9 @@ module mtr_filt_inv #(
   // GROUP RESULT
   output reg inv_done;
   output reg [EXP_W-1:0] inv_coef_exp;  // c of the coefficient step
-  output reg [EXP_W-1:0] inv_vexp;
-  output reg [LAY*32-1:0] inv_gain;  // {v, mu} per layer
+  output wire [LAY*16-1:0] inv_mu;
+  output wire [LAY*EXP_W-1:0] inv_intf_exp;  // 2 sX + 2b + 20
+  output wire [LAY*ISUM_W-1:0] inv_intf_sum;  // Q
 
   integer n;
   genvar gk;
@@ -142,9 +151,9 @@ module mtr_filt_inv #(
       if (sc < -10'sd63) sc = -10'sd63;
       if (sc > 10'sd41) sc = 10'sd41;
       amount = 7'd42 - sc[6:0];
-      wide = {1'b0, x, 42'd0};
-      wide = wide + ({{(BIG_W - 1) {1'b0}}, 1'b1} << (amount - 7'd1));
-      wide = wide >> amount;
+      wide   = {1'b0, x, 42'd0};
+      wide   = wide + ({{(BIG_W - 1) {1'b0}}, 1'b1} << (amount - 7'd1));
+      wide   = wide >> amount;
       if (wide[BIG_W-1:SCL_W] != 0) begin
         scale_q32 = {SCL_W{1'b1}};
       end else begin
@@ -159,12 +168,10 @@ module mtr_filt_inv #(
   reg [IDX_W:0] count_j;
   reg [LAY_W-1:0] layers;
   reg [GEXP_W-1:0] group_exp;
-  reg [ENT_W-1:0] rho;
   reg [DEXP_W-1:0] exp_min;
   reg [6:0] shift_b;
   reg signed [EXP_W-1:0] inv_exp;  // b, A^-1 = U * 2^b
   reg [SUM_W-1:0] diag_or;
-  reg [SCL_W-1:0] var_or;
 
   // ROW STORES
   wire [ENT_C-1:0] m_ent[0:LAY*LAY-1];
@@ -172,19 +179,10 @@ module mtr_filt_inv #(
   reg [ENT_W-1:0] recip_mant[0:LAY-1];
   reg [DEXP_W-1:0] recip_exp[0:LAY-1];
   reg [OPB_W-1:0] sum_rd[0:LAY-1];  // rho + delta
-  reg [OPB_W-1:0] g_val[0:LAY-1];
   reg [OPB_W-1:0] q_val[0:LAY-1];
-  reg [SCL_W-1:0] var_q32[0:LAY-1];
   reg [15:0] mu_field[0:LAY-1];
-
-  // CAPTURE PIPE for g = round((rho + delta) delta >> 24)
-  reg cap_valid;
-  reg [IDX_W-1:0] cap_row;
-  reg [OPB_W-1:0] cap_sum;
-  reg [OPB_W-1:0] cap_delta;
-  reg [2*OPB_W-1:0] cap_prod;
-  reg cap_prod_valid;
-  reg [IDX_W-1:0] cap_prod_row;
+  reg [EXP_W-1:0] intf_exp[0:LAY-1];
+  reg [ISUM_W-1:0] intf_sum[0:LAY-1];
 
   // ARRAY PIPE
   reg issue_valid;
@@ -206,9 +204,8 @@ module mtr_filt_inv #(
   reg [IDX_W-1:0] pipe_j[0:3];
   reg [3:0] pipe_diag;
   reg [ENT_W-1:0] pipe_ukk[0:3];
-  reg [5:0] var_valid;  // stage 5 meets the sum of the variance terms
+  reg [5:0] var_valid;  // stage 5 holds the half sums of the interference
   reg [IDX_W-1:0] var_k[0:5];
-  reg [ENT_W-1:0] var_ukk[0:5];
 
   assign flt_ldl_ready = (state == ST_IDLE);
 
@@ -252,44 +249,17 @@ module mtr_filt_inv #(
   endgenerate
 
   // ROW CAPTURE
-  // verilator lint_off UNUSEDSIGNAL
-  // Rounding drops the low bits, and the products never reach the top bits.
-  wire [2*OPB_W-1:0] g_round = cap_prod + (1 << 23);
-  // verilator lint_on UNUSEDSIGNAL
-
   always @(posedge clk) begin
     if (capture) begin
       recip_mant[ldl_flt_row] <= ldl_flt_dinv_mant;
       recip_exp[ldl_flt_row] <= ldl_flt_dinv_exp;
       sum_rd[ldl_flt_row] <= {1'b0, ldl_flt_rho} + {1'b0, ldl_flt_delta};
-      cap_row <= ldl_flt_row;
-      cap_sum <= {1'b0, ldl_flt_rho} + {1'b0, ldl_flt_delta};
-      cap_delta <= {1'b0, ldl_flt_delta};
       if (ldl_flt_row == {IDX_W{1'b0}}) begin
-        rho <= ldl_flt_rho;
         group_exp <= ldl_flt_exp;
         layers <= ldl_flt_layers;
       end
     end
-    if (cap_valid) begin
-      cap_prod <= cap_sum * cap_delta;
-      cap_prod_row <= cap_row;
-    end
-    if (cap_prod_valid) begin
-      g_val[cap_prod_row] <= g_round[24+:OPB_W];
-    end
   end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cap_valid <= 1'b0;
-      cap_prod_valid <= 1'b0;
-    end else begin
-      cap_valid <= capture;
-      cap_prod_valid <= cap_valid;
-    end
-  end
-
 
   // ALIGNMENT
   reg [DEXP_W-1:0] exp_min_next;
@@ -324,8 +294,8 @@ module mtr_filt_inv #(
         ST_VAR: begin
           op_a_re[n] <= inv_u_rowdata[n*ENT_C+:ENT_W];
           op_a_im[n] <= inv_u_rowdata[n*ENT_C+ENT_W+:ENT_W];
-          op_b_re[n] <= {inv_u_rowdata[n*ENT_C+ENT_W-1], inv_u_rowdata[n*ENT_C+:ENT_W]};
-          op_b_im[n] <= {inv_u_rowdata[n*ENT_C+ENT_C-1], inv_u_rowdata[n*ENT_C+ENT_W+:ENT_W]};
+          op_b_re[n] <= sum_rd[n][OPB_W-1] ? MAX_SC : sum_rd[n];
+          op_b_im[n] <= {OPB_W{1'b0}};
         end
         default: begin
           op_a_re[n] <= p_ent[n*LAY+col_int][ENT_W-1:0];
@@ -389,17 +359,11 @@ module mtr_filt_inv #(
     end
   end
 
-  // TREE, VARIANCE PRODUCTS
+  // TREE
   reg [SUM_W-1:0] tree_re_a[0:3];
   reg [SUM_W-1:0] tree_im_a[0:3];
   reg [SUM_W-1:0] tree_re;
   reg [SUM_W-1:0] tree_im;
-  reg [OPB_W-1:0] beta[0:LAY-1];
-  reg [2*OPB_W-1:0] beta_g[0:LAY-1];
-  reg [SUM_W-1:0] sigma_a[0:3];
-  reg [SUM_W-1:0] sigma;
-  reg [2*OPB_W-1:0] tau_prod;
-  reg [2*OPB_W-1:0] alpha_prod;
 
   function [SUM_W-1:0] sext_prod;
     input [PROD_W-1:0] value;
@@ -408,29 +372,19 @@ module mtr_filt_inv #(
     end
   endfunction
 
-  reg [PROD_W-1:0] beta_round[0:LAY-1];
-  always @(*) begin
-    for (n = 0; n < LAY; n = n + 1) begin
-      beta_round[n] = prod_re[n] + (1 << 22);
-    end
-  end
-
   integer m;
   reg [SUM_W-1:0] tree_re_c[0:3];
   reg [SUM_W-1:0] tree_im_c[0:3];
-  reg [SUM_W-1:0] sigma_c[0:3];
 
   // Quarter sums, products beyond LAY count as zero in the small build.
   always @(*) begin
     for (n = 0; n < 4; n = n + 1) begin
       tree_re_c[n] = {SUM_W{1'b0}};
       tree_im_c[n] = {SUM_W{1'b0}};
-      sigma_c[n] = {SUM_W{1'b0}};
       for (m = 0; m < 4; m = m + 1) begin
         if (4 * n + m < LAY) begin
           tree_re_c[n] = tree_re_c[n] + sext_prod(prod_re[4*n+m]);
           tree_im_c[n] = tree_im_c[n] + sext_prod(prod_im[4*n+m]);
-          sigma_c[n] = sigma_c[n] + {{(SUM_W - 2 * OPB_W) {1'b0}}, beta_g[4*n+m]};
         end
       end
     end
@@ -443,20 +397,9 @@ module mtr_filt_inv #(
     end
     tree_re <= tree_re_a[0] + tree_re_a[1] + tree_re_a[2] + tree_re_a[3];
     tree_im <= tree_im_a[0] + tree_im_a[1] + tree_im_a[2] + tree_im_a[3];
-
-    for (n = 0; n < LAY; n = n + 1) begin
-      beta[n] <= beta_round[n][23+:OPB_W];
-      beta_g[n] <= beta[n] * g_val[n];
-    end
-    for (n = 0; n < 4; n = n + 1) begin
-      sigma_a[n] <= sigma_c[n];
-    end
-    sigma <= sigma_a[0] + sigma_a[1] + sigma_a[2] + sigma_a[3];
-
-    tau_prod <= sum_rd[var_k[2]] * {1'b0, var_ukk[2]};
-    alpha_prod <= {1'b0, rho} * {1'b0, var_ukk[2]};
   end
 
+  // PIPE TAGS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pipe_valid <= 4'd0;
@@ -480,11 +423,9 @@ module mtr_filt_inv #(
       pipe_diag[n] <= pipe_diag[n-1];
       pipe_ukk[n] <= pipe_ukk[n-1];
     end
-    var_k[0]   <= pipe_i[1];
-    var_ukk[0] <= pipe_ukk[1];
+    var_k[0] <= pipe_i[1];
     for (n = 1; n < 6; n = n + 1) begin
-      var_k[n]   <= var_k[n-1];
-      var_ukk[n] <= var_ukk[n-1];
+      var_k[n] <= var_k[n-1];
     end
   end
 
@@ -534,74 +475,222 @@ module mtr_filt_inv #(
     end
   end
 
-  // GAIN AND VARIANCE
-  wire signed [EXP_W+1:0] scale_t = {{2{inv_exp[EXP_W-1]}}, inv_exp} + 10'sd10;
-  wire signed [EXP_W+1:0] scale_s = {inv_exp[EXP_W-1], inv_exp, 1'b0} + 10'sd35;
-  reg [T_W-1:0] var_t;
-  reg [SCL_W-1:0] var_a;
-  reg [SCL_W-1:0] var_s;
-  reg [2*T_W-1:0] var_t2;
-  reg [T_W-1:0] var_t_d;
-  reg [SCL_W-1:0] var_a_d;
-  reg [SCL_W-1:0] var_s_d;
-  reg [SCL_W-1:0] var_t_full;
+  // GAIN AND INTERFERENCE
+  // Stage 0 takes X = U g and tau, stage 5 holds the half sums of |X'|^2.
+  reg [X_W-1:0] x_re_s0[0:LAY-1];
+  reg [X_W-1:0] x_im_s0[0:LAY-1];
+  reg [X_W-1:0] x_mag_s0;
+  reg [2*OPB_W-1:0] tau_s0;
+  reg [X_W-1:0] x_re_s1[0:LAY-1];
+  reg [X_W-1:0] x_im_s1[0:LAY-1];
+  reg [XLEN_W-1:0] x_shift_s1;
+  reg [T_W-1:0] var_t_s1;
+  reg [XR_W-1:0] xr_re_s2[0:LAY-1];
+  reg [XR_W-1:0] xr_im_s2[0:LAY-1];
+  reg [XLEN_W-1:0] x_shift_s2;
+  reg [15:0] mu_s2;
+  reg [SQ_W-1:0] sq_s3[0:2*LAY-1];
+  reg [XLEN_W-1:0] x_shift_s3;
+  reg [15:0] mu_s3;
+  reg [ISUM_W-1:0] quarter_s4[0:QUARTERS-1];
+  reg [XLEN_W-1:0] x_shift_s4;
+  reg [15:0] mu_s4;
+  reg [ISUM_W-1:0] half_s5[0:HALVES-1];
+  reg [XLEN_W-1:0] x_shift_s5;
+  reg [15:0] mu_s5;
+
+  function [X_W-1:0] magnitude;
+    input [X_W-1:0] value;
+    begin
+      magnitude = value[X_W-1] ? (~value + 1'b1) : value;
+    end
+  endfunction
+
+  function [XLEN_W-1:0] x_length;
+    input [X_W-1:0] value;
+    integer p;
+    begin
+      x_length = {XLEN_W{1'b0}};
+      for (p = 0; p < X_W; p = p + 1) begin
+        if (value[p]) begin
+          x_length = p[XLEN_W-1:0] + 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Round half up by 2^sh, the result fits XR_W bits.
+  function [XR_W-1:0] x_round;
+    input [X_W-1:0] value;
+    input [XLEN_W-1:0] sh;
+    reg signed [X_W:0] r;
+    begin
+      if (sh == {XLEN_W{1'b0}}) begin
+        r = $signed({value[X_W-1], value});
+      end else begin
+        r = ($signed({value[X_W-1], value}) + $signed(ONE_X << (sh - 1'b1))) >>> sh;
+      end
+      x_round = r[XR_W-1:0];
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The square of a part in [-2^26, 2^26] is at most 2^52.
+  function [SQ_W-1:0] square;
+    input [XR_W-1:0] value;
+    reg signed [2*XR_W-1:0] full;
+    begin
+      full   = $signed(value) * $signed(value);
+      square = full[SQ_W-1:0];
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  wire [IDX_W-1:0] var_row = pipe_i[1];
+  wire [31:0] var_row_int = {{(32 - IDX_W) {1'b0}}, var_row};
+  reg [X_W-1:0] x_mag_c;
 
   always @(*) begin
-    var_t_full = scale_q32({{(SUM_W - 2 * OPB_W) {1'b0}}, tau_prod}, scale_t);
+    x_mag_c = {X_W{1'b0}};
+    for (n = 0; n < LAY; n = n + 1) begin
+      if (n != var_row_int) begin
+        x_mag_c = x_mag_c | magnitude(prod_re[n][X_W-1:0]) | magnitude(prod_im[n][X_W-1:0]);
+      end
+    end
   end
 
   always @(posedge clk) begin
-    if (var_valid[3]) begin
-      var_t <= (var_t_full > {{(SCL_W - T_W) {1'b0}}, {T_W{1'b1}}}) ? {T_W{1'b1}} :
-          var_t_full[T_W-1:0];
-      var_a <= scale_q32({{(SUM_W - 2 * OPB_W) {1'b0}}, alpha_prod}, scale_t);
-      var_s <= scale_q32(sigma, scale_s);
+    for (n = 0; n < LAY; n = n + 1) begin
+      x_re_s0[n] <= (n == var_row_int) ? {X_W{1'b0}} : prod_re[n][X_W-1:0];
+      x_im_s0[n] <= (n == var_row_int) ? {X_W{1'b0}} : prod_im[n][X_W-1:0];
     end
-    var_t2  <= var_t * var_t;
-    var_t_d <= var_t;
-    var_a_d <= var_a;
-    var_s_d <= var_s;
+    x_mag_s0 <= x_mag_c;
+    tau_s0   <= sum_rd[var_row] * {1'b0, pipe_ukk[1]};
   end
 
+  // BLOCK SHIFT AND Q.32 GAIN
+  wire [XLEN_W-1:0] x_len_s0 = x_length(x_mag_s0);
+  wire signed [EXP_W+1:0] scale_t = {{2{inv_exp[EXP_W-1]}}, inv_exp} + 10'sd10;
+  wire [SCL_W-1:0] var_t_full = scale_q32({{(SUM_W - 2 * OPB_W) {1'b0}}, tau_s0}, scale_t);
+
+  always @(posedge clk) begin
+    for (n = 0; n < LAY; n = n + 1) begin
+      x_re_s1[n] <= x_re_s0[n];
+      x_im_s1[n] <= x_im_s0[n];
+    end
+    x_shift_s1 <= (x_len_s0 > 6'd26) ? x_len_s0 - 6'd26 : 6'd0;
+    var_t_s1 <= (var_t_full > {{(SCL_W - T_W) {1'b0}}, {T_W{1'b1}}}) ? {T_W{1'b1}} :
+        var_t_full[T_W-1:0];
+  end
+
+  // ROUNDED PARTS AND MU
+  wire signed [T_W+1:0] mu_round = ($signed(ONE_Q32 + HALF_MU) - $signed({2'b00, var_t_s1})) >>> 17;
+
+  always @(posedge clk) begin
+    for (n = 0; n < LAY; n = n + 1) begin
+      xr_re_s2[n] <= x_round(x_re_s1[n], x_shift_s1);
+      xr_im_s2[n] <= x_round(x_im_s1[n], x_shift_s1);
+    end
+    x_shift_s2 <= x_shift_s1;
+    if (mu_round < 0) begin
+      mu_s2 <= 16'd0;
+    end else if (mu_round > $signed(MAX_MU)) begin
+      mu_s2 <= 16'hffff;
+    end else begin
+      mu_s2 <= mu_round[15:0];
+    end
+  end
+
+  // SQUARES
+  always @(posedge clk) begin
+    for (n = 0; n < LAY; n = n + 1) begin
+      sq_s3[n] <= square(xr_re_s2[n]);
+      sq_s3[LAY+n] <= square(xr_im_s2[n]);
+    end
+    x_shift_s3 <= x_shift_s2;
+    mu_s3 <= mu_s2;
+  end
+
+  // SUM OF SQUARES
+  reg [ISUM_W-1:0] quarter_c[0:QUARTERS-1];
+  reg [ISUM_W-1:0] half_c[0:HALVES-1];
+  reg [ISUM_W-1:0] intf_total;
+
+  always @(*) begin
+    for (n = 0; n < QUARTERS; n = n + 1) begin
+      quarter_c[n] = {ISUM_W{1'b0}};
+      for (m = 0; m < 4; m = m + 1) begin
+        if (4 * n + m < 2 * LAY) begin
+          quarter_c[n] = quarter_c[n] + {{(ISUM_W - SQ_W) {1'b0}}, sq_s3[4*n+m]};
+        end
+      end
+    end
+    for (n = 0; n < HALVES; n = n + 1) begin
+      half_c[n] = {ISUM_W{1'b0}};
+      for (m = 0; m < 4; m = m + 1) begin
+        if (4 * n + m < QUARTERS) begin
+          half_c[n] = half_c[n] + quarter_s4[4*n+m];
+        end
+      end
+    end
+    intf_total = {ISUM_W{1'b0}};
+    for (n = 0; n < HALVES; n = n + 1) begin
+      intf_total = intf_total + half_s5[n];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (n = 0; n < QUARTERS; n = n + 1) begin
+      quarter_s4[n] <= quarter_c[n];
+    end
+    for (n = 0; n < HALVES; n = n + 1) begin
+      half_s5[n] <= half_c[n];
+    end
+    x_shift_s4 <= x_shift_s3;
+    x_shift_s5 <= x_shift_s4;
+    mu_s4 <= mu_s3;
+    mu_s5 <= mu_s4;
+  end
+
+  // LAYER RESULTS
   // verilator lint_off UNUSEDSIGNAL
-  // T is below 2^33, so the rounded square stays below 2^34.
-  wire [2*T_W-1:0] t2_round = (var_t2 + (66'd1 << 31)) >> 32;
+  // The exponent lies in [-70, 94].
+  wire signed [EXP_W+1:0] intf_exp_next = $signed(
+      {3'b000, x_shift_s5, 1'b0}
+  ) + $signed(
+      {inv_exp[EXP_W-1], inv_exp, 1'b0}
+  ) + 10'sd20;
   // verilator lint_on UNUSEDSIGNAL
-  wire signed [SCL_W+2:0] var_sum = $signed({3'b000, var_a_d}) - $signed(t2_round[SCL_W+2:0]) +
-      $signed({3'b000, var_s_d});
-  wire signed [T_W+1:0] mu_diff = $signed(ONE_Q32) - $signed({2'b00, var_t_d});
-  wire signed [T_W+1:0] mu_round = (mu_diff + $signed(HALF_MU)) >>> 17;
 
   always @(posedge clk) begin
     if (var_valid[5]) begin
       if ({1'b0, var_k[5]} < layers) begin
-        if (var_sum < 0) begin
-          var_q32[var_k[5]] <= {SCL_W{1'b0}};
-        end else if (var_sum > $signed({3'b000, {SCL_W{1'b1}}})) begin
-          var_q32[var_k[5]] <= {SCL_W{1'b1}};
-        end else begin
-          var_q32[var_k[5]] <= var_sum[SCL_W-1:0];
-        end
-        if (mu_round < 0) begin
-          mu_field[var_k[5]] <= 16'd0;
-        end else if (mu_round > $signed(MAX_MU)) begin
-          mu_field[var_k[5]] <= 16'hffff;
-        end else begin
-          mu_field[var_k[5]] <= mu_round[15:0];
-        end
+        intf_sum[var_k[5]] <= intf_total;
+        intf_exp[var_k[5]] <= intf_exp_next[EXP_W-1:0];
+        mu_field[var_k[5]] <= mu_s5;
       end else begin
-        var_q32[var_k[5]]  <= {SCL_W{1'b0}};
+        intf_sum[var_k[5]] <= {ISUM_W{1'b0}};
+        intf_exp[var_k[5]] <= {EXP_W{1'b0}};
         mu_field[var_k[5]] <= 16'd0;
       end
     end
   end
+
+  generate
+    for (gk = 0; gk < LAY; gk = gk + 1) begin : g_result
+      assign inv_mu[gk*16+:16] = mu_field[gk];
+      assign inv_intf_exp[gk*EXP_W+:EXP_W] = intf_exp[gk];
+      assign inv_intf_sum[gk*ISUM_W+:ISUM_W] = intf_sum[gk];
+    end
+  endgenerate
 
   // CONTROL
   wire pipe_busy = issue_valid || (pipe_valid != 4'd0) || (var_valid != 6'd0) || prow_we ||
       inv_u_we;
   wire [IDX_W:0] lay_last = LAY_LAST;
   wire [6:0] diag_len = bit_length({{SCL_W{1'b0}}, diag_or});
-  wire [6:0] var_len = bit_length({{SUM_W{1'b0}}, var_or});
   wire [6:0] shift_next = (diag_len > 7'd23) ? diag_len - 7'd23 : 7'd0;
   wire [EXP_W-1:0] inv_exp_next = {1'b0, shift_next} - 8'd14 - {3'b000, exp_min};
 
@@ -620,10 +709,8 @@ module mtr_filt_inv #(
       shift_b <= 7'd0;
       inv_exp <= {EXP_W{1'b0}};
       diag_or <= {SUM_W{1'b0}};
-      var_or <= {SCL_W{1'b0}};
       inv_done <= 1'b0;
       inv_coef_exp <= {EXP_W{1'b0}};
-      inv_vexp <= {EXP_W{1'b0}};
     end else begin
       inv_done <= 1'b0;
       issue_valid <= 1'b0;
@@ -634,20 +721,17 @@ module mtr_filt_inv #(
           end
         end
         ST_ALIGN: begin
-          if (!cap_prod_valid && !cap_valid) begin
-            exp_min <= exp_min_next;
-            state <= ST_SCALE;
-          end
+          exp_min <= exp_min_next;
+          state   <= ST_SCALE;
         end
         ST_SCALE: begin
           state <= ST_WAIT;
         end
         ST_WAIT: begin
           if (inv_buf_free) begin
-            state <= ST_PROW;
+            state   <= ST_PROW;
             count_k <= {(IDX_W + 1) {1'b0}};
             diag_or <= {SUM_W{1'b0}};
-            var_or <= {SCL_W{1'b0}};
           end
         end
         ST_PROW: begin
@@ -656,7 +740,7 @@ module mtr_filt_inv #(
           issue_i <= k_idx;
           if (count_k == lay_last) begin
             count_k <= {(IDX_W + 1) {1'b0}};
-            state <= ST_DIAG;
+            state   <= ST_DIAG;
           end else begin
             count_k <= count_k + 1'b1;
           end
@@ -682,7 +766,7 @@ module mtr_filt_inv #(
             inv_exp <= inv_exp_next;
             count_k <= {(IDX_W + 1) {1'b0}};
             count_j <= {(IDX_W + 1) {1'b0}};
-            state <= ST_TRI;
+            state   <= ST_TRI;
           end
         end
         ST_TRI: begin
@@ -694,7 +778,7 @@ module mtr_filt_inv #(
           if (count_j == lay_last) begin
             if (count_k == lay_last) begin
               count_k <= {(IDX_W + 1) {1'b0}};
-              state <= ST_VAR;
+              state   <= ST_VAR;
             end else begin
               count_k <= count_k + 1'b1;
               count_j <= count_k + 1'b1;
@@ -725,17 +809,12 @@ module mtr_filt_inv #(
         default: begin
           inv_done <= 1'b1;
           inv_coef_exp <= inv_exp - {2'b00, group_exp} + 8'sd12;
-          inv_vexp <= (var_len == 7'd0) ? {EXP_W{1'b0}} : {1'b0, var_len} - 8'd32;
           state <= ST_IDLE;
         end
       endcase
 
       if (pipe_valid[3] && pipe_diag[3] && ({1'b0, pipe_i[3]} < layers)) begin
         diag_or <= diag_or | tree_re;
-      end
-      if (var_valid[5] && ({1'b0, var_k[5]} < layers) && !var_sum[SCL_W+2]) begin
-        var_or <= var_or | ((var_sum > $signed({3'b000, {SCL_W{1'b1}}})) ? {SCL_W{1'b1}} :
-            var_sum[SCL_W-1:0]);
       end
     end
   end
@@ -758,30 +837,5 @@ module mtr_filt_inv #(
       end
     end
   end
-
-  // VARIANCE FIELDS
-  always @(posedge clk) begin
-    if (state == ST_DONE) begin
-      for (n = 0; n < LAY; n = n + 1) begin
-        if (var_len == 7'd0) begin
-          inv_gain[n*32+:32] <= {16'd0, mu_field[n]};
-        end else if (var_len > 7'd16) begin
-          inv_gain[n*32+:32] <= {
-            sat_v(({1'b0, var_q32[n]} + (ONE_V << (var_len - 7'd17))) >> (var_len - 7'd16)),
-            mu_field[n]
-          };
-        end else begin
-          inv_gain[n*32+:32] <= {sat_v({1'b0, var_q32[n]} << (7'd16 - var_len)), mu_field[n]};
-        end
-      end
-    end
-  end
-
-  function [15:0] sat_v;
-    input [SCL_W:0] value;
-    begin
-      sat_v = (value > MAX_V) ? 16'hffff : value[15:0];
-    end
-  endfunction
 
 endmodule

@@ -1,4 +1,4 @@
-// Record output of the filter: coefficient quantization, packing and cmem writes.
+// Record output of the filter: coefficient quantization, error variance, packing and cmem writes.
 
 module mtr_filt_out #(
     parameter ANT = 64,
@@ -19,8 +19,11 @@ module mtr_filt_out #(
     out_base,
     out_floor,
     out_coef_exp,
-    out_vexp,
-    out_gain,
+    out_group_exp,
+    out_rho,
+    out_mu,
+    out_intf_exp,
+    out_intf_sum,
     out_free,
     out_rd_en,
     out_rd_addr,
@@ -56,6 +59,18 @@ module mtr_filt_out #(
   localparam READS = LAY * QUADS;
   localparam FLEN_W = 6;
   localparam EXP_W = 8;
+  localparam GEXP_W = 6;
+  localparam IDX_W = LAY_IDX_W;
+  localparam QUAD_AW = $clog2(QUADS);
+  localparam ISUM_W = 57;
+  localparam CSQ_W = 2 * COEF_W - 1;  // square of a coefficient part, at most 2^22
+  localparam PART_W = CSQ_W + 2;
+  localparam NORM_W = 30;  // ||w_k||^2, at most 2^29
+  localparam NOISE_W = ENT_W + NORM_W;
+  localparam V_W = 72;  // Q.64 variance
+  localparam VLEN_W = 7;
+  localparam SC_PAD = V_W + 1;
+  localparam SC_W = ISUM_W + SC_PAD + 1;
   localparam CHUNK_W = 4 * COEF_CPX_W;  // 96 bits per read
   localparam FILL_SLOTS = CMEM_W / 32;  // packing position in 32-bit units
   localparam FILL_W = $clog2(FILL_SLOTS);
@@ -63,7 +78,7 @@ module mtr_filt_out #(
   localparam CWORD_W = $clog2(REC_WORDS + 1);
   localparam WQ_DEPTH = 4;
   localparam WQ_CNT_W = $clog2(WQ_DEPTH + 1);
-  localparam WQ_W = CMEM_W + CMEM_AW + TEN_W + 4 + 4;  // plus jid and word flags
+  localparam WQ_W = CMEM_W + CMEM_AW + TEN_W + 4 + 3;  // plus jid and word flags
   localparam [F_W+12:0] ONE_Q = 1;
   localparam [F_W+12:0] MAX_Q = 2047;
   localparam [F_W+12:0] MIN_Q = {{(F_W + 2) {1'b1}}, 11'd0};
@@ -72,12 +87,17 @@ module mtr_filt_out #(
   localparam [FILL_W:0] CHUNK_SLOTS = 3;
   localparam integer FILL_END_I = FILL_SLOTS;
   localparam [FILL_W:0] FILL_END = FILL_END_I[FILL_W:0];
-  localparam integer LAST_CWORD_I = REC_CWORDS;
-  localparam [CWORD_W-1:0] LAST_CWORD = LAST_CWORD_I[CWORD_W-1:0];
+  localparam [SC_W-1:0] ONE_SC = 1;
+  localparam [V_W:0] ONE_V = 1;
+  localparam [V_W:0] MAX_V = {{(V_W - 15) {1'b0}}, {16{1'b1}}};
+  localparam integer QUAD_LAST_I = QUADS - 1;
+  localparam [QUAD_AW-1:0] QUAD_LAST = QUAD_LAST_I[QUAD_AW-1:0];
+  localparam integer LAY_LAST_I = LAY - 1;
+  localparam [IDX_W-1:0] LAY_LAST = LAY_LAST_I[IDX_W-1:0];
   localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_HEAD = 2'd1;
-  localparam [1:0] ST_READ = 2'd2;
-  localparam [1:0] ST_DRAIN = 2'd3;
+  localparam [1:0] ST_READ = 2'd1;
+  localparam [1:0] ST_DRAIN = 2'd2;
+  localparam [1:0] ST_HEAD = 2'd3;
 
   input wire clk;
   input wire rst_n;
@@ -95,8 +115,11 @@ module mtr_filt_out #(
   input wire [CMEM_AW-1:0] out_base;
   input wire out_floor;
   input wire [EXP_W-1:0] out_coef_exp;
-  input wire [EXP_W-1:0] out_vexp;
-  input wire [LAY*32-1:0] out_gain;
+  input wire [GEXP_W-1:0] out_group_exp;
+  input wire [ENT_W-1:0] out_rho;
+  input wire [LAY*16-1:0] out_mu;
+  input wire [LAY*EXP_W-1:0] out_intf_exp;  // held until out_free
+  input wire [LAY*ISUM_W-1:0] out_intf_sum;
   output reg out_free;
 
   // PRODUCT BUFFER READ
@@ -131,6 +154,9 @@ module mtr_filt_out #(
   reg lastg;
   reg [CMEM_AW-1:0] rec_base;
   reg signed [6:0] coef_shift;  // z, -46 to 12
+  reg [ENT_W-1:0] rho;
+  reg [EXP_W-1:0] noise_exp;  // E + 18 - 2 shift
+  reg [LAY_W-1:0] layers;
   reg [CMEM_W-1:0] header;
   reg [HALF_AW:0] read_count;
   reg [CWORD_W-1:0] word_count;
@@ -159,9 +185,19 @@ module mtr_filt_out #(
     header_next[HD_SHIFT_LSB+:6] = shift_clamp[5:0];
     header_next[HD_LAY_LSB+:LAY_W] = out_layers;
     header_next[HD_FLOOR_BIT] = out_floor;
-    header_next[HD_VEXP_LSB+:8] = out_vexp;
-    header_next[HD_LAYER_LSB+:LAY*HD_LAYER_W] = out_gain;
+    for (n = 0; n < LAY; n = n + 1) begin
+      header_next[HD_LAYER_LSB+n*HD_LAYER_W+:16] = out_mu[n*16+:16];
+    end
   end
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The exponent lies in [-108, 57].
+  wire signed [EXP_W+1:0] noise_exp_next = $signed(
+      {4'd0, out_group_exp}
+  ) + 10'sd18 - $signed(
+      {shift_clamp[EXP_W:0], 1'b0}
+  );
+  // verilator lint_on UNUSEDSIGNAL
 
   // WRITE QUEUE
   wire wq_in_valid;
@@ -177,12 +213,17 @@ module mtr_filt_out #(
 
   // CHUNK PIPE
   reg read_valid;
+  reg read_end;  // last read of a layer
+  reg [IDX_W-1:0] read_layer;
   reg chunk_valid;
+  reg chunk_end;
+  reg [IDX_W-1:0] chunk_layer;
   reg [CHUNK_W-1:0] chunk;
   reg [ACC_W-1:0] acc;
   reg [FILL_W:0] fill;
+  reg header_ready;
 
-  assign out_busy = (state != ST_IDLE);
+  assign out_busy = (state != ST_IDLE) || out_free;
   assign out_rd_en = (state == ST_READ) && wq_room;
   assign out_rd_addr = {half, read_count[HALF_AW-1:0]};
 
@@ -200,12 +241,12 @@ module mtr_filt_out #(
       out_free <= 1'b0;
       read_valid <= 1'b0;
     end else begin
-      out_free <= 1'b0;
+      out_free   <= 1'b0;
       read_valid <= out_rd_en;
       case (state)
         ST_IDLE: begin
           if (out_start) begin
-            state <= ST_HEAD;
+            state <= ST_READ;
             half <= out_half;
             tenant <= out_tenant;
             jid <= out_jid;
@@ -216,23 +257,24 @@ module mtr_filt_out #(
             read_count <= {(HALF_AW + 1) {1'b0}};
           end
         end
-        ST_HEAD: begin
-          if (wq_room) begin
-            state <= ST_READ;
-          end
-        end
         ST_READ: begin
           if (wq_room) begin
             read_count <= read_count + 1'b1;
             if (read_count == READ_LAST) begin
               state <= ST_DRAIN;
-              out_free <= 1'b1;
             end
           end
         end
+        ST_DRAIN: begin
+          if (header_ready) begin
+            state <= ST_HEAD;
+          end
+        end
         default: begin
-          if (!read_valid && !chunk_valid) begin
+          // The context stays in place until the header is out, so free only now.
+          if (wq_room) begin
             state <= ST_IDLE;
+            out_free <= 1'b1;
           end
         end
       endcase
@@ -240,8 +282,14 @@ module mtr_filt_out #(
   end
 
   always @(posedge clk) begin
+    read_end <= (read_count[QUAD_AW-1:0] == QUAD_LAST);
+    read_layer <= read_count[QUAD_AW+:IDX_W];
+    chunk_end <= read_end;
+    chunk_layer <= read_layer;
     if (state == ST_IDLE && out_start) begin
-      header <= header_next;
+      rho <= out_rho;
+      noise_exp <= noise_exp_next[EXP_W-1:0];
+      layers <= out_layers;
     end
   end
 
@@ -256,8 +304,7 @@ module mtr_filt_out #(
         wide = $signed({{13{value[F_W-1]}}, value}) <<< z;
       end else begin
         right = -z;
-        wide = ($signed({{13{value[F_W-1]}}, value}) + $signed(ONE_Q << (right - 7'sd1))) >>>
-            right;
+        wide = ($signed({{13{value[F_W-1]}}, value}) + $signed(ONE_Q << (right - 7'sd1))) >>> right;
       end
       if (wide > $signed(MAX_Q)) begin
         quantize = 12'h7ff;
@@ -296,7 +343,7 @@ module mtr_filt_out #(
       fill <= {(FILL_W + 1) {1'b0}};
       word_count <= {CWORD_W{1'b0}};
     end else begin
-      if (head_push) begin
+      if (state == ST_IDLE && out_start) begin
         acc <= {ACC_W{1'b0}};
         fill <= {(FILL_W + 1) {1'b0}};
         word_count <= {{(CWORD_W - 1) {1'b0}}, 1'b1};
@@ -313,18 +360,207 @@ module mtr_filt_out #(
     end
   end
 
-  // Entry flags: {last word of job, last word of group, header, header of group 0}.
-  wire last_word = (word_count == LAST_CWORD);
-  wire [3:0] push_flags = head_push ? {1'b0, 1'b0, 1'b1, first_group} :
-      {lastg && last_word, last_word, 1'b0, 1'b0};
+  // NOISE THROUGH THE BUILT FILTER
+  // Squares of the eight parts of a chunk, then ||w_k||^2 over the reads of the layer.
+  reg sq_valid;
+  reg sq_end;
+  reg [IDX_W-1:0] sq_layer;
+  reg [CSQ_W-1:0] coef_sq[0:7];
+  reg part_valid;
+  reg part_end;
+  reg [IDX_W-1:0] part_layer;
+  reg [PART_W-1:0] norm_part[0:1];
+  reg [NORM_W-1:0] norm_acc;
+  reg norm_valid;
+  reg [IDX_W-1:0] norm_layer;
+  reg [NORM_W-1:0] norm;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The square of a 12-bit part is at most 2^22.
+  function [CSQ_W-1:0] coef_square;
+    input [COEF_W-1:0] value;
+    reg signed [2*COEF_W-1:0] full;
+    begin
+      full = $signed(value) * $signed(value);
+      coef_square = full[CSQ_W-1:0];
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(posedge clk) begin
+    for (n = 0; n < 8; n = n + 1) begin
+      coef_sq[n] <= coef_square(chunk[n*COEF_W+:COEF_W]);
+    end
+    sq_end   <= chunk_end;
+    sq_layer <= chunk_layer;
+    for (n = 0; n < 2; n = n + 1) begin
+      norm_part[n] <= {2'b00, coef_sq[4*n]} + {2'b00, coef_sq[4*n+1]} +
+          {2'b00, coef_sq[4*n+2]} + {2'b00, coef_sq[4*n+3]};
+    end
+    part_end   <= sq_end;
+    part_layer <= sq_layer;
+  end
+
+  wire [NORM_W-1:0] norm_next = norm_acc + {{(NORM_W - PART_W) {1'b0}}, norm_part[0]} +
+      {{(NORM_W - PART_W) {1'b0}}, norm_part[1]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_valid   <= 1'b0;
+      part_valid <= 1'b0;
+      norm_valid <= 1'b0;
+      norm_acc   <= {NORM_W{1'b0}};
+    end else begin
+      sq_valid   <= chunk_valid;
+      part_valid <= sq_valid;
+      norm_valid <= part_valid && part_end;
+      if (part_valid) begin
+        norm_acc <= part_end ? {NORM_W{1'b0}} : norm_next;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    norm <= norm_next;
+    norm_layer <= part_layer;
+  end
+
+  // VARIANCE IN Q.64
+  // Rounds x * 2^s half up, s clamped to [-64, 72], result clamped to 2^72 - 1.
+  function automatic [V_W-1:0] scale_q64;
+    input [ISUM_W-1:0] x;
+    input [EXP_W-1:0] s;
+    reg signed [EXP_W:0] sc;
+    reg [7:0] amount;
+    reg [SC_W-1:0] wide;
+    begin
+      sc = $signed({s[EXP_W-1], s});
+      if (sc < -9'sd64) sc = -9'sd64;
+      if (sc > 9'sd72) sc = 9'sd72;
+      amount = 8'd73 - sc[7:0];
+      wide   = {1'b0, x, {SC_PAD{1'b0}}};
+      wide   = wide + (ONE_SC << (amount - 8'd1));
+      wide   = wide >> amount;
+      if (wide[SC_W-1:V_W] != 0) begin
+        scale_q64 = {V_W{1'b1}};
+      end else begin
+        scale_q64 = wide[V_W-1:0];
+      end
+    end
+  endfunction
+
+  reg noise_valid;
+  reg [IDX_W-1:0] noise_layer;
+  reg [NOISE_W-1:0] noise;
+  reg [ISUM_W-1:0] intf_sum;
+  reg [EXP_W-1:0] intf_exp;
+  reg scaled_valid;
+  reg [IDX_W-1:0] scaled_layer;
+  reg [V_W-1:0] noise_q64;
+  reg [V_W-1:0] intf_q64;
+  reg [V_W-1:0] var_q64[0:LAY-1];
+  reg [V_W-1:0] var_or;
+  reg var_done;
+  reg [VLEN_W-1:0] var_len;
+  reg fields_go;
+
+  wire [31:0] norm_layer_int = {{(32 - IDX_W) {1'b0}}, norm_layer};
+  wire [V_W:0] var_sum = {1'b0, noise_q64} + {1'b0, intf_q64};
+  wire [V_W-1:0] var_clamp = var_sum[V_W] ? {V_W{1'b1}} : var_sum[V_W-1:0];
+  wire scaled_inside = ({1'b0, scaled_layer} < layers);
+
+  always @(posedge clk) begin
+    noise <= rho * norm;
+    intf_sum <= out_intf_sum[norm_layer_int*ISUM_W+:ISUM_W];
+    intf_exp <= out_intf_exp[norm_layer_int*EXP_W+:EXP_W];
+    noise_layer <= norm_layer;
+    noise_q64 <= scale_q64({{(ISUM_W - NOISE_W) {1'b0}}, noise}, noise_exp);
+    intf_q64 <= scale_q64(intf_sum, intf_exp);
+    scaled_layer <= noise_layer;
+    if (scaled_valid) begin
+      var_q64[scaled_layer] <= scaled_inside ? var_clamp : {V_W{1'b0}};
+    end
+  end
+
+  function [VLEN_W-1:0] v_length;
+    input [V_W-1:0] value;
+    integer p;
+    begin
+      v_length = {VLEN_W{1'b0}};
+      for (p = 0; p < V_W; p = p + 1) begin
+        if (value[p]) begin
+          v_length = p[VLEN_W-1:0] + 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      noise_valid <= 1'b0;
+      scaled_valid <= 1'b0;
+      var_or <= {V_W{1'b0}};
+      var_done <= 1'b0;
+      var_len <= {VLEN_W{1'b0}};
+      fields_go <= 1'b0;
+      header_ready <= 1'b0;
+    end else begin
+      noise_valid <= norm_valid;
+      scaled_valid <= noise_valid;
+      var_done <= scaled_valid && (scaled_layer == LAY_LAST);
+      fields_go <= var_done;
+      if (state == ST_IDLE && out_start) begin
+        var_or <= {V_W{1'b0}};
+      end else if (scaled_valid && scaled_inside) begin
+        var_or <= var_or | var_clamp;
+      end
+      if (var_done) begin
+        var_len <= v_length(var_or);
+      end
+      if (fields_go) begin
+        header_ready <= 1'b1;
+      end else if (head_push) begin
+        header_ready <= 1'b0;
+      end
+    end
+  end
+
+  // VARIANCE FIELDS
+  function [15:0] sat_v;
+    input [V_W:0] value;
+    begin
+      sat_v = (value > MAX_V) ? 16'hffff : value[15:0];
+    end
+  endfunction
+
+  wire [EXP_W-1:0] vexp = (var_len == {VLEN_W{1'b0}}) ? {EXP_W{1'b0}} : {1'b0, var_len} - 8'd64;
+
+  always @(posedge clk) begin
+    if (state == ST_IDLE && out_start) begin
+      header <= header_next;
+    end else if (fields_go) begin
+      header[HD_VEXP_LSB+:8] <= vexp;
+      for (n = 0; n < LAY; n = n + 1) begin
+        if (var_len == {VLEN_W{1'b0}}) begin
+          header[HD_LAYER_LSB+n*HD_LAYER_W+16+:16] <= 16'd0;
+        end else if (var_len > 7'd16) begin
+          header[HD_LAYER_LSB+n*HD_LAYER_W+16+:16] <=
+              sat_v(({1'b0, var_q64[n]} + (ONE_V << (var_len - 7'd17))) >> (var_len - 7'd16));
+        end else begin
+          header[HD_LAYER_LSB+n*HD_LAYER_W+16+:16] <=
+              sat_v({1'b0, var_q64[n]} << (7'd16 - var_len));
+        end
+      end
+    end
+  end
+
+  // Entry flags: {last word of job, first word of job, header}.
+  wire first_word = (word_count == {{(CWORD_W - 1) {1'b0}}, 1'b1});
+  wire [2:0] push_flags = head_push ? {lastg, 1'b0, 1'b1} : {1'b0, first_group && first_word, 1'b0};
   wire [CMEM_AW-1:0] word_addr = rec_base + {{(CMEM_AW - CWORD_W) {1'b0}}, head_push ? {CWORD_W{1'b0}} : word_count};
   assign wq_in_valid = head_push || word_push;
   assign wq_in_data = {
-    push_flags,
-    jid,
-    tenant,
-    word_addr,
-    head_push ? header : acc_next[CMEM_W-1:0]
+    push_flags, jid, tenant, word_addr, head_push ? header : acc_next[CMEM_W-1:0]
   };
 
   mtr_fifo #(
@@ -343,9 +579,9 @@ module mtr_filt_out #(
       .count(wq_count)
   );
 
-  assign flt_cm_wr_valid = wq_out_valid;
-  assign flt_cm_wr_data = wq_out_data[CMEM_W-1:0];
-  assign flt_cm_wr_addr = wq_out_data[CMEM_W+:CMEM_AW];
+  assign flt_cm_wr_valid  = wq_out_valid;
+  assign flt_cm_wr_data   = wq_out_data[CMEM_W-1:0];
+  assign flt_cm_wr_addr   = wq_out_data[CMEM_W+:CMEM_AW];
   assign flt_cm_wr_tenant = wq_out_data[CMEM_W+CMEM_AW+:TEN_W];
 
   // JOB COMPLETION
@@ -353,24 +589,25 @@ module mtr_filt_out #(
   // are delayed to meet it.
   wire accept = wq_out_valid && flt_cm_wr_ready;
   reg [1:0] acc_valid;
-  reg [3:0] acc_flags[0:1];  // flags_now drops the last-word-of-group bit
+  reg [2:0] acc_flags[0:1];
   reg [3:0] acc_jid[0:1];
   reg [TEN_W-1:0] acc_tenant[0:1];
   reg acc_floor[0:1];
   reg [7:0] nfloor[0:TEN-1];
   reg [TEN-1:0] fault;
-  wire last_of_job = acc_flags[1][3];
-  wire [1:0] flags_now = acc_flags[1][1:0];
+  wire last_of_job = acc_flags[1][2];
+  wire first_of_job = acc_flags[1][1];
+  wire header_now = acc_flags[1][0];
   wire [TEN_W-1:0] ten_now = acc_tenant[1];
   wire fault_now = cm_flt_fault && (cm_flt_fault_tenant == ten_now);
-  wire [7:0] nfloor_now = flags_now[0] ? {7'd0, acc_floor[1]} :
-      nfloor[ten_now] + {7'd0, (flags_now[1] && acc_floor[1] && (nfloor[ten_now] != 8'hff))};
-  wire fault_total = flags_now[0] ? fault_now : (fault[ten_now] || fault_now);
+  wire [7:0] nfloor_base = first_of_job ? 8'd0 : nfloor[ten_now];
+  wire [7:0] nfloor_now = nfloor_base + {7'd0, (header_now && acc_floor[1] && (nfloor_base != 8'hff))};
+  wire fault_total = (!first_of_job && fault[ten_now]) || fault_now;
 
   // The floor bit sits in the header word of the entry.
   always @(posedge clk) begin
-    acc_flags[0] <= wq_out_data[WQ_W-1-:4];
-    acc_jid[0] <= wq_out_data[WQ_W-5-:4];
+    acc_flags[0] <= wq_out_data[WQ_W-1-:3];
+    acc_jid[0] <= wq_out_data[WQ_W-4-:4];
     acc_tenant[0] <= wq_out_data[CMEM_W+CMEM_AW+:TEN_W];
     acc_floor[0] <= wq_out_data[HD_FLOOR_BIT];
     acc_flags[1] <= acc_flags[0];

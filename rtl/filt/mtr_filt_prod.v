@@ -333,8 +333,8 @@ module mtr_filt_prod #(
       prod_done <= 1'b0;
     end else begin
       issue_valid <= compute;
-      pipe_valid <= {pipe_valid[2:0], issue_valid};
-      prod_done <= 1'b0;
+      pipe_valid  <= {pipe_valid[2:0], issue_valid};
+      prod_done   <= 1'b0;
       if (prod_start && !prod_busy) begin
         flen_or <= {F_W{1'b0}};
       end else if (pipe_valid[3]) begin

@@ -294,12 +294,26 @@ static void double_filter(const Sizes& sz, const CMat& h, int layers, double rho
   }
 }
 
-static void check_record(const Sizes& sz, const Record& rec, const CMat& h, int layers, double rho,
-                         const std::vector<double>& extra, const char* name, double w_db, double mu_tol,
-                         double v_tol, double v_abs) {
+// Noise variance as the group sees it: rho rounded to the 22 fraction bits of N(rho) at the block exponent E.
+static double group_rho(const Sizes& sz, const CMat& h, int layers, double rho) {
+  double m = 0;
+  for (int l = 0; l < layers; ++l) {
+    double g = 0;
+    for (int a = 0; a < sz.ant; ++a) g += std::norm(CDouble(h[a * sz.lay + l].re, h[a * sz.lay + l].im));
+    m = std::max(m, g);
+  }
+  const int e = std::ilogb(m + rho) + 1;
+  return e <= 22 ? rho : std::floor(std::ldexp(rho, 22 - e) + 0.5) * std::ldexp(1.0, e - 22);
+}
+
+// The v fields share one exponent, so a layer far below the largest is only known to half an LSB of the
+// largest field, which is at most 2^-16 of the largest variance. Returns the worst SINR distance in dB.
+static double check_record(const Sizes& sz, const Record& rec, const CMat& h, int layers, double rho,
+                           const std::vector<double>& extra, const char* name, double w_db, double mu_tol,
+                           double v_tol, double sinr_db) {
   DMat w;
   std::vector<double> mu, var;
-  double_filter(sz, h, layers, rho, extra, w, mu, var);
+  double_filter(sz, h, layers, group_rho(sz, h, layers, rho), extra, w, mu, var);
   Header hd = header_unpack(sz, rec.words[0]);
   CMat c = record_coefs(sz, rec);
   double err = 0, sig = 0;
@@ -313,13 +327,22 @@ static void check_record(const Sizes& sz, const Record& rec, const CMat& h, int 
   double db = 10 * std::log10(err / sig);
   CHECK(db < w_db, "%s coefficient error %.1f dB", name, db);
   CHECK(hd.layers == layers && hd.kind == KIND_MMSE, "%s header", name);
+  double vmax = 0, worst = 0;
+  for (int k = 0; k < layers; ++k) vmax = std::max(vmax, var[k]);
   for (int k = 0; k < layers; ++k) {
     double got_mu = hd.mu[k] / 32768.0;
     double got_v = hd.v[k] * std::ldexp(1.0, hd.vexp - 16);
     CHECK(std::fabs(got_mu - mu[k]) < mu_tol, "%s mu %d %g want %g", name, k, got_mu, mu[k]);
-    CHECK(std::fabs(got_v - var[k]) < v_tol * var[k] + v_abs, "%s v %d %g want %g", name, k, got_v, var[k]);
+    CHECK(std::fabs(got_v - var[k]) < v_tol * var[k] + std::ldexp(vmax, -16), "%s v %d %g want %g", name, k,
+          got_v, var[k]);
+    double got_sinr = 10 * std::log10(got_mu * got_mu / got_v);
+    double want_sinr = 10 * std::log10(mu[k] * mu[k] / var[k]);
+    double dist = std::fabs(got_sinr - want_sinr);
+    if (!(dist <= worst)) worst = dist;
+    CHECK(dist < sinr_db, "%s SINR %d %.3f dB want %.3f dB", name, k, got_sinr, want_sinr);
   }
   for (int k = layers; k < sz.lay; ++k) CHECK(hd.mu[k] == 0 && hd.v[k] == 0, "%s fields beyond L", name);
+  return worst;
 }
 
 static void test_filt() {
@@ -342,7 +365,7 @@ static void test_filt() {
     Bank bank = est_job(sz, d, cfg, {h});
     CHECK(bank.records.size() == 1 && bank.words.size() == 25 && bank.floored == 0, "bank shape");
     check_record(sz, bank.records[0], h, d.layers, cfg.rho, std::vector<double>(d.layers, 0.0), "random", -45,
-                 2e-4, 2e-3, 1e-6);
+                 2e-4, 2e-3, 0.02);
   }
 
   // Two identical users: the floor loads pivot 1 and the header describes the loaded filter.
@@ -360,9 +383,9 @@ static void test_filt() {
   Bank bank = est_job(sz, d, cfg, {h});
   CHECK(bank.floored == 1, "floored count");
   CHECK(header_unpack(sz, bank.records[0].words[0]).floor_hit, "floor bit");
-  // The floored layer's variance is a difference of terms near one, and g_j keeps about ten bits at this
-  // floor, so it is checked to 1e-3 absolute.
-  check_record(sz, bank.records[0], h, 16, cfg.rho, extra, "floored", -40, 1e-3, 5e-3, 1e-3);
+  // Both copies of the user sit near 0 dB, and the floored one has a gain near 0.02.
+  double floored_db = check_record(sz, bank.records[0], h, 16, cfg.rho, extra, "floored", -40, 1e-3, 1e-2, 1.0);
+  std::printf("note: identical users, worst SINR distance to double %.3f dB\n", floored_db);
 
   // Bank image: group g at 25 g, side area kept empty for MMSE records of an AUTO bank.
   cfg.floor = 0;
@@ -827,7 +850,7 @@ static void test_jobs() {
     Bank bank = est_job(sz, est, cfg, hs);
     CHECK(bank.records.size() == 2 && static_cast<int>(bank.words.size()) == 2 * sz.rec_words(), "size %d bank", size);
     check_record(sz, bank.records[1], hs[1], sz.lay, cfg.rho, std::vector<double>(sz.lay, 0.0), "job record", -40,
-                 1e-3, 2e-2, 1e-6);
+                 1e-3, 2e-3, 0.02);
 
     // PRBs 3 and 4 straddle the two groups; noise-free 256-QAM must come back with its bits.
     Desc ul = est;

@@ -1,6 +1,8 @@
 // Groups from the model's gram and ldl through mtr_filt, records checked bit-exact against the model.
 
 #include <cinttypes>
+#include <cmath>
+#include <complex>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
@@ -65,6 +67,9 @@ struct Group {
   unsigned mask = 0xF;
   int base = 0;
   bool fault = false;  // every write of the group is reported as a partition fault
+  bool twin_check = false;  // SINR of the floored twin layer checked against double
+  uint32_t rho = 0;
+  uint32_t floor = 0;
   mtr::CMat h;         // masked
   mtr::LdlOut ldl;
   mtr::Record expect;
@@ -97,6 +102,8 @@ Group make_group(mtr::Rng& rng, const std::string& name, int tenant, int jid, in
   g.layers = layers;
   g.mask = mask;
   g.base = base;
+  g.rho = rho;
+  g.floor = floor;
   const double scale = 200.0 + rng.uniform() * 6000.0;
   const mtr::CMat raw = channel(rng, scale, twins);
   g.h = mtr::mask_h(sz, raw, mask, layers);
@@ -109,6 +116,140 @@ Group make_group(mtr::Rng& rng, const std::string& name, int tenant, int jid, in
   params.rho = rho;
   g.expect = mtr::filt(sz, g.ldl, raw, params);
   return g;
+}
+
+// SINR OF THE FLOORED TWIN LAYER
+using Cd = std::complex<double>;
+
+struct Sinr {
+  double header = 0.0;
+  double inputs = 0.0;
+  double ideal = 0.0;
+  double built = 0.0;
+  double mu = 0.0;
+  double v = 0.0;
+};
+
+double decibel(double x) { return 10.0 * std::log10(x); }
+
+// Header SINR of layer k and three references in double: the variance formula on the integer
+// inputs of mtr_filt, the floored MMSE filter from the integer H, rho and floor, and the written
+// coefficients applied to H.
+Sinr twin_sinr(const Group& g, const mtr::Record& rec, int k) {
+  const mtr::Sizes sz = sizes();
+  const int n = g.layers;
+  const mtr::Header hd = mtr::header_unpack(sz, rec.words[0]);
+  Sinr out;
+  out.mu = hd.mu[k] / 32768.0;
+  out.v = hd.v[k] * std::ldexp(1.0, hd.vexp - 16);
+  out.header = out.mu * out.mu / out.v;
+
+  auto hval = [&](int a, int l) {
+    const mtr::CInt& e = g.h[a * kLay + l];
+    return Cd(static_cast<double>(e.re), static_cast<double>(e.im));
+  };
+  const double rho = g.rho;
+  std::vector<Cd> a(n * n);
+  for (int i = 0; i < n; ++i)
+    for (int j = 0; j < n; ++j) {
+      Cd sum = 0.0;
+      for (int ant = 0; ant < kAnt; ++ant) sum += std::conj(hval(ant, i)) * hval(ant, j);
+      a[i * n + j] = sum + (i == j ? rho : 0.0);
+    }
+
+  // LDL with the floored pivots, giving delta
+  std::vector<Cd> m = a;
+  std::vector<double> delta(n, 0.0);
+  const double floor = std::max<double>(g.floor, 1.0);
+  for (int p = 0; p < n; ++p) {
+    const double piv = m[p * n + p].real();
+    const double d = piv < floor ? floor : piv;
+    delta[p] = d - piv;
+    for (int i = p + 1; i < n; ++i)
+      for (int j = p + 1; j < n; ++j) m[i * n + j] -= m[i * n + p] * m[p * n + j] / d;
+  }
+
+  // B = (A + diag(delta))^-1 by Gauss-Jordan
+  std::vector<Cd> work(n * 2 * n, 0.0);
+  for (int i = 0; i < n; ++i) {
+    for (int j = 0; j < n; ++j) work[i * 2 * n + j] = a[i * n + j] + (i == j ? delta[i] : 0.0);
+    work[i * 2 * n + n + i] = 1.0;
+  }
+  for (int c = 0; c < n; ++c) {
+    int best = c;
+    for (int r = c + 1; r < n; ++r)
+      if (std::abs(work[r * 2 * n + c]) > std::abs(work[best * 2 * n + c])) best = r;
+    for (int j = 0; j < 2 * n; ++j) std::swap(work[c * 2 * n + j], work[best * 2 * n + j]);
+    const Cd pivot = work[c * 2 * n + c];
+    for (int j = 0; j < 2 * n; ++j) work[c * 2 * n + j] /= pivot;
+    for (int r = 0; r < n; ++r) {
+      if (r == c) continue;
+      const Cd f = work[r * 2 * n + c];
+      for (int j = 0; j < 2 * n; ++j) work[r * 2 * n + j] -= f * work[c * 2 * n + j];
+    }
+  }
+  auto b = [&](int i, int j) { return work[i * 2 * n + n + j]; };
+
+  const double mu = 1.0 - (rho + delta[k]) * b(k, k).real();
+  double noise = 0.0;
+  for (int ant = 0; ant < kAnt; ++ant) {
+    Cd w = 0.0;
+    for (int j = 0; j < n; ++j) w += b(k, j) * std::conj(hval(ant, j));
+    noise += rho * std::norm(w);
+  }
+  double intf = 0.0;
+  for (int j = 0; j < n; ++j) {
+    if (j == k) continue;
+    const double s = rho + delta[j];
+    intf += std::norm(b(k, j)) * s * s;
+  }
+  out.ideal = mu * mu / (noise + intf);
+
+  // the same formula in double from the integer inputs of mtr_filt: L^-1, D^-1, delta, N(rho), E
+  const mtr::LdlOut& l = g.ldl;
+  auto linv = [&](int r, int c) {
+    if (c == r) return Cd(1.0, 0.0);
+    if (c > r) return Cd(0.0, 0.0);
+    const mtr::CInt& e = l.linv[r * kLay + c];
+    return Cd(std::ldexp(static_cast<double>(e.re), -18), std::ldexp(static_cast<double>(e.im), -18));
+  };
+  auto binv = [&](int i, int j) {
+    Cd sum = 0.0;
+    for (int p = 0; p < n; ++p) {
+      const double dinv = std::ldexp(static_cast<double>(l.dinv[p]), -(1 + l.dinv_exp[p]));
+      sum += std::conj(linv(p, i)) * dinv * linv(p, j);
+    }
+    return sum;
+  };
+  const double nrho = std::ldexp(static_cast<double>(l.nrho), -22);
+  const mtr::CMat coef = mtr::record_coefs(sz, rec);
+  const double unit = std::ldexp(1.0, -(hd.shift + 12));
+  double wnorm = 0.0;
+  for (int ant = 0; ant < kAnt; ++ant) {
+    const mtr::CInt& e = coef[k * kAnt + ant];
+    wnorm += std::norm(Cd(e.re * unit, e.im * unit));
+  }
+  const double mu_in = 1.0 - (nrho + std::ldexp(static_cast<double>(l.delta[k]), -22)) * binv(k, k).real();
+  double v_in = nrho * std::ldexp(1.0, l.exp) * wnorm;
+  for (int j = 0; j < n; ++j) {
+    if (j == k) continue;
+    const double sj = nrho + std::ldexp(static_cast<double>(l.delta[j]), -22);
+    v_in += std::norm(binv(k, j)) * sj * sj;
+  }
+  out.inputs = mu_in * mu_in / v_in;
+
+  // the coefficients as written, applied to H
+  std::vector<Cd> gain(n, 0.0);
+  for (int ant = 0; ant < kAnt; ++ant) {
+    const mtr::CInt& e = coef[k * kAnt + ant];
+    const Cd c(e.re * unit, e.im * unit);
+    for (int j = 0; j < n; ++j) gain[j] += c * hval(ant, j);
+  }
+  double built_intf = rho * wnorm + gain[k].imag() * gain[k].imag();
+  for (int j = 0; j < n; ++j)
+    if (j != k) built_intf += std::norm(gain[j]);
+  out.built = gain[k].real() * gain[k].real() / built_intf;
+  return out;
 }
 
 }  // namespace
@@ -134,21 +275,25 @@ int main(int argc, char** argv) {
   std::vector<Done> expect_done;
   const unsigned full_mask = (kAnt >= 64) ? 0xF : 0xF;
   int jid = 0;
-  for (int job = 0; job < 10; ++job) {
+  // Job 10 is two identical users with the second pivot raised to the floor.
+  for (int job = 0; job < 11; ++job) {
     const int tenant = job % kTen;
     const int ngroups = 1 + rng.below(3);
-    const int layers = (job % 3 == 0) ? kLay : 1 + rng.below(kLay);
+    const int layers = (job % 3 == 0 || job == 10) ? kLay : 1 + rng.below(kLay);
     unsigned mask = 1u + static_cast<unsigned>(rng.below(15));
     const bool fault = (job == 7);
-    const bool twins = (job % 4 == 1) && layers >= 2;
-    const uint32_t rho = 1u << (4 + rng.below(16));
-    const uint32_t floor = (job % 5 == 2) ? (1u << 30) : ((job % 5 == 4) ? rho : 0u);
+    const bool twin_floor = (job == 10);
+    const bool twins = ((job % 4 == 1) && layers >= 2) || twin_floor;
+    const uint32_t rho = twin_floor ? (1u << 20) : (1u << (4 + rng.below(16)));
+    const uint32_t floor = twin_floor ? (rho << 4) : (job % 5 == 2) ? (1u << 30) : ((job % 5 == 4) ? rho : 0u);
+    if (twin_floor) mask = 0xF;
     int nfloor = 0;
     for (int g = 0; g < ngroups; ++g) {
       Group grp = make_group(rng, "job" + std::to_string(job) + "/g" + std::to_string(g), tenant,
                              jid, g, g == ngroups - 1, layers, mask, (kCmemDepth / 4) * tenant + (fault ? kCmemDepth / 8 : 0), twins, rho,
                              floor);
       grp.fault = fault;
+      grp.twin_check = twin_floor;
       if (grp.ldl.floor_hit) ++nfloor;
       groups.push_back(grp);
     }
@@ -335,6 +480,33 @@ int main(int argc, char** argv) {
              "\n  expect " + g.expect.words[w].hex());
       }
       ++words_checked;
+    }
+  }
+
+  // FLOORED TWIN
+  for (const Group& g : groups) {
+    if (!g.twin_check) continue;
+    int k = -1;
+    for (int l = 0; l < g.layers && k < 0; ++l)
+      if (g.ldl.delta[l] > 0) k = l;
+    if (k < 0) {
+      fail(g.name + " no floored layer");
+      continue;
+    }
+    mtr::Record rec;
+    rec.words.assign(kRecWords, mtr::Bits(kCmemW));
+    const int base = g.base + kRecWords * g.index;
+    for (int w = 0; w < kRecWords; ++w) {
+      auto it = written.find(base + w);
+      if (it != written.end()) rec.words[w] = it->second;
+    }
+    const Sinr sinr = twin_sinr(g, rec, k);
+    std::printf("floored twin layer %d: header SINR %.3f dB (mu %.6f, v %.4g), double from the same "
+                "inputs %.3f dB, double from H %.3f dB, written coefficients on H %.3f dB\n",
+                k, decibel(sinr.header), sinr.mu, sinr.v, decibel(sinr.inputs), decibel(sinr.ideal),
+                decibel(sinr.built));
+    if (!(std::fabs(decibel(sinr.header) - decibel(sinr.inputs)) <= 1.0)) {
+      fail(g.name + " floored twin SINR differs from double by more than 1 dB");
     }
   }
 
