@@ -265,11 +265,15 @@ cmem
 Ingress and egress (``mtr_io``)
   * Receiving UL job per tenant: ``sch_io_rx_act`` (level), ``sch_io_rx_slot``
     (8), ``sch_io_rx_sym`` (4), ``sch_io_rx_nvec`` (12), ``sch_io_rx_jid`` (4).
+    The tenant's next UL job, bound while the current one receives:
+    ``sch_io_rx_next_act``, ``sch_io_rx_next_slot``, ``sch_io_rx_next_sym``,
+    ``sch_io_rx_next_nvec``, ``sch_io_rx_next_jid``, same widths.
     ``io_sch_rx_done`` pulse per tenant with ``io_sch_rx_status`` (4 per
     tenant): OK at a TLAST on vector nvec-1, LENGTH at a TLAST elsewhere or
     no TLAST on vector nvec-1, OVERFLOW when a vector of the job found the
-    ring full. After ``rx_done`` the tenant matches no beat until ``mtr_sched``
-    sets the next job (new ``jid``).
+    ring full. In the cycle of ``rx_done`` the tenant's beats are matched
+    against the next job, and from the cycle after it ``mtr_sched`` shows
+    that job as the current one.
   * ``io_sch_avail`` (AING_AW + 1 per tenant): vectors in the tenant's ring.
   * Pop: ``sch_io_rd_valid``, ``sch_io_rd_tenant``. ``io_ap_vec`` (AVEC_W) is
     valid exactly two cycles later. Skip: ``sch_io_skip_valid``,
@@ -309,3 +313,71 @@ APB side (``mtr_csr``)
     ``cm``. Counter pulses ``<u>_csr_cnt_<name>`` per tenant.
   * Ranking: ``gr_csr_rank_valid`` pulse per tenant, ``gr_csr_rank``
     (LAY x LAY_IDX_W per tenant, strongest user first).
+
+As built
+--------
+
+Pipelines
+~~~~~~~~~
+
+* ``mtr_gram`` takes one H row per cycle into 136 complex MACs (one per
+  upper-triangle entry), so a group of 64 rows accumulates in 64 cycles.
+  The block exponent and normalization run while the next group fills.
+* ``mtr_ldl`` factors one group at a time with the recurrences of the
+  specification and hides the reciprocal latency (6 cycles) inside the
+  column loop. It takes a new group every 236 cycles at full size.
+* ``mtr_filt`` has an inverse stage (A^-1 and the interference terms), a
+  product stage (W = A^-1 H^H on 64 complex MACs, reading the H buffer) and
+  an output stage (quantization, noise term, header, cmem writes). The
+  three stages work on successive groups. The worst interval between two
+  records is 280 cycles at full size.
+* ``mtr_apply`` multiplies in four tiles, each one multiplier stage and an
+  adder tree of at most two adder levels per stage, then adds the four tile
+  sums and rounds. A vector leaves 9 cycles after its op. ``mtr_demap``
+  needs 9 more cycles. Its per-layer parameters come from two ``mtr_recip``
+  lanes and are ready 18 cycles after the header at full size.
+* ``mtr_sched`` validates a push in a six-cycle pipeline and activates one
+  queue head per cycle in round robin. Its issue stage chooses the next
+  batch 30 ops before the current one ends, which covers the 25-cycle
+  prefetch, and issues one op per cycle across batch and tenant boundaries.
+
+Memories
+~~~~~~~~
+
+Every array sits behind ``mtr_sram_1rw`` or ``mtr_sram_1r1w``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - memory
+     - unit
+     - organization
+   * - coefficient SRAM
+     - ``mtr_cmem``
+     - 32 sub-banks of 256 x 1,024 bits, 1RW, interleaved on the low address
+       bits
+   * - antenna ingress
+     - ``mtr_io``
+     - 2,048 x 2,048 bits, 1R1W
+   * - layer ingress
+     - ``mtr_io``
+     - 512 x 512 bits, 1R1W
+   * - egress
+     - ``mtr_io``
+     - two banks of 2,048 x 517 bits (beat, TLAST, status), 1R1W each
+   * - DL output FIFO
+     - ``mtr_io``
+     - 64 x 2,048 bits, 1R1W
+   * - H buffer
+     - ``mtr_gram``
+     - 256 x 512 bits (four groups), 1R1W
+   * - filter product buffer
+     - ``mtr_filt``
+     - one group of W between the product and output stages, 1R1W
+   * - interval charges
+     - ``mtr_sched``
+     - 64 entries per tenant, 1R1W
+
+Descriptor queues (16 x 96 bits per tenant) are ``mtr_fifo`` instances and
+the completion queues are flops, because several completions of one tenant
+can land in one cycle.
