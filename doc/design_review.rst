@@ -1,0 +1,150 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written, and once more later by
+working concrete cases through it. Each row below is a case that broke the
+plan as it stood, the fix we took, and the test or run that covers it. A row
+says "not yet covered" until a test that exercises the case runs in
+``make test``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - 16 layers at 256-QAM make 768 LLR bits (1.5 beats) per vector. With
+       one egress beat per cycle a 48-vector batch needed 72 cycles, so
+       LLRs were lost or the array stalled, and a 256-QAM carrier cost
+       4,914 cycles instead of 3,290.
+     - high
+     - Egress is two banks interleaved on beat address and takes two beats
+       per cycle.
+     - ``mtr_io`` unit test (two beats per cycle at 16 layers, 256-QAM) and
+       the top-level test throughput16 (16 layers, 256-QAM then 64-QAM at
+       one vector per cycle, every LLR checked, 1.046 cycles per vector).
+   * - ADMM tiles return four final vectors per cycle while an MMSE batch
+       sends one per cycle into a demapper that takes one.
+     - high
+     - MMSE full ops own their demapper slot. The ADMM drain uses the other
+       cycles. A tenant's next demapper-bound batch waits for its drain.
+     - not yet covered (ADMM is not built)
+   * - The throughput target held only for arrival rates between 0.60 and
+       0.78 vectors per cycle. At one vector per cycle the egress backlog
+       (about 4,000 beats) overflowed, and the arrival profile was not
+       stated.
+     - high
+     - The front-end envelope is specified (bursts up to one vector per
+       cycle, the FFT rate on average). Egress holds 4,096 beats.
+     - top-level tests latency (one carrier at the FFT rate, 10% TREADY
+       low) and throughput16 (one vector per cycle). The two-carrier
+       figures are not yet covered.
+   * - Four 50 MHz tenants with 64-vector ingress partitions: the tenant
+       served last waits 144 cycles or more, overflows and aborts because
+       of the other tenants' load.
+     - high
+     - Larger antenna ingress, and a host-page size check on every enabled
+       tenant's partition.
+     - ``mtr_csr`` unit test (undersized ingress refused). The four-tenant
+       scenario is not yet covered.
+   * - The wait bound missed tile ops that pre-empt a waiting batch, the
+       batch committed at the prefetch point and batches whose class
+       changed halfway. One tenant could hold both shared ADMM buffers.
+     - high
+     - The class is fixed when a batch is chosen and its whole cost is
+       charged then. A started batch runs to completion. Each tenant owns
+       two ADMM batch slots. The bound has the form the arbiter implements.
+     - not yet covered (deficit classes are not built)
+   * - ADMM and AUTO records of 31 words take 32 cycles to prefetch, not
+       26. Two AUTO carriers at 31-word strides needed 8,556 words of
+       8,192.
+     - medium
+     - Every record is 25 words. ADMM inverses live in 6-word side slots.
+       P is the record length plus one for each kind.
+     - not yet covered (ADMM is not built)
+   * - DL jobs of slot n+1 run during slot n. Binding the active bank at
+       activation gave them slot n's MMSE bank, and they were aborted as
+       malformed at every uplink-to-downlink boundary.
+     - high
+     - Banks carry a slot tag, and a job binds the newest ready bank whose
+       tag is at or before its target slot.
+     - ``mtr_cmem`` unit test (bind by slot tag). The UL-to-DL top-level
+       test is not yet covered (DL is not built).
+   * - One write port per ADMM state memory for both batch buffers lost a
+       write when a yMF fill met a z or lambda write-back.
+     - high
+     - Every state memory has exactly one writer.
+     - not yet covered (ADMM is not built)
+   * - A tenant soft reset cleared the downstream credits, which are never
+       returned, and cut a packet in mid-flight on the shared port.
+     - high
+     - Credits survive a soft reset. A presented beat completes and an open
+       packet is closed with a RESET terminating beat.
+     - ``mtr_io`` unit test (soft reset in mid-packet with a held beat) and
+       the top-level test soft_reset.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Two identical users with rho = 0.001 and a pivot floor of 0.1: the
+       second pivot is raised, and a demapper that only sees the diagonal
+       of the inverse claims about 20 dB SINR on layers whose real SINR is
+       near 0 dB, with the wrong gain on the second layer.
+     - high
+     - ``mtr_filt`` computes each layer's real gain and error variance from
+       the inverse, rho and the added diagonal, and stores both in the
+       record header. ``mtr_demap`` scales with them.
+     - ``mtr_filt`` unit test (identical users, header SINR within 1 dB of
+       double precision) and the top-level test pivot_floor (header SINR
+       against the filter actually built, LLR magnitudes per layer).
+   * - An EST job aborted after 40 of 69 groups: the front end still sends
+       the old groups with the right TID and TLAST, and the next EST job
+       takes them as its own, so every filter belongs to other PRBs.
+     - high
+     - ``est_s`` carries the target slot and the group index in TUSER.
+       ``mtr_gram`` accepts only the active job's slot and next group, and
+       drops and counts the rest.
+     - top-level test est_abort (stale groups of an aborted job dropped and
+       counted, the next job's filters bit-exact)
+   * - Another tenant's estimates on ``est_s`` delay B's build past the
+       instant its DL job binds a bank, so B precodes with old
+       coefficients although both tenants stayed within F_T.
+     - high
+     - The EST deadline is a fixed instant before any data job of the
+       target slot can activate, and a slot's bank is chosen only after it.
+     - not yet covered (DL is not built)
+   * - Admitted ADMM load from tenant A grows tenant B's ingress backlog by
+       12 vectors per round until B overflows, and the memories were
+       smaller than the plan's own sizing rule for four tenants.
+     - high
+     - Antenna ingress grows to 2,048 vectors and layer ingress to 512.
+       The host page checks each partition against the backlog over a
+       configured window. Deficit arbitration is still to come.
+     - ``mtr_csr`` unit test (size check). The loaded two-tenant scenario
+       is not yet covered.
+   * - Admission charged a tenant's UL jobs of slot n and DL jobs of slot
+       n+1 to different symbols although they run in the same strobe
+       interval, so two admitted tenants needed 13,160 cycles in 11,400.
+     - high
+     - Each job is charged to the strobe interval in which it executes,
+       DL jobs shifted by their lead.
+     - not yet covered (DL is not built)
+   * - 2-PRB bundles at K = 8: each ADMM iteration waits for the 12-cycle
+       tile round trip, so a 24-vector batch iterates for 96 cycles while
+       admission charged 48.
+     - medium
+     - The ADMM cost charges K x max(ceil(v / 4), 12) tile cycles.
+     - not yet covered (ADMM is not built)
