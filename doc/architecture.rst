@@ -271,9 +271,10 @@ Ingress and egress (``mtr_io``)
     ``io_sch_rx_done`` pulse per tenant with ``io_sch_rx_status`` (4 per
     tenant): OK at a TLAST on vector nvec-1, LENGTH at a TLAST elsewhere or
     no TLAST on vector nvec-1, OVERFLOW when a vector of the job found the
-    ring full. In the cycle of ``rx_done`` the tenant's beats are matched
-    against the next job, and from the cycle after it ``mtr_sched`` shows
-    that job as the current one.
+    ring full. In the cycle of ``rx_done``, and in any cycle with
+    ``sch_io_rx_act`` low, the tenant's beats are matched against the next
+    job. From the cycle after ``rx_done`` ``mtr_sched`` shows that job as the
+    current one.
   * ``io_sch_avail`` (AING_AW + 1 per tenant): vectors in the tenant's ring.
   * Pop: ``sch_io_rd_valid``, ``sch_io_rd_tenant``. ``io_ap_vec`` (AVEC_W) is
     valid exactly two cycles later. Skip: ``sch_io_skip_valid``,

@@ -323,6 +323,11 @@ module mtr_top #(
   wire [TEN*SYM_W-1:0] sch_io_rx_sym;
   wire [TEN*12-1:0] sch_io_rx_nvec;
   wire [TEN*4-1:0] sch_io_rx_jid;
+  wire [TEN-1:0] sch_io_rx_next_act;
+  wire [TEN*SLOT_W-1:0] sch_io_rx_next_slot;
+  wire [TEN*SYM_W-1:0] sch_io_rx_next_sym;
+  wire [TEN*12-1:0] sch_io_rx_next_nvec;
+  wire [TEN*4-1:0] sch_io_rx_next_jid;
   wire [TEN-1:0] io_sch_rx_done;
   wire [TEN*4-1:0] io_sch_rx_status;
   wire [TEN*AING_CW-1:0] io_sch_avail;
@@ -510,6 +515,11 @@ module mtr_top #(
       .sch_io_rx_sym       (sch_io_rx_sym),
       .sch_io_rx_nvec      (sch_io_rx_nvec),
       .sch_io_rx_jid       (sch_io_rx_jid),
+      .sch_io_rx_next_act  (sch_io_rx_next_act),
+      .sch_io_rx_next_slot (sch_io_rx_next_slot),
+      .sch_io_rx_next_sym  (sch_io_rx_next_sym),
+      .sch_io_rx_next_nvec (sch_io_rx_next_nvec),
+      .sch_io_rx_next_jid  (sch_io_rx_next_jid),
       .io_sch_rx_done      (io_sch_rx_done),
       .io_sch_rx_status    (io_sch_rx_status),
       .io_sch_avail        (io_sch_avail),
@@ -629,6 +639,11 @@ module mtr_top #(
       .sch_io_rx_sym       (sch_io_rx_sym),
       .sch_io_rx_nvec      (sch_io_rx_nvec),
       .sch_io_rx_jid       (sch_io_rx_jid),
+      .sch_io_rx_next_act  (sch_io_rx_next_act),
+      .sch_io_rx_next_slot (sch_io_rx_next_slot),
+      .sch_io_rx_next_sym  (sch_io_rx_next_sym),
+      .sch_io_rx_next_nvec (sch_io_rx_next_nvec),
+      .sch_io_rx_next_jid  (sch_io_rx_next_jid),
       .io_sch_rx_done      (io_sch_rx_done),
       .io_sch_rx_status    (io_sch_rx_status),
       .io_sch_avail        (io_sch_avail),

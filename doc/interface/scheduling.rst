@@ -203,21 +203,51 @@ fields, and the group count on ``sch_gr_est_ngroups`` is G.
 
 An UL job waits at the head until the bind instant of its slot has passed,
 the tenant's EST job for that slot or an earlier one has ended and its bank
-state has been sent to ``mtr_cmem``, the tenant has no job receiving
-vectors, fewer than two UL jobs are active, and ``io_sch_egr_room`` is at
-least 1. It then binds (``sch_cm_bind_*``):
+state has been sent to ``mtr_cmem``, fewer than two UL jobs are active, and
+``io_sch_egr_room`` is at least 1. It may bind while the tenant's previous
+UL job is still receiving. It then binds (``sch_cm_bind_*``):
 
 * No bank: the job ends with NOT_READY.
 * A bank whose kind, layers, mask or bundle differ from the job, or whose
   PRB range does not contain the job's range: the reference is released
   and the job ends with MALFORMED.
-* Otherwise the job opens its packet (``sch_io_open``), becomes the
-  receiving job (``sch_io_rx_act`` with nvec = 12 x PRB count) and starts
-  its batches.
+* Otherwise the job opens its packet (``sch_io_open``), is queued for its
+  receive with nvec = 12 x PRB count (see below) and starts its batches.
 
 Jobs that end at the head send nothing to ``mtr_io``, so they leave no
 packet on ``llr_m``. DL jobs follow the UL rules with a ZF bank, and in this
 build they wait at the head until their deadline.
+
+Receiving jobs
+~~~~~~~~~~~~~~
+
+The UL jobs of a tenant receive their vectors one job at a time, in queue
+order. We show ``mtr_io`` the oldest job whose receive has not ended as the
+current job (``sch_io_rx_*``), and the job bound behind it as the next job
+(``sch_io_rx_next_*``). Both sets change only as follows.
+
+* A job bound in cycle a is shown from cycle a+1, the cycle of its
+  ``sch_io_open`` pulse. It is the current job if the tenant has no other
+  job receiving, the next job otherwise.
+* ``io_sch_rx_done`` in cycle c ends the receive of the current job. From
+  cycle c+1 the next job is the current one and no next job is shown.
+* In cycle c itself ``mtr_io`` already matches the tenant's beats against
+  the next job. It does the same in every cycle in which ``sch_io_rx_act``
+  is low.
+
+A vector presented in cycle t is matched in cycle t+1, so the first vector
+of the next job can be presented in the cycle right after the TLAST of the
+current job. It is accepted when the next job was bound no later than the
+cycle in which that vector is presented. Back-to-back symbols of a tenant
+therefore need no idle cycle between them, as long as the job of symbol n+1
+binds before symbol n ends.
+
+A current job aborted while receiving (deadline) stays current for one more
+cycle with ``sch_io_rx_act`` low, in which its vectors are counted, and the
+next job becomes current in the cycle after. A next job that is aborted
+before it becomes current owns no vector and leaves at once.
+``sch_io_rx_next_act`` is high only while a current job is shown or is being
+counted.
 
 Batches and issue
 ~~~~~~~~~~~~~~~~~
@@ -275,8 +305,9 @@ OVERFLOW the job holds the vectors written so far and is aborted with that
 status. An aborted job chooses no new batch. Its remaining vectors are
 dropped with ``sch_io_skip_*`` once the tenant has no chosen batch still
 popping. The vectors of a job whose receive was cut short are counted in the
-cycle after ``sch_io_rx_act`` falls. Batches chosen before the abort issue, and
-``mtr_io`` drops their results.
+cycle after ``sch_io_rx_act`` falls. A job bound while another job receives
+starts at the ring position where that receive ends. Batches chosen before
+the abort issue, and ``mtr_io`` drops their results.
 
 Aborts
 ~~~~~~
@@ -288,8 +319,9 @@ Aborts
      - action
    * - deadline, UL
      - ``sch_io_term`` with DEADLINE; if the job is receiving,
-       ``sch_io_rx_act`` falls at once, so ``mtr_io`` discards the rest of
-       its symbol, and the vectors already written are skipped
+       ``sch_io_rx_act`` (or ``sch_io_rx_next_act``) falls at once, so
+       ``mtr_io`` discards the rest of its symbol, and the vectors already
+       written are skipped
    * - ingress error (``io_sch_rx_done`` with LENGTH or OVERFLOW)
      - ``sch_io_term`` with that status
    * - prefetch fault

@@ -12,17 +12,34 @@ Ingress matching
 ``ul_ant_s_tready`` (all lanes) and ``lay_s_tready`` are high in every cycle
 that ``rst_n`` is high, whatever the tenants do. A beat presented in cycle t
 is registered and matched in cycle t+1 against the receiving job of its
-tenant (``sch_io_rx_*`` of cycle t+1). A written vector is counted in
+tenant in cycle t+1 (defined below). A written vector is counted in
 ``io_sch_avail`` from cycle t+2, and ``io_sch_rx_done`` pulses in cycle t+2
 when the beat ended the receive.
 
 An antenna vector that passes the lockstep check carries tenant T (the common
-TID), slot, symbol, ``sos`` and TLAST. T has a receiving job while
-``sch_io_rx_act[T]`` is high and the job has not ended. A new job begins in
-a cycle where ``sch_io_rx_act[T]`` is high and either was low in the cycle
-before or ``sch_io_rx_jid[T]`` changed. It starts with k = 0 accepted
-vectors. The rules below are tried in order, and the first that applies
-decides.
+TID), slot, symbol, ``sos`` and TLAST. The scheduler shows up to two UL jobs
+of T, the current one on ``sch_io_rx_*`` and the next one on
+``sch_io_rx_next_*``. A beat matched in cycle c is checked against:
+
+* the next job, when c is the cycle of ``io_sch_rx_done[T]`` (a receive of T
+  ended in cycle c-1) or ``sch_io_rx_act[T]`` is low;
+* the current job in every other cycle.
+
+We call it the receiving job. T has a receiving job while its ``act`` bit is
+high and the job has not ended. A new job begins in a cycle where the
+receiving job is active and either no job was active in the cycle before or
+its jid differs from the jid of the cycle before. It starts with k = 0
+accepted vectors.
+
+From the cycle after ``io_sch_rx_done[T]``, the job that was next is shown
+as the current one (see the scheduling rules), so it continues without a new
+start. A symbol can therefore follow the previous one of the same tenant with
+no idle cycle. If the TLAST of job n is presented in cycle t, the first
+vector of job n+1 can be presented in cycle t+1, and it is accepted when job
+n+1 is on ``sch_io_rx_next_*`` in cycle t+2. When no next job is shown then,
+that vector is dropped with code 0.
+
+The rules below are tried in order, and the first that applies decides.
 
 .. list-table:: Antenna vector of tenant T, k vectors accepted so far
    :header-rows: 1
@@ -35,7 +52,7 @@ decides.
      - dropped, not counted; TLAST ends the discard
    * - T is disabled, or has no receiving job
      - dropped and counted, code 0
-   * - slot or symbol differ from ``sch_io_rx_slot`` and ``sch_io_rx_sym``
+   * - slot or symbol differ from those of the receiving job
      - dropped and counted, code 1
    * - k = 0 and ``sos`` is low
      - dropped and counted, code 2
@@ -53,9 +70,9 @@ decides.
 ``sos`` is checked only for the first vector. A beat with a slot or symbol
 different from the discarded job ends the discard and is then matched
 normally. The discard also starts when a receive that has accepted at least
-one vector loses its job before it ends (``sch_io_rx_act[T]`` falls or the
-jid changes). This way the tail of an aborted symbol is thrown away quietly
-instead of being logged beat by beat.
+one vector loses its job before it ends (the receiving job's ``act`` bit
+falls or its jid changes). This way the tail of an aborted symbol is thrown
+away quietly instead of being logged beat by beat.
 
 A counted drop pulses ``io_csr_cnt_drop[T]`` and sends an ``EL_DROP`` event
 with tenant T, the code from the table, tag = the beat's slot and info =

@@ -19,6 +19,10 @@ module mtr_io_chk #(
     input wire [TEN*AING_CW-1:0] csr_host_aing_size,
     input wire [  TEN*EGR_CW-1:0] io_sch_egr_room,
     input wire [  TEN*EGR_CW-1:0] csr_host_egr_size,
+    input wire [        TEN-1:0] sch_io_rx_act,
+    input wire [      TEN*4-1:0] sch_io_rx_jid,
+    input wire [        TEN-1:0] sch_io_rx_next_act,
+    input wire [      TEN*4-1:0] sch_io_rx_next_jid,
     input wire                   use_first,
     input wire                   use_second,
     input wire                   first_bank,
@@ -59,6 +63,9 @@ module mtr_io_chk #(
     a_room_within_partition :
     assert property (@(posedge clk) disable iff (!rst_n)
         io_sch_egr_room[EGR_CW*g+:EGR_CW] <= csr_host_egr_size[EGR_CW*g+:EGR_CW]);
+    a_next_not_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sch_io_rx_act[g] && sch_io_rx_next_act[g] |-> sch_io_rx_next_jid[4*g+:4] != sch_io_rx_jid[4*g+:4]);
   end
 
   // ONE WRITE PER BANK AND CYCLE
@@ -90,6 +97,10 @@ bind mtr_io mtr_io_chk #(
     .csr_host_aing_size(csr_host_aing_size),
     .io_sch_egr_room(io_sch_egr_room),
     .csr_host_egr_size(csr_host_egr_size),
+    .sch_io_rx_act(sch_io_rx_act),
+    .sch_io_rx_jid(sch_io_rx_jid),
+    .sch_io_rx_next_act(sch_io_rx_next_act),
+    .sch_io_rx_next_jid(sch_io_rx_next_jid),
     .use_first(u_pack.use_first),
     .use_second(u_pack.use_second),
     .first_bank(u_pack.addr0_p2[0]),

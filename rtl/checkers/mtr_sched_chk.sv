@@ -25,7 +25,12 @@ module mtr_sched_chk #(
     input wire [TEN*5-1:0] sch_csr_cq_count,
     input wire [  TEN-1:0] sch_csr_cnt_admit,
     input wire [  TEN-1:0] sch_csr_cnt_done,
-    input wire [  TEN-1:0] sch_csr_cnt_abort
+    input wire [  TEN-1:0] sch_csr_cnt_abort,
+    input wire [  TEN-1:0] sch_io_rx_act,
+    input wire [TEN*4-1:0] sch_io_rx_jid,
+    input wire [  TEN-1:0] sch_io_rx_next_act,
+    input wire [TEN*4-1:0] sch_io_rx_next_jid,
+    input wire [  TEN-1:0] io_sch_rx_done
 );
 
   // ONE OP PER CYCLE, POP WITH EVERY OP
@@ -110,6 +115,24 @@ module mtr_sched_chk #(
       a_one_retire :
       assert property (@(posedge clk) disable iff (!rst_n)
           !(sch_csr_cnt_done[t] && sch_csr_cnt_abort[t]));
+
+      // RECEIVING JOBS
+      // mtr_io matches the next job in the cycle of the report, so the ended job must be gone after it.
+      reg [3:0] rx_jid_q;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rx_jid_q <= 4'd0;
+        end else begin
+          rx_jid_q <= sch_io_rx_jid[t*4+:4];
+        end
+      end
+      a_rx_leaves_after_done :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          io_sch_rx_done[t] && sch_io_rx_act[t] |=>
+          !sch_io_rx_act[t] || (sch_io_rx_jid[t*4+:4] != rx_jid_q));
+      a_rx_next_other_job :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sch_io_rx_next_act[t] |-> sch_io_rx_next_jid[t*4+:4] != sch_io_rx_jid[t*4+:4]);
     end
   endgenerate
 
@@ -136,5 +159,10 @@ bind mtr_sched mtr_sched_chk #(
     .sch_csr_cq_count  (sch_csr_cq_count),
     .sch_csr_cnt_admit (sch_csr_cnt_admit),
     .sch_csr_cnt_done  (sch_csr_cnt_done),
-    .sch_csr_cnt_abort (sch_csr_cnt_abort)
+    .sch_csr_cnt_abort (sch_csr_cnt_abort),
+    .sch_io_rx_act     (sch_io_rx_act),
+    .sch_io_rx_jid     (sch_io_rx_jid),
+    .sch_io_rx_next_act(sch_io_rx_next_act),
+    .sch_io_rx_next_jid(sch_io_rx_next_jid),
+    .io_sch_rx_done    (io_sch_rx_done)
 );

@@ -55,6 +55,11 @@ module mtr_io #(
     sch_io_rx_sym,
     sch_io_rx_nvec,
     sch_io_rx_jid,
+    sch_io_rx_next_act,
+    sch_io_rx_next_slot,
+    sch_io_rx_next_sym,
+    sch_io_rx_next_nvec,
+    sch_io_rx_next_jid,
     io_sch_rx_done,
     io_sch_rx_status,
     io_sch_avail,
@@ -154,6 +159,11 @@ module mtr_io #(
   input wire [TEN*SYM_W-1:0] sch_io_rx_sym;
   input wire [TEN*12-1:0] sch_io_rx_nvec;
   input wire [TEN*4-1:0] sch_io_rx_jid;
+  input wire [TEN-1:0] sch_io_rx_next_act;
+  input wire [TEN*SLOT_W-1:0] sch_io_rx_next_slot;
+  input wire [TEN*SYM_W-1:0] sch_io_rx_next_sym;
+  input wire [TEN*12-1:0] sch_io_rx_next_nvec;
+  input wire [TEN*4-1:0] sch_io_rx_next_jid;
   output wire [TEN-1:0] io_sch_rx_done;
   output wire [TEN*4-1:0] io_sch_rx_status;
   output wire [TEN*AING_CW-1:0] io_sch_avail;
@@ -273,6 +283,11 @@ module mtr_io #(
       .rx_sym     (sch_io_rx_sym),
       .rx_nvec    (sch_io_rx_nvec),
       .rx_jid     (sch_io_rx_jid),
+      .next_act   (sch_io_rx_next_act),
+      .next_slot  (sch_io_rx_next_slot),
+      .next_sym   (sch_io_rx_next_sym),
+      .next_nvec  (sch_io_rx_next_nvec),
+      .next_jid   (sch_io_rx_next_jid),
       .rx_done    (io_sch_rx_done),
       .rx_status  (io_sch_rx_status),
       .avail      (io_sch_avail),
@@ -377,6 +392,11 @@ module mtr_io #(
       .rx_sym     ({TEN * SYM_W{1'b0}}),
       .rx_nvec    ({TEN * 12{1'b0}}),
       .rx_jid     ({TEN * 4{1'b0}}),
+      .next_act   ({TEN{1'b0}}),
+      .next_slot  ({TEN * SLOT_W{1'b0}}),
+      .next_sym   ({TEN * SYM_W{1'b0}}),
+      .next_nvec  ({TEN * 12{1'b0}}),
+      .next_jid   ({TEN * 4{1'b0}}),
       .rx_done    (lay_done),
       .rx_status  (lay_status),
       .avail      (lay_avail),

@@ -25,6 +25,11 @@ module mtr_io_ingress #(
     rx_sym,
     rx_nvec,
     rx_jid,
+    next_act,
+    next_slot,
+    next_sym,
+    next_nvec,
+    next_jid,
     rx_done,
     rx_status,
     avail,
@@ -77,6 +82,11 @@ module mtr_io_ingress #(
   input wire [TEN*4-1:0] rx_sym;
   input wire [TEN*12-1:0] rx_nvec;
   input wire [TEN*4-1:0] rx_jid;
+  input wire [TEN-1:0] next_act;
+  input wire [TEN*8-1:0] next_slot;
+  input wire [TEN*4-1:0] next_sym;
+  input wire [TEN*12-1:0] next_nvec;
+  input wire [TEN*4-1:0] next_jid;
   output reg [TEN-1:0] rx_done;
   output reg [TEN*4-1:0] rx_status;
   output wire [TEN*CW-1:0] avail;
@@ -134,6 +144,36 @@ module mtr_io_ingress #(
     end
   endfunction
 
+  // RECEIVING JOB OF THE CYCLE
+  // The scheduler moves the next job up only in the cycle after the receive report, or after the
+  // cycle in which a cut-short job is counted. Matching the next job in those cycles lets a symbol
+  // follow the previous one without an idle cycle.
+  reg [TEN-1:0] job_act;
+  reg [7:0] job_slot[0:TEN-1];
+  reg [3:0] job_sym[0:TEN-1];
+  reg [NVEC_W-1:0] job_nvec[0:TEN-1];
+  reg [3:0] job_jid[0:TEN-1];
+
+  integer t;
+
+  always @(*) begin
+    for (t = 0; t < TEN; t = t + 1) begin
+      if (rx_done[t] || !rx_act[t]) begin
+        job_act[t]  = next_act[t];
+        job_slot[t] = next_slot[8*t+:8];
+        job_sym[t]  = next_sym[4*t+:4];
+        job_nvec[t] = next_nvec[NVEC_W*t+:NVEC_W];
+        job_jid[t]  = next_jid[4*t+:4];
+      end else begin
+        job_act[t]  = rx_act[t];
+        job_slot[t] = rx_slot[8*t+:8];
+        job_sym[t]  = rx_sym[4*t+:4];
+        job_nvec[t] = rx_nvec[NVEC_W*t+:NVEC_W];
+        job_jid[t]  = rx_jid[4*t+:4];
+      end
+    end
+  end
+
   // MATCHING
   reg [TEN-1:0] new_job;
   reg [TEN-1:0] job_lost;
@@ -145,8 +185,6 @@ module mtr_io_ingress #(
   reg [TEN-1:0] discard_clr;
   reg [    3:0] end_status;
   reg [    1:0] code;
-
-  integer t;
 
   always @(*) begin
     new_job     = {TEN{1'b0}};
@@ -160,8 +198,8 @@ module mtr_io_ingress #(
     end_status  = ST_OK;
     code        = DROP_NO_JOB;
     for (t = 0; t < TEN; t = t + 1) begin
-      new_job[t] = rx_act[t] && (!act_q[t] || (rx_jid[4*t+:4] != jid_q[t]));
-      job_lost[t] = act_q[t] && (!rx_act[t] || new_job[t]) && (count[t] != {NVEC_W{1'b0}}) &&
+      new_job[t] = job_act[t] && (!act_q[t] || (job_jid[t] != jid_q[t]));
+      job_lost[t] = act_q[t] && (!job_act[t] || new_job[t]) && (count[t] != {NVEC_W{1'b0}}) &&
           !ended[t];
       in_discard[t] = discard[t] || job_lost[t];
     end
@@ -173,10 +211,10 @@ module mtr_io_ingress #(
           discard_clr[t] = beat_last;
         end else begin
           discard_clr[t] = 1'b1;
-          if (!ten_en[t] || !rx_act[t] || (ended[t] && !new_job[t])) begin
+          if (!ten_en[t] || !job_act[t] || (ended[t] && !new_job[t])) begin
             drop_ten[t] = 1'b1;
             code        = DROP_NO_JOB;
-          end else if ((beat_slot != rx_slot[8*t+:8]) || (beat_sym != rx_sym[4*t+:4])) begin
+          end else if ((beat_slot != job_slot[t]) || (beat_sym != job_sym[t])) begin
             drop_ten[t] = 1'b1;
             code        = DROP_SIDEBAND;
           end else if (((count[t] == {NVEC_W{1'b0}}) || new_job[t]) && !beat_sos) begin
@@ -187,7 +225,7 @@ module mtr_io_ingress #(
             end_status     = ST_OVERFLOW;
             discard_set[t] = !beat_last;
           end else if (beat_last != ((new_job[t] ? {NVEC_W{1'b0}} : count[t]) + 1'b1 ==
-                                     rx_nvec[NVEC_W*t+:NVEC_W])) begin
+                                     job_nvec[t])) begin
             end_ten[t]     = 1'b1;
             end_status     = ST_LENGTH;
             discard_set[t] = !beat_last;
@@ -224,9 +262,9 @@ module mtr_io_ingress #(
       drop_code <= code;
       rx_done   <= end_ten;
       for (t = 0; t < TEN; t = t + 1) begin
-        jid_q[t]  <= rx_jid[4*t+:4];
-        slot_q[t] <= rx_slot[8*t+:8];
-        sym_q[t]  <= rx_sym[4*t+:4];
+        jid_q[t]  <= job_jid[t];
+        slot_q[t] <= job_slot[t];
+        sym_q[t]  <= job_sym[t];
         if (end_ten[t]) begin
           rx_status[4*t+:4] <= end_status;
         end
@@ -236,7 +274,7 @@ module mtr_io_ingress #(
           discard[t] <= 1'b0;
           count[t]   <= {NVEC_W{1'b0}};
         end else begin
-          act_q[t] <= rx_act[t];
+          act_q[t] <= job_act[t];
 
           // count and end of the receive
           if (write_ten[t]) begin

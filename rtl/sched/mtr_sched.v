@@ -93,6 +93,11 @@ module mtr_sched #(
     sch_io_rx_sym,
     sch_io_rx_nvec,
     sch_io_rx_jid,
+    sch_io_rx_next_act,
+    sch_io_rx_next_slot,
+    sch_io_rx_next_sym,
+    sch_io_rx_next_nvec,
+    sch_io_rx_next_jid,
     io_sch_rx_done,
     io_sch_rx_status,
     io_sch_avail,
@@ -239,6 +244,11 @@ module mtr_sched #(
   output wire [TEN*4-1:0] sch_io_rx_sym;
   output wire [TEN*12-1:0] sch_io_rx_nvec;
   output wire [TEN*4-1:0] sch_io_rx_jid;
+  output wire [TEN-1:0] sch_io_rx_next_act;
+  output wire [TEN*8-1:0] sch_io_rx_next_slot;
+  output wire [TEN*4-1:0] sch_io_rx_next_sym;
+  output wire [TEN*12-1:0] sch_io_rx_next_nvec;
+  output wire [TEN*4-1:0] sch_io_rx_next_jid;
   input wire [TEN-1:0] io_sch_rx_done;
   input wire [TEN*4-1:0] io_sch_rx_status;
   input wire [TEN*POS_W-1:0] io_sch_avail;
@@ -583,6 +593,11 @@ module mtr_sched #(
           .rx_sym(sch_io_rx_sym[t*4+:4]),
           .rx_nvec(sch_io_rx_nvec[t*12+:12]),
           .rx_jid(sch_io_rx_jid[t*4+:4]),
+          .rx_next_act(sch_io_rx_next_act[t]),
+          .rx_next_slot(sch_io_rx_next_slot[t*8+:8]),
+          .rx_next_sym(sch_io_rx_next_sym[t*4+:4]),
+          .rx_next_nvec(sch_io_rx_next_nvec[t*12+:12]),
+          .rx_next_jid(sch_io_rx_next_jid[t*4+:4]),
           .rx_done(io_sch_rx_done[t]),
           .rx_status(io_sch_rx_status[t*4+:4]),
           .avail(io_sch_avail[t*POS_W+:POS_W]),

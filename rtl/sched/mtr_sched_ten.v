@@ -62,6 +62,11 @@ module mtr_sched_ten #(
     rx_sym,
     rx_nvec,
     rx_jid,
+    rx_next_act,
+    rx_next_slot,
+    rx_next_sym,
+    rx_next_nvec,
+    rx_next_jid,
     rx_done,
     rx_status,
     avail,
@@ -188,6 +193,11 @@ module mtr_sched_ten #(
   output wire [3:0] rx_sym;
   output wire [11:0] rx_nvec;
   output wire [3:0] rx_jid;
+  output wire rx_next_act;
+  output wire [7:0] rx_next_slot;
+  output wire [3:0] rx_next_sym;
+  output wire [11:0] rx_next_nvec;
+  output wire [3:0] rx_next_jid;
   input wire rx_done;
   input wire [3:0] rx_status;
   input wire [POS_W-1:0] avail;
@@ -330,7 +340,6 @@ module mtr_sched_ten #(
 
   // HEAD CONDITIONS
   wire table_free;
-  wire rx_busy;
   wire ul_rel_req;
   wire ul_rel_bank;
   reg [1:0] settle;
@@ -344,7 +353,7 @@ module mtr_sched_ten #(
   wire head_idle = head_valid && head_seen && !busy && !act_gnt && (settle == 2'd0) && !in_reset;
   wire head_abort = head_idle && head_late;
   wire want_est = (head_type == JOB_EST) && !est_act && !note_req;
-  wire       want_ul = (head_type == JOB_UL) && head_bind && table_free && !rx_busy &&
+  wire       want_ul = (head_type == JOB_UL) && head_bind && table_free &&
       !est_slot_hold && !note_req && (egr_room != {ROOM_W{1'b0}});
 
   assign act_req = head_idle && !head_late && (want_est || want_ul);
@@ -546,7 +555,6 @@ module mtr_sched_ten #(
       .alloc_addr     (a1_base + a3_offset),
       .alloc_bpv12    (a3_bpv12),
       .table_free     (table_free),
-      .rx_busy        (rx_busy),
       .rel_req        (ul_rel_req),
       .rel_bank       (ul_rel_bank),
       .rel_gnt        (rel_gnt && !mrel_req),
@@ -555,6 +563,11 @@ module mtr_sched_ten #(
       .rx_sym         (rx_sym),
       .rx_nvec        (rx_nvec),
       .rx_jid         (rx_jid),
+      .rx_next_act    (rx_next_act),
+      .rx_next_slot   (rx_next_slot),
+      .rx_next_sym    (rx_next_sym),
+      .rx_next_nvec   (rx_next_nvec),
+      .rx_next_jid    (rx_next_jid),
       .rx_done        (rx_done),
       .rx_status      (rx_status),
       .avail          (avail),

@@ -33,7 +33,6 @@ module mtr_sched_ul #(
     alloc_addr,
     alloc_bpv12,
     table_free,
-    rx_busy,
     rel_req,
     rel_bank,
     rel_gnt,
@@ -42,6 +41,11 @@ module mtr_sched_ul #(
     rx_sym,
     rx_nvec,
     rx_jid,
+    rx_next_act,
+    rx_next_slot,
+    rx_next_sym,
+    rx_next_nvec,
+    rx_next_jid,
     rx_done,
     rx_status,
     avail,
@@ -125,7 +129,6 @@ module mtr_sched_ul #(
   input wire [AW-1:0] alloc_addr;
   input wire [10:0] alloc_bpv12;
   output wire table_free;
-  output wire rx_busy;
 
   // BANK RELEASE
   output wire rel_req;
@@ -138,6 +141,11 @@ module mtr_sched_ul #(
   output wire [3:0] rx_sym;
   output wire [11:0] rx_nvec;
   output wire [3:0] rx_jid;
+  output wire rx_next_act;
+  output wire [7:0] rx_next_slot;
+  output wire [3:0] rx_next_sym;
+  output wire [11:0] rx_next_nvec;
+  output wire [3:0] rx_next_jid;
   input wire rx_done;
   input wire [3:0] rx_status;
   input wire [POS_W-1:0] avail;
@@ -339,7 +347,6 @@ module mtr_sched_ul #(
   end
 
   assign table_free = !(job_valid[0] && job_valid[1]);
-  assign rx_busy = (job_rx != 2'd0) || (job_rx_fin != 2'd0);
 
   // UL JOB EVENTS
   wire [1:0] closed_hit;
@@ -372,12 +379,32 @@ module mtr_sched_ul #(
       (skip_room != {POS_W{1'b0}}) && !in_reset;
   assign skip_cnt = skip_room;
 
-  wire rx_e = job_rx[1];
-  assign rx_act = (job_rx != 2'd0);
-  assign rx_slot = job_slot[rx_e];
-  assign rx_sym = job_sym[rx_e];
-  assign rx_nvec = job_total[rx_e];
-  assign rx_jid = job_jid[rx_e];
+  // RECEIVING JOBS
+  // A job whose receive was cut short stays the current one for the cycle in which its vectors
+  // are counted, so the report of its last vector is not taken for the next job.
+  wire [1:0] rx_live = job_rx | job_rx_fin;
+  wire rx_cur = rx_live[old] ? old : !old;
+  wire rx_nxt = !rx_cur;
+  wire [1:0] rx_hit;
+  wire [1:0] rx_soon;
+  generate
+    for (ge = 0; ge < 2; ge = ge + 1) begin : g_rx
+      assign rx_hit[ge] = rx_done && job_rx[ge] && (rx_cur == ge);
+      // The other job's receive ends now, so io may take this job's first vector in this cycle.
+      assign rx_soon[ge] = job_rx[ge] && (rx_nxt == ge) && ((rx_hit != 2'd0) || job_rx_fin[rx_cur]);
+    end
+  endgenerate
+
+  assign rx_act = job_rx[rx_cur];
+  assign rx_slot = job_slot[rx_cur];
+  assign rx_sym = job_sym[rx_cur];
+  assign rx_nvec = job_total[rx_cur];
+  assign rx_jid = job_jid[rx_cur];
+  assign rx_next_act = job_rx[rx_nxt];
+  assign rx_next_slot = job_slot[rx_nxt];
+  assign rx_next_sym = job_sym[rx_nxt];
+  assign rx_next_nvec = job_total[rx_nxt];
+  assign rx_next_jid = job_jid[rx_nxt];
 
   assign status_jobs = {1'b0, job_valid[0]} + {1'b0, job_valid[1]};
 
@@ -390,7 +417,7 @@ module mtr_sched_ul #(
     for (e = 0; e < 2; e = e + 1) begin
       abort_now[e]    = job_late[e] && !job_lasti[e];
       abort_status[e] = ST_DEADLINE;
-      if (rx_done && job_rx[e] && (rx_status != ST_OK)) begin
+      if (rx_hit[e] && (rx_status != ST_OK)) begin
         abort_now[e]    = 1'b1;
         abort_status[e] = rx_status;
       end
@@ -449,7 +476,7 @@ module mtr_sched_ul #(
           end
         end else if (job_valid[e]) begin
           // receive end
-          if (rx_done && job_rx[e]) begin
+          if (rx_hit[e]) begin
             job_rx[e]  <= 1'b0;
             job_rxd[e] <= 1'b1;
             if (rx_status != ST_OK) begin
@@ -464,10 +491,16 @@ module mtr_sched_ul #(
             job_abt[e]   <= 1'b1;
             job_term[e]  <= 1'b1;
             job_tstat[e] <= abort_status[e];
-            // The abort ends the receive at once, mtr_io discards the rest of the symbol.
-            if (job_rx[e] && !(rx_done && job_rx[e])) begin
-              job_rx[e]     <= 1'b0;
-              job_rx_fin[e] <= 1'b1;
+            // The abort ends the receive at once, mtr_io discards the rest of the symbol. A next
+            // job that io has not begun owns no vector yet.
+            if (job_rx[e] && !rx_hit[e]) begin
+              job_rx[e] <= 1'b0;
+              if ((rx_cur == e[0]) || rx_soon[e]) begin
+                job_rx_fin[e] <= 1'b1;
+              end else begin
+                job_rxd[e]   <= 1'b1;
+                job_total[e] <= {POS_W{1'b0}};
+              end
             end
           end
           // batch choice, skip and fault give-back
@@ -529,6 +562,12 @@ module mtr_sched_ul #(
       job_addr[alloc_e]   <= alloc_addr;
       job_bpv12[alloc_e]  <= alloc_bpv12;
       job_start[alloc_e]  <= wr_pos;
+    end
+    // A job activated behind a receiving one starts where that receive ends.
+    for (e = 0; e < 2; e = e + 1) begin
+      if (rx_soon[e]) begin
+        job_start[e] <= wr_pos;
+      end
     end
     if (choose_gnt) begin
       job_cur[ij] <= job_cur[ij] + {6'd0, n_batch};

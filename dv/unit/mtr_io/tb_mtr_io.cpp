@@ -138,6 +138,7 @@ int main(int argc, char** argv) {
   dut->csr_ten_en = 0;
   dut->csr_ten_in_rst = 0;
   dut->sch_io_rx_act = 0;
+  dut->sch_io_rx_next_act = 0;
   uint64_t egr_base = 0, egr_size = 0, aing_base = 0, aing_size = 0, ling = 0;
   const int egr_part = 4096 / kTen;
   const int aing_part = 2048 / kTen;
@@ -503,6 +504,83 @@ int main(int argc, char** argv) {
     dut->sch_io_rx_act = 0;
     idle();
     step();
+
+    // Two symbols of tenant 1 back to back without an idle cycle. The scheduler model shows the
+    // next job until the cycle after the report of the first receive, then makes it the current one.
+    const int t = 1;
+    const int nvec_a = 6, nvec_b = 5;
+    auto show = [&](bool act, int slot, int sym, int nvec, int jid, bool next) {
+      if (next) {
+        dut->sch_io_rx_next_act = act ? 1u << t : 0;
+        dut->sch_io_rx_next_slot = uint32_t(slot) << (8 * t);
+        dut->sch_io_rx_next_sym = uint32_t(sym) << (4 * t);
+        dut->sch_io_rx_next_nvec = uint64_t(nvec) << (12 * t);
+        dut->sch_io_rx_next_jid = uint32_t(jid) << (4 * t);
+      } else {
+        dut->sch_io_rx_act = act ? 1u << t : 0;
+        dut->sch_io_rx_slot = uint32_t(slot) << (8 * t);
+        dut->sch_io_rx_sym = uint32_t(sym) << (4 * t);
+        dut->sch_io_rx_nvec = uint64_t(nvec) << (12 * t);
+        dut->sch_io_rx_jid = uint32_t(jid) << (4 * t);
+      }
+    };
+    show(true, 7, 3, nvec_a, 4, false);
+    show(true, 7, 4, nvec_b, 5, true);
+    idle();
+    step();
+    const uint64_t avail_before = (dut->io_sch_avail >> (kAingCw * t)) & 0xFFF;
+    std::vector<int> statuses;
+    int tenant_drops = 0;
+    bool promote = false;
+    for (int v = 0; v < nvec_a + nvec_b + 4; ++v) {
+      if (v < nvec_a) {
+        send_vector(t, 7, 3, v == 0, v == nvec_a - 1, 200 + v, 0xF);
+      } else if (v < nvec_a + nvec_b) {
+        int k = v - nvec_a;
+        send_vector(t, 7, 4, k == 0, k == nvec_b - 1, 200 + v, 0xF);
+      } else {
+        idle();
+      }
+      bool promote_now = promote;
+      tick();
+      if (promote_now) {
+        show(true, 7, 4, nvec_b, 5, false);
+        show(false, 0, 0, 0, 0, true);
+        promote = false;
+      }
+      if ((dut->io_sch_rx_done >> t) & 1) {
+        statuses.push_back((dut->io_sch_rx_status >> (4 * t)) & 0xF);
+        promote = statuses.size() == 1;
+        if (statuses.size() == 2) show(false, 0, 0, 0, 0, false);
+      }
+      if ((dut->io_csr_cnt_drop >> t) & 1) ++tenant_drops;
+    }
+    if (statuses.size() != 2) fail("back-to-back receive reports", statuses.size(), 2);
+    for (size_t i = 0; i < statuses.size(); ++i) {
+      if (statuses[i] != kStOk) fail("back-to-back receive status", statuses[i], kStOk);
+    }
+    if (tenant_drops != 0) fail("back-to-back counted drops", tenant_drops, 0);
+    uint64_t avail_after = (dut->io_sch_avail >> (kAingCw * t)) & 0xFFF;
+    if (avail_after != avail_before + nvec_a + nvec_b) {
+      fail("back-to-back ring occupancy", avail_after, avail_before + nvec_a + nvec_b);
+    }
+    for (uint64_t v = 0; v < avail_before; ++v) {
+      idle();
+      dut->sch_io_rd_valid = 1;
+      dut->sch_io_rd_tenant = t;
+      tick();
+    }
+    for (int v = 0; v < nvec_a + nvec_b; ++v) {
+      idle();
+      dut->sch_io_rd_valid = 1;
+      dut->sch_io_rd_tenant = t;
+      tick();
+      idle();
+      tick();
+      uint32_t want = uint32_t((200 + v) * 1000 + 5);
+      if (dut->io_ap_vec[5] != want) fail("back-to-back popped vector", dut->io_ap_vec[5], want);
+    }
+    std::printf("back to back: %d + %d vectors, reports %zu\n", nvec_a, nvec_b, statuses.size());
   }
 
   std::printf("%" PRIu64 " cycles, %" PRIu64 " errors\n", cycle, errors);

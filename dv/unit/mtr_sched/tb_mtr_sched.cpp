@@ -120,6 +120,8 @@ struct Tenant {
   bool rx_prev = false;
   int rx_feed_from = -1;  // symbol index from which vectors may flow
   bool feed = true;       // front end delivers vectors for this tenant
+  bool eager = false;     // vectors flow before their symbol starts
+  std::vector<std::pair<long, int>> given_log;  // (cycle, jid) of every vector delivered
   std::deque<int> open;   // open packets by jid
   std::deque<int> closed_q;
   std::deque<std::pair<int, int>> closed_pending;  // (ready cycle, jid/status)
@@ -400,22 +402,25 @@ int main(int argc, char** argv) {
         ten[t].open.push_back(qfield(dut->sch_io_open_jid, 4 * t, 4));
         ten[t].opened.push_back(qfield(dut->sch_io_open_jid, 4 * t, 4));
       }
-      bool act = (dut->sch_io_rx_act >> t) & 1;
-      int jid = qfield(dut->sch_io_rx_jid, 4 * t, 4);
+      // The ingress matches the next job in the cycle of a receive report and while no current job is shown.
+      bool next = ((dut->io_sch_rx_done | ~dut->sch_io_rx_act) >> t) & 1;
+      bool act = ((next ? dut->sch_io_rx_next_act : dut->sch_io_rx_act) >> t) & 1;
+      int jid = qfield(next ? dut->sch_io_rx_next_jid : dut->sch_io_rx_jid, 4 * t, 4);
       if (act && (!ten[t].rx_prev || jid != ten[t].rx_jid)) {
-        ten[t].rx_left = qfield(dut->sch_io_rx_nvec, 12 * t, 12);
-        ten[t].rx_jid = jid;
+        ten[t].rx_left = qfield(next ? dut->sch_io_rx_next_nvec : dut->sch_io_rx_nvec, 12 * t, 12);
         ten[t].given = 0;
       }
       if (!act) ten[t].rx_left = 0;
       ten[t].rx_prev = act;
+      ten[t].rx_jid = jid;
       // one vector per cycle per tenant once its symbol has started
-      int rsym = qfield(dut->sch_io_rx_sym, 4 * t, 4);
-      int rslot = qfield(dut->sch_io_rx_slot, 8 * t, 8);
-      bool started = ((slot - rslot) & 255) < 128 && (slot != rslot || sym >= rsym);
+      int rsym = qfield(next ? dut->sch_io_rx_next_sym : dut->sch_io_rx_sym, 4 * t, 4);
+      int rslot = qfield(next ? dut->sch_io_rx_next_slot : dut->sch_io_rx_slot, 8 * t, 8);
+      bool started = ten[t].eager || (((slot - rslot) & 255) < 128 && (slot != rslot || sym >= rsym));
       if (act && ten[t].feed && ten[t].feed_budget != 0 && started && ten[t].rx_left > 0 && !gate) {
         ten[t].avail++;
         ten[t].given++;
+        ten[t].given_log.push_back({(long)cycle, jid});
         if (ten[t].feed_budget > 0) ten[t].feed_budget--;
         if (ten[t].given == ten[t].cut_after) {
           rx_done |= 1u << t;
@@ -877,7 +882,8 @@ int main(int argc, char** argv) {
     run(1000);
     check((dut->sch_io_rx_act & 1) == 1, "UL job receiving at reset", dut->sch_io_rx_act & 1, 1);
     check((dut->sch_gr_est_act & 1) == 1, "EST job active at reset", dut->sch_gr_est_act & 1, 1);
-    check(refs(0) == 1, "bank bound at reset", refs(0), 1);
+    // The job of symbol 1 is activated behind the receiving one, so both hold the bank.
+    check(refs(0) == 2, "bank bound at reset", refs(0), 2);
     size_t terms_before = ten[0].terms.size();
     long ops_at_reset = ten[0].ops;
     dut->csr_ten_rst = 1;
@@ -906,6 +912,52 @@ int main(int argc, char** argv) {
     run(kSymCycles);
     check(ten[0].expect.empty(), "completions after reset", ten[0].expect.size(), 0);
     check(ten[0].ops - ops_before == 12L * kFlowPrb, "ops after reset", ten[0].ops - ops_before, 12L * kFlowPrb);
+  }
+
+  // NEXT RECEIVE WITHOUT A GAP: two symbols of tenant 2 activated before the first vector
+  {
+    const int t = 2;
+    const int nprb = 8;
+    ten[t].feed = false;
+    while (!(sym == 2)) run(1);
+    int target = (slot + 1) & 255;
+    Desc est;
+    est.type = EST, est.slot = target, est.prb0 = 0, est.nprb = kFlowPrb, est.layers = 4, est.tag = 200;
+    expect_push("est for two symbols", t, est, VE_NONE, ST_OK);
+    Desc ul;
+    ul.type = UL, ul.slot = target, ul.prb0 = 0, ul.nprb = nprb, ul.layers = 4, ul.mod = 2;
+    ul.sym = 0, ul.tag = 201;
+    expect_push("first symbol", t, ul, VE_NONE, ST_OK);
+    ul.sym = 1, ul.tag = 202;
+    expect_push("second symbol", t, ul, VE_NONE, ST_OK);
+    bool both = false;
+    // The jobs bind at the lead point of the slot before the target.
+    for (int i = 0; i < 16 * kSymCycles && !both; ++i) {
+      run(1);
+      both = ((dut->sch_io_rx_act >> t) & 1) && ((dut->sch_io_rx_next_act >> t) & 1);
+    }
+    check(both, "second job shown as next while the first receives", both, 1);
+    int first_jid = qfield(dut->sch_io_rx_jid, 4 * t, 4);
+    int second_jid = qfield(dut->sch_io_rx_next_jid, 4 * t, 4);
+    ten[t].given_log.clear();
+    ten[t].eager = true;
+    ten[t].feed = true;
+    long ops_before = ten[t].ops;
+    run(2 * kSymCycles);
+    const int nvec = 12 * nprb;
+    auto& log = ten[t].given_log;
+    check(log.size() == 2u * nvec, "vectors delivered", log.size(), 2 * nvec);
+    if (log.size() == 2u * nvec) {
+      check(log[nvec - 1].second == first_jid, "last vector of the first job", log[nvec - 1].second, first_jid);
+      check(log[nvec].second == second_jid, "first vector of the second job", log[nvec].second, second_jid);
+      long span = log.back().first - log.front().first + 1;
+      check(span == 2 * nvec, "one vector per cycle across the symbols", span, 2 * nvec);
+    }
+    check(ten[t].ops - ops_before == 2L * nvec, "ops of both symbols", ten[t].ops - ops_before, 2L * nvec);
+    check(ten[t].expect.empty(), "completions of both symbols", ten[t].expect.size(), 0);
+    check(ten[t].avail == 0, "ring emptied", ten[t].avail, 0);
+    ten[t].eager = false;
+    std::printf("next receive: %zu vectors, jobs %d and %d\n", log.size(), first_jid, second_jid);
   }
 
   for (int t = 0; t < kTen; ++t) check(ten[t].expect.empty(), "all completions", ten[t].expect.size(), 0);
