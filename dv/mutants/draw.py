@@ -11,9 +11,11 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
 RANDOM_SOURCE = os.path.join(HERE, "random_source")
 HEADER = [
-    "# Deliberate test bugs. Each row is one fault that run.sh applies to a copy of rtl/,",
-    "# never to the design itself. Columns are separated by tabs, and old and new are the",
-    "# exact text replaced on that line.",
+    "# Deliberate test bugs. Each row is one fault that run.sh applies to its own copy of rtl/",
+    "# in build/mutants/<id>/, never to the design itself. Columns are separated by tabs, and old",
+    "# and new are the exact text replaced on that line. The test column names a top-level test",
+    "# of dv/top/test.mk or a unit test target as unit:<target>. Later draws only add rows, and a",
+    "# row leaves only when it does not build or its line is gone.",
 ]
 COLUMNS = ["id", "class", "file", "line", "operator", "old", "new", "test"]
 
@@ -21,6 +23,7 @@ COLUMNS = ["id", "class", "file", "line", "operator", "old", "new", "test"]
 FILE_TEST = [
     ("mtr_sched_admit", "desc_errors"),
     ("mtr_sched_cq", "desc_errors"),
+    ("mtr_sched_time", "ul_abort"),
     ("mtr_sched", "backpressure"),
     ("mtr_apply", "mmse_layers"),
     ("mtr_cmem", "mmse_bundles"),
@@ -28,6 +31,8 @@ FILE_TEST = [
     ("mtr_demap", "mmse_layers"),
     ("mtr_filt", "mmse_masks"),
     ("mtr_gram", "mmse_masks"),
+    ("mtr_io_ingress", "lockstep"),
+    ("mtr_io_pack", "mmse_layers"),
     ("mtr_io", "backpressure"),
     ("mtr_ldl", "mmse_bundles"),
 ]

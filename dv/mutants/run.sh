@@ -1,62 +1,132 @@
 #!/usr/bin/env bash
 # Applies mutants of dv/mutants/mutants.tsv to copies of rtl/ and runs each one's test.
-# Usage: dv/mutants/run.sh [ID ...]   (no ID runs every row)
-# Only a failing testbench kills a mutant. A build error, a crash or a timeout does not.
+# Usage: dv/mutants/run.sh [ID ...]   (no ID runs every row, or the rows of MUTANT_UNITS when set)
+# Only a failing testbench kills a mutant: a FAIL line from a check, a bound assertion or the
+# cycle watchdog. A build error, a crash or a wall-clock timeout does not.
 set -u
 
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 table=${MUTANT_TABLE:-$here/mutants.tsv}
-work=$root/build/mutants
+work=${MUTANT_WORK:-$root/build/mutants}
+source_dir=${MUTANT_SOURCE:-$root}  # tree whose rtl/, dv/ and Makefile are copied
 timeout_s=${MUTANT_TIMEOUT:-600}
-jobs=${MUTANT_JOBS:-$(( ($(nproc) + 1) / 2 ))}
+jobs=${MUTANT_JOBS:-3}
+verilator=${VERILATOR:-verilator}
+export MUTANT_TABLE=$table MUTANT_WORK=$work MUTANT_SOURCE=$source_dir
+
+# TOP-LEVEL TEST NAMES AND SEEDS
+top_cases() {
+  sed -n 's/^[[:space:]]*\([a-z0-9_]*\):\([0-9]*\).*/\1 \2/p' "$source_dir/dv/top/test.mk"
+}
+
+# $1 test, prints killed, survived, timeout or error and the first FAIL line
+run_top() {
+  local test=$1 seed log rc
+  seed=$(top_cases | awk -v t="$test" '$1 == t {print $2; exit}')
+  if [ -z "$seed" ]; then echo "error no seed for $test in dv/top/test.mk"; return; fi
+  log=$dir/run_${test}_${seed}.log
+  timeout "$timeout_s" "$dir/build/top/sim" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 > "$log" 2>&1
+  rc=$?
+  if [ $rc -eq 124 ]; then
+    echo "timeout $test"
+  elif grep -q '^FAIL' "$log"; then
+    echo "killed $(grep -m 1 '^FAIL' "$log" | cut -c 1-120)"
+  elif grep -q '^PASS' "$log" && [ $rc -eq 0 ]; then
+    echo "survived $test"
+  else
+    echo "error $test exit $rc without a verdict"
+  fi
+}
+
+# $1 make target of a unit test, run in the copy with its own results file
+run_unit() {
+  local target=$1 results=$dir/build/test_results.txt log missing=0 verdict=""
+  rm -f "$results"
+  timeout "$timeout_s" make -C "$dir" --no-print-directory "$target" BUILD=build \
+    VERILATOR="$verilator -Wno-fatal" TEST_TIMEOUT="$timeout_s" > "$dir/make.log" 2>&1
+  if [ $? -eq 124 ]; then echo "timeout $target"; return; fi
+  grep -q '(no simulator' "$results" 2> /dev/null && missing=1
+  for log in "$dir"/build/unit/*/*/run_*.log "$dir"/build/unit/*/run_*.log; do
+    [ -f "$log" ] || continue
+    if grep -q '^FAIL' "$log"; then
+      verdict="killed $(grep -m 1 '^FAIL' "$log" | cut -c 1-120)"
+      break
+    fi
+  done
+  if [ -n "$verdict" ]; then
+    echo "$verdict"
+  elif [ $missing -eq 1 ]; then
+    echo "build-error $target"
+  elif grep -q '^FAIL' "$results" 2> /dev/null; then
+    echo "timeout $target $(grep -m 1 '^FAIL' "$results" | cut -c 1-100)"
+  elif grep -q '^PASS' "$results" 2> /dev/null; then
+    echo "survived $target"
+  else
+    echo "error $target without a verdict"
+  fi
+}
 
 # ONE MUTANT
 if [ "${1:-}" = "--one" ]; then
   id=$2
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
-  if [ -z "$row" ]; then echo "$id unknown"; exit 0; fi
+  if [ -z "$row" ]; then echo "$id error unknown row"; exit 0; fi
   IFS=$'\t' read -r _ _ file line op old new test <<< "$row"
   dir=$work/$id
   rm -rf "$dir"
   mkdir -p "$dir"
-  cp -r "$root/rtl" "$dir/rtl"
-  cp -r "$root/dv" "$dir/dv"
-  ln -s "$root/Makefile" "$dir/Makefile"
+  cp -r "$source_dir/rtl" "$dir/rtl"
+  cp -r "$source_dir/dv" "$dir/dv"
+  ln -s "$source_dir/Makefile" "$dir/Makefile"
 
-  if ! python3 "$here/apply.py" "$dir/$file" "$line" "$old" "$new"; then
-    echo "$id stale ($file:$line no longer holds the old text)"
+  if ! where=$(python3 "$here/apply.py" "$dir/$file" "$line" "$old" "$new"); then
+    echo "$id stale $file:$line no longer holds the old text"
+    exit 0
+  fi
+  moved=""
+  [ "$where" != "$line" ] && moved=" (moved to line $where)"
+
+  if [ "${test#unit:}" != "$test" ]; then
+    result=$(run_unit "${test#unit:}")
+    echo "$id $result$moved"
     exit 0
   fi
 
   # Lint warnings of a deliberate fault do not stop its build.
-  make -C "$dir" --no-print-directory top-build BUILD=build TOP_EXTRA_VFLAGS=-Wno-fatal > "$dir/make.log" 2>&1
+  make -C "$dir" --no-print-directory top-build BUILD=build VERILATOR="$verilator -Wno-fatal" \
+    > "$dir/make.log" 2>&1
   if [ ! -x "$dir/build/top/sim" ]; then
-    echo "$id build-error ($file:$line $op)"
+    echo "$id build-error $file:$line $op"
     exit 0
   fi
+  result=$(run_top "$test")
 
-  seed=$(sed -n "s/^[[:space:]]*$test:\([0-9]*\).*/\1/p" "$root/dv/top/test.mk" | head -n 1)
-  log=$dir/run_${test}_${seed}.log
-  timeout "$timeout_s" "$dir/build/top/sim" +test="$test" +seed="$seed" +verilator+seed+"$seed" +verilator+rand+reset+2 > "$log" 2>&1
-  rc=$?
-  if [ $rc -eq 124 ]; then
-    echo "$id timeout ($test, $file:$line $op)"
-  elif grep -q '^FAIL' "$log"; then
-    echo "$id killed ($test: $(grep -m 1 '^FAIL' "$log" | cut -c 1-120))"
-  elif grep -q '^PASS' "$log" && [ $rc -eq 0 ]; then
-    echo "$id survived ($test, $file:$line $op)"
-  else
-    echo "$id error (exit $rc without a verdict, see $log)"
+  # A survivor is run against every other top-level test, to name tests that would catch it.
+  if [ "${result%% *}" = "survived" ] && [ -n "${MUTANT_SWEEP:-}" ]; then
+    others=""
+    for other in $(top_cases | awk '{print $1}'); do
+      [ "$other" = "$test" ] && continue
+      r=$(run_top "$other")
+      [ "${r%% *}" = "killed" ] && others="$others $other"
+    done
+    [ -n "$others" ] && result="$result, caught by$others"
   fi
+  echo "$id $result$moved"
   exit 0
 fi
 
 # EVERY MUTANT ASKED FOR
 if [ $# -eq 0 ]; then
-  set -- $(awk -F'\t' '/^M[0-9]/ {print $1}' "$table")
+  if [ -n "${MUTANT_UNITS:-}" ]; then
+    units=$(echo "$MUTANT_UNITS" | tr ' ' '|')
+    set -- $(awk -F'\t' -v u="^rtl/($units)/" '/^M[0-9]/ && $3 ~ u {print $1}' "$table")
+  else
+    set -- $(awk -F'\t' '/^M[0-9]/ {print $1}' "$table")
+  fi
 fi
 mkdir -p "$work"
-printf '%s\n' "$@" | MUTANT_TABLE=$table xargs -P "$jobs" -n 1 "$0" --one | tee "$work/results.txt"
-killed=$(grep -c ' killed' "$work/results.txt" || true)
+printf '%s\n' "$@" | xargs -P "$jobs" -n 1 "$0" --one | tee "$work/results.txt"
+killed=$(grep -c '^M[0-9]* killed' "$work/results.txt" || true)
 echo "$killed of $# mutants killed"
