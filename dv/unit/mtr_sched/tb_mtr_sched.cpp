@@ -616,6 +616,17 @@ int main(int argc, char** argv) {
     h.sym = 6, h.tag = 15;
     expect_push("other interval", 1, h, VE_NONE, -1);
     std::printf("costs %ld %ld %ld\n", c1, c2, c3);
+
+    // A DL job of symbol 7 runs in interval 6, so it shares the charge of the UL job of symbol 6.
+    long ul6 = job_cost(h, bundle_code, 4);
+    Desc dl = h;
+    dl.type = DL, dl.kind = ZF, dl.sym = 7, dl.tag = 16;
+    long dl7 = job_cost(dl, bundle_code, 4);
+    set_rsv(1, ul6 + dl7 - 1);
+    qsetp(dut->csr_cfg_kinds, 4 * 1, 4, 0xF);
+    expect_push("DL charged to the interval before its symbol", 1, dl, VE_ADMIT);
+    qsetp(dut->csr_cfg_kinds, 4 * 1, 4, 0x7);
+    set_rsv(1, c1 + c2 + c3);
   }
 
   // QUEUE AND COMPLETION-QUEUE LIMITS
