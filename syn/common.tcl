@@ -1,0 +1,101 @@
+# CORNERS
+source $::env(SCRIPTS_DIR)/util.tcl
+suppress_msg 1111 1212
+source $::env(SCRIPTS_DIR)/read_liberty.tcl
+
+set results $::env(RESULTS_DIR)
+set sdc $results/1_2_yosys.sdc
+
+# Modules named in SYN_STA_MODELS are timed on their own and replaced by a Liberty model per
+# corner, which keeps OpenSTA within memory at full size. Yosys gives them escaped names, which
+# are replaced by plain ones (mtr_cmul_model0) because OpenSTA stores brackets escaped.
+proc rename_models { netlist } {
+  set index 0
+  if { [env_var_exists_and_non_empty SYN_STA_MODELS] } {
+    foreach pattern $::env(SYN_STA_MODELS) {
+      foreach {line name} [regexp -all -inline -line "^module \\\\(${pattern}\\S*)" $netlist] {
+        set netlist [string map [list "\\$name " "${pattern}_model$index "] $netlist]
+        incr index
+      }
+    }
+  }
+  return $netlist
+}
+
+proc model_modules { netlist } {
+  return [regexp -all -inline -line {^module \S+_model\d+\M} $netlist]
+}
+
+proc model_lib { module corner } {
+  return $::results/[lindex $module end]_$corner.lib
+}
+
+proc read_file { path } {
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  return $text
+}
+
+# LOGIC DEPTH
+# Combinational cells between launch and capture, counted by their output pins. The launching
+# register is left out, and a modelled module counts as one cell.
+proc logic_depth { path_end } {
+  set depth 0
+  foreach point [lrange [get_property $path_end points] 1 end] {
+    set pin [get_property $point pin]
+    if { ![get_property $pin is_hierarchical] && ![get_property $pin is_port]
+         && [get_property $pin direction] == "output" } {
+      incr depth
+    }
+  }
+  return $depth
+}
+
+proc path_line { path_end } {
+  return [format "%8.1f %5d  %s -> %s" [get_property $path_end slack] [logic_depth $path_end] \
+    [get_full_name [get_property $path_end startpoint]] \
+    [get_full_name [get_property $path_end endpoint]]]
+}
+
+proc is_port_path { path_end } {
+  return [expr {[get_property [get_property $path_end startpoint] is_port]
+                || [get_property [get_property $path_end endpoint] is_port]}]
+}
+
+# Worst endpoints of all paths, then of the paths that neither start nor end at a port
+proc worst_paths { corner count } {
+  set path_ends [find_timing_paths -path_delay max -scenes $corner \
+                   -group_path_count 5000 -endpoint_path_count 1 -sort_by_slack]
+  puts "\nWORST $count SETUP ENDPOINTS ($corner)"
+  puts [format "%8s %5s  %s" slack depth "startpoint -> endpoint"]
+  foreach path_end [lrange $path_ends 0 [expr {$count - 1}]] {
+    puts [path_line $path_end]
+  }
+  puts "\nWORST $count INTERNAL SETUP ENDPOINTS ($corner)"
+  set printed 0
+  foreach path_end $path_ends {
+    if { $printed < $count && ![is_port_path $path_end] } {
+      puts [path_line $path_end]
+      incr printed
+    }
+  }
+}
+
+proc summary { } {
+  # The reset nets are not buffered before placement, so recovery and removal wait for the
+  # post-placement reports. Every data pin is timed.
+  set ::sta_recovery_removal_checks_enabled 0
+
+  puts "leaf instances [llength [get_cells -hierarchical * -filter "is_hierarchical == 0"]]"
+  foreach corner {WC BC} {
+    foreach min_max {max min} {
+      set path_end [lindex [find_timing_paths -path_delay $min_max -scenes $corner] 0]
+      if { $path_end ne "" } {
+        puts [format "worst %s slack %s %.1f ps" $min_max $corner [get_property $path_end slack]]
+      }
+    }
+  }
+  worst_paths WC 10
+  report_checks -path_delay max -scenes WC -fields {fanout slew cap} -digits 1
+}

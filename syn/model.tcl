@@ -1,0 +1,19 @@
+source $::env(SYN_HOME)/common.tcl
+
+set netlist [rename_models [read_file $results/1_2_yosys.v]]
+set channel [open $results/1_3_models.v w]
+puts -nonewline $channel $netlist
+close $channel
+read_verilog $results/1_3_models.v
+
+foreach module [model_modules $netlist] {
+  set module [lindex $module end]
+  puts "\nMODEL $module"
+  link_design $module
+  read_sdc $sdc
+  summary
+  foreach corner {WC BC} {
+    write_timing_model -scene $corner -library_name ${module}_$corner -cell_name $module \
+      [model_lib $module $corner]
+  }
+}
