@@ -72,6 +72,8 @@ Figures come from the make target named beside them, on the full build
 | last LLR after the first subcarrier, one carrier, 16 layers, 256-QAM, FFT rate, 10% TREADY low | reported (the two-carrier target of 11,400 cycles needs the deficit scheduler) | 8,443 to 8,801 cycles over three symbols | `make test-top` (latency) |
 | 16 layers, 256-QAM then 64-QAM, one vector per cycle | one vector per cycle | 2,304 vectors in 2,433 cycles, completion 109 cycles after the last vector | `make test-top` (throughput16) |
 
+| full-size `mtr_apply` timed after synthesis at 320 MHz, slow corner (asap7, no placement) | no negative slack | register-to-register paths pass (worst +36.5 ps); port-to-port feed-throughs fail by up to 218.4 ps under the half-period port budgets | `make synth` |
+
 The RTL is bit-matched against the same model by the unit tests of
 `mtr_gram`, `mtr_ldl`, `mtr_filt`, `mtr_apply` and `mtr_demap` (seeded
 Rayleigh groups) and by every top-level test, which compares each LLR and
@@ -98,6 +100,18 @@ Features not built yet:
 - Coverage, formal proofs and the SymbiYosys runs are not set up.
 
 Limitations and open points:
+
+- Timing: in the full-size `mtr_apply` synthesis, 1,025 endpoints miss 320 MHz.
+  All are combinational paths from an input port straight to an output
+  port (the record header forwarded from `cm_ap_rd_*` to `ap_dm_hdr*`, worst
+  -218.4 ps), which the unit-level constraints give only half a period on
+  each side. Registering the forwarded header is the planned fix. The
+  enable of the multipliers fans out to about 175,000 flops with no
+  buffering yet. `mtr_top` has not been synthesized or timed at either size,
+  and `make pnr` has not been run.
+- Memories are not mapped to asap7 macros in synthesis. Arrays over 4,096
+  bits are reduced to one row, so their port logic is timed but not the
+  arrays.
 
 - `mtr_ldl` ignores a tenant soft reset. Groups already handed to it finish
   and are written into the cancelled bank, which stays not ready.
