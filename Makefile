@@ -163,3 +163,4 @@ synth: syn-copy
 
 pnr: syn-copy
 	$(SYN_FLOW) finish
+-include dv/mutants/mutants.mk

@@ -1189,6 +1189,47 @@ void test_lockstep(Env& env) {
   if (!tenant_log.empty()) env.fail("layer drop logged as " + hex32(tenant_log[0]));
 }
 
+// TWO UL SYMBOLS BACK TO BACK, NO IDLE CYCLE BETWEEN THEM
+void test_rx_no_gap(Env& env) {
+  Flow f(env);
+  f.noise_std = 300;
+  const int nprb = 16;
+  f.bring_up(nprb, kBun4, [](mtr::TenantCfg& c) { c.llr_scale = 0x0080; });
+  EstJob e = f.est(8, 0xF, 0, nprb, layer_scale(8));
+  std::vector<UlJob> jobs = f.make_round(e, {{0, nprb, MOD_QAM64, 0}, {0, nprb, MOD_QAM16, 1}});
+  f.push_round(jobs);
+  f.bind_instant(e);
+
+  // Both jobs are bound before the first vector, the second one waits as the next receive.
+  env.wait_until([&] { return ((f.status() >> 12) & 3) == 2 && ((f.status() >> 11) & 1); }, 40000,
+                 "two UL jobs active");
+  std::vector<uint64_t> first(2, 0), last(2, 0);
+  int index = 0;
+  env.ant.on_accept = [&](const AntVector& v, uint64_t cycle) {
+    if (index > 1) return;
+    if (v.sos) first[index] = cycle;
+    if (v.last) last[index++] = cycle;
+  };
+  for (int k = 0; k < 2; ++k) {
+    std::string name = "UL symbol " + std::to_string(k);
+    f.b.expect_packet(f.t, name, jobs[k].expected, jobs[k].desc.layers, jobs[k].desc.mod);
+    f.b.expect_completion(f.t, jobs[k].expected.completion, name);
+  }
+  env.ant.gap_prob = 0.0;
+  f.b.send_ul(f.t, jobs[0]);
+  f.b.send_ul(f.t, jobs[1]);
+  env.wait_until([&] { f.b.check_packets(); return env.ant.idle(); }, 20000, "antenna vectors accepted");
+  f.finish_round();
+  if (index != 2) {
+    env.fail("TLAST of both symbols not accepted");
+  } else if (first[1] != last[0] + 1) {
+    env.fail(fmt("first vector of symbol 1 %.0f cycles after the last of symbol 0, expected 1",
+                 double(first[1] - last[0])));
+  }
+  uint32_t drops = f.counter(kCntDrop);
+  if (drops != 0) env.fail("CNT_DROP " + std::to_string(drops) + " with the next job already bound");
+}
+
 }  // namespace
 
 const std::vector<TestCase>& all_tests() {
@@ -1201,6 +1242,7 @@ const std::vector<TestCase>& all_tests() {
       {"reset_mid", test_reset_mid},     {"desc_errors", test_desc_errors},
       {"est_abort", test_est_abort},     {"lockstep", test_lockstep},
       {"ul_abort", test_ul_abort},       {"soft_reset", test_soft_reset},
+      {"rx_no_gap", test_rx_no_gap},
   };
   return tests;
 }

@@ -24,7 +24,8 @@ TOP_CASES := \
 	est_abort:113 \
 	lockstep:114 \
 	ul_abort:115 \
-	soft_reset:116
+	soft_reset:116 \
+	rx_no_gap:117
 
 TOP_NAMES := $(foreach c,$(TOP_CASES),$(word 1,$(subst :, ,$(c))))
 top_seed = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_CASES))))

@@ -115,5 +115,6 @@ Limitations and open points:
 
 - `mtr_ldl` ignores a tenant soft reset. Groups already handed to it finish
   and are written into the cancelled bank, which stays not ready.
-- `mtr_sched.v` is 727 lines, most of them port declarations and instance
-  connections.
+- `mtr_filt_inv.v` has 841 lines and should be split. `mtr_sched.v` (742)
+  and `mtr_top.v` (964) are long mostly because of port declarations and
+  instance connections.
