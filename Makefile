@@ -108,7 +108,7 @@ test:
 # Every stage runs even after a failure. Lint and elab count as one result each.
 ci:
 	@mkdir -p $(BUILD); : > $(BUILD)/ci_results.txt; rm -f $(BUILD)/ci_summary.txt
-	@for stage in lint test elab; do \
+	@for stage in lint test elab mutants; do \
 	  if $(MAKE) --no-print-directory $$stage; then status=PASS; else status=FAIL; fi; \
 	  echo "$$status $$stage" >> $(BUILD)/ci_results.txt; \
 	done

@@ -157,3 +157,255 @@ Not yet covered
   ``wait_bound`` as the limit.
 * ``AdmitState`` only counts what a push can see. The caller lowers its
   queue and completion counts when jobs activate and entries are popped.
+
+Mutants
+-------
+
+We check that the tests can fail by planting deliberate test bugs in the
+RTL. Each one is a one-line fault that ``dv/mutants/run.sh`` applies to its
+own copy of ``rtl/`` in ``build/mutants/<id>/``. The copy is built and the
+test named in the row runs against it. The design in ``rtl/`` never carries
+a fault, and no parameter or define selects one.
+
+``dv/mutants/draw.py`` lists the candidate lines of ``rtl/<unit>/*.v``,
+leaving out ``rtl/include``, the leaf wrappers of ``rtl/common`` and the
+checkers. A line that holds a condition, a handshake, a state, a counter or
+a pointer counts as control logic, any other line with an operator as
+datapath. ``shuf`` with the fixed ``dv/mutants/random_source`` picks 15
+lines of each kind, and the fault of each line is taken from this list:
+
+.. list-table::
+   :header-rows: 1
+
+   * - operator
+     - fault
+   * - invert
+     - ``if (c)`` becomes ``if (!(c))``
+   * - eq_swap
+     - ``==`` and ``!=`` are exchanged
+   * - constant
+     - the first constant of the line goes up by one (down by one at its
+       maximum)
+   * - and_or
+     - ``&&`` and ``||``, ``&`` and ``|`` are exchanged
+   * - valid_zero
+     - a valid assignment becomes ``1'b0``
+   * - drop_term
+     - the last term of a sum, difference or bitwise expression is dropped
+
+The table ``dv/mutants/mutants.tsv`` holds the old text, the new text and
+the catching test of every row. It was committed before the first run.
+Later draws only add rows, and a row leaves the table only when it does not
+build or its line is gone. Four rows of the first draw (M03, M14, M21, M27)
+left because the scheduler and stream changes moved their lines, and a
+second draw added M31 to M34. The test column names a top-level test, a
+unit test target as ``unit:<target>``, or ``equivalent``.
+
+A mutant is killed when the testbench prints a FAIL line. This covers a
+failed check, a bound assertion and the cycle watchdog. A build error, a
+crash and a wall-clock time-out are no kill.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - unit
+     - kind
+     - outcome
+     - catching test
+   * - M01
+     - sched
+     - control
+     - killed
+     - desc_errors
+   * - M02
+     - cmem
+     - control
+     - killed
+     - bank_shadow (new)
+   * - M04
+     - io
+     - control
+     - killed
+     - backpressure
+   * - M05
+     - sched
+     - control
+     - killed
+     - ul_abort_tenant3 (new)
+   * - M06
+     - gram
+     - control
+     - killed
+     - mmse_masks
+   * - M07
+     - ldl
+     - control
+     - killed
+     - mmse_bundles
+   * - M08
+     - cmem
+     - control
+     - killed
+     - mmse_bundles
+   * - M09
+     - filt
+     - control
+     - equivalent
+     - eqy
+   * - M10
+     - sched
+     - control
+     - killed
+     - mmse_layers
+   * - M11
+     - filt
+     - control
+     - killed
+     - mmse_masks
+   * - M12
+     - filt
+     - control
+     - killed
+     - mmse_masks
+   * - M13
+     - cmem
+     - control
+     - killed
+     - registers
+   * - M15
+     - gram
+     - control
+     - killed
+     - mmse_masks
+   * - M16
+     - filt
+     - datapath
+     - killed
+     - mmse_masks
+   * - M17
+     - csr
+     - datapath
+     - killed
+     - registers
+   * - M18
+     - gram
+     - datapath
+     - killed
+     - mmse_masks
+   * - M19
+     - io
+     - datapath
+     - killed
+     - mmse_masks
+   * - M20
+     - cmem
+     - datapath
+     - killed
+     - mmse_bundles
+   * - M22
+     - filt
+     - datapath
+     - killed
+     - mmse_masks
+   * - M23
+     - sched
+     - datapath
+     - equivalent
+     - eqy
+   * - M24
+     - filt
+     - datapath
+     - survived, waived
+     - none
+   * - M25
+     - io
+     - datapath
+     - equivalent
+     - eqy
+   * - M26
+     - ldl
+     - datapath
+     - survived, waived
+     - none
+   * - M28
+     - gram
+     - datapath
+     - killed
+     - mmse_masks
+   * - M29
+     - csr
+     - datapath
+     - killed
+     - desc_errors
+   * - M30
+     - csr
+     - datapath
+     - killed
+     - pivot_floor
+   * - M31
+     - apply
+     - control
+     - killed
+     - mmse_layers
+   * - M32
+     - sched
+     - control
+     - killed
+     - backpressure
+   * - M33
+     - io
+     - datapath
+     - equivalent
+     - eqy
+   * - M34
+     - apply
+     - datapath
+     - killed
+     - mmse_layers
+
+``dv/mutants/results.tsv`` has the same outcomes with the first FAIL line
+of every kill.
+
+Survivors
+~~~~~~~~~
+
+Of the 30 rows, 13 survived their first run. Five of them (M10, M13, M17,
+M19, M30) were caught by another top-level test when every test ran against
+the survivor, and the row now names that test. Two got new top-level tests:
+
+* M02 drops the top bit of the half partition size, so with a partition of
+  the whole memory bank 1 starts on bank 0. ``bank_shadow`` builds a second bank for a later slot before the
+  first bank's UL jobs run.
+* M05 sends the ring skip of tenant 3 to tenant 1. ``ul_abort_tenant3``
+  aborts a UL job on tenant 3 with half a batch written, so the skipped
+  vectors would reach the next job.
+
+Four rows only change the width of a zero or one replication inside an
+expression whose result width does not change (M09, M23, M25, M33). eqy
+proved each of them equivalent to the unmutated module (``mtr_filt_out``,
+``mtr_sched_time`` and ``mtr_io_egress``) with the SBY strategy.
+``dv/mutants/eqy.sh <id> <module>`` repeats a proof in ``build/mutants/eqy``.
+As a check of the flow, the same script on the killed row M29 reports
+partitions of ``mtr_csr`` that are not equivalent.
+
+Two rows survive every test and have no proof. They are the two waivers
+the flow allows, marked ``waived`` in the table, and they stay in the
+known-issues list until a test reaches them:
+
+* M24 clears bit 71 of a Q.64 variance, which matters only for a variance
+  from 128 to 256. ``variance_range`` spreads the layer powers over 15
+  octaves at high noise and still does not reach it.
+* M26 drops the sign bit of the imaginary part of an LDL matrix entry in
+  one product. ``pivot_imag`` (two users 90 degrees apart) does not reach
+  an entry that large.
+
+
+``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS``
+(every unit, since every unit test passes) with ``MUTANT_JOBS=3`` and
+writes ``PASS mutant <id>`` for a kill and a FAIL line for any other
+outcome into the test results. Equivalent and waived rows are not built. One run of
+the 26 remaining rows took 14 minutes on the 8-core machine.

@@ -74,6 +74,13 @@ if [ "${1:-}" = "--one" ]; then
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   if [ -z "$row" ]; then echo "$id error unknown row"; exit 0; fi
   IFS=$'\t' read -r _ _ file line op old new test <<< "$row"
+
+  # Proved equivalent to the design by eqy, or a waived survivor, so there is nothing to run.
+  if [ "$test" = "equivalent" ] || [ "$test" = "waived" ]; then
+    echo "$id $test $file:$line $op"
+    exit 0
+  fi
+
   dir=$work/$id
   rm -rf "$dir"
   mkdir -p "$dir"

@@ -1230,6 +1230,129 @@ void test_rx_no_gap(Env& env) {
   if (drops != 0) env.fail("CNT_DROP " + std::to_string(drops) + " with the next job already bound");
 }
 
+// UL DEADLINE ON TENANT 3 WITH HALF A BATCH LEFT IN THE RING
+void test_ul_abort_tenant3(Env& env) {
+  Flow f(env, 3);
+  const int t = f.t;
+  f.noise_std = 300;
+  f.sym_cycles = 4000;
+  f.bring_up(16, kBun4, [](mtr::TenantCfg& c) { c.ul_deadline = 1500; });
+  EstJob e = f.est(4, 0xF, 0, 16, layer_scale(4));
+  std::vector<UlJob> jobs = f.make_round(e, {{0, 16, MOD_QAM64, 0}, {0, 16, MOD_QAM16, 1}});
+  f.push_round(jobs);
+  f.bind_instant(e);
+
+  // Two whole batches are processed. Half of the third is written before the deadline and
+  // must be skipped, otherwise the next job of the tenant reads it.
+  const size_t sent = 96;
+  const size_t written = 120;
+  UlJob head = jobs[0];
+  head.y.resize(sent);
+  mtr::UlResult cut = mtr::ul_job(f.b.sz, jobs[0].desc, f.b.cfg[t], e.bank, head.y, 0, mtr::ST_DEADLINE);
+  std::string name = "UL tag " + std::to_string(jobs[0].desc.tag) + " (deadline)";
+  f.b.expect_packet(t, name, cut, 4, MOD_QAM64);
+  f.b.expect_completion(t, cut.completion, name);
+  f.wait_receiving(20000);
+  for (size_t k = 0; k < jobs[0].y.size(); ++k) {
+    AntVector v;
+    v.tenant = t;
+    v.slot = jobs[0].desc.slot;
+    v.symbol = jobs[0].desc.sym;
+    v.sos = k == 0;
+    v.last = k + 1 == jobs[0].y.size();
+    for (int a = 0; a < kAnt; ++a) {
+      v.ant[a].i = int16_t(jobs[0].y[k][a].re);
+      v.ant[a].q = int16_t(jobs[0].y[k][a].im);
+    }
+    if (k == written) {
+      env.wait_until([&] { return env.ant.idle(); }, 2000, "first vectors");
+      f.b.drain(20000);
+    }
+    env.ant.push(v);
+  }
+  env.wait_until([&] { return env.ant.idle(); }, 2000, "tail vectors");
+
+  std::vector<UlJob> rest = {jobs[1]};
+  f.send_round(rest);
+  f.finish_round();
+  std::vector<uint32_t> log = f.b.read_error_log(t);
+  uint32_t want = mtr::error_entry(kElJob, mtr::ST_DEADLINE, jobs[0].desc.tag, (mtr::JOB_UL << 4) | 1);
+  if (log.size() != 1 || log[0] != want) {
+    env.fail("error log after the UL deadline: " + (log.empty() ? std::string("empty") : hex32(log[0])) +
+             ", expected " + hex32(want));
+  }
+  if (f.counter(kCntAbort + 4 * mtr::ST_DEADLINE) != 1) env.fail("CNT_ABORT_2 not one");
+  if (f.counter(kCntDrop) != 0) env.fail("tail of the aborted job counted as drops");
+}
+
+// SECOND BANK BUILT FOR A LATER SLOT BEFORE THE FIRST BANK IS USED
+// The partition is the whole memory, so bank 1 starts half way through it.
+void test_bank_shadow(Env& env) {
+  Flow f(env);
+  f.noise_std = 300;
+  f.bring_up(24, kBun4);
+  EstJob first = f.est(4, 0xF, 0, 24, layer_scale(4));
+
+  // The bind for the first slot must still take the first bank.
+  mtr::Desc d = first.desc;
+  d.tag = f.next_tag++ & 0xFF;
+  d.slot = (first.desc.slot + 1) & 0xFF;
+  d.layers = 8;
+  EstJob second = f.b.make_est(f.t, d, layer_scale(8));
+  second.bank = mtr::est_job(f.b.sz, d, f.b.cfg[f.t], second.h);
+  if (f.b.push_ok(f.t, d)) ++f.admitted;
+  env.wait_until([&] { return (f.status() >> 10) & 1; }, 20000, "second EST job active");
+  f.b.send_est(f.t, second);
+  env.wait_until([&] { return env.est.idle(); }, 200000, "estimates accepted");
+  f.est_finish(second);
+
+  f.ul_round(first, {{0, 24, MOD_QAM64, 0}, {5, 9, MOD_QAM16, 1}});
+  f.ul_round(second, {{0, 24, MOD_QAM16, 0}});
+}
+
+// LAYER POWERS SPREAD OVER 15 OCTAVES AT HIGH NOISE
+// Layer l of H is scaled by 2^(-l/2), so the error variances of the filter step through
+// every octave from the strongest layer to the weakest.
+void test_variance_range(Env& env) {
+  Flow f(env);
+  f.noise_std = 2000;
+  f.bring_up(16, kBun4);
+  auto spread = [&](EstJob& job) {
+    for (mtr::CMat& h : job.h) {
+      for (int a = 0; a < kAnt; ++a) {
+        for (int l = 0; l < kLay; ++l) {
+          mtr::CInt& c = h[a * kLay + l];
+          double gain = std::pow(2.0, -0.5 * l);
+          c.re = int(std::lround(c.re * gain));
+          c.im = int(std::lround(c.im * gain));
+        }
+      }
+    }
+  };
+  EstJob e = f.est(16, 0xF, 0, 16, layer_scale(16), spread);
+  f.ul_round(e, {{0, 16, MOD_QPSK, 0}, {0, 16, MOD_QAM256, 1}});
+}
+
+// TWO USERS THAT DIFFER BY A PHASE OF 90 DEGREES
+// Layer 1 is j times layer 0 on every antenna, so the Gram entry between them is imaginary
+// and as large as the diagonal.
+void test_pivot_imag(Env& env) {
+  Flow f(env);
+  f.noise_std = 300;
+  f.bring_up(16, kBun4);
+  auto rotate = [&](EstJob& job) {
+    for (mtr::CMat& h : job.h) {
+      for (int a = 0; a < kAnt; ++a) {
+        const mtr::CInt c = h[a * kLay];
+        h[a * kLay + 1].re = -c.im;
+        h[a * kLay + 1].im = c.re;
+      }
+    }
+  };
+  EstJob e = f.est(4, 0xF, 0, 16, layer_scale(4), rotate);
+  f.ul_round(e, {{0, 16, MOD_QAM16, 0}});
+}
+
 }  // namespace
 
 const std::vector<TestCase>& all_tests() {
@@ -1243,6 +1366,9 @@ const std::vector<TestCase>& all_tests() {
       {"est_abort", test_est_abort},     {"lockstep", test_lockstep},
       {"ul_abort", test_ul_abort},       {"soft_reset", test_soft_reset},
       {"rx_no_gap", test_rx_no_gap},
+      {"ul_abort_tenant3", test_ul_abort_tenant3}, {"bank_shadow", test_bank_shadow},
+      {"variance_range", test_variance_range},
+      {"pivot_imag", test_pivot_imag},
   };
   return tests;
 }

@@ -25,7 +25,11 @@ TOP_CASES := \
 	lockstep:114 \
 	ul_abort:115 \
 	soft_reset:116 \
-	rx_no_gap:117
+	rx_no_gap:117 \
+	ul_abort_tenant3:118 \
+	bank_shadow:119 \
+	variance_range:120 \
+	pivot_imag:121
 
 TOP_NAMES := $(foreach c,$(TOP_CASES),$(word 1,$(subst :, ,$(c))))
 top_seed = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_CASES))))

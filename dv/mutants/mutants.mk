@@ -1,0 +1,18 @@
+# MUTANTS
+# Deliberate test bugs of dv/mutants/mutants.tsv, each applied to its own copy of rtl/ below
+# $(BUILD)/mutants. A unit's rows join the list once its own unit tests pass.
+MUTANT_UNITS ?= apply cmem csr demap filt gram io ldl sched
+MUTANT_JOBS ?= 3
+MUTANT_WORK := $(abspath $(BUILD))/mutants
+
+.PHONY: mutants
+mutants:
+	@mkdir -p $(BUILD); touch $(TEST_RESULTS)
+	@MUTANT_JOBS=$(MUTANT_JOBS) MUTANT_UNITS="$(MUTANT_UNITS)" MUTANT_WORK=$(MUTANT_WORK) \
+	  VERILATOR="$(VERILATOR)" dv/mutants/run.sh > /dev/null
+	@sort $(MUTANT_WORK)/results.txt | awk '/^M[0-9]+ / { \
+	  id = $$1; verdict = $$2; $$1 = ""; $$2 = ""; detail = substr($$0, 3); \
+	  if (verdict == "killed") print "PASS mutant " id; \
+	  else if (verdict == "equivalent" || verdict == "waived") next; \
+	  else print "FAIL mutant " id " " verdict " (" detail ")" }' | tee $(MUTANT_WORK)/lines.txt >> $(TEST_RESULTS)
+	@cat $(MUTANT_WORK)/lines.txt; ! grep -q '^FAIL' $(MUTANT_WORK)/lines.txt

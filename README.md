@@ -66,12 +66,13 @@ Figures come from the make target named beside them, on the full build
 |---|---|---|---|
 | fixed-point MMSE symbol error against double precision, 2,000 i.i.d. Rayleigh 64x16 channels (bit-accurate model) | at least 38 dB below signal | 67.9 dB below signal | `make test-accuracy` |
 | uncoded 64-QAM BER at 1e-3, fixed point against double precision (bit-accurate model) | within 0.3 dB | 0.05 dB (5.86 dB against 5.81 dB) | `make test-accuracy` |
-| filter build, two carriers at 4-PRB bundles (138 groups), estimates offered back to back | ready within 64,000 cycles of the last estimate beat | 1,333 cycles after the last estimate beat, 39,436 after the first | `make test-top` (filter_build) |
+| filter build, two carriers at 4-PRB bundles (138 groups), estimates offered back to back | ready within 64,000 cycles of the last estimate beat | 1,339 cycles after the last estimate beat, 39,440 after the first | `make test-top` (filter_build) |
 | LDL throughput per group | at most 256 cycles | 236 cycles | `make test-mtr_ldl` |
 | filter throughput per group | at most 300 cycles | 280 cycles | `make test-mtr_filt` |
-| last LLR after the first subcarrier, one carrier, 16 layers, 256-QAM, FFT rate, 10% TREADY low | reported (the two-carrier target of 11,400 cycles needs the deficit scheduler) | 8,443 to 8,801 cycles over three symbols | `make test-top` (latency) |
+| last LLR after the first subcarrier, one carrier, 16 layers, 256-QAM, FFT rate, 10% TREADY low | reported (the two-carrier target of 11,400 cycles needs the deficit scheduler) | 8,499 to 8,747 cycles over three symbols | `make test-top` (latency) |
 | 16 layers, 256-QAM then 64-QAM, one vector per cycle | one vector per cycle | 2,304 vectors in 2,433 cycles, completion 109 cycles after the last vector | `make test-top` (throughput16) |
 
+| deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 24 of 30 killed, 4 proved equivalent by eqy, 2 waived | `make mutants` |
 | full-size `mtr_apply` timed after synthesis at 320 MHz, slow corner (asap7, no placement) | no negative slack | register-to-register paths pass (worst +36.5 ps); port-to-port feed-throughs fail by up to 218.4 ps under the half-period port budgets | `make synth` |
 
 The RTL is bit-matched against the same model by the unit tests of
@@ -100,6 +101,12 @@ Features not built yet:
 - Coverage, formal proofs and the SymbiYosys runs are not set up.
 
 Limitations and open points:
+
+- Two mutants survive every test and are waived (the table allows two):
+  M24 clears bit 71 of the filter's Q.64 variance, which only a variance of
+  128 or more in the x scale reaches, and M26 drops the top bit of an
+  imaginary part in one LDL product, which no test input drives that high.
+  A test that reaches either value is still to be written.
 
 - Timing: in the full-size `mtr_apply` synthesis, 1,025 endpoints miss 320 MHz.
   All are combinational paths from an input port straight to an output
