@@ -128,10 +128,60 @@ model on seeded subsets, so the figures hold for the RTL too.
      - within 0.3 dB
      - 5.86 dB against 5.81 dB, 0.05 dB
 
+Top-level tests
+---------------
+
+``make test-top`` builds ``mtr_top`` at full size once and runs every test
+with its own fixed seed. Each test drives the streams and APB, checks every
+LLR beat and completion entry against the model, and stops on a cycle
+watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - registers
+     - reset values, access types, host-page refusals, one wait state
+   * - mmse_layers, mmse_masks, mmse_bundles
+     - EST then UL jobs at 1, 4 and 16 layers, antenna masks down to one
+       layer on one antenna group, 2- to 16-PRB bundles with partial groups,
+       QPSK to 256-QAM
+   * - mmse_fullscale
+     - full-scale estimates and samples at the 256-QAM corner points
+   * - pivot_floor, pivot_imag, variance_range
+     - two identical users, header SINR against the filter actually built,
+       users 90 degrees apart, layer powers over 15 octaves
+   * - throughput16
+     - 16 layers at 256-QAM then 64-QAM at one vector per cycle
+   * - backpressure, latency
+     - 10% TREADY low with limited credits, last-LLR latency per symbol
+   * - filter_build
+     - 138 groups of two carriers offered back to back
+   * - reset_mid
+     - ``rst_n`` in mid-packet, an APB access and a beat in the first cycle
+       after reset
+   * - soft_reset
+     - tenant soft reset in mid-packet with a held beat
+   * - desc_errors
+     - every push validation code, PSLVERR and the error-log entry
+   * - est_abort
+     - an aborted EST job whose stale groups arrive after the next job
+       started
+   * - ul_abort, ul_abort_tenant3
+     - UL deadline with half the vectors sent, the tail discarded
+   * - rx_no_gap
+     - two symbols of one tenant with no idle cycle between them
+   * - bank_shadow
+     - a partition that covers the whole coefficient memory
+   * - lockstep
+     - misaligned antenna lanes and dropped ``lay_s`` beats
+
 Cover points
 ------------
 
-These are the cover points of the top-level tests:
+The test plan names these cover points. Coverage collection is not set up
+yet, so whether every one of them is hit has not been measured:
 
 * every push code of the validation table, including the window edges
   (d = 0 at the current symbol, d = 2, EST at d = 1 and 2);
