@@ -315,6 +315,74 @@ APB side (``mtr_csr``)
   * Ranking: ``gr_csr_rank_valid`` pulse per tenant, ``gr_csr_rank``
     (LAY x LAY_IDX_W per tenant, strongest user first).
 
+ADMM detection (``mtr_admm``)
+  * The op record carries the path of its result in ``OPM_PATH`` (``PATH_MMSE``
+    to ``mtr_demap``, ``PATH_ADMM`` to ``mtr_admm``, ``PATH_DL`` to
+    ``mtr_dlout``) and, for ``PATH_ADMM``, the tenant's ADMM batch slot in
+    ``OPM_ASLOT``.
+  * Prefetch: ``sch_ap_pf_aslot`` (1) names the ADMM slot reserved for the
+    batch. ``ap_sch_pf_kind`` (2) is the record kind from the header, valid
+    with ``ap_sch_pf_done``. An ADMM record is followed by the ``TREC_WORDS``
+    words of its inverse slot, whose cmem address is in the header's slot
+    field, into the tile shadow set. ``ap_sch_pf_ready`` is high while the
+    full shadow set is free, ``ap_sch_pf_tready`` while the tile shadow set is
+    free. A batch of an ADMM or AUTO bank is chosen only when both are high.
+  * The header goes to ``mtr_demap`` with ``ap_dm_hdr_aslot``. Headers of
+    ADMM records fill the demapper's parameter set of that tenant and slot,
+    not its full-op shadow set.
+  * Matched-filter ops are full ops with ``PATH_ADMM``. Their output appears
+    on ``ap_dm_valid``, ``ap_dm_meta``, ``ap_dm_x`` as for MMSE, and
+    ``mtr_admm`` takes it. ``mtr_demap`` ignores every op whose path is not
+    ``PATH_MMSE``.
+  * Batch start, in the cycle of the batch's first matched-filter op:
+    ``sch_adm_start_valid``, ``sch_adm_start_tenant``, ``sch_adm_start_aslot``
+    (1), ``sch_adm_start_iter`` (``ITER_W``, K), ``sch_adm_start_nvec``
+    (``BATCH_W``), ``sch_adm_start_meta`` (``OPM_W``, tenant, job id,
+    modulation, layers and the last-job flag of the batch).
+  * ``adm_sch_slot_busy`` (``TEN`` x ``ASLOTS``, level): high from the cycle
+    after the start of a slot until the cycle after its last final vector
+    went to the demapper.
+  * Tile ops belong to ``mtr_admm``. ``adm_sch_tile_next`` high in cycle c
+    claims array cycle c + 1 for a tile op, and ``sch_ap_op_valid`` is low in
+    c + 1. In c + 1 ``mtr_admm`` raises ``adm_ap_tile_valid`` with
+    ``adm_ap_tile_first`` (swap the tile shadow set in) and
+    ``adm_ap_tile_tag`` (``ADM_TAG_W``, returned unchanged), and presents the
+    ``TILES`` u vectors on ``adm_ap_u`` (``TVEC_W``, tile 0 in the low bits) two
+    cycles later, as ``mtr_io`` does for a pop. ``mtr_apply`` returns
+    ``ap_adm_valid``, ``ap_adm_tag`` and ``ap_adm_x`` (``TVEC_W``) at the fixed
+    tile latency.
+  * Drain: ``ap_dm_busy_next`` is high in cycle c when an op of
+    ``PATH_MMSE`` reaches ``ap_dm_valid`` in c + 1. ``mtr_admm`` then sends
+    no final vector in c + 1. A final vector goes to ``mtr_demap`` on
+    ``adm_dm_valid``, ``adm_dm_meta`` (``OPM_W``, ``PATH_ADMM`` with slot, first
+    and last flags of the batch and the job's last-vector flag) and
+    ``adm_dm_x`` (``LVEC_W``, same format as ``ap_dm_x``).
+  * ``mtr_admm`` takes ``csr_ten_rst`` and ``csr_ten_in_rst`` and empties the
+    tenant's slots itself.
+
+Downlink (``mtr_io``, ``mtr_apply``, ``mtr_dlout``)
+  * Receiving DL job per tenant, as for UL: ``sch_io_lrx_act``,
+    ``sch_io_lrx_slot``, ``sch_io_lrx_sym``, ``sch_io_lrx_nvec``,
+    ``sch_io_lrx_jid`` and the next job ``sch_io_lrx_next_*``;
+    ``io_sch_lrx_done`` with ``io_sch_lrx_status``; ``io_sch_lavail``
+    (``LING_AW`` + 1 per tenant).
+  * Pop and skip of the layer ring: ``sch_io_lrd_valid``, ``sch_io_lrd_tenant``
+    and ``io_ap_lvec`` (``LVEC_W``) two cycles later; ``sch_io_lskip_valid``,
+    ``sch_io_lskip_tenant``, ``sch_io_lskip_cnt``. The op with ``PATH_DL`` is
+    issued in the cycle of the layer pop.
+  * ``mtr_apply`` runs a ``PATH_DL`` op as 64 x 16 and returns ``ap_dl_valid``,
+    ``ap_dl_meta`` and ``ap_dl_y`` (``AVEC_W``, antenna 0 in the low bits).
+  * ``mtr_dlout`` returns ``dlo_io_valid``, ``dlo_io_meta`` and ``dlo_io_vec``
+    (``AVEC_W``) into the DL FIFO of ``mtr_io``.
+  * DL packets: ``sch_io_dopen`` pulse per tenant with ``sch_io_dopen_jid``,
+    ``sch_io_dopen_slot`` and ``sch_io_dopen_sym`` (TUSER of the job's
+    beats). Close on abort ``sch_io_dterm_valid``, ``_tenant``, ``_jid``,
+    ``_status``. Report ``io_sch_dclosed_valid``, ``_tenant``, ``_jid``,
+    ``_status``, sent when the job's last vector or its terminating vector is
+    written to the FIFO.
+  * ``io_sch_dlq_room`` (``DLQ_AW`` + 1): free FIFO entries, counting writes
+    and reads up to the previous cycle.
+
 As built
 --------
 

@@ -43,6 +43,16 @@ localparam LING_AW     = $clog2(LING_DEPTH);
 localparam EGR_DEPTH   = 4096;               // LLR beats in two banks
 localparam EGR_AW      = $clog2(EGR_DEPTH);
 localparam DLQ_DEPTH   = 64;                 // DL output FIFO
+localparam DLQ_AW      = $clog2(DLQ_DEPTH);
+
+// ADMM
+localparam TILES       = ANT / LAY;          // independent LAY x LAY tiles, 4 at full size
+localparam TVEC_W      = TILES * LVEC_W;     // one tile op, a layer vector per tile
+localparam TREC_WORDS  = (3 * LAY + 7) / 8;  // inverse slot words, 6 at full size
+localparam TCOEF_W     = LAY * LAY * COEF_CPX_W;  // tile coefficient set
+localparam ASLOTS      = 2;                  // ADMM batch slots per tenant
+localparam ITER_W      = 4;                  // ADMM iterations, 1 to 8
+localparam ADM_TAG_W   = 16;                 // tile op tag, owned by mtr_admm
 
 // H BUFFER
 localparam HBUF_GROUPS = 4;

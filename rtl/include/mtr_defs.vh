@@ -115,7 +115,14 @@ localparam OPM_LAY_LSB   = 8;                // layers, 5 bits
 localparam OPM_FIRST_BIT = 13;               // first op of the batch
 localparam OPM_LASTB_BIT = 14;               // last op of the batch
 localparam OPM_LASTJ_BIT = 15;               // last vector of the job
-localparam OPM_W         = 16;
+localparam OPM_PATH_LSB  = 16;               // destination of the result, 2 bits
+localparam OPM_ASLOT_BIT = 18;               // ADMM batch slot of the tenant
+localparam OPM_W         = 19;
+
+// OP PATHS, where the result of a full op goes
+localparam [1:0] PATH_MMSE = 2'd0;           // x to mtr_demap
+localparam [1:0] PATH_ADMM = 2'd1;           // matched filter output to mtr_admm
+localparam [1:0] PATH_DL   = 2'd2;           // antenna vector to mtr_dlout
 
 // BUNDLE CODES, PRBs per group = 2 << code
 localparam [1:0] BUN_2  = 2'd0;

@@ -67,7 +67,7 @@ module mtr_sched_issue #(
 
   // OPS
   output wire sch_ap_op_valid;
-  output wire [15:0] sch_ap_op_meta;
+  output wire [OPM_W-1:0] sch_ap_op_meta;
   output wire sch_io_rd_valid;
   output wire [TEN_W-1:0] sch_io_rd_tenant;
 
@@ -95,7 +95,7 @@ module mtr_sched_issue #(
   reg              pf_busy;
 
   reg              op_valid;
-  reg  [     15:0] op_meta;
+  reg  [  OPM_W-1:0] op_meta;
 
   wire             issue = cur_valid && !gate[cur_ten];
   wire             cur_end = cur_valid && (gate[cur_ten] || (cur_left == 6'd1));
@@ -213,7 +213,7 @@ module mtr_sched_issue #(
       cur_lay   <= nxt_lay;
       cur_lastj <= nxt_lastj;
     end
-    op_meta <= 16'd0;
+    op_meta <= {OPM_W{1'b0}};
     op_meta[OPM_TEN_LSB+:2] <= {{(2 - TEN_W) {1'b0}}, cur_ten};
     op_meta[OPM_JID_LSB+:4] <= cur_jid;
     op_meta[OPM_MOD_LSB+:2] <= cur_mod;
