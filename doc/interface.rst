@@ -331,6 +331,16 @@ Detection
 
 .. include:: interface/detection.rst
 
+ADMM detection
+--------------
+
+.. include:: interface/admm.rst
+
+Downlink precoding and output
+-----------------------------
+
+.. include:: interface/downlink.rst
+
 Registers
 ---------
 
