@@ -30,8 +30,12 @@ The rules below use these constants. The figures are for the full build
      - 12
      - tile round trip of an ADMM iteration
    * - PF_LEAD
-     - REC_WORDS + 5 = 30
+     - P_A + 4 = 36
      - ops of the current batch left when the next batch is chosen
+   * - TURN
+     - max(48, P_A + 7) = 48
+     - longest time between two batch choices while the array is busy,
+       not counting tile-op cycles
    * - EGR_SLACK
      - 8
      - egress beats kept free for packer and report delay
@@ -167,23 +171,32 @@ m mod 4 PRBs when that is not zero. A batch of v = 12 n vectors costs:
 
 * MMSE and ZF: max(v, P_M)
 * ADMM: max(v, P_A) + K x max(ceil(v / 4), TILE_RT), which is
-  max(v, P_A) + 12 K for every batch size up to 48
+  max(v, P_A) + 12 K for every batch size up to 48, because a tile op of
+  an iteration cannot start before the round trip of the previous one
 
 An UL or DL job costs the sum over its batches. AUTO is costed as MMSE plus
 min(G, ``csr_cfg_admm_budget``) x b x (12 K + P_A - P_M), where b is the
 number of batches of a full group (1 for B = 2 and B = 4, B / 4 otherwise).
 The cost is an upper bound of the ADMM share whichever groups end up ADMM.
 
-Each tenant has a charge per symbol interval. An UL job is charged to the
-interval of its target symbol t. A DL job is charged to interval t - 1,
-because it runs before L(t). A job is admitted only if the charge of its
+Each tenant has a charge per symbol interval, the cycles between two
+``sym_stb``. A job is charged to the interval in which it runs. An UL job
+runs in the interval of its target symbol t. A DL job runs before L(t), so
+it is charged to interval t - 1 when ``csr_cfg_dl_lead`` is below
+``csr_host_sym_cycles`` and to interval t - 2 otherwise. UL and DL jobs of
+one tenant share the charge of an interval, also across a slot boundary
+(an UL job of symbol 13 and a DL job of symbol 0 of the next slot). A job is admitted only if the charge of its
 interval plus its cost is at most ``csr_host_rsv``. Admission adds the cost
 to the charge and nothing ever refunds it, not even when the job is aborted.
 EST jobs cost no array cycles. Their groups are charged per target slot
 against ``csr_host_fbud`` in the same way.
 
 With 4-PRB bundles, a 273-PRB MMSE job costs 68 x 48 + 26 = 3,290 and an
-ADMM job at K = 3 costs 68 x (48 + 36) + 32 + 36 = 5,780.
+ADMM job at K = 3 costs 68 x (48 + 36) + 32 + 36 = 5,780. An ADMM carrier
+with R_T = 5,800 beside an MMSE carrier with R_T = 3,400 is admitted. Two
+ADMM carriers need 11,560 cycles per interval, and the host page keeps the
+sum of the reservations at or below ``csr_host_sym_cycles`` (11,400), so
+the push of the second one is refused with ``VE_ADMIT`` whatever the split.
 
 An admitted descriptor gets a job id equal to the position of its entry in
 the tenant's completion queue (4 bits). The entry is reserved at admission,
@@ -263,13 +276,12 @@ issue in queue order. A batch of tenant T is ready when:
 
 The next batch is chosen when no batch is waiting for its prefetch and the
 current batch has at most ``PF_LEAD`` ops left, or there is no current batch,
-and ``ap_sch_pf_ready`` is high. Among the tenants with a ready batch the
-choice is round robin, starting after the tenant chosen last. The choice
-sends ``sch_ap_pf_*`` with the record base, bank base + REC_WORDS x (g - g0)
-for group g and the bank's first group g0, in the next cycle. The first op
-of the batch issues in the cycle after the current batch's last op, and no
-earlier than the cycle after ``ap_sch_pf_done``. Ops then issue one per
-cycle, each with ``sch_io_rd_valid`` and ``sch_ap_op_valid`` in the same
+and ``ap_sch_pf_ready`` is high. The tenant is picked by the arbiter below.
+The choice sends ``sch_ap_pf_*`` with the record base, bank base + REC_WORDS
+x (g - g0) for group g and the bank's first group g0, in the next cycle. The
+first op of the batch issues in the cycle after the current batch's last op,
+and no earlier than the cycle after ``ap_sch_pf_done``. Ops then issue one
+per cycle, each with ``sch_io_rd_valid`` and ``sch_ap_op_valid`` in the same
 cycle, so batches run back to back when ``mtr_apply`` reports the prefetch
 within ``PF_LEAD`` - 2 cycles. A batch shorter than that leaves the array
 idle for the difference.
@@ -282,17 +294,53 @@ record, because its prefetch faulted or its tenant went into soft reset, it
 pulses ``sch_ap_pf_drop``. The next prefetch waits for ``ap_sch_pf_ready`` as
 usual.
 
-Each tenant has a deficit counter, loaded with ``csr_host_rsv`` at every
-``sym_stb`` and reduced by the cost of every batch chosen for the tenant,
-not below zero. Arbitration does not use it yet. The deficit classes of the
-microarchitecture will take the round robin's place without changing the
-rest of this section.
+Arbitration
+~~~~~~~~~~~
 
-Once a tenant has a ready batch, it issues its first op within
-(TEN + 1) x max(48, ``PF_LEAD``) + ``PF_LEAD`` cycles: the current batch,
-the batch already chosen and one batch of every other tenant can go first,
-each occupying the array for at most max(48, ``PF_LEAD``) cycles, and then
-its own prefetch runs.
+Each tenant has a deficit counter. It is loaded with ``csr_host_rsv`` (R_T)
+at every ``sym_stb``, so nothing carries over from one interval to the next.
+The batch cost c is the admission cost of the batch (see cost and
+admission): max(v, P_M) for an MMSE or ZF batch and max(v, P_A) + 12 K for
+an ADMM batch. A batch of an AUTO bank is costed as MMSE when it is chosen.
+
+The class of a batch is fixed in the cycle it is chosen:
+
+* reserved, when the tenant's deficit is at least c. The deficit is reduced
+  by c in that cycle.
+* slack, otherwise. The deficit is left as it is.
+
+A tenant whose next batch is ready and reserved requests in the reserved
+class. When any tenant requests in the reserved class the choice is among
+those tenants only. Otherwise every tenant with a ready batch requests in
+the slack class, so the array never idles while a batch is ready. Both
+classes share one round-robin pointer, and the choice goes to the first
+requesting tenant after the tenant chosen last. A chosen batch always runs to
+its last op, in whichever class it was chosen. A ``sym_stb`` in the cycle of
+a reserved choice loads R_T and the charge is dropped, because the batch
+belongs to the interval that ended.
+
+When the prefetch of a reserved AUTO batch reports an ADMM record
+(``ap_sch_pf_kind``), the difference P_A - P_M + 12 K is charged then, down
+to zero at most. The batch keeps its class.
+
+Wait bound. A tenant has work in a cycle when its next batch is ready and
+its deficit covers the batch's cost. Let the tenant have work from cycle c0
+on. At c0 the array can hold a current batch and a committed next batch of
+any tenants. Every other tenant can then be chosen at most once before it,
+because the round-robin pointer moves past a tenant it chooses and no slack
+batch is chosen while a reserved request is pending. Each choice is followed
+by the next one within ``TURN`` cycles not claimed by tile ops. So the
+tenant's batch is chosen by cycle c0 + W, with
+
+   W = (TEN + 1) x ``TURN`` + A
+
+where A is the number of cycles in the wait claimed by tile ops
+(``adm_sch_tile_next``). A is at most 96 per ADMM batch that iterates in the
+wait. Those are the batches holding an ADMM slot at c0, at most two per
+tenant, and the batches chosen in the wait, at most TEN - 1, so
+A <= 96 x (3 TEN - 1). The batch's first op issues within a further
+``TURN`` cycles plus the tile cycles in them. At the full size, with no ADMM
+load, W is 240 cycles.
 
 Ingress accounting
 ~~~~~~~~~~~~~~~~~~
@@ -406,6 +454,34 @@ Status word
      - soft reset in progress
    * - [31:16]
      - deficit counter
+
+Invariants
+~~~~~~~~~~
+
+The bound checker of ``mtr_sched`` asserts the following in every unit and
+top-level test.
+
+* Completion. Every admitted job gets exactly one completion entry. A post
+  to an entry that is not reserved and open, or two posts to one entry in
+  one cycle, is an error. Entries become visible in admission order, one at
+  a time per tenant. While strobes run, an entry is done no later than 64
+  ``sym_stb`` after it was reserved (the admission window is 42 strobes and
+  an UL deadline at most ``DEADLINE_SPAN`` more).
+* Charge. The deficit changes only at a ``sym_stb`` (to R_T), by the cost
+  of a reserved choice, or by the ADMM difference of a reserved AUTO batch.
+  A choice is reserved exactly when the deficit covers the cost, and a slack
+  choice happens only in a cycle in which no tenant requests in the reserved
+  class.
+* Reserved cycles. A tenant with work (its next batch ready and covered by
+  its deficit) is chosen within W. So in every symbol interval a tenant is
+  charged its whole reservation except what is left below the cost of its
+  next batch, unless it had no work at some cycle within the last W cycles
+  before the strobe or its queue ran out of ready batches. Work the tenant
+  does not have (no vectors yet, egress full, record not prefetchable) is
+  not owed to it.
+* Wait bound. The cycles a tenant has work without being chosen, minus the
+  tile-op cycles among them, never exceed (TEN + 1) x ``TURN``. The full
+  wait never exceeds (TEN + 1) x ``TURN`` + 96 x (3 TEN - 1).
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
