@@ -8,3 +8,5 @@ rtl/checkers/mtr_gram_chk.sv
 rtl/checkers/mtr_io_chk.sv
 rtl/checkers/mtr_ldl_chk.sv
 rtl/checkers/mtr_sched_chk.sv
+rtl/checkers/mtr_sched_arb_chk.sv
+rtl/checkers/mtr_sched_cq_chk.sv

@@ -1,8 +1,10 @@
-// Bound assertions for the scheduler: ops, prefetch order, push handshake and queue bounds.
+// Bound assertions for the scheduler: ops, prefetch order, push handshake, queues, completions and the wait bound.
 
 // The disable conditions sample rst_n on the clock while the design uses it asynchronously.
 /* verilator lint_off SYNCASYNCNET */
 module mtr_sched_chk #(
+    parameter ANT   = 64,
+    parameter LAY   = 16,
     parameter TEN   = 4,
     parameter TEN_W = 2
 ) (
@@ -12,13 +14,15 @@ module mtr_sched_chk #(
     input wire             sch_csr_push_done,
     input wire             sch_ap_op_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // tenant and first bit only
-    input wire [     15:0] sch_ap_op_meta,
+    input wire [     18:0] sch_ap_op_meta,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire             sch_io_rd_valid,
     input wire [TEN_W-1:0] sch_io_rd_tenant,
     input wire             sch_ap_pf_valid,
     input wire             ap_sch_pf_done,
     input wire             ap_sch_pf_fault,
+    input wire             ap_sch_pf_ready,
+    input wire             sch_ap_pf_drop,
     input wire [TEN*5-1:0] queue_count,
     input wire [TEN*5-1:0] cq_alloc_count,
     input wire [TEN*5-1:0] cq_pending,
@@ -30,8 +34,25 @@ module mtr_sched_chk #(
     input wire [TEN*4-1:0] sch_io_rx_jid,
     input wire [  TEN-1:0] sch_io_rx_next_act,
     input wire [TEN*4-1:0] sch_io_rx_next_jid,
-    input wire [  TEN-1:0] io_sch_rx_done
+    input wire [  TEN-1:0] io_sch_rx_done,
+    input wire             sym_stb,
+    input wire [  TEN-1:0] gate,
+    input wire [  TEN-1:0] cand_rdy,
+    input wire [  TEN-1:0] cand_rsv,
+    input wire [  TEN-1:0] choose_gnt,
+    input wire             choose_rsv,
+    input wire             tile_next
 );
+
+  localparam REC_WORDS = 3 * ANT / 8 + 1;
+  localparam SLOT_WORDS = (3 * LAY + 7) / 8;
+  localparam P_ADMM = REC_WORDS + 1 + SLOT_WORDS;
+  localparam TURN = (P_ADMM + 7 > 48) ? P_ADMM + 7 : 48;
+  localparam WAIT_FULL_INT = (TEN + 1) * TURN;
+  localparam WAIT_ALL_INT = WAIT_FULL_INT + 96 * (3 * TEN - 1);
+  localparam [15:0] WAIT_FULL = WAIT_FULL_INT[15:0];
+  localparam [15:0] WAIT_ALL = WAIT_ALL_INT[15:0];
+  localparam [15:0] CQ_AGE = 64;  // strobes from admission to a visible entry
 
   // ONE OP PER CYCLE, POP WITH EVERY OP
   a_op_pop :
@@ -85,6 +106,56 @@ module mtr_sched_chk #(
   a_done_after_push :
   assert property (@(posedge clk) disable iff (!rst_n) sch_csr_push_done |-> push_busy);
 
+  // CLASSES
+  wire [TEN-1:0] work = cand_rdy & cand_rsv & ~gate;
+  a_slack_without_rsv :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((choose_gnt != {TEN{1'b0}}) && !choose_rsv) |-> (work == {TEN{1'b0}}));
+  a_one_choice :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(choose_gnt));
+  a_choice_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((choose_gnt & ~(cand_rdy & ~gate)) == {TEN{1'b0}}));
+
+  reg tile_now;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_now <= 1'b0;
+    end else begin
+      tile_now <= tile_next;
+    end
+  end
+
+  // The bound holds while mtr_apply frees its shadow set as its contract says. A cycle in which
+  // the shadow set is held with no prefetch, no waiting record and no swap just before is not counted.
+  reg rec_wait;
+  reg swap_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_wait <= 1'b0;
+      swap_q   <= 1'b0;
+    end else begin
+      swap_q <= sch_ap_op_valid && sch_ap_op_meta[13];
+      if (ap_sch_pf_done && !ap_sch_pf_fault) begin
+        rec_wait <= 1'b1;
+      end else if ((sch_ap_op_valid && sch_ap_op_meta[13]) || sch_ap_pf_drop) begin
+        rec_wait <= 1'b0;
+      end
+    end
+  end
+  wire apply_held = !ap_sch_pf_ready && !pf_busy && !rec_wait && !swap_q &&
+      !(sch_ap_op_valid && sch_ap_op_meta[13]);
+
+  // STROBE COUNT FOR COMPLETION AGES
+  reg [15:0] strobes;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      strobes <= 16'd0;
+    end else if (sym_stb) begin
+      strobes <= strobes + 1'b1;
+    end
+  end
+
   // QUEUE BOUNDS AND COMPLETION ACCOUNTING PER TENANT
   genvar t;
   generate
@@ -116,6 +187,53 @@ module mtr_sched_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           !(sch_csr_cnt_done[t] && sch_csr_cnt_abort[t]));
 
+      // COMPLETION AGE
+      // Entries retire in admission order, so the oldest open entry carries the largest age.
+      reg [15:0] admitted_at[0:15];
+      reg [ 3:0] adm_ptr;
+      reg [ 3:0] ret_ptr;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          adm_ptr <= 4'd0;
+          ret_ptr <= 4'd0;
+        end else begin
+          if (sch_csr_cnt_admit[t]) begin
+            adm_ptr <= adm_ptr + 1'b1;
+          end
+          if (sch_csr_cnt_done[t] || sch_csr_cnt_abort[t]) begin
+            ret_ptr <= ret_ptr + 1'b1;
+          end
+        end
+      end
+      always @(posedge clk) begin
+        if (sch_csr_cnt_admit[t]) begin
+          admitted_at[adm_ptr] <= strobes;
+        end
+      end
+      a_completion_age :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (open_jobs != 8'd0) |-> ((strobes - admitted_at[ret_ptr]) <= CQ_AGE));
+
+      // WAIT BOUND
+      reg [15:0] wait_ops;
+      reg [15:0] wait_all;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wait_ops <= 16'd0;
+          wait_all <= 16'd0;
+        end else if (work[t] && !choose_gnt[t]) begin
+          wait_ops <= wait_ops + {15'd0, !tile_now && !apply_held};
+          wait_all <= wait_all + {15'd0, !apply_held};
+        end else begin
+          wait_ops <= 16'd0;
+          wait_all <= 16'd0;
+        end
+      end
+      a_wait_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) wait_ops <= WAIT_FULL);
+      a_wait_bound_tiles :
+      assert property (@(posedge clk) disable iff (!rst_n) wait_all <= WAIT_ALL);
+
       // RECEIVING JOBS
       // mtr_io matches the next job in the cycle of the report, so the ended job must be gone after it.
       reg [3:0] rx_jid_q;
@@ -139,6 +257,8 @@ module mtr_sched_chk #(
 endmodule
 
 bind mtr_sched mtr_sched_chk #(
+    .ANT  (ANT),
+    .LAY  (LAY),
     .TEN  (TEN),
     .TEN_W(TEN_W)
 ) u_mtr_sched_chk (
@@ -153,6 +273,8 @@ bind mtr_sched mtr_sched_chk #(
     .sch_ap_pf_valid   (sch_ap_pf_valid),
     .ap_sch_pf_done    (ap_sch_pf_done),
     .ap_sch_pf_fault   (ap_sch_pf_fault),
+    .ap_sch_pf_ready   (ap_sch_pf_ready),
+    .sch_ap_pf_drop    (sch_ap_pf_drop),
     .queue_count       (queue_count),
     .cq_alloc_count    (cq_alloc_count),
     .cq_pending        (cq_pending),
@@ -164,5 +286,12 @@ bind mtr_sched mtr_sched_chk #(
     .sch_io_rx_jid     (sch_io_rx_jid),
     .sch_io_rx_next_act(sch_io_rx_next_act),
     .sch_io_rx_next_jid(sch_io_rx_next_jid),
-    .io_sch_rx_done    (io_sch_rx_done)
+    .io_sch_rx_done    (io_sch_rx_done),
+    .sym_stb           (sym_stb),
+    .gate              (gate),
+    .cand_rdy          (cand_rdy),
+    .cand_rsv          (cand_rsv),
+    .choose_gnt        (choose_gnt),
+    .choose_rsv        (choose_rsv),
+    .tile_next         (1'b0)
 );

@@ -345,6 +345,8 @@ module mtr_sched #(
       .csr_cfg_bundle     (csr_cfg_bundle),
       .csr_cfg_kinds      (csr_cfg_kinds),
       .csr_cfg_admm_budget(csr_cfg_admm_budget),
+      .csr_cfg_dl_lead    (csr_cfg_dl_lead),
+      .csr_host_sym_cycles(csr_host_sym_cycles),
       .sym_stb            (sym_stb),
       .time_slot          (time_slot),
       .time_sym           (time_sym),
@@ -388,7 +390,9 @@ module mtr_sched #(
   wire [TEN*3-1:0] cand_n;
   wire [TEN*CMEM_AW-1:0] cand_addr;
   wire [TEN-1:0] cand_lastj;
+  wire [TEN-1:0] cand_rsv;
   wire [TEN-1:0] choose_gnt;
+  wire choose_rsv;
   wire [TEN-1:0] pf_fault_ten;
   wire [TEN-1:0] cq_ev_req;
   wire [TEN*4-1:0] cq_ev_code;
@@ -435,7 +439,9 @@ module mtr_sched #(
       .cand_n          (cand_n),
       .cand_addr       (cand_addr),
       .cand_lastj      (cand_lastj),
+      .cand_rsv        (cand_rsv),
       .choose_gnt      (choose_gnt),
+      .choose_rsv      (choose_rsv),
       .gate            (gate),
       .sch_ap_pf_valid (sch_ap_pf_valid),
       .sch_ap_pf_tenant(sch_ap_pf_tenant),
@@ -621,7 +627,9 @@ module mtr_sched #(
           .cand_n(cand_n[t*3+:3]),
           .cand_addr(cand_addr[t*CMEM_AW+:CMEM_AW]),
           .cand_lastj(cand_lastj[t]),
+          .cand_rsv(cand_rsv[t]),
           .choose_gnt(choose_gnt[t]),
+          .choose_rsv(choose_rsv),
           .pop(sch_io_rd_valid && (sch_io_rd_tenant == t)),
           .lastj_issued   (sch_ap_op_valid && sch_ap_op_meta[OPM_LASTJ_BIT] &&
                            (sch_io_rd_tenant == t)),

@@ -24,6 +24,8 @@ module mtr_sched_admit #(
     csr_cfg_bundle,
     csr_cfg_kinds,
     csr_cfg_admm_budget,
+    csr_cfg_dl_lead,
+    csr_host_sym_cycles,
     sym_stb,
     time_slot,
     time_sym,
@@ -72,6 +74,8 @@ module mtr_sched_admit #(
   input wire [TEN*2-1:0] csr_cfg_bundle;
   input wire [TEN*4-1:0] csr_cfg_kinds;
   input wire [TEN*8-1:0] csr_cfg_admm_budget;
+  input wire [TEN*16-1:0] csr_cfg_dl_lead;
+  input wire [15:0] csr_host_sym_cycles;
 
   // TIME
   input wire sym_stb;
@@ -218,6 +222,9 @@ module mtr_sched_admit #(
     else s1_code = VE_NONE;
   end
 
+  // A lead of a whole symbol or more moves a DL job's run into the interval two before its symbol.
+  wire lead_whole = (csr_cfg_dl_lead[s1_ten*16+:16] >= csr_host_sym_cycles);
+
   wire [IDX_W-1:0] slot_start = s1_cur_idx + {{(IDX_W - 6) {1'b0}}, slot_offset} -
       {{(IDX_W - 4) {1'b0}}, s1_cur_sym};
 
@@ -239,11 +246,13 @@ module mtr_sched_admit #(
   reg [3:0] s2_iter;
   reg [1:0] s2_bundle;
   reg [IDX_W-1:0] s2_slot_start;
+  reg s2_lead_whole;
 
   wire [IDX_W-1:0] s2_tsym = s2_slot_start + ((s2_type == JOB_EST) ? {IDX_W{1'b0}} :
       {{(IDX_W - 4) {1'b0}}, s2_sym});
   wire [IDX_W-1:0] s2_bidx = s2_slot_start - 1'b1;
-  wire [IDX_W-1:0] s2_charge_idx = (s2_type == JOB_DL) ? s2_tsym - 1'b1 : s2_tsym;
+  wire [IDX_W-1:0] s2_dl_back = s2_lead_whole ? {{(IDX_W - 2) {1'b0}}, 2'd2} : {{(IDX_W - 1) {1'b0}}, 1'b1};
+  wire [IDX_W-1:0] s2_charge_idx = (s2_type == JOB_DL) ? s2_tsym - s2_dl_back : s2_tsym;
   wire [2:0] s2_shift = {1'b0, s2_bundle} + 3'd1;
   wire [4:0] s2_bmask = (5'd2 << s2_bundle) - 1'b1;
   wire [8:0] s2_g0 = s2_prb0 >> s2_shift;
@@ -463,6 +472,7 @@ module mtr_sched_admit #(
     s2_iter <= d_iter;
     s2_bundle <= t_bundle;
     s2_slot_start <= slot_start;
+    s2_lead_whole <= lead_whole;
 
     s3_ten <= s2_ten;
     s3_code <= s2_code;

@@ -8,6 +8,7 @@ module mtr_sched_issue #(
     clk,
     rst_n,
     cand_rdy,
+    cand_rsv,
     cand_jid,
     cand_mod,
     cand_lay,
@@ -15,6 +16,7 @@ module mtr_sched_issue #(
     cand_addr,
     cand_lastj,
     choose_gnt,
+    choose_rsv,
     gate,
     sch_ap_pf_valid,
     sch_ap_pf_tenant,
@@ -38,7 +40,8 @@ module mtr_sched_issue #(
   localparam AW = $clog2(8 * ANT * LAY);
   localparam TEN_W = (TEN > 1) ? $clog2(TEN) : 1;
   localparam REC_WORDS = 3 * ANT / 8 + 1;
-  localparam PF_LEAD_INT = REC_WORDS + 5;
+  localparam SLOT_WORDS = (3 * LAY + 7) / 8;
+  localparam PF_LEAD_INT = REC_WORDS + SLOT_WORDS + 5;
   localparam [5:0] PF_LEAD = PF_LEAD_INT[5:0];
 
   input wire clk;
@@ -46,6 +49,7 @@ module mtr_sched_issue #(
 
   // CANDIDATES
   input wire [TEN-1:0] cand_rdy;
+  input wire [TEN-1:0] cand_rsv;  // deficit covers the candidate's cost
   input wire [TEN*4-1:0] cand_jid;
   input wire [TEN*2-1:0] cand_mod;
   input wire [TEN*5-1:0] cand_lay;
@@ -53,6 +57,7 @@ module mtr_sched_issue #(
   input wire [TEN*AW-1:0] cand_addr;
   input wire [TEN-1:0] cand_lastj;
   output wire [TEN-1:0] choose_gnt;
+  output wire choose_rsv;  // class of the choice
   input wire [TEN-1:0] gate;  // tenant in soft reset
 
   // PREFETCH
@@ -95,7 +100,7 @@ module mtr_sched_issue #(
   reg              pf_busy;
 
   reg              op_valid;
-  reg  [  OPM_W-1:0] op_meta;
+  reg  [OPM_W-1:0] op_meta;
 
   wire             issue = cur_valid && !gate[cur_ten];
   wire             cur_end = cur_valid && (gate[cur_ten] || (cur_left == 6'd1));
@@ -109,17 +114,24 @@ module mtr_sched_issue #(
   wire [  TEN-1:0] rr_gnt;
   wire             choose = slot_free && choose_time && (rr_gnt != {TEN{1'b0}});
 
+  // CLASSES
+  // Slack requests count only when no tenant requests in the reserved class.
+  wire [  TEN-1:0] req_ready = cand_rdy & ~gate;
+  wire [  TEN-1:0] req_rsv = req_ready & cand_rsv;
+  wire             any_rsv = (req_rsv != {TEN{1'b0}});
+
   mtr_sched_rr #(
       .N(TEN)
   ) u_rr (
       .clk    (clk),
       .rst_n  (rst_n),
-      .req    (cand_rdy & ~gate),
+      .req    (any_rsv ? req_rsv : req_ready),
       .advance(choose),
       .gnt    (rr_gnt)
   );
 
   assign choose_gnt = choose ? rr_gnt : {TEN{1'b0}};
+  assign choose_rsv = any_rsv;
 
   reg [TEN_W-1:0] pick;
   integer i;

@@ -90,7 +90,9 @@ module mtr_sched_ten #(
     cand_n,
     cand_addr,
     cand_lastj,
+    cand_rsv,
     choose_gnt,
+    choose_rsv,
     pop,
     lastj_issued,
     lastj_jid,
@@ -223,7 +225,9 @@ module mtr_sched_ten #(
   output wire [2:0] cand_n;
   output wire [AW-1:0] cand_addr;
   output wire cand_lastj;
+  output wire cand_rsv;
   input wire choose_gnt;
+  input wire choose_rsv;
 
   // ISSUE FEEDBACK
   input wire pop;
@@ -589,7 +593,9 @@ module mtr_sched_ten #(
       .cand_n         (cand_n),
       .cand_addr      (cand_addr),
       .cand_lastj     (cand_lastj),
+      .cand_rsv       (cand_rsv),
       .choose_gnt     (choose_gnt),
+      .choose_rsv     (choose_rsv),
       .pop            (pop),
       .lastj_issued   (lastj_issued),
       .lastj_jid      (lastj_jid),

@@ -67,7 +67,9 @@ module mtr_sched_ul #(
     cand_n,
     cand_addr,
     cand_lastj,
+    cand_rsv,
     choose_gnt,
+    choose_rsv,
     pop,
     lastj_issued,
     lastj_jid,
@@ -169,7 +171,9 @@ module mtr_sched_ul #(
   output wire [2:0] cand_n;
   output wire [AW-1:0] cand_addr;
   output wire cand_lastj;
+  output wire cand_rsv;
   input wire choose_gnt;
+  input wire choose_rsv;
 
   // ISSUE FEEDBACK
   input wire pop;
@@ -302,6 +306,7 @@ module mtr_sched_ul #(
   wire [ROOM_W+1:0] room_need = {3'd0, rd2_need} + EGR_SLACK[ROOM_W+1:0];
 
   assign cand_rdy = rd3_valid && cand_live;
+  assign cand_rsv = (deficit >= rd3_cost);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -607,8 +612,8 @@ module mtr_sched_ul #(
       end
       if (sym_stb) begin
         deficit <= cfg_rsv;
-      end else if (choose_gnt) begin
-        deficit <= (deficit > rd3_cost) ? deficit - rd3_cost : 16'd0;
+      end else if (choose_gnt && choose_rsv) begin
+        deficit <= deficit - rd3_cost;
       end
       if (choose_gnt) begin
         last_e    <= ij;

@@ -2,6 +2,7 @@
 
 #include <cinttypes>
 #include <cstdio>
+#include <algorithm>
 #include <cstdlib>
 #include <deque>
 #include <memory>
@@ -172,10 +173,14 @@ int main(int argc, char** argv) {
   int fault_ten = -1;  // the next prefetch of this tenant faults
   bool pf_faulting = false;
   bool shadow_full = false;
+  bool pf_hold = false;  // apply reports its shadow set busy
   std::deque<std::pair<uint64_t, uint16_t>> dm_pipe;
   bool pf_done_seen = false;
   long op_cycles = 0, first_op = -1, last_op = -1;
   int bundle_code = 1;
+  std::vector<std::pair<long, int>> pf_log;  // (choice cycle, tenant) of every prefetch
+  std::vector<long> stb_log;                 // cycles with sym_stb
+  int last_ev = -1;                          // event seen with the last push_done, tenant, source, code
 
   // CONFIGURATION
   auto configure = [&]() {
@@ -222,6 +227,7 @@ int main(int argc, char** argv) {
     }
     dut->sym_stb = sym_stb;
     dut->slot_stb = slot_stb;
+    if (sym_stb) stb_log.push_back((long)cycle);
 
     // io inputs
     uint64_t avail = 0, room = 0;
@@ -265,7 +271,7 @@ int main(int argc, char** argv) {
     // apply prefetch
     dut->ap_sch_pf_done = (pf_timer == 0);
     dut->ap_sch_pf_fault = (pf_timer == 0) && pf_faulting;
-    dut->ap_sch_pf_ready = (pf_timer < 0) && !shadow_full;
+    dut->ap_sch_pf_ready = (pf_timer < 0) && !shadow_full && !pf_hold;
 
     // demapper output
     dut->dm_io_valid = 0;
@@ -342,12 +348,15 @@ int main(int argc, char** argv) {
       Bank& bk = ten[dut->sch_cm_rel_tenant].bank[dut->sch_cm_rel_bank];
       if (bk.refs > 0) bk.refs--;
     }
+    if (dut->sch_csr_ev_valid && dut->sch_csr_ev_src == 0)
+      last_ev = (dut->sch_csr_ev_tenant << 8) | (dut->sch_csr_ev_src << 4) | dut->sch_csr_ev_code;
     if (dut->sch_ap_pf_drop) shadow_full = false;
     if (dut->sch_ap_pf_valid) {
       check(pf_timer < 0, "prefetch while busy", pf_timer, -1);
       check(!shadow_full, "prefetch over a waiting record", 1, 0);
       pf_timer = kPfLatency;
       pf_ten = dut->sch_ap_pf_tenant;
+      pf_log.push_back({(long)cycle - 1, pf_ten});
       shadow_full = false;
       pf_faulting = (pf_ten == fault_ten);
       if (pf_faulting) fault_ten = -1;
@@ -485,6 +494,7 @@ int main(int argc, char** argv) {
     dut->csr_sch_push_desc[0] = w0;
     dut->csr_sch_push_desc[1] = w1;
     dut->csr_sch_push_desc[2] = w2;
+    last_ev = -1;
     int wait = 0;
     step();
     while (!dut->sch_csr_push_done) {
@@ -969,6 +979,205 @@ int main(int argc, char** argv) {
     check(ten[t].avail == 0, "ring emptied", ten[t].avail, 0);
     ten[t].eager = false;
     std::printf("next receive: %zu vectors, jobs %d and %d\n", log.size(), first_jid, second_jid);
+  }
+
+  // DEFICIT CLASSES: every vector of four tenants waits, and each choice is replayed against the
+  // arbitration rules with the testbench's own deficits and round-robin pointer.
+  {
+    const int nprb = 30;
+    const int turn = std::max(48, kPa + 7);
+    std::vector<long> costs;  // batches of one job in PRB order, 4-PRB groups
+    for (int prb = 0; prb < nprb; prb += 4) costs.push_back(std::max(12 * std::min(4, nprb - prb), kPm));
+    long job = 0;
+    for (long c : costs) job += c;
+    // all reserved, two reserved, all slack, and three reserved with room left for the short last batch
+    const long rsv[4] = {2 * 48 + 4, job + 10, 0, 3 * 48 + std::max(24, kPm) + 4};
+    for (int t = 0; t < kTen; ++t) {
+      ten[t].feed = false;
+      set_rsv(t, 60000);
+    }
+    while (!(sym == 2)) run(1);
+    int target = (slot + 1) & 255;
+    for (int t = 0; t < kTen; ++t) {
+      Desc est;
+      est.type = EST, est.slot = target, est.prb0 = 0, est.nprb = 32, est.layers = 4, est.tag = 210 + t;
+      expect_push("est for classes", t, est, VE_NONE, ST_OK);
+      Desc ul;
+      ul.type = UL, ul.slot = target, ul.sym = 0, ul.prb0 = 0, ul.nprb = nprb, ul.layers = 4, ul.mod = 3;
+      ul.tag = 220 + t;
+      expect_push("ul for classes", t, ul, VE_NONE, ST_OK);
+    }
+    const int all = (1 << kTen) - 1;
+    for (int i = 0; i < 20 * kSymCycles && (dut->sch_io_rx_act & all) != all; ++i) run(1);
+    check((dut->sch_io_rx_act & all) == all, "four jobs receiving", dut->sch_io_rx_act & all, all);
+    run(2);
+    pf_hold = true;
+    for (int t = 0; t < kTen; ++t) {
+      ten[t].avail += ten[t].rx_left;
+      ten[t].rx_left = 0;
+      set_rsv(t, rsv[t]);
+    }
+    dut->io_sch_rx_done = all;
+    dut->io_sch_rx_status = 0;
+    dut->eval();
+    size_t strobes_before = stb_log.size();
+    while (stb_log.size() == strobes_before) run(1);
+    run(10);
+    for (int t = 0; t < kTen; ++t)
+      check((long)(dut->sch_csr_status[t] >> 16) == rsv[t], "deficit loaded at the strobe", dut->sch_csr_status[t] >> 16,
+            rsv[t]);
+    int ptr = pf_log.empty() ? kTen - 1 : pf_log.back().second;
+    size_t first = pf_log.size();
+    if (getenv("TB_TRACE"))
+      for (int t = 0; t < kTen; ++t)
+        std::printf("class start t%d avail %d status %08x rx %x\n", t, ten[t].avail, (unsigned)dut->sch_csr_status[t],
+                    dut->sch_io_rx_act);
+    long release = (long)cycle;
+    pf_hold = false;
+    run(costs.size() * kTen * 60 + 2 * kSymCycles);
+
+    long deficit[4];
+    size_t next[4] = {0, 0, 0, 0};
+    long work_since[4];
+    for (int t = 0; t < kTen; ++t) deficit[t] = rsv[t], work_since[t] = release;
+    size_t si = 0;
+    while (si < stb_log.size() && stb_log[si] < release) ++si;
+    int reserved = 0, slack = 0;
+    long worst = 0;
+    for (size_t i = first; i < pf_log.size(); ++i) {
+      long c = pf_log[i].first;
+      int got = pf_log[i].second;
+      while (si < stb_log.size() && stb_log[si] < c) {
+        for (int t = 0; t < kTen; ++t) {
+          bool had = next[t] < costs.size() && deficit[t] >= costs[next[t]];
+          deficit[t] = rsv[t];
+          if (!had) work_since[t] = stb_log[si] + 1;
+        }
+        ++si;
+      }
+      int want = -1;
+      bool cls = false;
+      for (int k = 1; k <= kTen && want < 0; ++k) {
+        int u = (ptr + k) % kTen;
+        if (next[u] < costs.size() && deficit[u] >= costs[next[u]]) want = u, cls = true;
+      }
+      for (int k = 1; k <= kTen && want < 0; ++k) {
+        int u = (ptr + k) % kTen;
+        if (next[u] < costs.size()) want = u;
+      }
+      check(got == want, "choice against the arbitration rules", got, want);
+      if (getenv("TB_TRACE") || got != want)
+        std::printf("choice %zu cycle %ld got %d want %d ptr %d deficits %ld %ld %ld %ld next %zu %zu %zu %zu\n", i - first,
+                    c - release, got, want, ptr, deficit[0], deficit[1], deficit[2], deficit[3], next[0], next[1],
+                    next[2], next[3]);
+      if (got != want) break;
+      bool strobe_now = si < stb_log.size() && stb_log[si] == c;
+      if (cls) {
+        worst = std::max(worst, c - work_since[got]);
+        if (!strobe_now) deficit[got] -= costs[next[got]];
+        ++reserved;
+      } else {
+        ++slack;
+      }
+      ++next[got];
+      ptr = got;
+      for (int t = 0; t < kTen; ++t) {
+        bool has = next[t] < costs.size() && deficit[t] >= costs[next[t]];
+        if (t == got || !has) work_since[t] = c + 1;
+      }
+    }
+    for (int t = 0; t < kTen; ++t) check(next[t] == costs.size(), "batches chosen", next[t], costs.size());
+    check(reserved > 0 && slack > 0, "both classes used", reserved, slack);
+    check(worst <= (kTen + 1) * turn, "reserved wait within the bound", worst, (kTen + 1) * turn);
+    for (int t = 0; t < kTen; ++t) {
+      check(ten[t].expect.empty(), "class completions", ten[t].expect.size(), 0);
+      ten[t].feed = true;
+      set_rsv(t, 60000);
+    }
+    std::printf("classes: %d reserved, %d slack, longest reserved wait %ld of %d\n", reserved, slack, worst,
+                (kTen + 1) * turn);
+  }
+
+  // ADMISSION BY THE INTERVAL IN WHICH A JOB RUNS
+  {
+    while (!(sym == 2)) run(1);
+    const int s1 = (slot + 1) & 255, s2 = (slot + 2) & 255;
+    // An UL job of symbol 13 and a DL job of symbol 0 of the next slot run in one interval.
+    qsetp(dut->csr_cfg_kinds, 4 * 3, 4, 0xF);
+    Desc ul;
+    ul.type = UL, ul.slot = s1, ul.sym = 13, ul.prb0 = 0, ul.nprb = 9, ul.tag = 20;
+    Desc dl = ul;
+    dl.type = DL, dl.kind = ZF, dl.slot = s2, dl.sym = 0, dl.nprb = 7, dl.tag = 21;
+    long cu = job_cost(ul, bundle_code, 4), cd = job_cost(dl, bundle_code, 4);
+    set_rsv(3, cu + cd - 1);
+    expect_push("UL of symbol 13", 3, ul, VE_NONE, -1);
+    expect_push("DL of the next slot shares the interval", 3, dl, VE_ADMIT);
+    set_rsv(3, cu + cd);
+    dl.tag = 22;
+    expect_push("DL of the next slot within R_T", 3, dl, VE_NONE, -1);
+
+    // A lead of a whole symbol moves the DL job two intervals back.
+    qsetp(dut->csr_cfg_kinds, 4 * 0, 4, 0xF);
+    qsetp(dut->csr_cfg_dl_lead, 16 * 0, 16, kSymCycles);
+    ul.slot = s1, ul.sym = 9, ul.tag = 23;
+    set_rsv(0, cu + cd - 1);
+    expect_push("UL of symbol 9", 0, ul, VE_NONE, -1);
+    dl.slot = s1, dl.sym = 11, dl.tag = 24;
+    expect_push("DL of symbol 11 runs in interval 9", 0, dl, VE_ADMIT);
+    dl.sym = 10, dl.tag = 25;
+    expect_push("DL of symbol 10 runs in interval 8", 0, dl, VE_NONE, -1);
+    qsetp(dut->csr_cfg_dl_lead, 16 * 0, 16, 200);
+    dl.sym = 12, dl.tag = 26;
+    expect_push("DL of symbol 12 with a short lead runs in interval 11", 0, dl, VE_NONE, -1);
+    qsetp(dut->csr_cfg_kinds, 4 * 0, 4, 0x7);
+    qsetp(dut->csr_cfg_kinds, 4 * 3, 4, 0x7);
+
+    // 2-PRB bundles at K = 8: every 24-vector batch iterates for 8 tile round trips.
+    Desc adm;
+    adm.type = UL, adm.slot = s1, adm.sym = 12, adm.prb0 = 2, adm.nprb = 8, adm.kind = ADMM, adm.iter = 8, adm.tag = 27;
+    qsetp(dut->csr_cfg_bundle, 2 * 3, 2, 0);
+    long ca = job_cost(adm, 0, 4);
+    check(ca == 4L * (std::max(24, kPa) + 8 * 12), "2-PRB ADMM cost from the rules", ca, 4L * (std::max(24, kPa) + 96));
+    set_rsv(3, ca - 1);
+    expect_push("2-PRB ADMM K=8 above R_T", 3, adm, VE_ADMIT);
+    set_rsv(3, ca);
+    adm.tag = 28;
+    expect_push("2-PRB ADMM K=8 at R_T", 3, adm, VE_NONE, -1);
+    qsetp(dut->csr_cfg_bundle, 2 * 3, 2, bundle_code);
+
+    // Two 100 MHz carriers: ADMM at K = 3 beside MMSE fits, a second ADMM carrier does not.
+    qsetp(dut->csr_cfg_nprb, 9 * 0, 9, 273);
+    qsetp(dut->csr_cfg_nprb, 9 * 1, 9, 273);
+    Desc car;
+    car.type = UL, car.slot = s2, car.sym = 2, car.prb0 = 0, car.nprb = 273, car.layers = 16 < kLay ? 16 : kLay;
+    car.kind = ADMM, car.iter = 3, car.tag = 30;
+    Desc mm = car;
+    mm.kind = MMSE, mm.tag = 31;
+    long cadmm = job_cost(car, bundle_code, 4), cmmse = job_cost(mm, bundle_code, 4);
+    if (kAnt == 64) {
+      check(cadmm == 5780, "ADMM carrier cost", cadmm, 5780);
+      check(cmmse == 3290, "MMSE carrier cost", cmmse, 3290);
+    }
+    set_rsv(0, 5800);
+    set_rsv(1, 3400);
+    expect_push("ADMM carrier", 0, car, VE_NONE, -1);
+    expect_push("MMSE carrier beside it", 1, mm, VE_NONE, -1);
+    car.sym = 3, car.tag = 32;
+    set_rsv(0, kAnt == 64 ? 5780 : cadmm);
+    set_rsv(1, 11400 - (kAnt == 64 ? 5780 : cadmm));
+    expect_push("first ADMM carrier of two", 0, car, VE_NONE, -1);
+    car.tag = 33;
+    expect_push("second ADMM carrier refused", 1, car, VE_ADMIT);
+    run(4);
+    int want_ev = (1 << 8) | (0 << 4) | 9;
+    check(last_ev == want_ev, "VE_ADMIT in the error log of tenant 1", last_ev, want_ev);
+    qsetp(dut->csr_cfg_nprb, 9 * 0, 9, 64);
+    qsetp(dut->csr_cfg_nprb, 9 * 1, 9, 64);
+    for (int t = 0; t < kTen; ++t) set_rsv(t, 60000);
+    run(32 * kSymCycles);
+    for (int t = 0; t < kTen; ++t) check(ten[t].expect.empty(), "interval admission completions", ten[t].expect.size(), 0);
+    std::printf("interval admission: UL %ld DL %ld, ADMM 2-PRB K=8 %ld, carriers ADMM %ld MMSE %ld\n", cu, cd, ca,
+                cadmm, cmmse);
   }
 
   for (int t = 0; t < kTen; ++t) check(ten[t].expect.empty(), "all completions", ten[t].expect.size(), 0);

@@ -1,0 +1,81 @@
+// Bound assertions for one completion queue: one post per reserved entry, retire in order.
+
+// The disable conditions sample rst_n on the clock while the design uses it asynchronously.
+/* verilator lint_off SYNCASYNCNET */
+module mtr_sched_cq_chk (
+    input wire        clk,
+    input wire        rst_n,
+    input wire        ten_rst,
+    input wire        alloc,
+    input wire        post_a_valid,
+    input wire [ 3:0] post_a_jid,
+    input wire        post_b_valid,
+    input wire [ 3:0] post_b_jid,
+    input wire        post_c_valid,
+    input wire [ 3:0] post_c_jid,
+    input wire [15:0] entry_done,
+    input wire [ 4:0] ptr_alloc,
+    input wire [ 4:0] ptr_retire,
+    input wire [ 4:0] ptr_head
+);
+
+  // An entry is open from its reservation until its post.
+  function automatic open_entry(input [3:0] jid, input [4:0] alloc_ptr, input [4:0] retire_ptr,
+                                input [15:0] done);
+    reg [3:0] offset;
+    begin
+      offset = jid - retire_ptr[3:0];
+      open_entry = ({1'b0, offset} < (alloc_ptr - retire_ptr)) && !done[jid];
+    end
+  endfunction
+
+  // ONE POST PER JOB
+  a_post_a_open :
+  assert property (@(posedge clk) disable iff (!rst_n || ten_rst) post_a_valid |-> open_entry(
+      post_a_jid, ptr_alloc, ptr_retire, entry_done
+  ));
+  a_post_b_open :
+  assert property (@(posedge clk) disable iff (!rst_n || ten_rst) post_b_valid |-> open_entry(
+      post_b_jid, ptr_alloc, ptr_retire, entry_done
+  ));
+  a_post_c_open :
+  assert property (@(posedge clk) disable iff (!rst_n || ten_rst) post_c_valid |-> open_entry(
+      post_c_jid, ptr_alloc, ptr_retire, entry_done
+  ));
+  a_posts_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !((post_a_valid && post_b_valid && (post_a_jid == post_b_jid)) ||
+        (post_a_valid && post_c_valid && (post_a_jid == post_c_jid)) ||
+        (post_b_valid && post_c_valid && (post_b_jid == post_c_jid))));
+
+  // ORDER
+  a_pointer_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((ptr_retire - ptr_head) <= (ptr_alloc - ptr_head)) && ((ptr_alloc - ptr_head) <= 5'd16));
+  a_retire_one :
+  assert property (@(posedge clk) disable iff (!rst_n) (ptr_retire != $past(
+      ptr_retire
+  )) |-> (ptr_retire == $past(
+      ptr_retire
+  ) + 5'd1));
+  a_no_alloc_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> ((ptr_alloc - ptr_head) < 5'd16));
+
+endmodule
+
+bind mtr_sched_cq mtr_sched_cq_chk u_mtr_sched_cq_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ten_rst     (ten_rst),
+    .alloc       (alloc),
+    .post_a_valid(post_a_valid),
+    .post_a_jid  (post_a_jid),
+    .post_b_valid(post_b_valid),
+    .post_b_jid  (post_b_jid),
+    .post_c_valid(post_c_valid),
+    .post_c_jid  (post_c_jid),
+    .entry_done  (entry_done),
+    .ptr_alloc   (ptr_alloc),
+    .ptr_retire  (ptr_retire),
+    .ptr_head    (ptr_head)
+);
