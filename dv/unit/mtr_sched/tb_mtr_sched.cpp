@@ -138,6 +138,7 @@ struct Tenant {
   int cut_status = 0;
   int est_block = -1;            // EST jobs of this slot never finish
   bool hold = false;             // software leaves the completion queue alone
+  int feed_pct = 100;            // chance in percent that a vector arrives in a cycle
   std::vector<int> opened;
   std::vector<std::pair<int, int>> terms;
   int rels = 0, cancels = 0;
@@ -426,7 +427,8 @@ int main(int argc, char** argv) {
       int rsym = qfield(next ? dut->sch_io_rx_next_sym : dut->sch_io_rx_sym, 4 * t, 4);
       int rslot = qfield(next ? dut->sch_io_rx_next_slot : dut->sch_io_rx_slot, 8 * t, 8);
       bool started = ten[t].eager || (((slot - rslot) & 255) < 128 && (slot != rslot || sym >= rsym));
-      if (act && ten[t].feed && ten[t].feed_budget != 0 && started && ten[t].rx_left > 0 && !gate) {
+      bool arrives = ten[t].feed_pct >= 100 || (int)(rng() % 100) < ten[t].feed_pct;
+      if (act && ten[t].feed && arrives && ten[t].feed_budget != 0 && started && ten[t].rx_left > 0 && !gate) {
         ten[t].avail++;
         ten[t].given++;
         ten[t].given_log.push_back({(long)cycle, jid});
@@ -1178,6 +1180,46 @@ int main(int argc, char** argv) {
     for (int t = 0; t < kTen; ++t) check(ten[t].expect.empty(), "interval admission completions", ten[t].expect.size(), 0);
     std::printf("interval admission: UL %ld DL %ld, ADMM 2-PRB K=8 %ld, carriers ADMM %ld MMSE %ld\n", cu, cd, ca,
                 cadmm, cmmse);
+  }
+
+  // RANDOM LOAD ON FOUR TENANTS: mixed bundles, batch sizes, reservations and arrival rates. The bound
+  // checker asserts the classes, the deficit and the wait bound in every cycle.
+  for (int round = 0; round < 3; ++round) {
+    while (!(sym == 2)) run(1);
+    const int target = (slot + 1) & 255;
+    long vectors = 0;
+    long ops_before = op_cycles;
+    std::vector<int> bundles(kTen);
+    for (int t = 0; t < kTen; ++t) {
+      set_rsv(t, 60000);
+      bundles[t] = (kAnt == 64) ? rng() % 3 : 1 + rng() % 2;
+      qsetp(dut->csr_cfg_bundle, 2 * t, 2, bundles[t]);
+      Desc est;
+      est.type = EST, est.slot = target, est.prb0 = 0, est.nprb = 32, est.layers = 1 + rng() % kLay;
+      est.tag = 230 + t;
+      expect_push("random est", t, est, VE_NONE, ST_OK);
+      long cost = 0;
+      for (int k = 0; k < 3; ++k) {
+        Desc ul;
+        ul.type = UL, ul.slot = target, ul.sym = k, ul.layers = est.layers, ul.mod = rng() % 4;
+        ul.prb0 = rng() % 12, ul.nprb = 4 + rng() % (29 - ul.prb0), ul.tag = 240 + 4 * t + k;
+        expect_push("random ul", t, ul, VE_NONE, ST_OK);
+        cost = std::max(cost, job_cost(ul, bundles[t], 4));
+        vectors += 12L * ul.nprb;
+      }
+      ten[t].feed_pct = 30 + rng() % 71;
+      set_rsv(t, rng() % (cost + cost / 4 + 1));
+    }
+    while (!(slot == target && sym == 3)) run(1);
+    run(6 * kSymCycles);
+    for (int t = 0; t < kTen; ++t) {
+      check(ten[t].expect.empty(), "random load completions", ten[t].expect.size(), 0);
+      check(ten[t].avail == 0, "random load rings empty", ten[t].avail, 0);
+      ten[t].feed_pct = 100;
+      qsetp(dut->csr_cfg_bundle, 2 * t, 2, bundle_code);
+    }
+    check(op_cycles - ops_before == vectors, "random load ops", op_cycles - ops_before, vectors);
+    std::printf("random load %d: %ld vectors\n", round, vectors);
   }
 
   for (int t = 0; t < kTen; ++t) check(ten[t].expect.empty(), "all completions", ten[t].expect.size(), 0);
