@@ -281,6 +281,11 @@ actually built: ``x_k = mu_k s_k + e_k`` with unit-energy symbols s, where
 ``e_k`` (interference and noise) has variance ``v_k x 2^(vexp - 16)``. How
 each field is computed is in the filter build section.
 
+A ZF record holds the precoder of the group, coefficient [layer k][antenna a]
+being entry P[a][k]. Its header has kind, shift, layers and the floor bit,
+and the array computes ``out[a] = sat16(round(sum_k w[k][a] s[k] >> shift))``
+from Q3.12 layer samples s (the ZF precoder in the filter build section).
+
 ADMM and AUTO banks have a side area after their records, at bank start +
 ``REC_WORDS`` x G where G is the job's group count. It holds inverse slots of
 ``SIDE_WORDS`` = ceil(3 ``LAY`` / 8) words (6 at full size). Slot s starts at

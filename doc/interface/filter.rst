@@ -138,6 +138,26 @@ ready handshake. It leaves at most 10 cycles after the last row is taken.
      - as the group tag
      - group tag
 
+ZF regularization
+^^^^^^^^^^^^^^^^^
+
+A group of kind ``KIND_ZF`` builds a regularized ZF precoder. Its
+regularization is alpha = L sigma^2 / P, the regularization factor of
+"MIMO Detection and Precoding Architectures", section 3.4.3 "Precoding
+schemes", with L the job's layer count (the number of users), sigma^2 the
+tenant's ``csr_cfg_zf_sigma2`` and P its ``csr_cfg_zf_power``. All three are
+taken at row 0. The divide is replaced by the reciprocal unit (``IN_W`` = 32):
+
+1. (r, p) = ``mtr_recip`` of P, so 1/P = r x 2^-(23+p).
+2. alpha = min(round((L x sigma^2 x r) >> (23 + p)), 2^32 - 1), where the
+   product is exact (at most 60 bits).
+
+P = 0 gives r = 0 and alpha = 0. alpha is an integer in LSB^2 of y and takes
+the place of rho for the group everywhere below (bound m, N(rho) on
+``gr_ldl_rho``, and so the regularization in ``mtr_ldl`` and the inverse in
+``mtr_filt``). The floor is applied as for every other kind. Software scales
+sigma^2 so that L sigma^2 / P comes out in LSB^2 of the channel estimate.
+
 H buffer
 ^^^^^^^^
 
@@ -335,7 +355,7 @@ Reciprocal and inverse square root
 
 ``mtr_recip`` and ``mtr_rsqrt`` take one unsigned input per cycle and return
 a mantissa and exponent after a fixed latency (6 and 8 cycles). The input
-width ``IN_W`` is a parameter of at most 32 bits. The table is fixed
+width ``IN_W`` is a parameter of at most 64 bits. The table is fixed
 (``rtl/common/mtr_recip_table.vh`` and ``mtr_rsqrt_table.vh``).
 
 .. list-table::

@@ -4,7 +4,7 @@ Filter and record
 ``mtr_filt`` takes the L^-1 beats of a group from ``mtr_ldl``, forms the
 upper triangle of A^-1 = L^-H D^-1 L^-1, multiplies it by H^H read back from
 the H buffer, quantizes the result and writes the group's record to
-``mtr_cmem``. The header carries the gain and the error variance of the filter
+``mtr_cmem``. The same steps build the MMSE equalizer and the ZF precoder. The header carries the gain and the error variance of the filter
 that was actually built, including the effect of a floored pivot.
 
 Three stages work on consecutive groups at once: the inverse (about 200
@@ -150,22 +150,89 @@ With V_max = max over k < L of V_k and bV = bitlen(V_max):
 So v_k = v x 2^(vexp - 16), the largest v field lies in [2^15, 2^16), and
 vexp lies in [-63, 8].
 
+ZF precoder
+^^^^^^^^^^^
+
+A group of kind ``KIND_ZF`` runs the same inverse and filter product, with
+alpha in place of rho (see ZF regularization). The precoder is
+P = conj(H) (A^-1)^T with A = G + alpha I, and its entry P[a][k] equals
+W[k][a], so F already holds the precoder transposed as the record stores it
+(coefficient [layer k][antenna a] = P[a][k]). Only the coefficient step
+differs. The gain and interference terms of the inverse stage are computed
+but not used.
+
+The precoder is scaled so that the squared Frobenius norm of the group's
+precoder equals the tenant's ``csr_cfg_zf_power``, written Pw below and taken
+when ``mtr_filt`` takes row 0 of the group from ``mtr_ldl``. (``mtr_gram``
+takes the same register at row 0 of the estimates, and both agree as long as
+software changes it only between ZF jobs.)
+
+Norm. The product stage accumulates the norm while it computes F. With
+t = E - b + 24 and sN = max(floor(t / 2) - 20, 0):
+
+1. Fn[k][a] = sat22(round(F[k][a] >> sN)) on I and Q (no rounding when
+   sN = 0).
+2. NF = sum over k and a of Re(Fn[k][a])^2 + Im(Fn[k][a])^2, exact (below
+   2^54).
+
+Because F F^H = U G U is bounded by 2^(E-b) U, every part of F is below
+about 2^((E - b + 23) / 2), so the parts of Fn stay below about 2^21 and
+the saturation only guards against rounding in U.
+
+Gain. With (m1, q1) = ``mtr_rsqrt`` of NF (``IN_W`` = 54) and
+(m2, q2) = ``mtr_rsqrt`` of Pw (``IN_W`` = 32):
+
+3. s = round((Pw x m2) >> 2 q2) (no rounding when q2 = 0), which is
+   sqrt(Pw) x 2^(23 - q2).
+4. gm = round((s x m1) >> 23), at most 25 bits.
+
+The gain sqrt(Pw / ||F||^2) is then gm x 2^(q2 - q1 - sN - 23). NF = 0 or
+Pw = 0 gives gm = 0 and an all-zero precoder.
+
+Coefficients. With bF = bitlen(f_max) as in the coefficient step,
+sF = max(bF - 23, 0) and bg = bitlen(gm):
+
+5. Fr[k][a] = round(F[k][a] >> sF) on I and Q (no rounding when sF = 0).
+6. shift = min(max(46 - bF - bg - q2 + q1 + sN, 0), 63).
+7. z = min(max(shift + sF + q2 - q1 - sN - 35, -52), 12).
+8. w[k][a] = sat12((Fr[k][a] x gm) << z) for z >= 0 and
+   sat12(round((Fr[k][a] x gm) >> -z)) for z < 0, on I and Q separately,
+   the product being exact (at most 50 bits).
+
+When the shift is not clamped, the largest |I| or |Q| mantissa lies in
+[512, 2047].
+
+Output format. The array runs a ZF record in its 64 x 16 mode and computes,
+on I and Q separately,
+
+   out[a] = sat16(round(sum over k of w[k][a] s[k] >> shift))
+
+with the layer samples s[k] in Q3.12 (a unit-energy symbol has magnitude
+2^12). A coefficient then stands for w x 2^(12 - shift) LSB of the antenna
+sample per unit symbol, and for independent unit-energy layer symbols the
+sum over a of the mean power of out[a] is Pw in LSB^2 of the antenna
+sample, before ``mtr_dlout`` applies its gain.
+
+Timing. NF is complete with the last entry of F, and the gain is ready
+within 20 cycles of it. The output stage is unchanged, so a ZF group keeps
+the interval of 300 cycles.
+
 Header and record
 ^^^^^^^^^^^^^^^^^
 
-The header (layout in the cmem section) gets kind ``KIND_MMSE``, the shift,
-L, the floor bit (``ldl_flt_floor``), vexp, side slot zero and the mu and v
-fields. The coefficient words carry w[k][a] at index n = k x ``ANT`` + a.
+The header (layout in the cmem section) of an MMSE record gets kind
+``KIND_MMSE``, the shift, L, the floor bit (``ldl_flt_floor``), vexp, side
+slot zero and the mu and v fields. A ZF record gets kind ``KIND_ZF``, its
+shift, L and the floor bit, with vexp, side slot and every mu and v field
+zero. The coefficient words carry w[k][a] at index n = k x ``ANT`` + a.
 Group g of the job is written to ``ldl_flt_base`` + ``REC_WORDS`` x g + word,
 one write per word. Words 1 to ``REC_CWORDS`` go first in order and the
 header (word 0) goes last, because the noise term needs every coefficient of
 the group. No reader takes a record before its EST job is done.
 
-Records of every kind are built as MMSE records for now. A group of an ADMM,
-AUTO or ZF job therefore gets an MMSE record and record kind ``KIND_MMSE``.
-The ADMM side slot, the AUTO choice and the ZF precoder take the place of the
-filter product and coefficient steps when they are added, with the same
-inverse, header and output stages.
+ADMM and AUTO records are built as MMSE records for now. A group of an
+ADMM or AUTO job therefore gets an MMSE record and record kind
+``KIND_MMSE``.
 
 Handshakes and completion
 ^^^^^^^^^^^^^^^^^^^^^^^^^
