@@ -21,9 +21,12 @@ rtl/filt/mtr_filt.v
 rtl/filt/mtr_filt_inv.v
 rtl/filt/mtr_filt_out.v
 rtl/filt/mtr_filt_prod.v
+rtl/filt/mtr_filt_gain.v
+rtl/filt/mtr_filt_quant.v
 rtl/gram/mtr_gram.v
 rtl/gram/mtr_gram_norm.v
 rtl/gram/mtr_gram_rank.v
+rtl/gram/mtr_gram_zf.v
 rtl/io/mtr_io.v
 rtl/io/mtr_io_dlq.v
 rtl/io/mtr_io_egress.v

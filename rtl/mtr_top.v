@@ -701,6 +701,10 @@ module mtr_top #(
       .sch_gr_est_jid     (sch_gr_est_jid),
       .csr_cfg_rho        (csr_cfg_rho),
       .csr_cfg_floor      (csr_cfg_floor),
+      // driven by mtr_csr
+      .csr_cfg_zf_sigma2  ({(TEN * 32) {1'b0}}),
+      // driven by mtr_csr
+      .csr_cfg_zf_power   ({(TEN * 32) {1'b0}}),
       .csr_ten_rst        (csr_ten_rst),
       .csr_ten_in_rst     (csr_ten_in_rst),
       .gr_ldl_valid       (gr_ldl_valid),
@@ -822,6 +826,8 @@ module mtr_top #(
       .ldl_flt_layers     (ldl_flt_layers),
       .ldl_flt_base       (ldl_flt_base),
       .ldl_flt_hslot      (ldl_flt_hslot),
+      // driven by mtr_csr
+      .csr_cfg_zf_power   ({(TEN * 32) {1'b0}}),
       .flt_gr_hb_re       (flt_gr_hb_re),
       .flt_gr_hb_raddr    (flt_gr_hb_raddr),
       .gr_flt_hb_rdata    (gr_flt_hb_rdata),

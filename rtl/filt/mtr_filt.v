@@ -1,4 +1,4 @@
-// MMSE filter build from L^-1, D^-1 and H into cmem records.
+// Filter build from L^-1, D^-1 and H into cmem records, MMSE equalizer or ZF precoder.
 
 module mtr_filt #(
     parameter ANT = 64,
@@ -30,6 +30,7 @@ module mtr_filt #(
     ldl_flt_bank,
     ldl_flt_base,
     ldl_flt_hslot,
+    csr_cfg_zf_power,
     flt_gr_hb_re,
     flt_gr_hb_raddr,
     gr_flt_hb_rdata,
@@ -52,6 +53,7 @@ module mtr_filt #(
   // Each module reads only some of the shared sizes and codes.
   /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
+  `include "mtr_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam ENT_W = 24;
@@ -79,6 +81,10 @@ module mtr_filt #(
   localparam GEXP_LSB = RHO_LSB + ENT_W;
   localparam CEXP_LSB = GEXP_LSB + GEXP_W;
   localparam CTX_W = CEXP_LSB + EXP_W + TAG_W;
+  localparam ZCTX_W = 1 + ZF_CFG_W;  // {zf, P}
+  localparam NSH_W = 6;
+  localparam NF_W = 54;
+  localparam GM_W = 25;
 
   input wire clk;
   input wire rst_n;
@@ -89,14 +95,14 @@ module mtr_filt #(
   input wire [IDX_W-1:0] ldl_flt_row;
   // verilator lint_off UNUSEDSIGNAL
   // Rows come in order, so the last flag, the pivots, the minimum pivot, the
-  // mask and the bank are not needed until ADMM, AUTO and ZF records exist.
+  // mask and the bank are not needed until ADMM and AUTO records exist.
   input wire ldl_flt_last;
   input wire [ENT_W-1:0] ldl_flt_pivot;
   input wire [ENT_W-1:0] ldl_flt_minpiv;
-  input wire [1:0] ldl_flt_kind;
   input wire [MASK_W-1:0] ldl_flt_mask;
   input wire ldl_flt_bank;
   // verilator lint_on UNUSEDSIGNAL
+  input wire [1:0] ldl_flt_kind;
   input wire [LAY*ENT_C-1:0] ldl_flt_linv;
   input wire [ENT_W-1:0] ldl_flt_dinv_mant;
   input wire [DEXP_W-1:0] ldl_flt_dinv_exp;
@@ -111,6 +117,9 @@ module mtr_filt #(
   input wire [LAY_W-1:0] ldl_flt_layers;
   input wire [CMEM_AW-1:0] ldl_flt_base;
   input wire [1:0] ldl_flt_hslot;
+
+  // TENANT CONFIGURATION
+  input wire [TEN*ZF_CFG_W-1:0] csr_cfg_zf_power;
 
   // H BUFFER
   output wire flt_gr_hb_re;
@@ -142,6 +151,7 @@ module mtr_filt #(
   // GROUP TAG
   reg [TAG_W-1:0] tag_in;
   reg [SCALE_W-1:0] scale_in;
+  reg [ZCTX_W-1:0] zctx_in;
   wire capture = ldl_flt_valid && flt_ldl_ready;
 
   always @(posedge clk) begin
@@ -157,6 +167,7 @@ module mtr_filt #(
         ldl_flt_floor
       };
       scale_in <= {ldl_flt_exp, ldl_flt_rho};
+      zctx_in <= {ldl_flt_kind == KIND_ZF, csr_cfg_zf_power[ldl_flt_tenant*ZF_CFG_W+:ZF_CFG_W]};
     end
   end
 
@@ -210,6 +221,7 @@ module mtr_filt #(
   reg u_wsel;
   reg u_rsel;
   reg [CTX_W-1:0] u_ctx[0:1];
+  reg [ZCTX_W-1:0] u_zctx[0:1];
   wire [LAY*LAY*ENT_C-1:0] u_flat[0:1];
   wire [IDX_W-1:0] prod_u_row;
   wire [LAY*ENT_C-1:0] prod_u_rowdata;
@@ -273,8 +285,17 @@ module mtr_filt #(
   reg w_cur;
   reg [CTX_W-1:0] w_ctx[0:1];
   reg [FLEN_W-1:0] w_flen[0:1];
+  reg [ZCTX_W-1:0] w_zctx[0:1];
+  reg [NSH_W-1:0] w_nsh[0:1];
   wire [CTX_W-1:0] ctx_head = u_ctx[u_rsel];
+  wire [ZCTX_W-1:0] zctx_head = u_zctx[u_rsel];
   wire prod_start = !prod_busy && u_full[u_rsel] && !w_full[w_wsel];
+  wire [NF_W-1:0] prod_norm;
+
+  // ZF norm shift sN = max(floor((36 - c) / 2) - 20, 0), since E - b = 12 - c.
+  wire signed [EXP_W+1:0] head_cexp = $signed({{2{ctx_head[CEXP_LSB+EXP_W-1]}}, ctx_head[CEXP_LSB+:EXP_W]});
+  wire signed [EXP_W+1:0] head_half = (10'sd36 - head_cexp) >>> 1;
+  wire [NSH_W-1:0] head_nsh = (head_half > 10'sd20) ? (head_half[NSH_W-1:0] - 6'd20) : {NSH_W{1'b0}};
 
   mtr_filt_prod #(
       .ANT(ANT),
@@ -292,6 +313,9 @@ module mtr_filt #(
       .prod_u_free(prod_u_free),
       .prod_done(prod_done),
       .prod_flen(prod_flen),
+      .prod_zf(zctx_head[ZCTX_W-1]),
+      .prod_norm_shift(head_nsh),
+      .prod_norm(prod_norm),
       .flt_gr_hb_re(flt_gr_hb_re),
       .flt_gr_hb_raddr(flt_gr_hb_raddr),
       .gr_flt_hb_rdata(gr_flt_hb_rdata),
@@ -300,6 +324,40 @@ module mtr_filt #(
       .prod_wr_en(prod_wr_en),
       .prod_wr_addr(prod_wr_addr),
       .prod_wr_data(prod_wr_data)
+  );
+
+  // ZF GAIN
+  wire gain_done;
+  wire gain_done_tag;
+  wire [GM_W-1:0] gain_mant;
+  wire [5:0] gain_shift;
+  wire signed [6:0] gain_z;
+  wire [FLEN_W-1:0] gain_fshift;
+  reg [GM_W-1:0] w_gain[0:1];
+  reg [5:0] w_gshift[0:1];
+  reg [6:0] w_gz[0:1];
+  reg [FLEN_W-1:0] w_gfshift[0:1];
+  wire [ZF_CFG_W-1:0] power_cur = w_zctx[w_cur][ZF_CFG_W-1:0];
+
+  mtr_filt_gain #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_gain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .gain_start(prod_done),
+      .gain_tag(w_cur),
+      .gain_norm(prod_norm),
+      .gain_norm_shift(w_nsh[w_cur]),
+      .gain_power(power_cur),
+      .gain_flen(prod_flen),
+      .gain_done(gain_done),
+      .gain_done_tag(gain_done_tag),
+      .gain_mant(gain_mant),
+      .gain_shift(gain_shift),
+      .gain_z(gain_z),
+      .gain_fshift(gain_fshift)
   );
 
   // PRODUCT BUFFER
@@ -326,6 +384,7 @@ module mtr_filt #(
   wire [CTX_W-1:0] ctx_out = w_ctx[w_rsel];
   wire out_start = !out_busy && w_full[w_rsel];
   wire [TAG_W-1:0] tag_out = ctx_out[CTX_W-1-:TAG_W];
+  wire [ZCTX_W-1:0] zctx_out = w_zctx[w_rsel];
 
   mtr_filt_out #(
       .ANT(ANT),
@@ -351,6 +410,11 @@ module mtr_filt #(
       .out_mu(ctx_out[MU_LSB+:LAY*16]),
       .out_intf_exp(ctx_out[IEXP_LSB+:LAY*EXP_W]),
       .out_intf_sum(ctx_out[0+:LAY*ISUM_W]),
+      .out_zf(zctx_out[ZCTX_W-1]),
+      .out_zf_gain(w_gain[w_rsel]),
+      .out_zf_shift(w_gshift[w_rsel]),
+      .out_zf_z(w_gz[w_rsel]),
+      .out_zf_fshift(w_gfshift[w_rsel]),
       .out_free(out_free),
       .out_rd_en(out_rd_en),
       .out_rd_addr(out_rd_addr),
@@ -392,8 +456,8 @@ module mtr_filt #(
         w_wsel <= !w_wsel;
         w_cur  <= w_wsel;
       end
-      if (prod_done) begin
-        w_full[w_cur] <= 1'b1;
+      if (gain_done) begin
+        w_full[gain_done_tag] <= 1'b1;
       end
       if (out_free) begin
         w_full[w_rsel] <= 1'b0;
@@ -404,13 +468,22 @@ module mtr_filt #(
 
   always @(posedge clk) begin
     if (inv_done) begin
-      u_ctx[u_wsel] <= {tag_in, inv_coef_exp, scale_in, inv_mu, inv_intf_exp, inv_intf_sum};
+      u_ctx[u_wsel]  <= {tag_in, inv_coef_exp, scale_in, inv_mu, inv_intf_exp, inv_intf_sum};
+      u_zctx[u_wsel] <= zctx_in;
     end
     if (prod_start) begin
-      w_ctx[w_wsel] <= ctx_head;
+      w_ctx[w_wsel]  <= ctx_head;
+      w_zctx[w_wsel] <= zctx_head;
+      w_nsh[w_wsel]  <= head_nsh;
     end
     if (prod_done) begin
       w_flen[w_cur] <= prod_flen;
+    end
+    if (gain_done) begin
+      w_gain[gain_done_tag] <= gain_mant;
+      w_gshift[gain_done_tag] <= gain_shift;
+      w_gz[gain_done_tag] <= gain_z;
+      w_gfshift[gain_done_tag] <= gain_fshift;
     end
   end
 

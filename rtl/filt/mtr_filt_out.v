@@ -24,6 +24,11 @@ module mtr_filt_out #(
     out_mu,
     out_intf_exp,
     out_intf_sum,
+    out_zf,
+    out_zf_gain,
+    out_zf_shift,
+    out_zf_z,
+    out_zf_fshift,
     out_free,
     out_rd_en,
     out_rd_addr,
@@ -58,6 +63,7 @@ module mtr_filt_out #(
   localparam HALF_AW = FBUF_AW - 1;
   localparam READS = LAY * QUADS;
   localparam FLEN_W = 6;
+  localparam GM_W = 25;
   localparam EXP_W = 8;
   localparam GEXP_W = 6;
   localparam IDX_W = LAY_IDX_W;
@@ -79,9 +85,6 @@ module mtr_filt_out #(
   localparam WQ_DEPTH = 4;
   localparam WQ_CNT_W = $clog2(WQ_DEPTH + 1);
   localparam WQ_W = CMEM_W + CMEM_AW + TEN_W + 4 + 3;  // plus jid and word flags
-  localparam [F_W+12:0] ONE_Q = 1;
-  localparam [F_W+12:0] MAX_Q = 2047;
-  localparam [F_W+12:0] MIN_Q = {{(F_W + 2) {1'b1}}, 11'd0};
   localparam integer READ_LAST_I = READS - 1;
   localparam [HALF_AW:0] READ_LAST = READ_LAST_I[HALF_AW:0];
   localparam [FILL_W:0] CHUNK_SLOTS = 3;
@@ -120,6 +123,11 @@ module mtr_filt_out #(
   input wire [LAY*16-1:0] out_mu;
   input wire [LAY*EXP_W-1:0] out_intf_exp;  // held until out_free
   input wire [LAY*ISUM_W-1:0] out_intf_sum;
+  input wire out_zf;
+  input wire [GM_W-1:0] out_zf_gain;
+  input wire [5:0] out_zf_shift;
+  input wire signed [6:0] out_zf_z;
+  input wire [FLEN_W-1:0] out_zf_fshift;
   output reg out_free;
 
   // PRODUCT BUFFER READ
@@ -160,6 +168,10 @@ module mtr_filt_out #(
   reg [CMEM_W-1:0] header;
   reg [HALF_AW:0] read_count;
   reg [CWORD_W-1:0] word_count;
+  reg zf;
+  reg [GM_W-1:0] zf_gain;
+  reg signed [6:0] zf_z;
+  reg [FLEN_W-1:0] zf_fshift;
 
   // SHIFT AND Z
   wire signed [EXP_W+1:0] coef_exp = {{2{out_coef_exp[EXP_W-1]}}, out_coef_exp};
@@ -181,12 +193,12 @@ module mtr_filt_out #(
   reg [CMEM_W-1:0] header_next;
   always @(*) begin
     header_next = {CMEM_W{1'b0}};
-    header_next[HD_KIND_LSB+:2] = KIND_MMSE;
-    header_next[HD_SHIFT_LSB+:6] = shift_clamp[5:0];
+    header_next[HD_KIND_LSB+:2] = out_zf ? KIND_ZF : KIND_MMSE;
+    header_next[HD_SHIFT_LSB+:6] = out_zf ? out_zf_shift : shift_clamp[5:0];
     header_next[HD_LAY_LSB+:LAY_W] = out_layers;
     header_next[HD_FLOOR_BIT] = out_floor;
     for (n = 0; n < LAY; n = n + 1) begin
-      header_next[HD_LAYER_LSB+n*HD_LAYER_W+:16] = out_mu[n*16+:16];
+      header_next[HD_LAYER_LSB+n*HD_LAYER_W+:16] = out_zf ? 16'd0 : out_mu[n*16+:16];
     end
   end
 
@@ -218,7 +230,7 @@ module mtr_filt_out #(
   reg chunk_valid;
   reg chunk_end;
   reg [IDX_W-1:0] chunk_layer;
-  reg [CHUNK_W-1:0] chunk;
+  wire [CHUNK_W-1:0] chunk;
   reg [ACC_W-1:0] acc;
   reg [FILL_W:0] fill;
   reg header_ready;
@@ -284,52 +296,57 @@ module mtr_filt_out #(
   always @(posedge clk) begin
     read_end <= (read_count[QUAD_AW-1:0] == QUAD_LAST);
     read_layer <= read_count[QUAD_AW+:IDX_W];
-    chunk_end <= read_end;
-    chunk_layer <= read_layer;
     if (state == ST_IDLE && out_start) begin
       rho <= out_rho;
       noise_exp <= noise_exp_next[EXP_W-1:0];
       layers <= out_layers;
+      zf <= out_zf;
+      zf_gain <= out_zf_gain;
+      zf_z <= out_zf_z;
+      zf_fshift <= out_zf_fshift;
     end
   end
 
   // QUANTIZATION
-  function [COEF_W-1:0] quantize;
-    input [F_W-1:0] value;
-    input signed [6:0] z;
-    reg signed [F_W+12:0] wide;
-    reg signed [6:0] right;
-    begin
-      if (z >= 0) begin
-        wide = $signed({{13{value[F_W-1]}}, value}) <<< z;
-      end else begin
-        right = -z;
-        wide = ($signed({{13{value[F_W-1]}}, value}) + $signed(ONE_Q << (right - 7'sd1))) >>> right;
-      end
-      if (wide > $signed(MAX_Q)) begin
-        quantize = 12'h7ff;
-      end else if (wide < $signed(MIN_Q)) begin
-        quantize = 12'h800;
-      end else begin
-        quantize = wide[COEF_W-1:0];
-      end
-    end
-  endfunction
+  reg [1:0] quant_valid;
+  reg [1:0] quant_end;
+  reg [IDX_W-1:0] quant_layer[0:1];
+  wire [CHUNK_W-1:0] quant_chunk;
+
+  mtr_filt_quant #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_quant (
+      .clk(clk),
+      .quant_in(out_rd_data),
+      .quant_mmse_z(coef_shift),
+      .quant_zf(zf),
+      .quant_zf_fshift(zf_fshift),
+      .quant_zf_gain(zf_gain),
+      .quant_zf_z(zf_z),
+      .quant_chunk(quant_chunk)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      quant_valid <= 2'd0;
       chunk_valid <= 1'b0;
     end else begin
-      chunk_valid <= read_valid;
+      quant_valid <= {quant_valid[0], read_valid};
+      chunk_valid <= quant_valid[1];
     end
   end
 
   always @(posedge clk) begin
-    for (n = 0; n < 4; n = n + 1) begin
-      chunk[n*COEF_CPX_W+:COEF_W] <= quantize(out_rd_data[n*2*F_W+:F_W], coef_shift);
-      chunk[n*COEF_CPX_W+COEF_W+:COEF_W] <= quantize(out_rd_data[n*2*F_W+F_W+:F_W], coef_shift);
-    end
+    quant_end <= {quant_end[0], read_end};
+    quant_layer[0] <= read_layer;
+    quant_layer[1] <= quant_layer[0];
+    chunk_end <= quant_end[1];
+    chunk_layer <= quant_layer[1];
   end
+
+  assign chunk = quant_chunk;
 
   // PACKING
   wire [ACC_W-1:0] acc_next = acc | ({{(ACC_W - CHUNK_W) {1'b0}}, chunk} << (fill * 32));
@@ -538,7 +555,7 @@ module mtr_filt_out #(
   always @(posedge clk) begin
     if (state == ST_IDLE && out_start) begin
       header <= header_next;
-    end else if (fields_go) begin
+    end else if (fields_go && !zf) begin
       header[HD_VEXP_LSB+:8] <= vexp;
       for (n = 0; n < LAY; n = n + 1) begin
         if (var_len == {VLEN_W{1'b0}}) begin

@@ -16,6 +16,9 @@ module mtr_filt_prod #(
     prod_u_free,
     prod_done,
     prod_flen,
+    prod_zf,
+    prod_norm_shift,
+    prod_norm,
     flt_gr_hb_re,
     flt_gr_hb_raddr,
     gr_flt_hb_rdata,
@@ -54,6 +57,13 @@ module mtr_filt_prod #(
   localparam integer LAY_END_I = LAY;
   localparam [STEP_W:0] LAY_END = LAY_END_I[STEP_W:0];
   localparam [STEP_W:0] LOAD_END = 4;
+  localparam NSH_W = 6;  // norm shift sN
+  localparam FN_W = 22;  // part of F after the norm shift
+  localparam FN_WIDE_W = 66;  // room for any sN
+  localparam FN_SQ_W = 2 * FN_W - 1;  // at most 2^42
+  localparam FN_SUM_W = FN_SQ_W + 3;
+  localparam NF_W = 54;
+  localparam [FN_WIDE_W-1:0] FN_ONE = 1;
 
   input wire clk;
   input wire rst_n;
@@ -68,6 +78,11 @@ module mtr_filt_prod #(
   output reg prod_u_free;
   output reg prod_done;
   output wire [FLEN_W-1:0] prod_flen;
+
+  // ZF NORM
+  input wire prod_zf;
+  input wire [NSH_W-1:0] prod_norm_shift;
+  output reg [NF_W-1:0] prod_norm;
 
   // H BUFFER
   output reg flt_gr_hb_re;
@@ -96,6 +111,8 @@ module mtr_filt_prod #(
   reg [2:0] load_entry;
   reg [2:0] load_entry_d;
   reg [F_W-1:0] flen_or;
+  reg norm_on;
+  reg [NSH_W-1:0] norm_shift;
 
   wire last_step = (step == STEP_LAST);
   wire last_quad = (quad == QUAD_END);
@@ -126,6 +143,8 @@ module mtr_filt_prod #(
       load_valid <= 1'b0;
       load_entry <= 3'd0;
       load_entry_d <= 3'd0;
+      norm_on <= 1'b0;
+      norm_shift <= {NSH_W{1'b0}};
     end else begin
       prod_u_free <= 1'b0;
       flt_gr_hb_free <= 1'b0;
@@ -143,6 +162,8 @@ module mtr_filt_prod #(
         step <= {STEP_W{1'b0}};
         hslot <= prod_hslot;
         half <= prod_half;
+        norm_on <= prod_zf;
+        norm_shift <= prod_norm_shift;
       end else if (run) begin
         if (last_step) begin
           step <= {STEP_W{1'b0}};
@@ -322,6 +343,85 @@ module mtr_filt_prod #(
 
   assign prod_flen = bit_length(flen_or);
 
+  // ZF NORM OF F
+  // Every part is rounded by sN and saturated to 22 bits before it is squared.
+  function [FN_W-1:0] norm_part;
+    input [F_W-1:0] value;
+    input [NSH_W-1:0] shift;
+    reg [FN_WIDE_W-1:0] wide;
+    reg signed [FN_WIDE_W-1:0] moved;
+    begin
+      wide = {{(FN_WIDE_W - F_W) {value[F_W-1]}}, value};
+      if (shift != {NSH_W{1'b0}}) begin
+        wide = wide + (FN_ONE << (shift - 1'b1));
+      end
+      moved = $signed(wide) >>> shift;
+      if (moved > $signed({{(FN_WIDE_W - FN_W + 1) {1'b0}}, {(FN_W - 1) {1'b1}}})) begin
+        norm_part = {1'b0, {(FN_W - 1) {1'b1}}};
+      end else if (moved < $signed({{(FN_WIDE_W - FN_W + 1) {1'b1}}, {(FN_W - 1) {1'b0}}})) begin
+        norm_part = {1'b1, {(FN_W - 1) {1'b0}}};
+      end else begin
+        norm_part = moved[FN_W-1:0];
+      end
+    end
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  // The square of a 22-bit part is at most 2^42.
+  function [FN_SQ_W-1:0] norm_square;
+    input [FN_W-1:0] value;
+    reg signed [2*FN_W-1:0] full;
+    begin
+      full = $signed(value) * $signed(value);
+      norm_square = full[FN_SQ_W-1:0];
+    end
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  reg [2:0] norm_valid;
+  reg [FN_W-1:0] fn_part[0:7];
+  reg [FN_SQ_W-1:0] fn_square[0:7];
+  reg [FN_SUM_W-1:0] fn_sum;
+  reg [FN_SUM_W-1:0] fn_sum_c;
+
+  always @(*) begin
+    fn_sum_c = {FN_SUM_W{1'b0}};
+    for (n = 0; n < 8; n = n + 1) begin
+      fn_sum_c = fn_sum_c + {3'b000, fn_square[n]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pipe_valid[3] && norm_on) begin
+      for (n = 0; n < 4; n = n + 1) begin
+        fn_part[2*n] <= norm_part(lane_re[n], norm_shift);
+        fn_part[2*n+1] <= norm_part(lane_im[n], norm_shift);
+      end
+    end
+    if (norm_valid[0]) begin
+      for (n = 0; n < 8; n = n + 1) begin
+        fn_square[n] <= norm_square(fn_part[n]);
+      end
+    end
+    if (norm_valid[1]) begin
+      fn_sum <= fn_sum_c;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm_valid <= 3'd0;
+      prod_norm  <= {NF_W{1'b0}};
+    end else begin
+      norm_valid <= {norm_valid[1:0], pipe_valid[3] && norm_on};
+      if (prod_start && !prod_busy) begin
+        prod_norm <= {NF_W{1'b0}};
+      end else if (norm_valid[2]) begin
+        prod_norm <= prod_norm + {{(NF_W - FN_SUM_W) {1'b0}}, fn_sum};
+      end
+    end
+  end
+
   // COMPLETION
   reg done_pending;
   always @(posedge clk or negedge rst_n) begin
@@ -342,7 +442,7 @@ module mtr_filt_prod #(
       end
       if (run && last_step && last_quad) begin
         done_pending <= 1'b1;
-      end else if (done_pending && !issue_valid && (pipe_valid == 4'd0)) begin
+      end else if (done_pending && !issue_valid && (pipe_valid == 4'd0) && (norm_valid == 3'd0)) begin
         done_pending <= 1'b0;
         prod_done <= 1'b1;
       end

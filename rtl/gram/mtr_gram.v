@@ -5,69 +5,59 @@ module mtr_gram #(
     parameter LAY = 16,
     parameter TEN = 4
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // ESTIMATE STREAM
-    input  wire [LAY*32-1:0] est_s_tdata,
-    input  wire              est_s_tvalid,
-    output wire              est_s_tready,
-    input  wire              est_s_tlast,
-    input  wire [       1:0] est_s_tid,
-    input  wire [      15:0] est_s_tuser,
-
-    // ACTIVE EST JOBS
-    input wire [                      TEN-1:0] sch_gr_est_act,
-    input wire [                    TEN*8-1:0] sch_gr_est_slot,
-    input wire [                    TEN*8-1:0] sch_gr_est_ngroups,
-    input wire [      TEN*$clog2(LAY + 1)-1:0] sch_gr_est_layers,
-    input wire [                    TEN*4-1:0] sch_gr_est_mask,
-    input wire [                    TEN*2-1:0] sch_gr_est_kind,
-    input wire [                      TEN-1:0] sch_gr_est_bank,
-    input wire [TEN*$clog2(8 * ANT * LAY)-1:0] sch_gr_est_base,
-    input wire [                    TEN*4-1:0] sch_gr_est_jid,
-
-    // TENANT CONFIGURATION
-    input wire [TEN*32-1:0] csr_cfg_rho,
-    input wire [TEN*32-1:0] csr_cfg_floor,
-    input wire [   TEN-1:0] csr_ten_rst,
-    input wire [   TEN-1:0] csr_ten_in_rst,
-
-    // HAND-OFF TO LDL
-    output wire                                     gr_ldl_valid,
-    input  wire                                     ldl_gr_ready,
-    output wire [           (LAY*(LAY+1)/2)*48-1:0] gr_ldl_gram,
-    output wire [                              5:0] gr_ldl_exp,
-    output wire [                             23:0] gr_ldl_rho,
-    output wire [                             23:0] gr_ldl_floor,
-    output reg  [((TEN > 1) ? $clog2(TEN) : 1)-1:0] gr_ldl_tenant,
-    output reg  [                              3:0] gr_ldl_jid,
-    output reg  [                              7:0] gr_ldl_group,
-    output reg                                      gr_ldl_lastg,
-    output reg  [                              1:0] gr_ldl_kind,
-    output reg  [              $clog2(LAY + 1)-1:0] gr_ldl_layers,
-    output reg  [                              3:0] gr_ldl_mask,
-    output reg                                      gr_ldl_bank,
-    output reg  [        $clog2(8 * ANT * LAY)-1:0] gr_ldl_base,
-    output reg  [                              1:0] gr_ldl_hslot,
-
-    // H BUFFER READ AND RELEASE
-    input  wire                       flt_gr_hb_re,
-    input  wire [$clog2(4 * ANT)-1:0] flt_gr_hb_raddr,
-    output wire [         LAY*32-1:0] gr_flt_hb_rdata,
-    input  wire                       flt_gr_hb_free,
-    input  wire [                1:0] flt_gr_hb_free_slot,
-
-    // COUNTERS, EVENTS, RANKING
-    output reg  [                                  TEN-1:0] gr_csr_cnt_est_drop,
-    output wire                                             gr_csr_ev_valid,
-    output wire [        ((TEN > 1) ? $clog2(TEN) : 1)-1:0] gr_csr_ev_tenant,
-    output wire [                                      3:0] gr_csr_ev_src,
-    output wire [                                      3:0] gr_csr_ev_code,
-    output wire [                                      7:0] gr_csr_ev_tag,
-    output wire [                                     15:0] gr_csr_ev_info,
-    output wire [                                  TEN-1:0] gr_csr_rank_valid,
-    output wire [TEN*LAY*((LAY > 1) ? $clog2(LAY) : 1)-1:0] gr_csr_rank
+    clk,
+    rst_n,
+    est_s_tdata,
+    est_s_tvalid,
+    est_s_tready,
+    est_s_tlast,
+    est_s_tid,
+    est_s_tuser,
+    sch_gr_est_act,
+    sch_gr_est_slot,
+    sch_gr_est_ngroups,
+    sch_gr_est_layers,
+    sch_gr_est_mask,
+    sch_gr_est_kind,
+    sch_gr_est_bank,
+    sch_gr_est_base,
+    sch_gr_est_jid,
+    csr_cfg_rho,
+    csr_cfg_floor,
+    csr_cfg_zf_sigma2,
+    csr_cfg_zf_power,
+    csr_ten_rst,
+    csr_ten_in_rst,
+    gr_ldl_valid,
+    ldl_gr_ready,
+    gr_ldl_gram,
+    gr_ldl_exp,
+    gr_ldl_rho,
+    gr_ldl_floor,
+    gr_ldl_tenant,
+    gr_ldl_jid,
+    gr_ldl_group,
+    gr_ldl_lastg,
+    gr_ldl_kind,
+    gr_ldl_layers,
+    gr_ldl_mask,
+    gr_ldl_bank,
+    gr_ldl_base,
+    gr_ldl_hslot,
+    flt_gr_hb_re,
+    flt_gr_hb_raddr,
+    gr_flt_hb_rdata,
+    flt_gr_hb_free,
+    flt_gr_hb_free_slot,
+    gr_csr_cnt_est_drop,
+    gr_csr_ev_valid,
+    gr_csr_ev_tenant,
+    gr_csr_ev_src,
+    gr_csr_ev_code,
+    gr_csr_ev_tag,
+    gr_csr_ev_info,
+    gr_csr_rank_valid,
+    gr_csr_rank
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -75,6 +65,72 @@ module mtr_gram #(
   `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
   // verilator lint_on UNUSEDPARAM
+
+  input wire clk;
+  input wire rst_n;
+
+  // ESTIMATE STREAM
+  input wire [LVEC_W-1:0] est_s_tdata;
+  input wire est_s_tvalid;
+  output wire est_s_tready;
+  input wire est_s_tlast;
+  input wire [TID_W-1:0] est_s_tid;
+  input wire [EST_TUSER_W-1:0] est_s_tuser;
+
+  // ACTIVE EST JOBS
+  input wire [TEN-1:0] sch_gr_est_act;
+  input wire [TEN*SLOT_W-1:0] sch_gr_est_slot;
+  input wire [TEN*GROUP_W-1:0] sch_gr_est_ngroups;
+  input wire [TEN*LAY_W-1:0] sch_gr_est_layers;
+  input wire [TEN*TAG_MASK_W-1:0] sch_gr_est_mask;
+  input wire [TEN*TAG_KIND_W-1:0] sch_gr_est_kind;
+  input wire [TEN-1:0] sch_gr_est_bank;
+  input wire [TEN*CMEM_AW-1:0] sch_gr_est_base;
+  input wire [TEN*TAG_JID_W-1:0] sch_gr_est_jid;
+
+  // TENANT CONFIGURATION
+  input wire [TEN*TCFG_W-1:0] csr_cfg_rho;
+  input wire [TEN*TCFG_W-1:0] csr_cfg_floor;
+  input wire [TEN*ZF_CFG_W-1:0] csr_cfg_zf_sigma2;
+  input wire [TEN*ZF_CFG_W-1:0] csr_cfg_zf_power;
+  input wire [TEN-1:0] csr_ten_rst;
+  input wire [TEN-1:0] csr_ten_in_rst;
+
+  // HAND-OFF TO LDL
+  output wire gr_ldl_valid;
+  input wire ldl_gr_ready;
+  output wire [GR_TRI_W-1:0] gr_ldl_gram;
+  output wire [GR_EXP_W-1:0] gr_ldl_exp;
+  output wire [GR_ENT_W-1:0] gr_ldl_rho;
+  output wire [GR_ENT_W-1:0] gr_ldl_floor;
+  output reg [TEN_W-1:0] gr_ldl_tenant;
+  output reg [TAG_JID_W-1:0] gr_ldl_jid;
+  output reg [GROUP_W-1:0] gr_ldl_group;
+  output reg gr_ldl_lastg;
+  output reg [TAG_KIND_W-1:0] gr_ldl_kind;
+  output reg [LAY_W-1:0] gr_ldl_layers;
+  output reg [TAG_MASK_W-1:0] gr_ldl_mask;
+  output reg gr_ldl_bank;
+  output reg [CMEM_AW-1:0] gr_ldl_base;
+  output reg [TAG_HSLOT_W-1:0] gr_ldl_hslot;
+
+  // H BUFFER READ AND RELEASE
+  input wire flt_gr_hb_re;
+  input wire [HBUF_AW-1:0] flt_gr_hb_raddr;
+  output wire [LVEC_W-1:0] gr_flt_hb_rdata;
+  input wire flt_gr_hb_free;
+  input wire [TAG_HSLOT_W-1:0] flt_gr_hb_free_slot;
+
+  // COUNTERS, EVENTS, RANKING
+  output reg [TEN-1:0] gr_csr_cnt_est_drop;
+  output wire gr_csr_ev_valid;
+  output wire [TEN_W-1:0] gr_csr_ev_tenant;
+  output wire [LOG_SRC_W-1:0] gr_csr_ev_src;
+  output wire [LOG_CODE_W-1:0] gr_csr_ev_code;
+  output wire [LOG_TAG_W-1:0] gr_csr_ev_tag;
+  output wire [LOG_INFO_W-1:0] gr_csr_ev_info;
+  output wire [TEN-1:0] gr_csr_rank_valid;
+  output wire [TEN*LAY*LAY_IDX_W-1:0] gr_csr_rank;
 
   localparam PROD_W = 2 * SMP_W + 1;  // one exact complex product part
   localparam ACC_W = PROD_W + ANT_IDX_W;  // exact Gram entry
@@ -442,6 +498,27 @@ module mtr_gram #(
     end
   end
 
+  // ZF REGULARIZATION
+  wire [ZF_CFG_W-1:0] zf_alpha;
+
+  mtr_gram_zf #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_zf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .zf_start(act_open),
+      .zf_layers(row_layers),
+      .zf_sigma2(csr_cfg_zf_sigma2[ten*ZF_CFG_W+:ZF_CFG_W]),
+      .zf_power(csr_cfg_zf_power[ten*ZF_CFG_W+:ZF_CFG_W]),
+      .zf_alpha(zf_alpha)
+  );
+
+  // alpha is ready nine cycles after row 0, and the norm stage reads it five
+  // cycles after the last row, so even an eight-row group sees its own alpha.
+  wire [TCFG_W-1:0] group_rho = (gr_ldl_kind == KIND_ZF) ? zf_alpha : done_rho;
+
   // NORMALIZATION AND HAND-OFF
   wire [LAY*(ACC_W-1)-1:0] diag_raw;
 
@@ -454,7 +531,7 @@ module mtr_gram #(
       .rst_n(rst_n),
       .snap_load(row_v_s3 && row_last_s3),
       .snap_gram(acc_next),
-      .snap_rho(done_rho),
+      .snap_rho(group_rho),
       .snap_floor(done_floor),
       .gr_ldl_valid(gr_ldl_valid),
       .ldl_gr_ready(ldl_gr_ready),

@@ -5,25 +5,19 @@ module mtr_gram_norm #(
     parameter LAY = 16,
     parameter TEN = 4
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // COMPLETED GROUP
-    input wire                                          snap_load,
-    input wire [(LAY*(LAY+1)/2)*2*(33+$clog2(ANT))-1:0] snap_gram,
-    input wire [                                  31:0] snap_rho,
-    input wire [                                  31:0] snap_floor,
-
-    // HAND-OFF
-    output reg                           gr_ldl_valid,
-    input  wire                          ldl_gr_ready,
-    output reg  [(LAY*(LAY+1)/2)*48-1:0] gr_ldl_gram,
-    output reg  [                   5:0] gr_ldl_exp,
-    output reg  [                  23:0] gr_ldl_rho,
-    output reg  [                  23:0] gr_ldl_floor,
-
-    // DIAGONAL FOR THE NORMS
-    output wire [LAY*(32+$clog2(ANT))-1:0] diag_raw
+    clk,
+    rst_n,
+    snap_load,
+    snap_gram,
+    snap_rho,
+    snap_floor,
+    gr_ldl_valid,
+    ldl_gr_ready,
+    gr_ldl_gram,
+    gr_ldl_exp,
+    gr_ldl_rho,
+    gr_ldl_floor,
+    diag_raw
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -31,30 +25,54 @@ module mtr_gram_norm #(
   `include "mtr_cfg.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam ACC_W = 33 + ANT_IDX_W;  // exact Gram entry
-  localparam DIAG_W = ACC_W - 1;  // diagonal, non-negative
+  input wire clk;
+  input wire rst_n;
+
+  // COMPLETED GROUP
+  input wire snap_load;
+  input wire [GR_TRI*2*GR_ACC_W-1:0] snap_gram;
+  input wire [TCFG_W-1:0] snap_rho;
+  input wire [TCFG_W-1:0] snap_floor;
+
+  // HAND-OFF
+  output reg gr_ldl_valid;
+  input wire ldl_gr_ready;
+  output reg [GR_TRI_W-1:0] gr_ldl_gram;
+  output reg [GR_EXP_W-1:0] gr_ldl_exp;
+  output reg [GR_ENT_W-1:0] gr_ldl_rho;
+  output reg [GR_ENT_W-1:0] gr_ldl_floor;
+
+  // DIAGONAL FOR THE NORMS
+  output wire [LAY*GR_DIAG_W-1:0] diag_raw;
+
+  localparam ACC_W = GR_ACC_W;
+  localparam DIAG_W = GR_DIAG_W;
   localparam SUM_W = ACC_W + 1;  // max diagonal plus rho
-  localparam NTRI = LAY * (LAY + 1) / 2;
-  localparam ENT_W = 24;
+  localparam NTRI = GR_TRI;
+  localparam ENT_W = GR_ENT_W;
   localparam FRAC_W = 22;
-  localparam EXP_W = 6;
+  localparam EXP_W = GR_EXP_W;
   localparam QUAD = (LAY >= 4) ? LAY / 4 : 1;
   localparam WIDE_W = ACC_W + FRAC_W + 1;  // room for the left shift
 
   // SNAPSHOT
   reg [NTRI*2*ACC_W-1:0] snap;
-  reg [31:0] rho_q;
-  reg [31:0] floor_q;
+  reg [TCFG_W-1:0] rho_q;
+  reg [TCFG_W-1:0] floor_q;
   reg snap_v_n1;
   reg snap_v_n2;
   reg snap_v_n3;
   reg snap_v_n4;
 
+  // rho is taken two cycles after the snapshot, because the alpha of a ZF
+  // group may still be in flight at snap_load.
   always @(posedge clk) begin
     if (snap_load) begin
       snap    <= snap_gram;
-      rho_q   <= snap_rho;
       floor_q <= snap_floor;
+    end
+    if (snap_v_n2) begin
+      rho_q <= snap_rho;
     end
   end
 
@@ -136,7 +154,7 @@ module mtr_gram_norm #(
   reg [SUM_W-1:0] bound_n4;
 
   always @(posedge clk) begin
-    bound_n4 <= {2'b00, diag_max_n3} + {{(SUM_W - 32) {1'b0}}, rho_q};
+    bound_n4 <= {2'b00, diag_max_n3} + {{(SUM_W - TCFG_W) {1'b0}}, rho_q};
   end
 
   // EXPONENT
@@ -226,8 +244,8 @@ module mtr_gram_norm #(
         shift_n5
       );
     end
-    rho_tmp   = normalize({{(WIDE_W - 32) {1'b0}}, rho_q}, right_n5, shift_n5);
-    floor_tmp = normalize({{(WIDE_W - 32) {1'b0}}, floor_q}, right_n5, shift_n5);
+    rho_tmp   = normalize({{(WIDE_W - TCFG_W) {1'b0}}, rho_q}, right_n5, shift_n5);
+    floor_tmp = normalize({{(WIDE_W - TCFG_W) {1'b0}}, floor_q}, right_n5, shift_n5);
   end
 
   // HAND-OFF REGISTER

@@ -54,6 +54,26 @@ localparam ASLOTS      = 2;                  // ADMM batch slots per tenant
 localparam ITER_W      = 4;                  // ADMM iterations, 1 to 8
 localparam ADM_TAG_W   = 16;                 // tile op tag, owned by mtr_admm
 
+// GRAM AND LDL
+localparam GR_ENT_W    = 24;                 // normalized entry part, Q1.22
+localparam GR_ENT_C    = 2 * GR_ENT_W;       // {Q, I}
+localparam GR_TRI      = LAY * (LAY + 1) / 2;  // upper-triangle entries
+localparam GR_TRI_W    = GR_TRI * GR_ENT_C;  // gr_ldl_gram
+localparam GR_EXP_W    = 6;                  // group exponent E
+localparam GR_ACC_W    = 2 * SMP_W + 1 + ANT_IDX_W;  // exact Gram entry part
+localparam GR_DIAG_W   = GR_ACC_W - 1;       // Gram diagonal, non-negative
+localparam TAG_JID_W   = 4;                  // job id of a group
+localparam TAG_KIND_W  = 2;                  // KIND_ code
+localparam TAG_MASK_W  = LANES;              // antenna group mask
+localparam TAG_HSLOT_W = 2;                  // H buffer slot
+localparam LDL_DEXP_W  = 5;                  // reciprocal exponent of a pivot
+localparam TCFG_W      = 32;                 // rho, floor, AUTO threshold
+localparam ZF_CFG_W    = 32;                 // ZF sigma^2 and power
+localparam LOG_SRC_W   = 4;                  // event port fields
+localparam LOG_CODE_W  = 4;
+localparam LOG_TAG_W   = 8;
+localparam LOG_INFO_W  = 16;
+
 // H BUFFER
 localparam HBUF_GROUPS = 4;
 localparam HBUF_DEPTH  = HBUF_GROUPS * ANT;
