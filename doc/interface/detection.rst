@@ -37,11 +37,28 @@ prefetch runs and no loaded record waits for its swap. A prefetch starts in
 a cycle where ``sch_ap_pf_valid`` and ``ap_sch_pf_ready`` are both high.
 From the next cycle ``mtr_apply`` reads the ``REC_WORDS`` words of the record,
 base address first, one word per cycle with ``ap_cm_rd_tenant`` set to
-``sch_ap_pf_tenant``. The header word is passed to ``mtr_demap`` in the cycle
-it returns, with ``ap_dm_hdr_tenant``. Words 1 to ``REC_CWORDS`` fill the
+``sch_ap_pf_tenant``. The header word is registered and passed to ``mtr_demap``
+on ``ap_dm_hdr`` with ``ap_dm_hdr_tenant`` one cycle after it returns, which
+is three cycles after its read. Words 1 to ``REC_CWORDS`` fill the
 shadow set. ``ap_sch_pf_done`` pulses in the cycle after the last word
 returned, with ``ap_sch_pf_fault`` high when any of the words returned a
 fault (a faulted word is zero, so the record is used as read).
+
+.. list-table:: Prefetch timing, cycles counted from the accept
+   :header-rows: 1
+
+   * - cycle
+     - event
+   * - 0
+     - ``sch_ap_pf_valid`` and ``ap_sch_pf_ready``
+   * - 1 to ``REC_WORDS``
+     - ``ap_cm_rd_valid``, one word per cycle
+   * - 3
+     - word 0 returns on ``cm_ap_rd_data``
+   * - 4
+     - ``ap_dm_hdr_valid``, ``ap_dm_hdr``, ``ap_dm_hdr_tenant``
+   * - ``REC_WORDS`` + 3
+     - ``ap_sch_pf_done``, ``ap_sch_pf_fault``
 
 The op with the first flag set swaps the shadow set in, and that op and the
 rest of its batch use it. It may issue in the cycle of ``ap_sch_pf_done`` or
@@ -190,7 +207,7 @@ at full size).
 
 A header can arrive before the previous batch has swapped at the
 demapper, because the array swaps eight cycles earlier. Counted from the
-array's swap in cycle u, the next header reaches the demapper in cycle u + 4
+array's swap in cycle u, the next header reaches the demapper in cycle u + 5
 at the earliest, the demapper's shadow set is free from u + 9, and the first
 op of the next batch reaches the demapper in u + 38 at the earliest. The
 shadow set is then complete by u + 27, so the computation never delays an

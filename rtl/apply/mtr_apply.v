@@ -80,9 +80,9 @@ module mtr_apply #(
   input wire cm_ap_rd_fault;
 
   // TO DEMAP
-  output wire ap_dm_hdr_valid;
-  output wire [CMEM_W-1:0] ap_dm_hdr;
-  output wire [TEN_W-1:0] ap_dm_hdr_tenant;
+  output reg ap_dm_hdr_valid;
+  output reg [CMEM_W-1:0] ap_dm_hdr;
+  output reg [TEN_W-1:0] ap_dm_hdr_tenant;
   output reg ap_dm_valid;
   output reg [OPM_W-1:0] ap_dm_meta;
   output reg [LVEC_W-1:0] ap_dm_x;
@@ -158,9 +158,20 @@ module mtr_apply #(
   end
 
   // HEADER TO DEMAP
-  assign ap_dm_hdr_valid  = ret_header;
-  assign ap_dm_hdr        = cm_ap_rd_data;
-  assign ap_dm_hdr_tenant = rd_tenant;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ap_dm_hdr_valid <= 1'b0;
+    end else begin
+      ap_dm_hdr_valid <= ret_header;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ret_header) begin
+      ap_dm_hdr        <= cm_ap_rd_data;
+      ap_dm_hdr_tenant <= rd_tenant;
+    end
+  end
 
   // COEFFICIENT SETS
   reg [COEF_SET_W-1:0] coef_shadow;
@@ -245,6 +256,7 @@ module mtr_apply #(
       ) u_tile (
           .clk(clk),
           .rst_n(rst_n),
+          .pre_valid(op_valid[1]),
           .in_valid(op_valid[2]),
           .coef(tile_coef),
           .vec(io_ap_vec[tile*LANE_W+:LANE_W]),

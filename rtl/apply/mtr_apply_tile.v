@@ -7,6 +7,7 @@ module mtr_apply_tile #(
 ) (
     clk,
     rst_n,
+    pre_valid,
     in_valid,
     coef,
     vec,
@@ -27,25 +28,23 @@ module mtr_apply_tile #(
 
   input wire clk;
   input wire rst_n;
+  input wire pre_valid;  // op one cycle ahead of vec
   input wire in_valid;
   input wire [ROWS*COLS*COEF_CPX_W-1:0] coef;  // row r, column c at index r * COLS + c
   input wire [LANE_W-1:0] vec;
   output reg [ROWS*2*SUM_W-1:0] sum;  // row r as {Q, I}, four cycles after vec
 
-  // STAGE ENABLES
+  // STAGE VALIDS
   reg valid_s1;
   reg valid_s2;
-  reg valid_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       valid_s2 <= 1'b0;
-      valid_s3 <= 1'b0;
     end else begin
       valid_s1 <= in_valid;
       valid_s2 <= valid_s1;
-      valid_s3 <= valid_s2;
     end
   end
 
@@ -55,6 +54,25 @@ module mtr_apply_tile #(
 
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
+
+      // ROW ENABLES
+      // Every row registers its own copy of the stage enables. One shared enable would load
+      // about 175,000 flops at full size.
+      reg mul_en;
+      reg tree_one_en;
+      reg tree_two_en;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          mul_en      <= 1'b0;
+          tree_one_en <= 1'b0;
+          tree_two_en <= 1'b0;
+        end else begin
+          mul_en      <= pre_valid | in_valid;
+          tree_one_en <= valid_s1;
+          tree_two_en <= valid_s2;
+        end
+      end
 
       // PRODUCTS
       wire [4*GROUPS*PROD_W-1:0] prod_re_s2;
@@ -68,7 +86,7 @@ module mtr_apply_tile #(
             .BW(SMP_W)
         ) u_cmul (
             .clk(clk),
-            .en(in_valid | valid_s1),
+            .en(mul_en),
             .conj_b(1'b0),
             .a_re(coef[IDX*COEF_CPX_W+:COEF_W]),
             .a_im(coef[IDX*COEF_CPX_W+COEF_W+:COEF_W]),
@@ -104,7 +122,7 @@ module mtr_apply_tile #(
           reg [PART_W-1:0] im_s3;
 
           always @(posedge clk) begin
-            if (valid_s2) begin
+            if (tree_one_en) begin
               re_s3 <= (ext_re_s2[(4*group+0)*PART_W+:PART_W] + ext_re_s2[(4*group+1)*PART_W+:PART_W])
                   + (ext_re_s2[(4*group+2)*PART_W+:PART_W] + ext_re_s2[(4*group+3)*PART_W+:PART_W]);
               im_s3 <= (ext_im_s2[(4*group+0)*PART_W+:PART_W] + ext_im_s2[(4*group+1)*PART_W+:PART_W])
@@ -122,7 +140,7 @@ module mtr_apply_tile #(
 
       // TREE STAGE TWO
       always @(posedge clk) begin
-        if (valid_s3) begin
+        if (tree_two_en) begin
           sum[row*2*SUM_W+:SUM_W] <= (part_re_s3[0+:SUM_W] + part_re_s3[SUM_W+:SUM_W])
               + (part_re_s3[2*SUM_W+:SUM_W] + part_re_s3[3*SUM_W+:SUM_W]);
           sum[row*2*SUM_W+SUM_W+:SUM_W] <= (part_im_s3[0+:SUM_W] + part_im_s3[SUM_W+:SUM_W])

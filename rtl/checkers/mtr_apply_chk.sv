@@ -71,7 +71,7 @@ module mtr_apply_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ap_sch_pf_done |-> returns == REC_WORDS && reads == REC_WORDS);
   a_header_first :
-  assert property (@(posedge clk) disable iff (!rst_n) ap_dm_hdr_valid |-> pf_busy && returns == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) ap_dm_hdr_valid |-> returns == 1);
 
   // SWAP ONLY AFTER A COMPLETE PREFETCH
   a_first_after_done :
