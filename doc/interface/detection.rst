@@ -88,6 +88,78 @@ same op as the array.
 Both units take one op per cycle without a stall. ``ap_sch_pf_ready`` is
 high again from cycle 2 after a swap, so the next prefetch can start then.
 
+Downlink precoding
+~~~~~~~~~~~~~~~~~~
+
+An op whose ``OPM_PATH`` field is ``PATH_DL`` runs the array as 64 x 16. It
+takes one layer vector and produces one antenna vector, one op per cycle,
+on the same four tiles and the same active coefficient set as an uplink op.
+Tile t produces the antennas of lane t (antennas ``LANE_ANT`` t to
+``LANE_ANT`` (t + 1) - 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - io_ap_lvec
+     - in
+     - LVEC_W
+     - layer vector of the op, layer 0 in the low bits, {Q, I} per layer
+   * - ap_dl_valid
+     - out
+     - 1
+     - result of a ``PATH_DL`` op
+   * - ap_dl_meta
+     - out
+     - OPM_W
+     - op record, unchanged
+   * - ap_dl_y
+     - out
+     - AVEC_W
+     - antenna vector, antenna 0 in the low bits, {Q, I} per antenna
+
+For antenna a of an op, with s[l] layer l of the layer vector (16-bit I and
+Q, Q3.12), c[l][a] the coefficient of the active record at index
+n = l x ``ANT`` + a (the same layout as w[k][a] above, so a ZF record stores
+its precoder transposed) and s the record's shift (header bits [13:8]):
+
+* Layers l at or above the op's layer count (``OPM`` layers field) are taken
+  as s[l] = 0.
+* Each product c[l][a] s[l] is exact, 29 bits per real or imaginary part.
+* The sum acc_a over the ``LAY`` layers is exact, 33 bits for I and for Q at
+  full size.
+* y_a = sat16((acc_a + 2^(s-1)) >>> s) for s > 0 and y_a = sat16(acc_a) for
+  s = 0, separately for I and Q. A shift of 33 or more gives 0.
+
+Every antenna gets a value, whatever the record's layer count and mask. The
+rounding and saturation are those of the uplink op.
+
+A downlink record is prefetched, swapped in and dropped exactly as an MMSE
+record. The first op of a batch decides how the active set is laid out on
+the multipliers, so every op of a batch must have the path of the batch's
+first op. Uplink, downlink and tile ops can otherwise follow one another in
+any order, one per cycle.
+
+.. list-table:: Downlink timing, cycles counted from the op issue
+   :header-rows: 1
+
+   * - cycle
+     - event
+   * - 0
+     - ``sch_ap_op_valid`` with ``PATH_DL``, ``sch_io_lrd_valid``
+   * - 1
+     - the shadow set becomes active when the op has the first flag
+   * - 2
+     - ``io_ap_lvec`` is sampled
+   * - 8
+     - ``ap_dl_valid``, ``ap_dl_meta``, ``ap_dl_y``
+
+A ``PATH_DL`` op never raises ``ap_dm_valid``, and ``ap_dl_valid`` is low in
+every cycle without a downlink result.
+
 Demapper model
 ~~~~~~~~~~~~~~
 
