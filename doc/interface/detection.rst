@@ -154,11 +154,92 @@ any order, one per cycle.
      - the shadow set becomes active when the op has the first flag
    * - 2
      - ``io_ap_lvec`` is sampled
-   * - 8
+   * - 7
      - ``ap_dl_valid``, ``ap_dl_meta``, ``ap_dl_y``
 
 A ``PATH_DL`` op never raises ``ap_dm_valid``, and ``ap_dl_valid`` is low in
 every cycle without a downlink result.
+
+Tile ops
+~~~~~~~~
+
+A tile op of ``mtr_admm`` runs the array as ``TILES`` independent LAY x LAY
+products x_t = A^-1 u_t with the arithmetic of the tile op in the ADMM
+detection section. At full size tile t is array tile t, whose 16 x 16
+multipliers form the products exactly as for their 16-antenna part of W y,
+and its row sums are rounded without the cross-tile sum. At 8 antennas and
+4 layers a 4 x 4 tile spans two 2-antenna lanes (lanes 2t and 2t + 1), and
+their row sums are added before the rounding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - adm_ap_tile_valid, adm_ap_tile_first, adm_ap_tile_tag
+     - in
+     - 1, 1, ADM_TAG_W
+     - tile op, never in a cycle with ``sch_ap_op_valid``
+   * - adm_ap_u
+     - in
+     - TVEC_W
+     - u vectors, two cycles after the tile op
+   * - ap_adm_valid, ap_adm_tag, ap_adm_x
+     - out
+     - 1, ADM_TAG_W, TVEC_W
+     - tile op result and its tag, unchanged
+
+The tile sets sit beside the full-op sets. A prefetch loads the tile shadow
+set only for a record of kind ``KIND_ADMM``, and a tile op with the first
+flag swaps it in. Full ops and tile ops can alternate cycle by cycle, each
+with its own active set, so neither needs a reload.
+
+.. list-table:: Tile op timing, cycles counted from ``adm_ap_tile_valid``
+   :header-rows: 1
+
+   * - cycle
+     - event
+   * - 0
+     - ``adm_ap_tile_valid``, ``adm_ap_tile_first``, ``adm_ap_tile_tag``
+   * - 1
+     - the tile shadow set becomes active when the op has the first flag,
+       ``ap_sch_pf_tready`` is high again
+   * - 2
+     - ``adm_ap_u`` is sampled
+   * - 7
+     - ``ap_adm_valid``, ``ap_adm_tag``, ``ap_adm_x``
+
+The tile latency of 7 cycles is the shortest the array allows. It is made
+of two multiplier stages, two adder-tree stages and one stage that adds the
+lane pair at 8 antennas, rounds, shifts and saturates. A downlink op takes
+the same path.
+
+ADMM prefetch
+~~~~~~~~~~~~~
+
+An ADMM record is read as an MMSE record and then, without a gap, the
+``TREC_WORDS`` words of its side slot, from the address in the header's
+slot field (header bits [63:48], the low ``CMEM_AW`` bits). Both parts use
+the tenant of the prefetch. The side words and the header's tshift (bits
+[45:40]) fill the tile shadow set. ``ap_sch_pf_done`` pulses in the cycle
+after the last side word returned, with ``ap_sch_pf_fault`` covering every
+word and ``ap_sch_pf_kind`` the header's kind. A record of any other kind
+is read without the side slot. A faulted header reads as kind 0
+(``KIND_MMSE``).
+
+* ``ap_sch_pf_ready`` is high while no prefetch runs and the full shadow set
+  is free.
+* ``ap_sch_pf_tready`` is high while no prefetch runs and the tile shadow
+  set is free. The tile shadow set is full from the end of an ADMM prefetch
+  until the next tile op with the first flag, or until a
+  ``sch_ap_pf_drop`` of its record before the record was swapped in.
+* ``ap_dm_hdr_aslot`` carries ``sch_ap_pf_aslot`` of the prefetch with the
+  header.
+* ``ap_dm_busy_next`` is high in cycle c when an op of ``PATH_MMSE`` is on
+  ``ap_dm_valid`` in cycle c + 1. Full ops of ``PATH_ADMM`` leave on
+  ``ap_dm_*`` as MMSE ops do.
 
 Demapper model
 ~~~~~~~~~~~~~~
