@@ -72,3 +72,8 @@ localparam SLOT_W      = 8;
 localparam SYM_W       = 4;
 localparam SYMS_PER_SLOT = 14;
 localparam CYC_W       = 16;                 // cycle counts inside one symbol
+
+// MTR_ADMM
+localparam HD_BETA_LSB = 64 + 32 * LAY;      // after the per-layer fields of the header
+localparam ADM_TILE_RT = 12;                 // tile op round trip
+localparam ADM_TILE_LAT = 9;                  // tile op to its result

@@ -129,3 +129,12 @@ localparam [1:0] BUN_2  = 2'd0;
 localparam [1:0] BUN_4  = 2'd1;
 localparam [1:0] BUN_8  = 2'd2;
 localparam [1:0] BUN_16 = 2'd3;
+
+// MTR_ADMM
+localparam HD_TSHIFT_LSB = 40;               // ADMM tile shift, 6 bits
+localparam HD_BETA_W     = 24;               // ADMM penalty N(rho), unsigned
+localparam BETA_FRAC     = 22;               // fraction bits of the penalty
+localparam [15:0] BOX_QPSK   = 16'd2896;     // box half-widths in Q3.12
+localparam [15:0] BOX_QAM16  = 16'd3886;
+localparam [15:0] BOX_QAM64  = 16'd4424;
+localparam [15:0] BOX_QAM256 = 16'd4712;
