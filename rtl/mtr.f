@@ -7,6 +7,11 @@ rtl/common/mtr_rsqrt.v
 rtl/common/mtr_rst_sync.v
 rtl/common/mtr_sram_1r1w.v
 rtl/common/mtr_sram_1rw.v
+rtl/admm/mtr_admm.v
+rtl/admm/mtr_admm_box.v
+rtl/admm/mtr_admm_issue.v
+rtl/admm/mtr_admm_queue.v
+rtl/admm/mtr_admm_wb.v
 rtl/apply/mtr_apply.v
 rtl/apply/mtr_apply_tile.v
 rtl/cmem/mtr_cmem.v

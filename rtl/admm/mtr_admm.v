@@ -1,0 +1,497 @@
+// ADMM box-constrained detection: batch slots, iterations on the array tiles and the drain.
+
+module mtr_admm #(
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4
+) (
+    clk,
+    rst_n,
+    sch_adm_start_valid,
+    sch_adm_start_tenant,
+    sch_adm_start_aslot,
+    sch_adm_start_iter,
+    sch_adm_start_nvec,
+    sch_adm_start_meta,
+    adm_sch_slot_busy,
+    adm_sch_tile_next,
+    adm_ap_tile_valid,
+    adm_ap_tile_first,
+    adm_ap_tile_tag,
+    adm_ap_u,
+    ap_adm_valid,
+    ap_adm_tag,
+    ap_adm_x,
+    ap_dm_valid,
+    ap_dm_meta,
+    ap_dm_x,
+    ap_dm_busy_next,
+    ap_dm_hdr_valid,
+    ap_dm_hdr,
+    ap_dm_hdr_tenant,
+    ap_dm_hdr_aslot,
+    adm_dm_valid,
+    adm_dm_meta,
+    adm_dm_x,
+    adm_csr_cnt_iter,
+    csr_ten_rst,
+    csr_ten_in_rst
+);
+
+  // Each module reads only some of the shared sizes and codes.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mtr_cfg.vh"
+  `include "mtr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam NSLOT = TEN * ASLOTS;
+  localparam BSLOT_W = $clog2(NSLOT);
+  localparam GROUPS = BATCH_MAX / TILES;
+  localparam GRP_W = $clog2(GROUPS);
+  localparam ROWS = NSLOT * GROUPS;
+  localparam ROW_W = $clog2(ROWS);
+  localparam [ROW_W-1:0] GROUPS_R = GROUPS[ROW_W-1:0];
+  localparam TIDX_W = (TILES > 1) ? $clog2(TILES) : 1;
+  localparam VALS = TILES * LAY * 2;
+  localparam DIFF_W = SMP_W + 1;
+
+  function [ROW_W-1:0] row_of;
+    input [BSLOT_W-1:0] slot_id;
+    input [GRP_W-1:0] group_id;
+    begin
+      row_of = {{(ROW_W - BSLOT_W) {1'b0}}, slot_id} * GROUPS_R +
+          {{(ROW_W - GRP_W) {1'b0}}, group_id};
+    end
+  endfunction
+
+  // SLOT STATES
+  localparam [1:0] ST_IDLE = 2'd0;
+  localparam [1:0] ST_FILL = 2'd1;
+  localparam [1:0] ST_ITER = 2'd2;
+  localparam [1:0] ST_DRAIN = 2'd3;
+
+  input wire clk;
+  input wire rst_n;
+
+  // FROM THE SCHEDULER
+  input wire sch_adm_start_valid;
+  input wire [TEN_W-1:0] sch_adm_start_tenant;
+  input wire sch_adm_start_aslot;
+  input wire [ITER_W-1:0] sch_adm_start_iter;
+  input wire [BATCH_W-1:0] sch_adm_start_nvec;
+  input wire [OPM_W-1:0] sch_adm_start_meta;
+  output wire [NSLOT-1:0] adm_sch_slot_busy;
+  output wire adm_sch_tile_next;
+
+  // TILE OPS
+  output wire adm_ap_tile_valid;
+  output wire adm_ap_tile_first;
+  output wire [ADM_TAG_W-1:0] adm_ap_tile_tag;
+  output wire [TVEC_W-1:0] adm_ap_u;
+  // The results come back at a fixed latency, so valid and tag are only checked by the bound
+  // checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire ap_adm_valid;
+  input wire [ADM_TAG_W-1:0] ap_adm_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [TVEC_W-1:0] ap_adm_x;
+
+  // MATCHED FILTER RESULTS AND HEADERS
+  input wire ap_dm_valid;
+  input wire [OPM_W-1:0] ap_dm_meta;
+  input wire [LVEC_W-1:0] ap_dm_x;
+  input wire ap_dm_busy_next;
+  input wire ap_dm_hdr_valid;
+  // Only the kind and beta fields of the header are read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [CMEM_W-1:0] ap_dm_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [TEN_W-1:0] ap_dm_hdr_tenant;
+  input wire ap_dm_hdr_aslot;
+
+  // TO THE DEMAPPER AND CSR
+  output reg adm_dm_valid;
+  output reg [OPM_W-1:0] adm_dm_meta;
+  output wire [LVEC_W-1:0] adm_dm_x;
+  output wire [TEN-1:0] adm_csr_cnt_iter;
+  input wire [TEN-1:0] csr_ten_rst;
+  input wire [TEN-1:0] csr_ten_in_rst;
+
+  // SLOT TABLE
+  reg  [          1:0] slot_state [0:NSLOT-1];
+  reg  [   ITER_W-1:0] slot_iter  [0:NSLOT-1];
+  reg  [  BATCH_W-1:0] slot_nvec  [0:NSLOT-1];
+  reg  [    OPM_W-1:0] slot_meta  [0:NSLOT-1];
+  reg  [  BATCH_W-1:0] slot_fill  [0:NSLOT-1];
+  reg  [HD_BETA_W-1:0] slot_beta  [0:NSLOT-1];
+  reg  [    NSLOT-1:0] slot_queued;  // waits for or runs its tile ops
+  reg  [    NSLOT-1:0] slot_opened;  // its first tile op was issued
+  reg  [    NSLOT-1:0] slot_dummy;  // cancelled before its first tile op
+
+  wire [   BSLOT_W-1:0] start_slot = {sch_adm_start_tenant, sch_adm_start_aslot};
+  wire                 start_hold = csr_ten_rst[sch_adm_start_tenant] ||
+      csr_ten_in_rst[sch_adm_start_tenant];
+  wire                 start_take = sch_adm_start_valid && !start_hold &&
+      (slot_state[start_slot] == ST_IDLE);
+
+  wire [   BSLOT_W-1:0] mf_slot = {ap_dm_meta[OPM_TEN_LSB+:TEN_W], ap_dm_meta[OPM_ASLOT_BIT]};
+  wire                 mf_hold = csr_ten_rst[ap_dm_meta[OPM_TEN_LSB+:TEN_W]] ||
+      csr_ten_in_rst[ap_dm_meta[OPM_TEN_LSB+:TEN_W]];
+  wire                 mf_take = ap_dm_valid && (ap_dm_meta[OPM_PATH_LSB+:2] == PATH_ADMM) &&
+      !mf_hold && (slot_state[mf_slot] == ST_FILL);
+  wire                 mf_done = mf_take && (slot_fill[mf_slot] == slot_nvec[mf_slot] - 1'b1);
+
+  wire [   BSLOT_W-1:0] hdr_slot = {ap_dm_hdr_tenant, ap_dm_hdr_aslot};
+  wire                 hdr_admm = ap_dm_hdr_valid &&
+      (ap_dm_hdr[HD_KIND_LSB+:2] == KIND_ADMM);
+
+  wire                 iter_pop;
+  wire [   BSLOT_W-1:0] iter_head;
+  wire                 iter_head_valid;
+  wire                 fire_open;
+  wire                 finish_valid;
+  wire [   BSLOT_W-1:0] finish_slot;
+  wire                 drain_last;
+  wire [   BSLOT_W-1:0] drain_head;
+  reg  [   BSLOT_W-1:0] drain_slot_r1;
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < NSLOT; slot = slot + 1) begin : g_slot
+      localparam [BSLOT_W-1:0] SLOT_ID = slot;
+      localparam TENANT = slot / ASLOTS;
+
+      wire reset_now = csr_ten_rst[TENANT];
+      wire is_head = iter_head_valid && (iter_head == SLOT_ID);
+      wire opening = is_head && fire_open;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_state[slot]  <= ST_IDLE;
+          slot_fill[slot]   <= {BATCH_W{1'b0}};
+          slot_queued[slot] <= 1'b0;
+          slot_opened[slot] <= 1'b0;
+          slot_dummy[slot]  <= 1'b0;
+        end else begin
+          if (reset_now) begin
+            slot_state[slot] <= ST_IDLE;
+          end else if (start_take && (start_slot == SLOT_ID)) begin
+            slot_state[slot] <= ST_FILL;
+          end else if (mf_done && (mf_slot == SLOT_ID)) begin
+            slot_state[slot] <= ST_ITER;
+          end else if (finish_valid && (finish_slot == SLOT_ID) &&
+                       (slot_state[slot] == ST_ITER)) begin
+            slot_state[slot] <= ST_DRAIN;
+          end else if (adm_dm_valid && adm_dm_meta[OPM_LASTB_BIT] && (drain_slot_r1 == SLOT_ID)) begin
+            slot_state[slot] <= ST_IDLE;
+          end
+
+          if (start_take && (start_slot == SLOT_ID)) begin
+            slot_fill[slot] <= {BATCH_W{1'b0}};
+          end else if (mf_take && (mf_slot == SLOT_ID)) begin
+            slot_fill[slot] <= slot_fill[slot] + 1'b1;
+          end
+
+          // Queue flags follow the iteration queue, a soft reset only marks the entry.
+          if (start_take && (start_slot == SLOT_ID)) begin
+            slot_queued[slot] <= 1'b1;
+          end else if (is_head && iter_pop) begin
+            slot_queued[slot] <= 1'b0;
+          end
+
+          if (start_take && (start_slot == SLOT_ID)) begin
+            slot_opened[slot] <= 1'b0;
+          end else if (opening) begin
+            slot_opened[slot] <= 1'b1;
+          end
+
+          if (is_head && iter_pop) begin
+            slot_dummy[slot] <= 1'b0;
+          end else if (reset_now && slot_queued[slot] && !slot_opened[slot] && !opening) begin
+            slot_dummy[slot] <= 1'b1;
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (start_take && (start_slot == SLOT_ID)) begin
+          slot_iter[slot] <= sch_adm_start_iter;
+          slot_nvec[slot] <= sch_adm_start_nvec;
+          slot_meta[slot] <= sch_adm_start_meta;
+        end
+        if (hdr_admm && (hdr_slot == SLOT_ID)) begin
+          slot_beta[slot] <= ap_dm_hdr[HD_BETA_LSB+:HD_BETA_W];
+        end
+      end
+
+      assign adm_sch_slot_busy[slot] = (slot_state[slot] != ST_IDLE);
+    end
+  endgenerate
+
+  // ITERATION QUEUE
+  mtr_admm_queue #(
+      .DEPTH (NSLOT),
+      .SLOT_W(BSLOT_W),
+      .TEN_W (TEN_W)
+  ) u_iter_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(start_take),
+      .push_slot(start_slot),
+      .pop(iter_pop),
+      .kill(1'b0),
+      .kill_tenant({TEN_W{1'b0}}),
+      .head_valid(iter_head_valid),
+      .head_slot(iter_head)
+  );
+
+  // BOX OF THE HEAD BATCH
+  wire [        1:0] head_mod = slot_meta[iter_head][OPM_MOD_LSB+:2];
+  wire [  SMP_W-1:0] head_box = (head_mod == MOD_QPSK) ? BOX_QPSK :
+      (head_mod == MOD_QAM16) ? BOX_QAM16 : (head_mod == MOD_QAM64) ? BOX_QAM64 : BOX_QAM256;
+  wire               head_ready = (slot_state[iter_head] == ST_ITER) &&
+      !csr_ten_rst[iter_head[BSLOT_W-1-:TEN_W]];
+  wire               head_dead = (slot_state[iter_head] == ST_IDLE);
+
+  // ISSUE
+  wire               fire_valid;
+  wire               fire_live;
+  wire               fire_first;
+  wire               fire_last;
+  wire               fire_batch_last;
+  wire [  GRP_W-1:0] fire_group;
+  wire [  SMP_W-1:0] fire_box;
+  wire               m_re;
+  wire               d_re;
+  wire [  ROW_W-1:0] state_raddr;
+  wire [ TVEC_W-1:0] m_rdata;
+  wire [VALS*DIFF_W-1:0] d_rdata;
+
+  mtr_admm_issue #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_issue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .head_valid(iter_head_valid),
+      .head_slot(iter_head),
+      .head_dummy(slot_dummy[iter_head]),
+      .head_ready(head_ready),
+      .head_dead(head_dead),
+      .head_iter(slot_iter[iter_head]),
+      .head_nvec(slot_nvec[iter_head]),
+      .head_beta(slot_beta[iter_head]),
+      .head_box(head_box),
+      .pop(iter_pop),
+      .fire_valid(fire_valid),
+      .fire_live(fire_live),
+      .fire_first(fire_first),
+      .fire_last(fire_last),
+      .fire_batch_last(fire_batch_last),
+      .fire_group(fire_group),
+      .fire_box(fire_box),
+      .fire_open(fire_open),
+      .m_re(m_re),
+      .d_re(d_re),
+      .state_raddr(state_raddr),
+      .m_rdata(m_rdata),
+      .d_rdata(d_rdata),
+      .adm_sch_tile_next(adm_sch_tile_next),
+      .adm_ap_tile_valid(adm_ap_tile_valid),
+      .adm_ap_tile_first(adm_ap_tile_first),
+      .adm_ap_tile_tag(adm_ap_tile_tag),
+      .adm_ap_u(adm_ap_u),
+      .adm_csr_cnt_iter(adm_csr_cnt_iter)
+  );
+
+  // WRITE-BACK
+  wire                   lam_re;
+  wire [      ROW_W-1:0] lam_raddr;
+  wire [     TVEC_W-1:0] lam_rdata;
+  wire                   state_we;
+  wire [      ROW_W-1:0] state_waddr;
+  wire [     TVEC_W-1:0] lam_wdata;
+  wire [VALS*DIFF_W-1:0] diff_wdata;
+  wire                   final_we;
+  wire [     TVEC_W-1:0] final_wdata;
+
+  mtr_admm_wb #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_wb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .fire_valid(fire_valid),
+      .fire_live(fire_live),
+      .fire_slot(iter_head),
+      .fire_group(fire_group),
+      .fire_first(fire_first),
+      .fire_last(fire_last),
+      .fire_batch_last(fire_batch_last),
+      .fire_box(fire_box),
+      .csr_ten_rst(csr_ten_rst),
+      .ap_adm_x(ap_adm_x),
+      .lam_re(lam_re),
+      .lam_raddr(lam_raddr),
+      .lam_rdata(lam_rdata),
+      .state_we(state_we),
+      .state_waddr(state_waddr),
+      .lam_wdata(lam_wdata),
+      .diff_wdata(diff_wdata),
+      .final_we(final_we),
+      .final_wdata(final_wdata),
+      .finish_valid(finish_valid),
+      .finish_slot(finish_slot)
+  );
+
+  // STATE MEMORIES
+  // Vector v of a batch sits in tile bank v mod TILES at row slot * GROUPS + v / TILES.
+  wire [ BATCH_W-1:0] mf_index = slot_fill[mf_slot];
+  wire [ TIDX_W-1:0] mf_bank = (TILES > 1) ? mf_index[TIDX_W-1:0] : {TIDX_W{1'b0}};
+  wire [   ROW_W-1:0] mf_row = row_of(mf_slot, mf_index[BATCH_W-1:TIDX_W]);
+
+  wire [ TILES-1:0] final_re;
+  wire [ ROW_W-1:0] final_raddr;
+  wire [ TVEC_W-1:0] final_rdata;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < TILES; bank = bank + 1) begin : g_bank
+      mtr_sram_1r1w #(
+          .DEPTH(ROWS),
+          .WIDTH(LVEC_W)
+      ) u_m_ram (
+          .clk(clk),
+          .we(mf_take && (mf_bank == bank)),
+          .waddr(mf_row),
+          .wdata(ap_dm_x),
+          .re(m_re),
+          .raddr(state_raddr),
+          .rdata(m_rdata[bank*LVEC_W+:LVEC_W])
+      );
+
+      mtr_sram_1r1w #(
+          .DEPTH(ROWS),
+          .WIDTH(LVEC_W)
+      ) u_final_ram (
+          .clk(clk),
+          .we(final_we),
+          .waddr(state_waddr),
+          .wdata(final_wdata[bank*LVEC_W+:LVEC_W]),
+          .re(final_re[bank]),
+          .raddr(final_raddr),
+          .rdata(final_rdata[bank*LVEC_W+:LVEC_W])
+      );
+    end
+  endgenerate
+
+  mtr_sram_1r1w #(
+      .DEPTH(ROWS),
+      .WIDTH(TVEC_W)
+  ) u_lambda_ram (
+      .clk(clk),
+      .we(state_we),
+      .waddr(state_waddr),
+      .wdata(lam_wdata),
+      .re(lam_re),
+      .raddr(lam_raddr),
+      .rdata(lam_rdata)
+  );
+
+  mtr_sram_1r1w #(
+      .DEPTH(ROWS),
+      .WIDTH(VALS * DIFF_W)
+  ) u_diff_ram (
+      .clk(clk),
+      .we(state_we),
+      .waddr(state_waddr),
+      .wdata(diff_wdata),
+      .re(d_re),
+      .raddr(state_raddr),
+      .rdata(d_rdata)
+  );
+
+  // DRAIN QUEUE
+  wire drain_head_valid;
+  reg  [TEN_W-1:0] kill_tenant;
+  integer tenant;
+
+  always @(*) begin
+    kill_tenant = {TEN_W{1'b0}};
+    for (tenant = 0; tenant < TEN; tenant = tenant + 1) begin
+      if (csr_ten_rst[tenant]) begin
+        kill_tenant = tenant[TEN_W-1:0];
+      end
+    end
+  end
+
+  // Soft resets of two tenants in one cycle cannot happen, the host writes one at a time.
+  mtr_admm_queue #(
+      .DEPTH (NSLOT),
+      .SLOT_W(BSLOT_W),
+      .TEN_W (TEN_W)
+  ) u_drain_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(finish_valid && (slot_state[finish_slot] == ST_ITER) &&
+            !csr_ten_rst[finish_slot[BSLOT_W-1-:TEN_W]]),
+      .push_slot(finish_slot),
+      .pop(drain_last),
+      .kill(|csr_ten_rst),
+      .kill_tenant(kill_tenant),
+      .head_valid(drain_head_valid),
+      .head_slot(drain_head)
+  );
+
+  // DRAIN
+  reg  [BATCH_W-1:0] drain_index;
+  reg  [ TIDX_W-1:0] drain_bank_r1;
+
+  wire               drain_go = drain_head_valid && (slot_state[drain_head] == ST_DRAIN) &&
+      !csr_ten_rst[drain_head[BSLOT_W-1-:TEN_W]] && !ap_dm_busy_next;
+  wire               drain_end = (drain_index == slot_nvec[drain_head] - 1'b1);
+  wire [ TIDX_W-1:0] drain_bank = (TILES > 1) ? drain_index[TIDX_W-1:0] : {TIDX_W{1'b0}};
+
+  assign drain_last  = drain_go && drain_end;
+  assign final_raddr = row_of(drain_head, drain_index[BATCH_W-1:TIDX_W]);
+
+  generate
+    for (bank = 0; bank < TILES; bank = bank + 1) begin : g_final_re
+      assign final_re[bank] = drain_go && (drain_bank == bank);
+    end
+  endgenerate
+
+  wire               drain_cancel = drain_head_valid && csr_ten_rst[drain_head[BSLOT_W-1-:TEN_W]];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_index  <= {BATCH_W{1'b0}};
+      adm_dm_valid <= 1'b0;
+    end else begin
+      if (drain_last || drain_cancel) begin
+        drain_index <= {BATCH_W{1'b0}};
+      end else if (drain_go) begin
+        drain_index <= drain_index + 1'b1;
+      end
+      adm_dm_valid <= drain_go;
+    end
+  end
+
+  wire [OPM_W-1:0] drain_meta = slot_meta[drain_head];
+
+  always @(posedge clk) begin
+    drain_bank_r1 <= drain_bank;
+    drain_slot_r1 <= drain_head;
+    adm_dm_meta   <= drain_meta;
+    adm_dm_meta[OPM_PATH_LSB+:2] <= PATH_ADMM;
+    adm_dm_meta[OPM_ASLOT_BIT] <= drain_head[0];
+    adm_dm_meta[OPM_FIRST_BIT] <= (drain_index == {BATCH_W{1'b0}});
+    adm_dm_meta[OPM_LASTB_BIT] <= drain_end;
+    adm_dm_meta[OPM_LASTJ_BIT] <= drain_end && drain_meta[OPM_LASTJ_BIT];
+  end
+
+  assign adm_dm_x = final_rdata[drain_bank_r1*LVEC_W+:LVEC_W];
+
+endmodule
