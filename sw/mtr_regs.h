@@ -2,6 +2,8 @@
 #ifndef MTR_REGS_H
 #define MTR_REGS_H
 
+#include <stdint.h>
+
 /* PAGES */
 #define MTR_HOST_PAGE            0x0000u
 #define MTR_TENANT_PAGE(t)       (0x1000u * ((t) + 1u))
@@ -57,6 +59,8 @@
 #define MTR_CFG_DL_LEAD          0x01Cu
 #define MTR_CFG_ADMM_BUDGET      0x020u
 #define MTR_CFG_AUTO_THR         0x024u
+#define MTR_CFG_ZF_SIGMA2        0x028u
+#define MTR_CFG_ZF_POWER         0x02Cu
 #define MTR_COMMIT               0x03Cu
 #define MTR_DESC0                0x040u
 #define MTR_DESC1                0x044u
@@ -73,14 +77,32 @@
 #define MTR_CNT_EST_DROP         0x090u
 #define MTR_CNT_PIVOT            0x094u
 #define MTR_CNT_CMEM_FAULT       0x098u
+#define MTR_CNT_ADMM_ITER        0x09Cu
 #define MTR_CNT_ABORT(s)         (0x0A0u + 4u * (s))
 #define MTR_IRQ_STATUS           0x0C0u
 #define MTR_IRQ_ENABLE           0x0C4u
 #define MTR_IRQ_COMPLETION       (1u << 0)
 #define MTR_IRQ_ERROR            (1u << 1)
 #define MTR_IRQ_PIVOT            (1u << 2)
+#define MTR_IRQ_DL_REPORT        (1u << 3)
+#define MTR_IRQ_DL_CLIP          (1u << 4)
+#define MTR_CNT_AUTO_MMSE(b)     (0x0E0u + 8u * (b))
+#define MTR_CNT_AUTO_ADMM(b)     (0x0E4u + 8u * (b))
 #define MTR_RANK0                0x100u
 #define MTR_RANK1                0x104u
+#define MTR_DL_REPORT            0x110u
+#define MTR_DL_REPORT_JID(r)     ((r) & 0xFu)
+#define MTR_DL_REPORT_SEQ(r)     (((r) >> 16) & 0xFFFFu)
+
+/* DOWNLINK, per antenna a */
+#define MTR_DL_GAIN(a)           (0x400u + 4u * (a))
+#define MTR_DL_GAIN_RESET        0x00004000u
+#define MTR_DL_GAIN_FRAC         14
+#define MTR_DL_GAIN_VALUE(i, q)  ((((uint32_t)(uint16_t)(q)) << 16) | (uint16_t)(i))
+#define MTR_DL_CLIP(a)           (0x600u + 4u * (a))
+#define MTR_DL_CLIP_MAX          0xFFFFu
+#define MTR_DL_POWER(a)          (0x800u + 4u * (a))
+#define MTR_DL_POWER_SHIFT       12
 
 /* DESCRIPTOR FIELDS */
 #define MTR_D0_TYPE_SHIFT        0

@@ -158,8 +158,8 @@ already admitted run on.
 Tenant page
 ~~~~~~~~~~~
 
-Configuration registers (offsets 0x000 to 0x024) are written into a shadow
-copy. A write of one to ``COMMIT`` requests a commit, and at the next slot
+Configuration registers (offsets 0x000 to 0x02C and the ``DL_GAIN``
+registers) are written into a shadow copy. A write of one to ``COMMIT`` requests a commit, and at the next slot
 strobe every shadow value of the tenant becomes the committed value in one
 cycle. A read of a configuration register returns the shadow value. The
 committed values drive the datapath.
@@ -222,6 +222,16 @@ committed values drive the datapath.
      - RW
      - 0
      - AUTO threshold on the minimum pivot
+   * - 0x028
+     - CFG_ZF_SIGMA2
+     - RW
+     - 0
+     - ZF noise variance sigma^2, scale as in the filter build section
+   * - 0x02C
+     - CFG_ZF_POWER
+     - RW
+     - 0
+     - ZF total transmit power P, scale as in the filter build section
    * - 0x03C
      - COMMIT
      - W1S
@@ -302,6 +312,11 @@ committed values drive the datapath.
      - RO
      - 0
      - cmem accesses refused by the partition check
+   * - 0x09C
+     - CNT_ADMM_ITER
+     - RO
+     - 0
+     - ADMM batch iterations run
    * - 0x0A0 + 4 s
      - CNT_ABORT_s
      - RO
@@ -311,12 +326,23 @@ committed values drive the datapath.
      - IRQ_STATUS
      - W1C
      - 0
-     - [0] completion posted, [1] error logged, [2] pivot floor hit
+     - [0] completion posted, [1] error logged, [2] pivot floor hit,
+       [3] DL power report latched, [4] DL sample clipped
    * - 0x0C4
      - IRQ_ENABLE
      - RW
      - 0
      - same bits as IRQ_STATUS
+   * - 0x0E0 + 8 b
+     - CNT_AUTO_MMSE_b
+     - RO
+     - 0
+     - AUTO groups built as MMSE into bank b, for b = 0, 1
+   * - 0x0E4 + 8 b
+     - CNT_AUTO_ADMM_b
+     - RO
+     - 0
+     - AUTO groups built as ADMM into bank b
    * - 0x100
      - RANK0
      - RO
@@ -327,8 +353,38 @@ committed values drive the datapath.
      - RO
      - 0
      - user ranking, rank r in bits [4(r - 8) +: 4] for r from 8 to 15
+   * - 0x110
+     - DL_REPORT
+     - RO
+     - 0
+     - [3:0] job id of the last power report, [31:16] reports latched
+   * - 0x400 + 4 a
+     - DL_GAIN_a
+     - RW
+     - 0x00004000
+     - gain of antenna a, [15:0] gI and [31:16] gQ, signed with 14 fraction
+       bits
+   * - 0x600 + 4 a
+     - DL_CLIP_a
+     - RS
+     - 0
+     - [15:0] clips of antenna a, saturating, the read clears it
+   * - 0x800 + 4 a
+     - DL_POWER_a
+     - RO
+     - 0
+     - power report of antenna a, floor(S / 4096) for the sum S of
+       zI^2 + zQ^2 over the last DL job
 
-Counters are 32 bits, wrap, and are cleared only by ``rst_n``. ``irq_tenant``
+The per-antenna registers exist for a from 0 to ``ANT`` - 1. Their
+arithmetic and the rules for clips and reports are in the downlink section.
+The AUTO counters count the ``flt_csr_auto`` pulses of the tenant by bank
+and choice, and ``CNT_ADMM_ITER`` counts the tenant's ``adm_csr_cnt_iter``
+pulses. ``DL_REPORT`` bits [31:16] count reports modulo 65,536, so software
+can tell a new report from the one it read before.
+
+Counters are 32 bits, wrap, and are cleared only by ``rst_n``, except
+``DL_CLIP_a``. ``irq_tenant``
 bit t is high while (IRQ_STATUS & IRQ_ENABLE) of tenant t is non-zero, and
 ``irq_host`` likewise for the host page.
 

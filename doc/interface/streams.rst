@@ -115,12 +115,24 @@ occupancy + written - popped - skipped.
 
 Layer vectors (``lay_s``) go to a second SRAM of ``LING_DEPTH`` words of
 ``LVEC_W`` bits, partitioned by ``csr_host_ling_base`` and
-``csr_host_ling_size`` in the same way, and are matched with the same rules
-against a DL receiving job. DL jobs are not built yet. Until they are, no
-tenant has a DL receiving job, so every ``lay_s`` beat of a tenant out of
-soft reset is dropped and pulses ``io_csr_cnt_lay_drop[T]``. Layer drops
-are counted but not logged. The port and the ring are built at their final
-width.
+``csr_host_ling_size`` in the same way. A ``lay_s`` beat carries one vector
+with its tenant, slot, symbol, ``sos`` and TLAST, and is matched with the
+rules above against the tenant's DL receiving job, shown on
+``sch_io_lrx_*`` and ``sch_io_lrx_next_*`` exactly as the UL jobs are shown
+on ``sch_io_rx_*``. The receive ends on ``io_sch_lrx_done`` with
+``io_sch_lrx_status``, the ring occupancy is ``io_sch_lavail``, and the
+ring is popped and skipped with ``sch_io_lrd_*`` and ``sch_io_lskip_*``
+(``io_ap_lvec`` two cycles after the pop). The two rings are independent,
+so an UL and a DL job of one tenant can receive in the same cycle, and a
+full layer ring ends only the DL receive with OVERFLOW.
+
+A counted ``lay_s`` drop pulses ``io_csr_cnt_lay_drop[T]`` and is not
+logged. Drops of both streams add into the tenant's ``CNT_DROP``.
+
+Every ring address is formed as base plus an offset below the size, so an
+access can never leave its tenant's partition. The host page checks at
+enable that partitions of enabled tenants lie inside the memory and do not
+overlap.
 
 The channel estimate stream ``est_s`` is not handled here. It goes straight
 to ``mtr_gram``.
@@ -239,6 +251,7 @@ high):
 
 * T's beats on ``ul_ant_s`` and ``lay_s`` are dropped without being counted,
   and T's rings are empty;
+* T's DL packets end as the downlink section states;
 * vectors, opens and terms of T are ignored, and no close of T is reported,
   because ``mtr_sched`` ends T's jobs itself;
 * T's partial beat, waiting last beats and egress partition are discarded,
@@ -256,10 +269,8 @@ DL antenna output
 ~~~~~~~~~~~~~~~~~
 
 ``dl_ant_m`` is fed by a FIFO of ``DLQ_DEPTH`` antenna vectors, each sent as
-one beat on all four lanes with the same TID, TUSER and TLAST. Each lane
-holds its beat until its own TREADY, and the next vector is presented once
-every lane has transferred. The DL path that fills the FIFO is not built
-yet, so ``dl_ant_m_tvalid`` stays low.
+one beat on all four lanes with the same TID, TUSER and TLAST. DL packets,
+their termination and the FIFO room are specified with the downlink.
 
 Requests that meet in mtr_io
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -335,3 +346,11 @@ contract, ``mtr_io`` has these ports.
      - out
      - TEN
      - counted drops on ``ul_ant_s`` and ``lay_s``
+   * - dlo_io_valid, dlo_io_meta, dlo_io_vec
+     - in
+     - 1, OPM_W, AVEC_W
+     - scaled DL vectors from ``mtr_dlout``
+   * - io_sch_dlq_room
+     - out
+     - DLQ_AW + 1
+     - free DL FIFO entries less the reserved ones
