@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <limits>
 
@@ -141,6 +142,100 @@ std::vector<double> demap_double(const DVec& x, const DoubleFilter& f, int layer
     for (int b = 0; b < m; ++b) llr.push_back((best1[b] - best0[b]) / nv);
   }
   return llr;
+}
+
+// ADMM DETECTION
+
+double box_radius(int mod) {
+  double alpha = 0.0;
+  for (int label = 0; label < (1 << mod_bits(mod)); ++label) alpha = std::max(alpha, qam_point(mod, label).real());
+  return alpha;
+}
+
+CDouble box_clip(CDouble v, double alpha) {
+  auto clip = [alpha](double t) { return t > alpha ? alpha : (t < -alpha ? -alpha : t); };
+  return CDouble(clip(v.real()), clip(v.imag()));
+}
+
+AdmmDoubleFilter admm_filter_double(const Sizes& sz, const DMat& h, unsigned mask, int layers, double beta) {
+  AdmmDoubleFilter f;
+  f.layers = layers;
+  f.beta = beta;
+  f.ainv = inverse(regularized_gram(sz, h, mask, layers, beta), layers);
+  f.mf.assign(static_cast<size_t>(sz.lay) * sz.ant, 0.0);
+  for (int k = 0; k < layers; ++k)
+    for (int n = 0; n < sz.ant; ++n)
+      if (antenna_on(sz, mask, n)) f.mf[k * sz.ant + n] = std::conj(h[n * sz.lay + k]);
+  f.ainv_diag.assign(sz.lay, 0.0);
+  f.sinr.assign(sz.lay, 0.0);
+  for (int k = 0; k < layers; ++k) {
+    f.ainv_diag[k] = f.ainv[k * layers + k].real();
+    f.sinr[k] = 1.0 / (beta * f.ainv_diag[k]);
+  }
+  return f;
+}
+
+AdmmDoubleResult admm_double(const Sizes& sz, const AdmmDoubleFilter& f, const DVec& y, int mod, int iterations,
+                             double gamma, bool clip_output) {
+  const int layers = f.layers;
+  const double alpha = box_radius(mod);
+  AdmmDoubleResult r;
+
+  // MATCHED FILTER
+  DVec ymf(layers, 0.0);
+  for (int k = 0; k < layers; ++k)
+    for (int n = 0; n < sz.ant; ++n) ymf[k] += f.mf[k * sz.ant + n] * y[n];
+
+  // ITERATIONS
+  DVec z(layers, 0.0), lambda(layers, 0.0), x(layers, 0.0);
+  for (int it = 0; it < iterations; ++it) {
+    DVec u(layers);
+    for (int k = 0; k < layers; ++k) u[k] = ymf[k] + f.beta * (z[k] - lambda[k]);
+    for (int k = 0; k < layers; ++k) {
+      CDouble s = 0.0;
+      for (int j = 0; j < layers; ++j) s += f.ainv[k * layers + j] * u[j];
+      x[k] = s;
+    }
+    for (int k = 0; k < layers; ++k) {
+      z[k] = box_clip(x[k] + lambda[k], alpha);
+      lambda[k] -= gamma * (z[k] - x[k]);
+    }
+    DVec xs(sz.lay, 0.0), zs(sz.lay, 0.0), ls(sz.lay, 0.0);
+    std::copy(x.begin(), x.end(), xs.begin());
+    std::copy(z.begin(), z.end(), zs.begin());
+    std::copy(lambda.begin(), lambda.end(), ls.begin());
+    r.x.push_back(xs);
+    r.z.push_back(zs);
+    r.lambda.push_back(ls);
+  }
+
+  // OUTPUT
+  r.out.assign(sz.lay, 0.0);
+  for (int k = 0; k < layers; ++k) r.out[k] = clip_output ? box_clip(x[k], alpha) : x[k];
+  return r;
+}
+
+DoubleFilter admm_demap_filter(const Sizes& sz, const AdmmDoubleFilter& f) {
+  DoubleFilter d;
+  d.ainv_diag = f.ainv_diag;
+  d.sinr = f.sinr;
+  d.gain.assign(sz.lay, 0.0);
+  for (int k = 0; k < f.layers; ++k) d.gain[k] = 1.0;
+  return d;
+}
+
+// ZF PRECODING
+
+double zf_alpha(int layers, double sigma2, double power) { return power > 0.0 ? layers * sigma2 / power : 0.0; }
+
+DVec precode_double(const Sizes& sz, const DMat& p, const DVec& s, int layers) {
+  DVec out(sz.ant, 0.0);
+  for (int n = 0; n < sz.ant; ++n) {
+    CDouble t = 0.0;
+    for (int k = 0; k < layers; ++k) t += p[n * sz.lay + k] * s[k];
+    out[n] = t;
+  }
+  return out;
 }
 
 }  // namespace mtr

@@ -489,6 +489,45 @@ DVec apply_double(const Sizes& sz, const DMat& w, const DVec& y, int layers);
 // Max-log LLRs in double (unscaled, noise variance from the filter), layer-major then bit order.
 std::vector<double> demap_double(const DVec& x, const DoubleFilter& f, int layers, int mod);
 
+// ADMM AND ZF, DOUBLE PATH
+
+// Half-width of the constellation box of a modulation at unit average energy (largest real part).
+double box_radius(int mod);
+// Clip both parts of a complex value to [-alpha, alpha].
+CDouble box_clip(CDouble v, double alpha);
+
+// Per-group preprocessing of the ADMIN detector: A = H^H H + beta I over active antennas and layers.
+struct AdmmDoubleFilter {
+  int layers = 0;
+  double beta = 0.0;              // penalty, equal to the noise variance rho
+  DMat ainv;                      // L x L
+  DMat mf;                        // LAY x ANT matched filter H^H, zero on masked antennas and layers >= L
+  std::vector<double> ainv_diag;  // g_k = [A^-1]_kk
+  std::vector<double> sinr;       // 1 / (beta g_k)
+};
+
+AdmmDoubleFilter admm_filter_double(const Sizes& sz, const DMat& h, unsigned mask, int layers, double beta);
+
+// One vector through K iterations of x = A^-1 (yMF + beta (z - lambda)), z = clip(x + lambda),
+// lambda = lambda - gamma (z - x), from z = lambda = 0.
+struct AdmmDoubleResult {
+  DVec out;                       // clip(x_K) when clip_output, else x_K (LAY)
+  std::vector<DVec> x;            // x of every iteration before any clip
+  std::vector<DVec> z;            // z after every iteration
+  std::vector<DVec> lambda;       // lambda after every iteration
+};
+
+AdmmDoubleResult admm_double(const Sizes& sz, const AdmmDoubleFilter& f, const DVec& y, int mod, int iterations,
+                             double gamma, bool clip_output = true);
+
+// Demapper parameters of an ADMM output for demap_double: unit gain and the SINR 1 / (beta g_k).
+DoubleFilter admm_demap_filter(const Sizes& sz, const AdmmDoubleFilter& f);
+
+// ZF regularization alpha = L sigma^2 / P.
+double zf_alpha(int layers, double sigma2, double power);
+// Antenna vector P s (ANT) of one layer vector s (LAY) through a precoder (ANT x LAY).
+DVec precode_double(const Sizes& sz, const DMat& p, const DVec& s, int layers);
+
 // CHANNEL AND RANDOM NUMBERS
 
 // Seeded xoshiro256** generator.

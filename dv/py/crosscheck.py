@@ -29,7 +29,7 @@ def read_dump(text):
         if line.startswith("case"):
             f = line.split()
             case = {f[i]: float(f[i + 1]) for i in range(2, len(f), 2)}
-            for reader in (matrix, matrix, vector, vector, matrix):
+            for reader in (matrix, matrix, vector, vector, matrix, matrix, matrix, vector):
                 name, value = reader(next(lines))
                 case[name] = value
             cases.append(case)
@@ -78,6 +78,34 @@ def check_rzf(case):
     return np.max(np.abs(full - case["p"])) / np.max(np.abs(full))
 
 
+def check_admm(case):
+    rows, layers = active(case)
+    h = case["h"][rows, :layers]
+    y = case["y"][rows, 0]
+    beta, gamma = case["rho"], case["gamma"]
+    levels = 1 << (BITS[int(case["mod"])] // 2)
+    alpha = (levels - 1) / np.sqrt(2.0 * (levels**2 - 1) / 3.0)
+
+    def clip(v):
+        return np.clip(v.real, -alpha, alpha) + 1j * np.clip(v.imag, -alpha, alpha)
+
+    a = h.conj().T @ h + beta * np.eye(layers)
+    ymf = h.conj().T @ y
+    z = np.zeros(layers, complex)
+    lam = np.zeros(layers, complex)
+    for _ in range(int(case["iter"])):
+        x = np.linalg.solve(a, ymf + beta * (z - lam))
+        z = clip(x + lam)
+        lam = lam - gamma * (z - x)
+    out = np.zeros(case["admm"].shape[0], complex)
+    out[:layers] = clip(x)
+    err = np.max(np.abs(out - case["admm"][:, 0])) / alpha
+
+    sinr = 1.0 / (beta * np.real(np.diag(np.linalg.inv(a))))
+    sinr_err = np.max(np.abs(sinr - case["admm_sinr"]) / sinr)
+    return max(err, sinr_err)
+
+
 def check_qam(qam):
     worst = 0.0
     for mod, name in enumerate(MOD_NAMES):
@@ -103,7 +131,9 @@ def main():
 
     mmse = max(check_mmse(c) for c in data)
     rzf = max(check_rzf(c) for c in data)
-    for name, worst in (("MMSE filter, gain and SINR", mmse), ("RZF precoder", rzf)):
+    admm = max(check_admm(c) for c in data)
+    checks = (("MMSE filter, gain and SINR", mmse), ("RZF precoder", rzf), ("ADMM detector output and SINR", admm))
+    for name, worst in checks:
         verdict = "PASS" if worst < TOL else "FAIL"
         status |= verdict == "FAIL"
         print(f"{verdict} crosscheck {name}: {len(data)} cases, worst relative error {worst:.2e} (limit {TOL:g})")

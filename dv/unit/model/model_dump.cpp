@@ -33,13 +33,24 @@ int main(int argc, char** argv) {
     double power = 0.5 + 4.0 * rng.uniform();
     DoubleFilter f = mmse_double(sz, h, mask, layers, rho);
     DMat p = rzf_double(sz, h, mask, layers, rho, power);
-    std::printf("case %d ant %d lay %d mask %u layers %d rho %.17g power %.17g\n", c, sz.ant, sz.lay, mask, layers,
-                rho, power);
+    const int mod = rng.below(4);
+    const int iterations = 1 + rng.below(8);
+    const double gamma = 0.5 + rng.uniform();
+    DVec y = noise(rng, sz.ant, rho / sz.ant);
+    for (int a = 0; a < sz.ant; ++a)
+      for (int l = 0; l < layers; ++l) y[a] += h[a * sz.lay + l] * qam_point(mod, rng.below(1 << mod_bits(mod)));
+    const AdmmDoubleFilter af = admm_filter_double(sz, h, mask, layers, rho);
+    const AdmmDoubleResult ar = admm_double(sz, af, y, mod, iterations, gamma);
+    std::printf("case %d ant %d lay %d mask %u layers %d rho %.17g power %.17g mod %d iter %d gamma %.17g\n", c,
+                sz.ant, sz.lay, mask, layers, rho, power, mod, iterations, gamma);
     put_mat("h", h, sz.ant, sz.lay);
     put_mat("w", f.w, sz.lay, sz.ant);
     put_vec("gain", f.gain, layers);
     put_vec("sinr", f.sinr, layers);
     put_mat("p", p, sz.ant, sz.lay);
+    put_mat("y", y, sz.ant, 1);
+    put_mat("admm", ar.out, sz.lay, 1);
+    put_vec("admm_sinr", af.sinr, layers);
   }
   for (int mod = 0; mod < 4; ++mod) {
     int n = 1 << mod_bits(mod);

@@ -996,6 +996,78 @@ static void test_double() {
   CHECK(std::fabs(frob - 2.0) < 1e-9, "precoder power %g", frob);
 }
 
+static void test_admm_double() {
+  Sizes sz = full_sizes();
+  Rng rng(21);
+  const int layers = 12;
+  const unsigned mask = 0xB;
+  const double rho = 0.3;
+  DMat h = rayleigh(rng, sz.ant, sz.lay);
+  AdmmDoubleFilter f = admm_filter_double(sz, h, mask, layers, rho);
+  DoubleFilter m = mmse_double(sz, h, mask, layers, rho);
+
+  CHECK(std::fabs(box_radius(MOD_QPSK) - std::sqrt(0.5)) < 1e-12, "QPSK box");
+  CHECK(std::fabs(box_radius(MOD_QAM64) - 7.0 / std::sqrt(42.0)) < 1e-12, "64-QAM box");
+  CHECK(std::fabs(box_radius(MOD_QAM256) - 15.0 / std::sqrt(170.0)) < 1e-12, "256-QAM box");
+
+  double first = 0, inside = 0, mmse_err = 0, admm_err = 0;
+  for (int v = 0; v < 50; ++v) {
+    DVec s(sz.lay, 0.0);
+    for (int l = 0; l < layers; ++l) s[l] = qam_point(MOD_QAM16, rng.below(16));
+    DVec y = noise(rng, sz.ant, v < 25 ? rho : 0.0);
+    for (int a = 0; a < sz.ant; ++a)
+      for (int l = 0; l < layers; ++l) y[a] += h[a * sz.lay + l] * s[l];
+
+    // First iteration is the MMSE estimate before any clip.
+    AdmmDoubleResult r = admm_double(sz, f, y, MOD_QAM16, 20, 1.0);
+    DVec xm = apply_double(sz, m.w, y, layers);
+    for (int l = 0; l < layers; ++l) first = std::max(first, std::abs(r.x[0][l] - xm[l]));
+
+    // Every output is inside the box, and without noise the iterations approach the sent symbols.
+    const double alpha = box_radius(MOD_QAM16);
+    for (int l = 0; l < sz.lay; ++l)
+      inside = std::max({inside, std::fabs(r.out[l].real()) - alpha, std::fabs(r.out[l].imag()) - alpha});
+    if (v >= 25)
+      for (int l = 0; l < layers; ++l) {
+        mmse_err += std::norm(box_clip(xm[l], alpha) - s[l]);
+        admm_err += std::norm(r.out[l] - s[l]);
+      }
+    for (int l = layers; l < sz.lay; ++l) CHECK(r.out[l] == 0.0, "inactive layer %d", l);
+  }
+  CHECK(first < 1e-9, "first ADMM iteration against MMSE %g", first);
+  CHECK(inside <= 0.0, "ADMM output outside the box by %g", inside);
+  CHECK(admm_err < 0.1 * mmse_err, "noise-free ADMM error %g against clipped MMSE %g", admm_err, mmse_err);
+
+  // Demapper parameters: unit gain and SINR 1 / (rho g_k).
+  DoubleFilter d = admm_demap_filter(sz, f);
+  for (int k = 0; k < layers; ++k)
+    CHECK(d.gain[k] == 1.0 && std::fabs(d.sinr[k] * rho * m.ainv_diag[k] - 1.0) < 1e-9, "ADMM SINR %d", k);
+
+  // ZF limit: H^T P is a multiple of the identity, and the output power is P for unit symbols.
+  const double power = 3.0;
+  DMat p = rzf_double(sz, h, mask, layers, zf_alpha(layers, 1e-9, power), power);
+  CHECK(std::fabs(zf_alpha(16, 0.5, 4.0) - 2.0) < 1e-15, "alpha");
+  double off = 0, diag = 0;
+  for (int k = 0; k < layers; ++k)
+    for (int j = 0; j < layers; ++j) {
+      CDouble t = 0.0;
+      for (int a = 0; a < sz.ant; ++a) t += h[a * sz.lay + k] * p[a * sz.lay + j];
+      if (k == j)
+        diag += t.real() / layers;
+      else
+        off = std::max(off, std::abs(t));
+    }
+  CHECK(off < 1e-6 * diag, "ZF crosstalk %g against gain %g", off, diag);
+  double out_power = 0;
+  const int trials = 2000;
+  for (int t = 0; t < trials; ++t) {
+    DVec s(sz.lay, 0.0);
+    for (int l = 0; l < layers; ++l) s[l] = qam_point(MOD_QPSK, rng.below(4));
+    for (const CDouble& e : precode_double(sz, p, s, layers)) out_power += std::norm(e) / trials;
+  }
+  CHECK(std::fabs(out_power / power - 1.0) < 0.05, "precoded power %g against %g", out_power, power);
+}
+
 static void test_sizes() {
   Sizes l = layout_sizes();
   CHECK(l.rec_words() == 4 && l.cmem_w() == 256 && l.llr_beat_w() == 128 && l.lane_ant() == 2, "layout");
@@ -1035,6 +1107,7 @@ int main() {
   test_jobs();
   test_banks();
   test_double();
+  test_admm_double();
   if (g_failures == 0) {
     std::printf("PASS model self-test, %d checks\n", g_checks);
     return 0;
