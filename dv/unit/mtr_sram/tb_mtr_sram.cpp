@@ -1,10 +1,12 @@
-// Random accesses to either RAM wrapper against an array model, with the read latency and hold rules.
+// Random accesses to either RAM wrapper, behavioral or built from macro models, against an array model.
 
+#include <array>
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
 #include <memory>
 #include <random>
+#include <string>
 #include <vector>
 
 #include "verilated.h"
@@ -21,9 +23,53 @@ namespace {
 
 constexpr int kDepth = PARAM_DEPTH;
 constexpr int kWidth = PARAM_WIDTH;
-static_assert(kWidth <= 64, "testbench drives at most 64 data bits");
-constexpr uint64_t kDataMask = (kWidth == 64) ? ~0ull : ((1ull << kWidth) - 1);
+constexpr int kWords = (kWidth + 31) / 32;
 constexpr uint64_t kCycles = 100000;
+
+// One RAM word as 32-bit pieces, least significant first, with the bits above kWidth clear
+using Word = std::array<uint32_t, kWords>;
+
+Word random_word(std::mt19937_64& rng) {
+  Word word;
+  for (auto& piece : word) piece = static_cast<uint32_t>(rng());
+  if (kWidth % 32) word[kWords - 1] &= (1u << (kWidth % 32)) - 1;
+  return word;
+}
+
+// Verilator holds up to 64 bits in one integer and wider ports in 32-bit words
+template <typename Port>
+void drive(Port& port, const Word& word) {
+  if constexpr (kWidth > 64) {
+    for (int i = 0; i < kWords; ++i) port[i] = word[i];
+  } else {
+    uint64_t value = word[0];
+    if (kWords > 1) value |= static_cast<uint64_t>(word[1]) << 32;
+    port = value;
+  }
+}
+
+template <typename Port>
+Word sample(const Port& port) {
+  Word word{};
+  if constexpr (kWidth > 64) {
+    for (int i = 0; i < kWords; ++i) word[i] = port[i];
+  } else {
+    const uint64_t value = port;
+    word[0] = static_cast<uint32_t>(value);
+    if (kWords > 1) word[1] = static_cast<uint32_t>(value >> 32);
+  }
+  return word;
+}
+
+std::string hex(const Word& word) {
+  std::string text;
+  char piece[9];
+  for (int i = kWords - 1; i >= 0; --i) {
+    std::snprintf(piece, sizeof piece, "%08x", word[i]);
+    text += piece;
+  }
+  return text;
+}
 
 }  // namespace
 
@@ -42,10 +88,11 @@ int main(int argc, char** argv) {
   auto dut = std::make_unique<Dut>(context.get());
 
   // The array starts unknown, so only written words and reads of them are checked
-  std::vector<uint64_t> model(kDepth, 0);
+  std::vector<Word> model(kDepth, Word{});
   std::vector<bool> written(kDepth, false);
   bool expect_known = false;
-  uint64_t expect = 0, errors = 0, reads = 0, holds = 0, collisions = 0, cycle = 0;
+  Word expect{};
+  uint64_t errors = 0, reads = 0, holds = 0, collisions = 0, cycle = 0;
 
   dut->clk = 0;
   dut->eval();
@@ -55,13 +102,13 @@ int main(int argc, char** argv) {
     const uint32_t window = (cycle / 1000) % 2 ? 4 : kDepth;
     const uint32_t read_addr = rng() % window;
     const uint32_t write_addr = rng() % window;
-    const uint64_t data = rng() & kDataMask;
+    const Word data = random_word(rng);
 #ifdef SRAM_1R1W
     const bool write = rng() % 2;
     const bool read = rng() % 3 != 0;
     dut->we = write;
     dut->waddr = write_addr;
-    dut->wdata = data;
+    drive(dut->wdata, data);
     dut->re = read;
     dut->raddr = read_addr;
     collisions += write && read && write_addr == read_addr && written[read_addr];
@@ -72,7 +119,7 @@ int main(int argc, char** argv) {
     dut->ce = enable;
     dut->we = enable ? write : (rng() & 1);
     dut->addr = write ? write_addr : read_addr;
-    dut->wdata = data;
+    drive(dut->wdata, data);
 #endif
     dut->eval();
     dut->clk = 1;
@@ -92,10 +139,11 @@ int main(int argc, char** argv) {
       model[write_addr] = data;
       written[write_addr] = true;
     }
-    if (expect_known && (dut->rdata & kDataMask) != expect) {
+    const Word rdata = sample(dut->rdata);
+    if (expect_known && rdata != expect) {
       if (errors++ < 10) {
-        std::printf("FAIL cycle %" PRIu64 " rdata 0x%" PRIx64 " expected 0x%" PRIx64 "\n", cycle,
-                    static_cast<uint64_t>(dut->rdata), expect);
+        std::printf("FAIL cycle %" PRIu64 " rdata 0x%s expected 0x%s\n", cycle, hex(rdata).c_str(),
+                    hex(expect).c_str());
       }
     }
   }
