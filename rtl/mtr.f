@@ -9,6 +9,8 @@ rtl/common/mtr_sram_1r1w.v
 rtl/common/mtr_sram_1rw.v
 rtl/apply/mtr_apply.v
 rtl/apply/mtr_apply_tile.v
+rtl/apply/mtr_apply_pf.v
+rtl/apply/mtr_apply_out.v
 rtl/cmem/mtr_cmem.v
 rtl/cmem/mtr_cmem_banks.v
 rtl/csr/mtr_csr.v

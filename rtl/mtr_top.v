@@ -371,6 +371,21 @@ module mtr_top #(
   wire ap_dm_valid;
   wire [OPM_W-1:0] ap_dm_meta;
   wire [LVEC_W-1:0] ap_dm_x;
+
+  // MTR_APPLY
+  // Read by mtr_sched, mtr_demap, mtr_admm and mtr_dlout as their ports are added.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ap_sch_pf_tready;
+  wire [1:0] ap_sch_pf_kind;
+  wire ap_dm_hdr_aslot;
+  wire ap_dm_busy_next;
+  wire ap_dl_valid;
+  wire [OPM_W-1:0] ap_dl_meta;
+  wire [AVEC_W-1:0] ap_dl_y;
+  wire ap_adm_valid;
+  wire [ADM_TAG_W-1:0] ap_adm_tag;
+  wire [TVEC_W-1:0] ap_adm_x;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire dm_io_valid;
   wire [OPM_W-1:0] dm_io_meta;
   wire [LLR_VEC_W-1:0] dm_io_llr;
@@ -918,26 +933,48 @@ module mtr_top #(
       .rst_n           (rst_n_sync),
       .sch_ap_pf_valid (sch_ap_pf_valid),
       .sch_ap_pf_tenant(sch_ap_pf_tenant),
-      .sch_ap_pf_addr  (sch_ap_pf_addr),
-      .ap_sch_pf_ready (ap_sch_pf_ready),
-      .ap_sch_pf_done  (ap_sch_pf_done),
-      .ap_sch_pf_fault (ap_sch_pf_fault),
-      .sch_ap_pf_drop  (sch_ap_pf_drop),
-      .sch_ap_op_valid (sch_ap_op_valid),
-      .sch_ap_op_meta  (sch_ap_op_meta),
-      .io_ap_vec       (io_ap_vec),
-      .ap_cm_rd_valid  (ap_cm_rd_valid),
-      .ap_cm_rd_tenant (ap_cm_rd_tenant),
-      .ap_cm_rd_addr   (ap_cm_rd_addr),
-      .cm_ap_rd_valid  (cm_ap_rd_valid),
-      .cm_ap_rd_data   (cm_ap_rd_data),
-      .cm_ap_rd_fault  (cm_ap_rd_fault),
-      .ap_dm_hdr_valid (ap_dm_hdr_valid),
-      .ap_dm_hdr       (ap_dm_hdr),
-      .ap_dm_hdr_tenant(ap_dm_hdr_tenant),
-      .ap_dm_valid     (ap_dm_valid),
-      .ap_dm_meta      (ap_dm_meta),
-      .ap_dm_x         (ap_dm_x)
+      .sch_ap_pf_addr   (sch_ap_pf_addr),
+      // driven by mtr_sched
+      .sch_ap_pf_aslot  (1'b0),
+      .ap_sch_pf_ready  (ap_sch_pf_ready),
+      .ap_sch_pf_tready (ap_sch_pf_tready),
+      .ap_sch_pf_done   (ap_sch_pf_done),
+      .ap_sch_pf_fault  (ap_sch_pf_fault),
+      .ap_sch_pf_kind   (ap_sch_pf_kind),
+      .sch_ap_pf_drop   (sch_ap_pf_drop),
+      .sch_ap_op_valid  (sch_ap_op_valid),
+      .sch_ap_op_meta   (sch_ap_op_meta),
+      .io_ap_vec        (io_ap_vec),
+      // driven by mtr_io
+      .io_ap_lvec       ({LVEC_W{1'b0}}),
+      // driven by mtr_admm
+      .adm_ap_tile_valid(1'b0),
+      // driven by mtr_admm
+      .adm_ap_tile_first(1'b0),
+      // driven by mtr_admm
+      .adm_ap_tile_tag  ({ADM_TAG_W{1'b0}}),
+      // driven by mtr_admm
+      .adm_ap_u         ({TVEC_W{1'b0}}),
+      .ap_cm_rd_valid   (ap_cm_rd_valid),
+      .ap_cm_rd_tenant  (ap_cm_rd_tenant),
+      .ap_cm_rd_addr    (ap_cm_rd_addr),
+      .cm_ap_rd_valid   (cm_ap_rd_valid),
+      .cm_ap_rd_data    (cm_ap_rd_data),
+      .cm_ap_rd_fault   (cm_ap_rd_fault),
+      .ap_dm_hdr_valid  (ap_dm_hdr_valid),
+      .ap_dm_hdr        (ap_dm_hdr),
+      .ap_dm_hdr_tenant (ap_dm_hdr_tenant),
+      .ap_dm_hdr_aslot  (ap_dm_hdr_aslot),
+      .ap_dm_valid      (ap_dm_valid),
+      .ap_dm_meta       (ap_dm_meta),
+      .ap_dm_x          (ap_dm_x),
+      .ap_dm_busy_next  (ap_dm_busy_next),
+      .ap_dl_valid      (ap_dl_valid),
+      .ap_dl_meta       (ap_dl_meta),
+      .ap_dl_y          (ap_dl_y),
+      .ap_adm_valid     (ap_adm_valid),
+      .ap_adm_tag       (ap_adm_tag),
+      .ap_adm_x         (ap_adm_x)
   );
 
   // DEMAPPER

@@ -1,4 +1,4 @@
-// Apply array of four tiles with coefficient prefetch, run as 16 x 64 for uplink detection.
+// Apply array of four tiles with coefficient prefetch, for uplink, downlink and ADMM tile ops.
 
 module mtr_apply #(
     parameter ANT = 64,
@@ -10,13 +10,21 @@ module mtr_apply #(
     sch_ap_pf_valid,
     sch_ap_pf_tenant,
     sch_ap_pf_addr,
+    sch_ap_pf_aslot,
     ap_sch_pf_ready,
+    ap_sch_pf_tready,
     ap_sch_pf_done,
     ap_sch_pf_fault,
+    ap_sch_pf_kind,
+    sch_ap_pf_drop,
     sch_ap_op_valid,
     sch_ap_op_meta,
-    sch_ap_pf_drop,
     io_ap_vec,
+    io_ap_lvec,
+    adm_ap_tile_valid,
+    adm_ap_tile_first,
+    adm_ap_tile_tag,
+    adm_ap_u,
     ap_cm_rd_valid,
     ap_cm_rd_tenant,
     ap_cm_rd_addr,
@@ -26,9 +34,17 @@ module mtr_apply #(
     ap_dm_hdr_valid,
     ap_dm_hdr,
     ap_dm_hdr_tenant,
+    ap_dm_hdr_aslot,
     ap_dm_valid,
     ap_dm_meta,
-    ap_dm_x
+    ap_dm_x,
+    ap_dm_busy_next,
+    ap_dl_valid,
+    ap_dl_meta,
+    ap_dl_y,
+    ap_adm_valid,
+    ap_adm_tag,
+    ap_adm_x
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -37,22 +53,18 @@ module mtr_apply #(
   `include "mtr_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam TSHIFT_LSB = 40;  // tile shift in the header of an ADMM record
   localparam SHIFT_W = 6;
-  localparam WORD_W = $clog2(REC_WORDS);
-  localparam PROD_W = COEF_W + SMP_W + 1;
-  localparam TILE_W = PROD_W + 4;  // tile partial sum
-  localparam ACC_W = PROD_W + 6;  // 35, sum over four tiles
-  localparam RND_W = ACC_W + 1;
-  localparam SHIFT_MAX = ACC_W;  // every larger shift also gives zero
-  localparam SAT_MAX = (1 << (SMP_W - 1)) - 1;
+  localparam KIND_W = 2;
+  localparam PATH_W = 2;
   localparam LAYER_FIELD_W = 5;
-  localparam [WORD_W-1:0] LAST_WORD = REC_WORDS[WORD_W-1:0] - 1'b1;
-  localparam [SHIFT_W-1:0] SHIFT_CLAMP = SHIFT_MAX;
-  localparam signed [RND_W-1:0] SAT_HI = SAT_MAX;
-  localparam signed [RND_W-1:0] SAT_LO = -SAT_MAX - 1;
-  localparam [SMP_W-1:0] SAT_HI_OUT = SAT_MAX;
-  localparam [SMP_W-1:0] SAT_LO_OUT = 1 << (SMP_W - 1);
-  localparam META_STAGES = 8;  // issue to ap_dm_valid is one more
+  localparam WORD_W = $clog2(REC_WORDS + TREC_WORDS);
+  localparam ROW_GROUP = LAY / LANE_ANT;  // lanes per ADMM tile, rows per downlink antenna
+  localparam TILE_SET_W = LAY * LANE_ANT * COEF_CPX_W;
+  localparam TROW_W = LAY * COEF_CPX_W;  // one row of the tile set
+  localparam PROD_W = COEF_W + SMP_W + 1;
+  localparam SUM_W = PROD_W + 4;  // row sum of a tile
+  localparam STAGES = 8;  // issue to ap_dm_valid is one more
 
   input wire clk;
   input wire rst_n;
@@ -61,15 +73,25 @@ module mtr_apply #(
   input wire sch_ap_pf_valid;
   input wire [TEN_W-1:0] sch_ap_pf_tenant;
   input wire [CMEM_AW-1:0] sch_ap_pf_addr;
+  input wire sch_ap_pf_aslot;
   output wire ap_sch_pf_ready;
-  output reg ap_sch_pf_done;
-  output reg ap_sch_pf_fault;
+  output wire ap_sch_pf_tready;
+  output wire ap_sch_pf_done;
+  output wire ap_sch_pf_fault;
+  output wire [KIND_W-1:0] ap_sch_pf_kind;
+  input wire sch_ap_pf_drop;  // the loaded record is abandoned
 
-  // OPS
+  // FULL OPS
   input wire sch_ap_op_valid;
   input wire [OPM_W-1:0] sch_ap_op_meta;
-  input wire sch_ap_pf_drop;  // the loaded record is abandoned
   input wire [AVEC_W-1:0] io_ap_vec;
+  input wire [LVEC_W-1:0] io_ap_lvec;
+
+  // TILE OPS
+  input wire adm_ap_tile_valid;
+  input wire adm_ap_tile_first;
+  input wire [ADM_TAG_W-1:0] adm_ap_tile_tag;
+  input wire [TVEC_W-1:0] adm_ap_u;
 
   // CMEM READ
   output wire ap_cm_rd_valid;
@@ -79,105 +101,76 @@ module mtr_apply #(
   input wire [CMEM_W-1:0] cm_ap_rd_data;
   input wire cm_ap_rd_fault;
 
-  // TO DEMAP
-  output reg ap_dm_hdr_valid;
-  output reg [CMEM_W-1:0] ap_dm_hdr;
-  output reg [TEN_W-1:0] ap_dm_hdr_tenant;
+  // TO DEMAP AND MTR_ADMM
+  output wire ap_dm_hdr_valid;
+  output wire [CMEM_W-1:0] ap_dm_hdr;
+  output wire [TEN_W-1:0] ap_dm_hdr_tenant;
+  output wire ap_dm_hdr_aslot;
   output reg ap_dm_valid;
   output reg [OPM_W-1:0] ap_dm_meta;
-  output reg [LVEC_W-1:0] ap_dm_x;
+  output wire [LVEC_W-1:0] ap_dm_x;
+  output reg ap_dm_busy_next;
 
-  // PREFETCH CONTROL
-  reg                pf_busy;
-  reg                rd_active;
-  reg  [ WORD_W-1:0] rd_count;
-  reg  [CMEM_AW-1:0] rd_addr;
-  reg  [  TEN_W-1:0] rd_tenant;
-  reg  [ WORD_W-1:0] ret_count;
-  reg                ret_fault;
-  reg                shadow_full;
+  // TO MTR_DLOUT
+  output reg ap_dl_valid;
+  output reg [OPM_W-1:0] ap_dl_meta;
+  output wire [AVEC_W-1:0] ap_dl_y;
 
-  wire               pf_accept = sch_ap_pf_valid && ap_sch_pf_ready;
-  wire               ret_valid = cm_ap_rd_valid && pf_busy;
-  wire               ret_last = ret_valid && (ret_count == LAST_WORD);
-  wire               ret_header = ret_valid && (ret_count == {WORD_W{1'b0}});
-  wire               swap_s1;
+  // TILE RESULTS
+  output reg ap_adm_valid;
+  output reg [ADM_TAG_W-1:0] ap_adm_tag;
+  output wire [TVEC_W-1:0] ap_adm_x;
 
-  assign ap_sch_pf_ready = !pf_busy && !shadow_full;
-  assign ap_cm_rd_valid  = rd_active;
-  assign ap_cm_rd_tenant = rd_tenant;
-  assign ap_cm_rd_addr   = rd_addr;
+  // PREFETCH
+  wire              word_valid;
+  wire [WORD_W-1:0] word_index;
+  wire              shadow_full;
+  wire              tshadow_full;
+  reg               full_swap_s1;
+  wire              tile_swap_next;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pf_busy         <= 1'b0;
-      rd_active       <= 1'b0;
-      rd_count        <= {WORD_W{1'b0}};
-      rd_addr         <= {CMEM_AW{1'b0}};
-      rd_tenant       <= {TEN_W{1'b0}};
-      ret_count       <= {WORD_W{1'b0}};
-      ret_fault       <= 1'b0;
-      shadow_full     <= 1'b0;
-      ap_sch_pf_done  <= 1'b0;
-      ap_sch_pf_fault <= 1'b0;
-    end else begin
-      ap_sch_pf_done  <= ret_last;
-      ap_sch_pf_fault <= ret_last && (ret_fault || cm_ap_rd_fault);
+  mtr_apply_pf #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_pf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sch_ap_pf_valid(sch_ap_pf_valid),
+      .sch_ap_pf_tenant(sch_ap_pf_tenant),
+      .sch_ap_pf_addr(sch_ap_pf_addr),
+      .sch_ap_pf_aslot(sch_ap_pf_aslot),
+      .sch_ap_pf_drop(sch_ap_pf_drop),
+      .ap_sch_pf_ready(ap_sch_pf_ready),
+      .ap_sch_pf_tready(ap_sch_pf_tready),
+      .ap_sch_pf_done(ap_sch_pf_done),
+      .ap_sch_pf_fault(ap_sch_pf_fault),
+      .ap_sch_pf_kind(ap_sch_pf_kind),
+      .ap_cm_rd_valid(ap_cm_rd_valid),
+      .ap_cm_rd_tenant(ap_cm_rd_tenant),
+      .ap_cm_rd_addr(ap_cm_rd_addr),
+      .cm_ap_rd_valid(cm_ap_rd_valid),
+      .cm_ap_rd_data(cm_ap_rd_data),
+      .cm_ap_rd_fault(cm_ap_rd_fault),
+      .ap_dm_hdr_valid(ap_dm_hdr_valid),
+      .ap_dm_hdr(ap_dm_hdr),
+      .ap_dm_hdr_tenant(ap_dm_hdr_tenant),
+      .ap_dm_hdr_aslot(ap_dm_hdr_aslot),
+      .full_swap(full_swap_s1),
+      .tile_swap(tile_swap_next),
+      .word_valid(word_valid),
+      .word_index(word_index),
+      .shadow_full(shadow_full),
+      .tshadow_full(tshadow_full)
+  );
 
-      if (pf_accept) begin
-        pf_busy   <= 1'b1;
-        rd_active <= 1'b1;
-        rd_count  <= {WORD_W{1'b0}};
-        rd_addr   <= sch_ap_pf_addr;
-        rd_tenant <= sch_ap_pf_tenant;
-        ret_count <= {WORD_W{1'b0}};
-        ret_fault <= 1'b0;
-      end else begin
-        if (rd_active) begin
-          rd_count <= rd_count + 1'b1;
-          rd_addr  <= rd_addr + 1'b1;
-          if (rd_count == LAST_WORD) begin
-            rd_active <= 1'b0;
-          end
-        end
-        if (ret_valid) begin
-          ret_count <= ret_count + 1'b1;
-          ret_fault <= ret_fault || cm_ap_rd_fault;
-        end
-        if (ret_last) begin
-          pf_busy <= 1'b0;
-        end
-      end
+  // SHADOW SETS
+  localparam [WORD_W-1:0] SIDE_FIRST = REC_WORDS[WORD_W-1:0];
 
-      if (ret_last) begin
-        shadow_full <= 1'b1;
-      end else if (swap_s1 || sch_ap_pf_drop) begin
-        shadow_full <= 1'b0;
-      end
-    end
-  end
-
-  // HEADER TO DEMAP
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ap_dm_hdr_valid <= 1'b0;
-    end else begin
-      ap_dm_hdr_valid <= ret_header;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (ret_header) begin
-      ap_dm_hdr        <= cm_ap_rd_data;
-      ap_dm_hdr_tenant <= rd_tenant;
-    end
-  end
-
-  // COEFFICIENT SETS
   reg [COEF_SET_W-1:0] coef_shadow;
-  reg [COEF_SET_W-1:0] coef_active;
+  reg [   TCOEF_W-1:0] tcoef_shadow;
   reg [   SHIFT_W-1:0] shift_shadow;
-  reg [   SHIFT_W-1:0] shift_active;
+  reg [   SHIFT_W-1:0] tshift_shadow;
 
   genvar word;
   generate
@@ -185,67 +178,178 @@ module mtr_apply #(
       localparam [WORD_W-1:0] WORD_INDEX = word + 1;
 
       always @(posedge clk) begin
-        if (ret_valid && (ret_count == WORD_INDEX)) begin
+        if (word_valid && (word_index == WORD_INDEX)) begin
           coef_shadow[word*CMEM_W+:CMEM_W] <= cm_ap_rd_data;
+        end
+      end
+    end
+
+    // The last side word can carry more bits than the tile set holds.
+    for (word = 0; word < TREC_WORDS; word = word + 1) begin : g_side
+      localparam [WORD_W-1:0] WORD_INDEX = SIDE_FIRST + word[WORD_W-1:0];
+      localparam USED_W = (TCOEF_W - word * CMEM_W < CMEM_W) ? TCOEF_W - word * CMEM_W : CMEM_W;
+
+      always @(posedge clk) begin
+        if (word_valid && (word_index == WORD_INDEX)) begin
+          tcoef_shadow[word*CMEM_W+:USED_W] <= cm_ap_rd_data[USED_W-1:0];
         end
       end
     end
   endgenerate
 
+  // The tile shift is taken with the first side word, so an MMSE prefetch that runs while a
+  // side slot waits for its tile op leaves the tile shadow set alone.
   always @(posedge clk) begin
-    if (ret_header) begin
+    if (word_valid && (word_index == {WORD_W{1'b0}})) begin
       shift_shadow <= cm_ap_rd_data[HD_SHIFT_LSB+:SHIFT_W];
     end
-    if (swap_s1) begin
-      coef_active  <= coef_shadow;
-      shift_active <= shift_shadow;
+    if (word_valid && (word_index == SIDE_FIRST)) begin
+      tshift_shadow <= ap_dm_hdr[TSHIFT_LSB+:SHIFT_W];
     end
   end
 
-  // OP PIPELINE
-  // Stage n holds the op issued n cycles earlier. The vector arrives at stage 2, so the swap
-  // is made at stage 1 for the first op to meet the new set at the multipliers.
-  reg     [META_STAGES:1] op_valid;
-  reg     [    OPM_W-1:0] op_meta  [1:META_STAGES];
-  reg     [  SHIFT_W-1:0] op_shift [3:META_STAGES];
-  integer                 stage;
+  // SWAPS
+  // A swap is decided at issue and registered, once per tile row and once here for the shift
+  // and the shadow state.
+  wire [PATH_W-1:0] issue_path = sch_ap_op_meta[OPM_PATH_LSB+:PATH_W];
+  wire full_swap_next = sch_ap_op_valid && sch_ap_op_meta[OPM_FIRST_BIT] && shadow_full;
+  wire full_swap_dl_next = (issue_path == PATH_DL);
+  reg tile_swap_s1;
+  reg [SHIFT_W-1:0] shift_active;
+  reg [SHIFT_W-1:0] tshift_active;
+  reg [TCOEF_W-1:0] tcoef_active;
 
-  assign swap_s1 = op_valid[1] && op_meta[1][OPM_FIRST_BIT] && shadow_full;
+  assign tile_swap_next = adm_ap_tile_valid && adm_ap_tile_first && tshadow_full;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_valid <= {META_STAGES{1'b0}};
+      full_swap_s1 <= 1'b0;
+      tile_swap_s1 <= 1'b0;
     end else begin
-      op_valid <= {op_valid[META_STAGES-1:1], sch_ap_op_valid};
+      full_swap_s1 <= full_swap_next;
+      tile_swap_s1 <= tile_swap_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (full_swap_s1) begin
+      shift_active <= shift_shadow;
+    end
+    if (tile_swap_s1) begin
+      tshift_active <= tshift_shadow;
+    end
+  end
+
+  genvar row;
+  generate
+    for (row = 0; row < LAY; row = row + 1) begin : g_trow
+      reg swap;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          swap <= 1'b0;
+        end else begin
+          swap <= tile_swap_next;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (swap) begin
+          tcoef_active[row*TROW_W+:TROW_W] <= tcoef_shadow[row*TROW_W+:TROW_W];
+        end
+      end
+    end
+  endgenerate
+
+  // OP PIPELINE
+  // Stage n holds the op issued n cycles earlier. The operands arrive at stage 2, so the swap
+  // is made at stage 1 for the first op to meet the new set at the multipliers.
+  reg     [     STAGES:1] op_valid;
+  reg     [AP_MODE_W-1:0] op_mode  [1:STAGES];
+  reg     [    OPM_W-1:0] op_meta  [1:STAGES];
+  reg     [ADM_TAG_W-1:0] op_tag   [1:STAGES-2];
+  reg     [  SHIFT_W-1:0] op_shift [3:6];
+  reg     [      LAY-1:0] layer_on_s2;
+  integer                 stage;
+
+  wire    [AP_MODE_W-1:0] issue_mode = adm_ap_tile_valid ? AP_MODE_TILE :
+      (issue_path == PATH_DL) ? AP_MODE_DL : AP_MODE_UL;
+  wire    [LAYER_FIELD_W-1:0] layers_s1 = op_meta[1][OPM_LAY_LSB+:LAYER_FIELD_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      op_valid <= {STAGES{1'b0}};
+      for (stage = 1; stage <= STAGES; stage = stage + 1) begin
+        op_mode[stage] <= AP_MODE_UL;
+      end
+    end else begin
+      op_valid   <= {op_valid[STAGES-1:1], sch_ap_op_valid || adm_ap_tile_valid};
+      op_mode[1] <= issue_mode;
+      for (stage = 2; stage <= STAGES; stage = stage + 1) begin
+        op_mode[stage] <= op_mode[stage-1];
+      end
     end
   end
 
   always @(posedge clk) begin
     op_meta[1] <= sch_ap_op_meta;
-    for (stage = 2; stage <= META_STAGES; stage = stage + 1) begin
+    op_tag[1]  <= adm_ap_tile_tag;
+    for (stage = 2; stage <= STAGES; stage = stage + 1) begin
       op_meta[stage] <= op_meta[stage-1];
     end
-    op_shift[3] <= shift_active;
-    for (stage = 4; stage <= META_STAGES; stage = stage + 1) begin
+    for (stage = 2; stage <= STAGES - 2; stage = stage + 1) begin
+      op_tag[stage] <= op_tag[stage-1];
+    end
+    op_shift[3] <= (op_mode[2] == AP_MODE_TILE) ? tshift_active : shift_active;
+    for (stage = 4; stage <= 6; stage = stage + 1) begin
       op_shift[stage] <= op_shift[stage-1];
     end
   end
 
+  // DOWNLINK LAYER MASK
+  genvar layer;
+  generate
+    for (layer = 0; layer < LAY; layer = layer + 1) begin : g_layer_on
+      localparam [LAYER_FIELD_W-1:0] LAYER_ID = layer;
+
+      always @(posedge clk) begin
+        layer_on_s2[layer] <= (LAYER_ID < layers_s1);
+      end
+    end
+  endgenerate
+
+  wire [LVEC_W-1:0] lvec_s2;
+
+  generate
+    for (layer = 0; layer < LAY; layer = layer + 1) begin : g_lvec
+      assign lvec_s2[layer*CPX_W+:CPX_W] = io_ap_lvec[layer*CPX_W+:CPX_W] & {CPX_W{layer_on_s2[layer]}};
+    end
+  endgenerate
+
   // TILES
-  // Tile t takes antenna lane t, antennas LANE_ANT t to LANE_ANT t + LANE_ANT - 1 of every layer.
-  wire [LAY*2*TILE_W-1:0] tile_sum_s6[0:LANES-1];
+  // Lane t of the array takes antennas LANE_ANT t to LANE_ANT t + LANE_ANT - 1 for W y and P s,
+  // and the entries of u from (t mod ROW_GROUP) LANE_ANT of ADMM tile t / ROW_GROUP.
+  wire [LAY*2*SUM_W-1:0] tile_sum_s6[0:LANES-1];
 
   genvar tile;
-  genvar layer;
   genvar col;
   generate
     for (tile = 0; tile < LANES; tile = tile + 1) begin : g_tile
-      wire [LAY*LANE_ANT*COEF_CPX_W-1:0] tile_coef;
+      wire [TILE_SET_W-1:0] shadow_ul;
+      wire [TILE_SET_W-1:0] shadow_dl;
+      wire [TILE_SET_W-1:0] tcoef;
 
-      for (layer = 0; layer < LAY; layer = layer + 1) begin : g_layer
+      for (row = 0; row < LAY; row = row + 1) begin : g_row
         for (col = 0; col < LANE_ANT; col = col + 1) begin : g_col
-          assign tile_coef[(layer*LANE_ANT+col)*COEF_CPX_W+:COEF_CPX_W] =
-              coef_active[(layer*ANT+tile*LANE_ANT+col)*COEF_CPX_W+:COEF_CPX_W];
+          localparam LOCAL = (row * LANE_ANT + col) * COEF_CPX_W;
+          localparam UL_INDEX = row * ANT + tile * LANE_ANT + col;
+          localparam DL_INDEX = ((row % ROW_GROUP) * LANE_ANT + col) * ANT
+              + tile * LANE_ANT + row / ROW_GROUP;
+          localparam TILE_INDEX = row * LAY + (tile % ROW_GROUP) * LANE_ANT + col;
+
+          assign shadow_ul[LOCAL+:COEF_CPX_W] = coef_shadow[UL_INDEX*COEF_CPX_W+:COEF_CPX_W];
+          assign shadow_dl[LOCAL+:COEF_CPX_W] = coef_shadow[DL_INDEX*COEF_CPX_W+:COEF_CPX_W];
+          assign tcoef[LOCAL+:COEF_CPX_W] = tcoef_active[TILE_INDEX*COEF_CPX_W+:COEF_CPX_W];
         end
       end
 
@@ -256,67 +360,73 @@ module mtr_apply #(
       ) u_tile (
           .clk(clk),
           .rst_n(rst_n),
+          .swap_next(full_swap_next),
+          .swap_dl_next(full_swap_dl_next),
+          .shadow_ul(shadow_ul),
+          .shadow_dl(shadow_dl),
+          .tcoef(tcoef),
           .pre_valid(op_valid[1]),
+          .pre_mode(op_mode[1]),
           .in_valid(op_valid[2]),
-          .coef(tile_coef),
           .vec(io_ap_vec[tile*LANE_W+:LANE_W]),
+          .lvec(lvec_s2),
+          .uvec(adm_ap_u[tile*LANE_W+:LANE_W]),
           .sum(tile_sum_s6[tile])
       );
     end
   endgenerate
 
-  // CROSS-TILE SUM, ROUNDING AND SATURATION
-  // Tile sums stay apart up to here, so a mode without the cross-tile sum can take them directly.
-  wire [LAYER_FIELD_W-1:0] layers_s8 = op_meta[8][OPM_LAY_LSB+:LAYER_FIELD_W];
-  wire [SHIFT_W-1:0] shift_s7 = (op_shift[7] > SHIFT_CLAMP) ? SHIFT_CLAMP : op_shift[7];
-  wire [SHIFT_W-1:0] shift_s8 = (op_shift[8] > SHIFT_CLAMP) ? SHIFT_CLAMP : op_shift[8];
-  wire [        RND_W-1:0] half_s7 = (shift_s7 == {SHIFT_W{1'b0}}) ?
-      {RND_W{1'b0}} : ({{(RND_W - 1) {1'b0}}, 1'b1} << (shift_s7 - 1'b1));
+  // ROUNDING AND SATURATION
+  wire [LANES*LAY*2*SUM_W-1:0] tile_sums_s6;
+  wire [       ANT*CPX_W-1:0] wide_y;
 
-  genvar part;
   generate
-    for (layer = 0; layer < LAY; layer = layer + 1) begin : g_out
-      for (part = 0; part < 2; part = part + 1) begin : g_part
-        localparam LSB = (2 * layer + part) * TILE_W;
-        localparam [LAYER_FIELD_W-1:0] LAYER_ID = layer;
-
-        wire        [TILE_W-1:0] t0 = tile_sum_s6[0][LSB+:TILE_W];
-        wire        [TILE_W-1:0] t1 = tile_sum_s6[1][LSB+:TILE_W];
-        wire        [TILE_W-1:0] t2 = tile_sum_s6[2][LSB+:TILE_W];
-        wire        [TILE_W-1:0] t3 = tile_sum_s6[3][LSB+:TILE_W];
-        wire        [ ACC_W-1:0] t0_ext = {{2{t0[TILE_W-1]}}, t0};
-        wire        [ ACC_W-1:0] t1_ext = {{2{t1[TILE_W-1]}}, t1};
-        wire        [ ACC_W-1:0] t2_ext = {{2{t2[TILE_W-1]}}, t2};
-        wire        [ ACC_W-1:0] t3_ext = {{2{t3[TILE_W-1]}}, t3};
-        reg         [ ACC_W-1:0] acc_s7;
-        reg signed  [ RND_W-1:0] rnd_s8;
-        wire signed [ RND_W-1:0] scaled_s8 = rnd_s8 >>> shift_s8;
-        wire                     over_s8 = (scaled_s8 > SAT_HI);
-        wire                     under_s8 = (scaled_s8 < SAT_LO);
-        wire        [ SMP_W-1:0] sat_s8;
-
-        assign sat_s8 = over_s8 ? SAT_HI_OUT : under_s8 ? SAT_LO_OUT : scaled_s8[SMP_W-1:0];
-
-        always @(posedge clk) begin
-          acc_s7 <= (t0_ext + t1_ext) + (t2_ext + t3_ext);
-          rnd_s8 <= {acc_s7[ACC_W-1], acc_s7} + half_s7;
-          ap_dm_x[layer*CPX_W+part*SMP_W+:SMP_W] <= (LAYER_ID < layers_s8) ? sat_s8 : {SMP_W{1'b0}};
-        end
-      end
+    for (tile = 0; tile < LANES; tile = tile + 1) begin : g_sums
+      assign tile_sums_s6[tile*LAY*2*SUM_W+:LAY*2*SUM_W] = tile_sum_s6[tile];
     end
   endgenerate
 
-  // OUTPUT
+  mtr_apply_out #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sums(tile_sums_s6),
+      .wide_en(op_valid[5] && (op_mode[5] != AP_MODE_UL)),
+      .wide_tile(op_mode[5] == AP_MODE_TILE),
+      .wide_shift(op_shift[5]),
+      .narrow_shift(op_shift[6]),
+      .narrow_layers(op_meta[7][OPM_LAY_LSB+:LAYER_FIELD_W]),
+      .narrow_x(ap_dm_x),
+      .wide_y(wide_y)
+  );
+
+  assign ap_dl_y  = wide_y;
+  assign ap_adm_x = wide_y;
+
+  // OUTPUTS
+  wire [PATH_W-1:0] path_s7 = op_meta[7][OPM_PATH_LSB+:PATH_W];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ap_dm_valid <= 1'b0;
+      ap_dm_valid     <= 1'b0;
+      ap_dm_busy_next <= 1'b0;
+      ap_dl_valid     <= 1'b0;
+      ap_adm_valid    <= 1'b0;
     end else begin
-      ap_dm_valid <= op_valid[8];
+      ap_dm_valid     <= op_valid[8] && (op_mode[8] == AP_MODE_UL);
+      ap_dm_busy_next <= op_valid[7] && (op_mode[7] == AP_MODE_UL) && (path_s7 == PATH_MMSE);
+      ap_dl_valid     <= op_valid[6] && (op_mode[6] == AP_MODE_DL);
+      ap_adm_valid    <= op_valid[6] && (op_mode[6] == AP_MODE_TILE);
     end
   end
 
   always @(posedge clk) begin
     ap_dm_meta <= op_meta[8];
+    ap_dl_meta <= op_meta[6];
+    ap_adm_tag <= op_tag[6];
   end
 
 endmodule

@@ -1,4 +1,4 @@
-// One tile of the apply array: LAY rows, each summing LANE_ANT complex products.
+// One tile of the apply array: LAY rows of LANE_ANT complex multipliers, each row summed.
 
 module mtr_apply_tile #(
     parameter ANT = 64,
@@ -7,20 +7,31 @@ module mtr_apply_tile #(
 ) (
     clk,
     rst_n,
+    swap_next,
+    swap_dl_next,
+    shadow_ul,
+    shadow_dl,
+    tcoef,
     pre_valid,
+    pre_mode,
     in_valid,
-    coef,
     vec,
+    lvec,
+    uvec,
     sum
 );
 
   // Each module reads only some of the shared sizes and codes.
   /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
+  `include "mtr_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam ROWS = LAY;
   localparam COLS = LANE_ANT;
+  localparam ROW_GROUP = LAY / LANE_ANT;  // rows that share one downlink antenna
+  localparam SET_W = ROWS * COLS * COEF_CPX_W;
+  localparam ROW_SET_W = COLS * COEF_CPX_W;
   localparam PROD_W = COEF_W + SMP_W + 1;  // one part of a complex product
   localparam PART_W = PROD_W + 2;  // after the first tree stage
   localparam SUM_W = PROD_W + 4;  // after the second tree stage
@@ -28,11 +39,22 @@ module mtr_apply_tile #(
 
   input wire clk;
   input wire rst_n;
-  input wire pre_valid;  // op one cycle ahead of vec
-  input wire in_valid;
-  input wire [ROWS*COLS*COEF_CPX_W-1:0] coef;  // row r, column c at index r * COLS + c
+
+  // COEFFICIENTS
+  input wire swap_next;  // the op in stage 0 swaps the full shadow set in
+  input wire swap_dl_next;  // and lays it out for a downlink op
+  input wire [SET_W-1:0] shadow_ul;  // row r, column c at index r * COLS + c
+  input wire [SET_W-1:0] shadow_dl;
+  input wire [SET_W-1:0] tcoef;  // active tile set, same order
+
+  // OPERANDS
+  input wire pre_valid;  // op in stage 1
+  input wire [AP_MODE_W-1:0] pre_mode;
+  input wire in_valid;  // op in stage 2, with its operands
   input wire [LANE_W-1:0] vec;
-  output reg [ROWS*2*SUM_W-1:0] sum;  // row r as {Q, I}, four cycles after vec
+  input wire [LVEC_W-1:0] lvec;
+  input wire [LANE_W-1:0] uvec;
+  output reg [ROWS*2*SUM_W-1:0] sum;  // row r as {Q, I}, four cycles after the operands
 
   // STAGE VALIDS
   reg valid_s1;
@@ -55,31 +77,62 @@ module mtr_apply_tile #(
   generate
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
 
-      // ROW ENABLES
-      // Every row registers its own copy of the stage enables. One shared enable would load
-      // about 175,000 flops at full size.
+      // ROW CONTROL
+      // Every row registers its own copy of the swap, operand selects and stage enables. One
+      // shared enable would load about 175,000 flops at full size.
+      reg swap;
+      reg swap_dl;
+      reg sel_ul;
+      reg sel_dl;
+      reg sel_tile;
       reg mul_en;
       reg tree_one_en;
       reg tree_two_en;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+          swap        <= 1'b0;
+          swap_dl     <= 1'b0;
+          sel_ul      <= 1'b0;
+          sel_dl      <= 1'b0;
+          sel_tile    <= 1'b0;
           mul_en      <= 1'b0;
           tree_one_en <= 1'b0;
           tree_two_en <= 1'b0;
         end else begin
+          swap        <= swap_next;
+          swap_dl     <= swap_dl_next;
+          sel_ul      <= pre_valid && (pre_mode == AP_MODE_UL);
+          sel_dl      <= pre_valid && (pre_mode == AP_MODE_DL);
+          sel_tile    <= pre_valid && (pre_mode == AP_MODE_TILE);
           mul_en      <= pre_valid | in_valid;
           tree_one_en <= valid_s1;
           tree_two_en <= valid_s2;
         end
       end
 
+      // ACTIVE FULL SET
+      reg [ROW_SET_W-1:0] coef;
+
+      always @(posedge clk) begin
+        if (swap) begin
+          coef <= swap_dl ? shadow_dl[row*ROW_SET_W+:ROW_SET_W] : shadow_ul[row*ROW_SET_W+:ROW_SET_W];
+        end
+      end
+
       // PRODUCTS
+      // Column c multiplies antenna c of the lane for W y, layer (row mod ROW_GROUP) COLS + c for
+      // P s and entry c of the lane's part of u for A^-1 u.
       wire [4*GROUPS*PROD_W-1:0] prod_re_s2;
       wire [4*GROUPS*PROD_W-1:0] prod_im_s2;
 
       for (col = 0; col < COLS; col = col + 1) begin : g_col
-        localparam IDX = row * COLS + col;
+        localparam LAYER = (row % ROW_GROUP) * COLS + col;
+
+        wire [COEF_CPX_W-1:0] a = sel_tile ? tcoef[(row*COLS+col)*COEF_CPX_W+:COEF_CPX_W]
+            : coef[col*COEF_CPX_W+:COEF_CPX_W];
+        wire [     CPX_W-1:0] b = ({CPX_W{sel_ul}} & vec[col*CPX_W+:CPX_W])
+            | ({CPX_W{sel_dl}} & lvec[LAYER*CPX_W+:CPX_W]) | ({CPX_W{sel_tile}} & uvec[col*CPX_W+:CPX_W]);
 
         mtr_cmul #(
             .AW(COEF_W),
@@ -88,10 +141,10 @@ module mtr_apply_tile #(
             .clk(clk),
             .en(mul_en),
             .conj_b(1'b0),
-            .a_re(coef[IDX*COEF_CPX_W+:COEF_W]),
-            .a_im(coef[IDX*COEF_CPX_W+COEF_W+:COEF_W]),
-            .b_re(vec[col*CPX_W+:SMP_W]),
-            .b_im(vec[col*CPX_W+SMP_W+:SMP_W]),
+            .a_re(a[0+:COEF_W]),
+            .a_im(a[COEF_W+:COEF_W]),
+            .b_re(b[0+:SMP_W]),
+            .b_im(b[SMP_W+:SMP_W]),
             .p_re(prod_re_s2[col*PROD_W+:PROD_W]),
             .p_im(prod_im_s2[col*PROD_W+:PROD_W])
         );

@@ -129,3 +129,9 @@ localparam [1:0] BUN_2  = 2'd0;
 localparam [1:0] BUN_4  = 2'd1;
 localparam [1:0] BUN_8  = 2'd2;
 localparam [1:0] BUN_16 = 2'd3;
+
+// MTR_APPLY
+localparam       AP_MODE_W    = 2;           // multiplier use of an op in the array
+localparam [1:0] AP_MODE_UL   = 2'd0;        // W y, uplink MMSE and matched filter
+localparam [1:0] AP_MODE_DL   = 2'd1;        // P s, downlink precoding
+localparam [1:0] AP_MODE_TILE = 2'd2;        // A^-1 u in every tile, ADMM

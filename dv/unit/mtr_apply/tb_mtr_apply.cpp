@@ -118,6 +118,9 @@ class Bench {
     top_->sch_ap_pf_drop = 0;
     top_->sch_ap_op_valid = 0;
     top_->cm_ap_rd_valid = 0;
+    top_->sch_ap_pf_aslot = 0;
+    top_->adm_ap_tile_valid = 0;
+    top_->adm_ap_tile_first = 0;
     top_->eval();
     for (int i = 0; i < 4; ++i) edge();
     top_->rst_n = 1;
