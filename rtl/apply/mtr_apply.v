@@ -53,7 +53,6 @@ module mtr_apply #(
   `include "mtr_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam TSHIFT_LSB = 40;  // tile shift in the header of an ADMM record
   localparam SHIFT_W = 6;
   localparam KIND_W = 2;
   localparam PATH_W = 2;
@@ -204,7 +203,7 @@ module mtr_apply #(
       shift_shadow <= cm_ap_rd_data[HD_SHIFT_LSB+:SHIFT_W];
     end
     if (word_valid && (word_index == SIDE_FIRST)) begin
-      tshift_shadow <= ap_dm_hdr[TSHIFT_LSB+:SHIFT_W];
+      tshift_shadow <= ap_dm_hdr[HD_TSHIFT_LSB+:SHIFT_W];
     end
   end
 
