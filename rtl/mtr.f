@@ -14,6 +14,8 @@ rtl/admm/mtr_admm_queue.v
 rtl/admm/mtr_admm_wb.v
 rtl/apply/mtr_apply.v
 rtl/apply/mtr_apply_tile.v
+rtl/apply/mtr_apply_pf.v
+rtl/apply/mtr_apply_out.v
 rtl/cmem/mtr_cmem.v
 rtl/cmem/mtr_cmem_banks.v
 rtl/csr/mtr_csr.v
