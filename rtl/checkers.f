@@ -1,3 +1,4 @@
+rtl/checkers/mtr_admm_chk.sv
 rtl/checkers/mtr_apply_chk.sv
 rtl/checkers/mtr_cmem_chk.sv
 rtl/checkers/mtr_csr_chk.sv

@@ -375,6 +375,21 @@ module mtr_top #(
   wire [OPM_W-1:0] dm_io_meta;
   wire [LLR_VEC_W-1:0] dm_io_llr;
 
+  // MTR_ADMM
+  // The scheduler, array and register ports that read these are not connected yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TEN*ASLOTS-1:0] adm_sch_slot_busy;
+  wire adm_sch_tile_next;
+  wire adm_ap_tile_valid;
+  wire adm_ap_tile_first;
+  wire [ADM_TAG_W-1:0] adm_ap_tile_tag;
+  wire [TVEC_W-1:0] adm_ap_u;
+  wire [TEN-1:0] adm_csr_cnt_iter;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire adm_dm_valid;
+  wire [OPM_W-1:0] adm_dm_meta;
+  wire [LVEC_W-1:0] adm_dm_x;
+
   // RESET SYNCHRONIZER
   mtr_rst_sync u_rst_sync (
       .clk       (clk),
@@ -951,14 +966,69 @@ module mtr_top #(
       .ap_dm_hdr_valid  (ap_dm_hdr_valid),
       .ap_dm_hdr        (ap_dm_hdr),
       .ap_dm_hdr_tenant (ap_dm_hdr_tenant),
+      // driven by mtr_apply
+      .ap_dm_hdr_aslot  (1'b0),
       .ap_dm_valid      (ap_dm_valid),
       .ap_dm_meta       (ap_dm_meta),
       .ap_dm_x          (ap_dm_x),
       .sch_ap_pf_drop   (sch_ap_pf_drop),
+      .adm_dm_valid     (adm_dm_valid),
+      .adm_dm_meta      (adm_dm_meta),
+      .adm_dm_x         (adm_dm_x),
       .csr_cfg_llr_scale(csr_cfg_llr_scale),
       .dm_io_valid      (dm_io_valid),
       .dm_io_meta       (dm_io_meta),
       .dm_io_llr        (dm_io_llr)
+  );
+
+  // ADMM DETECTION
+  mtr_admm #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_admm (
+      .clk                 (clk),
+      .rst_n               (rst_n_sync),
+      // driven by mtr_sched
+      .sch_adm_start_valid (1'b0),
+      // driven by mtr_sched
+      .sch_adm_start_tenant({TEN_W{1'b0}}),
+      // driven by mtr_sched
+      .sch_adm_start_aslot (1'b0),
+      // driven by mtr_sched
+      .sch_adm_start_iter  ({ITER_W{1'b0}}),
+      // driven by mtr_sched
+      .sch_adm_start_nvec  ({BATCH_W{1'b0}}),
+      // driven by mtr_sched
+      .sch_adm_start_meta  ({OPM_W{1'b0}}),
+      .adm_sch_slot_busy   (adm_sch_slot_busy),
+      .adm_sch_tile_next   (adm_sch_tile_next),
+      .adm_ap_tile_valid   (adm_ap_tile_valid),
+      .adm_ap_tile_first   (adm_ap_tile_first),
+      .adm_ap_tile_tag     (adm_ap_tile_tag),
+      .adm_ap_u            (adm_ap_u),
+      // driven by mtr_apply
+      .ap_adm_valid        (1'b0),
+      // driven by mtr_apply
+      .ap_adm_tag          ({ADM_TAG_W{1'b0}}),
+      // driven by mtr_apply
+      .ap_adm_x            ({TVEC_W{1'b0}}),
+      .ap_dm_valid         (ap_dm_valid),
+      .ap_dm_meta          (ap_dm_meta),
+      .ap_dm_x             (ap_dm_x),
+      // driven by mtr_apply
+      .ap_dm_busy_next     (1'b0),
+      .ap_dm_hdr_valid     (ap_dm_hdr_valid),
+      .ap_dm_hdr           (ap_dm_hdr),
+      .ap_dm_hdr_tenant    (ap_dm_hdr_tenant),
+      // driven by mtr_apply
+      .ap_dm_hdr_aslot     (1'b0),
+      .adm_dm_valid        (adm_dm_valid),
+      .adm_dm_meta         (adm_dm_meta),
+      .adm_dm_x            (adm_dm_x),
+      .adm_csr_cnt_iter    (adm_csr_cnt_iter),
+      .csr_ten_rst         (csr_ten_rst),
+      .csr_ten_in_rst      (csr_ten_in_rst)
   );
 
 endmodule

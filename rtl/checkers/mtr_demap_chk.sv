@@ -5,13 +5,21 @@ module mtr_demap_chk #(
     parameter LLR_VEC_W = 768,
     parameter FIRST_BIT = 13,
     parameter MOD_LSB = 6,
-    parameter LAY_LSB = 8
+    parameter LAY_LSB = 8,
+    parameter PATH_LSB = 16,
+    parameter TEN_LSB = 0,
+    parameter TEN_W = 2,
+    parameter ASLOT_BIT = 18,
+    parameter NSLOT = 8
 ) (
     input wire                 clk,
     input wire                 rst_n,
     input wire                 ap_dm_hdr_valid,
     input wire                 ap_dm_valid,
     input wire [    OPM_W-1:0] ap_dm_meta,
+    input wire                 adm_dm_valid,
+    input wire [    OPM_W-1:0] adm_dm_meta,
+    input wire [    NSLOT-1:0] admm_set_ok,
     input wire                 dm_io_valid,
     input wire [    OPM_W-1:0] dm_io_meta,
     input wire [LLR_VEC_W-1:0] dm_io_llr,
@@ -48,14 +56,23 @@ module mtr_demap_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> !shadow_full);
 
   // SWAP ONLY AFTER A COMPLETE SET
+  wire mmse_valid = ap_dm_valid && ap_dm_meta[PATH_LSB+:2] == 2'd0;
+
   a_swap_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ap_dm_valid && ap_dm_meta[FIRST_BIT] |-> shadow_full);
+      mmse_valid && ap_dm_meta[FIRST_BIT] |-> shadow_full);
+
+  // ADMM OPS
+  a_never_both :
+  assert property (@(posedge clk) disable iff (!rst_n) !(mmse_valid && adm_dm_valid));
+  a_admm_set_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_dm_valid |-> admm_set_ok[{adm_dm_meta[TEN_LSB+:TEN_W], adm_dm_meta[ASLOT_BIT]}]);
 
   // ONE VECTOR PER CYCLE
   a_fixed_latency :
   assert property (@(posedge clk) disable iff (!rst_n) settled == LATENCY |-> dm_io_valid == $past(
-      ap_dm_valid, LATENCY
+      mmse_valid || adm_dm_valid, LATENCY
   ));
 
   // NO LLRS PAST THE LAYER COUNT
@@ -70,13 +87,21 @@ bind mtr_demap mtr_demap_chk #(
     .LLR_VEC_W(LLR_VEC_W),
     .FIRST_BIT(OPM_FIRST_BIT),
     .MOD_LSB(OPM_MOD_LSB),
-    .LAY_LSB(OPM_LAY_LSB)
+    .LAY_LSB(OPM_LAY_LSB),
+    .PATH_LSB(OPM_PATH_LSB),
+    .TEN_LSB(OPM_TEN_LSB),
+    .TEN_W(TEN_W),
+    .ASLOT_BIT(OPM_ASLOT_BIT),
+    .NSLOT(NSLOT)
 ) u_mtr_demap_chk (
     .clk(clk),
     .rst_n(rst_n),
     .ap_dm_hdr_valid(ap_dm_hdr_valid),
     .ap_dm_valid(ap_dm_valid),
     .ap_dm_meta(ap_dm_meta),
+    .adm_dm_valid(adm_dm_valid),
+    .adm_dm_meta(adm_dm_meta),
+    .admm_set_ok(admm_set_ok),
     .dm_io_valid(dm_io_valid),
     .dm_io_meta(dm_io_meta),
     .dm_io_llr(dm_io_llr),

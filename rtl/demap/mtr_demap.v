@@ -10,10 +10,14 @@ module mtr_demap #(
     ap_dm_hdr_valid,
     ap_dm_hdr,
     ap_dm_hdr_tenant,
+    ap_dm_hdr_aslot,
     ap_dm_valid,
     ap_dm_meta,
     ap_dm_x,
     sch_ap_pf_drop,
+    adm_dm_valid,
+    adm_dm_meta,
+    adm_dm_x,
     csr_cfg_llr_scale,
     dm_io_valid,
     dm_io_meta,
@@ -34,6 +38,9 @@ module mtr_demap #(
   localparam LAYER_LLR_W = BITS_MAX * LLR_W;
   localparam LAYER_FIELD_W = 5;
   localparam STAGES = 8;  // ap_dm_valid to dm_io_valid is one more
+  localparam NSLOT = TEN * ASLOTS;
+  localparam BSLOT_W = $clog2(NSLOT);
+  localparam PARAM_W = MANT_W + GEXP_W + FIELD_W;
 
   input wire clk;
   input wire rst_n;
@@ -42,10 +49,16 @@ module mtr_demap #(
   input wire ap_dm_hdr_valid;
   input wire [CMEM_W-1:0] ap_dm_hdr;
   input wire [TEN_W-1:0] ap_dm_hdr_tenant;
+  input wire ap_dm_hdr_aslot;
   input wire ap_dm_valid;
   input wire [OPM_W-1:0] ap_dm_meta;
   input wire [LVEC_W-1:0] ap_dm_x;
   input wire sch_ap_pf_drop;  // the prefetched record is abandoned
+
+  // FROM ADMM
+  input wire adm_dm_valid;
+  input wire [OPM_W-1:0] adm_dm_meta;
+  input wire [LVEC_W-1:0] adm_dm_x;
 
   // CONFIGURATION
   input wire [TEN*SCALE_W-1:0] csr_cfg_llr_scale;
@@ -55,9 +68,29 @@ module mtr_demap #(
   output reg [OPM_W-1:0] dm_io_meta;
   output reg [LLR_VEC_W-1:0] dm_io_llr;
 
-  // PARAMETER SETS
+  // OP SOURCE
+  // Only MMSE results are demapped from the array. ADMM final vectors use the cycles the array
+  // leaves free, so the two never meet.
+  wire                   mmse_valid = ap_dm_valid && (ap_dm_meta[OPM_PATH_LSB+:2] == PATH_MMSE);
+  wire                   in_valid = mmse_valid || adm_dm_valid;
+  wire [      OPM_W-1:0] in_meta = adm_dm_valid ? adm_dm_meta : ap_dm_meta;
+  wire [     LVEC_W-1:0] in_x = adm_dm_valid ? adm_dm_x : ap_dm_x;
+
+  // HEADER ROUTING
+  wire                   hdr_admm = ap_dm_hdr_valid && (ap_dm_hdr[HD_KIND_LSB+:2] == KIND_ADMM);
+  reg                    last_hdr_admm;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_hdr_admm <= 1'b0;
+    end else if (ap_dm_hdr_valid) begin
+      last_hdr_admm <= hdr_admm;
+    end
+  end
+
+  // MMSE PARAMETER SETS
   wire                   shadow_full;
-  wire                   swap = ap_dm_valid && ap_dm_meta[OPM_FIRST_BIT] && shadow_full;
+  wire                   swap = mmse_valid && ap_dm_meta[OPM_FIRST_BIT] && shadow_full;
   wire [ LAY*MANT_W-1:0] shadow_gain_mant;
   wire [ LAY*GEXP_W-1:0] shadow_gain_exp;
   wire [LAY*FIELD_W-1:0] shadow_mu;
@@ -72,12 +105,12 @@ module mtr_demap #(
   ) u_param (
       .clk(clk),
       .rst_n(rst_n),
-      .hdr_valid(ap_dm_hdr_valid),
+      .hdr_valid(ap_dm_hdr_valid && !hdr_admm),
       .hdr(ap_dm_hdr),
       .hdr_tenant(ap_dm_hdr_tenant),
       .csr_cfg_llr_scale(csr_cfg_llr_scale),
       .swap(swap),
-      .drop(sch_ap_pf_drop),
+      .drop(sch_ap_pf_drop && !last_hdr_admm),
       .shadow_full(shadow_full),
       .shadow_gain_mant(shadow_gain_mant),
       .shadow_gain_exp(shadow_gain_exp),
@@ -92,6 +125,85 @@ module mtr_demap #(
     end
   end
 
+  // ADMM PARAMETER SETS
+  // A second pipeline computes ADMM headers, and its shadow set is copied into the set of the
+  // header's tenant and slot in the cycle after it is complete.
+  wire                   admm_full;
+  wire [ LAY*MANT_W-1:0] admm_gain_mant;
+  wire [ LAY*GEXP_W-1:0] admm_gain_exp;
+  wire [LAY*FIELD_W-1:0] admm_mu;
+  reg  [    BSLOT_W-1:0] admm_hdr_slot;
+  reg  [LAY*PARAM_W-1:0] admm_set      [0:NSLOT-1];
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [      NSLOT-1:0] admm_set_ok;  // for the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  mtr_demap_param #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_admm_param (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hdr_valid(hdr_admm),
+      .hdr(ap_dm_hdr),
+      .hdr_tenant(ap_dm_hdr_tenant),
+      .csr_cfg_llr_scale(csr_cfg_llr_scale),
+      .swap(admm_full),
+      .drop(1'b0),
+      .shadow_full(admm_full),
+      .shadow_gain_mant(admm_gain_mant),
+      .shadow_gain_exp(admm_gain_exp),
+      .shadow_mu(admm_mu)
+  );
+
+  always @(posedge clk) begin
+    if (hdr_admm) begin
+      admm_hdr_slot <= {ap_dm_hdr_tenant, ap_dm_hdr_aslot};
+    end
+  end
+
+  genvar set;
+  generate
+    for (set = 0; set < NSLOT; set = set + 1) begin : g_set
+      localparam [BSLOT_W-1:0] SET_ID = set;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          admm_set_ok[set] <= 1'b0;
+        end else if (hdr_admm && ({ap_dm_hdr_tenant, ap_dm_hdr_aslot} == SET_ID)) begin
+          admm_set_ok[set] <= 1'b0;
+        end else if (admm_full && (admm_hdr_slot == SET_ID)) begin
+          admm_set_ok[set] <= 1'b1;
+        end
+      end
+    end
+  endgenerate
+
+  integer layer_index;
+
+  always @(posedge clk) begin
+    if (admm_full) begin
+      for (layer_index = 0; layer_index < LAY; layer_index = layer_index + 1) begin
+        admm_set[admm_hdr_slot][layer_index*PARAM_W+:PARAM_W] <= {
+          admm_mu[layer_index*FIELD_W+:FIELD_W],
+          admm_gain_exp[layer_index*GEXP_W+:GEXP_W],
+          admm_gain_mant[layer_index*MANT_W+:MANT_W]
+        };
+      end
+    end
+  end
+
+  // Parameters of an ADMM op are picked one stage early, the MMSE active set is already a register.
+  wire [  BSLOT_W-1:0] adm_slot = {adm_dm_meta[OPM_TEN_LSB+:TEN_W], adm_dm_meta[OPM_ASLOT_BIT]};
+  reg  [LAY*PARAM_W-1:0] adm_param_s1;
+  reg                    use_admm_s1;
+
+  always @(posedge clk) begin
+    adm_param_s1 <= admm_set[adm_slot];
+    use_admm_s1  <= adm_dm_valid;
+  end
+
   // OP PIPELINE
   reg     [  STAGES:1] op_valid;
   reg     [ OPM_W-1:0] op_meta  [1:STAGES];
@@ -102,13 +214,13 @@ module mtr_demap #(
     if (!rst_n) begin
       op_valid <= {STAGES{1'b0}};
     end else begin
-      op_valid <= {op_valid[STAGES-1:1], ap_dm_valid};
+      op_valid <= {op_valid[STAGES-1:1], in_valid};
     end
   end
 
   always @(posedge clk) begin
-    op_meta[1] <= ap_dm_meta;
-    x_s1       <= ap_dm_x;
+    op_meta[1] <= in_meta;
+    x_s1       <= in_x;
     for (stage = 2; stage <= STAGES; stage = stage + 1) begin
       op_meta[stage] <= op_meta[stage-1];
     end
@@ -120,13 +232,17 @@ module mtr_demap #(
   genvar layer;
   generate
     for (layer = 0; layer < LAY; layer = layer + 1) begin : g_layer
+      wire [PARAM_W-1:0] admm_s1 = adm_param_s1[layer*PARAM_W+:PARAM_W];
+
       mtr_demap_layer u_layer (
           .clk(clk),
           .mod_s1(op_meta[1][OPM_MOD_LSB+:2]),
           .x_s1(x_s1[layer*CPX_W+:CPX_W]),
-          .gain_mant_s1(active_gain_mant[layer*MANT_W+:MANT_W]),
-          .gain_exp_s1(active_gain_exp[layer*GEXP_W+:GEXP_W]),
-          .mu_s1(active_mu[layer*FIELD_W+:FIELD_W]),
+          .gain_mant_s1(use_admm_s1 ? admm_s1[MANT_W-1:0] :
+                        active_gain_mant[layer*MANT_W+:MANT_W]),
+          .gain_exp_s1(use_admm_s1 ? admm_s1[MANT_W+:GEXP_W] :
+                       active_gain_exp[layer*GEXP_W+:GEXP_W]),
+          .mu_s1(use_admm_s1 ? admm_s1[MANT_W+GEXP_W+:FIELD_W] : active_mu[layer*FIELD_W+:FIELD_W]),
           .llr_s8(layer_llr_s8[layer*LAYER_LLR_W+:LAYER_LLR_W])
       );
     end
