@@ -171,7 +171,7 @@ cycle after such an op.
      - ``adm_ap_tile_valid``, ``adm_ap_tile_first``, ``adm_ap_tile_tag``
    * - 2
      - ``adm_ap_u`` is sampled
-   * - 9
+   * - 7
      - ``ap_adm_valid``, ``ap_adm_tag``, ``ap_adm_x``
 
 The tag is returned unchanged. Its content belongs to ``mtr_admm``.
@@ -338,8 +338,9 @@ tile op of each batch has ``adm_ap_tile_first`` set. ``adm_csr_cnt_iter``
 pulses for the batch's tenant with the last tile op of every iteration.
 
 Internally the write-back of a tile result (the box and multiplier step)
-takes the result in cycle 9 and writes lambda and d in cycle 10, so tile op
-j of the next iteration reads them when it issues in cycle 12.
+takes the result in cycle 7 and writes lambda and d in cycle 8, so tile op
+j of the next iteration, which reads them in the cycle of its
+``adm_sch_tile_next``, finds them even at the round trip of 12 cycles.
 
 Drain
 ^^^^^

@@ -88,7 +88,7 @@ module mtr_admm_wb #(
   endfunction
 
   // OP RECORDS
-  // The array returns each tile op at a fixed latency, so the record of stage 10 belongs to the
+  // The array returns each tile op at a fixed latency, so the record of the last stage belongs to the
   // result in that cycle. The lambda read is issued one stage earlier.
   reg     [STAGES:1] rec_valid;
   reg     [STAGES:1] rec_live;

@@ -76,4 +76,4 @@ localparam CYC_W       = 16;                 // cycle counts inside one symbol
 // MTR_ADMM
 localparam HD_BETA_LSB = 64 + 32 * LAY;      // after the per-layer fields of the header
 localparam ADM_TILE_RT = 12;                 // tile op round trip
-localparam ADM_TILE_LAT = 9;                 // tile op to its result
+localparam ADM_TILE_LAT = 7;                 // tile op to its result
