@@ -88,8 +88,8 @@ module mtr_admm_wb #(
   endfunction
 
   // OP RECORDS
-  // The array returns each tile op at a fixed latency, so the record of the last stage belongs to the
-  // result in that cycle. The lambda read is issued one stage earlier.
+  // The array returns each tile op at a fixed latency, so the record of the last stage belongs
+  // to the result in that cycle. The lambda read is issued one stage earlier.
   reg     [STAGES:1] rec_valid;
   reg     [STAGES:1] rec_live;
   reg     [BSLOT_W-1:0] rec_slot [1:STAGES];
@@ -147,7 +147,7 @@ module mtr_admm_wb #(
   assign lam_raddr = row_of(rec_slot[RD], rec_group[RD]);
 
   // BOX AND MULTIPLIER
-  wire                     live_r10 = rec_valid[STAGES] && rec_live[STAGES] &&
+  wire                     live_res = rec_valid[STAGES] && rec_live[STAGES] &&
       !kill_of(rec_slot[STAGES][BSLOT_W-1-:TEN_W], csr_ten_rst);
   wire [       TVEC_W-1:0] lam_used = rec_first[STAGES] ? {TVEC_W{1'b0}} : lam_rdata;
   wire [       TVEC_W-1:0] lam_next;
@@ -178,9 +178,9 @@ module mtr_admm_wb #(
       final_we     <= 1'b0;
       finish_valid <= 1'b0;
     end else begin
-      state_we     <= live_r10 && !rec_last[STAGES];
-      final_we     <= live_r10 && rec_last[STAGES];
-      finish_valid <= live_r10 && rec_batch_last[STAGES];
+      state_we     <= live_res && !rec_last[STAGES];
+      final_we     <= live_res && rec_last[STAGES];
+      finish_valid <= live_res && rec_batch_last[STAGES];
     end
   end
 
@@ -194,8 +194,8 @@ module mtr_admm_wb #(
 
   // RECORD AT THE RESULT, for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire             rec_valid_r10 = rec_valid[STAGES];
-  wire [REC_W-1:0] rec_tag_r10 = {
+  wire             rec_valid_res = rec_valid[STAGES];
+  wire [REC_W-1:0] rec_tag_res = {
     rec_batch_last[STAGES], rec_last[STAGES], rec_first[STAGES], rec_group[STAGES], rec_slot[STAGES]
   };
   /* verilator lint_on UNUSEDSIGNAL */

@@ -25,8 +25,8 @@ module mtr_admm_chk #(
     input wire [ADM_TAG_W-1:0] adm_ap_tile_tag,
     input wire                 ap_adm_valid,
     input wire [ADM_TAG_W-1:0] ap_adm_tag,
-    input wire                 rec_valid_r10,
-    input wire [ TAG_USED-1:0] rec_tag_r10,
+    input wire                 rec_valid_res,
+    input wire [ TAG_USED-1:0] rec_tag_res,
     input wire                 ap_dm_valid,
     input wire [    OPM_W-1:0] ap_dm_meta,
     input wire                 ap_dm_busy_next,
@@ -134,10 +134,10 @@ module mtr_admm_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) adm_sch_tile_next == fire_valid);
   a_tile_return :
   assert property (@(posedge clk) disable iff (!rst_n)
-      settled > TILE_LAT |-> ap_adm_valid == rec_valid_r10);
+      settled > TILE_LAT |-> ap_adm_valid == rec_valid_res);
   a_tile_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ap_adm_valid |-> ap_adm_tag[TAG_USED-1:0] == rec_tag_r10);
+      ap_adm_valid |-> ap_adm_tag[TAG_USED-1:0] == rec_tag_res);
   a_tag_sent :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled > TILE_LAT && ap_adm_valid |-> ap_adm_tag == $past(
@@ -171,8 +171,8 @@ bind mtr_admm mtr_admm_chk #(
     .adm_ap_tile_tag(adm_ap_tile_tag),
     .ap_adm_valid(ap_adm_valid),
     .ap_adm_tag(ap_adm_tag),
-    .rec_valid_r10(u_wb.rec_valid_r10),
-    .rec_tag_r10(u_wb.rec_tag_r10),
+    .rec_valid_res(u_wb.rec_valid_res),
+    .rec_tag_res(u_wb.rec_tag_res),
     .ap_dm_valid(ap_dm_valid),
     .ap_dm_meta(ap_dm_meta),
     .ap_dm_busy_next(ap_dm_busy_next),

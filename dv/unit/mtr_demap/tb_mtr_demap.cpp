@@ -28,6 +28,11 @@ constexpr int kOpmModLsb = 6;
 constexpr int kOpmLayLsb = 8;
 constexpr int kOpmFirst = 13;
 constexpr int kOpmLastB = 14;
+constexpr int kOpmPathLsb = 16;
+constexpr int kOpmAslot = 18;
+constexpr int kPathMmse = 0;
+constexpr int kPathAdmm = 1;
+constexpr int kSlots = kTen * 2;  // ADMM parameter sets, one per tenant and batch slot
 constexpr uint64_t kWatchdog = 100000;
 
 // Cycles from a header to the first op of its batch, and from one first op to the next, that the
@@ -61,6 +66,8 @@ struct Batch {
   int tenant = 0;
   int mod = 0;
   int layers = kLay;
+  bool admm = false;  // header of kind ADMM, ops arrive on adm_dm_*
+  int aslot = 0;
   std::vector<mtr::CVec> xs;
   std::vector<std::vector<unsigned>> labels;  // per op and layer, empty when not a label test
 };
@@ -96,6 +103,7 @@ class Bench {
   int label_checks = 0;
   int saturated = 0;
   uint64_t checked = 0;
+  uint64_t admm_ops = 0;
 
   void fail(const std::string& what) {
     if (failures < 20) std::printf("FAIL %s (cycle %" PRIu64 ")\n", what.c_str(), cycle_);
@@ -110,6 +118,7 @@ class Bench {
     top_->ap_dm_hdr_valid = 0;
     top_->sch_ap_pf_drop = 0;
     top_->ap_dm_valid = 0;
+    top_->adm_dm_valid = 0;
     drive_scales();
     top_->eval();
     for (int i = 0; i < 4; ++i) edge();
@@ -191,6 +200,7 @@ class Bench {
       b.hdr.mu[k] = pick == 0 ? 0 : pick == 1 ? static_cast<int>(rng_() % 16) : static_cast<int>(rng_() & 0xFFFF);
       b.hdr.v[k] = pick == 2 ? 0 : pick == 3 ? static_cast<int>(rng_() % 8) : static_cast<int>(rng_() & 0xFFFF);
     }
+    if (rng_() % 3 == 0) make_admm(b);
     for (int v = 0; v < nvec; ++v) {
       mtr::CVec x(kLay);
       for (auto& s : x) {
@@ -201,6 +211,20 @@ class Bench {
       b.xs.push_back(x);
     }
     return b;
+  }
+
+  // ADMM batches rotate over the tenant and slot sets, so a set is rewritten only long after its
+  // last op, as the slot rule of mtr_admm guarantees.
+  void make_admm(Batch& b) {
+    const int set = admm_batches_++ % kSlots;
+    b.label = "admm";
+    b.admm = true;
+    b.tenant = set / 2;
+    b.aslot = set % 2;
+    b.hdr.kind = mtr::KIND_ADMM;
+    if (rng_() % 2 == 0) {
+      for (int k = 0; k < kLay; ++k) b.hdr.mu[k] = k < b.layers ? 32768 : 0;
+    }
   }
 
   void run(const std::vector<Batch>& batches) {
@@ -250,6 +274,7 @@ class Bench {
         const Batch& b = batches[h->second];
         top_->ap_dm_hdr_valid = 1;
         top_->ap_dm_hdr_tenant = b.tenant;
+        top_->ap_dm_hdr_aslot = b.aslot;
         put_bits(top_->ap_dm_hdr, mtr::header_pack(sizes(), b.hdr));
         params[h->second] = mtr::demap_params(sizes(), b.hdr, scale_[b.tenant]);
         scale_at_header_[h->second] = scale_[b.tenant];
@@ -260,18 +285,41 @@ class Bench {
       }
 
       top_->ap_dm_valid = 0;
+      top_->adm_dm_valid = 0;
       auto o = ops.find(cycle_);
-      mtr::CVec x(kLay);
-      for (auto& s : x) s = {static_cast<int64_t>(rng_() % 65536) - 32768, 0};
+      mtr::CVec array_x(kLay);
+      mtr::CVec admm_x(kLay);
+      for (auto& s : array_x) s = {static_cast<int64_t>(rng_() % 65536) - 32768, 0};
+      for (auto& s : admm_x) s = {static_cast<int64_t>(rng_() % 65536) - 32768, 0};
+      const bool admm_op = o != ops.end() && batches[o->second.first].admm;
+      if (o == ops.end() || admm_op) {
+        // matched-filter results and other paths belong to other units and give no LLRs
+        if (rng_() % 3 == 0) {
+          top_->ap_dm_valid = 1;
+          top_->ap_dm_meta = static_cast<int>(rng_() & 0xFFFF) |
+                             ((1 + static_cast<int>(rng_() % 3)) << kOpmPathLsb) |
+                             (static_cast<int>(rng_() % 2) << kOpmAslot);
+        }
+      }
       if (o != ops.end()) {
         const Batch& b = batches[o->second.first];
         const int op = o->second.second;
         int meta = (b.tenant & 3) | (b.mod << kOpmModLsb) | (b.layers << kOpmLayLsb);
         if (op == 0) meta |= 1 << kOpmFirst;
         if (op + 1 == static_cast<int>(b.xs.size())) meta |= 1 << kOpmLastB;
-        top_->ap_dm_valid = 1;
-        top_->ap_dm_meta = meta;
-        x = b.xs[op];
+        const mtr::CVec& x = b.xs[op];
+        if (b.admm) {
+          meta |= (kPathAdmm << kOpmPathLsb) | (b.aslot << kOpmAslot);
+          top_->adm_dm_valid = 1;
+          top_->adm_dm_meta = meta;
+          admm_x = x;
+          ++admm_ops;
+        } else {
+          meta |= kPathMmse << kOpmPathLsb;
+          top_->ap_dm_valid = 1;
+          top_->ap_dm_meta = meta;
+          array_x = x;
+        }
         Expect e;
         e.cycle = cycle_ + kLatency;
         e.meta = meta;
@@ -283,7 +331,8 @@ class Bench {
         e.params = params[o->second.first];
         expect_.push_back(e);
       }
-      put_bits(top_->ap_dm_x, mtr::pack_cvec16(x));
+      put_bits(top_->ap_dm_x, mtr::pack_cvec16(array_x));
+      put_bits(top_->adm_dm_x, mtr::pack_cvec16(admm_x));
 
       top_->eval();
       if (top_->dm_io_valid) check_output();
@@ -380,6 +429,7 @@ class Bench {
   bool fixed_scale_ = false;
   std::deque<Expect> expect_;
   std::vector<int> scale_at_header_;
+  int admm_batches_ = 0;
 };
 
 }  // namespace
@@ -417,7 +467,9 @@ int main(int argc, char** argv) {
     for (int i = 0; i < 40; ++i) batches.push_back(bench.random_batch(1 + static_cast<int>(bench.rng()() % 48)));
     bench.run(batches);
   }
-  std::printf("random: %" PRIu64 " vectors checked in all, %d saturated LLRs\n", bench.checked, bench.saturated);
+  std::printf("random: %" PRIu64 " vectors checked in all, %" PRIu64 " of them ADMM, %d saturated LLRs\n",
+              bench.checked, bench.admm_ops, bench.saturated);
+  if (bench.admm_ops == 0) bench.fail("no ADMM op was demapped");
 
   if (bench.failures == 0) {
     std::printf("PASS mtr_demap %" PRIu64 " vectors bit-exact\n", bench.checked);
