@@ -118,42 +118,39 @@ module mtr_admm #(
   input wire [TEN-1:0] csr_ten_in_rst;
 
   // SLOT TABLE
-  reg  [          1:0] slot_state [0:NSLOT-1];
-  reg  [   ITER_W-1:0] slot_iter  [0:NSLOT-1];
-  reg  [  BATCH_W-1:0] slot_nvec  [0:NSLOT-1];
-  reg  [    OPM_W-1:0] slot_meta  [0:NSLOT-1];
-  reg  [  BATCH_W-1:0] slot_fill  [0:NSLOT-1];
-  reg  [HD_BETA_W-1:0] slot_beta  [0:NSLOT-1];
-  reg  [    NSLOT-1:0] slot_queued;  // waits for or runs its tile ops
-  reg  [    NSLOT-1:0] slot_opened;  // its first tile op was issued
-  reg  [    NSLOT-1:0] slot_dummy;  // cancelled before its first tile op
+  reg [1:0] slot_state[0:NSLOT-1];
+  reg [ITER_W-1:0] slot_iter[0:NSLOT-1];
+  reg [BATCH_W-1:0] slot_nvec[0:NSLOT-1];
+  reg [OPM_W-1:0] slot_meta[0:NSLOT-1];
+  reg [BATCH_W-1:0] slot_fill[0:NSLOT-1];
+  reg [HD_BETA_W-1:0] slot_beta[0:NSLOT-1];
+  reg [NSLOT-1:0] slot_queued;  // waits for or runs its tile ops
+  reg [NSLOT-1:0] slot_opened;  // its first tile op was issued
+  reg [NSLOT-1:0] slot_dummy;  // cancelled before its first tile op
 
-  wire [   BSLOT_W-1:0] start_slot = {sch_adm_start_tenant, sch_adm_start_aslot};
-  wire                 start_hold = csr_ten_rst[sch_adm_start_tenant] ||
-      csr_ten_in_rst[sch_adm_start_tenant];
-  wire                 start_take = sch_adm_start_valid && !start_hold &&
-      (slot_state[start_slot] == ST_IDLE);
+  wire [BSLOT_W-1:0] start_slot = {sch_adm_start_tenant, sch_adm_start_aslot};
+  wire start_hold = csr_ten_rst[sch_adm_start_tenant] || csr_ten_in_rst[sch_adm_start_tenant];
+  wire start_take = sch_adm_start_valid && !start_hold && (slot_state[start_slot] == ST_IDLE);
 
-  wire [   BSLOT_W-1:0] mf_slot = {ap_dm_meta[OPM_TEN_LSB+:TEN_W], ap_dm_meta[OPM_ASLOT_BIT]};
+  wire [BSLOT_W-1:0] mf_slot = {ap_dm_meta[OPM_TEN_LSB+:TEN_W], ap_dm_meta[OPM_ASLOT_BIT]};
   wire                 mf_hold = csr_ten_rst[ap_dm_meta[OPM_TEN_LSB+:TEN_W]] ||
       csr_ten_in_rst[ap_dm_meta[OPM_TEN_LSB+:TEN_W]];
   wire                 mf_take = ap_dm_valid && (ap_dm_meta[OPM_PATH_LSB+:2] == PATH_ADMM) &&
       !mf_hold && (slot_state[mf_slot] == ST_FILL);
-  wire                 mf_done = mf_take && (slot_fill[mf_slot] == slot_nvec[mf_slot] - 1'b1);
+  wire mf_done = mf_take && (slot_fill[mf_slot] == slot_nvec[mf_slot] - 1'b1);
 
-  wire [   BSLOT_W-1:0] hdr_slot = {ap_dm_hdr_tenant, ap_dm_hdr_aslot};
-  wire                 hdr_admm = ap_dm_hdr_valid &&
-      (ap_dm_hdr[HD_KIND_LSB+:2] == KIND_ADMM);
+  wire [BSLOT_W-1:0] hdr_slot = {ap_dm_hdr_tenant, ap_dm_hdr_aslot};
+  wire hdr_admm = ap_dm_hdr_valid && (ap_dm_hdr[HD_KIND_LSB+:2] == KIND_ADMM);
 
-  wire                 iter_pop;
-  wire [   BSLOT_W-1:0] iter_head;
-  wire                 iter_head_valid;
-  wire                 fire_open;
-  wire                 finish_valid;
-  wire [   BSLOT_W-1:0] finish_slot;
-  wire                 drain_last;
-  wire [   BSLOT_W-1:0] drain_head;
-  reg  [   BSLOT_W-1:0] drain_slot_r1;
+  wire iter_pop;
+  wire [BSLOT_W-1:0] iter_head;
+  wire iter_head_valid;
+  wire fire_open;
+  wire finish_valid;
+  wire [BSLOT_W-1:0] finish_slot;
+  wire drain_last;
+  wire [BSLOT_W-1:0] drain_head;
+  reg [BSLOT_W-1:0] drain_slot_r1;
 
   genvar slot;
   generate
@@ -246,25 +243,24 @@ module mtr_admm #(
   );
 
   // BOX OF THE HEAD BATCH
-  wire [        1:0] head_mod = slot_meta[iter_head][OPM_MOD_LSB+:2];
+  wire [1:0] head_mod = slot_meta[iter_head][OPM_MOD_LSB+:2];
   wire [  SMP_W-1:0] head_box = (head_mod == MOD_QPSK) ? BOX_QPSK :
       (head_mod == MOD_QAM16) ? BOX_QAM16 : (head_mod == MOD_QAM64) ? BOX_QAM64 : BOX_QAM256;
-  wire               head_ready = (slot_state[iter_head] == ST_ITER) &&
-      !csr_ten_rst[iter_head[BSLOT_W-1-:TEN_W]];
-  wire               head_dead = (slot_state[iter_head] == ST_IDLE);
+  wire head_ready = (slot_state[iter_head] == ST_ITER) && !csr_ten_rst[iter_head[BSLOT_W-1-:TEN_W]];
+  wire head_dead = (slot_state[iter_head] == ST_IDLE);
 
   // ISSUE
-  wire               fire_valid;
-  wire               fire_live;
-  wire               fire_first;
-  wire               fire_last;
-  wire               fire_batch_last;
-  wire [  GRP_W-1:0] fire_group;
-  wire [  SMP_W-1:0] fire_box;
-  wire               m_re;
-  wire               d_re;
-  wire [  ROW_W-1:0] state_raddr;
-  wire [ TVEC_W-1:0] m_rdata;
+  wire fire_valid;
+  wire fire_live;
+  wire fire_first;
+  wire fire_last;
+  wire fire_batch_last;
+  wire [GRP_W-1:0] fire_group;
+  wire [SMP_W-1:0] fire_box;
+  wire m_re;
+  wire d_re;
+  wire [ROW_W-1:0] state_raddr;
+  wire [TVEC_W-1:0] m_rdata;
   wire [VALS*DIFF_W-1:0] d_rdata;
 
   mtr_admm_issue #(
@@ -348,12 +344,12 @@ module mtr_admm #(
 
   // STATE MEMORIES
   // Vector v of a batch sits in tile bank v mod TILES at row slot * GROUPS + v / TILES.
-  wire [ BATCH_W-1:0] mf_index = slot_fill[mf_slot];
+  wire [BATCH_W-1:0] mf_index = slot_fill[mf_slot];
   wire [ TIDX_W-1:0] mf_bank = (TILES > 1) ? mf_index[TIDX_W-1:0] : {TIDX_W{1'b0}};
-  wire [   ROW_W-1:0] mf_row = row_of(mf_slot, mf_index[BATCH_W-1:TIDX_W]);
+  wire [  ROW_W-1:0] mf_row = row_of(mf_slot, mf_index[BATCH_W-1:TIDX_W]);
 
-  wire [ TILES-1:0] final_re;
-  wire [ ROW_W-1:0] final_raddr;
+  wire [  TILES-1:0] final_re;
+  wire [  ROW_W-1:0] final_raddr;
   wire [ TVEC_W-1:0] final_rdata;
 
   genvar bank;
@@ -415,7 +411,7 @@ module mtr_admm #(
 
   // DRAIN QUEUE
   wire drain_head_valid;
-  reg  [TEN_W-1:0] kill_tenant;
+  reg [TEN_W-1:0] kill_tenant;
   integer tenant;
 
   always @(*) begin
@@ -446,13 +442,13 @@ module mtr_admm #(
   );
 
   // DRAIN
-  reg  [BATCH_W-1:0] drain_index;
-  reg  [ TIDX_W-1:0] drain_bank_r1;
+  reg [BATCH_W-1:0] drain_index;
+  reg [TIDX_W-1:0] drain_bank_r1;
 
   wire               drain_go = drain_head_valid && (slot_state[drain_head] == ST_DRAIN) &&
       !csr_ten_rst[drain_head[BSLOT_W-1-:TEN_W]] && !ap_dm_busy_next;
-  wire               drain_end = (drain_index == slot_nvec[drain_head] - 1'b1);
-  wire [ TIDX_W-1:0] drain_bank = (TILES > 1) ? drain_index[TIDX_W-1:0] : {TIDX_W{1'b0}};
+  wire drain_end = (drain_index == slot_nvec[drain_head] - 1'b1);
+  wire [TIDX_W-1:0] drain_bank = (TILES > 1) ? drain_index[TIDX_W-1:0] : {TIDX_W{1'b0}};
 
   assign drain_last  = drain_go && drain_end;
   assign final_raddr = row_of(drain_head, drain_index[BATCH_W-1:TIDX_W]);
@@ -463,7 +459,7 @@ module mtr_admm #(
     end
   endgenerate
 
-  wire               drain_cancel = drain_head_valid && csr_ten_rst[drain_head[BSLOT_W-1-:TEN_W]];
+  wire drain_cancel = drain_head_valid && csr_ten_rst[drain_head[BSLOT_W-1-:TEN_W]];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -484,7 +480,7 @@ module mtr_admm #(
   always @(posedge clk) begin
     drain_bank_r1 <= drain_bank;
     drain_slot_r1 <= drain_head;
-    adm_dm_meta   <= drain_meta;
+    adm_dm_meta <= drain_meta;
     adm_dm_meta[OPM_PATH_LSB+:2] <= PATH_ADMM;
     adm_dm_meta[OPM_ASLOT_BIT] <= drain_head[0];
     adm_dm_meta[OPM_FIRST_BIT] <= (drain_index == {BATCH_W{1'b0}});

@@ -3,12 +3,12 @@
 module mtr_admm_box #(
     parameter VAL_W = 16
 ) (
-    input  wire [VAL_W-1:0] x,           // tile op result
-    input  wire [VAL_W-1:0] lambda,      // multiplier of the previous iteration
-    input  wire [VAL_W-2:0] box,         // half-width, positive
+    input  wire [VAL_W-1:0] x,            // tile op result
+    input  wire [VAL_W-1:0] lambda,       // multiplier of the previous iteration
+    input  wire [VAL_W-2:0] box,          // half-width, positive
     output wire [VAL_W-1:0] lambda_next,
-    output wire [  VAL_W:0] diff,        // z - lambda_next
-    output wire [VAL_W-1:0] final_x      // clip(x)
+    output wire [  VAL_W:0] diff,         // z - lambda_next
+    output wire [VAL_W-1:0] final_x       // clip(x)
 );
 
   localparam signed [VAL_W:0] VAL_MAX = (1 <<< (VAL_W - 1)) - 1;

@@ -114,21 +114,20 @@ module mtr_admm_issue #(
   endfunction
 
   // ITERATION POSITION
-  reg  [ GRP_W-1:0] group;
-  reg  [ITER_W-1:0] iter;
-  reg  [WAIT_W-1:0] rt_wait;
+  reg [GRP_W-1:0] group;
+  reg [ITER_W-1:0] iter;
+  reg [WAIT_W-1:0] rt_wait;
 
-  wire [ITER_W-1:0] iter_last = (head_iter == {ITER_W{1'b0}}) ? {ITER_W{1'b0}} :
-      head_iter - 1'b1;
-  wire [ BATCH_W:0] groups_wide = ({1'b0, head_nvec} + TILES_LESS) >> TIDX_W;
+  wire [ITER_W-1:0] iter_last = (head_iter == {ITER_W{1'b0}}) ? {ITER_W{1'b0}} : head_iter - 1'b1;
+  wire [BATCH_W:0] groups_wide = ({1'b0, head_nvec} + TILES_LESS) >> TIDX_W;
   wire [ GRP_W-1:0] group_last = (groups_wide == {(BATCH_W + 1) {1'b0}}) ? {GRP_W{1'b0}} :
       groups_wide[GRP_W-1:0] - 1'b1;
 
-  wire              fire_dummy = head_valid && head_dummy;
+  wire fire_dummy = head_valid && head_dummy;
   wire              fire_norm = head_valid && !head_dummy && head_ready &&
       ((group != {GRP_W{1'b0}}) || (rt_wait == {WAIT_W{1'b0}}));
-  wire              iter_end = fire_norm && (group == group_last);
-  wire              batch_end = iter_end && (iter == iter_last);
+  wire iter_end = fire_norm && (group == group_last);
+  wire batch_end = iter_end && (iter == iter_last);
 
   assign pop = fire_dummy || batch_end || (head_valid && !head_dummy && head_dead);
 
@@ -156,27 +155,25 @@ module mtr_admm_issue #(
     end
   end
 
-  assign fire_valid = fire_dummy || fire_norm;
-  assign fire_live = fire_norm;
-  assign fire_first = (iter == {ITER_W{1'b0}}) || fire_dummy;
-  assign fire_last = (iter == iter_last);
-  assign fire_batch_last = batch_end;
-  assign fire_group = fire_dummy ? {GRP_W{1'b0}} : group;
-  assign fire_box = head_box;
-  assign fire_open = fire_norm && (iter == {ITER_W{1'b0}}) && (group == {GRP_W{1'b0}});
+  assign fire_valid        = fire_dummy || fire_norm;
+  assign fire_live         = fire_norm;
+  assign fire_first        = (iter == {ITER_W{1'b0}}) || fire_dummy;
+  assign fire_last         = (iter == iter_last);
+  assign fire_batch_last   = batch_end;
+  assign fire_group        = fire_dummy ? {GRP_W{1'b0}} : group;
+  assign fire_box          = head_box;
+  assign fire_open         = fire_norm && (iter == {ITER_W{1'b0}}) && (group == {GRP_W{1'b0}});
 
   assign adm_sch_tile_next = fire_valid;
 
   // MEMORY READ
 
-  assign m_re        = fire_norm;
-  assign d_re        = fire_norm && (iter != {ITER_W{1'b0}});
-  assign state_raddr = row_of(head_slot, group);
+  assign m_re              = fire_norm;
+  assign d_re              = fire_norm && (iter != {ITER_W{1'b0}});
+  assign state_raddr       = row_of(head_slot, group);
 
   // TILE OP
-  wire [TAG_USED-1:0] tag_used = {
-    fire_batch_last, fire_last, fire_first, fire_group, head_slot
-  };
+  wire [TAG_USED-1:0] tag_used = {fire_batch_last, fire_last, fire_first, fire_group, head_slot};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,10 +192,10 @@ module mtr_admm_issue #(
   end
 
   // PENALTY STAGE 1
-  reg  [     TILES-1:0] lane_live_s1;
-  reg                   zero_d_s1;
-  reg  [ HD_BETA_W-1:0] beta_s1;
-  wire [     TILES-1:0] lane_live;
+  reg  [    TILES-1:0] lane_live_s1;
+  reg                  zero_d_s1;
+  reg  [HD_BETA_W-1:0] beta_s1;
+  wire [    TILES-1:0] lane_live;
 
   genvar lane;
   generate
@@ -220,8 +217,8 @@ module mtr_admm_issue #(
   end
 
   // PENALTY STAGES 2 AND 3
-  reg [PROD_W-1:0] prod_s2  [0:VALS-1];
-  reg [ SMP_W-1:0] m_s2     [0:VALS-1];
+  reg [PROD_W-1:0] prod_s2[0:VALS-1];
+  reg [ SMP_W-1:0] m_s2   [0:VALS-1];
 
   genvar value;
   generate
@@ -229,7 +226,9 @@ module mtr_admm_issue #(
       localparam LANE = value / (2 * LAY);
 
       wire signed [DIFF_W-1:0] diff_s1 = (zero_d_s1 || !lane_live_s1[LANE]) ? {DIFF_W{1'b0}} :
-          $signed(d_rdata[value*DIFF_W+:DIFF_W]);
+          $signed(
+          d_rdata[value*DIFF_W+:DIFF_W]
+      );
       wire signed [HD_BETA_W:0] beta_signed = $signed({1'b0, beta_s1});
 
       always @(posedge clk) begin
@@ -240,11 +239,11 @@ module mtr_admm_issue #(
       // The low bits of the rounded product and the top bits of the saturated sum are dropped.
       /* verilator lint_off UNUSEDSIGNAL */
       wire signed [PROD_W-1:0] rounded = $signed(prod_s2[value]) + ROUND_HALF;
-      wire signed [ SUM_W-1:0] penalty = $signed(rounded[PROD_W-1:BETA_FRAC]);
-      wire signed [ SUM_W-1:0] m_ext = $signed(
+      wire signed [SUM_W-1:0] penalty = $signed(rounded[PROD_W-1:BETA_FRAC]);
+      wire signed [SUM_W-1:0] m_ext = $signed(
           {{(SUM_W - SMP_W) {m_s2[value][SMP_W-1]}}, m_s2[value]}
       );
-      wire signed [ SUM_W-1:0] u_sum = penalty + m_ext;
+      wire signed [SUM_W-1:0] u_sum = penalty + m_ext;
       wire signed [ SUM_W-1:0] u_sat = (u_sum > VAL_MAX) ? VAL_MAX :
           (u_sum < VAL_MIN) ? VAL_MIN : u_sum;
       /* verilator lint_on UNUSEDSIGNAL */

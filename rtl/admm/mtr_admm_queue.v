@@ -19,7 +19,7 @@ module mtr_admm_queue #(
   // The slot number is {tenant, batch slot}, so the tenant is its top bits.
   localparam CNT_W = $clog2(DEPTH + 1);
 
-  reg  [SLOT_W-1:0] entry_slot [0:DEPTH-1];
+  reg  [SLOT_W-1:0] entry_slot                                             [0:DEPTH-1];
   reg  [ DEPTH-1:0] entry_live;
   reg  [ CNT_W-1:0] count;
 

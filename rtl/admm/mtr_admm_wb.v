@@ -90,15 +90,15 @@ module mtr_admm_wb #(
   // OP RECORDS
   // The array returns each tile op at a fixed latency, so the record of the last stage belongs
   // to the result in that cycle. The lambda read is issued one stage earlier.
-  reg     [STAGES:1] rec_valid;
-  reg     [STAGES:1] rec_live;
-  reg     [BSLOT_W-1:0] rec_slot [1:STAGES];
-  reg     [ GRP_W-1:0] rec_group[1:STAGES];
-  reg     [STAGES:1] rec_first;
-  reg     [STAGES:1] rec_last;
-  reg     [STAGES:1] rec_batch_last;
-  reg     [ SMP_W-1:0] rec_box  [1:STAGES];
-  integer              stage;
+  reg     [   STAGES:1] rec_valid;
+  reg     [   STAGES:1] rec_live;
+  reg     [BSLOT_W-1:0] rec_slot       [1:STAGES];
+  reg     [  GRP_W-1:0] rec_group      [1:STAGES];
+  reg     [   STAGES:1] rec_first;
+  reg     [   STAGES:1] rec_last;
+  reg     [   STAGES:1] rec_batch_last;
+  reg     [  SMP_W-1:0] rec_box        [1:STAGES];
+  integer               stage;
 
   function kill_of;
     input [TEN_W-1:0] tenant;
@@ -117,7 +117,9 @@ module mtr_admm_wb #(
       rec_live[1]  <= fire_valid && fire_live && !kill_of(fire_slot[BSLOT_W-1-:TEN_W], csr_ten_rst);
       for (stage = 2; stage <= STAGES; stage = stage + 1) begin
         rec_valid[stage] <= rec_valid[stage-1];
-        rec_live[stage]  <= rec_live[stage-1] && !kill_of(rec_slot[stage-1][BSLOT_W-1-:TEN_W], csr_ten_rst);
+        rec_live[stage] <= rec_live[stage-1] && !kill_of(
+            rec_slot[stage-1][BSLOT_W-1-:TEN_W], csr_ten_rst
+        );
       end
     end
   end
@@ -147,12 +149,13 @@ module mtr_admm_wb #(
   assign lam_raddr = row_of(rec_slot[RD], rec_group[RD]);
 
   // BOX AND MULTIPLIER
-  wire                     live_res = rec_valid[STAGES] && rec_live[STAGES] &&
-      !kill_of(rec_slot[STAGES][BSLOT_W-1-:TEN_W], csr_ten_rst);
-  wire [       TVEC_W-1:0] lam_used = rec_first[STAGES] ? {TVEC_W{1'b0}} : lam_rdata;
-  wire [       TVEC_W-1:0] lam_next;
-  wire [VALS*DIFF_W-1:0]   diff_next;
-  wire [       TVEC_W-1:0] final_next;
+  wire live_res = rec_valid[STAGES] && rec_live[STAGES] && !kill_of(
+      rec_slot[STAGES][BSLOT_W-1-:TEN_W], csr_ten_rst
+  );
+  wire [TVEC_W-1:0] lam_used = rec_first[STAGES] ? {TVEC_W{1'b0}} : lam_rdata;
+  wire [TVEC_W-1:0] lam_next;
+  wire [VALS*DIFF_W-1:0] diff_next;
+  wire [TVEC_W-1:0] final_next;
 
   genvar value;
   generate
@@ -194,7 +197,7 @@ module mtr_admm_wb #(
 
   // RECORD AT THE RESULT, for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire             rec_valid_res = rec_valid[STAGES];
+  wire rec_valid_res = rec_valid[STAGES];
   wire [REC_W-1:0] rec_tag_res = {
     rec_batch_last[STAGES], rec_last[STAGES], rec_first[STAGES], rec_group[STAGES], rec_slot[STAGES]
   };

@@ -82,13 +82,13 @@ module mtr_admm_chk #(
   endfunction
 
   a_output_in_box :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      adm_dm_valid |-> inside_box(adm_dm_x, adm_dm_meta[MOD_LSB+:2]));
+  assert property (@(posedge clk) disable iff (!rst_n) adm_dm_valid |-> inside_box(
+      adm_dm_x, adm_dm_meta[MOD_LSB+:2]
+  ));
 
   // DRAIN HANDSHAKE
   a_drain_free_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      adm_dm_valid |-> $past(!ap_dm_busy_next));
+  assert property (@(posedge clk) disable iff (!rst_n) adm_dm_valid |-> $past(!ap_dm_busy_next));
   a_one_vector_per_cycle :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(adm_dm_valid && ap_dm_valid && ap_dm_meta[PATH_LSB+:2] == PATH_MMSE));
@@ -128,8 +128,9 @@ module mtr_admm_chk #(
 
   // TILE OPS
   a_tile_after_claim :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      adm_ap_tile_valid == $past(adm_sch_tile_next));
+  assert property (@(posedge clk) disable iff (!rst_n) adm_ap_tile_valid == $past(
+      adm_sch_tile_next
+  ));
   a_claim_is_fire :
   assert property (@(posedge clk) disable iff (!rst_n) adm_sch_tile_next == fire_valid);
   a_tile_return :

@@ -66,8 +66,9 @@ module mtr_demap_chk #(
   a_never_both :
   assert property (@(posedge clk) disable iff (!rst_n) !(mmse_valid && adm_dm_valid));
   a_admm_set_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      adm_dm_valid |-> admm_set_ok[{adm_dm_meta[TEN_LSB+:TEN_W], adm_dm_meta[ASLOT_BIT]}]);
+  assert property (@(posedge clk) disable iff (!rst_n) adm_dm_valid |-> admm_set_ok[{
+    adm_dm_meta[TEN_LSB+:TEN_W], adm_dm_meta[ASLOT_BIT]
+  }]);
 
   // ONE VECTOR PER CYCLE
   a_fixed_latency :

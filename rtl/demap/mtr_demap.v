@@ -71,14 +71,14 @@ module mtr_demap #(
   // OP SOURCE
   // Only MMSE results are demapped from the array. ADMM final vectors use the cycles the array
   // leaves free, so the two never meet.
-  wire                   mmse_valid = ap_dm_valid && (ap_dm_meta[OPM_PATH_LSB+:2] == PATH_MMSE);
-  wire                   in_valid = mmse_valid || adm_dm_valid;
-  wire [      OPM_W-1:0] in_meta = adm_dm_valid ? adm_dm_meta : ap_dm_meta;
-  wire [     LVEC_W-1:0] in_x = adm_dm_valid ? adm_dm_x : ap_dm_x;
+  wire              mmse_valid = ap_dm_valid && (ap_dm_meta[OPM_PATH_LSB+:2] == PATH_MMSE);
+  wire              in_valid = mmse_valid || adm_dm_valid;
+  wire [ OPM_W-1:0] in_meta = adm_dm_valid ? adm_dm_meta : ap_dm_meta;
+  wire [LVEC_W-1:0] in_x = adm_dm_valid ? adm_dm_x : ap_dm_x;
 
   // HEADER ROUTING
-  wire                   hdr_admm = ap_dm_hdr_valid && (ap_dm_hdr[HD_KIND_LSB+:2] == KIND_ADMM);
-  reg                    last_hdr_admm;
+  wire              hdr_admm = ap_dm_hdr_valid && (ap_dm_hdr[HD_KIND_LSB+:2] == KIND_ADMM);
+  reg               last_hdr_admm;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -133,7 +133,7 @@ module mtr_demap #(
   wire [ LAY*GEXP_W-1:0] admm_gain_exp;
   wire [LAY*FIELD_W-1:0] admm_mu;
   reg  [    BSLOT_W-1:0] admm_hdr_slot;
-  reg  [LAY*PARAM_W-1:0] admm_set      [0:NSLOT-1];
+  reg  [LAY*PARAM_W-1:0] admm_set                              [0:NSLOT-1];
   /* verilator lint_off UNUSEDSIGNAL */
   reg  [      NSLOT-1:0] admm_set_ok;  // for the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
@@ -195,7 +195,7 @@ module mtr_demap #(
   end
 
   // Parameters of an ADMM op are picked one stage early, the MMSE active set is already a register.
-  wire [  BSLOT_W-1:0] adm_slot = {adm_dm_meta[OPM_TEN_LSB+:TEN_W], adm_dm_meta[OPM_ASLOT_BIT]};
+  wire [    BSLOT_W-1:0] adm_slot = {adm_dm_meta[OPM_TEN_LSB+:TEN_W], adm_dm_meta[OPM_ASLOT_BIT]};
   reg  [LAY*PARAM_W-1:0] adm_param_s1;
   reg                    use_admm_s1;
 
@@ -238,8 +238,7 @@ module mtr_demap #(
           .clk(clk),
           .mod_s1(op_meta[1][OPM_MOD_LSB+:2]),
           .x_s1(x_s1[layer*CPX_W+:CPX_W]),
-          .gain_mant_s1(use_admm_s1 ? admm_s1[MANT_W-1:0] :
-                        active_gain_mant[layer*MANT_W+:MANT_W]),
+          .gain_mant_s1(use_admm_s1 ? admm_s1[MANT_W-1:0] : active_gain_mant[layer*MANT_W+:MANT_W]),
           .gain_exp_s1(use_admm_s1 ? admm_s1[MANT_W+:GEXP_W] :
                        active_gain_exp[layer*GEXP_W+:GEXP_W]),
           .mu_s1(use_admm_s1 ? admm_s1[MANT_W+GEXP_W+:FIELD_W] : active_mu[layer*FIELD_W+:FIELD_W]),

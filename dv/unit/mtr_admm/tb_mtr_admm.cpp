@@ -311,6 +311,7 @@ class Bench {
           top_->sch_adm_start_meta = batch_meta(b);
           filling.push_back(issue);
           start_order_.push_back(issue);
+          reserved[b.tenant * 2 + b.aslot] = false;  // adm_sch_slot_busy covers it from now
           pf_batch = -1;
         }
         if (issue >= 0) {
