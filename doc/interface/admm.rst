@@ -298,7 +298,7 @@ iterating or draining.
   tenant, K, nvec and meta of the batch. The slot is busy from the next
   cycle. Its beta is the one of the last ADMM header seen with that tenant
   and slot (``ap_dm_hdr_valid`` with kind ``KIND_ADMM``), which the scheduler
-  prefetches before the start.
+  prefetches before the start. It is read when the tile ops issue.
 * Filling. Results on ``ap_dm_valid`` with ``PATH_ADMM``, the slot's tenant and
   ``OPM_ASLOT`` are the matched-filter outputs of vectors 0 to nvec-1 in
   order. The slot becomes iterating in the cycle after the last one.
@@ -414,8 +414,8 @@ Requests that meet
      - the start is ignored
    * - matched-filter result for a slot that is not filling
      - ignored
-   * - ADMM header and start of the same tenant and slot
-     - the start takes the beta held before the header
+   * - ADMM header for a slot and any request of another slot
+     - both proceed, beta of the header's slot is replaced
    * - last matched-filter result of one batch and a tile result of another
      - both taken, the memories have separate ports
    * - ``ap_dm_busy_next`` high and a final vector waiting
@@ -424,8 +424,8 @@ Requests that meet
      - both proceed, the new draining slot waits behind the older one
    * - soft reset of T and a tile result of T
      - the result is discarded
-   * - soft reset of T and the last vector of a draining slot of T
-     - the vector is sent, the slot becomes idle
+   * - soft reset of T while a final vector of T is on ``adm_dm_valid``
+     - that vector is still demapped, no later vector of T is sent
 
 Demapper
 ~~~~~~~~
@@ -436,7 +436,7 @@ MMSE shadow and active sets.
 * A header on ``ap_dm_hdr_valid`` with kind ``KIND_ADMM`` is computed by a
   second parameter pipeline, with the arithmetic of the detection section,
   into the set of ``ap_dm_hdr_tenant`` and ``ap_dm_hdr_aslot``. It never
-  waits and is complete ``LAY`` / 2 + 10 cycles after the header. Headers of
+  waits, and the set is complete ``LAY`` / 2 + 11 cycles after the header. Headers of
   other kinds go to the MMSE pending header as before.
 * ``sch_ap_pf_drop`` applies to the MMSE sets only when the last header was
   not an ADMM header. A dropped ADMM header leaves its set unused.
