@@ -229,6 +229,7 @@ module mtr_admm #(
   mtr_admm_queue #(
       .DEPTH (NSLOT),
       .SLOT_W(BSLOT_W),
+      .TEN   (TEN),
       .TEN_W (TEN_W)
   ) u_iter_queue (
       .clk(clk),
@@ -236,8 +237,7 @@ module mtr_admm #(
       .push(start_take),
       .push_slot(start_slot),
       .pop(iter_pop),
-      .kill(1'b0),
-      .kill_tenant({TEN_W{1'b0}}),
+      .kill({TEN{1'b0}}),
       .head_valid(iter_head_valid),
       .head_slot(iter_head)
   );
@@ -411,22 +411,11 @@ module mtr_admm #(
 
   // DRAIN QUEUE
   wire drain_head_valid;
-  reg [TEN_W-1:0] kill_tenant;
-  integer tenant;
 
-  always @(*) begin
-    kill_tenant = {TEN_W{1'b0}};
-    for (tenant = 0; tenant < TEN; tenant = tenant + 1) begin
-      if (csr_ten_rst[tenant]) begin
-        kill_tenant = tenant[TEN_W-1:0];
-      end
-    end
-  end
-
-  // Soft resets of two tenants in one cycle cannot happen, the host writes one at a time.
   mtr_admm_queue #(
       .DEPTH (NSLOT),
       .SLOT_W(BSLOT_W),
+      .TEN   (TEN),
       .TEN_W (TEN_W)
   ) u_drain_queue (
       .clk(clk),
@@ -435,8 +424,7 @@ module mtr_admm #(
             !csr_ten_rst[finish_slot[BSLOT_W-1-:TEN_W]]),
       .push_slot(finish_slot),
       .pop(drain_last),
-      .kill(|csr_ten_rst),
-      .kill_tenant(kill_tenant),
+      .kill(csr_ten_rst),
       .head_valid(drain_head_valid),
       .head_slot(drain_head)
   );

@@ -1,8 +1,9 @@
-// Ordered queue of slot numbers whose entries of one tenant can be cancelled in place.
+// Ordered queue of slot numbers whose entries can be cancelled in place by tenant.
 
 module mtr_admm_queue #(
     parameter DEPTH  = 8,
     parameter SLOT_W = 3,
+    parameter TEN    = 4,
     parameter TEN_W  = 2
 ) (
     input  wire              clk,
@@ -10,8 +11,7 @@ module mtr_admm_queue #(
     input  wire              push,
     input  wire [SLOT_W-1:0] push_slot,
     input  wire              pop,
-    input  wire              kill,
-    input  wire [ TEN_W-1:0] kill_tenant,
+    input  wire [   TEN-1:0] kill,        // cancel every entry of these tenants
     output wire              head_valid,
     output wire [SLOT_W-1:0] head_slot
 );
@@ -48,7 +48,7 @@ module mtr_admm_queue #(
         next_slot[index] = entry_slot[index];
         next_live[index] = entry_live[index];
       end
-      if (kill && (next_slot[index][SLOT_W-1-:TEN_W] == kill_tenant)) begin
+      if (kill[next_slot[index][SLOT_W-1-:TEN_W]]) begin
         next_live[index] = 1'b0;
       end
       if (push && (index[CNT_W-1:0] == count_shifted)) begin
