@@ -1,7 +1,7 @@
 ADMM detection runs on the four tiles of the apply array and in ``mtr_admm``.
 It follows the ADMM-based infinity-norm detector (ADMIN) and its LDL-based
 soft output as described in the thesis "MIMO detection and precoding
-architectures", sections "ADMIN: ADMM-based infinity norm detection" and
+architectures" (S. Shahabuddin, University of Oulu, 2019), sections "ADMIN: ADMM-based infinity norm detection" and
 "LDL-Decomposition based Soft-output ADMIN". For one subcarrier with
 matched filter y_MF = H^H y and A = H^H H + beta I, beta = rho, the detector
 runs
@@ -60,7 +60,7 @@ Side slot
 ^^^^^^^^^
 
 The side slot holds the tile coefficients of A^-1. With bT the bit length of
-the largest |I| or |Q| of U[i][j] over i <= j < L (zero when L = 0):
+the largest |I| or |Q| of U[i][j] over i <= j < L:
 
 * tshift = min(max(11 - bT - b, 0), 63),
 * zT = min(max(tshift + b, -46), 12),
