@@ -203,8 +203,8 @@ otherwise. With mod the ``MOD_`` code of the batch, the box half-width is
      - 4712
 
 and clip(v) = min(max(v, -B), B). Let m be the matched-filter output of the
-vector (16 bits, u scale), beta the header's beta of the batch (below 2^24),
-and K the batch's iteration count. Starting with lambda_0 = 0 and
+vector (16 bits, u scale), beta the header's beta of the batch (unsigned, 22
+fraction bits, below 2^24) and K the batch's iteration count. Starting with lambda_0 = 0 and
 d_0 = 0, for i = 1 to K:
 
 1. Penalty. u_i = sat16(m + round(beta d_(i-1) >> 22)). The product is exact
