@@ -1,7 +1,7 @@
 ADMM detection runs on the four tiles of the apply array and in ``mtr_admm``.
 It follows the ADMM-based infinity-norm detector (ADMIN) and its LDL-based
 soft output as described in the thesis "MIMO detection and precoding
-architectures", sections "ADMIN: ADMM-based infinity norm detection" and
+architectures" (S. Shahabuddin, University of Oulu, 2019), sections "ADMIN: ADMM-based infinity norm detection" and
 "LDL-Decomposition based Soft-output ADMIN". For one subcarrier with
 matched filter y_MF = H^H y and A = H^H H + beta I, beta = rho, the detector
 runs
@@ -60,7 +60,7 @@ Side slot
 ^^^^^^^^^
 
 The side slot holds the tile coefficients of A^-1. With bT the bit length of
-the largest |I| or |Q| of U[i][j] over i <= j < L (zero when L = 0):
+the largest |I| or |Q| of U[i][j] over i <= j < L:
 
 * tshift = min(max(11 - bT - b, 0), 63),
 * zT = min(max(tshift + b, -46), 12),
@@ -171,7 +171,7 @@ cycle after such an op.
      - ``adm_ap_tile_valid``, ``adm_ap_tile_first``, ``adm_ap_tile_tag``
    * - 2
      - ``adm_ap_u`` is sampled
-   * - 9
+   * - 7
      - ``ap_adm_valid``, ``ap_adm_tag``, ``ap_adm_x``
 
 The tag is returned unchanged. Its content belongs to ``mtr_admm``.
@@ -203,8 +203,8 @@ otherwise. With mod the ``MOD_`` code of the batch, the box half-width is
      - 4712
 
 and clip(v) = min(max(v, -B), B). Let m be the matched-filter output of the
-vector (16 bits, u scale), beta the header's beta of the batch (below 2^24),
-and K the batch's iteration count. Starting with lambda_0 = 0 and
+vector (16 bits, u scale), beta the header's beta of the batch (unsigned, 22
+fraction bits, below 2^24) and K the batch's iteration count. Starting with lambda_0 = 0 and
 d_0 = 0, for i = 1 to K:
 
 1. Penalty. u_i = sat16(m + round(beta d_(i-1) >> 22)). The product is exact
@@ -298,7 +298,7 @@ iterating or draining.
   tenant, K, nvec and meta of the batch. The slot is busy from the next
   cycle. Its beta is the one of the last ADMM header seen with that tenant
   and slot (``ap_dm_hdr_valid`` with kind ``KIND_ADMM``), which the scheduler
-  prefetches before the start.
+  prefetches before the start. It is read when the tile ops issue.
 * Filling. Results on ``ap_dm_valid`` with ``PATH_ADMM``, the slot's tenant and
   ``OPM_ASLOT`` are the matched-filter outputs of vectors 0 to nvec-1 in
   order. The slot becomes iterating in the cycle after the last one.
@@ -338,8 +338,9 @@ tile op of each batch has ``adm_ap_tile_first`` set. ``adm_csr_cnt_iter``
 pulses for the batch's tenant with the last tile op of every iteration.
 
 Internally the write-back of a tile result (the box and multiplier step)
-takes the result in cycle 9 and writes lambda and d in cycle 10, so tile op
-j of the next iteration reads them when it issues in cycle 12.
+takes the result in cycle 7 and writes lambda and d in cycle 8, so tile op
+j of the next iteration, which reads them in the cycle of its
+``adm_sch_tile_next``, finds them even at the round trip of 12 cycles.
 
 Drain
 ^^^^^
@@ -413,8 +414,8 @@ Requests that meet
      - the start is ignored
    * - matched-filter result for a slot that is not filling
      - ignored
-   * - ADMM header and start of the same tenant and slot
-     - the start takes the beta held before the header
+   * - ADMM header for a slot and any request of another slot
+     - both proceed, beta of the header's slot is replaced
    * - last matched-filter result of one batch and a tile result of another
      - both taken, the memories have separate ports
    * - ``ap_dm_busy_next`` high and a final vector waiting
@@ -423,8 +424,8 @@ Requests that meet
      - both proceed, the new draining slot waits behind the older one
    * - soft reset of T and a tile result of T
      - the result is discarded
-   * - soft reset of T and the last vector of a draining slot of T
-     - the vector is sent, the slot becomes idle
+   * - soft reset of T while a final vector of T is on ``adm_dm_valid``
+     - that vector is still demapped, no later vector of T is sent
 
 Demapper
 ~~~~~~~~
@@ -435,7 +436,7 @@ MMSE shadow and active sets.
 * A header on ``ap_dm_hdr_valid`` with kind ``KIND_ADMM`` is computed by a
   second parameter pipeline, with the arithmetic of the detection section,
   into the set of ``ap_dm_hdr_tenant`` and ``ap_dm_hdr_aslot``. It never
-  waits and is complete ``LAY`` / 2 + 10 cycles after the header. Headers of
+  waits, and the set is complete ``LAY`` / 2 + 11 cycles after the header. Headers of
   other kinds go to the MMSE pending header as before.
 * ``sch_ap_pf_drop`` applies to the MMSE sets only when the last header was
   not an ADMM header. A dropped ADMM header leaves its set unused.
