@@ -2,9 +2,11 @@ rtl/checkers/mtr_apply_chk.sv
 rtl/checkers/mtr_cmem_chk.sv
 rtl/checkers/mtr_csr_chk.sv
 rtl/checkers/mtr_demap_chk.sv
+rtl/checkers/mtr_dlout_chk.sv
 rtl/checkers/mtr_fifo_chk.sv
 rtl/checkers/mtr_filt_chk.sv
 rtl/checkers/mtr_gram_chk.sv
 rtl/checkers/mtr_io_chk.sv
+rtl/checkers/mtr_io_dl_chk.sv
 rtl/checkers/mtr_ldl_chk.sv
 rtl/checkers/mtr_sched_chk.sv

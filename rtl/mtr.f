@@ -17,6 +17,8 @@ rtl/csr/mtr_csr_page.v
 rtl/demap/mtr_demap.v
 rtl/demap/mtr_demap_layer.v
 rtl/demap/mtr_demap_param.v
+rtl/dlout/mtr_dlout.v
+rtl/dlout/mtr_dlout_round.v
 rtl/filt/mtr_filt.v
 rtl/filt/mtr_filt_inv.v
 rtl/filt/mtr_filt_out.v
@@ -25,6 +27,7 @@ rtl/gram/mtr_gram.v
 rtl/gram/mtr_gram_norm.v
 rtl/gram/mtr_gram_rank.v
 rtl/io/mtr_io.v
+rtl/io/mtr_io_dlpkt.v
 rtl/io/mtr_io_dlq.v
 rtl/io/mtr_io_egress.v
 rtl/io/mtr_io_ingress.v

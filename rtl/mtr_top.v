@@ -148,6 +148,40 @@ module mtr_top #(
   wire [TEN*32-1:0] csr_cfg_auto_thr;  // read by the AUTO kind of the filter build, not built yet
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // MTR_CSR, DOWNLINK AND ZF
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TEN*32-1:0] csr_cfg_zf_sigma2;  // read by the ZF filter build, not connected yet
+  wire [TEN*32-1:0] csr_cfg_zf_power;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TEN*ANT*32-1:0] csr_cfg_dl_gain;
+  wire csr_dlo_rd_valid;
+  wire [TEN_W-1:0] csr_dlo_rd_tenant;
+  wire csr_dlo_rd_sel;
+  wire [ANT_IDX_W-1:0] csr_dlo_rd_ant;
+
+  // MTR_IO, DOWNLINK
+  // The scheduler and the apply array take these once their DL ports land.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TEN-1:0] io_sch_lrx_done;
+  wire [TEN*4-1:0] io_sch_lrx_status;
+  wire [TEN*(LING_AW+1)-1:0] io_sch_lavail;
+  wire [LVEC_W-1:0] io_ap_lvec;
+  wire io_sch_dclosed_valid;
+  wire [TEN_W-1:0] io_sch_dclosed_tenant;
+  wire [3:0] io_sch_dclosed_jid;
+  wire [3:0] io_sch_dclosed_status;
+  wire [DLQ_AW:0] io_sch_dlq_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // MTR_DLOUT
+  wire dlo_io_valid;
+  wire [OPM_W-1:0] dlo_io_meta;
+  wire [AVEC_W-1:0] dlo_io_vec;
+  wire [31:0] dlo_csr_rd_data;
+  wire [TEN-1:0] dlo_csr_report;
+  wire [3:0] dlo_csr_report_jid;
+  wire [TEN-1:0] dlo_csr_clip;
+
   // APB SIDE OF THE SCHEDULER
   wire csr_sch_push_valid;
   wire [TEN_W-1:0] csr_sch_push_tenant;
@@ -425,6 +459,9 @@ module mtr_top #(
       .csr_cfg_dl_lead    (csr_cfg_dl_lead),
       .csr_cfg_admm_budget(csr_cfg_admm_budget),
       .csr_cfg_auto_thr   (csr_cfg_auto_thr),
+      .csr_cfg_zf_sigma2  (csr_cfg_zf_sigma2),
+      .csr_cfg_zf_power   (csr_cfg_zf_power),
+      .csr_cfg_dl_gain    (csr_cfg_dl_gain),
       .csr_sch_push_valid (csr_sch_push_valid),
       .csr_sch_push_tenant(csr_sch_push_tenant),
       .csr_sch_push_desc  (csr_sch_push_desc),
@@ -456,7 +493,22 @@ module mtr_top #(
       .cm_csr_cnt_wrfault (cm_csr_cnt_wrfault),
       .io_csr_host_lockstep(io_csr_host_lockstep),
       .gr_csr_rank_valid  (gr_csr_rank_valid),
-      .gr_csr_rank        (gr_csr_rank)
+      .gr_csr_rank        (gr_csr_rank),
+      // driven by mtr_admm
+      .adm_csr_cnt_iter   ({TEN{1'b0}}),
+      // driven by mtr_filt
+      .flt_csr_auto_valid (1'b0),
+      .flt_csr_auto_tenant({TEN_W{1'b0}}),
+      .flt_csr_auto_bank  (1'b0),
+      .flt_csr_auto_admm  (1'b0),
+      .csr_dlo_rd_valid   (csr_dlo_rd_valid),
+      .csr_dlo_rd_tenant  (csr_dlo_rd_tenant),
+      .csr_dlo_rd_sel     (csr_dlo_rd_sel),
+      .csr_dlo_rd_ant     (csr_dlo_rd_ant),
+      .dlo_csr_rd_data    (dlo_csr_rd_data),
+      .dlo_csr_report     (dlo_csr_report),
+      .dlo_csr_report_jid (dlo_csr_report_jid),
+      .dlo_csr_clip       (dlo_csr_clip)
   );
 
   // STREAMS
@@ -542,7 +594,74 @@ module mtr_top #(
       .io_sch_closed_valid (io_sch_closed_valid),
       .io_sch_closed_tenant(io_sch_closed_tenant),
       .io_sch_closed_jid   (io_sch_closed_jid),
-      .io_sch_closed_status(io_sch_closed_status)
+      .io_sch_closed_status(io_sch_closed_status),
+      // driven by mtr_sched
+      .sch_io_lrx_act      ({TEN{1'b0}}),
+      .sch_io_lrx_slot     ({TEN * SLOT_W{1'b0}}),
+      .sch_io_lrx_sym      ({TEN * SYM_W{1'b0}}),
+      .sch_io_lrx_nvec     ({TEN * 12{1'b0}}),
+      .sch_io_lrx_jid      ({TEN * 4{1'b0}}),
+      .sch_io_lrx_next_act ({TEN{1'b0}}),
+      .sch_io_lrx_next_slot({TEN * SLOT_W{1'b0}}),
+      .sch_io_lrx_next_sym ({TEN * SYM_W{1'b0}}),
+      .sch_io_lrx_next_nvec({TEN * 12{1'b0}}),
+      .sch_io_lrx_next_jid ({TEN * 4{1'b0}}),
+      .io_sch_lrx_done     (io_sch_lrx_done),
+      .io_sch_lrx_status   (io_sch_lrx_status),
+      .io_sch_lavail       (io_sch_lavail),
+      // driven by mtr_sched
+      .sch_io_lrd_valid    (1'b0),
+      .sch_io_lrd_tenant   ({TEN_W{1'b0}}),
+      .io_ap_lvec          (io_ap_lvec),
+      // driven by mtr_sched
+      .sch_io_lskip_valid  (1'b0),
+      .sch_io_lskip_tenant ({TEN_W{1'b0}}),
+      .sch_io_lskip_cnt    ({(LING_AW + 1) {1'b0}}),
+      .dlo_io_valid        (dlo_io_valid),
+      .dlo_io_meta         (dlo_io_meta),
+      .dlo_io_vec          (dlo_io_vec),
+      // driven by mtr_sched
+      .sch_io_dopen        ({TEN{1'b0}}),
+      .sch_io_dopen_jid    ({TEN * 4{1'b0}}),
+      .sch_io_dopen_slot   ({TEN * SLOT_W{1'b0}}),
+      .sch_io_dopen_sym    ({TEN * SYM_W{1'b0}}),
+      .sch_io_dterm_valid  (1'b0),
+      .sch_io_dterm_tenant ({TEN_W{1'b0}}),
+      .sch_io_dterm_jid    (4'd0),
+      .sch_io_dterm_status (4'd0),
+      .io_sch_dclosed_valid(io_sch_dclosed_valid),
+      .io_sch_dclosed_tenant(io_sch_dclosed_tenant),
+      .io_sch_dclosed_jid  (io_sch_dclosed_jid),
+      .io_sch_dclosed_status(io_sch_dclosed_status),
+      .io_sch_dlq_room     (io_sch_dlq_room)
+  );
+
+  // DL OUTPUT SCALING
+  mtr_dlout #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_dlout (
+      .clk               (clk),
+      .rst_n             (rst_n_sync),
+      .csr_ten_rst       (csr_ten_rst),
+      .csr_ten_in_rst    (csr_ten_in_rst),
+      .csr_cfg_dl_gain   (csr_cfg_dl_gain),
+      // driven by mtr_apply
+      .ap_dl_valid       (1'b0),
+      .ap_dl_meta        ({OPM_W{1'b0}}),
+      .ap_dl_y           ({AVEC_W{1'b0}}),
+      .dlo_io_valid      (dlo_io_valid),
+      .dlo_io_meta       (dlo_io_meta),
+      .dlo_io_vec        (dlo_io_vec),
+      .csr_dlo_rd_valid  (csr_dlo_rd_valid),
+      .csr_dlo_rd_tenant (csr_dlo_rd_tenant),
+      .csr_dlo_rd_sel    (csr_dlo_rd_sel),
+      .csr_dlo_rd_ant    (csr_dlo_rd_ant),
+      .dlo_csr_rd_data   (dlo_csr_rd_data),
+      .dlo_csr_report    (dlo_csr_report),
+      .dlo_csr_report_jid(dlo_csr_report_jid),
+      .dlo_csr_clip      (dlo_csr_clip)
   );
 
   // SCHEDULER

@@ -9,7 +9,8 @@ module mtr_csr_chk (
     input logic pslverr,
     input logic csr_sch_push_valid,
     input logic sch_csr_push_done,
-    input logic [1:0] csr_state
+    input logic [1:0] csr_state,
+    input logic csr_dlo_rd_valid
 );
 
   localparam logic [1:0] ST_PUSH = 2'd1;
@@ -34,6 +35,10 @@ module mtr_csr_chk (
   a_done_only_when_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) sch_csr_push_done |-> (csr_state == ST_PUSH));
 
+  // DL COUNTER READS, in the setup phase of an idle slave
+  a_dl_read_in_setup :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_dlo_rd_valid |-> psel && !penable && (csr_state == 2'd0));
+
 endmodule
 
 bind mtr_csr mtr_csr_chk u_mtr_csr_chk (
@@ -45,5 +50,6 @@ bind mtr_csr mtr_csr_chk u_mtr_csr_chk (
     .pslverr           (pslverr),
     .csr_sch_push_valid(csr_sch_push_valid),
     .sch_csr_push_done (sch_csr_push_done),
-    .csr_state         (csr_state)
+    .csr_state         (csr_state),
+    .csr_dlo_rd_valid  (csr_dlo_rd_valid)
 );

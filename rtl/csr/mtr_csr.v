@@ -50,6 +50,9 @@ module mtr_csr #(
     output wire [               TEN*16-1:0] csr_cfg_dl_lead,
     output wire [                TEN*8-1:0] csr_cfg_admm_budget,
     output wire [               TEN*32-1:0] csr_cfg_auto_thr,
+    output wire [               TEN*32-1:0] csr_cfg_zf_sigma2,
+    output wire [               TEN*32-1:0] csr_cfg_zf_power,
+    output wire [           TEN*ANT*32-1:0] csr_cfg_dl_gain,
 
     // DESCRIPTOR PUSH AND COMPLETION QUEUE
     output reg                              csr_sch_push_valid,
@@ -85,7 +88,22 @@ module mtr_csr #(
 
     // USER RANKING
     input  wire [                  TEN-1:0] gr_csr_rank_valid,
-    input  wire [TEN*LAY*((LAY > 1) ? $clog2(LAY) : 1)-1:0] gr_csr_rank
+    input  wire [TEN*LAY*((LAY > 1) ? $clog2(LAY) : 1)-1:0] gr_csr_rank,
+    // ADMM AND AUTO COUNTS
+    input  wire [                  TEN-1:0] adm_csr_cnt_iter,
+    input  wire                             flt_csr_auto_valid,
+    input  wire [  ((TEN > 1) ? $clog2(TEN) : 1)-1:0] flt_csr_auto_tenant,
+    input  wire                             flt_csr_auto_bank,
+    input  wire                             flt_csr_auto_admm,
+    // DL CLIP COUNTERS AND POWER REPORTS
+    output wire                             csr_dlo_rd_valid,
+    output wire [  ((TEN > 1) ? $clog2(TEN) : 1)-1:0] csr_dlo_rd_tenant,
+    output wire                             csr_dlo_rd_sel,
+    output wire [              $clog2(ANT)-1:0] csr_dlo_rd_ant,
+    input  wire [                     31:0] dlo_csr_rd_data,
+    input  wire [                  TEN-1:0] dlo_csr_report,
+    input  wire [                      3:0] dlo_csr_report_jid,
+    input  wire [                  TEN-1:0] dlo_csr_clip
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -108,8 +126,11 @@ module mtr_csr #(
   localparam [1:0] ST_CHECK = 2'd2;
   localparam [1:0] ST_FINISH = 2'd3;
 
-  // tenant page word that pushes
+  // tenant page words handled here
   localparam [9:0] W_DESC2 = 10'h012;
+  localparam [9:0] W_CLIP0 = 10'h180;  // DL_CLIP_a at W_CLIP0 + a
+  localparam [9:0] W_POWER0 = 10'h200;  // DL_POWER_a at W_POWER0 + a
+  localparam [9:0] ANT_WORDS = ANT[9:0];
 
   // host word offsets
   localparam [9:0] H_ID = 10'h000;
@@ -197,6 +218,20 @@ module mtr_csr #(
   assign csr_tenant_hit = (csr_page != 4'd0) && ({1'b0, csr_page} <= TEN[4:0]);
   assign csr_tenant     = csr_page_q[TEN_W-1:0] - 1'b1;
 
+  // DL COUNTER READS
+  // The read is sent to mtr_dlout in the setup phase, so its registered answer is there when the
+  // access completes.
+  wire csr_clip_word = (csr_word >= W_CLIP0) && (csr_word < W_CLIP0 + ANT_WORDS);
+  wire csr_power_word = (csr_word >= W_POWER0) && (csr_word < W_POWER0 + ANT_WORDS);
+  wire csr_dl_word_q = (csr_page_q != 4'd0) &&
+      (((csr_word_q >= W_CLIP0) && (csr_word_q < W_CLIP0 + ANT_WORDS)) ||
+       ((csr_word_q >= W_POWER0) && (csr_word_q < W_POWER0 + ANT_WORDS)));
+
+  assign csr_dlo_rd_valid  = csr_access && !pwrite && csr_tenant_hit && (csr_clip_word || csr_power_word);
+  assign csr_dlo_rd_tenant = csr_page[TEN_W-1:0] - 1'b1;
+  assign csr_dlo_rd_sel    = csr_power_word;
+  assign csr_dlo_rd_ant    = csr_word[ANT_IDX_W-1:0];  // both bases are aligned to 128 words
+
   // OUTPUT BUSES
   assign csr_ten_rst         = host_rst_pulse;
   assign csr_host_rsv        = host_rsv;
@@ -242,6 +277,7 @@ module mtr_csr #(
       assign page_rd[g] = csr_do_read && (csr_page_q != 4'd0) && (csr_tenant == g[TEN_W-1:0]);
 
       mtr_csr_page #(
+          .ANT (ANT),
           .LAY (LAY),
           .NSRC(NSRC)
       ) u_page (
@@ -263,6 +299,9 @@ module mtr_csr #(
           .cfg_dl_lead    (csr_cfg_dl_lead[g*16+:16]),
           .cfg_admm_budget(csr_cfg_admm_budget[g*8+:8]),
           .cfg_auto_thr   (csr_cfg_auto_thr[g*32+:32]),
+          .cfg_zf_sigma2  (csr_cfg_zf_sigma2[g*32+:32]),
+          .cfg_zf_power   (csr_cfg_zf_power[g*32+:32]),
+          .cfg_dl_gain    (csr_cfg_dl_gain[g*ANT*32+:ANT*32]),
           .desc_staged    (page_desc[g*64+:64]),
           .cq_pop         (csr_sch_cq_pop[g]),
           .cq_head        (sch_csr_cq_head[g*32+:32]),
@@ -280,6 +319,13 @@ module mtr_csr #(
           .cnt_wrfault    (cm_csr_cnt_wrfault[g]),
           .rank_valid     (gr_csr_rank_valid[g]),
           .rank           (gr_csr_rank[g*LAY*LAY_IDX_W+:LAY*LAY_IDX_W]),
+          .cnt_admm_iter  (adm_csr_cnt_iter[g]),
+          .auto_valid     (flt_csr_auto_valid && (flt_csr_auto_tenant == g[TEN_W-1:0])),
+          .auto_bank      (flt_csr_auto_bank),
+          .auto_admm      (flt_csr_auto_admm),
+          .dl_report      (dlo_csr_report[g]),
+          .dl_report_jid  (dlo_csr_report_jid),
+          .dl_clip        (dlo_csr_clip[g]),
           .irq            (irq_tenant[g])
       );
     end
@@ -426,6 +472,8 @@ module mtr_csr #(
           end
         end
       endcase
+    end else if (csr_dl_word_q) begin
+      csr_rdata = dlo_csr_rd_data;
     end else begin
       csr_rdata = page_rdata[csr_tenant*32+:32];
     end

@@ -1,6 +1,7 @@
 // One tenant's register page: shadow and committed configuration, counters, log and interrupts.
 
 module mtr_csr_page #(
+    parameter ANT  = 64,
     parameter LAY  = 16,
     parameter NSRC = 5
 ) (
@@ -22,6 +23,9 @@ module mtr_csr_page #(
     cfg_dl_lead,
     cfg_admm_budget,
     cfg_auto_thr,
+    cfg_zf_sigma2,
+    cfg_zf_power,
+    cfg_dl_gain,
     desc_staged,
     cq_pop,
     cq_head,
@@ -39,6 +43,13 @@ module mtr_csr_page #(
     cnt_wrfault,
     rank_valid,
     rank,
+    cnt_admm_iter,
+    auto_valid,
+    auto_bank,
+    auto_admm,
+    dl_report,
+    dl_report_jid,
+    dl_clip,
     irq
 );
 
@@ -50,6 +61,11 @@ module mtr_csr_page #(
   localparam LAY_IDX_W = (LAY > 1) ? $clog2(LAY) : 1;
   localparam NCNT = 14;  // admit, done, refused, drop, est_drop, pivot, cmem, abort 1..7
   localparam SCH_SRC = 0;  // the scheduler is event source 0
+  localparam GAIN_W = 32;
+  localparam [GAIN_W-1:0] GAIN_ONE = 32'h0000_4000;
+  localparam IRQ_W = 5;
+  localparam [9:0] ANT_WORDS = ANT[9:0];
+  localparam ANT_IDX_W = $clog2(ANT);
 
   // word offsets inside the page
   localparam [9:0] W_NPRB = 10'h000;
@@ -62,6 +78,8 @@ module mtr_csr_page #(
   localparam [9:0] W_DLLEAD = 10'h007;
   localparam [9:0] W_BUDGET = 10'h008;
   localparam [9:0] W_THR = 10'h009;
+  localparam [9:0] W_ZFSIG = 10'h00A;
+  localparam [9:0] W_ZFPOW = 10'h00B;
   localparam [9:0] W_COMMIT = 10'h00F;
   localparam [9:0] W_DESC0 = 10'h010;
   localparam [9:0] W_DESC1 = 10'h011;
@@ -72,11 +90,15 @@ module mtr_csr_page #(
   localparam [9:0] W_ERRLOG = 10'h018;
   localparam [9:0] W_ERRCNT = 10'h019;
   localparam [9:0] W_CNT0 = 10'h020;
+  localparam [9:0] W_ITER = 10'h027;
   localparam [9:0] W_ABORT0 = 10'h028;  // CNT_ABORT_s at W_ABORT0 + s
   localparam [9:0] W_IRQST = 10'h030;
   localparam [9:0] W_IRQEN = 10'h031;
+  localparam [9:0] W_AUTO0 = 10'h038;  // {MMSE, ADMM} of bank 0, then of bank 1
   localparam [9:0] W_RANK0 = 10'h040;
   localparam [9:0] W_RANK1 = 10'h041;
+  localparam [9:0] W_DLREP = 10'h044;
+  localparam [9:0] W_GAIN0 = 10'h100;  // DL_GAIN_a at W_GAIN0 + a
 
   input wire clk;
   input wire rst_n;
@@ -100,6 +122,9 @@ module mtr_csr_page #(
   output reg [15:0] cfg_dl_lead;
   output reg [7:0] cfg_admm_budget;
   output reg [31:0] cfg_auto_thr;
+  output reg [31:0] cfg_zf_sigma2;
+  output reg [31:0] cfg_zf_power;
+  output reg [ANT*GAIN_W-1:0] cfg_dl_gain;
   output wire [63:0] desc_staged;  // {DESC1, DESC0}
 
   // SCHEDULER
@@ -121,6 +146,13 @@ module mtr_csr_page #(
   input wire cnt_wrfault;
   input wire rank_valid;
   input wire [LAY*LAY_IDX_W-1:0] rank;
+  input wire cnt_admm_iter;
+  input wire auto_valid;
+  input wire auto_bank;
+  input wire auto_admm;
+  input wire dl_report;
+  input wire [3:0] dl_report_jid;
+  input wire dl_clip;
   output wire irq;
 
   // SHADOW COPIES
@@ -134,15 +166,22 @@ module mtr_csr_page #(
   reg [15:0] sh_dl_lead;
   reg [7:0] sh_admm_budget;
   reg [31:0] sh_auto_thr;
+  reg [31:0] sh_zf_sigma2;
+  reg [31:0] sh_zf_power;
+  reg [ANT*GAIN_W-1:0] sh_dl_gain;
   reg commit_req;
 
   reg [31:0] desc0;
   reg [31:0] desc1;
   reg [31:0] desc2;
-  reg [2:0] irq_status;
-  reg [2:0] irq_enable;
+  reg [IRQ_W-1:0] irq_status;
+  reg [IRQ_W-1:0] irq_enable;
   reg [LAY*LAY_IDX_W-1:0] rank_q;
   reg [NCNT*32-1:0] count;
+  reg [31:0] count_iter;
+  reg [4*32-1:0] count_auto;  // index 2 bank + admm
+  reg [3:0] dl_report_jid_q;
+  reg [15:0] dl_report_seq;
   reg [4:0] cq_count_q;
   reg cq_pop_q;
   reg log_pop;
@@ -153,6 +192,8 @@ module mtr_csr_page #(
   wire log_logged;
   wire [3:0] sch_src;
   wire [3:0] sch_code;
+  wire gain_word = (page_word >= W_GAIN0) && (page_word < W_GAIN0 + ANT_WORDS);
+  wire [ANT_IDX_W-1:0] gain_index = page_word[ANT_IDX_W-1:0];  // W_GAIN0 is aligned to 256 words
   integer s;
 
   assign desc_staged = {desc1, desc0};
@@ -189,6 +230,10 @@ module mtr_csr_page #(
       W_DLLEAD:  page_rdata[15:0] = sh_dl_lead;
       W_BUDGET:  page_rdata[7:0] = sh_admm_budget;
       W_THR:     page_rdata = sh_auto_thr;
+      W_ZFSIG:   page_rdata = sh_zf_sigma2;
+      W_ZFPOW:   page_rdata = sh_zf_power;
+      W_ITER:    page_rdata = count_iter;
+      W_DLREP:   page_rdata = {dl_report_seq, 12'd0, dl_report_jid_q};
       W_COMMIT:  page_rdata[0] = commit_req;
       W_DESC0:   page_rdata = desc0;
       W_DESC1:   page_rdata = desc1;
@@ -198,8 +243,8 @@ module mtr_csr_page #(
       W_STATUS:  page_rdata = status;
       W_ERRLOG:  page_rdata = log_head;
       W_ERRCNT:  page_rdata = {log_lost, 26'd0, log_count};
-      W_IRQST:   page_rdata[2:0] = irq_status;
-      W_IRQEN:   page_rdata[2:0] = irq_enable;
+      W_IRQST:   page_rdata[IRQ_W-1:0] = irq_status;
+      W_IRQEN:   page_rdata[IRQ_W-1:0] = irq_enable;
       W_RANK0:   page_rdata = rank_word(rank_q, 0);
       W_RANK1:   page_rdata = rank_word(rank_q, 8);
       default: begin
@@ -207,6 +252,10 @@ module mtr_csr_page #(
           page_rdata = count[(page_word-W_CNT0)*32+:32];
         end else if ((page_word > W_ABORT0) && (page_word < W_ABORT0 + 10'd8)) begin
           page_rdata = count[(page_word-W_ABORT0+10'd6)*32+:32];
+        end else if ((page_word >= W_AUTO0) && (page_word < W_AUTO0 + 10'd4)) begin
+          page_rdata = count_auto[(page_word-W_AUTO0)*32+:32];
+        end else if (gain_word) begin
+          page_rdata = sh_dl_gain[gain_index*GAIN_W+:GAIN_W];
         end
       end
     endcase
@@ -240,6 +289,9 @@ module mtr_csr_page #(
       sh_dl_lead      <= 16'd0;
       sh_admm_budget  <= 8'd0;
       sh_auto_thr     <= 32'd0;
+      sh_zf_sigma2    <= 32'd0;
+      sh_zf_power     <= 32'd0;
+      sh_dl_gain      <= {ANT{GAIN_ONE}};
       cfg_nprb        <= 9'd273;
       cfg_bundle      <= BUN_4;
       cfg_kinds       <= 4'b0001;
@@ -250,12 +302,17 @@ module mtr_csr_page #(
       cfg_dl_lead     <= 16'd0;
       cfg_admm_budget <= 8'd0;
       cfg_auto_thr    <= 32'd0;
+      cfg_zf_sigma2   <= 32'd0;
+      cfg_zf_power    <= 32'd0;
+      cfg_dl_gain     <= {ANT{GAIN_ONE}};
       commit_req      <= 1'b0;
       desc0           <= 32'd0;
       desc1           <= 32'd0;
       desc2           <= 32'd0;
-      irq_status      <= 3'd0;
-      irq_enable      <= 3'd0;
+      irq_status      <= {IRQ_W{1'b0}};
+      irq_enable      <= {IRQ_W{1'b0}};
+      dl_report_jid_q <= 4'd0;
+      dl_report_seq   <= 16'd0;
       rank_q          <= {LAY * LAY_IDX_W{1'b0}};
       cq_count_q      <= 5'd0;
       cq_pop_q        <= 1'b0;
@@ -279,11 +336,18 @@ module mtr_csr_page #(
         cfg_dl_lead     <= sh_dl_lead;
         cfg_admm_budget <= sh_admm_budget;
         cfg_auto_thr    <= sh_auto_thr;
+        cfg_zf_sigma2   <= sh_zf_sigma2;
+        cfg_zf_power    <= sh_zf_power;
+        cfg_dl_gain     <= sh_dl_gain;
         commit_req      <= 1'b0;
       end
 
       if (rank_valid) begin
         rank_q <= rank;
+      end
+      if (dl_report) begin
+        dl_report_jid_q <= dl_report_jid;
+        dl_report_seq   <= dl_report_seq + 16'd1;
       end
 
       if (page_wr) begin
@@ -298,6 +362,8 @@ module mtr_csr_page #(
           W_DLLEAD: sh_dl_lead <= page_wdata[15:0];
           W_BUDGET: sh_admm_budget <= page_wdata[7:0];
           W_THR:    sh_auto_thr <= page_wdata;
+          W_ZFSIG:  sh_zf_sigma2 <= page_wdata;
+          W_ZFPOW:  sh_zf_power <= page_wdata;
           W_COMMIT: begin
             if (page_wdata[0]) begin
               commit_req <= 1'b1;
@@ -306,9 +372,13 @@ module mtr_csr_page #(
           W_DESC0:  desc0 <= page_wdata;
           W_DESC1:  desc1 <= page_wdata;
           W_DESC2:  desc2 <= page_wdata;
-          W_IRQST:  irq_status <= irq_status & ~page_wdata[2:0];
-          W_IRQEN:  irq_enable <= page_wdata[2:0];
-          default:  ;
+          W_IRQST:  irq_status <= irq_status & ~page_wdata[IRQ_W-1:0];
+          W_IRQEN:  irq_enable <= page_wdata[IRQ_W-1:0];
+          default: begin
+            if (gain_word) begin
+              sh_dl_gain[gain_index*GAIN_W+:GAIN_W] <= page_wdata;
+            end
+          end
         endcase
       end
 
@@ -322,14 +392,27 @@ module mtr_csr_page #(
       if (cnt_floor) begin
         irq_status[2] <= 1'b1;
       end
+      if (dl_report) begin
+        irq_status[3] <= 1'b1;
+      end
+      if (dl_clip) begin
+        irq_status[4] <= 1'b1;
+      end
     end
   end
 
   // COUNTERS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      count <= {NCNT * 32{1'b0}};
+      count      <= {NCNT * 32{1'b0}};
+      count_iter <= 32'd0;
+      count_auto <= {4 * 32{1'b0}};
     end else begin
+      count_iter <= count_iter + {31'd0, cnt_admm_iter};
+      if (auto_valid) begin
+        count_auto[{auto_bank, auto_admm}*32+:32] <= count_auto[{auto_bank, auto_admm}*32+:32] +
+            32'd1;
+      end
       count[0*32+:32] <= count[0*32+:32] + {31'd0, cnt_admit};
       count[1*32+:32] <= count[1*32+:32] + {31'd0, cnt_done};
       count[2*32+:32] <= count[2*32+:32] + {31'd0, ev_valid[SCH_SRC] && (sch_src == EL_PUSH)};

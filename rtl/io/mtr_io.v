@@ -82,7 +82,42 @@ module mtr_io #(
     io_sch_closed_valid,
     io_sch_closed_tenant,
     io_sch_closed_jid,
-    io_sch_closed_status
+    io_sch_closed_status,
+    sch_io_lrx_act,
+    sch_io_lrx_slot,
+    sch_io_lrx_sym,
+    sch_io_lrx_nvec,
+    sch_io_lrx_jid,
+    sch_io_lrx_next_act,
+    sch_io_lrx_next_slot,
+    sch_io_lrx_next_sym,
+    sch_io_lrx_next_nvec,
+    sch_io_lrx_next_jid,
+    io_sch_lrx_done,
+    io_sch_lrx_status,
+    io_sch_lavail,
+    sch_io_lrd_valid,
+    sch_io_lrd_tenant,
+    io_ap_lvec,
+    sch_io_lskip_valid,
+    sch_io_lskip_tenant,
+    sch_io_lskip_cnt,
+    dlo_io_valid,
+    dlo_io_meta,
+    dlo_io_vec,
+    sch_io_dopen,
+    sch_io_dopen_jid,
+    sch_io_dopen_slot,
+    sch_io_dopen_sym,
+    sch_io_dterm_valid,
+    sch_io_dterm_tenant,
+    sch_io_dterm_jid,
+    sch_io_dterm_status,
+    io_sch_dclosed_valid,
+    io_sch_dclosed_tenant,
+    io_sch_dclosed_jid,
+    io_sch_dclosed_status,
+    io_sch_dlq_room
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -94,6 +129,7 @@ module mtr_io #(
   localparam AING_CW = AING_AW + 1;
   localparam LING_CW = LING_AW + 1;
   localparam EGR_CW = EGR_AW + 1;
+  localparam DLQ_CW = DLQ_AW + 1;
 
   input wire clk;
   input wire rst_n;
@@ -189,6 +225,45 @@ module mtr_io #(
   output wire [TEN_W-1:0] io_sch_closed_tenant;
   output wire [3:0] io_sch_closed_jid;
   output wire [3:0] io_sch_closed_status;
+
+  // DL RECEIVING JOBS AND LAYER RING READS
+  input wire [TEN-1:0] sch_io_lrx_act;
+  input wire [TEN*SLOT_W-1:0] sch_io_lrx_slot;
+  input wire [TEN*SYM_W-1:0] sch_io_lrx_sym;
+  input wire [TEN*12-1:0] sch_io_lrx_nvec;
+  input wire [TEN*4-1:0] sch_io_lrx_jid;
+  input wire [TEN-1:0] sch_io_lrx_next_act;
+  input wire [TEN*SLOT_W-1:0] sch_io_lrx_next_slot;
+  input wire [TEN*SYM_W-1:0] sch_io_lrx_next_sym;
+  input wire [TEN*12-1:0] sch_io_lrx_next_nvec;
+  input wire [TEN*4-1:0] sch_io_lrx_next_jid;
+  output wire [TEN-1:0] io_sch_lrx_done;
+  output wire [TEN*4-1:0] io_sch_lrx_status;
+  output wire [TEN*LING_CW-1:0] io_sch_lavail;
+  input wire sch_io_lrd_valid;
+  input wire [TEN_W-1:0] sch_io_lrd_tenant;
+  output wire [LVEC_W-1:0] io_ap_lvec;
+  input wire sch_io_lskip_valid;
+  input wire [TEN_W-1:0] sch_io_lskip_tenant;
+  input wire [LING_CW-1:0] sch_io_lskip_cnt;
+
+  // DL PACKETS
+  input wire dlo_io_valid;
+  input wire [OPM_W-1:0] dlo_io_meta;
+  input wire [AVEC_W-1:0] dlo_io_vec;
+  input wire [TEN-1:0] sch_io_dopen;
+  input wire [TEN*4-1:0] sch_io_dopen_jid;
+  input wire [TEN*SLOT_W-1:0] sch_io_dopen_slot;
+  input wire [TEN*SYM_W-1:0] sch_io_dopen_sym;
+  input wire sch_io_dterm_valid;
+  input wire [TEN_W-1:0] sch_io_dterm_tenant;
+  input wire [3:0] sch_io_dterm_jid;
+  input wire [3:0] sch_io_dterm_status;
+  output wire io_sch_dclosed_valid;
+  output wire [TEN_W-1:0] io_sch_dclosed_tenant;
+  output wire [3:0] io_sch_dclosed_jid;
+  output wire [3:0] io_sch_dclosed_status;
+  output reg [DLQ_CW-1:0] io_sch_dlq_room;
 
   integer t;
 
@@ -358,12 +433,8 @@ module mtr_io #(
     lay_data_s1 <= lay_s_tdata;
   end
 
-  // No DL job exists yet, so the layer ring is never matched and never read.
+  // Layer drops are counted but not logged.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [TEN-1:0] lay_done;
-  wire [TEN*4-1:0] lay_status;
-  wire [TEN*LING_CW-1:0] lay_avail;
-  wire [LVEC_W-1:0] lay_vec;
   wire [1:0] lay_drop_code;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -387,25 +458,25 @@ module mtr_io #(
       .beat_sos   (lay_user_s1[TU_SOS_BIT]),
       .beat_last  (lay_last_s1),
       .beat_data  (lay_data_s1),
-      .rx_act     ({TEN{1'b0}}),
-      .rx_slot    ({TEN * SLOT_W{1'b0}}),
-      .rx_sym     ({TEN * SYM_W{1'b0}}),
-      .rx_nvec    ({TEN * 12{1'b0}}),
-      .rx_jid     ({TEN * 4{1'b0}}),
-      .next_act   ({TEN{1'b0}}),
-      .next_slot  ({TEN * SLOT_W{1'b0}}),
-      .next_sym   ({TEN * SYM_W{1'b0}}),
-      .next_nvec  ({TEN * 12{1'b0}}),
-      .next_jid   ({TEN * 4{1'b0}}),
-      .rx_done    (lay_done),
-      .rx_status  (lay_status),
-      .avail      (lay_avail),
-      .rd_valid   (1'b0),
-      .rd_tenant  ({TEN_W{1'b0}}),
-      .skip_valid (1'b0),
-      .skip_tenant({TEN_W{1'b0}}),
-      .skip_cnt   ({LING_CW{1'b0}}),
-      .rd_vec     (lay_vec),
+      .rx_act     (sch_io_lrx_act),
+      .rx_slot    (sch_io_lrx_slot),
+      .rx_sym     (sch_io_lrx_sym),
+      .rx_nvec    (sch_io_lrx_nvec),
+      .rx_jid     (sch_io_lrx_jid),
+      .next_act   (sch_io_lrx_next_act),
+      .next_slot  (sch_io_lrx_next_slot),
+      .next_sym   (sch_io_lrx_next_sym),
+      .next_nvec  (sch_io_lrx_next_nvec),
+      .next_jid   (sch_io_lrx_next_jid),
+      .rx_done    (io_sch_lrx_done),
+      .rx_status  (io_sch_lrx_status),
+      .avail      (io_sch_lavail),
+      .rd_valid   (sch_io_lrd_valid),
+      .rd_tenant  (sch_io_lrd_tenant),
+      .skip_valid (sch_io_lskip_valid),
+      .skip_tenant(sch_io_lskip_tenant),
+      .skip_cnt   (sch_io_lskip_cnt),
+      .rd_vec     (io_ap_lvec),
       .drop       (io_csr_cnt_lay_drop),
       .drop_code  (lay_drop_code)
   );
@@ -488,12 +559,55 @@ module mtr_io #(
       .llr_m_tuser    (llr_m_tuser)
   );
 
-  // DL OUTPUT
-  // The DL path is not built yet, so the FIFO input is tied off.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire dl_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // DL PACKETS
+  localparam RES_W = $clog2(TEN * 4 + 1);
 
+  wire                  dl_term_we;
+  wire [     TID_W-1:0] dl_term_tid;
+  wire [DL_TUSER_W-1:0] dl_term_user;
+  wire                  dl_vec_we;
+  wire [    AVEC_W-1:0] dl_vec_data;
+  wire [     TID_W-1:0] dl_vec_tid;
+  wire [DL_TUSER_W-1:0] dl_vec_user;
+  wire                  dl_vec_last;
+  wire [     RES_W-1:0] dl_reserved;
+  wire [    DLQ_CW-1:0] dl_stored;
+
+  mtr_io_dlpkt #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_dlpkt (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ten_rst              (ten_rst),
+      .sch_io_dopen         (sch_io_dopen),
+      .sch_io_dopen_jid     (sch_io_dopen_jid),
+      .sch_io_dopen_slot    (sch_io_dopen_slot),
+      .sch_io_dopen_sym     (sch_io_dopen_sym),
+      .sch_io_dterm_valid   (sch_io_dterm_valid),
+      .sch_io_dterm_tenant  (sch_io_dterm_tenant),
+      .sch_io_dterm_jid     (sch_io_dterm_jid),
+      .sch_io_dterm_status  (sch_io_dterm_status),
+      .dlo_io_valid         (dlo_io_valid),
+      .dlo_io_meta          (dlo_io_meta),
+      .dlo_io_vec           (dlo_io_vec),
+      .io_sch_dclosed_valid (io_sch_dclosed_valid),
+      .io_sch_dclosed_tenant(io_sch_dclosed_tenant),
+      .io_sch_dclosed_jid   (io_sch_dclosed_jid),
+      .io_sch_dclosed_status(io_sch_dclosed_status),
+      .term_we              (dl_term_we),
+      .term_tid             (dl_term_tid),
+      .term_user            (dl_term_user),
+      .vec_we               (dl_vec_we),
+      .vec_data             (dl_vec_data),
+      .vec_tid              (dl_vec_tid),
+      .vec_user             (dl_vec_user),
+      .vec_last             (dl_vec_last),
+      .reserved             (dl_reserved)
+  );
+
+  // DL FIFO AND DL_ANT_M
   mtr_io_dlq #(
       .ANT(ANT),
       .LAY(LAY),
@@ -501,12 +615,15 @@ module mtr_io #(
   ) u_dlq (
       .clk            (clk),
       .rst_n          (rst_n),
-      .in_valid       (1'b0),
-      .in_ready       (dl_in_ready),
-      .in_data        ({AVEC_W{1'b0}}),
-      .in_tid         ({TID_W{1'b0}}),
-      .in_user        ({DL_TUSER_W{1'b0}}),
-      .in_last        (1'b0),
+      .term_we        (dl_term_we),
+      .term_tid       (dl_term_tid),
+      .term_user      (dl_term_user),
+      .vec_we         (dl_vec_we),
+      .vec_data       (dl_vec_data),
+      .vec_tid        (dl_vec_tid),
+      .vec_user       (dl_vec_user),
+      .vec_last       (dl_vec_last),
+      .stored         (dl_stored),
       .dl_ant_m_tdata (dl_ant_m_tdata),
       .dl_ant_m_tvalid(dl_ant_m_tvalid),
       .dl_ant_m_tready(dl_ant_m_tready),
@@ -514,5 +631,16 @@ module mtr_io #(
       .dl_ant_m_tid   (dl_ant_m_tid),
       .dl_ant_m_tuser (dl_ant_m_tuser)
   );
+
+  // FIFO ROOM
+  wire [DLQ_CW:0] dl_taken = {1'b0, dl_stored} + {{(DLQ_CW + 1 - RES_W) {1'b0}}, dl_reserved};
+
+  always @(*) begin
+    if (dl_taken >= DLQ_DEPTH) begin
+      io_sch_dlq_room = {DLQ_CW{1'b0}};
+    end else begin
+      io_sch_dlq_room = DLQ_DEPTH[DLQ_CW-1:0] - dl_taken[DLQ_CW-1:0];
+    end
+  end
 
 endmodule

@@ -7,12 +7,15 @@ module mtr_io_dlq #(
 ) (
     clk,
     rst_n,
-    in_valid,
-    in_ready,
-    in_data,
-    in_tid,
-    in_user,
-    in_last,
+    term_we,
+    term_tid,
+    term_user,
+    vec_we,
+    vec_data,
+    vec_tid,
+    vec_user,
+    vec_last,
+    stored,
     dl_ant_m_tdata,
     dl_ant_m_tvalid,
     dl_ant_m_tready,
@@ -27,20 +30,23 @@ module mtr_io_dlq #(
   `include "mtr_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam ENTRY_W = AVEC_W + TID_W + DL_TUSER_W + 1;   // {last, user, tid, vector}
+  localparam SIDE_W = TID_W + DL_TUSER_W + 2;  // {zero, last, user, tid}
+  localparam ENTRY_W = AVEC_W + SIDE_W - 1;  // {last, user, tid, vector}
   localparam AW = $clog2(DLQ_DEPTH);
-  localparam [AW:0] FULL = DLQ_DEPTH;
 
   input wire clk;
   input wire rst_n;
 
-  // FROM THE DL PATH
-  input wire in_valid;
-  output wire in_ready;
-  input wire [AVEC_W-1:0] in_data;
-  input wire [TID_W-1:0] in_tid;
-  input wire [DL_TUSER_W-1:0] in_user;
-  input wire in_last;
+  // WRITES, the terminating entry first when both are written
+  input wire term_we;
+  input wire [TID_W-1:0] term_tid;
+  input wire [DL_TUSER_W-1:0] term_user;
+  input wire vec_we;
+  input wire [AVEC_W-1:0] vec_data;
+  input wire [TID_W-1:0] vec_tid;
+  input wire [DL_TUSER_W-1:0] vec_user;
+  input wire vec_last;
+  output reg [AW:0] stored;
 
   // LANES
   output wire [LANES*LANE_W-1:0] dl_ant_m_tdata;
@@ -51,10 +57,15 @@ module mtr_io_dlq #(
   output wire [LANES*DL_TUSER_W-1:0] dl_ant_m_tuser;
 
   // STORAGE
+  // A terminating entry has no vector, so only its sideband is kept, in flops with two write
+  // ports. The vector SRAM then needs a single write port.
   reg  [     AW-1:0] wr_ptr;
   reg  [     AW-1:0] rd_ptr;
-  reg  [       AW:0] stored;
+  reg  [ SIDE_W-1:0] side      [0:DLQ_DEPTH-1];
+  reg  [ SIDE_W-1:0] side_rd;
+  wire [ AVEC_W-1:0] vec_rdata;
   wire [ENTRY_W-1:0] ram_rdata;
+  wire [     AW-1:0] vec_addr = wr_ptr + {{(AW - 1) {1'b0}}, term_we};
 
   // OUTPUT STAGES
   reg                read_pend;
@@ -64,26 +75,50 @@ module mtr_io_dlq #(
   reg  [ENTRY_W-1:0] out_entry;
   reg  [  LANES-1:0] lane_pend;
 
-  wire               push = in_valid && in_ready;
+  wire [        1:0] push = {1'b0, term_we} + {1'b0, vec_we};
   wire               out_done = out_valid && (&(~lane_pend | dl_ant_m_tready));
   wire               out_free = !out_valid || out_done;
   wire [        1:0] held = {1'b0, read_pend} + {1'b0, next_valid} + {1'b0, out_valid && !out_done};
   wire               issue = (stored != {(AW + 1) {1'b0}}) && (held < 2'd2);
 
-  assign in_ready = (stored != FULL);
-
   mtr_sram_1r1w #(
       .DEPTH(DLQ_DEPTH),
-      .WIDTH(ENTRY_W)
+      .WIDTH(AVEC_W)
   ) u_queue (
       .clk  (clk),
-      .we   (push),
-      .waddr(wr_ptr),
-      .wdata({in_last, in_user, in_tid, in_data}),
+      .we   (vec_we),
+      .waddr(vec_addr),
+      .wdata(vec_data),
       .re   (issue),
       .raddr(rd_ptr),
-      .rdata(ram_rdata)
+      .rdata(vec_rdata)
   );
+
+  // SIDEBAND
+  integer e;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (e = 0; e < DLQ_DEPTH; e = e + 1) begin
+        side[e] <= {SIDE_W{1'b0}};
+      end
+      side_rd <= {SIDE_W{1'b0}};
+    end else begin
+      if (term_we) begin
+        side[wr_ptr] <= {1'b1, 1'b1, term_user, term_tid};
+      end
+      if (vec_we) begin
+        side[vec_addr] <= {1'b0, vec_last, vec_user, vec_tid};
+      end
+      if (issue) begin
+        side_rd <= side[rd_ptr];
+      end
+    end
+  end
+
+  assign ram_rdata = {
+    side_rd[SIDE_W-2:0], side_rd[SIDE_W-1] ? {AVEC_W{1'b0}} : vec_rdata
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -95,13 +130,11 @@ module mtr_io_dlq #(
       out_valid  <= 1'b0;
       lane_pend  <= {LANES{1'b0}};
     end else begin
-      if (push) begin
-        wr_ptr <= wr_ptr + 1'b1;
-      end
+      wr_ptr <= wr_ptr + {{(AW - 2) {1'b0}}, push};
       if (issue) begin
         rd_ptr <= rd_ptr + 1'b1;
       end
-      stored    <= stored + {{AW{1'b0}}, push} - {{AW{1'b0}}, issue};
+      stored    <= stored + {{(AW - 1) {1'b0}}, push} - {{AW{1'b0}}, issue};
       read_pend <= issue;
 
       // each lane holds its beat until its own TREADY

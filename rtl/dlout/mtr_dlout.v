@@ -1,0 +1,337 @@
+// Per-antenna DL gain with rounding and saturation, clip counters and power reports.
+
+module mtr_dlout #(
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4
+) (
+    clk,
+    rst_n,
+    csr_ten_rst,
+    csr_ten_in_rst,
+    csr_cfg_dl_gain,
+    ap_dl_valid,
+    ap_dl_meta,
+    ap_dl_y,
+    dlo_io_valid,
+    dlo_io_meta,
+    dlo_io_vec,
+    csr_dlo_rd_valid,
+    csr_dlo_rd_tenant,
+    csr_dlo_rd_sel,
+    csr_dlo_rd_ant,
+    dlo_csr_rd_data,
+    dlo_csr_report,
+    dlo_csr_report_jid,
+    dlo_csr_clip
+);
+
+  // Each module reads only some of the shared sizes and codes.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mtr_cfg.vh"
+  `include "mtr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam GAIN_W = 2 * SMP_W;
+  localparam GAIN_FRAC = 14;
+  localparam PROD_W = 2 * SMP_W;  // one real product
+  localparam SUM_W = PROD_W + 1;
+  localparam POW_W = 2 * SMP_W;  // zI^2 + zQ^2, at most 2^31
+  localparam ACC_W = 44;  // 4,095 vectors of 2^31
+  localparam REPORT_SHIFT = 12;
+  localparam CLIP_W = 16;
+  localparam JID_W = 4;
+
+  input wire clk;
+  input wire rst_n;
+
+  // TENANT CONTROL AND GAINS
+  input wire [TEN-1:0] csr_ten_rst;
+  input wire [TEN-1:0] csr_ten_in_rst;
+  input wire [TEN*ANT*GAIN_W-1:0] csr_cfg_dl_gain;
+
+  // FROM THE ARRAY
+  input wire ap_dl_valid;
+  input wire [OPM_W-1:0] ap_dl_meta;
+  input wire [AVEC_W-1:0] ap_dl_y;
+
+  // TO THE DL FIFO
+  output reg dlo_io_valid;
+  output reg [OPM_W-1:0] dlo_io_meta;
+  output reg [AVEC_W-1:0] dlo_io_vec;
+
+  // REGISTER READ PORT AND EVENTS
+  input wire csr_dlo_rd_valid;
+  input wire [TEN_W-1:0] csr_dlo_rd_tenant;
+  input wire csr_dlo_rd_sel;
+  input wire [ANT_IDX_W-1:0] csr_dlo_rd_ant;
+  output reg [31:0] dlo_csr_rd_data;
+  output reg [TEN-1:0] dlo_csr_report;
+  output reg [JID_W-1:0] dlo_csr_report_jid;
+  output reg [TEN-1:0] dlo_csr_clip;
+
+  integer t;
+  integer a;
+  genvar g;
+
+  // STAGE 1, INPUT AND GAIN SELECT
+  reg                   valid_s1;
+  reg  [     OPM_W-1:0] meta_s1;
+  reg  [    AVEC_W-1:0] y_s1;
+  reg  [ANT*GAIN_W-1:0] gain_s1;
+
+  wire [     TEN_W-1:0] in_tenant = ap_dl_meta[OPM_TEN_LSB+:TEN_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      meta_s1  <= {OPM_W{1'b0}};
+    end else begin
+      valid_s1 <= ap_dl_valid;
+      meta_s1  <= ap_dl_meta;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ap_dl_valid) begin
+      y_s1    <= ap_dl_y;
+      gain_s1 <= csr_cfg_dl_gain[in_tenant*ANT*GAIN_W+:ANT*GAIN_W];
+    end
+  end
+
+  // STAGE 2, PRODUCTS
+  reg                  valid_s2;
+  reg [     OPM_W-1:0] meta_s2;
+  reg [ANT*PROD_W-1:0] prod_ii_s2;  // yI gI
+  reg [ANT*PROD_W-1:0] prod_qq_s2;  // yQ gQ
+  reg [ANT*PROD_W-1:0] prod_iq_s2;  // yI gQ
+  reg [ANT*PROD_W-1:0] prod_qi_s2;  // yQ gI
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2 <= 1'b0;
+      meta_s2  <= {OPM_W{1'b0}};
+    end else begin
+      valid_s2 <= valid_s1;
+      meta_s2  <= meta_s1;
+    end
+  end
+
+  generate
+    for (g = 0; g < ANT; g = g + 1) begin : g_prod
+      wire signed [SMP_W-1:0] y_i = y_s1[CPX_W*g+:SMP_W];
+      wire signed [SMP_W-1:0] y_q = y_s1[CPX_W*g+SMP_W+:SMP_W];
+      wire signed [SMP_W-1:0] g_i = gain_s1[GAIN_W*g+:SMP_W];
+      wire signed [SMP_W-1:0] g_q = gain_s1[GAIN_W*g+SMP_W+:SMP_W];
+
+      always @(posedge clk) begin
+        if (valid_s1) begin
+          prod_ii_s2[PROD_W*g+:PROD_W] <= y_i * g_i;
+          prod_qq_s2[PROD_W*g+:PROD_W] <= y_q * g_q;
+          prod_iq_s2[PROD_W*g+:PROD_W] <= y_i * g_q;
+          prod_qi_s2[PROD_W*g+:PROD_W] <= y_q * g_i;
+        end
+      end
+    end
+  endgenerate
+
+  // STAGE 3, SUM, ROUND AND SATURATE
+  reg [ANT-1:0] clip_s3;
+  wire [ANT-1:0] clip_next;
+  wire [AVEC_W-1:0] z_next;
+
+  generate
+    for (g = 0; g < ANT; g = g + 1) begin : g_round
+      wire signed [SUM_W-1:0] sum_i = $signed(
+          prod_ii_s2[PROD_W*g+:PROD_W]
+      ) - $signed(
+          prod_qq_s2[PROD_W*g+:PROD_W]
+      );
+      wire signed [SUM_W-1:0] sum_q = $signed(
+          prod_iq_s2[PROD_W*g+:PROD_W]
+      ) + $signed(
+          prod_qi_s2[PROD_W*g+:PROD_W]
+      );
+      wire clip_i;
+      wire clip_q;
+
+      mtr_dlout_round #(
+          .IN_W (SUM_W),
+          .SHIFT(GAIN_FRAC),
+          .OUT_W(SMP_W)
+      ) u_round_i (
+          .value  (sum_i),
+          .rounded(z_next[CPX_W*g+:SMP_W]),
+          .clipped(clip_i)
+      );
+
+      mtr_dlout_round #(
+          .IN_W (SUM_W),
+          .SHIFT(GAIN_FRAC),
+          .OUT_W(SMP_W)
+      ) u_round_q (
+          .value  (sum_q),
+          .rounded(z_next[CPX_W*g+SMP_W+:SMP_W]),
+          .clipped(clip_q)
+      );
+
+      assign clip_next[g] = clip_i || clip_q;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dlo_io_valid <= 1'b0;
+      dlo_io_meta  <= {OPM_W{1'b0}};
+    end else begin
+      dlo_io_valid <= valid_s2;
+      dlo_io_meta  <= meta_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (valid_s2) begin
+      dlo_io_vec <= z_next;
+      clip_s3    <= clip_next;
+    end
+  end
+
+  // STAGE 4, OUTPUT POWER
+  reg [ANT*POW_W-1:0] power_s4;
+  reg [      ANT-1:0] clip_s4;
+  reg                 valid_s4;
+  reg [    OPM_W-1:0] meta_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s4 <= 1'b0;
+      meta_s4  <= {OPM_W{1'b0}};
+    end else begin
+      valid_s4 <= dlo_io_valid;
+      meta_s4  <= dlo_io_meta;
+    end
+  end
+
+  generate
+    for (g = 0; g < ANT; g = g + 1) begin : g_power
+      wire signed [ SMP_W-1:0] z_i = dlo_io_vec[CPX_W*g+:SMP_W];
+      wire signed [ SMP_W-1:0] z_q = dlo_io_vec[CPX_W*g+SMP_W+:SMP_W];
+      wire signed [PROD_W-1:0] sq_i = z_i * z_i;
+      wire signed [PROD_W-1:0] sq_q = z_q * z_q;
+
+      always @(posedge clk) begin
+        if (dlo_io_valid) begin
+          power_s4[POW_W*g+:POW_W] <= sq_i + sq_q;
+          clip_s4[g]               <= clip_s3[g];
+        end
+      end
+    end
+  endgenerate
+
+  // STAGE 5, COUNTERS, SUMS AND REPORTS
+  reg [ANT*ACC_W-1:0] power_sum[0:TEN-1];
+  reg [ANT*POW_W-1:0] power_report[0:TEN-1];
+  reg [ANT*CLIP_W-1:0] clip_count[0:TEN-1];
+  reg [TEN-1:0] sum_fresh;
+  reg [JID_W-1:0] sum_jid[0:TEN-1];
+
+  wire [TEN-1:0] ten_rst = csr_ten_rst | csr_ten_in_rst;
+  wire [TEN_W-1:0] vec_tenant = meta_s4[OPM_TEN_LSB+:TEN_W];
+  wire [JID_W-1:0] vec_jid = meta_s4[OPM_JID_LSB+:JID_W];
+  wire vec_last = meta_s4[OPM_LASTJ_BIT];
+  wire counted = valid_s4 && !ten_rst[vec_tenant];
+  wire restart = sum_fresh[vec_tenant] || (vec_jid != sum_jid[vec_tenant]);
+  wire [ANT*ACC_W-1:0] sum_prev = power_sum[vec_tenant];
+  reg [ANT*ACC_W-1:0] sum_next;
+
+  always @(*) begin
+    for (a = 0; a < ANT; a = a + 1) begin
+      sum_next[ACC_W*a+:ACC_W] = (restart ? {ACC_W{1'b0}} : sum_prev[ACC_W*a+:ACC_W]) +
+          {{(ACC_W - POW_W) {1'b0}}, power_s4[POW_W*a+:POW_W]};
+    end
+  end
+
+  // reports
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_fresh          <= {TEN{1'b1}};
+      dlo_csr_report     <= {TEN{1'b0}};
+      dlo_csr_report_jid <= {JID_W{1'b0}};
+      dlo_csr_clip       <= {TEN{1'b0}};
+      for (t = 0; t < TEN; t = t + 1) begin
+        sum_jid[t]      <= {JID_W{1'b0}};
+        power_report[t] <= {ANT * POW_W{1'b0}};
+      end
+    end else begin
+      dlo_csr_report <= {TEN{1'b0}};
+      dlo_csr_clip   <= {TEN{1'b0}};
+      for (t = 0; t < TEN; t = t + 1) begin
+        if (counted && (vec_tenant == t[TEN_W-1:0])) begin
+          sum_fresh[t]    <= vec_last;
+          sum_jid[t]      <= vec_jid;
+          dlo_csr_clip[t] <= |clip_s4;
+          if (vec_last) begin
+            for (a = 0; a < ANT; a = a + 1) begin
+              power_report[t][POW_W*a+:POW_W] <= sum_next[ACC_W*a+REPORT_SHIFT+:POW_W];
+            end
+            dlo_csr_report[t]  <= 1'b1;
+            dlo_csr_report_jid <= vec_jid;
+          end
+        end
+        if (ten_rst[t]) begin
+          sum_fresh[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (t = 0; t < TEN; t = t + 1) begin
+      if (counted && (vec_tenant == t[TEN_W-1:0]) && !vec_last) begin
+        power_sum[t] <= sum_next;
+      end
+    end
+  end
+
+  // clip counters, a read clears the word it returns
+  wire read_clip = csr_dlo_rd_valid && !csr_dlo_rd_sel;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (t = 0; t < TEN; t = t + 1) begin
+        clip_count[t] <= {ANT * CLIP_W{1'b0}};
+      end
+    end else begin
+      for (t = 0; t < TEN; t = t + 1) begin
+        for (a = 0; a < ANT; a = a + 1) begin
+          if (read_clip && (csr_dlo_rd_tenant == t[TEN_W-1:0]) &&
+              (csr_dlo_rd_ant == a[ANT_IDX_W-1:0])) begin
+            clip_count[t][CLIP_W*a+:CLIP_W] <= {
+              {(CLIP_W - 1) {1'b0}}, counted && (vec_tenant == t[TEN_W-1:0]) && clip_s4[a]
+            };
+          end else if (counted && (vec_tenant == t[TEN_W-1:0]) && clip_s4[a] &&
+                       (clip_count[t][CLIP_W*a+:CLIP_W] != {CLIP_W{1'b1}})) begin
+            clip_count[t][CLIP_W*a+:CLIP_W] <= clip_count[t][CLIP_W*a+:CLIP_W] + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // READ PORT
+  wire [ ANT*POW_W-1:0] read_report = power_report[csr_dlo_rd_tenant];
+  wire [ANT*CLIP_W-1:0] read_clips = clip_count[csr_dlo_rd_tenant];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dlo_csr_rd_data <= 32'd0;
+    end else if (csr_dlo_rd_valid) begin
+      if (csr_dlo_rd_sel) begin
+        dlo_csr_rd_data <= read_report[POW_W*csr_dlo_rd_ant+:POW_W];
+      end else begin
+        dlo_csr_rd_data <= {{(32 - CLIP_W) {1'b0}}, read_clips[CLIP_W*csr_dlo_rd_ant+:CLIP_W]};
+      end
+    end
+  end
+
+endmodule
