@@ -11,32 +11,32 @@ module mtr_io_dl_chk #(
     parameter OPM_W = 19,
     parameter JID_LSB = 2
 ) (
-    input wire                      clk,
-    input wire                      rst_n,
-    input wire [  LANES*LANE_W-1:0] dl_ant_m_tdata,
-    input wire [         LANES-1:0] dl_ant_m_tvalid,
-    input wire [         LANES-1:0] dl_ant_m_tready,
-    input wire [         LANES-1:0] dl_ant_m_tlast,
-    input wire [       LANES*2-1:0] dl_ant_m_tid,
-    input wire [ LANES*TUSER_W-1:0] dl_ant_m_tuser,
-    input wire [            CW-1:0] stored,
-    input wire [         RES_W-1:0] reserved,
-    input wire [               1:0] push,
-    input wire                      term_we,
-    input wire [               1:0] term_tid,
-    input wire                      vec_we,
-    input wire [               1:0] vec_tid,
-    input wire                      vec_last,
-    input wire [         OPM_W-1:0] vec_meta,
-    input wire [               2:0] rep_count,
-    input wire                      rep_term,
-    input wire                      rep_vec,
-    input wire [           TEN-1:0] pkt_valid0,
-    input wire [           TEN-1:0] pkt_valid1,
-    input wire [           TEN-1:0] open_s1,
-    input wire [           TEN-1:0] term_hit,
-    input wire [           TEN-1:0] close_hit,
-    input wire [           TEN-1:0] rst_s1
+    input wire                     clk,
+    input wire                     rst_n,
+    input wire [ LANES*LANE_W-1:0] dl_ant_m_tdata,
+    input wire [        LANES-1:0] dl_ant_m_tvalid,
+    input wire [        LANES-1:0] dl_ant_m_tready,
+    input wire [        LANES-1:0] dl_ant_m_tlast,
+    input wire [      LANES*2-1:0] dl_ant_m_tid,
+    input wire [LANES*TUSER_W-1:0] dl_ant_m_tuser,
+    input wire [           CW-1:0] stored,
+    input wire [        RES_W-1:0] reserved,
+    input wire [              1:0] push,
+    input wire                     term_we,
+    input wire [              1:0] term_tid,
+    input wire                     vec_we,
+    input wire [              1:0] vec_tid,
+    input wire                     vec_last,
+    input wire [        OPM_W-1:0] vec_meta,
+    input wire [              2:0] rep_count,
+    input wire                     rep_term,
+    input wire                     rep_vec,
+    input wire [          TEN-1:0] pkt_valid0,
+    input wire [          TEN-1:0] pkt_valid1,
+    input wire [          TEN-1:0] open_s1,
+    input wire [          TEN-1:0] term_hit,
+    input wire [          TEN-1:0] close_hit,
+    input wire [          TEN-1:0] rst_s1
 );
 
   default clocking @(posedge clk);
@@ -51,9 +51,15 @@ module mtr_io_dl_chk #(
 
   for (genvar k = 0; k < LANES; k++) begin : g_lane
     a_lane_hold :
-    assert property (holding[k] |=> dl_ant_m_tvalid[k] &&
-                     $stable(dl_ant_m_tdata[LANE_W*k+:LANE_W]) && $stable(dl_ant_m_tlast[k]) &&
-                     $stable(dl_ant_m_tid[2*k+:2]) && $stable(dl_ant_m_tuser[TUSER_W*k+:TUSER_W]));
+    assert property (holding[k] |=> dl_ant_m_tvalid[k] && $stable(
+        dl_ant_m_tdata[LANE_W*k+:LANE_W]
+    ) && $stable(
+        dl_ant_m_tlast[k]
+    ) && $stable(
+        dl_ant_m_tid[2*k+:2]
+    ) && $stable(
+        dl_ant_m_tuser[TUSER_W*k+:TUSER_W]
+    ));
     a_lane_waits_for_others :
     assert property (!dl_ant_m_tvalid[k] && (|holding) |=> !dl_ant_m_tvalid[k]);
     a_lane_sidebands_agree :
