@@ -37,11 +37,28 @@ prefetch runs and no loaded record waits for its swap. A prefetch starts in
 a cycle where ``sch_ap_pf_valid`` and ``ap_sch_pf_ready`` are both high.
 From the next cycle ``mtr_apply`` reads the ``REC_WORDS`` words of the record,
 base address first, one word per cycle with ``ap_cm_rd_tenant`` set to
-``sch_ap_pf_tenant``. The header word is passed to ``mtr_demap`` in the cycle
-it returns, with ``ap_dm_hdr_tenant``. Words 1 to ``REC_CWORDS`` fill the
+``sch_ap_pf_tenant``. The header word is registered and passed to ``mtr_demap``
+on ``ap_dm_hdr`` with ``ap_dm_hdr_tenant`` one cycle after it returns, which
+is three cycles after its read. Words 1 to ``REC_CWORDS`` fill the
 shadow set. ``ap_sch_pf_done`` pulses in the cycle after the last word
 returned, with ``ap_sch_pf_fault`` high when any of the words returned a
 fault (a faulted word is zero, so the record is used as read).
+
+.. list-table:: Prefetch timing, cycles counted from the accept
+   :header-rows: 1
+
+   * - cycle
+     - event
+   * - 0
+     - ``sch_ap_pf_valid`` and ``ap_sch_pf_ready``
+   * - 1 to ``REC_WORDS``
+     - ``ap_cm_rd_valid``, one word per cycle
+   * - 3
+     - word 0 returns on ``cm_ap_rd_data``
+   * - 4
+     - ``ap_dm_hdr_valid``, ``ap_dm_hdr``, ``ap_dm_hdr_tenant``
+   * - ``REC_WORDS`` + 3
+     - ``ap_sch_pf_done``, ``ap_sch_pf_fault``
 
 The op with the first flag set swaps the shadow set in, and that op and the
 rest of its batch use it. It may issue in the cycle of ``ap_sch_pf_done`` or
@@ -70,6 +87,159 @@ same op as the array.
 
 Both units take one op per cycle without a stall. ``ap_sch_pf_ready`` is
 high again from cycle 2 after a swap, so the next prefetch can start then.
+
+Downlink precoding
+~~~~~~~~~~~~~~~~~~
+
+An op whose ``OPM_PATH`` field is ``PATH_DL`` runs the array as 64 x 16. It
+takes one layer vector and produces one antenna vector, one op per cycle,
+on the same four tiles and the same active coefficient set as an uplink op.
+Tile t produces the antennas of lane t (antennas ``LANE_ANT`` t to
+``LANE_ANT`` (t + 1) - 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - io_ap_lvec
+     - in
+     - LVEC_W
+     - layer vector of the op, layer 0 in the low bits, {Q, I} per layer
+   * - ap_dl_valid
+     - out
+     - 1
+     - result of a ``PATH_DL`` op
+   * - ap_dl_meta
+     - out
+     - OPM_W
+     - op record, unchanged
+   * - ap_dl_y
+     - out
+     - AVEC_W
+     - antenna vector, antenna 0 in the low bits, {Q, I} per antenna
+
+For antenna a of an op, with s[l] layer l of the layer vector (16-bit I and
+Q, Q3.12), c[l][a] the coefficient of the active record at index
+n = l x ``ANT`` + a (the same layout as w[k][a] above, so a ZF record stores
+its precoder transposed) and s the record's shift (header bits [13:8]):
+
+* Layers l at or above the op's layer count (``OPM`` layers field) are taken
+  as s[l] = 0.
+* Each product c[l][a] s[l] is exact, 29 bits per real or imaginary part.
+* The sum acc_a over the ``LAY`` layers is exact, 33 bits for I and for Q at
+  full size.
+* y_a = sat16((acc_a + 2^(s-1)) >>> s) for s > 0 and y_a = sat16(acc_a) for
+  s = 0, separately for I and Q. A shift of 33 or more gives 0.
+
+Every antenna gets a value, whatever the record's layer count and mask. The
+rounding and saturation are those of the uplink op.
+
+A downlink record is prefetched, swapped in and dropped exactly as an MMSE
+record. The first op of a batch decides how the active set is laid out on
+the multipliers, so every op of a batch must have the path of the batch's
+first op. Uplink, downlink and tile ops can otherwise follow one another in
+any order, one per cycle.
+
+.. list-table:: Downlink timing, cycles counted from the op issue
+   :header-rows: 1
+
+   * - cycle
+     - event
+   * - 0
+     - ``sch_ap_op_valid`` with ``PATH_DL``, ``sch_io_lrd_valid``
+   * - 1
+     - the shadow set becomes active when the op has the first flag
+   * - 2
+     - ``io_ap_lvec`` is sampled
+   * - 7
+     - ``ap_dl_valid``, ``ap_dl_meta``, ``ap_dl_y``
+
+A ``PATH_DL`` op never raises ``ap_dm_valid``, and ``ap_dl_valid`` is low in
+every cycle without a downlink result.
+
+Tile ops
+~~~~~~~~
+
+A tile op of ``mtr_admm`` runs the array as ``TILES`` independent LAY x LAY
+products x_t = A^-1 u_t with the arithmetic of the tile op in the ADMM
+detection section. At full size tile t is array tile t, whose 16 x 16
+multipliers form the products exactly as for their 16-antenna part of W y,
+and its row sums are rounded without the cross-tile sum. At 8 antennas and
+4 layers a 4 x 4 tile spans two 2-antenna lanes (lanes 2t and 2t + 1), and
+their row sums are added before the rounding.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - adm_ap_tile_valid, adm_ap_tile_first, adm_ap_tile_tag
+     - in
+     - 1, 1, ADM_TAG_W
+     - tile op, never in a cycle with ``sch_ap_op_valid``
+   * - adm_ap_u
+     - in
+     - TVEC_W
+     - u vectors, two cycles after the tile op
+   * - ap_adm_valid, ap_adm_tag, ap_adm_x
+     - out
+     - 1, ADM_TAG_W, TVEC_W
+     - tile op result and its tag, unchanged
+
+The tile sets sit beside the full-op sets. A prefetch loads the tile shadow
+set only for a record of kind ``KIND_ADMM``, and a tile op with the first
+flag swaps it in. Full ops and tile ops can alternate cycle by cycle, each
+with its own active set, so neither needs a reload.
+
+.. list-table:: Tile op timing, cycles counted from ``adm_ap_tile_valid``
+   :header-rows: 1
+
+   * - cycle
+     - event
+   * - 0
+     - ``adm_ap_tile_valid``, ``adm_ap_tile_first``, ``adm_ap_tile_tag``
+   * - 1
+     - the tile shadow set becomes active when the op has the first flag,
+       ``ap_sch_pf_tready`` is high again
+   * - 2
+     - ``adm_ap_u`` is sampled
+   * - 7
+     - ``ap_adm_valid``, ``ap_adm_tag``, ``ap_adm_x``
+
+The tile latency of 7 cycles is the shortest the array allows. It is made
+of two multiplier stages, two adder-tree stages and one stage that adds the
+lane pair at 8 antennas, rounds, shifts and saturates. A downlink op takes
+the same path.
+
+ADMM prefetch
+~~~~~~~~~~~~~
+
+An ADMM record is read as an MMSE record and then, without a gap, the
+``TREC_WORDS`` words of its side slot, from the address in the header's
+slot field (header bits [63:48], the low ``CMEM_AW`` bits). Both parts use
+the tenant of the prefetch. The side words and the header's tshift (bits
+[45:40]) fill the tile shadow set. ``ap_sch_pf_done`` pulses in the cycle
+after the last side word returned, with ``ap_sch_pf_fault`` covering every
+word and ``ap_sch_pf_kind`` the header's kind. A record of any other kind
+is read without the side slot. A faulted header reads as kind 0
+(``KIND_MMSE``).
+
+* ``ap_sch_pf_ready`` is high while no prefetch runs and the full shadow set
+  is free.
+* ``ap_sch_pf_tready`` is high while no prefetch runs and the tile shadow
+  set is free. The tile shadow set is full from the end of an ADMM prefetch
+  until the next tile op with the first flag, or until a
+  ``sch_ap_pf_drop`` of its record before the record was swapped in.
+* ``ap_dm_hdr_aslot`` carries ``sch_ap_pf_aslot`` of the prefetch with the
+  header.
+* ``ap_dm_busy_next`` is high in cycle c when an op of ``PATH_MMSE`` is on
+  ``ap_dm_valid`` in cycle c + 1. Full ops of ``PATH_ADMM`` leave on
+  ``ap_dm_*`` as MMSE ops do.
 
 Demapper model
 ~~~~~~~~~~~~~~
@@ -190,7 +360,7 @@ at full size).
 
 A header can arrive before the previous batch has swapped at the
 demapper, because the array swaps eight cycles earlier. Counted from the
-array's swap in cycle u, the next header reaches the demapper in cycle u + 4
+array's swap in cycle u, the next header reaches the demapper in cycle u + 5
 at the earliest, the demapper's shadow set is free from u + 9, and the first
 op of the next batch reaches the demapper in u + 38 at the earliest. The
 shadow set is then complete by u + 27, so the computation never delays an
