@@ -119,6 +119,13 @@ int main(int argc, char** argv) {
     dut->sch_io_term_valid = 0;
     dut->csr_ten_rst = 0;
     dut->llr_credit = 0;
+    dut->sch_io_lrx_act = 0;
+    dut->sch_io_lrx_next_act = 0;
+    dut->sch_io_lrd_valid = 0;
+    dut->sch_io_lskip_valid = 0;
+    dut->dlo_io_valid = 0;
+    dut->sch_io_dopen = 0;
+    dut->sch_io_dterm_valid = 0;
   };
 
   auto tick = [&]() {
