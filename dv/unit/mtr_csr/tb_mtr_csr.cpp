@@ -32,6 +32,12 @@ static int pop_pulses[TEN];
 static int rst_pulses[TEN];
 static int last_waits = 0;  // access cycles before the one with pready
 
+// mtr_dlout read port stand-in, answers with a word that names the request
+static int dl_reads = 0;
+static uint32_t dl_word(uint32_t tenant, uint32_t sel, uint32_t ant) {
+  return 0xD0000000u | (sel << 20) | (tenant << 16) | ant;
+}
+
 static void check(bool ok, const std::string& what) {
   if (!ok) {
     printf("FAIL %s (cycle %llu)\n", what.c_str(), (unsigned long long)cycle_count);
@@ -81,8 +87,15 @@ static void tick() {
     if ((dut->csr_ten_rst >> t) & 1) rst_pulses[t]++;
   }
   dut->eval();
+  const bool dl_req = dut->csr_dlo_rd_valid;
+  const uint32_t dl_data = dl_word(dut->csr_dlo_rd_tenant, dut->csr_dlo_rd_sel, dut->csr_dlo_rd_ant);
   dut->clk = 1;
   dut->eval();
+  if (dl_req) {
+    dut->dlo_csr_rd_data = dl_data;
+    dl_reads++;
+    dut->eval();
+  }
   cycle_count++;
   if (cycle_count > WATCHDOG) {
     printf("FAIL watchdog expired\n");
@@ -142,6 +155,10 @@ static void clear_events() {
   dut->gr_csr_rank_valid = 0;
   dut->cm_csr_cnt_rdfault = 0;
   dut->cm_csr_cnt_wrfault = 0;
+  dut->adm_csr_cnt_iter = 0;
+  dut->flt_csr_auto_valid = 0;
+  dut->dlo_csr_report = 0;
+  dut->dlo_csr_clip = 0;
 }
 
 static void set_event(int source, int tenant, int src, int code, int tag, int info) {
@@ -187,6 +204,8 @@ int main(int argc, char** argv) {
   dut->sch_csr_push_err = 0;
   for (int w = 0; w < 4; w++) dut->sch_csr_cq_head[w] = 0;
   dut->sch_csr_cq_count = 0;
+  dut->dlo_csr_rd_data = 0;
+  dut->dlo_csr_report_jid = 0;
   clear_events();
   for (int i = 0; i < 5; i++) {
     tick();
@@ -400,6 +419,116 @@ int main(int argc, char** argv) {
   uint32_t r0 = rd(p1 + MTR_RANK0);
   check((r0 & 0xF) == (uint32_t)(PARAM_LAY - 1), "rank 0 field");
   if (PARAM_LAY > 1) check(((r0 >> 4) & 0xF) == (uint32_t)(PARAM_LAY - 2), "rank 1 field");
+
+  // ZF CONFIGURATION AND DL GAINS
+  {
+    uint32_t p2 = MTR_TENANT_PAGE(2);
+    for (int t = 0; t < TEN; t++) {
+      uint32_t p = MTR_TENANT_PAGE(t);
+      check(rd(p + MTR_CFG_ZF_SIGMA2) == 0 && rd(p + MTR_CFG_ZF_POWER) == 0, "ZF registers reset");
+      check(rd(p + MTR_DL_GAIN(0)) == MTR_DL_GAIN_RESET, "DL_GAIN 0 reset");
+      check(rd(p + MTR_DL_GAIN(PARAM_ANT - 1)) == MTR_DL_GAIN_RESET, "DL_GAIN last reset");
+    }
+    check(bits(dut->csr_cfg_dl_gain, 32 * (2 * PARAM_ANT + 5), 32) == MTR_DL_GAIN_RESET,
+          "committed gain reset");
+    check(!wr(p2 + MTR_CFG_ZF_SIGMA2, 0x00ABCDEFu), "ZF sigma2 write");
+    check(!wr(p2 + MTR_CFG_ZF_POWER, 0x01000000u), "ZF power write");
+    const uint32_t gain = MTR_DL_GAIN_VALUE(-8192, 12288);
+    check(!wr(p2 + MTR_DL_GAIN(5), gain), "DL_GAIN write");
+    check(!wr(p2 + MTR_DL_GAIN(PARAM_ANT - 1), 0x7FFF8000u), "last DL_GAIN write");
+    check(!wr(p2 + MTR_DL_GAIN(PARAM_ANT), 0x12345678u), "DL_GAIN past ANT is ignored");
+    check(rd(p2 + MTR_DL_GAIN(PARAM_ANT)) == 0, "DL_GAIN past ANT reads zero");
+    check(rd(p2 + MTR_DL_GAIN(5)) == gain, "DL_GAIN shadow readback");
+    check(bits(dut->csr_cfg_dl_gain, 32 * (2 * PARAM_ANT + 5), 32) == MTR_DL_GAIN_RESET,
+          "gain waits for the commit");
+    check(!wr(p2 + MTR_COMMIT, 1), "commit tenant 2");
+    dut->slot_stb = 1;
+    tick();
+    dut->slot_stb = 0;
+    tick();
+    check(bits(dut->csr_cfg_zf_sigma2, 64, 32) == 0x00ABCDEFu, "ZF sigma2 committed");
+    check(bits(dut->csr_cfg_zf_power, 64, 32) == 0x01000000u, "ZF power committed");
+    check(bits(dut->csr_cfg_dl_gain, 32 * (2 * PARAM_ANT + 5), 32) == gain, "gain committed");
+    check(bits(dut->csr_cfg_dl_gain, 32 * (2 * PARAM_ANT + PARAM_ANT - 1), 32) == 0x7FFF8000u,
+          "last gain committed");
+    check(bits(dut->csr_cfg_dl_gain, 32 * (1 * PARAM_ANT + 5), 32) == MTR_DL_GAIN_RESET,
+          "tenant 1 gain untouched");
+    check(bits(dut->csr_cfg_zf_sigma2, 32, 32) == 0, "tenant 1 sigma2 untouched");
+  }
+
+  // DL CLIP COUNTERS AND POWER REPORTS, read through mtr_dlout
+  {
+    uint32_t p3 = MTR_TENANT_PAGE(3);
+    int before = dl_reads;
+    check(rd(p3 + MTR_DL_CLIP(2)) == dl_word(3, 0, 2), "DL_CLIP read goes to mtr_dlout");
+    check(last_waits == 1, "one wait state on a DL read");
+    check(rd(MTR_TENANT_PAGE(0) + MTR_DL_POWER(PARAM_ANT - 1)) == dl_word(0, 1, PARAM_ANT - 1),
+          "DL_POWER read goes to mtr_dlout");
+    check(dl_reads == before + 2, "one request per DL read");
+    check(!wr(p3 + MTR_DL_CLIP(2), 0xFFFFFFFFu), "write to DL_CLIP");
+    check(dl_reads == before + 2, "a write sends no read request");
+    check(rd(p3 + MTR_DL_CLIP(PARAM_ANT)) == 0 && dl_reads == before + 2,
+          "offset past the last antenna reads zero without a request");
+    check(rd(p3 + MTR_CFG_RHO) == 0 && dl_reads == before + 2, "other reads send no request");
+  }
+
+  // DL REPORTS AND INTERRUPTS
+  {
+    uint32_t p0 = MTR_TENANT_PAGE(0);
+    check(rd(p0 + MTR_DL_REPORT) == 0, "DL_REPORT reset");
+    dut->dlo_csr_report = 0x1;
+    dut->dlo_csr_report_jid = 0x9;
+    tick();
+    clear_events();
+    dut->dlo_csr_report = 0x1;
+    dut->dlo_csr_report_jid = 0xA;
+    tick();
+    clear_events();
+    uint32_t r = rd(p0 + MTR_DL_REPORT);
+    check(MTR_DL_REPORT_JID(r) == 0xA && MTR_DL_REPORT_SEQ(r) == 2, "DL_REPORT job id and count");
+    check(rd(MTR_TENANT_PAGE(1) + MTR_DL_REPORT) == 0, "DL_REPORT of another tenant");
+    check((rd(p0 + MTR_IRQ_STATUS) & MTR_IRQ_DL_REPORT) != 0, "DL report interrupt status");
+    check((rd(p0 + MTR_IRQ_STATUS) & MTR_IRQ_DL_CLIP) == 0, "no clip status yet");
+    dut->dlo_csr_clip = 0x1;
+    tick();
+    clear_events();
+    check((rd(p0 + MTR_IRQ_STATUS) & MTR_IRQ_DL_CLIP) != 0, "DL clip interrupt status");
+    check((dut->irq_tenant & 1) == 0, "masked DL interrupts stay low");
+    check(!wr(p0 + MTR_IRQ_ENABLE, MTR_IRQ_DL_CLIP), "enable clip interrupt");
+    check(dut->irq_tenant & 1, "clip interrupt raised");
+    check(!wr(p0 + MTR_IRQ_STATUS, MTR_IRQ_DL_CLIP | MTR_IRQ_DL_REPORT), "clear DL interrupts");
+    check((dut->irq_tenant & 1) == 0, "clip interrupt cleared");
+    check((rd(p0 + MTR_IRQ_STATUS) & (MTR_IRQ_DL_CLIP | MTR_IRQ_DL_REPORT)) == 0, "DL status cleared");
+  }
+
+  // ADMM AND AUTO COUNTERS
+  {
+    for (int i = 0; i < 5; i++) {
+      dut->adm_csr_cnt_iter = (i < 3) ? 0x8 : 0xA;
+      tick();
+    }
+    clear_events();
+    check(rd(MTR_TENANT_PAGE(3) + MTR_CNT_ADMM_ITER) == 5, "ADMM iterations tenant 3");
+    check(rd(MTR_TENANT_PAGE(1) + MTR_CNT_ADMM_ITER) == 2, "ADMM iterations tenant 1");
+    check(rd(MTR_TENANT_PAGE(0) + MTR_CNT_ADMM_ITER) == 0, "ADMM iterations tenant 0");
+    const int plan[6][3] = {{2, 0, 1}, {2, 0, 1}, {2, 1, 0}, {2, 1, 1}, {0, 0, 0}, {2, 0, 0}};
+    for (const auto& g : plan) {
+      dut->flt_csr_auto_valid = 1;
+      dut->flt_csr_auto_tenant = g[0];
+      dut->flt_csr_auto_bank = g[1];
+      dut->flt_csr_auto_admm = g[2];
+      tick();
+    }
+    clear_events();
+    tick();
+    uint32_t p2 = MTR_TENANT_PAGE(2);
+    check(rd(p2 + MTR_CNT_AUTO_ADMM(0)) == 2, "AUTO ADMM groups bank 0");
+    check(rd(p2 + MTR_CNT_AUTO_MMSE(0)) == 1, "AUTO MMSE groups bank 0");
+    check(rd(p2 + MTR_CNT_AUTO_ADMM(1)) == 1, "AUTO ADMM groups bank 1");
+    check(rd(p2 + MTR_CNT_AUTO_MMSE(1)) == 1, "AUTO MMSE groups bank 1");
+    check(rd(MTR_TENANT_PAGE(0) + MTR_CNT_AUTO_MMSE(0)) == 1, "AUTO groups of tenant 0");
+    check(rd(MTR_TENANT_PAGE(1) + MTR_CNT_AUTO_MMSE(0)) == 0, "no AUTO groups of tenant 1");
+  }
 
   delete dut;
   if (failures == 0) {
