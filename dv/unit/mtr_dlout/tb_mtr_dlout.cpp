@@ -1,0 +1,280 @@
+// mtr_dlout against the reference model: gain, rounding, saturation, clip counters and power reports.
+
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <random>
+#include <vector>
+
+#include "../../model/mtr_model.h"
+#include "Vmtr_dlout.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kAnt = PARAM_ANT;
+constexpr int kLay = PARAM_LAY;
+constexpr int kTen = PARAM_TEN;
+constexpr int kLatency = 3;
+constexpr int kCountStage = 4;  // counters see a vector this many cycles after the input
+constexpr int kResetCycles = 16;
+constexpr uint64_t kWatchdog = 400000;
+
+struct InFlight {
+  uint64_t out_cycle;
+  uint32_t meta;
+  std::vector<uint32_t> z;  // expected {zQ, zI} per antenna
+};
+
+struct Job {
+  int jid;
+  int nvec;
+  int sent = 0;
+  int abort_at = -1;  // index at which the job is dropped without its last vector
+};
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  const char* seed_arg = context->commandArgsPlusMatch("seed=");
+  const uint32_t seed = (seed_arg && *seed_arg) ? std::strtoul(seed_arg + 6, nullptr, 10) : 1;
+  std::printf("mtr_dlout ANT %d LAY %d TEN %d seed %u\n", kAnt, kLay, kTen, seed);
+  std::mt19937_64 rng(seed);
+  auto coin = [&](double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; };
+  auto pick = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
+
+  mtr::Sizes sizes;
+  sizes.ant = kAnt;
+  sizes.lay = kLay;
+  sizes.ten = kTen;
+  mtr::DlOutState ref(sizes);
+
+  auto dut = std::make_unique<Vmtr_dlout>(context.get());
+  uint64_t cycle = 0, errors = 0;
+  auto fail = [&](const char* what, long got, long expected) {
+    if (errors++ < 20) {
+      std::printf("FAIL cycle %" PRIu64 " %s: got %ld expected %ld\n", cycle, what, got, expected);
+    }
+  };
+
+  auto tick = [&]() {
+    dut->clk = 0;
+    dut->eval();
+    context->timeInc(1);
+    dut->clk = 1;
+    dut->eval();
+    context->timeInc(1);
+    ++cycle;
+  };
+
+  // GAINS
+  // Unity, zero, the extremes and random values, so that both saturation limits are reached.
+  std::vector<std::vector<uint32_t>> gain(kTen, std::vector<uint32_t>(kAnt));
+  auto random_gain = [&]() -> uint32_t {
+    switch (pick(0, 5)) {
+      case 0:
+        return 0x00004000u;
+      case 1:
+        return 0x80008000u;
+      case 2:
+        return 0x7FFF7FFFu;
+      case 3:
+        return uint32_t(pick(0, 0xFFFF)) << 16;
+      default:
+        return uint32_t(rng());
+    }
+  };
+  auto drive_gains = [&]() {
+    for (int t = 0; t < kTen; ++t) {
+      for (int a = 0; a < kAnt; ++a) dut->csr_cfg_dl_gain[t * kAnt + a] = gain[t][a];
+    }
+  };
+  for (auto& g : gain) {
+    for (auto& v : g) v = random_gain();
+  }
+
+  // RESET
+  dut->rst_n = 0;
+  dut->ap_dl_valid = 0;
+  dut->csr_dlo_rd_valid = 0;
+  dut->csr_ten_rst = 0;
+  dut->csr_ten_in_rst = 0;
+  drive_gains();
+  for (int i = 0; i < 4; ++i) tick();
+  dut->rst_n = 1;
+  tick();
+
+  std::deque<InFlight> pipe;
+  std::vector<std::deque<Job>> jobs(kTen);
+  std::vector<int> next_jid(kTen, 0), reset_left(kTen, 0);
+  std::vector<uint64_t> last_vec_cycle(kTen, 0);
+  uint64_t vectors = 0, clips_seen = 0, reports_seen = 0, reads = 0;
+
+  auto sample = [&](const std::vector<uint32_t>& y, int tenant) {
+    std::vector<mtr::DlSample> out(kAnt);
+    for (int a = 0; a < kAnt; ++a) out[a] = mtr::dl_scale(y[a], gain[tenant][a]);
+    return out;
+  };
+
+  // One cycle: maybe a vector, maybe a soft reset, then the output check.
+  auto run_cycle = [&](bool allow_new, double reset_p) {
+    dut->ap_dl_valid = 0;
+    dut->csr_dlo_rd_valid = 0;
+
+    uint32_t in_rst = 0, rst_pulse = 0;
+    for (int t = 0; t < kTen; ++t) {
+      if (reset_left[t] > 0) {
+        in_rst |= 1u << t;
+        --reset_left[t];
+      }
+    }
+    if (in_rst == 0 && coin(reset_p)) {
+      int t = pick(0, kTen - 1);
+      // the model is told about the reset with the vectors it already counted
+      if (cycle >= last_vec_cycle[t] + kCountStage + 1) {
+        rst_pulse = 1u << t;
+        reset_left[t] = kResetCycles - 1;
+        jobs[t].clear();
+        ref.soft_reset(t);
+      }
+    }
+    dut->csr_ten_rst = rst_pulse;
+    dut->csr_ten_in_rst = in_rst;
+    const uint32_t in_reset = in_rst | rst_pulse;
+
+    if (allow_new && coin(0.8)) {
+      int t = pick(0, kTen - 1);
+      bool resetting = (in_reset >> t) & 1;
+      // vectors in a reset are sent only where the whole count stage also falls inside it
+      if (!resetting || reset_left[t] > kCountStage + 1) {
+        if (jobs[t].empty()) {
+          Job j;
+          j.jid = next_jid[t];
+          next_jid[t] = (next_jid[t] + 1) % 16;
+          j.nvec = pick(1, 60);
+          if (coin(0.15)) j.abort_at = pick(0, j.nvec - 1);
+          jobs[t].push_back(j);
+        }
+        Job& j = jobs[t].front();
+        if (j.sent == j.abort_at) {
+          jobs[t].pop_front();
+        } else {
+          bool last = j.sent == j.nvec - 1;
+          std::vector<uint32_t> y(kAnt);
+          const int scale = pick(0, 2);
+          for (auto& w : y) {
+            if (scale == 0) {
+              w = uint32_t(rng());
+            } else {
+              int lim = scale == 1 ? 2048 : 64;
+              w = (uint32_t(uint16_t(pick(-lim, lim))) << 16) | uint16_t(pick(-lim, lim));
+            }
+          }
+          uint32_t meta = uint32_t(t) | (uint32_t(j.jid) << 2) | (uint32_t(last) << 15) |
+                          (2u << 16);
+          for (int a = 0; a < kAnt; ++a) dut->ap_dl_y[a] = y[a];
+          dut->ap_dl_valid = 1;
+          dut->ap_dl_meta = meta;
+          std::vector<mtr::DlSample> out = sample(y, t);
+          InFlight f;
+          f.out_cycle = cycle + kLatency;
+          f.meta = meta;
+          for (const auto& s : out) f.z.push_back(s.z);
+          pipe.push_back(f);
+          if (!resetting) {
+            ref.vector(t, j.jid, last, out);
+            for (const auto& s : out) clips_seen += s.clip;
+            reports_seen += last;
+          }
+          last_vec_cycle[t] = cycle;
+          ++vectors;
+          ++j.sent;
+          if (last) jobs[t].pop_front();
+        }
+      }
+    }
+
+    dut->eval();
+    if (dut->dlo_io_valid) {
+      if (pipe.empty() || pipe.front().out_cycle != cycle) {
+        fail("vector out of nowhere", 1, 0);
+      } else {
+        const InFlight& f = pipe.front();
+        if (dut->dlo_io_meta != f.meta) fail("meta", dut->dlo_io_meta, f.meta);
+        for (int a = 0; a < kAnt; ++a) {
+          if (dut->dlo_io_vec[a] != f.z[a]) {
+            fail("antenna sample", dut->dlo_io_vec[a], f.z[a]);
+            break;
+          }
+        }
+        pipe.pop_front();
+      }
+    } else if (!pipe.empty() && pipe.front().out_cycle == cycle) {
+      fail("missing vector", 0, 1);
+      pipe.pop_front();
+    }
+    tick();
+  };
+
+  // Reads happen with the pipeline empty, so every counted vector is in the model first.
+  auto read = [&](int t, int sel, int a) {
+    dut->ap_dl_valid = 0;
+    dut->csr_dlo_rd_valid = 1;
+    dut->csr_dlo_rd_tenant = t;
+    dut->csr_dlo_rd_sel = sel;
+    dut->csr_dlo_rd_ant = a;
+    tick();
+    dut->csr_dlo_rd_valid = 0;
+    dut->eval();
+    uint32_t got = dut->dlo_csr_rd_data;
+    uint32_t want = sel ? ref.power(t, a) : ref.read_clip(t, a);
+    ++reads;
+    if (got != want) fail(sel ? "power report" : "clip counter", got, want);
+    tick();
+  };
+  auto quiet = [&]() {
+    for (int i = 0; i < kCountStage + 2; ++i) run_cycle(false, 0.0);
+  };
+
+  // PHASES
+  for (int round = 0; round < 60 && cycle < kWatchdog; ++round) {
+    for (int i = 0; i < 400; ++i) run_cycle(true, round % 3 == 2 ? 0.01 : 0.0);
+    quiet();
+    for (int k = 0; k < 24; ++k) read(pick(0, kTen - 1), pick(0, 1), pick(0, kAnt - 1));
+    // a whole tenant page now and then, so every antenna's counter is cleared and checked
+    if (round % 10 == 9) {
+      int t = pick(0, kTen - 1);
+      for (int a = 0; a < kAnt; ++a) {
+        read(t, 0, a);
+        read(t, 1, a);
+      }
+      for (int a = 0; a < kAnt; ++a) read(t, 0, a);
+    }
+    if (round % 20 == 19) {
+      for (auto& g : gain) {
+        for (auto& v : g) v = random_gain();
+      }
+      drive_gains();
+    }
+  }
+  while (!pipe.empty() && cycle < kWatchdog) run_cycle(false, 0.0);
+
+  std::printf("%" PRIu64 " vectors, %" PRIu64 " clipped samples, %" PRIu64 " reports, %" PRIu64
+              " reads\n",
+              vectors, clips_seen, reports_seen, reads);
+  if (clips_seen == 0) fail("no clip was exercised", 0, 1);
+  if (reports_seen == 0) fail("no report was latched", 0, 1);
+  std::printf("%" PRIu64 " cycles, %" PRIu64 " errors\n", cycle, errors);
+  if (cycle >= kWatchdog) fail("watchdog", cycle, kWatchdog);
+  dut->final();
+  if (errors == 0) {
+    std::printf("PASS mtr_dlout\n");
+    return 0;
+  }
+  std::printf("FAIL mtr_dlout\n");
+  return 1;
+}
