@@ -180,7 +180,9 @@ FIFO room
 
 ``io_sch_dlq_room`` is ``DLQ_DEPTH`` - stored - reserved, from the state at
 the end of the previous cycle. Stored counts FIFO entries written and not
-yet presented on ``dl_ant_m``. Reserved counts one entry per open packet and
+yet read out toward ``dl_ant_m``. An entry is read out up to two cycles
+before it is presented, into one of two registers in front of the lanes, so
+the FIFO holds up to ``DLQ_DEPTH`` + 2 entries in all. Reserved counts one entry per open packet and
 one per terminating entry that a soft reset still has to write. Each packet
 therefore always has room for its TLAST entry, whether that is its last
 vector or a terminating entry. The scheduler opens a packet only when the
