@@ -9,34 +9,43 @@ module mtr_io_dl_chk #(
     parameter CW = 7,
     parameter RES_W = 5,
     parameter OPM_W = 19,
-    parameter JID_LSB = 2
+    parameter JID_LSB = 2,
+    parameter LING_AW = 9
 ) (
-    input wire                     clk,
-    input wire                     rst_n,
-    input wire [ LANES*LANE_W-1:0] dl_ant_m_tdata,
-    input wire [        LANES-1:0] dl_ant_m_tvalid,
-    input wire [        LANES-1:0] dl_ant_m_tready,
-    input wire [        LANES-1:0] dl_ant_m_tlast,
-    input wire [      LANES*2-1:0] dl_ant_m_tid,
-    input wire [LANES*TUSER_W-1:0] dl_ant_m_tuser,
-    input wire [           CW-1:0] stored,
-    input wire [        RES_W-1:0] reserved,
-    input wire [              1:0] push,
-    input wire                     term_we,
-    input wire [              1:0] term_tid,
-    input wire                     vec_we,
-    input wire [              1:0] vec_tid,
-    input wire                     vec_last,
-    input wire [        OPM_W-1:0] vec_meta,
-    input wire [              2:0] rep_count,
-    input wire                     rep_term,
-    input wire                     rep_vec,
-    input wire [          TEN-1:0] pkt_valid0,
-    input wire [          TEN-1:0] pkt_valid1,
-    input wire [          TEN-1:0] open_s1,
-    input wire [          TEN-1:0] term_hit,
-    input wire [          TEN-1:0] close_hit,
-    input wire [          TEN-1:0] rst_s1
+    input wire                       clk,
+    input wire                       rst_n,
+    input wire [   LANES*LANE_W-1:0] dl_ant_m_tdata,
+    input wire [          LANES-1:0] dl_ant_m_tvalid,
+    input wire [          LANES-1:0] dl_ant_m_tready,
+    input wire [          LANES-1:0] dl_ant_m_tlast,
+    input wire [        LANES*2-1:0] dl_ant_m_tid,
+    input wire [  LANES*TUSER_W-1:0] dl_ant_m_tuser,
+    input wire [             CW-1:0] stored,
+    input wire [          RES_W-1:0] reserved,
+    input wire [                1:0] push,
+    input wire                       term_we,
+    input wire [                1:0] term_tid,
+    input wire                       vec_we,
+    input wire [                1:0] vec_tid,
+    input wire                       vec_last,
+    input wire [          OPM_W-1:0] vec_meta,
+    input wire [                2:0] rep_count,
+    input wire                       rep_term,
+    input wire                       rep_vec,
+    input wire [            TEN-1:0] pkt_valid0,
+    input wire [            TEN-1:0] pkt_valid1,
+    input wire [            TEN-1:0] open_s1,
+    input wire [            TEN-1:0] term_hit,
+    input wire [            TEN-1:0] close_hit,
+    input wire [            TEN-1:0] rst_s1,
+    input wire                       lay_we,
+    input wire [        LING_AW-1:0] lay_waddr,
+    input wire [                1:0] lay_wten,
+    input wire                       lay_re,
+    input wire [        LING_AW-1:0] lay_raddr,
+    input wire [                1:0] lay_rten,
+    input wire [TEN*(LING_AW+1)-1:0] ling_base,
+    input wire [TEN*(LING_AW+1)-1:0] ling_size
 );
 
   default clocking @(posedge clk);
@@ -84,6 +93,18 @@ module mtr_io_dl_chk #(
     assert property (open_s1[t] && pkt_valid1[t] && !rst_s1[t] |-> term_hit[t] || close_hit[t]);
   end
 
+  // LAYER RING ACCESSES INSIDE THE OWNER'S PARTITION
+  function automatic logic in_partition(input logic [LING_AW-1:0] addr, input logic [1:0] ten);
+    logic [LING_AW+1:0] base = (LING_AW + 2)'(ling_base[(LING_AW+1)*ten+:(LING_AW+1)]);
+    logic [LING_AW+1:0] size = (LING_AW + 2)'(ling_size[(LING_AW+1)*ten+:(LING_AW+1)]);
+    return ((LING_AW + 2)'(addr) >= base) && ((LING_AW + 2)'(addr) < base + size);
+  endfunction
+
+  a_layer_write_in_partition :
+  assert property (lay_we |-> in_partition(lay_waddr, lay_wten));
+  a_layer_read_in_partition :
+  assert property (lay_re |-> in_partition(lay_raddr, lay_rten));
+
   // ONE TLAST PER JOB
   // Between a tenant's first entry of a job and its TLAST, every entry of that tenant carries the
   // job id of the first one, and a terminating entry only ends a job that has entries.
@@ -120,7 +141,8 @@ bind mtr_io mtr_io_dl_chk #(
     .CW(DLQ_AW + 1),
     .RES_W(RES_W),
     .OPM_W(OPM_W),
-    .JID_LSB(OPM_JID_LSB)
+    .JID_LSB(OPM_JID_LSB),
+    .LING_AW(LING_AW)
 ) u_mtr_io_dl_chk (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -147,5 +169,13 @@ bind mtr_io mtr_io_dl_chk #(
     .open_s1        (u_dlpkt.open_s1),
     .term_hit       (u_dlpkt.term_hit),
     .close_hit      (u_dlpkt.vec_hit & {TEN{u_dlpkt.vec_lastj}}),
-    .rst_s1         (u_dlpkt.rst_s1)
+    .rst_s1         (u_dlpkt.rst_s1),
+    .lay_we         (u_lay_ingress.ram_we),
+    .lay_waddr      (u_lay_ingress.ram_waddr),
+    .lay_wten       (lay_tid_s1),
+    .lay_re         (sch_io_lrd_valid),
+    .lay_raddr      (u_lay_ingress.ram_raddr),
+    .lay_rten       (sch_io_lrd_tenant),
+    .ling_base      (csr_host_ling_base),
+    .ling_size      (csr_host_ling_size)
 );
