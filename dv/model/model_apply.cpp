@@ -12,6 +12,8 @@ Header header_unpack(const Sizes& sz, const Bits& word) {
   h.floor_hit = word.get(24, 1) != 0;
   h.vexp = static_cast<int>(word.get_signed(32, 8));
   h.slot = static_cast<int>(word.get(48, 16));
+  h.tshift = static_cast<int>(word.get(40, 6));
+  h.beta = static_cast<int64_t>(word.get(64 + 32 * sz.lay, 24));
   h.mu.assign(sz.lay, 0);
   h.v.assign(sz.lay, 0);
   for (int k = 0; k < sz.lay; ++k) {
@@ -29,6 +31,8 @@ Bits header_pack(const Sizes& sz, const Header& h) {
   word.set(24, 1, h.floor_hit ? 1 : 0);
   word.set(32, 8, static_cast<uint64_t>(h.vexp));
   word.set(48, 16, static_cast<uint64_t>(h.slot));
+  word.set(40, 6, static_cast<uint64_t>(h.tshift));
+  word.set(64 + 32 * sz.lay, 24, static_cast<uint64_t>(h.beta));
   for (int k = 0; k < sz.lay; ++k) {
     word.set(64 + 32 * k, 16, k < static_cast<int>(h.mu.size()) ? static_cast<uint64_t>(h.mu[k]) : 0);
     word.set(80 + 32 * k, 16, k < static_cast<int>(h.v.size()) ? static_cast<uint64_t>(h.v[k]) : 0);

@@ -172,18 +172,11 @@ static Interference interference(const Sizes& sz, const FiltInverse& inv, const 
   return r;
 }
 
-Record filt(const Sizes& sz, const LdlOut& l, const CMat& h_in, const FiltParams& p) {
-  const int n = sz.lay;
-  const int layers = p.layers;
-  const CMat h = mask_h(sz, h_in, p.mask, layers);
-  const FiltInverse inv = filt_inverse(sz, l, layers);
-  const CMat f = filt_product(sz, inv, h, layers);
-
-  // COEFFICIENTS
+// Coefficient step: 12-bit mantissas of f with the exponent offset c, and the record shift.
+static CMat quantize12(const CMat& f, int c, int* shift_out) {
   int64_t fmax = 0;
   for (const CInt& e : f) fmax = std::max<int64_t>({fmax, std::abs(e.re), std::abs(e.im)});
   const int bf = bitlen(static_cast<uint64_t>(fmax));
-  const int c = inv.sb - inv.e_min - l.exp - 2;
   const int shift = std::min(std::max(11 - bf - c, 0), 63);
   const int z = std::min(std::max(shift + c, -46), 12);
   CMat w(f.size());
@@ -196,6 +189,48 @@ Record filt(const Sizes& sz, const LdlOut& l, const CMat& h_in, const FiltParams
       w[i].im = saturate(static_cast<int64_t>(round_right(f[i].im, -z)), 12);
     }
   }
+  *shift_out = shift;
+  return w;
+}
+
+// Gain step: T_k = (rho + delta_k) B[k][k] in Q.32.
+static int64_t gain_t(const Sizes& sz, const FiltInverse& inv, const LdlOut& l, int k) {
+  const i128 tau = i128(l.nrho + l.delta[k]) * inv.u[k * sz.lay + k].re;
+  return std::min<int64_t>(scale_q32(tau, inv.b + 10), (int64_t(1) << 33) - 1);
+}
+
+// Variance exponent step: vexp and the v fields from V_k in Q.64.
+static void variance_fields(const std::vector<i128>& var, int layers, Header& hd) {
+  i128 vmax = 0;
+  for (int k = 0; k < layers; ++k) vmax = std::max(vmax, var[k]);
+  const int bv = bitlen128(vmax);
+  if (vmax == 0) {
+    hd.vexp = 0;
+    return;
+  }
+  hd.vexp = bv - 64;
+  for (int k = 0; k < layers; ++k) {
+    if (bv > 16)
+      hd.v[k] = static_cast<int>(std::min<i128>(round_right(var[k], bv - 16), 65535));
+    else
+      hd.v[k] = static_cast<int>(var[k] << (16 - bv));
+  }
+}
+
+static Record admm_record(const Sizes& sz, const LdlOut& l, const CMat& h, const FiltParams& p);
+
+Record filt(const Sizes& sz, const LdlOut& l, const CMat& h_in, const FiltParams& p) {
+  const int n = sz.lay;
+  const int layers = p.layers;
+  const CMat h = mask_h(sz, h_in, p.mask, layers);
+  if (p.kind == KIND_ADMM || (p.kind == KIND_AUTO && p.auto_use_admm)) return admm_record(sz, l, h, p);
+  if (p.kind == KIND_ZF) return zf_record(sz, l, h, layers, p.mask, p.zf_power);
+  const FiltInverse inv = filt_inverse(sz, l, layers);
+  const CMat f = filt_product(sz, inv, h, layers);
+
+  // COEFFICIENTS
+  int shift = 0;
+  const CMat w = quantize12(f, inv.sb - inv.e_min - l.exp - 2, &shift);
 
   Header hd;
   hd.kind = KIND_MMSE;
@@ -209,9 +244,7 @@ Record filt(const Sizes& sz, const LdlOut& l, const CMat& h_in, const FiltParams
   // GAIN
   const int64_t rho = l.nrho;
   for (int k = 0; k < layers; ++k) {
-    const i128 tau = i128(rho + l.delta[k]) * inv.u[k * n + k].re;
-    const int64_t t = std::min<int64_t>(scale_q32(tau, inv.b + 10), (int64_t(1) << 33) - 1);
-    const i128 mu = round_right((i128(1) << 32) - t, 17);
+    const i128 mu = round_right((i128(1) << 32) - gain_t(sz, inv, l, k), 17);
     hd.mu[k] = static_cast<int>(clamp128(mu, 0, 65535));
   }
 
@@ -229,22 +262,64 @@ Record filt(const Sizes& sz, const LdlOut& l, const CMat& h_in, const FiltParams
     var[k] = std::min(scale_q64(noise, l.exp + 18 - 2 * shift) + scale_q64(x.q, 2 * x.sx + 2 * inv.b + 20), vtop);
   }
 
-  // VARIANCE EXPONENT
-  i128 vmax = 0;
-  for (int k = 0; k < layers; ++k) vmax = std::max(vmax, var[k]);
-  const int bv = bitlen128(vmax);
-  if (vmax == 0) {
-    hd.vexp = 0;
-  } else {
-    hd.vexp = bv - 64;
-    for (int k = 0; k < layers; ++k) {
-      if (bv > 16)
-        hd.v[k] = static_cast<int>(std::min<i128>(round_right(var[k], bv - 16), 65535));
-      else
-        hd.v[k] = static_cast<int>(var[k] << (16 - bv));
-    }
-  }
+  variance_fields(var, layers, hd);
   return record_pack(sz, hd, w);
+}
+
+// ADMM RECORD
+
+static Record admm_record(const Sizes& sz, const LdlOut& l, const CMat& h, const FiltParams& p) {
+  const int n = sz.lay;
+  const int layers = p.layers;
+  const FiltInverse inv = filt_inverse(sz, l, layers);
+
+  // MATCHED FILTER, F'[k][a] = conj(H[a][k]) in the u scale
+  CMat f(static_cast<size_t>(n) * sz.ant);
+  for (int k = 0; k < layers; ++k)
+    for (int a = 0; a < sz.ant; ++a) f[k * sz.ant + a] = CInt{h[a * n + k].re, -h[a * n + k].im};
+  int shift = 0;
+  const CMat w = quantize12(f, 12 - l.exp, &shift);
+
+  // TILE COEFFICIENTS
+  int64_t umax = 0;
+  for (int i = 0; i < layers; ++i)
+    for (int j = i; j < layers; ++j)
+      umax = std::max<int64_t>({umax, std::abs(inv.u[i * n + j].re), std::abs(inv.u[i * n + j].im)});
+  const int bt = bitlen(static_cast<uint64_t>(umax));
+  TileSet t;
+  t.tshift = std::min(std::max(11 - bt - inv.b, 0), 63);
+  const int zt = std::min(std::max(t.tshift + inv.b, -46), 12);
+  auto q12 = [zt](int64_t v) {
+    return zt >= 0 ? saturate(v * (int64_t(1) << zt), 12) : saturate(static_cast<int64_t>(round_right(v, -zt)), 12);
+  };
+  t.a.assign(static_cast<size_t>(n) * n, CInt{});
+  for (int i = 0; i < layers; ++i)
+    for (int j = i; j < layers; ++j) t.a[i * n + j] = CInt{q12(inv.u[i * n + j].re), q12(inv.u[i * n + j].im)};
+  // A mirrored -(-2048) would need 13 bits, so the lower triangle clamps it to 2047.
+  for (int i = 0; i < layers; ++i)
+    for (int j = 0; j < i; ++j) t.a[i * n + j] = CInt{t.a[j * n + i].re, std::min<int64_t>(-t.a[j * n + i].im, 2047)};
+
+  // HEADER
+  Header hd;
+  hd.kind = KIND_ADMM;
+  hd.shift = shift;
+  hd.layers = layers;
+  hd.floor_hit = l.floor_hit;
+  hd.tshift = t.tshift;
+  hd.slot = p.side_addr;
+  hd.beta = l.nrho;
+  hd.mu.assign(n, 0);
+  hd.v.assign(n, 0);
+  std::vector<i128> var(n, 0);
+  for (int k = 0; k < layers; ++k) {
+    hd.mu[k] = 32768;
+    var[k] = i128(gain_t(sz, inv, l, k)) << 32;
+  }
+  variance_fields(var, layers, hd);
+
+  Record r = record_pack(sz, hd, w);
+  r.side = tile_words(sz, t);
+  return r;
 }
 
 bool filt_auto_choose(const LdlOut&, uint32_t, int, int) { unspecified("filt_auto_choose (AUTO choice)"); }

@@ -6,7 +6,8 @@ namespace mtr {
 
 // EST JOB
 
-Bank est_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const std::vector<CMat>& h_groups) {
+Bank est_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const std::vector<CMat>& h_groups,
+             int bank_base) {
   Bank bank;
   bank.kind = d.kind;
   bank.layers = d.layers;
@@ -21,9 +22,15 @@ Bank est_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const std::ve
     std::abort();
   }
 
+  // A ZF group is regularized by alpha in place of rho from the Gram stage on.
+  const uint32_t rho = d.kind == KIND_ZF ? zf_alpha_fixed(d.layers, cfg.zf_sigma2, cfg.zf_power) : cfg.rho;
+  const int side_base = groups * sz.rec_words();
+  std::vector<int> slot_of(groups, -1);
+  int slots = 0;
+
   std::vector<uint64_t> norm(sz.lay, 0);
   for (int g = 0; g < groups; ++g) {
-    const GramOut go = gram(sz, h_groups[g], d.mask, d.layers, cfg.rho, cfg.floor);
+    const GramOut go = gram(sz, h_groups[g], d.mask, d.layers, rho, cfg.floor);
     for (int l = 0; l < sz.lay; ++l) norm[l] += go.norm[l];
     const LdlOut lo = ldl(sz, go, d.layers);
 
@@ -33,7 +40,17 @@ Bank est_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const std::ve
     p.mask = d.mask;
     p.rho = cfg.rho;
     p.auto_thr = cfg.auto_thr;
-    // Every kind is built as an MMSE record until the ADMM, AUTO and ZF builds are specified.
+    p.zf_power = cfg.zf_power;
+    // AUTO groups stay MMSE until the choice rule is specified.
+    p.auto_use_admm = false;
+    const bool admm = d.kind == KIND_ADMM || (d.kind == KIND_AUTO && p.auto_use_admm);
+    if (admm) {
+      slot_of[g] = d.kind == KIND_ADMM ? g : slots;
+      ++slots;
+      p.admm_slot = slot_of[g];
+      p.side_addr = bank_base + side_base + side_words(sz) * slot_of[g];
+    }
+    bank.admm.push_back(admm);
 
     Record rec = filt(sz, lo, mask_h(sz, h_groups[g], d.mask, d.layers), p);
     if (lo.floor_hit) ++bank.floored;
@@ -41,16 +58,12 @@ Bank est_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const std::ve
   }
 
   // BANK IMAGE
-  const int side_base = groups * sz.rec_words();
   bank.words.assign(bank_words(sz, d, cfg), Bits(sz.cmem_w()));
   for (int g = 0; g < groups; ++g) {
     const Record& rec = bank.records[g];
     for (int w = 0; w < sz.rec_words(); ++w) bank.words[g * sz.rec_words() + w] = rec.words[w];
-    if (!rec.side.empty()) {
-      const Header h = header_unpack(sz, rec.words[0]);
-      for (int w = 0; w < side_words(sz); ++w)
-        bank.words.at(side_base + h.slot * side_words(sz) + w) = rec.side[w];
-    }
+    if (!rec.side.empty())
+      for (int w = 0; w < side_words(sz); ++w) bank.words.at(side_base + slot_of[g] * side_words(sz) + w) = rec.side[w];
   }
   bank.rank = rank_users(sz, norm);
   return bank;
@@ -70,8 +83,11 @@ UlResult ul_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank
     const Record& rec = bank.records.at(b.group - g0);
     const Header h = header_unpack(sz, rec.words.at(0));
     const std::vector<DemapLayer> params = demap_params(sz, h, cfg.llr_scale);
+    const bool admm = h.kind == KIND_ADMM;
+    const TileSet tiles_of_group = admm ? tile_set(sz, rec) : TileSet{};
     for (int i = b.first_vec; i < b.first_vec + b.nvec && i < static_cast<int>(y.size()); ++i) {
       CVec x = apply(sz, rec, y[i], d.layers);
+      if (admm) x = admm_iterate(sz, tiles_of_group, x, h.beta, d.mod, d.iter).out;
       r.llrs.push_back(demap_op(params, x, d.mod, d.layers));
       r.x.push_back(x);
     }

@@ -134,6 +134,11 @@ struct TenantCfg {
   int ling_base = 0, ling_size = 0;
   int egr_base = 0, egr_size = 0;
 
+  // Downlink and ZF settings
+  uint32_t zf_sigma2 = 0;         // ZF noise variance sigma^2
+  uint32_t zf_power = 0;          // ZF total transmit power P, LSB^2 of the antenna samples
+  std::vector<uint32_t> dl_gain;  // DL_GAIN_a {gQ, gI}, Q2.14 each; empty means 0x00004000 on every antenna
+
   int prbs_per_group() const { return 2 << bundle; }
 };
 
@@ -238,8 +243,10 @@ struct FiltParams {
   unsigned mask = 0xF;
   uint32_t rho = 0;
   uint32_t auto_thr = 0;
-  int admm_slot = 0;              // side-area slot for an ADMM record
+  int admm_slot = 0;              // side-area slot index of an ADMM record within its bank
+  int side_addr = 0;              // absolute cmem word address of that slot, written to the header
   bool auto_use_admm = false;     // AUTO decision for this group (from filt_auto_choose)
+  uint32_t zf_power = 0;          // Pw of a ZF group
 };
 
 // Record of one group: REC_WORDS words (word 0 header), plus the 6-word side slot for ADMM.
@@ -261,7 +268,7 @@ FiltInverse filt_inverse(const Sizes& sz, const LdlOut& l, int layers);
 // Filter product F = U H^H (LAY x ANT, exact) from the inverse and the masked H.
 CMat filt_product(const Sizes& sz, const FiltInverse& inv, const CMat& h, int layers);
 
-// ldl output + masked H -> the record words (every kind is built as an MMSE record for now).
+// ldl output + masked H -> the record words of the kind in p (KIND_AUTO takes p.auto_use_admm).
 Record filt(const Sizes& sz, const LdlOut& l, const CMat& h, const FiltParams& p);
 
 
@@ -275,7 +282,9 @@ struct Header {
   int layers = 0;
   bool floor_hit = false;
   int vexp = 0;                   // shared exponent of v (signed)
-  int slot = 0;                   // ADMM side slot
+  int slot = 0;                   // ADMM side slot, absolute cmem word address
+  int tshift = 0;                 // ADMM tile shift
+  int64_t beta = 0;               // ADMM penalty N(rho), 24 bits
   std::vector<int> v;             // LAY, 16-bit v field per layer
   std::vector<int> mu;            // LAY, 16-bit mu field per layer
 };
@@ -338,6 +347,117 @@ struct Beat {
 // One job's packet from its accepted LLR vectors: ceil(6N/W) beats for ST_OK, else floor(6N/W) plus a terminating beat.
 std::vector<Beat> pack_llrs(const Sizes& sz, int tenant, const std::vector<std::vector<int>>& llrs,
                             int status);
+
+// STAGE: ADMM RECORD AND TILE OPS
+
+// Tiles of the array in tile-op mode (ANT / LAY).
+inline int tiles(const Sizes& sz) { return sz.ant / sz.lay; }
+
+// Side slot of an ADMM group: A^-1 as LAY x LAY 12-bit entries and the tile shift.
+struct TileSet {
+  CMat a;                         // LAY x LAY, entry (i, j) at i * LAY + j
+  int tshift = 0;
+};
+
+// Side slot words (side_words(sz) of them) of a tile set, entry n = i * LAY + j in bits [24n +: 24].
+std::vector<Bits> tile_words(const Sizes& sz, const TileSet& t);
+// Tile set from side slot words and the tile shift of the ADMM header.
+TileSet tile_set(const Sizes& sz, const std::vector<Bits>& words, int tshift);
+// Tile set of an ADMM record (its side words and header).
+TileSet tile_set(const Sizes& sz, const Record& r);
+
+// One tile: x = sat16(round(A^-1 u >> tshift)) per part, u and x LAY complex 16-bit values.
+CVec tile_apply(const Sizes& sz, const TileSet& t, const CVec& u);
+// One tile op: TILES u vectors -> TILES x vectors, and the adm_ap_u / ap_adm_x bit layout (tile 0 low).
+std::vector<CVec> tile_op(const Sizes& sz, const TileSet& t, const std::vector<CVec>& u);
+Bits tile_vector_bits(const Sizes& sz, const std::vector<CVec>& v);
+
+// Box half-width B in Q3.12 of a modulation (2896, 3886, 4424, 4712).
+int64_t admm_box(int mod);
+
+// ADMM iterations of one vector from its matched-filter output m (LAY, u scale).
+struct AdmmTrace {
+  std::vector<CVec> u;            // u_i of iterations 1..K, what each tile op gets
+  std::vector<CVec> x;            // x_i, the tile op results
+  std::vector<CVec> lambda;       // lambda_i of iterations 1..K-1
+  std::vector<CVec> d;            // d_i of iterations 1..K-1
+  CVec out;                       // clip(x_K), the final vector to the demapper
+};
+
+AdmmTrace admm_iterate(const Sizes& sz, const TileSet& t, const CVec& m, int64_t beta, int mod, int iterations);
+
+// Full ADMM detection of one antenna vector with an ADMM record: matched filter, K iterations, final x.
+CVec admm_detect(const Sizes& sz, const Record& r, const CVec& y, int mod, int iterations, int layers = -1);
+
+// AUTO: running choice over the groups of one bank, in group order.
+struct AutoState {
+  int admm_used = 0;              // groups of this bank already built as ADMM
+};
+
+// STAGE: ZF PRECODER
+
+// Fixed-point alpha = L sigma^2 / P through the reciprocal unit, in LSB^2 of the estimates.
+uint32_t zf_alpha_fixed(int layers, uint32_t sigma2, uint32_t power);
+
+// Intermediate values of the ZF coefficient step, for unit tests.
+struct ZfScale {
+  int sn = 0;                     // norm shift sN
+  uint64_t nf = 0;                // NF
+  MantExp r1, r2;                 // rsqrt of NF and of Pw
+  int64_t s = 0;
+  int64_t gm = 0;
+  int bf = 0, sf = 0, bg = 0;
+  int shift = 0, z = 0;
+};
+
+// ZF record (and its scale values) from the ldl output of a group built with alpha in place of rho.
+Record zf_record(const Sizes& sz, const LdlOut& l, const CMat& h, int layers, unsigned mask, uint32_t power,
+                 ZfScale* scale = nullptr);
+
+// STAGE: DOWNLINK
+
+// 64 x 16 op: antenna vector (ANT, 16-bit) from a layer vector (LAY, Q3.12) and a ZF record.
+CVec dl_apply(const Sizes& sz, const Record& r, const CVec& s, int layers);
+
+// Gain of tenant and antenna from the configuration (DL_GAIN_a, reset value 0x00004000).
+uint32_t dl_gain(const TenantCfg& cfg, int antenna);
+
+// mtr_dlout state of every tenant: clip counters and power sums.
+class DlOut {
+ public:
+  explicit DlOut(const Sizes& sz);
+
+  struct Result {
+    CVec z;                       // scaled antenna vector
+    std::vector<bool> clip;       // per antenna, rI or rQ outside 16 bits
+    bool any_clip = false;        // dlo_csr_clip pulse
+    bool report = false;          // dlo_csr_report pulse
+  };
+
+  // One vector of tenant t and job jid; counted is false while t is in soft reset.
+  Result step(int tenant, int jid, bool last_of_job, const CVec& y, const std::vector<uint32_t>& gains,
+              bool counted = true);
+  // Soft reset of a tenant: the running sum restarts.
+  void soft_reset(int tenant);
+  // DL_CLIP_a read, which clears the counter.
+  uint32_t read_clip(int tenant, int antenna);
+  uint32_t clip(int tenant, int antenna) const { return clips_[tenant][antenna]; }
+  uint32_t power(int tenant, int antenna) const { return power_[tenant][antenna]; }
+  int report_jid(int tenant) const { return report_jid_[tenant]; }
+  uint32_t reports(int tenant) const { return reports_[tenant]; }
+
+ private:
+  Sizes sz_;
+  std::vector<std::vector<uint32_t>> clips_;
+  std::vector<std::vector<uint64_t>> sum_;
+  std::vector<std::vector<uint32_t>> power_;
+  std::vector<int> jid_;          // job id of the last counted vector, -1 when the sum restarts
+  std::vector<int> report_jid_;
+  std::vector<uint32_t> reports_;
+};
+
+// Gain, round and saturate of one vector without state: z and the clip flag per antenna.
+CVec dl_scale(const Sizes& sz, const CVec& y, const std::vector<uint32_t>& gains, std::vector<bool>* clip = nullptr);
 
 // STAGE: SCHEDULING
 
@@ -452,10 +572,13 @@ struct Bank {
   std::vector<Record> records;    // one per group
   std::vector<Bits> words;        // flattened image relative to the bank base
   std::vector<int> rank;          // user ranking of the job, strongest first
+  std::vector<bool> admm;         // per group, built as an ADMM record (ADMM and AUTO banks)
 };
 
 // EST job: descriptor + tenant config + H groups (ANT x LAY each, 16-bit) -> bank image.
-Bank est_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const std::vector<CMat>& h_groups);
+// bank_base is the absolute cmem address of the bank, which ADMM headers carry in their slot field.
+Bank est_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const std::vector<CMat>& h_groups,
+             int bank_base = 0);
 
 // Expected outcome of one UL job.
 struct UlResult {
@@ -469,6 +592,19 @@ struct UlResult {
 // A job that ends at the head of its queue sends no packet; the caller drops beats for it.
 UlResult ul_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank& bank,
                 const std::vector<CVec>& y, int tenant, int status = ST_OK);
+
+// Expected outcome of one DL job.
+struct DlResult {
+  std::vector<CVec> precoded;     // ap_dl_y per vector
+  std::vector<CVec> ant;          // dlo_io_vec per vector, what dl_ant_m carries
+  std::vector<uint32_t> power;    // DL_POWER_a after the job (a full job latches a report)
+  std::vector<uint32_t> clips;    // clips per antenna over the job
+  uint32_t completion = 0;
+};
+
+// DL job: descriptor + config + bound ZF bank + layer vectors -> antenna vectors, report and entry.
+DlResult dl_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank& bank, const std::vector<CVec>& s,
+                int status = ST_OK);
 
 // DOUBLE-PRECISION PATH
 

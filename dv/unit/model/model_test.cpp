@@ -4,23 +4,13 @@
 #include <functional>
 #include <string>
 
+#include "check.h"
 #include "mtr_model.h"
 
 using namespace mtr;
 
-static int g_failures = 0;
-static int g_checks = 0;
-
-#define CHECK(cond, ...)                                  \
-  do {                                                    \
-    ++g_checks;                                           \
-    if (!(cond)) {                                        \
-      ++g_failures;                                       \
-      std::printf("FAIL %s:%d ", __func__, __LINE__);     \
-      std::printf(__VA_ARGS__);                           \
-      std::printf("\n");                                  \
-    }                                                     \
-  } while (0)
+int g_failures = 0;
+int g_checks = 0;
 
 // RECIPROCAL AND INVERSE SQUARE ROOT
 
@@ -1108,6 +1098,13 @@ int main() {
   test_banks();
   test_double();
   test_admm_double();
+  test_admm_record();
+  test_tile_op();
+  test_admm_iterations();
+  test_admm_jobs();
+  test_zf();
+  test_dl_apply();
+  test_dlout();
   if (g_failures == 0) {
     std::printf("PASS model self-test, %d checks\n", g_checks);
     return 0;

@@ -1,0 +1,130 @@
+#include <algorithm>
+
+#include "mtr_model.h"
+
+namespace mtr {
+
+// 64 x 16 OP
+
+CVec dl_apply(const Sizes& sz, const Record& r, const CVec& s, int layers) {
+  const Header h = header_unpack(sz, r.words.at(0));
+  const CMat c = record_coefs(sz, r);
+  CVec y(sz.ant);
+  for (int a = 0; a < sz.ant; ++a) {
+    int64_t re = 0, im = 0;
+    for (int l = 0; l < layers && l < sz.lay; ++l) {
+      const CInt& w = c[l * sz.ant + a];
+      re += w.re * s[l].re - w.im * s[l].im;
+      im += w.re * s[l].im + w.im * s[l].re;
+    }
+    y[a] = CInt{saturate(round_shift(re, h.shift), 16), saturate(round_shift(im, h.shift), 16)};
+  }
+  return y;
+}
+
+// GAIN, ROUND AND SATURATE
+
+uint32_t dl_gain(const TenantCfg& cfg, int antenna) {
+  return antenna < static_cast<int>(cfg.dl_gain.size()) ? cfg.dl_gain[antenna] : 0x00004000u;
+}
+
+CVec dl_scale(const Sizes& sz, const CVec& y, const std::vector<uint32_t>& gains, std::vector<bool>* clip) {
+  CVec z(sz.ant);
+  if (clip) clip->assign(sz.ant, false);
+  for (int a = 0; a < sz.ant; ++a) {
+    const uint32_t g = a < static_cast<int>(gains.size()) ? gains[a] : 0x00004000u;
+    const int64_t gi = static_cast<int16_t>(g & 0xFFFFu);
+    const int64_t gq = static_cast<int16_t>(g >> 16);
+    const int64_t pi = y[a].re * gi - y[a].im * gq;
+    const int64_t pq = y[a].re * gq + y[a].im * gi;
+    const int64_t ri = (pi + (int64_t(1) << 13)) >> 14;
+    const int64_t rq = (pq + (int64_t(1) << 13)) >> 14;
+    z[a] = CInt{saturate(ri, 16), saturate(rq, 16)};
+    if (clip) (*clip)[a] = z[a].re != ri || z[a].im != rq;
+  }
+  return z;
+}
+
+// MTR_DLOUT STATE
+
+DlOut::DlOut(const Sizes& sz)
+    : sz_(sz),
+      clips_(sz.ten, std::vector<uint32_t>(sz.ant, 0)),
+      sum_(sz.ten, std::vector<uint64_t>(sz.ant, 0)),
+      power_(sz.ten, std::vector<uint32_t>(sz.ant, 0)),
+      jid_(sz.ten, -1),
+      report_jid_(sz.ten, 0),
+      reports_(sz.ten, 0) {}
+
+DlOut::Result DlOut::step(int tenant, int jid, bool last_of_job, const CVec& y, const std::vector<uint32_t>& gains,
+                          bool counted) {
+  Result r;
+  r.z = dl_scale(sz_, y, gains, &r.clip);
+  if (!counted) return r;
+
+  // CLIPS
+  for (int a = 0; a < sz_.ant; ++a) {
+    if (!r.clip[a]) continue;
+    r.any_clip = true;
+    clips_[tenant][a] = std::min<uint32_t>(clips_[tenant][a] + 1, 65535);
+  }
+
+  // POWER
+  const bool restart = jid_[tenant] != jid;
+  for (int a = 0; a < sz_.ant; ++a) {
+    const uint64_t p = static_cast<uint64_t>(r.z[a].re * r.z[a].re + r.z[a].im * r.z[a].im);
+    sum_[tenant][a] = (restart ? 0 : sum_[tenant][a]) + p;
+  }
+  jid_[tenant] = jid;
+  if (last_of_job) {
+    for (int a = 0; a < sz_.ant; ++a) power_[tenant][a] = static_cast<uint32_t>((sum_[tenant][a] >> 12) & 0xFFFFFFFFu);
+    jid_[tenant] = -1;
+    report_jid_[tenant] = jid;
+    reports_[tenant] = (reports_[tenant] + 1) & 0xFFFFu;
+    r.report = true;
+  }
+  return r;
+}
+
+void DlOut::soft_reset(int tenant) { jid_[tenant] = -1; }
+
+uint32_t DlOut::read_clip(int tenant, int antenna) {
+  const uint32_t v = clips_[tenant][antenna];
+  clips_[tenant][antenna] = 0;
+  return v;
+}
+
+// DL JOB
+
+DlResult dl_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank& bank, const std::vector<CVec>& s,
+                int status) {
+  DlResult r;
+  TenantCfg bank_cfg = cfg;
+  bank_cfg.bundle = bank.bundle;
+  const int g0 = bank.prb0 / bank_cfg.prbs_per_group();
+  std::vector<uint32_t> gains(sz.ant);
+  for (int a = 0; a < sz.ant; ++a) gains[a] = dl_gain(cfg, a);
+
+  DlOut out(sz);
+  const int total = d.nvec();
+  for (const Batch& b : job_batch_list(d, bank_cfg)) {
+    if (b.first_vec >= static_cast<int>(s.size())) break;
+    const Record& rec = bank.records.at(b.group - g0);
+    for (int i = b.first_vec; i < b.first_vec + b.nvec && i < static_cast<int>(s.size()); ++i) {
+      const CVec y = dl_apply(sz, rec, s[i], d.layers);
+      const DlOut::Result o = out.step(0, 0, i == total - 1, y, gains);
+      r.precoded.push_back(y);
+      r.ant.push_back(o.z);
+    }
+  }
+  r.power.assign(sz.ant, 0);
+  r.clips.assign(sz.ant, 0);
+  for (int a = 0; a < sz.ant; ++a) {
+    r.power[a] = out.power(0, a);
+    r.clips[a] = out.clip(0, a);
+  }
+  r.completion = completion_entry(d.tag, status, JOB_DL, 0);
+  return r;
+}
+
+}  // namespace mtr

@@ -1,0 +1,26 @@
+#pragma once
+
+#include <cstdio>
+
+extern int g_failures;
+extern int g_checks;
+
+#define CHECK(cond, ...)                                  \
+  do {                                                    \
+    ++g_checks;                                           \
+    if (!(cond)) {                                        \
+      ++g_failures;                                       \
+      std::printf("FAIL %s:%d ", __func__, __LINE__);     \
+      std::printf(__VA_ARGS__);                           \
+      std::printf("\n");                                  \
+    }                                                     \
+  } while (0)
+
+// ADMM, ZF AND DOWNLINK
+void test_admm_record();
+void test_tile_op();
+void test_admm_iterations();
+void test_admm_jobs();
+void test_zf();
+void test_dl_apply();
+void test_dlout();
