@@ -22,5 +22,7 @@ endef
 test-accuracy:
 	$(call accuracy_run,symbol_error,dv/accuracy/symbol_error.cpp)
 	$(call accuracy_run,ber,dv/accuracy/ber.cpp)
+	$(call accuracy_run,admm_ber,dv/accuracy/admm_ber.cpp)
+	$(call accuracy_run,zf_error,dv/accuracy/zf_error.cpp)
 
 endif
