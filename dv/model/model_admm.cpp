@@ -93,44 +93,50 @@ int64_t admm_box(int mod) {
 
 static int64_t clip_box(int64_t v, int64_t box) { return std::min(std::max(v, -box), box); }
 
+CVec admm_penalty(const CVec& m, const CVec& d, int64_t beta) {
+  CVec u(m.size());
+  for (size_t k = 0; k < m.size(); ++k) {
+    u[k].re = saturate(m[k].re + round_shift(beta * d[k].re, 22), 16);
+    u[k].im = saturate(m[k].im + round_shift(beta * d[k].im, 22), 16);
+  }
+  return u;
+}
+
+void admm_update(const CVec& x, int mod, CVec& lambda, CVec& d) {
+  const int64_t box = admm_box(mod);
+  for (size_t k = 0; k < x.size(); ++k) {
+    const int64_t w[2] = {x[k].re + lambda[k].re, x[k].im + lambda[k].im};
+    int64_t l[2], dd[2];
+    for (int p = 0; p < 2; ++p) {
+      const int64_t z = clip_box(w[p], box);
+      l[p] = saturate(w[p] - z, 16);
+      dd[p] = z - l[p];
+    }
+    lambda[k] = CInt{l[0], l[1]};
+    d[k] = CInt{dd[0], dd[1]};
+  }
+}
+
+CVec admm_final(const CVec& x, int mod) {
+  const int64_t box = admm_box(mod);
+  CVec out(x.size());
+  for (size_t k = 0; k < x.size(); ++k) out[k] = CInt{clip_box(x[k].re, box), clip_box(x[k].im, box)};
+  return out;
+}
+
 AdmmTrace admm_iterate(const Sizes& sz, const TileSet& t, const CVec& m, int64_t beta, int mod, int iterations) {
   const int n = sz.lay;
-  const int64_t box = admm_box(mod);
   AdmmTrace tr;
   tr.out.assign(n, CInt{});
   CVec lambda(n), d(n);
-
   for (int i = 1; i <= iterations; ++i) {
-    // PENALTY
-    CVec u(n);
-    for (int k = 0; k < n; ++k) {
-      u[k].re = saturate(m[k].re + round_shift(beta * d[k].re, 22), 16);
-      u[k].im = saturate(m[k].im + round_shift(beta * d[k].im, 22), 16);
-    }
-    tr.u.push_back(u);
-
-    // TILE OP
-    const CVec x = tile_apply(sz, t, u);
-    tr.x.push_back(x);
-
-    // OUTPUT
+    tr.u.push_back(admm_penalty(m, d, beta));
+    tr.x.push_back(tile_apply(sz, t, tr.u.back()));
     if (i == iterations) {
-      for (int k = 0; k < n; ++k) tr.out[k] = CInt{clip_box(x[k].re, box), clip_box(x[k].im, box)};
+      tr.out = admm_final(tr.x.back(), mod);
       break;
     }
-
-    // BOX AND MULTIPLIER
-    for (int k = 0; k < n; ++k) {
-      const int64_t w[2] = {x[k].re + lambda[k].re, x[k].im + lambda[k].im};
-      int64_t l[2], dd[2];
-      for (int p = 0; p < 2; ++p) {
-        const int64_t z = clip_box(w[p], box);
-        l[p] = saturate(w[p] - z, 16);
-        dd[p] = z - l[p];
-      }
-      lambda[k] = CInt{l[0], l[1]};
-      d[k] = CInt{dd[0], dd[1]};
-    }
+    admm_update(tr.x.back(), mod, lambda, d);
     tr.lambda.push_back(lambda);
     tr.d.push_back(d);
   }

@@ -94,10 +94,22 @@ uint32_t DlOut::read_clip(int tenant, int antenna) {
   return v;
 }
 
+// DL PACKETS
+
+std::vector<DlBeat> dl_packet(const Sizes& sz, int tenant, int slot, int sym, const std::vector<CVec>& ant,
+                              int status) {
+  std::vector<DlBeat> beats;
+  const int user = ((slot & 0xFF) << 4) | (sym & 0xF);
+  for (const CVec& v : ant) beats.push_back(DlBeat{v, false, tenant, user});
+  if (status != ST_OK && !beats.empty()) beats.push_back(DlBeat{CVec(sz.ant), false, tenant, user});
+  if (!beats.empty()) beats.back().last = true;
+  return beats;
+}
+
 // DL JOB
 
 DlResult dl_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank& bank, const std::vector<CVec>& s,
-                int status) {
+                int tenant, int status) {
   DlResult r;
   TenantCfg bank_cfg = cfg;
   bank_cfg.bundle = bank.bundle;
@@ -117,12 +129,12 @@ DlResult dl_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank
       r.ant.push_back(o.z);
     }
   }
-  r.power.assign(sz.ant, 0);
   r.clips.assign(sz.ant, 0);
   for (int a = 0; a < sz.ant; ++a) {
-    r.power[a] = out.power(0, a);
+    if (out.reports(0) != 0) r.power.push_back(out.power(0, a));
     r.clips[a] = out.clip(0, a);
   }
+  r.beats = dl_packet(sz, tenant, d.slot, d.sym, r.ant, status);
   r.completion = completion_entry(d.tag, status, JOB_DL, 0);
   return r;
 }

@@ -386,6 +386,14 @@ struct AdmmTrace {
 
 AdmmTrace admm_iterate(const Sizes& sz, const TileSet& t, const CVec& m, int64_t beta, int mod, int iterations);
 
+// Steps of one iteration, for a testbench that supplies its own tile results.
+// Penalty: u = sat16(m + round(beta d >> 22)).
+CVec admm_penalty(const CVec& m, const CVec& d, int64_t beta);
+// Box and multiplier (i < K): lambda and d from x and the previous lambda, in place.
+void admm_update(const CVec& x, int mod, CVec& lambda, CVec& d);
+// Output (i = K): clip(x).
+CVec admm_final(const CVec& x, int mod);
+
 // Full ADMM detection of one antenna vector with an ADMM record: matched filter, K iterations, final x.
 CVec admm_detect(const Sizes& sz, const Record& r, const CVec& y, int mod, int iterations, int layers = -1);
 
@@ -445,6 +453,8 @@ class DlOut {
   uint32_t power(int tenant, int antenna) const { return power_[tenant][antenna]; }
   int report_jid(int tenant) const { return report_jid_[tenant]; }
   uint32_t reports(int tenant) const { return reports_[tenant]; }
+  // DL_REPORT {reports[15:0], 12'b0, jid[3:0]}
+  uint32_t report_register(int tenant) const { return (reports_[tenant] << 16) | (report_jid_[tenant] & 0xFu); }
 
  private:
   Sizes sz_;
@@ -593,18 +603,33 @@ struct UlResult {
 UlResult ul_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank& bank,
                 const std::vector<CVec>& y, int tenant, int status = ST_OK);
 
+// One dl_ant_m beat: the antenna vector on all four lanes (lane k antennas k ANT/4 and up).
+struct DlBeat {
+  CVec ant;
+  bool last = false;
+  int tid = 0;
+  int user = 0;                   // {slot[7:0], symbol[3:0]}
+  bool operator==(const DlBeat& o) const { return ant == o.ant && last == o.last && tid == o.tid && user == o.user; }
+};
+
+// Packet of one DL job from the vectors written to the DL FIFO. ST_OK ends on the last vector; any other
+// status adds an all-zero terminating beat, or leaves no beat at all when no vector was written.
+std::vector<DlBeat> dl_packet(const Sizes& sz, int tenant, int slot, int sym, const std::vector<CVec>& ant,
+                              int status);
+
 // Expected outcome of one DL job.
 struct DlResult {
   std::vector<CVec> precoded;     // ap_dl_y per vector
   std::vector<CVec> ant;          // dlo_io_vec per vector, what dl_ant_m carries
-  std::vector<uint32_t> power;    // DL_POWER_a after the job (a full job latches a report)
+  std::vector<uint32_t> power;    // DL_POWER_a latched by the job's last vector, empty when it never came
   std::vector<uint32_t> clips;    // clips per antenna over the job
+  std::vector<DlBeat> beats;      // dl_ant_m packet
   uint32_t completion = 0;
 };
 
 // DL job: descriptor + config + bound ZF bank + layer vectors -> antenna vectors, report and entry.
 DlResult dl_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank& bank, const std::vector<CVec>& s,
-                int status = ST_OK);
+                int tenant = 0, int status = ST_OK);
 
 // DOUBLE-PRECISION PATH
 

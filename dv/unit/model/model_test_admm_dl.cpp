@@ -571,7 +571,7 @@ void test_dlout() {
   pw.step(2, 5, false, a, g);               // a job that never ends
   pw.step(2, 6, false, a, std::vector<uint32_t>(sz.ant, 0x4000u));
   r = pw.step(2, 6, true, b, std::vector<uint32_t>(sz.ant, 0x4000u));
-  CHECK(r.report && pw.power(2, 0) == (10000u + 2500u) / 4096u && pw.report_jid(2) == 6 && pw.reports(2) == 1,
+  CHECK(r.report && pw.power(2, 0) == (10000u + 2500u) / 4096u && pw.report_register(2) == 0x10006u,
         "power report %u", pw.power(2, 0));
   pw.step(2, 6, false, CVec(sz.ant, CInt{2000, 2000}), std::vector<uint32_t>(sz.ant, 0x4000u));
   pw.soft_reset(2);
@@ -613,6 +613,14 @@ void test_dlout() {
   }
   const DlResult res = dl_job(fs, dl, cfg, bank, s);
   CHECK(res.ant.size() == 24 && res.completion == completion_entry(0, ST_OK, JOB_DL, 0), "DL job shape");
+  CHECK(res.beats.size() == 24 && res.beats[23].last && !res.beats[22].last && res.beats[5].ant == res.ant[5],
+        "DL packet");
+  const DlResult cut = dl_job(fs, dl, cfg, bank, std::vector<CVec>(s.begin(), s.begin() + 10), 2, ST_DEADLINE);
+  CHECK(cut.beats.size() == 11 && cut.beats[10].ant == CVec(fs.ant) && cut.beats[10].last && cut.beats[10].tid == 2 &&
+            cut.power.empty() && cut.completion == completion_entry(0, ST_DEADLINE, JOB_DL, 0),
+        "terminated DL packet");
+  CHECK(dl_job(fs, dl, cfg, bank, {}, 2, ST_DEADLINE).beats.empty(), "terminated DL job without vectors");
+  CHECK(dl_packet(fs, 1, 0x5A, 7, {CVec(fs.ant)}, ST_OK)[0].user == 0x5A7, "DL TUSER");
   uint64_t sum9 = 0;
   double total = 0;
   bool same = true;
