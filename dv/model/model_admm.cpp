@@ -6,6 +6,10 @@ namespace mtr {
 
 // SIDE SLOT
 
+int admm_side_addr(const Sizes& sz, int base, int groups, int slot) {
+  return base + sz.rec_words() * groups + side_words(sz) * slot;
+}
+
 std::vector<Bits> tile_words(const Sizes& sz, const TileSet& t) {
   const int width = sz.cmem_w();
   std::vector<Bits> words(side_words(sz), Bits(width));

@@ -48,7 +48,7 @@ Bank est_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const std::ve
       slot_of[g] = d.kind == KIND_ADMM ? g : slots;
       ++slots;
       p.admm_slot = slot_of[g];
-      p.side_addr = bank_base + side_base + side_words(sz) * slot_of[g];
+      p.side_addr = admm_side_addr(sz, bank_base, groups, slot_of[g]);
     }
     bank.admm.push_back(admm);
 

@@ -397,10 +397,8 @@ CVec admm_final(const CVec& x, int mod);
 // Full ADMM detection of one antenna vector with an ADMM record: matched filter, K iterations, final x.
 CVec admm_detect(const Sizes& sz, const Record& r, const CVec& y, int mod, int iterations, int layers = -1);
 
-// AUTO: running choice over the groups of one bank, in group order.
-struct AutoState {
-  int admm_used = 0;              // groups of this bank already built as ADMM
-};
+// Side slot address of slot index s in a bank of G groups based at base: base + REC_WORDS G + TREC_WORDS s.
+int admm_side_addr(const Sizes& sz, int base, int groups, int slot);
 
 // STAGE: ZF PRECODER
 

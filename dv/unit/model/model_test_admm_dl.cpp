@@ -191,6 +191,25 @@ void test_admm_record() {
   const Group lg = random_group(ls, r2, 4, 0xF, 15);
   const Record lrec = admm_group_record(ls, lg, 77);
   CHECK(lrec.side.size() == 2 && lrec.side[1].get(128, 128) == 0 && tiles(ls) == 2, "layout side slot");
+
+  // Layout build end to end: x_1 against the MMSE record, outputs in the box.
+  FiltParams mp;
+  mp.layers = 4;
+  mp.mask = 0xF;
+  const Record lmmse = filt(ls, lg.l, lg.h, mp);
+  double err = 0, sig = 0;
+  bool inside = true;
+  for (int v = 0; v < 200; ++v) {
+    const CVec y = receive(ls, r2, lg.h, 4, MOD_QAM16, lg.rho, nullptr);
+    const AdmmTrace tr = admm_iterate(ls, tile_set(ls, lrec), apply(ls, lrec, y, 4), lg.l.nrho, MOD_QAM16, 5);
+    const CVec xm = apply(ls, lmmse, y, 4);
+    for (int k = 0; k < 4; ++k) {
+      err += std::norm(cd(tr.x[0][k]) - cd(xm[k]));
+      sig += std::norm(cd(xm[k]));
+      inside = inside && std::llabs(tr.out[k].re) <= 3886 && std::llabs(tr.out[k].im) <= 3886;
+    }
+  }
+  CHECK(10 * std::log10(err / sig) < -40 && inside, "layout ADMM, first iteration %.1f dB", 10 * std::log10(err / sig));
 }
 
 // TILE OP
@@ -357,7 +376,8 @@ void test_admm_jobs() {
   CHECK(bank.words.size() == 3 * 25 + 3 * 6 && bank.admm.size() == 3 && bank.admm[2], "ADMM bank shape");
   for (int g = 0; g < 3; ++g) {
     const Header h = header_unpack(sz, bank.records[g].words[0]);
-    CHECK(h.kind == KIND_ADMM && h.slot == 2000 + 75 + 6 * g, "group %d slot address %d", g, h.slot);
+    CHECK(h.kind == KIND_ADMM && h.slot == 2000 + 75 + 6 * g && admm_side_addr(sz, 2000, 3, g) == h.slot,
+          "group %d slot address %d", g, h.slot);
     for (int w = 0; w < 6; ++w) CHECK(bank.words[75 + 6 * g + w] == bank.records[g].side[w], "side word %d %d", g, w);
   }
 
