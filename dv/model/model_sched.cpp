@@ -61,7 +61,7 @@ int record_addr(const Sizes& sz, int bank_base, const Desc& bank_job, const Tena
 
 // COST
 
-static uint32_t batch_cost(const Sizes& sz, int kind, int v, int iter) {
+uint32_t batch_cost(const Sizes& sz, int kind, int v, int iter) {
   const int pm = prefetch_cycles(sz, KIND_MMSE);
   const int pa = prefetch_cycles(sz, KIND_ADMM);
   if (kind == KIND_ADMM) return std::max(v, pa) + iter * std::max((v + 3) / 4, kTileRoundTrip);
@@ -94,6 +94,49 @@ int bank_words(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
 uint32_t wait_bound(const Sizes& sz) {
   const int pf_lead = sz.rec_words() + 5;
   return static_cast<uint32_t>((sz.ten + 1) * std::max(48, pf_lead) + pf_lead);
+}
+
+uint32_t reserved_wait_bound(const Sizes& sz) {
+  const int full_ops = 2 * 48;
+  const int tile_ops = 2 * 8 * std::max(48 / 4, kTileRoundTrip);
+  return static_cast<uint32_t>(full_ops + tile_ops + prefetch_cycles(sz, KIND_ADMM));
+}
+
+// LATENCY BOUND OF AN UL JOB
+
+// A batch is ready once its last vector is in, and no earlier than its
+// predecessor's last op, because a tenant's batches issue in order. Its last
+// op then follows within the wait plus its own cost. The beat holding its last
+// LLR leaves after the pipeline delay and after every earlier beat of the
+// packet, each taking at most beat_cycles on llr_m.
+std::vector<BatchBound> ul_latency_bound(const Sizes& sz, const Desc& d, const TenantCfg& cfg,
+                                         const std::vector<uint64_t>& vector_cycle,
+                                         const LatencyAllowance& allow) {
+  std::vector<BatchBound> out;
+  const int kind = d.type == JOB_DL ? KIND_ZF : d.kind;
+  const int64_t bits_per_vec = 6LL * d.layers * mod_bits(d.mod);
+  const int beat_w = sz.llr_beat_w();
+  uint64_t issued = 0;
+  uint64_t beat_out = 0;
+  int beats_out = 0;
+  for (const Batch& b : job_batch_list(d, cfg)) {
+    BatchBound bb;
+    bb.first_vec = b.first_vec;
+    bb.nvec = b.nvec;
+    const size_t last = size_t(b.first_vec + b.nvec - 1);
+    bb.ready = last < vector_cycle.size() ? vector_cycle[last] : 0;
+    const uint32_t cost = batch_cost(sz, kind == KIND_AUTO ? KIND_ADMM : kind, b.nvec, d.iter);
+    issued = std::max(bb.ready, issued) + allow.wait + cost;
+    bb.issued = issued;
+    const int64_t bits = bits_per_vec * (b.first_vec + b.nvec);
+    bb.last_beat = int((bits + beat_w - 1) / beat_w) - 1;
+    const int new_beats = bb.last_beat + 1 - beats_out;
+    beat_out = std::max(issued + allow.pipe, beat_out) + uint64_t(new_beats) * allow.beat_cycles;
+    beats_out = bb.last_beat + 1;
+    bb.out = beat_out;
+    out.push_back(bb);
+  }
+  return out;
 }
 
 // TIME

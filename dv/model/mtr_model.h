@@ -402,6 +402,35 @@ struct Batch {
 // Batches of a data job in issue order.
 std::vector<Batch> job_batch_list(const Desc& d, const TenantCfg& cfg);
 
+// SCHEDULER TIMING (top-level checks)
+
+// Array cycles a batch of v vectors occupies: the batch cost of the cost rules.
+uint32_t batch_cost(const Sizes& sz, int kind, int v, int iter);
+
+// Cycles within which a ready batch of a tenant in the reserved class issues its first op.
+uint32_t reserved_wait_bound(const Sizes& sz);
+
+// Port-level allowances that the wait bound leaves out.
+struct LatencyAllowance {
+  uint32_t wait = 0;              // batch wait bound, cycles
+  uint32_t pipe = 64;             // last op issued to its LLRs in the egress partition
+  uint32_t beat_cycles = 1;       // llr_m cycles per beat of the tenant (tenants sharing llr_m)
+};
+
+// Latest cycle of every batch of an UL job, from the accept cycle of each of its vectors.
+struct BatchBound {
+  int first_vec = 0;
+  int nvec = 0;
+  uint64_t ready = 0;             // accept cycle of the batch's last vector
+  uint64_t issued = 0;            // last op issued at the latest
+  int last_beat = 0;              // packet beat that holds the batch's last LLR
+  uint64_t out = 0;               // that beat transferred on llr_m at the latest
+};
+
+std::vector<BatchBound> ul_latency_bound(const Sizes& sz, const Desc& d, const TenantCfg& cfg,
+                                         const std::vector<uint64_t>& vector_cycle,
+                                         const LatencyAllowance& allow);
+
 // BANK STATE (one tenant's two banks in mtr_cmem)
 
 class BankTable {

@@ -5,13 +5,21 @@
 
 namespace tb {
 
+mtr::Sizes build_sizes() {
+  mtr::Sizes s;
+  s.ant = kAnt;
+  s.lay = kLay;
+  s.ten = kTen;
+  return s;
+}
+
 std::string hex32(uint32_t v) {
   char buf[16];
   std::snprintf(buf, sizeof(buf), "0x%08x", v);
   return buf;
 }
 
-Bench::Bench(Env& e) : env(e), sz(mtr::full_sizes()), data_rng(e.seed * 0x9E3779B97F4A7C15ull + 1) {
+Bench::Bench(Env& e) : env(e), sz(build_sizes()), data_rng(e.seed * 0x9E3779B97F4A7C15ull + 1) {
   env.expecting = [this] { return packets_pending() || !env.ant.idle() || !env.est.idle(); };
 }
 
@@ -112,12 +120,13 @@ bool Bench::push_ok(int t, const mtr::Desc& d) {
 }
 
 // STIMULUS
-EstJob Bench::make_est(int t, const mtr::Desc& d, double scale) {
+EstJob Bench::make_est(int t, const mtr::Desc& d, double scale, mtr::Rng* rng) {
+  mtr::Rng& data = rng ? *rng : data_rng;
   EstJob job;
   job.desc = d;
   int groups = mtr::job_groups(d, cfg[t]);
   for (int g = 0; g < groups; ++g) {
-    mtr::DMat h = mtr::rayleigh(data_rng, sz.ant, sz.lay);
+    mtr::DMat h = mtr::rayleigh(data, sz.ant, sz.lay);
     job.h_double.push_back(h);
     job.h.push_back(mtr::quantize16(h, scale));
   }
@@ -144,7 +153,8 @@ void Bench::send_est(int t, const EstJob& job) {
 
 // Vectors y = H s + n over the job's PRB range, H taken from the group that
 // holds each PRB. Groups lie on the carrier's bundle grid.
-UlJob Bench::make_ul(int t, const mtr::Desc& d, const EstJob& est, double noise_std) {
+UlJob Bench::make_ul(int t, const mtr::Desc& d, const EstJob& est, double noise_std, mtr::Rng* rng) {
+  mtr::Rng& data = rng ? *rng : data_rng;
   UlJob job;
   job.desc = d;
   int per_group = cfg[t].prbs_per_group();
@@ -158,11 +168,11 @@ UlJob Bench::make_ul(int t, const mtr::Desc& d, const EstJob& est, double noise_
       std::vector<mtr::CDouble> s(sz.lay, 0.0);
       std::vector<mtr::CInt> s_int(sz.lay);
       for (int l = 0; l < d.layers; ++l) {
-        unsigned label = unsigned(data_rng.below(1 << nbits));
+        unsigned label = unsigned(data.below(1 << nbits));
         s[l] = mtr::qam_point(d.mod, label);
         s_int[l].re = label;
       }
-      mtr::DVec n = mtr::noise(data_rng, sz.ant, noise_std * noise_std);
+      mtr::DVec n = mtr::noise(data, sz.ant, noise_std * noise_std);
       mtr::CVec y(sz.ant);
       for (int a = 0; a < sz.ant; ++a) {
         mtr::CDouble acc = n[a];
@@ -298,6 +308,7 @@ void Bench::check_packets() {
       LlrPacket p = env.sink.packets[t].front();
       env.sink.packets[t].pop_front();
       received_log[t].push_back(p);
+      if (!scored[t]) continue;
       if (expected[t].empty()) {
         env.fail("unexpected llr_m packet for tenant " + std::to_string(t) + " with " +
                  std::to_string(p.beats.size()) + " beats, status " + std::to_string(p.status));

@@ -58,9 +58,9 @@ class Bench {
   bool push_ok(int tenant, const mtr::Desc& d);  // fails the test when refused
 
   // STIMULUS
-  EstJob make_est(int tenant, const mtr::Desc& d, double scale);
+  EstJob make_est(int tenant, const mtr::Desc& d, double scale, mtr::Rng* rng = nullptr);
   void send_est(int tenant, const EstJob& job);
-  UlJob make_ul(int tenant, const mtr::Desc& d, const EstJob& est, double noise_std);
+  UlJob make_ul(int tenant, const mtr::Desc& d, const EstJob& est, double noise_std, mtr::Rng* rng = nullptr);
   void send_ul(int tenant, const UlJob& job);
   mtr::CMat identical_users(const mtr::CMat& h, int a, int b);
 
@@ -79,11 +79,13 @@ class Bench {
   uint64_t packets_checked = 0;
   uint64_t llrs_checked = 0;
   std::vector<LlrPacket> received_log[kTen];  // every received packet, in order
+  bool scored[kTen] = {true, true, true, true};  // packets of an unscored tenant are only logged
 
  private:
   void compare(int tenant, const ExpectedPacket& e, const LlrPacket& p);
 };
 
 std::string hex32(uint32_t v);
+mtr::Sizes build_sizes();
 
 }  // namespace tb

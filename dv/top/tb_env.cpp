@@ -15,18 +15,60 @@ uint64_t ul_tuser(int slot, bool sos, int symbol) {
 }  // namespace
 
 // ANTENNA LANES
+bool AntDriver::idle() const {
+  if (!queue_.empty()) return false;
+  for (int t = 0; t < kTen; ++t) {
+    if (!timed_[t].empty()) return false;
+  }
+  return true;
+}
+
+size_t AntDriver::pending() const {
+  size_t n = queue_.size();
+  for (int t = 0; t < kTen; ++t) n += timed_[t].size();
+  return n;
+}
+
+void AntDriver::flush() {
+  queue_.clear();
+  for (int t = 0; t < kTen; ++t) timed_[t].clear();
+  presenting_ = false;
+}
+
+void AntDriver::flush_tenant(int t) {
+  if (presenting_ && source_ == t) {
+    timed_[t].erase(timed_[t].begin() + 1, timed_[t].end());
+  } else {
+    timed_[t].clear();
+  }
+}
+
+const AntVector* AntDriver::front() const {
+  if (source_ < 0) return &queue_.front();
+  return &timed_[source_].front().v;
+}
+
 void AntDriver::drive() {
   Vmtr_top* dut = env_.dut;
   if (!presenting_ && !queue_.empty() && (gap_prob <= 0.0 || env_.uniform() >= gap_prob)) {
     presenting_ = true;
+    source_ = -1;
+  }
+  for (int k = 0; k < kTen && !presenting_; ++k) {
+    int t = (next_tenant_ + k) % kTen;
+    if (!timed_[t].empty() && timed_[t].front().cycle <= env_.cycle()) {
+      presenting_ = true;
+      source_ = t;
+      next_tenant_ = (t + 1) % kTen;
+    }
   }
   if (!presenting_) {
     dut->ul_ant_s_tvalid = 0;
     // Payload is don't-care while invalid, so scramble it.
-    for (int w = 0; w < kLanes * kBeatWords; ++w) dut->ul_ant_s_tdata[w] = uint32_t(env_.rng());
+    for (int w = 0; w < kLanes * kLaneWords; ++w) dut->ul_ant_s_tdata[w] = uint32_t(env_.rng());
     return;
   }
-  const AntVector& v = queue_.front();
+  const AntVector& v = *front();
   uint64_t tuser = 0;
   uint32_t tid = 0;
   uint32_t tlast = 0;
@@ -43,7 +85,7 @@ void AntDriver::drive() {
     tid |= uint32_t(tenant & 3) << (2 * lane);
     tlast |= uint32_t(last) << lane;
     for (int i = 0; i < kLaneAnt; ++i) {
-      dut->ul_ant_s_tdata[lane * kBeatWords + i] = pack(v.ant[lane * kLaneAnt + i]);
+      dut->ul_ant_s_tdata[lane * kLaneWords + i] = pack(v.ant[lane * kLaneAnt + i]);
     }
   }
   dut->ul_ant_s_tvalid = v.lane_mask & 0xF;
@@ -60,7 +102,7 @@ void AntDriver::sample() {
     env_.fail("ul_ant_s_tready not high on every lane out of reset");
   }
   if (!presenting_) return;
-  const AntVector& v = queue_.front();
+  const AntVector& v = *front();
   if ((ready & v.lane_mask) == v.lane_mask) {
     fired_ = true;
     env_.progress();
@@ -77,7 +119,10 @@ void AntDriver::sample() {
 
 void AntDriver::after_edge() {
   if (fired_) {
-    queue_.pop_front();
+    if (source_ < 0)
+      queue_.pop_front();
+    else
+      timed_[source_].pop_front();
     presenting_ = false;
   }
 }

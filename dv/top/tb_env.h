@@ -14,13 +14,26 @@
 
 namespace tb {
 
-// SIZES AT THE FULL BUILD
-constexpr int kAnt = 64;
-constexpr int kLay = 16;
-constexpr int kTen = 4;
+// SIZES OF THE BUILD
+// The make target passes the Verilog parameters as PARAM_ANT, PARAM_LAY and
+// PARAM_TEN, so one harness serves the full and the layout build.
+#ifndef PARAM_ANT
+#define PARAM_ANT 64
+#endif
+#ifndef PARAM_LAY
+#define PARAM_LAY 16
+#endif
+#ifndef PARAM_TEN
+#define PARAM_TEN 4
+#endif
+constexpr int kAnt = PARAM_ANT;
+constexpr int kLay = PARAM_LAY;
+constexpr int kTen = PARAM_TEN;
 constexpr int kLanes = 4;
 constexpr int kLaneAnt = kAnt / kLanes;
-constexpr int kBeatWords = 16;  // 512 bits in 32-bit words
+constexpr int kLaneWords = kLaneAnt;  // one antenna per 32-bit word
+constexpr int kBeatWords = kLay;      // est_s, lay_s and llr_m beats in 32-bit words
+constexpr int kFullSize = kAnt == 64 && kLay == 16;
 constexpr int kSymsPerSlot = 14;
 
 // HOST PAGE
@@ -156,20 +169,32 @@ class AntDriver {
  public:
   explicit AntDriver(Env& env) : env_(env) {}
   void push(const AntVector& v) { queue_.push_back(v); }
+  // Timed vectors: one queue per tenant, each vector presented no earlier than
+  // its cycle, tenants taken round robin when several are due.
+  void push_at(const AntVector& v, uint64_t cycle) { timed_[v.tenant & (kTen - 1)].push_back({cycle, v}); }
   void drive();
   void sample();
   void after_edge();
-  bool idle() const { return queue_.empty(); }
-  size_t pending() const { return queue_.size(); }
-  void flush() { queue_.clear(); presenting_ = false; }
+  bool idle() const;
+  size_t pending() const;
+  void flush();
+  void flush_tenant(int tenant);
   double gap_prob = 0.0;  // chance of an idle cycle before a vector
   uint64_t sent = 0;      // vectors accepted with all four lanes
   uint64_t misaligned_sent = 0;
   std::function<void(const AntVector&, uint64_t)> on_accept;
 
  private:
+  struct Timed {
+    uint64_t cycle;
+    AntVector v;
+  };
+  const AntVector* front() const;
   Env& env_;
   std::deque<AntVector> queue_;
+  std::deque<Timed> timed_[kTen];
+  int source_ = -1;  // -1 the plain queue, else the timed queue of that tenant
+  int next_tenant_ = 0;
   bool presenting_ = false;
   bool fired_ = false;
 };

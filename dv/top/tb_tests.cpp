@@ -1356,7 +1356,8 @@ void test_pivot_imag(Env& env) {
 }  // namespace
 
 const std::vector<TestCase>& all_tests() {
-  static const std::vector<TestCase> tests = {
+  static const std::vector<TestCase> tests = [] {
+    std::vector<TestCase> list = {
       {"registers", test_registers},     {"mmse_layers", test_mmse_layers},
       {"mmse_masks", test_mmse_masks},   {"mmse_bundles", test_mmse_bundles},
       {"mmse_fullscale", test_mmse_fullscale}, {"pivot_floor", test_pivot_floor},
@@ -1369,7 +1370,10 @@ const std::vector<TestCase>& all_tests() {
       {"ul_abort_tenant3", test_ul_abort_tenant3}, {"bank_shadow", test_bank_shadow},
       {"variance_range", test_variance_range},
       {"pivot_imag", test_pivot_imag},
-  };
+    };
+    for (const TestCase& t : multi_tests()) list.push_back(t);
+    return list;
+  }();
   return tests;
 }
 

@@ -12,6 +12,7 @@ struct TestCase {
 };
 
 const std::vector<TestCase>& all_tests();
+const std::vector<TestCase>& multi_tests();
 const TestCase* find_test(const std::string& name);
 
 }  // namespace tb
