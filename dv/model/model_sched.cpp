@@ -96,10 +96,15 @@ uint32_t wait_bound(const Sizes& sz) {
   return static_cast<uint32_t>((sz.ten + 1) * std::max(48, pf_lead) + pf_lead);
 }
 
-uint32_t reserved_wait_bound(const Sizes& sz) {
-  const int full_ops = 2 * 48;
-  const int tile_ops = 2 * 8 * std::max(48 / 4, kTileRoundTrip);
-  return static_cast<uint32_t>(full_ops + tile_ops + prefetch_cycles(sz, KIND_ADMM));
+int turn_cycles(const Sizes& sz) { return std::max(48, prefetch_cycles(sz, KIND_ADMM) + 7); }
+
+uint32_t reserved_wait_bound(const Sizes& sz, bool admm_load) {
+  const int tile = admm_load ? 8 * 12 * (3 * sz.ten - 1) : 0;
+  return static_cast<uint32_t>((sz.ten + 1) * turn_cycles(sz) + tile);
+}
+
+uint32_t first_op_bound(const Sizes& sz, bool admm_load) {
+  return reserved_wait_bound(sz, admm_load) + static_cast<uint32_t>(turn_cycles(sz));
 }
 
 // LATENCY BOUND OF AN UL JOB
@@ -166,7 +171,7 @@ static int popcount4(unsigned m) {
   return n;
 }
 
-int validate_push(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const HostCfg&, AdmitState& st) {
+int validate_push(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const HostCfg& host, AdmitState& st) {
   if (!cfg.enabled || st.in_reset) return VE_DISABLED;
   if (d.type == 3) return VE_TYPE;
   if (d.nprb == 0 || d.prb0 + d.nprb > cfg.nprb) return VE_PRB;
@@ -196,7 +201,8 @@ int validate_push(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Ho
     const int64_t half = (static_cast<int64_t>(cfg.cmem_limit) - cfg.cmem_base) / 2;
     if (bank_words(sz, d, cfg) > half) return VE_CMEM;
   }
-  const int64_t interval = d.type == JOB_DL ? t - 1 : t;
+  int64_t interval = t;
+  if (d.type == JOB_DL) interval = cfg.dl_lead < host.sym_cycles ? t - 1 : t - 2;
   const uint32_t cost = job_cost(sz, d, cfg);
   if (d.type != JOB_EST) {
     auto it = st.charge.find(interval);

@@ -407,12 +407,18 @@ std::vector<Batch> job_batch_list(const Desc& d, const TenantCfg& cfg);
 // Array cycles a batch of v vectors occupies: the batch cost of the cost rules.
 uint32_t batch_cost(const Sizes& sz, int kind, int v, int iter);
 
-// Cycles within which a ready batch of a tenant in the reserved class issues its first op.
-uint32_t reserved_wait_bound(const Sizes& sz);
+// TURN, the longest time between two batch choices while the array is busy.
+int turn_cycles(const Sizes& sz);
+// W = (TEN + 1) TURN + A: a tenant with work (ready batch covered by its
+// deficit) is chosen within W. A is the tile-op allowance, 96 (3 TEN - 1),
+// when any tenant runs ADMM, and zero otherwise.
+uint32_t reserved_wait_bound(const Sizes& sz, bool admm_load);
+// W plus one more TURN: the chosen batch's first op has issued.
+uint32_t first_op_bound(const Sizes& sz, bool admm_load);
 
 // Port-level allowances that the wait bound leaves out.
 struct LatencyAllowance {
-  uint32_t wait = 0;              // batch wait bound, cycles
+  uint32_t wait = 0;              // first op of a ready batch issued, cycles (first_op_bound)
   uint32_t pipe = 64;             // last op issued to its LLRs in the egress partition
   uint32_t beat_cycles = 1;       // llr_m cycles per beat of the tenant (tenants sharing llr_m)
 };

@@ -479,7 +479,7 @@ void Env::step(int n) {
       }
       last_progress_ = cycle_;
     }
-    if (fail_count_ > 20) std::exit(finish());
+    if (fail_count_ > max_failures) std::exit(finish());
   }
 }
 
@@ -490,7 +490,7 @@ bool Env::wait_until(const std::function<bool()>& pred, uint64_t max_cycles, con
       fail(std::string("timeout waiting for ") + what);
       return false;
     }
-    if (fail_count_ > 20) return false;
+    if (fail_count_ > max_failures) return false;
     step();
   }
   return true;
@@ -525,8 +525,8 @@ void Env::advance_to(int slot_value, int symbol_value, int spacing) {
   while (!(slot_ == slot_value && symbol_ == symbol_value) && guard++ < 4 * 256 * kSymsPerSlot) {
     if (next_sym_stb_ > cycle_ + spacing) strobe_in(spacing);
     uint64_t count = strobe_count_;
-    while (strobe_count_ == count && fail_count_ <= 20) step();
-    if (fail_count_ > 20) return;
+    while (strobe_count_ == count && fail_count_ <= max_failures) step();
+    if (fail_count_ > max_failures) return;
   }
 }
 
@@ -570,7 +570,7 @@ uint32_t Env::read(uint32_t addr) {
 
 void Env::fail(const std::string& msg) {
   ++fail_count_;
-  if (fail_count_ <= 20) std::printf("[%8llu] error: %s\n", (unsigned long long)cycle_, msg.c_str());
+  if (fail_count_ <= max_failures) std::printf("[%8llu] error: %s\n", (unsigned long long)cycle_, msg.c_str());
   if (!failed_) first_fail_ = msg;
   failed_ = true;
 }

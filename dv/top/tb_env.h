@@ -339,6 +339,8 @@ class Env {
   void fail(const std::string& msg);
   void note(const std::string& msg);
   bool failed() const { return failed_; }
+  int fail_count() const { return fail_count_; }
+  int max_failures = 20;  // the run stops past this many
   int finish();
   void progress() { last_progress_ = cycle_; }
   uint64_t watchdog_cycles = 200000;

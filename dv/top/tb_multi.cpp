@@ -45,6 +45,10 @@ void Multi::bring_up(unsigned mask, int sym_cycles, const std::function<void(int
   tenants = mask;
   env.watchdog_cycles = 60000;
   b.reset();
+  for (int t = 0; t < kTen; ++t) {
+    env.sink.packets[t].clear();
+    env.sink.hold_credits[t] = false;
+  }
   b.start_strobes(sym_cycles);
   env.set_symbol_cycles(400);
   configure(mask, sym_cycles, tweak);

@@ -1,4 +1,6 @@
 #include <algorithm>
+#include <array>
+#include <functional>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -34,6 +36,25 @@ void finish_est(Multi& m, const std::vector<std::pair<int, EstJob*>>& jobs, uint
   for (auto& j : jobs) m.b.check_completions(j.first, max_cycles);
 }
 
+// Push of an EST job, then its rows once the job is active. Rows offered
+// before that would be dropped. A tenant allowed to misbehave may be refused.
+bool start_est(Multi& m, int t, const EstJob& job, bool must) {
+  ApbResult r = m.b.push(t, job.desc);
+  if (r.slverr) {
+    if (must) m.env.fail("EST push of tenant " + std::to_string(t) + " refused");
+    return false;
+  }
+  for (int k = 0; k < 200; ++k) {
+    if ((m.env.read(tenant_reg(t, kStatus)) >> 10) & 1) {
+      m.b.send_est(t, job);
+      return true;
+    }
+    m.env.step(20);
+  }
+  if (must) m.env.fail("EST job of tenant " + std::to_string(t) + " not active");
+  return false;
+}
+
 // TWO 100 MHZ CARRIERS, 16 LAYERS, 256-QAM, LAST LLR PER SYMBOL
 void run_throughput2(Env& env, bool burst) {
   Multi m(env);
@@ -52,8 +73,7 @@ void run_throughput2(Env& env, bool burst) {
   for (int t = 0; t < 2; ++t) rng.emplace_back(env.seed * 1000003ull + uint64_t(t));
   std::vector<EstJob> est;
   for (int t = 0; t < 2; ++t) est.push_back(m.make_est(t, s1, 16, 0xF, 0, 273, rng[t]));
-  for (int t = 0; t < 2; ++t) m.b.push_ok(t, est[t].desc);
-  for (int t = 0; t < 2; ++t) m.b.send_est(t, est[t]);
+  for (int t = 0; t < 2; ++t) start_est(m, t, est[t], true);
   finish_est(m, {{0, &est[0]}, {1, &est[1]}}, 200000);
   env.note("both banks ready");
 
@@ -133,12 +153,367 @@ void run_throughput2(Env& env, bool burst) {
 void test_throughput2(Env& env) { run_throughput2(env, false); }
 void test_throughput2_burst(Env& env) { run_throughput2(env, true); }
 
+
+// ISOLATION SCENARIOS
+// Tenant A (0) misbehaves, tenant B (1) runs the same seeded workload with and
+// without A. B's packets and entries must match the model and each other.
+
+struct Sizing {
+  int sym;
+  int b_prbs, b_layers;
+  int a_prbs, a_layers, a_layers_new;
+  unsigned a_mask_new;
+  int a_jobs;  // A's UL jobs per symbol at peak load
+  int symbols;  // long symbols per slot
+};
+
+Sizing sizing() {
+  if (kFullSize) return {11400, 48, 16, 64, 16, 8, 0x3, 6, 3};
+  return {3000, 24, 4, 32, 4, 2, 0x1, 4, 3};
+}
+
+struct BRecord {
+  std::vector<std::vector<uint32_t>> packets;  // words of every beat, then status
+  std::vector<uint32_t> entries;
+  int worst_margin = 1 << 30;
+};
+
+enum BadPush { kBadPrb, kBadLayers, kBadType, kBadWindow, kBadKinds };
+
+struct ScenarioPlan {
+  uint64_t seed;
+  int b_rate;                  // 1/256 vectors per cycle
+  std::vector<std::array<int, 3>> b_jobs[2];  // per slot: prb0, nprb, mod
+  int a_short_job;             // A job (slot 1 index) that gets part of its vectors
+  int a_short_count;
+  int a_malformed;             // A job of slot 1 pushed with the wrong layer count
+  int stall_from, stall_to;    // strobe indices of the credit hold
+  int reset_strobe;            // soft reset after this strobe index
+  int reset_delay;
+  int a_bundle_new;
+  std::vector<std::pair<int, BadPush>> bad;  // strobe index, kind
+};
+
+ScenarioPlan plan_scenario(uint64_t seed, const Sizing& z) {
+  mtr::Rng r(seed * 0x2545F4914F6CDD1Dull + 7);
+  ScenarioPlan p;
+  p.seed = seed;
+  p.b_rate = 80 + r.below(40);
+  for (int s = 0; s < 2; ++s) {
+    for (int k = 0; k < z.symbols; ++k) {
+      int nprb = 1 + r.below(z.b_prbs);
+      int prb0 = r.below(z.b_prbs - nprb + 1);
+      p.b_jobs[s].push_back({prb0, nprb, r.below(4)});
+    }
+  }
+  p.a_short_job = r.below(z.symbols * z.a_jobs);
+  p.a_short_count = 12 * r.below(z.a_prbs);
+  p.a_malformed = r.below(z.symbols * z.a_jobs);
+  p.stall_from = r.below(z.symbols);
+  p.stall_to = p.stall_from + 1 + r.below(z.symbols + 1);
+  p.reset_strobe = 1 + r.below(2 * z.symbols - 1);
+  p.reset_delay = r.below(z.sym);
+  p.a_bundle_new = r.below(2) ? 0 : 2;
+  for (int k = 0; k < 3; ++k) p.bad.push_back({r.below(2 * z.symbols), BadPush(r.below(5))});
+  return p;
+}
+
+// One run of a scenario. With_a false runs B alone.
+BRecord run_scenario(Env& env, const ScenarioPlan& p, bool with_a, int& a_refusals) {
+  const Sizing z = sizing();
+  const int A = 0, B = 1;
+  Multi m(env);
+  m.b.scored[A] = false;
+  const unsigned mask = with_a ? 0x3u : 0x2u;
+  const int rsv_b = z.sym / 3;
+  m.bring_up(mask, z.sym, [&](int t, mtr::TenantCfg& c) {
+    c.nprb = t == B ? z.b_prbs : z.a_prbs;
+    c.rsv = uint16_t(t == B ? rsv_b : z.sym - rsv_b);
+    c.rate = t == B ? p.b_rate : 160;
+    c.ul_deadline = uint16_t(t == B ? 2 * z.sym : z.sym);
+    c.fbud = 60;
+    // B's partitions stay where they are with and without A.
+    const int slot = t == B ? 1 : 0;
+    c.cmem_base = (m.b.sz.cmem_depth() / 2) * slot;
+    c.cmem_limit = (m.b.sz.cmem_depth() / 2) * (slot + 1);
+    c.aing_base = 1024 * slot;
+    c.aing_size = 1024;
+    c.ling_base = 256 * slot;
+    c.ling_size = 256;
+    c.egr_base = 2048 * slot;
+    c.egr_size = 2048;
+  });
+  // Every wait below has its own limit, so a stuck scenario ends and the next one runs.
+  env.watchdog_cycles = ~0ull >> 2;
+  mtr::Rng rng_a(p.seed * 31 + 1), rng_b(p.seed * 31 + 2);
+  const int s0 = env.slot();
+  const int slots[2] = {(s0 + 1) & 0xFF, (s0 + 2) & 0xFF};
+
+  // Banks of slot 1
+  EstJob est_b1 = m.make_est(B, slots[0], z.b_layers, 0xF, 0, z.b_prbs, rng_b);
+  EstJob est_a1 = m.make_est(A, slots[0], z.a_layers, 0xF, 0, z.a_prbs, rng_a);
+  if (with_a) start_est(m, A, est_a1, false);
+  start_est(m, B, est_b1, true);
+  finish_est(m, {{B, &est_b1}}, 200000);
+
+  // Jobs of slot 1
+  std::vector<Stream> b_jobs[2];
+  std::vector<Stream> a_jobs[2];
+  for (int s = 0; s < 2; ++s) {
+    b_jobs[s].reserve(size_t(z.symbols));
+    a_jobs[s].reserve(size_t(z.symbols * z.a_jobs));
+  }
+  for (int k = 0; k < z.symbols; ++k) {
+    const auto& j = p.b_jobs[0][size_t(k)];
+    b_jobs[0].push_back(m.make_ul(B, est_b1, slots[0], k, j[0], j[1], j[2], rng_b));
+  }
+  for (Stream& s : b_jobs[0]) {
+    m.track(&s);
+    m.expect(s);
+    m.b.push_ok(B, s.job.desc);
+  }
+  if (with_a) {
+    m.pop_all(A);
+    for (int k = 0; k < z.symbols; ++k) {
+      for (int n = 0; n < z.a_jobs; ++n) {
+        a_jobs[0].push_back(m.make_ul(A, est_a1, slots[0], k, 0, z.a_prbs, n % 4, rng_a));
+      }
+    }
+    for (size_t n = 0; n < a_jobs[0].size(); ++n) {
+      mtr::Desc d = a_jobs[0][n].job.desc;
+      if (int(n) == p.a_malformed) d.layers = d.layers > 1 ? d.layers - 1 : 2;
+      if (m.b.push(A, d).slverr) ++a_refusals;
+    }
+    // Layer and bundle change from slot 1 on
+    m.b.cfg[A].bundle = p.a_bundle_new;
+    m.b.write_config(A);
+  }
+
+  // STIMULUS PER STROBE
+  int strobe_index = -1;  // 0 at the first long symbol of slot 1
+  bool a_reset_pending = false;
+  uint64_t reset_at = 0;
+  env.on_strobe = [&](int slot, int symbol, uint64_t cycle) {
+    int s = slot == slots[0] ? 0 : slot == slots[1] ? 1 : -1;
+    if (s < 0 || symbol >= z.symbols) return;
+    strobe_index = s * z.symbols + symbol;
+    env.note("slot " + std::to_string(s + 1) + " symbol " + std::to_string(symbol));
+    m.schedule(b_jobs[s][size_t(symbol)], cycle + 24, p.b_rate / 256.0);
+    if (!with_a) return;
+    uint64_t at = cycle + 16;
+    for (int n = 0; n < z.a_jobs; ++n) {
+      size_t index = size_t(symbol * z.a_jobs + n);
+      if (index >= a_jobs[s].size()) break;
+      const Stream& a = a_jobs[s][index];
+      size_t count = s == 0 && int(index) == p.a_short_job ? size_t(p.a_short_count) : a.job.y.size();
+      at = m.schedule(a, at, 0.6, count) + 2;
+    }
+    if (strobe_index == p.stall_from) {
+      env.sink.hold_credits[A] = true;
+      env.note("tenant A credits held");
+    }
+    if (strobe_index == p.stall_to) {
+      env.sink.hold_credits[A] = false;
+      env.note("tenant A credits released");
+    }
+    if (strobe_index == p.reset_strobe) {
+      a_reset_pending = true;
+      reset_at = cycle + uint64_t(p.reset_delay);
+    }
+  };
+
+  // Actions of A in the main loop, where APB accesses can block.
+  int bad_done = 0;
+  auto a_actions = [&]() {
+    if (!with_a) return;
+    if (a_reset_pending && env.cycle() >= reset_at) {
+      a_reset_pending = false;
+      env.note("tenant A soft reset");
+      env.write(kHostTenRst, 1u << A);
+    }
+    while (bad_done < int(p.bad.size()) && p.bad[size_t(bad_done)].first <= strobe_index) {
+      mtr::Desc d = a_jobs[0][0].job.desc;
+      d.tag = 0xEE;
+      switch (p.bad[size_t(bad_done)].second) {
+        case kBadPrb: d.nprb = 0; break;
+        case kBadLayers: d.layers = 0; break;
+        case kBadType: d.type = 3; break;
+        case kBadWindow: d.slot = (env.slot() + 5) & 0xFF; break;
+        case kBadKinds: d.kind = mtr::KIND_ZF; break;
+      }
+      if (!m.b.push(A, d).slverr) env.fail("malformed descriptor of tenant A accepted (seed " + std::to_string(p.seed) + ")");
+      ++a_refusals;
+      ++bad_done;
+    }
+  };
+  const int fails_before = env.fail_count();
+  auto run_until = [&](const std::function<bool()>& done, uint64_t max_cycles, const char* what) {
+    uint64_t end = env.cycle() + max_cycles;
+    while (!done() && env.fail_count() == fails_before) {
+      if (env.cycle() >= end) {
+        env.fail(std::string("timeout waiting for ") + what + " (seed " + std::to_string(p.seed) + ")");
+        return;
+      }
+      a_actions();
+      env.step();
+      m.b.check_packets();
+    }
+  };
+
+  env.advance_to(s0, kSymsPerSlot - 1);
+  env.strobe_in(100);
+  run_until([&] { return strobe_index == 0; }, uint64_t(2 * z.sym), "slot 1");
+
+  // Banks and jobs of slot 2, A with its new layer count
+  EstJob est_b2 = m.make_est(B, slots[1], z.b_layers, 0xF, 0, z.b_prbs, rng_b);
+  EstJob est_a2 = m.make_est(A, slots[1], z.a_layers_new, z.a_mask_new, 0, z.a_prbs, rng_a);
+  if (with_a) start_est(m, A, est_a2, false);
+  start_est(m, B, est_b2, true);
+  for (int k = 0; k < z.symbols; ++k) {
+    const auto& j = p.b_jobs[1][size_t(k)];
+    b_jobs[1].push_back(m.make_ul(B, est_b2, slots[1], k, j[0], j[1], j[2], rng_b));
+  }
+  for (Stream& s : b_jobs[1]) m.b.push_ok(B, s.job.desc);
+  if (with_a) {
+    m.pop_all(A);
+    for (int k = 0; k < z.symbols; ++k) {
+      for (int n = 0; n < z.a_jobs; ++n) {
+        a_jobs[1].push_back(m.make_ul(A, est_a2, slots[1], k, 0, z.a_prbs, (n + k) % 4, rng_a));
+      }
+    }
+    for (Stream& s : a_jobs[1]) {
+      if (m.b.push(A, s.job.desc).slverr) ++a_refusals;
+    }
+  }
+
+  // End of slot 1: B's packets and its slot 2 bank
+  run_until([&] { return strobe_index >= z.symbols - 1; }, uint64_t(z.symbols + 1) * z.sym, "last symbol of slot 1");
+  run_until([&] { return !m.b.packets_pending(); }, uint64_t(3 * z.sym), "tenant B packets of slot 1");
+  m.b.expect_completion(B, mtr::completion_entry(est_b2.desc.tag, mtr::ST_OK, mtr::JOB_EST, est_b2.bank.floored),
+                        "EST tenant 1 slot 2");
+  run_until([&] { return (env.read(tenant_reg(B, kCqCount)) & 0x1F) >= m.b.completions[B].size(); }, 200000,
+            "tenant B entries of slot 1");
+  BRecord rec;
+  while (!m.b.completions[B].empty()) {
+    uint32_t got = env.read(tenant_reg(B, kCqHead));
+    rec.entries.push_back(got);
+    auto want = m.b.completions[B].front();
+    m.b.completions[B].pop_front();
+    if (got != want.first) {
+      env.fail("seed " + std::to_string(p.seed) + " completion of " + want.second + ": got " + hex32(got) +
+               ", expected " + hex32(want.first));
+    }
+  }
+  if (with_a) m.pop_all(A);
+
+  // Slot 2
+  for (Stream& s : b_jobs[1]) {
+    m.track(&s);
+    m.expect(s);
+  }
+  env.advance_to(slots[0], kSymsPerSlot - 1);
+  env.strobe_in(100);
+  run_until([&] { return strobe_index >= 2 * z.symbols - 1; }, uint64_t(z.symbols + 2) * z.sym, "last symbol of slot 2");
+  run_until([&] { return !m.b.packets_pending(); }, uint64_t(3 * z.sym), "tenant B packets of slot 2");
+  run_until([&] { return (env.read(tenant_reg(B, kCqCount)) & 0x1F) >= m.b.completions[B].size(); }, 200000,
+            "tenant B entries of slot 2");
+  while (!m.b.completions[B].empty()) {
+    uint32_t got = env.read(tenant_reg(B, kCqHead));
+    rec.entries.push_back(got);
+    auto want = m.b.completions[B].front();
+    m.b.completions[B].pop_front();
+    if (got != want.first) {
+      env.fail("seed " + std::to_string(p.seed) + " completion of " + want.second + ": got " + hex32(got) +
+               ", expected " + hex32(want.first));
+    }
+  }
+  env.on_strobe = nullptr;
+  env.sink.hold_credits[A] = false;
+
+  // Latency of every B batch against the model's bound
+  mtr::LatencyAllowance allow;
+  allow.wait = mtr::first_op_bound(m.b.sz, false);
+  allow.beat_cycles = with_a ? 2 : 1;
+  size_t index = 0;
+  for (int s = 0; s < 2; ++s) {
+    for (const Stream& j : b_jobs[s]) {
+      const LlrPacket* pk = m.packet_of(B, index++);
+      if (pk == nullptr) continue;
+      rec.worst_margin = std::min(rec.worst_margin, m.check_latency(j, *pk, allow, "seed " + std::to_string(p.seed)));
+    }
+  }
+  for (const LlrPacket& pk : m.b.received_log[B]) {
+    std::vector<uint32_t> words;
+    for (const LlrBeat& beat : pk.beats) words.insert(words.end(), beat.data, beat.data + kBeatWords);
+    words.push_back(uint32_t(pk.status));
+    rec.packets.push_back(words);
+  }
+  if (with_a) {
+    std::string summary = "seed " + std::to_string(p.seed) + " tenant A: done " +
+                          std::to_string(env.read(tenant_reg(A, kCntDone))) + ", aborts";
+    static const char* names[] = {"", "malformed", "deadline", "overflow", "length", "partition", "reset", "not ready"};
+    for (int st = 1; st < 8; ++st) {
+      uint32_t n = env.read(tenant_reg(A, kCntAbort + 4 * uint32_t(st)));
+      if (n) summary += std::string(" ") + names[st] + " " + std::to_string(n);
+    }
+    summary += ", refused " + std::to_string(env.read(tenant_reg(A, kCntRefused)));
+    env.note(summary);
+  }
+  uint32_t deadline = env.read(tenant_reg(B, kCntAbort + 4 * mtr::ST_DEADLINE));
+  if (deadline != 0) env.fail("seed " + std::to_string(p.seed) + ": tenant B deadline misses " + std::to_string(deadline));
+  return rec;
+}
+
+void test_isolation(Env& env) {
+  const int count = plusarg(env, "scenarios", 1);
+  const Sizing z = sizing();
+  env.max_failures = 40 * count;
+  int mismatches = 0;
+  std::string failing;
+  for (int n = 0; n < count; ++n) {
+    const int fails_before = env.fail_count();
+    const uint64_t seed = env.seed + uint64_t(n);
+    ScenarioPlan p = plan_scenario(seed, z);
+    std::string jobs;
+    for (int s = 0; s < 2; ++s) {
+      for (const auto& j : p.b_jobs[s]) {
+        jobs += " " + std::to_string(j[0]) + "+" + std::to_string(j[1]) + "/" + std::to_string(2 * j[2] + 2);
+      }
+    }
+    env.note("scenario seed " + std::to_string(seed) + ": B jobs (first PRB + PRBs / bits)" + jobs + ", A short job " +
+             std::to_string(p.a_short_job) + " with " + std::to_string(p.a_short_count) + " vectors, malformed job " +
+             std::to_string(p.a_malformed) + ", credits held strobes " + std::to_string(p.stall_from) + " to " +
+             std::to_string(p.stall_to) + ", soft reset after strobe " + std::to_string(p.reset_strobe) + " + " +
+             std::to_string(p.reset_delay) + ", new bundle code " + std::to_string(p.a_bundle_new));
+    int refusals = 0;
+    BRecord alone = run_scenario(env, p, false, refusals);
+    BRecord shared = run_scenario(env, p, true, refusals);
+    bool same = alone.entries == shared.entries && alone.packets.size() == shared.packets.size();
+    for (size_t k = 0; same && k < alone.packets.size(); ++k) same = alone.packets[k] == shared.packets[k];
+    if (!same) {
+      ++mismatches;
+      env.fail("seed " + std::to_string(seed) + ": tenant B output differs from B alone (" +
+               std::to_string(shared.packets.size()) + " packets, " + std::to_string(alone.packets.size()) + " alone)");
+    }
+    char buf[200];
+    std::snprintf(buf, sizeof(buf),
+                  "scenario seed %llu: B %zu packets, worst margin to the latency bound %d cycles (alone %d), A refusals %d",
+                  (unsigned long long)seed, shared.packets.size(), shared.worst_margin, alone.worst_margin, refusals);
+    env.note(buf);
+    if (env.fail_count() != fails_before) failing += " " + std::to_string(seed);
+  }
+  env.note("MEASURE isolation: " + std::to_string(count) + " scenarios from seed " + std::to_string(env.seed) + ", " +
+           std::to_string(mismatches) + " with B differing from B alone, failing seeds:" +
+           (failing.empty() ? std::string(" none") : failing));
+}
+
 }  // namespace
 
 const std::vector<TestCase>& multi_tests() {
   static const std::vector<TestCase> tests = {
       {"throughput2", test_throughput2},
       {"throughput2_burst", test_throughput2_burst},
+      {"isolation", test_isolation},
   };
   return tests;
 }

@@ -29,7 +29,10 @@ TOP_CASES := \
 	ul_abort_tenant3:118 \
 	bank_shadow:119 \
 	variance_range:120 \
-	pivot_imag:121
+	pivot_imag:121 \
+	throughput2:130 \
+	throughput2_burst:131 \
+	isolation:140
 
 TOP_NAMES := $(foreach c,$(TOP_CASES),$(word 1,$(subst :, ,$(c))))
 top_seed = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_CASES))))
@@ -40,9 +43,17 @@ top-build:
 	$(call vl_build,$(TOP_DIR),mtr_top,$(TOP_PARAMS),$(TOP_SOURCES),$(TOP_VFLAGS))
 
 $(addprefix top-run-,$(TOP_NAMES)): top-run-%:
-	$(call vl_run,top/$*,$(TOP_DIR),$(call top_seed,$*),+test=$*)
+	$(call vl_run,top/$*,$(TOP_DIR),$(call top_seed,$*),+test=$* $(top_args_$*))
 
 top-run-%: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
+
+# Plusargs of a test, where it has any. The full slot and the 200 isolation
+# scenarios run from their own targets below.
+THROUGHPUT_SYMBOLS ?= 4
+ISOLATION_FULL_SCENARIOS ?= 2
+top_args_throughput2 = +symbols=$(THROUGHPUT_SYMBOLS)
+top_args_throughput2_burst = +symbols=$(THROUGHPUT_SYMBOLS)
+top_args_isolation = +scenarios=$(ISOLATION_FULL_SCENARIOS)
 
 # One build, then every test as its own run of the same binary, in parallel.
 test-top:
@@ -55,3 +66,34 @@ test-top:
 	done; \
 	grep -h 'MEASURE' $(TOP_DIR)/run_top_*.log 2>/dev/null | sed 's/^\[ *[0-9]*\] //'; \
 	echo "top-level tests: $$failed of $(words $(TOP_CASES)) failed"; [ $$failed -eq 0 ]
+
+# LAYOUT-SIZE TOP
+# The isolation scenarios run at 8 antennas and 4 layers, where one scenario
+# takes a fraction of a second, so make test holds ISOLATION_SCENARIOS of them.
+TOP_TESTS += test-top-small
+TOP_SMALL_DIR := $(BUILD)/top_small
+TOP_SMALL_PARAMS := ANT=8 LAY=4 TEN=4
+ISOLATION_SCENARIOS ?= 200
+ISOLATION_SEED := 1000
+
+.PHONY: test-top-small top-small-build test-isolation test-throughput2-slot
+
+top-small-build:
+	$(call vl_build,$(TOP_SMALL_DIR),mtr_top,$(TOP_SMALL_PARAMS),$(TOP_SOURCES),$(TOP_VFLAGS))
+
+test-top-small: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
+test-top-small:
+	@$(MAKE) --no-print-directory top-small-build
+	$(call vl_run,top_small/isolation,$(TOP_SMALL_DIR),$(ISOLATION_SEED),+test=isolation +scenarios=$(ISOLATION_SCENARIOS))
+	@grep -h 'MEASURE' $(TOP_SMALL_DIR)/run_top_small_isolation_*.log 2>/dev/null | sed 's/^\[ *[0-9]*\] //'
+
+test-isolation:
+	@$(MAKE) --no-print-directory test-top-small ISOLATION_SCENARIOS=200
+
+# The whole slot of 14 symbols of both throughput cases, at full size.
+test-throughput2-slot: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
+test-throughput2-slot:
+	@$(MAKE) --no-print-directory top-build
+	$(call vl_run,top/throughput2_slot,$(TOP_DIR),130,+test=throughput2 +symbols=14)
+	$(call vl_run,top/throughput2_burst_slot,$(TOP_DIR),131,+test=throughput2_burst +symbols=14)
+	@grep -h 'MEASURE' $(TOP_DIR)/run_top_throughput2*_slot_*.log | sed 's/^\[ *[0-9]*\] //'
