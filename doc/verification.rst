@@ -42,11 +42,15 @@ also has a double-precision counterpart.
      - ``pack_llrs``
      - ``llr_m`` beats with TLAST, TUSER and TDEST
    * - scheduler
-     - ``validate_push``, ``job_cost``, ``job_batch_list``, ``bank_words``,
-       ``record_addr``, ``completion_entry``, ``error_entry``,
-       ``wait_bound``
-     - push codes in rule order, charges per interval and slot, batch
-       split, entry words
+     - ``validate_push``, ``job_cost``, ``batch_cost``, ``job_batch_list``,
+       ``bank_words``, ``record_addr``, ``completion_entry``,
+       ``error_entry``
+     - push codes in rule order, charges per executed interval and slot,
+       batch split, entry words
+   * - scheduler timing
+     - ``turn_cycles``, ``reserved_wait_bound``, ``first_op_bound``,
+       ``ul_latency_bound``
+     - latest cycle of every batch's last LLR on ``llr_m``
    * - cmem banks
      - ``BankTable``, ``bind_status``
      - claim, ready, cancel, bind and release of one tenant's two banks,
@@ -177,6 +181,99 @@ watchdog.
    * - lockstep
      - misaligned antenna lanes and dropped ``lay_s`` beats
 
+Multi-tenant tests
+------------------
+
+These tests run two tenants on one block, each with its own partitions and
+its own seeded data. Antenna vectors are queued per tenant with the cycle
+from which each may be presented, and the lanes take the due tenants round
+robin. The accept cycle of every vector is kept, so latencies are measured
+at the ports.
+
+The latency bound of an UL job comes from the model (``ul_latency_bound``).
+A batch is ready when its last vector is accepted, and no earlier than the
+previous batch of its job has issued. Its last op issues within the first-op
+bound plus its cost, where the first-op bound is the wait bound of the
+scheduling section with no ADMM load, (TEN + 1) x TURN, plus one more TURN
+(288 cycles at both sizes). The beat that holds the batch's last LLR leaves
+``llr_m`` within a further 64 cycles for the apply, demap and egress
+pipeline, and after every earlier beat of the packet, each of which may wait
+one cycle per tenant sharing ``llr_m``. The 64 cycles are a testbench
+allowance, because the specification gives no fixed pipeline latency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - size
+     - what it covers
+   * - throughput2, throughput2_burst
+     - full
+     - two 273-PRB carriers at 16 layers and 256-QAM, 10% TREADY low,
+       vectors interleaved at 0.385 per cycle each or each symbol in one
+       burst at one vector per cycle; the last LLR of every symbol against
+       11,400 cycles from its first subcarrier
+   * - isolation
+     - layout, full
+     - seeded scenarios, each run twice (tenant B alone, then with tenant A)
+   * - stall_deadline
+     - full
+     - tenant B's credits withheld from 300 cycles before the deadline of
+       its job to 300 cycles after it, tenant A streaming
+
+In every isolation scenario tenant B runs one UL job per symbol for three
+symbols of two slots, with seeded PRB ranges and modulations, on its own
+seeded data. Tenant A, in the second run only, pushes its EST jobs and fills
+its reservation with UL jobs at 0.6 vectors per cycle. One of its jobs gets
+only part of its vectors and runs into its deadline, one is pushed with a
+layer count that its bank does not have, and three malformed descriptors
+are pushed at random symbols. Its credits are withheld over a seeded range
+of symbols, its bundle and layer count change at the boundary of the two
+slots, and a soft reset hits it at a seeded cycle. B's packets and
+completion entries must equal the model and the run of B alone, B must
+miss no deadline, and every batch of B must meet its latency bound. Each
+scenario prints its plan, tenant A's outcome counters and B's smallest
+margin to the bound, and every miss and mismatch is printed with the
+scenario seed.
+
+Where the tests run:
+
+* ``make test`` runs the full-size tests with four symbols of the
+  throughput cases and two isolation scenarios, and runs
+  ``ISOLATION_SCENARIOS`` (50) isolation scenarios on a second top built at
+  the layout size (8 antennas, 4 layers, 4 tenants), which takes about a
+  minute.
+* ``make test-throughput2-slot`` runs both throughput cases over a whole
+  slot of 14 symbols (about 80 seconds each).
+* ``make test-isolation`` runs all 200 scenarios at the layout size, seeds
+  1000 to 1199 (about four minutes).
+
+.. list-table::
+   :header-rows: 1
+
+   * - measurement
+     - target
+     - result
+     - make target
+   * - last LLR after the first subcarrier, two carriers, interleaved at the
+       FFT rate, 14 symbols
+     - 11,400 cycles
+     - 11,048 to 11,137 cycles
+     - ``make test-throughput2-slot``
+   * - the same, each symbol in one burst
+     - 11,400 cycles
+     - 11,041 to 11,149 cycles
+     - ``make test-throughput2-slot``
+   * - isolation scenarios with tenant B identical to B alone, no deadline
+       miss and every batch within its bound
+     - 200 of 200
+     - 140 of 200; the other 60 fire the demapper assertion
+       ``a_swap_ready`` in the run with tenant A, and B's LLRs differ
+     - ``make test-isolation``
+
+In the 140 passing scenarios the smallest margin of a B batch to its latency
+bound was 164 cycles.
+
 Cover points
 ------------
 
@@ -202,9 +299,10 @@ Not yet covered
 * ADMM and AUTO records, the AUTO choice and the ZF precoder are not
   specified bit by bit, so the model stops there. The RZF double path is
   checked by Python only.
-* The model does not time anything: arbitration order, the latency bound
-  and deadline aborts are checked by the harness from cycle counts, with
-  ``wait_bound`` as the limit.
+* The model does not time anything beyond the latency bound: arbitration
+  order and deadline aborts are checked by the harness from cycle counts.
+  ``wait_bound`` still gives the round-robin bound of the earlier
+  scheduling rules, which the model self-test checks.
 * ``AdmitState`` only counts what a push can see. The caller lowers its
   queue and completion counts when jobs activate and entries are popped.
 

@@ -507,6 +507,108 @@ void test_isolation(Env& env) {
            (failing.empty() ? std::string(" none") : failing));
 }
 
+// EGRESS STALL ACROSS A DEADLINE, OTHER TENANT LOADED
+// Tenant B's credits are withheld from 300 cycles before the deadline of its
+// first job to 300 cycles after it. The job ends OK or DEADLINE, whichever the
+// stall decides, and its packet must equal the model's for the LLRs it holds.
+// B's next job and every job of tenant A must match the model exactly.
+void test_stall_deadline(Env& env) {
+  Multi m(env);
+  const int A = 0, B = 1;
+  const int sym = kFullSize ? 11400 : 3000;
+  const int deadline = kFullSize ? 2000 : 700;
+  const int b_prbs = kFullSize ? 48 : 16;
+  const int a_prbs = kFullSize ? 96 : 24;
+  m.bring_up(0x3, sym, [&](int t, mtr::TenantCfg& c) {
+    c.nprb = t == B ? b_prbs : a_prbs;
+    c.ul_deadline = uint16_t(t == B ? deadline : 2 * sym);
+    if (t == B) c.egr_size = 64;
+  });
+  m.b.scored[B] = false;
+  const int s1 = (env.slot() + 1) & 0xFF;
+  mtr::Rng rng_a(env.seed * 3 + 1), rng_b(env.seed * 3 + 2);
+  const int lay = kLay;
+  EstJob est_a = m.make_est(A, s1, lay, 0xF, 0, a_prbs, rng_a);
+  EstJob est_b = m.make_est(B, s1, lay, 0xF, 0, b_prbs, rng_b);
+  start_est(m, A, est_a, true);
+  start_est(m, B, est_b, true);
+  finish_est(m, {{A, &est_a}, {B, &est_b}}, 200000);
+
+  std::vector<Stream> a_jobs, b_jobs;
+  for (int k = 0; k < 2; ++k) a_jobs.push_back(m.make_ul(A, est_a, s1, k, 0, a_prbs, mtr::MOD_QAM256, rng_a));
+  b_jobs.push_back(m.make_ul(B, est_b, s1, 0, 0, b_prbs, mtr::MOD_QAM256, rng_b));
+  b_jobs.push_back(m.make_ul(B, est_b, s1, 1, 0, b_prbs / 2, mtr::MOD_QPSK, rng_b));
+  for (Stream& s : a_jobs) {
+    m.track(&s);
+    m.expect(s);
+    m.b.push_ok(A, s.job.desc);
+  }
+  for (Stream& s : b_jobs) {
+    m.track(&s);
+    m.b.push_ok(B, s.job.desc);
+  }
+  uint64_t strobe0 = 0;
+  env.on_strobe = [&](int slot, int symbol, uint64_t cycle) {
+    if (slot != s1 || symbol > 1) return;
+    if (symbol == 0) strobe0 = cycle;
+    m.schedule(a_jobs[size_t(symbol)], cycle + 16, 0.39);
+    m.schedule(b_jobs[size_t(symbol)], cycle + 17, 0.39);
+  };
+  env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
+  env.strobe_in(100);
+  env.wait_until([&] { return strobe0 != 0; }, 2000, "first symbol");
+  env.wait_until([&] { m.b.check_packets(); return env.cycle() >= strobe0 + deadline - 300; }, 20000, "stall start");
+  env.sink.hold_credits[B] = true;
+  env.note("tenant B credits held");
+  env.wait_until([&] { m.b.check_packets(); return env.cycle() >= strobe0 + deadline + 300; }, 20000, "stall end");
+  env.sink.hold_credits[B] = false;
+  env.note("tenant B credits released");
+  env.wait_until([&] { m.b.check_packets(); return m.b.received_log[B].size() >= 2 && !m.b.packets_pending(); },
+                 uint64_t(4 * sym), "packets of both tenants");
+  env.on_strobe = nullptr;
+
+  // B's first packet against the model at the vector count it holds
+  int status0 = -1;
+  if (m.b.received_log[B].size() >= 2) {
+    const LlrPacket& p = m.b.received_log[B][0];
+    status0 = p.status;
+    const UlJob& j = b_jobs[0].job;
+    bool matched = false;
+    int held = -1;
+    for (size_t n = 0; n <= j.y.size() && !matched; ++n) {
+      std::vector<mtr::CVec> part(j.y.begin(), j.y.begin() + long(n));
+      if (status0 == mtr::ST_OK && n != j.y.size()) continue;
+      mtr::UlResult r = mtr::ul_job(m.b.sz, j.desc, m.b.cfg[B], est_b.bank, part, B, status0);
+      if (r.beats.size() != p.beats.size()) continue;
+      bool same = true;
+      for (size_t k = 0; k < r.beats.size() && same; ++k) {
+        for (int w = 0; w < kBeatWords && same; ++w) same = p.beats[k].data[w] == uint32_t(r.beats[k].data.get(32 * w, 32));
+        same = same && p.beats[k].last == r.beats[k].last && p.beats[k].user == r.beats[k].user;
+      }
+      if (same) {
+        matched = true;
+        held = int(n);
+      }
+    }
+    env.note("tenant B first job ended with status " + std::to_string(status0) + ", packet of " +
+             std::to_string(p.beats.size()) + " beats, LLRs of " + std::to_string(held) + " vectors");
+    if (!matched) env.fail("tenant B first packet matches the model at no vector count");
+    if (status0 != mtr::ST_OK && status0 != mtr::ST_DEADLINE) env.fail("tenant B first job status " + std::to_string(status0));
+    const UlJob& j1 = b_jobs[1].job;
+    const LlrPacket& p1 = m.b.received_log[B][1];
+    bool same = p1.beats.size() == j1.expected.beats.size();
+    for (size_t k = 0; same && k < p1.beats.size(); ++k) {
+      for (int w = 0; w < kBeatWords && same; ++w) same = p1.beats[k].data[w] == uint32_t(j1.expected.beats[k].data.get(32 * w, 32));
+    }
+    if (!same) env.fail("tenant B second packet differs from the model");
+  }
+  m.b.expect_completion(B, mtr::completion_entry(b_jobs[0].job.desc.tag, status0 < 0 ? 0 : status0, mtr::JOB_UL, 0),
+                        "tenant B first job");
+  m.b.expect_completion(B, b_jobs[1].job.expected.completion, "tenant B second job");
+  m.b.check_completions(B, 20000);
+  m.b.check_completions(A, 20000);
+}
+
 }  // namespace
 
 const std::vector<TestCase>& multi_tests() {
@@ -514,6 +616,7 @@ const std::vector<TestCase>& multi_tests() {
       {"throughput2", test_throughput2},
       {"throughput2_burst", test_throughput2_burst},
       {"isolation", test_isolation},
+      {"stall_deadline", test_stall_deadline},
   };
   return tests;
 }

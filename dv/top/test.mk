@@ -32,7 +32,8 @@ TOP_CASES := \
 	pivot_imag:121 \
 	throughput2:130 \
 	throughput2_burst:131 \
-	isolation:140
+	isolation:140 \
+	stall_deadline:141
 
 TOP_NAMES := $(foreach c,$(TOP_CASES),$(word 1,$(subst :, ,$(c))))
 top_seed = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_CASES))))
@@ -68,12 +69,12 @@ test-top:
 	echo "top-level tests: $$failed of $(words $(TOP_CASES)) failed"; [ $$failed -eq 0 ]
 
 # LAYOUT-SIZE TOP
-# The isolation scenarios run at 8 antennas and 4 layers, where one scenario
-# takes a fraction of a second, so make test holds ISOLATION_SCENARIOS of them.
+# The isolation scenarios run at 8 antennas and 4 layers, where a scenario
+# of two runs takes about a second, so make test holds ISOLATION_SCENARIOS of them.
 TOP_TESTS += test-top-small
 TOP_SMALL_DIR := $(BUILD)/top_small
 TOP_SMALL_PARAMS := ANT=8 LAY=4 TEN=4
-ISOLATION_SCENARIOS ?= 200
+ISOLATION_SCENARIOS ?= 50
 ISOLATION_SEED := 1000
 
 .PHONY: test-top-small top-small-build test-isolation test-throughput2-slot
