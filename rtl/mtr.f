@@ -7,8 +7,15 @@ rtl/common/mtr_rsqrt.v
 rtl/common/mtr_rst_sync.v
 rtl/common/mtr_sram_1r1w.v
 rtl/common/mtr_sram_1rw.v
+rtl/admm/mtr_admm.v
+rtl/admm/mtr_admm_box.v
+rtl/admm/mtr_admm_issue.v
+rtl/admm/mtr_admm_queue.v
+rtl/admm/mtr_admm_wb.v
 rtl/apply/mtr_apply.v
 rtl/apply/mtr_apply_tile.v
+rtl/apply/mtr_apply_pf.v
+rtl/apply/mtr_apply_out.v
 rtl/cmem/mtr_cmem.v
 rtl/cmem/mtr_cmem_banks.v
 rtl/csr/mtr_csr.v
@@ -17,14 +24,20 @@ rtl/csr/mtr_csr_page.v
 rtl/demap/mtr_demap.v
 rtl/demap/mtr_demap_layer.v
 rtl/demap/mtr_demap_param.v
+rtl/dlout/mtr_dlout.v
+rtl/dlout/mtr_dlout_round.v
 rtl/filt/mtr_filt.v
 rtl/filt/mtr_filt_inv.v
 rtl/filt/mtr_filt_out.v
 rtl/filt/mtr_filt_prod.v
+rtl/filt/mtr_filt_gain.v
+rtl/filt/mtr_filt_quant.v
 rtl/gram/mtr_gram.v
 rtl/gram/mtr_gram_norm.v
 rtl/gram/mtr_gram_rank.v
+rtl/gram/mtr_gram_zf.v
 rtl/io/mtr_io.v
+rtl/io/mtr_io_dlpkt.v
 rtl/io/mtr_io_dlq.v
 rtl/io/mtr_io_egress.v
 rtl/io/mtr_io_ingress.v

@@ -61,7 +61,7 @@ int record_addr(const Sizes& sz, int bank_base, const Desc& bank_job, const Tena
 
 // COST
 
-static uint32_t batch_cost(const Sizes& sz, int kind, int v, int iter) {
+uint32_t batch_cost(const Sizes& sz, int kind, int v, int iter) {
   const int pm = prefetch_cycles(sz, KIND_MMSE);
   const int pa = prefetch_cycles(sz, KIND_ADMM);
   if (kind == KIND_ADMM) return std::max(v, pa) + iter * std::max((v + 3) / 4, kTileRoundTrip);
@@ -96,6 +96,54 @@ uint32_t wait_bound(const Sizes& sz) {
   return static_cast<uint32_t>((sz.ten + 1) * std::max(48, pf_lead) + pf_lead);
 }
 
+int turn_cycles(const Sizes& sz) { return std::max(48, prefetch_cycles(sz, KIND_ADMM) + 7); }
+
+uint32_t reserved_wait_bound(const Sizes& sz, bool admm_load) {
+  const int tile = admm_load ? 8 * 12 * (3 * sz.ten - 1) : 0;
+  return static_cast<uint32_t>((sz.ten + 1) * turn_cycles(sz) + tile);
+}
+
+uint32_t first_op_bound(const Sizes& sz, bool admm_load) {
+  return reserved_wait_bound(sz, admm_load) + static_cast<uint32_t>(turn_cycles(sz));
+}
+
+// LATENCY BOUND OF AN UL JOB
+
+// A batch is ready once its last vector is in, and no earlier than its
+// predecessor's last op, because a tenant's batches issue in order. Its last
+// op then follows within the wait plus its own cost. The beat holding its last
+// LLR leaves after the pipeline delay and after every earlier beat of the
+// packet, each taking at most beat_cycles on llr_m.
+std::vector<BatchBound> ul_latency_bound(const Sizes& sz, const Desc& d, const TenantCfg& cfg,
+                                         const std::vector<uint64_t>& vector_cycle,
+                                         const LatencyAllowance& allow) {
+  std::vector<BatchBound> out;
+  const int kind = d.type == JOB_DL ? KIND_ZF : d.kind;
+  const int64_t bits_per_vec = 6LL * d.layers * mod_bits(d.mod);
+  const int beat_w = sz.llr_beat_w();
+  uint64_t issued = 0;
+  uint64_t beat_out = 0;
+  int beats_out = 0;
+  for (const Batch& b : job_batch_list(d, cfg)) {
+    BatchBound bb;
+    bb.first_vec = b.first_vec;
+    bb.nvec = b.nvec;
+    const size_t last = size_t(b.first_vec + b.nvec - 1);
+    bb.ready = last < vector_cycle.size() ? vector_cycle[last] : 0;
+    const uint32_t cost = batch_cost(sz, kind == KIND_AUTO ? KIND_ADMM : kind, b.nvec, d.iter);
+    issued = std::max(bb.ready, issued) + allow.wait + cost;
+    bb.issued = issued;
+    const int64_t bits = bits_per_vec * (b.first_vec + b.nvec);
+    bb.last_beat = int((bits + beat_w - 1) / beat_w) - 1;
+    const int new_beats = bb.last_beat + 1 - beats_out;
+    beat_out = std::max(issued + allow.pipe, beat_out) + uint64_t(new_beats) * allow.beat_cycles;
+    beats_out = bb.last_beat + 1;
+    bb.out = beat_out;
+    out.push_back(bb);
+  }
+  return out;
+}
+
 // TIME
 
 void AdmitState::strobe(bool slot_stb) {
@@ -123,7 +171,7 @@ static int popcount4(unsigned m) {
   return n;
 }
 
-int validate_push(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const HostCfg&, AdmitState& st) {
+int validate_push(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const HostCfg& host, AdmitState& st) {
   if (!cfg.enabled || st.in_reset) return VE_DISABLED;
   if (d.type == 3) return VE_TYPE;
   if (d.nprb == 0 || d.prb0 + d.nprb > cfg.nprb) return VE_PRB;
@@ -153,7 +201,8 @@ int validate_push(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Ho
     const int64_t half = (static_cast<int64_t>(cfg.cmem_limit) - cfg.cmem_base) / 2;
     if (bank_words(sz, d, cfg) > half) return VE_CMEM;
   }
-  const int64_t interval = d.type == JOB_DL ? t - 1 : t;
+  int64_t interval = t;
+  if (d.type == JOB_DL) interval = cfg.dl_lead < host.sym_cycles ? t - 1 : t - 2;
   const uint32_t cost = job_cost(sz, d, cfg);
   if (d.type != JOB_EST) {
     auto it = st.charge.find(interval);
