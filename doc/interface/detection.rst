@@ -229,6 +229,10 @@ word and ``ap_sch_pf_kind`` the header's kind. A record of any other kind
 is read without the side slot. A faulted header reads as kind 0
 (``KIND_MMSE``).
 
+* A prefetch runs from the cycle after its accept until its last word has
+  returned. ``ap_sch_pf_tready`` is therefore high in the cycle of
+  ``ap_sch_pf_done`` of an MMSE or ZF record when the tile shadow set is
+  free.
 * ``ap_sch_pf_ready`` is high while no prefetch runs and the full shadow set
   is free.
 * ``ap_sch_pf_tready`` is high while no prefetch runs and the tile shadow
