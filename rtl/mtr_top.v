@@ -1128,8 +1128,7 @@ module mtr_top #(
       .ap_dm_hdr_valid  (ap_dm_hdr_valid),
       .ap_dm_hdr        (ap_dm_hdr),
       .ap_dm_hdr_tenant (ap_dm_hdr_tenant),
-      // driven by mtr_apply
-      .ap_dm_hdr_aslot  (1'b0),
+      .ap_dm_hdr_aslot  (ap_dm_hdr_aslot),
       .ap_dm_valid      (ap_dm_valid),
       .ap_dm_meta       (ap_dm_meta),
       .ap_dm_x          (ap_dm_x),
@@ -1169,22 +1168,17 @@ module mtr_top #(
       .adm_ap_tile_first   (adm_ap_tile_first),
       .adm_ap_tile_tag     (adm_ap_tile_tag),
       .adm_ap_u            (adm_ap_u),
-      // driven by mtr_apply
-      .ap_adm_valid        (1'b0),
-      // driven by mtr_apply
-      .ap_adm_tag          ({ADM_TAG_W{1'b0}}),
-      // driven by mtr_apply
-      .ap_adm_x            ({TVEC_W{1'b0}}),
+      .ap_adm_valid        (ap_adm_valid),
+      .ap_adm_tag          (ap_adm_tag),
+      .ap_adm_x            (ap_adm_x),
       .ap_dm_valid         (ap_dm_valid),
       .ap_dm_meta          (ap_dm_meta),
       .ap_dm_x             (ap_dm_x),
-      // driven by mtr_apply
-      .ap_dm_busy_next     (1'b0),
+      .ap_dm_busy_next     (ap_dm_busy_next),
       .ap_dm_hdr_valid     (ap_dm_hdr_valid),
       .ap_dm_hdr           (ap_dm_hdr),
       .ap_dm_hdr_tenant    (ap_dm_hdr_tenant),
-      // driven by mtr_apply
-      .ap_dm_hdr_aslot     (1'b0),
+      .ap_dm_hdr_aslot     (ap_dm_hdr_aslot),
       .adm_dm_valid        (adm_dm_valid),
       .adm_dm_meta         (adm_dm_meta),
       .adm_dm_x            (adm_dm_x),

@@ -1,6 +1,7 @@
 // mtr_admm between an emulated scheduler and array: every modulation and K = 1 to 8, batches of
 // 12 to 48 vectors filling while others iterate, random demapper back-pressure and soft resets.
-// Final vectors are compared with the reference model, the tile ops are computed by its apply.
+// The emulated array computes the tile ops and the final vectors are compared with the
+// reference model.
 
 #include <algorithm>
 #include <cinttypes>
@@ -16,7 +17,6 @@
 #include "Vmtr_admm.h"
 #include "verilated.h"
 #include "../../model/mtr_model.h"
-#include "tb_admm_ref.h"
 
 namespace {
 
@@ -28,7 +28,6 @@ constexpr int kSlots = kTen * 2;
 constexpr int kLvecW = kLay * 32;
 constexpr int kTvecW = kTiles * kLvecW;
 constexpr int kCmemW = 64 * kLay;
-constexpr int kBetaLsb = 64 + 32 * kLay;
 constexpr int kFullLatency = 9;   // full op issue to ap_dm_valid
 constexpr int kTileLatency = 7;   // tile op to ap_adm_valid
 constexpr int kTileRoundTrip = 12;
@@ -59,30 +58,7 @@ mtr::Bits get_bits(const W& wide, int width) {
   return b;
 }
 
-struct TileSet {
-  mtr::CMat a;  // LAY x LAY, entry (i, j) at i LAY + j
-  int tshift = 0;
-};
-
-// Tile op through the model's apply on a square record. A layout-size tile is padded to eight
-// antennas, the smallest record the model packs, with zero coefficients in the extra columns.
-constexpr int kTileAnt = kLay >= 8 ? kLay : 8;
-
-mtr::CVec tile_op(const TileSet& set, const mtr::CVec& u) {
-  const mtr::Sizes sz{kTileAnt, kLay, kTen};
-  mtr::Header h;
-  h.layers = kLay;
-  h.shift = set.tshift;
-  h.mu.assign(kLay, 0);
-  h.v.assign(kLay, 0);
-  mtr::CMat w(static_cast<size_t>(kLay) * kTileAnt);
-  for (int i = 0; i < kLay; ++i) {
-    for (int j = 0; j < kLay; ++j) w[i * kTileAnt + j] = set.a[i * kLay + j];
-  }
-  mtr::CVec y(kTileAnt);
-  for (int j = 0; j < kLay; ++j) y[j] = u[j];
-  return mtr::apply(sz, mtr::record_pack(sz, h, w), y, kLay);
-}
+mtr::Sizes sizes() { return mtr::Sizes{kAnt, kLay, kTen}; }
 
 struct Batch {
   int id = 0;
@@ -94,11 +70,10 @@ struct Batch {
   int iter = 1;
   int nvec = 48;
   bool last_job = false;
-  TileSet set;
+  mtr::TileSet set;
   uint32_t beta = 0;
   std::vector<mtr::CVec> mf;  // matched filter outputs, the u scale
   std::vector<mtr::CVec> expect;
-  bool have_expect = false;
   bool cancelled = false;
   int received = 0;
   int mf_sent = 0;
@@ -116,7 +91,6 @@ class Bench {
   uint64_t compared = 0;
   uint64_t tile_ops = 0;
   int gapless = 0;
-  bool reference_missing = false;
 
   void fail(const std::string& what) {
     if (failures < 20) std::printf("FAIL %s (cycle %" PRIu64 ")\n", what.c_str(), cycle_);
@@ -177,17 +151,9 @@ class Bench {
       b.mf.push_back(m);
     }
 
-    AdmmRefBatch ref;
-    ref.lay = kLay;
-    ref.layers = b.layers;
-    ref.mod = b.mod;
-    ref.iter = b.iter;
-    ref.beta = b.beta;
-    ref.a = b.set.a;
-    ref.tshift = b.set.tshift;
-    ref.mf = b.mf;
-    b.have_expect = admm_reference(ref, b.expect);
-    if (!b.have_expect) reference_missing = true;
+    for (const auto& m : b.mf) {
+      b.expect.push_back(mtr::admm_iterate(sizes(), b.set, m, b.beta, b.mod, b.iter).out);
+    }
     return b;
   }
 
@@ -273,8 +239,9 @@ class Bench {
           h.layers = b.layers;
           h.mu.assign(kLay, 0);
           h.v.assign(kLay, 0);
-          mtr::Bits word = mtr::header_pack(mtr::Sizes{kAnt, kLay, kTen}, h);
-          word.set(kBetaLsb, 24, b.beta);
+          h.beta = b.beta;
+          h.tshift = b.set.tshift;
+          const mtr::Bits word = mtr::header_pack(sizes(), h);
           top_->ap_dm_hdr_valid = 1;
           top_->ap_dm_hdr_tenant = b.tenant;
           top_->ap_dm_hdr_aslot = slot;
@@ -357,7 +324,7 @@ class Bench {
         for (int t = 0; t < kTiles; ++t) {
           mtr::Bits lane(kLvecW);
           for (int i = 0; i < kLvecW; i += 32) lane.set(i, 32, u.get(t * kLvecW + i, 32));
-          const mtr::CVec xt = tile_op(p.set, mtr::unpack_cvec16(lane, kLay));
+          const mtr::CVec xt = mtr::tile_apply(sizes(), p.set, mtr::unpack_cvec16(lane, kLay));
           const mtr::Bits packed = mtr::pack_cvec16(xt);
           for (int i = 0; i < kLvecW; i += 32) x.set(t * kLvecW + i, 32, packed.get(i, 32));
         }
@@ -422,7 +389,7 @@ class Bench {
   struct PendingTile {
     uint64_t cycle = 0;
     int tag = 0;
-    TileSet set;
+    mtr::TileSet set;
   };
 
   static int batch_meta(const Batch& b) {
@@ -476,7 +443,7 @@ class Bench {
     for (int k = 0; k < kLay; ++k) {
       if (std::abs(got[k].re) > box || std::abs(got[k].im) > box) fail("final value outside the box");
     }
-    if (b->have_expect) {
+    {
       ++compared;
       if (got != b->expect[v]) {
         for (int k = 0; k < kLay; ++k) {
@@ -519,8 +486,8 @@ class Bench {
   std::map<uint64_t, FullResult> full_results_;
   std::map<uint64_t, TileResult> tile_results_;
   std::deque<PendingTile> pending_tiles_;
-  TileSet tile_shadow_;
-  TileSet tile_active_;
+  mtr::TileSet tile_shadow_;
+  mtr::TileSet tile_active_;
   int first_ops_ = 0;
   std::vector<uint64_t> tile_cycles_;
   std::vector<uint64_t> first_cycles_;
@@ -578,9 +545,6 @@ int main(int argc, char** argv) {
   }
   std::printf("soft reset: %" PRIu64 " vectors in all\n", bench.vectors);
 
-  if (bench.reference_missing) {
-    bench.fail("the bit-accurate ADMM reference model is not in dv/model yet, final values unchecked");
-  }
   if (bench.vectors == 0) bench.fail("no final vector");
   if (bench.failures == 0) {
     std::printf("PASS mtr_admm %" PRIu64 " final vectors bit-exact\n", bench.compared);
