@@ -14,7 +14,7 @@ TOL = 1e-9
 
 def read_dump(text):
     lines = iter(text.splitlines())
-    cases, qam = [], {}
+    cases, qam, fixed = [], {}, []
 
     def matrix(header):
         name, rows, cols = header.split()
@@ -33,11 +33,18 @@ def read_dump(text):
                 name, value = reader(next(lines))
                 case[name] = value
             cases.append(case)
+        elif line.startswith("fixed"):
+            f = line.split()
+            group = {f[i]: int(f[i + 1]) for i in range(2, len(f), 2)}
+            for _ in range(5):
+                name, n = next(lines).split()
+                group[name] = np.array([[int(v) for v in next(lines).split()] for _ in range(int(n))], dtype=np.int64)
+            fixed.append(group)
         elif line.startswith("qam"):
             mod = int(line.split()[1])
             _, points = matrix(next(lines))
             qam[mod] = points[:, 0]
-    return cases, qam
+    return cases, qam, fixed
 
 
 def active(case):
@@ -106,6 +113,46 @@ def check_admm(case):
     return max(err, sinr_err)
 
 
+BOX = [2896, 3886, 4424, 4712]
+
+
+def round_shift(v, s):
+    return v if s == 0 else (v + (1 << (s - 1))) >> s
+
+
+def sat16(v):
+    return np.clip(v, -32768, 32767)
+
+
+def cmul_sum(w, v, shift):
+    """sat16(round(sum_j w[i][j] v[j] >> shift)) on I and Q, w as (rows, cols, 2) and v as (cols, 2)."""
+    re = w[:, :, 0] @ v[:, 0] - w[:, :, 1] @ v[:, 1]
+    im = w[:, :, 0] @ v[:, 1] + w[:, :, 1] @ v[:, 0]
+    return np.stack([sat16(round_shift(re, shift)), sat16(round_shift(im, shift))], axis=1)
+
+
+def check_fixed_admm(group):
+    ant, lay, layers = group["ant"], group["lay"], group["layers"]
+    w = group["w"].reshape(lay, ant, 2)
+    a = group["a"].reshape(lay, lay, 2)
+    m = cmul_sum(w, group["y"], group["shift"])
+    m[layers:] = 0
+    box = BOX[group["mod"]]
+    lam = np.zeros_like(m)
+    d = np.zeros_like(m)
+    for i in range(1, group["iter"] + 1):
+        u = sat16(m + round_shift(group["beta"] * d, 22))
+        x = cmul_sum(a, u, group["tshift"])
+        if i == group["iter"]:
+            out = np.clip(x, -box, box)
+            break
+        wv = x + lam
+        z = np.clip(wv, -box, box)
+        lam = sat16(wv - z)
+        d = z - lam
+    return np.array_equal(m, group["m"]) and np.array_equal(out, group["out"])
+
+
 def check_qam(qam):
     worst = 0.0
     for mod, name in enumerate(MOD_NAMES):
@@ -126,7 +173,7 @@ def main():
     if not dump.rstrip().endswith("end"):
         print("FAIL crosscheck (truncated model dump)")
         return 1
-    data, qam = read_dump(dump)
+    data, qam, fixed = read_dump(dump)
     status = 0
 
     mmse = max(check_mmse(c) for c in data)
@@ -137,6 +184,12 @@ def main():
         verdict = "PASS" if worst < TOL else "FAIL"
         status |= verdict == "FAIL"
         print(f"{verdict} crosscheck {name}: {len(data)} cases, worst relative error {worst:.2e} (limit {TOL:g})")
+
+    exact = sum(check_fixed_admm(g) for g in fixed)
+    verdict = "PASS" if fixed and exact == len(fixed) else "FAIL"
+    status |= verdict == "FAIL"
+    print(f"{verdict} crosscheck fixed-point ADMM matched filter, tile ops and iterations in NumPy integers: "
+          f"{exact} of {len(fixed)} groups bit-exact")
 
     if len(qam) != 4:
         print("FAIL crosscheck QAM labels (model dump has no constellations)")

@@ -52,6 +52,39 @@ int main(int argc, char** argv) {
     put_mat("admm", ar.out, sz.lay, 1);
     put_vec("admm_sinr", af.sinr, layers);
   }
+  // Fixed-point ADMM groups: matched filter, tile set and iterations, for a bit-exact check.
+  for (int c = 0; c < cases / 4; ++c) {
+    Sizes sz = c % 2 ? layout_sizes() : full_sizes();
+    const int layers = 1 + rng.below(sz.lay);
+    const double amp = 300.0 + 3000.0 * rng.uniform();
+    const CMat h = mask_h(sz, quantize16(rayleigh(rng, sz.ant, sz.lay), amp), 0xF, layers);
+    const uint32_t rho = static_cast<uint32_t>(amp * amp * sz.ant * std::pow(10.0, -(5 + rng.below(25)) / 10.0));
+    const LdlOut l = ldl(sz, gram(sz, h, 0xF, layers, rho, 0), layers);
+    FiltParams p;
+    p.kind = KIND_ADMM;
+    p.layers = layers;
+    p.rho = rho;
+    const Record rec = filt(sz, l, h, p);
+    const Header hd = header_unpack(sz, rec.words[0]);
+    const TileSet t = tile_set(sz, rec);
+    const int mod = rng.below(4), iterations = 1 + rng.below(8);
+    CVec y(sz.ant);
+    for (auto& e : y) e = CInt{rng.below(20000) - 10000, rng.below(20000) - 10000};
+    const CVec m = apply(sz, rec, y, layers);
+    const AdmmTrace tr = admm_iterate(sz, t, m, hd.beta, mod, iterations);
+    std::printf("fixed %d ant %d lay %d layers %d shift %d tshift %d beta %lld mod %d iter %d\n", c, sz.ant, sz.lay,
+                layers, hd.shift, t.tshift, static_cast<long long>(hd.beta), mod, iterations);
+    const CMat w = record_coefs(sz, rec);
+    auto put_int = [](const char* name, const CVec& v) {
+      std::printf("%s %zu\n", name, v.size());
+      for (const CInt& e : v) std::printf("%lld %lld\n", static_cast<long long>(e.re), static_cast<long long>(e.im));
+    };
+    put_int("w", w);
+    put_int("a", t.a);
+    put_int("y", y);
+    put_int("m", m);
+    put_int("out", tr.out);
+  }
   for (int mod = 0; mod < 4; ++mod) {
     int n = 1 << mod_bits(mod);
     DMat points(n);
