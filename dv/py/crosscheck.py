@@ -14,7 +14,7 @@ TOL = 1e-9
 
 def read_dump(text):
     lines = iter(text.splitlines())
-    cases, qam, fixed = [], {}, []
+    cases, qam, fixed, downlink = [], {}, [], []
 
     def matrix(header):
         name, rows, cols = header.split()
@@ -33,18 +33,18 @@ def read_dump(text):
                 name, value = reader(next(lines))
                 case[name] = value
             cases.append(case)
-        elif line.startswith("fixed"):
+        elif line.startswith("fixed") or line.startswith("dl"):
             f = line.split()
             group = {f[i]: int(f[i + 1]) for i in range(2, len(f), 2)}
-            for _ in range(5):
+            for _ in range(5 if f[0] == "fixed" else 4):
                 name, n = next(lines).split()
                 group[name] = np.array([[int(v) for v in next(lines).split()] for _ in range(int(n))], dtype=np.int64)
-            fixed.append(group)
+            (fixed if f[0] == "fixed" else downlink).append(group)
         elif line.startswith("qam"):
             mod = int(line.split()[1])
             _, points = matrix(next(lines))
             qam[mod] = points[:, 0]
-    return cases, qam, fixed
+    return cases, qam, fixed, downlink
 
 
 def active(case):
@@ -153,6 +153,19 @@ def check_fixed_admm(group):
     return np.array_equal(m, group["m"]) and np.array_equal(out, group["out"])
 
 
+def check_downlink(group):
+    ant, lay, layers = group["ant"], group["lay"], group["layers"]
+    w = group["w"].reshape(lay, ant, 2).transpose(1, 0, 2)
+    s = group["s"].copy()
+    s[layers:] = 0
+    y = cmul_sum(w, s, group["shift"])
+    g = group["g"]
+    p_re = y[:, 0] * g[:, 0] - y[:, 1] * g[:, 1]
+    p_im = y[:, 0] * g[:, 1] + y[:, 1] * g[:, 0]
+    z = np.stack([sat16(round_shift(p_re, 14)), sat16(round_shift(p_im, 14))], axis=1)
+    return np.array_equal(z, group["z"])
+
+
 def check_qam(qam):
     worst = 0.0
     for mod, name in enumerate(MOD_NAMES):
@@ -173,7 +186,7 @@ def main():
     if not dump.rstrip().endswith("end"):
         print("FAIL crosscheck (truncated model dump)")
         return 1
-    data, qam, fixed = read_dump(dump)
+    data, qam, fixed, downlink = read_dump(dump)
     status = 0
 
     mmse = max(check_mmse(c) for c in data)
@@ -190,6 +203,12 @@ def main():
     status |= verdict == "FAIL"
     print(f"{verdict} crosscheck fixed-point ADMM matched filter, tile ops and iterations in NumPy integers: "
           f"{exact} of {len(fixed)} groups bit-exact")
+
+    exact = sum(check_downlink(g) for g in downlink)
+    verdict = "PASS" if downlink and exact == len(downlink) else "FAIL"
+    status |= verdict == "FAIL"
+    print(f"{verdict} crosscheck downlink 64 x 16 op and mtr_dlout gain in NumPy integers: "
+          f"{exact} of {len(downlink)} vectors bit-exact")
 
     if len(qam) != 4:
         print("FAIL crosscheck QAM labels (model dump has no constellations)")

@@ -10,6 +10,11 @@ static void put_mat(const char* name, const DMat& m, int rows, int cols) {
   for (int i = 0; i < rows * cols; ++i) std::printf("%.17g %.17g\n", m[i].real(), m[i].imag());
 }
 
+static void put_int(const char* name, const CVec& v) {
+  std::printf("%s %zu\n", name, v.size());
+  for (const CInt& e : v) std::printf("%lld %lld\n", static_cast<long long>(e.re), static_cast<long long>(e.im));
+}
+
 static void put_vec(const char* name, const std::vector<double>& v, int n) {
   std::printf("%s %d\n", name, n);
   for (int i = 0; i < n; ++i) std::printf("%.17g\n", v[i]);
@@ -75,15 +80,43 @@ int main(int argc, char** argv) {
     std::printf("fixed %d ant %d lay %d layers %d shift %d tshift %d beta %lld mod %d iter %d\n", c, sz.ant, sz.lay,
                 layers, hd.shift, t.tshift, static_cast<long long>(hd.beta), mod, iterations);
     const CMat w = record_coefs(sz, rec);
-    auto put_int = [](const char* name, const CVec& v) {
-      std::printf("%s %zu\n", name, v.size());
-      for (const CInt& e : v) std::printf("%lld %lld\n", static_cast<long long>(e.re), static_cast<long long>(e.im));
-    };
     put_int("w", w);
     put_int("a", t.a);
     put_int("y", y);
     put_int("m", m);
     put_int("out", tr.out);
+  }
+  // Downlink vectors: 64 x 16 op on a ZF record, then the per-antenna gain.
+  for (int c = 0; c < cases / 4; ++c) {
+    Sizes sz = c % 2 ? layout_sizes() : full_sizes();
+    TenantCfg cfg;
+    cfg.bundle = BUN_2;
+    cfg.zf_power = static_cast<uint32_t>(1u << (20 + rng.below(11)));
+    cfg.zf_sigma2 = static_cast<uint32_t>(rng.next() >> 40);
+    Desc est;
+    est.type = JOB_EST;
+    est.kind = KIND_ZF;
+    est.nprb = 1;
+    est.layers = 1 + rng.below(sz.lay);
+    est.mask = 0xF;
+    const Record rec =
+        est_job(sz, est, cfg, {quantize16(rayleigh(rng, sz.ant, sz.lay), 300.0 + 3000.0 * rng.uniform())}).records[0];
+    CVec sv(sz.lay);
+    for (auto& e : sv) e = CInt{rng.below(65536) - 32768, rng.below(65536) - 32768};
+    std::vector<uint32_t> gains(sz.ant);
+    CVec g(sz.ant);
+    for (int a = 0; a < sz.ant; ++a) {
+      gains[a] = static_cast<uint32_t>(rng.next());
+      g[a] = CInt{static_cast<int16_t>(gains[a] & 0xFFFFu), static_cast<int16_t>(gains[a] >> 16)};
+    }
+    const int layers = 1 + rng.below(sz.lay);
+    const CVec z = dl_scale(sz, dl_apply(sz, rec, sv, layers), gains);
+    std::printf("dl %d ant %d lay %d layers %d shift %d\n", c, sz.ant, sz.lay, layers,
+                header_unpack(sz, rec.words[0]).shift);
+    put_int("w", record_coefs(sz, rec));
+    put_int("s", sv);
+    put_int("g", g);
+    put_int("z", z);
   }
   for (int mod = 0; mod < 4; ++mod) {
     int n = 1 << mod_bits(mod);
