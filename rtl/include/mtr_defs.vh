@@ -138,3 +138,9 @@ localparam [15:0] BOX_QPSK   = 16'd2896;     // box half-widths in Q3.12
 localparam [15:0] BOX_QAM16  = 16'd3886;
 localparam [15:0] BOX_QAM64  = 16'd4424;
 localparam [15:0] BOX_QAM256 = 16'd4712;
+
+// MTR_APPLY
+localparam       AP_MODE_W    = 2;           // multiplier use of an op in the array
+localparam [1:0] AP_MODE_UL   = 2'd0;        // W y, uplink MMSE and matched filter
+localparam [1:0] AP_MODE_DL   = 2'd1;        // P s, downlink precoding
+localparam [1:0] AP_MODE_TILE = 2'd2;        // A^-1 u in every tile, ADMM
