@@ -28,21 +28,35 @@ uint32_t dl_gain(const TenantCfg& cfg, int antenna) {
   return antenna < static_cast<int>(cfg.dl_gain.size()) ? cfg.dl_gain[antenna] : 0x00004000u;
 }
 
+static CInt scale_one(const CInt& y, uint32_t g, bool* clip) {
+  const int64_t gi = static_cast<int16_t>(g & 0xFFFFu);
+  const int64_t gq = static_cast<int16_t>(g >> 16);
+  const int64_t pi = y.re * gi - y.im * gq;
+  const int64_t pq = y.re * gq + y.im * gi;
+  const int64_t ri = (pi + (int64_t(1) << 13)) >> 14;
+  const int64_t rq = (pq + (int64_t(1) << 13)) >> 14;
+  const CInt z{saturate(ri, 16), saturate(rq, 16)};
+  *clip = z.re != ri || z.im != rq;
+  return z;
+}
+
 CVec dl_scale(const Sizes& sz, const CVec& y, const std::vector<uint32_t>& gains, std::vector<bool>* clip) {
   CVec z(sz.ant);
   if (clip) clip->assign(sz.ant, false);
   for (int a = 0; a < sz.ant; ++a) {
-    const uint32_t g = a < static_cast<int>(gains.size()) ? gains[a] : 0x00004000u;
-    const int64_t gi = static_cast<int16_t>(g & 0xFFFFu);
-    const int64_t gq = static_cast<int16_t>(g >> 16);
-    const int64_t pi = y[a].re * gi - y[a].im * gq;
-    const int64_t pq = y[a].re * gq + y[a].im * gi;
-    const int64_t ri = (pi + (int64_t(1) << 13)) >> 14;
-    const int64_t rq = (pq + (int64_t(1) << 13)) >> 14;
-    z[a] = CInt{saturate(ri, 16), saturate(rq, 16)};
-    if (clip) (*clip)[a] = z[a].re != ri || z[a].im != rq;
+    bool c = false;
+    z[a] = scale_one(y[a], a < static_cast<int>(gains.size()) ? gains[a] : 0x00004000u, &c);
+    if (clip) (*clip)[a] = c;
   }
   return z;
+}
+
+DlSample dl_scale(uint32_t y, uint32_t gain) {
+  const CInt v{static_cast<int16_t>(y & 0xFFFFu), static_cast<int16_t>(y >> 16)};
+  DlSample s;
+  const CInt z = scale_one(v, gain, &s.clip);
+  s.z = (static_cast<uint32_t>(z.re) & 0xFFFFu) | ((static_cast<uint32_t>(z.im) & 0xFFFFu) << 16);
+  return s;
 }
 
 // MTR_DLOUT STATE
@@ -61,18 +75,34 @@ DlOut::Result DlOut::step(int tenant, int jid, bool last_of_job, const CVec& y, 
   Result r;
   r.z = dl_scale(sz_, y, gains, &r.clip);
   if (!counted) return r;
+  r.any_clip = count(tenant, jid, last_of_job, r.z, r.clip);
+  r.report = last_of_job;
+  return r;
+}
 
+void DlOut::vector(int tenant, int jid, bool last_of_job, const std::vector<DlSample>& out) {
+  CVec z(sz_.ant);
+  std::vector<bool> clip(sz_.ant, false);
+  for (int a = 0; a < sz_.ant && a < static_cast<int>(out.size()); ++a) {
+    z[a] = CInt{static_cast<int16_t>(out[a].z & 0xFFFFu), static_cast<int16_t>(out[a].z >> 16)};
+    clip[a] = out[a].clip;
+  }
+  count(tenant, jid, last_of_job, z, clip);
+}
+
+bool DlOut::count(int tenant, int jid, bool last_of_job, const CVec& z, const std::vector<bool>& clip) {
   // CLIPS
+  bool any = false;
   for (int a = 0; a < sz_.ant; ++a) {
-    if (!r.clip[a]) continue;
-    r.any_clip = true;
+    if (!clip[a]) continue;
+    any = true;
     clips_[tenant][a] = std::min<uint32_t>(clips_[tenant][a] + 1, 65535);
   }
 
   // POWER
   const bool restart = jid_[tenant] != jid;
   for (int a = 0; a < sz_.ant; ++a) {
-    const uint64_t p = static_cast<uint64_t>(r.z[a].re * r.z[a].re + r.z[a].im * r.z[a].im);
+    const uint64_t p = static_cast<uint64_t>(z[a].re * z[a].re + z[a].im * z[a].im);
     sum_[tenant][a] = (restart ? 0 : sum_[tenant][a]) + p;
   }
   jid_[tenant] = jid;
@@ -81,9 +111,8 @@ DlOut::Result DlOut::step(int tenant, int jid, bool last_of_job, const CVec& y, 
     jid_[tenant] = -1;
     report_jid_[tenant] = jid;
     reports_[tenant] = (reports_[tenant] + 1) & 0xFFFFu;
-    r.report = true;
   }
-  return r;
+  return any;
 }
 
 void DlOut::soft_reset(int tenant) { jid_[tenant] = -1; }

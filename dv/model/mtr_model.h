@@ -428,6 +428,15 @@ CVec dl_apply(const Sizes& sz, const Record& r, const CVec& s, int layers);
 // Gain of tenant and antenna from the configuration (DL_GAIN_a, reset value 0x00004000).
 uint32_t dl_gain(const TenantCfg& cfg, int antenna);
 
+// One antenna through the gain: {zQ, zI} as on dlo_io_vec and the clip flag.
+struct DlSample {
+  uint32_t z = 0;
+  bool clip = false;
+};
+
+// Gain, round and saturate of one antenna sample {yQ, yI} with the gain {gQ, gI}.
+DlSample dl_scale(uint32_t y, uint32_t gain);
+
 // mtr_dlout state of every tenant: clip counters and power sums.
 class DlOut {
  public:
@@ -443,6 +452,8 @@ class DlOut {
   // One vector of tenant t and job jid; counted is false while t is in soft reset.
   Result step(int tenant, int jid, bool last_of_job, const CVec& y, const std::vector<uint32_t>& gains,
               bool counted = true);
+  // The same for a vector already scaled by dl_scale (one sample per antenna), counted.
+  void vector(int tenant, int jid, bool last_of_job, const std::vector<DlSample>& out);
   // Soft reset of a tenant: the running sum restarts.
   void soft_reset(int tenant);
   // DL_CLIP_a read, which clears the counter.
@@ -455,6 +466,8 @@ class DlOut {
   uint32_t report_register(int tenant) const { return (reports_[tenant] << 16) | (report_jid_[tenant] & 0xFu); }
 
  private:
+  bool count(int tenant, int jid, bool last_of_job, const CVec& z, const std::vector<bool>& clip);
+
   Sizes sz_;
   std::vector<std::vector<uint32_t>> clips_;
   std::vector<std::vector<uint64_t>> sum_;
@@ -463,6 +476,8 @@ class DlOut {
   std::vector<int> report_jid_;
   std::vector<uint32_t> reports_;
 };
+
+using DlOutState = DlOut;
 
 // Gain, round and saturate of one vector without state: z and the clip flag per antenna.
 CVec dl_scale(const Sizes& sz, const CVec& y, const std::vector<uint32_t>& gains, std::vector<bool>* clip = nullptr);

@@ -598,6 +598,18 @@ void test_dlout() {
   r = pw.step(2, 6, true, CVec(sz.ant, CInt{64, 0}), std::vector<uint32_t>(sz.ant, 0x4000u));
   CHECK(pw.power(2, 3) == 1 && pw.reports(2) == 2, "sum restarts after a soft reset %u", pw.power(2, 3));
 
+  // Per-antenna form on packed samples, as the mtr_dlout testbench uses it.
+  DlSample one = dl_scale(0x0003FFFDu, 0x40000000u);   // (-3 + 3j) j = -3 - 3j
+  CHECK(one.z == 0xFFFDFFFDu && !one.clip, "packed sample 0x%08x", one.z);
+  one = dl_scale(0x00008000u, 0x00008000u);             // -32768 x -2.0
+  CHECK(one.z == 0x00007FFFu && one.clip, "packed clip 0x%08x", one.z);
+  DlOutState packed(sz);
+  std::vector<DlSample> samples(sz.ant, DlSample{0x00000040u, false});
+  samples[2].clip = true;
+  packed.vector(0, 1, false, samples);
+  packed.vector(0, 1, true, samples);
+  CHECK(packed.power(0, 2) == 2 && packed.clip(0, 2) == 2 && packed.clip(0, 1) == 0, "packed counting");
+
   // DL job over a ZF bank: gain per antenna, report from the whole job.
   Sizes fs = full_sizes();
   Rng rng(12);
