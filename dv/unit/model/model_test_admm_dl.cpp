@@ -160,11 +160,15 @@ void test_admm_record() {
     worst_tile = std::max(worst_tile, 10 * std::log10(err / sig));
     CHECK(t.tshift == 63 || (mantissa_max >= 1024 && mantissa_max <= 2047), "tile mantissa range %d", mantissa_max);
 
-    // SINR 1 / (rho [A^-1]_kk) from mu = 1 and v.
+    // SINR 1 / (rho [A^-1]_kk) from mu = 1 and v, and the demapper gain 2 S / v at S = 2.0.
+    const std::vector<DemapLayer> dp = demap_params(sz, hd, 0x200);
     for (int k = 0; k < gr.layers; ++k) {
       const double v = hd.v[k] * std::ldexp(1.0, hd.vexp - 16);
       const double want = gr.rho_eff * b[k * gr.layers + k].real();
       worst_sinr = std::max(worst_sinr, std::fabs(10 * std::log10(v / want)));
+      const double gain = std::ldexp(static_cast<double>(dp[k].mg), dp[k].ge);
+      CHECK(std::fabs(gain * v / 4.0 - 1.0) < 1e-3 || v < std::ldexp(1.0, -20), "ADMM demapper gain %d %g", k,
+            gain * v / 4.0);
     }
   }
   CHECK(worst_mf < -55, "matched filter coefficient error %.1f dB", worst_mf);
