@@ -160,11 +160,15 @@ void test_admm_record() {
     worst_tile = std::max(worst_tile, 10 * std::log10(err / sig));
     CHECK(t.tshift == 63 || (mantissa_max >= 1024 && mantissa_max <= 2047), "tile mantissa range %d", mantissa_max);
 
-    // SINR 1 / (rho [A^-1]_kk) from mu = 1 and v.
+    // SINR 1 / (rho [A^-1]_kk) from mu = 1 and v, and the demapper gain 2 S / v at S = 2.0.
+    const std::vector<DemapLayer> dp = demap_params(sz, hd, 0x200);
     for (int k = 0; k < gr.layers; ++k) {
       const double v = hd.v[k] * std::ldexp(1.0, hd.vexp - 16);
       const double want = gr.rho_eff * b[k * gr.layers + k].real();
       worst_sinr = std::max(worst_sinr, std::fabs(10 * std::log10(v / want)));
+      const double gain = std::ldexp(static_cast<double>(dp[k].mg), dp[k].ge);
+      CHECK(std::fabs(gain * v / 4.0 - 1.0) < 1e-3 || v < std::ldexp(1.0, -20), "ADMM demapper gain %d %g", k,
+            gain * v / 4.0);
     }
   }
   CHECK(worst_mf < -55, "matched filter coefficient error %.1f dB", worst_mf);
@@ -597,6 +601,18 @@ void test_dlout() {
   pw.soft_reset(2);
   r = pw.step(2, 6, true, CVec(sz.ant, CInt{64, 0}), std::vector<uint32_t>(sz.ant, 0x4000u));
   CHECK(pw.power(2, 3) == 1 && pw.reports(2) == 2, "sum restarts after a soft reset %u", pw.power(2, 3));
+
+  // Per-antenna form on packed samples, as the mtr_dlout testbench uses it.
+  DlSample one = dl_scale(0x0003FFFDu, 0x40000000u);   // (-3 + 3j) j = -3 - 3j
+  CHECK(one.z == 0xFFFDFFFDu && !one.clip, "packed sample 0x%08x", one.z);
+  one = dl_scale(0x00008000u, 0x00008000u);             // -32768 x -2.0
+  CHECK(one.z == 0x00007FFFu && one.clip, "packed clip 0x%08x", one.z);
+  DlOutState packed(sz);
+  std::vector<DlSample> samples(sz.ant, DlSample{0x00000040u, false});
+  samples[2].clip = true;
+  packed.vector(0, 1, false, samples);
+  packed.vector(0, 1, true, samples);
+  CHECK(packed.power(0, 2) == 2 && packed.clip(0, 2) == 2 && packed.clip(0, 1) == 0, "packed counting");
 
   // DL job over a ZF bank: gain per antenna, report from the whole job.
   Sizes fs = full_sizes();
