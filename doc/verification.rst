@@ -272,7 +272,16 @@ Where the tests run:
      - ``make test-isolation``
 
 In the 140 passing scenarios the smallest margin of a B batch to its latency
-bound was 164 cycles.
+bound was 164 cycles. The two full-size scenarios of ``make test`` (seeds
+2000 and 2001) pass, with a smallest margin of 304 cycles, and take about
+50 seconds.
+
+``stall_deadline`` gives tenant B an egress partition of 64 beats, less than
+one 48-vector batch at 16 layers and 256-QAM needs (72 beats plus
+``EGR_SLACK``). No batch of the job should issue, so the job should end with
+DEADLINE. It fails: the packet ends OK with 800 of 864 beats, and it leaves
+the model's packet from beat 217 on, before the credits are withheld. With
+a partition of 256 beats (``+egr=256``) the same test passes.
 
 Cover points
 ------------

@@ -522,7 +522,7 @@ void test_stall_deadline(Env& env) {
   m.bring_up(0x3, sym, [&](int t, mtr::TenantCfg& c) {
     c.nprb = t == B ? b_prbs : a_prbs;
     c.ul_deadline = uint16_t(t == B ? deadline : 2 * sym);
-    if (t == B) c.egr_size = 64;
+    if (t == B) c.egr_size = plusarg(env, "egr", 64);
   });
   m.b.scored[B] = false;
   const int s1 = (env.slot() + 1) & 0xFF;
@@ -589,6 +589,17 @@ void test_stall_deadline(Env& env) {
         matched = true;
         held = int(n);
       }
+    }
+    {
+      const std::vector<mtr::Beat>& full = j.expected.beats;
+      size_t k = 0;
+      for (; k < p.beats.size() && k < full.size(); ++k) {
+        bool same = true;
+        for (int w = 0; w < kBeatWords && same; ++w) same = p.beats[k].data[w] == uint32_t(full[k].data.get(32 * w, 32));
+        if (!same) break;
+      }
+      env.note("tenant B first packet equals the model's full packet up to beat " + std::to_string(k) +
+               (k < p.beats.size() ? ", received at cycle " + std::to_string(p.beats[k].cycle) : std::string()));
     }
     env.note("tenant B first job ended with status " + std::to_string(status0) + ", packet of " +
              std::to_string(p.beats.size()) + " beats, LLRs of " + std::to_string(held) + " vectors");
