@@ -273,7 +273,7 @@ Where the tests run:
 
 In the 140 passing scenarios the smallest margin of a B batch to its latency
 bound was 164 cycles. The two full-size scenarios of ``make test`` (seeds
-2000 and 2001) pass, with a smallest margin of 304 cycles, and take about
+140 and 141) pass, with a smallest margin of 226 cycles, and take about
 50 seconds.
 
 ``stall_deadline`` gives tenant B an egress partition of 64 beats, less than
