@@ -407,18 +407,18 @@ module mtr_top #(
   wire [LVEC_W-1:0] ap_dm_x;
 
   // MTR_APPLY
-  // Read by mtr_sched, mtr_demap, mtr_admm and mtr_dlout as their ports are added.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire ap_sch_pf_tready;
-  wire [1:0] ap_sch_pf_kind;
   wire ap_dm_hdr_aslot;
   wire ap_dm_busy_next;
-  wire ap_dl_valid;
-  wire [OPM_W-1:0] ap_dl_meta;
-  wire [AVEC_W-1:0] ap_dl_y;
   wire ap_adm_valid;
   wire [ADM_TAG_W-1:0] ap_adm_tag;
   wire [TVEC_W-1:0] ap_adm_x;
+  // Read by mtr_sched and mtr_dlout once their ports are connected.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ap_sch_pf_tready;
+  wire [1:0] ap_sch_pf_kind;
+  wire ap_dl_valid;
+  wire [OPM_W-1:0] ap_dl_meta;
+  wire [AVEC_W-1:0] ap_dl_y;
   /* verilator lint_on UNUSEDSIGNAL */
   wire dm_io_valid;
   wire [OPM_W-1:0] dm_io_meta;
@@ -1085,16 +1085,11 @@ module mtr_top #(
       .sch_ap_op_valid  (sch_ap_op_valid),
       .sch_ap_op_meta   (sch_ap_op_meta),
       .io_ap_vec        (io_ap_vec),
-      // driven by mtr_io
-      .io_ap_lvec       ({LVEC_W{1'b0}}),
-      // driven by mtr_admm
-      .adm_ap_tile_valid(1'b0),
-      // driven by mtr_admm
-      .adm_ap_tile_first(1'b0),
-      // driven by mtr_admm
-      .adm_ap_tile_tag  ({ADM_TAG_W{1'b0}}),
-      // driven by mtr_admm
-      .adm_ap_u         ({TVEC_W{1'b0}}),
+      .io_ap_lvec       (io_ap_lvec),
+      .adm_ap_tile_valid(adm_ap_tile_valid),
+      .adm_ap_tile_first(adm_ap_tile_first),
+      .adm_ap_tile_tag  (adm_ap_tile_tag),
+      .adm_ap_u         (adm_ap_u),
       .ap_cm_rd_valid   (ap_cm_rd_valid),
       .ap_cm_rd_tenant  (ap_cm_rd_tenant),
       .ap_cm_rd_addr    (ap_cm_rd_addr),
