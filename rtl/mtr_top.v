@@ -1069,10 +1069,10 @@ module mtr_top #(
       .LAY(LAY),
       .TEN(TEN)
   ) u_apply (
-      .clk             (clk),
-      .rst_n           (rst_n_sync),
-      .sch_ap_pf_valid (sch_ap_pf_valid),
-      .sch_ap_pf_tenant(sch_ap_pf_tenant),
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .sch_ap_pf_valid  (sch_ap_pf_valid),
+      .sch_ap_pf_tenant (sch_ap_pf_tenant),
       .sch_ap_pf_addr   (sch_ap_pf_addr),
       // driven by mtr_sched
       .sch_ap_pf_aslot  (1'b0),

@@ -263,17 +263,17 @@ module mtr_apply #(
   // OP PIPELINE
   // Stage n holds the op issued n cycles earlier. The operands arrive at stage 2, so the swap
   // is made at stage 1 for the first op to meet the new set at the multipliers.
-  reg     [     STAGES:1] op_valid;
-  reg     [AP_MODE_W-1:0] op_mode  [1:STAGES];
-  reg     [    OPM_W-1:0] op_meta  [1:STAGES];
-  reg     [ADM_TAG_W-1:0] op_tag   [1:STAGES-2];
-  reg     [  SHIFT_W-1:0] op_shift [3:6];
-  reg     [      LAY-1:0] layer_on_s2;
-  integer                 stage;
+  reg [STAGES:1] op_valid;
+  reg [AP_MODE_W-1:0] op_mode[1:STAGES];
+  reg [OPM_W-1:0] op_meta[1:STAGES];
+  reg [ADM_TAG_W-1:0] op_tag[1:STAGES-2];
+  reg [SHIFT_W-1:0] op_shift[3:6];
+  reg [LAY-1:0] layer_on_s2;
+  integer stage;
 
   wire    [AP_MODE_W-1:0] issue_mode = adm_ap_tile_valid ? AP_MODE_TILE :
       (issue_path == PATH_DL) ? AP_MODE_DL : AP_MODE_UL;
-  wire    [LAYER_FIELD_W-1:0] layers_s1 = op_meta[1][OPM_LAY_LSB+:LAYER_FIELD_W];
+  wire [LAYER_FIELD_W-1:0] layers_s1 = op_meta[1][OPM_LAY_LSB+:LAYER_FIELD_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -377,7 +377,7 @@ module mtr_apply #(
 
   // ROUNDING AND SATURATION
   wire [LANES*LAY*2*SUM_W-1:0] tile_sums_s6;
-  wire [       ANT*CPX_W-1:0] wide_y;
+  wire [        ANT*CPX_W-1:0] wide_y;
 
   generate
     for (tile = 0; tile < LANES; tile = tile + 1) begin : g_sums

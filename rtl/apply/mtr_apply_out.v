@@ -55,10 +55,10 @@ module mtr_apply_out #(
   // WIDE CONTROL
   reg                   wide_en_s6;
   reg                   wide_tile_s6;
-  reg [    SHIFT_W-1:0] wide_shift_s6;
-  reg [ WIDE_RND_W-1:0] wide_half_s6;
+  reg  [   SHIFT_W-1:0] wide_shift_s6;
+  reg  [WIDE_RND_W-1:0] wide_half_s6;
 
-  wire [SHIFT_W-1:0] wide_clamped = (wide_shift > WIDE_CLAMP) ? WIDE_CLAMP : wide_shift;
+  wire [   SHIFT_W-1:0] wide_clamped = (wide_shift > WIDE_CLAMP) ? WIDE_CLAMP : wide_shift;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -69,25 +69,25 @@ module mtr_apply_out #(
   end
 
   always @(posedge clk) begin
-    wide_tile_s6  <= wide_tile;
+    wide_tile_s6 <= wide_tile;
     wide_shift_s6 <= wide_clamped;
     wide_half_s6  <= (wide_clamped == {SHIFT_W{1'b0}}) ? {WIDE_RND_W{1'b0}}
         : ({{(WIDE_RND_W - 1) {1'b0}}, 1'b1} << (wide_clamped - 1'b1));
   end
 
   // NARROW CONTROL
-  reg [      SHIFT_W-1:0] shift_s7;
-  reg [        RND_W-1:0] half_s7;
-  reg [      SHIFT_W-1:0] shift_s8;
-  reg [LAYER_FIELD_W-1:0] layers_s8;
+  reg  [      SHIFT_W-1:0] shift_s7;
+  reg  [        RND_W-1:0] half_s7;
+  reg  [      SHIFT_W-1:0] shift_s8;
+  reg  [LAYER_FIELD_W-1:0] layers_s8;
 
-  wire [SHIFT_W-1:0] narrow_clamped = (narrow_shift > CLAMP) ? CLAMP : narrow_shift;
+  wire [      SHIFT_W-1:0] narrow_clamped = (narrow_shift > CLAMP) ? CLAMP : narrow_shift;
 
   always @(posedge clk) begin
-    shift_s7  <= narrow_clamped;
+    shift_s7 <= narrow_clamped;
     half_s7   <= (narrow_clamped == {SHIFT_W{1'b0}}) ? {RND_W{1'b0}}
         : ({{(RND_W - 1) {1'b0}}, 1'b1} << (narrow_clamped - 1'b1));
-    shift_s8  <= shift_s7;
+    shift_s8 <= shift_s7;
     layers_s8 <= narrow_layers;
   end
 
@@ -138,7 +138,7 @@ module mtr_apply_out #(
     for (index = 0; index < ANT; index = index + 1) begin : g_wide
       for (part = 0; part < 2; part = part + 1) begin : g_part
         wire        [ROW_GROUP*WIDE_RND_W-1:0] terms;
-        reg  signed [          WIDE_RND_W-1:0] total;
+        reg signed  [          WIDE_RND_W-1:0] total;
         wire signed [          WIDE_RND_W-1:0] scaled = total >>> wide_shift_s6;
         wire                                   over = (scaled > WIDE_SAT_HI);
         wire                                   under = (scaled < WIDE_SAT_LO);
@@ -154,7 +154,9 @@ module mtr_apply_out #(
 
           wire [SUM_W-1:0] pick = wide_tile_s6 ? sums[TILE_LSB+:SUM_W] : sums[DL_LSB+:SUM_W];
 
-          assign terms[term*WIDE_RND_W+:WIDE_RND_W] = {{(WIDE_RND_W - SUM_W) {pick[SUM_W-1]}}, pick};
+          assign terms[term*WIDE_RND_W+:WIDE_RND_W] = {
+            {(WIDE_RND_W - SUM_W) {pick[SUM_W-1]}}, pick
+          };
         end
 
         always @(*) begin

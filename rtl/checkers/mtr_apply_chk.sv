@@ -145,7 +145,9 @@ module mtr_apply_chk #(
       ap_dm_busy_next |=> ap_dm_valid && dm_path == PATH_MMSE);
   a_busy_always :
   assert property (@(posedge clk) disable iff (!rst_n)
-      settled >= 1 && ap_dm_valid && dm_path == PATH_MMSE |-> $past(ap_dm_busy_next));
+      settled >= 1 && ap_dm_valid && dm_path == PATH_MMSE |-> $past(
+      ap_dm_busy_next
+  ));
 
 endmodule
 
