@@ -261,6 +261,12 @@ module mtr_top #(
   wire [CMEM_AW-1:0] ldl_flt_base;
   wire [1:0] ldl_flt_hslot;
 
+  // GRAM, LDL AND FILT SOFT RESET
+  wire gr_ldl_drop;
+  wire ldl_flt_drop;
+  wire ldl_gr_hb_free;
+  wire [1:0] ldl_gr_hb_free_slot;
+
   // H BUFFER
   wire flt_gr_hb_re;
   wire [HBUF_AW-1:0] flt_gr_hb_raddr;
@@ -723,6 +729,9 @@ module mtr_top #(
       .gr_ldl_bank        (gr_ldl_bank),
       .gr_ldl_base        (gr_ldl_base),
       .gr_ldl_hslot       (gr_ldl_hslot),
+      .gr_ldl_drop        (gr_ldl_drop),
+      .ldl_gr_hb_free     (ldl_gr_hb_free),
+      .ldl_gr_hb_free_slot(ldl_gr_hb_free_slot),
       .flt_gr_hb_re       (flt_gr_hb_re),
       .flt_gr_hb_raddr    (flt_gr_hb_raddr),
       .gr_flt_hb_rdata    (gr_flt_hb_rdata),
@@ -763,6 +772,7 @@ module mtr_top #(
       .gr_ldl_bank      (gr_ldl_bank),
       .gr_ldl_base      (gr_ldl_base),
       .gr_ldl_hslot     (gr_ldl_hslot),
+      .gr_ldl_drop      (gr_ldl_drop),
       .ldl_flt_valid    (ldl_flt_valid),
       .flt_ldl_ready    (flt_ldl_ready),
       .ldl_flt_row      (ldl_flt_row),
@@ -786,6 +796,11 @@ module mtr_top #(
       .ldl_flt_bank     (ldl_flt_bank),
       .ldl_flt_base     (ldl_flt_base),
       .ldl_flt_hslot    (ldl_flt_hslot),
+      .ldl_flt_drop     (ldl_flt_drop),
+      .csr_ten_rst      (csr_ten_rst),
+      .csr_ten_in_rst   (csr_ten_in_rst),
+      .ldl_gr_hb_free   (ldl_gr_hb_free),
+      .ldl_gr_hb_free_slot(ldl_gr_hb_free_slot),
       .ldl_csr_cnt_floor(ldl_csr_cnt_floor),
       .ldl_csr_ev_valid (ldl_csr_ev_valid),
       .ldl_csr_ev_tenant(ldl_csr_ev_tenant),
@@ -826,6 +841,9 @@ module mtr_top #(
       .ldl_flt_layers     (ldl_flt_layers),
       .ldl_flt_base       (ldl_flt_base),
       .ldl_flt_hslot      (ldl_flt_hslot),
+      .ldl_flt_drop       (ldl_flt_drop),
+      .csr_ten_rst        (csr_ten_rst),
+      .csr_ten_in_rst     (csr_ten_in_rst),
       // driven by mtr_csr
       .csr_cfg_zf_power   ({(TEN * 32) {1'b0}}),
       .flt_gr_hb_re       (flt_gr_hb_re),

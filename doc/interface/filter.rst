@@ -137,6 +137,9 @@ ready handshake. It leaves at most 10 cycles after the last row is taken.
        gr_ldl_hslot
      - as the group tag
      - group tag
+   * - gr_ldl_drop
+     - 1
+     - the group's tenant entered soft reset after the group completed
 
 ZF regularization
 ^^^^^^^^^^^^^^^^^
@@ -345,10 +348,43 @@ ready handshake. Group fields are constant on all beats of the group.
        ldl_flt_base, ldl_flt_hslot
      - as the group tag
      - group tag
+   * - ldl_flt_drop
+     - 1
+     - the group's tenant entered soft reset, ``mtr_filt`` writes nothing
+       of it. It can rise on a later beat of the group and then stays high
 
 A Q1.22 value v (the integer divided by 2^22) stands for v * 2^E in LSB^2
 of y. The inverse (A + diag(delta))^-1 = L^-H D^-1 L^-1 formed from these
 fields therefore stands for its value times 2^-E per LSB^2.
+
+Soft reset
+~~~~~~~~~~
+
+A tenant is in soft reset in every cycle where its ``csr_ten_rst`` or
+``csr_ten_in_rst`` bit is high. A group is dropped when its tenant is in
+soft reset in any cycle between its completion in ``mtr_gram`` and the
+acceptance of its header word by ``mtr_cmem``. Nothing of a dropped group is
+written to cmem, it adds nothing to the floored-group count, and it sends no
+pivot event. Because a dropped group never writes its last header,
+``flt_sch_est_done`` does not pulse for a job whose last group is dropped.
+The next job of the tenant starts from group 0 as usual.
+
+* ``mtr_gram`` still hands over a completed group whose tenant was in soft
+  reset after completion, with ``gr_ldl_drop`` high, so the handshake is
+  unchanged.
+* ``mtr_ldl`` discards a group at the take when ``gr_ldl_drop`` is high or the
+  tenant is in soft reset in that cycle. A group whose tenant enters soft
+  reset during its factorization runs to the end of the factorization and
+  then sends no beat. In both cases ``ldl_gr_hb_free`` pulses with
+  ``ldl_gr_hb_free_slot``, one cycle after the take or after the last
+  reciprocal, and ``mtr_gram`` frees the H buffer slot. A group whose beats
+  have started goes on to ``mtr_filt`` with ``ldl_flt_drop`` high from the
+  cycle of the reset.
+* ``mtr_filt`` passes a dropped group through its stages in order, so its
+  H buffer slot is freed by the product stage as usual, but pushes none of
+  its words. A word already queued for cmem whose tenant is in soft reset is
+  removed at the head of the queue, and ``flt_cm_wr_valid`` falls for it even
+  if it was waiting for ``flt_cm_wr_ready``.
 
 Reciprocal and inverse square root
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -3,7 +3,8 @@
 module mtr_filt_chk #(
     parameter CMEM_AW = 13,
     parameter CMEM_W  = 1024,
-    parameter TEN_W   = 2
+    parameter TEN_W   = 2,
+    parameter TEN     = 4
 ) (
     input wire               clk,
     input wire               rst_n,
@@ -23,13 +24,18 @@ module mtr_filt_chk #(
     input wire               out_busy,
     input wire               head_push,
     input wire               read_valid,
-    input wire               chunk_valid
+    input wire               chunk_valid,
+    input wire [    TEN-1:0] rst_hit,
+    input wire               gain_done,
+    input wire               gain_done_tag,
+    input wire [        1:0] w_full
 );
 
   // WRITE HANDSHAKE
+  // A waiting word is withdrawn only when its tenant enters soft reset.
   a_wr_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flt_cm_wr_valid && !flt_cm_wr_ready |=> flt_cm_wr_valid &&
+      flt_cm_wr_valid && !flt_cm_wr_ready |=> rst_hit[$past(flt_cm_wr_tenant)] || flt_cm_wr_valid &&
       $stable(
       flt_cm_wr_addr
   ) && $stable(
@@ -52,6 +58,10 @@ module mtr_filt_chk #(
   a_header_last :
   assert property (@(posedge clk) disable iff (!rst_n) head_push |-> !read_valid && !chunk_valid);
 
+  // ZF GAIN LANDS IN A HALF THAT IS BEING FILLED
+  a_gain_half_free :
+  assert property (@(posedge clk) disable iff (!rst_n) gain_done |-> !w_full[gain_done_tag]);
+
   // LDL BEATS HELD UNTIL TAKEN
   a_ldl_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -66,7 +76,8 @@ endmodule
 bind mtr_filt mtr_filt_chk #(
     .CMEM_AW(CMEM_AW),
     .CMEM_W (CMEM_W),
-    .TEN_W  (TEN_W)
+    .TEN_W  (TEN_W),
+    .TEN    (TEN)
 ) u_mtr_filt_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -86,5 +97,9 @@ bind mtr_filt mtr_filt_chk #(
     .out_busy(out_busy),
     .head_push(u_out.head_push),
     .read_valid(u_out.read_valid),
-    .chunk_valid(u_out.chunk_valid)
+    .chunk_valid(u_out.chunk_valid),
+    .rst_hit(rst_hit),
+    .gain_done(gain_done),
+    .gain_done_tag(gain_done_tag),
+    .w_full(w_full)
 );

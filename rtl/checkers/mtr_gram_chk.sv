@@ -20,6 +20,8 @@ module mtr_gram_chk #(
     input wire [(LAY*(LAY+1)/2)*48-1:0] gr_ldl_gram,
     input wire                          flt_gr_hb_free,
     input wire [                   1:0] flt_gr_hb_free_slot,
+    input wire                          ldl_gr_hb_free,
+    input wire [                   1:0] ldl_gr_hb_free_slot,
     input wire [               TEN-1:0] gr_csr_rank_valid,
     input wire                          open,
     input wire [                   1:0] open_hslot,
@@ -54,6 +56,14 @@ module mtr_gram_chk #(
   a_free_not_open_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       flt_gr_hb_free && open |-> flt_gr_hb_free_slot != open_hslot);
+  a_ldl_free_of_busy_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) ldl_gr_hb_free |-> hb_busy[ldl_gr_hb_free_slot]);
+  a_ldl_free_not_open_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ldl_gr_hb_free && open |-> ldl_gr_hb_free_slot != open_hslot);
+  a_two_frees_differ :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ldl_gr_hb_free && flt_gr_hb_free |-> ldl_gr_hb_free_slot != flt_gr_hb_free_slot);
   a_handoff_slot_busy :
   assert property (@(posedge clk) disable iff (!rst_n) gr_ldl_valid |-> hb_busy[gr_ldl_hslot]);
 
@@ -100,6 +110,8 @@ bind mtr_gram mtr_gram_chk #(
     .gr_ldl_gram(gr_ldl_gram),
     .flt_gr_hb_free(flt_gr_hb_free),
     .flt_gr_hb_free_slot(flt_gr_hb_free_slot),
+    .ldl_gr_hb_free(ldl_gr_hb_free),
+    .ldl_gr_hb_free_slot(ldl_gr_hb_free_slot),
     .gr_csr_rank_valid(gr_csr_rank_valid),
     .open(open),
     .open_hslot(open_hslot),

@@ -22,7 +22,10 @@ module mtr_ldl_chk #(
     input wire                                     w_v_s2,
     input wire                                     wnext_v,
     input wire                                     rcp_out_v,
-    input wire                                     op_v_s3
+    input wire                                     op_v_s3,
+    input wire                                     discard,
+    input wire                                     compute_drop,
+    input wire                                     ldl_gr_hb_free
 );
 
   localparam IDX_W = (LAY > 1) ? $clog2(LAY) : 1;
@@ -55,6 +58,13 @@ module mtr_ldl_chk #(
   ) + IDX_W'(1));
   a_last_is_top_row :
   assert property (@(posedge clk) disable iff (!rst_n) ldl_flt_last == (ldl_flt_row == IDX_W'(LAY - 1)));
+  // SOFT RESET
+  a_discard_stays_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) discard |=> !busy && !ldl_flt_valid);
+  a_dropped_group_sends_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n) compute_drop |=> !busy && !ldl_flt_valid);
+  a_free_after_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) ldl_gr_hb_free |-> $past(discard || compute_drop));
   a_valid_only_busy :
   assert property (@(posedge clk) disable iff (!rst_n) ldl_flt_valid |-> busy);
 
@@ -98,5 +108,8 @@ bind mtr_ldl mtr_ldl_chk #(
     .w_v_s2(w_v_s2),
     .wnext_v(wnext_v),
     .rcp_out_v(rcp_out_v),
-    .op_v_s3(op_v_s3)
+    .op_v_s3(op_v_s3),
+    .discard(discard),
+    .compute_drop(compute_drop),
+    .ldl_gr_hb_free(ldl_gr_hb_free)
 );

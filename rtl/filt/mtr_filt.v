@@ -30,6 +30,9 @@ module mtr_filt #(
     ldl_flt_bank,
     ldl_flt_base,
     ldl_flt_hslot,
+    ldl_flt_drop,
+    csr_ten_rst,
+    csr_ten_in_rst,
     csr_cfg_zf_power,
     flt_gr_hb_re,
     flt_gr_hb_raddr,
@@ -118,8 +121,12 @@ module mtr_filt #(
   input wire [CMEM_AW-1:0] ldl_flt_base;
   input wire [1:0] ldl_flt_hslot;
 
-  // TENANT CONFIGURATION
+  input wire ldl_flt_drop;
+
+  // TENANT CONFIGURATION AND SOFT RESET
   input wire [TEN*ZF_CFG_W-1:0] csr_cfg_zf_power;
+  input wire [TEN-1:0] csr_ten_rst;
+  input wire [TEN-1:0] csr_ten_in_rst;
 
   // H BUFFER
   output wire flt_gr_hb_re;
@@ -168,6 +175,25 @@ module mtr_filt #(
       };
       scale_in <= {ldl_flt_exp, ldl_flt_rho};
       zctx_in <= {ldl_flt_kind == KIND_ZF, csr_cfg_zf_power[ldl_flt_tenant*ZF_CFG_W+:ZF_CFG_W]};
+    end
+  end
+
+  // SOFT RESET
+  // A group of a tenant in soft reset still runs through the stages, so that
+  // its H buffer slot is freed in order, but nothing of it is written.
+  wire [TEN-1:0] rst_hit = csr_ten_rst | csr_ten_in_rst;
+  wire [TEN_W-1:0] tenant_in = tag_in[TAG_W-1-:TEN_W];
+  reg drop_in;
+  reg [1:0] u_drop;
+  reg [1:0] w_drop;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_in <= 1'b0;
+    end else if (capture && (ldl_flt_row == {IDX_W{1'b0}})) begin
+      drop_in <= ldl_flt_drop || rst_hit[ldl_flt_tenant];
+    end else if ((capture && ldl_flt_drop) || rst_hit[tenant_in]) begin
+      drop_in <= 1'b1;
     end
   end
 
@@ -410,6 +436,9 @@ module mtr_filt #(
       .out_mu(ctx_out[MU_LSB+:LAY*16]),
       .out_intf_exp(ctx_out[IEXP_LSB+:LAY*EXP_W]),
       .out_intf_sum(ctx_out[0+:LAY*ISUM_W]),
+      .out_drop(w_drop[w_rsel]),
+      .csr_ten_rst(csr_ten_rst),
+      .csr_ten_in_rst(csr_ten_in_rst),
       .out_zf(zctx_out[ZCTX_W-1]),
       .out_zf_gain(w_gain[w_rsel]),
       .out_zf_shift(w_gshift[w_rsel]),
@@ -432,6 +461,28 @@ module mtr_filt #(
       .flt_sch_est_nfloor(flt_sch_est_nfloor),
       .flt_sch_est_fault(flt_sch_est_fault)
   );
+
+  // DROP FLAGS OF THE BUFFERS
+  always @(posedge clk or negedge rst_n) begin : drop_flags
+    integer h;
+    if (!rst_n) begin
+      u_drop <= 2'b00;
+      w_drop <= 2'b00;
+    end else begin
+      for (h = 0; h < 2; h = h + 1) begin
+        if (inv_done && (u_wsel == h[0])) begin
+          u_drop[h] <= drop_in || rst_hit[tenant_in];
+        end else if (rst_hit[u_ctx[h][CTX_W-1-:TEN_W]]) begin
+          u_drop[h] <= 1'b1;
+        end
+        if (prod_start && (w_wsel == h[0])) begin
+          w_drop[h] <= u_drop[u_rsel] || rst_hit[ctx_head[CTX_W-1-:TEN_W]];
+        end else if (rst_hit[w_ctx[h][CTX_W-1-:TEN_W]]) begin
+          w_drop[h] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // BUFFER HAND-OFFS
   always @(posedge clk or negedge rst_n) begin

@@ -24,6 +24,9 @@ module mtr_filt_out #(
     out_mu,
     out_intf_exp,
     out_intf_sum,
+    out_drop,
+    csr_ten_rst,
+    csr_ten_in_rst,
     out_zf,
     out_zf_gain,
     out_zf_shift,
@@ -123,6 +126,9 @@ module mtr_filt_out #(
   input wire [LAY*16-1:0] out_mu;
   input wire [LAY*EXP_W-1:0] out_intf_exp;  // held until out_free
   input wire [LAY*ISUM_W-1:0] out_intf_sum;
+  input wire out_drop;
+  input wire [TEN-1:0] csr_ten_rst;
+  input wire [TEN-1:0] csr_ten_in_rst;
   input wire out_zf;
   input wire [GM_W-1:0] out_zf_gain;
   input wire [5:0] out_zf_shift;
@@ -168,10 +174,25 @@ module mtr_filt_out #(
   reg [CMEM_W-1:0] header;
   reg [HALF_AW:0] read_count;
   reg [CWORD_W-1:0] word_count;
+  reg drop;
   reg zf;
   reg [GM_W-1:0] zf_gain;
   reg signed [6:0] zf_z;
   reg [FLEN_W-1:0] zf_fshift;
+
+  // SOFT RESET
+  wire [TEN-1:0] rst_hit = csr_ten_rst | csr_ten_in_rst;
+  wire drop_now = drop || rst_hit[tenant];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop <= 1'b0;
+    end else if (state == ST_IDLE && out_start) begin
+      drop <= out_drop || rst_hit[out_tenant];
+    end else if (rst_hit[tenant]) begin
+      drop <= 1'b1;
+    end
+  end
 
   // SHIFT AND Z
   wire signed [EXP_W+1:0] coef_exp = {{2{out_coef_exp[EXP_W-1]}}, out_coef_exp};
@@ -219,6 +240,7 @@ module mtr_filt_out #(
   // verilator lint_on UNUSEDSIGNAL
   wire [WQ_W-1:0] wq_in_data;
   wire wq_out_valid;
+  wire wq_out_drop;
   wire [WQ_W-1:0] wq_out_data;
   wire [WQ_CNT_W-1:0] wq_count;
   wire wq_room = (wq_count <= 1);
@@ -575,7 +597,7 @@ module mtr_filt_out #(
   wire first_word = (word_count == {{(CWORD_W - 1) {1'b0}}, 1'b1});
   wire [2:0] push_flags = head_push ? {lastg, 1'b0, 1'b1} : {1'b0, first_group && first_word, 1'b0};
   wire [CMEM_AW-1:0] word_addr = rec_base + {{(CMEM_AW - CWORD_W) {1'b0}}, head_push ? {CWORD_W{1'b0}} : word_count};
-  assign wq_in_valid = head_push || word_push;
+  assign wq_in_valid = (head_push || word_push) && !drop_now;
   assign wq_in_data = {
     push_flags, jid, tenant, word_addr, head_push ? header : acc_next[CMEM_W-1:0]
   };
@@ -591,12 +613,15 @@ module mtr_filt_out #(
       .in_ready(wq_in_ready),
       .in_data(wq_in_data),
       .out_valid(wq_out_valid),
-      .out_ready(flt_cm_wr_ready),
+      .out_ready(flt_cm_wr_ready || wq_out_drop),
       .out_data(wq_out_data),
       .count(wq_count)
   );
 
-  assign flt_cm_wr_valid  = wq_out_valid;
+  // A queued word of a tenant that enters soft reset is dropped at the head.
+  wire [TEN_W-1:0] wq_out_tenant = wq_out_data[CMEM_W+CMEM_AW+:TEN_W];
+  assign wq_out_drop = wq_out_valid && rst_hit[wq_out_tenant];
+  assign flt_cm_wr_valid  = wq_out_valid && !wq_out_drop;
   assign flt_cm_wr_data   = wq_out_data[CMEM_W-1:0];
   assign flt_cm_wr_addr   = wq_out_data[CMEM_W+:CMEM_AW];
   assign flt_cm_wr_tenant = wq_out_data[CMEM_W+CMEM_AW+:TEN_W];
@@ -604,7 +629,7 @@ module mtr_filt_out #(
   // JOB COMPLETION
   // A write fault shows two cycles after the write is taken, so the word's flags
   // are delayed to meet it.
-  wire accept = wq_out_valid && flt_cm_wr_ready;
+  wire accept = flt_cm_wr_valid && flt_cm_wr_ready;
   reg [1:0] acc_valid;
   reg [2:0] acc_flags[0:1];
   reg [3:0] acc_jid[0:1];

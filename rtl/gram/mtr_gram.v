@@ -44,6 +44,9 @@ module mtr_gram #(
     gr_ldl_bank,
     gr_ldl_base,
     gr_ldl_hslot,
+    gr_ldl_drop,
+    ldl_gr_hb_free,
+    ldl_gr_hb_free_slot,
     flt_gr_hb_re,
     flt_gr_hb_raddr,
     gr_flt_hb_rdata,
@@ -113,6 +116,9 @@ module mtr_gram #(
   output reg gr_ldl_bank;
   output reg [CMEM_AW-1:0] gr_ldl_base;
   output reg [TAG_HSLOT_W-1:0] gr_ldl_hslot;
+  output wire gr_ldl_drop;
+  input wire ldl_gr_hb_free;
+  input wire [TAG_HSLOT_W-1:0] ldl_gr_hb_free_slot;
 
   // H BUFFER READ AND RELEASE
   input wire flt_gr_hb_re;
@@ -169,6 +175,12 @@ module mtr_gram #(
   reg  [      TEN*4-1:0] jid_q;
   reg  [      SLOTS-1:0] hb_busy;
   reg                    handoff_busy;
+  reg                    handoff_drop;  // soft reset while waiting for mtr_ldl
+
+  // A completed group of a tenant in soft reset is still handed over, marked,
+  // and mtr_ldl discards it and frees its slot.
+  wire handoff_hit = csr_ten_rst[gr_ldl_tenant] || csr_ten_in_rst[gr_ldl_tenant];
+  assign gr_ldl_drop = handoff_drop || handoff_hit;
 
   // JOB STARTS
   wire [        TEN-1:0] job_start;
@@ -296,6 +308,7 @@ module mtr_gram #(
       jid_q               <= {(TEN * 4) {1'b0}};
       hb_busy             <= {SLOTS{1'b0}};
       handoff_busy        <= 1'b0;
+      handoff_drop        <= 1'b0;
       gr_csr_cnt_est_drop <= {TEN{1'b0}};
     end else begin
       act_q               <= sch_gr_est_act;
@@ -324,13 +337,20 @@ module mtr_gram #(
       end
 
       hb_busy <= (hb_busy & ~freeing
-          & ~((flt_gr_hb_free ? 4'b0001 : 4'b0000) << flt_gr_hb_free_slot))
+          & ~((flt_gr_hb_free ? 4'b0001 : 4'b0000) << flt_gr_hb_free_slot)
+          & ~((ldl_gr_hb_free ? 4'b0001 : 4'b0000) << ldl_gr_hb_free_slot))
           | (act_open ? (4'b0001 << pick) : 4'b0000);
 
       if (act_done) begin
         handoff_busy <= 1'b1;
       end else if (gr_ldl_valid && ldl_gr_ready) begin
         handoff_busy <= 1'b0;
+      end
+
+      if (act_done) begin
+        handoff_drop <= 1'b0;
+      end else if (handoff_busy && handoff_hit) begin
+        handoff_drop <= 1'b1;
       end
     end
   end

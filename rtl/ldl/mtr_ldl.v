@@ -5,60 +5,60 @@ module mtr_ldl #(
     parameter LAY = 16,
     parameter TEN = 4
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // GRAM HAND-OFF
-    input  wire                                     gr_ldl_valid,
-    output wire                                     ldl_gr_ready,
-    input  wire [           (LAY*(LAY+1)/2)*48-1:0] gr_ldl_gram,
-    input  wire [                              5:0] gr_ldl_exp,
-    input  wire [                             23:0] gr_ldl_rho,
-    input  wire [                             23:0] gr_ldl_floor,
-    input  wire [((TEN > 1) ? $clog2(TEN) : 1)-1:0] gr_ldl_tenant,
-    input  wire [                              3:0] gr_ldl_jid,
-    input  wire [                              7:0] gr_ldl_group,
-    input  wire                                     gr_ldl_lastg,
-    input  wire [                              1:0] gr_ldl_kind,
-    input  wire [              $clog2(LAY + 1)-1:0] gr_ldl_layers,
-    input  wire [                              3:0] gr_ldl_mask,
-    input  wire                                     gr_ldl_bank,
-    input  wire [        $clog2(8 * ANT * LAY)-1:0] gr_ldl_base,
-    input  wire [                              1:0] gr_ldl_hslot,
-
-    // FILTER BOUNDARY
-    output wire                                     ldl_flt_valid,
-    input  wire                                     flt_ldl_ready,
-    output wire [((LAY > 1) ? $clog2(LAY) : 1)-1:0] ldl_flt_row,
-    output wire                                     ldl_flt_last,
-    output reg  [                       LAY*48-1:0] ldl_flt_linv,
-    output wire [                             23:0] ldl_flt_dinv_mant,
-    output wire [                              4:0] ldl_flt_dinv_exp,
-    output wire [                             23:0] ldl_flt_pivot,
-    output wire [                             23:0] ldl_flt_delta,
-    output wire [                              5:0] ldl_flt_exp,
-    output wire [                             23:0] ldl_flt_rho,
-    output wire [                             23:0] ldl_flt_minpiv,
-    output wire                                     ldl_flt_floor,
-    output wire [((TEN > 1) ? $clog2(TEN) : 1)-1:0] ldl_flt_tenant,
-    output wire [                              3:0] ldl_flt_jid,
-    output wire [                              7:0] ldl_flt_group,
-    output wire                                     ldl_flt_lastg,
-    output wire [                              1:0] ldl_flt_kind,
-    output wire [              $clog2(LAY + 1)-1:0] ldl_flt_layers,
-    output wire [                              3:0] ldl_flt_mask,
-    output wire                                     ldl_flt_bank,
-    output wire [        $clog2(8 * ANT * LAY)-1:0] ldl_flt_base,
-    output wire [                              1:0] ldl_flt_hslot,
-
-    // COUNTERS AND EVENTS
-    output reg  [                          TEN-1:0] ldl_csr_cnt_floor,
-    output reg                                      ldl_csr_ev_valid,
-    output reg  [((TEN > 1) ? $clog2(TEN) : 1)-1:0] ldl_csr_ev_tenant,
-    output wire [                              3:0] ldl_csr_ev_src,
-    output wire [                              3:0] ldl_csr_ev_code,
-    output reg  [                              7:0] ldl_csr_ev_tag,
-    output reg  [                             15:0] ldl_csr_ev_info
+    clk,
+    rst_n,
+    gr_ldl_valid,
+    ldl_gr_ready,
+    gr_ldl_gram,
+    gr_ldl_exp,
+    gr_ldl_rho,
+    gr_ldl_floor,
+    gr_ldl_tenant,
+    gr_ldl_jid,
+    gr_ldl_group,
+    gr_ldl_lastg,
+    gr_ldl_kind,
+    gr_ldl_layers,
+    gr_ldl_mask,
+    gr_ldl_bank,
+    gr_ldl_base,
+    gr_ldl_hslot,
+    gr_ldl_drop,
+    ldl_flt_valid,
+    flt_ldl_ready,
+    ldl_flt_row,
+    ldl_flt_last,
+    ldl_flt_linv,
+    ldl_flt_dinv_mant,
+    ldl_flt_dinv_exp,
+    ldl_flt_pivot,
+    ldl_flt_delta,
+    ldl_flt_exp,
+    ldl_flt_rho,
+    ldl_flt_minpiv,
+    ldl_flt_floor,
+    ldl_flt_tenant,
+    ldl_flt_jid,
+    ldl_flt_group,
+    ldl_flt_lastg,
+    ldl_flt_kind,
+    ldl_flt_layers,
+    ldl_flt_mask,
+    ldl_flt_bank,
+    ldl_flt_base,
+    ldl_flt_hslot,
+    ldl_flt_drop,
+    csr_ten_rst,
+    csr_ten_in_rst,
+    ldl_gr_hb_free,
+    ldl_gr_hb_free_slot,
+    ldl_csr_cnt_floor,
+    ldl_csr_ev_valid,
+    ldl_csr_ev_tenant,
+    ldl_csr_ev_src,
+    ldl_csr_ev_code,
+    ldl_csr_ev_tag,
+    ldl_csr_ev_info
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -67,10 +67,73 @@ module mtr_ldl #(
   `include "mtr_defs.vh"
   // verilator lint_on UNUSEDPARAM
 
-  localparam ENT_W = 24;  // Q1.22 for A, Q5.18 for W and L^-1
-  localparam CPX_E = 2 * ENT_W;  // {Q, I}
-  localparam GEXP_W = 6;  // group exponent E
-  localparam DEXP_W = 5;  // reciprocal exponent
+  input wire clk;
+  input wire rst_n;
+
+  // GRAM HAND-OFF
+  input wire gr_ldl_valid;
+  output wire ldl_gr_ready;
+  input wire [GR_TRI_W-1:0] gr_ldl_gram;
+  input wire [GR_EXP_W-1:0] gr_ldl_exp;
+  input wire [GR_ENT_W-1:0] gr_ldl_rho;
+  input wire [GR_ENT_W-1:0] gr_ldl_floor;
+  input wire [TEN_W-1:0] gr_ldl_tenant;
+  input wire [TAG_JID_W-1:0] gr_ldl_jid;
+  input wire [GROUP_W-1:0] gr_ldl_group;
+  input wire gr_ldl_lastg;
+  input wire [TAG_KIND_W-1:0] gr_ldl_kind;
+  input wire [LAY_W-1:0] gr_ldl_layers;
+  input wire [TAG_MASK_W-1:0] gr_ldl_mask;
+  input wire gr_ldl_bank;
+  input wire [CMEM_AW-1:0] gr_ldl_base;
+  input wire [TAG_HSLOT_W-1:0] gr_ldl_hslot;
+  input wire gr_ldl_drop;
+
+  // FILTER BOUNDARY
+  output wire ldl_flt_valid;
+  input wire flt_ldl_ready;
+  output wire [LAY_IDX_W-1:0] ldl_flt_row;
+  output wire ldl_flt_last;
+  output reg [LAY*GR_ENT_C-1:0] ldl_flt_linv;
+  output wire [GR_ENT_W-1:0] ldl_flt_dinv_mant;
+  output wire [LDL_DEXP_W-1:0] ldl_flt_dinv_exp;
+  output wire [GR_ENT_W-1:0] ldl_flt_pivot;
+  output wire [GR_ENT_W-1:0] ldl_flt_delta;
+  output wire [GR_EXP_W-1:0] ldl_flt_exp;
+  output wire [GR_ENT_W-1:0] ldl_flt_rho;
+  output wire [GR_ENT_W-1:0] ldl_flt_minpiv;
+  output wire ldl_flt_floor;
+  output wire [TEN_W-1:0] ldl_flt_tenant;
+  output wire [TAG_JID_W-1:0] ldl_flt_jid;
+  output wire [GROUP_W-1:0] ldl_flt_group;
+  output wire ldl_flt_lastg;
+  output wire [TAG_KIND_W-1:0] ldl_flt_kind;
+  output wire [LAY_W-1:0] ldl_flt_layers;
+  output wire [TAG_MASK_W-1:0] ldl_flt_mask;
+  output wire ldl_flt_bank;
+  output wire [CMEM_AW-1:0] ldl_flt_base;
+  output wire [TAG_HSLOT_W-1:0] ldl_flt_hslot;
+  output wire ldl_flt_drop;
+
+  // SOFT RESET AND H BUFFER RELEASE
+  input wire [TEN-1:0] csr_ten_rst;
+  input wire [TEN-1:0] csr_ten_in_rst;
+  output reg ldl_gr_hb_free;
+  output reg [TAG_HSLOT_W-1:0] ldl_gr_hb_free_slot;
+
+  // COUNTERS AND EVENTS
+  output reg [TEN-1:0] ldl_csr_cnt_floor;
+  output reg ldl_csr_ev_valid;
+  output reg [TEN_W-1:0] ldl_csr_ev_tenant;
+  output wire [LOG_SRC_W-1:0] ldl_csr_ev_src;
+  output wire [LOG_CODE_W-1:0] ldl_csr_ev_code;
+  output reg [LOG_TAG_W-1:0] ldl_csr_ev_tag;
+  output reg [LOG_INFO_W-1:0] ldl_csr_ev_info;
+
+  localparam ENT_W = GR_ENT_W;  // Q1.22 for A, Q5.18 for W and L^-1
+  localparam CPX_E = GR_ENT_C;
+  localparam GEXP_W = GR_EXP_W;
+  localparam DEXP_W = LDL_DEXP_W;
   localparam PROD_W = 2 * ENT_W + 1;  // exact complex product part
   localparam WPROD_W = 2 * ENT_W + 1;  // A times mantissa
   localparam DIFF_W = ENT_W + 8;
@@ -143,8 +206,17 @@ module mtr_ldl #(
   reg  [LAY_IDX_W-1:0] floor_first;
   reg  [    LAY_W-1:0] floor_count;
 
-  wire                 load = gr_ldl_valid && !busy;
-  wire                 beat_done = out_act && flt_ldl_ready;
+  // SOFT RESET
+  // A group of a tenant in soft reset is discarded at the take, or dropped at
+  // the end of its factorization, and its H buffer slot is given back here.
+  wire [TEN-1:0] rst_hit = csr_ten_rst | csr_ten_in_rst;
+  wire take_drop = gr_ldl_drop || rst_hit[gr_ldl_tenant];
+  wire take = gr_ldl_valid && !busy;
+  wire load = take && !take_drop;
+  wire discard = take && take_drop;
+  reg group_drop;
+  wire drop_now = group_drop || rst_hit[tag_tenant];
+  wire beat_done = out_act && flt_ldl_ready;
 
   assign ldl_gr_ready = !busy;
 
@@ -506,24 +578,39 @@ module mtr_ldl #(
 
   // GROUP LOAD AND OUTPUT
   wire compute_done = rcp_out_v && (rk == LAST_K);
+  wire compute_drop = compute_done && drop_now;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy    <= 1'b0;
+      busy <= 1'b0;
       out_act <= 1'b0;
       out_row <= {LAY_IDX_W{1'b0}};
+      group_drop <= 1'b0;
+      ldl_gr_hb_free <= 1'b0;
+      ldl_gr_hb_free_slot <= {TAG_HSLOT_W{1'b0}};
     end else begin
       if (load) begin
         busy <= 1'b1;
-      end else if (beat_done && ldl_flt_last) begin
+      end else if (compute_drop || (beat_done && ldl_flt_last)) begin
         busy <= 1'b0;
       end
-      if (compute_done) begin
+      if (compute_done && !drop_now) begin
         out_act <= 1'b1;
         out_row <= {LAY_IDX_W{1'b0}};
       end else if (beat_done) begin
         out_act <= !ldl_flt_last;
         out_row <= out_row + 1'b1;
+      end
+      if (load) begin
+        group_drop <= 1'b0;
+      end else if (busy && rst_hit[tag_tenant]) begin
+        group_drop <= 1'b1;
+      end
+      ldl_gr_hb_free <= discard || compute_drop;
+      if (discard) begin
+        ldl_gr_hb_free_slot <= gr_ldl_hslot;
+      end else if (compute_drop) begin
+        ldl_gr_hb_free_slot <= tag_hslot;
       end
     end
   end
@@ -578,6 +665,7 @@ module mtr_ldl #(
   assign ldl_flt_bank      = tag_bank;
   assign ldl_flt_base      = tag_base;
   assign ldl_flt_hslot     = tag_hslot;
+  assign ldl_flt_drop      = drop_now;
 
   // FLOOR COUNTER AND EVENT
   // Padded to the event fields, the top bits are zero.
@@ -599,7 +687,7 @@ module mtr_ldl #(
     end else begin
       ldl_csr_cnt_floor <= {TEN{1'b0}};
       ldl_csr_ev_valid  <= 1'b0;
-      if (compute_done && floored) begin
+      if (compute_done && floored && !drop_now) begin
         ldl_csr_cnt_floor[tag_tenant] <= 1'b1;
         ldl_csr_ev_valid  <= 1'b1;
         ldl_csr_ev_tenant <= tag_tenant;

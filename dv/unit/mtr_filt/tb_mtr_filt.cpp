@@ -68,6 +68,7 @@ struct Group {
   int base = 0;
   bool fault = false;  // every write of the group is reported as a partition fault
   bool twin_check = false;  // SINR of the floored twin layer checked against double
+  bool dropped = false;  // its tenant is reset right after its last beat, nothing may be written
   uint32_t rho = 0;
   uint32_t floor = 0;
   mtr::CMat h;         // masked
@@ -300,6 +301,25 @@ int main(int argc, char** argv) {
     expect_done.push_back(Done{tenant, jid, nfloor, fault});
     jid = (jid + 1) % 16;
   }
+  // Soft reset of tenant 2 after the last beat of a one-group job, then a clean job of tenant 2. The
+  // reset job waits until every earlier job is done, so that only its own group is in flight.
+  const size_t jobs_before_reset = expect_done.size();
+  {
+    Group grp = make_group(rng, "reset/g0", 2, jid, 0, true, kLay, 0xF, (kCmemDepth / 4) * 2 + kCmemDepth / 16,
+                           false, 1u << 10, 0);
+    grp.dropped = true;
+    groups.push_back(grp);
+    jid = (jid + 1) % 16;
+    int nfloor = 0;
+    for (int g = 0; g < 2; ++g) {
+      Group next = make_group(rng, "after reset/g" + std::to_string(g), 2, jid, g, g == 1, 1 + rng.below(kLay), 0xF,
+                              (kCmemDepth / 4) * 2 + kCmemDepth / 16 + kRecWords, false, 1u << 11, 0);
+      if (next.ldl.floor_hit) ++nfloor;
+      groups.push_back(next);
+    }
+    expect_done.push_back(Done{2, jid, nfloor, false});
+    jid = (jid + 1) % 16;
+  }
   const size_t throughput_first = groups.size();
   const int throughput_groups = 8;
   for (int g = 0; g < throughput_groups; ++g) {
@@ -317,6 +337,10 @@ int main(int argc, char** argv) {
   dut->clk = 0;
   dut->rst_n = 0;
   dut->ldl_flt_valid = 0;
+  dut->ldl_flt_drop = 0;
+  dut->csr_ten_rst = 0;
+  dut->csr_ten_in_rst = 0;
+  for (int i = 0; i < kTen; ++i) dut->csr_cfg_zf_power[i] = 0;
   dut->flt_cm_wr_ready = 0;
   dut->cm_flt_fault = 0;
   dut->eval();
@@ -349,6 +373,8 @@ int main(int argc, char** argv) {
   }
   bool rate_phase = false;
   bool holding = false;
+  int reset_left = 0;
+  int reset_tenant = 0;
   int hb_addr = -1;
   uint64_t cycle = 0;
 
@@ -356,7 +382,8 @@ int main(int argc, char** argv) {
     rate_phase = next_group >= throughput_first;
 
     // ldl beats
-    if (feeding_slot < 0 && next_group < groups.size()) {
+    if (feeding_slot < 0 && next_group < groups.size() &&
+        (!groups[next_group].dropped || got_done.size() >= jobs_before_reset)) {
       for (int s = 0; s < 4; ++s) {
         if (!slot_busy[s]) {
           feeding_slot = s;
@@ -409,6 +436,11 @@ int main(int argc, char** argv) {
       }
     }
 
+    // soft reset
+    dut->csr_ten_rst = (reset_left == 16) ? (1u << reset_tenant) : 0;
+    dut->csr_ten_in_rst = (reset_left > 0) ? (1u << reset_tenant) : 0;
+    if (reset_left > 0) --reset_left;
+
     // cmem side
     dut->flt_cm_wr_ready = rate_phase || rng.uniform() < 0.75;
     dut->cm_flt_fault = 0;
@@ -423,6 +455,10 @@ int main(int argc, char** argv) {
     if (offer && dut->flt_ldl_ready) {
       holding = false;
       if (++next_row == kLay) {
+        if (groups[next_group].dropped) {
+          reset_left = 16;
+          reset_tenant = groups[next_group].tenant;
+        }
         ++next_group;
         feeding_slot = -1;
       }
@@ -464,7 +500,15 @@ int main(int argc, char** argv) {
   // RECORDS
   // Groups of the throughput run share one bank, so only the last of each index survives.
   std::map<int, const Group*> final_group;
-  for (const Group& g : groups) final_group[g.base + kRecWords * g.index] = &g;
+  for (const Group& g : groups) {
+    if (g.dropped) {
+      for (int w = 0; w < kRecWords; ++w) {
+        if (written.count(g.base + kRecWords * g.index + w)) fail(g.name + " word " + std::to_string(w) + " written");
+      }
+      continue;
+    }
+    final_group[g.base + kRecWords * g.index] = &g;
+  }
   int words_checked = 0;
   for (const auto& entry : final_group) {
     const Group& g = *entry.second;

@@ -235,6 +235,67 @@ uint64_t run_cases(Bench& b, mtr::Rng& rng, std::deque<Case> cases, int ready_pc
   return max_interval;
 }
 
+void idle_cycle(Bench& b) {
+  Vmtr_ldl& dut = *b.dut;
+  dut.clk = 1;
+  dut.eval();
+  ++b.cycle;
+  dut.clk = 0;
+  dut.eval();
+}
+
+// SOFT RESET
+// Offers c, waits mid_cycles after the take (or until beat skip_beats has been taken), then resets the
+// tenant for 16 cycles. With offer_drop the group is offered already marked by mtr_gram. Checks that the
+// group yields no floor count or event and that its H buffer slot comes back once, unless it already
+// sends beats, those from the reset on carrying ldl_flt_drop.
+void run_reset_case(Bench& b, const Case& c, int mid_cycles, int skip_beats, bool offer_drop) {
+  Vmtr_ldl& dut = *b.dut;
+  const std::string tag = "reset " + c.name;
+  dut.clk = 0;
+  dut.gr_ldl_valid = 1;
+  dut.gr_ldl_drop = offer_drop;
+  drive_case(dut, c);
+  dut.flt_ldl_ready = 1;
+  dut.eval();
+  if (!dut.ldl_gr_ready) b.fail(tag + " not ready for the offer");
+  idle_cycle(b);
+  dut.gr_ldl_valid = 0;
+  dut.gr_ldl_drop = 0;
+  int frees = 0, beats = 0, waited = 0, reset_left = -1;
+  bool reset_done = false;
+  for (uint64_t n = 0; n < kWatchdog && b.errors < 20; ++n) {
+    const bool start = !reset_done && reset_left < 0 &&
+                       ((skip_beats < 0 && waited >= mid_cycles) || (skip_beats >= 0 && beats >= skip_beats));
+    if (start) reset_left = 16;
+    dut.csr_ten_rst = start ? (1u << c.tenant) : 0;
+    dut.csr_ten_in_rst = (reset_left > 0) ? (1u << c.tenant) : 0;
+    dut.flt_ldl_ready = 1;
+    dut.eval();
+    if (dut.ldl_gr_hb_free) {
+      ++frees;
+      if (static_cast<int>(dut.ldl_gr_hb_free_slot) != (c.group & 3)) b.fail(tag + " freed the wrong slot");
+    }
+    if (dut.ldl_flt_valid) {
+      if (skip_beats < 0 || (reset_left >= 0 && !dut.ldl_flt_drop) || (reset_left < 0 && dut.ldl_flt_drop))
+        b.fail(tag + " beat " + std::to_string(beats) + " drop flag " + std::to_string(dut.ldl_flt_drop));
+      ++beats;
+    }
+    if (dut.ldl_csr_cnt_floor || dut.ldl_csr_ev_valid) b.fail(tag + " floor reported for a dropped group");
+    if (reset_left > 0) --reset_left;
+    if (reset_left == 0) reset_done = true;
+    ++waited;
+    idle_cycle(b);
+    if (reset_done && dut.ldl_gr_ready && !dut.ldl_flt_valid && !dut.ldl_gr_hb_free && waited > 2) break;
+  }
+  dut.csr_ten_rst = 0;
+  dut.csr_ten_in_rst = 0;
+  if (!dut.ldl_gr_ready) b.fail(tag + " still busy after the reset");
+  if (skip_beats < 0 && frees != 1) b.fail(tag + " slot freed " + std::to_string(frees) + " times");
+  if (skip_beats >= 0 && (frees != 0 || beats != kLay))
+    b.fail(tag + " beats " + std::to_string(beats) + " frees " + std::to_string(frees));
+}
+
 void finish_case(Case& c) {
   const mtr::Sizes sz = sizes();
   c.gram = mtr::gram(sz, c.h, c.mask, c.layers, c.rho, c.floor);
@@ -257,6 +318,9 @@ int main(int argc, char** argv) {
   // RESET
   dut.rst_n = 0;
   dut.gr_ldl_valid = 0;
+  dut.gr_ldl_drop = 0;
+  dut.csr_ten_rst = 0;
+  dut.csr_ten_in_rst = 0;
   dut.flt_ldl_ready = 0;
   for (int i = 0; i < 4; ++i) {
     dut.clk = 0;
@@ -394,6 +458,40 @@ int main(int argc, char** argv) {
 
   // SAME GROUPS UNDER BACKPRESSURE AND GAPS
   run_cases(b, rng, random_cases, 60, 30, floors_random);
+
+  // SOFT RESET IN MID-FACTORIZATION, AT THE TAKE AND DURING THE BEATS
+  {
+    Case floored = directed[5];  // two identical users, tenant 2, floored
+    floored.group = 0x41;
+    finish_case(floored);
+    run_reset_case(b, floored, static_cast<int>(interval / 2), -1, false);
+    Case marked = random_cases[0];
+    marked.group = 0x42;
+    finish_case(marked);
+    run_reset_case(b, marked, 0, -1, true);
+    Case at_take = random_cases[1];
+    at_take.group = 0x43;
+    finish_case(at_take);
+    run_reset_case(b, at_take, 0, -1, false);
+    Case beating = random_cases[2];
+    beating.group = 0x44;
+    finish_case(beating);
+    run_reset_case(b, beating, 0, kLay / 2, false);
+
+    // The next groups of the same tenants come out clean.
+    std::deque<Case> after;
+    int floors_after[kTen] = {0, 0, 0, 0};
+    for (const Case* source : {&floored, &marked, &at_take}) {
+      Case c = *source;
+      c.name = "after reset " + c.name;
+      c.group = group++ & 0xFF;
+      finish_case(c);
+      if (c.ldl.floor_hit) ++floors_after[c.tenant];
+      after.push_back(c);
+    }
+    run_cases(b, rng, after, 100, 0, floors_after);
+    std::printf("soft reset: 4 dropped groups, %zu clean groups after\n", after.size());
+  }
 
   if (b.errors == 0) {
     std::printf("PASS mtr_ldl %" PRIu64 " cycles\n", b.cycle);

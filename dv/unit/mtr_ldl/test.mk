@@ -11,3 +11,4 @@ test-mtr_ldl:
 	$(call vl_test,mtr_ldl/recip32,mtr_recip,IN_W=32,$(MTR_RECIP_TB),34)
 	$(call vl_test,mtr_ldl/rsqrt24,mtr_rsqrt,IN_W=24,$(MTR_RECIP_TB),35,-CFLAGS -DTB_RSQRT)
 	$(call vl_test,mtr_ldl/rsqrt32,mtr_rsqrt,IN_W=32,$(MTR_RECIP_TB),36,-CFLAGS -DTB_RSQRT)
+	$(call vl_test,mtr_ldl/rsqrt54,mtr_rsqrt,IN_W=54,$(MTR_RECIP_TB),37,-CFLAGS -DTB_RSQRT)
