@@ -148,6 +148,40 @@ module mtr_top #(
   wire [TEN*32-1:0] csr_cfg_auto_thr;  // read by the AUTO kind of the filter build, not built yet
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // MTR_CSR, DOWNLINK AND ZF
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TEN*32-1:0] csr_cfg_zf_sigma2;  // read by the ZF filter build, not connected yet
+  wire [TEN*32-1:0] csr_cfg_zf_power;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TEN*ANT*32-1:0] csr_cfg_dl_gain;
+  wire csr_dlo_rd_valid;
+  wire [TEN_W-1:0] csr_dlo_rd_tenant;
+  wire csr_dlo_rd_sel;
+  wire [ANT_IDX_W-1:0] csr_dlo_rd_ant;
+
+  // MTR_IO, DOWNLINK
+  // The scheduler and the apply array take these once their DL ports land.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TEN-1:0] io_sch_lrx_done;
+  wire [TEN*4-1:0] io_sch_lrx_status;
+  wire [TEN*(LING_AW+1)-1:0] io_sch_lavail;
+  wire [LVEC_W-1:0] io_ap_lvec;
+  wire io_sch_dclosed_valid;
+  wire [TEN_W-1:0] io_sch_dclosed_tenant;
+  wire [3:0] io_sch_dclosed_jid;
+  wire [3:0] io_sch_dclosed_status;
+  wire [DLQ_AW:0] io_sch_dlq_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // MTR_DLOUT
+  wire dlo_io_valid;
+  wire [OPM_W-1:0] dlo_io_meta;
+  wire [AVEC_W-1:0] dlo_io_vec;
+  wire [31:0] dlo_csr_rd_data;
+  wire [TEN-1:0] dlo_csr_report;
+  wire [3:0] dlo_csr_report_jid;
+  wire [TEN-1:0] dlo_csr_clip;
+
   // APB SIDE OF THE SCHEDULER
   wire csr_sch_push_valid;
   wire [TEN_W-1:0] csr_sch_push_tenant;
@@ -377,9 +411,39 @@ module mtr_top #(
   wire ap_dm_valid;
   wire [OPM_W-1:0] ap_dm_meta;
   wire [LVEC_W-1:0] ap_dm_x;
+
+  // MTR_APPLY
+  // Read by mtr_sched, mtr_demap, mtr_admm and mtr_dlout as their ports are added.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ap_sch_pf_tready;
+  wire [1:0] ap_sch_pf_kind;
+  wire ap_dm_hdr_aslot;
+  wire ap_dm_busy_next;
+  wire ap_dl_valid;
+  wire [OPM_W-1:0] ap_dl_meta;
+  wire [AVEC_W-1:0] ap_dl_y;
+  wire ap_adm_valid;
+  wire [ADM_TAG_W-1:0] ap_adm_tag;
+  wire [TVEC_W-1:0] ap_adm_x;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire dm_io_valid;
   wire [OPM_W-1:0] dm_io_meta;
   wire [LLR_VEC_W-1:0] dm_io_llr;
+
+  // MTR_ADMM
+  // The scheduler, array and register ports that read these are not connected yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TEN*ASLOTS-1:0] adm_sch_slot_busy;
+  wire adm_sch_tile_next;
+  wire adm_ap_tile_valid;
+  wire adm_ap_tile_first;
+  wire [ADM_TAG_W-1:0] adm_ap_tile_tag;
+  wire [TVEC_W-1:0] adm_ap_u;
+  wire [TEN-1:0] adm_csr_cnt_iter;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire adm_dm_valid;
+  wire [OPM_W-1:0] adm_dm_meta;
+  wire [LVEC_W-1:0] adm_dm_x;
 
   // RESET SYNCHRONIZER
   mtr_rst_sync u_rst_sync (
@@ -431,6 +495,9 @@ module mtr_top #(
       .csr_cfg_dl_lead    (csr_cfg_dl_lead),
       .csr_cfg_admm_budget(csr_cfg_admm_budget),
       .csr_cfg_auto_thr   (csr_cfg_auto_thr),
+      .csr_cfg_zf_sigma2  (csr_cfg_zf_sigma2),
+      .csr_cfg_zf_power   (csr_cfg_zf_power),
+      .csr_cfg_dl_gain    (csr_cfg_dl_gain),
       .csr_sch_push_valid (csr_sch_push_valid),
       .csr_sch_push_tenant(csr_sch_push_tenant),
       .csr_sch_push_desc  (csr_sch_push_desc),
@@ -462,7 +529,22 @@ module mtr_top #(
       .cm_csr_cnt_wrfault (cm_csr_cnt_wrfault),
       .io_csr_host_lockstep(io_csr_host_lockstep),
       .gr_csr_rank_valid  (gr_csr_rank_valid),
-      .gr_csr_rank        (gr_csr_rank)
+      .gr_csr_rank        (gr_csr_rank),
+      // driven by mtr_admm
+      .adm_csr_cnt_iter   ({TEN{1'b0}}),
+      // driven by mtr_filt
+      .flt_csr_auto_valid (1'b0),
+      .flt_csr_auto_tenant({TEN_W{1'b0}}),
+      .flt_csr_auto_bank  (1'b0),
+      .flt_csr_auto_admm  (1'b0),
+      .csr_dlo_rd_valid   (csr_dlo_rd_valid),
+      .csr_dlo_rd_tenant  (csr_dlo_rd_tenant),
+      .csr_dlo_rd_sel     (csr_dlo_rd_sel),
+      .csr_dlo_rd_ant     (csr_dlo_rd_ant),
+      .dlo_csr_rd_data    (dlo_csr_rd_data),
+      .dlo_csr_report     (dlo_csr_report),
+      .dlo_csr_report_jid (dlo_csr_report_jid),
+      .dlo_csr_clip       (dlo_csr_clip)
   );
 
   // STREAMS
@@ -548,7 +630,74 @@ module mtr_top #(
       .io_sch_closed_valid (io_sch_closed_valid),
       .io_sch_closed_tenant(io_sch_closed_tenant),
       .io_sch_closed_jid   (io_sch_closed_jid),
-      .io_sch_closed_status(io_sch_closed_status)
+      .io_sch_closed_status(io_sch_closed_status),
+      // driven by mtr_sched
+      .sch_io_lrx_act      ({TEN{1'b0}}),
+      .sch_io_lrx_slot     ({TEN * SLOT_W{1'b0}}),
+      .sch_io_lrx_sym      ({TEN * SYM_W{1'b0}}),
+      .sch_io_lrx_nvec     ({TEN * 12{1'b0}}),
+      .sch_io_lrx_jid      ({TEN * 4{1'b0}}),
+      .sch_io_lrx_next_act ({TEN{1'b0}}),
+      .sch_io_lrx_next_slot({TEN * SLOT_W{1'b0}}),
+      .sch_io_lrx_next_sym ({TEN * SYM_W{1'b0}}),
+      .sch_io_lrx_next_nvec({TEN * 12{1'b0}}),
+      .sch_io_lrx_next_jid ({TEN * 4{1'b0}}),
+      .io_sch_lrx_done     (io_sch_lrx_done),
+      .io_sch_lrx_status   (io_sch_lrx_status),
+      .io_sch_lavail       (io_sch_lavail),
+      // driven by mtr_sched
+      .sch_io_lrd_valid    (1'b0),
+      .sch_io_lrd_tenant   ({TEN_W{1'b0}}),
+      .io_ap_lvec          (io_ap_lvec),
+      // driven by mtr_sched
+      .sch_io_lskip_valid  (1'b0),
+      .sch_io_lskip_tenant ({TEN_W{1'b0}}),
+      .sch_io_lskip_cnt    ({(LING_AW + 1) {1'b0}}),
+      .dlo_io_valid        (dlo_io_valid),
+      .dlo_io_meta         (dlo_io_meta),
+      .dlo_io_vec          (dlo_io_vec),
+      // driven by mtr_sched
+      .sch_io_dopen        ({TEN{1'b0}}),
+      .sch_io_dopen_jid    ({TEN * 4{1'b0}}),
+      .sch_io_dopen_slot   ({TEN * SLOT_W{1'b0}}),
+      .sch_io_dopen_sym    ({TEN * SYM_W{1'b0}}),
+      .sch_io_dterm_valid  (1'b0),
+      .sch_io_dterm_tenant ({TEN_W{1'b0}}),
+      .sch_io_dterm_jid    (4'd0),
+      .sch_io_dterm_status (4'd0),
+      .io_sch_dclosed_valid(io_sch_dclosed_valid),
+      .io_sch_dclosed_tenant(io_sch_dclosed_tenant),
+      .io_sch_dclosed_jid  (io_sch_dclosed_jid),
+      .io_sch_dclosed_status(io_sch_dclosed_status),
+      .io_sch_dlq_room     (io_sch_dlq_room)
+  );
+
+  // DL OUTPUT SCALING
+  mtr_dlout #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_dlout (
+      .clk               (clk),
+      .rst_n             (rst_n_sync),
+      .csr_ten_rst       (csr_ten_rst),
+      .csr_ten_in_rst    (csr_ten_in_rst),
+      .csr_cfg_dl_gain   (csr_cfg_dl_gain),
+      // driven by mtr_apply
+      .ap_dl_valid       (1'b0),
+      .ap_dl_meta        ({OPM_W{1'b0}}),
+      .ap_dl_y           ({AVEC_W{1'b0}}),
+      .dlo_io_valid      (dlo_io_valid),
+      .dlo_io_meta       (dlo_io_meta),
+      .dlo_io_vec        (dlo_io_vec),
+      .csr_dlo_rd_valid  (csr_dlo_rd_valid),
+      .csr_dlo_rd_tenant (csr_dlo_rd_tenant),
+      .csr_dlo_rd_sel    (csr_dlo_rd_sel),
+      .csr_dlo_rd_ant    (csr_dlo_rd_ant),
+      .dlo_csr_rd_data   (dlo_csr_rd_data),
+      .dlo_csr_report    (dlo_csr_report),
+      .dlo_csr_report_jid(dlo_csr_report_jid),
+      .dlo_csr_clip      (dlo_csr_clip)
   );
 
   // SCHEDULER
@@ -942,26 +1091,48 @@ module mtr_top #(
       .rst_n           (rst_n_sync),
       .sch_ap_pf_valid (sch_ap_pf_valid),
       .sch_ap_pf_tenant(sch_ap_pf_tenant),
-      .sch_ap_pf_addr  (sch_ap_pf_addr),
-      .ap_sch_pf_ready (ap_sch_pf_ready),
-      .ap_sch_pf_done  (ap_sch_pf_done),
-      .ap_sch_pf_fault (ap_sch_pf_fault),
-      .sch_ap_pf_drop  (sch_ap_pf_drop),
-      .sch_ap_op_valid (sch_ap_op_valid),
-      .sch_ap_op_meta  (sch_ap_op_meta),
-      .io_ap_vec       (io_ap_vec),
-      .ap_cm_rd_valid  (ap_cm_rd_valid),
-      .ap_cm_rd_tenant (ap_cm_rd_tenant),
-      .ap_cm_rd_addr   (ap_cm_rd_addr),
-      .cm_ap_rd_valid  (cm_ap_rd_valid),
-      .cm_ap_rd_data   (cm_ap_rd_data),
-      .cm_ap_rd_fault  (cm_ap_rd_fault),
-      .ap_dm_hdr_valid (ap_dm_hdr_valid),
-      .ap_dm_hdr       (ap_dm_hdr),
-      .ap_dm_hdr_tenant(ap_dm_hdr_tenant),
-      .ap_dm_valid     (ap_dm_valid),
-      .ap_dm_meta      (ap_dm_meta),
-      .ap_dm_x         (ap_dm_x)
+      .sch_ap_pf_addr   (sch_ap_pf_addr),
+      // driven by mtr_sched
+      .sch_ap_pf_aslot  (1'b0),
+      .ap_sch_pf_ready  (ap_sch_pf_ready),
+      .ap_sch_pf_tready (ap_sch_pf_tready),
+      .ap_sch_pf_done   (ap_sch_pf_done),
+      .ap_sch_pf_fault  (ap_sch_pf_fault),
+      .ap_sch_pf_kind   (ap_sch_pf_kind),
+      .sch_ap_pf_drop   (sch_ap_pf_drop),
+      .sch_ap_op_valid  (sch_ap_op_valid),
+      .sch_ap_op_meta   (sch_ap_op_meta),
+      .io_ap_vec        (io_ap_vec),
+      // driven by mtr_io
+      .io_ap_lvec       ({LVEC_W{1'b0}}),
+      // driven by mtr_admm
+      .adm_ap_tile_valid(1'b0),
+      // driven by mtr_admm
+      .adm_ap_tile_first(1'b0),
+      // driven by mtr_admm
+      .adm_ap_tile_tag  ({ADM_TAG_W{1'b0}}),
+      // driven by mtr_admm
+      .adm_ap_u         ({TVEC_W{1'b0}}),
+      .ap_cm_rd_valid   (ap_cm_rd_valid),
+      .ap_cm_rd_tenant  (ap_cm_rd_tenant),
+      .ap_cm_rd_addr    (ap_cm_rd_addr),
+      .cm_ap_rd_valid   (cm_ap_rd_valid),
+      .cm_ap_rd_data    (cm_ap_rd_data),
+      .cm_ap_rd_fault   (cm_ap_rd_fault),
+      .ap_dm_hdr_valid  (ap_dm_hdr_valid),
+      .ap_dm_hdr        (ap_dm_hdr),
+      .ap_dm_hdr_tenant (ap_dm_hdr_tenant),
+      .ap_dm_hdr_aslot  (ap_dm_hdr_aslot),
+      .ap_dm_valid      (ap_dm_valid),
+      .ap_dm_meta       (ap_dm_meta),
+      .ap_dm_x          (ap_dm_x),
+      .ap_dm_busy_next  (ap_dm_busy_next),
+      .ap_dl_valid      (ap_dl_valid),
+      .ap_dl_meta       (ap_dl_meta),
+      .ap_dl_y          (ap_dl_y),
+      .ap_adm_valid     (ap_adm_valid),
+      .ap_adm_tag       (ap_adm_tag),
+      .ap_adm_x         (ap_adm_x)
   );
 
   // DEMAPPER
@@ -975,14 +1146,63 @@ module mtr_top #(
       .ap_dm_hdr_valid  (ap_dm_hdr_valid),
       .ap_dm_hdr        (ap_dm_hdr),
       .ap_dm_hdr_tenant (ap_dm_hdr_tenant),
+      .ap_dm_hdr_aslot  (ap_dm_hdr_aslot),
       .ap_dm_valid      (ap_dm_valid),
       .ap_dm_meta       (ap_dm_meta),
       .ap_dm_x          (ap_dm_x),
       .sch_ap_pf_drop   (sch_ap_pf_drop),
+      .adm_dm_valid     (adm_dm_valid),
+      .adm_dm_meta      (adm_dm_meta),
+      .adm_dm_x         (adm_dm_x),
       .csr_cfg_llr_scale(csr_cfg_llr_scale),
       .dm_io_valid      (dm_io_valid),
       .dm_io_meta       (dm_io_meta),
       .dm_io_llr        (dm_io_llr)
+  );
+
+  // ADMM DETECTION
+  mtr_admm #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_admm (
+      .clk                 (clk),
+      .rst_n               (rst_n_sync),
+      // driven by mtr_sched
+      .sch_adm_start_valid (1'b0),
+      // driven by mtr_sched
+      .sch_adm_start_tenant({TEN_W{1'b0}}),
+      // driven by mtr_sched
+      .sch_adm_start_aslot (1'b0),
+      // driven by mtr_sched
+      .sch_adm_start_iter  ({ITER_W{1'b0}}),
+      // driven by mtr_sched
+      .sch_adm_start_nvec  ({BATCH_W{1'b0}}),
+      // driven by mtr_sched
+      .sch_adm_start_meta  ({OPM_W{1'b0}}),
+      .adm_sch_slot_busy   (adm_sch_slot_busy),
+      .adm_sch_tile_next   (adm_sch_tile_next),
+      .adm_ap_tile_valid   (adm_ap_tile_valid),
+      .adm_ap_tile_first   (adm_ap_tile_first),
+      .adm_ap_tile_tag     (adm_ap_tile_tag),
+      .adm_ap_u            (adm_ap_u),
+      .ap_adm_valid        (ap_adm_valid),
+      .ap_adm_tag          (ap_adm_tag),
+      .ap_adm_x            (ap_adm_x),
+      .ap_dm_valid         (ap_dm_valid),
+      .ap_dm_meta          (ap_dm_meta),
+      .ap_dm_x             (ap_dm_x),
+      .ap_dm_busy_next     (ap_dm_busy_next),
+      .ap_dm_hdr_valid     (ap_dm_hdr_valid),
+      .ap_dm_hdr           (ap_dm_hdr),
+      .ap_dm_hdr_tenant    (ap_dm_hdr_tenant),
+      .ap_dm_hdr_aslot     (ap_dm_hdr_aslot),
+      .adm_dm_valid        (adm_dm_valid),
+      .adm_dm_meta         (adm_dm_meta),
+      .adm_dm_x            (adm_dm_x),
+      .adm_csr_cnt_iter    (adm_csr_cnt_iter),
+      .csr_ten_rst         (csr_ten_rst),
+      .csr_ten_in_rst      (csr_ten_in_rst)
   );
 
 endmodule
