@@ -69,6 +69,8 @@ struct Group {
   bool fault = false;  // every write of the group is reported as a partition fault
   bool twin_check = false;  // SINR of the floored twin layer checked against double
   bool dropped = false;  // its tenant is reset right after its last beat, nothing may be written
+  int kind = mtr::KIND_MMSE;
+  uint32_t zf_power = 0;
   uint32_t rho = 0;
   uint32_t floor = 0;
   mtr::CMat h;         // masked
@@ -91,8 +93,10 @@ mtr::CMat channel(mtr::Rng& rng, double scale, bool twins) {
   return h;
 }
 
+// A ZF group is regularized with the alpha of its sigma^2 and P in place of rho.
 Group make_group(mtr::Rng& rng, const std::string& name, int tenant, int jid, int index, bool last,
-                 int layers, unsigned mask, int base, bool twins, uint32_t rho, uint32_t floor) {
+                 int layers, unsigned mask, int base, bool twins, uint32_t rho, uint32_t floor,
+                 int kind = mtr::KIND_MMSE, uint32_t zf_sigma2 = 0, uint32_t zf_power = 0) {
   const mtr::Sizes sz = sizes();
   Group g;
   g.name = name;
@@ -103,18 +107,21 @@ Group make_group(mtr::Rng& rng, const std::string& name, int tenant, int jid, in
   g.layers = layers;
   g.mask = mask;
   g.base = base;
-  g.rho = rho;
+  g.kind = kind;
+  g.zf_power = zf_power;
+  g.rho = (kind == mtr::KIND_ZF) ? mtr::zf_alpha_fixed(layers, zf_sigma2, zf_power) : rho;
   g.floor = floor;
   const double scale = 200.0 + rng.uniform() * 6000.0;
   const mtr::CMat raw = channel(rng, scale, twins);
   g.h = mtr::mask_h(sz, raw, mask, layers);
-  const mtr::GramOut gram = mtr::gram(sz, raw, mask, layers, rho, floor);
+  const mtr::GramOut gram = mtr::gram(sz, raw, mask, layers, g.rho, floor);
   g.ldl = mtr::ldl(sz, gram, layers);
   mtr::FiltParams params;
-  params.kind = mtr::KIND_MMSE;
+  params.kind = kind;
   params.layers = layers;
   params.mask = mask;
-  params.rho = rho;
+  params.rho = g.rho;
+  params.zf_power = zf_power;
   g.expect = mtr::filt(sz, g.ldl, raw, params);
   return g;
 }
@@ -301,6 +308,26 @@ int main(int argc, char** argv) {
     expect_done.push_back(Done{tenant, jid, nfloor, fault});
     jid = (jid + 1) % 16;
   }
+  // ZF precoder jobs with powers and noise from small to full scale.
+  for (int job = 0; job < 4; ++job) {
+    const int tenant = (job * 3) % kTen;
+    const int ngroups = 1 + rng.below(3);
+    const int layers = (job == 0) ? kLay : 1 + rng.below(kLay);
+    const unsigned mask = (job == 1) ? 0x5u : 0xFu;
+    const uint32_t power = static_cast<uint32_t>(rng.next() >> (33 + rng.below(16)));
+    const uint32_t sigma2 = (job == 3) ? 0u : static_cast<uint32_t>(rng.next() >> (32 + rng.below(24)));
+    int nfloor = 0;
+    for (int g = 0; g < ngroups; ++g) {
+      Group grp = make_group(rng, "zf" + std::to_string(job) + "/g" + std::to_string(g), tenant, jid, g,
+                             g == ngroups - 1, layers, mask, (kCmemDepth / 4) * tenant + kCmemDepth / 32, false, 0,
+                             (job == 2) ? (1u << 24) : 0u, mtr::KIND_ZF, sigma2, power);
+      if (grp.ldl.floor_hit) ++nfloor;
+      groups.push_back(grp);
+    }
+    expect_done.push_back(Done{tenant, jid, nfloor, false});
+    jid = (jid + 1) % 16;
+  }
+
   // Soft reset of tenant 2 after the last beat of a one-group job, then a clean job of tenant 2. The
   // reset job waits until every earlier job is done, so that only its own group is in flight.
   const size_t jobs_before_reset = expect_done.size();
@@ -324,7 +351,8 @@ int main(int argc, char** argv) {
   const int throughput_groups = 8;
   for (int g = 0; g < throughput_groups; ++g) {
     Group grp = make_group(rng, "rate/g" + std::to_string(g), 1, jid, g, g == throughput_groups - 1,
-                           kLay, full_mask, kCmemDepth / 4 + kCmemDepth / 8, false, 1u << 12, 0);
+                           kLay, full_mask, kCmemDepth / 4 + kCmemDepth / 8, false, 1u << 12, 0,
+                           (g & 1) ? mtr::KIND_ZF : mtr::KIND_MMSE, 1u << 14, 1u << 28);
     groups.push_back(grp);
   }
   {
@@ -417,7 +445,8 @@ int main(int argc, char** argv) {
       dut->ldl_flt_jid = g.jid;
       dut->ldl_flt_group = g.index;
       dut->ldl_flt_lastg = g.last;
-      dut->ldl_flt_kind = mtr::KIND_MMSE;
+      dut->ldl_flt_kind = g.kind;
+      set_bits(dut->csr_cfg_zf_power, 32 * g.tenant, 32, g.zf_power);
       dut->ldl_flt_layers = g.layers;
       dut->ldl_flt_mask = g.mask;
       dut->ldl_flt_bank = 0;

@@ -1,7 +1,6 @@
 UNIT_TESTS += test-mtr_filt
 
-MTR_FILT_TB := dv/unit/mtr_filt/tb_mtr_filt.cpp dv/model/model_common.cpp dv/model/model_gram.cpp \
-	dv/model/model_ldl.cpp dv/model/model_filt.cpp dv/model/model_apply.cpp
+MTR_FILT_TB := dv/unit/mtr_filt/tb_mtr_filt.cpp $(wildcard dv/model/model_*.cpp)
 
 test-mtr_filt:
 	$(call vl_test,mtr_filt/full,mtr_filt,ANT=64 LAY=16 TEN=4,$(MTR_FILT_TB),41)

@@ -75,6 +75,13 @@ struct Job {
   int jid = 0;
   uint32_t rho = 0;
   uint32_t floor = 0;
+  uint32_t zf_sigma2 = 0;
+  uint32_t zf_power = 0;
+
+  // ZF groups are regularized with alpha in place of rho.
+  uint32_t group_rho() const {
+    return kind == mtr::KIND_ZF ? mtr::zf_alpha_fixed(layers, zf_sigma2, zf_power) : rho;
+  }
 };
 
 struct Beat {
@@ -212,6 +219,8 @@ struct Bench {
       set_field(d.sch_gr_est_jid, 4 * t, 4, j.jid);
       set_field(d.csr_cfg_rho, 32 * t, 32, j.rho);
       set_field(d.csr_cfg_floor, 32 * t, 32, j.floor);
+      set_field(d.csr_cfg_zf_sigma2, 32 * t, 32, j.zf_sigma2);
+      set_field(d.csr_cfg_zf_power, 32 * t, 32, j.zf_power);
       set_field(d.csr_ten_in_rst, t, 1, in_rst[t]);
     }
     d.csr_ten_rst = ten_rst_pulse;
@@ -245,7 +254,7 @@ struct Bench {
     model.done.pop_front();
     const Job& j = jobs[g.tenant];
     const mtr::Sizes sz{kAnt, kLay, kTen};
-    const mtr::GramOut ref = mtr::gram(sz, g.h, j.mask, j.layers, j.rho, j.floor);
+    const mtr::GramOut ref = mtr::gram(sz, g.h, j.mask, j.layers, j.group_rho(), j.floor);
     const std::string tag = "tenant " + std::to_string(g.tenant) + " group " + std::to_string(g.group);
     int index = 0;
     int bad = 0;
@@ -274,6 +283,7 @@ struct Bench {
     Vmtr_gram& d = *dut;
     d.flt_gr_hb_re = 0;
     d.flt_gr_hb_free = 0;
+    d.ldl_gr_hb_free = 0;
     if (reads.empty()) return;
     if (read_row < 0) read_row = 0;
     if (read_row < kAnt) {
@@ -313,7 +323,7 @@ struct Bench {
       const Group& g = model.completed[completed_seen++];
       const Job& j = jobs[g.tenant];
       const mtr::Sizes sz{kAnt, kLay, kTen};
-      const mtr::GramOut ref = mtr::gram(sz, g.h, j.mask, j.layers, j.rho, j.floor);
+      const mtr::GramOut ref = mtr::gram(sz, g.h, j.mask, j.layers, j.group_rho(), j.floor);
       std::vector<uint64_t>& n = norms[g.tenant];
       if (n.empty()) n.assign(kLay, 0);
       for (int l = 0; l < kLay; ++l) n[l] += ref.norm[l];
@@ -428,6 +438,8 @@ struct Bench {
     j.jid = (j.jid + 1) & 15;
     j.rho = static_cast<uint32_t>(rng.next() >> (32 + rng.below(24)));
     j.floor = static_cast<uint32_t>(rng.next() >> (36 + rng.below(28)));
+    j.zf_power = static_cast<uint32_t>(rng.next() >> (32 + rng.below(16)));
+    j.zf_sigma2 = static_cast<uint32_t>(rng.next() >> (32 + rng.below(32)));
     norms[t].assign(kLay, 0);
     model.next_group[t] = 0;
   }
@@ -457,6 +469,7 @@ int main(int argc, char** argv) {
     d.ldl_gr_ready = 0;
     d.flt_gr_hb_re = 0;
     d.flt_gr_hb_free = 0;
+    d.ldl_gr_hb_free = 0;
     d.eval();
     if (d.est_s_tready) b.fail("est_s_tready high in reset");
     d.clk = 1;

@@ -1,6 +1,6 @@
 UNIT_TESTS += test-mtr_gram
 
-MTR_GRAM_TB := dv/unit/mtr_gram/tb_mtr_gram.cpp dv/model/model_common.cpp dv/model/model_gram.cpp
+MTR_GRAM_TB := dv/unit/mtr_gram/tb_mtr_gram.cpp $(filter-out %/model_double.cpp,$(wildcard dv/model/model_*.cpp))
 
 test-mtr_gram:
 	$(call vl_test,mtr_gram/full,mtr_gram,ANT=64 LAY=16 TEN=4,$(MTR_GRAM_TB),41)
