@@ -186,7 +186,10 @@ class Bench {
       bool cancel_now = false;
 
       // SOFT RESET
-      if (!reset_done && cycle_ - start_cycle >= reset_after) {
+      // The reset waits for a filling batch of the tenant, which has not issued its first tile op.
+      bool tenant_filling = false;
+      for (int i : filling) tenant_filling |= batches_[i].tenant == reset_tenant;
+      if (!reset_done && cycle_ - start_cycle >= reset_after && tenant_filling) {
         reset_done = true;
         cancel_now = true;
         soft_reset(reset_tenant);
@@ -350,6 +353,7 @@ class Bench {
     for (const auto& b : batches_) {
       if (!b.cancelled && b.received != b.nvec) fail("batch " + std::to_string(b.id) + " incomplete");
     }
+    if (!reset_done) fail("the soft reset found no filling batch of its tenant");
 
     // Every started batch swaps its tile set in exactly once, a cancelled one too.
     if (first_cycles_.size() != start_order_.size()) {
@@ -541,7 +545,8 @@ int main(int argc, char** argv) {
       batches.push_back(bench.make_batch(static_cast<int>(bench.rng()() % 4),
                                          1 + static_cast<int>(bench.rng()() % 8), 48));
     }
-    bench.run(batches, 30, 300, 1);
+    const int tenant = batches[4].tenant;
+    bench.run(batches, 30, 300, tenant);
   }
   std::printf("soft reset: %" PRIu64 " vectors in all\n", bench.vectors);
 
