@@ -28,6 +28,14 @@ struct InFlight {
   std::vector<uint32_t> z;  // expected {zQ, zI} per antenna
 };
 
+// Pulses to mtr_csr two cycles after the vector leaves.
+struct Pulse {
+  uint64_t cycle;
+  uint32_t report;
+  uint32_t clip;
+  int jid;
+};
+
 struct Job {
   int jid;
   int nvec;
@@ -51,7 +59,7 @@ int main(int argc, char** argv) {
   sizes.ant = kAnt;
   sizes.lay = kLay;
   sizes.ten = kTen;
-  mtr::DlOutState ref(sizes);
+  mtr::DlOut ref(sizes);
 
   auto dut = std::make_unique<Vmtr_dlout>(context.get());
   uint64_t cycle = 0, errors = 0;
@@ -109,15 +117,22 @@ int main(int argc, char** argv) {
   tick();
 
   std::deque<InFlight> pipe;
+  std::deque<Pulse> pulses;
   std::vector<std::deque<Job>> jobs(kTen);
   std::vector<int> next_jid(kTen, 0), reset_left(kTen, 0);
   std::vector<uint64_t> last_vec_cycle(kTen, 0);
   uint64_t vectors = 0, clips_seen = 0, reports_seen = 0, reads = 0;
 
-  auto sample = [&](const std::vector<uint32_t>& y, int tenant) {
-    std::vector<mtr::DlSample> out(kAnt);
-    for (int a = 0; a < kAnt; ++a) out[a] = mtr::dl_scale(y[a], gain[tenant][a]);
-    return out;
+  auto to_cvec = [](const std::vector<uint32_t>& words) {
+    mtr::CVec v(words.size());
+    for (size_t a = 0; a < words.size(); ++a) {
+      v[a].re = int16_t(words[a] & 0xFFFFu);
+      v[a].im = int16_t(words[a] >> 16);
+    }
+    return v;
+  };
+  auto to_word = [](const mtr::CInt& c) {
+    return (uint32_t(uint16_t(c.im)) << 16) | uint16_t(c.re);
   };
 
   // One cycle: maybe a vector, maybe a soft reset, then the output check.
@@ -179,16 +194,17 @@ int main(int argc, char** argv) {
           for (int a = 0; a < kAnt; ++a) dut->ap_dl_y[a] = y[a];
           dut->ap_dl_valid = 1;
           dut->ap_dl_meta = meta;
-          std::vector<mtr::DlSample> out = sample(y, t);
+          mtr::DlOut::Result r = ref.step(t, j.jid, last, to_cvec(y), gain[t], !resetting);
           InFlight f;
           f.out_cycle = cycle + kLatency;
           f.meta = meta;
-          for (const auto& s : out) f.z.push_back(s.z);
+          for (const auto& z : r.z) f.z.push_back(to_word(z));
           pipe.push_back(f);
+          pulses.push_back({cycle + kCountStage + 1, uint32_t(r.report) << t,
+                            uint32_t(r.any_clip) << t, j.jid});
           if (!resetting) {
-            ref.vector(t, j.jid, last, out);
-            for (const auto& s : out) clips_seen += s.clip;
-            reports_seen += last;
+            for (bool c : r.clip) clips_seen += c;
+            reports_seen += r.report;
           }
           last_vec_cycle[t] = cycle;
           ++vectors;
@@ -216,6 +232,19 @@ int main(int argc, char** argv) {
     } else if (!pipe.empty() && pipe.front().out_cycle == cycle) {
       fail("missing vector", 0, 1);
       pipe.pop_front();
+    }
+    uint32_t want_report = 0, want_clip = 0;
+    int want_jid = -1;
+    if (!pulses.empty() && pulses.front().cycle == cycle) {
+      want_report = pulses.front().report;
+      want_clip = pulses.front().clip;
+      if (want_report) want_jid = pulses.front().jid;
+      pulses.pop_front();
+    }
+    if (dut->dlo_csr_report != want_report) fail("report pulse", dut->dlo_csr_report, want_report);
+    if (dut->dlo_csr_clip != want_clip) fail("clip pulse", dut->dlo_csr_clip, want_clip);
+    if (want_jid >= 0 && int(dut->dlo_csr_report_jid) != want_jid) {
+      fail("report jid", dut->dlo_csr_report_jid, want_jid);
     }
     tick();
   };
@@ -261,7 +290,40 @@ int main(int argc, char** argv) {
       drive_gains();
     }
   }
-  while (!pipe.empty() && cycle < kWatchdog) run_cycle(false, 0.0);
+  while ((!pipe.empty() || !pulses.empty()) && cycle < kWatchdog) run_cycle(false, 0.0);
+
+  // CLIP COUNTER SATURATION
+  // Tenant 0 sends vectors of one job until every antenna has passed 65,535 clips.
+  for (int t = 0; t < kTen; ++t) jobs[t].clear();
+  for (auto& v : gain[0]) v = 0x7FFF7FFFu;
+  drive_gains();
+  for (int a = 0; a < kAnt; ++a) read(0, 0, a);
+  {
+    Job j;
+    j.jid = next_jid[0];
+    j.nvec = 65600;
+    jobs[0].push_back(j);
+    const int saturate_run = 65600;
+    for (int i = 0; i < saturate_run && cycle < kWatchdog; ++i) {
+      dut->ap_dl_valid = 1;
+      // no last-of-job bit, because a job this long is outside the power sum's range
+      const bool last = false;
+      uint32_t meta = (uint32_t(j.jid) << 2) | (2u << 16);
+      std::vector<uint32_t> y(kAnt, 0x40004000u);
+      for (int a = 0; a < kAnt; ++a) dut->ap_dl_y[a] = y[a];
+      dut->ap_dl_meta = meta;
+      dut->csr_ten_rst = 0;
+      dut->csr_ten_in_rst = 0;
+      dut->csr_dlo_rd_valid = 0;
+      ref.step(0, j.jid, last, to_cvec(y), gain[0], true);
+      tick();
+    }
+    dut->ap_dl_valid = 0;
+    for (int i = 0; i < kCountStage + 2; ++i) tick();
+    for (int a = 0; a < kAnt; ++a) read(0, 0, a);
+    jobs[0].clear();
+    std::printf("clip counters read after %d clipping vectors\n", saturate_run);
+  }
 
   std::printf("%" PRIu64 " vectors, %" PRIu64 " clipped samples, %" PRIu64 " reports, %" PRIu64
               " reads\n",
