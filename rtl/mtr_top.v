@@ -524,8 +524,7 @@ module mtr_top #(
       .io_csr_host_lockstep(io_csr_host_lockstep),
       .gr_csr_rank_valid  (gr_csr_rank_valid),
       .gr_csr_rank        (gr_csr_rank),
-      // driven by mtr_admm
-      .adm_csr_cnt_iter   ({TEN{1'b0}}),
+      .adm_csr_cnt_iter   (adm_csr_cnt_iter),
       // driven by mtr_filt
       .flt_csr_auto_valid (1'b0),
       .flt_csr_auto_tenant({TEN_W{1'b0}}),
@@ -677,10 +676,9 @@ module mtr_top #(
       .csr_ten_rst       (csr_ten_rst),
       .csr_ten_in_rst    (csr_ten_in_rst),
       .csr_cfg_dl_gain   (csr_cfg_dl_gain),
-      // driven by mtr_apply
-      .ap_dl_valid       (1'b0),
-      .ap_dl_meta        ({OPM_W{1'b0}}),
-      .ap_dl_y           ({AVEC_W{1'b0}}),
+      .ap_dl_valid       (ap_dl_valid),
+      .ap_dl_meta        (ap_dl_meta),
+      .ap_dl_y           (ap_dl_y),
       .dlo_io_valid      (dlo_io_valid),
       .dlo_io_meta       (dlo_io_meta),
       .dlo_io_vec        (dlo_io_vec),
