@@ -140,23 +140,34 @@ clean:
 FLOW_HOME ?= /opt/orfs/flow
 SYN_TOP   ?= mtr_apply
 SYN_SIZE  ?= full
+SYN_UNITS ?= mtr_csr mtr_sched mtr_demap mtr_io mtr_cmem mtr_gram mtr_ldl mtr_filt mtr_apply
 SYN_WORK   = $(abspath $(BUILD))/syn/$(SYN_TOP)_$(SYN_SIZE)
 SYN_NETLIST = $(SYN_WORK)/results/asap7/$(SYN_TOP)_$(SYN_SIZE)/base/1_2_yosys.v
+SYN_ABSTRACT_DIR = $(abspath $(BUILD))/syn/abstract_$(SYN_SIZE)
 SYN_FLOW   = flock $(abspath $(BUILD))/syn/flow.lock $(MAKE) --no-print-directory -C $(FLOW_HOME) \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) SYN_TOP=$(SYN_TOP) SYN_SIZE=$(SYN_SIZE) NUM_CORES=4
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) SYN_TOP=$(SYN_TOP) SYN_SIZE=$(SYN_SIZE) \
+	SYN_UNITS="$(SYN_UNITS)" SYN_ABSTRACT_DIR=$(SYN_ABSTRACT_DIR) NUM_CORES=3
 SYN_STA    = $(SYN_FLOW) OPENROAD_EXE=$(shell command -v sta) run
 
-.PHONY: synth pnr syn-copy
+.PHONY: synth synth-unit synth-top pnr syn-copy
+synth-top: SYN_TOP = mtr_top
 pnr: SYN_TOP = mtr_top
 pnr: SYN_SIZE = layout
 
 syn-copy:
 	@mkdir -p $(SYN_WORK); rm -rf $(SYN_WORK)/rtl; cp -rp rtl $(SYN_WORK)/rtl
 
-# The flow's own synth target also loads the netlist into OpenROAD, and the full-size array
-# (about 7 million cells) does not fit in memory there. Only the Yosys netlist is built, and
-# OpenSTA times it with the multipliers replaced by models.
-synth: syn-copy
+# Every unit is timed alone and abstracted, one at a time, then mtr_top with the abstracts. A
+# failed unit fails the target, and mtr_top then stops at the missing abstract.
+synth:
+	@status=0; for unit in $(SYN_UNITS); do \
+	  $(MAKE) --no-print-directory synth-unit SYN_TOP=$$unit || { echo "synth-unit $$unit failed"; status=1; }; \
+	done; $(MAKE) --no-print-directory synth-top || { echo "synth-top failed"; status=1; }; exit $$status
+
+# The flow's own synth target also loads the netlist into OpenROAD, which does not hold the
+# full-size units. Only the Yosys netlist is built, and OpenSTA times it.
+synth-unit synth-top: syn-copy
+	rm -f $(SYN_ABSTRACT_DIR)/$(SYN_TOP)_*.lib
 	$(SYN_FLOW) $(SYN_NETLIST)
 	$(SYN_STA) RUN_SCRIPT=$(CURDIR)/syn/model.tcl RUN_LOG_NAME_STEM=1_3_model
 	$(SYN_STA) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=1_4_sta

@@ -30,6 +30,10 @@ proc model_lib { module corner } {
   return $::results/[lindex $module end]_$corner.lib
 }
 
+proc abstract_lib { unit corner } {
+  return $::env(SYN_ABSTRACT_DIR)/${unit}_$corner.lib
+}
+
 proc read_file { path } {
   set channel [open $path r]
   set text [read $channel]
@@ -58,28 +62,29 @@ proc path_line { path_end } {
     [get_full_name [get_property $path_end endpoint]]]
 }
 
-proc is_port_path { path_end } {
-  return [expr {[get_property [get_property $path_end startpoint] is_port]
-                || [get_property [get_property $path_end endpoint] is_port]}]
-}
-
-# Worst endpoints of all paths, then of the paths that neither start nor end at a port
+# Worst endpoints of all paths, then of the register-to-register paths
 proc worst_paths { corner count } {
   set path_ends [find_timing_paths -path_delay max -scenes $corner \
-                   -group_path_count 5000 -endpoint_path_count 1 -sort_by_slack]
+                   -group_path_count $count -endpoint_path_count 1 -sort_by_slack]
   puts "\nWORST $count SETUP ENDPOINTS ($corner)"
   puts [format "%8s %5s  %s" slack depth "startpoint -> endpoint"]
-  foreach path_end [lrange $path_ends 0 [expr {$count - 1}]] {
+  foreach path_end $path_ends {
     puts [path_line $path_end]
   }
+  set path_ends [find_timing_paths -path_delay max -scenes $corner \
+                   -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+                   -group_path_count $count -endpoint_path_count 1 -sort_by_slack]
   puts "\nWORST $count INTERNAL SETUP ENDPOINTS ($corner)"
-  set printed 0
   foreach path_end $path_ends {
-    if { $printed < $count && ![is_port_path $path_end] } {
-      puts [path_line $path_end]
-      incr printed
-    }
+    puts [path_line $path_end]
   }
+}
+
+# Cell count and area of the whole netlist from the Yosys report, macros included
+proc synth_stat { } {
+  set text [read_file $::env(REPORTS_DIR)/synth_stat.txt]
+  set area [lindex [regexp -all -inline -line {Chip area for (?:top )?module.*: (\S+)} $text] end]
+  puts "yosys cells and area: [lindex [regexp -all -inline -line {^\s+(\d+) +\S+ cells$} $text] end] cells, $area um2"
 }
 
 proc summary { } {
@@ -97,5 +102,19 @@ proc summary { } {
     }
   }
   worst_paths WC 10
+  worst_paths BC 5
+  set macros [get_cells -hierarchical * -filter "ref_name =~ fake*"]
+  if { [llength $macros] > 0 } {
+    puts "\nWORST 5 MACRO READ PATHS (WC), [llength $macros] macros"
+    foreach path_end [find_timing_paths -path_delay max -scenes WC -from $macros \
+                        -group_path_count 5 -endpoint_path_count 1 -sort_by_slack] {
+      puts [path_line $path_end]
+    }
+  }
+  puts "\nWORST 5 HOLD ENDPOINTS (BC)"
+  foreach path_end [find_timing_paths -path_delay min -scenes BC -group_path_count 5 \
+                      -endpoint_path_count 1 -sort_by_slack] {
+    puts [path_line $path_end]
+  }
   report_checks -path_delay max -scenes WC -fields {fanout slew cap} -digits 1
 }

@@ -7,6 +7,12 @@ export SYN_HOME := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
 ifeq ($(SYN_SIZE),full)
   SYN_PARAMS = ANT 64 LAY 16 TEN 4
   export SYN_STA_MODELS = mtr_cmul
+  # At full size mtr_top is timed with the units as abstracts, which the units' own runs write
+  # to SYN_ABSTRACT_DIR.
+  ifeq ($(SYN_TOP),mtr_top)
+    export SYNTH_BLACKBOXES = $(SYN_UNITS)
+    export SYN_ABSTRACTS    = $(SYN_UNITS)
+  endif
 else ifeq ($(SYN_SIZE),layout)
   SYN_PARAMS = ANT 8 LAY 4 TEN 4
 else
@@ -22,6 +28,14 @@ export VERILOG_INCLUDE_DIRS = $(WORK_HOME)/rtl/include $(WORK_HOME)/rtl/common
 export VERILOG_TOP_PARAMS   = $(SYN_PARAMS)
 export SDC_FILE             = $(SYN_HOME)/constraint.sdc
 
+# MACROS
+# MTR_SRAM_MACROS makes the RAM wrappers build their arrays from these macros.
+SYN_MACROS = fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+             fakeram7_256x256 fakeram7_64x256 fakeram7_128x64
+export VERILOG_DEFINES  = -DMTR_SRAM_MACROS
+export ADDITIONAL_LEFS  = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(SYN_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
@@ -32,9 +46,8 @@ export ADDER_MAP_FILE     =
 export SYNTH_SLANG_ARGS   = --disable-instance-caching=false
 export SYNTH_HIERARCHICAL = 1
 
-# Only 1RW fakeram and one 32 x 46 register file exist for asap7, and most wrapper bits are 1R1W.
-# Arrays over SYNTH_MEMORY_MAX_BITS are therefore cut to one row, which keeps the port logic and
-# the read register but not the array or its address decode.
+# Every wrapper array over 4,096 bits is a macro. An array over SYNTH_MEMORY_MAX_BITS outside the
+# wrappers would be cut to one row and listed in reports/.../synth_mocked_memories.txt.
 export SYNTH_MOCK_LARGE_MEMORIES = 1
 
 # CORNERS
