@@ -134,6 +134,11 @@ struct TenantCfg {
   int ling_base = 0, ling_size = 0;
   int egr_base = 0, egr_size = 0;
 
+  // Downlink and ZF settings
+  uint32_t zf_sigma2 = 0;         // ZF noise variance sigma^2
+  uint32_t zf_power = 0;          // ZF total transmit power P, LSB^2 of the antenna samples
+  std::vector<uint32_t> dl_gain;  // DL_GAIN_a {gQ, gI}, Q2.14 each; empty means 0x00004000 on every antenna
+
   int prbs_per_group() const { return 2 << bundle; }
 };
 
@@ -238,8 +243,10 @@ struct FiltParams {
   unsigned mask = 0xF;
   uint32_t rho = 0;
   uint32_t auto_thr = 0;
-  int admm_slot = 0;              // side-area slot for an ADMM record
+  int admm_slot = 0;              // side-area slot index of an ADMM record within its bank
+  int side_addr = 0;              // absolute cmem word address of that slot, written to the header
   bool auto_use_admm = false;     // AUTO decision for this group (from filt_auto_choose)
+  uint32_t zf_power = 0;          // Pw of a ZF group
 };
 
 // Record of one group: REC_WORDS words (word 0 header), plus the 6-word side slot for ADMM.
@@ -261,7 +268,7 @@ FiltInverse filt_inverse(const Sizes& sz, const LdlOut& l, int layers);
 // Filter product F = U H^H (LAY x ANT, exact) from the inverse and the masked H.
 CMat filt_product(const Sizes& sz, const FiltInverse& inv, const CMat& h, int layers);
 
-// ldl output + masked H -> the record words (every kind is built as an MMSE record for now).
+// ldl output + masked H -> the record words of the kind in p (KIND_AUTO takes p.auto_use_admm).
 Record filt(const Sizes& sz, const LdlOut& l, const CMat& h, const FiltParams& p);
 
 
@@ -275,7 +282,9 @@ struct Header {
   int layers = 0;
   bool floor_hit = false;
   int vexp = 0;                   // shared exponent of v (signed)
-  int slot = 0;                   // ADMM side slot
+  int slot = 0;                   // ADMM side slot, absolute cmem word address
+  int tshift = 0;                 // ADMM tile shift
+  int64_t beta = 0;               // ADMM penalty N(rho), 24 bits
   std::vector<int> v;             // LAY, 16-bit v field per layer
   std::vector<int> mu;            // LAY, 16-bit mu field per layer
 };
@@ -338,6 +347,140 @@ struct Beat {
 // One job's packet from its accepted LLR vectors: ceil(6N/W) beats for ST_OK, else floor(6N/W) plus a terminating beat.
 std::vector<Beat> pack_llrs(const Sizes& sz, int tenant, const std::vector<std::vector<int>>& llrs,
                             int status);
+
+// STAGE: ADMM RECORD AND TILE OPS
+
+// Tiles of the array in tile-op mode (ANT / LAY).
+inline int tiles(const Sizes& sz) { return sz.ant / sz.lay; }
+
+// Side slot of an ADMM group: A^-1 as LAY x LAY 12-bit entries and the tile shift.
+struct TileSet {
+  CMat a;                         // LAY x LAY, entry (i, j) at i * LAY + j
+  int tshift = 0;
+};
+
+// Side slot words (side_words(sz) of them) of a tile set, entry n = i * LAY + j in bits [24n +: 24].
+std::vector<Bits> tile_words(const Sizes& sz, const TileSet& t);
+// Tile set from side slot words and the tile shift of the ADMM header.
+TileSet tile_set(const Sizes& sz, const std::vector<Bits>& words, int tshift);
+// Tile set of an ADMM record (its side words and header).
+TileSet tile_set(const Sizes& sz, const Record& r);
+
+// One tile: x = sat16(round(A^-1 u >> tshift)) per part, u and x LAY complex 16-bit values.
+CVec tile_apply(const Sizes& sz, const TileSet& t, const CVec& u);
+// One tile op: TILES u vectors -> TILES x vectors, and the adm_ap_u / ap_adm_x bit layout (tile 0 low).
+std::vector<CVec> tile_op(const Sizes& sz, const TileSet& t, const std::vector<CVec>& u);
+Bits tile_vector_bits(const Sizes& sz, const std::vector<CVec>& v);
+
+// Box half-width B in Q3.12 of a modulation (2896, 3886, 4424, 4712).
+int64_t admm_box(int mod);
+
+// ADMM iterations of one vector from its matched-filter output m (LAY, u scale).
+struct AdmmTrace {
+  std::vector<CVec> u;            // u_i of iterations 1..K, what each tile op gets
+  std::vector<CVec> x;            // x_i, the tile op results
+  std::vector<CVec> lambda;       // lambda_i of iterations 1..K-1
+  std::vector<CVec> d;            // d_i of iterations 1..K-1
+  CVec out;                       // clip(x_K), the final vector to the demapper
+};
+
+AdmmTrace admm_iterate(const Sizes& sz, const TileSet& t, const CVec& m, int64_t beta, int mod, int iterations);
+
+// Steps of one iteration, for a testbench that supplies its own tile results.
+// Penalty: u = sat16(m + round(beta d >> 22)).
+CVec admm_penalty(const CVec& m, const CVec& d, int64_t beta);
+// Box and multiplier (i < K): lambda and d from x and the previous lambda, in place.
+void admm_update(const CVec& x, int mod, CVec& lambda, CVec& d);
+// Output (i = K): clip(x).
+CVec admm_final(const CVec& x, int mod);
+
+// Full ADMM detection of one antenna vector with an ADMM record: matched filter, K iterations, final x.
+CVec admm_detect(const Sizes& sz, const Record& r, const CVec& y, int mod, int iterations, int layers = -1);
+
+// Side slot address of slot index s in a bank of G groups based at base: base + REC_WORDS G + TREC_WORDS s.
+int admm_side_addr(const Sizes& sz, int base, int groups, int slot);
+
+// STAGE: ZF PRECODER
+
+// Fixed-point alpha = L sigma^2 / P through the reciprocal unit, in LSB^2 of the estimates.
+uint32_t zf_alpha_fixed(int layers, uint32_t sigma2, uint32_t power);
+
+// Intermediate values of the ZF coefficient step, for unit tests.
+struct ZfScale {
+  int sn = 0;                     // norm shift sN
+  uint64_t nf = 0;                // NF
+  MantExp r1, r2;                 // rsqrt of NF and of Pw
+  int64_t s = 0;
+  int64_t gm = 0;
+  int bf = 0, sf = 0, bg = 0;
+  int shift = 0, z = 0;
+};
+
+// ZF record (and its scale values) from the ldl output of a group built with alpha in place of rho.
+Record zf_record(const Sizes& sz, const LdlOut& l, const CMat& h, int layers, unsigned mask, uint32_t power,
+                 ZfScale* scale = nullptr);
+
+// STAGE: DOWNLINK
+
+// 64 x 16 op: antenna vector (ANT, 16-bit) from a layer vector (LAY, Q3.12) and a ZF record.
+CVec dl_apply(const Sizes& sz, const Record& r, const CVec& s, int layers);
+
+// Gain of tenant and antenna from the configuration (DL_GAIN_a, reset value 0x00004000).
+uint32_t dl_gain(const TenantCfg& cfg, int antenna);
+
+// One antenna through the gain: {zQ, zI} as on dlo_io_vec and the clip flag.
+struct DlSample {
+  uint32_t z = 0;
+  bool clip = false;
+};
+
+// Gain, round and saturate of one antenna sample {yQ, yI} with the gain {gQ, gI}.
+DlSample dl_scale(uint32_t y, uint32_t gain);
+
+// mtr_dlout state of every tenant: clip counters and power sums.
+class DlOut {
+ public:
+  explicit DlOut(const Sizes& sz);
+
+  struct Result {
+    CVec z;                       // scaled antenna vector
+    std::vector<bool> clip;       // per antenna, rI or rQ outside 16 bits
+    bool any_clip = false;        // dlo_csr_clip pulse
+    bool report = false;          // dlo_csr_report pulse
+  };
+
+  // One vector of tenant t and job jid; counted is false while t is in soft reset.
+  Result step(int tenant, int jid, bool last_of_job, const CVec& y, const std::vector<uint32_t>& gains,
+              bool counted = true);
+  // The same for a vector already scaled by dl_scale (one sample per antenna), counted.
+  void vector(int tenant, int jid, bool last_of_job, const std::vector<DlSample>& out);
+  // Soft reset of a tenant: the running sum restarts.
+  void soft_reset(int tenant);
+  // DL_CLIP_a read, which clears the counter.
+  uint32_t read_clip(int tenant, int antenna);
+  uint32_t clip(int tenant, int antenna) const { return clips_[tenant][antenna]; }
+  uint32_t power(int tenant, int antenna) const { return power_[tenant][antenna]; }
+  int report_jid(int tenant) const { return report_jid_[tenant]; }
+  uint32_t reports(int tenant) const { return reports_[tenant]; }
+  // DL_REPORT {reports[15:0], 12'b0, jid[3:0]}
+  uint32_t report_register(int tenant) const { return (reports_[tenant] << 16) | (report_jid_[tenant] & 0xFu); }
+
+ private:
+  bool count(int tenant, int jid, bool last_of_job, const CVec& z, const std::vector<bool>& clip);
+
+  Sizes sz_;
+  std::vector<std::vector<uint32_t>> clips_;
+  std::vector<std::vector<uint64_t>> sum_;
+  std::vector<std::vector<uint32_t>> power_;
+  std::vector<int> jid_;          // job id of the last counted vector, -1 when the sum restarts
+  std::vector<int> report_jid_;
+  std::vector<uint32_t> reports_;
+};
+
+using DlOutState = DlOut;
+
+// Gain, round and saturate of one vector without state: z and the clip flag per antenna.
+CVec dl_scale(const Sizes& sz, const CVec& y, const std::vector<uint32_t>& gains, std::vector<bool>* clip = nullptr);
 
 // STAGE: SCHEDULING
 
@@ -402,6 +545,41 @@ struct Batch {
 // Batches of a data job in issue order.
 std::vector<Batch> job_batch_list(const Desc& d, const TenantCfg& cfg);
 
+// SCHEDULER TIMING (top-level checks)
+
+// Array cycles a batch of v vectors occupies: the batch cost of the cost rules.
+uint32_t batch_cost(const Sizes& sz, int kind, int v, int iter);
+
+// TURN, the longest time between two batch choices while the array is busy.
+int turn_cycles(const Sizes& sz);
+// W = (TEN + 1) TURN + A: a tenant with work (ready batch covered by its
+// deficit) is chosen within W. A is the tile-op allowance, 96 (3 TEN - 1),
+// when any tenant runs ADMM, and zero otherwise.
+uint32_t reserved_wait_bound(const Sizes& sz, bool admm_load);
+// W plus one more TURN: the chosen batch's first op has issued.
+uint32_t first_op_bound(const Sizes& sz, bool admm_load);
+
+// Port-level allowances that the wait bound leaves out.
+struct LatencyAllowance {
+  uint32_t wait = 0;              // first op of a ready batch issued, cycles (first_op_bound)
+  uint32_t pipe = 64;             // last op issued to its LLRs in the egress partition
+  uint32_t beat_cycles = 1;       // llr_m cycles per beat of the tenant (tenants sharing llr_m)
+};
+
+// Latest cycle of every batch of an UL job, from the accept cycle of each of its vectors.
+struct BatchBound {
+  int first_vec = 0;
+  int nvec = 0;
+  uint64_t ready = 0;             // accept cycle of the batch's last vector
+  uint64_t issued = 0;            // last op issued at the latest
+  int last_beat = 0;              // packet beat that holds the batch's last LLR
+  uint64_t out = 0;               // that beat transferred on llr_m at the latest
+};
+
+std::vector<BatchBound> ul_latency_bound(const Sizes& sz, const Desc& d, const TenantCfg& cfg,
+                                         const std::vector<uint64_t>& vector_cycle,
+                                         const LatencyAllowance& allow);
+
 // BANK STATE (one tenant's two banks in mtr_cmem)
 
 class BankTable {
@@ -452,10 +630,13 @@ struct Bank {
   std::vector<Record> records;    // one per group
   std::vector<Bits> words;        // flattened image relative to the bank base
   std::vector<int> rank;          // user ranking of the job, strongest first
+  std::vector<bool> admm;         // per group, built as an ADMM record (ADMM and AUTO banks)
 };
 
 // EST job: descriptor + tenant config + H groups (ANT x LAY each, 16-bit) -> bank image.
-Bank est_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const std::vector<CMat>& h_groups);
+// bank_base is the absolute cmem address of the bank, which ADMM headers carry in their slot field.
+Bank est_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const std::vector<CMat>& h_groups,
+             int bank_base = 0);
 
 // Expected outcome of one UL job.
 struct UlResult {
@@ -469,6 +650,34 @@ struct UlResult {
 // A job that ends at the head of its queue sends no packet; the caller drops beats for it.
 UlResult ul_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank& bank,
                 const std::vector<CVec>& y, int tenant, int status = ST_OK);
+
+// One dl_ant_m beat: the antenna vector on all four lanes (lane k antennas k ANT/4 and up).
+struct DlBeat {
+  CVec ant;
+  bool last = false;
+  int tid = 0;
+  int user = 0;                   // {slot[7:0], symbol[3:0]}
+  bool operator==(const DlBeat& o) const { return ant == o.ant && last == o.last && tid == o.tid && user == o.user; }
+};
+
+// Packet of one DL job from the vectors written to the DL FIFO. ST_OK ends on the last vector; any other
+// status adds an all-zero terminating beat, or leaves no beat at all when no vector was written.
+std::vector<DlBeat> dl_packet(const Sizes& sz, int tenant, int slot, int sym, const std::vector<CVec>& ant,
+                              int status);
+
+// Expected outcome of one DL job.
+struct DlResult {
+  std::vector<CVec> precoded;     // ap_dl_y per vector
+  std::vector<CVec> ant;          // dlo_io_vec per vector, what dl_ant_m carries
+  std::vector<uint32_t> power;    // DL_POWER_a latched by the job's last vector, empty when it never came
+  std::vector<uint32_t> clips;    // clips per antenna over the job
+  std::vector<DlBeat> beats;      // dl_ant_m packet
+  uint32_t completion = 0;
+};
+
+// DL job: descriptor + config + bound ZF bank + layer vectors -> antenna vectors, report and entry.
+DlResult dl_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank& bank, const std::vector<CVec>& s,
+                int tenant = 0, int status = ST_OK);
 
 // DOUBLE-PRECISION PATH
 
@@ -488,6 +697,45 @@ DMat rzf_double(const Sizes& sz, const DMat& h, unsigned mask, int layers, doubl
 DVec apply_double(const Sizes& sz, const DMat& w, const DVec& y, int layers);
 // Max-log LLRs in double (unscaled, noise variance from the filter), layer-major then bit order.
 std::vector<double> demap_double(const DVec& x, const DoubleFilter& f, int layers, int mod);
+
+// ADMM AND ZF, DOUBLE PATH
+
+// Half-width of the constellation box of a modulation at unit average energy (largest real part).
+double box_radius(int mod);
+// Clip both parts of a complex value to [-alpha, alpha].
+CDouble box_clip(CDouble v, double alpha);
+
+// Per-group preprocessing of the ADMIN detector: A = H^H H + beta I over active antennas and layers.
+struct AdmmDoubleFilter {
+  int layers = 0;
+  double beta = 0.0;              // penalty, equal to the noise variance rho
+  DMat ainv;                      // L x L
+  DMat mf;                        // LAY x ANT matched filter H^H, zero on masked antennas and layers >= L
+  std::vector<double> ainv_diag;  // g_k = [A^-1]_kk
+  std::vector<double> sinr;       // 1 / (beta g_k)
+};
+
+AdmmDoubleFilter admm_filter_double(const Sizes& sz, const DMat& h, unsigned mask, int layers, double beta);
+
+// One vector through K iterations of x = A^-1 (yMF + beta (z - lambda)), z = clip(x + lambda),
+// lambda = lambda - gamma (z - x), from z = lambda = 0.
+struct AdmmDoubleResult {
+  DVec out;                       // clip(x_K) when clip_output, else x_K (LAY)
+  std::vector<DVec> x;            // x of every iteration before any clip
+  std::vector<DVec> z;            // z after every iteration
+  std::vector<DVec> lambda;       // lambda after every iteration
+};
+
+AdmmDoubleResult admm_double(const Sizes& sz, const AdmmDoubleFilter& f, const DVec& y, int mod, int iterations,
+                             double gamma, bool clip_output = true);
+
+// Demapper parameters of an ADMM output for demap_double: unit gain and the SINR 1 / (beta g_k).
+DoubleFilter admm_demap_filter(const Sizes& sz, const AdmmDoubleFilter& f);
+
+// ZF regularization alpha = L sigma^2 / P.
+double zf_alpha(int layers, double sigma2, double power);
+// Antenna vector P s (ANT) of one layer vector s (LAY) through a precoder (ANT x LAY).
+DVec precode_double(const Sizes& sz, const DMat& p, const DVec& s, int layers);
 
 // CHANNEL AND RANDOM NUMBERS
 
