@@ -424,6 +424,15 @@ module mtr_top #(
   wire [OPM_W-1:0] dm_io_meta;
   wire [LLR_VEC_W-1:0] dm_io_llr;
 
+  // MTR_SCHED, ADMM BATCHES
+  wire sch_ap_pf_aslot;
+  wire sch_adm_start_valid;
+  wire [TEN_W-1:0] sch_adm_start_tenant;
+  wire sch_adm_start_aslot;
+  wire [ITER_W-1:0] sch_adm_start_iter;
+  wire [BATCH_W-1:0] sch_adm_start_nvec;
+  wire [OPM_W-1:0] sch_adm_start_meta;
+
   // MTR_ADMM
   // The scheduler, array and register ports that read these are not connected yet.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -817,12 +826,23 @@ module mtr_top #(
       .sch_ap_pf_valid     (sch_ap_pf_valid),
       .sch_ap_pf_tenant    (sch_ap_pf_tenant),
       .sch_ap_pf_addr      (sch_ap_pf_addr),
+      .sch_ap_pf_aslot     (sch_ap_pf_aslot),
       .ap_sch_pf_ready     (ap_sch_pf_ready),
+      .ap_sch_pf_tready    (ap_sch_pf_tready),
       .ap_sch_pf_done      (ap_sch_pf_done),
       .ap_sch_pf_fault     (ap_sch_pf_fault),
+      .ap_sch_pf_kind      (ap_sch_pf_kind),
       .sch_ap_pf_drop      (sch_ap_pf_drop),
       .sch_ap_op_valid     (sch_ap_op_valid),
-      .sch_ap_op_meta      (sch_ap_op_meta)
+      .sch_ap_op_meta      (sch_ap_op_meta),
+      .sch_adm_start_valid (sch_adm_start_valid),
+      .sch_adm_start_tenant(sch_adm_start_tenant),
+      .sch_adm_start_aslot (sch_adm_start_aslot),
+      .sch_adm_start_iter  (sch_adm_start_iter),
+      .sch_adm_start_nvec  (sch_adm_start_nvec),
+      .sch_adm_start_meta  (sch_adm_start_meta),
+      .adm_sch_slot_busy   (adm_sch_slot_busy),
+      .adm_sch_tile_next   (adm_sch_tile_next)
   );
 
   // GRAM
@@ -1074,8 +1094,7 @@ module mtr_top #(
       .sch_ap_pf_valid (sch_ap_pf_valid),
       .sch_ap_pf_tenant(sch_ap_pf_tenant),
       .sch_ap_pf_addr   (sch_ap_pf_addr),
-      // driven by mtr_sched
-      .sch_ap_pf_aslot  (1'b0),
+      .sch_ap_pf_aslot  (sch_ap_pf_aslot),
       .ap_sch_pf_ready  (ap_sch_pf_ready),
       .ap_sch_pf_tready (ap_sch_pf_tready),
       .ap_sch_pf_done   (ap_sch_pf_done),
@@ -1151,18 +1170,12 @@ module mtr_top #(
   ) u_admm (
       .clk                 (clk),
       .rst_n               (rst_n_sync),
-      // driven by mtr_sched
-      .sch_adm_start_valid (1'b0),
-      // driven by mtr_sched
-      .sch_adm_start_tenant({TEN_W{1'b0}}),
-      // driven by mtr_sched
-      .sch_adm_start_aslot (1'b0),
-      // driven by mtr_sched
-      .sch_adm_start_iter  ({ITER_W{1'b0}}),
-      // driven by mtr_sched
-      .sch_adm_start_nvec  ({BATCH_W{1'b0}}),
-      // driven by mtr_sched
-      .sch_adm_start_meta  ({OPM_W{1'b0}}),
+      .sch_adm_start_valid (sch_adm_start_valid),
+      .sch_adm_start_tenant(sch_adm_start_tenant),
+      .sch_adm_start_aslot (sch_adm_start_aslot),
+      .sch_adm_start_iter  (sch_adm_start_iter),
+      .sch_adm_start_nvec  (sch_adm_start_nvec),
+      .sch_adm_start_meta  (sch_adm_start_meta),
       .adm_sch_slot_busy   (adm_sch_slot_busy),
       .adm_sch_tile_next   (adm_sch_tile_next),
       .adm_ap_tile_valid   (adm_ap_tile_valid),

@@ -266,7 +266,8 @@ Batches and issue
 ~~~~~~~~~~~~~~~~~
 
 The batches of an UL job issue in PRB order, and batches of one tenant
-issue in queue order. A batch of tenant T is ready when:
+issue in queue order. A batch of tenant T is ready when the ADMM slot rule
+below holds and:
 
 * its vectors are in the ingress ring, that is ``io_sch_avail`` minus the
   vectors of T's chosen batches not yet popped is at least v;
@@ -293,6 +294,53 @@ aborts the job with PARTITION. Whenever the scheduler abandons a prefetched
 record, because its prefetch faulted or its tenant went into soft reset, it
 pulses ``sch_ap_pf_drop``. The next prefetch waits for ``ap_sch_pf_ready`` as
 usual.
+
+ADMM batches
+~~~~~~~~~~~~
+
+A tenant has two ADMM batch slots in ``mtr_admm``. A slot is in use while
+``adm_sch_slot_busy`` shows it busy or while the scheduler holds a
+reservation on it. Besides the conditions above, a batch is ready only when:
+
+.. list-table::
+   :header-rows: 1
+
+   * - bank kind
+     - extra condition
+   * - MMSE
+     - neither slot of the tenant is in use
+   * - ADMM
+     - a slot of the tenant is free and ``ap_sch_pf_tready`` is high
+   * - AUTO
+     - neither slot of the tenant is in use and ``ap_sch_pf_tready`` is high
+   * - ZF
+     - none
+
+The MMSE rule keeps a tenant's LLRs in job order. MMSE results reach the
+demapper at a fixed latency, ADMM results only when their batch drains, so
+an MMSE batch waits until the tenant's earlier ADMM batches have drained. A
+batch of an AUTO bank may turn out to be either kind, so it waits in the
+same way. An AUTO tenant's ADMM groups therefore do not overlap their
+iterations with the tenant's next batch. Other tenants use the array
+meanwhile.
+
+When a batch of an ADMM or AUTO bank is chosen, the lowest free slot is
+reserved and named on ``sch_ap_pf_aslot``. ``ap_sch_pf_kind`` with
+``ap_sch_pf_done`` gives the record kind. For an ADMM record every op of the
+batch carries ``PATH_ADMM`` and the slot in ``OPM_ASLOT``, and the first op
+comes with ``sch_adm_start_*``: tenant, slot, K, nvec and the batch meta
+(tenant, job id, modulation, layers, the job's last-vector flag when the
+batch is the job's last, ``PATH_ADMM`` and the slot). Every other op carries
+``PATH_MMSE``. The reservation ends in the cycle of the start, because
+``mtr_admm`` shows the slot busy from the next cycle. It also ends at
+``ap_sch_pf_done`` when the record is not an ADMM record or the prefetch
+faulted, when the batch is dropped, and at a soft reset of the tenant.
+
+``adm_sch_tile_next`` high in cycle c gives cycle c + 1 to a tile op, so no
+op issues in c + 1 and the rest of the current batch moves out by one
+cycle. Egress room is reckoned as for MMSE: the LLR bits of an ADMM batch
+are added when it is chosen and taken off as its final vectors leave
+``mtr_demap`` on ``dm_io_valid``.
 
 Arbitration
 ~~~~~~~~~~~

@@ -75,5 +75,5 @@ bind mtr_sched_ul mtr_sched_arb_chk u_mtr_sched_arb_chk (
     .cand_rsv  (cand_rsv),
     .choose_gnt(choose_gnt),
     .choose_rsv(choose_rsv),
-    .extra     (16'd0)
+    .extra     (auto_admm ? auto_extra : 16'd0)
 );

@@ -293,5 +293,5 @@ bind mtr_sched mtr_sched_chk #(
     .cand_rsv          (cand_rsv),
     .choose_gnt        (choose_gnt),
     .choose_rsv        (choose_rsv),
-    .tile_next         (1'b0)
+    .tile_next         (adm_sch_tile_next)
 );

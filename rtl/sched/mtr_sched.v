@@ -122,12 +122,23 @@ module mtr_sched #(
     sch_ap_pf_valid,
     sch_ap_pf_tenant,
     sch_ap_pf_addr,
+    sch_ap_pf_aslot,
     ap_sch_pf_ready,
+    ap_sch_pf_tready,
     ap_sch_pf_done,
     ap_sch_pf_fault,
+    ap_sch_pf_kind,
     sch_ap_pf_drop,
     sch_ap_op_valid,
-    sch_ap_op_meta
+    sch_ap_op_meta,
+    sch_adm_start_valid,
+    sch_adm_start_tenant,
+    sch_adm_start_aslot,
+    sch_adm_start_iter,
+    sch_adm_start_nvec,
+    sch_adm_start_meta,
+    adm_sch_slot_busy,
+    adm_sch_tile_next
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -277,12 +288,25 @@ module mtr_sched #(
   output wire sch_ap_pf_valid;
   output wire [TEN_W-1:0] sch_ap_pf_tenant;
   output wire [CMEM_AW-1:0] sch_ap_pf_addr;
+  output wire sch_ap_pf_aslot;
   input wire ap_sch_pf_ready;
+  input wire ap_sch_pf_tready;
   input wire ap_sch_pf_done;
   input wire ap_sch_pf_fault;
+  input wire [1:0] ap_sch_pf_kind;
   output wire sch_ap_pf_drop;
   output wire sch_ap_op_valid;
   output wire [OPM_W-1:0] sch_ap_op_meta;
+
+  // ADMM
+  output wire sch_adm_start_valid;
+  output wire [TEN_W-1:0] sch_adm_start_tenant;
+  output wire sch_adm_start_aslot;
+  output wire [ITER_W-1:0] sch_adm_start_iter;
+  output wire [BATCH_W-1:0] sch_adm_start_nvec;
+  output wire [OPM_W-1:0] sch_adm_start_meta;
+  input wire [TEN*ASLOTS-1:0] adm_sch_slot_busy;
+  input wire adm_sch_tile_next;
 
   // TIME
   wire [7:0] time_slot;
@@ -391,8 +415,14 @@ module mtr_sched #(
   wire [TEN*CMEM_AW-1:0] cand_addr;
   wire [TEN-1:0] cand_lastj;
   wire [TEN-1:0] cand_rsv;
+  wire [TEN*2-1:0] cand_kind;
+  wire [TEN*4-1:0] cand_iter;
+  wire [TEN-1:0] cand_aslot;
   wire [TEN-1:0] choose_gnt;
   wire choose_rsv;
+  wire [TEN-1:0] slot_rel;
+  wire [TEN-1:0] slot_rel_slot;
+  wire [TEN-1:0] auto_admm;
   wire [TEN-1:0] pf_fault_ten;
   wire [TEN-1:0] cq_ev_req;
   wire [TEN*4-1:0] cq_ev_code;
@@ -430,31 +460,46 @@ module mtr_sched #(
       .LAY(LAY),
       .TEN(TEN)
   ) u_issue (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cand_rdy        (cand_rdy),
-      .cand_jid        (cand_jid),
-      .cand_mod        (cand_mod),
-      .cand_lay        (cand_lay),
-      .cand_n          (cand_n),
-      .cand_addr       (cand_addr),
-      .cand_lastj      (cand_lastj),
-      .cand_rsv        (cand_rsv),
-      .choose_gnt      (choose_gnt),
-      .choose_rsv      (choose_rsv),
-      .gate            (gate),
-      .sch_ap_pf_valid (sch_ap_pf_valid),
-      .sch_ap_pf_tenant(sch_ap_pf_tenant),
-      .sch_ap_pf_addr  (sch_ap_pf_addr),
-      .ap_sch_pf_ready (ap_sch_pf_ready),
-      .ap_sch_pf_done  (ap_sch_pf_done),
-      .ap_sch_pf_fault (ap_sch_pf_fault),
-      .sch_ap_pf_drop  (sch_ap_pf_drop),
-      .pf_fault_ten    (pf_fault_ten),
-      .sch_ap_op_valid (sch_ap_op_valid),
-      .sch_ap_op_meta  (sch_ap_op_meta),
-      .sch_io_rd_valid (sch_io_rd_valid),
-      .sch_io_rd_tenant(sch_io_rd_tenant)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cand_rdy            (cand_rdy),
+      .cand_jid            (cand_jid),
+      .cand_mod            (cand_mod),
+      .cand_lay            (cand_lay),
+      .cand_n              (cand_n),
+      .cand_addr           (cand_addr),
+      .cand_lastj          (cand_lastj),
+      .cand_rsv            (cand_rsv),
+      .cand_kind           (cand_kind),
+      .cand_iter           (cand_iter),
+      .cand_aslot          (cand_aslot),
+      .choose_gnt          (choose_gnt),
+      .choose_rsv          (choose_rsv),
+      .gate                (gate),
+      .sch_ap_pf_valid     (sch_ap_pf_valid),
+      .sch_ap_pf_tenant    (sch_ap_pf_tenant),
+      .sch_ap_pf_addr      (sch_ap_pf_addr),
+      .sch_ap_pf_aslot     (sch_ap_pf_aslot),
+      .ap_sch_pf_ready     (ap_sch_pf_ready),
+      .ap_sch_pf_done      (ap_sch_pf_done),
+      .ap_sch_pf_fault     (ap_sch_pf_fault),
+      .ap_sch_pf_kind      (ap_sch_pf_kind),
+      .sch_ap_pf_drop      (sch_ap_pf_drop),
+      .pf_fault_ten        (pf_fault_ten),
+      .slot_rel            (slot_rel),
+      .slot_rel_slot       (slot_rel_slot),
+      .auto_admm           (auto_admm),
+      .adm_sch_tile_next   (adm_sch_tile_next),
+      .sch_adm_start_valid (sch_adm_start_valid),
+      .sch_adm_start_tenant(sch_adm_start_tenant),
+      .sch_adm_start_aslot (sch_adm_start_aslot),
+      .sch_adm_start_iter  (sch_adm_start_iter),
+      .sch_adm_start_nvec  (sch_adm_start_nvec),
+      .sch_adm_start_meta  (sch_adm_start_meta),
+      .sch_ap_op_valid     (sch_ap_op_valid),
+      .sch_ap_op_meta      (sch_ap_op_meta),
+      .sch_io_rd_valid     (sch_io_rd_valid),
+      .sch_io_rd_tenant    (sch_io_rd_tenant)
   );
 
   // PER-TENANT QUEUES AND JOBS
@@ -628,8 +673,16 @@ module mtr_sched #(
           .cand_addr(cand_addr[t*CMEM_AW+:CMEM_AW]),
           .cand_lastj(cand_lastj[t]),
           .cand_rsv(cand_rsv[t]),
+          .cand_kind(cand_kind[t*2+:2]),
+          .cand_iter(cand_iter[t*4+:4]),
+          .cand_aslot(cand_aslot[t]),
           .choose_gnt(choose_gnt[t]),
           .choose_rsv(choose_rsv),
+          .slot_busy(adm_sch_slot_busy[t*ASLOTS+:2]),
+          .pf_tready(ap_sch_pf_tready),
+          .slot_rel(slot_rel[t]),
+          .slot_rel_slot(slot_rel_slot[t]),
+          .auto_admm(auto_admm[t]),
           .pop(sch_io_rd_valid && (sch_io_rd_tenant == t)),
           .lastj_issued   (sch_ap_op_valid && sch_ap_op_meta[OPM_LASTJ_BIT] &&
                            (sch_io_rd_tenant == t)),

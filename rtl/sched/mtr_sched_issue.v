@@ -9,6 +9,9 @@ module mtr_sched_issue #(
     rst_n,
     cand_rdy,
     cand_rsv,
+    cand_kind,
+    cand_iter,
+    cand_aslot,
     cand_jid,
     cand_mod,
     cand_lay,
@@ -21,11 +24,23 @@ module mtr_sched_issue #(
     sch_ap_pf_valid,
     sch_ap_pf_tenant,
     sch_ap_pf_addr,
+    sch_ap_pf_aslot,
     ap_sch_pf_ready,
     ap_sch_pf_done,
     ap_sch_pf_fault,
+    ap_sch_pf_kind,
     sch_ap_pf_drop,
     pf_fault_ten,
+    slot_rel,
+    slot_rel_slot,
+    auto_admm,
+    adm_sch_tile_next,
+    sch_adm_start_valid,
+    sch_adm_start_tenant,
+    sch_adm_start_aslot,
+    sch_adm_start_iter,
+    sch_adm_start_nvec,
+    sch_adm_start_meta,
     sch_ap_op_valid,
     sch_ap_op_meta,
     sch_io_rd_valid,
@@ -50,6 +65,9 @@ module mtr_sched_issue #(
   // CANDIDATES
   input wire [TEN-1:0] cand_rdy;
   input wire [TEN-1:0] cand_rsv;  // deficit covers the candidate's cost
+  input wire [TEN*2-1:0] cand_kind;  // bank kind
+  input wire [TEN*4-1:0] cand_iter;
+  input wire [TEN-1:0] cand_aslot;
   input wire [TEN*4-1:0] cand_jid;
   input wire [TEN*2-1:0] cand_mod;
   input wire [TEN*5-1:0] cand_lay;
@@ -64,11 +82,25 @@ module mtr_sched_issue #(
   output reg sch_ap_pf_valid;
   output reg [TEN_W-1:0] sch_ap_pf_tenant;
   output reg [AW-1:0] sch_ap_pf_addr;
+  output reg sch_ap_pf_aslot;
   input wire ap_sch_pf_ready;
   input wire ap_sch_pf_done;
   input wire ap_sch_pf_fault;
+  input wire [1:0] ap_sch_pf_kind;
   output reg sch_ap_pf_drop;  // the loaded record will never be swapped in
   output reg [TEN-1:0] pf_fault_ten;
+
+  // ADMM SLOTS AND BATCHES
+  output wire [TEN-1:0] slot_rel;
+  output wire [TEN-1:0] slot_rel_slot;
+  output reg [TEN-1:0] auto_admm;
+  input wire adm_sch_tile_next;
+  output wire sch_adm_start_valid;
+  output wire [TEN_W-1:0] sch_adm_start_tenant;
+  output reg sch_adm_start_aslot;
+  output reg [3:0] sch_adm_start_iter;
+  output reg [5:0] sch_adm_start_nvec;
+  output reg [OPM_W-1:0] sch_adm_start_meta;
 
   // OPS
   output wire sch_ap_op_valid;
@@ -78,47 +110,61 @@ module mtr_sched_issue #(
 
 
   // CURRENT AND NEXT BATCH
-  reg              cur_valid;
-  reg  [      5:0] cur_left;
-  reg              cur_first;
-  reg  [TEN_W-1:0] cur_ten;
-  reg  [      3:0] cur_jid;
-  reg  [      1:0] cur_mod;
-  reg  [      4:0] cur_lay;
-  reg              cur_lastj;
+  reg cur_valid;
+  reg [5:0] cur_left;
+  reg cur_first;
+  reg [TEN_W-1:0] cur_ten;
+  reg [3:0] cur_jid;
+  reg [1:0] cur_mod;
+  reg [4:0] cur_lay;
+  reg cur_lastj;
+  reg [1:0] cur_path;
+  reg cur_aslot;
+  reg [3:0] cur_iter;
+  reg [2:0] cur_n;
 
-  reg              nxt_valid;
-  reg              nxt_done;
-  reg              nxt_drop;
-  reg  [TEN_W-1:0] nxt_ten;
-  reg  [      3:0] nxt_jid;
-  reg  [      1:0] nxt_mod;
-  reg  [      4:0] nxt_lay;
-  reg  [      2:0] nxt_n;
-  reg              nxt_lastj;
+  reg nxt_valid;
+  reg nxt_done;
+  reg nxt_drop;
+  reg [TEN_W-1:0] nxt_ten;
+  reg [3:0] nxt_jid;
+  reg [1:0] nxt_mod;
+  reg [4:0] nxt_lay;
+  reg [2:0] nxt_n;
+  reg nxt_lastj;
+  reg nxt_slotted;  // holds an ADMM slot reservation
+  reg nxt_auto;
+  reg nxt_rsv;
+  reg nxt_aslot;
+  reg [3:0] nxt_iter;
+  reg nxt_admm;  // the prefetched record is an ADMM record
 
-  reg              pf_busy;
+  reg pf_busy;
 
-  reg              op_valid;
-  reg  [OPM_W-1:0] op_meta;
+  reg op_valid;
+  reg [OPM_W-1:0] op_meta;
+  reg start_valid;
 
-  wire             issue = cur_valid && !gate[cur_ten];
-  wire             cur_end = cur_valid && (gate[cur_ten] || (cur_left == 6'd1));
-  wire             pf_ok = nxt_done || (pf_busy && ap_sch_pf_done && !ap_sch_pf_fault);
-  wire             nxt_dead = nxt_drop || gate[nxt_ten];
-  wire             promote = nxt_valid && !nxt_dead && pf_ok && (!cur_valid || cur_end);
-  wire             pf_fault_now = pf_busy && ap_sch_pf_done && ap_sch_pf_fault;
-  wire             drop = nxt_valid && nxt_dead && (nxt_done || (pf_busy && ap_sch_pf_done));
-  wire             slot_free = !nxt_valid && !pf_busy && ap_sch_pf_ready;
-  wire             choose_time = !cur_valid || (!cur_first && (cur_left <= PF_LEAD));
-  wire [  TEN-1:0] rr_gnt;
-  wire             choose = slot_free && choose_time && (rr_gnt != {TEN{1'b0}});
+  // A tile op claimed in this cycle takes the array in the next one, so no full op issues now.
+  wire issue = cur_valid && !gate[cur_ten] && !adm_sch_tile_next;
+  wire cur_end = cur_valid && (gate[cur_ten] || ((cur_left == 6'd1) && !adm_sch_tile_next));
+  wire pf_ok = nxt_done || (pf_busy && ap_sch_pf_done && !ap_sch_pf_fault);
+  wire nxt_dead = nxt_drop || gate[nxt_ten];
+  wire promote = nxt_valid && !nxt_dead && pf_ok && (!cur_valid || cur_end);
+  wire pf_fault_now = pf_busy && ap_sch_pf_done && ap_sch_pf_fault;
+  wire pf_admm = (ap_sch_pf_kind == KIND_ADMM);
+  wire pf_end = pf_busy && ap_sch_pf_done;
+  wire drop = nxt_valid && nxt_dead && (nxt_done || (pf_busy && ap_sch_pf_done));
+  wire slot_free = !nxt_valid && !pf_busy && ap_sch_pf_ready;
+  wire choose_time = !cur_valid || (!cur_first && (cur_left <= PF_LEAD));
+  wire [TEN-1:0] rr_gnt;
+  wire choose = slot_free && choose_time && (rr_gnt != {TEN{1'b0}});
 
   // CLASSES
   // Slack requests count only when no tenant requests in the reserved class.
-  wire [  TEN-1:0] req_ready = cand_rdy & ~gate;
-  wire [  TEN-1:0] req_rsv = req_ready & cand_rsv;
-  wire             any_rsv = (req_rsv != {TEN{1'b0}});
+  wire [TEN-1:0] req_ready = cand_rdy & ~gate;
+  wire [TEN-1:0] req_rsv = req_ready & cand_rsv;
+  wire any_rsv = (req_rsv != {TEN{1'b0}});
 
   mtr_sched_rr #(
       .N(TEN)
@@ -132,6 +178,21 @@ module mtr_sched_issue #(
 
   assign choose_gnt = choose ? rr_gnt : {TEN{1'b0}};
   assign choose_rsv = any_rsv;
+
+  // SLOT RESERVATIONS
+  // A reservation ends at the batch start, when mtr_admm marks the slot busy from the next cycle,
+  // or when the batch never starts in the slot (MMSE record of an AUTO bank, fault or drop).
+  wire rel_nxt = nxt_valid && nxt_slotted && ((pf_end && (ap_sch_pf_fault || !pf_admm || nxt_dead)) ||
+      (drop && nxt_done));
+  genvar g;
+  generate
+    for (g = 0; g < TEN; g = g + 1) begin : g_rel
+      assign slot_rel[g] = (sch_adm_start_valid && (sch_adm_start_tenant == g)) ||
+          (rel_nxt && (nxt_ten == g));
+      assign slot_rel_slot[g] = (sch_adm_start_valid && (sch_adm_start_tenant == g)) ?
+          sch_adm_start_aslot : nxt_aslot;
+    end
+  endgenerate
 
   reg [TEN_W-1:0] pick;
   integer i;
@@ -157,11 +218,18 @@ module mtr_sched_issue #(
       sch_ap_pf_valid <= 1'b0;
       pf_fault_ten    <= {TEN{1'b0}};
       op_valid        <= 1'b0;
+      start_valid     <= 1'b0;
+      auto_admm       <= {TEN{1'b0}};
     end else begin
       sch_ap_pf_valid <= choose;
       sch_ap_pf_drop  <= 1'b0;
       pf_fault_ten    <= {TEN{1'b0}};
       op_valid        <= issue;
+      start_valid     <= issue && cur_first && (cur_path == PATH_ADMM);
+      auto_admm       <= {TEN{1'b0}};
+      if (pf_end && !ap_sch_pf_fault && pf_admm && nxt_valid && nxt_auto && nxt_rsv && !nxt_dead) begin
+        auto_admm[nxt_ten] <= 1'b1;
+      end
 
       // current batch
       if (promote) begin
@@ -197,7 +265,7 @@ module mtr_sched_issue #(
         nxt_valid <= 1'b0;
         sch_ap_pf_drop <= 1'b1;
       end else begin
-        if (pf_busy && ap_sch_pf_done) begin
+        if (pf_end) begin
           nxt_done <= 1'b1;
         end
         if (nxt_valid && gate[nxt_ten]) begin
@@ -209,14 +277,23 @@ module mtr_sched_issue #(
 
   always @(posedge clk) begin
     if (choose) begin
-      nxt_ten          <= pick;
-      nxt_jid          <= cand_jid[pick*4+:4];
-      nxt_mod          <= cand_mod[pick*2+:2];
-      nxt_lay          <= cand_lay[pick*5+:5];
-      nxt_n            <= cand_n[pick*3+:3];
-      nxt_lastj        <= cand_lastj[pick];
+      nxt_ten <= pick;
+      nxt_jid <= cand_jid[pick*4+:4];
+      nxt_mod <= cand_mod[pick*2+:2];
+      nxt_lay <= cand_lay[pick*5+:5];
+      nxt_n <= cand_n[pick*3+:3];
+      nxt_lastj <= cand_lastj[pick];
       sch_ap_pf_tenant <= pick;
-      sch_ap_pf_addr   <= cand_addr[pick*AW+:AW];
+      sch_ap_pf_addr <= cand_addr[pick*AW+:AW];
+      sch_ap_pf_aslot <= cand_aslot[pick];
+      nxt_slotted <= (cand_kind[pick*2+:2] == KIND_ADMM) || (cand_kind[pick*2+:2] == KIND_AUTO);
+      nxt_auto <= (cand_kind[pick*2+:2] == KIND_AUTO);
+      nxt_rsv <= any_rsv;
+      nxt_aslot <= cand_aslot[pick];
+      nxt_iter <= cand_iter[pick*4+:4];
+      nxt_admm <= 1'b0;
+    end else if (pf_end) begin
+      nxt_admm <= nxt_slotted && pf_admm;
     end
     if (promote) begin
       cur_ten   <= nxt_ten;
@@ -224,6 +301,10 @@ module mtr_sched_issue #(
       cur_mod   <= nxt_mod;
       cur_lay   <= nxt_lay;
       cur_lastj <= nxt_lastj;
+      cur_aslot <= nxt_aslot;
+      cur_iter  <= nxt_iter;
+      cur_n     <= nxt_n;
+      cur_path  <= (nxt_done ? nxt_admm : (nxt_slotted && pf_admm)) ? PATH_ADMM : PATH_MMSE;
     end
     op_meta <= {OPM_W{1'b0}};
     op_meta[OPM_TEN_LSB+:2] <= {{(2 - TEN_W) {1'b0}}, cur_ten};
@@ -233,13 +314,30 @@ module mtr_sched_issue #(
     op_meta[OPM_FIRST_BIT] <= cur_first;
     op_meta[OPM_LASTB_BIT] <= (cur_left == 6'd1);
     op_meta[OPM_LASTJ_BIT] <= cur_lastj && (cur_left == 6'd1);
+    op_meta[OPM_PATH_LSB+:2] <= cur_path;
+    op_meta[OPM_ASLOT_BIT] <= cur_aslot && (cur_path == PATH_ADMM);
+
+    // batch start for mtr_admm, with the first matched-filter op
+    sch_adm_start_aslot <= cur_aslot;
+    sch_adm_start_iter <= cur_iter;
+    sch_adm_start_nvec <= {cur_n, 3'd0} + {1'b0, cur_n, 2'd0};
+    sch_adm_start_meta <= {OPM_W{1'b0}};
+    sch_adm_start_meta[OPM_TEN_LSB+:2] <= {{(2 - TEN_W) {1'b0}}, cur_ten};
+    sch_adm_start_meta[OPM_JID_LSB+:4] <= cur_jid;
+    sch_adm_start_meta[OPM_MOD_LSB+:2] <= cur_mod;
+    sch_adm_start_meta[OPM_LAY_LSB+:5] <= cur_lay;
+    sch_adm_start_meta[OPM_LASTJ_BIT] <= cur_lastj;
+    sch_adm_start_meta[OPM_PATH_LSB+:2] <= PATH_ADMM;
+    sch_adm_start_meta[OPM_ASLOT_BIT] <= cur_aslot;
   end
 
   // A soft reset stops the tenant's ops in the cycle it starts.
   wire [TEN_W-1:0] op_ten = op_meta[OPM_TEN_LSB+:TEN_W];
-  assign sch_ap_op_valid  = op_valid && !gate[op_ten];
-  assign sch_ap_op_meta   = op_meta;
-  assign sch_io_rd_valid  = sch_ap_op_valid;
+  assign sch_ap_op_valid = op_valid && !gate[op_ten];
+  assign sch_ap_op_meta = op_meta;
+  assign sch_io_rd_valid = sch_ap_op_valid;
   assign sch_io_rd_tenant = op_ten;
+  assign sch_adm_start_valid = start_valid && !gate[op_ten];
+  assign sch_adm_start_tenant = op_ten;
 
 endmodule

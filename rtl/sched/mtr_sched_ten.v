@@ -91,8 +91,16 @@ module mtr_sched_ten #(
     cand_addr,
     cand_lastj,
     cand_rsv,
+    cand_kind,
+    cand_iter,
+    cand_aslot,
     choose_gnt,
     choose_rsv,
+    slot_busy,
+    pf_tready,
+    slot_rel,
+    slot_rel_slot,
+    auto_admm,
     pop,
     lastj_issued,
     lastj_jid,
@@ -226,8 +234,16 @@ module mtr_sched_ten #(
   output wire [AW-1:0] cand_addr;
   output wire cand_lastj;
   output wire cand_rsv;
+  output wire [1:0] cand_kind;
+  output wire [3:0] cand_iter;
+  output wire cand_aslot;
   input wire choose_gnt;
   input wire choose_rsv;
+  input wire [1:0] slot_busy;
+  input wire pf_tready;
+  input wire slot_rel;
+  input wire slot_rel_slot;
+  input wire auto_admm;
 
   // ISSUE FEEDBACK
   input wire pop;
@@ -594,8 +610,16 @@ module mtr_sched_ten #(
       .cand_addr      (cand_addr),
       .cand_lastj     (cand_lastj),
       .cand_rsv       (cand_rsv),
+      .cand_kind      (cand_kind),
+      .cand_iter      (cand_iter),
+      .cand_aslot     (cand_aslot),
       .choose_gnt     (choose_gnt),
       .choose_rsv     (choose_rsv),
+      .slot_busy      (slot_busy),
+      .pf_tready      (pf_tready),
+      .slot_rel       (slot_rel),
+      .slot_rel_slot  (slot_rel_slot),
+      .auto_admm      (auto_admm),
       .pop            (pop),
       .lastj_issued   (lastj_issued),
       .lastj_jid      (lastj_jid),

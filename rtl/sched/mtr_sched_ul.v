@@ -68,8 +68,16 @@ module mtr_sched_ul #(
     cand_addr,
     cand_lastj,
     cand_rsv,
+    cand_kind,
+    cand_iter,
+    cand_aslot,
     choose_gnt,
     choose_rsv,
+    slot_busy,
+    pf_tready,
+    slot_rel,
+    slot_rel_slot,
+    auto_admm,
     pop,
     lastj_issued,
     lastj_jid,
@@ -172,8 +180,18 @@ module mtr_sched_ul #(
   output wire [AW-1:0] cand_addr;
   output wire cand_lastj;
   output wire cand_rsv;
+  output wire [1:0] cand_kind;
+  output wire [3:0] cand_iter;
+  output wire cand_aslot;
   input wire choose_gnt;
   input wire choose_rsv;
+
+  // ADMM SLOTS
+  input wire [1:0] slot_busy;
+  input wire pf_tready;
+  input wire slot_rel;  // the reservation of a slot ends
+  input wire slot_rel_slot;
+  input wire auto_admm;  // a reserved AUTO batch of this tenant got an ADMM record
 
   // ISSUE FEEDBACK
   input wire pop;
@@ -305,8 +323,30 @@ module mtr_sched_ul #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ROOM_W+1:0] room_need = {3'd0, rd2_need} + EGR_SLACK[ROOM_W+1:0];
 
-  assign cand_rdy = rd3_valid && cand_live;
-  assign cand_rsv = (deficit >= rd3_cost);
+  // ADMM SLOT READINESS
+  // A batch that goes to the demapper directly waits until every ADMM batch of the tenant has
+  // drained, so LLRs leave in job order. AUTO batches wait as well because their record kind is
+  // known only after the prefetch.
+  reg [1:0] slot_resv;
+  wire [1:0] slot_used = slot_busy | slot_resv;
+  wire slot_idle = (slot_used == 2'b00);
+  wire slot_free = (slot_used != 2'b11);
+  reg slot_ok;
+
+  always @* begin
+    case (job_kind[ij])
+      KIND_MMSE: slot_ok = slot_idle;
+      KIND_ADMM: slot_ok = slot_free && pf_tready;
+      KIND_AUTO: slot_ok = slot_idle && pf_tready;
+      default:   slot_ok = 1'b1;
+    endcase
+  end
+
+  assign cand_rdy   = rd3_valid && cand_live && slot_ok;
+  assign cand_rsv   = (deficit >= rd3_cost);
+  assign cand_kind  = job_kind[ij];
+  assign cand_iter  = job_iter[ij];
+  assign cand_aslot = slot_used[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -588,6 +628,8 @@ module mtr_sched_ul #(
   wire [DEBT_W-1:0] debt_add = choose_gnt ? {7'd0, rd3_bits} : {DEBT_W{1'b0}};
   wire [DEBT_W-1:0] debt_sub = (dm_valid ? {9'd0, dm_bits} : {DEBT_W{1'b0}}) +
       (pf_fault ? {7'd0, last_bits} : {DEBT_W{1'b0}});
+  // An AUTO record that turns out ADMM costs the inverse words and the tile ops on top.
+  wire [15:0] auto_extra = SLOT_WORDS[15:0] + {8'd0, 4'd0, job_iter[last_e]} * 16'd12;
   wire [DEBT_W:0] debt_next = {1'b0, debt} + {1'b0, debt_add} - {1'b0, debt_sub};
 
   always @(posedge clk or negedge rst_n) begin
@@ -596,6 +638,7 @@ module mtr_sched_ul #(
       resv      <= {POS_W{1'b0}};
       debt      <= {DEBT_W{1'b0}};
       deficit   <= 16'd0;
+      slot_resv <= 2'b00;
       last_e    <= 1'b0;
       last_v    <= 6'd0;
       last_bits <= 13'd0;
@@ -614,6 +657,18 @@ module mtr_sched_ul #(
         deficit <= cfg_rsv;
       end else if (choose_gnt && choose_rsv) begin
         deficit <= deficit - rd3_cost;
+      end else if (auto_admm) begin
+        deficit <= (deficit > auto_extra) ? deficit - auto_extra : 16'd0;
+      end
+      if (ten_rst) begin
+        slot_resv <= 2'b00;
+      end else begin
+        if (choose_gnt && ((job_kind[ij] == KIND_ADMM) || (job_kind[ij] == KIND_AUTO))) begin
+          slot_resv[slot_used[0]] <= 1'b1;
+        end
+        if (slot_rel) begin
+          slot_resv[slot_rel_slot] <= 1'b0;
+        end
       end
       if (choose_gnt) begin
         last_e    <= ij;

@@ -4,7 +4,9 @@
 #include <cstdio>
 #include <algorithm>
 #include <cstdlib>
+#include <climits>
 #include <deque>
+#include <set>
 #include <memory>
 #include <random>
 #include <vector>
@@ -21,6 +23,7 @@ constexpr int kRecWords = 3 * kAnt / 8 + 1;
 constexpr int kSlotWords = (3 * kLay + 7) / 8;
 constexpr int kPm = kRecWords + 1;
 constexpr int kPa = kPm + kSlotWords;
+constexpr int kPart = (8 * kAnt * kLay) / kTen;  // cmem words per tenant in the testbench
 constexpr int kCmemAw = [] { int a = 0; while ((1 << a) < 8 * kAnt * kLay) ++a; return a; }();
 constexpr int kLayW = [] { int a = 0; while ((1 << a) < kLay + 1) ++a; return a; }();
 constexpr int kPfLatency = kRecWords + 3;  // apply prefetch, pf_valid to pf_done
@@ -122,6 +125,7 @@ struct Tenant {
   int rx_feed_from = -1;  // symbol index from which vectors may flow
   bool feed = true;       // front end delivers vectors for this tenant
   bool eager = false;     // vectors flow before their symbol starts
+  int eager_slot = -1;    // same, for the jobs of this slot only
   std::vector<std::pair<long, int>> given_log;  // (cycle, jid) of every vector delivered
   std::deque<int> open;   // open packets by jid
   std::deque<int> closed_q;
@@ -142,6 +146,17 @@ struct Tenant {
   std::vector<int> opened;
   std::vector<std::pair<int, int>> terms;
   int rels = 0, cancels = 0;
+  // ADMM slots as mtr_admm would report them, and the testbench's view of the reservations
+  long busy_from[2] = {LONG_MAX, LONG_MAX}, busy_until[2] = {-1, -1};
+  bool resv[2] = {false, false};
+  int iter = 1;  // K of this tenant's ADMM jobs
+  long starts = 0, tile_ops = 0, admm_ops = 0;
+};
+
+// A batch between its prefetch and its last op, with what the testbench expects of its ops.
+struct PfBatch {
+  int ten = 0, path = 0, aslot = 0, bank_kind = 0;
+  bool slotted = false;
 };
 
 // Bind outcome from the activation rules: no ready bank, a bank that does not suit the job, or a match.
@@ -175,7 +190,18 @@ int main(int argc, char** argv) {
   bool pf_faulting = false;
   bool shadow_full = false;
   bool pf_hold = false;  // apply reports its shadow set busy
-  std::deque<std::pair<uint64_t, uint16_t>> dm_pipe;
+  std::deque<std::pair<uint64_t, uint32_t>> dm_pipe;
+  // ADMM neighbour: tile cycles claimed ahead, the tile shadow set and the batches in flight
+  std::set<long> tile_cycles;
+  long tile_free_at = 0;
+  bool tshadow_full = false;
+  long tshadow_free_at = LONG_MAX;
+  bool tready_last = true;
+  int pf_kind_now = 0;
+  std::deque<PfBatch> pf_q;
+  PfBatch cur_b;
+  int cur_b_ops = 0, cur_b_nvec = 0;
+  long tile_clash = 0;
   bool pf_done_seen = false;
   long op_cycles = 0, first_op = -1, last_op = -1;
   int bundle_code = 1;
@@ -273,6 +299,17 @@ int main(int argc, char** argv) {
     dut->ap_sch_pf_done = (pf_timer == 0);
     dut->ap_sch_pf_fault = (pf_timer == 0) && pf_faulting;
     dut->ap_sch_pf_ready = (pf_timer < 0) && !shadow_full && !pf_hold;
+    dut->ap_sch_pf_kind = pf_kind_now;
+    if (tshadow_full && (long)cycle >= tshadow_free_at) tshadow_full = false, tshadow_free_at = LONG_MAX;
+    dut->ap_sch_pf_tready = !tshadow_full;
+    {
+      uint32_t busy = 0;
+      for (int t = 0; t < kTen; ++t)
+        for (int k = 0; k < 2; ++k)
+          if ((long)cycle >= ten[t].busy_from[k] && (long)cycle <= ten[t].busy_until[k]) busy |= 1u << (2 * t + k);
+      dut->adm_sch_slot_busy = busy;
+    }
+    dut->adm_sch_tile_next = tile_cycles.count((long)cycle + 1) ? 1 : 0;
 
     // demapper output
     dut->dm_io_valid = 0;
@@ -296,7 +333,7 @@ int main(int argc, char** argv) {
       if (pick >= 0) {
         dut->cm_sch_claim_ok = 1;
         dut->cm_sch_claim_bank = pick;
-        dut->cm_sch_claim_base = pick * 256;
+        dut->cm_sch_claim_base = dut->sch_cm_claim_tenant * kPart + pick * (kPart / 2);
         Bank& bk = tt.bank[pick];
         bk = Bank();
         bk.state = 1;
@@ -323,7 +360,7 @@ int main(int argc, char** argv) {
         bk.refs++;
         dut->cm_sch_bind_ok = 1;
         dut->cm_sch_bind_bank = pick;
-        dut->cm_sch_bind_base = pick * 256;
+        dut->cm_sch_bind_base = dut->sch_cm_bind_tenant * kPart + pick * (kPart / 2);
         dut->cm_sch_bind_kind = bk.kind;
         dut->cm_sch_bind_layers = bk.layers;
         dut->cm_sch_bind_mask = bk.mask;
@@ -358,19 +395,96 @@ int main(int argc, char** argv) {
       pf_timer = kPfLatency;
       pf_ten = dut->sch_ap_pf_tenant;
       pf_log.push_back({(long)cycle - 1, pf_ten});
+      {
+        Tenant& tt = ten[pf_ten];
+        int off = (int)dut->sch_ap_pf_addr - pf_ten * kPart;
+        int bank = off >= kPart / 2 ? 1 : 0;
+        PfBatch b;
+        b.ten = pf_ten;
+        b.bank_kind = tt.bank[bank].kind;
+        b.aslot = dut->sch_ap_pf_aslot;
+        b.slotted = b.bank_kind == ADMM || b.bank_kind == AUTO;
+        int rec = (off - bank * (kPart / 2)) / kRecWords;
+        bool admm = b.bank_kind == ADMM || (b.bank_kind == AUTO && (rec & 1));
+        b.path = admm ? 1 : 0;
+        pf_kind_now = admm ? ADMM : MMSE;
+        if (admm) pf_timer += kSlotWords;
+        // The choice was made in the previous cycle, against the slots and flags of that cycle.
+        long c = (long)cycle - 1;
+        bool used[2];
+        for (int k = 0; k < 2; ++k) used[k] = tt.resv[k] || (c >= tt.busy_from[k] && c <= tt.busy_until[k]);
+        if (b.slotted) {
+          check(tready_last, "ADMM or AUTO choice with the tile shadow set busy", 0, 1);
+          check(!used[b.aslot], "ADMM choice of a slot in use", b.aslot, -1);
+          if (b.bank_kind == AUTO) check(!used[0] && !used[1], "AUTO choice with a slot in use", used[0] + used[1], 0);
+          tt.resv[b.aslot] = true;
+        } else if (b.bank_kind == MMSE) {
+          check(!used[0] && !used[1], "MMSE choice before the tenant's ADMM batches drained", used[0] + used[1], 0);
+        }
+        if (admm) tshadow_full = true, tshadow_free_at = LONG_MAX;
+        pf_q.push_back(b);
+      }
       shadow_full = false;
       pf_faulting = (pf_ten == fault_ten);
       if (pf_faulting) fault_ten = -1;
     }
     if (dut->ap_sch_pf_done && !dut->ap_sch_pf_fault) pf_done_seen = true;
+    if (dut->ap_sch_pf_done && !pf_q.empty() && pf_q.back().slotted && pf_q.back().path == 0)
+      ten[pf_q.back().ten].resv[pf_q.back().aslot] = false;
+    tready_last = dut->ap_sch_pf_tready;
+    if (dut->sch_ap_pf_drop && !pf_q.empty()) {
+      if (pf_q.back().slotted) ten[pf_q.back().ten].resv[pf_q.back().aslot] = false;
+      pf_q.pop_back();
+    }
+    if (dut->sch_ap_op_valid && tile_cycles.count((long)cycle)) tile_clash++;
+    if (dut->sch_adm_start_valid)
+      check(dut->sch_ap_op_valid && ((dut->sch_ap_op_meta >> 13) & 1) && ((dut->sch_ap_op_meta >> 16) & 3) == 1,
+            "batch start only with a first matched-filter op", 0, 1);
     if (dut->sch_ap_op_valid) {
-      uint16_t meta = dut->sch_ap_op_meta;
+      uint32_t meta = dut->sch_ap_op_meta;
       int t = meta & 3;
+      int path = (meta >> 16) & 3, aslot = (meta >> 18) & 1;
       check(dut->sch_io_rd_valid && dut->sch_io_rd_tenant == t, "pop with op", 0, 1);
       if (meta & (1 << 13)) {
         check(pf_done_seen, "first op before pf_done", 0, 1);
         pf_done_seen = false;
         shadow_full = false;
+        if (!pf_q.empty()) cur_b = pf_q.front(), pf_q.pop_front();
+        cur_b_ops = 0;
+        check(cur_b.ten == t, "first op of the prefetched tenant", t, cur_b.ten);
+        if (path == 1) {
+          Tenant& tt = ten[t];
+          check(dut->sch_adm_start_valid && dut->sch_adm_start_tenant == t && dut->sch_adm_start_aslot == aslot,
+                "batch start with the first matched-filter op", dut->sch_adm_start_valid, 1);
+          check((int)dut->sch_adm_start_iter == tt.iter, "batch start K", dut->sch_adm_start_iter, tt.iter);
+          uint32_t sm = dut->sch_adm_start_meta;
+          check((sm & 0x1FFF) == (meta & 0x1FFF) && ((sm >> 16) & 3) == 1 && ((sm >> 18) & 1) == (uint32_t)aslot,
+                "batch start meta", sm, meta);
+          check(!((long)cycle >= tt.busy_from[aslot] && (long)cycle <= tt.busy_until[aslot]), "start in a busy slot",
+                aslot, -1);
+          tt.busy_from[aslot] = (long)cycle + 1;
+          tt.busy_until[aslot] = LONG_MAX;
+          tt.resv[aslot] = false;
+          tt.starts++;
+          cur_b_nvec = dut->sch_adm_start_nvec;
+        }
+      }
+      check(path == cur_b.path, "op path from the record kind", path, cur_b.path);
+      if (path == 1) check(aslot == cur_b.aslot, "op ADMM slot", aslot, cur_b.aslot);
+      cur_b_ops++;
+      if (path == 1) ten[t].admm_ops++;
+      if (path == 1 && (meta & (1 << 14))) {
+        // matched-filter results land 9 cycles on, then the iterations and the drain of this batch
+        Tenant& tt = ten[t];
+        check(cur_b_ops == cur_b_nvec, "matched-filter ops of the batch", cur_b_ops, cur_b_nvec);
+        int ntile = (cur_b_ops + 3) / 4, len = std::max(12, ntile);
+        long base = std::max((long)cycle + kDmLatency + 2, tile_free_at);
+        for (int i = 0; i < tt.iter; ++i)
+          for (int j = 0; j < ntile; ++j) tile_cycles.insert(base + i * len + j);
+        tt.tile_ops += (long)tt.iter * ntile;
+        tile_free_at = base + (long)(tt.iter - 1) * len + ntile;
+        tshadow_free_at = base + 1;
+        tt.busy_until[cur_b.aslot] = tile_free_at + 7 + cur_b_ops;
       }
       check(ten[t].avail > 0, "pop of an empty ring", ten[t].avail, 1);
       ten[t].avail--;
@@ -426,7 +540,7 @@ int main(int argc, char** argv) {
       // one vector per cycle per tenant once its symbol has started
       int rsym = qfield(next ? dut->sch_io_rx_next_sym : dut->sch_io_rx_sym, 4 * t, 4);
       int rslot = qfield(next ? dut->sch_io_rx_next_slot : dut->sch_io_rx_slot, 8 * t, 8);
-      bool started = ten[t].eager || (((slot - rslot) & 255) < 128 && (slot != rslot || sym >= rsym));
+      bool started = ten[t].eager || rslot == ten[t].eager_slot || (((slot - rslot) & 255) < 128 && (slot != rslot || sym >= rsym));
       bool arrives = ten[t].feed_pct >= 100 || (int)(rng() % 100) < ten[t].feed_pct;
       if (act && ten[t].feed && arrives && ten[t].feed_budget != 0 && started && ten[t].rx_left > 0 && !gate) {
         ten[t].avail++;
@@ -453,6 +567,7 @@ int main(int argc, char** argv) {
       ten[t].est_prev = est;
       if (ten[t].est_timer > 0) ten[t].est_timer--;
     }
+    while (!tile_cycles.empty() && *tile_cycles.begin() < (long)cycle) tile_cycles.erase(tile_cycles.begin());
     if (pf_timer >= 0) {
       if (pf_timer == 0) {
         shadow_full = !pf_faulting;
@@ -1180,6 +1295,60 @@ int main(int argc, char** argv) {
     for (int t = 0; t < kTen; ++t) check(ten[t].expect.empty(), "interval admission completions", ten[t].expect.size(), 0);
     std::printf("interval admission: UL %ld DL %ld, ADMM 2-PRB K=8 %ld, carriers ADMM %ld MMSE %ld\n", cu, cd, ca,
                 cadmm, cmmse);
+  }
+
+  // ADMM BATCHES: MMSE, ADMM and AUTO tenants side by side, and an MMSE job right behind an ADMM job.
+  // The testbench plays mtr_admm and the ADMM side of mtr_apply, and checks every choice, start and op.
+  {
+    while (!(sym == 2)) run(1);
+    const int s1 = (slot + 1) & 255, s2 = (slot + 2) & 255;
+    const int kind[4] = {MMSE, ADMM, AUTO, ADMM};
+    const int iters[4] = {1, 3, 2, 4};
+    long vectors = 0, ops_before = op_cycles;
+    for (int t = 0; t < kTen; ++t) {
+      set_rsv(t, 60000);
+      ten[t].iter = iters[t];
+      ten[t].starts = ten[t].tile_ops = ten[t].admm_ops = 0;
+      Desc est;
+      est.type = EST, est.slot = s1, est.prb0 = 0, est.nprb = 16, est.layers = 4, est.kind = kind[t];
+      est.tag = 10 + t;
+      expect_push("admm est", t, est, VE_NONE, ST_OK);
+      int syms = (t == 3) ? 1 : 2;
+      for (int k = 0; k < syms; ++k) {
+        Desc ul;
+        ul.type = UL, ul.slot = s1, ul.sym = (t == 3) ? 13 : k, ul.prb0 = 0, ul.nprb = (t == 3) ? 8 : 16;
+        ul.layers = 4, ul.kind = kind[t], ul.iter = iters[t], ul.mod = (t + k) & 3, ul.tag = 20 + 2 * t + k;
+        expect_push("admm ul", t, ul, VE_NONE, ST_OK);
+        vectors += 12L * ul.nprb;
+      }
+    }
+    // tenant 3 goes on with an MMSE bank in the next slot
+    Desc est3;
+    est3.type = EST, est3.slot = s2, est3.prb0 = 0, est3.nprb = 16, est3.layers = 4, est3.kind = MMSE, est3.tag = 30;
+    expect_push("mmse est after admm", 3, est3, VE_NONE, ST_OK);
+    Desc ul3;
+    ul3.type = UL, ul3.slot = s2, ul3.sym = 0, ul3.prb0 = 0, ul3.nprb = 8, ul3.layers = 4, ul3.mod = 1, ul3.tag = 31;
+    expect_push("mmse job behind the admm job", 3, ul3, VE_NONE, ST_OK);
+    vectors += 12L * ul3.nprb;
+    ten[3].eager_slot = s2;  // the MMSE job's vectors wait in the ring while the ADMM batches drain
+    tile_clash = 0;
+    while (!(slot == s2 && sym == 3)) run(1);
+    run(2 * kSymCycles);
+    ten[3].eager_slot = -1;
+    check(tile_clash == 0, "no full op in a tile-op cycle", tile_clash, 0);
+    check(op_cycles - ops_before == vectors, "admm ops", op_cycles - ops_before, vectors);
+    check(ten[0].starts == 0, "no start for the MMSE tenant", ten[0].starts, 0);
+    check(ten[1].starts == 8, "one start per ADMM batch", ten[1].starts, 8);
+    check(ten[1].admm_ops == 2 * 16 * 12, "matched-filter ops of the ADMM tenant", ten[1].admm_ops, 2 * 16 * 12);
+    check(ten[2].starts == 4, "AUTO batches with an ADMM record", ten[2].starts, 4);
+    check(ten[3].starts == 2, "starts of the ADMM job", ten[3].starts, 2);
+    for (int t = 0; t < kTen; ++t) {
+      check(ten[t].expect.empty(), "admm completions", ten[t].expect.size(), 0);
+      check(ten[t].avail == 0, "admm rings empty", ten[t].avail, 0);
+      check(!ten[t].resv[0] && !ten[t].resv[1], "no slot left reserved", ten[t].resv[0] + ten[t].resv[1], 0);
+    }
+    std::printf("admm: starts %ld %ld %ld, tile ops %ld %ld %ld\n", ten[1].starts, ten[2].starts, ten[3].starts,
+                ten[1].tile_ops, ten[2].tile_ops, ten[3].tile_ops);
   }
 
   // RANDOM LOAD ON FOUR TENANTS: mixed bundles, batch sizes, reservations and arrival rates. The bound
