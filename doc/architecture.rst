@@ -450,3 +450,83 @@ Every array sits behind ``mtr_sram_1rw`` or ``mtr_sram_1r1w``.
 Descriptor queues (16 x 96 bits per tenant) are ``mtr_fifo`` instances and
 the completion queues are flops, because several completions of one tenant
 can land in one cycle.
+
+Ingress backlog
+~~~~~~~~~~~~~~~
+
+We bound the antenna and layer ring occupancy of one tenant T from the wait
+bound of the scheduling rules. T is within its reservation, so every batch
+of T is reserved, and its vectors arrive at no more than its peak rate r_T
+(vectors per cycle) over any window of the length used below.
+
+* A batch of T becomes ready when its last vector is in the ring. It is
+  chosen within W = (TEN + 1) x TURN + A cycles and its last op pops within
+  a further TURN + 48 cycles, one vector per cycle. A is the tile-op time in
+  the wait, at most 96 x (3 TEN - 1).
+* Between two choices of T every other tenant gets at most one batch, so
+  while T has reserved work it is served at least one batch of up to 48
+  vectors per round of TEN x TURN cycles plus tile ops. If r_T x TEN x TURN
+  is at most 48, T's arrivals during a round fit in one batch and the ring
+  never holds more than the waiting batch, the one being filled and what
+  arrives during the wait:
+
+  B_T = 2 x 48 + r_T x (W + TURN)
+
+At the full size (TURN = 48, TEN = 4) W + TURN is 288 cycles without ADMM
+load and 1,344 with the largest tile-op time. The round condition holds for
+r_T up to 0.25 vectors per cycle, that is for four tenants of 50 MHz
+(r_T = 0.195, together 0.78).
+
+.. list-table::
+   :header-rows: 1
+
+   * - load
+     - B_T
+     - four tenants
+     - antenna ring (2,048)
+     - layer ring (512)
+   * - four 50 MHz tenants, MMSE and ZF only
+     - 153
+     - 612
+     - fits
+     - does not fit
+   * - four 50 MHz tenants, largest ADMM tile load
+     - 359
+     - 1,436
+     - fits
+     - does not fit
+   * - two 100 MHz tenants, MMSE and ZF only
+     - 209
+     - 418
+     - fits
+     - fits
+
+A 100 MHz tenant (r_T = 0.39) beside three others does not meet the round
+condition, and the bound above does not cover it. Its backlog is then
+limited only by the other tenants' real load (the sum of the rates stays at
+or below 0.78, so the array catches up), which we have not turned into a
+closed bound.
+
+The antenna memory (``AING_DEPTH`` 2,048) is sized for the four-tenant
+worst case. The layer memory (``LING_DEPTH`` 512) is not: it holds the
+two-tenant case and four tenants with DL batches of at most 24 vectors, but
+four tenants with 48-vector DL batches need up to 612 entries without ADMM
+load.
+
+The host page checks ``AING_SIZE`` >= 96 + ceil(RATE x BACKLOG_CYCLES / 256),
+which is B_T with W + TURN replaced by ``BACKLOG_CYCLES``. The default of
+2,048 cycles covers the largest W + TURN (1,344), so the check is sized from
+the bound as long as software keeps ``BACKLOG_CYCLES`` at or above W + TURN
+for its tenant count. The layer partition has no such check. It needs the
+same rule on ``LING_SIZE`` in the enable check of ``rtl/csr/mtr_csr.v``,
+next to the antenna rule:
+
+.. code-block:: verilog
+
+   if ({14'd0, host_ling_size[t*LIB_W+:LIB_W]} < host_need[t*24+:24]) begin
+     chk_ok = 1'b0;
+   end
+
+With the default ``BACKLOG_CYCLES`` this refuses a 100 MHz DL tenant
+(896 entries), so software sets ``BACKLOG_CYCLES`` to W + TURN of its
+configuration (288 without ADMM load at four tenants).
