@@ -472,10 +472,13 @@ of T is reserved, and its vectors arrive at no more than its peak rate r_T
 
   B_T = 2 x 48 + r_T x (W + TURN)
 
-At the full size (TURN = 48, TEN = 4) W + TURN is 288 cycles without ADMM
-load and 1,344 with the largest tile-op time. The round condition holds for
-r_T up to 0.25 vectors per cycle, that is for four tenants of 50 MHz
-(r_T = 0.195, together 0.78).
+Only tenants with work take part in the round robin, so TEN can be read as
+the number of enabled tenants. At the full size (TURN = 48) and four
+tenants, W + TURN is 288 cycles without ADMM load and 1,344 with the largest
+tile-op time. The round condition then holds for r_T up to 0.25 vectors per
+cycle, that is for four tenants of 50 MHz (r_T = 0.195, together 0.78).
+With two tenants W + TURN is 192 cycles and the condition holds up to 0.5,
+which covers two 100 MHz carriers.
 
 .. list-table::
    :header-rows: 1
@@ -496,8 +499,8 @@ r_T up to 0.25 vectors per cycle, that is for four tenants of 50 MHz
      - fits
      - does not fit
    * - two 100 MHz tenants, MMSE and ZF only
-     - 209
-     - 418
+     - 171
+     - 342
      - fits
      - fits
 
