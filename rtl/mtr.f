@@ -28,10 +28,12 @@ rtl/dlout/mtr_dlout.v
 rtl/dlout/mtr_dlout_round.v
 rtl/filt/mtr_filt.v
 rtl/filt/mtr_filt_inv.v
+rtl/filt/mtr_filt_intf.v
 rtl/filt/mtr_filt_out.v
 rtl/filt/mtr_filt_prod.v
 rtl/filt/mtr_filt_gain.v
 rtl/filt/mtr_filt_quant.v
+rtl/filt/mtr_filt_var.v
 rtl/gram/mtr_gram.v
 rtl/gram/mtr_gram_norm.v
 rtl/gram/mtr_gram_rank.v

@@ -76,6 +76,7 @@ module mtr_filt #(
   // group context {tenant, jid, group, lastg, layers, base, hslot, floor}
   localparam TAG_W = TEN_W + 4 + GROUP_W + 1 + LAY_W + CMEM_AW + 2 + 1;
   localparam ISUM_W = 57;
+  localparam T_W = 33;  // T_k of the gain step
   localparam SCALE_W = GEXP_W + ENT_W;  // {E, rho}
   // context {tag, c, E, rho, mu, interference exponents, interference sums}
   localparam IEXP_LSB = LAY * ISUM_W;
@@ -210,6 +211,7 @@ module mtr_filt #(
   wire [LAY*16-1:0] inv_mu;
   wire [LAY*EXP_W-1:0] inv_intf_exp;
   wire [LAY*ISUM_W-1:0] inv_intf_sum;
+  wire [LAY*T_W-1:0] inv_gain_t;
 
   mtr_filt_inv #(
       .ANT(ANT),
@@ -239,7 +241,8 @@ module mtr_filt #(
       .inv_coef_exp(inv_coef_exp),
       .inv_mu(inv_mu),
       .inv_intf_exp(inv_intf_exp),
-      .inv_intf_sum(inv_intf_sum)
+      .inv_intf_sum(inv_intf_sum),
+      .inv_gain_t(inv_gain_t)
   );
 
   // INVERSE BUFFERS, upper triangle of U, two groups
@@ -437,6 +440,8 @@ module mtr_filt #(
       .out_intf_exp(ctx_out[IEXP_LSB+:LAY*EXP_W]),
       .out_intf_sum(ctx_out[0+:LAY*ISUM_W]),
       .out_drop(w_drop[w_rsel]),
+      .out_admm(1'b0),
+      .out_gain_t(inv_gain_t),
       .csr_ten_rst(csr_ten_rst),
       .csr_ten_in_rst(csr_ten_in_rst),
       .out_zf(zctx_out[ZCTX_W-1]),
