@@ -5,6 +5,13 @@
 
 namespace tb {
 
+mtr::CInt q312(mtr::CDouble p) {
+  mtr::CInt c;
+  c.re = mtr::saturate(std::llround(p.real() * 4096.0), 16);
+  c.im = mtr::saturate(std::llround(p.imag() * 4096.0), 16);
+  return c;
+}
+
 mtr::Sizes build_sizes() {
   mtr::Sizes s;
   s.ant = kAnt;
@@ -20,7 +27,7 @@ std::string hex32(uint32_t v) {
 }
 
 Bench::Bench(Env& e) : env(e), sz(build_sizes()), data_rng(e.seed * 0x9E3779B97F4A7C15ull + 1) {
-  env.expecting = [this] { return packets_pending() || !env.ant.idle() || !env.est.idle(); };
+  env.expecting = [this] { return packets_pending() || !env.ant.idle() || !env.est.idle() || !env.lay.idle(); };
 }
 
 // BRING-UP
@@ -66,6 +73,9 @@ void Bench::write_config(int t) {
   env.write(tenant_reg(t, kCfgDlLead), c.dl_lead);
   env.write(tenant_reg(t, kCfgAdmmBudget), uint32_t(c.admm_budget));
   env.write(tenant_reg(t, kCfgAutoThr), c.auto_thr);
+  env.write(tenant_reg(t, kCfgZfSigma2), c.zf_sigma2);
+  env.write(tenant_reg(t, kCfgZfPower), c.zf_power);
+  for (size_t a = 0; a < c.dl_gain.size(); ++a) env.write(tenant_reg(t, kDlGain + 4 * uint32_t(a)), c.dl_gain[a]);
   env.write(tenant_reg(t, kCommit), 1);
 }
 
@@ -105,7 +115,9 @@ ApbResult Bench::push(int t, const mtr::Desc& d) {
   std::array<uint32_t, 3> w = d.pack();
   env.write(tenant_reg(t, kDesc0), w[0]);
   env.write(tenant_reg(t, kDesc1), w[1]);
-  return env.apb(true, tenant_reg(t, kDesc2), w[2]);
+  ApbResult r = env.apb(true, tenant_reg(t, kDesc2), w[2]);
+  if (!r.slverr) ++admitted[t];
+  return r;
 }
 
 bool Bench::push_ok(int t, const mtr::Desc& d) {
@@ -215,6 +227,56 @@ mtr::CMat Bench::identical_users(const mtr::CMat& h, int a, int b) {
   return out;
 }
 
+// Layer vectors of random points of the job's modulation on its layers. The
+// layers above carry random values too, which the precoder must ignore.
+DlJob Bench::make_dl(int t, const mtr::Desc& d, const EstJob& est, mtr::Rng* rng) {
+  mtr::Rng& data = rng ? *rng : data_rng;
+  DlJob job;
+  job.desc = d;
+  int nbits = mtr::mod_bits(d.mod);
+  for (int k = 0; k < d.nvec(); ++k) {
+    mtr::CVec s(sz.lay);
+    for (int l = 0; l < sz.lay; ++l) {
+      if (l < d.layers) {
+        s[l] = q312(mtr::qam_point(d.mod, unsigned(data.below(1 << nbits))));
+      } else {
+        s[l].re = int16_t(data.next());
+        s[l].im = int16_t(data.next());
+      }
+    }
+    job.s.push_back(s);
+  }
+  job.expected = mtr::dl_job(sz, d, cfg[t], est.bank, job.s, t, mtr::ST_OK);
+  return job;
+}
+
+static LayVector lay_vector(int t, const DlJob& job, size_t k) {
+  LayVector v;
+  v.tenant = t;
+  v.slot = job.desc.slot;
+  v.symbol = job.desc.sym;
+  v.sos = k == 0;
+  v.last = k + 1 == job.s.size();
+  for (int l = 0; l < kLay; ++l) {
+    v.lay[l].i = int16_t(job.s[k][l].re);
+    v.lay[l].q = int16_t(job.s[k][l].im);
+  }
+  return v;
+}
+
+void Bench::send_dl(int t, const DlJob& job) {
+  for (size_t k = 0; k < job.s.size(); ++k) env.lay.push(lay_vector(t, job, k));
+}
+
+uint64_t Bench::schedule_dl(int t, const DlJob& job, uint64_t start, double rate, size_t count) {
+  uint64_t at = start;
+  for (size_t k = 0; k < count && k < job.s.size(); ++k) {
+    at = start + uint64_t(double(k) / rate);
+    env.lay.push_at(lay_vector(t, job, k), at);
+  }
+  return at;
+}
+
 // SCOREBOARD
 void Bench::expect_packet(int t, const std::string& name, const mtr::UlResult& r, int layers, int mod) {
   ExpectedPacket e;
@@ -230,11 +292,83 @@ void Bench::expect_completion(int t, uint32_t entry, const std::string& name) {
   completions[t].push_back({entry, name});
 }
 
+void Bench::expect_dl(int t, const std::string& name, const std::vector<mtr::DlBeat>& beats) {
+  if (beats.empty()) return;  // a job closed before any vector leaves no packet
+  expected_dl[t].push_back(ExpectedDl{name, beats});
+}
+
 bool Bench::packets_pending() const {
   for (int t = 0; t < kTen; ++t) {
-    if (!expected[t].empty()) return true;
+    if (!expected[t].empty() || !expected_dl[t].empty()) return true;
   }
   return false;
+}
+
+void Bench::compare_dl(int t, const ExpectedDl& e, const DlRxPacket& p) {
+  std::string where = e.name + " (tenant " + std::to_string(t) + ")";
+  if (p.beats.size() != e.beats.size()) {
+    env.fail(where + ": dl_ant_m packet of " + std::to_string(p.beats.size()) + " beats, expected " +
+             std::to_string(e.beats.size()));
+  }
+  size_t n = std::min(p.beats.size(), e.beats.size());
+  for (size_t b = 0; b < n; ++b) {
+    const mtr::DlBeat& want = e.beats[b];
+    const DlRxBeat& got = p.beats[b];
+    if (got.tid != want.tid || got.user != want.user || got.last != want.last) {
+      env.fail(where + ": beat " + std::to_string(b) + " TID " + std::to_string(got.tid) + " TUSER " +
+               hex32(uint32_t(got.user)) + " TLAST " + std::to_string(got.last) + ", expected " +
+               std::to_string(want.tid) + " " + hex32(uint32_t(want.user)) + " " + std::to_string(want.last));
+      return;
+    }
+    for (int a = 0; a < sz.ant; ++a) {
+      uint32_t w = (uint32_t(uint16_t(want.ant[a].im)) << 16) | uint16_t(want.ant[a].re);
+      if (got.ant[a] == w) continue;
+      char buf[160];
+      std::snprintf(buf, sizeof(buf), ": beat %zu antenna %d got %08x expected %08x (cycle %llu)", b, a, got.ant[a], w,
+                    (unsigned long long)got.cycle);
+      env.fail(where + buf);
+      return;
+    }
+  }
+  ++dl_packets_checked;
+}
+
+void Bench::check_dl() {
+  for (int t = 0; t < kTen; ++t) {
+    while (!env.dl.packets[t].empty()) {
+      DlRxPacket p = env.dl.packets[t].front();
+      env.dl.packets[t].pop_front();
+      dl_log[t].push_back(p);
+      if (!scored[t]) continue;
+      if (expected_dl[t].empty()) {
+        env.fail("unexpected dl_ant_m packet for tenant " + std::to_string(t) + " with " +
+                 std::to_string(p.beats.size()) + " beats");
+        continue;
+      }
+      compare_dl(t, expected_dl[t].front(), p);
+      expected_dl[t].pop_front();
+    }
+  }
+}
+
+void Bench::check_dl_registers(int t, mtr::DlOut& model, const std::string& what) {
+  uint32_t report = env.read(tenant_reg(t, kDlReport));
+  if (report != model.report_register(t)) {
+    env.fail(what + ": DL_REPORT " + hex32(report) + ", expected " + hex32(model.report_register(t)));
+  }
+  int bad = 0;
+  for (int a = 0; a < sz.ant; ++a) {
+    uint32_t power = env.read(tenant_reg(t, kDlPower + 4 * uint32_t(a)));
+    uint32_t clip = env.read(tenant_reg(t, kDlClip + 4 * uint32_t(a)));
+    uint32_t want_clip = model.read_clip(t, a);
+    if ((power != model.power(t, a) || clip != want_clip) && bad++ < 4) {
+      env.fail(what + ": antenna " + std::to_string(a) + " DL_POWER " + std::to_string(power) + " expected " +
+               std::to_string(model.power(t, a)) + ", DL_CLIP " + std::to_string(clip) + " expected " +
+               std::to_string(want_clip));
+    }
+  }
+  // The read cleared every clip counter.
+  if (env.read(tenant_reg(t, kDlClip)) != 0) env.fail(what + ": DL_CLIP_0 not cleared by its read");
 }
 
 void Bench::compare(int t, const ExpectedPacket& e, const LlrPacket& p) {
@@ -303,6 +437,7 @@ void Bench::compare(int t, const ExpectedPacket& e, const LlrPacket& p) {
 }
 
 void Bench::check_packets() {
+  check_dl();
   for (int t = 0; t < kTen; ++t) {
     while (!env.sink.packets[t].empty()) {
       LlrPacket p = env.sink.packets[t].front();
@@ -324,10 +459,13 @@ bool Bench::drain(uint64_t max_cycles) {
   uint64_t end = env.cycle() + max_cycles;
   while (true) {
     check_packets();
-    if (!packets_pending() && env.ant.idle() && env.est.idle()) return true;
+    if (!packets_pending() && env.ant.idle() && env.est.idle() && env.lay.idle()) return true;
     if (env.cycle() >= end) {
       for (int t = 0; t < kTen; ++t) {
         for (const ExpectedPacket& e : expected[t]) env.fail("packet not received: " + e.name);
+        for (const ExpectedDl& e : expected_dl[t]) env.fail("dl_ant_m packet not received: " + e.name);
+        expected[t].clear();
+        expected_dl[t].clear();
       }
       return false;
     }

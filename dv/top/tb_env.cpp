@@ -1,5 +1,6 @@
 #include "tb_env.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -168,17 +169,55 @@ void EstDriver::after_edge() {
 }
 
 // LAYER SYMBOLS
+bool LayDriver::idle() const { return pending() == 0; }
+
+size_t LayDriver::pending() const {
+  size_t n = queue_.size();
+  for (int t = 0; t < kTen; ++t) n += timed_[t].size();
+  return n;
+}
+
+void LayDriver::flush() {
+  queue_.clear();
+  for (int t = 0; t < kTen; ++t) timed_[t].clear();
+  presenting_ = false;
+}
+
+void LayDriver::flush_tenant(int t) {
+  if (presenting_ && source_ == t) {
+    timed_[t].erase(timed_[t].begin() + 1, timed_[t].end());
+  } else {
+    timed_[t].clear();
+  }
+}
+
+const LayVector* LayDriver::front() const {
+  if (source_ < 0) return &queue_.front();
+  return &timed_[source_].front().v;
+}
+
 void LayDriver::drive() {
   Vmtr_top* dut = env_.dut;
   if (!presenting_ && !queue_.empty() && (gap_prob <= 0.0 || env_.uniform() >= gap_prob)) {
     presenting_ = true;
+    source_ = -1;
+  }
+  for (int k = 0; k < kTen && !presenting_; ++k) {
+    int t = (next_tenant_ + k) % kTen;
+    if (!timed_[t].empty() && timed_[t].front().cycle <= env_.cycle()) {
+      presenting_ = true;
+      source_ = t;
+      next_tenant_ = (t + 1) % kTen;
+    }
   }
   if (!presenting_) {
     dut->lay_s_tvalid = 0;
     for (int w = 0; w < kBeatWords; ++w) dut->lay_s_tdata[w] = uint32_t(env_.rng());
+    dut->lay_s_tlast = env_.rng() & 1;
+    dut->lay_s_tid = env_.rng() & 3;
     return;
   }
-  const LayVector& v = queue_.front();
+  const LayVector& v = *front();
   for (int l = 0; l < kLay; ++l) dut->lay_s_tdata[l] = pack(v.lay[l]);
   dut->lay_s_tvalid = 1;
   dut->lay_s_tlast = v.last;
@@ -193,12 +232,16 @@ void LayDriver::sample() {
     fired_ = true;
     ++sent;
     env_.progress();
+    if (on_accept) on_accept(*front(), env_.cycle());
   }
 }
 
 void LayDriver::after_edge() {
   if (fired_) {
-    queue_.pop_front();
+    if (source_ < 0)
+      queue_.pop_front();
+    else
+      timed_[source_].pop_front();
     presenting_ = false;
   }
 }
@@ -356,9 +399,108 @@ void LlrSink::sample() {
 
 void LlrSink::after_edge() {}
 
+// DL DOWNSTREAM
+void DlSink::link_reset() {
+  for (int l = 0; l < kLanes; ++l) {
+    count_[l] = 0;
+    stalled_[l] = false;
+  }
+  for (int t = 0; t < kTen; ++t) {
+    open_valid_[t] = false;
+    open_[t] = DlRxPacket();
+  }
+}
+
+void DlSink::drive() {
+  ready_ = 0;
+  for (int l = 0; l < kLanes; ++l) {
+    bool low = hold || (stall_prob > 0.0 && env_.uniform() < stall_prob);
+    if (!low) ready_ |= 1u << l;
+  }
+  env_.dut->dl_ant_m_tready = ready_;
+}
+
+void DlSink::sample() {
+  Vmtr_top* dut = env_.dut;
+  if (env_.in_reset()) {
+    for (int l = 0; l < kLanes; ++l) stalled_[l] = false;
+    return;
+  }
+  uint64_t low = count_[0];
+  for (int l = 1; l < kLanes; ++l) low = std::min(low, count_[l]);
+  for (int l = 0; l < kLanes; ++l) {
+    const bool valid = (dut->dl_ant_m_tvalid >> l) & 1;
+    const bool ready = (ready_ >> l) & 1;
+    Lane now;
+    for (int w = 0; w < kLaneWords; ++w) now.data[w] = dut->dl_ant_m_tdata[l * kLaneWords + w];
+    now.last = (dut->dl_ant_m_tlast >> l) & 1;
+    now.tid = int((dut->dl_ant_m_tid >> (2 * l)) & 3);
+    now.user = int((dut->dl_ant_m_tuser >> (12 * l)) & 0xFFF);
+    const std::string lane = "dl_ant_m lane " + std::to_string(l);
+
+    // Hold rule per lane
+    if (stalled_[l]) {
+      if (!valid) {
+        env_.fail(lane + ": TVALID withdrawn before the beat transferred");
+      } else if (std::memcmp(now.data, prev_[l].data, sizeof(now.data)) != 0 || now.last != prev_[l].last ||
+                 now.tid != prev_[l].tid || now.user != prev_[l].user) {
+        env_.fail(lane + ": payload changed while TREADY was low");
+      }
+    }
+    stalled_[l] = valid && !ready;
+    if (valid) prev_[l] = now;
+    if (!valid) continue;
+    if (!ready) ++lane_waits;
+
+    // A lane presents entry n only once every lane has taken entry n - 1.
+    if (count_[l] != low) {
+      env_.fail(lane + ": next entry presented before every lane took the current one");
+      continue;
+    }
+    if (!ready) continue;
+    part_[l] = now;
+    ++count_[l];
+    env_.progress();
+  }
+
+  uint64_t done = count_[0];
+  for (int l = 1; l < kLanes; ++l) done = std::min(done, count_[l]);
+  if (done == low) return;
+
+  // Entry complete on all lanes
+  DlRxBeat beat;
+  for (int l = 0; l < kLanes; ++l) {
+    std::memcpy(beat.ant + l * kLaneAnt, part_[l].data, sizeof(part_[l].data));
+    if (part_[l].tid != part_[0].tid || part_[l].user != part_[0].user || part_[l].last != part_[0].last) {
+      env_.fail("dl_ant_m lanes 0 and " + std::to_string(l) + " differ in TID, TUSER or TLAST");
+    }
+  }
+  beat.last = part_[0].last;
+  beat.tid = part_[0].tid;
+  beat.user = part_[0].user;
+  beat.cycle = env_.cycle();
+  ++entries;
+  last_entry_cycle = env_.cycle();
+  const int t = beat.tid;
+  if (!open_valid_[t]) {
+    open_[t] = DlRxPacket();
+    open_[t].tenant = t;
+    open_[t].first_cycle = env_.cycle();
+    open_valid_[t] = true;
+  } else if (open_[t].beats.back().user != beat.user) {
+    env_.fail("dl_ant_m tenant " + std::to_string(t) + ": TUSER changed inside a packet");
+  }
+  open_[t].beats.push_back(beat);
+  if (beat.last) {
+    open_[t].last_cycle = env_.cycle();
+    packets[t].push_back(open_[t]);
+    open_valid_[t] = false;
+  }
+}
+
 // ENVIRONMENT
 Env::Env(int argc, char** argv, const std::string& test, uint64_t seed_value)
-    : rng(seed_value), ant(*this), est(*this), lay(*this), apb_drv(*this), sink(*this),
+    : rng(seed_value), ant(*this), est(*this), lay(*this), apb_drv(*this), sink(*this), dl(*this),
       test_name(test), seed(seed_value) {
   ctx = new VerilatedContext;
   ctx->commandArgs(argc, argv);
@@ -429,6 +571,7 @@ void Env::step(int n) {
     lay.drive();
     apb_drv.drive();
     sink.drive();
+    dl.drive();
     dut->clk = 0;
     dut->eval();
     ctx->timeInc(1);
@@ -439,6 +582,7 @@ void Env::step(int n) {
     lay.sample();
     apb_drv.sample();
     sink.sample();
+    dl.sample();
     for (int lane = 0; lane < kLanes; ++lane) {
       if (((dut->dl_ant_m_tvalid >> lane) & 1) && ((dut->dl_ant_m_tready >> lane) & 1)) ++dl_beats;
     }
@@ -504,6 +648,7 @@ void Env::assert_reset(int cycles) {
   lay.flush();
   apb_drv.abandon();
   sink.link_reset();
+  dl.link_reset();
   // The block's strobe counters restart, so the next strobe starts slot 0.
   slot_ = -1;
   symbol_ = -1;
@@ -566,6 +711,13 @@ uint32_t Env::read(uint32_t addr) {
     fail(buf);
   }
   return r.rdata;
+}
+
+int Env::plusarg(const char* name, int fallback) const {
+  const std::string prefix = std::string(name) + "=";
+  const char* arg = ctx->commandArgsPlusMatch(prefix.c_str());
+  if (arg == nullptr || arg[0] == '\0') return fallback;
+  return std::atoi(arg + prefix.size() + 1);
 }
 
 void Env::fail(const std::string& msg) {

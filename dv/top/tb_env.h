@@ -72,6 +72,8 @@ constexpr uint32_t kCfgUlDeadline = 0x018;
 constexpr uint32_t kCfgDlLead = 0x01C;
 constexpr uint32_t kCfgAdmmBudget = 0x020;
 constexpr uint32_t kCfgAutoThr = 0x024;
+constexpr uint32_t kCfgZfSigma2 = 0x028;
+constexpr uint32_t kCfgZfPower = 0x02C;
 constexpr uint32_t kCommit = 0x03C;
 constexpr uint32_t kDesc0 = 0x040;
 constexpr uint32_t kDesc1 = 0x044;
@@ -88,11 +90,18 @@ constexpr uint32_t kCntDrop = 0x08C;
 constexpr uint32_t kCntEstDrop = 0x090;
 constexpr uint32_t kCntPivot = 0x094;
 constexpr uint32_t kCntCmemFault = 0x098;
+constexpr uint32_t kCntAdmmIter = 0x09C;
 constexpr uint32_t kCntAbort = 0x0A0;  // + 4 s
 constexpr uint32_t kIrqStatus = 0x0C0;
 constexpr uint32_t kIrqEnable = 0x0C4;
+constexpr uint32_t kCntAutoMmse = 0x0E0;  // + 8 b
+constexpr uint32_t kCntAutoAdmm = 0x0E4;  // + 8 b
 constexpr uint32_t kRank0 = 0x100;
 constexpr uint32_t kRank1 = 0x104;
+constexpr uint32_t kDlReport = 0x110;
+constexpr uint32_t kDlGain = 0x400;   // + 4 a
+constexpr uint32_t kDlClip = 0x600;   // + 4 a
+constexpr uint32_t kDlPower = 0x800;  // + 4 a
 inline uint32_t tenant_reg(int tenant, uint32_t reg) { return 0x1000u * (tenant + 1) + reg; }
 
 // CODES
@@ -226,17 +235,30 @@ class LayDriver {
  public:
   explicit LayDriver(Env& env) : env_(env) {}
   void push(const LayVector& v) { queue_.push_back(v); }
+  // Timed vectors per tenant, as on the antenna lanes.
+  void push_at(const LayVector& v, uint64_t cycle) { timed_[v.tenant & (kTen - 1)].push_back({cycle, v}); }
   void drive();
   void sample();
   void after_edge();
-  bool idle() const { return queue_.empty(); }
-  void flush() { queue_.clear(); presenting_ = false; }
+  bool idle() const;
+  size_t pending() const;
+  void flush();
+  void flush_tenant(int tenant);
   double gap_prob = 0.0;
   uint64_t sent = 0;
+  std::function<void(const LayVector&, uint64_t)> on_accept;
 
  private:
+  struct Timed {
+    uint64_t cycle;
+    LayVector v;
+  };
+  const LayVector* front() const;
   Env& env_;
   std::deque<LayVector> queue_;
+  std::deque<Timed> timed_[kTen];
+  int source_ = -1;
+  int next_tenant_ = 0;
   bool presenting_ = false;
   bool fired_ = false;
 };
@@ -299,6 +321,54 @@ class LlrSink {
   LlrBeat prev_beat_{};
 };
 
+// One dl_ant_m entry as it left all four lanes.
+struct DlRxBeat {
+  uint32_t ant[kAnt];
+  bool last = false;
+  int tid = 0;
+  int user = 0;
+  uint64_t cycle = 0;
+};
+
+struct DlRxPacket {
+  int tenant = 0;
+  std::vector<DlRxBeat> beats;
+  uint64_t first_cycle = 0;
+  uint64_t last_cycle = 0;
+};
+
+// Downstream of dl_ant_m: random TREADY low per lane, the hold rule per lane,
+// lane lockstep and sideband agreement, and packets per TID.
+class DlSink {
+ public:
+  explicit DlSink(Env& env) : env_(env) {}
+  void drive();
+  void sample();
+  void link_reset();
+  double stall_prob = 0.0;  // each lane's TREADY low on this share of cycles
+  bool hold = false;        // every TREADY low
+  std::deque<DlRxPacket> packets[kTen];
+  uint64_t entries = 0;
+  uint64_t lane_waits = 0;  // lane cycles with TVALID high and TREADY low
+  uint64_t last_entry_cycle = 0;
+
+ private:
+  struct Lane {
+    uint32_t data[kLaneWords];
+    bool last;
+    int tid;
+    int user;
+  };
+  Env& env_;
+  unsigned ready_ = 0xF;
+  uint64_t count_[kLanes] = {0, 0, 0, 0};
+  bool stalled_[kLanes] = {false, false, false, false};
+  Lane prev_[kLanes];
+  Lane part_[kLanes];
+  DlRxPacket open_[kTen];
+  bool open_valid_[kTen] = {false, false, false, false};
+};
+
 class Env {
  public:
   Env(int argc, char** argv, const std::string& test, uint64_t seed);
@@ -357,10 +427,12 @@ class Env {
   LayDriver lay;
   ApbDriver apb_drv;
   LlrSink sink;
+  DlSink dl;
   std::string test_name;
   uint64_t seed;
   uint64_t dl_beats = 0;
   int default_tenant = 0;  // +tenant=N runs a single-tenant test on tenant N
+  int plusarg(const char* name, int fallback) const;
 
  private:
   void drive_strobes();

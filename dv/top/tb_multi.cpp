@@ -74,7 +74,8 @@ void Multi::bring_up(unsigned mask, int sym_cycles, const std::function<void(int
 }
 
 // JOBS
-EstJob Multi::make_est(int t, int slot, int layers, unsigned mask, int prb0, int nprb, mtr::Rng& rng) {
+EstJob Multi::make_est(int t, int slot, int layers, unsigned mask, int prb0, int nprb, mtr::Rng& rng, int kind,
+                       const std::function<void(EstJob&)>& modify) {
   mtr::Desc d;
   d.type = mtr::JOB_EST;
   d.tag = next_tag[t]++ & 0xFF;
@@ -83,13 +84,18 @@ EstJob Multi::make_est(int t, int slot, int layers, unsigned mask, int prb0, int
   d.nprb = nprb;
   d.mask = mask;
   d.layers = layers;
-  d.kind = mtr::KIND_MMSE;
+  d.kind = kind;
   EstJob job = b.make_est(t, d, 6000.0 / std::sqrt(double(layers)), &rng);
-  job.bank = mtr::est_job(b.sz, d, b.cfg[t], job.h);
+  if (modify) modify(job);
+  int bank = banks[t].claim(d.slot, d, b.cfg[t].bundle);
+  if (bank < 0) bank = 0;
+  banks[t].ready(bank);
+  job.bank = mtr::est_job(b.sz, d, b.cfg[t], job.h, mtr::BankTable::bank_base(b.cfg[t], bank));
   return job;
 }
 
-Stream Multi::make_ul(int t, const EstJob& est, int slot, int symbol, int prb0, int nprb, int mod, mtr::Rng& rng) {
+Stream Multi::make_ul(int t, const EstJob& est, int slot, int symbol, int prb0, int nprb, int mod, mtr::Rng& rng,
+                      int iter) {
   Stream s;
   s.tenant = t;
   mtr::Desc d;
@@ -101,18 +107,57 @@ Stream Multi::make_ul(int t, const EstJob& est, int slot, int symbol, int prb0, 
   d.nprb = nprb;
   d.mask = est.desc.mask;
   d.layers = est.desc.layers;
-  d.kind = mtr::KIND_MMSE;
+  d.kind = est.desc.kind;
   d.mod = mod;
+  d.iter = iter;
   s.job = b.make_ul(t, d, est, noise_std, &rng);
   s.name = "tenant " + std::to_string(t) + " UL tag " + std::to_string(d.tag) + " slot " + std::to_string(slot & 0xFF) +
            " symbol " + std::to_string(symbol);
   return s;
 }
 
+bool Multi::start_est(int t, const EstJob& job, bool must) {
+  ApbResult r = b.push(t, job.desc);
+  if (r.slverr) {
+    if (must) env.fail("EST push of tenant " + std::to_string(t) + " refused");
+    return false;
+  }
+  b.expect_completion(t, mtr::completion_entry(job.desc.tag, mtr::ST_OK, mtr::JOB_EST, job.bank.floored),
+                      "EST tenant " + std::to_string(t) + " tag " + std::to_string(job.desc.tag));
+  for (int k = 0; k < 200; ++k) {
+    if ((env.read(tenant_reg(t, kStatus)) >> 10) & 1) {
+      b.send_est(t, job);
+      return true;
+    }
+    env.step(20);
+  }
+  if (must) env.fail("EST job of tenant " + std::to_string(t) + " not active");
+  return false;
+}
+
+void Multi::finish_est(const std::vector<std::pair<int, EstJob*>>& jobs, uint64_t max_cycles) {
+  unsigned done = 0;
+  for (auto& j : jobs) {
+    if ((done >> j.first) & 1) continue;
+    done |= 1u << j.first;
+    b.check_completions(j.first, max_cycles);
+  }
+}
+
+bool Multi::await_est(int t, uint64_t max_cycles) {
+  return env.wait_until([&] { return ((env.read(tenant_reg(t, kStatus)) >> 10) & 1) == 0; }, max_cycles, "EST job done");
+}
+
 uint64_t Multi::schedule(const Stream& s, uint64_t start, double rate, size_t count) {
+  std::vector<uint64_t> cycles;
+  for (size_t k = 0; k < count && k < s.job.y.size(); ++k) cycles.push_back(start + uint64_t(double(k) / rate));
+  schedule_at(s, cycles);
+  return cycles.empty() ? start : cycles.back();
+}
+
+void Multi::schedule_at(const Stream& s, const std::vector<uint64_t>& cycles) {
   const size_t n = s.job.y.size();
-  uint64_t at = start;
-  for (size_t k = 0; k < count && k < n; ++k) {
+  for (size_t k = 0; k < cycles.size() && k < n; ++k) {
     AntVector v;
     v.tenant = s.tenant;
     v.slot = s.job.desc.slot;
@@ -123,14 +168,13 @@ uint64_t Multi::schedule(const Stream& s, uint64_t start, double rate, size_t co
       v.ant[a].i = int16_t(s.job.y[k][a].re);
       v.ant[a].q = int16_t(s.job.y[k][a].im);
     }
-    at = start + uint64_t(double(k) / rate);
-    env.ant.push_at(v, at);
+    env.ant.push_at(v, cycles[k]);
   }
-  return at;
 }
 
 // SCOREBOARD
 void Multi::expect(Stream& s) {
+  s.order = expected_packets[s.tenant]++;
   b.expect_packet(s.tenant, s.name, s.job.expected, s.job.desc.layers, s.job.desc.mod);
   b.expect_completion(s.tenant, s.job.expected.completion, s.name);
 }

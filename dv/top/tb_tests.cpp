@@ -1372,6 +1372,8 @@ const std::vector<TestCase>& all_tests() {
       {"pivot_imag", test_pivot_imag},
     };
     for (const TestCase& t : multi_tests()) list.push_back(t);
+    for (const TestCase& t : review_tests()) list.push_back(t);
+    for (const TestCase& t : downlink_tests()) list.push_back(t);
     return list;
   }();
   return tests;

@@ -26,35 +26,6 @@ int plusarg(Env& env, const char* name, int fallback) {
   return std::atoi(arg + prefix.size() + 1);
 }
 
-// Waits for the EST jobs of a set of tenants and checks their entries.
-void finish_est(Multi& m, const std::vector<std::pair<int, EstJob*>>& jobs, uint64_t max_cycles) {
-  for (auto& j : jobs) {
-    m.b.expect_completion(j.first, mtr::completion_entry(j.second->desc.tag, mtr::ST_OK, mtr::JOB_EST,
-                                                         j.second->bank.floored),
-                          "EST tenant " + std::to_string(j.first));
-  }
-  for (auto& j : jobs) m.b.check_completions(j.first, max_cycles);
-}
-
-// Push of an EST job, then its rows once the job is active. Rows offered
-// before that would be dropped. A tenant allowed to misbehave may be refused.
-bool start_est(Multi& m, int t, const EstJob& job, bool must) {
-  ApbResult r = m.b.push(t, job.desc);
-  if (r.slverr) {
-    if (must) m.env.fail("EST push of tenant " + std::to_string(t) + " refused");
-    return false;
-  }
-  for (int k = 0; k < 200; ++k) {
-    if ((m.env.read(tenant_reg(t, kStatus)) >> 10) & 1) {
-      m.b.send_est(t, job);
-      return true;
-    }
-    m.env.step(20);
-  }
-  if (must) m.env.fail("EST job of tenant " + std::to_string(t) + " not active");
-  return false;
-}
-
 // TWO 100 MHZ CARRIERS, 16 LAYERS, 256-QAM, LAST LLR PER SYMBOL
 void run_throughput2(Env& env, bool burst) {
   Multi m(env);
@@ -73,8 +44,8 @@ void run_throughput2(Env& env, bool burst) {
   for (int t = 0; t < 2; ++t) rng.emplace_back(env.seed * 1000003ull + uint64_t(t));
   std::vector<EstJob> est;
   for (int t = 0; t < 2; ++t) est.push_back(m.make_est(t, s1, 16, 0xF, 0, 273, rng[t]));
-  for (int t = 0; t < 2; ++t) start_est(m, t, est[t], true);
-  finish_est(m, {{0, &est[0]}, {1, &est[1]}}, 200000);
+  for (int t = 0; t < 2; ++t) m.start_est(t, est[t], true);
+  m.finish_est({{0, &est[0]}, {1, &est[1]}}, 200000);
   env.note("both banks ready");
 
   // One job per carrier and symbol
@@ -252,9 +223,9 @@ BRecord run_scenario(Env& env, const ScenarioPlan& p, bool with_a, int& a_refusa
   // Banks of slot 1
   EstJob est_b1 = m.make_est(B, slots[0], z.b_layers, 0xF, 0, z.b_prbs, rng_b);
   EstJob est_a1 = m.make_est(A, slots[0], z.a_layers, 0xF, 0, z.a_prbs, rng_a);
-  if (with_a) start_est(m, A, est_a1, false);
-  start_est(m, B, est_b1, true);
-  finish_est(m, {{B, &est_b1}}, 200000);
+  if (with_a) m.start_est(A, est_a1, false);
+  m.start_est(B, est_b1, true);
+  m.finish_est({{B, &est_b1}}, 200000);
 
   // Jobs of slot 1
   std::vector<Stream> b_jobs[2];
@@ -367,8 +338,8 @@ BRecord run_scenario(Env& env, const ScenarioPlan& p, bool with_a, int& a_refusa
   // Banks and jobs of slot 2, A with its new layer count
   EstJob est_b2 = m.make_est(B, slots[1], z.b_layers, 0xF, 0, z.b_prbs, rng_b);
   EstJob est_a2 = m.make_est(A, slots[1], z.a_layers_new, z.a_mask_new, 0, z.a_prbs, rng_a);
-  if (with_a) start_est(m, A, est_a2, false);
-  start_est(m, B, est_b2, true);
+  if (with_a) m.start_est(A, est_a2, false);
+  m.start_est(B, est_b2, true);
   for (int k = 0; k < z.symbols; ++k) {
     const auto& j = p.b_jobs[1][size_t(k)];
     b_jobs[1].push_back(m.make_ul(B, est_b2, slots[1], k, j[0], j[1], j[2], rng_b));
@@ -389,8 +360,6 @@ BRecord run_scenario(Env& env, const ScenarioPlan& p, bool with_a, int& a_refusa
   // End of slot 1: B's packets and its slot 2 bank
   run_until([&] { return strobe_index >= z.symbols - 1; }, uint64_t(z.symbols + 1) * z.sym, "last symbol of slot 1");
   run_until([&] { return !m.b.packets_pending(); }, uint64_t(3 * z.sym), "tenant B packets of slot 1");
-  m.b.expect_completion(B, mtr::completion_entry(est_b2.desc.tag, mtr::ST_OK, mtr::JOB_EST, est_b2.bank.floored),
-                        "EST tenant 1 slot 2");
   run_until([&] { return (env.read(tenant_reg(B, kCqCount)) & 0x1F) >= m.b.completions[B].size(); }, 200000,
             "tenant B entries of slot 1");
   BRecord rec;
@@ -530,9 +499,9 @@ void test_stall_deadline(Env& env) {
   const int lay = kLay;
   EstJob est_a = m.make_est(A, s1, lay, 0xF, 0, a_prbs, rng_a);
   EstJob est_b = m.make_est(B, s1, lay, 0xF, 0, b_prbs, rng_b);
-  start_est(m, A, est_a, true);
-  start_est(m, B, est_b, true);
-  finish_est(m, {{A, &est_a}, {B, &est_b}}, 200000);
+  m.start_est(A, est_a, true);
+  m.start_est(B, est_b, true);
+  m.finish_est({{A, &est_a}, {B, &est_b}}, 200000);
 
   std::vector<Stream> a_jobs, b_jobs;
   for (int k = 0; k < 2; ++k) a_jobs.push_back(m.make_ul(A, est_a, s1, k, 0, a_prbs, mtr::MOD_QAM256, rng_a));

@@ -33,7 +33,26 @@ TOP_CASES := \
 	throughput2:130 \
 	throughput2_burst:131 \
 	isolation:140 \
-	stall_deadline:141
+	stall_deadline:141 \
+	slot_reconfig:150 \
+	one_layer_group:151 \
+	fullscale_loaded:152 \
+	arrival_profiles:153 \
+	four_tenants:154 \
+	four_tenants_admm:155 \
+	reserved_wait:156 \
+	admm_k5_mmse:157 \
+	admm_bundle2_k8:158 \
+	admm_iters:159 \
+	admm_mmse_mix:160 \
+	admm_auto:161 \
+	admm_two_refused:162 \
+	charge_ul_dl:163 \
+	dl_layers:164 \
+	dl_abort:165 \
+	dl_soft_reset:166 \
+	ul_dl_boundary:167 \
+	dl_est_load:168
 
 TOP_NAMES := $(foreach c,$(TOP_CASES),$(word 1,$(subst :, ,$(c))))
 top_seed = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_CASES))))

@@ -1,0 +1,185 @@
+#include "tb_plan.h"
+
+#include <algorithm>
+#include <cstdio>
+
+namespace tb {
+
+void Cues::ul(const Stream& s, int slot, int symbol, uint64_t offset, double rate, size_t count) {
+  Cue c;
+  c.slot = slot & 0xFF;
+  c.symbol = symbol;
+  c.offset = offset;
+  c.rate = rate;
+  c.count = count;
+  c.ul = &s;
+  list.push_back(c);
+}
+
+void Cues::dl(const DlStream& s, int slot, int symbol, uint64_t offset, double rate, size_t count) {
+  Cue c;
+  c.slot = slot & 0xFF;
+  c.symbol = symbol;
+  c.offset = offset;
+  c.rate = rate;
+  c.count = count;
+  c.dl = &s;
+  list.push_back(c);
+}
+
+void Cues::arm(Multi& m) {
+  m.env.on_strobe = [this, &m](int slot, int symbol, uint64_t cycle) {
+    for (const Cue& c : list) {
+      if (c.slot != slot || c.symbol != symbol) continue;
+      if (c.ul) m.schedule(*c.ul, cycle + c.offset, c.rate, std::min(c.count, c.ul->job.y.size()));
+      if (c.dl) m.b.schedule_dl(c.dl->tenant, c.dl->job, cycle + c.offset, c.rate, std::min(c.count, c.dl->job.s.size()));
+    }
+  };
+}
+
+bool run_to_end(Multi& m, uint64_t max_cycles) {
+  const uint64_t end = m.env.cycle() + max_cycles;
+  while (m.b.packets_pending() && m.env.cycle() < end && m.env.fail_count() <= m.env.max_failures) {
+    m.env.step();
+    m.b.check_packets();
+  }
+  return m.b.drain(2000);
+}
+
+void expect_and_push(Multi& m, Stream& s) {
+  m.track(&s);
+  m.expect(s);
+  m.b.push_ok(s.tenant, s.job.desc);
+}
+
+void expect_and_push(Multi& m, DlStream& s) {
+  s.jid = m.b.admitted[s.tenant] % 16;
+  m.b.expect_dl(s.tenant, s.name, s.job.expected.beats);
+  m.b.expect_completion(s.tenant, s.job.expected.completion, s.name);
+  m.b.push_ok(s.tenant, s.job.desc);
+}
+
+DlStream make_dl(Multi& m, int t, const EstJob& est, int slot, int symbol, int prb0, int nprb, int layers,
+                 mtr::Rng& rng) {
+  DlStream s;
+  s.tenant = t;
+  mtr::Desc d;
+  d.type = mtr::JOB_DL;
+  d.tag = m.next_tag[t]++ & 0xFF;
+  d.slot = slot & 0xFF;
+  d.sym = symbol;
+  d.prb0 = prb0;
+  d.nprb = nprb;
+  d.mask = est.desc.mask;
+  d.layers = layers;
+  d.kind = mtr::KIND_ZF;
+  d.mod = int(rng.below(4));
+  s.job = m.b.make_dl(t, d, est, &rng);
+  s.name = "tenant " + std::to_string(t) + " DL tag " + std::to_string(d.tag) + " slot " + std::to_string(slot & 0xFF) +
+           " symbol " + std::to_string(symbol);
+  return s;
+}
+
+std::pair<int, int> previous_symbol(int slot, int symbol) {
+  if (symbol > 0) return {slot & 0xFF, symbol - 1};
+  return {(slot - 1) & 0xFF, kSymsPerSlot - 1};
+}
+
+void check_clean(Multi& m, int t, const std::vector<int>& allowed) {
+  const std::string who = "tenant " + std::to_string(t);
+  uint32_t drops = m.env.read(tenant_reg(t, kCntDrop));
+  if (drops != 0) {
+    m.env.fail(who + ": CNT_DROP " + std::to_string(drops));
+    std::vector<uint32_t> log = m.b.read_error_log(t);
+    for (size_t k = 0; k < log.size() && k < 4; ++k) m.env.note(who + " error log " + hex32(log[k]));
+  }
+  for (int st = 1; st < 8; ++st) {
+    if (std::find(allowed.begin(), allowed.end(), st) != allowed.end()) continue;
+    uint32_t n = m.env.read(tenant_reg(t, kCntAbort + 4 * uint32_t(st)));
+    if (n != 0) m.env.fail(who + ": CNT_ABORT_" + std::to_string(st) + " " + std::to_string(n));
+  }
+}
+
+// Every LLR of a box-limited layer lies between the smallest and largest value
+// the demapper gives anywhere in [-B, B] on both parts, which the scan below
+// finds over every Q3.12 value of the box.
+void check_box(Multi& m, const Stream& s, const EstJob& est, const LlrPacket& p) {
+  const mtr::Sizes& sz = m.b.sz;
+  const mtr::Desc& d = s.job.desc;
+  const int q = mtr::mod_bits(d.mod);
+  const int per_vec = d.layers * q;
+  const int64_t box = mtr::admm_box(d.mod);
+  const mtr::TenantCfg& cfg = m.b.cfg[s.tenant];
+  const int bundle = 2 << est.bank.bundle;
+  const int g0 = est.bank.prb0 / bundle;
+  struct Range {
+    std::vector<int> lo, hi;
+  };
+  std::vector<Range> ranges(est.bank.records.size());
+  std::vector<bool> have(est.bank.records.size(), false);
+  int outside = 0;
+  for (size_t v = 0; v < s.job.expected.x.size(); ++v) {
+    const int g = (d.prb0 + int(v) / 12) / bundle - g0;
+    if (g < 0 || g >= int(est.bank.admm.size()) || !est.bank.admm[size_t(g)]) continue;
+    for (int l = 0; l < d.layers; ++l) {
+      const mtr::CInt& x = s.job.expected.x[v][size_t(l)];
+      if (std::llabs(x.re) > box || std::llabs(x.im) > box) ++outside;
+    }
+  }
+  if (outside) m.env.fail(s.name + ": model gives " + std::to_string(outside) + " ADMM outputs outside the box");
+
+  const size_t vectors = std::min(s.job.y.size(), size_t(p.beats.size()) * size_t(sz.llr_beat_w()) / size_t(6 * per_vec));
+  int bad = 0;
+  for (size_t v = 0; v < vectors; ++v) {
+    const int g = (d.prb0 + int(v) / 12) / bundle - g0;
+    if (g < 0 || g >= int(ranges.size())) continue;
+    const mtr::Record& rec = est.bank.records[size_t(g)];
+    const mtr::Header h = mtr::header_unpack(sz, rec.words[0]);
+    if (h.kind != mtr::KIND_ADMM) continue;
+    if (!have[size_t(g)]) {
+      std::vector<mtr::DemapLayer> params = mtr::demap_params(sz, h, cfg.llr_scale);
+      Range& r = ranges[size_t(g)];
+      r.lo.assign(size_t(per_vec), 1 << 20);
+      r.hi.assign(size_t(per_vec), -(1 << 20));
+      mtr::CVec x(size_t(sz.lay));
+      for (int64_t value = -box; value <= box; ++value) {
+        for (int l = 0; l < d.layers; ++l) x[size_t(l)] = mtr::CInt{value, value};
+        std::vector<int> llr = mtr::demap_op(params, x, d.mod, d.layers);
+        for (int j = 0; j < per_vec; ++j) {
+          r.lo[size_t(j)] = std::min(r.lo[size_t(j)], llr[size_t(j)]);
+          r.hi[size_t(j)] = std::max(r.hi[size_t(j)], llr[size_t(j)]);
+        }
+      }
+      have[size_t(g)] = true;
+    }
+    const Range& r = ranges[size_t(g)];
+    for (int j = 0; j < per_vec; ++j) {
+      const long pos = (long(v) * per_vec + j) * 6;
+      int value = 0;
+      for (int k = 0; k < 6; ++k) {
+        const long bit = pos + k;
+        const LlrBeat& beat = p.beats[size_t(bit / sz.llr_beat_w())];
+        const int o = int(bit % sz.llr_beat_w());
+        value |= int((beat.data[o / 32] >> (o % 32)) & 1) << k;
+      }
+      if (value >= 32) value -= 64;
+      if ((value < r.lo[size_t(j)] || value > r.hi[size_t(j)]) && bad++ < 4) {
+        char buf[160];
+        std::snprintf(buf, sizeof(buf), ": vector %zu layer %d bit %d LLR %d outside [%d, %d] of the box", v, j / q, j % q,
+                      value, r.lo[size_t(j)], r.hi[size_t(j)]);
+        m.env.fail(s.name + buf);
+      }
+    }
+  }
+}
+
+void account_dl(Multi& m, mtr::DlOut& model, const DlStream& s, size_t vectors) {
+  std::vector<uint32_t> gains;
+  for (int a = 0; a < m.b.sz.ant; ++a) gains.push_back(mtr::dl_gain(m.b.cfg[s.tenant], a));
+  const size_t total = size_t(s.job.desc.nvec());
+  for (size_t k = 0; k < vectors && k < s.job.expected.precoded.size(); ++k) {
+    model.step(s.tenant, s.jid, k + 1 == total, s.job.expected.precoded[k], gains);
+  }
+}
+
+}  // namespace tb

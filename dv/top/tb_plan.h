@@ -1,0 +1,55 @@
+#pragma once
+
+#include <cstdint>
+#include <string>
+#include <vector>
+
+#include "tb_multi.h"
+
+namespace tb {
+
+// One DL job of a multi-tenant test.
+struct DlStream {
+  int tenant = 0;
+  int jid = 0;
+  DlJob job;
+  std::string name;
+};
+
+// Jobs started at symbol strobes: the vectors of a job follow the strobe of
+// (slot, symbol) by offset cycles at rate vectors per cycle.
+class Cues {
+ public:
+  struct Cue {
+    int slot = 0;
+    int symbol = 0;
+    uint64_t offset = 16;
+    double rate = 0.4;
+    size_t count = ~size_t(0);
+    const Stream* ul = nullptr;
+    const DlStream* dl = nullptr;
+  };
+  void ul(const Stream& s, int slot, int symbol, uint64_t offset, double rate, size_t count = ~size_t(0));
+  void dl(const DlStream& s, int slot, int symbol, uint64_t offset, double rate, size_t count = ~size_t(0));
+  void arm(Multi& m);  // sets env.on_strobe
+  std::vector<Cue> list;
+};
+
+// Steps until every expected packet is in, checking packets on the way.
+bool run_to_end(Multi& m, uint64_t max_cycles);
+// Expected packet and entry of an UL stream, then its push.
+void expect_and_push(Multi& m, Stream& s);
+// The same for a DL stream; its job id is the tenant's admission count.
+void expect_and_push(Multi& m, DlStream& s);
+DlStream make_dl(Multi& m, int t, const EstJob& est, int slot, int symbol, int prb0, int nprb, int layers,
+                 mtr::Rng& rng);
+// Symbol before (slot, symbol), 14 symbols per slot.
+std::pair<int, int> previous_symbol(int slot, int symbol);
+// Tenant counters that must stay zero: drops and aborts other than the listed statuses.
+void check_clean(Multi& m, int t, const std::vector<int>& allowed_status = {});
+// Every vector of the stream's packet and the model's x inside the ADMM box.
+void check_box(Multi& m, const Stream& s, const EstJob& est, const LlrPacket& p);
+// Feeds the model's mtr_dlout with a DL job's precoded vectors.
+void account_dl(Multi& m, mtr::DlOut& model, const DlStream& s, size_t vectors);
+
+}  // namespace tb
