@@ -295,6 +295,12 @@ module mtr_top #(
   wire [CMEM_AW-1:0] ldl_flt_base;
   wire [1:0] ldl_flt_hslot;
 
+  // GRAM, LDL AND FILT SOFT RESET
+  wire gr_ldl_drop;
+  wire ldl_flt_drop;
+  wire ldl_gr_hb_free;
+  wire [1:0] ldl_gr_hb_free_slot;
+
   // H BUFFER
   wire flt_gr_hb_re;
   wire [HBUF_AW-1:0] flt_gr_hb_raddr;
@@ -407,18 +413,18 @@ module mtr_top #(
   wire [LVEC_W-1:0] ap_dm_x;
 
   // MTR_APPLY
-  // Read by mtr_sched, mtr_demap, mtr_admm and mtr_dlout as their ports are added.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire ap_sch_pf_tready;
-  wire [1:0] ap_sch_pf_kind;
   wire ap_dm_hdr_aslot;
   wire ap_dm_busy_next;
-  wire ap_dl_valid;
-  wire [OPM_W-1:0] ap_dl_meta;
-  wire [AVEC_W-1:0] ap_dl_y;
   wire ap_adm_valid;
   wire [ADM_TAG_W-1:0] ap_adm_tag;
   wire [TVEC_W-1:0] ap_adm_x;
+  // Read by mtr_sched and mtr_dlout once their ports are connected.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ap_sch_pf_tready;
+  wire [1:0] ap_sch_pf_kind;
+  wire ap_dl_valid;
+  wire [OPM_W-1:0] ap_dl_meta;
+  wire [AVEC_W-1:0] ap_dl_y;
   /* verilator lint_on UNUSEDSIGNAL */
   wire dm_io_valid;
   wire [OPM_W-1:0] dm_io_meta;
@@ -524,8 +530,7 @@ module mtr_top #(
       .io_csr_host_lockstep(io_csr_host_lockstep),
       .gr_csr_rank_valid  (gr_csr_rank_valid),
       .gr_csr_rank        (gr_csr_rank),
-      // driven by mtr_admm
-      .adm_csr_cnt_iter   ({TEN{1'b0}}),
+      .adm_csr_cnt_iter   (adm_csr_cnt_iter),
       // driven by mtr_filt
       .flt_csr_auto_valid (1'b0),
       .flt_csr_auto_tenant({TEN_W{1'b0}}),
@@ -677,10 +682,9 @@ module mtr_top #(
       .csr_ten_rst       (csr_ten_rst),
       .csr_ten_in_rst    (csr_ten_in_rst),
       .csr_cfg_dl_gain   (csr_cfg_dl_gain),
-      // driven by mtr_apply
-      .ap_dl_valid       (1'b0),
-      .ap_dl_meta        ({OPM_W{1'b0}}),
-      .ap_dl_y           ({AVEC_W{1'b0}}),
+      .ap_dl_valid       (ap_dl_valid),
+      .ap_dl_meta        (ap_dl_meta),
+      .ap_dl_y           (ap_dl_y),
       .dlo_io_valid      (dlo_io_valid),
       .dlo_io_meta       (dlo_io_meta),
       .dlo_io_vec        (dlo_io_vec),
@@ -872,6 +876,9 @@ module mtr_top #(
       .gr_ldl_bank        (gr_ldl_bank),
       .gr_ldl_base        (gr_ldl_base),
       .gr_ldl_hslot       (gr_ldl_hslot),
+      .gr_ldl_drop        (gr_ldl_drop),
+      .ldl_gr_hb_free     (ldl_gr_hb_free),
+      .ldl_gr_hb_free_slot(ldl_gr_hb_free_slot),
       .flt_gr_hb_re       (flt_gr_hb_re),
       .flt_gr_hb_raddr    (flt_gr_hb_raddr),
       .gr_flt_hb_rdata    (gr_flt_hb_rdata),
@@ -912,6 +919,7 @@ module mtr_top #(
       .gr_ldl_bank      (gr_ldl_bank),
       .gr_ldl_base      (gr_ldl_base),
       .gr_ldl_hslot     (gr_ldl_hslot),
+      .gr_ldl_drop      (gr_ldl_drop),
       .ldl_flt_valid    (ldl_flt_valid),
       .flt_ldl_ready    (flt_ldl_ready),
       .ldl_flt_row      (ldl_flt_row),
@@ -935,6 +943,11 @@ module mtr_top #(
       .ldl_flt_bank     (ldl_flt_bank),
       .ldl_flt_base     (ldl_flt_base),
       .ldl_flt_hslot    (ldl_flt_hslot),
+      .ldl_flt_drop     (ldl_flt_drop),
+      .csr_ten_rst      (csr_ten_rst),
+      .csr_ten_in_rst   (csr_ten_in_rst),
+      .ldl_gr_hb_free   (ldl_gr_hb_free),
+      .ldl_gr_hb_free_slot(ldl_gr_hb_free_slot),
       .ldl_csr_cnt_floor(ldl_csr_cnt_floor),
       .ldl_csr_ev_valid (ldl_csr_ev_valid),
       .ldl_csr_ev_tenant(ldl_csr_ev_tenant),
@@ -975,6 +988,9 @@ module mtr_top #(
       .ldl_flt_layers     (ldl_flt_layers),
       .ldl_flt_base       (ldl_flt_base),
       .ldl_flt_hslot      (ldl_flt_hslot),
+      .ldl_flt_drop       (ldl_flt_drop),
+      .csr_ten_rst        (csr_ten_rst),
+      .csr_ten_in_rst     (csr_ten_in_rst),
       // driven by mtr_csr
       .csr_cfg_zf_power   ({(TEN * 32) {1'b0}}),
       .flt_gr_hb_re       (flt_gr_hb_re),
@@ -1069,10 +1085,10 @@ module mtr_top #(
       .LAY(LAY),
       .TEN(TEN)
   ) u_apply (
-      .clk             (clk),
-      .rst_n           (rst_n_sync),
-      .sch_ap_pf_valid (sch_ap_pf_valid),
-      .sch_ap_pf_tenant(sch_ap_pf_tenant),
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .sch_ap_pf_valid  (sch_ap_pf_valid),
+      .sch_ap_pf_tenant (sch_ap_pf_tenant),
       .sch_ap_pf_addr   (sch_ap_pf_addr),
       // driven by mtr_sched
       .sch_ap_pf_aslot  (1'b0),
@@ -1085,16 +1101,11 @@ module mtr_top #(
       .sch_ap_op_valid  (sch_ap_op_valid),
       .sch_ap_op_meta   (sch_ap_op_meta),
       .io_ap_vec        (io_ap_vec),
-      // driven by mtr_io
-      .io_ap_lvec       ({LVEC_W{1'b0}}),
-      // driven by mtr_admm
-      .adm_ap_tile_valid(1'b0),
-      // driven by mtr_admm
-      .adm_ap_tile_first(1'b0),
-      // driven by mtr_admm
-      .adm_ap_tile_tag  ({ADM_TAG_W{1'b0}}),
-      // driven by mtr_admm
-      .adm_ap_u         ({TVEC_W{1'b0}}),
+      .io_ap_lvec       (io_ap_lvec),
+      .adm_ap_tile_valid(adm_ap_tile_valid),
+      .adm_ap_tile_first(adm_ap_tile_first),
+      .adm_ap_tile_tag  (adm_ap_tile_tag),
+      .adm_ap_u         (adm_ap_u),
       .ap_cm_rd_valid   (ap_cm_rd_valid),
       .ap_cm_rd_tenant  (ap_cm_rd_tenant),
       .ap_cm_rd_addr    (ap_cm_rd_addr),
