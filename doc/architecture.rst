@@ -213,6 +213,12 @@ tenant 0 in the low bits). Every unit that needs a value takes it from here.
    * - csr_cfg_auto_thr
      - 32
      - AUTO threshold on the minimum pivot
+   * - csr_cfg_zf_sigma2, csr_cfg_zf_power
+     - 32 each
+     - ZF noise variance and total transmit power
+   * - csr_cfg_dl_gain
+     - ANT x 32
+     - per-antenna complex DL gain, Q2.14 I and Q
 
 Port contracts
 ~~~~~~~~~~~~~~
@@ -380,8 +386,22 @@ Downlink (``mtr_io``, ``mtr_apply``, ``mtr_dlout``)
     ``_status``. Report ``io_sch_dclosed_valid``, ``_tenant``, ``_jid``,
     ``_status``, sent when the job's last vector or its terminating vector is
     written to the FIFO.
-  * ``io_sch_dlq_room`` (``DLQ_AW`` + 1): free FIFO entries, counting writes
-    and reads up to the previous cycle.
+  * ``io_sch_dlq_room`` (``DLQ_AW`` + 1): free FIFO entries minus the entries
+    reserved for terminating vectors (one per open DL packet and one per
+    terminating entry a soft reset still owes), counting writes and reads up
+    to the previous cycle. A DL packet is opened only when the room is at
+    least one, so every packet can always be closed.
+  * ``io_sch_dclosed_*`` leave through a four-entry report queue, at the
+    earliest two cycles after the closing vector or term reached the FIFO.
+    A term and a last vector that close in one cycle are reported term
+    first.
+  * Every op of a batch has the path of the batch's first op, because the
+    swap at the first op decides how the coefficients are laid out on the
+    multipliers (the DL layout is the transpose of the UL one).
+  * DL reports and readback between ``mtr_csr`` and ``mtr_dlout``:
+    ``csr_dlo_rd_valid``, ``_tenant``, ``_sel``, ``_ant`` in the APB setup
+    cycle, ``dlo_csr_rd_data`` one cycle later, and the pulses
+    ``dlo_csr_report`` (with ``dlo_csr_report_jid``) and ``dlo_csr_clip``.
 
 As built
 --------
@@ -402,9 +422,14 @@ Pipelines
   records is 280 cycles at full size.
 * ``mtr_apply`` multiplies in four tiles, each one multiplier stage and an
   adder tree of at most two adder levels per stage, then adds the four tile
-  sums and rounds. A vector leaves 9 cycles after its op. ``mtr_demap``
-  needs 9 more cycles. Its per-layer parameters come from two ``mtr_recip``
-  lanes and are ready 18 cycles after the header at full size.
+  sums and rounds. A vector leaves 9 cycles after its op. Downlink and tile
+  results skip the cross-tile sum and leave 7 cycles after their op. Each
+  tile row has its own registered copy of the multiplier and adder-tree
+  enables, and the record header is registered before it goes to
+  ``mtr_demap`` and ``mtr_admm``, so no path crosses the unit from port to
+  port. ``mtr_demap`` needs 9 more cycles. Its per-layer parameters come
+  from two ``mtr_recip`` lanes and are ready 18 cycles after the header at
+  full size.
 * ``mtr_sched`` validates a push in a six-cycle pipeline and activates one
   queue head per cycle in round robin. Its issue stage chooses the next
   batch 30 ops before the current one ends, which covers the 25-cycle
