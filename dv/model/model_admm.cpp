@@ -7,7 +7,7 @@ namespace mtr {
 // SIDE SLOT
 
 int admm_side_addr(const Sizes& sz, int base, int groups, int slot) {
-  return base + sz.rec_words() * groups + side_words(sz) * slot;
+  return (base + sz.rec_words() * groups + side_words(sz) * slot) % sz.cmem_depth();
 }
 
 std::vector<Bits> tile_words(const Sizes& sz, const TileSet& t) {

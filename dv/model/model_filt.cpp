@@ -322,6 +322,10 @@ static Record admm_record(const Sizes& sz, const LdlOut& l, const CMat& h, const
   return r;
 }
 
-bool filt_auto_choose(const LdlOut&, uint32_t, int, int) { unspecified("filt_auto_choose (AUTO choice)"); }
+// AUTO CHOICE
+
+bool filt_auto_choose(const LdlOut& l, uint32_t auto_thr, int admm_used, int admm_budget) {
+  return (i128(l.min_pivot) << l.exp) < (i128(auto_thr) << 22) && admm_used < admm_budget;
+}
 
 }  // namespace mtr

@@ -41,8 +41,7 @@ Bank est_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const std::ve
     p.rho = cfg.rho;
     p.auto_thr = cfg.auto_thr;
     p.zf_power = cfg.zf_power;
-    // AUTO groups stay MMSE until the choice rule is specified.
-    p.auto_use_admm = false;
+    p.auto_use_admm = d.kind == KIND_AUTO && filt_auto_choose(lo, cfg.auto_thr, slots, cfg.admm_budget);
     const bool admm = d.kind == KIND_ADMM || (d.kind == KIND_AUTO && p.auto_use_admm);
     if (admm) {
       slot_of[g] = d.kind == KIND_ADMM ? g : slots;

@@ -272,7 +272,8 @@ CMat filt_product(const Sizes& sz, const FiltInverse& inv, const CMat& h, int la
 Record filt(const Sizes& sz, const LdlOut& l, const CMat& h, const FiltParams& p);
 
 
-// AUTO choice for one group: ADMM when min pivot under threshold and budget not used up.
+// AUTO choice for one group: ADMM when min pivot x 2^E < thr x 2^22 and fewer than budget groups of the
+// job are ADMM so far (admm_used, which is also the slot index the group takes).
 bool filt_auto_choose(const LdlOut& l, uint32_t auto_thr, int admm_used, int admm_budget);
 
 // Decoded record header.
@@ -397,7 +398,8 @@ CVec admm_final(const CVec& x, int mod);
 // Full ADMM detection of one antenna vector with an ADMM record: matched filter, K iterations, final x.
 CVec admm_detect(const Sizes& sz, const Record& r, const CVec& y, int mod, int iterations, int layers = -1);
 
-// Side slot address of slot index s in a bank of G groups based at base: base + REC_WORDS G + TREC_WORDS s.
+// Side slot address of slot index s in a bank of G groups based at base: base + REC_WORDS G + TREC_WORDS s,
+// modulo the cmem depth.
 int admm_side_addr(const Sizes& sz, int base, int groups, int slot);
 
 // STAGE: ZF PRECODER

@@ -21,6 +21,7 @@ void test_admm_record();
 void test_tile_op();
 void test_admm_iterations();
 void test_admm_jobs();
+void test_auto();
 void test_zf();
 void test_dl_apply();
 void test_dlout();

@@ -1102,6 +1102,7 @@ int main() {
   test_tile_op();
   test_admm_iterations();
   test_admm_jobs();
+  test_auto();
   test_zf();
   test_dl_apply();
   test_dlout();

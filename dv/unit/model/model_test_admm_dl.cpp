@@ -431,6 +431,92 @@ void test_admm_jobs() {
   CHECK(errors == 0, "ADMM at 40 dB: %d bit errors", errors);
 }
 
+// AUTO CHOICE
+
+void test_auto() {
+  Sizes sz = full_sizes();
+  LdlOut l;
+  l.min_pivot = 1000;
+  l.exp = 30;
+  CHECK(!filt_auto_choose(l, 256000, 0, 4) && filt_auto_choose(l, 256001, 0, 4), "threshold is strict");
+  CHECK(!filt_auto_choose(l, 256001, 4, 4) && filt_auto_choose(l, 256001, 3, 4), "budget");
+  CHECK(!filt_auto_choose(l, 0xFFFFFFFFu, 0, 0), "budget zero");
+  l.exp = 40;
+  l.min_pivot = (1 << 23) - 1;
+  CHECK(!filt_auto_choose(l, 0xFFFFFFFFu, 0, 1), "large pivot, no overflow");
+
+  // Five groups, the three weakest under the threshold and a budget of two: the first two of them in group
+  // order take slots 0 and 1, the third stays MMSE.
+  Rng rng(23);
+  std::vector<CMat> hs;
+  std::vector<double> piv;
+  TenantCfg cfg;
+  cfg.bundle = BUN_2;
+  cfg.rho = 64 * 1000 * 1000 / 300;
+  cfg.admm_budget = 2;
+  for (int g = 0; g < 5; ++g) {
+    CMat h = quantize16(rayleigh(rng, sz.ant, sz.lay), 1000.0);
+    // Pull two users together by a different amount per group so the minimum pivots spread out.
+    const double t = 0.3 + 0.15 * rng.below(5);
+    for (int a = 0; a < sz.ant; ++a) {
+      h[a * sz.lay + 3].re = std::llround(t * h[a * sz.lay + 3].re + (1 - t) * h[a * sz.lay + 7].re);
+      h[a * sz.lay + 3].im = std::llround(t * h[a * sz.lay + 3].im + (1 - t) * h[a * sz.lay + 7].im);
+    }
+    const GramOut go = gram(sz, h, 0xF, 16, cfg.rho, 0);
+    piv.push_back(std::ldexp(static_cast<double>(ldl(sz, go, 16).min_pivot), go.exp - 22));
+    hs.push_back(h);
+  }
+  std::vector<double> sorted = piv;
+  std::sort(sorted.begin(), sorted.end());
+  CHECK(sorted[2] < sorted[3], "distinct pivots");
+  cfg.auto_thr = static_cast<uint32_t>(std::floor(sorted[2])) + 1;
+  std::vector<int> want;
+  for (int g = 0; g < 5; ++g)
+    if (piv[g] < cfg.auto_thr && want.size() < 2) want.push_back(g);
+  CHECK(want.size() == 2 && cfg.auto_thr > sorted[2] && cfg.auto_thr < sorted[3], "threshold between groups");
+
+  Desc est;
+  est.type = JOB_EST;
+  est.kind = KIND_AUTO;
+  est.prb0 = 0;
+  est.nprb = 10;
+  est.layers = 16;
+  est.mask = 0xF;
+  const Bank bank = est_job(sz, est, cfg, hs, 8000);
+  CHECK(bank.words.size() == 5 * 25 + 2 * 6, "AUTO bank size %zu", bank.words.size());
+  int slot = 0;
+  for (int g = 0; g < 5; ++g) {
+    const bool admm = std::find(want.begin(), want.end(), g) != want.end();
+    const Header h = header_unpack(sz, bank.records[g].words[0]);
+    CHECK(bank.admm[g] == admm && h.kind == (admm ? KIND_ADMM : KIND_MMSE), "AUTO group %d kind %d", g, h.kind);
+    if (!admm) continue;
+    // 8000 + 125 + 6 s wraps past the 8,192 words of cmem.
+    CHECK(h.slot == (8125 + 6 * slot) % 8192 && admm_side_addr(sz, 8000, 5, slot) == h.slot, "AUTO slot %d at %d",
+          slot, h.slot);
+    for (int w = 0; w < 6; ++w) CHECK(bank.words[125 + 6 * slot + w] == bank.records[g].side[w], "AUTO side word");
+    ++slot;
+  }
+
+  // UL job over the AUTO bank: ADMM groups end inside the box, MMSE groups are the plain filter.
+  Desc ul;
+  ul.type = JOB_UL;
+  ul.prb0 = 0;
+  ul.nprb = 10;
+  ul.layers = 16;
+  ul.mod = MOD_QAM64;
+  ul.iter = 2;
+  std::vector<CVec> y;
+  for (int v = 0; v < ul.nvec(); ++v) y.push_back(receive(sz, rng, hs[v / 24], 16, MOD_QAM64, cfg.rho, nullptr));
+  const UlResult r = ul_job(sz, ul, cfg, bank, y, 0);
+  bool ok = r.x.size() == y.size();
+  for (int v = 0; v < static_cast<int>(y.size()) && ok; ++v) {
+    const Record& rec = bank.records[v / 24];
+    const CVec plain = apply(sz, rec, y[v], 16);
+    ok = bank.admm[v / 24] ? r.x[v] == admm_detect(sz, rec, y[v], MOD_QAM64, 2, 16) : r.x[v] == plain;
+  }
+  CHECK(ok, "AUTO UL job per group kind");
+}
+
 // ZF PRECODER
 
 void test_zf() {
