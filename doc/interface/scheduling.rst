@@ -228,8 +228,24 @@ UL job is still receiving. It then binds (``sch_cm_bind_*``):
   receive with nvec = 12 x PRB count (see below) and starts its batches.
 
 Jobs that end at the head send nothing to ``mtr_io``, so they leave no
-packet on ``llr_m``. DL jobs follow the UL rules with a ZF bank, and in this
-build they wait at the head until their deadline.
+packet on ``llr_m`` or ``dl_ant_m``.
+
+A DL job activates by the same rules with these differences. It waits for
+fewer than two active DL jobs of the tenant instead of UL jobs, and for
+``io_sch_dlq_room`` above TEN instead of egress room, so that the packets
+that every tenant may open at the same time all find their entry. Its bank
+must be a ZF bank: a DL job bound to an MMSE, ADMM or AUTO bank, or an UL
+job bound to a ZF bank, ends with MALFORMED, because the kinds differ. A
+bound DL job opens its packet with ``sch_io_dopen`` (job id, slot and
+symbol for TUSER) and is shown for its receive on ``sch_io_lrx_*``.
+
+The bank of a slot is selected at a fixed instant. No data job of slot s
+binds before L(t - 1), the EST deadline of the slot, so another tenant's
+load on ``est_s`` can delay a build only into its deadline and never
+changes which bank a job binds. At an uplink-to-downlink boundary the UL
+jobs of slot n keep the MMSE, ADMM or AUTO bank they bound, and the DL jobs
+of slot n + 1 bind the ZF bank after L(t - 1) of slot n + 1, so both run
+side by side on the two banks.
 
 Receiving jobs
 ~~~~~~~~~~~~~~
@@ -389,6 +405,42 @@ tenant, and the batches chosen in the wait, at most TEN - 1, so
 A <= 96 x (3 TEN - 1). The batch's first op issues within a further
 ``TURN`` cycles plus the tile cycles in them. At the full size, with no ADMM
 load, W is 240 cycles.
+
+Downlink jobs
+~~~~~~~~~~~~~
+
+Each tenant keeps its DL jobs in a table of two, beside the two UL jobs,
+with the same receive, ring, abort and completion rules on the DL ports:
+
+.. list-table::
+   :header-rows: 1
+
+   * - UL
+     - DL
+   * - ``sch_io_rx_*``, ``sch_io_rx_next_*``
+     - ``sch_io_lrx_*``, ``sch_io_lrx_next_*``
+   * - ``io_sch_rx_done``, ``io_sch_rx_status``, ``io_sch_avail``
+     - ``io_sch_lrx_done``, ``io_sch_lrx_status``, ``io_sch_lavail``
+   * - ``sch_io_rd_*``, ``sch_io_skip_*``
+     - ``sch_io_lrd_*``, ``sch_io_lskip_*``
+   * - ``sch_io_open``, ``sch_io_term_*``, ``io_sch_closed_*``
+     - ``sch_io_dopen*``, ``sch_io_dterm_*``, ``io_sch_dclosed_*``
+   * - deadline as in the table above
+     - L(t), until the job's last op is issued
+
+A DL op carries ``PATH_DL`` and pops the layer ring (``sch_io_lrd_valid``)
+instead of the antenna ring. A DL batch has no egress condition. It is ready
+when its vectors are in the layer ring and the DL FIFO has room for it:
+``io_sch_dlq_room`` must be at least the DL vectors already chosen and not
+yet written to the FIFO plus v. A chosen DL vector counts until 13 cycles
+after its op issues (10 cycles to the FIFO write and margin for the room
+update), and vectors that will never issue (soft reset, dropped batch) are
+taken off at once. ``dl_ant_m`` backpressure therefore holds only DL
+batches back, for every tenant, and never a started batch.
+
+When a tenant has both an UL and a DL batch ready, its candidate alternates
+between the two at every choice of the tenant. The deficit is shared, and a
+DL batch costs max(v, P_M).
 
 Ingress accounting
 ~~~~~~~~~~~~~~~~~~

@@ -64,13 +64,13 @@ module mtr_sched_arb_chk (
 
 endmodule
 
-bind mtr_sched_ul mtr_sched_arb_chk u_mtr_sched_arb_chk (
+bind mtr_sched_ten mtr_sched_arb_chk u_mtr_sched_arb_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .sym_stb   (sym_stb),
     .cfg_rsv   (cfg_rsv),
     .deficit   (deficit),
-    .cost      (rd3_cost),
+    .cost      (cand_cost),
     .cand_rdy  (cand_rdy),
     .cand_rsv  (cand_rsv),
     .choose_gnt(choose_gnt),

@@ -13,6 +13,8 @@ module mtr_sched_cq_chk (
     input wire [ 3:0] post_b_jid,
     input wire        post_c_valid,
     input wire [ 3:0] post_c_jid,
+    input wire        post_d_valid,
+    input wire [ 3:0] post_d_jid,
     input wire [15:0] entry_done,
     input wire [ 4:0] ptr_alloc,
     input wire [ 4:0] ptr_retire,
@@ -42,11 +44,18 @@ module mtr_sched_cq_chk (
   assert property (@(posedge clk) disable iff (!rst_n || ten_rst) post_c_valid |-> open_entry(
       post_c_jid, ptr_alloc, ptr_retire, entry_done
   ));
+  a_post_d_open :
+  assert property (@(posedge clk) disable iff (!rst_n || ten_rst) post_d_valid |-> open_entry(
+      post_d_jid, ptr_alloc, ptr_retire, entry_done
+  ));
   a_posts_distinct :
   assert property (@(posedge clk) disable iff (!rst_n)
       !((post_a_valid && post_b_valid && (post_a_jid == post_b_jid)) ||
         (post_a_valid && post_c_valid && (post_a_jid == post_c_jid)) ||
-        (post_b_valid && post_c_valid && (post_b_jid == post_c_jid))));
+        (post_b_valid && post_c_valid && (post_b_jid == post_c_jid)) ||
+        (post_d_valid && post_a_valid && (post_d_jid == post_a_jid)) ||
+        (post_d_valid && post_b_valid && (post_d_jid == post_b_jid)) ||
+        (post_d_valid && post_c_valid && (post_d_jid == post_c_jid))));
 
   // ORDER
   a_pointer_order :
@@ -74,6 +83,8 @@ bind mtr_sched_cq mtr_sched_cq_chk u_mtr_sched_cq_chk (
     .post_b_jid  (post_b_jid),
     .post_c_valid(post_c_valid),
     .post_c_jid  (post_c_jid),
+    .post_d_valid(post_d_valid),
+    .post_d_jid  (post_d_jid),
     .entry_done  (entry_done),
     .ptr_alloc   (ptr_alloc),
     .ptr_retire  (ptr_retire),

@@ -138,7 +138,38 @@ module mtr_sched #(
     sch_adm_start_nvec,
     sch_adm_start_meta,
     adm_sch_slot_busy,
-    adm_sch_tile_next
+    adm_sch_tile_next,
+    sch_io_lrx_act,
+    sch_io_lrx_slot,
+    sch_io_lrx_sym,
+    sch_io_lrx_nvec,
+    sch_io_lrx_jid,
+    sch_io_lrx_next_act,
+    sch_io_lrx_next_slot,
+    sch_io_lrx_next_sym,
+    sch_io_lrx_next_nvec,
+    sch_io_lrx_next_jid,
+    io_sch_lrx_done,
+    io_sch_lrx_status,
+    io_sch_lavail,
+    sch_io_lrd_valid,
+    sch_io_lrd_tenant,
+    sch_io_lskip_valid,
+    sch_io_lskip_tenant,
+    sch_io_lskip_cnt,
+    sch_io_dopen,
+    sch_io_dopen_jid,
+    sch_io_dopen_slot,
+    sch_io_dopen_sym,
+    sch_io_dterm_valid,
+    sch_io_dterm_tenant,
+    sch_io_dterm_jid,
+    sch_io_dterm_status,
+    io_sch_dclosed_valid,
+    io_sch_dclosed_tenant,
+    io_sch_dclosed_jid,
+    io_sch_dclosed_status,
+    io_sch_dlq_room
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -153,6 +184,7 @@ module mtr_sched #(
   localparam CM_W = CMEM_AW + 1;
   localparam POS_W = AING_AW + 1;
   localparam ROOM_W = EGR_AW + 1;
+  localparam LPOS_W = LING_AW + 1;
   localparam QE_W = 96;
   localparam JOB_W = QE_W - 6;
 
@@ -308,6 +340,39 @@ module mtr_sched #(
   input wire [TEN*ASLOTS-1:0] adm_sch_slot_busy;
   input wire adm_sch_tile_next;
 
+  // DOWNLINK
+  output wire [TEN-1:0] sch_io_lrx_act;
+  output wire [TEN*8-1:0] sch_io_lrx_slot;
+  output wire [TEN*4-1:0] sch_io_lrx_sym;
+  output wire [TEN*12-1:0] sch_io_lrx_nvec;
+  output wire [TEN*4-1:0] sch_io_lrx_jid;
+  output wire [TEN-1:0] sch_io_lrx_next_act;
+  output wire [TEN*8-1:0] sch_io_lrx_next_slot;
+  output wire [TEN*4-1:0] sch_io_lrx_next_sym;
+  output wire [TEN*12-1:0] sch_io_lrx_next_nvec;
+  output wire [TEN*4-1:0] sch_io_lrx_next_jid;
+  input wire [TEN-1:0] io_sch_lrx_done;
+  input wire [TEN*4-1:0] io_sch_lrx_status;
+  input wire [TEN*LPOS_W-1:0] io_sch_lavail;
+  output wire sch_io_lrd_valid;
+  output wire [TEN_W-1:0] sch_io_lrd_tenant;
+  output wire sch_io_lskip_valid;
+  output wire [TEN_W-1:0] sch_io_lskip_tenant;
+  output wire [LPOS_W-1:0] sch_io_lskip_cnt;
+  output wire [TEN-1:0] sch_io_dopen;
+  output wire [TEN*4-1:0] sch_io_dopen_jid;
+  output wire [TEN*8-1:0] sch_io_dopen_slot;
+  output wire [TEN*4-1:0] sch_io_dopen_sym;
+  output wire sch_io_dterm_valid;
+  output wire [TEN_W-1:0] sch_io_dterm_tenant;
+  output wire [3:0] sch_io_dterm_jid;
+  output wire [3:0] sch_io_dterm_status;
+  input wire io_sch_dclosed_valid;
+  input wire [TEN_W-1:0] io_sch_dclosed_tenant;
+  input wire [3:0] io_sch_dclosed_jid;
+  input wire [3:0] io_sch_dclosed_status;
+  input wire [DLQ_AW:0] io_sch_dlq_room;
+
   // TIME
   wire [7:0] time_slot;
   wire [3:0] time_sym;
@@ -418,6 +483,9 @@ module mtr_sched #(
   wire [TEN*2-1:0] cand_kind;
   wire [TEN*4-1:0] cand_iter;
   wire [TEN-1:0] cand_aslot;
+  wire [TEN-1:0] cand_dl;
+  wire [TEN-1:0] cand_raw;
+  wire [7:0] dl_commit;
   wire [TEN-1:0] choose_gnt;
   wire choose_rsv;
   wire [TEN-1:0] slot_rel;
@@ -473,6 +541,7 @@ module mtr_sched #(
       .cand_kind           (cand_kind),
       .cand_iter           (cand_iter),
       .cand_aslot          (cand_aslot),
+      .cand_dl             (cand_dl),
       .choose_gnt          (choose_gnt),
       .choose_rsv          (choose_rsv),
       .gate                (gate),
@@ -499,8 +568,26 @@ module mtr_sched #(
       .sch_ap_op_valid     (sch_ap_op_valid),
       .sch_ap_op_meta      (sch_ap_op_meta),
       .sch_io_rd_valid     (sch_io_rd_valid),
-      .sch_io_rd_tenant    (sch_io_rd_tenant)
+      .sch_io_rd_tenant    (sch_io_rd_tenant),
+      .sch_io_lrd_valid    (sch_io_lrd_valid),
+      .sch_io_lrd_tenant   (sch_io_lrd_tenant),
+      .dl_commit           (dl_commit)
   );
+
+  // DL FIFO ROOM
+  // A DL batch is ready only when the FIFO has room for it beside every DL vector already chosen.
+  // A packet opens only with room to spare for the opens of every tenant still in flight.
+  wire [TEN-1:0] dl_room_ok;
+  wire dlq_open_ok = ({1'b0, io_sch_dlq_room} > TEN[DLQ_AW+1:0]);
+  genvar r;
+  generate
+    for (r = 0; r < TEN; r = r + 1) begin : g_room
+      wire [5:0] room_v = {cand_n[r*3+:3], 3'd0} + {1'b0, cand_n[r*3+:3], 2'd0};
+      assign dl_room_ok[r] = !cand_dl[r] ||
+          ({{(8 - DLQ_AW - 1) {1'b0}}, io_sch_dlq_room} >= (dl_commit + {2'd0, room_v}));
+    end
+  endgenerate
+  assign cand_rdy = cand_raw & dl_room_ok;
 
   // PER-TENANT QUEUES AND JOBS
   wire [QE_W*TEN-1:0] head_data;
@@ -523,6 +610,16 @@ module mtr_sched #(
   wire [TEN*4-1:0] upost_jid;
   wire [TEN*4-1:0] upost_status;
   wire [TEN-1:0] upost_valid;
+  wire [TEN*4-1:0] dpost_jid;
+  wire [TEN*4-1:0] dpost_status;
+  wire [TEN-1:0] dpost_valid;
+  wire [TEN-1:0] lskip_req;
+  wire [TEN*POS_W-1:0] lskip_cnt;
+  wire [TEN-1:0] lskip_gnt;
+  wire [TEN-1:0] dterm_req;
+  wire [TEN*4-1:0] dterm_jid;
+  wire [TEN*4-1:0] dterm_status;
+  wire [TEN-1:0] dterm_gnt;
   wire [TEN-1:0] admit_pulse;
 
   genvar t;
@@ -569,6 +666,9 @@ module mtr_sched #(
           .post_c_valid (upost_valid[t]),
           .post_c_jid   (upost_jid[t*4+:4]),
           .post_c_status(upost_status[t*4+:4]),
+          .post_d_valid (dpost_valid[t]),
+          .post_d_jid   (dpost_jid[t*4+:4]),
+          .post_d_status(dpost_status[t*4+:4]),
           .pop          (csr_sch_cq_pop[t]),
           .head         (sch_csr_cq_head[t*32+:32]),
           .count        (sch_csr_cq_count[t*5+:5]),
@@ -665,7 +765,8 @@ module mtr_sched #(
           .closed(io_sch_closed_valid && (io_sch_closed_tenant == t)),
           .closed_jid(io_sch_closed_jid),
           .closed_status(io_sch_closed_status),
-          .cand_rdy(cand_rdy[t]),
+          .cand_rdy(cand_raw[t]),
+          .cand_dl(cand_dl[t]),
           .cand_jid(cand_jid[t*4+:4]),
           .cand_mod(cand_mod[t*2+:2]),
           .cand_lay(cand_lay[t*5+:5]),
@@ -684,8 +785,9 @@ module mtr_sched #(
           .slot_rel_slot(slot_rel_slot[t]),
           .auto_admm(auto_admm[t]),
           .pop(sch_io_rd_valid && (sch_io_rd_tenant == t)),
-          .lastj_issued   (sch_ap_op_valid && sch_ap_op_meta[OPM_LASTJ_BIT] &&
-                           (sch_io_rd_tenant == t)),
+          .lastj_issued(sch_io_rd_valid && sch_ap_op_meta[OPM_LASTJ_BIT] && (sch_io_rd_tenant == t)),
+          .dl_lastj_issued(sch_io_lrd_valid && sch_ap_op_meta[OPM_LASTJ_BIT] && (sch_io_lrd_tenant == t)),
+          .lpop(sch_io_lrd_valid && (sch_io_lrd_tenant == t)),
           .lastj_jid(sch_ap_op_meta[OPM_JID_LSB+:4]),
           .pf_fault(pf_fault_ten[t]),
           .dm_valid(dm_valid && (dm_ten == t)),
@@ -700,6 +802,37 @@ module mtr_sched #(
           .upost_valid(upost_valid[t]),
           .upost_jid(upost_jid[t*4+:4]),
           .upost_status(upost_status[t*4+:4]),
+          .dpost_valid(dpost_valid[t]),
+          .dpost_jid(dpost_jid[t*4+:4]),
+          .dpost_status(dpost_status[t*4+:4]),
+          .lrx_act(sch_io_lrx_act[t]),
+          .lrx_slot(sch_io_lrx_slot[t*8+:8]),
+          .lrx_sym(sch_io_lrx_sym[t*4+:4]),
+          .lrx_nvec(sch_io_lrx_nvec[t*12+:12]),
+          .lrx_jid(sch_io_lrx_jid[t*4+:4]),
+          .lrx_next_act(sch_io_lrx_next_act[t]),
+          .lrx_next_slot(sch_io_lrx_next_slot[t*8+:8]),
+          .lrx_next_sym(sch_io_lrx_next_sym[t*4+:4]),
+          .lrx_next_nvec(sch_io_lrx_next_nvec[t*12+:12]),
+          .lrx_next_jid(sch_io_lrx_next_jid[t*4+:4]),
+          .lrx_done(io_sch_lrx_done[t]),
+          .lrx_status(io_sch_lrx_status[t*4+:4]),
+          .lavail({{(POS_W - LPOS_W) {1'b0}}, io_sch_lavail[t*LPOS_W+:LPOS_W]}),
+          .dopen(sch_io_dopen[t]),
+          .dopen_jid(sch_io_dopen_jid[t*4+:4]),
+          .dopen_slot(sch_io_dopen_slot[t*8+:8]),
+          .dopen_sym(sch_io_dopen_sym[t*4+:4]),
+          .dlq_open_ok(dlq_open_ok),
+          .lskip_req(lskip_req[t]),
+          .lskip_cnt(lskip_cnt[t*POS_W+:POS_W]),
+          .lskip_gnt(lskip_gnt[t]),
+          .dterm_req(dterm_req[t]),
+          .dterm_jid(dterm_jid[t*4+:4]),
+          .dterm_status(dterm_status[t*4+:4]),
+          .dterm_gnt(dterm_gnt[t]),
+          .dclosed(io_sch_dclosed_valid && (io_sch_dclosed_tenant == t)),
+          .dclosed_jid(io_sch_dclosed_jid),
+          .dclosed_status(io_sch_dclosed_status),
           .status_rx(status_rx[t]),
           .status_jobs(status_jobs[t*2+:2]),
           .deficit(deficit[t*16+:16])
@@ -720,6 +853,50 @@ module mtr_sched #(
   endgenerate
 
   assign sch_csr_cnt_admit = admit_pulse;
+
+  // DL SKIPS AND TERMS
+  mtr_sched_rr #(
+      .N(TEN)
+  ) u_lskip_rr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (lskip_req),
+      .advance(1'b1),
+      .gnt    (lskip_gnt)
+  );
+
+  mtr_sched_rr #(
+      .N(TEN)
+  ) u_dterm_rr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (dterm_req),
+      .advance(1'b1),
+      .gnt    (dterm_gnt)
+  );
+
+  reg [TEN_W-1:0] lskip_ten;
+  reg [TEN_W-1:0] dterm_ten;
+  integer k;
+  always @* begin
+    lskip_ten = {TEN_W{1'b0}};
+    dterm_ten = {TEN_W{1'b0}};
+    for (k = 0; k < TEN; k = k + 1) begin
+      if (lskip_gnt[k]) lskip_ten = k[TEN_W-1:0];
+      if (dterm_gnt[k]) dterm_ten = k[TEN_W-1:0];
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the layer ring is narrower than the antenna ring
+  wire [POS_W-1:0] lskip_pick = lskip_cnt[lskip_ten*POS_W+:POS_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign sch_io_lskip_valid  = (lskip_gnt != {TEN{1'b0}});
+  assign sch_io_lskip_tenant = lskip_ten;
+  assign sch_io_lskip_cnt    = lskip_pick[LPOS_W-1:0];
+  assign sch_io_dterm_valid  = (dterm_gnt != {TEN{1'b0}});
+  assign sch_io_dterm_tenant = dterm_ten;
+  assign sch_io_dterm_jid    = dterm_jid[dterm_ten*4+:4];
+  assign sch_io_dterm_status = dterm_status[dterm_ten*4+:4];
 
   // SHARED REQUESTS AND EVENTS
   mtr_sched_req #(

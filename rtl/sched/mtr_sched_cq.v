@@ -23,6 +23,9 @@ module mtr_sched_cq (
     input wire       post_c_valid,
     input wire [3:0] post_c_jid,
     input wire [3:0] post_c_status,
+    input wire       post_d_valid,
+    input wire [3:0] post_d_jid,
+    input wire [3:0] post_d_status,
 
     // SOFTWARE SIDE
     input  wire        pop,
@@ -143,6 +146,9 @@ module mtr_sched_cq (
             entry_done[i]   <= 1'b1;
           end else if (post_c_valid && (post_c_jid == i[3:0])) begin
             entry_status[i] <= post_c_status;
+            entry_done[i]   <= 1'b1;
+          end else if (post_d_valid && (post_d_jid == i[3:0])) begin
+            entry_status[i] <= post_d_status;
             entry_done[i]   <= 1'b1;
           end
         end

@@ -12,6 +12,7 @@ module mtr_sched_issue #(
     cand_kind,
     cand_iter,
     cand_aslot,
+    cand_dl,
     cand_jid,
     cand_mod,
     cand_lay,
@@ -44,7 +45,10 @@ module mtr_sched_issue #(
     sch_ap_op_valid,
     sch_ap_op_meta,
     sch_io_rd_valid,
-    sch_io_rd_tenant
+    sch_io_rd_tenant,
+    sch_io_lrd_valid,
+    sch_io_lrd_tenant,
+    dl_commit
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -58,6 +62,7 @@ module mtr_sched_issue #(
   localparam SLOT_WORDS = (3 * LAY + 7) / 8;
   localparam PF_LEAD_INT = REC_WORDS + SLOT_WORDS + 5;
   localparam [5:0] PF_LEAD = PF_LEAD_INT[5:0];
+  localparam DL_LAT = 13;  // op issue to DL FIFO room, with margin
 
   input wire clk;
   input wire rst_n;
@@ -68,6 +73,7 @@ module mtr_sched_issue #(
   input wire [TEN*2-1:0] cand_kind;  // bank kind
   input wire [TEN*4-1:0] cand_iter;
   input wire [TEN-1:0] cand_aslot;
+  input wire [TEN-1:0] cand_dl;
   input wire [TEN*4-1:0] cand_jid;
   input wire [TEN*2-1:0] cand_mod;
   input wire [TEN*5-1:0] cand_lay;
@@ -107,6 +113,9 @@ module mtr_sched_issue #(
   output wire [OPM_W-1:0] sch_ap_op_meta;
   output wire sch_io_rd_valid;
   output wire [TEN_W-1:0] sch_io_rd_tenant;
+  output wire sch_io_lrd_valid;
+  output wire [TEN_W-1:0] sch_io_lrd_tenant;
+  output reg [7:0] dl_commit;  // DL vectors chosen and not yet in the DL FIFO
 
 
   // CURRENT AND NEXT BATCH
@@ -122,6 +131,7 @@ module mtr_sched_issue #(
   reg cur_aslot;
   reg [3:0] cur_iter;
   reg [2:0] cur_n;
+  reg cur_dl;
 
   reg nxt_valid;
   reg nxt_done;
@@ -138,6 +148,7 @@ module mtr_sched_issue #(
   reg nxt_aslot;
   reg [3:0] nxt_iter;
   reg nxt_admm;  // the prefetched record is an ADMM record
+  reg nxt_dl;
 
   reg pf_busy;
 
@@ -292,19 +303,22 @@ module mtr_sched_issue #(
       nxt_aslot <= cand_aslot[pick];
       nxt_iter <= cand_iter[pick*4+:4];
       nxt_admm <= 1'b0;
+      nxt_dl <= cand_dl[pick];
     end else if (pf_end) begin
       nxt_admm <= nxt_slotted && pf_admm;
     end
     if (promote) begin
-      cur_ten   <= nxt_ten;
-      cur_jid   <= nxt_jid;
-      cur_mod   <= nxt_mod;
-      cur_lay   <= nxt_lay;
+      cur_ten <= nxt_ten;
+      cur_jid <= nxt_jid;
+      cur_mod <= nxt_mod;
+      cur_lay <= nxt_lay;
       cur_lastj <= nxt_lastj;
       cur_aslot <= nxt_aslot;
-      cur_iter  <= nxt_iter;
-      cur_n     <= nxt_n;
-      cur_path  <= (nxt_done ? nxt_admm : (nxt_slotted && pf_admm)) ? PATH_ADMM : PATH_MMSE;
+      cur_iter <= nxt_iter;
+      cur_n <= nxt_n;
+      cur_dl <= nxt_dl;
+      cur_path  <= nxt_dl ? PATH_DL : (nxt_done ? nxt_admm : (nxt_slotted && pf_admm)) ? PATH_ADMM :
+          PATH_MMSE;
     end
     op_meta <= {OPM_W{1'b0}};
     op_meta[OPM_TEN_LSB+:2] <= {{(2 - TEN_W) {1'b0}}, cur_ten};
@@ -334,10 +348,36 @@ module mtr_sched_issue #(
   // A soft reset stops the tenant's ops in the cycle it starts.
   wire [TEN_W-1:0] op_ten = op_meta[OPM_TEN_LSB+:TEN_W];
   assign sch_ap_op_valid = op_valid && !gate[op_ten];
-  assign sch_ap_op_meta = op_meta;
-  assign sch_io_rd_valid = sch_ap_op_valid;
-  assign sch_io_rd_tenant = op_ten;
-  assign sch_adm_start_valid = start_valid && !gate[op_ten];
+  assign sch_ap_op_meta  = op_meta;
+  wire op_dl = (op_meta[OPM_PATH_LSB+:2] == PATH_DL);
+  assign sch_io_rd_valid   = sch_ap_op_valid && !op_dl;
+  assign sch_io_rd_tenant  = op_ten;
+  assign sch_io_lrd_valid  = sch_ap_op_valid && op_dl;
+  assign sch_io_lrd_tenant = op_ten;
+
+  // DL FIFO COMMITMENT
+  // A DL op reaches the FIFO DL_LAT cycles after it issues. Chosen vectors count until then, and
+  // vectors that will never issue (soft reset, dropped batch) are taken off at once.
+  reg [DL_LAT-1:0] dl_pipe;
+  wire [2:0] cand_n_pick = cand_n[pick*3+:3];
+  wire [5:0] choose_v = {cand_n_pick, 3'd0} + {1'b0, cand_n_pick, 2'd0};
+  wire [5:0] nxt_v = {nxt_n, 3'd0} + {1'b0, nxt_n, 2'd0};
+  wire dl_chosen = choose && cand_dl[pick];
+  wire dl_cut = cur_valid && cur_dl && gate[cur_ten];
+  wire dl_gated = op_valid && op_dl && gate[op_ten];
+  wire dl_dropped = (drop || pf_fault_now) && nxt_valid && nxt_dl;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dl_pipe   <= {DL_LAT{1'b0}};
+      dl_commit <= 8'd0;
+    end else begin
+      dl_pipe <= {dl_pipe[DL_LAT-2:0], sch_io_lrd_valid};
+      dl_commit <= dl_commit + (dl_chosen ? {2'd0, choose_v} : 8'd0) - {7'd0, dl_pipe[DL_LAT-1]} -
+          (dl_cut ? {2'd0, cur_left} : 8'd0) - {7'd0, dl_gated} - (dl_dropped ? {2'd0, nxt_v} : 8'd0);
+    end
+  end
+  assign sch_adm_start_valid  = start_valid && !gate[op_ten];
   assign sch_adm_start_tenant = op_ten;
 
 endmodule

@@ -91,6 +91,7 @@ module mtr_sched_ten #(
     cand_addr,
     cand_lastj,
     cand_rsv,
+    cand_dl,
     cand_kind,
     cand_iter,
     cand_aslot,
@@ -117,6 +118,39 @@ module mtr_sched_ten #(
     upost_valid,
     upost_jid,
     upost_status,
+    dpost_valid,
+    dpost_jid,
+    dpost_status,
+    lrx_act,
+    lrx_slot,
+    lrx_sym,
+    lrx_nvec,
+    lrx_jid,
+    lrx_next_act,
+    lrx_next_slot,
+    lrx_next_sym,
+    lrx_next_nvec,
+    lrx_next_jid,
+    lrx_done,
+    lrx_status,
+    lavail,
+    dopen,
+    dopen_jid,
+    dopen_slot,
+    dopen_sym,
+    dlq_open_ok,
+    lskip_req,
+    lskip_cnt,
+    lskip_gnt,
+    dterm_req,
+    dterm_jid,
+    dterm_status,
+    dterm_gnt,
+    dclosed,
+    dclosed_jid,
+    dclosed_status,
+    lpop,
+    dl_lastj_issued,
     status_rx,
     status_jobs,
     deficit
@@ -234,6 +268,7 @@ module mtr_sched_ten #(
   output wire [AW-1:0] cand_addr;
   output wire cand_lastj;
   output wire cand_rsv;
+  output wire cand_dl;  // the candidate is a DL batch
   output wire [1:0] cand_kind;
   output wire [3:0] cand_iter;
   output wire cand_aslot;
@@ -264,11 +299,46 @@ module mtr_sched_ten #(
   output wire upost_valid;
   output wire [3:0] upost_jid;
   output wire [3:0] upost_status;
+  output wire dpost_valid;
+  output wire [3:0] dpost_jid;
+  output wire [3:0] dpost_status;
+
+  // DOWNLINK
+  output wire lrx_act;
+  output wire [7:0] lrx_slot;
+  output wire [3:0] lrx_sym;
+  output wire [11:0] lrx_nvec;
+  output wire [3:0] lrx_jid;
+  output wire lrx_next_act;
+  output wire [7:0] lrx_next_slot;
+  output wire [3:0] lrx_next_sym;
+  output wire [11:0] lrx_next_nvec;
+  output wire [3:0] lrx_next_jid;
+  input wire lrx_done;
+  input wire [3:0] lrx_status;
+  input wire [POS_W-1:0] lavail;
+  output reg dopen;
+  output reg [3:0] dopen_jid;
+  output reg [7:0] dopen_slot;
+  output reg [3:0] dopen_sym;
+  input wire dlq_open_ok;  // the DL FIFO has room for a new packet
+  output wire lskip_req;
+  output wire [POS_W-1:0] lskip_cnt;
+  input wire lskip_gnt;
+  output wire dterm_req;
+  output wire [3:0] dterm_jid;
+  output wire [3:0] dterm_status;
+  input wire dterm_gnt;
+  input wire dclosed;
+  input wire [3:0] dclosed_jid;
+  input wire [3:0] dclosed_status;
+  input wire lpop;
+  input wire dl_lastj_issued;
 
   // STATUS
   output wire status_rx;
   output wire [1:0] status_jobs;
-  output wire [15:0] deficit;
+  output reg [15:0] deficit;
 
 
   // HEAD FIELDS
@@ -354,14 +424,18 @@ module mtr_sched_ten #(
   wire match = (a1_kind == head_kind) && (a1_layers == head_layers) && (a1_mask == head_mask) &&
       (a1_bundle == head_bundle) && (head_prb0 >= a1_prb0) && (head_p1 <= bank_p1);
   wire [10:0] mod_scale = {5'd0, head_mod + 2'd1, 4'd0} + {6'd0, head_mod + 2'd1, 3'd0};  // 24 (mod + 1)
-  wire a3_ul_ok = a3_valid && !act_est && (a3_status == ST_OK);
+  wire a3_ul_ok = a3_valid && (head_type == JOB_UL) && (a3_status == ST_OK);
+  wire a3_dl_ok = a3_valid && (head_type == JOB_DL) && (a3_status == ST_OK);
   wire a3_est_ok = a3_valid && act_est && (a3_status == ST_OK);
   wire a3_fail = a3_valid && (a3_status != ST_OK) && !act_est;
 
   // HEAD CONDITIONS
   wire table_free;
+  wire dl_table_free;
   wire ul_rel_req;
   wire ul_rel_bank;
+  wire dl_rel_req;
+  wire dl_rel_bank;
   reg [1:0] settle;
   reg head_late;
   reg head_bind;
@@ -376,7 +450,10 @@ module mtr_sched_ten #(
   wire       want_ul = (head_type == JOB_UL) && head_bind && table_free &&
       !est_slot_hold && !note_req && (egr_room != {ROOM_W{1'b0}});
 
-  assign act_req = head_idle && !head_late && (want_est || want_ul);
+  wire       want_dl = (head_type == JOB_DL) && head_bind && dl_table_free &&
+      !est_slot_hold && !note_req && dlq_open_ok;
+
+  assign act_req = head_idle && !head_late && (want_est || want_ul || want_dl);
   assign act_est = (head_type == JOB_EST);
 
   always @(posedge clk or negedge rst_n) begin
@@ -399,7 +476,7 @@ module mtr_sched_ten #(
     end
   end
 
-  assign head_pop = head_abort || a3_ul_ok || a3_est_ok || a3_fail;
+  assign head_pop = head_abort || a3_ul_ok || a3_dl_ok || a3_est_ok || a3_fail;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -528,23 +605,98 @@ module mtr_sched_ten #(
   // UL JOB SLOTS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      open <= 1'b0;
+      open  <= 1'b0;
+      dopen <= 1'b0;
     end else begin
-      open <= a3_ul_ok;
+      open  <= a3_ul_ok;
+      dopen <= a3_dl_ok;
     end
   end
 
   always @(posedge clk) begin
-    open_jid <= head_jid;
+    open_jid   <= head_jid;
+    dopen_jid  <= head_jid;
+    dopen_slot <= head_slot;
+    dopen_sym  <= head_sym;
   end
 
-  assign rel_req   = mrel_req || ul_rel_req;
-  assign rel_bank  = mrel_req ? mrel_bank : ul_rel_bank;
+  assign rel_req   = mrel_req || ul_rel_req || dl_rel_req;
+  assign rel_bank  = mrel_req ? mrel_bank : ul_rel_req ? ul_rel_bank : dl_rel_bank;
   assign status_rx = rx_act;
+
+  // CANDIDATE OF THE TENANT
+  // UL and DL batches of one tenant take turns when both are ready, so the UL tail of one slot and
+  // the DL head of the next run side by side.
+  wire ul_rdy;
+  wire dl_rdy;
+  wire [3:0] ul_jid;
+  wire [3:0] dl_jid;
+  wire [1:0] ul_mod;
+  wire [1:0] dl_mod;
+  wire [4:0] ul_lay;
+  wire [4:0] dl_lay;
+  wire [2:0] ul_n;
+  wire [2:0] dl_n;
+  wire [AW-1:0] ul_addr;
+  wire [AW-1:0] dl_addr;
+  wire ul_lastj;
+  wire dl_lastj;
+  wire [15:0] ul_cost;
+  wire [15:0] dl_cost;
+  wire [1:0] ul_kind;
+  wire [1:0] dl_kind;
+  wire [3:0] ul_iter;
+  wire [3:0] dl_iter;
+  wire ul_aslot;
+  wire dl_aslot;
+  wire [15:0] auto_extra;
+  /* verilator lint_off UNUSEDSIGNAL */  // the status word counts UL jobs only
+  wire [1:0] dl_jobs;
+  wire [15:0] dl_extra_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg turn_dl;
+  reg last_dl;  // the batch chosen last was a DL batch
+
+  wire sel_dl = dl_rdy && (!ul_rdy || turn_dl);
+  wire [15:0] cand_cost = sel_dl ? dl_cost : ul_cost;
+
+  assign cand_rdy   = ul_rdy || dl_rdy;
+  assign cand_dl    = sel_dl;
+  assign cand_jid   = sel_dl ? dl_jid : ul_jid;
+  assign cand_mod   = sel_dl ? dl_mod : ul_mod;
+  assign cand_lay   = sel_dl ? dl_lay : ul_lay;
+  assign cand_n     = sel_dl ? dl_n : ul_n;
+  assign cand_addr  = sel_dl ? dl_addr : ul_addr;
+  assign cand_lastj = sel_dl ? dl_lastj : ul_lastj;
+  assign cand_kind  = sel_dl ? dl_kind : ul_kind;
+  assign cand_iter  = sel_dl ? dl_iter : ul_iter;
+  assign cand_aslot = sel_dl ? dl_aslot : ul_aslot;
+  assign cand_rsv   = (deficit >= cand_cost);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_dl <= 1'b0;
+      last_dl <= 1'b0;
+      deficit <= 16'd0;
+    end else begin
+      if (choose_gnt) begin
+        turn_dl <= !sel_dl;
+        last_dl <= sel_dl;
+      end
+      if (sym_stb) begin
+        deficit <= cfg_rsv;
+      end else if (choose_gnt && choose_rsv) begin
+        deficit <= deficit - cand_cost;
+      end else if (auto_admm) begin
+        deficit <= (deficit > auto_extra) ? deficit - auto_extra : 16'd0;
+      end
+    end
+  end
 
   mtr_sched_ul #(
       .ANT  (ANT),
       .LAY  (LAY),
+      .DL   (0),
       .IDX_W(IDX_W),
       .EL_W (EL_W),
       .SPAN (SPAN)
@@ -552,10 +704,9 @@ module mtr_sched_ten #(
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg_ul_deadline(cfg_ul_deadline),
-      .cfg_rsv        (cfg_rsv),
       .ten_rst        (ten_rst),
       .ten_in_rst     (ten_in_rst),
-      .sym_stb        (sym_stb),
+      .lead_ok        (lead_ok),
       .time_idx       (time_idx),
       .time_elapsed   (time_elapsed),
       .alloc          (a3_ul_ok),
@@ -602,35 +753,122 @@ module mtr_sched_ten #(
       .closed         (closed),
       .closed_jid     (closed_jid),
       .closed_status  (closed_status),
-      .cand_rdy       (cand_rdy),
-      .cand_jid       (cand_jid),
-      .cand_mod       (cand_mod),
-      .cand_lay       (cand_lay),
-      .cand_n         (cand_n),
-      .cand_addr      (cand_addr),
-      .cand_lastj     (cand_lastj),
-      .cand_rsv       (cand_rsv),
-      .cand_kind      (cand_kind),
-      .cand_iter      (cand_iter),
-      .cand_aslot     (cand_aslot),
-      .choose_gnt     (choose_gnt),
-      .choose_rsv     (choose_rsv),
+      .cand_rdy       (ul_rdy),
+      .cand_jid       (ul_jid),
+      .cand_mod       (ul_mod),
+      .cand_lay       (ul_lay),
+      .cand_n         (ul_n),
+      .cand_addr      (ul_addr),
+      .cand_lastj     (ul_lastj),
+      .cand_cost      (ul_cost),
+      .cand_kind      (ul_kind),
+      .cand_iter      (ul_iter),
+      .cand_aslot     (ul_aslot),
+      .choose_gnt     (choose_gnt && !sel_dl),
       .slot_busy      (slot_busy),
       .pf_tready      (pf_tready),
       .slot_rel       (slot_rel),
       .slot_rel_slot  (slot_rel_slot),
-      .auto_admm      (auto_admm),
+      .auto_extra     (auto_extra),
       .pop            (pop),
       .lastj_issued   (lastj_issued),
       .lastj_jid      (lastj_jid),
-      .pf_fault       (pf_fault),
+      .pf_fault       (pf_fault && !last_dl),
       .dm_valid       (dm_valid),
       .dm_bits        (dm_bits),
       .upost_valid    (upost_valid),
       .upost_jid      (upost_jid),
       .upost_status   (upost_status),
-      .status_jobs    (status_jobs),
-      .deficit        (deficit)
+      .status_jobs    (status_jobs)
+  );
+
+  mtr_sched_ul #(
+      .ANT  (ANT),
+      .LAY  (LAY),
+      .DL   (1),
+      .IDX_W(IDX_W),
+      .EL_W (EL_W),
+      .SPAN (SPAN)
+  ) u_dl (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_ul_deadline(cfg_ul_deadline),
+      .ten_rst        (ten_rst),
+      .ten_in_rst     (ten_in_rst),
+      .lead_ok        (lead_ok),
+      .time_idx       (time_idx),
+      .time_elapsed   (time_elapsed),
+      .alloc          (a3_dl_ok),
+      .alloc_jid      (head_jid),
+      .alloc_mod      (head_mod),
+      .alloc_layers   (head_layers),
+      .alloc_kind     (head_kind),
+      .alloc_iter     (head_iter),
+      .alloc_bank     (a1_bank),
+      .alloc_tsym     (head_tsym),
+      .alloc_slot     (head_slot),
+      .alloc_sym      (head_sym),
+      .alloc_prb0     (head_prb0),
+      .alloc_nprb     (head_nprb),
+      .alloc_p1       (head_p1),
+      .alloc_bundle   (head_bundle),
+      .alloc_addr     (a1_base + a3_offset),
+      .alloc_bpv12    (11'd0),
+      .table_free     (dl_table_free),
+      .rel_req        (dl_rel_req),
+      .rel_bank       (dl_rel_bank),
+      .rel_gnt        (rel_gnt && !mrel_req && !ul_rel_req),
+      .rx_act         (lrx_act),
+      .rx_slot        (lrx_slot),
+      .rx_sym         (lrx_sym),
+      .rx_nvec        (lrx_nvec),
+      .rx_jid         (lrx_jid),
+      .rx_next_act    (lrx_next_act),
+      .rx_next_slot   (lrx_next_slot),
+      .rx_next_sym    (lrx_next_sym),
+      .rx_next_nvec   (lrx_next_nvec),
+      .rx_next_jid    (lrx_next_jid),
+      .rx_done        (lrx_done),
+      .rx_status      (lrx_status),
+      .avail          (lavail),
+      .egr_room       ({ROOM_W{1'b1}}),
+      .skip_req       (lskip_req),
+      .skip_cnt       (lskip_cnt),
+      .skip_gnt       (lskip_gnt),
+      .term_req       (dterm_req),
+      .term_jid       (dterm_jid),
+      .term_status    (dterm_status),
+      .term_gnt       (dterm_gnt),
+      .closed         (dclosed),
+      .closed_jid     (dclosed_jid),
+      .closed_status  (dclosed_status),
+      .cand_rdy       (dl_rdy),
+      .cand_jid       (dl_jid),
+      .cand_mod       (dl_mod),
+      .cand_lay       (dl_lay),
+      .cand_n         (dl_n),
+      .cand_addr      (dl_addr),
+      .cand_lastj     (dl_lastj),
+      .cand_cost      (dl_cost),
+      .cand_kind      (dl_kind),
+      .cand_iter      (dl_iter),
+      .cand_aslot     (dl_aslot),
+      .choose_gnt     (choose_gnt && sel_dl),
+      .slot_busy      (2'b00),
+      .pf_tready      (1'b1),
+      .slot_rel       (1'b0),
+      .slot_rel_slot  (1'b0),
+      .auto_extra     (dl_extra_unused),
+      .pop            (lpop),
+      .lastj_issued   (dl_lastj_issued),
+      .lastj_jid      (lastj_jid),
+      .pf_fault       (pf_fault && last_dl),
+      .dm_valid       (1'b0),
+      .dm_bits        (dm_bits),
+      .upost_valid    (dpost_valid),
+      .upost_jid      (dpost_jid),
+      .upost_status   (dpost_status),
+      .status_jobs    (dl_jobs)
   );
 
 endmodule

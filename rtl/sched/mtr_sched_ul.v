@@ -1,8 +1,9 @@
-// UL job slots of one tenant: receive, batch candidate, ring and egress accounting, aborts.
+// Data job slots of one tenant, UL or DL: receive, batch candidate, ring and egress accounting, aborts.
 
 module mtr_sched_ul #(
     parameter ANT   = 64,
     parameter LAY   = 16,
+    parameter DL    = 0,
     parameter IDX_W = 12,
     parameter EL_W  = 17,
     parameter SPAN  = 8
@@ -10,10 +11,9 @@ module mtr_sched_ul #(
     clk,
     rst_n,
     cfg_ul_deadline,
-    cfg_rsv,
     ten_rst,
     ten_in_rst,
-    sym_stb,
+    lead_ok,
     time_idx,
     time_elapsed,
     alloc,
@@ -67,17 +67,16 @@ module mtr_sched_ul #(
     cand_n,
     cand_addr,
     cand_lastj,
-    cand_rsv,
+    cand_cost,
     cand_kind,
     cand_iter,
     cand_aslot,
     choose_gnt,
-    choose_rsv,
     slot_busy,
     pf_tready,
     slot_rel,
     slot_rel_slot,
-    auto_admm,
+    auto_extra,
     pop,
     lastj_issued,
     lastj_jid,
@@ -87,8 +86,7 @@ module mtr_sched_ul #(
     upost_valid,
     upost_jid,
     upost_status,
-    status_jobs,
-    deficit
+    status_jobs
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -112,12 +110,11 @@ module mtr_sched_ul #(
 
   // CONFIGURATION
   input wire [15:0] cfg_ul_deadline;
-  input wire [15:0] cfg_rsv;
   input wire ten_rst;
   input wire ten_in_rst;
 
   // TIME
-  input wire sym_stb;
+  input wire lead_ok;  // DL lead point of the symbol after the current one has passed
   input wire [IDX_W-1:0] time_idx;
   input wire [SPAN*EL_W-1:0] time_elapsed;
 
@@ -179,19 +176,18 @@ module mtr_sched_ul #(
   output wire [2:0] cand_n;
   output wire [AW-1:0] cand_addr;
   output wire cand_lastj;
-  output wire cand_rsv;
+  output wire [15:0] cand_cost;
   output wire [1:0] cand_kind;
   output wire [3:0] cand_iter;
   output wire cand_aslot;
   input wire choose_gnt;
-  input wire choose_rsv;
 
   // ADMM SLOTS
   input wire [1:0] slot_busy;
   input wire pf_tready;
   input wire slot_rel;  // the reservation of a slot ends
   input wire slot_rel_slot;
-  input wire auto_admm;  // a reserved AUTO batch of this tenant got an ADMM record
+  output wire [15:0] auto_extra;  // charge when an AUTO batch gets an ADMM record
 
   // ISSUE FEEDBACK
   input wire pop;
@@ -206,7 +202,6 @@ module mtr_sched_ul #(
   output reg [3:0] upost_jid;
   output reg [3:0] upost_status;
   output wire [1:0] status_jobs;
-  output reg [15:0] deficit;
 
 
   // DEADLINE TEST
@@ -221,6 +216,26 @@ module mtr_sched_ul #(
       diff    = now - x;
       since   = elapsed[x[SPAN_W-1:0]*EL_W+:EL_W];
       ul_late = !diff[IDX_W-1] && ((diff >= SPAN) || (since > {{(EL_W - 16) {1'b0}}, limit}));
+    end
+  endfunction
+
+  // A DL job is late at the lead point L(t) of its target symbol.
+  function dl_late;
+    input [IDX_W-1:0] now;
+    input [IDX_W-1:0] x;
+    input lead;
+    reg [IDX_W-1:0] diff;
+    begin
+      diff    = now - x;
+      dl_late = !diff[IDX_W-1] || ((diff == {IDX_W{1'b1}}) && lead);
+    end
+  endfunction
+
+  function job_is_late;
+    input [IDX_W-1:0] x;
+    begin
+      job_is_late = (DL != 0) ? dl_late(time_idx, x, lead_ok) :
+          ul_late(time_idx, x, time_elapsed, cfg_ul_deadline);
     end
   endfunction
 
@@ -343,7 +358,7 @@ module mtr_sched_ul #(
   end
 
   assign cand_rdy   = rd3_valid && cand_live && slot_ok;
-  assign cand_rsv   = (deficit >= rd3_cost);
+  assign cand_cost  = rd3_cost;
   assign cand_kind  = job_kind[ij];
   assign cand_iter  = job_iter[ij];
   assign cand_aslot = slot_used[0];
@@ -381,12 +396,8 @@ module mtr_sched_ul #(
     end else begin
       // A new entry is checked from the cycle after its fields are written.
       job_late <= {
-        ul_late(
-            time_idx, job_tsym[1], time_elapsed, cfg_ul_deadline
-        ) && job_valid[1] && !(alloc && alloc_e),
-        ul_late(
-            time_idx, job_tsym[0], time_elapsed, cfg_ul_deadline
-        ) && job_valid[0] && !(alloc && !alloc_e)
+        job_is_late(job_tsym[1]) && job_valid[1] && !(alloc && alloc_e),
+        job_is_late(job_tsym[0]) && job_valid[0] && !(alloc && !alloc_e)
       };
     end
   end
@@ -629,7 +640,7 @@ module mtr_sched_ul #(
   wire [DEBT_W-1:0] debt_sub = (dm_valid ? {9'd0, dm_bits} : {DEBT_W{1'b0}}) +
       (pf_fault ? {7'd0, last_bits} : {DEBT_W{1'b0}});
   // An AUTO record that turns out ADMM costs the inverse words and the tile ops on top.
-  wire [15:0] auto_extra = SLOT_WORDS[15:0] + {8'd0, 4'd0, job_iter[last_e]} * 16'd12;
+  assign auto_extra = SLOT_WORDS[15:0] + {8'd0, 4'd0, job_iter[last_e]} * 16'd12;
   wire [DEBT_W:0] debt_next = {1'b0, debt} + {1'b0, debt_add} - {1'b0, debt_sub};
 
   always @(posedge clk or negedge rst_n) begin
@@ -637,7 +648,6 @@ module mtr_sched_ul #(
       cons_pos  <= {POS_W{1'b0}};
       resv      <= {POS_W{1'b0}};
       debt      <= {DEBT_W{1'b0}};
-      deficit   <= 16'd0;
       slot_resv <= 2'b00;
       last_e    <= 1'b0;
       last_v    <= 6'd0;
@@ -652,13 +662,6 @@ module mtr_sched_ul #(
             (pf_fault ? {6'd0, last_v} : {POS_W{1'b0}});
         // Ops of a reset tenant may still pass the demapper, so the debt stops at zero.
         debt <= debt_next[DEBT_W] ? {DEBT_W{1'b0}} : debt_next[DEBT_W-1:0];
-      end
-      if (sym_stb) begin
-        deficit <= cfg_rsv;
-      end else if (choose_gnt && choose_rsv) begin
-        deficit <= deficit - rd3_cost;
-      end else if (auto_admm) begin
-        deficit <= (deficit > auto_extra) ? deficit - auto_extra : 16'd0;
       end
       if (ten_rst) begin
         slot_resv <= 2'b00;
