@@ -424,6 +424,31 @@ module mtr_top #(
   wire [OPM_W-1:0] dm_io_meta;
   wire [LLR_VEC_W-1:0] dm_io_llr;
 
+  // MTR_SCHED, DOWNLINK
+  wire [TEN-1:0] sch_io_lrx_act;
+  wire [TEN*8-1:0] sch_io_lrx_slot;
+  wire [TEN*4-1:0] sch_io_lrx_sym;
+  wire [TEN*12-1:0] sch_io_lrx_nvec;
+  wire [TEN*4-1:0] sch_io_lrx_jid;
+  wire [TEN-1:0] sch_io_lrx_next_act;
+  wire [TEN*8-1:0] sch_io_lrx_next_slot;
+  wire [TEN*4-1:0] sch_io_lrx_next_sym;
+  wire [TEN*12-1:0] sch_io_lrx_next_nvec;
+  wire [TEN*4-1:0] sch_io_lrx_next_jid;
+  wire sch_io_lrd_valid;
+  wire [TEN_W-1:0] sch_io_lrd_tenant;
+  wire sch_io_lskip_valid;
+  wire [TEN_W-1:0] sch_io_lskip_tenant;
+  wire [LING_AW:0] sch_io_lskip_cnt;
+  wire [TEN-1:0] sch_io_dopen;
+  wire [TEN*4-1:0] sch_io_dopen_jid;
+  wire [TEN*8-1:0] sch_io_dopen_slot;
+  wire [TEN*4-1:0] sch_io_dopen_sym;
+  wire sch_io_dterm_valid;
+  wire [TEN_W-1:0] sch_io_dterm_tenant;
+  wire [3:0] sch_io_dterm_jid;
+  wire [3:0] sch_io_dterm_status;
+
   // MTR_SCHED, ADMM BATCHES
   wire sch_ap_pf_aslot;
   wire sch_adm_start_valid;
@@ -634,40 +659,36 @@ module mtr_top #(
       .io_sch_closed_tenant(io_sch_closed_tenant),
       .io_sch_closed_jid   (io_sch_closed_jid),
       .io_sch_closed_status(io_sch_closed_status),
-      // driven by mtr_sched
-      .sch_io_lrx_act      ({TEN{1'b0}}),
-      .sch_io_lrx_slot     ({TEN * SLOT_W{1'b0}}),
-      .sch_io_lrx_sym      ({TEN * SYM_W{1'b0}}),
-      .sch_io_lrx_nvec     ({TEN * 12{1'b0}}),
-      .sch_io_lrx_jid      ({TEN * 4{1'b0}}),
-      .sch_io_lrx_next_act ({TEN{1'b0}}),
-      .sch_io_lrx_next_slot({TEN * SLOT_W{1'b0}}),
-      .sch_io_lrx_next_sym ({TEN * SYM_W{1'b0}}),
-      .sch_io_lrx_next_nvec({TEN * 12{1'b0}}),
-      .sch_io_lrx_next_jid ({TEN * 4{1'b0}}),
+      .sch_io_lrx_act      (sch_io_lrx_act),
+      .sch_io_lrx_slot     (sch_io_lrx_slot),
+      .sch_io_lrx_sym      (sch_io_lrx_sym),
+      .sch_io_lrx_nvec     (sch_io_lrx_nvec),
+      .sch_io_lrx_jid      (sch_io_lrx_jid),
+      .sch_io_lrx_next_act (sch_io_lrx_next_act),
+      .sch_io_lrx_next_slot(sch_io_lrx_next_slot),
+      .sch_io_lrx_next_sym (sch_io_lrx_next_sym),
+      .sch_io_lrx_next_nvec(sch_io_lrx_next_nvec),
+      .sch_io_lrx_next_jid (sch_io_lrx_next_jid),
       .io_sch_lrx_done     (io_sch_lrx_done),
       .io_sch_lrx_status   (io_sch_lrx_status),
       .io_sch_lavail       (io_sch_lavail),
-      // driven by mtr_sched
-      .sch_io_lrd_valid    (1'b0),
-      .sch_io_lrd_tenant   ({TEN_W{1'b0}}),
+      .sch_io_lrd_valid    (sch_io_lrd_valid),
+      .sch_io_lrd_tenant   (sch_io_lrd_tenant),
       .io_ap_lvec          (io_ap_lvec),
-      // driven by mtr_sched
-      .sch_io_lskip_valid  (1'b0),
-      .sch_io_lskip_tenant ({TEN_W{1'b0}}),
-      .sch_io_lskip_cnt    ({(LING_AW + 1) {1'b0}}),
+      .sch_io_lskip_valid  (sch_io_lskip_valid),
+      .sch_io_lskip_tenant (sch_io_lskip_tenant),
+      .sch_io_lskip_cnt    (sch_io_lskip_cnt),
       .dlo_io_valid        (dlo_io_valid),
       .dlo_io_meta         (dlo_io_meta),
       .dlo_io_vec          (dlo_io_vec),
-      // driven by mtr_sched
-      .sch_io_dopen        ({TEN{1'b0}}),
-      .sch_io_dopen_jid    ({TEN * 4{1'b0}}),
-      .sch_io_dopen_slot   ({TEN * SLOT_W{1'b0}}),
-      .sch_io_dopen_sym    ({TEN * SYM_W{1'b0}}),
-      .sch_io_dterm_valid  (1'b0),
-      .sch_io_dterm_tenant ({TEN_W{1'b0}}),
-      .sch_io_dterm_jid    (4'd0),
-      .sch_io_dterm_status (4'd0),
+      .sch_io_dopen        (sch_io_dopen),
+      .sch_io_dopen_jid    (sch_io_dopen_jid),
+      .sch_io_dopen_slot   (sch_io_dopen_slot),
+      .sch_io_dopen_sym    (sch_io_dopen_sym),
+      .sch_io_dterm_valid  (sch_io_dterm_valid),
+      .sch_io_dterm_tenant (sch_io_dterm_tenant),
+      .sch_io_dterm_jid    (sch_io_dterm_jid),
+      .sch_io_dterm_status (sch_io_dterm_status),
       .io_sch_dclosed_valid(io_sch_dclosed_valid),
       .io_sch_dclosed_tenant(io_sch_dclosed_tenant),
       .io_sch_dclosed_jid  (io_sch_dclosed_jid),
@@ -842,7 +863,38 @@ module mtr_top #(
       .sch_adm_start_nvec  (sch_adm_start_nvec),
       .sch_adm_start_meta  (sch_adm_start_meta),
       .adm_sch_slot_busy   (adm_sch_slot_busy),
-      .adm_sch_tile_next   (adm_sch_tile_next)
+      .adm_sch_tile_next   (adm_sch_tile_next),
+      .sch_io_lrx_act(sch_io_lrx_act),
+      .sch_io_lrx_slot(sch_io_lrx_slot),
+      .sch_io_lrx_sym(sch_io_lrx_sym),
+      .sch_io_lrx_nvec(sch_io_lrx_nvec),
+      .sch_io_lrx_jid(sch_io_lrx_jid),
+      .sch_io_lrx_next_act(sch_io_lrx_next_act),
+      .sch_io_lrx_next_slot(sch_io_lrx_next_slot),
+      .sch_io_lrx_next_sym(sch_io_lrx_next_sym),
+      .sch_io_lrx_next_nvec(sch_io_lrx_next_nvec),
+      .sch_io_lrx_next_jid(sch_io_lrx_next_jid),
+      .sch_io_lrd_valid(sch_io_lrd_valid),
+      .sch_io_lrd_tenant(sch_io_lrd_tenant),
+      .sch_io_lskip_valid(sch_io_lskip_valid),
+      .sch_io_lskip_tenant(sch_io_lskip_tenant),
+      .sch_io_lskip_cnt(sch_io_lskip_cnt),
+      .sch_io_dopen(sch_io_dopen),
+      .sch_io_dopen_jid(sch_io_dopen_jid),
+      .sch_io_dopen_slot(sch_io_dopen_slot),
+      .sch_io_dopen_sym(sch_io_dopen_sym),
+      .sch_io_dterm_valid(sch_io_dterm_valid),
+      .sch_io_dterm_tenant(sch_io_dterm_tenant),
+      .sch_io_dterm_jid(sch_io_dterm_jid),
+      .sch_io_dterm_status(sch_io_dterm_status),
+      .io_sch_lrx_done(io_sch_lrx_done),
+      .io_sch_lrx_status(io_sch_lrx_status),
+      .io_sch_lavail(io_sch_lavail),
+      .io_sch_dclosed_valid(io_sch_dclosed_valid),
+      .io_sch_dclosed_tenant(io_sch_dclosed_tenant),
+      .io_sch_dclosed_jid(io_sch_dclosed_jid),
+      .io_sch_dclosed_status(io_sch_dclosed_status),
+      .io_sch_dlq_room(io_sch_dlq_room)
   );
 
   // GRAM

@@ -18,6 +18,8 @@ module mtr_sched_chk #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire             sch_io_rd_valid,
     input wire [TEN_W-1:0] sch_io_rd_tenant,
+    input wire             sch_io_lrd_valid,
+    input wire [TEN_W-1:0] sch_io_lrd_tenant,
     input wire             sch_ap_pf_valid,
     input wire             ap_sch_pf_done,
     input wire             ap_sch_pf_fault,
@@ -56,10 +58,17 @@ module mtr_sched_chk #(
 
   // ONE OP PER CYCLE, POP WITH EVERY OP
   a_op_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) sch_ap_op_valid == sch_io_rd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ap_op_valid == (sch_io_rd_valid || sch_io_lrd_valid));
+  a_one_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) !(sch_io_rd_valid && sch_io_lrd_valid));
+  a_dl_pop_path :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_ap_op_valid |-> (sch_io_lrd_valid == (sch_ap_op_meta[17:16] == 2'd2)));
   a_op_tenant :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sch_ap_op_valid |-> (sch_ap_op_meta[TEN_W-1:0] == sch_io_rd_tenant));
+      sch_ap_op_valid |-> (sch_ap_op_meta[TEN_W-1:0] ==
+      (sch_io_lrd_valid ? sch_io_lrd_tenant : sch_io_rd_tenant)));
 
   // FIRST OP ONLY AFTER ITS PREFETCH
   reg pf_ready_for_first;
@@ -270,6 +279,8 @@ bind mtr_sched mtr_sched_chk #(
     .sch_ap_op_meta    (sch_ap_op_meta),
     .sch_io_rd_valid   (sch_io_rd_valid),
     .sch_io_rd_tenant  (sch_io_rd_tenant),
+    .sch_io_lrd_valid  (sch_io_lrd_valid),
+    .sch_io_lrd_tenant (sch_io_lrd_tenant),
     .sch_ap_pf_valid   (sch_ap_pf_valid),
     .ap_sch_pf_done    (ap_sch_pf_done),
     .ap_sch_pf_fault   (ap_sch_pf_fault),

@@ -575,19 +575,9 @@ module mtr_sched #(
   );
 
   // DL FIFO ROOM
-  // A DL batch is ready only when the FIFO has room for it beside every DL vector already chosen.
   // A packet opens only with room to spare for the opens of every tenant still in flight.
-  wire [TEN-1:0] dl_room_ok;
   wire dlq_open_ok = ({1'b0, io_sch_dlq_room} > TEN[DLQ_AW+1:0]);
-  genvar r;
-  generate
-    for (r = 0; r < TEN; r = r + 1) begin : g_room
-      wire [5:0] room_v = {cand_n[r*3+:3], 3'd0} + {1'b0, cand_n[r*3+:3], 2'd0};
-      assign dl_room_ok[r] = !cand_dl[r] ||
-          ({{(8 - DLQ_AW - 1) {1'b0}}, io_sch_dlq_room} >= (dl_commit + {2'd0, room_v}));
-    end
-  endgenerate
-  assign cand_rdy = cand_raw & dl_room_ok;
+  assign cand_rdy = cand_raw;
 
   // PER-TENANT QUEUES AND JOBS
   wire [QE_W*TEN-1:0] head_data;
@@ -823,6 +813,8 @@ module mtr_sched #(
           .dopen_slot(sch_io_dopen_slot[t*8+:8]),
           .dopen_sym(sch_io_dopen_sym[t*4+:4]),
           .dlq_open_ok(dlq_open_ok),
+          .dlq_room(io_sch_dlq_room),
+          .dl_commit(dl_commit),
           .lskip_req(lskip_req[t]),
           .lskip_cnt(lskip_cnt[t*POS_W+:POS_W]),
           .lskip_gnt(lskip_gnt[t]),

@@ -139,6 +139,8 @@ module mtr_sched_ten #(
     dopen_slot,
     dopen_sym,
     dlq_open_ok,
+    dlq_room,
+    dl_commit,
     lskip_req,
     lskip_cnt,
     lskip_gnt,
@@ -322,6 +324,8 @@ module mtr_sched_ten #(
   output reg [7:0] dopen_slot;
   output reg [3:0] dopen_sym;
   input wire dlq_open_ok;  // the DL FIFO has room for a new packet
+  input wire [6:0] dlq_room;
+  input wire [7:0] dl_commit;  // DL vectors chosen and not yet in the FIFO
   output wire lskip_req;
   output wire [POS_W-1:0] lskip_cnt;
   input wire lskip_gnt;
@@ -657,6 +661,11 @@ module mtr_sched_ten #(
   reg turn_dl;
   reg last_dl;  // the batch chosen last was a DL batch
 
+  // A DL batch waits for FIFO room on its own, so DL backpressure never holds the tenant's UL batches.
+  wire dl_rdy_raw;
+  wire [5:0] dl_v = {dl_n, 3'd0} + {1'b0, dl_n, 2'd0};
+  wire dl_room = ({1'b0, dlq_room} >= (dl_commit + {2'd0, dl_v}));
+  assign dl_rdy = dl_rdy_raw && dl_room;
   wire sel_dl = dl_rdy && (!ul_rdy || turn_dl);
   wire [15:0] cand_cost = sel_dl ? dl_cost : ul_cost;
 
@@ -842,7 +851,7 @@ module mtr_sched_ten #(
       .closed         (dclosed),
       .closed_jid     (dclosed_jid),
       .closed_status  (dclosed_status),
-      .cand_rdy       (dl_rdy),
+      .cand_rdy       (dl_rdy_raw),
       .cand_jid       (dl_jid),
       .cand_mod       (dl_mod),
       .cand_lay       (dl_lay),

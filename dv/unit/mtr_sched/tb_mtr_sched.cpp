@@ -30,7 +30,7 @@ constexpr int kPfLatency = kRecWords + 3;  // apply prefetch, pf_valid to pf_don
 constexpr int kDmLatency = 9;
 constexpr int kCloseLatency = 4;
 constexpr int kSymCycles = 3000;
-constexpr uint64_t kWatchdog = 1200000;
+constexpr uint64_t kWatchdog = 2500000;
 constexpr int kFlowPrb = (kAnt == 64) ? 64 : 24;  // fits half of a quarter of cmem
 
 enum { EST = 0, UL = 1, DL = 2 };
@@ -150,6 +150,13 @@ struct Tenant {
   long busy_from[2] = {LONG_MAX, LONG_MAX}, busy_until[2] = {-1, -1};
   bool resv[2] = {false, false};
   int iter = 1;  // K of this tenant's ADMM jobs
+  // DL side of io: layer ring, receive, packets
+  int lavail = 0, lrx_left = 0, lrx_jid = -1;
+  bool lrx_prev = false, lfeed = true;
+  std::deque<int> dopen_q;
+  std::deque<std::pair<int, int>> dclosed_pending;
+  std::vector<std::pair<int, int>> dterms;
+  long dl_ops = 0;
   long starts = 0, tile_ops = 0, admm_ops = 0;
 };
 
@@ -202,6 +209,10 @@ int main(int argc, char** argv) {
   PfBatch cur_b;
   int cur_b_ops = 0, cur_b_nvec = 0;
   long tile_clash = 0;
+  // DL FIFO: entries stored, writes on their way, and the drain toward dl_ant_m
+  int dlq_stored = 0, dlq_max = 0, dlq_force = -1;
+  bool dlq_drain = true;
+  std::deque<long> dlq_writes;
   bool pf_done_seen = false;
   long op_cycles = 0, first_op = -1, last_op = -1;
   int bundle_code = 1;
@@ -258,7 +269,7 @@ int main(int argc, char** argv) {
 
     // io inputs
     uint64_t avail = 0, room = 0;
-    uint32_t rx_done = 0;
+    uint32_t rx_done = 0, lrx_done = 0;
     uint64_t rx_status = 0;
     for (int t = 0; t < kTen; ++t) {
       qset(avail, 12 * t, 12, ten[t].avail);
@@ -310,6 +321,32 @@ int main(int argc, char** argv) {
       dut->adm_sch_slot_busy = busy;
     }
     dut->adm_sch_tile_next = tile_cycles.count((long)cycle + 1) ? 1 : 0;
+
+    // DL FIFO, layer rings and DL close reports
+    while (!dlq_writes.empty() && dlq_writes.front() <= (long)cycle) dlq_writes.pop_front(), dlq_stored++;
+    {
+      int reserved = 0;
+      for (int t = 0; t < kTen; ++t) reserved += (int)ten[t].dopen_q.size();
+      dlq_max = std::max(dlq_max, dlq_stored + reserved);
+      int room = std::max(0, 64 - dlq_stored - reserved);
+      dut->io_sch_dlq_room = dlq_force >= 0 ? dlq_force : room;
+      if (dlq_drain && dlq_stored > 0) dlq_stored--;
+      uint64_t lav = 0;
+      for (int t = 0; t < kTen; ++t) qset(lav, 10 * t, 10, ten[t].lavail);
+      dut->io_sch_lavail = lav;
+      dut->io_sch_dclosed_valid = 0;
+      for (int t = 0; t < kTen; ++t) {
+        if (!ten[t].dclosed_pending.empty() && ten[t].dclosed_pending.front().first <= (int)cycle) {
+          int v = ten[t].dclosed_pending.front().second;
+          ten[t].dclosed_pending.pop_front();
+          dut->io_sch_dclosed_valid = 1;
+          dut->io_sch_dclosed_tenant = t;
+          dut->io_sch_dclosed_jid = v & 15;
+          dut->io_sch_dclosed_status = v >> 4;
+          break;
+        }
+      }
+    }
 
     // demapper output
     dut->dm_io_valid = 0;
@@ -406,7 +443,7 @@ int main(int argc, char** argv) {
         b.slotted = b.bank_kind == ADMM || b.bank_kind == AUTO;
         int rec = (off - bank * (kPart / 2)) / kRecWords;
         bool admm = b.bank_kind == ADMM || (b.bank_kind == AUTO && (rec & 1));
-        b.path = admm ? 1 : 0;
+        b.path = admm ? 1 : (b.bank_kind == ZF ? 2 : 0);
         pf_kind_now = admm ? ADMM : MMSE;
         if (admm) pf_timer += kSlotWords;
         // The choice was made in the previous cycle, against the slots and flags of that cycle.
@@ -444,7 +481,11 @@ int main(int argc, char** argv) {
       uint32_t meta = dut->sch_ap_op_meta;
       int t = meta & 3;
       int path = (meta >> 16) & 3, aslot = (meta >> 18) & 1;
-      check(dut->sch_io_rd_valid && dut->sch_io_rd_tenant == t, "pop with op", 0, 1);
+      const bool dl_op = path == 2;
+      if (dl_op)
+        check(dut->sch_io_lrd_valid && dut->sch_io_lrd_tenant == t, "layer pop with DL op", 0, 1);
+      else
+        check(dut->sch_io_rd_valid && dut->sch_io_rd_tenant == t, "pop with op", 0, 1);
       if (meta & (1 << 13)) {
         check(pf_done_seen, "first op before pf_done", 0, 1);
         pf_done_seen = false;
@@ -486,14 +527,16 @@ int main(int argc, char** argv) {
         tshadow_free_at = base + 1;
         tt.busy_until[cur_b.aslot] = tile_free_at + 7 + cur_b_ops;
       }
-      check(ten[t].avail > 0, "pop of an empty ring", ten[t].avail, 1);
-      ten[t].avail--;
-      ten[t].ops++;
-      op_cycles++;
-      if (first_op < 0) first_op = cycle;
-      last_op = cycle;
-      dm_pipe.push_back({cycle + kDmLatency, meta});
-      if (meta & (1 << 15)) {
+      if (!dl_op) {
+        check(ten[t].avail > 0, "pop of an empty ring", ten[t].avail, 1);
+        ten[t].avail--;
+        ten[t].ops++;
+        op_cycles++;
+        if (first_op < 0) first_op = cycle;
+        last_op = cycle;
+        dm_pipe.push_back({cycle + kDmLatency, meta});
+      }
+      if (!dl_op && (meta & (1 << 15))) {
         int jid = (meta >> 2) & 15;
         if (!ten[t].open.empty() && ten[t].open.front() == jid) {
           ten[t].open.pop_front();
@@ -505,6 +548,39 @@ int main(int argc, char** argv) {
       int t = dut->sch_io_skip_tenant;
       check((int)dut->sch_io_skip_cnt <= ten[t].avail, "skip beyond ring", dut->sch_io_skip_cnt, ten[t].avail);
       ten[t].avail -= dut->sch_io_skip_cnt;
+    }
+    check(!(dut->sch_io_rd_valid && dut->sch_io_lrd_valid), "one ring pop per cycle", 1, 0);
+    if (dut->sch_ap_op_valid) {
+      bool dl = ((dut->sch_ap_op_meta >> 16) & 3) == 2;
+      check(dl == (bool)dut->sch_io_lrd_valid, "DL op with a layer pop", dut->sch_io_lrd_valid, dl);
+    }
+    if (dut->sch_io_lrd_valid) {
+      int t = dut->sch_io_lrd_tenant;
+      uint32_t meta = dut->sch_ap_op_meta;
+      check(ten[t].lavail > 0, "pop of an empty layer ring", ten[t].lavail, 1);
+      ten[t].lavail--;
+      ten[t].dl_ops++;
+      dlq_writes.push_back((long)cycle + 10);
+      if (meta & (1 << 15)) {
+        int jid = (meta >> 2) & 15;
+        if (!ten[t].dopen_q.empty() && ten[t].dopen_q.front() == jid) {
+          ten[t].dopen_q.pop_front();
+          ten[t].dclosed_pending.push_back({(int)cycle + 12, jid | (ST_OK << 4)});
+        }
+      }
+    }
+    if (dut->sch_io_lskip_valid) {
+      int t = dut->sch_io_lskip_tenant;
+      check((int)dut->sch_io_lskip_cnt <= ten[t].lavail, "layer skip beyond ring", dut->sch_io_lskip_cnt, ten[t].lavail);
+      ten[t].lavail -= dut->sch_io_lskip_cnt;
+    }
+    if (dut->sch_io_dterm_valid) {
+      int t = dut->sch_io_dterm_tenant, jid = dut->sch_io_dterm_jid;
+      ten[t].dterms.push_back({jid, (int)dut->sch_io_dterm_status});
+      if (!ten[t].dopen_q.empty() && ten[t].dopen_q.front() == jid) {
+        ten[t].dopen_q.pop_front();
+        ten[t].dclosed_pending.push_back({(int)cycle + 3, jid | (dut->sch_io_dterm_status << 4)});
+      }
     }
     if (dut->sch_io_term_valid) {
       int t = dut->sch_io_term_tenant, jid = dut->sch_io_term_jid;
@@ -557,6 +633,28 @@ int main(int argc, char** argv) {
           qset(rx_status, 4 * t, 4, ST_OK);
         }
       }
+      if ((dut->sch_io_dopen >> t) & 1) ten[t].dopen_q.push_back(qfield(dut->sch_io_dopen_jid, 4 * t, 4));
+      if (gate) {
+        ten[t].lavail = 0;
+        ten[t].dopen_q.clear();
+        ten[t].dclosed_pending.clear();
+        ten[t].lrx_left = 0;
+      }
+      {
+        // layer vectors arrive as soon as the DL job is shown, one per cycle
+        bool lnext = ((dut->io_sch_lrx_done | ~dut->sch_io_lrx_act) >> t) & 1;
+        bool lact = ((lnext ? dut->sch_io_lrx_next_act : dut->sch_io_lrx_act) >> t) & 1;
+        int ljid = qfield(lnext ? dut->sch_io_lrx_next_jid : dut->sch_io_lrx_jid, 4 * t, 4);
+        if (lact && (!ten[t].lrx_prev || ljid != ten[t].lrx_jid))
+          ten[t].lrx_left = qfield(lnext ? dut->sch_io_lrx_next_nvec : dut->sch_io_lrx_nvec, 12 * t, 12);
+        if (!lact) ten[t].lrx_left = 0;
+        ten[t].lrx_prev = lact;
+        ten[t].lrx_jid = ljid;
+        if (lact && ten[t].lfeed && ten[t].lrx_left > 0 && !gate) {
+          ten[t].lavail++;
+          if (--ten[t].lrx_left == 0) lrx_done |= 1u << t;
+        }
+      }
       bool est = (dut->sch_gr_est_act >> t) & 1;
       int ejid = qfield(dut->sch_gr_est_jid, 4 * t, 4);
       if (est && (!ten[t].est_prev || ejid != ten[t].est_jid)) {
@@ -581,6 +679,8 @@ int main(int argc, char** argv) {
     dut->clk = 0;
     dut->io_sch_rx_done = rx_done;
     dut->io_sch_rx_status = rx_status;
+    dut->io_sch_lrx_done = lrx_done;
+    dut->io_sch_lrx_status = 0;
     dut->csr_sch_push_valid = 0;
     dut->csr_sch_cq_pop = 0;
     dut->csr_ten_rst = 0;
@@ -983,13 +1083,16 @@ int main(int argc, char** argv) {
     dl.type = DL, dl.slot = slot, dl.sym = sym + 2, dl.kind = ZF, dl.tag = 180;
     Desc ul;
     ul.type = UL, ul.slot = slot, ul.sym = sym + 1, ul.tag = 181;
-    // The DL job leaves the head at its lead point in symbol sym + 1, long after the UL deadline.
+    // The DL FIFO stays full, so the DL job waits at the head until its lead point in symbol
+    // sym + 1, long after the UL deadline.
     check(kSymCycles - 200 > 100, "UL deadline before the DL lead point", 0, 1);
+    dlq_force = 0;
     expect_push("dl at head", 2, dl, VE_NONE, ST_DEADLINE);
     expect_push("ul behind dl", 2, ul, VE_NONE, ST_DEADLINE);
     run(4 * kSymCycles);
     check(ten[2].expect.empty(), "head deadline completions", ten[2].expect.size(), 0);
     check(ten[2].opened.empty(), "no packet for a late head", ten[2].opened.size(), 0);
+    dlq_force = -1;
     qsetp(dut->csr_cfg_kinds, 4 * 2, 4, 0x7);
     qsetp(dut->csr_cfg_ul_deadline, 16 * 2, 16, 2 * kSymCycles);
   }
@@ -1349,6 +1452,121 @@ int main(int argc, char** argv) {
     }
     std::printf("admm: starts %ld %ld %ld, tile ops %ld %ld %ld\n", ten[1].starts, ten[2].starts, ten[3].starts,
                 ten[1].tile_ops, ten[2].tile_ops, ten[3].tile_ops);
+  }
+
+  // DL JOBS: binding by kind, packets, deadlines, the UL tail beside the DL head, and DL FIFO backpressure
+  {
+    for (int t = 0; t < kTen; ++t) {
+      qsetp(dut->csr_cfg_kinds, 4 * t, 4, 0xF);
+      set_rsv(t, 60000);
+      ten[t].dterms.clear();
+      ten[t].dl_ops = 0;
+      ten[t].opened.clear();
+    }
+    while (!(sym == 2)) run(1);
+    const int s1 = (slot + 1) & 255;
+    // tenant 0 ZF, tenant 1 MMSE with a DL job, tenant 2 ZF with an UL job, tenant 3 ZF with no layer vectors
+    const int bank_kind[4] = {ZF, MMSE, ZF, ZF};
+    for (int t = 0; t < kTen; ++t) {
+      Desc est;
+      est.type = EST, est.slot = s1, est.prb0 = 0, est.nprb = 16, est.layers = 4, est.kind = bank_kind[t];
+      est.tag = 40 + t;
+      expect_push("dl est", t, est, VE_NONE, ST_OK);
+    }
+    Desc dl;
+    dl.type = DL, dl.kind = ZF, dl.slot = s1, dl.prb0 = 0, dl.nprb = 16, dl.layers = 4;
+    dl.sym = 1, dl.tag = 50;
+    expect_push("dl job", 0, dl, VE_NONE, ST_OK);
+    dl.sym = 2, dl.nprb = 6, dl.tag = 51;
+    expect_push("second dl job", 0, dl, VE_NONE, ST_OK);
+    dl.sym = 1, dl.nprb = 16, dl.tag = 52;
+    expect_push("dl job on an MMSE bank", 1, dl, VE_NONE, ST_MALFORMED);
+    Desc ul;
+    ul.type = UL, ul.kind = ZF, ul.slot = s1, ul.sym = 1, ul.prb0 = 0, ul.nprb = 4, ul.layers = 4, ul.tag = 53;
+    // an UL job of kind ZF is refused at push, so an MMSE UL job meets the ZF bank at its bind
+    expect_push("UL kind ZF refused", 2, ul, VE_MODE);
+    ul.kind = MMSE, ul.tag = 54;
+    expect_push("UL job on a ZF bank", 2, ul, VE_NONE, ST_MALFORMED);
+    ten[3].lfeed = false;
+    dl.sym = 3, dl.tag = 55;
+    expect_push("dl job without layer vectors", 3, dl, VE_NONE, ST_DEADLINE);
+    long ops0 = ten[0].dl_ops;
+    long deadline_cycle = -1;
+    while (!(slot == s1 && sym == 4)) {
+      run(1);
+      if (deadline_cycle < 0 && !ten[3].dterms.empty()) deadline_cycle = cyc_in_sym + (sym == 2 ? 0 : kSymCycles);
+    }
+    run(kSymCycles);
+    ten[3].lfeed = true;
+    check(ten[0].dl_ops - ops0 == 12L * 22, "DL ops of tenant 0", ten[0].dl_ops - ops0, 12L * 22);
+    check(ten[1].dl_ops == 0 && ten[2].dl_ops == 0, "no DL op for a malformed job", ten[1].dl_ops + ten[2].dl_ops, 0);
+    check(ten[3].dterms.size() == 1 && ten[3].dterms[0].second == ST_DEADLINE, "DL deadline term", ten[3].dterms.size(), 1);
+    // L(t) of symbol 3 lies csr_cfg_dl_lead (200) cycles before its strobe, in symbol 2
+    check(deadline_cycle >= kSymCycles - 200 && deadline_cycle <= kSymCycles - 200 + 8, "DL deadline at L(t)",
+          deadline_cycle, kSymCycles - 200);
+    for (int t = 0; t < kTen; ++t) {
+      check(ten[t].expect.empty(), "dl completions", ten[t].expect.size(), 0);
+      check(ten[t].lavail == 0, "layer rings empty", ten[t].lavail, 0);
+      check(refs(t) == 0, "DL bank references released", refs(t), 0);
+    }
+    check(dlq_max <= 66, "DL FIFO within its depth", dlq_max, 66);
+    std::printf("dl: %ld ops, deadline term at %ld\n", ten[0].dl_ops - ops0, deadline_cycle);
+  }
+
+  // UL TAIL AND DL HEAD: the MMSE bank of slot n and the ZF bank of slot n+1 in use at once,
+  // with the DL FIFO held full for a while, which holds back only the DL batches
+  {
+    while (!(sym == 2)) run(1);
+    const int n = (slot + 1) & 255, n1 = (slot + 2) & 255;
+    const int t = 0, u = 1;
+    Desc est;
+    est.type = EST, est.slot = n, est.prb0 = 0, est.nprb = 16, est.layers = 4, est.kind = MMSE, est.tag = 60;
+    expect_push("UL bank of slot n", t, est, VE_NONE, ST_OK);
+    est.slot = n1, est.kind = ZF, est.tag = 61;
+    expect_push("ZF bank of slot n+1", t, est, VE_NONE, ST_OK);
+    est.slot = n, est.kind = MMSE, est.tag = 62;
+    expect_push("other tenant's bank", u, est, VE_NONE, ST_OK);
+    Desc ul;
+    ul.type = UL, ul.slot = n, ul.sym = 13, ul.prb0 = 0, ul.nprb = 16, ul.layers = 4, ul.mod = 2, ul.tag = 63;
+    expect_push("UL tail", t, ul, VE_NONE, ST_OK);
+    Desc dl;
+    dl.type = DL, dl.kind = ZF, dl.slot = n1, dl.sym = 0, dl.prb0 = 0, dl.nprb = 16, dl.layers = 4, dl.tag = 64;
+    expect_push("DL head", t, dl, VE_NONE, ST_OK);
+    dl.sym = 1, dl.tag = 65;
+    expect_push("second DL job", t, dl, VE_NONE, ST_OK);
+    ul.sym = 12, ul.tag = 66;
+    expect_push("other tenant's UL job", u, ul, VE_NONE, ST_OK);
+    bool both = false;
+    long ul_ops_stalled = 0, dl_ops_stalled = 0;
+    while (!(slot == n && sym == 12 && cyc_in_sym >= kSymCycles - 400)) run(1);
+    // From before the DL jobs bind until well into symbol 13 the FIFO shows room for packets but
+    // not for a batch, while the UL tail of symbol 13 runs.
+    dlq_drain = false;
+    dlq_force = kTen + 1;
+    long u0 = ten[t].ops, d0 = ten[t].dl_ops;
+    while (!(sym == 13 && cyc_in_sym >= 1000)) {
+      run(1);
+      const Bank* b = ten[t].bank;
+      if (b[0].refs > 0 && b[1].refs > 0 && b[0].kind != b[1].kind) both = true;
+    }
+    ul_ops_stalled = ten[t].ops - u0;
+    dl_ops_stalled = ten[t].dl_ops - d0;
+    check(ten[t].dopen_q.size() == 2, "DL packets open under backpressure", ten[t].dopen_q.size(), 2);
+    dlq_force = -1;
+    dlq_drain = true;
+    while (!(slot == n1 && sym == 2)) {
+      run(1);
+      const Bank* b = ten[t].bank;
+      if (b[0].refs > 0 && b[1].refs > 0 && b[0].kind != b[1].kind) both = true;
+    }
+    run(kSymCycles);
+    check(both, "UL and ZF banks bound at once", both, 1);
+    check(ul_ops_stalled > 0, "UL ops go on under DL backpressure", ul_ops_stalled, 1);
+    check(dl_ops_stalled == 0, "no DL op while the FIFO is full", dl_ops_stalled, 0);
+    check(ten[t].expect.empty() && ten[u].expect.empty(), "boundary completions", ten[t].expect.size(), 0);
+    check(dlq_max <= 66, "DL FIFO within its depth", dlq_max, 66);
+    std::printf("boundary: UL ops under DL backpressure %ld, DL FIFO peak %d\n", ul_ops_stalled, dlq_max);
+    for (int k = 0; k < kTen; ++k) qsetp(dut->csr_cfg_kinds, 4 * k, 4, 0x7);
   }
 
   // RANDOM LOAD ON FOUR TENANTS: mixed bundles, batch sizes, reservations and arrival rates. The bound
