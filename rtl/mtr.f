@@ -34,6 +34,7 @@ rtl/filt/mtr_filt_prod.v
 rtl/filt/mtr_filt_gain.v
 rtl/filt/mtr_filt_quant.v
 rtl/filt/mtr_filt_var.v
+rtl/filt/mtr_filt_side.v
 rtl/gram/mtr_gram.v
 rtl/gram/mtr_gram_norm.v
 rtl/gram/mtr_gram_rank.v

@@ -297,6 +297,14 @@ module mtr_top #(
 
   // GRAM, LDL AND FILT SOFT RESET
   wire gr_ldl_drop;
+  wire [GROUP_W-1:0] gr_ldl_ngroups;
+  wire [GROUP_W-1:0] ldl_flt_ngroups;
+
+  // FILT AUTO CHOICE
+  wire flt_csr_auto_valid;
+  wire [TEN_W-1:0] flt_csr_auto_tenant;
+  wire flt_csr_auto_bank;
+  wire flt_csr_auto_admm;
   wire ldl_flt_drop;
   wire ldl_gr_hb_free;
   wire [1:0] ldl_gr_hb_free_slot;
@@ -533,10 +541,10 @@ module mtr_top #(
       // driven by mtr_admm
       .adm_csr_cnt_iter   ({TEN{1'b0}}),
       // driven by mtr_filt
-      .flt_csr_auto_valid (1'b0),
-      .flt_csr_auto_tenant({TEN_W{1'b0}}),
-      .flt_csr_auto_bank  (1'b0),
-      .flt_csr_auto_admm  (1'b0),
+      .flt_csr_auto_valid (flt_csr_auto_valid),
+      .flt_csr_auto_tenant(flt_csr_auto_tenant),
+      .flt_csr_auto_bank  (flt_csr_auto_bank),
+      .flt_csr_auto_admm  (flt_csr_auto_admm),
       .csr_dlo_rd_valid   (csr_dlo_rd_valid),
       .csr_dlo_rd_tenant  (csr_dlo_rd_tenant),
       .csr_dlo_rd_sel     (csr_dlo_rd_sel),
@@ -878,6 +886,7 @@ module mtr_top #(
       .gr_ldl_bank        (gr_ldl_bank),
       .gr_ldl_base        (gr_ldl_base),
       .gr_ldl_hslot       (gr_ldl_hslot),
+      .gr_ldl_ngroups     (gr_ldl_ngroups),
       .gr_ldl_drop        (gr_ldl_drop),
       .ldl_gr_hb_free     (ldl_gr_hb_free),
       .ldl_gr_hb_free_slot(ldl_gr_hb_free_slot),
@@ -921,6 +930,7 @@ module mtr_top #(
       .gr_ldl_bank      (gr_ldl_bank),
       .gr_ldl_base      (gr_ldl_base),
       .gr_ldl_hslot     (gr_ldl_hslot),
+      .gr_ldl_ngroups   (gr_ldl_ngroups),
       .gr_ldl_drop      (gr_ldl_drop),
       .ldl_flt_valid    (ldl_flt_valid),
       .flt_ldl_ready    (flt_ldl_ready),
@@ -945,6 +955,7 @@ module mtr_top #(
       .ldl_flt_bank     (ldl_flt_bank),
       .ldl_flt_base     (ldl_flt_base),
       .ldl_flt_hslot    (ldl_flt_hslot),
+      .ldl_flt_ngroups  (ldl_flt_ngroups),
       .ldl_flt_drop     (ldl_flt_drop),
       .csr_ten_rst      (csr_ten_rst),
       .csr_ten_in_rst   (csr_ten_in_rst),
@@ -991,6 +1002,13 @@ module mtr_top #(
       .ldl_flt_base       (ldl_flt_base),
       .ldl_flt_hslot      (ldl_flt_hslot),
       .ldl_flt_drop       (ldl_flt_drop),
+      .ldl_flt_ngroups    (ldl_flt_ngroups),
+      .csr_cfg_auto_thr   (csr_cfg_auto_thr),
+      .csr_cfg_admm_budget(csr_cfg_admm_budget),
+      .flt_csr_auto_valid (flt_csr_auto_valid),
+      .flt_csr_auto_tenant(flt_csr_auto_tenant),
+      .flt_csr_auto_bank  (flt_csr_auto_bank),
+      .flt_csr_auto_admm  (flt_csr_auto_admm),
       .csr_ten_rst        (csr_ten_rst),
       .csr_ten_in_rst     (csr_ten_in_rst),
       // driven by mtr_csr

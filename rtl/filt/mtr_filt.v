@@ -31,9 +31,16 @@ module mtr_filt #(
     ldl_flt_base,
     ldl_flt_hslot,
     ldl_flt_drop,
+    ldl_flt_ngroups,
     csr_ten_rst,
     csr_ten_in_rst,
     csr_cfg_zf_power,
+    csr_cfg_auto_thr,
+    csr_cfg_admm_budget,
+    flt_csr_auto_valid,
+    flt_csr_auto_tenant,
+    flt_csr_auto_bank,
+    flt_csr_auto_admm,
     flt_gr_hb_re,
     flt_gr_hb_raddr,
     gr_flt_hb_rdata,
@@ -86,9 +93,12 @@ module mtr_filt #(
   localparam CEXP_LSB = GEXP_LSB + GEXP_W;
   localparam CTX_W = CEXP_LSB + EXP_W + TAG_W;
   localparam ZCTX_W = 1 + ZF_CFG_W;  // {zf, P}
+  localparam ACTX_W = 1 + CMEM_AW;  // {admm, side slot address}
+  localparam PIV_W = ENT_W + 64;  // minimum pivot times 2^E
   localparam NSH_W = 6;
   localparam NF_W = 54;
   localparam GM_W = 25;
+  localparam SIDE_IDX_W = (TREC_WORDS > 1) ? $clog2(TREC_WORDS) : 1;
 
   input wire clk;
   input wire rst_n;
@@ -98,15 +108,15 @@ module mtr_filt #(
   output wire flt_ldl_ready;
   input wire [IDX_W-1:0] ldl_flt_row;
   // verilator lint_off UNUSEDSIGNAL
-  // Rows come in order, so the last flag, the pivots, the minimum pivot, the
-  // mask and the bank are not needed until ADMM and AUTO records exist.
+  // Rows come in order and the mask is already applied in the H buffer, so the
+  // last flag, the pivots and the mask are not needed.
   input wire ldl_flt_last;
   input wire [ENT_W-1:0] ldl_flt_pivot;
-  input wire [ENT_W-1:0] ldl_flt_minpiv;
   input wire [MASK_W-1:0] ldl_flt_mask;
-  input wire ldl_flt_bank;
   // verilator lint_on UNUSEDSIGNAL
   input wire [1:0] ldl_flt_kind;
+  input wire [ENT_W-1:0] ldl_flt_minpiv;
+  input wire ldl_flt_bank;
   input wire [LAY*ENT_C-1:0] ldl_flt_linv;
   input wire [ENT_W-1:0] ldl_flt_dinv_mant;
   input wire [DEXP_W-1:0] ldl_flt_dinv_exp;
@@ -123,9 +133,18 @@ module mtr_filt #(
   input wire [1:0] ldl_flt_hslot;
 
   input wire ldl_flt_drop;
+  input wire [GROUP_W-1:0] ldl_flt_ngroups;
 
   // TENANT CONFIGURATION AND SOFT RESET
   input wire [TEN*ZF_CFG_W-1:0] csr_cfg_zf_power;
+  input wire [TEN*TCFG_W-1:0] csr_cfg_auto_thr;
+  input wire [TEN*8-1:0] csr_cfg_admm_budget;
+
+  // AUTO CHOICE
+  output reg flt_csr_auto_valid;
+  output reg [TEN_W-1:0] flt_csr_auto_tenant;
+  output reg flt_csr_auto_bank;
+  output reg flt_csr_auto_admm;
   input wire [TEN-1:0] csr_ten_rst;
   input wire [TEN-1:0] csr_ten_in_rst;
 
@@ -176,6 +195,52 @@ module mtr_filt #(
       };
       scale_in <= {ldl_flt_exp, ldl_flt_rho};
       zctx_in <= {ldl_flt_kind == KIND_ZF, csr_cfg_zf_power[ldl_flt_tenant*ZF_CFG_W+:ZF_CFG_W]};
+    end
+  end
+
+  // ADMM AND AUTO CHOICE
+  // AUTO groups of a tenant take ADMM in group order while the minimum pivot is
+  // under the threshold and the bank's budget lasts. The count restarts at group 0.
+  reg [7:0] admm_used[0:TEN-1];
+  reg [ACTX_W-1:0] actx_in;
+  wire row0 = capture && (ldl_flt_row == {IDX_W{1'b0}});
+  wire [7:0] used_base = (ldl_flt_group == {GROUP_W{1'b0}}) ? 8'd0 : admm_used[ldl_flt_tenant];
+  wire [PIV_W-1:0] piv_scaled = {{(PIV_W - ENT_W) {1'b0}}, ldl_flt_minpiv} << ldl_flt_exp;
+  wire [PIV_W-1:0] thr_scaled = {{(PIV_W - TCFG_W) {1'b0}}, csr_cfg_auto_thr[ldl_flt_tenant*TCFG_W+:TCFG_W]} << 22;
+  wire auto_pick = (piv_scaled < thr_scaled) && (used_base < csr_cfg_admm_budget[ldl_flt_tenant*8+:8]);
+  wire is_auto = (ldl_flt_kind == KIND_AUTO);
+  wire admm_pick = (ldl_flt_kind == KIND_ADMM) || (is_auto && auto_pick);
+  wire [GROUP_W-1:0] side_index = (ldl_flt_kind == KIND_ADMM) ? ldl_flt_group : used_base;
+  // verilator lint_off UNUSEDSIGNAL
+  // Addresses wrap at CMEM_AW bits like the record address.
+  wire [31:0] side_offset = {{(32 - GROUP_W) {1'b0}}, ldl_flt_ngroups} * REC_WORDS +
+      {{(32 - GROUP_W) {1'b0}}, side_index} * TREC_WORDS;
+  // verilator lint_on UNUSEDSIGNAL
+
+  always @(posedge clk or negedge rst_n) begin : auto_choice
+    integer t;
+    if (!rst_n) begin
+      for (t = 0; t < TEN; t = t + 1) begin
+        admm_used[t] <= 8'd0;
+      end
+      flt_csr_auto_valid <= 1'b0;
+      flt_csr_auto_tenant <= {TEN_W{1'b0}};
+      flt_csr_auto_bank <= 1'b0;
+      flt_csr_auto_admm <= 1'b0;
+    end else begin
+      flt_csr_auto_valid <= row0 && is_auto;
+      if (row0 && is_auto) begin
+        admm_used[ldl_flt_tenant] <= used_base + {7'd0, auto_pick};
+        flt_csr_auto_tenant <= ldl_flt_tenant;
+        flt_csr_auto_bank <= ldl_flt_bank;
+        flt_csr_auto_admm <= auto_pick;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (row0) begin
+      actx_in <= {admm_pick, ldl_flt_base + side_offset[CMEM_AW-1:0]};
     end
   end
 
@@ -251,6 +316,8 @@ module mtr_filt #(
   reg u_rsel;
   reg [CTX_W-1:0] u_ctx[0:1];
   reg [ZCTX_W-1:0] u_zctx[0:1];
+  reg [ACTX_W-1:0] u_actx[0:1];
+  reg [LAY*T_W-1:0] u_gain_t[0:1];
   wire [LAY*LAY*ENT_C-1:0] u_flat[0:1];
   wire [IDX_W-1:0] prod_u_row;
   wire [LAY*ENT_C-1:0] prod_u_rowdata;
@@ -297,7 +364,6 @@ module mtr_filt #(
   endfunction
 
   assign inv_u_rowdata  = u_row(u_flat[u_wsel], inv_u_rd_row);
-  assign prod_u_rowdata = u_row(u_flat[u_rsel], prod_u_row);
   assign inv_buf_free   = !u_full[u_wsel];
 
   // PRODUCT STAGE
@@ -315,16 +381,37 @@ module mtr_filt #(
   reg [CTX_W-1:0] w_ctx[0:1];
   reg [FLEN_W-1:0] w_flen[0:1];
   reg [ZCTX_W-1:0] w_zctx[0:1];
+  reg [ACTX_W-1:0] w_actx[0:1];
+  reg [LAY*T_W-1:0] w_gain_t[0:1];
   reg [NSH_W-1:0] w_nsh[0:1];
   wire [CTX_W-1:0] ctx_head = u_ctx[u_rsel];
   wire [ZCTX_W-1:0] zctx_head = u_zctx[u_rsel];
+  wire [ACTX_W-1:0] actx_head = u_actx[u_rsel];
   wire prod_start = !prod_busy && u_full[u_rsel] && !w_full[w_wsel];
   wire [NF_W-1:0] prod_norm;
+  wire prod_u_read;
 
   // ZF norm shift sN = max(floor((36 - c) / 2) - 20, 0), since E - b = 12 - c.
   wire signed [EXP_W+1:0] head_cexp = $signed({{2{ctx_head[CEXP_LSB+EXP_W-1]}}, ctx_head[CEXP_LSB+:EXP_W]});
   wire signed [EXP_W+1:0] head_half = (10'sd36 - head_cexp) >>> 1;
   wire [NSH_W-1:0] head_nsh = (head_half > 10'sd20) ? (head_half[NSH_W-1:0] - 6'd20) : {NSH_W{1'b0}};
+
+  // An ADMM group multiplies the identity, so the product is the matched filter conj(H).
+  wire [LAY*ENT_C-1:0] prod_u_raw = u_row(u_flat[u_rsel], prod_u_row);
+  wire [LAY_W-1:0] head_layers = ctx_head[CTX_W-TAG_W+CMEM_AW+3+:LAY_W];
+  reg [LAY*ENT_C-1:0] identity_row;
+
+  always @(*) begin : identity
+    integer j;
+    identity_row = {(LAY * ENT_C) {1'b0}};
+    for (j = 0; j < LAY; j = j + 1) begin
+      if ((j == {{(32 - IDX_W) {1'b0}}, prod_u_row}) && ({1'b0, prod_u_row} < head_layers)) begin
+        identity_row[j*ENT_C+:ENT_W] = {{(ENT_W - 1) {1'b0}}, 1'b1};
+      end
+    end
+  end
+
+  assign prod_u_rowdata = actx_head[ACTX_W-1] ? identity_row : prod_u_raw;
 
   mtr_filt_prod #(
       .ANT(ANT),
@@ -339,6 +426,7 @@ module mtr_filt #(
       .prod_busy(prod_busy),
       .prod_u_row(prod_u_row),
       .prod_u_rowdata(prod_u_rowdata),
+      .prod_u_read(prod_u_read),
       .prod_u_free(prod_u_free),
       .prod_done(prod_done),
       .prod_flen(prod_flen),
@@ -389,6 +477,32 @@ module mtr_filt #(
       .gain_fshift(gain_fshift)
   );
 
+  // ADMM SIDE SLOT
+  // b = c + E - 12 of the group at the head of the inverse buffers.
+  wire signed [EXP_W-1:0] head_b = ctx_head[CEXP_LSB+:EXP_W] + {2'b00, ctx_head[GEXP_LSB+:GEXP_W]} - 8'd12;
+  wire [SIDE_IDX_W-1:0] out_side_word;
+  wire [CMEM_W-1:0] out_side_data;
+  wire [5:0] out_side_tshift;
+
+  mtr_filt_side #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_side (
+      .clk(clk),
+      .rst_n(rst_n),
+      .side_start(prod_start),
+      .side_half(w_wsel),
+      .side_b(head_b),
+      .side_read(prod_u_read),
+      .side_row(prod_u_row),
+      .side_rowdata(prod_u_raw),
+      .side_rd_half(w_rsel),
+      .side_rd_word(out_side_word),
+      .side_rd_data(out_side_data),
+      .side_rd_tshift(out_side_tshift)
+  );
+
   // PRODUCT BUFFER
   wire out_rd_en;
   wire [FBUF_AW-1:0] out_rd_addr;
@@ -414,6 +528,10 @@ module mtr_filt #(
   wire out_start = !out_busy && w_full[w_rsel];
   wire [TAG_W-1:0] tag_out = ctx_out[CTX_W-1-:TAG_W];
   wire [ZCTX_W-1:0] zctx_out = w_zctx[w_rsel];
+  wire [ACTX_W-1:0] actx_out = w_actx[w_rsel];
+  // ADMM coefficients take c' = 12 - E in place of c.
+  wire [EXP_W-1:0] coef_exp_out = actx_out[ACTX_W-1] ? 8'd12 - {2'b00, ctx_out[GEXP_LSB+:GEXP_W]} :
+      ctx_out[CEXP_LSB+:EXP_W];
 
   mtr_filt_out #(
       .ANT(ANT),
@@ -433,15 +551,19 @@ module mtr_filt #(
       .out_layers(tag_out[CMEM_AW+3+:LAY_W]),
       .out_base(tag_out[3+:CMEM_AW]),
       .out_floor(tag_out[0]),
-      .out_coef_exp(ctx_out[CEXP_LSB+:EXP_W]),
+      .out_coef_exp(coef_exp_out),
       .out_group_exp(ctx_out[GEXP_LSB+:GEXP_W]),
       .out_rho(ctx_out[RHO_LSB+:ENT_W]),
       .out_mu(ctx_out[MU_LSB+:LAY*16]),
       .out_intf_exp(ctx_out[IEXP_LSB+:LAY*EXP_W]),
       .out_intf_sum(ctx_out[0+:LAY*ISUM_W]),
       .out_drop(w_drop[w_rsel]),
-      .out_admm(1'b0),
-      .out_gain_t(inv_gain_t),
+      .out_admm(actx_out[ACTX_W-1]),
+      .out_gain_t(w_gain_t[w_rsel]),
+      .out_side_addr(actx_out[CMEM_AW-1:0]),
+      .out_side_word(out_side_word),
+      .out_side_data(out_side_data),
+      .out_side_tshift(out_side_tshift),
       .csr_ten_rst(csr_ten_rst),
       .csr_ten_in_rst(csr_ten_in_rst),
       .out_zf(zctx_out[ZCTX_W-1]),
@@ -526,10 +648,14 @@ module mtr_filt #(
     if (inv_done) begin
       u_ctx[u_wsel]  <= {tag_in, inv_coef_exp, scale_in, inv_mu, inv_intf_exp, inv_intf_sum};
       u_zctx[u_wsel] <= zctx_in;
+      u_actx[u_wsel] <= actx_in;
+      u_gain_t[u_wsel] <= inv_gain_t;
     end
     if (prod_start) begin
       w_ctx[w_wsel]  <= ctx_head;
       w_zctx[w_wsel] <= zctx_head;
+      w_actx[w_wsel] <= actx_head;
+      w_gain_t[w_wsel] <= u_gain_t[u_rsel];
       w_nsh[w_wsel]  <= head_nsh;
     end
     if (prod_done) begin

@@ -27,6 +27,10 @@ module mtr_filt_out #(
     out_drop,
     out_admm,
     out_gain_t,
+    out_side_addr,
+    out_side_word,
+    out_side_data,
+    out_side_tshift,
     csr_ten_rst,
     csr_ten_in_rst,
     out_zf,
@@ -70,6 +74,9 @@ module mtr_filt_out #(
   localparam FLEN_W = 6;
   localparam GM_W = 25;
   localparam T_W = 33;
+  localparam SIDE_IDX_W = (TREC_WORDS > 1) ? $clog2(TREC_WORDS) : 1;
+  localparam integer SIDE_LAST_I = TREC_WORDS - 1;
+  localparam [SIDE_IDX_W-1:0] SIDE_LAST = SIDE_LAST_I[SIDE_IDX_W-1:0];
   localparam EXP_W = 8;
   localparam GEXP_W = 6;
   localparam IDX_W = LAY_IDX_W;
@@ -90,10 +97,11 @@ module mtr_filt_out #(
   localparam [FILL_W:0] FILL_END = FILL_END_I[FILL_W:0];
   localparam integer QUAD_LAST_I = QUADS - 1;
   localparam [QUAD_AW-1:0] QUAD_LAST = QUAD_LAST_I[QUAD_AW-1:0];
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_READ = 2'd1;
-  localparam [1:0] ST_DRAIN = 2'd2;
-  localparam [1:0] ST_HEAD = 2'd3;
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_READ = 3'd1;
+  localparam [2:0] ST_DRAIN = 3'd2;
+  localparam [2:0] ST_SIDE = 3'd3;
+  localparam [2:0] ST_HEAD = 3'd4;
 
   input wire clk;
   input wire rst_n;
@@ -119,6 +127,10 @@ module mtr_filt_out #(
   input wire out_drop;
   input wire out_admm;
   input wire [LAY*T_W-1:0] out_gain_t;  // held until out_free
+  input wire [CMEM_AW-1:0] out_side_addr;  // ADMM side slot
+  output wire [SIDE_IDX_W-1:0] out_side_word;
+  input wire [CMEM_W-1:0] out_side_data;
+  input wire [5:0] out_side_tshift;
   input wire [TEN-1:0] csr_ten_rst;
   input wire [TEN-1:0] csr_ten_in_rst;
   input wire out_zf;
@@ -152,7 +164,9 @@ module mtr_filt_out #(
   integer n;
 
   // GROUP REGISTERS
-  reg [1:0] state;
+  reg [2:0] state;
+  reg [SIDE_IDX_W-1:0] side_word;
+  reg [CMEM_AW-1:0] side_base;
   reg half;
   reg [TEN_W-1:0] tenant;
   reg [3:0] jid;
@@ -207,12 +221,21 @@ module mtr_filt_out #(
   reg [CMEM_W-1:0] header_next;
   always @(*) begin
     header_next = {CMEM_W{1'b0}};
-    header_next[HD_KIND_LSB+:2] = out_zf ? KIND_ZF : KIND_MMSE;
+    header_next[HD_KIND_LSB+:2] = out_zf ? KIND_ZF : (out_admm ? KIND_ADMM : KIND_MMSE);
     header_next[HD_SHIFT_LSB+:6] = out_zf ? out_zf_shift : shift_clamp[5:0];
     header_next[HD_LAY_LSB+:LAY_W] = out_layers;
     header_next[HD_FLOOR_BIT] = out_floor;
     for (n = 0; n < LAY; n = n + 1) begin
-      header_next[HD_LAYER_LSB+n*HD_LAYER_W+:16] = out_zf ? 16'd0 : out_mu[n*16+:16];
+      if (out_admm) begin
+        header_next[HD_LAYER_LSB+n*HD_LAYER_W+:16] = ({1'b0, n[LAY_W-1:0]} < {1'b0, out_layers}) ? 16'h8000 : 16'd0;
+      end else begin
+        header_next[HD_LAYER_LSB+n*HD_LAYER_W+:16] = out_zf ? 16'd0 : out_mu[n*16+:16];
+      end
+    end
+    if (out_admm) begin
+      header_next[HD_TSHIFT_LSB+:6] = out_side_tshift;
+      header_next[HD_SLOT_LSB+:CMEM_AW] = out_side_addr;
+      header_next[HD_BETA_LSB+:HD_BETA_W] = out_rho;
     end
   end
 
@@ -263,6 +286,8 @@ module mtr_filt_out #(
       first_group <= 1'b0;
       lastg <= 1'b0;
       rec_base <= {CMEM_AW{1'b0}};
+      side_base <= {CMEM_AW{1'b0}};
+      side_word <= {SIDE_IDX_W{1'b0}};
       coef_shift <= 7'sd0;
       read_count <= {(HALF_AW + 1) {1'b0}};
       out_free <= 1'b0;
@@ -282,6 +307,8 @@ module mtr_filt_out #(
             rec_base <= out_base + group_offset;
             coef_shift <= z_short;
             read_count <= {(HALF_AW + 1) {1'b0}};
+            side_base <= out_side_addr;
+            side_word <= {SIDE_IDX_W{1'b0}};
           end
         end
         ST_READ: begin
@@ -294,7 +321,15 @@ module mtr_filt_out #(
         end
         ST_DRAIN: begin
           if (header_ready) begin
-            state <= ST_HEAD;
+            state <= admm ? ST_SIDE : ST_HEAD;
+          end
+        end
+        ST_SIDE: begin
+          if (wq_room) begin
+            side_word <= side_word + 1'b1;
+            if (side_word == SIDE_LAST) begin
+              state <= ST_HEAD;
+            end
           end
         end
         default: begin
@@ -445,12 +480,15 @@ module mtr_filt_out #(
 
   // Entry flags: {last word of job, first word of job, header}.
   wire first_word = (word_count == {{(CWORD_W - 1) {1'b0}}, 1'b1});
-  wire [2:0] push_flags = head_push ? {lastg, 1'b0, 1'b1} : {1'b0, first_group && first_word, 1'b0};
-  wire [CMEM_AW-1:0] word_addr = rec_base + {{(CMEM_AW - CWORD_W) {1'b0}}, head_push ? {CWORD_W{1'b0}} : word_count};
-  assign wq_in_valid = (head_push || word_push) && !drop_now;
-  assign wq_in_data = {
-    push_flags, jid, tenant, word_addr, head_push ? header : acc_next[CMEM_W-1:0]
-  };
+  wire side_push = (state == ST_SIDE) && wq_room;
+  wire [2:0] push_flags = head_push ? {lastg, 1'b0, 1'b1} :
+      {1'b0, first_group && first_word && !side_push, 1'b0};
+  wire [CMEM_AW-1:0] coef_addr = rec_base + {{(CMEM_AW - CWORD_W) {1'b0}}, head_push ? {CWORD_W{1'b0}} : word_count};
+  wire [CMEM_AW-1:0] word_addr = side_push ? side_base + {{(CMEM_AW - SIDE_IDX_W) {1'b0}}, side_word} : coef_addr;
+  wire [CMEM_W-1:0] word_data = head_push ? header : (side_push ? out_side_data : acc_next[CMEM_W-1:0]);
+  assign out_side_word = side_word;
+  assign wq_in_valid = (head_push || word_push || side_push) && !drop_now;
+  assign wq_in_data = {push_flags, jid, tenant, word_addr, word_data};
 
   mtr_fifo #(
       .WIDTH(WQ_W),

@@ -13,6 +13,7 @@ module mtr_filt_prod #(
     prod_busy,
     prod_u_row,
     prod_u_rowdata,
+    prod_u_read,
     prod_u_free,
     prod_done,
     prod_flen,
@@ -75,6 +76,7 @@ module mtr_filt_prod #(
   output reg prod_busy;
   output wire [IDX_W-1:0] prod_u_row;
   input wire [LAY*ENT_C-1:0] prod_u_rowdata;
+  output wire prod_u_read;  // row prod_u_row is taken in this cycle
   output reg prod_u_free;
   output reg prod_done;
   output wire [FLEN_W-1:0] prod_flen;
@@ -126,6 +128,7 @@ module mtr_filt_prod #(
   // verilator lint_on UNUSEDSIGNAL
 
   assign prod_u_row = step[IDX_W-1:0];
+  assign prod_u_read = compute;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

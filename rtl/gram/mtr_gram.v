@@ -44,6 +44,7 @@ module mtr_gram #(
     gr_ldl_bank,
     gr_ldl_base,
     gr_ldl_hslot,
+    gr_ldl_ngroups,
     gr_ldl_drop,
     ldl_gr_hb_free,
     ldl_gr_hb_free_slot,
@@ -116,6 +117,7 @@ module mtr_gram #(
   output reg gr_ldl_bank;
   output reg [CMEM_AW-1:0] gr_ldl_base;
   output reg [TAG_HSLOT_W-1:0] gr_ldl_hslot;
+  output reg [GROUP_W-1:0] gr_ldl_ngroups;
   output wire gr_ldl_drop;
   input wire ldl_gr_hb_free;
   input wire [TAG_HSLOT_W-1:0] ldl_gr_hb_free_slot;
@@ -169,6 +171,7 @@ module mtr_gram #(
   reg                    open_bank;
   reg  [    CMEM_AW-1:0] open_base;
   reg                    open_lastg;
+  reg  [    GROUP_W-1:0] open_ngroups;
   reg  [        TEN-1:0] skip;
   reg  [TEN*GROUP_W-1:0] next_group;
   reg  [        TEN-1:0] act_q;
@@ -367,6 +370,7 @@ module mtr_gram #(
       open_bank   <= sch_gr_est_bank[ten];
       open_base   <= sch_gr_est_base[ten*CMEM_AW+:CMEM_AW];
       open_lastg  <= (beat_group == sch_gr_est_ngroups[ten*8+:8] - 8'd1);
+      open_ngroups <= sch_gr_est_ngroups[ten*GROUP_W+:GROUP_W];
     end
   end
 
@@ -386,6 +390,7 @@ module mtr_gram #(
       gr_ldl_bank   <= open_bank;
       gr_ldl_base   <= open_base;
       gr_ldl_hslot  <= open_hslot;
+      gr_ldl_ngroups <= open_ngroups;
       done_rho      <= csr_cfg_rho[ten*32+:32];
       done_floor    <= csr_cfg_floor[ten*32+:32];
     end

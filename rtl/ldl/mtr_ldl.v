@@ -23,6 +23,7 @@ module mtr_ldl #(
     gr_ldl_bank,
     gr_ldl_base,
     gr_ldl_hslot,
+    gr_ldl_ngroups,
     gr_ldl_drop,
     ldl_flt_valid,
     flt_ldl_ready,
@@ -47,6 +48,7 @@ module mtr_ldl #(
     ldl_flt_bank,
     ldl_flt_base,
     ldl_flt_hslot,
+    ldl_flt_ngroups,
     ldl_flt_drop,
     csr_ten_rst,
     csr_ten_in_rst,
@@ -87,6 +89,7 @@ module mtr_ldl #(
   input wire gr_ldl_bank;
   input wire [CMEM_AW-1:0] gr_ldl_base;
   input wire [TAG_HSLOT_W-1:0] gr_ldl_hslot;
+  input wire [GROUP_W-1:0] gr_ldl_ngroups;
   input wire gr_ldl_drop;
 
   // FILTER BOUNDARY
@@ -113,6 +116,7 @@ module mtr_ldl #(
   output wire ldl_flt_bank;
   output wire [CMEM_AW-1:0] ldl_flt_base;
   output wire [TAG_HSLOT_W-1:0] ldl_flt_hslot;
+  output wire [GROUP_W-1:0] ldl_flt_ngroups;
   output wire ldl_flt_drop;
 
   // SOFT RESET AND H BUFFER RELEASE
@@ -195,6 +199,7 @@ module mtr_ldl #(
   reg                  tag_bank;
   reg  [  CMEM_AW-1:0] tag_base;
   reg  [          1:0] tag_hslot;
+  reg  [  GROUP_W-1:0] tag_ngroups;
 
   // PER LAYER RESULTS
   reg  [    ENT_W-1:0] piv_d                                [    0:LAY-1];
@@ -630,6 +635,7 @@ module mtr_ldl #(
       tag_bank   <= gr_ldl_bank;
       tag_base   <= gr_ldl_base;
       tag_hslot  <= gr_ldl_hslot;
+      tag_ngroups <= gr_ldl_ngroups;
     end
   end
 
@@ -665,6 +671,7 @@ module mtr_ldl #(
   assign ldl_flt_bank      = tag_bank;
   assign ldl_flt_base      = tag_base;
   assign ldl_flt_hslot     = tag_hslot;
+  assign ldl_flt_ngroups   = tag_ngroups;
   assign ldl_flt_drop      = drop_now;
 
   // FLOOR COUNTER AND EVENT

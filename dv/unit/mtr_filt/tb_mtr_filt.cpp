@@ -23,6 +23,7 @@ constexpr int kTen = 4;
 constexpr int kRecWords = 3 * kAnt / 8 + 1;
 constexpr int kCmemW = 64 * kLay;
 constexpr int kCmemDepth = 8 * kAnt * kLay;
+constexpr int kSideWords = (3 * kLay + 7) / 8;
 constexpr int kGroupBudget = 300;
 constexpr uint64_t kWatchdog = 200000;
 
@@ -71,6 +72,8 @@ struct Group {
   bool dropped = false;  // its tenant is reset right after its last beat, nothing may be written
   int kind = mtr::KIND_MMSE;
   uint32_t zf_power = 0;
+  int ngroups = 1;
+  int side_addr = 0;  // ADMM side slot
   uint32_t rho = 0;
   uint32_t floor = 0;
   mtr::CMat h;         // masked
@@ -96,7 +99,7 @@ mtr::CMat channel(mtr::Rng& rng, double scale, bool twins) {
 // A ZF group is regularized with the alpha of its sigma^2 and P in place of rho.
 Group make_group(mtr::Rng& rng, const std::string& name, int tenant, int jid, int index, bool last,
                  int layers, unsigned mask, int base, bool twins, uint32_t rho, uint32_t floor,
-                 int kind = mtr::KIND_MMSE, uint32_t zf_sigma2 = 0, uint32_t zf_power = 0) {
+                 int kind = mtr::KIND_MMSE, uint32_t zf_sigma2 = 0, uint32_t zf_power = 0, int ngroups = 1) {
   const mtr::Sizes sz = sizes();
   Group g;
   g.name = name;
@@ -122,6 +125,10 @@ Group make_group(mtr::Rng& rng, const std::string& name, int tenant, int jid, in
   params.mask = mask;
   params.rho = g.rho;
   params.zf_power = zf_power;
+  g.ngroups = ngroups;
+  g.side_addr = (base + kRecWords * ngroups + kSideWords * index) & (kCmemDepth - 1);
+  params.admm_slot = index;
+  params.side_addr = g.side_addr;
   g.expect = mtr::filt(sz, g.ldl, raw, params);
   return g;
 }
@@ -319,8 +326,29 @@ int main(int argc, char** argv) {
     int nfloor = 0;
     for (int g = 0; g < ngroups; ++g) {
       Group grp = make_group(rng, "zf" + std::to_string(job) + "/g" + std::to_string(g), tenant, jid, g,
-                             g == ngroups - 1, layers, mask, (kCmemDepth / 4) * tenant + kCmemDepth / 32, false, 0,
+                             g == ngroups - 1, layers, mask, (kCmemDepth / 4) * tenant + 3 * kRecWords, false, 0,
                              (job == 2) ? (1u << 24) : 0u, mtr::KIND_ZF, sigma2, power);
+      if (grp.ldl.floor_hit) ++nfloor;
+      groups.push_back(grp);
+    }
+    expect_done.push_back(Done{tenant, jid, nfloor, false});
+    jid = (jid + 1) % 16;
+  }
+
+  // ADMM jobs: matched filter coefficients, A^-1 side slot after the bank's records, T_k variance.
+  for (int job = 0; job < 3; ++job) {
+    const int tenant = (job + 1) % kTen;
+    const int ngroups = 1 + rng.below(3);
+    const int layers = (job == 0) ? kLay : 1 + rng.below(kLay);
+    const unsigned mask = (job == 2) ? 0xAu : 0xFu;
+    const uint32_t rho = 1u << (6 + rng.below(14));
+    const uint32_t floor = (job == 1) ? (1u << 26) : 0u;
+    const int base = (kCmemDepth / 4) * tenant + kCmemDepth / 8 + 3 * kRecWords;
+    int nfloor = 0;
+    for (int g = 0; g < ngroups; ++g) {
+      Group grp = make_group(rng, "admm" + std::to_string(job) + "/g" + std::to_string(g), tenant, jid, g,
+                             g == ngroups - 1, layers, mask, base, job == 1, rho, floor, mtr::KIND_ADMM, 0, 0,
+                             ngroups);
       if (grp.ldl.floor_hit) ++nfloor;
       groups.push_back(grp);
     }
@@ -332,7 +360,7 @@ int main(int argc, char** argv) {
   // reset job waits until every earlier job is done, so that only its own group is in flight.
   const size_t jobs_before_reset = expect_done.size();
   {
-    Group grp = make_group(rng, "reset/g0", 2, jid, 0, true, kLay, 0xF, (kCmemDepth / 4) * 2 + kCmemDepth / 16,
+    Group grp = make_group(rng, "reset/g0", 2, jid, 0, true, kLay, 0xF, (kCmemDepth / 4) * 2 + 6 * kRecWords,
                            false, 1u << 10, 0);
     grp.dropped = true;
     groups.push_back(grp);
@@ -340,7 +368,7 @@ int main(int argc, char** argv) {
     int nfloor = 0;
     for (int g = 0; g < 2; ++g) {
       Group next = make_group(rng, "after reset/g" + std::to_string(g), 2, jid, g, g == 1, 1 + rng.below(kLay), 0xF,
-                              (kCmemDepth / 4) * 2 + kCmemDepth / 16 + kRecWords, false, 1u << 11, 0);
+                              (kCmemDepth / 4) * 2 + 7 * kRecWords, false, 1u << 11, 0);
       if (next.ldl.floor_hit) ++nfloor;
       groups.push_back(next);
     }
@@ -349,10 +377,13 @@ int main(int argc, char** argv) {
   }
   const size_t throughput_first = groups.size();
   const int throughput_groups = 8;
+  // The rate bank of the layout build has no room for a side area.
+  const bool rate_admm = kLay >= 16;
   for (int g = 0; g < throughput_groups; ++g) {
     Group grp = make_group(rng, "rate/g" + std::to_string(g), 1, jid, g, g == throughput_groups - 1,
                            kLay, full_mask, kCmemDepth / 4 + kCmemDepth / 8, false, 1u << 12, 0,
-                           (g & 1) ? mtr::KIND_ZF : mtr::KIND_MMSE, 1u << 14, 1u << 28);
+                           (g % 3 == 1) ? mtr::KIND_ZF : ((g % 3 == 2 && rate_admm) ? mtr::KIND_ADMM : mtr::KIND_MMSE), 1u << 14,
+                           1u << 28, throughput_groups);
     groups.push_back(grp);
   }
   {
@@ -369,6 +400,8 @@ int main(int argc, char** argv) {
   dut->csr_ten_rst = 0;
   dut->csr_ten_in_rst = 0;
   for (int i = 0; i < kTen; ++i) dut->csr_cfg_zf_power[i] = 0;
+  for (int i = 0; i < kTen; ++i) dut->csr_cfg_auto_thr[i] = 0;
+  dut->csr_cfg_admm_budget = 0;
   dut->flt_cm_wr_ready = 0;
   dut->cm_flt_fault = 0;
   dut->eval();
@@ -446,6 +479,7 @@ int main(int argc, char** argv) {
       dut->ldl_flt_group = g.index;
       dut->ldl_flt_lastg = g.last;
       dut->ldl_flt_kind = g.kind;
+      dut->ldl_flt_ngroups = g.ngroups;
       set_bits(dut->csr_cfg_zf_power, 32 * g.tenant, 32, g.zf_power);
       dut->ldl_flt_layers = g.layers;
       dut->ldl_flt_mask = g.mask;
@@ -553,6 +587,18 @@ int main(int argc, char** argv) {
              "\n  expect " + g.expect.words[w].hex());
       }
       ++words_checked;
+    }
+    for (size_t w = 0; w < g.expect.side.size(); ++w) {
+      const int addr = (g.side_addr + static_cast<int>(w)) & (kCmemDepth - 1);
+      auto it = written.find(addr);
+      if (it == written.end()) {
+        fail(g.name + " side word " + std::to_string(w) + " never written");
+      } else if (it->second != g.expect.side[w]) {
+        fail(g.name + " side word " + std::to_string(w) + "\n  got    " + it->second.hex() + "\n  expect " +
+             g.expect.side[w].hex());
+      } else {
+        ++words_checked;
+      }
     }
   }
 
