@@ -265,7 +265,8 @@ the group's layer count, and of masked antennas, are zero.
      - signed exponent of the v fields
    * - [63:48]
      - side slot
-     - ADMM inverse slot of the group, zero for other kinds
+     - absolute cmem word address of the ADMM side slot, zero for other
+       kinds
    * - [64 + 32k +: 16]
      - mu_k
      - gain of layer k, unsigned Q1.15
@@ -293,4 +294,5 @@ side area + ``SIDE_WORDS`` x s and holds the full A^-1 matrix of one group as
 ``LAY`` x ``LAY`` 12-bit complex entries, entry (i, j) at index n = i x
 ``LAY`` + j in bits [24n +: 24]. An ADMM bank has one slot per group (slot g
 for group g), an AUTO bank as many as the tenant's ADMM budget, assigned in
-group order to the groups that choose ADMM. ADMM records are not built yet.
+group order to the groups that choose ADMM. The slot contents and the header
+fields of an ADMM record are defined in the ADMM detection section.

@@ -134,7 +134,7 @@ ready handshake. It leaves at most 10 cycles after the last row is taken.
      - N(rho), N(floor) saturated
    * - gr_ldl_tenant, gr_ldl_jid, gr_ldl_group, gr_ldl_lastg,
        gr_ldl_kind, gr_ldl_layers, gr_ldl_mask, gr_ldl_bank, gr_ldl_base,
-       gr_ldl_hslot
+       gr_ldl_hslot, gr_ldl_ngroups
      - as the group tag
      - group tag
    * - gr_ldl_drop
@@ -228,6 +228,9 @@ tenant's job at row 0.
    * - hslot
      - 2
      - H buffer slot
+   * - ngroups
+     - 8
+     - ``sch_gr_est_ngroups`` of the job, G, for the ADMM side area
 
 LDL and inversion
 ~~~~~~~~~~~~~~~~~
@@ -345,7 +348,7 @@ ready handshake. Group fields are constant on all beats of the group.
      - group floored
    * - ldl_flt_tenant, ldl_flt_jid, ldl_flt_group, ldl_flt_lastg,
        ldl_flt_kind, ldl_flt_layers, ldl_flt_mask, ldl_flt_bank,
-       ldl_flt_base, ldl_flt_hslot
+       ldl_flt_base, ldl_flt_hslot, ldl_flt_ngroups
      - as the group tag
      - group tag
    * - ldl_flt_drop

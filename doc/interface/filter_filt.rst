@@ -220,7 +220,8 @@ the interval of 300 cycles.
 Header and record
 ^^^^^^^^^^^^^^^^^
 
-The header (layout in the cmem section) of an MMSE record gets kind
+The header (layout in the cmem section) of an MMSE record, which is also the
+record of an AUTO group built as MMSE, gets kind
 ``KIND_MMSE``, the shift, L, the floor bit (``ldl_flt_floor``), vexp, side
 slot zero and the mu and v fields. A ZF record gets kind ``KIND_ZF``, its
 shift, L and the floor bit, with vexp, side slot and every mu and v field
@@ -230,9 +231,49 @@ one write per word. Words 1 to ``REC_CWORDS`` go first in order and the
 header (word 0) goes last, because the noise term needs every coefficient of
 the group. No reader takes a record before its EST job is done.
 
-ADMM and AUTO records are built as MMSE records for now. A group of an
-ADMM or AUTO job therefore gets an MMSE record and record kind
-``KIND_MMSE``.
+ADMM record and AUTO choice
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+An ADMM record is built as the ADMM detection section defines it. Every
+quantity it needs is already in the filter: the masked H rows, E, N(rho),
+U with its exponent b, and T_k of the gain step. The build works as follows:
+
+* The product stage multiplies the identity (U[k][k] = 1 for k < L, zero
+  elsewhere) in place of U, so F is exactly the matched filter conj(H[a][k])
+  and bF is its bit length. The coefficient step then runs with c' = 12 - E.
+* While the product stage reads the rows of U, a side-slot unit finds bT over
+  the upper triangle in a first pass and quantizes U to the tile
+  coefficients in a second pass, which needs at least two antenna quads and
+  so works at both sizes.
+* The variance exponent step takes V_k = T_k << 32, and the header gets kind
+  ``KIND_ADMM``, tshift, the absolute side slot address, mu_k = 32768 for
+  k < L and beta = N(rho).
+* The ``TREC_WORDS`` side slot words are written after the coefficient words
+  and before the header, so the header is still the last word of the record.
+
+The side slot of a group with slot index s starts at
+``ldl_flt_base`` + ``REC_WORDS`` x G + ``TREC_WORDS`` x s, modulo
+``CMEM_DEPTH``, where G is the group count of the job carried in the tag. A
+group of an ADMM job has s = g, its group index.
+
+A group of an AUTO job is built as ADMM or as MMSE, decided when
+``mtr_filt`` takes its row 0. Each tenant keeps a count n of its AUTO groups
+built as ADMM, taken as zero for group 0 of a job. With d_min =
+``ldl_flt_minpiv``, thr the tenant's ``csr_cfg_auto_thr`` and budget its
+``csr_cfg_admm_budget``, both taken in the same cycle, the group is ADMM when
+
+   d_min x 2^E < thr x 2^22   and   n < budget,
+
+compared exactly. This is the minimum pivot in LSB^2 of y against the
+threshold. An ADMM group takes slot index s = n and the count becomes n + 1.
+An MMSE group leaves the count at n. Because groups reach ``mtr_filt`` in
+order, slots are assigned in group order and never wait on another tenant.
+In the cycle after the decision ``flt_csr_auto_valid`` pulses with
+``flt_csr_auto_tenant``, ``flt_csr_auto_bank`` (the group's bank) and
+``flt_csr_auto_admm`` (high for ADMM).
+
+The six side words raise the worst interval between two records to 289
+cycles at full size (``make test-mtr_filt``), inside the 300 of the filter.
 
 Handshakes and completion
 ^^^^^^^^^^^^^^^^^^^^^^^^^
