@@ -273,7 +273,8 @@ struct Bench {
     if (static_cast<int>(d.gr_ldl_tenant) != g.tenant || static_cast<int>(d.gr_ldl_group) != g.group ||
         static_cast<int>(d.gr_ldl_jid) != j.jid || d.gr_ldl_lastg != (g.group == j.ngroups - 1) ||
         static_cast<int>(d.gr_ldl_kind) != j.kind || static_cast<int>(d.gr_ldl_layers) != j.layers ||
-        d.gr_ldl_mask != j.mask || d.gr_ldl_bank != j.bank || static_cast<int>(d.gr_ldl_base) != j.base)
+        d.gr_ldl_mask != j.mask || d.gr_ldl_bank != j.bank || static_cast<int>(d.gr_ldl_base) != j.base ||
+        static_cast<int>(d.gr_ldl_ngroups) != j.ngroups || d.gr_ldl_drop)
       fail(tag + " group tag");
     reads.push_back(Taken{g, static_cast<int>(d.gr_ldl_hslot)});
   }

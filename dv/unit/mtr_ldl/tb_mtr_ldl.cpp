@@ -107,6 +107,7 @@ void drive_case(Vmtr_ldl& dut, const Case& c) {
   dut.gr_ldl_bank = c.jid & 1;
   dut.gr_ldl_base = (c.group * 25) & ((8 * kAnt * kLay) - 1);
   dut.gr_ldl_hslot = c.group & 3;
+  dut.gr_ldl_ngroups = (c.group + 1) & 0xFF;
 }
 
 void check_beat(Bench& b, const Case& c, int row) {
@@ -151,6 +152,8 @@ void check_beat(Bench& b, const Case& c, int row) {
   expect("bank", dut.ldl_flt_bank, c.jid & 1);
   expect("base", dut.ldl_flt_base, (c.group * 25) & ((8 * kAnt * kLay) - 1));
   expect("hslot", dut.ldl_flt_hslot, c.group & 3);
+  expect("ngroups", dut.ldl_flt_ngroups, (c.group + 1) & 0xFF);
+  expect("drop", dut.ldl_flt_drop, 0);
 }
 
 // Runs the cases in order. ready_pct is the chance of flt_ldl_ready per cycle, gap_pct the chance
