@@ -74,6 +74,9 @@ struct Group {
   uint32_t zf_power = 0;
   int ngroups = 1;
   int side_addr = 0;  // ADMM side slot
+  uint32_t auto_thr = 0;
+  int auto_budget = 0;
+  bool auto_admm = false;
   uint32_t rho = 0;
   uint32_t floor = 0;
   mtr::CMat h;         // masked
@@ -99,7 +102,8 @@ mtr::CMat channel(mtr::Rng& rng, double scale, bool twins) {
 // A ZF group is regularized with the alpha of its sigma^2 and P in place of rho.
 Group make_group(mtr::Rng& rng, const std::string& name, int tenant, int jid, int index, bool last,
                  int layers, unsigned mask, int base, bool twins, uint32_t rho, uint32_t floor,
-                 int kind = mtr::KIND_MMSE, uint32_t zf_sigma2 = 0, uint32_t zf_power = 0, int ngroups = 1) {
+                 int kind = mtr::KIND_MMSE, uint32_t zf_sigma2 = 0, uint32_t zf_power = 0, int ngroups = 1,
+                 int* auto_used = nullptr, uint32_t auto_thr = 0, int auto_budget = 0) {
   const mtr::Sizes sz = sizes();
   Group g;
   g.name = name;
@@ -126,8 +130,17 @@ Group make_group(mtr::Rng& rng, const std::string& name, int tenant, int jid, in
   params.rho = g.rho;
   params.zf_power = zf_power;
   g.ngroups = ngroups;
-  g.side_addr = (base + kRecWords * ngroups + kSideWords * index) & (kCmemDepth - 1);
-  params.admm_slot = index;
+  int slot = index;
+  if (kind == mtr::KIND_AUTO) {
+    g.auto_thr = auto_thr;
+    g.auto_budget = auto_budget;
+    g.auto_admm = mtr::filt_auto_choose(g.ldl, auto_thr, *auto_used, auto_budget);
+    slot = *auto_used;
+    if (g.auto_admm) ++*auto_used;
+    params.auto_use_admm = g.auto_admm;
+  }
+  g.side_addr = (base + kRecWords * ngroups + kSideWords * slot) & (kCmemDepth - 1);
+  params.admm_slot = slot;
   params.side_addr = g.side_addr;
   g.expect = mtr::filt(sz, g.ldl, raw, params);
   return g;
@@ -288,10 +301,13 @@ int main(int argc, char** argv) {
   // Random jobs over four tenants, then a back-to-back run of full groups for the throughput check.
   std::vector<Group> groups;
   std::vector<Done> expect_done;
+  // +auto runs only AUTO jobs, whose expected choices come from the model's AUTO rule.
+  const char* auto_arg = context->commandArgsPlusMatch("auto");
+  const bool auto_run = auto_arg && *auto_arg;
   const unsigned full_mask = (kAnt >= 64) ? 0xF : 0xF;
   int jid = 0;
   // Job 10 is two identical users with the second pivot raised to the floor.
-  for (int job = 0; job < 11; ++job) {
+  for (int job = 0; job < (auto_run ? 0 : 11); ++job) {
     const int tenant = job % kTen;
     const int ngroups = 1 + rng.below(3);
     const int layers = (job % 3 == 0 || job == 10) ? kLay : 1 + rng.below(kLay);
@@ -316,7 +332,7 @@ int main(int argc, char** argv) {
     jid = (jid + 1) % 16;
   }
   // ZF precoder jobs with powers and noise from small to full scale.
-  for (int job = 0; job < 4; ++job) {
+  for (int job = 0; job < (auto_run ? 0 : 4); ++job) {
     const int tenant = (job * 3) % kTen;
     const int ngroups = 1 + rng.below(3);
     const int layers = (job == 0) ? kLay : 1 + rng.below(kLay);
@@ -336,7 +352,7 @@ int main(int argc, char** argv) {
   }
 
   // ADMM jobs: matched filter coefficients, A^-1 side slot after the bank's records, T_k variance.
-  for (int job = 0; job < 3; ++job) {
+  for (int job = 0; job < (auto_run ? 0 : 3); ++job) {
     const int tenant = (job + 1) % kTen;
     const int ngroups = 1 + rng.below(3);
     const int layers = (job == 0) ? kLay : 1 + rng.below(kLay);
@@ -359,7 +375,7 @@ int main(int argc, char** argv) {
   // Soft reset of tenant 2 after the last beat of a one-group job, then a clean job of tenant 2. The
   // reset job waits until every earlier job is done, so that only its own group is in flight.
   const size_t jobs_before_reset = expect_done.size();
-  {
+  if (!auto_run) {
     Group grp = make_group(rng, "reset/g0", 2, jid, 0, true, kLay, 0xF, (kCmemDepth / 4) * 2 + 6 * kRecWords,
                            false, 1u << 10, 0);
     grp.dropped = true;
@@ -376,7 +392,7 @@ int main(int argc, char** argv) {
     jid = (jid + 1) % 16;
   }
   const size_t throughput_first = groups.size();
-  const int throughput_groups = 8;
+  const int throughput_groups = auto_run ? 0 : 8;
   // The rate bank of the layout build has no room for a side area.
   const bool rate_admm = kLay >= 16;
   for (int g = 0; g < throughput_groups; ++g) {
@@ -386,11 +402,37 @@ int main(int argc, char** argv) {
                            1u << 28, throughput_groups);
     groups.push_back(grp);
   }
-  {
+  if (throughput_groups > 0) {
     int nfloor = 0;
     for (size_t i = throughput_first; i < groups.size(); ++i) nfloor += groups[i].ldl.floor_hit;
     expect_done.push_back(Done{1, jid, nfloor, false});
   }
+
+  // AUTO jobs: every pivot under the threshold with a budget of two, none under it, a threshold
+  // inside the pivot range, and a budget of zero.
+  std::vector<int> expect_auto;  // tenant * 2 + admm, in group order
+  for (int job = 0; job < (auto_run ? 6 : 0); ++job) {
+    const int tenant = job % kTen;
+    const int ngroups = 3 + rng.below(4);
+    const int layers = (job < 2) ? kLay : 1 + rng.below(kLay);
+    const uint32_t thr = (job == 0 || job == 3) ? 0xFFFFFFFFu : (job == 1) ? 0u
+                                                                          : static_cast<uint32_t>(1u << (16 + rng.below(14)));
+    const int budget = (job == 0) ? 2 : (job == 3) ? 0 : 1 + rng.below(4);
+    int used = 0;
+    int nfloor = 0;
+    for (int g = 0; g < ngroups; ++g) {
+      Group grp = make_group(rng, "auto" + std::to_string(job) + "/g" + std::to_string(g), tenant, jid, g,
+                             g == ngroups - 1, layers, 0xF, (kCmemDepth / 4) * tenant + (job >= kTen ? kCmemDepth / 8 : 0),
+                             (job == 4) && g == 1,
+                             1u << (8 + rng.below(12)), 0, mtr::KIND_AUTO, 0, 0, ngroups, &used, thr, budget);
+      if (grp.ldl.floor_hit) ++nfloor;
+      expect_auto.push_back(tenant * 2 + (grp.auto_admm ? 1 : 0));
+      groups.push_back(grp);
+    }
+    expect_done.push_back(Done{tenant, jid, nfloor, false});
+    jid = (jid + 1) % 16;
+  }
+  std::vector<int> got_auto;
 
   // RESET
   dut->clk = 0;
@@ -480,6 +522,9 @@ int main(int argc, char** argv) {
       dut->ldl_flt_lastg = g.last;
       dut->ldl_flt_kind = g.kind;
       dut->ldl_flt_ngroups = g.ngroups;
+      set_bits(dut->csr_cfg_auto_thr, 32 * g.tenant, 32, g.auto_thr);
+      dut->csr_cfg_admm_budget = (dut->csr_cfg_admm_budget & ~(0xFFu << (8 * g.tenant))) |
+                                 (static_cast<uint32_t>(g.auto_budget) << (8 * g.tenant));
       set_bits(dut->csr_cfg_zf_power, 32 * g.tenant, 32, g.zf_power);
       dut->ldl_flt_layers = g.layers;
       dut->ldl_flt_mask = g.mask;
@@ -542,6 +587,10 @@ int main(int argc, char** argv) {
           break;
         }
       }
+    }
+    if (dut->flt_csr_auto_valid) {
+      if (dut->flt_csr_auto_bank != 0) fail("AUTO pulse bank");
+      got_auto.push_back(static_cast<int>(dut->flt_csr_auto_tenant) * 2 + dut->flt_csr_auto_admm);
     }
     if (dut->flt_sch_est_done) {
       got_done.push_back(Done{static_cast<int>(dut->flt_sch_est_tenant),
@@ -646,9 +695,15 @@ int main(int argc, char** argv) {
     }
   }
 
+  // AUTO CHOICES
+  if (got_auto != expect_auto) {
+    fail("AUTO pulses: " + std::to_string(got_auto.size()) + " seen, " + std::to_string(expect_auto.size()) +
+         " expected, or a choice differs");
+  }
+
   // THROUGHPUT
   uint64_t worst = 0;
-  for (size_t i = throughput_first + 1; i < groups.size(); ++i) {
+  for (size_t i = throughput_first + 1; i < throughput_first + throughput_groups; ++i) {
     worst = std::max(worst, group_done_cycle[i] - group_done_cycle[i - 1]);
   }
   std::printf("records %d words checked, %zu jobs, %" PRIu64 " cycles, worst group interval %" PRIu64
