@@ -213,6 +213,12 @@ tenant 0 in the low bits). Every unit that needs a value takes it from here.
    * - csr_cfg_auto_thr
      - 32
      - AUTO threshold on the minimum pivot
+   * - csr_cfg_zf_sigma2, csr_cfg_zf_power
+     - 32 each
+     - ZF noise variance and total transmit power
+   * - csr_cfg_dl_gain
+     - ANT x 32
+     - per-antenna complex DL gain, Q2.14 I and Q
 
 Port contracts
 ~~~~~~~~~~~~~~
@@ -380,8 +386,22 @@ Downlink (``mtr_io``, ``mtr_apply``, ``mtr_dlout``)
     ``_status``. Report ``io_sch_dclosed_valid``, ``_tenant``, ``_jid``,
     ``_status``, sent when the job's last vector or its terminating vector is
     written to the FIFO.
-  * ``io_sch_dlq_room`` (``DLQ_AW`` + 1): free FIFO entries, counting writes
-    and reads up to the previous cycle.
+  * ``io_sch_dlq_room`` (``DLQ_AW`` + 1): free FIFO entries minus the entries
+    reserved for terminating vectors (one per open DL packet and one per
+    terminating entry a soft reset still owes), counting writes and reads up
+    to the previous cycle. A DL packet is opened only when the room is at
+    least one, so every packet can always be closed.
+  * ``io_sch_dclosed_*`` leave through a four-entry report queue, at the
+    earliest two cycles after the closing vector or term reached the FIFO.
+    A term and a last vector that close in one cycle are reported term
+    first.
+  * Every op of a batch has the path of the batch's first op, because the
+    swap at the first op decides how the coefficients are laid out on the
+    multipliers (the DL layout is the transpose of the UL one).
+  * DL reports and readback between ``mtr_csr`` and ``mtr_dlout``:
+    ``csr_dlo_rd_valid``, ``_tenant``, ``_sel``, ``_ant`` in the APB setup
+    cycle, ``dlo_csr_rd_data`` one cycle later, and the pulses
+    ``dlo_csr_report`` (with ``dlo_csr_report_jid``) and ``dlo_csr_clip``.
 
 As built
 --------
@@ -402,9 +422,14 @@ Pipelines
   records is 280 cycles at full size.
 * ``mtr_apply`` multiplies in four tiles, each one multiplier stage and an
   adder tree of at most two adder levels per stage, then adds the four tile
-  sums and rounds. A vector leaves 9 cycles after its op. ``mtr_demap``
-  needs 9 more cycles. Its per-layer parameters come from two ``mtr_recip``
-  lanes and are ready 18 cycles after the header at full size.
+  sums and rounds. A vector leaves 9 cycles after its op. Downlink and tile
+  results skip the cross-tile sum and leave 7 cycles after their op. Each
+  tile row has its own registered copy of the multiplier and adder-tree
+  enables, and the record header is registered before it goes to
+  ``mtr_demap`` and ``mtr_admm``, so no path crosses the unit from port to
+  port. ``mtr_demap`` needs 9 more cycles. Its per-layer parameters come
+  from two ``mtr_recip`` lanes and are ready 18 cycles after the header at
+  full size.
 * ``mtr_sched`` validates a push in a six-cycle pipeline and activates one
   queue head per cycle in round robin. Its issue stage chooses the next
   batch 30 ops before the current one ends, which covers the 25-cycle
@@ -450,3 +475,86 @@ Every array sits behind ``mtr_sram_1rw`` or ``mtr_sram_1r1w``.
 Descriptor queues (16 x 96 bits per tenant) are ``mtr_fifo`` instances and
 the completion queues are flops, because several completions of one tenant
 can land in one cycle.
+
+Ingress backlog
+~~~~~~~~~~~~~~~
+
+We bound the antenna and layer ring occupancy of one tenant T from the wait
+bound of the scheduling rules. T is within its reservation, so every batch
+of T is reserved, and its vectors arrive at no more than its peak rate r_T
+(vectors per cycle) over any window of the length used below.
+
+* A batch of T becomes ready when its last vector is in the ring. It is
+  chosen within W = (TEN + 1) x TURN + A cycles and its last op pops within
+  a further TURN + 48 cycles, one vector per cycle. A is the tile-op time in
+  the wait, at most 96 x (3 TEN - 1).
+* Between two choices of T every other tenant gets at most one batch, so
+  while T has reserved work it is served at least one batch of up to 48
+  vectors per round of TEN x TURN cycles plus tile ops. If r_T x TEN x TURN
+  is at most 48, T's arrivals during a round fit in one batch and the ring
+  never holds more than the waiting batch, the one being filled and what
+  arrives during the wait:
+
+  B_T = 2 x 48 + r_T x (W + TURN)
+
+Only tenants with work take part in the round robin, so TEN can be read as
+the number of enabled tenants. At the full size (TURN = 48) and four
+tenants, W + TURN is 288 cycles without ADMM load and 1,344 with the largest
+tile-op time. The round condition then holds for r_T up to 0.25 vectors per
+cycle, that is for four tenants of 50 MHz (r_T = 0.195, together 0.78).
+With two tenants W + TURN is 192 cycles and the condition holds up to 0.5,
+which covers two 100 MHz carriers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - load
+     - B_T
+     - four tenants
+     - antenna ring (2,048)
+     - layer ring (512)
+   * - four 50 MHz tenants, MMSE and ZF only
+     - 153
+     - 612
+     - fits
+     - does not fit
+   * - four 50 MHz tenants, largest ADMM tile load
+     - 359
+     - 1,436
+     - fits
+     - does not fit
+   * - two 100 MHz tenants, MMSE and ZF only
+     - 171
+     - 342
+     - fits
+     - fits
+
+A 100 MHz tenant (r_T = 0.39) beside three others does not meet the round
+condition, and the bound above does not cover it. Its backlog is then
+limited only by the other tenants' real load (the sum of the rates stays at
+or below 0.78, so the array catches up), which we have not turned into a
+closed bound.
+
+The antenna memory (``AING_DEPTH`` 2,048) is sized for the four-tenant
+worst case. The layer memory (``LING_DEPTH`` 512) is not: it holds the
+two-tenant case and four tenants with DL batches of at most 24 vectors, but
+four tenants with 48-vector DL batches need up to 612 entries without ADMM
+load.
+
+The host page checks ``AING_SIZE`` >= 96 + ceil(RATE x BACKLOG_CYCLES / 256),
+which is B_T with W + TURN replaced by ``BACKLOG_CYCLES``. The default of
+2,048 cycles covers the largest W + TURN (1,344), so the check is sized from
+the bound as long as software keeps ``BACKLOG_CYCLES`` at or above W + TURN
+for its tenant count. The layer partition has no such check. It needs the
+same rule on ``LING_SIZE`` in the enable check of ``rtl/csr/mtr_csr.v``,
+next to the antenna rule:
+
+.. code-block:: verilog
+
+   if ({14'd0, host_ling_size[t*LIB_W+:LIB_W]} < host_need[t*24+:24]) begin
+     chk_ok = 1'b0;
+   end
+
+With the default ``BACKLOG_CYCLES`` this refuses a 100 MHz DL tenant
+(896 entries), so software sets ``BACKLOG_CYCLES`` to W + TURN of its
+configuration (288 without ADMM load at four tenants).

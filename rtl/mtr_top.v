@@ -421,22 +421,31 @@ module mtr_top #(
   wire [LVEC_W-1:0] ap_dm_x;
 
   // MTR_APPLY
-  // Read by mtr_sched, mtr_demap, mtr_admm and mtr_dlout as their ports are added.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire ap_sch_pf_tready;
-  wire [1:0] ap_sch_pf_kind;
   wire ap_dm_hdr_aslot;
   wire ap_dm_busy_next;
-  wire ap_dl_valid;
-  wire [OPM_W-1:0] ap_dl_meta;
-  wire [AVEC_W-1:0] ap_dl_y;
   wire ap_adm_valid;
   wire [ADM_TAG_W-1:0] ap_adm_tag;
   wire [TVEC_W-1:0] ap_adm_x;
+  // Read by mtr_sched and mtr_dlout once their ports are connected.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire ap_sch_pf_tready;
+  wire [1:0] ap_sch_pf_kind;
+  wire ap_dl_valid;
+  wire [OPM_W-1:0] ap_dl_meta;
+  wire [AVEC_W-1:0] ap_dl_y;
   /* verilator lint_on UNUSEDSIGNAL */
   wire dm_io_valid;
   wire [OPM_W-1:0] dm_io_meta;
   wire [LLR_VEC_W-1:0] dm_io_llr;
+
+  // MTR_SCHED, ADMM BATCHES
+  wire sch_ap_pf_aslot;
+  wire sch_adm_start_valid;
+  wire [TEN_W-1:0] sch_adm_start_tenant;
+  wire sch_adm_start_aslot;
+  wire [ITER_W-1:0] sch_adm_start_iter;
+  wire [BATCH_W-1:0] sch_adm_start_nvec;
+  wire [OPM_W-1:0] sch_adm_start_meta;
 
   // MTR_ADMM
   // The scheduler, array and register ports that read these are not connected yet.
@@ -538,8 +547,7 @@ module mtr_top #(
       .io_csr_host_lockstep(io_csr_host_lockstep),
       .gr_csr_rank_valid  (gr_csr_rank_valid),
       .gr_csr_rank        (gr_csr_rank),
-      // driven by mtr_admm
-      .adm_csr_cnt_iter   ({TEN{1'b0}}),
+      .adm_csr_cnt_iter   (adm_csr_cnt_iter),
       // driven by mtr_filt
       .flt_csr_auto_valid (flt_csr_auto_valid),
       .flt_csr_auto_tenant(flt_csr_auto_tenant),
@@ -691,10 +699,9 @@ module mtr_top #(
       .csr_ten_rst       (csr_ten_rst),
       .csr_ten_in_rst    (csr_ten_in_rst),
       .csr_cfg_dl_gain   (csr_cfg_dl_gain),
-      // driven by mtr_apply
-      .ap_dl_valid       (1'b0),
-      .ap_dl_meta        ({OPM_W{1'b0}}),
-      .ap_dl_y           ({AVEC_W{1'b0}}),
+      .ap_dl_valid       (ap_dl_valid),
+      .ap_dl_meta        (ap_dl_meta),
+      .ap_dl_y           (ap_dl_y),
       .dlo_io_valid      (dlo_io_valid),
       .dlo_io_meta       (dlo_io_meta),
       .dlo_io_vec        (dlo_io_vec),
@@ -831,12 +838,23 @@ module mtr_top #(
       .sch_ap_pf_valid     (sch_ap_pf_valid),
       .sch_ap_pf_tenant    (sch_ap_pf_tenant),
       .sch_ap_pf_addr      (sch_ap_pf_addr),
+      .sch_ap_pf_aslot     (sch_ap_pf_aslot),
       .ap_sch_pf_ready     (ap_sch_pf_ready),
+      .ap_sch_pf_tready    (ap_sch_pf_tready),
       .ap_sch_pf_done      (ap_sch_pf_done),
       .ap_sch_pf_fault     (ap_sch_pf_fault),
+      .ap_sch_pf_kind      (ap_sch_pf_kind),
       .sch_ap_pf_drop      (sch_ap_pf_drop),
       .sch_ap_op_valid     (sch_ap_op_valid),
-      .sch_ap_op_meta      (sch_ap_op_meta)
+      .sch_ap_op_meta      (sch_ap_op_meta),
+      .sch_adm_start_valid (sch_adm_start_valid),
+      .sch_adm_start_tenant(sch_adm_start_tenant),
+      .sch_adm_start_aslot (sch_adm_start_aslot),
+      .sch_adm_start_iter  (sch_adm_start_iter),
+      .sch_adm_start_nvec  (sch_adm_start_nvec),
+      .sch_adm_start_meta  (sch_adm_start_meta),
+      .adm_sch_slot_busy   (adm_sch_slot_busy),
+      .adm_sch_tile_next   (adm_sch_tile_next)
   );
 
   // GRAM
@@ -1105,13 +1123,12 @@ module mtr_top #(
       .LAY(LAY),
       .TEN(TEN)
   ) u_apply (
-      .clk             (clk),
-      .rst_n           (rst_n_sync),
-      .sch_ap_pf_valid (sch_ap_pf_valid),
-      .sch_ap_pf_tenant(sch_ap_pf_tenant),
+      .clk              (clk),
+      .rst_n            (rst_n_sync),
+      .sch_ap_pf_valid  (sch_ap_pf_valid),
+      .sch_ap_pf_tenant (sch_ap_pf_tenant),
       .sch_ap_pf_addr   (sch_ap_pf_addr),
-      // driven by mtr_sched
-      .sch_ap_pf_aslot  (1'b0),
+      .sch_ap_pf_aslot  (sch_ap_pf_aslot),
       .ap_sch_pf_ready  (ap_sch_pf_ready),
       .ap_sch_pf_tready (ap_sch_pf_tready),
       .ap_sch_pf_done   (ap_sch_pf_done),
@@ -1121,16 +1138,11 @@ module mtr_top #(
       .sch_ap_op_valid  (sch_ap_op_valid),
       .sch_ap_op_meta   (sch_ap_op_meta),
       .io_ap_vec        (io_ap_vec),
-      // driven by mtr_io
-      .io_ap_lvec       ({LVEC_W{1'b0}}),
-      // driven by mtr_admm
-      .adm_ap_tile_valid(1'b0),
-      // driven by mtr_admm
-      .adm_ap_tile_first(1'b0),
-      // driven by mtr_admm
-      .adm_ap_tile_tag  ({ADM_TAG_W{1'b0}}),
-      // driven by mtr_admm
-      .adm_ap_u         ({TVEC_W{1'b0}}),
+      .io_ap_lvec       (io_ap_lvec),
+      .adm_ap_tile_valid(adm_ap_tile_valid),
+      .adm_ap_tile_first(adm_ap_tile_first),
+      .adm_ap_tile_tag  (adm_ap_tile_tag),
+      .adm_ap_u         (adm_ap_u),
       .ap_cm_rd_valid   (ap_cm_rd_valid),
       .ap_cm_rd_tenant  (ap_cm_rd_tenant),
       .ap_cm_rd_addr    (ap_cm_rd_addr),
@@ -1186,18 +1198,12 @@ module mtr_top #(
   ) u_admm (
       .clk                 (clk),
       .rst_n               (rst_n_sync),
-      // driven by mtr_sched
-      .sch_adm_start_valid (1'b0),
-      // driven by mtr_sched
-      .sch_adm_start_tenant({TEN_W{1'b0}}),
-      // driven by mtr_sched
-      .sch_adm_start_aslot (1'b0),
-      // driven by mtr_sched
-      .sch_adm_start_iter  ({ITER_W{1'b0}}),
-      // driven by mtr_sched
-      .sch_adm_start_nvec  ({BATCH_W{1'b0}}),
-      // driven by mtr_sched
-      .sch_adm_start_meta  ({OPM_W{1'b0}}),
+      .sch_adm_start_valid (sch_adm_start_valid),
+      .sch_adm_start_tenant(sch_adm_start_tenant),
+      .sch_adm_start_aslot (sch_adm_start_aslot),
+      .sch_adm_start_iter  (sch_adm_start_iter),
+      .sch_adm_start_nvec  (sch_adm_start_nvec),
+      .sch_adm_start_meta  (sch_adm_start_meta),
       .adm_sch_slot_busy   (adm_sch_slot_busy),
       .adm_sch_tile_next   (adm_sch_tile_next),
       .adm_ap_tile_valid   (adm_ap_tile_valid),
