@@ -548,7 +548,6 @@ module mtr_top #(
       .gr_csr_rank_valid  (gr_csr_rank_valid),
       .gr_csr_rank        (gr_csr_rank),
       .adm_csr_cnt_iter   (adm_csr_cnt_iter),
-      // driven by mtr_filt
       .flt_csr_auto_valid (flt_csr_auto_valid),
       .flt_csr_auto_tenant(flt_csr_auto_tenant),
       .flt_csr_auto_bank  (flt_csr_auto_bank),
@@ -882,10 +881,8 @@ module mtr_top #(
       .sch_gr_est_jid     (sch_gr_est_jid),
       .csr_cfg_rho        (csr_cfg_rho),
       .csr_cfg_floor      (csr_cfg_floor),
-      // driven by mtr_csr
-      .csr_cfg_zf_sigma2  ({(TEN * 32) {1'b0}}),
-      // driven by mtr_csr
-      .csr_cfg_zf_power   ({(TEN * 32) {1'b0}}),
+      .csr_cfg_zf_sigma2  (csr_cfg_zf_sigma2),
+      .csr_cfg_zf_power   (csr_cfg_zf_power),
       .csr_ten_rst        (csr_ten_rst),
       .csr_ten_in_rst     (csr_ten_in_rst),
       .gr_ldl_valid       (gr_ldl_valid),
@@ -1029,8 +1026,7 @@ module mtr_top #(
       .flt_csr_auto_admm  (flt_csr_auto_admm),
       .csr_ten_rst        (csr_ten_rst),
       .csr_ten_in_rst     (csr_ten_in_rst),
-      // driven by mtr_csr
-      .csr_cfg_zf_power   ({(TEN * 32) {1'b0}}),
+      .csr_cfg_zf_power   (csr_cfg_zf_power),
       .flt_gr_hb_re       (flt_gr_hb_re),
       .flt_gr_hb_raddr    (flt_gr_hb_raddr),
       .gr_flt_hb_rdata    (gr_flt_hb_rdata),
