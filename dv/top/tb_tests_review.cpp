@@ -373,10 +373,11 @@ void test_four_tenants(Env& env) { run_four_tenants(env, false); }
 void test_four_tenants_admm(Env& env) { run_four_tenants(env, true); }
 
 // BATCH WAITS AGAINST THE RESERVED-SHARE BOUND WITH DEFICIT CLASSES
-// Tenant 0 delivers each symbol late and at one vector per cycle, so its work
-// of two symbols meets in one interval and part of it runs in the slack class.
-// Tenants 1 to 3 stay well inside their reservations, and every batch of theirs
-// must leave llr_m within the model's bound for reserved work.
+// Tenant 0 delivers the vectors of symbol 0 only in interval 1, together with
+// those of symbol 1, at one vector per cycle. Interval 1 then holds twice its
+// reservation of ready work, and about half of it can only run in the slack
+// class. Tenants 1 to 3 stay well inside their reservations, and every batch
+// of theirs must leave llr_m within the model's bound for reserved work.
 void test_reserved_wait(Env& env) {
   Multi m(env);
   const int sym = 6000;
@@ -410,8 +411,10 @@ void test_reserved_wait(Env& env) {
   env.on_strobe = [&](int slot, int symbol, uint64_t cycle) {
     if (slot != s1 || symbol >= symbols) return;
     const size_t base = size_t(symbol * (a_jobs + kTen - 1));
-    uint64_t at = cycle + uint64_t(sym) * 3 / 4;
-    for (int n = 0; n < a_jobs; ++n) at = m.schedule(jobs[base + size_t(n)], at, 1.0) + 1;
+    uint64_t at = cycle + 16;
+    for (int k = symbol == 1 ? 0 : symbol; k <= symbol && symbol > 0; ++k) {
+      for (int n = 0; n < a_jobs; ++n) at = m.schedule(jobs[size_t(k * (a_jobs + kTen - 1) + n)], at, 1.0) + 1;
+    }
     for (int t = 1; t < kTen; ++t) m.schedule(jobs[base + size_t(a_jobs + t - 1)], cycle + 16 + uint64_t(t), 0.3);
   };
   env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
