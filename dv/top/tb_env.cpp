@@ -482,6 +482,7 @@ void DlSink::sample() {
   ++entries;
   last_entry_cycle = env_.cycle();
   const int t = beat.tid;
+  ++tenant_entries[t];
   if (!open_valid_[t]) {
     open_[t] = DlRxPacket();
     open_[t].tenant = t;

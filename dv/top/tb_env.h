@@ -349,6 +349,7 @@ class DlSink {
   bool hold = false;        // every TREADY low
   std::deque<DlRxPacket> packets[kTen];
   uint64_t entries = 0;
+  uint64_t tenant_entries[kTen] = {0, 0, 0, 0};
   uint64_t lane_waits = 0;  // lane cycles with TVALID high and TREADY low
   uint64_t last_entry_cycle = 0;
 

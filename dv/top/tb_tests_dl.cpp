@@ -308,17 +308,12 @@ void test_dl_soft_reset(Env& env) {
   env.strobe_in(200);
 
   // Reset A once 40 of its entries have left dl_ant_m.
-  uint64_t a_entries = 0;
   const uint64_t end = env.cycle() + 4 * sym;
-  while (env.cycle() < end && !env.failed()) {
+  while (env.cycle() < end && !env.failed() && env.dl.tenant_entries[A] < 40) {
     env.step();
     m.b.check_packets();
-    if (env.dl.packets[A].empty() && m.b.dl_log[A].empty()) {
-      // entries of an open packet are not in dl.packets yet, so count them on the lanes
-      if ((env.dut->dl_ant_m_tvalid & 0xF) && (env.dut->dl_ant_m_tid & 3) == A) ++a_entries;
-    }
-    if (a_entries >= 40) break;
   }
+  if (env.dl.tenant_entries[A] < 40) env.fail("tenant A sent " + std::to_string(env.dl.tenant_entries[A]) + " DL entries before the reset, expected 40");
   env.write(kHostTenRst, 1u << A);
   env.lay.flush_tenant(A);
   m.banks[A].reset();
