@@ -283,6 +283,211 @@ DEADLINE. It fails: the packet ends OK with 800 of 864 beats, and it leaves
 the model's packet from beat 217 on, before the credits are withheld. With
 a partition of 256 beats (``+egr=256``) the same test passes.
 
+Corner, review, ADMM and downlink tests
+---------------------------------------
+
+These tests reuse the multi-tenant bench. Every job is started by a cue on
+its symbol strobe (``dv/top/tb_plan.cpp``), so the vectors of a job follow
+the strobe of its target symbol, or of the symbol before for a DL job. Every
+LLR packet, DL packet and completion entry is compared with the model, and
+``CNT_DROP`` and every ``CNT_ABORT`` counter that the test does not expect
+must stay zero.
+
+The downlink side of the harness has two more parts:
+
+* The ``lay_s`` driver keeps one timed queue per tenant like the antenna
+  lanes, with TID, TUSER ``{slot, sos, symbol}`` and TLAST per vector.
+  Layers above the job's layer count carry random values, which the
+  precoder must ignore.
+* The ``dl_ant_m`` monitor drops TREADY on each lane at random, checks the
+  hold rule per lane, checks that no lane presents an entry before every
+  lane has taken the one before, checks that TID, TUSER and TLAST agree
+  across the lanes and stay constant within a packet, and rebuilds packets
+  per TID from TLAST. The scoreboard compares every entry with ``dl_job``
+  of the model.
+
+After a DL job the test reads ``DL_REPORT``, every ``DL_POWER_a`` and every
+``DL_CLIP_a`` of the tenant over APB and compares them with a ``DlOut``
+model fed with the precoded vectors of the tenant's jobs. The clip read
+clears the counters, so a second read of ``DL_CLIP_0`` must return zero.
+
+For ADMM jobs the scoreboard also checks the box without the model's LLRs.
+For each group it scans every Q3.12 value from -B to B on both parts
+through the demapper parameters of the group's header, and every LLR of the
+packet must lie within the range of that bit over the box. The model's final
+x of every ADMM group is checked against [-B, B] as well.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - tenants
+     - what it covers
+   * - slot_reconfig
+     - 2
+     - A changes from 16 layers on 4-PRB bundles to 6 layers on 2-PRB
+       bundles at a slot boundary, with jobs in the last two symbols of
+       one slot and the first two of the next, while B streams every symbol
+   * - one_layer_group
+     - 1
+     - one layer on each antenna group alone, every modulation
+   * - fullscale_loaded
+     - 2
+     - estimates and samples at the rails and at the 256-QAM corner points
+       on A while B streams 96 PRBs of 16-layer 256-QAM
+   * - arrival_profiles
+     - 2
+     - two 273-PRB carriers, one symbol per arrival profile: even spacing,
+       random bursts at one vector per cycle per carrier, the same bursts on
+       both, and B half a symbol behind A (first review, arrival profile)
+   * - four_tenants, four_tenants_admm
+     - 4
+     - four 133-PRB tenants with interleaved arrivals at 0.19 vectors per
+       cycle each, and tenant 3 at ADMM K = 8 in the second test (first
+       review, four tenants)
+   * - reserved_wait
+     - 4
+     - tenant 0 delivers two symbols of work in one interval, so about half
+       of it runs in the slack class; every batch of tenants 1 to 3 within
+       the model's reserved-share bound (first review, wait bound)
+   * - charge_ul_dl
+     - 1
+     - UL of symbol 13 and DL of symbol 0 of the next slot in one interval,
+       DL charged two intervals back at a lead of one symbol; every push
+       against ``validate_push`` and the ``EL_PUSH`` entries (second review,
+       interval charge)
+   * - admm_bundle2_k8
+     - 1
+     - 2-PRB bundles at K = 8: 130 batches refused with ``VE_ADMIT``, the
+       largest job that fits (89 batches) admitted and completed before its
+       deadline (second review, tile round trip)
+   * - admm_k5_mmse
+     - 2
+     - A at ADMM K = 5 and B MMSE, both 273 PRBs; B equal to B alone, no
+       overflow (second review, ADMM load)
+   * - admm_iters
+     - 1
+     - ADMM at K = 1, 3 and 8 for every modulation, ``CNT_ADMM_ITER``
+   * - admm_mmse_mix
+     - 2
+     - ADMM K = 3 beside MMSE, both 273 PRBs, 10% TREADY low, last LLR per
+       symbol against 11,400 cycles
+   * - admm_auto
+     - 1
+     - AUTO on eight groups, four of them with two identical users, ADMM
+       budget 2; ``CNT_AUTO_ADMM`` and ``CNT_AUTO_MMSE``
+   * - admm_two_refused
+     - 2
+     - two 273-PRB ADMM carriers at K = 3 over four splits of
+       ``SYM_CYCLES``; at most one admitted, the other refused with
+       ``VE_ADMIT`` in its error log
+   * - dl_layers
+     - 1
+     - DL of 1 to 16 layers over single and multiple antenna groups and all
+       four bundle sizes, gains near 2 and 1 + j on three antennas, 20%
+       TREADY low per lane, power reports and clip counters per slot
+   * - dl_abort
+     - 1
+     - a DL job with one batch and a quarter before its deadline (lead of
+       500 cycles); the batch, one all-zero TLAST entry, DEADLINE, the tail
+       discarded without a count, the next job exact
+   * - dl_soft_reset
+     - 2
+     - A reset after 40 entries of its DL job; A's entries, then one
+       all-zero TLAST entry and RESET. B's UL job and two DL jobs exact
+   * - ul_dl_boundary
+     - 2
+     - each tenant binds its MMSE bank of slot n for UL of symbols 12 and 13
+       and its ZF bank of slot n+1 for DL of symbols 0 and 1; each tenant
+       alone and both together give the same packets (first review, UL to
+       DL boundary)
+   * - dl_est_load
+     - 2
+     - A offers 69 groups on ``est_s`` ahead of B's new ZF bank; B's DL job
+       of slot n+1 must precode with the new bank and the one of slot n
+       with the old (second review, ``est_s`` load)
+
+Results of the last run on the merged RTL, one process per test on the
+shared 8-core machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - time
+     - result
+   * - slot_reconfig
+     - 150
+     - 15 s
+     - pass
+   * - one_layer_group
+     - 151
+     - 11 s
+     - fails, ``a_wr_ready_rule`` of ``mtr_cmem_chk`` in cycle 1
+   * - fullscale_loaded
+     - 152
+     - 12 s
+     - pass
+   * - arrival_profiles
+     - 153
+     - 55 s
+     - pass, 9,198 to 11,079 cycles against 11,400
+   * - four_tenants
+     - 154
+     - 32 s
+     - pass, 8,704 cycles
+   * - four_tenants_admm
+     - 155
+     - 38 s
+     - fails, ``mtr_cmem_chk`` in cycle 1, ADMM LLRs, ``CNT_ADMM_ITER``
+       reads 0; latency 8,701 cycles
+   * - reserved_wait
+     - 156
+     - 8 s
+     - pass, smallest margin 224 cycles
+   * - admm_k5_mmse
+     - 157
+     - 60 s
+     - fails on A's ADMM LLRs; B equal to B alone, no overflow
+   * - admm_bundle2_k8
+     - 158
+     - 18 s
+     - fails on ADMM LLRs; refusal and completion as specified (last LLR
+       5,647 cycles after the strobe)
+   * - admm_iters
+     - 159
+     - 21 s
+     - fails on ADMM LLRs of 64-QAM and 256-QAM, ``CNT_ADMM_ITER`` reads 0
+   * - admm_mmse_mix
+     - 160
+     - 50 s
+     - fails, ``mtr_cmem_chk`` in cycle 1, ADMM LLRs; latency 11,061 to
+       11,151 cycles
+   * - admm_auto
+     - 161
+     - 6 s
+     - fails, ``mtr_cmem_chk`` in cycle 1, the AUTO choice is not built
+       or specified
+   * - admm_two_refused
+     - 162
+     - 3 s
+     - pass
+   * - charge_ul_dl
+     - 163
+     - 3 s
+     - pass
+   * - dl_layers, dl_abort, dl_soft_reset, ul_dl_boundary, dl_est_load
+     - 164 to 168
+     - 14 to 37 s
+     - fail, DL jobs are not executed yet and end with DEADLINE
+
+The ADMM LLRs differ from the model by one to three LSBs on the inner bits
+of 64-QAM and 256-QAM only. QPSK and 16-QAM packets match exactly. The
+differing LLRs are below the smallest value that any x inside the box can
+give, which points at the thresholds the demapper derives from an ADMM
+header rather than at the iterations.
+
 Cover points
 ------------
 
@@ -305,9 +510,13 @@ yet, so whether every one of them is hit has not been measured:
 Not yet covered
 ---------------
 
-* ADMM and AUTO records, the AUTO choice and the ZF precoder are not
-  specified bit by bit, so the model stops there. The RZF double path is
-  checked by Python only.
+* The AUTO choice is not specified bit by bit, so the model builds every
+  AUTO group as MMSE and ``admm_auto`` fails on its own model check. The
+  AUTO threshold is taken in LSB^2 of y like the pivot floor.
+* The front-end arrival envelope of the first review (bursts up to one
+  vector per cycle, the FFT rate on average) is not stated in the interface
+  specification. ``arrival_profiles`` spreads each symbol over about 8,500
+  cycles, as the other throughput tests do.
 * The model does not time anything beyond the latency bound: arbitration
   order and deadline aborts are checked by the harness from cycle counts.
   ``wait_bound`` still gives the round-robin bound of the earlier
