@@ -155,6 +155,10 @@ taken at row 0. The divide is replaced by the reciprocal unit (``IN_W`` = 32):
 2. alpha = min(round((L x sigma^2 x r) >> (23 + p)), 2^32 - 1), where the
    product is exact (at most 60 bits).
 
+Because alpha enters the bound m, ``csr_cfg_zf_sigma2`` and
+``csr_cfg_zf_power`` are read by ``mtr_gram``, not by ``mtr_ldl``, and
+``mtr_filt`` reads ``csr_cfg_zf_power`` again for the power normalization.
+
 P = 0 gives r = 0 and alpha = 0. alpha is an integer in LSB^2 of y and takes
 the place of rho for the group everywhere below (bound m, N(rho) on
 ``gr_ldl_rho``, and so the regularization in ``mtr_ldl`` and the inverse in
@@ -168,7 +172,9 @@ The H buffer holds four groups. A slot is taken when a group opens and row a
 of the masked group is written at address slot * ``ANT`` + a. A dropped group
 frees its slot at once. A completed group keeps it until ``mtr_filt`` pulses
 ``flt_gr_hb_free`` with that slot. ``flt_gr_hb_re`` with
-``flt_gr_hb_raddr`` returns ``gr_flt_hb_rdata`` in the next cycle. A row is
+``flt_gr_hb_raddr`` returns ``gr_flt_hb_rdata`` in the next cycle. A group
+that ``mtr_ldl`` drops in a soft reset is freed by ``ldl_gr_hb_free`` with
+``ldl_gr_hb_free_slot`` instead. A row is
 readable from the cycle after the group's hand-off to ``mtr_ldl``. The
 free slot taken at open is the lowest-numbered one.
 

@@ -28,7 +28,12 @@ module mtr_filt_chk #(
     input wire [    TEN-1:0] rst_hit,
     input wire               gain_done,
     input wire               gain_done_tag,
-    input wire [        1:0] w_full
+    input wire [        1:0] w_full,
+    input wire               row0,
+    input wire               flt_csr_auto_valid,
+    input wire               side_push,
+    input wire               out_admm,
+    input wire               head_push_any
 );
 
   // WRITE HANDSHAKE
@@ -61,6 +66,12 @@ module mtr_filt_chk #(
   // ZF GAIN LANDS IN A HALF THAT IS BEING FILLED
   a_gain_half_free :
   assert property (@(posedge clk) disable iff (!rst_n) gain_done |-> !w_full[gain_done_tag]);
+
+  // ADMM AND AUTO
+  a_auto_pulse_after_row0 :
+  assert property (@(posedge clk) disable iff (!rst_n) flt_csr_auto_valid |-> $past(row0));
+  a_side_words_only_admm :
+  assert property (@(posedge clk) disable iff (!rst_n) side_push |-> out_admm && !head_push_any);
 
   // LDL BEATS HELD UNTIL TAKEN
   a_ldl_hold :
@@ -101,5 +112,10 @@ bind mtr_filt mtr_filt_chk #(
     .rst_hit(rst_hit),
     .gain_done(gain_done),
     .gain_done_tag(gain_done_tag),
-    .w_full(w_full)
+    .w_full(w_full),
+    .row0(row0),
+    .flt_csr_auto_valid(flt_csr_auto_valid),
+    .side_push(u_out.side_push),
+    .out_admm(u_out.admm),
+    .head_push_any(u_out.head_push)
 );
