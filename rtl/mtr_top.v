@@ -440,8 +440,6 @@ module mtr_top #(
   wire [OPM_W-1:0] sch_adm_start_meta;
 
   // MTR_ADMM
-  // The scheduler, array and register ports that read these are not connected yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [TEN*ASLOTS-1:0] adm_sch_slot_busy;
   wire adm_sch_tile_next;
   wire adm_ap_tile_valid;
@@ -449,7 +447,6 @@ module mtr_top #(
   wire [ADM_TAG_W-1:0] adm_ap_tile_tag;
   wire [TVEC_W-1:0] adm_ap_u;
   wire [TEN-1:0] adm_csr_cnt_iter;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire adm_dm_valid;
   wire [OPM_W-1:0] adm_dm_meta;
   wire [LVEC_W-1:0] adm_dm_x;
