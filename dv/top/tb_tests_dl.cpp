@@ -15,12 +15,13 @@ std::string fmt(const char* f, double a, double b = 0, double c = 0, double d = 
   return buf;
 }
 
-// ZF settings and per-antenna gains of a DL tenant. Antennas 3, 17 and 40 get
-// gains of about 2, 1 + j and -2, so full samples clip there.
+// ZF settings and per-antenna gains of a DL tenant. With gains, antennas 3, 17
+// and 40 get about 2, 1 + j and -2 and the precoder twice the power, so their
+// larger samples clip.
 void dl_tenant(mtr::TenantCfg& c, bool gains) {
   c.kinds = 0xF;
   c.zf_sigma2 = 1u << 31;
-  c.zf_power = 1u << 29;
+  c.zf_power = gains ? 1u << 31 : 1u << 29;
   c.dl_lead = 0;
   c.dl_gain.clear();
   if (!gains) return;
@@ -132,6 +133,7 @@ void test_dl_layers(Env& env) {
   env.dl.stall_prob = 0.2;
   mtr::Rng rng(env.seed * 19 + 1);
   mtr::DlOut model(m.b.sz);
+  uint32_t all_clips = 0;
   struct Round {
     int layers;
     unsigned mask;
@@ -176,11 +178,13 @@ void test_dl_layers(Env& env) {
     for (const DlStream& j : jobs) {
       for (uint32_t c : j.job.expected.clips) clips += c;
     }
+    all_clips += clips;
     env.note(fmt("%.0f layers on mask %.0f, %.0f-PRB bundles: %.0f clips", layers, r.mask, 2 << r.bundle, clips));
   }
   check_clean(m, t);
-  env.note(fmt("dl_ant_m packets checked %.0f, lane cycles waiting on TREADY %.0f", double(m.b.dl_packets_checked),
-               double(env.dl.lane_waits)));
+  env.note(fmt("dl_ant_m packets checked %.0f, lane cycles waiting on TREADY %.0f, clips %.0f", double(m.b.dl_packets_checked),
+               double(env.dl.lane_waits), double(all_clips)));
+  if (all_clips == 0) env.fail("no DL sample clipped, the clip counters were not exercised");
 }
 
 // DL JOB ABORTED AT ITS DEADLINE
