@@ -140,7 +140,7 @@ clean:
 FLOW_HOME ?= /opt/orfs/flow
 SYN_TOP   ?= mtr_apply
 SYN_SIZE  ?= full
-SYN_UNITS ?= mtr_csr mtr_sched mtr_demap mtr_io mtr_cmem mtr_gram mtr_ldl mtr_filt mtr_apply
+SYN_UNITS ?= mtr_csr mtr_sched mtr_demap mtr_cmem mtr_io mtr_gram mtr_ldl mtr_apply mtr_dlout mtr_admm mtr_filt
 SYN_WORK   = $(abspath $(BUILD))/syn/$(SYN_TOP)_$(SYN_SIZE)
 SYN_NETLIST = $(SYN_WORK)/results/asap7/$(SYN_TOP)_$(SYN_SIZE)/base/1_2_yosys.v
 SYN_ABSTRACT_DIR = $(abspath $(BUILD))/syn/abstract_$(SYN_SIZE)

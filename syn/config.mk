@@ -46,6 +46,12 @@ export ADDER_MAP_FILE     =
 export SYNTH_SLANG_ARGS   = --disable-instance-caching=false
 export SYNTH_HIERARCHICAL = 1
 
+# The hierarchy pass needs a size for every black box and has none for the unit abstracts. The
+# full-size mtr_top holds only the units and the reset synchronizer, so it is flattened instead.
+ifeq ($(SYN_TOP)_$(SYN_SIZE),mtr_top_full)
+  export SYNTH_HIERARCHICAL = 0
+endif
+
 # Every wrapper array over 4,096 bits is a macro. An array over SYNTH_MEMORY_MAX_BITS outside the
 # wrappers would be cut to one row and listed in reports/.../synth_mocked_memories.txt.
 export SYNTH_MOCK_LARGE_MEMORIES = 1

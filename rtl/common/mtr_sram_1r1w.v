@@ -52,6 +52,12 @@ module mtr_sram_1r1w #(
         wire write_row = we && (waddr_row == ROW);
         wire read_row = re && (raddr_row == ROW);
 
+        // Each row gets its own copy of the addresses, gated by its enables. Without a driver
+        // per row one unbuffered address net loads every macro of a deep array (512 in the
+        // antenna ring) and cannot be timed before placement.
+        wire [TILE_AW-1:0] waddr_gated = waddr_tile & {TILE_AW{write_row}};
+        wire [TILE_AW-1:0] raddr_gated = raddr_tile & {TILE_AW{read_row}};
+
         for (c = 0; c < COLS; c = c + 1) begin : g_col
           if (TILE_DEPTH == 128) begin : g_rf128
             fakeregfile_128x64 u_macro (
@@ -59,8 +65,8 @@ module mtr_sram_1r1w #(
                 .wclk     (clk),
                 .wen_in   (write_row),
                 .ren_in   (read_row),
-                .raddr_in (raddr_tile),
-                .waddr_in (waddr_tile),
+                .raddr_in (raddr_gated),
+                .waddr_in (waddr_gated),
                 .wdata_in (wdata_row[c*TILE_WIDTH+:TILE_WIDTH]),
                 .wmask_in ({TILE_WIDTH{1'b1}}),
                 .rdata_out(macro_rdata[(r*COLS+c)*TILE_WIDTH+:TILE_WIDTH])
@@ -71,8 +77,8 @@ module mtr_sram_1r1w #(
                 .wclk     (clk),
                 .wen_in   (write_row),
                 .ren_in   (read_row),
-                .raddr_in (raddr_tile),
-                .waddr_in (waddr_tile),
+                .raddr_in (raddr_gated),
+                .waddr_in (waddr_gated),
                 .wdata_in (wdata_row[c*TILE_WIDTH+:TILE_WIDTH]),
                 .wmask_in ({TILE_WIDTH{1'b1}}),
                 .rdata_out(macro_rdata[(r*COLS+c)*TILE_WIDTH+:TILE_WIDTH])
@@ -83,8 +89,8 @@ module mtr_sram_1r1w #(
                 .wclk     (clk),
                 .wen_in   (write_row),
                 .ren_in   (read_row),
-                .raddr_in (raddr_tile),
-                .waddr_in (waddr_tile),
+                .raddr_in (raddr_gated),
+                .waddr_in (waddr_gated),
                 .wdata_in (wdata_row[c*TILE_WIDTH+:TILE_WIDTH]),
                 .wmask_in ({TILE_WIDTH{1'b1}}),
                 .rdata_out(macro_rdata[(r*COLS+c)*TILE_WIDTH+:TILE_WIDTH])

@@ -48,13 +48,16 @@ module mtr_sram_1rw #(
         localparam [ROW_AW-1:0] ROW = r;
         wire enable_row = ce && (addr_row == ROW);
 
+        // A gated address per row keeps the fan-out of each address net to one row of macros.
+        wire [TILE_AW-1:0] addr_gated = addr_tile & {TILE_AW{enable_row}};
+
         for (c = 0; c < COLS; c = c + 1) begin : g_col
           if (TILE_WIDTH == 64) begin : g_ram128x64
             fakeram7_128x64 u_macro (
                 .clk    (clk),
                 .ce_in  (enable_row),
                 .we_in  (we),
-                .addr_in(addr_tile),
+                .addr_in(addr_gated),
                 .wd_in  (wdata_row[c*TILE_WIDTH+:TILE_WIDTH]),
                 .rd_out (macro_rdata[(r*COLS+c)*TILE_WIDTH+:TILE_WIDTH])
             );
@@ -63,7 +66,7 @@ module mtr_sram_1rw #(
                 .clk    (clk),
                 .ce_in  (enable_row),
                 .we_in  (we),
-                .addr_in(addr_tile),
+                .addr_in(addr_gated),
                 .wd_in  (wdata_row[c*TILE_WIDTH+:TILE_WIDTH]),
                 .rd_out (macro_rdata[(r*COLS+c)*TILE_WIDTH+:TILE_WIDTH])
             );
@@ -72,7 +75,7 @@ module mtr_sram_1rw #(
                 .clk    (clk),
                 .ce_in  (enable_row),
                 .we_in  (we),
-                .addr_in(addr_tile),
+                .addr_in(addr_gated),
                 .wd_in  (wdata_row[c*TILE_WIDTH+:TILE_WIDTH]),
                 .rd_out (macro_rdata[(r*COLS+c)*TILE_WIDTH+:TILE_WIDTH])
             );
