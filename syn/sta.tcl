@@ -13,6 +13,11 @@ foreach module [model_modules $netlist] {
   set stop [string first "endmodule" $netlist $start]
   set netlist [string replace $netlist $start [expr {$stop + 9}] ""]
 }
+# Black-boxed units keep their parameter lists, which the OpenSTA reader does not accept.
+while { [set start [string first " #(\n" $netlist]] >= 0 } {
+  set stop [string first "\n  ) " $netlist $start]
+  set netlist [string replace $netlist $start [expr {$stop + 3}] ""]
+}
 set channel [open $results/1_4_sta.v w]
 puts -nonewline $channel $netlist
 close $channel
