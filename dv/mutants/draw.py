@@ -14,9 +14,10 @@ HEADER = [
     "# Deliberate test bugs. Each row is one fault that run.sh applies to its own copy of rtl/",
     "# in build/mutants/<id>/, never to the design itself. Columns are separated by tabs, and old",
     "# and new are the exact text replaced on that line. The test column names a top-level test",
-    "# of dv/top/test.mk, a unit test target as unit:<target>, or equivalent for a fault that eqy",
-    "# proved equivalent to the design. Later draws only add rows, and a row leaves only when it",
-    "# does not build or its line is gone.",
+    "# of dv/top/test.mk, a unit test target as unit:<target>, equivalent for a fault that eqy",
+    "# proved equivalent to the design, or waived for a survivor that doc/verification.rst",
+    "# explains. Later draws only add rows. A row leaves only when it does not build or its line",
+    "# is gone, and a line that moved keeps its row at the new file and line.",
 ]
 COLUMNS = ["id", "class", "file", "line", "operator", "old", "new", "test"]
 
