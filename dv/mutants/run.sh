@@ -12,6 +12,7 @@ work=${MUTANT_WORK:-$root/build/mutants}
 source_dir=${MUTANT_SOURCE:-$root}  # tree whose rtl/, dv/ and Makefile are copied
 timeout_s=${MUTANT_TIMEOUT:-600}
 jobs=${MUTANT_JOBS:-3}
+build_jobs=${MUTANT_BUILD_JOBS:-1}  # compile jobs of each mutant build
 verilator=${VERILATOR:-verilator}
 export MUTANT_TABLE=$table MUTANT_WORK=$work MUTANT_SOURCE=$source_dir
 
@@ -44,7 +45,7 @@ run_top() {
 run_unit() {
   local target=$1 results=$dir/build/test_results.txt log missing=0 verdict=""
   rm -f "$results"
-  timeout "$timeout_s" make -C "$dir" --no-print-directory "$target" BUILD=build \
+  timeout "$timeout_s" make -C "$dir" --no-print-directory "$target" BUILD=build NUM="$build_jobs" \
     VERILATOR="$verilator -Wno-fatal" TEST_TIMEOUT="$timeout_s" > "$dir/make.log" 2>&1
   if [ $? -eq 124 ]; then echo "timeout $target"; return; fi
   grep -q '(no simulator' "$results" 2> /dev/null && missing=1
@@ -102,7 +103,7 @@ if [ "${1:-}" = "--one" ]; then
   fi
 
   # Lint warnings of a deliberate fault do not stop its build.
-  make -C "$dir" --no-print-directory top-build BUILD=build VERILATOR="$verilator -Wno-fatal" \
+  make -C "$dir" --no-print-directory top-build BUILD=build NUM="$build_jobs" VERILATOR="$verilator -Wno-fatal" \
     > "$dir/make.log" 2>&1
   if [ ! -x "$dir/build/top/sim" ]; then
     echo "$id build-error $file:$line $op"
