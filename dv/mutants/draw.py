@@ -23,6 +23,8 @@ COLUMNS = ["id", "class", "file", "line", "operator", "old", "new", "test"]
 
 # Test expected to catch a fault, by file name prefix, longest first.
 FILE_TEST = [
+    ("mtr_admm", "unit:test-mtr_admm"),
+    ("mtr_dlout", "unit:test-mtr_dlout"),
     ("mtr_sched_admit", "desc_errors"),
     ("mtr_sched_cq", "desc_errors"),
     ("mtr_sched_time", "ul_abort"),
@@ -136,11 +138,13 @@ OPERATORS = [
 ]
 
 
-def candidates(rtl):
+def candidates(rtl, units=None):
     control, datapath = [], []
     for unit in sorted(os.listdir(rtl)):
         udir = os.path.join(rtl, unit)
         if unit in ("common", "include", "checkers", "lint") or not os.path.isdir(udir):
+            continue
+        if units and unit not in units:
             continue
         for name in sorted(os.listdir(udir)):
             if not name.endswith(".v"):
@@ -184,11 +188,12 @@ def main():
     parser.add_argument("--rtl", default=os.path.join(ROOT, "rtl"))
     parser.add_argument("--table", default=os.path.join(HERE, "mutants.tsv"))
     parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--units", nargs="*", help="directories of rtl/ to draw from, all by default")
     args = parser.parse_args()
 
     rows = read_table(args.table)
     taken = {(r[2], r[3]) for r in rows}
-    control, datapath = candidates(args.rtl)
+    control, datapath = candidates(args.rtl, args.units)
     control = [c for c in control if tuple(c.rsplit(":", 1)) not in taken]
     datapath = [d for d in datapath if tuple(d.rsplit(":", 1)) not in taken]
     half = args.count // 2
