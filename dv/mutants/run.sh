@@ -75,6 +75,8 @@ if [ "${1:-}" = "--one" ]; then
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   if [ -z "$row" ]; then echo "$id error unknown row"; exit 0; fi
   IFS=$'\t' read -r _ _ file line op old new test <<< "$row"
+  # MUTANT_TEST runs the row against another test, to check a kill at a second level.
+  test=${MUTANT_TEST:-$test}
 
   # Proved equivalent to the design by eqy, or a waived survivor, so there is nothing to run.
   if [ "$test" = "equivalent" ] || [ "$test" = "waived" ]; then
