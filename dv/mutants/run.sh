@@ -14,7 +14,11 @@ timeout_s=${MUTANT_TIMEOUT:-600}
 jobs=${MUTANT_JOBS:-3}
 build_jobs=${MUTANT_BUILD_JOBS:-1}  # compile jobs of each mutant build
 verilator=${VERILATOR:-verilator}
-export MUTANT_TABLE=$table MUTANT_WORK=$work MUTANT_SOURCE=$source_dir
+base=${MUTANT_BASE:-$work/base}  # unmutated tree whose objects every mutant build starts from
+[ -d "$base" ] && base=$(cd "$base" && pwd)
+base_build=${MUTANT_BASE_BUILD:-build}
+case $base_build in /*) ;; *) base_build=$base/$base_build ;; esac
+export MUTANT_TABLE=$table MUTANT_WORK=$work MUTANT_SOURCE=$source_dir MUTANT_BASE=$base
 
 # TOP-LEVEL TEST NAMES AND SEEDS
 top_cases() {
@@ -26,8 +30,8 @@ run_top() {
   local test=$1 seed log rc
   seed=$(top_cases | awk -v t="$test" '$1 == t {print $2; exit}')
   if [ -z "$seed" ]; then echo "error no seed for $test in dv/top/test.mk"; return; fi
-  log=$dir/run_${test}_${seed}.log
-  timeout "$timeout_s" "$dir/build/top/sim" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
+  log=${log_dir:-$dir}/run_${test}_${seed}.log
+  timeout "$timeout_s" "${sim:-$dir/build/top/sim}" +test="$test" +seed="$seed" +verilator+seed+"$seed" \
     +verilator+rand+reset+2 > "$log" 2>&1
   rc=$?
   if [ $rc -eq 124 ]; then
@@ -46,7 +50,7 @@ run_unit() {
   local target=$1 results=$dir/build/test_results.txt log missing=0 verdict=""
   rm -f "$results"
   timeout "$timeout_s" make -C "$dir" --no-print-directory "$target" BUILD=build NUM="$build_jobs" \
-    VERILATOR="$verilator -Wno-fatal" TEST_TIMEOUT="$timeout_s" > "$dir/make.log" 2>&1
+    VERILATOR="$build_verilator" TEST_TIMEOUT="$timeout_s" > "$dir/make.log" 2>&1
   if [ $? -eq 124 ]; then echo "timeout $target"; return; fi
   grep -q '(no simulator' "$results" 2> /dev/null && missing=1
   for log in "$dir"/build/unit/*/*/run_*.log "$dir"/build/unit/*/run_*.log; do
@@ -69,6 +73,15 @@ run_unit() {
   fi
 }
 
+# BASELINE OF ONE TOP-LEVEL TEST ON THE UNMUTATED BUILD
+if [ "${1:-}" = "--base-top" ]; then
+  dir=$base
+  mkdir -p "$base/baseline"
+  result=$(log_dir=$base/baseline sim=$base_build/top/sim run_top "$2")
+  if [ "${result%% *}" = "survived" ]; then echo "PASS $2"; else echo "FAIL $2 $result"; fi
+  exit 0
+fi
+
 # ONE MUTANT
 if [ "${1:-}" = "--one" ]; then
   id=$2
@@ -84,12 +97,22 @@ if [ "${1:-}" = "--one" ]; then
     exit 0
   fi
 
+  # A kill means nothing when the test already fails on the unmutated design.
+  if grep -q "^FAIL $test\b" "$work/baseline.txt" 2> /dev/null; then
+    echo "$id error $test fails on the unmutated design"
+    exit 0
+  fi
+
+  # Times are kept so that make finds the objects of the unmutated build up to date.
   dir=$work/$id
   rm -rf "$dir"
   mkdir -p "$dir"
-  cp -r "$source_dir/rtl" "$dir/rtl"
-  cp -r "$source_dir/dv" "$dir/dv"
+  cp -rp "$base/rtl" "$dir/rtl"
+  cp -rp "$base/dv" "$dir/dv"
   ln -s "$source_dir/Makefile" "$dir/Makefile"
+  build_verilator="$here/vl_reuse.sh -Wno-fatal"
+  export MUTANT_VERILATOR=$verilator MUTANT_BASE_ROOT=$base MUTANT_COPY_ROOT=$dir
+  export MUTANT_BASE_BUILD=$base_build MUTANT_COPY_BUILD=$dir/build
 
   if ! where=$(python3 "$here/apply.py" "$dir/$file" "$line" "$old" "$new"); then
     echo "$id stale $file:$line no longer holds the old text"
@@ -105,7 +128,7 @@ if [ "${1:-}" = "--one" ]; then
   fi
 
   # Lint warnings of a deliberate fault do not stop its build.
-  make -C "$dir" --no-print-directory top-build BUILD=build NUM="$build_jobs" VERILATOR="$verilator -Wno-fatal" \
+  make -C "$dir" --no-print-directory top-build BUILD=build NUM="$build_jobs" VERILATOR="$build_verilator" \
     > "$dir/make.log" 2>&1
   if [ ! -x "$dir/build/top/sim" ]; then
     echo "$id build-error $file:$line $op"
@@ -137,6 +160,54 @@ if [ $# -eq 0 ]; then
   fi
 fi
 mkdir -p "$work"
+
+# UNMUTATED BASE
+# A copy of the tree, or the tree itself with MUTANT_BASE=., is built once, and every test
+# named by the rows runs on it first.
+if [ "$base" != "$source_dir" ] && { ! diff -rq "$source_dir/rtl" "$base/rtl" > /dev/null 2>&1 ||
+  ! diff -rq "$source_dir/dv" "$base/dv" > /dev/null 2>&1; }; then
+  rm -rf "$base"
+  mkdir -p "$base"
+  cp -rp "$source_dir/rtl" "$source_dir/dv" "$base/"
+  ln -s "$source_dir/Makefile" "$base/Makefile"
+fi
+tests=$(for id in "$@"; do
+  awk -F'\t' -v id="$id" '$1 == id {print $8}' "$table"
+done | sed "s/.*/${MUTANT_TEST:-&}/" | grep -v -x -e equivalent -e waived | sort -u)
+# The base is verilated through vl_reuse.sh as well, so that its files are not grouped by job
+# count and a mutant recompiles only the files its fault changes.
+base_make() {
+  MUTANT_VERILATOR=$verilator MUTANT_COPY_BUILD="" \
+    make -C "$base" --no-print-directory "$@" BUILD="$base_build" NUM="$jobs" \
+    VERILATOR="$here/vl_reuse.sh -Wno-fatal" TEST_RESULTS="$work/baseline_units.txt" \
+    >> "$work/base_make.log" 2>&1
+}
+: > "$work/baseline_units.txt"
+: > "$work/baseline.txt"
+: > "$work/base_make.log"
+for test in $tests; do
+  case $test in
+    unit:*)
+      base_make "${test#unit:}"
+      if grep -q '^FAIL' "$work/baseline_units.txt" || ! grep -q '^PASS' "$work/baseline_units.txt"; then
+        echo "FAIL $test" >> "$work/baseline.txt"
+      else
+        echo "PASS $test" >> "$work/baseline.txt"
+      fi
+      : > "$work/baseline_units.txt"
+      ;;
+  esac
+done
+top_tests=$(echo "$tests" | grep -v '^unit:')
+if [ -n "$top_tests" ]; then
+  if [ ! -x "$base_build/top/sim" ] ||
+    [ -n "$(find "$base/rtl" "$base/dv/top" "$base/dv/model" -newer "$base_build/top/sim" -type f | head -n 1)" ]; then
+    base_make top-build
+  fi
+  echo "$top_tests" | xargs -P "$jobs" -n 1 "$0" --base-top >> "$work/baseline.txt"
+fi
+grep '^FAIL' "$work/baseline.txt"
+
 printf '%s\n' "$@" | xargs -P "$jobs" -n 1 "$0" --one | tee "$work/results.txt"
 killed=$(grep -c '^M[0-9]* killed' "$work/results.txt" || true)
 echo "$killed of $# mutants killed"
