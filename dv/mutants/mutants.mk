@@ -1,7 +1,7 @@
 # MUTANTS
 # Deliberate test bugs of dv/mutants/mutants.tsv, each applied to its own copy of rtl/ below
 # $(BUILD)/mutants. A unit's rows join the list once its own unit tests pass.
-MUTANT_UNITS ?= apply cmem csr demap filt gram io ldl sched
+MUTANT_UNITS ?= admm apply cmem csr demap dlout filt gram io ldl sched
 MUTANT_JOBS ?= 3
 MUTANT_WORK := $(abspath $(BUILD))/mutants
 
