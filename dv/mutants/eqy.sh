@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
-# Proves one mutant equivalent to its module with eqy: dv/mutants/eqy.sh ID MODULE
+# Proves one mutant equivalent to its module with eqy: dv/mutants/eqy.sh ID MODULE [NAME=VALUE ...]
+# Parameters given after the module replace their defaults in its file, in both designs.
 set -eu
 
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 id=$1
 top=$2
+shift 2
 work=$root/build/mutants/eqy/$id
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$here/mutants.tsv")
 IFS=$'\t' read -r _ _ file line _ old new _ <<< "$row"
@@ -16,6 +18,10 @@ mkdir -p "$work"
 cp -r "$root/rtl" "$work/gold"
 cp -r "$root/rtl" "$work/gate"
 python3 "$here/apply.py" "$work/gate/${file#rtl/}" "$line" "$old" "$new" > /dev/null
+for setting in "$@"; do
+  sed -i -E "s/(parameter +${setting%%=*} *= *)[0-9]+/\1${setting#*=}/" \
+    "$work/gold/${file#rtl/}" "$work/gate/${file#rtl/}"
+done
 
 sources() {
   grep -v '^+' "$root/rtl/mtr.f" | grep -v 'mtr_top\.v' | sed "s|^rtl/|$1/|" | tr '\n' ' '
@@ -36,9 +42,9 @@ depth 2
 engine smtbmc bitwuzla
 CFG
 
-eqy -f "$work/$id.eqy" -d "$work/out" > "$work/eqy.log" 2>&1 || true
+eqy -j "${EQY_JOBS:-2}" -f "$work/$id.eqy" -d "$work/out" > "$work/eqy.log" 2>&1 || true
 if grep -q 'Successfully proved designs equivalent' "$work/eqy.log"; then
-  echo "$id equivalent ($top)"
+  echo "$id equivalent ($top${1:+, $*})"
 else
   echo "$id not proved, see $work/eqy.log"
   exit 1

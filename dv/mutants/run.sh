@@ -2,7 +2,8 @@
 # Applies mutants of dv/mutants/mutants.tsv to copies of rtl/ and runs each one's test.
 # Usage: dv/mutants/run.sh [ID ...]   (no ID runs every row, or the rows of MUTANT_UNITS when set)
 # Only a failing testbench kills a mutant: a FAIL line from a check, a bound assertion or the
-# cycle watchdog. A build error, a crash or a wall-clock timeout does not.
+# cycle watchdog, or the assertion message of a unit testbench that stops on it. A build
+# error, a crash or a wall-clock timeout does not.
 set -u
 
 here=$(cd "$(dirname "$0")" && pwd)
@@ -55,8 +56,8 @@ run_unit() {
   grep -q '(no simulator' "$results" 2> /dev/null && missing=1
   for log in "$dir"/build/unit/*/*/run_*.log "$dir"/build/unit/*/run_*.log; do
     [ -f "$log" ] || continue
-    if grep -q '^FAIL' "$log"; then
-      verdict="killed $(grep -m 1 '^FAIL' "$log" | cut -c 1-120)"
+    if grep -q -E '^FAIL|Assertion failed' "$log"; then
+      verdict="killed $(grep -m 1 -E '^FAIL|Assertion failed' "$log" | cut -c 1-120)"
       break
     fi
   done
