@@ -166,7 +166,7 @@ mkdir -p "$work"
 # A copy of the tree, or the tree itself with MUTANT_BASE=., is built once, and every test
 # named by the rows runs on it first.
 if [ "$base" != "$source_dir" ] && { ! diff -rq "$source_dir/rtl" "$base/rtl" > /dev/null 2>&1 ||
-  ! diff -rq "$source_dir/dv" "$base/dv" > /dev/null 2>&1; }; then
+  ! diff -rq -x mutants "$source_dir/dv" "$base/dv" > /dev/null 2>&1; }; then
   rm -rf "$base"
   mkdir -p "$base"
   cp -rp "$source_dir/rtl" "$source_dir/dv" "$base/"
