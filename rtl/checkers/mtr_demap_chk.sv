@@ -97,7 +97,7 @@ bind mtr_demap mtr_demap_chk #(
 ) u_mtr_demap_chk (
     .clk(clk),
     .rst_n(rst_n),
-    .ap_dm_hdr_valid(ap_dm_hdr_valid),
+    .ap_dm_hdr_valid(hdr_mmse),
     .ap_dm_valid(ap_dm_valid),
     .ap_dm_meta(ap_dm_meta),
     .adm_dm_valid(adm_dm_valid),

@@ -77,14 +77,16 @@ module mtr_demap #(
   wire [LVEC_W-1:0] in_x = adm_dm_valid ? adm_dm_x : ap_dm_x;
 
   // HEADER ROUTING
+  // ZF headers belong to downlink batches, which never reach the demapper.
   wire              hdr_admm = ap_dm_hdr_valid && (ap_dm_hdr[HD_KIND_LSB+:2] == KIND_ADMM);
-  reg               last_hdr_admm;
+  wire              hdr_mmse = ap_dm_hdr_valid && (ap_dm_hdr[HD_KIND_LSB+:2] == KIND_MMSE);
+  reg               last_hdr_mmse;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_hdr_admm <= 1'b0;
+      last_hdr_mmse <= 1'b0;
     end else if (ap_dm_hdr_valid) begin
-      last_hdr_admm <= hdr_admm;
+      last_hdr_mmse <= hdr_mmse;
     end
   end
 
@@ -105,12 +107,12 @@ module mtr_demap #(
   ) u_param (
       .clk(clk),
       .rst_n(rst_n),
-      .hdr_valid(ap_dm_hdr_valid && !hdr_admm),
+      .hdr_valid(hdr_mmse),
       .hdr(ap_dm_hdr),
       .hdr_tenant(ap_dm_hdr_tenant),
       .csr_cfg_llr_scale(csr_cfg_llr_scale),
       .swap(swap),
-      .drop(sch_ap_pf_drop && !last_hdr_admm),
+      .drop(sch_ap_pf_drop && last_hdr_mmse),
       .shadow_full(shadow_full),
       .shadow_gain_mant(shadow_gain_mant),
       .shadow_gain_exp(shadow_gain_exp),
