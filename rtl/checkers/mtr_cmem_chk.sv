@@ -45,7 +45,8 @@ module mtr_cmem_chk #(
   endfunction
 
   // RESET HISTORY
-  // Registered so that the assertions sample a flop and not the asynchronous reset net.
+  // Registered so that the $past terms skip the first cycle after reset. rst_n itself
+  // also disables, because live holds its power-on value until the first edge in reset.
   logic [1:0] live;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -58,7 +59,7 @@ module mtr_cmem_chk #(
 
   default clocking @(posedge clk);
   endclocking
-  default disable iff (!live[0]);
+  default disable iff (!rst_n || !live[0]);
 
   wire wr_take = flt_cm_wr_valid && flt_cm_wr_ready;
   wire wr_wait = flt_cm_wr_valid && !flt_cm_wr_ready;
