@@ -45,9 +45,8 @@ module mtr_cmem_chk #(
   endfunction
 
   // RESET HISTORY
-  // Registered so that the assertions skip the first cycle after reset, where $past still holds
-  // reset values. The reset net itself also disables them, because before the first clock edge
-  // this flop holds its random initial value.
+  // Registered so that the $past terms skip the first cycle after reset. rst_n itself
+  // also disables, because live holds its power-on value until the first edge in reset.
   logic [1:0] live;
 
   always_ff @(posedge clk or negedge rst_n) begin
