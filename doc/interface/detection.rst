@@ -363,9 +363,19 @@ the shadow set is complete ``LAY`` / 2 + 10 cycles after it was started (18
 at full size).
 
 A header can arrive before the previous batch has swapped at the
-demapper, because the array swaps eight cycles earlier. Counted from the
-array's swap in cycle u, the next header reaches the demapper in cycle u + 5
-at the earliest, the demapper's shadow set is free from u + 9, and the first
-op of the next batch reaches the demapper in u + 38 at the earliest. The
-shadow set is then complete by u + 27, so the computation never delays an
-op.
+demapper, because the array swaps eight cycles earlier. The computation
+then waits for the shadow set, and it also waits while the computation of
+an earlier header (possibly a dropped one) is still running.
+
+Counted from the accept of a prefetch in cycle a, the header reaches the
+demapper in a + 4 and the computation starts in a + 5 at the earliest. It
+starts by a + 7 when the previous batch's first op issued by a - 3 (its swap
+frees the shadow set ten cycles after that op) and the previous prefetch was
+accepted by a - (``LAY`` / 2 + 11). The shadow set can then be swapped in
+from a + ``LAY`` / 2 + 18, so the first op of the batch must not issue
+before a + ``LAY`` / 2 + 9. The scheduler keeps both spacings (``DM_FIRST``
+and ``DM_GAP`` in the scheduling section). At the full size the prefetch
+alone puts the first op at a + 29 or later, so the computation never delays
+an op there. At 8 antennas and 4 layers the record has only 4 words, so the
+first op issues at a + 11 at the earliest, four cycles after
+``ap_sch_pf_done``.

@@ -32,6 +32,13 @@ The rules below use these constants. The figures are for the full build
    * - PF_LEAD
      - P_A + 4 = 36
      - ops of the current batch left when the next batch is chosen
+   * - DM_FIRST
+     - LAY / 2 + 9 = 17
+     - fewest cycles from the accept of a prefetch to the first op of its
+       batch
+   * - DM_GAP
+     - LAY / 2 + 11 = 19
+     - fewest cycles between two prefetch accepts
    * - TURN
      - max(48, P_A + 7) = 48
      - longest time between two batch choices while the array is busy,
@@ -295,13 +302,20 @@ The next batch is chosen when no batch is waiting for its prefetch and the
 current batch has at most ``PF_LEAD`` ops left, or there is no current batch,
 and ``ap_sch_pf_ready`` is high. The tenant is picked by the arbiter below.
 The choice sends ``sch_ap_pf_*`` with the record base, bank base + REC_WORDS
-x (g - g0) for group g and the bank's first group g0, in the next cycle. The
+x (g - g0) for group g and the bank's first group g0, in the next cycle. A
+choice is not made until ``DM_GAP`` - 1 cycles after the previous accept. The
 first op of the batch issues in the cycle after the current batch's last op,
-and no earlier than the cycle after ``ap_sch_pf_done``. Ops then issue one
-per cycle, each with ``sch_io_rd_valid`` and ``sch_ap_op_valid`` in the same
-cycle, so batches run back to back when ``mtr_apply`` reports the prefetch
-within ``PF_LEAD`` - 2 cycles. A batch shorter than that leaves the array
-idle for the difference.
+no earlier than the cycle after ``ap_sch_pf_done`` and no earlier than
+``DM_FIRST`` cycles after the accept. Ops then issue one per cycle, each with
+``sch_io_rd_valid`` and ``sch_ap_op_valid`` in the same cycle, so batches run
+back to back when ``mtr_apply`` reports the prefetch within ``PF_LEAD`` - 2
+cycles. A batch shorter than that leaves the array idle for the difference.
+
+``DM_FIRST`` and ``DM_GAP`` keep the demapper's parameters ahead of the first
+op (see parameter swap in the detection section). They never bind at the
+full size, where the prefetch alone takes 28 cycles. At 8 antennas and 4
+layers the record has 4 words, and a batch of 12 vectors then takes 14 array
+cycles.
 
 The op record carries the job's tenant, id, modulation and layers, the first
 and last op of the batch and the last vector of the job. A prefetch that

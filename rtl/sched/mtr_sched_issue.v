@@ -63,6 +63,12 @@ module mtr_sched_issue #(
   localparam PF_LEAD_INT = REC_WORDS + SLOT_WORDS + 5;
   localparam [5:0] PF_LEAD = PF_LEAD_INT[5:0];
   localparam DL_LAT = 13;  // op issue to DL FIFO room, with margin
+  // The demapper needs LAY / 2 + 11 cycles from a header to its parameters, which a short record
+  // prefetch at small sizes does not cover. Space accepts and hold the first op to keep it ahead.
+  localparam DM_PROMOTE_INT = LAY / 2 + 7;  // accept to the promote of its batch
+  localparam DM_CHOOSE_INT = LAY / 2 + 10;  // accept to the next choice
+  localparam [5:0] DM_PROMOTE = DM_PROMOTE_INT[5:0];
+  localparam [5:0] DM_CHOOSE = DM_CHOOSE_INT[5:0];
 
   input wire clk;
   input wire rst_n;
@@ -151,6 +157,7 @@ module mtr_sched_issue #(
   reg nxt_dl;
 
   reg pf_busy;
+  reg [5:0] pf_age;  // cycles since the last accept, saturating
 
   reg op_valid;
   reg [OPM_W-1:0] op_meta;
@@ -161,12 +168,13 @@ module mtr_sched_issue #(
   wire cur_end = cur_valid && (gate[cur_ten] || ((cur_left == 6'd1) && !adm_sch_tile_next));
   wire pf_ok = nxt_done || (pf_busy && ap_sch_pf_done && !ap_sch_pf_fault);
   wire nxt_dead = nxt_drop || gate[nxt_ten];
-  wire promote = nxt_valid && !nxt_dead && pf_ok && (!cur_valid || cur_end);
+  wire dm_ready = (pf_age >= DM_PROMOTE);
+  wire promote = nxt_valid && !nxt_dead && pf_ok && dm_ready && (!cur_valid || cur_end);
   wire pf_fault_now = pf_busy && ap_sch_pf_done && ap_sch_pf_fault;
   wire pf_admm = (ap_sch_pf_kind == KIND_ADMM);
   wire pf_end = pf_busy && ap_sch_pf_done;
   wire drop = nxt_valid && nxt_dead && (nxt_done || (pf_busy && ap_sch_pf_done));
-  wire slot_free = !nxt_valid && !pf_busy && ap_sch_pf_ready;
+  wire slot_free = !nxt_valid && !pf_busy && ap_sch_pf_ready && (pf_age >= DM_CHOOSE);
   wire choose_time = !cur_valid || (!cur_first && (cur_left <= PF_LEAD));
   wire [TEN-1:0] rr_gnt;
   wire choose = slot_free && choose_time && (rr_gnt != {TEN{1'b0}});
@@ -225,6 +233,7 @@ module mtr_sched_issue #(
       nxt_done        <= 1'b0;
       nxt_drop        <= 1'b0;
       pf_busy         <= 1'b0;
+      pf_age          <= 6'h3f;
       sch_ap_pf_drop  <= 1'b0;
       sch_ap_pf_valid <= 1'b0;
       pf_fault_ten    <= {TEN{1'b0}};
@@ -255,6 +264,11 @@ module mtr_sched_issue #(
       end
 
       // prefetch state
+      if (sch_ap_pf_valid) begin
+        pf_age <= 6'd1;
+      end else if (pf_age != 6'h3f) begin
+        pf_age <= pf_age + 1'b1;
+      end
       if (choose) begin
         pf_busy <= 1'b1;
       end else if (ap_sch_pf_done) begin

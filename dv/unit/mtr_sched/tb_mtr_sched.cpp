@@ -28,6 +28,8 @@ constexpr int kCmemAw = [] { int a = 0; while ((1 << a) < 8 * kAnt * kLay) ++a; 
 constexpr int kLayW = [] { int a = 0; while ((1 << a) < kLay + 1) ++a; return a; }();
 constexpr int kPfLatency = kRecWords + 3;  // apply prefetch, pf_valid to pf_done
 constexpr int kDmLatency = 9;
+constexpr int kDmFirst = kLay / 2 + 9;  // accept to the first op of its batch, at least
+constexpr int kDmGap = kLay / 2 + 11;   // between two accepts, at least
 constexpr int kCloseLatency = 4;
 constexpr int kSymCycles = 3000;
 constexpr uint64_t kWatchdog = 2500000;
@@ -214,6 +216,7 @@ int main(int argc, char** argv) {
   bool dlq_drain = true;
   std::deque<long> dlq_writes;
   bool pf_done_seen = false;
+  long last_accept = -1000;
   long op_cycles = 0, first_op = -1, last_op = -1;
   int bundle_code = 1;
   std::vector<std::pair<long, int>> pf_log;  // (choice cycle, tenant) of every prefetch
@@ -429,6 +432,9 @@ int main(int argc, char** argv) {
     if (dut->sch_ap_pf_valid) {
       check(pf_timer < 0, "prefetch while busy", pf_timer, -1);
       check(!shadow_full, "prefetch over a waiting record", 1, 0);
+      check((long)cycle - last_accept >= kDmGap, "prefetch accepts too close for the demapper",
+            (long)cycle - last_accept, kDmGap);
+      last_accept = (long)cycle;
       pf_timer = kPfLatency;
       pf_ten = dut->sch_ap_pf_tenant;
       pf_log.push_back({(long)cycle - 1, pf_ten});
@@ -488,6 +494,8 @@ int main(int argc, char** argv) {
         check(dut->sch_io_rd_valid && dut->sch_io_rd_tenant == t, "pop with op", 0, 1);
       if (meta & (1 << 13)) {
         check(pf_done_seen, "first op before pf_done", 0, 1);
+        check((long)cycle - last_accept >= kDmFirst, "first op before the demapper parameters",
+              (long)cycle - last_accept, kDmFirst);
         pf_done_seen = false;
         shadow_full = false;
         if (!pf_q.empty()) cur_b = pf_q.front(), pf_q.pop_front();
