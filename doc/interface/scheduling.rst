@@ -322,8 +322,9 @@ and last op of the batch and the last vector of the job. A prefetch that
 ends with ``ap_sch_pf_fault`` drops its batch, gives back its vectors and
 aborts the job with PARTITION. Whenever the scheduler abandons a prefetched
 record, because its prefetch faulted or its tenant went into soft reset, it
-pulses ``sch_ap_pf_drop``. The next prefetch waits for ``ap_sch_pf_ready`` as
-usual.
+pulses ``sch_ap_pf_drop``. This includes a batch whose first op a soft reset
+stops after the batch became current. The next prefetch waits for
+``ap_sch_pf_ready`` as usual.
 
 ADMM batches
 ~~~~~~~~~~~~

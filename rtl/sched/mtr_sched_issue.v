@@ -174,6 +174,9 @@ module mtr_sched_issue #(
   wire pf_admm = (ap_sch_pf_kind == KIND_ADMM);
   wire pf_end = pf_busy && ap_sch_pf_done;
   wire drop = nxt_valid && nxt_dead && (nxt_done || (pf_busy && ap_sch_pf_done));
+  wire [TEN_W-1:0] op_ten;
+  wire cur_lost = cur_valid && cur_first && gate[cur_ten];
+  wire op_lost = op_valid && op_meta[OPM_FIRST_BIT] && gate[op_ten];
   wire slot_free = !nxt_valid && !pf_busy && ap_sch_pf_ready && (pf_age >= DM_CHOOSE);
   wire choose_time = !cur_valid || (!cur_first && (cur_left <= PF_LEAD));
   wire [TEN-1:0] rr_gnt;
@@ -297,6 +300,11 @@ module mtr_sched_issue #(
           nxt_drop <= 1'b1;
         end
       end
+
+      // A soft reset that stops a batch before its first op leaves the record in the shadow set.
+      if (cur_lost || op_lost) begin
+        sch_ap_pf_drop <= 1'b1;
+      end
     end
   end
 
@@ -360,7 +368,7 @@ module mtr_sched_issue #(
   end
 
   // A soft reset stops the tenant's ops in the cycle it starts.
-  wire [TEN_W-1:0] op_ten = op_meta[OPM_TEN_LSB+:TEN_W];
+  assign op_ten = op_meta[OPM_TEN_LSB+:TEN_W];
   assign sch_ap_op_valid = op_valid && !gate[op_ten];
   assign sch_ap_op_meta  = op_meta;
   wire op_dl = (op_meta[OPM_PATH_LSB+:2] == PATH_DL);
