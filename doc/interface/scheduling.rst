@@ -294,9 +294,18 @@ below holds and:
 
 * its vectors are in the ingress ring, that is ``io_sch_avail`` minus the
   vectors of T's chosen batches not yet popped is at least v;
-* egress has room, that is floor((D + v w) / 512) + ``EGR_SLACK`` is at most
-  ``io_sch_egr_room``, where w is layers x bits per symbol and D is the LLR
-  bits of T's issued ops not yet seen on ``dm_io_valid``.
+* egress has room, that is floor(6 (D + v w) / W_B) + ``EGR_SLACK`` is at
+  most ``io_sch_egr_room``, where w is layers x bits per symbol (the LLRs of
+  one vector), D is the number of LLRs of T's chosen batches not yet seen on
+  ``dm_io_valid``, 6 is the width of an LLR and W_B = 32 ``LAY`` is the width
+  of an ``llr_m`` beat (512 bits at full size).
+
+A batch that needs more beats than the tenant's egress partition can ever
+offer is never ready. A 48-vector 256-QAM batch of 16 layers needs 72 beats
+plus ``EGR_SLACK``, which a partition of 64 beats never has. Its job then
+issues no further batch and ends with DEADLINE at its deadline, and egress
+never overflows. The host must therefore size each partition for the
+largest batch of its tenant.
 
 The next batch is chosen when no batch is waiting for its prefetch and the
 current batch has at most ``PF_LEAD`` ops left, or there is no current batch,

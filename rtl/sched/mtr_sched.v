@@ -519,7 +519,7 @@ module mtr_sched #(
 
   always @(posedge clk) begin
     dm_ten  <= dm_io_meta[OPM_TEN_LSB+:TEN_W];
-    dm_bits <= {6'd0, dm_lay} * {7'd0, dm_mod + 2'd1, 1'b0};
+    dm_bits <= {6'd0, dm_lay} * {6'd0, {1'b0, dm_mod} + 3'd1, 1'b0};
   end
 
   // ISSUE

@@ -427,7 +427,8 @@ module mtr_sched_ten #(
   wire [8:0] bank_p1 = a1_prb0 + a1_nprb - 1'b1;
   wire match = (a1_kind == head_kind) && (a1_layers == head_layers) && (a1_mask == head_mask) &&
       (a1_bundle == head_bundle) && (head_prb0 >= a1_prb0) && (head_p1 <= bank_p1);
-  wire [10:0] mod_scale = {5'd0, head_mod + 2'd1, 4'd0} + {6'd0, head_mod + 2'd1, 3'd0};  // 24 (mod + 1)
+  wire [2:0] mod_half = {1'b0, head_mod} + 3'd1;  // 256-QAM needs the third bit
+  wire [10:0] mod_scale = {4'd0, mod_half, 4'd0} + {5'd0, mod_half, 3'd0};  // 24 (mod + 1)
   wire a3_ul_ok = a3_valid && (head_type == JOB_UL) && (a3_status == ST_OK);
   wire a3_dl_ok = a3_valid && (head_type == JOB_DL) && (a3_status == ST_OK);
   wire a3_est_ok = a3_valid && act_est && (a3_status == ST_OK);

@@ -102,6 +102,7 @@ module mtr_sched_ul #(
   localparam P_MMSE = REC_WORDS + 1;
   localparam P_ADMM = P_MMSE + SLOT_WORDS;
   localparam EGR_SLACK = 8;
+  localparam BEAT_SHIFT = $clog2(32 * LAY);  // LLR beat width
   localparam DEBT_W = 20;
   localparam SPAN_W = $clog2(SPAN);
 
@@ -333,8 +334,9 @@ module mtr_sched_ul #(
   wire [6:0] batch_pf = batch_admm ? P_ADMM[6:0] : P_MMSE[6:0];
   wire [6:0] batch_busy = ({1'b0, batch_v} > batch_pf) ? {1'b0, batch_v} : batch_pf;
   wire [6:0] batch_tile = batch_admm ? 7'd12 * {3'd0, job_iter[ij]} : 7'd0;
-  /* verilator lint_off UNUSEDSIGNAL */  // bits below one beat are covered by the slack
   wire [DEBT_W-1:0] need_bits = debt + {7'd0, rd1_bits};
+  /* verilator lint_off UNUSEDSIGNAL */  // bits below one beat are covered by the slack
+  wire [DEBT_W+2:0] need_wide = {1'b0, need_bits, 2'b00} + {2'b00, need_bits, 1'b0};  // 6-bit LLRs
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ROOM_W+1:0] room_need = {3'd0, rd2_need} + EGR_SLACK[ROOM_W+1:0];
 
@@ -380,7 +382,7 @@ module mtr_sched_ul #(
     rd1_bits     <= bits_comb;
     rd1_cost     <= {9'd0, batch_busy} + {9'd0, batch_tile};
     rd2_avail_ok <= !free_vec[POS_W-1] && (free_vec >= {6'd0, rd1_v});
-    rd2_need     <= need_bits[DEBT_W-1:9];
+    rd2_need     <= need_wide[BEAT_SHIFT+:DEBT_W-9];
     rd2_cost     <= rd1_cost;
     rd2_bits     <= rd1_bits;
     rd3_cost     <= rd2_cost;
