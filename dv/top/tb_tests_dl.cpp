@@ -508,6 +508,90 @@ void test_dl_est_load(Env& env) {
   check_clean(m, B);
 }
 
+// DL_ANT_M STALLED ACROSS A DL DEADLINE, UL OF THE OTHER TENANT UNCHANGED
+// Every TREADY of dl_ant_m stays low from before A's DL job until after its
+// deadline. The DL FIFO fills, A's job ends with DEADLINE and its packet holds
+// the vectors written before, then one all-zero entry. B's UL jobs in the same
+// symbols must match the model and stay within the reserved-share bound.
+void test_dl_stall_ul(Env& env) {
+  Multi m(env);
+  const int A = 0, B = 1;
+  const int sym = 3000;
+  const int dlq_depth = 64;
+  m.bring_up(0x3, sym, [&](int t, mtr::TenantCfg& c) {
+    dl_tenant(c, false);
+    c.nprb = 16;
+    c.ul_deadline = uint16_t(2 * sym);
+  });
+  env.watchdog_cycles = 20 * sym;
+  m.b.scored[A] = false;
+  mtr::Rng rng_a(env.seed * 43 + 1), rng_b(env.seed * 43 + 2);
+  const int s = (env.slot() + 1) & 0xFF;
+  EstJob zf = m.make_est(A, s, kLay, 0xF, 0, 16, rng_a, mtr::KIND_ZF);
+  EstJob mmse = m.make_est(B, s, kLay, 0xF, 0, 16, rng_b);
+  m.start_est(A, zf, true);
+  m.start_est(B, mmse, true);
+  m.finish_est({{A, &zf}, {B, &mmse}}, 100000);
+
+  std::vector<DlStream> dl;
+  dl.reserve(1);
+  dl.push_back(make_dl(m, A, zf, s, 2, 0, 16, kLay, rng_a));
+  expect_and_push(m, dl[0]);
+  m.b.expected_dl[A].clear();
+  m.b.completions[A].clear();
+  std::vector<Stream> ul;
+  ul.reserve(3);
+  Cues cues;
+  for (int k = 0; k < 3; ++k) {
+    ul.push_back(m.make_ul(B, mmse, s, k, 0, 16, (k + 1) % 4, rng_b));
+    cues.ul(ul.back(), s, k, 16, 0.5);
+    expect_and_push(m, ul.back());
+  }
+  cues.dl(dl[0], s, 1, 16, 0.5);
+  cues.arm(m);
+  env.advance_to((s - 1) & 0xFF, kSymsPerSlot - 1);
+  env.dl.hold = true;
+  env.strobe_in(sym);
+  env.wait_until([&] { return env.slot() == s && env.symbol() == 2; }, uint64_t(4) * sym, "strobe of A's DL deadline");
+  env.step(200);
+  env.dl.hold = false;
+  env.note("dl_ant_m released");
+  run_to_end(m, uint64_t(6) * sym);
+  env.step(200);
+  m.b.check_packets();
+  env.on_strobe = nullptr;
+
+  if (m.b.dl_log[A].size() != 1) {
+    env.fail("tenant A sent " + std::to_string(m.b.dl_log[A].size()) + " DL packets, expected one cut by the deadline");
+  } else {
+    const DlRxPacket p = m.b.dl_log[A][0];
+    const size_t written = p.beats.size() - 1;
+    env.note("tenant A DL packet: " + std::to_string(written) + " vectors before the deadline, then the terminating entry");
+    if (p.beats.size() < 2 || written > size_t(dlq_depth + 2)) env.fail("tenant A DL packet of " + std::to_string(p.beats.size()) + " entries");
+    std::vector<mtr::CVec> head(dl[0].job.s.begin(), dl[0].job.s.begin() + long(std::min(written, dl[0].job.s.size())));
+    mtr::DlResult cut = mtr::dl_job(m.b.sz, dl[0].job.desc, m.b.cfg[A], zf.bank, head, A, mtr::ST_DEADLINE);
+    ExpectedDl want{dl[0].name + " (deadline)", cut.beats};
+    m.b.expected_dl[A].push_back(want);
+    m.b.scored[A] = true;
+    m.b.dl_log[A].clear();
+    env.dl.packets[A].push_back(p);
+    m.b.check_dl();
+  }
+  m.b.expect_completion(A, mtr::completion_entry(dl[0].job.desc.tag, mtr::ST_DEADLINE, mtr::JOB_DL, 0), dl[0].name);
+  m.b.check_completions(A, 20000);
+  m.b.check_completions(B, 20000);
+  check_clean(m, B);
+  mtr::LatencyAllowance allow;
+  allow.wait = mtr::first_op_bound(m.b.sz, false);
+  allow.beat_cycles = 2;
+  int worst = 1 << 30;
+  for (const Stream& j : ul) {
+    const LlrPacket* p = m.packet_of(B, size_t(j.order));
+    if (p) worst = std::min(worst, m.check_latency(j, *p, allow, "dl stall"));
+  }
+  env.note(fmt("MEASURE dl_stall_ul: tenant B smallest margin to the reserved-share bound %.0f cycles", worst));
+}
+
 }  // namespace
 
 const std::vector<TestCase>& downlink_tests() {
@@ -518,6 +602,7 @@ const std::vector<TestCase>& downlink_tests() {
       {"dl_soft_reset", test_dl_soft_reset},
       {"ul_dl_boundary", test_ul_dl_boundary},
       {"dl_est_load", test_dl_est_load},
+      {"dl_stall_ul", test_dl_stall_ul},
   };
   return tests;
 }

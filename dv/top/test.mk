@@ -52,7 +52,8 @@ TOP_CASES := \
 	dl_abort:165 \
 	dl_soft_reset:166 \
 	ul_dl_boundary:167 \
-	dl_est_load:168
+	dl_est_load:168 \
+	dl_stall_ul:169
 
 TOP_NAMES := $(foreach c,$(TOP_CASES),$(word 1,$(subst :, ,$(c))))
 top_seed = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_CASES))))
