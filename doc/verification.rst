@@ -406,9 +406,14 @@ x of every ADMM group is checked against [-B, B] as well.
      - A offers 69 groups on ``est_s`` ahead of B's new ZF bank; B's DL job
        of slot n+1 must precode with the new bank and the one of slot n
        with the old (second review, ``est_s`` load)
+   * - dl_stall_ul
+     - 2
+     - every TREADY of ``dl_ant_m`` low across A's DL deadline; A's packet
+       holds what reached the FIFO, then one all-zero entry, and B's UL jobs
+       in the same symbols stay exact and within the reserved-share bound
 
-Results of the last run on the merged RTL, one process per test on the
-shared 8-core machine:
+Results of the last run on the merged RTL, one process per test, four at a
+time on the shared 8-core machine:
 
 .. list-table::
    :header-rows: 1
@@ -419,74 +424,72 @@ shared 8-core machine:
      - result
    * - slot_reconfig
      - 150
-     - 15 s
+     - 6 s
      - pass
    * - one_layer_group
      - 151
-     - 11 s
-     - fails, ``a_wr_ready_rule`` of ``mtr_cmem_chk`` in cycle 1
+     - 3 s
+     - pass
    * - fullscale_loaded
      - 152
-     - 12 s
+     - 4 s
      - pass
    * - arrival_profiles
      - 153
-     - 55 s
+     - 21 s
      - pass, 9,198 to 11,079 cycles against 11,400
    * - four_tenants
      - 154
-     - 32 s
+     - 13 s
      - pass, 8,704 cycles
    * - four_tenants_admm
      - 155
-     - 38 s
-     - fails, ``mtr_cmem_chk`` in cycle 1, ADMM LLRs, ``CNT_ADMM_ITER``
-       reads 0; latency 8,701 cycles
+     - 15 s
+     - pass, 10,044 cycles
    * - reserved_wait
      - 156
-     - 8 s
+     - 9 s
      - pass, smallest margin 224 cycles
    * - admm_k5_mmse
      - 157
-     - 60 s
-     - fails on A's ADMM LLRs; B equal to B alone, no overflow
+     - 23 s
+     - pass
    * - admm_bundle2_k8
      - 158
-     - 18 s
-     - fails on ADMM LLRs; refusal and completion as specified (last LLR
-       5,647 cycles after the strobe)
+     - 7 s
+     - pass, last LLR 9,613 cycles after the target strobe
    * - admm_iters
      - 159
-     - 21 s
-     - fails on ADMM LLRs of 64-QAM and 256-QAM, ``CNT_ADMM_ITER`` reads 0
+     - 10 s
+     - pass
    * - admm_mmse_mix
      - 160
-     - 50 s
-     - fails, ``mtr_cmem_chk`` in cycle 1, ADMM LLRs; latency 11,061 to
-       11,151 cycles
+     - 25 s
+     - pass, 11,183 to 11,230 cycles against 11,400
    * - admm_auto
      - 161
-     - 6 s
-     - fails, ``mtr_cmem_chk`` in cycle 1, the AUTO choice is not built
-       or specified
+     - 3 s
+     - pass, 2 ADMM and 6 MMSE groups
    * - admm_two_refused
      - 162
-     - 3 s
+     - 1 s
      - pass
    * - charge_ul_dl
      - 163
-     - 3 s
+     - 1 s
      - pass
-   * - dl_layers, dl_abort, dl_soft_reset, ul_dl_boundary, dl_est_load
-     - 164 to 168
-     - 14 to 37 s
-     - fail, DL jobs are not executed yet and end with DEADLINE
+   * - dl_layers, dl_abort, dl_soft_reset, ul_dl_boundary, dl_est_load,
+       dl_stall_ul
+     - 164 to 169
+     - 3 to 11 s
+     - fail, ``a_header_not_lost`` of ``mtr_demap_chk``
 
-The ADMM LLRs differ from the model by one to three LSBs on the inner bits
-of 64-QAM and 256-QAM only. QPSK and 16-QAM packets match exactly. The
-differing LLRs are below the smallest value that any x inside the box can
-give, which points at the thresholds the demapper derives from an ADMM
-header rather than at the iterations.
+The downlink packets, power reports and clip counters match the model in
+every DL test. The failures come from the record headers of ZF prefetches,
+which reach the MMSE pending header of ``mtr_demap``. The assertion fires,
+and an UL batch of another tenant, or of the same tenant at the UL-to-DL
+boundary, that is demapped after such a header gets wrong LLRs (all zero
+from vector 36 of tenant A's symbol 13 job in ``ul_dl_boundary``).
 
 Cover points
 ------------
@@ -510,9 +513,6 @@ yet, so whether every one of them is hit has not been measured:
 Not yet covered
 ---------------
 
-* The AUTO choice is not specified bit by bit, so the model builds every
-  AUTO group as MMSE and ``admm_auto`` fails on its own model check. The
-  AUTO threshold is taken in LSB^2 of y like the pivot floor.
 * The front-end arrival envelope of the first review (bursts up to one
   vector per cycle, the FFT rate on average) is not stated in the interface
   specification. ``arrival_profiles`` spreads each symbol over about 8,500
