@@ -302,6 +302,7 @@ void test_dl_soft_reset(Env& env) {
   expect_and_push(m, ul[0]);
   for (DlStream& j : dl) expect_and_push(m, j);
   m.b.completions[A].clear();
+  m.b.expected_dl[A].clear();
   Cues cues;
   cues.ul(ul[0], n, kSymsPerSlot - 1, 16, 0.4);
   cues.dl(dl[0], n, kSymsPerSlot - 1, 64, 0.3);
