@@ -478,18 +478,34 @@ time on the shared 8-core machine:
      - 163
      - 1 s
      - pass
-   * - dl_layers, dl_abort, dl_soft_reset, ul_dl_boundary, dl_est_load,
-       dl_stall_ul
-     - 164 to 169
-     - 3 to 11 s
-     - fail, ``a_header_not_lost`` of ``mtr_demap_chk``
+   * - dl_layers
+     - 164
+     - 15 s
+     - pass, 22 clips over 16 packets
+   * - dl_abort
+     - 165
+     - 5 s
+     - pass, 48 vectors and the terminating entry
+   * - dl_soft_reset
+     - 166
+     - 3 s
+     - pass, A's packet of 48 entries and the terminating entry
+   * - ul_dl_boundary
+     - 167
+     - 17 s
+     - pass
+   * - dl_est_load
+     - 168
+     - 13 s
+     - pass, B's bank of slot n+1 ready in symbol 7 of slot n
+   * - dl_stall_ul
+     - 169
+     - 4 s
+     - pass, 48 vectors before the deadline, B's smallest margin 347 cycles
 
-The downlink packets, power reports and clip counters match the model in
-every DL test. The failures come from the record headers of ZF prefetches,
-which reach the MMSE pending header of ``mtr_demap``. The assertion fires,
-and an UL batch of another tenant, or of the same tenant at the UL-to-DL
-boundary, that is demapped after such a header gets wrong LLRs (all zero
-from vector 36 of tenant A's symbol 13 job in ``ul_dl_boundary``).
+In ``dl_stall_ul`` the DL job stops after its first batch, because a DL
+batch is chosen only when the FIFO has room for all of it. The test
+requires exactly that batch and the terminating entry.
 
 Cover points
 ------------

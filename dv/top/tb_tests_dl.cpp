@@ -518,7 +518,6 @@ void test_dl_stall_ul(Env& env) {
   Multi m(env);
   const int A = 0, B = 1;
   const int sym = 3000;
-  const int dlq_depth = 64;
   m.bring_up(0x3, sym, [&](int t, mtr::TenantCfg& c) {
     dl_tenant(c, false);
     c.nprb = 16;
@@ -568,7 +567,13 @@ void test_dl_stall_ul(Env& env) {
     const DlRxPacket p = m.b.dl_log[A][0];
     const size_t written = p.beats.size() - 1;
     env.note("tenant A DL packet: " + std::to_string(written) + " vectors before the deadline, then the terminating entry");
-    if (p.beats.size() < 2 || written > size_t(dlq_depth + 2)) env.fail("tenant A DL packet of " + std::to_string(p.beats.size()) + " entries");
+    // A DL batch is chosen only when the FIFO has room for all of it. After the
+    // first batch of 48 the room is DLQ_DEPTH - 46 - 1, so no second batch starts.
+    const size_t first_batch = size_t(mtr::job_batch_list(dl[0].job.desc, m.b.cfg[A]).front().nvec);
+    if (written != first_batch) {
+      env.fail("tenant A DL packet of " + std::to_string(p.beats.size()) + " entries, expected the first batch of " +
+               std::to_string(first_batch) + " and the terminating entry");
+    }
     std::vector<mtr::CVec> head(dl[0].job.s.begin(), dl[0].job.s.begin() + long(std::min(written, dl[0].job.s.size())));
     mtr::DlResult cut = mtr::dl_job(m.b.sz, dl[0].job.desc, m.b.cfg[A], zf.bank, head, A, mtr::ST_DEADLINE);
     ExpectedDl want{dl[0].name + " (deadline)", cut.beats};
