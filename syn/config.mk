@@ -52,9 +52,12 @@ ifeq ($(SYN_TOP)_$(SYN_SIZE),mtr_top_full)
   export SYNTH_HIERARCHICAL = 0
 endif
 
-# Every wrapper array over 4,096 bits is a macro. An array over SYNTH_MEMORY_MAX_BITS outside the
-# wrappers would be cut to one row and listed in reports/.../synth_mocked_memories.txt.
-export SYNTH_MOCK_LARGE_MEMORIES = 1
+# Every wrapper array over 4,096 bits is a macro, and the flip-flop arrays left in the units are
+# synthesized as they are. Mocking would cut those arrays to one row (and trips a Yosys assertion
+# on the multi-port accumulators of mtr_gram and mtr_ldl). The bit limit stops a run in which a
+# RAM wrapper failed to map, because every wrapper array is far larger.
+export SYNTH_MOCK_LARGE_MEMORIES = 0
+export SYNTH_MEMORY_MAX_BITS     = 65536
 
 # CORNERS
 export CORNER        = WC

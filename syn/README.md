@@ -5,22 +5,33 @@ The design is synthesized with the OpenROAD flow scripts (ORFS) on the asap7 pla
 the netlist at the slow (WC, SS 0.63 V 100 C) and fast (BC, FF 0.77 V 25 C) corners, and the
 stock ORFS steps run the layout. Neither target runs in CI.
 
+At full size (64 antennas, 16 layers, 4 tenants) the whole block has too many cells for OpenSTA
+in 24 GiB, so it is timed hierarchically. Every unit is synthesized and timed on its own, and
+OpenSTA writes a Liberty abstract of it per corner (`write_timing_model`). `mtr_top` is then
+synthesized with the units as black boxes and timed with the abstracts, which checks every path
+that crosses a unit boundary with the real delays on both sides.
+
 ## Targets
 
 | target | what it does |
 |---|---|
-| `make synth` | Synthesizes `SYN_TOP` (default `mtr_apply`) at `SYN_SIZE` (default `full`) and times the Yosys netlist with OpenSTA |
-| `make pnr` | Runs the stock flow through `finish` on `mtr_top` at the layout size |
+| `make synth` | `synth-unit` for every unit in `SYN_UNITS`, one at a time, then `synth-top` |
+| `make synth-unit SYN_TOP=<unit>` | synthesizes one unit, times it and writes its abstracts |
+| `make synth-top` | synthesizes `mtr_top` and times it with the unit abstracts |
+| `make pnr` | runs the stock flow through `finish` on `mtr_top` at the layout size |
 
 | variable | values | meaning |
 |---|---|---|
-| `SYN_TOP` | `mtr_apply`, `mtr_top` | top module |
+| `SYN_TOP` | a unit, or `mtr_top` | top module of `synth-unit` |
 | `SYN_SIZE` | `full`, `layout` | ANT=64, LAY=16, TEN=4 or ANT=8, LAY=4, TEN=4 |
+| `SYN_UNITS` | unit modules | units timed alone and black-boxed in `mtr_top` |
 
-Both targets copy `rtl/` to `build/syn/<top>_<size>/rtl` and run the flow there, so results,
-reports and logs stay below `build/syn`. Every flow call takes `build/syn/flow.lock` and uses
-four cores (`NUM_CORES=4`), so a second run waits for the first. The timing reports are in
-`build/syn/<top>_<size>/logs/asap7/<top>_<size>/base/1_4_sta.log`.
+Each run copies `rtl/` to `build/syn/<top>_<size>/rtl` and works there, so results, reports and
+logs stay below `build/syn`. Every flow call takes `build/syn/flow.lock` and uses three cores
+(`NUM_CORES=3`), so a second run waits for the first. The timing report of a run is
+`logs/asap7/<top>_<size>/base/1_4_sta.log` below its folder, and the abstracts are
+`build/syn/abstract_<size>/<unit>_<corner>.lib`. A unit run deletes its old abstracts first, so
+a failed unit leaves none and `synth-top` stops with an error instead of using a stale one.
 
 ## Files
 
@@ -28,115 +39,179 @@ four cores (`NUM_CORES=4`), so a second run waits for the first. The timing repo
 |---|---|
 | `config.mk` | ORFS design configuration for both sizes |
 | `constraint.sdc` | clock and port budgets |
-| `common.tcl` | corner setup, model renaming and the path report shared by the two scripts below |
-| `model.tcl` | times each modelled module alone and writes a Liberty model per corner |
-| `sta.tcl` | times the netlist with the models in place of the modelled modules |
+| `common.tcl` | corner setup, model renaming and the path reports shared by the two scripts below |
+| `model.tcl` | times each `mtr_cmul` variant alone and writes a Liberty model per corner |
+| `sta.tcl` | times the netlist with the models and abstracts in place, and writes the unit abstract |
 | `elab.ys` | structural checks of `make elab`, not part of this flow |
 
 ## Constraints
 
-The clock `clk` has a period of 3,125 ps. Every other port gets an input or output delay of
-1,560 ps (-max), so a register-to-register path across the block boundary gets half the period
-on each side and the two budgets together stay within one period. The -min input delay (25 ps) is
-below the fast-corner clock-to-Q of the asap7 flip-flops (about 40 ps measured), and the -min
-output delay (-10 ps) makes each output hold for 10 ps after the edge at the receiver. There are no false paths or multicycle paths.
+The clock `clk` has a period of 3,125 ps. Every input except `clk` gets an input delay and every
+output an output delay, each with its own -max and -min value:
 
-Before placement the reset nets are unbuffered, so recovery and removal checks are switched
-off in the synthesis STA (`sta_recovery_removal_checks_enabled 0`). Every data pin is timed.
+| delay | -max | -min |
+|---|---|---|
+| input | 1,560 ps | 25 ps |
+| output | 1,560 ps | -10 ps |
+
+A register-to-register path across a unit boundary gets half the period on each side, so the two
+budgets together stay within one period. The -min input delay is below the fast-corner
+clock-to-Q of the asap7 flip-flops (about 40 ps), and the -min output delay makes each output
+hold for 10 ps after the edge at the receiver. The same file constrains the units and `mtr_top`.
+At `mtr_top` the budgets apply only to the external ports, and paths between units are timed
+through the abstracts.
+
+There are no false paths, multicycle paths or other exceptions. Before placement the reset nets
+are unbuffered, so recovery and removal checks are switched off in the synthesis STA
+(`sta_recovery_removal_checks_enabled 0`). Every data pin is timed.
+
+## Memories
+
+Synthesis defines `MTR_SRAM_MACROS`. With it, every RAM wrapper whose array has more than
+4,096 bits builds the array from asap7 macros, tiled in depth and in width, and the timed read
+paths start at the macro clock pin with its access time (218 ps). Smaller arrays stay
+flip-flops. Without the define the wrappers keep their behavioral arrays, so simulation of the
+units is unchanged.
+
+| wrapper | macro | chosen when |
+|---|---|---|
+| `mtr_sram_1r1w` | `fakeregfile_128x64` | depth over 64 |
+| `mtr_sram_1r1w` | `fakeregfile_64x64` | depth 33 to 64 |
+| `mtr_sram_1r1w` | `fakeregfile_32x46` | depth up to 32 |
+| `mtr_sram_1rw` | `fakeram7_256x256` | width 256 or more, depth over 64 |
+| `mtr_sram_1rw` | `fakeram7_64x256` | width 256 or more, depth up to 64 |
+| `mtr_sram_1rw` | `fakeram7_128x64` | width under 256 |
+
+Both read and write clocks of a register file are `clk`, and its write mask is tied high. The
+high address bits select the row of macros for a write and enable only that row for a read. A
+register of the read row steers the row multiplexer after the macros, so the read data holds
+while no read is made, as in the behavioral model.
+
+The full-size design contains 1,004 `fakeregfile_128x64`, 32 `fakeregfile_64x64` and 128
+`fakeram7_256x256` (read_slang elaboration of `mtr_top` with the define):
+
+| unit | array | depth x width | macros |
+|---|---|---|---|
+| `mtr_io` | antenna ingress ring | 2,048 x 2,048 | 512 `fakeregfile_128x64` |
+| `mtr_io` | egress banks (two) | 2,048 x 517 each | 288 `fakeregfile_128x64` |
+| `mtr_io` | layer ingress ring | 512 x 512 | 32 `fakeregfile_128x64` |
+| `mtr_io` | downlink queue | 64 x 2,048 | 32 `fakeregfile_64x64` |
+| `mtr_cmem` | 32 sub-banks | 256 x 1,024 each | 128 `fakeram7_256x256` |
+| `mtr_admm` | difference array | 96 x 2,176 | 34 `fakeregfile_128x64` |
+| `mtr_admm` | lambda array | 96 x 2,048 | 32 `fakeregfile_128x64` |
+| `mtr_admm` | per-tile M and final arrays (eight) | 96 x 512 each | 64 `fakeregfile_128x64` |
+| `mtr_filt` | filter buffer | 512 x 360 | 24 `fakeregfile_128x64` |
+| `mtr_gram` | H buffer | 256 x 512 | 16 `fakeregfile_128x64` |
+| `mtr_sched` | charge table | 256 x 22 | 2 `fakeregfile_128x64` |
+
+At the layout size the same rules give 64 x 256 macros for the coefficient sub-banks and
+register files for the rings, egress banks, queue and filter buffer. The 32 x 128 H buffer has
+exactly 4,096 bits and stays flip-flops.
+
+Limits of the mapping:
+
+- The register file and fakeram Liberty files have one timing corner (nominal 0.7 V), so the
+  same access, setup and hold figures are used at WC and at BC.
+- The platform's Verilog views of the macros are not simulation models (the register files show
+  one port, and a write ORs into the word). The project's models in `rtl/common/asap7/` follow
+  the Liberty pins and give the read and hold behavior of the wrappers. `make test-mtr_sram`
+  checks the tiled wrappers built from them against an array model.
+- Flip-flop arrays outside the wrappers are synthesized as flip-flops (`SYNTH_MOCK_LARGE_MEMORIES
+  = 0`). The largest are the LDL matrix (256 x 48) and the Gram accumulators (32 x 312, two of
+  them). `SYNTH_MEMORY_MAX_BITS = 65536` stops a run in which a RAM wrapper did not map, since
+  every wrapper array is far larger than that.
 
 ## Flow settings
 
 We keep the team's ORFS settings (`SYNTH_HDL_FRONTEND = slang`, `SYNTH_ARGS = -noabc`, empty
-`ADDER_MAP_FILE`, `CORNER = WC`, `CORNERS = WC BC`). Three settings were added:
+`ADDER_MAP_FILE`, `CORNER = WC`, `CORNERS = WC BC`). Other settings:
 
 - `SYNTH_SLANG_ARGS = --disable-instance-caching=false` lets identical instances share one
   module. Without it read_slang writes one module per instance, and ABC maps each of the 1,024
-  complex multipliers separately (a first attempt had not finished the layout-size array after
-  10 minutes).
+  complex multipliers of `mtr_apply` separately.
 - `SYNTH_HIERARCHICAL = 1` keeps the multiplier and tile modules, so each is mapped once.
-- `SYNTH_MOCK_LARGE_MEMORIES = 1` cuts every RAM array over 4,096 bits to one row. The port
-  logic and read register stay and are timed, but the array and its address decode are gone.
-  We did not map the RAM wrappers to macros, because asap7 has only one-port fakeram and a
-  single 32 x 46 register file, while most of the wrapper bits are in `mtr_sram_1r1w`.
-  The one-port coefficient memory could be mapped to `fakeram7_256x256` (full size) or
-  `fakeram7_64x256` (layout size) in a later step.
+- `SYNTH_BLACKBOXES` lists the units in the `mtr_top` run at full size.
+- `ADDITIONAL_LIBS` and `ADDITIONAL_LEFS` name the six macros, and ORFS black-boxes them in
+  read_slang.
 
-The full-size `mtr_apply` has about 7.1 million cells, which OpenSTA and OpenROAD cannot hold
-in 24 GiB (about 4 KB per timed instance was measured at the layout size). The `synth` target
-therefore builds only the Yosys netlist and skips the flow's `1_synth.odb`. At full size
-(`SYN_STA_MODELS = mtr_cmul`) each `mtr_cmul` module is first timed alone and written as a
-Liberty model with `write_timing_model`, and the full netlist is timed with the models. A model
-keeps the input pin loads, the setup margins to the first register stage and the
-clock-to-output delays, but it ignores the input slew. Paths inside `mtr_cmul` are in
-`1_3_model.log`.
+The targets build only the Yosys netlist and skip the flow's `1_synth.odb`, because OpenROAD does
+not hold the largest units. At full size each `mtr_cmul` variant is first timed alone and written
+as a Liberty model (`1_3_model.log`), and the unit netlist is timed with the models
+(`SYN_STA_MODELS = mtr_cmul`). A model keeps the input pin loads, the setup margins to the first
+register stage and the clock-to-output delays, but it ignores the input slew. The unit
+abstracts are built the same way and have the same limits.
 
 ## Results
 
-Figures are from `make synth` after synthesis, without placement or wire parasitics. Slack is
-setup slack at the WC corner unless stated otherwise. Logic depth counts the combinational cells
-between the launching register or port and the endpoint. A modelled `mtr_cmul` counts as one.
+Figures are from the Yosys netlist before placement, without wire parasitics or clock tree.
+Setup slack is the worst of all endpoints with the port budgets above, and the internal slack
+the worst register-to-register path (macros count as registers). Logic depth counts the
+combinational cells between the launching register or port and the endpoint. The Yosys cell
+count and area include the macros.
 
-| item | `mtr_apply`, full | `mtr_cmul` alone |
-|---|---|---|
-| cells | 7,118,589 | 6,432 |
-| cell area | 864,113 um² | 768 um² |
-| worst setup slack, WC | -218.4 ps | +400.0 ps |
-| worst setup slack, BC | -106.1 ps | +1,011.6 ps |
-| worst internal setup slack, WC | +36.5 ps | |
-| worst hold slack, BC | +15.0 ps | +33.5 ps |
-| Yosys run time, peak memory | 14.5 min, 0.97 GB | |
+### Units
 
-The `mtr_apply` column was measured by `make synth` (its two OpenSTA steps were rerun by hand
-with the target's commands after the netlist was built). The `mtr_cmul` column comes from the model
-step of the same run (`1_3_model.log`). The OpenSTA run of the full array took 72 s and 2.7 GB.
+Every row comes from `make synth-unit SYN_TOP=<unit>` at full size (also run by `make synth`).
 
-### mtr_apply at full size
+| unit | cells | area (um²) | setup WC (ps) | setup BC (ps) | internal setup WC (ps) | hold WC (ps) | hold BC (ps) |
+|---|---|---|---|---|---|---|---|
+| `mtr_csr` | 147,464 | 20,153 | -174.7 | -82.4 | +1,719.7 | +6.1 | +15.0 |
+| `mtr_sched` | 83,017 | 11,600 | -1,138.7 | -533.4 | +935.6 | +6.1 | +1.1 |
+| `mtr_demap` | 234,524 | 30,597 | +1,210.1 | +1,395.0 | +1,618.3 | +7.6 | +17.1 |
+| `mtr_io` | 217,071 | 262,714 | -1,162.8 | -355.9 | +262.1 | +6.1 | -2.0 |
+| `mtr_cmem` (see below) | 80,485 | 359,424 | -833.6 | -395.0 | +2,246.6 | +6.1 | +15.0 |
 
-The 1,025 failing endpoints are all combinational paths from input ports to output ports, so
-they fail only because of the 1,560 ps budget on each side. Every path that starts or ends at a
-register inside `mtr_apply` meets timing.
+NOT_RUN_UNITS
 
-| slack (ps) | depth | startpoint | endpoint |
-|---|---|---|---|
-| -218.4 | 5 | `cm_ap_rd_valid` | `ap_dm_hdr_valid` |
-| -16.4 | 1 | `cm_ap_rd_data[0]` | `ap_dm_hdr[0]` |
-| -16.4 | 1 | `cm_ap_rd_data[1000]` to `[1007]` (eight paths) | `ap_dm_hdr[1000]` to `[1007]` |
+### Failing paths
 
-- `ap_dm_hdr_valid` is `ret_header`, decoded from `cm_ap_rd_valid`, `pf_busy` and
-  `ret_count` in five levels without a register. `ap_dm_hdr` is `cm_ap_rd_data` passed
-  straight through (one buffer level). Both should be registered in `mtr_apply`, or the demap
-  side must capture them within its own budget at `mtr_top`.
+Every failing path so far starts or ends at a port, so it fails only against the half-period
+budgets, and it must be fixed in the unit that owns it or checked at `mtr_top` with the
+abstracts. No register-to-register path inside a unit fails.
 
-The worst internal endpoints are the multiplier enables.
+| unit | slack WC / BC (ps) | depth | startpoint | endpoint |
+|---|---|---|---|---|
+| `mtr_io` | -1,162.8 / | 20 | `sch_io_rx_act[1]` | `waddr_in` of the antenna ring macros in row 13 |
+| `mtr_io` | / -355.9 | 15 | `csr_host_egr_size[40]` | `io_sch_egr_room[41]` and up |
+| `mtr_sched` | -1,138.7 / -533.4 | 28 | `io_sch_avail[12]` | `sch_io_skip_cnt[9]`, `sch_io_skip_valid` |
+| `mtr_cmem` | -833.6 / -395.0 | 18 | `sch_cm_bind_tenant[1]` | `cm_sch_bind_base[12]`, `cm_sch_claim_base` |
+| `mtr_csr` | -174.7 / -82.4 | 5 | `penable` | `csr_dlo_rd_valid` |
+| `mtr_csr` | -41.3 / | 2 | `paddr[9]`, `paddr[13]`, `paddr[2]` to `[7]` | `csr_dlo_rd_sel`, `csr_dlo_rd_tenant`, `csr_dlo_rd_ant` |
 
-| slack (ps) | depth | startpoint | endpoint |
-|---|---|---|---|
-| +36.5 | 2 | `op_valid[2]` | `g_tile[0].u_tile/g_row[0].g_col[0].u_cmul/en` |
-| +36.5 | 2 | `op_valid[2]` | `en` of nine more multipliers in `g_tile[0].u_tile/g_row[0]` |
+- `mtr_io`, antenna ring write address. The address is computed from the scheduler's
+  `sch_io_rx_act` in the same cycle, and 1.9 ns of the path is unbuffered fan-out in the RAM
+  wrapper: the row decode (`AND5x1`, 39 loads, 1,107 ps) and the gated address of row 13
+  (`AND2x2`, 32 macros, 806 ps). Placement buffering will remove most of the wrapper part. The
+  unit should still register the write address (or `sch_io_rx_act`) before the ring, because
+  the remaining 15 levels already use most of the input budget.
+- `mtr_io`, egress room. `io_sch_egr_room` is computed from the host configuration without a
+  register. It changes slowly and can be registered in `mtr_io`.
+- `mtr_sched`, skip count. `skip_room` in `mtr_sched_ul` compares the ingress count with the
+  rest of the job, and the round-robin arbiter in `mtr_sched_req` then picks a tenant, all from
+  `io_sch_avail` without a register. Registering `skip_room` and its valid per tenant, or the
+  `sch_io_skip_*` outputs after the arbiter, fixes it.
+- `mtr_cmem`, bind and claim responses. The partition start of the requested tenant and bank
+  is computed in the cycle of the request. Keeping each bank's start address in a register,
+  written when the bank is claimed, leaves only a multiplexer on the path.
+- `mtr_csr`, downlink gain read. The APB decode drives the read port of the `mtr_dlout` gain
+  table directly. Registering the read request in `mtr_csr` and completing the APB read one
+  cycle later with `pready` fixes it.
 
-- `op_valid[2]` reaches the enable of all 1,024 multipliers (about 175,000 flip-flops)
-  through `in_valid | valid_s1` in each tile, two cells deep. A margin of 36.5 ps before any
-  placement buffering is small for a net of that size. A registered copy of the enable per tile
-  or per row would remove the risk.
+At BC, flip-flops that drive a macro data pin directly miss the 50 ps macro hold time by up to
+2.0 ps (`u_dlpkt/vec_data` to `wdata_in` of the downlink queue in `mtr_io`) or pass with 1.1 ps
+(`chg_wdata` in `mtr_sched`). The clocks are ideal here, and hold repair after clock tree
+synthesis in the layout flow inserts the delay.
 
-Inside `mtr_cmul` the worst path runs from `a_im[1]` through the 12 x 16 array multiplier to
-`im_re_s1[27]` with 25 levels and +400 ps of slack, with the 1,560 ps input budget applied.
+The `mtr_cmem` row was measured at commit `b712897`, before the merge of the ADMM and downlink
+work and before the per-row address gating. The `mtr_cmem` sources did not change in that merge,
+and each coefficient sub-bank has one row of macros, so the gating adds one gate before the
+address pins.
 
-### mtr_top at the layout size
+### mtr_top
 
-`make synth SYN_TOP=mtr_top SYN_SIZE=layout` was started but had not finished within this
-session. Yosys was still mapping the kept modules after 30 minutes (the last one reached was
-`mtr_gram_norm`), so there are no figures for it yet.
+TOP
 
 ## Layout
 
-`make pnr` was queued behind that synthesis in the same background job and had not started
-when this note was written. It reuses the layout-size Yosys netlist from `build/syn/mtr_top_layout`
-and runs floorplan, placement, CTS, routing and finish with the large arrays cut to one row.
-
-## Not run
-
-- `mtr_top` was not timed at either size. The full-size run was not attempted.
-- No run maps the RAM wrappers to fakeram macros. All figures have the large arrays cut to
-  one row.
-- Hold and recovery checks after CTS, and any timing with wire parasitics, come from `make pnr`.
+`make pnr` runs the stock flow through `finish` on `mtr_top` at the layout size, with the same
+macro mapping. It was not run for these figures.
