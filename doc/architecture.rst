@@ -455,7 +455,7 @@ Every array sits behind ``mtr_sram_1rw`` or ``mtr_sram_1r1w``.
      - 2,048 x 2,048 bits, 1R1W
    * - layer ingress
      - ``mtr_io``
-     - 512 x 512 bits, 1R1W
+     - 2,048 x 512 bits, 1R1W
    * - egress
      - ``mtr_io``
      - two banks of 2,048 x 517 bits (beat, TLAST, status), 1R1W each

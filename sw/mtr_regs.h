@@ -43,6 +43,11 @@
 #define MTR_FBUD(t)              (MTR_HOST_TENANT(t) + 0x24u)
 #define MTR_RATE(t)              (MTR_HOST_TENANT(t) + 0x28u)
 
+/* ingress memories, in vectors, and the partition size the enable check asks for */
+#define MTR_AING_DEPTH           2048u
+#define MTR_LING_DEPTH           2048u
+#define MTR_ING_NEED(rate, backlog) (96u + ((uint32_t)(rate) * (uint32_t)(backlog) + 255u) / 256u)
+
 /* TENANT PAGE, offsets inside MTR_TENANT_PAGE(t) */
 #define MTR_CFG_NPRB             0x000u
 #define MTR_CFG_NPRB_RESET       273u

@@ -93,22 +93,22 @@ Host page
      - AING_BASE
      - RW
      - 0
-     - first antenna ingress vector of tenant t
+     - [11:0] first antenna ingress vector of tenant t
    * - 0x04C + 0x40 t
      - AING_SIZE
      - RW
      - 0
-     - antenna ingress vectors of tenant t
+     - [11:0] antenna ingress vectors of tenant t
    * - 0x050 + 0x40 t
      - LING_BASE
      - RW
      - 0
-     - first layer ingress vector of tenant t
+     - [11:0] first layer ingress vector of tenant t
    * - 0x054 + 0x40 t
      - LING_SIZE
      - RW
      - 0
-     - layer ingress vectors of tenant t
+     - [11:0] layer ingress vectors of tenant t
    * - 0x058 + 0x40 t
      - EGR_BASE
      - RW

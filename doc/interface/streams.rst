@@ -89,8 +89,8 @@ counted.
 Ingress partitions
 ~~~~~~~~~~~~~~~~~~
 
-Antenna vectors sit in one 1R1W SRAM of ``AING_DEPTH`` words of ``AVEC_W``
-bits. Tenant T's ring is the word range [``aing_base_T``,
+Antenna vectors sit in one 1R1W SRAM of ``AING_DEPTH`` (2,048) words of
+``AVEC_W`` bits. Tenant T's ring is the word range [``aing_base_T``,
 ``aing_base_T`` + ``aing_size_T``) from ``csr_host_aing_base`` and
 ``csr_host_aing_size``. Words are written and read in address order, and the
 address after the last word of the range is its first word. The ring is
@@ -113,8 +113,8 @@ occupancy + written - popped - skipped.
   so a pop in the same cycle does not make room for it.
 * A pop may read the vector written in the cycle before.
 
-Layer vectors (``lay_s``) go to a second SRAM of ``LING_DEPTH`` words of
-``LVEC_W`` bits, partitioned by ``csr_host_ling_base`` and
+Layer vectors (``lay_s``) go to a second SRAM of ``LING_DEPTH`` (2,048) words
+of ``LVEC_W`` bits, partitioned by ``csr_host_ling_base`` and
 ``csr_host_ling_size`` in the same way. A ``lay_s`` beat carries one vector
 with its tenant, slot, symbol, ``sos`` and TLAST, and is matched with the
 rules above against the tenant's DL receiving job, shown on

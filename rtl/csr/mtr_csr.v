@@ -33,8 +33,8 @@ module mtr_csr #(
     output wire [TEN*($clog2(8*ANT*LAY)+1)-1:0] csr_host_cmem_limit,
     output wire [               TEN*12-1:0] csr_host_aing_base,
     output wire [               TEN*12-1:0] csr_host_aing_size,
-    output wire [               TEN*10-1:0] csr_host_ling_base,
-    output wire [               TEN*10-1:0] csr_host_ling_size,
+    output wire [               TEN*12-1:0] csr_host_ling_base,
+    output wire [               TEN*12-1:0] csr_host_ling_size,
     output wire [               TEN*13-1:0] csr_host_egr_base,
     output wire [               TEN*13-1:0] csr_host_egr_size,
     output wire [                     15:0] csr_host_sym_cycles,
@@ -115,7 +115,7 @@ module mtr_csr #(
   localparam NSRC = 5;
   localparam CMB_W = CMEM_AW + 1;
   localparam AIB_W = 12;
-  localparam LIB_W = 10;
+  localparam LIB_W = LING_AW + 1;  // written out as 12 in the port list
   localparam EGB_W = 13;
   localparam RST_CYCLES = 5'd16;
   localparam [31:0] ID_VALUE = 32'h4D54_5201;

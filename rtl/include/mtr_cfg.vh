@@ -38,7 +38,7 @@ localparam CMEM_SUB_AW = $clog2(CMEM_SUB_DEPTH);
 // INGRESS AND EGRESS
 localparam AING_DEPTH  = 2048;               // antenna vectors, all tenants
 localparam AING_AW     = $clog2(AING_DEPTH);
-localparam LING_DEPTH  = 512;                // layer vectors, all tenants
+localparam LING_DEPTH  = 2048;               // layer vectors, all tenants
 localparam LING_AW     = $clog2(LING_DEPTH);
 localparam EGR_DEPTH   = 4096;               // LLR beats in two banks
 localparam EGR_AW      = $clog2(EGR_DEPTH);

@@ -22,7 +22,7 @@ constexpr int kLaneW = kAnt / 4 * 32;
 constexpr int kAvecWords = kAnt;            // 32 bits per antenna
 constexpr int kEgrCw = 13;
 constexpr int kAingCw = 12;
-constexpr int kLingCw = 10;
+constexpr int kLingCw = 12;
 constexpr uint64_t kWatchdog = 400000;
 
 constexpr int kStOk = 0, kStDeadline = 2, kStOverflow = 3, kStLength = 4, kStReset = 6;

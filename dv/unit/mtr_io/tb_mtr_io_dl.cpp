@@ -19,7 +19,8 @@ constexpr int kTen = PARAM_TEN;
 constexpr int kAvecWords = kAnt;  // 32 bits per antenna
 constexpr int kLvecWords = kLay;
 constexpr int kLaneWords = kAnt / 4;
-constexpr int kLingCw = 10;
+constexpr int kLingDepth = 2048;
+constexpr int kLingCw = 12;  // LING_AW + 1
 constexpr int kDlqDepth = 64;
 constexpr int kResetCycles = 16;
 constexpr uint64_t kWatchdog = 400000;
@@ -113,11 +114,15 @@ int main(int argc, char** argv) {
   dut->csr_ten_in_rst = 0;
   dut->sch_io_lrx_act = 0;
   dut->sch_io_lrx_next_act = 0;
-  const int ling_part = 512 / kTen;
+  // Tenant 2's four-vector ring is the last four words of the memory, so its overflow case fills
+  // the top address. Tenant 3 stops short of it.
+  const int ling_part = kLingDepth / kTen;
   uint64_t ling_base = 0, ling_size = 0;
   for (int t = 0; t < kTen; ++t) {
-    ling_base |= uint64_t(t * ling_part) << (kLingCw * t);
-    ling_size |= uint64_t(t == 2 ? 4 : ling_part) << (kLingCw * t);
+    const int base = t == 2 ? kLingDepth - 4 : t * ling_part;
+    const int size = t == 2 ? 4 : t == 3 ? ling_part - 4 : ling_part;
+    ling_base |= uint64_t(base) << (kLingCw * t);
+    ling_size |= uint64_t(size) << (kLingCw * t);
   }
   dut->csr_host_aing_base = 0;
   dut->csr_host_aing_size = 0;
@@ -149,7 +154,7 @@ int main(int argc, char** argv) {
       dut->lay_s_tid = t;
       dut->lay_s_tuser = (slot << 5) | (sos << 4) | sym;
     };
-    auto lavail = [&](int t) { return int((dut->io_sch_lavail >> (kLingCw * t)) & 0x3FF); };
+    auto lavail = [&](int t) { return int((dut->io_sch_lavail >> (kLingCw * t)) & ((1u << kLingCw) - 1)); };
 
     // tenant 1 receives 6 vectors with OK
     const int t = 1, nvec = 6;
