@@ -512,17 +512,17 @@ which covers two 100 MHz carriers.
      - B_T
      - four tenants
      - antenna ring (2,048)
-     - layer ring (512)
+     - layer ring (2,048)
    * - four 50 MHz tenants, MMSE and ZF only
      - 153
      - 612
      - fits
-     - does not fit
+     - fits
    * - four 50 MHz tenants, largest ADMM tile load
      - 359
      - 1,436
      - fits
-     - does not fit
+     - fits
    * - two 100 MHz tenants, MMSE and ZF only
      - 171
      - 342
@@ -535,26 +535,24 @@ limited only by the other tenants' real load (the sum of the rates stays at
 or below 0.78, so the array catches up), which we have not turned into a
 closed bound.
 
-The antenna memory (``AING_DEPTH`` 2,048) is sized for the four-tenant
-worst case. The layer memory (``LING_DEPTH`` 512) is not: it holds the
-two-tenant case and four tenants with DL batches of at most 24 vectors, but
-four tenants with 48-vector DL batches need up to 612 entries without ADMM
-load.
+Both ingress memories (``AING_DEPTH`` and ``LING_DEPTH``) hold 2,048
+vectors, so the four-tenant worst case of 1,436 entries fits in either.
 
-The host page checks ``AING_SIZE`` >= 96 + ceil(RATE x BACKLOG_CYCLES / 256),
-which is B_T with W + TURN replaced by ``BACKLOG_CYCLES``. The default of
-2,048 cycles covers the largest W + TURN (1,344), so the check is sized from
-the bound as long as software keeps ``BACKLOG_CYCLES`` at or above W + TURN
-for its tenant count. The layer partition has no such check. It needs the
-same rule on ``LING_SIZE`` in the enable check of ``rtl/csr/mtr_csr.v``,
-next to the antenna rule:
+The enable check of the host page applies one size rule to both partitions
+of a tenant:
 
-.. code-block:: verilog
+  ``AING_SIZE`` and ``LING_SIZE`` >= 96 + ceil(RATE x BACKLOG_CYCLES / 256)
 
-   if ({14'd0, host_ling_size[t*LIB_W+:LIB_W]} < host_need[t*24+:24]) begin
-     chk_ok = 1'b0;
-   end
+This is B_T with W + TURN replaced by ``BACKLOG_CYCLES``. A layer partition
+below it is refused in the same way as an undersized antenna partition. The
+default of 2,048 cycles covers the largest W + TURN (1,344), so the check
+follows the bound as long as software keeps ``BACKLOG_CYCLES`` at or above
+W + TURN for its tenant count.
 
-With the default ``BACKLOG_CYCLES`` this refuses a 100 MHz DL tenant
-(896 entries), so software sets ``BACKLOG_CYCLES`` to W + TURN of its
-configuration (288 without ADMM load at four tenants).
+With the default window four 50 MHz tenants (RATE 50) need 496 entries in
+each ring, 1,984 in all, and two 100 MHz tenants (RATE 100) need 896 each.
+Software can set ``BACKLOG_CYCLES`` down to W + TURN of its configuration
+(288 at four tenants without ADMM load) to leave room in the memories.
+
+Note that every enabled tenant needs a layer partition of this size, also
+one that sends no DL jobs.

@@ -148,7 +148,8 @@ enable mask in the tag field, ``TEN_EN`` unchanged) when any of the following fa
 * every partition lies inside its memory (base + size at most the memory
   depth, CMEM_BASE < CMEM_LIMIT <= CMEM_DEPTH) and does not overlap the same
   partition of another enabled tenant;
-* AING_SIZE >= 96 + ceil(RATE * BACKLOG_CYCLES / 256), and EGR_SIZE >= 2;
+* AING_SIZE >= 96 + ceil(RATE * BACKLOG_CYCLES / 256), LING_SIZE at least
+  the same value, and EGR_SIZE >= 2;
 * the sum of RSV over the enabled tenants is at most SYM_CYCLES.
 
 Clearing a bit of ``TEN_EN`` is never refused. A disabled tenant's beats are

@@ -396,6 +396,9 @@ module mtr_csr #(
         if ({12'd0, host_aing_size[t*AIB_W+:AIB_W]} < host_need[t*24+:24]) begin
           chk_ok = 1'b0;
         end
+        if ({{(24 - LIB_W) {1'b0}}, host_ling_size[t*LIB_W+:LIB_W]} < host_need[t*24+:24]) begin
+          chk_ok = 1'b0;
+        end
         if (host_egr_size[t*EGB_W+:EGB_W] < 13'd2) begin
           chk_ok = 1'b0;
         end

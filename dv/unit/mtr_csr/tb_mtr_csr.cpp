@@ -176,11 +176,13 @@ static void set_event(int source, int tenant, int src, int code, int tag, int in
 }
 
 static void setup_tenant(int t, uint32_t cbase, uint32_t climit, uint32_t abase, uint32_t asize,
-                         uint32_t ebase, uint32_t esize, uint32_t rsv) {
+                         uint32_t lbase, uint32_t lsize, uint32_t ebase, uint32_t esize, uint32_t rsv) {
   check(!wr(MTR_CMEM_BASE(t), cbase), "cmem base write");
   check(!wr(MTR_CMEM_LIMIT(t), climit), "cmem limit write");
   check(!wr(MTR_AING_BASE(t), abase), "aing base write");
   check(!wr(MTR_AING_SIZE(t), asize), "aing size write");
+  check(!wr(MTR_LING_BASE(t), lbase), "ling base write");
+  check(!wr(MTR_LING_SIZE(t), lsize), "ling size write");
   check(!wr(MTR_EGR_BASE(t), ebase), "egr base write");
   check(!wr(MTR_EGR_SIZE(t), esize), "egr size write");
   check(!wr(MTR_RSV(t), rsv), "rsv write");
@@ -273,8 +275,8 @@ int main(int argc, char** argv) {
 
   // HOST PARTITIONS AND ENABLE CHECK
   int q = CMEM_DEPTH / 4;
-  setup_tenant(0, 0, q, 0, 512, 0, 1024, 5700);
-  setup_tenant(1, q, 2 * q, 512, 512, 1024, 1024, 5700);
+  setup_tenant(0, 0, q, 0, 512, 0, 128, 0, 1024, 5700);
+  setup_tenant(1, q, 2 * q, 512, 512, 128, 128, 1024, 1024, 5700);
   check(!wr(MTR_TEN_EN, 0x3), "enable two good tenants");
   check(rd(MTR_TEN_EN) == 0x3, "TEN_EN set");
   check(dut->csr_ten_en == 0x3, "csr_ten_en bus");
@@ -289,7 +291,7 @@ int main(int argc, char** argv) {
   check(!wr(MTR_HOST_IRQ_STATUS, MTR_HOST_IRQ_CONFIG), "host irq clear");
   check((rd(MTR_HOST_IRQ_STATUS) & MTR_HOST_IRQ_CONFIG) == 0, "host irq cleared");
   // overlapping antenna ingress with tenant 1
-  setup_tenant(2, 2 * q, 3 * q, 800, 512, 2048, 512, 0);
+  setup_tenant(2, 2 * q, 3 * q, 800, 512, 256, 512, 2048, 512, 0);
   check(wr(MTR_TEN_EN, 0x7), "overlapping partition refused");
   check(rd(MTR_TEN_EN) == 0x3, "TEN_EN unchanged after refusal");
   {
@@ -304,7 +306,8 @@ int main(int argc, char** argv) {
   // ingress size check from RATE and BACKLOG_CYCLES
   check(!wr(MTR_RATE(2), 100), "rate 2");
   check(wr(MTR_TEN_EN, 0x7), "undersized ingress refused");
-  check(!wr(MTR_AING_SIZE(2), 96 + (100 * 2048 + 255) / 256), "ingress sized to the rule");
+  check(!wr(MTR_AING_SIZE(2), 96 + (100 * 2048 + 255) / 256), "antenna ingress sized to the rule");
+  check(!wr(MTR_LING_SIZE(2), 96 + (100 * 2048 + 255) / 256), "layer ingress sized to the rule");
   check(!wr(MTR_TEN_EN, 0x7), "enable third tenant");
   check(!wr(MTR_TEN_EN, 0x3), "clearing a bit is never refused");
 
