@@ -175,6 +175,24 @@ static void set_event(int source, int tenant, int src, int code, int tag, int in
   }
 }
 
+// Smallest ingress partition the enable check accepts: 96 + ceil(RATE x BACKLOG_CYCLES / 256).
+static uint32_t ingress_need(uint32_t rate, uint32_t backlog) {
+  const uint32_t product = rate * backlog;
+  return 96 + product / 256 + (product % 256 != 0 ? 1 : 0);
+}
+
+// A refused TEN_EN write leaves the enables, raises the host config interrupt and logs the mask.
+static void check_refused(uint32_t mask, uint32_t enabled, const std::string& what) {
+  check(wr(MTR_TEN_EN, mask), what + ": pslverr");
+  check(rd(MTR_TEN_EN) == enabled, what + ": TEN_EN unchanged");
+  check(rd(MTR_HOST_IRQ_STATUS) & MTR_HOST_IRQ_CONFIG, what + ": host config irq");
+  uint32_t e = rd(MTR_HOST_ERR_LOG);
+  check((e & MTR_EL_VALID) && MTR_EL_SRC(e) == MTR_EL_CONFIG && MTR_EL_TAG(e) == mask,
+        what + ": EL_CONFIG entry with the mask");
+  check((rd(MTR_HOST_ERR_COUNT) & 0x1F) == 0, what + ": one host log entry");
+  check(!wr(MTR_HOST_IRQ_STATUS, MTR_HOST_IRQ_CONFIG), what + ": irq clear");
+}
+
 static void setup_tenant(int t, uint32_t cbase, uint32_t climit, uint32_t abase, uint32_t asize,
                          uint32_t lbase, uint32_t lsize, uint32_t ebase, uint32_t esize, uint32_t rsv) {
   check(!wr(MTR_CMEM_BASE(t), cbase), "cmem base write");
@@ -306,9 +324,37 @@ int main(int argc, char** argv) {
   // ingress size check from RATE and BACKLOG_CYCLES
   check(!wr(MTR_RATE(2), 100), "rate 2");
   check(wr(MTR_TEN_EN, 0x7), "undersized ingress refused");
-  check(!wr(MTR_AING_SIZE(2), 96 + (100 * 2048 + 255) / 256), "antenna ingress sized to the rule");
-  check(!wr(MTR_LING_SIZE(2), 96 + (100 * 2048 + 255) / 256), "layer ingress sized to the rule");
+  check(!wr(MTR_HOST_IRQ_STATUS, MTR_HOST_IRQ_CONFIG), "host irq clear");
+  while (rd(MTR_HOST_ERR_COUNT) & 0x1F) rd(MTR_HOST_ERR_LOG);
+
+  // A window and rate whose product is not a multiple of 256 make the rounding visible.
+  const uint32_t rate = 77, backlog = 300;
+  const uint32_t need = ingress_need(rate, backlog);
+  check(!wr(MTR_RATE(2), rate), "rate 2");
+  check(!wr(MTR_BACKLOG_CYCLES, backlog), "BACKLOG write");
+  check(rd(MTR_BACKLOG_CYCLES) == backlog, "BACKLOG readback");
+  check(!wr(MTR_AING_SIZE(2), need - 1), "antenna ingress one short");
+  check(!wr(MTR_LING_SIZE(2), need), "layer ingress sized to the rule");
+  check_refused(0x7, 0x3, "antenna ingress one short");
+  check(!wr(MTR_AING_SIZE(2), need), "antenna ingress sized to the rule");
+  check(!wr(MTR_LING_SIZE(2), need - 1), "layer ingress one short");
+  check_refused(0x7, 0x3, "layer ingress one short");
+
+  // layer partitions above the old 512-vector memory
+  check(!wr(MTR_LING_BASE(2), 0xFFFu), "LING_BASE all ones");
+  check(rd(MTR_LING_BASE(2)) == 0xFFFu, "LING_BASE holds 12 bits");
+  check(!wr(MTR_LING_BASE(2), 0x1FFFu), "LING_BASE past the field");
+  check(rd(MTR_LING_BASE(2)) == 0xFFFu, "LING_BASE drops bits above 11");
+  check(!wr(MTR_LING_BASE(2), MTR_LING_DEPTH - need + 1), "layer partition one past the memory");
+  check(!wr(MTR_LING_SIZE(2), need), "layer size");
+  check_refused(0x7, 0x3, "layer partition past the memory");
+  check(!wr(MTR_LING_BASE(2), MTR_LING_DEPTH - need), "layer partition at the top of the memory");
   check(!wr(MTR_TEN_EN, 0x7), "enable third tenant");
+  check(rd(MTR_TEN_EN) == 0x7, "TEN_EN with the third tenant");
+  check((rd(MTR_HOST_IRQ_STATUS) & MTR_HOST_IRQ_CONFIG) == 0, "accepted enable raises no irq");
+  check((rd(MTR_HOST_ERR_COUNT) & 0x1F) == 0, "accepted enable logs nothing");
+  check(bits64(dut->csr_host_ling_base, 24, 12) == MTR_LING_DEPTH - need, "csr_host_ling_base bus");
+  check(bits64(dut->csr_host_ling_size, 24, 12) == need, "csr_host_ling_size bus");
   check(!wr(MTR_TEN_EN, 0x3), "clearing a bit is never refused");
 
   // DESCRIPTOR PUSH
