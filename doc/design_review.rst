@@ -33,7 +33,11 @@ First review
      - high
      - MMSE full ops own their demapper slot. The ADMM drain uses the other
        cycles. A tenant's next demapper-bound batch waits for its drain.
-     - not yet covered (ADMM is not built)
+     - top-level tests admm_mmse_mix (one ADMM and one MMSE 100 MHz carrier,
+       both LLR streams bit-exact) and four_tenants_admm, the ``mtr_demap``
+       checker (never two vectors offered in one cycle) and the ``mtr_admm``
+       checker (drain only in free demapper slots), and the drain-order case
+       of the ``mtr_sched`` unit test.
    * - The throughput target held only for arrival rates between 0.60 and
        0.78 vectors per cycle. At one vector per cycle the egress backlog
        (about 4,000 beats) overflowed, and the arrival profile was not
@@ -41,17 +45,20 @@ First review
      - high
      - The front-end envelope is specified (bursts up to one vector per
        cycle, the FFT rate on average). Egress holds 4,096 beats.
-     - top-level tests latency (one carrier at the FFT rate, 10% TREADY
-       low) and throughput16 (one vector per cycle). The two-carrier
-       figures are not yet covered.
+     - top-level tests throughput2 (two carriers interleaved at the FFT rate,
+       10% TREADY low), throughput2_burst (each symbol in one burst at one
+       vector per cycle) and arrival_profiles (five arrival profiles), each
+       reporting the last-LLR latency of every symbol.
    * - Four 50 MHz tenants with 64-vector ingress partitions: the tenant
        served last waits 144 cycles or more, overflows and aborts because
        of the other tenants' load.
      - high
      - Larger antenna ingress, and a host-page size check on every enabled
        tenant's partition.
-     - ``mtr_csr`` unit test (undersized ingress refused). The four-tenant
-       scenario is not yet covered.
+     - ``mtr_csr`` unit test (undersized antenna and layer partitions
+       refused), top-level tests four_tenants and four_tenants_admm (four
+       tenants with interleaved arrivals, one at ADMM K = 8, no overflow for
+       tenants within their reservations).
    * - The wait bound missed tile ops that pre-empt a waiting batch, the
        batch committed at the prefetch point and batches whose class
        changed halfway. One tenant could hold both shared ADMM buffers.
@@ -59,27 +66,36 @@ First review
      - The class is fixed when a batch is chosen and its whole cost is
        charged then. A started batch runs to completion. Each tenant owns
        two ADMM batch slots. The bound has the form the arbiter implements.
-     - not yet covered (deficit classes are not built)
+     - top-level tests reserved_wait and isolation (every batch wait and job
+       latency against the model's reserved-share bound), the wait-bound
+       assertion of ``mtr_sched_chk`` in every test, and the arbiter cases
+       of the ``mtr_sched`` unit test. The formal proof is not set up.
    * - ADMM and AUTO records of 31 words take 32 cycles to prefetch, not
        26. Two AUTO carriers at 31-word strides needed 8,556 words of
        8,192.
      - medium
      - Every record is 25 words. ADMM inverses live in 6-word side slots.
        P is the record length plus one for each kind.
-     - not yet covered (ADMM is not built)
+     - scheduler admission cases (ADMM cost with P_A) and top-level test
+       admm_auto (AUTO bank with side slots, budget-limited ADMM groups). The
+       two-AUTO-carrier admission case is not yet covered.
    * - DL jobs of slot n+1 run during slot n. Binding the active bank at
        activation gave them slot n's MMSE bank, and they were aborted as
        malformed at every uplink-to-downlink boundary.
      - high
      - Banks carry a slot tag, and a job binds the newest ready bank whose
        tag is at or before its target slot.
-     - ``mtr_cmem`` unit test (bind by slot tag). The UL-to-DL top-level
-       test is not yet covered (DL is not built).
+     - ``mtr_cmem`` unit test (bind by slot tag) and top-level test
+       ul_dl_boundary (UL of slot n beside DL of slot n+1 on both tenants,
+       each identical to the tenant running alone).
    * - One write port per ADMM state memory for both batch buffers lost a
        write when a yMF fill met a z or lambda write-back.
      - high
      - Every state memory has exactly one writer.
-     - not yet covered (ADMM is not built)
+     - ``mtr_admm`` unit test (2-PRB bundles and 12-vector tail batches with
+       the next batch filling during iterations, bit-exact), the one-writer
+       assertion of ``mtr_admm_chk``, and top-level tests admm_iters and
+       admm_mmse_mix.
    * - A tenant soft reset cleared the downstream credits, which are never
        returned, and cut a packet in mid-flight on the shared port.
      - high
@@ -125,26 +141,35 @@ Second review
      - high
      - The EST deadline is a fixed instant before any data job of the
        target slot can activate, and a slot's bank is chosen only after it.
-     - not yet covered (DL is not built)
+     - top-level test dl_est_load (another tenant's estimates on ``est_s``
+       leave the bank a DL job binds unchanged) and the scheduler's DL unit
+       cases.
    * - Admitted ADMM load from tenant A grows tenant B's ingress backlog by
        12 vectors per round until B overflows, and the memories were
        smaller than the plan's own sizing rule for four tenants.
      - high
      - Antenna ingress grows to 2,048 vectors and layer ingress to 512.
        The host page checks each partition against the backlog over a
-       configured window. Deficit arbitration is still to come.
-     - ``mtr_csr`` unit test (size check). The loaded two-tenant scenario
-       is not yet covered.
+       configured window. Deficit arbitration bounds every tenant's wait, and
+       the backlog bound derived from it sizes the antenna ring (2,048) and
+       the layer ring (2,048).
+     - ``mtr_csr`` unit test (size check) and top-level test admm_k5_mmse
+       (A at ADMM K = 5, B MMSE, both 100 MHz, B never overflows and matches
+       B alone).
    * - Admission charged a tenant's UL jobs of slot n and DL jobs of slot
        n+1 to different symbols although they run in the same strobe
        interval, so two admitted tenants needed 13,160 cycles in 11,400.
      - high
      - Each job is charged to the strobe interval in which it executes,
        DL jobs shifted by their lead.
-     - not yet covered (DL is not built)
+     - top-level test charge_ul_dl (UL of slot n and DL of slot n+1 charged
+       to one interval, the job that does not fit refused) and the
+       scheduler's admission unit cases.
    * - 2-PRB bundles at K = 8: each ADMM iteration waits for the 12-cycle
        tile round trip, so a 24-vector batch iterates for 96 cycles while
        admission charged 48.
      - medium
      - The ADMM cost charges K x max(ceil(v / 4), 12) tile cycles.
-     - not yet covered (ADMM is not built)
+     - top-level test admm_bundle2_k8 (2-PRB bundles at K = 8: 130 batches
+       of 24 vectors refused, the largest job that fits admitted and
+       completed) and the scheduler's admission unit cases.
