@@ -15,11 +15,12 @@ Data flow
                | H buffer  ^                                 |
                +-----------|---------------------------------+ prefetch
                            |                                 v
-   ul_ant_s[4] --> mtr_io ingress --vector--> mtr_apply --x--> mtr_demap
-   lay_s ------->  (per tenant rings)           ^                 |
-                        ^                       | ops             | LLRs
-                        +------ mtr_sched ------+                 v
-                                                       mtr_io egress --> llr_m
+   ul_ant_s[4] --> mtr_io ingress --vector--> mtr_apply --x (MMSE)----> mtr_demap
+   lay_s ------->  (per tenant rings)          ^  ^  |  |                ^    |
+                        ^                      |  |  |  +--yMF, x--> mtr_admm  | LLRs
+                        |             full ops |  +--|---- tile ops ---+   |    v
+                        +---- mtr_sched -------+     |      final x ------+  mtr_io egress --> llr_m
+                                                     +-- DL --> mtr_dlout --> mtr_io DL FIFO --> dl_ant_m[4]
    APB --> mtr_csr --> configuration, descriptors, counters, error logs, irq
 
 Units
@@ -55,9 +56,20 @@ Units
    * - mtr_apply
      - 1,024 complex MACs, coefficient prefetch, active and shadow sets
      - one vector per cycle
+   * - mtr_admm
+     - ADMM state of two batch slots per tenant, tile-op issue, clip to the
+       box, multiplier and penalty update, drain of final vectors into the
+       demapper
+     - four vector-iterations per tile op, one drained vector per free
+       demapper cycle
    * - mtr_demap
-     - per-layer gain and SINR, max-log LLRs, 6-bit saturation
+     - per-layer gain and SINR (MMSE sets and one ADMM set per tenant and
+       slot), max-log LLRs, 6-bit saturation
      - one vector per cycle
+   * - mtr_dlout
+     - per-antenna complex gain, rounding and saturation to 16 bits, clip
+       counters, per-antenna power reports
+     - one antenna vector per cycle
    * - mtr_csr
      - APB slave, host and tenant pages, shadow and commit, counters,
        error logs, interrupts
@@ -471,6 +483,11 @@ Every array sits behind ``mtr_sram_1rw`` or ``mtr_sram_1r1w``.
    * - interval charges
      - ``mtr_sched``
      - 64 entries per tenant, 1R1W
+   * - ADMM state
+     - ``mtr_admm``
+     - matched filter and final results per tile lane (``LVEC_W`` wide),
+       lambda (``TVEC_W``) and the clip differences, one row per slot and
+       vector group, 1R1W each, every memory with one writer
 
 Descriptor queues (16 x 96 bits per tenant) are ``mtr_fifo`` instances and
 the completion queues are flops, because several completions of one tenant
