@@ -32,8 +32,8 @@ void Multi::configure(unsigned mask, int sym_cycles, const std::function<void(in
     c.cmem_limit = cmem * (slot + 1);
     c.aing_base = (2048 / count) * slot;
     c.aing_size = 2048 / count;
-    c.ling_base = (512 / count) * slot;
-    c.ling_size = 512 / count;
+    c.ling_base = (2048 / count) * slot;
+    c.ling_size = 2048 / count;
     c.egr_base = (4096 / count) * slot;
     c.egr_size = 4096 / count;
     if (tweak) tweak(t, c);

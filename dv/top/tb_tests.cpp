@@ -91,8 +91,8 @@ void test_registers(Env& env) {
     env.write(host_tenant_reg(t, kHostCmemLimit), uint32_t(cmem_limit));
     env.write(host_tenant_reg(t, kHostAingBase), uint32_t(aing_base));
     env.write(host_tenant_reg(t, kHostAingSize), uint32_t(aing_size));
-    env.write(host_tenant_reg(t, kHostLingBase), uint32_t(64 * t));
-    env.write(host_tenant_reg(t, kHostLingSize), 64);
+    env.write(host_tenant_reg(t, kHostLingBase), uint32_t(256 * t));
+    env.write(host_tenant_reg(t, kHostLingSize), 256);
     env.write(host_tenant_reg(t, kHostEgrBase), uint32_t(egr_base));
     env.write(host_tenant_reg(t, kHostEgrSize), uint32_t(egr_size));
     env.write(host_tenant_reg(t, kHostRsv), uint32_t(rsv));
@@ -690,8 +690,8 @@ void test_filter_build(Env& env) {
     c.cmem_limit = 4096 * (t + 1);
     c.aing_base = 512 * t;
     c.aing_size = 512;
-    c.ling_base = 128 * t;
-    c.ling_size = 128;
+    c.ling_base = 256 * t;
+    c.ling_size = 256;
     c.egr_base = 2048 * t;
     c.egr_size = 2048;
     b.setup_host(t);
