@@ -144,15 +144,11 @@ module mtr_top #(
   wire [TEN*16-1:0] csr_cfg_ul_deadline;
   wire [TEN*16-1:0] csr_cfg_dl_lead;
   wire [TEN*8-1:0] csr_cfg_admm_budget;
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [TEN*32-1:0] csr_cfg_auto_thr;  // read by the AUTO kind of the filter build, not built yet
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TEN*32-1:0] csr_cfg_auto_thr;
 
   // MTR_CSR, DOWNLINK AND ZF
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [TEN*32-1:0] csr_cfg_zf_sigma2;  // read by the ZF filter build, not connected yet
+  wire [TEN*32-1:0] csr_cfg_zf_sigma2;
   wire [TEN*32-1:0] csr_cfg_zf_power;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [TEN*ANT*32-1:0] csr_cfg_dl_gain;
   wire csr_dlo_rd_valid;
   wire [TEN_W-1:0] csr_dlo_rd_tenant;
@@ -160,8 +156,6 @@ module mtr_top #(
   wire [ANT_IDX_W-1:0] csr_dlo_rd_ant;
 
   // MTR_IO, DOWNLINK
-  // The scheduler and the apply array take these once their DL ports land.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [TEN-1:0] io_sch_lrx_done;
   wire [TEN*4-1:0] io_sch_lrx_status;
   wire [TEN*(LING_AW+1)-1:0] io_sch_lavail;
@@ -171,7 +165,6 @@ module mtr_top #(
   wire [3:0] io_sch_dclosed_jid;
   wire [3:0] io_sch_dclosed_status;
   wire [DLQ_AW:0] io_sch_dlq_room;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // MTR_DLOUT
   wire dlo_io_valid;
@@ -426,14 +419,11 @@ module mtr_top #(
   wire ap_adm_valid;
   wire [ADM_TAG_W-1:0] ap_adm_tag;
   wire [TVEC_W-1:0] ap_adm_x;
-  // Read by mtr_sched and mtr_dlout once their ports are connected.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire ap_sch_pf_tready;
   wire [1:0] ap_sch_pf_kind;
   wire ap_dl_valid;
   wire [OPM_W-1:0] ap_dl_meta;
   wire [AVEC_W-1:0] ap_dl_y;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire dm_io_valid;
   wire [OPM_W-1:0] dm_io_meta;
   wire [LLR_VEC_W-1:0] dm_io_llr;
