@@ -157,11 +157,17 @@ Every row comes from `make synth-unit SYN_TOP=<unit>` at full size (also run by 
 |---|---|---|---|---|---|---|---|
 | `mtr_csr` | 147,464 | 20,153 | -174.7 | -82.4 | +1,719.7 | +6.1 | +15.0 |
 | `mtr_sched` | 83,017 | 11,600 | -1,138.7 | -533.4 | +935.6 | +6.1 | +1.1 |
-| `mtr_demap` | 234,524 | 30,597 | +1,210.1 | +1,395.0 | +1,618.3 | +7.6 | +17.1 |
+| `mtr_demap` (see below) | 234,524 | 30,597 | +1,210.1 | +1,395.0 | +1,618.3 | +7.6 | +17.1 |
 | `mtr_io` | 217,071 | 262,714 | -1,162.8 | -355.9 | +262.1 | +6.1 | -2.0 |
 | `mtr_cmem` (see below) | 80,485 | 359,424 | -833.6 | -395.0 | +2,246.6 | +6.1 | +15.0 |
 
-NOT_RUN_UNITS
+The `mtr_demap` row was measured with its ADMM parameter array (`admm_set`, 8 x 672) still
+cut to one row by the memory mocking that the flow used then. `mtr_gram` and `mtr_ldl` stopped
+in that version with a Yosys assertion in `memory_map` on their mocked accumulator arrays. Both
+failures led to the current setting (no mocking), with which they have not been rerun yet.
+
+Not run yet: `mtr_gram`, `mtr_ldl`, `mtr_dlout`, `mtr_admm` and `mtr_filt` (whose inverse
+module is still to be split by its owner), and the `mtr_demap` rerun without mocking.
 
 ### Failing paths
 
@@ -181,9 +187,10 @@ abstracts. No register-to-register path inside a unit fails.
 - `mtr_io`, antenna ring write address. The address is computed from the scheduler's
   `sch_io_rx_act` in the same cycle, and 1.9 ns of the path is unbuffered fan-out in the RAM
   wrapper: the row decode (`AND5x1`, 39 loads, 1,107 ps) and the gated address of row 13
-  (`AND2x2`, 32 macros, 806 ps). Placement buffering will remove most of the wrapper part. The
+  (`AND2x2`, 32 macros, 806 ps). Placement buffering should remove most of the wrapper part. The
   unit should still register the write address (or `sch_io_rx_act`) before the ring, because
-  the remaining 15 levels already use most of the input budget.
+  the remaining 15 levels already use most of the input budget. Before the per-row gating in
+  the wrapper, one address net loaded all 512 ring macros and `mtr_io` failed by 15,064 ps.
 - `mtr_io`, egress room. `io_sch_egr_room` is computed from the host configuration without a
   register. It changes slowly and can be registered in `mtr_io`.
 - `mtr_sched`, skip count. `skip_room` in `mtr_sched_ul` compares the ingress count with the
@@ -209,7 +216,10 @@ address pins.
 
 ### mtr_top
 
-TOP
+`make synth-top` has not been run to the end, because it needs the abstracts of every unit. A
+trial run built the `mtr_top` netlist with the eleven units as black boxes (17 cells of its
+own, the reset synchronizer). Its timing step then failed on the parameter lists of the black
+boxes, which `sta.tcl` now strips, and it has not been run since.
 
 ## Layout
 
