@@ -130,7 +130,8 @@ We keep the team's ORFS settings (`SYNTH_HDL_FRONTEND = slang`, `SYNTH_ARGS = -n
   module. Without it read_slang writes one module per instance, and ABC maps each of the 1,024
   complex multipliers of `mtr_apply` separately.
 - `SYNTH_HIERARCHICAL = 1` keeps the multiplier and tile modules, so each is mapped once.
-- `SYNTH_BLACKBOXES` lists the units in the `mtr_top` run at full size.
+- `SYNTH_BLACKBOXES` lists the units in the `mtr_top` run at full size. That run is flattened
+  (`SYNTH_HIERARCHICAL = 0`), because the Yosys hierarchy pass needs a size for every black box.
 - `ADDITIONAL_LIBS` and `ADDITIONAL_LEFS` name the six macros, and ORFS black-boxes them in
   read_slang.
 
@@ -167,7 +168,10 @@ in that version with a Yosys assertion in `memory_map` on their mocked accumulat
 failures led to the current setting (no mocking), with which they have not been rerun yet.
 
 Not run yet: `mtr_gram`, `mtr_ldl`, `mtr_dlout`, `mtr_admm` and `mtr_filt` (whose inverse
-module is still to be split by its owner), and the `mtr_demap` rerun without mocking.
+module is still to be split by its owner), and the `mtr_demap` rerun without mocking. The run of
+`mtr_apply` on the merged RTL (registered header) was stopped in ABC after 26 minutes on a
+loaded machine, so there is no current figure for it. The last figures, from the RTL before the
+header change and without macros, are in the project README.
 
 ### Failing paths
 
