@@ -87,14 +87,14 @@ high address bits select the row of macros for a write and enable only that row 
 register of the read row steers the row multiplexer after the macros, so the read data holds
 while no read is made, as in the behavioral model.
 
-The full-size design contains 1,004 `fakeregfile_128x64`, 32 `fakeregfile_64x64` and 128
+The full-size design contains 1,100 `fakeregfile_128x64`, 32 `fakeregfile_64x64` and 128
 `fakeram7_256x256` (read_slang elaboration of `mtr_top` with the define):
 
 | unit | array | depth x width | macros |
 |---|---|---|---|
 | `mtr_io` | antenna ingress ring | 2,048 x 2,048 | 512 `fakeregfile_128x64` |
 | `mtr_io` | egress banks (two) | 2,048 x 517 each | 288 `fakeregfile_128x64` |
-| `mtr_io` | layer ingress ring | 512 x 512 | 32 `fakeregfile_128x64` |
+| `mtr_io` | layer ingress ring | 2,048 x 512 | 128 `fakeregfile_128x64` |
 | `mtr_io` | downlink queue | 64 x 2,048 | 32 `fakeregfile_64x64` |
 | `mtr_cmem` | 32 sub-banks | 256 x 1,024 each | 128 `fakeram7_256x256` |
 | `mtr_admm` | difference array | 96 x 2,176 | 34 `fakeregfile_128x64` |
