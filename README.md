@@ -109,4 +109,78 @@ model alone.
 
 ## Known issues
 
-KNOWN_ISSUES
+Not built or not run yet:
+
+- Full-size timing is incomplete. `make synth` times each unit alone and
+  then `mtr_top` with the unit abstracts, but only five units have figures
+  (`mtr_csr`, `mtr_sched`, `mtr_demap`, `mtr_io`, `mtr_cmem`), `mtr_top`
+  has not been timed, and `mtr_gram`, `mtr_ldl`, `mtr_filt`, `mtr_apply`,
+  `mtr_admm` and `mtr_dlout` have not been run on the current RTL (the
+  `mtr_demap` figure predates the unmocked ADMM parameter array). In the
+  units timed so far every register-to-register path passes, and paths
+  from a unit port fail against the half-period port budgets by up to
+  1,162.8 ps (`mtr_io`, ring write address), 1,138.7 ps (`mtr_sched`, skip
+  count), 833.6 ps (`mtr_cmem`, bank base), 355.9 ps at the fast corner
+  (`mtr_io`, egress room) and 174.7 ps (`mtr_csr`, DL readback request).
+  `syn/README.md` lists them with their fixes. One flop in `mtr_io` misses
+  the DL queue macro's hold by 2.0 ps at the fast corner before clock-tree
+  synthesis. `make pnr` has not been run.
+- Coverage, formal proofs and the SymbiYosys runs are not set up. The
+  wait bound, the completion order and the reserved share are concurrent
+  assertions in the bound checkers only.
+
+Limitations:
+
+- A batch shorter than about 33 vectors holds the array for REC_WORDS + 8
+  cycles (33, or 39 with an ADMM side slot) but is charged the prefetch
+  time P (26 or 32). The reserved share is therefore stated through the
+  wait bound, not as a cycle count per symbol.
+- The ingress backlog bound holds when each tenant's peak rate times a
+  round of the other tenants fits in one batch. A 100 MHz tenant beside
+  three others is outside it, and no closed bound is derived for that
+  case.
+- AUTO batches wait until the tenant's earlier ADMM batches have drained,
+  because the record kind is known only after the prefetch.
+- The EST deadline of a ZF bank is L(t - 1), the same instant as for the
+  other kinds, one symbol earlier than the slot strobe minus the lead.
+- At 8 antennas and 4 layers the scheduler spaces prefetches and first ops
+  by the demapper's parameter latency, so a 12-vector batch takes 14 array
+  cycles there. The spacing constants must follow any change of the
+  demapper latency.
+- The DL FIFO accounting in the scheduler assumes the fixed latency from a
+  DL op to the FIFO, and a DL packet opens only while the FIFO room exceeds
+  the tenant count.
+- ZF regularization alpha is rounded to a whole LSB^2, so a small noise
+  variance against a large transmit power gives pure ZF. Both 32-bit
+  registers limit alpha to 16 x 2^32 / P, so strong regularization needs a
+  small P, which the DL gain (at most 2) cannot make up at the output.
+- The ZF transmit power is read by `mtr_gram` (for alpha) and by `mtr_filt`
+  (for the normalization) at row 0 of each group. The two agree unless the
+  register is committed between them.
+- ADMM uses gamma = 1, and its penalty beta is the noise variance while the
+  inverse includes any pivot-floor load, so on a floored group the
+  iteration is not exactly the box-constrained problem. The final drain
+  starts after the whole last iteration is written back.
+- AUTO and ADMM counters also count groups that a soft reset later drops.
+- Two mutants survive every test and are waived (the table allows two):
+  M24 clears bit 71 of the filter's Q.64 variance, which only a variance of
+  128 or more in the x scale reaches, and M26 drops the top bit of an
+  imaginary part in one LDL product, which no test input drives that high.
+- Test gaps: the new corner, ADMM and DL top-level tests run at full size
+  only; reserved_wait does not observe the class of each batch directly;
+  the scheduler unit test has no case for DL LENGTH and OVERFLOW errors or
+  a DL soft reset (the top-level tests dl_soft_reset and dl_abort cover
+  them); the `mtr_dlout` soft-reset window edge is not driven; the
+  model's latency bound adds a 64-cycle pipeline allowance that the
+  specification does not state.
+- The host page's enable check (antenna and layer partition sizes) has no
+  concurrent assertion.
+- Area: the DL gains take about 16,000 flops in `mtr_csr` (shadow and
+  committed), `mtr_dlout` about 24,000 for sums, reports and clip counters,
+  and the ADMM side-slot buffers in `mtr_filt` about 12,000.
+- Files past about 600 lines: `mtr_top.v` (1,267), `mtr_sched.v` (972) and
+  `mtr_sched_ten.v` (884) are long mostly because of port declarations and
+  instance connections; `mtr_ldl.v` (707), `mtr_csr.v` (681),
+  `mtr_filt.v` (672) and `mtr_io.v` (646) are near the limit in logic.
+- The six asap7 macro simulation models in `rtl/common/asap7/` repeat one
+  shape, because each must carry the macro's own module and pin names.
