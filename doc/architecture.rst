@@ -15,11 +15,12 @@ Data flow
                | H buffer  ^                                 |
                +-----------|---------------------------------+ prefetch
                            |                                 v
-   ul_ant_s[4] --> mtr_io ingress --vector--> mtr_apply --x--> mtr_demap
-   lay_s ------->  (per tenant rings)           ^                 |
-                        ^                       | ops             | LLRs
-                        +------ mtr_sched ------+                 v
-                                                       mtr_io egress --> llr_m
+   ul_ant_s[4] --> mtr_io ingress --vector--> mtr_apply --x (MMSE)----> mtr_demap
+   lay_s ------->  (per tenant rings)          ^  ^  |  |                ^    |
+                        ^                      |  |  |  +--yMF, x--> mtr_admm  | LLRs
+                        |             full ops |  +--|---- tile ops ---+   |    v
+                        +---- mtr_sched -------+     |      final x ------+  mtr_io egress --> llr_m
+                                                     +-- DL --> mtr_dlout --> mtr_io DL FIFO --> dl_ant_m[4]
    APB --> mtr_csr --> configuration, descriptors, counters, error logs, irq
 
 Units
@@ -55,9 +56,20 @@ Units
    * - mtr_apply
      - 1,024 complex MACs, coefficient prefetch, active and shadow sets
      - one vector per cycle
+   * - mtr_admm
+     - ADMM state of two batch slots per tenant, tile-op issue, clip to the
+       box, multiplier and penalty update, drain of final vectors into the
+       demapper
+     - four vector-iterations per tile op, one drained vector per free
+       demapper cycle
    * - mtr_demap
-     - per-layer gain and SINR, max-log LLRs, 6-bit saturation
+     - per-layer gain and SINR (MMSE sets and one ADMM set per tenant and
+       slot), max-log LLRs, 6-bit saturation
      - one vector per cycle
+   * - mtr_dlout
+     - per-antenna complex gain, rounding and saturation to 16 bits, clip
+       counters, per-antenna power reports
+     - one antenna vector per cycle
    * - mtr_csr
      - APB slave, host and tenant pages, shadow and commit, counters,
        error logs, interrupts
@@ -455,7 +467,7 @@ Every array sits behind ``mtr_sram_1rw`` or ``mtr_sram_1r1w``.
      - 2,048 x 2,048 bits, 1R1W
    * - layer ingress
      - ``mtr_io``
-     - 512 x 512 bits, 1R1W
+     - 2,048 x 512 bits, 1R1W
    * - egress
      - ``mtr_io``
      - two banks of 2,048 x 517 bits (beat, TLAST, status), 1R1W each
@@ -471,6 +483,11 @@ Every array sits behind ``mtr_sram_1rw`` or ``mtr_sram_1r1w``.
    * - interval charges
      - ``mtr_sched``
      - 64 entries per tenant, 1R1W
+   * - ADMM state
+     - ``mtr_admm``
+     - matched filter and final results per tile lane (``LVEC_W`` wide),
+       lambda (``TVEC_W``) and the clip differences, one row per slot and
+       vector group, 1R1W each, every memory with one writer
 
 Descriptor queues (16 x 96 bits per tenant) are ``mtr_fifo`` instances and
 the completion queues are flops, because several completions of one tenant
@@ -512,17 +529,17 @@ which covers two 100 MHz carriers.
      - B_T
      - four tenants
      - antenna ring (2,048)
-     - layer ring (512)
+     - layer ring (2,048)
    * - four 50 MHz tenants, MMSE and ZF only
      - 153
      - 612
      - fits
-     - does not fit
+     - fits
    * - four 50 MHz tenants, largest ADMM tile load
      - 359
      - 1,436
      - fits
-     - does not fit
+     - fits
    * - two 100 MHz tenants, MMSE and ZF only
      - 171
      - 342
@@ -535,26 +552,24 @@ limited only by the other tenants' real load (the sum of the rates stays at
 or below 0.78, so the array catches up), which we have not turned into a
 closed bound.
 
-The antenna memory (``AING_DEPTH`` 2,048) is sized for the four-tenant
-worst case. The layer memory (``LING_DEPTH`` 512) is not: it holds the
-two-tenant case and four tenants with DL batches of at most 24 vectors, but
-four tenants with 48-vector DL batches need up to 612 entries without ADMM
-load.
+Both ingress memories (``AING_DEPTH`` and ``LING_DEPTH``) hold 2,048
+vectors, so the four-tenant worst case of 1,436 entries fits in either.
 
-The host page checks ``AING_SIZE`` >= 96 + ceil(RATE x BACKLOG_CYCLES / 256),
-which is B_T with W + TURN replaced by ``BACKLOG_CYCLES``. The default of
-2,048 cycles covers the largest W + TURN (1,344), so the check is sized from
-the bound as long as software keeps ``BACKLOG_CYCLES`` at or above W + TURN
-for its tenant count. The layer partition has no such check. It needs the
-same rule on ``LING_SIZE`` in the enable check of ``rtl/csr/mtr_csr.v``,
-next to the antenna rule:
+The enable check of the host page applies one size rule to both partitions
+of a tenant:
 
-.. code-block:: verilog
+  ``AING_SIZE`` and ``LING_SIZE`` >= 96 + ceil(RATE x BACKLOG_CYCLES / 256)
 
-   if ({14'd0, host_ling_size[t*LIB_W+:LIB_W]} < host_need[t*24+:24]) begin
-     chk_ok = 1'b0;
-   end
+This is B_T with W + TURN replaced by ``BACKLOG_CYCLES``. A layer partition
+below it is refused in the same way as an undersized antenna partition. The
+default of 2,048 cycles covers the largest W + TURN (1,344), so the check
+follows the bound as long as software keeps ``BACKLOG_CYCLES`` at or above
+W + TURN for its tenant count.
 
-With the default ``BACKLOG_CYCLES`` this refuses a 100 MHz DL tenant
-(896 entries), so software sets ``BACKLOG_CYCLES`` to W + TURN of its
-configuration (288 without ADMM load at four tenants).
+With the default window four 50 MHz tenants (RATE 50) need 496 entries in
+each ring, 1,984 in all, and two 100 MHz tenants (RATE 100) need 896 each.
+Software can set ``BACKLOG_CYCLES`` down to W + TURN of its configuration
+(288 at four tenants without ADMM load) to leave room in the memories.
+
+Note that every enabled tenant needs a layer partition of this size, also
+one that sends no DL jobs.

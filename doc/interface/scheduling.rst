@@ -32,6 +32,13 @@ The rules below use these constants. The figures are for the full build
    * - PF_LEAD
      - P_A + 4 = 36
      - ops of the current batch left when the next batch is chosen
+   * - DM_FIRST
+     - LAY / 2 + 9 = 17
+     - fewest cycles from the accept of a prefetch to the first op of its
+       batch
+   * - DM_GAP
+     - LAY / 2 + 11 = 19
+     - fewest cycles between two prefetch accepts
    * - TURN
      - max(48, P_A + 7) = 48
      - longest time between two batch choices while the array is busy,
@@ -287,29 +294,46 @@ below holds and:
 
 * its vectors are in the ingress ring, that is ``io_sch_avail`` minus the
   vectors of T's chosen batches not yet popped is at least v;
-* egress has room, that is floor((D + v w) / 512) + ``EGR_SLACK`` is at most
-  ``io_sch_egr_room``, where w is layers x bits per symbol and D is the LLR
-  bits of T's issued ops not yet seen on ``dm_io_valid``.
+* egress has room, that is floor(6 (D + v w) / W_B) + ``EGR_SLACK`` is at
+  most ``io_sch_egr_room``, where w is layers x bits per symbol (the LLRs of
+  one vector), D is the number of LLRs of T's chosen batches not yet seen on
+  ``dm_io_valid``, 6 is the width of an LLR and W_B = 32 ``LAY`` is the width
+  of an ``llr_m`` beat (512 bits at full size).
+
+A batch that needs more beats than the tenant's egress partition can ever
+offer is never ready. A 48-vector 256-QAM batch of 16 layers needs 72 beats
+plus ``EGR_SLACK``, which a partition of 64 beats never has. Its job then
+issues no further batch and ends with DEADLINE at its deadline, and egress
+never overflows. The host must therefore size each partition for the
+largest batch of its tenant.
 
 The next batch is chosen when no batch is waiting for its prefetch and the
 current batch has at most ``PF_LEAD`` ops left, or there is no current batch,
 and ``ap_sch_pf_ready`` is high. The tenant is picked by the arbiter below.
 The choice sends ``sch_ap_pf_*`` with the record base, bank base + REC_WORDS
-x (g - g0) for group g and the bank's first group g0, in the next cycle. The
+x (g - g0) for group g and the bank's first group g0, in the next cycle. A
+choice is not made until ``DM_GAP`` - 1 cycles after the previous accept. The
 first op of the batch issues in the cycle after the current batch's last op,
-and no earlier than the cycle after ``ap_sch_pf_done``. Ops then issue one
-per cycle, each with ``sch_io_rd_valid`` and ``sch_ap_op_valid`` in the same
-cycle, so batches run back to back when ``mtr_apply`` reports the prefetch
-within ``PF_LEAD`` - 2 cycles. A batch shorter than that leaves the array
-idle for the difference.
+no earlier than the cycle after ``ap_sch_pf_done`` and no earlier than
+``DM_FIRST`` cycles after the accept. Ops then issue one per cycle, each with
+``sch_io_rd_valid`` and ``sch_ap_op_valid`` in the same cycle, so batches run
+back to back when ``mtr_apply`` reports the prefetch within ``PF_LEAD`` - 2
+cycles. A batch shorter than that leaves the array idle for the difference.
+
+``DM_FIRST`` and ``DM_GAP`` keep the demapper's parameters ahead of the first
+op (see parameter swap in the detection section). They never bind at the
+full size, where the prefetch alone takes 28 cycles. At 8 antennas and 4
+layers the record has 4 words, and a batch of 12 vectors then takes 14 array
+cycles.
 
 The op record carries the job's tenant, id, modulation and layers, the first
 and last op of the batch and the last vector of the job. A prefetch that
 ends with ``ap_sch_pf_fault`` drops its batch, gives back its vectors and
 aborts the job with PARTITION. Whenever the scheduler abandons a prefetched
 record, because its prefetch faulted or its tenant went into soft reset, it
-pulses ``sch_ap_pf_drop``. The next prefetch waits for ``ap_sch_pf_ready`` as
-usual.
+pulses ``sch_ap_pf_drop``. This includes a batch whose first op a soft reset
+stops after the batch became current. The next prefetch waits for
+``ap_sch_pf_ready`` as usual.
 
 ADMM batches
 ~~~~~~~~~~~~
