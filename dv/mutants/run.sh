@@ -77,8 +77,8 @@ run_unit() {
 # BASELINE OF ONE TOP-LEVEL TEST ON THE UNMUTATED BUILD
 if [ "${1:-}" = "--base-top" ]; then
   dir=$base
-  mkdir -p "$base/baseline"
-  result=$(log_dir=$base/baseline sim=$base_build/top/sim run_top "$2")
+  mkdir -p "$work/baseline"
+  result=$(log_dir=$work/baseline sim=$base_build/top/sim run_top "$2")
   if [ "${result%% *}" = "survived" ]; then echo "PASS $2"; else echo "FAIL $2 $result"; fi
   exit 0
 fi
