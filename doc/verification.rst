@@ -549,12 +549,16 @@ own copy of ``rtl/`` in ``build/mutants/<id>/``. The copy is built and the
 test named in the row runs against it. The design in ``rtl/`` never carries
 a fault, and no parameter or define selects one.
 
+Drawing the lines
+~~~~~~~~~~~~~~~~~
+
 ``dv/mutants/draw.py`` lists the candidate lines of ``rtl/<unit>/*.v``,
 leaving out ``rtl/include``, the leaf wrappers of ``rtl/common`` and the
 checkers. A line that holds a condition, a handshake, a state, a counter or
 a pointer counts as control logic, any other line with an operator as
-datapath. ``shuf`` with the fixed ``dv/mutants/random_source`` picks 15
-lines of each kind, and the fault of each line is taken from this list:
+datapath. ``shuf`` with the fixed ``dv/mutants/random_source`` picks half
+of the lines of each kind, and the fault of each line is taken from this
+list:
 
 .. list-table::
    :header-rows: 1
@@ -576,19 +580,64 @@ lines of each kind, and the fault of each line is taken from this list:
      - the last term of a sum, difference or bitwise expression is dropped
 
 The table ``dv/mutants/mutants.tsv`` holds the old text, the new text and
-the catching test of every row. It was committed before the first run.
-Later draws only add rows, and a row leaves the table only when it does not
-build or its line is gone. Four rows of the first draw (M03, M14, M21, M27)
-left because the scheduler and stream changes moved their lines, and a
-second draw added M31 to M34. The test column names a top-level test, a
-unit test target as ``unit:<target>``, or ``equivalent``.
+the catching test of every row. Every draw was committed before its first
+run. Later draws only add rows, and a row leaves the table only when it
+does not build or its line is gone. The test column names a top-level test,
+a unit test target as ``unit:<target>``, ``equivalent`` or ``waived``.
+
+The table has had four draws:
+
+* The first draw took 30 lines across the units.
+* Four of them (M03, M14, M21, M27) left when the scheduler and stream
+  changes rewrote their lines, and a second draw added M31 to M34.
+* M31 left when the forwarded record header of ``mtr_apply`` was
+  registered. Its line ``if (valid_s2)`` in ``mtr_apply_tile`` became the
+  tree enable ``tree_two_en`` and no longer exists.
+* A third draw gave the new units their share:
+  ``draw.py --units admm --count 4`` added M35 to M38 and
+  ``draw.py --units dlout --count 2`` added M39 and M40.
+
+A line that moved is still the drawn line. ``apply.py`` finds it when its
+old text sits on exactly one line of the file. Seven rows needed their file
+and line written into the table by hand. The filter split moved the lines
+of M12 and M24 from ``mtr_filt_out`` into ``mtr_filt_var`` unchanged, and
+the old text of M09, M11, M15, M18 and M22 now also appears on a second
+line of the same file, so the row was pointed at the line that holds the
+drawn statement. The fault text of every row is the one first drawn.
+
+Running the rows
+~~~~~~~~~~~~~~~~
 
 A mutant is killed when the testbench prints a FAIL line. This covers a
-failed check, a bound assertion and the cycle watchdog. A build error, a
-crash and a wall-clock time-out are no kill.
+failed check, a bound assertion and the cycle watchdog. A unit testbench
+that stops on a bound assertion prints the assertion message instead, which
+also counts. A build error, a crash and a wall-clock time-out are no kill.
+
+``run.sh`` first builds an unmutated copy of the tree (``build/mutants/base``)
+and runs every test named by the rows on it. A row whose test fails there
+reports an error instead of a kill. Each mutant copy then starts from the
+objects of this base. ``dv/mutants/vl_reuse.sh`` stands in for
+``verilator --build``: it verilates the copy, gives every generated file
+that matches the base its old time back and leaves the rest to make, so a
+one-line fault recompiles one or a few C++ files of the full-size
+``mtr_top`` instead of about a hundred. The base is verilated the same way,
+because Verilator groups its output by job count under ``--build -j`` and a
+grouped build would be recompiled almost whole.
+
+``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS``
+(every unit, including ``mtr_admm`` and ``mtr_dlout`` since their unit
+tests pass) with ``MUTANT_JOBS=3`` and one compile job per mutant. It
+writes ``PASS mutant <id>`` for a kill and a FAIL line for any other
+outcome into the test results. Equivalent and waived rows are not built.
+``MUTANT_TEST=<test> dv/mutants/run.sh <id> ...`` runs rows against another
+test.
 
 Results
 ~~~~~~~
+
+All rows were run on the merged RTL with the catching test of the table.
+``dv/mutants/results.tsv`` has the same outcomes with the first FAIL line
+of every kill.
 
 .. list-table::
    :header-rows: 1
@@ -607,7 +656,7 @@ Results
      - cmem
      - control
      - killed
-     - bank_shadow (new)
+     - bank_shadow
    * - M04
      - io
      - control
@@ -617,7 +666,7 @@ Results
      - sched
      - control
      - killed
-     - ul_abort_tenant3 (new)
+     - ul_abort_tenant3
    * - M06
      - gram
      - control
@@ -728,11 +777,6 @@ Results
      - datapath
      - killed
      - pivot_floor
-   * - M31
-     - apply
-     - control
-     - killed
-     - mmse_layers
    * - M32
      - sched
      - control
@@ -748,31 +792,89 @@ Results
      - datapath
      - killed
      - mmse_layers
+   * - M35
+     - admm
+     - control
+     - killed
+     - unit:test-mtr_admm
+   * - M36
+     - admm
+     - control
+     - killed
+     - unit:test-mtr_admm
+   * - M37
+     - admm
+     - datapath
+     - killed
+     - unit:test-mtr_admm
+   * - M38
+     - admm
+     - datapath
+     - equivalent
+     - eqy
+   * - M39
+     - dlout
+     - control
+     - killed
+     - unit:test-mtr_dlout
+   * - M40
+     - dlout
+     - datapath
+     - killed
+     - unit:test-mtr_dlout
 
-``dv/mutants/results.tsv`` has the same outcomes with the first FAIL line
-of every kill.
+XTOP_PARAGRAPH
 
 Survivors
 ~~~~~~~~~
 
-Of the 30 rows, 13 survived their first run. Five of them (M10, M13, M17,
-M19, M30) were caught by another top-level test when every test ran against
-the survivor, and the row now names that test. Two got new top-level tests:
+Five rows of the first draw (M10, M13, M17, M19, M30) survived their first
+test and were caught by another top-level test, which the row now names.
+Two got new top-level tests:
 
 * M02 drops the top bit of the half partition size, so with a partition of
-  the whole memory bank 1 starts on bank 0. ``bank_shadow`` builds a second bank for a later slot before the
-  first bank's UL jobs run.
+  the whole memory bank 1 starts on bank 0. ``bank_shadow`` builds a second
+  bank for a later slot before the first bank's UL jobs run.
 * M05 sends the ring skip of tenant 3 to tenant 1. ``ul_abort_tenant3``
   aborts a UL job on tenant 3 with half a batch written, so the skipped
   vectors would reach the next job.
 
-Four rows only change the width of a zero or one replication inside an
-expression whose result width does not change (M09, M23, M25, M33). eqy
-proved each of them equivalent to the unmutated module (``mtr_filt_out``,
-``mtr_sched_time`` and ``mtr_io_egress``) with the SBY strategy.
-``dv/mutants/eqy.sh <id> <module>`` repeats a proof in ``build/mutants/eqy``.
-As a check of the flow, the same script on the killed row M29 reports
-partitions of ``mtr_csr`` that are not equivalent.
+Five rows only change the width of a zero replication inside an expression
+whose result width does not change (M09, M23, M25, M33, M38). eqy proved
+each of them equivalent to the unmutated module with the SBY strategy.
+``dv/mutants/eqy.sh <id> <module> [NAME=VALUE ...]`` repeats a proof in
+``build/mutants/eqy``, with the given parameters in place of the module's
+defaults. As a check of the flow, the same script on the killed row M29
+reports partitions of ``mtr_csr`` that are not equivalent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - module
+     - parameters
+   * - M09
+     - ``mtr_filt_out``
+     - defaults
+   * - M23
+     - ``mtr_sched_time``
+     - defaults
+   * - M25
+     - ``mtr_io_egress``
+     - defaults
+   * - M33
+     - ``mtr_io_egress``
+     - defaults
+   * - M38
+     - ``mtr_admm_wb``
+     - ``ANT=8 LAY=4``
+
+M38 was proved at ``ANT=8 LAY=4`` because the full size has about 30,000
+partitions. The widths in ``row_of`` come from ``TEN`` and the batch and
+tile constants only, which the reduced build keeps, and ``ANT`` and ``LAY``
+only set the number of value boxes. M09 was proved again after the filter
+split changed ``mtr_filt_out``. The files of M23, M25 and M33 have not
+changed since their proofs.
 
 Two rows survive every test and have no proof. They are the two waivers
 the flow allows, marked ``waived`` in the table, and they stay in the
@@ -785,9 +887,22 @@ known-issues list until a test reaches them:
   one product. ``pivot_imag`` (two users 90 degrees apart) does not reach
   an entry that large.
 
+Run time
+~~~~~~~~
 
-``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS``
-(every unit, since every unit test passes) with ``MUTANT_JOBS=3`` and
-writes ``PASS mutant <id>`` for a kill and a FAIL line for any other
-outcome into the test results. Equivalent and waived rows are not built. One run of
-the 26 remaining rows took 14 minutes on the 8-core machine.
+``make mutants MUTANT_JOBS=3`` over all 35 rows took 30 minutes on the
+shared 8-core machine under a load of 15 to 20. The base build and its
+baseline runs took 8.5 minutes of that, and the 29 rows that are run took
+about 65 CPU minutes in all. Before the objects were reused, one mutant
+build of the full-size ``mtr_top`` alone took about half an hour on one
+core.
+
+On the 2-core CI machine this comes to roughly 35 minutes, over the 15
+minutes we aim at. We propose, and have not made, these changes:
+
+* Build the ``test`` stage's ``mtr_top`` through ``vl_reuse.sh`` and pass
+  ``MUTANT_BASE=.`` to the mutant stage, so CI builds the unmutated
+  full-size design once instead of twice.
+* In the per-landing CI, run the rows whose file or catching test changed
+  in the landing, and run the whole table in the release flow. Every row
+  stays in the table and in the release run.
