@@ -823,7 +823,12 @@ of every kill.
      - killed
      - unit:test-mtr_dlout
 
-XTOP_PARAGRAPH
+The six rows of ``mtr_admm`` and ``mtr_dlout`` were also run against one
+top-level test each with ``MUTANT_TEST`` (``admm_k5_mmse`` and
+``dl_layers``). M35, M36, M37 and M39 fail there as well. M38 passes, as
+its proof says it must. M40 leaves the clip counters of tenant 0 out of
+reset and still passes ``dl_layers``. The unit test kills it and stays its
+catching test.
 
 Survivors
 ~~~~~~~~~
