@@ -636,6 +636,8 @@ Results
 ~~~~~~~
 
 All rows were run on the merged RTL with the catching test of the table.
+A later merge changed ``mtr_csr`` and ``mtr_sched_ul``, and their rows
+(M17, M29, M30, M32) were run again on the new RTL with the same outcome.
 ``dv/mutants/results.tsv`` has the same outcomes with the first FAIL line
 of every kill.
 
