@@ -899,10 +899,9 @@ Run time
 
 ``make mutants MUTANT_JOBS=3`` over all 35 rows took 30 minutes on the
 shared 8-core machine under a load of 15 to 20. The base build and its
-baseline runs took 8.5 minutes of that, and the 29 rows that are run took
-about 65 CPU minutes in all. Before the objects were reused, one mutant
-build of the full-size ``mtr_top`` alone took about half an hour on one
-core.
+baseline runs took 8.5 minutes of that, and the whole run used about 70 CPU
+minutes. Before the objects were reused, one mutant build of the full-size
+``mtr_top`` was on course to take about half an hour on one core.
 
 On the 2-core CI machine this comes to roughly 35 minutes, over the 15
 minutes we aim at. We propose, and have not made, these changes:
