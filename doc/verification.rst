@@ -862,7 +862,7 @@ reports partitions of ``mtr_csr`` that are not equivalent.
      - parameters
    * - M09
      - ``mtr_filt_out``
-     - defaults
+     - ``ANT=8 LAY=4``
    * - M23
      - ``mtr_sched_time``
      - defaults
@@ -879,9 +879,11 @@ reports partitions of ``mtr_csr`` that are not equivalent.
 M38 was proved at ``ANT=8 LAY=4`` because the full size has about 30,000
 partitions. The widths in ``row_of`` come from ``TEN`` and the batch and
 tile constants only, which the reduced build keeps, and ``ANT`` and ``LAY``
-only set the number of value boxes. M09 was proved again after the filter
-split changed ``mtr_filt_out``. The files of M23, M25 and M33 have not
-changed since their proofs.
+only set the number of value boxes. M09 was proved again at the same size
+after the filter split changed ``mtr_filt_out``. Its fault assigns a zero
+one bit narrower than ``read_count``, which is equivalent at any width.
+The files of M23, M25 and M33 have not changed since their proofs at the
+default sizes.
 
 Two rows survive every test and have no proof. They are the two waivers
 the flow allows, marked ``waived`` in the table, and they stay in the
