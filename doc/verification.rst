@@ -64,8 +64,9 @@ turns an EST descriptor, the tenant configuration and the H groups into
 the bank image that ``mtr_filt`` must write. ``ul_job`` turns an UL
 descriptor, the bound bank and the antenna vectors into the expected LLR
 packet and completion entry. A stage whose bit-level rules are not yet
-specified stops the program with a message instead of returning a value
-(today the AUTO choice, the ADMM side slots and the ZF precoder).
+specified stops the program with a message instead of returning a value.
+Every kind (MMSE, ADMM with its side slots, AUTO and ZF) and the downlink
+output are modelled now.
 
 Unit tests of the model
 -----------------------
@@ -131,6 +132,25 @@ model on seeded subsets, so the figures hold for the RTL too.
    * - 64-QAM BER 1e-3, fixed against double
      - within 0.3 dB
      - 5.86 dB against 5.81 dB, 0.05 dB
+   * - 64-QAM BER 1e-3, fixed ADMM at K = 3 against double ADMM at K = 3
+     - within 0.3 dB
+     - 5.85 dB against 5.82 dB, 0.03 dB
+   * - ADMM at K = 3 against MMSE, same channels
+     - reported only
+     - +0.01 dB fixed, 0.00 dB double
+   * - ZF precoder output error relative to double, three (P, alpha) points
+     - at least 38 dB below the output at each point
+     - 61.7 dB below, worst point 55.0 dB
+   * - ZF precoder Frobenius norm squared against P
+     - within 0.05 dB
+     - 0.001 dB
+
+The ADMM figures use the 2,000 symbol-error channels with 12 vectors each
+at SNR 3 to 8 dB. The ADMM criterion is the one the requirements set for
+MMSE. At 64 antennas and 16 i.i.d. users ADMM at three iterations gains
+nothing over MMSE, as expected for a large antenna-to-user ratio. The ZF
+points use P = 2^30, 2^26 and 2^22, because both ZF registers are 32 bits
+and alpha is at most 16 x 2^32 / P.
 
 Top-level tests
 ---------------
@@ -258,30 +278,37 @@ Where the tests run:
    * - last LLR after the first subcarrier, two carriers, interleaved at the
        FFT rate, 14 symbols
      - 11,400 cycles
-     - 11,048 to 11,137 cycles
+     - 11,037 to 11,178 cycles
      - ``make test-throughput2-slot``
    * - the same, each symbol in one burst
      - 11,400 cycles
-     - 11,041 to 11,149 cycles
+     - 10,964 to 11,128 cycles
      - ``make test-throughput2-slot``
    * - isolation scenarios with tenant B identical to B alone, no deadline
        miss and every batch within its bound
      - 200 of 200
-     - 140 of 200; the other 60 fire the demapper assertion
-       ``a_swap_ready`` in the run with tenant A, and B's LLRs differ
+     - 200 of 200
      - ``make test-isolation``
 
-In the 140 passing scenarios the smallest margin of a B batch to its latency
-bound was 164 cycles. The two full-size scenarios of ``make test`` (seeds
-140 and 141) pass, with a smallest margin of 226 cycles, and take about
-50 seconds.
+The smallest margin of a B batch to its latency bound over the 200
+scenarios was 162 cycles. The two full-size scenarios of ``make test``
+(seeds 140 and 141) pass and take about 50 seconds.
+
+Earlier runs of the isolation scenarios failed in 60 of 200 seeds. At the
+layout size a record is only four words long, so back-to-back 12-vector
+batches put a first op at the demapper two cycles before its parameters
+were ready (``a_swap_ready``). The scheduler now spaces prefetch accepts
+and first ops by the demapper's parameter latency (``DM_FIRST`` and
+``DM_GAP`` in the scheduling section). A soft reset between the promotion
+of a batch and its first op also left the record in the shadow set, which
+now gets ``sch_ap_pf_drop``.
 
 ``stall_deadline`` gives tenant B an egress partition of 64 beats, less than
 one 48-vector batch at 16 layers and 256-QAM needs (72 beats plus
-``EGR_SLACK``). No batch of the job should issue, so the job should end with
-DEADLINE. It fails: the packet ends OK with 800 of 864 beats, and it leaves
-the model's packet from beat 217 on, before the credits are withheld. With
-a partition of 256 beats (``+egr=256``) the same test passes.
+``EGR_SLACK``). No batch of the job may issue, and the job ends with
+DEADLINE. The test found that the egress room check counted a 256-QAM
+symbol as zero bits (a two-bit sum wrapped) and treated one LLR as one bit.
+Both are fixed, and the test passes.
 
 Corner, review, ADMM and downlink tests
 ---------------------------------------

@@ -84,9 +84,9 @@ Figures come from the make target named beside them, on the full build
 
 | item | target | result | make target |
 |---|---|---|---|
-| last LLR after the first subcarrier, two 100 MHz MMSE carriers, 256-QAM, interleaved at the FFT rate, 10% TREADY low, 14 symbols | 11,400 cycles | RESULT_TP2 | `make test-throughput2-slot` |
-| the same, each symbol in one burst at one vector per cycle | 11,400 cycles | RESULT_TP2B | `make test-throughput2-slot` |
-| isolation: tenant B bit-identical to B alone, no deadline miss, every batch within the reserved-share bound (8 antennas, 4 layers) | 200 of 200 scenarios | RESULT_ISO | `make test-isolation` |
+| last LLR after the first subcarrier, two 100 MHz MMSE carriers, 256-QAM, interleaved at the FFT rate, 10% TREADY low, 14 symbols | 11,400 cycles | 11,037 to 11,178 cycles | `make test-throughput2-slot` |
+| the same, each symbol in one burst at one vector per cycle | 11,400 cycles | 10,964 to 11,128 cycles | `make test-throughput2-slot` |
+| isolation: tenant B bit-identical to B alone, no deadline miss, every batch within the reserved-share bound (8 antennas, 4 layers) | 200 of 200 scenarios | 200 of 200, smallest margin to the bound 162 cycles | `make test-isolation` |
 | one ADMM (K = 3) and one MMSE 100 MHz carrier, 10% TREADY low | 11,400 cycles | 11,151 to 11,230 cycles over three symbols | `make test` (admm_mmse_mix) |
 | fixed-point MMSE symbol error against double precision, 2,000 i.i.d. Rayleigh 64x16 channels (bit-accurate model) | at least 38 dB below signal | 67.9 dB below signal | `make test-accuracy` |
 | uncoded 64-QAM BER at 1e-3, fixed point against double precision, MMSE (bit-accurate model) | within 0.3 dB | 0.05 dB (5.86 dB against 5.81 dB) | `make test-accuracy` |
