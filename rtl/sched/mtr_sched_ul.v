@@ -430,10 +430,26 @@ module mtr_sched_ul #(
   assign rel_req  = (job_rel != 2'd0);
   assign rel_bank = job_bank[rel_pick];
 
+  // SKIP
+  // The skip works from the occupancy of the cycle before to keep the ingress port off the skip
+  // arbiter. That copy misses the pop or skip of its own cycle, so it is not used after one.
+  reg [POS_W-1:0] skip_avail;
+  reg             skip_fresh;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_avail <= {POS_W{1'b0}};
+      skip_fresh <= 1'b0;
+    end else begin
+      skip_avail <= avail;
+      skip_fresh <= !pop && !skip_gnt && !in_reset;
+    end
+  end
+
   // Skip only behind the tenant's last reserved vector, so a pop never meets a skip.
   wire [POS_W-1:0] job_rest = job_total[ij] - job_taken[ij];
-  wire [POS_W-1:0] skip_room = (job_rxd[ij] && (job_rest < avail)) ? job_rest : avail;
-  assign skip_req = ij_valid && job_abt[ij] && (resv == {POS_W{1'b0}}) && !pop &&
+  wire [POS_W-1:0] skip_room = (job_rxd[ij] && (job_rest < skip_avail)) ? job_rest : skip_avail;
+  assign skip_req = ij_valid && job_abt[ij] && (resv == {POS_W{1'b0}}) && !pop && skip_fresh &&
       (skip_room != {POS_W{1'b0}}) && !in_reset;
   assign skip_cnt = skip_room;
 
