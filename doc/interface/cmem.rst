@@ -146,8 +146,11 @@ base_T) / 2)``, bank 0 starts at ``base_T`` and bank 1 at ``base_T + half``.
 For an empty partition ``half`` is zero.
 A bank holds ``floor(half / REC_WORDS)`` records, and ``mtr_sched`` validates
 an EST job against that count. ``cm_sch_claim_base`` and ``cm_sch_bind_base``
-return the bank start computed from the partition in the cycle of the
-request.
+return the bank start from a register per bank, which follows the partition
+one cycle later. The answer in the cycle of the request is therefore only a
+multiplexer. The delay is never visible because the host changes a partition
+only while its tenant is disabled, and a disabled tenant makes no claim or
+bind.
 
 Every bank has this state, all of it cleared by ``rst_n``:
 

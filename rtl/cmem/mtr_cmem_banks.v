@@ -154,6 +154,27 @@ module mtr_cmem_banks #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // BANK START
+  // The start of every bank is kept in a register one cycle behind the host partition, which
+  // changes only while its tenant is disabled and therefore never under a claim or a bind.
+  reg [CMEM_AW-1:0] bank_base[0:BANKS-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < BANKS; i = i + 1) begin
+        bank_base[i] <= {CMEM_AW{1'b0}};
+      end
+    end else begin
+      for (i = 0; i < BANKS; i = i + 1) begin
+        bank_base[i] <= bank_start(
+            csr_host_cmem_base[(i/2)*BOUND_W+:BOUND_W],
+            csr_host_cmem_limit[(i/2)*BOUND_W+:BOUND_W],
+            i[0]
+        );
+      end
+    end
+  end
+
   // BIND
   wire [TEN_W:0] bind_lo = {sch_cm_bind_tenant, 1'b0};
   wire [TEN_W:0] bind_hi = {sch_cm_bind_tenant, 1'b1};
@@ -171,11 +192,7 @@ module mtr_cmem_banks #(
 
   assign cm_sch_bind_ok = bind_grant;
   assign cm_sch_bind_bank = bind_grant && bind_pick;
-  assign cm_sch_bind_base = bind_grant ? bank_start(
-      csr_host_cmem_base[sch_cm_bind_tenant*BOUND_W+:BOUND_W],
-      csr_host_cmem_limit[sch_cm_bind_tenant*BOUND_W+:BOUND_W],
-      bind_pick
-  ) : {CMEM_AW{1'b0}};
+  assign cm_sch_bind_base = bind_grant ? bank_base[bind_entry] : {CMEM_AW{1'b0}};
   assign cm_sch_bind_kind = bind_grant ? bank_kind[bind_entry] : 2'd0;
   assign cm_sch_bind_layers = bind_grant ? bank_layers[bind_entry] : {LAY_W{1'b0}};
   assign cm_sch_bind_mask = bind_grant ? bank_mask[bind_entry] : {MASK_W{1'b0}};
@@ -205,11 +222,8 @@ module mtr_cmem_banks #(
 
   assign cm_sch_claim_ok = claim_grant;
   assign cm_sch_claim_bank = claim_grant && claim_pick;
-  assign cm_sch_claim_base = claim_grant ? bank_start(
-      csr_host_cmem_base[sch_cm_claim_tenant*BOUND_W+:BOUND_W],
-      csr_host_cmem_limit[sch_cm_claim_tenant*BOUND_W+:BOUND_W],
-      claim_pick
-  ) : {CMEM_AW{1'b0}};
+  assign cm_sch_claim_base = claim_grant ? bank_base[{sch_cm_claim_tenant, claim_pick}] :
+      {CMEM_AW{1'b0}};
 
   // STATE UPDATE
   always @(posedge clk or negedge rst_n) begin

@@ -885,6 +885,9 @@ int main(int argc, char** argv) {
         part.base[t] = pick(0, kDepth);
         part.limit[t] = coin(0.8) ? pick(part.base[t], kDepth) : pick(0, kDepth);
       }
+      // The host changes a partition only while its tenant is disabled, so no request
+      // follows in the next cycle.
+      step(Stim{});
     }
     Stim s;
     auto near_slot = [&](int t) {
