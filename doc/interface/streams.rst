@@ -223,6 +223,11 @@ scheduler issues
 a batch only when the room covers all the beats the batch can complete, so
 the partition never overflows.
 
+The room uses a copy of ``egr_size_T`` registered one cycle after
+``csr_host_egr_size``, which keeps the host page off ``io_sch_egr_room``.
+The room is still exact, because the host changes the size only while the
+tenant is disabled and its partition is held empty.
+
 Credits and llr_m
 ~~~~~~~~~~~~~~~~~
 

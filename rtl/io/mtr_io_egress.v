@@ -344,11 +344,23 @@ module mtr_io_egress #(
   end
 
   // ROOM
+  // The room uses a registered copy of the partition size to keep the host page off the
+  // scheduler port. The size changes only while the tenant is disabled and its partition empty.
   generate
     for (g = 0; g < TEN; g = g + 1) begin : g_room
+      reg [CW-1:0] room_size;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          room_size <= {CW{1'b0}};
+        end else begin
+          room_size <= size[g];
+        end
+      end
+
       wire [CW:0] taken = {1'b0, used[g]} + {{(CW - 1) {1'b0}}, opened[2*g+:2]};
-      assign io_sch_egr_room[CW*g+:CW] = ({1'b0, size[g]} > taken) ? size[g] - taken[CW-1:0] :
-          {CW{1'b0}};
+      assign io_sch_egr_room[CW*g+:CW] = ({1'b0, room_size} > taken) ?
+          room_size - taken[CW-1:0] : {CW{1'b0}};
     end
   endgenerate
 
