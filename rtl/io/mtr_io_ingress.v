@@ -369,14 +369,48 @@ module mtr_io_ingress #(
     end
   end
 
+  // RING WRITE STAGE
+  // The vector is written one cycle after its beat to keep the scheduler's receive ports off the
+  // ring address pins. A pop in that cycle of the same entry would read the old word, so the
+  // vector is forwarded from the write stage instead.
+  reg              ram_we_s1;
+  reg [    AW-1:0] ram_waddr_s1;
+  reg [ VEC_W-1:0] ram_wdata_s1;
+  reg              bypass_s2;
+  reg [ VEC_W-1:0] bypass_vec_s2;
+
+  wire bypass_hit = rd_valid && ram_we_s1 && (ram_raddr == ram_waddr_s1);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_we_s1    <= 1'b0;
+      ram_waddr_s1 <= {AW{1'b0}};
+      bypass_s2    <= 1'b0;
+    end else begin
+      ram_we_s1    <= ram_we;
+      ram_waddr_s1 <= ram_waddr;
+      bypass_s2    <= bypass_hit;
+    end
+  end
+
+  // datapath registers, no reset
+  always @(posedge clk) begin
+    if (ram_we) begin
+      ram_wdata_s1 <= beat_data;
+    end
+    if (bypass_hit) begin
+      bypass_vec_s2 <= ram_wdata_s1;
+    end
+  end
+
   mtr_sram_1r1w #(
       .DEPTH(DEPTH),
       .WIDTH(VEC_W)
   ) u_ring (
       .clk  (clk),
-      .we   (ram_we),
-      .waddr(ram_waddr),
-      .wdata(beat_data),
+      .we   (ram_we_s1),
+      .waddr(ram_waddr_s1),
+      .wdata(ram_wdata_s1),
       .re   (rd_valid),
       .raddr(ram_raddr),
       .rdata(ram_rdata)
@@ -384,7 +418,7 @@ module mtr_io_ingress #(
 
   // READ DATA, TWO CYCLES AFTER THE POP
   always @(posedge clk) begin
-    rd_vec <= ram_rdata;
+    rd_vec <= bypass_s2 ? bypass_vec_s2 : ram_rdata;
   end
 
 endmodule
