@@ -3,10 +3,12 @@
 The block has one APB slave with 32-bit data. The host page sits at
 0x0000 and tenant t's page at 0x1000 * (t + 1). Bits [1:0] of ``paddr`` are
 ignored. An access completes with ``pready`` high in the second cycle of
-the access phase (one wait state), with two exceptions. A write to ``DESC2``
+the access phase (one wait state), with three exceptions. A write to ``DESC2``
 completes when the scheduler has validated the descriptor, and a write to
 ``TEN_EN`` that sets a bit completes one cycle later than others, after the
-partition check. A read of an offset that no
+partition check. A read of ``DL_CLIP_a`` or ``DL_POWER_a`` also completes one
+cycle later (two wait states), because the request to ``mtr_dlout`` is
+registered before it leaves the block. A read of an offset that no
 table below lists returns zero, and a write to it is ignored. Neither raises
 ``pslverr``. Bits not listed in a register read as zero.
 

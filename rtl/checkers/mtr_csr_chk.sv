@@ -35,9 +35,9 @@ module mtr_csr_chk (
   a_done_only_when_waiting :
   assert property (@(posedge clk) disable iff (!rst_n) sch_csr_push_done |-> (csr_state == ST_PUSH));
 
-  // DL COUNTER READS, in the setup phase of an idle slave
-  a_dl_read_in_setup :
-  assert property (@(posedge clk) disable iff (!rst_n) csr_dlo_rd_valid |-> psel && !penable && (csr_state == 2'd0));
+  // DL COUNTER READS, in the first access cycle
+  a_dl_read_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) csr_dlo_rd_valid |-> psel && penable && (csr_state == 2'd3));
 
 endmodule
 

@@ -96,10 +96,10 @@ module mtr_csr #(
     input  wire                             flt_csr_auto_bank,
     input  wire                             flt_csr_auto_admm,
     // DL CLIP COUNTERS AND POWER REPORTS
-    output wire                             csr_dlo_rd_valid,
-    output wire [  ((TEN > 1) ? $clog2(TEN) : 1)-1:0] csr_dlo_rd_tenant,
-    output wire                             csr_dlo_rd_sel,
-    output wire [              $clog2(ANT)-1:0] csr_dlo_rd_ant,
+    output reg                              csr_dlo_rd_valid,
+    output reg  [  ((TEN > 1) ? $clog2(TEN) : 1)-1:0] csr_dlo_rd_tenant,
+    output reg                              csr_dlo_rd_sel,
+    output reg  [              $clog2(ANT)-1:0] csr_dlo_rd_ant,
     input  wire [                     31:0] dlo_csr_rd_data,
     input  wire [                  TEN-1:0] dlo_csr_report,
     input  wire [                      3:0] dlo_csr_report_jid,
@@ -154,6 +154,8 @@ module mtr_csr #(
   reg  [         31:0] csr_wdata_q;
   wire                 csr_access;
   reg                  csr_hit_q;
+  reg                  csr_dl_wait;  // second wait state of a DL counter read
+  wire                 csr_dl_hold;
   wire [          3:0] csr_page;
   wire [          9:0] csr_word;
   wire                 csr_host;
@@ -209,7 +211,7 @@ module mtr_csr #(
 
   // DECODE
   assign csr_do_write = (csr_state == ST_FINISH) && csr_wr_q && csr_hit_q;
-  assign csr_do_read = (csr_state == ST_FINISH) && !csr_wr_q && csr_hit_q;
+  assign csr_do_read = (csr_state == ST_FINISH) && !csr_wr_q && csr_hit_q && !csr_dl_hold;
   // The access is decoded in the setup phase, so pready can follow in the second access cycle.
   assign csr_access     = psel && !penable && (csr_state == ST_IDLE);
   assign csr_page       = paddr[15:12];
@@ -219,18 +221,32 @@ module mtr_csr #(
   assign csr_tenant     = csr_page_q[TEN_W-1:0] - 1'b1;
 
   // DL COUNTER READS
-  // The read is sent to mtr_dlout in the setup phase, so its registered answer is there when the
-  // access completes.
+  // The read request is registered at the end of the setup phase to keep the APB inputs off the
+  // mtr_dlout read port. Its answer comes one cycle later, so the access takes a second wait state.
   wire csr_clip_word = (csr_word >= W_CLIP0) && (csr_word < W_CLIP0 + ANT_WORDS);
   wire csr_power_word = (csr_word >= W_POWER0) && (csr_word < W_POWER0 + ANT_WORDS);
   wire csr_dl_word_q = (csr_page_q != 4'd0) &&
       (((csr_word_q >= W_CLIP0) && (csr_word_q < W_CLIP0 + ANT_WORDS)) ||
        ((csr_word_q >= W_POWER0) && (csr_word_q < W_POWER0 + ANT_WORDS)));
 
-  assign csr_dlo_rd_valid  = csr_access && !pwrite && csr_tenant_hit && (csr_clip_word || csr_power_word);
-  assign csr_dlo_rd_tenant = csr_page[TEN_W-1:0] - 1'b1;
-  assign csr_dlo_rd_sel    = csr_power_word;
-  assign csr_dlo_rd_ant    = csr_word[ANT_IDX_W-1:0];  // both bases are aligned to 128 words
+  assign csr_dl_hold = (csr_state == ST_FINISH) && !csr_wr_q && csr_dl_word_q && !csr_dl_wait;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_dlo_rd_valid  <= 1'b0;
+      csr_dlo_rd_tenant <= {TEN_W{1'b0}};
+      csr_dlo_rd_sel    <= 1'b0;
+      csr_dlo_rd_ant    <= {ANT_IDX_W{1'b0}};
+    end else begin
+      csr_dlo_rd_valid <= csr_access && !pwrite && csr_tenant_hit &&
+          (csr_clip_word || csr_power_word);
+      if (csr_access) begin
+        csr_dlo_rd_tenant <= csr_page[TEN_W-1:0] - 1'b1;
+        csr_dlo_rd_sel    <= csr_power_word;
+        csr_dlo_rd_ant    <= csr_word[ANT_IDX_W-1:0];  // both bases are aligned to 128 words
+      end
+    end
+  end
 
   // OUTPUT BUSES
   assign csr_ten_rst         = host_rst_pulse;
@@ -494,6 +510,7 @@ module mtr_csr #(
       pready              <= 1'b0;
       pslverr             <= 1'b0;
       prdata              <= 32'd0;
+      csr_dl_wait         <= 1'b0;
       csr_sch_push_valid  <= 1'b0;
       csr_sch_push_tenant <= {TEN_W{1'b0}};
       csr_sch_push_desc   <= 96'd0;
@@ -501,6 +518,7 @@ module mtr_csr #(
       pready             <= 1'b0;
       pslverr            <= 1'b0;
       csr_sch_push_valid <= 1'b0;
+      csr_dl_wait        <= 1'b0;
       case (csr_state)
         ST_IDLE: begin
           if (csr_access) begin
@@ -517,6 +535,8 @@ module mtr_csr #(
             prdata    <= 32'd0;
             pready    <= 1'b1;
             csr_state <= ST_IDLE;
+          end else if (csr_dl_hold) begin
+            csr_dl_wait <= 1'b1;
           end else if (!csr_wr_q) begin
             prdata    <= csr_rdata;
             pready    <= 1'b1;

@@ -510,7 +510,7 @@ int main(int argc, char** argv) {
     uint32_t p3 = MTR_TENANT_PAGE(3);
     int before = dl_reads;
     check(rd(p3 + MTR_DL_CLIP(2)) == dl_word(3, 0, 2), "DL_CLIP read goes to mtr_dlout");
-    check(last_waits == 1, "one wait state on a DL read");
+    check(last_waits == 2, "two wait states on a DL read");
     check(rd(MTR_TENANT_PAGE(0) + MTR_DL_POWER(PARAM_ANT - 1)) == dl_word(0, 1, PARAM_ANT - 1),
           "DL_POWER read goes to mtr_dlout");
     check(dl_reads == before + 2, "one request per DL read");
