@@ -476,6 +476,36 @@ int main(int argc, char** argv) {
       step();
       if (dut->io_ap_vec[5] != uint32_t(v * 1000 + 5)) fail("popped vector", dut->io_ap_vec[5], v * 1000 + 5);
     }
+    // Every vector is popped in the first cycle in which io_sch_avail shows it, which is the
+    // cycle after its write.
+    dut->sch_io_rx_jid = 4;
+    dut->sch_io_rx_sym = 3;
+    dut->sch_io_rx_nvec = 4;
+    int sent = 0, popped = 0, checked = 0;
+    bool popped_last = false;
+    for (int c = 0; c < 12; ++c) {
+      if (sent < 4) {
+        send_vector(0, 3, 3, sent == 0, sent == 3, 40 + sent, 0xF);
+        ++sent;
+      } else {
+        idle();
+      }
+      bool pop_now = (dut->io_sch_avail & 0xFFF) != 0;
+      dut->sch_io_rd_valid = pop_now;
+      dut->sch_io_rd_tenant = 0;
+      step();
+      if (popped_last) {
+        uint32_t want = uint32_t((40 + checked) * 1000 + 5);
+        if (dut->io_ap_vec[5] != want) fail("vector popped after its write", dut->io_ap_vec[5], want);
+        ++checked;
+      }
+      popped_last = pop_now;
+      if (pop_now) ++popped;
+    }
+    if (popped != 4 || checked != 4) fail("vectors popped after their write", checked, 4);
+    if (done_status != kStOk) fail("receive status before the pops", done_status, kStOk);
+    dut->sch_io_rx_sym = 2;
+
     // new job: a misaligned cycle, a beat without sos, then a clean 3-vector receive
     done_status = -1;
     dut->sch_io_rx_jid = 2;
