@@ -60,9 +60,10 @@ module mtr_io_chk #(
     a_ring_within_partition :
     assert property (@(posedge clk) disable iff (!rst_n)
         io_sch_avail[AING_CW*g+:AING_CW] <= csr_host_aing_size[AING_CW*g+:AING_CW]);
+    // the room uses the partition size of the cycle before
     a_room_within_partition :
     assert property (@(posedge clk) disable iff (!rst_n)
-        io_sch_egr_room[EGR_CW*g+:EGR_CW] <= csr_host_egr_size[EGR_CW*g+:EGR_CW]);
+        io_sch_egr_room[EGR_CW*g+:EGR_CW] <= $past(csr_host_egr_size[EGR_CW*g+:EGR_CW]));
     a_next_not_current :
     assert property (@(posedge clk) disable iff (!rst_n)
         sch_io_rx_act[g] && sch_io_rx_next_act[g] |-> sch_io_rx_next_jid[4*g+:4] != sch_io_rx_jid[4*g+:4]);
