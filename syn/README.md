@@ -157,7 +157,7 @@ Every row comes from `make synth-unit SYN_TOP=<unit>` at full size (also run by 
 | unit | cells | area (um²) | setup WC (ps) | setup BC (ps) | internal setup WC (ps) | hold WC (ps) | hold BC (ps) |
 |---|---|---|---|---|---|---|---|
 | `mtr_csr` | 147,464 | 20,153 | -174.7 | -82.4 | +1,719.7 | +6.1 | +15.0 |
-| `mtr_sched` | 83,017 | 11,600 | -1,138.7 | -533.4 | +935.6 | +6.1 | +1.1 |
+| `mtr_sched` | 102,460 | 14,099 | -775.3 | -377.7 | -155.5 | +6.1 | +1.1 |
 | `mtr_demap` (see below) | 234,524 | 30,597 | +1,210.1 | +1,395.0 | +1,618.3 | +7.6 | +17.1 |
 | `mtr_io` | 217,071 | 262,714 | -1,162.8 | -355.9 | +262.1 | +6.1 | -2.0 |
 | `mtr_cmem` (see below) | 80,485 | 359,424 | -833.6 | -395.0 | +2,246.6 | +6.1 | +15.0 |
@@ -175,15 +175,20 @@ header change and without macros, are in the project README.
 
 ### Failing paths
 
-Every failing path so far starts or ends at a port, so it fails only against the half-period
+Every failing path but one starts or ends at a port, so it fails only against the half-period
 budgets, and it must be fixed in the unit that owns it or checked at `mtr_top` with the
-abstracts. No register-to-register path inside a unit fails.
+abstracts. The exception is the internal path of `mtr_sched` below.
+
+The rows of `mtr_io`, `mtr_cmem` and `mtr_csr` are from before their fixes (described below),
+which are in the RTL and have not been re-timed yet. The `mtr_sched` rows are from the run after
+its skip fix.
 
 | unit | slack WC / BC (ps) | depth | startpoint | endpoint |
 |---|---|---|---|---|
 | `mtr_io` | -1,162.8 / | 20 | `sch_io_rx_act[1]` | `waddr_in` of the antenna ring macros in row 13 |
 | `mtr_io` | / -355.9 | 15 | `csr_host_egr_size[40]` | `io_sch_egr_room[41]` and up |
-| `mtr_sched` | -1,138.7 / -533.4 | 28 | `io_sch_avail[12]` | `sch_io_skip_cnt[9]`, `sch_io_skip_valid` |
+| `mtr_sched` | -775.3 / -377.7 | 19 | `csr_ten_rst[2]` | `sch_io_lskip_cnt[9]`, `sch_io_lskip_valid` |
+| `mtr_sched` (internal) | -155.5 / | 71 | `g_ten[2].u_ten/u_dl/job_taken[17]` | `g_ten[0].u_ten/u_dl/debt[10]` and up |
 | `mtr_cmem` | -833.6 / -395.0 | 18 | `sch_cm_bind_tenant[1]` | `cm_sch_bind_base[12]`, `cm_sch_claim_base` |
 | `mtr_csr` | -174.7 / -82.4 | 5 | `penable` | `csr_dlo_rd_valid` |
 | `mtr_csr` | -41.3 / | 2 | `paddr[9]`, `paddr[13]`, `paddr[2]` to `[7]` | `csr_dlo_rd_sel`, `csr_dlo_rd_tenant`, `csr_dlo_rd_ant` |
@@ -195,18 +200,27 @@ abstracts. No register-to-register path inside a unit fails.
   unit should still register the write address (or `sch_io_rx_act`) before the ring, because
   the remaining 15 levels already use most of the input budget. Before the per-row gating in
   the wrapper, one address net loaded all 512 ring macros and `mtr_io` failed by 15,064 ps.
-- `mtr_io`, egress room. `io_sch_egr_room` is computed from the host configuration without a
-  register. It changes slowly and can be registered in `mtr_io`.
-- `mtr_sched`, skip count. `skip_room` in `mtr_sched_ul` compares the ingress count with the
-  rest of the job, and the round-robin arbiter in `mtr_sched_req` then picks a tenant, all from
-  `io_sch_avail` without a register. Registering `skip_room` and its valid per tenant, or the
-  `sch_io_skip_*` outputs after the arbiter, fixes it.
+  Both rings are now written from a register stage one cycle after the beat, and a pop of that
+  entry in the same cycle is forwarded from the stage.
+- `mtr_io`, egress room. `io_sch_egr_room` was computed from the host configuration without a
+  register. The room now uses a registered copy of the egress partition size.
+- `mtr_sched`, skip count. The old worst path ran from `io_sch_avail` through `skip_room` in
+  `mtr_sched_ul` and the skip arbiter to `sch_io_skip_*` (-1,138.7 / -533.4 ps, 28 levels). The
+  skip now uses a registered copy of the occupancy, and that path is gone. The same skip logic
+  in the downlink instance (`u_dl`) still has `csr_ten_rst` on its request through `in_reset`,
+  which now leads the list on `sch_io_lskip_*`. Registering the reset term needs the ring
+  position `cons_pos` to ignore a skip in the reset cycle, and that is not done yet.
+- `mtr_sched`, internal. The 71-level path from `job_taken` of one tenant's downlink instance
+  to `debt` of another is the only failing register-to-register path so far. The run is the
+  first on the RTL with the downlink scheduling merged, and the path has not been analysed yet.
 - `mtr_cmem`, bind and claim responses. The partition start of the requested tenant and bank
-  is computed in the cycle of the request. Keeping each bank's start address in a register,
-  written when the bank is claimed, leaves only a multiplexer on the path.
+  was computed in the cycle of the request. Each bank's start is now kept in a register that
+  follows the host partition one cycle later, so only a multiplexer is left on the path. The
+  answer is still combinational from the request, as the port contract requires, so the unit
+  keeps some negative slack against the two half-period budgets.
 - `mtr_csr`, downlink gain read. The APB decode drives the read port of the `mtr_dlout` gain
-  table directly. Registering the read request in `mtr_csr` and completing the APB read one
-  cycle later with `pready` fixes it.
+  table directly. The read request is now registered in `mtr_csr`, and the APB read of a DL
+  counter completes one cycle later.
 
 At BC, flip-flops that drive a macro data pin directly miss the 50 ps macro hold time by up to
 2.0 ps (`u_dlpkt/vec_data` to `wdata_in` of the downlink queue in `mtr_io`) or pass with 1.1 ps
