@@ -411,8 +411,9 @@ Downlink (``mtr_io``, ``mtr_apply``, ``mtr_dlout``)
     swap at the first op decides how the coefficients are laid out on the
     multipliers (the DL layout is the transpose of the UL one).
   * DL reports and readback between ``mtr_csr`` and ``mtr_dlout``:
-    ``csr_dlo_rd_valid``, ``_tenant``, ``_sel``, ``_ant`` in the APB setup
-    cycle, ``dlo_csr_rd_data`` one cycle later, and the pulses
+    ``csr_dlo_rd_valid``, ``_tenant``, ``_sel``, ``_ant`` from registers in
+    the first APB access cycle, ``dlo_csr_rd_data`` one cycle later (the
+    read takes two wait states), and the pulses
     ``dlo_csr_report`` (with ``dlo_csr_report_jid``) and ``dlo_csr_clip``.
 
 As built

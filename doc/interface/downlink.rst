@@ -88,8 +88,8 @@ Read port
 
 Counters and reports stay in ``mtr_dlout``. ``mtr_csr`` reads them one word
 at a time. For an APB read of ``DL_CLIP_a`` or ``DL_POWER_a`` it raises
-``csr_dlo_rd_valid`` in the setup cycle of the access with the tenant, the
-antenna and ``csr_dlo_rd_sel`` (0 for a clip counter, 1 for a report).
+``csr_dlo_rd_valid`` from a register in the first access cycle, with the
+tenant, the antenna and ``csr_dlo_rd_sel`` (0 for a clip counter, 1 for a report).
 ``dlo_csr_rd_data`` holds the word in the next cycle. A clip read clears the
 counter at the end of its request cycle.
 
