@@ -98,7 +98,7 @@ Figures come from the make target named beside them, on the full build
 | 16 layers, 256-QAM then 64-QAM, one vector per cycle | one vector per cycle | 2,304 vectors in 2,433 cycles | `make test` (throughput16) |
 | smallest margin of a reserved batch to the wait bound, four tenants | no negative margin | 224 cycles | `make test` (reserved_wait) |
 | deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | RESULT_MUT | `make mutants` |
-| full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | RESULT_SYN | `make synth` |
+| full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | not complete: five of eleven units timed alone, `mtr_top` not timed; worst unit figure -775.3 ps (`mtr_sched`, port path) and -155.5 ps register to register; see known issues | `make synth` |
 
 The RTL is bit-matched against the same model by the unit tests of
 `mtr_gram`, `mtr_ldl`, `mtr_filt`, `mtr_apply`, `mtr_admm`, `mtr_demap` and
@@ -116,15 +116,19 @@ Not built or not run yet:
   (`mtr_csr`, `mtr_sched`, `mtr_demap`, `mtr_io`, `mtr_cmem`), `mtr_top`
   has not been timed, and `mtr_gram`, `mtr_ldl`, `mtr_filt`, `mtr_apply`,
   `mtr_admm` and `mtr_dlout` have not been run on the current RTL (the
-  `mtr_demap` figure predates the unmocked ADMM parameter array). In the
-  units timed so far every register-to-register path passes, and paths
-  from a unit port fail against the half-period port budgets by up to
-  1,162.8 ps (`mtr_io`, ring write address), 1,138.7 ps (`mtr_sched`, skip
-  count), 833.6 ps (`mtr_cmem`, bank base), 355.9 ps at the fast corner
-  (`mtr_io`, egress room) and 174.7 ps (`mtr_csr`, DL readback request).
-  `syn/README.md` lists them with their fixes. One flop in `mtr_io` misses
-  the DL queue macro's hold by 2.0 ps at the fast corner before clock-tree
-  synthesis. `make pnr` has not been run.
+  `mtr_demap` figure predates the unmocked ADMM parameter array). The
+  port paths found first (`mtr_io` ring write address -1,162.8 ps and
+  egress room -355.9 ps at the fast corner, `mtr_sched` skip count
+  -1,138.7 ps, `mtr_cmem` bank base -833.6 ps, `mtr_csr` DL readback
+  -174.7 ps) are registered in the RTL now. Only `mtr_sched` has been
+  re-timed: it still misses by 775.3 ps from `csr_ten_rst` to the DL skip
+  count (19 levels) and by 155.5 ps on a 71-level register path between
+  two tenants' DL job tables. The `mtr_cmem` bind answer stays a
+  same-cycle port-to-port path by contract, which the half-period port
+  budgets cannot hold at unit level. `syn/README.md` has the paths and
+  their fixes. One flop in `mtr_io` misses the DL queue macro's hold by
+  2.0 ps at the fast corner before clock-tree synthesis. `make pnr` has
+  not been run.
 - Coverage, formal proofs and the SymbiYosys runs are not set up. The
   wait bound, the completion order and the reserved share are concurrent
   assertions in the bound checkers only.
