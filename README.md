@@ -97,7 +97,7 @@ Figures come from the make target named beside them, on the full build
 | filter throughput per group, MMSE, ADMM and ZF | at most 300 cycles | 289 cycles | `make test-mtr_filt` |
 | 16 layers, 256-QAM then 64-QAM, one vector per cycle | one vector per cycle | 2,304 vectors in 2,433 cycles | `make test` (throughput16) |
 | smallest margin of a reserved batch to the wait bound, four tenants | no negative margin | 224 cycles | `make test` (reserved_wait) |
-| deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | RESULT_MUT | `make mutants` |
+| deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 36 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`): 28 killed, 5 proved equivalent by eqy, 2 waived, 1 left the table because its line is gone | `make mutants` |
 | full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | not complete: five of eleven units timed alone, `mtr_top` not timed; worst unit figure -775.3 ps (`mtr_sched`, port path) and -155.5 ps register to register; see known issues | `make synth` |
 
 The RTL is bit-matched against the same model by the unit tests of
