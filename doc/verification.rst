@@ -663,8 +663,10 @@ Results
 ~~~~~~~
 
 All rows were run on the merged RTL with the catching test of the table.
-A later merge changed ``mtr_csr`` and ``mtr_sched_ul``, and their rows
-(M17, M29, M30, M32) were run again on the new RTL with the same outcome.
+Two later merges changed ``mtr_cmem_banks``, ``mtr_csr``, ``mtr_io_egress``
+and ``mtr_sched_ul``. Their simulated rows (M02, M04, M17, M19, M29, M30,
+M32) were run again on the new RTL with the same outcome. M25 and M33 in
+``mtr_io_egress`` have not been proved again since that change.
 ``dv/mutants/results.tsv`` has the same outcomes with the first FAIL line
 of every kill.
 
@@ -909,8 +911,7 @@ tile constants only, which the reduced build keeps, and ``ANT`` and ``LAY``
 only set the number of value boxes. M09 was proved again at the same size
 after the filter split changed ``mtr_filt_out``. Its fault assigns a zero
 one bit narrower than ``read_count``, which is equivalent at any width.
-The files of M23, M25 and M33 have not changed since their proofs at the
-default sizes.
+The file of M23 has not changed since its proof at the default sizes.
 
 Two rows survive every test and have no proof. They are the two waivers
 the flow allows, marked ``waived`` in the table, and they stay in the
