@@ -665,8 +665,8 @@ Results
 All rows were run on the merged RTL with the catching test of the table.
 Two later merges changed ``mtr_cmem_banks``, ``mtr_csr``, ``mtr_io_egress``
 and ``mtr_sched_ul``. Their simulated rows (M02, M04, M17, M19, M29, M30,
-M32) were run again on the new RTL with the same outcome. M25 and M33 in
-``mtr_io_egress`` have not been proved again since that change.
+M32) were run again on the new RTL with the same outcome, and M25 and M33
+in ``mtr_io_egress`` were proved again at ``ANT=8 LAY=4``.
 ``dv/mutants/results.tsv`` has the same outcomes with the first FAIL line
 of every kill.
 
@@ -897,10 +897,10 @@ reports partitions of ``mtr_csr`` that are not equivalent.
      - defaults
    * - M25
      - ``mtr_io_egress``
-     - defaults
+     - ``ANT=8 LAY=4`` (defaults before the egress room change)
    * - M33
      - ``mtr_io_egress``
-     - defaults
+     - ``ANT=8 LAY=4`` (defaults before the egress room change)
    * - M38
      - ``mtr_admm_wb``
      - ``ANT=8 LAY=4``
