@@ -129,6 +129,10 @@ Not built or not run yet:
   their fixes. One flop in `mtr_io` misses the DL queue macro's hold by
   2.0 ps at the fast corner before clock-tree synthesis. `make pnr` has
   not been run.
+- CI time is over its aim. `.ci/run` took 46.5 minutes on an 8-core
+  machine (113 CPU minutes): lint, test and elab about 20 minutes against
+  the ten-minute aim, and the mutant stage about 25, which on 2 cores comes
+  to about 35 minutes against the 15-minute aim.
 - Coverage, formal proofs and the SymbiYosys runs are not set up. The
   wait bound, the completion order and the reserved share are concurrent
   assertions in the bound checkers only.
