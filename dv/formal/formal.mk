@@ -39,3 +39,14 @@ $(FORMAL_TARGETS): formal-%:
 	  echo "FAIL formal $* ($${status:-no status} after $${seconds} s, see $$dir.log)" \
 	    | tee -a $(FORMAL_RESULTS) $(TEST_RESULTS); \
 	fi
+
+# SIMULATION OF THE SAME PROPERTIES
+# The unit tests of the proved blocks, built with the formal checkers bound beside the RTL ones.
+FORMAL_CHK_F := dv/formal/checkers.f
+.PHONY: formal-sim
+
+formal-sim:
+	@mkdir -p $(BUILD); touch $(TEST_RESULTS)
+	$(call vl_test,formal_sim/mtr_fifo,mtr_fifo,DEPTH=4 WIDTH=8,$(MTR_FIFO_TB),11,-f $(FORMAL_CHK_F))
+	$(call vl_test,formal_sim/mtr_cmem,mtr_cmem,ANT=8 LAY=4 TEN=4,$(MTR_CMEM_TB),52,-f $(FORMAL_CHK_F))
+	$(call vl_test,formal_sim/mtr_sched,mtr_sched,ANT=8 LAY=4 TEN=4,$(MTR_SCHED_TB),22,-f $(FORMAL_CHK_F))

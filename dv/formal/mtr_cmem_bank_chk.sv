@@ -116,22 +116,22 @@ module mtr_cmem_bank_chk #(
           state[i] <= EMPTY;
           refs[i]  <= 5'd0;
         end else begin
-          if (expect_claim_ok && ({sch_cm_claim_tenant, expect_claim_bank} == i)) begin
+          if (expect_claim_ok && ({sch_cm_claim_tenant, expect_claim_bank} == i[TEN_W:0])) begin
             state[i] <= BUILDING;
             tag[i]   <= sch_cm_claim_slot;
           end else if (state[i] == BUILDING) begin
-            if (sch_cm_cancel_valid && ({sch_cm_cancel_tenant, sch_cm_cancel_bank} == i)) begin
+            if (sch_cm_cancel_valid && ({sch_cm_cancel_tenant, sch_cm_cancel_bank} == i[TEN_W:0])) begin
               state[i] <= EMPTY;
-            end else if (sch_cm_ready_valid && ({sch_cm_ready_tenant, sch_cm_ready_bank} == i)) begin
+            end else if (sch_cm_ready_valid && ({sch_cm_ready_tenant, sch_cm_ready_bank} == i[TEN_W:0])) begin
               state[i]  <= READY;
               last[i/2] <= i[0];
             end
           end
-          if (expect_bind_ok && ({sch_cm_bind_tenant, expect_bind_bank} == i)) begin
-            if (!(sch_cm_rel_valid && ({sch_cm_rel_tenant, sch_cm_rel_bank} == i))) begin
+          if (expect_bind_ok && ({sch_cm_bind_tenant, expect_bind_bank} == i[TEN_W:0])) begin
+            if (!(sch_cm_rel_valid && ({sch_cm_rel_tenant, sch_cm_rel_bank} == i[TEN_W:0]))) begin
               refs[i] <= refs[i] + 5'd1;
             end
-          end else if (sch_cm_rel_valid && ({sch_cm_rel_tenant, sch_cm_rel_bank} == i) &&
+          end else if (sch_cm_rel_valid && ({sch_cm_rel_tenant, sch_cm_rel_bank} == i[TEN_W:0]) &&
                        (refs[i] != 5'd0)) begin
             refs[i] <= refs[i] - 5'd1;
           end

@@ -77,7 +77,7 @@ module mtr_cmem_fv #(
   input wire [TEN-1:0] csr_ten_rst;
 
   localparam BANKS = 2 * TEN;
-  localparam HOLD_MAX = 4;  // two UL and two DL jobs of a tenant
+  localparam HOLD_MAX = 4;
 
   wire flt_cm_wr_ready;
   wire cm_sch_claim_ok;
@@ -91,10 +91,10 @@ module mtr_cmem_fv #(
   always @* if (init) assume (!rst_n);
 
   // REFERENCE CONTRACT
-  // The scheduler releases only references it holds and holds at most four per tenant.
-  reg     [      2:0] held                                             [0:BANKS-1];
-  wire    [TEN_W-1:0] rel_entry = {sch_cm_rel_tenant, sch_cm_rel_bank};
-  integer             i;
+  // The scheduler holds at most four references per tenant (two UL and two DL jobs). A release
+  // after a soft reset is allowed, because the memory ignores it.
+  reg     [2:0] held[0:BANKS-1];
+  integer       i;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < BANKS; i = i + 1) begin
@@ -104,18 +104,19 @@ module mtr_cmem_fv #(
       for (i = 0; i < BANKS; i = i + 1) begin
         if (csr_ten_rst[i/2]) begin
           held[i] <= 3'd0;
-        end else begin
-          held[i] <= held[i] +
-              {2'd0, cm_sch_bind_ok && ({sch_cm_bind_tenant, cm_sch_bind_bank} == i)} -
-              {2'd0, sch_cm_rel_valid && ({sch_cm_rel_tenant, sch_cm_rel_bank} == i)};
+        end else if (cm_sch_bind_ok && ({sch_cm_bind_tenant, cm_sch_bind_bank} == i)) begin
+          if (!(sch_cm_rel_valid && ({sch_cm_rel_tenant, sch_cm_rel_bank} == i))) begin
+            held[i] <= held[i] + 3'd1;
+          end
+        end else if (sch_cm_rel_valid && ({sch_cm_rel_tenant, sch_cm_rel_bank} == i) &&
+                     (held[i] != 3'd0)) begin
+          held[i] <= held[i] - 3'd1;
         end
       end
     end
   end
-  wire [2:0] held_rel = held[{sch_cm_rel_tenant, sch_cm_rel_bank}];
   wire [3:0] held_bind = held[{sch_cm_bind_tenant, 1'b0}] + held[{sch_cm_bind_tenant, 1'b1}];
   always @* begin
-    if (sch_cm_rel_valid) assume (held_rel != 3'd0);
     if (sch_cm_bind_valid) assume (held_bind < HOLD_MAX);
   end
 

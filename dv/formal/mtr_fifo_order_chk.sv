@@ -20,7 +20,7 @@ module mtr_fifo_order_chk #(
 
   localparam PTR_W = $clog2(DEPTH);
   localparam CNT_W = $clog2(DEPTH + 1);
-  localparam [CNT_W:0] FULL = DEPTH;
+  localparam [CNT_W:0] FULL = DEPTH[CNT_W:0];
 
   wire push = in_valid && in_ready;
   wire pop = out_valid && out_ready;

@@ -114,26 +114,26 @@ module mtr_sched_cq_order_chk (
       model_done_pulse  <= model_retire_now && retire_ok;
       model_abort_pulse <= model_retire_now && !retire_ok;
       for (i = 0; i < DEPTH; i = i + 1) begin
-        if (alloc && (model_alloc[3:0] == i)) begin
+        if (alloc && (model_alloc[3:0] == i[3:0])) begin
           model_tag[i]  <= alloc_tag;
           model_type[i] <= alloc_type;
           model_info[i] <= 8'd0;
           model_done[i] <= 1'b0;
-        end else if (is_open(i, model_retire, model_alloc, model_done)) begin
+        end else if (is_open(i[3:0], model_retire, model_alloc, model_done)) begin
           if (ten_rst) begin
             model_status[i] <= ST_RESET;
             model_done[i]   <= 1'b1;
-          end else if (post_a_valid && (post_a_jid == i)) begin
+          end else if (post_a_valid && (post_a_jid == i[3:0])) begin
             model_status[i] <= post_a_status;
             model_done[i]   <= 1'b1;
-          end else if (post_b_valid && (post_b_jid == i)) begin
+          end else if (post_b_valid && (post_b_jid == i[3:0])) begin
             model_status[i] <= post_b_status;
             model_info[i]   <= post_b_info;
             model_done[i]   <= 1'b1;
-          end else if (post_c_valid && (post_c_jid == i)) begin
+          end else if (post_c_valid && (post_c_jid == i[3:0])) begin
             model_status[i] <= post_c_status;
             model_done[i]   <= 1'b1;
-          end else if (post_d_valid && (post_d_jid == i)) begin
+          end else if (post_d_valid && (post_d_jid == i[3:0])) begin
             model_status[i] <= post_d_status;
             model_done[i]   <= 1'b1;
           end

@@ -1,0 +1,194 @@
+// Formal environment of the scheduler: the contracts of the units around it.
+
+module mtr_sched_env #(
+    parameter ANT   = 64,
+    parameter LAY   = 16,
+    parameter TEN   = 4,
+    parameter TEN_W = 2
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire             csr_sch_push_valid,
+    input wire [TEN_W-1:0] csr_sch_push_tenant,
+    input wire [  TEN-1:0] csr_ten_rst,
+    input wire [  TEN-1:0] csr_ten_in_rst,
+    input wire [  TEN-1:0] act_gnt,
+    input wire             sch_csr_push_done,
+    input wire             sch_cm_claim_valid,
+    input wire             cm_sch_claim_ok,
+    input wire             sch_cm_bind_valid,
+    input wire             cm_sch_bind_ok,
+    input wire             sch_ap_pf_valid,
+    input wire             ap_sch_pf_done,
+    input wire             sch_adm_start_valid,
+    input wire [TEN_W-1:0] sch_adm_start_tenant,
+    input wire             sch_adm_start_aslot,
+    input wire [2*TEN-1:0] adm_sch_slot_busy,
+    input wire             flt_sch_est_done,
+    input wire [TEN_W-1:0] flt_sch_est_tenant,
+    input wire [      3:0] flt_sch_est_jid,
+    input wire [  TEN-1:0] sch_gr_est_act,
+    input wire [TEN*4-1:0] sch_gr_est_jid
+);
+
+  localparam REC_WORDS = 3 * ANT / 8 + 1;
+  localparam SLOT_WORDS = (3 * LAY + 7) / 8;
+  localparam [5:0] P_ADMM = REC_WORDS + 1 + SLOT_WORDS;
+
+  reg init = 1'b1;
+  always @(posedge clk) init <= 1'b0;
+  always @* if (init) assume (!rst_n);
+
+  // ONE PUSH IN FLIGHT
+  reg push_busy;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_busy <= 1'b0;
+    end else if (csr_sch_push_valid) begin
+      push_busy <= 1'b1;
+    end else if (sch_csr_push_done) begin
+      push_busy <= 1'b0;
+    end
+  end
+  always @* if (push_busy) assume (!csr_sch_push_valid);
+
+`ifdef MTR_FV_NO_RESET_AT_COMMIT
+  // Used only to search past the known failure of a soft reset in the commit cycle of a push.
+  reg [TEN_W-1:0] push_tenant;
+  always @(posedge clk) if (csr_sch_push_valid) push_tenant <= csr_sch_push_tenant;
+  always @* if (push_busy && sch_csr_push_done) assume (!csr_ten_rst[push_tenant]);
+`endif
+
+`ifdef MTR_FV_NO_RESET_IN_ACTIVATION
+  // Used only to search past the known failure of a soft reset in the last cycle of an activation.
+  reg [4*TEN-1:0] act_pipe;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      act_pipe <= {4 * TEN{1'b0}};
+    end else begin
+      act_pipe <= {act_pipe[3*TEN-1:0], act_gnt};
+    end
+  end
+  always @* begin
+    assume ((csr_ten_rst & (act_gnt | act_pipe[TEN-1:0] | act_pipe[2*TEN-1:TEN] |
+        act_pipe[3*TEN-1:2*TEN] | act_pipe[4*TEN-1:3*TEN])) == {TEN{1'b0}});
+  end
+`endif
+
+  // SOFT RESET AS MTR_CSR DRIVES IT
+  // The pulse and the in-reset flag rise together, the flag stays high for RST_CYCLES cycles,
+  // and no pulse comes while it is high.
+  localparam [4:0] RST_CYCLES = 5'd16;
+  reg     [4:0] rst_left[0:TEN-1];
+  integer       t;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (t = 0; t < TEN; t = t + 1) begin
+        rst_left[t] <= 5'd0;
+      end
+    end else begin
+      for (t = 0; t < TEN; t = t + 1) begin
+        if (csr_ten_rst[t]) begin
+          rst_left[t] <= RST_CYCLES - 5'd1;
+        end else if (rst_left[t] != 5'd0) begin
+          rst_left[t] <= rst_left[t] - 5'd1;
+        end
+      end
+    end
+  end
+  genvar gt;
+  generate
+    for (gt = 0; gt < TEN; gt = gt + 1) begin : g_rst
+      always @* begin
+        assume (csr_ten_in_rst[gt] == (csr_ten_rst[gt] || (rst_left[gt] != 5'd0)));
+        if (csr_ten_rst[gt]) assume (rst_left[gt] == 5'd0);
+      end
+    end
+  endgenerate
+
+  // BANK ANSWERS ONLY TO REQUESTS
+  always @* begin
+    if (!sch_cm_claim_valid) assume (!cm_sch_claim_ok);
+    if (!sch_cm_bind_valid) assume (!cm_sch_bind_ok);
+  end
+
+  // PREFETCH DONE WITHIN P_A OF THE ACCEPT
+  reg       pf_busy;
+  reg [5:0] pf_age;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_busy <= 1'b0;
+      pf_age  <= 6'd0;
+    end else if (sch_ap_pf_valid) begin
+      pf_busy <= 1'b1;
+      pf_age  <= 6'd1;
+    end else if (ap_sch_pf_done) begin
+      pf_busy <= 1'b0;
+    end else if (pf_busy) begin
+      pf_age <= pf_age + 6'd1;
+    end
+  end
+  always @* begin
+    if (!pf_busy || sch_ap_pf_valid) assume (!ap_sch_pf_done);
+    if (pf_busy && (pf_age >= P_ADMM)) assume (ap_sch_pf_done);
+  end
+
+  // ADMM SLOT BUSY ONLY FROM THE CYCLE AFTER ITS START
+  reg [2*TEN-1:0] busy_q;
+  reg [2*TEN-1:0] started_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q    <= {2 * TEN{1'b0}};
+      started_q <= {2 * TEN{1'b0}};
+    end else begin
+      busy_q <= adm_sch_slot_busy;
+      started_q <= sch_adm_start_valid ?
+          ({{(2 * TEN - 1) {1'b0}}, 1'b1} << {sch_adm_start_tenant, sch_adm_start_aslot}) :
+          {2 * TEN{1'b0}};
+    end
+  end
+  always @* begin
+    if (init)
+      assume (adm_sch_slot_busy == {2 * TEN{1'b0}});
+      else assume ((adm_sch_slot_busy & ~busy_q & ~started_q) == {2 * TEN{1'b0}});
+  end
+
+  // EST DONE ONLY FOR THE ACTIVE EST JOB OF ITS TENANT
+  wire [3:0] est_jid = sch_gr_est_jid[flt_sch_est_tenant*4+:4];
+  always @* begin
+    if (flt_sch_est_done)
+      assume (sch_gr_est_act[flt_sch_est_tenant] && (flt_sch_est_jid == est_jid));
+  end
+
+endmodule
+
+bind mtr_sched mtr_sched_env #(
+    .ANT  (ANT),
+    .LAY  (LAY),
+    .TEN  (TEN),
+    .TEN_W(TEN_W)
+) u_mtr_sched_env (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .csr_sch_push_valid  (csr_sch_push_valid),
+    .csr_sch_push_tenant (csr_sch_push_tenant),
+    .csr_ten_rst         (csr_ten_rst),
+    .csr_ten_in_rst      (csr_ten_in_rst),
+    .act_gnt             (act_gnt),
+    .sch_csr_push_done   (sch_csr_push_done),
+    .sch_cm_claim_valid  (sch_cm_claim_valid),
+    .cm_sch_claim_ok     (cm_sch_claim_ok),
+    .sch_cm_bind_valid   (sch_cm_bind_valid),
+    .cm_sch_bind_ok      (cm_sch_bind_ok),
+    .sch_ap_pf_valid     (sch_ap_pf_valid),
+    .ap_sch_pf_done      (ap_sch_pf_done),
+    .sch_adm_start_valid (sch_adm_start_valid),
+    .sch_adm_start_tenant(sch_adm_start_tenant),
+    .sch_adm_start_aslot (sch_adm_start_aslot),
+    .adm_sch_slot_busy   (adm_sch_slot_busy),
+    .flt_sch_est_done    (flt_sch_est_done),
+    .flt_sch_est_tenant  (flt_sch_est_tenant),
+    .flt_sch_est_jid     (flt_sch_est_jid),
+    .sch_gr_est_act      (sch_gr_est_act),
+    .sch_gr_est_jid      (sch_gr_est_jid)
+);

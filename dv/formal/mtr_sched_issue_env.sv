@@ -1,0 +1,65 @@
+// Formal environment of the batch issue: reset, prefetch timing and batch sizes.
+
+module mtr_sched_issue_env #(
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4
+) (
+    input wire             clk,
+    input wire             rst_n,
+    input wire [TEN*3-1:0] cand_n,
+    input wire             sch_ap_pf_valid,
+    input wire             ap_sch_pf_done
+);
+
+  localparam REC_WORDS = 3 * ANT / 8 + 1;
+  localparam SLOT_WORDS = (3 * LAY + 7) / 8;
+  localparam [5:0] P_ADMM = REC_WORDS + 1 + SLOT_WORDS;
+
+  reg init = 1'b1;
+  always @(posedge clk) init <= 1'b0;
+  always @* if (init) assume (!rst_n);
+
+  // PREFETCH CONTRACT OF MTR_APPLY
+  // One done per accepted prefetch, at most P_A cycles after the accept.
+  reg       pf_busy;
+  reg [5:0] pf_age;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_busy <= 1'b0;
+      pf_age  <= 6'd0;
+    end else if (sch_ap_pf_valid) begin
+      pf_busy <= 1'b1;
+      pf_age  <= 6'd1;
+    end else if (ap_sch_pf_done) begin
+      pf_busy <= 1'b0;
+    end else if (pf_busy) begin
+      pf_age <= pf_age + 6'd1;
+    end
+  end
+  always @* begin
+    if (!pf_busy || sch_ap_pf_valid) assume (!ap_sch_pf_done);
+    if (pf_busy && (pf_age >= P_ADMM)) assume (ap_sch_pf_done);
+  end
+
+  // BATCHES OF ONE TO FOUR PRBS
+  genvar gt;
+  generate
+    for (gt = 0; gt < TEN; gt = gt + 1) begin : g_ten
+      always @* assume ((cand_n[gt*3+:3] >= 3'd1) && (cand_n[gt*3+:3] <= 3'd4));
+    end
+  endgenerate
+
+endmodule
+
+bind mtr_sched_issue mtr_sched_issue_env #(
+    .ANT(ANT),
+    .LAY(LAY),
+    .TEN(TEN)
+) u_mtr_sched_issue_env (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .cand_n         (cand_n),
+    .sch_ap_pf_valid(sch_ap_pf_valid),
+    .ap_sch_pf_done (ap_sch_pf_done)
+);
