@@ -567,6 +567,165 @@ Not yet covered
 * ``AdmitState`` only counts what a push can see. The caller lowers its
   queue and completion counts when jobs activate and entries are popped.
 
+Formal
+------
+
+SymbiYosys proves the properties that simulation reaches least easily:
+the completion order of the scheduler, the exclusive ownership of banks
+and ADMM slots, the partition check of ``mtr_cmem`` and the FIFO. Every
+proof runs at two tenants and small sizes. Yosys reads the RTL through
+``rtl/mtr.f`` with ``read_slang``, and ``make formal`` runs each proof as
+one sby task, two at a time.
+
+The Yosys formal flow takes a clocked ``assert property`` of one
+expression only, so every property in ``dv/formal`` is written that way,
+over history registers of its own. Where the natural form is an
+implication, the checker also states it with ``|->`` or ``|=>`` outside
+``FORMAL``, for Verilator. The checkers are bind files like those in
+``rtl/checkers`` and are listed in ``dv/formal/checkers.f``.
+``make formal-sim`` builds the unit tests of ``mtr_fifo``, ``mtr_cmem``
+and ``mtr_sched`` at ``ANT=8 LAY=4`` with them bound and runs them.
+
+Environment
+~~~~~~~~~~~
+
+The assumptions sit in formal-only modules (``*_env.sv``, ``*_fv.sv``),
+never in the checkers. Reset is asserted in the first cycle and is free
+afterwards. The rest are the contracts of the neighbouring units:
+
+* ``mtr_cmem``: the scheduler holds at most four bank references per
+  tenant (two UL and two DL jobs).
+* ``mtr_sched_cq`` alone: its drivers post only to open entries, never
+  twice to one entry in a cycle, reserve only with room and never in a
+  soft reset. These are assertions of the same checker, turned into
+  assumptions with ``chformal`` for this proof only, and the scheduler
+  proofs and simulations assert them.
+* ``mtr_sched_issue`` alone: ``ap_sch_pf_done`` once per prefetch, at
+  most P_A cycles after the accept, and batches of one to four PRBs.
+* ``mtr_sched``: one push in flight, the soft reset as ``mtr_csr``
+  drives it (pulse and ``csr_ten_in_rst`` together, 16 cycles, no pulse
+  during it), bank answers only to requests, the prefetch timing above,
+  an ADMM slot busy only from the cycle after its start, and
+  ``flt_sch_est_done`` only for the active EST job of its tenant.
+
+Proofs
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - size
+     - engine and depth
+     - properties
+   * - ``mtr_fifo/d4w8``, ``d2w8``
+     - ``DEPTH`` 4 and 2, ``WIDTH`` 8
+     - abc pdr, unbounded
+     - against a reference queue: no overflow or underflow, count and
+       flags, head data in order
+   * - ``mtr_cmem/partition``
+     - ``TEN=2``, ``ANT=8 LAY=4``, free partitions
+     - k-induction, 4
+     - a read outside the partition answers with the fault and zero data,
+       a write outside is dropped with ``cm_flt_fault`` for its tenant, no
+       sub-bank is enabled outside the partition, counter pulses for the
+       own tenant only, ``flt_cm_wr_ready`` low exactly on a read of the
+       same sub-bank, every read answered two cycles later
+   * - ``mtr_cmem/banks``
+     - ``TEN=2``, ``ANT=8 LAY=4``
+     - abc pdr, unbounded
+     - claim and bind against a model of the bank rules (grant, bank
+       choice, newer bank), a claim only of a bank that is neither building
+       nor referenced, a bind only of a ready bank, never the same bank to
+       a claim and a bind
+   * - ``mtr_cmem/data``
+     - ``TEN=2``, ``ANT=4 LAY=2``
+     - BMC, 8
+     - a read of the word of the latest write returns its data
+   * - ``mtr_sched_cq``
+     - one queue of 16 entries
+     - k-induction, 4
+     - against a model: ids, counts, head word, event and retire pulses;
+       every reserved entry retires once, in reservation order, with the
+       status of its post or RESET
+   * - ``mtr_sched_issue/arb``
+     - ``TEN=2``, ``ANT=8 LAY=4``
+     - abc pdr, unbounded
+     - one-hot choice of a ready tenant, reserved class first, class flag,
+       round robin from the last choice, at most ``TEN`` - 1 other choices
+       while a tenant waits with work
+   * - ``mtr_sched_issue/turn``
+     - ``TEN=2``, ``ANT=8 LAY=4``
+     - BMC, 54
+     - while any tenant requests, the next choice within ``TURN`` counted
+       cycles of the previous one
+   * - ``mtr_sched/bmc``
+     - ``TEN=2``, ``ANT=8 LAY=4``, queues of 16
+     - BMC, 20
+     - the completion-queue contract on both queues, the issue checker,
+       an ADMM batch never started on a busy slot, bank references
+       released only by their holder and at most four per tenant
+   * - ``mtr_sched/bmc_commit``
+     - as above
+     - BMC, 16
+     - as above, with a soft reset kept out of the commit cycle of a push
+   * - ``mtr_sched/bmc_apart``
+     - as above
+     - BMC, 16
+     - as above, with a soft reset also kept out of an activation
+   * - ``mtr_sched/cover``
+     - as above
+     - cover, 12
+     - an admission (step 8) and an aborted completion (step 11) are
+       reached, so the scheduler runs are not vacuous
+
+The descriptor and completion queues are 16 deep in the RTL and have no
+size parameter, so the scheduler proofs use that depth. The two
+restricted runs exist only to search past the failures below, which stay
+in the list as failing proofs.
+
+Results
+~~~~~~~
+
+``make formal`` took 4 minutes 36 seconds on the shared 8-core machine
+with two proofs at a time. Ten proofs pass and two fail.
+
+* ``mtr_sched/bmc`` fails at step 8. A push of tenant 1 is accepted
+  (``csr_sch_push_valid``) while the tenant is enabled, and
+  ``csr_ten_rst[1]`` pulses in the cycle of ``sch_csr_push_done``. The
+  scheduling section requires ``VE_DISABLED`` for a soft reset in any
+  cycle of the push. The descriptor is admitted instead
+  (``sch_csr_cnt_admit``, error zero) in the reset cycle, so its
+  completion entry is reserved after the reset has ended the open entries,
+  while the cleared descriptor queue drops it. The entry stays open, and
+  the tenant's later entries never become visible. ``mtr_sched_admit``
+  checks the reset up to the stage before ``push_done`` only. Through
+  ``mtr_csr`` the pulse cannot meet a push, because the APB write of the
+  push is held until ``push_done``.
+* ``mtr_sched/bmc_commit`` fails at step 15. Tenant 0 activates the head
+  job (``act_gnt`` in step 10), and ``csr_ten_rst[0]`` pulses in step 13,
+  the cycle in which the job leaves the head. The reset ends the entry
+  with RESET, and in step 14 the activation still posts NOT_READY to the
+  same entry (``hpost_valid``). The queue drops the post, so the visible
+  entry is right, but the post breaks the completion invariant of the
+  scheduling section, which the bound ``mtr_sched_cq_chk`` also asserts in
+  simulation.
+
+Not proved:
+
+* The full wait bound W = (``TEN`` + 1) x ``TURN`` (144 cycles at
+  ``TEN=2``). abc pdr did not converge in ten minutes, and BMC stalls at
+  step 150, the first at which the bound can break. The bound stays with
+  the simulation assertion of ``mtr_sched_chk``, and the proofs cover the
+  counting half of its argument (round robin and at most ``TEN`` - 1
+  other choices).
+* The ``TURN`` check at depth 54 reaches only the first turns after
+  reset, because a turn needs 48 cycles. BMC slows down from step 56.
+* The scheduler runs end at depth 20 or 16. They reach admissions and
+  aborted completions but no OK completion and no array op, so the UL
+  batch, receive and egress paths are proved only through the issue
+  proofs and the unit test with the formal checkers bound.
+
 Mutants
 -------
 

@@ -7,12 +7,18 @@ FORMAL_RESULTS := $(FORMAL_DIR)/results.txt
 FORMAL_TIMEOUT ?= 240
 FORMAL_JOBS ?= 2
 FORMAL_PROOFS := \
-	mtr_fifo:d4w8 \
-	mtr_fifo:d2w8 \
-	mtr_cmem:partition \
-	mtr_cmem:banks \
+	mtr_sched:bmc_commit \
+	mtr_sched:bmc_apart \
+	mtr_sched:bmc \
+	mtr_sched:cover \
 	mtr_cmem:data \
-	mtr_sched_cq
+	mtr_sched_cq \
+	mtr_cmem:banks \
+	mtr_cmem:partition \
+	mtr_sched_issue:arb \
+	mtr_sched_issue:turn \
+	mtr_fifo:d4w8 \
+	mtr_fifo:d2w8
 
 FORMAL_TARGETS := $(addprefix formal-,$(subst :,/,$(FORMAL_PROOFS)))
 .PHONY: formal $(FORMAL_TARGETS)

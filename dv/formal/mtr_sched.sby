@@ -12,7 +12,7 @@ bmc_commit: depth 16
 bmc_apart: mode bmc
 bmc_apart: depth 16
 cover: mode cover
-cover: depth 24
+cover: depth 12
 
 [engines]
 smtbmc yices

@@ -115,7 +115,7 @@ module mtr_sched_arb_order_chk #(
 
   // TURN
   // While any tenant requests, a choice follows the previous one within TURN counted cycles.
-  localparam [15:0] TURN_MAX = TURN;
+  localparam [15:0] TURN_MAX = TURN[15:0];
   reg [15:0] turn_cycles;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

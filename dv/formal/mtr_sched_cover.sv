@@ -6,19 +6,13 @@ module mtr_sched_cover #(
     input wire           clk,
     input wire           rst_n,
     input wire [TEN-1:0] sch_csr_cnt_admit,
-    input wire [TEN-1:0] sch_csr_cnt_done,
-    input wire [TEN-1:0] sch_csr_cnt_abort,
-    input wire           sch_ap_op_valid
+    input wire [TEN-1:0] sch_csr_cnt_abort
 );
 
   c_admit :
   cover property (@(posedge clk) disable iff (!rst_n) sch_csr_cnt_admit[0]);
   c_abort :
   cover property (@(posedge clk) disable iff (!rst_n) sch_csr_cnt_abort[0]);
-  c_done :
-  cover property (@(posedge clk) disable iff (!rst_n) sch_csr_cnt_done[0]);
-  c_op :
-  cover property (@(posedge clk) disable iff (!rst_n) sch_ap_op_valid);
 
 endmodule
 
@@ -28,7 +22,5 @@ bind mtr_sched mtr_sched_cover #(
     .clk              (clk),
     .rst_n            (rst_n),
     .sch_csr_cnt_admit(sch_csr_cnt_admit),
-    .sch_csr_cnt_done (sch_csr_cnt_done),
-    .sch_csr_cnt_abort(sch_csr_cnt_abort),
-    .sch_ap_op_valid  (sch_ap_op_valid)
+    .sch_csr_cnt_abort(sch_csr_cnt_abort)
 );

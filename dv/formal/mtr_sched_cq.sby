@@ -1,6 +1,6 @@
 [options]
 mode prove
-depth 6
+depth 4
 
 [engines]
 smtbmc yices

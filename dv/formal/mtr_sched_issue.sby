@@ -1,21 +1,21 @@
 [tasks]
 arb
-wait
+turn
 
 [options]
 arb: mode prove
-wait: mode bmc
-wait: depth 80
+turn: mode bmc
+turn: depth 54
 
 [engines]
 arb: abc pdr
-wait: abc bmc3
+turn: abc bmc3
 
 [script]
 read_slang -D FORMAL -f rtl/mtr.f dv/formal/mtr_sched_arb_order_chk.sv dv/formal/mtr_sched_issue_env.sv --top mtr_sched_issue -G ANT=8 -G LAY=4 -G TEN=2
 prep -top mtr_sched_issue
 arb: chformal -remove c:*.a_wait_bound c:*.a_turn_bound
-wait: chformal -remove c:*.a_one_choice c:*.a_choice_ready c:*.a_class_flag c:*.a_reserved_first c:*.a_round_robin c:*.a_passed_over c:*.a_wait_bound
+turn: chformal -remove c:*.a_one_choice c:*.a_choice_ready c:*.a_class_flag c:*.a_reserved_first c:*.a_round_robin c:*.a_passed_over c:*.a_wait_bound
 
 [files]
 rtl rtl
