@@ -687,8 +687,12 @@ in the list as failing proofs.
 Results
 ~~~~~~~
 
-``make formal`` took 4 minutes 36 seconds on the shared 8-core machine
-with two proofs at a time. Ten proofs pass and two fail.
+``make formal`` took 4 minutes 56 seconds with two proofs at a time, on
+the shared 8-core machine under a load of about 19. The proofs used
+9.6 minutes of solver time between them. Ten pass and two fail.
+``make formal-sim`` passes, and the 50 isolation scenarios at
+``ANT=8 LAY=4`` also pass with the formal checkers bound
+(``make formal-sim-top``, 5.5 minutes with its build).
 
 * ``mtr_sched/bmc`` fails at step 8. A push of tenant 1 is accepted
   (``csr_sch_push_valid``) while the tenant is enabled, and

@@ -35,6 +35,7 @@ module mtr_sched_env #(
   localparam SLOT_WORDS = (3 * LAY + 7) / 8;
   localparam [5:0] P_ADMM = REC_WORDS + 1 + SLOT_WORDS;
 
+  // RESET IN THE FIRST CYCLE
   reg init = 1'b1;
   always @(posedge clk) init <= 1'b0;
   always @* if (init) assume (!rst_n);
@@ -148,16 +149,19 @@ module mtr_sched_env #(
     end
   end
   always @* begin
-    if (init)
+    if (init) begin
       assume (adm_sch_slot_busy == {2 * TEN{1'b0}});
-      else assume ((adm_sch_slot_busy & ~busy_q & ~started_q) == {2 * TEN{1'b0}});
+    end else begin
+      assume ((adm_sch_slot_busy & ~busy_q & ~started_q) == {2 * TEN{1'b0}});
+    end
   end
 
   // EST DONE ONLY FOR THE ACTIVE EST JOB OF ITS TENANT
   wire [3:0] est_jid = sch_gr_est_jid[flt_sch_est_tenant*4+:4];
   always @* begin
-    if (flt_sch_est_done)
+    if (flt_sch_est_done) begin
       assume (sch_gr_est_act[flt_sch_est_tenant] && (flt_sch_est_jid == est_jid));
+    end
   end
 
 endmodule
