@@ -584,7 +584,7 @@ implication, the checker also states it with ``|->`` or ``|=>`` outside
 ``FORMAL``, for Verilator. The checkers are bind files like those in
 ``rtl/checkers`` and are listed in ``dv/formal/checkers.f``.
 ``make formal-sim`` builds the unit tests of ``mtr_fifo``, ``mtr_cmem``
-and ``mtr_sched`` at ``ANT=8 LAY=4`` with them bound and runs them.
+and ``mtr_sched`` at both shipped sizes with them bound and runs them.
 
 Environment
 ~~~~~~~~~~~
@@ -659,6 +659,11 @@ Proofs
      - BMC, 54
      - while any tenant requests, the next choice within ``TURN`` counted
        cycles of the previous one
+   * - ``mtr_sched_issue/turn_cover``
+     - as above
+     - cover, 54
+     - a turn of 47 counted cycles is reached (step 50), so the depth of
+       the turn check covers the longest turns that start after reset
    * - ``mtr_sched/bmc``
      - ``TEN=2``, ``ANT=8 LAY=4``, queues of 16
      - BMC, 20
@@ -689,7 +694,8 @@ Results
 
 ``make formal`` took 4 minutes 56 seconds with two proofs at a time, on
 the shared 8-core machine under a load of about 19. The proofs used
-9.6 minutes of solver time between them. Ten pass and two fail.
+9.6 minutes of solver time between them. All pass except the two
+below.
 ``make formal-sim`` passes, and the 50 isolation scenarios at
 ``ANT=8 LAY=4`` also pass with the formal checkers bound
 (``make formal-sim-top``, 5.5 minutes with its build).
@@ -723,8 +729,9 @@ Not proved:
   the simulation assertion of ``mtr_sched_chk``, and the proofs cover the
   counting half of its argument (round robin and at most ``TEN`` - 1
   other choices).
-* The ``TURN`` check at depth 54 reaches only the first turns after
-  reset, because a turn needs 48 cycles. BMC slows down from step 56.
+* The ``TURN`` check at depth 54 reaches only the turns that start in
+  the first few cycles after reset. BMC slows down sharply from step 56,
+  and no turn of 48 counted cycles is reachable within 54 steps.
 * The scheduler runs end at depth 20 or 16. They reach admissions and
   aborted completions but no OK completion and no array op, so the UL
   batch, receive and egress paths are proved only through the issue

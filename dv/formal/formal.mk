@@ -17,6 +17,7 @@ FORMAL_PROOFS := \
 	mtr_cmem:partition \
 	mtr_sched_issue:arb \
 	mtr_sched_issue:turn \
+	mtr_sched_issue:turn_cover \
 	mtr_fifo:d4w8 \
 	mtr_fifo:d2w8
 
@@ -47,7 +48,8 @@ $(FORMAL_TARGETS): formal-%:
 	fi
 
 # SIMULATION OF THE SAME PROPERTIES
-# The unit tests of the proved blocks, built with the formal checkers bound beside the RTL ones.
+# The unit tests of the proved blocks at both sizes, with the formal checkers bound beside the
+# RTL ones.
 FORMAL_CHK_F := dv/formal/checkers.f
 .PHONY: formal-sim
 
@@ -56,6 +58,8 @@ formal-sim:
 	$(call vl_test,formal_sim/mtr_fifo,mtr_fifo,DEPTH=4 WIDTH=8,$(MTR_FIFO_TB),11,-f $(FORMAL_CHK_F))
 	$(call vl_test,formal_sim/mtr_cmem,mtr_cmem,ANT=8 LAY=4 TEN=4,$(MTR_CMEM_TB),52,-f $(FORMAL_CHK_F))
 	$(call vl_test,formal_sim/mtr_sched,mtr_sched,ANT=8 LAY=4 TEN=4,$(MTR_SCHED_TB),22,-f $(FORMAL_CHK_F))
+	$(call vl_test,formal_sim/mtr_cmem_full,mtr_cmem,ANT=64 LAY=16 TEN=4,$(MTR_CMEM_TB),51,-f $(FORMAL_CHK_F))
+	$(call vl_test,formal_sim/mtr_sched_full,mtr_sched,ANT=64 LAY=16 TEN=4,$(MTR_SCHED_TB),21,-f $(FORMAL_CHK_F))
 
 # The isolation scenarios at 8 antennas and 4 layers reach soft resets, aborts and every bank
 # state, so they run with the formal checkers too. Not part of formal-sim, because of the build time.

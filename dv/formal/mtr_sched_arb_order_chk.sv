@@ -128,6 +128,8 @@ module mtr_sched_arb_order_chk #(
   end
   a_turn_bound :
   assert property (@(posedge clk) disable iff (!rst_n) turn_cycles <= TURN_MAX);
+  c_long_turn :
+  cover property (@(posedge clk) disable iff (!rst_n) turn_cycles >= TURN_MAX - 16'd1);
 
   // WAIT BOUND PER TENANT
   genvar gt;

@@ -1,15 +1,19 @@
 [tasks]
 arb
 turn
+turn_cover
 
 [options]
 arb: mode prove
 turn: mode bmc
 turn: depth 54
+turn_cover: mode cover
+turn_cover: depth 54
 
 [engines]
 arb: abc pdr
 turn: abc bmc3
+turn_cover: smtbmc yices
 
 [script]
 read_slang -D FORMAL -f rtl/mtr.f dv/formal/mtr_sched_arb_order_chk.sv dv/formal/mtr_sched_issue_env.sv --top mtr_sched_issue -G ANT=8 -G LAY=4 -G TEN=2
