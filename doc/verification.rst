@@ -694,8 +694,7 @@ Results
 
 ``make formal`` took 4 minutes 34 seconds with two proofs at a time, on
 the shared 8-core machine under a load of about 20. The proofs used
-9.1 minutes between them. All pass except the two
-below.
+9.1 minutes between them. All pass except the two below.
 ``make formal-sim`` passes, and the 50 isolation scenarios at
 ``ANT=8 LAY=4`` also pass with the formal checkers bound
 (``make formal-sim-top``, 5.5 minutes with its build).
