@@ -175,3 +175,4 @@ synth-unit synth-top: syn-copy
 pnr: syn-copy
 	$(SYN_FLOW) finish
 -include dv/mutants/mutants.mk
+-include dv/cov/coverage.mk
