@@ -56,10 +56,12 @@ endef
 
 # $(call cov_unit,NAME,TOP,PARAMS,CPP_SOURCES,SEED[,EXTRA_VFLAGS]) builds a unit testbench with
 # coverage in COV_DIR/unit/NAME and runs it once. The unit testbenches that never call final()
-# write their data from the deleter of their model.
+# write their data from the deleter of their model, which a forced include declares. GCC uses no
+# precompiled header behind another forced include, so the model files are built without one.
 define cov_unit
 	$(call vl_build,$(COV_DIR)/unit/$(1),$(2),$(3),$(4) dv/cov/cov_write.cpp,$(6) $(COV_VFLAGS) \
-	  +define+MTR_COV_BIND=$(2) -CFLAGS -DMTR_COV_MODEL=V$(2) -CFLAGS -include -CFLAGS $(abspath dv/cov/cov_hook.h))
+	  +define+MTR_COV_BIND=$(2) -CFLAGS -DMTR_COV_MODEL=V$(2) -CFLAGS -include -CFLAGS $(abspath dv/cov/cov_hook.h) \
+	  -MAKEFLAGS VK_PCH_I_FAST= -MAKEFLAGS VK_PCH_I_SLOW=)
 	$(call cov_run,unit/$(1),$(COV_DIR)/unit/$(1),$(5))
 endef
 
@@ -76,18 +78,21 @@ cov-top-runs:
 	@$(MAKE) --no-print-directory -j $(NUM) $(addprefix cov-top-run-,$(COV_TOP_NAMES))
 
 # UNIT TESTS
-# The CI set runs the leaf tables, whose every entry the top-level tests do not reach.
+# The CI set adds the leaf tables, whose every entry the top-level tests do not reach, the apply
+# array with random shifts, and the demapper at 16 layers.
 cov-unit-recip:
 	$(call cov_unit,recip24,mtr_recip,IN_W=24,$(MTR_RECIP_TB),33)
 	$(call cov_unit,rsqrt24,mtr_rsqrt,IN_W=24,$(MTR_RECIP_TB),35,-CFLAGS -DTB_RSQRT)
+cov-unit-demap-full:
+	$(call cov_unit,demap_full,mtr_demap,ANT=64 LAY=16 TEN=4,$(MTR_DEMAP_TB),51,$(MTR_DEMAP_FLAGS))
+cov-unit-apply:
+	$(call cov_unit,apply,mtr_apply,ANT=8 LAY=4 TEN=4,$(MTR_APPLY_TB),42,$(MTR_APPLY_FLAGS))
 
-COV_UNITS := cov-unit-recip
+COV_UNITS := cov-unit-recip cov-unit-apply cov-unit-demap-full
 
 # The full set adds every unit testbench at the layout size.
 cov-unit-admm:
 	$(call cov_unit,admm,mtr_admm,ANT=8 LAY=4 TEN=4,$(MTR_ADMM_TB),62,$(MTR_ADMM_FLAGS))
-cov-unit-apply:
-	$(call cov_unit,apply,mtr_apply,ANT=8 LAY=4 TEN=4,$(MTR_APPLY_TB),42,$(MTR_APPLY_FLAGS))
 cov-unit-cmem:
 	$(call cov_unit,cmem,mtr_cmem,ANT=8 LAY=4 TEN=4,$(MTR_CMEM_TB),52)
 cov-unit-demap:
@@ -109,7 +114,7 @@ cov-unit-fifo:
 	$(call cov_unit,fifo_d4w8,mtr_fifo,DEPTH=4 WIDTH=8,$(MTR_FIFO_TB),11)
 	$(call cov_unit,fifo_d2w64,mtr_fifo,DEPTH=2 WIDTH=64,$(MTR_FIFO_TB),13)
 
-COV_UNITS_FULL := $(COV_UNITS) cov-unit-admm cov-unit-apply cov-unit-cmem cov-unit-demap cov-unit-dlout \
+COV_UNITS_FULL := $(COV_UNITS) cov-unit-admm cov-unit-cmem cov-unit-demap cov-unit-dlout \
 	cov-unit-filt cov-unit-gram cov-unit-io cov-unit-ldl cov-unit-sched cov-unit-fifo
 .PHONY: $(COV_UNITS_FULL)
 

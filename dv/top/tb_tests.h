@@ -15,6 +15,7 @@ const std::vector<TestCase>& all_tests();
 const std::vector<TestCase>& multi_tests();
 const std::vector<TestCase>& review_tests();
 const std::vector<TestCase>& downlink_tests();
+const std::vector<TestCase>& cov_tests();
 const TestCase* find_test(const std::string& name);
 
 }  // namespace tb

@@ -53,7 +53,12 @@ TOP_CASES := \
 	dl_soft_reset:166 \
 	ul_dl_boundary:167 \
 	dl_est_load:168 \
-	dl_stall_ul:169
+	dl_stall_ul:169 \
+	cov_push_window:170 \
+	cov_bundles_floor:171 \
+	cov_overflow:172 \
+	cov_partition:173 \
+	cov_registers:174
 
 TOP_NAMES := $(foreach c,$(TOP_CASES),$(word 1,$(subst :, ,$(c))))
 top_seed = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_CASES))))
