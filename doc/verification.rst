@@ -534,24 +534,234 @@ In ``dl_stall_ul`` the DL job stops after its first batch, because a DL
 batch is chosen only when the FIFO has room for all of it. The test
 requires exactly that batch and the terminating entry.
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL and the cover
+points of the test plan with Verilator. Line coverage counts every block,
+and branch coverage every arm of an ``if``, ``case`` or ``?:``
+(``--coverage-line``). The cover points are SVA cover properties
+(``--coverage-user``). Because the full-size top takes 10 to 15 minutes to
+build, we measure on ``mtr_top`` at the layout size (8 antennas, 4 layers,
+4 tenants), built in ``build/cov`` with ``dv/cov/coverage.mk``, and run there
+every top-level test that takes its sizes from the harness. A few unit
+testbenches add what the top does not reach at that size.
+
+Every run writes its own data file. ``verilator_coverage`` merges them, and
+``dv/cov/report.py`` counts each point once per source location, summed over
+instances and builds, so a point is covered when any run reaches it. It
+prints lines and branches per unit (the folder under ``rtl/``) and in total,
+and the hit count of every cover point. ``build/cov/missed.txt`` lists the
+points no run reached, and ``build/cov/annotated`` holds the annotated
+sources. The target prints a FAIL line and exits non-zero when total line or
+branch coverage is below 90% (``COV_MIN``), when a cover point is missed, or
+when a run fails or leaves no data.
+
+The top-level harness calls ``final()``, which runs a final block of
+``dv/cov/mtr_cov_dump.sv`` that writes the data through DPI. Unit
+testbenches that never call ``final()`` write it from the deleter of their
+model, which ``dv/cov/cov_hook.h`` declares through a forced include. A run
+that stops on ``std::exit`` (the cycle watchdog) writes nothing and is
+reported as a failure.
+
+What runs:
+
+* ``make coverage``: the layout-size top with ``reset_mid``, ``est_abort``,
+  ``lockstep``, ``ul_abort``, ``soft_reset``, ``ul_abort_tenant3``,
+  ``pivot_imag``, ``isolation`` (10 scenarios), ``stall_deadline``,
+  ``slot_reconfig``, ``one_layer_group``, ``fullscale_loaded``,
+  ``admm_iters``, ``admm_auto``, ``admm_two_refused``, ``charge_ul_dl``,
+  ``dl_abort``, ``dl_stall_ul`` and the five ``cov_`` tests below. Unit
+  testbenches: ``mtr_recip`` and ``mtr_rsqrt`` (every table entry),
+  ``mtr_apply`` at the layout size (random shifts including zero) and
+  ``mtr_demap`` at full size (16 layers).
+* ``make coverage-full``: the same, plus every other unit testbench at the
+  layout size. The ``mtr_csr`` testbench deletes its model without
+  ``final()`` through a plain pointer, so it writes no data and is left out.
+
+The other top-level tests set 16 layers, 273-PRB carriers or partitions of
+the full memory and run at full size only. At the layout size the tests of
+the single-tenant bench from ``registers`` to ``variance_range`` stop with
+refused pushes or settings, or crash in the harness, and the multi-tenant
+tests with 273-PRB carriers have their EST pushes refused.
+
+Points exist only for code that the build elaborates. Code that only the
+full size generates (for example the 32 cmem sub-banks) is not measured,
+except in ``mtr_demap``.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/cov/exclusions.vlt`` turns coverage off for code that cannot be reached
+by construction, each entry with its reason. The entries name line numbers,
+so each one is checked again when its file changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - reason
+   * - ``rtl/checkers``
+     - bound assertions are verification code, not design
+   * - default arm of ``mtr_recip_table`` and ``mtr_rsqrt_table``
+     - the 8-bit index has an arm for each of its 256 values
+   * - ``stage_block`` and ``stage_dist`` in ``mtr_gram_rank``
+     - constant functions, evaluated only while parameters are resolved
+   * - default arm of the APB state register in ``mtr_csr``
+     - the 2-bit register has an arm for each of its four values
+
 Cover points
-------------
+~~~~~~~~~~~~
 
-The test plan names these cover points. Coverage collection is not set up
-yet, so whether every one of them is hit has not been measured:
+The cover properties sit in ``dv/cov/mtr_cov_points.sv``, in small checkers
+bound to the unit that sees each event, so the unit testbenches count them
+too. Each property has its own label and line.
 
-* every push code of the validation table, including the window edges
-  (d = 0 at the current symbol, d = 2, EST at d = 1 and 2);
-* every job status on ``llr_m`` TUSER and in the completion queue;
-* a floored group (two identical users) and a group without a floor;
-* every modulation at 1, 4 and 16 layers, and every antenna mask with one
-  bit set;
-* an OK packet whose LLRs end exactly on a beat boundary, and a terminated
-  packet that ends there too (extra all-zero beat);
-* bundles of 2, 4, 8 and 16 PRBs, with a job that starts and ends inside a
-  group;
-* full-scale antenna samples at the 256-QAM corner points;
-* a record coefficient that straddles two cmem words, and a shift of zero.
+.. list-table::
+   :header-rows: 1
+
+   * - test plan point
+     - properties
+     - bound to
+   * - every push code, and the window edges (UL at d = 0 at the current
+       symbol and at d = 2, EST at d = 1 and 2)
+     - ``c_push_*``, ``c_window_*``
+     - ``mtr_sched``
+   * - every job status in the completion queue
+     - ``c_entry_*``
+     - ``mtr_sched``
+   * - every job status on ``llr_m`` TUSER
+     - ``c_llr_*``
+     - ``mtr_io``
+   * - a floored and an unfloored group
+     - ``c_group_floored``, ``c_group_unfloored``
+     - ``mtr_ldl``
+   * - every modulation at 1, 4 and 16 layers
+     - ``c_<modulation>_<layers>``
+     - ``mtr_demap``
+   * - every antenna mask with one bit set
+     - ``c_mask_0`` to ``c_mask_3``
+     - ``mtr_sched``
+   * - OK and terminated packets that end on a beat boundary
+     - ``c_ok_aligned``, ``c_term_aligned``
+     - ``mtr_io``
+   * - bundles of 2, 4, 8 and 16 PRBs, a job inside one group
+     - ``c_bundle_*``, ``c_job_inside_group``
+     - ``mtr_sched``
+   * - full-scale antenna samples
+     - ``c_ant_rail``
+     - ``mtr_io``
+   * - a straddling record coefficient, a shift of zero
+     - ``c_record_straddle``, ``c_shift_zero``
+     - ``mtr_apply``
+
+Some points of the plan cannot occur, and have no property. ``VE_MOD`` and
+``VE_BUNDLE`` are never given in this build. MALFORMED and NOT_READY jobs end
+at the head of their queue and open no packet, so these two statuses never
+reach ``llr_m``. ``CMEM_W`` = 64 ``LAY`` is no multiple of the 24-bit
+coefficient, so every record that is read has a coefficient across two
+words, and ``c_record_straddle`` counts completed prefetches. ``c_ant_rail``
+counts accepted antenna vectors with a sample at either rail, and the
+terminated aligned packet must hold LLRs before its extra beat.
+
+New tests
+~~~~~~~~~
+
+These top-level tests are written from the interface specification and run
+at both sizes (``dv/top/tb_tests_cov.cpp``). Expected values come from the
+model: push codes from ``validate_push``, packets and entries from
+``ul_job``, ``est_job`` and ``completion_entry``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - cov_push_window
+     - every push code in rule order and every window edge against
+       ``validate_push``, with the ``EL_PUSH`` entry of each refusal; 16
+       admitted jobs held behind an EST job end with RESET in push order at a
+       soft reset; a full queue; a push during a soft reset
+   * - cov_bundles_floor
+     - 8- and 16-PRB bundles with partial first and last groups, jobs that
+       start and end inside one group, two identical users in every other
+       group of a floored bank
+   * - cov_overflow
+     - an egress partition of two beats, so no batch is ever ready and the
+       job overflows a ring of the smallest allowed size; one all-zero
+       OVERFLOW beat, the entry and ``CNT_ABORT_3``
+   * - cov_partition
+     - a partition shrunk while its tenant is disabled: an UL job reads a
+       bank record past the new limit and ends with PARTITION, and an EST job
+       that claimed its bank before the shrink writes past it and ends with
+       PARTITION; ``EL_CMEM`` read and write entries, ``CNT_CMEM_FAULT``
+   * - cov_registers
+     - ``HOST_PARAMS`` of the build, tenant interrupts and W1C, a full error
+       log with the lost bit, unlisted host offsets, a refused ``TEN_EN``
+       write and a locked host write, with partitions sized from the build
+
+All five pass on the current RTL at the layout size.
+
+Results
+~~~~~~~
+
+``make coverage NUM=2`` on the merged RTL, 27 runs, all passing:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - admm
+     - 41 of 41, 100.0%
+     - 81 of 86, 94.2%
+   * - apply
+     - 40 of 40, 100.0%
+     - 90 of 90, 100.0%
+   * - cmem
+     - 24 of 25, 96.0%
+     - 60 of 64, 93.8%
+   * - common
+     - 558 of 558, 100.0%
+     - 66 of 66, 100.0%
+   * - csr
+     - 133 of 135, 98.5%
+     - 115 of 120, 95.8%
+   * - demap
+     - 47 of 47, 100.0%
+     - 80 of 80, 100.0%
+   * - dlout
+     - 27 of 27, 100.0%
+     - 33 of 34, 97.1%
+   * - filt
+     - 221 of 224, 98.7%
+     - 340 of 350, 97.1%
+   * - gram
+     - 67 of 67, 100.0%
+     - 96 of 102, 94.1%
+   * - io
+     - 115 of 118, 97.5%
+     - 211 of 216, 97.7%
+   * - ldl
+     - 54 of 55, 98.2%
+     - 69 of 72, 95.8%
+   * - sched
+     - 126 of 129, 97.7%
+     - 328 of 334, 98.2%
+   * - total
+     - 1,453 of 1,466, 99.1%
+     - 1,569 of 1,614, 97.2%
+
+Every one of the 59 cover points was hit. Before the five new tests the total
+was 97.4% of lines and 95.9% of branches, ``mtr_cmem`` had 88% of its lines
+(no write fault), and 16 cover points were missed (four push codes, the UL
+window edge at the current symbol, 16-PRB bundles, OVERFLOW and PARTITION in
+both places, the four 16-layer points, a floored group and a shift of zero).
+
+The run took 7 minutes 25 seconds with two jobs on the shared 8-core machine
+under a load of about 16: 3.5 minutes for the top build, about a minute for
+the top-level runs and 3 minutes for the four unit builds and runs.
 
 Not yet covered
 ---------------
