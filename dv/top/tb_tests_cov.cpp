@@ -444,6 +444,119 @@ void test_cov_registers(Env& env) {
   if (env.apb(true, kHostTenEn, 1u | (1u << t)).slverr) env.fail("TEN_EN with disjoint partitions refused");
 }
 
+// SOFT RESETS SWEPT OVER AN EST BUILD AND UL ACTIVATIONS
+// The reset lands at a different cycle of each job: while the group rows are
+// in the Gram and LDL pipeline, while the job activates, and while an UL job
+// binds and opens its packet. A job that had not ended takes RESET, and a
+// packet with no beat on llr_m yet is discarded whole. A clean EST and UL
+// round afterwards must equal the model.
+void test_cov_reset_sweep(Env& env) {
+  Flow f(env);
+  f.noise_std = 300;
+  f.sym_cycles = 4000;
+  f.bring_up(16, mtr::BUN_4);
+  const int t = f.t;
+  auto soft_reset = [&]() {
+    env.write(kHostTenRst, 1u << t);
+    env.wait_until([&] { return (env.read(kHostTenRst) & (1u << t)) == 0; }, 100, "end of the soft reset");
+  };
+  auto pop_entry = [&](const std::string& what) {
+    f.wait_cq(1, 20000);
+    const uint32_t entry = env.read(tenant_reg(t, kCqHead));
+    if (!(entry >> 31)) env.fail(what + ": no completion entry");
+    return entry;
+  };
+  auto push_est = [&]() {
+    // Late in a slot the deadline of the next slot's build could end the job first.
+    if (env.symbol() >= kSymsPerSlot - 3) {
+      env.advance_to((env.slot() + 1) & 0xFF, 0);
+      env.strobe_in(f.sym_cycles);
+    }
+    mtr::Desc d;
+    d.type = mtr::JOB_EST;
+    d.tag = f.next_tag++ & 0xFF;
+    d.slot = f.est_target();
+    d.prb0 = 0;
+    d.nprb = 16;
+    d.mask = 0xF;
+    d.layers = kLay;
+    d.kind = mtr::KIND_MMSE;
+    EstJob job = f.b.make_est(t, d, layer_scale(kLay));
+    job.bank = mtr::est_job(f.b.sz, d, f.b.cfg[t], job.h);
+    if (f.b.push_ok(t, d)) ++f.admitted;
+    return job;
+  };
+
+  // EST rows accepted, reset 0 to 330 cycles after the last one
+  int reset_count = 0;
+  for (int k = 0; k < 12; ++k) {
+    EstJob e = push_est();
+    env.wait_until([&] { return (f.status() >> 10) & 1; }, 20000, "EST job active");
+    f.b.send_est(t, e);
+    env.wait_until([&] { return env.est.idle(); }, 20000, "rows accepted");
+    env.step(30 * k);
+    soft_reset();
+    const std::string what = "EST tag " + std::to_string(e.desc.tag) + " reset " + std::to_string(30 * k) +
+                             " cycles after its last row";
+    const uint32_t entry = pop_entry(what);
+    const uint32_t reset = mtr::completion_entry(e.desc.tag, mtr::ST_RESET, mtr::JOB_EST, 0);
+    const uint32_t done = mtr::completion_entry(e.desc.tag, mtr::ST_OK, mtr::JOB_EST, e.bank.floored);
+    if (entry == reset) {
+      ++reset_count;
+    } else if (entry == done) {
+      ++f.completed_ok;
+    } else {
+      env.fail(what + ": entry " + hex32(entry) + ", expected " + hex32(reset) + " or " + hex32(done));
+    }
+  }
+  env.note(std::to_string(reset_count) + " of 12 EST jobs ended by the soft reset");
+  if (reset_count == 0) env.fail("no EST job was cut short by the soft reset");
+
+  // EST jobs reset 0 to 10 cycles after the push: queued or activating, never ended
+  for (int k = 0; k < 6; ++k) {
+    EstJob e = push_est();
+    env.step(2 * k);
+    soft_reset();
+    const uint32_t entry = pop_entry("EST push then reset");
+    const uint32_t want = mtr::completion_entry(e.desc.tag, mtr::ST_RESET, mtr::JOB_EST, 0);
+    if (entry != want) env.fail("EST reset " + std::to_string(2 * k) + " cycles after its push: entry " + hex32(entry) + ", expected " + hex32(want));
+  }
+  f.b.read_error_log(t);
+
+  // UL jobs bound to a ready bank, reset 0 to 70 cycles after the push. A soft reset empties
+  // both banks of the tenant, so every job gets a new bank.
+  f.b.scored[t] = false;
+  const size_t packets_before = f.b.received_log[t].size();
+  for (int k = 0; k < 8; ++k) {
+    EstJob bank = f.est(kLay, 0xF, 0, 16, layer_scale(kLay));
+    f.bind_instant(bank);
+    std::vector<UlJob> jobs = f.make_round(bank, {{0, 16, MOD_QAM16, kSymsPerSlot - 1}});
+    f.push_round(jobs);
+    env.step(10 * k);
+    soft_reset();
+    const uint32_t entry = pop_entry("UL push then reset");
+    const uint32_t want = mtr::completion_entry(jobs[0].desc.tag, mtr::ST_RESET, mtr::JOB_UL, 0);
+    if (entry != want) env.fail("UL reset " + std::to_string(10 * k) + " cycles after its push: entry " + hex32(entry) + ", expected " + hex32(want));
+    f.b.read_error_log(t);
+  }
+  env.step(2000);
+  f.b.check_packets();
+  f.b.scored[t] = true;
+  if (f.b.received_log[t].size() != packets_before) {
+    env.fail(std::to_string(f.b.received_log[t].size() - packets_before) +
+             " llr_m packets of UL jobs reset before any vector");
+  }
+  f.b.read_error_log(t);
+
+  // A clean round after the resets
+  EstJob e = f.est(kLay, 0xF, 0, 16, layer_scale(kLay));
+  f.ul_round(e, {{0, 16, MOD_QAM64, 3}, {2, 9, MOD_QPSK, 4}});
+  if (f.counter(kCntAbort + 4 * mtr::ST_RESET) != uint32_t(reset_count + 6 + 8)) {
+    env.fail("CNT_ABORT_6 " + std::to_string(f.counter(kCntAbort + 4 * mtr::ST_RESET)) + ", expected " +
+             std::to_string(reset_count + 6 + 8));
+  }
+}
+
 }  // namespace
 
 const std::vector<TestCase>& cov_tests() {
@@ -453,6 +566,7 @@ const std::vector<TestCase>& cov_tests() {
       {"cov_overflow", test_cov_overflow},
       {"cov_partition", test_cov_partition},
       {"cov_registers", test_cov_registers},
+      {"cov_reset_sweep", test_cov_reset_sweep},
   };
   return tests;
 }
