@@ -571,7 +571,7 @@ What runs:
   ``pivot_imag``, ``isolation`` (10 scenarios), ``stall_deadline``,
   ``slot_reconfig``, ``one_layer_group``, ``fullscale_loaded``,
   ``admm_iters``, ``admm_auto``, ``admm_two_refused``, ``charge_ul_dl``,
-  ``dl_abort``, ``dl_stall_ul`` and the five ``cov_`` tests below. Unit
+  ``dl_abort``, ``dl_stall_ul`` and the six ``cov_`` tests below. Unit
   testbenches: ``mtr_recip`` and ``mtr_rsqrt`` (every table entry),
   ``mtr_apply`` at the layout size (random shifts including zero) and
   ``mtr_demap`` at full size (16 layers).
@@ -699,13 +699,22 @@ model: push codes from ``validate_push``, packets and entries from
      - ``HOST_PARAMS`` of the build, tenant interrupts and W1C, a full error
        log with the lost bit, unlisted host offsets, a refused ``TEN_EN``
        write and a locked host write, with partitions sized from the build
+   * - cov_reset_sweep
+     - soft resets 0 to 330 cycles after the last row of an EST job (RESET
+       or OK with the model's floor count), 0 to 10 cycles after an EST push
+       and 0 to 70 cycles after an UL push (RESET, and no packet because no
+       beat had reached ``llr_m``), then a clean EST and UL round
 
-All five pass on the current RTL at the layout size.
+All six pass on the current RTL at both sizes. A first version of
+``cov_reset_sweep`` pushed every UL job against one bank and got NOT_READY
+after the first reset. The cmem section states that a soft reset empties
+both banks of the tenant, so the test was wrong and now builds a bank for
+each job.
 
 Results
 ~~~~~~~
 
-``make coverage NUM=2`` on the merged RTL, 27 runs, all passing:
+``make coverage NUM=2`` on the merged RTL, 28 runs, all passing:
 
 .. list-table::
    :header-rows: 1
@@ -739,28 +748,28 @@ Results
      - 340 of 350, 97.1%
    * - gram
      - 67 of 67, 100.0%
-     - 96 of 102, 94.1%
+     - 97 of 102, 95.1%
    * - io
      - 115 of 118, 97.5%
      - 211 of 216, 97.7%
    * - ldl
-     - 54 of 55, 98.2%
-     - 69 of 72, 95.8%
+     - 55 of 55, 100.0%
+     - 71 of 72, 98.6%
    * - sched
-     - 126 of 129, 97.7%
+     - 128 of 129, 99.2%
      - 328 of 334, 98.2%
    * - total
-     - 1,453 of 1,466, 99.1%
-     - 1,569 of 1,614, 97.2%
+     - 1,456 of 1,466, 99.3%
+     - 1,572 of 1,614, 97.4%
 
-Every one of the 59 cover points was hit. Before the five new tests the total
+Every one of the 59 cover points was hit. Before the new tests the total
 was 97.4% of lines and 95.9% of branches, ``mtr_cmem`` had 88% of its lines
 (no write fault), and 16 cover points were missed (four push codes, the UL
 window edge at the current symbol, 16-PRB bundles, OVERFLOW and PARTITION in
 both places, the four 16-layer points, a floored group and a shift of zero).
 
-The run took 7 minutes 25 seconds with two jobs on the shared 8-core machine
-under a load of about 16: 3.5 minutes for the top build, about a minute for
+The run took 5 to 7.5 minutes with two jobs on the shared 8-core machine
+under a load of 16 to 22: about 3.5 minutes for the top build, a minute for
 the top-level runs and 3 minutes for the four unit builds and runs.
 
 Not yet covered

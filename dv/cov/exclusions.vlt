@@ -1,8 +1,5 @@
 `verilator_config
 
-// Every entry names what cannot be reached and why. Line numbers follow the RTL, so an entry is
-// checked again whenever its file changes.
-
 // CHECKERS
 // Bound checkers are verification code, not design, and would count their own assertion blocks.
 coverage_off -file "*rtl/checkers/*"
