@@ -1,4 +1,4 @@
-.PHONY: coverage coverage-full cov-clean cov-top-build cov-top-runs cov-units cov-units-full cov-report
+.PHONY: coverage coverage-full cov-clean cov-top-build cov-top-runs cov-report
 
 COV_DIR := $(BUILD)/cov
 COV_DATA := $(COV_DIR)/data
@@ -73,6 +73,7 @@ $(addprefix cov-top-run-,$(COV_TOP_NAMES)): cov-top-run-%:
 	$(call cov_run,top_small/$*,$(COV_TOP_DIR),$(call cov_seed,$*),+test=$* $(cov_args_$*))
 
 cov-top-run-%: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
+.PHONY: $(addprefix cov-top-run-,$(COV_TOP_NAMES))
 
 cov-top-runs:
 	@$(MAKE) --no-print-directory -j $(NUM) $(addprefix cov-top-run-,$(COV_TOP_NAMES))
@@ -128,7 +129,7 @@ cov-report:
 	@rm -rf $(COV_DIR)/annotated; verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_MERGED) \
 	  > $(COV_DIR)/annotate.log 2>&1 || true
 	@status=0; $(PYTHON3) dv/cov/report.py $(COV_MERGED) --min $(COV_MIN) --missed $(COV_DIR)/missed.txt \
-	  | tee $(COV_DIR)/report.txt || status=1; \
+	  > $(COV_DIR)/report.txt || status=1; cat $(COV_DIR)/report.txt; \
 	grep '^FAIL' $(COV_RESULTS) && status=1; \
 	echo "tests: $$(grep -c '^PASS' $(COV_RESULTS)) passed, $$(grep -c '^FAIL' $(COV_RESULTS)) failed"; \
 	echo "uncovered points: $(COV_DIR)/missed.txt, annotated sources: $(COV_DIR)/annotated"; exit $$status

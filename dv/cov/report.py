@@ -83,7 +83,7 @@ def main():
     for kind, name in (("v_line", "line"), ("v_branch", "branch")):
         value = percent(*total[kind])
         if value < args.min:
-            failures.append(f"{name} coverage {value:.1f}% below {args.min:.0f}%")
+            failures.append(f"{name} coverage {value:.1f}% below {args.min:g}%")
     for failure in failures:
         print(f"FAIL coverage: {failure}")
     if not failures:
