@@ -770,7 +770,17 @@ both places, the four 16-layer points, a floored group and a shift of zero).
 
 The run took 5 to 7.5 minutes with two jobs on the shared 8-core machine
 under a load of 16 to 22: about 3.5 minutes for the top build, a minute for
-the top-level runs and 3 minutes for the four unit builds and runs.
+the top-level runs and 3 minutes for the four unit builds and runs. This is
+the set for CI.
+
+``make coverage-full NUM=2`` runs 40 testbenches in 19 minutes on the same
+machine and reaches 99.5% of lines (1,458 of 1,466) and 98.5% of branches
+(1,589 of 1,614), with ``mtr_cmem``, ``mtr_dlout`` and ``mtr_ldl`` at 100% of
+both.
+
+We checked the failing side of the target as well. With ``COV_MIN=99.9`` the
+report prints a FAIL line for lines and for branches and the target exits
+non-zero, and the data of a single unit run misses all 59 cover points.
 
 Not yet covered
 ---------------
