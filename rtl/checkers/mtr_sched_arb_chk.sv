@@ -31,7 +31,7 @@ module mtr_sched_arb_chk (
   a_class_matches_deficit :
   assert property (@(posedge clk) disable iff (!rst_n) choose_gnt |-> (choose_rsv == cand_rsv));
   a_rsv_is_covered :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_rsv == (deficit >= cost));
+  assert property (@(posedge clk) disable iff (!rst_n) cand_rdy |-> (cand_rsv == (deficit >= cost)));
 
   // DEFICIT CHANGES
   a_load :

@@ -49,7 +49,7 @@ module mtr_sched_chk #(
   localparam REC_WORDS = 3 * ANT / 8 + 1;
   localparam SLOT_WORDS = (3 * LAY + 7) / 8;
   localparam P_ADMM = REC_WORDS + 1 + SLOT_WORDS;
-  localparam TURN = (P_ADMM + 7 > 48) ? P_ADMM + 7 : 48;
+  localparam TURN = (P_ADMM + 8 > 48) ? P_ADMM + 8 : 48;
   localparam WAIT_FULL_INT = (TEN + 1) * TURN;
   localparam WAIT_ALL_INT = WAIT_FULL_INT + 96 * (3 * TEN - 1);
   localparam [15:0] WAIT_FULL = WAIT_FULL_INT[15:0];
@@ -122,9 +122,18 @@ module mtr_sched_chk #(
       ((choose_gnt != {TEN{1'b0}}) && !choose_rsv) |-> (work == {TEN{1'b0}}));
   a_one_choice :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(choose_gnt));
+  // Offers are registered, so a tenant may be chosen in the first cycle of its soft reset.
+  reg [TEN-1:0] gate_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_q <= {TEN{1'b0}};
+    end else begin
+      gate_q <= gate;
+    end
+  end
   a_choice_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((choose_gnt & ~(cand_rdy & ~gate)) == {TEN{1'b0}}));
+      ((choose_gnt & ~(cand_rdy & ~gate_q)) == {TEN{1'b0}}));
 
   reg tile_now;
   always @(posedge clk or negedge rst_n) begin

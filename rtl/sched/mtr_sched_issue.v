@@ -183,8 +183,10 @@ module mtr_sched_issue #(
   wire choose = slot_free && choose_time && (rr_gnt != {TEN{1'b0}});
 
   // CLASSES
-  // Slack requests count only when no tenant requests in the reserved class.
-  wire [TEN-1:0] req_ready = cand_rdy & ~gate;
+  // Slack requests count only when no tenant requests in the reserved class. An offer is never made
+  // in a reset cycle, so the gate is left off the requests. A choice in the first cycle of a soft
+  // reset is dropped like any batch whose tenant goes into reset before its first op.
+  wire [TEN-1:0] req_ready = cand_rdy;
   wire [TEN-1:0] req_rsv = req_ready & cand_rsv;
   wire any_rsv = (req_rsv != {TEN{1'b0}});
 

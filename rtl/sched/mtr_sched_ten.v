@@ -664,24 +664,55 @@ module mtr_sched_ten #(
 
   // A DL batch waits for FIFO room on its own, so DL backpressure never holds the tenant's UL batches.
   wire dl_rdy_raw;
+  wire ul_fresh;
+  wire dl_fresh;
+  wire ul_abort_set;
+  wire dl_abort_set;
   wire [5:0] dl_v = {dl_n, 3'd0} + {1'b0, dl_n, 2'd0};
   wire dl_room = ({1'b0, dlq_room} >= (dl_commit + {2'd0, dl_v}));
   assign dl_rdy = dl_rdy_raw && dl_room;
   wire sel_dl = dl_rdy && (!ul_rdy || turn_dl);
-  wire [15:0] cand_cost = sel_dl ? dl_cost : ul_cost;
+  wire [15:0] sel_cost = sel_dl ? dl_cost : ul_cost;
 
-  assign cand_rdy   = ul_rdy || dl_rdy;
-  assign cand_dl    = sel_dl;
-  assign cand_jid   = sel_dl ? dl_jid : ul_jid;
-  assign cand_mod   = sel_dl ? dl_mod : ul_mod;
-  assign cand_lay   = sel_dl ? dl_lay : ul_lay;
-  assign cand_n     = sel_dl ? dl_n : ul_n;
-  assign cand_addr  = sel_dl ? dl_addr : ul_addr;
-  assign cand_lastj = sel_dl ? dl_lastj : ul_lastj;
-  assign cand_kind  = sel_dl ? dl_kind : ul_kind;
-  assign cand_iter  = sel_dl ? dl_iter : ul_iter;
-  assign cand_aslot = sel_dl ? dl_aslot : ul_aslot;
-  assign cand_rsv   = (deficit >= cand_cost);
+  // OFFER
+  // The arbiter sees the candidate of the cycle before, so the choice does not follow the job table,
+  // the class test and the grant back into the table in one cycle. The offer is withdrawn after any
+  // change of deficit, turn or abort, and the pipeline flag drops it in the cycle after a
+  // disturbance, so the offered batch is still the candidate when it is chosen.
+  reg off_rdy;
+  reg off_rsv;
+  reg off_dl;
+  reg [15:0] off_cost;
+  wire off_quiet = !choose_gnt && !sym_stb && !auto_admm && !ul_abort_set && !dl_abort_set;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      off_rdy <= 1'b0;
+    end else begin
+      off_rdy <= (ul_rdy || dl_rdy) && off_quiet;
+    end
+  end
+
+  always @(posedge clk) begin
+    off_rsv  <= (deficit >= sel_cost);
+    off_dl   <= sel_dl;
+    off_cost <= sel_cost;
+  end
+
+  wire [15:0] cand_cost = off_cost;
+
+  assign cand_rdy   = off_rdy && (off_dl ? dl_fresh : ul_fresh);
+  assign cand_dl    = off_dl;
+  assign cand_jid   = off_dl ? dl_jid : ul_jid;
+  assign cand_mod   = off_dl ? dl_mod : ul_mod;
+  assign cand_lay   = off_dl ? dl_lay : ul_lay;
+  assign cand_n     = off_dl ? dl_n : ul_n;
+  assign cand_addr  = off_dl ? dl_addr : ul_addr;
+  assign cand_lastj = off_dl ? dl_lastj : ul_lastj;
+  assign cand_kind  = off_dl ? dl_kind : ul_kind;
+  assign cand_iter  = off_dl ? dl_iter : ul_iter;
+  assign cand_aslot = off_dl ? dl_aslot : ul_aslot;
+  assign cand_rsv   = off_rsv;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -690,8 +721,8 @@ module mtr_sched_ten #(
       deficit <= 16'd0;
     end else begin
       if (choose_gnt) begin
-        turn_dl <= !sel_dl;
-        last_dl <= sel_dl;
+        turn_dl <= !off_dl;
+        last_dl <= off_dl;
       end
       if (sym_stb) begin
         deficit <= cfg_rsv;
@@ -774,7 +805,9 @@ module mtr_sched_ten #(
       .cand_kind      (ul_kind),
       .cand_iter      (ul_iter),
       .cand_aslot     (ul_aslot),
-      .choose_gnt     (choose_gnt && !sel_dl),
+      .cand_fresh     (ul_fresh),
+      .abort_set      (ul_abort_set),
+      .choose_gnt     (choose_gnt && !off_dl),
       .slot_busy      (slot_busy),
       .pf_tready      (pf_tready),
       .slot_rel       (slot_rel),
@@ -863,7 +896,9 @@ module mtr_sched_ten #(
       .cand_kind      (dl_kind),
       .cand_iter      (dl_iter),
       .cand_aslot     (dl_aslot),
-      .choose_gnt     (choose_gnt && sel_dl),
+      .cand_fresh     (dl_fresh),
+      .abort_set      (dl_abort_set),
+      .choose_gnt     (choose_gnt && off_dl),
       .slot_busy      (2'b00),
       .pf_tready      (1'b1),
       .slot_rel       (1'b0),

@@ -71,6 +71,8 @@ module mtr_sched_ul #(
     cand_kind,
     cand_iter,
     cand_aslot,
+    cand_fresh,
+    abort_set,
     choose_gnt,
     slot_busy,
     pf_tready,
@@ -181,6 +183,8 @@ module mtr_sched_ul #(
   output wire [1:0] cand_kind;
   output wire [3:0] cand_iter;
   output wire cand_aslot;
+  output wire cand_fresh;  // readiness pipeline undisturbed
+  output wire abort_set;  // a job of the table is aborted in this cycle
   input wire choose_gnt;
 
   // ADMM SLOTS
@@ -294,6 +298,7 @@ module mtr_sched_ul #(
   wire       ij = job_left[old] ? old : !old;
   wire       ij_valid = job_left[ij];
   wire       in_reset = ten_rst || ten_in_rst;
+  reg        in_reset_q;  // keeps the ports off the skip and term arbiters
 
   // BATCH CANDIDATE FROM THE ISSUE JOB
   wire [4:0] bundle_mask = (5'd2 << job_bundle[ij]) - 1'b1;
@@ -364,6 +369,7 @@ module mtr_sched_ul #(
   assign cand_kind  = job_kind[ij];
   assign cand_iter  = job_iter[ij];
   assign cand_aslot = slot_used[0];
+  assign cand_fresh = rd3_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -422,7 +428,7 @@ module mtr_sched_ul #(
   endgenerate
 
   wire term_pick = term_ok[old] ? old : !old;
-  assign term_req    = (term_ok != 2'd0) && !in_reset;
+  assign term_req    = (term_ok != 2'd0) && !in_reset_q;
   assign term_jid    = job_jid[term_pick];
   assign term_status = job_tstat[term_pick];
 
@@ -440,17 +446,21 @@ module mtr_sched_ul #(
     if (!rst_n) begin
       skip_avail <= {POS_W{1'b0}};
       skip_fresh <= 1'b0;
+      in_reset_q <= 1'b0;
     end else begin
       skip_avail <= avail;
       skip_fresh <= !pop && !skip_gnt && !in_reset;
+      in_reset_q <= in_reset;
     end
   end
 
   // Skip only behind the tenant's last reserved vector, so a pop never meets a skip.
   wire [POS_W-1:0] job_rest = job_total[ij] - job_taken[ij];
   wire [POS_W-1:0] skip_room = (job_rxd[ij] && (job_rest < skip_avail)) ? job_rest : skip_avail;
-  assign skip_req = ij_valid && job_abt[ij] && (resv == {POS_W{1'b0}}) && !pop && skip_fresh &&
-      (skip_room != {POS_W{1'b0}}) && !in_reset;
+  // No pop of the tenant can meet a skip, because a pop needs a reserved vector. A skip in the first
+  // cycle of a soft reset is dropped by mtr_io, which empties the ring then, so it is not counted.
+  assign skip_req = ij_valid && job_abt[ij] && (resv == {POS_W{1'b0}}) && skip_fresh &&
+      (skip_room != {POS_W{1'b0}}) && !in_reset_q;
   assign skip_cnt = skip_room;
 
   // RECEIVING JOBS
@@ -501,6 +511,17 @@ module mtr_sched_ul #(
       end
     end
   end
+
+  reg [1:0] abort_new;
+
+  always @* begin
+    for (e = 0; e < 2; e = e + 1) begin
+      abort_new[e] = job_valid[e] && abort_now[e] && !job_abt[e] && !job_closed[e] &&
+          !closed_hit[e] && !job_zombie[e] && !ten_rst;
+    end
+  end
+
+  assign abort_set = (abort_new != 2'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -561,7 +582,7 @@ module mtr_sched_ul #(
             job_rxd[e]    <= 1'b1;
             job_total[e]  <= wr_pos - job_start[e];
           end
-          if (abort_now[e] && !job_abt[e] && !job_closed[e] && !closed_hit[e] && !job_zombie[e]) begin
+          if (abort_new[e]) begin
             job_abt[e]   <= 1'b1;
             job_term[e]  <= 1'b1;
             job_tstat[e] <= abort_status[e];
@@ -671,7 +692,8 @@ module mtr_sched_ul #(
       last_v    <= 6'd0;
       last_bits <= 13'd0;
     end else begin
-      cons_pos <= cons_pos + {{(POS_W - 1) {1'b0}}, pop} + (skip_gnt ? skip_cnt : {POS_W{1'b0}});
+      cons_pos <= cons_pos + {{(POS_W - 1) {1'b0}}, pop} +
+          ((skip_gnt && !in_reset) ? skip_cnt : {POS_W{1'b0}});
       if (ten_rst) begin
         resv <= {POS_W{1'b0}};
         debt <= {DEBT_W{1'b0}};
