@@ -52,6 +52,7 @@ rtl/sched/mtr_sched_cq.v
 rtl/sched/mtr_sched_issue.v
 rtl/sched/mtr_sched_rr.v
 rtl/sched/mtr_sched_ten.v
+rtl/sched/mtr_sched_head.v
 rtl/sched/mtr_sched_time.v
 rtl/sched/mtr_sched_ul.v
 rtl/sched/mtr_sched_req.v

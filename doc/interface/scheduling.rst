@@ -40,7 +40,7 @@ The rules below use these constants. The figures are for the full build
      - LAY / 2 + 11 = 19
      - fewest cycles between two prefetch accepts
    * - TURN
-     - max(48, P_A + 7) = 48
+     - max(48, P_A + 8) = 48
      - longest time between two batch choices while the array is busy,
        not counting tile-op cycles
    * - EGR_SLACK
@@ -407,6 +407,15 @@ its last op, in whichever class it was chosen. A ``sym_stb`` in the cycle of
 a reserved choice loads R_T and the charge is dropped, because the batch
 belongs to the interval that ended.
 
+Requests are registered. A tenant offers its next batch, with its class and
+cost, in cycle c - 1, and the arbiter chooses among the offers in cycle c.
+No offer is made in a cycle in which the tenant is chosen, ``sym_stb`` is
+high, the ADMM difference is charged, one of its jobs is aborted or the
+tenant is in soft reset, so an offer that is chosen is always the tenant's
+current candidate and the deficit has not changed since it was classed. A
+batch therefore waits one cycle longer after it becomes ready than the
+rules above alone would give, and that cycle is counted in ``TURN``.
+
 When the prefetch of a reserved AUTO batch reports an ADMM record
 (``ap_sch_pf_kind``), the difference P_A - P_M + 12 K is charged then, down
 to zero at most. The batch keeps its class.
@@ -523,6 +532,14 @@ entries keep their order. ``mtr_io`` closes the tenant's open packet itself,
 so no ``sch_io_term`` is sent. While ``csr_ten_in_rst`` is high, reports of
 the tenant from ``mtr_io`` and ``mtr_filt`` are ignored and nothing of the
 tenant activates.
+
+The skip and term requests and the arbiter see the soft reset one cycle
+late, to keep ``csr_ten_rst`` and ``csr_ten_in_rst`` off the shared
+arbiters. In the cycle of ``csr_ten_rst`` the tenant can therefore still
+be chosen, and a skip or term of it can still be sent. The choice is
+dropped like any batch chosen but not started. ``mtr_io`` ignores the skip
+and the term, because it empties the tenant's rings and ignores its terms
+in reset, and the scheduler does not count the skip in its ring position.
 
 Completion queue
 ~~~~~~~~~~~~~~~~

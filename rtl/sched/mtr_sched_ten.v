@@ -1,161 +1,189 @@
-// Job state of one tenant: head activation, bank claim and bind, EST job and head deadlines.
+// Jobs of one tenant: queue head, UL and DL job tables, batch offer and deficit.
 
 module mtr_sched_ten #(
     parameter ANT   = 64,
     parameter LAY   = 16,
     parameter IDX_W = 12,
     parameter EL_W  = 17,
-    parameter SPAN  = 8
+    parameter SPAN  = 8,
+    parameter AW    = $clog2(8 * ANT * LAY),  // cmem word address
+    parameter POS_W = 12,
+    parameter ROOM_W = 13,
+    parameter QE_W  = 2 * IDX_W + 72
 ) (
-    clk,
-    rst_n,
-    cfg_ul_deadline,
-    cfg_dl_lead,
-    cfg_rsv,
-    host_sym_cycles,
-    ten_rst,
-    ten_in_rst,
-    sym_stb,
-    time_idx,
-    time_cyc,
-    time_elapsed,
-    head_valid,
-    head_entry,
-    head_pop,
-    act_req,
-    act_est,
-    act_gnt,
-    claim_ok,
-    claim_bank,
-    claim_base,
-    bind_ok,
-    bind_bank,
-    bind_base,
-    bind_kind,
-    bind_layers,
-    bind_mask,
-    bind_bundle,
-    bind_prb0,
-    bind_nprb,
-    est_act,
-    est_slot,
-    est_ngroups,
-    est_layers,
-    est_mask,
-    est_kind,
-    est_bank,
-    est_base,
-    est_jid,
-    est_done,
-    est_done_jid,
-    est_done_nfloor,
-    est_done_fault,
-    note_req,
-    note_cancel,
-    note_bank,
-    note_gnt,
-    rel_req,
-    rel_bank,
-    rel_gnt,
-    rx_act,
-    rx_slot,
-    rx_sym,
-    rx_nvec,
-    rx_jid,
-    rx_next_act,
-    rx_next_slot,
-    rx_next_sym,
-    rx_next_nvec,
-    rx_next_jid,
-    rx_done,
-    rx_status,
-    avail,
-    egr_room,
-    open,
-    open_jid,
-    skip_req,
-    skip_cnt,
-    skip_gnt,
-    term_req,
-    term_jid,
-    term_status,
-    term_gnt,
-    closed,
-    closed_jid,
-    closed_status,
-    cand_rdy,
-    cand_jid,
-    cand_mod,
-    cand_lay,
-    cand_n,
-    cand_addr,
-    cand_lastj,
-    cand_rsv,
-    cand_dl,
-    cand_kind,
-    cand_iter,
-    cand_aslot,
-    choose_gnt,
-    choose_rsv,
-    slot_busy,
-    pf_tready,
-    slot_rel,
-    slot_rel_slot,
-    auto_admm,
-    pop,
-    lastj_issued,
-    lastj_jid,
-    pf_fault,
-    dm_valid,
-    dm_bits,
-    hpost_valid,
-    hpost_jid,
-    hpost_status,
-    epost_valid,
-    epost_jid,
-    epost_status,
-    epost_info,
-    upost_valid,
-    upost_jid,
-    upost_status,
-    dpost_valid,
-    dpost_jid,
-    dpost_status,
-    lrx_act,
-    lrx_slot,
-    lrx_sym,
-    lrx_nvec,
-    lrx_jid,
-    lrx_next_act,
-    lrx_next_slot,
-    lrx_next_sym,
-    lrx_next_nvec,
-    lrx_next_jid,
-    lrx_done,
-    lrx_status,
-    lavail,
-    dopen,
-    dopen_jid,
-    dopen_slot,
-    dopen_sym,
-    dlq_open_ok,
-    dlq_room,
-    dl_commit,
-    lskip_req,
-    lskip_cnt,
-    lskip_gnt,
-    dterm_req,
-    dterm_jid,
-    dterm_status,
-    dterm_gnt,
-    dclosed,
-    dclosed_jid,
-    dclosed_status,
-    lpop,
-    dl_lastj_issued,
-    status_rx,
-    status_jobs,
-    deficit
+    input wire clk,
+    input wire rst_n,
+
+    // CONFIGURATION
+    input wire [15:0] cfg_ul_deadline,
+    input wire [15:0] cfg_dl_lead,
+    input wire [15:0] cfg_rsv,
+    input wire [15:0] host_sym_cycles,
+    input wire ten_rst,
+    input wire ten_in_rst,
+
+    // TIME
+    input wire sym_stb,
+    input wire [IDX_W-1:0] time_idx,
+    input wire [EL_W-1:0] time_cyc,
+    input wire [SPAN*EL_W-1:0] time_elapsed,
+
+    // QUEUE HEAD
+    input wire head_valid,
+    input wire [QE_W-1:0] head_entry,
+    output wire head_pop,
+
+    // ACTIVATION
+    output wire act_req,
+    output wire act_est,
+    input wire act_gnt,
+    input wire claim_ok,
+    input wire claim_bank,
+    input wire [AW-1:0] claim_base,
+    input wire bind_ok,
+    input wire bind_bank,
+    input wire [AW-1:0] bind_base,
+    input wire [1:0] bind_kind,
+    input wire [4:0] bind_layers,
+    input wire [3:0] bind_mask,
+    input wire [1:0] bind_bundle,
+    input wire [8:0] bind_prb0,
+    input wire [8:0] bind_nprb,
+
+    // EST JOB
+    output wire est_act,
+    output wire [7:0] est_slot,
+    output wire [7:0] est_ngroups,
+    output wire [4:0] est_layers,
+    output wire [3:0] est_mask,
+    output wire [1:0] est_kind,
+    output wire est_bank,
+    output wire [AW-1:0] est_base,
+    output wire [3:0] est_jid,
+    input wire est_done,
+    input wire [3:0] est_done_jid,
+    input wire [7:0] est_done_nfloor,
+    input wire est_done_fault,
+
+    // BANK REQUESTS
+    output wire note_req,
+    output wire note_cancel,
+    output wire note_bank,
+    input wire note_gnt,
+    output wire rel_req,
+    output wire rel_bank,
+    input wire rel_gnt,
+
+    // INGRESS AND EGRESS
+    output wire rx_act,
+    output wire [7:0] rx_slot,
+    output wire [3:0] rx_sym,
+    output wire [11:0] rx_nvec,
+    output wire [3:0] rx_jid,
+    output wire rx_next_act,
+    output wire [7:0] rx_next_slot,
+    output wire [3:0] rx_next_sym,
+    output wire [11:0] rx_next_nvec,
+    output wire [3:0] rx_next_jid,
+    input wire rx_done,
+    input wire [3:0] rx_status,
+    input wire [POS_W-1:0] avail,
+    input wire [ROOM_W-1:0] egr_room,
+    output wire open,
+    output wire [3:0] open_jid,
+    output wire skip_req,
+    output wire [POS_W-1:0] skip_cnt,
+    input wire skip_gnt,
+    output wire term_req,
+    output wire [3:0] term_jid,
+    output wire [3:0] term_status,
+    input wire term_gnt,
+    input wire closed,
+    input wire [3:0] closed_jid,
+    input wire [3:0] closed_status,
+
+    // BATCH CANDIDATE
+    output wire cand_rdy,
+    output wire [3:0] cand_jid,
+    output wire [1:0] cand_mod,
+    output wire [4:0] cand_lay,
+    output wire [2:0] cand_n,
+    output wire [AW-1:0] cand_addr,
+    output wire cand_lastj,
+    output wire cand_rsv,
+    output wire cand_dl,  // the candidate is a DL batch
+    output wire [1:0] cand_kind,
+    output wire [3:0] cand_iter,
+    output wire cand_aslot,
+    input wire choose_gnt,
+    input wire choose_rsv,
+    input wire [1:0] slot_busy,
+    input wire pf_tready,
+    input wire slot_rel,
+    input wire slot_rel_slot,
+    input wire auto_admm,
+
+    // ISSUE FEEDBACK
+    input wire pop,
+    input wire lastj_issued,
+    input wire [3:0] lastj_jid,
+    input wire pf_fault,
+    input wire dm_valid,
+    input wire [10:0] dm_bits,
+
+    // COMPLETIONS
+    output wire hpost_valid,
+    output wire [3:0] hpost_jid,
+    output wire [3:0] hpost_status,
+    output wire epost_valid,
+    output wire [3:0] epost_jid,
+    output wire [3:0] epost_status,
+    output wire [7:0] epost_info,
+    output wire upost_valid,
+    output wire [3:0] upost_jid,
+    output wire [3:0] upost_status,
+    output wire dpost_valid,
+    output wire [3:0] dpost_jid,
+    output wire [3:0] dpost_status,
+
+    // DOWNLINK
+    output wire lrx_act,
+    output wire [7:0] lrx_slot,
+    output wire [3:0] lrx_sym,
+    output wire [11:0] lrx_nvec,
+    output wire [3:0] lrx_jid,
+    output wire lrx_next_act,
+    output wire [7:0] lrx_next_slot,
+    output wire [3:0] lrx_next_sym,
+    output wire [11:0] lrx_next_nvec,
+    output wire [3:0] lrx_next_jid,
+    input wire lrx_done,
+    input wire [3:0] lrx_status,
+    input wire [POS_W-1:0] lavail,
+    output wire dopen,
+    output wire [3:0] dopen_jid,
+    output wire [7:0] dopen_slot,
+    output wire [3:0] dopen_sym,
+    input wire dlq_open_ok,  // the DL FIFO has room for a new packet
+    input wire [6:0] dlq_room,
+    input wire [7:0] dl_commit,  // DL vectors chosen and not yet in the FIFO
+    output wire lskip_req,
+    output wire [POS_W-1:0] lskip_cnt,
+    input wire lskip_gnt,
+    output wire dterm_req,
+    output wire [3:0] dterm_jid,
+    output wire [3:0] dterm_status,
+    input wire dterm_gnt,
+    input wire dclosed,
+    input wire [3:0] dclosed_jid,
+    input wire [3:0] dclosed_status,
+    input wire lpop,
+    input wire dl_lastj_issued,
+
+    // STATUS
+    output wire status_rx,
+    output wire [1:0] status_jobs,
+    output reg [15:0] deficit
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -163,468 +191,129 @@ module mtr_sched_ten #(
   `include "mtr_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam AW = $clog2(8 * ANT * LAY);
-  localparam POS_W = 12;
-  localparam ROOM_W = 13;
-  localparam REC_WORDS = 3 * ANT / 8 + 1;
-  localparam SPAN_W = $clog2(SPAN);
-  localparam QE_W = 2 * IDX_W + 72;
-
-  input wire clk;
-  input wire rst_n;
-
-  // CONFIGURATION
-  input wire [15:0] cfg_ul_deadline;
-  input wire [15:0] cfg_dl_lead;
-  input wire [15:0] cfg_rsv;
-  input wire [15:0] host_sym_cycles;
-  input wire ten_rst;
-  input wire ten_in_rst;
-
-  // TIME
-  input wire sym_stb;
-  input wire [IDX_W-1:0] time_idx;
-  input wire [EL_W-1:0] time_cyc;
-  input wire [SPAN*EL_W-1:0] time_elapsed;
-
   // QUEUE HEAD
-  input wire head_valid;
-  input wire [QE_W-1:0] head_entry;
-  output wire head_pop;
-
-  // ACTIVATION
-  output wire act_req;
-  output wire act_est;
-  input wire act_gnt;
-  input wire claim_ok;
-  input wire claim_bank;
-  input wire [AW-1:0] claim_base;
-  input wire bind_ok;
-  input wire bind_bank;
-  input wire [AW-1:0] bind_base;
-  input wire [1:0] bind_kind;
-  input wire [4:0] bind_layers;
-  input wire [3:0] bind_mask;
-  input wire [1:0] bind_bundle;
-  input wire [8:0] bind_prb0;
-  input wire [8:0] bind_nprb;
-
-  // EST JOB
-  output reg est_act;
-  output reg [7:0] est_slot;
-  output reg [7:0] est_ngroups;
-  output reg [4:0] est_layers;
-  output reg [3:0] est_mask;
-  output reg [1:0] est_kind;
-  output reg est_bank;
-  output reg [AW-1:0] est_base;
-  output reg [3:0] est_jid;
-  input wire est_done;
-  input wire [3:0] est_done_jid;
-  input wire [7:0] est_done_nfloor;
-  input wire est_done_fault;
-
-  // BANK REQUESTS
-  output reg note_req;
-  output reg note_cancel;
-  output reg note_bank;
-  input wire note_gnt;
-  output wire rel_req;
-  output wire rel_bank;
-  input wire rel_gnt;
-
-  // INGRESS AND EGRESS
-  output wire rx_act;
-  output wire [7:0] rx_slot;
-  output wire [3:0] rx_sym;
-  output wire [11:0] rx_nvec;
-  output wire [3:0] rx_jid;
-  output wire rx_next_act;
-  output wire [7:0] rx_next_slot;
-  output wire [3:0] rx_next_sym;
-  output wire [11:0] rx_next_nvec;
-  output wire [3:0] rx_next_jid;
-  input wire rx_done;
-  input wire [3:0] rx_status;
-  input wire [POS_W-1:0] avail;
-  input wire [ROOM_W-1:0] egr_room;
-  output reg open;
-  output reg [3:0] open_jid;
-  output wire skip_req;
-  output wire [POS_W-1:0] skip_cnt;
-  input wire skip_gnt;
-  output wire term_req;
-  output wire [3:0] term_jid;
-  output wire [3:0] term_status;
-  input wire term_gnt;
-  input wire closed;
-  input wire [3:0] closed_jid;
-  input wire [3:0] closed_status;
-
-  // BATCH CANDIDATE
-  output wire cand_rdy;
-  output wire [3:0] cand_jid;
-  output wire [1:0] cand_mod;
-  output wire [4:0] cand_lay;
-  output wire [2:0] cand_n;
-  output wire [AW-1:0] cand_addr;
-  output wire cand_lastj;
-  output wire cand_rsv;
-  output wire cand_dl;  // the candidate is a DL batch
-  output wire [1:0] cand_kind;
-  output wire [3:0] cand_iter;
-  output wire cand_aslot;
-  input wire choose_gnt;
-  input wire choose_rsv;
-  input wire [1:0] slot_busy;
-  input wire pf_tready;
-  input wire slot_rel;
-  input wire slot_rel_slot;
-  input wire auto_admm;
-
-  // ISSUE FEEDBACK
-  input wire pop;
-  input wire lastj_issued;
-  input wire [3:0] lastj_jid;
-  input wire pf_fault;
-  input wire dm_valid;
-  input wire [10:0] dm_bits;
-
-  // COMPLETIONS
-  output reg hpost_valid;
-  output reg [3:0] hpost_jid;
-  output reg [3:0] hpost_status;
-  output reg epost_valid;
-  output reg [3:0] epost_jid;
-  output reg [3:0] epost_status;
-  output reg [7:0] epost_info;
-  output wire upost_valid;
-  output wire [3:0] upost_jid;
-  output wire [3:0] upost_status;
-  output wire dpost_valid;
-  output wire [3:0] dpost_jid;
-  output wire [3:0] dpost_status;
-
-  // DOWNLINK
-  output wire lrx_act;
-  output wire [7:0] lrx_slot;
-  output wire [3:0] lrx_sym;
-  output wire [11:0] lrx_nvec;
-  output wire [3:0] lrx_jid;
-  output wire lrx_next_act;
-  output wire [7:0] lrx_next_slot;
-  output wire [3:0] lrx_next_sym;
-  output wire [11:0] lrx_next_nvec;
-  output wire [3:0] lrx_next_jid;
-  input wire lrx_done;
-  input wire [3:0] lrx_status;
-  input wire [POS_W-1:0] lavail;
-  output reg dopen;
-  output reg [3:0] dopen_jid;
-  output reg [7:0] dopen_slot;
-  output reg [3:0] dopen_sym;
-  input wire dlq_open_ok;  // the DL FIFO has room for a new packet
-  input wire [6:0] dlq_room;
-  input wire [7:0] dl_commit;  // DL vectors chosen and not yet in the FIFO
-  output wire lskip_req;
-  output wire [POS_W-1:0] lskip_cnt;
-  input wire lskip_gnt;
-  output wire dterm_req;
-  output wire [3:0] dterm_jid;
-  output wire [3:0] dterm_status;
-  input wire dterm_gnt;
-  input wire dclosed;
-  input wire [3:0] dclosed_jid;
-  input wire [3:0] dclosed_status;
-  input wire lpop;
-  input wire dl_lastj_issued;
-
-  // STATUS
-  output wire status_rx;
-  output wire [1:0] status_jobs;
-  output reg [15:0] deficit;
-
-
-  // HEAD FIELDS
-  wire [1:0] head_type;
-  wire [3:0] head_jid;
-  wire [IDX_W-1:0] head_tsym;
-  wire [IDX_W-1:0] head_bidx;
-  wire [7:0] head_slot;
-  wire [3:0] head_sym;
-  wire [8:0] head_prb0;
-  wire [8:0] head_nprb;
-  wire [8:0] head_p1;
-  wire [3:0] head_mask;
-  wire [4:0] head_layers;
-  wire [1:0] head_kind;
-  wire [1:0] head_mod;
-  wire [3:0] head_iter;
-  wire [1:0] head_bundle;
-  wire [7:0] head_ngroups;
-
-  assign {head_type, head_jid, head_tsym, head_bidx, head_slot, head_sym, head_prb0, head_nprb, head_p1,
-          head_mask, head_layers, head_kind, head_mod, head_iter, head_bundle, head_ngroups} = head_entry;
-
-  wire in_reset = ten_rst || ten_in_rst;
-
-  // LEAD POINT AND DEADLINE TESTS
-  // Not registered, so the lead test and time_idx change in the same cycle.
-  wire lead_ok = ({1'b0, time_cyc} + {{(EL_W - 15) {1'b0}}, cfg_dl_lead}) >=
-      {{(EL_W - 15) {1'b0}}, host_sym_cycles};
-
-  function lead_passed;
-    input [IDX_W-1:0] now;
-    input [IDX_W-1:0] x;
-    input lead;
-    reg [IDX_W-1:0] diff;
-    begin
-      diff        = now - x;
-      lead_passed = !diff[IDX_W-1] || ((diff == {IDX_W{1'b1}}) && lead);
-    end
-  endfunction
-
-  function ul_late;
-    input [IDX_W-1:0] now;
-    input [IDX_W-1:0] x;
-    input [SPAN*EL_W-1:0] elapsed;
-    input [15:0] limit;
-    reg [IDX_W-1:0] diff;
-    reg [ EL_W-1:0] since;
-    begin
-      diff    = now - x;
-      since   = elapsed[x[SPAN_W-1:0]*EL_W+:EL_W];
-      ul_late = !diff[IDX_W-1] && ((diff >= SPAN) || (since > {{(EL_W - 16) {1'b0}}, limit}));
-    end
-  endfunction
-
-  // ACTIVATION PIPELINE
-  reg a1_valid;
-  reg a1_ok;
-  reg a1_bank;
-  reg [AW-1:0] a1_base;
-  reg [1:0] a1_kind;
-  reg [4:0] a1_layers;
-  reg [3:0] a1_mask;
-  reg [1:0] a1_bundle;
-  reg [8:0] a1_prb0;
-  reg [8:0] a1_nprb;
-  reg a2_valid;
-  reg [3:0] a2_status;
-  reg [8:0] a2_gdiff;
-  reg a3_valid;
-  reg [3:0] a3_status;
-  reg [AW-1:0] a3_offset;
-  reg [10:0] a3_bpv12;
-  reg [IDX_W-1:0] est_bidx;
-  reg mrel_req;
-  reg mrel_bank;
-
-  /* verilator lint_off UNUSEDSIGNAL */  // the offset fits the address
-  wire [15:0] offset_full = {7'd0, a2_gdiff} * REC_WORDS[15:0];
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [2:0] head_shift = {1'b0, head_bundle} + 3'd1;
-  wire [8:0] bank_p1 = a1_prb0 + a1_nprb - 1'b1;
-  wire match = (a1_kind == head_kind) && (a1_layers == head_layers) && (a1_mask == head_mask) &&
-      (a1_bundle == head_bundle) && (head_prb0 >= a1_prb0) && (head_p1 <= bank_p1);
-  wire [2:0] mod_half = {1'b0, head_mod} + 3'd1;  // 256-QAM needs the third bit
-  wire [10:0] mod_scale = {4'd0, mod_half, 4'd0} + {5'd0, mod_half, 3'd0};  // 24 (mod + 1)
-  wire a3_ul_ok = a3_valid && (head_type == JOB_UL) && (a3_status == ST_OK);
-  wire a3_dl_ok = a3_valid && (head_type == JOB_DL) && (a3_status == ST_OK);
-  wire a3_est_ok = a3_valid && act_est && (a3_status == ST_OK);
-  wire a3_fail = a3_valid && (a3_status != ST_OK) && !act_est;
-
-  // HEAD CONDITIONS
+  wire lead_ok;
   wire table_free;
   wire dl_table_free;
   wire ul_rel_req;
   wire ul_rel_bank;
   wire dl_rel_req;
   wire dl_rel_bank;
-  reg [1:0] settle;
-  reg head_late;
-  reg head_bind;
-  reg busy;
-  reg est_late;
-  // An active EST job holds UL jobs of its own slot and of later slots.
-  wire est_slot_hold = est_act && !(head_slot - est_slot > 8'd127);
-  reg head_seen;  // flags below were computed from this head
-  wire head_idle = head_valid && head_seen && !busy && !act_gnt && (settle == 2'd0) && !in_reset;
-  wire head_abort = head_idle && head_late;
-  wire want_est = (head_type == JOB_EST) && !est_act && !note_req;
-  wire       want_ul = (head_type == JOB_UL) && head_bind && table_free &&
-      !est_slot_hold && !note_req && (egr_room != {ROOM_W{1'b0}});
+  wire mrel_req;
+  wire mrel_bank;
+  wire alloc_ul;
+  wire alloc_dl;
+  wire [3:0] alloc_jid;
+  wire [1:0] alloc_mod;
+  wire [4:0] alloc_layers;
+  wire [1:0] alloc_kind;
+  wire [3:0] alloc_iter;
+  wire alloc_bank;
+  wire [IDX_W-1:0] alloc_tsym;
+  wire [7:0] alloc_slot;
+  wire [3:0] alloc_sym;
+  wire [8:0] alloc_prb0;
+  wire [8:0] alloc_nprb;
+  wire [8:0] alloc_p1;
+  wire [1:0] alloc_bundle;
+  wire [AW-1:0] alloc_addr;
+  wire [10:0] alloc_bpv12;
 
-  wire       want_dl = (head_type == JOB_DL) && head_bind && dl_table_free &&
-      !est_slot_hold && !note_req && dlq_open_ok;
+  mtr_sched_head #(
+      .ANT  (ANT),
+      .LAY  (LAY),
+      .IDX_W(IDX_W),
+      .EL_W (EL_W),
+      .SPAN (SPAN),
+      .AW   (AW),
+      .QE_W (QE_W)
+  ) u_head (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg_ul_deadline(cfg_ul_deadline),
+      .cfg_dl_lead    (cfg_dl_lead),
+      .host_sym_cycles(host_sym_cycles),
+      .ten_rst        (ten_rst),
+      .ten_in_rst     (ten_in_rst),
+      .time_idx       (time_idx),
+      .time_cyc       (time_cyc),
+      .time_elapsed   (time_elapsed),
+      .lead_ok        (lead_ok),
+      .head_valid     (head_valid),
+      .head_entry     (head_entry),
+      .head_pop       (head_pop),
+      .act_req        (act_req),
+      .act_est        (act_est),
+      .act_gnt        (act_gnt),
+      .claim_ok       (claim_ok),
+      .claim_bank     (claim_bank),
+      .claim_base     (claim_base),
+      .bind_ok        (bind_ok),
+      .bind_bank      (bind_bank),
+      .bind_base      (bind_base),
+      .bind_kind      (bind_kind),
+      .bind_layers    (bind_layers),
+      .bind_mask      (bind_mask),
+      .bind_bundle    (bind_bundle),
+      .bind_prb0      (bind_prb0),
+      .bind_nprb      (bind_nprb),
+      .table_free     (table_free),
+      .dl_table_free  (dl_table_free),
+      .egr_room       (egr_room),
+      .dlq_open_ok    (dlq_open_ok),
+      .est_act        (est_act),
+      .est_slot       (est_slot),
+      .est_ngroups    (est_ngroups),
+      .est_layers     (est_layers),
+      .est_mask       (est_mask),
+      .est_kind       (est_kind),
+      .est_bank       (est_bank),
+      .est_base       (est_base),
+      .est_jid        (est_jid),
+      .est_done       (est_done),
+      .est_done_jid   (est_done_jid),
+      .est_done_nfloor(est_done_nfloor),
+      .est_done_fault (est_done_fault),
+      .note_req       (note_req),
+      .note_cancel    (note_cancel),
+      .note_bank      (note_bank),
+      .note_gnt       (note_gnt),
+      .mrel_req       (mrel_req),
+      .mrel_bank      (mrel_bank),
+      .rel_gnt        (rel_gnt),
+      .hpost_valid    (hpost_valid),
+      .hpost_jid      (hpost_jid),
+      .hpost_status   (hpost_status),
+      .epost_valid    (epost_valid),
+      .epost_jid      (epost_jid),
+      .epost_status   (epost_status),
+      .epost_info     (epost_info),
+      .open           (open),
+      .open_jid       (open_jid),
+      .dopen          (dopen),
+      .dopen_jid      (dopen_jid),
+      .dopen_slot     (dopen_slot),
+      .dopen_sym      (dopen_sym),
+      .alloc_ul       (alloc_ul),
+      .alloc_dl       (alloc_dl),
+      .alloc_jid      (alloc_jid),
+      .alloc_mod      (alloc_mod),
+      .alloc_layers   (alloc_layers),
+      .alloc_kind     (alloc_kind),
+      .alloc_iter     (alloc_iter),
+      .alloc_bank     (alloc_bank),
+      .alloc_tsym     (alloc_tsym),
+      .alloc_slot     (alloc_slot),
+      .alloc_sym      (alloc_sym),
+      .alloc_prb0     (alloc_prb0),
+      .alloc_nprb     (alloc_nprb),
+      .alloc_p1       (alloc_p1),
+      .alloc_bundle   (alloc_bundle),
+      .alloc_addr     (alloc_addr),
+      .alloc_bpv12    (alloc_bpv12)
+  );
 
-  assign act_req = head_idle && !head_late && (want_est || want_ul || want_dl);
-  assign act_est = (head_type == JOB_EST);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_seen <= 1'b0;
-      head_late <= 1'b0;
-      head_bind <= 1'b0;
-      est_late  <= 1'b0;
-    end else begin
-      head_late <= (head_type == JOB_UL) ? ul_late(
-          time_idx, head_tsym, time_elapsed, cfg_ul_deadline
-      ) : (head_type == JOB_DL) ? lead_passed(
-          time_idx, head_tsym, lead_ok
-      ) : lead_passed(
-          time_idx, head_bidx, lead_ok
-      );
-      head_bind <= lead_passed(time_idx, head_bidx, lead_ok);
-      head_seen <= head_valid && !head_pop;
-      est_late <= est_act && lead_passed(time_idx, est_bidx, lead_ok);
-    end
-  end
-
-  assign head_pop = head_abort || a3_ul_ok || a3_dl_ok || a3_est_ok || a3_fail;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a1_valid  <= 1'b0;
-      a2_valid  <= 1'b0;
-      a3_valid  <= 1'b0;
-      busy      <= 1'b0;
-      settle    <= 2'd0;
-      mrel_req  <= 1'b0;
-      mrel_bank <= 1'b0;
-      a1_ok     <= 1'b0;
-      a1_bank   <= 1'b0;
-    end else begin
-      a1_valid <= act_gnt && !in_reset;
-      a2_valid <= a1_valid && !in_reset;
-      a3_valid <= a2_valid && !in_reset;
-      if (act_gnt) begin
-        busy    <= 1'b1;
-        a1_ok   <= act_est ? claim_ok : bind_ok;
-        a1_bank <= act_est ? claim_bank : bind_bank;
-      end else if (a3_valid || in_reset) begin
-        busy <= 1'b0;
-      end
-      if (head_pop) begin
-        settle <= 2'd2;
-      end else if (settle != 2'd0) begin
-        settle <= settle - 1'b1;
-      end
-      // A bank granted to an activation that a soft reset cut short is handed back.
-      if (a3_fail && (a3_status == ST_MALFORMED)) begin
-        mrel_req  <= 1'b1;
-        mrel_bank <= a1_bank;
-      end else if (in_reset && busy && a1_ok && !act_est && (a1_valid || a2_valid || a3_valid)) begin
-        mrel_req  <= 1'b1;
-        mrel_bank <= a1_bank;
-      end else if (rel_gnt && mrel_req) begin
-        mrel_req <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (act_gnt) begin
-      a1_base   <= act_est ? claim_base : bind_base;
-      a1_kind   <= bind_kind;
-      a1_layers <= bind_layers;
-      a1_mask   <= bind_mask;
-      a1_bundle <= bind_bundle;
-      a1_prb0   <= bind_prb0;
-      a1_nprb   <= bind_nprb;
-    end
-    a2_status <= !a1_ok ? ST_NOT_READY : (act_est || match) ? ST_OK : ST_MALFORMED;
-    a2_gdiff  <= (head_prb0 >> head_shift) - (a1_prb0 >> head_shift);
-    a3_status <= a2_status;
-    a3_offset <= offset_full[AW-1:0];
-    a3_bpv12  <= {6'd0, head_layers} * mod_scale;
-  end
-
-  // EST JOB
-  wire est_end = est_act && est_done && (est_done_jid == est_jid) && !in_reset;
-  wire est_abort = est_act && est_late && !est_end && !in_reset;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      est_act     <= 1'b0;
-      note_req    <= 1'b0;
-      note_cancel <= 1'b0;
-      note_bank   <= 1'b0;
-      epost_valid <= 1'b0;
-    end else begin
-      epost_valid <= est_end || est_abort;
-      if (a3_est_ok) begin
-        est_act <= 1'b1;
-      end else if (est_end || est_abort || in_reset) begin
-        est_act <= 1'b0;
-      end
-      if (est_end) begin
-        note_req    <= 1'b1;
-        note_cancel <= est_done_fault;
-        note_bank   <= est_bank;
-      end else if (est_abort || (ten_rst && est_act)) begin
-        note_req    <= 1'b1;
-        note_cancel <= 1'b1;
-        note_bank   <= est_bank;
-      end else if (ten_rst && busy && a1_ok && act_est && (a1_valid || a2_valid || a3_valid)) begin
-        note_req    <= 1'b1;
-        note_cancel <= 1'b1;
-        note_bank   <= a1_bank;
-      end else if (note_gnt) begin
-        note_req <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (a3_est_ok) begin
-      est_slot    <= head_slot;
-      est_ngroups <= head_ngroups;
-      est_layers  <= head_layers;
-      est_mask    <= head_mask;
-      est_kind    <= head_kind;
-      est_bank    <= a1_bank;
-      est_base    <= a1_base;
-      est_jid     <= head_jid;
-      est_bidx    <= head_bidx;
-    end
-    epost_jid    <= est_jid;
-    epost_status <= est_abort ? ST_DEADLINE : est_done_fault ? ST_PARTITION : ST_OK;
-    epost_info   <= est_abort ? 8'd0 : est_done_nfloor;
-  end
-
-  // HEAD COMPLETIONS
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hpost_valid <= 1'b0;
-    end else begin
-      hpost_valid <= head_abort || a3_fail;
-    end
-  end
-
-  always @(posedge clk) begin
-    hpost_jid    <= head_jid;
-    hpost_status <= head_abort ? ST_DEADLINE : a3_status;
-  end
-
-  // UL JOB SLOTS
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open  <= 1'b0;
-      dopen <= 1'b0;
-    end else begin
-      open  <= a3_ul_ok;
-      dopen <= a3_dl_ok;
-    end
-  end
-
-  always @(posedge clk) begin
-    open_jid   <= head_jid;
-    dopen_jid  <= head_jid;
-    dopen_slot <= head_slot;
-    dopen_sym  <= head_sym;
-  end
-
+  // BANK RELEASE AND STATUS
   assign rel_req   = mrel_req || ul_rel_req || dl_rel_req;
   assign rel_bank  = mrel_req ? mrel_bank : ul_rel_req ? ul_rel_bank : dl_rel_bank;
   assign status_rx = rx_act;
@@ -750,22 +439,22 @@ module mtr_sched_ten #(
       .lead_ok        (lead_ok),
       .time_idx       (time_idx),
       .time_elapsed   (time_elapsed),
-      .alloc          (a3_ul_ok),
-      .alloc_jid      (head_jid),
-      .alloc_mod      (head_mod),
-      .alloc_layers   (head_layers),
-      .alloc_kind     (head_kind),
-      .alloc_iter     (head_iter),
-      .alloc_bank     (a1_bank),
-      .alloc_tsym     (head_tsym),
-      .alloc_slot     (head_slot),
-      .alloc_sym      (head_sym),
-      .alloc_prb0     (head_prb0),
-      .alloc_nprb     (head_nprb),
-      .alloc_p1       (head_p1),
-      .alloc_bundle   (head_bundle),
-      .alloc_addr     (a1_base + a3_offset),
-      .alloc_bpv12    (a3_bpv12),
+      .alloc          (alloc_ul),
+      .alloc_jid      (alloc_jid),
+      .alloc_mod      (alloc_mod),
+      .alloc_layers   (alloc_layers),
+      .alloc_kind     (alloc_kind),
+      .alloc_iter     (alloc_iter),
+      .alloc_bank     (alloc_bank),
+      .alloc_tsym     (alloc_tsym),
+      .alloc_slot     (alloc_slot),
+      .alloc_sym      (alloc_sym),
+      .alloc_prb0     (alloc_prb0),
+      .alloc_nprb     (alloc_nprb),
+      .alloc_p1       (alloc_p1),
+      .alloc_bundle   (alloc_bundle),
+      .alloc_addr     (alloc_addr),
+      .alloc_bpv12    (alloc_bpv12),
       .table_free     (table_free),
       .rel_req        (ul_rel_req),
       .rel_bank       (ul_rel_bank),
@@ -841,21 +530,21 @@ module mtr_sched_ten #(
       .lead_ok        (lead_ok),
       .time_idx       (time_idx),
       .time_elapsed   (time_elapsed),
-      .alloc          (a3_dl_ok),
-      .alloc_jid      (head_jid),
-      .alloc_mod      (head_mod),
-      .alloc_layers   (head_layers),
-      .alloc_kind     (head_kind),
-      .alloc_iter     (head_iter),
-      .alloc_bank     (a1_bank),
-      .alloc_tsym     (head_tsym),
-      .alloc_slot     (head_slot),
-      .alloc_sym      (head_sym),
-      .alloc_prb0     (head_prb0),
-      .alloc_nprb     (head_nprb),
-      .alloc_p1       (head_p1),
-      .alloc_bundle   (head_bundle),
-      .alloc_addr     (a1_base + a3_offset),
+      .alloc          (alloc_dl),
+      .alloc_jid      (alloc_jid),
+      .alloc_mod      (alloc_mod),
+      .alloc_layers   (alloc_layers),
+      .alloc_kind     (alloc_kind),
+      .alloc_iter     (alloc_iter),
+      .alloc_bank     (alloc_bank),
+      .alloc_tsym     (alloc_tsym),
+      .alloc_slot     (alloc_slot),
+      .alloc_sym      (alloc_sym),
+      .alloc_prb0     (alloc_prb0),
+      .alloc_nprb     (alloc_nprb),
+      .alloc_p1       (alloc_p1),
+      .alloc_bundle   (alloc_bundle),
+      .alloc_addr     (alloc_addr),
       .alloc_bpv12    (11'd0),
       .table_free     (dl_table_free),
       .rel_req        (dl_rel_req),
