@@ -594,7 +594,8 @@ Status word
    * - [13:12]
      - active UL jobs
    * - [14]
-     - soft reset in progress
+     - soft reset in progress (``csr_ten_rst`` or ``csr_ten_in_rst`` in the
+       cycle before)
    * - [31:16]
      - deficit counter
 

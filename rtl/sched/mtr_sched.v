@@ -501,6 +501,15 @@ module mtr_sched #(
   wire [TEN*5-1:0] cq_pending;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TEN-1:0] gate = csr_ten_rst | csr_ten_in_rst;
+  reg [TEN-1:0] gate_q;  // status copy, keeps the reset ports off the status word
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_q <= {TEN{1'b0}};
+    end else begin
+      gate_q <= gate;
+    end
+  end
 
   // DEMAPPER OUTPUT BITS
   reg dm_valid;
@@ -834,7 +843,7 @@ module mtr_sched #(
       assign sch_csr_status[t*32+:32] = {
         deficit[t*16+:16],
         1'b0,
-        gate[t],
+        gate_q[t],
         status_jobs[t*2+:2],
         status_rx[t],
         sch_gr_est_act[t],
