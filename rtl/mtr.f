@@ -53,6 +53,7 @@ rtl/sched/mtr_sched_issue.v
 rtl/sched/mtr_sched_rr.v
 rtl/sched/mtr_sched_ten.v
 rtl/sched/mtr_sched_head.v
+rtl/sched/mtr_sched_jobs.v
 rtl/sched/mtr_sched_time.v
 rtl/sched/mtr_sched_ul.v
 rtl/sched/mtr_sched_req.v

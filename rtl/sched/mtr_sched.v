@@ -186,7 +186,6 @@ module mtr_sched #(
   localparam ROOM_W = EGR_AW + 1;
   localparam LPOS_W = LING_AW + 1;
   localparam QE_W = 96;
-  localparam JOB_W = QE_W - 6;
 
   // CLOCK, RESET AND STROBES
   input wire clk;
@@ -373,87 +372,6 @@ module mtr_sched #(
   input wire [3:0] io_sch_dclosed_status;
   input wire [DLQ_AW:0] io_sch_dlq_room;
 
-  // TIME
-  wire [7:0] time_slot;
-  wire [3:0] time_sym;
-  wire [IDX_W-1:0] time_idx;
-  wire [EL_W-1:0] time_cyc;
-  wire [SPAN*EL_W-1:0] time_elapsed;
-
-  mtr_sched_time #(
-      .IDX_W(IDX_W),
-      .EL_W (EL_W),
-      .SPAN (SPAN)
-  ) u_time (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .sym_stb     (sym_stb),
-      .slot_stb    (slot_stb),
-      .time_slot   (time_slot),
-      .time_sym    (time_sym),
-      .time_idx    (time_idx),
-      .time_cyc    (time_cyc),
-      .time_elapsed(time_elapsed)
-  );
-
-  // ADMISSION
-  wire [TEN*5-1:0] queue_count;
-  wire [TEN*5-1:0] cq_alloc_count;
-  wire commit_valid;
-  wire [TEN_W-1:0] commit_tenant;
-  wire [1:0] commit_type;
-  wire [7:0] commit_tag;
-  wire [JOB_W-1:0] commit_job;
-  wire push_ev_valid;
-  wire [TEN_W-1:0] push_ev_tenant;
-  wire [3:0] push_ev_code;
-  wire [7:0] push_ev_tag;
-  wire [15:0] push_ev_info;
-
-  mtr_sched_admit #(
-      .ANT  (ANT),
-      .LAY  (LAY),
-      .TEN  (TEN),
-      .IDX_W(IDX_W)
-  ) u_admit (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .push_valid         (csr_sch_push_valid),
-      .push_tenant        (csr_sch_push_tenant),
-      .push_desc          (csr_sch_push_desc),
-      .push_done          (sch_csr_push_done),
-      .push_err           (sch_csr_push_err),
-      .csr_ten_en         (csr_ten_en),
-      .csr_ten_rst        (csr_ten_rst),
-      .csr_ten_in_rst     (csr_ten_in_rst),
-      .csr_host_rsv       (csr_host_rsv),
-      .csr_host_fbud      (csr_host_fbud),
-      .csr_host_cmem_base (csr_host_cmem_base),
-      .csr_host_cmem_limit(csr_host_cmem_limit),
-      .csr_cfg_nprb       (csr_cfg_nprb),
-      .csr_cfg_bundle     (csr_cfg_bundle),
-      .csr_cfg_kinds      (csr_cfg_kinds),
-      .csr_cfg_admm_budget(csr_cfg_admm_budget),
-      .csr_cfg_dl_lead    (csr_cfg_dl_lead),
-      .csr_host_sym_cycles(csr_host_sym_cycles),
-      .sym_stb            (sym_stb),
-      .time_slot          (time_slot),
-      .time_sym           (time_sym),
-      .time_idx           (time_idx),
-      .queue_count        (queue_count),
-      .cq_count           (cq_alloc_count),
-      .commit_valid       (commit_valid),
-      .commit_tenant      (commit_tenant),
-      .commit_type        (commit_type),
-      .commit_tag         (commit_tag),
-      .commit_job         (commit_job),
-      .ev_valid           (push_ev_valid),
-      .ev_tenant          (push_ev_tenant),
-      .ev_code            (push_ev_code),
-      .ev_tag             (push_ev_tag),
-      .ev_info            (push_ev_info)
-  );
-
   // SHARED REQUEST BUSES
   wire [TEN-1:0] act_req;
   wire [TEN-1:0] act_est;
@@ -484,7 +402,6 @@ module mtr_sched #(
   wire [TEN*4-1:0] cand_iter;
   wire [TEN-1:0] cand_aslot;
   wire [TEN-1:0] cand_dl;
-  wire [TEN-1:0] cand_raw;
   wire [7:0] dl_commit;
   wire [TEN-1:0] choose_gnt;
   wire choose_rsv;
@@ -492,45 +409,13 @@ module mtr_sched #(
   wire [TEN-1:0] slot_rel_slot;
   wire [TEN-1:0] auto_admm;
   wire [TEN-1:0] pf_fault_ten;
-  wire [TEN-1:0] cq_ev_req;
-  wire [TEN*4-1:0] cq_ev_code;
-  wire [TEN*8-1:0] cq_ev_tag;
-  wire [TEN*6-1:0] cq_ev_info;
-  wire [TEN-1:0] cq_ev_gnt;
   /* verilator lint_off UNUSEDSIGNAL */  // observed by the bound checker
+  wire [TEN*5-1:0] queue_count;
+  wire [TEN*5-1:0] cq_alloc_count;
   wire [TEN*5-1:0] cq_pending;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TEN-1:0] gate = csr_ten_rst | csr_ten_in_rst;
-  reg [TEN-1:0] gate_q;  // status copy, keeps the reset ports off the status word
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      gate_q <= {TEN{1'b0}};
-    end else begin
-      gate_q <= gate;
-    end
-  end
-
-  // DEMAPPER OUTPUT BITS
-  reg dm_valid;
-  reg [TEN_W-1:0] dm_ten;
-  reg [10:0] dm_bits;
-  wire [4:0] dm_lay = dm_io_meta[OPM_LAY_LSB+:5];
-  wire [1:0] dm_mod = dm_io_meta[OPM_MOD_LSB+:2];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      dm_valid <= 1'b0;
-    end else begin
-      dm_valid <= dm_io_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    dm_ten  <= dm_io_meta[OPM_TEN_LSB+:TEN_W];
-    dm_bits <= {6'd0, dm_lay} * {6'd0, {1'b0, dm_mod} + 3'd1, 1'b0};
-  end
-
+  wire [QE_W*TEN-1:0] head_data;
   // ISSUE
   mtr_sched_issue #(
       .ANT(ANT),
@@ -583,321 +468,186 @@ module mtr_sched #(
       .dl_commit           (dl_commit)
   );
 
-  // DL FIFO ROOM
-  // A packet opens only with room to spare for the opens of every tenant still in flight.
-  wire dlq_open_ok = ({1'b0, io_sch_dlq_room} > TEN[DLQ_AW+1:0]);
-  assign cand_rdy = cand_raw;
-
-  // PER-TENANT QUEUES AND JOBS
-  wire [QE_W*TEN-1:0] head_data;
-  wire [TEN-1:0] head_valid;
-  wire [TEN-1:0] head_pop;
-  /* verilator lint_off UNUSEDSIGNAL */  // LAY_W bits leave the unit
-  wire [TEN*5-1:0] est_layers_full;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [TEN-1:0] status_rx;
-  wire [TEN*2-1:0] status_jobs;
-  wire [TEN*16-1:0] deficit;
-  wire [TEN*4-1:0] alloc_jid;
-  wire [TEN*4-1:0] hpost_jid;
-  wire [TEN*4-1:0] hpost_status;
-  wire [TEN-1:0] hpost_valid;
-  wire [TEN*4-1:0] epost_jid;
-  wire [TEN*4-1:0] epost_status;
-  wire [TEN*8-1:0] epost_info;
-  wire [TEN-1:0] epost_valid;
-  wire [TEN*4-1:0] upost_jid;
-  wire [TEN*4-1:0] upost_status;
-  wire [TEN-1:0] upost_valid;
-  wire [TEN*4-1:0] dpost_jid;
-  wire [TEN*4-1:0] dpost_status;
-  wire [TEN-1:0] dpost_valid;
-  wire [TEN-1:0] lskip_req;
-  wire [TEN*POS_W-1:0] lskip_cnt;
-  wire [TEN-1:0] lskip_gnt;
-  wire [TEN-1:0] dterm_req;
-  wire [TEN*4-1:0] dterm_jid;
-  wire [TEN*4-1:0] dterm_status;
-  wire [TEN-1:0] dterm_gnt;
-  wire [TEN-1:0] admit_pulse;
-
-  genvar t;
-  generate
-    for (t = 0; t < TEN; t = t + 1) begin : g_ten
-      wire [QE_W-1:0] entry_in = {commit_type, alloc_jid[t*4+:4], commit_job};
-      wire in_valid_unused;
-      wire push = commit_valid && (commit_tenant == t);
-
-      assign admit_pulse[t] = push;
-
-      mtr_fifo #(
-          .WIDTH(QE_W),
-          .DEPTH(DESCQ_DEPTH)
-      ) u_queue (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .clear    (csr_ten_rst[t]),
-          .in_valid (push),
-          .in_ready (in_valid_unused),
-          .in_data  (entry_in),
-          .out_valid(head_valid[t]),
-          .out_ready(head_pop[t]),
-          .out_data (head_data[t*QE_W+:QE_W]),
-          .count    (queue_count[t*5+:5])
-      );
-
-      mtr_sched_cq u_cq (
-          .clk          (clk),
-          .rst_n        (rst_n),
-          .ten_rst      (csr_ten_rst[t]),
-          .alloc        (push),
-          .alloc_tag    (commit_tag),
-          .alloc_type   (commit_type),
-          .alloc_jid    (alloc_jid[t*4+:4]),
-          .alloc_count  (cq_alloc_count[t*5+:5]),
-          .post_a_valid (hpost_valid[t]),
-          .post_a_jid   (hpost_jid[t*4+:4]),
-          .post_a_status(hpost_status[t*4+:4]),
-          .post_b_valid (epost_valid[t]),
-          .post_b_jid   (epost_jid[t*4+:4]),
-          .post_b_status(epost_status[t*4+:4]),
-          .post_b_info  (epost_info[t*8+:8]),
-          .post_c_valid (upost_valid[t]),
-          .post_c_jid   (upost_jid[t*4+:4]),
-          .post_c_status(upost_status[t*4+:4]),
-          .post_d_valid (dpost_valid[t]),
-          .post_d_jid   (dpost_jid[t*4+:4]),
-          .post_d_status(dpost_status[t*4+:4]),
-          .pop          (csr_sch_cq_pop[t]),
-          .head         (sch_csr_cq_head[t*32+:32]),
-          .count        (sch_csr_cq_count[t*5+:5]),
-          .ev_req       (cq_ev_req[t]),
-          .ev_code      (cq_ev_code[t*4+:4]),
-          .ev_tag       (cq_ev_tag[t*8+:8]),
-          .ev_info      (cq_ev_info[t*6+:6]),
-          .ev_gnt       (cq_ev_gnt[t]),
-          .cnt_done     (sch_csr_cnt_done[t]),
-          .cnt_abort    (sch_csr_cnt_abort[t]),
-          .pending      (cq_pending[t*5+:5])
-      );
-
-      mtr_sched_ten #(
-          .ANT  (ANT),
-          .LAY  (LAY),
-          .IDX_W(IDX_W),
-          .EL_W (EL_W),
-          .SPAN (SPAN)
-      ) u_ten (
-          .clk(clk),
-          .rst_n(rst_n),
-          .cfg_ul_deadline(csr_cfg_ul_deadline[t*16+:16]),
-          .cfg_dl_lead(csr_cfg_dl_lead[t*16+:16]),
-          .cfg_rsv(csr_host_rsv[t*16+:16]),
-          .host_sym_cycles(csr_host_sym_cycles),
-          .ten_rst(csr_ten_rst[t]),
-          .ten_in_rst(csr_ten_in_rst[t]),
-          .sym_stb(sym_stb),
-          .time_idx(time_idx),
-          .time_cyc(time_cyc),
-          .time_elapsed(time_elapsed),
-          .head_valid(head_valid[t]),
-          .head_entry(head_data[t*QE_W+:QE_W]),
-          .head_pop(head_pop[t]),
-          .act_req(act_req[t]),
-          .act_est(act_est[t]),
-          .act_gnt(act_gnt[t]),
-          .claim_ok(cm_sch_claim_ok),
-          .claim_bank(cm_sch_claim_bank),
-          .claim_base(cm_sch_claim_base),
-          .bind_ok(cm_sch_bind_ok),
-          .bind_bank(cm_sch_bind_bank),
-          .bind_base(cm_sch_bind_base),
-          .bind_kind(cm_sch_bind_kind),
-          .bind_layers({{(5 - LAY_W) {1'b0}}, cm_sch_bind_layers}),
-          .bind_mask(cm_sch_bind_mask),
-          .bind_bundle(cm_sch_bind_bundle),
-          .bind_prb0(cm_sch_bind_prb0),
-          .bind_nprb(cm_sch_bind_nprb),
-          .est_act(sch_gr_est_act[t]),
-          .est_slot(sch_gr_est_slot[t*8+:8]),
-          .est_ngroups(sch_gr_est_ngroups[t*8+:8]),
-          .est_layers(est_layers_full[t*5+:5]),
-          .est_mask(sch_gr_est_mask[t*4+:4]),
-          .est_kind(sch_gr_est_kind[t*2+:2]),
-          .est_bank(sch_gr_est_bank[t]),
-          .est_base(sch_gr_est_base[t*CMEM_AW+:CMEM_AW]),
-          .est_jid(sch_gr_est_jid[t*4+:4]),
-          .est_done(flt_sch_est_done && (flt_sch_est_tenant == t)),
-          .est_done_jid(flt_sch_est_jid),
-          .est_done_nfloor(flt_sch_est_nfloor),
-          .est_done_fault(flt_sch_est_fault),
-          .note_req(note_req[t]),
-          .note_cancel(note_cancel[t]),
-          .note_bank(note_bank[t]),
-          .note_gnt(note_gnt[t]),
-          .rel_req(rel_req[t]),
-          .rel_bank(rel_bank[t]),
-          .rel_gnt(rel_gnt[t]),
-          .rx_act(sch_io_rx_act[t]),
-          .rx_slot(sch_io_rx_slot[t*8+:8]),
-          .rx_sym(sch_io_rx_sym[t*4+:4]),
-          .rx_nvec(sch_io_rx_nvec[t*12+:12]),
-          .rx_jid(sch_io_rx_jid[t*4+:4]),
-          .rx_next_act(sch_io_rx_next_act[t]),
-          .rx_next_slot(sch_io_rx_next_slot[t*8+:8]),
-          .rx_next_sym(sch_io_rx_next_sym[t*4+:4]),
-          .rx_next_nvec(sch_io_rx_next_nvec[t*12+:12]),
-          .rx_next_jid(sch_io_rx_next_jid[t*4+:4]),
-          .rx_done(io_sch_rx_done[t]),
-          .rx_status(io_sch_rx_status[t*4+:4]),
-          .avail(io_sch_avail[t*POS_W+:POS_W]),
-          .egr_room(io_sch_egr_room[t*ROOM_W+:ROOM_W]),
-          .open(sch_io_open[t]),
-          .open_jid(sch_io_open_jid[t*4+:4]),
-          .skip_req(skip_req[t]),
-          .skip_cnt(skip_cnt[t*POS_W+:POS_W]),
-          .skip_gnt(skip_gnt[t]),
-          .term_req(term_req[t]),
-          .term_jid(term_jid[t*4+:4]),
-          .term_status(term_status[t*4+:4]),
-          .term_gnt(term_gnt[t]),
-          .closed(io_sch_closed_valid && (io_sch_closed_tenant == t)),
-          .closed_jid(io_sch_closed_jid),
-          .closed_status(io_sch_closed_status),
-          .cand_rdy(cand_raw[t]),
-          .cand_dl(cand_dl[t]),
-          .cand_jid(cand_jid[t*4+:4]),
-          .cand_mod(cand_mod[t*2+:2]),
-          .cand_lay(cand_lay[t*5+:5]),
-          .cand_n(cand_n[t*3+:3]),
-          .cand_addr(cand_addr[t*CMEM_AW+:CMEM_AW]),
-          .cand_lastj(cand_lastj[t]),
-          .cand_rsv(cand_rsv[t]),
-          .cand_kind(cand_kind[t*2+:2]),
-          .cand_iter(cand_iter[t*4+:4]),
-          .cand_aslot(cand_aslot[t]),
-          .choose_gnt(choose_gnt[t]),
-          .choose_rsv(choose_rsv),
-          .slot_busy(adm_sch_slot_busy[t*ASLOTS+:2]),
-          .pf_tready(ap_sch_pf_tready),
-          .slot_rel(slot_rel[t]),
-          .slot_rel_slot(slot_rel_slot[t]),
-          .auto_admm(auto_admm[t]),
-          .pop(sch_io_rd_valid && (sch_io_rd_tenant == t)),
-          .lastj_issued(sch_io_rd_valid && sch_ap_op_meta[OPM_LASTJ_BIT] && (sch_io_rd_tenant == t)),
-          .dl_lastj_issued(sch_io_lrd_valid && sch_ap_op_meta[OPM_LASTJ_BIT] && (sch_io_lrd_tenant == t)),
-          .lpop(sch_io_lrd_valid && (sch_io_lrd_tenant == t)),
-          .lastj_jid(sch_ap_op_meta[OPM_JID_LSB+:4]),
-          .pf_fault(pf_fault_ten[t]),
-          .dm_valid(dm_valid && (dm_ten == t)),
-          .dm_bits(dm_bits),
-          .hpost_valid(hpost_valid[t]),
-          .hpost_jid(hpost_jid[t*4+:4]),
-          .hpost_status(hpost_status[t*4+:4]),
-          .epost_valid(epost_valid[t]),
-          .epost_jid(epost_jid[t*4+:4]),
-          .epost_status(epost_status[t*4+:4]),
-          .epost_info(epost_info[t*8+:8]),
-          .upost_valid(upost_valid[t]),
-          .upost_jid(upost_jid[t*4+:4]),
-          .upost_status(upost_status[t*4+:4]),
-          .dpost_valid(dpost_valid[t]),
-          .dpost_jid(dpost_jid[t*4+:4]),
-          .dpost_status(dpost_status[t*4+:4]),
-          .lrx_act(sch_io_lrx_act[t]),
-          .lrx_slot(sch_io_lrx_slot[t*8+:8]),
-          .lrx_sym(sch_io_lrx_sym[t*4+:4]),
-          .lrx_nvec(sch_io_lrx_nvec[t*12+:12]),
-          .lrx_jid(sch_io_lrx_jid[t*4+:4]),
-          .lrx_next_act(sch_io_lrx_next_act[t]),
-          .lrx_next_slot(sch_io_lrx_next_slot[t*8+:8]),
-          .lrx_next_sym(sch_io_lrx_next_sym[t*4+:4]),
-          .lrx_next_nvec(sch_io_lrx_next_nvec[t*12+:12]),
-          .lrx_next_jid(sch_io_lrx_next_jid[t*4+:4]),
-          .lrx_done(io_sch_lrx_done[t]),
-          .lrx_status(io_sch_lrx_status[t*4+:4]),
-          .lavail({{(POS_W - LPOS_W) {1'b0}}, io_sch_lavail[t*LPOS_W+:LPOS_W]}),
-          .dopen(sch_io_dopen[t]),
-          .dopen_jid(sch_io_dopen_jid[t*4+:4]),
-          .dopen_slot(sch_io_dopen_slot[t*8+:8]),
-          .dopen_sym(sch_io_dopen_sym[t*4+:4]),
-          .dlq_open_ok(dlq_open_ok),
-          .dlq_room(io_sch_dlq_room),
-          .dl_commit(dl_commit),
-          .lskip_req(lskip_req[t]),
-          .lskip_cnt(lskip_cnt[t*POS_W+:POS_W]),
-          .lskip_gnt(lskip_gnt[t]),
-          .dterm_req(dterm_req[t]),
-          .dterm_jid(dterm_jid[t*4+:4]),
-          .dterm_status(dterm_status[t*4+:4]),
-          .dterm_gnt(dterm_gnt[t]),
-          .dclosed(io_sch_dclosed_valid && (io_sch_dclosed_tenant == t)),
-          .dclosed_jid(io_sch_dclosed_jid),
-          .dclosed_status(io_sch_dclosed_status),
-          .status_rx(status_rx[t]),
-          .status_jobs(status_jobs[t*2+:2]),
-          .deficit(deficit[t*16+:16])
-      );
-
-      assign sch_gr_est_layers[t*LAY_W+:LAY_W] = est_layers_full[t*5+:LAY_W];
-      assign sch_csr_status[t*32+:32] = {
-        deficit[t*16+:16],
-        1'b0,
-        gate_q[t],
-        status_jobs[t*2+:2],
-        status_rx[t],
-        sch_gr_est_act[t],
-        cq_alloc_count[t*5+:5],
-        queue_count[t*5+:5]
-      };
-    end
-  endgenerate
-
-  assign sch_csr_cnt_admit = admit_pulse;
-
-  // DL SKIPS AND TERMS
-  mtr_sched_rr #(
-      .N(TEN)
-  ) u_lskip_rr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (lskip_req),
-      .advance(1'b1),
-      .gnt    (lskip_gnt)
+  // ADMISSION, QUEUES AND JOBS
+  mtr_sched_jobs #(
+      .ANT    (ANT),
+      .LAY    (LAY),
+      .TEN    (TEN),
+      .IDX_W  (IDX_W),
+      .EL_W   (EL_W),
+      .SPAN   (SPAN),
+      .QE_W   (QE_W),
+      .POS_W  (POS_W),
+      .LPOS_W (LPOS_W),
+      .ROOM_W (ROOM_W),
+      .ID_W   (TEN_W),
+      .AW     (CMEM_AW),
+      .LAYER_W(LAY_W),
+      .META_W (OPM_W),
+      .DLQ_W  (DLQ_AW + 1),
+      .SLOT_N (ASLOTS)
+  ) u_jobs (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .sym_stb              (sym_stb),
+      .slot_stb             (slot_stb),
+      .csr_ten_en           (csr_ten_en),
+      .csr_ten_rst          (csr_ten_rst),
+      .csr_ten_in_rst       (csr_ten_in_rst),
+      .csr_host_rsv         (csr_host_rsv),
+      .csr_host_sym_cycles  (csr_host_sym_cycles),
+      .csr_cfg_ul_deadline  (csr_cfg_ul_deadline),
+      .csr_cfg_dl_lead      (csr_cfg_dl_lead),
+      .csr_host_fbud        (csr_host_fbud),
+      .csr_host_cmem_base   (csr_host_cmem_base),
+      .csr_host_cmem_limit  (csr_host_cmem_limit),
+      .csr_cfg_nprb         (csr_cfg_nprb),
+      .csr_cfg_bundle       (csr_cfg_bundle),
+      .csr_cfg_kinds        (csr_cfg_kinds),
+      .csr_cfg_admm_budget  (csr_cfg_admm_budget),
+      .csr_sch_push_valid   (csr_sch_push_valid),
+      .csr_sch_push_tenant  (csr_sch_push_tenant),
+      .csr_sch_push_desc    (csr_sch_push_desc),
+      .sch_csr_push_done    (sch_csr_push_done),
+      .sch_csr_push_err     (sch_csr_push_err),
+      .queue_count          (queue_count),
+      .cq_alloc_count       (cq_alloc_count),
+      .cq_pending           (cq_pending),
+      .csr_sch_cq_pop       (csr_sch_cq_pop),
+      .sch_csr_cq_head      (sch_csr_cq_head),
+      .sch_csr_cq_count     (sch_csr_cq_count),
+      .sch_csr_cnt_admit    (sch_csr_cnt_admit),
+      .sch_csr_cnt_done     (sch_csr_cnt_done),
+      .sch_csr_cnt_abort    (sch_csr_cnt_abort),
+      .sch_csr_status       (sch_csr_status),
+      .sch_csr_ev_valid     (sch_csr_ev_valid),
+      .sch_csr_ev_tenant    (sch_csr_ev_tenant),
+      .sch_csr_ev_src       (sch_csr_ev_src),
+      .sch_csr_ev_code      (sch_csr_ev_code),
+      .sch_csr_ev_tag       (sch_csr_ev_tag),
+      .sch_csr_ev_info      (sch_csr_ev_info),
+      .head_data            (head_data),
+      .act_req              (act_req),
+      .act_est              (act_est),
+      .act_gnt              (act_gnt),
+      .note_req             (note_req),
+      .note_cancel          (note_cancel),
+      .note_bank            (note_bank),
+      .note_gnt             (note_gnt),
+      .rel_req              (rel_req),
+      .rel_bank             (rel_bank),
+      .rel_gnt              (rel_gnt),
+      .skip_req             (skip_req),
+      .skip_cnt             (skip_cnt),
+      .skip_gnt             (skip_gnt),
+      .term_req             (term_req),
+      .term_jid             (term_jid),
+      .term_status          (term_status),
+      .term_gnt             (term_gnt),
+      .sch_gr_est_act       (sch_gr_est_act),
+      .sch_gr_est_slot      (sch_gr_est_slot),
+      .sch_gr_est_ngroups   (sch_gr_est_ngroups),
+      .sch_gr_est_layers    (sch_gr_est_layers),
+      .sch_gr_est_mask      (sch_gr_est_mask),
+      .sch_gr_est_kind      (sch_gr_est_kind),
+      .sch_gr_est_bank      (sch_gr_est_bank),
+      .sch_gr_est_base      (sch_gr_est_base),
+      .sch_gr_est_jid       (sch_gr_est_jid),
+      .flt_sch_est_done     (flt_sch_est_done),
+      .flt_sch_est_tenant   (flt_sch_est_tenant),
+      .flt_sch_est_jid      (flt_sch_est_jid),
+      .flt_sch_est_nfloor   (flt_sch_est_nfloor),
+      .flt_sch_est_fault    (flt_sch_est_fault),
+      .cm_sch_claim_ok      (cm_sch_claim_ok),
+      .cm_sch_claim_bank    (cm_sch_claim_bank),
+      .cm_sch_claim_base    (cm_sch_claim_base),
+      .cm_sch_bind_ok       (cm_sch_bind_ok),
+      .cm_sch_bind_bank     (cm_sch_bind_bank),
+      .cm_sch_bind_base     (cm_sch_bind_base),
+      .cm_sch_bind_kind     (cm_sch_bind_kind),
+      .cm_sch_bind_layers   (cm_sch_bind_layers),
+      .cm_sch_bind_mask     (cm_sch_bind_mask),
+      .cm_sch_bind_bundle   (cm_sch_bind_bundle),
+      .cm_sch_bind_prb0     (cm_sch_bind_prb0),
+      .cm_sch_bind_nprb     (cm_sch_bind_nprb),
+      .sch_io_rx_act        (sch_io_rx_act),
+      .sch_io_rx_slot       (sch_io_rx_slot),
+      .sch_io_rx_sym        (sch_io_rx_sym),
+      .sch_io_rx_nvec       (sch_io_rx_nvec),
+      .sch_io_rx_jid        (sch_io_rx_jid),
+      .sch_io_rx_next_act   (sch_io_rx_next_act),
+      .sch_io_rx_next_slot  (sch_io_rx_next_slot),
+      .sch_io_rx_next_sym   (sch_io_rx_next_sym),
+      .sch_io_rx_next_nvec  (sch_io_rx_next_nvec),
+      .sch_io_rx_next_jid   (sch_io_rx_next_jid),
+      .io_sch_rx_done       (io_sch_rx_done),
+      .io_sch_rx_status     (io_sch_rx_status),
+      .io_sch_avail         (io_sch_avail),
+      .io_sch_egr_room      (io_sch_egr_room),
+      .sch_io_open          (sch_io_open),
+      .sch_io_open_jid      (sch_io_open_jid),
+      .io_sch_closed_valid  (io_sch_closed_valid),
+      .io_sch_closed_tenant (io_sch_closed_tenant),
+      .io_sch_closed_jid    (io_sch_closed_jid),
+      .io_sch_closed_status (io_sch_closed_status),
+      .cand_rdy             (cand_rdy),
+      .cand_dl              (cand_dl),
+      .cand_jid             (cand_jid),
+      .cand_mod             (cand_mod),
+      .cand_lay             (cand_lay),
+      .cand_n               (cand_n),
+      .cand_addr            (cand_addr),
+      .cand_lastj           (cand_lastj),
+      .cand_rsv             (cand_rsv),
+      .cand_kind            (cand_kind),
+      .cand_iter            (cand_iter),
+      .cand_aslot           (cand_aslot),
+      .choose_gnt           (choose_gnt),
+      .choose_rsv           (choose_rsv),
+      .adm_sch_slot_busy    (adm_sch_slot_busy),
+      .ap_sch_pf_tready     (ap_sch_pf_tready),
+      .slot_rel             (slot_rel),
+      .slot_rel_slot        (slot_rel_slot),
+      .auto_admm            (auto_admm),
+      .pf_fault_ten         (pf_fault_ten),
+      .sch_io_rd_valid      (sch_io_rd_valid),
+      .sch_io_rd_tenant     (sch_io_rd_tenant),
+      .sch_io_lrd_valid     (sch_io_lrd_valid),
+      .sch_io_lrd_tenant    (sch_io_lrd_tenant),
+      .sch_ap_op_meta       (sch_ap_op_meta),
+      .dm_io_valid          (dm_io_valid),
+      .dm_io_meta           (dm_io_meta),
+      .dl_commit            (dl_commit),
+      .sch_io_lrx_act       (sch_io_lrx_act),
+      .sch_io_lrx_slot      (sch_io_lrx_slot),
+      .sch_io_lrx_sym       (sch_io_lrx_sym),
+      .sch_io_lrx_nvec      (sch_io_lrx_nvec),
+      .sch_io_lrx_jid       (sch_io_lrx_jid),
+      .sch_io_lrx_next_act  (sch_io_lrx_next_act),
+      .sch_io_lrx_next_slot (sch_io_lrx_next_slot),
+      .sch_io_lrx_next_sym  (sch_io_lrx_next_sym),
+      .sch_io_lrx_next_nvec (sch_io_lrx_next_nvec),
+      .sch_io_lrx_next_jid  (sch_io_lrx_next_jid),
+      .io_sch_lrx_done      (io_sch_lrx_done),
+      .io_sch_lrx_status    (io_sch_lrx_status),
+      .io_sch_lavail        (io_sch_lavail),
+      .sch_io_lskip_valid   (sch_io_lskip_valid),
+      .sch_io_lskip_tenant  (sch_io_lskip_tenant),
+      .sch_io_lskip_cnt     (sch_io_lskip_cnt),
+      .sch_io_dopen         (sch_io_dopen),
+      .sch_io_dopen_jid     (sch_io_dopen_jid),
+      .sch_io_dopen_slot    (sch_io_dopen_slot),
+      .sch_io_dopen_sym     (sch_io_dopen_sym),
+      .sch_io_dterm_valid   (sch_io_dterm_valid),
+      .sch_io_dterm_tenant  (sch_io_dterm_tenant),
+      .sch_io_dterm_jid     (sch_io_dterm_jid),
+      .sch_io_dterm_status  (sch_io_dterm_status),
+      .io_sch_dclosed_valid (io_sch_dclosed_valid),
+      .io_sch_dclosed_tenant(io_sch_dclosed_tenant),
+      .io_sch_dclosed_jid   (io_sch_dclosed_jid),
+      .io_sch_dclosed_status(io_sch_dclosed_status),
+      .io_sch_dlq_room      (io_sch_dlq_room)
   );
-
-  mtr_sched_rr #(
-      .N(TEN)
-  ) u_dterm_rr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (dterm_req),
-      .advance(1'b1),
-      .gnt    (dterm_gnt)
-  );
-
-  reg [TEN_W-1:0] lskip_ten;
-  reg [TEN_W-1:0] dterm_ten;
-  integer k;
-  always @* begin
-    lskip_ten = {TEN_W{1'b0}};
-    dterm_ten = {TEN_W{1'b0}};
-    for (k = 0; k < TEN; k = k + 1) begin
-      if (lskip_gnt[k]) lskip_ten = k[TEN_W-1:0];
-      if (dterm_gnt[k]) dterm_ten = k[TEN_W-1:0];
-    end
-  end
-
-  /* verilator lint_off UNUSEDSIGNAL */  // the layer ring is narrower than the antenna ring
-  wire [POS_W-1:0] lskip_pick = lskip_cnt[lskip_ten*POS_W+:POS_W];
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign sch_io_lskip_valid  = (lskip_gnt != {TEN{1'b0}});
-  assign sch_io_lskip_tenant = lskip_ten;
-  assign sch_io_lskip_cnt    = lskip_pick[LPOS_W-1:0];
-  assign sch_io_dterm_valid  = (dterm_gnt != {TEN{1'b0}});
-  assign sch_io_dterm_tenant = dterm_ten;
-  assign sch_io_dterm_jid    = dterm_jid[dterm_ten*4+:4];
-  assign sch_io_dterm_status = dterm_status[dterm_ten*4+:4];
 
   // SHARED REQUESTS AND EVENTS
   mtr_sched_req #(
@@ -955,27 +705,5 @@ module mtr_sched #(
       .sch_io_term_status  (sch_io_term_status)
   );
 
-  mtr_sched_ev #(
-      .TEN(TEN)
-  ) u_ev (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .push_ev_valid    (push_ev_valid),
-      .push_ev_tenant   (push_ev_tenant),
-      .push_ev_code     (push_ev_code),
-      .push_ev_tag      (push_ev_tag),
-      .push_ev_info     (push_ev_info),
-      .cq_ev_req        (cq_ev_req),
-      .cq_ev_code       (cq_ev_code),
-      .cq_ev_tag        (cq_ev_tag),
-      .cq_ev_info       (cq_ev_info),
-      .cq_ev_gnt        (cq_ev_gnt),
-      .sch_csr_ev_valid (sch_csr_ev_valid),
-      .sch_csr_ev_tenant(sch_csr_ev_tenant),
-      .sch_csr_ev_src   (sch_csr_ev_src),
-      .sch_csr_ev_code  (sch_csr_ev_code),
-      .sch_csr_ev_tag   (sch_csr_ev_tag),
-      .sch_csr_ev_info  (sch_csr_ev_info)
-  );
 
 endmodule

@@ -372,7 +372,7 @@ module mtr_sched_issue #(
   // A soft reset stops the tenant's ops in the cycle it starts.
   assign op_ten = op_meta[OPM_TEN_LSB+:TEN_W];
   assign sch_ap_op_valid = op_valid && !gate[op_ten];
-  assign sch_ap_op_meta  = op_meta;
+  assign sch_ap_op_meta = op_meta;
   wire op_dl = (op_meta[OPM_PATH_LSB+:2] == PATH_DL);
   assign sch_io_rd_valid   = sch_ap_op_valid && !op_dl;
   assign sch_io_rd_tenant  = op_ten;

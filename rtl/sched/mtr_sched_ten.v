@@ -69,10 +69,10 @@ module mtr_sched_ten #(
     output wire note_req,
     output wire note_cancel,
     output wire note_bank,
-    input wire note_gnt,
+    input  wire note_gnt,
     output wire rel_req,
     output wire rel_bank,
-    input wire rel_gnt,
+    input  wire rel_gnt,
 
     // INGRESS AND EGRESS
     output wire rx_act,
@@ -364,10 +364,9 @@ module mtr_sched_ten #(
   wire [15:0] sel_cost = sel_dl ? dl_cost : ul_cost;
 
   // OFFER
-  // The arbiter sees the candidate of the cycle before, so the choice does not follow the job table,
-  // the class test and the grant back into the table in one cycle. The offer is withdrawn after any
-  // change of deficit, turn or abort, and the pipeline flag drops it in the cycle after a
-  // disturbance, so the offered batch is still the candidate when it is chosen.
+  // The arbiter works on the candidate of the cycle before, which cuts the loop from the job table
+  // through the class test and the grant back into the table. No offer is made after a change of
+  // deficit, turn or abort, so a chosen offer is still the current candidate.
   reg off_rdy;
   reg off_rsv;
   reg off_dl;

@@ -46,7 +46,7 @@ module mtr_sched_ul #(
     // BANK RELEASE
     output wire rel_req,
     output wire rel_bank,
-    input wire rel_gnt,
+    input  wire rel_gnt,
 
     // INGRESS AND EGRESS
     output wire rx_act,
