@@ -485,9 +485,10 @@ order. ``io_sch_rx_done`` with OK gives the job nvec vectors. With LENGTH or
 OVERFLOW the job holds the vectors written so far and is aborted with that
 status. An aborted job chooses no new batch. Its remaining vectors are
 dropped with ``sch_io_skip_*`` once the tenant has no chosen batch still
-popping. The skip count is taken from ``io_sch_avail`` of the cycle before,
-so no skip follows a pop or skip of the tenant in the next cycle, and the
-skip outputs do not depend on ``io_sch_avail`` in the same cycle. The vectors of a job whose receive was cut short are counted in the
+popping. The skip request is registered and its count is taken from
+``io_sch_avail`` two cycles before the skip, so the skip outputs come from
+registers, and no skip of a tenant follows its pop or skip within two
+cycles. The vectors of a job whose receive was cut short are counted in the
 cycle after ``sch_io_rx_act`` falls. A job bound while another job receives
 starts at the ring position where that receive ends. Batches chosen before
 the abort issue, and ``mtr_io`` drops their results.

@@ -354,31 +354,45 @@ module mtr_sched_ul #(
   assign rel_bank = job_bank[rel_pick];
 
   // SKIP
-  // The skip works from the occupancy of the cycle before to keep the ingress port off the skip
-  // arbiter. That copy misses the pop or skip of its own cycle, so it is not used after one.
+  // The skip works from the occupancy of the cycle before, and the request is registered, to keep
+  // the ingress port and the job table off the skip arbiter. The occupancy copy misses the pop or
+  // skip of its own cycle, so it is not used after one, and a registered request is dropped when
+  // the tenant's skip is granted in the cycle it is made.
   reg [POS_W-1:0] skip_avail;
-  reg             skip_fresh;
+  reg skip_fresh;
+  reg skip_req_q;
+  reg [POS_W-1:0] skip_cnt_q;
+  reg skip_e;  // table entry of the registered request
+
+  // Skip only behind the tenant's last reserved vector, so a pop never meets a skip.
+  wire [POS_W-1:0] job_rest = job_total[ij] - job_taken[ij];
+  wire [POS_W-1:0] skip_room = (job_rxd[ij] && (job_rest < skip_avail)) ? job_rest : skip_avail;
+  wire skip_want = ij_valid && job_abt[ij] && (resv == {POS_W{1'b0}}) && skip_fresh &&
+      (skip_room != {POS_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skip_avail <= {POS_W{1'b0}};
       skip_fresh <= 1'b0;
+      skip_req_q <= 1'b0;
       in_reset_q <= 1'b0;
     end else begin
       skip_avail <= avail;
       skip_fresh <= !pop && !skip_gnt && !in_reset;
+      skip_req_q <= skip_want && !skip_gnt && !in_reset;
       in_reset_q <= in_reset;
     end
   end
 
-  // Skip only behind the tenant's last reserved vector, so a pop never meets a skip.
-  wire [POS_W-1:0] job_rest = job_total[ij] - job_taken[ij];
-  wire [POS_W-1:0] skip_room = (job_rxd[ij] && (job_rest < skip_avail)) ? job_rest : skip_avail;
-  // No pop of the tenant can meet a skip, because a pop needs a reserved vector. A skip in the first
-  // cycle of a soft reset is dropped by mtr_io, which empties the ring then, so it is not counted.
-  assign skip_req = ij_valid && job_abt[ij] && (resv == {POS_W{1'b0}}) && skip_fresh &&
-      (skip_room != {POS_W{1'b0}}) && !in_reset_q;
-  assign skip_cnt = skip_room;
+  always @(posedge clk) begin
+    skip_cnt_q <= skip_room;
+    skip_e     <= ij;
+  end
+
+  // A skip in the first cycle of a soft reset is dropped by mtr_io, which empties the ring then, so
+  // it is not counted.
+  assign skip_req = skip_req_q;
+  assign skip_cnt = skip_cnt_q;
 
   // RECEIVING JOBS
   // A job whose receive was cut short stays the current one for the cycle in which its vectors
@@ -521,7 +535,7 @@ module mtr_sched_ul #(
             if (cand_lastj) begin
               job_wdone[e] <= 1'b1;
             end
-          end else if (skip_gnt && (ij == e[0])) begin
+          end else if (skip_gnt && (skip_e == e[0])) begin
             job_taken[e] <= job_taken[e] + skip_cnt;
           end else if (pf_fault && (last_e == e[0])) begin
             job_taken[e] <= job_taken[e] - {6'd0, last_v};
