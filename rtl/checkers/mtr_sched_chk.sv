@@ -20,6 +20,10 @@ module mtr_sched_chk #(
     input wire [TEN_W-1:0] sch_io_rd_tenant,
     input wire             sch_io_lrd_valid,
     input wire [TEN_W-1:0] sch_io_lrd_tenant,
+    input wire             sch_io_skip_valid,
+    input wire [TEN_W-1:0] sch_io_skip_tenant,
+    input wire             sch_io_lskip_valid,
+    input wire [TEN_W-1:0] sch_io_lskip_tenant,
     input wire             sch_ap_pf_valid,
     input wire             ap_sch_pf_done,
     input wire             ap_sch_pf_fault,
@@ -69,6 +73,14 @@ module mtr_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       sch_ap_op_valid |-> (sch_ap_op_meta[TEN_W-1:0] ==
       (sch_io_lrd_valid ? sch_io_lrd_tenant : sch_io_rd_tenant)));
+
+  // NO SKIP WITH A POP OF ITS TENANT
+  a_skip_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_io_skip_valid && sch_io_rd_valid) |-> (sch_io_skip_tenant != sch_io_rd_tenant));
+  a_lskip_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_io_lskip_valid && sch_io_lrd_valid) |-> (sch_io_lskip_tenant != sch_io_lrd_tenant));
 
   // FIRST OP ONLY AFTER ITS PREFETCH
   reg pf_ready_for_first;
@@ -280,38 +292,42 @@ bind mtr_sched mtr_sched_chk #(
     .TEN  (TEN),
     .TEN_W(TEN_W)
 ) u_mtr_sched_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .csr_sch_push_valid(csr_sch_push_valid),
-    .sch_csr_push_done (sch_csr_push_done),
-    .sch_ap_op_valid   (sch_ap_op_valid),
-    .sch_ap_op_meta    (sch_ap_op_meta),
-    .sch_io_rd_valid   (sch_io_rd_valid),
-    .sch_io_rd_tenant  (sch_io_rd_tenant),
-    .sch_io_lrd_valid  (sch_io_lrd_valid),
-    .sch_io_lrd_tenant (sch_io_lrd_tenant),
-    .sch_ap_pf_valid   (sch_ap_pf_valid),
-    .ap_sch_pf_done    (ap_sch_pf_done),
-    .ap_sch_pf_fault   (ap_sch_pf_fault),
-    .ap_sch_pf_ready   (ap_sch_pf_ready),
-    .sch_ap_pf_drop    (sch_ap_pf_drop),
-    .queue_count       (queue_count),
-    .cq_alloc_count    (cq_alloc_count),
-    .cq_pending        (cq_pending),
-    .sch_csr_cq_count  (sch_csr_cq_count),
-    .sch_csr_cnt_admit (sch_csr_cnt_admit),
-    .sch_csr_cnt_done  (sch_csr_cnt_done),
-    .sch_csr_cnt_abort (sch_csr_cnt_abort),
-    .sch_io_rx_act     (sch_io_rx_act),
-    .sch_io_rx_jid     (sch_io_rx_jid),
-    .sch_io_rx_next_act(sch_io_rx_next_act),
-    .sch_io_rx_next_jid(sch_io_rx_next_jid),
-    .io_sch_rx_done    (io_sch_rx_done),
-    .sym_stb           (sym_stb),
-    .gate              (gate),
-    .cand_rdy          (cand_rdy),
-    .cand_rsv          (cand_rsv),
-    .choose_gnt        (choose_gnt),
-    .choose_rsv        (choose_rsv),
-    .tile_next         (adm_sch_tile_next)
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .csr_sch_push_valid (csr_sch_push_valid),
+    .sch_csr_push_done  (sch_csr_push_done),
+    .sch_ap_op_valid    (sch_ap_op_valid),
+    .sch_ap_op_meta     (sch_ap_op_meta),
+    .sch_io_rd_valid    (sch_io_rd_valid),
+    .sch_io_rd_tenant   (sch_io_rd_tenant),
+    .sch_io_lrd_valid   (sch_io_lrd_valid),
+    .sch_io_lrd_tenant  (sch_io_lrd_tenant),
+    .sch_io_skip_valid  (sch_io_skip_valid),
+    .sch_io_skip_tenant (sch_io_skip_tenant),
+    .sch_io_lskip_valid (sch_io_lskip_valid),
+    .sch_io_lskip_tenant(sch_io_lskip_tenant),
+    .sch_ap_pf_valid    (sch_ap_pf_valid),
+    .ap_sch_pf_done     (ap_sch_pf_done),
+    .ap_sch_pf_fault    (ap_sch_pf_fault),
+    .ap_sch_pf_ready    (ap_sch_pf_ready),
+    .sch_ap_pf_drop     (sch_ap_pf_drop),
+    .queue_count        (queue_count),
+    .cq_alloc_count     (cq_alloc_count),
+    .cq_pending         (cq_pending),
+    .sch_csr_cq_count   (sch_csr_cq_count),
+    .sch_csr_cnt_admit  (sch_csr_cnt_admit),
+    .sch_csr_cnt_done   (sch_csr_cnt_done),
+    .sch_csr_cnt_abort  (sch_csr_cnt_abort),
+    .sch_io_rx_act      (sch_io_rx_act),
+    .sch_io_rx_jid      (sch_io_rx_jid),
+    .sch_io_rx_next_act (sch_io_rx_next_act),
+    .sch_io_rx_next_jid (sch_io_rx_next_jid),
+    .io_sch_rx_done     (io_sch_rx_done),
+    .sym_stb            (sym_stb),
+    .gate               (gate),
+    .cand_rdy           (cand_rdy),
+    .cand_rsv           (cand_rsv),
+    .choose_gnt         (choose_gnt),
+    .choose_rsv         (choose_rsv),
+    .tile_next          (adm_sch_tile_next)
 );
