@@ -176,3 +176,4 @@ pnr: syn-copy
 	$(SYN_FLOW) finish
 -include dv/mutants/mutants.mk
 -include dv/formal/formal.mk
+-include dv/cov/coverage.mk
