@@ -921,9 +921,9 @@ in the list as failing proofs.
 Results
 ~~~~~~~
 
-``make formal`` took 4 minutes 34 seconds with two proofs at a time, on
+``make formal`` took 5 minutes 2 seconds with two proofs at a time, on
 the shared 8-core machine under a load of about 20. The proofs used
-9.1 minutes between them. All pass except the two below.
+10 minutes between them. All pass except the two below.
 ``make formal-sim`` passes, and the 50 isolation scenarios at
 ``ANT=8 LAY=4`` also pass with the formal checkers bound
 (``make formal-sim-top``, 5.5 minutes with its build).
@@ -940,19 +940,20 @@ the shared 8-core machine under a load of about 20. The proofs used
   checks the reset up to the stage before ``push_done`` only. Through
   ``mtr_csr`` the pulse cannot meet a push, because the APB write of the
   push is held until ``push_done``.
-* ``mtr_sched/bmc_commit`` fails at step 15. Tenant 0 activates the head
-  job (``act_gnt`` in step 10), and ``csr_ten_rst[0]`` pulses in step 13,
-  the cycle in which the job leaves the head. The reset ends the entry
-  with RESET, and in step 14 the activation still posts NOT_READY to the
-  same entry (``hpost_valid``). The queue drops the post, so the visible
-  entry is right, but the post breaks the completion invariant of the
-  scheduling section, which the bound ``mtr_sched_cq_chk`` also asserts in
+* ``mtr_sched/bmc_commit`` fails at step 15. Tenant 1 activates its head
+  job (``act_gnt`` in step 10), and ``csr_ten_rst[1]`` pulses in step 13,
+  the cycle in which the activation ends with a refused bind and the job
+  leaves the head. The reset ends the entry with RESET, and in step 14 the
+  activation still posts NOT_READY to the same entry (``hpost_valid`` of
+  ``mtr_sched_head``). The queue drops the post, so the visible entry is
+  right, but the post breaks the completion invariant of the scheduling
+  section, which the bound ``mtr_sched_cq_chk`` also asserts in
   simulation.
 
 Not proved:
 
 * The full wait bound W = (``TEN`` + 1) x ``TURN`` (144 cycles at
-  ``TEN=2``). abc pdr did not converge in ten minutes, and BMC stalls at
+  ``TEN=2``). abc pdr did not converge in seven minutes, and BMC stalls at
   step 150, the first at which the bound can break. The bound stays with
   the simulation assertion of ``mtr_sched_chk``, and the proofs cover the
   counting half of its argument (round robin and at most ``TEN`` - 1

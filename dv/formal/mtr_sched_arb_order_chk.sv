@@ -27,16 +27,28 @@ module mtr_sched_arb_order_chk #(
   localparam REC_WORDS = 3 * ANT / 8 + 1;
   localparam SLOT_WORDS = (3 * LAY + 7) / 8;
   localparam P_ADMM = REC_WORDS + 1 + SLOT_WORDS;
-  localparam TURN = (P_ADMM + 7 > 48) ? P_ADMM + 7 : 48;
+  localparam TURN = (P_ADMM + 8 > 48) ? P_ADMM + 8 : 48;
   localparam WAIT_INT = (TEN + 1) * TURN;
   localparam [15:0] WAIT_MAX = WAIT_INT[15:0];
   localparam PASS_INT = TEN - 1;
   localparam [3:0] PASS_MAX = PASS_INT[3:0];
 
-  wire [TEN-1:0] ready = cand_rdy & ~gate;
-  wire [TEN-1:0] work = ready & cand_rsv;
-  wire any_work = (work != {TEN{1'b0}});
-  wire [TEN-1:0] requests = any_work ? work : ready;
+  // OFFERS
+  // Offers are registered and the arbiter sees a soft reset one cycle late, so a tenant may be
+  // chosen in the first cycle of its reset. Waiting counts only outside the reset.
+  reg [TEN-1:0] gate_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_q <= {TEN{1'b0}};
+    end else begin
+      gate_q <= gate;
+    end
+  end
+  wire [TEN-1:0] ready = cand_rdy & ~gate_q;
+  wire [TEN-1:0] offer_rsv = ready & cand_rsv;
+  wire any_work = (offer_rsv != {TEN{1'b0}});
+  wire [TEN-1:0] requests = any_work ? offer_rsv : ready;
+  wire [TEN-1:0] work = cand_rdy & cand_rsv & ~gate;
   wire chosen = (choose_gnt != {TEN{1'b0}});
 
   // ROUND ROBIN FROM THE LAST CHOICE
@@ -109,7 +121,7 @@ module mtr_sched_arb_order_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !chosen || (choose_rsv == any_work));
   a_reserved_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(chosen && any_work) || ((choose_gnt & ~work) == {TEN{1'b0}}));
+      !(chosen && any_work) || ((choose_gnt & ~offer_rsv) == {TEN{1'b0}}));
   a_round_robin :
   assert property (@(posedge clk) disable iff (!rst_n) !chosen || (choose_gnt == expect_choice));
 
@@ -161,7 +173,7 @@ module mtr_sched_arb_order_chk #(
 `ifndef FORMAL
   a_reserved_first_seq :
   assert property (@(posedge clk) disable iff (!rst_n)
-      chosen && any_work |-> (choose_gnt & ~work) == '0);
+      chosen && any_work |-> (choose_gnt & ~offer_rsv) == '0);
   a_round_robin_seq :
   assert property (@(posedge clk) disable iff (!rst_n) chosen |-> choose_gnt == expect_choice);
 `endif

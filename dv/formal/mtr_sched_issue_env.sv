@@ -1,4 +1,4 @@
-// Formal environment of the batch issue: reset, prefetch timing and batch sizes.
+// Formal environment of the batch issue: reset, offers, prefetch timing and batch sizes.
 
 module mtr_sched_issue_env #(
     parameter ANT = 64,
@@ -7,6 +7,8 @@ module mtr_sched_issue_env #(
 ) (
     input wire             clk,
     input wire             rst_n,
+    input wire [  TEN-1:0] cand_rdy,
+    input wire [  TEN-1:0] gate,
     input wire [TEN*3-1:0] cand_n,
     input wire             sch_ap_pf_valid,
     input wire             ap_sch_pf_done
@@ -42,6 +44,18 @@ module mtr_sched_issue_env #(
     if (pf_busy && (pf_age >= P_ADMM)) assume (ap_sch_pf_done);
   end
 
+  // NO OFFER FROM A TENANT IN SOFT RESET
+  // The offer of cycle c is made in cycle c - 1, so the gate of that cycle rules it out.
+  reg [TEN-1:0] gate_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_q <= {TEN{1'b0}};
+    end else begin
+      gate_q <= gate;
+    end
+  end
+  always @* assume ((cand_rdy & gate_q) == {TEN{1'b0}});
+
   // BATCHES OF ONE TO FOUR PRBS
   genvar gt;
   generate
@@ -59,6 +73,8 @@ bind mtr_sched_issue mtr_sched_issue_env #(
 ) u_mtr_sched_issue_env (
     .clk            (clk),
     .rst_n          (rst_n),
+    .cand_rdy       (cand_rdy),
+    .gate           (gate),
     .cand_n         (cand_n),
     .sch_ap_pf_valid(sch_ap_pf_valid),
     .ap_sch_pf_done (ap_sch_pf_done)
