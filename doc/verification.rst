@@ -926,7 +926,7 @@ the shared 8-core machine under a load of about 20. The proofs used
 10 minutes between them. All pass except the two below.
 ``make formal-sim`` passes, and the 50 isolation scenarios at
 ``ANT=8 LAY=4`` also pass with the formal checkers bound
-(``make formal-sim-top``, 5.5 minutes with its build).
+(``make formal-sim-top``, 4.5 minutes with its build).
 
 * ``mtr_sched/bmc`` fails at step 8. A push of tenant 1 is accepted
   (``csr_sch_push_valid``) while the tenant is enabled, and
