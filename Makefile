@@ -10,6 +10,7 @@ export TMPDIR := /tmp
 
 RTL_F := rtl/mtr.f
 CHK_F := rtl/checkers.f
+FORMAL_CHK_F := dv/formal/checkers.f
 VLT   := rtl/lint/verilator.vlt
 TEST_RESULTS := $(BUILD)/test_results.txt
 TEST_TIMEOUT ?= 1800
@@ -25,9 +26,9 @@ ELAB_TOPS ?= $(LINT_TOPS)
 # Verilator lints the RTL without the checkers, whose disable iff counts as a synchronous use of
 # the asynchronous reset (SYNCASYNCNET). slang checks the checkers and their bind statements.
 VLINT_FLAGS := --lint-only -Wall --quiet +1364-2005ext+v $(VLT) -f $(RTL_F)
-SLANG_FLAGS := -q -Werror --error-limit 20 -f $(RTL_F) -f $(CHK_F)
+SLANG_FLAGS := -q -Werror --error-limit 20 -f $(RTL_F) -f $(CHK_F) -f $(FORMAL_CHK_F)
 VFLAGS := --assert --x-assign unique --x-initial unique -O2 --build -j $(NUM) \
-	--quiet +1364-2005ext+v -Irtl/include $(VLT) -f $(CHK_F)
+	--quiet +1364-2005ext+v -Irtl/include $(VLT) -f $(CHK_F) -f $(FORMAL_CHK_F)
 
 .PHONY: all ci lint elab test format format-check clean
 all: ci
@@ -108,7 +109,7 @@ test:
 # Every stage runs even after a failure. Lint and elab count as one result each.
 ci:
 	@mkdir -p $(BUILD); : > $(BUILD)/ci_results.txt; rm -f $(BUILD)/ci_summary.txt
-	@for stage in lint test elab mutants; do \
+	@for stage in lint test elab formal coverage mutants; do \
 	  if $(MAKE) --no-print-directory $$stage; then status=PASS; else status=FAIL; fi; \
 	  echo "$$status $$stage" >> $(BUILD)/ci_results.txt; \
 	done

@@ -811,9 +811,9 @@ expression only, so every property in ``dv/formal`` is written that way,
 over history registers of its own. Where the natural form is an
 implication, the checker also states it with ``|->`` or ``|=>`` outside
 ``FORMAL``, for Verilator. The checkers are bind files like those in
-``rtl/checkers`` and are listed in ``dv/formal/checkers.f``.
-``make formal-sim`` builds the unit tests of ``mtr_fifo``, ``mtr_cmem``
-and ``mtr_sched`` at both shipped sizes with them bound and runs them.
+``rtl/checkers`` and are listed in ``dv/formal/checkers.f``, which every
+simulation build and the slang lint read beside ``rtl/checkers.f``, so
+the unit tests and the top-level tests run them at both sizes.
 
 Environment
 ~~~~~~~~~~~
@@ -924,9 +924,8 @@ Results
 ``make formal`` took 5 minutes 2 seconds with two proofs at a time, on
 the shared 8-core machine under a load of about 20. The proofs used
 10 minutes between them. All pass except the two below.
-``make formal-sim`` passes, and the 50 isolation scenarios at
-``ANT=8 LAY=4`` also pass with the formal checkers bound
-(``make formal-sim-top``, 4.5 minutes with its build).
+The unit tests and the 50 isolation scenarios at ``ANT=8 LAY=4`` also
+pass with the formal checkers bound.
 
 * ``mtr_sched/bmc`` fails at step 8. A push of tenant 1 is accepted
   (``csr_sch_push_valid``) while the tenant is enabled, and

@@ -46,25 +46,3 @@ $(FORMAL_TARGETS): formal-%:
 	  echo "FAIL formal $* ($${status:-no status} after $${seconds} s, see $$dir.log)" \
 	    | tee -a $(FORMAL_RESULTS) $(TEST_RESULTS); \
 	fi
-
-# SIMULATION OF THE SAME PROPERTIES
-# The unit tests of the proved blocks at both sizes, with the formal checkers bound beside the
-# RTL ones.
-FORMAL_CHK_F := dv/formal/checkers.f
-.PHONY: formal-sim
-
-formal-sim:
-	@mkdir -p $(BUILD); touch $(TEST_RESULTS)
-	$(call vl_test,formal_sim/mtr_fifo,mtr_fifo,DEPTH=4 WIDTH=8,$(MTR_FIFO_TB),11,-f $(FORMAL_CHK_F))
-	$(call vl_test,formal_sim/mtr_cmem,mtr_cmem,ANT=8 LAY=4 TEN=4,$(MTR_CMEM_TB),52,-f $(FORMAL_CHK_F))
-	$(call vl_test,formal_sim/mtr_sched,mtr_sched,ANT=8 LAY=4 TEN=4,$(MTR_SCHED_TB),22,-f $(FORMAL_CHK_F))
-	$(call vl_test,formal_sim/mtr_cmem_full,mtr_cmem,ANT=64 LAY=16 TEN=4,$(MTR_CMEM_TB),51,-f $(FORMAL_CHK_F))
-	$(call vl_test,formal_sim/mtr_sched_full,mtr_sched,ANT=64 LAY=16 TEN=4,$(MTR_SCHED_TB),21,-f $(FORMAL_CHK_F))
-
-# The isolation scenarios at 8 antennas and 4 layers reach soft resets, aborts and every bank
-# state, so they run with the formal checkers too. Not part of formal-sim, because of the build time.
-.PHONY: formal-sim-top
-formal-sim-top:
-	@mkdir -p $(BUILD); touch $(TEST_RESULTS)
-	$(call vl_build,$(BUILD)/formal_sim/top_small,mtr_top,$(TOP_SMALL_PARAMS),$(TOP_SOURCES),$(TOP_VFLAGS) -f $(FORMAL_CHK_F))
-	$(call vl_run,formal_sim/top_small_isolation,$(BUILD)/formal_sim/top_small,$(ISOLATION_SEED),+test=isolation +scenarios=$(ISOLATION_SCENARIOS))
