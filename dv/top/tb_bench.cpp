@@ -132,7 +132,17 @@ bool Bench::push_ok(int t, const mtr::Desc& d) {
 }
 
 // STIMULUS
+void Bench::check_fits(const mtr::Desc& d) {
+  int groups = 0;
+  for (int k = 0; k < 4; ++k) groups += (d.mask >> k) & 1;
+  if (d.layers >= 1 && d.layers <= sz.lay && d.layers <= groups * sz.lane_ant()) return;
+  env.fatal("job tag " + std::to_string(d.tag) + " of " + std::to_string(d.layers) + " layers on mask " +
+            std::to_string(d.mask & 0xF) + " does not fit the build of " + std::to_string(sz.ant) + " antennas and " +
+            std::to_string(sz.lay) + " layers");
+}
+
 EstJob Bench::make_est(int t, const mtr::Desc& d, double scale, mtr::Rng* rng) {
+  check_fits(d);
   mtr::Rng& data = rng ? *rng : data_rng;
   EstJob job;
   job.desc = d;
@@ -166,6 +176,7 @@ void Bench::send_est(int t, const EstJob& job) {
 // Vectors y = H s + n over the job's PRB range, H taken from the group that
 // holds each PRB. Groups lie on the carrier's bundle grid.
 UlJob Bench::make_ul(int t, const mtr::Desc& d, const EstJob& est, double noise_std, mtr::Rng* rng) {
+  check_fits(d);
   mtr::Rng& data = rng ? *rng : data_rng;
   UlJob job;
   job.desc = d;
@@ -230,6 +241,7 @@ mtr::CMat Bench::identical_users(const mtr::CMat& h, int a, int b) {
 // Layer vectors of random points of the job's modulation on its layers. The
 // layers above carry random values too, which the precoder must ignore.
 DlJob Bench::make_dl(int t, const mtr::Desc& d, const EstJob& est, mtr::Rng* rng) {
+  check_fits(d);
   mtr::Rng& data = rng ? *rng : data_rng;
   DlJob job;
   job.desc = d;

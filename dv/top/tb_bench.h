@@ -71,6 +71,9 @@ class Bench {
   bool push_ok(int tenant, const mtr::Desc& d);  // fails the test when refused
 
   // STIMULUS
+  // The model sizes its arrays from the build, so a job with more layers than
+  // the build or the mask holds ends the run before the model is called.
+  void check_fits(const mtr::Desc& d);
   EstJob make_est(int tenant, const mtr::Desc& d, double scale, mtr::Rng* rng = nullptr);
   void send_est(int tenant, const EstJob& job);
   UlJob make_ul(int tenant, const mtr::Desc& d, const EstJob& est, double noise_std, mtr::Rng* rng = nullptr);

@@ -728,6 +728,12 @@ void Env::fail(const std::string& msg) {
   failed_ = true;
 }
 
+void Env::fatal(const std::string& msg) {
+  fail(msg);
+  std::fflush(stdout);
+  std::exit(finish());
+}
+
 void Env::note(const std::string& msg) {
   std::printf("[%8llu] %s\n", (unsigned long long)cycle_, msg.c_str());
 }

@@ -35,6 +35,8 @@ constexpr int kLaneWords = kLaneAnt;  // one antenna per 32-bit word
 constexpr int kBeatWords = kLay;      // est_s, lay_s and llr_m beats in 32-bit words
 constexpr int kFullSize = kAnt == 64 && kLay == 16;
 constexpr int kSymsPerSlot = 14;
+// Layer count of a test written for the full build, capped at the build's LAY
+inline int capped_layers(int layers) { return layers < kLay ? layers : kLay; }
 
 // HOST PAGE
 constexpr uint32_t kHostId = 0x000;
@@ -408,6 +410,7 @@ class Env {
 
   // RESULTS
   void fail(const std::string& msg);
+  [[noreturn]] void fatal(const std::string& msg);  // fails and ends the run at once
   void note(const std::string& msg);
   bool failed() const { return failed_; }
   int fail_count() const { return fail_count_; }

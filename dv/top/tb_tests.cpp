@@ -114,23 +114,26 @@ void test_registers(Env& env) {
     env.write(kHostIrqStatus, 2);
   };
   env.write(kHostBacklog, 256);  // ingress check: 96 + ceil(100 x 256 / 256) = 196 vectors
-  setup(1, 0, 4096, 0, 256, 0, 2048, 5000);
+  const int depth = b.sz.cmem_depth();
+  const int half = depth / 2, quarter = depth / 4;
+  const int past = kFullSize ? 9000 : depth + 32;
+  setup(1, 0, half, 0, 256, 0, 2048, 5000);
   ApbResult on = env.apb(true, kHostTenEn, 2);
   if (on.slverr) env.fail("tenant 1 with valid settings refused");
   if (on.access_cycles != 3) env.fail("enabling TEN_EN write took " + std::to_string(on.access_cycles) + " access cycles");
-  setup(0, 2048, 6144, 256, 256, 2048, 2048, 5000);
+  setup(0, quarter, half + quarter, 256, 256, 2048, 2048, 5000);
   refused(3, "cmem partitions overlap");
-  setup(0, 4096, 8192, 256, 195, 2048, 2048, 5000);
+  setup(0, half, depth, 256, 195, 2048, 2048, 5000);
   refused(3, "antenna ingress below the backlog size");
-  setup(0, 4096, 8192, 200, 256, 2048, 2048, 5000);
+  setup(0, half, depth, 200, 256, 2048, 2048, 5000);
   refused(3, "antenna ingress partitions overlap");
-  setup(0, 4096, 8192, 256, 256, 2048, 1, 5000);
+  setup(0, half, depth, 256, 256, 2048, 1, 5000);
   refused(3, "egress of one beat");
-  setup(0, 4096, 8192, 256, 256, 2048, 2048, 6401);
+  setup(0, half, depth, 256, 256, 2048, 2048, 6401);
   refused(3, "reservations above SYM_CYCLES");
-  setup(0, 4096, 9000, 256, 256, 2048, 2048, 5000);
+  setup(0, half, past, 256, 256, 2048, 2048, 5000);
   refused(3, "cmem limit past the memory");
-  setup(0, 4096, 8192, 256, 256, 2048, 2048, 6400);
+  setup(0, half, depth, 256, 256, 2048, 2048, 6400);
   if (env.apb(true, kHostTenEn, 3).slverr) env.fail("tenant 0 with valid settings refused");
   ApbResult locked = env.apb(true, host_tenant_reg(1, kHostRsv), 100);
   if (!locked.slverr) env.fail("host setting of an enabled tenant written");
@@ -156,7 +159,7 @@ void test_mmse_layers(Env& env) {
   EstJob e4 = f.est(4, 0xF, 2, 28, layer_scale(4));
   f.ul_round(e4, {{2, 28, MOD_QAM64, 0}, {5, 13, MOD_QAM256, 1}});
 
-  EstJob e16 = f.est(16, 0xF, 0, 32, layer_scale(16));
+  EstJob e16 = f.est(kLay, 0xF, 0, 32, layer_scale(kLay));
   f.ul_round(e16, {{0, 32, MOD_QPSK, 0}, {1, 6, MOD_QAM16, 1}, {7, 17, MOD_QAM64, 2}, {0, 32, MOD_QAM256, 3}});
   env.note("packets checked " + std::to_string(f.b.packets_checked) + ", LLRs " + std::to_string(f.b.llrs_checked));
 }
@@ -169,14 +172,14 @@ void test_mmse_masks(Env& env) {
   env.est.gap_prob = 0.2;
   env.ant.gap_prob = 0.2;
 
-  EstJob e = f.est(16, 0x5, 0, 24, layer_scale(16));
+  EstJob e = f.est(kLay, 0x5, 0, 24, layer_scale(kLay));
   f.ul_round(e, {{0, 24, MOD_QAM64, 0}, {6, 11, MOD_QAM16, 1}});
 
   // One layer on one antenna group.
   e = f.est(1, 0x4, 0, 24, layer_scale(1));
   f.ul_round(e, {{0, 24, MOD_QAM256, 0}, {1, 2, MOD_QPSK, 1}});
 
-  e = f.est(8, 0xB, 4, 20, layer_scale(8));
+  e = f.est(capped_layers(8), 0xB, 4, 20, layer_scale(capped_layers(8)));
   f.ul_round(e, {{4, 20, MOD_QAM16, 0}});
 }
 
@@ -195,7 +198,7 @@ void test_mmse_bundles(Env& env) {
   for (int k = 0; k < 3; ++k) {
     f.b.cfg[0].bundle = codes[k];
     f.recommit();
-    e = f.est(16, 0xF, prb0[k], nprb[k], layer_scale(16));
+    e = f.est(kLay, 0xF, prb0[k], nprb[k], layer_scale(kLay));
     f.ul_round(e, {{prb0[k], nprb[k], MOD_QAM256, 0}, {prb0[k] + 7, 10, MOD_QPSK, 1}, {prb0[k] + 2, 3, MOD_QAM64, 2}});
   }
 }
@@ -207,7 +210,7 @@ void test_mmse_fullscale(Env& env) {
   f.bring_up(8, kBun4, [](mtr::TenantCfg& c) { c.llr_scale = 0x0010; });
 
   // Group 0 at full-scale estimates, the other one random.
-  EstJob e = f.est(16, 0xF, 0, 8, layer_scale(16), [&](EstJob& j) {
+  EstJob e = f.est(kLay, 0xF, 0, 8, layer_scale(kLay), [&](EstJob& j) {
     for (mtr::CInt& c : j.h[0]) {
       c.re = (f.b.data_rng.next() & 1) ? 32767 : -32768;
       c.im = (f.b.data_rng.next() & 1) ? 32767 : -32768;
@@ -247,7 +250,7 @@ void test_mmse_fullscale(Env& env) {
           j.y[v][a].re = acc.real() >= 0 ? 32767 : -32768;
           j.y[v][a].im = acc.imag() >= 0 ? 32767 : -32768;
         } else {
-          double gain = g == 0 ? 32767.0 / (32768.0 * 16 * peak * 1.5) : 1.0;
+          double gain = g == 0 ? 32767.0 / (32768.0 * kLay * peak * 1.5) : 1.0;
           j.y[v][a].re = mtr::saturate(std::llround(acc.real() * gain), 16);
           j.y[v][a].im = mtr::saturate(std::llround(acc.imag() * gain), 16);
         }
@@ -381,13 +384,14 @@ void test_pivot_floor(Env& env) {
     std::vector<int> count(layers, 0);
     std::vector<std::vector<double>> group_sum(groups, std::vector<double>(layers, 0.0));
     size_t nllr = size_t(jobs[0].y.size()) * layers * 2;
+    const size_t beat_bits = size_t(f.b.sz.llr_beat_w());
     for (size_t i = 0; i < nllr; ++i) {
       int v = 0;
       for (int k = 0; k < 6; ++k) {
         size_t pos = i * 6 + k;
-        size_t beat = pos / 512;
+        size_t beat = pos / beat_bits;
         if (beat >= p.beats.size()) break;
-        v |= int((p.beats[beat].data[(pos % 512) / 32] >> (pos % 32)) & 1) << k;
+        v |= int((p.beats[beat].data[(pos % beat_bits) / 32] >> (pos % 32)) & 1) << k;
       }
       if (v >= 32) v -= 64;
       int layer = int((i / 2) % layers);
@@ -417,9 +421,10 @@ void test_pivot_floor(Env& env) {
 void test_throughput16(Env& env) {
   Flow f(env);
   f.noise_std = 300;
-  const int nprb = 96;
+  // A bank of the layout build holds 32 groups.
+  const int nprb = kFullSize ? 96 : 48;
   f.bring_up(2 * nprb, kBun4, [](mtr::TenantCfg& c) { c.llr_scale = 0x0040; });
-  EstJob e = f.est(16, 0xF, 0, 2 * nprb, layer_scale(16));
+  EstJob e = f.est(kLay, 0xF, 0, 2 * nprb, layer_scale(kLay));
   std::vector<UlJob> jobs = f.make_round(e, {{0, nprb, MOD_QAM256, 0}, {nprb, nprb, MOD_QAM64, 1}});
   f.push_round(jobs);
   f.bind_instant(e);
@@ -432,9 +437,9 @@ void test_throughput16(Env& env) {
   };
   std::string name_a = "UL tag " + std::to_string(jobs[0].desc.tag);
   std::string name_b = "UL tag " + std::to_string(jobs[1].desc.tag);
-  f.b.expect_packet(0, name_a, jobs[0].expected, 16, jobs[0].desc.mod);
+  f.b.expect_packet(0, name_a, jobs[0].expected, kLay, jobs[0].desc.mod);
   f.b.expect_completion(0, jobs[0].expected.completion, name_a);
-  f.b.expect_packet(0, name_b, jobs[1].expected, 16, jobs[1].desc.mod);
+  f.b.expect_packet(0, name_b, jobs[1].expected, kLay, jobs[1].desc.mod);
   f.b.expect_completion(0, jobs[1].expected.completion, name_b);
   f.wait_receiving(20000);
   f.b.send_ul(0, jobs[0]);
@@ -488,8 +493,10 @@ void test_backpressure(Env& env) {
     c.egr_size = 256;
   });
   env.sink.stall_prob = 0.10;
-  env.ant.gap_prob = 0.3;
-  EstJob e = f.est(8, 0xF, 0, 48, layer_scale(8));
+  // A layout-build vector fills twice the share of a beat, so its vectors come
+  // at half the rate to stay under the credit limit as at full size.
+  env.ant.gap_prob = kFullSize ? 0.3 : 0.65;
+  EstJob e = f.est(capped_layers(8), 0xF, 0, 48, layer_scale(capped_layers(8)));
   f.ul_round(e, {{0, 48, MOD_QAM256, 0}, {4, 40, MOD_QAM64, 1}, {0, 48, MOD_QAM16, 2}, {11, 5, MOD_QPSK, 3}});
   env.note(fmt("llr_m beats %.0f, cycles with TVALID and TREADY low %.0f", double(env.sink.beats),
                double(env.sink.valid_not_ready)));
@@ -638,9 +645,10 @@ void test_soft_reset(Env& env) {
 void test_latency(Env& env) {
   Flow f(env);
   f.noise_std = 300;
-  f.bring_up(273, kBun4, [](mtr::TenantCfg& c) { c.llr_scale = 0x0040; });
+  // The whole carrier fits a bank of the layout build only on 16-PRB bundles.
+  f.bring_up(273, kFullSize ? kBun4 : kBun16, [](mtr::TenantCfg& c) { c.llr_scale = 0x0040; });
   env.sink.stall_prob = 0.10;
-  EstJob e = f.est(16, 0xF, 0, 273, layer_scale(16));
+  EstJob e = f.est(kLay, 0xF, 0, 273, layer_scale(kLay));
   const int symbols = 3;
   std::vector<UlSpec> specs;
   for (int k = 0; k < symbols; ++k) specs.push_back({0, 273, MOD_QAM256, k});
@@ -658,7 +666,7 @@ void test_latency(Env& env) {
     env.wait_symbol(e.desc.slot, k, 40000);
     f.wait_receiving(20000);
     std::string name = "UL symbol " + std::to_string(k);
-    f.b.expect_packet(0, name, jobs[k].expected, 16, MOD_QAM256);
+    f.b.expect_packet(0, name, jobs[k].expected, kLay, MOD_QAM256);
     f.b.expect_completion(0, jobs[k].expected.completion, name);
     f.b.send_ul(0, jobs[k]);
     env.wait_until([&] { f.b.check_packets(); return env.ant.idle(); }, 40000, "vectors accepted");
@@ -675,19 +683,23 @@ void test_latency(Env& env) {
 }
 
 // FILTER BUILD OF 138 GROUPS, TWO CARRIERS, ESTIMATES BACK TO BACK
+// A half of the layout memory holds two banks of 16 groups, so the layout
+// build runs two carriers of 64 PRBs.
 void test_filter_build(Env& env) {
   Bench b(env);
   env.watchdog_cycles = 60000;
   b.reset();
   b.start_strobes(11400);
   env.set_symbol_cycles(400);
+  const int nprb = kFullSize ? 273 : 64;
+  const int half = b.sz.cmem_depth() / 2;
   for (int t = 0; t < 2; ++t) {
-    b.default_tenant(t, 273, kBun4);
+    b.default_tenant(t, nprb, kBun4);
     mtr::TenantCfg& c = b.cfg[t];
     c.rho = 90000;
     c.rsv = 5700;
-    c.cmem_base = 4096 * t;
-    c.cmem_limit = 4096 * (t + 1);
+    c.cmem_base = half * t;
+    c.cmem_limit = half * (t + 1);
     c.aing_base = 512 * t;
     c.aing_size = 512;
     c.ling_base = 256 * t;
@@ -710,11 +722,11 @@ void test_filter_build(Env& env) {
     d.tag = 10 + t;
     d.slot = (env.slot() + 1) & 0xFF;
     d.prb0 = 0;
-    d.nprb = 273;
+    d.nprb = nprb;
     d.mask = 0xF;
-    d.layers = 16;
+    d.layers = kLay;
     d.kind = mtr::KIND_MMSE;
-    EstJob j = b.make_est(t, d, layer_scale(16));
+    EstJob j = b.make_est(t, d, layer_scale(kLay));
     j.bank = mtr::est_job(b.sz, d, b.cfg[t], j.h);
     b.push_ok(t, d);
     jobs.push_back(j);
@@ -742,8 +754,9 @@ void test_filter_build(Env& env) {
   uint64_t build = std::max(done[0], done[1]) - last_row;
   env.note(fmt("estimates offered from cycle %.0f, last accepted %.0f cycles later, est_s stalled %.0f cycles",
                double(start), double(last_row - start), double(env.est.stall_cycles)));
-  env.note(fmt("MEASURE filter build 138 groups: %.0f cycles after the last estimate beat (target 64000), %.0f after the first",
-               double(build), double(std::max(done[0], done[1]) - start)));
+  const double groups = double(jobs[0].h.size() + jobs[1].h.size());
+  env.note(fmt("MEASURE filter build %.0f groups: %.0f cycles after the last estimate beat (target 64000), %.0f after the first",
+               groups, double(build), double(std::max(done[0], done[1]) - start)));
   if (build > 64000) env.fail("filter build took " + std::to_string(build) + " cycles after the last estimate");
 }
 
@@ -839,9 +852,9 @@ void test_desc_errors(Env& env) {
   Flow f(env);
   mtr::AdmitState model;
   env.on_strobe = [&](int, int symbol, uint64_t) { model.strobe(symbol == 0); };
-  f.bring_up(24, kBun4, [](mtr::TenantCfg& c) {
+  f.bring_up(24, kBun4, [&](mtr::TenantCfg& c) {
     c.kinds = (1u << mtr::KIND_MMSE) | (1u << mtr::KIND_ADMM);
-    c.cmem_limit = 2 * 4 * 25;  // four records per bank
+    c.cmem_limit = 2 * 4 * f.b.sz.rec_words();  // four records per bank
     c.fbud = 6;
     c.rsv = 200;
   });
@@ -918,8 +931,8 @@ void test_desc_errors(Env& env) {
   d.layers = 0;
   expect_refusal(t, d, mtr::VE_LAYERS, "zero layers");
   d = base(mtr::JOB_EST);
-  d.layers = 17;
-  expect_refusal(t, d, mtr::VE_LAYERS, "17 layers");
+  d.layers = kLay + 1;
+  expect_refusal(t, d, mtr::VE_LAYERS, "LAY + 1 layers");
   d = base(mtr::JOB_UL);
   d.mask = 0;
   expect_refusal(t, d, mtr::VE_LAYERS, "zero mask");
@@ -1195,7 +1208,7 @@ void test_rx_no_gap(Env& env) {
   f.noise_std = 300;
   const int nprb = 16;
   f.bring_up(nprb, kBun4, [](mtr::TenantCfg& c) { c.llr_scale = 0x0080; });
-  EstJob e = f.est(8, 0xF, 0, nprb, layer_scale(8));
+  EstJob e = f.est(capped_layers(8), 0xF, 0, nprb, layer_scale(capped_layers(8)));
   std::vector<UlJob> jobs = f.make_round(e, {{0, nprb, MOD_QAM64, 0}, {0, nprb, MOD_QAM16, 1}});
   f.push_round(jobs);
   f.bind_instant(e);
@@ -1291,14 +1304,16 @@ void test_bank_shadow(Env& env) {
   Flow f(env);
   f.noise_std = 300;
   f.bring_up(24, kBun4);
-  EstJob first = f.est(4, 0xF, 0, 24, layer_scale(4));
+  // The two banks differ in their layer count at either size.
+  const int first_layers = std::min(4, kLay / 2), second_layers = capped_layers(8);
+  EstJob first = f.est(first_layers, 0xF, 0, 24, layer_scale(first_layers));
 
   // The bind for the first slot must still take the first bank.
   mtr::Desc d = first.desc;
   d.tag = f.next_tag++ & 0xFF;
   d.slot = (first.desc.slot + 1) & 0xFF;
-  d.layers = 8;
-  EstJob second = f.b.make_est(f.t, d, layer_scale(8));
+  d.layers = second_layers;
+  EstJob second = f.b.make_est(f.t, d, layer_scale(second_layers));
   second.bank = mtr::est_job(f.b.sz, d, f.b.cfg[f.t], second.h);
   if (f.b.push_ok(f.t, d)) ++f.admitted;
   env.wait_until([&] { return (f.status() >> 10) & 1; }, 20000, "second EST job active");
@@ -1329,7 +1344,7 @@ void test_variance_range(Env& env) {
       }
     }
   };
-  EstJob e = f.est(16, 0xF, 0, 16, layer_scale(16), spread);
+  EstJob e = f.est(kLay, 0xF, 0, 16, layer_scale(kLay), spread);
   f.ul_round(e, {{0, 16, MOD_QPSK, 0}, {0, 16, MOD_QAM256, 1}});
 }
 

@@ -146,7 +146,9 @@ void test_dl_layers(Env& env) {
                                      {16, 0xF, mtr::BUN_4, 0, 8},  {12, 0x5, mtr::BUN_2, 1, 7},
                                      {16, 0xA, mtr::BUN_8, 0, 12}, {3, 0xC, mtr::BUN_16, 5, 16}};
   for (const Round& r : rounds) {
-    const int layers = std::min(r.layers, kLay);
+    int groups = 0;
+    for (int k = 0; k < 4; ++k) groups += (r.mask >> k) & 1;
+    const int layers = std::min(capped_layers(r.layers), groups * m.b.sz.lane_ant());
     if (m.b.cfg[t].bundle != r.bundle) {
       m.b.cfg[t].bundle = r.bundle;
       m.b.write_config(t);
@@ -287,7 +289,7 @@ void test_dl_soft_reset(Env& env) {
   EstJob zf_a = m.make_est(A, n1, kLay, 0xF, 0, 16, rng_a, mtr::KIND_ZF);
   m.start_est(A, zf_a, true);
   m.finish_est({{B, &ul_b}, {A, &zf_a}}, 100000);
-  EstJob zf_b = m.make_est(B, n1, 8, 0x3, 0, 16, rng_b, mtr::KIND_ZF);
+  EstJob zf_b = m.make_est(B, n1, capped_layers(8), 0x3, 0, 16, rng_b, mtr::KIND_ZF);
   m.start_est(B, zf_b, true);
   m.finish_est({{B, &zf_b}}, 100000);
 
@@ -297,8 +299,8 @@ void test_dl_soft_reset(Env& env) {
   std::vector<DlStream> dl;
   dl.reserve(3);
   dl.push_back(make_dl(m, A, zf_a, n1, 0, 0, 16, kLay, rng_a));
-  dl.push_back(make_dl(m, B, zf_b, n1, 0, 0, 16, 8, rng_b));
-  dl.push_back(make_dl(m, B, zf_b, n1, 1, 4, 10, 8, rng_b));
+  dl.push_back(make_dl(m, B, zf_b, n1, 0, 0, 16, capped_layers(8), rng_b));
+  dl.push_back(make_dl(m, B, zf_b, n1, 1, 4, 10, capped_layers(8), rng_b));
   expect_and_push(m, ul[0]);
   for (DlStream& j : dl) expect_and_push(m, j);
   m.b.completions[A].clear();
@@ -379,8 +381,8 @@ Outputs run_boundary(Env& env, unsigned mask) {
     dl_tenant(c, t == 1);
     c.nprb = prbs[t];
     c.ul_deadline = uint16_t(2 * sym);
-    c.cmem_base = 4096 * t;
-    c.cmem_limit = 4096 * (t + 1);
+    c.cmem_base = m.b.sz.cmem_depth() / 2 * t;
+    c.cmem_limit = m.b.sz.cmem_depth() / 2 * (t + 1);
     c.aing_base = 1024 * t;
     c.aing_size = 1024;
     c.ling_base = 256 * t;
@@ -463,13 +465,15 @@ void test_ul_dl_boundary(Env& env) {
 // Tenant A offers 69 groups on est_s ahead of B's groups for slot n+1. B's
 // build must still end before its deadline, so B's DL job of symbol 0 of slot
 // n+1 precodes with the new bank and its job of symbol 13 of slot n with the old.
+// A bank of the layout build holds 16 groups, so A offers 16 there.
 void test_dl_est_load(Env& env) {
   Multi m(env);
   const int A = 0, B = 1;
   const int sym = 3000;
+  const int a_prbs = kFullSize ? 273 : 64;
   m.bring_up(0x3, sym, [&](int t, mtr::TenantCfg& c) {
     dl_tenant(c, false);
-    c.nprb = t == A ? 273 : 32;
+    c.nprb = t == A ? a_prbs : 32;
     c.fbud = 80;
   });
   env.watchdog_cycles = 30 * sym;
@@ -486,7 +490,7 @@ void test_dl_est_load(Env& env) {
 
   env.advance_to(n, 0);
   env.strobe_in(sym);
-  EstJob load = m.make_est(A, n1, kLay, 0xF, 0, 273, rng_a);
+  EstJob load = m.make_est(A, n1, kLay, 0xF, 0, a_prbs, rng_a);
   EstJob new_bank = m.make_est(B, n1, kLay, 0xF, 0, 32, rng_b, mtr::KIND_ZF);
   dl.push_back(make_dl(m, B, new_bank, n1, 0, 0, 32, kLay, rng_b));
   Cues cues;

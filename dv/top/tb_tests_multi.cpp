@@ -43,7 +43,7 @@ void run_throughput2(Env& env, bool burst) {
   std::vector<mtr::Rng> rng;
   for (int t = 0; t < 2; ++t) rng.emplace_back(env.seed * 1000003ull + uint64_t(t));
   std::vector<EstJob> est;
-  for (int t = 0; t < 2; ++t) est.push_back(m.make_est(t, s1, 16, 0xF, 0, 273, rng[t]));
+  for (int t = 0; t < 2; ++t) est.push_back(m.make_est(t, s1, kLay, 0xF, 0, 273, rng[t]));
   for (int t = 0; t < 2; ++t) m.start_est(t, est[t], true);
   m.finish_est({{0, &est[0]}, {1, &est[1]}}, 200000);
   env.note("both banks ready");

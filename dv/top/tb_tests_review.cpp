@@ -297,10 +297,12 @@ void test_arrival_profiles(Env& env) {
 
 // FOUR 50 MHZ TENANTS WITH INTERLEAVED ARRIVALS
 // 133 PRBs each at 16 layers. With admm set, tenant 3 runs ADMM at K = 8.
+// A quarter of the layout memory holds two ADMM banks of five groups, so the
+// layout build runs 20 PRBs per tenant.
 void run_four_tenants(Env& env, bool admm) {
   Multi m(env);
   const int sym = 11400;
-  const int prbs = 133;
+  const int prbs = kFullSize ? 133 : 20;
   const int symbols = 2;
   const int admm_tenant = 3;
   m.bring_up(0xF, sym, [&](int t, mtr::TenantCfg& c) {
@@ -383,10 +385,13 @@ void test_reserved_wait(Env& env) {
   const int sym = 6000;
   const int symbols = 3;
   const int a_jobs = 4;
-  const int a_prbs = 48, b_prbs = 24;
+  // A bank of a quarter of the layout memory holds eight groups. Tenant 0
+  // keeps its reservation near the vectors of one interval at either size.
+  const int a_prbs = kFullSize ? 48 : 32, b_prbs = 24;
+  const int a_rsv = kFullSize ? 2400 : 1600;
   m.bring_up(0xF, sym, [&](int t, mtr::TenantCfg& c) {
     c.nprb = t == 0 ? a_prbs : b_prbs;
-    c.rsv = uint16_t(t == 0 ? 2400 : 1200);
+    c.rsv = uint16_t(t == 0 ? a_rsv : 1200);
     c.rate = t == 0 ? 255 : 100;
     c.ul_deadline = uint16_t(3 * sym);
   });
@@ -453,15 +458,19 @@ TenantRun run_k5(Env& env, bool with_a) {
   const int A = 0, B = 1;
   const int sym = 11400;
   const int symbols = 2;
+  // Two ADMM banks of 69 groups need 2 x 69 x 31 words. The same share of the
+  // layout memory holds two banks of 11 groups.
+  const int prbs = kFullSize ? 273 : 44;
   Multi m(env);
+  const int split = m.b.sz.cmem_depth() * 17 / 32;
   m.bring_up(with_a ? 0x3u : 0x2u, sym, [&](int t, mtr::TenantCfg& c) {
     c.kinds = 0xF;
+    c.nprb = prbs;
     c.rsv = uint16_t(t == A ? 7500 : 3900);
     c.rate = 128;
     c.ul_deadline = uint16_t(2 * sym);
-    // Two ADMM banks of 69 groups need 2 x 69 x 31 words.
-    c.cmem_base = t == A ? 0 : 4352;
-    c.cmem_limit = t == A ? 4352 : 8192;
+    c.cmem_base = t == A ? 0 : split;
+    c.cmem_limit = t == A ? split : m.b.sz.cmem_depth();
     c.aing_base = 1024 * t;
     c.aing_size = 1024;
     c.ling_base = 256 * t;
@@ -472,8 +481,8 @@ TenantRun run_k5(Env& env, bool with_a) {
   env.watchdog_cycles = 100000;
   const int s1 = (env.slot() + 1) & 0xFF;
   mtr::Rng rng_a(env.seed * 3 + 1), rng_b(env.seed * 3 + 2);
-  EstJob ea = m.make_est(A, s1, kLay, 0xF, 0, 273, rng_a, mtr::KIND_ADMM);
-  EstJob eb = m.make_est(B, s1, kLay, 0xF, 0, 273, rng_b);
+  EstJob ea = m.make_est(A, s1, kLay, 0xF, 0, prbs, rng_a, mtr::KIND_ADMM);
+  EstJob eb = m.make_est(B, s1, kLay, 0xF, 0, prbs, rng_b);
   if (with_a) m.start_est(A, ea, true);
   m.start_est(B, eb, true);
   if (with_a) m.finish_est({{A, &ea}, {B, &eb}}, 400000);
@@ -484,10 +493,10 @@ TenantRun run_k5(Env& env, bool with_a) {
   Cues cues;
   for (int k = 0; k < symbols; ++k) {
     if (with_a) {
-      jobs.push_back(m.make_ul(A, ea, s1, k, 0, 273, (k + 2) % 4, rng_a, 5));
+      jobs.push_back(m.make_ul(A, ea, s1, k, 0, prbs, (k + 2) % 4, rng_a, 5));
       cues.ul(jobs.back(), s1, k, 16, 0.385);
     }
-    jobs.push_back(m.make_ul(B, eb, s1, k, 0, 273, MOD_QAM256, rng_b));
+    jobs.push_back(m.make_ul(B, eb, s1, k, 0, prbs, MOD_QAM256, rng_b));
     cues.ul(jobs.back(), s1, k, 17, 0.385);
   }
   for (Stream& s : jobs) expect_and_push(m, s);
@@ -534,18 +543,22 @@ void test_admm_k5_mmse(Env& env) {
 void test_admm_bundle2_k8(Env& env) {
   Multi m(env);
   const int sym = 11400;
+  const uint32_t batch = mtr::batch_cost(m.b.sz, mtr::KIND_ADMM, 24, 8);
+  // A bank of the layout memory holds fewer ADMM groups than one symbol can
+  // run, so there the reservation is cut to the batches of a full bank.
+  const int bank_groups = m.b.sz.cmem_depth() / 2 / (m.b.sz.rec_words() + mtr::side_words(m.b.sz));
+  const int rsv = kFullSize ? sym : std::min(sym, bank_groups * int(batch));
   m.bring_up(0x1, sym, [&](int, mtr::TenantCfg& c) {
     c.kinds = 0xF;
     c.bundle = mtr::BUN_2;
-    c.rsv = uint16_t(sym);
+    c.rsv = uint16_t(rsv);
     c.fbud = 200;
     c.rate = 128;
   });
   env.watchdog_cycles = 100000;
   const int s1 = (env.slot() + 1) & 0xFF;
   mtr::Rng rng(env.seed * 11 + 1);
-  const uint32_t batch = mtr::batch_cost(m.b.sz, mtr::KIND_ADMM, 24, 8);
-  const int fit_prbs = 2 * int(uint32_t(sym) / batch);
+  const int fit_prbs = 2 * int(uint32_t(rsv) / batch);
 
   mtr::Desc big;
   big.type = mtr::JOB_UL;
@@ -561,7 +574,7 @@ void test_admm_bundle2_k8(Env& env) {
   big.iter = 8;
   const uint32_t big_cost = mtr::job_cost(m.b.sz, big, m.b.cfg[0]);
   env.note(fmt("130 batches at K = 8 cost %.0f cycles, %.0f batches (%.0f PRBs) fit in %.0f", big_cost, fit_prbs / 2,
-               fit_prbs, sym));
+               fit_prbs, rsv));
   ApbResult r = m.b.push(0, big);
   if (!r.slverr) env.fail("ADMM job of 130 batches at K = 8 admitted at a cost of " + std::to_string(big_cost));
   std::vector<uint32_t> log = m.b.read_error_log(0);

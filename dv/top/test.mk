@@ -124,3 +124,32 @@ test-throughput2-slot:
 	$(call vl_run,top/throughput2_slot,$(TOP_DIR),130,+test=throughput2 +symbols=14)
 	$(call vl_run,top/throughput2_burst_slot,$(TOP_DIR),131,+test=throughput2_burst +symbols=14)
 	@grep -h 'MEASURE' $(TOP_DIR)/run_top_throughput2*_slot_*.log | sed 's/^\[ *[0-9]*\] //'
+
+# EVERY TOP TEST AT THE LAYOUT SIZE
+# Tests listed here are not run at 8 antennas and 4 layers. Each measures the
+# 11,400-cycle latency target of two 100 MHz carriers of 273 PRBs, and the
+# coefficient memory of the layout build holds 64 PRBs per tenant of two.
+# throughput2, throughput2_burst: two MMSE carriers at 16 layers
+# arrival_profiles: two MMSE carriers under bursty arrivals
+# admm_mmse_mix: one ADMM carrier at K = 3 beside one MMSE carrier
+TOP_SMALL_SKIP := throughput2 throughput2_burst arrival_profiles admm_mmse_mix
+TOP_SMALL_CASES := $(filter-out $(addsuffix :%,$(TOP_SMALL_SKIP)),$(TOP_CASES))
+TOP_SMALL_NAMES := $(foreach c,$(TOP_SMALL_CASES),$(word 1,$(subst :, ,$(c))))
+
+.PHONY: test-top-small-all $(addprefix top-small-run-,$(TOP_SMALL_NAMES))
+
+$(addprefix top-small-run-,$(TOP_SMALL_NAMES)): top-small-run-%:
+	$(call vl_run,top_small/$*,$(TOP_SMALL_DIR),$(call top_seed,$*),+test=$* $(top_args_$*))
+
+top-small-run-%: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
+
+test-top-small-all:
+	@$(MAKE) --no-print-directory top-small-build
+	@for c in $(TOP_SMALL_CASES); do rm -f $(TOP_SMALL_DIR)/run_top_small_$${c%%:*}_$${c##*:}.log; done
+	@$(MAKE) --no-print-directory -j $(NUM) $(addprefix top-small-run-,$(TOP_SMALL_NAMES))
+	@failed=0; for c in $(TOP_SMALL_CASES); do \
+	  name=$${c%%:*}; seed=$${c##*:}; log=$(TOP_SMALL_DIR)/run_top_small_$${name}_$${seed}.log; \
+	  if ! grep -q '^PASS' $$log 2>/dev/null || grep -q '^FAIL' $$log 2>/dev/null; then failed=$$((failed + 1)); fi; \
+	done; \
+	echo "top-level tests at the layout size: $$failed of $(words $(TOP_SMALL_CASES)) failed," \
+	  "$(words $(TOP_SMALL_SKIP)) not run there"; [ $$failed -eq 0 ]
