@@ -6,87 +6,110 @@ module mtr_sched_ul #(
     parameter DL    = 0,
     parameter IDX_W = 12,
     parameter EL_W  = 17,
-    parameter SPAN  = 8
+    parameter SPAN  = 8,
+    parameter AW = $clog2(8 * ANT * LAY),
+    parameter POS_W = 12,
+    parameter ROOM_W = 13
 ) (
-    clk,
-    rst_n,
-    cfg_ul_deadline,
-    ten_rst,
-    ten_in_rst,
-    lead_ok,
-    time_idx,
-    time_elapsed,
-    alloc,
-    alloc_jid,
-    alloc_mod,
-    alloc_layers,
-    alloc_kind,
-    alloc_iter,
-    alloc_bank,
-    alloc_tsym,
-    alloc_slot,
-    alloc_sym,
-    alloc_prb0,
-    alloc_nprb,
-    alloc_p1,
-    alloc_bundle,
-    alloc_addr,
-    alloc_bpv12,
-    table_free,
-    rel_req,
-    rel_bank,
-    rel_gnt,
-    rx_act,
-    rx_slot,
-    rx_sym,
-    rx_nvec,
-    rx_jid,
-    rx_next_act,
-    rx_next_slot,
-    rx_next_sym,
-    rx_next_nvec,
-    rx_next_jid,
-    rx_done,
-    rx_status,
-    avail,
-    egr_room,
-    skip_req,
-    skip_cnt,
-    skip_gnt,
-    term_req,
-    term_jid,
-    term_status,
-    term_gnt,
-    closed,
-    closed_jid,
-    closed_status,
-    cand_rdy,
-    cand_jid,
-    cand_mod,
-    cand_lay,
-    cand_n,
-    cand_addr,
-    cand_lastj,
-    cand_cost,
-    cand_kind,
-    cand_iter,
-    cand_aslot,
-    choose_gnt,
-    slot_busy,
-    pf_tready,
-    slot_rel,
-    slot_rel_slot,
-    auto_extra,
-    pop,
-    lastj_issued,
-    lastj_jid,
-    pf_fault,
-    dm_valid,
-    dm_bits,
-    upost_valid,
-    upost_jid,
-    upost_status,
-    status_jobs
+    input wire clk,
+    input wire rst_n,
+
+    // CONFIGURATION
+    input wire [15:0] cfg_ul_deadline,
+    input wire ten_rst,
+    input wire ten_in_rst,
+
+    // TIME
+    input wire lead_ok,  // DL lead point of the symbol after the current one has passed
+    input wire [IDX_W-1:0] time_idx,
+    input wire [SPAN*EL_W-1:0] time_elapsed,
+
+    // NEW JOB
+    input wire alloc,
+    input wire [3:0] alloc_jid,
+    input wire [1:0] alloc_mod,
+    input wire [4:0] alloc_layers,
+    input wire [1:0] alloc_kind,
+    input wire [3:0] alloc_iter,
+    input wire alloc_bank,
+    input wire [IDX_W-1:0] alloc_tsym,
+    input wire [7:0] alloc_slot,
+    input wire [3:0] alloc_sym,
+    input wire [8:0] alloc_prb0,
+    input wire [8:0] alloc_nprb,
+    input wire [8:0] alloc_p1,
+    input wire [1:0] alloc_bundle,
+    input wire [AW-1:0] alloc_addr,
+    input wire [10:0] alloc_bpv12,
+    output wire table_free,
+
+    // BANK RELEASE
+    output wire rel_req,
+    output wire rel_bank,
+    input  wire rel_gnt,
+
+    // INGRESS AND EGRESS
+    output wire rx_act,
+    output wire [7:0] rx_slot,
+    output wire [3:0] rx_sym,
+    output wire [11:0] rx_nvec,
+    output wire [3:0] rx_jid,
+    output wire rx_next_act,
+    output wire [7:0] rx_next_slot,
+    output wire [3:0] rx_next_sym,
+    output wire [11:0] rx_next_nvec,
+    output wire [3:0] rx_next_jid,
+    input wire rx_done,
+    input wire [3:0] rx_status,
+    input wire [POS_W-1:0] avail,
+    input wire [ROOM_W-1:0] egr_room,
+    output wire skip_req,
+    output wire [POS_W-1:0] skip_cnt,
+    input wire skip_gnt,
+    output wire term_req,
+    output wire [3:0] term_jid,
+    output wire [3:0] term_status,
+    input wire term_gnt,
+    input wire closed,
+    input wire [3:0] closed_jid,
+    input wire [3:0] closed_status,
+
+    // BATCH CANDIDATE
+    output wire cand_rdy,
+    output wire [3:0] cand_jid,
+    output wire [1:0] cand_mod,
+    output wire [4:0] cand_lay,
+    output wire [2:0] cand_n,
+    output wire [AW-1:0] cand_addr,
+    output wire cand_lastj,
+    output wire [15:0] cand_cost,
+    output wire [1:0] cand_kind,
+    output wire [3:0] cand_iter,
+    output wire cand_aslot,
+    output wire cand_fresh,  // readiness pipeline undisturbed
+    output wire abort_set,  // a job of the table is aborted in this cycle
+    input wire choose_gnt,
+
+    // ADMM SLOTS
+    input wire [1:0] slot_busy,
+    input wire pf_tready,
+    input wire slot_rel,  // the reservation of a slot ends
+    input wire slot_rel_slot,
+    output wire [15:0] auto_extra,  // charge when an AUTO batch gets an ADMM record
+
+    // ISSUE FEEDBACK
+    input wire pop,
+    input wire lastj_issued,
+    input wire [3:0] lastj_jid,
+    input wire pf_fault,
+    input wire dm_valid,
+    input wire [10:0] dm_bits,
+
+    // COMPLETION AND STATUS
+    output reg upost_valid,
+    output reg [3:0] upost_jid,
+    output reg [3:0] upost_status,
+    output wire [1:0] status_jobs
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -94,9 +117,6 @@ module mtr_sched_ul #(
   `include "mtr_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam AW = $clog2(8 * ANT * LAY);
-  localparam POS_W = 12;
-  localparam ROOM_W = 13;
   localparam REC_WORDS = 3 * ANT / 8 + 1;
   localparam SLOT_WORDS = (3 * LAY + 7) / 8;
   localparam P_MMSE = REC_WORDS + 1;
@@ -105,105 +125,6 @@ module mtr_sched_ul #(
   localparam BEAT_SHIFT = $clog2(32 * LAY);  // LLR beat width
   localparam DEBT_W = 20;
   localparam SPAN_W = $clog2(SPAN);
-
-  input wire clk;
-  input wire rst_n;
-
-  // CONFIGURATION
-  input wire [15:0] cfg_ul_deadline;
-  input wire ten_rst;
-  input wire ten_in_rst;
-
-  // TIME
-  input wire lead_ok;  // DL lead point of the symbol after the current one has passed
-  input wire [IDX_W-1:0] time_idx;
-  input wire [SPAN*EL_W-1:0] time_elapsed;
-
-  // NEW JOB
-  input wire alloc;
-  input wire [3:0] alloc_jid;
-  input wire [1:0] alloc_mod;
-  input wire [4:0] alloc_layers;
-  input wire [1:0] alloc_kind;
-  input wire [3:0] alloc_iter;
-  input wire alloc_bank;
-  input wire [IDX_W-1:0] alloc_tsym;
-  input wire [7:0] alloc_slot;
-  input wire [3:0] alloc_sym;
-  input wire [8:0] alloc_prb0;
-  input wire [8:0] alloc_nprb;
-  input wire [8:0] alloc_p1;
-  input wire [1:0] alloc_bundle;
-  input wire [AW-1:0] alloc_addr;
-  input wire [10:0] alloc_bpv12;
-  output wire table_free;
-
-  // BANK RELEASE
-  output wire rel_req;
-  output wire rel_bank;
-  input wire rel_gnt;
-
-  // INGRESS AND EGRESS
-  output wire rx_act;
-  output wire [7:0] rx_slot;
-  output wire [3:0] rx_sym;
-  output wire [11:0] rx_nvec;
-  output wire [3:0] rx_jid;
-  output wire rx_next_act;
-  output wire [7:0] rx_next_slot;
-  output wire [3:0] rx_next_sym;
-  output wire [11:0] rx_next_nvec;
-  output wire [3:0] rx_next_jid;
-  input wire rx_done;
-  input wire [3:0] rx_status;
-  input wire [POS_W-1:0] avail;
-  input wire [ROOM_W-1:0] egr_room;
-  output wire skip_req;
-  output wire [POS_W-1:0] skip_cnt;
-  input wire skip_gnt;
-  output wire term_req;
-  output wire [3:0] term_jid;
-  output wire [3:0] term_status;
-  input wire term_gnt;
-  input wire closed;
-  input wire [3:0] closed_jid;
-  input wire [3:0] closed_status;
-
-  // BATCH CANDIDATE
-  output wire cand_rdy;
-  output wire [3:0] cand_jid;
-  output wire [1:0] cand_mod;
-  output wire [4:0] cand_lay;
-  output wire [2:0] cand_n;
-  output wire [AW-1:0] cand_addr;
-  output wire cand_lastj;
-  output wire [15:0] cand_cost;
-  output wire [1:0] cand_kind;
-  output wire [3:0] cand_iter;
-  output wire cand_aslot;
-  input wire choose_gnt;
-
-  // ADMM SLOTS
-  input wire [1:0] slot_busy;
-  input wire pf_tready;
-  input wire slot_rel;  // the reservation of a slot ends
-  input wire slot_rel_slot;
-  output wire [15:0] auto_extra;  // charge when an AUTO batch gets an ADMM record
-
-  // ISSUE FEEDBACK
-  input wire pop;
-  input wire lastj_issued;
-  input wire [3:0] lastj_jid;
-  input wire pf_fault;
-  input wire dm_valid;
-  input wire [10:0] dm_bits;
-
-  // COMPLETION AND STATUS
-  output reg upost_valid;
-  output reg [3:0] upost_jid;
-  output reg [3:0] upost_status;
-  output wire [1:0] status_jobs;
-
 
   // DEADLINE TEST
   function ul_late;
@@ -294,6 +215,7 @@ module mtr_sched_ul #(
   wire       ij = job_left[old] ? old : !old;
   wire       ij_valid = job_left[ij];
   wire       in_reset = ten_rst || ten_in_rst;
+  reg        in_reset_q;  // keeps the ports off the skip and term arbiters
 
   // BATCH CANDIDATE FROM THE ISSUE JOB
   wire [4:0] bundle_mask = (5'd2 << job_bundle[ij]) - 1'b1;
@@ -364,6 +286,7 @@ module mtr_sched_ul #(
   assign cand_kind  = job_kind[ij];
   assign cand_iter  = job_iter[ij];
   assign cand_aslot = slot_used[0];
+  assign cand_fresh = rd3_valid;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -422,7 +345,7 @@ module mtr_sched_ul #(
   endgenerate
 
   wire term_pick = term_ok[old] ? old : !old;
-  assign term_req    = (term_ok != 2'd0) && !in_reset;
+  assign term_req    = (term_ok != 2'd0) && !in_reset_q;
   assign term_jid    = job_jid[term_pick];
   assign term_status = job_tstat[term_pick];
 
@@ -431,27 +354,45 @@ module mtr_sched_ul #(
   assign rel_bank = job_bank[rel_pick];
 
   // SKIP
-  // The skip works from the occupancy of the cycle before to keep the ingress port off the skip
-  // arbiter. That copy misses the pop or skip of its own cycle, so it is not used after one.
+  // The skip works from the occupancy of the cycle before, and the request is registered, to keep
+  // the ingress port and the job table off the skip arbiter. The occupancy copy misses the pop or
+  // skip of its own cycle, so it is not used after one, and a registered request is dropped when
+  // the tenant's skip is granted in the cycle it is made.
   reg [POS_W-1:0] skip_avail;
-  reg             skip_fresh;
+  reg skip_fresh;
+  reg skip_req_q;
+  reg [POS_W-1:0] skip_cnt_q;
+  reg skip_e;  // table entry of the registered request
+
+  // Skip only behind the tenant's last reserved vector, so a pop never meets a skip.
+  wire [POS_W-1:0] job_rest = job_total[ij] - job_taken[ij];
+  wire [POS_W-1:0] skip_room = (job_rxd[ij] && (job_rest < skip_avail)) ? job_rest : skip_avail;
+  wire skip_want = ij_valid && job_abt[ij] && (resv == {POS_W{1'b0}}) && skip_fresh &&
+      (skip_room != {POS_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skip_avail <= {POS_W{1'b0}};
       skip_fresh <= 1'b0;
+      skip_req_q <= 1'b0;
+      in_reset_q <= 1'b0;
     end else begin
       skip_avail <= avail;
       skip_fresh <= !pop && !skip_gnt && !in_reset;
+      skip_req_q <= skip_want && !skip_gnt && !in_reset;
+      in_reset_q <= in_reset;
     end
   end
 
-  // Skip only behind the tenant's last reserved vector, so a pop never meets a skip.
-  wire [POS_W-1:0] job_rest = job_total[ij] - job_taken[ij];
-  wire [POS_W-1:0] skip_room = (job_rxd[ij] && (job_rest < skip_avail)) ? job_rest : skip_avail;
-  assign skip_req = ij_valid && job_abt[ij] && (resv == {POS_W{1'b0}}) && !pop && skip_fresh &&
-      (skip_room != {POS_W{1'b0}}) && !in_reset;
-  assign skip_cnt = skip_room;
+  always @(posedge clk) begin
+    skip_cnt_q <= skip_room;
+    skip_e     <= ij;
+  end
+
+  // A skip in the first cycle of a soft reset is dropped by mtr_io, which empties the ring then, so
+  // it is not counted.
+  assign skip_req = skip_req_q;
+  assign skip_cnt = skip_cnt_q;
 
   // RECEIVING JOBS
   // A job whose receive was cut short stays the current one for the cycle in which its vectors
@@ -501,6 +442,17 @@ module mtr_sched_ul #(
       end
     end
   end
+
+  reg [1:0] abort_new;
+
+  always @* begin
+    for (e = 0; e < 2; e = e + 1) begin
+      abort_new[e] = job_valid[e] && abort_now[e] && !job_abt[e] && !job_closed[e] &&
+          !closed_hit[e] && !job_zombie[e] && !ten_rst;
+    end
+  end
+
+  assign abort_set = (abort_new != 2'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -561,7 +513,7 @@ module mtr_sched_ul #(
             job_rxd[e]    <= 1'b1;
             job_total[e]  <= wr_pos - job_start[e];
           end
-          if (abort_now[e] && !job_abt[e] && !job_closed[e] && !closed_hit[e] && !job_zombie[e]) begin
+          if (abort_new[e]) begin
             job_abt[e]   <= 1'b1;
             job_term[e]  <= 1'b1;
             job_tstat[e] <= abort_status[e];
@@ -583,7 +535,7 @@ module mtr_sched_ul #(
             if (cand_lastj) begin
               job_wdone[e] <= 1'b1;
             end
-          end else if (skip_gnt && (ij == e[0])) begin
+          end else if (skip_gnt && (skip_e == e[0])) begin
             job_taken[e] <= job_taken[e] + skip_cnt;
           end else if (pf_fault && (last_e == e[0])) begin
             job_taken[e] <= job_taken[e] - {6'd0, last_v};
@@ -671,7 +623,8 @@ module mtr_sched_ul #(
       last_v    <= 6'd0;
       last_bits <= 13'd0;
     end else begin
-      cons_pos <= cons_pos + {{(POS_W - 1) {1'b0}}, pop} + (skip_gnt ? skip_cnt : {POS_W{1'b0}});
+      cons_pos <= cons_pos + {{(POS_W - 1) {1'b0}}, pop} +
+          ((skip_gnt && !in_reset) ? skip_cnt : {POS_W{1'b0}});
       if (ten_rst) begin
         resv <= {POS_W{1'b0}};
         debt <= {DEBT_W{1'b0}};
