@@ -566,12 +566,9 @@ reported as a failure.
 
 What runs:
 
-* ``make coverage``: the layout-size top with ``reset_mid``, ``est_abort``,
-  ``lockstep``, ``ul_abort``, ``soft_reset``, ``ul_abort_tenant3``,
-  ``pivot_imag``, ``isolation`` (10 scenarios), ``stall_deadline``,
-  ``slot_reconfig``, ``one_layer_group``, ``fullscale_loaded``,
-  ``admm_iters``, ``admm_auto``, ``admm_two_refused``, ``charge_ul_dl``,
-  ``dl_abort``, ``dl_stall_ul`` and the six ``cov_`` tests below. Unit
+* ``make coverage``: the layout-size top with every top-level test that
+  runs at that size (all but the four throughput and mixed-carrier tests of
+  ``TOP_SMALL_SKIP``), ``isolation`` with 10 scenarios. Unit
   testbenches: ``mtr_recip`` and ``mtr_rsqrt`` (every table entry),
   ``mtr_apply`` at the layout size (random shifts including zero) and
   ``mtr_demap`` at full size (16 layers).
@@ -579,11 +576,10 @@ What runs:
   layout size. The ``mtr_csr`` testbench deletes its model without
   ``final()`` through a plain pointer, so it writes no data and is left out.
 
-The other top-level tests set 16 layers, 273-PRB carriers or partitions of
-the full memory and run at full size only. At the layout size the tests of
-the single-tenant bench from ``registers`` to ``variance_range`` stop with
-refused pushes or settings, or crash in the harness, and the multi-tenant
-tests with 273-PRB carriers have their EST pushes refused.
+The four tests left out measure the two-carrier latency target, whose
+273-PRB carriers do not fit the layout-size coefficient memory. At the
+layout size some tests run fewer layers or PRBs than at full size, so they
+check less there.
 
 Points exist only for code that the build elaborates. Code that only the
 full size generates (for example the 32 cmem sub-banks) is not measured,

@@ -12,28 +12,8 @@ COV_VFLAGS := --coverage-line --coverage-user dv/cov/exclusions.vlt dv/cov/mtr_c
 COV_TOP_DIR := $(COV_DIR)/top_small
 
 # TOP-LEVEL TESTS AT THE LAYOUT SIZE
-# The other top-level tests set partitions, PRB counts or layer counts for the full size and run
-# only there.
-COV_TOP_CASES := \
-	reset_mid:111 \
-	est_abort:113 \
-	lockstep:114 \
-	ul_abort:115 \
-	soft_reset:116 \
-	ul_abort_tenant3:118 \
-	pivot_imag:121 \
-	isolation:140 \
-	stall_deadline:141 \
-	slot_reconfig:150 \
-	one_layer_group:151 \
-	fullscale_loaded:152 \
-	admm_iters:159 \
-	admm_auto:161 \
-	admm_two_refused:162 \
-	charge_ul_dl:163 \
-	dl_abort:165 \
-	dl_stall_ul:169
-COV_TOP_CASES += $(filter cov_%,$(TOP_CASES))
+# Every top-level test that runs at the layout size (TOP_SMALL_CASES of dv/top/test.mk).
+COV_TOP_CASES := $(TOP_SMALL_CASES)
 
 COV_TOP_NAMES := $(foreach c,$(COV_TOP_CASES),$(word 1,$(subst :, ,$(c))))
 cov_seed = $(word 2,$(subst :, ,$(filter $(1):%,$(COV_TOP_CASES))))

@@ -136,6 +136,7 @@ TOP_SMALL_SKIP := throughput2 throughput2_burst arrival_profiles admm_mmse_mix
 TOP_SMALL_CASES := $(filter-out $(addsuffix :%,$(TOP_SMALL_SKIP)),$(TOP_CASES))
 TOP_SMALL_NAMES := $(foreach c,$(TOP_SMALL_CASES),$(word 1,$(subst :, ,$(c))))
 
+TOP_TESTS += test-top-small-all
 .PHONY: test-top-small-all $(addprefix top-small-run-,$(TOP_SMALL_NAMES))
 
 $(addprefix top-small-run-,$(TOP_SMALL_NAMES)): top-small-run-%:
