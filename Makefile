@@ -141,36 +141,98 @@ FLOW_HOME ?= /opt/orfs/flow
 SYN_TOP   ?= mtr_apply
 SYN_SIZE  ?= full
 SYN_UNITS ?= mtr_csr mtr_sched mtr_demap mtr_cmem mtr_io mtr_gram mtr_ldl mtr_apply mtr_dlout mtr_admm mtr_filt
-SYN_WORK   = $(abspath $(BUILD))/syn/$(SYN_TOP)_$(SYN_SIZE)
-SYN_NETLIST = $(SYN_WORK)/results/asap7/$(SYN_TOP)_$(SYN_SIZE)/base/1_2_yosys.v
-SYN_ABSTRACT_DIR = $(abspath $(BUILD))/syn/abstract_$(SYN_SIZE)
-SYN_FLOW   = flock $(abspath $(BUILD))/syn/flow.lock $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+SYN_ROOT   = $(abspath $(BUILD))/syn
+SYN_WORK   = $(SYN_ROOT)/$(SYN_TOP)_$(SYN_SIZE)
+SYN_RESULTS = $(SYN_WORK)/results/asap7/$(SYN_TOP)_$(SYN_SIZE)/base
+SYN_LOG    = $(SYN_WORK)/logs/asap7/$(SYN_TOP)_$(SYN_SIZE)/base/1_4_sta.log
+SYN_ABSTRACT_DIR = $(SYN_ROOT)/abstract_$(SYN_SIZE)
+SYN_SUMMARY = $(SYN_ROOT)/summary_$(SYN_SIZE).txt
+
+# Each top and size has its own lock, so two different units can run at once (make -j2 synth)
+# while a second run of the same unit waits.
+SYN_FLOW   = flock $(SYN_WORK).lock $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) SYN_TOP=$(SYN_TOP) SYN_SIZE=$(SYN_SIZE) \
 	SYN_UNITS="$(SYN_UNITS)" SYN_ABSTRACT_DIR=$(SYN_ABSTRACT_DIR) NUM_CORES=3
 SYN_STA    = $(SYN_FLOW) OPENROAD_EXE=$(shell command -v sta) run
 
-.PHONY: synth synth-unit synth-top pnr syn-copy
+# The RTL record of a unit: a SHA-256 line for every source file it can read, relative to rtl/.
+# A unit reads only its own folder, rtl/common and rtl/include.
+syn_rtl_list = (cd $(1) && unit=$(2) && find $${unit\#mtr_} common include -maxdepth 1 -type f \
+	\( -name '*.v' -o -name '*.vh' \) | LC_ALL=C sort | xargs sha256sum)
+
+.PHONY: synth synth-unit synth-top synth-report syn-check syn-copy pnr
 synth-top: SYN_TOP = mtr_top
+syn-check: SYN_TOP = mtr_top
 pnr: SYN_TOP = mtr_top
 pnr: SYN_SIZE = layout
 
 syn-copy:
 	@mkdir -p $(SYN_WORK); rm -rf $(SYN_WORK)/rtl; cp -rp rtl $(SYN_WORK)/rtl
 
-# Every unit is timed alone and abstracted, one at a time, then mtr_top with the abstracts. A
-# failed unit fails the target, and mtr_top then stops at the missing abstract.
+# Units run one at a time, or two at a time with make -j2 synth. A failed unit does not stop the
+# others, and synth-top then stops at its missing abstract.
+SYN_UNIT_TARGETS = $(addprefix synth-unit-,$(SYN_UNITS))
+.PHONY: $(SYN_UNIT_TARGETS)
+$(SYN_UNIT_TARGETS): synth-unit-%:
+	@$(MAKE) --no-print-directory synth-unit SYN_TOP=$*
+
 synth:
-	@status=0; for unit in $(SYN_UNITS); do \
-	  $(MAKE) --no-print-directory synth-unit SYN_TOP=$$unit || { echo "synth-unit $$unit failed"; status=1; }; \
-	done; $(MAKE) --no-print-directory synth-top || { echo "synth-top failed"; status=1; }; exit $$status
+	@status=0; \
+	$(MAKE) --no-print-directory -k $(SYN_UNIT_TARGETS) || status=1; \
+	$(MAKE) --no-print-directory synth-top || status=1; \
+	$(MAKE) --no-print-directory synth-report || status=1; \
+	exit $$status
 
 # The flow's own synth target also loads the netlist into OpenROAD, which does not hold the
-# full-size units. Only the Yosys netlist is built, and OpenSTA times it.
-synth-unit synth-top: syn-copy
-	rm -f $(SYN_ABSTRACT_DIR)/$(SYN_TOP)_*.lib
-	$(SYN_FLOW) $(SYN_NETLIST)
+# full-size units. Only the Yosys netlist is built, and OpenSTA times it. The abstracts and the
+# RTL record are removed first and written last, so a failed run leaves no abstract behind.
+synth-unit: syn-copy
+	rm -f $(SYN_ABSTRACT_DIR)/$(SYN_TOP)_*.lib $(SYN_ABSTRACT_DIR)/$(SYN_TOP).rtl $(SYN_LOG)
+	$(SYN_FLOW) $(SYN_RESULTS)/1_2_yosys.v
 	$(SYN_STA) RUN_SCRIPT=$(CURDIR)/syn/model.tcl RUN_LOG_NAME_STEM=1_3_model
 	$(SYN_STA) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=1_4_sta
+	{ sed -n 's/^yosys cells and area: \([0-9]*\) cells, \([0-9.]*\) um2$$/# cells \1 area \2/p' $(SYN_LOG); \
+	  $(call syn_rtl_list,$(SYN_WORK)/rtl,$(SYN_TOP)); } > $(SYN_ABSTRACT_DIR)/$(SYN_TOP).rtl.new
+	mv $(SYN_ABSTRACT_DIR)/$(SYN_TOP).rtl.new $(SYN_ABSTRACT_DIR)/$(SYN_TOP).rtl
+
+# Every unit needs both abstracts and an RTL record equal to its RTL in this tree. A stale
+# abstract stops the run, or with SYN_STALE_OK=1 is listed in the report and fails the target
+# after the run.
+syn-check:
+	@mkdir -p $(SYN_WORK); rm -f $(SYN_WORK)/stale.txt; status=0; \
+	for unit in $(SYN_UNITS); do \
+	  for file in $${unit}_WC.lib $${unit}_BC.lib $$unit.rtl; do \
+	    test -s $(SYN_ABSTRACT_DIR)/$$file || { echo "missing abstract file $(SYN_ABSTRACT_DIR)/$$file"; status=1; }; \
+	  done; \
+	  test -s $(SYN_ABSTRACT_DIR)/$$unit.rtl || continue; \
+	  $(call syn_rtl_list,rtl,$$unit) > $(SYN_WORK)/$$unit.rtl; \
+	  grep -v '^#' $(SYN_ABSTRACT_DIR)/$$unit.rtl > $(SYN_WORK)/$$unit.rtl.old; \
+	  if ! cmp -s $(SYN_WORK)/$$unit.rtl $(SYN_WORK)/$$unit.rtl.old; then \
+	    echo "stale abstract of $$unit, RTL files that differ:"; \
+	    diff $(SYN_WORK)/$$unit.rtl.old $(SYN_WORK)/$$unit.rtl | sed -n 's/^[<>] [0-9a-f]*  /  /p' | sort -u; \
+	    echo $$unit >> $(SYN_WORK)/stale.txt; \
+	  fi; \
+	done; \
+	if [ $$status -ne 0 ]; then exit 1; fi; \
+	if [ -s $(SYN_WORK)/stale.txt ] && [ "$(SYN_STALE_OK)" != 1 ]; then exit 1; fi
+
+synth-top: syn-check syn-copy
+	rm -f $(SYN_LOG)
+	$(SYN_FLOW) $(SYN_RESULTS)/1_2_yosys.v
+	$(SYN_STA) RUN_SCRIPT=$(CURDIR)/syn/model.tcl RUN_LOG_NAME_STEM=1_3_model
+	$(SYN_STA) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=1_4_sta
+	@if [ -s $(SYN_WORK)/stale.txt ]; then echo "mtr_top was timed with stale abstracts of:" $$(cat $(SYN_WORK)/stale.txt); exit 1; fi
+
+# One line per unit and for mtr_top from the SUMMARY line of each timing log. A missing log or
+# line fails the target.
+synth-report:
+	@mkdir -p $(SYN_ROOT); { \
+	echo "top cells area_um2 setup_wc setup_bc internal_setup_wc hold_wc hold_bc"; \
+	for top in $(SYN_UNITS) mtr_top; do \
+	  log=$(SYN_ROOT)/$${top}_$(SYN_SIZE)/logs/asap7/$${top}_$(SYN_SIZE)/base/1_4_sta.log; \
+	  line=$$(grep -s '^SUMMARY ' $$log | tail -n 1 | cut -d' ' -f2-); \
+	  echo "$${line:-$$top no result}"; \
+	done; } > $(SYN_SUMMARY); column -t $(SYN_SUMMARY); ! grep -q 'no result' $(SYN_SUMMARY)
 
 pnr: syn-copy
 	$(SYN_FLOW) finish

@@ -22,6 +22,15 @@ proc rename_models { netlist } {
   return $netlist
 }
 
+# Black-boxed units keep their parameter lists, which the OpenSTA reader does not accept.
+proc strip_parameters { netlist } {
+  while { [set start [string first " #(\n" $netlist]] >= 0 } {
+    set stop [string first "\n  ) " $netlist $start]
+    set netlist [string replace $netlist $start [expr {$stop + 3}] ""]
+  }
+  return $netlist
+}
+
 proc model_modules { netlist } {
   return [regexp -all -inline -line {^module \S+_model\d+\M} $netlist]
 }
@@ -34,11 +43,32 @@ proc abstract_lib { unit corner } {
   return $::env(SYN_ABSTRACT_DIR)/${unit}_$corner.lib
 }
 
+proc abstract_record { unit } {
+  return $::env(SYN_ABSTRACT_DIR)/$unit.rtl
+}
+
 proc read_file { path } {
   set channel [open $path r]
   set text [read $channel]
   close $channel
   return $text
+}
+
+# A module or port that the netlist names and no library or abstract has, or a bus of another
+# width, would be linked as an empty black box or open pins, and its paths would vanish from the
+# report.
+proc link_checked { top } {
+  sta::redirect_string_begin
+  set failed [catch { link_design $top } message]
+  set text [sta::redirect_string_end]
+  puts -nonewline $text
+  if { $failed } {
+    error "link of $top failed: $message"
+  }
+  set missing [regexp -all -inline -line {^Warning \d+: .*(not found|does not match).*$} $text]
+  if { [llength $missing] > 0 } {
+    error "link of $top left [llength $missing] modules or ports unresolved or of the wrong width"
+  }
 }
 
 # LOGIC DEPTH
@@ -84,7 +114,76 @@ proc worst_paths { corner count } {
 proc synth_stat { } {
   set text [read_file $::env(REPORTS_DIR)/synth_stat.txt]
   set area [lindex [regexp -all -inline -line {Chip area for (?:top )?module.*: (\S+)} $text] end]
-  puts "yosys cells and area: [lindex [regexp -all -inline -line {^\s+(\d+) +\S+ cells$} $text] end] cells, $area um2"
+  set cells [lindex [regexp -all -inline -line {^\s+(\d+) +\S+ cells$} $text] end]
+  puts "yosys cells and area: $cells cells, $area um2"
+  return [list $cells $area]
+}
+
+# UNIT CROSSINGS
+# The worst path of every pair of launching and capturing units, with the unit pins it passes.
+# A register or port of mtr_top itself counts as the unit mtr_top.
+proc crossings { corner min_max count } {
+  set path_ends [find_timing_paths -path_delay $min_max -scenes $corner -group_path_count 5000 \
+                   -endpoint_path_count 1 -sort_by_slack]
+  set check [expr {$min_max eq "max" ? "SETUP" : "HOLD"}]
+  puts "\nWORST $count UNIT CROSSINGS, $check ($corner), one per pair of units"
+  puts [format "%8s %5s  %s" slack depth "launch > capture: unit pins on the path"]
+  set pairs {}
+  foreach path_end $path_ends {
+    set pins {}
+    set owners {}
+    set points [get_property $path_end points]
+    foreach point $points {
+      set pin [get_property $point pin]
+      if { [get_property $pin is_port] } {
+        lappend pins [get_full_name $pin]
+        lappend owners port
+      } elseif { ![get_property $pin is_hierarchical] } {
+        set cell [get_cells -of_objects $pin]
+        if { [lsearch -exact $::abstracts [get_property $cell ref_name]] >= 0 } {
+          if { [lindex $pins end] ne [get_full_name $pin] } {
+            lappend pins [get_full_name $pin]
+          }
+          lappend owners [get_full_name $cell]
+        } elseif { $point eq [lindex $points 0] || $point eq [lindex $points end] } {
+          lappend pins [get_full_name $pin]
+          lappend owners mtr_top
+        }
+      }
+    }
+    set pair "[lindex $owners 0] > [lindex $owners end]"
+    if { [dict exists $pairs $pair] } {
+      continue
+    }
+    dict set pairs $pair 1
+    puts [format "%8.1f %5d  %s: %s" [get_property $path_end slack] [logic_depth $path_end] \
+      $pair [join $pins " > "]]
+    if { [dict size $pairs] >= $count } {
+      break
+    }
+  }
+}
+
+# One line per run for the summary of make synth-report
+proc summary_line { cells area } {
+  set figures {}
+  foreach {corner min_max} {WC max BC max} {
+    lappend figures [worst_slack_of [find_timing_paths -path_delay $min_max -scenes $corner]]
+  }
+  lappend figures [worst_slack_of [find_timing_paths -path_delay max -scenes WC \
+    -from [all_registers -clock_pins] -to [all_registers -data_pins]]]
+  foreach corner {WC BC} {
+    lappend figures [worst_slack_of [find_timing_paths -path_delay min -scenes $corner]]
+  }
+  puts "SUMMARY $::env(DESIGN_NAME) $cells $area [join $figures { }]"
+}
+
+proc worst_slack_of { path_ends } {
+  set path_end [lindex $path_ends 0]
+  if { $path_end eq "" } {
+    return "none"
+  }
+  return [format "%.1f" [get_property $path_end slack]]
 }
 
 proc summary { } {

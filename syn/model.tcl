@@ -1,6 +1,6 @@
 source $::env(SYN_HOME)/common.tcl
 
-set netlist [rename_models [read_file $results/1_2_yosys.v]]
+set netlist [strip_parameters [rename_models [read_file $results/1_2_yosys.v]]]
 set channel [open $results/1_3_models.v w]
 puts -nonewline $channel $netlist
 close $channel
@@ -9,7 +9,7 @@ read_verilog $results/1_3_models.v
 foreach module [model_modules $netlist] {
   set module [lindex $module end]
   puts "\nMODEL $module"
-  link_design $module
+  link_checked $module
   read_sdc $sdc
   summary
   foreach corner {WC BC} {

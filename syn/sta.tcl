@@ -13,39 +13,72 @@ foreach module [model_modules $netlist] {
   set stop [string first "endmodule" $netlist $start]
   set netlist [string replace $netlist $start [expr {$stop + 9}] ""]
 }
-# Black-boxed units keep their parameter lists, which the OpenSTA reader does not accept.
-while { [set start [string first " #(\n" $netlist]] >= 0 } {
-  set stop [string first "\n  ) " $netlist $start]
-  set netlist [string replace $netlist $start [expr {$stop + 3}] ""]
-}
 set channel [open $results/1_4_sta.v w]
 puts -nonewline $channel $netlist
 close $channel
 unset netlist
 
 # UNIT ABSTRACTS
-# At full size mtr_top links each unit to the abstract its own run wrote. A missing abstract
-# stops the run.
+# At full size mtr_top links each unit to the abstract its own run wrote. make syn-check has
+# compared the RTL records already, and a missing file still stops the run here.
+set abstracts {}
 if { [env_var_exists_and_non_empty SYN_ABSTRACTS] } {
-  foreach unit $::env(SYN_ABSTRACTS) {
-    foreach corner {WC BC} {
-      set lib [abstract_lib $unit $corner]
-      if { ![file exists $lib] } {
-        error "no abstract of $unit at $corner ($lib), run make synth-unit SYN_TOP=$unit first"
-      }
-      read_liberty -corner $corner $lib
+  set abstracts $::env(SYN_ABSTRACTS)
+}
+set unit_cells 0
+set unit_area 0.0
+foreach unit $abstracts {
+  foreach corner {WC BC} {
+    set lib [abstract_lib $unit $corner]
+    if { ![file exists $lib] } {
+      error "no abstract of $unit at $corner ($lib), run make synth-unit SYN_TOP=$unit first"
     }
+    read_liberty -corner $corner $lib
   }
+  set record [read_file [abstract_record $unit]]
+  if { ![regexp -line {^# cells (\d+) area (\S+)$} $record line cells area] } {
+    error "no cell count in [abstract_record $unit]"
+  }
+  puts [format "abstract %-10s %9d cells %12.1f um2  RTL record %s" $unit $cells $area \
+    [string range [exec sha256sum [abstract_record $unit]] 0 11]]
+  incr unit_cells $cells
+  set unit_area [expr {$unit_area + $area}]
 }
 
 read_verilog $results/1_4_sta.v
-link_design $::env(DESIGN_NAME)
+link_checked $::env(DESIGN_NAME)
 read_sdc $sdc
-synth_stat
+lassign [synth_stat] cells area
+
+if { [llength $abstracts] > 0 } {
+  set instances [get_cells -filter "ref_name =~ mtr_*"]
+  if { [llength $instances] != [llength $abstracts] } {
+    error "[llength $instances] unit instances for [llength $abstracts] abstracts"
+  }
+
+  # The reset synchronizer drives the reset pins of every unit, several nanofarads, through one
+  # cell before placement. Its net gets the load of one buffer input instead, as the unit runs
+  # see an ideal reset port, and the reset tree is left to placement.
+  foreach net [get_nets -of_objects [get_pins -of_objects $instances -filter "name == rst_n"]] {
+    puts "reset net [get_full_name $net] loads [llength [get_pins -of_objects $net]] pins, set to 5 fF"
+    set_load -subtract_pin_load 5.0 $net
+  }
+
+  set cells [expr {$cells + $unit_cells}]
+  set area [format "%.1f" [expr {$area + $unit_area}]]
+  puts "mtr_top with units: $cells cells, $area um2"
+}
+
 summary
+if { [llength $abstracts] > 0 } {
+  crossings WC max 20
+  crossings BC max 10
+  crossings BC min 10
+}
+summary_line $cells $area
 
 # A unit run writes its own abstract for the level above.
-if { $::env(DESIGN_NAME) ne "mtr_top" } {
+if { [llength $abstracts] == 0 && $::env(DESIGN_NAME) ne "mtr_top" } {
   file mkdir $::env(SYN_ABSTRACT_DIR)
   foreach corner {WC BC} {
     write_timing_model -scene $corner -library_name $::env(DESIGN_NAME)_$corner \
