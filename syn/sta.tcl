@@ -27,6 +27,13 @@ if { [env_var_exists_and_non_empty SYN_ABSTRACTS] } {
 }
 set unit_cells 0
 set unit_area 0.0
+set stale {}
+if { [file exists $::env(WORK_HOME)/stale.txt] } {
+  set stale [string trim [read_file $::env(WORK_HOME)/stale.txt]]
+}
+if { [llength $abstracts] > 0 && $stale ne "" } {
+  puts "STALE ABSTRACTS (SYN_STALE_OK): [join $stale { }]"
+}
 foreach unit $abstracts {
   foreach corner {WC BC} {
     set lib [abstract_lib $unit $corner]
@@ -56,12 +63,14 @@ if { [llength $abstracts] > 0 } {
     error "[llength $instances] unit instances for [llength $abstracts] abstracts"
   }
 
-  # The reset synchronizer drives the reset pins of every unit, several nanofarads, through one
+  # The reset synchronizer drives the reset pins of every unit, tens of picofarads, through one
   # cell before placement. Its net gets the load of one buffer input instead, as the unit runs
   # see an ideal reset port, and the reset tree is left to placement.
-  foreach net [get_nets -of_objects [get_pins -of_objects $instances -filter "name == rst_n"]] {
-    puts "reset net [get_full_name $net] loads [llength [get_pins -of_objects $net]] pins, set to 5 fF"
-    set_load -subtract_pin_load 5.0 $net
+  set reset_nets [lsort -unique [get_full_name [get_nets -of_objects \
+    [get_pins -of_objects $instances -filter "name == rst_n"]]]]
+  foreach net $reset_nets {
+    puts "reset net $net loads [llength [get_pins -of_objects [get_nets $net]]] pins, set to 5 fF"
+    set_load -subtract_pin_load 5.0 [get_nets $net]
   }
 
   set cells [expr {$cells + $unit_cells}]
@@ -74,6 +83,9 @@ if { [llength $abstracts] > 0 } {
   crossings WC max 20
   crossings BC max 10
   crossings BC min 10
+}
+if { [llength $abstracts] > 0 && $stale ne "" } {
+  puts "\nSTALE ABSTRACTS (SYN_STALE_OK): [join $stale { }]"
 }
 summary_line $cells $area
 
