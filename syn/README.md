@@ -15,9 +15,13 @@ that crosses a unit boundary with the real delays on both sides.
 
 | target | what it does |
 |---|---|
-| `make synth` | `synth-unit` for every unit in `SYN_UNITS`, one at a time, then `synth-top` |
-| `make synth-unit SYN_TOP=<unit>` | synthesizes one unit, times it and writes its abstracts |
-| `make synth-top` | synthesizes `mtr_top` and times it with the unit abstracts |
+| `make synth` | `synth-unit` for every unit in `SYN_UNITS`, then `synth-top`, then `synth-report` |
+| `make -j2 synth` | the same with two unit runs at a time |
+| `make synth-unit SYN_TOP=<unit>` | synthesizes one unit, times it and writes its abstracts and RTL record |
+| `make synth-unit-<unit>` | the same, one target per unit |
+| `make synth-top` | checks the abstracts, synthesizes `mtr_top` and times it with them |
+| `make syn-check` | only the abstract check of `synth-top` |
+| `make synth-report` | one line per unit and for `mtr_top` in `build/syn/summary_<size>.txt` |
 | `make pnr` | runs the stock flow through `finish` on `mtr_top` at the layout size |
 
 | variable | values | meaning |
@@ -25,13 +29,73 @@ that crosses a unit boundary with the real delays on both sides.
 | `SYN_TOP` | a unit, or `mtr_top` | top module of `synth-unit` |
 | `SYN_SIZE` | `full`, `layout` | ANT=64, LAY=16, TEN=4 or ANT=8, LAY=4, TEN=4 |
 | `SYN_UNITS` | unit modules | units timed alone and black-boxed in `mtr_top` |
+| `SYN_STALE_OK` | `1` | `synth-top` times with stale abstracts, lists them, and still fails at the end |
 
 Each run copies `rtl/` to `build/syn/<top>_<size>/rtl` and works there, so results, reports and
-logs stay below `build/syn`. Every flow call takes `build/syn/flow.lock` and uses three cores
-(`NUM_CORES=3`), so a second run waits for the first. The timing report of a run is
-`logs/asap7/<top>_<size>/base/1_4_sta.log` below its folder, and the abstracts are
-`build/syn/abstract_<size>/<unit>_<corner>.lib`. A unit run deletes its old abstracts first, so
-a failed unit leaves none and `synth-top` stops with an error instead of using a stale one.
+logs stay below `build/syn`. Every flow call takes the lock `build/syn/<top>_<size>.lock` and
+uses three cores (`NUM_CORES=3`). Runs of different units can overlap, and a second run of the
+same unit waits for the first. The timing report of a run is
+`logs/asap7/<top>_<size>/base/1_4_sta.log` below its folder. It ends with a `SUMMARY` line
+(cells, area, setup WC and BC, internal setup WC, hold WC and BC), which `synth-report`
+collects. A unit that failed, or whose log has no such line, shows as `no result` and fails the
+report. `make synth` goes on after a failed unit, and `synth-top` then stops at its missing
+abstract, so the target fails.
+
+## Abstracts
+
+A unit run writes three files to `build/syn/abstract_<size>/`:
+
+| file | contents |
+|---|---|
+| `<unit>_WC.lib`, `<unit>_BC.lib` | the Liberty abstract per corner (`write_timing_model`) |
+| `<unit>.rtl` | the RTL record: the unit's Yosys cell count and area, then a `sha256sum` line per source file |
+
+The record lists every `.v` and `.vh` file of the unit's own folder, `rtl/common` and
+`rtl/include`, with paths relative to `rtl/`, hashed from the copy that the run synthesized.
+A unit reads no other files. The run deletes the three files first and writes the record last,
+so a failed run leaves no abstract behind.
+
+`synth-top` first runs `syn-check`. It stops when any of the three files of a unit is missing,
+and it names every unit whose record differs from the RTL of the tree being run, with the files
+that differ. A stale abstract stops the run unless `SYN_STALE_OK=1` is given. The link then
+fails on any module, port or bus width of the `mtr_top` netlist that no library or abstract
+matches, because OpenSTA would otherwise link it as an empty black box or leave pins open.
+
+To time `mtr_top` with abstracts made elsewhere (another clone, at the same RTL), copy the three
+files of every unit into `build/syn/abstract_full/` and run `make synth-top`. The record
+compares file contents only, so file dates do not matter.
+
+The abstracts of an earlier RTL are useful while units are being fixed. With `SYN_STALE_OK=1`
+the run reports as usual, names the stale units at the start and end of its log, and the
+target exits non-zero. Such a run only links if the ports of the stale units still match.
+
+### Accuracy of the abstracts
+
+We checked the `mtr_csr` abstracts of `make synth-unit SYN_TOP=mtr_csr` (144,210 cells) against
+the netlist they came from. Both were timed at WC with the same SDC, the abstract through a
+wrapper module, and the worst setup and hold slack was compared at every data port with a path (847
+inputs and 9,800 outputs). With ideal input transitions and no output load, as in the unit run, setup slack agrees
+within 0.003 ps at every port. Three examples:
+
+| pin | unit run | abstract |
+|---|---|---|
+| `pwdata[3]` to `csr_wdata_q[3]` | 44.5 ps of logic + 34.8 ps flop setup = 79.3 ps | setup 79.27 ps (rise) |
+| `penable` | slack +1,312.0 ps | setup 253.0 ps, slack +1,312.0 ps |
+| `prdata[5]` clock to output | 103.2 ps, no load | 103.2 ps, extrapolated from 110.3 ps at 0.72 fF |
+
+The limits we found:
+
+- The abstract ignores the input transition. With 60 ps on every input it is optimistic by 10
+  to 24 ps on the input paths, while the netlist slows down.
+- Each output keeps one clock-to-output arc, the longest path. Hold slack at an output is
+  therefore optimistic wherever a shorter path also reaches it, by 2 to 100 ps in `mtr_csr`
+  (434 of 9,800 outputs by more than 10 ps). Hold between units at `mtr_top` is only as good as
+  that, and is checked again after placement.
+- Output delays follow the load (10 fF on every output moved them by at most 1.2 ps from the
+  netlist), and the pin capacitance is the sum over the internal pins, so the unit-to-unit nets
+  are loaded correctly before placement. There is no wire load.
+- Inputs that drive nothing have no arc, and paths inside the unit are not in the abstract. They
+  are checked only by the unit run.
 
 ## Files
 
@@ -39,7 +103,7 @@ a failed unit leaves none and `synth-top` stops with an error instead of using a
 |---|---|
 | `config.mk` | ORFS design configuration for both sizes |
 | `constraint.sdc` | clock and port budgets |
-| `common.tcl` | corner setup, model renaming and the path reports shared by the two scripts below |
+| `common.tcl` | corner setup, netlist clean-up, the checked link and the reports shared by the two scripts below |
 | `model.tcl` | times each `mtr_cmul` variant alone and writes a Liberty model per corner |
 | `sta.tcl` | times the netlist with the models and abstracts in place, and writes the unit abstract |
 | `elab.ys` | structural checks of `make elab`, not part of this flow |
@@ -134,13 +198,22 @@ We keep the team's ORFS settings (`SYNTH_HDL_FRONTEND = slang`, `SYNTH_ARGS = -n
   (`SYNTH_HIERARCHICAL = 0`), because the Yosys hierarchy pass needs a size for every black box.
 - `ADDITIONAL_LIBS` and `ADDITIONAL_LEFS` name the six macros, and ORFS black-boxes them in
   read_slang.
+- The black-boxed units keep their parameter lists in the `mtr_top` netlist. The OpenSTA reader
+  does not accept them, so `model.tcl` removes them before anything reads the netlist.
 
 The targets build only the Yosys netlist and skip the flow's `1_synth.odb`, because OpenROAD does
 not hold the largest units. At full size each `mtr_cmul` variant is first timed alone and written
 as a Liberty model (`1_3_model.log`), and the unit netlist is timed with the models
 (`SYN_STA_MODELS = mtr_cmul`). A model keeps the input pin loads, the setup margins to the first
 register stage and the clock-to-output delays, but it ignores the input slew. The unit
-abstracts are built the same way and have the same limits.
+abstracts are built the same way and have the same limits (see "Accuracy of the abstracts").
+
+In `mtr_top` the reset synchronizer drives the reset pins of all eleven units through one cell.
+Their abstracts load that net with the sum of every internal reset pin (16 pF for `mtr_csr`
+alone), which gave the driver a 50 ns delay. `sta.tcl` sets the net to 5 fF with
+`set_load -subtract_pin_load`, the load of one buffer of the reset tree that placement builds.
+The reset then arrives about 100 ps after the edge at WC, earlier than the 1,560 ps input delay
+with which every unit run times its reset port. Recovery and removal stay off as in the unit runs.
 
 ## Results
 
