@@ -140,7 +140,8 @@ clean:
 FLOW_HOME ?= /opt/orfs/flow
 SYN_TOP   ?= mtr_apply
 SYN_SIZE  ?= full
-SYN_UNITS ?= mtr_csr mtr_sched mtr_demap mtr_cmem mtr_io mtr_gram mtr_ldl mtr_apply mtr_dlout mtr_admm mtr_filt
+# Longest runs first, so that make -j2 synth keeps both slots busy to the end
+SYN_UNITS ?= mtr_apply mtr_io mtr_dlout mtr_gram mtr_demap mtr_filt mtr_admm mtr_cmem mtr_csr mtr_sched mtr_ldl
 SYN_ROOT   = $(abspath $(BUILD))/syn
 SYN_WORK   = $(SYN_ROOT)/$(SYN_TOP)_$(SYN_SIZE)
 SYN_RESULTS = $(SYN_WORK)/results/asap7/$(SYN_TOP)_$(SYN_SIZE)/base
@@ -226,13 +227,14 @@ synth-top: syn-check syn-copy
 # One line per unit and for mtr_top from the SUMMARY line of each timing log. A missing log or
 # line fails the target.
 synth-report:
-	@mkdir -p $(SYN_ROOT); { \
+	@mkdir -p $(SYN_ROOT); status=0; { \
 	echo "top cells area_um2 setup_wc setup_bc internal_setup_wc hold_wc hold_bc"; \
 	for top in $(SYN_UNITS) mtr_top; do \
 	  log=$(SYN_ROOT)/$${top}_$(SYN_SIZE)/logs/asap7/$${top}_$(SYN_SIZE)/base/1_4_sta.log; \
 	  line=$$(grep -s '^SUMMARY ' $$log | tail -n 1 | cut -d' ' -f2-); \
-	  echo "$${line:-$$top no result}"; \
-	done; } > $(SYN_SUMMARY); column -t $(SYN_SUMMARY); ! grep -q 'no result' $(SYN_SUMMARY)
+	  if [ -z "$$line" ]; then line="$$top - - - - - - -"; echo "no result for $$top" >&2; status=1; fi; \
+	  echo "$$line"; \
+	done; } > $(SYN_SUMMARY); column -t $(SYN_SUMMARY); exit $$status
 
 pnr: syn-copy
 	$(SYN_FLOW) finish
