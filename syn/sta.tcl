@@ -66,9 +66,11 @@ if { [llength $abstracts] > 0 } {
   # The reset synchronizer drives the reset pins of every unit, tens of picofarads, through one
   # cell before placement. Its net gets the load of one buffer input instead, as the unit runs
   # see an ideal reset port, and the reset tree is left to placement.
-  set reset_nets [lsort -unique [get_full_name [get_nets -of_objects \
-    [get_pins -of_objects $instances -filter "name == rst_n"]]]]
-  foreach net $reset_nets {
+  set reset_nets {}
+  foreach net [get_nets -of_objects [get_pins -of_objects $instances -filter "name == rst_n"]] {
+    lappend reset_nets [get_full_name $net]
+  }
+  foreach net [lsort -unique $reset_nets] {
     puts "reset net $net loads [llength [get_pins -of_objects [get_nets $net]]] pins, set to 5 fF"
     set_load -subtract_pin_load 5.0 [get_nets $net]
   }
