@@ -152,7 +152,7 @@ SYN_SUMMARY = $(SYN_ROOT)/summary_$(SYN_SIZE).txt
 # Each top and size has its own lock, so two different units can run at once (make -j2 synth)
 # while a second run of the same unit waits.
 SYN_FLOW   = flock $(SYN_WORK).lock $(MAKE) --no-print-directory -C $(FLOW_HOME) \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) SYN_TOP=$(SYN_TOP) SYN_SIZE=$(SYN_SIZE) \
+	DESIGN_CONFIG=$(SYN_WORK)/syn/config.mk WORK_HOME=$(SYN_WORK) SYN_TOP=$(SYN_TOP) SYN_SIZE=$(SYN_SIZE) \
 	SYN_UNITS="$(SYN_UNITS)" SYN_ABSTRACT_DIR=$(SYN_ABSTRACT_DIR) NUM_CORES=3
 SYN_STA    = $(SYN_FLOW) OPENROAD_EXE=$(shell command -v sta) run
 
@@ -167,8 +167,9 @@ syn-check: SYN_TOP = mtr_top
 pnr: SYN_TOP = mtr_top
 pnr: SYN_SIZE = layout
 
+# A run reads its own copy of rtl/ and syn/, so edits made during a long run do not reach it.
 syn-copy:
-	@mkdir -p $(SYN_WORK); rm -rf $(SYN_WORK)/rtl; cp -rp rtl $(SYN_WORK)/rtl
+	@mkdir -p $(SYN_WORK); rm -rf $(SYN_WORK)/rtl $(SYN_WORK)/syn; cp -rp rtl syn $(SYN_WORK)/
 
 # Units run one at a time, or two at a time with make -j2 synth. A failed unit does not stop the
 # others, and synth-top then stops at its missing abstract.
@@ -190,8 +191,8 @@ synth:
 synth-unit: syn-copy
 	rm -f $(SYN_ABSTRACT_DIR)/$(SYN_TOP)_*.lib $(SYN_ABSTRACT_DIR)/$(SYN_TOP).rtl $(SYN_LOG)
 	$(SYN_FLOW) $(SYN_RESULTS)/1_2_yosys.v
-	$(SYN_STA) RUN_SCRIPT=$(CURDIR)/syn/model.tcl RUN_LOG_NAME_STEM=1_3_model
-	$(SYN_STA) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=1_4_sta
+	$(SYN_STA) RUN_SCRIPT=$(SYN_WORK)/syn/model.tcl RUN_LOG_NAME_STEM=1_3_model
+	$(SYN_STA) RUN_SCRIPT=$(SYN_WORK)/syn/sta.tcl RUN_LOG_NAME_STEM=1_4_sta
 	{ sed -n 's/^yosys cells and area: \([0-9]*\) cells, \([0-9.]*\) um2$$/# cells \1 area \2/p' $(SYN_LOG); \
 	  $(call syn_rtl_list,$(SYN_WORK)/rtl,$(SYN_TOP)); } > $(SYN_ABSTRACT_DIR)/$(SYN_TOP).rtl.new
 	mv $(SYN_ABSTRACT_DIR)/$(SYN_TOP).rtl.new $(SYN_ABSTRACT_DIR)/$(SYN_TOP).rtl
@@ -220,8 +221,8 @@ syn-check:
 synth-top: syn-check syn-copy
 	rm -f $(SYN_LOG)
 	$(SYN_FLOW) $(SYN_RESULTS)/1_2_yosys.v
-	$(SYN_STA) RUN_SCRIPT=$(CURDIR)/syn/model.tcl RUN_LOG_NAME_STEM=1_3_model
-	$(SYN_STA) RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=1_4_sta
+	$(SYN_STA) RUN_SCRIPT=$(SYN_WORK)/syn/model.tcl RUN_LOG_NAME_STEM=1_3_model
+	$(SYN_STA) RUN_SCRIPT=$(SYN_WORK)/syn/sta.tcl RUN_LOG_NAME_STEM=1_4_sta
 	@if [ -s $(SYN_WORK)/stale.txt ]; then echo "mtr_top was timed with stale abstracts of:" $$(cat $(SYN_WORK)/stale.txt); exit 1; fi
 
 # One line per unit and for mtr_top from the SUMMARY line of each timing log. A missing log or

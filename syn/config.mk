@@ -22,7 +22,7 @@ endif
 export PLATFORM             = asap7
 export DESIGN_NAME          = $(SYN_TOP)
 export DESIGN_NICKNAME      = $(SYN_TOP)_$(SYN_SIZE)
-# The make targets copy rtl/ into WORK_HOME, so the flow never reads the work tree.
+# The make targets copy rtl/ and syn/ into WORK_HOME, so the flow never reads the work tree.
 export VERILOG_FILES        = $(addprefix $(WORK_HOME)/,$(filter %.v,$(shell cat $(WORK_HOME)/rtl/mtr.f)))
 export VERILOG_INCLUDE_DIRS = $(WORK_HOME)/rtl/include $(WORK_HOME)/rtl/common
 export VERILOG_TOP_PARAMS   = $(SYN_PARAMS)
