@@ -123,7 +123,7 @@ proc synth_stat { } {
 # The worst path of every pair of launching and capturing units, with the unit pins it passes.
 # A register or port of mtr_top itself counts as the unit mtr_top.
 proc crossings { corner min_max count } {
-  set path_ends [find_timing_paths -path_delay $min_max -scenes $corner -group_path_count 5000 \
+  set path_ends [find_timing_paths -path_delay $min_max -scenes $corner -group_path_count 50000 \
                    -endpoint_path_count 1 -sort_by_slack]
   set check [expr {$min_max eq "max" ? "SETUP" : "HOLD"}]
   puts "\nWORST $count UNIT CROSSINGS, $check ($corner), one per pair of units"

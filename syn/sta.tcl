@@ -84,7 +84,7 @@ summary
 if { [llength $abstracts] > 0 } {
   crossings WC max 20
   crossings BC max 10
-  crossings BC min 10
+  crossings BC min 20
 }
 if { [llength $abstracts] > 0 && $stale ne "" } {
   puts "\nSTALE ABSTRACTS (SYN_STALE_OK): [join $stale { }]"
