@@ -97,6 +97,35 @@ The limits we found:
 - Inputs that drive nothing have no arc, and paths inside the unit are not in the abstract. They
   are checked only by the unit run.
 
+### Run time and memory
+
+`make synth` spends most of its time in Yosys and ABC, one core per run, and in the OpenSTA
+step of the large units, which writes the abstracts. The runs below were made at full size on
+the shared 8-core machine with a load average of 12 to 24, so they are slower than on an idle
+machine by an unknown factor.
+
+| unit | wall time | peak memory | of which |
+|---|---|---|---|
+| `mtr_apply` | 41 min | about 4.1 GB | Yosys 24 min (1.4 GB), STA and abstracts 16 min |
+| `mtr_io` | 35 min | | Yosys 11 min, STA and abstracts 23 min |
+| `mtr_demap` | 24 min | 1.4 GB | |
+| `mtr_cmem` | 10 min | 0.7 GB | |
+| `mtr_csr` | 8 min | 1.2 GB | |
+| `mtr_sched` | 7 min | | |
+| `mtr_admm` | 12 min | | |
+| `mtr_ldl` | over 75 min | | stopped, still in ABC on the flattened `mtr_ldl` |
+| `mtr_dlout` | over 55 min | | stopped, still in ABC on the flattened `mtr_dlout` |
+| `mtr_filt` | over 40 min | | stopped, in ABC on the multipliers of `mtr_filt_inv` |
+| `mtr_gram` | over 110 min | | still in ABC on `mtr_gram_norm` when this was written |
+| `mtr_top` | 1 to 4 min | 0.8 GB | Yosys 18 s, STA with the eleven abstracts |
+
+The largest single process is the OpenSTA step of `mtr_apply` at about 4.1 GB, so
+`make -j2 synth` stays below 8 GB with `mtr_io` beside it. The seven units that finished add up
+to about 140 minutes one after another. `mtr_gram`, `mtr_ldl`, `mtr_dlout` and `mtr_filt` each
+ran for more than 40 minutes in ABC and did not finish, so a whole `make synth` took more than
+three hours at this load, and `make -j2 synth` cannot fit in 90 minutes until those four units
+map faster. The seven that finished fit in about 75 minutes with `-j2`.
+
 ## Files
 
 | file | contents |
@@ -307,10 +336,50 @@ address pins.
 
 ### mtr_top
 
-`make synth-top` has not been run to the end, because it needs the abstracts of every unit. A
-trial run built the `mtr_top` netlist with the eleven units as black boxes (17 cells of its
-own, the reset synchronizer). Its timing step then failed on the parameter lists of the black
-boxes, which `sta.tcl` now strips, and it has not been run since.
+`make synth-top` runs to the end. The `mtr_top` netlist holds the eleven units as black boxes
+and the reset synchronizer (16 cells of its own), and OpenSTA links every unit to its abstract.
+Not every unit had a current abstract yet, so the figures below come from a trial run,
+`make synth-top SYN_ABSTRACT_DIR=build/syn/abstract_trial SYN_STALE_OK=1`, which exited with an
+error as it must:
+
+| unit | abstract used |
+|---|---|
+| `mtr_apply`, `mtr_io`, `mtr_sched`, `mtr_csr`, `mtr_cmem`, `mtr_demap` | `make synth-unit` at the RTL of this tree (RTL record matches) |
+| `mtr_admm` | `make synth-unit` at a later RTL of `rtl/admm` (stale, ports unchanged) |
+| `mtr_gram`, `mtr_ldl`, `mtr_filt`, `mtr_dlout` | port-only stand-ins (20 ps setup, 60 ps clock to output), a flow test only |
+
+| run | cells | area (um²) | setup WC (ps) | setup BC (ps) | hold WC (ps) | hold BC (ps) |
+|---|---|---|---|---|---|---|
+| `make synth-top`, trial abstracts | 8,256,262 (seven units) | 1,664,018 (seven units) | -21.1 | +942.8 | +6.1 | +15.0 |
+
+The cells and area are the sum of the Yosys figures in the RTL records, so they leave out the
+four stand-ins. Slack covers every endpoint, the paths into and out of the stand-ins included,
+but only the paths between real abstracts are figures of the design.
+
+The worst setup paths between two real abstracts at WC (`WORST 20 UNIT CROSSINGS` in the log):
+
+| slack WC (ps) | launch | capture |
+|---|---|---|
+| -21.1 | `u_io/io_sch_dlq_room[1]` (929.6 ps after the clock) | `u_sched/io_sch_dlq_room[1]` (2,216.5 ps to its register) |
+| +612.6 | `u_csr/csr_ten_rst[2]` | `u_admm/csr_ten_rst[2]` |
+| +616.1 | `u_csr/csr_ten_in_rst[3]` through `u_sched` to `sch_io_rd_valid` | `u_io/sch_io_rd_valid` |
+| +617.4 | `u_csr/csr_ten_in_rst[1]` | `u_sched/csr_ten_in_rst[1]` |
+| +667.6 | `u_sched/sch_io_rd_tenant[1]` | `u_io/sch_io_rd_tenant[1]` |
+| +795.8 | `u_admm/adm_sch_slot_busy[2]` | `u_sched/adm_sch_slot_busy[2]` |
+| +831.1 | `u_apply/ap_sch_pf_tready` | `u_sched/ap_sch_pf_tready` |
+| +1,697.4 | `u_io/io_ap_lvec[211]` | `u_apply/io_ap_lvec[211]` |
+| +1,861.5 | `u_sched/sch_cm_bind_valid` through `u_cmem` to `cm_sch_claim_base[6]` | `u_sched/cm_sch_claim_base[6]` |
+
+The one failing crossing is the downlink queue room: `mtr_io` computes `io_sch_dlq_room` from
+`dl_taken` without a register, and `mtr_sched` takes it through deep logic to its register.
+`mtr_io` meets its output budget on this net, but the part in `mtr_sched` exceeds the 1,560 ps
+input budget by 650 ps. The combinational bind and claim answer of `mtr_cmem` (from
+`sch_cm_bind_*` to `cm_sch_claim_base`) passes with +1,861.5 ps or more at `mtr_top`, although
+`mtr_cmem` fails its own port budgets on it (-740.7 ps). The worst setup path at BC is from the
+input port `dl_ant_m_tready[1]` (+942.8 ps), and the worst hold paths are the input ports at the
+25 ps minimum input delay (+15.0 ps at BC). Between real abstracts the worst hold at BC is
++52.2 ps (`u_apply/ap_dm_x[510]` to `u_admm`), which the abstracts may overstate (see
+"Accuracy of the abstracts").
 
 ## Layout
 
