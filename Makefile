@@ -240,3 +240,5 @@ synth-report:
 pnr: syn-copy
 	$(SYN_FLOW) finish
 -include dv/mutants/mutants.mk
+-include dv/formal/formal.mk
+-include dv/cov/coverage.mk

@@ -534,24 +534,253 @@ In ``dl_stall_ul`` the DL job stops after its first batch, because a DL
 batch is chosen only when the FIFO has room for all of it. The test
 requires exactly that batch and the terminating entry.
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL and the cover
+points of the test plan with Verilator. Line coverage counts every block,
+and branch coverage every arm of an ``if``, ``case`` or ``?:``
+(``--coverage-line``). The cover points are SVA cover properties
+(``--coverage-user``). Because the full-size top takes 10 to 15 minutes to
+build, we measure on ``mtr_top`` at the layout size (8 antennas, 4 layers,
+4 tenants), built in ``build/cov`` with ``dv/cov/coverage.mk``, and run there
+every top-level test that takes its sizes from the harness. A few unit
+testbenches add what the top does not reach at that size.
+
+Every run writes its own data file. ``verilator_coverage`` merges them, and
+``dv/cov/report.py`` counts each point once per source location, summed over
+instances and builds, so a point is covered when any run reaches it. It
+prints lines and branches per unit (the folder under ``rtl/``) and in total,
+and the hit count of every cover point. ``build/cov/missed.txt`` lists the
+points no run reached, and ``build/cov/annotated`` holds the annotated
+sources. The target prints a FAIL line and exits non-zero when total line or
+branch coverage is below 90% (``COV_MIN``), when a cover point is missed, or
+when a run fails or leaves no data.
+
+The top-level harness calls ``final()``, which runs a final block of
+``dv/cov/mtr_cov_dump.sv`` that writes the data through DPI. Unit
+testbenches that never call ``final()`` write it from the deleter of their
+model, which ``dv/cov/cov_hook.h`` declares through a forced include. A run
+that stops on ``std::exit`` (the cycle watchdog) writes nothing and is
+reported as a failure.
+
+What runs:
+
+* ``make coverage``: the layout-size top with ``reset_mid``, ``est_abort``,
+  ``lockstep``, ``ul_abort``, ``soft_reset``, ``ul_abort_tenant3``,
+  ``pivot_imag``, ``isolation`` (10 scenarios), ``stall_deadline``,
+  ``slot_reconfig``, ``one_layer_group``, ``fullscale_loaded``,
+  ``admm_iters``, ``admm_auto``, ``admm_two_refused``, ``charge_ul_dl``,
+  ``dl_abort``, ``dl_stall_ul`` and the six ``cov_`` tests below. Unit
+  testbenches: ``mtr_recip`` and ``mtr_rsqrt`` (every table entry),
+  ``mtr_apply`` at the layout size (random shifts including zero) and
+  ``mtr_demap`` at full size (16 layers).
+* ``make coverage-full``: the same, plus every other unit testbench at the
+  layout size. The ``mtr_csr`` testbench deletes its model without
+  ``final()`` through a plain pointer, so it writes no data and is left out.
+
+The other top-level tests set 16 layers, 273-PRB carriers or partitions of
+the full memory and run at full size only. At the layout size the tests of
+the single-tenant bench from ``registers`` to ``variance_range`` stop with
+refused pushes or settings, or crash in the harness, and the multi-tenant
+tests with 273-PRB carriers have their EST pushes refused.
+
+Points exist only for code that the build elaborates. Code that only the
+full size generates (for example the 32 cmem sub-banks) is not measured,
+except in ``mtr_demap``.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/cov/exclusions.vlt`` turns coverage off for code that cannot be reached
+by construction, each entry with its reason. The entries name line numbers,
+so each one is checked again when its file changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - reason
+   * - ``rtl/checkers``
+     - bound assertions are verification code, not design
+   * - default arm of ``mtr_recip_table`` and ``mtr_rsqrt_table``
+     - the 8-bit index has an arm for each of its 256 values
+   * - ``stage_block`` and ``stage_dist`` in ``mtr_gram_rank``
+     - constant functions, evaluated only while parameters are resolved
+   * - default arm of the APB state register in ``mtr_csr``
+     - the 2-bit register has an arm for each of its four values
+
 Cover points
-------------
+~~~~~~~~~~~~
 
-The test plan names these cover points. Coverage collection is not set up
-yet, so whether every one of them is hit has not been measured:
+The cover properties sit in ``dv/cov/mtr_cov_points.sv``, in small checkers
+bound to the unit that sees each event, so the unit testbenches count them
+too. Each property has its own label and line.
 
-* every push code of the validation table, including the window edges
-  (d = 0 at the current symbol, d = 2, EST at d = 1 and 2);
-* every job status on ``llr_m`` TUSER and in the completion queue;
-* a floored group (two identical users) and a group without a floor;
-* every modulation at 1, 4 and 16 layers, and every antenna mask with one
-  bit set;
-* an OK packet whose LLRs end exactly on a beat boundary, and a terminated
-  packet that ends there too (extra all-zero beat);
-* bundles of 2, 4, 8 and 16 PRBs, with a job that starts and ends inside a
-  group;
-* full-scale antenna samples at the 256-QAM corner points;
-* a record coefficient that straddles two cmem words, and a shift of zero.
+.. list-table::
+   :header-rows: 1
+
+   * - test plan point
+     - properties
+     - bound to
+   * - every push code, and the window edges (UL at d = 0 at the current
+       symbol and at d = 2, EST at d = 1 and 2)
+     - ``c_push_*``, ``c_window_*``
+     - ``mtr_sched``
+   * - every job status in the completion queue
+     - ``c_entry_*``
+     - ``mtr_sched``
+   * - every job status on ``llr_m`` TUSER
+     - ``c_llr_*``
+     - ``mtr_io``
+   * - a floored and an unfloored group
+     - ``c_group_floored``, ``c_group_unfloored``
+     - ``mtr_ldl``
+   * - every modulation at 1, 4 and 16 layers
+     - ``c_<modulation>_<layers>``
+     - ``mtr_demap``
+   * - every antenna mask with one bit set
+     - ``c_mask_0`` to ``c_mask_3``
+     - ``mtr_sched``
+   * - OK and terminated packets that end on a beat boundary
+     - ``c_ok_aligned``, ``c_term_aligned``
+     - ``mtr_io``
+   * - bundles of 2, 4, 8 and 16 PRBs, a job inside one group
+     - ``c_bundle_*``, ``c_job_inside_group``
+     - ``mtr_sched``
+   * - full-scale antenna samples
+     - ``c_ant_rail``
+     - ``mtr_io``
+   * - a straddling record coefficient, a shift of zero
+     - ``c_record_straddle``, ``c_shift_zero``
+     - ``mtr_apply``
+
+Some points of the plan cannot occur, and have no property. ``VE_MOD`` and
+``VE_BUNDLE`` are never given in this build. MALFORMED and NOT_READY jobs end
+at the head of their queue and open no packet, so these two statuses never
+reach ``llr_m``. ``CMEM_W`` = 64 ``LAY`` is no multiple of the 24-bit
+coefficient, so every record that is read has a coefficient across two
+words, and ``c_record_straddle`` counts completed prefetches. ``c_ant_rail``
+counts accepted antenna vectors with a sample at either rail, and the
+terminated aligned packet must hold LLRs before its extra beat.
+
+New tests
+~~~~~~~~~
+
+These top-level tests are written from the interface specification and run
+at both sizes (``dv/top/tb_tests_cov.cpp``). Expected values come from the
+model: push codes from ``validate_push``, packets and entries from
+``ul_job``, ``est_job`` and ``completion_entry``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it covers
+   * - cov_push_window
+     - every push code in rule order and every window edge against
+       ``validate_push``, with the ``EL_PUSH`` entry of each refusal; 16
+       admitted jobs held behind an EST job end with RESET in push order at a
+       soft reset; a full queue; a push during a soft reset
+   * - cov_bundles_floor
+     - 8- and 16-PRB bundles with partial first and last groups, jobs that
+       start and end inside one group, two identical users in every other
+       group of a floored bank
+   * - cov_overflow
+     - an egress partition of two beats, so no batch is ever ready and the
+       job overflows a ring of the smallest allowed size; one all-zero
+       OVERFLOW beat, the entry and ``CNT_ABORT_3``
+   * - cov_partition
+     - a partition shrunk while its tenant is disabled: an UL job reads a
+       bank record past the new limit and ends with PARTITION, and an EST job
+       that claimed its bank before the shrink writes past it and ends with
+       PARTITION; ``EL_CMEM`` read and write entries, ``CNT_CMEM_FAULT``
+   * - cov_registers
+     - ``HOST_PARAMS`` of the build, tenant interrupts and W1C, a full error
+       log with the lost bit, unlisted host offsets, a refused ``TEN_EN``
+       write and a locked host write, with partitions sized from the build
+   * - cov_reset_sweep
+     - soft resets 0 to 330 cycles after the last row of an EST job (RESET
+       or OK with the model's floor count), 0 to 10 cycles after an EST push
+       and 0 to 70 cycles after an UL push (RESET, and no packet because no
+       beat had reached ``llr_m``), then a clean EST and UL round
+
+All six pass on the current RTL at both sizes. A first version of
+``cov_reset_sweep`` pushed every UL job against one bank and got NOT_READY
+after the first reset. The cmem section states that a soft reset empties
+both banks of the tenant, so the test was wrong and now builds a bank for
+each job.
+
+Results
+~~~~~~~
+
+``make coverage NUM=2`` on the merged RTL, 28 runs, all passing:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - admm
+     - 41 of 41, 100.0%
+     - 81 of 86, 94.2%
+   * - apply
+     - 40 of 40, 100.0%
+     - 90 of 90, 100.0%
+   * - cmem
+     - 24 of 25, 96.0%
+     - 60 of 64, 93.8%
+   * - common
+     - 558 of 558, 100.0%
+     - 66 of 66, 100.0%
+   * - csr
+     - 133 of 135, 98.5%
+     - 115 of 120, 95.8%
+   * - demap
+     - 47 of 47, 100.0%
+     - 80 of 80, 100.0%
+   * - dlout
+     - 27 of 27, 100.0%
+     - 33 of 34, 97.1%
+   * - filt
+     - 221 of 224, 98.7%
+     - 340 of 350, 97.1%
+   * - gram
+     - 67 of 67, 100.0%
+     - 97 of 102, 95.1%
+   * - io
+     - 115 of 118, 97.5%
+     - 211 of 216, 97.7%
+   * - ldl
+     - 55 of 55, 100.0%
+     - 71 of 72, 98.6%
+   * - sched
+     - 128 of 129, 99.2%
+     - 328 of 334, 98.2%
+   * - total
+     - 1,456 of 1,466, 99.3%
+     - 1,572 of 1,614, 97.4%
+
+Every one of the 59 cover points was hit. Before the new tests the total
+was 97.4% of lines and 95.9% of branches, ``mtr_cmem`` had 88% of its lines
+(no write fault), and 16 cover points were missed (four push codes, the UL
+window edge at the current symbol, 16-PRB bundles, OVERFLOW and PARTITION in
+both places, the four 16-layer points, a floored group and a shift of zero).
+
+The run took 5 to 7.5 minutes with two jobs on the shared 8-core machine
+under a load of 16 to 22: about 3.5 minutes for the top build, a minute for
+the top-level runs and 3 minutes for the four unit builds and runs. This is
+the set for CI.
+
+``make coverage-full NUM=2`` runs 40 testbenches in 19 minutes on the same
+machine and reaches 99.5% of lines (1,458 of 1,466) and 98.5% of branches
+(1,589 of 1,614), with ``mtr_cmem``, ``mtr_dlout`` and ``mtr_ldl`` at 100% of
+both.
+
+We checked the failing side of the target as well. With ``COV_MIN=99.9`` the
+report prints a FAIL line for lines and for branches and the target exits
+non-zero, and the data of a single unit run misses all 59 cover points.
 
 Not yet covered
 ---------------
@@ -566,6 +795,176 @@ Not yet covered
   scheduling rules, which the model self-test checks.
 * ``AdmitState`` only counts what a push can see. The caller lowers its
   queue and completion counts when jobs activate and entries are popped.
+
+Formal
+------
+
+SymbiYosys proves the properties that simulation reaches least easily:
+the completion order of the scheduler, the exclusive ownership of banks
+and ADMM slots, the partition check of ``mtr_cmem`` and the FIFO. Every
+proof runs at two tenants and small sizes. Yosys reads the RTL through
+``rtl/mtr.f`` with ``read_slang``, and ``make formal`` runs each proof as
+one sby task, two at a time.
+
+The Yosys formal flow takes a clocked ``assert property`` of one
+expression only, so every property in ``dv/formal`` is written that way,
+over history registers of its own. Where the natural form is an
+implication, the checker also states it with ``|->`` or ``|=>`` outside
+``FORMAL``, for Verilator. The checkers are bind files like those in
+``rtl/checkers`` and are listed in ``dv/formal/checkers.f``.
+``make formal-sim`` builds the unit tests of ``mtr_fifo``, ``mtr_cmem``
+and ``mtr_sched`` at both shipped sizes with them bound and runs them.
+
+Environment
+~~~~~~~~~~~
+
+The assumptions sit in formal-only modules (``*_env.sv``, ``*_fv.sv``),
+never in the checkers. Reset is asserted in the first cycle and is free
+afterwards. The rest are the contracts of the neighbouring units:
+
+* ``mtr_cmem``: the scheduler holds at most four bank references per
+  tenant (two UL and two DL jobs).
+* ``mtr_sched_cq`` alone: its drivers post only to open entries, never
+  twice to one entry in a cycle, reserve only with room and never in a
+  soft reset. These are assertions of the same checker, turned into
+  assumptions with ``chformal`` for this proof only, and the scheduler
+  proofs and simulations assert them.
+* ``mtr_sched_issue`` alone: ``ap_sch_pf_done`` once per prefetch, at
+  most P_A cycles after the accept, and batches of one to four PRBs.
+* ``mtr_sched``: one push in flight, the soft reset as ``mtr_csr``
+  drives it (pulse and ``csr_ten_in_rst`` together, 16 cycles, no pulse
+  during it), bank answers only to requests, the prefetch timing above,
+  an ADMM slot busy only from the cycle after its start, and
+  ``flt_sch_est_done`` only for the active EST job of its tenant.
+
+Proofs
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - size
+     - engine and depth
+     - properties
+   * - ``mtr_fifo/d4w8``, ``d2w8``
+     - ``DEPTH`` 4 and 2, ``WIDTH`` 8
+     - abc pdr, unbounded
+     - against a reference queue: no overflow or underflow, count and
+       flags, head data in order
+   * - ``mtr_cmem/partition``
+     - ``TEN=2``, ``ANT=8 LAY=4``, free partitions
+     - k-induction, 4
+     - a read outside the partition answers with the fault and zero data,
+       a write outside is dropped with ``cm_flt_fault`` for its tenant, no
+       sub-bank is enabled outside the partition, counter pulses for the
+       own tenant only, ``flt_cm_wr_ready`` low exactly on a read of the
+       same sub-bank, every read answered two cycles later
+   * - ``mtr_cmem/banks``
+     - ``TEN=2``, ``ANT=8 LAY=4``
+     - abc pdr, unbounded
+     - claim and bind against a model of the bank rules (grant, bank
+       choice, newer bank), a claim only of a bank that is neither building
+       nor referenced, a bind only of a ready bank, never the same bank to
+       a claim and a bind
+   * - ``mtr_cmem/data``
+     - ``TEN=2``, ``ANT=4 LAY=2``
+     - BMC, 8
+     - a read of the word of the latest write returns its data
+   * - ``mtr_sched_cq``
+     - one queue of 16 entries
+     - k-induction, 4
+     - against a model: ids, counts, head word, event and retire pulses;
+       every reserved entry retires once, in reservation order, with the
+       status of its post or RESET
+   * - ``mtr_sched_issue/arb``
+     - ``TEN=2``, ``ANT=8 LAY=4``
+     - abc pdr, unbounded
+     - one-hot choice of a ready tenant, reserved class first, class flag,
+       round robin from the last choice, at most ``TEN`` - 1 other choices
+       while a tenant waits with work
+   * - ``mtr_sched_issue/turn``
+     - ``TEN=2``, ``ANT=8 LAY=4``
+     - BMC, 54
+     - while any tenant requests, the next choice within ``TURN`` counted
+       cycles of the previous one
+   * - ``mtr_sched_issue/turn_cover``
+     - as above
+     - cover, 54
+     - a turn of 47 counted cycles is reached (step 50), so the depth of
+       the turn check covers the longest turns that start after reset
+   * - ``mtr_sched/bmc``
+     - ``TEN=2``, ``ANT=8 LAY=4``, queues of 16
+     - BMC, 20
+     - the completion-queue contract on both queues, the issue checker,
+       an ADMM batch never started on a busy slot, bank references
+       released only by their holder and at most four per tenant
+   * - ``mtr_sched/bmc_commit``
+     - as above
+     - BMC, 16
+     - as above, with a soft reset kept out of the commit cycle of a push
+   * - ``mtr_sched/bmc_apart``
+     - as above
+     - BMC, 16
+     - as above, with a soft reset also kept out of an activation
+   * - ``mtr_sched/cover``
+     - as above
+     - cover, 12
+     - an admission (step 8) and an aborted completion (step 11) are
+       reached, so the scheduler runs are not vacuous
+
+The descriptor and completion queues are 16 deep in the RTL and have no
+size parameter, so the scheduler proofs use that depth. The two
+restricted runs exist only to search past the failures below, which stay
+in the list as failing proofs.
+
+Results
+~~~~~~~
+
+``make formal`` took 5 minutes 2 seconds with two proofs at a time, on
+the shared 8-core machine under a load of about 20. The proofs used
+10 minutes between them. All pass except the two below.
+``make formal-sim`` passes, and the 50 isolation scenarios at
+``ANT=8 LAY=4`` also pass with the formal checkers bound
+(``make formal-sim-top``, 4.5 minutes with its build).
+
+* ``mtr_sched/bmc`` fails at step 8. A push of tenant 1 is accepted
+  (``csr_sch_push_valid``) while the tenant is enabled, and
+  ``csr_ten_rst[1]`` pulses in the cycle of ``sch_csr_push_done``. The
+  scheduling section requires ``VE_DISABLED`` for a soft reset in any
+  cycle of the push. The descriptor is admitted instead
+  (``sch_csr_cnt_admit``, error zero) in the reset cycle, so its
+  completion entry is reserved after the reset has ended the open entries,
+  while the cleared descriptor queue drops it. The entry stays open, and
+  the tenant's later entries never become visible. ``mtr_sched_admit``
+  checks the reset up to the stage before ``push_done`` only. Through
+  ``mtr_csr`` the pulse cannot meet a push, because the APB write of the
+  push is held until ``push_done``.
+* ``mtr_sched/bmc_commit`` fails at step 15. Tenant 1 activates its head
+  job (``act_gnt`` in step 10), and ``csr_ten_rst[1]`` pulses in step 13,
+  the cycle in which the activation ends with a refused bind and the job
+  leaves the head. The reset ends the entry with RESET, and in step 14 the
+  activation still posts NOT_READY to the same entry (``hpost_valid`` of
+  ``mtr_sched_head``). The queue drops the post, so the visible entry is
+  right, but the post breaks the completion invariant of the scheduling
+  section, which the bound ``mtr_sched_cq_chk`` also asserts in
+  simulation.
+
+Not proved:
+
+* The full wait bound W = (``TEN`` + 1) x ``TURN`` (144 cycles at
+  ``TEN=2``). abc pdr did not converge in seven minutes, and BMC stalls at
+  step 150, the first at which the bound can break. The bound stays with
+  the simulation assertion of ``mtr_sched_chk``, and the proofs cover the
+  counting half of its argument (round robin and at most ``TEN`` - 1
+  other choices).
+* The ``TURN`` check at depth 54 reaches only the turns that start in
+  the first few cycles after reset. BMC slows down sharply from step 56,
+  and no turn of 48 counted cycles is reachable within 54 steps.
+* The scheduler runs end at depth 20 or 16. They reach admissions and
+  aborted completions but no OK completion and no array op, so the UL
+  batch, receive and egress paths are proved only through the issue
+  proofs and the unit test with the formal checkers bound.
 
 Mutants
 -------
