@@ -344,9 +344,11 @@ error as it must:
 
 | unit | abstract used |
 |---|---|
-| `mtr_apply`, `mtr_io`, `mtr_sched`, `mtr_csr`, `mtr_cmem`, `mtr_demap` | `make synth-unit` at the RTL of this tree (RTL record matches) |
+| `mtr_apply`, `mtr_io`, `mtr_sched`, `mtr_csr`, `mtr_cmem`, `mtr_demap` | `make synth-unit` at the RTL of commit `6cb578e`, which the run had, so the RTL records matched |
 | `mtr_admm` | `make synth-unit` at a later RTL of `rtl/admm` (stale, ports unchanged) |
 | `mtr_gram`, `mtr_ldl`, `mtr_filt`, `mtr_dlout` | port-only stand-ins (20 ps setup, 60 ps clock to output), a flow test only |
+
+The scheduler split merged since then makes the `mtr_sched` abstract stale as well.
 
 | run | cells | area (um²) | setup WC (ps) | setup BC (ps) | hold WC (ps) | hold BC (ps) |
 |---|---|---|---|---|---|---|
