@@ -31,8 +31,8 @@ that crosses a unit boundary with the real delays on both sides.
 | `SYN_UNITS` | unit modules | units timed alone and black-boxed in `mtr_top` |
 | `SYN_STALE_OK` | `1` | `synth-top` times with stale abstracts, lists them, and still fails at the end |
 
-Each run copies `rtl/` to `build/syn/<top>_<size>/rtl` and works there, so results, reports and
-logs stay below `build/syn`. Every flow call takes the lock `build/syn/<top>_<size>.lock` and
+Each run copies `rtl/` and `syn/` to `build/syn/<top>_<size>/` and works there, so edits made
+during a run do not reach it, and results, reports and logs stay below `build/syn`. Every flow call takes the lock `build/syn/<top>_<size>.lock` and
 uses three cores (`NUM_CORES=3`). Runs of different units can overlap, and a second run of the
 same unit waits for the first. The timing report of a run is
 `logs/asap7/<top>_<size>/base/1_4_sta.log` below its folder. It ends with a `SUMMARY` line
@@ -73,9 +73,9 @@ target exits non-zero. Such a run only links if the ports of the stale units sti
 
 We checked the `mtr_csr` abstracts of `make synth-unit SYN_TOP=mtr_csr` (144,210 cells) against
 the netlist they came from. Both were timed at WC with the same SDC, the abstract through a
-wrapper module, and the worst setup and hold slack was compared at every data port with a path (847
-inputs and 9,800 outputs). With ideal input transitions and no output load, as in the unit run, setup slack agrees
-within 0.003 ps at every port. Three examples:
+wrapper module, and the worst setup and hold slack was compared at every data port with a path
+(847 inputs and 9,800 outputs). With ideal input transitions and no output load, as in the unit
+run, setup slack agrees within 0.003 ps at every port. Three examples:
 
 | pin | unit run | abstract |
 |---|---|---|
@@ -85,8 +85,8 @@ within 0.003 ps at every port. Three examples:
 
 The limits we found:
 
-- The abstract ignores the input transition. With 60 ps on every input it is optimistic by 10
-  to 24 ps on the input paths, while the netlist slows down.
+- The abstract ignores the input transition. With 60 ps on every input the netlist slows down
+  by 10 to 24 ps on the input paths, and the abstract does not.
 - Each output keeps one clock-to-output arc, the longest path. Hold slack at an output is
   therefore optimistic wherever a shorter path also reaches it, by 2 to 100 ps in `mtr_csr`
   (434 of 9,800 outputs by more than 10 ps). Hold between units at `mtr_top` is only as good as
@@ -113,10 +113,10 @@ machine by an unknown factor.
 | `mtr_csr` | 8 min | 1.2 GB | |
 | `mtr_sched` | 7 min | | |
 | `mtr_admm` | 12 min | | |
-| `mtr_ldl` | over 75 min | | stopped, still in ABC on the flattened `mtr_ldl` |
-| `mtr_dlout` | over 55 min | | stopped, still in ABC on the flattened `mtr_dlout` |
+| `mtr_ldl` | over 75 min | | stopped, still in ABC on the `mtr_ldl` module |
+| `mtr_dlout` | over 55 min | | stopped, still in ABC on the `mtr_dlout` module |
 | `mtr_filt` | over 40 min | | stopped, in ABC on the multipliers of `mtr_filt_inv` |
-| `mtr_gram` | over 110 min | | still in ABC on `mtr_gram_norm` when this was written |
+| `mtr_gram` | over 110 min | | a run still in ABC on `mtr_gram_norm` |
 | `mtr_top` | 1 to 4 min | 0.8 GB | Yosys 18 s, STA with the eleven abstracts |
 
 The largest single process is the OpenSTA step of `mtr_apply` at about 4.1 GB, so
