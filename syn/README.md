@@ -113,18 +113,18 @@ machine by an unknown factor.
 | `mtr_csr` | 8 min | 1.2 GB | |
 | `mtr_sched` | 7 min | | |
 | `mtr_admm` | 12 min | | |
-| `mtr_ldl` | over 75 min | | stopped, still in ABC on the `mtr_ldl` module |
+| `mtr_ldl` | 66 min | 1.2 GB in Yosys | Yosys 47 min, most of it ABC on the `mtr_ldl` module, STA 19 min |
 | `mtr_dlout` | over 55 min | | stopped, still in ABC on the `mtr_dlout` module |
 | `mtr_filt` | over 40 min | | stopped, in ABC on the multipliers of `mtr_filt_inv` |
 | `mtr_gram` | over 110 min | | a run still in ABC on `mtr_gram_norm` |
 | `mtr_top` | 1 to 4 min | 0.8 GB | Yosys 18 s, STA with the eleven abstracts |
 
 The largest single process is the OpenSTA step of `mtr_apply` at about 4.1 GB, so
-`make -j2 synth` stays below 8 GB with `mtr_io` beside it. The seven units that finished add up
-to about 140 minutes one after another. `mtr_gram`, `mtr_ldl`, `mtr_dlout` and `mtr_filt` each
-ran for more than 40 minutes in ABC and did not finish, so a whole `make synth` took more than
-three hours at this load, and `make -j2 synth` cannot fit in 90 minutes until those four units
-map faster. The seven that finished fit in about 75 minutes with `-j2`.
+`make -j2 synth` stays below 8 GB with `mtr_io` beside it. The eight units that finished add up
+to about 200 minutes one after another, and about 100 minutes with `-j2`. `mtr_gram`,
+`mtr_dlout` and `mtr_filt` ran for more than 40 minutes in ABC and did not finish, so a whole
+`make synth` takes more than four hours at this load. `make -j2 synth` cannot fit in 90 minutes
+until ABC maps `mtr_gram`, `mtr_ldl`, `mtr_dlout` and `mtr_filt` faster, or the machine is idle.
 
 ## Files
 
@@ -344,18 +344,17 @@ error as it must:
 
 | unit | abstract used |
 |---|---|
-| `mtr_apply`, `mtr_io`, `mtr_sched`, `mtr_csr`, `mtr_cmem`, `mtr_demap` | `make synth-unit` at the RTL of commit `6cb578e`, which the run had, so the RTL records matched |
+| `mtr_apply`, `mtr_io`, `mtr_csr`, `mtr_cmem`, `mtr_demap`, `mtr_ldl` | `make synth-unit` at the RTL of this tree (RTL record matches) |
+| `mtr_sched` | `make synth-unit` at commit `6cb578e`, before the scheduler split (stale, ports unchanged) |
 | `mtr_admm` | `make synth-unit` at a later RTL of `rtl/admm` (stale, ports unchanged) |
-| `mtr_gram`, `mtr_ldl`, `mtr_filt`, `mtr_dlout` | port-only stand-ins (20 ps setup, 60 ps clock to output), a flow test only |
-
-The scheduler split merged since then makes the `mtr_sched` abstract stale as well.
+| `mtr_gram`, `mtr_filt`, `mtr_dlout` | port-only stand-ins (20 ps setup, 60 ps clock to output), a flow test only |
 
 | run | cells | area (um²) | setup WC (ps) | setup BC (ps) | hold WC (ps) | hold BC (ps) |
 |---|---|---|---|---|---|---|
-| `make synth-top`, trial abstracts | 8,256,262 (seven units) | 1,664,018 (seven units) | -21.1 | +942.8 | +6.1 | +15.0 |
+| `make synth-top`, trial abstracts | 8,816,886 (eight units) | 1,732,788 (eight units) | -21.1 | +942.8 | +6.1 | +15.0 |
 
 The cells and area are the sum of the Yosys figures in the RTL records, so they leave out the
-four stand-ins. Slack covers every endpoint, the paths into and out of the stand-ins included,
+three stand-ins. Slack covers every endpoint, the paths into and out of the stand-ins included,
 but only the paths between real abstracts are figures of the design.
 
 The worst setup paths between two real abstracts at WC (`WORST 20 UNIT CROSSINGS` in the log):
@@ -363,9 +362,9 @@ The worst setup paths between two real abstracts at WC (`WORST 20 UNIT CROSSINGS
 | slack WC (ps) | launch | capture |
 |---|---|---|
 | -21.1 | `u_io/io_sch_dlq_room[1]` (929.6 ps after the clock) | `u_sched/io_sch_dlq_room[1]` (2,216.5 ps to its register) |
-| +612.6 | `u_csr/csr_ten_rst[2]` | `u_admm/csr_ten_rst[2]` |
-| +616.1 | `u_csr/csr_ten_in_rst[3]` through `u_sched` to `sch_io_rd_valid` | `u_io/sch_io_rd_valid` |
-| +617.4 | `u_csr/csr_ten_in_rst[1]` | `u_sched/csr_ten_in_rst[1]` |
+| +612.5 | `u_csr/csr_ten_rst[2]` | `u_admm/csr_ten_rst[2]` |
+| +616.0 | `u_csr/csr_ten_in_rst[3]` through `u_sched` to `sch_io_rd_valid` | `u_io/sch_io_rd_valid` |
+| +617.3 | `u_csr/csr_ten_in_rst[1]` | `u_sched/csr_ten_in_rst[1]` |
 | +667.6 | `u_sched/sch_io_rd_tenant[1]` | `u_io/sch_io_rd_tenant[1]` |
 | +795.8 | `u_admm/adm_sch_slot_busy[2]` | `u_sched/adm_sch_slot_busy[2]` |
 | +831.1 | `u_apply/ap_sch_pf_tready` | `u_sched/ap_sch_pf_tready` |
@@ -375,7 +374,8 @@ The worst setup paths between two real abstracts at WC (`WORST 20 UNIT CROSSINGS
 The one failing crossing is the downlink queue room: `mtr_io` computes `io_sch_dlq_room` from
 `dl_taken` without a register, and `mtr_sched` takes it through deep logic to its register.
 `mtr_io` meets its output budget on this net, but the part in `mtr_sched` exceeds the 1,560 ps
-input budget by 650 ps. The combinational bind and claim answer of `mtr_cmem` (from
+input budget by 650 ps. That part comes from the `mtr_sched` abstract before the scheduler
+split, and the path must be timed again with the current one. The combinational bind and claim answer of `mtr_cmem` (from
 `sch_cm_bind_*` to `cm_sch_claim_base`) passes with +1,861.5 ps or more at `mtr_top`, although
 `mtr_cmem` fails its own port budgets on it (-740.7 ps). The worst setup path at BC is from the
 input port `dl_ant_m_tready[1]` (+942.8 ps), and the worst hold paths are the input ports at the
