@@ -15,9 +15,13 @@ that crosses a unit boundary with the real delays on both sides.
 
 | target | what it does |
 |---|---|
-| `make synth` | `synth-unit` for every unit in `SYN_UNITS`, one at a time, then `synth-top` |
-| `make synth-unit SYN_TOP=<unit>` | synthesizes one unit, times it and writes its abstracts |
-| `make synth-top` | synthesizes `mtr_top` and times it with the unit abstracts |
+| `make synth` | `synth-unit` for every unit in `SYN_UNITS`, then `synth-top`, then `synth-report` |
+| `make -j2 synth` | the same with two unit runs at a time |
+| `make synth-unit SYN_TOP=<unit>` | synthesizes one unit, times it and writes its abstracts and RTL record |
+| `make synth-unit-<unit>` | the same, one target per unit |
+| `make synth-top` | checks the abstracts, synthesizes `mtr_top` and times it with them |
+| `make syn-check` | only the abstract check of `synth-top` |
+| `make synth-report` | one line per unit and for `mtr_top` in `build/syn/summary_<size>.txt` |
 | `make pnr` | runs the stock flow through `finish` on `mtr_top` at the layout size |
 
 | variable | values | meaning |
@@ -25,13 +29,102 @@ that crosses a unit boundary with the real delays on both sides.
 | `SYN_TOP` | a unit, or `mtr_top` | top module of `synth-unit` |
 | `SYN_SIZE` | `full`, `layout` | ANT=64, LAY=16, TEN=4 or ANT=8, LAY=4, TEN=4 |
 | `SYN_UNITS` | unit modules | units timed alone and black-boxed in `mtr_top` |
+| `SYN_STALE_OK` | `1` | `synth-top` times with stale abstracts, lists them, and still fails at the end |
 
-Each run copies `rtl/` to `build/syn/<top>_<size>/rtl` and works there, so results, reports and
-logs stay below `build/syn`. Every flow call takes `build/syn/flow.lock` and uses three cores
-(`NUM_CORES=3`), so a second run waits for the first. The timing report of a run is
-`logs/asap7/<top>_<size>/base/1_4_sta.log` below its folder, and the abstracts are
-`build/syn/abstract_<size>/<unit>_<corner>.lib`. A unit run deletes its old abstracts first, so
-a failed unit leaves none and `synth-top` stops with an error instead of using a stale one.
+Each run copies `rtl/` and `syn/` to `build/syn/<top>_<size>/` and works there, so edits made
+during a run do not reach it, and results, reports and logs stay below `build/syn`. Every flow call takes the lock `build/syn/<top>_<size>.lock` and
+uses three cores (`NUM_CORES=3`). Runs of different units can overlap, and a second run of the
+same unit waits for the first. The timing report of a run is
+`logs/asap7/<top>_<size>/base/1_4_sta.log` below its folder. It ends with a `SUMMARY` line
+(cells, area, setup WC and BC, internal setup WC, hold WC and BC), which `synth-report`
+collects. A unit that failed, or whose log has no such line, shows as `no result` and fails the
+report. `make synth` goes on after a failed unit, and `synth-top` then stops at its missing
+abstract, so the target fails.
+
+## Abstracts
+
+A unit run writes three files to `build/syn/abstract_<size>/`:
+
+| file | contents |
+|---|---|
+| `<unit>_WC.lib`, `<unit>_BC.lib` | the Liberty abstract per corner (`write_timing_model`) |
+| `<unit>.rtl` | the RTL record: the unit's Yosys cell count and area, then a `sha256sum` line per source file |
+
+The record lists every `.v` and `.vh` file of the unit's own folder, `rtl/common` and
+`rtl/include`, with paths relative to `rtl/`, hashed from the copy that the run synthesized.
+A unit reads no other files. The run deletes the three files first and writes the record last,
+so a failed run leaves no abstract behind.
+
+`synth-top` first runs `syn-check`. It stops when any of the three files of a unit is missing,
+and it names every unit whose record differs from the RTL of the tree being run, with the files
+that differ. A stale abstract stops the run unless `SYN_STALE_OK=1` is given. The link then
+fails on any module, port or bus width of the `mtr_top` netlist that no library or abstract
+matches, because OpenSTA would otherwise link it as an empty black box or leave pins open.
+
+To time `mtr_top` with abstracts made elsewhere (another clone, at the same RTL), copy the three
+files of every unit into `build/syn/abstract_full/` and run `make synth-top`. The record
+compares file contents only, so file dates do not matter.
+
+The abstracts of an earlier RTL are useful while units are being fixed. With `SYN_STALE_OK=1`
+the run reports as usual, names the stale units at the start and end of its log, and the
+target exits non-zero. Such a run only links if the ports of the stale units still match.
+
+### Accuracy of the abstracts
+
+We checked the `mtr_csr` abstracts of `make synth-unit SYN_TOP=mtr_csr` (144,210 cells) against
+the netlist they came from. Both were timed at WC with the same SDC, the abstract through a
+wrapper module, and the worst setup and hold slack was compared at every data port with a path
+(847 inputs and 9,800 outputs). With ideal input transitions and no output load, as in the unit
+run, setup slack agrees within 0.003 ps at every port. Three examples:
+
+| pin | unit run | abstract |
+|---|---|---|
+| `pwdata[3]` to `csr_wdata_q[3]` | 44.5 ps of logic + 34.8 ps flop setup = 79.3 ps | setup 79.27 ps (rise) |
+| `penable` | slack +1,312.0 ps | setup 253.0 ps, slack +1,312.0 ps |
+| `prdata[5]` clock to output | 103.2 ps, no load | 103.2 ps, extrapolated from 110.3 ps at 0.72 fF |
+
+The limits we found:
+
+- The abstract ignores the input transition. With 60 ps on every input the netlist slows down
+  by 10 to 24 ps on the input paths, and the abstract does not.
+- Each output keeps one clock-to-output arc, the longest path. Hold slack at an output is
+  therefore optimistic wherever a shorter path also reaches it, by 2 to 100 ps in `mtr_csr`
+  (434 of 9,800 outputs by more than 10 ps). Hold between units at `mtr_top` is only as good as
+  that, and is checked again after placement.
+- Output delays follow the load (10 fF on every output moved them by at most 1.2 ps from the
+  netlist), and the pin capacitance is the sum over the internal pins, so the unit-to-unit nets
+  are loaded correctly before placement. There is no wire load.
+- Inputs that drive nothing have no arc, and paths inside the unit are not in the abstract. They
+  are checked only by the unit run.
+
+### Run time and memory
+
+`make synth` spends most of its time in Yosys and ABC, one core per run, and in the OpenSTA
+step of the large units, which writes the abstracts. The runs below were made at full size on
+the shared 8-core machine with a load average of 12 to 24, so they are slower than on an idle
+machine by an unknown factor.
+
+| unit | wall time | peak memory | of which |
+|---|---|---|---|
+| `mtr_apply` | 41 min | about 4.1 GB | Yosys 24 min (1.4 GB), STA and abstracts 16 min |
+| `mtr_io` | 35 min | | Yosys 11 min, STA and abstracts 23 min |
+| `mtr_demap` | 24 min | 1.4 GB | |
+| `mtr_cmem` | 10 min | 0.7 GB | |
+| `mtr_csr` | 8 min | 1.2 GB | |
+| `mtr_sched` | 7 min | | |
+| `mtr_admm` | 12 min | | |
+| `mtr_ldl` | 66 min | 1.2 GB in Yosys | Yosys 47 min, most of it ABC on the `mtr_ldl` module, STA 19 min |
+| `mtr_dlout` | over 55 min | | stopped, still in ABC on the `mtr_dlout` module |
+| `mtr_filt` | over 40 min | | stopped, in ABC on the multipliers of `mtr_filt_inv` |
+| `mtr_gram` | over 110 min | | a run still in ABC on `mtr_gram_norm` |
+| `mtr_top` | 1 to 4 min | 0.8 GB | Yosys 18 s, STA with the eleven abstracts |
+
+The largest single process is the OpenSTA step of `mtr_apply` at about 4.1 GB, so
+`make -j2 synth` stays below 8 GB with `mtr_io` beside it. The eight units that finished add up
+to about 200 minutes one after another, and about 100 minutes with `-j2`. `mtr_gram`,
+`mtr_dlout` and `mtr_filt` ran for more than 40 minutes in ABC and did not finish, so a whole
+`make synth` takes more than four hours at this load. `make -j2 synth` cannot fit in 90 minutes
+until ABC maps `mtr_gram`, `mtr_ldl`, `mtr_dlout` and `mtr_filt` faster, or the machine is idle.
 
 ## Files
 
@@ -39,7 +132,7 @@ a failed unit leaves none and `synth-top` stops with an error instead of using a
 |---|---|
 | `config.mk` | ORFS design configuration for both sizes |
 | `constraint.sdc` | clock and port budgets |
-| `common.tcl` | corner setup, model renaming and the path reports shared by the two scripts below |
+| `common.tcl` | corner setup, netlist clean-up, the checked link and the reports shared by the two scripts below |
 | `model.tcl` | times each `mtr_cmul` variant alone and writes a Liberty model per corner |
 | `sta.tcl` | times the netlist with the models and abstracts in place, and writes the unit abstract |
 | `elab.ys` | structural checks of `make elab`, not part of this flow |
@@ -134,13 +227,22 @@ We keep the team's ORFS settings (`SYNTH_HDL_FRONTEND = slang`, `SYNTH_ARGS = -n
   (`SYNTH_HIERARCHICAL = 0`), because the Yosys hierarchy pass needs a size for every black box.
 - `ADDITIONAL_LIBS` and `ADDITIONAL_LEFS` name the six macros, and ORFS black-boxes them in
   read_slang.
+- The black-boxed units keep their parameter lists in the `mtr_top` netlist. The OpenSTA reader
+  does not accept them, so `model.tcl` removes them before anything reads the netlist.
 
 The targets build only the Yosys netlist and skip the flow's `1_synth.odb`, because OpenROAD does
 not hold the largest units. At full size each `mtr_cmul` variant is first timed alone and written
 as a Liberty model (`1_3_model.log`), and the unit netlist is timed with the models
 (`SYN_STA_MODELS = mtr_cmul`). A model keeps the input pin loads, the setup margins to the first
 register stage and the clock-to-output delays, but it ignores the input slew. The unit
-abstracts are built the same way and have the same limits.
+abstracts are built the same way and have the same limits (see "Accuracy of the abstracts").
+
+In `mtr_top` the reset synchronizer drives the reset pins of all eleven units through one cell.
+Their abstracts load that net with the sum of every internal reset pin (16 pF for `mtr_csr`
+alone), which gave the driver a 50 ns delay. `sta.tcl` sets the net to 5 fF with
+`set_load -subtract_pin_load`, the load of one buffer of the reset tree that placement builds.
+The reset then arrives about 100 ps after the edge at WC, earlier than the 1,560 ps input delay
+with which every unit run times its reset port. Recovery and removal stay off as in the unit runs.
 
 ## Results
 
@@ -234,10 +336,52 @@ address pins.
 
 ### mtr_top
 
-`make synth-top` has not been run to the end, because it needs the abstracts of every unit. A
-trial run built the `mtr_top` netlist with the eleven units as black boxes (17 cells of its
-own, the reset synchronizer). Its timing step then failed on the parameter lists of the black
-boxes, which `sta.tcl` now strips, and it has not been run since.
+`make synth-top` runs to the end. The `mtr_top` netlist holds the eleven units as black boxes
+and the reset synchronizer (16 cells of its own), and OpenSTA links every unit to its abstract.
+Not every unit had a current abstract yet, so the figures below come from a trial run,
+`make synth-top SYN_ABSTRACT_DIR=build/syn/abstract_trial SYN_STALE_OK=1`, which exited with an
+error as it must:
+
+| unit | abstract used |
+|---|---|
+| `mtr_apply`, `mtr_io`, `mtr_csr`, `mtr_cmem`, `mtr_demap`, `mtr_ldl` | `make synth-unit` at the RTL of this tree (RTL record matches) |
+| `mtr_sched` | `make synth-unit` at commit `6cb578e`, before the scheduler split (stale, ports unchanged) |
+| `mtr_admm` | `make synth-unit` at a later RTL of `rtl/admm` (stale, ports unchanged) |
+| `mtr_gram`, `mtr_filt`, `mtr_dlout` | port-only stand-ins (20 ps setup, 60 ps clock to output), a flow test only |
+
+| run | cells | area (um²) | setup WC (ps) | setup BC (ps) | hold WC (ps) | hold BC (ps) |
+|---|---|---|---|---|---|---|
+| `make synth-top`, trial abstracts | 8,816,886 (eight units) | 1,732,788 (eight units) | -21.1 | +942.8 | +6.1 | +15.0 |
+
+The cells and area are the sum of the Yosys figures in the RTL records, so they leave out the
+three stand-ins. Slack covers every endpoint, the paths into and out of the stand-ins included,
+but only the paths between real abstracts are figures of the design.
+
+The worst setup paths between two real abstracts at WC (`WORST 20 UNIT CROSSINGS` in the log):
+
+| slack WC (ps) | launch | capture |
+|---|---|---|
+| -21.1 | `u_io/io_sch_dlq_room[1]` (929.6 ps after the clock) | `u_sched/io_sch_dlq_room[1]` (2,216.5 ps to its register) |
+| +612.5 | `u_csr/csr_ten_rst[2]` | `u_admm/csr_ten_rst[2]` |
+| +616.0 | `u_csr/csr_ten_in_rst[3]` through `u_sched` to `sch_io_rd_valid` | `u_io/sch_io_rd_valid` |
+| +617.3 | `u_csr/csr_ten_in_rst[1]` | `u_sched/csr_ten_in_rst[1]` |
+| +667.6 | `u_sched/sch_io_rd_tenant[1]` | `u_io/sch_io_rd_tenant[1]` |
+| +795.8 | `u_admm/adm_sch_slot_busy[2]` | `u_sched/adm_sch_slot_busy[2]` |
+| +831.1 | `u_apply/ap_sch_pf_tready` | `u_sched/ap_sch_pf_tready` |
+| +1,697.4 | `u_io/io_ap_lvec[211]` | `u_apply/io_ap_lvec[211]` |
+| +1,861.5 | `u_sched/sch_cm_bind_valid` through `u_cmem` to `cm_sch_claim_base[6]` | `u_sched/cm_sch_claim_base[6]` |
+
+The one failing crossing is the downlink queue room: `mtr_io` computes `io_sch_dlq_room` from
+`dl_taken` without a register, and `mtr_sched` takes it through deep logic to its register.
+`mtr_io` meets its output budget on this net, but the part in `mtr_sched` exceeds the 1,560 ps
+input budget by 650 ps. That part comes from the `mtr_sched` abstract before the scheduler
+split, and the path must be timed again with the current one. The combinational bind and claim answer of `mtr_cmem` (from
+`sch_cm_bind_*` to `cm_sch_claim_base`) passes with +1,861.5 ps or more at `mtr_top`, although
+`mtr_cmem` fails its own port budgets on it (-740.7 ps). The worst setup path at BC is from the
+input port `dl_ant_m_tready[1]` (+942.8 ps), and the worst hold paths are the input ports at the
+25 ps minimum input delay (+15.0 ps at BC). Between real abstracts the worst hold at BC is
++52.2 ps (`u_apply/ap_dm_x[510]` to `u_admm`), which the abstracts may overstate (see
+"Accuracy of the abstracts").
 
 ## Layout
 
