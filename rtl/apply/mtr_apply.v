@@ -244,7 +244,7 @@ module mtr_apply #(
     for (row = 0; row < LAY; row = row + 1) begin : g_trow
       reg swap;
 
-      always @(posedge clk or negedge rst_n) begin
+      (* keep *) always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           swap <= 1'b0;
         end else begin

@@ -78,8 +78,8 @@ module mtr_apply_tile #(
     for (row = 0; row < ROWS; row = row + 1) begin : g_row
 
       // ROW CONTROL
-      // Every row registers its own copy of the swap, operand selects and stage enables. One
-      // shared enable would load about 175,000 flops at full size.
+      // Every row has its own copy of the swap, operand selects and stage enables, and keep
+      // stops synthesis from merging the copies. One shared enable would load 175,000 flops.
       reg swap;
       reg swap_dl;
       reg sel_ul;
@@ -89,7 +89,7 @@ module mtr_apply_tile #(
       reg tree_one_en;
       reg tree_two_en;
 
-      always @(posedge clk or negedge rst_n) begin
+      (* keep *) always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           swap        <= 1'b0;
           swap_dl     <= 1'b0;
