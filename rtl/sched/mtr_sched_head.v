@@ -3,120 +3,205 @@
 module mtr_sched_head #(
     parameter ANT   = 64,
     parameter LAY   = 16,
+    parameter TEN   = 4,
     parameter IDX_W = 12,
     parameter EL_W  = 17,
     parameter SPAN  = 8,
     parameter AW    = $clog2(8 * ANT * LAY),  // cmem word address
     parameter QE_W  = 2 * IDX_W + 72
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // CONFIGURATION
-    input wire [15:0] cfg_ul_deadline,
-    input wire [15:0] cfg_dl_lead,
-    input wire [15:0] host_sym_cycles,
-    input wire ten_rst,
-    input wire ten_in_rst,
-
-    // TIME
-    input wire [IDX_W-1:0] time_idx,
-    input wire [EL_W-1:0] time_cyc,
-    input wire [SPAN*EL_W-1:0] time_elapsed,
-    output wire lead_ok,  // DL lead point of the symbol after the current one has passed
-
-    // QUEUE HEAD
-    input wire head_valid,
-    input wire [QE_W-1:0] head_entry,
-    output wire head_pop,
-
-    // ACTIVATION
-    output wire act_req,
-    output wire act_est,
-    input wire act_gnt,
-    input wire claim_ok,
-    input wire claim_bank,
-    input wire [AW-1:0] claim_base,
-    input wire bind_ok,
-    input wire bind_bank,
-    input wire [AW-1:0] bind_base,
-    input wire [1:0] bind_kind,
-    input wire [4:0] bind_layers,
-    input wire [3:0] bind_mask,
-    input wire [1:0] bind_bundle,
-    input wire [8:0] bind_prb0,
-    input wire [8:0] bind_nprb,
-    input wire table_free,  // the UL table has a free entry
-    input wire dl_table_free,
-    input wire [12:0] egr_room,
-    input wire dlq_open_ok,
-
-    // EST JOB
-    output reg est_act,
-    output reg [7:0] est_slot,
-    output reg [7:0] est_ngroups,
-    output reg [4:0] est_layers,
-    output reg [3:0] est_mask,
-    output reg [1:0] est_kind,
-    output reg est_bank,
-    output reg [AW-1:0] est_base,
-    output reg [3:0] est_jid,
-    input wire est_done,
-    input wire [3:0] est_done_jid,
-    input wire [7:0] est_done_nfloor,
-    input wire est_done_fault,
-
-    // BANK REQUESTS
-    output reg note_req,
-    output reg note_cancel,
-    output reg note_bank,
-    input wire note_gnt,
-    output reg mrel_req,  // bank of a refused or cut short bind
-    output reg mrel_bank,
-    input wire rel_gnt,
-
-    // COMPLETIONS AND OPENS
-    output reg hpost_valid,
-    output reg [3:0] hpost_jid,
-    output reg [3:0] hpost_status,
-    output reg epost_valid,
-    output reg [3:0] epost_jid,
-    output reg [3:0] epost_status,
-    output reg [7:0] epost_info,
-    output reg open,
-    output reg [3:0] open_jid,
-    output reg dopen,
-    output reg [3:0] dopen_jid,
-    output reg [7:0] dopen_slot,
-    output reg [3:0] dopen_sym,
-
-    // NEW JOB
-    output wire alloc_ul,
-    output wire alloc_dl,
-    output wire [3:0] alloc_jid,
-    output wire [1:0] alloc_mod,
-    output wire [4:0] alloc_layers,
-    output wire [1:0] alloc_kind,
-    output wire [3:0] alloc_iter,
-    output wire alloc_bank,
-    output wire [IDX_W-1:0] alloc_tsym,
-    output wire [7:0] alloc_slot,
-    output wire [3:0] alloc_sym,
-    output wire [8:0] alloc_prb0,
-    output wire [8:0] alloc_nprb,
-    output wire [8:0] alloc_p1,
-    output wire [1:0] alloc_bundle,
-    output wire [AW-1:0] alloc_addr,
-    output wire [10:0] alloc_bpv12
+    clk,
+    rst_n,
+    cfg_ul_deadline,
+    cfg_dl_lead,
+    host_sym_cycles,
+    ten_rst,
+    ten_in_rst,
+    time_idx,
+    time_cyc,
+    time_elapsed,
+    lead_ok,
+    head_valid,
+    head_entry,
+    head_pop,
+    act_req,
+    act_est,
+    act_gnt,
+    claim_ok,
+    claim_bank,
+    claim_base,
+    bind_ok,
+    bind_bank,
+    bind_base,
+    bind_kind,
+    bind_layers,
+    bind_mask,
+    bind_bundle,
+    bind_prb0,
+    bind_nprb,
+    table_free,
+    dl_table_free,
+    egr_room,
+    dlq_open_ok,
+    est_act,
+    est_slot,
+    est_ngroups,
+    est_layers,
+    est_mask,
+    est_kind,
+    est_bank,
+    est_base,
+    est_jid,
+    est_done,
+    est_done_jid,
+    est_done_nfloor,
+    est_done_fault,
+    note_req,
+    note_cancel,
+    note_bank,
+    note_gnt,
+    mrel_req,
+    mrel_bank,
+    rel_gnt,
+    hpost_valid,
+    hpost_jid,
+    hpost_status,
+    epost_valid,
+    epost_jid,
+    epost_status,
+    epost_info,
+    open,
+    open_jid,
+    dopen,
+    dopen_jid,
+    dopen_slot,
+    dopen_sym,
+    alloc_ul,
+    alloc_dl,
+    alloc_jid,
+    alloc_mod,
+    alloc_layers,
+    alloc_kind,
+    alloc_iter,
+    alloc_bank,
+    alloc_tsym,
+    alloc_slot,
+    alloc_sym,
+    alloc_prb0,
+    alloc_nprb,
+    alloc_p1,
+    alloc_bundle,
+    alloc_addr,
+    alloc_bpv12
 );
 
   // Each module reads only some of the shared sizes and codes.
   /* verilator lint_off UNUSEDPARAM */
+  `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  input wire clk;
+  input wire rst_n;
+
+  // CONFIGURATION
+  input wire [15:0] cfg_ul_deadline;
+  input wire [15:0] cfg_dl_lead;
+  input wire [15:0] host_sym_cycles;
+  input wire ten_rst;
+  input wire ten_in_rst;
+
+  // TIME
+  input wire [IDX_W-1:0] time_idx;
+  input wire [EL_W-1:0] time_cyc;
+  input wire [SPAN*EL_W-1:0] time_elapsed;
+  output wire lead_ok;  // DL lead point of the symbol after the current one has passed
+
+  // QUEUE HEAD
+  input wire head_valid;
+  input wire [QE_W-1:0] head_entry;
+  output wire head_pop;
+
+  // ACTIVATION
+  output wire act_req;
+  output wire act_est;
+  input wire act_gnt;
+  input wire claim_ok;
+  input wire claim_bank;
+  input wire [AW-1:0] claim_base;
+  input wire bind_ok;
+  input wire bind_bank;
+  input wire [AW-1:0] bind_base;
+  input wire [1:0] bind_kind;
+  input wire [4:0] bind_layers;
+  input wire [3:0] bind_mask;
+  input wire [1:0] bind_bundle;
+  input wire [8:0] bind_prb0;
+  input wire [8:0] bind_nprb;
+  input wire table_free;  // the UL table has a free entry
+  input wire dl_table_free;
+  input wire [12:0] egr_room;
+  input wire dlq_open_ok;
+
+  // EST JOB
+  output reg est_act;
+  output reg [7:0] est_slot;
+  output reg [7:0] est_ngroups;
+  output reg [4:0] est_layers;
+  output reg [3:0] est_mask;
+  output reg [1:0] est_kind;
+  output reg est_bank;
+  output reg [AW-1:0] est_base;
+  output reg [3:0] est_jid;
+  input wire est_done;
+  input wire [3:0] est_done_jid;
+  input wire [7:0] est_done_nfloor;
+  input wire est_done_fault;
+
+  // BANK REQUESTS
+  output reg note_req;
+  output reg note_cancel;
+  output reg note_bank;
+  input wire note_gnt;
+  output reg mrel_req;  // bank of a refused or cut short bind
+  output reg mrel_bank;
+  input wire rel_gnt;
+
+  // COMPLETIONS AND OPENS
+  output reg hpost_valid;
+  output reg [3:0] hpost_jid;
+  output reg [3:0] hpost_status;
+  output reg epost_valid;
+  output reg [3:0] epost_jid;
+  output reg [3:0] epost_status;
+  output reg [7:0] epost_info;
+  output reg open;
+  output reg [3:0] open_jid;
+  output reg dopen;
+  output reg [3:0] dopen_jid;
+  output reg [7:0] dopen_slot;
+  output reg [3:0] dopen_sym;
+
+  // NEW JOB
+  output wire alloc_ul;
+  output wire alloc_dl;
+  output wire [3:0] alloc_jid;
+  output wire [1:0] alloc_mod;
+  output wire [4:0] alloc_layers;
+  output wire [1:0] alloc_kind;
+  output wire [3:0] alloc_iter;
+  output wire alloc_bank;
+  output wire [IDX_W-1:0] alloc_tsym;
+  output wire [7:0] alloc_slot;
+  output wire [3:0] alloc_sym;
+  output wire [8:0] alloc_prb0;
+  output wire [8:0] alloc_nprb;
+  output wire [8:0] alloc_p1;
+  output wire [1:0] alloc_bundle;
+  output wire [AW-1:0] alloc_addr;
+  output wire [10:0] alloc_bpv12;
+
   localparam ROOM_W = 13;
-  localparam REC_WORDS = 3 * ANT / 8 + 1;
   localparam SPAN_W = $clog2(SPAN);
 
   // HEAD FIELDS

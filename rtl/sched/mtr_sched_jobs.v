@@ -18,185 +18,166 @@ module mtr_sched_jobs #(
     parameter DLQ_W   = 7,   // DL FIFO room
     parameter SLOT_N  = 2    // ADMM slots per tenant
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire sym_stb,
-    input wire slot_stb,
-
-    // CONFIGURATION
-    input wire [TEN-1:0] csr_ten_en,
-    input wire [TEN-1:0] csr_ten_rst,
-    input wire [TEN-1:0] csr_ten_in_rst,
-    input wire [TEN*16-1:0] csr_host_rsv,
-    input wire [15:0] csr_host_sym_cycles,
-    input wire [TEN*16-1:0] csr_cfg_ul_deadline,
-    input wire [TEN*16-1:0] csr_cfg_dl_lead,
-    input wire [TEN*8-1:0] csr_host_fbud,
-    input wire [TEN*(AW+1)-1:0] csr_host_cmem_base,
-    input wire [TEN*(AW+1)-1:0] csr_host_cmem_limit,
-    input wire [TEN*9-1:0] csr_cfg_nprb,
-    input wire [TEN*2-1:0] csr_cfg_bundle,
-    input wire [TEN*4-1:0] csr_cfg_kinds,
-    input wire [TEN*8-1:0] csr_cfg_admm_budget,
-
-
-    // ADMISSION AND COMPLETIONS
-    input wire csr_sch_push_valid,
-    input wire [ID_W-1:0] csr_sch_push_tenant,
-    input wire [95:0] csr_sch_push_desc,
-    output wire sch_csr_push_done,
-    output wire [3:0] sch_csr_push_err,
-    output wire [TEN*5-1:0] queue_count,
-    output wire [TEN*5-1:0] cq_alloc_count,
-    output wire [TEN*5-1:0] cq_pending,
-    input wire [TEN-1:0] csr_sch_cq_pop,
-    output wire [TEN*32-1:0] sch_csr_cq_head,
-    output wire [TEN*5-1:0] sch_csr_cq_count,
-    output wire [TEN-1:0] sch_csr_cnt_admit,
-    output wire [TEN-1:0] sch_csr_cnt_done,
-    output wire [TEN-1:0] sch_csr_cnt_abort,
-    output wire [TEN*32-1:0] sch_csr_status,
-    output wire sch_csr_ev_valid,
-    output wire [ID_W-1:0] sch_csr_ev_tenant,
-    output wire [3:0] sch_csr_ev_src,
-    output wire [3:0] sch_csr_ev_code,
-    output wire [7:0] sch_csr_ev_tag,
-    output wire [15:0] sch_csr_ev_info,
-
-    // SHARED REQUESTS
-    output wire [QE_W*TEN-1:0] head_data,
-    output wire [TEN-1:0] act_req,
-    output wire [TEN-1:0] act_est,
-    input wire [TEN-1:0] act_gnt,
-    output wire [TEN-1:0] note_req,
-    output wire [TEN-1:0] note_cancel,
-    output wire [TEN-1:0] note_bank,
-    input wire [TEN-1:0] note_gnt,
-    output wire [TEN-1:0] rel_req,
-    output wire [TEN-1:0] rel_bank,
-    input wire [TEN-1:0] rel_gnt,
-    output wire [TEN-1:0] skip_req,
-    output wire [TEN*POS_W-1:0] skip_cnt,
-    input wire [TEN-1:0] skip_gnt,
-    output wire [TEN-1:0] term_req,
-    output wire [TEN*4-1:0] term_jid,
-    output wire [TEN*4-1:0] term_status,
-    input wire [TEN-1:0] term_gnt,
-
-    // EST JOB
-    output wire [TEN-1:0] sch_gr_est_act,
-    output wire [TEN*8-1:0] sch_gr_est_slot,
-    output wire [TEN*8-1:0] sch_gr_est_ngroups,
-    output wire [TEN*LAYER_W-1:0] sch_gr_est_layers,
-    output wire [TEN*4-1:0] sch_gr_est_mask,
-    output wire [TEN*2-1:0] sch_gr_est_kind,
-    output wire [TEN-1:0] sch_gr_est_bank,
-    output wire [TEN*AW-1:0] sch_gr_est_base,
-    output wire [TEN*4-1:0] sch_gr_est_jid,
-    input wire flt_sch_est_done,
-    input wire [ID_W-1:0] flt_sch_est_tenant,
-    input wire [3:0] flt_sch_est_jid,
-    input wire [7:0] flt_sch_est_nfloor,
-    input wire flt_sch_est_fault,
-
-    // BANKS
-    input wire cm_sch_claim_ok,
-    input wire cm_sch_claim_bank,
-    input wire [AW-1:0] cm_sch_claim_base,
-    input wire cm_sch_bind_ok,
-    input wire cm_sch_bind_bank,
-    input wire [AW-1:0] cm_sch_bind_base,
-    input wire [1:0] cm_sch_bind_kind,
-    input wire [LAYER_W-1:0] cm_sch_bind_layers,
-    input wire [3:0] cm_sch_bind_mask,
-    input wire [1:0] cm_sch_bind_bundle,
-    input wire [8:0] cm_sch_bind_prb0,
-    input wire [8:0] cm_sch_bind_nprb,
-
-    // INGRESS AND EGRESS
-    output wire [TEN-1:0] sch_io_rx_act,
-    output wire [TEN*8-1:0] sch_io_rx_slot,
-    output wire [TEN*4-1:0] sch_io_rx_sym,
-    output wire [TEN*12-1:0] sch_io_rx_nvec,
-    output wire [TEN*4-1:0] sch_io_rx_jid,
-    output wire [TEN-1:0] sch_io_rx_next_act,
-    output wire [TEN*8-1:0] sch_io_rx_next_slot,
-    output wire [TEN*4-1:0] sch_io_rx_next_sym,
-    output wire [TEN*12-1:0] sch_io_rx_next_nvec,
-    output wire [TEN*4-1:0] sch_io_rx_next_jid,
-    input wire [TEN-1:0] io_sch_rx_done,
-    input wire [TEN*4-1:0] io_sch_rx_status,
-    input wire [TEN*POS_W-1:0] io_sch_avail,
-    input wire [TEN*ROOM_W-1:0] io_sch_egr_room,
-    output wire [TEN-1:0] sch_io_open,
-    output wire [TEN*4-1:0] sch_io_open_jid,
-    input wire io_sch_closed_valid,
-    input wire [ID_W-1:0] io_sch_closed_tenant,
-    input wire [3:0] io_sch_closed_jid,
-    input wire [3:0] io_sch_closed_status,
-
-    // ARRAY AND ISSUE
-    output wire [TEN-1:0] cand_rdy,
-    output wire [TEN-1:0] cand_dl,
-    output wire [TEN*4-1:0] cand_jid,
-    output wire [TEN*2-1:0] cand_mod,
-    output wire [TEN*5-1:0] cand_lay,
-    output wire [TEN*3-1:0] cand_n,
-    output wire [TEN*AW-1:0] cand_addr,
-    output wire [TEN-1:0] cand_lastj,
-    output wire [TEN-1:0] cand_rsv,
-    output wire [TEN*2-1:0] cand_kind,
-    output wire [TEN*4-1:0] cand_iter,
-    output wire [TEN-1:0] cand_aslot,
-    input wire [TEN-1:0] choose_gnt,
-    input wire choose_rsv,
-    input wire [TEN*SLOT_N-1:0] adm_sch_slot_busy,
-    input wire ap_sch_pf_tready,
-    input wire [TEN-1:0] slot_rel,
-    input wire [TEN-1:0] slot_rel_slot,
-    input wire [TEN-1:0] auto_admm,
-    input wire [TEN-1:0] pf_fault_ten,
-    input wire sch_io_rd_valid,
-    input wire [ID_W-1:0] sch_io_rd_tenant,
-    input wire sch_io_lrd_valid,
-    input wire [ID_W-1:0] sch_io_lrd_tenant,
-    input wire [META_W-1:0] sch_ap_op_meta,
-    input wire dm_io_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // only tenant, modulation and layers are needed
-    input wire [META_W-1:0] dm_io_meta,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire [7:0] dl_commit,
-
-    // DOWNLINK
-    output wire [TEN-1:0] sch_io_lrx_act,
-    output wire [TEN*8-1:0] sch_io_lrx_slot,
-    output wire [TEN*4-1:0] sch_io_lrx_sym,
-    output wire [TEN*12-1:0] sch_io_lrx_nvec,
-    output wire [TEN*4-1:0] sch_io_lrx_jid,
-    output wire [TEN-1:0] sch_io_lrx_next_act,
-    output wire [TEN*8-1:0] sch_io_lrx_next_slot,
-    output wire [TEN*4-1:0] sch_io_lrx_next_sym,
-    output wire [TEN*12-1:0] sch_io_lrx_next_nvec,
-    output wire [TEN*4-1:0] sch_io_lrx_next_jid,
-    input wire [TEN-1:0] io_sch_lrx_done,
-    input wire [TEN*4-1:0] io_sch_lrx_status,
-    input wire [TEN*LPOS_W-1:0] io_sch_lavail,
-    output wire sch_io_lskip_valid,
-    output wire [ID_W-1:0] sch_io_lskip_tenant,
-    output wire [LPOS_W-1:0] sch_io_lskip_cnt,
-    output wire [TEN-1:0] sch_io_dopen,
-    output wire [TEN*4-1:0] sch_io_dopen_jid,
-    output wire [TEN*8-1:0] sch_io_dopen_slot,
-    output wire [TEN*4-1:0] sch_io_dopen_sym,
-    output wire sch_io_dterm_valid,
-    output wire [ID_W-1:0] sch_io_dterm_tenant,
-    output wire [3:0] sch_io_dterm_jid,
-    output wire [3:0] sch_io_dterm_status,
-    input wire io_sch_dclosed_valid,
-    input wire [ID_W-1:0] io_sch_dclosed_tenant,
-    input wire [3:0] io_sch_dclosed_jid,
-    input wire [3:0] io_sch_dclosed_status,
-    input wire [DLQ_W-1:0] io_sch_dlq_room
+    clk,
+    rst_n,
+    sym_stb,
+    slot_stb,
+    csr_ten_en,
+    csr_ten_rst,
+    csr_ten_in_rst,
+    csr_host_rsv,
+    csr_host_sym_cycles,
+    csr_cfg_ul_deadline,
+    csr_cfg_dl_lead,
+    csr_host_fbud,
+    csr_host_cmem_base,
+    csr_host_cmem_limit,
+    csr_cfg_nprb,
+    csr_cfg_bundle,
+    csr_cfg_kinds,
+    csr_cfg_admm_budget,
+    csr_sch_push_valid,
+    csr_sch_push_tenant,
+    csr_sch_push_desc,
+    sch_csr_push_done,
+    sch_csr_push_err,
+    queue_count,
+    cq_alloc_count,
+    cq_pending,
+    csr_sch_cq_pop,
+    sch_csr_cq_head,
+    sch_csr_cq_count,
+    sch_csr_cnt_admit,
+    sch_csr_cnt_done,
+    sch_csr_cnt_abort,
+    sch_csr_status,
+    sch_csr_ev_valid,
+    sch_csr_ev_tenant,
+    sch_csr_ev_src,
+    sch_csr_ev_code,
+    sch_csr_ev_tag,
+    sch_csr_ev_info,
+    head_data,
+    act_req,
+    act_est,
+    act_gnt,
+    note_req,
+    note_cancel,
+    note_bank,
+    note_gnt,
+    rel_req,
+    rel_bank,
+    rel_gnt,
+    skip_req,
+    skip_cnt,
+    skip_gnt,
+    term_req,
+    term_jid,
+    term_status,
+    term_gnt,
+    sch_gr_est_act,
+    sch_gr_est_slot,
+    sch_gr_est_ngroups,
+    sch_gr_est_layers,
+    sch_gr_est_mask,
+    sch_gr_est_kind,
+    sch_gr_est_bank,
+    sch_gr_est_base,
+    sch_gr_est_jid,
+    flt_sch_est_done,
+    flt_sch_est_tenant,
+    flt_sch_est_jid,
+    flt_sch_est_nfloor,
+    flt_sch_est_fault,
+    cm_sch_claim_ok,
+    cm_sch_claim_bank,
+    cm_sch_claim_base,
+    cm_sch_bind_ok,
+    cm_sch_bind_bank,
+    cm_sch_bind_base,
+    cm_sch_bind_kind,
+    cm_sch_bind_layers,
+    cm_sch_bind_mask,
+    cm_sch_bind_bundle,
+    cm_sch_bind_prb0,
+    cm_sch_bind_nprb,
+    sch_io_rx_act,
+    sch_io_rx_slot,
+    sch_io_rx_sym,
+    sch_io_rx_nvec,
+    sch_io_rx_jid,
+    sch_io_rx_next_act,
+    sch_io_rx_next_slot,
+    sch_io_rx_next_sym,
+    sch_io_rx_next_nvec,
+    sch_io_rx_next_jid,
+    io_sch_rx_done,
+    io_sch_rx_status,
+    io_sch_avail,
+    io_sch_egr_room,
+    sch_io_open,
+    sch_io_open_jid,
+    io_sch_closed_valid,
+    io_sch_closed_tenant,
+    io_sch_closed_jid,
+    io_sch_closed_status,
+    cand_rdy,
+    cand_dl,
+    cand_jid,
+    cand_mod,
+    cand_lay,
+    cand_n,
+    cand_addr,
+    cand_lastj,
+    cand_rsv,
+    cand_kind,
+    cand_iter,
+    cand_aslot,
+    choose_gnt,
+    choose_rsv,
+    adm_sch_slot_busy,
+    ap_sch_pf_tready,
+    slot_rel,
+    slot_rel_slot,
+    auto_admm,
+    pf_fault_ten,
+    sch_io_rd_valid,
+    sch_io_rd_tenant,
+    sch_io_lrd_valid,
+    sch_io_lrd_tenant,
+    sch_ap_op_meta,
+    dm_io_valid,
+    dm_io_meta,
+    dl_commit,
+    sch_io_lrx_act,
+    sch_io_lrx_slot,
+    sch_io_lrx_sym,
+    sch_io_lrx_nvec,
+    sch_io_lrx_jid,
+    sch_io_lrx_next_act,
+    sch_io_lrx_next_slot,
+    sch_io_lrx_next_sym,
+    sch_io_lrx_next_nvec,
+    sch_io_lrx_next_jid,
+    io_sch_lrx_done,
+    io_sch_lrx_status,
+    io_sch_lavail,
+    sch_io_lskip_valid,
+    sch_io_lskip_tenant,
+    sch_io_lskip_cnt,
+    sch_io_dopen,
+    sch_io_dopen_jid,
+    sch_io_dopen_slot,
+    sch_io_dopen_sym,
+    sch_io_dterm_valid,
+    sch_io_dterm_tenant,
+    sch_io_dterm_jid,
+    sch_io_dterm_status,
+    io_sch_dclosed_valid,
+    io_sch_dclosed_tenant,
+    io_sch_dclosed_jid,
+    io_sch_dclosed_status,
+    io_sch_dlq_room
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -204,6 +185,186 @@ module mtr_sched_jobs #(
   `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire sym_stb;
+  input wire slot_stb;
+
+  // CONFIGURATION
+  input wire [TEN-1:0] csr_ten_en;
+  input wire [TEN-1:0] csr_ten_rst;
+  input wire [TEN-1:0] csr_ten_in_rst;
+  input wire [TEN*16-1:0] csr_host_rsv;
+  input wire [15:0] csr_host_sym_cycles;
+  input wire [TEN*16-1:0] csr_cfg_ul_deadline;
+  input wire [TEN*16-1:0] csr_cfg_dl_lead;
+  input wire [TEN*8-1:0] csr_host_fbud;
+  input wire [TEN*(AW+1)-1:0] csr_host_cmem_base;
+  input wire [TEN*(AW+1)-1:0] csr_host_cmem_limit;
+  input wire [TEN*9-1:0] csr_cfg_nprb;
+  input wire [TEN*2-1:0] csr_cfg_bundle;
+  input wire [TEN*4-1:0] csr_cfg_kinds;
+  input wire [TEN*8-1:0] csr_cfg_admm_budget;
+
+
+  // ADMISSION AND COMPLETIONS
+  input wire csr_sch_push_valid;
+  input wire [ID_W-1:0] csr_sch_push_tenant;
+  input wire [95:0] csr_sch_push_desc;
+  output wire sch_csr_push_done;
+  output wire [3:0] sch_csr_push_err;
+  output wire [TEN*5-1:0] queue_count;
+  output wire [TEN*5-1:0] cq_alloc_count;
+  output wire [TEN*5-1:0] cq_pending;
+  input wire [TEN-1:0] csr_sch_cq_pop;
+  output wire [TEN*32-1:0] sch_csr_cq_head;
+  output wire [TEN*5-1:0] sch_csr_cq_count;
+  output wire [TEN-1:0] sch_csr_cnt_admit;
+  output wire [TEN-1:0] sch_csr_cnt_done;
+  output wire [TEN-1:0] sch_csr_cnt_abort;
+  output wire [TEN*32-1:0] sch_csr_status;
+  output wire sch_csr_ev_valid;
+  output wire [ID_W-1:0] sch_csr_ev_tenant;
+  output wire [3:0] sch_csr_ev_src;
+  output wire [3:0] sch_csr_ev_code;
+  output wire [7:0] sch_csr_ev_tag;
+  output wire [15:0] sch_csr_ev_info;
+
+  // SHARED REQUESTS
+  output wire [QE_W*TEN-1:0] head_data;
+  output wire [TEN-1:0] act_req;
+  output wire [TEN-1:0] act_est;
+  input wire [TEN-1:0] act_gnt;
+  output wire [TEN-1:0] note_req;
+  output wire [TEN-1:0] note_cancel;
+  output wire [TEN-1:0] note_bank;
+  input wire [TEN-1:0] note_gnt;
+  output wire [TEN-1:0] rel_req;
+  output wire [TEN-1:0] rel_bank;
+  input wire [TEN-1:0] rel_gnt;
+  output wire [TEN-1:0] skip_req;
+  output wire [TEN*POS_W-1:0] skip_cnt;
+  input wire [TEN-1:0] skip_gnt;
+  output wire [TEN-1:0] term_req;
+  output wire [TEN*4-1:0] term_jid;
+  output wire [TEN*4-1:0] term_status;
+  input wire [TEN-1:0] term_gnt;
+
+  // EST JOB
+  output wire [TEN-1:0] sch_gr_est_act;
+  output wire [TEN*8-1:0] sch_gr_est_slot;
+  output wire [TEN*8-1:0] sch_gr_est_ngroups;
+  output wire [TEN*LAYER_W-1:0] sch_gr_est_layers;
+  output wire [TEN*4-1:0] sch_gr_est_mask;
+  output wire [TEN*2-1:0] sch_gr_est_kind;
+  output wire [TEN-1:0] sch_gr_est_bank;
+  output wire [TEN*AW-1:0] sch_gr_est_base;
+  output wire [TEN*4-1:0] sch_gr_est_jid;
+  input wire flt_sch_est_done;
+  input wire [ID_W-1:0] flt_sch_est_tenant;
+  input wire [3:0] flt_sch_est_jid;
+  input wire [7:0] flt_sch_est_nfloor;
+  input wire flt_sch_est_fault;
+
+  // BANKS
+  input wire cm_sch_claim_ok;
+  input wire cm_sch_claim_bank;
+  input wire [AW-1:0] cm_sch_claim_base;
+  input wire cm_sch_bind_ok;
+  input wire cm_sch_bind_bank;
+  input wire [AW-1:0] cm_sch_bind_base;
+  input wire [1:0] cm_sch_bind_kind;
+  input wire [LAYER_W-1:0] cm_sch_bind_layers;
+  input wire [3:0] cm_sch_bind_mask;
+  input wire [1:0] cm_sch_bind_bundle;
+  input wire [8:0] cm_sch_bind_prb0;
+  input wire [8:0] cm_sch_bind_nprb;
+
+  // INGRESS AND EGRESS
+  output wire [TEN-1:0] sch_io_rx_act;
+  output wire [TEN*8-1:0] sch_io_rx_slot;
+  output wire [TEN*4-1:0] sch_io_rx_sym;
+  output wire [TEN*12-1:0] sch_io_rx_nvec;
+  output wire [TEN*4-1:0] sch_io_rx_jid;
+  output wire [TEN-1:0] sch_io_rx_next_act;
+  output wire [TEN*8-1:0] sch_io_rx_next_slot;
+  output wire [TEN*4-1:0] sch_io_rx_next_sym;
+  output wire [TEN*12-1:0] sch_io_rx_next_nvec;
+  output wire [TEN*4-1:0] sch_io_rx_next_jid;
+  input wire [TEN-1:0] io_sch_rx_done;
+  input wire [TEN*4-1:0] io_sch_rx_status;
+  input wire [TEN*POS_W-1:0] io_sch_avail;
+  input wire [TEN*ROOM_W-1:0] io_sch_egr_room;
+  output wire [TEN-1:0] sch_io_open;
+  output wire [TEN*4-1:0] sch_io_open_jid;
+  input wire io_sch_closed_valid;
+  input wire [ID_W-1:0] io_sch_closed_tenant;
+  input wire [3:0] io_sch_closed_jid;
+  input wire [3:0] io_sch_closed_status;
+
+  // ARRAY AND ISSUE
+  output wire [TEN-1:0] cand_rdy;
+  output wire [TEN-1:0] cand_dl;
+  output wire [TEN*4-1:0] cand_jid;
+  output wire [TEN*2-1:0] cand_mod;
+  output wire [TEN*5-1:0] cand_lay;
+  output wire [TEN*3-1:0] cand_n;
+  output wire [TEN*AW-1:0] cand_addr;
+  output wire [TEN-1:0] cand_lastj;
+  output wire [TEN-1:0] cand_rsv;
+  output wire [TEN*2-1:0] cand_kind;
+  output wire [TEN*4-1:0] cand_iter;
+  output wire [TEN-1:0] cand_aslot;
+  input wire [TEN-1:0] choose_gnt;
+  input wire choose_rsv;
+  input wire [TEN*SLOT_N-1:0] adm_sch_slot_busy;
+  input wire ap_sch_pf_tready;
+  input wire [TEN-1:0] slot_rel;
+  input wire [TEN-1:0] slot_rel_slot;
+  input wire [TEN-1:0] auto_admm;
+  input wire [TEN-1:0] pf_fault_ten;
+  input wire sch_io_rd_valid;
+  input wire [ID_W-1:0] sch_io_rd_tenant;
+  input wire sch_io_lrd_valid;
+  input wire [ID_W-1:0] sch_io_lrd_tenant;
+  input wire [META_W-1:0] sch_ap_op_meta;
+  input wire dm_io_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // only tenant, modulation and layers are needed
+  input wire [META_W-1:0] dm_io_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [7:0] dl_commit;
+
+  // DOWNLINK
+  output wire [TEN-1:0] sch_io_lrx_act;
+  output wire [TEN*8-1:0] sch_io_lrx_slot;
+  output wire [TEN*4-1:0] sch_io_lrx_sym;
+  output wire [TEN*12-1:0] sch_io_lrx_nvec;
+  output wire [TEN*4-1:0] sch_io_lrx_jid;
+  output wire [TEN-1:0] sch_io_lrx_next_act;
+  output wire [TEN*8-1:0] sch_io_lrx_next_slot;
+  output wire [TEN*4-1:0] sch_io_lrx_next_sym;
+  output wire [TEN*12-1:0] sch_io_lrx_next_nvec;
+  output wire [TEN*4-1:0] sch_io_lrx_next_jid;
+  input wire [TEN-1:0] io_sch_lrx_done;
+  input wire [TEN*4-1:0] io_sch_lrx_status;
+  input wire [TEN*LPOS_W-1:0] io_sch_lavail;
+  output wire sch_io_lskip_valid;
+  output wire [ID_W-1:0] sch_io_lskip_tenant;
+  output wire [LPOS_W-1:0] sch_io_lskip_cnt;
+  output wire [TEN-1:0] sch_io_dopen;
+  output wire [TEN*4-1:0] sch_io_dopen_jid;
+  output wire [TEN*8-1:0] sch_io_dopen_slot;
+  output wire [TEN*4-1:0] sch_io_dopen_sym;
+  output wire sch_io_dterm_valid;
+  output wire [ID_W-1:0] sch_io_dterm_tenant;
+  output wire [3:0] sch_io_dterm_jid;
+  output wire [3:0] sch_io_dterm_status;
+  input wire io_sch_dclosed_valid;
+  input wire [ID_W-1:0] io_sch_dclosed_tenant;
+  input wire [3:0] io_sch_dclosed_jid;
+  input wire [3:0] io_sch_dclosed_status;
+  input wire [DLQ_W-1:0] io_sch_dlq_room;
 
   localparam JOB_W = QE_W - 6;
 
@@ -215,6 +376,9 @@ module mtr_sched_jobs #(
   wire [SPAN*EL_W-1:0] time_elapsed;
 
   mtr_sched_time #(
+      .ANT  (ANT),
+      .LAY  (LAY),
+      .TEN  (TEN),
       .IDX_W(IDX_W),
       .EL_W (EL_W),
       .SPAN (SPAN)
@@ -386,7 +550,11 @@ module mtr_sched_jobs #(
           .count    (queue_count[t*5+:5])
       );
 
-      mtr_sched_cq u_cq (
+      mtr_sched_cq #(
+          .ANT(ANT),
+          .LAY(LAY),
+          .TEN(TEN)
+      ) u_cq (
           .clk          (clk),
           .rst_n        (rst_n),
           .ten_rst      (csr_ten_rst[t]),
@@ -424,6 +592,7 @@ module mtr_sched_jobs #(
       mtr_sched_ten #(
           .ANT  (ANT),
           .LAY  (LAY),
+          .TEN  (TEN),
           .IDX_W(IDX_W),
           .EL_W (EL_W),
           .SPAN (SPAN)
@@ -641,6 +810,8 @@ module mtr_sched_jobs #(
 
   // EVENTS
   mtr_sched_ev #(
+      .ANT(ANT),
+      .LAY(LAY),
       .TEN(TEN)
   ) u_ev (
       .clk              (clk),

@@ -3,6 +3,7 @@
 module mtr_sched_ten #(
     parameter ANT   = 64,
     parameter LAY   = 16,
+    parameter TEN   = 4,
     parameter IDX_W = 12,
     parameter EL_W  = 17,
     parameter SPAN  = 8,
@@ -11,185 +12,336 @@ module mtr_sched_ten #(
     parameter ROOM_W = 13,
     parameter QE_W  = 2 * IDX_W + 72
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // CONFIGURATION
-    input wire [15:0] cfg_ul_deadline,
-    input wire [15:0] cfg_dl_lead,
-    input wire [15:0] cfg_rsv,
-    input wire [15:0] host_sym_cycles,
-    input wire ten_rst,
-    input wire ten_in_rst,
-
-    // TIME
-    input wire sym_stb,
-    input wire [IDX_W-1:0] time_idx,
-    input wire [EL_W-1:0] time_cyc,
-    input wire [SPAN*EL_W-1:0] time_elapsed,
-
-    // QUEUE HEAD
-    input wire head_valid,
-    input wire [QE_W-1:0] head_entry,
-    output wire head_pop,
-
-    // ACTIVATION
-    output wire act_req,
-    output wire act_est,
-    input wire act_gnt,
-    input wire claim_ok,
-    input wire claim_bank,
-    input wire [AW-1:0] claim_base,
-    input wire bind_ok,
-    input wire bind_bank,
-    input wire [AW-1:0] bind_base,
-    input wire [1:0] bind_kind,
-    input wire [4:0] bind_layers,
-    input wire [3:0] bind_mask,
-    input wire [1:0] bind_bundle,
-    input wire [8:0] bind_prb0,
-    input wire [8:0] bind_nprb,
-
-    // EST JOB
-    output wire est_act,
-    output wire [7:0] est_slot,
-    output wire [7:0] est_ngroups,
-    output wire [4:0] est_layers,
-    output wire [3:0] est_mask,
-    output wire [1:0] est_kind,
-    output wire est_bank,
-    output wire [AW-1:0] est_base,
-    output wire [3:0] est_jid,
-    input wire est_done,
-    input wire [3:0] est_done_jid,
-    input wire [7:0] est_done_nfloor,
-    input wire est_done_fault,
-
-    // BANK REQUESTS
-    output wire note_req,
-    output wire note_cancel,
-    output wire note_bank,
-    input  wire note_gnt,
-    output wire rel_req,
-    output wire rel_bank,
-    input  wire rel_gnt,
-
-    // INGRESS AND EGRESS
-    output wire rx_act,
-    output wire [7:0] rx_slot,
-    output wire [3:0] rx_sym,
-    output wire [11:0] rx_nvec,
-    output wire [3:0] rx_jid,
-    output wire rx_next_act,
-    output wire [7:0] rx_next_slot,
-    output wire [3:0] rx_next_sym,
-    output wire [11:0] rx_next_nvec,
-    output wire [3:0] rx_next_jid,
-    input wire rx_done,
-    input wire [3:0] rx_status,
-    input wire [POS_W-1:0] avail,
-    input wire [ROOM_W-1:0] egr_room,
-    output wire open,
-    output wire [3:0] open_jid,
-    output wire skip_req,
-    output wire [POS_W-1:0] skip_cnt,
-    input wire skip_gnt,
-    output wire term_req,
-    output wire [3:0] term_jid,
-    output wire [3:0] term_status,
-    input wire term_gnt,
-    input wire closed,
-    input wire [3:0] closed_jid,
-    input wire [3:0] closed_status,
-
-    // BATCH CANDIDATE
-    output wire cand_rdy,
-    output wire [3:0] cand_jid,
-    output wire [1:0] cand_mod,
-    output wire [4:0] cand_lay,
-    output wire [2:0] cand_n,
-    output wire [AW-1:0] cand_addr,
-    output wire cand_lastj,
-    output wire cand_rsv,
-    output wire cand_dl,  // the candidate is a DL batch
-    output wire [1:0] cand_kind,
-    output wire [3:0] cand_iter,
-    output wire cand_aslot,
-    input wire choose_gnt,
-    input wire choose_rsv,
-    input wire [1:0] slot_busy,
-    input wire pf_tready,
-    input wire slot_rel,
-    input wire slot_rel_slot,
-    input wire auto_admm,
-
-    // ISSUE FEEDBACK
-    input wire pop,
-    input wire lastj_issued,
-    input wire [3:0] lastj_jid,
-    input wire pf_fault,
-    input wire dm_valid,
-    input wire [10:0] dm_bits,
-
-    // COMPLETIONS
-    output wire hpost_valid,
-    output wire [3:0] hpost_jid,
-    output wire [3:0] hpost_status,
-    output wire epost_valid,
-    output wire [3:0] epost_jid,
-    output wire [3:0] epost_status,
-    output wire [7:0] epost_info,
-    output wire upost_valid,
-    output wire [3:0] upost_jid,
-    output wire [3:0] upost_status,
-    output wire dpost_valid,
-    output wire [3:0] dpost_jid,
-    output wire [3:0] dpost_status,
-
-    // DOWNLINK
-    output wire lrx_act,
-    output wire [7:0] lrx_slot,
-    output wire [3:0] lrx_sym,
-    output wire [11:0] lrx_nvec,
-    output wire [3:0] lrx_jid,
-    output wire lrx_next_act,
-    output wire [7:0] lrx_next_slot,
-    output wire [3:0] lrx_next_sym,
-    output wire [11:0] lrx_next_nvec,
-    output wire [3:0] lrx_next_jid,
-    input wire lrx_done,
-    input wire [3:0] lrx_status,
-    input wire [POS_W-1:0] lavail,
-    output wire dopen,
-    output wire [3:0] dopen_jid,
-    output wire [7:0] dopen_slot,
-    output wire [3:0] dopen_sym,
-    input wire dlq_open_ok,  // the DL FIFO has room for a new packet
-    input wire [6:0] dlq_room,
-    input wire [7:0] dl_commit,  // DL vectors chosen and not yet in the FIFO
-    output wire lskip_req,
-    output wire [POS_W-1:0] lskip_cnt,
-    input wire lskip_gnt,
-    output wire dterm_req,
-    output wire [3:0] dterm_jid,
-    output wire [3:0] dterm_status,
-    input wire dterm_gnt,
-    input wire dclosed,
-    input wire [3:0] dclosed_jid,
-    input wire [3:0] dclosed_status,
-    input wire lpop,
-    input wire dl_lastj_issued,
-
-    // STATUS
-    output wire status_rx,
-    output wire [1:0] status_jobs,
-    output reg [15:0] deficit
+    clk,
+    rst_n,
+    cfg_ul_deadline,
+    cfg_dl_lead,
+    cfg_rsv,
+    host_sym_cycles,
+    ten_rst,
+    ten_in_rst,
+    sym_stb,
+    time_idx,
+    time_cyc,
+    time_elapsed,
+    head_valid,
+    head_entry,
+    head_pop,
+    act_req,
+    act_est,
+    act_gnt,
+    claim_ok,
+    claim_bank,
+    claim_base,
+    bind_ok,
+    bind_bank,
+    bind_base,
+    bind_kind,
+    bind_layers,
+    bind_mask,
+    bind_bundle,
+    bind_prb0,
+    bind_nprb,
+    est_act,
+    est_slot,
+    est_ngroups,
+    est_layers,
+    est_mask,
+    est_kind,
+    est_bank,
+    est_base,
+    est_jid,
+    est_done,
+    est_done_jid,
+    est_done_nfloor,
+    est_done_fault,
+    note_req,
+    note_cancel,
+    note_bank,
+    note_gnt,
+    rel_req,
+    rel_bank,
+    rel_gnt,
+    rx_act,
+    rx_slot,
+    rx_sym,
+    rx_nvec,
+    rx_jid,
+    rx_next_act,
+    rx_next_slot,
+    rx_next_sym,
+    rx_next_nvec,
+    rx_next_jid,
+    rx_done,
+    rx_status,
+    avail,
+    egr_room,
+    open,
+    open_jid,
+    skip_req,
+    skip_cnt,
+    skip_gnt,
+    term_req,
+    term_jid,
+    term_status,
+    term_gnt,
+    closed,
+    closed_jid,
+    closed_status,
+    cand_rdy,
+    cand_jid,
+    cand_mod,
+    cand_lay,
+    cand_n,
+    cand_addr,
+    cand_lastj,
+    cand_rsv,
+    cand_dl,
+    cand_kind,
+    cand_iter,
+    cand_aslot,
+    choose_gnt,
+    choose_rsv,
+    slot_busy,
+    pf_tready,
+    slot_rel,
+    slot_rel_slot,
+    auto_admm,
+    pop,
+    lastj_issued,
+    lastj_jid,
+    pf_fault,
+    dm_valid,
+    dm_bits,
+    hpost_valid,
+    hpost_jid,
+    hpost_status,
+    epost_valid,
+    epost_jid,
+    epost_status,
+    epost_info,
+    upost_valid,
+    upost_jid,
+    upost_status,
+    dpost_valid,
+    dpost_jid,
+    dpost_status,
+    lrx_act,
+    lrx_slot,
+    lrx_sym,
+    lrx_nvec,
+    lrx_jid,
+    lrx_next_act,
+    lrx_next_slot,
+    lrx_next_sym,
+    lrx_next_nvec,
+    lrx_next_jid,
+    lrx_done,
+    lrx_status,
+    lavail,
+    dopen,
+    dopen_jid,
+    dopen_slot,
+    dopen_sym,
+    dlq_open_ok,
+    dlq_room,
+    dl_commit,
+    lskip_req,
+    lskip_cnt,
+    lskip_gnt,
+    dterm_req,
+    dterm_jid,
+    dterm_status,
+    dterm_gnt,
+    dclosed,
+    dclosed_jid,
+    dclosed_status,
+    lpop,
+    dl_lastj_issued,
+    status_rx,
+    status_jobs,
+    deficit
 );
 
   // Each module reads only some of the shared sizes and codes.
   /* verilator lint_off UNUSEDPARAM */
+  `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  // CONFIGURATION
+  input wire [15:0] cfg_ul_deadline;
+  input wire [15:0] cfg_dl_lead;
+  input wire [15:0] cfg_rsv;
+  input wire [15:0] host_sym_cycles;
+  input wire ten_rst;
+  input wire ten_in_rst;
+
+  // TIME
+  input wire sym_stb;
+  input wire [IDX_W-1:0] time_idx;
+  input wire [EL_W-1:0] time_cyc;
+  input wire [SPAN*EL_W-1:0] time_elapsed;
+
+  // QUEUE HEAD
+  input wire head_valid;
+  input wire [QE_W-1:0] head_entry;
+  output wire head_pop;
+
+  // ACTIVATION
+  output wire act_req;
+  output wire act_est;
+  input wire act_gnt;
+  input wire claim_ok;
+  input wire claim_bank;
+  input wire [AW-1:0] claim_base;
+  input wire bind_ok;
+  input wire bind_bank;
+  input wire [AW-1:0] bind_base;
+  input wire [1:0] bind_kind;
+  input wire [4:0] bind_layers;
+  input wire [3:0] bind_mask;
+  input wire [1:0] bind_bundle;
+  input wire [8:0] bind_prb0;
+  input wire [8:0] bind_nprb;
+
+  // EST JOB
+  output wire est_act;
+  output wire [7:0] est_slot;
+  output wire [7:0] est_ngroups;
+  output wire [4:0] est_layers;
+  output wire [3:0] est_mask;
+  output wire [1:0] est_kind;
+  output wire est_bank;
+  output wire [AW-1:0] est_base;
+  output wire [3:0] est_jid;
+  input wire est_done;
+  input wire [3:0] est_done_jid;
+  input wire [7:0] est_done_nfloor;
+  input wire est_done_fault;
+
+  // BANK REQUESTS
+  output wire note_req;
+  output wire note_cancel;
+  output wire note_bank;
+  input wire note_gnt;
+  output wire rel_req;
+  output wire rel_bank;
+  input wire rel_gnt;
+
+  // INGRESS AND EGRESS
+  output wire rx_act;
+  output wire [7:0] rx_slot;
+  output wire [3:0] rx_sym;
+  output wire [11:0] rx_nvec;
+  output wire [3:0] rx_jid;
+  output wire rx_next_act;
+  output wire [7:0] rx_next_slot;
+  output wire [3:0] rx_next_sym;
+  output wire [11:0] rx_next_nvec;
+  output wire [3:0] rx_next_jid;
+  input wire rx_done;
+  input wire [3:0] rx_status;
+  input wire [POS_W-1:0] avail;
+  input wire [ROOM_W-1:0] egr_room;
+  output wire open;
+  output wire [3:0] open_jid;
+  output wire skip_req;
+  output wire [POS_W-1:0] skip_cnt;
+  input wire skip_gnt;
+  output wire term_req;
+  output wire [3:0] term_jid;
+  output wire [3:0] term_status;
+  input wire term_gnt;
+  input wire closed;
+  input wire [3:0] closed_jid;
+  input wire [3:0] closed_status;
+
+  // BATCH CANDIDATE
+  output wire cand_rdy;
+  output wire [3:0] cand_jid;
+  output wire [1:0] cand_mod;
+  output wire [4:0] cand_lay;
+  output wire [2:0] cand_n;
+  output wire [AW-1:0] cand_addr;
+  output wire cand_lastj;
+  output wire cand_rsv;
+  output wire cand_dl;  // the candidate is a DL batch
+  output wire [1:0] cand_kind;
+  output wire [3:0] cand_iter;
+  output wire cand_aslot;
+  input wire choose_gnt;
+  input wire choose_rsv;
+  input wire [1:0] slot_busy;
+  input wire pf_tready;
+  input wire slot_rel;
+  input wire slot_rel_slot;
+  input wire auto_admm;
+
+  // ISSUE FEEDBACK
+  input wire pop;
+  input wire lastj_issued;
+  input wire [3:0] lastj_jid;
+  input wire pf_fault;
+  input wire dm_valid;
+  input wire [10:0] dm_bits;
+
+  // COMPLETIONS
+  output wire hpost_valid;
+  output wire [3:0] hpost_jid;
+  output wire [3:0] hpost_status;
+  output wire epost_valid;
+  output wire [3:0] epost_jid;
+  output wire [3:0] epost_status;
+  output wire [7:0] epost_info;
+  output wire upost_valid;
+  output wire [3:0] upost_jid;
+  output wire [3:0] upost_status;
+  output wire dpost_valid;
+  output wire [3:0] dpost_jid;
+  output wire [3:0] dpost_status;
+
+  // DOWNLINK
+  output wire lrx_act;
+  output wire [7:0] lrx_slot;
+  output wire [3:0] lrx_sym;
+  output wire [11:0] lrx_nvec;
+  output wire [3:0] lrx_jid;
+  output wire lrx_next_act;
+  output wire [7:0] lrx_next_slot;
+  output wire [3:0] lrx_next_sym;
+  output wire [11:0] lrx_next_nvec;
+  output wire [3:0] lrx_next_jid;
+  input wire lrx_done;
+  input wire [3:0] lrx_status;
+  input wire [POS_W-1:0] lavail;
+  output wire dopen;
+  output wire [3:0] dopen_jid;
+  output wire [7:0] dopen_slot;
+  output wire [3:0] dopen_sym;
+  input wire dlq_open_ok;  // the DL FIFO has room for a new packet
+  input wire [6:0] dlq_room;
+  input wire [7:0] dl_commit;  // DL vectors chosen and not yet in the FIFO
+  output wire lskip_req;
+  output wire [POS_W-1:0] lskip_cnt;
+  input wire lskip_gnt;
+  output wire dterm_req;
+  output wire [3:0] dterm_jid;
+  output wire [3:0] dterm_status;
+  input wire dterm_gnt;
+  input wire dclosed;
+  input wire [3:0] dclosed_jid;
+  input wire [3:0] dclosed_status;
+  input wire lpop;
+  input wire dl_lastj_issued;
+
+  // STATUS
+  output wire status_rx;
+  output wire [1:0] status_jobs;
+  output reg [15:0] deficit;
 
   // QUEUE HEAD
   wire lead_ok;
@@ -222,6 +374,7 @@ module mtr_sched_ten #(
   mtr_sched_head #(
       .ANT  (ANT),
       .LAY  (LAY),
+      .TEN  (TEN),
       .IDX_W(IDX_W),
       .EL_W (EL_W),
       .SPAN (SPAN),
@@ -425,6 +578,7 @@ module mtr_sched_ten #(
   mtr_sched_ul #(
       .ANT  (ANT),
       .LAY  (LAY),
+      .TEN  (TEN),
       .DL   (0),
       .IDX_W(IDX_W),
       .EL_W (EL_W),
@@ -516,6 +670,7 @@ module mtr_sched_ten #(
   mtr_sched_ul #(
       .ANT  (ANT),
       .LAY  (LAY),
+      .TEN  (TEN),
       .DL   (1),
       .IDX_W(IDX_W),
       .EL_W (EL_W),

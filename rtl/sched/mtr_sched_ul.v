@@ -3,6 +3,7 @@
 module mtr_sched_ul #(
     parameter ANT   = 64,
     parameter LAY   = 16,
+    parameter TEN   = 4,
     parameter DL    = 0,
     parameter IDX_W = 12,
     parameter EL_W  = 17,
@@ -11,113 +12,195 @@ module mtr_sched_ul #(
     parameter POS_W = 12,
     parameter ROOM_W = 13
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // CONFIGURATION
-    input wire [15:0] cfg_ul_deadline,
-    input wire ten_rst,
-    input wire ten_in_rst,
-
-    // TIME
-    input wire lead_ok,  // DL lead point of the symbol after the current one has passed
-    input wire [IDX_W-1:0] time_idx,
-    input wire [SPAN*EL_W-1:0] time_elapsed,
-
-    // NEW JOB
-    input wire alloc,
-    input wire [3:0] alloc_jid,
-    input wire [1:0] alloc_mod,
-    input wire [4:0] alloc_layers,
-    input wire [1:0] alloc_kind,
-    input wire [3:0] alloc_iter,
-    input wire alloc_bank,
-    input wire [IDX_W-1:0] alloc_tsym,
-    input wire [7:0] alloc_slot,
-    input wire [3:0] alloc_sym,
-    input wire [8:0] alloc_prb0,
-    input wire [8:0] alloc_nprb,
-    input wire [8:0] alloc_p1,
-    input wire [1:0] alloc_bundle,
-    input wire [AW-1:0] alloc_addr,
-    input wire [10:0] alloc_bpv12,
-    output wire table_free,
-
-    // BANK RELEASE
-    output wire rel_req,
-    output wire rel_bank,
-    input  wire rel_gnt,
-
-    // INGRESS AND EGRESS
-    output wire rx_act,
-    output wire [7:0] rx_slot,
-    output wire [3:0] rx_sym,
-    output wire [11:0] rx_nvec,
-    output wire [3:0] rx_jid,
-    output wire rx_next_act,
-    output wire [7:0] rx_next_slot,
-    output wire [3:0] rx_next_sym,
-    output wire [11:0] rx_next_nvec,
-    output wire [3:0] rx_next_jid,
-    input wire rx_done,
-    input wire [3:0] rx_status,
-    input wire [POS_W-1:0] avail,
-    input wire [ROOM_W-1:0] egr_room,
-    output wire skip_req,
-    output wire [POS_W-1:0] skip_cnt,
-    input wire skip_gnt,
-    output wire term_req,
-    output wire [3:0] term_jid,
-    output wire [3:0] term_status,
-    input wire term_gnt,
-    input wire closed,
-    input wire [3:0] closed_jid,
-    input wire [3:0] closed_status,
-
-    // BATCH CANDIDATE
-    output wire cand_rdy,
-    output wire [3:0] cand_jid,
-    output wire [1:0] cand_mod,
-    output wire [4:0] cand_lay,
-    output wire [2:0] cand_n,
-    output wire [AW-1:0] cand_addr,
-    output wire cand_lastj,
-    output wire [15:0] cand_cost,
-    output wire [1:0] cand_kind,
-    output wire [3:0] cand_iter,
-    output wire cand_aslot,
-    output wire cand_fresh,  // readiness pipeline undisturbed
-    output wire abort_set,  // a job of the table is aborted in this cycle
-    input wire choose_gnt,
-
-    // ADMM SLOTS
-    input wire [1:0] slot_busy,
-    input wire pf_tready,
-    input wire slot_rel,  // the reservation of a slot ends
-    input wire slot_rel_slot,
-    output wire [15:0] auto_extra,  // charge when an AUTO batch gets an ADMM record
-
-    // ISSUE FEEDBACK
-    input wire pop,
-    input wire lastj_issued,
-    input wire [3:0] lastj_jid,
-    input wire pf_fault,
-    input wire dm_valid,
-    input wire [10:0] dm_bits,
-
-    // COMPLETION AND STATUS
-    output reg upost_valid,
-    output reg [3:0] upost_jid,
-    output reg [3:0] upost_status,
-    output wire [1:0] status_jobs
+    clk,
+    rst_n,
+    cfg_ul_deadline,
+    ten_rst,
+    ten_in_rst,
+    lead_ok,
+    time_idx,
+    time_elapsed,
+    alloc,
+    alloc_jid,
+    alloc_mod,
+    alloc_layers,
+    alloc_kind,
+    alloc_iter,
+    alloc_bank,
+    alloc_tsym,
+    alloc_slot,
+    alloc_sym,
+    alloc_prb0,
+    alloc_nprb,
+    alloc_p1,
+    alloc_bundle,
+    alloc_addr,
+    alloc_bpv12,
+    table_free,
+    rel_req,
+    rel_bank,
+    rel_gnt,
+    rx_act,
+    rx_slot,
+    rx_sym,
+    rx_nvec,
+    rx_jid,
+    rx_next_act,
+    rx_next_slot,
+    rx_next_sym,
+    rx_next_nvec,
+    rx_next_jid,
+    rx_done,
+    rx_status,
+    avail,
+    egr_room,
+    skip_req,
+    skip_cnt,
+    skip_gnt,
+    term_req,
+    term_jid,
+    term_status,
+    term_gnt,
+    closed,
+    closed_jid,
+    closed_status,
+    cand_rdy,
+    cand_jid,
+    cand_mod,
+    cand_lay,
+    cand_n,
+    cand_addr,
+    cand_lastj,
+    cand_cost,
+    cand_kind,
+    cand_iter,
+    cand_aslot,
+    cand_fresh,
+    abort_set,
+    choose_gnt,
+    slot_busy,
+    pf_tready,
+    slot_rel,
+    slot_rel_slot,
+    auto_extra,
+    pop,
+    lastj_issued,
+    lastj_jid,
+    pf_fault,
+    dm_valid,
+    dm_bits,
+    upost_valid,
+    upost_jid,
+    upost_status,
+    status_jobs
 );
 
   // Each module reads only some of the shared sizes and codes.
   /* verilator lint_off UNUSEDPARAM */
+  `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam REC_WORDS = 3 * ANT / 8 + 1;
+  input wire clk;
+  input wire rst_n;
+
+  // CONFIGURATION
+  input wire [15:0] cfg_ul_deadline;
+  input wire ten_rst;
+  input wire ten_in_rst;
+
+  // TIME
+  input wire lead_ok;  // DL lead point of the symbol after the current one has passed
+  input wire [IDX_W-1:0] time_idx;
+  input wire [SPAN*EL_W-1:0] time_elapsed;
+
+  // NEW JOB
+  input wire alloc;
+  input wire [3:0] alloc_jid;
+  input wire [1:0] alloc_mod;
+  input wire [4:0] alloc_layers;
+  input wire [1:0] alloc_kind;
+  input wire [3:0] alloc_iter;
+  input wire alloc_bank;
+  input wire [IDX_W-1:0] alloc_tsym;
+  input wire [7:0] alloc_slot;
+  input wire [3:0] alloc_sym;
+  input wire [8:0] alloc_prb0;
+  input wire [8:0] alloc_nprb;
+  input wire [8:0] alloc_p1;
+  input wire [1:0] alloc_bundle;
+  input wire [AW-1:0] alloc_addr;
+  input wire [10:0] alloc_bpv12;
+  output wire table_free;
+
+  // BANK RELEASE
+  output wire rel_req;
+  output wire rel_bank;
+  input wire rel_gnt;
+
+  // INGRESS AND EGRESS
+  output wire rx_act;
+  output wire [7:0] rx_slot;
+  output wire [3:0] rx_sym;
+  output wire [11:0] rx_nvec;
+  output wire [3:0] rx_jid;
+  output wire rx_next_act;
+  output wire [7:0] rx_next_slot;
+  output wire [3:0] rx_next_sym;
+  output wire [11:0] rx_next_nvec;
+  output wire [3:0] rx_next_jid;
+  input wire rx_done;
+  input wire [3:0] rx_status;
+  input wire [POS_W-1:0] avail;
+  input wire [ROOM_W-1:0] egr_room;
+  output wire skip_req;
+  output wire [POS_W-1:0] skip_cnt;
+  input wire skip_gnt;
+  output wire term_req;
+  output wire [3:0] term_jid;
+  output wire [3:0] term_status;
+  input wire term_gnt;
+  input wire closed;
+  input wire [3:0] closed_jid;
+  input wire [3:0] closed_status;
+
+  // BATCH CANDIDATE
+  output wire cand_rdy;
+  output wire [3:0] cand_jid;
+  output wire [1:0] cand_mod;
+  output wire [4:0] cand_lay;
+  output wire [2:0] cand_n;
+  output wire [AW-1:0] cand_addr;
+  output wire cand_lastj;
+  output wire [15:0] cand_cost;
+  output wire [1:0] cand_kind;
+  output wire [3:0] cand_iter;
+  output wire cand_aslot;
+  output wire cand_fresh;  // readiness pipeline undisturbed
+  output wire abort_set;  // a job of the table is aborted in this cycle
+  input wire choose_gnt;
+
+  // ADMM SLOTS
+  input wire [1:0] slot_busy;
+  input wire pf_tready;
+  input wire slot_rel;  // the reservation of a slot ends
+  input wire slot_rel_slot;
+  output wire [15:0] auto_extra;  // charge when an AUTO batch gets an ADMM record
+
+  // ISSUE FEEDBACK
+  input wire pop;
+  input wire lastj_issued;
+  input wire [3:0] lastj_jid;
+  input wire pf_fault;
+  input wire dm_valid;
+  input wire [10:0] dm_bits;
+
+  // COMPLETION AND STATUS
+  output reg upost_valid;
+  output reg [3:0] upost_jid;
+  output reg [3:0] upost_status;
+  output wire [1:0] status_jobs;
+
   localparam SLOT_WORDS = (3 * LAY + 7) / 8;
   localparam P_MMSE = REC_WORDS + 1;
   localparam P_ADMM = P_MMSE + SLOT_WORDS;
