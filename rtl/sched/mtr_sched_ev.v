@@ -1,6 +1,8 @@
 // Event port: refused pushes first, then aborted jobs round robin over the tenants.
 
 module mtr_sched_ev #(
+    parameter ANT = 64,
+    parameter LAY = 16,
     parameter TEN = 4
 ) (
     clk,
@@ -25,10 +27,12 @@ module mtr_sched_ev #(
 
   // Each module reads only some of the shared sizes and codes.
   /* verilator lint_off UNUSEDPARAM */
+  `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam TEN_W = (TEN > 1) ? $clog2(TEN) : 1;
+  localparam JOB_INFO_W = D0_TYPE_W + TAG_JID_W;  // type and job id of an aborted job
+
 
   input wire clk;
   input wire rst_n;
@@ -36,22 +40,22 @@ module mtr_sched_ev #(
   // SOURCES
   input wire push_ev_valid;
   input wire [TEN_W-1:0] push_ev_tenant;
-  input wire [3:0] push_ev_code;
-  input wire [7:0] push_ev_tag;
-  input wire [15:0] push_ev_info;
+  input wire [LOG_CODE_W-1:0] push_ev_code;
+  input wire [LOG_TAG_W-1:0] push_ev_tag;
+  input wire [LOG_INFO_W-1:0] push_ev_info;
   input wire [TEN-1:0] cq_ev_req;
-  input wire [TEN*4-1:0] cq_ev_code;
-  input wire [TEN*8-1:0] cq_ev_tag;
-  input wire [TEN*6-1:0] cq_ev_info;
+  input wire [TEN*ST_CODE_W-1:0] cq_ev_code;
+  input wire [TEN*D0_TAG_W-1:0] cq_ev_tag;
+  input wire [TEN*JOB_INFO_W-1:0] cq_ev_info;
   output wire [TEN-1:0] cq_ev_gnt;
 
   // EVENT PORT
   output reg sch_csr_ev_valid;
   output reg [TEN_W-1:0] sch_csr_ev_tenant;
-  output reg [3:0] sch_csr_ev_src;
-  output reg [3:0] sch_csr_ev_code;
-  output reg [7:0] sch_csr_ev_tag;
-  output reg [15:0] sch_csr_ev_info;
+  output reg [LOG_SRC_W-1:0] sch_csr_ev_src;
+  output reg [LOG_CODE_W-1:0] sch_csr_ev_code;
+  output reg [LOG_TAG_W-1:0] sch_csr_ev_tag;
+  output reg [LOG_INFO_W-1:0] sch_csr_ev_info;
 
   integer i;
 
@@ -94,10 +98,12 @@ module mtr_sched_ev #(
       sch_csr_ev_info   <= push_ev_info;
     end else begin
       sch_csr_ev_tenant <= ev_ten;
-      sch_csr_ev_src    <= EL_JOB;
-      sch_csr_ev_code   <= cq_ev_code[ev_ten*4+:4];
-      sch_csr_ev_tag    <= cq_ev_tag[ev_ten*8+:8];
-      sch_csr_ev_info   <= {10'd0, cq_ev_info[ev_ten*6+:6]};
+      sch_csr_ev_src <= EL_JOB;
+      sch_csr_ev_code <= cq_ev_code[ev_ten*ST_CODE_W+:ST_CODE_W];
+      sch_csr_ev_tag <= cq_ev_tag[ev_ten*D0_TAG_W+:D0_TAG_W];
+      sch_csr_ev_info <= {
+        {(LOG_INFO_W - JOB_INFO_W) {1'b0}}, cq_ev_info[ev_ten*JOB_INFO_W+:JOB_INFO_W]
+      };
     end
   end
 

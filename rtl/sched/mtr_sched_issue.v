@@ -53,22 +53,24 @@ module mtr_sched_issue #(
 
   // Each module reads only some of the shared sizes and codes.
   /* verilator lint_off UNUSEDPARAM */
+  `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam AW = $clog2(8 * ANT * LAY);
-  localparam TEN_W = (TEN > 1) ? $clog2(TEN) : 1;
-  localparam REC_WORDS = 3 * ANT / 8 + 1;
-  localparam SLOT_WORDS = (3 * LAY + 7) / 8;
+  localparam AW = CMEM_AW;
+  localparam SLOT_WORDS = TREC_WORDS;
   localparam PF_LEAD_INT = REC_WORDS + SLOT_WORDS + 5;
-  localparam [5:0] PF_LEAD = PF_LEAD_INT[5:0];
+  localparam AGE_W = 6;  // cycles since an accept, saturating
+  localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
+  localparam [AGE_W-1:0] PF_LEAD = PF_LEAD_INT[AGE_W-1:0];
+  localparam [BATCH_W-1:0] LAST_OP = 1;  // ops left in the last op of a batch
   localparam DL_LAT = 13;  // op issue to DL FIFO room, with margin
   // The demapper needs LAY / 2 + 11 cycles from a header to its parameters, which a short record
   // prefetch at small sizes does not cover. Space accepts and hold the first op to keep it ahead.
   localparam DM_PROMOTE_INT = LAY / 2 + 7;  // accept to the promote of its batch
   localparam DM_CHOOSE_INT = LAY / 2 + 10;  // accept to the next choice
-  localparam [5:0] DM_PROMOTE = DM_PROMOTE_INT[5:0];
-  localparam [5:0] DM_CHOOSE = DM_CHOOSE_INT[5:0];
+  localparam [AGE_W-1:0] DM_PROMOTE = DM_PROMOTE_INT[AGE_W-1:0];
+  localparam [AGE_W-1:0] DM_CHOOSE = DM_CHOOSE_INT[AGE_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -76,14 +78,14 @@ module mtr_sched_issue #(
   // CANDIDATES
   input wire [TEN-1:0] cand_rdy;
   input wire [TEN-1:0] cand_rsv;  // deficit covers the candidate's cost
-  input wire [TEN*2-1:0] cand_kind;  // bank kind
-  input wire [TEN*4-1:0] cand_iter;
+  input wire [TEN*D2_KIND_W-1:0] cand_kind;  // bank kind
+  input wire [TEN*ITER_W-1:0] cand_iter;
   input wire [TEN-1:0] cand_aslot;
   input wire [TEN-1:0] cand_dl;
-  input wire [TEN*4-1:0] cand_jid;
-  input wire [TEN*2-1:0] cand_mod;
-  input wire [TEN*5-1:0] cand_lay;
-  input wire [TEN*3-1:0] cand_n;
+  input wire [TEN*TAG_JID_W-1:0] cand_jid;
+  input wire [TEN*D2_MOD_W-1:0] cand_mod;
+  input wire [TEN*D2_LAY_W-1:0] cand_lay;
+  input wire [TEN*BATCH_PRB_W-1:0] cand_n;
   input wire [TEN*AW-1:0] cand_addr;
   input wire [TEN-1:0] cand_lastj;
   output wire [TEN-1:0] choose_gnt;
@@ -110,8 +112,8 @@ module mtr_sched_issue #(
   output wire sch_adm_start_valid;
   output wire [TEN_W-1:0] sch_adm_start_tenant;
   output reg sch_adm_start_aslot;
-  output reg [3:0] sch_adm_start_iter;
-  output reg [5:0] sch_adm_start_nvec;
+  output reg [ITER_W-1:0] sch_adm_start_iter;
+  output reg [BATCH_W-1:0] sch_adm_start_nvec;
   output reg [OPM_W-1:0] sch_adm_start_meta;
 
   // OPS
@@ -121,43 +123,43 @@ module mtr_sched_issue #(
   output wire [TEN_W-1:0] sch_io_rd_tenant;
   output wire sch_io_lrd_valid;
   output wire [TEN_W-1:0] sch_io_lrd_tenant;
-  output reg [7:0] dl_commit;  // DL vectors chosen and not yet in the DL FIFO
+  output reg [DL_COMMIT_W-1:0] dl_commit;  // DL vectors chosen and not yet in the DL FIFO
 
 
   // CURRENT AND NEXT BATCH
   reg cur_valid;
-  reg [5:0] cur_left;
+  reg [BATCH_W-1:0] cur_left;
   reg cur_first;
   reg [TEN_W-1:0] cur_ten;
-  reg [3:0] cur_jid;
+  reg [TAG_JID_W-1:0] cur_jid;
   reg [1:0] cur_mod;
-  reg [4:0] cur_lay;
+  reg [D2_LAY_W-1:0] cur_lay;
   reg cur_lastj;
-  reg [1:0] cur_path;
+  reg [OPM_PATH_W-1:0] cur_path;
   reg cur_aslot;
-  reg [3:0] cur_iter;
-  reg [2:0] cur_n;
+  reg [ITER_W-1:0] cur_iter;
+  reg [BATCH_PRB_W-1:0] cur_n;
   reg cur_dl;
 
   reg nxt_valid;
   reg nxt_done;
   reg nxt_drop;
   reg [TEN_W-1:0] nxt_ten;
-  reg [3:0] nxt_jid;
+  reg [TAG_JID_W-1:0] nxt_jid;
   reg [1:0] nxt_mod;
-  reg [4:0] nxt_lay;
-  reg [2:0] nxt_n;
+  reg [D2_LAY_W-1:0] nxt_lay;
+  reg [BATCH_PRB_W-1:0] nxt_n;
   reg nxt_lastj;
   reg nxt_slotted;  // holds an ADMM slot reservation
   reg nxt_auto;
   reg nxt_rsv;
   reg nxt_aslot;
-  reg [3:0] nxt_iter;
+  reg [ITER_W-1:0] nxt_iter;
   reg nxt_admm;  // the prefetched record is an ADMM record
   reg nxt_dl;
 
   reg pf_busy;
-  reg [5:0] pf_age;  // cycles since the last accept, saturating
+  reg [AGE_W-1:0] pf_age;  // cycles since the last accept, saturating
 
   reg op_valid;
   reg [OPM_W-1:0] op_meta;
@@ -165,7 +167,7 @@ module mtr_sched_issue #(
 
   // A tile op claimed in this cycle takes the array in the next one, so no full op issues now.
   wire issue = cur_valid && !gate[cur_ten] && !adm_sch_tile_next;
-  wire cur_end = cur_valid && (gate[cur_ten] || ((cur_left == 6'd1) && !adm_sch_tile_next));
+  wire cur_end = cur_valid && (gate[cur_ten] || ((cur_left == LAST_OP) && !adm_sch_tile_next));
   wire pf_ok = nxt_done || (pf_busy && ap_sch_pf_done && !ap_sch_pf_fault);
   wire nxt_dead = nxt_drop || gate[nxt_ten];
   wire dm_ready = (pf_age >= DM_PROMOTE);
@@ -232,13 +234,13 @@ module mtr_sched_issue #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_valid       <= 1'b0;
-      cur_left        <= 6'd0;
+      cur_left        <= {BATCH_W{1'b0}};
       cur_first       <= 1'b0;
       nxt_valid       <= 1'b0;
       nxt_done        <= 1'b0;
       nxt_drop        <= 1'b0;
       pf_busy         <= 1'b0;
-      pf_age          <= 6'h3f;
+      pf_age          <= AGE_MAX;
       sch_ap_pf_drop  <= 1'b0;
       sch_ap_pf_valid <= 1'b0;
       pf_fault_ten    <= {TEN{1'b0}};
@@ -270,8 +272,8 @@ module mtr_sched_issue #(
 
       // prefetch state
       if (sch_ap_pf_valid) begin
-        pf_age <= 6'd1;
-      end else if (pf_age != 6'h3f) begin
+        pf_age <= {{(AGE_W - 1) {1'b0}}, 1'b1};
+      end else if (pf_age != AGE_MAX) begin
         pf_age <= pf_age + 1'b1;
       end
       if (choose) begin
@@ -313,19 +315,19 @@ module mtr_sched_issue #(
   always @(posedge clk) begin
     if (choose) begin
       nxt_ten <= pick;
-      nxt_jid <= cand_jid[pick*4+:4];
-      nxt_mod <= cand_mod[pick*2+:2];
-      nxt_lay <= cand_lay[pick*5+:5];
-      nxt_n <= cand_n[pick*3+:3];
+      nxt_jid <= cand_jid[pick*TAG_JID_W+:TAG_JID_W];
+      nxt_mod <= cand_mod[pick*D2_MOD_W+:D2_MOD_W];
+      nxt_lay <= cand_lay[pick*D2_LAY_W+:D2_LAY_W];
+      nxt_n <= cand_n[pick*BATCH_PRB_W+:BATCH_PRB_W];
       nxt_lastj <= cand_lastj[pick];
       sch_ap_pf_tenant <= pick;
       sch_ap_pf_addr <= cand_addr[pick*AW+:AW];
       sch_ap_pf_aslot <= cand_aslot[pick];
-      nxt_slotted <= (cand_kind[pick*2+:2] == KIND_ADMM) || (cand_kind[pick*2+:2] == KIND_AUTO);
-      nxt_auto <= (cand_kind[pick*2+:2] == KIND_AUTO);
+      nxt_slotted <= (cand_kind[pick*D2_KIND_W+:D2_KIND_W] == KIND_ADMM) || (cand_kind[pick*D2_KIND_W+:D2_KIND_W] == KIND_AUTO);
+      nxt_auto <= (cand_kind[pick*D2_KIND_W+:D2_KIND_W] == KIND_AUTO);
       nxt_rsv <= any_rsv;
       nxt_aslot <= cand_aslot[pick];
-      nxt_iter <= cand_iter[pick*4+:4];
+      nxt_iter <= cand_iter[pick*ITER_W+:ITER_W];
       nxt_admm <= 1'b0;
       nxt_dl <= cand_dl[pick];
     end else if (pf_end) begin
@@ -345,14 +347,14 @@ module mtr_sched_issue #(
           PATH_MMSE;
     end
     op_meta <= {OPM_W{1'b0}};
-    op_meta[OPM_TEN_LSB+:2] <= {{(2 - TEN_W) {1'b0}}, cur_ten};
-    op_meta[OPM_JID_LSB+:4] <= cur_jid;
-    op_meta[OPM_MOD_LSB+:2] <= cur_mod;
-    op_meta[OPM_LAY_LSB+:5] <= cur_lay;
+    op_meta[OPM_TEN_LSB+:TID_W] <= {{(TID_W - TEN_W) {1'b0}}, cur_ten};
+    op_meta[OPM_JID_LSB+:TAG_JID_W] <= cur_jid;
+    op_meta[OPM_MOD_LSB+:D2_MOD_W] <= cur_mod;
+    op_meta[OPM_LAY_LSB+:D2_LAY_W] <= cur_lay;
     op_meta[OPM_FIRST_BIT] <= cur_first;
-    op_meta[OPM_LASTB_BIT] <= (cur_left == 6'd1);
-    op_meta[OPM_LASTJ_BIT] <= cur_lastj && (cur_left == 6'd1);
-    op_meta[OPM_PATH_LSB+:2] <= cur_path;
+    op_meta[OPM_LASTB_BIT] <= (cur_left == LAST_OP);
+    op_meta[OPM_LASTJ_BIT] <= cur_lastj && (cur_left == LAST_OP);
+    op_meta[OPM_PATH_LSB+:OPM_PATH_W] <= cur_path;
     op_meta[OPM_ASLOT_BIT] <= cur_aslot && (cur_path == PATH_ADMM);
 
     // batch start for mtr_admm, with the first matched-filter op
@@ -360,12 +362,12 @@ module mtr_sched_issue #(
     sch_adm_start_iter <= cur_iter;
     sch_adm_start_nvec <= {cur_n, 3'd0} + {1'b0, cur_n, 2'd0};
     sch_adm_start_meta <= {OPM_W{1'b0}};
-    sch_adm_start_meta[OPM_TEN_LSB+:2] <= {{(2 - TEN_W) {1'b0}}, cur_ten};
-    sch_adm_start_meta[OPM_JID_LSB+:4] <= cur_jid;
-    sch_adm_start_meta[OPM_MOD_LSB+:2] <= cur_mod;
-    sch_adm_start_meta[OPM_LAY_LSB+:5] <= cur_lay;
+    sch_adm_start_meta[OPM_TEN_LSB+:TID_W] <= {{(TID_W - TEN_W) {1'b0}}, cur_ten};
+    sch_adm_start_meta[OPM_JID_LSB+:TAG_JID_W] <= cur_jid;
+    sch_adm_start_meta[OPM_MOD_LSB+:D2_MOD_W] <= cur_mod;
+    sch_adm_start_meta[OPM_LAY_LSB+:D2_LAY_W] <= cur_lay;
     sch_adm_start_meta[OPM_LASTJ_BIT] <= cur_lastj;
-    sch_adm_start_meta[OPM_PATH_LSB+:2] <= PATH_ADMM;
+    sch_adm_start_meta[OPM_PATH_LSB+:OPM_PATH_W] <= PATH_ADMM;
     sch_adm_start_meta[OPM_ASLOT_BIT] <= cur_aslot;
   end
 
@@ -373,7 +375,7 @@ module mtr_sched_issue #(
   assign op_ten = op_meta[OPM_TEN_LSB+:TEN_W];
   assign sch_ap_op_valid = op_valid && !gate[op_ten];
   assign sch_ap_op_meta = op_meta;
-  wire op_dl = (op_meta[OPM_PATH_LSB+:2] == PATH_DL);
+  wire op_dl = (op_meta[OPM_PATH_LSB+:OPM_PATH_W] == PATH_DL);
   assign sch_io_rd_valid   = sch_ap_op_valid && !op_dl;
   assign sch_io_rd_tenant  = op_ten;
   assign sch_io_lrd_valid  = sch_ap_op_valid && op_dl;
@@ -383,9 +385,9 @@ module mtr_sched_issue #(
   // A DL op reaches the FIFO DL_LAT cycles after it issues. Chosen vectors count until then, and
   // vectors that will never issue (soft reset, dropped batch) are taken off at once.
   reg [DL_LAT-1:0] dl_pipe;
-  wire [2:0] cand_n_pick = cand_n[pick*3+:3];
-  wire [5:0] choose_v = {cand_n_pick, 3'd0} + {1'b0, cand_n_pick, 2'd0};
-  wire [5:0] nxt_v = {nxt_n, 3'd0} + {1'b0, nxt_n, 2'd0};
+  wire [BATCH_PRB_W-1:0] cand_n_pick = cand_n[pick*BATCH_PRB_W+:BATCH_PRB_W];
+  wire [BATCH_W-1:0] choose_v = {cand_n_pick, 3'd0} + {1'b0, cand_n_pick, 2'd0};
+  wire [BATCH_W-1:0] nxt_v = {nxt_n, 3'd0} + {1'b0, nxt_n, 2'd0};
   wire dl_chosen = choose && cand_dl[pick];
   wire dl_cut = cur_valid && cur_dl && gate[cur_ten];
   wire dl_gated = op_valid && op_dl && gate[op_ten];
@@ -394,11 +396,14 @@ module mtr_sched_issue #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dl_pipe   <= {DL_LAT{1'b0}};
-      dl_commit <= 8'd0;
+      dl_commit <= {DL_COMMIT_W{1'b0}};
     end else begin
       dl_pipe <= {dl_pipe[DL_LAT-2:0], sch_io_lrd_valid};
-      dl_commit <= dl_commit + (dl_chosen ? {2'd0, choose_v} : 8'd0) - {7'd0, dl_pipe[DL_LAT-1]} -
-          (dl_cut ? {2'd0, cur_left} : 8'd0) - {7'd0, dl_gated} - (dl_dropped ? {2'd0, nxt_v} : 8'd0);
+      dl_commit <= dl_commit + (dl_chosen ? {{(DL_COMMIT_W - BATCH_W) {1'b0}}, choose_v} : {DL_COMMIT_W{1'b0}}) -
+          {{(DL_COMMIT_W - 1) {1'b0}}, dl_pipe[DL_LAT-1]} -
+          (dl_cut ? {{(DL_COMMIT_W - BATCH_W) {1'b0}}, cur_left} : {DL_COMMIT_W{1'b0}}) -
+          {{(DL_COMMIT_W - 1) {1'b0}}, dl_gated} -
+          (dl_dropped ? {{(DL_COMMIT_W - BATCH_W) {1'b0}}, nxt_v} : {DL_COMMIT_W{1'b0}});
     end
   end
   assign sch_adm_start_valid  = start_valid && !gate[op_ten];

@@ -65,13 +65,17 @@ module mtr_sched_req #(
   localparam QE_W = 96;
 
   // Field positions of the queue entry, low bits first.
-  localparam QF_BUNDLE = 8;
-  localparam QF_KIND = 16;
-  localparam QF_LAYERS = 18;
-  localparam QF_MASK = 23;
-  localparam QF_NPRB = 36;
-  localparam QF_PRB0 = 45;
-  localparam QF_SLOT = 58;
+  localparam QF_BUNDLE = GROUP_W;
+  localparam QF_ITER = QF_BUNDLE + BUN_W;
+  localparam QF_MOD = QF_ITER + ITER_W;
+  localparam QF_KIND = QF_MOD + D2_MOD_W;
+  localparam QF_LAYERS = QF_KIND + D2_KIND_W;
+  localparam QF_MASK = QF_LAYERS + D2_LAY_W;
+  localparam QF_P1 = QF_MASK + D2_MASK_W;
+  localparam QF_NPRB = QF_P1 + PRB_W;
+  localparam QF_PRB0 = QF_NPRB + PRB_W;
+  localparam QF_SYM = QF_PRB0 + PRB_W;
+  localparam QF_SLOT = QF_SYM + SYM_W;
 
   input wire clk;
   input wire rst_n;
@@ -92,8 +96,8 @@ module mtr_sched_req #(
   input wire [TEN*POS_W-1:0] skip_cnt;
   output wire [TEN-1:0] skip_gnt;
   input wire [TEN-1:0] term_req;
-  input wire [TEN*4-1:0] term_jid;
-  input wire [TEN*4-1:0] term_status;
+  input wire [TEN*TAG_JID_W-1:0] term_jid;
+  input wire [TEN*ST_CODE_W-1:0] term_status;
   output wire [TEN-1:0] term_gnt;
 
   // BANKS
@@ -102,7 +106,7 @@ module mtr_sched_req #(
   output wire [SLOT_W-1:0] sch_cm_claim_slot;
   output wire [1:0] sch_cm_claim_kind;
   output wire [LAY_W-1:0] sch_cm_claim_layers;
-  output wire [3:0] sch_cm_claim_mask;
+  output wire [D2_MASK_W-1:0] sch_cm_claim_mask;
   output wire [1:0] sch_cm_claim_bundle;
   output wire [PRB_W-1:0] sch_cm_claim_prb0;
   output wire [PRB_W-1:0] sch_cm_claim_nprb;
@@ -125,8 +129,8 @@ module mtr_sched_req #(
   output wire [POS_W-1:0] sch_io_skip_cnt;
   output wire sch_io_term_valid;
   output wire [TEN_W-1:0] sch_io_term_tenant;
-  output wire [3:0] sch_io_term_jid;
-  output wire [3:0] sch_io_term_status;
+  output wire [TAG_JID_W-1:0] sch_io_term_jid;
+  output wire [ST_CODE_W-1:0] sch_io_term_status;
 
   // ACTIVATION ARBITER
   wire [TEN-1:0] act_pick;
@@ -170,16 +174,16 @@ module mtr_sched_req #(
 
   assign sch_cm_claim_valid  = act_any && act_is_est;
   assign sch_cm_claim_tenant = act_ten;
-  assign sch_cm_claim_slot   = act_entry[QF_SLOT+:8];
+  assign sch_cm_claim_slot   = act_entry[QF_SLOT+:SLOT_W];
   assign sch_cm_bind_valid   = act_any && !act_is_est;
   assign sch_cm_bind_tenant  = act_ten;
-  assign sch_cm_bind_slot    = act_entry[QF_SLOT+:8];
-  assign sch_cm_claim_kind   = act_entry[QF_KIND+:2];
+  assign sch_cm_bind_slot    = act_entry[QF_SLOT+:SLOT_W];
+  assign sch_cm_claim_kind   = act_entry[QF_KIND+:D2_KIND_W];
   assign sch_cm_claim_layers = act_entry[QF_LAYERS+:LAY_W];
-  assign sch_cm_claim_mask   = act_entry[QF_MASK+:4];
-  assign sch_cm_claim_bundle = act_entry[QF_BUNDLE+:2];
-  assign sch_cm_claim_prb0   = act_entry[QF_PRB0+:9];
-  assign sch_cm_claim_nprb   = act_entry[QF_NPRB+:9];
+  assign sch_cm_claim_mask   = act_entry[QF_MASK+:D2_MASK_W];
+  assign sch_cm_claim_bundle = act_entry[QF_BUNDLE+:BUN_W];
+  assign sch_cm_claim_prb0   = act_entry[QF_PRB0+:PRB_W];
+  assign sch_cm_claim_nprb   = act_entry[QF_NPRB+:PRB_W];
 
   // BANK NOTES, RELEASES, SKIPS AND TERMS
   mtr_sched_rr #(
@@ -257,7 +261,7 @@ module mtr_sched_req #(
 
   assign sch_io_term_valid    = (term_gnt != {TEN{1'b0}});
   assign sch_io_term_tenant   = term_ten;
-  assign sch_io_term_jid      = term_jid[term_ten*4+:4];
-  assign sch_io_term_status   = term_status[term_ten*4+:4];
+  assign sch_io_term_jid      = term_jid[term_ten*TAG_JID_W+:TAG_JID_W];
+  assign sch_io_term_status   = term_status[term_ten*ST_CODE_W+:ST_CODE_W];
 
 endmodule
