@@ -101,13 +101,18 @@ module mtr_sched_head #(
   `include "mtr_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam ROOM_W = EGR_AW + 1;
+  localparam OFFSET_W = 16;  // group offset in words before it is cut to the address
+  localparam [SLOT_W-1:0] SLOT_AHEAD_MAX = {1'b0, {(SLOT_W - 1) {1'b1}}};
+  localparam SPAN_W = $clog2(SPAN);
+
   input wire clk;
   input wire rst_n;
 
   // CONFIGURATION
-  input wire [15:0] cfg_ul_deadline;
-  input wire [15:0] cfg_dl_lead;
-  input wire [15:0] host_sym_cycles;
+  input wire [CYC_W-1:0] cfg_ul_deadline;
+  input wire [CYC_W-1:0] cfg_dl_lead;
+  input wire [CYC_W-1:0] host_sym_cycles;
   input wire ten_rst;
   input wire ten_in_rst;
 
@@ -133,29 +138,29 @@ module mtr_sched_head #(
   input wire bind_bank;
   input wire [AW-1:0] bind_base;
   input wire [1:0] bind_kind;
-  input wire [4:0] bind_layers;
-  input wire [3:0] bind_mask;
+  input wire [D2_LAY_W-1:0] bind_layers;
+  input wire [D2_MASK_W-1:0] bind_mask;
   input wire [1:0] bind_bundle;
-  input wire [8:0] bind_prb0;
-  input wire [8:0] bind_nprb;
+  input wire [PRB_W-1:0] bind_prb0;
+  input wire [PRB_W-1:0] bind_nprb;
   input wire table_free;  // the UL table has a free entry
   input wire dl_table_free;
-  input wire [12:0] egr_room;
+  input wire [ROOM_W-1:0] egr_room;
   input wire dlq_open_ok;
 
   // EST JOB
   output reg est_act;
-  output reg [7:0] est_slot;
-  output reg [7:0] est_ngroups;
-  output reg [4:0] est_layers;
-  output reg [3:0] est_mask;
+  output reg [SLOT_W-1:0] est_slot;
+  output reg [GROUP_W-1:0] est_ngroups;
+  output reg [D2_LAY_W-1:0] est_layers;
+  output reg [D2_MASK_W-1:0] est_mask;
   output reg [1:0] est_kind;
   output reg est_bank;
   output reg [AW-1:0] est_base;
-  output reg [3:0] est_jid;
+  output reg [TAG_JID_W-1:0] est_jid;
   input wire est_done;
-  input wire [3:0] est_done_jid;
-  input wire [7:0] est_done_nfloor;
+  input wire [TAG_JID_W-1:0] est_done_jid;
+  input wire [GROUP_W-1:0] est_done_nfloor;
   input wire est_done_fault;
 
   // BANK REQUESTS
@@ -169,58 +174,56 @@ module mtr_sched_head #(
 
   // COMPLETIONS AND OPENS
   output reg hpost_valid;
-  output reg [3:0] hpost_jid;
-  output reg [3:0] hpost_status;
+  output reg [TAG_JID_W-1:0] hpost_jid;
+  output reg [ST_CODE_W-1:0] hpost_status;
   output reg epost_valid;
-  output reg [3:0] epost_jid;
-  output reg [3:0] epost_status;
-  output reg [7:0] epost_info;
+  output reg [TAG_JID_W-1:0] epost_jid;
+  output reg [ST_CODE_W-1:0] epost_status;
+  output reg [CQ_INFO_W-1:0] epost_info;
   output reg open;
-  output reg [3:0] open_jid;
+  output reg [TAG_JID_W-1:0] open_jid;
   output reg dopen;
-  output reg [3:0] dopen_jid;
-  output reg [7:0] dopen_slot;
-  output reg [3:0] dopen_sym;
+  output reg [TAG_JID_W-1:0] dopen_jid;
+  output reg [SLOT_W-1:0] dopen_slot;
+  output reg [SYM_W-1:0] dopen_sym;
 
   // NEW JOB
   output wire alloc_ul;
   output wire alloc_dl;
-  output wire [3:0] alloc_jid;
+  output wire [TAG_JID_W-1:0] alloc_jid;
   output wire [1:0] alloc_mod;
-  output wire [4:0] alloc_layers;
+  output wire [D2_LAY_W-1:0] alloc_layers;
   output wire [1:0] alloc_kind;
-  output wire [3:0] alloc_iter;
+  output wire [ITER_W-1:0] alloc_iter;
   output wire alloc_bank;
   output wire [IDX_W-1:0] alloc_tsym;
-  output wire [7:0] alloc_slot;
-  output wire [3:0] alloc_sym;
-  output wire [8:0] alloc_prb0;
-  output wire [8:0] alloc_nprb;
-  output wire [8:0] alloc_p1;
+  output wire [SLOT_W-1:0] alloc_slot;
+  output wire [SYM_W-1:0] alloc_sym;
+  output wire [PRB_W-1:0] alloc_prb0;
+  output wire [PRB_W-1:0] alloc_nprb;
+  output wire [PRB_W-1:0] alloc_p1;
   output wire [1:0] alloc_bundle;
   output wire [AW-1:0] alloc_addr;
-  output wire [10:0] alloc_bpv12;
+  output wire [PRB_LLR_BITS_W-1:0] alloc_bpv12;
 
-  localparam ROOM_W = 13;
-  localparam SPAN_W = $clog2(SPAN);
 
   // HEAD FIELDS
   wire [1:0] head_type;
-  wire [3:0] head_jid;
+  wire [TAG_JID_W-1:0] head_jid;
   wire [IDX_W-1:0] head_tsym;
   wire [IDX_W-1:0] head_bidx;
-  wire [7:0] head_slot;
-  wire [3:0] head_sym;
-  wire [8:0] head_prb0;
-  wire [8:0] head_nprb;
-  wire [8:0] head_p1;
-  wire [3:0] head_mask;
-  wire [4:0] head_layers;
+  wire [SLOT_W-1:0] head_slot;
+  wire [SYM_W-1:0] head_sym;
+  wire [PRB_W-1:0] head_prb0;
+  wire [PRB_W-1:0] head_nprb;
+  wire [PRB_W-1:0] head_p1;
+  wire [D2_MASK_W-1:0] head_mask;
+  wire [D2_LAY_W-1:0] head_layers;
   wire [1:0] head_kind;
   wire [1:0] head_mod;
-  wire [3:0] head_iter;
+  wire [ITER_W-1:0] head_iter;
   wire [1:0] head_bundle;
-  wire [7:0] head_ngroups;
+  wire [GROUP_W-1:0] head_ngroups;
 
   assign {head_type, head_jid, head_tsym, head_bidx, head_slot, head_sym, head_prb0, head_nprb, head_p1,
           head_mask, head_layers, head_kind, head_mod, head_iter, head_bundle, head_ngroups} = head_entry;
@@ -229,8 +232,8 @@ module mtr_sched_head #(
 
   // LEAD POINT AND DEADLINE TESTS
   // Not registered, so the lead test and time_idx change in the same cycle.
-  assign lead_ok = ({1'b0, time_cyc} + {{(EL_W - 15) {1'b0}}, cfg_dl_lead}) >=
-      {{(EL_W - 15) {1'b0}}, host_sym_cycles};
+  assign lead_ok = ({1'b0, time_cyc} + {{(EL_W + 1 - CYC_W) {1'b0}}, cfg_dl_lead}) >=
+      {{(EL_W + 1 - CYC_W) {1'b0}}, host_sym_cycles};
 
   function lead_passed;
     input [IDX_W-1:0] now;
@@ -247,13 +250,13 @@ module mtr_sched_head #(
     input [IDX_W-1:0] now;
     input [IDX_W-1:0] x;
     input [SPAN*EL_W-1:0] elapsed;
-    input [15:0] limit;
+    input [CYC_W-1:0] limit;
     reg [IDX_W-1:0] diff;
     reg [ EL_W-1:0] since;
     begin
       diff    = now - x;
       since   = elapsed[x[SPAN_W-1:0]*EL_W+:EL_W];
-      ul_late = !diff[IDX_W-1] && ((diff >= SPAN) || (since > {{(EL_W - 16) {1'b0}}, limit}));
+      ul_late = !diff[IDX_W-1] && ((diff >= SPAN) || (since > {{(EL_W - CYC_W) {1'b0}}, limit}));
     end
   endfunction
 
@@ -263,29 +266,29 @@ module mtr_sched_head #(
   reg a1_bank;
   reg [AW-1:0] a1_base;
   reg [1:0] a1_kind;
-  reg [4:0] a1_layers;
-  reg [3:0] a1_mask;
+  reg [D2_LAY_W-1:0] a1_layers;
+  reg [D2_MASK_W-1:0] a1_mask;
   reg [1:0] a1_bundle;
-  reg [8:0] a1_prb0;
-  reg [8:0] a1_nprb;
+  reg [PRB_W-1:0] a1_prb0;
+  reg [PRB_W-1:0] a1_nprb;
   reg a2_valid;
-  reg [3:0] a2_status;
-  reg [8:0] a2_gdiff;
+  reg [ST_CODE_W-1:0] a2_status;
+  reg [PRB_W-1:0] a2_gdiff;
   reg a3_valid;
-  reg [3:0] a3_status;
+  reg [ST_CODE_W-1:0] a3_status;
   reg [AW-1:0] a3_offset;
-  reg [10:0] a3_bpv12;
+  reg [PRB_LLR_BITS_W-1:0] a3_bpv12;
   reg [IDX_W-1:0] est_bidx;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the offset fits the address
-  wire [15:0] offset_full = {7'd0, a2_gdiff} * REC_WORDS[15:0];
+  wire [OFFSET_W-1:0] offset_full = {{(OFFSET_W - PRB_W) {1'b0}}, a2_gdiff} * REC_WORDS[OFFSET_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [2:0] head_shift = {1'b0, head_bundle} + 3'd1;
-  wire [8:0] bank_p1 = a1_prb0 + a1_nprb - 1'b1;
+  wire [BUN_W:0] head_shift = {1'b0, head_bundle} + 1'b1;
+  wire [PRB_W-1:0] bank_p1 = a1_prb0 + a1_nprb - 1'b1;
   wire match = (a1_kind == head_kind) && (a1_layers == head_layers) && (a1_mask == head_mask) &&
       (a1_bundle == head_bundle) && (head_prb0 >= a1_prb0) && (head_p1 <= bank_p1);
-  wire [2:0] mod_half = {1'b0, head_mod} + 3'd1;  // 256-QAM needs the third bit
-  wire [10:0] mod_scale = {4'd0, mod_half, 4'd0} + {5'd0, mod_half, 3'd0};  // 24 (mod + 1)
+  wire [D2_MOD_W:0] mod_half = {1'b0, head_mod} + 1'b1;  // 256-QAM needs the third bit
+  wire [PRB_LLR_BITS_W-1:0] mod_scale = {4'd0, mod_half, 4'd0} + {5'd0, mod_half, 3'd0};  // 24 (mod + 1)
   wire a3_ul_ok = a3_valid && (head_type == JOB_UL) && (a3_status == ST_OK);
   wire a3_dl_ok = a3_valid && (head_type == JOB_DL) && (a3_status == ST_OK);
   wire a3_est_ok = a3_valid && act_est && (a3_status == ST_OK);
@@ -298,7 +301,7 @@ module mtr_sched_head #(
   reg busy;
   reg est_late;
   // An active EST job holds UL jobs of its own slot and of later slots.
-  wire est_slot_hold = est_act && !(head_slot - est_slot > 8'd127);
+  wire est_slot_hold = est_act && !(head_slot - est_slot > SLOT_AHEAD_MAX);
   reg head_seen;  // flags below were computed from this head
   wire head_idle = head_valid && head_seen && !busy && !act_gnt && (settle == 2'd0) && !in_reset;
   wire head_abort = head_idle && head_late;
@@ -388,7 +391,7 @@ module mtr_sched_head #(
     a2_gdiff  <= (head_prb0 >> head_shift) - (a1_prb0 >> head_shift);
     a3_status <= a2_status;
     a3_offset <= offset_full[AW-1:0];
-    a3_bpv12  <= {6'd0, head_layers} * mod_scale;
+    a3_bpv12  <= {{(PRB_LLR_BITS_W - D2_LAY_W) {1'b0}}, head_layers} * mod_scale;
   end
 
   // EST JOB
@@ -441,7 +444,7 @@ module mtr_sched_head #(
     end
     epost_jid    <= est_jid;
     epost_status <= est_abort ? ST_DEADLINE : est_done_fault ? ST_PARTITION : ST_OK;
-    epost_info   <= est_abort ? 8'd0 : est_done_nfloor;
+    epost_info   <= est_abort ? {CQ_INFO_W{1'b0}} : est_done_nfloor;
   end
 
   // HEAD COMPLETIONS
