@@ -101,11 +101,21 @@ module mtr_sched_ul #(
   `include "mtr_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam SLOT_WORDS = TREC_WORDS;
+  localparam P_MMSE = REC_WORDS + 1;
+  localparam P_ADMM = P_MMSE + SLOT_WORDS;
+  localparam EGR_SLACK = 8;
+  localparam BEAT_SHIFT = $clog2(LLR_BEAT_W);
+  localparam DEBT_W = 20;
+  localparam BUSY_W = 7;  // array cycles of one batch
+  localparam [BUNDLE_PRB_W-1:0] N_MAX = BATCH_PRB[BUNDLE_PRB_W-1:0];
+  localparam SPAN_W = $clog2(SPAN);
+
   input wire clk;
   input wire rst_n;
 
   // CONFIGURATION
-  input wire [15:0] cfg_ul_deadline;
+  input wire [CYC_W-1:0] cfg_ul_deadline;
   input wire ten_rst;
   input wire ten_in_rst;
 
@@ -116,21 +126,21 @@ module mtr_sched_ul #(
 
   // NEW JOB
   input wire alloc;
-  input wire [3:0] alloc_jid;
+  input wire [TAG_JID_W-1:0] alloc_jid;
   input wire [1:0] alloc_mod;
-  input wire [4:0] alloc_layers;
+  input wire [D2_LAY_W-1:0] alloc_layers;
   input wire [1:0] alloc_kind;
-  input wire [3:0] alloc_iter;
+  input wire [ITER_W-1:0] alloc_iter;
   input wire alloc_bank;
   input wire [IDX_W-1:0] alloc_tsym;
-  input wire [7:0] alloc_slot;
-  input wire [3:0] alloc_sym;
-  input wire [8:0] alloc_prb0;
-  input wire [8:0] alloc_nprb;
-  input wire [8:0] alloc_p1;
+  input wire [SLOT_W-1:0] alloc_slot;
+  input wire [SYM_W-1:0] alloc_sym;
+  input wire [PRB_W-1:0] alloc_prb0;
+  input wire [PRB_W-1:0] alloc_nprb;
+  input wire [PRB_W-1:0] alloc_p1;
   input wire [1:0] alloc_bundle;
   input wire [AW-1:0] alloc_addr;
-  input wire [10:0] alloc_bpv12;
+  input wire [PRB_LLR_BITS_W-1:0] alloc_bpv12;
   output wire table_free;
 
   // BANK RELEASE
@@ -140,87 +150,80 @@ module mtr_sched_ul #(
 
   // INGRESS AND EGRESS
   output wire rx_act;
-  output wire [7:0] rx_slot;
-  output wire [3:0] rx_sym;
-  output wire [11:0] rx_nvec;
-  output wire [3:0] rx_jid;
+  output wire [SLOT_W-1:0] rx_slot;
+  output wire [SYM_W-1:0] rx_sym;
+  output wire [JOB_NVEC_W-1:0] rx_nvec;
+  output wire [TAG_JID_W-1:0] rx_jid;
   output wire rx_next_act;
-  output wire [7:0] rx_next_slot;
-  output wire [3:0] rx_next_sym;
-  output wire [11:0] rx_next_nvec;
-  output wire [3:0] rx_next_jid;
+  output wire [SLOT_W-1:0] rx_next_slot;
+  output wire [SYM_W-1:0] rx_next_sym;
+  output wire [JOB_NVEC_W-1:0] rx_next_nvec;
+  output wire [TAG_JID_W-1:0] rx_next_jid;
   input wire rx_done;
-  input wire [3:0] rx_status;
+  input wire [ST_CODE_W-1:0] rx_status;
   input wire [POS_W-1:0] avail;
   input wire [ROOM_W-1:0] egr_room;
   output wire skip_req;
   output wire [POS_W-1:0] skip_cnt;
   input wire skip_gnt;
   output wire term_req;
-  output wire [3:0] term_jid;
-  output wire [3:0] term_status;
+  output wire [TAG_JID_W-1:0] term_jid;
+  output wire [ST_CODE_W-1:0] term_status;
   input wire term_gnt;
   input wire closed;
-  input wire [3:0] closed_jid;
-  input wire [3:0] closed_status;
+  input wire [TAG_JID_W-1:0] closed_jid;
+  input wire [ST_CODE_W-1:0] closed_status;
 
   // BATCH CANDIDATE
   output wire cand_rdy;
-  output wire [3:0] cand_jid;
+  output wire [TAG_JID_W-1:0] cand_jid;
   output wire [1:0] cand_mod;
-  output wire [4:0] cand_lay;
-  output wire [2:0] cand_n;
+  output wire [D2_LAY_W-1:0] cand_lay;
+  output wire [BATCH_PRB_W-1:0] cand_n;
   output wire [AW-1:0] cand_addr;
   output wire cand_lastj;
-  output wire [15:0] cand_cost;
+  output wire [CYC_W-1:0] cand_cost;
   output wire [1:0] cand_kind;
-  output wire [3:0] cand_iter;
+  output wire [ITER_W-1:0] cand_iter;
   output wire cand_aslot;
   output wire cand_fresh;  // readiness pipeline undisturbed
   output wire abort_set;  // a job of the table is aborted in this cycle
   input wire choose_gnt;
 
   // ADMM SLOTS
-  input wire [1:0] slot_busy;
+  input wire [ASLOTS-1:0] slot_busy;
   input wire pf_tready;
   input wire slot_rel;  // the reservation of a slot ends
   input wire slot_rel_slot;
-  output wire [15:0] auto_extra;  // charge when an AUTO batch gets an ADMM record
+  output wire [CYC_W-1:0] auto_extra;  // charge when an AUTO batch gets an ADMM record
 
   // ISSUE FEEDBACK
   input wire pop;
   input wire lastj_issued;
-  input wire [3:0] lastj_jid;
+  input wire [TAG_JID_W-1:0] lastj_jid;
   input wire pf_fault;
   input wire dm_valid;
-  input wire [10:0] dm_bits;
+  input wire [PRB_LLR_BITS_W-1:0] dm_bits;
 
   // COMPLETION AND STATUS
   output reg upost_valid;
-  output reg [3:0] upost_jid;
-  output reg [3:0] upost_status;
+  output reg [TAG_JID_W-1:0] upost_jid;
+  output reg [ST_CODE_W-1:0] upost_status;
   output wire [1:0] status_jobs;
 
-  localparam SLOT_WORDS = (3 * LAY + 7) / 8;
-  localparam P_MMSE = REC_WORDS + 1;
-  localparam P_ADMM = P_MMSE + SLOT_WORDS;
-  localparam EGR_SLACK = 8;
-  localparam BEAT_SHIFT = $clog2(32 * LAY);  // LLR beat width
-  localparam DEBT_W = 20;
-  localparam SPAN_W = $clog2(SPAN);
 
   // DEADLINE TEST
   function ul_late;
     input [IDX_W-1:0] now;
     input [IDX_W-1:0] x;
     input [SPAN*EL_W-1:0] elapsed;
-    input [15:0] limit;
+    input [CYC_W-1:0] limit;
     reg [IDX_W-1:0] diff;
     reg [ EL_W-1:0] since;
     begin
       diff    = now - x;
       since   = elapsed[x[SPAN_W-1:0]*EL_W+:EL_W];
-      ul_late = !diff[IDX_W-1] && ((diff >= SPAN) || (since > {{(EL_W - 16) {1'b0}}, limit}));
+      ul_late = !diff[IDX_W-1] && ((diff >= SPAN) || (since > {{(EL_W - CYC_W) {1'b0}}, limit}));
     end
   endfunction
 
@@ -245,49 +248,49 @@ module mtr_sched_ul #(
   endfunction
 
   // UL JOB TABLE
-  reg               old;  // index of the older entry
-  reg  [       1:0] job_valid;
-  reg  [       1:0] job_rx;
-  reg  [       1:0] job_rx_fin;
-  reg  [       1:0] job_rxd;
-  reg  [       1:0] job_abt;
-  reg  [       1:0] job_term;
-  reg  [       1:0] job_lasti;
-  reg  [       1:0] job_closed;
-  reg  [       1:0] job_rel;
-  reg  [       1:0] job_zombie;
-  reg  [       1:0] job_wdone;
-  reg  [       1:0] job_late;
-  reg  [       3:0] job_tstat                        [0:1];
-  reg  [       3:0] job_jid                          [0:1];
-  reg  [       1:0] job_mod                          [0:1];
-  reg  [       4:0] job_lay                          [0:1];
-  reg  [       1:0] job_kind                         [0:1];
-  reg  [       3:0] job_iter                         [0:1];
-  reg               job_bank                         [0:1];
-  reg  [ IDX_W-1:0] job_tsym                         [0:1];
-  reg  [       7:0] job_slot                         [0:1];
-  reg  [       3:0] job_sym                          [0:1];
-  reg  [       8:0] job_p1                           [0:1];
-  reg  [       1:0] job_bundle                       [0:1];
-  reg  [       8:0] job_cur                          [0:1];
-  reg  [    AW-1:0] job_addr                         [0:1];
-  reg  [      10:0] job_bpv12                        [0:1];
-  reg  [ POS_W-1:0] job_total                        [0:1];
-  reg  [ POS_W-1:0] job_taken                        [0:1];
-  reg  [ POS_W-1:0] job_start                        [0:1];
+  reg                         old;  // index of the older entry
+  reg  [                 1:0] job_valid;
+  reg  [                 1:0] job_rx;
+  reg  [                 1:0] job_rx_fin;
+  reg  [                 1:0] job_rxd;
+  reg  [                 1:0] job_abt;
+  reg  [                 1:0] job_term;
+  reg  [                 1:0] job_lasti;
+  reg  [                 1:0] job_closed;
+  reg  [                 1:0] job_rel;
+  reg  [                 1:0] job_zombie;
+  reg  [                 1:0] job_wdone;
+  reg  [                 1:0] job_late;
+  reg  [       ST_CODE_W-1:0] job_tstat                        [0:1];
+  reg  [       TAG_JID_W-1:0] job_jid                          [0:1];
+  reg  [                 1:0] job_mod                          [0:1];
+  reg  [        D2_LAY_W-1:0] job_lay                          [0:1];
+  reg  [                 1:0] job_kind                         [0:1];
+  reg  [          ITER_W-1:0] job_iter                         [0:1];
+  reg                         job_bank                         [0:1];
+  reg  [           IDX_W-1:0] job_tsym                         [0:1];
+  reg  [          SLOT_W-1:0] job_slot                         [0:1];
+  reg  [           SYM_W-1:0] job_sym                          [0:1];
+  reg  [           PRB_W-1:0] job_p1                           [0:1];
+  reg  [                 1:0] job_bundle                       [0:1];
+  reg  [           PRB_W-1:0] job_cur                          [0:1];
+  reg  [              AW-1:0] job_addr                         [0:1];
+  reg  [  PRB_LLR_BITS_W-1:0] job_bpv12                        [0:1];
+  reg  [           POS_W-1:0] job_total                        [0:1];
+  reg  [           POS_W-1:0] job_taken                        [0:1];
+  reg  [           POS_W-1:0] job_start                        [0:1];
 
   // RING ACCOUNTING
-  reg  [ POS_W-1:0] cons_pos;
-  reg  [ POS_W-1:0] resv;
-  reg  [DEBT_W-1:0] debt;
-  reg               last_e;
-  reg  [       5:0] last_v;
-  reg  [      12:0] last_bits;
-  wire [ POS_W-1:0] wr_pos = avail + cons_pos;
-  wire [ POS_W-1:0] free_vec = avail - resv;
+  reg  [           POS_W-1:0] cons_pos;
+  reg  [           POS_W-1:0] resv;
+  reg  [          DEBT_W-1:0] debt;
+  reg                         last_e;
+  reg  [         BATCH_W-1:0] last_v;
+  reg  [BATCH_LLR_BITS_W-1:0] last_bits;
+  wire [           POS_W-1:0] wr_pos = avail + cons_pos;
+  wire [           POS_W-1:0] free_vec = avail - resv;
 
-  wire [       1:0] job_left;
+  wire [                 1:0] job_left;
   genvar ge;
   generate
     for (ge = 0; ge < 2; ge = ge + 1) begin : g_left
@@ -295,51 +298,53 @@ module mtr_sched_ul #(
     end
   endgenerate
 
-  wire       ij = job_left[old] ? old : !old;
-  wire       ij_valid = job_left[ij];
-  wire       in_reset = ten_rst || ten_in_rst;
-  reg        in_reset_q;  // keeps the ports off the skip and term arbiters
+  wire ij = job_left[old] ? old : !old;
+  wire ij_valid = job_left[ij];
+  wire in_reset = ten_rst || ten_in_rst;
+  reg in_reset_q;  // keeps the ports off the skip and term arbiters
 
   // BATCH CANDIDATE FROM THE ISSUE JOB
-  wire [4:0] bundle_mask = (5'd2 << job_bundle[ij]) - 1'b1;
-  wire [4:0] left_group = bundle_mask - (job_cur[ij][4:0] & bundle_mask) + 1'b1;
-  wire [9:0] left_job = {1'b0, job_p1[ij]} - {1'b0, job_cur[ij]} + 1'b1;
-  wire [4:0] n_group = (left_group < 5'd4) ? left_group : 5'd4;
-  wire [2:0] n_batch = ({5'd0, n_group} < left_job) ? n_group[2:0] : left_job[2:0];
-  wire       batch_new_group = ({2'd0, n_batch} == left_group);
-  wire       cand_live = ij_valid && !job_wdone[ij] && !job_abt[ij] && !in_reset;
-  wire [5:0] batch_v = {n_batch, 3'd0} + {1'b0, n_batch, 2'd0};
+  wire [BUNDLE_PRB_W-1:0] bundle_mask = ({{(BUNDLE_PRB_W - 2) {1'b0}}, 2'd2} << job_bundle[ij]) - 1'b1;
+  wire [BUNDLE_PRB_W-1:0] left_group = bundle_mask - (job_cur[ij][BUNDLE_PRB_W-1:0] & bundle_mask) + 1'b1;
+  wire [PRB_W:0] left_job = {1'b0, job_p1[ij]} - {1'b0, job_cur[ij]} + 1'b1;
+  wire [BUNDLE_PRB_W-1:0] n_group = (left_group < N_MAX) ? left_group : N_MAX;
+  wire [BATCH_PRB_W-1:0] n_batch = ({{(PRB_W + 1 - BUNDLE_PRB_W) {1'b0}}, n_group} < left_job) ?
+      n_group[BATCH_PRB_W-1:0] : left_job[BATCH_PRB_W-1:0];
+  wire batch_new_group = ({{(BUNDLE_PRB_W - BATCH_PRB_W) {1'b0}}, n_batch} == left_group);
+  wire cand_live = ij_valid && !job_wdone[ij] && !job_abt[ij] && !in_reset;
+  wire [BATCH_W-1:0] batch_v = {n_batch, 3'd0} + {1'b0, n_batch, 2'd0};
 
   assign cand_jid   = job_jid[ij];
   assign cand_mod   = job_mod[ij];
   assign cand_lay   = job_lay[ij];
   assign cand_n     = n_batch;
   assign cand_addr  = job_addr[ij];
-  assign cand_lastj = ({7'd0, n_batch} == left_job);
+  assign cand_lastj = ({{(PRB_W + 1 - BATCH_PRB_W) {1'b0}}, n_batch} == left_job);
 
   // READINESS PIPELINE
   wire disturb = choose_gnt || pf_fault || in_reset;
   reg rd1_valid;
-  reg [5:0] rd1_v;
-  reg [12:0] rd1_bits;
-  reg [15:0] rd1_cost;
+  reg [BATCH_W-1:0] rd1_v;
+  reg [BATCH_LLR_BITS_W-1:0] rd1_bits;
+  reg [CYC_W-1:0] rd1_cost;
   reg rd2_valid;
   reg rd2_avail_ok;
   reg [DEBT_W-10:0] rd2_need;  // beats
-  reg [15:0] rd2_cost;
-  reg [12:0] rd2_bits;
+  reg [CYC_W-1:0] rd2_cost;
+  reg [BATCH_LLR_BITS_W-1:0] rd2_bits;
   reg rd3_valid;
-  reg [15:0] rd3_cost;
-  reg [12:0] rd3_bits;
+  reg [CYC_W-1:0] rd3_cost;
+  reg [BATCH_LLR_BITS_W-1:0] rd3_bits;
 
-  wire [10:0] bpv12 = job_bpv12[ij];
-  wire [      12:0] bits_comb = (n_batch == 3'd1) ? {2'd0, bpv12} : (n_batch == 3'd2) ? {1'b0, bpv12, 1'b0} :
+  wire [PRB_LLR_BITS_W-1:0] bpv12 = job_bpv12[ij];
+  wire [BATCH_LLR_BITS_W-1:0] bits_comb = (n_batch == 3'd1) ? {2'd0, bpv12} : (n_batch == 3'd2) ? {1'b0, bpv12, 1'b0} :
       (n_batch == 3'd3) ? ({2'd0, bpv12} + {1'b0, bpv12, 1'b0}) : {bpv12, 2'b00};
   wire batch_admm = (job_kind[ij] == KIND_ADMM);
-  wire [6:0] batch_pf = batch_admm ? P_ADMM[6:0] : P_MMSE[6:0];
-  wire [6:0] batch_busy = ({1'b0, batch_v} > batch_pf) ? {1'b0, batch_v} : batch_pf;
-  wire [6:0] batch_tile = batch_admm ? 7'd12 * {3'd0, job_iter[ij]} : 7'd0;
-  wire [DEBT_W-1:0] need_bits = debt + {7'd0, rd1_bits};
+  wire [BUSY_W-1:0] batch_pf = batch_admm ? P_ADMM[BUSY_W-1:0] : P_MMSE[BUSY_W-1:0];
+  wire [BUSY_W-1:0] batch_busy = ({1'b0, batch_v} > batch_pf) ? {1'b0, batch_v} : batch_pf;
+  wire [BUSY_W-1:0] batch_tile = batch_admm ?
+      ADM_TILE_RT[BUSY_W-1:0] * {{(BUSY_W - ITER_W) {1'b0}}, job_iter[ij]} : {BUSY_W{1'b0}};
+  wire [DEBT_W-1:0] need_bits = debt + {{(DEBT_W - BATCH_LLR_BITS_W) {1'b0}}, rd1_bits};
   /* verilator lint_off UNUSEDSIGNAL */  // bits below one beat are covered by the slack
   wire [DEBT_W+2:0] need_wide = {1'b0, need_bits, 2'b00} + {2'b00, need_bits, 1'b0};  // 6-bit LLRs
   /* verilator lint_on UNUSEDSIGNAL */
@@ -349,10 +354,10 @@ module mtr_sched_ul #(
   // A batch that goes to the demapper directly waits until every ADMM batch of the tenant has
   // drained, so LLRs leave in job order. AUTO batches wait as well because their record kind is
   // known only after the prefetch.
-  reg [1:0] slot_resv;
-  wire [1:0] slot_used = slot_busy | slot_resv;
-  wire slot_idle = (slot_used == 2'b00);
-  wire slot_free = (slot_used != 2'b11);
+  reg [ASLOTS-1:0] slot_resv;
+  wire [ASLOTS-1:0] slot_used = slot_busy | slot_resv;
+  wire slot_idle = (slot_used == {ASLOTS{1'b0}});
+  wire slot_free = (slot_used != {ASLOTS{1'b1}});
   reg slot_ok;
 
   always @* begin
@@ -384,15 +389,15 @@ module mtr_sched_ul #(
   end
 
   always @(posedge clk) begin
-    rd1_v        <= batch_v;
-    rd1_bits     <= bits_comb;
-    rd1_cost     <= {9'd0, batch_busy} + {9'd0, batch_tile};
-    rd2_avail_ok <= !free_vec[POS_W-1] && (free_vec >= {6'd0, rd1_v});
-    rd2_need     <= need_wide[BEAT_SHIFT+:DEBT_W-9];
-    rd2_cost     <= rd1_cost;
-    rd2_bits     <= rd1_bits;
-    rd3_cost     <= rd2_cost;
-    rd3_bits     <= rd2_bits;
+    rd1_v <= batch_v;
+    rd1_bits <= bits_comb;
+    rd1_cost <= {{(CYC_W - BUSY_W) {1'b0}}, batch_busy} + {{(CYC_W - BUSY_W) {1'b0}}, batch_tile};
+    rd2_avail_ok <= !free_vec[POS_W-1] && (free_vec >= {{(POS_W - BATCH_W) {1'b0}}, rd1_v});
+    rd2_need <= need_wide[BEAT_SHIFT+:DEBT_W-9];
+    rd2_cost <= rd1_cost;
+    rd2_bits <= rd1_bits;
+    rd3_cost <= rd2_cost;
+    rd3_bits <= rd2_bits;
   end
 
   // DEADLINE FLAGS
@@ -507,7 +512,7 @@ module mtr_sched_ul #(
   assign status_jobs = {1'b0, job_valid[0]} + {1'b0, job_valid[1]};
 
   integer e;
-  reg [3:0] abort_status[0:1];
+  reg [ST_CODE_W-1:0] abort_status[0:1];
   reg [1:0] abort_now;
 
   // ABORT CAUSES
@@ -553,7 +558,7 @@ module mtr_sched_ul #(
       job_wdone   <= 2'd0;
       upost_valid <= 1'b0;
       for (e = 0; e < 2; e = e + 1) begin
-        job_tstat[e] <= 4'd0;
+        job_tstat[e] <= {ST_CODE_W{1'b0}};
         job_total[e] <= {POS_W{1'b0}};
         job_taken[e] <= {POS_W{1'b0}};
       end
@@ -614,14 +619,14 @@ module mtr_sched_ul #(
           end
           // batch choice, skip and fault give-back
           if (choose_gnt && (ij == e[0])) begin
-            job_taken[e] <= job_taken[e] + {6'd0, batch_v};
+            job_taken[e] <= job_taken[e] + {{(POS_W - BATCH_W) {1'b0}}, batch_v};
             if (cand_lastj) begin
               job_wdone[e] <= 1'b1;
             end
           end else if (skip_gnt && (skip_e == e[0])) begin
             job_taken[e] <= job_taken[e] + skip_cnt;
           end else if (pf_fault && (last_e == e[0])) begin
-            job_taken[e] <= job_taken[e] - {6'd0, last_v};
+            job_taken[e] <= job_taken[e] - {{(POS_W - BATCH_W) {1'b0}}, last_v};
           end
           if (lasti_hit[e]) begin
             job_lasti[e] <= 1'b1;
@@ -679,7 +684,7 @@ module mtr_sched_ul #(
       end
     end
     if (choose_gnt) begin
-      job_cur[ij] <= job_cur[ij] + {6'd0, n_batch};
+      job_cur[ij] <= job_cur[ij] + {{(PRB_W - BATCH_PRB_W) {1'b0}}, n_batch};
       if (batch_new_group) begin
         job_addr[ij] <= job_addr[ij] + REC_WORDS[AW-1:0];
       end
@@ -689,11 +694,12 @@ module mtr_sched_ul #(
   end
 
   // RING, EGRESS AND DEFICIT
-  wire [DEBT_W-1:0] debt_add = choose_gnt ? {7'd0, rd3_bits} : {DEBT_W{1'b0}};
-  wire [DEBT_W-1:0] debt_sub = (dm_valid ? {9'd0, dm_bits} : {DEBT_W{1'b0}}) +
-      (pf_fault ? {7'd0, last_bits} : {DEBT_W{1'b0}});
+  wire [DEBT_W-1:0] debt_add = choose_gnt ? {{(DEBT_W - BATCH_LLR_BITS_W) {1'b0}}, rd3_bits} : {DEBT_W{1'b0}};
+  wire [DEBT_W-1:0] debt_sub = (dm_valid ? {{(DEBT_W - PRB_LLR_BITS_W) {1'b0}}, dm_bits} : {DEBT_W{1'b0}}) +
+      (pf_fault ? {{(DEBT_W - BATCH_LLR_BITS_W) {1'b0}}, last_bits} : {DEBT_W{1'b0}});
   // An AUTO record that turns out ADMM costs the inverse words and the tile ops on top.
-  assign auto_extra = SLOT_WORDS[15:0] + {8'd0, 4'd0, job_iter[last_e]} * 16'd12;
+  assign auto_extra = SLOT_WORDS[CYC_W-1:0] +
+      {{(CYC_W - ITER_W) {1'b0}}, job_iter[last_e]} * ADM_TILE_RT[CYC_W-1:0];
   wire [DEBT_W:0] debt_next = {1'b0, debt} + {1'b0, debt_add} - {1'b0, debt_sub};
 
   always @(posedge clk or negedge rst_n) begin
@@ -701,10 +707,10 @@ module mtr_sched_ul #(
       cons_pos  <= {POS_W{1'b0}};
       resv      <= {POS_W{1'b0}};
       debt      <= {DEBT_W{1'b0}};
-      slot_resv <= 2'b00;
+      slot_resv <= {ASLOTS{1'b0}};
       last_e    <= 1'b0;
-      last_v    <= 6'd0;
-      last_bits <= 13'd0;
+      last_v    <= {BATCH_W{1'b0}};
+      last_bits <= {BATCH_LLR_BITS_W{1'b0}};
     end else begin
       cons_pos <= cons_pos + {{(POS_W - 1) {1'b0}}, pop} +
           ((skip_gnt && !in_reset) ? skip_cnt : {POS_W{1'b0}});
@@ -712,13 +718,13 @@ module mtr_sched_ul #(
         resv <= {POS_W{1'b0}};
         debt <= {DEBT_W{1'b0}};
       end else begin
-        resv <= resv + (choose_gnt ? {6'd0, batch_v} : {POS_W{1'b0}}) - {{(POS_W - 1) {1'b0}}, pop} -
-            (pf_fault ? {6'd0, last_v} : {POS_W{1'b0}});
+        resv <= resv + (choose_gnt ? {{(POS_W - BATCH_W) {1'b0}}, batch_v} : {POS_W{1'b0}}) - {{(POS_W - 1) {1'b0}}, pop} -
+            (pf_fault ? {{(POS_W - BATCH_W) {1'b0}}, last_v} : {POS_W{1'b0}});
         // Ops of a reset tenant may still pass the demapper, so the debt stops at zero.
         debt <= debt_next[DEBT_W] ? {DEBT_W{1'b0}} : debt_next[DEBT_W-1:0];
       end
       if (ten_rst) begin
-        slot_resv <= 2'b00;
+        slot_resv <= {ASLOTS{1'b0}};
       end else begin
         if (choose_gnt && ((job_kind[ij] == KIND_ADMM) || (job_kind[ij] == KIND_AUTO))) begin
           slot_resv[slot_used[0]] <= 1'b1;
