@@ -173,10 +173,10 @@ module mtr_sched_ten #(
   input wire rst_n;
 
   // CONFIGURATION
-  input wire [15:0] cfg_ul_deadline;
-  input wire [15:0] cfg_dl_lead;
-  input wire [15:0] cfg_rsv;
-  input wire [15:0] host_sym_cycles;
+  input wire [CYC_W-1:0] cfg_ul_deadline;
+  input wire [CYC_W-1:0] cfg_dl_lead;
+  input wire [CYC_W-1:0] cfg_rsv;
+  input wire [CYC_W-1:0] host_sym_cycles;
   input wire ten_rst;
   input wire ten_in_rst;
 
@@ -202,25 +202,25 @@ module mtr_sched_ten #(
   input wire bind_bank;
   input wire [AW-1:0] bind_base;
   input wire [1:0] bind_kind;
-  input wire [4:0] bind_layers;
-  input wire [3:0] bind_mask;
+  input wire [D2_LAY_W-1:0] bind_layers;
+  input wire [D2_MASK_W-1:0] bind_mask;
   input wire [1:0] bind_bundle;
-  input wire [8:0] bind_prb0;
-  input wire [8:0] bind_nprb;
+  input wire [PRB_W-1:0] bind_prb0;
+  input wire [PRB_W-1:0] bind_nprb;
 
   // EST JOB
   output wire est_act;
-  output wire [7:0] est_slot;
-  output wire [7:0] est_ngroups;
-  output wire [4:0] est_layers;
-  output wire [3:0] est_mask;
+  output wire [SLOT_W-1:0] est_slot;
+  output wire [GROUP_W-1:0] est_ngroups;
+  output wire [D2_LAY_W-1:0] est_layers;
+  output wire [D2_MASK_W-1:0] est_mask;
   output wire [1:0] est_kind;
   output wire est_bank;
   output wire [AW-1:0] est_base;
-  output wire [3:0] est_jid;
+  output wire [TAG_JID_W-1:0] est_jid;
   input wire est_done;
-  input wire [3:0] est_done_jid;
-  input wire [7:0] est_done_nfloor;
+  input wire [TAG_JID_W-1:0] est_done_jid;
+  input wire [GROUP_W-1:0] est_done_nfloor;
   input wire est_done_fault;
 
   // BANK REQUESTS
@@ -234,48 +234,48 @@ module mtr_sched_ten #(
 
   // INGRESS AND EGRESS
   output wire rx_act;
-  output wire [7:0] rx_slot;
-  output wire [3:0] rx_sym;
-  output wire [11:0] rx_nvec;
-  output wire [3:0] rx_jid;
+  output wire [SLOT_W-1:0] rx_slot;
+  output wire [SYM_W-1:0] rx_sym;
+  output wire [JOB_NVEC_W-1:0] rx_nvec;
+  output wire [TAG_JID_W-1:0] rx_jid;
   output wire rx_next_act;
-  output wire [7:0] rx_next_slot;
-  output wire [3:0] rx_next_sym;
-  output wire [11:0] rx_next_nvec;
-  output wire [3:0] rx_next_jid;
+  output wire [SLOT_W-1:0] rx_next_slot;
+  output wire [SYM_W-1:0] rx_next_sym;
+  output wire [JOB_NVEC_W-1:0] rx_next_nvec;
+  output wire [TAG_JID_W-1:0] rx_next_jid;
   input wire rx_done;
-  input wire [3:0] rx_status;
+  input wire [ST_CODE_W-1:0] rx_status;
   input wire [POS_W-1:0] avail;
   input wire [ROOM_W-1:0] egr_room;
   output wire open;
-  output wire [3:0] open_jid;
+  output wire [TAG_JID_W-1:0] open_jid;
   output wire skip_req;
   output wire [POS_W-1:0] skip_cnt;
   input wire skip_gnt;
   output wire term_req;
-  output wire [3:0] term_jid;
-  output wire [3:0] term_status;
+  output wire [TAG_JID_W-1:0] term_jid;
+  output wire [ST_CODE_W-1:0] term_status;
   input wire term_gnt;
   input wire closed;
-  input wire [3:0] closed_jid;
-  input wire [3:0] closed_status;
+  input wire [TAG_JID_W-1:0] closed_jid;
+  input wire [ST_CODE_W-1:0] closed_status;
 
   // BATCH CANDIDATE
   output wire cand_rdy;
-  output wire [3:0] cand_jid;
+  output wire [TAG_JID_W-1:0] cand_jid;
   output wire [1:0] cand_mod;
-  output wire [4:0] cand_lay;
-  output wire [2:0] cand_n;
+  output wire [D2_LAY_W-1:0] cand_lay;
+  output wire [BATCH_PRB_W-1:0] cand_n;
   output wire [AW-1:0] cand_addr;
   output wire cand_lastj;
   output wire cand_rsv;
   output wire cand_dl;  // the candidate is a DL batch
   output wire [1:0] cand_kind;
-  output wire [3:0] cand_iter;
+  output wire [ITER_W-1:0] cand_iter;
   output wire cand_aslot;
   input wire choose_gnt;
   input wire choose_rsv;
-  input wire [1:0] slot_busy;
+  input wire [ASLOTS-1:0] slot_busy;
   input wire pf_tready;
   input wire slot_rel;
   input wire slot_rel_slot;
@@ -284,64 +284,64 @@ module mtr_sched_ten #(
   // ISSUE FEEDBACK
   input wire pop;
   input wire lastj_issued;
-  input wire [3:0] lastj_jid;
+  input wire [TAG_JID_W-1:0] lastj_jid;
   input wire pf_fault;
   input wire dm_valid;
-  input wire [10:0] dm_bits;
+  input wire [PRB_LLR_BITS_W-1:0] dm_bits;
 
   // COMPLETIONS
   output wire hpost_valid;
-  output wire [3:0] hpost_jid;
-  output wire [3:0] hpost_status;
+  output wire [TAG_JID_W-1:0] hpost_jid;
+  output wire [ST_CODE_W-1:0] hpost_status;
   output wire epost_valid;
-  output wire [3:0] epost_jid;
-  output wire [3:0] epost_status;
-  output wire [7:0] epost_info;
+  output wire [TAG_JID_W-1:0] epost_jid;
+  output wire [ST_CODE_W-1:0] epost_status;
+  output wire [CQ_INFO_W-1:0] epost_info;
   output wire upost_valid;
-  output wire [3:0] upost_jid;
-  output wire [3:0] upost_status;
+  output wire [TAG_JID_W-1:0] upost_jid;
+  output wire [ST_CODE_W-1:0] upost_status;
   output wire dpost_valid;
-  output wire [3:0] dpost_jid;
-  output wire [3:0] dpost_status;
+  output wire [TAG_JID_W-1:0] dpost_jid;
+  output wire [ST_CODE_W-1:0] dpost_status;
 
   // DOWNLINK
   output wire lrx_act;
-  output wire [7:0] lrx_slot;
-  output wire [3:0] lrx_sym;
-  output wire [11:0] lrx_nvec;
-  output wire [3:0] lrx_jid;
+  output wire [SLOT_W-1:0] lrx_slot;
+  output wire [SYM_W-1:0] lrx_sym;
+  output wire [JOB_NVEC_W-1:0] lrx_nvec;
+  output wire [TAG_JID_W-1:0] lrx_jid;
   output wire lrx_next_act;
-  output wire [7:0] lrx_next_slot;
-  output wire [3:0] lrx_next_sym;
-  output wire [11:0] lrx_next_nvec;
-  output wire [3:0] lrx_next_jid;
+  output wire [SLOT_W-1:0] lrx_next_slot;
+  output wire [SYM_W-1:0] lrx_next_sym;
+  output wire [JOB_NVEC_W-1:0] lrx_next_nvec;
+  output wire [TAG_JID_W-1:0] lrx_next_jid;
   input wire lrx_done;
-  input wire [3:0] lrx_status;
+  input wire [ST_CODE_W-1:0] lrx_status;
   input wire [POS_W-1:0] lavail;
   output wire dopen;
-  output wire [3:0] dopen_jid;
-  output wire [7:0] dopen_slot;
-  output wire [3:0] dopen_sym;
+  output wire [TAG_JID_W-1:0] dopen_jid;
+  output wire [SLOT_W-1:0] dopen_slot;
+  output wire [SYM_W-1:0] dopen_sym;
   input wire dlq_open_ok;  // the DL FIFO has room for a new packet
-  input wire [6:0] dlq_room;
-  input wire [7:0] dl_commit;  // DL vectors chosen and not yet in the FIFO
+  input wire [DLQ_AW + 1-1:0] dlq_room;
+  input wire [DL_COMMIT_W-1:0] dl_commit;  // DL vectors chosen and not yet in the FIFO
   output wire lskip_req;
   output wire [POS_W-1:0] lskip_cnt;
   input wire lskip_gnt;
   output wire dterm_req;
-  output wire [3:0] dterm_jid;
-  output wire [3:0] dterm_status;
+  output wire [TAG_JID_W-1:0] dterm_jid;
+  output wire [ST_CODE_W-1:0] dterm_status;
   input wire dterm_gnt;
   input wire dclosed;
-  input wire [3:0] dclosed_jid;
-  input wire [3:0] dclosed_status;
+  input wire [TAG_JID_W-1:0] dclosed_jid;
+  input wire [ST_CODE_W-1:0] dclosed_status;
   input wire lpop;
   input wire dl_lastj_issued;
 
   // STATUS
   output wire status_rx;
   output wire [1:0] status_jobs;
-  output reg [15:0] deficit;
+  output reg [CYC_W-1:0] deficit;
 
   // QUEUE HEAD
   wire lead_ok;
@@ -355,21 +355,21 @@ module mtr_sched_ten #(
   wire mrel_bank;
   wire alloc_ul;
   wire alloc_dl;
-  wire [3:0] alloc_jid;
+  wire [TAG_JID_W-1:0] alloc_jid;
   wire [1:0] alloc_mod;
-  wire [4:0] alloc_layers;
+  wire [D2_LAY_W-1:0] alloc_layers;
   wire [1:0] alloc_kind;
-  wire [3:0] alloc_iter;
+  wire [ITER_W-1:0] alloc_iter;
   wire alloc_bank;
   wire [IDX_W-1:0] alloc_tsym;
-  wire [7:0] alloc_slot;
-  wire [3:0] alloc_sym;
-  wire [8:0] alloc_prb0;
-  wire [8:0] alloc_nprb;
-  wire [8:0] alloc_p1;
+  wire [SLOT_W-1:0] alloc_slot;
+  wire [SYM_W-1:0] alloc_sym;
+  wire [PRB_W-1:0] alloc_prb0;
+  wire [PRB_W-1:0] alloc_nprb;
+  wire [PRB_W-1:0] alloc_p1;
   wire [1:0] alloc_bundle;
   wire [AW-1:0] alloc_addr;
-  wire [10:0] alloc_bpv12;
+  wire [PRB_LLR_BITS_W-1:0] alloc_bpv12;
 
   mtr_sched_head #(
       .ANT  (ANT),
@@ -476,30 +476,30 @@ module mtr_sched_ten #(
   // the DL head of the next run side by side.
   wire ul_rdy;
   wire dl_rdy;
-  wire [3:0] ul_jid;
-  wire [3:0] dl_jid;
+  wire [TAG_JID_W-1:0] ul_jid;
+  wire [TAG_JID_W-1:0] dl_jid;
   wire [1:0] ul_mod;
   wire [1:0] dl_mod;
-  wire [4:0] ul_lay;
-  wire [4:0] dl_lay;
-  wire [2:0] ul_n;
-  wire [2:0] dl_n;
+  wire [D2_LAY_W-1:0] ul_lay;
+  wire [D2_LAY_W-1:0] dl_lay;
+  wire [BATCH_PRB_W-1:0] ul_n;
+  wire [BATCH_PRB_W-1:0] dl_n;
   wire [AW-1:0] ul_addr;
   wire [AW-1:0] dl_addr;
   wire ul_lastj;
   wire dl_lastj;
-  wire [15:0] ul_cost;
-  wire [15:0] dl_cost;
+  wire [CYC_W-1:0] ul_cost;
+  wire [CYC_W-1:0] dl_cost;
   wire [1:0] ul_kind;
   wire [1:0] dl_kind;
-  wire [3:0] ul_iter;
-  wire [3:0] dl_iter;
+  wire [ITER_W-1:0] ul_iter;
+  wire [ITER_W-1:0] dl_iter;
   wire ul_aslot;
   wire dl_aslot;
-  wire [15:0] auto_extra;
+  wire [CYC_W-1:0] auto_extra;
   /* verilator lint_off UNUSEDSIGNAL */  // the status word counts UL jobs only
   wire [1:0] dl_jobs;
-  wire [15:0] dl_extra_unused;
+  wire [CYC_W-1:0] dl_extra_unused;
   /* verilator lint_on UNUSEDSIGNAL */
   reg turn_dl;
   reg last_dl;  // the batch chosen last was a DL batch
@@ -510,11 +510,11 @@ module mtr_sched_ten #(
   wire dl_fresh;
   wire ul_abort_set;
   wire dl_abort_set;
-  wire [5:0] dl_v = {dl_n, 3'd0} + {1'b0, dl_n, 2'd0};
-  wire dl_room = ({1'b0, dlq_room} >= (dl_commit + {2'd0, dl_v}));
+  wire [BATCH_W-1:0] dl_v = {dl_n, 3'd0} + {1'b0, dl_n, 2'd0};
+  wire dl_room = ({1'b0, dlq_room} >= (dl_commit + {{(DL_COMMIT_W - BATCH_W) {1'b0}}, dl_v}));
   assign dl_rdy = dl_rdy_raw && dl_room;
   wire sel_dl = dl_rdy && (!ul_rdy || turn_dl);
-  wire [15:0] sel_cost = sel_dl ? dl_cost : ul_cost;
+  wire [CYC_W-1:0] sel_cost = sel_dl ? dl_cost : ul_cost;
 
   // OFFER
   // The arbiter works on the candidate of the cycle before, which cuts the loop from the job table
@@ -523,7 +523,7 @@ module mtr_sched_ten #(
   reg off_rdy;
   reg off_rsv;
   reg off_dl;
-  reg [15:0] off_cost;
+  reg [CYC_W-1:0] off_cost;
   wire off_quiet = !choose_gnt && !sym_stb && !auto_admm && !ul_abort_set && !dl_abort_set;
 
   always @(posedge clk or negedge rst_n) begin
@@ -540,7 +540,7 @@ module mtr_sched_ten #(
     off_cost <= sel_cost;
   end
 
-  wire [15:0] cand_cost = off_cost;
+  wire [CYC_W-1:0] cand_cost = off_cost;
 
   assign cand_rdy   = off_rdy && (off_dl ? dl_fresh : ul_fresh);
   assign cand_dl    = off_dl;
@@ -559,7 +559,7 @@ module mtr_sched_ten #(
     if (!rst_n) begin
       turn_dl <= 1'b0;
       last_dl <= 1'b0;
-      deficit <= 16'd0;
+      deficit <= {CYC_W{1'b0}};
     end else begin
       if (choose_gnt) begin
         turn_dl <= !off_dl;
@@ -570,7 +570,7 @@ module mtr_sched_ten #(
       end else if (choose_gnt && choose_rsv) begin
         deficit <= deficit - cand_cost;
       end else if (auto_admm) begin
-        deficit <= (deficit > auto_extra) ? deficit - auto_extra : 16'd0;
+        deficit <= (deficit > auto_extra) ? deficit - auto_extra : {CYC_W{1'b0}};
       end
     end
   end
@@ -699,7 +699,7 @@ module mtr_sched_ten #(
       .alloc_p1       (alloc_p1),
       .alloc_bundle   (alloc_bundle),
       .alloc_addr     (alloc_addr),
-      .alloc_bpv12    (11'd0),
+      .alloc_bpv12    ({PRB_LLR_BITS_W{1'b0}}),
       .table_free     (dl_table_free),
       .rel_req        (dl_rel_req),
       .rel_bank       (dl_rel_bank),
@@ -742,7 +742,7 @@ module mtr_sched_ten #(
       .cand_fresh     (dl_fresh),
       .abort_set      (dl_abort_set),
       .choose_gnt     (choose_gnt && off_dl),
-      .slot_busy      (2'b00),
+      .slot_busy      ({ASLOTS{1'b0}}),
       .pf_tready      (1'b1),
       .slot_rel       (1'b0),
       .slot_rel_slot  (1'b0),
