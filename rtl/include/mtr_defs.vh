@@ -149,6 +149,7 @@ localparam [1:0] AP_MODE_TILE = 2'd2;        // A^-1 u in every tile, ADMM
 localparam ST_CODE_W     = 4;                // ST_ code
 localparam BUN_W         = 2;                // BUN_ code
 localparam OPM_PATH_W    = 2;                // PATH_ code of an op record
+localparam KIND_SET_W    = 4;                // one enable bit per KIND_ code
 localparam VE_CODE_W     = 4;                // VE_ code
 localparam DESC_WORD_W   = 32;
 localparam DESC_W        = 3 * DESC_WORD_W;  // descriptor words 0 to 2
