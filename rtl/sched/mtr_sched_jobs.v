@@ -186,6 +186,9 @@ module mtr_sched_jobs #(
   `include "mtr_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  localparam JOB_W = QE_W - D0_TYPE_W - TAG_JID_W;  // entry below the type and job id
+  localparam JOB_INFO_W = D0_TYPE_W + TAG_JID_W;  // type and job id of an aborted job
+
   input wire clk;
   input wire rst_n;
   input wire sym_stb;
@@ -195,41 +198,41 @@ module mtr_sched_jobs #(
   input wire [TEN-1:0] csr_ten_en;
   input wire [TEN-1:0] csr_ten_rst;
   input wire [TEN-1:0] csr_ten_in_rst;
-  input wire [TEN*16-1:0] csr_host_rsv;
-  input wire [15:0] csr_host_sym_cycles;
-  input wire [TEN*16-1:0] csr_cfg_ul_deadline;
-  input wire [TEN*16-1:0] csr_cfg_dl_lead;
-  input wire [TEN*8-1:0] csr_host_fbud;
+  input wire [TEN*CYC_W-1:0] csr_host_rsv;
+  input wire [CYC_W-1:0] csr_host_sym_cycles;
+  input wire [TEN*CYC_W-1:0] csr_cfg_ul_deadline;
+  input wire [TEN*CYC_W-1:0] csr_cfg_dl_lead;
+  input wire [TEN*GROUP_W-1:0] csr_host_fbud;
   input wire [TEN*(AW+1)-1:0] csr_host_cmem_base;
   input wire [TEN*(AW+1)-1:0] csr_host_cmem_limit;
-  input wire [TEN*9-1:0] csr_cfg_nprb;
-  input wire [TEN*2-1:0] csr_cfg_bundle;
-  input wire [TEN*4-1:0] csr_cfg_kinds;
-  input wire [TEN*8-1:0] csr_cfg_admm_budget;
+  input wire [TEN*PRB_W-1:0] csr_cfg_nprb;
+  input wire [TEN*BUN_W-1:0] csr_cfg_bundle;
+  input wire [TEN*KIND_SET_W-1:0] csr_cfg_kinds;
+  input wire [TEN*GROUP_W-1:0] csr_cfg_admm_budget;
 
 
   // ADMISSION AND COMPLETIONS
   input wire csr_sch_push_valid;
   input wire [ID_W-1:0] csr_sch_push_tenant;
-  input wire [95:0] csr_sch_push_desc;
+  input wire [DESC_W-1:0] csr_sch_push_desc;
   output wire sch_csr_push_done;
-  output wire [3:0] sch_csr_push_err;
-  output wire [TEN*5-1:0] queue_count;
-  output wire [TEN*5-1:0] cq_alloc_count;
-  output wire [TEN*5-1:0] cq_pending;
+  output wire [VE_CODE_W-1:0] sch_csr_push_err;
+  output wire [TEN*DESCQ_CNT_W-1:0] queue_count;
+  output wire [TEN*CPLQ_CNT_W-1:0] cq_alloc_count;
+  output wire [TEN*CPLQ_CNT_W-1:0] cq_pending;
   input wire [TEN-1:0] csr_sch_cq_pop;
-  output wire [TEN*32-1:0] sch_csr_cq_head;
-  output wire [TEN*5-1:0] sch_csr_cq_count;
+  output wire [TEN*CQ_ENTRY_W-1:0] sch_csr_cq_head;
+  output wire [TEN*CPLQ_CNT_W-1:0] sch_csr_cq_count;
   output wire [TEN-1:0] sch_csr_cnt_admit;
   output wire [TEN-1:0] sch_csr_cnt_done;
   output wire [TEN-1:0] sch_csr_cnt_abort;
-  output wire [TEN*32-1:0] sch_csr_status;
+  output wire [TEN*SCH_STATUS_W-1:0] sch_csr_status;
   output wire sch_csr_ev_valid;
   output wire [ID_W-1:0] sch_csr_ev_tenant;
-  output wire [3:0] sch_csr_ev_src;
-  output wire [3:0] sch_csr_ev_code;
-  output wire [7:0] sch_csr_ev_tag;
-  output wire [15:0] sch_csr_ev_info;
+  output wire [LOG_SRC_W-1:0] sch_csr_ev_src;
+  output wire [LOG_CODE_W-1:0] sch_csr_ev_code;
+  output wire [LOG_TAG_W-1:0] sch_csr_ev_tag;
+  output wire [LOG_INFO_W-1:0] sch_csr_ev_info;
 
   // SHARED REQUESTS
   output wire [QE_W*TEN-1:0] head_data;
@@ -247,24 +250,24 @@ module mtr_sched_jobs #(
   output wire [TEN*POS_W-1:0] skip_cnt;
   input wire [TEN-1:0] skip_gnt;
   output wire [TEN-1:0] term_req;
-  output wire [TEN*4-1:0] term_jid;
-  output wire [TEN*4-1:0] term_status;
+  output wire [TEN*TAG_JID_W-1:0] term_jid;
+  output wire [TEN*ST_CODE_W-1:0] term_status;
   input wire [TEN-1:0] term_gnt;
 
   // EST JOB
   output wire [TEN-1:0] sch_gr_est_act;
-  output wire [TEN*8-1:0] sch_gr_est_slot;
-  output wire [TEN*8-1:0] sch_gr_est_ngroups;
+  output wire [TEN*SLOT_W-1:0] sch_gr_est_slot;
+  output wire [TEN*GROUP_W-1:0] sch_gr_est_ngroups;
   output wire [TEN*LAYER_W-1:0] sch_gr_est_layers;
-  output wire [TEN*4-1:0] sch_gr_est_mask;
-  output wire [TEN*2-1:0] sch_gr_est_kind;
+  output wire [TEN*D2_MASK_W-1:0] sch_gr_est_mask;
+  output wire [TEN*D2_KIND_W-1:0] sch_gr_est_kind;
   output wire [TEN-1:0] sch_gr_est_bank;
   output wire [TEN*AW-1:0] sch_gr_est_base;
-  output wire [TEN*4-1:0] sch_gr_est_jid;
+  output wire [TEN*TAG_JID_W-1:0] sch_gr_est_jid;
   input wire flt_sch_est_done;
   input wire [ID_W-1:0] flt_sch_est_tenant;
-  input wire [3:0] flt_sch_est_jid;
-  input wire [7:0] flt_sch_est_nfloor;
+  input wire [TAG_JID_W-1:0] flt_sch_est_jid;
+  input wire [GROUP_W-1:0] flt_sch_est_nfloor;
   input wire flt_sch_est_fault;
 
   // BANKS
@@ -276,45 +279,45 @@ module mtr_sched_jobs #(
   input wire [AW-1:0] cm_sch_bind_base;
   input wire [1:0] cm_sch_bind_kind;
   input wire [LAYER_W-1:0] cm_sch_bind_layers;
-  input wire [3:0] cm_sch_bind_mask;
+  input wire [D2_MASK_W-1:0] cm_sch_bind_mask;
   input wire [1:0] cm_sch_bind_bundle;
-  input wire [8:0] cm_sch_bind_prb0;
-  input wire [8:0] cm_sch_bind_nprb;
+  input wire [PRB_W-1:0] cm_sch_bind_prb0;
+  input wire [PRB_W-1:0] cm_sch_bind_nprb;
 
   // INGRESS AND EGRESS
   output wire [TEN-1:0] sch_io_rx_act;
-  output wire [TEN*8-1:0] sch_io_rx_slot;
-  output wire [TEN*4-1:0] sch_io_rx_sym;
-  output wire [TEN*12-1:0] sch_io_rx_nvec;
-  output wire [TEN*4-1:0] sch_io_rx_jid;
+  output wire [TEN*SLOT_W-1:0] sch_io_rx_slot;
+  output wire [TEN*SYM_W-1:0] sch_io_rx_sym;
+  output wire [TEN*JOB_NVEC_W-1:0] sch_io_rx_nvec;
+  output wire [TEN*TAG_JID_W-1:0] sch_io_rx_jid;
   output wire [TEN-1:0] sch_io_rx_next_act;
-  output wire [TEN*8-1:0] sch_io_rx_next_slot;
-  output wire [TEN*4-1:0] sch_io_rx_next_sym;
-  output wire [TEN*12-1:0] sch_io_rx_next_nvec;
-  output wire [TEN*4-1:0] sch_io_rx_next_jid;
+  output wire [TEN*SLOT_W-1:0] sch_io_rx_next_slot;
+  output wire [TEN*SYM_W-1:0] sch_io_rx_next_sym;
+  output wire [TEN*JOB_NVEC_W-1:0] sch_io_rx_next_nvec;
+  output wire [TEN*TAG_JID_W-1:0] sch_io_rx_next_jid;
   input wire [TEN-1:0] io_sch_rx_done;
-  input wire [TEN*4-1:0] io_sch_rx_status;
+  input wire [TEN*ST_CODE_W-1:0] io_sch_rx_status;
   input wire [TEN*POS_W-1:0] io_sch_avail;
   input wire [TEN*ROOM_W-1:0] io_sch_egr_room;
   output wire [TEN-1:0] sch_io_open;
-  output wire [TEN*4-1:0] sch_io_open_jid;
+  output wire [TEN*TAG_JID_W-1:0] sch_io_open_jid;
   input wire io_sch_closed_valid;
   input wire [ID_W-1:0] io_sch_closed_tenant;
-  input wire [3:0] io_sch_closed_jid;
-  input wire [3:0] io_sch_closed_status;
+  input wire [TAG_JID_W-1:0] io_sch_closed_jid;
+  input wire [ST_CODE_W-1:0] io_sch_closed_status;
 
   // ARRAY AND ISSUE
   output wire [TEN-1:0] cand_rdy;
   output wire [TEN-1:0] cand_dl;
-  output wire [TEN*4-1:0] cand_jid;
-  output wire [TEN*2-1:0] cand_mod;
-  output wire [TEN*5-1:0] cand_lay;
-  output wire [TEN*3-1:0] cand_n;
+  output wire [TEN*TAG_JID_W-1:0] cand_jid;
+  output wire [TEN*D2_MOD_W-1:0] cand_mod;
+  output wire [TEN*D2_LAY_W-1:0] cand_lay;
+  output wire [TEN*BATCH_PRB_W-1:0] cand_n;
   output wire [TEN*AW-1:0] cand_addr;
   output wire [TEN-1:0] cand_lastj;
   output wire [TEN-1:0] cand_rsv;
-  output wire [TEN*2-1:0] cand_kind;
-  output wire [TEN*4-1:0] cand_iter;
+  output wire [TEN*D2_KIND_W-1:0] cand_kind;
+  output wire [TEN*ITER_W-1:0] cand_iter;
   output wire [TEN-1:0] cand_aslot;
   input wire [TEN-1:0] choose_gnt;
   input wire choose_rsv;
@@ -333,44 +336,43 @@ module mtr_sched_jobs #(
   /* verilator lint_off UNUSEDSIGNAL */  // only tenant, modulation and layers are needed
   input wire [META_W-1:0] dm_io_meta;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire [7:0] dl_commit;
+  input wire [DL_COMMIT_W-1:0] dl_commit;
 
   // DOWNLINK
   output wire [TEN-1:0] sch_io_lrx_act;
-  output wire [TEN*8-1:0] sch_io_lrx_slot;
-  output wire [TEN*4-1:0] sch_io_lrx_sym;
-  output wire [TEN*12-1:0] sch_io_lrx_nvec;
-  output wire [TEN*4-1:0] sch_io_lrx_jid;
+  output wire [TEN*SLOT_W-1:0] sch_io_lrx_slot;
+  output wire [TEN*SYM_W-1:0] sch_io_lrx_sym;
+  output wire [TEN*JOB_NVEC_W-1:0] sch_io_lrx_nvec;
+  output wire [TEN*TAG_JID_W-1:0] sch_io_lrx_jid;
   output wire [TEN-1:0] sch_io_lrx_next_act;
-  output wire [TEN*8-1:0] sch_io_lrx_next_slot;
-  output wire [TEN*4-1:0] sch_io_lrx_next_sym;
-  output wire [TEN*12-1:0] sch_io_lrx_next_nvec;
-  output wire [TEN*4-1:0] sch_io_lrx_next_jid;
+  output wire [TEN*SLOT_W-1:0] sch_io_lrx_next_slot;
+  output wire [TEN*SYM_W-1:0] sch_io_lrx_next_sym;
+  output wire [TEN*JOB_NVEC_W-1:0] sch_io_lrx_next_nvec;
+  output wire [TEN*TAG_JID_W-1:0] sch_io_lrx_next_jid;
   input wire [TEN-1:0] io_sch_lrx_done;
-  input wire [TEN*4-1:0] io_sch_lrx_status;
+  input wire [TEN*ST_CODE_W-1:0] io_sch_lrx_status;
   input wire [TEN*LPOS_W-1:0] io_sch_lavail;
   output wire sch_io_lskip_valid;
   output wire [ID_W-1:0] sch_io_lskip_tenant;
   output wire [LPOS_W-1:0] sch_io_lskip_cnt;
   output wire [TEN-1:0] sch_io_dopen;
-  output wire [TEN*4-1:0] sch_io_dopen_jid;
-  output wire [TEN*8-1:0] sch_io_dopen_slot;
-  output wire [TEN*4-1:0] sch_io_dopen_sym;
+  output wire [TEN*TAG_JID_W-1:0] sch_io_dopen_jid;
+  output wire [TEN*SLOT_W-1:0] sch_io_dopen_slot;
+  output wire [TEN*SYM_W-1:0] sch_io_dopen_sym;
   output wire sch_io_dterm_valid;
   output wire [ID_W-1:0] sch_io_dterm_tenant;
-  output wire [3:0] sch_io_dterm_jid;
-  output wire [3:0] sch_io_dterm_status;
+  output wire [TAG_JID_W-1:0] sch_io_dterm_jid;
+  output wire [ST_CODE_W-1:0] sch_io_dterm_status;
   input wire io_sch_dclosed_valid;
   input wire [ID_W-1:0] io_sch_dclosed_tenant;
-  input wire [3:0] io_sch_dclosed_jid;
-  input wire [3:0] io_sch_dclosed_status;
+  input wire [TAG_JID_W-1:0] io_sch_dclosed_jid;
+  input wire [ST_CODE_W-1:0] io_sch_dclosed_status;
   input wire [DLQ_W-1:0] io_sch_dlq_room;
 
-  localparam JOB_W = QE_W - 6;
 
   // TIME
-  wire [7:0] time_slot;
-  wire [3:0] time_sym;
+  wire [SLOT_W-1:0] time_slot;
+  wire [SYM_W-1:0] time_sym;
   wire [IDX_W-1:0] time_idx;
   wire [EL_W-1:0] time_cyc;
   wire [SPAN*EL_W-1:0] time_elapsed;
@@ -398,13 +400,13 @@ module mtr_sched_jobs #(
   wire commit_valid;
   wire [TEN_W-1:0] commit_tenant;
   wire [1:0] commit_type;
-  wire [7:0] commit_tag;
+  wire [D0_TAG_W-1:0] commit_tag;
   wire [JOB_W-1:0] commit_job;
   wire push_ev_valid;
   wire [TEN_W-1:0] push_ev_tenant;
-  wire [3:0] push_ev_code;
-  wire [7:0] push_ev_tag;
-  wire [15:0] push_ev_info;
+  wire [LOG_CODE_W-1:0] push_ev_code;
+  wire [LOG_TAG_W-1:0] push_ev_tag;
+  wire [LOG_INFO_W-1:0] push_ev_info;
 
   mtr_sched_admit #(
       .ANT  (ANT),
@@ -450,15 +452,15 @@ module mtr_sched_jobs #(
       .ev_info            (push_ev_info)
   );
 
-  wire [  TEN-1:0] cq_ev_req;
-  wire [TEN*4-1:0] cq_ev_code;
-  wire [TEN*8-1:0] cq_ev_tag;
-  wire [TEN*6-1:0] cq_ev_info;
-  wire [  TEN-1:0] cq_ev_gnt;
+  wire [TEN-1:0] cq_ev_req;
+  wire [TEN*ST_CODE_W-1:0] cq_ev_code;
+  wire [TEN*D0_TAG_W-1:0] cq_ev_tag;
+  wire [TEN*JOB_INFO_W-1:0] cq_ev_info;
+  wire [TEN-1:0] cq_ev_gnt;
 
 
   // SOFT RESET FLAG OF THE STATUS WORD
-  reg  [  TEN-1:0] gate_q;  // keeps the reset ports off the status word
+  reg [TEN-1:0] gate_q;  // keeps the reset ports off the status word
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -472,9 +474,9 @@ module mtr_sched_jobs #(
   // DEMAPPER OUTPUT BITS
   reg dm_valid;
   reg [TEN_W-1:0] dm_ten;
-  reg [10:0] dm_bits;
-  wire [4:0] dm_lay = dm_io_meta[OPM_LAY_LSB+:5];
-  wire [1:0] dm_mod = dm_io_meta[OPM_MOD_LSB+:2];
+  reg [PRB_LLR_BITS_W-1:0] dm_bits;
+  wire [D2_LAY_W-1:0] dm_lay = dm_io_meta[OPM_LAY_LSB+:D2_LAY_W];
+  wire [1:0] dm_mod = dm_io_meta[OPM_MOD_LSB+:D2_MOD_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -485,8 +487,8 @@ module mtr_sched_jobs #(
   end
 
   always @(posedge clk) begin
-    dm_ten  <= dm_io_meta[OPM_TEN_LSB+:TEN_W];
-    dm_bits <= {6'd0, dm_lay} * {6'd0, {1'b0, dm_mod} + 3'd1, 1'b0};
+    dm_ten <= dm_io_meta[OPM_TEN_LSB+:TEN_W];
+    dm_bits <= {{(PRB_LLR_BITS_W - D2_LAY_W) {1'b0}}, dm_lay} * {6'd0, {1'b0, dm_mod} + 3'd1, 1'b0};
   end
 
   // DL FIFO ROOM
@@ -497,38 +499,38 @@ module mtr_sched_jobs #(
   wire [TEN-1:0] head_valid;
   wire [TEN-1:0] head_pop;
   /* verilator lint_off UNUSEDSIGNAL */  // LAY_W bits leave the unit
-  wire [TEN*5-1:0] est_layers_full;
+  wire [TEN*D2_LAY_W-1:0] est_layers_full;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TEN-1:0] status_rx;
   wire [TEN*2-1:0] status_jobs;
-  wire [TEN*16-1:0] deficit;
-  wire [TEN*4-1:0] alloc_jid;
-  wire [TEN*4-1:0] hpost_jid;
-  wire [TEN*4-1:0] hpost_status;
+  wire [TEN*CYC_W-1:0] deficit;
+  wire [TEN*TAG_JID_W-1:0] alloc_jid;
+  wire [TEN*TAG_JID_W-1:0] hpost_jid;
+  wire [TEN*ST_CODE_W-1:0] hpost_status;
   wire [TEN-1:0] hpost_valid;
-  wire [TEN*4-1:0] epost_jid;
-  wire [TEN*4-1:0] epost_status;
-  wire [TEN*8-1:0] epost_info;
+  wire [TEN*TAG_JID_W-1:0] epost_jid;
+  wire [TEN*ST_CODE_W-1:0] epost_status;
+  wire [TEN*CQ_INFO_W-1:0] epost_info;
   wire [TEN-1:0] epost_valid;
-  wire [TEN*4-1:0] upost_jid;
-  wire [TEN*4-1:0] upost_status;
+  wire [TEN*TAG_JID_W-1:0] upost_jid;
+  wire [TEN*ST_CODE_W-1:0] upost_status;
   wire [TEN-1:0] upost_valid;
-  wire [TEN*4-1:0] dpost_jid;
-  wire [TEN*4-1:0] dpost_status;
+  wire [TEN*TAG_JID_W-1:0] dpost_jid;
+  wire [TEN*ST_CODE_W-1:0] dpost_status;
   wire [TEN-1:0] dpost_valid;
   wire [TEN-1:0] lskip_req;
   wire [TEN*POS_W-1:0] lskip_cnt;
   wire [TEN-1:0] lskip_gnt;
   wire [TEN-1:0] dterm_req;
-  wire [TEN*4-1:0] dterm_jid;
-  wire [TEN*4-1:0] dterm_status;
+  wire [TEN*TAG_JID_W-1:0] dterm_jid;
+  wire [TEN*ST_CODE_W-1:0] dterm_status;
   wire [TEN-1:0] dterm_gnt;
   wire [TEN-1:0] admit_pulse;
 
   genvar t;
   generate
     for (t = 0; t < TEN; t = t + 1) begin : g_ten
-      wire [QE_W-1:0] entry_in = {commit_type, alloc_jid[t*4+:4], commit_job};
+      wire [QE_W-1:0] entry_in = {commit_type, alloc_jid[t*TAG_JID_W+:TAG_JID_W], commit_job};
       wire in_valid_unused;
       wire push = commit_valid && (commit_tenant == t);
 
@@ -547,7 +549,7 @@ module mtr_sched_jobs #(
           .out_valid(head_valid[t]),
           .out_ready(head_pop[t]),
           .out_data (head_data[t*QE_W+:QE_W]),
-          .count    (queue_count[t*5+:5])
+          .count    (queue_count[t*DESCQ_CNT_W+:DESCQ_CNT_W])
       );
 
       mtr_sched_cq #(
@@ -561,32 +563,32 @@ module mtr_sched_jobs #(
           .alloc        (push),
           .alloc_tag    (commit_tag),
           .alloc_type   (commit_type),
-          .alloc_jid    (alloc_jid[t*4+:4]),
-          .alloc_count  (cq_alloc_count[t*5+:5]),
+          .alloc_jid    (alloc_jid[t*TAG_JID_W+:TAG_JID_W]),
+          .alloc_count  (cq_alloc_count[t*CPLQ_CNT_W+:CPLQ_CNT_W]),
           .post_a_valid (hpost_valid[t]),
-          .post_a_jid   (hpost_jid[t*4+:4]),
-          .post_a_status(hpost_status[t*4+:4]),
+          .post_a_jid   (hpost_jid[t*TAG_JID_W+:TAG_JID_W]),
+          .post_a_status(hpost_status[t*ST_CODE_W+:ST_CODE_W]),
           .post_b_valid (epost_valid[t]),
-          .post_b_jid   (epost_jid[t*4+:4]),
-          .post_b_status(epost_status[t*4+:4]),
-          .post_b_info  (epost_info[t*8+:8]),
+          .post_b_jid   (epost_jid[t*TAG_JID_W+:TAG_JID_W]),
+          .post_b_status(epost_status[t*ST_CODE_W+:ST_CODE_W]),
+          .post_b_info  (epost_info[t*CQ_INFO_W+:CQ_INFO_W]),
           .post_c_valid (upost_valid[t]),
-          .post_c_jid   (upost_jid[t*4+:4]),
-          .post_c_status(upost_status[t*4+:4]),
+          .post_c_jid   (upost_jid[t*TAG_JID_W+:TAG_JID_W]),
+          .post_c_status(upost_status[t*ST_CODE_W+:ST_CODE_W]),
           .post_d_valid (dpost_valid[t]),
-          .post_d_jid   (dpost_jid[t*4+:4]),
-          .post_d_status(dpost_status[t*4+:4]),
+          .post_d_jid   (dpost_jid[t*TAG_JID_W+:TAG_JID_W]),
+          .post_d_status(dpost_status[t*ST_CODE_W+:ST_CODE_W]),
           .pop          (csr_sch_cq_pop[t]),
-          .head         (sch_csr_cq_head[t*32+:32]),
-          .count        (sch_csr_cq_count[t*5+:5]),
+          .head         (sch_csr_cq_head[t*CQ_ENTRY_W+:CQ_ENTRY_W]),
+          .count        (sch_csr_cq_count[t*CPLQ_CNT_W+:CPLQ_CNT_W]),
           .ev_req       (cq_ev_req[t]),
-          .ev_code      (cq_ev_code[t*4+:4]),
-          .ev_tag       (cq_ev_tag[t*8+:8]),
-          .ev_info      (cq_ev_info[t*6+:6]),
+          .ev_code      (cq_ev_code[t*ST_CODE_W+:ST_CODE_W]),
+          .ev_tag       (cq_ev_tag[t*D0_TAG_W+:D0_TAG_W]),
+          .ev_info      (cq_ev_info[t*JOB_INFO_W+:JOB_INFO_W]),
           .ev_gnt       (cq_ev_gnt[t]),
           .cnt_done     (sch_csr_cnt_done[t]),
           .cnt_abort    (sch_csr_cnt_abort[t]),
-          .pending      (cq_pending[t*5+:5])
+          .pending      (cq_pending[t*CPLQ_CNT_W+:CPLQ_CNT_W])
       );
 
       mtr_sched_ten #(
@@ -599,9 +601,9 @@ module mtr_sched_jobs #(
       ) u_ten (
           .clk(clk),
           .rst_n(rst_n),
-          .cfg_ul_deadline(csr_cfg_ul_deadline[t*16+:16]),
-          .cfg_dl_lead(csr_cfg_dl_lead[t*16+:16]),
-          .cfg_rsv(csr_host_rsv[t*16+:16]),
+          .cfg_ul_deadline(csr_cfg_ul_deadline[t*CYC_W+:CYC_W]),
+          .cfg_dl_lead(csr_cfg_dl_lead[t*CYC_W+:CYC_W]),
+          .cfg_rsv(csr_host_rsv[t*CYC_W+:CYC_W]),
           .host_sym_cycles(csr_host_sym_cycles),
           .ten_rst(csr_ten_rst[t]),
           .ten_in_rst(csr_ten_in_rst[t]),
@@ -628,14 +630,14 @@ module mtr_sched_jobs #(
           .bind_prb0(cm_sch_bind_prb0),
           .bind_nprb(cm_sch_bind_nprb),
           .est_act(sch_gr_est_act[t]),
-          .est_slot(sch_gr_est_slot[t*8+:8]),
-          .est_ngroups(sch_gr_est_ngroups[t*8+:8]),
-          .est_layers(est_layers_full[t*5+:5]),
-          .est_mask(sch_gr_est_mask[t*4+:4]),
-          .est_kind(sch_gr_est_kind[t*2+:2]),
+          .est_slot(sch_gr_est_slot[t*SLOT_W+:SLOT_W]),
+          .est_ngroups(sch_gr_est_ngroups[t*GROUP_W+:GROUP_W]),
+          .est_layers(est_layers_full[t*D2_LAY_W+:D2_LAY_W]),
+          .est_mask(sch_gr_est_mask[t*D2_MASK_W+:D2_MASK_W]),
+          .est_kind(sch_gr_est_kind[t*D2_KIND_W+:D2_KIND_W]),
           .est_bank(sch_gr_est_bank[t]),
           .est_base(sch_gr_est_base[t*CMEM_AW+:CMEM_AW]),
-          .est_jid(sch_gr_est_jid[t*4+:4]),
+          .est_jid(sch_gr_est_jid[t*TAG_JID_W+:TAG_JID_W]),
           .est_done(flt_sch_est_done && (flt_sch_est_tenant == t)),
           .est_done_jid(flt_sch_est_jid),
           .est_done_nfloor(flt_sch_est_nfloor),
@@ -648,46 +650,46 @@ module mtr_sched_jobs #(
           .rel_bank(rel_bank[t]),
           .rel_gnt(rel_gnt[t]),
           .rx_act(sch_io_rx_act[t]),
-          .rx_slot(sch_io_rx_slot[t*8+:8]),
-          .rx_sym(sch_io_rx_sym[t*4+:4]),
-          .rx_nvec(sch_io_rx_nvec[t*12+:12]),
-          .rx_jid(sch_io_rx_jid[t*4+:4]),
+          .rx_slot(sch_io_rx_slot[t*SLOT_W+:SLOT_W]),
+          .rx_sym(sch_io_rx_sym[t*SYM_W+:SYM_W]),
+          .rx_nvec(sch_io_rx_nvec[t*JOB_NVEC_W+:JOB_NVEC_W]),
+          .rx_jid(sch_io_rx_jid[t*TAG_JID_W+:TAG_JID_W]),
           .rx_next_act(sch_io_rx_next_act[t]),
-          .rx_next_slot(sch_io_rx_next_slot[t*8+:8]),
-          .rx_next_sym(sch_io_rx_next_sym[t*4+:4]),
-          .rx_next_nvec(sch_io_rx_next_nvec[t*12+:12]),
-          .rx_next_jid(sch_io_rx_next_jid[t*4+:4]),
+          .rx_next_slot(sch_io_rx_next_slot[t*SLOT_W+:SLOT_W]),
+          .rx_next_sym(sch_io_rx_next_sym[t*SYM_W+:SYM_W]),
+          .rx_next_nvec(sch_io_rx_next_nvec[t*JOB_NVEC_W+:JOB_NVEC_W]),
+          .rx_next_jid(sch_io_rx_next_jid[t*TAG_JID_W+:TAG_JID_W]),
           .rx_done(io_sch_rx_done[t]),
-          .rx_status(io_sch_rx_status[t*4+:4]),
+          .rx_status(io_sch_rx_status[t*ST_CODE_W+:ST_CODE_W]),
           .avail(io_sch_avail[t*POS_W+:POS_W]),
           .egr_room(io_sch_egr_room[t*ROOM_W+:ROOM_W]),
           .open(sch_io_open[t]),
-          .open_jid(sch_io_open_jid[t*4+:4]),
+          .open_jid(sch_io_open_jid[t*TAG_JID_W+:TAG_JID_W]),
           .skip_req(skip_req[t]),
           .skip_cnt(skip_cnt[t*POS_W+:POS_W]),
           .skip_gnt(skip_gnt[t]),
           .term_req(term_req[t]),
-          .term_jid(term_jid[t*4+:4]),
-          .term_status(term_status[t*4+:4]),
+          .term_jid(term_jid[t*TAG_JID_W+:TAG_JID_W]),
+          .term_status(term_status[t*ST_CODE_W+:ST_CODE_W]),
           .term_gnt(term_gnt[t]),
           .closed(io_sch_closed_valid && (io_sch_closed_tenant == t)),
           .closed_jid(io_sch_closed_jid),
           .closed_status(io_sch_closed_status),
           .cand_rdy(cand_rdy[t]),
           .cand_dl(cand_dl[t]),
-          .cand_jid(cand_jid[t*4+:4]),
-          .cand_mod(cand_mod[t*2+:2]),
-          .cand_lay(cand_lay[t*5+:5]),
-          .cand_n(cand_n[t*3+:3]),
+          .cand_jid(cand_jid[t*TAG_JID_W+:TAG_JID_W]),
+          .cand_mod(cand_mod[t*D2_MOD_W+:D2_MOD_W]),
+          .cand_lay(cand_lay[t*D2_LAY_W+:D2_LAY_W]),
+          .cand_n(cand_n[t*BATCH_PRB_W+:BATCH_PRB_W]),
           .cand_addr(cand_addr[t*CMEM_AW+:CMEM_AW]),
           .cand_lastj(cand_lastj[t]),
           .cand_rsv(cand_rsv[t]),
-          .cand_kind(cand_kind[t*2+:2]),
-          .cand_iter(cand_iter[t*4+:4]),
+          .cand_kind(cand_kind[t*D2_KIND_W+:D2_KIND_W]),
+          .cand_iter(cand_iter[t*ITER_W+:ITER_W]),
           .cand_aslot(cand_aslot[t]),
           .choose_gnt(choose_gnt[t]),
           .choose_rsv(choose_rsv),
-          .slot_busy(adm_sch_slot_busy[t*ASLOTS+:2]),
+          .slot_busy(adm_sch_slot_busy[t*ASLOTS+:ASLOTS]),
           .pf_tready(ap_sch_pf_tready),
           .slot_rel(slot_rel[t]),
           .slot_rel_slot(slot_rel_slot[t]),
@@ -696,40 +698,40 @@ module mtr_sched_jobs #(
           .lastj_issued(sch_io_rd_valid && sch_ap_op_meta[OPM_LASTJ_BIT] && (sch_io_rd_tenant == t)),
           .dl_lastj_issued(sch_io_lrd_valid && sch_ap_op_meta[OPM_LASTJ_BIT] && (sch_io_lrd_tenant == t)),
           .lpop(sch_io_lrd_valid && (sch_io_lrd_tenant == t)),
-          .lastj_jid(sch_ap_op_meta[OPM_JID_LSB+:4]),
+          .lastj_jid(sch_ap_op_meta[OPM_JID_LSB+:TAG_JID_W]),
           .pf_fault(pf_fault_ten[t]),
           .dm_valid(dm_valid && (dm_ten == t)),
           .dm_bits(dm_bits),
           .hpost_valid(hpost_valid[t]),
-          .hpost_jid(hpost_jid[t*4+:4]),
-          .hpost_status(hpost_status[t*4+:4]),
+          .hpost_jid(hpost_jid[t*TAG_JID_W+:TAG_JID_W]),
+          .hpost_status(hpost_status[t*ST_CODE_W+:ST_CODE_W]),
           .epost_valid(epost_valid[t]),
-          .epost_jid(epost_jid[t*4+:4]),
-          .epost_status(epost_status[t*4+:4]),
-          .epost_info(epost_info[t*8+:8]),
+          .epost_jid(epost_jid[t*TAG_JID_W+:TAG_JID_W]),
+          .epost_status(epost_status[t*ST_CODE_W+:ST_CODE_W]),
+          .epost_info(epost_info[t*CQ_INFO_W+:CQ_INFO_W]),
           .upost_valid(upost_valid[t]),
-          .upost_jid(upost_jid[t*4+:4]),
-          .upost_status(upost_status[t*4+:4]),
+          .upost_jid(upost_jid[t*TAG_JID_W+:TAG_JID_W]),
+          .upost_status(upost_status[t*ST_CODE_W+:ST_CODE_W]),
           .dpost_valid(dpost_valid[t]),
-          .dpost_jid(dpost_jid[t*4+:4]),
-          .dpost_status(dpost_status[t*4+:4]),
+          .dpost_jid(dpost_jid[t*TAG_JID_W+:TAG_JID_W]),
+          .dpost_status(dpost_status[t*ST_CODE_W+:ST_CODE_W]),
           .lrx_act(sch_io_lrx_act[t]),
-          .lrx_slot(sch_io_lrx_slot[t*8+:8]),
-          .lrx_sym(sch_io_lrx_sym[t*4+:4]),
-          .lrx_nvec(sch_io_lrx_nvec[t*12+:12]),
-          .lrx_jid(sch_io_lrx_jid[t*4+:4]),
+          .lrx_slot(sch_io_lrx_slot[t*SLOT_W+:SLOT_W]),
+          .lrx_sym(sch_io_lrx_sym[t*SYM_W+:SYM_W]),
+          .lrx_nvec(sch_io_lrx_nvec[t*JOB_NVEC_W+:JOB_NVEC_W]),
+          .lrx_jid(sch_io_lrx_jid[t*TAG_JID_W+:TAG_JID_W]),
           .lrx_next_act(sch_io_lrx_next_act[t]),
-          .lrx_next_slot(sch_io_lrx_next_slot[t*8+:8]),
-          .lrx_next_sym(sch_io_lrx_next_sym[t*4+:4]),
-          .lrx_next_nvec(sch_io_lrx_next_nvec[t*12+:12]),
-          .lrx_next_jid(sch_io_lrx_next_jid[t*4+:4]),
+          .lrx_next_slot(sch_io_lrx_next_slot[t*SLOT_W+:SLOT_W]),
+          .lrx_next_sym(sch_io_lrx_next_sym[t*SYM_W+:SYM_W]),
+          .lrx_next_nvec(sch_io_lrx_next_nvec[t*JOB_NVEC_W+:JOB_NVEC_W]),
+          .lrx_next_jid(sch_io_lrx_next_jid[t*TAG_JID_W+:TAG_JID_W]),
           .lrx_done(io_sch_lrx_done[t]),
-          .lrx_status(io_sch_lrx_status[t*4+:4]),
+          .lrx_status(io_sch_lrx_status[t*ST_CODE_W+:ST_CODE_W]),
           .lavail({{(POS_W - LPOS_W) {1'b0}}, io_sch_lavail[t*LPOS_W+:LPOS_W]}),
           .dopen(sch_io_dopen[t]),
-          .dopen_jid(sch_io_dopen_jid[t*4+:4]),
-          .dopen_slot(sch_io_dopen_slot[t*8+:8]),
-          .dopen_sym(sch_io_dopen_sym[t*4+:4]),
+          .dopen_jid(sch_io_dopen_jid[t*TAG_JID_W+:TAG_JID_W]),
+          .dopen_slot(sch_io_dopen_slot[t*SLOT_W+:SLOT_W]),
+          .dopen_sym(sch_io_dopen_sym[t*SYM_W+:SYM_W]),
           .dlq_open_ok(dlq_open_ok),
           .dlq_room(io_sch_dlq_room),
           .dl_commit(dl_commit),
@@ -737,27 +739,27 @@ module mtr_sched_jobs #(
           .lskip_cnt(lskip_cnt[t*POS_W+:POS_W]),
           .lskip_gnt(lskip_gnt[t]),
           .dterm_req(dterm_req[t]),
-          .dterm_jid(dterm_jid[t*4+:4]),
-          .dterm_status(dterm_status[t*4+:4]),
+          .dterm_jid(dterm_jid[t*TAG_JID_W+:TAG_JID_W]),
+          .dterm_status(dterm_status[t*ST_CODE_W+:ST_CODE_W]),
           .dterm_gnt(dterm_gnt[t]),
           .dclosed(io_sch_dclosed_valid && (io_sch_dclosed_tenant == t)),
           .dclosed_jid(io_sch_dclosed_jid),
           .dclosed_status(io_sch_dclosed_status),
           .status_rx(status_rx[t]),
           .status_jobs(status_jobs[t*2+:2]),
-          .deficit(deficit[t*16+:16])
+          .deficit(deficit[t*CYC_W+:CYC_W])
       );
 
-      assign sch_gr_est_layers[t*LAY_W+:LAY_W] = est_layers_full[t*5+:LAY_W];
-      assign sch_csr_status[t*32+:32] = {
-        deficit[t*16+:16],
+      assign sch_gr_est_layers[t*LAY_W+:LAY_W] = est_layers_full[t*D2_LAY_W+:LAY_W];
+      assign sch_csr_status[t*SCH_STATUS_W+:SCH_STATUS_W] = {
+        deficit[t*CYC_W+:CYC_W],
         1'b0,
         gate_q[t],
         status_jobs[t*2+:2],
         status_rx[t],
         sch_gr_est_act[t],
-        cq_alloc_count[t*5+:5],
-        queue_count[t*5+:5]
+        cq_alloc_count[t*CPLQ_CNT_W+:CPLQ_CNT_W],
+        queue_count[t*DESCQ_CNT_W+:DESCQ_CNT_W]
       };
     end
   endgenerate
@@ -805,8 +807,8 @@ module mtr_sched_jobs #(
   assign sch_io_lskip_cnt    = lskip_pick[LPOS_W-1:0];
   assign sch_io_dterm_valid  = (dterm_gnt != {TEN{1'b0}});
   assign sch_io_dterm_tenant = dterm_ten;
-  assign sch_io_dterm_jid    = dterm_jid[dterm_ten*4+:4];
-  assign sch_io_dterm_status = dterm_status[dterm_ten*4+:4];
+  assign sch_io_dterm_jid    = dterm_jid[dterm_ten*TAG_JID_W+:TAG_JID_W];
+  assign sch_io_dterm_status = dterm_status[dterm_ten*ST_CODE_W+:ST_CODE_W];
 
   // EVENTS
   mtr_sched_ev #(
