@@ -185,7 +185,8 @@ module mtr_sched #(
   localparam POS_W = AING_AW + 1;
   localparam ROOM_W = EGR_AW + 1;
   localparam LPOS_W = LING_AW + 1;
-  localparam QE_W = 96;
+  localparam QE_W = D0_TYPE_W + TAG_JID_W + 2 * IDX_W + SLOT_W + SYM_W + 3 * PRB_W + D2_MASK_W +
+      D2_LAY_W + D2_KIND_W + D2_MOD_W + ITER_W + BUN_W + GROUP_W;  // queue entry
 
   // CLOCK, RESET AND STROBES
   input wire clk;
@@ -197,52 +198,52 @@ module mtr_sched #(
   input wire [TEN-1:0] csr_ten_en;
   input wire [TEN-1:0] csr_ten_rst;
   input wire [TEN-1:0] csr_ten_in_rst;
-  input wire [TEN*16-1:0] csr_host_rsv;
-  input wire [TEN*8-1:0] csr_host_fbud;
-  input wire [15:0] csr_host_sym_cycles;
+  input wire [TEN*CYC_W-1:0] csr_host_rsv;
+  input wire [TEN*GROUP_W-1:0] csr_host_fbud;
+  input wire [CYC_W-1:0] csr_host_sym_cycles;
   input wire [TEN*CM_W-1:0] csr_host_cmem_base;
   input wire [TEN*CM_W-1:0] csr_host_cmem_limit;
-  input wire [TEN*9-1:0] csr_cfg_nprb;
-  input wire [TEN*2-1:0] csr_cfg_bundle;
-  input wire [TEN*4-1:0] csr_cfg_kinds;
-  input wire [TEN*16-1:0] csr_cfg_ul_deadline;
-  input wire [TEN*16-1:0] csr_cfg_dl_lead;
-  input wire [TEN*8-1:0] csr_cfg_admm_budget;
+  input wire [TEN*PRB_W-1:0] csr_cfg_nprb;
+  input wire [TEN*BUN_W-1:0] csr_cfg_bundle;
+  input wire [TEN*KIND_SET_W-1:0] csr_cfg_kinds;
+  input wire [TEN*CYC_W-1:0] csr_cfg_ul_deadline;
+  input wire [TEN*CYC_W-1:0] csr_cfg_dl_lead;
+  input wire [TEN*GROUP_W-1:0] csr_cfg_admm_budget;
 
   // APB SIDE
   input wire csr_sch_push_valid;
   input wire [TEN_W-1:0] csr_sch_push_tenant;
-  input wire [95:0] csr_sch_push_desc;
+  input wire [DESC_W-1:0] csr_sch_push_desc;
   output wire sch_csr_push_done;
-  output wire [3:0] sch_csr_push_err;
+  output wire [VE_CODE_W-1:0] sch_csr_push_err;
   input wire [TEN-1:0] csr_sch_cq_pop;
-  output wire [TEN*32-1:0] sch_csr_cq_head;
-  output wire [TEN*5-1:0] sch_csr_cq_count;
+  output wire [TEN*CQ_ENTRY_W-1:0] sch_csr_cq_head;
+  output wire [TEN*CPLQ_CNT_W-1:0] sch_csr_cq_count;
   output wire sch_csr_ev_valid;
   output wire [TEN_W-1:0] sch_csr_ev_tenant;
-  output wire [3:0] sch_csr_ev_src;
-  output wire [3:0] sch_csr_ev_code;
-  output wire [7:0] sch_csr_ev_tag;
-  output wire [15:0] sch_csr_ev_info;
+  output wire [LOG_SRC_W-1:0] sch_csr_ev_src;
+  output wire [LOG_CODE_W-1:0] sch_csr_ev_code;
+  output wire [LOG_TAG_W-1:0] sch_csr_ev_tag;
+  output wire [LOG_INFO_W-1:0] sch_csr_ev_info;
   output wire [TEN-1:0] sch_csr_cnt_admit;
   output wire [TEN-1:0] sch_csr_cnt_done;
   output wire [TEN-1:0] sch_csr_cnt_abort;
-  output wire [TEN*32-1:0] sch_csr_status;
+  output wire [TEN*SCH_STATUS_W-1:0] sch_csr_status;
 
   // EST JOB
   output wire [TEN-1:0] sch_gr_est_act;
-  output wire [TEN*8-1:0] sch_gr_est_slot;
-  output wire [TEN*8-1:0] sch_gr_est_ngroups;
+  output wire [TEN*SLOT_W-1:0] sch_gr_est_slot;
+  output wire [TEN*GROUP_W-1:0] sch_gr_est_ngroups;
   output wire [TEN*LAY_W-1:0] sch_gr_est_layers;
-  output wire [TEN*4-1:0] sch_gr_est_mask;
-  output wire [TEN*2-1:0] sch_gr_est_kind;
+  output wire [TEN*D2_MASK_W-1:0] sch_gr_est_mask;
+  output wire [TEN*D2_KIND_W-1:0] sch_gr_est_kind;
   output wire [TEN-1:0] sch_gr_est_bank;
   output wire [TEN*CMEM_AW-1:0] sch_gr_est_base;
-  output wire [TEN*4-1:0] sch_gr_est_jid;
+  output wire [TEN*TAG_JID_W-1:0] sch_gr_est_jid;
   input wire flt_sch_est_done;
   input wire [TEN_W-1:0] flt_sch_est_tenant;
-  input wire [3:0] flt_sch_est_jid;
-  input wire [7:0] flt_sch_est_nfloor;
+  input wire [TAG_JID_W-1:0] flt_sch_est_jid;
+  input wire [GROUP_W-1:0] flt_sch_est_nfloor;
   input wire flt_sch_est_fault;
 
   // BANKS
@@ -251,7 +252,7 @@ module mtr_sched #(
   output wire [SLOT_W-1:0] sch_cm_claim_slot;
   output wire [1:0] sch_cm_claim_kind;
   output wire [LAY_W-1:0] sch_cm_claim_layers;
-  output wire [3:0] sch_cm_claim_mask;
+  output wire [D2_MASK_W-1:0] sch_cm_claim_mask;
   output wire [1:0] sch_cm_claim_bundle;
   output wire [PRB_W-1:0] sch_cm_claim_prb0;
   output wire [PRB_W-1:0] sch_cm_claim_nprb;
@@ -272,7 +273,7 @@ module mtr_sched #(
   input wire [CMEM_AW-1:0] cm_sch_bind_base;
   input wire [1:0] cm_sch_bind_kind;
   input wire [LAY_W-1:0] cm_sch_bind_layers;
-  input wire [3:0] cm_sch_bind_mask;
+  input wire [D2_MASK_W-1:0] cm_sch_bind_mask;
   input wire [1:0] cm_sch_bind_bundle;
   input wire [PRB_W-1:0] cm_sch_bind_prb0;
   input wire [PRB_W-1:0] cm_sch_bind_nprb;
@@ -282,17 +283,17 @@ module mtr_sched #(
 
   // INGRESS AND EGRESS
   output wire [TEN-1:0] sch_io_rx_act;
-  output wire [TEN*8-1:0] sch_io_rx_slot;
-  output wire [TEN*4-1:0] sch_io_rx_sym;
-  output wire [TEN*12-1:0] sch_io_rx_nvec;
-  output wire [TEN*4-1:0] sch_io_rx_jid;
+  output wire [TEN*SLOT_W-1:0] sch_io_rx_slot;
+  output wire [TEN*SYM_W-1:0] sch_io_rx_sym;
+  output wire [TEN*JOB_NVEC_W-1:0] sch_io_rx_nvec;
+  output wire [TEN*TAG_JID_W-1:0] sch_io_rx_jid;
   output wire [TEN-1:0] sch_io_rx_next_act;
-  output wire [TEN*8-1:0] sch_io_rx_next_slot;
-  output wire [TEN*4-1:0] sch_io_rx_next_sym;
-  output wire [TEN*12-1:0] sch_io_rx_next_nvec;
-  output wire [TEN*4-1:0] sch_io_rx_next_jid;
+  output wire [TEN*SLOT_W-1:0] sch_io_rx_next_slot;
+  output wire [TEN*SYM_W-1:0] sch_io_rx_next_sym;
+  output wire [TEN*JOB_NVEC_W-1:0] sch_io_rx_next_nvec;
+  output wire [TEN*TAG_JID_W-1:0] sch_io_rx_next_jid;
   input wire [TEN-1:0] io_sch_rx_done;
-  input wire [TEN*4-1:0] io_sch_rx_status;
+  input wire [TEN*ST_CODE_W-1:0] io_sch_rx_status;
   input wire [TEN*POS_W-1:0] io_sch_avail;
   output wire sch_io_rd_valid;
   output wire [TEN_W-1:0] sch_io_rd_tenant;
@@ -301,19 +302,19 @@ module mtr_sched #(
   output wire [POS_W-1:0] sch_io_skip_cnt;
   input wire [TEN*ROOM_W-1:0] io_sch_egr_room;
   output wire [TEN-1:0] sch_io_open;
-  output wire [TEN*4-1:0] sch_io_open_jid;
+  output wire [TEN*TAG_JID_W-1:0] sch_io_open_jid;
   input wire dm_io_valid;
   /* verilator lint_off UNUSEDSIGNAL */  // only tenant, modulation and layers are needed
   input wire [OPM_W-1:0] dm_io_meta;
   /* verilator lint_on UNUSEDSIGNAL */
   output wire sch_io_term_valid;
   output wire [TEN_W-1:0] sch_io_term_tenant;
-  output wire [3:0] sch_io_term_jid;
-  output wire [3:0] sch_io_term_status;
+  output wire [TAG_JID_W-1:0] sch_io_term_jid;
+  output wire [ST_CODE_W-1:0] sch_io_term_status;
   input wire io_sch_closed_valid;
   input wire [TEN_W-1:0] io_sch_closed_tenant;
-  input wire [3:0] io_sch_closed_jid;
-  input wire [3:0] io_sch_closed_status;
+  input wire [TAG_JID_W-1:0] io_sch_closed_jid;
+  input wire [ST_CODE_W-1:0] io_sch_closed_status;
 
   // ARRAY
   output wire sch_ap_pf_valid;
@@ -341,17 +342,17 @@ module mtr_sched #(
 
   // DOWNLINK
   output wire [TEN-1:0] sch_io_lrx_act;
-  output wire [TEN*8-1:0] sch_io_lrx_slot;
-  output wire [TEN*4-1:0] sch_io_lrx_sym;
-  output wire [TEN*12-1:0] sch_io_lrx_nvec;
-  output wire [TEN*4-1:0] sch_io_lrx_jid;
+  output wire [TEN*SLOT_W-1:0] sch_io_lrx_slot;
+  output wire [TEN*SYM_W-1:0] sch_io_lrx_sym;
+  output wire [TEN*JOB_NVEC_W-1:0] sch_io_lrx_nvec;
+  output wire [TEN*TAG_JID_W-1:0] sch_io_lrx_jid;
   output wire [TEN-1:0] sch_io_lrx_next_act;
-  output wire [TEN*8-1:0] sch_io_lrx_next_slot;
-  output wire [TEN*4-1:0] sch_io_lrx_next_sym;
-  output wire [TEN*12-1:0] sch_io_lrx_next_nvec;
-  output wire [TEN*4-1:0] sch_io_lrx_next_jid;
+  output wire [TEN*SLOT_W-1:0] sch_io_lrx_next_slot;
+  output wire [TEN*SYM_W-1:0] sch_io_lrx_next_sym;
+  output wire [TEN*JOB_NVEC_W-1:0] sch_io_lrx_next_nvec;
+  output wire [TEN*TAG_JID_W-1:0] sch_io_lrx_next_jid;
   input wire [TEN-1:0] io_sch_lrx_done;
-  input wire [TEN*4-1:0] io_sch_lrx_status;
+  input wire [TEN*ST_CODE_W-1:0] io_sch_lrx_status;
   input wire [TEN*LPOS_W-1:0] io_sch_lavail;
   output wire sch_io_lrd_valid;
   output wire [TEN_W-1:0] sch_io_lrd_tenant;
@@ -359,17 +360,17 @@ module mtr_sched #(
   output wire [TEN_W-1:0] sch_io_lskip_tenant;
   output wire [LPOS_W-1:0] sch_io_lskip_cnt;
   output wire [TEN-1:0] sch_io_dopen;
-  output wire [TEN*4-1:0] sch_io_dopen_jid;
-  output wire [TEN*8-1:0] sch_io_dopen_slot;
-  output wire [TEN*4-1:0] sch_io_dopen_sym;
+  output wire [TEN*TAG_JID_W-1:0] sch_io_dopen_jid;
+  output wire [TEN*SLOT_W-1:0] sch_io_dopen_slot;
+  output wire [TEN*SYM_W-1:0] sch_io_dopen_sym;
   output wire sch_io_dterm_valid;
   output wire [TEN_W-1:0] sch_io_dterm_tenant;
-  output wire [3:0] sch_io_dterm_jid;
-  output wire [3:0] sch_io_dterm_status;
+  output wire [TAG_JID_W-1:0] sch_io_dterm_jid;
+  output wire [ST_CODE_W-1:0] sch_io_dterm_status;
   input wire io_sch_dclosed_valid;
   input wire [TEN_W-1:0] io_sch_dclosed_tenant;
-  input wire [3:0] io_sch_dclosed_jid;
-  input wire [3:0] io_sch_dclosed_status;
+  input wire [TAG_JID_W-1:0] io_sch_dclosed_jid;
+  input wire [ST_CODE_W-1:0] io_sch_dclosed_status;
   input wire [DLQ_AW:0] io_sch_dlq_room;
 
   // SHARED REQUEST BUSES
@@ -387,22 +388,22 @@ module mtr_sched #(
   wire [TEN*POS_W-1:0] skip_cnt;
   wire [TEN-1:0] skip_gnt;
   wire [TEN-1:0] term_req;
-  wire [TEN*4-1:0] term_jid;
-  wire [TEN*4-1:0] term_status;
+  wire [TEN*TAG_JID_W-1:0] term_jid;
+  wire [TEN*ST_CODE_W-1:0] term_status;
   wire [TEN-1:0] term_gnt;
   wire [TEN-1:0] cand_rdy;
-  wire [TEN*4-1:0] cand_jid;
-  wire [TEN*2-1:0] cand_mod;
-  wire [TEN*5-1:0] cand_lay;
-  wire [TEN*3-1:0] cand_n;
+  wire [TEN*TAG_JID_W-1:0] cand_jid;
+  wire [TEN*D2_MOD_W-1:0] cand_mod;
+  wire [TEN*D2_LAY_W-1:0] cand_lay;
+  wire [TEN*BATCH_PRB_W-1:0] cand_n;
   wire [TEN*CMEM_AW-1:0] cand_addr;
   wire [TEN-1:0] cand_lastj;
   wire [TEN-1:0] cand_rsv;
-  wire [TEN*2-1:0] cand_kind;
-  wire [TEN*4-1:0] cand_iter;
+  wire [TEN*D2_KIND_W-1:0] cand_kind;
+  wire [TEN*ITER_W-1:0] cand_iter;
   wire [TEN-1:0] cand_aslot;
   wire [TEN-1:0] cand_dl;
-  wire [7:0] dl_commit;
+  wire [DL_COMMIT_W-1:0] dl_commit;
   wire [TEN-1:0] choose_gnt;
   wire choose_rsv;
   wire [TEN-1:0] slot_rel;
@@ -410,9 +411,9 @@ module mtr_sched #(
   wire [TEN-1:0] auto_admm;
   wire [TEN-1:0] pf_fault_ten;
   /* verilator lint_off UNUSEDSIGNAL */  // observed by the bound checker
-  wire [TEN*5-1:0] queue_count;
-  wire [TEN*5-1:0] cq_alloc_count;
-  wire [TEN*5-1:0] cq_pending;
+  wire [TEN*DESCQ_CNT_W-1:0] queue_count;
+  wire [TEN*CPLQ_CNT_W-1:0] cq_alloc_count;
+  wire [TEN*CPLQ_CNT_W-1:0] cq_pending;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TEN-1:0] gate = csr_ten_rst | csr_ten_in_rst;
   wire [QE_W*TEN-1:0] head_data;
@@ -651,9 +652,10 @@ module mtr_sched #(
 
   // SHARED REQUESTS AND EVENTS
   mtr_sched_req #(
-      .ANT(ANT),
-      .LAY(LAY),
-      .TEN(TEN)
+      .ANT (ANT),
+      .LAY (LAY),
+      .TEN (TEN),
+      .QE_W(QE_W)
   ) u_req (
       .clk                 (clk),
       .rst_n               (rst_n),

@@ -1,9 +1,10 @@
 // Shared request buses: activation grant with its bank claim or bind, bank notes, releases, skips and terms.
 
 module mtr_sched_req #(
-    parameter ANT = 64,
-    parameter LAY = 16,
-    parameter TEN = 4
+    parameter ANT  = 64,
+    parameter LAY  = 16,
+    parameter TEN  = 4,
+    parameter QE_W = 96   // queue entry
 ) (
     clk,
     rst_n,
@@ -62,7 +63,6 @@ module mtr_sched_req #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam POS_W = AING_AW + 1;
-  localparam QE_W = 96;
 
   // Field positions of the queue entry, low bits first.
   localparam QF_BUNDLE = GROUP_W;
