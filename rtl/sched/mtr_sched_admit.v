@@ -50,7 +50,8 @@ module mtr_sched_admit #(
   `include "mtr_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam JOB_W = 2 * IDX_W + 66;
+  localparam JOB_W = 2 * IDX_W + SLOT_W + SYM_W + 3 * PRB_W + D2_MASK_W + D2_LAY_W + D2_KIND_W +
+      D2_MOD_W + ITER_W + BUN_W + GROUP_W;
 
   input wire clk;
   input wire rst_n;
@@ -58,73 +59,85 @@ module mtr_sched_admit #(
   // PUSH
   input wire push_valid;
   input wire [TEN_W-1:0] push_tenant;
-  input wire [95:0] push_desc;
+  input wire [DESC_W-1:0] push_desc;
   output reg push_done;
-  output reg [3:0] push_err;
+  output reg [VE_CODE_W-1:0] push_err;
 
   // CONFIGURATION
   input wire [TEN-1:0] csr_ten_en;
   input wire [TEN-1:0] csr_ten_rst;
   input wire [TEN-1:0] csr_ten_in_rst;
-  input wire [TEN*16-1:0] csr_host_rsv;
-  input wire [TEN*8-1:0] csr_host_fbud;
+  input wire [TEN*CYC_W-1:0] csr_host_rsv;
+  input wire [TEN*GROUP_W-1:0] csr_host_fbud;
   input wire [TEN*(CMEM_AW+1)-1:0] csr_host_cmem_base;
   input wire [TEN*(CMEM_AW+1)-1:0] csr_host_cmem_limit;
-  input wire [TEN*9-1:0] csr_cfg_nprb;
-  input wire [TEN*2-1:0] csr_cfg_bundle;
-  input wire [TEN*4-1:0] csr_cfg_kinds;
-  input wire [TEN*8-1:0] csr_cfg_admm_budget;
-  input wire [TEN*16-1:0] csr_cfg_dl_lead;
-  input wire [15:0] csr_host_sym_cycles;
+  input wire [TEN*PRB_W-1:0] csr_cfg_nprb;
+  input wire [TEN*BUN_W-1:0] csr_cfg_bundle;
+  input wire [TEN*KIND_SET_W-1:0] csr_cfg_kinds;
+  input wire [TEN*GROUP_W-1:0] csr_cfg_admm_budget;
+  input wire [TEN*CYC_W-1:0] csr_cfg_dl_lead;
+  input wire [CYC_W-1:0] csr_host_sym_cycles;
 
   // TIME
   input wire sym_stb;
-  input wire [7:0] time_slot;
-  input wire [3:0] time_sym;
+  input wire [SLOT_W-1:0] time_slot;
+  input wire [SYM_W-1:0] time_sym;
   input wire [IDX_W-1:0] time_idx;
 
   // QUEUE STATE
-  input wire [TEN*5-1:0] queue_count;
-  input wire [TEN*5-1:0] cq_count;
+  input wire [TEN*DESCQ_CNT_W-1:0] queue_count;
+  input wire [TEN*CPLQ_CNT_W-1:0] cq_count;
 
   // ADMITTED DESCRIPTOR
   output reg commit_valid;
   output reg [TEN_W-1:0] commit_tenant;
   output reg [1:0] commit_type;
-  output reg [7:0] commit_tag;
+  output reg [D0_TAG_W-1:0] commit_tag;
   output reg [JOB_W-1:0] commit_job;  // queue entry fields below the type and job id
 
   // REFUSAL EVENT
   output reg ev_valid;
   output reg [TEN_W-1:0] ev_tenant;
-  output reg [3:0] ev_code;
-  output reg [7:0] ev_tag;
-  output reg [15:0] ev_info;
+  output reg [LOG_CODE_W-1:0] ev_code;
+  output reg [LOG_TAG_W-1:0] ev_tag;
+  output reg [LOG_INFO_W-1:0] ev_info;
 
   // COST CONSTANTS
   localparam SLOT_WORDS = (3 * LAY + 7) / 8;
   localparam P_MMSE = REC_WORDS + 1;
   localparam P_ADMM = P_MMSE + SLOT_WORDS;
   localparam COST_W = 20;
-  localparam FULL_MMSE_INT = (P_MMSE > 48) ? P_MMSE : 48;
-  localparam FULL_ADMM_INT = (P_ADMM > 48) ? P_ADMM : 48;
+  localparam FULL_MMSE_INT = (P_MMSE > BATCH_MAX) ? P_MMSE : BATCH_MAX;
+  localparam FULL_ADMM_INT = (P_ADMM > BATCH_MAX) ? P_ADMM : BATCH_MAX;
   localparam [COST_W-1:0] FULL_MMSE = FULL_MMSE_INT[COST_W-1:0];
   localparam [COST_W-1:0] FULL_ADMM = FULL_ADMM_INT[COST_W-1:0];
   localparam [COST_W-1:0] DELTA_P = SLOT_WORDS[COST_W-1:0];
   localparam [COST_W-1:0] P_MMSE_C = P_MMSE[COST_W-1:0];
   localparam [COST_W-1:0] P_ADMM_C = P_ADMM[COST_W-1:0];
-  localparam [4:0] LAY_MAX = LAY[4:0];
-  localparam [8:0] GROUP_ANT = ANT[10:2];
+  localparam [D2_LAY_W-1:0] LAY_MAX = LAY[D2_LAY_W-1:0];
+  localparam GANT_W = 9;  // antennas of the groups in a mask
+  localparam [GANT_W-1:0] GROUP_ANT = LANE_ANT[GANT_W-1:0];
   localparam CHG_IDX_W = 6;
   localparam CHG_TAG_W = IDX_W - CHG_IDX_W;
-  localparam CHG_DEPTH = TEN * 64;
+  localparam CHG_DEPTH = TEN * (1 << CHG_IDX_W);
   localparam CHG_AW = $clog2(CHG_DEPTH);
-  localparam CHG_W = CHG_TAG_W + 16;
+  localparam CHG_W = CHG_TAG_W + CYC_W;
+  localparam NGROUP_W = PRB_W;  // groups of a job, numbered like PRBs
+  localparam BATCH_SHIFT = $clog2(BATCH_PRB);
+  localparam OFFSET_W = 6;  // symbols to the start of the target slot
+  localparam [OFFSET_W-1:0] ONE_SLOT = SYMS_PER_SLOT;
+  localparam [OFFSET_W-1:0] TWO_SLOTS = 2 * SYMS_PER_SLOT;
+  localparam [SYM_W-1:0] SYM_LAST = SYMS_PER_SLOT - 1;
+  localparam [ITER_W-1:0] ITER_LAST = ITER_MAX;
+  localparam BPG_W = 3;  // batches of a full group, 1, 2 or 4
+  localparam TILE_W = 7;  // tile cycles of one batch
+  localparam FB_SLOTS = 4;  // target slots with a filter budget count
+  localparam FB_SLOT_W = 2;
   localparam CM_W = CMEM_AW + 1;
 
   // Cost of a portion of m PRBs (m at most 16) with the given prefetch time.
   function [COST_W-1:0] portion_cost;
-    input [4:0] m;
+    input [BUNDLE_PRB_W-1:0] m;
     input admm;
     reg [COST_W-1:0] full;
     reg [COST_W-1:0] rest;
@@ -132,22 +145,23 @@ module mtr_sched_admit #(
     begin
       full     = admm ? FULL_ADMM : FULL_MMSE;
       prefetch = admm ? P_ADMM_C : P_MMSE_C;
-      rest     = {{(COST_W - 2) {1'b0}}, m[1:0]} * 20'd12;
+      rest     = {{(COST_W - BATCH_SHIFT) {1'b0}}, m[BATCH_SHIFT-1:0]} * SC_PER_PRB[COST_W-1:0];
       if (rest < prefetch) rest = prefetch;
-      if (m[1:0] == 2'd0) rest = {COST_W{1'b0}};
-      portion_cost = full * {{(COST_W - 3) {1'b0}}, m[4:2]} + rest;
+      if (m[BATCH_SHIFT-1:0] == {BATCH_SHIFT{1'b0}}) rest = {COST_W{1'b0}};
+      portion_cost = full * {{(COST_W - BUNDLE_PRB_W + BATCH_SHIFT) {1'b0}}, m[BUNDLE_PRB_W-1:BATCH_SHIFT]} + rest;
     end
   endfunction
 
-  function [4:0] portion_batches;
-    input [4:0] m;
+  function [BUNDLE_PRB_W-1:0] portion_batches;
+    input [BUNDLE_PRB_W-1:0] m;
     begin
-      portion_batches = {2'd0, m[4:2]} + {4'd0, (m[1:0] != 2'd0)};
+      portion_batches = {{BATCH_SHIFT{1'b0}}, m[BUNDLE_PRB_W-1:BATCH_SHIFT]} +
+          {{(BUNDLE_PRB_W - 1) {1'b0}}, (m[BATCH_SHIFT-1:0] != {BATCH_SHIFT{1'b0}})};
     end
   endfunction
 
-  function [3:0] popcount4;
-    input [3:0] v;
+  function [D2_MASK_W-1:0] popcount4;
+    input [D2_MASK_W-1:0] v;
     begin
       popcount4 = {3'd0, v[0]} + {3'd0, v[1]} + {3'd0, v[2]} + {3'd0, v[3]};
     end
@@ -157,33 +171,33 @@ module mtr_sched_admit #(
   reg s1_valid;
   reg [TEN_W-1:0] s1_ten;
   /* verilator lint_off UNUSEDSIGNAL */  // unused descriptor bits are ignored
-  reg [95:0] s1_desc;
+  reg [DESC_W-1:0] s1_desc;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [7:0] s1_cur_slot;
-  reg [3:0] s1_cur_sym;
+  reg [SLOT_W-1:0] s1_cur_slot;
+  reg [SYM_W-1:0] s1_cur_sym;
   reg [IDX_W-1:0] s1_cur_idx;
   reg dis_sticky;
 
   wire [1:0] d_type = s1_desc[D0_TYPE_LSB+:D0_TYPE_W];
-  wire [7:0] d_tag = s1_desc[D0_TAG_LSB+:D0_TAG_W];
-  wire [7:0] d_slot = s1_desc[D0_SLOT_LSB+:D0_SLOT_W];
-  wire [3:0] d_sym = s1_desc[D0_SYM_LSB+:D0_SYM_W];
-  wire [8:0] d_prb0 = s1_desc[32+D1_PRB0_LSB+:D1_PRB0_W];
-  wire [8:0] d_nprb = s1_desc[32+D1_NPRB_LSB+:D1_NPRB_W];
-  wire [3:0] d_mask = s1_desc[64+D2_MASK_LSB+:D2_MASK_W];
-  wire [4:0] d_layers = s1_desc[64+D2_LAY_LSB+:D2_LAY_W];
-  wire [1:0] d_kind = s1_desc[64+D2_KIND_LSB+:D2_KIND_W];
-  wire [1:0] d_mod = s1_desc[64+D2_MOD_LSB+:D2_MOD_W];
-  wire [3:0] d_iter = s1_desc[64+D2_ITER_LSB+:D2_ITER_W];
+  wire [D0_TAG_W-1:0] d_tag = s1_desc[D0_TAG_LSB+:D0_TAG_W];
+  wire [SLOT_W-1:0] d_slot = s1_desc[D0_SLOT_LSB+:D0_SLOT_W];
+  wire [SYM_W-1:0] d_sym = s1_desc[D0_SYM_LSB+:D0_SYM_W];
+  wire [PRB_W-1:0] d_prb0 = s1_desc[DESC_WORD_W+D1_PRB0_LSB+:D1_PRB0_W];
+  wire [PRB_W-1:0] d_nprb = s1_desc[DESC_WORD_W+D1_NPRB_LSB+:D1_NPRB_W];
+  wire [D2_MASK_W-1:0] d_mask = s1_desc[2*DESC_WORD_W+D2_MASK_LSB+:D2_MASK_W];
+  wire [D2_LAY_W-1:0] d_layers = s1_desc[2*DESC_WORD_W+D2_LAY_LSB+:D2_LAY_W];
+  wire [1:0] d_kind = s1_desc[2*DESC_WORD_W+D2_KIND_LSB+:D2_KIND_W];
+  wire [1:0] d_mod = s1_desc[2*DESC_WORD_W+D2_MOD_LSB+:D2_MOD_W];
+  wire [ITER_W-1:0] d_iter = s1_desc[2*DESC_WORD_W+D2_ITER_LSB+:D2_ITER_W];
 
-  wire [8:0] t_nprb = csr_cfg_nprb[s1_ten*9+:9];
-  wire [1:0] t_bundle = csr_cfg_bundle[s1_ten*2+:2];
-  wire [3:0] t_kinds = csr_cfg_kinds[s1_ten*4+:4];
+  wire [PRB_W-1:0] t_nprb = csr_cfg_nprb[s1_ten*PRB_W+:PRB_W];
+  wire [1:0] t_bundle = csr_cfg_bundle[s1_ten*BUN_W+:BUN_W];
+  wire [KIND_SET_W-1:0] t_kinds = csr_cfg_kinds[s1_ten*KIND_SET_W+:KIND_SET_W];
 
-  wire [9:0] prb_end = {1'b0, d_prb0} + {1'b0, d_nprb};
-  wire [8:0] prb_last = d_prb0 + d_nprb - 1'b1;
-  wire [8:0] layer_room = {5'd0, popcount4(d_mask)} * GROUP_ANT;
-  wire [7:0] slot_dist = d_slot - s1_cur_slot;
+  wire [PRB_W + 1-1:0] prb_end = {1'b0, d_prb0} + {1'b0, d_nprb};
+  wire [PRB_W-1:0] prb_last = d_prb0 + d_nprb - 1'b1;
+  wire [GANT_W-1:0] layer_room = {{(GANT_W - D2_MASK_W) {1'b0}}, popcount4(d_mask)} * GROUP_ANT;
+  wire [SLOT_W-1:0] slot_dist = d_slot - s1_cur_slot;
   wire is_est = (d_type == JOB_EST);
   wire is_ul = (d_type == JOB_UL);
   wire is_dl = (d_type == JOB_DL);
@@ -191,26 +205,26 @@ module mtr_sched_admit #(
 
   wire ve_type = (d_type == 2'd3);
   wire ve_prb = (d_nprb == 9'd0) || (prb_end > {1'b0, t_nprb});
-  wire ve_layers = (d_layers == 5'd0) || (d_layers > LAY_MAX) || (d_mask == 4'd0) ||
-      ({4'd0, d_layers} > layer_room);
+  wire ve_layers = (d_layers == {D2_LAY_W{1'b0}}) || (d_layers > LAY_MAX) || (d_mask == {D2_MASK_W{1'b0}}) ||
+      ({{(GANT_W - D2_LAY_W) {1'b0}}, d_layers} > layer_room);
   wire ve_mode = !t_kinds[d_kind] || (is_ul && (d_kind == KIND_ZF)) ||
       (is_dl && (d_kind != KIND_ZF));
-  wire ve_iter = is_ul && admm_kind && ((d_iter == 4'd0) || (d_iter > 4'd8));
+  wire ve_iter = is_ul && admm_kind && ((d_iter == {ITER_W{1'b0}}) || (d_iter > ITER_LAST));
   reg ve_window;
-  reg [5:0] slot_offset;
+  reg [OFFSET_W-1:0] slot_offset;
 
   always @* begin
-    slot_offset = (slot_dist == 8'd1) ? 6'd14 : (slot_dist == 8'd2) ? 6'd28 : 6'd0;
+    slot_offset = (slot_dist == 8'd1) ? ONE_SLOT : (slot_dist == 8'd2) ? TWO_SLOTS : {OFFSET_W{1'b0}};
     if (is_est) begin
       ve_window = (slot_dist != 8'd1) && (slot_dist != 8'd2);
     end else begin
-      ve_window = (slot_dist > 8'd2) || (d_sym > 4'd13) ||
+      ve_window = (slot_dist > 8'd2) || (d_sym > SYM_LAST) ||
           ((slot_dist == 8'd0) && (d_sym < s1_cur_sym)) ||
           ((slot_dist == 8'd0) && is_dl && (d_sym == s1_cur_sym));
     end
   end
 
-  reg [3:0] s1_code;
+  reg [VE_CODE_W-1:0] s1_code;
   always @* begin
     if (dis_sticky) s1_code = VE_DISABLED;
     else if (ve_type) s1_code = VE_TYPE;
@@ -223,47 +237,48 @@ module mtr_sched_admit #(
   end
 
   // A lead of a whole symbol or more moves a DL job's run into the interval two before its symbol.
-  wire lead_whole = (csr_cfg_dl_lead[s1_ten*16+:16] >= csr_host_sym_cycles);
+  wire lead_whole = (csr_cfg_dl_lead[s1_ten*CYC_W+:CYC_W] >= csr_host_sym_cycles);
 
-  wire [IDX_W-1:0] slot_start = s1_cur_idx + {{(IDX_W - 6) {1'b0}}, slot_offset} -
-      {{(IDX_W - 4) {1'b0}}, s1_cur_sym};
+  wire [IDX_W-1:0] slot_start = s1_cur_idx + {{(IDX_W - OFFSET_W) {1'b0}}, slot_offset} -
+      {{(IDX_W - SYM_W) {1'b0}}, s1_cur_sym};
 
   // STAGE 2, TARGET INDEX AND GROUPS
   reg s2_valid;
   reg [TEN_W-1:0] s2_ten;
-  reg [3:0] s2_code;
+  reg [VE_CODE_W-1:0] s2_code;
   reg [1:0] s2_type;
-  reg [7:0] s2_tag;
-  reg [7:0] s2_slot;
-  reg [3:0] s2_sym;
-  reg [8:0] s2_prb0;
-  reg [8:0] s2_nprb;
-  reg [8:0] s2_p1;
-  reg [3:0] s2_mask;
-  reg [4:0] s2_layers;
+  reg [D0_TAG_W-1:0] s2_tag;
+  reg [SLOT_W-1:0] s2_slot;
+  reg [SYM_W-1:0] s2_sym;
+  reg [PRB_W-1:0] s2_prb0;
+  reg [PRB_W-1:0] s2_nprb;
+  reg [PRB_W-1:0] s2_p1;
+  reg [D2_MASK_W-1:0] s2_mask;
+  reg [D2_LAY_W-1:0] s2_layers;
   reg [1:0] s2_kind;
   reg [1:0] s2_mod;
-  reg [3:0] s2_iter;
+  reg [ITER_W-1:0] s2_iter;
   reg [1:0] s2_bundle;
   reg [IDX_W-1:0] s2_slot_start;
   reg s2_lead_whole;
 
   wire [IDX_W-1:0] s2_tsym = s2_slot_start + ((s2_type == JOB_EST) ? {IDX_W{1'b0}} :
-      {{(IDX_W - 4) {1'b0}}, s2_sym});
+      {{(IDX_W - SYM_W) {1'b0}}, s2_sym});
   wire [IDX_W-1:0] s2_bidx = s2_slot_start - 1'b1;
   wire [IDX_W-1:0] s2_dl_back = s2_lead_whole ? {{(IDX_W - 2) {1'b0}}, 2'd2} : {{(IDX_W - 1) {1'b0}}, 1'b1};
   wire [IDX_W-1:0] s2_charge_idx = (s2_type == JOB_DL) ? s2_tsym - s2_dl_back : s2_tsym;
-  wire [2:0] s2_shift = {1'b0, s2_bundle} + 3'd1;
-  wire [4:0] s2_bmask = (5'd2 << s2_bundle) - 1'b1;
-  wire [8:0] s2_g0 = s2_prb0 >> s2_shift;
-  wire [8:0] s2_g1 = s2_p1 >> s2_shift;
-  wire [8:0] s2_groups = s2_g1 - s2_g0 + 1'b1;
+  wire [BUN_W + 1-1:0] s2_shift = {1'b0, s2_bundle} + 1'b1;
+  wire [BUNDLE_PRB_W-1:0] s2_bmask = ({{(BUNDLE_PRB_W - 2) {1'b0}}, 2'd2} << s2_bundle) - 1'b1;
+  wire [NGROUP_W-1:0] s2_g0 = s2_prb0 >> s2_shift;
+  wire [NGROUP_W-1:0] s2_g1 = s2_p1 >> s2_shift;
+  wire [NGROUP_W-1:0] s2_groups = s2_g1 - s2_g0 + 1'b1;
   wire s2_single = (s2_g0 == s2_g1);
-  wire [4:0] s2_m_first = s2_single ? s2_nprb[4:0] : s2_bmask - (s2_prb0[4:0] & s2_bmask) + 1'b1;
-  wire [4:0] s2_m_last = s2_single ? 5'd0 : (s2_p1[4:0] & s2_bmask) + 1'b1;
-  wire [8:0] s2_mid = s2_single ? 9'd0 : s2_groups - 9'd2;
-  wire [7:0] s2_budget = csr_cfg_admm_budget[s2_ten*8+:8];
-  wire [8:0] s2_auto_groups = (s2_groups < {1'b0, s2_budget}) ? s2_groups : {1'b0, s2_budget};
+  wire [BUNDLE_PRB_W-1:0] s2_m_first = s2_single ? s2_nprb[BUNDLE_PRB_W-1:0] :
+      s2_bmask - (s2_prb0[BUNDLE_PRB_W-1:0] & s2_bmask) + 1'b1;
+  wire [BUNDLE_PRB_W-1:0] s2_m_last = s2_single ? {BUNDLE_PRB_W{1'b0}} : (s2_p1[BUNDLE_PRB_W-1:0] & s2_bmask) + 1'b1;
+  wire [NGROUP_W-1:0] s2_mid = s2_single ? {NGROUP_W{1'b0}} : s2_groups - {{(NGROUP_W - 2) {1'b0}}, 2'd2};
+  wire [GROUP_W-1:0] s2_budget = csr_cfg_admm_budget[s2_ten*GROUP_W+:GROUP_W];
+  wire [NGROUP_W-1:0] s2_auto_groups = (s2_groups < {1'b0, s2_budget}) ? s2_groups : {1'b0, s2_budget};
 
   // CHARGE TABLES
   reg [CHG_DEPTH-1:0] chg_valid;
@@ -286,130 +301,132 @@ module mtr_sched_admit #(
       .rdata(chg_rdata)
   );
 
-  reg [TEN*4-1:0] fb_valid;
-  reg [7:0] fb_tag[0:TEN*4-1];
-  reg [8:0] fb_count[0:TEN*4-1];
+  reg [TEN*FB_SLOTS-1:0] fb_valid;
+  reg [SLOT_W-1:0] fb_tag[0:TEN*FB_SLOTS-1];
+  reg [NGROUP_W-1:0] fb_count[0:TEN*FB_SLOTS-1];
 
   // STAGE 3, PORTION COSTS
   reg s3_valid;
   reg [TEN_W-1:0] s3_ten;
-  reg [3:0] s3_code;
+  reg [VE_CODE_W-1:0] s3_code;
   reg [1:0] s3_type;
-  reg [7:0] s3_tag;
-  reg [7:0] s3_slot;
-  reg [3:0] s3_sym;
-  reg [8:0] s3_prb0;
-  reg [8:0] s3_nprb;
-  reg [8:0] s3_p1;
-  reg [3:0] s3_mask;
-  reg [4:0] s3_layers;
+  reg [D0_TAG_W-1:0] s3_tag;
+  reg [SLOT_W-1:0] s3_slot;
+  reg [SYM_W-1:0] s3_sym;
+  reg [PRB_W-1:0] s3_prb0;
+  reg [PRB_W-1:0] s3_nprb;
+  reg [PRB_W-1:0] s3_p1;
+  reg [D2_MASK_W-1:0] s3_mask;
+  reg [D2_LAY_W-1:0] s3_layers;
   reg [1:0] s3_kind;
   reg [1:0] s3_mod;
-  reg [3:0] s3_iter;
+  reg [ITER_W-1:0] s3_iter;
   reg [1:0] s3_bundle;
   reg [IDX_W-1:0] s3_tsym;
   reg [IDX_W-1:0] s3_bidx;
   reg [IDX_W-1:0] s3_charge_idx;
-  reg [8:0] s3_groups;
-  reg [4:0] s3_m_first;
-  reg [4:0] s3_m_last;
-  reg [8:0] s3_mid;
-  reg [8:0] s3_auto_groups;
-  reg [8:0] s3_fb_used;
+  reg [NGROUP_W-1:0] s3_groups;
+  reg [BUNDLE_PRB_W-1:0] s3_m_first;
+  reg [BUNDLE_PRB_W-1:0] s3_m_last;
+  reg [NGROUP_W-1:0] s3_mid;
+  reg [NGROUP_W-1:0] s3_auto_groups;
+  reg [NGROUP_W-1:0] s3_fb_used;
 
   wire s3_admm = (s3_kind == KIND_ADMM);
-  wire [4:0] s3_bundle_prb = 5'd2 << s3_bundle;
-  wire [2:0] s3_bpg = (s3_bundle == BUN_16) ? 3'd4 : (s3_bundle == BUN_8) ? 3'd2 : 3'd1;
+  wire [BUNDLE_PRB_W-1:0] s3_bundle_prb = {{(BUNDLE_PRB_W - 2) {1'b0}}, 2'd2} << s3_bundle;
+  wire [BPG_W-1:0] s3_bpg = (s3_bundle == BUN_16) ? 3'd4 : (s3_bundle == BUN_8) ? 3'd2 : 3'd1;
   wire [COST_W-1:0] s3_full_cost = portion_cost(s3_bundle_prb, s3_admm);
   wire [CHG_W-1:0] s3_chg = chg_rdata;
-  wire [         15:0] s3_charge = (chg_valid[{s3_ten, s3_charge_idx[CHG_IDX_W-1:0]}] &&
-      (s3_chg[CHG_W-1-:CHG_TAG_W] == s3_charge_idx[IDX_W-1-:CHG_TAG_W])) ? s3_chg[15:0] : 16'd0;
-  wire [6:0] s3_tile = 7'd12 * s3_iter;
-  wire [COST_W-1:0] s3_words = {{(COST_W - 9) {1'b0}}, s3_groups} * REC_WORDS[COST_W-1:0];
-  wire [ COST_W-1:0] s3_side = ((s3_kind == KIND_ADMM) ? {{(COST_W - 9) {1'b0}}, s3_groups} :
-      (s3_kind == KIND_AUTO) ? {{(COST_W - 9) {1'b0}}, s3_auto_groups} : {COST_W{1'b0}}) *
+  wire [CYC_W-1:0] s3_charge = (chg_valid[{s3_ten, s3_charge_idx[CHG_IDX_W-1:0]}] &&
+      (s3_chg[CHG_W-1-:CHG_TAG_W] == s3_charge_idx[IDX_W-1-:CHG_TAG_W])) ? s3_chg[CYC_W-1:0] : {CYC_W{1'b0}};
+  wire [TILE_W-1:0] s3_tile = ADM_TILE_RT[TILE_W-1:0] * s3_iter;
+  wire [COST_W-1:0] s3_words = {{(COST_W - NGROUP_W) {1'b0}}, s3_groups} * REC_WORDS[COST_W-1:0];
+  wire [COST_W-1:0] s3_side = ((s3_kind == KIND_ADMM) ? {{(COST_W - NGROUP_W) {1'b0}}, s3_groups} :
+      (s3_kind == KIND_AUTO) ? {{(COST_W - NGROUP_W) {1'b0}}, s3_auto_groups} : {COST_W{1'b0}}) *
       SLOT_WORDS[COST_W-1:0];
 
   // STAGE 4, PRODUCTS
   reg s4_valid;
   reg [TEN_W-1:0] s4_ten;
-  reg [3:0] s4_code;
+  reg [VE_CODE_W-1:0] s4_code;
   reg [1:0] s4_type;
-  reg [7:0] s4_tag;
-  reg [7:0] s4_slot;
-  reg [3:0] s4_sym;
-  reg [8:0] s4_prb0;
-  reg [8:0] s4_nprb;
-  reg [8:0] s4_p1;
-  reg [3:0] s4_mask;
-  reg [4:0] s4_layers;
+  reg [D0_TAG_W-1:0] s4_tag;
+  reg [SLOT_W-1:0] s4_slot;
+  reg [SYM_W-1:0] s4_sym;
+  reg [PRB_W-1:0] s4_prb0;
+  reg [PRB_W-1:0] s4_nprb;
+  reg [PRB_W-1:0] s4_p1;
+  reg [D2_MASK_W-1:0] s4_mask;
+  reg [D2_LAY_W-1:0] s4_layers;
   reg [1:0] s4_kind;
   reg [1:0] s4_mod;
-  reg [3:0] s4_iter;
+  reg [ITER_W-1:0] s4_iter;
   reg [1:0] s4_bundle;
   reg [IDX_W-1:0] s4_tsym;
   reg [IDX_W-1:0] s4_bidx;
   reg [IDX_W-1:0] s4_charge_idx;
-  reg [8:0] s4_groups;
-  reg [8:0] s4_fb_used;
-  reg [15:0] s4_charge;
+  reg [NGROUP_W-1:0] s4_groups;
+  reg [NGROUP_W-1:0] s4_fb_used;
+  reg [CYC_W-1:0] s4_charge;
   reg [COST_W-1:0] s4_cost_first;
   reg [COST_W-1:0] s4_cost_last;
   reg [COST_W-1:0] s4_cost_mid;
-  reg [9:0] s4_batches;
-  reg [8:0] s4_auto_batches;
-  reg [6:0] s4_tile;
+  reg [NGROUP_W + 1-1:0] s4_batches;
+  reg [NGROUP_W-1:0] s4_auto_batches;
+  reg [TILE_W-1:0] s4_tile;
   reg [COST_W-1:0] s4_bank_words;
 
   wire [COST_W-1:0] s4_base_cost = s4_cost_first + s4_cost_last + s4_cost_mid;
-  wire [COST_W-1:0] s4_tile_cost = {{(COST_W - 10) {1'b0}}, s4_batches} * s4_tile;
-  wire [ COST_W-1:0] s4_auto_cost = {{(COST_W - 9) {1'b0}}, s4_auto_batches} * ({13'd0, s4_tile} + DELTA_P);
+  wire [COST_W-1:0] s4_tile_cost = {{(COST_W - NGROUP_W - 1) {1'b0}}, s4_batches} * s4_tile;
+  wire [COST_W-1:0] s4_auto_cost = {{(COST_W - NGROUP_W) {1'b0}}, s4_auto_batches} *
+      ({{(COST_W - TILE_W) {1'b0}}, s4_tile} + DELTA_P);
   /* verilator lint_off UNUSEDSIGNAL */  // halved below
-  wire [     CM_W-1:0] s4_part = csr_host_cmem_limit[s4_ten*CM_W+:CM_W] - csr_host_cmem_base[s4_ten*CM_W+:CM_W];
+  wire [CM_W-1:0] s4_part = csr_host_cmem_limit[s4_ten*CM_W+:CM_W] - csr_host_cmem_base[s4_ten*CM_W+:CM_W];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [9:0] s4_fb_total = {1'b0, s4_fb_used} + {1'b0, s4_groups};
+  wire [NGROUP_W + 1-1:0] s4_fb_total = {1'b0, s4_fb_used} + {1'b0, s4_groups};
 
   // STAGE 5, SUMS
   reg s5_valid;
   reg [TEN_W-1:0] s5_ten;
-  reg [3:0] s5_code;
+  reg [VE_CODE_W-1:0] s5_code;
   reg [1:0] s5_type;
-  reg [7:0] s5_tag;
-  reg [7:0] s5_slot;
-  reg [3:0] s5_sym;
-  reg [8:0] s5_prb0;
-  reg [8:0] s5_nprb;
-  reg [8:0] s5_p1;
-  reg [3:0] s5_mask;
-  reg [4:0] s5_layers;
+  reg [D0_TAG_W-1:0] s5_tag;
+  reg [SLOT_W-1:0] s5_slot;
+  reg [SYM_W-1:0] s5_sym;
+  reg [PRB_W-1:0] s5_prb0;
+  reg [PRB_W-1:0] s5_nprb;
+  reg [PRB_W-1:0] s5_p1;
+  reg [D2_MASK_W-1:0] s5_mask;
+  reg [D2_LAY_W-1:0] s5_layers;
   reg [1:0] s5_kind;
   reg [1:0] s5_mod;
-  reg [3:0] s5_iter;
+  reg [ITER_W-1:0] s5_iter;
   reg [1:0] s5_bundle;
   reg [IDX_W-1:0] s5_tsym;
   reg [IDX_W-1:0] s5_bidx;
   reg [IDX_W-1:0] s5_charge_idx;
-  reg [8:0] s5_groups;
-  reg [9:0] s5_fb_total;
+  reg [NGROUP_W-1:0] s5_groups;
+  reg [NGROUP_W + 1-1:0] s5_fb_total;
   reg [COST_W-1:0] s5_charged;  // charge plus base cost
   reg [COST_W-1:0] s5_extra;
   reg s5_cmem_over;
 
   wire [COST_W-1:0] s5_total = s5_charged + s5_extra;
-  wire [15:0] s5_rsv = csr_host_rsv[s5_ten*16+:16];
-  wire [7:0] s5_fbud = csr_host_fbud[s5_ten*8+:8];
-  wire [4:0] s5_qcount = queue_count[s5_ten*5+:5];
-  wire [4:0] s5_cqcount = cq_count[s5_ten*5+:5];
-  reg [3:0] s5_final;
+  wire [CYC_W-1:0] s5_rsv = csr_host_rsv[s5_ten*CYC_W+:CYC_W];
+  wire [GROUP_W-1:0] s5_fbud = csr_host_fbud[s5_ten*GROUP_W+:GROUP_W];
+  wire [DESCQ_CNT_W-1:0] s5_qcount = queue_count[s5_ten*DESCQ_CNT_W+:DESCQ_CNT_W];
+  wire [CPLQ_CNT_W-1:0] s5_cqcount = cq_count[s5_ten*CPLQ_CNT_W+:CPLQ_CNT_W];
+  reg [VE_CODE_W-1:0] s5_final;
 
   always @* begin
     if (s5_code != VE_NONE) s5_final = s5_code;
     else if ((s5_type == JOB_EST) && s5_cmem_over) s5_final = VE_CMEM;
     else if ((s5_type != JOB_EST) && (s5_total > {{(COST_W - 16) {1'b0}}, s5_rsv}))
       s5_final = VE_ADMIT;
-    else if ((s5_type == JOB_EST) && (s5_fb_total > {2'd0, s5_fbud})) s5_final = VE_FBUDGET;
-    else if (s5_qcount >= 5'd16) s5_final = VE_QFULL;
-    else if (s5_cqcount >= 5'd16) s5_final = VE_CQ_ROOM;
+    else if ((s5_type == JOB_EST) && (s5_fb_total > {{(NGROUP_W + 1 - GROUP_W) {1'b0}}, s5_fbud}))
+      s5_final = VE_FBUDGET;
+    else if (s5_qcount >= DESCQ_DEPTH[DESCQ_CNT_W-1:0]) s5_final = VE_QFULL;
+    else if (s5_cqcount >= CPLQ_DEPTH[CPLQ_CNT_W-1:0]) s5_final = VE_CQ_ROOM;
     else s5_final = VE_NONE;
   end
 
@@ -419,9 +436,9 @@ module mtr_sched_admit #(
   wire start_dis = !csr_ten_en[push_tenant] || csr_ten_rst[push_tenant] || csr_ten_in_rst[push_tenant];
   wire run_dis = csr_ten_rst[busy_ten] || csr_ten_in_rst[busy_ten];
   wire s5_disabled = dis_sticky || run_dis;
-  wire [3:0] s5_result = s5_disabled ? VE_DISABLED : s5_final;
+  wire [VE_CODE_W-1:0] s5_result = s5_disabled ? VE_DISABLED : s5_final;
   wire s5_admit = s5_valid && (s5_result == VE_NONE);
-  wire [1:0] s5_fb_slot = s5_slot[1:0];
+  wire [FB_SLOT_W-1:0] s5_fb_slot = s5_slot[FB_SLOT_W-1:0];
 
   integer i;
 
@@ -497,8 +514,8 @@ module mtr_sched_admit #(
     s3_m_last <= s2_m_last;
     s3_mid <= s2_mid;
     s3_auto_groups <= s2_auto_groups;
-    s3_fb_used     <= (fb_valid[s2_ten*4+s2_slot[1:0]] && (fb_tag[s2_ten*4+s2_slot[1:0]] == s2_slot)) ?
-        fb_count[s2_ten*4+s2_slot[1:0]] : 9'd0;
+    s3_fb_used     <= (fb_valid[s2_ten*FB_SLOTS+s2_slot[FB_SLOT_W-1:0]] && (fb_tag[s2_ten*FB_SLOTS+s2_slot[FB_SLOT_W-1:0]] == s2_slot)) ?
+        fb_count[s2_ten*FB_SLOTS+s2_slot[FB_SLOT_W-1:0]] : {NGROUP_W{1'b0}};
 
     s4_ten <= s3_ten;
     s4_code <= s3_code;
@@ -524,9 +541,9 @@ module mtr_sched_admit #(
     s4_cost_first <= portion_cost(s3_m_first, s3_admm);
     s4_cost_last <= portion_cost(s3_m_last, s3_admm);
     s4_cost_mid <= s3_full_cost * s3_mid;
-    s4_batches <= {5'd0, portion_batches(
+    s4_batches <= {{(NGROUP_W + 1 - BUNDLE_PRB_W) {1'b0}}, portion_batches(
         s3_m_first
-    )} + {5'd0, portion_batches(
+    )} + {{(NGROUP_W + 1 - BUNDLE_PRB_W) {1'b0}}, portion_batches(
         s3_m_last
     )} + ({1'b0, s3_mid} * s3_bpg);
     s4_auto_batches <= s3_auto_groups * s3_bpg;
@@ -573,20 +590,20 @@ module mtr_sched_admit #(
     s5_mod,
     s5_iter,
     s5_bundle,
-    (s5_groups > 9'd255) ? 8'd255 : s5_groups[7:0]
+    (s5_groups > {1'b0, {GROUP_W{1'b1}}}) ? {GROUP_W{1'b1}} : s5_groups[GROUP_W-1:0]
   };
 
   // RESULT
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       push_done    <= 1'b0;
-      push_err     <= 4'd0;
+      push_err     <= {VE_CODE_W{1'b0}};
       commit_valid <= 1'b0;
       ev_valid     <= 1'b0;
       chg_we       <= 1'b0;
     end else begin
       push_done    <= s5_valid;
-      push_err     <= s5_valid ? s5_result : 4'd0;
+      push_err     <= s5_valid ? s5_result : {VE_CODE_W{1'b0}};
       commit_valid <= s5_admit;
       ev_valid     <= s5_valid && (s5_result != VE_NONE);
       chg_we       <= s5_admit && (s5_type != JOB_EST);
@@ -601,9 +618,9 @@ module mtr_sched_admit #(
     ev_tenant     <= s5_ten;
     ev_code       <= s5_result;
     ev_tag        <= s5_tag;
-    ev_info       <= {14'd0, s5_type};
+    ev_info       <= {{(LOG_INFO_W - D0_TYPE_W) {1'b0}}, s5_type};
     chg_waddr     <= {s5_ten, s5_charge_idx[CHG_IDX_W-1:0]};
-    chg_wdata     <= {s5_charge_idx[IDX_W-1-:CHG_TAG_W], s5_total[15:0]};
+    chg_wdata     <= {s5_charge_idx[IDX_W-1-:CHG_TAG_W], s5_total[CYC_W-1:0]};
   end
 
   // Interval entries are valid only after a write, and the entry of the interval that just
@@ -611,10 +628,10 @@ module mtr_sched_admit #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chg_valid <= {CHG_DEPTH{1'b0}};
-      fb_valid  <= {(TEN * 4) {1'b0}};
-      for (i = 0; i < TEN * 4; i = i + 1) begin
-        fb_tag[i]   <= 8'd0;
-        fb_count[i] <= 9'd0;
+      fb_valid  <= {(TEN * FB_SLOTS) {1'b0}};
+      for (i = 0; i < TEN * FB_SLOTS; i = i + 1) begin
+        fb_tag[i]   <= {SLOT_W{1'b0}};
+        fb_count[i] <= {NGROUP_W{1'b0}};
       end
     end else begin
       for (i = 0; i < TEN; i = i + 1) begin
@@ -626,9 +643,9 @@ module mtr_sched_admit #(
         chg_valid[chg_waddr] <= 1'b1;
       end
       if (s5_admit && (s5_type == JOB_EST)) begin
-        fb_valid[s5_ten*4+s5_fb_slot] <= 1'b1;
-        fb_tag[s5_ten*4+s5_fb_slot]   <= s5_slot;
-        fb_count[s5_ten*4+s5_fb_slot] <= s5_fb_total[8:0];
+        fb_valid[s5_ten*FB_SLOTS+s5_fb_slot] <= 1'b1;
+        fb_tag[s5_ten*FB_SLOTS+s5_fb_slot]   <= s5_slot;
+        fb_count[s5_ten*FB_SLOTS+s5_fb_slot] <= s5_fb_total[NGROUP_W-1:0];
       end
     end
   end
