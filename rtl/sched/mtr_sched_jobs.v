@@ -502,7 +502,7 @@ module mtr_sched_jobs #(
   wire [TEN*D2_LAY_W-1:0] est_layers_full;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TEN-1:0] status_rx;
-  wire [TEN*2-1:0] status_jobs;
+  wire [TEN*JOB_CNT_W-1:0] status_jobs;
   wire [TEN*CYC_W-1:0] deficit;
   wire [TEN*TAG_JID_W-1:0] alloc_jid;
   wire [TEN*TAG_JID_W-1:0] hpost_jid;
@@ -746,7 +746,7 @@ module mtr_sched_jobs #(
           .dclosed_jid(io_sch_dclosed_jid),
           .dclosed_status(io_sch_dclosed_status),
           .status_rx(status_rx[t]),
-          .status_jobs(status_jobs[t*2+:2]),
+          .status_jobs(status_jobs[t*JOB_CNT_W+:JOB_CNT_W]),
           .deficit(deficit[t*CYC_W+:CYC_W])
       );
 
@@ -755,7 +755,7 @@ module mtr_sched_jobs #(
         deficit[t*CYC_W+:CYC_W],
         1'b0,
         gate_q[t],
-        status_jobs[t*2+:2],
+        status_jobs[t*JOB_CNT_W+:JOB_CNT_W],
         status_rx[t],
         sch_gr_est_act[t],
         cq_alloc_count[t*CPLQ_CNT_W+:CPLQ_CNT_W],

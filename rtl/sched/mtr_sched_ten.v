@@ -340,7 +340,7 @@ module mtr_sched_ten #(
 
   // STATUS
   output wire status_rx;
-  output wire [1:0] status_jobs;
+  output wire [JOB_CNT_W-1:0] status_jobs;
   output reg [CYC_W-1:0] deficit;
 
   // QUEUE HEAD
@@ -498,7 +498,7 @@ module mtr_sched_ten #(
   wire dl_aslot;
   wire [CYC_W-1:0] auto_extra;
   /* verilator lint_off UNUSEDSIGNAL */  // the status word counts UL jobs only
-  wire [1:0] dl_jobs;
+  wire [JOB_CNT_W-1:0] dl_jobs;
   wire [CYC_W-1:0] dl_extra_unused;
   /* verilator lint_on UNUSEDSIGNAL */
   reg turn_dl;

@@ -209,7 +209,7 @@ module mtr_sched_ul #(
   output reg upost_valid;
   output reg [TAG_JID_W-1:0] upost_jid;
   output reg [ST_CODE_W-1:0] upost_status;
-  output wire [1:0] status_jobs;
+  output wire [JOB_CNT_W-1:0] status_jobs;
 
 
   // DEADLINE TEST
