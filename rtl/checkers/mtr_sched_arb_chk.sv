@@ -2,19 +2,41 @@
 
 // The disable conditions sample rst_n on the clock while the design uses it asynchronously.
 /* verilator lint_off SYNCASYNCNET */
-module mtr_sched_arb_chk (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        sym_stb,
-    input wire [15:0] cfg_rsv,
-    input wire [15:0] deficit,
-    input wire [15:0] cost,
-    input wire        cand_rdy,
-    input wire        cand_rsv,
-    input wire        choose_gnt,
-    input wire        choose_rsv,
-    input wire [15:0] extra
+module mtr_sched_arb_chk #(
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4
+) (
+    clk,
+    rst_n,
+    sym_stb,
+    cfg_rsv,
+    deficit,
+    cost,
+    cand_rdy,
+    cand_rsv,
+    choose_gnt,
+    choose_rsv,
+    extra
 );
+
+  // Each module reads only some of the shared sizes and codes.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mtr_cfg.vh"
+  `include "mtr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire sym_stb;
+  input wire [CYC_W-1:0] cfg_rsv;
+  input wire [CYC_W-1:0] deficit;
+  input wire [CYC_W-1:0] cost;
+  input wire cand_rdy;
+  input wire cand_rsv;
+  input wire choose_gnt;
+  input wire choose_rsv;
+  input wire [CYC_W-1:0] extra;
 
   reg past_valid;
   always @(posedge clk or negedge rst_n) begin
@@ -45,7 +67,7 @@ module mtr_sched_arb_chk (
   ));
   a_extra :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!sym_stb && !(choose_gnt && choose_rsv) && (extra != 16'd0)) |=>
+      (!sym_stb && !(choose_gnt && choose_rsv) && (extra != {CYC_W{1'b0}})) |=>
       deficit == (($past(
       deficit
   ) > $past(
@@ -54,17 +76,21 @@ module mtr_sched_arb_chk (
       deficit
   ) - $past(
       extra
-  ) : 16'd0));
+  ) : {CYC_W{1'b0}}));
   a_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (past_valid && !sym_stb && !(choose_gnt && choose_rsv) && (extra == 16'd0)) |=>
+      (past_valid && !sym_stb && !(choose_gnt && choose_rsv) && (extra == {CYC_W{1'b0}})) |=>
       deficit == $past(
       deficit
   ));
 
 endmodule
 
-bind mtr_sched_ten mtr_sched_arb_chk u_mtr_sched_arb_chk (
+bind mtr_sched_ten mtr_sched_arb_chk #(
+    .ANT(ANT),
+    .LAY(LAY),
+    .TEN(TEN)
+) u_mtr_sched_arb_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .sym_stb   (sym_stb),
@@ -75,5 +101,5 @@ bind mtr_sched_ten mtr_sched_arb_chk u_mtr_sched_arb_chk (
     .cand_rsv  (cand_rsv),
     .choose_gnt(choose_gnt),
     .choose_rsv(choose_rsv),
-    .extra     (auto_admm ? auto_extra : 16'd0)
+    .extra     (auto_admm ? auto_extra : {CYC_W{1'b0}})
 );

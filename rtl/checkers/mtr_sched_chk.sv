@@ -3,57 +3,100 @@
 // The disable conditions sample rst_n on the clock while the design uses it asynchronously.
 /* verilator lint_off SYNCASYNCNET */
 module mtr_sched_chk #(
-    parameter ANT   = 64,
-    parameter LAY   = 16,
-    parameter TEN   = 4,
-    parameter TEN_W = 2
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4
 ) (
-    input wire             clk,
-    input wire             rst_n,
-    input wire             csr_sch_push_valid,
-    input wire             sch_csr_push_done,
-    input wire             sch_ap_op_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // tenant and first bit only
-    input wire [     18:0] sch_ap_op_meta,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire             sch_io_rd_valid,
-    input wire [TEN_W-1:0] sch_io_rd_tenant,
-    input wire             sch_io_lrd_valid,
-    input wire [TEN_W-1:0] sch_io_lrd_tenant,
-    input wire             sch_io_skip_valid,
-    input wire [TEN_W-1:0] sch_io_skip_tenant,
-    input wire             sch_io_lskip_valid,
-    input wire [TEN_W-1:0] sch_io_lskip_tenant,
-    input wire             sch_ap_pf_valid,
-    input wire             ap_sch_pf_done,
-    input wire             ap_sch_pf_fault,
-    input wire             ap_sch_pf_ready,
-    input wire             sch_ap_pf_drop,
-    input wire [TEN*5-1:0] queue_count,
-    input wire [TEN*5-1:0] cq_alloc_count,
-    input wire [TEN*5-1:0] cq_pending,
-    input wire [TEN*5-1:0] sch_csr_cq_count,
-    input wire [  TEN-1:0] sch_csr_cnt_admit,
-    input wire [  TEN-1:0] sch_csr_cnt_done,
-    input wire [  TEN-1:0] sch_csr_cnt_abort,
-    input wire [  TEN-1:0] sch_io_rx_act,
-    input wire [TEN*4-1:0] sch_io_rx_jid,
-    input wire [  TEN-1:0] sch_io_rx_next_act,
-    input wire [TEN*4-1:0] sch_io_rx_next_jid,
-    input wire [  TEN-1:0] io_sch_rx_done,
-    input wire             sym_stb,
-    input wire [  TEN-1:0] gate,
-    input wire [  TEN-1:0] cand_rdy,
-    input wire [  TEN-1:0] cand_rsv,
-    input wire [  TEN-1:0] choose_gnt,
-    input wire             choose_rsv,
-    input wire             tile_next
+    clk,
+    rst_n,
+    csr_sch_push_valid,
+    sch_csr_push_done,
+    sch_ap_op_valid,
+    sch_ap_op_meta,
+    sch_io_rd_valid,
+    sch_io_rd_tenant,
+    sch_io_lrd_valid,
+    sch_io_lrd_tenant,
+    sch_io_skip_valid,
+    sch_io_skip_tenant,
+    sch_io_lskip_valid,
+    sch_io_lskip_tenant,
+    sch_ap_pf_valid,
+    ap_sch_pf_done,
+    ap_sch_pf_fault,
+    ap_sch_pf_ready,
+    sch_ap_pf_drop,
+    queue_count,
+    cq_alloc_count,
+    cq_pending,
+    sch_csr_cq_count,
+    sch_csr_cnt_admit,
+    sch_csr_cnt_done,
+    sch_csr_cnt_abort,
+    sch_io_rx_act,
+    sch_io_rx_jid,
+    sch_io_rx_next_act,
+    sch_io_rx_next_jid,
+    io_sch_rx_done,
+    sym_stb,
+    gate,
+    cand_rdy,
+    cand_rsv,
+    choose_gnt,
+    choose_rsv,
+    tile_next
 );
 
-  localparam REC_WORDS = 3 * ANT / 8 + 1;
-  localparam SLOT_WORDS = (3 * LAY + 7) / 8;
+  // Each module reads only some of the shared sizes and codes.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mtr_cfg.vh"
+  `include "mtr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire csr_sch_push_valid;
+  input wire sch_csr_push_done;
+  input wire sch_ap_op_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // tenant and first bit only
+  input wire [OPM_W-1:0] sch_ap_op_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire sch_io_rd_valid;
+  input wire [TEN_W-1:0] sch_io_rd_tenant;
+  input wire sch_io_lrd_valid;
+  input wire [TEN_W-1:0] sch_io_lrd_tenant;
+  input wire sch_io_skip_valid;
+  input wire [TEN_W-1:0] sch_io_skip_tenant;
+  input wire sch_io_lskip_valid;
+  input wire [TEN_W-1:0] sch_io_lskip_tenant;
+  input wire sch_ap_pf_valid;
+  input wire ap_sch_pf_done;
+  input wire ap_sch_pf_fault;
+  input wire ap_sch_pf_ready;
+  input wire sch_ap_pf_drop;
+  input wire [TEN*DESCQ_CNT_W-1:0] queue_count;
+  input wire [TEN*CPLQ_CNT_W-1:0] cq_alloc_count;
+  input wire [TEN*CPLQ_CNT_W-1:0] cq_pending;
+  input wire [TEN*CPLQ_CNT_W-1:0] sch_csr_cq_count;
+  input wire [TEN-1:0] sch_csr_cnt_admit;
+  input wire [TEN-1:0] sch_csr_cnt_done;
+  input wire [TEN-1:0] sch_csr_cnt_abort;
+  input wire [TEN-1:0] sch_io_rx_act;
+  input wire [TEN*TAG_JID_W-1:0] sch_io_rx_jid;
+  input wire [TEN-1:0] sch_io_rx_next_act;
+  input wire [TEN*TAG_JID_W-1:0] sch_io_rx_next_jid;
+  input wire [TEN-1:0] io_sch_rx_done;
+  input wire sym_stb;
+  input wire [TEN-1:0] gate;
+  input wire [TEN-1:0] cand_rdy;
+  input wire [TEN-1:0] cand_rsv;
+  input wire [TEN-1:0] choose_gnt;
+  input wire choose_rsv;
+  input wire tile_next;
+
+  localparam SLOT_WORDS = TREC_WORDS;
   localparam P_ADMM = REC_WORDS + 1 + SLOT_WORDS;
-  localparam TURN = (P_ADMM + 8 > 48) ? P_ADMM + 8 : 48;
+  localparam TURN = (P_ADMM + 8 > BATCH_MAX) ? P_ADMM + 8 : BATCH_MAX;
   localparam WAIT_FULL_INT = (TEN + 1) * TURN;
   localparam WAIT_ALL_INT = WAIT_FULL_INT + 96 * (3 * TEN - 1);
   localparam [15:0] WAIT_FULL = WAIT_FULL_INT[15:0];
@@ -68,7 +111,7 @@ module mtr_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(sch_io_rd_valid && sch_io_lrd_valid));
   a_dl_pop_path :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sch_ap_op_valid |-> (sch_io_lrd_valid == (sch_ap_op_meta[17:16] == 2'd2)));
+      sch_ap_op_valid |-> (sch_io_lrd_valid == (sch_ap_op_meta[OPM_PATH_LSB+:OPM_PATH_W] == PATH_DL)));
   a_op_tenant :
   assert property (@(posedge clk) disable iff (!rst_n)
       sch_ap_op_valid |-> (sch_ap_op_meta[TEN_W-1:0] ==
@@ -89,13 +132,13 @@ module mtr_sched_chk #(
       pf_ready_for_first <= 1'b0;
     end else if (ap_sch_pf_done && !ap_sch_pf_fault) begin
       pf_ready_for_first <= 1'b1;
-    end else if (sch_ap_op_valid && sch_ap_op_meta[13]) begin
+    end else if (sch_ap_op_valid && sch_ap_op_meta[OPM_FIRST_BIT]) begin
       pf_ready_for_first <= 1'b0;
     end
   end
   a_first_after_pf :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sch_ap_op_valid && sch_ap_op_meta[13]) |-> pf_ready_for_first);
+      (sch_ap_op_valid && sch_ap_op_meta[OPM_FIRST_BIT]) |-> pf_ready_for_first);
 
   // ONE PREFETCH IN FLIGHT
   reg pf_busy;
@@ -165,16 +208,16 @@ module mtr_sched_chk #(
       rec_wait <= 1'b0;
       swap_q   <= 1'b0;
     end else begin
-      swap_q <= sch_ap_op_valid && sch_ap_op_meta[13];
+      swap_q <= sch_ap_op_valid && sch_ap_op_meta[OPM_FIRST_BIT];
       if (ap_sch_pf_done && !ap_sch_pf_fault) begin
         rec_wait <= 1'b1;
-      end else if ((sch_ap_op_valid && sch_ap_op_meta[13]) || sch_ap_pf_drop) begin
+      end else if ((sch_ap_op_valid && sch_ap_op_meta[OPM_FIRST_BIT]) || sch_ap_pf_drop) begin
         rec_wait <= 1'b0;
       end
     end
   end
   wire apply_held = !ap_sch_pf_ready && !pf_busy && !rec_wait && !swap_q &&
-      !(sch_ap_op_valid && sch_ap_op_meta[13]);
+      !(sch_ap_op_valid && sch_ap_op_meta[OPM_FIRST_BIT]);
 
   // STROBE COUNT FOR COMPLETION AGES
   reg [15:0] strobes;
@@ -201,31 +244,31 @@ module mtr_sched_chk #(
         end
       end
       a_queue_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) queue_count[t*5+:5] <= 5'd16);
+      assert property (@(posedge clk) disable iff (!rst_n) queue_count[t*DESCQ_CNT_W+:DESCQ_CNT_W] <= DESCQ_DEPTH);
       a_cq_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) cq_alloc_count[t*5+:5] <= 5'd16);
+      assert property (@(posedge clk) disable iff (!rst_n) cq_alloc_count[t*CPLQ_CNT_W+:CPLQ_CNT_W] <= CPLQ_DEPTH);
       a_queue_in_cq :
       assert property (@(posedge clk) disable iff (!rst_n)
-          queue_count[t*5+:5] <= cq_pending[t*5+:5]);
+          queue_count[t*DESCQ_CNT_W+:DESCQ_CNT_W] <= cq_pending[t*CPLQ_CNT_W+:CPLQ_CNT_W]);
       a_visible_bound :
       assert property (@(posedge clk) disable iff (!rst_n)
-          sch_csr_cq_count[t*5+:5] + cq_pending[t*5+:5] == cq_alloc_count[t*5+:5]);
+          sch_csr_cq_count[t*CPLQ_CNT_W+:CPLQ_CNT_W] + cq_pending[t*CPLQ_CNT_W+:CPLQ_CNT_W] == cq_alloc_count[t*CPLQ_CNT_W+:CPLQ_CNT_W]);
       a_nothing_lost :
       assert property (@(posedge clk) disable iff (!rst_n)
-          open_jobs == {3'd0, cq_pending[t*5+:5]} + {7'd0, sch_csr_cnt_done[t] | sch_csr_cnt_abort[t]});
+          open_jobs == {{(8 - CPLQ_CNT_W) {1'b0}}, cq_pending[t*CPLQ_CNT_W+:CPLQ_CNT_W]} + {7'd0, sch_csr_cnt_done[t] | sch_csr_cnt_abort[t]});
       a_one_retire :
       assert property (@(posedge clk) disable iff (!rst_n)
           !(sch_csr_cnt_done[t] && sch_csr_cnt_abort[t]));
 
       // COMPLETION AGE
       // Entries retire in admission order, so the oldest open entry carries the largest age.
-      reg [15:0] admitted_at[0:15];
-      reg [ 3:0] adm_ptr;
-      reg [ 3:0] ret_ptr;
+      reg [15:0] admitted_at[0:CPLQ_DEPTH-1];
+      reg [TAG_JID_W-1:0] adm_ptr;
+      reg [TAG_JID_W-1:0] ret_ptr;
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          adm_ptr <= 4'd0;
-          ret_ptr <= 4'd0;
+          adm_ptr <= {TAG_JID_W{1'b0}};
+          ret_ptr <= {TAG_JID_W{1'b0}};
         end else begin
           if (sch_csr_cnt_admit[t]) begin
             adm_ptr <= adm_ptr + 1'b1;
@@ -266,31 +309,30 @@ module mtr_sched_chk #(
 
       // RECEIVING JOBS
       // mtr_io matches the next job in the cycle of the report, so the ended job must be gone after it.
-      reg [3:0] rx_jid_q;
+      reg [TAG_JID_W-1:0] rx_jid_q;
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          rx_jid_q <= 4'd0;
+          rx_jid_q <= {TAG_JID_W{1'b0}};
         end else begin
-          rx_jid_q <= sch_io_rx_jid[t*4+:4];
+          rx_jid_q <= sch_io_rx_jid[t*TAG_JID_W+:TAG_JID_W];
         end
       end
       a_rx_leaves_after_done :
       assert property (@(posedge clk) disable iff (!rst_n)
           io_sch_rx_done[t] && sch_io_rx_act[t] |=>
-          !sch_io_rx_act[t] || (sch_io_rx_jid[t*4+:4] != rx_jid_q));
+          !sch_io_rx_act[t] || (sch_io_rx_jid[t*TAG_JID_W+:TAG_JID_W] != rx_jid_q));
       a_rx_next_other_job :
       assert property (@(posedge clk) disable iff (!rst_n)
-          sch_io_rx_next_act[t] |-> sch_io_rx_next_jid[t*4+:4] != sch_io_rx_jid[t*4+:4]);
+          sch_io_rx_next_act[t] |-> sch_io_rx_next_jid[t*TAG_JID_W+:TAG_JID_W] != sch_io_rx_jid[t*TAG_JID_W+:TAG_JID_W]);
     end
   endgenerate
 
 endmodule
 
 bind mtr_sched mtr_sched_chk #(
-    .ANT  (ANT),
-    .LAY  (LAY),
-    .TEN  (TEN),
-    .TEN_W(TEN_W)
+    .ANT(ANT),
+    .LAY(LAY),
+    .TEN(TEN)
 ) u_mtr_sched_chk (
     .clk                (clk),
     .rst_n              (rst_n),

@@ -2,31 +2,58 @@
 
 // The disable conditions sample rst_n on the clock while the design uses it asynchronously.
 /* verilator lint_off SYNCASYNCNET */
-module mtr_sched_cq_chk (
-    input wire        clk,
-    input wire        rst_n,
-    input wire        ten_rst,
-    input wire        alloc,
-    input wire        post_a_valid,
-    input wire [ 3:0] post_a_jid,
-    input wire        post_b_valid,
-    input wire [ 3:0] post_b_jid,
-    input wire        post_c_valid,
-    input wire [ 3:0] post_c_jid,
-    input wire        post_d_valid,
-    input wire [ 3:0] post_d_jid,
-    input wire [15:0] entry_done,
-    input wire [ 4:0] ptr_alloc,
-    input wire [ 4:0] ptr_retire,
-    input wire [ 4:0] ptr_head
+module mtr_sched_cq_chk #(
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4
+) (
+    clk,
+    rst_n,
+    ten_rst,
+    alloc,
+    post_a_valid,
+    post_a_jid,
+    post_b_valid,
+    post_b_jid,
+    post_c_valid,
+    post_c_jid,
+    post_d_valid,
+    post_d_jid,
+    entry_done,
+    ptr_alloc,
+    ptr_retire,
+    ptr_head
 );
 
+  // Each module reads only some of the shared sizes and codes.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mtr_cfg.vh"
+  `include "mtr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ten_rst;
+  input wire alloc;
+  input wire post_a_valid;
+  input wire [TAG_JID_W-1:0] post_a_jid;
+  input wire post_b_valid;
+  input wire [TAG_JID_W-1:0] post_b_jid;
+  input wire post_c_valid;
+  input wire [TAG_JID_W-1:0] post_c_jid;
+  input wire post_d_valid;
+  input wire [TAG_JID_W-1:0] post_d_jid;
+  input wire [CPLQ_DEPTH-1:0] entry_done;
+  input wire [TAG_JID_W:0] ptr_alloc;
+  input wire [TAG_JID_W:0] ptr_retire;
+  input wire [TAG_JID_W:0] ptr_head;
+
   // An entry is open from its reservation until its post.
-  function automatic open_entry(input [3:0] jid, input [4:0] alloc_ptr, input [4:0] retire_ptr,
-                                input [15:0] done);
-    reg [3:0] offset;
+  function automatic open_entry(input [TAG_JID_W-1:0] jid, input [TAG_JID_W:0] alloc_ptr,
+                                input [TAG_JID_W:0] retire_ptr, input [CPLQ_DEPTH-1:0] done);
+    reg [TAG_JID_W-1:0] offset;
     begin
-      offset = jid - retire_ptr[3:0];
+      offset = jid - retire_ptr[TAG_JID_W-1:0];
       open_entry = ({1'b0, offset} < (alloc_ptr - retire_ptr)) && !done[jid];
     end
   endfunction
@@ -60,19 +87,23 @@ module mtr_sched_cq_chk (
   // ORDER
   a_pointer_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((ptr_retire - ptr_head) <= (ptr_alloc - ptr_head)) && ((ptr_alloc - ptr_head) <= 5'd16));
+      ((ptr_retire - ptr_head) <= (ptr_alloc - ptr_head)) && ((ptr_alloc - ptr_head) <= CPLQ_DEPTH[TAG_JID_W:0]));
   a_retire_one :
   assert property (@(posedge clk) disable iff (!rst_n) (ptr_retire != $past(
       ptr_retire
   )) |-> (ptr_retire == $past(
       ptr_retire
-  ) + 5'd1));
+  ) + 1'b1));
   a_no_alloc_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> ((ptr_alloc - ptr_head) < 5'd16));
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> ((ptr_alloc - ptr_head) < CPLQ_DEPTH[TAG_JID_W:0]));
 
 endmodule
 
-bind mtr_sched_cq mtr_sched_cq_chk u_mtr_sched_cq_chk (
+bind mtr_sched_cq mtr_sched_cq_chk #(
+    .ANT(ANT),
+    .LAY(LAY),
+    .TEN(TEN)
+) u_mtr_sched_cq_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .ten_rst     (ten_rst),
