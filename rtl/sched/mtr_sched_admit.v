@@ -128,6 +128,8 @@ module mtr_sched_admit #(
   localparam [OFFSET_W-1:0] ONE_SLOT = SYMS_PER_SLOT;
   localparam [OFFSET_W-1:0] TWO_SLOTS = 2 * SYMS_PER_SLOT;
   localparam [SYM_W-1:0] SYM_LAST = SYMS_PER_SLOT - 1;
+  localparam [SLOT_W-1:0] NEXT_SLOT = 1;  // slot distances of the admission window
+  localparam [SLOT_W-1:0] LAST_SLOT = 2;
   localparam [ITER_W-1:0] ITER_LAST = ITER_MAX;
   localparam BPG_W = 3;  // batches of a full group, 1, 2 or 4
   localparam TILE_W = 7;  // tile cycles of one batch
@@ -214,13 +216,13 @@ module mtr_sched_admit #(
   reg [OFFSET_W-1:0] slot_offset;
 
   always @* begin
-    slot_offset = (slot_dist == 8'd1) ? ONE_SLOT : (slot_dist == 8'd2) ? TWO_SLOTS : {OFFSET_W{1'b0}};
+    slot_offset = (slot_dist == NEXT_SLOT) ? ONE_SLOT : (slot_dist == LAST_SLOT) ? TWO_SLOTS : {OFFSET_W{1'b0}};
     if (is_est) begin
-      ve_window = (slot_dist != 8'd1) && (slot_dist != 8'd2);
+      ve_window = (slot_dist != NEXT_SLOT) && (slot_dist != LAST_SLOT);
     end else begin
-      ve_window = (slot_dist > 8'd2) || (d_sym > SYM_LAST) ||
-          ((slot_dist == 8'd0) && (d_sym < s1_cur_sym)) ||
-          ((slot_dist == 8'd0) && is_dl && (d_sym == s1_cur_sym));
+      ve_window = (slot_dist > LAST_SLOT) || (d_sym > SYM_LAST) ||
+          ((slot_dist == {SLOT_W{1'b0}}) && (d_sym < s1_cur_sym)) ||
+          ((slot_dist == {SLOT_W{1'b0}}) && is_dl && (d_sym == s1_cur_sym));
     end
   end
 
