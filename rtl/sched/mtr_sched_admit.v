@@ -423,7 +423,7 @@ module mtr_sched_admit #(
   always @* begin
     if (s5_code != VE_NONE) s5_final = s5_code;
     else if ((s5_type == JOB_EST) && s5_cmem_over) s5_final = VE_CMEM;
-    else if ((s5_type != JOB_EST) && (s5_total > {{(COST_W - 16) {1'b0}}, s5_rsv}))
+    else if ((s5_type != JOB_EST) && (s5_total > {{(COST_W - CYC_W) {1'b0}}, s5_rsv}))
       s5_final = VE_ADMIT;
     else if ((s5_type == JOB_EST) && (s5_fb_total > {{(NGROUP_W + 1 - GROUP_W) {1'b0}}, s5_fbud}))
       s5_final = VE_FBUDGET;
@@ -572,7 +572,7 @@ module mtr_sched_admit #(
     s5_charge_idx <= s4_charge_idx;
     s5_groups <= s4_groups;
     s5_fb_total <= s4_fb_total;
-    s5_charged <= {{(COST_W - 16) {1'b0}}, s4_charge} + s4_base_cost;
+    s5_charged <= {{(COST_W - CYC_W) {1'b0}}, s4_charge} + s4_base_cost;
     s5_extra        <= (s4_kind == KIND_ADMM) ? s4_tile_cost : (s4_kind == KIND_AUTO) ? s4_auto_cost :
         {COST_W{1'b0}};
     s5_cmem_over <= s4_bank_words > {{(COST_W - CM_W + 1) {1'b0}}, s4_part[CM_W-1:1]};

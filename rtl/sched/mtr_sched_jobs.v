@@ -624,7 +624,7 @@ module mtr_sched_jobs #(
           .bind_bank(cm_sch_bind_bank),
           .bind_base(cm_sch_bind_base),
           .bind_kind(cm_sch_bind_kind),
-          .bind_layers({{(5 - LAY_W) {1'b0}}, cm_sch_bind_layers}),
+          .bind_layers({{(D2_LAY_W - LAY_W) {1'b0}}, cm_sch_bind_layers}),
           .bind_mask(cm_sch_bind_mask),
           .bind_bundle(cm_sch_bind_bundle),
           .bind_prb0(cm_sch_bind_prb0),
