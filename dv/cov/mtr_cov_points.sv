@@ -216,8 +216,8 @@ bind mtr_sched mtr_cov_sched #(
     .push_done  (sch_csr_push_done),
     .push_err   (sch_csr_push_err),
     .cfg_bundle (csr_cfg_bundle),
-    .time_slot  (time_slot),
-    .time_sym   (time_sym),
+    .time_slot  (u_jobs.time_slot),
+    .time_sym   (u_jobs.time_sym),
     .cq_head    (sch_csr_cq_head)
 );
 
