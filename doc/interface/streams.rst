@@ -113,11 +113,13 @@ occupancy + written - popped - skipped.
   so a pop in the same cycle does not make room for it.
 * A pop may read the vector written in the cycle before.
 
-The SRAM write is made one cycle after the beat, from a register stage, so
-the scheduler's receive ports do not reach the SRAM address pins. A pop in
-that cycle of the entry being written gets the vector from the write stage,
-so the rules above hold unchanged. A write still in the register stage when
-its tenant is disabled or reset is completed, and the word is never read.
+The SRAM write is made one cycle after the beat and the SRAM read one cycle
+after the pop, both from register stages, so the scheduler's receive and pop
+ports do not reach the SRAM address pins. A pop names only an entry that is
+counted in the occupancy, and such an entry is written no later than the
+cycle of the pop, so its read in the next cycle finds it and the rules above
+hold unchanged. A write still in the register stage when its tenant is disabled
+or reset is completed, and the word is never read.
 
 Layer vectors (``lay_s``) go to a second SRAM of ``LING_DEPTH`` (2,048) words
 of ``LVEC_W`` bits, partitioned by ``csr_host_ling_base`` and

@@ -97,7 +97,7 @@ module mtr_io_ingress #(
   input wire skip_valid;
   input wire [1:0] skip_tenant;
   input wire [CW-1:0] skip_cnt;
-  output reg [VEC_W-1:0] rd_vec;
+  output wire [VEC_W-1:0] rd_vec;
 
   // COUNTED DROPS
   output reg [TEN-1:0] drop;
@@ -369,37 +369,35 @@ module mtr_io_ingress #(
     end
   end
 
-  // RING WRITE STAGE
-  // The vector is written one cycle after its beat to keep the scheduler's receive ports off the
-  // ring address pins. A pop in that cycle of the same entry would read the old word, so the
-  // vector is forwarded from the write stage instead.
+  // RING ACCESS STAGE
+  // Both the write and the read are made one cycle after the beat or the pop, from registers, to
+  // keep the scheduler's receive and pop ports off the ring address pins. A pop can only name an
+  // entry counted in the occupancy, which was written at least one cycle earlier, so the two
+  // ports never meet on one entry and the read needs no forwarding.
   reg              ram_we_s1;
   reg [    AW-1:0] ram_waddr_s1;
   reg [ VEC_W-1:0] ram_wdata_s1;
-  reg              bypass_s2;
-  reg [ VEC_W-1:0] bypass_vec_s2;
-
-  wire bypass_hit = rd_valid && ram_we_s1 && (ram_raddr == ram_waddr_s1);
+  reg              ram_re_s1;
+  reg [    AW-1:0] ram_raddr_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ram_we_s1    <= 1'b0;
       ram_waddr_s1 <= {AW{1'b0}};
-      bypass_s2    <= 1'b0;
+      ram_re_s1    <= 1'b0;
+      ram_raddr_s1 <= {AW{1'b0}};
     end else begin
       ram_we_s1    <= ram_we;
       ram_waddr_s1 <= ram_waddr;
-      bypass_s2    <= bypass_hit;
+      ram_re_s1    <= rd_valid;
+      ram_raddr_s1 <= ram_raddr;
     end
   end
 
-  // datapath registers, no reset
+  // datapath register, no reset
   always @(posedge clk) begin
     if (ram_we) begin
       ram_wdata_s1 <= beat_data;
-    end
-    if (bypass_hit) begin
-      bypass_vec_s2 <= ram_wdata_s1;
     end
   end
 
@@ -411,14 +409,12 @@ module mtr_io_ingress #(
       .we   (ram_we_s1),
       .waddr(ram_waddr_s1),
       .wdata(ram_wdata_s1),
-      .re   (rd_valid),
-      .raddr(ram_raddr),
+      .re   (ram_re_s1),
+      .raddr(ram_raddr_s1),
       .rdata(ram_rdata)
   );
 
   // READ DATA, TWO CYCLES AFTER THE POP
-  always @(posedge clk) begin
-    rd_vec <= bypass_s2 ? bypass_vec_s2 : ram_rdata;
-  end
+  assign rd_vec = ram_rdata;
 
 endmodule
