@@ -175,18 +175,50 @@ module mtr_cmem_banks #(
     end
   end
 
+  // PER-TENANT ANSWERS
+  // Every tenant's bind and claim answers are formed in parallel from its own banks, and the
+  // request tenant only selects among them at the end. The answer leaves in the cycle of the
+  // request, so this keeps the request ports a few gates away from the answer ports.
+  wire [TEN-1:0] ten_bind_ok;
+  wire [TEN-1:0] ten_bind_pick;
+  wire [TEN-1:0] ten_claim_ok;
+  wire [TEN-1:0] ten_claim_pick;
+
+  genvar gt;
+  generate
+    for (gt = 0; gt < TEN; gt = gt + 1) begin : g_answer
+      localparam [TEN_W-1:0] TENANT = gt;
+
+      // bank state alone
+      wire ready0 = bank_state[2*gt] == BANK_READY;
+      wire ready1 = bank_state[2*gt+1] == BANK_READY;
+      wire idle0 = (bank_refs[2*gt] == {REF_W{1'b0}}) && (bank_state[2*gt] != BANK_BUILDING);
+      wire idle1 = (bank_refs[2*gt+1] == {REF_W{1'b0}}) && (bank_state[2*gt+1] != BANK_BUILDING);
+      wire newer1 = newer_one(bank_tag[2*gt], bank_tag[2*gt+1], last_ready[gt]);
+      wire both_pick = (ready0 && ready1) ? !newer1 : ready0;
+
+      // bind candidates for the requested slot
+      wire [SLOT_W-1:0] age0 = sch_cm_bind_slot - bank_tag[2*gt];
+      wire [SLOT_W-1:0] age1 = sch_cm_bind_slot - bank_tag[2*gt+1];
+      wire cand0 = ready0 && !age0[SLOT_W-1];
+      wire cand1 = ready1 && !age1[SLOT_W-1];
+
+      assign ten_bind_ok[gt]   = cand0 || cand1;
+      assign ten_bind_pick[gt] = (cand0 && cand1) ? newer1 : cand1;
+
+      // A bank bound in this cycle already carries a reference, so it is not free.
+      wire bound = sch_cm_bind_valid && (sch_cm_bind_tenant == TENANT) && ten_bind_ok[gt];
+      wire free0 = idle0 && !(bound && !ten_bind_pick[gt]);
+      wire free1 = idle1 && !(bound && ten_bind_pick[gt]);
+
+      assign ten_claim_ok[gt]   = free0 || free1;
+      assign ten_claim_pick[gt] = (free0 && free1) ? both_pick : free1;
+    end
+  endgenerate
+
   // BIND
-  wire [TEN_W:0] bind_lo = {sch_cm_bind_tenant, 1'b0};
-  wire [TEN_W:0] bind_hi = {sch_cm_bind_tenant, 1'b1};
-  wire [SLOT_W-1:0] bind_age0 = sch_cm_bind_slot - bank_tag[bind_lo];
-  wire [SLOT_W-1:0] bind_age1 = sch_cm_bind_slot - bank_tag[bind_hi];
-  wire bind_cand0 = (bank_state[bind_lo] == BANK_READY) && !bind_age0[SLOT_W-1];
-  wire bind_cand1 = (bank_state[bind_hi] == BANK_READY) && !bind_age1[SLOT_W-1];
-  wire bind_newer1 = newer_one(
-      bank_tag[bind_lo], bank_tag[bind_hi], last_ready[sch_cm_bind_tenant]
-  );
-  wire bind_pick = (bind_cand0 && bind_cand1) ? bind_newer1 : bind_cand1;
-  wire bind_grant = sch_cm_bind_valid && (bind_cand0 || bind_cand1) &&
+  wire bind_pick = ten_bind_pick[sch_cm_bind_tenant];
+  wire bind_grant = sch_cm_bind_valid && ten_bind_ok[sch_cm_bind_tenant] &&
       !csr_ten_rst[sch_cm_bind_tenant];
   wire [TEN_W:0] bind_entry = {sch_cm_bind_tenant, bind_pick};
 
@@ -201,23 +233,8 @@ module mtr_cmem_banks #(
   assign cm_sch_bind_nprb = bind_grant ? bank_nprb[bind_entry] : {PRB_W{1'b0}};
 
   // CLAIM
-  // A bank bound in this cycle already carries a reference, so it is not free.
-  wire [TEN_W:0] claim_lo = {sch_cm_claim_tenant, 1'b0};
-  wire [TEN_W:0] claim_hi = {sch_cm_claim_tenant, 1'b1};
-  wire claim_bound0 = bind_grant && (sch_cm_bind_tenant == sch_cm_claim_tenant) && !bind_pick;
-  wire claim_bound1 = bind_grant && (sch_cm_bind_tenant == sch_cm_claim_tenant) && bind_pick;
-  wire claim_ready0 = bank_state[claim_lo] == BANK_READY;
-  wire claim_ready1 = bank_state[claim_hi] == BANK_READY;
-  wire claim_free0 = (bank_refs[claim_lo] == {REF_W{1'b0}}) &&
-      (bank_state[claim_lo] != BANK_BUILDING) && !claim_bound0;
-  wire claim_free1 = (bank_refs[claim_hi] == {REF_W{1'b0}}) &&
-      (bank_state[claim_hi] != BANK_BUILDING) && !claim_bound1;
-  wire claim_newer1 = newer_one(
-      bank_tag[claim_lo], bank_tag[claim_hi], last_ready[sch_cm_claim_tenant]
-  );
-  wire claim_both_pick = (claim_ready0 && claim_ready1) ? !claim_newer1 : claim_ready0;
-  wire claim_pick = (claim_free0 && claim_free1) ? claim_both_pick : claim_free1;
-  wire claim_grant = sch_cm_claim_valid && (claim_free0 || claim_free1) &&
+  wire claim_pick = ten_claim_pick[sch_cm_claim_tenant];
+  wire claim_grant = sch_cm_claim_valid && ten_claim_ok[sch_cm_claim_tenant] &&
       !csr_ten_rst[sch_cm_claim_tenant];
 
   assign cm_sch_claim_ok = claim_grant;
