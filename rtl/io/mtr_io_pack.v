@@ -534,7 +534,7 @@ module mtr_io_pack #(
     end
   end
 
-  reg       report_p3;
+  reg [TEN-1:0] report_hot_p3;  // one bit per tenant, keeps the reset gate shallow
   reg [TEN_W-1:0] report_ten_p3;
   reg [3:0] report_jid_p3;
   reg [3:0] report_status_p3;
@@ -548,7 +548,7 @@ module mtr_io_pack #(
       commit_gap       <= {TEN{1'b0}};
       commit_tail      <= 1'b0;
       commit_tail_ten  <= {TEN_W{1'b0}};
-      report_p3        <= 1'b0;
+      report_hot_p3    <= {TEN{1'b0}};
       report_ten_p3    <= {TEN_W{1'b0}};
       report_jid_p3    <= 4'd0;
       report_status_p3 <= 4'd0;
@@ -563,13 +563,15 @@ module mtr_io_pack #(
       end
       commit_tail     <= tail_any;
       commit_tail_ten <= tail_pick;
+      for (t = 0; t < TEN; t = t + 1) begin
+        report_hot_p3[t] <= (vec_live && aligned_p2) ? (ten_p2 == t[TEN_W-1:0]) :
+            (tail_any && (tail_pick == t[TEN_W-1:0]));
+      end
       if (vec_live && aligned_p2) begin
-        report_p3        <= 1'b1;
         report_ten_p3    <= ten_p2;
         report_jid_p3    <= jid_p2;
         report_status_p3 <= ST_OK;
       end else begin
-        report_p3        <= tail_any;
         report_ten_p3    <= tail_pick;
         report_jid_p3    <= tail_jid[tail_pick];
         report_status_p3 <= tail_status[tail_pick];
@@ -582,7 +584,9 @@ module mtr_io_pack #(
     wr_data[BANK_W+:BANK_W] <= bank_data[1];
   end
 
-  assign io_sch_closed_valid  = report_p3 && !ten_rst[report_ten_p3];
+  // The close of a tenant that enters reset in this cycle is dropped, so the reset inputs reach
+  // this port through a few gates.
+  assign io_sch_closed_valid  = |(report_hot_p3 & ~ten_rst);
   assign io_sch_closed_tenant = report_ten_p3;
   assign io_sch_closed_jid    = report_jid_p3;
   assign io_sch_closed_status = report_status_p3;
