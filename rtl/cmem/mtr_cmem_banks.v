@@ -217,47 +217,30 @@ module mtr_cmem_banks #(
   endgenerate
 
   // BIND
-  // Both banks of the request tenant are selected first, and the late bank pick only steers the
-  // last two-way multiplexer.
-  wire [TEN_W:0] bind_lo = {sch_cm_bind_tenant, 1'b0};
-  wire [TEN_W:0] bind_hi = {sch_cm_bind_tenant, 1'b1};
   wire bind_pick = ten_bind_pick[sch_cm_bind_tenant];
   wire bind_grant = sch_cm_bind_valid && ten_bind_ok[sch_cm_bind_tenant] &&
       !csr_ten_rst[sch_cm_bind_tenant];
-  wire bind_take0 = bind_grant && !bind_pick;
-  wire bind_take1 = bind_grant && bind_pick;
   wire [TEN_W:0] bind_entry = {sch_cm_bind_tenant, bind_pick};
 
   assign cm_sch_bind_ok = bind_grant;
-  assign cm_sch_bind_bank = bind_take1;
-  assign cm_sch_bind_base = ({CMEM_AW{bind_take0}} & bank_base[bind_lo]) |
-      ({CMEM_AW{bind_take1}} & bank_base[bind_hi]);
-  assign cm_sch_bind_kind = ({2{bind_take0}} & bank_kind[bind_lo]) |
-      ({2{bind_take1}} & bank_kind[bind_hi]);
-  assign cm_sch_bind_layers = ({LAY_W{bind_take0}} & bank_layers[bind_lo]) |
-      ({LAY_W{bind_take1}} & bank_layers[bind_hi]);
-  assign cm_sch_bind_mask = ({MASK_W{bind_take0}} & bank_mask[bind_lo]) |
-      ({MASK_W{bind_take1}} & bank_mask[bind_hi]);
-  assign cm_sch_bind_bundle = ({2{bind_take0}} & bank_bundle[bind_lo]) |
-      ({2{bind_take1}} & bank_bundle[bind_hi]);
-  assign cm_sch_bind_prb0 = ({PRB_W{bind_take0}} & bank_prb0[bind_lo]) |
-      ({PRB_W{bind_take1}} & bank_prb0[bind_hi]);
-  assign cm_sch_bind_nprb = ({PRB_W{bind_take0}} & bank_nprb[bind_lo]) |
-      ({PRB_W{bind_take1}} & bank_nprb[bind_hi]);
+  assign cm_sch_bind_bank = bind_grant && bind_pick;
+  assign cm_sch_bind_base = bind_grant ? bank_base[bind_entry] : {CMEM_AW{1'b0}};
+  assign cm_sch_bind_kind = bind_grant ? bank_kind[bind_entry] : 2'd0;
+  assign cm_sch_bind_layers = bind_grant ? bank_layers[bind_entry] : {LAY_W{1'b0}};
+  assign cm_sch_bind_mask = bind_grant ? bank_mask[bind_entry] : {MASK_W{1'b0}};
+  assign cm_sch_bind_bundle = bind_grant ? bank_bundle[bind_entry] : 2'd0;
+  assign cm_sch_bind_prb0 = bind_grant ? bank_prb0[bind_entry] : {PRB_W{1'b0}};
+  assign cm_sch_bind_nprb = bind_grant ? bank_nprb[bind_entry] : {PRB_W{1'b0}};
 
   // CLAIM
-  wire [TEN_W:0] claim_lo = {sch_cm_claim_tenant, 1'b0};
-  wire [TEN_W:0] claim_hi = {sch_cm_claim_tenant, 1'b1};
   wire claim_pick = ten_claim_pick[sch_cm_claim_tenant];
   wire claim_grant = sch_cm_claim_valid && ten_claim_ok[sch_cm_claim_tenant] &&
       !csr_ten_rst[sch_cm_claim_tenant];
-  wire claim_take0 = claim_grant && !claim_pick;
-  wire claim_take1 = claim_grant && claim_pick;
 
   assign cm_sch_claim_ok = claim_grant;
-  assign cm_sch_claim_bank = claim_take1;
-  assign cm_sch_claim_base = ({CMEM_AW{claim_take0}} & bank_base[claim_lo]) |
-      ({CMEM_AW{claim_take1}} & bank_base[claim_hi]);
+  assign cm_sch_claim_bank = claim_grant && claim_pick;
+  assign cm_sch_claim_base = claim_grant ? bank_base[{sch_cm_claim_tenant, claim_pick}] :
+      {CMEM_AW{1'b0}};
 
   // STATE UPDATE
   always @(posedge clk or negedge rst_n) begin
