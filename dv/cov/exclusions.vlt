@@ -15,4 +15,4 @@ coverage_off -file "*rtl/gram/mtr_gram_rank.v" -lines 32-68
 
 // FULL CASES
 // The two-bit APB state register has an arm for each of its four values.
-coverage_off -file "*rtl/csr/mtr_csr.v" -lines 570
+coverage_off -file "*rtl/csr/mtr_csr.v" -lines 397
