@@ -97,16 +97,3 @@ localparam CYC_W       = 16;                 // cycle counts inside one symbol
 localparam HD_BETA_LSB = 64 + 32 * LAY;      // after the per-layer fields of the header
 localparam ADM_TILE_RT = 12;                 // tile op round trip
 localparam ADM_TILE_LAT = 7;                 // tile op to its result
-
-// SCHEDULER
-localparam JOB_NVEC_W  = $clog2(SC_PER_PRB * PRB_MAX + 1);  // vectors of one job
-localparam DESCQ_CNT_W = $clog2(DESCQ_DEPTH + 1);
-localparam CPLQ_CNT_W  = $clog2(CPLQ_DEPTH + 1);
-localparam BATCH_PRB   = BATCH_MAX / SC_PER_PRB;
-localparam BATCH_PRB_W = 3;                  // PRBs of one batch, 1 to 4
-localparam BUNDLE_PRB_W = 5;                 // PRBs of one bundle, 2 to 16
-localparam PRB_LLR_BITS_W = 11;              // LLR bits of one PRB of a job, 16 layers x 8 x 12
-localparam BATCH_LLR_BITS_W = PRB_LLR_BITS_W + 2;  // LLR bits of a batch of four PRBs
-localparam JOB_CNT_W   = 2;                  // active UL or DL jobs of a tenant, 0 to 2
-localparam DL_COMMIT_W = 8;                  // DL vectors chosen and not yet in the DL FIFO
-localparam ITER_MAX    = 8;                  // ADMM iterations of an UL job

@@ -144,15 +144,3 @@ localparam       AP_MODE_W    = 2;           // multiplier use of an op in the a
 localparam [1:0] AP_MODE_UL   = 2'd0;        // W y, uplink MMSE and matched filter
 localparam [1:0] AP_MODE_DL   = 2'd1;        // P s, downlink precoding
 localparam [1:0] AP_MODE_TILE = 2'd2;        // A^-1 u in every tile, ADMM
-
-// SCHEDULER
-localparam ST_CODE_W     = 4;                // ST_ code
-localparam BUN_W         = 2;                // BUN_ code
-localparam OPM_PATH_W    = 2;                // PATH_ code of an op record
-localparam KIND_SET_W    = 4;                // one enable bit per KIND_ code
-localparam VE_CODE_W     = 4;                // VE_ code
-localparam DESC_WORD_W   = 32;
-localparam DESC_W        = 3 * DESC_WORD_W;  // descriptor words 0 to 2
-localparam CQ_ENTRY_W    = 32;
-localparam CQ_INFO_W     = 8;
-localparam SCH_STATUS_W  = 32;               // status word of a tenant

@@ -176,6 +176,7 @@ module mtr_sched #(
   /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
+  `include "mtr_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam IDX_W = 12;

@@ -48,6 +48,7 @@ module mtr_sched_admit #(
   /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
+  `include "mtr_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam JOB_W = 2 * IDX_W + SLOT_W + SYM_W + 3 * PRB_W + D2_MASK_W + D2_LAY_W + D2_KIND_W +

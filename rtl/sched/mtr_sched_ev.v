@@ -29,6 +29,7 @@ module mtr_sched_ev #(
   /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
+  `include "mtr_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam JOB_INFO_W = D0_TYPE_W + TAG_JID_W;  // type and job id of an aborted job

@@ -55,6 +55,7 @@ module mtr_sched_issue #(
   /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
+  `include "mtr_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam AW = CMEM_AW;

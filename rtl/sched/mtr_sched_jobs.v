@@ -184,6 +184,7 @@ module mtr_sched_jobs #(
   /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
+  `include "mtr_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam JOB_W = QE_W - D0_TYPE_W - TAG_JID_W;  // entry below the type and job id

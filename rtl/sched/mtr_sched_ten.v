@@ -167,6 +167,7 @@ module mtr_sched_ten #(
   /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
+  `include "mtr_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   input wire clk;

@@ -99,6 +99,7 @@ module mtr_sched_ul #(
   /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
+  `include "mtr_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam SLOT_WORDS = TREC_WORDS;

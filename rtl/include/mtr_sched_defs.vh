@@ -1,0 +1,26 @@
+// Scheduler widths and record fields, after mtr_cfg.vh and mtr_defs.vh
+
+// COUNTS
+localparam JOB_NVEC_W  = $clog2(SC_PER_PRB * PRB_MAX + 1);  // vectors of one job
+localparam DESCQ_CNT_W = $clog2(DESCQ_DEPTH + 1);
+localparam CPLQ_CNT_W  = $clog2(CPLQ_DEPTH + 1);
+localparam BATCH_PRB   = BATCH_MAX / SC_PER_PRB;
+localparam BATCH_PRB_W = 3;                  // PRBs of one batch, 1 to 4
+localparam BUNDLE_PRB_W = 5;                 // PRBs of one bundle, 2 to 16
+localparam PRB_LLR_BITS_W = 11;              // LLR bits of one PRB of a job, 16 layers x 8 x 12
+localparam BATCH_LLR_BITS_W = PRB_LLR_BITS_W + 2;  // LLR bits of a batch of four PRBs
+localparam JOB_CNT_W   = 2;                  // active UL or DL jobs of a tenant, 0 to 2
+localparam DL_COMMIT_W = 8;                  // DL vectors chosen and not yet in the DL FIFO
+localparam ITER_MAX    = 8;                  // ADMM iterations of an UL job
+
+// CODES AND RECORDS
+localparam ST_CODE_W     = 4;                // ST_ code
+localparam BUN_W         = 2;                // BUN_ code
+localparam OPM_PATH_W    = 2;                // PATH_ code of an op record
+localparam KIND_SET_W    = 4;                // one enable bit per KIND_ code
+localparam VE_CODE_W     = 4;                // VE_ code
+localparam DESC_WORD_W   = 32;
+localparam DESC_W        = 3 * DESC_WORD_W;  // descriptor words 0 to 2
+localparam CQ_ENTRY_W    = 32;
+localparam CQ_INFO_W     = 8;
+localparam SCH_STATUS_W  = 32;               // status word of a tenant
