@@ -337,10 +337,11 @@ cycles. A smaller batch leaves the array free between iterations. The first
 tile op of each batch has ``adm_ap_tile_first`` set. ``adm_csr_cnt_iter``
 pulses for the batch's tenant with the last tile op of every iteration.
 
-Internally the write-back of a tile result (the box and multiplier step)
-takes the result in cycle 7 and writes lambda and d in cycle 8, so tile op
-j of the next iteration, which reads them in the cycle of its
-``adm_sch_tile_next``, finds them even at the round trip of 12 cycles.
+Internally the write-back of a tile result registers the result in cycle 7,
+runs the box and multiplier step in cycles 8 and 9 and writes lambda, d and
+the final values in cycle 10. Tile op j of the next iteration reads lambda
+and d in the cycle of its ``adm_sch_tile_next`` (cycle 11 at the round trip
+of 12 cycles), so it always finds them written.
 
 Drain
 ^^^^^

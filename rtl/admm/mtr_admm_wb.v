@@ -45,7 +45,9 @@ module mtr_admm_wb #(
   localparam [ROW_W-1:0] GROUPS_R = GROUPS[ROW_W-1:0];
   localparam VALS = TILES * LAY * 2;  // real values per tile op
   localparam DIFF_W = SMP_W + 1;
-  localparam STAGES = ADM_TILE_LAT + 1;  // record at the result
+  localparam RESULT = ADM_TILE_LAT + 1;  // record at the result
+  localparam BOX = RESULT + 1;  // record at the first box stage
+  localparam STAGES = RESULT + 2;  // record at the second box stage
   localparam REC_W = 3 + GRP_W + BSLOT_W;
 
   input wire clk;
@@ -88,8 +90,10 @@ module mtr_admm_wb #(
   endfunction
 
   // OP RECORDS
-  // The array returns each tile op at a fixed latency, so the record of the last stage belongs
-  // to the result in that cycle. The lambda read is issued one stage earlier.
+  // The array returns each tile op at a fixed latency, so the record of stage RESULT belongs to
+  // the result in that cycle. The result is registered, and the lambda read issued at the result
+  // meets it there. The box takes two more stages, and lambda and d are written three cycles
+  // after the result, still two cycles before the same group of the next iteration reads them.
   reg     [   STAGES:1] rec_valid;
   reg     [   STAGES:1] rec_live;
   reg     [BSLOT_W-1:0] rec_slot       [1:STAGES];
@@ -141,18 +145,21 @@ module mtr_admm_wb #(
     end
   end
 
-  // LAMBDA READ
-  localparam RD = STAGES - 1;
+  // LAMBDA READ AND RESULT REGISTER
+  reg [TVEC_W-1:0] x_box;
 
+  assign lam_re    = rec_valid[RESULT] && rec_live[RESULT] && !rec_first[RESULT];
+  assign lam_raddr = row_of(rec_slot[RESULT], rec_group[RESULT]);
 
-  assign lam_re    = rec_valid[RD] && rec_live[RD] && !rec_first[RD];
-  assign lam_raddr = row_of(rec_slot[RD], rec_group[RD]);
+  always @(posedge clk) begin
+    x_box <= ap_adm_x;
+  end
 
   // BOX AND MULTIPLIER
   wire live_res = rec_valid[STAGES] && rec_live[STAGES] && !kill_of(
       rec_slot[STAGES][BSLOT_W-1-:TEN_W], csr_ten_rst
   );
-  wire [TVEC_W-1:0] lam_used = rec_first[STAGES] ? {TVEC_W{1'b0}} : lam_rdata;
+  wire [TVEC_W-1:0] lam_used = rec_first[BOX] ? {TVEC_W{1'b0}} : lam_rdata;
   wire [TVEC_W-1:0] lam_next;
   wire [VALS*DIFF_W-1:0] diff_next;
   wire [TVEC_W-1:0] final_next;
@@ -163,9 +170,10 @@ module mtr_admm_wb #(
       mtr_admm_box #(
           .VAL_W(SMP_W)
       ) u_box (
-          .x(ap_adm_x[value*SMP_W+:SMP_W]),
+          .clk(clk),
+          .x(x_box[value*SMP_W+:SMP_W]),
           .lambda(lam_used[value*SMP_W+:SMP_W]),
-          .box(rec_box[STAGES][SMP_W-2:0]),
+          .box(rec_box[BOX][SMP_W-2:0]),
           .lambda_next(lam_next[value*SMP_W+:SMP_W]),
           .diff(diff_next[value*DIFF_W+:DIFF_W]),
           .final_x(final_next[value*SMP_W+:SMP_W])
@@ -197,9 +205,9 @@ module mtr_admm_wb #(
 
   // RECORD AT THE RESULT, for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire rec_valid_res = rec_valid[STAGES];
+  wire rec_valid_res = rec_valid[RESULT];
   wire [REC_W-1:0] rec_tag_res = {
-    rec_batch_last[STAGES], rec_last[STAGES], rec_first[STAGES], rec_group[STAGES], rec_slot[STAGES]
+    rec_batch_last[RESULT], rec_last[RESULT], rec_first[RESULT], rec_group[RESULT], rec_slot[RESULT]
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
