@@ -60,7 +60,6 @@ module mtr_admm_issue #(
   localparam TAG_USED = 3 + GRP_W + BSLOT_W;
   localparam TILES_LESS_INT = TILES - 1;
   localparam [BATCH_W:0] TILES_LESS = TILES_LESS_INT[BATCH_W:0];
-  localparam signed [PROD_W-1:0] ROUND_HALF = 1 <<< (BETA_FRAC - 1);
   localparam signed [SUM_W-1:0] VAL_MAX = (1 <<< (SMP_W - 1)) - 1;
   localparam signed [SUM_W-1:0] VAL_MIN = -(1 <<< (SMP_W - 1));
 
@@ -236,14 +235,15 @@ module mtr_admm_issue #(
         m_s2[value]    <= lane_live_s1[LANE] ? m_rdata[value*SMP_W+:SMP_W] : {SMP_W{1'b0}};
       end
 
-      // The low bits of the rounded product and the top bits of the saturated sum are dropped.
+      // Rounding adds the bit below the cut as a carry, so the penalty and m share one adder. The
+      // low product bits and the top bits of the saturated sum are dropped.
       /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [PROD_W-1:0] rounded = $signed(prod_s2[value]) + ROUND_HALF;
-      wire signed [SUM_W-1:0] penalty = $signed(rounded[PROD_W-1:BETA_FRAC]);
+      wire signed [SUM_W-1:0] penalty = $signed(prod_s2[value][PROD_W-1:BETA_FRAC]);
+      wire [SUM_W-1:0] round_up = {{(SUM_W - 1) {1'b0}}, prod_s2[value][BETA_FRAC-1]};
       wire signed [SUM_W-1:0] m_ext = $signed(
           {{(SUM_W - SMP_W) {m_s2[value][SMP_W-1]}}, m_s2[value]}
       );
-      wire signed [SUM_W-1:0] u_sum = penalty + m_ext;
+      wire signed [SUM_W-1:0] u_sum = penalty + m_ext + $signed(round_up);
       wire signed [ SUM_W-1:0] u_sat = (u_sum > VAL_MAX) ? VAL_MAX :
           (u_sum < VAL_MIN) ? VAL_MIN : u_sum;
       /* verilator lint_on UNUSEDSIGNAL */

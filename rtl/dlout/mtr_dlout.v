@@ -35,7 +35,8 @@ module mtr_dlout #(
   localparam GAIN_W = 2 * SMP_W;
   localparam GAIN_FRAC = 14;
   localparam PROD_W = 2 * SMP_W;  // one real product
-  localparam SUM_W = PROD_W + 1;
+  localparam SUM_W = PROD_W + 2;  // two products and the rounding half
+  localparam signed [SUM_W-1:0] ROUND_HALF = 1 <<< (GAIN_FRAC - 1);
   localparam POW_W = 2 * SMP_W;  // zI^2 + zQ^2, at most 2^31
   localparam ACC_W = 44;  // 4,095 vectors of 2^31
   localparam REPORT_SHIFT = 12;
@@ -99,13 +100,13 @@ module mtr_dlout #(
     end
   end
 
-  // STAGE 2, PRODUCTS
-  reg                  valid_s2;
-  reg [     OPM_W-1:0] meta_s2;
-  reg [ANT*PROD_W-1:0] prod_ii_s2;  // yI gI
-  reg [ANT*PROD_W-1:0] prod_qq_s2;  // yQ gQ
-  reg [ANT*PROD_W-1:0] prod_iq_s2;  // yI gQ
-  reg [ANT*PROD_W-1:0] prod_qi_s2;  // yQ gI
+  // STAGE 2, COMPLEX PRODUCT
+  // Each part is one sum of two products and the rounding half, so it maps onto a single adder
+  // tree and the next stage only shifts and saturates.
+  reg                 valid_s2;
+  reg [    OPM_W-1:0] meta_s2;
+  reg [ANT*SUM_W-1:0] biased_i_s2;  // yI gI - yQ gQ + 2^13
+  reg [ANT*SUM_W-1:0] biased_q_s2;  // yI gQ + yQ gI + 2^13
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,32 +127,20 @@ module mtr_dlout #(
 
       always @(posedge clk) begin
         if (valid_s1) begin
-          prod_ii_s2[PROD_W*g+:PROD_W] <= y_i * g_i;
-          prod_qq_s2[PROD_W*g+:PROD_W] <= y_q * g_q;
-          prod_iq_s2[PROD_W*g+:PROD_W] <= y_i * g_q;
-          prod_qi_s2[PROD_W*g+:PROD_W] <= y_q * g_i;
+          biased_i_s2[SUM_W*g+:SUM_W] <= y_i * g_i - y_q * g_q + ROUND_HALF;
+          biased_q_s2[SUM_W*g+:SUM_W] <= y_i * g_q + y_q * g_i + ROUND_HALF;
         end
       end
     end
   endgenerate
 
-  // STAGE 3, SUM, ROUND AND SATURATE
+  // STAGE 3, SHIFT AND SATURATE
   reg [ANT-1:0] clip_s3;
   wire [ANT-1:0] clip_next;
   wire [AVEC_W-1:0] z_next;
 
   generate
     for (g = 0; g < ANT; g = g + 1) begin : g_round
-      wire signed [SUM_W-1:0] sum_i = $signed(
-          prod_ii_s2[PROD_W*g+:PROD_W]
-      ) - $signed(
-          prod_qq_s2[PROD_W*g+:PROD_W]
-      );
-      wire signed [SUM_W-1:0] sum_q = $signed(
-          prod_iq_s2[PROD_W*g+:PROD_W]
-      ) + $signed(
-          prod_qi_s2[PROD_W*g+:PROD_W]
-      );
       wire clip_i;
       wire clip_q;
 
@@ -160,7 +149,7 @@ module mtr_dlout #(
           .SHIFT(GAIN_FRAC),
           .OUT_W(SMP_W)
       ) u_round_i (
-          .value  (sum_i),
+          .biased (biased_i_s2[SUM_W*g+:SUM_W]),
           .rounded(z_next[CPX_W*g+:SMP_W]),
           .clipped(clip_i)
       );
@@ -170,7 +159,7 @@ module mtr_dlout #(
           .SHIFT(GAIN_FRAC),
           .OUT_W(SMP_W)
       ) u_round_q (
-          .value  (sum_q),
+          .biased (biased_q_s2[SUM_W*g+:SUM_W]),
           .rounded(z_next[CPX_W*g+SMP_W+:SMP_W]),
           .clipped(clip_q)
       );
@@ -214,14 +203,12 @@ module mtr_dlout #(
 
   generate
     for (g = 0; g < ANT; g = g + 1) begin : g_power
-      wire signed [ SMP_W-1:0] z_i = dlo_io_vec[CPX_W*g+:SMP_W];
-      wire signed [ SMP_W-1:0] z_q = dlo_io_vec[CPX_W*g+SMP_W+:SMP_W];
-      wire signed [PROD_W-1:0] sq_i = z_i * z_i;
-      wire signed [PROD_W-1:0] sq_q = z_q * z_q;
+      wire signed [SMP_W-1:0] z_i = dlo_io_vec[CPX_W*g+:SMP_W];
+      wire signed [SMP_W-1:0] z_q = dlo_io_vec[CPX_W*g+SMP_W+:SMP_W];
 
       always @(posedge clk) begin
         if (dlo_io_valid) begin
-          power_s4[POW_W*g+:POW_W] <= sq_i + sq_q;
+          power_s4[POW_W*g+:POW_W] <= z_i * z_i + z_q * z_q;
           clip_s4[g]               <= clip_s3[g];
         end
       end

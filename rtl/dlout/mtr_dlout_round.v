@@ -1,29 +1,27 @@
-// Round half up by a fixed shift and saturate, flagging a saturated result.
+// Drop the low bits of a value that already carries its rounding half, and saturate.
 
 module mtr_dlout_round #(
-    parameter IN_W  = 33,
+    parameter IN_W  = 34,
     parameter SHIFT = 14,
     parameter OUT_W = 16
 ) (
-    value,
+    biased,
     rounded,
     clipped
 );
 
-  localparam RND_W = IN_W + 1 - SHIFT;
-  localparam [IN_W:0] HALF = 1 << (SHIFT - 1);
+  localparam RND_W = IN_W - SHIFT;
   localparam [RND_W-1:0] MAX = (1 << (OUT_W - 1)) - 1;
   localparam [RND_W-1:0] MIN = ~MAX;
 
-  input wire [IN_W-1:0] value;
+  // The bits below the shift only carried the rounding.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [IN_W-1:0] biased;
+  /* verilator lint_on UNUSEDSIGNAL */
   output reg [OUT_W-1:0] rounded;
   output reg clipped;
 
-  // The bits below the shift only carry the rounding.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [IN_W:0] biased = {value[IN_W-1], value} + HALF;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [RND_W-1:0] shifted = biased[IN_W:SHIFT];
+  wire signed [RND_W-1:0] shifted = biased[IN_W-1:SHIFT];
 
   always @(*) begin
     clipped = 1'b1;
