@@ -32,10 +32,10 @@ module mtr_admm_box #(
   reg [VAL_W-1:0] final_s2;
 
   always @(posedge clk) begin
-    sum_s2   <= sum;
+    sum_s2 <= sum;
     above_s2 <= above;
     below_s2 <= below;
-    box_s2   <= box_ext;
+    box_s2 <= box_ext;
     final_s2 <= (x_ext > box_ext) ? box_ext[VAL_W-1:0] :
         (x_ext < -box_ext) ? -box_ext[VAL_W-1:0] : x;
   end

@@ -41,6 +41,7 @@ module mtr_demap #(
   localparam NSLOT = TEN * ASLOTS;
   localparam BSLOT_W = $clog2(NSLOT);
   localparam PARAM_W = MANT_W + GEXP_W + FIELD_W;
+  localparam SET_W = LAY * PARAM_W;
 
   input wire clk;
   input wire rst_n;
@@ -135,7 +136,7 @@ module mtr_demap #(
   wire [ LAY*GEXP_W-1:0] admm_gain_exp;
   wire [LAY*FIELD_W-1:0] admm_mu;
   reg  [    BSLOT_W-1:0] admm_hdr_slot;
-  reg  [LAY*PARAM_W-1:0] admm_set                              [0:NSLOT-1];
+  reg  [NSLOT*SET_W-1:0] admm_sets;  // set s in bits [s SET_W +: SET_W]
   /* verilator lint_off UNUSEDSIGNAL */
   reg  [      NSLOT-1:0] admm_set_ok;  // for the bound checker
   /* verilator lint_on UNUSEDSIGNAL */
@@ -165,6 +166,20 @@ module mtr_demap #(
     end
   end
 
+  // The sets are plain flip-flops, written whole from the second pipeline's shadow set.
+  wire [SET_W-1:0] admm_set_next;
+
+  genvar layer;
+  generate
+    for (layer = 0; layer < LAY; layer = layer + 1) begin : g_set_field
+      assign admm_set_next[layer*PARAM_W+:PARAM_W] = {
+        admm_mu[layer*FIELD_W+:FIELD_W],
+        admm_gain_exp[layer*GEXP_W+:GEXP_W],
+        admm_gain_mant[layer*MANT_W+:MANT_W]
+      };
+    end
+  endgenerate
+
   genvar set;
   generate
     for (set = 0; set < NSLOT; set = set + 1) begin : g_set
@@ -179,30 +194,22 @@ module mtr_demap #(
           admm_set_ok[set] <= 1'b1;
         end
       end
+
+      always @(posedge clk) begin
+        if (admm_full && (admm_hdr_slot == SET_ID)) begin
+          admm_sets[set*SET_W+:SET_W] <= admm_set_next;
+        end
+      end
     end
   endgenerate
 
-  integer layer_index;
-
-  always @(posedge clk) begin
-    if (admm_full) begin
-      for (layer_index = 0; layer_index < LAY; layer_index = layer_index + 1) begin
-        admm_set[admm_hdr_slot][layer_index*PARAM_W+:PARAM_W] <= {
-          admm_mu[layer_index*FIELD_W+:FIELD_W],
-          admm_gain_exp[layer_index*GEXP_W+:GEXP_W],
-          admm_gain_mant[layer_index*MANT_W+:MANT_W]
-        };
-      end
-    end
-  end
-
   // Parameters of an ADMM op are picked one stage early, the MMSE active set is already a register.
-  wire [    BSLOT_W-1:0] adm_slot = {adm_dm_meta[OPM_TEN_LSB+:TEN_W], adm_dm_meta[OPM_ASLOT_BIT]};
-  reg  [LAY*PARAM_W-1:0] adm_param_s1;
-  reg                    use_admm_s1;
+  wire [BSLOT_W-1:0] adm_slot = {adm_dm_meta[OPM_TEN_LSB+:TEN_W], adm_dm_meta[OPM_ASLOT_BIT]};
+  reg  [  SET_W-1:0] adm_param_s1;
+  reg                use_admm_s1;
 
   always @(posedge clk) begin
-    adm_param_s1 <= admm_set[adm_slot];
+    adm_param_s1 <= admm_sets[adm_slot*SET_W+:SET_W];
     use_admm_s1  <= adm_dm_valid;
   end
 
@@ -231,7 +238,6 @@ module mtr_demap #(
   // LAYERS
   wire [LAY*LAYER_LLR_W-1:0] layer_llr_s8;
 
-  genvar layer;
   generate
     for (layer = 0; layer < LAY; layer = layer + 1) begin : g_layer
       wire [PARAM_W-1:0] admm_s1 = adm_param_s1[layer*PARAM_W+:PARAM_W];
