@@ -36,7 +36,6 @@ module mtr_dlout #(
   localparam GAIN_FRAC = 14;
   localparam PROD_W = 2 * SMP_W;  // one real product
   localparam SUM_W = PROD_W + 2;  // two products and the rounding half
-  localparam signed [SUM_W-1:0] ROUND_HALF = 1 <<< (GAIN_FRAC - 1);
   localparam POW_W = 2 * SMP_W;  // zI^2 + zQ^2, at most 2^31
   localparam ACC_W = 44;  // 4,095 vectors of 2^31
   localparam REPORT_SHIFT = 12;
@@ -101,8 +100,7 @@ module mtr_dlout #(
   end
 
   // STAGE 2, COMPLEX PRODUCT
-  // Each part is one sum of two products and the rounding half, so it maps onto a single adder
-  // tree and the next stage only shifts and saturates.
+  // The rounding half is added with the products, so the next stage only shifts and saturates.
   reg                 valid_s2;
   reg [    OPM_W-1:0] meta_s2;
   reg [ANT*SUM_W-1:0] biased_i_s2;  // yI gI - yQ gQ + 2^13
@@ -120,15 +118,24 @@ module mtr_dlout #(
 
   generate
     for (g = 0; g < ANT; g = g + 1) begin : g_prod
-      wire signed [SMP_W-1:0] y_i = y_s1[CPX_W*g+:SMP_W];
-      wire signed [SMP_W-1:0] y_q = y_s1[CPX_W*g+SMP_W+:SMP_W];
-      wire signed [SMP_W-1:0] g_i = gain_s1[GAIN_W*g+:SMP_W];
-      wire signed [SMP_W-1:0] g_q = gain_s1[GAIN_W*g+SMP_W+:SMP_W];
+      wire [SUM_W-1:0] biased_i;
+      wire [SUM_W-1:0] biased_q;
+
+      mtr_dlout_gain #(
+          .SMP_W(SMP_W),
+          .FRAC (GAIN_FRAC),
+          .SUM_W(SUM_W)
+      ) u_gain (
+          .y       (y_s1[CPX_W*g+:CPX_W]),
+          .gain    (gain_s1[GAIN_W*g+:GAIN_W]),
+          .biased_i(biased_i),
+          .biased_q(biased_q)
+      );
 
       always @(posedge clk) begin
         if (valid_s1) begin
-          biased_i_s2[SUM_W*g+:SUM_W] <= y_i * g_i - y_q * g_q + ROUND_HALF;
-          biased_q_s2[SUM_W*g+:SUM_W] <= y_i * g_q + y_q * g_i + ROUND_HALF;
+          biased_i_s2[SUM_W*g+:SUM_W] <= biased_i;
+          biased_q_s2[SUM_W*g+:SUM_W] <= biased_q;
         end
       end
     end
@@ -203,12 +210,18 @@ module mtr_dlout #(
 
   generate
     for (g = 0; g < ANT; g = g + 1) begin : g_power
-      wire signed [SMP_W-1:0] z_i = dlo_io_vec[CPX_W*g+:SMP_W];
-      wire signed [SMP_W-1:0] z_q = dlo_io_vec[CPX_W*g+SMP_W+:SMP_W];
+      wire [POW_W-1:0] power;
+
+      mtr_dlout_power #(
+          .SMP_W(SMP_W)
+      ) u_power (
+          .z    (dlo_io_vec[CPX_W*g+:CPX_W]),
+          .power(power)
+      );
 
       always @(posedge clk) begin
         if (dlo_io_valid) begin
-          power_s4[POW_W*g+:POW_W] <= z_i * z_i + z_q * z_q;
+          power_s4[POW_W*g+:POW_W] <= power;
           clip_s4[g]               <= clip_s3[g];
         end
       end
