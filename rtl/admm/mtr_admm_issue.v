@@ -54,14 +54,10 @@ module mtr_admm_issue #(
   localparam TIDX_W = (TILES > 1) ? $clog2(TILES) : 1;
   localparam VALS = TILES * LAY * 2;
   localparam DIFF_W = SMP_W + 1;
-  localparam PROD_W = HD_BETA_W + DIFF_W + 1;  // signed product of beta and d
-  localparam SUM_W = PROD_W - BETA_FRAC;  // penalty plus m, no overflow
   localparam WAIT_W = $clog2(ADM_TILE_RT);
   localparam TAG_USED = 3 + GRP_W + BSLOT_W;
   localparam TILES_LESS_INT = TILES - 1;
   localparam [BATCH_W:0] TILES_LESS = TILES_LESS_INT[BATCH_W:0];
-  localparam signed [SUM_W-1:0] VAL_MAX = (1 <<< (SMP_W - 1)) - 1;
-  localparam signed [SUM_W-1:0] VAL_MIN = -(1 <<< (SMP_W - 1));
 
   input wire clk;
   input wire rst_n;
@@ -100,7 +96,7 @@ module mtr_admm_issue #(
   output reg adm_ap_tile_valid;
   output reg adm_ap_tile_first;
   output reg [ADM_TAG_W-1:0] adm_ap_tile_tag;
-  output reg [TVEC_W-1:0] adm_ap_u;
+  output wire [TVEC_W-1:0] adm_ap_u;
   output reg [TEN-1:0] adm_csr_cnt_iter;
 
   function [ROW_W-1:0] row_of;
@@ -216,41 +212,26 @@ module mtr_admm_issue #(
   end
 
   // PENALTY STAGES 2 AND 3
-  reg [PROD_W-1:0] prod_s2[0:VALS-1];
-  reg [ SMP_W-1:0] m_s2   [0:VALS-1];
-
   genvar value;
   generate
     for (value = 0; value < VALS; value = value + 1) begin : g_value
       localparam LANE = value / (2 * LAY);
 
-      wire signed [DIFF_W-1:0] diff_s1 = (zero_d_s1 || !lane_live_s1[LANE]) ? {DIFF_W{1'b0}} :
-          $signed(
-          d_rdata[value*DIFF_W+:DIFF_W]
+      wire [DIFF_W-1:0] diff_s1 = (zero_d_s1 || !lane_live_s1[LANE]) ? {DIFF_W{1'b0}} :
+          d_rdata[value*DIFF_W+:DIFF_W];
+      wire [SMP_W-1:0] m_s1 = lane_live_s1[LANE] ? m_rdata[value*SMP_W+:SMP_W] : {SMP_W{1'b0}};
+
+      mtr_admm_penalty #(
+          .VAL_W (SMP_W),
+          .BETA_W(HD_BETA_W),
+          .FRAC  (BETA_FRAC)
+      ) u_penalty (
+          .clk (clk),
+          .beta(beta_s1),
+          .diff(diff_s1),
+          .m   (m_s1),
+          .u   (adm_ap_u[value*SMP_W+:SMP_W])
       );
-      wire signed [HD_BETA_W:0] beta_signed = $signed({1'b0, beta_s1});
-
-      always @(posedge clk) begin
-        prod_s2[value] <= beta_signed * diff_s1;
-        m_s2[value]    <= lane_live_s1[LANE] ? m_rdata[value*SMP_W+:SMP_W] : {SMP_W{1'b0}};
-      end
-
-      // Rounding adds the bit below the cut as a carry, so the penalty and m share one adder. The
-      // low product bits and the top bits of the saturated sum are dropped.
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire signed [SUM_W-1:0] penalty = $signed(prod_s2[value][PROD_W-1:BETA_FRAC]);
-      wire [SUM_W-1:0] round_up = {{(SUM_W - 1) {1'b0}}, prod_s2[value][BETA_FRAC-1]};
-      wire signed [SUM_W-1:0] m_ext = $signed(
-          {{(SUM_W - SMP_W) {m_s2[value][SMP_W-1]}}, m_s2[value]}
-      );
-      wire signed [SUM_W-1:0] u_sum = penalty + m_ext + $signed(round_up);
-      wire signed [ SUM_W-1:0] u_sat = (u_sum > VAL_MAX) ? VAL_MAX :
-          (u_sum < VAL_MIN) ? VAL_MIN : u_sum;
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      always @(posedge clk) begin
-        adm_ap_u[value*SMP_W+:SMP_W] <= u_sat[SMP_W-1:0];
-      end
     end
   endgenerate
 
