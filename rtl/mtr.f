@@ -8,6 +8,7 @@ rtl/common/mtr_rst_sync.v
 rtl/common/mtr_sram_1r1w.v
 rtl/common/mtr_sram_1rw.v
 rtl/admm/mtr_admm.v
+rtl/admm/mtr_admm_bank.v
 rtl/admm/mtr_admm_box.v
 rtl/admm/mtr_admm_issue.v
 rtl/admm/mtr_admm_penalty.v

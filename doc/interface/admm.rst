@@ -392,9 +392,11 @@ Soft reset
 
 In the cycle ``csr_ten_rst`` is high for tenant T, every slot of T becomes
 idle. While ``csr_ten_in_rst`` is high for T, starts and matched-filter
-results of T are ignored. T's tile results still in the array are
-discarded, T's iterating batch issues no further tile op, and no final
-vector of T is sent from the cycle after the pulse. A batch of T that had
+results of T are ignored. T's tile results still in the array or in the
+write-back are discarded, T's iterating batch issues no further tile op,
+and no final vector of T is sent from the cycle after the pulse. A tile op
+of T can still issue in the cycle of the pulse itself, and its result is
+discarded like the others. A batch of T that had
 started but not yet issued its first tile op still gets that one tile op,
 with u = 0 and the first flag, in its turn. Its result is discarded. This
 frees the tile shadow set holding its A^-1, because the scheduler would

@@ -54,6 +54,7 @@ module mtr_admm #(
   localparam TIDX_W = (TILES > 1) ? $clog2(TILES) : 1;
   localparam VALS = TILES * LAY * 2;
   localparam DIFF_W = SMP_W + 1;
+  localparam BANK_DIFF_W = LAY * 2 * DIFF_W;  // d of one tile
 
   function [ROW_W-1:0] row_of;
     input [BSLOT_W-1:0] slot_id;
@@ -246,7 +247,10 @@ module mtr_admm #(
   wire [1:0] head_mod = slot_meta[iter_head][OPM_MOD_LSB+:2];
   wire [  SMP_W-1:0] head_box = (head_mod == MOD_QPSK) ? BOX_QPSK :
       (head_mod == MOD_QAM16) ? BOX_QAM16 : (head_mod == MOD_QAM64) ? BOX_QAM64 : BOX_QAM256;
-  wire head_ready = (slot_state[iter_head] == ST_ITER) && !csr_ten_rst[iter_head[BSLOT_W-1-:TEN_W]];
+  // A tile op may still issue in the cycle of the tenant's soft reset pulse, because the write-back
+  // discards its result. Keeping the pulse off the issue decision keeps it off the state memory
+  // addresses and adm_sch_tile_next.
+  wire head_ready = (slot_state[iter_head] == ST_ITER);
   wire head_dead = (slot_state[iter_head] == ST_IDLE);
 
   // ISSUE
@@ -355,59 +359,37 @@ module mtr_admm #(
   genvar bank;
   generate
     for (bank = 0; bank < TILES; bank = bank + 1) begin : g_bank
-      mtr_sram_1r1w #(
-          .DEPTH(ROWS),
-          .WIDTH(LVEC_W)
-      ) u_m_ram (
+      mtr_admm_bank #(
+          .ROWS  (ROWS),
+          .VEC_W (LVEC_W),
+          .DIFF_W(BANK_DIFF_W)
+      ) u_bank (
           .clk(clk),
-          .we(mf_take && (mf_bank == bank)),
-          .waddr(mf_row),
-          .wdata(ap_dm_x),
-          .re(m_re),
-          .raddr(state_raddr),
-          .rdata(m_rdata[bank*LVEC_W+:LVEC_W])
-      );
-
-      mtr_sram_1r1w #(
-          .DEPTH(ROWS),
-          .WIDTH(LVEC_W)
-      ) u_final_ram (
-          .clk(clk),
-          .we(final_we),
-          .waddr(state_waddr),
-          .wdata(final_wdata[bank*LVEC_W+:LVEC_W]),
-          .re(final_re[bank]),
-          .raddr(final_raddr),
-          .rdata(final_rdata[bank*LVEC_W+:LVEC_W])
+          .rst_n(rst_n),
+          .m_we(mf_take && (mf_bank == bank)),
+          .m_waddr(mf_row),
+          .m_wdata(ap_dm_x),
+          .m_re(m_re),
+          .m_raddr(state_raddr),
+          .m_rdata(m_rdata[bank*LVEC_W+:LVEC_W]),
+          .d_re(d_re),
+          .d_raddr(state_raddr),
+          .d_rdata(d_rdata[bank*BANK_DIFF_W+:BANK_DIFF_W]),
+          .lam_re(lam_re),
+          .lam_raddr(lam_raddr),
+          .lam_rdata(lam_rdata[bank*LVEC_W+:LVEC_W]),
+          .state_we(state_we),
+          .final_we(final_we),
+          .state_waddr(state_waddr),
+          .lam_wdata(lam_wdata[bank*LVEC_W+:LVEC_W]),
+          .diff_wdata(diff_wdata[bank*BANK_DIFF_W+:BANK_DIFF_W]),
+          .final_wdata(final_wdata[bank*LVEC_W+:LVEC_W]),
+          .final_re(final_re[bank]),
+          .final_raddr(final_raddr),
+          .final_rdata(final_rdata[bank*LVEC_W+:LVEC_W])
       );
     end
   endgenerate
-
-  mtr_sram_1r1w #(
-      .DEPTH(ROWS),
-      .WIDTH(TVEC_W)
-  ) u_lambda_ram (
-      .clk(clk),
-      .we(state_we),
-      .waddr(state_waddr),
-      .wdata(lam_wdata),
-      .re(lam_re),
-      .raddr(lam_raddr),
-      .rdata(lam_rdata)
-  );
-
-  mtr_sram_1r1w #(
-      .DEPTH(ROWS),
-      .WIDTH(VALS * DIFF_W)
-  ) u_diff_ram (
-      .clk(clk),
-      .we(state_we),
-      .waddr(state_waddr),
-      .wdata(diff_wdata),
-      .re(d_re),
-      .raddr(state_raddr),
-      .rdata(d_rdata)
-  );
 
   // DRAIN QUEUE
   wire drain_head_valid;
@@ -433,8 +415,9 @@ module mtr_admm #(
   reg [BATCH_W-1:0] drain_index;
   reg [TIDX_W-1:0] drain_bank_r1;
 
-  wire               drain_go = drain_head_valid && (slot_state[drain_head] == ST_DRAIN) &&
-      !csr_ten_rst[drain_head[BSLOT_W-1-:TEN_W]] && !ap_dm_busy_next;
+  // The final memory is read without the soft reset term, which only stops the vector.
+  wire drain_read = drain_head_valid && (slot_state[drain_head] == ST_DRAIN) && !ap_dm_busy_next;
+  wire drain_go = drain_read && !csr_ten_rst[drain_head[BSLOT_W-1-:TEN_W]];
   wire drain_end = (drain_index == slot_nvec[drain_head] - 1'b1);
   wire [TIDX_W-1:0] drain_bank = (TILES > 1) ? drain_index[TIDX_W-1:0] : {TIDX_W{1'b0}};
 
@@ -443,7 +426,7 @@ module mtr_admm #(
 
   generate
     for (bank = 0; bank < TILES; bank = bank + 1) begin : g_final_re
-      assign final_re[bank] = drain_go && (drain_bank == bank);
+      assign final_re[bank] = drain_read && (drain_bank == bank);
     end
   endgenerate
 

@@ -163,8 +163,11 @@ module mtr_admm_issue #(
 
   // MEMORY READ
 
-  assign m_re              = fire_norm;
-  assign d_re              = fire_norm && (iter != {ITER_W{1'b0}});
+  // The memories are read in every cycle with a batch queued, and the data is used only in the
+  // cycle after a tile op issues. An enable from the issue decision would put the whole decision
+  // in front of the macro pins.
+  assign m_re              = head_valid;
+  assign d_re              = head_valid;
   assign state_raddr       = row_of(head_slot, group);
 
   // TILE OP

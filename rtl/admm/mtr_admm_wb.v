@@ -71,12 +71,12 @@ module mtr_admm_wb #(
   output wire lam_re;
   output wire [ROW_W-1:0] lam_raddr;
   input wire [TVEC_W-1:0] lam_rdata;
-  output reg state_we;
-  output reg [ROW_W-1:0] state_waddr;
-  output reg [TVEC_W-1:0] lam_wdata;
-  output reg [VALS*DIFF_W-1:0] diff_wdata;
-  output reg final_we;
-  output reg [TVEC_W-1:0] final_wdata;
+  output wire state_we;
+  output wire [ROW_W-1:0] state_waddr;
+  output wire [TVEC_W-1:0] lam_wdata;
+  output wire [VALS*DIFF_W-1:0] diff_wdata;
+  output wire final_we;
+  output wire [TVEC_W-1:0] final_wdata;
   output reg finish_valid;
   output reg [BSLOT_W-1:0] finish_slot;
 
@@ -182,24 +182,23 @@ module mtr_admm_wb #(
   endgenerate
 
   // WRITES
+  // The memory banks register the writes, and the finish is registered here to stay with them.
+  assign state_we    = live_res && !rec_last[STAGES];
+  assign final_we    = live_res && rec_last[STAGES];
+  assign state_waddr = row_of(rec_slot[STAGES], rec_group[STAGES]);
+  assign lam_wdata   = lam_next;
+  assign diff_wdata  = diff_next;
+  assign final_wdata = final_next;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_we     <= 1'b0;
-      final_we     <= 1'b0;
       finish_valid <= 1'b0;
     end else begin
-      state_we     <= live_res && !rec_last[STAGES];
-      final_we     <= live_res && rec_last[STAGES];
       finish_valid <= live_res && rec_batch_last[STAGES];
     end
   end
 
   always @(posedge clk) begin
-    state_waddr <= row_of(rec_slot[STAGES], rec_group[STAGES]);
-    lam_wdata   <= lam_next;
-    diff_wdata  <= diff_next;
-    final_wdata <= final_next;
     finish_slot <= rec_slot[STAGES];
   end
 
