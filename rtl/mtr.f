@@ -8,8 +8,10 @@ rtl/common/mtr_rst_sync.v
 rtl/common/mtr_sram_1r1w.v
 rtl/common/mtr_sram_1rw.v
 rtl/admm/mtr_admm.v
+rtl/admm/mtr_admm_bank.v
 rtl/admm/mtr_admm_box.v
 rtl/admm/mtr_admm_issue.v
+rtl/admm/mtr_admm_penalty.v
 rtl/admm/mtr_admm_queue.v
 rtl/admm/mtr_admm_wb.v
 rtl/apply/mtr_apply.v
@@ -26,6 +28,8 @@ rtl/demap/mtr_demap.v
 rtl/demap/mtr_demap_layer.v
 rtl/demap/mtr_demap_param.v
 rtl/dlout/mtr_dlout.v
+rtl/dlout/mtr_dlout_gain.v
+rtl/dlout/mtr_dlout_power.v
 rtl/dlout/mtr_dlout_round.v
 rtl/filt/mtr_filt.v
 rtl/filt/mtr_filt_inv.v

@@ -337,10 +337,11 @@ cycles. A smaller batch leaves the array free between iterations. The first
 tile op of each batch has ``adm_ap_tile_first`` set. ``adm_csr_cnt_iter``
 pulses for the batch's tenant with the last tile op of every iteration.
 
-Internally the write-back of a tile result (the box and multiplier step)
-takes the result in cycle 7 and writes lambda and d in cycle 8, so tile op
-j of the next iteration, which reads them in the cycle of its
-``adm_sch_tile_next``, finds them even at the round trip of 12 cycles.
+Internally the write-back of a tile result registers the result in cycle 7,
+runs the box and multiplier step in cycles 8 and 9 and writes lambda, d and
+the final values in cycle 10. Tile op j of the next iteration reads lambda
+and d in the cycle of its ``adm_sch_tile_next`` (cycle 11 at the round trip
+of 12 cycles), so it always finds them written.
 
 Drain
 ^^^^^
@@ -391,9 +392,11 @@ Soft reset
 
 In the cycle ``csr_ten_rst`` is high for tenant T, every slot of T becomes
 idle. While ``csr_ten_in_rst`` is high for T, starts and matched-filter
-results of T are ignored. T's tile results still in the array are
-discarded, T's iterating batch issues no further tile op, and no final
-vector of T is sent from the cycle after the pulse. A batch of T that had
+results of T are ignored. T's tile results still in the array or in the
+write-back are discarded, T's iterating batch issues no further tile op,
+and no final vector of T is sent from the cycle after the pulse. A tile op
+of T can still issue in the cycle of the pulse itself, and its result is
+discarded like the others. A batch of T that had
 started but not yet issued its first tile op still gets that one tile op,
 with u = 0 and the first flag, in its turn. Its result is discarded. This
 frees the tile shadow set holding its A^-1, because the scheduler would
