@@ -271,6 +271,8 @@ module mtr_sched_admit #(
   reg chg_we;
   reg [CHG_AW-1:0] chg_waddr;
   reg [CHG_W-1:0] chg_wdata;
+  wire done_rst = push_done && csr_ten_rst[commit_tenant];  // reset in the push_done cycle
+  wire chg_write = chg_we && !done_rst;
   wire [CHG_AW-1:0] chg_raddr = {s2_ten, s2_charge_idx[CHG_IDX_W-1:0]};
 
   mtr_sram_1r1w #(
@@ -278,7 +280,7 @@ module mtr_sched_admit #(
       .WIDTH(CHG_W)
   ) u_charge (
       .clk  (clk),
-      .we   (chg_we),
+      .we   (chg_write),
       .waddr(chg_waddr),
       .wdata(chg_wdata),
       .re   (s2_valid),
@@ -422,6 +424,31 @@ module mtr_sched_admit #(
   wire [3:0] s5_result = s5_disabled ? VE_DISABLED : s5_final;
   wire s5_admit = s5_valid && (s5_result == VE_NONE);
   wire [1:0] s5_fb_slot = s5_slot[1:0];
+
+  // A soft reset in the push_done cycle still refuses the push. The code is overridden at once,
+  // the commit and both budget writes are dropped, and the refusal event follows a cycle later
+  // to keep the reset off the event arbiter. The event fields still show the push then, because
+  // stage 1 holds it until the next push_valid.
+  reg [3:0] push_code;
+  reg ev_refused;
+  reg ev_late;
+  reg [3:0] ev_result;
+  reg fb_we;
+  reg [TEN_W+1:0] fb_index;
+  reg [7:0] fb_slot;
+  reg [8:0] fb_total;
+
+  always @(posedge clk) begin
+    fb_index <= {s5_ten, s5_fb_slot};
+    fb_slot  <= s5_slot;
+    fb_total <= s5_fb_total[8:0];
+  end
+
+  always @* begin
+    push_err = done_rst ? VE_DISABLED : push_code;
+    ev_valid = ev_refused || ev_late;
+    ev_code  = (done_rst || ev_late) ? VE_DISABLED : ev_result;
+  end
 
   integer i;
 
@@ -580,16 +607,20 @@ module mtr_sched_admit #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       push_done    <= 1'b0;
-      push_err     <= 4'd0;
+      push_code    <= 4'd0;
       commit_valid <= 1'b0;
-      ev_valid     <= 1'b0;
+      ev_refused   <= 1'b0;
+      ev_late      <= 1'b0;
       chg_we       <= 1'b0;
+      fb_we        <= 1'b0;
     end else begin
       push_done    <= s5_valid;
-      push_err     <= s5_valid ? s5_result : 4'd0;
+      push_code    <= s5_valid ? s5_result : 4'd0;
       commit_valid <= s5_admit;
-      ev_valid     <= s5_valid && (s5_result != VE_NONE);
+      ev_refused   <= s5_valid && (s5_result != VE_NONE);
+      ev_late      <= commit_valid && done_rst;
       chg_we       <= s5_admit && (s5_type != JOB_EST);
+      fb_we        <= s5_admit && (s5_type == JOB_EST);
     end
   end
 
@@ -599,7 +630,7 @@ module mtr_sched_admit #(
     commit_tag    <= s5_tag;
     commit_job    <= s5_job;
     ev_tenant     <= s5_ten;
-    ev_code       <= s5_result;
+    ev_result     <= s5_result;
     ev_tag        <= s5_tag;
     ev_info       <= {14'd0, s5_type};
     chg_waddr     <= {s5_ten, s5_charge_idx[CHG_IDX_W-1:0]};
@@ -622,13 +653,13 @@ module mtr_sched_admit #(
           chg_valid[{i[TEN_W-1:0], time_idx[CHG_IDX_W-1:0]}] <= 1'b0;
         end
       end
-      if (chg_we) begin
+      if (chg_write) begin
         chg_valid[chg_waddr] <= 1'b1;
       end
-      if (s5_admit && (s5_type == JOB_EST)) begin
-        fb_valid[s5_ten*4+s5_fb_slot] <= 1'b1;
-        fb_tag[s5_ten*4+s5_fb_slot]   <= s5_slot;
-        fb_count[s5_ten*4+s5_fb_slot] <= s5_fb_total[8:0];
+      if (fb_we && !done_rst) begin
+        fb_valid[fb_index] <= 1'b1;
+        fb_tag[fb_index]   <= fb_slot;
+        fb_count[fb_index] <= fb_total;
       end
     end
   end

@@ -366,7 +366,8 @@ module mtr_sched_jobs #(
     for (t = 0; t < TEN; t = t + 1) begin : g_ten
       wire [QE_W-1:0] entry_in = {commit_type, alloc_jid[t*4+:4], commit_job};
       wire in_valid_unused;
-      wire push = commit_valid && (commit_tenant == t);
+      // A soft reset in the commit cycle refuses the push, per tenant to keep the gate shallow.
+      wire push = commit_valid && (commit_tenant == t) && !csr_ten_rst[t];
 
       assign admit_pulse[t] = push;
 
