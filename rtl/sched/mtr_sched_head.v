@@ -201,10 +201,13 @@ module mtr_sched_head #(
       (a1_bundle == head_bundle) && (head_prb0 >= a1_prb0) && (head_p1 <= bank_p1);
   wire [2:0] mod_half = {1'b0, head_mod} + 3'd1;  // 256-QAM needs the third bit
   wire [10:0] mod_scale = {4'd0, mod_half, 4'd0} + {5'd0, mod_half, 3'd0};  // 24 (mod + 1)
-  wire a3_ul_ok = a3_valid && (head_type == JOB_UL) && (a3_status == ST_OK);
-  wire a3_dl_ok = a3_valid && (head_type == JOB_DL) && (a3_status == ST_OK);
-  wire a3_est_ok = a3_valid && act_est && (a3_status == ST_OK);
-  wire a3_fail = a3_valid && (a3_status != ST_OK) && !act_est;
+  // A soft reset in the last cycle of an activation cancels it like one in the cycles before. The
+  // bank of a granted bind or claim is handed back below.
+  wire a3_live = a3_valid && !in_reset;
+  wire a3_ul_ok = a3_live && (head_type == JOB_UL) && (a3_status == ST_OK);
+  wire a3_dl_ok = a3_live && (head_type == JOB_DL) && (a3_status == ST_OK);
+  wire a3_est_ok = a3_live && act_est && (a3_status == ST_OK);
+  wire a3_fail = a3_live && (a3_status != ST_OK) && !act_est;
 
   // HEAD CONDITIONS
   reg [1:0] settle;
