@@ -710,7 +710,7 @@ int main(int argc, char** argv) {
   };
 
   // PUSH AND COMPLETIONS
-  auto push = [&](int t, const Desc& d) {
+  auto push = [&](int t, const Desc& d, bool reset_at_done = false) {
     uint32_t w0 = d.type | (d.tag << 8) | ((d.slot & 255) << 16) | (d.sym << 24);
     uint32_t w1 = d.prb0 | (d.nprb << 16);
     uint32_t w2 = d.mask | (d.layers << 8) | (d.kind << 16) | (d.mod << 20) | (d.iter << 24);
@@ -730,6 +730,13 @@ int main(int argc, char** argv) {
       }
     }
     check(wait == 5, "push latency", wait + 1, 6);
+    if (reset_at_done) {
+      // soft reset as mtr_csr drives it, starting in the push_done cycle
+      dut->csr_ten_rst = 1u << t;
+      dut->csr_ten_in_rst = 1u << t;
+      dut->eval();
+      check(!((dut->sch_csr_cnt_admit >> t) & 1), "no admission in the reset cycle", dut->sch_csr_cnt_admit, 0);
+    }
     int err = dut->sch_csr_push_err;
     step();
     return err;
@@ -1014,6 +1021,95 @@ int main(int argc, char** argv) {
     run(100);
     check(ten[1].opened.empty(), "no packet for a job that ends at the head", ten[1].opened.size(), 0);
     check(refs(1) == 0, "no bank reference", refs(1), 0);
+  }
+
+  // SOFT RESET IN THE PUSH_DONE CYCLE: refused, nothing charged or reserved, later jobs still complete
+  {
+    while (!(sym == 2)) run(1);
+    Desc d;
+    d.type = UL, d.slot = (slot + 1) & 255, d.sym = 0, d.nprb = 8, d.layers = 1, d.tag = 150;
+    set_rsv(1, job_cost(d, bundle_code, 4));
+    int reserved = qfield(dut->sch_csr_status[1], 5, 5);
+    int got = push(1, d, true);
+    check(got == VE_DISABLED, "reset in the push_done cycle", got, VE_DISABLED);
+    for (int i = 0; i < 16; ++i) step();
+    dut->csr_ten_in_rst = 0;
+    check(last_ev == ((1 << 8) | VE_DISABLED), "EL_PUSH of the push refused at push_done", last_ev,
+          (1 << 8) | VE_DISABLED);
+    check((int)qfield(dut->sch_csr_status[1], 5, 5) == reserved, "no entry reserved for the refused push",
+          qfield(dut->sch_csr_status[1], 5, 5), reserved);
+    check((int)qfield(dut->sch_csr_status[1], 0, 5) == 0, "no descriptor queued for the refused push",
+          qfield(dut->sch_csr_status[1], 0, 5), 0);
+    // The refused push charged nothing, so the same job still fits the reservation.
+    d.tag = 151;
+    expect_push("push after the refused one", 1, d, VE_NONE, bind_status(ready_bank(1, d.slot), d, bundle_code));
+    while (!(slot == d.slot && sym == 1)) run(1);
+    run(100);
+    check(ten[1].expect.empty(), "completion after the refused push", ten[1].expect.size(), 0);
+    set_rsv(1, 60000);
+  }
+
+  // SOFT RESET IN THE LAST ACTIVATION CYCLE: a bind of tenant 1 is refused as the reset comes, and its entry
+  // ends with RESET only. A second post would trip the completion checker.
+  {
+    while (!(sym == 2)) run(1);
+    Desc d;
+    d.type = UL, d.slot = slot, d.sym = sym + 1, d.nprb = 1, d.layers = 1, d.tag = 152;
+    check(bind_status(ready_bank(1, d.slot), d, bundle_code) == ST_NOT_READY, "tenant 1 still has no bank", 0, 1);
+    ten[1].hold = true;
+    expect_push("job bound at reset", 1, d, VE_NONE, ST_RESET);
+    int wait = 0;
+    while (!(dut->sch_cm_bind_valid && dut->sch_cm_bind_tenant == 1) && wait++ < 100) step();
+    check(wait < 100, "bind of tenant 1", wait, 0);
+    // act_gnt is in the bind cycle, and the activation ends three cycles later
+    for (int i = 0; i < 3; ++i) step();
+    dut->csr_ten_rst = 1u << 1;
+    dut->csr_ten_in_rst = 1u << 1;
+    step();
+    for (int i = 0; i < 16; ++i) step();
+    dut->csr_ten_in_rst = 0;
+    ten[1].hold = false;
+    run(100);
+    check(ten[1].expect.empty(), "RESET entry of the job bound at reset", ten[1].expect.size(), 0);
+    d.slot = slot, d.sym = sym + 1, d.tag = 153;
+    expect_push("push after the reset", 1, d, VE_NONE, bind_status(ready_bank(1, d.slot), d, bundle_code));
+    run(300);
+    check(ten[1].expect.empty(), "completion after the reset", ten[1].expect.size(), 0);
+  }
+
+  // SOFT RESET IN THE LAST ACTIVATION CYCLE OF A GRANTED BIND: the job ends with RESET, opens no packet and
+  // keeps no bank
+  {
+    while (!(sym == 2)) run(1);
+    int s1 = (slot + 1) & 255;
+    Desc est;
+    est.type = EST, est.slot = s1, est.nprb = 8, est.layers = 1, est.tag = 154;
+    expect_push("est before the granted bind", 1, est, VE_NONE, ST_OK);
+    run(400);
+    check(ten[1].expect.empty(), "est before the granted bind ended", ten[1].expect.size(), 0);
+    Desc d;
+    d.type = UL, d.slot = s1, d.sym = 0, d.nprb = 8, d.layers = 1, d.tag = 155;
+    int want = bind_status(ready_bank(1, s1), d, bundle_code);
+    check(want == ST_OK, "bank ready for the granted bind", want, ST_OK);
+    ten[1].hold = true;
+    ten[1].opened.clear();
+    expect_push("job granted at reset", 1, d, VE_NONE, ST_RESET);
+    long wait = 0;
+    while (!(dut->sch_cm_bind_valid && dut->sch_cm_bind_tenant == 1) && wait++ < 15L * kSymCycles) step();
+    check(wait < 15L * kSymCycles, "granted bind of tenant 1", wait, 0);
+    for (int i = 0; i < 3; ++i) step();
+    dut->csr_ten_rst = 1u << 1;
+    dut->csr_ten_in_rst = 1u << 1;
+    step();
+    for (int i = 0; i < 16; ++i) step();
+    dut->csr_ten_in_rst = 0;
+    ten[1].hold = false;
+    run(100);
+    check(ten[1].expect.empty(), "RESET entry of the job granted at reset", ten[1].expect.size(), 0);
+    check(ten[1].opened.empty(), "no packet for the job granted at reset", ten[1].opened.size(), 0);
+    check(refs(1) == 0, "no bank kept by the job granted at reset", refs(1), 0);
+    check(qfield(dut->sch_csr_status[1], 12, 2) == 0, "no active UL job after the reset",
+          qfield(dut->sch_csr_status[1], 12, 2), 0);
   }
 
   // PREFETCH FAULT, LENGTH, OVERFLOW AND MALFORMED ON ONE SLOT
