@@ -7,8 +7,6 @@ FORMAL_RESULTS := $(FORMAL_DIR)/results.txt
 FORMAL_TIMEOUT ?= 240
 FORMAL_JOBS ?= 2
 FORMAL_PROOFS := \
-	mtr_sched:bmc_commit \
-	mtr_sched:bmc_apart \
 	mtr_sched:bmc \
 	mtr_sched:cover \
 	mtr_cmem:data \

@@ -53,29 +53,6 @@ module mtr_sched_env #(
   end
   always @* if (push_busy) assume (!csr_sch_push_valid);
 
-`ifdef MTR_FV_NO_RESET_AT_COMMIT
-  // Used only to search past the known failure of a soft reset in the commit cycle of a push.
-  reg [TEN_W-1:0] push_tenant;
-  always @(posedge clk) if (csr_sch_push_valid) push_tenant <= csr_sch_push_tenant;
-  always @* if (push_busy && sch_csr_push_done) assume (!csr_ten_rst[push_tenant]);
-`endif
-
-`ifdef MTR_FV_NO_RESET_IN_ACTIVATION
-  // Used only to search past the known failure of a soft reset in the last cycle of an activation.
-  reg [4*TEN-1:0] act_pipe;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      act_pipe <= {4 * TEN{1'b0}};
-    end else begin
-      act_pipe <= {act_pipe[3*TEN-1:0], act_gnt};
-    end
-  end
-  always @* begin
-    assume ((csr_ten_rst & (act_gnt | act_pipe[TEN-1:0] | act_pipe[2*TEN-1:TEN] |
-        act_pipe[3*TEN-1:2*TEN] | act_pipe[4*TEN-1:3*TEN])) == {TEN{1'b0}});
-  end
-`endif
-
   // SOFT RESET AS MTR_CSR DRIVES IT
   // The pulse and the in-reset flag rise together, the flag stays high for RST_CYCLES cycles,
   // and no pulse comes while it is high.
