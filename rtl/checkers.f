@@ -10,6 +10,7 @@ rtl/checkers/mtr_gram_chk.sv
 rtl/checkers/mtr_io_chk.sv
 rtl/checkers/mtr_io_dl_chk.sv
 rtl/checkers/mtr_ldl_chk.sv
+rtl/checkers/mtr_ldl_pivot_chk.sv
 rtl/checkers/mtr_sched_chk.sv
 rtl/checkers/mtr_sched_arb_chk.sv
 rtl/checkers/mtr_sched_cq_chk.sv

@@ -137,19 +137,14 @@ module mtr_ldl #(
   localparam ENT_W = GR_ENT_W;  // Q1.22 for A, Q5.18 for W and L^-1
   localparam CPX_E = GR_ENT_C;
   localparam GEXP_W = GR_EXP_W;
-  localparam DEXP_W = LDL_DEXP_W;
   localparam PROD_W = 2 * ENT_W + 1;  // exact complex product part
-  localparam WPROD_W = 2 * ENT_W + 1;  // A times mantissa
   localparam DIFF_W = ENT_W + 8;
-  localparam [ENT_W-1:0] ONE_A = 24'd4194304;  // 1.0 in Q1.22
   localparam [ENT_W-1:0] ONE_L = 24'd262144;  // 1.0 in Q5.18
   localparam [ENT_W-1:0] ENT_MAX = 24'h7fffff;
   localparam [ENT_W-1:0] ENT_MIN = 24'h800000;
-  localparam RECIP_LAT = 6;
   localparam [31:0] LAST_K32 = LAY - 1;
   localparam [LAY_IDX_W-1:0] LAST_K = LAST_K32[LAY_IDX_W-1:0];
   localparam signed [PROD_W-1:0] HALF18 = 1 <<< 17;
-  localparam signed [WPROD_W-1:0] WROUND = 1;
 
   // SATURATION HELPERS
   function [ENT_W-1:0] sat_ent;
@@ -165,18 +160,6 @@ module mtr_ldl #(
     end
   endfunction
 
-  function [ENT_W-1:0] sat_w;
-    input signed [WPROD_W-1:0] value;
-    begin
-      if (value > $signed({{(WPROD_W - ENT_W) {1'b0}}, ENT_MAX})) begin
-        sat_w = ENT_MAX;
-      end else if (value < $signed({{(WPROD_W - ENT_W) {1'b1}}, ENT_MIN})) begin
-        sat_w = ENT_MIN;
-      end else begin
-        sat_w = value[ENT_W-1:0];
-      end
-    end
-  endfunction
 
   // MATRIX STORE
   // Upper triangle with diagonal holds A, strictly lower holds B = L^-1.
@@ -201,16 +184,6 @@ module mtr_ldl #(
   reg  [          1:0] tag_hslot;
   reg  [  GROUP_W-1:0] tag_ngroups;
 
-  // PER LAYER RESULTS
-  reg  [    ENT_W-1:0] piv_d                                [    0:LAY-1];
-  reg  [    ENT_W-1:0] piv_delta                            [    0:LAY-1];
-  reg  [    ENT_W-1:0] dinv_mant                            [    0:LAY-1];
-  reg  [   DEXP_W-1:0] dinv_exp                             [    0:LAY-1];
-  reg  [    ENT_W-1:0] min_pivot;
-  reg                  floored;
-  reg  [LAY_IDX_W-1:0] floor_first;
-  reg  [    LAY_W-1:0] floor_count;
-
   // SOFT RESET
   // A group of a tenant in soft reset is discarded at the take, or dropped at
   // the end of its factorization, and its H buffer slot is given back here.
@@ -229,9 +202,9 @@ module mtr_ldl #(
   reg                  iss_act;
   reg  [LAY_IDX_W-1:0] iss_k;
   reg  [LAY_IDX_W-1:0] iss_row;
-  reg                  wnext_v;
-  reg  [LAY_IDX_W-1:0] wnext_k;
-  reg  [    CPX_E-1:0] wnext                                        [0:LAY-1];
+  wire                 wnext_v;
+  wire [LAY_IDX_W-1:0] wnext_k;
+  wire [LAY*CPX_E-1:0] wnext;
   reg  [    CPX_E-1:0] wcur                                         [0:LAY-1];
 
   wire                 iss_first = !iss_act && wnext_v;
@@ -256,7 +229,7 @@ module mtr_ldl #(
     integer lane;
     if (iss_first) begin
       for (lane = 0; lane < LAY; lane = lane + 1) begin
-        wcur[lane] <= wnext[lane];
+        wcur[lane] <= wnext[lane*CPX_E+:CPX_E];
       end
     end
   end
@@ -272,7 +245,7 @@ module mtr_ldl #(
     for (lane = 0; lane < LAY; lane = lane + 1) begin
       row_i[lane] = mat[read_i*LAY+lane];
       row_k[lane] = mat[cur_k*LAY+lane];
-      w_use[lane] = iss_first ? wnext[lane] : wcur[lane];
+      w_use[lane] = iss_first ? wnext[lane*CPX_E+:CPX_E] : wcur[lane];
     end
   end
 
@@ -434,16 +407,17 @@ module mtr_ldl #(
     end
   end
 
-  // PIVOT STAGE
-  // The token of row k+1 reaches this stage in the cycle its write-back is visible.
-  reg                         tok_v_s4;
-  reg         [LAY_IDX_W-1:0] tok_k_s4;
-  wire        [LAY_IDX_W-1:0] fk = tok_k_s4;
-  wire signed [    ENT_W-1:0] piv_raw = mat[{fk, fk}][ENT_W-1:0];
-  wire                        piv_active = ({1'b0, fk} < layers);
-  wire                        piv_low = piv_active && (piv_raw < $signed(floor_eff));
-  wire        [    ENT_W-1:0] piv_val = !piv_active ? ONE_A : (piv_low ? floor_eff : piv_raw);
-  wire        [    ENT_W-1:0] piv_add = piv_low ? floor_eff - piv_raw : {ENT_W{1'b0}};
+  // PIVOT AND ROW OF L^H
+  // The token of row k+1 reaches the pivot stage in the cycle its write-back is visible.
+  reg                  tok_v_s4;
+  reg  [LAY_IDX_W-1:0] tok_k_s4;
+  wire [LAY_IDX_W-1:0] piv_k = tok_k_s4;
+  wire [LAY_IDX_W-1:0] pivot_row_k;
+  reg  [LAY*CPX_E-1:0] pivot_row;
+  wire                 compute_done;
+  wire                 floored;
+  wire [LAY_IDX_W-1:0] floor_first;
+  wire [    LAY_W-1:0] floor_count;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -458,131 +432,45 @@ module mtr_ldl #(
     end
   end
 
-  reg                 rcp_in_v;
-  reg [    ENT_W-1:0] rcp_in_x;
-  reg [LAY_IDX_W-1:0] rcp_k_pipe[0:RECIP_LAT];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rcp_in_v <= 1'b0;
-    end else begin
-      rcp_in_v <= tok_v_s4;
+  always @(*) begin : pivot_row_read
+    integer lane;
+    for (lane = 0; lane < LAY; lane = lane + 1) begin
+      pivot_row[lane*CPX_E+:CPX_E] = mat[pivot_row_k*LAY+lane];
     end
   end
 
-  always @(posedge clk) begin : pivot_stage
-    integer stage;
-    if (tok_v_s4) begin
-      piv_d[fk]     <= piv_val;
-      piv_delta[fk] <= piv_add;
-    end
-    rcp_in_x      <= piv_val;
-    rcp_k_pipe[0] <= fk;
-    for (stage = 1; stage <= RECIP_LAT; stage = stage + 1) begin
-      rcp_k_pipe[stage] <= rcp_k_pipe[stage-1];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      min_pivot   <= {ENT_W{1'b1}};
-      floored     <= 1'b0;
-      floor_first <= {LAY_IDX_W{1'b0}};
-      floor_count <= {LAY_W{1'b0}};
-    end else if (load) begin
-      min_pivot   <= {ENT_W{1'b1}};
-      floored     <= 1'b0;
-      floor_first <= {LAY_IDX_W{1'b0}};
-      floor_count <= {LAY_W{1'b0}};
-    end else if (tok_v_s4 && piv_active) begin
-      if (piv_val < min_pivot) begin
-        min_pivot <= piv_val;
-      end
-      if (piv_low) begin
-        floored     <= 1'b1;
-        floor_count <= floor_count + 1'b1;
-        if (!floored) begin
-          floor_first <= fk;
-        end
-      end
-    end
-  end
-
-  // RECIPROCAL
-  wire                 rcp_out_v;
-  wire [    ENT_W-1:0] rcp_mant;
-  wire [   DEXP_W-1:0] rcp_exp;
-  wire [LAY_IDX_W-1:0] rk = rcp_k_pipe[RECIP_LAT];
-
-  mtr_recip #(
-      .IN_W(ENT_W)
-  ) u_recip (
+  mtr_ldl_pivot #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_pivot (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(rcp_in_v),
-      .in_x(rcp_in_x),
-      .out_valid(rcp_out_v),
-      .out_mant(rcp_mant),
-      .out_exp(rcp_exp)
+      .piv_load(load),
+      .piv_floor(floor_eff),
+      .piv_layers(layers),
+      .piv_valid(tok_v_s4),
+      .piv_k(piv_k),
+      .piv_diag(mat[{piv_k, piv_k}]),
+      .piv_row_k(pivot_row_k),
+      .piv_row(pivot_row),
+      .piv_last(compute_done),
+      .piv_wnext_v(wnext_v),
+      .piv_wnext_k(wnext_k),
+      .piv_wnext(wnext),
+      .piv_wnext_take(iss_first),
+      .piv_out_row(out_row),
+      .piv_out_d(ldl_flt_pivot),
+      .piv_out_delta(ldl_flt_delta),
+      .piv_out_mant(ldl_flt_dinv_mant),
+      .piv_out_exp(ldl_flt_dinv_exp),
+      .piv_min(ldl_flt_minpiv),
+      .piv_floored(floored),
+      .piv_floor_first(floor_first),
+      .piv_floor_count(floor_count)
   );
 
-  always @(posedge clk) begin
-    if (rcp_out_v) begin
-      dinv_mant[rk] <= rcp_mant;
-      dinv_exp[rk]  <= rcp_exp;
-    end
-  end
-
-  // ROW OF L^H
-  reg                        w_v_s1;
-  reg        [LAY_IDX_W-1:0] w_k_s1;
-  reg        [     DEXP_W:0] w_shift_s1;
-  reg signed [  WPROD_W-1:0] w_prod_re_s1                          [0:LAY-1];
-  reg signed [  WPROD_W-1:0] w_prod_im_s1                          [0:LAY-1];
-  reg                        w_v_s2;
-  reg        [LAY_IDX_W-1:0] w_k_s2;
-  reg signed [  WPROD_W-1:0] w_half_re_s2                          [0:LAY-1];
-  reg signed [  WPROD_W-1:0] w_half_im_s2                          [0:LAY-1];
-  wire                       w_start = rcp_out_v && (rk != LAST_K);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w_v_s1  <= 1'b0;
-      w_v_s2  <= 1'b0;
-      wnext_v <= 1'b0;
-      wnext_k <= {LAY_IDX_W{1'b0}};
-    end else begin
-      w_v_s1 <= w_start;
-      w_v_s2 <= w_v_s1;
-      if (w_v_s2) begin
-        wnext_v <= 1'b1;
-        wnext_k <= w_k_s2;
-      end else if (iss_first) begin
-        wnext_v <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin : w_pipe
-    integer lane;
-    w_k_s1     <= rk;
-    w_shift_s1 <= {1'b0, rcp_exp} + 6'd4;
-    w_k_s2     <= w_k_s1;
-    for (lane = 0; lane < LAY; lane = lane + 1) begin
-      w_prod_re_s1[lane] <= $signed(mat[rk*LAY+lane][ENT_W-1:0]) * $signed({1'b0, rcp_mant});
-      w_prod_im_s1[lane] <= $signed(mat[rk*LAY+lane][CPX_E-1:ENT_W]) * $signed({1'b0, rcp_mant});
-      w_half_re_s2[lane] <= w_prod_re_s1[lane] >>> w_shift_s1;
-      w_half_im_s2[lane] <= w_prod_im_s1[lane] >>> w_shift_s1;
-      if (w_v_s2) begin
-        wnext[lane] <= {
-          sat_w((w_half_im_s2[lane] + WROUND) >>> 1), sat_w((w_half_re_s2[lane] + WROUND) >>> 1)
-        };
-      end
-    end
-  end
-
   // GROUP LOAD AND OUTPUT
-  wire compute_done = rcp_out_v && (rk == LAST_K);
   wire compute_drop = compute_done && drop_now;
 
   always @(posedge clk or negedge rst_n) begin
@@ -653,13 +541,8 @@ module mtr_ldl #(
   assign ldl_flt_valid     = out_act;
   assign ldl_flt_row       = out_row;
   assign ldl_flt_last      = (out_row == LAST_K);
-  assign ldl_flt_dinv_mant = dinv_mant[out_row];
-  assign ldl_flt_dinv_exp  = dinv_exp[out_row];
-  assign ldl_flt_pivot     = piv_d[out_row];
-  assign ldl_flt_delta     = piv_delta[out_row];
   assign ldl_flt_exp       = group_exp;
   assign ldl_flt_rho       = rho_norm;
-  assign ldl_flt_minpiv    = min_pivot;
   assign ldl_flt_floor     = floored;
   assign ldl_flt_tenant    = tag_tenant;
   assign ldl_flt_jid       = tag_jid;
