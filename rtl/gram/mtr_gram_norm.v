@@ -54,6 +54,14 @@ module mtr_gram_norm #(
   localparam EXP_W = GR_EXP_W;
   localparam QUAD = (LAY >= 4) ? LAY / 4 : 1;
   localparam WIDE_W = ACC_W + FRAC_W + 1;  // room for the left shift
+  localparam STEPS = (LAY + 1) / 2;  // hand-off normalized in chunks
+  localparam CHUNK = NTRI / STEPS;
+  localparam CHUNK_ACC = CHUNK * 2 * ACC_W;
+  localparam CHUNK_ENT = CHUNK * 2 * ENT_W;
+  localparam STEP_W = (STEPS > 1) ? $clog2(STEPS) : 1;
+  localparam [31:0] LAST_STEP32 = STEPS - 1;
+  localparam [STEP_W-1:0] LAST_STEP = LAST_STEP32[STEP_W-1:0];
+  localparam [STEP_W-1:0] ONE_STEP = 1;
 
   // SNAPSHOT
   reg [NTRI*2*ACC_W-1:0] snap;
@@ -63,6 +71,11 @@ module mtr_gram_norm #(
   reg snap_v_n2;
   reg snap_v_n3;
   reg snap_v_n4;
+  reg snap_v_n5;
+  reg norm_busy;  // chunk steps after the first
+  reg [STEP_W-1:0] norm_step;
+  wire norm_go = snap_v_n5 || norm_busy;
+  wire norm_last = norm_go && (snap_v_n5 ? (STEPS == 1) : (norm_step == LAST_STEP));
 
   // rho is taken two cycles after the snapshot, because the alpha of a ZF
   // group may still be in flight at snap_load.
@@ -70,6 +83,8 @@ module mtr_gram_norm #(
     if (snap_load) begin
       snap    <= snap_gram;
       floor_q <= snap_floor;
+    end else if (norm_go) begin
+      snap <= snap >> CHUNK_ACC;
     end
     if (snap_v_n2) begin
       rho_q <= snap_rho;
@@ -174,13 +189,14 @@ module mtr_gram_norm #(
   reg             right_n5;  // E > 22, round and shift right
   reg [EXP_W-1:0] shift_n5;
 
+  // The shift is held through the chunk steps, while the snapshot moves.
   always @(posedge clk) begin
-    exp_n5   <= exp_n4;
-    right_n5 <= (exp_n4 > FRAC_W);
-    shift_n5 <= (exp_n4 > FRAC_W) ? exp_n4 - FRAC_W : FRAC_W - exp_n4;
+    if (snap_v_n4) begin
+      exp_n5   <= exp_n4;
+      right_n5 <= (exp_n4 > FRAC_W);
+      shift_n5 <= (exp_n4 > FRAC_W) ? exp_n4 - FRAC_W : FRAC_W - exp_n4;
+    end
   end
-
-  reg snap_v_n5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,54 +234,70 @@ module mtr_gram_norm #(
     end
   endfunction
 
-  reg [WIDE_W-1:0] norm_tmp_re[0:NTRI-1];
-  reg [WIDE_W-1:0] norm_tmp_im[0:NTRI-1];
   // N(rho) stays below 2^23 because rho is part of the bound.
   // verilator lint_off UNUSEDSIGNAL
   reg [WIDE_W-1:0] rho_tmp;
   // verilator lint_on UNUSEDSIGNAL
   reg [WIDE_W-1:0] floor_tmp;
+  reg [CHUNK_ENT-1:0] norm_chunk;
 
-  always @(*) begin : normalize_all
+  always @(*) begin : normalize_chunk
     integer entry;
-    for (entry = 0; entry < NTRI; entry = entry + 1) begin
-      norm_tmp_re[entry] = normalize(
+    reg [WIDE_W-1:0] value_re;
+    reg [WIDE_W-1:0] value_im;
+    for (entry = 0; entry < CHUNK; entry = entry + 1) begin
+      value_re = normalize(
         {
           {(WIDE_W - ACC_W) {snap[entry*2*ACC_W+ACC_W-1]}}, snap[entry*2*ACC_W+:ACC_W]
         },
         right_n5,
         shift_n5
       );
-      norm_tmp_im[entry] = normalize(
+      value_im = normalize(
         {
           {(WIDE_W - ACC_W) {snap[entry*2*ACC_W+2*ACC_W-1]}}, snap[entry*2*ACC_W+ACC_W+:ACC_W]
         },
         right_n5,
         shift_n5
       );
+      norm_chunk[entry*2*ENT_W+:ENT_W] = value_re[ENT_W-1:0];
+      norm_chunk[entry*2*ENT_W+ENT_W+:ENT_W] = value_im[ENT_W-1:0];
     end
     rho_tmp   = normalize({{(WIDE_W - TCFG_W) {1'b0}}, rho_q}, right_n5, shift_n5);
     floor_tmp = normalize({{(WIDE_W - TCFG_W) {1'b0}}, floor_q}, right_n5, shift_n5);
+  end
+
+  // CHUNK STEPS
+  // The snapshot moves down by one chunk per step and the hand-off register
+  // fills from the top, so entry 0 lands in the low bits after the last step.
+  wire [GR_TRI_W+CHUNK_ENT-1:0] gram_fill = {norm_chunk, gr_ldl_gram};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      norm_busy <= 1'b0;
+      norm_step <= {STEP_W{1'b0}};
+    end else if (norm_go) begin
+      norm_busy <= !norm_last;
+      norm_step <= snap_v_n5 ? ONE_STEP : norm_step + 1'b1;
+    end
   end
 
   // HAND-OFF REGISTER
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gr_ldl_valid <= 1'b0;
-    end else if (snap_v_n5) begin
+    end else if (norm_last) begin
       gr_ldl_valid <= 1'b1;
     end else if (ldl_gr_ready) begin
       gr_ldl_valid <= 1'b0;
     end
   end
 
-  always @(posedge clk) begin : handoff_data
-    integer entry;
+  always @(posedge clk) begin
+    if (norm_go) begin
+      gr_ldl_gram <= gram_fill[GR_TRI_W+CHUNK_ENT-1:CHUNK_ENT];
+    end
     if (snap_v_n5) begin
-      for (entry = 0; entry < NTRI; entry = entry + 1) begin
-        gr_ldl_gram[entry*2*ENT_W+:ENT_W]       <= norm_tmp_re[entry][ENT_W-1:0];
-        gr_ldl_gram[entry*2*ENT_W+ENT_W+:ENT_W] <= norm_tmp_im[entry][ENT_W-1:0];
-      end
       gr_ldl_exp   <= exp_n5;
       gr_ldl_rho   <= rho_tmp[ENT_W-1:0];
       gr_ldl_floor <= sat_unsigned(floor_tmp);
