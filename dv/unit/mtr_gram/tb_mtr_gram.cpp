@@ -23,6 +23,8 @@ constexpr int kIdxW = (kLay == 16) ? 4 : 2;
 constexpr int kCmemAw = (kLay == 16) ? 13 : 8;
 constexpr int kNtri = kLay * (kLay + 1) / 2;
 constexpr uint64_t kWatchdog = 20000;
+// Hand-off valid at most this many cycles after the last row of a group is taken.
+constexpr uint64_t kHandoffLatency = 8 + (kLay + 1) / 2;
 
 // FIELD ACCESS ON SCALAR AND WIDE SIGNALS
 template <typename T>
@@ -176,6 +178,8 @@ struct Bench {
   std::unique_ptr<Vmtr_gram> dut;
   mtr::Rng rng{1};
   uint64_t cycle = 0;
+  std::deque<uint64_t> completion_cycles;
+  bool handoff_valid_prev = false;
   int errors = 0;
   Job jobs[kTen];
   bool in_rst[kTen] = {false, false, false, false};
@@ -322,6 +326,7 @@ struct Bench {
   void note_completions() {
     while (completed_seen < model.completed.size()) {
       const Group& g = model.completed[completed_seen++];
+      completion_cycles.push_back(cycle);
       const Job& j = jobs[g.tenant];
       const mtr::Sizes sz{kAnt, kLay, kTen};
       const mtr::GramOut ref = mtr::gram(sz, g.h, j.mask, j.layers, j.group_rho(), j.floor);
@@ -351,6 +356,18 @@ struct Bench {
       beats.pop_front();
       presenting = false;
     }
+    if (d.gr_ldl_valid && !handoff_valid_prev) {
+      if (completion_cycles.empty()) {
+        fail("hand-off valid with no completed group");
+      } else {
+        const uint64_t latency = cycle - completion_cycles.front();
+        completion_cycles.pop_front();
+        if (latency > kHandoffLatency)
+          fail("hand-off " + std::to_string(latency) + " cycles after the last row, limit " +
+               std::to_string(kHandoffLatency));
+      }
+    }
+    handoff_valid_prev = d.gr_ldl_valid;
     if (d.gr_ldl_valid && d.ldl_gr_ready) check_handoff();
     if (d.flt_gr_hb_re) {
       read_pending_row = read_row;
