@@ -111,8 +111,8 @@ stands for is N(x) * 2^(E-22) in LSB^2 of y. Normalized Gram entries fit
 in 24 bits. N(rho) fits in 23 bits. N(floor) is saturated to 2^23-1.
 
 The hand-off to ``mtr_ldl`` is one transfer per group with a valid and
-ready handshake. The normalization works on two rows of the triangle per
-cycle, so the hand-off becomes valid 8 + floor((``LAY`` + 1) / 2) cycles
+ready handshake. The normalization takes ``LAY`` + 1 entries of the triangle
+per cycle, so the hand-off becomes valid 8 + floor((``LAY`` + 1) / 2) cycles
 after the last row is taken (16 at the full size, ``make test-mtr_gram``).
 
 .. list-table::
