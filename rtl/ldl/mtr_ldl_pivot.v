@@ -54,7 +54,7 @@ module mtr_ldl_pivot #(
   input wire [LAY_IDX_W-1:0] piv_k;
   input wire [CPX_E-1:0] piv_diag;  // A[k][k] in the cycle of the token
   output wire [LAY_IDX_W-1:0] piv_row_k;
-  input wire [LAY*CPX_E-1:0] piv_row;  // row piv_row_k of A
+  input wire [LAY*CPX_E-1:0] piv_row;  // row piv_row_k of A, one cycle before its reciprocal
   output wire piv_last;
 
   // ROW OF L^H
@@ -184,7 +184,18 @@ module mtr_ldl_pivot #(
     end
   end
 
-  assign piv_row_k = rk;
+  // The pivot row is final from the pivot stage on, so it is read a cycle
+  // ahead of the reciprocal to keep the row multiplexer out of the product.
+  reg [CPX_E-1:0] row_q[0:LAY-1];
+
+  always @(posedge clk) begin : pivot_row_reg
+    integer lane;
+    for (lane = 0; lane < LAY; lane = lane + 1) begin
+      row_q[lane] <= piv_row[lane*CPX_E+:CPX_E];
+    end
+  end
+
+  assign piv_row_k = rcp_k_pipe[RECIP_LAT-1];
   assign piv_last  = rcp_out_v && (rk == LAST_K);
 
   // ROW OF L^H
@@ -224,8 +235,8 @@ module mtr_ldl_pivot #(
     w_shift_s1 <= {1'b0, rcp_exp} + 6'd4;
     w_k_s2     <= w_k_s1;
     for (lane = 0; lane < LAY; lane = lane + 1) begin
-      w_prod_re_s1[lane] <= $signed(piv_row[lane*CPX_E+:ENT_W]) * $signed({1'b0, rcp_mant});
-      w_prod_im_s1[lane] <= $signed(piv_row[lane*CPX_E+ENT_W+:ENT_W]) * $signed({1'b0, rcp_mant});
+      w_prod_re_s1[lane] <= $signed(row_q[lane][ENT_W-1:0]) * $signed({1'b0, rcp_mant});
+      w_prod_im_s1[lane] <= $signed(row_q[lane][CPX_E-1:ENT_W]) * $signed({1'b0, rcp_mant});
       w_half_re_s2[lane] <= w_prod_re_s1[lane] >>> w_shift_s1;
       w_half_im_s2[lane] <= w_prod_im_s1[lane] >>> w_shift_s1;
       if (w_v_s2) begin
