@@ -19,7 +19,9 @@ module mtr_ldl_chk #(
     input wire                                     ldl_csr_ev_valid,
     input wire                                     busy,
     input wire                                     iss_v,
-    input wire                                     compute_done,
+    input wire                                     w_v_s2,
+    input wire                                     wnext_v,
+    input wire                                     rcp_out_v,
     input wire                                     op_v_s3,
     input wire                                     discard,
     input wire                                     compute_drop,
@@ -71,8 +73,10 @@ module mtr_ldl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) iss_v |-> busy && !ldl_flt_valid);
   a_writeback_only_busy :
   assert property (@(posedge clk) disable iff (!rst_n) op_v_s3 |-> busy);
-  a_last_pivot_only_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) compute_done |-> busy);
+  a_recip_only_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) rcp_out_v |-> busy);
+  a_row_of_lh_not_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) w_v_s2 |-> !wnext_v);
 
   // COUNTERS AND EVENTS
   a_floor_pulse_onehot :
@@ -101,7 +105,9 @@ bind mtr_ldl mtr_ldl_chk #(
     .ldl_csr_ev_valid(ldl_csr_ev_valid),
     .busy(busy),
     .iss_v(iss_v),
-    .compute_done(compute_done),
+    .w_v_s2(w_v_s2),
+    .wnext_v(wnext_v),
+    .rcp_out_v(rcp_out_v),
     .op_v_s3(op_v_s3),
     .discard(discard),
     .compute_drop(compute_drop),

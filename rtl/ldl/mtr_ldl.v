@@ -137,7 +137,9 @@ module mtr_ldl #(
   localparam ENT_W = GR_ENT_W;  // Q1.22 for A, Q5.18 for W and L^-1
   localparam CPX_E = GR_ENT_C;
   localparam GEXP_W = GR_EXP_W;
+  localparam DEXP_W = LDL_DEXP_W;
   localparam PROD_W = 2 * ENT_W + 1;  // exact complex product part
+  localparam WPROD_W = 2 * ENT_W + 1;  // A times mantissa
   localparam DIFF_W = ENT_W + 8;
   localparam [ENT_W-1:0] ONE_L = 24'd262144;  // 1.0 in Q5.18
   localparam [ENT_W-1:0] ENT_MAX = 24'h7fffff;
@@ -145,6 +147,7 @@ module mtr_ldl #(
   localparam [31:0] LAST_K32 = LAY - 1;
   localparam [LAY_IDX_W-1:0] LAST_K = LAST_K32[LAY_IDX_W-1:0];
   localparam signed [PROD_W-1:0] HALF18 = 1 <<< 17;
+  localparam signed [WPROD_W-1:0] WROUND = 1;
 
   // SATURATION HELPERS
   function [ENT_W-1:0] sat_ent;
@@ -156,6 +159,19 @@ module mtr_ldl #(
         sat_ent = ENT_MIN;
       end else begin
         sat_ent = value[ENT_W-1:0];
+      end
+    end
+  endfunction
+
+  function [ENT_W-1:0] sat_w;
+    input signed [WPROD_W-1:0] value;
+    begin
+      if (value > $signed({{(WPROD_W - ENT_W) {1'b0}}, ENT_MAX})) begin
+        sat_w = ENT_MAX;
+      end else if (value < $signed({{(WPROD_W - ENT_W) {1'b1}}, ENT_MIN})) begin
+        sat_w = ENT_MIN;
+      end else begin
+        sat_w = value[ENT_W-1:0];
       end
     end
   endfunction
@@ -202,9 +218,9 @@ module mtr_ldl #(
   reg                  iss_act;
   reg  [LAY_IDX_W-1:0] iss_k;
   reg  [LAY_IDX_W-1:0] iss_row;
-  wire                 wnext_v;
-  wire [LAY_IDX_W-1:0] wnext_k;
-  wire [LAY*CPX_E-1:0] wnext;
+  reg                  wnext_v;
+  reg  [LAY_IDX_W-1:0] wnext_k;
+  reg  [    CPX_E-1:0] wnext                                        [0:LAY-1];
   reg  [    CPX_E-1:0] wcur                                         [0:LAY-1];
 
   wire                 iss_first = !iss_act && wnext_v;
@@ -229,7 +245,7 @@ module mtr_ldl #(
     integer lane;
     if (iss_first) begin
       for (lane = 0; lane < LAY; lane = lane + 1) begin
-        wcur[lane] <= wnext[lane*CPX_E+:CPX_E];
+        wcur[lane] <= wnext[lane];
       end
     end
   end
@@ -245,7 +261,7 @@ module mtr_ldl #(
     for (lane = 0; lane < LAY; lane = lane + 1) begin
       row_i[lane] = mat[read_i*LAY+lane];
       row_k[lane] = mat[cur_k*LAY+lane];
-      w_use[lane] = iss_first ? wnext[lane*CPX_E+:CPX_E] : wcur[lane];
+      w_use[lane] = iss_first ? wnext[lane] : wcur[lane];
     end
   end
 
@@ -407,14 +423,15 @@ module mtr_ldl #(
     end
   end
 
-  // PIVOT AND ROW OF L^H
+  // PIVOT AND RECIPROCAL
   // The token of row k+1 reaches the pivot stage in the cycle its write-back is visible.
   reg                  tok_v_s4;
   reg  [LAY_IDX_W-1:0] tok_k_s4;
   wire [LAY_IDX_W-1:0] piv_k = tok_k_s4;
-  wire [LAY_IDX_W-1:0] pivot_row_k;
-  reg  [LAY*CPX_E-1:0] pivot_row;
-  wire                 compute_done;
+  wire                 rcp_out_v;
+  wire [LAY_IDX_W-1:0] rk;
+  wire [    ENT_W-1:0] rcp_mant;
+  wire [   DEXP_W-1:0] rcp_exp;
   wire                 floored;
   wire [LAY_IDX_W-1:0] floor_first;
   wire [    LAY_W-1:0] floor_count;
@@ -432,13 +449,6 @@ module mtr_ldl #(
     end
   end
 
-  always @(*) begin : pivot_row_read
-    integer lane;
-    for (lane = 0; lane < LAY; lane = lane + 1) begin
-      pivot_row[lane*CPX_E+:CPX_E] = mat[pivot_row_k*LAY+lane];
-    end
-  end
-
   mtr_ldl_pivot #(
       .ANT(ANT),
       .LAY(LAY),
@@ -452,13 +462,10 @@ module mtr_ldl #(
       .piv_valid(tok_v_s4),
       .piv_k(piv_k),
       .piv_diag(mat[{piv_k, piv_k}]),
-      .piv_row_k(pivot_row_k),
-      .piv_row(pivot_row),
-      .piv_last(compute_done),
-      .piv_wnext_v(wnext_v),
-      .piv_wnext_k(wnext_k),
-      .piv_wnext(wnext),
-      .piv_wnext_take(iss_first),
+      .piv_rcp_valid(rcp_out_v),
+      .piv_rcp_k(rk),
+      .piv_rcp_mant(rcp_mant),
+      .piv_rcp_exp(rcp_exp),
       .piv_out_row(out_row),
       .piv_out_d(ldl_flt_pivot),
       .piv_out_delta(ldl_flt_delta),
@@ -470,7 +477,56 @@ module mtr_ldl #(
       .piv_floor_count(floor_count)
   );
 
+  // ROW OF L^H
+  reg                        w_v_s1;
+  reg        [LAY_IDX_W-1:0] w_k_s1;
+  reg        [     DEXP_W:0] w_shift_s1;
+  reg signed [  WPROD_W-1:0] w_prod_re_s1                          [0:LAY-1];
+  reg signed [  WPROD_W-1:0] w_prod_im_s1                          [0:LAY-1];
+  reg                        w_v_s2;
+  reg        [LAY_IDX_W-1:0] w_k_s2;
+  reg signed [  WPROD_W-1:0] w_half_re_s2                          [0:LAY-1];
+  reg signed [  WPROD_W-1:0] w_half_im_s2                          [0:LAY-1];
+  wire                       w_start = rcp_out_v && (rk != LAST_K);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_v_s1  <= 1'b0;
+      w_v_s2  <= 1'b0;
+      wnext_v <= 1'b0;
+      wnext_k <= {LAY_IDX_W{1'b0}};
+    end else begin
+      w_v_s1 <= w_start;
+      w_v_s2 <= w_v_s1;
+      if (w_v_s2) begin
+        wnext_v <= 1'b1;
+        wnext_k <= w_k_s2;
+      end else if (iss_first) begin
+        wnext_v <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin : w_pipe
+    integer lane;
+    w_k_s1     <= rk;
+    w_shift_s1 <= {1'b0, rcp_exp} + 6'd4;
+    w_k_s2     <= w_k_s1;
+    for (lane = 0; lane < LAY; lane = lane + 1) begin
+      w_prod_re_s1[lane] <= $signed(mat[rk*LAY+lane][ENT_W-1:0]) * $signed({1'b0, rcp_mant});
+      w_prod_im_s1[lane] <= $signed(mat[rk*LAY+lane][CPX_E-1:ENT_W]) * $signed({1'b0, rcp_mant});
+      w_half_re_s2[lane] <= w_prod_re_s1[lane] >>> w_shift_s1;
+      w_half_im_s2[lane] <= w_prod_im_s1[lane] >>> w_shift_s1;
+      if (w_v_s2) begin
+        wnext[lane] <= {
+          sat_w((w_half_im_s2[lane] + WROUND) >>> 1), sat_w((w_half_re_s2[lane] + WROUND) >>> 1)
+        };
+      end
+    end
+  end
+
   // GROUP LOAD AND OUTPUT
+  wire compute_done = rcp_out_v && (rk == LAST_K);
   wire compute_drop = compute_done && drop_now;
 
   always @(posedge clk or negedge rst_n) begin

@@ -1,4 +1,4 @@
-// Pivot floor, pivot reciprocal and row of L^H for each step of the LDL factorization.
+// Pivot floor and pivot reciprocal of each step of the LDL factorization.
 
 module mtr_ldl_pivot #(
     parameter ANT = 64,
@@ -13,13 +13,10 @@ module mtr_ldl_pivot #(
     piv_valid,
     piv_k,
     piv_diag,
-    piv_row_k,
-    piv_row,
-    piv_last,
-    piv_wnext_v,
-    piv_wnext_k,
-    piv_wnext,
-    piv_wnext_take,
+    piv_rcp_valid,
+    piv_rcp_k,
+    piv_rcp_mant,
+    piv_rcp_exp,
     piv_out_row,
     piv_out_d,
     piv_out_delta,
@@ -53,15 +50,13 @@ module mtr_ldl_pivot #(
   input wire piv_valid;
   input wire [LAY_IDX_W-1:0] piv_k;
   input wire [CPX_E-1:0] piv_diag;  // A[k][k] in the cycle of the token
-  output wire [LAY_IDX_W-1:0] piv_row_k;
-  input wire [LAY*CPX_E-1:0] piv_row;  // row piv_row_k of A, one cycle before its reciprocal
-  output wire piv_last;
 
-  // ROW OF L^H
-  output reg piv_wnext_v;
-  output reg [LAY_IDX_W-1:0] piv_wnext_k;
-  output wire [LAY*CPX_E-1:0] piv_wnext;
-  input wire piv_wnext_take;
+
+  // RECIPROCAL OF EACH PIVOT
+  output wire piv_rcp_valid;
+  output wire [LAY_IDX_W-1:0] piv_rcp_k;
+  output wire [ENT_W-1:0] piv_rcp_mant;
+  output wire [DEXP_W-1:0] piv_rcp_exp;
 
   // PER LAYER RESULTS
   input wire [LAY_IDX_W-1:0] piv_out_row;
@@ -74,27 +69,8 @@ module mtr_ldl_pivot #(
   output reg [LAY_IDX_W-1:0] piv_floor_first;
   output reg [LAY_W-1:0] piv_floor_count;
 
-  localparam WPROD_W = 2 * ENT_W + 1;  // A times mantissa
   localparam [ENT_W-1:0] ONE_A = 24'd4194304;  // 1.0 in Q1.22
-  localparam [ENT_W-1:0] ENT_MAX = 24'h7fffff;
-  localparam [ENT_W-1:0] ENT_MIN = 24'h800000;
   localparam RECIP_LAT = 6;
-  localparam [31:0] LAST_K32 = LAY - 1;
-  localparam [LAY_IDX_W-1:0] LAST_K = LAST_K32[LAY_IDX_W-1:0];
-  localparam signed [WPROD_W-1:0] WROUND = 1;
-
-  function [ENT_W-1:0] sat_w;
-    input signed [WPROD_W-1:0] value;
-    begin
-      if (value > $signed({{(WPROD_W - ENT_W) {1'b0}}, ENT_MAX})) begin
-        sat_w = ENT_MAX;
-      end else if (value < $signed({{(WPROD_W - ENT_W) {1'b1}}, ENT_MIN})) begin
-        sat_w = ENT_MIN;
-      end else begin
-        sat_w = value[ENT_W-1:0];
-      end
-    end
-  endfunction
 
   // PER LAYER RESULTS
   reg [ENT_W-1:0] piv_d[0:LAY-1];
@@ -184,75 +160,10 @@ module mtr_ldl_pivot #(
     end
   end
 
-  // The pivot row is final from the pivot stage on, so it is read a cycle
-  // ahead of the reciprocal to keep the row multiplexer out of the product.
-  reg [CPX_E-1:0] row_q[0:LAY-1];
-
-  always @(posedge clk) begin : pivot_row_reg
-    integer lane;
-    for (lane = 0; lane < LAY; lane = lane + 1) begin
-      row_q[lane] <= piv_row[lane*CPX_E+:CPX_E];
-    end
-  end
-
-  assign piv_row_k = rcp_k_pipe[RECIP_LAT-1];
-  assign piv_last  = rcp_out_v && (rk == LAST_K);
-
-  // ROW OF L^H
-  reg w_v_s1;
-  reg [LAY_IDX_W-1:0] w_k_s1;
-  reg [DEXP_W:0] w_shift_s1;
-  reg signed [WPROD_W-1:0] w_prod_re_s1[0:LAY-1];
-  reg signed [WPROD_W-1:0] w_prod_im_s1[0:LAY-1];
-  reg w_v_s2;
-  reg [LAY_IDX_W-1:0] w_k_s2;
-  reg signed [WPROD_W-1:0] w_half_re_s2[0:LAY-1];
-  reg signed [WPROD_W-1:0] w_half_im_s2[0:LAY-1];
-  reg [CPX_E-1:0] wnext[0:LAY-1];
-  wire w_start = rcp_out_v && (rk != LAST_K);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w_v_s1      <= 1'b0;
-      w_v_s2      <= 1'b0;
-      piv_wnext_v <= 1'b0;
-      piv_wnext_k <= {LAY_IDX_W{1'b0}};
-    end else begin
-      w_v_s1 <= w_start;
-      w_v_s2 <= w_v_s1;
-      if (w_v_s2) begin
-        piv_wnext_v <= 1'b1;
-        piv_wnext_k <= w_k_s2;
-      end else if (piv_wnext_take) begin
-        piv_wnext_v <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin : w_pipe
-    integer lane;
-    w_k_s1     <= rk;
-    w_shift_s1 <= {1'b0, rcp_exp} + 6'd4;
-    w_k_s2     <= w_k_s1;
-    for (lane = 0; lane < LAY; lane = lane + 1) begin
-      w_prod_re_s1[lane] <= $signed(row_q[lane][ENT_W-1:0]) * $signed({1'b0, rcp_mant});
-      w_prod_im_s1[lane] <= $signed(row_q[lane][CPX_E-1:ENT_W]) * $signed({1'b0, rcp_mant});
-      w_half_re_s2[lane] <= w_prod_re_s1[lane] >>> w_shift_s1;
-      w_half_im_s2[lane] <= w_prod_im_s1[lane] >>> w_shift_s1;
-      if (w_v_s2) begin
-        wnext[lane] <= {
-          sat_w((w_half_im_s2[lane] + WROUND) >>> 1), sat_w((w_half_re_s2[lane] + WROUND) >>> 1)
-        };
-      end
-    end
-  end
-
-  genvar lane_g;
-  generate
-    for (lane_g = 0; lane_g < LAY; lane_g = lane_g + 1) begin : g_wnext
-      assign piv_wnext[lane_g*CPX_E+:CPX_E] = wnext[lane_g];
-    end
-  endgenerate
+  assign piv_rcp_valid = rcp_out_v;
+  assign piv_rcp_k     = rk;
+  assign piv_rcp_mant  = rcp_mant;
+  assign piv_rcp_exp   = rcp_exp;
 
   // OUTPUT ROW
   assign piv_out_d     = piv_d[piv_out_row];
