@@ -390,7 +390,9 @@ The next job of the tenant starts from group 0 as usual.
   ``ldl_gr_hb_free_slot``, one cycle after the take or after the last
   reciprocal, and ``mtr_gram`` frees the H buffer slot. A group whose beats
   have started goes on to ``mtr_filt`` with ``ldl_flt_drop`` high from the
-  cycle of the reset.
+  cycle after the first cycle of the reset. The flag is registered to keep
+  the reset inputs off the boundary, and ``mtr_filt`` sees the reset of
+  that first cycle on its own inputs.
 * ``mtr_filt`` passes a dropped group through its stages in order, so its
   H buffer slot is freed by the product stage as usual, but pushes none of
   its words. A word already queued for cmem whose tenant is in soft reset is

@@ -611,7 +611,7 @@ module mtr_ldl #(
   assign ldl_flt_base      = tag_base;
   assign ldl_flt_hslot     = tag_hslot;
   assign ldl_flt_ngroups   = tag_ngroups;
-  assign ldl_flt_drop      = drop_now;
+  assign ldl_flt_drop      = group_drop;
 
   // FLOOR COUNTER AND EVENT
   // Padded to the event fields, the top bits are zero.

@@ -251,7 +251,7 @@ void idle_cycle(Bench& b) {
 // Offers c, waits mid_cycles after the take (or until beat skip_beats has been taken), then resets the
 // tenant for 16 cycles. With offer_drop the group is offered already marked by mtr_gram. Checks that the
 // group yields no floor count or event and that its H buffer slot comes back once, unless it already
-// sends beats, those from the reset on carrying ldl_flt_drop.
+// sends beats, those after the first cycle of the reset carrying ldl_flt_drop.
 void run_reset_case(Bench& b, const Case& c, int mid_cycles, int skip_beats, bool offer_drop) {
   Vmtr_ldl& dut = *b.dut;
   const std::string tag = "reset " + c.name;
@@ -280,7 +280,9 @@ void run_reset_case(Bench& b, const Case& c, int mid_cycles, int skip_beats, boo
       if (static_cast<int>(dut.ldl_gr_hb_free_slot) != (c.group & 3)) b.fail(tag + " freed the wrong slot");
     }
     if (dut.ldl_flt_valid) {
-      if (skip_beats < 0 || (reset_left >= 0 && !dut.ldl_flt_drop) || (reset_left < 0 && dut.ldl_flt_drop))
+      // The drop flag is registered, it rises in the cycle after the reset.
+      const bool drop_due = reset_left >= 0 && !start;
+      if (skip_beats < 0 || static_cast<bool>(dut.ldl_flt_drop) != drop_due)
         b.fail(tag + " beat " + std::to_string(beats) + " drop flag " + std::to_string(dut.ldl_flt_drop));
       ++beats;
     }
