@@ -243,8 +243,11 @@ module mtr_gram_norm #(
 
   always @(*) begin : normalize_chunk
     integer entry;
+    // The normalized entry fits in ENT_W bits, the top bits are sign copies.
+    // verilator lint_off UNUSEDSIGNAL
     reg [WIDE_W-1:0] value_re;
     reg [WIDE_W-1:0] value_im;
+    // verilator lint_on UNUSEDSIGNAL
     for (entry = 0; entry < CHUNK; entry = entry + 1) begin
       value_re = normalize(
         {
@@ -268,10 +271,6 @@ module mtr_gram_norm #(
   end
 
   // CHUNK STEPS
-  // The snapshot moves down by one chunk per step and the hand-off register
-  // fills from the top, so entry 0 lands in the low bits after the last step.
-  wire [GR_TRI_W+CHUNK_ENT-1:0] gram_fill = {norm_chunk, gr_ldl_gram};
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       norm_busy <= 1'b0;
@@ -294,14 +293,29 @@ module mtr_gram_norm #(
   end
 
   always @(posedge clk) begin
-    if (norm_go) begin
-      gr_ldl_gram <= gram_fill[GR_TRI_W+CHUNK_ENT-1:CHUNK_ENT];
-    end
     if (snap_v_n5) begin
       gr_ldl_exp   <= exp_n5;
       gr_ldl_rho   <= rho_tmp[ENT_W-1:0];
       gr_ldl_floor <= sat_unsigned(floor_tmp);
     end
   end
+
+  // The snapshot moves down by one chunk per step and the hand-off register
+  // fills from the top, so entry 0 lands in the low bits after the last step.
+  generate
+    if (STEPS > 1) begin : g_fill
+      always @(posedge clk) begin
+        if (norm_go) begin
+          gr_ldl_gram <= {norm_chunk, gr_ldl_gram[GR_TRI_W-1:CHUNK_ENT]};
+        end
+      end
+    end else begin : g_single
+      always @(posedge clk) begin
+        if (norm_go) begin
+          gr_ldl_gram <= norm_chunk;
+        end
+      end
+    end
+  endgenerate
 
 endmodule

@@ -461,7 +461,7 @@ module mtr_ldl #(
       .piv_layers(layers),
       .piv_valid(tok_v_s4),
       .piv_k(piv_k),
-      .piv_diag(mat[{piv_k, piv_k}]),
+      .piv_diag(mat[{piv_k, piv_k}][ENT_W-1:0]),
       .piv_rcp_valid(rcp_out_v),
       .piv_rcp_k(rk),
       .piv_rcp_mant(rcp_mant),

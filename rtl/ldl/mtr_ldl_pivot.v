@@ -35,7 +35,6 @@ module mtr_ldl_pivot #(
   // verilator lint_on UNUSEDPARAM
 
   localparam ENT_W = GR_ENT_W;
-  localparam CPX_E = GR_ENT_C;
   localparam DEXP_W = LDL_DEXP_W;
 
   input wire clk;
@@ -49,7 +48,7 @@ module mtr_ldl_pivot #(
   // PIVOT TOKEN AND MATRIX READS
   input wire piv_valid;
   input wire [LAY_IDX_W-1:0] piv_k;
-  input wire [CPX_E-1:0] piv_diag;  // A[k][k] in the cycle of the token
+  input wire [ENT_W-1:0] piv_diag;  // Re A[k][k] in the cycle of the token
 
 
   // RECIPROCAL OF EACH PIVOT
@@ -79,7 +78,7 @@ module mtr_ldl_pivot #(
   reg [DEXP_W-1:0] dinv_exp[0:LAY-1];
 
   // PIVOT AND FLOOR
-  wire signed [ENT_W-1:0] piv_raw = piv_diag[ENT_W-1:0];
+  wire signed [ENT_W-1:0] piv_raw = piv_diag;
   wire piv_active = ({1'b0, piv_k} < piv_layers);
   wire piv_low = piv_active && (piv_raw < $signed(piv_floor));
   wire [ENT_W-1:0] piv_val = !piv_active ? ONE_A : (piv_low ? piv_floor : piv_raw);
