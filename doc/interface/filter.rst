@@ -111,7 +111,9 @@ stands for is N(x) * 2^(E-22) in LSB^2 of y. Normalized Gram entries fit
 in 24 bits. N(rho) fits in 23 bits. N(floor) is saturated to 2^23-1.
 
 The hand-off to ``mtr_ldl`` is one transfer per group with a valid and
-ready handshake. It leaves at most 10 cycles after the last row is taken.
+ready handshake. The normalization takes ``LAY`` + 1 entries of the triangle
+per cycle, so the hand-off becomes valid 8 + floor((``LAY`` + 1) / 2) cycles
+after the last row is taken (16 at the full size, ``make test-mtr_gram``).
 
 .. list-table::
    :header-rows: 1
@@ -388,7 +390,9 @@ The next job of the tenant starts from group 0 as usual.
   ``ldl_gr_hb_free_slot``, one cycle after the take or after the last
   reciprocal, and ``mtr_gram`` frees the H buffer slot. A group whose beats
   have started goes on to ``mtr_filt`` with ``ldl_flt_drop`` high from the
-  cycle of the reset.
+  cycle after the first cycle of the reset. The flag is registered to keep
+  the reset inputs off the boundary, and ``mtr_filt`` sees the reset of
+  that first cycle on its own inputs.
 * ``mtr_filt`` passes a dropped group through its stages in order, so its
   H buffer slot is freed by the product stage as usual, but pushes none of
   its words. A word already queued for cmem whose tenant is in soft reset is

@@ -141,11 +141,9 @@ module mtr_ldl #(
   localparam PROD_W = 2 * ENT_W + 1;  // exact complex product part
   localparam WPROD_W = 2 * ENT_W + 1;  // A times mantissa
   localparam DIFF_W = ENT_W + 8;
-  localparam [ENT_W-1:0] ONE_A = 24'd4194304;  // 1.0 in Q1.22
   localparam [ENT_W-1:0] ONE_L = 24'd262144;  // 1.0 in Q5.18
   localparam [ENT_W-1:0] ENT_MAX = 24'h7fffff;
   localparam [ENT_W-1:0] ENT_MIN = 24'h800000;
-  localparam RECIP_LAT = 6;
   localparam [31:0] LAST_K32 = LAY - 1;
   localparam [LAY_IDX_W-1:0] LAST_K = LAST_K32[LAY_IDX_W-1:0];
   localparam signed [PROD_W-1:0] HALF18 = 1 <<< 17;
@@ -178,6 +176,7 @@ module mtr_ldl #(
     end
   endfunction
 
+
   // MATRIX STORE
   // Upper triangle with diagonal holds A, strictly lower holds B = L^-1.
   reg  [    CPX_E-1:0] mat                                  [0:LAY*LAY-1];
@@ -200,16 +199,6 @@ module mtr_ldl #(
   reg  [  CMEM_AW-1:0] tag_base;
   reg  [          1:0] tag_hslot;
   reg  [  GROUP_W-1:0] tag_ngroups;
-
-  // PER LAYER RESULTS
-  reg  [    ENT_W-1:0] piv_d                                [    0:LAY-1];
-  reg  [    ENT_W-1:0] piv_delta                            [    0:LAY-1];
-  reg  [    ENT_W-1:0] dinv_mant                            [    0:LAY-1];
-  reg  [   DEXP_W-1:0] dinv_exp                             [    0:LAY-1];
-  reg  [    ENT_W-1:0] min_pivot;
-  reg                  floored;
-  reg  [LAY_IDX_W-1:0] floor_first;
-  reg  [    LAY_W-1:0] floor_count;
 
   // SOFT RESET
   // A group of a tenant in soft reset is discarded at the take, or dropped at
@@ -434,16 +423,18 @@ module mtr_ldl #(
     end
   end
 
-  // PIVOT STAGE
-  // The token of row k+1 reaches this stage in the cycle its write-back is visible.
-  reg                         tok_v_s4;
-  reg         [LAY_IDX_W-1:0] tok_k_s4;
-  wire        [LAY_IDX_W-1:0] fk = tok_k_s4;
-  wire signed [    ENT_W-1:0] piv_raw = mat[{fk, fk}][ENT_W-1:0];
-  wire                        piv_active = ({1'b0, fk} < layers);
-  wire                        piv_low = piv_active && (piv_raw < $signed(floor_eff));
-  wire        [    ENT_W-1:0] piv_val = !piv_active ? ONE_A : (piv_low ? floor_eff : piv_raw);
-  wire        [    ENT_W-1:0] piv_add = piv_low ? floor_eff - piv_raw : {ENT_W{1'b0}};
+  // PIVOT AND RECIPROCAL
+  // The token of row k+1 reaches the pivot stage in the cycle its write-back is visible.
+  reg                  tok_v_s4;
+  reg  [LAY_IDX_W-1:0] tok_k_s4;
+  wire [LAY_IDX_W-1:0] piv_k = tok_k_s4;
+  wire                 rcp_out_v;
+  wire [LAY_IDX_W-1:0] rk;
+  wire [    ENT_W-1:0] rcp_mant;
+  wire [   DEXP_W-1:0] rcp_exp;
+  wire                 floored;
+  wire [LAY_IDX_W-1:0] floor_first;
+  wire [    LAY_W-1:0] floor_count;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -458,80 +449,33 @@ module mtr_ldl #(
     end
   end
 
-  reg                 rcp_in_v;
-  reg [    ENT_W-1:0] rcp_in_x;
-  reg [LAY_IDX_W-1:0] rcp_k_pipe[0:RECIP_LAT];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rcp_in_v <= 1'b0;
-    end else begin
-      rcp_in_v <= tok_v_s4;
-    end
-  end
-
-  always @(posedge clk) begin : pivot_stage
-    integer stage;
-    if (tok_v_s4) begin
-      piv_d[fk]     <= piv_val;
-      piv_delta[fk] <= piv_add;
-    end
-    rcp_in_x      <= piv_val;
-    rcp_k_pipe[0] <= fk;
-    for (stage = 1; stage <= RECIP_LAT; stage = stage + 1) begin
-      rcp_k_pipe[stage] <= rcp_k_pipe[stage-1];
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      min_pivot   <= {ENT_W{1'b1}};
-      floored     <= 1'b0;
-      floor_first <= {LAY_IDX_W{1'b0}};
-      floor_count <= {LAY_W{1'b0}};
-    end else if (load) begin
-      min_pivot   <= {ENT_W{1'b1}};
-      floored     <= 1'b0;
-      floor_first <= {LAY_IDX_W{1'b0}};
-      floor_count <= {LAY_W{1'b0}};
-    end else if (tok_v_s4 && piv_active) begin
-      if (piv_val < min_pivot) begin
-        min_pivot <= piv_val;
-      end
-      if (piv_low) begin
-        floored     <= 1'b1;
-        floor_count <= floor_count + 1'b1;
-        if (!floored) begin
-          floor_first <= fk;
-        end
-      end
-    end
-  end
-
-  // RECIPROCAL
-  wire                 rcp_out_v;
-  wire [    ENT_W-1:0] rcp_mant;
-  wire [   DEXP_W-1:0] rcp_exp;
-  wire [LAY_IDX_W-1:0] rk = rcp_k_pipe[RECIP_LAT];
-
-  mtr_recip #(
-      .IN_W(ENT_W)
-  ) u_recip (
+  mtr_ldl_pivot #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_pivot (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(rcp_in_v),
-      .in_x(rcp_in_x),
-      .out_valid(rcp_out_v),
-      .out_mant(rcp_mant),
-      .out_exp(rcp_exp)
+      .piv_load(load),
+      .piv_floor(floor_eff),
+      .piv_layers(layers),
+      .piv_valid(tok_v_s4),
+      .piv_k(piv_k),
+      .piv_diag(mat[{piv_k, piv_k}][ENT_W-1:0]),
+      .piv_rcp_valid(rcp_out_v),
+      .piv_rcp_k(rk),
+      .piv_rcp_mant(rcp_mant),
+      .piv_rcp_exp(rcp_exp),
+      .piv_out_row(out_row),
+      .piv_out_d(ldl_flt_pivot),
+      .piv_out_delta(ldl_flt_delta),
+      .piv_out_mant(ldl_flt_dinv_mant),
+      .piv_out_exp(ldl_flt_dinv_exp),
+      .piv_min(ldl_flt_minpiv),
+      .piv_floored(floored),
+      .piv_floor_first(floor_first),
+      .piv_floor_count(floor_count)
   );
-
-  always @(posedge clk) begin
-    if (rcp_out_v) begin
-      dinv_mant[rk] <= rcp_mant;
-      dinv_exp[rk]  <= rcp_exp;
-    end
-  end
 
   // ROW OF L^H
   reg                        w_v_s1;
@@ -653,13 +597,8 @@ module mtr_ldl #(
   assign ldl_flt_valid     = out_act;
   assign ldl_flt_row       = out_row;
   assign ldl_flt_last      = (out_row == LAST_K);
-  assign ldl_flt_dinv_mant = dinv_mant[out_row];
-  assign ldl_flt_dinv_exp  = dinv_exp[out_row];
-  assign ldl_flt_pivot     = piv_d[out_row];
-  assign ldl_flt_delta     = piv_delta[out_row];
   assign ldl_flt_exp       = group_exp;
   assign ldl_flt_rho       = rho_norm;
-  assign ldl_flt_minpiv    = min_pivot;
   assign ldl_flt_floor     = floored;
   assign ldl_flt_tenant    = tag_tenant;
   assign ldl_flt_jid       = tag_jid;
@@ -672,7 +611,7 @@ module mtr_ldl #(
   assign ldl_flt_base      = tag_base;
   assign ldl_flt_hslot     = tag_hslot;
   assign ldl_flt_ngroups   = tag_ngroups;
-  assign ldl_flt_drop      = drop_now;
+  assign ldl_flt_drop      = group_drop;
 
   // FLOOR COUNTER AND EVENT
   // Padded to the event fields, the top bits are zero.
