@@ -381,8 +381,9 @@ pivot event. Because a dropped group never writes its last header,
 The next job of the tenant starts from group 0 as usual.
 
 * ``mtr_gram`` still hands over a completed group whose tenant was in soft
-  reset after completion, with ``gr_ldl_drop`` high, so the handshake is
-  unchanged.
+  reset after completion, with ``gr_ldl_drop`` high from the cycle after the
+  first reset cycle, so the handshake is unchanged. The flag is registered,
+  and ``mtr_ldl`` sees a reset in the take cycle on its own inputs.
 * ``mtr_ldl`` discards a group at the take when ``gr_ldl_drop`` is high or the
   tenant is in soft reset in that cycle. A group whose tenant enters soft
   reset during its factorization runs to the end of the factorization and

@@ -181,9 +181,10 @@ module mtr_gram #(
   reg                    handoff_drop;  // soft reset while waiting for mtr_ldl
 
   // A completed group of a tenant in soft reset is still handed over, marked,
-  // and mtr_ldl discards it and frees its slot.
+  // and mtr_ldl discards it and frees its slot. The mark is a register, so it
+  // rises a cycle after the reset. mtr_ldl checks the reset itself at the take.
   wire handoff_hit = csr_ten_rst[gr_ldl_tenant] || csr_ten_in_rst[gr_ldl_tenant];
-  assign gr_ldl_drop = handoff_drop || handoff_hit;
+  assign gr_ldl_drop = handoff_drop;
 
   // JOB STARTS
   wire [        TEN-1:0] job_start;
