@@ -1305,7 +1305,8 @@ tile constants only, which the reduced build keeps, and ``ANT`` and ``LAY``
 only set the number of value boxes. M09 was proved again at the same size
 after the filter split changed ``mtr_filt_out``. Its fault assigns a zero
 one bit narrower than ``read_count``, which is equivalent at any width.
-The file of M23 has not changed since its proof at the default sizes.
+M23 was proved again at the default sizes after the widths of its file
+were named.
 
 Two rows survive every test and have no proof. They are the two waivers
 the flow allows, marked ``waived`` in the table, and they stay in the
