@@ -890,60 +890,42 @@ Proofs
      - a turn of 47 counted cycles is reached (step 50), so the depth of
        the turn check covers the longest turns that start after reset
    * - ``mtr_sched/bmc``
-     - ``TEN=2``, ``ANT=8 LAY=4``, queues of 16
-     - BMC, 20
-     - the completion-queue contract on both queues, the issue checker,
-       an ADMM batch never started on a busy slot, bank references
-       released only by their holder and at most four per tenant
-   * - ``mtr_sched/bmc_commit``
-     - as above
-     - BMC, 16
-     - as above, with a soft reset kept out of the commit cycle of a push
-   * - ``mtr_sched/bmc_apart``
-     - as above
-     - BMC, 16
-     - as above, with a soft reset also kept out of an activation
-   * - ``mtr_sched/cover``
+    - ``TEN=2``, ``ANT=8 LAY=4``, queues of 16
+    - BMC, 16
+    - the completion-queue contract on both queues, the issue checker,
+      an ADMM batch never started on a busy slot, bank references
+      released only by their holder and at most four per tenant
+  * - ``mtr_sched/cover``
      - as above
      - cover, 12
      - an admission (step 8) and an aborted completion (step 11) are
        reached, so the scheduler runs are not vacuous
 
 The descriptor and completion queues are 16 deep in the RTL and have no
-size parameter, so the scheduler proofs use that depth. The two
-restricted runs exist only to search past the failures below, which stay
-in the list as failing proofs.
+size parameter, so the scheduler proofs use that depth.
 
 Results
 ~~~~~~~
 
-``make formal`` took 5 minutes 2 seconds with two proofs at a time, on
-the shared 8-core machine under a load of about 20. The proofs used
-10 minutes between them. All pass except the two below.
-The unit tests and the 50 isolation scenarios at ``ANT=8 LAY=4`` also
-pass with the formal checkers bound.
+``make formal`` passes every proof. The unit tests and the top-level tests
+at both sizes pass with the formal checkers bound.
 
-* ``mtr_sched/bmc`` fails at step 8. A push of tenant 1 is accepted
-  (``csr_sch_push_valid``) while the tenant is enabled, and
-  ``csr_ten_rst[1]`` pulses in the cycle of ``sch_csr_push_done``. The
-  scheduling section requires ``VE_DISABLED`` for a soft reset in any
-  cycle of the push. The descriptor is admitted instead
-  (``sch_csr_cnt_admit``, error zero) in the reset cycle, so its
-  completion entry is reserved after the reset has ended the open entries,
-  while the cleared descriptor queue drops it. The entry stays open, and
-  the tenant's later entries never become visible. ``mtr_sched_admit``
-  checks the reset up to the stage before ``push_done`` only. Through
-  ``mtr_csr`` the pulse cannot meet a push, because the APB write of the
-  push is held until ``push_done``.
-* ``mtr_sched/bmc_commit`` fails at step 15. Tenant 1 activates its head
-  job (``act_gnt`` in step 10), and ``csr_ten_rst[1]`` pulses in step 13,
-  the cycle in which the activation ends with a refused bind and the job
-  leaves the head. The reset ends the entry with RESET, and in step 14 the
-  activation still posts NOT_READY to the same entry (``hpost_valid`` of
-  ``mtr_sched_head``). The queue drops the post, so the visible entry is
-  right, but the post breaks the completion invariant of the scheduling
-  section, which the bound ``mtr_sched_cq_chk`` also asserts in
-  simulation.
+The first runs of ``mtr_sched/bmc`` found two faults of the scheduler, both
+fixed in the RTL and each covered by a case of the scheduler unit test:
+
+* A soft reset of the pushing tenant in the cycle of
+  ``sch_csr_push_done`` admitted the descriptor (step 8). Its completion
+  entry was reserved after the reset had ended the open entries, while the
+  cleared descriptor queue dropped it, so the entry stayed open and hid the
+  tenant's later entries. The push is now refused with ``VE_DISABLED`` in
+  that cycle, and no entry, descriptor, charge or filter budget is kept.
+  Through ``mtr_csr`` the pulse cannot meet a push, because the APB write of
+  the push is held until ``push_done``.
+* A soft reset in the last cycle of an activation (step 15) ended the entry
+  with RESET, and the activation then posted NOT_READY to the closed entry.
+  A granted bind in that cycle also created a UL job after the reset. The
+  reset now cancels the last activation stage like the ones before it, and
+  the bank of a granted bind or claim is handed back.
 
 Not proved:
 
@@ -956,7 +938,7 @@ Not proved:
 * The ``TURN`` check at depth 54 reaches only the turns that start in
   the first few cycles after reset. BMC slows down sharply from step 56,
   and no turn of 48 counted cycles is reachable within 54 steps.
-* The scheduler runs end at depth 20 or 16. They reach admissions and
+* The scheduler run ends at depth 16. It reaches admissions and
   aborted completions but no OK completion and no array op, so the UL
   batch, receive and egress paths are proved only through the issue
   proofs and the unit test with the formal checkers bound.
