@@ -60,22 +60,28 @@ test plan `doc/verification.rst`. Synthesis is described in `syn/README.md`.
 ## Building and testing
 
 ```
-make ci        # lint, test, elab and mutants, as CI runs them
+make ci        # lint, test, elab, formal, coverage and mutants, as CI runs them
 make lint      # Verilator -Wall and slang at both shipped sizes
 make test      # unit and top-level tests, prints "N passed, M failed"
 make elab      # Yosys read_slang, no latch, loop, undriven or multi-driven net
+make formal    # SymbiYosys proofs of the scheduler, the coefficient memory and the FIFO
+make coverage  # line, branch and cover-point coverage at the layout size
 make mutants   # deliberate one-line RTL faults, each on its own copy of rtl/
 ```
 
 CI runs `.ci/run`, which installs what the flow needs and then calls
-`make ci`. Two longer runs are kept out of `make test`, which holds a
-shorter form of each:
+`make ci`. `make test` runs every top-level test at full size and again at
+8 antennas and 4 layers (all but the four two-carrier latency tests, whose
+carriers do not fit that size), with the formal checkers bound beside the
+RTL ones. Longer runs are kept out of CI, which holds a shorter form of
+each:
 
-| target | runs | in `make test` |
+| target | runs | in CI |
 |---|---|---|
 | `make test-isolation` | all 200 isolation scenarios at 8 antennas, 4 layers, 4 tenants | 50 scenarios at that size and 2 at full size |
 | `make test-throughput2-slot` | both two-carrier throughput cases over a whole slot of 14 symbols at full size | 4 symbols of each |
-| `make synth` | every unit alone at full size, then `mtr_top` with the unit abstracts | not run in CI |
+| `make coverage-full` | coverage with every unit testbench added | the top-level tests and four unit testbenches |
+| `make synth` | every unit alone at full size, then `mtr_top` with the unit abstracts | not run |
 
 ## Measured results
 
