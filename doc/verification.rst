@@ -710,7 +710,8 @@ each job.
 Results
 ~~~~~~~
 
-``make coverage NUM=2`` on the merged RTL, 28 runs, all passing:
+``make coverage NUM=3`` on the final RTL, 51 runs (47 top-level tests at the
+layout size and four unit testbenches), all passing:
 
 .. list-table::
    :header-rows: 1
@@ -719,44 +720,44 @@ Results
      - lines
      - branches
    * - admm
-     - 41 of 41, 100.0%
-     - 81 of 86, 94.2%
+     - 45 of 45, 100.0%
+     - 84 of 88, 95.5%
    * - apply
      - 40 of 40, 100.0%
      - 90 of 90, 100.0%
    * - cmem
      - 24 of 25, 96.0%
-     - 60 of 64, 93.8%
+     - 61 of 64, 95.3%
    * - common
      - 558 of 558, 100.0%
      - 66 of 66, 100.0%
    * - csr
-     - 133 of 135, 98.5%
-     - 115 of 120, 95.8%
+     - 135 of 136, 99.3%
+     - 117 of 118, 99.2%
    * - demap
-     - 47 of 47, 100.0%
+     - 46 of 46, 100.0%
      - 80 of 80, 100.0%
    * - dlout
      - 27 of 27, 100.0%
-     - 33 of 34, 97.1%
+     - 34 of 34, 100.0%
    * - filt
      - 221 of 224, 98.7%
      - 340 of 350, 97.1%
    * - gram
-     - 67 of 67, 100.0%
-     - 97 of 102, 95.1%
+     - 70 of 70, 100.0%
+     - 106 of 110, 96.4%
    * - io
      - 115 of 118, 97.5%
-     - 211 of 216, 97.7%
+     - 212 of 214, 99.1%
    * - ldl
      - 55 of 55, 100.0%
      - 71 of 72, 98.6%
    * - sched
-     - 128 of 129, 99.2%
-     - 328 of 334, 98.2%
+     - 136 of 137, 99.3%
+     - 336 of 342, 98.2%
    * - total
-     - 1,456 of 1,466, 99.3%
-     - 1,572 of 1,614, 97.4%
+     - 1,472 of 1,481, 99.4%
+     - 1,597 of 1,628, 98.1%
 
 Every one of the 59 cover points was hit. Before the new tests the total
 was 97.4% of lines and 95.9% of branches, ``mtr_cmem`` had 88% of its lines
@@ -764,10 +765,10 @@ was 97.4% of lines and 95.9% of branches, ``mtr_cmem`` had 88% of its lines
 window edge at the current symbol, 16-PRB bundles, OVERFLOW and PARTITION in
 both places, the four 16-layer points, a floored group and a shift of zero).
 
-The run took 5 to 7.5 minutes with two jobs on the shared 8-core machine
-under a load of 16 to 22: about 3.5 minutes for the top build, a minute for
-the top-level runs and 3 minutes for the four unit builds and runs. This is
-the set for CI.
+The run took 4.8 minutes with three jobs on the 8-core machine under a load
+of about 5. This is the set for CI. The figures before it (28 runs, 99.3% of
+lines and 97.4% of branches) came from the 18 top-level tests that ran at the
+layout size then.
 
 ``make coverage-full NUM=2`` runs 40 testbenches in 19 minutes on the same
 machine and reaches 99.5% of lines (1,458 of 1,466) and 98.5% of branches
