@@ -424,7 +424,9 @@ Pipelines
 
 * ``mtr_gram`` takes one H row per cycle into 136 complex MACs (one per
   upper-triangle entry), so a group of 64 rows accumulates in 64 cycles.
-  The block exponent and normalization run while the next group fills.
+  The block exponent and normalization run while the next group fills. The
+  normalization takes LAY + 1 entries per cycle, so the group reaches
+  ``mtr_ldl`` 16 cycles after its last row at full size.
 * ``mtr_ldl`` factors one group at a time with the recurrences of the
   specification and hides the reciprocal latency (6 cycles) inside the
   column loop. It takes a new group every 236 cycles at full size.
@@ -444,9 +446,19 @@ Pipelines
   from two ``mtr_recip`` lanes and are ready 18 cycles after the header at
   full size.
 * ``mtr_sched`` validates a push in a six-cycle pipeline and activates one
-  queue head per cycle in round robin. Its issue stage chooses the next
-  batch 30 ops before the current one ends, which covers the 25-cycle
+  queue head per cycle in round robin. Each tenant registers its offer
+  (ready, class, UL or DL, cost) every cycle, and the issue stage chooses
+  among the offers of the cycle before, so no path runs from one tenant's
+  job table through the arbiter to another tenant's deficit. It chooses the
+  next batch 30 ops before the current one ends, which covers the 25-cycle
   prefetch, and issues one op per cycle across batch and tenant boundaries.
+* ``mtr_io`` writes both ingress rings from a register stage one cycle after
+  the beat and registers the read address one cycle after the pop, so the
+  ring macros see no address logic. A vector reaches ``mtr_apply`` two
+  cycles after its pop.
+* ``mtr_admm`` registers the tile result and runs the box step in two
+  stages, so lambda, d and the final values are written in cycle 10 of the
+  12-cycle tile round trip, before the next iteration reads them.
 
 Memories
 ~~~~~~~~
@@ -487,8 +499,8 @@ Every array sits behind ``mtr_sram_1rw`` or ``mtr_sram_1r1w``.
    * - ADMM state
      - ``mtr_admm``
      - matched filter and final results per tile lane (``LVEC_W`` wide),
-       lambda (``TVEC_W``) and the clip differences, one row per slot and
-       vector group, 1R1W each, every memory with one writer
+       lambda and the clip differences split by tile lane, one row per slot
+       and vector group, 1R1W each, every memory with one writer
 
 Descriptor queues (16 x 96 bits per tenant) are ``mtr_fifo`` instances and
 the completion queues are flops, because several completions of one tenant

@@ -90,21 +90,23 @@ Figures come from the make target named beside them, on the full build
 
 | item | target | result | make target |
 |---|---|---|---|
-| last LLR after the first subcarrier, two 100 MHz MMSE carriers, 256-QAM, interleaved at the FFT rate, 10% TREADY low, 14 symbols | 11,400 cycles | 11,037 to 11,178 cycles | `make test-throughput2-slot` |
-| the same, each symbol in one burst at one vector per cycle | 11,400 cycles | 10,964 to 11,128 cycles | `make test-throughput2-slot` |
-| isolation: tenant B bit-identical to B alone, no deadline miss, every batch within the reserved-share bound (8 antennas, 4 layers) | 200 of 200 scenarios | 200 of 200, smallest margin to the bound 162 cycles | `make test-isolation` |
-| one ADMM (K = 3) and one MMSE 100 MHz carrier, 10% TREADY low | 11,400 cycles | 11,151 to 11,230 cycles over three symbols | `make test` (admm_mmse_mix) |
+| last LLR after the first subcarrier, two 100 MHz MMSE carriers, 256-QAM, interleaved at the FFT rate, 10% TREADY low, 14 symbols | 11,400 cycles | 11,027 to 11,174 cycles | `make test-throughput2-slot` |
+| the same, each symbol in one burst at one vector per cycle | 11,400 cycles | 11,009 to 11,151 cycles | `make test-throughput2-slot` |
+| isolation: tenant B bit-identical to B alone, no deadline miss, every batch within the reserved-share bound (8 antennas, 4 layers) | 200 of 200 scenarios | 200 of 200, smallest margin to the bound 161 cycles | `make test-isolation` |
+| one ADMM (K = 3) and one MMSE 100 MHz carrier, 10% TREADY low | 11,400 cycles | 11,183 to 11,230 cycles over three symbols | `make test` (admm_mmse_mix) |
 | fixed-point MMSE symbol error against double precision, 2,000 i.i.d. Rayleigh 64x16 channels (bit-accurate model) | at least 38 dB below signal | 67.9 dB below signal | `make test-accuracy` |
 | uncoded 64-QAM BER at 1e-3, fixed point against double precision, MMSE (bit-accurate model) | within 0.3 dB | 0.05 dB (5.86 dB against 5.81 dB) | `make test-accuracy` |
 | the same for ADMM at K = 3 against double-precision ADMM | within 0.3 dB | 0.03 dB (5.85 dB against 5.82 dB); ADMM against MMSE +0.01 dB | `make test-accuracy` |
 | fixed-point ZF precoder output against double precision, 2,000 channels | at least 38 dB below the output | 61.7 dB (worst point 55.0 dB); power within 0.001 dB of P | `make test-accuracy` |
-| filter build, two carriers at 4-PRB bundles (138 groups), estimates back to back | ready within 64,000 cycles of the last estimate beat | 1,357 cycles after the last estimate beat, 39,590 after the first | `make test` (filter_build) |
+| filter build, two carriers at 4-PRB bundles (138 groups), estimates back to back | ready within 64,000 cycles of the last estimate beat | 1,357 cycles after the last estimate beat, 39,597 after the first | `make test` (filter_build) |
 | LDL throughput per group | at most 256 cycles | 236 cycles | `make test-mtr_ldl` |
 | filter throughput per group, MMSE, ADMM and ZF | at most 300 cycles | 289 cycles | `make test-mtr_filt` |
 | 16 layers, 256-QAM then 64-QAM, one vector per cycle | one vector per cycle | 2,304 vectors in 2,433 cycles | `make test` (throughput16) |
-| smallest margin of a reserved batch to the wait bound, four tenants | no negative margin | 224 cycles | `make test` (reserved_wait) |
+| smallest margin of a reserved batch to the wait bound, four tenants | no negative margin | 223 cycles | `make test` (reserved_wait) |
 | deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 36 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`): 28 killed, 5 proved equivalent by eqy, 2 waived, 1 left the table because its line is gone | `make mutants` |
-| full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | not complete: five of eleven units timed alone, `mtr_top` not timed; worst unit figure -775.3 ps (`mtr_sched`, port path) and -155.5 ps register to register; see known issues | `make synth` |
+| full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | SYNTH_TOP_ROW | `make synth` |
+| line and branch coverage of the RTL, layout-size top and four unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.4% of lines, 98.1% of branches, 59 of 59 cover points | `make coverage` |
+| SymbiYosys proofs at two tenants: scheduler completion order and ownership, arbitration, coefficient-memory partition and banks, FIFO | every proof passes | 11 of 11 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
 
 The RTL is bit-matched against the same model by the unit tests of
 `mtr_gram`, `mtr_ldl`, `mtr_filt`, `mtr_apply`, `mtr_admm`, `mtr_demap` and
@@ -117,31 +119,44 @@ model alone.
 
 Not built or not run yet:
 
-- Full-size timing is incomplete. `make synth` times each unit alone and
-  then `mtr_top` with the unit abstracts, but only five units have figures
-  (`mtr_csr`, `mtr_sched`, `mtr_demap`, `mtr_io`, `mtr_cmem`), `mtr_top`
-  has not been timed, and `mtr_gram`, `mtr_ldl`, `mtr_filt`, `mtr_apply`,
-  `mtr_admm` and `mtr_dlout` have not been run on the current RTL (the
-  `mtr_demap` figure predates the unmocked ADMM parameter array). The
-  port paths found first (`mtr_io` ring write address -1,162.8 ps and
-  egress room -355.9 ps at the fast corner, `mtr_sched` skip count
-  -1,138.7 ps, `mtr_cmem` bank base -833.6 ps, `mtr_csr` DL readback
-  -174.7 ps) are registered in the RTL now. Only `mtr_sched` has been
-  re-timed: it still misses by 775.3 ps from `csr_ten_rst` to the DL skip
-  count (19 levels) and by 155.5 ps on a 71-level register path between
-  two tenants' DL job tables. The `mtr_cmem` bind answer stays a
-  same-cycle port-to-port path by contract, which the half-period port
-  budgets cannot hold at unit level. `syn/README.md` has the paths and
-  their fixes. One flop in `mtr_io` misses the DL queue macro's hold by
-  2.0 ps at the fast corner before clock-tree synthesis. `make pnr` has
-  not been run.
-- CI time is over its aim. `.ci/run` took 46.5 minutes on an 8-core
-  machine (113 CPU minutes): lint, test and elab about 20 minutes against
-  the ten-minute aim, and the mutant stage about 25, which on 2 cores comes
-  to about 35 minutes against the 15-minute aim.
-- Coverage, formal proofs and the SymbiYosys runs are not set up. The
-  wait bound, the completion order and the reserved share are concurrent
-  assertions in the bound checkers only.
+- `make pnr` has not been run, so no figure is after placement, clock-tree
+  synthesis or routing. Two hold misses wait for it: `mtr_io` misses the
+  50 ps hold of the DL queue macros by 2.0 ps at the fast corner (flop to
+  `wdata_in`, ideal clocks), and `mtr_admm` misses the m-memory hold by
+  25.0 ps against its 25 ps minimum input delay (at `mtr_top` the same path
+  passes with +52.2 ps).
+- Port-to-port paths required by the port contracts fail their two
+  half-period budgets at the unit: `mtr_cmem` bind and claim answers
+  -669.8 ps after two attempts, `mtr_io` soft reset to `io_sch_closed_valid`
+  -312.1 ps after two attempts, `mtr_sched` soft reset to the op valids and
+  push result -209.8 ps, and `rst_n` to the stream TREADY outputs of
+  `mtr_io` and `mtr_gram` -23.3 ps. They pass at `mtr_top` with the
+  abstracts (`syn/README.md`). The abstracts ignore input slew and keep only
+  the longest clock-to-output arc, so crossing figures are a little
+  optimistic before placement.
+- `make synth` takes hours on a loaded machine (about 35 minutes of ABC for
+  `mtr_ldl` and `mtr_gram` alone, and `mtr_filt` longer), so the whole run
+  does not fit the 90 minutes we aimed at with `make -j2 synth`.
+- ABC maps the same multiplier differently from run to run (724 or 794 um²
+  for `mtr_cmul`, a 9% spread of `mtr_apply`'s area and 60 ps of its
+  worst slack). The operand paths of `mtr_apply` keep 166 ps of margin
+  before placement, and one `io_ap_lvec` bit reaches 64 multipliers.
+- CI time is over its aim. Before formal and coverage joined, `.ci/run`
+  took 46.5 minutes on an 8-core machine (113 CPU minutes). Formal adds
+  about 2 minutes and coverage about 5 at three jobs. CI_TIME_NOTE
+- Formal: the full wait bound W is proved only in its counting half (round
+  robin, at most TEN - 1 other choices); the TURN check at depth 54
+  reaches only turns that start soon after reset; the whole-scheduler BMC
+  (depth 16) reaches admissions and aborts but no OK completion and no
+  array op. The environment assumes the neighbours' contracts (reset
+  timing, prefetch within P_A, at most four bank references per tenant),
+  and the binds use internal signal names.
+- Coverage is measured at the layout size, so code that only the full
+  size builds (the 32 cmem sub-banks, for example) is not measured except
+  in `mtr_demap`. The exclusions name line numbers, and three cover points
+  are weak (`c_record_straddle` is hit by any record read, `c_ant_rail` by
+  any sample at the rails, the window edges are sampled at push
+  completion). The `mtr_csr` unit testbench writes no coverage data.
 
 Limitations:
 
@@ -180,21 +195,38 @@ Limitations:
   M24 clears bit 71 of the filter's Q.64 variance, which only a variance of
   128 or more in the x scale reaches, and M26 drops the top bit of an
   imaginary part in one LDL product, which no test input drives that high.
-- Test gaps: the new corner, ADMM and DL top-level tests run at full size
-  only; reserved_wait does not observe the class of each batch directly;
-  the scheduler unit test has no case for DL LENGTH and OVERFLOW errors or
-  a DL soft reset (the top-level tests dl_soft_reset and dl_abort cover
-  them); the `mtr_dlout` soft-reset window edge is not driven; the
-  model's latency bound adds a 64-cycle pipeline allowance that the
-  specification does not state.
+- Test gaps: at 8 antennas and 4 layers the four two-carrier latency
+  tests do not run (their carriers do not fit the coefficient memory), and
+  tests with layer steps check fewer layers; reserved_wait does not observe
+  the class of each batch directly; the scheduler unit test has no case for
+  DL LENGTH and OVERFLOW errors (the top-level tests dl_soft_reset and
+  dl_abort cover them); the `mtr_dlout` soft-reset window edge is not
+  driven; no test checks that a late push refusal leaves the EST group
+  budget unchanged; the model's latency bound adds a 64-cycle pipeline
+  allowance that the specification does not state, and the model does not
+  guard its own arrays against a descriptor larger than the build.
+- The scheduler's registered offers delay readiness from the DL FIFO room
+  and the ADMM slot inputs by one cycle. Nothing else can be chosen in the
+  cycle after a choice and the room count has margin, but no assertion
+  checks it. A tenant can be chosen in the first cycle of its soft reset,
+  and that batch is dropped like any batch chosen but not started.
+- Some scheduler widths are tied only by their values: the tenant modules
+  take `POS_W`, `ROOM_W`, `QE_W` and `AW` from their defaults, `rx_nvec`
+  (`JOB_NVEC_W`) is driven from `job_total` (`POS_W`), and
+  `PRB_LLR_BITS_W` is sized for 16 layers.
+- `mtr_admm` reads its m and d memories in every cycle while a batch is
+  queued, which costs read power while batches fill, and a tile op can
+  still issue in the cycle of a soft reset pulse (its result is dropped).
 - The host page's enable check (antenna and layer partition sizes) has no
   concurrent assertion.
 - Area: the DL gains take about 16,000 flops in `mtr_csr` (shadow and
   committed), `mtr_dlout` about 24,000 for sums, reports and clip counters,
   and the ADMM side-slot buffers in `mtr_filt` about 12,000.
-- Files past about 600 lines: `mtr_top.v` (1,267), `mtr_sched.v` (972) and
-  `mtr_sched_ten.v` (884) are long mostly because of port declarations and
-  instance connections; `mtr_ldl.v` (707), `mtr_csr.v` (681),
-  `mtr_filt.v` (672) and `mtr_io.v` (646) are near the limit in logic.
+- Files past about 600 lines: `mtr_top.v` (1,185 non-blank lines) is
+  port declarations and instance connections. The scheduler files
+  `mtr_sched_jobs.v` (780), `mtr_sched_ten.v` (710), `mtr_sched.v` (680),
+  `mtr_sched_ul.v` (644) and `mtr_sched_admit.v` (612) declare their ports
+  after the include files, two lines per port. Without the port
+  declarations every RTL file but `mtr_top.v` is under 540 lines.
 - The six asap7 macro simulation models in `rtl/common/asap7/` repeat one
   shape, because each must carry the macro's own module and pin names.

@@ -50,9 +50,10 @@ A unit run writes three files to `build/syn/abstract_<size>/`:
 | `<unit>_WC.lib`, `<unit>_BC.lib` | the Liberty abstract per corner (`write_timing_model`) |
 | `<unit>.rtl` | the RTL record: the unit's Yosys cell count and area, then a `sha256sum` line per source file |
 
-The record lists every `.v` and `.vh` file of the unit's own folder, `rtl/common` and
-`rtl/include`, with paths relative to `rtl/`, hashed from the copy that the run synthesized.
-A unit reads no other files. The run deletes the three files first and writes the record last,
+The record lists every `.v` and `.vh` file of the unit's own folder and `rtl/common`, and the
+files of `rtl/include` that these include, with paths relative to `rtl/`, hashed from the copy
+that the run synthesized. A unit reads no other files, so an include file of another unit (such
+as `mtr_sched_defs.vh`) does not make its abstract stale. The run deletes the three files first and writes the record last,
 so a failed run leaves no abstract behind.
 
 `synth-top` first runs `syn-check`. It stops when any of the three files of a unit is missing,
