@@ -141,9 +141,10 @@ Not built or not run yet:
   for `mtr_cmul`, a 9% spread of `mtr_apply`'s area and 60 ps of its
   worst slack). The operand paths of `mtr_apply` keep 166 ps of margin
   before placement, and one `io_ap_lvec` bit reaches 64 multipliers.
-- CI time is over its aim. Before formal and coverage joined, `.ci/run`
-  took 46.5 minutes on an 8-core machine (113 CPU minutes). Formal adds
-  about 2 minutes and coverage about 5 at three jobs. CI_TIME_NOTE
+- CI time is over its aim of half an hour. A fresh-clone `.ci/run` with
+  formal and coverage took 53.2 minutes on an 8-core machine (133 CPU
+  minutes, with synthesis runs beside it): formal about 2 minutes, coverage
+  about 5, and the mutant stage about a third of the total.
 - Formal: the full wait bound W is proved only in its counting half (round
   robin, at most TEN - 1 other choices); the TURN check at depth 54
   reaches only turns that start soon after reset; the whole-scheduler BMC

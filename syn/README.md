@@ -102,30 +102,28 @@ The limits we found:
 
 `make synth` spends most of its time in Yosys and ABC, one core per run, and in the OpenSTA
 step of the large units, which writes the abstracts. The runs below were made at full size on
-the shared 8-core machine with a load average of 12 to 24, so they are slower than on an idle
-machine by an unknown factor.
+the shared 8-core machine, most of them with a load average of 12 to 24, so they are slower
+than on an idle machine by an unknown factor.
 
 | unit | wall time | peak memory | of which |
 |---|---|---|---|
-| `mtr_apply` | 41 min | about 4.1 GB | Yosys 24 min (1.4 GB), STA and abstracts 16 min |
+| `mtr_apply` | 41 to 60 min | about 4.1 GB | Yosys 24 to 36 min (1.4 GB, 80% ABC), STA and abstracts 16 to 20 min |
 | `mtr_io` | 35 min | | Yosys 11 min, STA and abstracts 23 min |
+| `mtr_dlout` | about 40 min | | Yosys 20 min, STA and abstracts 20 min |
+| `mtr_ldl` | 38 min | 1.2 GB in Yosys | Yosys 34 min, most of it ABC on the `mtr_ldl` module |
+| `mtr_gram` | 28 min | 1.4 GB in Yosys | Yosys 23 min |
+| `mtr_filt` | FILT_TIME | | most of it ABC on `mtr_filt_inv` and `mtr_filt_prod` |
 | `mtr_demap` | 24 min | 1.4 GB | |
+| `mtr_admm` | 12 min | | |
 | `mtr_cmem` | 10 min | 0.7 GB | |
 | `mtr_csr` | 8 min | 1.2 GB | |
-| `mtr_sched` | 7 min | | |
-| `mtr_admm` | 12 min | | |
-| `mtr_ldl` | 66 min | 1.2 GB in Yosys | Yosys 47 min, most of it ABC on the `mtr_ldl` module, STA 19 min |
-| `mtr_dlout` | over 55 min | | stopped, still in ABC on the `mtr_dlout` module |
-| `mtr_filt` | over 40 min | | stopped, in ABC on the multipliers of `mtr_filt_inv` |
-| `mtr_gram` | over 110 min | | a run still in ABC on `mtr_gram_norm` |
+| `mtr_sched` | 5 min | 2.3 GB in Yosys | |
 | `mtr_top` | 1 to 4 min | 0.8 GB | Yosys 18 s, STA with the eleven abstracts |
 
 The largest single process is the OpenSTA step of `mtr_apply` at about 4.1 GB, so
-`make -j2 synth` stays below 8 GB with `mtr_io` beside it. The eight units that finished add up
-to about 200 minutes one after another, and about 100 minutes with `-j2`. `mtr_gram`,
-`mtr_dlout` and `mtr_filt` ran for more than 40 minutes in ABC and did not finish, so a whole
-`make synth` takes more than four hours at this load. `make -j2 synth` cannot fit in 90 minutes
-until ABC maps `mtr_gram`, `mtr_ldl`, `mtr_dlout` and `mtr_filt` faster, or the machine is idle.
+`make -j2 synth` stays below 8 GB. The units add up to about five hours one after another at
+this load, and `make -j2 synth` takes about two and a half, with `mtr_apply` and `mtr_filt` on
+the critical path. It does not fit the 90 minutes we aimed at.
 
 ## Files
 
@@ -181,7 +179,7 @@ high address bits select the row of macros for a write and enable only that row 
 register of the read row steers the row multiplexer after the macros, so the read data holds
 while no read is made, as in the behavioral model.
 
-The full-size design contains 1,100 `fakeregfile_128x64`, 32 `fakeregfile_64x64` and 128
+The full-size design contains 1,102 `fakeregfile_128x64`, 32 `fakeregfile_64x64` and 128
 `fakeram7_256x256` (read_slang elaboration of `mtr_top` with the define):
 
 | unit | array | depth x width | macros |
@@ -191,8 +189,8 @@ The full-size design contains 1,100 `fakeregfile_128x64`, 32 `fakeregfile_64x64`
 | `mtr_io` | layer ingress ring | 2,048 x 512 | 128 `fakeregfile_128x64` |
 | `mtr_io` | downlink queue | 64 x 2,048 | 32 `fakeregfile_64x64` |
 | `mtr_cmem` | 32 sub-banks | 256 x 1,024 each | 128 `fakeram7_256x256` |
-| `mtr_admm` | difference array | 96 x 2,176 | 34 `fakeregfile_128x64` |
-| `mtr_admm` | lambda array | 96 x 2,048 | 32 `fakeregfile_128x64` |
+| `mtr_admm` | difference arrays (one per tile lane) | 96 x 544 each | 36 `fakeregfile_128x64` |
+| `mtr_admm` | lambda arrays (one per tile lane) | 96 x 512 each | 32 `fakeregfile_128x64` |
 | `mtr_admm` | per-tile M and final arrays (eight) | 96 x 512 each | 64 `fakeregfile_128x64` |
 | `mtr_filt` | filter buffer | 512 x 360 | 24 `fakeregfile_128x64` |
 | `mtr_gram` | H buffer | 256 x 512 | 16 `fakeregfile_128x64` |
