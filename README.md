@@ -104,7 +104,7 @@ Figures come from the make target named beside them, on the full build
 | 16 layers, 256-QAM then 64-QAM, one vector per cycle | one vector per cycle | 2,304 vectors in 2,433 cycles | `make test` (throughput16) |
 | smallest margin of a reserved batch to the wait bound, four tenants | no negative margin | 223 cycles | `make test` (reserved_wait) |
 | deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 36 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`): 28 killed, 5 proved equivalent by eqy, 2 waived, 1 left the table because its line is gone | `make mutants` |
-| full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | SYNTH_TOP_ROW | `make synth` |
+| full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | `mtr_top` with the eleven unit abstracts: setup +106.0 ps WC and +942.8 ps BC, worst path between units +1,301.7 ps, hold +6.1 / +15.0 ps; every unit's register paths pass, port-to-port paths of five units fail only their half-period unit budgets, two macro holds miss at unit level (`syn/README.md`) | `make synth` |
 | line and branch coverage of the RTL, layout-size top and four unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.4% of lines, 98.1% of branches, 59 of 59 cover points | `make coverage` |
 | SymbiYosys proofs at two tenants: scheduler completion order and ownership, arbitration, coefficient-memory partition and banks, FIFO | every proof passes | 11 of 11 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
 
@@ -129,8 +129,9 @@ Not built or not run yet:
   half-period budgets at the unit: `mtr_cmem` bind and claim answers
   -669.8 ps after two attempts, `mtr_io` soft reset to `io_sch_closed_valid`
   -312.1 ps after two attempts, `mtr_sched` soft reset to the op valids and
-  push result -209.8 ps, and `rst_n` to the stream TREADY outputs of
-  `mtr_io` and `mtr_gram` -23.3 ps. They pass at `mtr_top` with the
+  push result -209.8 ps, `mtr_filt` soft reset to `flt_cm_wr_valid`
+  -162.2 ps, and `rst_n` to the stream TREADY outputs of `mtr_io` and
+  `mtr_gram` -23.3 ps. They pass at `mtr_top` with the
   abstracts (`syn/README.md`). The abstracts ignore input slew and keep only
   the longest clock-to-output arc, so crossing figures are a little
   optimistic before placement.

@@ -112,7 +112,7 @@ than on an idle machine by an unknown factor.
 | `mtr_dlout` | about 40 min | | Yosys 20 min, STA and abstracts 20 min |
 | `mtr_ldl` | 38 min | 1.2 GB in Yosys | Yosys 34 min, most of it ABC on the `mtr_ldl` module |
 | `mtr_gram` | 28 min | 1.4 GB in Yosys | Yosys 23 min |
-| `mtr_filt` | FILT_TIME | | most of it ABC on `mtr_filt_inv` and `mtr_filt_prod` |
+| `mtr_filt` | 1 h 45 min | | most of it ABC on `mtr_filt_inv` and `mtr_filt_prod` |
 | `mtr_demap` | 24 min | 1.4 GB | |
 | `mtr_admm` | 12 min | | |
 | `mtr_cmem` | 10 min | 0.7 GB | |
@@ -253,134 +253,114 @@ count and area include the macros.
 
 ### Units
 
-Every row comes from `make synth-unit SYN_TOP=<unit>` at full size (also run by `make synth`).
+Every row comes from `make synth-unit SYN_TOP=<unit>` at full size, on the RTL of this tree
+(the RTL record of every abstract matches it).
 
 | unit | cells | area (um²) | setup WC (ps) | setup BC (ps) | internal setup WC (ps) | hold WC (ps) | hold BC (ps) |
 |---|---|---|---|---|---|---|---|
-| `mtr_csr` | 147,464 | 20,153 | -174.7 | -82.4 | +1,719.7 | +6.1 | +15.0 |
-| `mtr_sched` | 102,460 | 14,099 | -775.3 | -377.7 | -155.5 | +6.1 | +1.1 |
-| `mtr_demap` (see below) | 234,524 | 30,597 | +1,210.1 | +1,395.0 | +1,618.3 | +7.6 | +17.1 |
-| `mtr_io` | 217,071 | 262,714 | -1,162.8 | -355.9 | +262.1 | +6.1 | -2.0 |
-| `mtr_cmem` (see below) | 80,485 | 359,424 | -833.6 | -395.0 | +2,246.6 | +6.1 | +15.0 |
+| `mtr_apply` | 7,742,944 | 926,159 | +165.9 | +888.7 | +1,136.7 | +6.1 | +15.0 |
+| `mtr_io` | 235,606 | 290,786 | -312.1 | -150.4 | +1,002.3 | +6.1 | -2.0 |
+| `mtr_dlout` | 965,407 | 116,839 | +799.8 | +1,199.6 | +1,558.2 | +6.1 | +15.0 |
+| `mtr_gram` | 1,520,125 | 189,287 | -23.3 | -8.8 | +1,590.8 | +6.1 | +7.1 |
+| `mtr_ldl` | 564,947 | 69,043 | +198.5 | +919.7 | +745.3 | +29.6 | +25.9 |
+| `mtr_filt` | 1,857,829 | 235,305 | -162.2 | -74.7 | +456.9 | +25.6 | +7.5 |
+| `mtr_demap` | 259,068 | 34,079 | +1,221.3 | +1,400.8 | +1,400.2 | +7.6 | +17.1 |
+| `mtr_admm` | 454,315 | 94,450 | +627.4 | +1,126.0 | +732.7 | -25.0 | -25.0 |
+| `mtr_cmem` | 81,318 | 359,557 | -669.8 | -312.5 | +2,091.8 | +6.1 | +15.0 |
+| `mtr_csr` | 142,424 | 19,882 | +476.7 | +1,041.8 | +1,701.9 | +6.1 | +15.0 |
+| `mtr_sched` | 104,625 | 14,344 | -209.8 | -101.6 | +1,444.3 | +6.1 | +1.1 |
 
-The `mtr_demap` row was measured with its ADMM parameter array (`admm_set`, 8 x 672) still
-cut to one row by the memory mocking that the flow used then. `mtr_gram` and `mtr_ldl` stopped
-in that version with a Yosys assertion in `memory_map` on their mocked accumulator arrays. Both
-failures led to the current setting (no mocking), with which they have not been rerun yet.
+Every register-to-register path of every unit meets 3,125 ps at both corners. The failing
+figures above are paths from an input port to an output port, or the hold of a flop that
+drives a macro data pin, and each is checked again at `mtr_top` below.
 
-Not run yet: `mtr_gram`, `mtr_ldl`, `mtr_dlout`, `mtr_admm` and `mtr_filt` (whose inverse
-module is still to be split by its owner), and the `mtr_demap` rerun without mocking. The run of
-`mtr_apply` on the merged RTL (registered header) was stopped in ABC after 26 minutes on a
-loaded machine, so there is no current figure for it. The last figures, from the RTL before the
-header change and without macros, are in the project README.
+### Failing paths of the units
 
-### Failing paths
+A path from an input port to an output port meets its two half-period budgets only with no
+logic at all (1,560 + 1,560 ps leave 5 ps of the period). The written port contracts make the
+following paths combinational, so they fail at the unit and are timed at `mtr_top`, where both
+ends are registers of the neighbouring units:
 
-Every failing path but one starts or ends at a port, so it fails only against the half-period
-budgets, and it must be fixed in the unit that owns it or checked at `mtr_top` with the
-abstracts. The exception is the internal path of `mtr_sched` below.
-
-The rows of `mtr_io`, `mtr_cmem` and `mtr_csr` are from before their fixes (described below),
-which are in the RTL and have not been re-timed yet. The `mtr_sched` rows are from the run after
-its skip fix.
-
-| unit | slack WC / BC (ps) | depth | startpoint | endpoint |
+| unit | slack WC / BC (ps) | depth | path | contract |
 |---|---|---|---|---|
-| `mtr_io` | -1,162.8 / | 20 | `sch_io_rx_act[1]` | `waddr_in` of the antenna ring macros in row 13 |
-| `mtr_io` | / -355.9 | 15 | `csr_host_egr_size[40]` | `io_sch_egr_room[41]` and up |
-| `mtr_sched` | -775.3 / -377.7 | 19 | `csr_ten_rst[2]` | `sch_io_lskip_cnt[9]`, `sch_io_lskip_valid` |
-| `mtr_sched` (internal) | -155.5 / | 71 | `g_ten[2].u_ten/u_dl/job_taken[17]` | `g_ten[0].u_ten/u_dl/debt[10]` and up |
-| `mtr_cmem` | -833.6 / -395.0 | 18 | `sch_cm_bind_tenant[1]` | `cm_sch_bind_base[12]`, `cm_sch_claim_base` |
-| `mtr_csr` | -174.7 / -82.4 | 5 | `penable` | `csr_dlo_rd_valid` |
-| `mtr_csr` | -41.3 / | 2 | `paddr[9]`, `paddr[13]`, `paddr[2]` to `[7]` | `csr_dlo_rd_sel`, `csr_dlo_rd_tenant`, `csr_dlo_rd_ant` |
+| `mtr_cmem` | -669.8 / -312.5 | 15 | `sch_cm_bind_slot`, `sch_cm_bind_tenant`, `sch_cm_claim_tenant` to every field of the bind and claim answers | bind and claim are answered in the cycle of the request |
+| `mtr_io` | -312.1 / -150.4 | 7 | `csr_ten_in_rst`, `csr_ten_rst`, `csr_ten_en` to `io_sch_closed_valid` | a soft reset closes the tenant's egress in its first cycle |
+| `mtr_sched` | -209.8 / -101.6 | 6 | `csr_ten_rst` to `sch_io_lrd_valid`, `sch_io_rd_valid`, `sch_adm_start_valid`, `sch_ap_op_valid`, `sch_csr_push_err` and `sch_csr_cnt_admit` | ops of a tenant stop at once on its soft reset, and a push in the reset cycle is refused |
+| `mtr_gram` | -23.3 / -8.8 | 1 | `rst_n` to `est_s_tready` | no port accepts a transfer in reset |
+| `mtr_io` | -16.4 / -4.5 | 1 | `rst_n` to `ul_ant_s_tready`, `lay_s_tready` | no port accepts a transfer in reset |
+| `mtr_filt` | -162.2 / -74.7 | 5 | `csr_ten_in_rst` to `flt_cm_wr_valid` | a queued coefficient write stops in the first cycle of its tenant's soft reset |
 
-- `mtr_io`, antenna ring write address. The address is computed from the scheduler's
-  `sch_io_rx_act` in the same cycle, and 1.9 ns of the path is unbuffered fan-out in the RAM
-  wrapper: the row decode (`AND5x1`, 39 loads, 1,107 ps) and the gated address of row 13
-  (`AND2x2`, 32 macros, 806 ps). Placement buffering should remove most of the wrapper part. The
-  unit should still register the write address (or `sch_io_rx_act`) before the ring, because
-  the remaining 15 levels already use most of the input budget. Before the per-row gating in
-  the wrapper, one address net loaded all 512 ring macros and `mtr_io` failed by 15,064 ps.
-  Both rings are now written from a register stage one cycle after the beat, and a pop of that
-  entry in the same cycle is forwarded from the stage.
-- `mtr_io`, egress room. `io_sch_egr_room` was computed from the host configuration without a
-  register. The room now uses a registered copy of the egress partition size.
-- `mtr_sched`, skip count. The old worst path ran from `io_sch_avail` through `skip_room` in
-  `mtr_sched_ul` and the skip arbiter to `sch_io_skip_*` (-1,138.7 / -533.4 ps, 28 levels). The
-  skip now uses a registered copy of the occupancy, and that path is gone. The same skip logic
-  in the downlink instance (`u_dl`) still has `csr_ten_rst` on its request through `in_reset`,
-  which now leads the list on `sch_io_lskip_*`. Registering the reset term needs the ring
-  position `cons_pos` to ignore a skip in the reset cycle, and that is not done yet.
-- `mtr_sched`, internal. The 71-level path from `job_taken` of one tenant's downlink instance
-  to `debt` of another is the only failing register-to-register path so far. The run is the
-  first on the RTL with the downlink scheduling merged, and the path has not been analysed yet.
-- `mtr_cmem`, bind and claim responses. The partition start of the requested tenant and bank
-  was computed in the cycle of the request. Each bank's start is now kept in a register that
-  follows the host partition one cycle later, so only a multiplexer is left on the path. The
-  answer is still combinational from the request, as the port contract requires, so the unit
-  keeps some negative slack against the two half-period budgets.
-- `mtr_csr`, downlink gain read. The APB decode drives the read port of the `mtr_dlout` gain
-  table directly. The read request is now registered in `mtr_csr`, and the APB read of a DL
-  counter completes one cycle later.
+Hold: `mtr_io` misses the 50 ps macro hold by 2.0 ps at BC from `u_dlpkt/vec_data` to
+`wdata_in` of the downlink queue macros (2,048 endpoints, no logic between), with ideal clocks.
+Hold repair after clock-tree synthesis inserts the delay, and a gate per bit in the RTL would
+add 2,048 cells or flops for it. `mtr_admm` shows -25.0 ps at both corners from the input
+`ap_dm_x` to `wdata_in` of the m-memory macros, because its 25 ps minimum input delay is below
+the macro hold. At `mtr_top` the same path starts at a register of `mtr_apply` and passes
+(+52.2 ps at BC). The register files and fakerams have one Liberty corner, so their hold and
+setup figures are the same at WC and BC.
 
-At BC, flip-flops that drive a macro data pin directly miss the 50 ps macro hold time by up to
-2.0 ps (`u_dlpkt/vec_data` to `wdata_in` of the downlink queue in `mtr_io`) or pass with 1.1 ps
-(`chg_wdata` in `mtr_sched`). The clocks are ideal here, and hold repair after clock tree
-synthesis in the layout flow inserts the delay.
+Paths fixed in the RTL by this work, with their figures before the fix:
 
-The `mtr_cmem` row was measured at commit `b712897`, before the merge of the ADMM and downlink
-work and before the per-row address gating. The `mtr_cmem` sources did not change in that merge,
-and each coefficient sub-bank has one row of macros, so the gating adds one gate before the
-address pins.
+- `mtr_sched`, internal, 71 levels from the job table of one tenant through the arbiter to
+  the deficit of another (-155.5 ps). Each tenant registers its offer (ready, class, UL or DL,
+  cost), and the arbiter chooses among the offers of the cycle before. `TURN` becomes
+  max(48, P_A + 8), which is still 48, so the wait bound is unchanged.
+- `mtr_sched`, `csr_ten_rst` to the DL skip count (-775.3 / -377.7 ps, 19 levels). The skip and
+  term requests see the reset through a register, and each job table registers its skip request
+  and count. The soft reset bit of the status word comes from a register too.
+- `mtr_io`, ring write address (-1,162.8 ps) and read address (-747.0 ps). Both rings are
+  written from a register stage one cycle after the beat and read with an address registered one
+  cycle after the pop. The egress room (-355.9 ps at BC) uses a registered partition size.
+- `mtr_cmem`, bind and claim answers (-833.6 ps). Bank bases are kept in registers and the
+  answers are formed per tenant before the tenant select (-669.8 ps). A second attempt, with the
+  bank pick last, measured -688.0 ps and was reverted. The rest is timed at `mtr_top`.
+- `mtr_csr`, DL counter read (-174.7 and -41.3 ps). The read request is a register, and a DL
+  counter read takes two wait states.
+- `mtr_admm`, soft reset to the difference-memory read address (-738.0 ps) and to
+  `adm_sch_tile_next` (-184.7 ps at BC), and the write address (-266.0 ps internal). The reset
+  no longer gates the issue decision, the lambda and difference arrays are split by tile lane
+  with their own write registers, and the tile result is registered with the box step in two
+  stages.
+- `mtr_ldl` and `mtr_gram`, soft reset to the drop mark of the next unit (-136.4 and -95.0 ps).
+  Both marks are registers, and the receiving unit sees a reset in the first cycle on its own
+  inputs.
+- `mtr_apply`. Yosys had merged the per-row copies of the multiplier and operand controls back
+  into one register per tile, so one enable drove 256 multipliers. The copies are now kept.
+- Run time, not slack: the Gram normalization takes LAY + 1 entries per cycle instead of the
+  whole triangle at once, and the `mtr_dlout` gain and power steps are per-antenna modules with
+  one adder tree per product part. Without these ABC did not finish `mtr_gram` in 110 minutes or
+  `mtr_dlout` in 55. `mtr_demap` keeps its ADMM parameter sets in one flat register vector,
+  which Yosys maps without memory mocking.
 
 ### mtr_top
 
-`make synth-top` runs to the end. The `mtr_top` netlist holds the eleven units as black boxes
-and the reset synchronizer (16 cells of its own), and OpenSTA links every unit to its abstract.
-Not every unit had a current abstract yet, so the figures below come from a trial run,
-`make synth-top SYN_ABSTRACT_DIR=build/syn/abstract_trial SYN_STALE_OK=1`, which exited with an
-error as it must:
+`make synth-top` at full size, with the abstracts of the unit runs above (`syn-check` passes,
+no stale abstract). The netlist holds the eleven units as black boxes and the reset
+synchronizer.
 
-| unit | abstract used |
-|---|---|
-| `mtr_apply`, `mtr_io`, `mtr_csr`, `mtr_cmem`, `mtr_demap`, `mtr_ldl` | `make synth-unit` at the RTL of this tree (RTL record matches) |
-| `mtr_sched` | `make synth-unit` at commit `6cb578e`, before the scheduler split (stale, ports unchanged) |
-| `mtr_admm` | `make synth-unit` at a later RTL of `rtl/admm` (stale, ports unchanged) |
-| `mtr_gram`, `mtr_filt`, `mtr_dlout` | port-only stand-ins (20 ps setup, 60 ps clock to output), a flow test only |
-
-| run | cells | area (um²) | setup WC (ps) | setup BC (ps) | hold WC (ps) | hold BC (ps) |
+| cells (units and top) | area (um²) | setup WC (ps) | setup BC (ps) | worst unit crossing WC (ps) | hold WC (ps) | hold BC (ps) |
 |---|---|---|---|---|---|---|
-| `make synth-top`, trial abstracts | 8,816,886 (eight units) | 1,732,788 (eight units) | -21.1 | +942.8 | +6.1 | +15.0 |
+| 13,928,624 | 2,349,732 | +106.0 | +942.8 | +1,301.7 | +6.1 | +15.0 |
 
-The cells and area are the sum of the Yosys figures in the RTL records, so they leave out the
-three stand-ins. Slack covers every endpoint, the paths into and out of the stand-ins included,
-but only the paths between real abstracts are figures of the design.
-
-The worst setup paths between two real abstracts at WC (`WORST 20 UNIT CROSSINGS` in the log):
+Every endpoint of `mtr_top` meets setup and hold at both corners. The cells and area are the
+sum of the Yosys figures in the RTL records plus the synchronizer. The worst setup endpoint is an
+external input (`dl_ant_m_tready` into `mtr_io` with its 1,560 ps budget, +106.0 ps at WC). The
+worst path between two units (`WORST 20 UNIT CROSSINGS` in the log) has +1,301.7 ps at WC:
 
 | slack WC (ps) | launch | capture |
 |---|---|---|
-| -21.1 | `u_io/io_sch_dlq_room[1]` (929.6 ps after the clock) | `u_sched/io_sch_dlq_room[1]` (2,216.5 ps to its register) |
-| +612.5 | `u_csr/csr_ten_rst[2]` | `u_admm/csr_ten_rst[2]` |
-| +616.0 | `u_csr/csr_ten_in_rst[3]` through `u_sched` to `sch_io_rd_valid` | `u_io/sch_io_rd_valid` |
-| +617.3 | `u_csr/csr_ten_in_rst[1]` | `u_sched/csr_ten_in_rst[1]` |
-| +667.6 | `u_sched/sch_io_rd_tenant[1]` | `u_io/sch_io_rd_tenant[1]` |
-| +795.8 | `u_admm/adm_sch_slot_busy[2]` | `u_sched/adm_sch_slot_busy[2]` |
-| +831.1 | `u_apply/ap_sch_pf_tready` | `u_sched/ap_sch_pf_tready` |
-| +1,697.4 | `u_io/io_ap_lvec[211]` | `u_apply/io_ap_lvec[211]` |
-| +1,861.5 | `u_sched/sch_cm_bind_valid` through `u_cmem` to `cm_sch_claim_base[6]` | `u_sched/cm_sch_claim_base[6]` |
+| +1,301.7 | `u_ldl/ldl_flt_delta[0]` | `u_filt` |
+| +1,319.2 | `u_io/io_ap_lvec[242]` | `u_apply` |
+| +1,449.5 | `u_csr/csr_ten_in_rst[0]` | `u_io` (through to `io_sch_closed_valid`) |
+| +1,475.2 | `u_io/io_sch_dlq_room[1]` | `u_sched` |
+| +1,571.6 | `u_sched/sch_io_lskip_cnt[3]` | `u_io` |
+| +1,821.4 | `u_sched/sch_cm_bind_slot[1]` through `u_cmem` to `cm_sch_claim_base[12]` | `u_sched` |
 
-The one failing crossing is the downlink queue room: `mtr_io` computes `io_sch_dlq_room` from
-`dl_taken` without a register, and `mtr_sched` takes it through deep logic to its register.
-`mtr_io` meets its output budget on this net, but the part in `mtr_sched` exceeds the 1,560 ps
-input budget by 650 ps. That part comes from the `mtr_sched` abstract before the scheduler
-split, and the path must be timed again with the current one. The combinational bind and claim answer of `mtr_cmem` (from
-`sch_cm_bind_*` to `cm_sch_claim_base`) passes with +1,861.5 ps or more at `mtr_top`, although
-`mtr_cmem` fails its own port budgets on it (-740.7 ps). The worst setup path at BC is from the
-input port `dl_ant_m_tready[1]` (+942.8 ps), and the worst hold paths are the input ports at the
-25 ps minimum input delay (+15.0 ps at BC). Between real abstracts the worst hold at BC is
-+52.2 ps (`u_apply/ap_dm_x[510]` to `u_admm`), which the abstracts may overstate (see
-"Accuracy of the abstracts").
+So every port-to-port path of the unit table passes at `mtr_top`, the combinational bind and
+claim answer of `mtr_cmem` included. The worst hold between two units is +52.2 ps at BC
+(`u_apply/ap_dm_x[510]` to the m-memory macros in `u_admm`), which is optimistic by up to the
+limits in "Accuracy of the abstracts". The worst hold overall is an input port at its 25 ps
+minimum delay (+15.0 ps at BC). The run took about 3 minutes.
 
 ## Layout
 
