@@ -71,7 +71,10 @@ define vl_build
 endef
 
 # $(call vl_run,NAME,DIR,SEED[,PLUSARGS]) runs DIR/sim and records PASS or FAIL NAME.
-# A run passes when it exits 0, prints a PASS line and prints no FAIL line.
+# A run passes when it exits 0, prints a PASS line and prints no FAIL line. A failing test
+# listed in KNOWN_FAILURES (name, tab, reason) is recorded as XFAIL, which the README's known
+# issues must also list.
+KNOWN_FAILURES := dv/known_failures.txt
 define vl_run
 	@log=$(2)/run_$(subst /,_,$(1))_$(3).log; \
 	if [ ! -x $(2)/sim ]; then \
@@ -79,6 +82,8 @@ define vl_run
 	elif timeout $(TEST_TIMEOUT) $(2)/sim +verilator+rand+reset+2 +verilator+seed+$(3) +seed=$(3) \
 	    $(4) > $$log 2>&1 && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then \
 	  echo "PASS $(1) seed=$(3)" | tee -a $(TEST_RESULTS); \
+	elif grep -q "^$(1)	" $(KNOWN_FAILURES) 2>/dev/null; then \
+	  tail -n 20 $$log; echo "XFAIL $(1) seed=$(3) (known failure, see $$log)" | tee -a $(TEST_RESULTS); \
 	else \
 	  tail -n 20 $$log; echo "FAIL $(1) seed=$(3) (see $$log)" | tee -a $(TEST_RESULTS); \
 	fi

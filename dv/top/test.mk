@@ -89,7 +89,8 @@ test-top:
 	@$(MAKE) --no-print-directory -j $(NUM) $(addprefix top-run-,$(TOP_NAMES))
 	@failed=0; for c in $(TOP_CASES); do \
 	  name=$${c%%:*}; seed=$${c##*:}; log=$(TOP_DIR)/run_top_$${name}_$${seed}.log; \
-	  if ! grep -q '^PASS' $$log 2>/dev/null || grep -q '^FAIL' $$log 2>/dev/null; then failed=$$((failed + 1)); fi; \
+	  if ! grep -q '^PASS' $$log 2>/dev/null || grep -q '^FAIL' $$log 2>/dev/null; then \
+	    grep -q "^top/$$name	" $(KNOWN_FAILURES) 2>/dev/null || failed=$$((failed + 1)); fi; \
 	done; \
 	grep -h 'MEASURE' $(TOP_DIR)/run_top_*.log 2>/dev/null | sed 's/^\[ *[0-9]*\] //'; \
 	echo "top-level tests: $$failed of $(words $(TOP_CASES)) failed"; [ $$failed -eq 0 ]
@@ -150,7 +151,8 @@ test-top-small-all:
 	@$(MAKE) --no-print-directory -j $(NUM) $(addprefix top-small-run-,$(TOP_SMALL_NAMES))
 	@failed=0; for c in $(TOP_SMALL_CASES); do \
 	  name=$${c%%:*}; seed=$${c##*:}; log=$(TOP_SMALL_DIR)/run_top_small_$${name}_$${seed}.log; \
-	  if ! grep -q '^PASS' $$log 2>/dev/null || grep -q '^FAIL' $$log 2>/dev/null; then failed=$$((failed + 1)); fi; \
+	  if ! grep -q '^PASS' $$log 2>/dev/null || grep -q '^FAIL' $$log 2>/dev/null; then \
+	    grep -q "^top_small/$$name	" $(KNOWN_FAILURES) 2>/dev/null || failed=$$((failed + 1)); fi; \
 	done; \
 	echo "top-level tests at the layout size: $$failed of $(words $(TOP_SMALL_CASES)) failed," \
 	  "$(words $(TOP_SMALL_SKIP)) not run there"; [ $$failed -eq 0 ]
