@@ -509,38 +509,85 @@ can land in one cycle.
 Ingress backlog
 ~~~~~~~~~~~~~~~
 
-We bound the antenna and layer ring occupancy of one tenant T from the wait
-bound of the scheduling rules. T is within its reservation, so every batch
-of T is reserved, and its vectors arrive at no more than its peak rate r_T
-(vectors per cycle) over any window of the length used below.
+We bound the antenna and layer ring occupancy of one tenant T in two ways
+and size each partition by the one that applies. Both assume that T's
+batches are ready as soon as their vectors are in (T's egress keeps up and
+its ADMM batches drain). A wait on T's own egress credit or ADMM drain adds
+r_T times its length, which is T's own behavior.
 
-* A batch of T becomes ready when its last vector is in the ring. It is
-  chosen within W = (TEN + 1) x TURN + A cycles and its last op pops within
-  a further TURN + 48 cycles, one vector per cycle. A is the tile-op time in
-  the wait, at most 96 x (3 TEN - 1).
-* Between two choices of T every other tenant gets at most one batch, so
-  while T has reserved work it is served at least one batch of up to 48
-  vectors per round of TEN x TURN cycles plus tile ops. If r_T x TEN x TURN
-  is at most 48, T's arrivals during a round fit in one batch and the ring
-  never holds more than the waiting batch, the one being filled and what
-  arrives during the wait:
+Slow tenants. While T has reserved work, every other tenant gets at most one
+batch between two choices of T, so T is served a batch of up to 48 vectors
+per round of TEN x TURN cycles plus tile ops. A batch of T is chosen within
+W = (TEN + 1) x TURN + A of becoming ready and its last op pops within a
+further TURN + 48 cycles. If r_T x TEN x TURN is at most 48 (the round
+condition), T's arrivals during a round fit in one batch and the ring never
+holds more than the waiting batch, the one being filled and what arrives
+during the wait:
 
   B_T = 2 x 48 + r_T x (W + TURN)
 
 Only tenants with work take part in the round robin, so TEN can be read as
-the number of enabled tenants. At the full size (TURN = 48) and four
+the number of enabled tenants n. At the full size (TURN = 48) and four
 tenants, W + TURN is 288 cycles without ADMM load and 1,344 with the largest
-tile-op time. The round condition then holds for r_T up to 0.25 vectors per
-cycle, that is for four tenants of 50 MHz (r_T = 0.195, together 0.78).
-With two tenants W + TURN is 192 cycles and the condition holds up to 0.5,
-which covers two 100 MHz carriers.
+tile-op time. The round condition holds for r_T up to 0.25 vectors per cycle
+(four tenants of 50 MHz) and, with two tenants, up to 0.5 (two 100 MHz
+carriers).
+
+Fast tenants. A 100 MHz tenant (r_T = 0.39) beside three others fails the
+round condition: 75 vectors arrive per round of 192 cycles and 48 are
+served. The other tenants cannot take a batch in every round for long,
+though, because their array time is limited by the vectors they have. We
+assume that in any window of w cycles a tenant u delivers at most
+r_u w + 96 vectors on its two rings together (a TDD carrier's UL and DL
+vectors together come no faster than its FFT rate), and that each of its
+batches costs at most a_u v cycles for v vectors, apart from the partial
+first and last batch of a job (a_u = 1 for MMSE and ZF with groups of
+4 PRBs or more). Then in any window u's batches take at most
+
+  O_u(w) <= a_u r_u w + K_u, with K_u = a_u (AING_SIZE_u + LING_SIZE_u + 96) + 8 (SPAN - 12)
+
+array cycles. The rings hold at most their partition sizes at the start of
+the window (a beat that finds its ring full is dropped), and at most four
+jobs of u (two UL, two DL) have vectors in a window shorter than a symbol,
+each with two partial batches of at most SPAN - 12 extra cycles. Tile ops
+of u's ADMM batches whose vectors were popped before the window belong to
+the carry-in X below. The count holds whatever u does (class, reservation,
+stalled consumer, malformed jobs), because it counts only vectors that u
+has.
+
+Take a cycle t and the last cycle t0 before it at which T had no ready
+batch, so T's rings then held less than a batch beyond the one being
+filled. Over the w cycles from t0 to t, T always has a ready batch, so the
+array is never idle beyond the batch spacing that SPAN covers, and
+
+  w <= X + T_time + sum of O_u(w) over the other tenants
+
+where T_time is the array time of T's batches and X the carry-in at t0 (the
+rest of the current batch, the committed next batch and the tile ops of
+ADMM batches in flight, at most W). T pops at least T_time / a_T vectors,
+and its rings hold at most 96 + r_T (TURN + w) - T_time / a_T. If the peak
+rates fit, r_T a_T + sum of r_u a_u <= 1, this is largest where T_time can
+first be positive, which gives
+
+  Y_T <= 96 + r_T x (X + TURN + sum of K_u) / (1 - sum of r_u a_u)
+
+for both rings together. The bound needs no round condition and holds for
+the present arbiter, because it uses only that the array is work-conserving
+and the vectors the other tenants can have. It is larger than B_T for a slow
+tenant, so each tenant is sized by the bound that applies to it.
+
+With 100 + 40 + 40 + 20 MHz at the full size, MMSE and ZF with 4-PRB
+bundles and ``BACKLOG_CYCLES`` = 288 (W + TURN at four tenants without ADMM
+load), the three slow tenants need 141, 141 and 119 entries in each ring.
+Their K_u are 594, 594 and 550, and the 100 MHz tenant needs
+96 + 100 x (288 + 1,738) / 156 = 1,395 entries.
 
 .. list-table::
    :header-rows: 1
 
    * - load
-     - B_T
-     - four tenants
+     - entries per ring, per tenant
+     - per ring, all tenants
      - antenna ring (2,048)
      - layer ring (2,048)
    * - four 50 MHz tenants, MMSE and ZF only
@@ -558,31 +605,20 @@ which covers two 100 MHz carriers.
      - 342
      - fits
      - fits
+   * - 100 + 40 + 40 + 20 MHz, MMSE and ZF only
+     - 1,395, 141, 141, 119
+     - 1,796
+     - fits
+     - fits
 
-A 100 MHz tenant (r_T = 0.39) beside three others does not meet the round
-condition, and the bound above does not cover it. Its backlog is then
-limited only by the other tenants' real load (the sum of the rates stays at
-or below 0.78, so the array catches up), which we have not turned into a
-closed bound.
-
-Both ingress memories (``AING_DEPTH`` and ``LING_DEPTH``) hold 2,048
-vectors, so the four-tenant worst case of 1,436 entries fits in either.
-
-The enable check of the host page applies one size rule to both partitions
-of a tenant:
-
-  ``AING_SIZE`` and ``LING_SIZE`` >= 96 + ceil(RATE x BACKLOG_CYCLES / 256)
-
-This is B_T with W + TURN replaced by ``BACKLOG_CYCLES``. A layer partition
-below it is refused in the same way as an undersized antenna partition. The
-default of 2,048 cycles covers the largest W + TURN (1,344), so the check
-follows the bound as long as software keeps ``BACKLOG_CYCLES`` at or above
-W + TURN for its tenant count.
-
-With the default window four 50 MHz tenants (RATE 50) need 496 entries in
-each ring, 1,984 in all, and two 100 MHz tenants (RATE 100) need 896 each.
-Software can set ``BACKLOG_CYCLES`` down to W + TURN of its configuration
-(288 at four tenants without ADMM load) to leave room in the memories.
+The enable check of the host page applies these rules to each tenant that
+stays or becomes enabled (see the host page in the registers section of the
+specification). It takes a_u = 1, so with ADMM or 2-PRB groups on another
+tenant (a_u = 1 + K / 4, or 39 / 24 for 2-PRB groups) the host must size the
+fast tenant from the formula with the real a_u, and the check is then
+necessary but not sufficient. ``BACKLOG_CYCLES`` stands for W + TURN and
+must also cover the tile-op time of the configuration (up to
+96 x (3 n - 1)).
 
 Note that every enabled tenant needs a layer partition of this size, also
 one that sends no DL jobs.

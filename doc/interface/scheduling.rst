@@ -29,6 +29,11 @@ The rules below use these constants. The figures are for the full build
    * - TILE_RT
      - 12
      - tile round trip of an ADMM iteration
+   * - SPAN
+     - max(REC_WORDS + ceil(3 LAY / 8) + 8, LAY / 2 + 12) = 39
+     - most array cycles from a batch's first op to the next batch's first
+       op, for a batch of fewer than SPAN vectors (14 at 8 antennas and
+       4 layers)
    * - PF_LEAD
      - P_A + 4 = 36
      - ops of the current batch left when the next batch is chosen
@@ -174,17 +179,26 @@ Cost and admission
 
 A job's PRBs split at group boundaries into portions, and a portion of m
 PRBs splits into batches of ``BATCH_PRB`` PRBs, the last one holding
-m mod 4 PRBs when that is not zero. A batch of v = 12 n vectors costs:
+m mod 4 PRBs when that is not zero. A batch of v = 12 n vectors (n PRBs)
+costs the array cycles it can hold:
 
-* MMSE and ZF: max(v, P_M)
-* ADMM: max(v, P_A) + K x max(ceil(v / 4), TILE_RT), which is
-  max(v, P_A) + 12 K for every batch size up to 48, because a tile op of
-  an iteration cannot start before the round trip of the previous one
+   c = max(v, SPAN) + t
 
-An UL or DL job costs the sum over its batches. AUTO is costed as MMSE plus
-min(G, ``csr_cfg_admm_budget``) x b x (12 K + P_A - P_M), where b is the
-number of batches of a full group (1 for B = 2 and B = 4, B / 4 otherwise).
-The cost is an upper bound of the ADMM share whichever groups end up ADMM.
+where t = K v / 4 = 3 K n for a batch of an ADMM record at K iterations and
+t = 0 otherwise. The first term covers the batch's full ops and the record
+spacing. While the array is busy, the next batch is chosen no earlier than
+the cycle after the current batch's first op and once ``mtr_apply`` has
+swapped the shadow set in, and its first op follows its record prefetch. So
+the gap from a batch's first op to the next batch's first op is at most
+max(v, SPAN), and it is exactly SPAN for a batch of fewer than SPAN vectors
+followed by a batch of an ADMM record. The second term counts the batch's
+tile ops, one array cycle each, wherever they fall. A batch of SPAN vectors
+or more runs back to back with the next one.
+
+An UL or DL job costs the sum of max(v, SPAN) over its batches, plus
+3 K N for ADMM (N the PRB count of the job) and 3 K B min(G,
+``csr_cfg_admm_budget``) for AUTO (B the bundle size in PRBs). The AUTO term
+bounds the tile ops of whichever groups turn out ADMM.
 
 Each tenant has a charge per symbol interval, the cycles between two
 ``sym_stb``. A job is charged to the interval in which it runs. An UL job
@@ -192,18 +206,37 @@ runs in the interval of its target symbol t. A DL job runs before L(t), so
 it is charged to interval t - 1 when ``csr_cfg_dl_lead`` is below
 ``csr_host_sym_cycles`` and to interval t - 2 otherwise. UL and DL jobs of
 one tenant share the charge of an interval, also across a slot boundary
-(an UL job of symbol 13 and a DL job of symbol 0 of the next slot). A job is admitted only if the charge of its
-interval plus its cost is at most ``csr_host_rsv``. Admission adds the cost
-to the charge and nothing ever refunds it, not even when the job is aborted.
-EST jobs cost no array cycles. Their groups are charged per target slot
-against ``csr_host_fbud`` in the same way.
+(an UL job of symbol 13 and a DL job of symbol 0 of the next slot). A job is
+admitted only if the charge of its interval plus its cost is at most
+``csr_host_rsv``. Admission adds the cost to the charge and nothing ever
+refunds it, not even when the job is aborted. EST jobs cost no array
+cycles. Their groups are charged per target slot against ``csr_host_fbud``
+in the same way.
 
-With 4-PRB bundles, a 273-PRB MMSE job costs 68 x 48 + 26 = 3,290 and an
-ADMM job at K = 3 costs 68 x (48 + 36) + 32 + 36 = 5,780. An ADMM carrier
-with R_T = 5,800 beside an MMSE carrier with R_T = 3,400 is admitted. Two
-ADMM carriers need 11,560 cycles per interval, and the host page keeps the
-sum of the reservations at or below ``csr_host_sym_cycles`` (11,400), so
-the push of the second one is refused with ``VE_ADMIT`` whatever the split.
+Examples at the full size with 4-PRB bundles, where 273 PRBs form 68 groups
+of 4 PRBs and one of 1 PRB:
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - cost
+   * - MMSE, 273 PRBs
+     - 68 x 48 + 39 = 3,303
+   * - ADMM, K = 3, 273 PRBs
+     - 3,303 + 9 x 273 = 5,760
+   * - AUTO, K = 3, ADMM budget 30, 273 PRBs
+     - 3,303 + 9 x 4 x 30 = 4,383
+   * - MMSE, 1 PRB
+     - 39
+
+Two MMSE carriers with R_T = 5,700 each are admitted (6,606 cycles of
+11,400). An ADMM carrier with R_T = 5,800 beside an MMSE carrier with
+R_T = 3,400 is admitted (9,063 in all). Two ADMM carriers need 11,520
+cycles per interval, and the host page keeps the sum of the reservations at
+or below ``csr_host_sym_cycles`` (11,400), so the push of the second one is
+refused with ``VE_ADMIT`` whatever the split. At 8 antennas and 4 layers a
+12-vector batch costs 14.
 
 An admitted descriptor gets a job id equal to the position of its entry in
 the tenant's completion queue (4 bits). The entry is reserved at admission,
@@ -388,8 +421,8 @@ Arbitration
 Each tenant has a deficit counter. It is loaded with ``csr_host_rsv`` (R_T)
 at every ``sym_stb``, so nothing carries over from one interval to the next.
 The batch cost c is the admission cost of the batch (see cost and
-admission): max(v, P_M) for an MMSE or ZF batch and max(v, P_A) + 12 K for
-an ADMM batch. A batch of an AUTO bank is costed as MMSE when it is chosen.
+admission), max(v, SPAN) + t. A batch of an AUTO bank is costed as MMSE,
+max(v, SPAN), when it is chosen.
 
 The class of a batch is fixed in the cycle it is chosen:
 
@@ -417,7 +450,7 @@ batch therefore waits one cycle longer after it becomes ready than the
 rules above alone would give, and that cycle is counted in ``TURN``.
 
 When the prefetch of a reserved AUTO batch reports an ADMM record
-(``ap_sch_pf_kind``), the difference P_A - P_M + 12 K is charged then, down
+(``ap_sch_pf_kind``), its tile ops K v / 4 are charged then, down
 to zero at most. The batch keeps its class.
 
 Wait bound. A tenant has work in a cycle when its next batch is ready and
@@ -438,6 +471,47 @@ tenant, and the batches chosen in the wait, at most TEN - 1, so
 A <= 96 x (3 TEN - 1). The batch's first op issues within a further
 ``TURN`` cycles plus the tile cycles in them. At the full size, with no ADMM
 load, W is 240 cycles.
+
+Reserved share
+~~~~~~~~~~~~~~
+
+The reservation is a number of array cycles per symbol interval. Let an
+interval have S cycles, with S at least the sum of R_t over the tenants
+(the host page keeps the sum over enabled tenants at or below
+``csr_host_sym_cycles``, which is the strobe spacing). A tenant T that has a
+ready batch in every cycle of the interval is charged at least
+
+   R_T - max(C_T - 1, X)
+
+in it, where C_T is the largest cost of a batch that T offered in the
+interval and X is the array time of the interval not charged in it:
+
+* the cycles from the strobe to the first op of the first batch chosen
+  after the strobe (the rest of the current batch, the batch committed
+  before the strobe, a batch chosen in the strobe cycle, whose charge the
+  strobe drops, and their spacing);
+* the tile ops of the interval beyond those of ADMM batches started after
+  that first op;
+* the cost of every slack choice in the interval, and the part of an AUTO
+  batch's tile ops that the deficit did not cover.
+
+The first part is at most 2 max(48, SPAN) plus the tile ops among those
+cycles, and the second at most 96 for each ADMM batch that was iterating
+at the strobe (two per tenant), so X is at most 2 max(48, SPAN) + 192 TEN
+(864 at the full size), and at most 96 without ADMM load. The cycles in
+which T's offer is withheld after its own choice, at the strobe, after an
+abort and after an AUTO charge are not counted as cycles without a ready
+batch.
+
+The bound follows from the batch cost. T is ready in every cycle, so a
+choice is made as soon as the current batch allows it, and the array is idle
+only within the spacing that SPAN covers. So S is at most X plus the costs
+of the batches chosen in the interval. If T's deficit was below the cost of
+its offer in some cycle, it is below C_T at the end, because the deficit
+only decreases. Otherwise T requested in the reserved class in every cycle,
+no slack choice was made, every other tenant t was charged at most R_t, and
+T was charged at least S - X - (the sum of R_t over the other tenants),
+which is at least R_T - X.
 
 Downlink jobs
 ~~~~~~~~~~~~~
@@ -473,7 +547,7 @@ batches back, for every tenant, and never a started batch.
 
 When a tenant has both an UL and a DL batch ready, its candidate alternates
 between the two at every choice of the tenant. The deficit is shared, and a
-DL batch costs max(v, P_M).
+DL batch costs max(v, SPAN).
 
 Ingress accounting
 ~~~~~~~~~~~~~~~~~~
@@ -617,13 +691,11 @@ top-level test.
   A choice is reserved exactly when the deficit covers the cost, and a slack
   choice happens only in a cycle in which no tenant requests in the reserved
   class.
-* Reserved cycles. A tenant with work (its next batch ready and covered by
-  its deficit) is chosen within W. So in every symbol interval a tenant is
-  charged its whole reservation except what is left below the cost of its
-  next batch, unless it had no work at some cycle within the last W cycles
-  before the strobe or its queue ran out of ready batches. Work the tenant
-  does not have (no vectors yet, egress full, record not prefetchable) is
-  not owed to it.
+* Reserved share. At every ``sym_stb``, for every tenant that had a ready
+  batch in every counted cycle of the interval: the interval's cycles are
+  at most X plus the charges of all tenants in it, and, when the interval
+  is at least the sum of R_t, the tenant's deficit is below C_T or at most
+  X (see reserved share).
 * Wait bound. The cycles a tenant has work without being chosen, minus the
   tile-op cycles among them, never exceed (TEN + 1) x ``TURN``. The full
   wait never exceeds (TEN + 1) x ``TURN`` + 96 x (3 TEN - 1).
