@@ -13,6 +13,13 @@ localparam JOB_CNT_W   = 2;                  // active UL or DL jobs of a tenant
 localparam DL_COMMIT_W = 8;                  // DL vectors chosen and not yet in the DL FIFO
 localparam ITER_MAX    = 8;                  // ADMM iterations of an UL job
 
+// BATCH COST
+// A batch shorter than the span still holds the array from its first op to the next batch's first
+// op, which waits for its record prefetch (longest with an inverse slot) and the demapper spacing.
+localparam SPAN_RECORD = REC_WORDS + TREC_WORDS + 8;
+localparam SPAN_DEMAP  = LAY / 2 + 12;
+localparam BATCH_SPAN  = (SPAN_RECORD > SPAN_DEMAP) ? SPAN_RECORD : SPAN_DEMAP;
+
 // CODES AND RECORDS
 localparam ST_CODE_W     = 4;                // ST_ code
 localparam BUN_W         = 2;                // BUN_ code

@@ -105,16 +105,10 @@ module mtr_sched_admit #(
 
   // COST CONSTANTS
   localparam SLOT_WORDS = (3 * LAY + 7) / 8;
-  localparam P_MMSE = REC_WORDS + 1;
-  localparam P_ADMM = P_MMSE + SLOT_WORDS;
   localparam COST_W = 20;
-  localparam FULL_MMSE_INT = (P_MMSE > BATCH_MAX) ? P_MMSE : BATCH_MAX;
-  localparam FULL_ADMM_INT = (P_ADMM > BATCH_MAX) ? P_ADMM : BATCH_MAX;
-  localparam [COST_W-1:0] FULL_MMSE = FULL_MMSE_INT[COST_W-1:0];
-  localparam [COST_W-1:0] FULL_ADMM = FULL_ADMM_INT[COST_W-1:0];
-  localparam [COST_W-1:0] DELTA_P = SLOT_WORDS[COST_W-1:0];
-  localparam [COST_W-1:0] P_MMSE_C = P_MMSE[COST_W-1:0];
-  localparam [COST_W-1:0] P_ADMM_C = P_ADMM[COST_W-1:0];
+  localparam FULL_COST_INT = (BATCH_SPAN > BATCH_MAX) ? BATCH_SPAN : BATCH_MAX;
+  localparam [COST_W-1:0] FULL_COST = FULL_COST_INT[COST_W-1:0];
+  localparam [COST_W-1:0] SPAN_COST = BATCH_SPAN[COST_W-1:0];
   localparam [D2_LAY_W-1:0] LAY_MAX = LAY[D2_LAY_W-1:0];
   localparam GANT_W = 9;  // antennas of the groups in a mask
   localparam [GANT_W-1:0] GROUP_ANT = LANE_ANT[GANT_W-1:0];
@@ -132,34 +126,21 @@ module mtr_sched_admit #(
   localparam [SLOT_W-1:0] NEXT_SLOT = 1;  // slot distances of the admission window
   localparam [SLOT_W-1:0] LAST_SLOT = 2;
   localparam [ITER_W-1:0] ITER_LAST = ITER_MAX;
-  localparam BPG_W = 3;  // batches of a full group, 1, 2 or 4
-  localparam TILE_W = 7;  // tile cycles of one batch
+  localparam TILE_W = 5;  // tile ops per PRB, 3 K
+  localparam UNIT_W = 9;  // tile ops of a full group, 3 K B
   localparam FB_SLOTS = 4;  // target slots with a filter budget count
   localparam FB_SLOT_W = 2;
   localparam CM_W = CMEM_AW + 1;
 
-  // Cost of a portion of m PRBs (m at most 16) with the given prefetch time.
+  // Cost of a portion of m PRBs (m at most 16) without tile ops.
   function [COST_W-1:0] portion_cost;
     input [BUNDLE_PRB_W-1:0] m;
-    input admm;
-    reg [COST_W-1:0] full;
     reg [COST_W-1:0] rest;
-    reg [COST_W-1:0] prefetch;
     begin
-      full     = admm ? FULL_ADMM : FULL_MMSE;
-      prefetch = admm ? P_ADMM_C : P_MMSE_C;
-      rest     = {{(COST_W - BATCH_SHIFT) {1'b0}}, m[BATCH_SHIFT-1:0]} * SC_PER_PRB[COST_W-1:0];
-      if (rest < prefetch) rest = prefetch;
+      rest = {{(COST_W - BATCH_SHIFT) {1'b0}}, m[BATCH_SHIFT-1:0]} * SC_PER_PRB[COST_W-1:0];
+      if (rest < SPAN_COST) rest = SPAN_COST;
       if (m[BATCH_SHIFT-1:0] == {BATCH_SHIFT{1'b0}}) rest = {COST_W{1'b0}};
-      portion_cost = full * {{(COST_W - BUNDLE_PRB_W + BATCH_SHIFT) {1'b0}}, m[BUNDLE_PRB_W-1:BATCH_SHIFT]} + rest;
-    end
-  endfunction
-
-  function [BUNDLE_PRB_W-1:0] portion_batches;
-    input [BUNDLE_PRB_W-1:0] m;
-    begin
-      portion_batches = {{BATCH_SHIFT{1'b0}}, m[BUNDLE_PRB_W-1:BATCH_SHIFT]} +
-          {{(BUNDLE_PRB_W - 1) {1'b0}}, (m[BATCH_SHIFT-1:0] != {BATCH_SHIFT{1'b0}})};
+      portion_cost = FULL_COST * {{(COST_W - BUNDLE_PRB_W + BATCH_SHIFT) {1'b0}}, m[BUNDLE_PRB_W-1:BATCH_SHIFT]} + rest;
     end
   endfunction
 
@@ -337,14 +318,12 @@ module mtr_sched_admit #(
   reg [NGROUP_W-1:0] s3_auto_groups;
   reg [NGROUP_W-1:0] s3_fb_used;
 
-  wire s3_admm = (s3_kind == KIND_ADMM);
   wire [BUNDLE_PRB_W-1:0] s3_bundle_prb = {{(BUNDLE_PRB_W - 2) {1'b0}}, 2'd2} << s3_bundle;
-  wire [BPG_W-1:0] s3_bpg = (s3_bundle == BUN_16) ? 3'd4 : (s3_bundle == BUN_8) ? 3'd2 : 3'd1;
-  wire [COST_W-1:0] s3_full_cost = portion_cost(s3_bundle_prb, s3_admm);
+  wire [COST_W-1:0] s3_full_cost = portion_cost(s3_bundle_prb);
   wire [CHG_W-1:0] s3_chg = chg_rdata;
   wire [CYC_W-1:0] s3_charge = (chg_valid[{s3_ten, s3_charge_idx[CHG_IDX_W-1:0]}] &&
       (s3_chg[CHG_W-1-:CHG_TAG_W] == s3_charge_idx[IDX_W-1-:CHG_TAG_W])) ? s3_chg[CYC_W-1:0] : {CYC_W{1'b0}};
-  wire [TILE_W-1:0] s3_tile = ADM_TILE_RT[TILE_W-1:0] * s3_iter;
+  wire [TILE_W-1:0] s3_tile = {1'b0, s3_iter} + {s3_iter, 1'b0};
   wire [COST_W-1:0] s3_words = {{(COST_W - NGROUP_W) {1'b0}}, s3_groups} * REC_WORDS[COST_W-1:0];
   wire [COST_W-1:0] s3_side = ((s3_kind == KIND_ADMM) ? {{(COST_W - NGROUP_W) {1'b0}}, s3_groups} :
       (s3_kind == KIND_AUTO) ? {{(COST_W - NGROUP_W) {1'b0}}, s3_auto_groups} : {COST_W{1'b0}}) *
@@ -376,15 +355,15 @@ module mtr_sched_admit #(
   reg [COST_W-1:0] s4_cost_first;
   reg [COST_W-1:0] s4_cost_last;
   reg [COST_W-1:0] s4_cost_mid;
-  reg [NGROUP_W + 1-1:0] s4_batches;
-  reg [NGROUP_W-1:0] s4_auto_batches;
+  reg [NGROUP_W-1:0] s4_auto_groups;
   reg [TILE_W-1:0] s4_tile;
+  reg [UNIT_W-1:0] s4_auto_unit;
   reg [COST_W-1:0] s4_bank_words;
 
   wire [COST_W-1:0] s4_base_cost = s4_cost_first + s4_cost_last + s4_cost_mid;
-  wire [COST_W-1:0] s4_tile_cost = {{(COST_W - NGROUP_W - 1) {1'b0}}, s4_batches} * s4_tile;
-  wire [COST_W-1:0] s4_auto_cost = {{(COST_W - NGROUP_W) {1'b0}}, s4_auto_batches} *
-      ({{(COST_W - TILE_W) {1'b0}}, s4_tile} + DELTA_P);
+  wire [COST_W-1:0] s4_tile_cost = {{(COST_W - PRB_W) {1'b0}}, s4_nprb} * {{(COST_W - TILE_W) {1'b0}}, s4_tile};
+  wire [COST_W-1:0] s4_auto_cost = {{(COST_W - NGROUP_W) {1'b0}}, s4_auto_groups} *
+      {{(COST_W - UNIT_W) {1'b0}}, s4_auto_unit};
   /* verilator lint_off UNUSEDSIGNAL */  // halved below
   wire [CM_W-1:0] s4_part = csr_host_cmem_limit[s4_ten*CM_W+:CM_W] - csr_host_cmem_base[s4_ten*CM_W+:CM_W];
   /* verilator lint_on UNUSEDSIGNAL */
@@ -568,16 +547,12 @@ module mtr_sched_admit #(
     s4_groups <= s3_groups;
     s4_fb_used <= s3_fb_used;
     s4_charge <= s3_charge;
-    s4_cost_first <= portion_cost(s3_m_first, s3_admm);
-    s4_cost_last <= portion_cost(s3_m_last, s3_admm);
+    s4_cost_first <= portion_cost(s3_m_first);
+    s4_cost_last <= portion_cost(s3_m_last);
     s4_cost_mid <= s3_full_cost * s3_mid;
-    s4_batches <= {{(NGROUP_W + 1 - BUNDLE_PRB_W) {1'b0}}, portion_batches(
-        s3_m_first
-    )} + {{(NGROUP_W + 1 - BUNDLE_PRB_W) {1'b0}}, portion_batches(
-        s3_m_last
-    )} + ({1'b0, s3_mid} * s3_bpg);
-    s4_auto_batches <= s3_auto_groups * s3_bpg;
+    s4_auto_groups <= s3_auto_groups;
     s4_tile <= s3_tile;
+    s4_auto_unit <= {{(UNIT_W - BUNDLE_PRB_W) {1'b0}}, s3_bundle_prb} * {{(UNIT_W - TILE_W) {1'b0}}, s3_tile};
     s4_bank_words <= s3_words + s3_side;
 
     s5_ten <= s4_ten;

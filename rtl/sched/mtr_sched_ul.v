@@ -102,9 +102,6 @@ module mtr_sched_ul #(
   `include "mtr_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam SLOT_WORDS = TREC_WORDS;
-  localparam P_MMSE = REC_WORDS + 1;
-  localparam P_ADMM = P_MMSE + SLOT_WORDS;
   localparam EGR_SLACK = 8;
   localparam BEAT_SHIFT = $clog2(LLR_BEAT_W);
   localparam DEBT_W = 20;
@@ -287,6 +284,7 @@ module mtr_sched_ul #(
   reg  [          DEBT_W-1:0] debt;
   reg                         last_e;
   reg  [         BATCH_W-1:0] last_v;
+  reg  [          BUSY_W-1:0] last_tiles;
   reg  [BATCH_LLR_BITS_W-1:0] last_bits;
   wire [           POS_W-1:0] wr_pos = avail + cons_pos;
   wire [           POS_W-1:0] free_vec = avail - resv;
@@ -327,24 +325,33 @@ module mtr_sched_ul #(
   reg rd1_valid;
   reg [BATCH_W-1:0] rd1_v;
   reg [BATCH_LLR_BITS_W-1:0] rd1_bits;
-  reg [CYC_W-1:0] rd1_cost;
+  reg [BUSY_W-1:0] rd1_busy;
+  reg [BATCH_PRB_W-1:0] rd1_n;
+  reg [ITER_W-1:0] rd1_iter;
+  reg rd1_admm;
   reg rd2_valid;
   reg rd2_avail_ok;
   reg [DEBT_W-10:0] rd2_need;  // beats
   reg [CYC_W-1:0] rd2_cost;
+  reg [BUSY_W-1:0] rd2_tiles;
   reg [BATCH_LLR_BITS_W-1:0] rd2_bits;
   reg rd3_valid;
   reg [CYC_W-1:0] rd3_cost;
+  reg [BUSY_W-1:0] rd3_tiles;
   reg [BATCH_LLR_BITS_W-1:0] rd3_bits;
 
   wire [PRB_LLR_BITS_W-1:0] bpv12 = job_bpv12[ij];
   wire [BATCH_LLR_BITS_W-1:0] bits_comb = (n_batch == 3'd1) ? {2'd0, bpv12} : (n_batch == 3'd2) ? {1'b0, bpv12, 1'b0} :
       (n_batch == 3'd3) ? ({2'd0, bpv12} + {1'b0, bpv12, 1'b0}) : {bpv12, 2'b00};
   wire batch_admm = (job_kind[ij] == KIND_ADMM);
-  wire [BUSY_W-1:0] batch_pf = batch_admm ? P_ADMM[BUSY_W-1:0] : P_MMSE[BUSY_W-1:0];
-  wire [BUSY_W-1:0] batch_busy = ({1'b0, batch_v} > batch_pf) ? {1'b0, batch_v} : batch_pf;
-  wire [BUSY_W-1:0] batch_tile = batch_admm ?
-      ADM_TILE_RT[BUSY_W-1:0] * {{(BUSY_W - ITER_W) {1'b0}}, job_iter[ij]} : {BUSY_W{1'b0}};
+  wire [BUSY_W-1:0] batch_busy = ({1'b0, batch_v} > BATCH_SPAN[BUSY_W-1:0]) ? {1'b0, batch_v} :
+      BATCH_SPAN[BUSY_W-1:0];
+
+  // Tile ops of the batch at K iterations, K v / 4 = 3 K n. AUTO batches carry the count for the
+  // charge that follows an ADMM record.
+  wire [BATCH_PRB_W+1:0] rd1_n3 = {2'b00, rd1_n} + {1'b0, rd1_n, 1'b0};
+  wire [BUSY_W-1:0] rd1_tiles = {{(BUSY_W - BATCH_PRB_W - 2) {1'b0}}, rd1_n3} *
+      {{(BUSY_W - ITER_W) {1'b0}}, rd1_iter};
   wire [DEBT_W-1:0] need_bits = debt + {{(DEBT_W - BATCH_LLR_BITS_W) {1'b0}}, rd1_bits};
   /* verilator lint_off UNUSEDSIGNAL */  // bits below one beat are covered by the slack
   wire [DEBT_W+2:0] need_wide = {1'b0, need_bits, 2'b00} + {2'b00, need_bits, 1'b0};  // 6-bit LLRs
@@ -392,12 +399,18 @@ module mtr_sched_ul #(
   always @(posedge clk) begin
     rd1_v <= batch_v;
     rd1_bits <= bits_comb;
-    rd1_cost <= {{(CYC_W - BUSY_W) {1'b0}}, batch_busy} + {{(CYC_W - BUSY_W) {1'b0}}, batch_tile};
+    rd1_busy <= batch_busy;
+    rd1_n <= n_batch;
+    rd1_iter <= ((job_kind[ij] == KIND_ADMM) || (job_kind[ij] == KIND_AUTO)) ? job_iter[ij] : {ITER_W{1'b0}};
+    rd1_admm <= batch_admm;
     rd2_avail_ok <= !free_vec[POS_W-1] && (free_vec >= {{(POS_W - BATCH_W) {1'b0}}, rd1_v});
     rd2_need <= need_wide[BEAT_SHIFT+:DEBT_W-9];
-    rd2_cost <= rd1_cost;
+    rd2_cost <= {{(CYC_W - BUSY_W) {1'b0}}, rd1_busy} +
+        (rd1_admm ? {{(CYC_W - BUSY_W) {1'b0}}, rd1_tiles} : {CYC_W{1'b0}});
+    rd2_tiles <= rd1_tiles;
     rd2_bits <= rd1_bits;
     rd3_cost <= rd2_cost;
+    rd3_tiles <= rd2_tiles;
     rd3_bits <= rd2_bits;
   end
 
@@ -698,9 +711,8 @@ module mtr_sched_ul #(
   wire [DEBT_W-1:0] debt_add = choose_gnt ? {{(DEBT_W - BATCH_LLR_BITS_W) {1'b0}}, rd3_bits} : {DEBT_W{1'b0}};
   wire [DEBT_W-1:0] debt_sub = (dm_valid ? {{(DEBT_W - PRB_LLR_BITS_W) {1'b0}}, dm_bits} : {DEBT_W{1'b0}}) +
       (pf_fault ? {{(DEBT_W - BATCH_LLR_BITS_W) {1'b0}}, last_bits} : {DEBT_W{1'b0}});
-  // An AUTO record that turns out ADMM costs the inverse words and the tile ops on top.
-  assign auto_extra = SLOT_WORDS[CYC_W-1:0] +
-      {{(CYC_W - ITER_W) {1'b0}}, job_iter[last_e]} * ADM_TILE_RT[CYC_W-1:0];
+  // An AUTO record that turns out ADMM costs its tile ops on top.
+  assign auto_extra = {{(CYC_W - BUSY_W) {1'b0}}, last_tiles};
   wire [DEBT_W:0] debt_next = {1'b0, debt} + {1'b0, debt_add} - {1'b0, debt_sub};
 
   always @(posedge clk or negedge rst_n) begin
@@ -711,6 +723,7 @@ module mtr_sched_ul #(
       slot_resv <= {ASLOTS{1'b0}};
       last_e    <= 1'b0;
       last_v    <= {BATCH_W{1'b0}};
+      last_tiles <= {BUSY_W{1'b0}};
       last_bits <= {BATCH_LLR_BITS_W{1'b0}};
     end else begin
       cons_pos <= cons_pos + {{(POS_W - 1) {1'b0}}, pop} +
@@ -737,6 +750,7 @@ module mtr_sched_ul #(
       if (choose_gnt) begin
         last_e    <= ij;
         last_v    <= batch_v;
+        last_tiles <= rd3_tiles;
         last_bits <= rd3_bits;
       end
     end
