@@ -368,6 +368,40 @@ pulses ``sch_ap_pf_drop``. This includes a batch whose first op a soft reset
 stops after the batch became current. The next prefetch waits for
 ``ap_sch_pf_ready`` as usual.
 
+Result latency
+~~~~~~~~~~~~~~
+
+The LLRs of an MMSE op reach the tenant's egress partition a fixed number of
+cycles after the op. The vector leaves ``mtr_apply`` 9 cycles after its op
+(its ring read takes the first two), ``mtr_demap`` shows it on
+``dm_io_valid`` 9 cycles later, and the packer commits the beat that it
+completes 3 cycles after that. A committed beat can leave on ``llr_m`` 4
+cycles after its commit (bank write, read, output queue and output
+register), when the port is idle and the tenant holds a credit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - from the last op of a batch
+     - cycles
+   * - its last LLRs on ``dm_io_valid``
+     - 18
+   * - its last beat committed to egress
+     - 21
+   * - its last beat on ``llr_m``, port idle
+     - 25
+
+The figures hold at both sizes (measured at 8 antennas and 4 layers, and
+from the same stage counts at the full size). The latency bound of an UL job
+therefore allows 25 cycles from a batch's last op, and beats that are still
+queued ahead of the batch's beats leave one per cycle before them, more
+under backpressure. A batch of an ADMM record has no fixed latency. Its final
+results are written back 12 cycles after its last tile op and then drain one
+vector per demapper slot that no MMSE op owns, so the drain of v vectors
+takes v cycles plus the MMSE ops that issue meanwhile. Each drained vector
+passes ``mtr_demap`` in 9 cycles, and its beat follows 3 + 4 cycles later
+as above.
+
 ADMM batches
 ~~~~~~~~~~~~
 

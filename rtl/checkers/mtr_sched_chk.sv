@@ -1,4 +1,4 @@
-// Bound assertions for the scheduler: ops, prefetch order, push handshake, queues, completions and the wait bound.
+// Bound assertions for the scheduler: ops, prefetch order, push handshake, queues, completions, wait bound and share.
 
 // The disable conditions sample rst_n on the clock while the design uses it asynchronously.
 /* verilator lint_off SYNCASYNCNET */
@@ -44,7 +44,19 @@ module mtr_sched_chk #(
     cand_rsv,
     choose_gnt,
     choose_rsv,
-    tile_next
+    tile_next,
+    csr_host_rsv,
+    sch_csr_status,
+    cand_n,
+    cand_kind,
+    cand_iter,
+    auto_admm,
+    sch_adm_start_valid,
+    sch_adm_start_tenant,
+    sch_adm_start_aslot,
+    adm_sch_slot_busy,
+    io_sch_dlq_room,
+    dl_commit
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -94,6 +106,20 @@ module mtr_sched_chk #(
   input wire [TEN-1:0] choose_gnt;
   input wire choose_rsv;
   input wire tile_next;
+  input wire [TEN*CYC_W-1:0] csr_host_rsv;
+  /* verilator lint_off UNUSEDSIGNAL */  // the deficit field only
+  input wire [TEN*SCH_STATUS_W-1:0] sch_csr_status;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [TEN*BATCH_PRB_W-1:0] cand_n;
+  input wire [TEN*D2_KIND_W-1:0] cand_kind;
+  input wire [TEN*ITER_W-1:0] cand_iter;
+  input wire [TEN-1:0] auto_admm;
+  input wire sch_adm_start_valid;
+  input wire [TEN_W-1:0] sch_adm_start_tenant;
+  input wire sch_adm_start_aslot;
+  input wire [TEN*ASLOTS-1:0] adm_sch_slot_busy;
+  input wire [DLQ_AW:0] io_sch_dlq_room;
+  input wire [DL_COMMIT_W-1:0] dl_commit;
 
   localparam SLOT_WORDS = TREC_WORDS;
   localparam P_ADMM = REC_WORDS + 1 + SLOT_WORDS;
@@ -219,6 +245,213 @@ module mtr_sched_chk #(
   end
   wire apply_held = !ap_sch_pf_ready && !pf_busy && !rec_wait && !swap_q &&
       !(sch_ap_op_valid && sch_ap_op_meta[OPM_FIRST_BIT]);
+
+  // ADMM SLOTS
+  // The slot inputs reach the offers a cycle late, so a start must still find its slot free.
+  a_start_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sch_adm_start_valid |-> !adm_sch_slot_busy[sch_adm_start_tenant*ASLOTS+sch_adm_start_aslot]);
+
+  // DL FIFO ROOM
+  // A DL vector is in the room count from its FIFO write (11 cycles after the op) and in the
+  // commitment until 14 cycles after the op, so the overlap is added back before the compare.
+  localparam DL_SEEN = 11;
+  localparam DL_GONE = 14;
+  reg [DL_GONE-1:0] dl_age;
+  integer age;
+  integer dl_both;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dl_age <= {DL_GONE{1'b0}};
+    end else begin
+      dl_age <= {dl_age[DL_GONE-2:0], sch_io_lrd_valid};
+    end
+  end
+  always @* begin
+    dl_both = 0;
+    for (age = DL_SEEN; age < DL_GONE; age = age + 1) begin
+      dl_both = dl_both + dl_age[age-1];
+    end
+  end
+  a_dl_room_covered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ({24'd0, io_sch_dlq_room} + dl_both) >= {{(32 - DL_COMMIT_W) {1'b0}}, dl_commit});
+
+  // RESERVED SHARE PER INTERVAL
+  // Costs are recomputed here from the offers: max(v, SPAN) plus 3 K n tile ops for ADMM. X is the
+  // array time of an interval that no charge of that interval covers.
+  localparam OFFER_GAP = 8;  // cycles without an offer after a tenant's own choice
+  function integer full_cost;
+    input [BATCH_PRB_W-1:0] n;
+    begin
+      full_cost = (12 * n > BATCH_SPAN) ? 12 * n : BATCH_SPAN;
+    end
+  endfunction
+
+  integer pick;
+  integer k;
+  always @* begin
+    pick = 0;
+    for (k = 0; k < TEN; k = k + 1) begin
+      if (choose_gnt[k]) begin
+        pick = k;
+      end
+    end
+  end
+  wire chosen = (choose_gnt != {TEN{1'b0}});
+  wire [BATCH_PRB_W-1:0] pick_n = cand_n[pick*BATCH_PRB_W+:BATCH_PRB_W];
+  wire pick_admm = (cand_kind[pick*D2_KIND_W+:D2_KIND_W] == KIND_ADMM);
+  wire [ITER_W-1:0] pick_iter = cand_iter[pick*ITER_W+:ITER_W];
+  wire first_op = sch_ap_op_valid && sch_ap_op_meta[OPM_FIRST_BIT];
+  wire [31:0] deficit[0:TEN-1];
+  wire [31:0] rsv_now[0:TEN-1];
+  genvar gd;
+  generate
+    for (gd = 0; gd < TEN; gd = gd + 1) begin : g_deficit
+      assign deficit[gd] = {16'd0, sch_csr_status[gd*SCH_STATUS_W+16+:16]};
+      assign rsv_now[gd] = {{(32 - CYC_W) {1'b0}}, csr_host_rsv[gd*CYC_W+:CYC_W]};
+    end
+  endgenerate
+
+  // Batches chosen and not started, so the first op of a batch chosen after a strobe is known.
+  reg [2:0] unstarted;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unstarted <= 3'd0;
+    end else begin
+      unstarted <= unstarted + {2'd0, chosen} - {2'd0, first_op};
+    end
+  end
+
+  reg share_on;  // a strobe was seen and the interval is clean
+  reg share_skip;  // drop, fault or soft reset in the interval
+  reg pre;  // before the first op of a batch chosen after the strobe
+  reg [2:0] pre_starts;  // first ops still owed to batches chosen before the strobe
+  integer cycles;
+  integer x_pre;
+  integer x_slack;
+  integer tiles_run;
+  integer tiles_charged;
+  integer rsv_loaded[0:TEN-1];
+  integer offer_max[0:TEN-1];
+  integer since_choice[0:TEN-1];
+  integer tile_cost_last[0:TEN-1];
+  reg [TEN-1:0] lapsed;
+  integer charged_sum;
+  integer rsv_sum;
+  integer x_total;
+  integer u;
+
+  always @* begin
+    charged_sum = 0;
+    rsv_sum = 0;
+    for (u = 0; u < TEN; u = u + 1) begin
+      charged_sum = charged_sum + rsv_loaded[u] - deficit[u];
+      rsv_sum = rsv_sum + rsv_loaded[u];
+    end
+    x_total = x_pre + x_slack + tiles_run - tiles_charged;
+  end
+
+  // The interval ends with the strobe cycle, whose choice the strobe leaves uncharged.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      share_on <= 1'b0;
+      share_skip <= 1'b0;
+      pre <= 1'b0;
+      pre_starts <= 3'd0;
+      cycles <= 0;
+      x_pre <= 0;
+      x_slack <= 0;
+      tiles_run <= 0;
+      tiles_charged <= 0;
+      lapsed <= {TEN{1'b0}};
+      for (u = 0; u < TEN; u = u + 1) begin
+        rsv_loaded[u] <= 0;
+        offer_max[u] <= 0;
+        since_choice[u] <= 0;
+        tile_cost_last[u] <= 0;
+      end
+    end else if (sym_stb) begin
+      share_on <= 1'b1;
+      share_skip <= 1'b0;
+      pre <= 1'b1;
+      pre_starts <= unstarted + {2'd0, chosen} - {2'd0, first_op};
+      cycles <= 0;
+      x_pre <= 0;
+      x_slack <= 0;
+      tiles_run <= 0;
+      tiles_charged <= 0;
+      lapsed <= {TEN{1'b0}};
+      for (u = 0; u < TEN; u = u + 1) begin
+        rsv_loaded[u] <= rsv_now[u];
+        offer_max[u] <= 0;
+        since_choice[u] <= choose_gnt[u] ? 0 : since_choice[u] + 1;
+      end
+    end else begin
+      cycles <= cycles + 1;
+      if (sch_ap_pf_drop || ap_sch_pf_fault || (gate != {TEN{1'b0}})) begin
+        share_skip <= 1'b1;
+      end
+      if (pre && first_op) begin
+        if (pre_starts == 3'd0) begin
+          pre <= 1'b0;
+        end else begin
+          pre_starts <= pre_starts - 1'b1;
+        end
+      end
+      if (pre && !(first_op && (pre_starts == 3'd0))) begin
+        x_pre <= x_pre + 1;
+      end else if (tile_now) begin
+        tiles_run <= tiles_run + 1;
+      end
+      if (apply_held && !pre) begin
+        x_slack <= x_slack + 1;
+      end
+      if (chosen && !choose_rsv) begin
+        x_slack <= x_slack + full_cost(pick_n) + (apply_held && !pre ? 1 : 0);
+      end
+      if (chosen && choose_rsv && pick_admm) begin
+        tiles_charged <= tiles_charged + 3 * pick_n * pick_iter;
+      end
+      for (u = 0; u < TEN; u = u + 1) begin
+        since_choice[u] <= choose_gnt[u] ? 0 : since_choice[u] + 1;
+        if (choose_gnt[u]) begin
+          tile_cost_last[u] <= 3 * pick_n * pick_iter;
+        end
+        if (auto_admm[u]) begin
+          tiles_charged <= tiles_charged + ((deficit[u] > tile_cost_last[u]) ?
+              tile_cost_last[u] : deficit[u]);
+        end
+        if (cand_rdy[u]) begin
+          if (full_cost(cand_n[u*BATCH_PRB_W+:BATCH_PRB_W]) + ((cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_ADMM) ?
+              3 * cand_n[u*BATCH_PRB_W+:BATCH_PRB_W] * cand_iter[u*ITER_W+:ITER_W] : 0) > offer_max[u]) begin
+            offer_max[u] <= full_cost(cand_n[u*BATCH_PRB_W+:BATCH_PRB_W]) +
+                ((cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_ADMM) ?
+                3 * cand_n[u*BATCH_PRB_W+:BATCH_PRB_W] * cand_iter[u*ITER_W+:ITER_W] : 0);
+          end
+        end else if ((since_choice[u] >= OFFER_GAP) && (cycles >= 2) && !auto_admm[u]) begin
+          lapsed[u] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Cost covers occupancy: with any tenant ready throughout, the array was never idle beyond the
+  // costs charged in the interval and X.
+  a_share_occupancy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sym_stb && share_on && !share_skip && (lapsed != {TEN{1'b1}})) |-> (cycles + 1 <= x_total + charged_sum));
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < TEN; gs = gs + 1) begin : g_share
+      a_share_reserved :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (sym_stb && share_on && !share_skip && !lapsed[gs] && (cycles + 1 >= rsv_sum)) |->
+          ((deficit[gs] < offer_max[gs]) ||
+           (deficit[gs] <= x_total)));
+    end
+  endgenerate
 
   // STROBE COUNT FOR COMPLETION AGES
   reg [15:0] strobes;
@@ -372,5 +605,17 @@ bind mtr_sched mtr_sched_chk #(
     .cand_rsv           (cand_rsv),
     .choose_gnt         (choose_gnt),
     .choose_rsv         (choose_rsv),
-    .tile_next          (adm_sch_tile_next)
+    .tile_next          (adm_sch_tile_next),
+    .csr_host_rsv       (csr_host_rsv),
+    .sch_csr_status     (sch_csr_status),
+    .cand_n             (cand_n),
+    .cand_kind          (cand_kind),
+    .cand_iter          (cand_iter),
+    .auto_admm          (auto_admm),
+    .sch_adm_start_valid(sch_adm_start_valid),
+    .sch_adm_start_tenant(sch_adm_start_tenant),
+    .sch_adm_start_aslot(sch_adm_start_aslot),
+    .adm_sch_slot_busy  (adm_sch_slot_busy),
+    .io_sch_dlq_room    (io_sch_dlq_room),
+    .dl_commit          (dl_commit)
 );

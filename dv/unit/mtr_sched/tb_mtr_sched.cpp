@@ -1672,6 +1672,75 @@ int main(int argc, char** argv) {
     for (int k = 0; k < kTen; ++k) qsetp(dut->csr_cfg_kinds, 4 * k, 4, 0x7);
   }
 
+  // RESERVED SHARE: four tenants keep vectors waiting through whole intervals, and their reservations
+  // sum to the interval. At the full size tenant 0 runs 24-vector batches, which hold the array for
+  // longer than their vectors. At every strobe of such an interval each tenant's deficit is at most
+  // one batch cost or the carry-in of two batches (no ADMM load).
+  auto reserved_share_case = [&]() {
+    const int jobs = 8;
+    const int nprb = (kAnt == 64) ? 32 : kFlowPrb;
+    const long rsv[4] = {1500, 500, 500, 500};
+    const long carry = 2L * std::max(48, kSpan);
+    long share_cost[4];
+    for (int t = 0; t < kTen; ++t) {
+      ten[t].eager = true;
+      set_rsv(t, 60000);
+    }
+    while (!(sym == 2)) run(1);
+    const int target = (slot + 1) & 255;
+    for (int t = 0; t < kTen; ++t) {
+      const int code = (t == 0 && kAnt == 64) ? 0 : bundle_code;
+      qsetp(dut->csr_cfg_bundle, 2 * t, 2, code);
+      share_cost[t] = std::max(12 * std::min(4, 2 << code), kSpan);
+      Desc est;
+      est.type = EST, est.slot = target, est.prb0 = 0, est.nprb = nprb, est.layers = 4, est.tag = 180 + t;
+      expect_push("est for the share case", t, est, VE_NONE, ST_OK);
+      for (int k = 0; k < jobs; ++k) {
+        Desc ul;
+        ul.type = UL, ul.slot = target, ul.sym = k, ul.prb0 = 0, ul.nprb = nprb, ul.layers = 4, ul.mod = 1;
+        ul.tag = 184 + 8 * t + k;
+        expect_push("ul for the share case", t, ul, VE_NONE, ST_OK);
+      }
+    }
+    for (int t = 0; t < kTen; ++t) set_rsv(t, rsv[t]);
+    while (!(slot == target)) run(1);
+
+    // Each interval counts only while every tenant keeps two batches waiting in its ring.
+    int checked = 0;
+    for (int interval = 0; interval < 4; ++interval) {
+      bool ready = true;
+      while (cyc_in_sym != kSymCycles - 1) {
+        for (int t = 0; t < kTen; ++t)
+          if (cyc_in_sym > 50 && ten[t].avail < 2 * 48) ready = false;
+        run(1);
+      }
+      if (!ready) break;
+      for (int t = 0; t < kTen; ++t) {
+        long deficit = dut->sch_csr_status[t] >> 16;
+        check(deficit < share_cost[t] || deficit <= carry, "reserved share at the strobe", deficit,
+              std::max(share_cost[t] - 1, carry));
+      }
+      ++checked;
+      run(2);
+    }
+    check(checked >= 1, "intervals with every tenant ready throughout", checked, 1);
+
+    for (int t = 0; t < kTen; ++t) set_rsv(t, 60000);
+    for (int i = 0; i < 20 * kSymCycles; ++i) {
+      bool left = false;
+      for (int t = 0; t < kTen; ++t) left = left || !ten[t].expect.empty();
+      if (!left) break;
+      run(1);
+    }
+    for (int t = 0; t < kTen; ++t) {
+      check(ten[t].expect.empty(), "share case completions", ten[t].expect.size(), 0);
+      ten[t].eager = false;
+      qsetp(dut->csr_cfg_bundle, 2 * t, 2, bundle_code);
+    }
+    std::printf("reserved share: %d intervals with every tenant ready\n", checked);
+  };
+  reserved_share_case();
+
   // RANDOM LOAD ON FOUR TENANTS: mixed bundles, batch sizes, reservations and arrival rates. The bound
   // checker asserts the classes, the deficit and the wait bound in every cycle.
   for (int round = 0; round < 3; ++round) {
