@@ -195,6 +195,10 @@ tenant 0 in the low bits). Every unit that needs a value takes it from here.
    * - csr_host_sym_cycles
      - 16 (one copy)
      - symbol length in cycles, default 11,400
+   * - csr_host_quantum
+     - 3
+     - batches per turn of the batch arbiter, from the enabled tenants'
+       RATE (host page)
    * - csr_cfg_nprb
      - 9
      - carrier width in PRBs
@@ -509,116 +513,96 @@ can land in one cycle.
 Ingress backlog
 ~~~~~~~~~~~~~~~
 
-We bound the antenna and layer ring occupancy of one tenant T in two ways
-and size each partition by the one that applies. Both assume that T's
-batches are ready as soon as their vectors are in (T's egress keeps up and
-its ADMM batches drain). A wait on T's own egress credit or ADMM drain adds
-r_T times its length, which is T's own behavior.
+We bound the antenna and layer ring occupancy of one tenant T from the
+round robin of the batch arbiter. T's vectors arrive at no more than its
+peak rate r_T = RATE / 256 on average over any window, with bursts of at
+most one batch (48 vectors) above that average, and its batches are ready
+as soon as their vectors are in (T's egress keeps up and its ADMM batches
+drain). A wait on T's own egress credit or ADMM drain adds r_T times its
+length.
 
-Slow tenants. While T has reserved work, every other tenant gets at most one
-batch between two choices of T, so T is served a batch of up to 48 vectors
-per round of TEN x TURN cycles plus tile ops. A batch of T is chosen within
-W = (TEN + 1) x TURN + A of becoming ready and its last op pops within a
-further TURN + 48 cycles. If r_T x TEN x TURN is at most 48 (the round
-condition), T's arrivals during a round fit in one batch and the ring never
-holds more than the waiting batch, the one being filled and what arrives
-during the wait:
+A round is one turn of every tenant with work. T's turn is up to Q_T
+batches (its quantum), and every other tenant u takes at most Q_u batches in
+its turn, whatever the size of its batches, because a batch of u holds the
+array for at most ``TURN`` cycles plus its tile ops (a short batch holds it
+for SPAN cycles). So while T has reserved work, a round lasts at most
+(sum of Q) x ``TURN`` cycles plus tile ops, and T is served Q_T batches of
+48 vectors in it (groups of 4 PRBs or more). If
 
-  B_T = 2 x 48 + r_T x (W + TURN)
+  r_T x (sum of Q) x ``TURN`` <= Q_T x 48      (round condition)
 
-Only tenants with work take part in the round robin, so TEN can be read as
-the number of enabled tenants n. At the full size (TURN = 48) and four
-tenants, W + TURN is 288 cycles without ADMM load and 1,344 with the largest
-tile-op time. The round condition holds for r_T up to 0.25 vectors per cycle
-(four tenants of 50 MHz) and, with two tenants, up to 0.5 (two 100 MHz
-carriers).
+T's arrivals during a round fit in its turn, and the ring never holds more
+than the waiting batch, the one being filled, what arrives during the wait
+and one burst:
 
-Fast tenants. A 100 MHz tenant (r_T = 0.39) beside three others fails the
-round condition: 75 vectors arrive per round of 192 cycles and 48 are
-served. The other tenants cannot take a batch in every round for long,
-though, because their array time is limited by the vectors they have. We
-assume that in any window of w cycles a tenant u delivers at most
-r_u w + 96 vectors on its two rings together (a TDD carrier's UL and DL
-vectors together come no faster than its FFT rate), and that each of its
-batches costs at most a_u v cycles for v vectors, apart from the partial
-first and last batch of a job (a_u = 1 for MMSE and ZF with groups of
-4 PRBs or more). Then in any window u's batches take at most
+  B_T = 2 x 48 + r_T x (W_T + ``TURN``) + 48
 
-  O_u(w) <= a_u r_u w + K_u, with K_u = a_u (AING_SIZE_u + LING_SIZE_u + 96) + 8 (SPAN - 12)
+with W_T = (2 + sum of Q_u over the other tenants) x ``TURN`` + A.
 
-array cycles. The rings hold at most their partition sizes at the start of
-the window (a beat that finds its ring full is dropped), and at most four
-jobs of u (two UL, two DL) have vectors in a window shorter than a symbol,
-each with two partial batches of at most SPAN - 12 extra cycles. Tile ops
-of u's ADMM batches whose vectors were popped before the window belong to
-the carry-in X below. The count holds whatever u does (class, reservation,
-stalled consumer, malformed jobs), because it counts only vectors that u
-has.
+The quantum of a tenant is the smallest number of batches that carries its
+peak rate over a round of n one-batch turns,
+Q_T = ceil(RATE_T x n x ``TURN`` / (48 x 256)), while the declared rates sum
+to at most 200 (the 200 MHz the block serves in all), and one otherwise. At
+the full size and four tenants this is one up to RATE 64 and two up to
+RATE 128.
 
-Take a cycle t and the last cycle t0 before it at which T had no ready
-batch, so T's rings then held less than a batch beyond the one being
-filled. Over the w cycles from t0 to t, T always has a ready batch, so the
-array is never idle beyond the batch spacing that SPAN covers, and
+* Four 50 MHz tenants (RATE 50): every quantum is one, a round is 192
+  cycles, and 0.195 x 192 = 38 vectors arrive per turn of 48.
+* 100 + 40 + 40 + 20 MHz: the quanta are 2, 1, 1 and 1, a round is 5
+  batches (240 cycles), and the 100 MHz tenant gets 96 vectors per round
+  while 0.39 x 240 = 94 arrive (RATE check 100 x 5 x 48 = 24,000 against
+  2 x 12,288). The slow tenants get 48 per round against 38, 38 and 19.
+* Two 100 MHz tenants: both quanta are one and 0.39 x 96 = 38 vectors
+  arrive per turn.
 
-  w <= X + T_time + sum of O_u(w) over the other tenants
-
-where T_time is the array time of T's batches and X the carry-in at t0 (the
-rest of the current batch, the committed next batch and the tile ops of
-ADMM batches in flight, at most W). T pops at least T_time / a_T vectors,
-and its rings hold at most 96 + r_T (TURN + w) - T_time / a_T. If the peak
-rates fit, r_T a_T + sum of r_u a_u <= 1, this is largest where T_time can
-first be positive, which gives
-
-  Y_T <= 96 + r_T x (X + TURN + sum of K_u) / (1 - sum of r_u a_u)
-
-for both rings together. The bound needs no round condition and holds for
-the present arbiter, because it uses only that the array is work-conserving
-and the vectors the other tenants can have. It is larger than B_T for a slow
-tenant, so each tenant is sized by the bound that applies to it.
-
-With 100 + 40 + 40 + 20 MHz at the full size, MMSE and ZF with 4-PRB
-bundles and ``BACKLOG_CYCLES`` = 288 (W + TURN at four tenants without ADMM
-load), the three slow tenants need 141, 141 and 119 entries in each ring.
-Their K_u are 594, 594 and 550, and the 100 MHz tenant needs
-96 + 100 x (288 + 1,738) / 156 = 1,395 entries.
+A short batch of another tenant (a 1-PRB job, a 2-PRB group) is still only
+one batch of its turn, so another tenant's descriptors cannot lengthen a
+round beyond its quantum of batches.
 
 .. list-table::
    :header-rows: 1
 
    * - load
+     - W + ``TURN`` (window)
      - entries per ring, per tenant
      - per ring, all tenants
-     - antenna ring (2,048)
-     - layer ring (2,048)
    * - four 50 MHz tenants, MMSE and ZF only
+     - 288
      - 153
      - 612
-     - fits
-     - fits
    * - four 50 MHz tenants, largest ADMM tile load
+     - 1,344
      - 359
      - 1,436
-     - fits
-     - fits
    * - two 100 MHz tenants, MMSE and ZF only
+     - 192
      - 171
      - 342
-     - fits
-     - fits
    * - 100 + 40 + 40 + 20 MHz, MMSE and ZF only
-     - 1,395, 141, 141, 119
-     - 1,796
-     - fits
-     - fits
+     - 336
+     - 228, 149, 149, 123
+     - 649
 
-The enable check of the host page applies these rules to each tenant that
-stays or becomes enabled (see the host page in the registers section of the
-specification). It takes a_u = 1, so with ADMM or 2-PRB groups on another
-tenant (a_u = 1 + K / 4, or 39 / 24 for 2-PRB groups) the host must size the
-fast tenant from the formula with the real a_u, and the check is then
-necessary but not sufficient. ``BACKLOG_CYCLES`` stands for W + TURN and
-must also cover the tile-op time of the configuration (up to
-96 x (3 n - 1)).
+The entries are 96 + ceil(RATE x window / 256), the enable rule of the host
+page, and all fit both 2,048-entry rings. A front end with bursts of a batch
+above the average rate needs the window raised by 48 / r of its slowest
+tenant (614 cycles for 20 MHz), which still fits: 468, 245, 245 and 171
+entries, 1,129 in all, for the mix above.
+
+Tile ops lengthen a round by up to 96 per ADMM batch in it, and the round
+condition does not count them. With ADMM load on other tenants the fast
+tenant can fall behind by r_T x (tile ops of the round) - (what its turn has
+left over) per round, for as long as those tenants have reserved ADMM work,
+and the window must then also cover that growth. The enable check does not
+know the tenants' detector choices, so it checks the round condition
+without tile ops, and the host must keep it with them.
+
+The enable check of the host page computes the quanta of the written enable
+mask, checks the round condition for every tenant enabled after the write
+and that ``BACKLOG_CYCLES`` is at least (2 + sum of Q) x ``TURN``, while the
+declared rates sum to at most 200. ``BACKLOG_CYCLES`` stands for the largest
+W + ``TURN`` and must also cover the tile-op time of the configuration (up
+to 96 x (2 n + sum of Q)) and the burst time above.
 
 Note that every enabled tenant needs a layer partition of this size, also
 one that sends no DL jobs.

@@ -173,3 +173,179 @@ Second review
      - top-level test admm_bundle2_k8 (2-PRB bundles at K = 8: 130 batches
        of 24 vectors refused, the largest job that fits admitted and
        completed) and the scheduler's admission unit cases.
+
+Review of the batch cost and fast-tenant backlog change
+-------------------------------------------------------
+
+The change charges every batch the array time it holds, states the
+reserved share as cycles per symbol interval, and bounds the ingress
+backlog of a 100 MHz tenant beside three others. It was reviewed from the
+requirements and the changed plan alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - The ring bounds left out a tenant's own arrival burst: a 40 MHz
+       tenant whose full batch just missed its turn receives 0.156 x 288 +
+       96 vectors in the wait and overflows a ring of 141.
+     - high
+     - The arrival contract is stated: the peak rate on average over any
+       window, with bursts of at most one batch above it, and the burst is
+       added to the bound (48 vectors, or 48 / r cycles of window). The
+       size rule of the host page is unchanged and the window set by
+       software carries the burst time.
+     - not yet covered (no test drives a burst above the average rate
+       against a minimum-size ring).
+   * - Another tenant pushing 1-PRB jobs (cost 39 for 12 vectors) keeps a
+       round at 48 + 3 x 33 cycles, so a 100 MHz tenant gains 9 vectors per
+       round and overflows after a few intervals. The plan's bound counted
+       the other tenants' vectors, not their batches.
+     - high
+     - The batch arbiter gives each tenant a turn of up to Q_T batches,
+       Q_T = ceil(RATE x n x TURN / 12,288), while the declared rates sum
+       to at most 200. A round then holds at most the sum of the quanta in
+       batches of at most TURN cycles, whatever their size, and the host
+       page refuses an enable whose round does not carry every tenant's
+       rate. The fast-tenant formula built on the other tenants' vectors
+       is dropped.
+     - ``mtr_sched`` unit test (turn quantum case, choices replayed
+       against round robin with turns) and ``mtr_csr`` unit test (quanta of
+       100 + 40 + 40 + 20 and a refused round). The top-level mix test is
+       written by verification.
+   * - At 8 antennas and 4 layers the plan's text put the next choice 4
+       cycles after a batch's first op, which makes the demapper spacing 16
+       cycles and the span 14 too small.
+     - medium
+     - None needed in the RTL. The choice follows the first op by 2 cycles
+       (the shadow set frees one cycle after the swap), so the demapper
+       path gives LAY / 2 + 12 and the span is 14 at that size. The
+       specification now states the derivation with these delays.
+     - measured with an instrumented top-level build at 8 antennas and
+       4 layers (mmse_bundles): first op to the next accept 3 cycles,
+       accept to first op 11, smallest gap between first ops 14. The bound
+       checker's occupancy assertion runs in every test.
+   * - Two-PRB groups and ADMM on the other tenants raise their array time
+       per vector above one, so the host page's check passed mixes whose
+       bound failed.
+     - medium
+     - With turns the other tenants' batch sizes no longer matter. Their
+       tile ops still lengthen a round, up to 96 per ADMM batch, and the
+       round check does not count them because the host page does not know
+       the tenants' detector choices. This is stated as a limitation.
+     - partly: the turn quantum cases above. The ADMM part is not covered.
+   * - An AUTO batch chosen reserved with a deficit of 48 and a record that
+       turns out ADMM at K = 8 leaves 96 tile cycles uncharged, so X could
+       exceed its stated bound.
+     - medium
+     - An AUTO batch is reserved only when the deficit also covers its tile
+       ops, so the ADMM charge is always taken in full. The tile-op part of
+       X counts every batch whose tile ops are not charged in the interval.
+     - ``mtr_sched_arb_chk`` (class from the deficit and the class cost)
+       and ``mtr_sched_chk`` (reserved share) in every unit and top-level
+       test with AUTO load.
+   * - BACKLOG_CYCLES was not checked against the number of tenants, and
+       can be lowered after the enable.
+     - medium
+     - The enable check requires BACKLOG_CYCLES >= (2 + sum of Q) x TURN
+       while the declared rates sum to at most 200. A later write of
+       BACKLOG_CYCLES is not checked, because bring-up software writes it
+       per tenant while others are enabled.
+     - ``mtr_csr`` unit test (backlog one below the round refused). The
+       later write is not covered.
+   * - The LLR port is shared, so at peak rates some tenant waits on egress
+       for reasons outside its own consumer, which the backlog bound
+       counted as the tenant's own wait.
+     - medium
+     - None in this change. The egress share of ``llr_m`` is outside the
+       scheduler and is listed as an open issue.
+     - not covered.
+   * - An AUTO batch might be chosen with both ADMM slots of its tenant
+       busy.
+     - low
+     - Already excluded: an AUTO batch is offered only with both slots
+       idle and holds a slot from its choice. The checker now asserts that
+       a batch start never finds its slot busy.
+     - ``mtr_sched_chk`` (start in a free slot) in every test.
+   * - A job's batches straddle two strobe intervals when a tenant's symbol
+       is not aligned to ``sym_stb``.
+     - low
+     - None. The strobe is the symbol boundary of every tenant by the
+       interface contract, and jobs are charged to the interval in which
+       they run.
+     - not covered.
+   * - The charge of a batch dropped between its choice and its first op
+       (prefetch fault, soft reset).
+     - low
+     - The charge stands. The reserved-share assertion skips intervals
+       with a drop or a soft reset.
+     - not covered.
+
+Code review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A batch of fewer than about 33 vectors holds the array for 33
+       cycles (39 before an ADMM record) and was charged 26, so a tenant of
+       short batches took more than its reservation from the others.
+     - high
+     - ``mtr_sched_admit`` and ``mtr_sched_ul`` cost every batch
+       max(v, SPAN) plus its tile ops K v / 4, in admission and in the
+       deficit.
+     - ``mtr_sched`` unit test: reserved share case (tenant 0 on 24-vector
+       batches, the others' deficits at the strobe; the old cost leaves 226
+       against at most 96) and the admission cases (carrier costs 3,303
+       and 5,760, fail with the old cost).
+   * - The reserved share was stated only through the wait bound, and no
+       assertion checked that the charges of an interval cover its array
+       time.
+     - medium
+     - ``mtr_sched_chk`` measures each interval (cycles, carry-in X,
+       charges, ready tenants) and asserts the occupancy and share
+       statements of the specification at every strobe.
+     - every unit and top-level test with the scheduler. The reserved share
+       case of the ``mtr_sched`` unit test makes every tenant ready through
+       two intervals.
+   * - The registered offers see the DL FIFO room and the ADMM slots one
+       cycle late, and nothing checked that this cannot overflow either.
+     - low
+     - ``mtr_sched_chk`` asserts that the DL room, with the vectors counted
+       in both the room and the commitment added back, never falls below
+       the commitment, and that a batch start never finds its ADMM slot
+       busy.
+     - every unit and top-level test with DL or ADMM load.
+   * - A 100 MHz tenant beside three others is served one batch per round
+       of four and falls behind its arrivals.
+     - high
+     - ``mtr_sched_turn`` gives each tenant up to its quantum of
+       consecutive choices, ``mtr_csr_host`` derives the quanta from the
+       enabled tenants' RATE and checks the round condition and the backlog
+       window at enable, and the checker's wait bound takes the quanta.
+     - ``mtr_csr`` unit test (quanta of 100 + 40 + 40 + 20, a round that
+       does not carry tenant 0 refused, a window one short refused), and
+       the ``mtr_sched`` turn case (choices replayed against round robin
+       with turns), which stays a known failure until the formal
+       round-robin property takes turns.
+   * - An AUTO batch could be reserved with a deficit that did not cover its
+       tile ops, so part of its ADMM charge was lost.
+     - medium
+     - The offer's class uses max(v, SPAN) + K v / 4 for every kind, the
+       charge at choice stays max(v, SPAN) for AUTO.
+     - ``mtr_sched_arb_chk`` (class against the deficit and the class
+       cost) in every test with AUTO load.
+   * - The host page's enable check had no concurrent assertion.
+     - low
+     - ``mtr_csr_chk`` recomputes the size rule, the round condition and
+       the window at every enable, and the quanta one cycle after a change.
+     - every unit and top-level test that enables tenants.

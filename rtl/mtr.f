@@ -57,6 +57,7 @@ rtl/sched/mtr_sched_admit.v
 rtl/sched/mtr_sched_cq.v
 rtl/sched/mtr_sched_issue.v
 rtl/sched/mtr_sched_rr.v
+rtl/sched/mtr_sched_turn.v
 rtl/sched/mtr_sched_ten.v
 rtl/sched/mtr_sched_head.v
 rtl/sched/mtr_sched_jobs.v

@@ -135,6 +135,7 @@ module mtr_top #(
   wire [TEN*EGR_CW-1:0] csr_host_egr_base;
   wire [TEN*EGR_CW-1:0] csr_host_egr_size;
   wire [15:0] csr_host_sym_cycles;
+  wire [TEN*3-1:0] csr_host_quantum;
   wire [TEN*9-1:0] csr_cfg_nprb;
   wire [TEN*2-1:0] csr_cfg_bundle;
   wire [TEN*4-1:0] csr_cfg_kinds;
@@ -514,6 +515,7 @@ module mtr_top #(
       .csr_host_egr_base  (csr_host_egr_base),
       .csr_host_egr_size  (csr_host_egr_size),
       .csr_host_sym_cycles(csr_host_sym_cycles),
+      .csr_host_quantum   (csr_host_quantum),
       .csr_cfg_nprb       (csr_cfg_nprb),
       .csr_cfg_bundle     (csr_cfg_bundle),
       .csr_cfg_kinds      (csr_cfg_kinds),
@@ -738,6 +740,7 @@ module mtr_top #(
       .csr_host_rsv        (csr_host_rsv),
       .csr_host_fbud       (csr_host_fbud),
       .csr_host_sym_cycles (csr_host_sym_cycles),
+      .csr_host_quantum    (csr_host_quantum),
       .csr_host_cmem_base  (csr_host_cmem_base),
       .csr_host_cmem_limit (csr_host_cmem_limit),
       .csr_cfg_nprb        (csr_cfg_nprb),

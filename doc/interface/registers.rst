@@ -151,27 +151,26 @@ enable mask in the tag field, ``TEN_EN`` unchanged) when any of the following fa
   depth, CMEM_BASE < CMEM_LIMIT <= CMEM_DEPTH) and does not overlap the same
   partition of another enabled tenant;
 * EGR_SIZE >= 2;
-* the sum of RSV over the enabled tenants is at most SYM_CYCLES.
+* the sum of RSV over the enabled tenants is at most SYM_CYCLES;
+* AING_SIZE and LING_SIZE of each tenant being enabled are at least
+  96 + ceil(RATE x BACKLOG_CYCLES / 256).
 
-The write is also refused when the ingress sizes of any tenant enabled
-after the write fail their rule. With n the number of tenants enabled after
-the write, a tenant t is slow when RATE_t x n x TURN <= 48 x 256 (TURN = 48,
-so RATE_t x n <= 256) and fast otherwise:
+While the RATE values of the tenants enabled after the write sum to at most
+200 (the 200 MHz that the block serves in all), the write is also refused
+when the round of the batch arbiter does not carry every tenant's rate.
+With n the number of tenants enabled after the write and TURN = 48, each
+such tenant t gets the quantum Q_t = ceil(RATE_t x n x TURN / 12,288), and
+the check requires, with Q the sum of the quanta:
 
-* slow: AING_SIZE_t and LING_SIZE_t are at least
-  96 + ceil(RATE_t x BACKLOG_CYCLES / 256);
-* fast: the sum of RATE over the tenants enabled after the write is at most
-  256, and AING_SIZE_t and LING_SIZE_t each satisfy
-  (SIZE - 96) x (256 - R_o) >= RATE_t x (BACKLOG_CYCLES + Z_o), where R_o
-  is the sum of RATE and Z_o the sum of AING_SIZE + LING_SIZE + E over the
-  other tenants enabled after the write, and E = 96 + 8 (SPAN - 12) (312 at
-  the full size, 112 at 8 antennas and 4 layers).
+* RATE_t x Q x TURN <= Q_t x 12,288 for every tenant enabled after the
+  write;
+* BACKLOG_CYCLES >= (2 + Q) x TURN.
 
-The check takes three cycles after the write's setup phase, and the write
-completes after it. The rules bound each tenant's ring occupancy (see
-ingress backlog in the microarchitecture) for MMSE and ZF with groups of
-4 PRBs or more on the other tenants, with ``BACKLOG_CYCLES`` at or above the
-wait bound plus ``TURN``.
+The quanta of the enabled tenants drive the batch arbiter
+(``csr_host_quantum``, one cycle after ``TEN_EN`` or a RATE changes). With
+rates above 200 in all, every quantum is one and only the size rule is
+checked. A write to ``TEN_EN`` that sets a bit takes one wait state more
+than other host writes, because the sums of the check are registered.
 
 Clearing a bit of ``TEN_EN`` is never refused. A disabled tenant's beats are
 dropped and counted, and its pushes are refused with ``VE_DISABLED``. Jobs

@@ -186,12 +186,15 @@ costs the array cycles it can hold:
 
 where t = K v / 4 = 3 K n for a batch of an ADMM record at K iterations and
 t = 0 otherwise. The first term covers the batch's full ops and the record
-spacing. While the array is busy, the next batch is chosen no earlier than
-the cycle after the current batch's first op and once ``mtr_apply`` has
-swapped the shadow set in, and its first op follows its record prefetch. So
-the gap from a batch's first op to the next batch's first op is at most
-max(v, SPAN), and it is exactly SPAN for a batch of fewer than SPAN vectors
-followed by a batch of an ADMM record. The second term counts the batch's
+spacing. While the array is busy, the next batch is chosen two cycles after
+the current batch's first op at the earliest (``mtr_apply`` frees its shadow
+set the cycle after the swap), the prefetch is accepted in the next cycle,
+and the batch's first op follows W + 5 cycles after the accept for a record
+of W words (W = REC_WORDS, plus ceil(3 LAY / 8) for an ADMM record), and no
+earlier than ``DM_FIRST``. So the gap from a batch's first op to the next
+batch's first op is at most max(v, SPAN), and it is exactly SPAN for a
+batch of fewer than SPAN vectors followed by a batch of an ADMM record (at
+8 antennas and 4 layers, by any batch). The second term counts the batch's
 tile ops, one array cycle each, wherever they fall. A batch of SPAN vectors
 or more runs back to back with the next one.
 
@@ -455,21 +458,28 @@ Arbitration
 Each tenant has a deficit counter. It is loaded with ``csr_host_rsv`` (R_T)
 at every ``sym_stb``, so nothing carries over from one interval to the next.
 The batch cost c is the admission cost of the batch (see cost and
-admission), max(v, SPAN) + t. A batch of an AUTO bank is costed as MMSE,
-max(v, SPAN), when it is chosen.
+admission), max(v, SPAN) + t. A batch of an AUTO bank is charged as MMSE,
+max(v, SPAN), when it is chosen, and its tile ops K v / 4 when its record
+turns out ADMM.
 
 The class of a batch is fixed in the cycle it is chosen:
 
-* reserved, when the tenant's deficit is at least c. The deficit is reduced
-  by c in that cycle.
+* reserved, when the tenant's deficit is at least max(v, SPAN) + K v / 4
+  (for every kind, so an AUTO batch is reserved only if its tile ops are
+  covered too). The deficit is reduced by c in that cycle.
 * slack, otherwise. The deficit is left as it is.
 
 A tenant whose next batch is ready and reserved requests in the reserved
 class. When any tenant requests in the reserved class the choice is among
 those tenants only. Otherwise every tenant with a ready batch requests in
 the slack class, so the array never idles while a batch is ready. Both
-classes share one round-robin pointer, and the choice goes to the first
-requesting tenant after the tenant chosen last. A chosen batch always runs to
+classes share one round-robin pointer. A tenant keeps the choice for up to
+its quantum Q_T of consecutive choices (its turn), as long as it requests
+in the class being chosen. Otherwise the choice goes to the first requesting
+tenant after the tenant chosen last. The quanta come from the host page
+(``csr_host_quantum``, see the enable rules of the host page). They are one
+for every tenant unless the declared rates call for more, and then the
+arbiter is plain round robin. A chosen batch always runs to
 its last op, in whichever class it was chosen. A ``sym_stb`` in the cycle of
 a reserved choice loads R_T and the charge is dropped, because the batch
 belongs to the interval that ended.
@@ -490,21 +500,21 @@ to zero at most. The batch keeps its class.
 Wait bound. A tenant has work in a cycle when its next batch is ready and
 its deficit covers the batch's cost. Let the tenant have work from cycle c0
 on. At c0 the array can hold a current batch and a committed next batch of
-any tenants. Every other tenant can then be chosen at most once before it,
-because the round-robin pointer moves past a tenant it chooses and no slack
-batch is chosen while a reserved request is pending. Each choice is followed
-by the next one within ``TURN`` cycles not claimed by tile ops. So the
-tenant's batch is chosen by cycle c0 + W, with
+any tenants. Every other tenant u can then take at most one turn, Q_u
+choices, before it, because the round-robin pointer moves past a tenant
+whose turn ends and no slack batch is chosen while a reserved request is
+pending. Each choice is followed by the next one within ``TURN`` cycles not
+claimed by tile ops. So the tenant's batch is chosen by cycle c0 + W, with
 
-   W = (TEN + 1) x ``TURN`` + A
+   W = (2 + sum of Q_u over the other tenants) x ``TURN`` + A
 
 where A is the number of cycles in the wait claimed by tile ops
 (``adm_sch_tile_next``). A is at most 96 per ADMM batch that iterates in the
 wait. Those are the batches holding an ADMM slot at c0, at most two per
-tenant, and the batches chosen in the wait, at most TEN - 1, so
-A <= 96 x (3 TEN - 1). The batch's first op issues within a further
-``TURN`` cycles plus the tile cycles in them. At the full size, with no ADMM
-load, W is 240 cycles.
+tenant, and the batches chosen in the wait, so A <= 96 x (2 TEN + sum of
+Q_u). The batch's first op issues within a further ``TURN`` cycles plus the
+tile cycles in them. With every quantum one this is (TEN + 1) x ``TURN`` + A,
+240 cycles at the full size without ADMM load.
 
 Reserved share
 ~~~~~~~~~~~~~~
@@ -517,22 +527,25 @@ ready batch in every cycle of the interval is charged at least
 
    R_T - max(C_T - 1, X)
 
-in it, where C_T is the largest cost of a batch that T offered in the
-interval and X is the array time of the interval not charged in it:
+in it, where C_T is the largest class cost, max(v, SPAN) + K v / 4, of a
+batch that T offered in the interval and X is the array time of the interval not charged in it:
 
 * the cycles from the strobe to the first op of the first batch chosen
   after the strobe (the rest of the current batch, the batch committed
   before the strobe, a batch chosen in the strobe cycle, whose charge the
   strobe drops, and their spacing);
-* the tile ops of the interval beyond those of ADMM batches started after
-  that first op;
-* the cost of every slack choice in the interval, and the part of an AUTO
-  batch's tile ops that the deficit did not cover.
+* the tile ops in the interval, after that first op, of every batch whose
+  tile ops are not charged in the interval (batches chosen at or before the
+  strobe);
+* the cost of every slack choice in the interval.
 
 The first part is at most 2 max(48, SPAN) plus the tile ops among those
-cycles, and the second at most 96 for each ADMM batch that was iterating
-at the strobe (two per tenant), so X is at most 2 max(48, SPAN) + 192 TEN
-(864 at the full size), and at most 96 without ADMM load. The cycles in
+cycles. Every batch whose tile ops fall in the second part holds an ADMM
+slot from its choice, so there are at most two per tenant, each with at
+most 96 tile ops, and X is at most 2 max(48, SPAN) + 192 TEN (864 at the
+full size), and at most 96 without ADMM load. An AUTO batch is reserved
+only if the deficit covers its tile ops, so its ADMM charge is always
+taken in full. The cycles in
 which T's offer is withheld after its own choice, at the strobe, after an
 abort and after an AUTO charge are not counted as cycles without a ready
 batch.
@@ -721,10 +734,13 @@ top-level test.
   ``sym_stb`` after it was reserved (the admission window is 42 strobes and
   an UL deadline at most ``DEADLINE_SPAN`` more).
 * Charge. The deficit changes only at a ``sym_stb`` (to R_T), by the cost
-  of a reserved choice, or by the ADMM difference of a reserved AUTO batch.
-  A choice is reserved exactly when the deficit covers the cost, and a slack
-  choice happens only in a cycle in which no tenant requests in the reserved
-  class.
+  of a reserved choice, or by the tile ops of a reserved AUTO batch whose
+  record is ADMM. A choice is reserved exactly when the deficit covers
+  max(v, SPAN) + K v / 4, and a slack choice happens only in a cycle in
+  which no tenant requests in the reserved class.
+* Wait bound and turns. A tenant is chosen at most its quantum times in a
+  row while another tenant requests in the same class, and the wait of a
+  tenant with work stays within W with the quanta of the other tenants.
 * Reserved share. At every ``sym_stb``, for every tenant that had a ready
   batch in every counted cycle of the interval: the interval's cycles are
   at most X plus the charges of all tenants in it, and, when the interval

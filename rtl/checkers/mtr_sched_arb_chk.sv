@@ -13,6 +13,7 @@ module mtr_sched_arb_chk #(
     cfg_rsv,
     deficit,
     cost,
+    need,
     cand_rdy,
     cand_rsv,
     choose_gnt,
@@ -32,6 +33,7 @@ module mtr_sched_arb_chk #(
   input wire [CYC_W-1:0] cfg_rsv;
   input wire [CYC_W-1:0] deficit;
   input wire [CYC_W-1:0] cost;
+  input wire [CYC_W-1:0] need;  // deficit that makes the offer reserved
   input wire cand_rdy;
   input wire cand_rsv;
   input wire choose_gnt;
@@ -53,7 +55,9 @@ module mtr_sched_arb_chk #(
   a_class_matches_deficit :
   assert property (@(posedge clk) disable iff (!rst_n) choose_gnt |-> (choose_rsv == cand_rsv));
   a_rsv_is_covered :
-  assert property (@(posedge clk) disable iff (!rst_n) cand_rdy |-> (cand_rsv == (deficit >= cost)));
+  assert property (@(posedge clk) disable iff (!rst_n) cand_rdy |-> (cand_rsv == (deficit >= need)));
+  a_need_covers_cost :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_rdy |-> (need >= cost));
 
   // DEFICIT CHANGES
   a_load :
@@ -97,6 +101,7 @@ bind mtr_sched_ten mtr_sched_arb_chk #(
     .cfg_rsv   (cfg_rsv),
     .deficit   (deficit),
     .cost      (cand_cost),
+    .need      (off_need),
     .cand_rdy  (cand_rdy),
     .cand_rsv  (cand_rsv),
     .choose_gnt(choose_gnt),

@@ -56,7 +56,8 @@ module mtr_sched_chk #(
     sch_adm_start_aslot,
     adm_sch_slot_busy,
     io_sch_dlq_room,
-    dl_commit
+    dl_commit,
+    csr_host_quantum
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -120,14 +121,11 @@ module mtr_sched_chk #(
   input wire [TEN*ASLOTS-1:0] adm_sch_slot_busy;
   input wire [DLQ_AW:0] io_sch_dlq_room;
   input wire [DL_COMMIT_W-1:0] dl_commit;
+  input wire [TEN*QUANTUM_W-1:0] csr_host_quantum;
 
   localparam SLOT_WORDS = TREC_WORDS;
   localparam P_ADMM = REC_WORDS + 1 + SLOT_WORDS;
   localparam TURN = (P_ADMM + 8 > BATCH_MAX) ? P_ADMM + 8 : BATCH_MAX;
-  localparam WAIT_FULL_INT = (TEN + 1) * TURN;
-  localparam WAIT_ALL_INT = WAIT_FULL_INT + 96 * (3 * TEN - 1);
-  localparam [15:0] WAIT_FULL = WAIT_FULL_INT[15:0];
-  localparam [15:0] WAIT_ALL = WAIT_ALL_INT[15:0];
   localparam [15:0] CQ_AGE = 64;  // strobes from admission to a visible entry
 
   // ONE OP PER CYCLE, POP WITH EVERY OP
@@ -423,10 +421,11 @@ module mtr_sched_chk #(
               tile_cost_last[u] : deficit[u]);
         end
         if (cand_rdy[u]) begin
-          if (full_cost(cand_n[u*BATCH_PRB_W+:BATCH_PRB_W]) + ((cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_ADMM) ?
+          if (full_cost(cand_n[u*BATCH_PRB_W+:BATCH_PRB_W]) + ((cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_ADMM) ||
+              (cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_AUTO) ?
               3 * cand_n[u*BATCH_PRB_W+:BATCH_PRB_W] * cand_iter[u*ITER_W+:ITER_W] : 0) > offer_max[u]) begin
             offer_max[u] <= full_cost(cand_n[u*BATCH_PRB_W+:BATCH_PRB_W]) +
-                ((cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_ADMM) ?
+                ((cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_ADMM) || (cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_AUTO) ?
                 3 * cand_n[u*BATCH_PRB_W+:BATCH_PRB_W] * cand_iter[u*ITER_W+:ITER_W] : 0);
           end
         end else if ((since_choice[u] >= OFFER_GAP) && (cycles >= 2) && !auto_admm[u]) begin
@@ -435,6 +434,23 @@ module mtr_sched_chk #(
       end
     end
   end
+
+  // CHOICE HOOK
+  // A testbench that defines MTR_CHOICE_HOOK sees every choice with its class and cost.
+`ifdef MTR_CHOICE_HOOK
+  import "DPI-C" function void mtr_sched_choice(
+    input int tenant,
+    input int reserved,
+    input int cost,
+    input int deficit_before
+  );
+  always @(posedge clk) begin
+    if (rst_n && chosen) begin
+      mtr_sched_choice(pick, int'(choose_rsv), full_cost(pick_n) + (pick_admm ? 3 * pick_n * pick_iter : 0),
+                       deficit[pick]);
+    end
+  end
+`endif
 
   // Cost covers occupancy: with any tenant ready throughout, the array was never idle beyond the
   // costs charged in the interval and X.
@@ -536,10 +552,25 @@ module mtr_sched_chk #(
           wait_all <= 16'd0;
         end
       end
+      // Every other tenant can take one turn of up to its quantum ahead of this one.
+      integer others;
+      integer q;
+      always @* begin
+        others = 0;
+        for (q = 0; q < TEN; q = q + 1) begin
+          if (q != t) begin
+            // A quantum of zero acts as one.
+            others = others + ((csr_host_quantum[q*QUANTUM_W+:QUANTUM_W] == {QUANTUM_W{1'b0}}) ? 1 :
+                {29'd0, csr_host_quantum[q*QUANTUM_W+:QUANTUM_W]});
+          end
+        end
+      end
+      wire [31:0] limit_full = (2 + others) * TURN;
+      wire [31:0] limit_all = limit_full + 96 * (2 * TEN + others);
       a_wait_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) wait_ops <= WAIT_FULL);
+      assert property (@(posedge clk) disable iff (!rst_n) {16'd0, wait_ops} <= limit_full);
       a_wait_bound_tiles :
-      assert property (@(posedge clk) disable iff (!rst_n) wait_all <= WAIT_ALL);
+      assert property (@(posedge clk) disable iff (!rst_n) {16'd0, wait_all} <= limit_all);
 
       // RECEIVING JOBS
       // mtr_io matches the next job in the cycle of the report, so the ended job must be gone after it.
@@ -617,5 +648,6 @@ bind mtr_sched mtr_sched_chk #(
     .sch_adm_start_aslot(sch_adm_start_aslot),
     .adm_sch_slot_busy  (adm_sch_slot_busy),
     .io_sch_dlq_room    (io_sch_dlq_room),
-    .dl_commit          (dl_commit)
+    .dl_commit          (dl_commit),
+    .csr_host_quantum   (csr_host_quantum)
 );

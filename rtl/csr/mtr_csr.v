@@ -38,6 +38,7 @@ module mtr_csr #(
     output wire [                   TEN*13-1:0] csr_host_egr_base,
     output wire [                   TEN*13-1:0] csr_host_egr_size,
     output wire [                         15:0] csr_host_sym_cycles,
+    output wire [                      TEN*3-1:0] csr_host_quantum,
 
     // TENANT CONFIGURATION, committed
     output wire [     TEN*9-1:0] csr_cfg_nprb,
@@ -147,6 +148,7 @@ module mtr_csr #(
   wire    [        31:0] host_rdata;
   wire                   host_locked;
   wire                   host_chk_ok;
+  wire                   host_chk_done;
 
   // TENANT PAGES
   wire    [  TEN*32-1:0] page_rdata;
@@ -218,6 +220,7 @@ module mtr_csr #(
       .host_rdata          (host_rdata),
       .host_locked         (host_locked),
       .host_chk_ok         (host_chk_ok),
+      .host_chk_done       (host_chk_done),
       .io_csr_host_lockstep(io_csr_host_lockstep),
       .irq_host            (irq_host),
       .csr_ten_en          (csr_ten_en),
@@ -233,7 +236,8 @@ module mtr_csr #(
       .csr_host_ling_size  (csr_host_ling_size),
       .csr_host_egr_base   (csr_host_egr_base),
       .csr_host_egr_size   (csr_host_egr_size),
-      .csr_host_sym_cycles (csr_host_sym_cycles)
+      .csr_host_sym_cycles (csr_host_sym_cycles),
+      .csr_host_quantum    (csr_host_quantum)
   );
 
   // ROUTE EVENTS TO TENANT LOGS
@@ -390,9 +394,11 @@ module mtr_csr #(
           end
         end
         ST_CHECK: begin
-          pready    <= 1'b1;
-          pslverr   <= !host_chk_ok;
-          csr_state <= ST_IDLE;
+          if (host_chk_done) begin
+            pready    <= 1'b1;
+            pslverr   <= !host_chk_ok;
+            csr_state <= ST_IDLE;
+          end
         end
         default: csr_state <= ST_IDLE;
       endcase

@@ -15,6 +15,7 @@ module mtr_csr_host #(
     host_rdata,
     host_locked,
     host_chk_ok,
+    host_chk_done,
     io_csr_host_lockstep,
     irq_host,
     csr_ten_en,
@@ -30,13 +31,15 @@ module mtr_csr_host #(
     csr_host_ling_size,
     csr_host_egr_base,
     csr_host_egr_size,
-    csr_host_sym_cycles
+    csr_host_sym_cycles,
+    csr_host_quantum
 );
 
   // Each module reads only some of the shared sizes and codes.
   /* verilator lint_off UNUSEDPARAM */
   `include "mtr_cfg.vh"
   `include "mtr_defs.vh"
+  `include "mtr_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
   localparam CMB_W = CMEM_AW + 1;
@@ -44,6 +47,16 @@ module mtr_csr_host #(
   localparam LIB_W = LING_AW + 1;  // written out as 12 in the mtr_csr port list
   localparam EGB_W = 13;
   localparam RST_CYCLES = 5'd16;
+
+  // TURN QUANTUM AND ROUND CONDITION
+  localparam TURN_INT = (REC_WORDS + TREC_WORDS + 9 > BATCH_MAX) ? REC_WORDS + TREC_WORDS + 9 : BATCH_MAX;
+  localparam ROUND_INT = 48 * 256;  // rate x tenants x TURN served by one batch per turn
+  localparam [19:0] ROUND_1 = ROUND_INT[19:0];
+  localparam [19:0] ROUND_2 = 2 * ROUND_1;
+  localparam [19:0] ROUND_3 = 3 * ROUND_1;
+  localparam [7:0] TURN_C = TURN_INT[7:0];
+  localparam [9:0] FAST_RATES = 10'd200;  // declared rates the quanta and the round check cover
+
   localparam [31:0] ID_VALUE = 32'h4D54_5201;
 
   // host word offsets
@@ -72,6 +85,7 @@ module mtr_csr_host #(
   output reg [31:0] host_rdata;
   output reg host_locked;  // the word is in the host block of an enabled tenant
   output reg host_chk_ok;
+  output wire host_chk_done;  // the enable check result is valid
   input wire io_csr_host_lockstep;
   output wire irq_host;
 
@@ -90,6 +104,7 @@ module mtr_csr_host #(
   output wire [TEN*EGB_W-1:0] csr_host_egr_base;
   output wire [TEN*EGB_W-1:0] csr_host_egr_size;
   output wire [15:0] csr_host_sym_cycles;
+  output reg [TEN*QUANTUM_W-1:0] csr_host_quantum;  // batches per round-robin turn
 
   // HOST REGISTERS
   reg [15:0] host_sym_cycles;
@@ -190,7 +205,103 @@ module mtr_csr_host #(
     end
   end
 
-  // ENABLE CHECK, registered over one cycle
+  // TURN QUANTA
+  // A tenant gets as many batches per turn as a round needs to carry its peak rate, while the
+  // declared rates stay within what the block serves. Otherwise every quantum is one.
+  function [QUANTUM_W-1:0] quantum_of;
+    input [7:0] rate;
+    input [2:0] count;
+    reg [19:0] round;
+    begin
+      round = {12'd0, rate} * {17'd0, count} * {12'd0, TURN_C};
+      quantum_of = 3'd1 + {2'd0, round > ROUND_1} + {2'd0, round > ROUND_2} + {2'd0, round > ROUND_3};
+    end
+  endfunction
+
+  reg [2:0] live_count;
+  reg [9:0] live_rate;
+  always @(*) begin
+    live_count = 3'd0;
+    live_rate  = 10'd0;
+    for (t = 0; t < TEN; t = t + 1) begin
+      if (csr_ten_en[t]) begin
+        live_count = live_count + 3'd1;
+        live_rate  = live_rate + {2'b00, host_rate[t*8+:8]};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_host_quantum <= {TEN{3'd1}};
+    end else begin
+      for (t = 0; t < TEN; t = t + 1) begin
+        csr_host_quantum[t*QUANTUM_W+:QUANTUM_W] <= (live_rate <= FAST_RATES) ?
+            quantum_of(host_rate[t*8+:8], live_count) : 3'd1;
+      end
+    end
+  end
+
+  // ROUND CHECK OF THE WRITTEN ENABLE MASK
+  // Registered over the cycle after the write is latched and the first check cycle, so the
+  // result is valid in the second check cycle.
+  reg [2:0] on_count;
+  reg [9:0] on_rate;
+  always @(*) begin
+    on_count = 3'd0;
+    on_rate  = 10'd0;
+    for (t = 0; t < TEN; t = t + 1) begin
+      if (host_wdata[t]) begin
+        on_count = on_count + 3'd1;
+        on_rate  = on_rate + {2'b00, host_rate[t*8+:8]};
+      end
+    end
+  end
+
+  reg [9:0] sum_rate;
+  reg [TEN*QUANTUM_W-1:0] sum_quantum;
+  reg [TEN-1:0] round_ok;
+  reg backlog_ok;
+  reg rates_ok;
+  reg chk_wait;
+  reg [5:0] quanta;  // batches of one round of the written mask
+
+  always @(*) begin
+    quanta = 6'd0;
+    for (t = 0; t < TEN; t = t + 1) begin
+      if (host_wdata[t]) begin
+        quanta = quanta + {3'd0, sum_quantum[t*QUANTUM_W+:QUANTUM_W]};
+      end
+    end
+  end
+
+  wire [19:0] round_cycles = {14'd0, quanta} * {12'd0, TURN_C};
+  wire [19:0] backlog_need = round_cycles + {11'd0, TURN_C, 1'b0};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_rate    <= 10'd0;
+      sum_quantum <= {TEN{3'd1}};
+      round_ok    <= {TEN{1'b1}};
+      backlog_ok  <= 1'b1;
+      rates_ok    <= 1'b0;
+      chk_wait    <= 1'b0;
+    end else begin
+      sum_rate <= on_rate;
+      for (t = 0; t < TEN; t = t + 1) begin
+        sum_quantum[t*QUANTUM_W+:QUANTUM_W] <= quantum_of(host_rate[t*8+:8], on_count);
+        round_ok[t] <= ({20'd0, host_rate[t*8+:8]} * {20'd0, round_cycles}) <=
+            ({25'd0, sum_quantum[t*QUANTUM_W+:QUANTUM_W]} * {8'd0, ROUND_1});
+      end
+      backlog_ok <= ({4'd0, host_backlog} >= backlog_need);
+      rates_ok   <= (sum_rate <= FAST_RATES);
+      chk_wait   <= host_check && !chk_wait;
+    end
+  end
+
+  assign host_chk_done = host_check && chk_wait;
+
+  // ENABLE CHECK
   reg [17:0] chk_rsv_sum;
   reg [TEN-1:0] chk_new;
   reg [TEN-1:0] chk_on;
@@ -262,6 +373,9 @@ module mtr_csr_host #(
       end
     end
     if (chk_rsv_sum > {2'b00, host_sym_cycles}) begin
+      host_chk_ok = 1'b0;
+    end
+    if (rates_ok && (!backlog_ok || ((round_ok | ~chk_on) != {TEN{1'b1}}))) begin
       host_chk_ok = 1'b0;
     end
   end
@@ -341,7 +455,7 @@ module mtr_csr_host #(
       end
 
       // enable check result
-      if (host_check) begin
+      if (host_chk_done) begin
         if (host_chk_ok) begin
           csr_ten_en <= host_wdata[TEN-1:0];
         end else begin

@@ -12,6 +12,7 @@ localparam BATCH_LLR_BITS_W = PRB_LLR_BITS_W + 2;  // LLR bits of a batch of fou
 localparam JOB_CNT_W   = 2;                  // active UL or DL jobs of a tenant, 0 to 2
 localparam DL_COMMIT_W = 8;                  // DL vectors chosen and not yet in the DL FIFO
 localparam ITER_MAX    = 8;                  // ADMM iterations of an UL job
+localparam QUANTUM_W   = 3;                  // batches per round-robin turn
 
 // BATCH COST
 // A batch shorter than the span still holds the array from its first op to the next batch's first

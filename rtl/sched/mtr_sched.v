@@ -15,6 +15,7 @@ module mtr_sched #(
     csr_host_rsv,
     csr_host_fbud,
     csr_host_sym_cycles,
+    csr_host_quantum,
     csr_host_cmem_base,
     csr_host_cmem_limit,
     csr_cfg_nprb,
@@ -202,6 +203,7 @@ module mtr_sched #(
   input wire [TEN*CYC_W-1:0] csr_host_rsv;
   input wire [TEN*GROUP_W-1:0] csr_host_fbud;
   input wire [CYC_W-1:0] csr_host_sym_cycles;
+  input wire [TEN*QUANTUM_W-1:0] csr_host_quantum;
   input wire [TEN*CM_W-1:0] csr_host_cmem_base;
   input wire [TEN*CM_W-1:0] csr_host_cmem_limit;
   input wire [TEN*PRB_W-1:0] csr_cfg_nprb;
@@ -425,6 +427,7 @@ module mtr_sched #(
       .TEN(TEN)
   ) u_issue (
       .clk                 (clk),
+      .quantum             (csr_host_quantum),
       .rst_n               (rst_n),
       .cand_rdy            (cand_rdy),
       .cand_jid            (cand_jid),

@@ -22,6 +22,7 @@ module mtr_sched_issue #(
     choose_gnt,
     choose_rsv,
     gate,
+    quantum,
     sch_ap_pf_valid,
     sch_ap_pf_tenant,
     sch_ap_pf_addr,
@@ -92,6 +93,7 @@ module mtr_sched_issue #(
   output wire [TEN-1:0] choose_gnt;
   output wire choose_rsv;  // class of the choice
   input wire [TEN-1:0] gate;  // tenant in soft reset
+  input wire [TEN*QUANTUM_W-1:0] quantum;  // batches per turn
 
   // PREFETCH
   output reg sch_ap_pf_valid;
@@ -193,13 +195,15 @@ module mtr_sched_issue #(
   wire [TEN-1:0] req_rsv = req_ready & cand_rsv;
   wire any_rsv = (req_rsv != {TEN{1'b0}});
 
-  mtr_sched_rr #(
-      .N(TEN)
+  mtr_sched_turn #(
+      .N (TEN),
+      .QW(QUANTUM_W)
   ) u_rr (
       .clk    (clk),
       .rst_n  (rst_n),
       .req    (any_rsv ? req_rsv : req_ready),
       .advance(choose),
+      .quantum(quantum),
       .gnt    (rr_gnt)
   );
 

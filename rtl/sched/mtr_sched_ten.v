@@ -491,6 +491,8 @@ module mtr_sched_ten #(
   wire dl_lastj;
   wire [CYC_W-1:0] ul_cost;
   wire [CYC_W-1:0] dl_cost;
+  wire [CYC_W-1:0] ul_need;
+  wire [CYC_W-1:0] dl_need;
   wire [1:0] ul_kind;
   wire [1:0] dl_kind;
   wire [ITER_W-1:0] ul_iter;
@@ -516,6 +518,7 @@ module mtr_sched_ten #(
   assign dl_rdy = dl_rdy_raw && dl_room;
   wire sel_dl = dl_rdy && (!ul_rdy || turn_dl);
   wire [CYC_W-1:0] sel_cost = sel_dl ? dl_cost : ul_cost;
+  wire [CYC_W-1:0] sel_need = sel_dl ? dl_need : ul_need;
 
   // OFFER
   // The arbiter works on the candidate of the cycle before, which cuts the loop from the job table
@@ -525,6 +528,9 @@ module mtr_sched_ten #(
   reg off_rsv;
   reg off_dl;
   reg [CYC_W-1:0] off_cost;
+  /* verilator lint_off UNUSEDSIGNAL */  // the class of the offer, kept for the bound checker
+  reg [CYC_W-1:0] off_need;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire off_quiet = !choose_gnt && !sym_stb && !auto_admm && !ul_abort_set && !dl_abort_set;
 
   always @(posedge clk or negedge rst_n) begin
@@ -536,9 +542,10 @@ module mtr_sched_ten #(
   end
 
   always @(posedge clk) begin
-    off_rsv  <= (deficit >= sel_cost);
+    off_rsv  <= (deficit >= sel_need);
     off_dl   <= sel_dl;
     off_cost <= sel_cost;
+    off_need <= sel_need;
   end
 
   wire [CYC_W-1:0] cand_cost = off_cost;
@@ -645,6 +652,7 @@ module mtr_sched_ten #(
       .cand_addr      (ul_addr),
       .cand_lastj     (ul_lastj),
       .cand_cost      (ul_cost),
+      .cand_need      (ul_need),
       .cand_kind      (ul_kind),
       .cand_iter      (ul_iter),
       .cand_aslot     (ul_aslot),
@@ -737,6 +745,7 @@ module mtr_sched_ten #(
       .cand_addr      (dl_addr),
       .cand_lastj     (dl_lastj),
       .cand_cost      (dl_cost),
+      .cand_need      (dl_need),
       .cand_kind      (dl_kind),
       .cand_iter      (dl_iter),
       .cand_aslot     (dl_aslot),

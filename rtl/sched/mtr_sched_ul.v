@@ -72,6 +72,7 @@ module mtr_sched_ul #(
     cand_addr,
     cand_lastj,
     cand_cost,
+    cand_need,
     cand_kind,
     cand_iter,
     cand_aslot,
@@ -181,6 +182,7 @@ module mtr_sched_ul #(
   output wire [AW-1:0] cand_addr;
   output wire cand_lastj;
   output wire [CYC_W-1:0] cand_cost;
+  output wire [CYC_W-1:0] cand_need;  // deficit that makes the batch reserved
   output wire [1:0] cand_kind;
   output wire [ITER_W-1:0] cand_iter;
   output wire cand_aslot;
@@ -333,10 +335,12 @@ module mtr_sched_ul #(
   reg rd2_avail_ok;
   reg [DEBT_W-10:0] rd2_need;  // beats
   reg [CYC_W-1:0] rd2_cost;
+  reg [CYC_W-1:0] rd2_class;
   reg [BUSY_W-1:0] rd2_tiles;
   reg [BATCH_LLR_BITS_W-1:0] rd2_bits;
   reg rd3_valid;
   reg [CYC_W-1:0] rd3_cost;
+  reg [CYC_W-1:0] rd3_class;
   reg [BUSY_W-1:0] rd3_tiles;
   reg [BATCH_LLR_BITS_W-1:0] rd3_bits;
 
@@ -379,6 +383,7 @@ module mtr_sched_ul #(
 
   assign cand_rdy   = rd3_valid && cand_live && slot_ok;
   assign cand_cost  = rd3_cost;
+  assign cand_need  = rd3_class;
   assign cand_kind  = job_kind[ij];
   assign cand_iter  = job_iter[ij];
   assign cand_aslot = slot_used[0];
@@ -408,9 +413,13 @@ module mtr_sched_ul #(
     rd2_cost <= {{(CYC_W - BUSY_W) {1'b0}}, rd1_busy} +
         (rd1_admm ? {{(CYC_W - BUSY_W) {1'b0}}, rd1_tiles} : {CYC_W{1'b0}});
     rd2_tiles <= rd1_tiles;
+    // An AUTO batch is reserved only if the deficit also covers its tile ops, which are charged
+    // when its record turns out ADMM.
+    rd2_class <= {{(CYC_W - BUSY_W) {1'b0}}, rd1_busy} + {{(CYC_W - BUSY_W) {1'b0}}, rd1_tiles};
     rd2_bits <= rd1_bits;
     rd3_cost <= rd2_cost;
     rd3_tiles <= rd2_tiles;
+    rd3_class <= rd2_class;
     rd3_bits <= rd2_bits;
   end
 

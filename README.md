@@ -152,7 +152,12 @@ Not built or not run yet:
   (depth 16) reaches admissions and aborts but no OK completion and no
   array op. The environment assumes the neighbours' contracts (reset
   timing, prefetch within P_A, at most four bank references per tenant),
-  and the binds use internal signal names.
+  and the binds use internal signal names. The arbitration properties
+  assume plain round robin: the new ``csr_host_quantum`` input of
+  ``mtr_sched`` is not constrained in the formal environments, and with a
+  quantum above one (a tenant above RATE 64 among four, rates within 200
+  in all) the round-robin and passed-over properties, which are also bound
+  in simulation, do not hold.
 - Coverage is measured at the layout size, so code that only the full
   size builds (the 32 cmem sub-banks, for example) is not measured except
   in `mtr_demap`. The exclusions name line numbers, and three cover points
@@ -162,22 +167,21 @@ Not built or not run yet:
 
 Limitations:
 
-- A batch shorter than about 33 vectors holds the array for REC_WORDS + 8
-  cycles (33, or 39 with an ADMM side slot) but is charged the prefetch
-  time P (26 or 32). The reserved share is therefore stated through the
-  wait bound, not as a cycle count per symbol.
-- The ingress backlog bound holds when each tenant's peak rate times a
-  round of the other tenants fits in one batch. A 100 MHz tenant beside
-  three others is outside it, and no closed bound is derived for that
-  case.
+- The round check of the host page (turn quanta for a 100 MHz tenant beside
+  three others) counts batches without tile ops. ADMM tile ops of other
+  tenants lengthen a round by up to 96 cycles per batch, so with ADMM load
+  the host must keep the round condition itself. A later write of
+  BACKLOG_CYCLES is not checked against the round.
+- The egress share of ``llr_m`` is not part of the backlog bound: at peak
+  rates a tenant can wait on egress for other tenants' LLR traffic.
 - AUTO batches wait until the tenant's earlier ADMM batches have drained,
   because the record kind is known only after the prefetch.
 - The EST deadline of a ZF bank is L(t - 1), the same instant as for the
   other kinds, one symbol earlier than the slot strobe minus the lead.
 - At 8 antennas and 4 layers the scheduler spaces prefetches and first ops
   by the demapper's parameter latency, so a 12-vector batch takes 14 array
-  cycles there. The spacing constants must follow any change of the
-  demapper latency.
+  cycles there, which the batch cost (SPAN) charges. The spacing constants
+  and SPAN must follow any change of the demapper latency.
 - The DL FIFO accounting in the scheduler assumes the fixed latency from a
   DL op to the FIFO, and a DL packet opens only while the FIFO room exceeds
   the tenant count.
@@ -204,14 +208,12 @@ Limitations:
   DL LENGTH and OVERFLOW errors (the top-level tests dl_soft_reset and
   dl_abort cover them); the `mtr_dlout` soft-reset window edge is not
   driven; no test checks that a late push refusal leaves the EST group
-  budget unchanged; the model's latency bound adds a 64-cycle pipeline
-  allowance that the specification does not state, and the model does not
-  guard its own arrays against a descriptor larger than the build.
-- The scheduler's registered offers delay readiness from the DL FIFO room
-  and the ADMM slot inputs by one cycle. Nothing else can be chosen in the
-  cycle after a choice and the room count has margin, but no assertion
-  checks it. A tenant can be chosen in the first cycle of its soft reset,
-  and that batch is dropped like any batch chosen but not started.
+  budget unchanged; the model's latency bound still adds a 64-cycle
+  pipeline allowance where the specification now states 25 cycles, and the
+  model does not guard its own arrays against a descriptor larger than the
+  build.
+- A tenant can be chosen in the first cycle of its soft reset, and that
+  batch is dropped like any batch chosen but not started.
 - Some scheduler widths are tied only by their values: the tenant modules
   take `POS_W`, `ROOM_W`, `QE_W` and `AW` from their defaults, `rx_nvec`
   (`JOB_NVEC_W`) is driven from `job_total` (`POS_W`), and
@@ -219,8 +221,6 @@ Limitations:
 - `mtr_admm` reads its m and d memories in every cycle while a batch is
   queued, which costs read power while batches fill, and a tile op can
   still issue in the cycle of a soft reset pulse (its result is dropped).
-- The host page's enable check (antenna and layer partition sizes) has no
-  concurrent assertion.
 - Area: the DL gains take about 16,000 flops in `mtr_csr` (shadow and
   committed), `mtr_dlout` about 24,000 for sums, reports and clip counters,
   and the ADMM side-slot buffers in `mtr_filt` about 12,000.
