@@ -169,8 +169,11 @@ the check requires, with Q the sum of the quanta:
 The quanta of the enabled tenants drive the batch arbiter
 (``csr_host_quantum``, one cycle after ``TEN_EN`` or a RATE changes). With
 rates above 200 in all, every quantum is one and only the size rule is
-checked. A write to ``TEN_EN`` that sets a bit takes one wait state more
-than other host writes, because the sums of the check are registered.
+checked. While the enabled tenants' RATE values sum to at most 200, a write
+of BACKLOG_CYCLES below (2 + Q) x TURN, with Q the sum of their quanta, is
+refused in the same way as a write to a locked host block (``pslverr``,
+HOST_IRQ_STATUS bit 1, ``EL_CONFIG`` entry with tag 0xFF, the register
+unchanged).
 
 Clearing a bit of ``TEN_EN`` is never refused. A disabled tenant's beats are
 dropped and counted, and its pushes are refused with ``VE_DISABLED``. Jobs

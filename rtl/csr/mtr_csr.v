@@ -148,7 +148,6 @@ module mtr_csr #(
   wire    [        31:0] host_rdata;
   wire                   host_locked;
   wire                   host_chk_ok;
-  wire                   host_chk_done;
 
   // TENANT PAGES
   wire    [  TEN*32-1:0] page_rdata;
@@ -220,7 +219,6 @@ module mtr_csr #(
       .host_rdata          (host_rdata),
       .host_locked         (host_locked),
       .host_chk_ok         (host_chk_ok),
-      .host_chk_done       (host_chk_done),
       .io_csr_host_lockstep(io_csr_host_lockstep),
       .irq_host            (irq_host),
       .csr_ten_en          (csr_ten_en),
@@ -394,11 +392,9 @@ module mtr_csr #(
           end
         end
         ST_CHECK: begin
-          if (host_chk_done) begin
-            pready    <= 1'b1;
-            pslverr   <= !host_chk_ok;
-            csr_state <= ST_IDLE;
-          end
+          pready    <= 1'b1;
+          pslverr   <= !host_chk_ok;
+          csr_state <= ST_IDLE;
         end
         default: csr_state <= ST_IDLE;
       endcase

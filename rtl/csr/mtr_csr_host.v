@@ -15,7 +15,6 @@ module mtr_csr_host #(
     host_rdata,
     host_locked,
     host_chk_ok,
-    host_chk_done,
     io_csr_host_lockstep,
     irq_host,
     csr_ten_en,
@@ -85,7 +84,6 @@ module mtr_csr_host #(
   output reg [31:0] host_rdata;
   output reg host_locked;  // the word is in the host block of an enabled tenant
   output reg host_chk_ok;
-  output wire host_chk_done;  // the enable check result is valid
   input wire io_csr_host_lockstep;
   output wire irq_host;
 
@@ -166,8 +164,10 @@ module mtr_csr_host #(
   assign irq_host = |(host_irq_status & host_irq_enable);
 
   // LOCKED HOST BLOCK
+  // BACKLOG_CYCLES cannot go below the round window of the enabled tenants while their quanta apply.
+  reg backlog_short;
   always @(*) begin
-    host_locked = 1'b0;
+    host_locked = backlog_short && (host_word == H_BACKLOG);
     for (t = 0; t < TEN; t = t + 1) begin
       if ((host_word[9:4] == (H_TBLOCK[9:4] + t[5:0])) && (host_word[3:0] <= 4'hA) &&
           csr_ten_en[t]) begin
@@ -231,6 +231,21 @@ module mtr_csr_host #(
     end
   end
 
+  reg [5:0] live_quanta;
+  always @(*) begin
+    live_quanta = 6'd0;
+    for (t = 0; t < TEN; t = t + 1) begin
+      if (csr_ten_en[t]) begin
+        live_quanta = live_quanta + {3'd0, csr_host_quantum[t*QUANTUM_W+:QUANTUM_W]};
+      end
+    end
+  end
+
+  always @(*) begin
+    backlog_short = (csr_ten_en != {TEN{1'b0}}) && (live_rate <= FAST_RATES) &&
+        ({4'd0, host_wdata[15:0]} < ({14'd0, live_quanta} + 20'd2) * {12'd0, TURN_C});
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_host_quantum <= {TEN{3'd1}};
@@ -243,63 +258,56 @@ module mtr_csr_host #(
   end
 
   // ROUND CHECK OF THE WRITTEN ENABLE MASK
-  // Registered over the cycle after the write is latched and the first check cycle, so the
-  // result is valid in the second check cycle.
+  // The quanta of the written mask are registered in the cycle after the write is latched, so the
+  // check cycle compares only products of registers.
   reg [2:0] on_count;
   reg [9:0] on_rate;
+  reg [5:0] on_quanta;  // batches of one round of the written mask
+  reg [TEN*QUANTUM_W-1:0] on_quantum;
   always @(*) begin
     on_count = 3'd0;
     on_rate  = 10'd0;
+    on_quanta = 6'd0;
     for (t = 0; t < TEN; t = t + 1) begin
       if (host_wdata[t]) begin
         on_count = on_count + 3'd1;
         on_rate  = on_rate + {2'b00, host_rate[t*8+:8]};
       end
     end
-  end
-
-  reg [9:0] sum_rate;
-  reg [TEN*QUANTUM_W-1:0] sum_quantum;
-  reg [TEN-1:0] round_ok;
-  reg backlog_ok;
-  reg rates_ok;
-  reg chk_wait;
-  reg [5:0] quanta;  // batches of one round of the written mask
-
-  always @(*) begin
-    quanta = 6'd0;
     for (t = 0; t < TEN; t = t + 1) begin
+      on_quantum[t*QUANTUM_W+:QUANTUM_W] = quantum_of(host_rate[t*8+:8], on_count);
       if (host_wdata[t]) begin
-        quanta = quanta + {3'd0, sum_quantum[t*QUANTUM_W+:QUANTUM_W]};
+        on_quanta = on_quanta + {3'd0, on_quantum[t*QUANTUM_W+:QUANTUM_W]};
       end
     end
   end
 
-  wire [19:0] round_cycles = {14'd0, quanta} * {12'd0, TURN_C};
-  wire [19:0] backlog_need = round_cycles + {11'd0, TURN_C, 1'b0};
+  reg [TEN*QUANTUM_W-1:0] sum_quantum;
+  reg [5:0] sum_quanta;
+  reg rates_ok;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_rate    <= 10'd0;
       sum_quantum <= {TEN{3'd1}};
-      round_ok    <= {TEN{1'b1}};
-      backlog_ok  <= 1'b1;
+      sum_quanta  <= 6'd0;
       rates_ok    <= 1'b0;
-      chk_wait    <= 1'b0;
     end else begin
-      sum_rate <= on_rate;
-      for (t = 0; t < TEN; t = t + 1) begin
-        sum_quantum[t*QUANTUM_W+:QUANTUM_W] <= quantum_of(host_rate[t*8+:8], on_count);
-        round_ok[t] <= ({20'd0, host_rate[t*8+:8]} * {20'd0, round_cycles}) <=
-            ({25'd0, sum_quantum[t*QUANTUM_W+:QUANTUM_W]} * {8'd0, ROUND_1});
-      end
-      backlog_ok <= ({4'd0, host_backlog} >= backlog_need);
-      rates_ok   <= (sum_rate <= FAST_RATES);
-      chk_wait   <= host_check && !chk_wait;
+      sum_quantum <= on_quantum;
+      sum_quanta  <= on_quanta;
+      rates_ok    <= (on_rate <= FAST_RATES);
     end
   end
 
-  assign host_chk_done = host_check && chk_wait;
+  wire [19:0] round_cycles = {14'd0, sum_quanta} * {12'd0, TURN_C};
+  wire [19:0] backlog_need = round_cycles + {11'd0, TURN_C, 1'b0};
+  wire backlog_ok = ({4'd0, host_backlog} >= backlog_need);
+  wire [TEN-1:0] round_ok;
+  generate
+    for (g = 0; g < TEN; g = g + 1) begin : g_round
+      assign round_ok[g] = ({20'd0, host_rate[g*8+:8]} * {8'd0, round_cycles}) <=
+          ({25'd0, sum_quantum[g*QUANTUM_W+:QUANTUM_W]} * {8'd0, ROUND_1});
+    end
+  endgenerate
 
   // ENABLE CHECK
   reg [17:0] chk_rsv_sum;
@@ -455,7 +463,7 @@ module mtr_csr_host #(
       end
 
       // enable check result
-      if (host_chk_done) begin
+      if (host_check) begin
         if (host_chk_ok) begin
           csr_ten_en <= host_wdata[TEN-1:0];
         end else begin
@@ -488,7 +496,15 @@ module mtr_csr_host #(
           H_SYM:     host_sym_cycles <= host_wdata[15:0];
           H_IRQST:   host_irq_status <= host_irq_status & ~host_wdata[1:0];
           H_IRQEN:   host_irq_enable <= host_wdata[1:0];
-          H_BACKLOG: host_backlog <= host_wdata[15:0];
+          H_BACKLOG: begin
+            if (host_locked) begin
+              host_irq_status[1] <= 1'b1;
+              host_cfg_event     <= 1'b1;
+              host_cfg_tag       <= 8'hFF;
+            end else begin
+              host_backlog <= host_wdata[15:0];
+            end
+          end
           default: begin
             if (host_locked) begin
               host_irq_status[1] <= 1'b1;

@@ -234,6 +234,14 @@ static void check_turn_quanta() {
     check(bits64(dut->csr_host_quantum, 3 * t, 3) == (uint32_t)turn_quantum(rate[t], TEN),
           "quantum of tenant " + std::to_string(t));
   }
+  bool err = false;
+  apb(true, MTR_BACKLOG_CYCLES, (uint32_t)(quanta + 2) * 48u - 1u, &err);
+  check(err, "backlog below the round refused while the quanta apply");
+  check(rd(MTR_BACKLOG_CYCLES) == (uint32_t)(quanta + 2) * 48u, "backlog unchanged after the refusal");
+  check(!wr(MTR_HOST_IRQ_STATUS, MTR_HOST_IRQ_CONFIG), "irq clear after the backlog refusal");
+  while (rd(MTR_HOST_ERR_LOG) & MTR_EL_VALID) {
+  }
+  check(!wr(MTR_BACKLOG_CYCLES, 400), "backlog above the round accepted");
   check(!wr(MTR_TEN_EN, 0), "disable all after the mix");
   tick();
   check(bits64(dut->csr_host_quantum, 0, 3) == 1, "quantum one with no tenant enabled");

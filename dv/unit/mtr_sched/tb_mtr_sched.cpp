@@ -7,6 +7,7 @@
 #include <climits>
 #include <deque>
 #include <set>
+#include <string>
 #include <memory>
 #include <random>
 #include <vector>
@@ -228,6 +229,8 @@ int main(int argc, char** argv) {
     dut->csr_ten_rst = 0;
     dut->csr_ten_in_rst = 0;
     dut->csr_host_sym_cycles = kSymCycles;
+    dut->csr_host_quantum = 0;
+    for (int t = 0; t < kTen; ++t) dut->csr_host_quantum |= 1u << (3 * t);
     uint64_t rsv = 0, fbud = 0, base = 0, limit = 0, nprb = 0, bun = 0, kinds = 0, uld = 0, lead = 0,
              budget = 0;
     int part = (8 * kAnt * kLay) / kTen;
@@ -773,6 +776,78 @@ int main(int argc, char** argv) {
     }
   };
 
+  // TURN QUANTUM: every vector of four tenants waits and tenant 0 has a quantum of two. Each choice
+  // is replayed against round robin with turns: the tenant chosen last keeps the choice until its
+  // quantum is used, then the first requesting tenant after it follows.
+  auto turn_quantum_case = [&]() {
+    const int nprb = 24;
+    const int quantum[4] = {2, 1, 1, 1};
+    for (int t = 0; t < kTen; ++t) {
+      ten[t].feed = false;
+      set_rsv(t, 60000);
+    }
+    while (!(sym == 2)) run(1);
+    const int target = (slot + 1) & 255;
+    for (int t = 0; t < kTen; ++t) {
+      Desc est;
+      est.type = EST, est.slot = target, est.prb0 = 0, est.nprb = 32, est.layers = 4, est.tag = 170 + t;
+      expect_push("est for turns", t, est, VE_NONE, ST_OK);
+      Desc ul;
+      ul.type = UL, ul.slot = target, ul.sym = 0, ul.prb0 = 0, ul.nprb = nprb, ul.layers = 4, ul.mod = 3;
+      ul.tag = 174 + t;
+      expect_push("ul for turns", t, ul, VE_NONE, ST_OK);
+    }
+    const int all = (1 << kTen) - 1;
+    for (int i = 0; i < 20 * kSymCycles && (dut->sch_io_rx_act & all) != all; ++i) run(1);
+    check((dut->sch_io_rx_act & all) == all, "four jobs receiving for turns", dut->sch_io_rx_act & all, all);
+    run(2);
+    pf_hold = true;
+    dut->csr_host_quantum = 0;
+    for (int t = 0; t < kTen; ++t) {
+      dut->csr_host_quantum |= (uint32_t)quantum[t] << (3 * t);
+      ten[t].avail += ten[t].rx_left;
+      ten[t].rx_left = 0;
+    }
+    dut->io_sch_rx_done = all;
+    dut->io_sch_rx_status = 0;
+    dut->eval();
+    run(10);
+    const int batches = (nprb + 3) / 4;
+    int ptr = pf_log.empty() ? kTen - 1 : pf_log.back().second;
+    size_t first = pf_log.size();
+    pf_hold = false;
+    run(batches * kTen * 80);
+
+    int left[4], used = 0, runs_of_two = 0;
+    for (int t = 0; t < kTen; ++t) left[t] = batches;
+    for (size_t i = first; i < pf_log.size(); ++i) {
+      int got = pf_log[i].second, want = -1;
+      if (left[ptr] > 0 && used < quantum[ptr] && i > first) want = ptr;
+      for (int k = 1; k <= kTen && want < 0; ++k)
+        if (left[(ptr + k) % kTen] > 0) want = (ptr + k) % kTen;
+      check(got == want, "choice against round robin with turns", got, want);
+      if (got != want) break;
+      used = (got == ptr && i > first) ? used + 1 : 1;
+      if (got == 0 && used == 2) ++runs_of_two;
+      ptr = got;
+      --left[got];
+    }
+    for (int t = 0; t < kTen; ++t) check(left[t] == 0, "batches chosen in turns", left[t], 0);
+    check(runs_of_two >= batches / 2 - 1, "tenant 0 chosen twice in a row", runs_of_two, batches / 2 - 1);
+    dut->csr_host_quantum = 0;
+    for (int t = 0; t < kTen; ++t) {
+      dut->csr_host_quantum |= 1u << (3 * t);
+      ten[t].feed = true;
+    }
+    for (int i = 0; i < 20 * kSymCycles; ++i) {
+      bool pending = false;
+      for (int t = 0; t < kTen; ++t) pending = pending || !ten[t].expect.empty();
+      if (!pending) break;
+      run(1);
+    }
+    for (int t = 0; t < kTen; ++t) check(ten[t].expect.empty(), "turn completions", ten[t].expect.size(), 0);
+    std::printf("turns: tenant 0 took two batches in a row %d times\n", runs_of_two);
+  };
   // RESET
   dut->clk = 0;
   dut->rst_n = 0;
@@ -786,6 +861,20 @@ int main(int argc, char** argv) {
   }
   dut->rst_n = 1;
   step();
+
+  // The turn case runs on its own, from a run with +case=turns.
+  const char* case_arg = context->commandArgsPlusMatch("case=");
+  if (case_arg && std::string(case_arg) == "+case=turns") {
+    strobes = true;
+    while (!(slot == 0 && sym == 0)) step();
+    turn_quantum_case();
+    if (errors == 0) {
+      std::printf("PASS mtr_sched turns ant %d lay %d (%" PRIu64 " cycles)\n", kAnt, kLay, cycle);
+      return 0;
+    }
+    std::printf("FAIL mtr_sched turns %" PRIu64 " errors\n", errors);
+    return 1;
+  }
 
   // VALIDATION, EACH CODE
   strobes = true;
@@ -1679,7 +1768,9 @@ int main(int argc, char** argv) {
   auto reserved_share_case = [&]() {
     const int jobs = 8;
     const int nprb = (kAnt == 64) ? 32 : kFlowPrb;
-    const long rsv[4] = {1500, 500, 500, 500};
+    // Tenant 0 takes half of the interval at the full size, where its batches are short.
+    const long rsv[4] = {kAnt == 64 ? 1500 : 750, kAnt == 64 ? 500 : 750, kAnt == 64 ? 500 : 750,
+                         kAnt == 64 ? 500 : 750};
     const long carry = 2L * std::max(48, kSpan);
     long share_cost[4];
     for (int t = 0; t < kTen; ++t) {
@@ -1709,11 +1800,16 @@ int main(int argc, char** argv) {
     int checked = 0;
     for (int interval = 0; interval < 4; ++interval) {
       bool ready = true;
+      int lowest[4] = {4096, 4096, 4096, 4096};
       while (cyc_in_sym != kSymCycles - 1) {
-        for (int t = 0; t < kTen; ++t)
+        for (int t = 0; t < kTen; ++t) {
+          if (cyc_in_sym > 50) lowest[t] = std::min(lowest[t], ten[t].avail);
           if (cyc_in_sym > 50 && ten[t].avail < 2 * 48) ready = false;
+        }
         run(1);
       }
+      std::printf("reserved share interval %d: lowest rings %d %d %d %d\n", interval, lowest[0], lowest[1], lowest[2],
+                  lowest[3]);
       if (!ready) break;
       for (int t = 0; t < kTen; ++t) {
         long deficit = dut->sch_csr_status[t] >> 16;
