@@ -487,18 +487,18 @@ belongs to the interval that ended.
 Requests are registered. A tenant offers its next batch, with its class and
 cost, in cycle c - 1, and the arbiter chooses among the offers in cycle c.
 No offer is made in a cycle in which the tenant is chosen, ``sym_stb`` is
-high, the ADMM difference is charged, one of its jobs is aborted or the
+high, the tile ops of an AUTO batch are charged, one of its jobs is aborted or the
 tenant is in soft reset, so an offer that is chosen is always the tenant's
 current candidate and the deficit has not changed since it was classed. A
 batch therefore waits one cycle longer after it becomes ready than the
 rules above alone would give, and that cycle is counted in ``TURN``.
 
 When the prefetch of a reserved AUTO batch reports an ADMM record
-(``ap_sch_pf_kind``), its tile ops K v / 4 are charged then, down
-to zero at most. The batch keeps its class.
+(``ap_sch_pf_kind``), its tile ops K v / 4 are charged then. The class
+test made sure that the deficit covers them. The batch keeps its class.
 
 Wait bound. A tenant has work in a cycle when its next batch is ready and
-its deficit covers the batch's cost. Let the tenant have work from cycle c0
+its deficit covers the batch's class cost. Let the tenant have work from cycle c0
 on. At c0 the array can hold a current batch and a committed next batch of
 any tenants. Every other tenant u can then take at most one turn, Q_u
 choices, before it, because the round-robin pointer moves past a tenant
@@ -536,14 +536,15 @@ batch that T offered in the interval and X is the array time of the interval not
   strobe drops, and their spacing);
 * the tile ops in the interval, after that first op, of every batch whose
   tile ops are not charged in the interval (batches chosen at or before the
-  strobe);
+  strobe, and slack batches);
 * the cost of every slack choice in the interval.
 
 The first part is at most 2 max(48, SPAN) plus the tile ops among those
-cycles. Every batch whose tile ops fall in the second part holds an ADMM
-slot from its choice, so there are at most two per tenant, each with at
-most 96 tile ops, and X is at most 2 max(48, SPAN) + 192 TEN (864 at the
-full size), and at most 96 without ADMM load. An AUTO batch is reserved
+cycles. When no slack choice is made in the interval, every batch whose
+tile ops fall in the second part was chosen before the strobe and holds an
+ADMM slot, so there are at most two per tenant, each with at most 96 tile
+ops, and X is at most 2 max(48, SPAN) + 192 TEN (864 at the full size),
+and at most 96 without ADMM load. An AUTO batch is reserved
 only if the deficit covers its tile ops, so its ADMM charge is always
 taken in full. The cycles in
 which T's offer is withheld after its own choice, at the strobe, after an
