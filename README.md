@@ -157,7 +157,10 @@ Not built or not run yet:
   ``mtr_sched`` is not constrained in the formal environments, and with a
   quantum above one (a tenant above RATE 64 among four, rates within 200
   in all) the round-robin and passed-over properties, which are also bound
-  in simulation, do not hold.
+  in simulation, do not hold. The turn case of the scheduler unit test
+  (``mtr_sched/turns_full`` and ``turns_small``) trips them and is a known
+  failure until they take turns; without those two properties it passes
+  at both sizes.
 - Coverage is measured at the layout size, so code that only the full
   size builds (the 32 cmem sub-banks, for example) is not measured except
   in `mtr_demap`. The exclusions name line numbers, and three cover points
