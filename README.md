@@ -160,7 +160,9 @@ Not built or not run yet:
   in simulation, do not hold. The turn case of the scheduler unit test
   (``mtr_sched/turns_full`` and ``turns_small``) trips them and is a known
   failure until they take turns; without those two properties it passes
-  at both sizes.
+  at both sizes. The full-size charge_ul_dl test is a known failure until
+  the reference model costs batches as max(v, SPAN) plus their tile ops:
+  the model still admits a short job that the design now refuses.
 - Coverage is measured at the layout size, so code that only the full
   size builds (the 32 cmem sub-banks, for example) is not measured except
   in `mtr_demap`. The exclusions name line numbers, and three cover points
