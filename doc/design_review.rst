@@ -252,11 +252,11 @@ requirements and the changed plan alone.
        can be lowered after the enable.
      - medium
      - The enable check requires BACKLOG_CYCLES >= (2 + sum of Q) x TURN
-       while the declared rates sum to at most 200. A later write of
-       BACKLOG_CYCLES is not checked, because bring-up software writes it
-       per tenant while others are enabled.
-     - ``mtr_csr`` unit test (backlog one below the round refused). The
-       later write is not covered.
+       while the declared rates sum to at most 200, and a later write below
+       that window is refused while the enabled tenants' quanta apply. RATE
+       is already locked while its tenant is enabled.
+     - ``mtr_csr`` unit test (backlog one below the round refused at
+       enable, and refused as a later write).
    * - The LLR port is shared, so at peak rates some tenant waits on egress
        for reasons outside its own consumer, which the backlog bound
        counted as the tenant's own wait.

@@ -175,8 +175,7 @@ Limitations:
 - The round check of the host page (turn quanta for a 100 MHz tenant beside
   three others) counts batches without tile ops. ADMM tile ops of other
   tenants lengthen a round by up to 96 cycles per batch, so with ADMM load
-  the host must keep the round condition itself. A later write of
-  BACKLOG_CYCLES is not checked against the round.
+  the host must keep the round condition itself.
 - The egress share of ``llr_m`` is not part of the backlog bound: at peak
   rates a tenant can wait on egress for other tenants' LLR traffic.
 - AUTO batches wait until the tenant's earlier ADMM batches have drained,
