@@ -205,18 +205,15 @@ module mtr_csr_host #(
     end
   end
 
+  // WRITTEN ENABLE MASK
+  reg [2:0] on_count;
+  reg [9:0] on_rate;
+  reg [5:0] on_quanta;  // batches of one round of the written mask
+  wire [TEN*QUANTUM_W-1:0] on_quantum;
+
   // TURN QUANTA
   // A tenant gets as many batches per turn as a round needs to carry its peak rate, while the
   // declared rates stay within what the block serves. Otherwise every quantum is one.
-  function [QUANTUM_W-1:0] quantum_of;
-    input [7:0] rate;
-    input [2:0] count;
-    reg [19:0] round;
-    begin
-      round = {12'd0, rate} * {17'd0, count} * {12'd0, TURN_C};
-      quantum_of = 3'd1 + {2'd0, round > ROUND_1} + {2'd0, round > ROUND_2} + {2'd0, round > ROUND_3};
-    end
-  endfunction
 
   reg [2:0] live_count;
   reg [9:0] live_rate;
@@ -230,6 +227,19 @@ module mtr_csr_host #(
       end
     end
   end
+
+  // Quanta of the enabled tenants and of the written enable mask.
+  wire [TEN*QUANTUM_W-1:0] live_quantum;
+  generate
+    for (g = 0; g < TEN; g = g + 1) begin : g_quantum
+      wire [19:0] live_round = {12'd0, host_rate[g*8+:8]} * {17'd0, live_count} * {12'd0, TURN_C};
+      wire [19:0] on_round = {12'd0, host_rate[g*8+:8]} * {17'd0, on_count} * {12'd0, TURN_C};
+      assign live_quantum[g*QUANTUM_W+:QUANTUM_W] = 3'd1 + {2'd0, live_round > ROUND_1} +
+          {2'd0, live_round > ROUND_2} + {2'd0, live_round > ROUND_3};
+      assign on_quantum[g*QUANTUM_W+:QUANTUM_W] = 3'd1 + {2'd0, on_round > ROUND_1} +
+          {2'd0, on_round > ROUND_2} + {2'd0, on_round > ROUND_3};
+    end
+  endgenerate
 
   reg [5:0] live_quanta;
   always @(*) begin
@@ -250,20 +260,13 @@ module mtr_csr_host #(
     if (!rst_n) begin
       csr_host_quantum <= {TEN{3'd1}};
     end else begin
-      for (t = 0; t < TEN; t = t + 1) begin
-        csr_host_quantum[t*QUANTUM_W+:QUANTUM_W] <= (live_rate <= FAST_RATES) ?
-            quantum_of(host_rate[t*8+:8], live_count) : 3'd1;
-      end
+      csr_host_quantum <= (live_rate <= FAST_RATES) ? live_quantum : {TEN{3'd1}};
     end
   end
 
   // ROUND CHECK OF THE WRITTEN ENABLE MASK
   // The quanta of the written mask are registered in the cycle after the write is latched, so the
   // check cycle compares only products of registers.
-  reg [2:0] on_count;
-  reg [9:0] on_rate;
-  reg [5:0] on_quanta;  // batches of one round of the written mask
-  reg [TEN*QUANTUM_W-1:0] on_quantum;
   always @(*) begin
     on_count = 3'd0;
     on_rate  = 10'd0;
@@ -275,7 +278,6 @@ module mtr_csr_host #(
       end
     end
     for (t = 0; t < TEN; t = t + 1) begin
-      on_quantum[t*QUANTUM_W+:QUANTUM_W] = quantum_of(host_rate[t*8+:8], on_count);
       if (host_wdata[t]) begin
         on_quanta = on_quanta + {3'd0, on_quantum[t*QUANTUM_W+:QUANTUM_W]};
       end
