@@ -36,6 +36,14 @@ struct Pulse {
   int jid;
 };
 
+// A vector placed on a given cycle by a directed phase.
+struct Forced {
+  int tenant;
+  int jid;
+  bool last;
+  bool counted;  // from the reset window the phase placed around it
+};
+
 struct Job {
   int jid;
   int nvec;
@@ -121,7 +129,7 @@ int main(int argc, char** argv) {
   std::vector<std::deque<Job>> jobs(kTen);
   std::vector<int> next_jid(kTen, 0), reset_left(kTen, 0);
   std::vector<uint64_t> last_vec_cycle(kTen, 0);
-  uint64_t vectors = 0, clips_seen = 0, reports_seen = 0, reads = 0;
+  uint64_t vectors = 0, clips_seen = 0, reports_seen = 0, reads = 0, edge_counted = 0;
 
   auto to_cvec = [](const std::vector<uint32_t>& words) {
     mtr::CVec v(words.size());
@@ -135,8 +143,9 @@ int main(int argc, char** argv) {
     return (uint32_t(uint16_t(c.im)) << 16) | uint16_t(c.re);
   };
 
-  // One cycle: maybe a vector, maybe a soft reset, then the output check.
-  auto run_cycle = [&](bool allow_new, double reset_p) {
+  // One cycle: maybe a vector, maybe a soft reset, then the output check. A directed phase
+  // passes the tenant to reset in this cycle and the vector to send instead.
+  auto run_cycle = [&](bool allow_new, double reset_p, int force_reset = -1, const Forced* forced = nullptr) {
     dut->ap_dl_valid = 0;
     dut->csr_dlo_rd_valid = 0;
 
@@ -147,7 +156,12 @@ int main(int argc, char** argv) {
         --reset_left[t];
       }
     }
-    if (in_rst == 0 && coin(reset_p)) {
+    if (force_reset >= 0) {
+      rst_pulse = 1u << force_reset;
+      reset_left[force_reset] = kResetCycles - 1;
+      jobs[force_reset].clear();
+      ref.soft_reset(force_reset);
+    } else if (in_rst == 0 && coin(reset_p)) {
       int t = pick(0, kTen - 1);
       // the model is told about the reset with the vectors it already counted
       if (cycle >= last_vec_cycle[t] + kCountStage + 1) {
@@ -161,7 +175,30 @@ int main(int argc, char** argv) {
     dut->csr_ten_in_rst = in_rst;
     const uint32_t in_reset = in_rst | rst_pulse;
 
-    if (allow_new && coin(0.8)) {
+    if (forced) {
+      const int t = forced->tenant;
+      const bool counted = forced->counted;
+      std::vector<uint32_t> y(kAnt);
+      for (auto& w : y) w = uint32_t(rng());
+      const uint32_t meta = uint32_t(t) | (uint32_t(forced->jid) << 2) | (uint32_t(forced->last) << 15) | (2u << 16);
+      for (int a = 0; a < kAnt; ++a) dut->ap_dl_y[a] = y[a];
+      dut->ap_dl_valid = 1;
+      dut->ap_dl_meta = meta;
+      mtr::DlOut::Result r = ref.step(t, forced->jid, forced->last, to_cvec(y), gain[t], counted);
+      InFlight f;
+      f.out_cycle = cycle + kLatency;
+      f.meta = meta;
+      for (const auto& z : r.z) f.z.push_back(to_word(z));
+      pipe.push_back(f);
+      pulses.push_back({cycle + kCountStage + 1, uint32_t(r.report) << t, uint32_t(r.any_clip) << t, forced->jid});
+      if (counted) {
+        for (bool c : r.clip) clips_seen += c;
+        reports_seen += r.report;
+        ++edge_counted;
+      }
+      last_vec_cycle[t] = cycle;
+      ++vectors;
+    } else if (allow_new && coin(0.8)) {
       int t = pick(0, kTen - 1);
       bool resetting = (in_reset >> t) & 1;
       // vectors in a reset are sent only where the whole count stage also falls inside it
@@ -291,6 +328,40 @@ int main(int argc, char** argv) {
     }
   }
   while ((!pipe.empty() || !pulses.empty()) && cycle < kWatchdog) run_cycle(false, 0.0);
+
+  // SOFT RESET WINDOW EDGES
+  // The window is the 16 cycles from the csr_ten_rst pulse, and a vector counts when its
+  // tenant is out of it in the count stage. One vector per cycle arrives from eight cycles
+  // before the pulse to four past the window, so the count stage and the arrival each meet
+  // the first and the last cycle of the window. The job's last vector moves over the edges.
+  const int last_offsets[] = {-6, -5, -4, 0, 11, 12, 15, 16};
+  const int first_offset = -8, end_offset = kResetCycles + 4;
+  const uint64_t counted_before = edge_counted;
+  for (int k = 0; k < 8 && cycle < kWatchdog; ++k) {
+    const int t = k % kTen;
+    for (auto& v : gain[t]) v = random_gain();
+    drive_gains();
+    for (int i = 0; i < kCountStage + 2; ++i) run_cycle(false, 0.0);
+    const int jid_a = next_jid[t];
+    const int jid_b = (jid_a + 1) % 16;
+    next_jid[t] = (jid_a + 2) % 16;
+    for (int offset = first_offset; offset <= end_offset; ++offset) {
+      const int stage = offset + kCountStage;
+      Forced f;
+      f.tenant = t;
+      f.jid = offset <= last_offsets[k] ? jid_a : jid_b;
+      f.last = offset == last_offsets[k] || offset == end_offset;
+      f.counted = stage < 0 || stage > kResetCycles - 1;
+      run_cycle(false, 0.0, offset == 0 ? t : -1, &f);
+    }
+    quiet();
+    for (int a = 0; a < kAnt; ++a) {
+      read(t, 0, a);
+      read(t, 1, a);
+    }
+  }
+  std::printf("soft reset window edges: %" PRIu64 " of %d vectors counted\n", edge_counted - counted_before,
+              8 * (end_offset - first_offset + 1));
 
   // CLIP COUNTER SATURATION
   // Tenant 0 sends vectors of one job until every antenna has passed 65,535 clips.
