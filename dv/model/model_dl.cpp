@@ -138,18 +138,21 @@ std::vector<DlBeat> dl_packet(const Sizes& sz, int tenant, int slot, int sym, co
 // DL JOB
 
 DlResult dl_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank& bank, const std::vector<CVec>& s,
-                int tenant, int status) {
+                int tenant, int status, const std::vector<TenantCfg>& batch_cfg) {
   DlResult r;
   TenantCfg bank_cfg = cfg;
   bank_cfg.bundle = bank.bundle;
   const int g0 = bank.prb0 / bank_cfg.prbs_per_group();
   std::vector<uint32_t> gains(sz.ant);
-  for (int a = 0; a < sz.ant; ++a) gains[a] = dl_gain(cfg, a);
 
   DlOut out(sz);
   const int total = d.nvec();
-  for (const Batch& b : job_batch_list(d, bank_cfg)) {
+  const std::vector<Batch> batches = job_batch_list(d, bank_cfg);
+  for (size_t k = 0; k < batches.size(); ++k) {
+    const Batch& b = batches[k];
     if (b.first_vec >= static_cast<int>(s.size())) break;
+    const TenantCfg& bc = batch_cfg.empty() ? cfg : batch_cfg.at(k);
+    for (int a = 0; a < sz.ant; ++a) gains[a] = dl_gain(bc, a);
     const Record& rec = bank.records.at(b.group - g0);
     for (int i = b.first_vec; i < b.first_vec + b.nvec && i < static_cast<int>(s.size()); ++i) {
       const CVec y = dl_apply(sz, rec, s[i], d.layers);

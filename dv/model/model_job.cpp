@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 
 #include "mtr_model.h"
@@ -8,6 +9,13 @@ namespace mtr {
 
 Bank est_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const std::vector<CMat>& h_groups,
              int bank_base) {
+  return est_job_groups(sz, d, std::vector<TenantCfg>(std::max<size_t>(h_groups.size(), 1), cfg), h_groups,
+                        bank_base);
+}
+
+Bank est_job_groups(const Sizes& sz, const Desc& d, const std::vector<TenantCfg>& group_cfg,
+                    const std::vector<CMat>& h_groups, int bank_base) {
+  const TenantCfg& cfg = group_cfg.at(0);
   Bank bank;
   bank.kind = d.kind;
   bank.layers = d.layers;
@@ -17,20 +25,22 @@ Bank est_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const std::ve
   bank.nprb = d.nprb;
 
   const int groups = job_groups(d, cfg);
-  if (static_cast<int>(h_groups.size()) < groups) {
-    std::fprintf(stderr, "mtr model: est_job needs %d H groups, got %zu\n", groups, h_groups.size());
+  if (static_cast<int>(h_groups.size()) < groups || static_cast<int>(group_cfg.size()) < groups) {
+    std::fprintf(stderr, "mtr model: est_job needs %d H groups and configurations, got %zu and %zu\n", groups,
+                 h_groups.size(), group_cfg.size());
     std::abort();
   }
 
-  // A ZF group is regularized by alpha in place of rho from the Gram stage on.
-  const uint32_t rho = d.kind == KIND_ZF ? zf_alpha_fixed(d.layers, cfg.zf_sigma2, cfg.zf_power) : cfg.rho;
   const int side_base = groups * sz.rec_words();
   std::vector<int> slot_of(groups, -1);
   int slots = 0;
 
   std::vector<uint64_t> norm(sz.lay, 0);
   for (int g = 0; g < groups; ++g) {
-    const GramOut go = gram(sz, h_groups[g], d.mask, d.layers, rho, cfg.floor);
+    const TenantCfg& gc = group_cfg[g];
+    // A ZF group is regularized by alpha in place of rho from the Gram stage on.
+    const uint32_t rho = d.kind == KIND_ZF ? zf_alpha_fixed(d.layers, gc.zf_sigma2, gc.zf_power) : gc.rho;
+    const GramOut go = gram(sz, h_groups[g], d.mask, d.layers, rho, gc.floor);
     for (int l = 0; l < sz.lay; ++l) norm[l] += go.norm[l];
     const LdlOut lo = ldl(sz, go, d.layers);
 
@@ -38,10 +48,10 @@ Bank est_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const std::ve
     p.kind = d.kind;
     p.layers = d.layers;
     p.mask = d.mask;
-    p.rho = cfg.rho;
-    p.auto_thr = cfg.auto_thr;
-    p.zf_power = cfg.zf_power;
-    p.auto_use_admm = d.kind == KIND_AUTO && filt_auto_choose(lo, cfg.auto_thr, slots, cfg.admm_budget);
+    p.rho = gc.rho;
+    p.auto_thr = gc.auto_thr;
+    p.zf_power = gc.zf_power;
+    p.auto_use_admm = d.kind == KIND_AUTO && filt_auto_choose(lo, gc.auto_thr, slots, gc.admm_budget);
     const bool admm = d.kind == KIND_ADMM || (d.kind == KIND_AUTO && p.auto_use_admm);
     if (admm) {
       slot_of[g] = d.kind == KIND_ADMM ? g : slots;
@@ -71,17 +81,20 @@ Bank est_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const std::ve
 // UL JOB
 
 UlResult ul_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank& bank,
-                const std::vector<CVec>& y, int tenant, int status) {
+                const std::vector<CVec>& y, int tenant, int status, const std::vector<TenantCfg>& batch_cfg) {
   UlResult r;
   TenantCfg bank_cfg = cfg;
   bank_cfg.bundle = bank.bundle;
   const int g0 = bank.prb0 / bank_cfg.prbs_per_group();
 
-  for (const Batch& b : job_batch_list(d, bank_cfg)) {
+  const std::vector<Batch> batches = job_batch_list(d, bank_cfg);
+  for (size_t k = 0; k < batches.size(); ++k) {
+    const Batch& b = batches[k];
     if (b.first_vec >= static_cast<int>(y.size())) break;
+    const TenantCfg& bc = batch_cfg.empty() ? cfg : batch_cfg.at(k);
     const Record& rec = bank.records.at(b.group - g0);
     const Header h = header_unpack(sz, rec.words.at(0));
-    const std::vector<DemapLayer> params = demap_params(sz, h, cfg.llr_scale);
+    const std::vector<DemapLayer> params = demap_params(sz, h, bc.llr_scale);
     const bool admm = h.kind == KIND_ADMM;
     const TileSet tiles_of_group = admm ? tile_set(sz, rec) : TileSet{};
     for (int i = b.first_vec; i < b.first_vec + b.nvec && i < static_cast<int>(y.size()); ++i) {

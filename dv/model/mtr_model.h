@@ -636,9 +636,14 @@ struct Bank {
 };
 
 // EST job: descriptor + tenant config + H groups (ANT x LAY each, 16-bit) -> bank image.
+// cfg is the configuration committed at the EST job start, which every group of the job uses.
 // bank_base is the absolute cmem address of the bank, which ADMM headers carry in their slot field.
 Bank est_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const std::vector<CMat>& h_groups,
              int bank_base = 0);
+// The same with a configuration per group (group_cfg[g] for every setting group g reads). A test
+// uses it to show what a build that read a setting in the middle of the job would give.
+Bank est_job_groups(const Sizes& sz, const Desc& d, const std::vector<TenantCfg>& group_cfg,
+                    const std::vector<CMat>& h_groups, int bank_base = 0);
 
 // Expected outcome of one UL job.
 struct UlResult {
@@ -650,8 +655,11 @@ struct UlResult {
 
 // UL job: descriptor + config + bound bank + the vectors whose LLRs reached the packer -> packet and entry.
 // A job that ends at the head of its queue sends no packet; the caller drops beats for it.
+// batch_cfg, when not empty, holds the configuration of each batch in issue order as committed when
+// its record header reached the demapper (the LLR scale); otherwise every batch takes cfg.
 UlResult ul_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank& bank,
-                const std::vector<CVec>& y, int tenant, int status = ST_OK);
+                const std::vector<CVec>& y, int tenant, int status = ST_OK,
+                const std::vector<TenantCfg>& batch_cfg = {});
 
 // One dl_ant_m beat: the antenna vector on all four lanes (lane k antennas k ANT/4 and up).
 struct DlBeat {
@@ -678,8 +686,10 @@ struct DlResult {
 };
 
 // DL job: descriptor + config + bound ZF bank + layer vectors -> antenna vectors, report and entry.
+// batch_cfg, when not empty, holds the configuration of each batch in issue order as committed when
+// its first vector reached mtr_dlout (the DL gains); otherwise every batch takes cfg.
 DlResult dl_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank& bank, const std::vector<CVec>& s,
-                int tenant = 0, int status = ST_OK);
+                int tenant = 0, int status = ST_OK, const std::vector<TenantCfg>& batch_cfg = {});
 
 // DOUBLE-PRECISION PATH
 

@@ -220,6 +220,8 @@ class EstDriver {
   bool idle() const { return queue_.empty(); }
   size_t pending() const { return queue_.size(); }
   void flush() { queue_.clear(); presenting_ = false; }
+  // Drops the queued rows but keeps a row already presented, which must complete.
+  void drop_queued() { queue_.erase(presenting_ && !queue_.empty() ? queue_.begin() + 1 : queue_.begin(), queue_.end()); }
   double gap_prob = 0.0;
   uint64_t sent = 0;
   uint64_t last_beat_cycle = 0;

@@ -1,5 +1,6 @@
 // mtr_dlout against the reference model: gain, rounding, saturation, clip counters and power reports.
 
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
@@ -20,6 +21,9 @@ constexpr int kTen = PARAM_TEN;
 constexpr int kLatency = 3;
 constexpr int kCountStage = 4;  // counters see a vector this many cycles after the input
 constexpr int kResetCycles = 16;
+constexpr int kBatch = 48;       // largest batch
+constexpr int kFirstBit = 13;    // OPM_FIRST_BIT
+constexpr int kLastBatchBit = 14;  // OPM_LASTB_BIT
 constexpr uint64_t kWatchdog = 400000;
 
 struct InFlight {
@@ -41,6 +45,7 @@ struct Forced {
   int tenant;
   int jid;
   bool last;
+  bool first;    // first vector of its batch
   bool counted;  // from the reset window the phase placed around it
 };
 
@@ -129,6 +134,11 @@ int main(int argc, char** argv) {
   std::vector<std::deque<Job>> jobs(kTen);
   std::vector<int> next_jid(kTen, 0), reset_left(kTen, 0);
   std::vector<uint64_t> last_vec_cycle(kTen, 0);
+  // The vectors of a batch arrive with no other vector between them, and the
+  // gains of the batch are those driven with its first vector.
+  std::vector<std::vector<uint32_t>> sampled = gain;
+  int batch_tenant = -1, batch_left = 0;
+  uint64_t gain_changes = 0;
   uint64_t vectors = 0, clips_seen = 0, reports_seen = 0, reads = 0, edge_counted = 0;
 
   auto to_cvec = [](const std::vector<uint32_t>& words) {
@@ -149,6 +159,13 @@ int main(int argc, char** argv) {
     dut->ap_dl_valid = 0;
     dut->csr_dlo_rd_valid = 0;
 
+    // new gains now and then, also inside a batch, which must keep its sampled ones
+    if (allow_new && coin(0.004)) {
+      for (auto& v : gain[pick(0, kTen - 1)]) v = random_gain();
+      drive_gains();
+      ++gain_changes;
+    }
+
     uint32_t in_rst = 0, rst_pulse = 0;
     for (int t = 0; t < kTen; ++t) {
       if (reset_left[t] > 0) {
@@ -161,6 +178,7 @@ int main(int argc, char** argv) {
       reset_left[force_reset] = kResetCycles - 1;
       jobs[force_reset].clear();
       ref.soft_reset(force_reset);
+      if (batch_tenant == force_reset) batch_tenant = -1;
     } else if (in_rst == 0 && coin(reset_p)) {
       int t = pick(0, kTen - 1);
       // the model is told about the reset with the vectors it already counted
@@ -169,6 +187,7 @@ int main(int argc, char** argv) {
         reset_left[t] = kResetCycles - 1;
         jobs[t].clear();
         ref.soft_reset(t);
+        if (batch_tenant == t) batch_tenant = -1;
       }
     }
     dut->csr_ten_rst = rst_pulse;
@@ -180,11 +199,13 @@ int main(int argc, char** argv) {
       const bool counted = forced->counted;
       std::vector<uint32_t> y(kAnt);
       for (auto& w : y) w = uint32_t(rng());
-      const uint32_t meta = uint32_t(t) | (uint32_t(forced->jid) << 2) | (uint32_t(forced->last) << 15) | (2u << 16);
+      const uint32_t meta = uint32_t(t) | (uint32_t(forced->jid) << 2) | (uint32_t(forced->first) << kFirstBit) |
+                            (uint32_t(forced->last) << 15) | (2u << 16);
       for (int a = 0; a < kAnt; ++a) dut->ap_dl_y[a] = y[a];
       dut->ap_dl_valid = 1;
       dut->ap_dl_meta = meta;
-      mtr::DlOut::Result r = ref.step(t, forced->jid, forced->last, to_cvec(y), gain[t], counted);
+      if (forced->first) sampled[t] = gain[t];
+      mtr::DlOut::Result r = ref.step(t, forced->jid, forced->last, to_cvec(y), sampled[t], counted);
       InFlight f;
       f.out_cycle = cycle + kLatency;
       f.meta = meta;
@@ -199,7 +220,7 @@ int main(int argc, char** argv) {
       last_vec_cycle[t] = cycle;
       ++vectors;
     } else if (allow_new && coin(0.8)) {
-      int t = pick(0, kTen - 1);
+      int t = batch_tenant >= 0 ? batch_tenant : pick(0, kTen - 1);
       bool resetting = (in_reset >> t) & 1;
       // vectors in a reset are sent only where the whole count stage also falls inside it
       if (!resetting || reset_left[t] > kCountStage + 1) {
@@ -214,8 +235,16 @@ int main(int argc, char** argv) {
         Job& j = jobs[t].front();
         if (j.sent == j.abort_at) {
           jobs[t].pop_front();
+          batch_tenant = -1;
         } else {
           bool last = j.sent == j.nvec - 1;
+          const bool first = batch_tenant < 0;
+          if (first) {
+            batch_tenant = t;
+            batch_left = std::min(pick(1, kBatch), j.nvec - j.sent);
+            sampled[t] = gain[t];
+          }
+          const bool last_of_batch = batch_left == 1;
           std::vector<uint32_t> y(kAnt);
           const int scale = pick(0, 2);
           for (auto& w : y) {
@@ -226,12 +255,13 @@ int main(int argc, char** argv) {
               w = (uint32_t(uint16_t(pick(-lim, lim))) << 16) | uint16_t(pick(-lim, lim));
             }
           }
-          uint32_t meta = uint32_t(t) | (uint32_t(j.jid) << 2) | (uint32_t(last) << 15) |
-                          (2u << 16);
+          uint32_t meta = uint32_t(t) | (uint32_t(j.jid) << 2) | (uint32_t(first) << kFirstBit) |
+                          (uint32_t(last_of_batch) << kLastBatchBit) | (uint32_t(last) << 15) | (2u << 16);
           for (int a = 0; a < kAnt; ++a) dut->ap_dl_y[a] = y[a];
           dut->ap_dl_valid = 1;
           dut->ap_dl_meta = meta;
-          mtr::DlOut::Result r = ref.step(t, j.jid, last, to_cvec(y), gain[t], !resetting);
+          mtr::DlOut::Result r = ref.step(t, j.jid, last, to_cvec(y), sampled[t], !resetting);
+          if (--batch_left == 0) batch_tenant = -1;
           InFlight f;
           f.out_cycle = cycle + kLatency;
           f.meta = meta;
@@ -246,7 +276,10 @@ int main(int argc, char** argv) {
           last_vec_cycle[t] = cycle;
           ++vectors;
           ++j.sent;
-          if (last) jobs[t].pop_front();
+          if (last) {
+            jobs[t].pop_front();
+            batch_tenant = -1;
+          }
         }
       }
     }
@@ -351,6 +384,7 @@ int main(int argc, char** argv) {
       f.tenant = t;
       f.jid = offset <= last_offsets[k] ? jid_a : jid_b;
       f.last = offset == last_offsets[k] || offset == end_offset;
+      f.first = offset == first_offset || offset == last_offsets[k] + 1;
       f.counted = stage < 0 || stage > kResetCycles - 1;
       run_cycle(false, 0.0, offset == 0 ? t : -1, &f);
     }
@@ -379,7 +413,7 @@ int main(int argc, char** argv) {
       dut->ap_dl_valid = 1;
       // no last-of-job bit, because a job this long is outside the power sum's range
       const bool last = false;
-      uint32_t meta = (uint32_t(j.jid) << 2) | (2u << 16);
+      uint32_t meta = (uint32_t(j.jid) << 2) | (uint32_t(i % kBatch == 0) << kFirstBit) | (2u << 16);
       std::vector<uint32_t> y(kAnt, 0x40004000u);
       for (int a = 0; a < kAnt; ++a) dut->ap_dl_y[a] = y[a];
       dut->ap_dl_meta = meta;
@@ -397,8 +431,8 @@ int main(int argc, char** argv) {
   }
 
   std::printf("%" PRIu64 " vectors, %" PRIu64 " clipped samples, %" PRIu64 " reports, %" PRIu64
-              " reads\n",
-              vectors, clips_seen, reports_seen, reads);
+              " reads, %" PRIu64 " gain changes\n",
+              vectors, clips_seen, reports_seen, reads, gain_changes);
   if (clips_seen == 0) fail("no clip was exercised", 0, 1);
   if (reports_seen == 0) fail("no report was latched", 0, 1);
   std::printf("%" PRIu64 " cycles, %" PRIu64 " errors\n", cycle, errors);
