@@ -63,7 +63,17 @@ The top-level harness uses the two job-level entry points. ``est_job``
 turns an EST descriptor, the tenant configuration and the H groups into
 the bank image that ``mtr_filt`` must write. ``ul_job`` turns an UL
 descriptor, the bound bank and the antenna vectors into the expected LLR
-packet and completion entry. A stage whose bit-level rules are not yet
+packet and completion entry.
+
+Each entry point takes the configuration as it was committed at the instant
+the registers section gives for the setting. ``est_job`` takes the one
+committed at the start of the EST job and uses it for every group.
+``ul_job`` and ``dl_job`` take the job's configuration and, where a test
+commits in the middle of a job, one configuration per batch in issue order
+(the LLR scale at the batch's header, the DL gains at its first vector).
+``est_job_groups`` builds each group with its own configuration. It stands
+for a build that read a setting after the job start, and the tests use it to
+show that such a build would give other outputs. A stage whose bit-level rules are not yet
 specified stops the program with a message instead of returning a value.
 Every kind (MMSE, ADMM with its side slots, AUTO and ZF) and the downlink
 output are modelled now.
@@ -533,6 +543,81 @@ time on the shared 8-core machine:
 In ``dl_stall_ul`` the DL job stops after its first batch, because a DL
 batch is chosen only when the FIFO has room for all of it. The test
 requires exactly that batch and the terminating entry.
+
+Settings committed in the middle of a job
+-----------------------------------------
+
+A tenant can commit new settings at any slot strobe, also while one of its
+jobs runs. The registers section lists the instant at which each unit samples
+each setting. These tests force the committing strobe into a job and check
+every output against the model given the configuration of that instant. Each
+test also builds the model outputs that a unit reading the setting too late
+would give, and fails when they equal the expected ones, so a test that
+cannot see a wrong instant stops with a message instead of passing. The
+strobe is moved by the harness (``strobe_in``) while the symbol in progress
+is the last of its slot, so it is a slot strobe and commits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - tenants
+     - what it covers
+   * - cfg_commit_zf
+     - 1
+     - ZF build of 12 groups, sigma^2 and P changed after the job started
+       and committed once half of the estimates are in. A DL job over the
+       whole bank against the model with the values of the job start. The
+       model with the new values from the strobe on (both, sigma^2 only,
+       P only) must give other DL samples.
+   * - cfg_commit_auto
+     - 1
+     - AUTO build of 8 groups, four with two identical users, three of them
+       after the strobe. Noise variance, pivot floor, AUTO threshold and
+       ADMM budget committed after group 2. Two UL jobs at K = 3 over the
+       bank against the model, the ADMM box check, and a changed output for
+       each setting read late.
+   * - cfg_commit_batch
+     - 1
+     - The LLR scale and, in the next slot, the DL gains, each committed at
+       a strobe forced as soon as the first output of batch 1 is seen on
+       ``llr_m`` or ``dl_ant_m``. Batches 0 and 1 take the old value and
+       the later batches, whose vectors arrive 1,500 cycles later, the new
+       one. ``DL_POWER_a``, ``DL_CLIP_a`` and ``DL_REPORT`` are read back.
+   * - cfg_auto_count_reset
+     - 2
+     - Tenant A's AUTO build with tenant B's one-group build after A's
+       group 2 on ``est_s``. A is reset as ``irq_tenant`` shows B's
+       completion, so groups 0 to 2 of A are in cmem and groups 4 and later
+       are dropped. The AUTO counters must equal the model's choices of the
+       groups written, three or, if group 3 finished its record in the few
+       cycles before the reset, four. A clean AUTO build follows and adds
+       each of its groups once.
+
+The tolerance of one group in ``cfg_auto_count_reset`` comes from the ports.
+Nothing at the top shows when a header word is accepted, and a record at
+the layout size is four words long. A counter that also counted the dropped
+groups in the filter reads at least five groups, which the test rejects.
+
+All four run with ``make test-top`` and ``make test-top-small-all`` (seeds
+180 to 183). ``make top-run-<test>`` and ``make top-small-run-<test>`` run one
+of them on an existing build.
+
+The unit testbench of ``mtr_dlout`` (``make test-mtr_dlout``, both sizes)
+drives whole batches with ``OPM_FIRST_BIT`` on their first vector and no
+other vector between, changes the gains of a tenant at random cycles (also
+inside a batch) and expects the gains of the first vector for the whole
+batch. It also places the soft reset window on exact cycles. Eight times,
+one tenant gets one vector per cycle from eight cycles before the
+``csr_ten_rst`` pulse to four cycles past the 16-cycle window, so both the
+arrival of a vector and its count stage four cycles later meet the first and
+the last cycle of the window. The last vector of the job moves over the
+edges (arrivals 6, 5 and 4 cycles before the pulse, at the pulse, and 11,
+12, 15 and 16 cycles after it). A vector counts when its count stage lies
+outside the window, as the downlink section states, and the clip and report
+pulses, every clip counter and every power report are compared with the
+model. Counting one vector more at either edge makes the test fail, which
+we checked by moving the expected edge by one cycle in the testbench.
 
 Coverage
 --------

@@ -202,8 +202,7 @@ Limitations:
   tests with layer steps check fewer layers; reserved_wait does not observe
   the class of each batch directly; the scheduler unit test has no case for
   DL LENGTH and OVERFLOW errors (the top-level tests dl_soft_reset and
-  dl_abort cover them); the `mtr_dlout` soft-reset window edge is not
-  driven; no test checks that a late push refusal leaves the EST group
+  dl_abort cover them); no test checks that a late push refusal leaves the EST group
   budget unchanged; the model's latency bound adds a 64-cycle pipeline
   allowance that the specification does not state, and the model does not
   guard its own arrays against a descriptor larger than the build.
