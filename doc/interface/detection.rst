@@ -295,9 +295,9 @@ tenant given with the header (unsigned Q8.8):
    When Q = 0 (M = 0 or Sr = 0), G = 0 and every LLR of the layer is zero.
 
 The LLR scale is the tenant's committed value in the cycle the header
-arrives. A change of ``CFG_LLR_SCALE`` therefore applies from the next
-prefetched record, and a job running across the committing slot strobe
-may see both values.
+arrives, and it holds for the whole batch. A change of ``CFG_LLR_SCALE``
+therefore applies from the next prefetched record, and a job running across
+the committing slot strobe may see both values in different batches.
 
 Per-op computation
 ~~~~~~~~~~~~~~~~~~

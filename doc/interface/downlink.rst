@@ -15,7 +15,10 @@ integers. The tenant T of the vector is the op record's tenant field.
 
 The gain of tenant T and antenna a is the committed register ``DL_GAIN_a``
 of T's page, carried on ``csr_cfg_dl_gain`` bits [32 (ANT T + a) +: 32] as
-{gQ, gI}. gI and gQ are 16-bit signed with 14 fraction bits (value =
+{gQ, gI}. ``mtr_dlout`` samples the gains of T in the cycle the first vector
+of a batch (``OPM_FIRST_BIT`` set in ``ap_dl_meta``) arrives and applies them
+to every vector of that batch. The vectors of one DL batch arrive together,
+with no other DL vector between them. gI and gQ are 16-bit signed with 14 fraction bits (value =
 integer / 16384, from -2 to just under 2). The reset value 0x00004000 is a
 gain of one.
 

@@ -94,7 +94,8 @@ Block exponent
 ^^^^^^^^^^^^^^
 
 With rho and floor the tenant's ``csr_cfg_rho`` and ``csr_cfg_floor``,
-sampled when the group completes, we form
+sampled at the start of the group's EST job (see the registers section), we
+form
 
    m = max over i of G[i][i] + rho   (exact)
 
@@ -136,7 +137,8 @@ after the last row is taken (16 at the full size, ``make test-mtr_gram``).
      - N(rho), N(floor) saturated
    * - gr_ldl_tenant, gr_ldl_jid, gr_ldl_group, gr_ldl_lastg,
        gr_ldl_kind, gr_ldl_layers, gr_ldl_mask, gr_ldl_bank, gr_ldl_base,
-       gr_ldl_hslot, gr_ldl_ngroups
+       gr_ldl_hslot, gr_ldl_ngroups, gr_ldl_zf_power, gr_ldl_auto_thr,
+       gr_ldl_admm_budget
      - as the group tag
      - group tag
    * - gr_ldl_drop
@@ -150,16 +152,17 @@ A group of kind ``KIND_ZF`` builds a regularized ZF precoder. Its
 regularization is alpha = L sigma^2 / P, the regularization factor of
 "MIMO Detection and Precoding Architectures", section 3.4.3 "Precoding
 schemes", with L the job's layer count (the number of users), sigma^2 the
-tenant's ``csr_cfg_zf_sigma2`` and P its ``csr_cfg_zf_power``. All three are
-taken at row 0. The divide is replaced by the reciprocal unit (``IN_W`` = 32):
+tenant's ``csr_cfg_zf_sigma2`` and P its ``csr_cfg_zf_power``. L is taken at
+row 0, and sigma^2 and P are the values sampled at the start of the EST job.
+The divide is replaced by the reciprocal unit (``IN_W`` = 32):
 
 1. (r, p) = ``mtr_recip`` of P, so 1/P = r x 2^-(23+p).
 2. alpha = min(round((L x sigma^2 x r) >> (23 + p)), 2^32 - 1), where the
    product is exact (at most 60 bits).
 
-Because alpha enters the bound m, ``csr_cfg_zf_sigma2`` and
-``csr_cfg_zf_power`` are read by ``mtr_gram``, not by ``mtr_ldl``, and
-``mtr_filt`` reads ``csr_cfg_zf_power`` again for the power normalization.
+Because alpha enters the bound m, sigma^2 and P are sampled by
+``mtr_gram``. P also travels with the group tag to ``mtr_filt`` for the power
+normalization, so both uses see one value.
 
 P = 0 gives r = 0 and alpha = 0. alpha is an integer in LSB^2 of y and takes
 the place of rho for the group everywhere below (bound m, N(rho) on
@@ -198,7 +201,9 @@ Group tag
 ^^^^^^^^^
 
 Every group carries a tag from ``mtr_gram`` to ``mtr_filt``, taken from the
-tenant's job at row 0.
+tenant's job at row 0. The last three fields are the settings that
+``mtr_filt`` needs, as sampled at the start of the EST job. ``mtr_ldl``
+passes them on unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -239,6 +244,15 @@ tenant's job at row 0.
    * - ngroups
      - 8
      - ``sch_gr_est_ngroups`` of the job, G, for the ADMM side area
+   * - zf_power
+     - 32
+     - ``csr_cfg_zf_power`` of the job, Pw
+   * - auto_thr
+     - 32
+     - ``csr_cfg_auto_thr`` of the job
+   * - admm_budget
+     - 8
+     - ``csr_cfg_admm_budget`` of the job
 
 LDL and inversion
 ~~~~~~~~~~~~~~~~~
@@ -356,7 +370,8 @@ ready handshake. Group fields are constant on all beats of the group.
      - group floored
    * - ldl_flt_tenant, ldl_flt_jid, ldl_flt_group, ldl_flt_lastg,
        ldl_flt_kind, ldl_flt_layers, ldl_flt_mask, ldl_flt_bank,
-       ldl_flt_base, ldl_flt_hslot, ldl_flt_ngroups
+       ldl_flt_base, ldl_flt_hslot, ldl_flt_ngroups, ldl_flt_zf_power,
+       ldl_flt_auto_thr, ldl_flt_admm_budget
      - as the group tag
      - group tag
    * - ldl_flt_drop

@@ -162,10 +162,9 @@ differs. The gain and interference terms of the inverse stage are computed
 but not used.
 
 The precoder is scaled so that the squared Frobenius norm of the group's
-precoder equals the tenant's ``csr_cfg_zf_power``, written Pw below and taken
-when ``mtr_filt`` takes row 0 of the group from ``mtr_ldl``. (``mtr_gram``
-takes the same register at row 0 of the estimates, and both agree as long as
-software changes it only between ZF jobs.)
+precoder equals the tenant's ``csr_cfg_zf_power`` as sampled at the start
+of the EST job, written Pw below. It arrives on ``ldl_flt_zf_power``, so
+alpha and the normalization of one group always use the same value.
 
 Norm. The product stage accumulates the norm while it computes F. With
 t = E - b + 24 and sN = max(floor(t / 2) - 20, 0):
@@ -259,8 +258,9 @@ group of an ADMM job has s = g, its group index.
 A group of an AUTO job is built as ADMM or as MMSE, decided when
 ``mtr_filt`` takes its row 0. Each tenant keeps a count n of its AUTO groups
 built as ADMM, taken as zero for group 0 of a job. With d_min =
-``ldl_flt_minpiv``, thr the tenant's ``csr_cfg_auto_thr`` and budget its
-``csr_cfg_admm_budget``, both taken in the same cycle, the group is ADMM when
+``ldl_flt_minpiv``, thr = ``ldl_flt_auto_thr`` and budget =
+``ldl_flt_admm_budget`` (the job's values, sampled at its start), the group
+is ADMM when
 
    d_min x 2^E < thr x 2^22   and   n < budget,
 
@@ -268,9 +268,13 @@ compared exactly. This is the minimum pivot in LSB^2 of y against the
 threshold. An ADMM group takes slot index s = n and the count becomes n + 1.
 An MMSE group leaves the count at n. Because groups reach ``mtr_filt`` in
 order, slots are assigned in group order and never wait on another tenant.
-In the cycle after the decision ``flt_csr_auto_valid`` pulses with
-``flt_csr_auto_tenant``, ``flt_csr_auto_bank`` (the group's bank) and
-``flt_csr_auto_admm`` (high for ADMM).
+``flt_csr_auto_valid`` pulses once for every AUTO group whose header word
+is written to cmem, with ``flt_csr_auto_tenant``, ``flt_csr_auto_bank`` (the
+group's bank) and ``flt_csr_auto_admm`` (high for ADMM). The pulse follows the
+acceptance of the header word by ``mtr_cmem`` with the same delay as
+``flt_sch_est_done`` follows the last word of a job, so the partition check
+has answered for the word. A header refused by the partition check
+(``cm_flt_fault``) and a group dropped in a soft reset send no pulse.
 
 The six side words raise the worst interval between two records to 289
 cycles at full size (``make test-mtr_filt``), inside the 300 of the filter.

@@ -382,14 +382,84 @@ committed values drive the datapath.
 The per-antenna registers exist for a from 0 to ``ANT`` - 1. Their
 arithmetic and the rules for clips and reports are in the downlink section.
 The AUTO counters count the ``flt_csr_auto`` pulses of the tenant by bank
-and choice, and ``CNT_ADMM_ITER`` counts the tenant's ``adm_csr_cnt_iter``
-pulses. ``DL_REPORT`` bits [31:16] count reports modulo 65,536, so software
+and choice. ``mtr_filt`` sends one pulse for every AUTO group whose header
+word is written to cmem, so a group that a soft reset drops, or whose header
+the partition check refuses, is not counted. ``CNT_ADMM_ITER`` counts the
+tenant's ``adm_csr_cnt_iter`` pulses. ``DL_REPORT`` bits [31:16] count reports modulo 65,536, so software
 can tell a new report from the one it read before.
 
 Counters are 32 bits, wrap, and are cleared only by ``rst_n``, except
 ``DL_CLIP_a``. ``irq_tenant``
 bit t is high while (IRQ_STATUS & IRQ_ENABLE) of tenant t is non-zero, and
 ``irq_host`` likewise for the host page.
+
+When settings are sampled
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A unit never reads a committed setting in the middle of the work it applies
+to. Each setting is sampled at one instant, listed below, and the sampled
+value stays with the job, group or batch to its end. A commit changes the
+committed value at the end of the ``slot_stb`` cycle, so an instant that
+falls in the strobe cycle itself still samples the old value, and an instant
+in the cycle after it samples the new one.
+
+The EST job start of tenant t is the first cycle in which
+``sch_gr_est_act[t]`` is high for the job, that is, ``sch_gr_est_act[t]``
+is high and in the cycle before it was low or ``sch_gr_est_jid`` of t was
+different. Every group of the job uses the values sampled then, in
+``mtr_gram``, ``mtr_ldl`` and ``mtr_filt`` alike, even when a commit falls
+between two groups or between two stages of one group. The values travel
+with the group tag (see the filter build section).
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - unit
+     - instant
+   * - ``CFG_NPRB``, ``CFG_BUNDLE``, ``CFG_KINDS``
+     - ``mtr_sched``
+     - push of the descriptor (validation, cost, bundle of the job)
+   * - ``CFG_ADMM_BUDGET``
+     - ``mtr_sched``
+     - push of the descriptor (cost and side area of an AUTO job)
+   * - ``CFG_ADMM_BUDGET``
+     - ``mtr_filt``
+     - EST job start (AUTO choice)
+   * - ``CFG_AUTO_THR``
+     - ``mtr_filt``
+     - EST job start (AUTO choice)
+   * - ``CFG_RHO``, ``CFG_FLOOR``
+     - ``mtr_gram``
+     - EST job start (bound m, N(rho), N(floor))
+   * - ``CFG_ZF_SIGMA2``
+     - ``mtr_gram``
+     - EST job start (alpha)
+   * - ``CFG_ZF_POWER``
+     - ``mtr_gram``, ``mtr_filt``
+     - EST job start, one value for alpha and for the power normalization
+   * - ``CFG_UL_DEADLINE``
+     - ``mtr_sched``
+     - every cycle in which the job is checked against its deadline
+   * - ``CFG_DL_LEAD``
+     - ``mtr_sched``
+     - push of the descriptor (interval of the cost) and every cycle in
+       which a lead point is checked
+   * - ``CFG_LLR_SCALE``
+     - ``mtr_demap``
+     - each batch, in the cycle its record header reaches the demapper
+       (``ap_dm_hdr_valid``)
+   * - ``DL_GAIN_a``
+     - ``mtr_dlout``
+     - each DL batch, in the cycle its first vector (op record with
+       ``OPM_FIRST_BIT``) arrives on ``ap_dl_valid``
+
+``mtr_admm`` reads no tenant setting. Its iteration count comes from the
+descriptor and its penalty from the record header.
+
+The budget is sampled twice. Software must therefore leave
+``CFG_ADMM_BUDGET`` unchanged from the push of an AUTO EST job to its start,
+or the side area the job writes can differ from the one admitted.
 
 Error log
 ~~~~~~~~~
