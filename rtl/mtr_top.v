@@ -293,6 +293,14 @@ module mtr_top #(
   wire [GROUP_W-1:0] gr_ldl_ngroups;
   wire [GROUP_W-1:0] ldl_flt_ngroups;
 
+  // JOB SETTINGS WITH THE GROUP TAG
+  wire [ZF_CFG_W-1:0] gr_ldl_zf_power;
+  wire [TCFG_W-1:0] gr_ldl_auto_thr;
+  wire [GROUP_W-1:0] gr_ldl_admm_budget;
+  wire [ZF_CFG_W-1:0] ldl_flt_zf_power;
+  wire [TCFG_W-1:0] ldl_flt_auto_thr;
+  wire [GROUP_W-1:0] ldl_flt_admm_budget;
+
   // FILT AUTO CHOICE
   wire flt_csr_auto_valid;
   wire [TEN_W-1:0] flt_csr_auto_tenant;
@@ -922,6 +930,8 @@ module mtr_top #(
       .csr_cfg_floor      (csr_cfg_floor),
       .csr_cfg_zf_sigma2  (csr_cfg_zf_sigma2),
       .csr_cfg_zf_power   (csr_cfg_zf_power),
+      .csr_cfg_auto_thr   (csr_cfg_auto_thr),
+      .csr_cfg_admm_budget(csr_cfg_admm_budget),
       .csr_ten_rst        (csr_ten_rst),
       .csr_ten_in_rst     (csr_ten_in_rst),
       .gr_ldl_valid       (gr_ldl_valid),
@@ -941,6 +951,9 @@ module mtr_top #(
       .gr_ldl_base        (gr_ldl_base),
       .gr_ldl_hslot       (gr_ldl_hslot),
       .gr_ldl_ngroups     (gr_ldl_ngroups),
+      .gr_ldl_zf_power    (gr_ldl_zf_power),
+      .gr_ldl_auto_thr    (gr_ldl_auto_thr),
+      .gr_ldl_admm_budget (gr_ldl_admm_budget),
       .gr_ldl_drop        (gr_ldl_drop),
       .ldl_gr_hb_free     (ldl_gr_hb_free),
       .ldl_gr_hb_free_slot(ldl_gr_hb_free_slot),
@@ -985,6 +998,9 @@ module mtr_top #(
       .gr_ldl_base      (gr_ldl_base),
       .gr_ldl_hslot     (gr_ldl_hslot),
       .gr_ldl_ngroups   (gr_ldl_ngroups),
+      .gr_ldl_zf_power  (gr_ldl_zf_power),
+      .gr_ldl_auto_thr  (gr_ldl_auto_thr),
+      .gr_ldl_admm_budget(gr_ldl_admm_budget),
       .gr_ldl_drop      (gr_ldl_drop),
       .ldl_flt_valid    (ldl_flt_valid),
       .flt_ldl_ready    (flt_ldl_ready),
@@ -1010,6 +1026,9 @@ module mtr_top #(
       .ldl_flt_base     (ldl_flt_base),
       .ldl_flt_hslot    (ldl_flt_hslot),
       .ldl_flt_ngroups  (ldl_flt_ngroups),
+      .ldl_flt_zf_power (ldl_flt_zf_power),
+      .ldl_flt_auto_thr (ldl_flt_auto_thr),
+      .ldl_flt_admm_budget(ldl_flt_admm_budget),
       .ldl_flt_drop     (ldl_flt_drop),
       .csr_ten_rst      (csr_ten_rst),
       .csr_ten_in_rst   (csr_ten_in_rst),
@@ -1057,15 +1076,15 @@ module mtr_top #(
       .ldl_flt_hslot      (ldl_flt_hslot),
       .ldl_flt_drop       (ldl_flt_drop),
       .ldl_flt_ngroups    (ldl_flt_ngroups),
-      .csr_cfg_auto_thr   (csr_cfg_auto_thr),
-      .csr_cfg_admm_budget(csr_cfg_admm_budget),
+      .ldl_flt_zf_power   (ldl_flt_zf_power),
+      .ldl_flt_auto_thr   (ldl_flt_auto_thr),
+      .ldl_flt_admm_budget(ldl_flt_admm_budget),
       .flt_csr_auto_valid (flt_csr_auto_valid),
       .flt_csr_auto_tenant(flt_csr_auto_tenant),
       .flt_csr_auto_bank  (flt_csr_auto_bank),
       .flt_csr_auto_admm  (flt_csr_auto_admm),
       .csr_ten_rst        (csr_ten_rst),
       .csr_ten_in_rst     (csr_ten_in_rst),
-      .csr_cfg_zf_power   (csr_cfg_zf_power),
       .flt_gr_hb_re       (flt_gr_hb_re),
       .flt_gr_hb_raddr    (flt_gr_hb_raddr),
       .gr_flt_hb_rdata    (gr_flt_hb_rdata),

@@ -29,7 +29,6 @@ module mtr_filt_chk #(
     input wire               gain_done,
     input wire               gain_done_tag,
     input wire [        1:0] w_full,
-    input wire               row0,
     input wire               flt_csr_auto_valid,
     input wire               side_push,
     input wire               out_admm,
@@ -68,8 +67,10 @@ module mtr_filt_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) gain_done |-> !w_full[gain_done_tag]);
 
   // ADMM AND AUTO
-  a_auto_pulse_after_row0 :
-  assert property (@(posedge clk) disable iff (!rst_n) flt_csr_auto_valid |-> $past(row0));
+  // The AUTO count follows a written header, three cycles after its accept.
+  a_auto_pulse_after_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_csr_auto_valid |-> $past(flt_cm_wr_valid && flt_cm_wr_ready, 3));
   a_side_words_only_admm :
   assert property (@(posedge clk) disable iff (!rst_n) side_push |-> out_admm && !head_push_any);
 
@@ -113,7 +114,6 @@ bind mtr_filt mtr_filt_chk #(
     .gain_done(gain_done),
     .gain_done_tag(gain_done_tag),
     .w_full(w_full),
-    .row0(row0),
     .flt_csr_auto_valid(flt_csr_auto_valid),
     .side_push(u_out.side_push),
     .out_admm(u_out.admm),

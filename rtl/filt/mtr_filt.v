@@ -32,11 +32,11 @@ module mtr_filt #(
     ldl_flt_hslot,
     ldl_flt_drop,
     ldl_flt_ngroups,
+    ldl_flt_zf_power,
+    ldl_flt_auto_thr,
+    ldl_flt_admm_budget,
     csr_ten_rst,
     csr_ten_in_rst,
-    csr_cfg_zf_power,
-    csr_cfg_auto_thr,
-    csr_cfg_admm_budget,
     flt_csr_auto_valid,
     flt_csr_auto_tenant,
     flt_csr_auto_bank,
@@ -93,7 +93,7 @@ module mtr_filt #(
   localparam CEXP_LSB = GEXP_LSB + GEXP_W;
   localparam CTX_W = CEXP_LSB + EXP_W + TAG_W;
   localparam ZCTX_W = 1 + ZF_CFG_W;  // {zf, P}
-  localparam ACTX_W = 1 + CMEM_AW;  // {admm, side slot address}
+  localparam ACTX_W = 3 + CMEM_AW;  // {admm, auto, bank, side slot address}
   localparam PIV_W = ENT_W + 64;  // minimum pivot times 2^E
   localparam NSH_W = 6;
   localparam NF_W = 54;
@@ -134,17 +134,17 @@ module mtr_filt #(
 
   input wire ldl_flt_drop;
   input wire [GROUP_W-1:0] ldl_flt_ngroups;
+  input wire [ZF_CFG_W-1:0] ldl_flt_zf_power;
+  input wire [TCFG_W-1:0] ldl_flt_auto_thr;
+  input wire [GROUP_W-1:0] ldl_flt_admm_budget;
 
   // TENANT CONFIGURATION AND SOFT RESET
-  input wire [TEN*ZF_CFG_W-1:0] csr_cfg_zf_power;
-  input wire [TEN*TCFG_W-1:0] csr_cfg_auto_thr;
-  input wire [TEN*8-1:0] csr_cfg_admm_budget;
 
   // AUTO CHOICE
-  output reg flt_csr_auto_valid;
-  output reg [TEN_W-1:0] flt_csr_auto_tenant;
-  output reg flt_csr_auto_bank;
-  output reg flt_csr_auto_admm;
+  output wire flt_csr_auto_valid;
+  output wire [TEN_W-1:0] flt_csr_auto_tenant;
+  output wire flt_csr_auto_bank;
+  output wire flt_csr_auto_admm;
   input wire [TEN-1:0] csr_ten_rst;
   input wire [TEN-1:0] csr_ten_in_rst;
 
@@ -194,7 +194,7 @@ module mtr_filt #(
         ldl_flt_floor
       };
       scale_in <= {ldl_flt_exp, ldl_flt_rho};
-      zctx_in <= {ldl_flt_kind == KIND_ZF, csr_cfg_zf_power[ldl_flt_tenant*ZF_CFG_W+:ZF_CFG_W]};
+      zctx_in <= {ldl_flt_kind == KIND_ZF, ldl_flt_zf_power};
     end
   end
 
@@ -206,8 +206,8 @@ module mtr_filt #(
   wire row0 = capture && (ldl_flt_row == {IDX_W{1'b0}});
   wire [7:0] used_base = (ldl_flt_group == {GROUP_W{1'b0}}) ? 8'd0 : admm_used[ldl_flt_tenant];
   wire [PIV_W-1:0] piv_scaled = {{(PIV_W - ENT_W) {1'b0}}, ldl_flt_minpiv} << ldl_flt_exp;
-  wire [PIV_W-1:0] thr_scaled = {{(PIV_W - TCFG_W) {1'b0}}, csr_cfg_auto_thr[ldl_flt_tenant*TCFG_W+:TCFG_W]} << 22;
-  wire auto_pick = (piv_scaled < thr_scaled) && (used_base < csr_cfg_admm_budget[ldl_flt_tenant*8+:8]);
+  wire [PIV_W-1:0] thr_scaled = {{(PIV_W - TCFG_W) {1'b0}}, ldl_flt_auto_thr} << 22;
+  wire auto_pick = (piv_scaled < thr_scaled) && (used_base < ldl_flt_admm_budget);
   wire is_auto = (ldl_flt_kind == KIND_AUTO);
   wire admm_pick = (ldl_flt_kind == KIND_ADMM) || (is_auto && auto_pick);
   wire [GROUP_W-1:0] side_index = (ldl_flt_kind == KIND_ADMM) ? ldl_flt_group : used_base;
@@ -223,24 +223,14 @@ module mtr_filt #(
       for (t = 0; t < TEN; t = t + 1) begin
         admm_used[t] <= 8'd0;
       end
-      flt_csr_auto_valid <= 1'b0;
-      flt_csr_auto_tenant <= {TEN_W{1'b0}};
-      flt_csr_auto_bank <= 1'b0;
-      flt_csr_auto_admm <= 1'b0;
-    end else begin
-      flt_csr_auto_valid <= row0 && is_auto;
-      if (row0 && is_auto) begin
-        admm_used[ldl_flt_tenant] <= used_base + {7'd0, auto_pick};
-        flt_csr_auto_tenant <= ldl_flt_tenant;
-        flt_csr_auto_bank <= ldl_flt_bank;
-        flt_csr_auto_admm <= auto_pick;
-      end
+    end else if (row0 && is_auto) begin
+      admm_used[ldl_flt_tenant] <= used_base + {7'd0, auto_pick};
     end
   end
 
   always @(posedge clk) begin
     if (row0) begin
-      actx_in <= {admm_pick, ldl_flt_base + side_offset[CMEM_AW-1:0]};
+      actx_in <= {admm_pick, is_auto, ldl_flt_bank, ldl_flt_base + side_offset[CMEM_AW-1:0]};
     end
   end
 
@@ -559,6 +549,8 @@ module mtr_filt #(
       .out_intf_sum(ctx_out[0+:LAY*ISUM_W]),
       .out_drop(w_drop[w_rsel]),
       .out_admm(actx_out[ACTX_W-1]),
+      .out_auto(actx_out[CMEM_AW+1]),
+      .out_bank(actx_out[CMEM_AW]),
       .out_gain_t(w_gain_t[w_rsel]),
       .out_side_addr(actx_out[CMEM_AW-1:0]),
       .out_side_word(out_side_word),
@@ -586,7 +578,11 @@ module mtr_filt #(
       .flt_sch_est_tenant(flt_sch_est_tenant),
       .flt_sch_est_jid(flt_sch_est_jid),
       .flt_sch_est_nfloor(flt_sch_est_nfloor),
-      .flt_sch_est_fault(flt_sch_est_fault)
+      .flt_sch_est_fault(flt_sch_est_fault),
+      .flt_csr_auto_valid(flt_csr_auto_valid),
+      .flt_csr_auto_tenant(flt_csr_auto_tenant),
+      .flt_csr_auto_bank(flt_csr_auto_bank),
+      .flt_csr_auto_admm(flt_csr_auto_admm)
   );
 
   // DROP FLAGS OF THE BUFFERS

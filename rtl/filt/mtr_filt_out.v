@@ -26,6 +26,8 @@ module mtr_filt_out #(
     out_intf_sum,
     out_drop,
     out_admm,
+    out_auto,
+    out_bank,
     out_gain_t,
     out_side_addr,
     out_side_word,
@@ -53,7 +55,11 @@ module mtr_filt_out #(
     flt_sch_est_tenant,
     flt_sch_est_jid,
     flt_sch_est_nfloor,
-    flt_sch_est_fault
+    flt_sch_est_fault,
+    flt_csr_auto_valid,
+    flt_csr_auto_tenant,
+    flt_csr_auto_bank,
+    flt_csr_auto_admm
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -89,7 +95,10 @@ module mtr_filt_out #(
   localparam CWORD_W = $clog2(REC_WORDS + 1);
   localparam WQ_DEPTH = 4;
   localparam WQ_CNT_W = $clog2(WQ_DEPTH + 1);
-  localparam WQ_W = CMEM_W + CMEM_AW + TEN_W + 4 + 3;  // plus jid and word flags
+  localparam WQ_JID_LSB = CMEM_W + CMEM_AW + TEN_W;
+  localparam WQ_FLAGS_LSB = WQ_JID_LSB + 4;
+  localparam WQ_AUTO_LSB = WQ_FLAGS_LSB + 3;
+  localparam WQ_W = WQ_AUTO_LSB + 2;  // plus jid, word flags, AUTO and bank
   localparam integer READ_LAST_I = READS - 1;
   localparam [HALF_AW:0] READ_LAST = READ_LAST_I[HALF_AW:0];
   localparam [FILL_W:0] CHUNK_SLOTS = 3;
@@ -126,6 +135,8 @@ module mtr_filt_out #(
   input wire [LAY*ISUM_W-1:0] out_intf_sum;
   input wire out_drop;
   input wire out_admm;
+  input wire out_auto;  // group of an AUTO job
+  input wire out_bank;
   input wire [LAY*T_W-1:0] out_gain_t;  // held until out_free
   input wire [CMEM_AW-1:0] out_side_addr;  // ADMM side slot
   output wire [SIDE_IDX_W-1:0] out_side_word;
@@ -161,6 +172,12 @@ module mtr_filt_out #(
   output reg [7:0] flt_sch_est_nfloor;
   output reg flt_sch_est_fault;
 
+  // AUTO CHOICE OF A WRITTEN GROUP
+  output reg flt_csr_auto_valid;
+  output reg [TEN_W-1:0] flt_csr_auto_tenant;
+  output reg flt_csr_auto_bank;
+  output reg flt_csr_auto_admm;
+
   integer n;
 
   // GROUP REGISTERS
@@ -182,6 +199,8 @@ module mtr_filt_out #(
   reg [CWORD_W-1:0] word_count;
   reg drop;
   reg admm;
+  reg auto_group;
+  reg bank;
   reg zf;
   reg [GM_W-1:0] zf_gain;
   reg signed [6:0] zf_z;
@@ -352,6 +371,8 @@ module mtr_filt_out #(
       layers <= out_layers;
       zf <= out_zf;
       admm <= out_admm;
+      auto_group <= out_auto;
+      bank <= out_bank;
       zf_gain <= out_zf_gain;
       zf_z <= out_zf_z;
       zf_fshift <= out_zf_fshift;
@@ -488,7 +509,7 @@ module mtr_filt_out #(
   wire [CMEM_W-1:0] word_data = head_push ? header : (side_push ? out_side_data : acc_next[CMEM_W-1:0]);
   assign out_side_word = side_word;
   assign wq_in_valid = (head_push || word_push || side_push) && !drop_now;
-  assign wq_in_data = {push_flags, jid, tenant, word_addr, word_data};
+  assign wq_in_data = {auto_group, bank, push_flags, jid, tenant, word_addr, word_data};
 
   mtr_fifo #(
       .WIDTH(WQ_W),
@@ -523,6 +544,8 @@ module mtr_filt_out #(
   reg [3:0] acc_jid[0:1];
   reg [TEN_W-1:0] acc_tenant[0:1];
   reg acc_floor[0:1];
+  reg [1:0] acc_auto[0:1];  // {AUTO, bank}
+  reg acc_admm[0:1];
   reg [7:0] nfloor[0:TEN-1];
   reg [TEN-1:0] fault;
   wire last_of_job = acc_flags[1][2];
@@ -536,14 +559,18 @@ module mtr_filt_out #(
 
   // The floor bit sits in the header word of the entry.
   always @(posedge clk) begin
-    acc_flags[0] <= wq_out_data[WQ_W-1-:3];
-    acc_jid[0] <= wq_out_data[WQ_W-4-:4];
+    acc_flags[0] <= wq_out_data[WQ_FLAGS_LSB+:3];
+    acc_jid[0] <= wq_out_data[WQ_JID_LSB+:4];
     acc_tenant[0] <= wq_out_data[CMEM_W+CMEM_AW+:TEN_W];
     acc_floor[0] <= wq_out_data[HD_FLOOR_BIT];
+    acc_auto[0] <= wq_out_data[WQ_AUTO_LSB+:2];
+    acc_admm[0] <= (wq_out_data[HD_KIND_LSB+:2] == KIND_ADMM);
     acc_flags[1] <= acc_flags[0];
     acc_jid[1] <= acc_jid[0];
     acc_tenant[1] <= acc_tenant[0];
     acc_floor[1] <= acc_floor[0];
+    acc_auto[1] <= acc_auto[0];
+    acc_admm[1] <= acc_admm[0];
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -558,9 +585,19 @@ module mtr_filt_out #(
       flt_sch_est_jid <= 4'd0;
       flt_sch_est_nfloor <= 8'd0;
       flt_sch_est_fault <= 1'b0;
+      flt_csr_auto_valid <= 1'b0;
+      flt_csr_auto_tenant <= {TEN_W{1'b0}};
+      flt_csr_auto_bank <= 1'b0;
+      flt_csr_auto_admm <= 1'b0;
     end else begin
       acc_valid <= {acc_valid[0], accept};
       flt_sch_est_done <= 1'b0;
+      flt_csr_auto_valid <= acc_valid[1] && header_now && acc_auto[1][1] && !fault_now;
+      if (acc_valid[1] && header_now && acc_auto[1][1]) begin
+        flt_csr_auto_tenant <= ten_now;
+        flt_csr_auto_bank <= acc_auto[1][0];
+        flt_csr_auto_admm <= acc_admm[1];
+      end
       if (acc_valid[1]) begin
         nfloor[ten_now] <= nfloor_now;
         fault[ten_now]  <= fault_total;

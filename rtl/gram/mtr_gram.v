@@ -26,6 +26,8 @@ module mtr_gram #(
     csr_cfg_floor,
     csr_cfg_zf_sigma2,
     csr_cfg_zf_power,
+    csr_cfg_auto_thr,
+    csr_cfg_admm_budget,
     csr_ten_rst,
     csr_ten_in_rst,
     gr_ldl_valid,
@@ -45,6 +47,9 @@ module mtr_gram #(
     gr_ldl_base,
     gr_ldl_hslot,
     gr_ldl_ngroups,
+    gr_ldl_zf_power,
+    gr_ldl_auto_thr,
+    gr_ldl_admm_budget,
     gr_ldl_drop,
     ldl_gr_hb_free,
     ldl_gr_hb_free_slot,
@@ -97,6 +102,8 @@ module mtr_gram #(
   input wire [TEN*TCFG_W-1:0] csr_cfg_floor;
   input wire [TEN*ZF_CFG_W-1:0] csr_cfg_zf_sigma2;
   input wire [TEN*ZF_CFG_W-1:0] csr_cfg_zf_power;
+  input wire [TEN*TCFG_W-1:0] csr_cfg_auto_thr;
+  input wire [TEN*GROUP_W-1:0] csr_cfg_admm_budget;
   input wire [TEN-1:0] csr_ten_rst;
   input wire [TEN-1:0] csr_ten_in_rst;
 
@@ -118,6 +125,9 @@ module mtr_gram #(
   output reg [CMEM_AW-1:0] gr_ldl_base;
   output reg [TAG_HSLOT_W-1:0] gr_ldl_hslot;
   output reg [GROUP_W-1:0] gr_ldl_ngroups;
+  output reg [ZF_CFG_W-1:0] gr_ldl_zf_power;
+  output reg [TCFG_W-1:0] gr_ldl_auto_thr;
+  output reg [GROUP_W-1:0] gr_ldl_admm_budget;
   output wire gr_ldl_drop;
   input wire ldl_gr_hb_free;
   input wire [TAG_HSLOT_W-1:0] ldl_gr_hb_free_slot;
@@ -172,6 +182,11 @@ module mtr_gram #(
   reg  [    CMEM_AW-1:0] open_base;
   reg                    open_lastg;
   reg  [    GROUP_W-1:0] open_ngroups;
+  reg  [     TCFG_W-1:0] open_rho;
+  reg  [     TCFG_W-1:0] open_floor;
+  reg  [   ZF_CFG_W-1:0] open_power;
+  reg  [     TCFG_W-1:0] open_thr;
+  reg  [    GROUP_W-1:0] open_budget;
   reg  [        TEN-1:0] skip;
   reg  [TEN*GROUP_W-1:0] next_group;
   reg  [        TEN-1:0] act_q;
@@ -196,6 +211,30 @@ module mtr_gram #(
           && (!act_q[ten_g] || sch_gr_est_jid[ten_g*4+:4] != jid_q[ten_g*4+:4]);
     end
   endgenerate
+
+  // JOB SETTINGS
+  // Every setting of the build is sampled once at the job start, so a commit
+  // during the build never reaches a group of the running job.
+  reg [TEN*TCFG_W-1:0] job_rho;
+  reg [TEN*TCFG_W-1:0] job_floor;
+  reg [TEN*ZF_CFG_W-1:0] job_sigma2;
+  reg [TEN*ZF_CFG_W-1:0] job_power;
+  reg [TEN*TCFG_W-1:0] job_thr;
+  reg [TEN*GROUP_W-1:0] job_budget;
+
+  always @(posedge clk) begin : job_settings
+    integer t;
+    for (t = 0; t < TEN; t = t + 1) begin
+      if (job_start[t]) begin
+        job_rho[t*TCFG_W+:TCFG_W]        <= csr_cfg_rho[t*TCFG_W+:TCFG_W];
+        job_floor[t*TCFG_W+:TCFG_W]      <= csr_cfg_floor[t*TCFG_W+:TCFG_W];
+        job_sigma2[t*ZF_CFG_W+:ZF_CFG_W] <= csr_cfg_zf_sigma2[t*ZF_CFG_W+:ZF_CFG_W];
+        job_power[t*ZF_CFG_W+:ZF_CFG_W]  <= csr_cfg_zf_power[t*ZF_CFG_W+:ZF_CFG_W];
+        job_thr[t*TCFG_W+:TCFG_W]        <= csr_cfg_auto_thr[t*TCFG_W+:TCFG_W];
+        job_budget[t*GROUP_W+:GROUP_W]   <= csr_cfg_admm_budget[t*GROUP_W+:GROUP_W];
+      end
+    end
+  end
 
   // BEAT DECODE
   wire beat = est_s_tvalid && est_s_tready;
@@ -298,6 +337,19 @@ module mtr_gram #(
     end
   end
 
+  // SETTINGS OF THE OPENING GROUP
+  // Row 0 can arrive in the job's first cycle, before the job registers load.
+  wire                row0_fresh = job_start[ten];
+  wire [  TCFG_W-1:0] row0_rho = row0_fresh ? csr_cfg_rho[ten*TCFG_W+:TCFG_W] : job_rho[ten*TCFG_W+:TCFG_W];
+  wire [  TCFG_W-1:0] row0_floor = row0_fresh ? csr_cfg_floor[ten*TCFG_W+:TCFG_W] : job_floor[ten*TCFG_W+:TCFG_W];
+  wire [ZF_CFG_W-1:0] row0_sigma2 = row0_fresh ? csr_cfg_zf_sigma2[ten*ZF_CFG_W+:ZF_CFG_W]
+      : job_sigma2[ten*ZF_CFG_W+:ZF_CFG_W];
+  wire [ZF_CFG_W-1:0] row0_power = row0_fresh ? csr_cfg_zf_power[ten*ZF_CFG_W+:ZF_CFG_W]
+      : job_power[ten*ZF_CFG_W+:ZF_CFG_W];
+  wire [  TCFG_W-1:0] row0_thr = row0_fresh ? csr_cfg_auto_thr[ten*TCFG_W+:TCFG_W] : job_thr[ten*TCFG_W+:TCFG_W];
+  wire [ GROUP_W-1:0] row0_budget = row0_fresh ? csr_cfg_admm_budget[ten*GROUP_W+:GROUP_W]
+      : job_budget[ten*GROUP_W+:GROUP_W];
+
   // INTAKE REGISTERS
   always @(posedge clk or negedge rst_n) begin : intake_state
     integer t;
@@ -372,12 +424,17 @@ module mtr_gram #(
       open_base   <= sch_gr_est_base[ten*CMEM_AW+:CMEM_AW];
       open_lastg  <= (beat_group == sch_gr_est_ngroups[ten*8+:8] - 8'd1);
       open_ngroups <= sch_gr_est_ngroups[ten*GROUP_W+:GROUP_W];
+      open_rho    <= row0_rho;
+      open_floor  <= row0_floor;
+      open_power  <= row0_power;
+      open_thr    <= row0_thr;
+      open_budget <= row0_budget;
     end
   end
 
   // HAND-OFF TAG AT COMPLETION
-  reg [31:0] done_rho;
-  reg [31:0] done_floor;
+  reg [TCFG_W-1:0] done_rho;
+  reg [TCFG_W-1:0] done_floor;
 
   always @(posedge clk) begin
     if (act_done) begin
@@ -392,8 +449,11 @@ module mtr_gram #(
       gr_ldl_base   <= open_base;
       gr_ldl_hslot  <= open_hslot;
       gr_ldl_ngroups <= open_ngroups;
-      done_rho      <= csr_cfg_rho[ten*32+:32];
-      done_floor    <= csr_cfg_floor[ten*32+:32];
+      gr_ldl_zf_power <= open_power;
+      gr_ldl_auto_thr <= open_thr;
+      gr_ldl_admm_budget <= open_budget;
+      done_rho      <= open_rho;
+      done_floor    <= open_floor;
     end
   end
 
@@ -536,8 +596,8 @@ module mtr_gram #(
       .rst_n(rst_n),
       .zf_start(act_open),
       .zf_layers(row_layers),
-      .zf_sigma2(csr_cfg_zf_sigma2[ten*ZF_CFG_W+:ZF_CFG_W]),
-      .zf_power(csr_cfg_zf_power[ten*ZF_CFG_W+:ZF_CFG_W]),
+      .zf_sigma2(row0_sigma2),
+      .zf_power(row0_power),
       .zf_alpha(zf_alpha)
   );
 

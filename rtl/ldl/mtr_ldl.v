@@ -24,6 +24,9 @@ module mtr_ldl #(
     gr_ldl_base,
     gr_ldl_hslot,
     gr_ldl_ngroups,
+    gr_ldl_zf_power,
+    gr_ldl_auto_thr,
+    gr_ldl_admm_budget,
     gr_ldl_drop,
     ldl_flt_valid,
     flt_ldl_ready,
@@ -49,6 +52,9 @@ module mtr_ldl #(
     ldl_flt_base,
     ldl_flt_hslot,
     ldl_flt_ngroups,
+    ldl_flt_zf_power,
+    ldl_flt_auto_thr,
+    ldl_flt_admm_budget,
     ldl_flt_drop,
     csr_ten_rst,
     csr_ten_in_rst,
@@ -90,6 +96,9 @@ module mtr_ldl #(
   input wire [CMEM_AW-1:0] gr_ldl_base;
   input wire [TAG_HSLOT_W-1:0] gr_ldl_hslot;
   input wire [GROUP_W-1:0] gr_ldl_ngroups;
+  input wire [ZF_CFG_W-1:0] gr_ldl_zf_power;
+  input wire [TCFG_W-1:0] gr_ldl_auto_thr;
+  input wire [GROUP_W-1:0] gr_ldl_admm_budget;
   input wire gr_ldl_drop;
 
   // FILTER BOUNDARY
@@ -117,6 +126,9 @@ module mtr_ldl #(
   output wire [CMEM_AW-1:0] ldl_flt_base;
   output wire [TAG_HSLOT_W-1:0] ldl_flt_hslot;
   output wire [GROUP_W-1:0] ldl_flt_ngroups;
+  output wire [ZF_CFG_W-1:0] ldl_flt_zf_power;
+  output wire [TCFG_W-1:0] ldl_flt_auto_thr;
+  output wire [GROUP_W-1:0] ldl_flt_admm_budget;
   output wire ldl_flt_drop;
 
   // SOFT RESET AND H BUFFER RELEASE
@@ -199,6 +211,9 @@ module mtr_ldl #(
   reg  [  CMEM_AW-1:0] tag_base;
   reg  [          1:0] tag_hslot;
   reg  [  GROUP_W-1:0] tag_ngroups;
+  reg  [ ZF_CFG_W-1:0] tag_zf_power;
+  reg  [   TCFG_W-1:0] tag_auto_thr;
+  reg  [  GROUP_W-1:0] tag_admm_budget;
 
   // SOFT RESET
   // A group of a tenant in soft reset is discarded at the take, or dropped at
@@ -580,6 +595,9 @@ module mtr_ldl #(
       tag_base   <= gr_ldl_base;
       tag_hslot  <= gr_ldl_hslot;
       tag_ngroups <= gr_ldl_ngroups;
+      tag_zf_power <= gr_ldl_zf_power;
+      tag_auto_thr <= gr_ldl_auto_thr;
+      tag_admm_budget <= gr_ldl_admm_budget;
     end
   end
 
@@ -611,6 +629,9 @@ module mtr_ldl #(
   assign ldl_flt_base      = tag_base;
   assign ldl_flt_hslot     = tag_hslot;
   assign ldl_flt_ngroups   = tag_ngroups;
+  assign ldl_flt_zf_power  = tag_zf_power;
+  assign ldl_flt_auto_thr  = tag_auto_thr;
+  assign ldl_flt_admm_budget = tag_admm_budget;
   assign ldl_flt_drop      = group_drop;
 
   // FLOOR COUNTER AND EVENT

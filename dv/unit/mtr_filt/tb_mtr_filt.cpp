@@ -70,6 +70,7 @@ struct Group {
   bool fault = false;  // every write of the group is reported as a partition fault
   bool twin_check = false;  // SINR of the floored twin layer checked against double
   bool dropped = false;  // its tenant is reset right after its last beat, nothing may be written
+  size_t wait_done = 0;  // a dropped group is fed once this many jobs are done
   int kind = mtr::KIND_MMSE;
   uint32_t zf_power = 0;
   int ngroups = 1;
@@ -379,6 +380,7 @@ int main(int argc, char** argv) {
     Group grp = make_group(rng, "reset/g0", 2, jid, 0, true, kLay, 0xF, (kCmemDepth / 4) * 2 + 6 * kRecWords,
                            false, 1u << 10, 0);
     grp.dropped = true;
+    grp.wait_done = jobs_before_reset;
     groups.push_back(grp);
     jid = (jid + 1) % 16;
     int nfloor = 0;
@@ -432,6 +434,36 @@ int main(int argc, char** argv) {
     expect_done.push_back(Done{tenant, jid, nfloor, false});
     jid = (jid + 1) % 16;
   }
+  // An AUTO group dropped by a soft reset and an AUTO job whose writes all fault send no AUTO
+  // pulse, because neither header reaches cmem. A clean job of the reset tenant follows.
+  if (auto_run) {
+    int used = 0;
+    Group lost = make_group(rng, "auto reset/g0", 2, jid, 0, true, kLay, 0xF, (kCmemDepth / 4) * 2 + kCmemDepth / 8, false,
+                            1u << 12, 0, mtr::KIND_AUTO, 0, 0, 1, &used, 0xFFFFFFFFu, 4);
+    lost.dropped = true;
+    lost.wait_done = expect_done.size();
+    groups.push_back(lost);
+    jid = (jid + 1) % 16;
+    for (int job = 0; job < 2; ++job) {
+      const int tenant = job == 0 ? 2 : 3;
+      const bool fault = (job == 1);
+      const int ngroups = 2;
+      int nfloor = 0;
+      used = 0;
+      for (int g = 0; g < ngroups; ++g) {
+        Group grp = make_group(rng, "auto " + std::string(fault ? "fault" : "after reset") + "/g" + std::to_string(g),
+                               tenant, jid, g, g == ngroups - 1, kLay, 0xF,
+                               (kCmemDepth / 4) * tenant + kCmemDepth / 8 + (fault ? 0 : kCmemDepth / 16), false, 1u << 12, 0,
+                               mtr::KIND_AUTO, 0, 0, ngroups, &used, 0xFFFFFFFFu, 1);
+        grp.fault = fault;
+        if (grp.ldl.floor_hit) ++nfloor;
+        if (!fault) expect_auto.push_back(tenant * 2 + (grp.auto_admm ? 1 : 0));
+        groups.push_back(grp);
+      }
+      expect_done.push_back(Done{tenant, jid, nfloor, fault});
+      jid = (jid + 1) % 16;
+    }
+  }
   std::vector<int> got_auto;
 
   // RESET
@@ -441,9 +473,6 @@ int main(int argc, char** argv) {
   dut->ldl_flt_drop = 0;
   dut->csr_ten_rst = 0;
   dut->csr_ten_in_rst = 0;
-  for (int i = 0; i < kTen; ++i) dut->csr_cfg_zf_power[i] = 0;
-  for (int i = 0; i < kTen; ++i) dut->csr_cfg_auto_thr[i] = 0;
-  dut->csr_cfg_admm_budget = 0;
   dut->flt_cm_wr_ready = 0;
   dut->cm_flt_fault = 0;
   dut->eval();
@@ -486,7 +515,7 @@ int main(int argc, char** argv) {
 
     // ldl beats
     if (feeding_slot < 0 && next_group < groups.size() &&
-        (!groups[next_group].dropped || got_done.size() >= jobs_before_reset)) {
+        (!groups[next_group].dropped || got_done.size() >= groups[next_group].wait_done)) {
       for (int s = 0; s < 4; ++s) {
         if (!slot_busy[s]) {
           feeding_slot = s;
@@ -522,10 +551,9 @@ int main(int argc, char** argv) {
       dut->ldl_flt_lastg = g.last;
       dut->ldl_flt_kind = g.kind;
       dut->ldl_flt_ngroups = g.ngroups;
-      set_bits(dut->csr_cfg_auto_thr, 32 * g.tenant, 32, g.auto_thr);
-      dut->csr_cfg_admm_budget = (dut->csr_cfg_admm_budget & ~(0xFFu << (8 * g.tenant))) |
-                                 (static_cast<uint32_t>(g.auto_budget) << (8 * g.tenant));
-      set_bits(dut->csr_cfg_zf_power, 32 * g.tenant, 32, g.zf_power);
+      dut->ldl_flt_auto_thr = g.auto_thr;
+      dut->ldl_flt_admm_budget = static_cast<uint32_t>(g.auto_budget);
+      dut->ldl_flt_zf_power = g.zf_power;
       dut->ldl_flt_layers = g.layers;
       dut->ldl_flt_mask = g.mask;
       dut->ldl_flt_bank = 0;

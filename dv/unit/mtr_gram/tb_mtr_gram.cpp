@@ -79,11 +79,23 @@ struct Job {
   uint32_t floor = 0;
   uint32_t zf_sigma2 = 0;
   uint32_t zf_power = 0;
+  uint32_t auto_thr = 0;
+  int admm_budget = 0;
 
   // ZF groups are regularized with alpha in place of rho.
   uint32_t group_rho() const {
     return kind == mtr::KIND_ZF ? mtr::zf_alpha_fixed(layers, zf_sigma2, zf_power) : rho;
   }
+};
+
+// Committed tenant settings on the csr_cfg ports. A job keeps the values it saw at its start.
+struct Settings {
+  uint32_t rho = 0;
+  uint32_t floor = 0;
+  uint32_t zf_sigma2 = 0;
+  uint32_t zf_power = 0;
+  uint32_t auto_thr = 0;
+  int admm_budget = 0;
 };
 
 struct Beat {
@@ -188,6 +200,8 @@ struct Bench {
   int valid_pct = 90;
   int ldl_ready_pct = 50;
   uint32_t ten_rst_pulse = 0;
+  Settings committed[kTen];
+  bool churn = false;  // commit new settings every few cycles
 
   // hand-offs taken, waiting for the H buffer check
   struct Taken {
@@ -221,10 +235,13 @@ struct Bench {
       set_field(d.sch_gr_est_bank, t, 1, j.bank);
       set_field(d.sch_gr_est_base, kCmemAw * t, kCmemAw, j.base);
       set_field(d.sch_gr_est_jid, 4 * t, 4, j.jid);
-      set_field(d.csr_cfg_rho, 32 * t, 32, j.rho);
-      set_field(d.csr_cfg_floor, 32 * t, 32, j.floor);
-      set_field(d.csr_cfg_zf_sigma2, 32 * t, 32, j.zf_sigma2);
-      set_field(d.csr_cfg_zf_power, 32 * t, 32, j.zf_power);
+      const Settings& c = committed[t];
+      set_field(d.csr_cfg_rho, 32 * t, 32, c.rho);
+      set_field(d.csr_cfg_floor, 32 * t, 32, c.floor);
+      set_field(d.csr_cfg_zf_sigma2, 32 * t, 32, c.zf_sigma2);
+      set_field(d.csr_cfg_zf_power, 32 * t, 32, c.zf_power);
+      set_field(d.csr_cfg_auto_thr, 32 * t, 32, c.auto_thr);
+      set_field(d.csr_cfg_admm_budget, 8 * t, 8, c.admm_budget);
       set_field(d.csr_ten_in_rst, t, 1, in_rst[t]);
     }
     d.csr_ten_rst = ten_rst_pulse;
@@ -280,6 +297,9 @@ struct Bench {
         d.gr_ldl_mask != j.mask || d.gr_ldl_bank != j.bank || static_cast<int>(d.gr_ldl_base) != j.base ||
         static_cast<int>(d.gr_ldl_ngroups) != j.ngroups || d.gr_ldl_drop)
       fail(tag + " group tag");
+    if (static_cast<uint32_t>(d.gr_ldl_zf_power) != j.zf_power || static_cast<uint32_t>(d.gr_ldl_auto_thr) != j.auto_thr ||
+        static_cast<int>(d.gr_ldl_admm_budget) != j.admm_budget)
+      fail(tag + " job settings in the tag");
     reads.push_back(Taken{g, static_cast<int>(d.gr_ldl_hslot)});
   }
 
@@ -340,6 +360,9 @@ struct Bench {
   void step() {
     Vmtr_gram& d = *dut;
     d.clk = 0;
+    if (churn && cycle % 5 == 0) {
+      for (int t = 0; t < kTen; ++t) committed[t] = random_settings();
+    }
     drive_jobs();
     drive_beat(static_cast<int>(rng.below(100)) < valid_pct);
     d.ldl_gr_ready = static_cast<int>(rng.below(100)) < ldl_ready_pct;
@@ -443,6 +466,18 @@ struct Bench {
     }
   }
 
+  Settings random_settings() {
+    Settings c;
+    c.rho = static_cast<uint32_t>(rng.next() >> (32 + rng.below(24)));
+    c.floor = static_cast<uint32_t>(rng.next() >> (36 + rng.below(28)));
+    c.zf_power = static_cast<uint32_t>(rng.next() >> (32 + rng.below(16)));
+    c.zf_sigma2 = static_cast<uint32_t>(rng.next() >> (32 + rng.below(32)));
+    c.auto_thr = static_cast<uint32_t>(rng.next() >> 32);
+    c.admm_budget = rng.below(256);
+    return c;
+  }
+
+  // The job samples the committed settings in the cycle its act rises, the next step.
   void start_job(int t, int ngroups, int layers, unsigned mask) {
     Job& j = jobs[t];
     j.act = true;
@@ -454,10 +489,14 @@ struct Bench {
     j.bank = rng.below(2);
     j.base = rng.below(1 << kCmemAw);
     j.jid = (j.jid + 1) & 15;
-    j.rho = static_cast<uint32_t>(rng.next() >> (32 + rng.below(24)));
-    j.floor = static_cast<uint32_t>(rng.next() >> (36 + rng.below(28)));
-    j.zf_power = static_cast<uint32_t>(rng.next() >> (32 + rng.below(16)));
-    j.zf_sigma2 = static_cast<uint32_t>(rng.next() >> (32 + rng.below(32)));
+    const Settings c = random_settings();
+    committed[t] = c;
+    j.rho = c.rho;
+    j.floor = c.floor;
+    j.zf_power = c.zf_power;
+    j.zf_sigma2 = c.zf_sigma2;
+    j.auto_thr = c.auto_thr;
+    j.admm_budget = c.admm_budget;
     norms[t].assign(kLay, 0);
     model.next_group[t] = 0;
   }
@@ -557,6 +596,24 @@ int main(int argc, char** argv) {
     b.valid_pct = 100;
     b.ldl_ready_pct = 5 + b.rng.below(90);
     b.drain("random round " + std::to_string(round));
+  }
+
+  // SETTINGS COMMITTED DURING THE BUILD
+  // New settings appear every five cycles from the cycle after the job starts, also when row 0 comes
+  // in the start cycle. Every group must carry the settings of its job's start.
+  for (int round = 0; round < 3; ++round) {
+    for (int t = 0; t < kTen; ++t) {
+      b.start_job(t, 3, 1 + b.rng.below(kLay), 0xF);
+      b.jobs[t].kind = (round == 0) ? mtr::KIND_ZF : b.rng.below(4);
+    }
+    for (int g = 0; g < 3; ++g)
+      for (int t = 0; t < kTen; ++t) b.send_group(t, g, b.make_h(200.0 + b.rng.below(20000)));
+    b.valid_pct = 100;
+    b.ldl_ready_pct = 30;
+    b.step();
+    b.churn = true;
+    b.drain("settings churn " + std::to_string(round));
+    b.churn = false;
   }
 
   if (b.errors == 0) {

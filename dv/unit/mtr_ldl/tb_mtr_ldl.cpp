@@ -40,6 +40,10 @@ struct Case {
 
 mtr::Sizes sizes() { return mtr::Sizes{kAnt, kLay, kTen}; }
 
+// Job settings that travel with the tag, distinct per group so a mix-up shows.
+uint32_t job_power(const Case& c) { return 0x9E3779B9u * static_cast<uint32_t>(c.group + 1) ^ static_cast<uint32_t>(c.jid); }
+uint32_t job_thr(const Case& c) { return 0x85EBCA6Bu * static_cast<uint32_t>(c.group + 3) + static_cast<uint32_t>(c.tenant); }
+
 mtr::CMat zero_h() { return mtr::CMat(static_cast<size_t>(kAnt) * kLay); }
 
 mtr::CMat rayleigh_h(mtr::Rng& rng, double scale) {
@@ -108,6 +112,9 @@ void drive_case(Vmtr_ldl& dut, const Case& c) {
   dut.gr_ldl_base = (c.group * 25) & ((8 * kAnt * kLay) - 1);
   dut.gr_ldl_hslot = c.group & 3;
   dut.gr_ldl_ngroups = (c.group + 1) & 0xFF;
+  dut.gr_ldl_zf_power = job_power(c);
+  dut.gr_ldl_auto_thr = job_thr(c);
+  dut.gr_ldl_admm_budget = (c.group * 7 + c.jid) & 0xFF;
 }
 
 void check_beat(Bench& b, const Case& c, int row) {
@@ -153,6 +160,9 @@ void check_beat(Bench& b, const Case& c, int row) {
   expect("base", dut.ldl_flt_base, (c.group * 25) & ((8 * kAnt * kLay) - 1));
   expect("hslot", dut.ldl_flt_hslot, c.group & 3);
   expect("ngroups", dut.ldl_flt_ngroups, (c.group + 1) & 0xFF);
+  expect("zf_power", dut.ldl_flt_zf_power, job_power(c));
+  expect("auto_thr", dut.ldl_flt_auto_thr, job_thr(c));
+  expect("admm_budget", dut.ldl_flt_admm_budget, (c.group * 7 + c.jid) & 0xFF);
   expect("drop", dut.ldl_flt_drop, 0);
 }
 
