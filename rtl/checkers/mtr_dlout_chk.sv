@@ -1,7 +1,10 @@
 // Bound assertions of the fixed mtr_dlout latency and its register read port.
 
 module mtr_dlout_chk #(
-    parameter OPM_W = 19
+    parameter OPM_W = 19,
+    parameter OPM_TEN_LSB = 0,
+    parameter OPM_JID_LSB = 2,
+    parameter OPM_FIRST_BIT = 13
 ) (
     input wire             clk,
     input wire             rst_n,
@@ -22,6 +25,26 @@ module mtr_dlout_chk #(
   a_no_vector_from_nowhere :
   assert property (!ap_dl_valid |-> ##3 !dlo_io_valid);
 
+  // BATCHES ARRIVE WHOLE
+  // The gains are held from the first vector of a batch, so every other vector must belong to
+  // the same tenant and job.
+  reg batch_open;
+  reg [5:0] batch_owner;  // {jid, tenant}
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      batch_open  <= 1'b0;
+      batch_owner <= 6'd0;
+    end else if (ap_dl_valid && ap_dl_meta[OPM_FIRST_BIT]) begin
+      batch_open  <= 1'b1;
+      batch_owner <= {ap_dl_meta[OPM_JID_LSB+:4], ap_dl_meta[OPM_TEN_LSB+:2]};
+    end
+  end
+
+  a_batch_whole :
+  assert property (ap_dl_valid && !ap_dl_meta[OPM_FIRST_BIT] |->
+      batch_open && batch_owner == {ap_dl_meta[OPM_JID_LSB+:4], ap_dl_meta[OPM_TEN_LSB+:2]});
+
   // READ PORT, one APB access at a time
   a_read_one_cycle :
   assert property (csr_dlo_rd_valid |=> !csr_dlo_rd_valid);
@@ -29,7 +52,10 @@ module mtr_dlout_chk #(
 endmodule
 
 bind mtr_dlout mtr_dlout_chk #(
-    .OPM_W(OPM_W)
+    .OPM_W(OPM_W),
+    .OPM_TEN_LSB(OPM_TEN_LSB),
+    .OPM_JID_LSB(OPM_JID_LSB),
+    .OPM_FIRST_BIT(OPM_FIRST_BIT)
 ) u_mtr_dlout_chk (
     .clk             (clk),
     .rst_n           (rst_n),

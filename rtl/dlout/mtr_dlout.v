@@ -81,6 +81,7 @@ module mtr_dlout #(
   reg  [ANT*GAIN_W-1:0] gain_s1;
 
   wire [     TEN_W-1:0] in_tenant = ap_dl_meta[OPM_TEN_LSB+:TEN_W];
+  wire                  in_first = ap_dl_meta[OPM_FIRST_BIT];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -92,9 +93,13 @@ module mtr_dlout #(
     end
   end
 
+  // The gains are taken at the first vector of a batch and held for the rest of it, so a commit
+  // never splits a batch. DL batches never interleave on this port.
   always @(posedge clk) begin
     if (ap_dl_valid) begin
-      y_s1    <= ap_dl_y;
+      y_s1 <= ap_dl_y;
+    end
+    if (ap_dl_valid && in_first) begin
       gain_s1 <= csr_cfg_dl_gain[in_tenant*ANT*GAIN_W+:ANT*GAIN_W];
     end
   end

@@ -1,5 +1,6 @@
 // mtr_dlout against the reference model: gain, rounding, saturation, clip counters and power reports.
 
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
@@ -21,6 +22,8 @@ constexpr int kLatency = 3;
 constexpr int kCountStage = 4;  // counters see a vector this many cycles after the input
 constexpr int kResetCycles = 16;
 constexpr uint64_t kWatchdog = 400000;
+constexpr int kBatchMax = 48;
+constexpr uint32_t kFirstBit = 1u << 13;
 
 struct InFlight {
   uint64_t out_cycle;
@@ -123,6 +126,14 @@ int main(int argc, char** argv) {
   std::vector<uint64_t> last_vec_cycle(kTen, 0);
   uint64_t vectors = 0, clips_seen = 0, reports_seen = 0, reads = 0;
 
+  // Vectors come in batches of one tenant and job, as the array issues them. The gains of a batch
+  // are those on the port with its first vector, while new gains may be committed at any cycle.
+  int batch_tenant = -1;
+  int batch_left = 0;
+  std::vector<uint32_t> batch_gain;
+  double gain_churn = 0.0;
+  uint64_t gain_changes = 0, batches = 0;
+
   auto to_cvec = [](const std::vector<uint32_t>& words) {
     mtr::CVec v(words.size());
     for (size_t a = 0; a < words.size(); ++a) {
@@ -155,14 +166,23 @@ int main(int argc, char** argv) {
         reset_left[t] = kResetCycles - 1;
         jobs[t].clear();
         ref.soft_reset(t);
+        if (batch_tenant == t) batch_tenant = -1;
       }
     }
     dut->csr_ten_rst = rst_pulse;
     dut->csr_ten_in_rst = in_rst;
     const uint32_t in_reset = in_rst | rst_pulse;
 
+    if (gain_churn > 0.0 && coin(gain_churn)) {
+      const int t = pick(0, kTen - 1);
+      for (auto& v : gain[t]) v = random_gain();
+      drive_gains();
+      ++gain_changes;
+    }
+
     if (allow_new && coin(0.8)) {
-      int t = pick(0, kTen - 1);
+      const bool first = batch_tenant < 0;
+      int t = first ? pick(0, kTen - 1) : batch_tenant;
       bool resetting = (in_reset >> t) & 1;
       // vectors in a reset are sent only where the whole count stage also falls inside it
       if (!resetting || reset_left[t] > kCountStage + 1) {
@@ -175,8 +195,15 @@ int main(int argc, char** argv) {
           jobs[t].push_back(j);
         }
         Job& j = jobs[t].front();
+        if (first) {
+          batch_tenant = t;
+          batch_left = pick(1, std::min(kBatchMax, j.nvec - j.sent));
+          batch_gain = gain[t];
+          ++batches;
+        }
         if (j.sent == j.abort_at) {
           jobs[t].pop_front();
+          batch_tenant = -1;
         } else {
           bool last = j.sent == j.nvec - 1;
           std::vector<uint32_t> y(kAnt);
@@ -190,11 +217,11 @@ int main(int argc, char** argv) {
             }
           }
           uint32_t meta = uint32_t(t) | (uint32_t(j.jid) << 2) | (uint32_t(last) << 15) |
-                          (2u << 16);
+                          (2u << 16) | (first ? kFirstBit : 0u);
           for (int a = 0; a < kAnt; ++a) dut->ap_dl_y[a] = y[a];
           dut->ap_dl_valid = 1;
           dut->ap_dl_meta = meta;
-          mtr::DlOut::Result r = ref.step(t, j.jid, last, to_cvec(y), gain[t], !resetting);
+          mtr::DlOut::Result r = ref.step(t, j.jid, last, to_cvec(y), batch_gain, !resetting);
           InFlight f;
           f.out_cycle = cycle + kLatency;
           f.meta = meta;
@@ -209,8 +236,14 @@ int main(int argc, char** argv) {
           last_vec_cycle[t] = cycle;
           ++vectors;
           ++j.sent;
-          if (last) jobs[t].pop_front();
+          if (--batch_left == 0) batch_tenant = -1;
+          if (last) {
+            jobs[t].pop_front();
+            batch_tenant = -1;
+          }
         }
+      } else {
+        batch_tenant = -1;  // the batch stops in the reset
       }
     }
 
@@ -270,7 +303,9 @@ int main(int argc, char** argv) {
   };
 
   // PHASES
+  // From round 30 new gains are committed in the middle of batches.
   for (int round = 0; round < 60 && cycle < kWatchdog; ++round) {
+    gain_churn = round >= 30 ? 0.05 : 0.0;
     for (int i = 0; i < 400; ++i) run_cycle(true, round % 3 == 2 ? 0.01 : 0.0);
     quiet();
     for (int k = 0; k < 24; ++k) read(pick(0, kTen - 1), pick(0, 1), pick(0, kAnt - 1));
@@ -290,7 +325,10 @@ int main(int argc, char** argv) {
       drive_gains();
     }
   }
+  gain_churn = 0.0;
   while ((!pipe.empty() || !pulses.empty()) && cycle < kWatchdog) run_cycle(false, 0.0);
+  std::printf("%" PRIu64 " batches, %" PRIu64 " gain changes while vectors ran\n", batches, gain_changes);
+  if (gain_changes == 0) fail("no gain change during a batch", 0, 1);
 
   // CLIP COUNTER SATURATION
   // Tenant 0 sends vectors of one job until every antenna has passed 65,535 clips.
@@ -308,7 +346,7 @@ int main(int argc, char** argv) {
       dut->ap_dl_valid = 1;
       // no last-of-job bit, because a job this long is outside the power sum's range
       const bool last = false;
-      uint32_t meta = (uint32_t(j.jid) << 2) | (2u << 16);
+      uint32_t meta = (uint32_t(j.jid) << 2) | (2u << 16) | (i == 0 ? kFirstBit : 0u);
       std::vector<uint32_t> y(kAnt, 0x40004000u);
       for (int a = 0; a < kAnt; ++a) dut->ap_dl_y[a] = y[a];
       dut->ap_dl_meta = meta;
