@@ -161,9 +161,10 @@ int main(int argc, char** argv) {
 
     // new gains now and then, also inside a batch, which must keep its sampled ones
     if (allow_new && coin(0.004)) {
-      for (auto& v : gain[pick(0, kTen - 1)]) v = random_gain();
+      const int t = pick(0, kTen - 1);
+      for (auto& v : gain[t]) v = random_gain();
       drive_gains();
-      ++gain_changes;
+      if (batch_tenant == t) ++gain_changes;
     }
 
     uint32_t in_rst = 0, rst_pulse = 0;
@@ -431,9 +432,10 @@ int main(int argc, char** argv) {
   }
 
   std::printf("%" PRIu64 " vectors, %" PRIu64 " clipped samples, %" PRIu64 " reports, %" PRIu64
-              " reads, %" PRIu64 " gain changes\n",
+              " reads, %" PRIu64 " gain changes inside a batch\n",
               vectors, clips_seen, reports_seen, reads, gain_changes);
   if (clips_seen == 0) fail("no clip was exercised", 0, 1);
+  if (gain_changes == 0) fail("no gain change inside a batch of its tenant", 0, 1);
   if (reports_seen == 0) fail("no report was latched", 0, 1);
   std::printf("%" PRIu64 " cycles, %" PRIu64 " errors\n", cycle, errors);
   if (cycle >= kWatchdog) fail("watchdog", cycle, kWatchdog);
