@@ -341,11 +341,12 @@ void test_cfg_commit_batch(Env& env) {
     expect_and_push(m, job);
     env.advance_to(s1, kSymsPerSlot - 1);
     env.strobe_in(kHold);
+    // The shadow writes take hundreds of cycles at full size, so they go before the vectors.
+    m.b.cfg[t] = after;
+    request_commit(m, t);
     const uint64_t start = env.cycle() + 16;
     schedule_range(m, job, 0, split, start, 1.0);
     schedule_range(m, job, split, job.job.y.size(), start + gap, 1.0);
-    m.b.cfg[t] = after;
-    request_commit(m, t);
     // First beat that holds an LLR of batch 1.
     const int bits = job.job.desc.layers * mtr::mod_bits(job.job.desc.mod) * 6;
     const uint64_t beat_of_batch1 = uint64_t(batch) * uint64_t(bits) / uint64_t(m.b.sz.llr_beat_w());
@@ -354,7 +355,8 @@ void test_cfg_commit_batch(Env& env) {
     if (env.cycle() + 100 > start + gap) env.fail("batch 1 left llr_m too late for the gap before batch 2");
     slot_strobe_now(m);
     check_committed(m, t);
-    env.note("LLR scale committed after beat " + num(long(env.sink.beats - beats_before)) + " of the UL packet");
+    env.note("LLR scale committed after beat " + num(long(env.sink.beats - beats_before)) + " of the UL packet, " +
+             num(long(env.cycle() - start)) + " cycles after its first vector");
     run_to_end(m, uint64_t(4) * kSym);
     m.b.check_completions(t, 20000);
   }
@@ -385,18 +387,19 @@ void test_cfg_commit_batch(Env& env) {
     expect_and_push(m, job);
     env.advance_to(s2, kSymsPerSlot - 1);
     env.strobe_in(kHold);
+    m.b.cfg[t] = after;
+    request_commit(m, t);
     const uint64_t start = env.cycle() + 16;
     schedule_dl_range(m, job, 0, split, start, 1.0);
     schedule_dl_range(m, job, split, job.job.s.size(), start + gap, 1.0);
-    m.b.cfg[t] = after;
-    request_commit(m, t);
     const uint64_t entries_before = env.dl.tenant_entries[t];
     env.wait_until([&] { return env.dl.tenant_entries[t] > entries_before + uint64_t(batch); }, gap,
                    "first DL entry of batch 1");
     if (env.cycle() + 100 > start + gap) env.fail("batch 1 left dl_ant_m too late for the gap before batch 2");
     slot_strobe_now(m);
     check_committed(m, t);
-    env.note("DL gains committed after entry " + num(long(env.dl.tenant_entries[t] - entries_before)) + " of the DL packet");
+    env.note("DL gains committed after entry " + num(long(env.dl.tenant_entries[t] - entries_before)) + " of the DL packet, " +
+             num(long(env.cycle() - start)) + " cycles after its first vector");
     run_to_end(m, uint64_t(4) * kSym);
     m.b.check_completions(t, 20000);
 
