@@ -261,8 +261,8 @@ module mtr_admm #(
   wire fire_batch_last;
   wire [GRP_W-1:0] fire_group;
   wire [SMP_W-1:0] fire_box;
-  wire m_re;
-  wire d_re;
+  wire [TILES-1:0] m_re;
+  wire [TILES-1:0] d_re;
   wire [ROW_W-1:0] state_raddr;
   wire [TVEC_W-1:0] m_rdata;
   wire [VALS*DIFF_W-1:0] d_rdata;
@@ -369,10 +369,10 @@ module mtr_admm #(
           .m_we(mf_take && (mf_bank == bank)),
           .m_waddr(mf_row),
           .m_wdata(ap_dm_x),
-          .m_re(m_re),
+          .m_re(m_re[bank]),
           .m_raddr(state_raddr),
           .m_rdata(m_rdata[bank*LVEC_W+:LVEC_W]),
-          .d_re(d_re),
+          .d_re(d_re[bank]),
           .d_raddr(state_raddr),
           .d_rdata(d_rdata[bank*BANK_DIFF_W+:BANK_DIFF_W]),
           .lam_re(lam_re),

@@ -85,8 +85,8 @@ module mtr_admm_issue #(
   output wire fire_open;  // first tile op of the head batch
 
   // STATE MEMORIES
-  output wire m_re;
-  output wire d_re;
+  output wire [TILES-1:0] m_re;  // one per tile lane
+  output wire [TILES-1:0] d_re;
   output wire [ROW_W-1:0] state_raddr;
   input wire [TVEC_W-1:0] m_rdata;
   input wire [VALS*DIFF_W-1:0] d_rdata;
@@ -162,12 +162,12 @@ module mtr_admm_issue #(
   assign adm_sch_tile_next = fire_valid;
 
   // MEMORY READ
+  // A lane reads only for a live vector of an issued tile op, and the difference memory only
+  // after the first iteration, which takes a zero difference.
+  wire [TILES-1:0] lane_live;
 
-  // The memories are read in every cycle with a batch queued, and the data is used only in the
-  // cycle after a tile op issues. An enable from the issue decision would put the whole decision
-  // in front of the macro pins.
-  assign m_re              = head_valid;
-  assign d_re              = head_valid;
+  assign m_re              = lane_live;
+  assign d_re              = lane_live & {TILES{iter != {ITER_W{1'b0}}}};
   assign state_raddr       = row_of(head_slot, group);
 
   // TILE OP
@@ -193,7 +193,6 @@ module mtr_admm_issue #(
   reg  [    TILES-1:0] lane_live_s1;
   reg                  zero_d_s1;
   reg  [HD_BETA_W-1:0] beta_s1;
-  wire [    TILES-1:0] lane_live;
 
   genvar lane;
   generate

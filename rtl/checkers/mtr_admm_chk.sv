@@ -11,7 +11,8 @@ module mtr_admm_chk #(
     parameter MOD_LSB = 6,
     parameter PATH_LSB = 16,
     parameter ITER_W = 4,
-    parameter TILE_LAT = 9
+    parameter TILE_LAT = 9,
+    parameter TILES = 4
 ) (
     input wire                 clk,
     input wire                 rst_n,
@@ -38,6 +39,9 @@ module mtr_admm_chk #(
     input wire                 final_we,
     input wire                 fire_valid,
     input wire                 fire_live,
+    input wire                 fire_first,
+    input wire [    TILES-1:0] m_re,
+    input wire [    TILES-1:0] d_re,
     input wire                 drain_go,
     input wire [    NSLOT-1:0] slot_busy,
     input wire [    NSLOT-1:0] slot_queued,
@@ -133,6 +137,12 @@ module mtr_admm_chk #(
   ));
   a_claim_is_fire :
   assert property (@(posedge clk) disable iff (!rst_n) adm_sch_tile_next == fire_valid);
+
+  // STATE READS ONLY FOR DATA THAT IS USED
+  a_m_read_live :
+  assert property (@(posedge clk) disable iff (!rst_n) |m_re |-> fire_live);
+  a_d_read_after_first :
+  assert property (@(posedge clk) disable iff (!rst_n) |d_re |-> fire_live && !fire_first);
   a_tile_return :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled > TILE_LAT |-> ap_adm_valid == rec_valid_res);
@@ -158,7 +168,8 @@ bind mtr_admm mtr_admm_chk #(
     .MOD_LSB(OPM_MOD_LSB),
     .PATH_LSB(OPM_PATH_LSB),
     .ITER_W(ITER_W),
-    .TILE_LAT(ADM_TILE_LAT)
+    .TILE_LAT(ADM_TILE_LAT),
+    .TILES(TILES)
 ) u_mtr_admm_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -185,6 +196,9 @@ bind mtr_admm mtr_admm_chk #(
     .final_we(final_we),
     .fire_valid(fire_valid),
     .fire_live(fire_live),
+    .fire_first(fire_first),
+    .m_re(m_re),
+    .d_re(d_re),
     .drain_go(drain_go),
     .slot_busy(adm_sch_slot_busy),
     .slot_queued(slot_queued),
