@@ -390,8 +390,12 @@ A tenant is in soft reset in every cycle where its ``csr_ten_rst`` or
 ``csr_ten_in_rst`` bit is high. A group is dropped when its tenant is in
 soft reset in any cycle between its completion in ``mtr_gram`` and the
 acceptance of its header word by ``mtr_cmem``. Nothing of a dropped group is
-written to cmem, it adds nothing to the floored-group count, and it sends no
-pivot event. Because a dropped group never writes its last header,
+written to cmem, it adds nothing to the floored-group count of
+``flt_sch_est_done`` and it sends no AUTO pulse. The pivot pulse
+(``ldl_csr_cnt_floor``) and the pivot event come from ``mtr_ldl`` at the end
+of the factorization, so they are sent for a floored group whose tenant
+enters soft reset only after that cycle, while the group is in ``mtr_filt``
+or its words wait for cmem. Because a dropped group never writes its last header,
 ``flt_sch_est_done`` does not pulse for a job whose last group is dropped.
 The next job of the tenant starts from group 0 as usual.
 

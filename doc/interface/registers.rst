@@ -309,7 +309,8 @@ committed values drive the datapath.
      - CNT_PIVOT
      - RO
      - 0
-     - groups that hit the pivot floor
+     - groups that hit the pivot floor, counted by ``mtr_ldl`` at the end of
+       the factorization (a group dropped later still counts)
    * - 0x098
      - CNT_CMEM_FAULT
      - RO
