@@ -173,3 +173,54 @@ Second review
      - top-level test admm_bundle2_k8 (2-PRB bundles at K = 8: 130 batches
        of 24 vectors refused, the largest job that fits admitted and
        completed) and the scheduler's admission unit cases.
+
+Code review
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A ZF bank whose CFG_ZF_POWER is committed at a slot strobe while
+       the build runs: ``mtr_gram`` forms alpha from the old P at row 0 of
+       a group, ``mtr_filt`` normalizes the same group to the new P, and
+       the groups before and after the strobe use different values.
+     - high
+     - Every setting the build reads (rho, floor, sigma^2, P, AUTO
+       threshold, ADMM budget) is sampled once at the EST job start in
+       ``mtr_gram``, and P, threshold and budget travel with the group tag
+       through ``mtr_ldl`` to ``mtr_filt``.
+     - ``mtr_gram`` unit test (settings changed every five cycles from the
+       cycle after the job start, every group checked against the values
+       at the start) and the top-level tests cfg_commit_zf and
+       cfg_commit_auto.
+   * - A DL batch running while new gains are committed: ``mtr_dlout``
+       read the committed gains for every vector, so one batch used two
+       gain sets.
+     - medium
+     - The gains are taken with the first vector of each batch and held
+       for the batch. An assertion checks that no other DL vector comes
+       between the vectors of one batch.
+     - ``mtr_dlout`` unit test (gains changed inside batches) and the
+       top-level test cfg_commit_batch.
+   * - A soft reset while AUTO groups are in the filter pipeline:
+       ``CNT_AUTO_MMSE_b`` and ``CNT_AUTO_ADMM_b`` counted the choice at
+       row 0, so groups that were never written to cmem were counted.
+     - low
+     - ``flt_csr_auto_valid`` pulses after the header word of the group is
+       accepted by ``mtr_cmem`` and passes the partition check.
+     - ``mtr_filt`` unit test (+auto run with an AUTO group dropped by a
+       soft reset and an AUTO job whose writes fault) and the top-level
+       test cfg_auto_count_reset.
+   * - ``mtr_admm`` read its M and difference memories in every cycle with
+       a batch queued, while filling and while waiting for the tile round
+       trip.
+     - low
+     - Each tile lane reads only for a live vector of an issued tile op,
+       and the difference memory not in the first iteration.
+     - ``mtr_admm`` unit test with the assertions a_m_read_live and
+       a_d_read_after_first, and every ADMM top-level test.
