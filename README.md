@@ -185,14 +185,19 @@ Limitations:
   variance against a large transmit power gives pure ZF. Both 32-bit
   registers limit alpha to 16 x 2^32 / P, so strong regularization needs a
   small P, which the DL gain (at most 2) cannot make up at the output.
-- The ZF transmit power is read by `mtr_gram` (for alpha) and by `mtr_filt`
-  (for the normalization) at row 0 of each group. The two agree unless the
-  register is committed between them.
+- The scheduler takes `CFG_ADMM_BUDGET` at push (cost and side area of an
+  AUTO job) and the filter build at the EST job start. A commit between the
+  two gives a build whose side area differs from the one admitted, so
+  software must not change the budget while an AUTO EST job is queued.
+- `CFG_LLR_SCALE` and the DL gains are sampled per batch, not per job, so a
+  job that runs across a committing slot strobe can use the old value in
+  some batches and the new one in the rest. Per job they would need the job
+  id with the record header (`mtr_demap`) or a second gain set per tenant
+  (`mtr_dlout`, 2,048 flops per tenant at full size).
 - ADMM uses gamma = 1, and its penalty beta is the noise variance while the
   inverse includes any pivot-floor load, so on a floored group the
   iteration is not exactly the box-constrained problem. The final drain
   starts after the whole last iteration is written back.
-- AUTO and ADMM counters also count groups that a soft reset later drops.
 - Two mutants survive every test and are waived (the table allows two):
   M24 clears bit 71 of the filter's Q.64 variance, which only a variance of
   128 or more in the x scale reaches, and M26 drops the top bit of an
@@ -216,9 +221,10 @@ Limitations:
   take `POS_W`, `ROOM_W`, `QE_W` and `AW` from their defaults, `rx_nvec`
   (`JOB_NVEC_W`) is driven from `job_total` (`POS_W`), and
   `PRB_LLR_BITS_W` is sized for 16 layers.
-- `mtr_admm` reads its m and d memories in every cycle while a batch is
-  queued, which costs read power while batches fill, and a tile op can
-  still issue in the cycle of a soft reset pulse (its result is dropped).
+- A `mtr_admm` tile op can still issue in the cycle of its tenant's soft
+  reset pulse, which costs one array cycle (its result is dropped). Gating
+  the issue with the pulse puts the reset on `adm_sch_tile_next` and on the
+  state memory enables, a path that failed timing before.
 - The host page's enable check (antenna and layer partition sizes) has no
   concurrent assertion.
 - Area: the DL gains take about 16,000 flops in `mtr_csr` (shadow and
