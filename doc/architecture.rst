@@ -157,7 +157,13 @@ Configuration buses
 ~~~~~~~~~~~~~~~~~~~
 
 Committed configuration leaves ``mtr_csr`` on these buses (per tenant,
-tenant 0 in the low bits). Every unit that needs a value takes it from here.
+tenant 0 in the low bits). Every unit that needs a value takes it from here,
+at the instant the registers section of the specification gives for it.
+The filter build samples its six settings per tenant at the EST job start
+in ``mtr_gram`` (about 170 flops per tenant), and the three that
+``mtr_filt`` needs ride with the group tag (72 bits). ``mtr_dlout`` holds
+the gains of the current batch in its first pipeline register, so the DL
+gains cost no extra flops.
 
 .. list-table::
    :header-rows: 1
