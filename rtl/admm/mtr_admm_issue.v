@@ -166,9 +166,9 @@ module mtr_admm_issue #(
   // after the first iteration, which takes a zero difference.
   wire [TILES-1:0] lane_live;
 
-  assign m_re              = lane_live;
-  assign d_re              = lane_live & {TILES{iter != {ITER_W{1'b0}}}};
-  assign state_raddr       = row_of(head_slot, group);
+  assign m_re        = lane_live;
+  assign d_re        = lane_live & {TILES{iter != {ITER_W{1'b0}}}};
+  assign state_raddr = row_of(head_slot, group);
 
   // TILE OP
   wire [TAG_USED-1:0] tag_used = {fire_batch_last, fire_last, fire_first, fire_group, head_slot};
@@ -190,9 +190,9 @@ module mtr_admm_issue #(
   end
 
   // PENALTY STAGE 1
-  reg  [    TILES-1:0] lane_live_s1;
-  reg                  zero_d_s1;
-  reg  [HD_BETA_W-1:0] beta_s1;
+  reg [    TILES-1:0] lane_live_s1;
+  reg                 zero_d_s1;
+  reg [HD_BETA_W-1:0] beta_s1;
 
   genvar lane;
   generate
