@@ -385,7 +385,9 @@ Each memory has one writer:
      - drain
 
 Iteration 1 reads neither lambda nor d, both being zero, so no memory is
-cleared at a start.
+cleared at a start. A tile lane reads m and d only in the cycle a tile op
+issues with a live vector in that lane (vector index below the batch's
+nvec), and never while a batch fills or waits for the tile round trip.
 
 Soft reset
 ^^^^^^^^^^
