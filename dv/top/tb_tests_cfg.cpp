@@ -237,6 +237,15 @@ void test_cfg_commit_auto(Env& env) {
   int admm = 0;
   for (bool a : est.bank.admm) admm += a;
   env.note("AUTO bank of " + num(groups) + " groups, " + num(admm) + " built as ADMM with the settings of the job start");
+  uint32_t count_mmse = 0, count_admm = 0;
+  for (int bank = 0; bank < 2; ++bank) {
+    count_mmse += env.read(tenant_reg(t, kCntAutoMmse + 8 * uint32_t(bank)));
+    count_admm += env.read(tenant_reg(t, kCntAutoAdmm + 8 * uint32_t(bank)));
+  }
+  if (count_admm != uint32_t(admm) || count_mmse != uint32_t(groups - admm)) {
+    env.fail("CNT_AUTO_MMSE " + num(count_mmse) + " and CNT_AUTO_ADMM " + num(count_admm) + ", expected " +
+             num(groups - admm) + " and " + num(admm));
+  }
 
   std::vector<Stream> jobs;
   jobs.reserve(2);
@@ -298,7 +307,7 @@ void test_cfg_commit_batch(Env& env) {
   const int nprb = 16;
   const uint32_t gain_after = 0x00007000u;
   m.bring_up(1u << t, kSym, [&](int, mtr::TenantCfg& c) {
-    c.kinds = 0x9;
+    c.kinds = 0xB;
     c.nprb = nprb;
     c.zf_sigma2 = 1u << 31;
     c.zf_power = 1u << 29;
@@ -415,6 +424,52 @@ void test_cfg_commit_batch(Env& env) {
       }
     }
     m.b.check_dl_registers(t, model, "DL job across the gain commit");
+  }
+
+  // ADMM job of symbol 13 of slot s4: the scale of a batch is the one at its
+  // header, also for the LLRs that leave in the drain after the strobe.
+  const int s4 = (s3 + 1) & 0xFF;
+  EstJob admm = m.make_est(t, s4, kLay, 0xF, 0, nprb, rng, mtr::KIND_ADMM);
+  m.start_est(t, admm, true);
+  m.finish_est({{t, &admm}}, 100000);
+  {
+    const mtr::TenantCfg before = m.b.cfg[t];
+    mtr::TenantCfg after = before;
+    after.llr_scale = 0x0050;
+    std::vector<Stream> ul;
+    ul.reserve(1);
+    ul.push_back(m.make_ul(t, admm, s4, kSymsPerSlot - 1, 0, nprb, mtr::MOD_QAM16, rng, 3));
+    Stream& job = ul[0];
+    const size_t batches = mtr::job_batch_list(job.job.desc, before).size();
+    std::vector<mtr::TenantCfg> per_batch(batches, before);
+    for (size_t k = 2; k < batches; ++k) per_batch[k] = after;
+    job.job.expected = mtr::ul_job(m.b.sz, job.job.desc, before, admm.bank, job.job.y, t, mtr::ST_OK, per_batch);
+    std::vector<mtr::TenantCfg> mid(batches, before);
+    for (size_t k = 1; k < batches; ++k) mid[k] = after;
+    const mtr::UlResult new_mid = mtr::ul_job(m.b.sz, job.job.desc, before, admm.bank, job.job.y, t, mtr::ST_OK, mid);
+    if (same_beats(new_mid.beats, job.job.expected.beats)) {
+      env.fail("the LLR scales chosen give the same ADMM LLRs for another batch split, the test cannot see a wrong one");
+    }
+    expect_and_push(m, job);
+    env.advance_to(s4, kSymsPerSlot - 1);
+    env.strobe_in(kHold);
+    m.b.cfg[t] = after;
+    request_commit(m, t);
+    const uint64_t start = env.cycle() + 16;
+    schedule_range(m, job, 0, split, start, 1.0);
+    schedule_range(m, job, split, job.job.y.size(), start + gap, 1.0);
+    const int bits = job.job.desc.layers * mtr::mod_bits(job.job.desc.mod) * 6;
+    const uint64_t beat_of_batch1 = uint64_t(batch) * uint64_t(bits) / uint64_t(m.b.sz.llr_beat_w());
+    const uint64_t beats_before = env.sink.beats;
+    env.wait_until([&] { return env.sink.beats > beats_before + beat_of_batch1; }, gap, "first ADMM LLR beat of batch 1");
+    if (env.cycle() + 100 > start + gap) env.fail("ADMM batch 1 left llr_m too late for the gap before batch 2");
+    slot_strobe_now(m);
+    check_committed(m, t);
+    env.note("LLR scale committed after beat " + num(long(env.sink.beats - beats_before)) + " of the ADMM packet, " +
+             num(long(env.cycle() - start)) + " cycles after its first vector");
+    run_to_end(m, uint64_t(4) * kSym);
+    m.b.check_completions(t, 20000);
+    if (const LlrPacket* p = m.packet_of(t, size_t(job.order))) check_box(m, job, admm, *p);
   }
   check_clean(m, t);
 }
