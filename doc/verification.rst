@@ -574,16 +574,20 @@ is the last of its slot, so it is a slot strobe and commits.
      - 1
      - AUTO build of 8 groups, four with two identical users, three of them
        after the strobe. Noise variance, pivot floor, AUTO threshold and
-       ADMM budget committed after group 2. Two UL jobs at K = 3 over the
-       bank against the model, the ADMM box check, and a changed output for
-       each setting read late.
+       ADMM budget committed after group 2. ``CNT_AUTO_MMSE_b`` and
+       ``CNT_AUTO_ADMM_b`` against the model's choices, two UL jobs at K = 3
+       over the bank against the model, the ADMM box check, and a changed
+       output for each setting read late.
    * - cfg_commit_batch
      - 1
-     - The LLR scale and, in the next slot, the DL gains, each committed at
+     - The LLR scale of an MMSE job, the DL gains of a DL job and the LLR
+       scale of an ADMM job at K = 3, each in its own slot and committed at
        a strobe forced as soon as the first output of batch 1 is seen on
        ``llr_m`` or ``dl_ant_m``. Batches 0 and 1 take the old value and
        the later batches, whose vectors arrive 1,500 cycles later, the new
-       one. ``DL_POWER_a``, ``DL_CLIP_a`` and ``DL_REPORT`` are read back.
+       one. The ADMM batch 1 is still draining at the strobe. Its header
+       came before it, so its LLRs keep the old scale. ``DL_POWER_a``,
+       ``DL_CLIP_a`` and ``DL_REPORT`` are read back.
    * - cfg_auto_count_reset
      - 2
      - Tenant A's AUTO build with tenant B's one-group build after A's
@@ -602,6 +606,47 @@ groups in the filter reads at least five groups, which the test rejects.
 All four run with ``make test-top`` and ``make test-top-small-all`` (seeds
 180 to 183). ``make top-run-<test>`` and ``make top-small-run-<test>`` run one
 of them on an existing build.
+
+Results on the merged RTL, one run each on the shared 8-core machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - full size
+     - layout size
+   * - cfg_commit_zf
+     - 180
+     - pass, 10 s, strobe after 6 of 12 groups
+     - pass, 1 s
+   * - cfg_commit_auto
+     - 181
+     - pass, 12 s, 3 of 8 groups ADMM
+     - pass, 1 s
+   * - cfg_commit_batch
+     - 182
+     - pass, 13 s, strobes 168, 182 and 314 cycles after the first vector
+     - pass, 1 s
+   * - cfg_auto_count_reset
+     - 183
+     - pass, 10 s, 1 MMSE and 2 ADMM groups counted
+     - pass, 1 s
+
+We also ran the tests on the RTL before settings were sampled per job
+(layout size), where all of them must fail:
+
+* cfg_commit_zf failed at DL entry 192 of 576, the first vector of group 4,
+  which was still in the filter at the strobe.
+* cfg_commit_auto failed at vector 48, in group 1 (two identical users),
+  which took the new threshold in ``mtr_filt`` and was built as MMSE.
+* cfg_commit_batch failed in the middle of batch 1 of the DL job (entry 58),
+  because the gains were read per vector. Its MMSE part passed, because the
+  demapper already took the LLR scale with the header.
+* cfg_auto_count_reset read 2 MMSE and 3 ADMM groups, five in all, where
+  three were in cmem.
+* The ``mtr_dlout`` unit test failed at the first gain change inside a
+  batch.
 
 The unit testbench of ``mtr_dlout`` (``make test-mtr_dlout``, both sizes)
 drives whole batches with ``OPM_FIRST_BIT`` on their first vector and no
