@@ -642,7 +642,8 @@ We also ran the tests on the RTL before settings were sampled per job
   which took the new threshold in ``mtr_filt`` and was built as MMSE.
 * cfg_commit_batch failed in the middle of batch 1 of the DL job (entry 58),
   because the gains were read per vector. Its MMSE part passed, because the
-  demapper already took the LLR scale with the header.
+  demapper already took the LLR scale with the header. The ADMM part was
+  added later and has not run on that RTL.
 * cfg_auto_count_reset read 2 MMSE and 3 ADMM groups, five in all, where
   three were in cmem.
 * The ``mtr_dlout`` unit test failed at the first gain change inside a
