@@ -207,10 +207,14 @@ Limitations:
   tests with layer steps check fewer layers; reserved_wait does not observe
   the class of each batch directly; the scheduler unit test has no case for
   DL LENGTH and OVERFLOW errors (the top-level tests dl_soft_reset and
-  dl_abort cover them); no test checks that a late push refusal leaves the EST group
-  budget unchanged; the model's latency bound adds a 64-cycle pipeline
-  allowance that the specification does not state, and the model does not
-  guard its own arrays against a descriptor larger than the build.
+  dl_abort cover them); no test checks that a late push refusal leaves the
+  EST group budget unchanged; the model's latency bound adds a 64-cycle
+  pipeline allowance that the specification does not state, and the model
+  does not guard its own arrays against a descriptor larger than the build;
+  no top-level test puts an EST job start or a batch's sampling instant on
+  the cycle of the committing strobe itself; cfg_auto_count_reset accepts
+  three or four written groups, because no port shows when a header word
+  is accepted.
 - The scheduler's registered offers delay readiness from the DL FIFO room
   and the ADMM slot inputs by one cycle. Nothing else can be chosen in the
   cycle after a choice and the room count has margin, but no assertion
