@@ -653,7 +653,9 @@ The unit testbench of ``mtr_dlout`` (``make test-mtr_dlout``, both sizes)
 drives whole batches with ``OPM_FIRST_BIT`` on their first vector and no
 other vector between, changes the gains of a tenant at random cycles (also
 inside a batch) and expects the gains of the first vector for the whole
-batch. It also places the soft reset window on exact cycles. Eight times,
+batch. About 60 changes per run fall on the cycle of a first vector, whose
+batch must take them, and about 50 on the cycle after it, which the batch
+must ignore. It also places the soft reset window on exact cycles. Eight times,
 one tenant gets one vector per cycle from eight cycles before the
 ``csr_ten_rst`` pulse to four cycles past the 16-cycle window, so both the
 arrival of a vector and its count stage four cycles later meet the first and

@@ -138,7 +138,8 @@ int main(int argc, char** argv) {
   // gains of the batch are those driven with its first vector.
   std::vector<std::vector<uint32_t>> sampled = gain;
   int batch_tenant = -1, batch_left = 0;
-  uint64_t gain_changes = 0;
+  uint64_t gain_changes = 0, first_cycle_changes = 0, next_cycle_changes = 0;
+  int change_next = -1;
   uint64_t vectors = 0, clips_seen = 0, reports_seen = 0, reads = 0, edge_counted = 0;
 
   auto to_cvec = [](const std::vector<uint32_t>& words) {
@@ -160,8 +161,16 @@ int main(int argc, char** argv) {
     dut->csr_dlo_rd_valid = 0;
 
     // new gains now and then, also inside a batch, which must keep its sampled ones
-    if (allow_new && coin(0.004)) {
+    int changed = -1;
+    if (change_next >= 0) {
+      for (auto& v : gain[change_next]) v = random_gain();
+      drive_gains();
+      if (batch_tenant == change_next) ++next_cycle_changes;
+      changed = change_next;
+      change_next = -1;
+    } else if (allow_new && coin(0.004)) {
       const int t = pick(0, kTen - 1);
+      changed = t;
       for (auto& v : gain[t]) v = random_gain();
       drive_gains();
       if (batch_tenant == t) ++gain_changes;
@@ -243,7 +252,16 @@ int main(int argc, char** argv) {
           if (first) {
             batch_tenant = t;
             batch_left = std::min(pick(1, kBatch), j.nvec - j.sent);
+            // now and then new gains on the port in the cycle of the first vector, which it must take
+            if (changed != t && coin(0.05)) {
+              for (auto& v : gain[t]) v = random_gain();
+              drive_gains();
+              changed = t;
+            }
             sampled[t] = gain[t];
+            if (changed == t) ++first_cycle_changes;
+            // and in the cycle after it, which it must not take
+            if (changed != t && coin(0.05)) change_next = t;
           }
           const bool last_of_batch = batch_left == 1;
           std::vector<uint32_t> y(kAnt);
@@ -436,6 +454,10 @@ int main(int argc, char** argv) {
               vectors, clips_seen, reports_seen, reads, gain_changes);
   if (clips_seen == 0) fail("no clip was exercised", 0, 1);
   if (gain_changes == 0) fail("no gain change inside a batch of its tenant", 0, 1);
+  std::printf("%" PRIu64 " gain changes in the cycle of a batch's first vector\n", first_cycle_changes);
+  if (first_cycle_changes == 0) fail("no gain change in the cycle of a batch's first vector", 0, 1);
+  std::printf("%" PRIu64 " gain changes in the cycle after a batch's first vector\n", next_cycle_changes);
+  if (next_cycle_changes == 0) fail("no gain change in the cycle after a batch's first vector", 0, 1);
   if (reports_seen == 0) fail("no report was latched", 0, 1);
   std::printf("%" PRIu64 " cycles, %" PRIu64 " errors\n", cycle, errors);
   if (cycle >= kWatchdog) fail("watchdog", cycle, kWatchdog);
