@@ -603,9 +603,14 @@ Nothing at the top shows when a header word is accepted, and a record at
 the layout size is four words long. A counter that also counted the dropped
 groups in the filter reads at least five groups, which the test rejects.
 
+The LLR scale and the DL gains are the only settings sampled per batch.
+``mtr_admm`` reads no tenant setting, and the variance floor of the
+demapper is a constant.
+
 All four run with ``make test-top`` and ``make test-top-small-all`` (seeds
 180 to 183). ``make top-run-<test>`` and ``make top-small-run-<test>`` run one
-of them on an existing build.
+of them on an existing build. ``make coverage`` runs them as well, but the
+coverage figures below were measured before they were added.
 
 Results on the merged RTL, one run each on the shared 8-core machine:
 
