@@ -63,7 +63,17 @@ The top-level harness uses the two job-level entry points. ``est_job``
 turns an EST descriptor, the tenant configuration and the H groups into
 the bank image that ``mtr_filt`` must write. ``ul_job`` turns an UL
 descriptor, the bound bank and the antenna vectors into the expected LLR
-packet and completion entry. A stage whose bit-level rules are not yet
+packet and completion entry.
+
+Each entry point takes the configuration as it was committed at the instant
+the registers section gives for the setting. ``est_job`` takes the one
+committed at the start of the EST job and uses it for every group.
+``ul_job`` and ``dl_job`` take the job's configuration and, where a test
+commits in the middle of a job, one configuration per batch in issue order
+(the LLR scale at the batch's header, the DL gains at its first vector).
+``est_job_groups`` builds each group with its own configuration. It stands
+for a build that read a setting after the job start, and the tests use it to
+show that such a build would give other outputs. A stage whose bit-level rules are not yet
 specified stops the program with a message instead of returning a value.
 Every kind (MMSE, ADMM with its side slots, AUTO and ZF) and the downlink
 output are modelled now.
@@ -533,6 +543,134 @@ time on the shared 8-core machine:
 In ``dl_stall_ul`` the DL job stops after its first batch, because a DL
 batch is chosen only when the FIFO has room for all of it. The test
 requires exactly that batch and the terminating entry.
+
+Settings committed in the middle of a job
+-----------------------------------------
+
+A tenant can commit new settings at any slot strobe, also while one of its
+jobs runs. The registers section lists the instant at which each unit samples
+each setting. These tests force the committing strobe into a job and check
+every output against the model given the configuration of that instant. Each
+test also builds the model outputs that a unit reading the setting too late
+would give, and fails when they equal the expected ones, so a test that
+cannot see a wrong instant stops with a message instead of passing. The
+strobe is moved by the harness (``strobe_in``) while the symbol in progress
+is the last of its slot, so it is a slot strobe and commits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - tenants
+     - what it covers
+   * - cfg_commit_zf
+     - 1
+     - ZF build of 12 groups, sigma^2 and P changed after the job started
+       and committed once half of the estimates are in. A DL job over the
+       whole bank against the model with the values of the job start. The
+       model with the new values from the strobe on (both, sigma^2 only,
+       P only) must give other DL samples.
+   * - cfg_commit_auto
+     - 1
+     - AUTO build of 8 groups, four with two identical users, three of them
+       after the strobe. Noise variance, pivot floor, AUTO threshold and
+       ADMM budget committed after group 2. ``CNT_AUTO_MMSE_b`` and
+       ``CNT_AUTO_ADMM_b`` against the model's choices, two UL jobs at K = 3
+       over the bank against the model, the ADMM box check, and a changed
+       output for each setting read late.
+   * - cfg_commit_batch
+     - 1
+     - The LLR scale of an MMSE job, the DL gains of a DL job and the LLR
+       scale of an ADMM job at K = 3, each in its own slot and committed at
+       a strobe forced as soon as the first output of batch 1 is seen on
+       ``llr_m`` or ``dl_ant_m``. Batches 0 and 1 take the old value and
+       the later batches, whose vectors arrive 1,500 cycles later, the new
+       one. The ADMM batch 1 is still draining at the strobe. Its header
+       came before it, so its LLRs keep the old scale. ``DL_POWER_a``,
+       ``DL_CLIP_a`` and ``DL_REPORT`` are read back.
+   * - cfg_auto_count_reset
+     - 2
+     - Tenant A's AUTO build with tenant B's one-group build after A's
+       group 2 on ``est_s``. A is reset as ``irq_tenant`` shows B's
+       completion, so groups 0 to 2 of A are in cmem and groups 4 and later
+       are dropped. The AUTO counters must equal the model's choices of the
+       groups written, three or, if group 3 finished its record in the few
+       cycles before the reset, four. A clean AUTO build follows and adds
+       each of its groups once.
+
+The tolerance of one group in ``cfg_auto_count_reset`` comes from the ports.
+Nothing at the top shows when a header word is accepted, and a record at
+the layout size is four words long. A counter that also counted the dropped
+groups in the filter reads at least five groups, which the test rejects.
+
+The LLR scale and the DL gains are the only settings sampled per batch.
+``mtr_admm`` reads no tenant setting, and the variance floor of the
+demapper is a constant.
+
+All four run with ``make test-top`` and ``make test-top-small-all`` (seeds
+180 to 183). ``make top-run-<test>`` and ``make top-small-run-<test>`` run one
+of them on an existing build. ``make coverage`` runs them as well, but the
+coverage figures below were measured before they were added.
+
+Results on the merged RTL, one run each on the shared 8-core machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - full size
+     - layout size
+   * - cfg_commit_zf
+     - 180
+     - pass, 10 s, strobe after 6 of 12 groups
+     - pass, 1 s
+   * - cfg_commit_auto
+     - 181
+     - pass, 12 s, 3 of 8 groups ADMM
+     - pass, 1 s
+   * - cfg_commit_batch
+     - 182
+     - pass, 13 s, strobes 168, 182 and 314 cycles after the first vector
+     - pass, 1 s
+   * - cfg_auto_count_reset
+     - 183
+     - pass, 10 s, 1 MMSE and 2 ADMM groups counted
+     - pass, 1 s
+
+We also ran the tests on the RTL before settings were sampled per job
+(layout size), where all of them must fail:
+
+* cfg_commit_zf failed at DL entry 192 of 576, the first vector of group 4,
+  which was still in the filter at the strobe.
+* cfg_commit_auto failed at vector 48, in group 1 (two identical users),
+  which took the new threshold in ``mtr_filt`` and was built as MMSE.
+* cfg_commit_batch failed in the middle of batch 1 of the DL job (entry 58),
+  because the gains were read per vector. Its MMSE part passed, because the
+  demapper already took the LLR scale with the header. The ADMM part was
+  added later and has not run on that RTL.
+* cfg_auto_count_reset read 2 MMSE and 3 ADMM groups, five in all, where
+  three were in cmem.
+* The ``mtr_dlout`` unit test failed at the first gain change inside a
+  batch.
+
+The unit testbench of ``mtr_dlout`` (``make test-mtr_dlout``, both sizes)
+drives whole batches with ``OPM_FIRST_BIT`` on their first vector and no
+other vector between, changes the gains of a tenant at random cycles (also
+inside a batch) and expects the gains of the first vector for the whole
+batch. About 60 changes per run fall on the cycle of a first vector, whose
+batch must take them, and about 50 on the cycle after it, which the batch
+must ignore. It also places the soft reset window on exact cycles. Eight times,
+one tenant gets one vector per cycle from eight cycles before the
+``csr_ten_rst`` pulse to four cycles past the 16-cycle window, so both the
+arrival of a vector and its count stage four cycles later meet the first and
+the last cycle of the window. The last vector of the job moves over the
+edges (arrivals 6, 5 and 4 cycles before the pulse, at the pulse, and 11,
+12, 15 and 16 cycles after it). A vector counts when its count stage lies
+outside the window, as the downlink section states, and the clip and report
+pulses, every clip counter and every power report are compared with the
+model. Counting one vector more at either edge makes the test fail, which
+we checked by moving the expected edge by one cycle in the testbench.
 
 Coverage
 --------

@@ -1,5 +1,6 @@
 // mtr_dlout against the reference model: gain, rounding, saturation, clip counters and power reports.
 
+#include <algorithm>
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
@@ -20,6 +21,9 @@ constexpr int kTen = PARAM_TEN;
 constexpr int kLatency = 3;
 constexpr int kCountStage = 4;  // counters see a vector this many cycles after the input
 constexpr int kResetCycles = 16;
+constexpr int kBatch = 48;       // largest batch
+constexpr int kFirstBit = 13;    // OPM_FIRST_BIT
+constexpr int kLastBatchBit = 14;  // OPM_LASTB_BIT
 constexpr uint64_t kWatchdog = 400000;
 
 struct InFlight {
@@ -34,6 +38,15 @@ struct Pulse {
   uint32_t report;
   uint32_t clip;
   int jid;
+};
+
+// A vector placed on a given cycle by a directed phase.
+struct Forced {
+  int tenant;
+  int jid;
+  bool last;
+  bool first;    // first vector of its batch
+  bool counted;  // from the reset window the phase placed around it
 };
 
 struct Job {
@@ -121,7 +134,13 @@ int main(int argc, char** argv) {
   std::vector<std::deque<Job>> jobs(kTen);
   std::vector<int> next_jid(kTen, 0), reset_left(kTen, 0);
   std::vector<uint64_t> last_vec_cycle(kTen, 0);
-  uint64_t vectors = 0, clips_seen = 0, reports_seen = 0, reads = 0;
+  // The vectors of a batch arrive with no other vector between them, and the
+  // gains of the batch are those driven with its first vector.
+  std::vector<std::vector<uint32_t>> sampled = gain;
+  int batch_tenant = -1, batch_left = 0;
+  uint64_t gain_changes = 0, first_cycle_changes = 0, next_cycle_changes = 0;
+  int change_next = -1;
+  uint64_t vectors = 0, clips_seen = 0, reports_seen = 0, reads = 0, edge_counted = 0;
 
   auto to_cvec = [](const std::vector<uint32_t>& words) {
     mtr::CVec v(words.size());
@@ -135,10 +154,27 @@ int main(int argc, char** argv) {
     return (uint32_t(uint16_t(c.im)) << 16) | uint16_t(c.re);
   };
 
-  // One cycle: maybe a vector, maybe a soft reset, then the output check.
-  auto run_cycle = [&](bool allow_new, double reset_p) {
+  // One cycle: maybe a vector, maybe a soft reset, then the output check. A directed phase
+  // passes the tenant to reset in this cycle and the vector to send instead.
+  auto run_cycle = [&](bool allow_new, double reset_p, int force_reset = -1, const Forced* forced = nullptr) {
     dut->ap_dl_valid = 0;
     dut->csr_dlo_rd_valid = 0;
+
+    // new gains now and then, also inside a batch, which must keep its sampled ones
+    int changed = -1;
+    if (change_next >= 0) {
+      for (auto& v : gain[change_next]) v = random_gain();
+      drive_gains();
+      if (batch_tenant == change_next) ++next_cycle_changes;
+      changed = change_next;
+      change_next = -1;
+    } else if (allow_new && coin(0.004)) {
+      const int t = pick(0, kTen - 1);
+      changed = t;
+      for (auto& v : gain[t]) v = random_gain();
+      drive_gains();
+      if (batch_tenant == t) ++gain_changes;
+    }
 
     uint32_t in_rst = 0, rst_pulse = 0;
     for (int t = 0; t < kTen; ++t) {
@@ -147,7 +183,13 @@ int main(int argc, char** argv) {
         --reset_left[t];
       }
     }
-    if (in_rst == 0 && coin(reset_p)) {
+    if (force_reset >= 0) {
+      rst_pulse = 1u << force_reset;
+      reset_left[force_reset] = kResetCycles - 1;
+      jobs[force_reset].clear();
+      ref.soft_reset(force_reset);
+      if (batch_tenant == force_reset) batch_tenant = -1;
+    } else if (in_rst == 0 && coin(reset_p)) {
       int t = pick(0, kTen - 1);
       // the model is told about the reset with the vectors it already counted
       if (cycle >= last_vec_cycle[t] + kCountStage + 1) {
@@ -155,14 +197,40 @@ int main(int argc, char** argv) {
         reset_left[t] = kResetCycles - 1;
         jobs[t].clear();
         ref.soft_reset(t);
+        if (batch_tenant == t) batch_tenant = -1;
       }
     }
     dut->csr_ten_rst = rst_pulse;
     dut->csr_ten_in_rst = in_rst;
     const uint32_t in_reset = in_rst | rst_pulse;
 
-    if (allow_new && coin(0.8)) {
-      int t = pick(0, kTen - 1);
+    if (forced) {
+      const int t = forced->tenant;
+      const bool counted = forced->counted;
+      std::vector<uint32_t> y(kAnt);
+      for (auto& w : y) w = uint32_t(rng());
+      const uint32_t meta = uint32_t(t) | (uint32_t(forced->jid) << 2) | (uint32_t(forced->first) << kFirstBit) |
+                            (uint32_t(forced->last) << 15) | (2u << 16);
+      for (int a = 0; a < kAnt; ++a) dut->ap_dl_y[a] = y[a];
+      dut->ap_dl_valid = 1;
+      dut->ap_dl_meta = meta;
+      if (forced->first) sampled[t] = gain[t];
+      mtr::DlOut::Result r = ref.step(t, forced->jid, forced->last, to_cvec(y), sampled[t], counted);
+      InFlight f;
+      f.out_cycle = cycle + kLatency;
+      f.meta = meta;
+      for (const auto& z : r.z) f.z.push_back(to_word(z));
+      pipe.push_back(f);
+      pulses.push_back({cycle + kCountStage + 1, uint32_t(r.report) << t, uint32_t(r.any_clip) << t, forced->jid});
+      if (counted) {
+        for (bool c : r.clip) clips_seen += c;
+        reports_seen += r.report;
+        ++edge_counted;
+      }
+      last_vec_cycle[t] = cycle;
+      ++vectors;
+    } else if (allow_new && coin(0.8)) {
+      int t = batch_tenant >= 0 ? batch_tenant : pick(0, kTen - 1);
       bool resetting = (in_reset >> t) & 1;
       // vectors in a reset are sent only where the whole count stage also falls inside it
       if (!resetting || reset_left[t] > kCountStage + 1) {
@@ -177,8 +245,25 @@ int main(int argc, char** argv) {
         Job& j = jobs[t].front();
         if (j.sent == j.abort_at) {
           jobs[t].pop_front();
+          batch_tenant = -1;
         } else {
           bool last = j.sent == j.nvec - 1;
+          const bool first = batch_tenant < 0;
+          if (first) {
+            batch_tenant = t;
+            batch_left = std::min(pick(1, kBatch), j.nvec - j.sent);
+            // now and then new gains on the port in the cycle of the first vector, which it must take
+            if (changed != t && coin(0.05)) {
+              for (auto& v : gain[t]) v = random_gain();
+              drive_gains();
+              changed = t;
+            }
+            sampled[t] = gain[t];
+            if (changed == t) ++first_cycle_changes;
+            // and in the cycle after it, which it must not take
+            if (changed != t && coin(0.05)) change_next = t;
+          }
+          const bool last_of_batch = batch_left == 1;
           std::vector<uint32_t> y(kAnt);
           const int scale = pick(0, 2);
           for (auto& w : y) {
@@ -189,12 +274,13 @@ int main(int argc, char** argv) {
               w = (uint32_t(uint16_t(pick(-lim, lim))) << 16) | uint16_t(pick(-lim, lim));
             }
           }
-          uint32_t meta = uint32_t(t) | (uint32_t(j.jid) << 2) | (uint32_t(last) << 15) |
-                          (2u << 16);
+          uint32_t meta = uint32_t(t) | (uint32_t(j.jid) << 2) | (uint32_t(first) << kFirstBit) |
+                          (uint32_t(last_of_batch) << kLastBatchBit) | (uint32_t(last) << 15) | (2u << 16);
           for (int a = 0; a < kAnt; ++a) dut->ap_dl_y[a] = y[a];
           dut->ap_dl_valid = 1;
           dut->ap_dl_meta = meta;
-          mtr::DlOut::Result r = ref.step(t, j.jid, last, to_cvec(y), gain[t], !resetting);
+          mtr::DlOut::Result r = ref.step(t, j.jid, last, to_cvec(y), sampled[t], !resetting);
+          if (--batch_left == 0) batch_tenant = -1;
           InFlight f;
           f.out_cycle = cycle + kLatency;
           f.meta = meta;
@@ -209,7 +295,10 @@ int main(int argc, char** argv) {
           last_vec_cycle[t] = cycle;
           ++vectors;
           ++j.sent;
-          if (last) jobs[t].pop_front();
+          if (last) {
+            jobs[t].pop_front();
+            batch_tenant = -1;
+          }
         }
       }
     }
@@ -292,6 +381,41 @@ int main(int argc, char** argv) {
   }
   while ((!pipe.empty() || !pulses.empty()) && cycle < kWatchdog) run_cycle(false, 0.0);
 
+  // SOFT RESET WINDOW EDGES
+  // The window is the 16 cycles from the csr_ten_rst pulse, and a vector counts when its
+  // tenant is out of it in the count stage. One vector per cycle arrives from eight cycles
+  // before the pulse to four past the window, so the count stage and the arrival each meet
+  // the first and the last cycle of the window. The job's last vector moves over the edges.
+  const int last_offsets[] = {-6, -5, -4, 0, 11, 12, 15, 16};
+  const int first_offset = -8, end_offset = kResetCycles + 4;
+  const uint64_t counted_before = edge_counted;
+  for (int k = 0; k < 8 && cycle < kWatchdog; ++k) {
+    const int t = k % kTen;
+    for (auto& v : gain[t]) v = random_gain();
+    drive_gains();
+    for (int i = 0; i < kCountStage + 2; ++i) run_cycle(false, 0.0);
+    const int jid_a = next_jid[t];
+    const int jid_b = (jid_a + 1) % 16;
+    next_jid[t] = (jid_a + 2) % 16;
+    for (int offset = first_offset; offset <= end_offset; ++offset) {
+      const int stage = offset + kCountStage;
+      Forced f;
+      f.tenant = t;
+      f.jid = offset <= last_offsets[k] ? jid_a : jid_b;
+      f.last = offset == last_offsets[k] || offset == end_offset;
+      f.first = offset == first_offset || offset == last_offsets[k] + 1;
+      f.counted = stage < 0 || stage > kResetCycles - 1;
+      run_cycle(false, 0.0, offset == 0 ? t : -1, &f);
+    }
+    quiet();
+    for (int a = 0; a < kAnt; ++a) {
+      read(t, 0, a);
+      read(t, 1, a);
+    }
+  }
+  std::printf("soft reset window edges: %" PRIu64 " of %d vectors counted\n", edge_counted - counted_before,
+              8 * (end_offset - first_offset + 1));
+
   // CLIP COUNTER SATURATION
   // Tenant 0 sends vectors of one job until every antenna has passed 65,535 clips.
   for (int t = 0; t < kTen; ++t) jobs[t].clear();
@@ -308,7 +432,7 @@ int main(int argc, char** argv) {
       dut->ap_dl_valid = 1;
       // no last-of-job bit, because a job this long is outside the power sum's range
       const bool last = false;
-      uint32_t meta = (uint32_t(j.jid) << 2) | (2u << 16);
+      uint32_t meta = (uint32_t(j.jid) << 2) | (uint32_t(i % kBatch == 0) << kFirstBit) | (2u << 16);
       std::vector<uint32_t> y(kAnt, 0x40004000u);
       for (int a = 0; a < kAnt; ++a) dut->ap_dl_y[a] = y[a];
       dut->ap_dl_meta = meta;
@@ -326,9 +450,14 @@ int main(int argc, char** argv) {
   }
 
   std::printf("%" PRIu64 " vectors, %" PRIu64 " clipped samples, %" PRIu64 " reports, %" PRIu64
-              " reads\n",
-              vectors, clips_seen, reports_seen, reads);
+              " reads, %" PRIu64 " gain changes inside a batch\n",
+              vectors, clips_seen, reports_seen, reads, gain_changes);
   if (clips_seen == 0) fail("no clip was exercised", 0, 1);
+  if (gain_changes == 0) fail("no gain change inside a batch of its tenant", 0, 1);
+  std::printf("%" PRIu64 " gain changes in the cycle of a batch's first vector\n", first_cycle_changes);
+  if (first_cycle_changes == 0) fail("no gain change in the cycle of a batch's first vector", 0, 1);
+  std::printf("%" PRIu64 " gain changes in the cycle after a batch's first vector\n", next_cycle_changes);
+  if (next_cycle_changes == 0) fail("no gain change in the cycle after a batch's first vector", 0, 1);
   if (reports_seen == 0) fail("no report was latched", 0, 1);
   std::printf("%" PRIu64 " cycles, %" PRIu64 " errors\n", cycle, errors);
   if (cycle >= kWatchdog) fail("watchdog", cycle, kWatchdog);
