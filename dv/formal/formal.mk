@@ -15,6 +15,7 @@ FORMAL_PROOFS := \
 	mtr_cmem:partition \
 	mtr_sched_issue:arb \
 	mtr_sched_issue:turn \
+	mtr_sched_issue:wait \
 	mtr_sched_issue:turn_cover \
 	mtr_fifo:d4w8 \
 	mtr_fifo:d2w8

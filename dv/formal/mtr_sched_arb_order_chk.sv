@@ -32,6 +32,8 @@ module mtr_sched_arb_order_chk #(
   localparam [15:0] WAIT_MAX = WAIT_INT[15:0];
   localparam PASS_INT = TEN - 1;
   localparam [3:0] PASS_MAX = PASS_INT[3:0];
+  localparam TURN_STEP_INT = TURN + 1;
+  localparam [15:0] TURN_STEP = TURN_STEP_INT[15:0];
 
   // OFFERS
   // Offers are registered and the arbiter sees a soft reset one cycle late, so a tenant may be
@@ -165,6 +167,13 @@ module mtr_sched_arb_order_chk #(
       // Every other tenant is chosen at most once while this one waits with work.
       a_passed_over :
       assert property (@(posedge clk) disable iff (!rst_n) passed_over <= PASS_MAX);
+
+      // The wait so far is the turns already passed plus the turn in progress. Each passed turn
+      // adds its choice cycle, which the turn count leaves out. With the turn bound this makes the
+      // wait bound inductive.
+      a_wait_split :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          {12'd0, passed_over} * TURN_STEP + turn_cycles >= wait_cycles);
       a_wait_bound :
       assert property (@(posedge clk) disable iff (!rst_n) wait_cycles <= WAIT_MAX);
     end
