@@ -2,7 +2,9 @@
 
 // The disable conditions sample rst_n on the clock while the design uses it asynchronously.
 /* verilator lint_off SYNCASYNCNET */
-module mtr_sched_cq_order_chk (
+module mtr_sched_cq_order_chk #(
+    parameter DEPTH = 16
+) (
     input wire         clk,
     input wire         rst_n,
     input wire         ten_rst,
@@ -35,14 +37,16 @@ module mtr_sched_cq_order_chk (
     input wire         cnt_done,
     input wire         cnt_abort,
     input wire [  4:0] pending,
-    input wire [ 15:0] entry_done,
-    input wire [ 63:0] entry_status,
-    input wire [127:0] entry_tag,
-    input wire [ 31:0] entry_type,
-    input wire [127:0] entry_info
+    input wire [DEPTH-1:0] entry_done,
+    input wire [  3:0] entry_status[0:DEPTH-1],
+    input wire [  7:0] entry_tag   [0:DEPTH-1],
+    input wire [  1:0] entry_type  [0:DEPTH-1],
+    input wire [  7:0] entry_info  [0:DEPTH-1]
 );
 
-  localparam DEPTH = 16;
+  localparam MASK_INT = DEPTH - 1;
+  localparam [3:0] INDEX_MASK = MASK_INT[3:0];
+  localparam [4:0] DEPTH_MAX = DEPTH[4:0];
   localparam [3:0] ST_OK = 4'd0;
   localparam [3:0] ST_RESET = 4'd6;
 
@@ -60,8 +64,8 @@ module mtr_sched_cq_order_chk (
 
   wire [4:0] model_pending = model_alloc - model_retire;
   wire [4:0] model_reserved = model_alloc - model_head;
-  wire [3:0] retire_index = model_retire[3:0];
-  wire [3:0] head_index = model_head[3:0];
+  wire [3:0] retire_index = model_retire[3:0] & INDEX_MASK;
+  wire [3:0] head_index = model_head[3:0] & INDEX_MASK;
   wire retire_ready = (model_retire != model_alloc) && model_done[retire_index];
   wire retire_ok = (model_status[retire_index] == ST_OK);
   wire model_retire_now = retire_ready && (retire_ok || ev_gnt);
@@ -73,15 +77,15 @@ module mtr_sched_cq_order_chk (
                              input [DEPTH-1:0] done);
     reg [3:0] offset;
     begin
-      offset  = jid - first[3:0];
-      is_open = ({1'b0, offset} < (last - first)) && !done[jid];
+      offset  = (jid - first[3:0]) & INDEX_MASK;
+      is_open = ((jid & ~INDEX_MASK) == 4'd0) && ({1'b0, offset} < (last - first)) && !done[jid];
     end
   endfunction
 
   function automatic in_window(input [3:0] index, input [4:0] first, input [4:0] last);
     reg [3:0] offset;
     begin
-      offset = index - first[3:0];
+      offset = (index - first[3:0]) & INDEX_MASK;
       in_window = ({1'b0, offset} < (last - first));
     end
   endfunction
@@ -114,7 +118,7 @@ module mtr_sched_cq_order_chk (
       model_done_pulse  <= model_retire_now && retire_ok;
       model_abort_pulse <= model_retire_now && !retire_ok;
       for (i = 0; i < DEPTH; i = i + 1) begin
-        if (alloc && (model_alloc[3:0] == i[3:0])) begin
+        if (alloc && ((model_alloc[3:0] & INDEX_MASK) == i[3:0])) begin
           model_tag[i]  <= alloc_tag;
           model_type[i] <= alloc_type;
           model_info[i] <= 8'd0;
@@ -145,7 +149,7 @@ module mtr_sched_cq_order_chk (
   // CONTRACT OF THE DRIVERS
   // Assumed when the queue is proved alone, asserted everywhere else.
   a_contract_alloc_room :
-  assert property (@(posedge clk) disable iff (!rst_n) !alloc || (model_reserved < 5'd16));
+  assert property (@(posedge clk) disable iff (!rst_n) !alloc || (model_reserved < DEPTH_MAX));
   a_contract_alloc_not_in_reset :
   assert property (@(posedge clk) disable iff (!rst_n) !(alloc && ten_rst));
   a_contract_post_a_open :
@@ -176,9 +180,9 @@ module mtr_sched_cq_order_chk (
   // EXACTLY ONCE, IN ORDER
   a_model_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (model_retire - model_head <= model_reserved) && (model_reserved <= 5'd16));
+      (model_retire - model_head <= model_reserved) && (model_reserved <= DEPTH_MAX));
   a_alloc_id :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_jid == model_alloc[3:0]);
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_jid == (model_alloc[3:0] & INDEX_MASK));
   a_alloc_count :
   assert property (@(posedge clk) disable iff (!rst_n) alloc_count == model_reserved);
   a_pending :
@@ -210,11 +214,11 @@ module mtr_sched_cq_order_chk (
           !reserved || (entry_done[ge] == model_done[ge]));
       a_entry_status :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !reserved || !model_done[ge] || (entry_status[ge*4+:4] == model_status[ge]));
+          !reserved || !model_done[ge] || (entry_status[ge] == model_status[ge]));
       a_entry_fields :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !reserved || ((entry_tag[ge*8+:8] == model_tag[ge]) &&
-          (entry_type[ge*2+:2] == model_type[ge]) && (entry_info[ge*8+:8] == model_info[ge])));
+          !reserved || ((entry_tag[ge] == model_tag[ge]) &&
+          (entry_type[ge] == model_type[ge]) && (entry_info[ge] == model_info[ge])));
     end
   endgenerate
 
@@ -230,110 +234,44 @@ module mtr_sched_cq_order_chk (
 
 endmodule
 
-bind mtr_sched_cq mtr_sched_cq_order_chk u_mtr_sched_cq_order_chk (
-    .clk(clk),
-    .rst_n(rst_n),
-    .ten_rst(ten_rst),
-    .alloc(alloc),
-    .alloc_tag(alloc_tag),
-    .alloc_type(alloc_type),
-    .alloc_jid(alloc_jid),
-    .alloc_count(alloc_count),
-    .post_a_valid(post_a_valid),
-    .post_a_jid(post_a_jid),
+bind mtr_sched_cq mtr_sched_cq_order_chk #(
+    .DEPTH(DEPTH)
+) u_mtr_sched_cq_order_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .ten_rst      (ten_rst),
+    .alloc        (alloc),
+    .alloc_tag    (alloc_tag),
+    .alloc_type   (alloc_type),
+    .alloc_jid    (alloc_jid),
+    .alloc_count  (alloc_count),
+    .post_a_valid (post_a_valid),
+    .post_a_jid   (post_a_jid),
     .post_a_status(post_a_status),
-    .post_b_valid(post_b_valid),
-    .post_b_jid(post_b_jid),
+    .post_b_valid (post_b_valid),
+    .post_b_jid   (post_b_jid),
     .post_b_status(post_b_status),
-    .post_b_info(post_b_info),
-    .post_c_valid(post_c_valid),
-    .post_c_jid(post_c_jid),
+    .post_b_info  (post_b_info),
+    .post_c_valid (post_c_valid),
+    .post_c_jid   (post_c_jid),
     .post_c_status(post_c_status),
-    .post_d_valid(post_d_valid),
-    .post_d_jid(post_d_jid),
+    .post_d_valid (post_d_valid),
+    .post_d_jid   (post_d_jid),
     .post_d_status(post_d_status),
-    .pop(pop),
-    .head(head),
-    .count(count),
-    .ev_req(ev_req),
-    .ev_code(ev_code),
-    .ev_tag(ev_tag),
-    .ev_info(ev_info),
-    .ev_gnt(ev_gnt),
-    .cnt_done(cnt_done),
-    .cnt_abort(cnt_abort),
-    .pending(pending),
-    .entry_done(entry_done),
-    .entry_status({
-      entry_status[15],
-      entry_status[14],
-      entry_status[13],
-      entry_status[12],
-      entry_status[11],
-      entry_status[10],
-      entry_status[9],
-      entry_status[8],
-      entry_status[7],
-      entry_status[6],
-      entry_status[5],
-      entry_status[4],
-      entry_status[3],
-      entry_status[2],
-      entry_status[1],
-      entry_status[0]
-    }),
-    .entry_tag({
-      entry_tag[15],
-      entry_tag[14],
-      entry_tag[13],
-      entry_tag[12],
-      entry_tag[11],
-      entry_tag[10],
-      entry_tag[9],
-      entry_tag[8],
-      entry_tag[7],
-      entry_tag[6],
-      entry_tag[5],
-      entry_tag[4],
-      entry_tag[3],
-      entry_tag[2],
-      entry_tag[1],
-      entry_tag[0]
-    }),
-    .entry_type({
-      entry_type[15],
-      entry_type[14],
-      entry_type[13],
-      entry_type[12],
-      entry_type[11],
-      entry_type[10],
-      entry_type[9],
-      entry_type[8],
-      entry_type[7],
-      entry_type[6],
-      entry_type[5],
-      entry_type[4],
-      entry_type[3],
-      entry_type[2],
-      entry_type[1],
-      entry_type[0]
-    }),
-    .entry_info({
-      entry_info[15],
-      entry_info[14],
-      entry_info[13],
-      entry_info[12],
-      entry_info[11],
-      entry_info[10],
-      entry_info[9],
-      entry_info[8],
-      entry_info[7],
-      entry_info[6],
-      entry_info[5],
-      entry_info[4],
-      entry_info[3],
-      entry_info[2],
-      entry_info[1],
-      entry_info[0]
-    })
+    .pop          (pop),
+    .head         (head),
+    .count        (count),
+    .ev_req       (ev_req),
+    .ev_code      (ev_code),
+    .ev_tag       (ev_tag),
+    .ev_info      (ev_info),
+    .ev_gnt       (ev_gnt),
+    .cnt_done     (cnt_done),
+    .cnt_abort    (cnt_abort),
+    .pending      (pending),
+    .entry_done   (entry_done),
+    .entry_status (entry_status),
+    .entry_tag    (entry_tag),
+    .entry_type   (entry_type),
+    .entry_info   (entry_info)
 );

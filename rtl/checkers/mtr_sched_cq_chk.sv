@@ -5,7 +5,8 @@
 module mtr_sched_cq_chk #(
     parameter ANT = 64,
     parameter LAY = 16,
-    parameter TEN = 4
+    parameter TEN = 4,
+    parameter DEPTH = 16
 ) (
     clk,
     rst_n,
@@ -43,17 +44,21 @@ module mtr_sched_cq_chk #(
   input wire [TAG_JID_W-1:0] post_c_jid;
   input wire post_d_valid;
   input wire [TAG_JID_W-1:0] post_d_jid;
-  input wire [CPLQ_DEPTH-1:0] entry_done;
+  input wire [DEPTH-1:0] entry_done;
   input wire [TAG_JID_W:0] ptr_alloc;
   input wire [TAG_JID_W:0] ptr_retire;
   input wire [TAG_JID_W:0] ptr_head;
 
+  localparam MASK_INT = DEPTH - 1;
+  localparam [TAG_JID_W-1:0] INDEX_MASK = MASK_INT[TAG_JID_W-1:0];
+  localparam [TAG_JID_W:0] DEPTH_MAX = DEPTH[TAG_JID_W:0];
+
   // An entry is open from its reservation until its post.
   function automatic open_entry(input [TAG_JID_W-1:0] jid, input [TAG_JID_W:0] alloc_ptr,
-                                input [TAG_JID_W:0] retire_ptr, input [CPLQ_DEPTH-1:0] done);
+                                input [TAG_JID_W:0] retire_ptr, input [DEPTH-1:0] done);
     reg [TAG_JID_W-1:0] offset;
     begin
-      offset = jid - retire_ptr[TAG_JID_W-1:0];
+      offset = (jid - retire_ptr[TAG_JID_W-1:0]) & INDEX_MASK;
       open_entry = ({1'b0, offset} < (alloc_ptr - retire_ptr)) && !done[jid];
     end
   endfunction
@@ -87,7 +92,7 @@ module mtr_sched_cq_chk #(
   // ORDER
   a_pointer_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((ptr_retire - ptr_head) <= (ptr_alloc - ptr_head)) && ((ptr_alloc - ptr_head) <= CPLQ_DEPTH[TAG_JID_W:0]));
+      ((ptr_retire - ptr_head) <= (ptr_alloc - ptr_head)) && ((ptr_alloc - ptr_head) <= DEPTH_MAX));
   a_retire_one :
   assert property (@(posedge clk) disable iff (!rst_n) (ptr_retire != $past(
       ptr_retire
@@ -95,14 +100,15 @@ module mtr_sched_cq_chk #(
       ptr_retire
   ) + 1'b1));
   a_no_alloc_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> ((ptr_alloc - ptr_head) < CPLQ_DEPTH[TAG_JID_W:0]));
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> ((ptr_alloc - ptr_head) < DEPTH_MAX));
 
 endmodule
 
 bind mtr_sched_cq mtr_sched_cq_chk #(
-    .ANT(ANT),
-    .LAY(LAY),
-    .TEN(TEN)
+    .ANT  (ANT),
+    .LAY  (LAY),
+    .TEN  (TEN),
+    .DEPTH(DEPTH)
 ) u_mtr_sched_cq_chk (
     .clk         (clk),
     .rst_n       (rst_n),

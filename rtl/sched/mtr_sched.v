@@ -3,7 +3,11 @@
 module mtr_sched #(
     parameter ANT = 64,
     parameter LAY = 16,
-    parameter TEN = 4
+    parameter TEN = 4,
+    // Proof sizes: descriptor and completion queue entries (powers of two), symbols per slot
+    parameter QUEUE_DEPTH = 16,
+    parameter CQ_DEPTH = 16,
+    parameter SYMS = 14
 ) (
     clk,
     rst_n,
@@ -482,6 +486,9 @@ module mtr_sched #(
       .POS_W  (POS_W),
       .LPOS_W (LPOS_W),
       .ROOM_W (ROOM_W),
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .CQ_DEPTH(CQ_DEPTH),
+      .SYMS   (SYMS),
       .ID_W   (TEN_W),
       .AW     (CMEM_AW),
       .LAYER_W(LAY_W),

@@ -4,7 +4,10 @@ module mtr_sched_admit #(
     parameter ANT   = 64,
     parameter LAY   = 16,
     parameter TEN   = 4,
-    parameter IDX_W = 12
+    parameter IDX_W = 12,
+    parameter QUEUE_DEPTH = 16,  // descriptor queue entries
+    parameter CQ_DEPTH = 16,  // completion queue entries
+    parameter SYMS  = 14  // symbol strobes per slot
 ) (
     clk,
     rst_n,
@@ -118,7 +121,9 @@ module mtr_sched_admit #(
   localparam [D2_LAY_W-1:0] LAY_MAX = LAY[D2_LAY_W-1:0];
   localparam GANT_W = 9;  // antennas of the groups in a mask
   localparam [GANT_W-1:0] GROUP_ANT = LANE_ANT[GANT_W-1:0];
-  localparam CHG_IDX_W = 6;
+  // The charge table covers the intervals from one before the current one to the end of the
+  // admission window, 3 SYMS + 1 in all (6 index bits at 14 symbols per slot).
+  localparam CHG_IDX_W = $clog2(3 * SYMS + 1);
   localparam CHG_TAG_W = IDX_W - CHG_IDX_W;
   localparam CHG_DEPTH = TEN * (1 << CHG_IDX_W);
   localparam CHG_AW = $clog2(CHG_DEPTH);
@@ -126,9 +131,9 @@ module mtr_sched_admit #(
   localparam NGROUP_W = PRB_W;  // groups of a job, numbered like PRBs
   localparam BATCH_SHIFT = $clog2(BATCH_PRB);
   localparam OFFSET_W = 6;  // symbols to the start of the target slot
-  localparam [OFFSET_W-1:0] ONE_SLOT = SYMS_PER_SLOT;
-  localparam [OFFSET_W-1:0] TWO_SLOTS = 2 * SYMS_PER_SLOT;
-  localparam [SYM_W-1:0] SYM_LAST = SYMS_PER_SLOT - 1;
+  localparam [OFFSET_W-1:0] ONE_SLOT = SYMS;
+  localparam [OFFSET_W-1:0] TWO_SLOTS = 2 * SYMS;
+  localparam [SYM_W-1:0] SYM_LAST = SYMS - 1;
   localparam [SLOT_W-1:0] NEXT_SLOT = 1;  // slot distances of the admission window
   localparam [SLOT_W-1:0] LAST_SLOT = 2;
   localparam [ITER_W-1:0] ITER_LAST = ITER_MAX;
@@ -137,6 +142,8 @@ module mtr_sched_admit #(
   localparam FB_SLOTS = 4;  // target slots with a filter budget count
   localparam FB_SLOT_W = 2;
   localparam CM_W = CMEM_AW + 1;
+  localparam [DESCQ_CNT_W-1:0] QUEUE_LIMIT = QUEUE_DEPTH[DESCQ_CNT_W-1:0];
+  localparam [CPLQ_CNT_W-1:0] CQ_LIMIT = CQ_DEPTH[CPLQ_CNT_W-1:0];
 
   // Cost of a portion of m PRBs (m at most 16) with the given prefetch time.
   function [COST_W-1:0] portion_cost;
@@ -430,8 +437,8 @@ module mtr_sched_admit #(
       s5_final = VE_ADMIT;
     else if ((s5_type == JOB_EST) && (s5_fb_total > {{(NGROUP_W + 1 - GROUP_W) {1'b0}}, s5_fbud}))
       s5_final = VE_FBUDGET;
-    else if (s5_qcount >= DESCQ_DEPTH[DESCQ_CNT_W-1:0]) s5_final = VE_QFULL;
-    else if (s5_cqcount >= CPLQ_DEPTH[CPLQ_CNT_W-1:0]) s5_final = VE_CQ_ROOM;
+    else if (s5_qcount >= QUEUE_LIMIT) s5_final = VE_QFULL;
+    else if (s5_cqcount >= CQ_LIMIT) s5_final = VE_CQ_ROOM;
     else s5_final = VE_NONE;
   end
 

@@ -3,7 +3,8 @@
 module mtr_sched_cq #(
     parameter ANT = 64,
     parameter LAY = 16,
-    parameter TEN = 4
+    parameter TEN = 4,
+    parameter DEPTH = 16  // entries, a power of two
 ) (
     clk,
     rst_n,
@@ -88,8 +89,9 @@ module mtr_sched_cq #(
 
   output wire [CPLQ_CNT_W-1:0] pending;  // reserved and not yet retired
 
-  localparam DEPTH = CPLQ_DEPTH;
   localparam PTR_W = TAG_JID_W + 1;  // index and wrap bit
+  localparam MASK_INT = DEPTH - 1;
+  localparam [TAG_JID_W-1:0] INDEX_MASK = MASK_INT[TAG_JID_W-1:0];
 
   reg [D0_TAG_W-1:0] entry_tag[0:DEPTH-1];
   reg [1:0] entry_type[0:DEPTH-1];
@@ -101,8 +103,8 @@ module mtr_sched_cq #(
   reg [PTR_W-1:0] ptr_retire;
   reg [PTR_W-1:0] ptr_head;
 
-  wire [TAG_JID_W-1:0] retire_index = ptr_retire[TAG_JID_W-1:0];
-  wire [TAG_JID_W-1:0] head_index = ptr_head[TAG_JID_W-1:0];
+  wire [TAG_JID_W-1:0] retire_index = ptr_retire[TAG_JID_W-1:0] & INDEX_MASK;
+  wire [TAG_JID_W-1:0] head_index = ptr_head[TAG_JID_W-1:0] & INDEX_MASK;
   wire can_retire = (ptr_retire != ptr_alloc) && entry_done[retire_index];
   wire retire_ok = (entry_status[retire_index] == ST_OK);
   wire retire = can_retire && (retire_ok || ev_gnt);
@@ -113,11 +115,11 @@ module mtr_sched_cq #(
 
   always @* begin
     for (i = 0; i < DEPTH; i = i + 1) begin
-      offset[i] = i[TAG_JID_W-1:0] - ptr_retire[TAG_JID_W-1:0];
+      offset[i] = (i[TAG_JID_W-1:0] - ptr_retire[TAG_JID_W-1:0]) & INDEX_MASK;
     end
   end
 
-  assign alloc_jid = ptr_alloc[TAG_JID_W-1:0];
+  assign alloc_jid = ptr_alloc[TAG_JID_W-1:0] & INDEX_MASK;
   assign alloc_count = ptr_alloc - ptr_head;
   assign pending = ptr_alloc - ptr_retire;
   assign count = ptr_retire - ptr_head;
@@ -166,7 +168,7 @@ module mtr_sched_cq #(
       end
     end else begin
       for (i = 0; i < DEPTH; i = i + 1) begin
-        if (alloc && (ptr_alloc[TAG_JID_W-1:0] == i[TAG_JID_W-1:0])) begin
+        if (alloc && (alloc_jid == i[TAG_JID_W-1:0])) begin
           entry_tag[i]  <= alloc_tag;
           entry_type[i] <= alloc_type;
           entry_info[i] <= {CQ_INFO_W{1'b0}};

@@ -11,6 +11,9 @@ module mtr_sched_jobs #(
     parameter POS_W   = 12,  // antenna ring position
     parameter LPOS_W  = 12,  // layer ring position
     parameter ROOM_W  = 13,
+    parameter QUEUE_DEPTH = 16,  // descriptor queue entries
+    parameter CQ_DEPTH = 16,  // completion queue entries
+    parameter SYMS    = 14,  // symbol strobes per slot
     parameter ID_W    = 2,   // tenant number
     parameter AW      = 13,  // cmem word address
     parameter LAYER_W = 5,
@@ -384,7 +387,8 @@ module mtr_sched_jobs #(
       .TEN  (TEN),
       .IDX_W(IDX_W),
       .EL_W (EL_W),
-      .SPAN (SPAN)
+      .SPAN (SPAN),
+      .SYMS (SYMS)
   ) u_time (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -413,7 +417,10 @@ module mtr_sched_jobs #(
       .ANT  (ANT),
       .LAY  (LAY),
       .TEN  (TEN),
-      .IDX_W(IDX_W)
+      .IDX_W(IDX_W),
+      .QUEUE_DEPTH(QUEUE_DEPTH),
+      .CQ_DEPTH(CQ_DEPTH),
+      .SYMS (SYMS)
   ) u_admit (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -538,9 +545,13 @@ module mtr_sched_jobs #(
 
       assign admit_pulse[t] = push;
 
+      wire [$clog2(QUEUE_DEPTH+1)-1:0] queue_fill;
+
+      assign queue_count[t*DESCQ_CNT_W+:DESCQ_CNT_W] = queue_fill;
+
       mtr_fifo #(
           .WIDTH(QE_W),
-          .DEPTH(DESCQ_DEPTH)
+          .DEPTH(QUEUE_DEPTH)
       ) u_queue (
           .clk      (clk),
           .rst_n    (rst_n),
@@ -551,13 +562,14 @@ module mtr_sched_jobs #(
           .out_valid(head_valid[t]),
           .out_ready(head_pop[t]),
           .out_data (head_data[t*QE_W+:QE_W]),
-          .count    (queue_count[t*DESCQ_CNT_W+:DESCQ_CNT_W])
+          .count    (queue_fill)
       );
 
       mtr_sched_cq #(
-          .ANT(ANT),
-          .LAY(LAY),
-          .TEN(TEN)
+          .ANT  (ANT),
+          .LAY  (LAY),
+          .TEN  (TEN),
+          .DEPTH(CQ_DEPTH)
       ) u_cq (
           .clk          (clk),
           .rst_n        (rst_n),

@@ -6,7 +6,8 @@ module mtr_sched_time #(
     parameter TEN   = 4,
     parameter IDX_W = 12,
     parameter EL_W  = 17,
-    parameter SPAN  = 8
+    parameter SPAN  = 8,
+    parameter SYMS  = 14  // symbol strobes per slot
 ) (
     clk,
     rst_n,
@@ -36,7 +37,7 @@ module mtr_sched_time #(
 
   localparam SPAN_W = $clog2(SPAN);
   localparam [EL_W-1:0] EL_MAX = {EL_W{1'b1}};
-  localparam [SYM_W-1:0] SYM_LAST = SYMS_PER_SLOT - 1;
+  localparam [SYM_W-1:0] SYM_LAST = SYMS - 1;
 
   reg     [  EL_W-1:0] elapsed                                       [0:SPAN-1];
   wire    [SPAN_W-1:0] next_slot_index = time_idx[SPAN_W-1:0] + 1'b1;
