@@ -148,9 +148,12 @@ A bank holds ``floor(half / REC_WORDS)`` records, and ``mtr_sched`` validates
 an EST job against that count. ``cm_sch_claim_base`` and ``cm_sch_bind_base``
 return the bank start from a register per bank, which follows the partition
 one cycle later. The answer in the cycle of the request is therefore only a
-multiplexer. The delay is never visible because the host changes a partition
-only while its tenant is disabled, and a disabled tenant makes no claim or
-bind.
+multiplexer. The host changes a partition only while its tenant is disabled,
+but the admitted jobs of a disabled tenant still run, so a claim or bind of
+that tenant in the first cycle after the write returns the start of the old
+partition. The host must therefore let the tenant's jobs drain before it moves
+the partition. The partition check of every access uses the new values from
+that cycle on, whatever the bank answers were.
 
 Every bank has this state, all of it cleared by ``rst_n``:
 

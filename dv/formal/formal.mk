@@ -12,7 +12,9 @@ FORMAL_PROOFS := \
 	mtr_cmem:data \
 	mtr_sched_cq \
 	mtr_cmem:banks \
+	mtr_cmem:bases \
 	mtr_cmem:partition \
+	mtr_cmem:cover \
 	mtr_sched_issue:arb \
 	mtr_sched_issue:turn \
 	mtr_sched_issue:wait \

@@ -3,8 +3,9 @@
 // The disable conditions sample rst_n on the clock while the design uses it asynchronously.
 /* verilator lint_off SYNCASYNCNET */
 module mtr_cmem_bank_chk #(
-    parameter TEN   = 4,
-    parameter TEN_W = 2
+    parameter TEN     = 4,
+    parameter TEN_W   = 2,
+    parameter CMEM_AW = 13
 ) (
     input wire             clk,
     input wire             rst_n,
@@ -13,6 +14,7 @@ module mtr_cmem_bank_chk #(
     input wire [      7:0] sch_cm_claim_slot,
     input wire             cm_sch_claim_ok,
     input wire             cm_sch_claim_bank,
+    input wire [CMEM_AW-1:0] cm_sch_claim_base,
     input wire             sch_cm_ready_valid,
     input wire [TEN_W-1:0] sch_cm_ready_tenant,
     input wire             sch_cm_ready_bank,
@@ -24,10 +26,13 @@ module mtr_cmem_bank_chk #(
     input wire [      7:0] sch_cm_bind_slot,
     input wire             cm_sch_bind_ok,
     input wire             cm_sch_bind_bank,
+    input wire [CMEM_AW-1:0] cm_sch_bind_base,
     input wire             sch_cm_rel_valid,
     input wire [TEN_W-1:0] sch_cm_rel_tenant,
     input wire             sch_cm_rel_bank,
-    input wire [  TEN-1:0] csr_ten_rst
+    input wire [  TEN-1:0] csr_ten_rst,
+    input wire [TEN*(CMEM_AW+1)-1:0] csr_host_cmem_base,
+    input wire [TEN*(CMEM_AW+1)-1:0] csr_host_cmem_limit
 );
 
   localparam BANKS = 2 * TEN;
@@ -45,6 +50,24 @@ module mtr_cmem_bank_chk #(
       end else begin
         newer_is_one = (diff > 8'd128);
       end
+    end
+  endfunction
+
+  // Bank start inside the current partition, half the span in for bank 1.
+  localparam BOUND_W = CMEM_AW + 1;
+  function automatic [CMEM_AW-1:0] bank_start(input [TEN*BOUND_W-1:0] base_all,
+                                               input [TEN*BOUND_W-1:0] limit_all,
+                                               input [TEN_W-1:0] tenant, input bank);
+    reg [BOUND_W-1:0] base;
+    reg [BOUND_W-1:0] limit;
+    reg [BOUND_W-1:0] span;
+    reg [BOUND_W-1:0] start;
+    begin
+      base = base_all[tenant*BOUND_W+:BOUND_W];
+      limit = limit_all[tenant*BOUND_W+:BOUND_W];
+      span = (limit > base) ? limit - base : {BOUND_W{1'b0}};
+      start = base + (bank ? {1'b0, span[BOUND_W-1:1]} : {BOUND_W{1'b0}});
+      bank_start = start[CMEM_AW-1:0];
     end
   endfunction
 
@@ -152,6 +175,18 @@ module mtr_cmem_bank_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !cm_sch_bind_ok || (cm_sch_bind_bank == expect_bind_bank));
 
+  // BANK START OF THE CURRENT PARTITION
+  a_claim_base :
+  assert property (@(posedge clk) disable iff (!rst_n) !cm_sch_claim_ok ||
+      (cm_sch_claim_base == bank_start(
+      csr_host_cmem_base, csr_host_cmem_limit, sch_cm_claim_tenant, cm_sch_claim_bank
+  )));
+  a_bind_base :
+  assert property (@(posedge clk) disable iff (!rst_n) !cm_sch_bind_ok ||
+      (cm_sch_bind_base == bank_start(
+      csr_host_cmem_base, csr_host_cmem_limit, sch_cm_bind_tenant, cm_sch_bind_bank
+  )));
+
   // EXCLUSIVE OWNERSHIP
   // A bank is written by one EST job at a time and never while a data job holds it.
   a_claim_unowned :
@@ -175,8 +210,9 @@ module mtr_cmem_bank_chk #(
 endmodule
 
 bind mtr_cmem mtr_cmem_bank_chk #(
-    .TEN  (TEN),
-    .TEN_W(TEN_W)
+    .TEN    (TEN),
+    .TEN_W  (TEN_W),
+    .CMEM_AW(CMEM_AW)
 ) u_mtr_cmem_bank_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -185,6 +221,7 @@ bind mtr_cmem mtr_cmem_bank_chk #(
     .sch_cm_claim_slot   (sch_cm_claim_slot),
     .cm_sch_claim_ok     (cm_sch_claim_ok),
     .cm_sch_claim_bank   (cm_sch_claim_bank),
+    .cm_sch_claim_base   (cm_sch_claim_base),
     .sch_cm_ready_valid  (sch_cm_ready_valid),
     .sch_cm_ready_tenant (sch_cm_ready_tenant),
     .sch_cm_ready_bank   (sch_cm_ready_bank),
@@ -196,8 +233,11 @@ bind mtr_cmem mtr_cmem_bank_chk #(
     .sch_cm_bind_slot    (sch_cm_bind_slot),
     .cm_sch_bind_ok      (cm_sch_bind_ok),
     .cm_sch_bind_bank    (cm_sch_bind_bank),
+    .cm_sch_bind_base    (cm_sch_bind_base),
     .sch_cm_rel_valid    (sch_cm_rel_valid),
     .sch_cm_rel_tenant   (sch_cm_rel_tenant),
     .sch_cm_rel_bank     (sch_cm_rel_bank),
-    .csr_ten_rst         (csr_ten_rst)
+    .csr_ten_rst         (csr_ten_rst),
+    .csr_host_cmem_base  (csr_host_cmem_base),
+    .csr_host_cmem_limit (csr_host_cmem_limit)
 );

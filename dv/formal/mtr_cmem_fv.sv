@@ -37,7 +37,8 @@ module mtr_cmem_fv #(
     sch_cm_rel_bank,
     csr_host_cmem_base,
     csr_host_cmem_limit,
-    csr_ten_rst
+    csr_ten_rst,
+    ten_enabled
 );
 
   `include "mtr_cfg.vh"
@@ -75,6 +76,7 @@ module mtr_cmem_fv #(
   input wire [TEN*(CMEM_AW+1)-1:0] csr_host_cmem_base;
   input wire [TEN*(CMEM_AW+1)-1:0] csr_host_cmem_limit;
   input wire [TEN-1:0] csr_ten_rst;
+  input wire [TEN-1:0] ten_enabled;  // TEN_EN of the host page
 
   localparam BANKS = 2 * TEN;
   localparam HOLD_MAX = 4;
@@ -119,6 +121,48 @@ module mtr_cmem_fv #(
   always @* begin
     if (sch_cm_bind_valid) assume (held_bind < HOLD_MAX);
   end
+
+  // HOST PARTITION CHANGES
+  // The host writes a tenant's base and limit only while the tenant is disabled, so a new value
+  // appears only when the enable bit is clear in that cycle and the one before. The bank starts
+  // follow one cycle later, so no claim or bind of the tenant is made in the cycle of the change.
+  localparam BOUND_W = CMEM_AW + 1;
+  reg [TEN*BOUND_W-1:0] base_q;
+  reg [TEN*BOUND_W-1:0] limit_q;
+  reg [TEN-1:0] enabled_q;
+  reg [TEN-1:0] moved_seen;
+  wire [TEN-1:0] moved;
+  reg reset_q;  // the bank starts load in the first cycle after reset as well
+  always @(posedge clk) begin
+    reset_q   <= !rst_n;
+    base_q    <= csr_host_cmem_base;
+    limit_q   <= csr_host_cmem_limit;
+    enabled_q <= ten_enabled;
+  end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      moved_seen <= {TEN{1'b0}};
+    end else begin
+      moved_seen <= moved_seen | moved;
+    end
+  end
+  genvar gt;
+  generate
+    for (gt = 0; gt < TEN; gt = gt + 1) begin : g_host
+      assign moved[gt] = !init &&
+          ((csr_host_cmem_base[gt*BOUND_W+:BOUND_W] != base_q[gt*BOUND_W+:BOUND_W]) ||
+           (csr_host_cmem_limit[gt*BOUND_W+:BOUND_W] != limit_q[gt*BOUND_W+:BOUND_W]));
+      always @* begin
+        if (moved[gt]) begin
+          assume (!ten_enabled[gt] && !enabled_q[gt]);
+        end
+        if (moved[gt] || reset_q) begin
+          assume (!(sch_cm_claim_valid && (sch_cm_claim_tenant == gt)));
+          assume (!(sch_cm_bind_valid && (sch_cm_bind_tenant == gt)));
+        end
+      end
+    end
+  endgenerate
 
   mtr_cmem #(
       .ANT(ANT),
@@ -187,6 +231,13 @@ module mtr_cmem_fv #(
   );
 
   // REACHABILITY
+  // A claim and a bind granted after the host moved the partition of tenant 0.
+  c_moved_claim :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      moved_seen[0] && cm_sch_claim_ok && (sch_cm_claim_tenant == 1'b0));
+  c_moved_bind :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      moved_seen[0] && cm_sch_bind_ok && (sch_cm_bind_tenant == 1'b0));
   c_read_fault :
   cover property (@(posedge clk) disable iff (!rst_n) u_cmem.cm_ap_rd_fault);
   c_both_ready :

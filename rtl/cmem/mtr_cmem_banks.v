@@ -156,7 +156,8 @@ module mtr_cmem_banks #(
 
   // BANK START
   // The start of every bank is kept in a register one cycle behind the host partition, which
-  // changes only while its tenant is disabled and therefore never under a claim or a bind.
+  // changes only while its tenant is disabled. A claim or bind of a disabled tenant's running job
+  // in the cycle after a change still gets the old start.
   reg [CMEM_AW-1:0] bank_base[0:BANKS-1];
 
   always @(posedge clk or negedge rst_n) begin
