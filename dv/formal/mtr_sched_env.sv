@@ -1,13 +1,36 @@
 // Formal environment of the scheduler: the contracts of the units around it.
 
 module mtr_sched_env #(
-    parameter ANT   = 64,
-    parameter LAY   = 16,
-    parameter TEN   = 4,
-    parameter TEN_W = 2
+    parameter ANT     = 64,
+    parameter LAY     = 16,
+    parameter TEN     = 4,
+    parameter TEN_W   = 2,
+    parameter SYMS    = 14,
+    parameter SYM_GAP = 8,   // fewest cycles between symbol strobes
+    parameter CFG_W   = 32
 ) (
     input wire             clk,
     input wire             rst_n,
+    input wire             sym_stb,
+    input wire             slot_stb,
+    input wire [CFG_W-1:0] config_bus,
+    input wire             sch_ap_op_valid,
+    input wire [     18:0] sch_ap_op_meta,
+    input wire             sch_io_rd_valid,
+    input wire             sch_io_lrd_valid,
+    input wire             sch_io_term_valid,
+    input wire [TEN_W-1:0] sch_io_term_tenant,
+    input wire [      3:0] sch_io_term_jid,
+    input wire             sch_io_dterm_valid,
+    input wire [TEN_W-1:0] sch_io_dterm_tenant,
+    input wire [      3:0] sch_io_dterm_jid,
+    input wire             io_sch_closed_valid,
+    input wire [TEN_W-1:0] io_sch_closed_tenant,
+    input wire [      3:0] io_sch_closed_jid,
+    input wire             io_sch_dclosed_valid,
+    input wire [TEN_W-1:0] io_sch_dclosed_tenant,
+    input wire [      3:0] io_sch_dclosed_jid,
+    input wire             adm_sch_tile_next,
     input wire             csr_sch_push_valid,
     input wire [TEN_W-1:0] csr_sch_push_tenant,
     input wire [  TEN-1:0] csr_ten_rst,
@@ -35,10 +58,83 @@ module mtr_sched_env #(
   localparam SLOT_WORDS = (3 * LAY + 7) / 8;
   localparam [5:0] P_ADMM = REC_WORDS + 1 + SLOT_WORDS;
 
+  integer t;
+
   // RESET IN THE FIRST CYCLE
   reg init = 1'b1;
   always @(posedge clk) init <= 1'b0;
   always @* if (init) assume (!rst_n);
+
+  // STROBES
+  // A slot strobe comes with every SYMS-th symbol strobe, the first one after reset, and symbol
+  // strobes are at least SYM_GAP cycles apart.
+  localparam [4:0] SYM_LAST = SYMS - 1;
+  localparam [7:0] GAP_LAST = SYM_GAP - 1;
+  reg [4:0] sym_count;
+  reg [7:0] sym_age;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sym_count <= SYM_LAST;
+      sym_age   <= GAP_LAST;
+    end else if (sym_stb) begin
+      sym_count <= (sym_count == SYM_LAST) ? 5'd0 : sym_count + 5'd1;
+      sym_age   <= 8'd0;
+    end else if (sym_age != GAP_LAST) begin
+      sym_age <= sym_age + 8'd1;
+    end
+  end
+  always @* begin
+    assume (slot_stb == (sym_stb && (sym_count == SYM_LAST)));
+    if (sym_age != GAP_LAST) assume (!sym_stb);
+  end
+
+  // CONFIGURATION HELD
+  // The host and tenant settings are free but do not change after reset.
+  reg [CFG_W-1:0] config_q;
+  always @(posedge clk) config_q <= config_bus;
+  always @* if (!init) assume (config_bus == config_q);
+
+  // MTR_IO CLOSES ONLY A FINISHED OR TERMINATED PACKET
+  // A packet can be closed once its last op has issued or a term was sent for it.
+  localparam [1:0] PATH_DL = 2'd2;
+  wire op_lastj = sch_ap_op_valid && sch_ap_op_meta[15];
+  wire [TEN_W-1:0] op_tenant = sch_ap_op_meta[TEN_W-1:0];
+  wire [3:0] op_jid = sch_ap_op_meta[5:2];
+  reg [15:0] ul_closable[0:TEN-1];
+  reg [15:0] dl_closable[0:TEN-1];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (t = 0; t < TEN; t = t + 1) begin
+        ul_closable[t] <= 16'd0;
+        dl_closable[t] <= 16'd0;
+      end
+    end else begin
+      for (t = 0; t < TEN; t = t + 1) begin
+        if (csr_ten_rst[t]) begin
+          ul_closable[t] <= 16'd0;
+          dl_closable[t] <= 16'd0;
+        end else begin
+          ul_closable[t] <= (ul_closable[t] |
+              ((op_lastj && sch_io_rd_valid && (op_tenant == t)) ? (16'd1 << op_jid) : 16'd0) |
+              ((sch_io_term_valid && (sch_io_term_tenant == t)) ? (16'd1 << sch_io_term_jid) : 16'd0)) &
+              ~((io_sch_closed_valid && (io_sch_closed_tenant == t)) ? (16'd1 << io_sch_closed_jid) : 16'd0);
+          dl_closable[t] <= (dl_closable[t] |
+              ((op_lastj && sch_io_lrd_valid && (op_tenant == t)) ? (16'd1 << op_jid) : 16'd0) |
+              ((sch_io_dterm_valid && (sch_io_dterm_tenant == t)) ? (16'd1 << sch_io_dterm_jid) : 16'd0)) &
+              ~((io_sch_dclosed_valid && (io_sch_dclosed_tenant == t)) ? (16'd1 << io_sch_dclosed_jid) : 16'd0);
+        end
+      end
+    end
+  end
+  wire [15:0] ul_close_set = ul_closable[io_sch_closed_tenant];
+  wire [15:0] dl_close_set = dl_closable[io_sch_dclosed_tenant];
+  always @* begin
+    if (io_sch_closed_valid) assume (ul_close_set[io_sch_closed_jid]);
+    if (io_sch_dclosed_valid) assume (dl_close_set[io_sch_dclosed_jid]);
+  end
+
+  // TILE OPS ONLY WHILE AN ADMM BATCH ITERATES
+  always @* if (adm_sch_tile_next) assume (adm_sch_slot_busy != {2 * TEN{1'b0}});
 
   // ONE PUSH IN FLIGHT
   reg push_busy;
@@ -58,7 +154,6 @@ module mtr_sched_env #(
   // and no pulse comes while it is high.
   localparam [4:0] RST_CYCLES = 5'd16;
   reg     [4:0] rst_left[0:TEN-1];
-  integer       t;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (t = 0; t < TEN; t = t + 1) begin
@@ -147,10 +242,44 @@ bind mtr_sched mtr_sched_env #(
     .ANT  (ANT),
     .LAY  (LAY),
     .TEN  (TEN),
-    .TEN_W(TEN_W)
+    .TEN_W(TEN_W),
+    .SYMS (SYMS),
+    .CFG_W(TEN * (3 * CYC_W + 2 * GROUP_W + 2 * CM_W + PRB_W + BUN_W + KIND_SET_W) + CYC_W)
 ) u_mtr_sched_env (
     .clk                 (clk),
     .rst_n               (rst_n),
+    .sym_stb             (sym_stb),
+    .slot_stb            (slot_stb),
+    .config_bus          ({
+      csr_host_rsv,
+      csr_host_fbud,
+      csr_host_sym_cycles,
+      csr_host_cmem_base,
+      csr_host_cmem_limit,
+      csr_cfg_nprb,
+      csr_cfg_bundle,
+      csr_cfg_kinds,
+      csr_cfg_ul_deadline,
+      csr_cfg_dl_lead,
+      csr_cfg_admm_budget
+    }),
+    .sch_ap_op_valid     (sch_ap_op_valid),
+    .sch_ap_op_meta      (sch_ap_op_meta),
+    .sch_io_rd_valid     (sch_io_rd_valid),
+    .sch_io_lrd_valid    (sch_io_lrd_valid),
+    .sch_io_term_valid   (sch_io_term_valid),
+    .sch_io_term_tenant  (sch_io_term_tenant),
+    .sch_io_term_jid     (sch_io_term_jid),
+    .sch_io_dterm_valid  (sch_io_dterm_valid),
+    .sch_io_dterm_tenant (sch_io_dterm_tenant),
+    .sch_io_dterm_jid    (sch_io_dterm_jid),
+    .io_sch_closed_valid (io_sch_closed_valid),
+    .io_sch_closed_tenant(io_sch_closed_tenant),
+    .io_sch_closed_jid   (io_sch_closed_jid),
+    .io_sch_dclosed_valid (io_sch_dclosed_valid),
+    .io_sch_dclosed_tenant(io_sch_dclosed_tenant),
+    .io_sch_dclosed_jid   (io_sch_dclosed_jid),
+    .adm_sch_tile_next   (adm_sch_tile_next),
     .csr_sch_push_valid  (csr_sch_push_valid),
     .csr_sch_push_tenant (csr_sch_push_tenant),
     .csr_ten_rst         (csr_ten_rst),

@@ -11,7 +11,12 @@ module mtr_sched_issue_env #(
     input wire [  TEN-1:0] gate,
     input wire [TEN*3-1:0] cand_n,
     input wire             sch_ap_pf_valid,
-    input wire             ap_sch_pf_done
+    input wire             ap_sch_pf_done,
+    input wire             sch_ap_op_valid,
+    input wire             sch_io_rd_valid,
+    input wire             sch_io_lrd_valid,
+    input wire             sch_adm_start_valid,
+    input wire             adm_sch_tile_next
 );
 
   localparam REC_WORDS = 3 * ANT / 8 + 1;
@@ -64,6 +69,24 @@ module mtr_sched_issue_env #(
     end
   endgenerate
 
+  // REACHABILITY
+  // UL and DL ops, and a tile op that takes a cycle from a running batch after an ADMM start.
+  reg admm_started;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      admm_started <= 1'b0;
+    end else if (sch_adm_start_valid) begin
+      admm_started <= 1'b1;
+    end
+  end
+  c_ul_op :
+  cover property (@(posedge clk) disable iff (!rst_n) sch_io_rd_valid);
+  c_dl_op :
+  cover property (@(posedge clk) disable iff (!rst_n) sch_io_lrd_valid);
+  c_admm_tile :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      admm_started && adm_sch_tile_next && sch_ap_op_valid);
+
 endmodule
 
 bind mtr_sched_issue mtr_sched_issue_env #(
@@ -77,5 +100,10 @@ bind mtr_sched_issue mtr_sched_issue_env #(
     .gate           (gate),
     .cand_n         (cand_n),
     .sch_ap_pf_valid(sch_ap_pf_valid),
-    .ap_sch_pf_done (ap_sch_pf_done)
+    .ap_sch_pf_done (ap_sch_pf_done),
+    .sch_ap_op_valid(sch_ap_op_valid),
+    .sch_io_rd_valid(sch_io_rd_valid),
+    .sch_io_lrd_valid(sch_io_lrd_valid),
+    .sch_adm_start_valid(sch_adm_start_valid),
+    .adm_sch_tile_next(adm_sch_tile_next)
 );
