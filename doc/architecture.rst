@@ -195,6 +195,10 @@ tenant 0 in the low bits). Every unit that needs a value takes it from here.
    * - csr_host_sym_cycles
      - 16 (one copy)
      - symbol length in cycles, default 11,400
+   * - csr_host_quantum
+     - 3
+     - batches per turn of the batch arbiter, from the enabled tenants'
+       RATE (host page)
    * - csr_cfg_nprb
      - 9
      - carrier width in PRBs
@@ -509,80 +513,96 @@ can land in one cycle.
 Ingress backlog
 ~~~~~~~~~~~~~~~
 
-We bound the antenna and layer ring occupancy of one tenant T from the wait
-bound of the scheduling rules. T is within its reservation, so every batch
-of T is reserved, and its vectors arrive at no more than its peak rate r_T
-(vectors per cycle) over any window of the length used below.
+We bound the antenna and layer ring occupancy of one tenant T from the
+round robin of the batch arbiter. T's vectors arrive at no more than its
+peak rate r_T = RATE / 256 on average over any window, with bursts of at
+most one batch (48 vectors) above that average, and its batches are ready
+as soon as their vectors are in (T's egress keeps up and its ADMM batches
+drain). A wait on T's own egress credit or ADMM drain adds r_T times its
+length.
 
-* A batch of T becomes ready when its last vector is in the ring. It is
-  chosen within W = (TEN + 1) x TURN + A cycles and its last op pops within
-  a further TURN + 48 cycles, one vector per cycle. A is the tile-op time in
-  the wait, at most 96 x (3 TEN - 1).
-* Between two choices of T every other tenant gets at most one batch, so
-  while T has reserved work it is served at least one batch of up to 48
-  vectors per round of TEN x TURN cycles plus tile ops. If r_T x TEN x TURN
-  is at most 48, T's arrivals during a round fit in one batch and the ring
-  never holds more than the waiting batch, the one being filled and what
-  arrives during the wait:
+A round is one turn of every tenant with work. T's turn is up to Q_T
+batches (its quantum), and every other tenant u takes at most Q_u batches in
+its turn, whatever the size of its batches, because a batch of u holds the
+array for at most ``TURN`` cycles plus its tile ops (a short batch holds it
+for SPAN cycles). So while T has reserved work, a round lasts at most
+(sum of Q) x ``TURN`` cycles plus tile ops, and T is served Q_T batches of
+48 vectors in it (groups of 4 PRBs or more). If
 
-  B_T = 2 x 48 + r_T x (W + TURN)
+  r_T x (sum of Q) x ``TURN`` <= Q_T x 48      (round condition)
 
-Only tenants with work take part in the round robin, so TEN can be read as
-the number of enabled tenants. At the full size (TURN = 48) and four
-tenants, W + TURN is 288 cycles without ADMM load and 1,344 with the largest
-tile-op time. The round condition then holds for r_T up to 0.25 vectors per
-cycle, that is for four tenants of 50 MHz (r_T = 0.195, together 0.78).
-With two tenants W + TURN is 192 cycles and the condition holds up to 0.5,
-which covers two 100 MHz carriers.
+T's arrivals during a round fit in its turn, and the ring never holds more
+than the waiting batch, the one being filled, what arrives during the wait
+and one burst:
+
+  B_T = 2 x 48 + r_T x (W_T + ``TURN``) + 48
+
+with W_T = (2 + sum of Q_u over the other tenants) x ``TURN`` + A.
+
+The quantum of a tenant is the smallest number of batches that carries its
+peak rate over a round of n one-batch turns,
+Q_T = ceil(RATE_T x n x ``TURN`` / (48 x 256)), while the declared rates sum
+to at most 200 (the 200 MHz the block serves in all), and one otherwise. At
+the full size and four tenants this is one up to RATE 64 and two up to
+RATE 128.
+
+* Four 50 MHz tenants (RATE 50): every quantum is one, a round is 192
+  cycles, and 0.195 x 192 = 38 vectors arrive per turn of 48.
+* 100 + 40 + 40 + 20 MHz: the quanta are 2, 1, 1 and 1, a round is 5
+  batches (240 cycles), and the 100 MHz tenant gets 96 vectors per round
+  while 0.39 x 240 = 94 arrive (RATE check 100 x 5 x 48 = 24,000 against
+  2 x 12,288). The slow tenants get 48 per round against 38, 38 and 19.
+* Two 100 MHz tenants: both quanta are one and 0.39 x 96 = 38 vectors
+  arrive per turn.
+
+A short batch of another tenant (a 1-PRB job, a 2-PRB group) is still only
+one batch of its turn, so another tenant's descriptors cannot lengthen a
+round beyond its quantum of batches.
 
 .. list-table::
    :header-rows: 1
 
    * - load
-     - B_T
-     - four tenants
-     - antenna ring (2,048)
-     - layer ring (2,048)
+     - W + ``TURN`` (window)
+     - entries per ring, per tenant
+     - per ring, all tenants
    * - four 50 MHz tenants, MMSE and ZF only
+     - 288
      - 153
      - 612
-     - fits
-     - fits
    * - four 50 MHz tenants, largest ADMM tile load
+     - 1,344
      - 359
      - 1,436
-     - fits
-     - fits
    * - two 100 MHz tenants, MMSE and ZF only
+     - 192
      - 171
      - 342
-     - fits
-     - fits
+   * - 100 + 40 + 40 + 20 MHz, MMSE and ZF only
+     - 336
+     - 228, 149, 149, 123
+     - 649
 
-A 100 MHz tenant (r_T = 0.39) beside three others does not meet the round
-condition, and the bound above does not cover it. Its backlog is then
-limited only by the other tenants' real load (the sum of the rates stays at
-or below 0.78, so the array catches up), which we have not turned into a
-closed bound.
+The entries are 96 + ceil(RATE x window / 256), the enable rule of the host
+page, and all fit both 2,048-entry rings. A front end with bursts of a batch
+above the average rate needs the window raised by 48 / r of its slowest
+tenant (614 cycles for 20 MHz), which still fits: 468, 245, 245 and 171
+entries, 1,129 in all, for the mix above.
 
-Both ingress memories (``AING_DEPTH`` and ``LING_DEPTH``) hold 2,048
-vectors, so the four-tenant worst case of 1,436 entries fits in either.
+Tile ops lengthen a round by up to 96 per ADMM batch in it, and the round
+condition does not count them. With ADMM load on other tenants the fast
+tenant can fall behind by r_T x (tile ops of the round) - (what its turn has
+left over) per round, for as long as those tenants have reserved ADMM work,
+and the window must then also cover that growth. The enable check does not
+know the tenants' detector choices, so it checks the round condition
+without tile ops, and the host must keep it with them.
 
-The enable check of the host page applies one size rule to both partitions
-of a tenant:
-
-  ``AING_SIZE`` and ``LING_SIZE`` >= 96 + ceil(RATE x BACKLOG_CYCLES / 256)
-
-This is B_T with W + TURN replaced by ``BACKLOG_CYCLES``. A layer partition
-below it is refused in the same way as an undersized antenna partition. The
-default of 2,048 cycles covers the largest W + TURN (1,344), so the check
-follows the bound as long as software keeps ``BACKLOG_CYCLES`` at or above
-W + TURN for its tenant count.
-
-With the default window four 50 MHz tenants (RATE 50) need 496 entries in
-each ring, 1,984 in all, and two 100 MHz tenants (RATE 100) need 896 each.
-Software can set ``BACKLOG_CYCLES`` down to W + TURN of its configuration
-(288 at four tenants without ADMM load) to leave room in the memories.
+The enable check of the host page computes the quanta of the written enable
+mask, checks the round condition for every tenant enabled after the write
+and that ``BACKLOG_CYCLES`` is at least (2 + sum of Q) x ``TURN``, while the
+declared rates sum to at most 200. ``BACKLOG_CYCLES`` stands for the largest
+W + ``TURN`` and must also cover the tile-op time of the configuration (up
+to 96 x (2 n + sum of Q)) and the burst time above.
 
 Note that every enabled tenant needs a layer partition of this size, also
 one that sends no DL jobs.

@@ -150,9 +150,27 @@ enable mask in the tag field, ``TEN_EN`` unchanged) when any of the following fa
 * every partition lies inside its memory (base + size at most the memory
   depth, CMEM_BASE < CMEM_LIMIT <= CMEM_DEPTH) and does not overlap the same
   partition of another enabled tenant;
-* AING_SIZE >= 96 + ceil(RATE * BACKLOG_CYCLES / 256), LING_SIZE at least
-  the same value, and EGR_SIZE >= 2;
-* the sum of RSV over the enabled tenants is at most SYM_CYCLES.
+* EGR_SIZE >= 2;
+* the sum of RSV over the enabled tenants is at most SYM_CYCLES;
+* AING_SIZE and LING_SIZE of each tenant being enabled are at least
+  96 + ceil(RATE x BACKLOG_CYCLES / 256).
+
+While the RATE values of the tenants enabled after the write sum to at most
+200 (the 200 MHz that the block serves in all), the write is also refused
+when the round of the batch arbiter does not carry every tenant's rate.
+With n the number of tenants enabled after the write and TURN = 48, each
+such tenant t gets the quantum Q_t = ceil(RATE_t x n x TURN / 12,288), and
+the check requires, with Q the sum of the quanta:
+
+* RATE_t x Q x TURN <= Q_t x 12,288 for every tenant enabled after the
+  write;
+* BACKLOG_CYCLES >= (2 + Q) x TURN.
+
+The quanta of the enabled tenants drive the batch arbiter
+(``csr_host_quantum``, one cycle after ``TEN_EN`` or a RATE changes). With
+rates above 200 in all, every quantum is one and only the size rule is
+checked. A write to ``TEN_EN`` that sets a bit takes one wait state more
+than other host writes, because the sums of the check are registered.
 
 Clearing a bit of ``TEN_EN`` is never refused. A disabled tenant's beats are
 dropped and counted, and its pushes are refused with ``VE_DISABLED``. Jobs
