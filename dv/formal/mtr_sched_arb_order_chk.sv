@@ -5,10 +5,12 @@
 module mtr_sched_arb_order_chk #(
     parameter ANT = 64,
     parameter LAY = 16,
-    parameter TEN = 4
+    parameter TEN = 4,
+    parameter QW  = 3
 ) (
     input wire           clk,
     input wire           rst_n,
+    input wire [TEN*QW-1:0] quantum,
     input wire [TEN-1:0] cand_rdy,
     input wire [TEN-1:0] cand_rsv,
     input wire [TEN-1:0] gate,
@@ -28,10 +30,6 @@ module mtr_sched_arb_order_chk #(
   localparam SLOT_WORDS = (3 * LAY + 7) / 8;
   localparam P_ADMM = REC_WORDS + 1 + SLOT_WORDS;
   localparam TURN = (P_ADMM + 8 > 48) ? P_ADMM + 8 : 48;
-  localparam WAIT_INT = (TEN + 1) * TURN;
-  localparam [15:0] WAIT_MAX = WAIT_INT[15:0];
-  localparam PASS_INT = TEN - 1;
-  localparam [3:0] PASS_MAX = PASS_INT[3:0];
   localparam TURN_STEP_INT = TURN + 1;
   localparam [15:0] TURN_STEP = TURN_STEP_INT[15:0];
 
@@ -53,15 +51,24 @@ module mtr_sched_arb_order_chk #(
   wire [TEN-1:0] work = cand_rdy & cand_rsv & ~gate;
   wire chosen = (choose_gnt != {TEN{1'b0}});
 
-  // ROUND ROBIN FROM THE LAST CHOICE
+  // ROUND ROBIN IN TURNS
+  // The tenant chosen last keeps the choice while it requests and its turn of quantum choices
+  // lasts (a quantum of zero acts as one). Otherwise the first requester after it is chosen.
   reg [TEN-1:0] last_choice;
+  reg [QW-1:0] turn_used;
+  reg turn_more;
   reg [TEN-1:0] expect_choice;
+  reg [QW-1:0] choice_quantum;
   reg found;
   integer i;
   integer k;
   always @* begin
     expect_choice = {TEN{1'b0}};
     found = 1'b0;
+    if (turn_more && ((requests & last_choice) != {TEN{1'b0}})) begin
+      expect_choice = last_choice;
+      found = 1'b1;
+    end
     for (i = 0; i < TEN; i = i + 1) begin
       if (last_choice[i]) begin
         for (k = 1; k <= TEN; k = k + 1) begin
@@ -72,15 +79,37 @@ module mtr_sched_arb_order_chk #(
         end
       end
     end
+    choice_quantum = {QW{1'b0}};
+    for (i = 0; i < TEN; i = i + 1) begin
+      if (choose_gnt[i]) begin
+        choice_quantum = quantum[i*QW+:QW];
+      end
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       last_choice <= {1'b1, {(TEN - 1) {1'b0}}};
+      turn_used   <= {QW{1'b0}};
+      turn_more   <= 1'b0;
     end else if (chosen) begin
       last_choice <= choose_gnt;
+      if (choose_gnt == last_choice) begin
+        if (turn_used != {QW{1'b1}}) begin
+          turn_used <= turn_used + 1'b1;
+        end
+        turn_more <= ((turn_used + 1'b1) < choice_quantum) && (turn_used != {QW{1'b1}});
+      end else begin
+        turn_used <= {{(QW - 1) {1'b0}}, 1'b1};
+        turn_more <= ({{(QW - 1) {1'b0}}, 1'b1} < choice_quantum);
+      end
     end
   end
+
+  // A turn of more than one choice while another tenant requests.
+  c_turn_kept :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      chosen && (choose_gnt == last_choice) && ((requests & ~last_choice) != {TEN{1'b0}}));
 
   // HELD SHADOW SET
   // As in the scheduler checker, a cycle in which mtr_apply holds its shadow set with no
@@ -146,36 +175,50 @@ module mtr_sched_arb_order_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) turn_cycles >= TURN_MAX - 16'd1);
 
   // WAIT BOUND PER TENANT
+  // Every other tenant takes at most one turn while this one waits with work, so the wait is at
+  // most the other tenants' quanta in choices and W = (2 + their quanta) x TURN in counted cycles.
   genvar gt;
   generate
     for (gt = 0; gt < TEN; gt = gt + 1) begin : g_ten
+      reg [7:0] others;
+      integer u;
+      always @* begin
+        others = 8'd0;
+        for (u = 0; u < TEN; u = u + 1) begin
+          if (u != gt) begin
+            others = others + ((quantum[u*QW+:QW] == {QW{1'b0}}) ? 8'd1 :
+                {{(8 - QW) {1'b0}}, quantum[u*QW+:QW]});
+          end
+        end
+      end
+      wire [15:0] wait_max = ({8'd0, others} + 16'd2) * TURN_MAX;
+
       reg [15:0] wait_cycles;
-      reg [ 3:0] passed_over;
+      reg [ 7:0] passed_over;
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           wait_cycles <= 16'd0;
-          passed_over <= 4'd0;
+          passed_over <= 8'd0;
         end else if (work[gt] && !choose_gnt[gt]) begin
           wait_cycles <= wait_cycles + {15'd0, !tile_now && !apply_held};
-          passed_over <= passed_over + {3'd0, chosen};
+          passed_over <= passed_over + {7'd0, chosen};
         end else begin
           wait_cycles <= 16'd0;
-          passed_over <= 4'd0;
+          passed_over <= 8'd0;
         end
       end
 
-      // Every other tenant is chosen at most once while this one waits with work.
       a_passed_over :
-      assert property (@(posedge clk) disable iff (!rst_n) passed_over <= PASS_MAX);
+      assert property (@(posedge clk) disable iff (!rst_n) passed_over <= others);
 
       // The wait so far is the turns already passed plus the turn in progress. Each passed turn
       // adds its choice cycle, which the turn count leaves out. With the turn bound this makes the
       // wait bound inductive.
       a_wait_split :
       assert property (@(posedge clk) disable iff (!rst_n)
-          {12'd0, passed_over} * TURN_STEP + turn_cycles >= wait_cycles);
+          {8'd0, passed_over} * TURN_STEP + turn_cycles >= wait_cycles);
       a_wait_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) wait_cycles <= WAIT_MAX);
+      assert property (@(posedge clk) disable iff (!rst_n) wait_cycles <= wait_max);
     end
   endgenerate
 
@@ -192,10 +235,12 @@ endmodule
 bind mtr_sched_issue mtr_sched_arb_order_chk #(
     .ANT(ANT),
     .LAY(LAY),
-    .TEN(TEN)
+    .TEN(TEN),
+    .QW (QUANTUM_W)
 ) u_mtr_sched_arb_order_chk (
     .clk              (clk),
     .rst_n            (rst_n),
+    .quantum          (quantum),
     .cand_rdy         (cand_rdy),
     .cand_rsv         (cand_rsv),
     .gate             (gate),

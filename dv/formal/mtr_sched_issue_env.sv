@@ -3,10 +3,12 @@
 module mtr_sched_issue_env #(
     parameter ANT = 64,
     parameter LAY = 16,
-    parameter TEN = 4
+    parameter TEN = 4,
+    parameter QW  = 3
 ) (
     input wire             clk,
     input wire             rst_n,
+    input wire [ TEN*QW-1:0] quantum,
     input wire [  TEN-1:0] cand_rdy,
     input wire [  TEN-1:0] gate,
     input wire [TEN*3-1:0] cand_n,
@@ -26,6 +28,12 @@ module mtr_sched_issue_env #(
   reg init = 1'b1;
   always @(posedge clk) init <= 1'b0;
   always @* if (init) assume (!rst_n);
+
+  // QUANTA HELD
+  // The host page sets them while the tenants are disabled.
+  reg [TEN*QW-1:0] quantum_q;
+  always @(posedge clk) quantum_q <= quantum;
+  always @* if (!init) assume (quantum == quantum_q);
 
   // PREFETCH CONTRACT OF MTR_APPLY
   // One done per accepted prefetch, at most P_A cycles after the accept.
@@ -92,10 +100,12 @@ endmodule
 bind mtr_sched_issue mtr_sched_issue_env #(
     .ANT(ANT),
     .LAY(LAY),
-    .TEN(TEN)
+    .TEN(TEN),
+    .QW (QUANTUM_W)
 ) u_mtr_sched_issue_env (
     .clk            (clk),
     .rst_n          (rst_n),
+    .quantum        (quantum),
     .cand_rdy       (cand_rdy),
     .gate           (gate),
     .cand_n         (cand_n),
