@@ -333,10 +333,10 @@ Code review
        enabled tenants' RATE and checks the round condition and the backlog
        window at enable, and the checker's wait bound takes the quanta.
      - ``mtr_csr`` unit test (quanta of 100 + 40 + 40 + 20, a round that
-       does not carry tenant 0 refused, a window one short refused), and
-       the ``mtr_sched`` turn case (choices replayed against round robin
-       with turns), which stays a known failure until the formal
-       round-robin property takes turns.
+       does not carry tenant 0 refused, a window one short refused), the
+       ``mtr_sched`` turn case (choices replayed against round robin with
+       turns), and the formal proofs ``mtr_sched_issue/arb`` and ``wait``
+       with any held quanta.
    * - An AUTO batch could be reserved with a deficit that did not cover its
        tile ops, so part of its ADMM charge was lost.
      - medium
@@ -349,3 +349,16 @@ Code review
      - ``mtr_csr_chk`` recomputes the size rule, the round condition and
        the window at every enable, and the quanta one cycle after a change.
      - every unit and top-level test that enables tenants.
+   * - A claim or bind of a disabled tenant in the cycle after the host
+       moves its partition gets the old bank start, because the bank start
+       registers follow the partition one cycle later and the admitted jobs
+       of a disabled tenant still run. The specification said a disabled
+       tenant makes no claim or bind.
+     - low
+     - No RTL change, since the partition check of every access uses the
+       new values at once and no access crosses a partition. The interface
+       specification states the cycle and asks the host to let the
+       tenant's jobs drain before it moves the partition.
+     - formal proof ``mtr_cmem/bases`` (bank start of the current
+       partition, host changes only while disabled) and the
+       ``mtr_cmem/partition`` proof with free partitions.

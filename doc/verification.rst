@@ -797,11 +797,12 @@ Formal
 ------
 
 SymbiYosys proves the properties that simulation reaches least easily:
-the completion order of the scheduler, the exclusive ownership of banks
-and ADMM slots, the partition check of ``mtr_cmem`` and the FIFO. Every
-proof runs at two tenants and small sizes. Yosys reads the RTL through
-``rtl/mtr.f`` with ``read_slang``, and ``make formal`` runs each proof as
-one sby task, two at a time.
+the completion order of the scheduler, its wait bound, the exclusive
+ownership of banks and ADMM slots, the partition check of ``mtr_cmem`` and
+the FIFO. Every proof runs at two tenants and small sizes. Yosys reads the
+RTL through ``rtl/mtr.f`` with ``read_slang``, and ``make formal`` runs each
+proof as one sby task, two at a time. A task that ends in any state other
+than proved or covered, or runs past ``FORMAL_TIMEOUT`` (600 s), fails.
 
 The Yosys formal flow takes a clocked ``assert property`` of one
 expression only, so every property in ``dv/formal`` is written that way,
@@ -812,15 +813,52 @@ implication, the checker also states it with ``|->`` or ``|=>`` outside
 simulation build and the slang lint read beside ``rtl/checkers.f``, so
 the unit tests and the top-level tests run them at both sizes.
 
+Proof sizes
+~~~~~~~~~~~
+
+The scheduler proofs use ``ANT=8 LAY=4 TEN=2`` and three parameters of
+``mtr_sched`` that only the proof build sets. Their defaults are the sizes
+of the specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - proof
+     - meaning
+   * - ``QUEUE_DEPTH``
+     - 16
+     - 4
+     - descriptor queue entries per tenant (VE_QFULL at this count)
+   * - ``CQ_DEPTH``
+     - 16
+     - 4
+     - completion queue entries per tenant (VE_CQ_ROOM at this count),
+       job ids 0 to ``CQ_DEPTH`` - 1
+   * - ``SYMS``
+     - 14
+     - 2
+     - symbol strobes per slot, which sets the admission window and the
+       charge table (3 ``SYMS`` + 1 intervals, rounded up to a power of two)
+
+The symbol interval is set by the environment: symbol strobes at least
+``SYM_GAP`` (8) cycles apart, a slot strobe with every ``SYMS``-th one.
+Batches are one to four PRBs as in the RTL.
+
 Environment
 ~~~~~~~~~~~
 
-The assumptions sit in formal-only modules (``*_env.sv``, ``*_fv.sv``),
-never in the checkers. Reset is asserted in the first cycle and is free
-afterwards. The rest are the contracts of the neighbouring units:
+The assumptions sit in formal-only modules (``*_env.sv``, ``*_fv.sv``,
+``*_scenario.sv``, ``*_script.sv``), never in the checkers. Reset is
+asserted in the first cycle and is free afterwards. The rest are the
+contracts of the neighbouring units:
 
 * ``mtr_cmem``: the scheduler holds at most four bank references per
-  tenant (two UL and two DL jobs).
+  tenant (two UL and two DL jobs). The host changes a tenant's base or
+  limit only while the tenant is disabled, and no claim or bind of that
+  tenant is made in the cycle of the change or in the first cycle after
+  reset (see the partition note below).
 * ``mtr_sched_cq`` alone: its drivers post only to open entries, never
   twice to one entry in a cycle, reserve only with room and never in a
   soft reset. These are assertions of the same checker, turned into
@@ -830,12 +868,32 @@ afterwards. The rest are the contracts of the neighbouring units:
   most P_A cycles after the accept, and batches of one to four PRBs.
 * ``mtr_sched``: one push in flight, the soft reset as ``mtr_csr``
   drives it (pulse and ``csr_ten_in_rst`` together, 16 cycles, no pulse
-  during it), bank answers only to requests, the prefetch timing above,
-  an ADMM slot busy only from the cycle after its start, and
-  ``flt_sch_est_done`` only for the active EST job of its tenant.
+  during it), host and tenant settings held after reset, the strobes
+  above, bank answers only to requests, the prefetch timing above, an
+  ADMM slot busy only from the cycle after its start and tile ops only
+  while a slot is busy, ``flt_sch_est_done`` only for the active EST job
+  of its tenant, and ``io_sch_closed`` (``io_sch_dclosed``) only for a
+  packet whose last op has issued or whose term was sent.
+
+The deep scheduler runs narrow this environment further, so that every
+trace they reach is also a trace of ``mtr_sched/bmc``. The scenario fixes
+the settings (wide partitions and budgets, a lead of a whole symbol), lets
+only tenant 0 push one-PRB jobs for slot 1, grants every claim and bind
+with fields that match the job, keeps the rings full and the egress
+partition and DL FIFO empty, and answers every prefetch in the next cycle.
+The script pushes in the first cycle after reset and seven cycles later,
+ends an EST job as soon as it is active and pops EST entries as they
+appear.
 
 Proofs
 ~~~~~~
+
+Run times are wall-clock seconds of one ``make formal`` with
+``FORMAL_JOBS=2``, taken from its PASS lines. The 8-core machine ran other
+builds beside it (load average about 30), and the same tasks took half as
+long or less on a quieter machine (``mtr_sched_issue/turn`` 55 s, for
+example). The whole run took 12 minutes of wall time and 10 minutes of
+CPU.
 
 .. list-table::
    :header-rows: 1
@@ -844,72 +902,127 @@ Proofs
      - size
      - engine and depth
      - properties
+     - time
+     - twin in simulation
    * - ``mtr_fifo/d4w8``, ``d2w8``
      - ``DEPTH`` 4 and 2, ``WIDTH`` 8
      - abc pdr, unbounded
      - against a reference queue: no overflow or underflow, count and
        flags, head data in order
+     - 16, 5
+     - ``mtr_fifo_order_chk``, ``mtr_fifo_chk``
    * - ``mtr_cmem/partition``
      - ``TEN=2``, ``ANT=8 LAY=4``, free partitions
-     - k-induction, 4
+     - k-induction, 4 (unbounded)
      - a read outside the partition answers with the fault and zero data,
        a write outside is dropped with ``cm_flt_fault`` for its tenant, no
        sub-bank is enabled outside the partition, counter pulses for the
        own tenant only, ``flt_cm_wr_ready`` low exactly on a read of the
        same sub-bank, every read answered two cycles later
+     - 9
+     - ``mtr_cmem_part_chk``, ``mtr_cmem_chk``
    * - ``mtr_cmem/banks``
-     - ``TEN=2``, ``ANT=8 LAY=4``
+     - ``TEN=2``, ``ANT=8 LAY=4``, host changes while disabled
      - abc pdr, unbounded
      - claim and bind against a model of the bank rules (grant, bank
-       choice, newer bank), a claim only of a bank that is neither building
-       nor referenced, a bind only of a ready bank, never the same bank to
-       a claim and a bind
+       choice, newer bank, ready and cancel), a claim only of a bank that
+       is neither building nor referenced, a bind only of a ready bank,
+       never the same bank to a claim and a bind
+     - 15
+     - ``mtr_cmem_bank_chk``
+   * - ``mtr_cmem/bases``
+     - as above
+     - k-induction, 3 (unbounded)
+     - the start returned with a granted claim or bind is the bank start of
+       the tenant's current partition
+     - 7
+     - ``mtr_cmem_bank_chk``
    * - ``mtr_cmem/data``
      - ``TEN=2``, ``ANT=4 LAY=2``
      - BMC, 8
      - a read of the word of the latest write returns its data
+     - 44
+     - ``mtr_cmem_data_chk``
+   * - ``mtr_cmem/cover``
+     - ``TEN=2``, ``ANT=8 LAY=4``
+     - cover, 12
+     - a read fault, a claim and a bind granted together, and a claim and a
+       bind granted after the host moved tenant 0's partition
+     - 5
+     - ``mtr_cmem_part_chk``, ``mtr_cmem_bank_chk``
    * - ``mtr_sched_cq``
      - one queue of 16 entries
-     - k-induction, 4
+     - k-induction, 4 (unbounded)
      - against a model: ids, counts, head word, event and retire pulses;
-       every reserved entry retires once, in reservation order, with the
-       status of its post or RESET
+       every reserved entry retires exactly once, in reservation order,
+       with the status of its post or RESET
+     - 55
+     - ``mtr_sched_cq_order_chk``, ``mtr_sched_cq_chk``
    * - ``mtr_sched_issue/arb``
      - ``TEN=2``, ``ANT=8 LAY=4``
      - abc pdr, unbounded
      - one-hot choice of a ready tenant, reserved class first, class flag,
-       round robin from the last choice, at most ``TEN`` - 1 other choices
-       while a tenant waits with work
+       round robin in turns of up to each tenant's quantum (any held
+       quanta), at most the other tenants' quanta in choices while a tenant
+       waits with work
+     - 54
+     - ``mtr_sched_arb_order_chk``, ``mtr_sched_chk``
    * - ``mtr_sched_issue/turn``
-     - ``TEN=2``, ``ANT=8 LAY=4``
-     - BMC, 54
+     - as above
+     - abc pdr, unbounded
      - while any tenant requests, the next choice within ``TURN`` counted
        cycles of the previous one
+     - 234
+     - ``mtr_sched_arb_order_chk``
+   * - ``mtr_sched_issue/wait``
+     - as above
+     - k-induction, 4 (unbounded), over the two proofs above
+     - a tenant with work is chosen within W = (2 + the other tenants'
+       quanta) x ``TURN`` counted cycles (144 with quanta of one), with the
+       invariant that its wait is at most its passed choices times
+       ``TURN`` + 1 plus the current turn
+     - 8
+     - ``mtr_sched_arb_order_chk``, ``mtr_sched_chk`` (``a_wait_bound``)
    * - ``mtr_sched_issue/turn_cover``
      - as above
      - cover, 54
-     - a turn of 47 counted cycles is reached (step 50), so the depth of
-       the turn check covers the longest turns that start after reset
+     - UL and DL ops (step 14), a tile op taking a cycle from a running
+       batch after an ADMM start and a turn kept for a second choice while
+       the other tenant requests (step 15), and a turn of 47 counted cycles
+       (step 50)
+     - 30
+     - ``mtr_sched_chk`` (op, prefetch and tile rules)
    * - ``mtr_sched/bmc``
-    - ``TEN=2``, ``ANT=8 LAY=4``, queues of 16
-    - BMC, 16
-    - the completion-queue contract on both queues, the issue checker,
-      an ADMM batch never started on a busy slot, bank references
-      released only by their holder and at most four per tenant
-  * - ``mtr_sched/cover``
+     - ``TEN=2``, ``ANT=8 LAY=4``, queues of 4, ``SYMS=2``
+     - BMC, 16
+     - the completion-queue contract on both queues (so every admitted job
+       gets exactly one entry, in order), the issue checker, an ADMM batch
+       never started on a busy slot, bank references released only by
+       their holder and at most four per tenant
+     - 83
+     - ``mtr_sched_cq_order_chk``, ``mtr_sched_arb_order_chk``,
+       ``mtr_sched_own_chk``, ``mtr_sched_chk``
+   * - ``mtr_sched/deep``
+     - as above, scenario and script
+     - BMC, 20
+     - the same properties as ``mtr_sched/bmc`` on the traces of the
+       narrower environment, deep enough for the covers below
+     - 421
      - as above
-     - cover, 12
-     - an admission (step 8) and an aborted completion (step 11) are
-       reached, so the scheduler runs are not vacuous
-
-The descriptor and completion queues are 16 deep in the RTL and have no
-size parameter, so the scheduler proofs use that depth.
+   * - ``mtr_sched/cover``
+     - as above, scenario and script
+     - cover, 20
+     - an admission (step 9), an aborted completion (step 14), UL and DL
+       binds with their packets opened (step 16) and an OK completion of an
+       EST job visible at the head of the queue (step 19)
+     - 366
+     - ``mtr_sched_chk`` (completion accounting)
 
 Results
 ~~~~~~~
 
-``make formal`` passes every proof. The unit tests and the top-level tests
-at both sizes pass with the formal checkers bound.
+``make formal`` passes every proof and cover. The unit tests and the
+top-level tests at both sizes pass with the formal checkers bound.
 
 The first runs of ``mtr_sched/bmc`` found two faults of the scheduler, both
 fixed in the RTL and each covered by a case of the scheduler unit test:
@@ -928,21 +1041,34 @@ fixed in the RTL and each covered by a case of the scheduler unit test:
   reset now cancels the last activation stage like the ones before it, and
   the bank of a granted bind or claim is handed back.
 
+``mtr_cmem/bases`` first failed on a claim of a disabled tenant in the
+cycle after the host moved its partition: the bank start registers follow
+the partition one cycle later, and a disabled tenant's admitted jobs still
+run, so that claim got the old start. The partition check of the accesses
+uses the new values at once, so no access crosses a partition. The
+interface specification now states this and asks the host to let the
+tenant's jobs drain before it moves the partition, and the environment
+keeps claims and binds out of that one cycle.
+
 Not proved:
 
-* The full wait bound W = (``TEN`` + 1) x ``TURN`` (144 cycles at
-  ``TEN=2``). abc pdr did not converge in seven minutes, and BMC stalls at
-  step 150, the first at which the bound can break. The bound stays with
-  the simulation assertion of ``mtr_sched_chk``, and the proofs cover the
-  counting half of its argument (round robin and at most ``TEN`` - 1
-  other choices).
-* The ``TURN`` check at depth 54 reaches only the turns that start in
-  the first few cycles after reset. BMC slows down sharply from step 56,
-  and no turn of 48 counted cycles is reachable within 54 steps.
-* The scheduler run ends at depth 16. It reaches admissions and
-  aborted completions but no OK completion and no array op, so the UL
-  batch, receive and egress paths are proved only through the issue
-  proofs and the unit test with the formal checkers bound.
+* The tile-op part A of the wait bound. ``adm_sch_tile_next`` is free in
+  the issue proofs, so only the counted cycles are bounded there. The full
+  wait with tile cycles stays with ``a_wait_bound_tiles`` of
+  ``mtr_sched_chk`` in simulation.
+* The whole scheduler is bounded. ``mtr_sched/bmc`` ends at depth 16
+  with the full environment, which reaches admissions, aborts and
+  activations but no array op, because step 17 alone took over a minute
+  and step 18 over three. ``mtr_sched/deep`` reaches the UL and DL binds
+  and an OK completion of an EST job at depth 20, but the first array op
+  of the whole scheduler needs about 30 steps (admission, activation, the
+  prefetch and ``DM_FIRST``), and a cover run to step 26 took over five
+  minutes without reaching it. Array ops,
+  DL ops and tile ops are therefore covered in ``mtr_sched_issue`` alone,
+  and the UL and DL completions after their ops only in the unit tests
+  with the formal checkers bound.
+* The completion-queue contract, which ``mtr_sched_cq`` assumes for its
+  unbounded proof, is proved only to the depth of ``mtr_sched/bmc``.
 
 Mutants
 -------

@@ -4,11 +4,12 @@
 SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_RESULTS := $(FORMAL_DIR)/results.txt
-FORMAL_TIMEOUT ?= 240
+FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS ?= 2
 FORMAL_PROOFS := \
-	mtr_sched:bmc \
 	mtr_sched:cover \
+	mtr_sched:deep \
+	mtr_sched:bmc \
 	mtr_cmem:data \
 	mtr_sched_cq \
 	mtr_cmem:banks \

@@ -106,7 +106,7 @@ Figures come from the make target named beside them, on the full build
 | deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 36 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`): 28 killed, 5 proved equivalent by eqy, 2 waived, 1 left the table because its line is gone | `make mutants` |
 | full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | `mtr_top` with the eleven unit abstracts: setup +106.0 ps WC and +942.8 ps BC, worst path between units +1,301.7 ps, hold +6.1 / +15.0 ps; every unit's register paths pass, port-to-port paths of five units fail only their half-period unit budgets, two macro holds miss at unit level (`syn/README.md`) | `make synth` |
 | line and branch coverage of the RTL, layout-size top and four unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.4% of lines, 98.1% of branches, 59 of 59 cover points | `make coverage` |
-| SymbiYosys proofs at two tenants: scheduler completion order and ownership, arbitration, coefficient-memory partition and banks, FIFO | every proof passes | 11 of 11 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
+| SymbiYosys proofs and covers at two tenants: scheduler completion order and ownership, arbitration and wait bound, coefficient-memory partition, bank starts and banks, FIFO | every proof passes | 15 of 15 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
 
 The RTL is bit-matched against the same model by the unit tests of
 `mtr_gram`, `mtr_ldl`, `mtr_filt`, `mtr_apply`, `mtr_admm`, `mtr_demap` and
@@ -146,21 +146,19 @@ Not built or not run yet:
   formal and coverage took 53.2 minutes on an 8-core machine (133 CPU
   minutes, with synthesis runs beside it): formal about 2 minutes, coverage
   about 5, and the mutant stage about a third of the total.
-- Formal: the full wait bound W is proved only in its counting half (round
-  robin, at most TEN - 1 other choices); the TURN check at depth 54
-  reaches only turns that start soon after reset; the whole-scheduler BMC
-  (depth 16) reaches admissions and aborts but no OK completion and no
-  array op. The environment assumes the neighbours' contracts (reset
-  timing, prefetch within P_A, at most four bank references per tenant),
-  and the binds use internal signal names. The arbitration properties
-  assume plain round robin: the new ``csr_host_quantum`` input of
-  ``mtr_sched`` is not constrained in the formal environments, and with a
-  quantum above one (a tenant above RATE 64 among four, rates within 200
-  in all) the round-robin and passed-over properties, which are also bound
-  in simulation, do not hold. The turn case of the scheduler unit test
-  (``mtr_sched/turns_full`` and ``turns_small``) trips them and is a known
-  failure until they take turns; without those two properties it passes
-  at both sizes.
+- Formal: the whole scheduler is proved only to a bound. With the full
+  environment `mtr_sched/bmc` ends at depth 16 (admissions, aborts and
+  activations, no array op); the deep run under a narrower scenario
+  reaches UL and DL binds and an OK completion of an EST job at depth 20,
+  but no array op, which needs about 30 steps. Array, DL and tile ops are
+  covered in the issue proof alone, and UL and DL completions after their
+  ops only in simulation with the formal checkers bound. The tile-op part
+  of the wait bound is checked only in simulation. The environments
+  assume the neighbours' contracts (reset timing, prefetch within P_A, at
+  most four bank references per tenant, held settings), and the binds use
+  internal signal names. `make formal` now takes about 12 minutes of wall
+  time at `FORMAL_JOBS=2` on a loaded machine (10 CPU minutes, against
+  about 2 minutes before), two thirds of it the two deep scheduler runs.
 - Coverage is measured at the layout size, so code that only the full
   size builds (the 32 cmem sub-banks, for example) is not measured except
   in `mtr_demap`. The exclusions name line numbers, and three cover points
@@ -170,6 +168,10 @@ Not built or not run yet:
 
 Limitations:
 
+- The bank start that `mtr_cmem` returns with a claim or bind follows the
+  host partition one cycle late, and the admitted jobs of a disabled tenant
+  still run. The host must let a tenant's jobs drain before it moves the
+  tenant's partition. The partition check of every access is not affected.
 - The round check of the host page (turn quanta for a 100 MHz tenant beside
   three others) counts batches without tile ops. ADMM tile ops of other
   tenants lengthen a round by up to 96 cycles per batch, so with ADMM load
