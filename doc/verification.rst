@@ -879,7 +879,8 @@ The deep scheduler runs narrow this environment further, so that every
 trace they reach is also a trace of ``mtr_sched/bmc``. The scenario fixes
 the settings (wide partitions and budgets, a lead of a whole symbol), lets
 only tenant 0 push one-PRB jobs for slot 1, grants every claim and bind
-with fields that match the job, keeps the rings full and the egress
+(the bank's mask and PRB range those of the job, its kind and layers
+free), keeps the rings full and the egress
 partition and DL FIFO empty, and answers every prefetch in the next cycle.
 The script pushes in the first cycle after reset and seven cycles later,
 ends an EST job as soon as it is active and pops EST entries as they
@@ -890,10 +891,9 @@ Proofs
 
 Run times are wall-clock seconds of one ``make formal`` with
 ``FORMAL_JOBS=2``, taken from its PASS lines. The 8-core machine ran other
-builds beside it (load average about 30), and the same tasks took half as
-long or less on a quieter machine (``mtr_sched_issue/turn`` 55 s, for
-example). The whole run took 12 minutes of wall time and 10 minutes of
-CPU.
+builds beside it (load average about 20), and the times vary with that
+load (``mtr_sched_issue/turn`` took from 47 s to 234 s). The whole run took
+5.4 minutes of wall time and 7.1 minutes of CPU.
 
 .. list-table::
    :header-rows: 1
@@ -909,7 +909,7 @@ CPU.
      - abc pdr, unbounded
      - against a reference queue: no overflow or underflow, count and
        flags, head data in order
-     - 16, 5
+     - 4, 2
      - ``mtr_fifo_order_chk``, ``mtr_fifo_chk``
    * - ``mtr_cmem/partition``
      - ``TEN=2``, ``ANT=8 LAY=4``, free partitions
@@ -919,7 +919,7 @@ CPU.
        sub-bank is enabled outside the partition, counter pulses for the
        own tenant only, ``flt_cm_wr_ready`` low exactly on a read of the
        same sub-bank, every read answered two cycles later
-     - 9
+     - 6
      - ``mtr_cmem_part_chk``, ``mtr_cmem_chk``
    * - ``mtr_cmem/banks``
      - ``TEN=2``, ``ANT=8 LAY=4``, host changes while disabled
@@ -928,27 +928,27 @@ CPU.
        choice, newer bank, ready and cancel), a claim only of a bank that
        is neither building nor referenced, a bind only of a ready bank,
        never the same bank to a claim and a bind
-     - 15
+     - 11
      - ``mtr_cmem_bank_chk``
    * - ``mtr_cmem/bases``
      - as above
      - k-induction, 3 (unbounded)
      - the start returned with a granted claim or bind is the bank start of
        the tenant's current partition
-     - 7
+     - 4
      - ``mtr_cmem_bank_chk``
    * - ``mtr_cmem/data``
      - ``TEN=2``, ``ANT=4 LAY=2``
      - BMC, 8
      - a read of the word of the latest write returns its data
-     - 44
+     - 35
      - ``mtr_cmem_data_chk``
    * - ``mtr_cmem/cover``
      - ``TEN=2``, ``ANT=8 LAY=4``
      - cover, 12
      - a read fault, a claim and a bind granted together, and a claim and a
        bind granted after the host moved tenant 0's partition
-     - 5
+     - 3
      - ``mtr_cmem_part_chk``, ``mtr_cmem_bank_chk``
    * - ``mtr_sched_cq``
      - one queue of 16 entries
@@ -956,7 +956,7 @@ CPU.
      - against a model: ids, counts, head word, event and retire pulses;
        every reserved entry retires exactly once, in reservation order,
        with the status of its post or RESET
-     - 55
+     - 29
      - ``mtr_sched_cq_order_chk``, ``mtr_sched_cq_chk``
    * - ``mtr_sched_issue/arb``
      - ``TEN=2``, ``ANT=8 LAY=4``
@@ -965,14 +965,14 @@ CPU.
        round robin in turns of up to each tenant's quantum (any held
        quanta), at most the other tenants' quanta in choices while a tenant
        waits with work
-     - 54
+     - 17
      - ``mtr_sched_arb_order_chk``, ``mtr_sched_chk``
    * - ``mtr_sched_issue/turn``
      - as above
      - abc pdr, unbounded
      - while any tenant requests, the next choice within ``TURN`` counted
        cycles of the previous one
-     - 234
+     - 47
      - ``mtr_sched_arb_order_chk``
    * - ``mtr_sched_issue/wait``
      - as above
@@ -981,7 +981,7 @@ CPU.
        quanta) x ``TURN`` counted cycles (144 with quanta of one), with the
        invariant that its wait is at most its passed choices times
        ``TURN`` + 1 plus the current turn
-     - 8
+     - 2
      - ``mtr_sched_arb_order_chk``, ``mtr_sched_chk`` (``a_wait_bound``)
    * - ``mtr_sched_issue/turn_cover``
      - as above
@@ -990,7 +990,7 @@ CPU.
        batch after an ADMM start and a turn kept for a second choice while
        the other tenant requests (step 15), and a turn of 47 counted cycles
        (step 50)
-     - 30
+     - 13
      - ``mtr_sched_chk`` (op, prefetch and tile rules)
    * - ``mtr_sched/bmc``
      - ``TEN=2``, ``ANT=8 LAY=4``, queues of 4, ``SYMS=2``
@@ -999,7 +999,7 @@ CPU.
        gets exactly one entry, in order), the issue checker, an ADMM batch
        never started on a busy slot, bank references released only by
        their holder and at most four per tenant
-     - 83
+     - 81
      - ``mtr_sched_cq_order_chk``, ``mtr_sched_arb_order_chk``,
        ``mtr_sched_own_chk``, ``mtr_sched_chk``
    * - ``mtr_sched/deep``
@@ -1007,7 +1007,7 @@ CPU.
      - BMC, 20
      - the same properties as ``mtr_sched/bmc`` on the traces of the
        narrower environment, deep enough for the covers below
-     - 421
+     - 144
      - as above
    * - ``mtr_sched/cover``
      - as above, scenario and script
@@ -1015,7 +1015,7 @@ CPU.
      - an admission (step 9), an aborted completion (step 14), UL and DL
        binds with their packets opened (step 16) and an OK completion of an
        EST job visible at the head of the queue (step 19)
-     - 366
+     - 233
      - ``mtr_sched_chk`` (completion accounting)
 
 Results

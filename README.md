@@ -156,9 +156,9 @@ Not built or not run yet:
   of the wait bound is checked only in simulation. The environments
   assume the neighbours' contracts (reset timing, prefetch within P_A, at
   most four bank references per tenant, held settings), and the binds use
-  internal signal names. `make formal` now takes about 12 minutes of wall
-  time at `FORMAL_JOBS=2` on a loaded machine (10 CPU minutes, against
-  about 2 minutes before), two thirds of it the two deep scheduler runs.
+  internal signal names. `make formal` now takes 5.4 minutes of wall time
+  at `FORMAL_JOBS=2` on a loaded machine (7.1 CPU minutes, against about 2
+  minutes before), most of it the scheduler cover and deep runs.
 - Coverage is measured at the layout size, so code that only the full
   size builds (the 32 cmem sub-banks, for example) is not measured except
   in `mtr_demap`. The exclusions name line numbers, and three cover points
