@@ -159,6 +159,9 @@ Not built or not run yet:
   internal signal names. `make formal` now takes 5.4 minutes of wall time
   at `FORMAL_JOBS=2` on a loaded machine (7.1 CPU minutes, against about 2
   minutes before), most of it the scheduler cover and deep runs.
+- The full-size charge_ul_dl test is a known failure until the reference
+  model costs batches as max(v, SPAN) plus their tile ops: the model still
+  admits a short job that the design now refuses.
 - Coverage is measured at the layout size, so code that only the full
   size builds (the 32 cmem sub-banks, for example) is not measured except
   in `mtr_demap`. The exclusions name line numbers, and three cover points
@@ -175,8 +178,7 @@ Limitations:
 - The round check of the host page (turn quanta for a 100 MHz tenant beside
   three others) counts batches without tile ops. ADMM tile ops of other
   tenants lengthen a round by up to 96 cycles per batch, so with ADMM load
-  the host must keep the round condition itself. A later write of
-  BACKLOG_CYCLES is not checked against the round.
+  the host must keep the round condition itself.
 - The egress share of ``llr_m`` is not part of the backlog bound: at peak
   rates a tenant can wait on egress for other tenants' LLR traffic.
 - AUTO batches wait until the tenant's earlier ADMM batches have drained,
