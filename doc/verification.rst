@@ -865,7 +865,8 @@ contracts of the neighbouring units:
   assumptions with ``chformal`` for this proof only, and the scheduler
   proofs and simulations assert them.
 * ``mtr_sched_issue`` alone: ``ap_sch_pf_done`` once per prefetch, at
-  most P_A cycles after the accept, and batches of one to four PRBs.
+  most P_A cycles after the accept, batches of one to four PRBs, and the
+  turn quanta held after reset (any values).
 * ``mtr_sched``: one push in flight, the soft reset as ``mtr_csr``
   drives it (pulse and ``csr_ten_in_rst`` together, 16 cycles, no pulse
   during it), host and tenant settings held after reset, the strobes
