@@ -1,6 +1,4 @@
-// Narrower environment of the deep scheduler runs. Tenant 0 pushes one-PRB jobs for slot 1
-// under a fixed configuration, and its neighbours answer at once or within their contracts.
-// Every trace it allows is also a trace of the proof environment.
+// Narrower environment of the deep scheduler runs, a subset of the traces of mtr_sched_env.
 
 module mtr_sched_scenario #(
     parameter TEN    = 4,

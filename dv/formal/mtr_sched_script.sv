@@ -1,6 +1,4 @@
-// Directed pushes for the deep scheduler runs: tenant 0 pushes in the first cycle after reset
-// and seven cycles later. The filter ends an EST job at once and software pops EST entries as they
-// appear. Everything else stays free.
+// Push times, EST ends and pops of the deep scheduler runs.
 
 module mtr_sched_script #(
     parameter TEN   = 4,
@@ -30,6 +28,8 @@ module mtr_sched_script #(
   end
   wire head_est = sch_csr_cq_head[31] && (sch_csr_cq_head[13:12] == JOB_EST);
 
+  // Tenant 0 pushes in the first cycle after reset and seven cycles later. The filter ends an EST
+  // job at once, and software pops EST entries as they appear.
   always @* begin
     assume (csr_sch_push_valid == ((step == PUSH_FIRST) || (step == PUSH_SECOND)));
     assume (flt_sch_est_done == sch_gr_est_act[0]);
