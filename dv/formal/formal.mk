@@ -4,17 +4,21 @@
 SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_RESULTS := $(FORMAL_DIR)/results.txt
-FORMAL_TIMEOUT ?= 240
+FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS ?= 2
 FORMAL_PROOFS := \
-	mtr_sched:bmc \
 	mtr_sched:cover \
+	mtr_sched:deep \
+	mtr_sched:bmc \
 	mtr_cmem:data \
 	mtr_sched_cq \
 	mtr_cmem:banks \
+	mtr_cmem:bases \
 	mtr_cmem:partition \
+	mtr_cmem:cover \
 	mtr_sched_issue:arb \
 	mtr_sched_issue:turn \
+	mtr_sched_issue:wait \
 	mtr_sched_issue:turn_cover \
 	mtr_fifo:d4w8 \
 	mtr_fifo:d2w8
