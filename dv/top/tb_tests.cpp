@@ -1390,6 +1390,7 @@ const std::vector<TestCase>& all_tests() {
     for (const TestCase& t : review_tests()) list.push_back(t);
     for (const TestCase& t : downlink_tests()) list.push_back(t);
     for (const TestCase& t : cov_tests()) list.push_back(t);
+    for (const TestCase& t : sched_tests()) list.push_back(t);
     return list;
   }();
   return tests;

@@ -16,6 +16,7 @@ const std::vector<TestCase>& multi_tests();
 const std::vector<TestCase>& review_tests();
 const std::vector<TestCase>& downlink_tests();
 const std::vector<TestCase>& cov_tests();
+const std::vector<TestCase>& sched_tests();
 const TestCase* find_test(const std::string& name);
 
 }  // namespace tb
