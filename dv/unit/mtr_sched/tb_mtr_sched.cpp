@@ -154,6 +154,7 @@ struct Tenant {
   int iter = 1;  // K of this tenant's ADMM jobs
   // DL side of io: layer ring, receive, packets
   int lavail = 0, lrx_left = 0, lrx_jid = -1;
+  int lgiven = 0, lcut_after = -1, lcut_status = 0;  // layer receive cut short, as for UL
   bool lrx_prev = false, lfeed = true;
   std::deque<int> dopen_q;
   std::deque<std::pair<int, int>> dclosed_pending;
@@ -273,7 +274,7 @@ int main(int argc, char** argv) {
     // io inputs
     uint64_t avail = 0, room = 0;
     uint32_t rx_done = 0, lrx_done = 0;
-    uint64_t rx_status = 0;
+    uint64_t rx_status = 0, lrx_status = 0;
     for (int t = 0; t < kTen; ++t) {
       qset(avail, 12 * t, 12, ten[t].avail);
       qset(room, 13 * t, 13, 2000);
@@ -335,7 +336,7 @@ int main(int argc, char** argv) {
       dut->io_sch_dlq_room = dlq_force >= 0 ? dlq_force : room;
       if (dlq_drain && dlq_stored > 0) dlq_stored--;
       uint64_t lav = 0;
-      for (int t = 0; t < kTen; ++t) qset(lav, 10 * t, 10, ten[t].lavail);
+      for (int t = 0; t < kTen; ++t) qset(lav, 12 * t, 12, ten[t].lavail);
       dut->io_sch_lavail = lav;
       dut->io_sch_dclosed_valid = 0;
       for (int t = 0; t < kTen; ++t) {
@@ -653,14 +654,23 @@ int main(int argc, char** argv) {
         bool lnext = ((dut->io_sch_lrx_done | ~dut->sch_io_lrx_act) >> t) & 1;
         bool lact = ((lnext ? dut->sch_io_lrx_next_act : dut->sch_io_lrx_act) >> t) & 1;
         int ljid = qfield(lnext ? dut->sch_io_lrx_next_jid : dut->sch_io_lrx_jid, 4 * t, 4);
-        if (lact && (!ten[t].lrx_prev || ljid != ten[t].lrx_jid))
+        if (lact && (!ten[t].lrx_prev || ljid != ten[t].lrx_jid)) {
           ten[t].lrx_left = qfield(lnext ? dut->sch_io_lrx_next_nvec : dut->sch_io_lrx_nvec, 12 * t, 12);
+          ten[t].lgiven = 0;
+        }
         if (!lact) ten[t].lrx_left = 0;
         ten[t].lrx_prev = lact;
         ten[t].lrx_jid = ljid;
         if (lact && ten[t].lfeed && ten[t].lrx_left > 0 && !gate) {
           ten[t].lavail++;
-          if (--ten[t].lrx_left == 0) lrx_done |= 1u << t;
+          if (++ten[t].lgiven == ten[t].lcut_after) {
+            lrx_done |= 1u << t;
+            qset(lrx_status, 4 * t, 4, ten[t].lcut_status);
+            ten[t].lrx_left = 0;
+            ten[t].lcut_after = -1;
+          } else if (--ten[t].lrx_left == 0) {
+            lrx_done |= 1u << t;
+          }
         }
       }
       bool est = (dut->sch_gr_est_act >> t) & 1;
@@ -688,7 +698,7 @@ int main(int argc, char** argv) {
     dut->io_sch_rx_done = rx_done;
     dut->io_sch_rx_status = rx_status;
     dut->io_sch_lrx_done = lrx_done;
-    dut->io_sch_lrx_status = 0;
+    dut->io_sch_lrx_status = lrx_status;
     dut->csr_sch_push_valid = 0;
     dut->csr_sch_cq_pop = 0;
     dut->csr_ten_rst = 0;
@@ -1712,6 +1722,47 @@ int main(int argc, char** argv) {
     check(op_cycles - ops_before == vectors, "random load ops", op_cycles - ops_before, vectors);
     std::printf("random load %d: %ld vectors\n", round, vectors);
   }
+
+  // DL RECEIVE ERRORS: the layer ingress ends a DL receive with LENGTH on tenant 0 and OVERFLOW on
+  // tenant 1 before a batch is complete. Each job gets a term and an entry with that status, its
+  // vectors are skipped, no op of it issues, and the next DL job of the tenant runs in full.
+  auto dl_receive_errors = [&]() {
+    while (!(sym == 2)) run(1);
+    const int s1 = (slot + 1) & 255;
+    const int cut[2] = {30, 40};
+    const int status[2] = {ST_LENGTH, ST_OVERFLOW};
+    long ops0[2];
+    for (int t = 0; t < 2; ++t) {
+      qsetp(dut->csr_cfg_kinds, 4 * t, 4, 0xF);
+      set_rsv(t, 60000);
+      ten[t].dterms.clear();
+      ten[t].lcut_after = cut[t];
+      ten[t].lcut_status = status[t];
+      ops0[t] = ten[t].dl_ops;
+      Desc est;
+      est.type = EST, est.kind = ZF, est.slot = s1, est.prb0 = 0, est.nprb = 16, est.layers = 4, est.tag = 90 + t;
+      expect_push("DL error bank", t, est, VE_NONE, ST_OK);
+      Desc dl;
+      dl.type = DL, dl.kind = ZF, dl.slot = s1, dl.prb0 = 0, dl.nprb = 16, dl.layers = 4;
+      dl.sym = 1, dl.tag = 92 + 2 * t;
+      expect_push("DL job cut short", t, dl, VE_NONE, status[t]);
+      dl.sym = 2, dl.tag = 93 + 2 * t;
+      expect_push("DL job after the cut", t, dl, VE_NONE, ST_OK);
+    }
+    while (!(slot == s1 && sym == 4)) run(1);
+    run(kSymCycles);
+    for (int t = 0; t < 2; ++t) {
+      check(ten[t].expect.empty(), "DL error completions", ten[t].expect.size(), 0);
+      check(ten[t].dterms.size() == 1, "DL error terms", ten[t].dterms.size(), 1);
+      if (!ten[t].dterms.empty()) check(ten[t].dterms[0].second == status[t], "DL term status", ten[t].dterms[0].second, status[t]);
+      check(ten[t].dl_ops - ops0[t] == 12L * 16, "DL ops: none of the cut job, all of the next", ten[t].dl_ops - ops0[t], 12L * 16);
+      check(ten[t].lavail == 0, "layer ring emptied by skips", ten[t].lavail, 0);
+      check(ten[t].lcut_after < 0, "DL receive cut", ten[t].lcut_after, -1);
+      check(refs(t) == 0, "DL error bank references released", refs(t), 0);
+      qsetp(dut->csr_cfg_kinds, 4 * t, 4, 0x7);
+    }
+  };
+  dl_receive_errors();
 
   for (int t = 0; t < kTen; ++t) check(ten[t].expect.empty(), "all completions", ten[t].expect.size(), 0);
   if (errors == 0) {
