@@ -5,7 +5,6 @@
 namespace mtr {
 
 static const int kBatchPrb = 4;
-static const int kTileRoundTrip = 12;
 static const int kQueueDepth = 16;
 static const int kCplDepth = 16;
 
@@ -61,24 +60,24 @@ int record_addr(const Sizes& sz, int bank_base, const Desc& bank_job, const Tena
 
 // COST
 
+int span_cycles(const Sizes& sz) { return std::max(sz.rec_words() + side_words(sz) + 8, sz.lay / 2 + 12); }
+
+uint32_t tile_cycles(int v, int iter) { return static_cast<uint32_t>(iter * v / 4); }
+
 uint32_t batch_cost(const Sizes& sz, int kind, int v, int iter) {
-  const int pm = prefetch_cycles(sz, KIND_MMSE);
-  const int pa = prefetch_cycles(sz, KIND_ADMM);
-  if (kind == KIND_ADMM) return std::max(v, pa) + iter * std::max((v + 3) / 4, kTileRoundTrip);
-  return std::max(v, pm);
+  const uint32_t spaced = static_cast<uint32_t>(std::max(v, span_cycles(sz)));
+  return kind == KIND_ADMM ? spaced + tile_cycles(v, iter) : spaced;
 }
 
 uint32_t job_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
   if (d.type == JOB_EST) return 0;
   const int kind = d.type == JOB_DL ? KIND_ZF : d.kind;
   uint32_t cost = 0;
-  for (int v : job_batches(d, cfg)) cost += batch_cost(sz, kind == KIND_AUTO ? KIND_MMSE : kind, v, d.iter);
+  for (int v : job_batches(d, cfg)) cost += static_cast<uint32_t>(std::max(v, span_cycles(sz)));
+  if (kind == KIND_ADMM) cost += static_cast<uint32_t>(3 * d.iter * d.nprb);
   if (kind == KIND_AUTO) {
-    const int b = cfg.prbs_per_group() <= 4 ? 1 : cfg.prbs_per_group() / 4;
     const int share = std::min(job_groups(d, cfg), cfg.admm_budget);
-    cost += static_cast<uint32_t>(share * b *
-                                  (kTileRoundTrip * d.iter + prefetch_cycles(sz, KIND_ADMM) -
-                                   prefetch_cycles(sz, KIND_MMSE)));
+    cost += static_cast<uint32_t>(3 * d.iter * cfg.prbs_per_group() * share);
   }
   return cost;
 }
@@ -96,7 +95,7 @@ uint32_t wait_bound(const Sizes& sz) {
   return static_cast<uint32_t>((sz.ten + 1) * std::max(48, pf_lead) + pf_lead);
 }
 
-int turn_cycles(const Sizes& sz) { return std::max(48, prefetch_cycles(sz, KIND_ADMM) + 7); }
+int turn_cycles(const Sizes& sz) { return std::max(48, prefetch_cycles(sz, KIND_ADMM) + 8); }
 
 uint32_t reserved_wait_bound(const Sizes& sz, bool admm_load) {
   const int tile = admm_load ? 8 * 12 * (3 * sz.ten - 1) : 0;
@@ -105,6 +104,18 @@ uint32_t reserved_wait_bound(const Sizes& sz, bool admm_load) {
 
 uint32_t first_op_bound(const Sizes& sz, bool admm_load) {
   return reserved_wait_bound(sz, admm_load) + static_cast<uint32_t>(turn_cycles(sz));
+}
+
+// RESERVED SHARE
+
+uint32_t uncharged_bound(const Sizes& sz, bool admm_load) {
+  const int head = 2 * std::max(48, span_cycles(sz));
+  return static_cast<uint32_t>(admm_load ? head + 192 * sz.ten : head);
+}
+
+uint32_t reserved_share_floor(const Sizes& sz, uint32_t rsv, uint32_t largest_cost, bool admm_load) {
+  const uint32_t short_by = std::max(largest_cost > 0 ? largest_cost - 1 : 0u, uncharged_bound(sz, admm_load));
+  return rsv > short_by ? rsv - short_by : 0;
 }
 
 // LATENCY BOUND OF AN UL JOB

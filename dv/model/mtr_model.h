@@ -549,7 +549,11 @@ std::vector<Batch> job_batch_list(const Desc& d, const TenantCfg& cfg);
 
 // SCHEDULER TIMING (top-level checks)
 
-// Array cycles a batch of v vectors occupies: the batch cost of the cost rules.
+// SPAN, the most array cycles from a batch's first op to the next batch's first op.
+int span_cycles(const Sizes& sz);
+// Tile ops of an ADMM batch of v vectors at K iterations, K v / 4.
+uint32_t tile_cycles(int v, int iter);
+// Batch cost max(v, SPAN) + t, with t the tile ops of an ADMM record and zero otherwise.
 uint32_t batch_cost(const Sizes& sz, int kind, int v, int iter);
 
 // TURN, the longest time between two batch choices while the array is busy.
@@ -560,6 +564,13 @@ int turn_cycles(const Sizes& sz);
 uint32_t reserved_wait_bound(const Sizes& sz, bool admm_load);
 // W plus one more TURN: the chosen batch's first op has issued.
 uint32_t first_op_bound(const Sizes& sz, bool admm_load);
+
+// X, the array cycles of an interval that no batch chosen in it is charged for:
+// 2 max(48, SPAN), plus 192 TEN of tile ops carried in and slack when any tenant runs ADMM.
+uint32_t uncharged_bound(const Sizes& sz, bool admm_load);
+// Least charge of a tenant with a ready batch in every cycle of an interval of at least
+// the sum of the reservations: R_T - max(C_T - 1, X), C_T its largest batch cost offered.
+uint32_t reserved_share_floor(const Sizes& sz, uint32_t rsv, uint32_t largest_cost, bool admm_load);
 
 // Port-level allowances that the wait bound leaves out.
 struct LatencyAllowance {

@@ -675,20 +675,51 @@ static void test_sched() {
   m.prb0 = 0;
   m.nprb = 273;
   m.kind = KIND_MMSE;
-  CHECK(job_cost(sz, m, cfg) == 3290, "MMSE cost %u", job_cost(sz, m, cfg));
+  // SPAN = max(25 + 6 + 8, 8 + 12) = 39. 68 batches of 48 and one of 12.
+  CHECK(span_cycles(sz) == 39, "SPAN %d", span_cycles(sz));
+  CHECK(job_cost(sz, m, cfg) == 3303, "MMSE cost %u", job_cost(sz, m, cfg));
   m.kind = KIND_ADMM;
   m.iter = 3;
-  CHECK(job_cost(sz, m, cfg) == 5780, "ADMM cost %u", job_cost(sz, m, cfg));
+  CHECK(job_cost(sz, m, cfg) == 3303 + 9 * 273, "ADMM cost %u", job_cost(sz, m, cfg));
+  CHECK(job_cost(sz, m, cfg) == 5760, "ADMM cost %u", job_cost(sz, m, cfg));
+  CHECK(2 * job_cost(sz, m, cfg) == 11520 && 2 * job_cost(sz, m, cfg) > 11400, "two ADMM carriers");
   CHECK(job_groups(m, cfg) == 69, "groups");
   CHECK(prefetch_cycles(sz, KIND_MMSE) == 26 && prefetch_cycles(sz, KIND_ADMM) == 32, "P");
   CHECK(wait_bound(sz) == 5 * 48 + 30, "wait bound %u", wait_bound(sz));
 
-  // AUTO: MMSE plus min(G, budget) x b x (12 K + 6).
+  // Batch costs: max(v, 39), plus K v / 4 for an ADMM record.
+  CHECK(batch_cost(sz, KIND_MMSE, 12, 1) == 39 && batch_cost(sz, KIND_ZF, 36, 1) == 39 &&
+            batch_cost(sz, KIND_MMSE, 48, 1) == 48,
+        "MMSE and ZF batch costs");
+  CHECK(batch_cost(sz, KIND_ADMM, 12, 1) == 39 + 3, "ADMM 1 PRB K = 1 %u", batch_cost(sz, KIND_ADMM, 12, 1));
+  CHECK(batch_cost(sz, KIND_ADMM, 48, 8) == 48 + 96, "ADMM 4 PRBs K = 8 %u", batch_cost(sz, KIND_ADMM, 48, 8));
+  CHECK(batch_cost(sz, KIND_ADMM, 24, 5) == 39 + 30, "ADMM 2 PRBs K = 5 %u", batch_cost(sz, KIND_ADMM, 24, 5));
+  Desc one = m;
+  one.kind = KIND_MMSE;
+  one.nprb = 1;
+  CHECK(job_cost(sz, one, cfg) == 39, "1-PRB MMSE job %u", job_cost(sz, one, cfg));
+  one.type = JOB_DL;
+  one.kind = KIND_ZF;
+  one.nprb = 3;
+  CHECK(job_cost(sz, one, cfg) == 39, "3-PRB DL job %u", job_cost(sz, one, cfg));
+  one.type = JOB_UL;
+
+  // AUTO: MMSE plus 3 K B min(G, budget).
   m.kind = KIND_AUTO;
   cfg.admm_budget = 30;
-  CHECK(job_cost(sz, m, cfg) == 3290 + 30 * (36 + 6), "AUTO cost %u", job_cost(sz, m, cfg));
+  CHECK(job_cost(sz, m, cfg) == 3303 + 9 * 4 * 30, "AUTO cost %u", job_cost(sz, m, cfg));
+  CHECK(job_cost(sz, m, cfg) == 4383, "AUTO cost %u", job_cost(sz, m, cfg));
+  // 16-PRB bundles: 17 groups of four 48-vector batches and one of 12 vectors, 18 groups.
   cfg.bundle = BUN_16;
-  CHECK(job_cost(sz, m, cfg) == 3290 + 18 * 4 * 42, "AUTO cost B16 %u", job_cost(sz, m, cfg));
+  CHECK(job_cost(sz, m, cfg) == 68 * 48 + 39 + 9 * 16 * 18, "AUTO cost B16 %u", job_cost(sz, m, cfg));
+
+  // Reserved share: R_T - max(C_T - 1, X), X = 2 x 48 without ADMM load, 96 + 192 x 4 with it.
+  CHECK(uncharged_bound(sz, false) == 96 && uncharged_bound(sz, true) == 864, "X %u %u",
+        uncharged_bound(sz, false), uncharged_bound(sz, true));
+  CHECK(reserved_share_floor(sz, 5700, 48, false) == 5700 - 96, "share floor MMSE");
+  CHECK(reserved_share_floor(sz, 5700, 144, false) == 5700 - 143, "share floor, large batch");
+  CHECK(reserved_share_floor(sz, 5700, 144, true) == 5700 - 864, "share floor with ADMM load");
+  CHECK(reserved_share_floor(sz, 50, 48, false) == 0, "share floor below zero");
 
   // Portions: PRBs 3..12 with 8-PRB groups split as 3..6, 7 | 8..11, 12.
   cfg.bundle = BUN_8;
@@ -699,7 +730,7 @@ static void test_sched() {
   CHECK(bl.size() == 4 && bl[0].nvec == 48 && bl[1].nvec == 12 && bl[2].nvec == 48 && bl[3].nvec == 12 &&
             bl[1].group == 0 && bl[2].group == 1 && bl[2].first_vec == 60,
         "portions");
-  CHECK(job_cost(sz, p, cfg) == 48 + 26 + 48 + 26, "portion cost");
+  CHECK(job_cost(sz, p, cfg) == 48 + 39 + 48 + 39, "portion cost");
 
   // Bank words: MMSE 25 G, ADMM adds 6 G, AUTO adds 6 min(G, budget).
   cfg.bundle = BUN_4;
@@ -1073,9 +1104,14 @@ static void test_sizes() {
   d.nprb = 1;
   d.kind = KIND_ADMM;
   d.iter = 2;
-  CHECK(job_cost(l, d, cfg) == 12 + 2 * 12, "layout ADMM cost %u", job_cost(l, d, cfg));
+  // SPAN = max(4 + 2 + 8, 2 + 12) = 14, so a 12-vector batch costs 14.
+  CHECK(span_cycles(l) == 14, "layout SPAN %d", span_cycles(l));
+  CHECK(job_cost(l, d, cfg) == 14 + 2 * 3, "layout ADMM cost %u", job_cost(l, d, cfg));
   d.kind = KIND_MMSE;
-  CHECK(job_cost(l, d, cfg) == 12, "layout MMSE cost");
+  CHECK(job_cost(l, d, cfg) == 14, "layout MMSE cost");
+  d.nprb = 4;
+  CHECK(job_cost(l, d, cfg) == 48, "layout MMSE 4 PRBs");
+  CHECK(uncharged_bound(l, false) == 96 && uncharged_bound(l, true) == 96 + 768, "layout X");
 }
 
 int main() {
