@@ -23,6 +23,7 @@ constexpr int kRecWords = 3 * kAnt / 8 + 1;
 constexpr int kSlotWords = (3 * kLay + 7) / 8;
 constexpr int kPm = kRecWords + 1;
 constexpr int kPa = kPm + kSlotWords;
+constexpr int kSpan = (kRecWords + kSlotWords + 8 > kLay / 2 + 12) ? kRecWords + kSlotWords + 8 : kLay / 2 + 12;
 constexpr int kPart = (8 * kAnt * kLay) / kTen;  // cmem words per tenant in the testbench
 constexpr int kCmemAw = [] { int a = 0; while ((1 << a) < 8 * kAnt * kLay) ++a; return a; }();
 constexpr int kLayW = [] { int a = 0; while ((1 << a) < kLay + 1) ++a; return a; }();
@@ -78,15 +79,15 @@ struct Desc {
   int kind = MMSE, mod = 0, iter = 1;
 };
 
-// Job cost from the scheduling rules, written without reference to the RTL.
+// Job cost from the scheduling rules, written without reference to the RTL: max(v, SPAN) per
+// batch, plus K v / 4 tile ops per ADMM batch.
 long portion_cost(int m, bool admm, int k) {
   long cost = 0;
-  int pf = admm ? kPa : kPm;
   while (m > 0) {
     int n = m < 4 ? m : 4;
     int v = 12 * n;
-    cost += (v > pf ? v : pf);
-    if (admm) cost += (long)k * ((v + 3) / 4 > 12 ? (v + 3) / 4 : 12);
+    cost += (v > kSpan ? v : kSpan);
+    if (admm) cost += (long)k * v / 4;
     m -= n;
   }
   return cost;
@@ -104,9 +105,8 @@ long job_cost(const Desc& d, int bundle_code, int budget) {
     ++groups;
   }
   if (d.kind == AUTO) {
-    int per_group = b <= 4 ? 1 : b / 4;
     int g = groups < budget ? groups : budget;
-    cost += (long)g * per_group * (12 * d.iter + kPa - kPm);
+    cost += 3L * d.iter * b * g;
   }
   return cost;
 }
@@ -1319,13 +1319,13 @@ int main(int argc, char** argv) {
   // arbitration rules with the testbench's own deficits and round-robin pointer.
   {
     const int nprb = 30;
-    const int turn = std::max(48, kPa + 7);
+    const int turn = std::max(48, kPa + 8);
     std::vector<long> costs;  // batches of one job in PRB order, 4-PRB groups
-    for (int prb = 0; prb < nprb; prb += 4) costs.push_back(std::max(12 * std::min(4, nprb - prb), kPm));
+    for (int prb = 0; prb < nprb; prb += 4) costs.push_back(std::max(12 * std::min(4, nprb - prb), kSpan));
     long job = 0;
     for (long c : costs) job += c;
     // all reserved, two reserved, all slack, and three reserved with room left for the short last batch
-    const long rsv[4] = {2 * 48 + 4, job + 10, 0, 3 * 48 + std::max(24, kPm) + 4};
+    const long rsv[4] = {2 * 48 + 4, job + 10, 0, 3 * 48 + std::max(24, kSpan) + 4};
     for (int t = 0; t < kTen; ++t) {
       ten[t].feed = false;
       set_rsv(t, 60000);
@@ -1471,7 +1471,7 @@ int main(int argc, char** argv) {
     adm.type = UL, adm.slot = s1, adm.sym = 12, adm.prb0 = 2, adm.nprb = 8, adm.kind = ADMM, adm.iter = 8, adm.tag = 27;
     qsetp(dut->csr_cfg_bundle, 2 * 3, 2, 0);
     long ca = job_cost(adm, 0, 4);
-    check(ca == 4L * (std::max(24, kPa) + 8 * 12), "2-PRB ADMM cost from the rules", ca, 4L * (std::max(24, kPa) + 96));
+    check(ca == 4L * (std::max(24, kSpan) + 8 * 6), "2-PRB ADMM cost from the rules", ca, 4L * (std::max(24, kSpan) + 48));
     set_rsv(3, ca - 1);
     expect_push("2-PRB ADMM K=8 above R_T", 3, adm, VE_ADMIT);
     set_rsv(3, ca);
@@ -1489,16 +1489,16 @@ int main(int argc, char** argv) {
     mm.kind = MMSE, mm.tag = 31;
     long cadmm = job_cost(car, bundle_code, 4), cmmse = job_cost(mm, bundle_code, 4);
     if (kAnt == 64) {
-      check(cadmm == 5780, "ADMM carrier cost", cadmm, 5780);
-      check(cmmse == 3290, "MMSE carrier cost", cmmse, 3290);
+      check(cadmm == 5760, "ADMM carrier cost", cadmm, 5760);
+      check(cmmse == 3303, "MMSE carrier cost", cmmse, 3303);
     }
     set_rsv(0, 5800);
     set_rsv(1, 3400);
     expect_push("ADMM carrier", 0, car, VE_NONE, -1);
     expect_push("MMSE carrier beside it", 1, mm, VE_NONE, -1);
     car.sym = 3, car.tag = 32;
-    set_rsv(0, kAnt == 64 ? 5780 : cadmm);
-    set_rsv(1, 11400 - (kAnt == 64 ? 5780 : cadmm));
+    set_rsv(0, kAnt == 64 ? 5760 : cadmm);
+    set_rsv(1, 11400 - (kAnt == 64 ? 5760 : cadmm));
     expect_push("first ADMM carrier of two", 0, car, VE_NONE, -1);
     car.tag = 33;
     expect_push("second ADMM carrier refused", 1, car, VE_ADMIT);
