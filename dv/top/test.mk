@@ -60,7 +60,8 @@ TOP_CASES := \
 	cov_partition:173 \
 	cov_registers:174 \
 	cov_reset_sweep:175 \
-	late_refusal:176
+	late_refusal:176 \
+	sched_flood:177
 
 TOP_NAMES := $(foreach c,$(TOP_CASES),$(word 1,$(subst :, ,$(c))))
 top_seed = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_CASES))))
