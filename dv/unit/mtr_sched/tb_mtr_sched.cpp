@@ -23,7 +23,7 @@ constexpr int kRecWords = 3 * kAnt / 8 + 1;
 constexpr int kSlotWords = (3 * kLay + 7) / 8;
 constexpr int kPm = kRecWords + 1;
 constexpr int kPa = kPm + kSlotWords;
-constexpr int kSpan = (kRecWords + kSlotWords + 8 > kLay / 2 + 12) ? kRecWords + kSlotWords + 8 : kLay / 2 + 12;
+constexpr int kSpan = std::max(kRecWords + kSlotWords + 8, kLay / 2 + 12);  // most cycles a short batch holds
 constexpr int kPart = (8 * kAnt * kLay) / kTen;  // cmem words per tenant in the testbench
 constexpr int kCmemAw = [] { int a = 0; while ((1 << a) < 8 * kAnt * kLay) ++a; return a; }();
 constexpr int kLayW = [] { int a = 0; while ((1 << a) < kLay + 1) ++a; return a; }();
@@ -106,7 +106,7 @@ long job_cost(const Desc& d, int bundle_code, int budget) {
   }
   if (d.kind == AUTO) {
     int g = groups < budget ? groups : budget;
-    cost += 3L * d.iter * b * g;
+    cost += (long)g * 3 * d.iter * b;
   }
   return cost;
 }
@@ -1466,7 +1466,7 @@ int main(int argc, char** argv) {
     qsetp(dut->csr_cfg_kinds, 4 * 0, 4, 0x7);
     qsetp(dut->csr_cfg_kinds, 4 * 3, 4, 0x7);
 
-    // 2-PRB bundles at K = 8: every 24-vector batch iterates for 8 tile round trips.
+    // 2-PRB bundles at K = 8: every 24-vector batch takes 6 tile ops per iteration.
     Desc adm;
     adm.type = UL, adm.slot = s1, adm.sym = 12, adm.prb0 = 2, adm.nprb = 8, adm.kind = ADMM, adm.iter = 8, adm.tag = 27;
     qsetp(dut->csr_cfg_bundle, 2 * 3, 2, 0);
