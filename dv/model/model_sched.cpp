@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cmath>
 
 #include "mtr_model.h"
 
@@ -116,6 +117,33 @@ uint32_t uncharged_bound(const Sizes& sz, bool admm_load) {
 uint32_t reserved_share_floor(const Sizes& sz, uint32_t rsv, uint32_t largest_cost, bool admm_load) {
   const uint32_t short_by = std::max(largest_cost > 0 ? largest_cost - 1 : 0u, uncharged_bound(sz, admm_load));
   return rsv > short_by ? rsv - short_by : 0;
+}
+
+// INGRESS BACKLOG
+
+bool ring_slow(const Sizes& sz, const std::vector<RingLoad>& load, size_t t) {
+  return int64_t(load[t].rate) * int64_t(load.size()) * turn_cycles(sz) <= 48 * 256;
+}
+
+double ring_bound(const Sizes& sz, const std::vector<RingLoad>& load, size_t t, int backlog_cycles) {
+  if (ring_slow(sz, load, t)) return 96.0 + std::ceil(load[t].rate * double(backlog_cycles) / 256.0);
+  double carry = backlog_cycles;
+  double others = 0.0;
+  for (size_t u = 0; u < load.size(); ++u) {
+    if (u == t) continue;
+    const RingLoad& o = load[u];
+    carry += o.cycles_per_vector * (o.aing_size + o.ling_size + 96) + 8.0 * (span_cycles(sz) - 12);
+    others += o.rate / 256.0 * o.cycles_per_vector;
+  }
+  if (load[t].rate / 256.0 * load[t].cycles_per_vector + others > 1.0) return -1.0;
+  return 96.0 + load[t].rate / 256.0 * carry / (1.0 - others);
+}
+
+int ring_size_rule(const Sizes& sz, const std::vector<RingLoad>& load, size_t t, int backlog_cycles) {
+  std::vector<RingLoad> plain = load;
+  for (RingLoad& l : plain) l.cycles_per_vector = 1.0;
+  const double bound = ring_bound(sz, plain, t, backlog_cycles);
+  return bound < 0 ? -1 : int(std::ceil(bound - 1e-9));
 }
 
 // LATENCY BOUND OF AN UL JOB

@@ -4,6 +4,7 @@
 
 #include "tb_flow.h"
 #include "tb_plan.h"
+#include "tb_ring.h"
 #include "tb_tests.h"
 
 namespace tb {
@@ -126,7 +127,7 @@ void test_sched_flood(Env& env) {
   const int symbols = 3;
   const int sym = kFullSize ? 11400 : 2400;
   const int a_prbs = kFullSize ? 160 : 32, b_prbs = kFullSize ? 273 : 64;
-  const double a_rate = 0.45, b_rate = kFullSize ? 0.385 : 0.5;
+  const double a_rate = 0.6, b_rate = kFullSize ? 0.385 : 0.5;
 
   // A's jobs of one symbol: prb0, nprb
   mtr::TenantCfg a_cfg;
@@ -139,7 +140,7 @@ void test_sched_flood(Env& env) {
     d.kind = mtr::KIND_MMSE;
     return mtr::job_cost(m.b.sz, d, cfg);
   };
-  std::vector<std::pair<int, int>> a_plan = {{5, 1}, {1, a_prbs - 1}, {7, 1}, {1, a_prbs - 1}};
+  std::vector<std::pair<int, int>> a_plan = {{5, 1}, {7, 1}, {1, a_prbs - 1}, {1, a_prbs - 1}};
   const uint32_t single = cost_of(5, 1, a_cfg);
   uint32_t a_cost = 0;
   for (const auto& j : a_plan) a_cost += cost_of(j.first, j.second, a_cfg);
@@ -161,7 +162,7 @@ void test_sched_flood(Env& env) {
     c.nprb = t == A ? a_prbs : b_prbs;
     c.bundle = t == A ? 0 : 1;
     c.rsv = uint16_t(t == A ? rsv_a : rsv_b);
-    c.rate = t == A ? 120 : 100;
+    c.rate = t == A ? 160 : 100;
     c.ul_deadline = uint16_t(t == A ? 2 * sym : sym);
   });
   env.watchdog_cycles = 4 * uint64_t(sym);
@@ -203,15 +204,28 @@ void test_sched_flood(Env& env) {
     jobs.push_back(m.make_ul(B, eb, s1, k, 0, b_prbs, k % 4, rng_b));
     expect_and_push(m, jobs.back());
   }
-  uint64_t at_a = 0;
+  // A's vectors of a job start once the job two places ahead of it has its packet, so the
+  // job is bound (at most two UL jobs of a tenant are active), and no earlier than its strobe.
+  std::vector<const Stream*> a_jobs;
+  for (const Stream& s : jobs) {
+    if (s.tenant == A) a_jobs.push_back(&s);
+  }
+  size_t a_next = 0;
+  uint64_t a_free = 0;
   std::vector<uint64_t> strobe_at(size_t(symbols + 1), 0);
   env.on_strobe = [&](int slot, int symbol, uint64_t cycle) {
     if (slot == s1 && symbol <= symbols) strobe_at[size_t(symbol)] = cycle;
     if (slot != s1 || symbol >= symbols) return;
-    const size_t base = size_t(symbol) * (a_plan.size() + 1);
-    at_a = cycle + 16;
-    for (size_t n = 0; n < a_plan.size(); ++n) at_a = m.schedule(jobs[base + n], at_a, a_rate) + 1;
-    m.schedule(jobs[base + a_plan.size()], cycle + 17, b_rate);
+    m.schedule(jobs[size_t(symbol) * (a_plan.size() + 1) + a_plan.size()], cycle + 17, b_rate);
+  };
+  auto feed_a = [&]() {
+    if (a_next >= a_jobs.size()) return;
+    const Stream& s = *a_jobs[a_next];
+    const int symbol = s.job.desc.sym;
+    if (env.slot() != s1 || env.symbol() < symbol) return;
+    if (a_next >= 2 && m.packet_of(A, size_t(a_jobs[a_next - 2]->order)) == nullptr) return;
+    a_free = m.schedule(s, std::max(env.cycle() + 20, a_free + 1), a_rate) + 1;
+    ++a_next;
   };
   env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
   env.strobe_in(200);
@@ -219,16 +233,19 @@ void test_sched_flood(Env& env) {
   // B's charge of every interval, read just before the strobe that ends it
   std::vector<int> charge;
   const uint64_t end = env.cycle() + uint64_t(symbols + 3) * sym;
-  while (m.b.packets_pending() && env.cycle() < end && env.fail_count() <= env.max_failures) {
+  while ((m.b.packets_pending() || int(charge.size()) < symbols) && env.cycle() < end &&
+         env.fail_count() <= env.max_failures) {
     if (env.slot() == s1 && env.symbol() < symbols && int(charge.size()) == env.symbol() &&
         env.cycles_to_next_strobe() == 8) {
       const uint32_t status = env.read(tenant_reg(B, kStatus));
       charge.push_back(rsv_b - int(status >> 16));
       continue;
     }
+    feed_a();
     env.step();
     m.b.check_packets();
   }
+  env.wait_until([&] { return strobe_at[size_t(symbols)] != 0; }, uint64_t(sym), "strobe after the last interval");
   m.b.drain(2000);
   env.on_strobe = nullptr;
   for (int t : {A, B}) {
@@ -248,11 +265,12 @@ void test_sched_flood(Env& env) {
       continue;
     }
     worst = std::min(worst, m.check_latency(s, *p, allow, "flood"));
-    // Every batch of B is chosen before the strobe that ends its interval when
-    // its latest first op lies before it.
-    std::vector<mtr::BatchBound> bound = mtr::ul_latency_bound(m.b.sz, s.job.desc, m.b.cfg[B], s.accepted, allow);
-    const bool inside = !bound.empty() && bound.back().issued < strobe_at[size_t(k + 1)];
+    // Every batch of B was chosen in its interval when its packet ended before the next strobe.
+    const bool inside = p->last_cycle < strobe_at[size_t(k + 1)];
     if (!inside) {
+      env.note(fmt2("symbol %d: B's packet ends %d cycles after its interval", k,
+                    int(p->last_cycle) - int(strobe_at[size_t(k + 1)])) +
+               fmt2(", last vector %d cycles after the strobe", int(s.accepted.back()) - int(strobe_at[size_t(k)])));
       env.fail(fmt2("symbol %d: B's last batch may be chosen after its interval, the charge check does not apply", k, 0));
       continue;
     }
@@ -267,12 +285,139 @@ void test_sched_flood(Env& env) {
   env.note(fmt2("MEASURE sched_flood: smallest margin of a B batch to the reserved-share bound %d cycles", worst, 0));
 }
 
+// 100 + 40 + 40 + 20 MHZ AT PEAK LOAD
+// Every tenant runs one UL job over its whole carrier in every symbol at
+// 256-QAM, MMSE on three and ADMM at K = 3 on the 20 MHz tenant. Vectors
+// follow each strobe at the tenant's peak rate and llr_m TREADY is low on a
+// random 10% of cycles. The ring partitions are the smallest the host page
+// takes for BACKLOG_CYCLES = W + TURN plus the tile ops of the ADMM tenant.
+// The layout build runs the same mix on smaller carriers.
+void test_mix4(Env& env) {
+  Multi m(env);
+  const int symbols = std::min(14, env.plusarg("symbols", 3));
+  const int sym = kFullSize ? 11400 : 3000;
+  const int admm_tenant = 3;
+  const int iter = 3;
+  const int rates[4] = {100, 40, 40, 20};
+  const int prbs[4] = {kFullSize ? 273 : 56, kFullSize ? 106 : 24, kFullSize ? 106 : 24, kFullSize ? 51 : 12};
+  const int rsv[4] = {kFullSize ? 4000 : 1000, kFullSize ? 2000 : 500, kFullSize ? 2000 : 500, kFullSize ? 2400 : 600};
+  const int cmem[5] = {0, kFullSize ? 3456 : 112, kFullSize ? 4816 : 160, kFullSize ? 6176 : 208, m.b.sz.cmem_depth()};
+  const int egress[4] = {2048, 768, 768, 512};
+
+  // Ring partitions from the host page's rule, and the bound with the ADMM tenant's real cost per vector
+  const int backlog = int(mtr::first_op_bound(m.b.sz, false)) + 3 * int(mtr::tile_cycles(48, iter));
+  std::vector<mtr::RingLoad> rings(kTen);
+  for (int t = 0; t < kTen; ++t) rings[size_t(t)].rate = rates[t];
+  int fast = -1;
+  for (int t = 0; t < kTen; ++t) {
+    if (!mtr::ring_slow(m.b.sz, rings, size_t(t))) {
+      fast = t;
+      continue;
+    }
+    const int size = mtr::ring_size_rule(m.b.sz, rings, size_t(t), backlog);
+    rings[size_t(t)].aing_size = size;
+    rings[size_t(t)].ling_size = size;
+  }
+  if (fast >= 0) {
+    const int size = mtr::ring_size_rule(m.b.sz, rings, size_t(fast), backlog);
+    rings[size_t(fast)].aing_size = size;
+    rings[size_t(fast)].ling_size = size;
+  }
+  rings[admm_tenant].cycles_per_vector = 1.0 + iter / 4.0;
+  int ring_base = 0;
+  m.bring_up(0xF, sym, [&](int t, mtr::TenantCfg& c) {
+    m.b.host.backlog_cycles = uint16_t(backlog);
+    c.nprb = prbs[t];
+    c.kinds = 0xF;
+    c.rsv = uint16_t(rsv[t]);
+    c.rate = rates[t];
+    c.ul_deadline = uint16_t(2 * sym);
+    c.cmem_base = cmem[t];
+    c.cmem_limit = cmem[t + 1];
+    c.aing_base = ring_base;
+    c.aing_size = rings[size_t(t)].aing_size;
+    c.ling_base = ring_base;
+    c.ling_size = rings[size_t(t)].ling_size;
+    ring_base += rings[size_t(t)].aing_size;
+    c.egr_base = 0;
+    for (int u = 0; u < t; ++u) c.egr_base += egress[u];
+    c.egr_size = egress[t];
+  });
+  env.watchdog_cycles = 100000;
+  const int s1 = (env.slot() + 1) & 0xFF;
+  std::vector<mtr::Rng> rng;
+  for (int t = 0; t < kTen; ++t) rng.emplace_back(env.seed * 15485863ull + uint64_t(t));
+  std::vector<EstJob> est;
+  for (int t = 0; t < kTen; ++t) {
+    est.push_back(m.make_est(t, s1, kLay, 0xF, 0, prbs[t], rng[size_t(t)], t == admm_tenant ? mtr::KIND_ADMM : mtr::KIND_MMSE));
+  }
+  for (int t = 0; t < kTen; ++t) m.start_est(t, est[size_t(t)], true);
+  std::vector<std::pair<int, EstJob*>> done;
+  for (int t = 0; t < kTen; ++t) done.push_back({t, &est[size_t(t)]});
+  m.finish_est(done, 400000);
+  env.note("banks ready");
+
+  std::vector<Stream> jobs;
+  jobs.reserve(size_t(kTen * symbols));
+  Cues cues;
+  for (int k = 0; k < symbols; ++k) {
+    for (int t = 0; t < kTen; ++t) {
+      jobs.push_back(m.make_ul(t, est[size_t(t)], s1, k, 0, prbs[t], mtr::MOD_QAM256, rng[size_t(t)],
+                               t == admm_tenant ? iter : 1));
+      cues.ul(jobs.back(), s1, k, uint64_t(16 + t), rates[t] / 256.0);
+    }
+  }
+  for (Stream& s : jobs) expect_and_push(m, s);
+  env.sink.stall_prob = 0.10;
+  cues.arm(m);
+  ring_levels().clear_peaks();
+  env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
+  env.strobe_in(200);
+  run_to_end(m, uint64_t(symbols + 3) * sym);
+  env.on_strobe = nullptr;
+  for (int t = 0; t < kTen; ++t) {
+    m.b.check_completions(t, 20000);
+    check_clean(m, t);
+  }
+  for (int k = 0; k < symbols; ++k) {
+    const Stream& s = jobs[size_t(kTen * k + admm_tenant)];
+    const LlrPacket* p = m.packet_of(admm_tenant, size_t(k));
+    if (p) check_box(m, s, est[admm_tenant], *p);
+  }
+
+  // Last LLR of every symbol over the four tenants
+  for (int k = 0; k < symbols; ++k) {
+    uint64_t first = ~0ull, last = 0;
+    for (int t = 0; t < kTen; ++t) {
+      const Stream& s = jobs[size_t(kTen * k + t)];
+      const LlrPacket* p = m.packet_of(t, size_t(k));
+      if (s.accepted.empty() || p == nullptr) continue;
+      first = std::min(first, s.accepted.front());
+      last = std::max(last, p->last_cycle);
+    }
+    if (last > first) env.note(fmt2("MEASURE mix4 symbol %d: last LLR %d cycles after the first subcarrier", k, int(last - first)));
+  }
+  const RingLevels& levels = ring_levels();
+  for (int t = 0; t < kTen; ++t) {
+    const double bound = mtr::ring_bound(m.b.sz, rings, size_t(t), backlog);
+    char buf[240];
+    std::snprintf(buf, sizeof(buf),
+                  "MEASURE mix4 tenant %d (RATE %d, %s): antenna ring peak %d of a partition of %d, bound %.0f "
+                  "(BACKLOG_CYCLES %d)",
+                  t, rates[t], mtr::ring_slow(m.b.sz, rings, size_t(t)) ? "slow" : "fast", levels.peak[t][0],
+                  rings[size_t(t)].aing_size, bound, backlog);
+    env.note(buf);
+    if (levels.peak[t][0] == 0) env.fail(fmt2("tenant %d: no ring occupancy reported", t));
+  }
+}
+
 }  // namespace
 
 const std::vector<TestCase>& sched_tests() {
   static const std::vector<TestCase> tests = {
       {"late_refusal", test_late_refusal},
       {"sched_flood", test_sched_flood},
+      {"mix4", test_mix4},
   };
   return tests;
 }

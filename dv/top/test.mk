@@ -3,7 +3,7 @@ TOP_TESTS += test-top
 TOP_DIR := $(BUILD)/top
 TOP_SOURCES := $(wildcard dv/top/*.cpp) $(wildcard dv/model/*.cpp)
 TOP_VFLAGS := -CFLAGS "-std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" --output-split 10000 --output-split-cfuncs 500
-TOP_VFLAGS += $(TOP_EXTRA_VFLAGS)
+TOP_VFLAGS += $(abspath dv/top/tb_ring_mon.sv) $(TOP_EXTRA_VFLAGS)
 TOP_PARAMS := ANT=64 LAY=16 TEN=4
 TOP_RUN_TIMEOUT ?= 900
 
@@ -61,7 +61,8 @@ TOP_CASES := \
 	cov_registers:174 \
 	cov_reset_sweep:175 \
 	late_refusal:176 \
-	sched_flood:177
+	sched_flood:177 \
+	mix4:178
 
 TOP_NAMES := $(foreach c,$(TOP_CASES),$(word 1,$(subst :, ,$(c))))
 top_seed = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_CASES))))
@@ -83,6 +84,8 @@ ISOLATION_FULL_SCENARIOS ?= 2
 top_args_throughput2 = +symbols=$(THROUGHPUT_SYMBOLS)
 top_args_throughput2_burst = +symbols=$(THROUGHPUT_SYMBOLS)
 top_args_isolation = +scenarios=$(ISOLATION_FULL_SCENARIOS)
+MIX4_SYMBOLS ?= 3
+top_args_mix4 = +symbols=$(MIX4_SYMBOLS)
 
 # One build, then every test as its own run of the same binary, in parallel.
 test-top:
@@ -106,7 +109,7 @@ TOP_SMALL_PARAMS := ANT=8 LAY=4 TEN=4
 ISOLATION_SCENARIOS ?= 50
 ISOLATION_SEED := 1000
 
-.PHONY: test-top-small top-small-build test-isolation test-throughput2-slot
+.PHONY: test-top-small top-small-build test-isolation test-throughput2-slot test-mix4-slot
 
 top-small-build:
 	$(call vl_build,$(TOP_SMALL_DIR),mtr_top,$(TOP_SMALL_PARAMS),$(TOP_SOURCES),$(TOP_VFLAGS))
@@ -127,6 +130,13 @@ test-throughput2-slot:
 	$(call vl_run,top/throughput2_slot,$(TOP_DIR),130,+test=throughput2 +symbols=14)
 	$(call vl_run,top/throughput2_burst_slot,$(TOP_DIR),131,+test=throughput2_burst +symbols=14)
 	@grep -h 'MEASURE' $(TOP_DIR)/run_top_throughput2*_slot_*.log | sed 's/^\[ *[0-9]*\] //'
+
+# The 100 + 40 + 40 + 20 MHz mix over a whole slot at full size.
+test-mix4-slot: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
+test-mix4-slot:
+	@$(MAKE) --no-print-directory top-build
+	$(call vl_run,top/mix4_slot,$(TOP_DIR),178,+test=mix4 +symbols=14)
+	@grep -h 'MEASURE' $(TOP_DIR)/run_top_mix4_slot_*.log | sed 's/^\[ *[0-9]*\] //'
 
 # EVERY TOP TEST AT THE LAYOUT SIZE
 # Tests listed here are not run at 8 antennas and 4 layers. Each measures the

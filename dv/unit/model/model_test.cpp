@@ -721,6 +721,28 @@ static void test_sched() {
   CHECK(reserved_share_floor(sz, 5700, 144, true) == 5700 - 864, "share floor with ADMM load");
   CHECK(reserved_share_floor(sz, 50, 48, false) == 0, "share floor below zero");
 
+  // Ingress rings of 100 + 40 + 40 + 20 MHz at BACKLOG_CYCLES 288: the slow tenants need
+  // 96 + ceil(RATE x 288 / 256), and the 100 MHz tenant 96 + 100 x (288 + 1,738) / 156.
+  std::vector<RingLoad> rings(4);
+  const int rates[4] = {100, 40, 40, 20};
+  for (int t = 0; t < 4; ++t) rings[size_t(t)].rate = rates[t];
+  CHECK(!ring_slow(sz, rings, 0) && ring_slow(sz, rings, 1) && ring_slow(sz, rings, 3), "slow and fast tenants");
+  for (int t = 1; t < 4; ++t) {
+    const int size = ring_size_rule(sz, rings, size_t(t), 288);
+    rings[size_t(t)].aing_size = size;
+    rings[size_t(t)].ling_size = size;
+  }
+  CHECK(rings[1].aing_size == 141 && rings[2].aing_size == 141 && rings[3].aing_size == 119, "slow sizes %d %d %d",
+        rings[1].aing_size, rings[2].aing_size, rings[3].aing_size);
+  CHECK(ring_size_rule(sz, rings, 0, 288) == 1395, "fast size %d", ring_size_rule(sz, rings, 0, 288));
+  // ADMM at K = 3 on the 20 MHz tenant: a = 1.75 there, K_u = 1.75 x 334 + 216 = 800.5.
+  rings[3].cycles_per_vector = 1.75;
+  const double fast_admm = ring_bound(sz, rings, 0, 288);
+  CHECK(std::fabs(fast_admm - (96.0 + 100.0 * (288 + 594 + 594 + 800.5) / (256 - 80 - 35))) < 1e-6,
+        "fast bound with ADMM %f", fast_admm);
+  rings[0].rate = 200;
+  CHECK(ring_bound(sz, rings, 0, 288) < 0, "peak rates above one vector per cycle");
+
   // Portions: PRBs 3..12 with 8-PRB groups split as 3..6, 7 | 8..11, 12.
   cfg.bundle = BUN_8;
   Desc p;
