@@ -7,6 +7,7 @@
 #include <cstring>
 
 #include "tb_multi.h"
+#include "tb_plan.h"
 #include "tb_tests.h"
 
 namespace tb {
@@ -136,12 +137,37 @@ struct Sizing {
   unsigned a_mask_new;
   int a_jobs;  // A's UL jobs per symbol at peak load
   int symbols;  // long symbols per slot
+  // The four-tenant mix: B a 100 MHz carrier, A 40 MHz, and two steady tenants
+  // C (40 MHz, MMSE) and D (20 MHz, ADMM at K = 3).
+  bool mix = false;
+  int c_prbs = 0, d_prbs = 0;
 };
 
 Sizing sizing() {
   if (kFullSize) return {11400, 48, 16, 64, 16, 8, 0x3, 6, 3};
   return {3000, 24, 4, 32, 4, 2, 0x1, 4, 3};
 }
+
+Sizing mix_sizing() {
+  Sizing z = kFullSize ? Sizing{11400, 273, 16, 100, 16, 8, 0x3, 1, 3} : Sizing{3000, 52, 4, 16, 4, 2, 0x1, 1, 3};
+  z.mix = true;
+  z.c_prbs = kFullSize ? 106 : 24;
+  z.d_prbs = kFullSize ? 51 : 12;
+  return z;
+}
+
+// Mix settings per tenant A, B, C, D: RATE, reservation, cmem partition, egress partition.
+struct MixTenant {
+  int rate, rsv, cmem_base, cmem_limit, egr_size;
+};
+MixTenant mix_tenant(int t) {
+  static const MixTenant full[4] = {
+      {40, 2000, 0, 2500, 768}, {100, 4000, 2500, 5956, 2048}, {40, 2000, 5956, 7312, 768}, {20, 2400, 7312, 8192, 512}};
+  static const MixTenant layout[4] = {
+      {40, 500, 0, 64, 768}, {100, 1000, 64, 168, 2048}, {40, 500, 168, 216, 768}, {20, 600, 216, 256, 512}};
+  return kFullSize ? full[t] : layout[t];
+}
+const int kMixIter = 3;
 
 struct BRecord {
   std::vector<std::vector<uint32_t>> packets;  // words of every beat, then status
@@ -170,6 +196,7 @@ ScenarioPlan plan_scenario(uint64_t seed, const Sizing& z) {
   ScenarioPlan p;
   p.seed = seed;
   p.b_rate = 80 + r.below(40);
+  if (z.mix) p.b_rate = std::min(p.b_rate, mix_tenant(1).rate);
   for (int s = 0; s < 2; ++s) {
     for (int k = 0; k < z.symbols; ++k) {
       int nprb = 1 + r.below(z.b_prbs);
@@ -189,15 +216,56 @@ ScenarioPlan plan_scenario(uint64_t seed, const Sizing& z) {
   return p;
 }
 
+// Expected packet and entry of a steady tenant's job, pushed at once.
+void expect_steady(Multi& m, Stream& s) {
+  m.expect(s);
+  m.b.push_ok(s.tenant, s.job.desc);
+}
+
 // One run of a scenario. With_a false runs B alone.
-BRecord run_scenario(Env& env, const ScenarioPlan& p, bool with_a, int& a_refusals) {
-  const Sizing z = sizing();
-  const int A = 0, B = 1;
+BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with_a, int& a_refusals) {
+  const int A = 0, B = 1, C = 2, D = 3;
   Multi m(env);
   m.b.scored[A] = false;
-  const unsigned mask = with_a ? 0x3u : 0x2u;
+  const unsigned mask = with_a ? (z.mix ? 0xFu : 0x3u) : 0x2u;
   const int rsv_b = z.sym / 3;
+
+  // Mix partitions: rings from the host page's rule for all four tenants, the same in both runs
+  const int mix_backlog = int(mtr::first_op_bound(m.b.sz, false)) + 3 * int(mtr::tile_cycles(48, kMixIter));
+  std::vector<mtr::RingLoad> rings(z.mix ? 4 : 0);
+  for (size_t t = 0; t < rings.size(); ++t) rings[t].rate = mix_tenant(int(t)).rate;
+  for (int pass = 0; pass < 2 && z.mix; ++pass) {
+    for (size_t t = 0; t < rings.size(); ++t) {
+      if (mtr::ring_slow(m.b.sz, rings, t) == (pass == 1)) continue;
+      rings[t].aing_size = rings[t].ling_size = mtr::ring_size_rule(m.b.sz, rings, t, mix_backlog);
+    }
+  }
+  auto mix_config = [&](int t, mtr::TenantCfg& c) {
+    const MixTenant mt = mix_tenant(t);
+    m.b.host.backlog_cycles = uint16_t(mix_backlog);
+    c.nprb = t == B ? z.b_prbs : t == A ? z.a_prbs : t == C ? z.c_prbs : z.d_prbs;
+    c.kinds = 0xF;
+    c.rsv = uint16_t(mt.rsv);
+    c.rate = t == B ? p.b_rate : mt.rate;
+    c.ul_deadline = uint16_t(t == A ? z.sym : 2 * z.sym);
+    c.fbud = 80;
+    c.cmem_base = mt.cmem_base;
+    c.cmem_limit = mt.cmem_limit;
+    c.aing_base = c.ling_base = c.egr_base = 0;
+    for (int u = 0; u < t; ++u) {
+      c.aing_base += rings[size_t(u)].aing_size;
+      c.egr_base += mix_tenant(u).egr_size;
+    }
+    c.ling_base = c.aing_base;
+    c.aing_size = rings[size_t(t)].aing_size;
+    c.ling_size = rings[size_t(t)].ling_size;
+    c.egr_size = mt.egr_size;
+  };
   m.bring_up(mask, z.sym, [&](int t, mtr::TenantCfg& c) {
+    if (z.mix) {
+      mix_config(t, c);
+      return;
+    }
     c.nprb = t == B ? z.b_prbs : z.a_prbs;
     c.rsv = uint16_t(t == B ? rsv_b : z.sym - rsv_b);
     c.rate = t == B ? p.b_rate : 160;
@@ -216,16 +284,42 @@ BRecord run_scenario(Env& env, const ScenarioPlan& p, bool with_a, int& a_refusa
   });
   // Every wait below has its own limit, so a stuck scenario ends and the next one runs.
   env.watchdog_cycles = ~0ull >> 2;
-  mtr::Rng rng_a(p.seed * 31 + 1), rng_b(p.seed * 31 + 2);
+  mtr::Rng rng_a(p.seed * 31 + 1), rng_b(p.seed * 31 + 2), rng_c(p.seed * 31 + 3), rng_d(p.seed * 31 + 4);
   const int s0 = env.slot();
   const int slots[2] = {(s0 + 1) & 0xFF, (s0 + 2) & 0xFF};
+  const bool steady = z.mix && with_a;
+
+  // Steady tenants of the mix: one bank for both slots, one job per symbol over the carrier
+  EstJob est_c, est_d;
+  std::vector<Stream> c_jobs[2], d_jobs[2];
+  if (steady) {
+    est_c = m.make_est(C, slots[0], z.b_layers, 0xF, 0, z.c_prbs, rng_c);
+    est_d = m.make_est(D, slots[0], z.b_layers, 0xF, 0, z.d_prbs, rng_d, mtr::KIND_ADMM);
+    m.start_est(C, est_c, true);
+    m.start_est(D, est_d, true);
+    for (int s = 0; s < 2; ++s) {
+      c_jobs[s].reserve(size_t(z.symbols));
+      d_jobs[s].reserve(size_t(z.symbols));
+      for (int k = 0; k < z.symbols; ++k) {
+        c_jobs[s].push_back(m.make_ul(C, est_c, slots[s], k, 0, z.c_prbs, (k + s) % 4, rng_c));
+        d_jobs[s].push_back(m.make_ul(D, est_d, slots[s], k, 0, z.d_prbs, (k + s + 2) % 4, rng_d, kMixIter));
+      }
+    }
+  }
 
   // Banks of slot 1
   EstJob est_b1 = m.make_est(B, slots[0], z.b_layers, 0xF, 0, z.b_prbs, rng_b);
   EstJob est_a1 = m.make_est(A, slots[0], z.a_layers, 0xF, 0, z.a_prbs, rng_a);
   if (with_a) m.start_est(A, est_a1, false);
   m.start_est(B, est_b1, true);
-  m.finish_est({{B, &est_b1}}, 200000);
+  if (steady)
+    m.finish_est({{B, &est_b1}, {C, &est_c}, {D, &est_d}}, 400000);
+  else
+    m.finish_est({{B, &est_b1}}, 200000);
+  if (steady) {
+    for (Stream& s : c_jobs[0]) expect_steady(m, s);
+    for (Stream& s : d_jobs[0]) expect_steady(m, s);
+  }
 
   // Jobs of slot 1
   std::vector<Stream> b_jobs[2];
@@ -271,13 +365,18 @@ BRecord run_scenario(Env& env, const ScenarioPlan& p, bool with_a, int& a_refusa
     env.note("slot " + std::to_string(s + 1) + " symbol " + std::to_string(symbol));
     m.schedule(b_jobs[s][size_t(symbol)], cycle + 24, p.b_rate / 256.0);
     if (!with_a) return;
+    if (steady) {
+      m.schedule(c_jobs[s][size_t(symbol)], cycle + 20, mix_tenant(C).rate / 256.0);
+      m.schedule(d_jobs[s][size_t(symbol)], cycle + 22, mix_tenant(D).rate / 256.0);
+    }
+    const double a_rate = z.mix ? mix_tenant(A).rate / 256.0 : 0.6;
     uint64_t at = cycle + 16;
     for (int n = 0; n < z.a_jobs; ++n) {
       size_t index = size_t(symbol * z.a_jobs + n);
       if (index >= a_jobs[s].size()) break;
       const Stream& a = a_jobs[s][index];
       size_t count = s == 0 && int(index) == p.a_short_job ? size_t(p.a_short_count) : a.job.y.size();
-      at = m.schedule(a, at, 0.6, count) + 2;
+      at = m.schedule(a, at, a_rate, count) + 2;
     }
     if (strobe_index == p.stall_from) {
       env.sink.hold_credits[A] = true;
@@ -380,6 +479,10 @@ BRecord run_scenario(Env& env, const ScenarioPlan& p, bool with_a, int& a_refusa
     m.track(&s);
     m.expect(s);
   }
+  if (steady) {
+    for (Stream& s : c_jobs[1]) expect_steady(m, s);
+    for (Stream& s : d_jobs[1]) expect_steady(m, s);
+  }
   env.advance_to(slots[0], kSymsPerSlot - 1);
   env.strobe_in(100);
   run_until([&] { return strobe_index >= 2 * z.symbols - 1; }, uint64_t(z.symbols + 2) * z.sym, "last symbol of slot 2");
@@ -398,11 +501,22 @@ BRecord run_scenario(Env& env, const ScenarioPlan& p, bool with_a, int& a_refusa
   }
   env.on_strobe = nullptr;
   env.sink.hold_credits[A] = false;
+  if (steady) {
+    for (int t : {C, D}) {
+      m.b.check_completions(t, 20000);
+      check_clean(m, t);
+    }
+    for (size_t k = 0; k < 2 * size_t(z.symbols); ++k) {
+      const Stream& s = d_jobs[k / size_t(z.symbols)][k % size_t(z.symbols)];
+      const LlrPacket* pk = m.packet_of(D, size_t(s.order));
+      if (pk) check_box(m, s, est_d, *pk);
+    }
+  }
 
   // Latency of every B batch against the model's bound
   mtr::LatencyAllowance allow;
-  allow.wait = mtr::first_op_bound(m.b.sz, false);
-  allow.beat_cycles = with_a ? 2 : 1;
+  allow.wait = mtr::first_op_bound(m.b.sz, steady);
+  allow.beat_cycles = with_a ? (z.mix ? 4 : 2) : 1;
   size_t index = 0;
   for (int s = 0; s < 2; ++s) {
     for (const Stream& j : b_jobs[s]) {
@@ -426,6 +540,10 @@ BRecord run_scenario(Env& env, const ScenarioPlan& p, bool with_a, int& a_refusa
       if (n) summary += std::string(" ") + names[st] + " " + std::to_string(n);
     }
     summary += ", refused " + std::to_string(env.read(tenant_reg(A, kCntRefused)));
+    if (steady) {
+      summary += "; steady tenants C " + std::to_string(m.b.received_log[C].size()) + " and D " +
+                 std::to_string(m.b.received_log[D].size()) + " packets";
+    }
     env.note(summary);
   }
   uint32_t deadline = env.read(tenant_reg(B, kCntAbort + 4 * mtr::ST_DEADLINE));
@@ -433,9 +551,8 @@ BRecord run_scenario(Env& env, const ScenarioPlan& p, bool with_a, int& a_refusa
   return rec;
 }
 
-void test_isolation(Env& env) {
+void run_isolation(Env& env, const Sizing& z) {
   const int count = plusarg(env, "scenarios", 1);
-  const Sizing z = sizing();
   env.max_failures = 40 * count;
   int mismatches = 0;
   std::string failing;
@@ -455,8 +572,8 @@ void test_isolation(Env& env) {
              std::to_string(p.stall_to) + ", soft reset after strobe " + std::to_string(p.reset_strobe) + " + " +
              std::to_string(p.reset_delay) + ", new bundle code " + std::to_string(p.a_bundle_new));
     int refusals = 0;
-    BRecord alone = run_scenario(env, p, false, refusals);
-    BRecord shared = run_scenario(env, p, true, refusals);
+    BRecord alone = run_scenario(env, z, p, false, refusals);
+    BRecord shared = run_scenario(env, z, p, true, refusals);
     bool same = alone.entries == shared.entries && alone.packets.size() == shared.packets.size();
     for (size_t k = 0; same && k < alone.packets.size(); ++k) same = alone.packets[k] == shared.packets[k];
     if (!same) {
@@ -471,10 +588,13 @@ void test_isolation(Env& env) {
     env.note(buf);
     if (env.fail_count() != fails_before) failing += " " + std::to_string(seed);
   }
-  env.note("MEASURE isolation: " + std::to_string(count) + " scenarios from seed " + std::to_string(env.seed) + ", " +
+  env.note("MEASURE " + env.test_name + ": " + std::to_string(count) + " scenarios from seed " + std::to_string(env.seed) + ", " +
            std::to_string(mismatches) + " with B differing from B alone, failing seeds:" +
            (failing.empty() ? std::string(" none") : failing));
 }
+
+void test_isolation(Env& env) { run_isolation(env, sizing()); }
+void test_isolation_mix(Env& env) { run_isolation(env, mix_sizing()); }
 
 // EGRESS STALL ACROSS A DEADLINE, OTHER TENANT LOADED
 // Tenant B's credits are withheld from 300 cycles before the deadline of its
@@ -596,6 +716,7 @@ const std::vector<TestCase>& multi_tests() {
       {"throughput2", test_throughput2},
       {"throughput2_burst", test_throughput2_burst},
       {"isolation", test_isolation},
+      {"isolation_mix", test_isolation_mix},
       {"stall_deadline", test_stall_deadline},
   };
   return tests;

@@ -62,7 +62,8 @@ TOP_CASES := \
 	cov_reset_sweep:175 \
 	late_refusal:176 \
 	sched_flood:177 \
-	mix4:178
+	mix4:178 \
+	isolation_mix:179
 
 TOP_NAMES := $(foreach c,$(TOP_CASES),$(word 1,$(subst :, ,$(c))))
 top_seed = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_CASES))))
@@ -85,6 +86,8 @@ top_args_throughput2 = +symbols=$(THROUGHPUT_SYMBOLS)
 top_args_throughput2_burst = +symbols=$(THROUGHPUT_SYMBOLS)
 top_args_isolation = +scenarios=$(ISOLATION_FULL_SCENARIOS)
 MIX4_SYMBOLS ?= 3
+ISOLATION_MIX_FULL_SCENARIOS ?= 1
+top_args_isolation_mix = +scenarios=$(ISOLATION_MIX_FULL_SCENARIOS)
 top_args_mix4 = +symbols=$(MIX4_SYMBOLS)
 
 # One build, then every test as its own run of the same binary, in parallel.
@@ -108,6 +111,8 @@ TOP_SMALL_DIR := $(BUILD)/top_small
 TOP_SMALL_PARAMS := ANT=8 LAY=4 TEN=4
 ISOLATION_SCENARIOS ?= 50
 ISOLATION_SEED := 1000
+ISOLATION_MIX_SCENARIOS ?= 10
+ISOLATION_MIX_SEED := 2000
 
 .PHONY: test-top-small top-small-build test-isolation test-throughput2-slot test-mix4-slot
 
@@ -118,10 +123,12 @@ test-top-small: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
 test-top-small:
 	@$(MAKE) --no-print-directory top-small-build
 	$(call vl_run,top_small/isolation,$(TOP_SMALL_DIR),$(ISOLATION_SEED),+test=isolation +scenarios=$(ISOLATION_SCENARIOS))
-	@grep -h 'MEASURE' $(TOP_SMALL_DIR)/run_top_small_isolation_*.log 2>/dev/null | sed 's/^\[ *[0-9]*\] //'
+	$(call vl_run,top_small/isolation_mix,$(TOP_SMALL_DIR),$(ISOLATION_MIX_SEED),+test=isolation_mix +scenarios=$(ISOLATION_MIX_SCENARIOS))
+	@grep -h 'MEASURE' $(TOP_SMALL_DIR)/run_top_small_isolation_$(ISOLATION_SEED).log \
+	  $(TOP_SMALL_DIR)/run_top_small_isolation_mix_$(ISOLATION_MIX_SEED).log 2>/dev/null | sed 's/^\[ *[0-9]*\] //'
 
 test-isolation:
-	@$(MAKE) --no-print-directory test-top-small ISOLATION_SCENARIOS=200
+	@$(MAKE) --no-print-directory test-top-small ISOLATION_SCENARIOS=200 ISOLATION_MIX_SCENARIOS=100
 
 # The whole slot of 14 symbols of both throughput cases, at full size.
 test-throughput2-slot: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
