@@ -150,14 +150,16 @@ int ring_size_rule(const Sizes& sz, const std::vector<RingLoad>& load, size_t t,
 
 // A batch is ready once its last vector is in, and no earlier than its
 // predecessor's last op, because a tenant's batches issue in order. Its last
-// op then follows within the wait plus its own cost. The beat holding its last
-// LLR leaves after the pipeline delay and after every earlier beat of the
-// packet, each taking at most beat_cycles on llr_m.
+// op then follows within the wait plus its own cost. Every beat of the batch
+// is committed by the result latency after that op and leaves one cycle after
+// the beat before it at the earliest, waiting up to beat_cycles - 1 more for
+// the other tenants on llr_m.
 std::vector<BatchBound> ul_latency_bound(const Sizes& sz, const Desc& d, const TenantCfg& cfg,
                                          const std::vector<uint64_t>& vector_cycle,
                                          const LatencyAllowance& allow) {
   std::vector<BatchBound> out;
   const int kind = d.type == JOB_DL ? KIND_ZF : d.kind;
+  if (kind == KIND_ADMM || kind == KIND_AUTO) unspecified("result latency of an ADMM batch");
   const int64_t bits_per_vec = 6LL * d.layers * mod_bits(d.mod);
   const int beat_w = sz.llr_beat_w();
   uint64_t issued = 0;
@@ -169,13 +171,14 @@ std::vector<BatchBound> ul_latency_bound(const Sizes& sz, const Desc& d, const T
     bb.nvec = b.nvec;
     const size_t last = size_t(b.first_vec + b.nvec - 1);
     bb.ready = last < vector_cycle.size() ? vector_cycle[last] : 0;
-    const uint32_t cost = batch_cost(sz, kind == KIND_AUTO ? KIND_ADMM : kind, b.nvec, d.iter);
+    const uint32_t cost = batch_cost(sz, kind, b.nvec, d.iter);
     issued = std::max(bb.ready, issued) + allow.wait + cost;
     bb.issued = issued;
     const int64_t bits = bits_per_vec * (b.first_vec + b.nvec);
     bb.last_beat = int((bits + beat_w - 1) / beat_w) - 1;
-    const int new_beats = bb.last_beat + 1 - beats_out;
-    beat_out = std::max(issued + allow.pipe, beat_out) + uint64_t(new_beats) * allow.beat_cycles;
+    for (int beat = beats_out; beat <= bb.last_beat; ++beat) {
+      beat_out = std::max(issued + allow.pipe, beat_out + 1) + allow.beat_cycles - 1;
+    }
     beats_out = bb.last_beat + 1;
     bb.out = beat_out;
     out.push_back(bb);

@@ -565,6 +565,10 @@ uint32_t reserved_wait_bound(const Sizes& sz, bool admm_load);
 // W plus one more TURN: the chosen batch's first op has issued.
 uint32_t first_op_bound(const Sizes& sz, bool admm_load);
 
+// Cycles from the last op of an MMSE batch to the beat holding its last LLRs on an idle llr_m
+// (18 to dm_io_valid, 21 to the egress commit).
+constexpr uint32_t kResultLatency = 25;
+
 // X, the array cycles of an interval that no batch chosen in it is charged for:
 // 2 max(48, SPAN), plus 192 TEN of tile ops carried in and slack when any tenant runs ADMM.
 uint32_t uncharged_bound(const Sizes& sz, bool admm_load);
@@ -595,11 +599,12 @@ int ring_size_rule(const Sizes& sz, const std::vector<RingLoad>& load, size_t t,
 // Port-level allowances that the wait bound leaves out.
 struct LatencyAllowance {
   uint32_t wait = 0;              // first op of a ready batch issued, cycles (first_op_bound)
-  uint32_t pipe = 64;             // last op issued to its LLRs in the egress partition
+  uint32_t pipe = kResultLatency; // last op of an MMSE batch to its last beat on an idle llr_m
   uint32_t beat_cycles = 1;       // llr_m cycles per beat of the tenant (tenants sharing llr_m)
 };
 
 // Latest cycle of every batch of an UL job, from the accept cycle of each of its vectors.
+// Only MMSE jobs have a fixed result latency; ADMM and AUTO jobs stop the program.
 struct BatchBound {
   int first_vec = 0;
   int nvec = 0;

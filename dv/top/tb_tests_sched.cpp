@@ -127,7 +127,7 @@ void test_sched_flood(Env& env) {
   const int symbols = 3;
   const int sym = kFullSize ? 11400 : 2400;
   const int a_prbs = kFullSize ? 160 : 32, b_prbs = kFullSize ? 273 : 64;
-  const double a_rate = 0.6, b_rate = kFullSize ? 0.385 : 0.5;
+  const double a_rate = kFullSize ? 0.5 : 0.6, b_rate = kFullSize ? 0.385 : 0.5;
 
   // A's jobs of one symbol: prb0, nprb
   mtr::TenantCfg a_cfg;
@@ -163,6 +163,9 @@ void test_sched_flood(Env& env) {
     c.bundle = t == A ? 0 : 1;
     c.rsv = uint16_t(t == A ? rsv_a : rsv_b);
     c.rate = t == A ? 160 : 100;
+    // A's backlog grows while B takes its share, so A gets most of the ring.
+    c.aing_base = t == A ? 0 : 1536;
+    c.aing_size = t == A ? 1536 : 512;
     c.ul_deadline = uint16_t(t == A ? 2 * sym : sym);
   });
   env.watchdog_cycles = 4 * uint64_t(sym);

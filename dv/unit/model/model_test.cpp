@@ -743,6 +743,30 @@ static void test_sched() {
   rings[0].rate = 200;
   CHECK(ring_bound(sz, rings, 0, 288) < 0, "peak rates above one vector per cycle");
 
+  // Latency bound of a 1-PRB QPSK job at 16 layers, vectors in at cycles 100 to 111:
+  // 2,304 bits in five beats, last op by 111 + 288 + 39 = 438, last beat at 438 + 25 + 4.
+  Desc lat;
+  lat.type = JOB_UL;
+  lat.prb0 = 0;
+  lat.nprb = 1;
+  lat.layers = 16;
+  lat.kind = KIND_MMSE;
+  lat.mod = MOD_QPSK;
+  std::vector<uint64_t> arrive;
+  for (int k = 0; k < 12; ++k) arrive.push_back(uint64_t(100 + k));
+  LatencyAllowance allow;
+  allow.wait = first_op_bound(sz, false);
+  CHECK(allow.wait == 288 && allow.pipe == 25, "allowances %u %u", allow.wait, allow.pipe);
+  cfg.bundle = BUN_4;
+  std::vector<BatchBound> lb = ul_latency_bound(sz, lat, cfg, arrive, allow);
+  CHECK(lb.size() == 1 && lb[0].issued == 438 && lb[0].last_beat == 4 && lb[0].out == 467, "latency bound %llu %d %llu",
+        lb.empty() ? 0ull : (unsigned long long)lb[0].issued, lb.empty() ? -1 : lb[0].last_beat,
+        lb.empty() ? 0ull : (unsigned long long)lb[0].out);
+  // Two tenants on llr_m: every beat may wait one more cycle, 464, 466, ..., 472.
+  allow.beat_cycles = 2;
+  lb = ul_latency_bound(sz, lat, cfg, arrive, allow);
+  CHECK(!lb.empty() && lb[0].out == 472, "latency bound, two tenants %llu", lb.empty() ? 0ull : (unsigned long long)lb[0].out);
+
   // Portions: PRBs 3..12 with 8-PRB groups split as 3..6, 7 | 8..11, 12.
   cfg.bundle = BUN_8;
   Desc p;
