@@ -4,7 +4,7 @@
 
 #include "tb_flow.h"
 #include "tb_plan.h"
-#include "tb_ring.h"
+#include "tb_probe.h"
 #include "tb_tests.h"
 
 namespace tb {

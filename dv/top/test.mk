@@ -3,7 +3,7 @@ TOP_TESTS += test-top
 TOP_DIR := $(BUILD)/top
 TOP_SOURCES := $(wildcard dv/top/*.cpp) $(wildcard dv/model/*.cpp)
 TOP_VFLAGS := -CFLAGS "-std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" --output-split 10000 --output-split-cfuncs 500
-TOP_VFLAGS += $(abspath dv/top/tb_ring_mon.sv) $(TOP_EXTRA_VFLAGS)
+TOP_VFLAGS += $(abspath dv/top/tb_probe.sv) +define+MTR_CHOICE_HOOK $(TOP_EXTRA_VFLAGS)
 TOP_PARAMS := ANT=64 LAY=16 TEN=4
 TOP_RUN_TIMEOUT ?= 900
 

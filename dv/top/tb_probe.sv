@@ -1,7 +1,7 @@
-// Ingress ring occupancy seen by the scheduler, reported to the top-level harness.
+// Scheduler inputs that the top-level harness records: ingress ring occupancy.
 
 /* verilator coverage_off */
-module mtr_tb_ring_mon #(
+module mtr_tb_probe #(
     parameter ANT = 64,
     parameter LAY = 16,
     parameter TEN = 4
@@ -48,11 +48,11 @@ module mtr_tb_ring_mon #(
 endmodule
 /* verilator coverage_on */
 
-bind mtr_sched mtr_tb_ring_mon #(
+bind mtr_sched mtr_tb_probe #(
     .ANT(ANT),
     .LAY(LAY),
     .TEN(TEN)
-) u_tb_ring_mon (
+) u_tb_probe (
     .clk          (clk),
     .rst_n        (rst_n),
     .io_sch_avail (io_sch_avail),

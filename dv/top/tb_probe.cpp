@@ -1,4 +1,4 @@
-#include "tb_ring.h"
+#include "tb_probe.h"
 
 #include "Vmtr_top__Dpi.h"
 
@@ -15,6 +15,11 @@ RingLevels& ring_levels() {
   return levels;
 }
 
+ChoiceLog& choice_log() {
+  static ChoiceLog log;
+  return log;
+}
+
 }  // namespace tb
 
 // Called by the ring monitor bound to mtr_sched whenever an occupancy changes.
@@ -23,4 +28,17 @@ void tb_ring_level(int tenant, int ring, int level) {
   if (tenant < 0 || tenant >= tb::kTen || ring < 0 || ring > 1) return;
   r.level[tenant][ring] = level;
   if (level > r.peak[tenant][ring]) r.peak[tenant][ring] = level;
+}
+
+// Called by the scheduler checker in the cycle of every choice.
+extern "C" void mtr_sched_choice(int tenant, int reserved, int cost, int deficit_before) {
+  tb::ChoiceLog& log = tb::choice_log();
+  if (log.env == nullptr) return;
+  tb::Choice c;
+  c.cycle = log.env->cycle();
+  c.tenant = tenant;
+  c.reserved = reserved != 0;
+  c.cost = cost;
+  c.deficit_before = deficit_before;
+  log.choices.push_back(c);
 }
