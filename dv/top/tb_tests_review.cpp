@@ -4,6 +4,7 @@
 
 #include "tb_flow.h"
 #include "tb_plan.h"
+#include "tb_probe.h"
 #include "tb_tests.h"
 
 namespace tb {
@@ -413,7 +414,12 @@ void test_reserved_wait(Env& env) {
     for (int t = 1; t < kTen; ++t) jobs.push_back(m.make_ul(t, est[size_t(t)], s1, k, 0, b_prbs, (t + k) % 4, rng[size_t(t)]));
   }
   for (Stream& s : jobs) expect_and_push(m, s);
+  ChoiceLog& log = choice_log();
+  log.env = &env;
+  log.choices.clear();
+  std::vector<uint64_t> strobes;
   env.on_strobe = [&](int slot, int symbol, uint64_t cycle) {
+    strobes.push_back(cycle);
     if (slot != s1 || symbol >= symbols) return;
     const size_t base = size_t(symbol * (a_jobs + kTen - 1));
     uint64_t at = cycle + 16;
@@ -445,6 +451,60 @@ void test_reserved_wait(Env& env) {
     env.note(fmt("MEASURE reserved_wait tenant %.0f: smallest margin to the reserved-share bound %.0f cycles (bound %.0f after the batch is ready)",
                  t, worst[t], double(allow.wait)));
   }
+
+  // Class of every batch, as the scheduler checker reports each choice. The
+  // cost must be the model's batch cost of the tenant's next batch, the
+  // deficit must follow the charges since the last strobe, and the class
+  // must be reserved exactly when the deficit covers the cost. Tenants 1 to 3
+  // stay inside their reservations, so every batch of theirs is reserved.
+  log.env = nullptr;
+  std::vector<std::vector<uint32_t>> costs(kTen);
+  for (const Stream& s : jobs) {
+    for (const mtr::Batch& b : mtr::job_batch_list(s.job.desc, m.b.cfg[s.tenant]))
+      costs[size_t(s.tenant)].push_back(mtr::batch_cost(m.b.sz, mtr::KIND_MMSE, b.nvec, 1));
+  }
+  std::vector<size_t> next(kTen, 0);
+  std::vector<int> deficit(kTen, 0), reserved(kTen, 0), slack(kTen, 0);
+  for (int t = 0; t < kTen; ++t) deficit[size_t(t)] = m.b.cfg[t].rsv;
+  size_t strobe = 0;
+  int wrong = 0;
+  for (const Choice& c : log.choices) {
+    while (strobe < strobes.size() && strobes[strobe] < c.cycle) {
+      for (int t = 0; t < kTen; ++t) deficit[size_t(t)] = m.b.cfg[t].rsv;
+      ++strobe;
+    }
+    const size_t t = size_t(c.tenant);
+    if (t >= size_t(kTen) || next[t] >= costs[t].size()) {
+      env.fail(fmt("choice at cycle %.0f for tenant %.0f with no batch left", double(c.cycle), double(c.tenant)));
+      break;
+    }
+    const int want_cost = int(costs[t][next[t]++]);
+    const bool want_class = deficit[t] >= want_cost;
+    if (c.cost != want_cost || c.deficit_before != deficit[t] || c.reserved != want_class || (t > 0 && !c.reserved)) {
+      if (++wrong <= 10) {
+        env.fail(fmt("choice at cycle %.0f, tenant %.0f: cost %.0f deficit %.0f", double(c.cycle), double(t), c.cost,
+                     c.deficit_before) +
+                 (c.reserved ? " reserved" : " slack") + fmt(", expected cost %.0f deficit %.0f", want_cost, deficit[t]));
+      }
+    }
+    if (c.reserved) {
+      deficit[t] -= c.cost;
+      ++reserved[t];
+    } else {
+      ++slack[t];
+    }
+    // A strobe in the cycle of the choice drops its charge.
+    if (strobe < strobes.size() && strobes[strobe] == c.cycle) deficit[t] = m.b.cfg[c.tenant].rsv;
+  }
+  for (int t = 0; t < kTen; ++t) {
+    if (next[size_t(t)] != costs[size_t(t)].size()) {
+      env.fail(fmt("tenant %.0f: %.0f choices reported for %.0f batches", t, double(next[size_t(t)]),
+                   double(costs[size_t(t)].size())));
+    }
+    env.note(fmt("MEASURE reserved_wait tenant %.0f: %.0f batches reserved, %.0f slack", t, reserved[size_t(t)],
+                 slack[size_t(t)]));
+  }
+  if (reserved[0] == 0 || slack[0] == 0) env.fail("tenant 0 did not run in both classes");
 }
 
 // ADMM AT K = 5 BESIDE MMSE, BOTH 100 MHZ
