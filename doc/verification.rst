@@ -42,15 +42,20 @@ also has a double-precision counterpart.
      - ``pack_llrs``
      - ``llr_m`` beats with TLAST, TUSER and TDEST
    * - scheduler
-     - ``validate_push``, ``job_cost``, ``batch_cost``, ``job_batch_list``,
-       ``bank_words``, ``record_addr``, ``completion_entry``,
-       ``error_entry``
+     - ``validate_push``, ``job_cost``, ``batch_cost``, ``span_cycles``,
+       ``job_batch_list``, ``bank_words``, ``record_addr``,
+       ``completion_entry``, ``error_entry``
      - push codes in rule order, charges per executed interval and slot,
-       batch split, entry words
+       batch costs, batch split, entry words
    * - scheduler timing
      - ``turn_cycles``, ``reserved_wait_bound``, ``first_op_bound``,
-       ``ul_latency_bound``
-     - latest cycle of every batch's last LLR on ``llr_m``
+       ``ul_latency_bound``, ``uncharged_bound``, ``reserved_share_floor``
+     - latest cycle of every batch's last LLR on ``llr_m``, least charge of
+       a tenant that is ready through an interval
+   * - ingress backlog
+     - ``ring_slow``, ``ring_bound``, ``ring_size_rule``
+     - ring occupancy bound of a slow or fast tenant, smallest partition
+       the host page accepts
    * - cmem banks
      - ``BankTable``, ``bind_status``
      - claim, ready, cancel, bind and release of one tenant's two banks,
@@ -90,8 +95,16 @@ The expected values are known answers that do not come from the model:
   arithmetic (at most one LSB apart over 4,000 random headers);
 * LLR packing of hand-made vectors, an LLR straddling a beat, the OK and
   terminated packet lengths and the 128-bit layout beat;
-* descriptor packing, the cost figures of the scheduling section (3,290
-  and 5,780), batch portions, bank sizes and each push code in rule order;
+* descriptor packing, the cost figures of the scheduling section (SPAN of
+  39, a 273-PRB MMSE job at 3,303, ADMM at K = 3 at 5,760, AUTO with a
+  budget of 30 at 4,383, one PRB at 39, and 14 for a 12-vector batch at the
+  layout size), single batch costs with tile ops, batch portions, bank
+  sizes and each push code in rule order;
+* the reserved-share floor R_T - max(C_T - 1, X) with X of 96 and 864, the
+  ring sizes of 100 + 40 + 40 + 20 MHz from the microarchitecture (141,
+  141 and 119 entries for the slow tenants and 1,395 for the fast one),
+  and the latency bound of a 1-PRB job with one and two tenants on
+  ``llr_m``;
 * bank claims and binds through every case of the claim rule, tags 128
   apart, and the activation checks.
 
@@ -215,11 +228,12 @@ A batch is ready when its last vector is accepted, and no earlier than the
 previous batch of its job has issued. Its last op issues within the first-op
 bound plus its cost, where the first-op bound is the wait bound of the
 scheduling section with no ADMM load, (TEN + 1) x TURN, plus one more TURN
-(288 cycles at both sizes). The beat that holds the batch's last LLR leaves
-``llr_m`` within a further 64 cycles for the apply, demap and egress
-pipeline, and after every earlier beat of the packet, each of which may wait
-one cycle per tenant sharing ``llr_m``. The 64 cycles are a testbench
-allowance, because the specification gives no fixed pipeline latency.
+(288 cycles at both sizes). The bound of each beat of the batch is the
+later of that op plus the result latency of the scheduling section (25
+cycles to an idle port) and one cycle after the bound of the beat before
+it, plus one cycle for each other tenant sharing ``llr_m``. ADMM
+batches drain without a fixed latency, so the model gives no bound for
+ADMM and AUTO jobs and stops if it is asked for one.
 
 .. list-table::
    :header-rows: 1
@@ -533,6 +547,85 @@ time on the shared 8-core machine:
 In ``dl_stall_ul`` the DL job stops after its first batch, because a DL
 batch is chosen only when the FIFO has room for all of it. The test
 requires exactly that batch and the terminating entry.
+
+Scheduler accounting tests
+--------------------------
+
+A batch costs the array cycles it can hold, max(v, SPAN) plus its tile ops,
+in admission and in the deficit. These tests check that rule and what
+follows from it at the ports (``dv/top/tb_tests_sched.cpp``, the isolation
+mix in ``dv/top/tb_tests_multi.cpp``). Expected packets and entries come
+from the model as in every top-level test, push codes from
+``validate_push`` and costs from ``job_cost`` and ``batch_cost``.
+
+Two probes give the harness what the ports do not show. ``dv/top/tb_probe.sv``
+is bound to ``mtr_sched`` in the top-level builds only and reports every
+change of ``io_sch_avail`` and ``io_sch_lavail``, the ring occupancy that the
+scheduler is given. The scheduler checker calls ``mtr_sched_choice`` on every
+choice (tenant, class, cost and the deficit before it) in builds that define
+``MTR_CHOICE_HOOK``, which the top-level builds do.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - tenants
+     - what it covers
+   * - late_refusal
+     - 1
+     - an EST push that passes the group budget and is refused with
+       ``VE_QFULL``, then one refused with ``VE_CQ_ROOM``; after each, a push
+       of the whole budget for the same slot is admitted and one more group
+       is refused with ``VE_FBUDGET``
+   * - sched_flood
+     - 2
+     - A on 2-PRB groups with two 1-PRB jobs and three jobs that start and
+       end on odd PRBs per symbol, filling its reservation to less than one
+       batch, and one more 1-PRB job refused with ``VE_ADMIT``. B runs one
+       job per symbol at its reservation. B's charge in every interval, read
+       from ``STATUS`` just before the strobe, must equal the model's job
+       cost, and every B batch must meet its latency bound
+   * - mix4
+     - 4
+     - 100 + 40 + 40 + 20 MHz at 256-QAM over whole carriers every symbol,
+       MMSE on three and ADMM at K = 3 on the 20 MHz tenant, arrivals at
+       each tenant's peak rate, 10% TREADY low, ring partitions at the host
+       page's smallest sizes. No drop, abort or deadline miss, every packet
+       exact, ADMM results inside the box, and the peak ring occupancy of
+       each tenant printed against its bound
+   * - isolation_mix
+     - 4
+     - the isolation scenarios with B as a 100 MHz carrier, A at 40 MHz, and
+       steady 40 MHz MMSE and 20 MHz ADMM tenants that must stay exact; the
+       latency bound of B allows the tile ops of the ADMM tenant
+   * - reserved_wait
+     - 4
+     - as above, and now also the class of every choice: its cost must be
+       the model's cost of the tenant's next batch, the deficit must be the
+       reservation less the reserved charges since the last strobe, the
+       class reserved exactly when the deficit covers the cost, every batch
+       of tenants 1 to 3 reserved and tenant 0 in both classes
+
+The scheduler unit test also has a case of DL receives ended by the layer
+ingress with LENGTH and with OVERFLOW before a batch is complete: each job
+gets its term and entry with that status, its vectors are skipped, none of
+its ops issues, and the next DL job of the tenant runs in full. Writing it
+showed that the testbench packed ``io_sch_lavail`` in 10-bit fields instead
+of ``LING_AW`` + 1 = 12 bits, so every tenant's layer count but tenant 0's
+was wrong. The fields now follow the port.
+
+Where these tests run:
+
+* ``make test`` runs ``late_refusal``, ``sched_flood``, ``mix4`` (three
+  symbols) and ``isolation_mix`` (one scenario) at both sizes, and
+  ``ISOLATION_MIX_SCENARIOS`` (10) more scenarios of the mix at the layout
+  size beside the isolation scenarios.
+* ``make test-mix4-slot`` runs ``mix4`` over a whole slot of 14 symbols at
+  full size.
+* ``make test-isolation`` runs 100 scenarios of the mix at the layout size,
+  seeds 2000 to 2099, beside the 200 two-tenant scenarios.
+
+RESULTS_PLACEHOLDER
 
 Coverage
 --------

@@ -78,8 +78,9 @@ each:
 
 | target | runs | in CI |
 |---|---|---|
-| `make test-isolation` | all 200 isolation scenarios at 8 antennas, 4 layers, 4 tenants | 50 scenarios at that size and 2 at full size |
+| `make test-isolation` | all 200 isolation scenarios and 100 of the four-tenant mix at 8 antennas, 4 layers, 4 tenants | 50 and 10 scenarios at that size, 2 and 1 at full size |
 | `make test-throughput2-slot` | both two-carrier throughput cases over a whole slot of 14 symbols at full size | 4 symbols of each |
+| `make test-mix4-slot` | 100 + 40 + 40 + 20 MHz at peak load over a whole slot at full size (`mix4`) | 3 symbols at both sizes |
 | `make coverage-full` | coverage with every unit testbench added | the top-level tests and four unit testbenches |
 | `make synth` | every unit alone at full size, then `mtr_top` with the unit abstracts | not run |
 
@@ -199,13 +200,9 @@ Limitations:
   imaginary part in one LDL product, which no test input drives that high.
 - Test gaps: at 8 antennas and 4 layers the four two-carrier latency
   tests do not run (their carriers do not fit the coefficient memory), and
-  tests with layer steps check fewer layers; reserved_wait does not observe
-  the class of each batch directly; the scheduler unit test has no case for
-  DL LENGTH and OVERFLOW errors (the top-level tests dl_soft_reset and
-  dl_abort cover them); the `mtr_dlout` soft-reset window edge is not
-  driven; no test checks that a late push refusal leaves the EST group
-  budget unchanged; the model's latency bound adds a 64-cycle pipeline
-  allowance that the specification does not state, and the model does not
+  tests with layer steps check fewer layers; the `mtr_dlout` soft-reset
+  window edge is not driven; the model has no latency bound for ADMM and
+  AUTO jobs, whose results drain without a fixed latency, and it does not
   guard its own arrays against a descriptor larger than the build.
 - The scheduler's registered offers delay readiness from the DL FIFO room
   and the ADMM slot inputs by one cycle. Nothing else can be chosen in the
