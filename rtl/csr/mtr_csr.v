@@ -38,6 +38,7 @@ module mtr_csr #(
     output wire [                   TEN*13-1:0] csr_host_egr_base,
     output wire [                   TEN*13-1:0] csr_host_egr_size,
     output wire [                         15:0] csr_host_sym_cycles,
+    output wire [                      TEN*3-1:0] csr_host_quantum,
 
     // TENANT CONFIGURATION, committed
     output wire [     TEN*9-1:0] csr_cfg_nprb,
@@ -233,7 +234,8 @@ module mtr_csr #(
       .csr_host_ling_size  (csr_host_ling_size),
       .csr_host_egr_base   (csr_host_egr_base),
       .csr_host_egr_size   (csr_host_egr_size),
-      .csr_host_sym_cycles (csr_host_sym_cycles)
+      .csr_host_sym_cycles (csr_host_sym_cycles),
+      .csr_host_quantum    (csr_host_quantum)
   );
 
   // ROUTE EVENTS TO TENANT LOGS
