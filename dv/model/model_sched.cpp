@@ -119,31 +119,28 @@ uint32_t reserved_share_floor(const Sizes& sz, uint32_t rsv, uint32_t largest_co
   return rsv > short_by ? rsv - short_by : 0;
 }
 
-// INGRESS BACKLOG
+// INGRESS BACKLOG AND TURNS
 
-bool ring_slow(const Sizes& sz, const std::vector<RingLoad>& load, size_t t) {
-  return int64_t(load[t].rate) * int64_t(load.size()) * turn_cycles(sz) <= 48 * 256;
+int quantum(const Sizes& sz, const std::vector<int>& rates, size_t t) {
+  int sum = 0;
+  for (int r : rates) sum += r;
+  if (sum > 200) return 1;
+  const int64_t need = int64_t(rates[t]) * int64_t(rates.size()) * turn_cycles(sz);
+  return int(std::max<int64_t>(1, (need + 48 * 256 - 1) / (48 * 256)));
 }
 
-double ring_bound(const Sizes& sz, const std::vector<RingLoad>& load, size_t t, int backlog_cycles) {
-  if (ring_slow(sz, load, t)) return 96.0 + std::ceil(load[t].rate * double(backlog_cycles) / 256.0);
-  double carry = backlog_cycles;
-  double others = 0.0;
-  for (size_t u = 0; u < load.size(); ++u) {
-    if (u == t) continue;
-    const RingLoad& o = load[u];
-    carry += o.cycles_per_vector * (o.aing_size + o.ling_size + 96) + 8.0 * (span_cycles(sz) - 12);
-    others += o.rate / 256.0 * o.cycles_per_vector;
+uint32_t turn_wait_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, uint32_t tile) {
+  int others = 0;
+  for (size_t u = 0; u < quanta.size(); ++u) {
+    if (u != t) others += quanta[u];
   }
-  if (load[t].rate / 256.0 * load[t].cycles_per_vector + others > 1.0) return -1.0;
-  return 96.0 + load[t].rate / 256.0 * carry / (1.0 - others);
+  return uint32_t((2 + others) * turn_cycles(sz)) + tile;
 }
 
-int ring_size_rule(const Sizes& sz, const std::vector<RingLoad>& load, size_t t, int backlog_cycles) {
-  std::vector<RingLoad> plain = load;
-  for (RingLoad& l : plain) l.cycles_per_vector = 1.0;
-  const double bound = ring_bound(sz, plain, t, backlog_cycles);
-  return bound < 0 ? -1 : int(std::ceil(bound - 1e-9));
+int ring_entries(int rate, int window) { return 96 + (rate * window + 255) / 256; }
+
+double ring_bound(const Sizes& sz, int rate, uint32_t wait, double growth) {
+  return 96.0 + rate / 256.0 * (double(wait) + turn_cycles(sz)) + 48.0 + growth;
 }
 
 // LATENCY BOUND OF AN UL JOB

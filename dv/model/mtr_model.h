@@ -576,25 +576,18 @@ uint32_t uncharged_bound(const Sizes& sz, bool admm_load);
 // the sum of the reservations: R_T - max(C_T - 1, X), C_T its largest batch cost offered.
 uint32_t reserved_share_floor(const Sizes& sz, uint32_t rsv, uint32_t largest_cost, bool admm_load);
 
-// INGRESS BACKLOG
+// INGRESS BACKLOG AND TURNS
 
-// One enabled tenant's share of the ingress rings: RATE (1/256 vectors per cycle), partition
-// sizes and array cycles per vector a (1 for MMSE and ZF with groups of 4 PRBs or more).
-struct RingLoad {
-  int rate = 0;
-  int aing_size = 0;
-  int ling_size = 0;
-  double cycles_per_vector = 1.0;
-};
-// Whether tenant t is slow, RATE x n x TURN <= 48 x 256 with n enabled tenants.
-bool ring_slow(const Sizes& sz, const std::vector<RingLoad>& load, size_t t);
-// Ring occupancy bound of tenant t (both rings together), with backlog_cycles standing for
-// X + TURN: 96 + RATE x backlog_cycles / 256 for a slow tenant, and otherwise
-// 96 + r_T (backlog_cycles + sum K_u) / (1 - sum r_u a_u), K_u = a_u (AING_u + LING_u + 96) + 8 (SPAN - 12).
-// Returns a negative value when the peak rates do not fit.
-double ring_bound(const Sizes& sz, const std::vector<RingLoad>& load, size_t t, int backlog_cycles);
-// Smallest partition size the host page accepts for tenant t (both rings), the bound with every a_u = 1.
-int ring_size_rule(const Sizes& sz, const std::vector<RingLoad>& load, size_t t, int backlog_cycles);
+// Quantum of tenant t among the enabled tenants' RATE values (1/256 vectors per cycle):
+// ceil(RATE_t x n x TURN / (48 x 256)) while the rates sum to at most 200, and one otherwise.
+int quantum(const Sizes& sz, const std::vector<int>& rates, size_t t);
+// W_T = (2 + sum of Q_u over the other tenants) x TURN + tile, the wait bound with turn quanta.
+uint32_t turn_wait_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, uint32_t tile);
+// Ring entries the host page requires, 96 + ceil(RATE x window / 256).
+int ring_entries(int rate, int window);
+// B_T = 2 x 48 + r_T x (W_T + TURN) + 48, the ring occupancy bound of a tenant whose round
+// condition holds, plus growth vectors for tile ops that the round condition does not count.
+double ring_bound(const Sizes& sz, int rate, uint32_t wait, double growth);
 
 // Port-level allowances that the wait bound leaves out.
 struct LatencyAllowance {

@@ -1,6 +1,7 @@
 #include "tb_plan.h"
 
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 
 namespace tb {
@@ -180,6 +181,40 @@ void account_dl(Multi& m, mtr::DlOut& model, const DlStream& s, size_t vectors) 
   for (size_t k = 0; k < vectors && k < s.job.expected.precoded.size(); ++k) {
     model.step(s.tenant, s.jid, k + 1 == total, s.job.expected.precoded[k], gains);
   }
+}
+
+// Tile ops of the ADMM tenant lengthen every round that holds one of its batches, so a tenant
+// whose turn has less room than its arrivals in that time falls behind for as many rounds as the
+// ADMM tenant has batches. The window grows by that backlog over the tenant's rate.
+MixRings mix_rings(const mtr::Sizes& sz, const std::vector<int>& rates, int admm, int tile_per_batch,
+                   int admm_batches) {
+  MixRings r;
+  const int turn = mtr::turn_cycles(sz);
+  int total = 0;
+  for (size_t t = 0; t < rates.size(); ++t) {
+    r.quanta.push_back(mtr::quantum(sz, rates, t));
+    total += r.quanta.back();
+  }
+  const uint32_t tile = admm >= 0 ? uint32_t((2 + r.quanta[size_t(admm)]) * tile_per_batch) : 0;
+  r.backlog = (2 + total) * turn;
+  std::vector<uint32_t> wait;
+  std::vector<double> growth;
+  for (size_t t = 0; t < rates.size(); ++t) {
+    const double rate = rates[t] / 256.0;
+    wait.push_back(mtr::turn_wait_bound(sz, r.quanta, t, tile));
+    double behind = 0.0;
+    if (admm >= 0 && int(t) != admm) {
+      const double per_round = rate * r.quanta[size_t(admm)] * tile_per_batch - (r.quanta[t] * 48 - rate * total * turn);
+      if (per_round > 0) behind = per_round * double(admm_batches) / r.quanta[size_t(admm)];
+    }
+    growth.push_back(behind);
+    r.backlog = std::max(r.backlog, int(wait.back()) + turn + int(std::ceil(behind / rate)));
+  }
+  for (size_t t = 0; t < rates.size(); ++t) {
+    r.entries.push_back(mtr::ring_entries(rates[t], r.backlog));
+    r.bound.push_back(mtr::ring_bound(sz, rates[t], wait[t], growth[t]));
+  }
+  return r;
 }
 
 }  // namespace tb

@@ -49,6 +49,19 @@ std::pair<int, int> previous_symbol(int slot, int symbol);
 void check_clean(Multi& m, int t, const std::vector<int>& allowed_status = {});
 // Every vector of the stream's packet and the model's x inside the ADMM box.
 void check_box(Multi& m, const Stream& s, const EstJob& est, const LlrPacket& p);
+// Ring partitions of a mix of tenants from the ingress backlog rules: turn quanta, the
+// BACKLOG_CYCLES window that covers every tenant's wait, the tile ops of one ADMM tenant
+// (admm < 0 for none) and the backlog they add to the others, the host page's entries and
+// each tenant's occupancy bound.
+struct MixRings {
+  std::vector<int> quanta;
+  int backlog = 0;
+  std::vector<int> entries;
+  std::vector<double> bound;
+};
+MixRings mix_rings(const mtr::Sizes& sz, const std::vector<int>& rates, int admm, int tile_per_batch,
+                   int admm_batches);
+
 // Feeds the model's mtr_dlout with a DL job's precoded vectors.
 void account_dl(Multi& m, mtr::DlOut& model, const DlStream& s, size_t vectors);
 

@@ -231,15 +231,14 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
   const int rsv_b = z.sym / 3;
 
   // Mix partitions: rings from the host page's rule for all four tenants, the same in both runs
-  const int mix_backlog = int(mtr::first_op_bound(m.b.sz, false)) + 3 * int(mtr::tile_cycles(48, kMixIter));
-  std::vector<mtr::RingLoad> rings(z.mix ? 4 : 0);
-  for (size_t t = 0; t < rings.size(); ++t) rings[t].rate = mix_tenant(int(t)).rate;
-  for (int pass = 0; pass < 2 && z.mix; ++pass) {
-    for (size_t t = 0; t < rings.size(); ++t) {
-      if (mtr::ring_slow(m.b.sz, rings, t) == (pass == 1)) continue;
-      rings[t].aing_size = rings[t].ling_size = mtr::ring_size_rule(m.b.sz, rings, t, mix_backlog);
-    }
-  }
+  std::vector<int> mix_rates;
+  for (int t = 0; t < 4; ++t) mix_rates.push_back(mix_tenant(t).rate);
+  mtr::Desc d_job;
+  d_job.prb0 = 0;
+  d_job.nprb = z.d_prbs;
+  const MixRings rings = mix_rings(m.b.sz, mix_rates, 3, int(mtr::tile_cycles(48, kMixIter)),
+                                   int(mtr::job_batch_list(d_job, mtr::TenantCfg{}).size()));
+  const int mix_backlog = rings.backlog;
   auto mix_config = [&](int t, mtr::TenantCfg& c) {
     const MixTenant mt = mix_tenant(t);
     m.b.host.backlog_cycles = uint16_t(mix_backlog);
@@ -253,12 +252,12 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
     c.cmem_limit = mt.cmem_limit;
     c.aing_base = c.ling_base = c.egr_base = 0;
     for (int u = 0; u < t; ++u) {
-      c.aing_base += rings[size_t(u)].aing_size;
+      c.aing_base += rings.entries[size_t(u)];
       c.egr_base += mix_tenant(u).egr_size;
     }
     c.ling_base = c.aing_base;
-    c.aing_size = rings[size_t(t)].aing_size;
-    c.ling_size = rings[size_t(t)].ling_size;
+    c.aing_size = rings.entries[size_t(t)];
+    c.ling_size = rings.entries[size_t(t)];
     c.egr_size = mt.egr_size;
   };
   m.bring_up(mask, z.sym, [&](int t, mtr::TenantCfg& c) {

@@ -307,26 +307,14 @@ void test_mix4(Env& env) {
   const int cmem[5] = {0, kFullSize ? 3456 : 112, kFullSize ? 4816 : 160, kFullSize ? 6176 : 208, m.b.sz.cmem_depth()};
   const int egress[4] = {2048, 768, 768, 512};
 
-  // Ring partitions from the host page's rule, and the bound with the ADMM tenant's real cost per vector
-  const int backlog = int(mtr::first_op_bound(m.b.sz, false)) + 3 * int(mtr::tile_cycles(48, iter));
-  std::vector<mtr::RingLoad> rings(kTen);
-  for (int t = 0; t < kTen; ++t) rings[size_t(t)].rate = rates[t];
-  int fast = -1;
-  for (int t = 0; t < kTen; ++t) {
-    if (!mtr::ring_slow(m.b.sz, rings, size_t(t))) {
-      fast = t;
-      continue;
-    }
-    const int size = mtr::ring_size_rule(m.b.sz, rings, size_t(t), backlog);
-    rings[size_t(t)].aing_size = size;
-    rings[size_t(t)].ling_size = size;
-  }
-  if (fast >= 0) {
-    const int size = mtr::ring_size_rule(m.b.sz, rings, size_t(fast), backlog);
-    rings[size_t(fast)].aing_size = size;
-    rings[size_t(fast)].ling_size = size;
-  }
-  rings[admm_tenant].cycles_per_vector = 1.0 + iter / 4.0;
+  // Ring partitions from the host page's rule for the window that the quanta and the ADMM tile ops need
+  const std::vector<int> rate_list(rates, rates + kTen);
+  mtr::Desc admm_job;
+  admm_job.prb0 = 0;
+  admm_job.nprb = prbs[admm_tenant];
+  const int admm_batches = int(mtr::job_batch_list(admm_job, mtr::TenantCfg{}).size());
+  const MixRings rings = mix_rings(m.b.sz, rate_list, admm_tenant, int(mtr::tile_cycles(48, iter)), admm_batches);
+  const int backlog = rings.backlog;
   int ring_base = 0;
   m.bring_up(0xF, sym, [&](int t, mtr::TenantCfg& c) {
     m.b.host.backlog_cycles = uint16_t(backlog);
@@ -338,10 +326,10 @@ void test_mix4(Env& env) {
     c.cmem_base = cmem[t];
     c.cmem_limit = cmem[t + 1];
     c.aing_base = ring_base;
-    c.aing_size = rings[size_t(t)].aing_size;
+    c.aing_size = rings.entries[size_t(t)];
     c.ling_base = ring_base;
-    c.ling_size = rings[size_t(t)].ling_size;
-    ring_base += rings[size_t(t)].aing_size;
+    c.ling_size = rings.entries[size_t(t)];
+    ring_base += rings.entries[size_t(t)];
     c.egr_base = 0;
     for (int u = 0; u < t; ++u) c.egr_base += egress[u];
     c.egr_size = egress[t];
@@ -402,14 +390,14 @@ void test_mix4(Env& env) {
   }
   const RingLevels& levels = ring_levels();
   for (int t = 0; t < kTen; ++t) {
-    const double bound = mtr::ring_bound(m.b.sz, rings, size_t(t), backlog);
     char buf[240];
     std::snprintf(buf, sizeof(buf),
-                  "MEASURE mix4 tenant %d (RATE %d, %s): antenna ring peak %d of a partition of %d, bound %.0f "
-                  "(BACKLOG_CYCLES %d)",
-                  t, rates[t], mtr::ring_slow(m.b.sz, rings, size_t(t)) ? "slow" : "fast", levels.peak[t][0],
-                  rings[size_t(t)].aing_size, bound, backlog);
+                  "MEASURE mix4 tenant %d (RATE %d, quantum %d): antenna ring peak %d of a partition of %d, "
+                  "bound %.0f (BACKLOG_CYCLES %d)",
+                  t, rates[t], rings.quanta[size_t(t)], levels.peak[t][0], rings.entries[size_t(t)],
+                  std::ceil(rings.bound[size_t(t)]), backlog);
     env.note(buf);
+    if (levels.peak[t][0] > rings.bound[size_t(t)]) env.fail(fmt2("tenant %d: ring peak above its bound", t));
     if (levels.peak[t][0] == 0) env.fail(fmt2("tenant %d: no ring occupancy reported", t));
   }
 }

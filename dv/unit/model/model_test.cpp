@@ -721,27 +721,25 @@ static void test_sched() {
   CHECK(reserved_share_floor(sz, 5700, 144, true) == 5700 - 864, "share floor with ADMM load");
   CHECK(reserved_share_floor(sz, 50, 48, false) == 0, "share floor below zero");
 
-  // Ingress rings of 100 + 40 + 40 + 20 MHz at BACKLOG_CYCLES 288: the slow tenants need
-  // 96 + ceil(RATE x 288 / 256), and the 100 MHz tenant 96 + 100 x (288 + 1,738) / 156.
-  std::vector<RingLoad> rings(4);
-  const int rates[4] = {100, 40, 40, 20};
-  for (int t = 0; t < 4; ++t) rings[size_t(t)].rate = rates[t];
-  CHECK(!ring_slow(sz, rings, 0) && ring_slow(sz, rings, 1) && ring_slow(sz, rings, 3), "slow and fast tenants");
-  for (int t = 1; t < 4; ++t) {
-    const int size = ring_size_rule(sz, rings, size_t(t), 288);
-    rings[size_t(t)].aing_size = size;
-    rings[size_t(t)].ling_size = size;
-  }
-  CHECK(rings[1].aing_size == 141 && rings[2].aing_size == 141 && rings[3].aing_size == 119, "slow sizes %d %d %d",
-        rings[1].aing_size, rings[2].aing_size, rings[3].aing_size);
-  CHECK(ring_size_rule(sz, rings, 0, 288) == 1395, "fast size %d", ring_size_rule(sz, rings, 0, 288));
-  // ADMM at K = 3 on the 20 MHz tenant: a = 1.75 there, K_u = 1.75 x 334 + 216 = 800.5.
-  rings[3].cycles_per_vector = 1.75;
-  const double fast_admm = ring_bound(sz, rings, 0, 288);
-  CHECK(std::fabs(fast_admm - (96.0 + 100.0 * (288 + 594 + 594 + 800.5) / (256 - 80 - 35))) < 1e-6,
-        "fast bound with ADMM %f", fast_admm);
-  rings[0].rate = 200;
-  CHECK(ring_bound(sz, rings, 0, 288) < 0, "peak rates above one vector per cycle");
+  // Turn quanta and ring entries of the microarchitecture's ingress table: 100 + 40 + 40 + 20 MHz
+  // get quanta 2, 1, 1 and 1, a window of (2 + 5) x 48 = 336 and 228, 149, 149 and 123 entries;
+  // with bursts the window grows by 614 cycles to 468, 245, 245 and 171 entries.
+  const std::vector<int> mix = {100, 40, 40, 20};
+  std::vector<int> q;
+  for (size_t t = 0; t < mix.size(); ++t) q.push_back(quantum(sz, mix, t));
+  CHECK(q == std::vector<int>({2, 1, 1, 1}), "quanta %d %d %d %d", q[0], q[1], q[2], q[3]);
+  CHECK(turn_wait_bound(sz, q, 1, 0) + 48 == 336, "window %u", turn_wait_bound(sz, q, 1, 0) + 48);
+  CHECK(turn_wait_bound(sz, q, 0, 0) == 240, "wait of the fast tenant %u", turn_wait_bound(sz, q, 0, 0));
+  CHECK(ring_entries(100, 336) == 228 && ring_entries(40, 336) == 149 && ring_entries(20, 336) == 123, "mix entries");
+  CHECK(ring_entries(100, 950) == 468 && ring_entries(40, 950) == 245 && ring_entries(20, 950) == 171, "burst entries");
+  // Four 50 MHz tenants: quanta one, 153 entries at 288; two 100 MHz tenants: 171 at 192.
+  const std::vector<int> four = {50, 50, 50, 50}, two = {100, 100};
+  CHECK(quantum(sz, four, 0) == 1 && ring_entries(50, 288) == 153, "four 50 MHz tenants");
+  CHECK(quantum(sz, two, 0) == 1 && ring_entries(100, 192) == 171, "two 100 MHz tenants");
+  // Above 200 in all every quantum is one.
+  CHECK(quantum(sz, {160, 100}, 0) == 1, "quantum above 200");
+  // B_T = 96 + r_T (W_T + TURN) + 48: 100 MHz at W_T = 240 gives 96 + 112.5 + 48.
+  CHECK(std::fabs(ring_bound(sz, 100, 240, 0.0) - 256.5) < 1e-9, "ring bound %f", ring_bound(sz, 100, 240, 0.0));
 
   // Latency bound of a 1-PRB QPSK job at 16 layers, vectors in at cycles 100 to 111:
   // 2,304 bits in five beats, last op by 111 + 288 + 39 = 438, last beat at 438 + 25 + 4.
