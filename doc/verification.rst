@@ -52,10 +52,11 @@ also has a double-precision counterpart.
        ``ul_latency_bound``, ``uncharged_bound``, ``reserved_share_floor``
      - latest cycle of every batch's last LLR on ``llr_m``, least charge of
        a tenant that is ready through an interval
-   * - ingress backlog
-     - ``ring_slow``, ``ring_bound``, ``ring_size_rule``
-     - ring occupancy bound of a slow or fast tenant, smallest partition
-       the host page accepts
+   * - ingress backlog and turns
+     - ``quantum``, ``turn_wait_bound``, ``ring_entries``, ``ring_bound``
+     - turn quanta from the declared rates, the wait bound with quanta,
+       the ring entries the host page requires and a tenant's ring
+       occupancy bound
    * - cmem banks
      - ``BankTable``, ``bind_status``
      - claim, ready, cancel, bind and release of one tenant's two banks,
@@ -100,11 +101,12 @@ The expected values are known answers that do not come from the model:
   budget of 30 at 4,383, one PRB at 39, and 14 for a 12-vector batch at the
   layout size), single batch costs with tile ops, batch portions, bank
   sizes and each push code in rule order;
-* the reserved-share floor R_T - max(C_T - 1, X) with X of 96 and 864, the
-  ring sizes of 100 + 40 + 40 + 20 MHz from the microarchitecture (141,
-  141 and 119 entries for the slow tenants and 1,395 for the fast one),
-  and the latency bound of a 1-PRB job with one and two tenants on
-  ``llr_m``;
+* the reserved-share floor R_T - max(C_T - 1, X) with X of 96 and 864,
+  the quanta and ring entries of the microarchitecture's ingress table
+  (quanta 2, 1, 1 and 1 for 100 + 40 + 40 + 20 MHz, a window of 336
+  cycles and 228, 149, 149 and 123 entries, 468, 245, 245 and 171 with
+  bursts, 153 for four 50 MHz tenants, 171 for two 100 MHz tenants), and
+  the latency bound of a 1-PRB job with one and two tenants on ``llr_m``;
 * bank claims and binds through every case of the claim rule, tags 128
   apart, and the activation checks.
 
@@ -589,10 +591,14 @@ choice (tenant, class, cost and the deficit before it) in builds that define
      - 4
      - 100 + 40 + 40 + 20 MHz at 256-QAM over whole carriers every symbol,
        MMSE on three and ADMM at K = 3 on the 20 MHz tenant, arrivals at
-       each tenant's peak rate, 10% TREADY low, ring partitions at the host
-       page's smallest sizes. No drop, abort or deadline miss, every packet
-       exact, ADMM results inside the box, and the peak ring occupancy of
-       each tenant printed against its bound
+       each tenant's peak rate, 10% TREADY low. The quanta are 2, 1, 1
+       and 1. ``BACKLOG_CYCLES`` is the largest W_T + TURN with the tile ops
+       of the ADMM tenant, plus the backlog those tile ops add to the
+       100 MHz tenant over the ADMM tenant's batches, and every ring
+       partition is the host page's smallest for it. No drop, abort or
+       deadline miss, every packet exact, ADMM results inside the box, and
+       every tenant's peak ring occupancy within its bound
+       B_T = 2 x 48 + r_T (W_T + TURN) + 48 plus that backlog
    * - isolation_mix
      - 4
      - the isolation scenarios with B as a 100 MHz carrier, A at 40 MHz, and
