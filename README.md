@@ -158,7 +158,11 @@ Not built or not run yet:
   ``mtr_sched`` is not constrained in the formal environments, and with a
   quantum above one (a tenant above RATE 64 among four, rates within 200
   in all) the round-robin and passed-over properties, which are also bound
-  in simulation, do not hold.
+  in simulation, do not hold. The top-level tests `mix4` and
+  `isolation_mix` (100 + 40 + 40 + 20 MHz, quantum two) fail on that
+  property at both sizes and are listed as known failures. Built without
+  the formal checkers, both pass at the layout size with every packet
+  exact.
 - Coverage is measured at the layout size, so code that only the full
   size builds (the 32 cmem sub-banks, for example) is not measured except
   in `mtr_demap`. The exclusions name line numbers, and three cover points
