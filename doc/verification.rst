@@ -492,7 +492,7 @@ time on the shared 8-core machine:
    * - reserved_wait
      - 156
      - 9 s
-     - pass, smallest margin 224 cycles
+     - pass, smallest margin 183 cycles (25-cycle result latency)
    * - admm_k5_mmse
      - 157
      - 23 s
@@ -544,7 +544,8 @@ time on the shared 8-core machine:
    * - dl_stall_ul
      - 169
      - 4 s
-     - pass, 48 vectors before the deadline, B's smallest margin 347 cycles
+     - pass, 48 vectors before the deadline, B's smallest margin 306 cycles
+       (25-cycle result latency)
 
 In ``dl_stall_ul`` the DL job stops after its first batch, because a DL
 batch is chosen only when the FIFO has room for all of it. The test
@@ -631,7 +632,64 @@ Where these tests run:
 * ``make test-isolation`` runs 100 scenarios of the mix at the layout size,
   seeds 2000 to 2099, beside the 200 two-tenant scenarios.
 
-RESULTS_PLACEHOLDER
+Results on the RTL of the turn-quanta change, one process per test, on the
+shared 8-core machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - result
+     - make target
+   * - late_refusal
+     - 176
+     - pass at both sizes, four refusals, each followed by the admission
+       of a whole budget
+     - ``make test``
+   * - sched_flood
+     - 177
+     - pass at both sizes (28 s at full size). B charged 3,303 of its 3,323
+       in each of three intervals, the model's job cost (768 of 788 at the
+       layout size), A's job past its reservation refused, smallest
+       margin of a B batch to its latency bound 288 cycles
+     - ``make test``
+   * - mix4, 3 symbols
+     - 178
+     - known failure (23 s at full size): only the formal round-robin
+       property fires. Every packet exact, no drop or miss, last LLR 10,967
+       to 10,988 cycles after the first subcarrier, ring peaks 156, 81, 89
+       and 51 against partitions of 405, 220, 220 and 158 and bounds of
+       453, 214, 214 and 179 (``BACKLOG_CYCLES`` 790)
+     - ``make test``
+   * - mix4, 14 symbols
+     - 178
+     - known failure for the same property (84 s). Last LLR 10,958 to
+       11,058 cycles after the first subcarrier, ring peak of the 100 MHz
+       tenant 184 of 405 (bound 453), the others as above
+     - ``make test-mix4-slot``
+   * - isolation_mix
+     - 179, 2000 to 2009
+     - known failure for the same property at both sizes. Built without
+       the formal checkers, the ten layout-size scenarios from seed 2000
+       pass with B identical to B alone
+     - ``make test``, ``make test-isolation``
+   * - reserved_wait
+     - 156
+     - pass at both sizes. At full size tenant 0 has 98 reserved and 46
+       slack batches and tenants 1 to 3 have 18 reserved batches each,
+       every cost and deficit as modelled
+     - ``make test``
+
+A first version of ``sched_flood`` sent A's jobs back to back and lost the
+vectors of a job that was not yet bound, because a tenant has at most two
+UL jobs active. The harness now starts a job's vectors once the packet of
+the job two places ahead has arrived. On the RTL before the cost change the
+test fails as it should: the job past A's reservation is admitted.
+
+The isolation scenarios and ``dl_stall_ul`` now check the 25-cycle result
+latency instead of the earlier 64-cycle allowance. The 50 layout-size
+scenarios of ``make test`` pass with a smallest margin of 123 cycles.
 
 Coverage
 --------

@@ -103,7 +103,9 @@ Figures come from the make target named beside them, on the full build
 | LDL throughput per group | at most 256 cycles | 236 cycles | `make test-mtr_ldl` |
 | filter throughput per group, MMSE, ADMM and ZF | at most 300 cycles | 289 cycles | `make test-mtr_filt` |
 | 16 layers, 256-QAM then 64-QAM, one vector per cycle | one vector per cycle | 2,304 vectors in 2,433 cycles | `make test` (throughput16) |
-| smallest margin of a reserved batch to the wait bound, four tenants | no negative margin | 223 cycles | `make test` (reserved_wait) |
+| smallest margin of a reserved batch to the wait bound, four tenants | no negative margin | 183 cycles (25-cycle result latency) | `make test` (reserved_wait) |
+| charge of a tenant at its reservation beside a tenant flooding short batches, three intervals | the model's job cost | 3,303 of 3,323 in every interval, equal to the model | `make test` (sched_flood) |
+| 100 + 40 + 40 + 20 MHz at 256-QAM, ADMM on the 20 MHz tenant, 10% TREADY low, 14 symbols: ring peak of the 100 MHz tenant | within its bound of 453 | 184 entries; the test is a known failure on the formal round-robin property | `make test-mix4-slot` |
 | deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 36 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`): 28 killed, 5 proved equivalent by eqy, 2 waived, 1 left the table because its line is gone | `make mutants` |
 | full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | `mtr_top` with the eleven unit abstracts: setup +106.0 ps WC and +942.8 ps BC, worst path between units +1,301.7 ps, hold +6.1 / +15.0 ps; every unit's register paths pass, port-to-port paths of five units fail only their half-period unit budgets, two macro holds miss at unit level (`syn/README.md`) | `make synth` |
 | line and branch coverage of the RTL, layout-size top and four unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.4% of lines, 98.1% of branches, 59 of 59 cover points | `make coverage` |
