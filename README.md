@@ -160,11 +160,15 @@ Not built or not run yet:
   ``mtr_sched`` is not constrained in the formal environments, and with a
   quantum above one (a tenant above RATE 64 among four, rates within 200
   in all) the round-robin and passed-over properties, which are also bound
-  in simulation, do not hold. The top-level tests `mix4` and
-  `isolation_mix` (100 + 40 + 40 + 20 MHz, quantum two) fail on that
-  property at both sizes and are listed as known failures. Built without
-  the formal checkers, both pass at the layout size with every packet
-  exact.
+  in simulation, do not hold. The turn case of the scheduler unit test
+  (``mtr_sched/turns_full`` and ``turns_small``) and the top-level tests
+  `mix4` and `isolation_mix` (100 + 40 + 40 + 20 MHz, quantum two) trip
+  them at both sizes and are known failures until they take turns.
+  Without those two properties the unit case passes at both sizes, and
+  both top-level tests pass at the layout size with every packet exact.
+  The full-size charge_ul_dl test is a known failure until the reference
+  model costs batches as max(v, SPAN) plus their tile ops: the model
+  still admits a short job that the design now refuses.
 - Coverage is measured at the layout size, so code that only the full
   size builds (the 32 cmem sub-banks, for example) is not measured except
   in `mtr_demap`. The exclusions name line numbers, and three cover points
@@ -177,8 +181,7 @@ Limitations:
 - The round check of the host page (turn quanta for a 100 MHz tenant beside
   three others) counts batches without tile ops. ADMM tile ops of other
   tenants lengthen a round by up to 96 cycles per batch, so with ADMM load
-  the host must keep the round condition itself. A later write of
-  BACKLOG_CYCLES is not checked against the round.
+  the host must keep the round condition itself.
 - The egress share of ``llr_m`` is not part of the backlog bound: at peak
   rates a tenant can wait on egress for other tenants' LLR traffic.
 - AUTO batches wait until the tenant's earlier ADMM batches have drained,
