@@ -307,7 +307,8 @@ Where the tests run:
      - ``make test-isolation``
 
 The smallest margin of a B batch to its latency bound over the 200
-scenarios was 162 cycles. The two full-size scenarios of ``make test``
+scenarios was 162 cycles with a 64-cycle pipeline allowance, and is 123
+cycles with the 25-cycle result latency of the specification. The two full-size scenarios of ``make test``
 (seeds 140 and 141) pass and take about 50 seconds.
 
 Earlier runs of the isolation scenarios failed in 60 of 200 seeds. At the
@@ -401,9 +402,10 @@ x of every ADMM group is checked against [-B, B] as well.
        interval charge)
    * - admm_bundle2_k8
      - 1
-     - 2-PRB bundles at K = 8: 130 batches refused with ``VE_ADMIT``, the
-       largest job that fits (89 batches) admitted and completed before its
-       deadline (second review, tile round trip)
+     - 2-PRB bundles at K = 8: the largest job that fits a symbol's
+       reservation (131 batches at 87 cycles each) admitted and completed
+       before its deadline, and one batch more refused with ``VE_ADMIT``
+       (second review, tile round trip)
    * - admm_k5_mmse
      - 2
      - A at ADMM K = 5 and B MMSE, both 273 PRBs; B equal to B alone, no
@@ -500,7 +502,8 @@ time on the shared 8-core machine:
    * - admm_bundle2_k8
      - 158
      - 7 s
-     - pass, last LLR 9,613 cycles after the target strobe
+     - pass, last LLR 14,263 cycles after the target strobe (after the
+       cost change)
    * - admm_iters
      - 159
      - 10 s
@@ -688,8 +691,14 @@ the job two places ahead has arrived. On the RTL before the cost change the
 test fails as it should: the job past A's reservation is admitted.
 
 The isolation scenarios and ``dl_stall_ul`` now check the 25-cycle result
-latency instead of the earlier 64-cycle allowance. The 50 layout-size
-scenarios of ``make test`` pass with a smallest margin of 123 cycles.
+latency instead of the earlier 64-cycle allowance. All 200 layout-size
+scenarios of ``make test-isolation`` (seeds 1000 to 1199) pass with a
+smallest margin of 123 cycles, run on the RTL before the last host-page
+change, which does not touch the scheduler. The tests ``charge_ul_dl`` and
+``admm_bundle2_k8`` had plans that only the old batch cost met (a 2-PRB job
+in the last 32 cycles of a reservation, 130 ADMM batches of 2 PRBs over a
+symbol). Their plans now follow the new cost, and both pass at both
+sizes.
 
 Coverage
 --------

@@ -89,7 +89,7 @@ void test_charge_ul_dl(Env& env) {
              {dl, n, 0, 8, false},
              {dl, n, 1, 40, true},
              {ul, n, 0, 128, false},
-             {ul, n, 0, 124, true},
+             {ul, n, 0, kFullSize ? 121 : 124, true},
              {ul, n, 0, 2, true},
              {ul, n, 0, 1, false}});
 

@@ -620,23 +620,25 @@ void test_admm_bundle2_k8(Env& env) {
   mtr::Rng rng(env.seed * 11 + 1);
   const int fit_prbs = 2 * int(uint32_t(rsv) / batch);
 
+  // The job one batch larger than the reservation holds
   mtr::Desc big;
   big.type = mtr::JOB_UL;
   big.tag = 0xB1;
   big.slot = s1;
   big.sym = 1;
   big.prb0 = 0;
-  big.nprb = 260;
+  big.nprb = fit_prbs + 2;
   big.mask = 0xF;
   big.layers = kLay;
   big.kind = mtr::KIND_ADMM;
   big.mod = MOD_QAM64;
   big.iter = 8;
   const uint32_t big_cost = mtr::job_cost(m.b.sz, big, m.b.cfg[0]);
-  env.note(fmt("130 batches at K = 8 cost %.0f cycles, %.0f batches (%.0f PRBs) fit in %.0f", big_cost, fit_prbs / 2,
-               fit_prbs, rsv));
+  env.note(fmt("%.0f batches at K = 8 cost %.0f cycles, %.0f batches (%.0f PRBs) fit in %.0f", big.nprb / 2, big_cost,
+               fit_prbs / 2, fit_prbs) + fmt(" of %.0f", rsv));
+  if (big_cost <= uint32_t(rsv)) env.fail("the job past the reservation costs only " + std::to_string(big_cost));
   ApbResult r = m.b.push(0, big);
-  if (!r.slverr) env.fail("ADMM job of 130 batches at K = 8 admitted at a cost of " + std::to_string(big_cost));
+  if (!r.slverr) env.fail("ADMM job of " + std::to_string(big.nprb / 2) + " batches at K = 8 admitted at a cost of " + std::to_string(big_cost));
   std::vector<uint32_t> log = m.b.read_error_log(0);
   const uint32_t want = mtr::error_entry(kElPush, mtr::VE_ADMIT, big.tag, mtr::JOB_UL);
   if (log.empty() || log[0] != want) {

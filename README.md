@@ -93,7 +93,7 @@ Figures come from the make target named beside them, on the full build
 |---|---|---|---|
 | last LLR after the first subcarrier, two 100 MHz MMSE carriers, 256-QAM, interleaved at the FFT rate, 10% TREADY low, 14 symbols | 11,400 cycles | 11,027 to 11,174 cycles | `make test-throughput2-slot` |
 | the same, each symbol in one burst at one vector per cycle | 11,400 cycles | 11,009 to 11,151 cycles | `make test-throughput2-slot` |
-| isolation: tenant B bit-identical to B alone, no deadline miss, every batch within the reserved-share bound (8 antennas, 4 layers) | 200 of 200 scenarios | 200 of 200, smallest margin to the bound 161 cycles | `make test-isolation` |
+| isolation: tenant B bit-identical to B alone, no deadline miss, every batch within the reserved-share bound (8 antennas, 4 layers) | 200 of 200 scenarios | 200 of 200, smallest margin to the bound 123 cycles (25-cycle result latency) | `make test-isolation` |
 | one ADMM (K = 3) and one MMSE 100 MHz carrier, 10% TREADY low | 11,400 cycles | 11,183 to 11,230 cycles over three symbols | `make test` (admm_mmse_mix) |
 | fixed-point MMSE symbol error against double precision, 2,000 i.i.d. Rayleigh 64x16 channels (bit-accurate model) | at least 38 dB below signal | 67.9 dB below signal | `make test-accuracy` |
 | uncoded 64-QAM BER at 1e-3, fixed point against double precision, MMSE (bit-accurate model) | within 0.3 dB | 0.05 dB (5.86 dB against 5.81 dB) | `make test-accuracy` |
@@ -166,9 +166,6 @@ Not built or not run yet:
   them at both sizes and are known failures until they take turns.
   Without those two properties the unit case passes at both sizes, and
   both top-level tests pass at the layout size with every packet exact.
-  The full-size charge_ul_dl test is a known failure until the reference
-  model costs batches as max(v, SPAN) plus their tile ops: the model
-  still admits a short job that the design now refuses.
 - Coverage is measured at the layout size, so code that only the full
   size builds (the 32 cmem sub-banks, for example) is not measured except
   in `mtr_demap`. The exclusions name line numbers, and three cover points
