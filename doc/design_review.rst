@@ -170,9 +170,9 @@ Second review
        admission charged 48.
      - medium
      - The ADMM cost charges K x max(ceil(v / 4), 12) tile cycles.
-     - top-level test admm_bundle2_k8 (2-PRB bundles at K = 8: 130 batches
-       of 24 vectors refused, the largest job that fits admitted and
-       completed) and the scheduler's admission unit cases.
+     - top-level test admm_bundle2_k8 (2-PRB bundles at K = 8: the job one
+       batch past the reservation refused, the largest job that fits
+       admitted and completed) and the scheduler's admission unit cases.
 
 Review of the batch cost and fast-tenant backlog change
 -------------------------------------------------------
