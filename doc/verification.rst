@@ -585,8 +585,9 @@ choice (tenant, class, cost and the deficit before it) in builds that define
        is refused with ``VE_FBUDGET``
    * - sched_flood
      - 2
-     - A on 2-PRB groups with two 1-PRB jobs and three jobs that start and
-       end on odd PRBs per symbol, filling its reservation to less than one
+     - A on 2-PRB groups with two 1-PRB jobs and three jobs that start on
+       an odd PRB (a 12-vector batch, then 24-vector batches) per symbol,
+       every batch costing SPAN, filling its reservation to less than one
        batch, and one more 1-PRB job refused with ``VE_ADMIT``. B runs one
        job per symbol at its reservation. B's charge in every interval, read
        from ``STATUS`` just before the strobe, must equal the model's job
@@ -610,7 +611,8 @@ choice (tenant, class, cost and the deficit before it) in builds that define
        latency bound of B allows the tile ops of the ADMM tenant
    * - reserved_wait
      - 4
-     - as above, and now also the class of every choice: its cost must be
+     - the test of the review section, now also with the class of every
+       choice from the checker's hook: its cost must be
        the model's cost of the tenant's next batch, the deficit must be the
        reservation less the reserved charges since the last strobe, the
        class reserved exactly when the deficit covers the cost, every batch

@@ -115,8 +115,8 @@ void test_late_refusal(Env& env) {
 // SHORT-BATCH FLOOD BESIDE A TENANT AT ITS FULL RESERVATION
 // Tenant A runs 2-PRB groups, so every batch holds 12 or 24 vectors and
 // costs SPAN. Each symbol it gets two 1-PRB jobs and three jobs that start
-// and end on odd PRBs (a 12-vector batch at each end), filling its
-// reservation to less than one batch. One more 1-PRB job must be refused
+// on an odd PRB (a 12-vector batch first), filling its reservation to less
+// than one batch. One more 1-PRB job must be refused
 // with VE_ADMIT. B runs one 4-PRB-group job per symbol at its reservation.
 // B's vectors follow its strobe at the FFT rate, so every batch of B is
 // chosen in its own interval, and B's charge read just before the next
