@@ -42,15 +42,21 @@ also has a double-precision counterpart.
      - ``pack_llrs``
      - ``llr_m`` beats with TLAST, TUSER and TDEST
    * - scheduler
-     - ``validate_push``, ``job_cost``, ``batch_cost``, ``job_batch_list``,
-       ``bank_words``, ``record_addr``, ``completion_entry``,
-       ``error_entry``
+     - ``validate_push``, ``job_cost``, ``batch_cost``, ``span_cycles``,
+       ``job_batch_list``, ``bank_words``, ``record_addr``,
+       ``completion_entry``, ``error_entry``
      - push codes in rule order, charges per executed interval and slot,
-       batch split, entry words
+       batch costs, batch split, entry words
    * - scheduler timing
      - ``turn_cycles``, ``reserved_wait_bound``, ``first_op_bound``,
-       ``ul_latency_bound``
-     - latest cycle of every batch's last LLR on ``llr_m``
+       ``ul_latency_bound``, ``uncharged_bound``, ``reserved_share_floor``
+     - latest cycle of every batch's last LLR on ``llr_m``, least charge of
+       a tenant that is ready through an interval
+   * - ingress backlog and turns
+     - ``quantum``, ``turn_wait_bound``, ``ring_entries``, ``ring_bound``
+     - turn quanta from the declared rates, the wait bound with quanta,
+       the ring entries the host page requires and a tenant's ring
+       occupancy bound
    * - cmem banks
      - ``BankTable``, ``bind_status``
      - claim, ready, cancel, bind and release of one tenant's two banks,
@@ -100,8 +106,17 @@ The expected values are known answers that do not come from the model:
   arithmetic (at most one LSB apart over 4,000 random headers);
 * LLR packing of hand-made vectors, an LLR straddling a beat, the OK and
   terminated packet lengths and the 128-bit layout beat;
-* descriptor packing, the cost figures of the scheduling section (3,290
-  and 5,780), batch portions, bank sizes and each push code in rule order;
+* descriptor packing, the cost figures of the scheduling section (SPAN of
+  39, a 273-PRB MMSE job at 3,303, ADMM at K = 3 at 5,760, AUTO with a
+  budget of 30 at 4,383, one PRB at 39, and 14 for a 12-vector batch at the
+  layout size), single batch costs with tile ops, batch portions, bank
+  sizes and each push code in rule order;
+* the reserved-share floor R_T - max(C_T - 1, X) with X of 96 and 864,
+  the quanta and ring entries of the microarchitecture's ingress table
+  (quanta 2, 1, 1 and 1 for 100 + 40 + 40 + 20 MHz, a window of 336
+  cycles and 228, 149, 149 and 123 entries, 468, 245, 245 and 171 with
+  bursts, 153 for four 50 MHz tenants, 171 for two 100 MHz tenants), and
+  the latency bound of a 1-PRB job with one and two tenants on ``llr_m``;
 * bank claims and binds through every case of the claim rule, tags 128
   apart, and the activation checks.
 
@@ -225,11 +240,12 @@ A batch is ready when its last vector is accepted, and no earlier than the
 previous batch of its job has issued. Its last op issues within the first-op
 bound plus its cost, where the first-op bound is the wait bound of the
 scheduling section with no ADMM load, (TEN + 1) x TURN, plus one more TURN
-(288 cycles at both sizes). The beat that holds the batch's last LLR leaves
-``llr_m`` within a further 64 cycles for the apply, demap and egress
-pipeline, and after every earlier beat of the packet, each of which may wait
-one cycle per tenant sharing ``llr_m``. The 64 cycles are a testbench
-allowance, because the specification gives no fixed pipeline latency.
+(288 cycles at both sizes). The bound of each beat of the batch is the
+later of that op plus the result latency of the scheduling section (25
+cycles to an idle port) and one cycle after the bound of the beat before
+it, plus one cycle for each other tenant sharing ``llr_m``. ADMM
+batches drain without a fixed latency, so the model gives no bound for
+ADMM and AUTO jobs and stops if it is asked for one.
 
 .. list-table::
    :header-rows: 1
@@ -301,7 +317,8 @@ Where the tests run:
      - ``make test-isolation``
 
 The smallest margin of a B batch to its latency bound over the 200
-scenarios was 162 cycles. The two full-size scenarios of ``make test``
+scenarios was 162 cycles with a 64-cycle pipeline allowance, and is 123
+cycles with the 25-cycle result latency of the specification. The two full-size scenarios of ``make test``
 (seeds 140 and 141) pass and take about 50 seconds.
 
 Earlier runs of the isolation scenarios failed in 60 of 200 seeds. At the
@@ -395,9 +412,10 @@ x of every ADMM group is checked against [-B, B] as well.
        interval charge)
    * - admm_bundle2_k8
      - 1
-     - 2-PRB bundles at K = 8: 130 batches refused with ``VE_ADMIT``, the
-       largest job that fits (89 batches) admitted and completed before its
-       deadline (second review, tile round trip)
+     - 2-PRB bundles at K = 8: the largest job that fits a symbol's
+       reservation (131 batches at 87 cycles each) admitted and completed
+       before its deadline, and one batch more refused with ``VE_ADMIT``
+       (second review, tile round trip)
    * - admm_k5_mmse
      - 2
      - A at ADMM K = 5 and B MMSE, both 273 PRBs; B equal to B alone, no
@@ -486,7 +504,7 @@ time on the shared 8-core machine:
    * - reserved_wait
      - 156
      - 9 s
-     - pass, smallest margin 224 cycles
+     - pass, smallest margin 183 cycles (25-cycle result latency)
    * - admm_k5_mmse
      - 157
      - 23 s
@@ -494,7 +512,8 @@ time on the shared 8-core machine:
    * - admm_bundle2_k8
      - 158
      - 7 s
-     - pass, last LLR 9,613 cycles after the target strobe
+     - pass, last LLR 14,263 cycles after the target strobe (after the
+       cost change)
    * - admm_iters
      - 159
      - 10 s
@@ -538,7 +557,8 @@ time on the shared 8-core machine:
    * - dl_stall_ul
      - 169
      - 4 s
-     - pass, 48 vectors before the deadline, B's smallest margin 347 cycles
+     - pass, 48 vectors before the deadline, B's smallest margin 306 cycles
+       (25-cycle result latency)
 
 In ``dl_stall_ul`` the DL job stops after its first batch, because a DL
 batch is chosen only when the FIFO has room for all of it. The test
@@ -671,6 +691,154 @@ outside the window, as the downlink section states, and the clip and report
 pulses, every clip counter and every power report are compared with the
 model. Counting one vector more at either edge makes the test fail, which
 we checked by moving the expected edge by one cycle in the testbench.
+
+Scheduler accounting tests
+--------------------------
+
+A batch costs the array cycles it can hold, max(v, SPAN) plus its tile ops,
+in admission and in the deficit. These tests check that rule and what
+follows from it at the ports (``dv/top/tb_tests_sched.cpp``, the isolation
+mix in ``dv/top/tb_tests_multi.cpp``). Expected packets and entries come
+from the model as in every top-level test, push codes from
+``validate_push`` and costs from ``job_cost`` and ``batch_cost``.
+
+Two probes give the harness what the ports do not show. ``dv/top/tb_probe.sv``
+is bound to ``mtr_sched`` in the top-level builds only and reports every
+change of ``io_sch_avail`` and ``io_sch_lavail``, the ring occupancy that the
+scheduler is given. The scheduler checker calls ``mtr_sched_choice`` on every
+choice (tenant, class, cost and the deficit before it) in builds that define
+``MTR_CHOICE_HOOK``, which the top-level builds do.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - tenants
+     - what it covers
+   * - late_refusal
+     - 1
+     - an EST push that passes the group budget and is refused with
+       ``VE_QFULL``, then one refused with ``VE_CQ_ROOM``; after each, a push
+       of the whole budget for the same slot is admitted and one more group
+       is refused with ``VE_FBUDGET``
+   * - sched_flood
+     - 2
+     - A on 2-PRB groups with two 1-PRB jobs and three jobs that start on
+       an odd PRB (a 12-vector batch, then 24-vector batches) per symbol,
+       every batch costing SPAN, filling its reservation to less than one
+       batch, and one more 1-PRB job refused with ``VE_ADMIT``. B runs one
+       job per symbol at its reservation. B's charge in every interval, read
+       from ``STATUS`` just before the strobe, must equal the model's job
+       cost, and every B batch must meet its latency bound
+   * - mix4
+     - 4
+     - 100 + 40 + 40 + 20 MHz at 256-QAM over whole carriers every symbol,
+       MMSE on three and ADMM at K = 3 on the 20 MHz tenant, arrivals at
+       each tenant's peak rate, 10% TREADY low. The quanta are 2, 1, 1
+       and 1. ``BACKLOG_CYCLES`` is the largest W_T + TURN with the tile ops
+       of the ADMM tenant, plus the backlog those tile ops add to the
+       100 MHz tenant over the ADMM tenant's batches, and every ring
+       partition is the host page's smallest for it. No drop, abort or
+       deadline miss, every packet exact, ADMM results inside the box, and
+       every tenant's peak ring occupancy within its bound
+       B_T = 2 x 48 + r_T (W_T + TURN) + 48 plus that backlog
+   * - isolation_mix
+     - 4
+     - the isolation scenarios with B as a 100 MHz carrier, A at 40 MHz, and
+       steady 40 MHz MMSE and 20 MHz ADMM tenants that must stay exact; the
+       latency bound of B allows the tile ops of the ADMM tenant
+   * - reserved_wait
+     - 4
+     - the test of the review section, now also with the class of every
+       choice from the checker's hook: its cost must be
+       the model's cost of the tenant's next batch, the deficit must be the
+       reservation less the reserved charges since the last strobe, the
+       class reserved exactly when the deficit covers the cost, every batch
+       of tenants 1 to 3 reserved and tenant 0 in both classes
+
+The scheduler unit test also has a case of DL receives ended by the layer
+ingress with LENGTH and with OVERFLOW before a batch is complete: each job
+gets its term and entry with that status, its vectors are skipped, none of
+its ops issues, and the next DL job of the tenant runs in full. Writing it
+showed that the testbench packed ``io_sch_lavail`` in 10-bit fields instead
+of ``LING_AW`` + 1 = 12 bits, so every tenant's layer count but tenant 0's
+was wrong. The fields now follow the port.
+
+Where these tests run:
+
+* ``make test`` runs ``late_refusal``, ``sched_flood``, ``mix4`` (three
+  symbols) and ``isolation_mix`` (one scenario) at both sizes, and
+  ``ISOLATION_MIX_SCENARIOS`` (10) more scenarios of the mix at the layout
+  size beside the isolation scenarios.
+* ``make test-mix4-slot`` runs ``mix4`` over a whole slot of 14 symbols at
+  full size.
+* ``make test-isolation`` runs 100 scenarios of the mix at the layout size,
+  seeds 2000 to 2099, beside the 200 two-tenant scenarios.
+
+Results on the RTL of the turn-quanta change, one process per test, on the
+shared 8-core machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - result
+     - make target
+   * - late_refusal
+     - 176
+     - pass at both sizes, four refusals, each followed by the admission
+       of a whole budget
+     - ``make test``
+   * - sched_flood
+     - 177
+     - pass at both sizes (28 s at full size). B charged 3,303 of its 3,323
+       in each of three intervals, the model's job cost (768 of 788 at the
+       layout size), A's job past its reservation refused, smallest
+       margin of a B batch to its latency bound 288 cycles
+     - ``make test``
+   * - mix4, 3 symbols
+     - 178
+     - known failure (23 s at full size): only the formal round-robin
+       property fires. Every packet exact, no drop or miss, last LLR 10,967
+       to 10,988 cycles after the first subcarrier, ring peaks 156, 81, 89
+       and 51 against partitions of 405, 220, 220 and 158 and bounds of
+       453, 214, 214 and 179 (``BACKLOG_CYCLES`` 790)
+     - ``make test``
+   * - mix4, 14 symbols
+     - 178
+     - known failure for the same property (84 s). Last LLR 10,958 to
+       11,058 cycles after the first subcarrier, ring peak of the 100 MHz
+       tenant 184 of 405 (bound 453), the others as above
+     - ``make test-mix4-slot``
+   * - isolation_mix
+     - 179, 2000 to 2009
+     - known failure for the same property at both sizes. Built without
+       the formal checkers, the ten layout-size scenarios from seed 2000
+       pass with B identical to B alone
+     - ``make test``, ``make test-isolation``
+   * - reserved_wait
+     - 156
+     - pass at both sizes. At full size tenant 0 has 98 reserved and 46
+       slack batches and tenants 1 to 3 have 18 reserved batches each,
+       every cost and deficit as modelled
+     - ``make test``
+
+A first version of ``sched_flood`` sent A's jobs back to back and lost the
+vectors of a job that was not yet bound, because a tenant has at most two
+UL jobs active. The harness now starts a job's vectors once the packet of
+the job two places ahead has arrived. On the RTL before the cost change the
+test fails as it should: the job past A's reservation is admitted.
+
+The isolation scenarios and ``dl_stall_ul`` now check the 25-cycle result
+latency instead of the earlier 64-cycle allowance. All 200 layout-size
+scenarios of ``make test-isolation`` (seeds 1000 to 1199) pass with a
+smallest margin of 123 cycles, run on the RTL before the last host-page
+change, which does not touch the scheduler. The tests ``charge_ul_dl`` and
+``admm_bundle2_k8`` had plans that only the old batch cost met (a 2-PRB job
+in the last 32 cycles of a reservation, 130 ADMM batches of 2 PRBs over a
+symbol). Their plans now follow the new cost, and both pass at both
+sizes.
 
 Coverage
 --------

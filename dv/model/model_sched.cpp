@@ -1,11 +1,11 @@
 #include <algorithm>
+#include <cmath>
 
 #include "mtr_model.h"
 
 namespace mtr {
 
 static const int kBatchPrb = 4;
-static const int kTileRoundTrip = 12;
 static const int kQueueDepth = 16;
 static const int kCplDepth = 16;
 
@@ -61,24 +61,24 @@ int record_addr(const Sizes& sz, int bank_base, const Desc& bank_job, const Tena
 
 // COST
 
+int span_cycles(const Sizes& sz) { return std::max(sz.rec_words() + side_words(sz) + 8, sz.lay / 2 + 12); }
+
+uint32_t tile_cycles(int v, int iter) { return static_cast<uint32_t>(iter * v / 4); }
+
 uint32_t batch_cost(const Sizes& sz, int kind, int v, int iter) {
-  const int pm = prefetch_cycles(sz, KIND_MMSE);
-  const int pa = prefetch_cycles(sz, KIND_ADMM);
-  if (kind == KIND_ADMM) return std::max(v, pa) + iter * std::max((v + 3) / 4, kTileRoundTrip);
-  return std::max(v, pm);
+  const uint32_t spaced = static_cast<uint32_t>(std::max(v, span_cycles(sz)));
+  return kind == KIND_ADMM ? spaced + tile_cycles(v, iter) : spaced;
 }
 
 uint32_t job_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
   if (d.type == JOB_EST) return 0;
   const int kind = d.type == JOB_DL ? KIND_ZF : d.kind;
   uint32_t cost = 0;
-  for (int v : job_batches(d, cfg)) cost += batch_cost(sz, kind == KIND_AUTO ? KIND_MMSE : kind, v, d.iter);
+  for (int v : job_batches(d, cfg)) cost += static_cast<uint32_t>(std::max(v, span_cycles(sz)));
+  if (kind == KIND_ADMM) cost += static_cast<uint32_t>(3 * d.iter * d.nprb);
   if (kind == KIND_AUTO) {
-    const int b = cfg.prbs_per_group() <= 4 ? 1 : cfg.prbs_per_group() / 4;
     const int share = std::min(job_groups(d, cfg), cfg.admm_budget);
-    cost += static_cast<uint32_t>(share * b *
-                                  (kTileRoundTrip * d.iter + prefetch_cycles(sz, KIND_ADMM) -
-                                   prefetch_cycles(sz, KIND_MMSE)));
+    cost += static_cast<uint32_t>(3 * d.iter * cfg.prbs_per_group() * share);
   }
   return cost;
 }
@@ -96,7 +96,7 @@ uint32_t wait_bound(const Sizes& sz) {
   return static_cast<uint32_t>((sz.ten + 1) * std::max(48, pf_lead) + pf_lead);
 }
 
-int turn_cycles(const Sizes& sz) { return std::max(48, prefetch_cycles(sz, KIND_ADMM) + 7); }
+int turn_cycles(const Sizes& sz) { return std::max(48, prefetch_cycles(sz, KIND_ADMM) + 8); }
 
 uint32_t reserved_wait_bound(const Sizes& sz, bool admm_load) {
   const int tile = admm_load ? 8 * 12 * (3 * sz.ten - 1) : 0;
@@ -107,18 +107,56 @@ uint32_t first_op_bound(const Sizes& sz, bool admm_load) {
   return reserved_wait_bound(sz, admm_load) + static_cast<uint32_t>(turn_cycles(sz));
 }
 
+// RESERVED SHARE
+
+uint32_t uncharged_bound(const Sizes& sz, bool admm_load) {
+  const int head = 2 * std::max(48, span_cycles(sz));
+  return static_cast<uint32_t>(admm_load ? head + 192 * sz.ten : head);
+}
+
+uint32_t reserved_share_floor(const Sizes& sz, uint32_t rsv, uint32_t largest_cost, bool admm_load) {
+  const uint32_t short_by = std::max(largest_cost > 0 ? largest_cost - 1 : 0u, uncharged_bound(sz, admm_load));
+  return rsv > short_by ? rsv - short_by : 0;
+}
+
+// INGRESS BACKLOG AND TURNS
+
+int quantum(const Sizes& sz, const std::vector<int>& rates, size_t t) {
+  int sum = 0;
+  for (int r : rates) sum += r;
+  if (sum > 200) return 1;
+  const int64_t need = int64_t(rates[t]) * int64_t(rates.size()) * turn_cycles(sz);
+  return int(std::max<int64_t>(1, (need + 48 * 256 - 1) / (48 * 256)));
+}
+
+uint32_t turn_wait_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, uint32_t tile) {
+  int others = 0;
+  for (size_t u = 0; u < quanta.size(); ++u) {
+    if (u != t) others += quanta[u];
+  }
+  return uint32_t((2 + others) * turn_cycles(sz)) + tile;
+}
+
+int ring_entries(int rate, int window) { return 96 + (rate * window + 255) / 256; }
+
+double ring_bound(const Sizes& sz, int rate, uint32_t wait, double growth) {
+  return 96.0 + rate / 256.0 * (double(wait) + turn_cycles(sz)) + 48.0 + growth;
+}
+
 // LATENCY BOUND OF AN UL JOB
 
 // A batch is ready once its last vector is in, and no earlier than its
 // predecessor's last op, because a tenant's batches issue in order. Its last
-// op then follows within the wait plus its own cost. The beat holding its last
-// LLR leaves after the pipeline delay and after every earlier beat of the
-// packet, each taking at most beat_cycles on llr_m.
+// op then follows within the wait plus its own cost. Every beat of the batch
+// is committed by the result latency after that op and leaves one cycle after
+// the beat before it at the earliest, waiting up to beat_cycles - 1 more for
+// the other tenants on llr_m.
 std::vector<BatchBound> ul_latency_bound(const Sizes& sz, const Desc& d, const TenantCfg& cfg,
                                          const std::vector<uint64_t>& vector_cycle,
                                          const LatencyAllowance& allow) {
   std::vector<BatchBound> out;
   const int kind = d.type == JOB_DL ? KIND_ZF : d.kind;
+  if (kind == KIND_ADMM || kind == KIND_AUTO) unspecified("result latency of an ADMM batch");
   const int64_t bits_per_vec = 6LL * d.layers * mod_bits(d.mod);
   const int beat_w = sz.llr_beat_w();
   uint64_t issued = 0;
@@ -130,13 +168,14 @@ std::vector<BatchBound> ul_latency_bound(const Sizes& sz, const Desc& d, const T
     bb.nvec = b.nvec;
     const size_t last = size_t(b.first_vec + b.nvec - 1);
     bb.ready = last < vector_cycle.size() ? vector_cycle[last] : 0;
-    const uint32_t cost = batch_cost(sz, kind == KIND_AUTO ? KIND_ADMM : kind, b.nvec, d.iter);
+    const uint32_t cost = batch_cost(sz, kind, b.nvec, d.iter);
     issued = std::max(bb.ready, issued) + allow.wait + cost;
     bb.issued = issued;
     const int64_t bits = bits_per_vec * (b.first_vec + b.nvec);
     bb.last_beat = int((bits + beat_w - 1) / beat_w) - 1;
-    const int new_beats = bb.last_beat + 1 - beats_out;
-    beat_out = std::max(issued + allow.pipe, beat_out) + uint64_t(new_beats) * allow.beat_cycles;
+    for (int beat = beats_out; beat <= bb.last_beat; ++beat) {
+      beat_out = std::max(issued + allow.pipe, beat_out + 1) + allow.beat_cycles - 1;
+    }
     beats_out = bb.last_beat + 1;
     bb.out = beat_out;
     out.push_back(bb);

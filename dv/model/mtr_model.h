@@ -549,7 +549,11 @@ std::vector<Batch> job_batch_list(const Desc& d, const TenantCfg& cfg);
 
 // SCHEDULER TIMING (top-level checks)
 
-// Array cycles a batch of v vectors occupies: the batch cost of the cost rules.
+// SPAN, the most array cycles from a batch's first op to the next batch's first op.
+int span_cycles(const Sizes& sz);
+// Tile ops of an ADMM batch of v vectors at K iterations, K v / 4.
+uint32_t tile_cycles(int v, int iter);
+// Batch cost max(v, SPAN) + t, with t the tile ops of an ADMM record and zero otherwise.
 uint32_t batch_cost(const Sizes& sz, int kind, int v, int iter);
 
 // TURN, the longest time between two batch choices while the array is busy.
@@ -561,14 +565,39 @@ uint32_t reserved_wait_bound(const Sizes& sz, bool admm_load);
 // W plus one more TURN: the chosen batch's first op has issued.
 uint32_t first_op_bound(const Sizes& sz, bool admm_load);
 
+// Cycles from the last op of an MMSE batch to the beat holding its last LLRs on an idle llr_m
+// (18 to dm_io_valid, 21 to the egress commit).
+constexpr uint32_t kResultLatency = 25;
+
+// X, the array cycles of an interval that no batch chosen in it is charged for:
+// 2 max(48, SPAN), plus 192 TEN of tile ops carried in and slack when any tenant runs ADMM.
+uint32_t uncharged_bound(const Sizes& sz, bool admm_load);
+// Least charge of a tenant with a ready batch in every cycle of an interval of at least
+// the sum of the reservations: R_T - max(C_T - 1, X), C_T its largest batch cost offered.
+uint32_t reserved_share_floor(const Sizes& sz, uint32_t rsv, uint32_t largest_cost, bool admm_load);
+
+// INGRESS BACKLOG AND TURNS
+
+// Quantum of tenant t among the enabled tenants' RATE values (1/256 vectors per cycle):
+// ceil(RATE_t x n x TURN / (48 x 256)) while the rates sum to at most 200, and one otherwise.
+int quantum(const Sizes& sz, const std::vector<int>& rates, size_t t);
+// W_T = (2 + sum of Q_u over the other tenants) x TURN + tile, the wait bound with turn quanta.
+uint32_t turn_wait_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, uint32_t tile);
+// Ring entries the host page requires, 96 + ceil(RATE x window / 256).
+int ring_entries(int rate, int window);
+// B_T = 2 x 48 + r_T x (W_T + TURN) + 48, the ring occupancy bound of a tenant whose round
+// condition holds, plus growth vectors for tile ops that the round condition does not count.
+double ring_bound(const Sizes& sz, int rate, uint32_t wait, double growth);
+
 // Port-level allowances that the wait bound leaves out.
 struct LatencyAllowance {
   uint32_t wait = 0;              // first op of a ready batch issued, cycles (first_op_bound)
-  uint32_t pipe = 64;             // last op issued to its LLRs in the egress partition
+  uint32_t pipe = kResultLatency; // last op of an MMSE batch to its last beat on an idle llr_m
   uint32_t beat_cycles = 1;       // llr_m cycles per beat of the tenant (tenants sharing llr_m)
 };
 
 // Latest cycle of every batch of an UL job, from the accept cycle of each of its vectors.
+// Only MMSE jobs have a fixed result latency; ADMM and AUTO jobs stop the program.
 struct BatchBound {
   int first_vec = 0;
   int nvec = 0;

@@ -1,0 +1,416 @@
+#include <algorithm>
+#include <cstdio>
+#include <string>
+
+#include "tb_flow.h"
+#include "tb_plan.h"
+#include "tb_probe.h"
+#include "tb_tests.h"
+
+namespace tb {
+
+namespace {
+
+std::string fmt2(const char* f, int a, int b = 0) {
+  char buf[200];
+  std::snprintf(buf, sizeof(buf), f, a, b);
+  return buf;
+}
+
+// LATE PUSH REFUSAL AND THE EST GROUP BUDGET
+// An EST push that passes the budget check and is then refused for a full
+// queue or a full completion queue must charge nothing. After each refusal a
+// push that fits only into an uncharged budget must be admitted, and one more
+// group must then be refused with VE_FBUDGET.
+void test_late_refusal(Env& env) {
+  Flow f(env);
+  mtr::AdmitState model;
+  env.on_strobe = [&](int, int symbol, uint64_t) { model.strobe(symbol == 0); };
+  const int budget = 4;
+  f.bring_up(32, mtr::BUN_4, [&](mtr::TenantCfg& c) { c.fbud = budget; });
+  const int t = f.t;
+
+  // Stay inside one symbol away from the end of the slot, so the window and
+  // the EST deadlines do not move while the pushes run.
+  env.advance_to((env.slot() + 1) & 0xFF, 2);
+  env.strobe_in(100000);
+  const int s = env.slot();
+  std::vector<mtr::Desc> admitted;
+  int refused = 0;
+
+  auto desc = [&](int type, int slot, int nprb) {
+    mtr::Desc d;
+    d.type = type;
+    d.tag = f.next_tag++ & 0xFF;
+    d.slot = slot & 0xFF;
+    d.sym = type == mtr::JOB_EST ? 0 : 5;
+    d.prb0 = 0;
+    d.nprb = nprb;
+    d.mask = 0xF;
+    d.layers = std::min(4, kLay);
+    d.kind = mtr::KIND_MMSE;
+    d.mod = mtr::MOD_QPSK;
+    return d;
+  };
+  auto push = [&](const mtr::Desc& d, int want, const std::string& what) {
+    const int model_code = mtr::validate_push(f.b.sz, d, f.b.cfg[t], f.b.host, model);
+    if (model_code != want) env.fail(what + ": the model gives code " + std::to_string(model_code) + ", the test expects " + std::to_string(want));
+    ApbResult r = f.b.push(t, d);
+    if (r.slverr != (model_code != mtr::VE_NONE)) {
+      env.fail(what + ": push " + (r.slverr ? "refused" : "admitted") + ", the model gives code " +
+               std::to_string(model_code));
+    }
+    if (r.slverr) {
+      ++refused;
+      std::vector<uint32_t> log = f.b.read_error_log(t);
+      const uint32_t entry = mtr::error_entry(kElPush, model_code, d.tag, d.type & 3);
+      if (log.size() != 1 || log[0] != entry) {
+        env.fail(what + ": error log " + (log.empty() ? std::string("empty") : hex32(log[0])) + ", expected " +
+                 hex32(entry));
+      }
+    } else {
+      admitted.push_back(d);
+    }
+  };
+  auto reset_and_pop = [&](const std::string& what) {
+    env.write(kHostTenRst, 1u << t);
+    env.wait_until([&] { return (env.read(kHostTenRst) & (1u << t)) == 0; }, 100, "end of the soft reset");
+    for (const mtr::Desc& a : admitted) {
+      f.b.expect_completion(t, mtr::completion_entry(a.tag, mtr::ST_RESET, a.type, 0),
+                            "tag " + std::to_string(a.tag) + " " + what);
+    }
+    f.wait_cq(unsigned(admitted.size()), 20000);
+    f.b.check_completions(t, 1000);
+    f.b.read_error_log(t);
+    admitted.clear();
+    model.queued = 0;
+    model.unpopped = 0;
+  };
+  const int group_prbs = 4;
+
+  // QUEUE FULL: 16 UL jobs wait for the bind instant of slot s + 2
+  for (int k = 0; k < 16; ++k) push(desc(mtr::JOB_UL, s + 2, 1), mtr::VE_NONE, "queued UL job " + std::to_string(k));
+  push(desc(mtr::JOB_EST, s + 1, budget * group_prbs), mtr::VE_QFULL, "EST of a whole budget, queue full");
+  reset_and_pop("at the first soft reset");
+  push(desc(mtr::JOB_EST, s + 1, budget * group_prbs), mtr::VE_NONE, "EST of a whole budget after VE_QFULL");
+  push(desc(mtr::JOB_EST, s + 1, group_prbs), mtr::VE_FBUDGET, "one group past the budget");
+
+  // NO COMPLETION ROOM: the EST job above is active and 15 UL jobs wait behind it
+  env.wait_until([&] { return (f.status() >> 10) & 1; }, 2000, "EST job active");
+  model.queued = 0;
+  for (int k = 0; k < 15; ++k) push(desc(mtr::JOB_UL, s + 2, 1), mtr::VE_NONE, "UL job " + std::to_string(k) + " behind the EST job");
+  push(desc(mtr::JOB_EST, s + 2, budget * group_prbs), mtr::VE_CQ_ROOM, "EST of a whole budget, completion queue full");
+  reset_and_pop("at the second soft reset");
+  push(desc(mtr::JOB_EST, s + 2, budget * group_prbs), mtr::VE_NONE, "EST of a whole budget after VE_CQ_ROOM");
+  push(desc(mtr::JOB_EST, s + 2, group_prbs), mtr::VE_FBUDGET, "one group past the budget of slot s + 2");
+  reset_and_pop("at the last soft reset");
+
+  if (f.counter(kCntRefused) != uint32_t(refused)) {
+    env.fail("CNT_REFUSED " + std::to_string(f.counter(kCntRefused)) + ", expected " + std::to_string(refused));
+  }
+  env.note("pushes refused " + std::to_string(refused));
+}
+
+
+// SHORT-BATCH FLOOD BESIDE A TENANT AT ITS FULL RESERVATION
+// Tenant A runs 2-PRB groups, so every batch holds 12 or 24 vectors and
+// costs SPAN. Each symbol it gets two 1-PRB jobs and three jobs that start
+// on an odd PRB (a 12-vector batch first), filling its reservation to less
+// than one batch. One more 1-PRB job must be refused
+// with VE_ADMIT. B runs one 4-PRB-group job per symbol at its reservation.
+// B's vectors follow its strobe at the FFT rate, so every batch of B is
+// chosen in its own interval, and B's charge read just before the next
+// strobe must equal the model's job cost exactly.
+void test_sched_flood(Env& env) {
+  Multi m(env);
+  const int A = 0, B = 1;
+  const int symbols = 3;
+  const int sym = kFullSize ? 11400 : 2400;
+  const int a_prbs = kFullSize ? 160 : 32, b_prbs = kFullSize ? 273 : 64;
+  const double a_rate = kFullSize ? 0.5 : 0.6, b_rate = kFullSize ? 0.385 : 0.5;
+
+  // A's jobs of one symbol: prb0, nprb
+  mtr::TenantCfg a_cfg;
+  a_cfg.bundle = 0;
+  auto cost_of = [&](int prb0, int nprb, const mtr::TenantCfg& cfg) {
+    mtr::Desc d;
+    d.type = mtr::JOB_UL;
+    d.prb0 = prb0;
+    d.nprb = nprb;
+    d.kind = mtr::KIND_MMSE;
+    return mtr::job_cost(m.b.sz, d, cfg);
+  };
+  std::vector<std::pair<int, int>> a_plan = {{5, 1}, {7, 1}, {1, a_prbs - 1}, {1, a_prbs - 1}};
+  const uint32_t single = cost_of(5, 1, a_cfg);
+  uint32_t a_cost = 0;
+  for (const auto& j : a_plan) a_cost += cost_of(j.first, j.second, a_cfg);
+  const uint32_t b_cost = [&] {
+    mtr::TenantCfg c;
+    c.bundle = 1;
+    return cost_of(0, b_prbs, c);
+  }();
+  const int rsv_b = int(b_cost) + 20;
+  const int rsv_a_target = kFullSize ? sym - rsv_b : 1160;
+  // The last job of A fills the reservation to less than one short batch.
+  int fill = 1;
+  while (fill + 2 < a_prbs && a_cost + cost_of(1, fill + 2, a_cfg) + single <= uint32_t(rsv_a_target)) fill += 2;
+  a_plan.push_back({1, fill});
+  a_cost += cost_of(1, fill, a_cfg);
+  const int rsv_a = int(a_cost) + int(single) / 2;
+
+  m.bring_up((1u << A) | (1u << B), sym, [&](int t, mtr::TenantCfg& c) {
+    c.nprb = t == A ? a_prbs : b_prbs;
+    c.bundle = t == A ? 0 : 1;
+    c.rsv = uint16_t(t == A ? rsv_a : rsv_b);
+    c.rate = t == A ? 160 : 100;
+    // A's backlog grows while B takes its share, so A gets most of the ring.
+    c.aing_base = t == A ? 0 : 1536;
+    c.aing_size = t == A ? 1536 : 512;
+    c.ul_deadline = uint16_t(t == A ? 2 * sym : sym);
+  });
+  env.watchdog_cycles = 4 * uint64_t(sym);
+  env.note(fmt2("A reserves %d for %d jobs a symbol", rsv_a, int(a_plan.size())) + fmt2(", short batch cost %d", int(single)) +
+           fmt2(", B reserves %d for a job of cost %d", rsv_b, int(b_cost)));
+
+  const int s1 = (env.slot() + 1) & 0xFF;
+  mtr::Rng rng_a(env.seed * 7 + 1), rng_b(env.seed * 7 + 2);
+  EstJob ea = m.make_est(A, s1, kLay, 0xF, 0, a_prbs, rng_a);
+  EstJob eb = m.make_est(B, s1, kLay, 0xF, 0, b_prbs, rng_b);
+  m.start_est(A, ea, true);
+  m.start_est(B, eb, true);
+  m.finish_est({{A, &ea}, {B, &eb}}, 400000);
+
+  // Pushes of A against the model's admission, with the refused extra job
+  mtr::AdmitState admit;
+  admit.slot = env.slot();
+  admit.sym = env.symbol();
+  std::vector<Stream> jobs;
+  jobs.reserve(size_t(symbols) * (a_plan.size() + 1));
+  Cues cues;
+  for (int k = 0; k < symbols; ++k) {
+    for (const auto& j : a_plan) {
+      jobs.push_back(m.make_ul(A, ea, s1, k, j.first, j.second, mtr::MOD_QPSK, rng_a));
+      const int code = mtr::validate_push(m.b.sz, jobs.back().job.desc, m.b.cfg[A], m.b.host, admit);
+      if (code != mtr::VE_NONE) env.fail("the model refuses a planned job of A with code " + std::to_string(code));
+      expect_and_push(m, jobs.back());
+    }
+    mtr::Desc extra = jobs.back().job.desc;
+    extra.tag = m.next_tag[A]++ & 0xFF;
+    extra.prb0 = 9;
+    extra.nprb = 1;
+    const int code = mtr::validate_push(m.b.sz, extra, m.b.cfg[A], m.b.host, admit);
+    if (code != mtr::VE_ADMIT) env.fail("the model gives code " + std::to_string(code) + " to A's job past its reservation");
+    if (!m.b.push(A, extra).slverr) env.fail(fmt2("symbol %d: A's 1-PRB job past its reservation admitted (%d left)", k, rsv_a - int(a_cost)));
+    std::vector<uint32_t> log = m.b.read_error_log(A);
+    const uint32_t entry = mtr::error_entry(kElPush, mtr::VE_ADMIT, extra.tag, mtr::JOB_UL);
+    if (log.size() != 1 || log[0] != entry) env.fail("A's error log after the refused job: " + (log.empty() ? std::string("empty") : hex32(log[0])));
+    jobs.push_back(m.make_ul(B, eb, s1, k, 0, b_prbs, k % 4, rng_b));
+    expect_and_push(m, jobs.back());
+  }
+  // A's vectors of a job start once the job two places ahead of it has its packet, so the
+  // job is bound (at most two UL jobs of a tenant are active), and no earlier than its strobe.
+  std::vector<const Stream*> a_jobs;
+  for (const Stream& s : jobs) {
+    if (s.tenant == A) a_jobs.push_back(&s);
+  }
+  size_t a_next = 0;
+  uint64_t a_free = 0;
+  std::vector<uint64_t> strobe_at(size_t(symbols + 1), 0);
+  env.on_strobe = [&](int slot, int symbol, uint64_t cycle) {
+    if (slot == s1 && symbol <= symbols) strobe_at[size_t(symbol)] = cycle;
+    if (slot != s1 || symbol >= symbols) return;
+    m.schedule(jobs[size_t(symbol) * (a_plan.size() + 1) + a_plan.size()], cycle + 17, b_rate);
+  };
+  auto feed_a = [&]() {
+    if (a_next >= a_jobs.size()) return;
+    const Stream& s = *a_jobs[a_next];
+    const int symbol = s.job.desc.sym;
+    if (env.slot() != s1 || env.symbol() < symbol) return;
+    if (a_next >= 2 && m.packet_of(A, size_t(a_jobs[a_next - 2]->order)) == nullptr) return;
+    a_free = m.schedule(s, std::max(env.cycle() + 20, a_free + 1), a_rate) + 1;
+    ++a_next;
+  };
+  env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
+  env.strobe_in(200);
+
+  // B's charge of every interval, read just before the strobe that ends it
+  std::vector<int> charge;
+  const uint64_t end = env.cycle() + uint64_t(symbols + 3) * sym;
+  while ((m.b.packets_pending() || int(charge.size()) < symbols) && env.cycle() < end &&
+         env.fail_count() <= env.max_failures) {
+    if (env.slot() == s1 && env.symbol() < symbols && int(charge.size()) == env.symbol() &&
+        env.cycles_to_next_strobe() == 8) {
+      const uint32_t status = env.read(tenant_reg(B, kStatus));
+      charge.push_back(rsv_b - int(status >> 16));
+      continue;
+    }
+    feed_a();
+    env.step();
+    m.b.check_packets();
+  }
+  env.wait_until([&] { return strobe_at[size_t(symbols)] != 0; }, uint64_t(sym), "strobe after the last interval");
+  m.b.drain(2000);
+  env.on_strobe = nullptr;
+  for (int t : {A, B}) {
+    m.b.check_completions(t, 20000);
+    check_clean(m, t);
+  }
+
+  mtr::LatencyAllowance allow;
+  allow.wait = mtr::first_op_bound(m.b.sz, false);
+  allow.beat_cycles = 2;
+  int worst = 1 << 30;
+  for (int k = 0; k < symbols; ++k) {
+    const Stream& s = jobs[size_t(k) * (a_plan.size() + 1) + a_plan.size()];
+    const LlrPacket* p = m.packet_of(B, size_t(k));
+    if (p == nullptr) {
+      env.fail(fmt2("B's packet of symbol %d missing", k, 0));
+      continue;
+    }
+    worst = std::min(worst, m.check_latency(s, *p, allow, "flood"));
+    // Every batch of B was chosen in its interval when its packet ended before the next strobe.
+    const bool inside = p->last_cycle < strobe_at[size_t(k + 1)];
+    if (!inside) {
+      env.note(fmt2("symbol %d: B's packet ends %d cycles after its interval", k,
+                    int(p->last_cycle) - int(strobe_at[size_t(k + 1)])) +
+               fmt2(", last vector %d cycles after the strobe", int(s.accepted.back()) - int(strobe_at[size_t(k)])));
+      env.fail(fmt2("symbol %d: B's last batch may be chosen after its interval, the charge check does not apply", k, 0));
+      continue;
+    }
+    if (k >= int(charge.size())) {
+      env.fail(fmt2("B's charge of interval %d not read", k, 0));
+      continue;
+    }
+    env.note(fmt2("MEASURE sched_flood interval %d: B charged %d", k, charge[size_t(k)]) +
+             fmt2(" of %d reserved, model job cost %d", rsv_b, int(b_cost)));
+    if (charge[size_t(k)] != int(b_cost)) env.fail(fmt2("interval %d: B charged %d", k, charge[size_t(k)]) + fmt2(", the model's cost is %d", int(b_cost), 0));
+  }
+  env.note(fmt2("MEASURE sched_flood: smallest margin of a B batch to the reserved-share bound %d cycles", worst, 0));
+}
+
+// 100 + 40 + 40 + 20 MHZ AT PEAK LOAD
+// Every tenant runs one UL job over its whole carrier in every symbol at
+// 256-QAM, MMSE on three and ADMM at K = 3 on the 20 MHz tenant. Vectors
+// follow each strobe at the tenant's peak rate and llr_m TREADY is low on a
+// random 10% of cycles. The ring partitions are the smallest the host page
+// takes for BACKLOG_CYCLES = W + TURN plus the tile ops of the ADMM tenant.
+// The layout build runs the same mix on smaller carriers.
+void test_mix4(Env& env) {
+  Multi m(env);
+  const int symbols = std::min(14, env.plusarg("symbols", 3));
+  const int sym = kFullSize ? 11400 : 3000;
+  const int admm_tenant = 3;
+  const int iter = 3;
+  const int rates[4] = {100, 40, 40, 20};
+  const int prbs[4] = {kFullSize ? 273 : 56, kFullSize ? 106 : 24, kFullSize ? 106 : 24, kFullSize ? 51 : 12};
+  const int rsv[4] = {kFullSize ? 4000 : 1000, kFullSize ? 2000 : 500, kFullSize ? 2000 : 500, kFullSize ? 2400 : 600};
+  const int cmem[5] = {0, kFullSize ? 3456 : 112, kFullSize ? 4816 : 160, kFullSize ? 6176 : 208, m.b.sz.cmem_depth()};
+  const int egress[4] = {2048, 768, 768, 512};
+
+  // Ring partitions from the host page's rule for the window that the quanta and the ADMM tile ops need
+  const std::vector<int> rate_list(rates, rates + kTen);
+  mtr::Desc admm_job;
+  admm_job.prb0 = 0;
+  admm_job.nprb = prbs[admm_tenant];
+  const int admm_batches = int(mtr::job_batch_list(admm_job, mtr::TenantCfg{}).size());
+  const MixRings rings = mix_rings(m.b.sz, rate_list, admm_tenant, int(mtr::tile_cycles(48, iter)), admm_batches);
+  const int backlog = rings.backlog;
+  int ring_base = 0;
+  m.bring_up(0xF, sym, [&](int t, mtr::TenantCfg& c) {
+    m.b.host.backlog_cycles = uint16_t(backlog);
+    c.nprb = prbs[t];
+    c.kinds = 0xF;
+    c.rsv = uint16_t(rsv[t]);
+    c.rate = rates[t];
+    c.ul_deadline = uint16_t(2 * sym);
+    c.cmem_base = cmem[t];
+    c.cmem_limit = cmem[t + 1];
+    c.aing_base = ring_base;
+    c.aing_size = rings.entries[size_t(t)];
+    c.ling_base = ring_base;
+    c.ling_size = rings.entries[size_t(t)];
+    ring_base += rings.entries[size_t(t)];
+    c.egr_base = 0;
+    for (int u = 0; u < t; ++u) c.egr_base += egress[u];
+    c.egr_size = egress[t];
+  });
+  env.watchdog_cycles = 100000;
+  const int s1 = (env.slot() + 1) & 0xFF;
+  std::vector<mtr::Rng> rng;
+  for (int t = 0; t < kTen; ++t) rng.emplace_back(env.seed * 15485863ull + uint64_t(t));
+  std::vector<EstJob> est;
+  for (int t = 0; t < kTen; ++t) {
+    est.push_back(m.make_est(t, s1, kLay, 0xF, 0, prbs[t], rng[size_t(t)], t == admm_tenant ? mtr::KIND_ADMM : mtr::KIND_MMSE));
+  }
+  for (int t = 0; t < kTen; ++t) m.start_est(t, est[size_t(t)], true);
+  std::vector<std::pair<int, EstJob*>> done;
+  for (int t = 0; t < kTen; ++t) done.push_back({t, &est[size_t(t)]});
+  m.finish_est(done, 400000);
+  env.note("banks ready");
+
+  std::vector<Stream> jobs;
+  jobs.reserve(size_t(kTen * symbols));
+  Cues cues;
+  for (int k = 0; k < symbols; ++k) {
+    for (int t = 0; t < kTen; ++t) {
+      jobs.push_back(m.make_ul(t, est[size_t(t)], s1, k, 0, prbs[t], mtr::MOD_QAM256, rng[size_t(t)],
+                               t == admm_tenant ? iter : 1));
+      cues.ul(jobs.back(), s1, k, uint64_t(16 + t), rates[t] / 256.0);
+    }
+  }
+  for (Stream& s : jobs) expect_and_push(m, s);
+  env.sink.stall_prob = 0.10;
+  cues.arm(m);
+  ring_levels().clear_peaks();
+  env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
+  env.strobe_in(200);
+  run_to_end(m, uint64_t(symbols + 3) * sym);
+  env.on_strobe = nullptr;
+  for (int t = 0; t < kTen; ++t) {
+    m.b.check_completions(t, 20000);
+    check_clean(m, t);
+  }
+  for (int k = 0; k < symbols; ++k) {
+    const Stream& s = jobs[size_t(kTen * k + admm_tenant)];
+    const LlrPacket* p = m.packet_of(admm_tenant, size_t(k));
+    if (p) check_box(m, s, est[admm_tenant], *p);
+  }
+
+  // Last LLR of every symbol over the four tenants
+  for (int k = 0; k < symbols; ++k) {
+    uint64_t first = ~0ull, last = 0;
+    for (int t = 0; t < kTen; ++t) {
+      const Stream& s = jobs[size_t(kTen * k + t)];
+      const LlrPacket* p = m.packet_of(t, size_t(k));
+      if (s.accepted.empty() || p == nullptr) continue;
+      first = std::min(first, s.accepted.front());
+      last = std::max(last, p->last_cycle);
+    }
+    if (last > first) env.note(fmt2("MEASURE mix4 symbol %d: last LLR %d cycles after the first subcarrier", k, int(last - first)));
+  }
+  const RingLevels& levels = ring_levels();
+  for (int t = 0; t < kTen; ++t) {
+    char buf[240];
+    std::snprintf(buf, sizeof(buf),
+                  "MEASURE mix4 tenant %d (RATE %d, quantum %d): antenna ring peak %d of a partition of %d, "
+                  "bound %.0f (BACKLOG_CYCLES %d)",
+                  t, rates[t], rings.quanta[size_t(t)], levels.peak[t][0], rings.entries[size_t(t)],
+                  std::ceil(rings.bound[size_t(t)]), backlog);
+    env.note(buf);
+    if (levels.peak[t][0] > rings.bound[size_t(t)]) env.fail(fmt2("tenant %d: ring peak above its bound", t));
+    if (levels.peak[t][0] == 0) env.fail(fmt2("tenant %d: no ring occupancy reported", t));
+  }
+}
+
+}  // namespace
+
+const std::vector<TestCase>& sched_tests() {
+  static const std::vector<TestCase> tests = {
+      {"late_refusal", test_late_refusal},
+      {"sched_flood", test_sched_flood},
+      {"mix4", test_mix4},
+  };
+  return tests;
+}
+
+}  // namespace tb

@@ -78,8 +78,9 @@ each:
 
 | target | runs | in CI |
 |---|---|---|
-| `make test-isolation` | all 200 isolation scenarios at 8 antennas, 4 layers, 4 tenants | 50 scenarios at that size and 2 at full size |
+| `make test-isolation` | all 200 isolation scenarios and 100 of the four-tenant mix at 8 antennas, 4 layers, 4 tenants | 50 and 10 scenarios at that size, 2 and 1 at full size |
 | `make test-throughput2-slot` | both two-carrier throughput cases over a whole slot of 14 symbols at full size | 4 symbols of each |
+| `make test-mix4-slot` | 100 + 40 + 40 + 20 MHz at peak load over a whole slot at full size (`mix4`) | 3 symbols at both sizes |
 | `make coverage-full` | coverage with every unit testbench added | the top-level tests and four unit testbenches |
 | `make synth` | every unit alone at full size, then `mtr_top` with the unit abstracts | not run |
 
@@ -92,7 +93,7 @@ Figures come from the make target named beside them, on the full build
 |---|---|---|---|
 | last LLR after the first subcarrier, two 100 MHz MMSE carriers, 256-QAM, interleaved at the FFT rate, 10% TREADY low, 14 symbols | 11,400 cycles | 11,027 to 11,174 cycles | `make test-throughput2-slot` |
 | the same, each symbol in one burst at one vector per cycle | 11,400 cycles | 11,009 to 11,151 cycles | `make test-throughput2-slot` |
-| isolation: tenant B bit-identical to B alone, no deadline miss, every batch within the reserved-share bound (8 antennas, 4 layers) | 200 of 200 scenarios | 200 of 200, smallest margin to the bound 161 cycles | `make test-isolation` |
+| isolation: tenant B bit-identical to B alone, no deadline miss, every batch within the reserved-share bound (8 antennas, 4 layers) | 200 of 200 scenarios | 200 of 200, smallest margin to the bound 123 cycles (25-cycle result latency) | `make test-isolation` |
 | one ADMM (K = 3) and one MMSE 100 MHz carrier, 10% TREADY low | 11,400 cycles | 11,183 to 11,230 cycles over three symbols | `make test` (admm_mmse_mix) |
 | fixed-point MMSE symbol error against double precision, 2,000 i.i.d. Rayleigh 64x16 channels (bit-accurate model) | at least 38 dB below signal | 67.9 dB below signal | `make test-accuracy` |
 | uncoded 64-QAM BER at 1e-3, fixed point against double precision, MMSE (bit-accurate model) | within 0.3 dB | 0.05 dB (5.86 dB against 5.81 dB) | `make test-accuracy` |
@@ -102,7 +103,9 @@ Figures come from the make target named beside them, on the full build
 | LDL throughput per group | at most 256 cycles | 236 cycles | `make test-mtr_ldl` |
 | filter throughput per group, MMSE, ADMM and ZF | at most 300 cycles | 289 cycles | `make test-mtr_filt` |
 | 16 layers, 256-QAM then 64-QAM, one vector per cycle | one vector per cycle | 2,304 vectors in 2,433 cycles | `make test` (throughput16) |
-| smallest margin of a reserved batch to the wait bound, four tenants | no negative margin | 223 cycles | `make test` (reserved_wait) |
+| smallest margin of a reserved batch to the wait bound, four tenants | no negative margin | 183 cycles (25-cycle result latency) | `make test` (reserved_wait) |
+| charge of a tenant at its reservation beside a tenant flooding short batches, three intervals | the model's job cost | 3,303 of 3,323 in every interval, equal to the model | `make test` (sched_flood) |
+| 100 + 40 + 40 + 20 MHz at 256-QAM, ADMM on the 20 MHz tenant, 10% TREADY low, 14 symbols: ring peak of the 100 MHz tenant | within its bound of 453 | 184 entries; the test is a known failure on the formal round-robin property | `make test-mix4-slot` |
 | deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 36 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`): 28 killed, 5 proved equivalent by eqy, 2 waived, 1 left the table because its line is gone | `make mutants` |
 | full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | `mtr_top` with the eleven unit abstracts: setup +106.0 ps WC and +942.8 ps BC, worst path between units +1,301.7 ps, hold +6.1 / +15.0 ps; every unit's register paths pass, port-to-port paths of five units fail only their half-period unit budgets, two macro holds miss at unit level (`syn/README.md`) | `make synth` |
 | line and branch coverage of the RTL, layout-size top and four unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.4% of lines, 98.1% of branches, 59 of 59 cover points | `make coverage` |
@@ -159,9 +162,6 @@ Not built or not run yet:
   internal signal names. `make formal` now takes 5.4 minutes of wall time
   at `FORMAL_JOBS=2` on a loaded machine (7.1 CPU minutes, against about 2
   minutes before), most of it the scheduler cover and deep runs.
-- The full-size charge_ul_dl test is a known failure until the reference
-  model costs batches as max(v, SPAN) plus their tile ops: the model still
-  admits a short job that the design now refuses.
 - Coverage is measured at the layout size, so code that only the full
   size builds (the 32 cmem sub-banks, for example) is not measured except
   in `mtr_demap`. The exclusions name line numbers, and three cover points
@@ -215,18 +215,13 @@ Limitations:
   imaginary part in one LDL product, which no test input drives that high.
 - Test gaps: at 8 antennas and 4 layers the four two-carrier latency
   tests do not run (their carriers do not fit the coefficient memory), and
-  tests with layer steps check fewer layers; reserved_wait does not observe
-  the class of each batch directly; the scheduler unit test has no case for
-  DL LENGTH and OVERFLOW errors (the top-level tests dl_soft_reset and
-  dl_abort cover them); the `mtr_dlout` soft-reset window edge is not
-  driven; no test checks that a late push refusal leaves the EST group
-  budget unchanged; the model's latency bound still adds a 64-cycle
-  pipeline allowance where the specification now states 25 cycles, and the
-  model does not guard its own arrays against a descriptor larger than the
-  build; no top-level test puts an EST job start or a batch's sampling
-  instant on the cycle of the committing strobe itself; cfg_auto_count_reset
-  accepts three or four written groups, because no port shows when a header
-  word is accepted.
+  tests with layer steps check fewer layers; the model has no latency
+  bound for ADMM and AUTO jobs, whose results drain without a fixed
+  latency, and it does not guard its own arrays against a descriptor
+  larger than the build; no top-level test puts an EST job start or a
+  batch's sampling instant on the cycle of the committing strobe itself;
+  cfg_auto_count_reset accepts three or four written groups, because no
+  port shows when a header word is accepted.
 - A tenant can be chosen in the first cycle of its soft reset, and that
   batch is dropped like any batch chosen but not started.
 - Some scheduler widths are tied only by their values: the tenant modules
