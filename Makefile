@@ -27,7 +27,7 @@ ELAB_TOPS ?= $(LINT_TOPS)
 # the asynchronous reset (SYNCASYNCNET). slang checks the checkers and their bind statements.
 VLINT_FLAGS := --lint-only -Wall --quiet +1364-2005ext+v $(VLT) -f $(RTL_F)
 SLANG_FLAGS := -q -Werror --error-limit 20 -f $(RTL_F) -f $(CHK_F) -f $(FORMAL_CHK_F)
-VFLAGS := --assert --x-assign unique --x-initial unique -O2 --build -j $(NUM) \
+VFLAGS := --assert --x-assign unique --x-initial unique -O2 \
 	--quiet +1364-2005ext+v -Irtl/include $(VLT) -f $(CHK_F) -f $(FORMAL_CHK_F)
 
 .PHONY: all ci lint elab test format format-check clean
@@ -61,12 +61,19 @@ elab:
 	done; done; status=0; for pid in $$pids; do wait $$pid || status=1; done; exit $$status
 
 # TESTS
-# $(call vl_build,DIR,TOP,PARAMS,CPP_SOURCES[,EXTRA_VFLAGS]) builds DIR/sim, log in DIR/build.log.
+# $(call vl_build,DIR,TOP,PARAMS,CPP_SOURCES[,EXTRA_VFLAGS[,MAKE_ARGS]]) builds DIR/sim, log in DIR/build.log.
 # PARAMS is a space-separated list such as "ANT=8 LAY=4", also seen by the C++ as PARAM_ANT and PARAM_LAY.
+# The C++ is compiled by a recursive make, so every build of one make -j shares its job slots, and
+# only the generated files that changed are compiled again.
+VERILATE = $(CURDIR)/dv/verilate.sh $(VERILATOR)
+
+# A sub-make joins the job slots of the make above it, or takes NUM of its own without one.
+JOBS = $(if $(findstring -j,$(MAKEFLAGS)),,-j $(NUM))
 define vl_build
 	@mkdir -p $(1); rm -f $(1)/sim
-	@$(VERILATOR) $(VFLAGS) $(5) --cc --exe --top-module $(2) $(addprefix -G,$(3)) $(addprefix -CFLAGS -DPARAM_,$(3)) \
-	  --Mdir $(1)/obj -o ../sim -f $(RTL_F) $(abspath $(4)) > $(1)/build.log 2>&1 \
+	+@{ $(VERILATE) $(VFLAGS) $(5) --cc --exe --top-module $(2) $(addprefix -G,$(3)) $(addprefix -CFLAGS -DPARAM_,$(3)) \
+	  --Mdir $(1)/obj -o ../sim -f $(RTL_F) $(abspath $(4)) && \
+	  $(MAKE) --no-print-directory $(JOBS) -C $(1)/obj -f V$(2).mk $(6); } > $(1)/build.log 2>&1 \
 	  || { tail -n 30 $(1)/build.log; echo "build of $(1) failed"; }
 endef
 
@@ -74,14 +81,16 @@ endef
 # A run passes when it exits 0, prints a PASS line and prints no FAIL line. A failing test
 # listed in KNOWN_FAILURES (name, tab, reason) is recorded as XFAIL, which the README's known
 # issues must also list.
+# A build with coverage writes its data to COV_DATA, named after the run.
 KNOWN_FAILURES := dv/known_failures.txt
 define vl_run
-	@log=$(2)/run_$(subst /,_,$(1))_$(3).log; \
+	@log=$(2)/run_$(subst /,_,$(1))_$(3).log; data=$(abspath $(COV_DATA))/$(subst /,_,$(1))_$(3).dat; \
+	mkdir -p $(COV_DATA); rm -f $$data; start=$$(date +%s); \
 	if [ ! -x $(2)/sim ]; then \
 	  echo "FAIL $(1) seed=$(3) (no simulator, see $(2)/build.log)" | tee -a $(TEST_RESULTS); \
-	elif timeout $(TEST_TIMEOUT) $(2)/sim +verilator+rand+reset+2 +verilator+seed+$(3) +seed=$(3) \
+	elif MTR_COV_FILE=$$data timeout $(TEST_TIMEOUT) $(2)/sim +verilator+rand+reset+2 +verilator+seed+$(3) +seed=$(3) \
 	    $(4) > $$log 2>&1 && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then \
-	  echo "PASS $(1) seed=$(3)" | tee -a $(TEST_RESULTS); \
+	  echo "PASS $(1) seed=$(3) ($$(( $$(date +%s) - start )) s)" | tee -a $(TEST_RESULTS); \
 	elif grep -q "^$(1)	" $(KNOWN_FAILURES) 2>/dev/null; then \
 	  tail -n 20 $$log; echo "XFAIL $(1) seed=$(3) (known failure, see $$log)" | tee -a $(TEST_RESULTS); \
 	else \
@@ -89,9 +98,10 @@ define vl_run
 	fi
 endef
 
-# $(call vl_test,NAME,TOP,PARAMS,CPP_SOURCES,SEED[,EXTRA_VFLAGS]) builds in build/unit/NAME and runs once.
+# $(call vl_test,NAME,TOP,PARAMS,CPP_SOURCES,SEED[,EXTRA_VFLAGS]) builds in build/unit/NAME with
+# coverage and runs once. The same build and run serve make coverage.
 define vl_test
-	$(call vl_build,$(BUILD)/unit/$(1),$(2),$(3),$(4),$(6))
+	$(call vl_build,$(BUILD)/unit/$(1),$(2),$(3),$(4) $(COV_CPP),$(6) $(call cov_unit_flags,$(2)),$(COV_UNIT_MAKE))
 	$(call vl_run,$(1),$(BUILD)/unit/$(1),$(5))
 endef
 
@@ -101,31 +111,48 @@ include $(wildcard dv/unit/*/test.mk)
 -include dv/top/test.mk
 .PHONY: $(UNIT_TESTS) $(TOP_TESTS)
 
+# Every test target runs at once within NUM job slots, which the builds share.
 test:
 	@mkdir -p $(BUILD); rm -f $(TEST_RESULTS); touch $(TEST_RESULTS)
-	@$(if $(strip $(UNIT_TESTS) $(TOP_TESTS)),$(MAKE) --no-print-directory -k $(UNIT_TESTS) $(TOP_TESTS) \
+	@$(if $(strip $(UNIT_TESTS) $(TOP_TESTS)),$(MAKE) --no-print-directory -k $(JOBS) $(TEST_ORDER) \
 	  || grep -q '^FAIL' $(TEST_RESULTS) || echo "FAIL make (a test target exited non-zero)" >> $(TEST_RESULTS),true)
-	@passed=$$(grep -c '^PASS' $(TEST_RESULTS) || true); failed=$$(grep -c '^FAIL' $(TEST_RESULTS) || true); \
-	grep '^FAIL' $(TEST_RESULTS) || true; \
-	echo "$$passed passed, $$failed failed"; \
+	@$(call result_summary,$(TEST_RESULTS))
+
+# Longest first, so that the full-size top starts building at once.
+TEST_ORDER = $(filter $(TOP_TESTS),test-top) $(filter-out test-top,$(TOP_TESTS)) $(UNIT_TESTS)
+
+# $(call result_summary,FILE) prints the FAIL lines and "N passed, M failed, K known failures" and
+# fails on a FAIL line or when nothing passed.
+result_summary = passed=$$(grep -c '^PASS' $(1) || true); failed=$$(grep -c '^FAIL' $(1) || true); \
+	xfail=$$(grep -c '^XFAIL' $(1) || true); grep '^FAIL' $(1) || true; \
+	echo "$$passed passed, $$failed failed, $$xfail known failures"; \
 	[ "$$failed" -eq 0 ] && [ "$$passed" -gt 0 ]
 
 # CI
-# Every stage runs even after a failure. Lint and elab count as one result each.
+# Every stage runs even after a failure, and lint and elab count as one result each. Lint, test,
+# elab and formal run side by side within NUM job slots. Coverage then reads the runs of make
+# test, and the mutants start from its full-size build and its results.
+CI_RESULTS := $(BUILD)/ci_results.txt
 ci:
-	@mkdir -p $(BUILD); : > $(BUILD)/ci_results.txt; rm -f $(BUILD)/ci_summary.txt
-	@for stage in lint test elab formal coverage mutants; do \
-	  if $(MAKE) --no-print-directory $$stage; then status=PASS; else status=FAIL; fi; \
-	  echo "$$status $$stage" >> $(BUILD)/ci_results.txt; \
-	done
-	@grep -v ' test$$' $(BUILD)/ci_results.txt > $(BUILD)/ci_all.txt; \
-	cat $(TEST_RESULTS) >> $(BUILD)/ci_all.txt 2>/dev/null || true; \
-	if grep -q '^FAIL test$$' $(BUILD)/ci_results.txt && ! grep -q '^FAIL' $(BUILD)/ci_all.txt; then \
+	@mkdir -p $(BUILD); : > $(CI_RESULTS); rm -f $(BUILD)/ci_summary.txt $(BUILD)/ci_formal.txt
+	@$(MAKE) --no-print-directory -k -j $(NUM) --output-sync=recurse ci-lint ci-test ci-elab ci-formal || true
+	@$(MAKE) --no-print-directory ci-coverage COV_REUSE=1
+	@$(MAKE) --no-print-directory ci-mutants MUTANT_BASE=. MUTANT_BASE_BUILD=$(abspath $(BUILD)) \
+	  MUTANT_BASELINE=$(abspath $(TEST_RESULTS))
+	@grep -v ' test$$' $(CI_RESULTS) > $(BUILD)/ci_all.txt; \
+	cat $(TEST_RESULTS) $(BUILD)/ci_formal.txt >> $(BUILD)/ci_all.txt 2>/dev/null || true; \
+	if grep -q '^FAIL test$$' $(CI_RESULTS) && ! grep -q '^FAIL' $(BUILD)/ci_all.txt; then \
 	  echo "FAIL test" >> $(BUILD)/ci_all.txt; fi; \
-	passed=$$(grep -c '^PASS' $(BUILD)/ci_all.txt || true); failed=$$(grep -c '^FAIL' $(BUILD)/ci_all.txt || true); \
-	grep '^FAIL' $(BUILD)/ci_all.txt || true; \
-	echo "$$passed passed, $$failed failed" | tee $(BUILD)/ci_summary.txt; \
-	[ "$$failed" -eq 0 ] && [ "$$passed" -gt 0 ]
+	$(call result_summary,$(BUILD)/ci_all.txt) | tee $(BUILD)/ci_summary.txt; \
+	! grep -q '^FAIL' $(BUILD)/ci_all.txt && grep -q '^PASS' $(BUILD)/ci_all.txt
+
+# The formal stage writes its own results file, because make test clears TEST_RESULTS when it starts.
+CI_ARGS_formal = TEST_RESULTS=$(abspath $(BUILD))/ci_formal.txt
+CI_STAGES := ci-lint ci-test ci-elab ci-formal ci-coverage ci-mutants
+.PHONY: $(CI_STAGES)
+$(CI_STAGES): ci-%:
+	@if $(MAKE) --no-print-directory $* $(CI_ARGS_$*); then echo "PASS $*" >> $(CI_RESULTS); \
+	else echo "FAIL $*" >> $(CI_RESULTS); fi
 
 # FORMAT
 FORMAT_FILES = $(shell find rtl -name '*.v' -o -name '*.sv')

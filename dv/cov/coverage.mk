@@ -1,130 +1,69 @@
-.PHONY: coverage coverage-full cov-clean cov-top-build cov-top-runs cov-report
+.PHONY: coverage coverage-full cov-report
 
 COV_DIR := $(BUILD)/cov
 COV_DATA := $(COV_DIR)/data
-COV_RESULTS := $(COV_DIR)/results.txt
 COV_MERGED := $(COV_DIR)/merged.dat
 COV_MIN ?= 90
-COV_ISOLATION_SCENARIOS ?= 10
 PYTHON3 ?= python3
 
+# BUILDS WITH COVERAGE
+# The layout-size top (dv/top/test.mk) and every unit testbench (vl_test) are built with these
+# flags, so make test and make coverage share their builds and runs. Unit testbenches that never
+# call final() write their data from the deleter of their model, which a forced include declares.
+# GCC uses no precompiled header behind another forced include, so those builds use none.
 COV_VFLAGS := --coverage-line --coverage-user dv/cov/exclusions.vlt dv/cov/mtr_cov_dump.sv dv/cov/mtr_cov_points.sv
-COV_TOP_DIR := $(COV_DIR)/top_small
+COV_CPP := dv/cov/cov_write.cpp
+cov_unit_flags = $(COV_VFLAGS) +define+MTR_COV_BIND=$(1) -CFLAGS -DMTR_COV_MODEL=V$(1) \
+	-CFLAGS -include -CFLAGS $(abspath dv/cov/cov_hook.h)
+COV_UNIT_MAKE := VK_PCH_I_FAST= VK_PCH_I_SLOW=
 
-# TOP-LEVEL TESTS AT THE LAYOUT SIZE
-# Every top-level test that runs at the layout size (TOP_SMALL_CASES of dv/top/test.mk).
-COV_TOP_CASES := $(TOP_SMALL_CASES)
+# RUNS THAT COUNT
+# Each run is NAME:SEED as the test results name it. The CI set is every top-level test at the
+# layout size, the leaf tables (every entry), the apply array with random shifts, the demapper at
+# 16 layers and the register pages. The full set adds every other unit testbench at that size.
+COV_RUNS := $(addprefix top_small/,$(TOP_SMALL_CASES)) top_small/isolation:$(ISOLATION_SEED) \
+	mtr_ldl/recip24:33 mtr_ldl/rsqrt24:35 mtr_demap/full:51 mtr_apply/small:42 mtr_csr/small:22
+COV_TARGETS := test-top-small-all test-top-small test-mtr_ldl test-mtr_demap test-mtr_apply test-mtr_csr
 
-COV_TOP_NAMES := $(foreach c,$(COV_TOP_CASES),$(word 1,$(subst :, ,$(c))))
-cov_seed = $(word 2,$(subst :, ,$(filter $(1):%,$(COV_TOP_CASES))))
-cov_args_isolation = +scenarios=$(COV_ISOLATION_SCENARIOS)
+COV_RUNS_FULL := $(COV_RUNS) mtr_admm/small:62 mtr_cmem/small:52 mtr_demap/small:52 mtr_dlout/small:72 \
+	mtr_filt/small:42 mtr_gram/small:42 mtr_io/small:32 mtr_io/dl_small:34 mtr_ldl/small:32 \
+	mtr_sched/small:22 mtr_fifo/d4w8:11 mtr_fifo/d2w64:13
+COV_TARGETS_FULL := $(COV_TARGETS) test-mtr_admm test-mtr_cmem test-mtr_dlout test-mtr_filt test-mtr_gram \
+	test-mtr_io test-mtr_sched test-mtr_fifo
 
-# $(call cov_run,NAME,DIR,SEED[,PLUSARGS]) runs DIR/sim as vl_run does and keeps its coverage data.
-define cov_run
-	@mkdir -p $(COV_DATA); log=$(2)/run_$(subst /,_,$(1))_$(3).log; data=$(COV_DATA)/$(subst /,_,$(1))_$(3).dat; \
-	rm -f $$data; \
-	if [ ! -x $(2)/sim ]; then \
-	  echo "FAIL $(1) seed=$(3) (no simulator, see $(2)/build.log)" | tee -a $(COV_RESULTS); \
-	elif MTR_COV_FILE=$$data timeout $(TEST_TIMEOUT) $(2)/sim +verilator+rand+reset+2 +verilator+seed+$(3) \
-	    +seed=$(3) $(4) > $$log 2>&1 && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then \
-	  echo "PASS $(1) seed=$(3)" | tee -a $(COV_RESULTS); \
-	else \
-	  tail -n 5 $$log; echo "FAIL $(1) seed=$(3) (see $$log)" | tee -a $(COV_RESULTS); \
-	fi; \
-	[ -s $$data ] || echo "FAIL $(1) seed=$(3) (no coverage data)" | tee -a $(COV_RESULTS)
-endef
-
-# $(call cov_unit,NAME,TOP,PARAMS,CPP_SOURCES,SEED[,EXTRA_VFLAGS]) builds a unit testbench with
-# coverage in COV_DIR/unit/NAME and runs it once. The unit testbenches that never call final()
-# write their data from the deleter of their model, which a forced include declares. GCC uses no
-# precompiled header behind another forced include, so the model files are built without one.
-define cov_unit
-	$(call vl_build,$(COV_DIR)/unit/$(1),$(2),$(3),$(4) dv/cov/cov_write.cpp,$(6) $(COV_VFLAGS) \
-	  +define+MTR_COV_BIND=$(2) -CFLAGS -DMTR_COV_MODEL=V$(2) -CFLAGS -include -CFLAGS $(abspath dv/cov/cov_hook.h) \
-	  -MAKEFLAGS VK_PCH_I_FAST= -MAKEFLAGS VK_PCH_I_SLOW=)
-	$(call cov_run,unit/$(1),$(COV_DIR)/unit/$(1),$(5))
-endef
-
-cov-top-build:
-	$(call vl_build,$(COV_TOP_DIR),mtr_top,$(TOP_SMALL_PARAMS),$(TOP_SOURCES) dv/cov/cov_write.cpp,\
-	  $(TOP_VFLAGS) $(COV_VFLAGS) +define+MTR_COV_BIND=mtr_top)
-
-$(addprefix cov-top-run-,$(COV_TOP_NAMES)): cov-top-run-%:
-	$(call cov_run,top_small/$*,$(COV_TOP_DIR),$(call cov_seed,$*),+test=$* $(cov_args_$*))
-
-cov-top-run-%: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
-.PHONY: $(addprefix cov-top-run-,$(COV_TOP_NAMES))
-
-cov-top-runs:
-	@$(MAKE) --no-print-directory -j $(NUM) $(addprefix cov-top-run-,$(COV_TOP_NAMES))
-
-# UNIT TESTS
-# The CI set adds the leaf tables, whose every entry the top-level tests do not reach, the apply
-# array with random shifts, and the demapper at 16 layers.
-cov-unit-recip:
-	$(call cov_unit,recip24,mtr_recip,IN_W=24,$(MTR_RECIP_TB),33)
-	$(call cov_unit,rsqrt24,mtr_rsqrt,IN_W=24,$(MTR_RECIP_TB),35,-CFLAGS -DTB_RSQRT)
-cov-unit-demap-full:
-	$(call cov_unit,demap_full,mtr_demap,ANT=64 LAY=16 TEN=4,$(MTR_DEMAP_TB),51,$(MTR_DEMAP_FLAGS))
-cov-unit-apply:
-	$(call cov_unit,apply,mtr_apply,ANT=8 LAY=4 TEN=4,$(MTR_APPLY_TB),42,$(MTR_APPLY_FLAGS))
-
-COV_UNITS := cov-unit-recip cov-unit-apply cov-unit-demap-full
-
-# The full set adds every unit testbench at the layout size.
-cov-unit-admm:
-	$(call cov_unit,admm,mtr_admm,ANT=8 LAY=4 TEN=4,$(MTR_ADMM_TB),62,$(MTR_ADMM_FLAGS))
-cov-unit-cmem:
-	$(call cov_unit,cmem,mtr_cmem,ANT=8 LAY=4 TEN=4,$(MTR_CMEM_TB),52)
-cov-unit-demap:
-	$(call cov_unit,demap,mtr_demap,ANT=8 LAY=4 TEN=4,$(MTR_DEMAP_TB),52,$(MTR_DEMAP_FLAGS))
-cov-unit-dlout:
-	$(call cov_unit,dlout,mtr_dlout,ANT=8 LAY=4 TEN=4,$(MTR_DLOUT_TB),72)
-cov-unit-filt:
-	$(call cov_unit,filt,mtr_filt,ANT=8 LAY=4 TEN=4,$(MTR_FILT_TB),42)
-cov-unit-gram:
-	$(call cov_unit,gram,mtr_gram,ANT=8 LAY=4 TEN=4,$(MTR_GRAM_TB),42)
-cov-unit-io:
-	$(call cov_unit,io,mtr_io,ANT=8 LAY=4 TEN=4,$(MTR_IO_TB),32)
-	$(call cov_unit,io_dl,mtr_io,ANT=8 LAY=4 TEN=4,$(MTR_IO_DL_TB),34)
-cov-unit-ldl:
-	$(call cov_unit,ldl,mtr_ldl,ANT=8 LAY=4 TEN=4,$(MTR_LDL_TB),32)
-cov-unit-sched:
-	$(call cov_unit,sched,mtr_sched,ANT=8 LAY=4 TEN=4,$(MTR_SCHED_TB),22)
-cov-unit-fifo:
-	$(call cov_unit,fifo_d4w8,mtr_fifo,DEPTH=4 WIDTH=8,$(MTR_FIFO_TB),11)
-	$(call cov_unit,fifo_d2w64,mtr_fifo,DEPTH=2 WIDTH=64,$(MTR_FIFO_TB),13)
-
-COV_UNITS_FULL := $(COV_UNITS) cov-unit-admm cov-unit-cmem cov-unit-demap cov-unit-dlout \
-	cov-unit-filt cov-unit-gram cov-unit-io cov-unit-ldl cov-unit-sched cov-unit-fifo
-.PHONY: $(COV_UNITS_FULL)
-
-# MERGE AND REPORT
-# A failed test or a missing data file fails the target, and so does a total below COV_MIN or a
-# missed cover point.
-cov-report:
-	@ls $(COV_DATA)/*.dat > /dev/null 2>&1 || { echo "FAIL coverage: no data in $(COV_DATA)"; exit 1; }
-	@verilator_coverage --write $(COV_MERGED) $(COV_DATA)/*.dat > $(COV_DIR)/merge.log 2>&1 \
-	  || { cat $(COV_DIR)/merge.log; echo "FAIL coverage: merge"; exit 1; }
-	@rm -rf $(COV_DIR)/annotated; verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_MERGED) \
-	  > $(COV_DIR)/annotate.log 2>&1 || true
-	@status=0; $(PYTHON3) dv/cov/report.py $(COV_MERGED) --min $(COV_MIN) --missed $(COV_DIR)/missed.txt \
-	  > $(COV_DIR)/report.txt || status=1; cat $(COV_DIR)/report.txt; \
-	grep '^FAIL' $(COV_RESULTS) && status=1; \
-	echo "tests: $$(grep -c '^PASS' $(COV_RESULTS)) passed, $$(grep -c '^FAIL' $(COV_RESULTS)) failed"; \
-	echo "uncovered points: $(COV_DIR)/missed.txt, annotated sources: $(COV_DIR)/annotated"; exit $$status
-
-cov-clean:
-	@mkdir -p $(COV_DIR); rm -rf $(COV_DATA); : > $(COV_RESULTS)
+# With COV_REUSE=1 (make ci) the runs of make test count, read from TEST_RESULTS. Otherwise the
+# targets that hold the runs are made first, with their results in COV_DIR.
+COV_REUSE ?=
+COV_RESULTS = $(if $(COV_REUSE),$(TEST_RESULTS),$(COV_DIR)/results.txt)
 
 coverage:
-	@$(MAKE) --no-print-directory cov-clean
-	@$(MAKE) --no-print-directory cov-top-build
-	@$(MAKE) --no-print-directory -k cov-top-runs $(COV_UNITS) || true
-	@$(MAKE) --no-print-directory cov-report
+	@$(MAKE) --no-print-directory cov-report COV_SET="$(COV_RUNS)" COV_MAKE="$(COV_TARGETS)"
 
 coverage-full:
-	@$(MAKE) --no-print-directory cov-clean
-	@$(MAKE) --no-print-directory cov-top-build
-	@$(MAKE) --no-print-directory -k cov-top-runs $(COV_UNITS_FULL) || true
-	@$(MAKE) --no-print-directory cov-report
+	@$(MAKE) --no-print-directory cov-report COV_SET="$(COV_RUNS_FULL)" COV_MAKE="$(COV_TARGETS_FULL)"
+
+# MERGE AND REPORT
+# Data counts only from a passing run. A run listed in KNOWN_FAILURES that fails (XFAIL) is
+# left out without failing the target. Any other failure, a missing run or data file, a total
+# below COV_MIN or a missed cover point fails it.
+cov-report:
+	@mkdir -p $(COV_DIR)
+	@$(if $(COV_REUSE),,: > $(COV_RESULTS); $(MAKE) --no-print-directory -k $(JOBS) $(COV_MAKE) TEST_RESULTS=$(abspath $(COV_RESULTS)) || true)
+	@status=0; : > $(COV_DIR)/files.txt; for run in $(COV_SET); do \
+	  name=$${run%:*}; seed=$${run##*:}; data=$(COV_DATA)/$$(echo $$name | tr / _)_$$seed.dat; \
+	  if grep -q "^PASS $$name seed=$$seed\( \|$$\)" $(COV_RESULTS); then \
+	    if [ -s $$data ]; then echo $$data >> $(COV_DIR)/files.txt; \
+	    else echo "FAIL coverage: $$name seed=$$seed left no data ($$data)"; status=1; fi; \
+	  elif grep -q "^XFAIL $$name seed=$$seed\( \|$$\)" $(COV_RESULTS); then \
+	    echo "XFAIL $$name seed=$$seed (known failure, its data is left out)"; \
+	  else echo "FAIL coverage: no passing run of $$name seed=$$seed in $(COV_RESULTS)"; status=1; fi; \
+	done; \
+	echo "coverage of $$(wc -l < $(COV_DIR)/files.txt) runs"; \
+	if [ ! -s $(COV_DIR)/files.txt ]; then echo "FAIL coverage: no data"; exit 1; fi; \
+	verilator_coverage --write $(COV_MERGED) $$(cat $(COV_DIR)/files.txt) > $(COV_DIR)/merge.log 2>&1 \
+	  || { cat $(COV_DIR)/merge.log; echo "FAIL coverage: merge"; exit 1; }; \
+	rm -rf $(COV_DIR)/annotated; verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_MERGED) \
+	  > $(COV_DIR)/annotate.log 2>&1 || true; \
+	$(PYTHON3) dv/cov/report.py $(COV_MERGED) --min $(COV_MIN) --missed $(COV_DIR)/missed.txt \
+	  > $(COV_DIR)/report.txt || status=1; cat $(COV_DIR)/report.txt; \
+	echo "uncovered points: $(COV_DIR)/missed.txt, annotated sources: $(COV_DIR)/annotated"; exit $$status

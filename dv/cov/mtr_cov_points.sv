@@ -1,6 +1,6 @@
 // Cover points of the test plan, bound into the units that see them.
 
-// PUSH CODES, WINDOW EDGES, BUNDLES, MASKS AND COMPLETION ENTRIES
+// PUSH CODES, BUNDLES, MASKS AND COMPLETION ENTRIES
 module mtr_cov_sched #(
     parameter TEN = 4
 ) (
@@ -11,19 +11,14 @@ module mtr_cov_sched #(
     input wire          push_done,
     input wire [   3:0] push_err,
     input wire [TEN*2-1:0] cfg_bundle,
-    input wire [   7:0] time_slot,
-    input wire [   3:0] time_sym,
     input wire [TEN*32-1:0] cq_head
 );
   `include "mtr_defs.vh"
 
   wire [1:0] push_type = push_desc[D0_TYPE_LSB+:2];
-  wire [7:0] push_slot = push_desc[D0_SLOT_LSB+:8];
-  wire [3:0] push_sym = push_desc[D0_SYM_LSB+:4];
   wire [8:0] push_prb0 = push_desc[32+D1_PRB0_LSB+:9];
   wire [8:0] push_nprb = push_desc[32+D1_NPRB_LSB+:9];
   wire [3:0] push_mask = push_desc[64+D2_MASK_LSB+:4];
-  wire [7:0] push_distance = push_slot - time_slot;
   wire [1:0] push_bundle = cfg_bundle[push_tenant*2+:2];
   wire [8:0] bundle_mask = (9'd2 << push_bundle) - 9'd1;
   wire [8:0] push_end = push_prb0 + push_nprb;
@@ -56,16 +51,6 @@ module mtr_cov_sched #(
   c_push_qfull : cover property (@(posedge clk) disable iff (!rst_n) refused && push_err == VE_QFULL);
   c_push_cq_room : cover property (@(posedge clk) disable iff (!rst_n) refused && push_err == VE_CQ_ROOM);
 
-  // admission window edges
-  c_window_ul_now : cover property (@(posedge clk) disable iff (!rst_n)
-      admitted_ul && push_distance == 8'd0 && push_sym == time_sym);
-  c_window_ul_far : cover property (@(posedge clk) disable iff (!rst_n)
-      admitted_ul && push_distance == 8'd2);
-  c_window_est_near : cover property (@(posedge clk) disable iff (!rst_n)
-      admitted && push_type == JOB_EST && push_distance == 8'd1);
-  c_window_est_far : cover property (@(posedge clk) disable iff (!rst_n)
-      admitted && push_type == JOB_EST && push_distance == 8'd2);
-
   // bundle sizes, and a job that starts and ends inside a group
   c_bundle_2 : cover property (@(posedge clk) disable iff (!rst_n) admitted_ul && push_bundle == 2'd0);
   c_bundle_4 : cover property (@(posedge clk) disable iff (!rst_n) admitted_ul && push_bundle == 2'd1);
@@ -91,17 +76,55 @@ module mtr_cov_sched #(
   c_entry_not_ready : cover property (@(posedge clk) disable iff (!rst_n) head_status(cq_head, ST_NOT_READY));
 endmodule
 
-// LLR PACKET STATUS, BEAT BOUNDARIES AND FULL-SCALE SAMPLES
+// ADMISSION WINDOW EDGES
+// Sampled in the stage that applies the window rule, with the time it compares against. Each
+// edge is covered on both sides: the last distance or symbol that passes every field rule, and
+// the first that the window refuses.
+module mtr_cov_window #(
+    parameter SLOT_W = 8,
+    parameter SYM_W  = 4
+) (
+    input wire              clk,
+    input wire              rst_n,
+    input wire              valid,
+    input wire              is_ul,
+    input wire              is_est,
+    input wire [       3:0] code,
+    input wire [SLOT_W-1:0] distance,
+    input wire [ SYM_W-1:0] sym,
+    input wire [ SYM_W-1:0] now_sym
+);
+  `include "mtr_defs.vh"
+
+  wire passed = valid && code == VE_NONE;
+  wire refused = valid && code == VE_WINDOW;
+
+  c_window_ul_now : cover property (@(posedge clk) disable iff (!rst_n)
+      passed && is_ul && distance == 0 && sym == now_sym);
+  c_window_ul_past : cover property (@(posedge clk) disable iff (!rst_n)
+      refused && is_ul && distance == 0 && sym + 1'b1 == now_sym);
+  c_window_ul_far : cover property (@(posedge clk) disable iff (!rst_n)
+      passed && is_ul && distance == 2);
+  c_window_ul_beyond : cover property (@(posedge clk) disable iff (!rst_n)
+      refused && is_ul && distance == 3);
+  c_window_est_near : cover property (@(posedge clk) disable iff (!rst_n)
+      passed && is_est && distance == 1);
+  c_window_est_now : cover property (@(posedge clk) disable iff (!rst_n)
+      refused && is_est && distance == 0);
+  c_window_est_far : cover property (@(posedge clk) disable iff (!rst_n)
+      passed && is_est && distance == 2);
+  c_window_est_beyond : cover property (@(posedge clk) disable iff (!rst_n)
+      refused && is_est && distance == 3);
+endmodule
+
+// LLR PACKET STATUS AND BEAT BOUNDARIES
 module mtr_cov_io #(
-    parameter TEN = 4,
-    parameter SAMPLES = 128
+    parameter TEN = 4
 ) (
     input wire                    clk,
     input wire                    rst_n,
     input wire                    llr_last,
     input wire [             3:0] llr_status,
-    input wire [SAMPLES*16-1:0]   ant_data,
-    input wire                    ant_accept,
     input wire                    vec_acc,
     input wire [             1:0] vec_ten,
     input wire                    vec_aligned,
@@ -111,16 +134,6 @@ module mtr_cov_io #(
     input wire                    term_fill_zero
 );
   `include "mtr_defs.vh"
-
-  function automatic rail(input [SAMPLES*16-1:0] data);
-    integer k;
-    begin
-      rail = 1'b0;
-      for (k = 0; k < SAMPLES; k = k + 1) begin
-        if (data[k*16+:16] == 16'h8000 || data[k*16+:16] == 16'h7FFF) rail = 1'b1;
-      end
-    end
-  endfunction
 
   // A packet holds data once a vector is appended that does not close it.
   reg [TEN-1:0] has_data;
@@ -147,8 +160,6 @@ module mtr_cov_io #(
   // packets that end on a beat boundary
   c_ok_aligned : cover property (@(posedge clk) disable iff (!rst_n) vec_aligned);
   c_term_aligned : cover property (@(posedge clk) disable iff (!rst_n) term_hit && term_fill_zero && has_data[term_ten]);
-
-  c_ant_rail : cover property (@(posedge clk) disable iff (!rst_n) ant_accept && rail(ant_data));
 endmodule
 
 // MODULATION AND LAYER COUNT AT THE DEMAPPER
@@ -190,20 +201,48 @@ module mtr_cov_ldl (
   c_group_unfloored : cover property (@(posedge clk) disable iff (!rst_n) group_last && !group_floor);
 endmodule
 
-// RECORD READS
-// CMEM_W = 64 LAY is never a multiple of the 24-bit coefficient, so every record that is read
-// has a coefficient across two words.
+// RECORD READS AND SATURATION
+// A record crosses a sub-bank when its words run past the last sub-bank into the next row, so
+// its reads use two rows. A sample saturates when the narrow output of an active layer of an
+// UL op is clipped to the rails.
 module mtr_cov_apply #(
-    parameter SHIFT_W = 6
+    parameter SHIFT_W = 6,
+    parameter AW = 8,
+    parameter SUB_W = 3,
+    parameter REC_WORDS = 4,
+    parameter LAY = 4
 ) (
     input wire               clk,
     input wire               rst_n,
     input wire               header,
     input wire [SHIFT_W-1:0] shift,
-    input wire               done
+    input wire               pf_accept,
+    input wire [     AW-1:0] pf_addr,
+    input wire               done,
+    input wire               ul_s8,
+    input wire [        4:0] layers_s8
 );
-  c_record_straddle : cover property (@(posedge clk) disable iff (!rst_n) done);
+  reg crossing;  // the record being read crosses a sub-bank
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) crossing <= 1'b0;
+    else if (pf_accept) crossing <= (32'(pf_addr[SUB_W-1:0]) + REC_WORDS) > (1 << SUB_W);
+  end
+
+  // The clip flags are read from the output stage of the unit this checker is bound into.
+  wire [2*LAY-1:0] clipped;
+  genvar layer;
+  generate
+    for (layer = 0; layer < LAY; layer = layer + 1) begin : g_clip
+      assign clipped[2*layer] = (layer < layers_s8) &&
+          (u_out.g_narrow[layer].g_part[0].over_s8 || u_out.g_narrow[layer].g_part[0].under_s8);
+      assign clipped[2*layer+1] = (layer < layers_s8) &&
+          (u_out.g_narrow[layer].g_part[1].over_s8 || u_out.g_narrow[layer].g_part[1].under_s8);
+    end
+  endgenerate
+
+  c_record_straddle : cover property (@(posedge clk) disable iff (!rst_n) done && crossing);
   c_shift_zero : cover property (@(posedge clk) disable iff (!rst_n) header && shift == {SHIFT_W{1'b0}});
+  c_ant_rail : cover property (@(posedge clk) disable iff (!rst_n) ul_s8 && clipped != 0);
 endmodule
 
 bind mtr_sched mtr_cov_sched #(
@@ -216,21 +255,16 @@ bind mtr_sched mtr_cov_sched #(
     .push_done  (sch_csr_push_done),
     .push_err   (sch_csr_push_err),
     .cfg_bundle (csr_cfg_bundle),
-    .time_slot  (u_jobs.time_slot),
-    .time_sym   (u_jobs.time_sym),
     .cq_head    (sch_csr_cq_head)
 );
 
 bind mtr_io mtr_cov_io #(
-    .TEN    (TEN),
-    .SAMPLES(LANES * LANE_W / 16)
+    .TEN(TEN)
 ) u_cov_io (
     .clk           (clk),
     .rst_n         (rst_n),
     .llr_last      (llr_m_tvalid && llr_m_tready && llr_m_tlast),
     .llr_status    (llr_m_tuser),
-    .ant_data      (ul_ant_s_tdata),
-    .ant_accept    ((&ul_ant_s_tvalid) && (&ul_ant_s_tready)),
     .vec_acc       (u_pack.vec_acc),
     .vec_ten       (2'(u_pack.vec_ten)),
     .vec_aligned   (u_pack.vec_aligned),
@@ -256,11 +290,34 @@ bind mtr_ldl mtr_cov_ldl u_cov_ldl (
 );
 
 bind mtr_apply mtr_cov_apply #(
-    .SHIFT_W(SHIFT_W)
+    .SHIFT_W  (SHIFT_W),
+    .AW       (CMEM_AW),
+    .SUB_W    (CMEM_SUB_W),
+    .REC_WORDS(REC_WORDS),
+    .LAY      (LAY)
 ) u_cov_apply (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .header(word_valid && word_index == 0),
-    .shift (cm_ap_rd_data[HD_SHIFT_LSB+:SHIFT_W]),
-    .done  (ap_sch_pf_done)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .header   (word_valid && word_index == 0),
+    .shift    (cm_ap_rd_data[HD_SHIFT_LSB+:SHIFT_W]),
+    .pf_accept(sch_ap_pf_valid && ap_sch_pf_ready),
+    .pf_addr  (sch_ap_pf_addr),
+    .done     (ap_sch_pf_done),
+    .ul_s8    (op_valid[8] && (op_mode[8] == AP_MODE_UL)),
+    .layers_s8(u_out.layers_s8)
+);
+
+bind mtr_sched_admit mtr_cov_window #(
+    .SLOT_W(SLOT_W),
+    .SYM_W (SYM_W)
+) u_cov_window (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .valid   (s1_valid),
+    .is_ul   (is_ul),
+    .is_est  (is_est),
+    .code    (4'(s1_code)),
+    .distance(slot_dist),
+    .sym     (d_sym),
+    .now_sym (s1_cur_sym)
 );

@@ -5,6 +5,8 @@
 # cycle watchdog, or the assertion message of a unit testbench that stops on it. A build
 # error, a crash or a wall-clock timeout does not.
 set -u
+# The makes below take their job counts from here, never from a make that runs this script.
+unset MAKEFLAGS MFLAGS MAKELEVEL
 
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
@@ -19,7 +21,9 @@ base=${MUTANT_BASE:-$work/base}  # unmutated tree whose objects every mutant bui
 [ -d "$base" ] && base=$(cd "$base" && pwd)
 base_build=${MUTANT_BASE_BUILD:-build}
 case $base_build in /*) ;; *) base_build=$base/$base_build ;; esac
+baseline_results=${MUTANT_BASELINE:-}  # results of make test on the base, which then need no rerun
 export MUTANT_TABLE=$table MUTANT_WORK=$work MUTANT_SOURCE=$source_dir MUTANT_BASE=$base
+export MUTANT_BASE_BUILD=$base_build
 
 # TOP-LEVEL TEST NAMES AND SEEDS
 top_cases() {
@@ -111,12 +115,11 @@ if [ "${1:-}" = "--one" ]; then
   cp -rp "$base/rtl" "$dir/rtl"
   cp -rp "$base/dv" "$dir/dv"
   ln -s "$source_dir/Makefile" "$dir/Makefile"
-  build_verilator="$here/vl_reuse.sh -Wno-fatal"
-  export MUTANT_VERILATOR=$verilator MUTANT_BASE_ROOT=$base MUTANT_COPY_ROOT=$dir
-  export MUTANT_BASE_BUILD=$base_build MUTANT_COPY_BUILD=$dir/build
+  build_verilator="$verilator -Wno-fatal"
+  export MUTANT_BASE_ROOT=$base MUTANT_COPY_ROOT=$dir MUTANT_COPY_BUILD=$dir/build
 
-  if ! where=$(python3 "$here/apply.py" "$dir/$file" "$line" "$old" "$new"); then
-    echo "$id stale $file:$line no longer holds the old text"
+  if ! where=$(python3 "$here/apply.py" "$dir/$file" "$line" "$old" "$new" 2> "$dir/apply.log"); then
+    echo "$id stale $(cat "$dir/apply.log")"
     exit 0
   fi
   moved=""
@@ -175,18 +178,30 @@ fi
 tests=$(for id in "$@"; do
   awk -F'\t' -v id="$id" '$1 == id {print $8}' "$table"
 done | sed "s/.*/${MUTANT_TEST:-&}/" | grep -v -x -e equivalent -e waived | sort -u)
-# The base is verilated through vl_reuse.sh as well, so that its files are not grouped by job
-# count and a mutant recompiles only the files its fault changes.
+# A test that passed in the given results of make test on the base is not run again.
+# The build folder is named as make test names it, so that Verilator sees the same command.
 base_make() {
-  MUTANT_VERILATOR=$verilator MUTANT_COPY_BUILD="" \
-    make -C "$base" --no-print-directory "$@" BUILD="$base_build" NUM="$jobs" \
-    VERILATOR="$here/vl_reuse.sh -Wno-fatal" TEST_RESULTS="$work/baseline_units.txt" \
-    >> "$work/base_make.log" 2>&1
+  make -C "$base" --no-print-directory "$@" BUILD="${base_build#"$base"/}" NUM="$jobs" VERILATOR="$verilator" \
+    TEST_RESULTS="$work/baseline_units.txt" >> "$work/base_make.log" 2>&1
+}
+base_passed() {
+  [ -n "$baseline_results" ] && [ -f "$baseline_results" ] || return 1
+  case $1 in
+    unit:test-*)
+      local unit=${1#unit:test-}
+      grep -q "^PASS $unit/" "$baseline_results" && ! grep -q -E "^(FAIL|XFAIL) $unit/" "$baseline_results"
+      ;;
+    *) grep -q "^PASS top/$1 seed=" "$baseline_results" ;;
+  esac
 }
 : > "$work/baseline_units.txt"
 : > "$work/baseline.txt"
 : > "$work/base_make.log"
 for test in $tests; do
+  if base_passed "$test"; then
+    echo "PASS $test (make test)" >> "$work/baseline.txt"
+    continue
+  fi
   case $test in
     unit:*)
       base_make "${test#unit:}"
@@ -199,13 +214,13 @@ for test in $tests; do
       ;;
   esac
 done
+# The base build is made in any case, which costs only a link when make test has built it.
 top_tests=$(echo "$tests" | grep -v '^unit:')
 if [ -n "$top_tests" ]; then
-  if [ ! -x "$base_build/top/sim" ] ||
-    [ -n "$(find "$base/rtl" "$base/dv/top" "$base/dv/model" -newer "$base_build/top/sim" -type f | head -n 1)" ]; then
-    base_make top-build
-  fi
-  echo "$top_tests" | xargs -P "$jobs" -n 1 "$0" --base-top >> "$work/baseline.txt"
+  base_make top-build
+  for test in $top_tests; do
+    base_passed "$test" || echo "$test"
+  done | xargs -r -P "$jobs" -n 1 "$0" --base-top >> "$work/baseline.txt"
 fi
 grep '^FAIL' "$work/baseline.txt"
 

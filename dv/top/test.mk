@@ -2,7 +2,7 @@ TOP_TESTS += test-top
 
 TOP_DIR := $(BUILD)/top
 TOP_SOURCES := $(wildcard dv/top/*.cpp) $(wildcard dv/model/*.cpp)
-TOP_VFLAGS := -CFLAGS "-std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" --output-split 10000 --output-split-cfuncs 500
+TOP_VFLAGS := -CFLAGS "-std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" --output-split 10000 --output-split-cfuncs 500 --output-groups 0
 TOP_VFLAGS += $(TOP_EXTRA_VFLAGS)
 TOP_PARAMS := ANT=64 LAY=16 TEN=4
 TOP_RUN_TIMEOUT ?= 900
@@ -82,11 +82,10 @@ top_args_throughput2 = +symbols=$(THROUGHPUT_SYMBOLS)
 top_args_throughput2_burst = +symbols=$(THROUGHPUT_SYMBOLS)
 top_args_isolation = +scenarios=$(ISOLATION_FULL_SCENARIOS)
 
-# One build, then every test as its own run of the same binary, in parallel.
-test-top:
-	@$(MAKE) --no-print-directory top-build
+# One build, then every test as its own run of the same binary, in parallel, longest first.
+test-top: top-build
 	@rm -f $(TOP_DIR)/run_top_*.log
-	@$(MAKE) --no-print-directory -j $(NUM) $(addprefix top-run-,$(TOP_NAMES))
+	@$(MAKE) --no-print-directory $(JOBS) $(addprefix top-run-,$(call long_first,$(TOP_NAMES)))
 	@failed=0; for c in $(TOP_CASES); do \
 	  name=$${c%%:*}; seed=$${c##*:}; log=$(TOP_DIR)/run_top_$${name}_$${seed}.log; \
 	  if ! grep -q '^PASS' $$log 2>/dev/null || grep -q '^FAIL' $$log 2>/dev/null; then \
@@ -106,12 +105,13 @@ ISOLATION_SEED := 1000
 
 .PHONY: test-top-small top-small-build test-isolation test-throughput2-slot
 
+# The layout-size top is built with coverage, and its test runs are the coverage runs.
 top-small-build:
-	$(call vl_build,$(TOP_SMALL_DIR),mtr_top,$(TOP_SMALL_PARAMS),$(TOP_SOURCES),$(TOP_VFLAGS))
+	$(call vl_build,$(TOP_SMALL_DIR),mtr_top,$(TOP_SMALL_PARAMS),$(TOP_SOURCES) $(COV_CPP),\
+	  $(TOP_VFLAGS) $(COV_VFLAGS) +define+MTR_COV_BIND=mtr_top)
 
 test-top-small: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
-test-top-small:
-	@$(MAKE) --no-print-directory top-small-build
+test-top-small: top-small-build
 	$(call vl_run,top_small/isolation,$(TOP_SMALL_DIR),$(ISOLATION_SEED),+test=isolation +scenarios=$(ISOLATION_SCENARIOS))
 	@grep -h 'MEASURE' $(TOP_SMALL_DIR)/run_top_small_isolation_*.log 2>/dev/null | sed 's/^\[ *[0-9]*\] //'
 
@@ -145,10 +145,9 @@ $(addprefix top-small-run-,$(TOP_SMALL_NAMES)): top-small-run-%:
 
 top-small-run-%: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
 
-test-top-small-all:
-	@$(MAKE) --no-print-directory top-small-build
+test-top-small-all: top-small-build
 	@for c in $(TOP_SMALL_CASES); do rm -f $(TOP_SMALL_DIR)/run_top_small_$${c%%:*}_$${c##*:}.log; done
-	@$(MAKE) --no-print-directory -j $(NUM) $(addprefix top-small-run-,$(TOP_SMALL_NAMES))
+	@$(MAKE) --no-print-directory $(JOBS) $(addprefix top-small-run-,$(call long_first,$(TOP_SMALL_NAMES)))
 	@failed=0; for c in $(TOP_SMALL_CASES); do \
 	  name=$${c%%:*}; seed=$${c##*:}; log=$(TOP_SMALL_DIR)/run_top_small_$${name}_$${seed}.log; \
 	  if ! grep -q '^PASS' $$log 2>/dev/null || grep -q '^FAIL' $$log 2>/dev/null; then \
