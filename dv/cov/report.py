@@ -20,6 +20,57 @@ def read_points(path):
     return points
 
 
+def check_exclusions(path):
+    """Failures of the exclusion file: an entry that names lines must carry the text of its
+    first and last line, and the source must still hold each text at its line."""
+    failures = []
+    texts = {}
+    with open(path, encoding="utf-8") as config:
+        for number, raw in enumerate(config, 1):
+            text = raw.strip()
+            named = re.match(r"// line (\d+): (.*)$", text)
+            if named:
+                texts[int(named.group(1))] = named.group(2).strip()
+                continue
+            entry = re.match(r'coverage_off\s+-file\s+"([^"]+)"(?:\s+-lines\s+(\d+)(?:-(\d+))?)?\s*$', text)
+            if text.startswith("coverage_off") and not entry:
+                failures.append(f"{path}:{number}: entry not understood: {text}")
+            if not entry:
+                if text and not text.startswith("//") and text != "`verilator_config":
+                    failures.append(f"{path}:{number}: line not understood: {text}")
+                continue
+            pattern, first, last = entry.groups()
+            if first is None:
+                if texts:
+                    failures.append(f"{path}:{number}: line texts above an entry without lines")
+                texts = {}
+                continue
+            first = int(first)
+            last = int(last) if last else first
+            source_path = pattern.lstrip("*")
+            try:
+                with open(source_path, encoding="utf-8") as source:
+                    source_lines = source.read().split("\n")
+            except OSError:
+                failures.append(f"{path}:{number}: {source_path} does not exist")
+                texts = {}
+                continue
+            for needed in {first, last}:
+                if needed not in texts:
+                    failures.append(f"{path}:{number}: no text for line {needed} of {source_path}")
+            for line, expected in sorted(texts.items()):
+                if not first <= line <= last:
+                    failures.append(f"{path}:{number}: text for line {line} outside {first}-{last}")
+                elif line > len(source_lines) or source_lines[line - 1].strip() != expected:
+                    found = source_lines[line - 1].strip() if line <= len(source_lines) else "(no line)"
+                    failures.append(f"exclusion of {source_path}:{line} expects {expected!r}, "
+                                    f"the line holds {found!r}")
+            texts = {}
+    if texts:
+        failures.append(f"{path}: line texts after the last entry")
+    return failures
+
+
 def unit_of(path):
     match = re.match(r"(?:.*/)?rtl/(?:([a-z]+)/)?[^/]+$", path)
     if not match:
@@ -37,6 +88,7 @@ def main():
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--points", default="dv/cov/mtr_cov_points.sv")
     parser.add_argument("--missed", help="file for the uncovered RTL points")
+    parser.add_argument("--exclusions", default="dv/cov/exclusions.vlt")
     args = parser.parse_args()
 
     points = read_points(args.data)
@@ -72,7 +124,7 @@ def main():
     for (path, line, column, kind, comment), count in points.items():
         if kind == "v_user" and path.endswith(args.points) and line in labels:
             hits[labels[line]] += count
-    failures = []
+    failures = check_exclusions(args.exclusions)
     print()
     for line, label in sorted(labels.items()):
         print(f"cover {label:22} {hits[label]}")

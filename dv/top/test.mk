@@ -61,6 +61,11 @@ TOP_CASES := \
 	cov_registers:174 \
 	cov_reset_sweep:175
 
+# Tests that run longest at either size, in that order. They start first, so that no slot
+# waits on one of them at the end.
+TOP_LONG :=
+long_first = $(filter $(1),$(TOP_LONG)) $(filter-out $(TOP_LONG),$(1))
+
 TOP_NAMES := $(foreach c,$(TOP_CASES),$(word 1,$(subst :, ,$(c))))
 top_seed = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_CASES))))
 

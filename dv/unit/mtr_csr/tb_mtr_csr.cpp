@@ -579,6 +579,7 @@ int main(int argc, char** argv) {
     check(rd(MTR_TENANT_PAGE(1) + MTR_CNT_AUTO_MMSE(0)) == 0, "no AUTO groups of tenant 1");
   }
 
+  dut->final();
   delete dut;
   if (failures == 0) {
     printf("PASS mtr_csr\n");
