@@ -541,21 +541,30 @@ Coverage
 points of the test plan with Verilator. Line coverage counts every block,
 and branch coverage every arm of an ``if``, ``case`` or ``?:``
 (``--coverage-line``). The cover points are SVA cover properties
-(``--coverage-user``). Because the full-size top takes 10 to 15 minutes to
-build, we measure on ``mtr_top`` at the layout size (8 antennas, 4 layers,
-4 tenants), built in ``build/cov`` with ``dv/cov/coverage.mk``, and run there
-every top-level test that takes its sizes from the harness. A few unit
-testbenches add what the top does not reach at that size.
+(``--coverage-user``). We measure on ``mtr_top`` at the layout size
+(8 antennas, 4 layers, 4 tenants) and on a few unit testbenches that add
+what the top does not reach at that size.
 
-Every run writes its own data file. ``verilator_coverage`` merges them, and
-``dv/cov/report.py`` counts each point once per source location, summed over
-instances and builds, so a point is covered when any run reaches it. It
-prints lines and branches per unit (the folder under ``rtl/``) and in total,
-and the hit count of every cover point. ``build/cov/missed.txt`` lists the
-points no run reached, and ``build/cov/annotated`` holds the annotated
-sources. The target prints a FAIL line and exits non-zero when total line or
-branch coverage is below 90% (``COV_MIN``), when a cover point is missed, or
-when a run fails or leaves no data.
+Coverage needs no builds or runs of its own. The layout-size top of
+``make test`` (``build/top_small``) and every unit testbench are built with
+the coverage flags of ``dv/cov/coverage.mk``, and every run writes its data
+to ``build/cov/data/<run>_<seed>.dat``. In ``make ci`` the coverage stage
+reads the runs of the test stage (``COV_REUSE=1``). Alone, ``make coverage``
+first makes the test targets that hold its runs.
+
+Data counts only from a run whose PASS line is in the results. A run that
+fails and is listed in ``dv/known_failures.txt`` (XFAIL) is left out of the
+merge and printed, and does not fail the target. ``verilator_coverage``
+merges the rest, and ``dv/cov/report.py`` counts each point once per source
+location, summed over instances and builds, so a point is covered when any
+run reaches it. It prints lines and branches per unit (the folder under
+``rtl/``) and in total, and the hit count of every cover point.
+``build/cov/missed.txt`` lists the points no run reached, and
+``build/cov/annotated`` holds the annotated sources. The target prints a FAIL
+line and exits non-zero when total line or branch coverage is below 90%
+(``COV_MIN``), when a cover point is missed, when an exclusion no longer
+matches its source text, or when a run fails without being listed, is
+missing, or leaves no data.
 
 The top-level harness calls ``final()``, which runs a final block of
 ``dv/cov/mtr_cov_dump.sv`` that writes the data through DPI. Unit
@@ -564,17 +573,17 @@ model, which ``dv/cov/cov_hook.h`` declares through a forced include. A run
 that stops on ``std::exit`` (the cycle watchdog) writes nothing and is
 reported as a failure.
 
-What runs:
+What counts:
 
-* ``make coverage``: the layout-size top with every top-level test that
-  runs at that size (all but the four throughput and mixed-carrier tests of
-  ``TOP_SMALL_SKIP``), ``isolation`` with 10 scenarios. Unit
-  testbenches: ``mtr_recip`` and ``mtr_rsqrt`` (every table entry),
-  ``mtr_apply`` at the layout size (random shifts including zero) and
-  ``mtr_demap`` at full size (16 layers).
+* ``make coverage``: every top-level test that runs at the layout size (all
+  but the four throughput and mixed-carrier tests of ``TOP_SMALL_SKIP``),
+  with ``isolation`` at seed 140 (2 scenarios) and at seed 1000
+  (50 scenarios). Unit testbenches: ``mtr_recip`` and ``mtr_rsqrt`` (every
+  table entry), ``mtr_apply`` at the layout size (random shifts including
+  zero), ``mtr_demap`` at full size (16 layers) and ``mtr_csr`` at the
+  layout size.
 * ``make coverage-full``: the same, plus every other unit testbench at the
-  layout size. The ``mtr_csr`` testbench deletes its model without
-  ``final()`` through a plain pointer, so it writes no data and is left out.
+  layout size.
 
 The four tests left out measure the two-carrier latency target, whose
 273-PRB carriers do not fit the layout-size coefficient memory. At the
@@ -589,8 +598,11 @@ Exclusions
 ~~~~~~~~~~
 
 ``dv/cov/exclusions.vlt`` turns coverage off for code that cannot be reached
-by construction, each entry with its reason. The entries name line numbers,
-so each one is checked again when its file changes.
+by construction, each entry with its reason. Verilator names excluded code
+by line number, so every entry that names lines also carries the source text
+of its first and last line in a ``// line N: text`` comment.
+``dv/cov/report.py`` compares each text with the source and fails when a
+line moved or changed, so an edit never shifts an exclusion onto other code.
 
 .. list-table::
    :header-rows: 1
@@ -619,10 +631,14 @@ too. Each property has its own label and line.
    * - test plan point
      - properties
      - bound to
-   * - every push code, and the window edges (UL at d = 0 at the current
-       symbol and at d = 2, EST at d = 1 and 2)
-     - ``c_push_*``, ``c_window_*``
+   * - every push code
+     - ``c_push_*``
      - ``mtr_sched``
+   * - both sides of every window edge: UL at d = 0 at the current symbol
+       (passes) and one symbol earlier (refused), UL at d = 2 (passes) and
+       d = 3 (refused), EST at d = 1 and 2 (pass) and d = 0 and 3 (refused)
+     - ``c_window_*``
+     - ``mtr_sched_admit``
    * - every job status in the completion queue
      - ``c_entry_*``
      - ``mtr_sched``
@@ -644,21 +660,34 @@ too. Each property has its own label and line.
    * - bundles of 2, 4, 8 and 16 PRBs, a job inside one group
      - ``c_bundle_*``, ``c_job_inside_group``
      - ``mtr_sched``
-   * - full-scale antenna samples
+   * - a sample that saturates in the array
      - ``c_ant_rail``
-     - ``mtr_io``
-   * - a straddling record coefficient, a shift of zero
+     - ``mtr_apply``
+   * - a record that crosses a sub-bank, a shift of zero
      - ``c_record_straddle``, ``c_shift_zero``
      - ``mtr_apply``
 
 Some points of the plan cannot occur, and have no property. ``VE_MOD`` and
 ``VE_BUNDLE`` are never given in this build. MALFORMED and NOT_READY jobs end
 at the head of their queue and open no packet, so these two statuses never
-reach ``llr_m``. ``CMEM_W`` = 64 ``LAY`` is no multiple of the 24-bit
-coefficient, so every record that is read has a coefficient across two
-words, and ``c_record_straddle`` counts completed prefetches. ``c_ant_rail``
-counts accepted antenna vectors with a sample at either rail, and the
-terminated aligned packet must hold LLRs before its extra beat.
+reach ``llr_m``. The terminated aligned packet must hold LLRs before its
+extra beat.
+
+Three points are sampled where the rule acts, not where its outcome shows:
+
+* The window points are sampled in the first admission stage, with the
+  slot and symbol that the window rule compares against, and ask that the
+  descriptor passes every field rule (or that the window is the first rule
+  it fails). Sampling at push completion, as before, used the time of a
+  later cycle.
+* ``c_record_straddle`` counts a completed prefetch whose record runs past
+  the last sub-bank into the next row, so its reads use two rows of the
+  sub-bank macros. Any record read counted before, because every record has
+  a coefficient across two words.
+* ``c_ant_rail`` counts an UL op in which the narrow output of an active
+  layer is clipped by the saturation of ``mtr_apply_out``. It read the
+  over and under flags of that stage, and before counted any accepted
+  antenna vector with a sample at a rail.
 
 New tests
 ~~~~~~~~~
@@ -1000,14 +1029,24 @@ The table has had four draws:
 * A third draw gave the new units their share:
   ``draw.py --units admm --count 4`` added M35 to M38 and
   ``draw.py --units dlout --count 2`` added M39 and M40.
+* M03, M14, M21 and M27 are back, because their lines still exist. M14's
+  line is now in ``mtr_io_ingress`` and M27's in ``mtr_sched_ul``
+  (``ul_late``) after the scheduler split, both with the first-drawn text.
+  M03's wire was renamed from ``skip_req`` to ``skip_want`` and M21's stride
+  6 became ``JOB_INFO_W``, so their old and new text keep the same fault on
+  the part of the line that is unchanged. M31 stays out: its statement was
+  replaced, and the same text in ``mtr_dlout`` is another line.
 
-A line that moved is still the drawn line. ``apply.py`` finds it when its
-old text sits on exactly one line of the file. Seven rows needed their file
-and line written into the table by hand. The filter split moved the lines
-of M12 and M24 from ``mtr_filt_out`` into ``mtr_filt_var`` unchanged, and
-the old text of M09, M11, M15, M18 and M22 now also appears on a second
-line of the same file, so the row was pointed at the line that holds the
-drawn statement. The fault text of every row is the one first drawn.
+A line that moved is still the drawn line. ``apply.py`` applies a row to the
+line that holds its old text nearest to the recorded line, and stops with
+an error naming the file and text when no line holds it or two lines at the
+same distance do. The row then counts as a failure (``stale``), never as a
+skip. Seven rows needed their file and line written into the table by hand.
+The filter split moved the lines of M12 and M24 from ``mtr_filt_out`` into
+``mtr_filt_var`` unchanged, and the old text of M09, M11, M15, M18 and M22
+now also appears on a second line of the same file, so the row was pointed
+at the line that holds the drawn statement. Apart from M03 and M21, the
+fault text of every row is the one first drawn.
 
 Running the rows
 ~~~~~~~~~~~~~~~~
@@ -1017,20 +1056,25 @@ failed check, a bound assertion and the cycle watchdog. A unit testbench
 that stops on a bound assertion prints the assertion message instead, which
 also counts. A build error, a crash and a wall-clock time-out are no kill.
 
-``run.sh`` first builds an unmutated copy of the tree (``build/mutants/base``)
-and runs every test named by the rows on it. A row whose test fails there
-reports an error instead of a kill. Each mutant copy then starts from the
-objects of this base. ``dv/mutants/vl_reuse.sh`` stands in for
-``verilator --build``: it verilates the copy, gives every generated file
-that matches the base its old time back and leaves the rest to make, so a
-one-line fault recompiles one or a few C++ files of the full-size
-``mtr_top`` instead of about a hundred. The base is verilated the same way,
-because Verilator groups its output by job count under ``--build -j`` and a
-grouped build would be recompiled almost whole.
+``run.sh`` needs an unmutated build and a passing run of every test named
+by the rows. In ``make ci`` these are the full-size build and the results
+of ``make test`` (``MUTANT_BASE=.`` with ``MUTANT_BASELINE``), so nothing is
+built or run twice. Alone, it builds a copy of the tree in
+``build/mutants/base`` and runs the named tests there. A row whose test
+fails on the base reports an error instead of a kill. Each mutant copy then
+starts from the objects of the base. Every Verilator build of the project
+goes through ``dv/verilate.sh``, which verilates, gives every generated file
+that matches the one before (or the base's, paths aside) its old time back
+and leaves the compile to make, so a one-line fault recompiles one or a few
+C++ files of the full-size ``mtr_top`` instead of about a hundred. The
+full-size top is built with ``--output-groups 0``, because Verilator would
+otherwise group its output by job count and a mutant build would be
+recompiled almost whole.
 
 ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS``
 (every unit, including ``mtr_admm`` and ``mtr_dlout`` since their unit
-tests pass) with ``MUTANT_JOBS=3`` and one compile job per mutant. It
+tests pass) with ``MUTANT_JOBS`` mutants at once (``NUM`` by default) and
+one compile job per mutant. It
 writes ``PASS mutant <id>`` for a kill and a FAIL line for any other
 outcome into the test results. Equivalent and waived rows are not built.
 ``MUTANT_TEST=<test> dv/mutants/run.sh <id> ...`` runs rows against another

@@ -23,7 +23,7 @@ COV_UNIT_MAKE := VK_PCH_I_FAST= VK_PCH_I_SLOW=
 # 16 layers and the register pages. The full set adds every other unit testbench at that size.
 COV_RUNS := $(addprefix top_small/,$(TOP_SMALL_CASES)) top_small/isolation:$(ISOLATION_SEED) \
 	mtr_ldl/recip24:33 mtr_ldl/rsqrt24:35 mtr_demap/full:51 mtr_apply/small:42 mtr_csr/small:22
-COV_TARGETS := test-top-small-all test-top-small test-mtr_ldl test-mtr_demap test-mtr_apply test-mtr_csr
+COV_TARGETS := test-top-small-all test-mtr_ldl test-mtr_demap test-mtr_apply test-mtr_csr
 
 COV_RUNS_FULL := $(COV_RUNS) mtr_admm/small:62 mtr_cmem/small:52 mtr_demap/small:52 mtr_dlout/small:72 \
 	mtr_filt/small:42 mtr_gram/small:42 mtr_io/small:32 mtr_io/dl_small:34 mtr_ldl/small:32 \

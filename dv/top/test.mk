@@ -63,7 +63,8 @@ TOP_CASES := \
 
 # Tests that run longest at either size, in that order. They start first, so that no slot
 # waits on one of them at the end.
-TOP_LONG :=
+TOP_LONG := isolation throughput2 throughput2_burst admm_k5_mmse admm_mmse_mix arrival_profiles latency \
+	four_tenants four_tenants_admm filter_build ul_dl_boundary dl_layers dl_est_load admm_iters
 long_first = $(filter $(1),$(TOP_LONG)) $(filter-out $(TOP_LONG),$(1))
 
 TOP_NAMES := $(foreach c,$(TOP_CASES),$(word 1,$(subst :, ,$(c))))
@@ -87,8 +88,10 @@ top_args_throughput2 = +symbols=$(THROUGHPUT_SYMBOLS)
 top_args_throughput2_burst = +symbols=$(THROUGHPUT_SYMBOLS)
 top_args_isolation = +scenarios=$(ISOLATION_FULL_SCENARIOS)
 
-# One build, then every test as its own run of the same binary, in parallel, longest first.
-test-top: top-build
+# One build, then every test as its own run of the same binary, in parallel, longest first. The
+# recipe makes the build itself, so that make -j starts it as soon as it reaches the target.
+test-top:
+	@$(MAKE) --no-print-directory top-build
 	@rm -f $(TOP_DIR)/run_top_*.log
 	@$(MAKE) --no-print-directory $(JOBS) $(addprefix top-run-,$(call long_first,$(TOP_NAMES)))
 	@failed=0; for c in $(TOP_CASES); do \
@@ -102,23 +105,27 @@ test-top: top-build
 # LAYOUT-SIZE TOP
 # The isolation scenarios run at 8 antennas and 4 layers, where a scenario
 # of two runs takes about a second, so make test holds ISOLATION_SCENARIOS of them.
-TOP_TESTS += test-top-small
 TOP_SMALL_DIR := $(BUILD)/top_small
 TOP_SMALL_PARAMS := ANT=8 LAY=4 TEN=4
 ISOLATION_SCENARIOS ?= 50
 ISOLATION_SEED := 1000
 
-.PHONY: test-top-small top-small-build test-isolation test-throughput2-slot
+.PHONY: test-top-small top-small-build top-small-isolation test-isolation test-throughput2-slot
 
 # The layout-size top is built with coverage, and its test runs are the coverage runs.
 top-small-build:
 	$(call vl_build,$(TOP_SMALL_DIR),mtr_top,$(TOP_SMALL_PARAMS),$(TOP_SOURCES) $(COV_CPP),\
 	  $(TOP_VFLAGS) $(COV_VFLAGS) +define+MTR_COV_BIND=mtr_top)
 
-test-top-small: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
-test-top-small: top-small-build
+top-small-isolation: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
+top-small-isolation:
 	$(call vl_run,top_small/isolation,$(TOP_SMALL_DIR),$(ISOLATION_SEED),+test=isolation +scenarios=$(ISOLATION_SCENARIOS))
-	@grep -h 'MEASURE' $(TOP_SMALL_DIR)/run_top_small_isolation_*.log 2>/dev/null | sed 's/^\[ *[0-9]*\] //'
+
+# make test runs these scenarios beside the other layout-size runs (test-top-small-all).
+test-top-small:
+	@$(MAKE) --no-print-directory top-small-build
+	@$(MAKE) --no-print-directory top-small-isolation
+	@grep -h 'MEASURE' $(TOP_SMALL_DIR)/run_top_small_isolation_$(ISOLATION_SEED).log | sed 's/^\[ *[0-9]*\] //'
 
 test-isolation:
 	@$(MAKE) --no-print-directory test-top-small ISOLATION_SCENARIOS=200
@@ -150,9 +157,11 @@ $(addprefix top-small-run-,$(TOP_SMALL_NAMES)): top-small-run-%:
 
 top-small-run-%: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
 
-test-top-small-all: top-small-build
+test-top-small-all:
+	@$(MAKE) --no-print-directory top-small-build
 	@for c in $(TOP_SMALL_CASES); do rm -f $(TOP_SMALL_DIR)/run_top_small_$${c%%:*}_$${c##*:}.log; done
-	@$(MAKE) --no-print-directory $(JOBS) $(addprefix top-small-run-,$(call long_first,$(TOP_SMALL_NAMES)))
+	@$(MAKE) --no-print-directory $(JOBS) top-small-isolation $(addprefix top-small-run-,$(call long_first,$(TOP_SMALL_NAMES)))
+	@grep -h 'MEASURE' $(TOP_SMALL_DIR)/run_top_small_isolation_$(ISOLATION_SEED).log 2>/dev/null | sed 's/^\[ *[0-9]*\] //'
 	@failed=0; for c in $(TOP_SMALL_CASES); do \
 	  name=$${c%%:*}; seed=$${c##*:}; log=$(TOP_SMALL_DIR)/run_top_small_$${name}_$${seed}.log; \
 	  if ! grep -q '^PASS' $$log 2>/dev/null || grep -q '^FAIL' $$log 2>/dev/null; then \

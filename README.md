@@ -62,7 +62,7 @@ test plan `doc/verification.rst`. Synthesis is described in `syn/README.md`.
 ```
 make ci        # lint, test, elab, formal, coverage and mutants, as CI runs them
 make lint      # Verilator -Wall and slang at both shipped sizes
-make test      # unit and top-level tests, prints "N passed, M failed"
+make test      # unit and top-level tests, prints "N passed, M failed, K known failures"
 make elab      # Yosys read_slang, no latch, loop, undriven or multi-driven net
 make formal    # SymbiYosys proofs of the scheduler, the coefficient memory and the FIFO
 make coverage  # line, branch and cover-point coverage at the layout size
@@ -73,14 +73,25 @@ CI runs `.ci/run`, which installs what the flow needs and then calls
 `make ci`. `make test` runs every top-level test at full size and again at
 8 antennas and 4 layers (all but the four two-carrier latency tests, whose
 carriers do not fit that size), with the formal checkers bound beside the
-RTL ones. Longer runs are kept out of CI, which holds a shorter form of
-each:
+RTL ones. Every build and run of `make test` shares `nproc` job slots
+(`NUM`), the longest top-level tests first. `make ci` runs lint, test, elab
+and formal side by side in those slots. Coverage then merges the data that
+the test runs wrote, because the layout-size top and the unit testbenches
+are built with coverage, and the mutants start from the full-size build and
+the results of `make test`.
+
+A failing test listed in `dv/known_failures.txt` (name, a tab, the reason)
+is recorded as XFAIL and fails neither `make test` nor `make coverage`,
+which leaves its data out. Each listed test also stands in the known
+issues below.
+
+Longer runs are kept out of CI, which holds a shorter form of each:
 
 | target | runs | in CI |
 |---|---|---|
 | `make test-isolation` | all 200 isolation scenarios at 8 antennas, 4 layers, 4 tenants | 50 scenarios at that size and 2 at full size |
 | `make test-throughput2-slot` | both two-carrier throughput cases over a whole slot of 14 symbols at full size | 4 symbols of each |
-| `make coverage-full` | coverage with every unit testbench added | the top-level tests and four unit testbenches |
+| `make coverage-full` | coverage with every unit testbench added | the top-level tests and five unit testbenches |
 | `make synth` | every unit alone at full size, then `mtr_top` with the unit abstracts | not run |
 
 ## Measured results
@@ -155,10 +166,7 @@ Not built or not run yet:
   and the binds use internal signal names.
 - Coverage is measured at the layout size, so code that only the full
   size builds (the 32 cmem sub-banks, for example) is not measured except
-  in `mtr_demap`. The exclusions name line numbers, and three cover points
-  are weak (`c_record_straddle` is hit by any record read, `c_ant_rail` by
-  any sample at the rails, the window edges are sampled at push
-  completion). The `mtr_csr` unit testbench writes no coverage data.
+  in `mtr_demap`.
 
 Limitations:
 
