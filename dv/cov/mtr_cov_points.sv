@@ -11,6 +11,8 @@ module mtr_cov_sched #(
     input wire          push_done,
     input wire [   3:0] push_err,
     input wire [TEN*2-1:0] cfg_bundle,
+    input wire [TEN*9-1:0] cfg_nprb,
+    input wire [TEN-1:0] ten_en,
     input wire [TEN*32-1:0] cq_head
 );
   `include "mtr_defs.vh"
@@ -64,6 +66,21 @@ module mtr_cov_sched #(
   c_mask_1 : cover property (@(posedge clk) disable iff (!rst_n) admitted_ul && push_mask == 4'b0010);
   c_mask_2 : cover property (@(posedge clk) disable iff (!rst_n) admitted_ul && push_mask == 4'b0100);
   c_mask_3 : cover property (@(posedge clk) disable iff (!rst_n) admitted_ul && push_mask == 4'b1000);
+
+  // A carrier more than twice as wide as each of three others, the layout analogue of a 100 MHz
+  // tenant beside three of at most 40 MHz.
+  function automatic widest(input [1:0] ten, input [TEN*9-1:0] nprb);
+    integer o;
+    begin
+      widest = (TEN == 4);
+      for (o = 0; o < TEN; o = o + 1) begin
+        if (o != 32'(ten) && {1'b0, nprb[ten*9+:9]} <= {nprb[o*9+:9], 1'b0}) widest = 1'b0;
+      end
+    end
+  endfunction
+
+  c_wide_of_four : cover property (@(posedge clk) disable iff (!rst_n)
+      admitted_ul && (&ten_en) && widest(push_tenant, cfg_nprb));
 
   // completion entries by status
   c_entry_ok : cover property (@(posedge clk) disable iff (!rst_n) head_status(cq_head, ST_OK));
@@ -245,6 +262,41 @@ module mtr_cov_apply #(
   c_ant_rail : cover property (@(posedge clk) disable iff (!rst_n) ul_s8 && clipped != 0);
 endmodule
 
+// SHORT BATCHES
+// A reserved batch with fewer vectors than the array time it holds, SPAN as in the scheduler's
+// batch cost.
+module mtr_cov_batch #(
+    parameter SPAN = 14
+) (
+    input wire       clk,
+    input wire       rst_n,
+    input wire       chosen,
+    input wire [2:0] prbs
+);
+  c_short_batch : cover property (@(posedge clk) disable iff (!rst_n) chosen && 12 * prbs < SPAN);
+endmodule
+
+// CONFIGURATION COMMIT DURING A FILTER BUILD
+// A tenant's shadow configuration commits at a slot strobe while its EST job is past its first
+// cycle in mtr_gram. The signals are read from the units of the top this checker is bound into.
+module mtr_cov_commit #(
+    parameter TEN = 4
+) (
+    input wire clk,
+    input wire rst_n
+);
+  wire [TEN-1:0] mid_build;
+  genvar ten;
+  generate
+    for (ten = 0; ten < TEN; ten = ten + 1) begin : g_ten
+      assign mid_build[ten] = u_csr.g_page[ten].u_page.slot_stb && u_csr.g_page[ten].u_page.commit_req &&
+          u_gram.sch_gr_est_act[ten] && !u_gram.job_start[ten];
+    end
+  endgenerate
+
+  c_commit_mid_build : cover property (@(posedge clk) disable iff (!rst_n) mid_build != 0);
+endmodule
+
 bind mtr_sched mtr_cov_sched #(
     .TEN(TEN)
 ) u_cov_sched (
@@ -255,6 +307,8 @@ bind mtr_sched mtr_cov_sched #(
     .push_done  (sch_csr_push_done),
     .push_err   (sch_csr_push_err),
     .cfg_bundle (csr_cfg_bundle),
+    .cfg_nprb   (csr_cfg_nprb),
+    .ten_en     (csr_ten_en),
     .cq_head    (sch_csr_cq_head)
 );
 
@@ -320,4 +374,20 @@ bind mtr_sched_admit mtr_cov_window #(
     .distance(slot_dist),
     .sym     (d_sym),
     .now_sym (s1_cur_sym)
+);
+
+bind mtr_sched_ten mtr_cov_batch #(
+    .SPAN(((REC_WORDS + TREC_WORDS + 8) > (LAY / 2 + 12)) ? (REC_WORDS + TREC_WORDS + 8) : (LAY / 2 + 12))
+) u_cov_batch (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .chosen(choose_gnt && choose_rsv && !cand_dl),
+    .prbs  (3'(cand_n))
+);
+
+bind mtr_top mtr_cov_commit #(
+    .TEN(TEN)
+) u_cov_commit (
+    .clk  (clk),
+    .rst_n(rst_n)
 );
