@@ -69,6 +69,7 @@ VERILATE = $(CURDIR)/dv/verilate.sh $(VERILATOR)
 
 # A sub-make joins the job slots of the make above it, or takes NUM of its own without one.
 JOBS = $(if $(findstring -j,$(MAKEFLAGS)),,-j $(NUM))
+
 # Two makes that build one folder at once take turns on its lock.
 define vl_build
 	@mkdir -p $(1)
@@ -145,7 +146,7 @@ ci:
 	cat $(TEST_RESULTS) $(BUILD)/ci_formal.txt >> $(BUILD)/ci_all.txt 2>/dev/null || true; \
 	if grep -q '^FAIL test$$' $(CI_RESULTS) && ! grep -q '^FAIL' $(BUILD)/ci_all.txt; then \
 	  echo "FAIL test" >> $(BUILD)/ci_all.txt; fi; \
-	$(call result_summary,$(BUILD)/ci_all.txt) | tee $(BUILD)/ci_summary.txt; \
+	{ $(call result_summary,$(BUILD)/ci_all.txt); } | tee $(BUILD)/ci_summary.txt; \
 	! grep -q '^FAIL' $(BUILD)/ci_all.txt && grep -q '^PASS' $(BUILD)/ci_all.txt
 
 # The formal stage writes its own results file, because make test clears TEST_RESULTS when it starts.

@@ -666,6 +666,20 @@ too. Each property has its own label and line.
    * - a record that crosses a sub-bank, a shift of zero
      - ``c_record_straddle``, ``c_shift_zero``
      - ``mtr_apply``
+   * - a reserved UL batch with fewer vectors than the array time it holds
+       (12 v below the batch span, the larger of REC_WORDS + TREC_WORDS + 8
+       and LAY / 2 + 12)
+     - ``c_short_batch``
+     - ``mtr_sched_ten``
+   * - an UL job of a carrier more than twice as wide as each of three other
+       enabled tenants (a 100 MHz tenant beside three, at the layout size
+       56 PRBs beside 24, 24 and 12)
+     - ``c_wide_of_four``
+     - ``mtr_sched``
+   * - a tenant's configuration committed at a slot strobe while its EST job
+       is past its first cycle
+     - ``c_commit_mid_build``
+     - ``mtr_top``
 
 Some points of the plan cannot occur, and have no property. ``VE_MOD`` and
 ``VE_BUNDLE`` are never given in this build. MALFORMED and NOT_READY jobs end
