@@ -70,14 +70,15 @@ VERILATE = $(CURDIR)/dv/verilate.sh $(VERILATOR)
 # A sub-make joins the job slots of the make above it, or takes NUM of its own without one.
 JOBS = $(if $(findstring -j,$(MAKEFLAGS)),,-j $(NUM))
 
-# Two makes that build one folder at once take turns on its lock.
+# Two makes that build one folder at once take turns on its lock. The simulator stays in place
+# while it is rebuilt, so that runs of it can go on, and a failed build removes it.
 define vl_build
 	@mkdir -p $(1)
-	+@{ flock 9; rm -f $(1)/sim; \
+	+@{ flock 9; \
 	  { $(VERILATE) $(VFLAGS) $(5) --cc --exe --top-module $(2) $(addprefix -G,$(3)) $(addprefix -CFLAGS -DPARAM_,$(3)) \
 	  --Mdir $(1)/obj -o ../sim -f $(RTL_F) $(abspath $(4)) && \
 	  $(MAKE) --no-print-directory $(JOBS) -C $(1)/obj -f V$(2).mk $(6); } > $(1)/build.log 2>&1 \
-	  || { tail -n 30 $(1)/build.log; echo "build of $(1) failed"; }; } 9> $(1).lock
+	  || { rm -f $(1)/sim; tail -n 30 $(1)/build.log; echo "build of $(1) failed"; }; } 9> $(1).lock
 endef
 
 # $(call vl_run,NAME,DIR,SEED[,PLUSARGS]) runs DIR/sim and records PASS or FAIL NAME.

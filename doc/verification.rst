@@ -1123,6 +1123,11 @@ of every kill.
      - control
      - killed
      - bank_shadow
+   * - M03
+     - sched
+     - control
+     - killed
+     - backpressure
    * - M04
      - io
      - control
@@ -1173,6 +1178,11 @@ of every kill.
      - control
      - killed
      - registers
+   * - M14
+     - io
+     - control
+     - PENDING14
+     - PENDING14T
    * - M15
      - gram
      - control
@@ -1203,6 +1213,11 @@ of every kill.
      - datapath
      - killed
      - mmse_bundles
+   * - M21
+     - sched
+     - datapath
+     - PENDING21
+     - PENDING21T
    * - M22
      - filt
      - datapath
@@ -1228,6 +1243,11 @@ of every kill.
      - datapath
      - survived, waived
      - none
+   * - M27
+     - sched
+     - datapath
+     - PENDING27
+     - PENDING27T
    * - M28
      - gram
      - datapath
