@@ -21,7 +21,7 @@ COV_UNIT_MAKE := VK_PCH_I_FAST= VK_PCH_I_SLOW=
 # Each run is NAME:SEED as the test results name it. The CI set is every top-level test at the
 # layout size, the leaf tables (every entry), the apply array with random shifts, the demapper at
 # 16 layers and the register pages. The full set adds every other unit testbench at that size.
-COV_RUNS := $(addprefix top_small/,$(TOP_SMALL_CASES)) top_small/isolation:$(ISOLATION_SEED) \
+COV_RUNS := $(addprefix top_small/,$(TOP_SMALL_CASES)) $(addprefix top_small/isolation:,$(ISOLATION_SEEDS)) \
 	mtr_ldl/recip24:33 mtr_ldl/rsqrt24:35 mtr_demap/full:51 mtr_apply/small:42 mtr_csr/small:22
 COV_TARGETS := test-top-small-all test-mtr_ldl test-mtr_demap test-mtr_apply test-mtr_csr
 

@@ -103,12 +103,17 @@ test-top:
 	echo "top-level tests: $$failed of $(words $(TOP_CASES)) failed"; [ $$failed -eq 0 ]
 
 # LAYOUT-SIZE TOP
-# The isolation scenarios run at 8 antennas and 4 layers, where a scenario
-# of two runs takes about a second, so make test holds ISOLATION_SCENARIOS of them.
+# The isolation scenarios run at 8 antennas and 4 layers, where a scenario is
+# short enough that make test holds ISOLATION_SCENARIOS of them.
 TOP_SMALL_DIR := $(BUILD)/top_small
 TOP_SMALL_PARAMS := ANT=8 LAY=4 TEN=4
 ISOLATION_SCENARIOS ?= 50
 ISOLATION_SEED := 1000
+
+# Scenario n of a run with seed s has the seed s + n, so the scenarios run as parallel runs of
+# ISOLATION_CHUNK each, with the seeds ISOLATION_SEED, ISOLATION_SEED + ISOLATION_CHUNK and so on.
+ISOLATION_CHUNK := 10
+ISOLATION_SEEDS = $(shell seq $(ISOLATION_SEED) $(ISOLATION_CHUNK) $$(($(ISOLATION_SEED) + $(ISOLATION_SCENARIOS) - 1)))
 
 .PHONY: test-top-small top-small-build top-small-isolation test-isolation test-throughput2-slot
 
@@ -117,15 +122,18 @@ top-small-build:
 	$(call vl_build,$(TOP_SMALL_DIR),mtr_top,$(TOP_SMALL_PARAMS),$(TOP_SOURCES) $(COV_CPP),\
 	  $(TOP_VFLAGS) $(COV_VFLAGS) +define+MTR_COV_BIND=mtr_top)
 
-top-small-isolation: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
-top-small-isolation:
-	$(call vl_run,top_small/isolation,$(TOP_SMALL_DIR),$(ISOLATION_SEED),+test=isolation +scenarios=$(ISOLATION_SCENARIOS))
+top-small-isolation-%: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
+top-small-isolation-%:
+	$(call vl_run,top_small/isolation,$(TOP_SMALL_DIR),$*,+test=isolation +scenarios=$(ISOLATION_CHUNK))
+
+top-small-isolation: $(addprefix top-small-isolation-,$(ISOLATION_SEEDS))
 
 # make test runs these scenarios beside the other layout-size runs (test-top-small-all).
 test-top-small:
 	@$(MAKE) --no-print-directory top-small-build
-	@$(MAKE) --no-print-directory top-small-isolation
-	@grep -h 'MEASURE' $(TOP_SMALL_DIR)/run_top_small_isolation_$(ISOLATION_SEED).log | sed 's/^\[ *[0-9]*\] //'
+	@$(MAKE) --no-print-directory $(JOBS) top-small-isolation
+	@grep -h 'MEASURE' $(addprefix $(TOP_SMALL_DIR)/run_top_small_isolation_,$(addsuffix .log,$(ISOLATION_SEEDS))) \
+	  | sed 's/^\[ *[0-9]*\] //'
 
 test-isolation:
 	@$(MAKE) --no-print-directory test-top-small ISOLATION_SCENARIOS=200
@@ -160,8 +168,10 @@ top-small-run-%: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
 test-top-small-all:
 	@$(MAKE) --no-print-directory top-small-build
 	@for c in $(TOP_SMALL_CASES); do rm -f $(TOP_SMALL_DIR)/run_top_small_$${c%%:*}_$${c##*:}.log; done
-	@$(MAKE) --no-print-directory $(JOBS) top-small-isolation $(addprefix top-small-run-,$(call long_first,$(TOP_SMALL_NAMES)))
-	@grep -h 'MEASURE' $(TOP_SMALL_DIR)/run_top_small_isolation_$(ISOLATION_SEED).log 2>/dev/null | sed 's/^\[ *[0-9]*\] //'
+	@$(MAKE) --no-print-directory $(JOBS) $(addprefix top-small-isolation-,$(ISOLATION_SEEDS)) \
+	  $(addprefix top-small-run-,$(call long_first,$(TOP_SMALL_NAMES)))
+	@grep -h 'MEASURE' $(addprefix $(TOP_SMALL_DIR)/run_top_small_isolation_,$(addsuffix .log,$(ISOLATION_SEEDS))) \
+	  2>/dev/null | sed 's/^\[ *[0-9]*\] //'
 	@failed=0; for c in $(TOP_SMALL_CASES); do \
 	  name=$${c%%:*}; seed=$${c##*:}; log=$(TOP_SMALL_DIR)/run_top_small_$${name}_$${seed}.log; \
 	  if ! grep -q '^PASS' $$log 2>/dev/null || grep -q '^FAIL' $$log 2>/dev/null; then \
