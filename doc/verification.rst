@@ -1383,18 +1383,15 @@ known-issues list until a test reaches them:
 Run time
 ~~~~~~~~
 
-``make mutants MUTANT_JOBS=3`` over all 35 rows took 30 minutes on the
-shared 8-core machine under a load of 15 to 20. The base build and its
-baseline runs took 8.5 minutes of that, and the whole run used about 70 CPU
-minutes. Before the objects were reused, one mutant build of the full-size
-``mtr_top`` was on course to take about half an hour on one core.
+In ``make ci`` the mutant stage builds and runs nothing before its rows.
+Each top-level row verilates its copy of the full-size ``mtr_top`` (about a
+CPU minute), compiles the C++ files that its fault changed, links and runs
+its one test. Most faults change one to four of the 110 generated files.
+A fault that reorders Verilator's output recompiles most of them: M06, M12
+and M28 recompiled all 110 files and M29 62, about 7 CPU minutes each with
+one compile job. The unit rows rebuild two unit testbenches each.
 
-On the 2-core CI machine this comes to roughly 35 minutes, over the 15
-minutes we aim at. We propose, and have not made, these changes:
-
-* Build the ``test`` stage's ``mtr_top`` through ``vl_reuse.sh`` and pass
-  ``MUTANT_BASE=.`` to the mutant stage, so CI builds the unmutated
-  full-size design once instead of twice.
-* In the per-landing CI, run the rows whose file or catching test changed
-  in the landing, and run the whole table in the release flow. Every row
-  stays in the table and in the release run.
+We measured the rows on the shared 8-core machine under a load of 20 to 35
+from the other jobs on it, with ``MUTANT_JOBS=2``, so the wall times there
+are three to four times those of an idle machine. The figures are in the
+README's CI notes.
