@@ -753,8 +753,9 @@ each job.
 Results
 ~~~~~~~
 
-``make coverage NUM=3`` on the final RTL, 51 runs (47 top-level tests at the
-layout size and four unit testbenches), all passing:
+``make coverage COV_REUSE=1`` on the runs of ``make test NUM=3``, 57 runs
+(48 top-level tests at the layout size, ``isolation`` counting once per run
+of ten scenarios, and five unit testbenches), all passing:
 
 .. list-table::
    :header-rows: 1
@@ -775,7 +776,7 @@ layout size and four unit testbenches), all passing:
      - 558 of 558, 100.0%
      - 66 of 66, 100.0%
    * - csr
-     - 135 of 136, 99.3%
+     - 136 of 136, 100.0%
      - 117 of 118, 99.2%
    * - demap
      - 46 of 46, 100.0%
@@ -796,31 +797,32 @@ layout size and four unit testbenches), all passing:
      - 55 of 55, 100.0%
      - 71 of 72, 98.6%
    * - sched
-     - 136 of 137, 99.3%
-     - 336 of 342, 98.2%
+     - 137 of 137, 100.0%
+     - 337 of 342, 98.5%
    * - total
-     - 1,472 of 1,481, 99.4%
-     - 1,597 of 1,628, 98.1%
+     - 1,474 of 1,481, 99.5%
+     - 1,598 of 1,628, 98.2%
 
-Every one of the 59 cover points was hit. Before the new tests the total
-was 97.4% of lines and 95.9% of branches, ``mtr_cmem`` had 88% of its lines
-(no write fault), and 16 cover points were missed (four push codes, the UL
-window edge at the current symbol, 16-PRB bundles, OVERFLOW and PARTITION in
-both places, the four 16-layer points, a floored group and a shift of zero).
+64 of the 66 cover points were hit, among them both sides of every window
+edge, 20 records that cross a sub-bank, 126 UL ops with a clipped layer and
+254 short reserved batches. ``c_wide_of_four`` and ``c_commit_mid_build``
+were missed, because no test yet runs a wide carrier beside three others or
+commits a configuration during a filter build, so the target fails on them.
 
-The run took 4.8 minutes with three jobs on the 8-core machine under a load
-of about 5. This is the set for CI. The figures before it (28 runs, 99.3% of
-lines and 97.4% of branches) came from the 18 top-level tests that ran at the
-layout size then.
+Earlier results on the same RTL, before the three sampled points were made
+specific and the ``mtr_csr`` testbench wrote data: 51 runs, 99.4% of lines,
+98.1% of branches and 59 of 59 cover points. Before the new tests of the
+coverage section the total was 97.4% of lines and 95.9% of branches, and 16
+cover points were missed.
 
-``make coverage-full NUM=2`` runs 40 testbenches in 19 minutes on the same
-machine and reaches 99.5% of lines (1,458 of 1,466) and 98.5% of branches
-(1,589 of 1,614), with ``mtr_cmem``, ``mtr_dlout`` and ``mtr_ldl`` at 100% of
-both.
+``make coverage-full NUM=2`` ran 40 testbenches in 19 minutes before the
+builds were shared and reached 99.5% of lines and 98.5% of branches. It was
+not run again.
 
 We checked the failing side of the target as well. With ``COV_MIN=99.9`` the
 report prints a FAIL line for lines and for branches and the target exits
-non-zero, and the data of a single unit run misses all 59 cover points.
+non-zero. An exclusion whose recorded text differs from its line fails the
+report with the expected and the found text.
 
 Not yet covered
 ---------------

@@ -23,13 +23,15 @@ COV_UNIT_MAKE := VK_PCH_I_FAST= VK_PCH_I_SLOW=
 # 16 layers and the register pages. The full set adds every other unit testbench at that size.
 COV_RUNS := $(addprefix top_small/,$(TOP_SMALL_CASES)) $(addprefix top_small/isolation:,$(ISOLATION_SEEDS)) \
 	mtr_ldl/recip24:33 mtr_ldl/rsqrt24:35 mtr_demap/full:51 mtr_apply/small:42 mtr_csr/small:22
-COV_TARGETS := test-top-small-all test-mtr_ldl test-mtr_demap test-mtr_apply test-mtr_csr
+COV_TARGETS := test-top-small-all test-mtr_ldl-recip24 test-mtr_ldl-rsqrt24 test-mtr_demap-full \
+	test-mtr_apply-small test-mtr_csr-small
 
 COV_RUNS_FULL := $(COV_RUNS) mtr_admm/small:62 mtr_cmem/small:52 mtr_demap/small:52 mtr_dlout/small:72 \
 	mtr_filt/small:42 mtr_gram/small:42 mtr_io/small:32 mtr_io/dl_small:34 mtr_ldl/small:32 \
 	mtr_sched/small:22 mtr_fifo/d4w8:11 mtr_fifo/d2w64:13
-COV_TARGETS_FULL := $(COV_TARGETS) test-mtr_admm test-mtr_cmem test-mtr_dlout test-mtr_filt test-mtr_gram \
-	test-mtr_io test-mtr_sched test-mtr_fifo
+COV_TARGETS_FULL := $(COV_TARGETS) test-mtr_admm-small test-mtr_cmem-small test-mtr_demap-small \
+	test-mtr_dlout-small test-mtr_filt test-mtr_gram-small test-mtr_io-small test-mtr_io-dl_small \
+	test-mtr_ldl-small test-mtr_sched-small test-mtr_fifo-d4w8 test-mtr_fifo-d2w64
 
 # With COV_REUSE=1 (make ci) the runs of make test count, read from TEST_RESULTS. Otherwise the
 # targets that hold the runs are made first, with their results in COV_DIR.
