@@ -1099,6 +1099,12 @@ test.
 Results
 ~~~~~~~
 
+All rows were run again on the current RTL with the catching test of the
+table (``make mutants``, in four parts because of the time on the loaded
+machine), with the same outcome for every row that was in the table
+before. Of the four rows put back, M03 and M27 are killed by
+``backpressure``, M14 is equivalent and M21 survives. Earlier runs:
+
 All rows were run on the merged RTL with the catching test of the table.
 Two later merges changed ``mtr_cmem_banks``, ``mtr_csr``, ``mtr_io_egress``
 and ``mtr_sched_ul``. Their simulated rows (M02, M04, M17, M19, M29, M30,
@@ -1183,8 +1189,8 @@ of every kill.
    * - M14
      - io
      - control
-     - PENDING14
-     - PENDING14T
+     - equivalent
+     - eqy
    * - M15
      - gram
      - control
@@ -1218,8 +1224,8 @@ of every kill.
    * - M21
      - sched
      - datapath
-     - PENDING21
-     - PENDING21T
+     - survived, not yet caught
+     - none
    * - M22
      - filt
      - datapath
@@ -1248,8 +1254,8 @@ of every kill.
    * - M27
      - sched
      - datapath
-     - PENDING27
-     - PENDING27T
+     - killed
+     - backpressure
    * - M28
      - gram
      - datapath
@@ -1358,6 +1364,9 @@ reports partitions of ``mtr_csr`` that are not equivalent.
    * - M33
      - ``mtr_io_egress``
      - ``ANT=8 LAY=4`` (defaults before the egress room change)
+   * - M14
+     - ``mtr_io_ingress``
+     - ``ANT=8 LAY=4 VEC_W=256 DEPTH=64``
    * - M38
      - ``mtr_admm_wb``
      - ``ANT=8 LAY=4``
@@ -1370,6 +1379,16 @@ after the filter split changed ``mtr_filt_out``. Its fault assigns a zero
 one bit narrower than ``read_count``, which is equivalent at any width.
 M23 was proved again at the default sizes after the widths of its file
 were named.
+
+M14 widens the tenant compare of the ingress beat to ``t[2:0]``. The loop
+index stays below four tenants, so its third bit is zero and eqy proved the
+row equivalent (50 minutes of wall time on the loaded machine).
+
+M21 moves the completion-queue event info of tenants 1 to 3 by one bit per
+tenant. It survives ``backpressure``, which logs no such event on those
+tenants, and no other test has been run against it yet. It is neither a
+waiver nor equivalent, so ``make mutants`` fails on it until a test that
+checks an error-log entry of tenant 1, 2 or 3 names it.
 
 Two rows survive every test and have no proof. They are the two waivers
 the flow allows, marked ``waived`` in the table, and they stay in the

@@ -114,9 +114,9 @@ Figures come from the make target named beside them, on the full build
 | filter throughput per group, MMSE, ADMM and ZF | at most 300 cycles | 289 cycles | `make test-mtr_filt` |
 | 16 layers, 256-QAM then 64-QAM, one vector per cycle | one vector per cycle | 2,304 vectors in 2,433 cycles | `make test` (throughput16) |
 | smallest margin of a reserved batch to the wait bound, four tenants | no negative margin | 223 cycles | `make test` (reserved_wait) |
-| deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 36 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`): 28 killed, 5 proved equivalent by eqy, 2 waived, 1 left the table because its line is gone | `make mutants` |
+| deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 39 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`, M03, M14, M21 and M27 put back): 30 killed, 6 proved equivalent by eqy, 2 waived, 1 survivor (M21), 1 left the table because its line is gone | `make mutants` |
 | full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | `mtr_top` with the eleven unit abstracts: setup +106.0 ps WC and +942.8 ps BC, worst path between units +1,301.7 ps, hold +6.1 / +15.0 ps; every unit's register paths pass, port-to-port paths of five units fail only their half-period unit budgets, two macro holds miss at unit level (`syn/README.md`) | `make synth` |
-| line and branch coverage of the RTL, layout-size top and four unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.4% of lines, 98.1% of branches, 59 of 59 cover points | `make coverage` |
+| line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.5% of lines, 98.2% of branches, 64 of 66 cover points | `make coverage` |
 | SymbiYosys proofs at two tenants: scheduler completion order and ownership, arbitration, coefficient-memory partition and banks, FIFO | every proof passes | 11 of 11 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
 
 The RTL is bit-matched against the same model by the unit tests of
@@ -153,10 +153,21 @@ Not built or not run yet:
   for `mtr_cmul`, a 9% spread of `mtr_apply`'s area and 60 ps of its
   worst slack). The operand paths of `mtr_apply` keep 166 ps of margin
   before placement, and one `io_ap_lvec` bit reaches 64 multipliers.
-- CI time is over its aim of half an hour. A fresh-clone `.ci/run` with
-  formal and coverage took 53.2 minutes on an 8-core machine (133 CPU
-  minutes, with synthesis runs beside it): formal about 2 minutes, coverage
-  about 5, and the mutant stage about a third of the total.
+- CI time has not been measured on a fresh clone since the builds were
+  shared. Before, `.ci/run` took 53.2 minutes on an 8-core machine (133 CPU
+  minutes). Now coverage builds and runs nothing of its own, the mutants
+  reuse the full-size build and results of `make test`, and every build and
+  run shares the `nproc` job slots. Stage by stage on the shared 8-core
+  machine, under a load of 20 to 35 from other jobs: `make lint` 0.8 CPU
+  minutes (5.1 minutes wall), `make elab` 3.6 CPU minutes (17.8 wall,
+  3.2 GB), the full-size build 6.8 CPU minutes and its 51 runs 7.9 CPU
+  minutes, the coverage report 0.1, and mutant rows 1 to 8 CPU minutes each
+  (9 rows took 25.5). Formal was not run here. From the CPU minutes we
+  expect about 25 minutes on an idle 8-core machine, which has not been
+  checked.
+- `c_wide_of_four` and `c_commit_mid_build` are missed, so `make coverage`
+  fails, until tests run a wide carrier beside three others and commit a
+  configuration during a filter build.
 - Formal: the full wait bound W is proved only in its counting half (round
   robin, at most TEN - 1 other choices); the TURN check at depth 54
   reaches only turns that start soon after reset; the whole-scheduler BMC
@@ -201,6 +212,10 @@ Limitations:
   iteration is not exactly the box-constrained problem. The final drain
   starts after the whole last iteration is written back.
 - AUTO and ADMM counters also count groups that a soft reset later drops.
+- Mutant M21 (the completion-queue event info of tenants 1 to 3 moved by
+  one bit) survives its test `backpressure`, so `make mutants` fails on it.
+  No test that checks an error-log entry of those tenants has been run
+  against it yet.
 - Two mutants survive every test and are waived (the table allows two):
   M24 clears bit 71 of the filter's Q.64 variance, which only a variance of
   128 or more in the x scale reaches, and M26 drops the top bit of an
