@@ -1103,7 +1103,8 @@ All rows were run again on the current RTL with the catching test of the
 table (``make mutants``, in four parts because of the time on the loaded
 machine), with the same outcome for every row that was in the table
 before. Of the four rows put back, M03 and M27 are killed by
-``backpressure``, M14 is equivalent and M21 survives. Earlier runs:
+``backpressure``, M14 is equivalent and M21 is killed by
+``ul_abort_tenant3``. Earlier runs:
 
 All rows were run on the merged RTL with the catching test of the table.
 Two later merges changed ``mtr_cmem_banks``, ``mtr_csr``, ``mtr_io_egress``
@@ -1224,8 +1225,8 @@ of every kill.
    * - M21
      - sched
      - datapath
-     - survived, not yet caught
-     - none
+     - killed
+     - ul_abort_tenant3
    * - M22
      - filt
      - datapath
@@ -1386,9 +1387,8 @@ row equivalent (50 minutes of wall time on the loaded machine).
 
 M21 moves the completion-queue event info of tenants 1 to 3 by one bit per
 tenant. It survives ``backpressure``, which logs no such event on those
-tenants, and no other test has been run against it yet. It is neither a
-waiver nor equivalent, so ``make mutants`` fails on it until a test that
-checks an error-log entry of tenant 1, 2 or 3 names it.
+tenants, and ``ul_abort_tenant3`` kills it (the error-log entry of tenant 3
+after its UL deadline), so the row now names that test.
 
 Two rows survive every test and have no proof. They are the two waivers
 the flow allows, marked ``waived`` in the table, and they stay in the

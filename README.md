@@ -114,7 +114,7 @@ Figures come from the make target named beside them, on the full build
 | filter throughput per group, MMSE, ADMM and ZF | at most 300 cycles | 289 cycles | `make test-mtr_filt` |
 | 16 layers, 256-QAM then 64-QAM, one vector per cycle | one vector per cycle | 2,304 vectors in 2,433 cycles | `make test` (throughput16) |
 | smallest margin of a reserved batch to the wait bound, four tenants | no negative margin | 223 cycles | `make test` (reserved_wait) |
-| deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 39 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`, M03, M14, M21 and M27 put back): 30 killed, 6 proved equivalent by eqy, 2 waived, 1 survivor (M21), 1 left the table because its line is gone | `make mutants` |
+| deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 39 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`, M03, M14, M21 and M27 put back): 31 killed, 6 proved equivalent by eqy, 2 waived, 1 left the table because its line is gone | `make mutants` |
 | full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | `mtr_top` with the eleven unit abstracts: setup +106.0 ps WC and +942.8 ps BC, worst path between units +1,301.7 ps, hold +6.1 / +15.0 ps; every unit's register paths pass, port-to-port paths of five units fail only their half-period unit budgets, two macro holds miss at unit level (`syn/README.md`) | `make synth` |
 | line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.5% of lines, 98.2% of branches, 64 of 66 cover points | `make coverage` |
 | SymbiYosys proofs at two tenants: scheduler completion order and ownership, arbitration, coefficient-memory partition and banks, FIFO | every proof passes | 11 of 11 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
@@ -212,10 +212,6 @@ Limitations:
   iteration is not exactly the box-constrained problem. The final drain
   starts after the whole last iteration is written back.
 - AUTO and ADMM counters also count groups that a soft reset later drops.
-- Mutant M21 (the completion-queue event info of tenants 1 to 3 moved by
-  one bit) survives its test `backpressure`, so `make mutants` fails on it.
-  No test that checks an error-log entry of those tenants has been run
-  against it yet.
 - Two mutants survive every test and are waived (the table allows two):
   M24 clears bit 71 of the filter's Q.64 variance, which only a variance of
   128 or more in the x scale reaches, and M26 drops the top bit of an
