@@ -161,10 +161,11 @@ Not built or not run yet:
   machine, under a load of 20 to 35 from other jobs: `make lint` 0.8 CPU
   minutes (5.1 minutes wall), `make elab` 3.6 CPU minutes (17.8 wall,
   3.2 GB), the full-size build 6.8 CPU minutes and its 51 runs 7.9 CPU
-  minutes, the coverage report 0.1, and mutant rows 1 to 8 CPU minutes each
-  (9 rows took 25.5). Formal was not run here. From the CPU minutes we
-  expect about 25 minutes on an idle 8-core machine, which has not been
-  checked.
+  minutes, `make test` 72.6 CPU minutes (79 wall, with part of the unit
+  builds already compiled), the coverage report 0.1, and mutant rows 1 to 8
+  CPU minutes each (9 rows took 25.5). Formal was not run here. From about
+  165 CPU minutes in all we expect close to 30 minutes on an idle 8-core
+  machine and about 85 on 2 cores, which has not been checked.
 - `c_wide_of_four` and `c_commit_mid_build` are missed, so `make coverage`
   fails, until tests run a wide carrier beside three others and commit a
   configuration during a filter build.
