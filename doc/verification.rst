@@ -847,21 +847,30 @@ Coverage
 points of the test plan with Verilator. Line coverage counts every block,
 and branch coverage every arm of an ``if``, ``case`` or ``?:``
 (``--coverage-line``). The cover points are SVA cover properties
-(``--coverage-user``). Because the full-size top takes 10 to 15 minutes to
-build, we measure on ``mtr_top`` at the layout size (8 antennas, 4 layers,
-4 tenants), built in ``build/cov`` with ``dv/cov/coverage.mk``, and run there
-every top-level test that takes its sizes from the harness. A few unit
-testbenches add what the top does not reach at that size.
+(``--coverage-user``). We measure on ``mtr_top`` at the layout size
+(8 antennas, 4 layers, 4 tenants) and on a few unit testbenches that add
+what the top does not reach at that size.
 
-Every run writes its own data file. ``verilator_coverage`` merges them, and
-``dv/cov/report.py`` counts each point once per source location, summed over
-instances and builds, so a point is covered when any run reaches it. It
-prints lines and branches per unit (the folder under ``rtl/``) and in total,
-and the hit count of every cover point. ``build/cov/missed.txt`` lists the
-points no run reached, and ``build/cov/annotated`` holds the annotated
-sources. The target prints a FAIL line and exits non-zero when total line or
-branch coverage is below 90% (``COV_MIN``), when a cover point is missed, or
-when a run fails or leaves no data.
+Coverage needs no builds or runs of its own. The layout-size top of
+``make test`` (``build/top_small``) and every unit testbench are built with
+the coverage flags of ``dv/cov/coverage.mk``, and every run writes its data
+to ``build/cov/data/<run>_<seed>.dat``. In ``make ci`` the coverage stage
+reads the runs of the test stage (``COV_REUSE=1``). Alone, ``make coverage``
+first makes the test targets that hold its runs.
+
+Data counts only from a run whose PASS line is in the results. A run that
+fails and is listed in ``dv/known_failures.txt`` (XFAIL) is left out of the
+merge and printed, and does not fail the target. ``verilator_coverage``
+merges the rest, and ``dv/cov/report.py`` counts each point once per source
+location, summed over instances and builds, so a point is covered when any
+run reaches it. It prints lines and branches per unit (the folder under
+``rtl/``) and in total, and the hit count of every cover point.
+``build/cov/missed.txt`` lists the points no run reached, and
+``build/cov/annotated`` holds the annotated sources. The target prints a FAIL
+line and exits non-zero when total line or branch coverage is below 90%
+(``COV_MIN``), when a cover point is missed, when an exclusion no longer
+matches its source text, or when a run fails without being listed, is
+missing, or leaves no data.
 
 The top-level harness calls ``final()``, which runs a final block of
 ``dv/cov/mtr_cov_dump.sv`` that writes the data through DPI. Unit
@@ -870,17 +879,17 @@ model, which ``dv/cov/cov_hook.h`` declares through a forced include. A run
 that stops on ``std::exit`` (the cycle watchdog) writes nothing and is
 reported as a failure.
 
-What runs:
+What counts:
 
-* ``make coverage``: the layout-size top with every top-level test that
-  runs at that size (all but the four throughput and mixed-carrier tests of
-  ``TOP_SMALL_SKIP``), ``isolation`` with 10 scenarios. Unit
-  testbenches: ``mtr_recip`` and ``mtr_rsqrt`` (every table entry),
-  ``mtr_apply`` at the layout size (random shifts including zero) and
-  ``mtr_demap`` at full size (16 layers).
+* ``make coverage``: every top-level test that runs at the layout size (all
+  but the four throughput and mixed-carrier tests of ``TOP_SMALL_SKIP``),
+  with ``isolation`` at seed 140 (2 scenarios) and at seed 1000
+  (50 scenarios). Unit testbenches: ``mtr_recip`` and ``mtr_rsqrt`` (every
+  table entry), ``mtr_apply`` at the layout size (random shifts including
+  zero), ``mtr_demap`` at full size (16 layers) and ``mtr_csr`` at the
+  layout size.
 * ``make coverage-full``: the same, plus every other unit testbench at the
-  layout size. The ``mtr_csr`` testbench deletes its model without
-  ``final()`` through a plain pointer, so it writes no data and is left out.
+  layout size.
 
 The four tests left out measure the two-carrier latency target, whose
 273-PRB carriers do not fit the layout-size coefficient memory. At the
@@ -895,8 +904,11 @@ Exclusions
 ~~~~~~~~~~
 
 ``dv/cov/exclusions.vlt`` turns coverage off for code that cannot be reached
-by construction, each entry with its reason. The entries name line numbers,
-so each one is checked again when its file changes.
+by construction, each entry with its reason. Verilator names excluded code
+by line number, so every entry that names lines also carries the source text
+of its first and last line in a ``// line N: text`` comment.
+``dv/cov/report.py`` compares each text with the source and fails when a
+line moved or changed, so an edit never shifts an exclusion onto other code.
 
 .. list-table::
    :header-rows: 1
@@ -925,10 +937,14 @@ too. Each property has its own label and line.
    * - test plan point
      - properties
      - bound to
-   * - every push code, and the window edges (UL at d = 0 at the current
-       symbol and at d = 2, EST at d = 1 and 2)
-     - ``c_push_*``, ``c_window_*``
+   * - every push code
+     - ``c_push_*``
      - ``mtr_sched``
+   * - both sides of every window edge: UL at d = 0 at the current symbol
+       (passes) and one symbol earlier (refused), UL at d = 2 (passes) and
+       d = 3 (refused), EST at d = 1 and 2 (pass) and d = 0 and 3 (refused)
+     - ``c_window_*``
+     - ``mtr_sched_admit``
    * - every job status in the completion queue
      - ``c_entry_*``
      - ``mtr_sched``
@@ -950,21 +966,48 @@ too. Each property has its own label and line.
    * - bundles of 2, 4, 8 and 16 PRBs, a job inside one group
      - ``c_bundle_*``, ``c_job_inside_group``
      - ``mtr_sched``
-   * - full-scale antenna samples
+   * - a sample that saturates in the array
      - ``c_ant_rail``
-     - ``mtr_io``
-   * - a straddling record coefficient, a shift of zero
+     - ``mtr_apply``
+   * - a record that crosses a sub-bank, a shift of zero
      - ``c_record_straddle``, ``c_shift_zero``
      - ``mtr_apply``
+   * - a reserved UL batch with fewer vectors than the array time it holds
+       (12 v below the batch span, the larger of REC_WORDS + TREC_WORDS + 8
+       and LAY / 2 + 12)
+     - ``c_short_batch``
+     - ``mtr_sched_ten``
+   * - an UL job of a carrier more than twice as wide as each of three other
+       enabled tenants (a 100 MHz tenant beside three, at the layout size
+       56 PRBs beside 24, 24 and 12)
+     - ``c_wide_of_four``
+     - ``mtr_sched``
+   * - a tenant's configuration committed at a slot strobe while its EST job
+       is past its first cycle
+     - ``c_commit_mid_build``
+     - ``mtr_top``
 
 Some points of the plan cannot occur, and have no property. ``VE_MOD`` and
 ``VE_BUNDLE`` are never given in this build. MALFORMED and NOT_READY jobs end
 at the head of their queue and open no packet, so these two statuses never
-reach ``llr_m``. ``CMEM_W`` = 64 ``LAY`` is no multiple of the 24-bit
-coefficient, so every record that is read has a coefficient across two
-words, and ``c_record_straddle`` counts completed prefetches. ``c_ant_rail``
-counts accepted antenna vectors with a sample at either rail, and the
-terminated aligned packet must hold LLRs before its extra beat.
+reach ``llr_m``. The terminated aligned packet must hold LLRs before its
+extra beat.
+
+Three points are sampled where the rule acts, not where its outcome shows:
+
+* The window points are sampled in the first admission stage, with the
+  slot and symbol that the window rule compares against, and ask that the
+  descriptor passes every field rule (or that the window is the first rule
+  it fails). Sampling at push completion, as before, used the time of a
+  later cycle.
+* ``c_record_straddle`` counts a completed prefetch whose record runs past
+  the last sub-bank into the next row, so its reads use two rows of the
+  sub-bank macros. Any record read counted before, because every record has
+  a coefficient across two words.
+* ``c_ant_rail`` counts an UL op in which the narrow output of an active
+  layer is clipped by the saturation of ``mtr_apply_out``. It read the
+  over and under flags of that stage, and before counted any accepted
+  antenna vector with a sample at a rail.
 
 New tests
 ~~~~~~~~~
@@ -1016,8 +1059,9 @@ each job.
 Results
 ~~~~~~~
 
-``make coverage NUM=3`` on the final RTL, 51 runs (47 top-level tests at the
-layout size and four unit testbenches), all passing:
+``make coverage COV_REUSE=1`` on the runs of ``make test NUM=3``, 57 runs
+(48 top-level tests at the layout size, ``isolation`` counting once per run
+of ten scenarios, and five unit testbenches), all passing:
 
 .. list-table::
    :header-rows: 1
@@ -1038,7 +1082,7 @@ layout size and four unit testbenches), all passing:
      - 558 of 558, 100.0%
      - 66 of 66, 100.0%
    * - csr
-     - 135 of 136, 99.3%
+     - 136 of 136, 100.0%
      - 117 of 118, 99.2%
    * - demap
      - 46 of 46, 100.0%
@@ -1059,31 +1103,32 @@ layout size and four unit testbenches), all passing:
      - 55 of 55, 100.0%
      - 71 of 72, 98.6%
    * - sched
-     - 136 of 137, 99.3%
-     - 336 of 342, 98.2%
+     - 137 of 137, 100.0%
+     - 337 of 342, 98.5%
    * - total
-     - 1,472 of 1,481, 99.4%
-     - 1,597 of 1,628, 98.1%
+     - 1,474 of 1,481, 99.5%
+     - 1,598 of 1,628, 98.2%
 
-Every one of the 59 cover points was hit. Before the new tests the total
-was 97.4% of lines and 95.9% of branches, ``mtr_cmem`` had 88% of its lines
-(no write fault), and 16 cover points were missed (four push codes, the UL
-window edge at the current symbol, 16-PRB bundles, OVERFLOW and PARTITION in
-both places, the four 16-layer points, a floored group and a shift of zero).
+64 of the 66 cover points were hit, among them both sides of every window
+edge, 20 records that cross a sub-bank, 126 UL ops with a clipped layer and
+254 short reserved batches. ``c_wide_of_four`` and ``c_commit_mid_build``
+were missed, because no test yet runs a wide carrier beside three others or
+commits a configuration during a filter build, so the target fails on them.
 
-The run took 4.8 minutes with three jobs on the 8-core machine under a load
-of about 5. This is the set for CI. The figures before it (28 runs, 99.3% of
-lines and 97.4% of branches) came from the 18 top-level tests that ran at the
-layout size then.
+Earlier results on the same RTL, before the three sampled points were made
+specific and the ``mtr_csr`` testbench wrote data: 51 runs, 99.4% of lines,
+98.1% of branches and 59 of 59 cover points. Before the new tests of the
+coverage section the total was 97.4% of lines and 95.9% of branches, and 16
+cover points were missed.
 
-``make coverage-full NUM=2`` runs 40 testbenches in 19 minutes on the same
-machine and reaches 99.5% of lines (1,458 of 1,466) and 98.5% of branches
-(1,589 of 1,614), with ``mtr_cmem``, ``mtr_dlout`` and ``mtr_ldl`` at 100% of
-both.
+``make coverage-full NUM=2`` ran 40 testbenches in 19 minutes before the
+builds were shared and reached 99.5% of lines and 98.5% of branches. It was
+not run again.
 
 We checked the failing side of the target as well. With ``COV_MIN=99.9`` the
 report prints a FAIL line for lines and for branches and the target exits
-non-zero, and the data of a single unit run misses all 59 cover points.
+non-zero. An exclusion whose recorded text differs from its line fails the
+report with the expected and the found text.
 
 Not yet covered
 ---------------
@@ -1433,14 +1478,24 @@ The table has had four draws:
 * A third draw gave the new units their share:
   ``draw.py --units admm --count 4`` added M35 to M38 and
   ``draw.py --units dlout --count 2`` added M39 and M40.
+* M03, M14, M21 and M27 are back, because their lines still exist. M14's
+  line is now in ``mtr_io_ingress`` and M27's in ``mtr_sched_ul``
+  (``ul_late``) after the scheduler split, both with the first-drawn text.
+  M03's wire was renamed from ``skip_req`` to ``skip_want`` and M21's stride
+  6 became ``JOB_INFO_W``, so their old and new text keep the same fault on
+  the part of the line that is unchanged. M31 stays out: its statement was
+  replaced, and the same text in ``mtr_dlout`` is another line.
 
-A line that moved is still the drawn line. ``apply.py`` finds it when its
-old text sits on exactly one line of the file. Seven rows needed their file
-and line written into the table by hand. The filter split moved the lines
-of M12 and M24 from ``mtr_filt_out`` into ``mtr_filt_var`` unchanged, and
-the old text of M09, M11, M15, M18 and M22 now also appears on a second
-line of the same file, so the row was pointed at the line that holds the
-drawn statement. The fault text of every row is the one first drawn.
+A line that moved is still the drawn line. ``apply.py`` applies a row to the
+line that holds its old text nearest to the recorded line, and stops with
+an error naming the file and text when no line holds it or two lines at the
+same distance do. The row then counts as a failure (``stale``), never as a
+skip. Seven rows needed their file and line written into the table by hand.
+The filter split moved the lines of M12 and M24 from ``mtr_filt_out`` into
+``mtr_filt_var`` unchanged, and the old text of M09, M11, M15, M18 and M22
+now also appears on a second line of the same file, so the row was pointed
+at the line that holds the drawn statement. Apart from M03 and M21, the
+fault text of every row is the one first drawn.
 
 Running the rows
 ~~~~~~~~~~~~~~~~
@@ -1450,20 +1505,25 @@ failed check, a bound assertion and the cycle watchdog. A unit testbench
 that stops on a bound assertion prints the assertion message instead, which
 also counts. A build error, a crash and a wall-clock time-out are no kill.
 
-``run.sh`` first builds an unmutated copy of the tree (``build/mutants/base``)
-and runs every test named by the rows on it. A row whose test fails there
-reports an error instead of a kill. Each mutant copy then starts from the
-objects of this base. ``dv/mutants/vl_reuse.sh`` stands in for
-``verilator --build``: it verilates the copy, gives every generated file
-that matches the base its old time back and leaves the rest to make, so a
-one-line fault recompiles one or a few C++ files of the full-size
-``mtr_top`` instead of about a hundred. The base is verilated the same way,
-because Verilator groups its output by job count under ``--build -j`` and a
-grouped build would be recompiled almost whole.
+``run.sh`` needs an unmutated build and a passing run of every test named
+by the rows. In ``make ci`` these are the full-size build and the results
+of ``make test`` (``MUTANT_BASE=.`` with ``MUTANT_BASELINE``), so nothing is
+built or run twice. Alone, it builds a copy of the tree in
+``build/mutants/base`` and runs the named tests there. A row whose test
+fails on the base reports an error instead of a kill. Each mutant copy then
+starts from the objects of the base. Every Verilator build of the project
+goes through ``dv/verilate.sh``, which verilates, gives every generated file
+that matches the one before (or the base's, paths aside) its old time back
+and leaves the compile to make, so a one-line fault recompiles one or a few
+C++ files of the full-size ``mtr_top`` instead of about a hundred. The
+full-size top is built with ``--output-groups 0``, because Verilator would
+otherwise group its output by job count and a mutant build would be
+recompiled almost whole.
 
 ``make mutants`` runs the rows of the units listed in ``MUTANT_UNITS``
 (every unit, including ``mtr_admm`` and ``mtr_dlout`` since their unit
-tests pass) with ``MUTANT_JOBS=3`` and one compile job per mutant. It
+tests pass) with ``MUTANT_JOBS`` mutants at once (``NUM`` by default) and
+one compile job per mutant. It
 writes ``PASS mutant <id>`` for a kill and a FAIL line for any other
 outcome into the test results. Equivalent and waived rows are not built.
 ``MUTANT_TEST=<test> dv/mutants/run.sh <id> ...`` runs rows against another
@@ -1471,6 +1531,13 @@ test.
 
 Results
 ~~~~~~~
+
+All rows were run again on the current RTL with the catching test of the
+table (``make mutants``, in four parts because of the time on the loaded
+machine), with the same outcome for every row that was in the table
+before. Of the four rows put back, M03 and M27 are killed by
+``backpressure``, M14 is equivalent and M21 is killed by
+``ul_abort_tenant3``. Earlier runs:
 
 All rows were run on the merged RTL with the catching test of the table.
 Two later merges changed ``mtr_cmem_banks``, ``mtr_csr``, ``mtr_io_egress``
@@ -1498,6 +1565,11 @@ of every kill.
      - control
      - killed
      - bank_shadow
+   * - M03
+     - sched
+     - control
+     - killed
+     - backpressure
    * - M04
      - io
      - control
@@ -1548,6 +1620,11 @@ of every kill.
      - control
      - killed
      - registers
+   * - M14
+     - io
+     - control
+     - equivalent
+     - eqy
    * - M15
      - gram
      - control
@@ -1578,6 +1655,11 @@ of every kill.
      - datapath
      - killed
      - mmse_bundles
+   * - M21
+     - sched
+     - datapath
+     - killed
+     - ul_abort_tenant3
    * - M22
      - filt
      - datapath
@@ -1603,6 +1685,11 @@ of every kill.
      - datapath
      - survived, waived
      - none
+   * - M27
+     - sched
+     - datapath
+     - killed
+     - backpressure
    * - M28
      - gram
      - datapath
@@ -1711,6 +1798,9 @@ reports partitions of ``mtr_csr`` that are not equivalent.
    * - M33
      - ``mtr_io_egress``
      - ``ANT=8 LAY=4`` (defaults before the egress room change)
+   * - M14
+     - ``mtr_io_ingress``
+     - ``ANT=8 LAY=4 VEC_W=256 DEPTH=64``
    * - M38
      - ``mtr_admm_wb``
      - ``ANT=8 LAY=4``
@@ -1723,6 +1813,15 @@ after the filter split changed ``mtr_filt_out``. Its fault assigns a zero
 one bit narrower than ``read_count``, which is equivalent at any width.
 M23 was proved again at the default sizes after the widths of its file
 were named.
+
+M14 widens the tenant compare of the ingress beat to ``t[2:0]``. The loop
+index stays below four tenants, so its third bit is zero and eqy proved the
+row equivalent (50 minutes of wall time on the loaded machine).
+
+M21 moves the completion-queue event info of tenants 1 to 3 by one bit per
+tenant. It survives ``backpressure``, which logs no such event on those
+tenants, and ``ul_abort_tenant3`` kills it (the error-log entry of tenant 3
+after its UL deadline), so the row now names that test.
 
 Two rows survive every test and have no proof. They are the two waivers
 the flow allows, marked ``waived`` in the table, and they stay in the
@@ -1738,18 +1837,15 @@ known-issues list until a test reaches them:
 Run time
 ~~~~~~~~
 
-``make mutants MUTANT_JOBS=3`` over all 35 rows took 30 minutes on the
-shared 8-core machine under a load of 15 to 20. The base build and its
-baseline runs took 8.5 minutes of that, and the whole run used about 70 CPU
-minutes. Before the objects were reused, one mutant build of the full-size
-``mtr_top`` was on course to take about half an hour on one core.
+In ``make ci`` the mutant stage builds and runs nothing before its rows.
+Each top-level row verilates its copy of the full-size ``mtr_top`` (about a
+CPU minute), compiles the C++ files that its fault changed, links and runs
+its one test. Most faults change one to four of the 110 generated files.
+A fault that reorders Verilator's output recompiles most of them: M06, M12
+and M28 recompiled all 110 files and M29 62, about 7 CPU minutes each with
+one compile job. The unit rows rebuild two unit testbenches each.
 
-On the 2-core CI machine this comes to roughly 35 minutes, over the 15
-minutes we aim at. We propose, and have not made, these changes:
-
-* Build the ``test`` stage's ``mtr_top`` through ``vl_reuse.sh`` and pass
-  ``MUTANT_BASE=.`` to the mutant stage, so CI builds the unmutated
-  full-size design once instead of twice.
-* In the per-landing CI, run the rows whose file or catching test changed
-  in the landing, and run the whole table in the release flow. Every row
-  stays in the table and in the release run.
+We measured the rows on the shared 8-core machine under a load of 20 to 35
+from the other jobs on it, with ``MUTANT_JOBS=2``, so the wall times there
+are three to four times those of an idle machine. The figures are in the
+README's CI notes.

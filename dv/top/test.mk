@@ -2,7 +2,7 @@ TOP_TESTS += test-top
 
 TOP_DIR := $(BUILD)/top
 TOP_SOURCES := $(wildcard dv/top/*.cpp) $(wildcard dv/model/*.cpp)
-TOP_VFLAGS := -CFLAGS "-std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" --output-split 10000 --output-split-cfuncs 500
+TOP_VFLAGS := -CFLAGS "-std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" --output-split 10000 --output-split-cfuncs 500 --output-groups 0
 TOP_VFLAGS += $(abspath dv/top/tb_probe.sv) +define+MTR_CHOICE_HOOK $(TOP_EXTRA_VFLAGS)
 TOP_PARAMS := ANT=64 LAY=16 TEN=4
 TOP_RUN_TIMEOUT ?= 900
@@ -69,6 +69,12 @@ TOP_CASES := \
 	mix4:178 \
 	isolation_mix:179
 
+# Tests that run longest at either size, in that order. They start first, so that no slot
+# waits on one of them at the end.
+TOP_LONG := isolation isolation_mix throughput2 throughput2_burst sched_flood mix4 admm_k5_mmse admm_mmse_mix arrival_profiles latency \
+	four_tenants four_tenants_admm filter_build ul_dl_boundary dl_layers dl_est_load admm_iters
+long_first = $(filter $(1),$(TOP_LONG)) $(filter-out $(TOP_LONG),$(1))
+
 TOP_NAMES := $(foreach c,$(TOP_CASES),$(word 1,$(subst :, ,$(c))))
 top_seed = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_CASES))))
 
@@ -94,11 +100,12 @@ ISOLATION_MIX_FULL_SCENARIOS ?= 1
 top_args_isolation_mix = +scenarios=$(ISOLATION_MIX_FULL_SCENARIOS)
 top_args_mix4 = +symbols=$(MIX4_SYMBOLS)
 
-# One build, then every test as its own run of the same binary, in parallel.
+# One build, then every test as its own run of the same binary, in parallel, longest first. The
+# recipe makes the build itself, so that make -j starts it as soon as it reaches the target.
 test-top:
 	@$(MAKE) --no-print-directory top-build
 	@rm -f $(TOP_DIR)/run_top_*.log
-	@$(MAKE) --no-print-directory -j $(NUM) $(addprefix top-run-,$(TOP_NAMES))
+	@$(MAKE) --no-print-directory $(JOBS) $(addprefix top-run-,$(call long_first,$(TOP_NAMES)))
 	@failed=0; for c in $(TOP_CASES); do \
 	  name=$${c%%:*}; seed=$${c##*:}; log=$(TOP_DIR)/run_top_$${name}_$${seed}.log; \
 	  if ! grep -q '^PASS' $$log 2>/dev/null || grep -q '^FAIL' $$log 2>/dev/null; then \
@@ -108,9 +115,8 @@ test-top:
 	echo "top-level tests: $$failed of $(words $(TOP_CASES)) failed"; [ $$failed -eq 0 ]
 
 # LAYOUT-SIZE TOP
-# The isolation scenarios run at 8 antennas and 4 layers, where a scenario
-# of two runs takes about a second, so make test holds ISOLATION_SCENARIOS of them.
-TOP_TESTS += test-top-small
+# The isolation scenarios run at 8 antennas and 4 layers, where a scenario is
+# short enough that make test holds ISOLATION_SCENARIOS of them.
 TOP_SMALL_DIR := $(BUILD)/top_small
 TOP_SMALL_PARAMS := ANT=8 LAY=4 TEN=4
 ISOLATION_SCENARIOS ?= 50
@@ -118,18 +124,39 @@ ISOLATION_SEED := 1000
 ISOLATION_MIX_SCENARIOS ?= 10
 ISOLATION_MIX_SEED := 2000
 
-.PHONY: test-top-small top-small-build test-isolation test-throughput2-slot test-mix4-slot
+# Scenario n of a run with seed s has the seed s + n, so the scenarios run as parallel runs of
+# ISOLATION_CHUNK each, with the seeds ISOLATION_SEED, ISOLATION_SEED + ISOLATION_CHUNK and so on.
+ISOLATION_CHUNK := 10
+ISOLATION_SEEDS = $(shell seq $(ISOLATION_SEED) $(ISOLATION_CHUNK) $$(($(ISOLATION_SEED) + $(ISOLATION_SCENARIOS) - 1)))
+ISOLATION_MIX_SEEDS = $(shell seq $(ISOLATION_MIX_SEED) $(ISOLATION_CHUNK) $$(($(ISOLATION_MIX_SEED) + $(ISOLATION_MIX_SCENARIOS) - 1)))
 
+.PHONY: test-top-small top-small-build top-small-isolation top-small-isolation_mix test-isolation \
+	test-throughput2-slot test-mix4-slot
+
+# The layout-size top is built with coverage, and its test runs are the coverage runs.
 top-small-build:
-	$(call vl_build,$(TOP_SMALL_DIR),mtr_top,$(TOP_SMALL_PARAMS),$(TOP_SOURCES),$(TOP_VFLAGS))
+	$(call vl_build,$(TOP_SMALL_DIR),mtr_top,$(TOP_SMALL_PARAMS),$(TOP_SOURCES) $(COV_CPP),\
+	  $(TOP_VFLAGS) $(COV_VFLAGS) +define+MTR_COV_BIND=mtr_top)
 
-test-top-small: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
+top-small-isolation-%: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
+top-small-isolation-%:
+	$(call vl_run,top_small/isolation,$(TOP_SMALL_DIR),$*,+test=isolation +scenarios=$(ISOLATION_CHUNK))
+
+top-small-isolation: $(addprefix top-small-isolation-,$(ISOLATION_SEEDS))
+
+top-small-isolation_mix-%: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
+top-small-isolation_mix-%:
+	$(call vl_run,top_small/isolation_mix,$(TOP_SMALL_DIR),$*,+test=isolation_mix +scenarios=$(ISOLATION_CHUNK))
+
+top-small-isolation_mix: $(addprefix top-small-isolation_mix-,$(ISOLATION_MIX_SEEDS))
+
+# make test runs these scenarios beside the other layout-size runs (test-top-small-all).
 test-top-small:
 	@$(MAKE) --no-print-directory top-small-build
-	$(call vl_run,top_small/isolation,$(TOP_SMALL_DIR),$(ISOLATION_SEED),+test=isolation +scenarios=$(ISOLATION_SCENARIOS))
-	$(call vl_run,top_small/isolation_mix,$(TOP_SMALL_DIR),$(ISOLATION_MIX_SEED),+test=isolation_mix +scenarios=$(ISOLATION_MIX_SCENARIOS))
-	@grep -h 'MEASURE' $(TOP_SMALL_DIR)/run_top_small_isolation_$(ISOLATION_SEED).log \
-	  $(TOP_SMALL_DIR)/run_top_small_isolation_mix_$(ISOLATION_MIX_SEED).log 2>/dev/null | sed 's/^\[ *[0-9]*\] //'
+	@$(MAKE) --no-print-directory $(JOBS) top-small-isolation top-small-isolation_mix
+	@grep -h 'MEASURE' $(addprefix $(TOP_SMALL_DIR)/run_top_small_isolation_,$(addsuffix .log,$(ISOLATION_SEEDS))) \
+	  $(addprefix $(TOP_SMALL_DIR)/run_top_small_isolation_mix_,$(addsuffix .log,$(ISOLATION_MIX_SEEDS))) \
+	  | sed 's/^\[ *[0-9]*\] //'
 
 test-isolation:
 	@$(MAKE) --no-print-directory test-top-small ISOLATION_SCENARIOS=200 ISOLATION_MIX_SCENARIOS=100
@@ -171,7 +198,11 @@ top-small-run-%: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
 test-top-small-all:
 	@$(MAKE) --no-print-directory top-small-build
 	@for c in $(TOP_SMALL_CASES); do rm -f $(TOP_SMALL_DIR)/run_top_small_$${c%%:*}_$${c##*:}.log; done
-	@$(MAKE) --no-print-directory -j $(NUM) $(addprefix top-small-run-,$(TOP_SMALL_NAMES))
+	@$(MAKE) --no-print-directory $(JOBS) $(addprefix top-small-isolation-,$(ISOLATION_SEEDS)) \
+	  $(addprefix top-small-isolation_mix-,$(ISOLATION_MIX_SEEDS)) \
+	  $(addprefix top-small-run-,$(call long_first,$(TOP_SMALL_NAMES)))
+	@grep -h 'MEASURE' $(addprefix $(TOP_SMALL_DIR)/run_top_small_isolation_,$(addsuffix .log,$(ISOLATION_SEEDS))) \
+	  2>/dev/null | sed 's/^\[ *[0-9]*\] //'
 	@failed=0; for c in $(TOP_SMALL_CASES); do \
 	  name=$${c%%:*}; seed=$${c##*:}; log=$(TOP_SMALL_DIR)/run_top_small_$${name}_$${seed}.log; \
 	  if ! grep -q '^PASS' $$log 2>/dev/null || grep -q '^FAIL' $$log 2>/dev/null; then \

@@ -638,6 +638,7 @@ int main(int argc, char** argv) {
 
   check_turn_quanta();
 
+  dut->final();
   delete dut;
   if (failures == 0) {
     printf("PASS mtr_csr\n");
