@@ -570,6 +570,139 @@ void test_cfg_auto_count_reset(Env& env) {
   check_clean(m, B);
 }
 
+// ADMM BUDGET RAISED BETWEEN THE PUSH AND THE START OF AN AUTO JOB
+// An AUTO job is pushed with a budget of one group while two UL jobs on the
+// tenant's other bank are receiving, so a third one waits at the head of the
+// queue and holds the job back. A budget of every group is committed at the
+// next slot strobe, before the job starts. The build must keep the budget of
+// the push: the partition is sized so that a second side slot would land on
+// the other bank, whose UL jobs run after the build. The model with the
+// raised budget must give other LLRs and more ADMM groups.
+void test_cfg_budget_push(Env& env) {
+  Multi m(env);
+  const int t = 0;
+  const int nprb = 32;
+  const int budget = 1;
+  int groups = 0;
+  m.bring_up(1u << t, kSym, [&](int, mtr::TenantCfg& c) {
+    c.kinds = 0xF;
+    c.nprb = nprb;
+    c.admm_budget = budget;
+    c.auto_thr = 20 * c.rho;
+    c.ul_deadline = 20000;
+    // the AUTO bank fills its half exactly
+    groups = nprb / c.prbs_per_group();
+    const int half = groups * m.b.sz.rec_words() + budget * mtr::side_words(m.b.sz);
+    c.cmem_limit = c.cmem_base + 2 * half;
+  });
+  env.watchdog_cycles = 20 * kSym;
+  mtr::Rng rng(env.seed * 67 + 1);
+  const mtr::TenantCfg pushed = m.b.cfg[t];
+  mtr::TenantCfg raised = pushed;
+  raised.admm_budget = groups;
+
+  // Bank 0 for slot n + 1, then the other bank (bank 1) for slot n + 2
+  const int n = (env.slot() + 1) & 0xFF;
+  env.advance_to(n, kSymsPerSlot - 3);
+  env.strobe_in(kHold);
+  EstJob first = m.make_est(t, (n + 1) & 0xFF, capped_layers(4), 0xF, 0, 4, rng);
+  m.start_est(t, first, true);
+  m.finish_est({{t, &first}}, 100000);
+  const int other_slot = (n + 2) & 0xFF;
+  const int other_prbs = 8;
+  EstJob other = m.make_est(t, other_slot, capped_layers(4), 0xF, 0, other_prbs, rng);
+  m.start_est(t, other, true);
+  m.finish_est({{t, &other}}, 100000);
+
+  // UL jobs on the other bank, the third one waiting for an active job to end
+  env.advance_to((n + 1) & 0xFF, kSymsPerSlot - 1);
+  env.strobe_in(kHold);
+  std::vector<Stream> on_other;
+  on_other.reserve(3);
+  for (int k = 0; k < 3; ++k) {
+    on_other.push_back(
+        m.make_ul(t, other, other_slot, k, 0, other_prbs, k == 1 ? mtr::MOD_QAM16 : mtr::MOD_QPSK, rng));
+  }
+  for (Stream& s : on_other) expect_and_push(m, s);
+
+  // AUTO job pushed with the small budget
+  const int auto_slot = (n + 3) & 0xFF;
+  const std::vector<int> twins = {1, 4, 5, 6};
+  EstJob est = m.make_est(t, auto_slot, capped_layers(4), 0xF, 0, nprb, rng, mtr::KIND_AUTO, [&](EstJob& j) {
+    for (int g : twins) j.h[size_t(g)] = m.b.identical_users(j.h[size_t(g)], 0, 1);
+  });
+  const int bank_base = mtr::BankTable::bank_base(pushed, m.banks[t].last);
+  if (bank_base != pushed.cmem_base) env.fail("the AUTO job is not predicted in bank 0");
+  m.b.expect_completion(t, mtr::completion_entry(est.desc.tag, mtr::ST_OK, mtr::JOB_EST, est.bank.floored), "AUTO EST");
+  m.b.push_ok(t, est.desc);
+
+  // Raised budget committed before the start
+  m.b.cfg[t] = raised;
+  request_commit(m, t);
+  env.step(50);
+  if (est_active(m, t)) env.fail("the AUTO job started before the commit");
+  slot_strobe_now(m);
+  check_committed(m, t);
+  if (est_active(m, t)) env.fail("the AUTO job started before the commit");
+  m.schedule(on_other[0], env.cycle() + 16, 0.5);
+  env.wait_until([&] { return est_active(m, t); }, 20000, "AUTO EST start");
+  m.b.send_est(t, est);
+  m.await_est(t, 200000);
+
+  // Model checks that make the test able to fail
+  int admm = 0;
+  for (bool a : est.bank.admm) admm += a;
+  const mtr::Bank late = mtr::est_job(m.b.sz, est.desc, raised, est.h, bank_base);
+  int late_admm = 0;
+  for (bool a : late.admm) late_admm += a;
+  env.note("AUTO bank of " + num(groups) + " groups: " + num(admm) + " ADMM with the budget of the push, " +
+           num(late_admm) + " with the raised budget");
+  if (admm > budget) env.fail("the model builds more ADMM groups than the budget of the push");
+  if (late_admm <= budget) env.fail("the raised budget adds no ADMM group, the test cannot see it");
+
+  uint32_t count_mmse = 0, count_admm = 0;
+  for (int bank = 0; bank < 2; ++bank) {
+    count_mmse += env.read(tenant_reg(t, kCntAutoMmse + 8 * uint32_t(bank)));
+    count_admm += env.read(tenant_reg(t, kCntAutoAdmm + 8 * uint32_t(bank)));
+  }
+  if (count_admm != uint32_t(admm) || count_mmse != uint32_t(groups - admm)) {
+    env.fail("CNT_AUTO_MMSE " + num(count_mmse) + " and CNT_AUTO_ADMM " + num(count_admm) + ", expected " +
+             num(groups - admm) + " and " + num(admm));
+  }
+
+  // UL jobs on the AUTO bank
+  std::vector<Stream> on_auto;
+  on_auto.reserve(2);
+  for (int k = 0; k < 2; ++k) {
+    on_auto.push_back(m.make_ul(t, est, auto_slot, k, 0, nprb, k == 0 ? mtr::MOD_QAM16 : mtr::MOD_QPSK, rng, 3));
+  }
+  bool differs = false;
+  for (const Stream& s : on_auto) {
+    const mtr::UlResult r = mtr::ul_job(m.b.sz, s.job.desc, pushed, late, s.job.y, t);
+    differs = differs || !same_beats(r.beats, s.job.expected.beats);
+  }
+  if (!differs) env.fail("a build with the raised budget gives the same LLRs, the test cannot see it");
+
+  // Rest of the other bank's jobs, then the AUTO bank's
+  uint64_t start = env.cycle() + 16;
+  for (int k = 1; k < 3; ++k) start = m.schedule(on_other[size_t(k)], start, 0.5) + 4;
+  run_to_end(m, uint64_t(4) * kSym);
+  Cues cues;
+  for (Stream& s : on_auto) expect_and_push(m, s);
+  for (int k = 0; k < 2; ++k) cues.ul(on_auto[size_t(k)], auto_slot, k, 16, 0.5);
+  cues.arm(m);
+  env.advance_to((auto_slot - 1) & 0xFF, kSymsPerSlot - 1);
+  env.strobe_in(kSym);
+  run_to_end(m, uint64_t(8) * kSym);
+  env.on_strobe = nullptr;
+  m.b.check_completions(t, 20000);
+  check_clean(m, t);
+  for (const Stream& s : on_auto) {
+    const LlrPacket* p = m.packet_of(t, size_t(s.order));
+    if (p) check_box(m, s, est, *p);
+  }
+}
+
 }  // namespace
 
 const std::vector<TestCase>& cfg_tests() {
@@ -578,6 +711,7 @@ const std::vector<TestCase>& cfg_tests() {
       {"cfg_commit_auto", test_cfg_commit_auto},
       {"cfg_commit_batch", test_cfg_commit_batch},
       {"cfg_auto_count_reset", test_cfg_auto_count_reset},
+      {"cfg_budget_push", test_cfg_budget_push},
   };
   return tests;
 }

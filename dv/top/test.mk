@@ -64,6 +64,7 @@ TOP_CASES := \
 	cfg_commit_auto:181 \
 	cfg_commit_batch:182 \
 	cfg_auto_count_reset:183 \
+	cfg_budget_push:184 \
 	late_refusal:176 \
 	sched_flood:177 \
 	mix4:178 \
