@@ -617,6 +617,16 @@ is the last of its slot, so it is a slot strobe and commits.
        groups written, three or, if group 3 finished its record in the few
        cycles before the reset, four. A clean AUTO build follows and adds
        each of its groups once.
+   * - cfg_budget_push
+     - 1
+     - AUTO build of 8 groups, four with two identical users, pushed with
+       an ADMM budget of 1 and held at the queue head behind an UL job
+       until a budget of 8 is committed at a slot strobe. The partition is
+       sized so that the AUTO bank fills bank 0 and a second side slot
+       would fall on bank 1. Three UL jobs bind bank 1 before the build,
+       and two of them receive after it. The AUTO counters, the UL jobs on both banks against the
+       model with the budget of the push, and more ADMM groups and other
+       LLRs from the model with the raised budget.
 
 The tolerance of one group in ``cfg_auto_count_reset`` comes from the ports.
 Nothing at the top shows when a header word is accepted, and a record at
@@ -627,8 +637,8 @@ The LLR scale and the DL gains are the only settings sampled per batch.
 ``mtr_admm`` reads no tenant setting, and the variance floor of the
 demapper is a constant.
 
-All four run with ``make test-top`` and ``make test-top-small-all`` (seeds
-180 to 183). ``make top-run-<test>`` and ``make top-small-run-<test>`` run one
+All five run with ``make test-top`` and ``make test-top-small-all`` (seeds
+180 to 184). ``make top-run-<test>`` and ``make top-small-run-<test>`` run one
 of them on an existing build. ``make coverage`` runs them as well, but the
 coverage figures below were measured before they were added.
 
@@ -673,6 +683,14 @@ We also ran the tests on the RTL before settings were sampled per job
   three were in cmem.
 * The ``mtr_dlout`` unit test failed at the first gain change inside a
   batch.
+
+On the RTL whose filter took ``CFG_ADMM_BUDGET`` at the job start,
+cfg_budget_push fails at both sizes. The build makes 4 of the 8 groups
+ADMM where the budget of the push allows 1, the counters read 4 MMSE and
+4 ADMM groups, and the extra side slots land on bank 1. The two UL jobs
+that bind bank 1 and receive after the build return wrong LLRs from their
+first vector, the ``a_swap_ready`` checker of ``mtr_demap`` fires, and the
+UL jobs on the AUTO bank differ from the model as well.
 
 The unit testbench of ``mtr_dlout`` (``make test-mtr_dlout``, both sizes)
 drives whole batches with ``OPM_FIRST_BIT`` on their first vector and no

@@ -571,9 +571,9 @@ void test_cfg_auto_count_reset(Env& env) {
 }
 
 // ADMM BUDGET RAISED BETWEEN THE PUSH AND THE START OF AN AUTO JOB
-// An AUTO job is pushed with a budget of one group while two UL jobs on the
-// tenant's other bank are receiving, so a third one waits at the head of the
-// queue and holds the job back. A budget of every group is committed at the
+// An AUTO job is pushed with a budget of one group while two UL jobs bound
+// to the tenant's other bank wait for their vectors, so a third one waits at
+// the head of the queue and holds the job back. A budget of every group is committed at the
 // next slot strobe, before the job starts. The build must keep the budget of
 // the push: the partition is sized so that a second side slot would land on
 // the other bank, whose UL jobs run after the build. The model with the
