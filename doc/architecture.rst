@@ -252,7 +252,8 @@ EST job and filter pipeline
   * ``sch_gr_est_act[TEN]`` level, ``sch_gr_est_slot`` (8), ``sch_gr_est_ngroups``
     (8), ``sch_gr_est_layers`` (LAY_W), ``sch_gr_est_mask`` (4),
     ``sch_gr_est_kind`` (2), ``sch_gr_est_bank`` (1), ``sch_gr_est_base``
-    (CMEM_AW), ``sch_gr_est_jid`` (4), all per tenant. The job is active from
+    (CMEM_AW), ``sch_gr_est_jid`` (4), ``sch_gr_est_budget`` (8), all per
+    tenant. The job is active from
     the cycle ``act`` rises until it falls. A change of ``jid`` while ``act``
     stays high starts a new job.
   * ``mtr_gram`` to ``mtr_ldl`` and ``mtr_ldl`` to ``mtr_filt``: defined in the

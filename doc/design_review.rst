@@ -401,3 +401,17 @@ Code review
      - formal proof ``mtr_cmem/bases`` (bank start of the current
        partition, host changes only while disabled) and the
        ``mtr_cmem/partition`` proof with free partitions.
+   * - An AUTO EST job pushed at ADMM budget b, with the budget raised
+       before the job starts: the filter build sampled the budget again at
+       the start and chose more ADMM groups than the b side slots the bank
+       was sized for, so the side slots were written over the tenant's
+       other bank.
+     - high
+     - ``mtr_sched_admit`` takes the budget in the push cycle and queues it
+       with the descriptor. The active job shows it on
+       ``sch_gr_est_budget``, and ``mtr_gram`` puts that value in the group
+       tag in place of ``csr_cfg_admm_budget``.
+     - ``mtr_sched`` unit test (budget raised between push and start,
+       ``sch_gr_est_budget`` checked while the job is active), ``mtr_gram``
+       unit test (committed budget differs from the job's) and the
+       top-level test cfg_budget_push.

@@ -239,6 +239,7 @@ module mtr_top #(
   wire [TEN-1:0] sch_gr_est_act;
   wire [TEN*8-1:0] sch_gr_est_slot;
   wire [TEN*8-1:0] sch_gr_est_ngroups;
+  wire [TEN*8-1:0] sch_gr_est_budget;
   wire [TEN*LAY_W-1:0] sch_gr_est_layers;
   wire [TEN*4-1:0] sch_gr_est_mask;
   wire [TEN*2-1:0] sch_gr_est_kind;
@@ -778,6 +779,7 @@ module mtr_top #(
       .sch_gr_est_act      (sch_gr_est_act),
       .sch_gr_est_slot     (sch_gr_est_slot),
       .sch_gr_est_ngroups  (sch_gr_est_ngroups),
+      .sch_gr_est_budget   (sch_gr_est_budget),
       .sch_gr_est_layers   (sch_gr_est_layers),
       .sch_gr_est_mask     (sch_gr_est_mask),
       .sch_gr_est_kind     (sch_gr_est_kind),
@@ -923,6 +925,7 @@ module mtr_top #(
       .sch_gr_est_act     (sch_gr_est_act),
       .sch_gr_est_slot    (sch_gr_est_slot),
       .sch_gr_est_ngroups (sch_gr_est_ngroups),
+      .sch_gr_est_budget  (sch_gr_est_budget),
       .sch_gr_est_layers  (sch_gr_est_layers),
       .sch_gr_est_mask    (sch_gr_est_mask),
       .sch_gr_est_kind    (sch_gr_est_kind),
@@ -934,7 +937,6 @@ module mtr_top #(
       .csr_cfg_zf_sigma2  (csr_cfg_zf_sigma2),
       .csr_cfg_zf_power   (csr_cfg_zf_power),
       .csr_cfg_auto_thr   (csr_cfg_auto_thr),
-      .csr_cfg_admm_budget(csr_cfg_admm_budget),
       .csr_ten_rst        (csr_ten_rst),
       .csr_ten_in_rst     (csr_ten_in_rst),
       .gr_ldl_valid       (gr_ldl_valid),

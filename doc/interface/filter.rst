@@ -252,7 +252,7 @@ passes them on unchanged.
      - ``csr_cfg_auto_thr`` of the job
    * - admm_budget
      - 8
-     - ``csr_cfg_admm_budget`` of the job
+     - ``sch_gr_est_budget`` of the job, the budget at its push
 
 LDL and inversion
 ~~~~~~~~~~~~~~~~~

@@ -444,10 +444,7 @@ with the group tag (see the filter build section).
      - push of the descriptor (validation, cost, bundle of the job)
    * - ``CFG_ADMM_BUDGET``
      - ``mtr_sched``
-     - push of the descriptor (cost and side area of an AUTO job)
-   * - ``CFG_ADMM_BUDGET``
-     - ``mtr_filt``
-     - EST job start (AUTO choice)
+     - push of the descriptor (cost, side area and AUTO choice of the job)
    * - ``CFG_AUTO_THR``
      - ``mtr_filt``
      - EST job start (AUTO choice)
@@ -478,10 +475,6 @@ with the group tag (see the filter build section).
 
 ``mtr_admm`` reads no tenant setting. Its iteration count comes from the
 descriptor and its penalty from the record header.
-
-The budget is sampled twice. Software must therefore leave
-``CFG_ADMM_BUDGET`` unchanged from the push of an AUTO EST job to its start,
-or the side area the job writes can differ from the one admitted.
 
 Error log
 ~~~~~~~~~

@@ -167,11 +167,14 @@ The admission window uses the slot distance d defined above:
 * DL: as UL, but for d = 0 the symbol must be after the current symbol.
 
 The bundle of a job is ``csr_cfg_bundle`` at push, B = 2 << code PRBs, and
-it is kept with the descriptor. Groups lie on the carrier's bundle grid:
+it is kept with the descriptor. The ADMM budget of a job is
+``csr_cfg_admm_budget`` as committed in the cycle of its push. It is kept
+with the descriptor too, and the cost, the side area and the filter build
+of an AUTO job all use this one value. Groups lie on the carrier's bundle grid:
 group g holds PRBs g B to g B + B - 1. A job with PRBs p0 to p1 covers
 groups p0 / B to p1 / B (shifts), G groups in all. The bank size of an EST
 job in cmem words is G x REC_WORDS, plus G x ceil(3 LAY / 8) for ADMM, plus
-min(G, ``csr_cfg_admm_budget``) x ceil(3 LAY / 8) for AUTO. It must not
+min(G, budget) x ceil(3 LAY / 8) for AUTO. It must not
 exceed (limit - base) / 2 of the tenant's partition.
 
 Cost and admission
@@ -199,8 +202,8 @@ tile ops, one array cycle each, wherever they fall. A batch of SPAN vectors
 or more runs back to back with the next one.
 
 An UL or DL job costs the sum of max(v, SPAN) over its batches, plus
-3 K N for ADMM (N the PRB count of the job) and 3 K B min(G,
-``csr_cfg_admm_budget``) for AUTO (B the bundle size in PRBs). The AUTO term
+3 K N for ADMM (N the PRB count of the job) and 3 K B min(G, budget) for
+AUTO (B the bundle size in PRBs, budget the job's ADMM budget). The AUTO term
 bounds the tile ops of whichever groups turn out ADMM.
 
 Each tenant has a charge per symbol interval, the cycles between two
@@ -255,7 +258,9 @@ tenant's head is not looked at again.
 An EST job activates when the tenant has no active EST job. It claims a bank
 (``sch_cm_claim_*``). If the claim is refused it stays at the head and
 claims again later. Once granted, ``sch_gr_est_act`` rises with the job's
-fields, and the group count on ``sch_gr_est_ngroups`` is G.
+fields, the group count on ``sch_gr_est_ngroups`` is G, and
+``sch_gr_est_budget`` shows the ADMM budget kept from the push. The fields
+hold their values while ``sch_gr_est_act`` is high.
 
 An UL job waits at the head until the bind instant of its slot has passed,
 the tenant's EST job for that slot or an earlier one has ended and its bank

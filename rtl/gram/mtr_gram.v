@@ -16,6 +16,7 @@ module mtr_gram #(
     sch_gr_est_act,
     sch_gr_est_slot,
     sch_gr_est_ngroups,
+    sch_gr_est_budget,
     sch_gr_est_layers,
     sch_gr_est_mask,
     sch_gr_est_kind,
@@ -27,7 +28,6 @@ module mtr_gram #(
     csr_cfg_zf_sigma2,
     csr_cfg_zf_power,
     csr_cfg_auto_thr,
-    csr_cfg_admm_budget,
     csr_ten_rst,
     csr_ten_in_rst,
     gr_ldl_valid,
@@ -90,6 +90,7 @@ module mtr_gram #(
   input wire [TEN-1:0] sch_gr_est_act;
   input wire [TEN*SLOT_W-1:0] sch_gr_est_slot;
   input wire [TEN*GROUP_W-1:0] sch_gr_est_ngroups;
+  input wire [TEN*GROUP_W-1:0] sch_gr_est_budget;
   input wire [TEN*LAY_W-1:0] sch_gr_est_layers;
   input wire [TEN*TAG_MASK_W-1:0] sch_gr_est_mask;
   input wire [TEN*TAG_KIND_W-1:0] sch_gr_est_kind;
@@ -103,7 +104,6 @@ module mtr_gram #(
   input wire [TEN*ZF_CFG_W-1:0] csr_cfg_zf_sigma2;
   input wire [TEN*ZF_CFG_W-1:0] csr_cfg_zf_power;
   input wire [TEN*TCFG_W-1:0] csr_cfg_auto_thr;
-  input wire [TEN*GROUP_W-1:0] csr_cfg_admm_budget;
   input wire [TEN-1:0] csr_ten_rst;
   input wire [TEN-1:0] csr_ten_in_rst;
 
@@ -214,13 +214,14 @@ module mtr_gram #(
 
   // JOB SETTINGS
   // Every setting of the build is sampled once at the job start, so a commit
-  // during the build never reaches a group of the running job.
+  // during the build never reaches a group of the running job. The ADMM budget
+  // is not among them. It comes with the job from the scheduler, which took it
+  // at the push, because the side area of the bank was sized with that value.
   reg [TEN*TCFG_W-1:0] job_rho;
   reg [TEN*TCFG_W-1:0] job_floor;
   reg [TEN*ZF_CFG_W-1:0] job_sigma2;
   reg [TEN*ZF_CFG_W-1:0] job_power;
   reg [TEN*TCFG_W-1:0] job_thr;
-  reg [TEN*GROUP_W-1:0] job_budget;
 
   always @(posedge clk) begin : job_settings
     integer t;
@@ -231,7 +232,6 @@ module mtr_gram #(
         job_sigma2[t*ZF_CFG_W+:ZF_CFG_W] <= csr_cfg_zf_sigma2[t*ZF_CFG_W+:ZF_CFG_W];
         job_power[t*ZF_CFG_W+:ZF_CFG_W]  <= csr_cfg_zf_power[t*ZF_CFG_W+:ZF_CFG_W];
         job_thr[t*TCFG_W+:TCFG_W]        <= csr_cfg_auto_thr[t*TCFG_W+:TCFG_W];
-        job_budget[t*GROUP_W+:GROUP_W]   <= csr_cfg_admm_budget[t*GROUP_W+:GROUP_W];
       end
     end
   end
@@ -347,8 +347,6 @@ module mtr_gram #(
   wire [ZF_CFG_W-1:0] row0_power = row0_fresh ? csr_cfg_zf_power[ten*ZF_CFG_W+:ZF_CFG_W]
       : job_power[ten*ZF_CFG_W+:ZF_CFG_W];
   wire [  TCFG_W-1:0] row0_thr = row0_fresh ? csr_cfg_auto_thr[ten*TCFG_W+:TCFG_W] : job_thr[ten*TCFG_W+:TCFG_W];
-  wire [ GROUP_W-1:0] row0_budget = row0_fresh ? csr_cfg_admm_budget[ten*GROUP_W+:GROUP_W]
-      : job_budget[ten*GROUP_W+:GROUP_W];
 
   // INTAKE REGISTERS
   always @(posedge clk or negedge rst_n) begin : intake_state
@@ -428,7 +426,7 @@ module mtr_gram #(
       open_floor  <= row0_floor;
       open_power  <= row0_power;
       open_thr    <= row0_thr;
-      open_budget <= row0_budget;
+      open_budget <= sch_gr_est_budget[ten*GROUP_W+:GROUP_W];
     end
   end
 

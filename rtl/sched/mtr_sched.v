@@ -49,6 +49,7 @@ module mtr_sched #(
     sch_gr_est_act,
     sch_gr_est_slot,
     sch_gr_est_ngroups,
+    sch_gr_est_budget,
     sch_gr_est_layers,
     sch_gr_est_mask,
     sch_gr_est_kind,
@@ -192,7 +193,7 @@ module mtr_sched #(
   localparam ROOM_W = EGR_AW + 1;
   localparam LPOS_W = LING_AW + 1;
   localparam QE_W = D0_TYPE_W + TAG_JID_W + 2 * IDX_W + SLOT_W + SYM_W + 3 * PRB_W + D2_MASK_W +
-      D2_LAY_W + D2_KIND_W + D2_MOD_W + ITER_W + BUN_W + GROUP_W;  // queue entry
+      D2_LAY_W + D2_KIND_W + D2_MOD_W + ITER_W + BUN_W + 2 * GROUP_W;  // queue entry
 
   // CLOCK, RESET AND STROBES
   input wire clk;
@@ -241,6 +242,7 @@ module mtr_sched #(
   output wire [TEN-1:0] sch_gr_est_act;
   output wire [TEN*SLOT_W-1:0] sch_gr_est_slot;
   output wire [TEN*GROUP_W-1:0] sch_gr_est_ngroups;
+  output wire [TEN*GROUP_W-1:0] sch_gr_est_budget;
   output wire [TEN*LAY_W-1:0] sch_gr_est_layers;
   output wire [TEN*D2_MASK_W-1:0] sch_gr_est_mask;
   output wire [TEN*D2_KIND_W-1:0] sch_gr_est_kind;
@@ -559,6 +561,7 @@ module mtr_sched #(
       .sch_gr_est_act       (sch_gr_est_act),
       .sch_gr_est_slot      (sch_gr_est_slot),
       .sch_gr_est_ngroups   (sch_gr_est_ngroups),
+      .sch_gr_est_budget    (sch_gr_est_budget),
       .sch_gr_est_layers    (sch_gr_est_layers),
       .sch_gr_est_mask      (sch_gr_est_mask),
       .sch_gr_est_kind      (sch_gr_est_kind),

@@ -55,7 +55,7 @@ module mtr_sched_admit #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam JOB_W = 2 * IDX_W + SLOT_W + SYM_W + 3 * PRB_W + D2_MASK_W + D2_LAY_W + D2_KIND_W +
-      D2_MOD_W + ITER_W + BUN_W + GROUP_W;
+      D2_MOD_W + ITER_W + BUN_W + 2 * GROUP_W;
 
   input wire clk;
   input wire rst_n;
@@ -167,6 +167,7 @@ module mtr_sched_admit #(
   reg [SLOT_W-1:0] s1_cur_slot;
   reg [SYM_W-1:0] s1_cur_sym;
   reg [IDX_W-1:0] s1_cur_idx;
+  reg [GROUP_W-1:0] s1_budget;
   reg dis_sticky;
 
   wire [1:0] d_type = s1_desc[D0_TYPE_LSB+:D0_TYPE_W];
@@ -252,6 +253,7 @@ module mtr_sched_admit #(
   reg [1:0] s2_bundle;
   reg [IDX_W-1:0] s2_slot_start;
   reg s2_lead_whole;
+  reg [GROUP_W-1:0] s2_budget;
 
   wire [IDX_W-1:0] s2_tsym = s2_slot_start + ((s2_type == JOB_EST) ? {IDX_W{1'b0}} :
       {{(IDX_W - SYM_W) {1'b0}}, s2_sym});
@@ -268,7 +270,6 @@ module mtr_sched_admit #(
       s2_bmask - (s2_prb0[BUNDLE_PRB_W-1:0] & s2_bmask) + 1'b1;
   wire [BUNDLE_PRB_W-1:0] s2_m_last = s2_single ? {BUNDLE_PRB_W{1'b0}} : (s2_p1[BUNDLE_PRB_W-1:0] & s2_bmask) + 1'b1;
   wire [NGROUP_W-1:0] s2_mid = s2_single ? {NGROUP_W{1'b0}} : s2_groups - {{(NGROUP_W - 2) {1'b0}}, 2'd2};
-  wire [GROUP_W-1:0] s2_budget = csr_cfg_admm_budget[s2_ten*GROUP_W+:GROUP_W];
   wire [NGROUP_W-1:0] s2_auto_groups = (s2_groups < {1'b0, s2_budget}) ? s2_groups : {1'b0, s2_budget};
 
   // CHARGE TABLES
@@ -319,6 +320,7 @@ module mtr_sched_admit #(
   reg [IDX_W-1:0] s3_bidx;
   reg [IDX_W-1:0] s3_charge_idx;
   reg [NGROUP_W-1:0] s3_groups;
+  reg [GROUP_W-1:0] s3_budget;
   reg [BUNDLE_PRB_W-1:0] s3_m_first;
   reg [BUNDLE_PRB_W-1:0] s3_m_last;
   reg [NGROUP_W-1:0] s3_mid;
@@ -357,6 +359,7 @@ module mtr_sched_admit #(
   reg [IDX_W-1:0] s4_bidx;
   reg [IDX_W-1:0] s4_charge_idx;
   reg [NGROUP_W-1:0] s4_groups;
+  reg [GROUP_W-1:0] s4_budget;
   reg [NGROUP_W-1:0] s4_fb_used;
   reg [CYC_W-1:0] s4_charge;
   reg [COST_W-1:0] s4_cost_first;
@@ -397,6 +400,7 @@ module mtr_sched_admit #(
   reg [IDX_W-1:0] s5_bidx;
   reg [IDX_W-1:0] s5_charge_idx;
   reg [NGROUP_W-1:0] s5_groups;
+  reg [GROUP_W-1:0] s5_budget;
   reg [NGROUP_W + 1-1:0] s5_fb_total;
   reg [COST_W-1:0] s5_charged;  // charge plus base cost
   reg [COST_W-1:0] s5_extra;
@@ -481,6 +485,8 @@ module mtr_sched_admit #(
     end
   end
 
+  // The ADMM budget is taken in the push cycle and queued with the job. The filter build uses
+  // this copy, so a later commit cannot give it more side slots than the bank was sized for.
   always @(posedge clk) begin
     if (push_valid) begin
       s1_ten      <= push_tenant;
@@ -488,6 +494,7 @@ module mtr_sched_admit #(
       s1_cur_slot <= time_slot;
       s1_cur_sym  <= time_sym;
       s1_cur_idx  <= time_idx;
+      s1_budget   <= csr_cfg_admm_budget[push_tenant*GROUP_W+:GROUP_W];
     end
     s2_ten <= s1_ten;
     s2_code <= s1_code;
@@ -506,6 +513,7 @@ module mtr_sched_admit #(
     s2_bundle <= t_bundle;
     s2_slot_start <= slot_start;
     s2_lead_whole <= lead_whole;
+    s2_budget <= s1_budget;
 
     s3_ten <= s2_ten;
     s3_code <= s2_code;
@@ -526,6 +534,7 @@ module mtr_sched_admit #(
     s3_bidx <= s2_bidx;
     s3_charge_idx <= s2_charge_idx;
     s3_groups <= s2_groups;
+    s3_budget <= s2_budget;
     s3_m_first <= s2_m_first;
     s3_m_last <= s2_m_last;
     s3_mid <= s2_mid;
@@ -552,6 +561,7 @@ module mtr_sched_admit #(
     s4_bidx <= s3_bidx;
     s4_charge_idx <= s3_charge_idx;
     s4_groups <= s3_groups;
+    s4_budget <= s3_budget;
     s4_fb_used <= s3_fb_used;
     s4_charge <= s3_charge;
     s4_cost_first <= portion_cost(s3_m_first);
@@ -581,6 +591,7 @@ module mtr_sched_admit #(
     s5_bidx <= s4_bidx;
     s5_charge_idx <= s4_charge_idx;
     s5_groups <= s4_groups;
+    s5_budget <= s4_budget;
     s5_fb_total <= s4_fb_total;
     s5_charged <= {{(COST_W - CYC_W) {1'b0}}, s4_charge} + s4_base_cost;
     s5_extra        <= (s4_kind == KIND_ADMM) ? s4_tile_cost : (s4_kind == KIND_AUTO) ? s4_auto_cost :
@@ -602,7 +613,8 @@ module mtr_sched_admit #(
     s5_mod,
     s5_iter,
     s5_bundle,
-    (s5_groups > {1'b0, {GROUP_W{1'b1}}}) ? {GROUP_W{1'b1}} : s5_groups[GROUP_W-1:0]
+    (s5_groups > {1'b0, {GROUP_W{1'b1}}}) ? {GROUP_W{1'b1}} : s5_groups[GROUP_W-1:0],
+    s5_budget
   };
 
   // RESULT

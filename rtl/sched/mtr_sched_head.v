@@ -8,7 +8,7 @@ module mtr_sched_head #(
     parameter EL_W  = 17,
     parameter SPAN  = 8,
     parameter AW    = $clog2(8 * ANT * LAY),  // cmem word address
-    parameter QE_W  = 2 * IDX_W + 72
+    parameter QE_W  = 2 * IDX_W + 80
 ) (
     clk,
     rst_n,
@@ -46,6 +46,7 @@ module mtr_sched_head #(
     est_act,
     est_slot,
     est_ngroups,
+    est_budget,
     est_layers,
     est_mask,
     est_kind,
@@ -153,6 +154,7 @@ module mtr_sched_head #(
   output reg est_act;
   output reg [SLOT_W-1:0] est_slot;
   output reg [GROUP_W-1:0] est_ngroups;
+  output reg [GROUP_W-1:0] est_budget;
   output reg [D2_LAY_W-1:0] est_layers;
   output reg [D2_MASK_W-1:0] est_mask;
   output reg [1:0] est_kind;
@@ -225,9 +227,11 @@ module mtr_sched_head #(
   wire [ITER_W-1:0] head_iter;
   wire [1:0] head_bundle;
   wire [GROUP_W-1:0] head_ngroups;
+  wire [GROUP_W-1:0] head_budget;
 
   assign {head_type, head_jid, head_tsym, head_bidx, head_slot, head_sym, head_prb0, head_nprb, head_p1,
-          head_mask, head_layers, head_kind, head_mod, head_iter, head_bundle, head_ngroups} = head_entry;
+          head_mask, head_layers, head_kind, head_mod, head_iter, head_bundle, head_ngroups,
+          head_budget} = head_entry;
 
   wire in_reset = ten_rst || ten_in_rst;
 
@@ -438,6 +442,7 @@ module mtr_sched_head #(
     if (a3_est_ok) begin
       est_slot    <= head_slot;
       est_ngroups <= head_ngroups;
+      est_budget  <= head_budget;
       est_layers  <= head_layers;
       est_mask    <= head_mask;
       est_kind    <= head_kind;

@@ -7,7 +7,7 @@ module mtr_sched_jobs #(
     parameter IDX_W   = 12,
     parameter EL_W    = 17,
     parameter SPAN    = 8,
-    parameter QE_W    = 96,  // queue entry
+    parameter QE_W    = 104,  // queue entry
     parameter POS_W   = 12,  // antenna ring position
     parameter LPOS_W  = 12,  // layer ring position
     parameter ROOM_W  = 13,
@@ -81,6 +81,7 @@ module mtr_sched_jobs #(
     sch_gr_est_act,
     sch_gr_est_slot,
     sch_gr_est_ngroups,
+    sch_gr_est_budget,
     sch_gr_est_layers,
     sch_gr_est_mask,
     sch_gr_est_kind,
@@ -262,6 +263,7 @@ module mtr_sched_jobs #(
   output wire [TEN-1:0] sch_gr_est_act;
   output wire [TEN*SLOT_W-1:0] sch_gr_est_slot;
   output wire [TEN*GROUP_W-1:0] sch_gr_est_ngroups;
+  output wire [TEN*GROUP_W-1:0] sch_gr_est_budget;
   output wire [TEN*LAYER_W-1:0] sch_gr_est_layers;
   output wire [TEN*D2_MASK_W-1:0] sch_gr_est_mask;
   output wire [TEN*D2_KIND_W-1:0] sch_gr_est_kind;
@@ -611,7 +613,8 @@ module mtr_sched_jobs #(
           .TEN  (TEN),
           .IDX_W(IDX_W),
           .EL_W (EL_W),
-          .SPAN (SPAN)
+          .SPAN (SPAN),
+          .QE_W (QE_W)
       ) u_ten (
           .clk(clk),
           .rst_n(rst_n),
@@ -646,6 +649,7 @@ module mtr_sched_jobs #(
           .est_act(sch_gr_est_act[t]),
           .est_slot(sch_gr_est_slot[t*SLOT_W+:SLOT_W]),
           .est_ngroups(sch_gr_est_ngroups[t*GROUP_W+:GROUP_W]),
+          .est_budget(sch_gr_est_budget[t*GROUP_W+:GROUP_W]),
           .est_layers(est_layers_full[t*D2_LAY_W+:D2_LAY_W]),
           .est_mask(sch_gr_est_mask[t*D2_MASK_W+:D2_MASK_W]),
           .est_kind(sch_gr_est_kind[t*D2_KIND_W+:D2_KIND_W]),

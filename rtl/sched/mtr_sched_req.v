@@ -4,7 +4,7 @@ module mtr_sched_req #(
     parameter ANT  = 64,
     parameter LAY  = 16,
     parameter TEN  = 4,
-    parameter QE_W = 96   // queue entry
+    parameter QE_W = 104  // queue entry
 ) (
     clk,
     rst_n,
@@ -66,7 +66,7 @@ module mtr_sched_req #(
   localparam POS_W = AING_AW + 1;
 
   // Field positions of the queue entry, low bits first.
-  localparam QF_BUNDLE = GROUP_W;
+  localparam QF_BUNDLE = 2 * GROUP_W;  // above the group count and ADMM budget
   localparam QF_ITER = QF_BUNDLE + BUN_W;
   localparam QF_MOD = QF_ITER + ITER_W;
   localparam QF_KIND = QF_MOD + D2_MOD_W;

@@ -10,7 +10,7 @@ module mtr_sched_ten #(
     parameter AW    = $clog2(8 * ANT * LAY),  // cmem word address
     parameter POS_W = 12,
     parameter ROOM_W = 13,
-    parameter QE_W  = 2 * IDX_W + 72
+    parameter QE_W  = 2 * IDX_W + 80
 ) (
     clk,
     rst_n,
@@ -45,6 +45,7 @@ module mtr_sched_ten #(
     est_act,
     est_slot,
     est_ngroups,
+    est_budget,
     est_layers,
     est_mask,
     est_kind,
@@ -213,6 +214,7 @@ module mtr_sched_ten #(
   output wire est_act;
   output wire [SLOT_W-1:0] est_slot;
   output wire [GROUP_W-1:0] est_ngroups;
+  output wire [GROUP_W-1:0] est_budget;
   output wire [D2_LAY_W-1:0] est_layers;
   output wire [D2_MASK_W-1:0] est_mask;
   output wire [1:0] est_kind;
@@ -418,6 +420,7 @@ module mtr_sched_ten #(
       .est_act        (est_act),
       .est_slot       (est_slot),
       .est_ngroups    (est_ngroups),
+      .est_budget     (est_budget),
       .est_layers     (est_layers),
       .est_mask       (est_mask),
       .est_kind       (est_kind),

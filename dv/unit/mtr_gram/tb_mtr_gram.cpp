@@ -7,6 +7,7 @@
 #include <memory>
 #include <string>
 #include <type_traits>
+#include <utility>
 #include <vector>
 
 #include "Vmtr_gram.h"
@@ -80,7 +81,7 @@ struct Job {
   uint32_t zf_sigma2 = 0;
   uint32_t zf_power = 0;
   uint32_t auto_thr = 0;
-  int admm_budget = 0;
+  int admm_budget = 0;  // kept by the scheduler since the push
 
   // ZF groups are regularized with alpha in place of rho.
   uint32_t group_rho() const {
@@ -88,7 +89,8 @@ struct Job {
   }
 };
 
-// Committed tenant settings on the csr_cfg ports. A job keeps the values it saw at its start.
+// Committed tenant settings on the csr_cfg ports. A job keeps the values it saw at its start, except
+// the ADMM budget, which it takes from sch_gr_est_budget whatever CFG_ADMM_BUDGET holds.
 struct Settings {
   uint32_t rho = 0;
   uint32_t floor = 0;
@@ -97,6 +99,17 @@ struct Settings {
   uint32_t auto_thr = 0;
   int admm_budget = 0;
 };
+
+// The committed budget is driven only if the design still has a csr_cfg_admm_budget port.
+template <typename D, typename = void>
+struct HasCfgBudget : std::false_type {};
+template <typename D>
+struct HasCfgBudget<D, std::void_t<decltype(std::declval<D&>().csr_cfg_admm_budget)>> : std::true_type {};
+
+template <typename D>
+void drive_cfg_budget(D& d, int t, int value) {
+  if constexpr (HasCfgBudget<D>::value) set_field(d.csr_cfg_admm_budget, 8 * t, 8, value);
+}
 
 struct Beat {
   int tenant = 0;
@@ -235,13 +248,14 @@ struct Bench {
       set_field(d.sch_gr_est_bank, t, 1, j.bank);
       set_field(d.sch_gr_est_base, kCmemAw * t, kCmemAw, j.base);
       set_field(d.sch_gr_est_jid, 4 * t, 4, j.jid);
+      set_field(d.sch_gr_est_budget, 8 * t, 8, j.admm_budget);
       const Settings& c = committed[t];
       set_field(d.csr_cfg_rho, 32 * t, 32, c.rho);
       set_field(d.csr_cfg_floor, 32 * t, 32, c.floor);
       set_field(d.csr_cfg_zf_sigma2, 32 * t, 32, c.zf_sigma2);
       set_field(d.csr_cfg_zf_power, 32 * t, 32, c.zf_power);
       set_field(d.csr_cfg_auto_thr, 32 * t, 32, c.auto_thr);
-      set_field(d.csr_cfg_admm_budget, 8 * t, 8, c.admm_budget);
+      drive_cfg_budget(d, t, c.admm_budget);
       set_field(d.csr_ten_in_rst, t, 1, in_rst[t]);
     }
     d.csr_ten_rst = ten_rst_pulse;
@@ -496,11 +510,33 @@ struct Bench {
     j.zf_power = c.zf_power;
     j.zf_sigma2 = c.zf_sigma2;
     j.auto_thr = c.auto_thr;
-    j.admm_budget = c.admm_budget;
+    j.admm_budget = rng.below(256);
     norms[t].assign(kLay, 0);
     model.next_group[t] = 0;
   }
 };
+
+// ADMM BUDGET FROM THE JOB
+// The budget is a field of the job, and CFG_ADMM_BUDGET holds another value from the start of the job
+// on, so a group tagged with the committed value fails. Row 0 of group 0 comes in the start cycle.
+void budget_from_job(Bench& b) {
+  const int groups = 2;
+  const int before = b.checked_groups;
+  for (int t = 0; t < kTen; ++t) {
+    b.start_job(t, groups, 1 + b.rng.below(kLay), 0xF);
+    b.jobs[t].kind = mtr::KIND_AUTO;
+    b.jobs[t].admm_budget = 1 + t;
+    b.committed[t].admm_budget = 200 + t;
+  }
+  for (int g = 0; g < groups; ++g)
+    for (int t = 0; t < kTen; ++t) b.send_group(t, g, b.make_h(1000.0 + b.rng.below(20000)));
+  b.valid_pct = 100;
+  b.ldl_ready_pct = 50;
+  b.drain("budget from the job");
+  if (b.checked_groups - before != kTen * groups)
+    b.fail("budget from the job: " + std::to_string(b.checked_groups - before) + " groups checked, want " +
+           std::to_string(kTen * groups));
+}
 
 }  // namespace
 
@@ -615,6 +651,8 @@ int main(int argc, char** argv) {
     b.drain("settings churn " + std::to_string(round));
     b.churn = false;
   }
+
+  budget_from_job(b);
 
   if (b.errors == 0) {
     std::printf("PASS mtr_gram %" PRIu64 " cycles\n", b.cycle);

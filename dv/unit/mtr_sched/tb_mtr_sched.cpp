@@ -1929,6 +1929,41 @@ int main(int argc, char** argv) {
   };
   dl_receive_errors();
 
+  // ADMM BUDGET AT THE PUSH: an AUTO EST job of tenant 1 is pushed at budget 2, and CFG_ADMM_BUDGET
+  // is raised to 9 before the job starts. The job must show the push value on sch_gr_est_budget for
+  // every cycle it is active, because its bank was sized for two side slots.
+  auto budget_at_push_case = [&]() {
+    const int t = 1, pushed = 2, raised = 9;
+    while (!(sym == 2)) run(1);
+    const int target = (slot + 1) & 255;
+    set_rsv(t, 60000);
+    qsetp(dut->csr_cfg_admm_budget, 8 * t, 8, pushed);
+    Desc est;
+    est.type = EST, est.kind = AUTO, est.iter = 2, est.slot = target, est.prb0 = 0, est.nprb = 16, est.layers = 4;
+    est.tag = 120;
+    expect_push("AUTO EST job at budget 2", t, est, VE_NONE, ST_OK);
+    qsetp(dut->csr_cfg_admm_budget, 8 * t, 8, raised);
+    check(!((dut->sch_gr_est_act >> t) & 1), "EST job not yet active at the budget change",
+          (dut->sch_gr_est_act >> t) & 1, 0);
+    long active = 0;
+    for (int i = 0; i < 4 * kSymCycles && (active == 0 || ((dut->sch_gr_est_act >> t) & 1)); ++i) {
+      if ((dut->sch_gr_est_act >> t) & 1) {
+        int got = (int)qfield(dut->sch_gr_est_budget, 8 * t, 8);
+        if (got != pushed) {
+          check(false, "sch_gr_est_budget while active", got, pushed);
+          break;
+        }
+        ++active;
+      }
+      run(1);
+    }
+    check(active > 0, "AUTO EST job started", active, 1);
+    run(100);
+    check(ten[t].expect.empty(), "AUTO EST job completion", ten[t].expect.size(), 0);
+    qsetp(dut->csr_cfg_admm_budget, 8 * t, 8, 4);
+  };
+  budget_at_push_case();
+
   for (int t = 0; t < kTen; ++t) check(ten[t].expect.empty(), "all completions", ten[t].expect.size(), 0);
   if (errors == 0) {
     std::printf("PASS mtr_sched ant %d lay %d (%" PRIu64 " cycles)\n", kAnt, kLay, cycle);

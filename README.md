@@ -196,10 +196,6 @@ Limitations:
   variance against a large transmit power gives pure ZF. Both 32-bit
   registers limit alpha to 16 x 2^32 / P, so strong regularization needs a
   small P, which the DL gain (at most 2) cannot make up at the output.
-- The scheduler takes `CFG_ADMM_BUDGET` at push (cost and side area of an
-  AUTO job) and the filter build at the EST job start. A commit between the
-  two gives a build whose side area differs from the one admitted, so
-  software must not change the budget while an AUTO EST job is queued.
 - `CFG_LLR_SCALE` and the DL gains are sampled per batch, not per job, so a
   job that runs across a committing slot strobe can use the old value in
   some batches and the new one in the rest. Per job they would need the job
