@@ -667,6 +667,10 @@ Results on the merged RTL, one run each on the shared 8-core machine:
      - 183
      - pass, 10 s, 1 MMSE and 2 ADMM groups counted
      - pass, 1 s
+   * - cfg_budget_push
+     - 184
+     - pass, 5 s, 1 of 8 groups ADMM (4 with the raised budget)
+     - pass, 1 s
 
 We also ran the tests on the RTL before settings were sampled per job
 (layout size), where all of them must fail:
