@@ -1946,18 +1946,17 @@ int main(int argc, char** argv) {
     check(!((dut->sch_gr_est_act >> t) & 1), "EST job not yet active at the budget change",
           (dut->sch_gr_est_act >> t) & 1, 0);
     long active = 0;
+    int wrong = -1;
     for (int i = 0; i < 4 * kSymCycles && (active == 0 || ((dut->sch_gr_est_act >> t) & 1)); ++i) {
       if ((dut->sch_gr_est_act >> t) & 1) {
         int got = (int)qfield(dut->sch_gr_est_budget, 8 * t, 8);
-        if (got != pushed) {
-          check(false, "sch_gr_est_budget while active", got, pushed);
-          break;
-        }
+        if (got != pushed && wrong < 0) wrong = got;
         ++active;
       }
       run(1);
     }
     check(active > 0, "AUTO EST job started", active, 1);
+    check(wrong < 0, "sch_gr_est_budget while active", wrong, pushed);
     run(100);
     check(ten[t].expect.empty(), "AUTO EST job completion", ten[t].expect.size(), 0);
     qsetp(dut->csr_cfg_admm_budget, 8 * t, 8, 4);
