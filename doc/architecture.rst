@@ -253,9 +253,8 @@ EST job and filter pipeline
     (8), ``sch_gr_est_layers`` (LAY_W), ``sch_gr_est_mask`` (4),
     ``sch_gr_est_kind`` (2), ``sch_gr_est_bank`` (1), ``sch_gr_est_base``
     (CMEM_AW), ``sch_gr_est_jid`` (4), ``sch_gr_est_budget`` (8), all per
-    tenant. The job is active from
-    the cycle ``act`` rises until it falls. A change of ``jid`` while ``act``
-    stays high starts a new job.
+    tenant. The job is active from the cycle ``act`` rises until it falls. A
+    change of ``jid`` while ``act`` stays high starts a new job.
   * ``mtr_gram`` to ``mtr_ldl`` and ``mtr_ldl`` to ``mtr_filt``: defined in the
     filter build section of the interface specification. The group tag
     carries tenant, jid, group index, last-group flag, kind, layers, mask,

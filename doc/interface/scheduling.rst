@@ -170,12 +170,14 @@ The bundle of a job is ``csr_cfg_bundle`` at push, B = 2 << code PRBs, and
 it is kept with the descriptor. The ADMM budget of a job is
 ``csr_cfg_admm_budget`` as committed in the cycle of its push. It is kept
 with the descriptor too, and the cost, the side area and the filter build
-of an AUTO job all use this one value. Groups lie on the carrier's bundle grid:
-group g holds PRBs g B to g B + B - 1. A job with PRBs p0 to p1 covers
-groups p0 / B to p1 / B (shifts), G groups in all. The bank size of an EST
-job in cmem words is G x REC_WORDS, plus G x ceil(3 LAY / 8) for ADMM, plus
-min(G, budget) x ceil(3 LAY / 8) for AUTO. It must not
-exceed (limit - base) / 2 of the tenant's partition.
+of an AUTO job all use this one value.
+
+Groups lie on the carrier's bundle grid: group g holds PRBs g B to
+g B + B - 1. A job with PRBs p0 to p1 covers groups p0 / B to p1 / B
+(shifts), G groups in all. The bank size of an EST job in cmem words is
+G x REC_WORDS, plus G x ceil(3 LAY / 8) for ADMM, plus min(G, budget) x
+ceil(3 LAY / 8) for AUTO. It must not exceed (limit - base) / 2 of the
+tenant's partition.
 
 Cost and admission
 ~~~~~~~~~~~~~~~~~~
