@@ -61,7 +61,7 @@ module mtr_csr #(
     output reg  [                             95:0] csr_sch_push_desc,
     input  wire                                     sch_csr_push_done,
     input  wire [                              3:0] sch_csr_push_err,
-    output reg  [                          TEN-1:0] csr_sch_cq_pop,
+    output wire [                          TEN-1:0] csr_sch_cq_pop,
     input  wire [                       TEN*32-1:0] sch_csr_cq_head,
     input  wire [                        TEN*5-1:0] sch_csr_cq_count,
     input  wire [                       TEN*32-1:0] sch_csr_status,

@@ -270,13 +270,17 @@ module mtr_csr_host #(
   always @(*) begin
     on_count = 3'd0;
     on_rate  = 10'd0;
-    on_quanta = 6'd0;
     for (t = 0; t < TEN; t = t + 1) begin
       if (host_wdata[t]) begin
         on_count = on_count + 3'd1;
         on_rate  = on_rate + {2'b00, host_rate[t*8+:8]};
       end
     end
+  end
+
+  // The quanta depend on the count above, so their sum sits in a block of its own.
+  always @(*) begin
+    on_quanta = 6'd0;
     for (t = 0; t < TEN; t = t + 1) begin
       if (host_wdata[t]) begin
         on_quanta = on_quanta + {3'd0, on_quantum[t*QUANTUM_W+:QUANTUM_W]};
