@@ -154,12 +154,13 @@ SYN_RESULTS = $(SYN_WORK)/results/asap7/$(SYN_TOP)_$(SYN_SIZE)/base
 SYN_LOG    = $(SYN_WORK)/logs/asap7/$(SYN_TOP)_$(SYN_SIZE)/base/1_4_sta.log
 SYN_ABSTRACT_DIR = $(SYN_ROOT)/abstract_$(SYN_SIZE)
 SYN_SUMMARY = $(SYN_ROOT)/summary_$(SYN_SIZE).txt
+SYN_CORES ?= 3
 
 # Each top and size has its own lock, so two different units can run at once (make -j2 synth)
 # while a second run of the same unit waits.
 SYN_FLOW   = flock $(SYN_WORK).lock $(MAKE) --no-print-directory -C $(FLOW_HOME) \
 	DESIGN_CONFIG=$(SYN_WORK)/syn/config.mk WORK_HOME=$(SYN_WORK) SYN_TOP=$(SYN_TOP) SYN_SIZE=$(SYN_SIZE) \
-	SYN_UNITS="$(SYN_UNITS)" SYN_ABSTRACT_DIR=$(SYN_ABSTRACT_DIR) NUM_CORES=3
+	SYN_UNITS="$(SYN_UNITS)" SYN_ABSTRACT_DIR=$(SYN_ABSTRACT_DIR) NUM_CORES=$(SYN_CORES)
 SYN_STA    = $(SYN_FLOW) OPENROAD_EXE=$(shell command -v sta) run
 
 # The RTL record of a unit: a SHA-256 line for every source file it can read, relative to rtl/.
@@ -169,11 +170,9 @@ syn_rtl_list = (cd $(1) && unit=$(2) && dir=$${unit\#mtr_} && \
 	  sed -n 's/^ *`include "\([^"]*\)".*/include\/\1/p' $$dir/*.v common/*.v | sort -u | while read f; do \
 	    test -f $$f && echo $$f; done; } | LC_ALL=C sort -u | xargs sha256sum)
 
-.PHONY: synth synth-unit synth-top synth-report syn-check syn-copy pnr
+.PHONY: synth synth-unit synth-top synth-report syn-check syn-copy
 synth-top: SYN_TOP = mtr_top
 syn-check: SYN_TOP = mtr_top
-pnr: SYN_TOP = mtr_top
-pnr: SYN_SIZE = layout
 
 # A run reads its own copy of rtl/ and syn/, so edits made during a long run do not reach it.
 syn-copy:
@@ -245,8 +244,8 @@ synth-report:
 	  echo "$$line"; \
 	done; } > $(SYN_SUMMARY); column -t $(SYN_SUMMARY); exit $$status
 
-pnr: syn-copy
-	$(SYN_FLOW) finish
+include syn/pnr.mk
+include dv/gate/gate.mk
 -include dv/mutants/mutants.mk
 -include dv/formal/formal.mk
 -include dv/cov/coverage.mk

@@ -70,3 +70,5 @@ export CORE_UTILIZATION  = 40
 export PLACE_DENSITY     = 0.60
 export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
+export HOLD_SLACK_MARGIN = 5
+export POST_FINAL_REPORT_TCL = $(SYN_HOME)/signoff.tcl

@@ -1,0 +1,34 @@
+# LAYOUT
+# Each run lays out one top at one size from syn/config.mk and syn/constraint.sdc, in its own
+# folder below build/pnr. A run is named <top>_<size>, and the largest runs come first so that
+# make -j2 pnr keeps both slots busy.
+PNR_ROOT   = $(abspath $(BUILD))/pnr
+PNR_CORES ?= 2
+PNR_RUNS  ?= mtr_io_layout mtr_cmem_layout mtr_admm_layout mtr_csr_layout mtr_sched_layout
+PNR_TARGETS = $(addprefix pnr-,$(PNR_RUNS))
+
+pnr_size = $(lastword $(subst _, ,$(1)))
+pnr_top  = $(patsubst %_$(call pnr_size,$(1)),%,$(1))
+
+.PHONY: pnr pnr-run pnr-report $(PNR_TARGETS)
+
+pnr:
+	@status=0; \
+	$(MAKE) --no-print-directory -k $(PNR_TARGETS) || status=1; \
+	$(MAKE) --no-print-directory pnr-report || status=1; \
+	exit $$status
+
+$(PNR_TARGETS): pnr-%:
+	@$(MAKE) --no-print-directory pnr-run SYN_ROOT=$(PNR_ROOT) SYN_CORES=$(PNR_CORES) \
+	  SYN_TOP=$(call pnr_top,$*) SYN_SIZE=$(call pnr_size,$*)
+
+pnr-run: syn-copy
+	$(SYN_FLOW) finish
+
+pnr-report:
+	@syn/pnr_report.sh $(PNR_ROOT) $(PNR_RUNS)
+
+# The Yosys netlist alone, for the gate-level tests.
+.PHONY: syn-netlist
+syn-netlist: syn-copy
+	$(SYN_FLOW) $(SYN_RESULTS)/1_2_yosys.v

@@ -1,0 +1,61 @@
+#!/bin/bash
+# Prints the sign-off figures of each layout run and fails on a missing report or figure, a
+# negative slack, a router DRC violation or an unrouted net.
+root=$1
+shift
+fields="cells area_um2 utilization_pct setup_WC setup_BC hold_WC hold_BC unrouted"
+
+report() {
+  local run=$1 reports=$root/$1/reports/asap7/$1/base line value drc
+  line=$run
+  if [ ! -f $reports/6_signoff.rpt ]; then
+    echo "$run: no sign-off report $reports/6_signoff.rpt" >&2
+    echo "$line $(echo $fields | sed 's/[^ ]*/-/g') -"
+    return 1
+  fi
+  local result=0
+  for field in $fields; do
+    value=$(awk -v key=$field '$1 == key { print $2 }' $reports/6_signoff.rpt)
+    if ! [[ $value =~ ^-?[0-9]+(\.[0-9]+)?$ ]]; then
+      echo "$run: no figure for $field" >&2
+      value=-
+      result=1
+    elif [[ $field == setup_* || $field == hold_* ]] && [[ $value == -* ]]; then
+      echo "$run: negative slack $field $value ps" >&2
+      result=1
+    elif [ $field = unrouted ] && [ $value -ne 0 ]; then
+      echo "$run: $value unrouted nets" >&2
+      result=1
+    fi
+    line="$line $value"
+  done
+
+  # DETAILED ROUTE
+  if [ -f $reports/5_route_drc.rpt ]; then
+    drc=$(grep -c '^violation type' $reports/5_route_drc.rpt)
+    if [ $drc -ne 0 ]; then
+      echo "$run: $drc router DRC violations" >&2
+      result=1
+    fi
+  else
+    echo "$run: no router DRC report $reports/5_route_drc.rpt" >&2
+    drc=-
+    result=1
+  fi
+  echo "$line $drc"
+  return $result
+}
+
+if [ $# -eq 0 ]; then
+  echo "no layout runs given" >&2
+  exit 1
+fi
+{
+  status=0
+  echo "run $fields drc"
+  for run in "$@"; do
+    report $run || status=1
+  done
+  exit $status
+} | column -t
+exit ${PIPESTATUS[0]}
