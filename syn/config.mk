@@ -1,5 +1,6 @@
 # SIZE AND TOP
-# SYN_TOP is mtr_apply or mtr_top. SYN_SIZE is full (64 x 16) or layout (8 x 4).
+# SYN_TOP is a unit or mtr_top. SYN_SIZE is full (64 x 16) or layout (8 x 4), or a reduced size
+# below.
 SYN_TOP  ?= mtr_apply
 SYN_SIZE ?= full
 export SYN_HOME := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
@@ -15,8 +16,14 @@ ifeq ($(SYN_SIZE),full)
   endif
 else ifeq ($(SYN_SIZE),layout)
   SYN_PARAMS = ANT 8 LAY 4 TEN 4
+# Reduced sizes for the layout of units that are too large at the layout size. Only the units
+# elaborate at 4 x 4, and mtr_top does not.
+else ifeq ($(SYN_SIZE),small)
+  SYN_PARAMS = ANT 4 LAY 4 TEN 4
+else ifeq ($(SYN_SIZE),ten2)
+  SYN_PARAMS = ANT 8 LAY 4 TEN 2
 else
-  $(error SYN_SIZE must be full or layout)
+  $(error SYN_SIZE must be full, layout, small or ten2)
 endif
 
 export PLATFORM             = asap7

@@ -10,7 +10,7 @@ PNR_TARGETS = $(addprefix pnr-,$(PNR_RUNS))
 pnr_size = $(lastword $(subst _, ,$(1)))
 pnr_top  = $(patsubst %_$(call pnr_size,$(1)),%,$(1))
 
-.PHONY: pnr pnr-run pnr-report $(PNR_TARGETS)
+.PHONY: pnr pnr-run pnr-report
 
 pnr:
 	@status=0; \
@@ -18,7 +18,8 @@ pnr:
 	$(MAKE) --no-print-directory pnr-report || status=1; \
 	exit $$status
 
-$(PNR_TARGETS): pnr-%:
+# Any <top>_<size> can be run alone as pnr-<top>_<size>.
+pnr-%:
 	@$(MAKE) --no-print-directory pnr-run SYN_ROOT=$(PNR_ROOT) SYN_CORES=$(PNR_CORES) \
 	  SYN_TOP=$(call pnr_top,$*) SYN_SIZE=$(call pnr_size,$*)
 

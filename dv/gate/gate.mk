@@ -19,7 +19,7 @@ $(GATE_NETLIST): $(shell find rtl -name '*.v' -o -name '*.vh') syn/config.mk
 
 # VERILATOR
 # The harness is built without the bound checkers, which reach into the RTL hierarchy. The
-# flip-flop cells come from the flow's dff.v and asap7_dffasr.v, because Verilator does not read
+# flip-flop cells come from the flow's dff.v and asap7_seq.v, because Verilator does not read
 # the UDP tables of the platform's sequential cells.
 GATE_VFLAGS := --cc --exe --build -j $(GATE_JOBS) -O1 --x-assign unique --x-initial unique \
 	--quiet -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps \
@@ -32,7 +32,7 @@ gate-build: $(GATE_NETLIST)
 	$(VERILATOR) $(GATE_VFLAGS) --top-module mtr_top \
 	  -CFLAGS "-std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" \
 	  $(addprefix -CFLAGS -DPARAM_,$(GATE_PARAMS)) --Mdir $(GATE_DIR)/obj -o ../sim \
-	  $(GATE_COMB) $(GATE_CELL_DIR)/dff.v $(GATE_CELL_DIR)/empty.v dv/gate/asap7_dffasr.v \
+	  $(GATE_COMB) $(GATE_CELL_DIR)/dff.v $(GATE_CELL_DIR)/empty.v dv/gate/asap7_seq.v \
 	  $(GATE_MACROS) $(GATE_NETLIST) $(abspath $(TOP_SOURCES)) > $(GATE_DIR)/build.log 2>&1 \
 	  || { tail -n 30 $(GATE_DIR)/build.log; echo "build of $(GATE_DIR) failed"; exit 1; }
 
