@@ -16,14 +16,12 @@ ifeq ($(SYN_SIZE),full)
   endif
 else ifeq ($(SYN_SIZE),layout)
   SYN_PARAMS = ANT 8 LAY 4 TEN 4
-# Reduced sizes for the layout of units that are too large at the layout size. Only the units
+# A reduced size for the layout of units that are too large at the layout size. The units
 # elaborate at 4 x 4, and mtr_top does not.
 else ifeq ($(SYN_SIZE),small)
   SYN_PARAMS = ANT 4 LAY 4 TEN 4
-else ifeq ($(SYN_SIZE),ten2)
-  SYN_PARAMS = ANT 8 LAY 4 TEN 2
 else
-  $(error SYN_SIZE must be full, layout, small or ten2)
+  $(error SYN_SIZE must be full, layout or small)
 endif
 
 export PLATFORM             = asap7

@@ -9,7 +9,7 @@ set cells 0
 set area 0.0
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
-  if { [lsearch -exact $physical_only $master] >= 0 } {
+  if { [$master getName] in $physical_only } {
     continue
   }
   incr cells

@@ -22,12 +22,17 @@ that crosses a unit boundary with the real delays on both sides.
 | `make synth-top` | checks the abstracts, synthesizes `mtr_top` and times it with them |
 | `make syn-check` | only the abstract check of `synth-top` |
 | `make synth-report` | one line per unit and for `mtr_top` in `build/syn/summary_<size>.txt` |
-| `make pnr` | runs the stock flow through `finish` on `mtr_top` at the layout size |
+| `make pnr` | lays out every run of `PNR_RUNS` through `finish`, then `pnr-report` |
+| `make pnr-<top>_<size>` | lays out one top at one size, such as `make pnr-mtr_cmem_layout` |
+| `make pnr-report` | sign-off figures of every run of `PNR_RUNS`, fails on any miss |
+| `make syn-netlist SYN_TOP=<top>` | only the Yosys netlist (the gate-level tests use `mtr_top` at the layout size) |
+| `make test-gate` | one top-level test on the layout-size netlist of `mtr_top` in Verilator |
+| `make test-gate-x` | the same netlist from unknown state through reset in Icarus |
 
 | variable | values | meaning |
 |---|---|---|
 | `SYN_TOP` | a unit, or `mtr_top` | top module of `synth-unit` |
-| `SYN_SIZE` | `full`, `layout` | ANT=64, LAY=16, TEN=4 or ANT=8, LAY=4, TEN=4 |
+| `SYN_SIZE` | `full`, `layout`, `small` | ANT=64, LAY=16, TEN=4, or ANT=8, LAY=4, TEN=4, or ANT=4, LAY=4, TEN=4 (units only) |
 | `SYN_UNITS` | unit modules | units timed alone and black-boxed in `mtr_top` |
 | `SYN_STALE_OK` | `1` | `synth-top` times with stale abstracts, lists them, and still fails at the end |
 
@@ -134,6 +139,9 @@ the critical path. It does not fit the 90 minutes we aimed at.
 | `common.tcl` | corner setup, netlist clean-up, the checked link and the reports shared by the two scripts below |
 | `model.tcl` | times each `mtr_cmul` variant alone and writes a Liberty model per corner |
 | `sta.tcl` | times the netlist with the models and abstracts in place, and writes the unit abstract |
+| `pnr.mk` | the layout targets |
+| `signoff.tcl` | the flow's last step of each layout run, writes `6_signoff.rpt` |
+| `pnr_report.sh` | `make pnr-report` |
 | `elab.ys` | structural checks of `make elab`, not part of this flow |
 
 ## Constraints
@@ -364,5 +372,65 @@ minimum delay (+15.0 ps at BC). The run took about 3 minutes.
 
 ## Layout
 
-`make pnr` runs the stock flow through `finish` on `mtr_top` at the layout size, with the same
-macro mapping. It was not run for these figures.
+`make pnr` lays out each run of `PNR_RUNS` with the stock ORFS steps from floorplan to `finish`,
+from the same `config.mk` and `constraint.sdc` as synthesis, and then runs `make pnr-report`.
+A run is named `<top>_<size>` and works in `build/pnr/<top>_<size>/` on its own copy of `rtl/` and
+`syn/`. `make pnr-<top>_<size>` runs one of them, `make -j2 pnr` two at a time, and each run
+uses two cores (`PNR_CORES`).
+
+### What is laid out
+
+At the layout size (8 antennas, 4 layers, 4 tenants) `mtr_top` has CELLS_TOP cells in Yosys, and
+most units are past the 40,000 cells at which a block is laid out unit by unit. The memory of a
+layout run grows with its cells (about 18 GB for 60,000 cells on asap7) and the machine has
+24 GiB for everyone, so we keep a run near 35,000 cells. A unit past that is laid out at a
+reduced size of its own parameters (`small`, 4 antennas, 4 layers, 4 tenants) or as one of its
+repeated sub-blocks:
+
+UNIT_TABLE
+
+The port budgets of the SDC apply unchanged to every run, with separate -max and -min delays on
+every port, including the ports of a sub-block.
+
+### Flow settings
+
+- The floorplan is sized from the cell and macro area at 40% utilization (`CORE_UTILIZATION`),
+  and global placement aims at a density of 0.60.
+- Macros are placed by the flow's macro placer with a 2 um halo (`MACRO_PLACE_HALO = 2 2`). The
+  platform's power grid (`grid_strategy-M1-M2-M5-M6.tcl`) adds a macro grid that connects the M4
+  power pins of the fakeram and fakeregfile macros to the M5 stripes, with a 2 um halo of its own.
+- Hold is repaired at both corners by `repair_timing` after clock-tree synthesis and again after
+  global routing, with a margin of 5 ps (`HOLD_SLACK_MARGIN`). This is where the two macro holds of
+  the synthesis runs (`mtr_io` DL queue and `mtr_admm` m-memory) are closed.
+- After the flow's final report, `signoff.tcl` writes `6_signoff.rpt`: cells and area without
+  fill, tap and decap cells, utilization of the core, signal nets with two or more pins and no
+  wire, and the worst setup and hold slack of each corner with the OpenRCX parasitics of the
+  routed design. `pnr_report.sh` counts the router's violations in `5_route_drc.rpt`.
+
+### Results
+
+RESULTS
+
+## Gate level
+
+Both targets take the Yosys netlist of `mtr_top` at the layout size (`make syn-netlist SYN_TOP=mtr_top
+SYN_SIZE=layout`, a make dependency of both, hierarchical, with the macros as cells), so they run
+on a clean clone. Neither runs in CI, and both fail on a missing netlist or model.
+
+`make test-gate` builds the top-level harness of `dv/top` on the netlist in Verilator and runs
+one test (`GATE_TEST`, `mmse_layers` by default, with its own seed): one MMSE tenant end to end,
+with every LLR checked against the model. The cells are the platform's Verilog models of
+`platforms/asap7/verilog/stdcell` (`*_RVT_TT_201020.v`, `dff.v` and `empty.v`). Verilator does not
+read the UDP tables of the platform's sequential cells, so `dv/gate/asap7_seq.v` models the two
+flip-flops that `dff.v` lacks (`DFFASRHQNx1` and `DFFHQx4`). The macros are the models of
+`rtl/common/asap7`. The gate build leaves out the bound checkers of `rtl/checkers.f` and
+`dv/formal/checkers.f`, whose binds and properties reach into the RTL hierarchy. The harness
+itself uses only the ports of `mtr_top`.
+
+`make test-gate-x` simulates the same netlist in Icarus with every platform cell model
+(`*RVT*.v`, whose flip-flops start unknown) from time zero. `dv/gate/tb_gate_x.v` drives every
+input to an idle value, holds `rst_n` low for 8 cycles and then checks at every cycle for 200
+cycles that each control output is known: the TREADY outputs, the TVALID and TLAST outputs,
+`llr_m_tdest`, `pready`, `pslverr`, `irq_tenant` and `irq_host`. No model has an initial value.
+
+GATE_RESULTS
