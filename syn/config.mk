@@ -73,7 +73,13 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND LAYOUT
 export CORE_UTILIZATION  = 40
 export PLACE_DENSITY     = 0.60
-export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
-export HOLD_SLACK_MARGIN = 5
+
+# A halo of 2 um left channels between macros that had no rows after the row halo of the
+# platform, and detailed placement failed on the cells that global placement put there.
+export MACRO_PLACE_HALO  = 5 5
+
+export HOLD_SLACK_MARGIN     = 5
+export PRE_CTS_TCL           = $(SYN_HOME)/hold.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(SYN_HOME)/hold.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_HOME)/signoff.tcl
