@@ -4,7 +4,11 @@
 # make -j2 pnr keeps both slots busy.
 PNR_ROOT   = $(abspath $(BUILD))/pnr
 PNR_CORES ?= 2
-PNR_RUNS  ?= mtr_io_layout mtr_cmem_layout mtr_admm_layout mtr_csr_layout mtr_sched_layout
+
+# mtr_top and most units are too large to lay out at the layout size on this machine, so a run
+# is a whole unit, a unit at the small size, or one of a unit's repeated sub-blocks.
+PNR_RUNS  ?= mtr_admm_small mtr_apply_tile_small mtr_sched_ten_layout mtr_io_dlq_layout \
+             mtr_csr_page_layout mtr_cmem_layout
 PNR_TARGETS = $(addprefix pnr-,$(PNR_RUNS))
 
 pnr_size = $(lastword $(subst _, ,$(1)))

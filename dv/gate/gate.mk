@@ -48,7 +48,7 @@ test-gate: gate-build
 # Every flip-flop and memory starts unknown, and no model has an initial value.
 test-gate-x: $(GATE_NETLIST)
 	@mkdir -p $(GATE_DIR)
-	iverilog -g2005 -o $(GATE_DIR)/gate_x.vvp -s tb_gate_x -I rtl/include \
+	iverilog -g2005 -gno-specify -o $(GATE_DIR)/gate_x.vvp -s tb_gate_x -I rtl/include \
 	  $(GATE_CELL_DIR)/*RVT*.v $(GATE_CELL_DIR)/empty.v $(GATE_MACROS) $(GATE_NETLIST) \
 	  dv/gate/tb_gate_x.v > $(GATE_DIR)/gate_x_build.log 2>&1 \
 	  || { tail -n 30 $(GATE_DIR)/gate_x_build.log; exit 1; }
