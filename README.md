@@ -82,6 +82,9 @@ each:
 | `make test-throughput2-slot` | both two-carrier throughput cases over a whole slot of 14 symbols at full size | 4 symbols of each |
 | `make coverage-full` | coverage with every unit testbench added | the top-level tests and four unit testbenches |
 | `make synth` | every unit alone at full size, then `mtr_top` with the unit abstracts | not run |
+| `make pnr` | layout of the units and sub-blocks of `PNR_RUNS`, then `make pnr-report` | not run |
+| `make test-gate` | one top-level test on the layout-size netlist of `mtr_top` in Verilator | not run |
+| `make test-gate-x` | the same netlist from unknown state through reset in Icarus | not run |
 
 ## Measured results
 
@@ -119,12 +122,13 @@ model alone.
 
 Not built or not run yet:
 
-- `make pnr` has not been run, so no figure is after placement, clock-tree
-  synthesis or routing. Two hold misses wait for it: `mtr_io` misses the
-  50 ps hold of the DL queue macros by 2.0 ps at the fast corner (flop to
-  `wdata_in`, ideal clocks), and `mtr_admm` misses the m-memory hold by
-  25.0 ps against its 25 ps minimum input delay (at `mtr_top` the same path
-  passes with +52.2 ps).
+- Layout (`make pnr`) covers only part of the block. At the layout size
+  `mtr_top` has 1,632,440 cells, and six of the eleven units are past
+  100,000. `mtr_filt`, `mtr_gram`, `mtr_dlout`, `mtr_ldl` and `mtr_demap`
+  are not laid out in any form, and `mtr_apply`, `mtr_sched`, `mtr_csr`,
+  `mtr_io` and `mtr_admm` only as a sub-block or at 4 antennas and 4 layers
+  (`syn/README.md`, "What is laid out"). LAYOUT_ISSUES
+- GATE_ISSUES
 - Port-to-port paths required by the port contracts fail their two
   half-period budgets at the unit: `mtr_cmem` bind and claim answers
   -669.8 ps after two attempts, `mtr_io` soft reset to `io_sch_closed_valid`

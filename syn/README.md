@@ -380,14 +380,34 @@ uses two cores (`PNR_CORES`).
 
 ### What is laid out
 
-At the layout size (8 antennas, 4 layers, 4 tenants) `mtr_top` has CELLS_TOP cells in Yosys, and
+At the layout size (8 antennas, 4 layers, 4 tenants) `mtr_top` has 1,632,440 cells in Yosys, and
 most units are past the 40,000 cells at which a block is laid out unit by unit. The memory of a
 layout run grows with its cells (about 18 GB for 60,000 cells on asap7) and the machine has
 24 GiB for everyone, so we keep a run near 35,000 cells. A unit past that is laid out at a
 reduced size of its own parameters (`small`, 4 antennas, 4 layers, 4 tenants) or as one of its
 repeated sub-blocks:
 
-UNIT_TABLE
+| unit | cells at the layout size | layout run | cells of the run | what the run leaves out |
+|---|---|---|---|---|
+| `mtr_filt` | 541,157 | none | | the whole unit |
+| `mtr_apply` | 254,709 | `mtr_apply_tile_small` | 27,854 | three of the four tiles, and half the multipliers of the tile (4 at 4 x 4, 8 at the layout size) |
+| `mtr_gram` | 164,869 | none | | the whole unit |
+| `mtr_dlout` | 125,771 | none | | the whole unit |
+| `mtr_ldl` | 124,848 | none | | the whole unit |
+| `mtr_demap` | 103,144 | none | | the whole unit |
+| `mtr_sched` | 101,117 | `mtr_sched_ten_layout` | 10,883 | the other three tenants, their queues and completion queues, admission, time and issue |
+| `mtr_csr` | 71,157 | `mtr_csr_page_layout` | 9,288 | the other three tenant pages and the host page |
+| `mtr_io` | 68,492 | `mtr_io_dlq_layout` | 9,731 | everything but the DL queue, whose four `fakeregfile_64x64` macros it holds |
+| `mtr_admm` | 64,704 | `mtr_admm_small` | 35,084 | three of the four ADMM tiles (one tile at 4 x 4), with 42 `fakeregfile_128x64` macros |
+| `mtr_cmem` | 9,026 | `mtr_cmem_layout` | 9,026 | nothing, with its eight `fakeram7_64x256` macros |
+
+The cells are Yosys cells with the macros. Where a unit has a run of its own at the layout size
+(`mtr_sched`, `mtr_csr`, `mtr_io`, `mtr_admm`, `mtr_cmem`, `mtr_gram` and `mtr_dlout`) the figure
+comes from its synthesis report, and the other four are summed from the hierarchical statistics
+of the `mtr_top` run (`make syn-netlist SYN_TOP=mtr_top SYN_SIZE=layout`), which flattens
+`mtr_io` into the top. The units without a run were not laid out in any form, for lack of machine
+time: each needs a sub-block run of its own (such as `mtr_gram_norm`, `mtr_ldl_pivot` or
+`mtr_demap_layer`), and we have not made them.
 
 The port budgets of the SDC apply unchanged to every run, with separate -max and -min delays on
 every port, including the ports of a sub-block.
@@ -409,7 +429,34 @@ every port, including the ports of a sub-block.
 
 ### Results
 
-RESULTS
+Every run below used the RTL of commit `b5e7d7b` (the last change below `rtl/`), with the flow
+settings above. A run that has not reached `finish` has no `6_signoff.rpt`, and `make pnr-report`
+fails on it.
+
+RUN_TABLE
+
+Hold repair closes both macro holds of the synthesis runs where they have been laid out. In
+`mtr_io_dlq_layout` the `wdata_in` pins of the four DL queue macros start at -202.6 ps after
+clock-tree synthesis, because the unit's inputs arrive 25 ps after the ideal edge and the macros
+are clocked after the tree's insertion delay, and 3,595 hold buffers bring the worst hold to
++5.0 ps. In `mtr_admm_small` 9,748 hold buffers take all 1,543 failing endpoints (worst -476.1 ps at
+`u_wb/x_box`) to +5.1 ps, which leaves no hold miss at the m-memory data pins either. Both
+figures are from the repair after clock-tree synthesis, with placement parasitics. Most of the hold buffers serve input ports for the same reason, so
+their number says more about the unit-level budgets than about the design.
+
+The same insertion delay costs setup on every registered output, which must leave the unit within
+the 1,560 ps output budget measured from the ideal edge. After global routing `mtr_admm_small`
+misses setup by up to 21.3 ps on many outputs. The unit-level budgets assume ideal clocks on
+both sides of each port, while in `mtr_top` the launching and capturing registers share one
+clock tree. We have kept the budgets as they are and list the misses.
+
+The first attempts used a 2 um macro halo and the default cap of repair_timing, at 20% of the
+instance count, on the number of hold buffers. `mtr_admm_small` failed detailed placement on 74
+cells that global placement had put in channels between macros without rows, and
+`mtr_cmem_layout` stopped at clock-tree synthesis when the cap was reached, with hold at
+-196.5 ps on `rd_valid_s1` and setup at -877.0 ps on `cm_sch_claim_base[3]`. The bind and claim
+answer of `mtr_cmem` is combinational from port to port by its contract, so this setup miss is
+expected at the unit (see "Failing paths of the units").
 
 ## Gate level
 
@@ -433,4 +480,13 @@ input to an idle value, holds `rst_n` low for 8 cycles and then checks at every 
 cycles that each control output is known: the TREADY outputs, the TVALID and TLAST outputs,
 `llr_m_tdest`, `pready`, `pslverr`, `irq_tenant` and `irq_host`. No model has an initial value.
 
-GATE_RESULTS
+Neither target has passed. The layout-size netlist of `mtr_top` has 1,632,440 cells, and on
+this machine (24 GiB for all users):
+
+- `make test-gate-x`: Icarus elaboration (`ivl`) ran out of memory under a 10 GB limit, and again
+  under 12 GB with `-gno-specify`, before any cycle was simulated.
+- `make test-gate`: Verilator was still translating the netlist after 38 minutes (25 minutes of
+  CPU time) at 9.2 GB and was stopped to leave memory for the layout runs. No C++ was written.
+
+Both targets therefore fail, as they must. The netlist, the cell and macro models and the
+testbench were read without a syntax error up to the point where memory ran out.
