@@ -444,11 +444,11 @@ are clocked after the tree's insertion delay, and 3,595 hold buffers bring the w
 figures are from the repair after clock-tree synthesis, with placement parasitics. Most of the hold buffers serve input ports for the same reason, so
 their number says more about the unit-level budgets than about the design.
 
-The same insertion delay costs setup on every registered output, which must leave the unit within
-the 1,560 ps output budget measured from the ideal edge. After global routing `mtr_admm_small`
-misses setup by up to 21.3 ps on many outputs. The unit-level budgets assume ideal clocks on
-both sides of each port, while in `mtr_top` the launching and capturing registers share one
-clock tree. We have kept the budgets as they are and list the misses.
+The same insertion delay costs setup on the registered outputs, which must leave the unit within
+the 1,560 ps output budget measured from the ideal edge. In `mtr_admm_small` 92 endpoints missed
+setup by up to 21.3 ps before the repair after global routing, which left +2.4 ps. The unit-level
+budgets assume ideal clocks on both sides of each port, while in `mtr_top` the launching and
+capturing registers share one clock tree, and we have kept the budgets as they are.
 
 The first attempts used a 2 um macro halo and the default cap of repair_timing, at 20% of the
 instance count, on the number of hold buffers. `mtr_admm_small` failed detailed placement on 74
