@@ -416,12 +416,14 @@ every port, including the ports of a sub-block.
 
 - The floorplan is sized from the cell and macro area at 40% utilization (`CORE_UTILIZATION`),
   and global placement aims at a density of 0.60.
-- Macros are placed by the flow's macro placer with a 2 um halo (`MACRO_PLACE_HALO = 2 2`). The
+- Macros are placed by the flow's macro placer with a 5 um halo (`MACRO_PLACE_HALO = 5 5`). The
   platform's power grid (`grid_strategy-M1-M2-M5-M6.tcl`) adds a macro grid that connects the M4
   power pins of the fakeram and fakeregfile macros to the M5 stripes, with a 2 um halo of its own.
 - Hold is repaired at both corners by `repair_timing` after clock-tree synthesis and again after
   global routing, with a margin of 5 ps (`HOLD_SLACK_MARGIN`). This is where the two macro holds of
-  the synthesis runs (`mtr_io` DL queue and `mtr_admm` m-memory) are closed.
+  the synthesis runs (`mtr_io` DL queue and `mtr_admm` m-memory) are closed. `hold.tcl` lifts the
+  cap that `repair_timing` puts on the number of inserted buffers (20% of the instances), because
+  a unit run needs hold buffers on most input bits (see below).
 - After the flow's final report, `signoff.tcl` writes `6_signoff.rpt`: cells and area without
   fill, tap and decap cells, utilization of the core, signal nets with two or more pins and no
   wire, and the worst setup and hold slack of each corner with the OpenRCX parasitics of the
