@@ -140,6 +140,7 @@ the critical path. It does not fit the 90 minutes we aimed at.
 | `model.tcl` | times each `mtr_cmul` variant alone and writes a Liberty model per corner |
 | `sta.tcl` | times the netlist with the models and abstracts in place, and writes the unit abstract |
 | `pnr.mk` | the layout targets |
+| `hold.tcl` | hold repair of the layout runs without the buffer cap |
 | `signoff.tcl` | the flow's last step of each layout run, writes `6_signoff.rpt` |
 | `pnr_report.sh` | `make pnr-report` |
 | `elab.ys` | structural checks of `make elab`, not part of this flow |
