@@ -386,7 +386,8 @@ most units are past the 40,000 cells at which a block is laid out unit by unit. 
 layout run grows with its cells (about 18 GB for 60,000 cells on asap7) and the machine has
 24 GiB for everyone, so we keep a run near 35,000 cells. A unit past that is laid out at a
 reduced size of its own parameters (`small`, 4 antennas, 4 layers, 4 tenants) or as one of its
-repeated sub-blocks:
+sub-blocks, a repeated one where the unit has it. `mtr_io` has none, and its run is the DL queue,
+which holds the macro hold miss of the synthesis run:
 
 | unit | cells at the layout size | layout run | cells of the run | what the run leaves out |
 |---|---|---|---|---|
