@@ -108,7 +108,7 @@ Figures come from the make target named beside them, on the full build
 | smallest margin of a reserved batch to the wait bound, four tenants | no negative margin | 223 cycles | `make test` (reserved_wait) |
 | deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 36 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`): 28 killed, 5 proved equivalent by eqy, 2 waived, 1 left the table because its line is gone | `make mutants` |
 | full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | `mtr_top` with the eleven unit abstracts: setup +106.0 ps WC and +942.8 ps BC, worst path between units +1,301.7 ps, hold +6.1 / +15.0 ps; every unit's register paths pass, port-to-port paths of five units fail only their half-period unit budgets, two macro holds miss at unit level (`syn/README.md`) | `make synth` |
-| layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4 | no negative setup or hold slack, every net routed, no router DRC violation | no run finished yet; hold closed by repair in the two runs that reached routing (`mtr_io_dlq_layout` +5.0 ps, `mtr_admm_small` +5.1 ps, before detailed routing) | `make pnr`, `make pnr-report` |
+| layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4 | no negative setup or hold slack, every net routed, no router DRC violation | no run has reached `finish`; hold closed by repair in the two runs that reached routing (`mtr_io_dlq_layout` +5.0 ps, `mtr_admm_small` +5.1 ps, before detailed routing) | `make pnr`, `make pnr-report` |
 | layout-size netlist of `mtr_top`, one MMSE tenant end to end (mmse_layers) in Verilator | passes | not passed, the translation did not finish in memory | `make test-gate` |
 | the same netlist from unknown state through reset in Icarus | every control output known from the first cycle after reset | not passed, elaboration ran out of memory | `make test-gate-x` |
 | line and branch coverage of the RTL, layout-size top and four unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.4% of lines, 98.1% of branches, 59 of 59 cover points | `make coverage` |
@@ -131,8 +131,11 @@ Not built or not run yet:
   are not laid out in any form, and `mtr_apply`, `mtr_sched`, `mtr_csr`,
   `mtr_io` and `mtr_admm` only as a sub-block or at 4 antennas and 4 layers
   (`syn/README.md`, "What is laid out").
-  A run that has not reached `finish` has no figures, and `make pnr-report`
-  fails on it.
+  No run has reached `finish`, so `make pnr-report` fails. The first
+  attempt of `mtr_cmem_layout` stopped in clock-tree synthesis (hold
+  -196.5 ps at `rd_valid_s1`, setup -877.0 ps on the bind and claim answer
+  that the port contract makes combinational), and the second attempt has
+  not run.
 - `make test-gate` and `make test-gate-x` do not pass. The layout-size
   netlist of `mtr_top` (1,632,440 cells) did not fit Icarus in 12 GB, and
   Verilator had not finished translating it after 38 minutes at 9.2 GB, when
