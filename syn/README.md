@@ -445,12 +445,12 @@ which use placement or global-route parasitics:
 |---|---|---|---|---|
 | `mtr_admm_small` | 35,084 | 42 `fakeregfile_128x64` | detailed routing | after clock-tree synthesis, hold +5.1 ps and no setup miss; after global routing, setup +2.4 ps and no hold miss |
 | `mtr_apply_tile_small` | 27,854 | none | global placement | |
-| `mtr_sched_ten_layout` | 10,883 | none | synthesis, waiting for a slot | |
+| `mtr_sched_ten_layout` | 10,883 | none | floorplan, on one core | |
 | `mtr_io_dlq_layout` | 9,731 | 4 `fakeregfile_64x64` | detailed routing, 4,055 violations after the router's first pass | after clock-tree synthesis, hold +5.0 ps and no setup miss; after global routing, no setup or hold miss |
 | `mtr_csr_page_layout` | 9,288 | none | synthesis, waiting for a slot | |
 | `mtr_cmem_layout` | 9,026 | 8 `fakeram7_64x256` | second attempt waiting for a slot | first attempt stopped in clock-tree synthesis (below) |
 
-Each run keeps to two cores, and two run at a time. The detailed router of `mtr_io_dlq_layout`
+Each run keeps to two cores, and two run at a time, with a third on one core when memory allows. The detailed router of `mtr_io_dlq_layout`
 peaked at 4.4 GB, and its first pass took 28 minutes on the loaded machine.
 
 Hold repair closes both macro holds of the synthesis runs where they have been laid out. In
