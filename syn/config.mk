@@ -1,5 +1,6 @@
 # SIZE AND TOP
-# SYN_TOP is mtr_apply or mtr_top. SYN_SIZE is full (64 x 16) or layout (8 x 4).
+# SYN_TOP is a unit or mtr_top. SYN_SIZE is full (64 x 16) or layout (8 x 4), or a reduced size
+# below.
 SYN_TOP  ?= mtr_apply
 SYN_SIZE ?= full
 export SYN_HOME := $(patsubst %/,%,$(dir $(lastword $(MAKEFILE_LIST))))
@@ -15,8 +16,12 @@ ifeq ($(SYN_SIZE),full)
   endif
 else ifeq ($(SYN_SIZE),layout)
   SYN_PARAMS = ANT 8 LAY 4 TEN 4
+# A reduced size for the layout of units that are too large at the layout size. The units
+# elaborate at 4 x 4, and mtr_top does not.
+else ifeq ($(SYN_SIZE),small)
+  SYN_PARAMS = ANT 4 LAY 4 TEN 4
 else
-  $(error SYN_SIZE must be full or layout)
+  $(error SYN_SIZE must be full, layout or small)
 endif
 
 export PLATFORM             = asap7
@@ -68,5 +73,13 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN AND LAYOUT
 export CORE_UTILIZATION  = 40
 export PLACE_DENSITY     = 0.60
-export MACRO_PLACE_HALO  = 2 2
 export GDS_ALLOW_EMPTY   = fake.*
+
+# A halo of 2 um left channels between macros that had no rows after the row halo of the
+# platform, and detailed placement failed on the cells that global placement put there.
+export MACRO_PLACE_HALO  = 5 5
+
+export HOLD_SLACK_MARGIN     = 5
+export PRE_CTS_TCL           = $(SYN_HOME)/hold.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(SYN_HOME)/hold.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_HOME)/signoff.tcl

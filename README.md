@@ -94,6 +94,9 @@ Longer runs are kept out of CI, which holds a shorter form of each:
 | `make test-mix4-slot` | 100 + 40 + 40 + 20 MHz at peak load over a whole slot at full size (`mix4`) | 3 symbols at both sizes |
 | `make coverage-full` | coverage with every unit testbench added | the top-level tests and five unit testbenches |
 | `make synth` | every unit alone at full size, then `mtr_top` with the unit abstracts | not run |
+| `make pnr` | layout of the units and sub-blocks of `PNR_RUNS`, then `make pnr-report` | not run |
+| `make test-gate` | one top-level test on the layout-size netlist of `mtr_top` in Verilator | not run |
+| `make test-gate-x` | the same netlist from unknown state through reset in Icarus | not run |
 
 ## Measured results
 
@@ -119,6 +122,9 @@ Figures come from the make target named beside them, on the full build
 | 100 + 40 + 40 + 20 MHz at 256-QAM, ADMM on the 20 MHz tenant, 10% TREADY low, 14 symbols: ring peak of the 100 MHz tenant | within its bound of 453 | 184 entries | `make test-mix4-slot` |
 | deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 39 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`, M03, M14, M21 and M27 put back): 31 killed, 6 proved equivalent by eqy, 2 waived, 1 left the table because its line is gone | `make mutants` |
 | full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | `mtr_top` with the eleven unit abstracts: setup +106.0 ps WC and +942.8 ps BC, worst path between units +1,301.7 ps, hold +6.1 / +15.0 ps; every unit's register paths pass, port-to-port paths of five units fail only their half-period unit budgets, two macro holds miss at unit level (`syn/README.md`) | `make synth` |
+| layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4 | no negative setup or hold slack, every net routed, no router DRC violation | no run has reached `finish`; hold closed by repair in the two runs that reached routing (`mtr_io_dlq_layout` +5.0 ps, `mtr_admm_small` +5.1 ps, before detailed routing) | `make pnr`, `make pnr-report` |
+| layout-size netlist of `mtr_top`, one MMSE tenant end to end (mmse_layers) in Verilator | passes | not passed, the translation did not finish in memory | `make test-gate` |
+| the same netlist from unknown state through reset in Icarus | every control output known from the first cycle after reset | not passed, elaboration ran out of memory | `make test-gate-x` |
 | line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.5% of lines, 98.2% of branches, 64 of 66 cover points | `make coverage` |
 | SymbiYosys proofs and covers at two tenants: scheduler completion order and ownership, arbitration and wait bound, coefficient-memory partition, bank starts and banks, FIFO | every proof passes | 15 of 15 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
 
@@ -133,12 +139,21 @@ model alone.
 
 Not built or not run yet:
 
-- `make pnr` has not been run, so no figure is after placement, clock-tree
-  synthesis or routing. Two hold misses wait for it: `mtr_io` misses the
-  50 ps hold of the DL queue macros by 2.0 ps at the fast corner (flop to
-  `wdata_in`, ideal clocks), and `mtr_admm` misses the m-memory hold by
-  25.0 ps against its 25 ps minimum input delay (at `mtr_top` the same path
-  passes with +52.2 ps).
+- Layout (`make pnr`) covers only part of the block. At the layout size
+  `mtr_top` has 1,632,440 cells, and seven of the eleven units are past
+  100,000. `mtr_filt`, `mtr_gram`, `mtr_dlout`, `mtr_ldl` and `mtr_demap`
+  are not laid out in any form, and `mtr_apply`, `mtr_sched`, `mtr_csr`,
+  `mtr_io` and `mtr_admm` only as a sub-block or at 4 antennas and 4 layers
+  (`syn/README.md`, "What is laid out").
+  No run has reached `finish`, so `make pnr-report` fails. The first
+  attempt of `mtr_cmem_layout` stopped in clock-tree synthesis (hold
+  -196.5 ps at `rd_valid_s1`, setup -877.0 ps on the bind and claim answer
+  that the port contract makes combinational), and the second attempt has
+  not run.
+- `make test-gate` and `make test-gate-x` do not pass. The layout-size
+  netlist of `mtr_top` (1,632,440 cells) did not fit Icarus in 12 GB, and
+  Verilator had not finished translating it after 38 minutes at 9.2 GB, when
+  it was stopped. No gate-level cycle has been simulated.
 - Port-to-port paths required by the port contracts fail their two
   half-period budgets at the unit: `mtr_cmem` bind and claim answers
   -669.8 ps after two attempts, `mtr_io` soft reset to `io_sch_closed_valid`

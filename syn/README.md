@@ -22,12 +22,17 @@ that crosses a unit boundary with the real delays on both sides.
 | `make synth-top` | checks the abstracts, synthesizes `mtr_top` and times it with them |
 | `make syn-check` | only the abstract check of `synth-top` |
 | `make synth-report` | one line per unit and for `mtr_top` in `build/syn/summary_<size>.txt` |
-| `make pnr` | runs the stock flow through `finish` on `mtr_top` at the layout size |
+| `make pnr` | lays out every run of `PNR_RUNS` through `finish`, then `pnr-report` |
+| `make pnr-<top>_<size>` | lays out one top at one size, such as `make pnr-mtr_cmem_layout` |
+| `make pnr-report` | sign-off figures of every run of `PNR_RUNS`, fails on any miss |
+| `make syn-netlist SYN_TOP=<top>` | only the Yosys netlist (the gate-level tests use `mtr_top` at the layout size) |
+| `make test-gate` | one top-level test on the layout-size netlist of `mtr_top` in Verilator |
+| `make test-gate-x` | the same netlist from unknown state through reset in Icarus |
 
 | variable | values | meaning |
 |---|---|---|
 | `SYN_TOP` | a unit, or `mtr_top` | top module of `synth-unit` |
-| `SYN_SIZE` | `full`, `layout` | ANT=64, LAY=16, TEN=4 or ANT=8, LAY=4, TEN=4 |
+| `SYN_SIZE` | `full`, `layout`, `small` | ANT=64, LAY=16, TEN=4, or ANT=8, LAY=4, TEN=4, or ANT=4, LAY=4, TEN=4 (units only) |
 | `SYN_UNITS` | unit modules | units timed alone and black-boxed in `mtr_top` |
 | `SYN_STALE_OK` | `1` | `synth-top` times with stale abstracts, lists them, and still fails at the end |
 
@@ -134,6 +139,10 @@ the critical path. It does not fit the 90 minutes we aimed at.
 | `common.tcl` | corner setup, netlist clean-up, the checked link and the reports shared by the two scripts below |
 | `model.tcl` | times each `mtr_cmul` variant alone and writes a Liberty model per corner |
 | `sta.tcl` | times the netlist with the models and abstracts in place, and writes the unit abstract |
+| `pnr.mk` | the layout targets |
+| `hold.tcl` | hold repair of the layout runs without the buffer cap |
+| `signoff.tcl` | the flow's last step of each layout run, writes `6_signoff.rpt` |
+| `pnr_report.sh` | `make pnr-report` |
 | `elab.ys` | structural checks of `make elab`, not part of this flow |
 
 ## Constraints
@@ -364,5 +373,138 @@ minimum delay (+15.0 ps at BC). The run took about 3 minutes.
 
 ## Layout
 
-`make pnr` runs the stock flow through `finish` on `mtr_top` at the layout size, with the same
-macro mapping. It was not run for these figures.
+`make pnr` lays out each run of `PNR_RUNS` with the stock ORFS steps from floorplan to `finish`,
+from the same `config.mk` and `constraint.sdc` as synthesis, and then runs `make pnr-report`.
+A run is named `<top>_<size>` and works in `build/pnr/<top>_<size>/` on its own copy of `rtl/` and
+`syn/`. `make pnr-<top>_<size>` runs one of them, `make -j2 pnr` two at a time, and each run
+uses two cores (`PNR_CORES`).
+
+### What is laid out
+
+At the layout size (8 antennas, 4 layers, 4 tenants) `mtr_top` has 1,632,440 cells in Yosys, and
+most units are past the 40,000 cells at which a block is laid out unit by unit. The memory of a
+layout run grows with its cells (about 18 GB for 60,000 cells on asap7) and the machine has
+24 GiB for everyone, so we keep a run near 35,000 cells. A unit past that is laid out at a
+reduced size of its own parameters (`small`, 4 antennas, 4 layers, 4 tenants) or as one of its
+sub-blocks, a repeated one where the unit has it. `mtr_io` has none, and its run is the DL queue,
+which holds the macro hold miss of the synthesis run:
+
+| unit | cells at the layout size | layout run | cells of the run | what the run leaves out |
+|---|---|---|---|---|
+| `mtr_filt` | 541,157 | none | | the whole unit |
+| `mtr_apply` | 254,709 | `mtr_apply_tile_small` | 27,854 | three of the four tiles, and half the multipliers of the tile (4 at 4 x 4, 8 at the layout size) |
+| `mtr_gram` | 164,869 | none | | the whole unit |
+| `mtr_dlout` | 125,771 | none | | the whole unit |
+| `mtr_ldl` | 124,848 | none | | the whole unit |
+| `mtr_demap` | 103,144 | none | | the whole unit |
+| `mtr_sched` | 101,117 | `mtr_sched_ten_layout` | 10,883 | the other three tenants, their queues and completion queues, admission, time and issue |
+| `mtr_csr` | 71,157 | `mtr_csr_page_layout` | 9,288 | the other three tenant pages and the host page |
+| `mtr_io` | 68,492 | `mtr_io_dlq_layout` | 9,731 | everything but the DL queue, whose four `fakeregfile_64x64` macros it holds |
+| `mtr_admm` | 64,704 | `mtr_admm_small` | 35,084 | three of the four ADMM tiles (one tile at 4 x 4), with 42 `fakeregfile_128x64` macros |
+| `mtr_cmem` | 9,026 | `mtr_cmem_layout` | 9,026 | nothing, with its eight `fakeram7_64x256` macros |
+
+The cells are Yosys cells with the macros. Where a unit has a run of its own at the layout size
+(`mtr_sched`, `mtr_csr`, `mtr_io`, `mtr_admm`, `mtr_cmem`, `mtr_gram` and `mtr_dlout`) the figure
+comes from its synthesis report, and the other four are summed from the hierarchical statistics
+of the `mtr_top` run (`make syn-netlist SYN_TOP=mtr_top SYN_SIZE=layout`), which flattens
+`mtr_io` into the top. The units without a run were not laid out in any form, for lack of machine
+time: each needs a sub-block run of its own (such as `mtr_gram_norm`, `mtr_ldl_pivot` or
+`mtr_demap_layer`), and we have not made them.
+
+The port budgets of the SDC apply unchanged to every run, with separate -max and -min delays on
+every port, including the ports of a sub-block.
+
+### Flow settings
+
+- The floorplan is sized from the cell and macro area at 40% utilization (`CORE_UTILIZATION`),
+  and global placement aims at a density of 0.60.
+- Macros are placed by the flow's macro placer with a 5 um halo (`MACRO_PLACE_HALO = 5 5`). The
+  platform's power grid (`grid_strategy-M1-M2-M5-M6.tcl`) adds a macro grid that connects the M4
+  power pins of the fakeram and fakeregfile macros to the M5 stripes, with a 2 um halo of its own.
+- Hold is repaired at both corners by `repair_timing` after clock-tree synthesis and again after
+  global routing, with a margin of 5 ps (`HOLD_SLACK_MARGIN`). This is where the two macro holds of
+  the synthesis runs (`mtr_io` DL queue and `mtr_admm` m-memory) are closed. `hold.tcl` lifts the
+  cap that `repair_timing` puts on the number of inserted buffers (20% of the instances), because
+  a unit run needs hold buffers on most input bits (see below).
+- After the flow's final report, `signoff.tcl` writes `6_signoff.rpt`: cells and area without
+  fill, tap and decap cells, utilization of the core, signal nets with two or more pins and no
+  wire, and the worst setup and hold slack of each corner with the OpenRCX parasitics of the
+  routed design. `pnr_report.sh` counts the router's violations in `5_route_drc.rpt`.
+
+### Results
+
+Every run below used the RTL of commit `b5e7d7b` (the last change below `rtl/`), with the flow
+settings above. A run that has not reached `finish` has no `6_signoff.rpt`, and `make pnr-report`
+fails on it.
+
+No run had reached `finish` when these notes were written, so there is no sign-off figure yet.
+The table gives the step each run had reached and the figures of the flow's own repair logs,
+which use placement or global-route parasitics:
+
+| run | cells in Yosys | macros | step reached | figures so far |
+|---|---|---|---|---|
+| `mtr_admm_small` | 35,084 | 42 `fakeregfile_128x64` | detailed routing | after clock-tree synthesis, hold +5.1 ps and no setup miss; after global routing, setup +2.4 ps and no hold miss |
+| `mtr_apply_tile_small` | 27,854 | none | global placement | |
+| `mtr_sched_ten_layout` | 10,883 | none | floorplan, on one core | |
+| `mtr_io_dlq_layout` | 9,731 | 4 `fakeregfile_64x64` | detailed routing, 4,055 violations after the router's first pass | after clock-tree synthesis, hold +5.0 ps and no setup miss; after global routing, no setup or hold miss |
+| `mtr_csr_page_layout` | 9,288 | none | synthesis, waiting for a slot | |
+| `mtr_cmem_layout` | 9,026 | 8 `fakeram7_64x256` | second attempt waiting for a slot | first attempt stopped in clock-tree synthesis (below) |
+
+Each run keeps to two cores, and two run at a time, with a third on one core when memory allows. The detailed router of `mtr_io_dlq_layout`
+peaked at 4.4 GB, and its first pass took 28 minutes on the loaded machine.
+
+Hold repair closes both macro holds of the synthesis runs where they have been laid out. In
+`mtr_io_dlq_layout` the `wdata_in` pins of the four DL queue macros start at -202.6 ps after
+clock-tree synthesis, because the unit's inputs arrive 25 ps after the ideal edge and the macros
+are clocked after the tree's insertion delay, and 3,595 hold buffers bring the worst hold to
++5.0 ps. In `mtr_admm_small` 9,748 hold buffers take all 1,543 failing endpoints (worst -476.1 ps at
+`u_wb/x_box`) to +5.1 ps, which leaves no hold miss at the m-memory data pins either. Both
+figures are from the repair after clock-tree synthesis, with placement parasitics. Most of the hold buffers serve input ports for the same reason, so
+their number says more about the unit-level budgets than about the design.
+
+The same insertion delay costs setup on the registered outputs, which must leave the unit within
+the 1,560 ps output budget measured from the ideal edge. In `mtr_admm_small` 92 endpoints missed
+setup by up to 21.3 ps before the repair after global routing, which left +2.4 ps. The unit-level
+budgets assume ideal clocks on both sides of each port, while in `mtr_top` the launching and
+capturing registers share one clock tree, and we have kept the budgets as they are.
+
+The first attempts used a 2 um macro halo and the default cap of repair_timing, at 20% of the
+instance count, on the number of hold buffers. `mtr_admm_small` failed detailed placement on 74
+cells that global placement had put in channels between macros without rows, and
+`mtr_cmem_layout` stopped at clock-tree synthesis when the cap was reached, with hold at
+-196.5 ps on `rd_valid_s1` and setup at -877.0 ps on `cm_sch_claim_base[3]`. The bind and claim
+answer of `mtr_cmem` is combinational from port to port by its contract, so this setup miss is
+expected at the unit (see "Failing paths of the units").
+
+## Gate level
+
+Both targets take the Yosys netlist of `mtr_top` at the layout size (`make syn-netlist SYN_TOP=mtr_top
+SYN_SIZE=layout`, a make dependency of both, hierarchical, with the macros as cells), so they run
+on a clean clone. Neither runs in CI, and both fail on a missing netlist or model.
+
+`make test-gate` builds the top-level harness of `dv/top` on the netlist in Verilator and runs
+one test (`GATE_TEST`, `mmse_layers` by default, with its own seed): one MMSE tenant end to end,
+with every LLR checked against the model. The cells are the platform's Verilog models of
+`platforms/asap7/verilog/stdcell` (`*_RVT_TT_201020.v`, `dff.v` and `empty.v`). Verilator does not
+read the UDP tables of the platform's sequential cells, so `dv/gate/asap7_seq.v` models the two
+flip-flops that `dff.v` lacks (`DFFASRHQNx1` and `DFFHQx4`). The macros are the models of
+`rtl/common/asap7`. The gate build leaves out the bound checkers of `rtl/checkers.f` and
+`dv/formal/checkers.f`, whose binds and properties reach into the RTL hierarchy. The harness
+itself uses only the ports of `mtr_top`.
+
+`make test-gate-x` simulates the same netlist in Icarus with every platform cell model
+(`*RVT*.v`, whose flip-flops start unknown) from time zero. `dv/gate/tb_gate_x.v` drives every
+input to an idle value, holds `rst_n` low for 8 cycles and then checks at every cycle for 200
+cycles that each control output is known: the TREADY outputs, the TVALID and TLAST outputs,
+`llr_m_tdest`, `pready`, `pslverr`, `irq_tenant` and `irq_host`. No model has an initial value.
+
+Neither target has passed. The layout-size netlist of `mtr_top` has 1,632,440 cells, and on
+this machine (24 GiB for all users):
+
+- `make test-gate-x`: Icarus elaboration (`ivl`) ran out of memory under a 10 GB limit, and again
+  under 12 GB with `-gno-specify`, before any cycle was simulated.
+- `make test-gate`: Verilator was still translating the netlist after 38 minutes (25 minutes of
+  CPU time) at 9.2 GB and was stopped to leave memory for the layout runs. No C++ was written.
+
+Both targets therefore fail, as they must. The netlist, the cell and macro models and the
+testbench were read without a syntax error up to the point where memory ran out.
