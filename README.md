@@ -164,6 +164,18 @@ Not built or not run yet:
   abstracts (`syn/README.md`). The abstracts ignore input slew and keep only
   the longest clock-to-output arc, so crossing figures are a little
   optimistic before placement.
+- The timing figures of `make synth` were taken before the turn quanta of
+  the batch arbiter, the enable check of the host page with its round and
+  window rules, the settings sampled at the EST job start and per batch,
+  and the ADMM budget kept with the descriptor. These paths have not been
+  synthesized or timed. Each is a register stage or a short compare, but
+  the quanta products of `mtr_csr_host` sit between registers without a
+  measured figure.
+- The unit runs of the layout time their ports against an ideal clock
+  edge while the unit's own clock tree arrives later, so hold repair
+  buffers almost every input bit and outputs lose setup (up to 21.3 ps on
+  92 `mtr_admm` endpoints before repair). The SDC does not yet model the
+  clock insertion delay at the unit ports.
 - `make synth` takes hours on a loaded machine (about 35 minutes of ABC for
   `mtr_ldl` and `mtr_gram` alone, and `mtr_filt` longer), so the whole run
   does not fit the 90 minutes we aimed at with `make -j2 synth`.
@@ -250,6 +262,12 @@ Limitations:
   batch's sampling instant on the cycle of the committing strobe itself;
   cfg_auto_count_reset accepts three or four written groups, because no
   port shows when a header word is accepted.
+- `CFG_UL_DEADLINE` and `CFG_DL_LEAD` are read by the scheduler in every
+  cycle, so a commit at a slot strobe moves the deadline of a job that is
+  already running. The register table states it.
+- No concurrent assertion checks that `sch_gr_est_budget` holds while its
+  EST job is active. The `mtr_sched` and `mtr_gram` unit tests check the
+  value at activation and in every group.
 - A tenant can be chosen in the first cycle of its soft reset, and that
   batch is dropped like any batch chosen but not started.
 - Some scheduler widths are tied only by their values: the tenant modules
