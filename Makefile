@@ -275,8 +275,8 @@ synth-report:
 	  echo "$$line"; \
 	done; } > $(SYN_SUMMARY); column -t $(SYN_SUMMARY); exit $$status
 
-include syn/pnr.mk
-include dv/gate/gate.mk
+-include syn/pnr.mk
+-include dv/gate/gate.mk
 -include dv/mutants/mutants.mk
 -include dv/formal/formal.mk
 -include dv/cov/coverage.mk
