@@ -1081,9 +1081,10 @@ each job.
 Results
 ~~~~~~~
 
-``make coverage COV_REUSE=1`` on the runs of ``make test NUM=3``, 57 runs
-(48 top-level tests at the layout size, ``isolation`` counting once per run
-of ten scenarios, and five unit testbenches), all passing:
+``make coverage COV_REUSE=1`` in a fresh-clone ``.ci/run`` on the runs of
+``make test``, 67 runs (the top-level tests at the layout size, the
+isolation scenarios counting once per run of ten, and five unit
+testbenches), all passing:
 
 .. list-table::
    :header-rows: 1
@@ -1104,20 +1105,20 @@ of ten scenarios, and five unit testbenches), all passing:
      - 558 of 558, 100.0%
      - 66 of 66, 100.0%
    * - csr
-     - 136 of 136, 100.0%
-     - 117 of 118, 99.2%
+     - 147 of 148, 99.3%
+     - 135 of 136, 99.3%
    * - demap
      - 46 of 46, 100.0%
      - 80 of 80, 100.0%
    * - dlout
      - 27 of 27, 100.0%
-     - 34 of 34, 100.0%
+     - 36 of 36, 100.0%
    * - filt
-     - 221 of 224, 98.7%
-     - 340 of 350, 97.1%
+     - 222 of 225, 98.7%
+     - 342 of 350, 97.7%
    * - gram
-     - 70 of 70, 100.0%
-     - 106 of 110, 96.4%
+     - 72 of 72, 100.0%
+     - 118 of 122, 96.7%
    * - io
      - 115 of 118, 97.5%
      - 212 of 214, 99.1%
@@ -1125,17 +1126,17 @@ of ten scenarios, and five unit testbenches), all passing:
      - 55 of 55, 100.0%
      - 71 of 72, 98.6%
    * - sched
-     - 137 of 137, 100.0%
-     - 337 of 342, 98.5%
+     - 143 of 143, 100.0%
+     - 344 of 348, 98.9%
    * - total
-     - 1,474 of 1,481, 99.5%
-     - 1,598 of 1,628, 98.2%
+     - 1,494 of 1,502, 99.5%
+     - 1,639 of 1,666, 98.4%
 
-64 of the 66 cover points were hit, among them both sides of every window
-edge, 20 records that cross a sub-bank, 126 UL ops with a clipped layer and
-254 short reserved batches. ``c_wide_of_four`` and ``c_commit_mid_build``
-were missed, because no test yet runs a wide carrier beside three others or
-commits a configuration during a filter build, so the target fails on them.
+All 66 cover points were hit, among them both sides of every window edge,
+23 records that cross a sub-bank, 126 UL ops with a clipped layer, 313
+short reserved batches, 69 choices of a wide carrier beside three others
+(``mix4`` and ``isolation_mix``) and two filter builds with a configuration
+committed in the middle (the settings tests).
 
 Earlier results on the same RTL, before the three sampled points were made
 specific and the ``mtr_csr`` testbench wrote data: 51 runs, 99.4% of lines,

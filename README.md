@@ -125,7 +125,7 @@ Figures come from the make target named beside them, on the full build
 | layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4 | no negative setup or hold slack, every net routed, no router DRC violation | no run has reached `finish`; hold closed by repair in the two runs that reached routing (`mtr_io_dlq_layout` +5.0 ps, `mtr_admm_small` +5.1 ps, before detailed routing) | `make pnr`, `make pnr-report` |
 | layout-size netlist of `mtr_top`, one MMSE tenant end to end (mmse_layers) in Verilator | passes | not passed, the translation did not finish in memory | `make test-gate` |
 | the same netlist from unknown state through reset in Icarus | every control output known from the first cycle after reset | not passed, elaboration ran out of memory | `make test-gate-x` |
-| line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.5% of lines, 98.2% of branches, 64 of 66 cover points | `make coverage` |
+| line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.5% of lines, 98.4% of branches, 66 of 66 cover points | `make coverage` |
 | SymbiYosys proofs and covers at two tenants: scheduler completion order and ownership, arbitration and wait bound, coefficient-memory partition, bank starts and banks, FIFO | every proof passes | 15 of 15 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
 
 The RTL is bit-matched against the same model by the unit tests of
@@ -136,6 +136,9 @@ seeded jobs with the model. The accuracy figures themselves come from the
 model alone.
 
 ## Known issues
+
+This is not release 1.0. A release also needs `make pnr` to close and
+`make test-gate` and `make test-gate-x` to pass, and neither does yet.
 
 Not built or not run yet:
 
@@ -183,19 +186,16 @@ Not built or not run yet:
   for `mtr_cmul`, a 9% spread of `mtr_apply`'s area and 60 ps of its
   worst slack). The operand paths of `mtr_apply` keep 166 ps of margin
   before placement, and one `io_ap_lvec` bit reaches 64 multipliers.
-- CI time has not been measured on a fresh clone since the builds were
-  shared. Before, `.ci/run` took 53.2 minutes on an 8-core machine (133 CPU
-  minutes). Now coverage builds and runs nothing of its own, the mutants
-  reuse the full-size build and results of `make test`, and every build and
-  run shares the `nproc` job slots. Stage by stage on the shared 8-core
-  machine, under a load of 20 to 35 from other jobs: `make lint` 0.8 CPU
-  minutes (5.1 minutes wall), `make elab` 3.6 CPU minutes (17.8 wall,
-  3.2 GB), the full-size build 6.8 CPU minutes and its 51 runs 7.9 CPU
-  minutes, `make test` 72.6 CPU minutes (79 wall, with part of the unit
-  builds already compiled), the coverage report 0.1, and mutant rows 1 to 8
-  CPU minutes each (9 rows took 25.5). Formal was not run here. From about
-  165 CPU minutes in all we expect close to 30 minutes on an idle 8-core
-  machine and about 85 on 2 cores, which has not been checked.
+- CI time is at or just over its aim of half an hour, and was not taken in
+  one piece. A fresh-clone `.ci/run` with an empty HOME on the 8-core
+  machine ran lint, test (183 results), elab, formal (15 proofs) and
+  coverage in 16.1 minutes of wall time, while its mutant stage stopped at
+  once on a make include that the mutant copies did not hold. After that
+  fix the mutant stage ran on the same build in a further 13 minutes or
+  more, most of it one full-size rebuild for the `mtr_apply` row (M34),
+  which a mutant build compiles on one job. The whole run is therefore
+  about 30 minutes on 8 cores. On 2 cores we expect about 85 minutes from
+  the CPU time, which has not been checked.
 - Formal: the whole scheduler is proved only to a bound. With the full
   environment `mtr_sched/bmc` ends at depth 16 (admissions, aborts and
   activations, no array op); the deep run under a narrower scenario
