@@ -437,9 +437,9 @@ Every run below used the RTL of commit `b5e7d7b` (the last change below `rtl/`),
 settings above. A run that has not reached `finish` has no `6_signoff.rpt`, and `make pnr-report`
 fails on it.
 
-No run had reached `finish` when these notes were written, so there is no sign-off figure yet.
-The table gives the step each run had reached and the figures of the flow's own repair logs,
-which use placement or global-route parasitics:
+Every run was stopped at the step shown below, before `finish`, so there is no sign-off figure
+yet. The table gives the figures of the flow's own repair logs, which use placement or
+global-route parasitics:
 
 | run | cells in Yosys | macros | step reached | figures so far |
 |---|---|---|---|---|
@@ -447,8 +447,8 @@ which use placement or global-route parasitics:
 | `mtr_apply_tile_small` | 27,854 | none | global placement | |
 | `mtr_sched_ten_layout` | 10,883 | none | floorplan, on one core | |
 | `mtr_io_dlq_layout` | 9,731 | 4 `fakeregfile_64x64` | detailed routing, 4,055 violations after the router's first pass | after clock-tree synthesis, hold +5.0 ps and no setup miss; after global routing, no setup or hold miss |
-| `mtr_csr_page_layout` | 9,288 | none | synthesis, waiting for a slot | |
-| `mtr_cmem_layout` | 9,026 | 8 `fakeram7_64x256` | second attempt waiting for a slot | first attempt stopped in clock-tree synthesis (below) |
+| `mtr_csr_page_layout` | 9,288 | none | synthesis only | |
+| `mtr_cmem_layout` | 9,026 | 8 `fakeram7_64x256` | first attempt only | first attempt stopped in clock-tree synthesis (below) |
 
 Each run keeps to two cores, and two run at a time, with a third on one core when memory allows. The detailed router of `mtr_io_dlq_layout`
 peaked at 4.4 GB, and its first pass took 28 minutes on the loaded machine.
