@@ -186,16 +186,17 @@ Not built or not run yet:
   for `mtr_cmul`, a 9% spread of `mtr_apply`'s area and 60 ps of its
   worst slack). The operand paths of `mtr_apply` keep 166 ps of margin
   before placement, and one `io_ap_lvec` bit reaches 64 multipliers.
-- CI time is at or just over its aim of half an hour, and was not taken in
-  one piece. A fresh-clone `.ci/run` with an empty HOME on the 8-core
-  machine ran lint, test (183 results), elab, formal (15 proofs) and
-  coverage in 16.1 minutes of wall time, while its mutant stage stopped at
-  once on a make include that the mutant copies did not hold. After that
-  fix the mutant stage ran on the same build in a further 13 minutes or
-  more, most of it one full-size rebuild for the `mtr_apply` row (M34),
-  which a mutant build compiles on one job. The whole run is therefore
-  about 30 minutes on 8 cores. On 2 cores we expect about 85 minutes from
-  the CPU time, which has not been checked.
+- CI time was not taken in one piece. A fresh-clone `.ci/run` with an
+  empty HOME on the 8-core machine ran lint, test (183 results), elab,
+  formal (15 proofs) and coverage in 16.1 minutes of wall time, while its
+  mutant stage stopped at once on a make include that the mutant copies did
+  not hold. After that fix, coverage and the whole mutant stage (39 rows:
+  31 killed, 6 equivalent, 2 waived) ran again on the same build in 12.9
+  minutes, most of it one full-size rebuild for the `mtr_apply` row (M34),
+  which a mutant compiles on one job. The whole run is therefore about 29
+  minutes on 8 cores, within the aim of half an hour but with little
+  margin. On 2 cores we expect about 85 minutes from the CPU time, which
+  has not been checked.
 - Formal: the whole scheduler is proved only to a bound. With the full
   environment `mtr_sched/bmc` ends at depth 16 (admissions, aborts and
   activations, no array op); the deep run under a narrower scenario
