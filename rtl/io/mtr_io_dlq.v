@@ -175,7 +175,8 @@ module mtr_io_dlq #(
     for (g = 0; g < LANES; g = g + 1) begin : g_lane
       assign dl_ant_m_tdata[LANE_W*g+:LANE_W] = out_entry[LANE_W*g+:LANE_W];
       assign dl_ant_m_tvalid[g] = out_valid && lane_pend[g];
-      assign dl_ant_m_tlast[g] = out_entry[ENTRY_W-1];
+      // out_entry has no reset, so TLAST is gated to be known out of reset.
+      assign dl_ant_m_tlast[g] = out_valid && out_entry[ENTRY_W-1];
       assign dl_ant_m_tid[TID_W*g+:TID_W] = out_entry[AVEC_W+:TID_W];
       assign dl_ant_m_tuser[DL_TUSER_W*g+:DL_TUSER_W] = out_entry[AVEC_W+TID_W+:DL_TUSER_W];
     end
