@@ -1,4 +1,4 @@
-// Resets the gate-level mtr_top from unknown state and checks that its control outputs are known.
+// Resets mtr_top from unknown state and checks its control outputs in and after reset.
 
 `timescale 1ns / 1ps
 
@@ -13,7 +13,10 @@ module tb_gate_x;
 
   localparam HALF_PERIOD = 1.5625;
   localparam RESET_CYCLES = 8;
+  localparam SYNC_CYCLES = 2;  // release synchronizer
   localparam CHECK_CYCLES = 200;
+  localparam APB_WAIT_CYCLES = 4;
+  localparam [31:0] HOST_ID = 32'h4D545201;
 
   reg clk;
   reg rst_n;
@@ -61,7 +64,11 @@ module tb_gate_x;
   wire [TEN-1:0] irq_tenant;
   wire irq_host;
 
-  mtr_top u_dut (
+  mtr_top #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
       .sym_stb(sym_stb),
@@ -111,29 +118,59 @@ module tb_gate_x;
 
   integer errors;
   integer cycle;
+  integer wait_cycles;
+
+  // RESET VALUES
+  // While rst_n is low and for the synchronizer cycles after it rises, no port is ready, no
+  // output is valid, prdata is zero and no interrupt is raised.
+  task check_reset;
+    begin
+      if (ul_ant_s_tready !== {LANES{1'b0}}) report("ul_ant_s_tready", ul_ant_s_tready);
+      if (est_s_tready !== 1'b0) report("est_s_tready", est_s_tready);
+      if (lay_s_tready !== 1'b0) report("lay_s_tready", lay_s_tready);
+      if (dl_ant_m_tvalid !== {LANES{1'b0}}) report("dl_ant_m_tvalid", dl_ant_m_tvalid);
+      if (llr_m_tvalid !== 1'b0) report("llr_m_tvalid", llr_m_tvalid);
+      if (pready !== 1'b0) report("pready", pready);
+      if (prdata !== 32'd0) report("prdata", prdata);
+      if (irq_tenant !== {TEN{1'b0}}) report("irq_tenant", irq_tenant);
+      if (irq_host !== 1'b0) report("irq_host", irq_host);
+    end
+  endtask
 
   // CONTROL OUTPUTS
   task check_known;
     begin
       if (^ul_ant_s_tready === 1'bx) report("ul_ant_s_tready", ul_ant_s_tready);
-      if (^dl_ant_m_tvalid === 1'bx) report("dl_ant_m_tvalid", dl_ant_m_tvalid);
-      if (^dl_ant_m_tlast === 1'bx) report("dl_ant_m_tlast", dl_ant_m_tlast);
-      if (^irq_tenant === 1'bx) report("irq_tenant", irq_tenant);
       if (est_s_tready === 1'bx) report("est_s_tready", est_s_tready);
       if (lay_s_tready === 1'bx) report("lay_s_tready", lay_s_tready);
+      if (^dl_ant_m_tvalid === 1'bx) report("dl_ant_m_tvalid", dl_ant_m_tvalid);
+      if (^dl_ant_m_tlast === 1'bx) report("dl_ant_m_tlast", dl_ant_m_tlast);
       if (llr_m_tvalid === 1'bx) report("llr_m_tvalid", llr_m_tvalid);
       if (llr_m_tlast === 1'bx) report("llr_m_tlast", llr_m_tlast);
       if (^llr_m_tdest === 1'bx) report("llr_m_tdest", llr_m_tdest);
       if (pready === 1'bx) report("pready", pready);
       if (pslverr === 1'bx) report("pslverr", pslverr);
+      if (^irq_tenant === 1'bx) report("irq_tenant", irq_tenant);
       if (irq_host === 1'bx) report("irq_host", irq_host);
     end
   endtask
 
   task report(input [8*16-1:0] name, input [31:0] value);
     begin
-      $display("FAIL cycle %0d after reset: %0s is %b", cycle, name, value);
+      $display("FAIL %0d rising edges after rst_n rose: %0s is %b", cycle, name, value);
       errors = errors + 1;
+    end
+  endtask
+
+  // One clock cycle. Inputs change and outputs are sampled at the falling edge, and cycle
+  // counts the rising edges since rst_n rose. The first falling edge follows the first rising
+  // edge, before which a flop whose reset was low at power-up has seen no reset event.
+  task next_cycle;
+    begin
+      @(negedge clk);
+      if (rst_n) cycle = cycle + 1;
+      if (cycle < SYNC_CYCLES) check_reset;
+      else check_known;
     end
   endtask
 
@@ -176,18 +213,36 @@ module tb_gate_x;
     paddr = {APB_AW{1'b0}};
     pwdata = 32'd0;
 
-    repeat (RESET_CYCLES) @(posedge clk);
-    @(negedge clk) rst_n = 1'b1;
+    repeat (RESET_CYCLES) next_cycle;
+    rst_n = 1'b1;
+    repeat (SYNC_CYCLES) next_cycle;
 
-    // Outputs are sampled half a cycle after each edge, from the first edge after reset.
-    for (cycle = 1; cycle <= CHECK_CYCLES; cycle = cycle + 1) begin
-      @(negedge clk) check_known;
+    // ID READ IN THE FIRST CYCLE AFTER RESET
+    psel = 1'b1;
+    next_cycle;
+    penable = 1'b1;
+    wait_cycles = 0;
+    next_cycle;
+    while (pready !== 1'b1 && wait_cycles < APB_WAIT_CYCLES) begin
+      wait_cycles = wait_cycles + 1;
+      next_cycle;
     end
+    if (pready !== 1'b1) begin
+      $display("FAIL ID read not completed after %0d wait states", wait_cycles);
+      errors = errors + 1;
+    end else if (prdata !== HOST_ID || pslverr !== 1'b0) begin
+      $display("FAIL ID read returned %h with pslverr %b", prdata, pslverr);
+      errors = errors + 1;
+    end
+    psel = 1'b0;
+    penable = 1'b0;
+
+    while (cycle <= CHECK_CYCLES) next_cycle;
 
     if (errors == 0) begin
       $display("PASS every control output known for %0d cycles after reset", CHECK_CYCLES);
     end else begin
-      $display("FAIL %0d unknown control outputs", errors);
+      $display("FAIL %0d checks failed", errors);
     end
     $finish;
   end
