@@ -11,7 +11,25 @@ set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
 # The -min input delay of 25 ps is below the fast-corner clock-to-Q of the asap7 flip-flops
 # (about 40 ps), so input hold is checked with margin. The -min output delay of -10 ps makes
 # every output hold for 10 ps after the edge, the hold time allowed for the receiving flop.
-set_input_delay -max 1560 -clock clk $data_inputs
-set_input_delay -min 25 -clock clk $data_inputs
-set_output_delay -max 1560 -clock clk [all_outputs]
-set_output_delay -min -10 -clock clk [all_outputs]
+set input_budget_max 1560
+set input_budget_min 25
+set output_budget_max 1560
+set output_budget_min -10
+
+# CLOCK INSERTION AT THE PORTS
+# After clock-tree synthesis the neighbour's register is clocked as late as this unit's own, so
+# a layout run launches every input and captures every output that much after the ideal edge,
+# on the -min and the -max budget alike. 120 ps is the mean register insertion delay of the
+# mtr_io_dlq layout run after clock-tree synthesis, 144 to 161 ps at WC and 79 to 86 ps at BC.
+# One figure serves both corners, so a port is about 35 ps off the real tree at each of them.
+# Synthesis and the placement stages before the tree keep ideal clocks, and make synth times
+# the ports without the shift.
+set clock_insertion 0
+if { [info exists ::env(SYN_LAYOUT_RUN)] } {
+  set clock_insertion 120
+}
+
+set_input_delay -max [expr {$input_budget_max + $clock_insertion}] -clock clk $data_inputs
+set_input_delay -min [expr {$input_budget_min + $clock_insertion}] -clock clk $data_inputs
+set_output_delay -max [expr {$output_budget_max - $clock_insertion}] -clock clk [all_outputs]
+set_output_delay -min [expr {$output_budget_min - $clock_insertion}] -clock clk [all_outputs]

@@ -7,7 +7,9 @@ PNR_CORES ?= 2
 
 # mtr_top and most units are too large to lay out at the layout size on this machine, so a run
 # is a whole unit, a unit at the small size, or one of a unit's repeated sub-blocks.
-PNR_RUNS  ?= mtr_admm_small mtr_apply_tile_small mtr_sched_ten_layout mtr_io_dlq_layout \
+PNR_RUNS  ?= mtr_admm_small mtr_apply_tile_small mtr_gram_norm_layout mtr_filt_inv_layout \
+             mtr_sched_ten_layout mtr_io_dlq_layout mtr_demap_layer_layout mtr_ldl_pivot_layout \
+             mtr_dlout_gain_layout \
              mtr_csr_page_layout mtr_cmem_layout
 PNR_TARGETS = $(addprefix pnr-,$(PNR_RUNS))
 
@@ -27,6 +29,8 @@ pnr-%:
 	@$(MAKE) --no-print-directory pnr-run SYN_ROOT=$(PNR_ROOT) SYN_CORES=$(PNR_CORES) \
 	  SYN_TOP=$(call pnr_top,$*) SYN_SIZE=$(call pnr_size,$*)
 
+# The SDC shifts the port budgets by the clock insertion delay in layout runs only.
+pnr-run: export SYN_LAYOUT_RUN = 1
 pnr-run: syn-copy
 	$(SYN_FLOW) finish
 
