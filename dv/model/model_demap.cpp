@@ -110,6 +110,18 @@ std::vector<int> demap_op(const std::vector<DemapLayer>& params, const CVec& x, 
   return llr;
 }
 
+// SCALE OF A JOB
+
+DemapScale::DemapScale(const Sizes& sz) : jid_(sz.ten, -1), scale_(sz.ten, 0x0100) {}
+
+uint16_t DemapScale::header(int tenant, int jid, uint16_t committed) {
+  if (jid_[tenant] != jid) scale_[tenant] = committed;
+  jid_[tenant] = jid;
+  return scale_[tenant];
+}
+
+void DemapScale::soft_reset(int tenant) { jid_[tenant] = -1; }
+
 std::vector<int> demap(const Sizes& sz, const Header& h, const CVec& x, int mod, uint16_t llr_scale,
                        int layers) {
   if (layers < 0) layers = h.layers;

@@ -59,6 +59,30 @@ DlSample dl_scale(uint32_t y, uint32_t gain) {
   return s;
 }
 
+// COMMITTED GAINS
+
+DlGains::DlGains(const Sizes& sz)
+    : sz_(sz), gains_(sz.ten, std::vector<uint32_t>(sz.ant, 0x00004000u)), pending_(sz.ten, false), jid_(sz.ten, -1) {}
+
+void DlGains::commit(int tenant) { pending_[tenant] = true; }
+
+std::vector<uint32_t> DlGains::batch(int tenant, int jid, const TenantCfg& shadow) {
+  if (jid_[tenant] != jid && pending_[tenant]) {
+    for (int a = 0; a < sz_.ant; ++a) gains_[tenant][a] = dl_gain(shadow, a);
+    pending_[tenant] = false;
+  }
+  jid_[tenant] = jid;
+  return gains_[tenant];
+}
+
+void DlGains::soft_reset(int tenant) { jid_[tenant] = -1; }
+
+TenantCfg with_gains(const TenantCfg& cfg, const std::vector<uint32_t>& gains) {
+  TenantCfg c = cfg;
+  c.dl_gain = gains;
+  return c;
+}
+
 // MTR_DLOUT STATE
 
 DlOut::DlOut(const Sizes& sz)
@@ -138,12 +162,13 @@ std::vector<DlBeat> dl_packet(const Sizes& sz, int tenant, int slot, int sym, co
 // DL JOB
 
 DlResult dl_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank& bank, const std::vector<CVec>& s,
-                int tenant, int status, const std::vector<TenantCfg>& batch_cfg) {
+                int tenant, int status) {
   DlResult r;
   TenantCfg bank_cfg = cfg;
   bank_cfg.bundle = bank.bundle;
   const int g0 = bank.prb0 / bank_cfg.prbs_per_group();
   std::vector<uint32_t> gains(sz.ant);
+  for (int a = 0; a < sz.ant; ++a) gains[a] = dl_gain(cfg, a);
 
   DlOut out(sz);
   const int total = d.nvec();
@@ -151,8 +176,6 @@ DlResult dl_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank
   for (size_t k = 0; k < batches.size(); ++k) {
     const Batch& b = batches[k];
     if (b.first_vec >= static_cast<int>(s.size())) break;
-    const TenantCfg& bc = batch_cfg.empty() ? cfg : batch_cfg.at(k);
-    for (int a = 0; a < sz.ant; ++a) gains[a] = dl_gain(bc, a);
     const Record& rec = bank.records.at(b.group - g0);
     for (int i = b.first_vec; i < b.first_vec + b.nvec && i < static_cast<int>(s.size()); ++i) {
       const CVec y = dl_apply(sz, rec, s[i], d.layers);

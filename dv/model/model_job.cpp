@@ -81,7 +81,7 @@ Bank est_job_groups(const Sizes& sz, const Desc& d, const std::vector<TenantCfg>
 // UL JOB
 
 UlResult ul_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank& bank,
-                const std::vector<CVec>& y, int tenant, int status, const std::vector<TenantCfg>& batch_cfg) {
+                const std::vector<CVec>& y, int tenant, int status) {
   UlResult r;
   TenantCfg bank_cfg = cfg;
   bank_cfg.bundle = bank.bundle;
@@ -91,10 +91,9 @@ UlResult ul_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank
   for (size_t k = 0; k < batches.size(); ++k) {
     const Batch& b = batches[k];
     if (b.first_vec >= static_cast<int>(y.size())) break;
-    const TenantCfg& bc = batch_cfg.empty() ? cfg : batch_cfg.at(k);
     const Record& rec = bank.records.at(b.group - g0);
     const Header h = header_unpack(sz, rec.words.at(0));
-    const std::vector<DemapLayer> params = demap_params(sz, h, bc.llr_scale);
+    const std::vector<DemapLayer> params = demap_params(sz, h, cfg.llr_scale);
     const bool admm = h.kind == KIND_ADMM;
     const TileSet tiles_of_group = admm ? tile_set(sz, rec) : TileSet{};
     for (int i = b.first_vec; i < b.first_vec + b.nvec && i < static_cast<int>(y.size()); ++i) {

@@ -202,6 +202,33 @@ int64_t target_index(const Desc& d, const AdmitState& st) {
   return st.index + 14 * slot_distance(d, st) + sym - st.sym;
 }
 
+// SETTINGS OF A JOB AND ITS DEADLINE
+
+JobSettings push_settings(const TenantCfg& committed) {
+  JobSettings s;
+  s.nprb = committed.nprb;
+  s.bundle = committed.bundle;
+  s.kinds = committed.kinds;
+  s.admm_budget = committed.admm_budget;
+  s.ul_deadline = committed.ul_deadline;
+  s.dl_lead = committed.dl_lead;
+  return s;
+}
+
+uint64_t ul_deadline_cycle(uint64_t strobe_of_target, const JobSettings& job) {
+  return strobe_of_target + job.ul_deadline + 1;
+}
+
+uint64_t lead_point_cycle(uint64_t strobe_before, uint64_t strobe_of_x, const JobSettings& job, uint16_t sym_cycles) {
+  const uint64_t early = job.dl_lead >= sym_cycles ? 1 : uint64_t(sym_cycles - job.dl_lead);
+  const uint64_t point = strobe_before + early;
+  return strobe_of_x != 0 ? std::min(point, strobe_of_x + 1) : point;
+}
+
+int64_t dl_charge_interval(int64_t target, const JobSettings& job, uint16_t sym_cycles) {
+  return job.dl_lead < sym_cycles ? target - 1 : target - 2;
+}
+
 // VALIDATION AND ADMISSION
 
 static int popcount4(unsigned m) {
@@ -240,8 +267,8 @@ int validate_push(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Ho
     const int64_t half = (static_cast<int64_t>(cfg.cmem_limit) - cfg.cmem_base) / 2;
     if (bank_words(sz, d, cfg) > half) return VE_CMEM;
   }
-  int64_t interval = t;
-  if (d.type == JOB_DL) interval = cfg.dl_lead < host.sym_cycles ? t - 1 : t - 2;
+  const JobSettings job = push_settings(cfg);
+  const int64_t interval = d.type == JOB_DL ? dl_charge_interval(t, job, host.sym_cycles) : t;
   const uint32_t cost = job_cost(sz, d, cfg);
   if (d.type != JOB_EST) {
     auto it = st.charge.find(interval);

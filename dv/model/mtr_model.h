@@ -326,6 +326,20 @@ std::vector<DemapLayer> demap_params(const Sizes& sz, const Header& h, uint16_t 
 // Per-layer parameters + x + modulation -> LLRs, layer-major then b0..b(q-1), layers x q values in [-32, 31].
 std::vector<int> demap_op(const std::vector<DemapLayer>& params, const CVec& x, int mod, int layers);
 
+// LLR scale of every tenant in mtr_demap, sampled at the first header of each UL job: a header
+// whose tenant's previous header had another job id, or the first after rst_n or a soft reset.
+class DemapScale {
+ public:
+  explicit DemapScale(const Sizes& sz);
+  // Header of tenant t and job jid while committed is the tenant's CFG_LLR_SCALE -> the batch's scale.
+  uint16_t header(int tenant, int jid, uint16_t committed);
+  void soft_reset(int tenant);
+
+ private:
+  std::vector<int> jid_;          // -1 after reset
+  std::vector<uint16_t> scale_;
+};
+
 // Header + x + modulation + LLR scale -> LLRs of one vector; layers < 0 takes the header's.
 std::vector<int> demap(const Sizes& sz, const Header& h, const CVec& x, int mod, uint16_t llr_scale,
                        int layers = -1);
@@ -481,6 +495,31 @@ class DlOut {
 
 using DlOutState = DlOut;
 
+// Committed gains of every tenant in mtr_dlout. A commit at a slot strobe only marks the gains
+// pending, and the first vector of the tenant's next DL job copies the shadow gains of its cycle.
+class DlGains {
+ public:
+  explicit DlGains(const Sizes& sz);
+  // Slot strobe that commits the tenant's page.
+  void commit(int tenant);
+  // First vector of a batch of tenant t and job jid, with the shadow DL_GAIN_a of that cycle
+  // (shadow.dl_gain) -> the gains of the batch, which every batch of the job gets.
+  std::vector<uint32_t> batch(int tenant, int jid, const TenantCfg& shadow);
+  // Soft reset: the next vector starts a job, and a pending copy stays pending.
+  void soft_reset(int tenant);
+  bool pending(int tenant) const { return pending_[tenant]; }
+  const std::vector<uint32_t>& committed(int tenant) const { return gains_[tenant]; }
+
+ private:
+  Sizes sz_;
+  std::vector<std::vector<uint32_t>> gains_;
+  std::vector<bool> pending_;
+  std::vector<int> jid_;          // job id of the tenant's last DL vector, -1 after reset
+};
+
+// Gains as a configuration for dl_job: cfg with dl_gain replaced.
+TenantCfg with_gains(const TenantCfg& cfg, const std::vector<uint32_t>& gains);
+
 // Gain, round and saturate of one vector without state: z and the clip flag per antenna.
 CVec dl_scale(const Sizes& sz, const CVec& y, const std::vector<uint32_t>& gains, std::vector<bool>* clip = nullptr);
 
@@ -523,6 +562,30 @@ struct AdmitState {
 
   void strobe(bool slot_stb);     // one sym_stb, with or without slot_stb
 };
+
+// Settings a job takes at its push and keeps to its end.
+struct JobSettings {
+  int nprb = 273;
+  int bundle = 1;
+  unsigned kinds = 0x1;
+  int admm_budget = 0;
+  uint16_t ul_deadline = 11400;   // UL deadline of the job
+  uint16_t dl_lead = 0;           // lead of a DL or EST job: cost interval, lead points, deadline
+};
+
+// Sample of the committed settings at a push. A push whose instant falls in a committing strobe
+// cycle takes the old committed values, one in the cycle after takes the new ones.
+JobSettings push_settings(const TenantCfg& committed);
+
+// Deadline instants in cycles, from the cycles of the strobes that define them. The deadline flag
+// is registered, so the scheduler acts one cycle after the instant.
+// UL: first cycle in which more than the job's ul_deadline cycles have elapsed since the strobe of t.
+uint64_t ul_deadline_cycle(uint64_t strobe_of_target, const JobSettings& job);
+// L(x): first cycle in which the lead point of index x has passed, from the strobe of x - 1 and the
+// strobe of x (0 when it lies in the future and is not known).
+uint64_t lead_point_cycle(uint64_t strobe_before, uint64_t strobe_of_x, const JobSettings& job, uint16_t sym_cycles);
+// Symbol interval a DL job is charged to, from its target index.
+int64_t dl_charge_interval(int64_t target, const JobSettings& job, uint16_t sym_cycles);
 
 // Target symbol index of a descriptor at the state's current time (EST: symbol 0 of its slot).
 int64_t target_index(const Desc& d, const AdmitState& st);
@@ -684,11 +747,9 @@ struct UlResult {
 
 // UL job: descriptor + config + bound bank + the vectors whose LLRs reached the packer -> packet and entry.
 // A job that ends at the head of its queue sends no packet; the caller drops beats for it.
-// batch_cfg, when not empty, holds the configuration of each batch in issue order as committed when
-// its record header reached the demapper (the LLR scale); otherwise every batch takes cfg.
+// Every batch takes cfg.llr_scale, the scale sampled at the job's first header (DemapScale).
 UlResult ul_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank& bank,
-                const std::vector<CVec>& y, int tenant, int status = ST_OK,
-                const std::vector<TenantCfg>& batch_cfg = {});
+                const std::vector<CVec>& y, int tenant, int status = ST_OK);
 
 // One dl_ant_m beat: the antenna vector on all four lanes (lane k antennas k ANT/4 and up).
 struct DlBeat {
@@ -715,10 +776,9 @@ struct DlResult {
 };
 
 // DL job: descriptor + config + bound ZF bank + layer vectors -> antenna vectors, report and entry.
-// batch_cfg, when not empty, holds the configuration of each batch in issue order as committed when
-// its first vector reached mtr_dlout (the DL gains); otherwise every batch takes cfg.
+// Every batch takes the gains of cfg, the set the job copied or kept at its first vector (DlGains).
 DlResult dl_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank& bank, const std::vector<CVec>& s,
-                int tenant = 0, int status = ST_OK, const std::vector<TenantCfg>& batch_cfg = {});
+                int tenant = 0, int status = ST_OK);
 
 // DOUBLE-PRECISION PATH
 

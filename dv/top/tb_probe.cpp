@@ -20,7 +20,31 @@ ChoiceLog& choice_log() {
   return log;
 }
 
+InstantLog& instant_log() {
+  static InstantLog log;
+  return log;
+}
+
+const Instant* InstantLog::first(int kind, int tenant, uint64_t from) const {
+  for (const Instant& i : seen) {
+    if (i.kind == kind && i.tenant == tenant && i.cycle >= from) return &i;
+  }
+  return nullptr;
+}
+
 }  // namespace tb
+
+// Called by the instant probes bound to mtr_sched, mtr_demap and mtr_dlout.
+void tb_instant(int kind, int tenant, int info) {
+  tb::InstantLog& log = tb::instant_log();
+  if (log.env == nullptr) return;
+  tb::Instant i;
+  i.cycle = log.env->cycle();
+  i.kind = kind;
+  i.tenant = tenant;
+  i.info = info;
+  log.seen.push_back(i);
+}
 
 // Called by the ring monitor bound to mtr_sched whenever an occupancy changes.
 void tb_ring_level(int tenant, int ring, int level) {

@@ -32,4 +32,23 @@ struct ChoiceLog {
 
 ChoiceLog& choice_log();
 
+// Cycles of the setting sampling instants that the bound probes see.
+enum InstantKind { kInstantPush = 0, kInstantHeader = 1, kInstantDlFirst = 2, kInstantEstStart = 3 };
+
+struct Instant {
+  uint64_t cycle = 0;
+  int kind = 0;
+  int tenant = 0;
+  int info = 0;  // job id of a DL vector or an EST job
+};
+
+struct InstantLog {
+  const Env* env = nullptr;  // cycle source; nothing is logged while it is unset
+  std::vector<Instant> seen;
+  // First instant of kind and tenant at or after cycle, nullptr when none.
+  const Instant* first(int kind, int tenant, uint64_t from) const;
+};
+
+InstantLog& instant_log();
+
 }  // namespace tb

@@ -58,3 +58,160 @@ bind mtr_sched mtr_tb_probe #(
     .io_sch_avail (io_sch_avail),
     .io_sch_lavail(io_sch_lavail)
 );
+
+// Sampling instants of the tenant settings: descriptor push and EST job start
+// in the scheduler, first header in the demapper, first DL vector in mtr_dlout.
+
+/* verilator coverage_off */
+module mtr_tb_instant_sched #(
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4
+) (
+    clk,
+    rst_n,
+    csr_sch_push_valid,
+    csr_sch_push_tenant,
+    sch_gr_est_act,
+    sch_gr_est_jid
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mtr_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire csr_sch_push_valid;
+  input wire [TEN_W-1:0] csr_sch_push_tenant;
+  input wire [TEN-1:0] sch_gr_est_act;
+  input wire [TEN*4-1:0] sch_gr_est_jid;
+
+  import "DPI-C" function void tb_instant(
+    input int kind,
+    input int tenant,
+    input int info
+  );
+
+  reg [TEN-1:0] act_last;
+  reg [TEN*4-1:0] jid_last;
+  integer t;
+
+  // PUSH AND EST START
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (csr_sch_push_valid) tb_instant(0, int'(csr_sch_push_tenant), 0);
+      for (t = 0; t < TEN; t = t + 1) begin
+        if (sch_gr_est_act[t] && (!act_last[t] || sch_gr_est_jid[t*4+:4] != jid_last[t*4+:4]))
+          tb_instant(3, t, int'(sch_gr_est_jid[t*4+:4]));
+      end
+    end
+    act_last <= rst_n ? sch_gr_est_act : {TEN{1'b0}};
+    jid_last <= sch_gr_est_jid;
+  end
+
+endmodule
+
+module mtr_tb_instant_demap #(
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4
+) (
+    clk,
+    rst_n,
+    ap_dm_hdr_valid,
+    ap_dm_hdr_tenant
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mtr_cfg.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ap_dm_hdr_valid;
+  input wire [TEN_W-1:0] ap_dm_hdr_tenant;
+
+  import "DPI-C" function void tb_instant(
+    input int kind,
+    input int tenant,
+    input int info
+  );
+
+  // RECORD HEADER
+  always @(posedge clk) begin
+    if (rst_n && ap_dm_hdr_valid) tb_instant(1, int'(ap_dm_hdr_tenant), 0);
+  end
+
+endmodule
+
+module mtr_tb_instant_dlout #(
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4
+) (
+    clk,
+    rst_n,
+    ap_dl_valid,
+    ap_dl_meta
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mtr_cfg.vh"
+  `include "mtr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire ap_dl_valid;
+  input wire [OPM_W-1:0] ap_dl_meta;
+
+  import "DPI-C" function void tb_instant(
+    input int kind,
+    input int tenant,
+    input int info
+  );
+
+  // FIRST VECTOR OF A BATCH
+  always @(posedge clk) begin
+    if (rst_n && ap_dl_valid && ap_dl_meta[OPM_FIRST_BIT])
+      tb_instant(2, int'(ap_dl_meta[OPM_TEN_LSB+:2]), int'(ap_dl_meta[OPM_JID_LSB+:4]));
+  end
+
+endmodule
+/* verilator coverage_on */
+
+bind mtr_sched mtr_tb_instant_sched #(
+    .ANT(ANT),
+    .LAY(LAY),
+    .TEN(TEN)
+) u_tb_instant (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .csr_sch_push_valid (csr_sch_push_valid),
+    .csr_sch_push_tenant(csr_sch_push_tenant),
+    .sch_gr_est_act     (sch_gr_est_act),
+    .sch_gr_est_jid     (sch_gr_est_jid)
+);
+
+bind mtr_demap mtr_tb_instant_demap #(
+    .ANT(ANT),
+    .LAY(LAY),
+    .TEN(TEN)
+) u_tb_instant (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .ap_dm_hdr_valid (ap_dm_hdr_valid),
+    .ap_dm_hdr_tenant(ap_dm_hdr_tenant)
+);
+
+bind mtr_dlout mtr_tb_instant_dlout #(
+    .ANT(ANT),
+    .LAY(LAY),
+    .TEN(TEN)
+) u_tb_instant (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ap_dl_valid(ap_dl_valid),
+    .ap_dl_meta (ap_dl_meta)
+);

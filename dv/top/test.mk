@@ -65,6 +65,11 @@ TOP_CASES := \
 	cfg_commit_batch:182 \
 	cfg_auto_count_reset:183 \
 	cfg_budget_push:184 \
+	cfg_deadline_job:185 \
+	cfg_lead_job:186 \
+	cfg_llr_scale_job:187 \
+	cfg_dl_gain_job:188 \
+	cfg_strobe_edge:189 \
 	late_refusal:176 \
 	sched_flood:177 \
 	mix4:178 \
