@@ -603,11 +603,11 @@ is the last of its slot, so it is a slot strobe and commits.
      - The LLR scale of an MMSE job, the DL gains of a DL job and the LLR
        scale of an ADMM job at K = 3, each in its own slot and committed at
        a strobe forced as soon as the first output of batch 1 is seen on
-       ``llr_m`` or ``dl_ant_m``. Batches 0 and 1 take the old value and
-       the later batches, whose vectors arrive 1,500 cycles later, the new
-       one. The ADMM batch 1 is still draining at the strobe. Its header
-       came before it, so its LLRs keep the old scale. ``DL_POWER_a``,
-       ``DL_CLIP_a`` and ``DL_REPORT`` are read back.
+       ``llr_m`` or ``dl_ant_m``. The later batches arrive 1,500 cycles
+       later. Every batch keeps the value of the job's first header or
+       first vector, and the split of a per-batch sample (batches 0 and 1
+       old, the rest new) must differ. ``DL_POWER_a``, ``DL_CLIP_a`` and
+       ``DL_REPORT`` are read back.
    * - cfg_auto_count_reset
      - 2
      - Tenant A's AUTO build with tenant B's one-group build after A's
@@ -633,7 +633,6 @@ Nothing at the top shows when a header word is accepted, and a record at
 the layout size is four words long. A counter that also counted the dropped
 groups in the filter reads at least five groups, which the test rejects.
 
-The LLR scale and the DL gains are the only settings sampled per batch.
 ``mtr_admm`` reads no tenant setting, and the variance floor of the
 demapper is a constant.
 
@@ -713,6 +712,133 @@ outside the window, as the downlink section states, and the clip and report
 pulses, every clip counter and every power report are compared with the
 model. Counting one vector more at either edge makes the test fail, which
 we checked by moving the expected edge by one cycle in the testbench.
+
+Settings kept per job
+---------------------
+
+Every setting that a job uses is sampled once for that job, and the model
+follows these rules:
+
+* ``CFG_UL_DEADLINE`` and ``CFG_DL_LEAD`` are taken at the push with
+  ``CFG_NPRB``, ``CFG_BUNDLE`` and ``CFG_KINDS``, and the job keeps them
+  for its cost interval, lead points and deadline checks
+  (``push_settings``, ``ul_deadline_cycle``, ``lead_point_cycle``).
+* ``CFG_LLR_SCALE`` is taken at the job's first header on
+  ``ap_dm_hdr_valid`` (a new job id of the tenant, or the first header
+  after ``rst_n`` or a soft reset) and holds for every batch
+  (``DemapScale``, and ``ul_job`` with one scale for the job).
+* A commit marks the DL gains pending. The first vector of the tenant's
+  next DL job copies the shadow gains of its cycle, so a ``DL_GAIN_a``
+  write after the strobe is taken as well, and a soft reset leaves the
+  copy pending (``DlGains``, and ``dl_job`` with one gain set).
+* An instant in the committing strobe cycle samples the old value, and one
+  in the cycle after samples the new value.
+
+The instants of the last rule are not seen at the ports. The top build
+binds probes to named unit ports (``csr_sch_push_valid``,
+``ap_dm_hdr_valid``, ``ap_dl_valid`` with ``OPM_FIRST_BIT`` and the rise
+of ``sch_gr_est_act``) and logs the cycle of each. We take the push
+instant as the cycle after ``csr_sch_push_valid``, the cycle whose window
+and interval the push uses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - tenants
+     - what it covers
+   * - cfg_deadline_job
+     - 2
+     - Tenant A commits an UL deadline of 2,000 cycles in place of 6,000
+       at a slot strobe 1,800 cycles after the strobe of symbol 13, while
+       its job of symbol 13 receives and its job of symbol 0 waits. Both
+       get two batches early and the rest 2,300 cycles after their target
+       strobe, so they end OK with the deadline of their push and would be
+       cut with the new one. A job pushed after the strobe is cut after its
+       two batches. Tenant B's three jobs must equal the model.
+   * - cfg_lead_job
+     - 2
+     - The same for a DL lead of 2,000 cycles in place of 0. A's job of
+       symbol 1 holds its first batch at the strobe of symbol 0, its job of
+       symbol 2 waits, and both end OK. A job pushed after the strobe is cut
+       after its first batch. Tenant B precodes beside A.
+   * - cfg_llr_scale_job
+     - 1
+     - MMSE job of four batches with the scale committed after the first
+       output of batch 1. The probe confirms that the strobe falls between
+       the job's first and last header. The whole job keeps the old scale,
+       and the next job takes the new one.
+   * - cfg_dl_gain_job
+     - 1
+     - DL job of four batches with the gains committed between batch 1 and
+       batch 2, then ``DL_GAIN_a`` writes after the strobe. The job keeps
+       its gains, the next job copies the shadow gains with the later
+       writes, and a third job keeps them after a shadow change without a
+       commit. Power reports are read back.
+   * - cfg_strobe_edge
+     - 4
+     - Each instant is learnt with the strobe far away, then the same
+       stimulus is repeated with the committing strobe on the instant (old
+       value) and on the cycle before it (new value): the first UL header
+       (``CFG_LLR_SCALE``), the first DL vector (gains, with a job between
+       the two edges that takes the pending copy), the EST job start
+       (``CFG_FLOOR``, seen in the pivot count of the completion entry) and
+       the push (``CFG_NPRB``, admitted or ``VE_PRB``, and the UL deadline
+       of the admitted job). A probe that sees the instant elsewhere fails
+       the test.
+
+Each test checks that the old and the new value give different outputs
+in the model, and fails otherwise. ``make top-run-<test>`` runs one of them
+on the full-size build (seeds 185 to 189). They are not in the known
+failures list.
+
+Results on the RTL before the per-job settings, one run each at full size
+(``make top-run-<test>``), together with ``cfg_commit_batch`` under the new
+expectations:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - result
+   * - cfg_deadline_job
+     - 185
+     - fail: A's running and queued jobs end with DEADLINE after two
+       batches (73 and 37 beats, entries 0x80001202 and 0x80001203), where
+       the model expects OK. The job pushed after the strobe and tenant B
+       match.
+   * - cfg_lead_job
+     - 186
+     - fail: A's DL jobs of symbols 1 and 2 end with DEADLINE after one
+       batch (49 entries of 192). The later job and tenant B match.
+   * - cfg_llr_scale_job
+     - 187
+     - fail: the job's batches 2 and 3, whose headers follow the strobe,
+       take the new scale (first wrong LLR at vector 96). The next job
+       matches.
+   * - cfg_dl_gain_job
+     - 188
+     - fail: batches 2 and 3 of the first job take the new gains (entry 96),
+       the next two jobs miss the ``DL_GAIN_a`` writes made after the
+       strobe, and their power reports differ.
+   * - cfg_strobe_edge
+     - 189
+     - fail: the job pushed with the strobe on its push instant takes the
+       new deadline and is cut. The UL header, DL vector and EST start
+       edges and the push refusal with the strobe one cycle earlier pass.
+   * - cfg_commit_batch
+     - 182
+     - fail: batches 2 and 3 of the MMSE, DL and ADMM jobs take the new
+       value.
+
+On the same RTL the earlier tests pass with the changed model: cfg_commit_zf,
+cfg_commit_auto, cfg_auto_count_reset, cfg_budget_push, mmse_layers,
+dl_layers, dl_abort, dl_soft_reset, late_refusal, ul_abort, stall_deadline,
+slot_reconfig and charge_ul_dl, as do the model self-tests
+(``make test-model``). We have not run the new tests at the layout size.
+The ``mtr_dlout`` unit testbench above still expects the gains of each
+batch's first vector.
 
 Scheduler accounting tests
 --------------------------

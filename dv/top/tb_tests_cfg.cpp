@@ -1241,7 +1241,10 @@ void test_cfg_strobe_edge(Env& env) {
     return at;
   };
   auto after_strobe = [&](int run, uint64_t at, const Instant* seen, uint64_t base, int64_t offset, const std::string& what) {
-    if (run == 0) return;
+    if (run == 0) {
+      env.note(what + ": instant learnt " + num(long(offset)) + " cycles after the stimulus");
+      return;
+    }
     env.wait_until([&] { return env.last_sym_stb() >= at; }, 20000, "placed strobe");
     env.strobe_in(kSym);
     if (env.last_sym_stb() != at || env.symbol() != 0) env.fail(what + ": the strobe was not placed at cycle " + cycles(at));
@@ -1269,8 +1272,9 @@ void test_cfg_strobe_edge(Env& env) {
       c.llr_scale = demap.header(ul, m.b.admitted[ul] % 16, committed);
       s.job.expected = mtr::ul_job(m.b.sz, s.job.desc, c, bank_ul.bank, s.job.y, ul);
       if (run > 0) {
-        c.llr_scale = run == 2 ? old_scale : scales[run];
-        if (same_beats(mtr::ul_job(m.b.sz, s.job.desc, c, bank_ul.bank, s.job.y, ul).beats, s.job.expected.beats)) {
+        mtr::TenantCfg other = c;
+        other.llr_scale = run == 2 ? old_scale : scales[run];
+        if (same_beats(mtr::ul_job(m.b.sz, s.job.desc, other, bank_ul.bank, s.job.y, ul).beats, s.job.expected.beats)) {
           env.fail("UL header: the scales give the same LLRs, the test cannot see a wrong one");
         }
       }
@@ -1421,6 +1425,7 @@ void test_cfg_strobe_edge(Env& env) {
           env.fail("push, " + std::string(names[run]) + ": error log " + (log.empty() ? std::string("empty") : hex32(log.back())) +
                    ", expected an EL_PUSH entry with VE_PRB");
         }
+        env.note(std::string("push, ") + names[run] + ": refused with CFG_NPRB " + num(sampled.nprb));
         continue;
       }
       env.on_strobe = [&](int slot, int symbol, uint64_t cycle) {

@@ -25,3 +25,4 @@ void test_auto();
 void test_zf();
 void test_dl_apply();
 void test_dlout();
+void test_job_settings();

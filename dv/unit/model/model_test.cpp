@@ -1186,6 +1186,7 @@ int main() {
   test_zf();
   test_dl_apply();
   test_dlout();
+  test_job_settings();
   if (g_failures == 0) {
     std::printf("PASS model self-test, %d checks\n", g_checks);
     return 0;

@@ -758,3 +758,50 @@ void test_dlout() {
   // Layers 8 to 15 carry symbols but the op zeroes them, so the output power is the 8-layer precoder's.
   CHECK(std::fabs(total / cfg.zf_power - 1.0) < 0.3, "precoded power %.3g against %u", total, cfg.zf_power);
 }
+
+void test_job_settings() {
+  Sizes sz = layout_sizes();
+
+  // LLR SCALE PER JOB
+  DemapScale demap(sz);
+  CHECK(demap.header(1, 3, 0x0040) == 0x0040, "first header after reset takes the committed scale");
+  CHECK(demap.header(1, 3, 0x0011) == 0x0040, "later header of the job keeps its scale");
+  CHECK(demap.header(0, 3, 0x0022) == 0x0022, "another tenant samples its own scale");
+  CHECK(demap.header(1, 4, 0x0011) == 0x0011, "next job takes the new scale");
+  demap.soft_reset(1);
+  CHECK(demap.header(1, 4, 0x0055) == 0x0055, "first header after a soft reset samples again");
+
+  // DL GAINS PER JOB
+  TenantCfg shadow;
+  shadow.dl_gain.assign(sz.ant, 0x00004000u);
+  DlGains gains(sz);
+  CHECK(gains.batch(2, 0, shadow)[0] == 0x00004000u && !gains.pending(2), "reset gains without a commit");
+  shadow.dl_gain[0] = 0x00007000u;
+  gains.commit(2);
+  CHECK(gains.batch(2, 0, shadow)[0] == 0x00004000u, "running job keeps its gains after a commit");
+  shadow.dl_gain[1] = 0x00002000u;
+  gains.soft_reset(2);
+  CHECK(gains.pending(2), "a soft reset leaves the copy pending");
+  std::vector<uint32_t> next = gains.batch(2, 0, shadow);
+  CHECK(next[0] == 0x00007000u && next[1] == 0x00002000u && !gains.pending(2),
+        "first vector after the commit copies the shadow gains of its cycle");
+  shadow.dl_gain[0] = 0x00001000u;
+  CHECK(gains.batch(2, 1, shadow)[0] == 0x00007000u, "a shadow write without a commit is not copied");
+  CHECK(gains.committed(3)[0] == 0x00004000u, "other tenants keep their gains");
+  CHECK(with_gains(shadow, next).dl_gain == next, "gains as a configuration");
+
+  // DEADLINES OF A JOB
+  TenantCfg cfg;
+  cfg.ul_deadline = 1500;
+  cfg.dl_lead = 400;
+  const JobSettings js = push_settings(cfg);
+  cfg.ul_deadline = 10;
+  cfg.dl_lead = 20000;
+  CHECK(js.ul_deadline == 1500 && js.dl_lead == 400, "settings kept from the push");
+  CHECK(ul_deadline_cycle(1000, js) == 2501, "UL deadline more than 1500 cycles after the strobe");
+  CHECK(lead_point_cycle(1000, 0, js, 3000) == 3600, "lead point 400 cycles before the predicted strobe");
+  CHECK(lead_point_cycle(1000, 2000, js, 3000) == 2001, "lead point at an early strobe of x");
+  const JobSettings whole = push_settings(cfg);
+  CHECK(lead_point_cycle(1000, 0, whole, 3000) == 1001, "a lead of a symbol or more puts L(x) at the strobe of x - 1");
+  CHECK(dl_charge_interval(10, js, 3000) == 9 && dl_charge_interval(10, whole, 3000) == 8, "DL charge interval");
+}
