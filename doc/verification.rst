@@ -660,7 +660,9 @@ Results on the merged RTL, one run each on the shared 8-core machine:
      - pass, 1 s
    * - cfg_commit_batch
      - 182
-     - pass, 13 s, strobes 168, 182 and 314 cycles after the first vector
+     - pass, 13 s, strobes 168, 182 and 314 cycles after the first vector,
+       with the per-batch expectations it had then (see settings kept per
+       job for the current ones)
      - pass, 1 s
    * - cfg_auto_count_reset
      - 183
