@@ -776,7 +776,10 @@ and interval the push uses.
        batch 2, then ``DL_GAIN_a`` writes after the strobe. The job keeps
        its gains, the next job copies the shadow gains with the later
        writes, and a third job keeps them after a shadow change without a
-       commit. Power reports are read back.
+       commit. Gains then committed with no DL job running stay pending
+       across a soft reset, and the first DL job after it copies them with
+       a ``DL_GAIN_a`` write made after the reset. Power reports are read
+       back.
    * - cfg_strobe_edge
      - 4
      - Each instant is learnt with the strobe far away, then the same
@@ -796,7 +799,8 @@ failures list.
 
 Results on the RTL before the per-job settings, one run each at full size
 (``make top-run-<test>``), together with ``cfg_commit_batch`` under the new
-expectations:
+expectations. The runs at the layout size (``make top-small-run-<test>``)
+fail in the same places.
 
 .. list-table::
    :header-rows: 1
@@ -823,7 +827,8 @@ expectations:
      - 188
      - fail: batches 2 and 3 of the first job take the new gains (entry 96),
        the next two jobs miss the ``DL_GAIN_a`` writes made after the
-       strobe, and their power reports differ.
+       strobe, the job after the soft reset misses the write made after the
+       reset, and the power reports differ.
    * - cfg_strobe_edge
      - 189
      - fail: the job pushed with the strobe on its push instant takes the
@@ -838,9 +843,9 @@ On the same RTL the earlier tests pass with the changed model: cfg_commit_zf,
 cfg_commit_auto, cfg_auto_count_reset, cfg_budget_push, mmse_layers,
 dl_layers, dl_abort, dl_soft_reset, late_refusal, ul_abort, stall_deadline,
 slot_reconfig and charge_ul_dl, as do the model self-tests
-(``make test-model``). We have not run the new tests at the layout size.
-The ``mtr_dlout`` unit testbench above still expects the gains of each
-batch's first vector.
+(``make test-model``), which also check the new model rules. The earlier
+tests were run at full size only. The ``mtr_dlout`` unit testbench above
+still expects the gains of each batch's first vector.
 
 Scheduler accounting tests
 --------------------------

@@ -1071,7 +1071,9 @@ void test_cfg_llr_scale_job(Env& env) {
 // of a DL job, and more DL_GAIN_a are written after the strobe. The job keeps
 // its gains. The next job copies the shadow gains at its first vector,
 // including the later writes, and a job after it keeps them although the
-// shadow changes again without a commit.
+// shadow changes again without a commit. Last, gains committed at a strobe
+// with no DL job stay pending across a soft reset of the tenant, and the
+// first DL job after it copies them with a write made after the reset.
 void test_cfg_dl_gain_job(Env& env) {
   Multi m(env);
   const int t = 0;
@@ -1103,9 +1105,9 @@ void test_cfg_dl_gain_job(Env& env) {
   const int symbols[3] = {1, 3, 5};
   for (int k = 0; k < 3; ++k) jobs.push_back(make_dl(m, t, zf, s2, symbols[k], 0, nprb, kLay, rng));
   mtr::DlOut model(m.b.sz);
-  auto predict = [&](DlStream& s, const mtr::TenantCfg& shadow_now) {
+  auto predict = [&](DlStream& s, const mtr::TenantCfg& shadow_now, const mtr::Bank& bank) {
     const std::vector<uint32_t> g = gains.batch(t, m.b.admitted[t] % 16, shadow_now);
-    s.job.expected = mtr::dl_job(m.b.sz, s.job.desc, mtr::with_gains(m.b.cfg[t], g), zf.bank, s.job.s, t);
+    s.job.expected = mtr::dl_job(m.b.sz, s.job.desc, mtr::with_gains(m.b.cfg[t], g), bank, s.job.s, t);
     s.jid = m.b.admitted[t] % 16;
     const size_t total = s.job.s.size();
     for (size_t i = 0; i < total; ++i) model.step(t, s.jid, i + 1 == total, s.job.expected.precoded[i], g);
@@ -1115,7 +1117,7 @@ void test_cfg_dl_gain_job(Env& env) {
   // First job across the commit
   env.advance_to(s1, kSymsPerSlot - 1);
   env.strobe_in(kHold);
-  const std::vector<uint32_t> g0 = predict(jobs[0], shadow);
+  const std::vector<uint32_t> g0 = predict(jobs[0], shadow, zf.bank);
   for (int a = 0; a < kAnt; a += 3) shadow.dl_gain[size_t(a)] = 0x00007000u;
   const mtr::DlResult split2 = dl_split(m.b.sz, jobs[0].job, m.b.cfg[t], shadow, zf.bank, t, 2);
   if (same_beats(split2.beats, jobs[0].job.expected.beats)) env.fail("the gains chosen give the same samples, the test cannot see a wrong one");
@@ -1140,7 +1142,7 @@ void test_cfg_dl_gain_job(Env& env) {
   }
   m.b.cfg[t] = shadow;
   const uint64_t written = env.cycle();
-  const std::vector<uint32_t> g1 = predict(jobs[1], shadow);
+  const std::vector<uint32_t> g1 = predict(jobs[1], shadow, zf.bank);
   if (g1 == g0) env.fail("the model's next job keeps the old gains");
   expect_and_push(m, jobs[1]);
   m.b.schedule_dl(t, jobs[1].job, env.cycle() + 16, 0.5);
@@ -1152,7 +1154,7 @@ void test_cfg_dl_gain_job(Env& env) {
     env.write(tenant_reg(t, kDlGain + 4 * uint32_t(a)), shadow.dl_gain[size_t(a)]);
   }
   m.b.cfg[t] = shadow;
-  const std::vector<uint32_t> g2 = predict(jobs[2], shadow);
+  const std::vector<uint32_t> g2 = predict(jobs[2], shadow, zf.bank);
   if (g2 != g1) env.fail("the model's third job does not keep the copied gains");
   const mtr::DlResult leaked = mtr::dl_job(m.b.sz, jobs[2].job.desc, shadow, zf.bank, jobs[2].job.s, t);
   if (same_beats(leaked.beats, jobs[2].job.expected.beats)) env.fail("the shadow change gives the same samples, the test cannot see it");
@@ -1161,6 +1163,52 @@ void test_cfg_dl_gain_job(Env& env) {
   run_to_end(m, uint64_t(6) * kSym);
   m.b.check_completions(t, 20000);
   m.b.check_dl_registers(t, model, "after the three DL jobs");
+
+  // Commit, soft reset and one more shadow write before the next job
+  {
+    const int n = (env.slot() + 1) & 0xFF;
+    env.advance_to(n, kSymsPerSlot - 1);
+    env.strobe_in(kHold);
+    const std::vector<uint32_t> kept = gains.committed(t);
+    for (int a = 0; a < kAnt; a += 2) shadow.dl_gain[size_t(a)] = 0x00003000u;
+    m.b.cfg[t] = shadow;
+    request_commit(m, t);
+    slot_strobe_at(m, env.cycle() + 50);
+    check_committed(m, t);
+    gains.commit(t);
+    const mtr::TenantCfg at_strobe = shadow;
+    env.write(kHostTenRst, 1u << t);
+    m.banks[t].reset();
+    gains.soft_reset(t);
+    model.soft_reset(t);
+    env.wait_until([&] { return ((env.read(kHostTenRst) >> t) & 1) == 0; }, 200, "end of the soft reset");
+    shadow.dl_gain[1] = 0x00005000u;
+    env.write(tenant_reg(t, kDlGain + 4), shadow.dl_gain[1]);
+    m.b.cfg[t] = shadow;
+
+    const int s3 = (env.slot() + 1) & 0xFF;
+    EstJob zf2 = m.make_est(t, s3, kLay, 0xF, 0, nprb, rng, mtr::KIND_ZF);
+    m.start_est(t, zf2, true);
+    m.finish_est({{t, &zf2}}, 100000);
+    env.advance_to((s3 - 1) & 0xFF, kSymsPerSlot - 1);
+    env.strobe_in(kHold);
+    std::vector<DlStream> last;
+    last.reserve(1);
+    last.push_back(make_dl(m, t, zf2, s3, 1, 0, nprb, kLay, rng));
+    const std::vector<uint32_t> g3 = predict(last[0], shadow, zf2.bank);
+    const mtr::DlResult no_write = mtr::dl_job(m.b.sz, last[0].job.desc, at_strobe, zf2.bank, last[0].job.s, t);
+    const mtr::DlResult dropped = mtr::dl_job(m.b.sz, last[0].job.desc, mtr::with_gains(shadow, kept), zf2.bank, last[0].job.s, t);
+    if (same_beats(no_write.beats, last[0].job.expected.beats) || same_beats(dropped.beats, last[0].job.expected.beats)) {
+      env.fail("the gains after the soft reset give the same samples as the strobe's or the old ones, the test cannot see a wrong copy");
+    }
+    if (g3[1] != 0x00005000u) env.fail("the model's job after the soft reset does not copy the pending gains");
+    expect_and_push(m, last[0]);
+    m.b.schedule_dl(t, last[0].job, env.cycle() + 16, 0.5);
+    run_to_end(m, uint64_t(6) * kSym);
+    m.b.check_completions(t, 20000);
+    m.b.check_dl_registers(t, model, "after the soft reset and the fourth DL job");
+    env.note("gains committed before a soft reset copied by the first DL job after it");
+  }
   check_clean(m, t);
 
   // First vectors against the strobe and the writes
