@@ -30,8 +30,9 @@ GATE_FULL_TESTS := mmse_layers admm_iters dl_layers
 gate_tests = $(if $(filter mtr_io mtr_admm mtr_dlout,$(GATE_UNITS_$(1))),$(GATE_FULL_TESTS),$(GATE_UL_TESTS))
 
 # NETLISTS
-# A unit's netlist is made again when its own folder, rtl/common, rtl/include or the flow
-# settings change. The copy in GATE_DIR has its modules renamed (dv/gate/netlist.awk).
+# A unit is synthesized again when its own folder, rtl/common, rtl/include or the flow settings
+# are newer than its netlist. The flow itself would also redo a unit after a change in another
+# unit's folder, so it is not asked otherwise. The copy in GATE_DIR has its modules renamed.
 GATE_UNITS    = $(foreach group,$(GATE_GROUPS),$(GATE_UNITS_$(group)))
 gate_syn      = $(abspath $(BUILD))/syn/$(1)_layout/results/asap7/$(1)_layout/base/1_2_yosys.v
 gate_netlist  = $(GATE_DIR)/netlist/$(1).v
@@ -39,12 +40,14 @@ gate_unit_dir = rtl/$(patsubst mtr_%,%,$(1))
 gate_unit_src = $(wildcard $(call gate_unit_dir,$(1))/*.v rtl/common/*.v rtl/common/*.vh rtl/include/*.vh)
 
 define gate_netlist_rule
-$(call gate_netlist,$(1)): $(call gate_unit_src,$(1)) syn/config.mk dv/gate/netlist.awk
+$(call gate_syn,$(1)): $(call gate_unit_src,$(1)) syn/config.mk
 	@$$(MAKE) --no-print-directory syn-netlist SYN_TOP=$(1) SYN_SIZE=layout
-	@test -s $(call gate_syn,$(1)) || { echo "no netlist $(call gate_syn,$(1))"; exit 1; }
+	@test -s $$@ || { echo "no netlist $$@"; exit 1; }
+	@touch $$@
+
+$(call gate_netlist,$(1)): $(call gate_syn,$(1)) dv/gate/netlist.awk
 	@mkdir -p $$(@D)
-	awk -v top=$(1) -v params="$(GATE_PARAMS)" -f dv/gate/netlist.awk \
-	  $(call gate_syn,$(1)) $(call gate_syn,$(1)) > $$@.new && mv $$@.new $$@
+	awk -v top=$(1) -v params="$(GATE_PARAMS)" -f dv/gate/netlist.awk $$< $$< > $$@.new && mv $$@.new $$@
 endef
 $(foreach unit,$(GATE_UNITS),$(eval $(call gate_netlist_rule,$(unit))))
 
