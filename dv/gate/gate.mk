@@ -30,14 +30,16 @@ GATE_FULL_TESTS := mmse_layers admm_iters dl_layers
 gate_tests = $(if $(filter mtr_io mtr_admm mtr_dlout,$(GATE_UNITS_$(1))),$(GATE_FULL_TESTS),$(GATE_UL_TESTS))
 
 # NETLISTS
-# A unit is synthesized again when its own folder, rtl/common, rtl/include or the flow settings
-# are newer than its netlist. The flow itself would also redo a unit after a change in another
+# A unit is synthesized again when its own folder, rtl/common, the files of rtl/include that
+# these include or the flow settings are newer than its netlist. The flow itself would also redo a unit after a change in another
 # unit's folder, so it is not asked otherwise. The copy in GATE_DIR has its modules renamed.
 GATE_UNITS    = $(foreach group,$(GATE_GROUPS),$(GATE_UNITS_$(group)))
 gate_syn      = $(abspath $(BUILD))/syn/$(1)_layout/results/asap7/$(1)_layout/base/1_2_yosys.v
 gate_netlist  = $(GATE_DIR)/netlist/$(1).v
 gate_unit_dir = rtl/$(patsubst mtr_%,%,$(1))
-gate_unit_src = $(wildcard $(call gate_unit_dir,$(1))/*.v rtl/common/*.v rtl/common/*.vh rtl/include/*.vh)
+gate_unit_src = $(wildcard $(call gate_unit_dir,$(1))/*.v rtl/common/*.v rtl/common/*.vh \
+	$(addprefix rtl/include/,$(shell sed -n 's/^ *`include "\([^"]*\)".*/\1/p' \
+	$(call gate_unit_dir,$(1))/*.v rtl/common/*.v | sort -u)))
 
 define gate_netlist_rule
 $(call gate_syn,$(1)): $(call gate_unit_src,$(1)) syn/config.mk
@@ -47,7 +49,7 @@ $(call gate_syn,$(1)): $(call gate_unit_src,$(1)) syn/config.mk
 
 $(call gate_netlist,$(1)): $(call gate_syn,$(1)) dv/gate/netlist.awk
 	@mkdir -p $$(@D)
-	awk -v top=$(1) -v params="$(GATE_PARAMS)" -f dv/gate/netlist.awk $$< $$< > $$@.new && mv $$@.new $$@
+	awk -v top=$(1) -v params="$(GATE_PARAMS)" -f dv/gate/netlist.awk $$< $$< > $$@.$$$$$$$$ && mv $$@.$$$$$$$$ $$@
 endef
 $(foreach unit,$(GATE_UNITS),$(eval $(call gate_netlist_rule,$(unit))))
 
