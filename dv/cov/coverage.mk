@@ -23,6 +23,7 @@ COV_UNIT_MAKE := VK_PCH_I_FAST= VK_PCH_I_SLOW=
 # 16 layers and the register pages. The full set adds every other unit testbench at that size.
 COV_RUNS := $(addprefix top_small/,$(TOP_SMALL_CASES)) $(addprefix top_small/isolation:,$(ISOLATION_SEEDS)) \
 	$(addprefix top_small/isolation_mix:,$(ISOLATION_MIX_SEEDS)) \
+	$(addprefix top_small/isolation_admm:,$(ISOLATION_ADMM_SEEDS)) \
 	mtr_ldl/recip24:33 mtr_ldl/rsqrt24:35 mtr_demap/full:51 mtr_apply/small:42 mtr_csr/small:22
 COV_TARGETS := test-top-small-all test-mtr_ldl-recip24 test-mtr_ldl-rsqrt24 test-mtr_demap-full \
 	test-mtr_apply-small test-mtr_csr-small

@@ -137,6 +137,20 @@ uint32_t turn_wait_bound(const Sizes& sz, const std::vector<int>& quanta, size_t
   return uint32_t((2 + others) * turn_cycles(sz)) + tile;
 }
 
+uint32_t tile_wait_allowance(const std::vector<int>& quanta, size_t t) {
+  int others = 0;
+  for (size_t u = 0; u < quanta.size(); ++u) {
+    if (u != t) others += quanta[u];
+  }
+  return uint32_t(96 * (2 * int(quanta.size()) + others));
+}
+
+int tile_backlog_window(const Sizes& sz, const std::vector<int>& quanta) {
+  int total = 0;
+  for (int q : quanta) total += q;
+  return (2 + total) * turn_cycles(sz) + 96 * (2 * int(quanta.size()) + total);
+}
+
 int ring_entries(int rate, int window) { return 96 + (rate * window + 255) / 256; }
 
 double ring_bound(const Sizes& sz, int rate, uint32_t wait, double growth) {

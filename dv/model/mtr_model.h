@@ -583,6 +583,12 @@ uint32_t reserved_share_floor(const Sizes& sz, uint32_t rsv, uint32_t largest_co
 int quantum(const Sizes& sz, const std::vector<int>& rates, size_t t);
 // W_T = (2 + sum of Q_u over the other tenants) x TURN + tile, the wait bound with turn quanta.
 uint32_t turn_wait_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, uint32_t tile);
+// A = 96 (2 TEN + sum of Q_u over the other tenants), the most tile-op cycles in the wait of
+// tenant t: two ADMM slots per tenant and every batch chosen in the wait, 96 cycles each.
+uint32_t tile_wait_allowance(const std::vector<int>& quanta, size_t t);
+// BACKLOG_CYCLES that also covers the tile-op time of the configuration,
+// (2 + sum of Q) x TURN + 96 (2 n + sum of Q).
+int tile_backlog_window(const Sizes& sz, const std::vector<int>& quanta);
 // Ring entries the host page requires, 96 + ceil(RATE x window / 256).
 int ring_entries(int rate, int window);
 // B_T = 2 x 48 + r_T x (W_T + TURN) + 48, the ring occupancy bound of a tenant whose round

@@ -217,4 +217,48 @@ MixRings mix_rings(const mtr::Sizes& sz, const std::vector<int>& rates, int admm
   return r;
 }
 
+AdmmMix admm_mix() {
+  AdmmMix x;
+  if (kFullSize) {
+    const int prbs[4] = {106, 273, 106, 51};
+    const int jobs[4] = {40, 273, 40, 20};
+    const int cmem[5] = {0, 1600, 5056, 6656, 8192};
+    std::copy(prbs, prbs + 4, x.prbs);
+    std::copy(jobs, jobs + 4, x.job_prbs);
+    std::copy(cmem, cmem + 5, x.cmem);
+    x.rsv_a = 1800;
+    x.budget = 8;
+  } else {
+    const int prbs[4] = {24, 48, 12, 8};
+    const int jobs[4] = {16, 48, 12, 8};
+    const int cmem[5] = {0, 96, 192, 232, 256};
+    x.sym = 3000;
+    std::copy(prbs, prbs + 4, x.prbs);
+    std::copy(jobs, jobs + 4, x.job_prbs);
+    std::copy(cmem, cmem + 5, x.cmem);
+    x.rsv_a = 600;
+    x.budget = 2;
+  }
+  return x;
+}
+
+MixRings admm_rings(const mtr::Sizes& sz, const std::vector<int>& rates, int fast) {
+  MixRings r;
+  for (size_t t = 0; t < rates.size(); ++t) r.quanta.push_back(mtr::quantum(sz, rates, t));
+  r.backlog = mtr::tile_backlog_window(sz, r.quanta);
+  const int fast_entries = mtr::ring_entries(rates[size_t(fast)], r.backlog);
+  int slow_rates = 0;
+  for (size_t t = 0; t < rates.size(); ++t) {
+    if (int(t) != fast) slow_rates += rates[t];
+  }
+  for (size_t t = 0; t < rates.size(); ++t) {
+    const int least = mtr::ring_entries(rates[t], r.backlog);
+    const int share = (2048 - fast_entries) * rates[t] / std::max(1, slow_rates);
+    r.entries.push_back(int(t) == fast ? fast_entries : std::max(least, share));
+    const uint32_t wait = mtr::turn_wait_bound(sz, r.quanta, t, mtr::tile_wait_allowance(r.quanta, t));
+    r.bound.push_back(mtr::ring_bound(sz, rates[t], wait, 0.0));
+  }
+  return r;
+}
+
 }  // namespace tb

@@ -62,6 +62,28 @@ struct MixRings {
 MixRings mix_rings(const mtr::Sizes& sz, const std::vector<int>& rates, int admm, int tile_per_batch,
                    int admm_batches);
 
+// The 100 + 40 + 40 + 20 MHz mix with ADMM load beside the fast tenant: tenant 1 is the 100 MHz
+// MMSE carrier, tenants 0 and 3 run ADMM and tenant 2 AUTO, all three at K = 8. Jobs of the slower
+// tenants fit their rings, so only the fast tenant's ring is at the host page's smallest size.
+struct AdmmMix {
+  int sym = 11400;
+  int fast = 1;
+  int rate[4] = {40, 100, 40, 20};
+  int kind[4] = {mtr::KIND_ADMM, mtr::KIND_MMSE, mtr::KIND_AUTO, mtr::KIND_ADMM};
+  int prbs[4] = {};       // carrier of each tenant
+  int job_prbs[4] = {};   // PRBs of every UL job
+  int rsv_a = 0;          // tenant 0 reservation, room for bundle changes
+  int cmem[5] = {};
+  int egress[4] = {768, 2048, 768, 512};
+  int budget = 0;         // ADMM budget of the AUTO tenant, most of its groups
+  int iter = 8;
+};
+AdmmMix admm_mix();
+// Rings of that mix: BACKLOG_CYCLES covers the tile ops of the wait bound, the fast tenant gets
+// the smallest ring the host page takes for it, and the others share the rest of the 2,048
+// entries by rate. The bounds carry no growth term, because the round condition must hold.
+MixRings admm_rings(const mtr::Sizes& sz, const std::vector<int>& rates, int fast);
+
 // Feeds the model's mtr_dlout with a DL job's precoded vectors.
 void account_dl(Multi& m, mtr::DlOut& model, const DlStream& s, size_t vectors);
 

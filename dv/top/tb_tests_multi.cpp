@@ -141,6 +141,9 @@ struct Sizing {
   // C (40 MHz, MMSE) and D (20 MHz, ADMM at K = 3).
   bool mix = false;
   int c_prbs = 0, d_prbs = 0;
+  // The mix with ADMM load: A and D run ADMM and C AUTO at K = 8 (AdmmMix).
+  bool admm = false;
+  int iter = 1;
 };
 
 Sizing sizing() {
@@ -168,6 +171,33 @@ MixTenant mix_tenant(int t) {
   return kFullSize ? full[t] : layout[t];
 }
 const int kMixIter = 3;
+
+Sizing admm_sizing() {
+  const AdmmMix x = admm_mix();
+  Sizing z = kFullSize ? Sizing{11400, 273, 16, 40, 16, 8, 0x3, 1, 3} : Sizing{3000, 48, 4, 16, 4, 2, 0x1, 1, 3};
+  z.sym = x.sym;
+  z.b_prbs = x.job_prbs[1];
+  z.a_prbs = x.job_prbs[0];
+  z.c_prbs = x.job_prbs[2];
+  z.d_prbs = x.job_prbs[3];
+  z.mix = true;
+  z.admm = true;
+  z.iter = x.iter;
+  return z;
+}
+
+// Tenant settings of the mix with ADMM load, the reservations of B, C and D at their largest job costs.
+MixTenant admm_tenant(const mtr::Sizes& sz, const Sizing& z, int t) {
+  const AdmmMix x = admm_mix();
+  mtr::TenantCfg c;
+  c.admm_budget = x.kind[t] == mtr::KIND_AUTO ? x.budget : 0;
+  mtr::Desc d;
+  d.nprb = t == 1 ? z.b_prbs : t == 2 ? z.c_prbs : z.d_prbs;
+  d.kind = x.kind[t];
+  d.iter = x.kind[t] == mtr::KIND_MMSE ? 1 : x.iter;
+  const int rsv = t == 0 ? x.rsv_a : int(mtr::job_cost(sz, d, c));
+  return {x.rate[t], rsv, x.cmem[t], x.cmem[t + 1], x.egress[t]};
+}
 
 struct BRecord {
   std::vector<std::vector<uint32_t>> packets;  // words of every beat, then status
@@ -197,6 +227,7 @@ ScenarioPlan plan_scenario(uint64_t seed, const Sizing& z) {
   p.seed = seed;
   p.b_rate = 80 + r.below(40);
   if (z.mix) p.b_rate = std::min(p.b_rate, mix_tenant(1).rate);
+  if (z.admm) p.b_rate = std::min(p.b_rate, admm_mix().rate[1]);
   for (int s = 0; s < 2; ++s) {
     for (int k = 0; k < z.symbols; ++k) {
       int nprb = 1 + r.below(z.b_prbs);
@@ -231,16 +262,19 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
   const int rsv_b = z.sym / 3;
 
   // Mix partitions: rings from the host page's rule for all four tenants, the same in both runs
+  auto tenant_settings = [&](int t) { return z.admm ? admm_tenant(m.b.sz, z, t) : mix_tenant(t); };
   std::vector<int> mix_rates;
-  for (int t = 0; t < 4; ++t) mix_rates.push_back(mix_tenant(t).rate);
+  for (int t = 0; t < 4; ++t) mix_rates.push_back(tenant_settings(t).rate);
   mtr::Desc d_job;
   d_job.prb0 = 0;
   d_job.nprb = z.d_prbs;
-  const MixRings rings = mix_rings(m.b.sz, mix_rates, 3, int(mtr::tile_cycles(48, kMixIter)),
-                                   int(mtr::job_batch_list(d_job, mtr::TenantCfg{}).size()));
+  const MixRings rings = z.admm ? admm_rings(m.b.sz, mix_rates, B)
+                                : mix_rings(m.b.sz, mix_rates, 3, int(mtr::tile_cycles(48, kMixIter)),
+                                            int(mtr::job_batch_list(d_job, mtr::TenantCfg{}).size()));
   const int mix_backlog = rings.backlog;
+  const AdmmMix admm_plan = admm_mix();
   auto mix_config = [&](int t, mtr::TenantCfg& c) {
-    const MixTenant mt = mix_tenant(t);
+    const MixTenant mt = tenant_settings(t);
     m.b.host.backlog_cycles = uint16_t(mix_backlog);
     c.nprb = t == B ? z.b_prbs : t == A ? z.a_prbs : t == C ? z.c_prbs : z.d_prbs;
     c.kinds = 0xF;
@@ -248,12 +282,17 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
     c.rate = t == B ? p.b_rate : mt.rate;
     c.ul_deadline = uint16_t(t == A ? z.sym : 2 * z.sym);
     c.fbud = 80;
+    if (z.admm) {
+      c.nprb = admm_plan.prbs[t];
+      c.admm_budget = admm_plan.kind[t] == mtr::KIND_AUTO ? admm_plan.budget : 0;
+      c.auto_thr = 0x7FFFFFFF;
+    }
     c.cmem_base = mt.cmem_base;
     c.cmem_limit = mt.cmem_limit;
     c.aing_base = c.ling_base = c.egr_base = 0;
     for (int u = 0; u < t; ++u) {
       c.aing_base += rings.entries[size_t(u)];
-      c.egr_base += mix_tenant(u).egr_size;
+      c.egr_base += tenant_settings(u).egr_size;
     }
     c.ling_base = c.aing_base;
     c.aing_size = rings.entries[size_t(t)];
@@ -287,12 +326,16 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
   const int s0 = env.slot();
   const int slots[2] = {(s0 + 1) & 0xFF, (s0 + 2) & 0xFF};
   const bool steady = z.mix && with_a;
+  const int kind_a = z.admm ? admm_plan.kind[A] : int(mtr::KIND_MMSE);
+  const int kind_c = z.admm ? admm_plan.kind[C] : int(mtr::KIND_MMSE);
+  const int iter_a = z.admm ? z.iter : 1;
+  const int iter_cd = z.admm ? z.iter : kMixIter;
 
   // Steady tenants of the mix: one bank for both slots, one job per symbol over the carrier
   EstJob est_c, est_d;
   std::vector<Stream> c_jobs[2], d_jobs[2];
   if (steady) {
-    est_c = m.make_est(C, slots[0], z.b_layers, 0xF, 0, z.c_prbs, rng_c);
+    est_c = m.make_est(C, slots[0], z.b_layers, 0xF, 0, z.c_prbs, rng_c, kind_c);
     est_d = m.make_est(D, slots[0], z.b_layers, 0xF, 0, z.d_prbs, rng_d, mtr::KIND_ADMM);
     m.start_est(C, est_c, true);
     m.start_est(D, est_d, true);
@@ -300,15 +343,15 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
       c_jobs[s].reserve(size_t(z.symbols));
       d_jobs[s].reserve(size_t(z.symbols));
       for (int k = 0; k < z.symbols; ++k) {
-        c_jobs[s].push_back(m.make_ul(C, est_c, slots[s], k, 0, z.c_prbs, (k + s) % 4, rng_c));
-        d_jobs[s].push_back(m.make_ul(D, est_d, slots[s], k, 0, z.d_prbs, (k + s + 2) % 4, rng_d, kMixIter));
+        c_jobs[s].push_back(m.make_ul(C, est_c, slots[s], k, 0, z.c_prbs, (k + s) % 4, rng_c, kind_c == mtr::KIND_MMSE ? 1 : iter_cd));
+        d_jobs[s].push_back(m.make_ul(D, est_d, slots[s], k, 0, z.d_prbs, (k + s + 2) % 4, rng_d, iter_cd));
       }
     }
   }
 
   // Banks of slot 1
   EstJob est_b1 = m.make_est(B, slots[0], z.b_layers, 0xF, 0, z.b_prbs, rng_b);
-  EstJob est_a1 = m.make_est(A, slots[0], z.a_layers, 0xF, 0, z.a_prbs, rng_a);
+  EstJob est_a1 = m.make_est(A, slots[0], z.a_layers, 0xF, 0, z.a_prbs, rng_a, kind_a);
   if (with_a) m.start_est(A, est_a1, false);
   m.start_est(B, est_b1, true);
   if (steady)
@@ -340,7 +383,7 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
     m.pop_all(A);
     for (int k = 0; k < z.symbols; ++k) {
       for (int n = 0; n < z.a_jobs; ++n) {
-        a_jobs[0].push_back(m.make_ul(A, est_a1, slots[0], k, 0, z.a_prbs, n % 4, rng_a));
+        a_jobs[0].push_back(m.make_ul(A, est_a1, slots[0], k, 0, z.a_prbs, n % 4, rng_a, iter_a));
       }
     }
     for (size_t n = 0; n < a_jobs[0].size(); ++n) {
@@ -365,10 +408,10 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
     m.schedule(b_jobs[s][size_t(symbol)], cycle + 24, p.b_rate / 256.0);
     if (!with_a) return;
     if (steady) {
-      m.schedule(c_jobs[s][size_t(symbol)], cycle + 20, mix_tenant(C).rate / 256.0);
-      m.schedule(d_jobs[s][size_t(symbol)], cycle + 22, mix_tenant(D).rate / 256.0);
+      m.schedule(c_jobs[s][size_t(symbol)], cycle + 20, tenant_settings(C).rate / 256.0);
+      m.schedule(d_jobs[s][size_t(symbol)], cycle + 22, tenant_settings(D).rate / 256.0);
     }
-    const double a_rate = z.mix ? mix_tenant(A).rate / 256.0 : 0.6;
+    const double a_rate = z.mix ? tenant_settings(A).rate / 256.0 : 0.6;
     uint64_t at = cycle + 16;
     for (int n = 0; n < z.a_jobs; ++n) {
       size_t index = size_t(symbol * z.a_jobs + n);
@@ -435,7 +478,7 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
 
   // Banks and jobs of slot 2, A with its new layer count
   EstJob est_b2 = m.make_est(B, slots[1], z.b_layers, 0xF, 0, z.b_prbs, rng_b);
-  EstJob est_a2 = m.make_est(A, slots[1], z.a_layers_new, z.a_mask_new, 0, z.a_prbs, rng_a);
+  EstJob est_a2 = m.make_est(A, slots[1], z.a_layers_new, z.a_mask_new, 0, z.a_prbs, rng_a, kind_a);
   if (with_a) m.start_est(A, est_a2, false);
   m.start_est(B, est_b2, true);
   for (int k = 0; k < z.symbols; ++k) {
@@ -447,7 +490,7 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
     m.pop_all(A);
     for (int k = 0; k < z.symbols; ++k) {
       for (int n = 0; n < z.a_jobs; ++n) {
-        a_jobs[1].push_back(m.make_ul(A, est_a2, slots[1], k, 0, z.a_prbs, (n + k) % 4, rng_a));
+        a_jobs[1].push_back(m.make_ul(A, est_a2, slots[1], k, 0, z.a_prbs, (n + k) % 4, rng_a, iter_a));
       }
     }
     for (Stream& s : a_jobs[1]) {
@@ -509,6 +552,10 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
       const Stream& s = d_jobs[k / size_t(z.symbols)][k % size_t(z.symbols)];
       const LlrPacket* pk = m.packet_of(D, size_t(s.order));
       if (pk) check_box(m, s, est_d, *pk);
+      if (kind_c == mtr::KIND_MMSE) continue;
+      const Stream& sc = c_jobs[k / size_t(z.symbols)][k % size_t(z.symbols)];
+      const LlrPacket* pc = m.packet_of(C, size_t(sc.order));
+      if (pc) check_box(m, sc, est_c, *pc);
     }
   }
 
@@ -594,6 +641,7 @@ void run_isolation(Env& env, const Sizing& z) {
 
 void test_isolation(Env& env) { run_isolation(env, sizing()); }
 void test_isolation_mix(Env& env) { run_isolation(env, mix_sizing()); }
+void test_isolation_admm(Env& env) { run_isolation(env, admm_sizing()); }
 
 // EGRESS STALL ACROSS A DEADLINE, OTHER TENANT LOADED
 // Tenant B's credits are withheld from 300 cycles before the deadline of its
@@ -716,6 +764,7 @@ const std::vector<TestCase>& multi_tests() {
       {"throughput2_burst", test_throughput2_burst},
       {"isolation", test_isolation},
       {"isolation_mix", test_isolation_mix},
+      {"isolation_admm", test_isolation_admm},
       {"stall_deadline", test_stall_deadline},
   };
   return tests;

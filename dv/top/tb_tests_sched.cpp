@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <string>
 
@@ -402,6 +403,167 @@ void test_mix4(Env& env) {
   }
 }
 
+// 100 MHZ MMSE TENANT BESIDE ADMM AND AUTO LOAD AT K = 8
+// Tenant 1 (100 MHz) runs one MMSE job over its carrier per symbol at
+// 256-QAM. Tenant 0 (40 MHz) runs AUTO and tenant 2 (40 MHz) ADMM, both at
+// K = 8 on 72 PRBs, with ADMM for most AUTO groups. Tenant 3 (20 MHz) runs
+// AUTO at K = 8 over its carrier, or MMSE in the fast-tenant form, where an
+// MMSE batch between two ADMM batches lets two of them into every round,
+// because one ADMM prefetch waits for the tile ops of the one before.
+// Reservations equal the job costs, every tenant's vectors follow each strobe
+// at its peak rate, and llr_m TREADY is low on a random 10% of cycles.
+// BACKLOG_CYCLES covers the tile ops of the wait bound and the fast tenant's
+// ring is the smallest the host page takes for it. The host page must accept
+// this configuration, and no tenant may overflow or miss a deadline.
+void run_admm_load(Env& env, bool mmse_fourth) {
+  Multi m(env);
+  AdmmMix x = admm_mix();
+  const int kinds[4] = {mtr::KIND_AUTO, mtr::KIND_MMSE, mtr::KIND_ADMM, mmse_fourth ? mtr::KIND_MMSE : mtr::KIND_AUTO};
+  const int job_prbs[4] = {kFullSize ? 72 : 16, x.job_prbs[1], kFullSize ? 72 : 12, x.prbs[3]};
+  int budget[4];
+  for (int t = 0; t < kTen; ++t) {
+    x.kind[t] = kinds[t];
+    x.job_prbs[t] = job_prbs[t];
+    const int groups = (job_prbs[t] + 3) / 4;
+    budget[t] = kinds[t] == mtr::KIND_AUTO ? groups - groups / 4 : 0;
+  }
+  const int symbols = std::min(14, env.plusarg("symbols", 3));
+  const int fast = x.fast;
+  const std::vector<int> rate_list(x.rate, x.rate + kTen);
+  const MixRings rings = admm_rings(m.b.sz, rate_list, fast);
+  env.max_failures = 200;
+
+  // Reservations equal to the job costs
+  int rsv[kTen];
+  for (int t = 0; t < kTen; ++t) {
+    mtr::TenantCfg c;
+    c.bundle = 1;
+    c.admm_budget = budget[t];
+    mtr::Desc d;
+    d.nprb = x.job_prbs[t];
+    d.kind = x.kind[t];
+    d.iter = x.kind[t] == mtr::KIND_MMSE ? 1 : x.iter;
+    rsv[t] = int(mtr::job_cost(m.b.sz, d, c));
+  }
+  int ring_base = 0;
+  m.bring_up(0xF, x.sym, [&](int t, mtr::TenantCfg& c) {
+    m.b.host.backlog_cycles = uint16_t(rings.backlog);
+    c.nprb = x.prbs[t];
+    c.kinds = 0xF;
+    c.rsv = uint16_t(rsv[t]);
+    c.rate = x.rate[t];
+    c.ul_deadline = uint16_t(2 * x.sym);
+    c.admm_budget = budget[t];
+    c.auto_thr = 0x7FFFFFFF;
+    c.cmem_base = x.cmem[t];
+    c.cmem_limit = x.cmem[t + 1];
+    c.aing_base = ring_base;
+    c.aing_size = rings.entries[size_t(t)];
+    c.ling_base = ring_base;
+    c.ling_size = rings.entries[size_t(t)];
+    ring_base += rings.entries[size_t(t)];
+    c.egr_base = 0;
+    for (int u = 0; u < t; ++u) c.egr_base += x.egress[u];
+    c.egr_size = x.egress[t];
+  });
+  const uint32_t enabled = env.read(kHostTenEn);
+  if (enabled != 0xF) {
+    for (uint32_t e : m.b.read_host_error_log()) env.note("host error log " + hex32(e));
+    env.fatal("host page refused the mix at enable: TEN_EN " + hex32(enabled) +
+              fmt2(", BACKLOG_CYCLES %d, fast tenant ring %d", rings.backlog, rings.entries[size_t(fast)]));
+  }
+  env.note(fmt2("reservations %d, %d", rsv[0], rsv[1]) + fmt2(", %d, %d", rsv[2], rsv[3]) +
+           fmt2("; BACKLOG_CYCLES %d, rings %d", rings.backlog, rings.entries[0]) +
+           fmt2(", %d", rings.entries[1]) + fmt2(", %d, %d", rings.entries[2], rings.entries[3]));
+  env.watchdog_cycles = 100000;
+  const int s1 = (env.slot() + 1) & 0xFF;
+  std::vector<mtr::Rng> rng;
+  for (int t = 0; t < kTen; ++t) rng.emplace_back(env.seed * 7919ull + uint64_t(t));
+  std::vector<EstJob> est;
+  for (int t = 0; t < kTen; ++t) est.push_back(m.make_est(t, s1, kLay, 0xF, 0, x.job_prbs[t], rng[size_t(t)], x.kind[t]));
+  for (int t = 0; t < kTen; ++t) m.start_est(t, est[size_t(t)], true);
+  std::vector<std::pair<int, EstJob*>> done;
+  for (int t = 0; t < kTen; ++t) done.push_back({t, &est[size_t(t)]});
+  m.finish_est(done, 400000);
+
+  // AUTO groups built as ADMM, model and counters
+  for (int t = 0; t < kTen; ++t) {
+    if (x.kind[t] != mtr::KIND_AUTO) continue;
+    int model_admm = 0;
+    for (bool a : est[size_t(t)].bank.admm) model_admm += a ? 1 : 0;
+    const int groups = int(est[size_t(t)].bank.records.size());
+    const uint32_t counted = env.read(tenant_reg(t, kCntAutoAdmm)) + env.read(tenant_reg(t, kCntAutoAdmm + 8));
+    env.note(fmt2("tenant %d AUTO bank: %d", t, model_admm) + fmt2(" of %d groups ADMM, CNT_AUTO_ADMM %d", groups, int(counted)));
+    if (2 * model_admm <= groups) env.fail(fmt2("tenant %d: AUTO builds only %d groups as ADMM", t, model_admm));
+    if (int(counted) != model_admm) env.fail(fmt2("tenant %d: CNT_AUTO_ADMM %d", t, int(counted)) + fmt2(", model %d", model_admm));
+  }
+
+  std::vector<Stream> jobs;
+  jobs.reserve(size_t(kTen * symbols));
+  Cues cues;
+  for (int k = 0; k < symbols; ++k) {
+    for (int t = 0; t < kTen; ++t) {
+      const int mod = t == fast ? mtr::MOD_QAM256 : (k + t) % 3;
+      jobs.push_back(m.make_ul(t, est[size_t(t)], s1, k, 0, x.job_prbs[t], mod, rng[size_t(t)],
+                               x.kind[t] == mtr::KIND_MMSE ? 1 : x.iter));
+      cues.ul(jobs.back(), s1, k, uint64_t(16 + t), x.rate[t] / 256.0);
+    }
+  }
+  for (Stream& s : jobs) expect_and_push(m, s);
+  env.sink.stall_prob = 0.10;
+  cues.arm(m);
+  ring_levels().clear_peaks();
+  env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
+  env.strobe_in(200);
+  run_to_end(m, uint64_t(symbols + 3) * x.sym);
+  env.on_strobe = nullptr;
+
+  // Overflows, deadline misses and error logs of every tenant
+  int overflows = 0, misses = 0;
+  for (int t = 0; t < kTen; ++t) {
+    const int over = int(env.read(tenant_reg(t, kCntAbort + 4 * mtr::ST_OVERFLOW)));
+    const int late = int(env.read(tenant_reg(t, kCntAbort + 4 * mtr::ST_DEADLINE)));
+    overflows += over;
+    misses += late;
+    env.note("MEASURE " + env.test_name + fmt2(" tenant %d: OVERFLOW %d", t, over) + fmt2(", DEADLINE %d", late));
+    const std::vector<uint32_t> log = m.b.read_error_log(t);
+    for (size_t k = 0; k < log.size() && k < 4; ++k) env.note(fmt2("tenant %d error log ", t) + hex32(log[k]));
+    if (!log.empty()) env.fail(fmt2("tenant %d: %d error-log entries", t, int(log.size())));
+  }
+  for (int t = 0; t < kTen; ++t) {
+    m.b.check_completions(t, 20000);
+    check_clean(m, t);
+  }
+  for (int k = 0; k < symbols; ++k) {
+    for (int t = 0; t < kTen; ++t) {
+      if (x.kind[t] == mtr::KIND_MMSE) continue;
+      const LlrPacket* p = m.packet_of(t, size_t(k));
+      if (p) check_box(m, jobs[size_t(kTen * k + t)], est[size_t(t)], *p);
+    }
+  }
+
+  // Ring peaks against the bounds
+  const RingLevels& levels = ring_levels();
+  for (int t = 0; t < kTen; ++t) {
+    char buf[260];
+    std::snprintf(buf, sizeof(buf),
+                  "MEASURE %s tenant %d (RATE %d, quantum %d): antenna ring peak %d of a partition of %d, "
+                  "bound %.0f (BACKLOG_CYCLES %d)",
+                  env.test_name.c_str(), t, x.rate[t], rings.quanta[size_t(t)], levels.peak[t][0], rings.entries[size_t(t)],
+                  std::ceil(rings.bound[size_t(t)]), rings.backlog);
+    env.note(buf);
+    if (levels.peak[t][0] == 0) env.fail(fmt2("tenant %d: no ring occupancy reported", t));
+  }
+  if (levels.peak[fast][0] > rings.bound[size_t(fast)]) {
+    env.fail(fmt2("fast tenant: ring peak %d above its bound %d", levels.peak[fast][0], int(std::ceil(rings.bound[size_t(fast)]))));
+  }
+  env.note("MEASURE " + env.test_name + fmt2(": %d symbols, %d OVERFLOW", symbols, overflows) +
+           fmt2(" and %d DEADLINE aborts over all tenants, fast tenant %d packets", misses, int(m.b.received_log[fast].size())));
+}
+
+void test_isolation_admm_load(Env& env) { run_admm_load(env, false); }
+void test_isolation_admm_fast(Env& env) { run_admm_load(env, true); }
+
 }  // namespace
 
 const std::vector<TestCase>& sched_tests() {
@@ -409,6 +571,8 @@ const std::vector<TestCase>& sched_tests() {
       {"late_refusal", test_late_refusal},
       {"sched_flood", test_sched_flood},
       {"mix4", test_mix4},
+      {"isolation_admm_load", test_isolation_admm_load},
+      {"isolation_admm_fast", test_isolation_admm_fast},
   };
   return tests;
 }

@@ -68,11 +68,14 @@ TOP_CASES := \
 	late_refusal:176 \
 	sched_flood:177 \
 	mix4:178 \
-	isolation_mix:179
+	isolation_mix:179 \
+	isolation_admm_load:185 \
+	isolation_admm_fast:187 \
+	isolation_admm:186
 
 # Tests that run longest at either size, in that order. They start first, so that no slot
 # waits on one of them at the end.
-TOP_LONG := isolation isolation_mix throughput2 throughput2_burst sched_flood mix4 admm_k5_mmse admm_mmse_mix arrival_profiles latency \
+TOP_LONG := isolation isolation_mix isolation_admm isolation_admm_load isolation_admm_fast throughput2 throughput2_burst sched_flood mix4 admm_k5_mmse admm_mmse_mix arrival_profiles latency \
 	four_tenants four_tenants_admm filter_build ul_dl_boundary dl_layers dl_est_load admm_iters
 long_first = $(filter $(1),$(TOP_LONG)) $(filter-out $(TOP_LONG),$(1))
 
@@ -100,6 +103,11 @@ MIX4_SYMBOLS ?= 3
 ISOLATION_MIX_FULL_SCENARIOS ?= 1
 top_args_isolation_mix = +scenarios=$(ISOLATION_MIX_FULL_SCENARIOS)
 top_args_mix4 = +symbols=$(MIX4_SYMBOLS)
+ISOLATION_ADMM_SYMBOLS ?= 3
+ISOLATION_ADMM_FULL_SCENARIOS ?= 1
+top_args_isolation_admm_load = +symbols=$(ISOLATION_ADMM_SYMBOLS)
+top_args_isolation_admm_fast = +symbols=$(ISOLATION_ADMM_SYMBOLS)
+top_args_isolation_admm = +scenarios=$(ISOLATION_ADMM_FULL_SCENARIOS)
 
 # One build, then every test as its own run of the same binary, in parallel, longest first. The
 # recipe makes the build itself, so that make -j starts it as soon as it reaches the target.
@@ -124,15 +132,18 @@ ISOLATION_SCENARIOS ?= 50
 ISOLATION_SEED := 1000
 ISOLATION_MIX_SCENARIOS ?= 10
 ISOLATION_MIX_SEED := 2000
+ISOLATION_ADMM_SCENARIOS ?= 10
+ISOLATION_ADMM_SEED := 3000
 
 # Scenario n of a run with seed s has the seed s + n, so the scenarios run as parallel runs of
 # ISOLATION_CHUNK each, with the seeds ISOLATION_SEED, ISOLATION_SEED + ISOLATION_CHUNK and so on.
 ISOLATION_CHUNK := 10
 ISOLATION_SEEDS = $(shell seq $(ISOLATION_SEED) $(ISOLATION_CHUNK) $$(($(ISOLATION_SEED) + $(ISOLATION_SCENARIOS) - 1)))
 ISOLATION_MIX_SEEDS = $(shell seq $(ISOLATION_MIX_SEED) $(ISOLATION_CHUNK) $$(($(ISOLATION_MIX_SEED) + $(ISOLATION_MIX_SCENARIOS) - 1)))
+ISOLATION_ADMM_SEEDS = $(shell seq $(ISOLATION_ADMM_SEED) $(ISOLATION_CHUNK) $$(($(ISOLATION_ADMM_SEED) + $(ISOLATION_ADMM_SCENARIOS) - 1)))
 
-.PHONY: test-top-small top-small-build top-small-isolation top-small-isolation_mix test-isolation \
-	test-throughput2-slot test-mix4-slot
+.PHONY: test-top-small top-small-build top-small-isolation top-small-isolation_mix top-small-isolation_admm \
+	test-isolation test-throughput2-slot test-mix4-slot test-isolation-admm-slot
 
 # The layout-size top is built with coverage, and its test runs are the coverage runs.
 top-small-build:
@@ -151,16 +162,24 @@ top-small-isolation_mix-%:
 
 top-small-isolation_mix: $(addprefix top-small-isolation_mix-,$(ISOLATION_MIX_SEEDS))
 
+top-small-isolation_admm-%: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
+top-small-isolation_admm-%:
+	$(call vl_run,top_small/isolation_admm,$(TOP_SMALL_DIR),$*,+test=isolation_admm +scenarios=$(ISOLATION_CHUNK))
+
+top-small-isolation_admm: $(addprefix top-small-isolation_admm-,$(ISOLATION_ADMM_SEEDS))
+
 # make test runs these scenarios beside the other layout-size runs (test-top-small-all).
 test-top-small:
 	@$(MAKE) --no-print-directory top-small-build
-	@$(MAKE) --no-print-directory $(JOBS) top-small-isolation top-small-isolation_mix
+	@$(MAKE) --no-print-directory $(JOBS) top-small-isolation top-small-isolation_mix top-small-isolation_admm
 	@grep -h 'MEASURE' $(addprefix $(TOP_SMALL_DIR)/run_top_small_isolation_,$(addsuffix .log,$(ISOLATION_SEEDS))) \
 	  $(addprefix $(TOP_SMALL_DIR)/run_top_small_isolation_mix_,$(addsuffix .log,$(ISOLATION_MIX_SEEDS))) \
+	  $(addprefix $(TOP_SMALL_DIR)/run_top_small_isolation_admm_,$(addsuffix .log,$(ISOLATION_ADMM_SEEDS))) \
 	  | sed 's/^\[ *[0-9]*\] //'
 
 test-isolation:
-	@$(MAKE) --no-print-directory test-top-small ISOLATION_SCENARIOS=200 ISOLATION_MIX_SCENARIOS=100
+	@$(MAKE) --no-print-directory test-top-small ISOLATION_SCENARIOS=200 ISOLATION_MIX_SCENARIOS=100 \
+	  ISOLATION_ADMM_SCENARIOS=100
 
 # The whole slot of 14 symbols of both throughput cases, at full size.
 test-throughput2-slot: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
@@ -176,6 +195,14 @@ test-mix4-slot:
 	@$(MAKE) --no-print-directory top-build
 	$(call vl_run,top/mix4_slot,$(TOP_DIR),178,+test=mix4 +symbols=14)
 	@grep -h 'MEASURE' $(TOP_DIR)/run_top_mix4_slot_*.log | sed 's/^\[ *[0-9]*\] //'
+
+# The same mix with ADMM and AUTO load at K = 8 beside the 100 MHz tenant, a whole slot at full size.
+test-isolation-admm-slot: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
+test-isolation-admm-slot:
+	@$(MAKE) --no-print-directory top-build
+	$(call vl_run,top/isolation_admm_load_slot,$(TOP_DIR),185,+test=isolation_admm_load +symbols=14)
+	$(call vl_run,top/isolation_admm_fast_slot,$(TOP_DIR),187,+test=isolation_admm_fast +symbols=14)
+	@grep -h 'MEASURE' $(TOP_DIR)/run_top_isolation_admm_*_slot_*.log | sed 's/^\[ *[0-9]*\] //'
 
 # EVERY TOP TEST AT THE LAYOUT SIZE
 # Tests listed here are not run at 8 antennas and 4 layers. Each measures the
@@ -201,6 +228,7 @@ test-top-small-all:
 	@for c in $(TOP_SMALL_CASES); do rm -f $(TOP_SMALL_DIR)/run_top_small_$${c%%:*}_$${c##*:}.log; done
 	@$(MAKE) --no-print-directory $(JOBS) $(addprefix top-small-isolation-,$(ISOLATION_SEEDS)) \
 	  $(addprefix top-small-isolation_mix-,$(ISOLATION_MIX_SEEDS)) \
+	  $(addprefix top-small-isolation_admm-,$(ISOLATION_ADMM_SEEDS)) \
 	  $(addprefix top-small-run-,$(call long_first,$(TOP_SMALL_NAMES)))
 	@grep -h 'MEASURE' $(addprefix $(TOP_SMALL_DIR)/run_top_small_isolation_,$(addsuffix .log,$(ISOLATION_SEEDS))) \
 	  2>/dev/null | sed 's/^\[ *[0-9]*\] //'
