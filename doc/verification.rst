@@ -769,6 +769,34 @@ choice (tenant, class, cost and the deficit before it) in builds that define
      - the isolation scenarios with B as a 100 MHz carrier, A at 40 MHz, and
        steady 40 MHz MMSE and 20 MHz ADMM tenants that must stay exact; the
        latency bound of B allows the tile ops of the ADMM tenant
+   * - isolation_admm_load
+     - 4
+     - the 100 MHz tenant (MMSE, 256-QAM, whole carrier) beside a 40 MHz
+       AUTO tenant and a 40 MHz ADMM tenant on 72 PRBs and a 20 MHz AUTO
+       tenant over its carrier, all at K = 8, AUTO with ADMM for three
+       quarters of the groups. Reservations equal the job costs, arrivals
+       at each tenant's peak rate, 10% TREADY low. ``BACKLOG_CYCLES`` is
+       (2 + Q) TURN + 96 (2 n + Q), the window with the tile ops of the
+       wait bound, and the fast tenant's ring is the host page's smallest
+       for it (715). The enable must be accepted. No OVERFLOW or DEADLINE
+       entry, counter or error-log entry for any tenant, every packet and
+       entry exact, AUTO counts as modelled, and the fast tenant's ring peak
+       within B_T = 2 x 48 + r_T (W_T + TURN) + 48 with
+       A = 96 (2 TEN + sum of Q_u) and no growth term (669)
+   * - isolation_admm_fast
+     - 4
+     - the same with the 20 MHz tenant on MMSE. An MMSE batch between two
+       ADMM batches lets both into one round, because an ADMM prefetch
+       waits for the first tile op of the ADMM batch before it, so the
+       fast tenant's round is longest here
+   * - isolation_admm
+     - 4
+     - the isolation scenarios with B as the 100 MHz MMSE tenant and A
+       (40 MHz, ADMM), C (40 MHz, AUTO) and D (20 MHz, ADMM) at K = 8,
+       rings and ``BACKLOG_CYCLES`` as in ``isolation_admm_load``. At the
+       layout size B's carrier is 48 PRBs (the coefficient memory of that
+       build), so B's whole job fits its ring, and only the full-size
+       scenarios can overflow it
    * - reserved_wait
      - 4
      - the test of the review section, now also with the class of every
@@ -796,6 +824,12 @@ Where these tests run:
   full size.
 * ``make test-isolation`` runs 100 scenarios of the mix at the layout size,
   seeds 2000 to 2099, beside the 200 two-tenant scenarios.
+* ``make test`` runs ``isolation_admm_load`` and ``isolation_admm_fast``
+  (three symbols) and ``isolation_admm`` (one scenario) at both sizes, and
+  ``ISOLATION_ADMM_SCENARIOS`` (10) scenarios from seed 3000 at the layout
+  size. ``make test-isolation`` runs 100 of them (seeds 3000 to 3099), and
+  ``make test-isolation-admm-slot`` runs both load tests over a whole slot
+  of 14 symbols at full size.
 
 Results on the RTL of the turn-quanta change, one process per test, on the
 shared 8-core machine:
@@ -845,6 +879,57 @@ shared 8-core machine:
        slack batches and tenants 1 to 3 have 18 reserved batches each,
        every cost and deficit as modelled
      - ``make test``
+
+Results of the ADMM-load tests on the RTL before the host-page change
+that counts tile ops, one process per test on the shared machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - result
+     - make target
+   * - isolation_admm_load, 3 symbols
+     - 185
+     - fails at full size. The enable is accepted. Tenants 0 (AUTO) and 3
+       (AUTO) end every job with OVERFLOW (ring peaks 533 of 533 and 266 of
+       266), the fast tenant stays exact with a ring peak of 113 (bound
+       669), no DEADLINE. Passes at the layout size (fast tenant peak 190)
+     - ``make test``
+   * - isolation_admm_load, 14 symbols
+     - 185
+     - fails, 14 OVERFLOW aborts each on tenants 0 and 3, fast tenant peak
+       113, no DEADLINE
+     - ``make test-isolation-admm-slot``
+   * - isolation_admm_fast, 3 symbols
+     - 187
+     - fails at full size. The fast tenant ends every job with OVERFLOW,
+       its ring peak reaches the partition of 715 (bound 669), no
+       DEADLINE, the other tenants exact (tenant 0 peak 436 of 533).
+       Passes at the layout size (fast tenant peak 288)
+     - ``make test``
+   * - isolation_admm_fast, 14 symbols
+     - 187
+     - not finished when these notes were written
+     - ``make test-isolation-admm-slot``
+   * - isolation_admm
+     - 186, 3000 to 3099
+     - pass at full size (seed 186, 102 s) and in seeds 3000 to 3039 at the
+       layout size (about 160 s per ten), B identical to B alone, no
+       deadline miss, smallest margin to the latency bound 1,122 cycles.
+       The other 60 seeds of ``make test-isolation`` had not finished
+     - ``make test``, ``make test-isolation``
+
+With the 20 MHz tenant on ADMM as well (a first version of
+``isolation_admm_load``) the fast tenant's ring peak was 97, because an ADMM
+prefetch waits for the first tile op of the ADMM batch before it, so at
+most one ADMM batch of the slower tenants fits between two turns of the
+fast tenant. An MMSE batch between two ADMM batches removes that wait,
+which is why ``isolation_admm_fast`` is the worst case for the fast tenant
+that we found. The OVERFLOW aborts of ``isolation_admm_load`` are on the
+AUTO tenants themselves. Their round condition does not hold with their
+own and the other tenants' tile ops either.
 
 A first version of ``sched_flood`` sent A's jobs back to back and lost the
 vectors of a job that was not yet bound, because a tenant has at most two

@@ -89,7 +89,8 @@ Longer runs are kept out of CI, which holds a shorter form of each:
 
 | target | runs | in CI |
 |---|---|---|
-| `make test-isolation` | all 200 isolation scenarios and 100 of the four-tenant mix at 8 antennas, 4 layers, 4 tenants | 50 and 10 scenarios at that size, 2 and 1 at full size |
+| `make test-isolation` | all 200 isolation scenarios, 100 of the four-tenant mix and 100 of the mix with ADMM load (`isolation_admm`) at 8 antennas, 4 layers, 4 tenants | 50, 10 and 10 scenarios at that size, 2, 1 and 1 at full size |
+| `make test-isolation-admm-slot` | the 100 MHz tenant beside ADMM and AUTO load at K = 8 (`isolation_admm_load`, `isolation_admm_fast`) over a whole slot at full size | 3 symbols at both sizes |
 | `make test-throughput2-slot` | both two-carrier throughput cases over a whole slot of 14 symbols at full size | 4 symbols of each |
 | `make test-mix4-slot` | 100 + 40 + 40 + 20 MHz at peak load over a whole slot at full size (`mix4`) | 3 symbols at both sizes |
 | `make coverage-full` | coverage with every unit testbench added | the top-level tests and five unit testbenches |
