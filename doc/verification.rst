@@ -911,14 +911,17 @@ that counts tile ops, one process per test on the shared machine:
      - ``make test``
    * - isolation_admm_fast, 14 symbols
      - 187
-     - not finished when these notes were written
+     - fails, 14 OVERFLOW aborts of the fast tenant, ring peak 715 of 715
+       (bound 669), no DEADLINE, the other tenants exact. Both slot runs
+       took 9.0 minutes of wall time together
      - ``make test-isolation-admm-slot``
    * - isolation_admm
      - 186, 3000 to 3099
-     - pass at full size (seed 186, 102 s) and in seeds 3000 to 3039 at the
-       layout size (about 160 s per ten), B identical to B alone, no
+     - pass at full size (seed 186, 102 s) and in all 100 seeds at the
+       layout size (93 to 161 s per ten), B identical to B alone, no
        deadline miss, smallest margin to the latency bound 1,122 cycles.
-       The other 60 seeds of ``make test-isolation`` had not finished
+       These scenarios do not overflow B's ring on this RTL, because the
+       20 MHz tenant runs ADMM (see below)
      - ``make test``, ``make test-isolation``
 
 With the 20 MHz tenant on ADMM as well (a first version of
