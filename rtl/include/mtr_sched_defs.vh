@@ -7,12 +7,13 @@ localparam CPLQ_CNT_W  = $clog2(CPLQ_DEPTH + 1);
 localparam BATCH_PRB   = BATCH_MAX / SC_PER_PRB;
 localparam BATCH_PRB_W = 3;                  // PRBs of one batch, 1 to 4
 localparam BUNDLE_PRB_W = 5;                 // PRBs of one bundle, 2 to 16
-localparam PRB_LLR_BITS_W = 11;              // LLR bits of one PRB of a job, 16 layers x 8 x 12
+localparam PRB_LLR_BITS_W = $clog2(SC_PER_PRB * LAY * 8 + 1);  // LLR bits of one PRB of a job
 localparam BATCH_LLR_BITS_W = PRB_LLR_BITS_W + 2;  // LLR bits of a batch of four PRBs
 localparam JOB_CNT_W   = 2;                  // active UL or DL jobs of a tenant, 0 to 2
 localparam DL_COMMIT_W = 8;                  // DL vectors chosen and not yet in the DL FIFO
 localparam ITER_MAX    = 8;                  // ADMM iterations of an UL job
 localparam QUANTUM_W   = 3;                  // batches per round-robin turn
+localparam JOB_TIME_W  = 2 * CYC_W;          // UL deadline and DL lead sampled at push
 
 // BATCH COST
 // A batch shorter than the span still holds the array from its first op to the next batch's first

@@ -192,7 +192,7 @@ module mtr_sched #(
   localparam POS_W = AING_AW + 1;
   localparam ROOM_W = EGR_AW + 1;
   localparam LPOS_W = LING_AW + 1;
-  localparam QE_W = D0_TYPE_W + TAG_JID_W + 2 * IDX_W + SLOT_W + SYM_W + 3 * PRB_W + D2_MASK_W +
+  localparam QE_W = D0_TYPE_W + TAG_JID_W + JOB_TIME_W + 2 * IDX_W + SLOT_W + SYM_W + 3 * PRB_W + D2_MASK_W +
       D2_LAY_W + D2_KIND_W + D2_MOD_W + ITER_W + BUN_W + 2 * GROUP_W;  // queue entry
 
   // CLOCK, RESET AND STROBES

@@ -27,6 +27,7 @@ module mtr_sched_admit #(
     csr_cfg_bundle,
     csr_cfg_kinds,
     csr_cfg_admm_budget,
+    csr_cfg_ul_deadline,
     csr_cfg_dl_lead,
     csr_host_sym_cycles,
     sym_stb,
@@ -54,8 +55,8 @@ module mtr_sched_admit #(
   `include "mtr_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam JOB_W = 2 * IDX_W + SLOT_W + SYM_W + 3 * PRB_W + D2_MASK_W + D2_LAY_W + D2_KIND_W +
-      D2_MOD_W + ITER_W + BUN_W + 2 * GROUP_W;
+  localparam JOB_W = JOB_TIME_W + 2 * IDX_W + SLOT_W + SYM_W + 3 * PRB_W + D2_MASK_W + D2_LAY_W +
+      D2_KIND_W + D2_MOD_W + ITER_W + BUN_W + 2 * GROUP_W;
 
   input wire clk;
   input wire rst_n;
@@ -79,6 +80,7 @@ module mtr_sched_admit #(
   input wire [TEN*BUN_W-1:0] csr_cfg_bundle;
   input wire [TEN*KIND_SET_W-1:0] csr_cfg_kinds;
   input wire [TEN*GROUP_W-1:0] csr_cfg_admm_budget;
+  input wire [TEN*CYC_W-1:0] csr_cfg_ul_deadline;
   input wire [TEN*CYC_W-1:0] csr_cfg_dl_lead;
   input wire [CYC_W-1:0] csr_host_sym_cycles;
 
@@ -168,6 +170,11 @@ module mtr_sched_admit #(
   reg [SYM_W-1:0] s1_cur_sym;
   reg [IDX_W-1:0] s1_cur_idx;
   reg [GROUP_W-1:0] s1_budget;
+  reg [PRB_W-1:0] s1_nprb;
+  reg [1:0] s1_bundle;
+  reg [KIND_SET_W-1:0] s1_kinds;
+  reg [CYC_W-1:0] s1_deadline;
+  reg [CYC_W-1:0] s1_lead;
   reg dis_sticky;
 
   wire [1:0] d_type = s1_desc[D0_TYPE_LSB+:D0_TYPE_W];
@@ -182,9 +189,9 @@ module mtr_sched_admit #(
   wire [1:0] d_mod = s1_desc[2*DESC_WORD_W+D2_MOD_LSB+:D2_MOD_W];
   wire [ITER_W-1:0] d_iter = s1_desc[2*DESC_WORD_W+D2_ITER_LSB+:D2_ITER_W];
 
-  wire [PRB_W-1:0] t_nprb = csr_cfg_nprb[s1_ten*PRB_W+:PRB_W];
-  wire [1:0] t_bundle = csr_cfg_bundle[s1_ten*BUN_W+:BUN_W];
-  wire [KIND_SET_W-1:0] t_kinds = csr_cfg_kinds[s1_ten*KIND_SET_W+:KIND_SET_W];
+  wire [PRB_W-1:0] t_nprb = s1_nprb;
+  wire [1:0] t_bundle = s1_bundle;
+  wire [KIND_SET_W-1:0] t_kinds = s1_kinds;
 
   wire [PRB_W + 1-1:0] prb_end = {1'b0, d_prb0} + {1'b0, d_nprb};
   wire [PRB_W-1:0] prb_last = d_prb0 + d_nprb - 1'b1;
@@ -229,7 +236,7 @@ module mtr_sched_admit #(
   end
 
   // A lead of a whole symbol or more moves a DL job's run into the interval two before its symbol.
-  wire lead_whole = (csr_cfg_dl_lead[s1_ten*CYC_W+:CYC_W] >= csr_host_sym_cycles);
+  wire lead_whole = (s1_lead >= csr_host_sym_cycles);
 
   wire [IDX_W-1:0] slot_start = s1_cur_idx + {{(IDX_W - OFFSET_W) {1'b0}}, slot_offset} -
       {{(IDX_W - SYM_W) {1'b0}}, s1_cur_sym};
@@ -254,6 +261,7 @@ module mtr_sched_admit #(
   reg [IDX_W-1:0] s2_slot_start;
   reg s2_lead_whole;
   reg [GROUP_W-1:0] s2_budget;
+  reg [JOB_TIME_W-1:0] s2_time;
 
   wire [IDX_W-1:0] s2_tsym = s2_slot_start + ((s2_type == JOB_EST) ? {IDX_W{1'b0}} :
       {{(IDX_W - SYM_W) {1'b0}}, s2_sym});
@@ -321,6 +329,7 @@ module mtr_sched_admit #(
   reg [IDX_W-1:0] s3_charge_idx;
   reg [NGROUP_W-1:0] s3_groups;
   reg [GROUP_W-1:0] s3_budget;
+  reg [JOB_TIME_W-1:0] s3_time;
   reg [BUNDLE_PRB_W-1:0] s3_m_first;
   reg [BUNDLE_PRB_W-1:0] s3_m_last;
   reg [NGROUP_W-1:0] s3_mid;
@@ -360,6 +369,7 @@ module mtr_sched_admit #(
   reg [IDX_W-1:0] s4_charge_idx;
   reg [NGROUP_W-1:0] s4_groups;
   reg [GROUP_W-1:0] s4_budget;
+  reg [JOB_TIME_W-1:0] s4_time;
   reg [NGROUP_W-1:0] s4_fb_used;
   reg [CYC_W-1:0] s4_charge;
   reg [COST_W-1:0] s4_cost_first;
@@ -401,6 +411,7 @@ module mtr_sched_admit #(
   reg [IDX_W-1:0] s5_charge_idx;
   reg [NGROUP_W-1:0] s5_groups;
   reg [GROUP_W-1:0] s5_budget;
+  reg [JOB_TIME_W-1:0] s5_time;
   reg [NGROUP_W + 1-1:0] s5_fb_total;
   reg [COST_W-1:0] s5_charged;  // charge plus base cost
   reg [COST_W-1:0] s5_extra;
@@ -485,8 +496,9 @@ module mtr_sched_admit #(
     end
   end
 
-  // The ADMM budget is taken in the push cycle and queued with the job. The filter build uses
-  // this copy, so a later commit cannot give it more side slots than the bank was sized for.
+  // Tenant settings are taken in the push cycle. The ADMM budget, deadline and lead are queued
+  // with the job, so a later commit changes neither the side slots the bank was sized for nor
+  // the deadline of a job already admitted.
   always @(posedge clk) begin
     if (push_valid) begin
       s1_ten      <= push_tenant;
@@ -495,6 +507,11 @@ module mtr_sched_admit #(
       s1_cur_sym  <= time_sym;
       s1_cur_idx  <= time_idx;
       s1_budget   <= csr_cfg_admm_budget[push_tenant*GROUP_W+:GROUP_W];
+      s1_nprb     <= csr_cfg_nprb[push_tenant*PRB_W+:PRB_W];
+      s1_bundle   <= csr_cfg_bundle[push_tenant*BUN_W+:BUN_W];
+      s1_kinds    <= csr_cfg_kinds[push_tenant*KIND_SET_W+:KIND_SET_W];
+      s1_deadline <= csr_cfg_ul_deadline[push_tenant*CYC_W+:CYC_W];
+      s1_lead     <= csr_cfg_dl_lead[push_tenant*CYC_W+:CYC_W];
     end
     s2_ten <= s1_ten;
     s2_code <= s1_code;
@@ -514,6 +531,7 @@ module mtr_sched_admit #(
     s2_slot_start <= slot_start;
     s2_lead_whole <= lead_whole;
     s2_budget <= s1_budget;
+    s2_time <= {s1_deadline, s1_lead};
 
     s3_ten <= s2_ten;
     s3_code <= s2_code;
@@ -535,6 +553,7 @@ module mtr_sched_admit #(
     s3_charge_idx <= s2_charge_idx;
     s3_groups <= s2_groups;
     s3_budget <= s2_budget;
+    s3_time <= s2_time;
     s3_m_first <= s2_m_first;
     s3_m_last <= s2_m_last;
     s3_mid <= s2_mid;
@@ -562,6 +581,7 @@ module mtr_sched_admit #(
     s4_charge_idx <= s3_charge_idx;
     s4_groups <= s3_groups;
     s4_budget <= s3_budget;
+    s4_time <= s3_time;
     s4_fb_used <= s3_fb_used;
     s4_charge <= s3_charge;
     s4_cost_first <= portion_cost(s3_m_first);
@@ -592,6 +612,7 @@ module mtr_sched_admit #(
     s5_charge_idx <= s4_charge_idx;
     s5_groups <= s4_groups;
     s5_budget <= s4_budget;
+    s5_time <= s4_time;
     s5_fb_total <= s4_fb_total;
     s5_charged <= {{(COST_W - CYC_W) {1'b0}}, s4_charge} + s4_base_cost;
     s5_extra        <= (s4_kind == KIND_ADMM) ? s4_tile_cost : (s4_kind == KIND_AUTO) ? s4_auto_cost :
@@ -600,6 +621,7 @@ module mtr_sched_admit #(
   end
 
   wire [JOB_W-1:0] s5_job = {
+    s5_time,
     s5_tsym,
     s5_bidx,
     s5_slot,

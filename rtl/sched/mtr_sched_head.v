@@ -7,20 +7,18 @@ module mtr_sched_head #(
     parameter IDX_W = 12,
     parameter EL_W  = 17,
     parameter SPAN  = 8,
-    parameter AW    = $clog2(8 * ANT * LAY),  // cmem word address
-    parameter QE_W  = 2 * IDX_W + 80
+    parameter AW    = 13,  // cmem word address
+    parameter ROOM_W = 13,  // egress room
+    parameter QE_W  = 136  // queue entry
 ) (
     clk,
     rst_n,
-    cfg_ul_deadline,
-    cfg_dl_lead,
     host_sym_cycles,
     ten_rst,
     ten_in_rst,
     time_idx,
     time_cyc,
     time_elapsed,
-    lead_ok,
     head_valid,
     head_entry,
     head_pop,
@@ -93,7 +91,9 @@ module mtr_sched_head #(
     alloc_p1,
     alloc_bundle,
     alloc_addr,
-    alloc_bpv12
+    alloc_bpv12,
+    alloc_deadline,
+    alloc_lead
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -103,7 +103,6 @@ module mtr_sched_head #(
   `include "mtr_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam ROOM_W = EGR_AW + 1;
   localparam OFFSET_W = 16;  // group offset in words before it is cut to the address
   localparam [SLOT_W-1:0] SLOT_AHEAD_MAX = {1'b0, {(SLOT_W - 1) {1'b1}}};
   localparam SPAN_W = $clog2(SPAN);
@@ -112,8 +111,6 @@ module mtr_sched_head #(
   input wire rst_n;
 
   // CONFIGURATION
-  input wire [CYC_W-1:0] cfg_ul_deadline;
-  input wire [CYC_W-1:0] cfg_dl_lead;
   input wire [CYC_W-1:0] host_sym_cycles;
   input wire ten_rst;
   input wire ten_in_rst;
@@ -122,7 +119,6 @@ module mtr_sched_head #(
   input wire [IDX_W-1:0] time_idx;
   input wire [EL_W-1:0] time_cyc;
   input wire [SPAN*EL_W-1:0] time_elapsed;
-  output wire lead_ok;  // DL lead point of the symbol after the current one has passed
 
   // QUEUE HEAD
   input wire head_valid;
@@ -208,6 +204,8 @@ module mtr_sched_head #(
   output wire [1:0] alloc_bundle;
   output wire [AW-1:0] alloc_addr;
   output wire [PRB_LLR_BITS_W-1:0] alloc_bpv12;
+  output wire [CYC_W-1:0] alloc_deadline;
+  output wire [CYC_W-1:0] alloc_lead;
 
 
   // HEAD FIELDS
@@ -228,17 +226,27 @@ module mtr_sched_head #(
   wire [1:0] head_bundle;
   wire [GROUP_W-1:0] head_ngroups;
   wire [GROUP_W-1:0] head_budget;
+  wire [CYC_W-1:0] head_deadline;
+  wire [CYC_W-1:0] head_lead;
 
-  assign {head_type, head_jid, head_tsym, head_bidx, head_slot, head_sym, head_prb0, head_nprb, head_p1,
+  assign {head_type, head_jid, head_deadline, head_lead, head_tsym, head_bidx, head_slot, head_sym, head_prb0, head_nprb, head_p1,
           head_mask, head_layers, head_kind, head_mod, head_iter, head_bundle, head_ngroups,
           head_budget} = head_entry;
 
   wire in_reset = ten_rst || ten_in_rst;
 
   // LEAD POINT AND DEADLINE TESTS
-  // Not registered, so the lead test and time_idx change in the same cycle.
-  assign lead_ok = ({1'b0, time_cyc} + {{(EL_W + 1 - CYC_W) {1'b0}}, cfg_dl_lead}) >=
-      {{(EL_W + 1 - CYC_W) {1'b0}}, host_sym_cycles};
+  // The lead point of the next symbol has passed. Not registered, so the lead test and time_idx
+  // change in the same cycle.
+  function lead_near;
+    input [EL_W-1:0] cyc;
+    input [CYC_W-1:0] lead;
+    input [CYC_W-1:0] sym_cycles;
+    begin
+      lead_near = ({1'b0, cyc} + {{(EL_W + 1 - CYC_W) {1'b0}}, lead}) >=
+          {{(EL_W + 1 - CYC_W) {1'b0}}, sym_cycles};
+    end
+  endfunction
 
   function lead_passed;
     input [IDX_W-1:0] now;
@@ -284,6 +292,9 @@ module mtr_sched_head #(
   reg [AW-1:0] a3_offset;
   reg [PRB_LLR_BITS_W-1:0] a3_bpv12;
   reg [IDX_W-1:0] est_bidx;
+  reg [CYC_W-1:0] est_lead;
+  wire head_lead_ok = lead_near(time_cyc, head_lead, host_sym_cycles);
+  wire est_lead_ok = lead_near(time_cyc, est_lead, host_sym_cycles);
 
   /* verilator lint_off UNUSEDSIGNAL */  // the offset fits the address
   wire [OFFSET_W-1:0] offset_full = {{(OFFSET_W - PRB_W) {1'b0}}, a2_gdiff} * REC_WORDS[OFFSET_W-1:0];
@@ -293,7 +304,8 @@ module mtr_sched_head #(
   wire match = (a1_kind == head_kind) && (a1_layers == head_layers) && (a1_mask == head_mask) &&
       (a1_bundle == head_bundle) && (head_prb0 >= a1_prb0) && (head_p1 <= bank_p1);
   wire [D2_MOD_W:0] mod_half = {1'b0, head_mod} + 1'b1;  // 256-QAM needs the third bit
-  wire [PRB_LLR_BITS_W-1:0] mod_scale = {4'd0, mod_half, 4'd0} + {5'd0, mod_half, 3'd0};  // 24 (mod + 1)
+  wire [PRB_LLR_BITS_W-1:0] mod_scale = {{(PRB_LLR_BITS_W - D2_MOD_W - 5) {1'b0}}, mod_half, 4'd0} +
+      {{(PRB_LLR_BITS_W - D2_MOD_W - 4) {1'b0}}, mod_half, 3'd0};  // 24 (mod + 1)
   // A soft reset in the last cycle of an activation cancels it like one in the cycles before. The
   // bank of a granted bind or claim is handed back below.
   wire a3_live = a3_valid && !in_reset;
@@ -331,15 +343,15 @@ module mtr_sched_head #(
       est_late  <= 1'b0;
     end else begin
       head_late <= (head_type == JOB_UL) ? ul_late(
-          time_idx, head_tsym, time_elapsed, cfg_ul_deadline
+          time_idx, head_tsym, time_elapsed, head_deadline
       ) : (head_type == JOB_DL) ? lead_passed(
-          time_idx, head_tsym, lead_ok
+          time_idx, head_tsym, head_lead_ok
       ) : lead_passed(
-          time_idx, head_bidx, lead_ok
+          time_idx, head_bidx, head_lead_ok
       );
-      head_bind <= lead_passed(time_idx, head_bidx, lead_ok);
+      head_bind <= lead_passed(time_idx, head_bidx, head_lead_ok);
       head_seen <= head_valid && !head_pop;
-      est_late <= est_act && lead_passed(time_idx, est_bidx, lead_ok);
+      est_late <= est_act && lead_passed(time_idx, est_bidx, est_lead_ok);
     end
   end
 
@@ -450,6 +462,7 @@ module mtr_sched_head #(
       est_base    <= a1_base;
       est_jid     <= head_jid;
       est_bidx    <= head_bidx;
+      est_lead    <= head_lead;
     end
     epost_jid    <= est_jid;
     epost_status <= est_abort ? ST_DEADLINE : est_done_fault ? ST_PARTITION : ST_OK;
@@ -506,5 +519,7 @@ module mtr_sched_head #(
   assign alloc_bundle = head_bundle;
   assign alloc_addr   = a1_base + a3_offset;
   assign alloc_bpv12  = a3_bpv12;
+  assign alloc_deadline = head_deadline;
+  assign alloc_lead   = head_lead;
 
 endmodule

@@ -7,7 +7,7 @@ module mtr_sched_jobs #(
     parameter IDX_W   = 12,
     parameter EL_W    = 17,
     parameter SPAN    = 8,
-    parameter QE_W    = 104,  // queue entry
+    parameter QE_W    = 136,  // queue entry
     parameter POS_W   = 12,  // antenna ring position
     parameter LPOS_W  = 12,  // layer ring position
     parameter ROOM_W  = 13,
@@ -442,6 +442,7 @@ module mtr_sched_jobs #(
       .csr_cfg_bundle     (csr_cfg_bundle),
       .csr_cfg_kinds      (csr_cfg_kinds),
       .csr_cfg_admm_budget(csr_cfg_admm_budget),
+      .csr_cfg_ul_deadline(csr_cfg_ul_deadline),
       .csr_cfg_dl_lead    (csr_cfg_dl_lead),
       .csr_host_sym_cycles(csr_host_sym_cycles),
       .sym_stb            (sym_stb),
@@ -498,7 +499,8 @@ module mtr_sched_jobs #(
 
   always @(posedge clk) begin
     dm_ten <= dm_io_meta[OPM_TEN_LSB+:TEN_W];
-    dm_bits <= {{(PRB_LLR_BITS_W - D2_LAY_W) {1'b0}}, dm_lay} * {6'd0, {1'b0, dm_mod} + 3'd1, 1'b0};
+    dm_bits <= {{(PRB_LLR_BITS_W - D2_LAY_W) {1'b0}}, dm_lay} *
+        {{(PRB_LLR_BITS_W - D2_MOD_W - 2) {1'b0}}, {1'b0, dm_mod} + 3'd1, 1'b0};
   end
 
   // DL FIFO ROOM
@@ -614,12 +616,13 @@ module mtr_sched_jobs #(
           .IDX_W(IDX_W),
           .EL_W (EL_W),
           .SPAN (SPAN),
+          .AW   (AW),
+          .POS_W(POS_W),
+          .ROOM_W(ROOM_W),
           .QE_W (QE_W)
       ) u_ten (
           .clk(clk),
           .rst_n(rst_n),
-          .cfg_ul_deadline(csr_cfg_ul_deadline[t*CYC_W+:CYC_W]),
-          .cfg_dl_lead(csr_cfg_dl_lead[t*CYC_W+:CYC_W]),
           .cfg_rsv(csr_host_rsv[t*CYC_W+:CYC_W]),
           .host_sym_cycles(csr_host_sym_cycles),
           .ten_rst(csr_ten_rst[t]),

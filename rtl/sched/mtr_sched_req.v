@@ -4,7 +4,7 @@ module mtr_sched_req #(
     parameter ANT  = 64,
     parameter LAY  = 16,
     parameter TEN  = 4,
-    parameter QE_W = 104  // queue entry
+    parameter QE_W = 136  // queue entry
 ) (
     clk,
     rst_n,

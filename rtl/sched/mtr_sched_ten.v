@@ -7,15 +7,13 @@ module mtr_sched_ten #(
     parameter IDX_W = 12,
     parameter EL_W  = 17,
     parameter SPAN  = 8,
-    parameter AW    = $clog2(8 * ANT * LAY),  // cmem word address
-    parameter POS_W = 12,
-    parameter ROOM_W = 13,
-    parameter QE_W  = 2 * IDX_W + 80
+    parameter AW    = 13,  // cmem word address
+    parameter POS_W = 12,  // antenna ring position
+    parameter ROOM_W = 13,  // egress room
+    parameter QE_W  = 136  // queue entry
 ) (
     clk,
     rst_n,
-    cfg_ul_deadline,
-    cfg_dl_lead,
     cfg_rsv,
     host_sym_cycles,
     ten_rst,
@@ -175,8 +173,6 @@ module mtr_sched_ten #(
   input wire rst_n;
 
   // CONFIGURATION
-  input wire [CYC_W-1:0] cfg_ul_deadline;
-  input wire [CYC_W-1:0] cfg_dl_lead;
   input wire [CYC_W-1:0] cfg_rsv;
   input wire [CYC_W-1:0] host_sym_cycles;
   input wire ten_rst;
@@ -347,7 +343,6 @@ module mtr_sched_ten #(
   output reg [CYC_W-1:0] deficit;
 
   // QUEUE HEAD
-  wire lead_ok;
   wire table_free;
   wire dl_table_free;
   wire ul_rel_req;
@@ -373,28 +368,28 @@ module mtr_sched_ten #(
   wire [1:0] alloc_bundle;
   wire [AW-1:0] alloc_addr;
   wire [PRB_LLR_BITS_W-1:0] alloc_bpv12;
+  wire [CYC_W-1:0] alloc_deadline;
+  wire [CYC_W-1:0] alloc_lead;
 
   mtr_sched_head #(
-      .ANT  (ANT),
-      .LAY  (LAY),
-      .TEN  (TEN),
-      .IDX_W(IDX_W),
-      .EL_W (EL_W),
-      .SPAN (SPAN),
-      .AW   (AW),
-      .QE_W (QE_W)
+      .ANT   (ANT),
+      .LAY   (LAY),
+      .TEN   (TEN),
+      .IDX_W (IDX_W),
+      .EL_W  (EL_W),
+      .SPAN  (SPAN),
+      .AW    (AW),
+      .ROOM_W(ROOM_W),
+      .QE_W  (QE_W)
   ) u_head (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cfg_ul_deadline(cfg_ul_deadline),
-      .cfg_dl_lead    (cfg_dl_lead),
       .host_sym_cycles(host_sym_cycles),
       .ten_rst        (ten_rst),
       .ten_in_rst     (ten_in_rst),
       .time_idx       (time_idx),
       .time_cyc       (time_cyc),
       .time_elapsed   (time_elapsed),
-      .lead_ok        (lead_ok),
       .head_valid     (head_valid),
       .head_entry     (head_entry),
       .head_pop       (head_pop),
@@ -467,7 +462,9 @@ module mtr_sched_ten #(
       .alloc_p1       (alloc_p1),
       .alloc_bundle   (alloc_bundle),
       .alloc_addr     (alloc_addr),
-      .alloc_bpv12    (alloc_bpv12)
+      .alloc_bpv12    (alloc_bpv12),
+      .alloc_deadline (alloc_deadline),
+      .alloc_lead     (alloc_lead)
   );
 
   // BANK RELEASE AND STATUS
@@ -587,21 +584,24 @@ module mtr_sched_ten #(
   end
 
   mtr_sched_ul #(
-      .ANT  (ANT),
-      .LAY  (LAY),
-      .TEN  (TEN),
-      .DL   (0),
-      .IDX_W(IDX_W),
-      .EL_W (EL_W),
-      .SPAN (SPAN)
+      .ANT   (ANT),
+      .LAY   (LAY),
+      .TEN   (TEN),
+      .DL    (0),
+      .IDX_W (IDX_W),
+      .EL_W  (EL_W),
+      .SPAN  (SPAN),
+      .AW    (AW),
+      .POS_W (POS_W),
+      .ROOM_W(ROOM_W)
   ) u_ul (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cfg_ul_deadline(cfg_ul_deadline),
+      .host_sym_cycles(host_sym_cycles),
       .ten_rst        (ten_rst),
       .ten_in_rst     (ten_in_rst),
-      .lead_ok        (lead_ok),
       .time_idx       (time_idx),
+      .time_cyc       (time_cyc),
       .time_elapsed   (time_elapsed),
       .alloc          (alloc_ul),
       .alloc_jid      (alloc_jid),
@@ -619,6 +619,7 @@ module mtr_sched_ten #(
       .alloc_bundle   (alloc_bundle),
       .alloc_addr     (alloc_addr),
       .alloc_bpv12    (alloc_bpv12),
+      .alloc_limit    (alloc_deadline),
       .table_free     (table_free),
       .rel_req        (ul_rel_req),
       .rel_bank       (ul_rel_bank),
@@ -680,21 +681,24 @@ module mtr_sched_ten #(
   );
 
   mtr_sched_ul #(
-      .ANT  (ANT),
-      .LAY  (LAY),
-      .TEN  (TEN),
-      .DL   (1),
-      .IDX_W(IDX_W),
-      .EL_W (EL_W),
-      .SPAN (SPAN)
+      .ANT   (ANT),
+      .LAY   (LAY),
+      .TEN   (TEN),
+      .DL    (1),
+      .IDX_W (IDX_W),
+      .EL_W  (EL_W),
+      .SPAN  (SPAN),
+      .AW    (AW),
+      .POS_W (POS_W),
+      .ROOM_W(ROOM_W)
   ) u_dl (
       .clk            (clk),
       .rst_n          (rst_n),
-      .cfg_ul_deadline(cfg_ul_deadline),
+      .host_sym_cycles(host_sym_cycles),
       .ten_rst        (ten_rst),
       .ten_in_rst     (ten_in_rst),
-      .lead_ok        (lead_ok),
       .time_idx       (time_idx),
+      .time_cyc       (time_cyc),
       .time_elapsed   (time_elapsed),
       .alloc          (alloc_dl),
       .alloc_jid      (alloc_jid),
@@ -712,6 +716,7 @@ module mtr_sched_ten #(
       .alloc_bundle   (alloc_bundle),
       .alloc_addr     (alloc_addr),
       .alloc_bpv12    ({PRB_LLR_BITS_W{1'b0}}),
+      .alloc_limit    (alloc_lead),
       .table_free     (dl_table_free),
       .rel_req        (dl_rel_req),
       .rel_bank       (dl_rel_bank),

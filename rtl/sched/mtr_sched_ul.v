@@ -8,17 +8,17 @@ module mtr_sched_ul #(
     parameter IDX_W = 12,
     parameter EL_W  = 17,
     parameter SPAN  = 8,
-    parameter AW = $clog2(8 * ANT * LAY),
-    parameter POS_W = 12,
-    parameter ROOM_W = 13
+    parameter AW    = 13,  // cmem word address
+    parameter POS_W = 12,  // antenna or layer ring position
+    parameter ROOM_W = 13  // egress room
 ) (
     clk,
     rst_n,
-    cfg_ul_deadline,
+    host_sym_cycles,
     ten_rst,
     ten_in_rst,
-    lead_ok,
     time_idx,
+    time_cyc,
     time_elapsed,
     alloc,
     alloc_jid,
@@ -36,6 +36,7 @@ module mtr_sched_ul #(
     alloc_bundle,
     alloc_addr,
     alloc_bpv12,
+    alloc_limit,
     table_free,
     rel_req,
     rel_bank,
@@ -114,13 +115,13 @@ module mtr_sched_ul #(
   input wire rst_n;
 
   // CONFIGURATION
-  input wire [CYC_W-1:0] cfg_ul_deadline;
+  input wire [CYC_W-1:0] host_sym_cycles;
   input wire ten_rst;
   input wire ten_in_rst;
 
   // TIME
-  input wire lead_ok;  // DL lead point of the symbol after the current one has passed
   input wire [IDX_W-1:0] time_idx;
+  input wire [EL_W-1:0] time_cyc;
   input wire [SPAN*EL_W-1:0] time_elapsed;
 
   // NEW JOB
@@ -140,6 +141,7 @@ module mtr_sched_ul #(
   input wire [1:0] alloc_bundle;
   input wire [AW-1:0] alloc_addr;
   input wire [PRB_LLR_BITS_W-1:0] alloc_bpv12;
+  input wire [CYC_W-1:0] alloc_limit;  // UL deadline or DL lead of the job
   output wire table_free;
 
   // BANK RELEASE
@@ -227,23 +229,28 @@ module mtr_sched_ul #(
     end
   endfunction
 
-  // A DL job is late at the lead point L(t) of its target symbol.
+  // A DL job is late at the lead point L(t) of its target symbol, from its own lead.
   function dl_late;
     input [IDX_W-1:0] now;
     input [IDX_W-1:0] x;
-    input lead;
+    input [EL_W-1:0] cyc;
+    input [CYC_W-1:0] lead;
+    input [CYC_W-1:0] sym_cycles;
     reg [IDX_W-1:0] diff;
+    reg near;
     begin
       diff    = now - x;
-      dl_late = !diff[IDX_W-1] || ((diff == {IDX_W{1'b1}}) && lead);
+      near    = ({1'b0, cyc} + {{(EL_W + 1 - CYC_W) {1'b0}}, lead}) >= {{(EL_W + 1 - CYC_W) {1'b0}}, sym_cycles};
+      dl_late = !diff[IDX_W-1] || ((diff == {IDX_W{1'b1}}) && near);
     end
   endfunction
 
   function job_is_late;
     input [IDX_W-1:0] x;
+    input [CYC_W-1:0] limit;
     begin
-      job_is_late = (DL != 0) ? dl_late(time_idx, x, lead_ok) :
-          ul_late(time_idx, x, time_elapsed, cfg_ul_deadline);
+      job_is_late = (DL != 0) ? dl_late(time_idx, x, time_cyc, limit, host_sym_cycles) :
+          ul_late(time_idx, x, time_elapsed, limit);
     end
   endfunction
 
@@ -269,6 +276,7 @@ module mtr_sched_ul #(
   reg  [          ITER_W-1:0] job_iter                         [0:1];
   reg                         job_bank                         [0:1];
   reg  [           IDX_W-1:0] job_tsym                         [0:1];
+  reg  [           CYC_W-1:0] job_limit                        [0:1];
   reg  [          SLOT_W-1:0] job_slot                         [0:1];
   reg  [           SYM_W-1:0] job_sym                          [0:1];
   reg  [           PRB_W-1:0] job_p1                           [0:1];
@@ -432,8 +440,8 @@ module mtr_sched_ul #(
     end else begin
       // A new entry is checked from the cycle after its fields are written.
       job_late <= {
-        job_is_late(job_tsym[1]) && job_valid[1] && !(alloc && alloc_e),
-        job_is_late(job_tsym[0]) && job_valid[0] && !(alloc && !alloc_e)
+        job_is_late(job_tsym[1], job_limit[1]) && job_valid[1] && !(alloc && alloc_e),
+        job_is_late(job_tsym[0], job_limit[0]) && job_valid[0] && !(alloc && !alloc_e)
       };
     end
   end
@@ -524,12 +532,13 @@ module mtr_sched_ul #(
   assign rx_act = job_rx[rx_cur];
   assign rx_slot = job_slot[rx_cur];
   assign rx_sym = job_sym[rx_cur];
-  assign rx_nvec = job_total[rx_cur];
+  // A job count fits JOB_NVEC_W, and the ring position that also holds it is at least as wide.
+  assign rx_nvec = job_total[rx_cur][JOB_NVEC_W-1:0];
   assign rx_jid = job_jid[rx_cur];
   assign rx_next_act = job_rx[rx_nxt];
   assign rx_next_slot = job_slot[rx_nxt];
   assign rx_next_sym = job_sym[rx_nxt];
-  assign rx_next_nvec = job_total[rx_nxt];
+  assign rx_next_nvec = job_total[rx_nxt][JOB_NVEC_W-1:0];
   assign rx_next_jid = job_jid[rx_nxt];
 
   assign status_jobs = {1'b0, job_valid[0]} + {1'b0, job_valid[1]};
@@ -691,6 +700,7 @@ module mtr_sched_ul #(
       job_iter[alloc_e]   <= alloc_iter;
       job_bank[alloc_e]   <= alloc_bank;
       job_tsym[alloc_e]   <= alloc_tsym;
+      job_limit[alloc_e]  <= alloc_limit;
       job_slot[alloc_e]   <= alloc_slot;
       job_sym[alloc_e]    <= alloc_sym;
       job_p1[alloc_e]     <= alloc_p1;

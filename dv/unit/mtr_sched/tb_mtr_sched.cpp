@@ -6,6 +6,7 @@
 #include <cstdlib>
 #include <climits>
 #include <deque>
+#include <functional>
 #include <set>
 #include <string>
 #include <memory>
@@ -135,6 +136,7 @@ struct Tenant {
   std::deque<std::pair<int, int>> closed_pending;  // (ready cycle, jid/status)
   // completion bookkeeping
   std::deque<std::pair<int, int>> expect;  // (tag, status), status -1 means any
+  std::vector<std::pair<int, long>> done_log;  // (tag, cycle) of every completion popped
   int est_timer = -1, est_jid = 0;
   bool est_prev = false;
   long ops = 0;
@@ -723,6 +725,7 @@ int main(int argc, char** argv) {
   };
 
   // PUSH AND COMPLETIONS
+  std::function<void()> push_hook;  // runs once after the push cycle
   auto push = [&](int t, const Desc& d, bool reset_at_done = false) {
     uint32_t w0 = d.type | (d.tag << 8) | ((d.slot & 255) << 16) | (d.sym << 24);
     uint32_t w1 = d.prb0 | (d.nprb << 16);
@@ -735,6 +738,10 @@ int main(int argc, char** argv) {
     last_ev = -1;
     int wait = 0;
     step();
+    if (push_hook) {
+      push_hook();
+      push_hook = nullptr;
+    }
     while (!dut->sch_csr_push_done) {
       step();
       if (++wait > 20) {
@@ -770,6 +777,7 @@ int main(int argc, char** argv) {
         } else {
           auto e = ten[t].expect.front();
           ten[t].expect.pop_front();
+          ten[t].done_log.push_back({tag, (long)cycle});
           check(tag == e.first, "completion order (tag)", tag, e.first);
           if (e.second >= 0) check(status == e.second, "completion status", status, e.second);
           if (getenv("TB_TRACE") || (e.second >= 0 && status != e.second)) std::printf("cq t%d tag %d status %d cycle %lu slot %d sym %d +%d\n", t, tag, status, (unsigned long)cycle, slot, sym, cyc_in_sym);
@@ -1962,6 +1970,97 @@ int main(int argc, char** argv) {
     qsetp(dut->csr_cfg_admm_budget, 8 * t, 8, 4);
   };
   budget_at_push_case();
+
+  // DEADLINE AND LEAD AT THE PUSH: the slot strobe that starts slot s1 commits a shorter UL deadline
+  // for tenant 0 and a longer DL lead for tenant 3. Tenant 0 has an UL job bound before the strobe,
+  // one pushed in the strobe cycle and one pushed after it, tenant 3 a DL job waiting at the head
+  // for DL FIFO room, and tenant 1 an UL job under its own deadline. No job gets a vector, so each
+  // one ends with DEADLINE, and its completion time shows which value it was checked against.
+  auto deadline_at_push_case = [&]() {
+    const int a = 0, b = 1, c = 3;
+    const int old_deadline = 900, new_deadline = 300, other_deadline = 600;
+    const int old_lead = 200, new_lead = 1500;
+    for (int t = 0; t < kTen; ++t) {
+      set_rsv(t, 60000);
+      ten[t].done_log.clear();
+    }
+    qsetp(dut->csr_cfg_kinds, 4 * c, 4, 0xF);
+    qsetp(dut->csr_cfg_ul_deadline, 16 * a, 16, old_deadline);
+    qsetp(dut->csr_cfg_ul_deadline, 16 * b, 16, other_deadline);
+    qsetp(dut->csr_cfg_dl_lead, 16 * c, 16, old_lead);
+    ten[a].feed = false;
+    ten[b].feed = false;
+    // A slot of its own, so no bank of an earlier case carries the tag of slot s1
+    const int before = slot;
+    while (!(slot != before && sym == 2)) run(1);
+    const int s0 = slot, s1 = (slot + 1) & 255;
+    for (int t : {a, b, c}) {
+      Desc est;
+      est.type = EST, est.slot = s1, est.prb0 = 0, est.nprb = 8, est.layers = 2, est.kind = (t == c) ? ZF : MMSE;
+      est.tag = 200 + t;
+      expect_push("EST job before the commit", t, est, VE_NONE, ST_OK);
+    }
+    Desc ul;
+    ul.type = UL, ul.slot = s1, ul.prb0 = 0, ul.nprb = 8, ul.layers = 2;
+    ul.sym = 1, ul.tag = 210;
+    expect_push("UL job before the commit", a, ul, VE_NONE, ST_DEADLINE);
+    ul.tag = 211;
+    expect_push("UL job of the other tenant", b, ul, VE_NONE, ST_DEADLINE);
+    Desc dl;
+    dl.type = DL, dl.kind = ZF, dl.slot = s1, dl.sym = 3, dl.prb0 = 0, dl.nprb = 8, dl.layers = 2, dl.tag = 212;
+    dlq_force = 0;
+    expect_push("DL job before the commit", c, dl, VE_NONE, ST_DEADLINE);
+
+    // The next step is the strobe cycle. The push in it still samples the old deadline, and the
+    // commit takes effect at the end of that cycle.
+    while (!(slot == s0 && sym == 13 && cyc_in_sym == kSymCycles - 1)) run(1);
+    const long strobe0 = (long)cycle;
+    push_hook = [&]() {
+      qsetp(dut->csr_cfg_ul_deadline, 16 * a, 16, new_deadline);
+      qsetp(dut->csr_cfg_dl_lead, 16 * c, 16, new_lead);
+    };
+    ul.sym = 2, ul.tag = 213;
+    expect_push("UL job pushed in the strobe cycle", a, ul, VE_NONE, ST_DEADLINE);
+    check(slot == s1 && sym == 0, "push in the strobe cycle", slot, s1);
+    ul.sym = 3, ul.tag = 214;
+    expect_push("UL job after the commit", a, ul, VE_NONE, ST_DEADLINE);
+    while (!(slot == s1 && sym == 5)) run(1);
+
+    auto done_at = [&](int t, int tag) -> long {
+      for (auto& x : ten[t].done_log)
+        if (x.first == tag) return x.second;
+      return -1;
+    };
+    auto strobe = [&](int k) { return strobe0 + (long)k * kSymCycles; };
+    const int slack = 25;  // deadline flag, term, close report and completion queue
+    struct Want {
+      int t, tag;
+      long at;
+      const char* what;
+    };
+    const Want wants[] = {
+        {a, 210, strobe(1) + old_deadline, "UL job bound before the commit keeps its deadline"},
+        {a, 213, strobe(2) + old_deadline, "UL job pushed in the strobe cycle keeps the old deadline"},
+        {a, 214, strobe(3) + new_deadline, "UL job pushed after the commit takes the new deadline"},
+        {b, 211, strobe(1) + other_deadline, "other tenant keeps its own deadline"},
+        {c, 212, strobe(3) - old_lead, "DL job queued before the commit keeps its lead"},
+    };
+    for (const Want& w : wants) {
+      long got = done_at(w.t, w.tag);
+      check(got >= w.at && got <= w.at + slack, w.what, got - strobe0, w.at - strobe0);
+    }
+    for (int t : {a, b, c}) check(ten[t].expect.empty(), "deadline case completions", ten[t].expect.size(), 0);
+    dlq_force = -1;
+    ten[a].feed = true;
+    ten[b].feed = true;
+    qsetp(dut->csr_cfg_kinds, 4 * c, 4, 0x7);
+    for (int t : {a, b}) qsetp(dut->csr_cfg_ul_deadline, 16 * t, 16, 2 * kSymCycles);
+    qsetp(dut->csr_cfg_dl_lead, 16 * c, 16, 200);
+    std::printf("deadline at push: completions at +%ld +%ld +%ld, other tenant +%ld, DL +%ld\n",
+                done_at(a, 210) - strobe0, done_at(a, 213) - strobe0, done_at(a, 214) - strobe0,
+                done_at(b, 211) - strobe0, done_at(c, 212) - strobe0);
+  };
+  deadline_at_push_case();
 
   for (int t = 0; t < kTen; ++t) check(ten[t].expect.empty(), "all completions", ten[t].expect.size(), 0);
   if (errors == 0) {
