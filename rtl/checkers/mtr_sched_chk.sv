@@ -57,7 +57,10 @@ module mtr_sched_chk #(
     adm_sch_slot_busy,
     io_sch_dlq_room,
     dl_commit,
-    csr_host_quantum
+    csr_host_quantum,
+    sch_gr_est_act,
+    sch_gr_est_jid,
+    sch_gr_est_budget
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -122,6 +125,9 @@ module mtr_sched_chk #(
   input wire [DLQ_AW:0] io_sch_dlq_room;
   input wire [DL_COMMIT_W-1:0] dl_commit;
   input wire [TEN*QUANTUM_W-1:0] csr_host_quantum;
+  input wire [TEN-1:0] sch_gr_est_act;
+  input wire [TEN*TAG_JID_W-1:0] sch_gr_est_jid;
+  input wire [TEN*GROUP_W-1:0] sch_gr_est_budget;
 
   localparam SLOT_WORDS = TREC_WORDS;
   localparam P_ADMM = REC_WORDS + 1 + SLOT_WORDS;
@@ -510,6 +516,15 @@ module mtr_sched_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           !(sch_csr_cnt_done[t] && sch_csr_cnt_abort[t]));
 
+      // EST JOB BUDGET
+      // The bank of an AUTO job was sized for the budget kept from its push, so the value must not
+      // move in any cycle after the job start.
+      a_est_budget_held :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sch_gr_est_act[t] && $past(sch_gr_est_act[t]) &&
+          (sch_gr_est_jid[t*TAG_JID_W+:TAG_JID_W] == $past(sch_gr_est_jid[t*TAG_JID_W+:TAG_JID_W])) |->
+          $stable(sch_gr_est_budget[t*GROUP_W+:GROUP_W]));
+
       // COMPLETION AGE
       // Entries retire in admission order, so the oldest open entry carries the largest age.
       reg [15:0] admitted_at[0:CPLQ_DEPTH-1];
@@ -649,5 +664,8 @@ bind mtr_sched mtr_sched_chk #(
     .adm_sch_slot_busy  (adm_sch_slot_busy),
     .io_sch_dlq_room    (io_sch_dlq_room),
     .dl_commit          (dl_commit),
-    .csr_host_quantum   (csr_host_quantum)
+    .csr_host_quantum   (csr_host_quantum),
+    .sch_gr_est_act     (sch_gr_est_act),
+    .sch_gr_est_jid     (sch_gr_est_jid),
+    .sch_gr_est_budget  (sch_gr_est_budget)
 );
