@@ -512,9 +512,12 @@ Every array sits behind ``mtr_sram_1rw`` or ``mtr_sram_1r1w``.
        lambda and the clip differences split by tile lane, one row per slot
        and vector group, 1R1W each, every memory with one writer
 
-Descriptor queues (16 x 96 bits per tenant) are ``mtr_fifo`` instances and
+Descriptor queues (16 x 136 bits per tenant) are ``mtr_fifo`` instances and
 the completion queues are flops, because several completions of one tenant
-can land in one cycle.
+can land in one cycle. Each queue entry carries the UL deadline and the DL
+lead sampled at its push (32 bits), and the job tables keep the one that a
+bound job still needs: the deadline in each UL entry, the lead in each DL
+entry and in the active EST job (80 flops per tenant).
 
 Ingress backlog
 ~~~~~~~~~~~~~~~

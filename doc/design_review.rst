@@ -415,3 +415,24 @@ Code review
        ``sch_gr_est_budget`` checked while the job is active), ``mtr_gram``
        unit test (committed budget differs from the job's) and the
        top-level test cfg_budget_push.
+   * - A tenant commits a shorter ``CFG_UL_DEADLINE`` or a longer
+       ``CFG_DL_LEAD`` at a slot strobe while one of its jobs waits in the
+       queue or runs. The scheduler read both registers in every cycle, so
+       the job was aborted at a deadline that did not exist when it was
+       admitted.
+     - medium
+     - ``mtr_sched_admit`` samples both registers in the push cycle, with
+       ``CFG_NPRB``, ``CFG_BUNDLE`` and ``CFG_KINDS``, and the queue entry
+       carries them. The queue head, the UL and DL job tables and the
+       active EST job test deadlines and lead points with the job's own
+       values. An UL job keeps the lead for its bind instant too.
+     - ``mtr_sched`` unit test (commit at the strobe with an UL job bound,
+       an UL job pushed in the strobe cycle, a DL job at the head and an UL
+       job of another tenant) and the top-level test cfg_deadline_job.
+   * - Nothing checked that ``sch_gr_est_budget`` holds while its EST job
+       is active, only the unit tests sampled it.
+     - low
+     - Concurrent assertion a_est_budget_held in the scheduler checker,
+       from the EST job start rule of the specification.
+     - Every test with the checkers bound, among them the ``mtr_sched``
+       unit test, which raises the budget while an AUTO job waits.

@@ -786,6 +786,14 @@ showed that the testbench packed ``io_sch_lavail`` in 10-bit fields instead
 of ``LING_AW`` + 1 = 12 bits, so every tenant's layer count but tenant 0's
 was wrong. The fields now follow the port.
 
+Another case commits a shorter UL deadline and a longer DL lead at a slot
+strobe. Tenant 0 has an UL job bound before the strobe, one pushed in the
+strobe cycle and one pushed after it, tenant 3 a DL job held at the head by
+a full DL FIFO, and tenant 1 an UL job under its own deadline. None gets a
+vector, and each completion must come within 25 cycles of the deadline
+computed from the values its job was pushed with. The case fails on the RTL
+that read both registers in every cycle.
+
 Where these tests run:
 
 * ``make test`` runs ``late_refusal``, ``sched_flood``, ``mix4`` (three

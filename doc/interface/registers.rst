@@ -425,6 +425,12 @@ committed value at the end of the ``slot_stb`` cycle, so an instant that
 falls in the strobe cycle itself still samples the old value, and an instant
 in the cycle after it samples the new one.
 
+The push of a descriptor is the cycle of ``csr_sch_push_valid``. The
+values sampled then are kept with the queued job, so a commit while the job
+waits in its queue or runs does not reach it. Only jobs pushed after the
+strobe cycle see the new values, and the settings of one tenant never
+enter the jobs of another.
+
 The EST job start of tenant t is the first cycle in which
 ``sch_gr_est_act[t]`` is high for the job, that is, ``sch_gr_est_act[t]``
 is high and in the cycle before it was low or ``sch_gr_est_jid`` of t was
@@ -459,11 +465,11 @@ with the group tag (see the filter build section).
      - EST job start, one value for alpha and for the power normalization
    * - ``CFG_UL_DEADLINE``
      - ``mtr_sched``
-     - every cycle in which the job is checked against its deadline
+     - push of the descriptor (deadline of an UL job)
    * - ``CFG_DL_LEAD``
      - ``mtr_sched``
-     - push of the descriptor (interval of the cost) and every cycle in
-       which a lead point is checked
+     - push of the descriptor (interval of the cost, bind instant, lead
+       points and deadline of the job)
    * - ``CFG_LLR_SCALE``
      - ``mtr_demap``
      - each batch, in the cycle its record header reaches the demapper

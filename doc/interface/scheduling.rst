@@ -66,6 +66,13 @@ running symbol index counts every ``sym_stb``. Counters change at the end of
 the strobe cycle, so every rule below sees in cycle c the strobes of the
 cycles before c.
 
+Each job keeps its own deadline settings. In the cycle of its push
+(``csr_sch_push_valid``) the job samples ``csr_cfg_ul_deadline`` as its
+deadline D and ``csr_cfg_dl_lead`` as its lead λ, and it keeps both until
+it ends. Every rule below that names D or λ uses the values of the job it
+is applied to, and never the committed registers of a later cycle or of
+another tenant. A commit therefore changes only the jobs pushed after it.
+
 At push the target (slot, symbol) is turned into a target symbol index:
 t = index + 14 d + symbol - current symbol, where d is the slot distance
 (target slot minus current slot, modulo 256). An EST job gets the index of
@@ -76,12 +83,11 @@ Two instants are derived from an index x:
 
 * The strobe of x, and the cycles elapsed since it. The scheduler keeps the
   elapsed count of the last ``DEADLINE_SPAN`` strobes (saturating).
-* The lead point L(x), the instant ``csr_cfg_dl_lead`` cycles before the
-  strobe of x as predicted from ``csr_host_sym_cycles``. L(x) has passed in
-  cycle c when the current index is x or later, or when it is x - 1 and the
-  cycles since the last strobe plus ``csr_cfg_dl_lead`` reach
-  ``csr_host_sym_cycles``. A lead of a whole symbol or more therefore puts
-  L(x) at the strobe of x - 1.
+* The lead point L(x) of a job, the instant λ cycles before the strobe of x
+  as predicted from ``csr_host_sym_cycles``. L(x) has passed in cycle c
+  when the current index is x or later, or when it is x - 1 and the cycles
+  since the last strobe plus λ reach ``csr_host_sym_cycles``. A lead of a
+  whole symbol or more therefore puts L(x) at the strobe of x - 1.
 
 .. list-table::
    :header-rows: 1
@@ -89,16 +95,17 @@ Two instants are derived from an index x:
    * - job
      - deadline
    * - UL, target index t
-     - the strobe of t has passed and more than ``csr_cfg_ul_deadline``
-       cycles have elapsed since it, or t lies ``DEADLINE_SPAN`` or more
-       strobes back
+     - the strobe of t has passed and more than D cycles have elapsed since
+       it, or t lies ``DEADLINE_SPAN`` or more strobes back
    * - DL, target index t
      - L(t)
    * - EST, slot s starting at index t
      - L(t - 1), the lead point of the last symbol of slot s - 1
 
 L(t - 1) of slot s is also the bind instant of the slot: no data job for
-slot s binds a bank before it (see activation). A ZF bank therefore has a
+slot s binds a bank before its own L(t - 1) (see activation). An UL job
+uses its λ for this instant only, and D for its deadline. When the EST job
+and the DL jobs of a slot were pushed with the same lead, a ZF bank has a
 whole symbol between its deadline and the deadline of the first DL job that
 uses it.
 
@@ -211,7 +218,7 @@ bounds the tile ops of whichever groups turn out ADMM.
 Each tenant has a charge per symbol interval, the cycles between two
 ``sym_stb``. A job is charged to the interval in which it runs. An UL job
 runs in the interval of its target symbol t. A DL job runs before L(t), so
-it is charged to interval t - 1 when ``csr_cfg_dl_lead`` is below
+it is charged to interval t - 1 when its lead λ is below
 ``csr_host_sym_cycles`` and to interval t - 2 otherwise. UL and DL jobs of
 one tenant share the charge of an interval, also across a slot boundary
 (an UL job of symbol 13 and a DL job of symbol 0 of the next slot). A job is
@@ -290,9 +297,11 @@ bound DL job opens its packet with ``sch_io_dopen`` (job id, slot and
 symbol for TUSER) and is shown for its receive on ``sch_io_lrx_*``.
 
 The bank of a slot is selected at a fixed instant. No data job of slot s
-binds before L(t - 1), the EST deadline of the slot, so another tenant's
-load on ``est_s`` can delay a build only into its deadline and never
-changes which bank a job binds. At an uplink-to-downlink boundary the UL
+binds before its L(t - 1), which is the EST deadline of the slot when both
+jobs were pushed with the same lead. A data job also waits for the
+tenant's EST job of its slot to end, so another tenant's load on ``est_s``
+can delay a build only into its deadline and never changes which bank a job
+binds. At an uplink-to-downlink boundary the UL
 jobs of slot n keep the MMSE, ADMM or AUTO bank they bound, and the DL jobs
 of slot n + 1 bind the ZF bank after L(t - 1) of slot n + 1, so both run
 side by side on the two banks.

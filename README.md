@@ -170,8 +170,8 @@ Not built or not run yet:
 - The timing figures of `make synth` were taken before the turn quanta of
   the batch arbiter, the enable check of the host page with its round and
   window rules, the settings sampled at the EST job start and per batch,
-  and the ADMM budget kept with the descriptor. These paths have not been
-  synthesized or timed. Each is a register stage or a short compare, but
+  the ADMM budget kept with the descriptor, and the deadline and lead kept
+  with each job. These paths have not been synthesized or timed. Each is a register stage or a short compare, but
   the quanta products of `mtr_csr_host` sit between registers without a
   measured figure.
 - The unit runs of the layout time their ports against an ideal clock
@@ -263,18 +263,8 @@ Limitations:
   batch's sampling instant on the cycle of the committing strobe itself;
   cfg_auto_count_reset accepts three or four written groups, because no
   port shows when a header word is accepted.
-- `CFG_UL_DEADLINE` and `CFG_DL_LEAD` are read by the scheduler in every
-  cycle, so a commit at a slot strobe moves the deadline of a job that is
-  already running. The register table states it.
-- No concurrent assertion checks that `sch_gr_est_budget` holds while its
-  EST job is active. The `mtr_sched` and `mtr_gram` unit tests check the
-  value at activation and in every group.
 - A tenant can be chosen in the first cycle of its soft reset, and that
   batch is dropped like any batch chosen but not started.
-- Some scheduler widths are tied only by their values: the tenant modules
-  take `POS_W`, `ROOM_W`, `QE_W` and `AW` from their defaults, `rx_nvec`
-  (`JOB_NVEC_W`) is driven from `job_total` (`POS_W`), and
-  `PRB_LLR_BITS_W` is sized for 16 layers.
 - A `mtr_admm` tile op can still issue in the cycle of its tenant's soft
   reset pulse, which costs one array cycle (its result is dropped). Gating
   the issue with the pulse puts the reset on `adm_sch_tile_next` and on the
