@@ -427,12 +427,16 @@ module mtr_sched_chk #(
               tile_cost_last[u] : deficit[u]);
         end
         if (cand_rdy[u]) begin
-          if (full_cost(cand_n[u*BATCH_PRB_W+:BATCH_PRB_W]) + ((cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_ADMM) ||
-              (cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_AUTO) ?
-              3 * cand_n[u*BATCH_PRB_W+:BATCH_PRB_W] * cand_iter[u*ITER_W+:ITER_W] : 0) > offer_max[u]) begin
+          if (full_cost(
+                  cand_n[u*BATCH_PRB_W+:BATCH_PRB_W]
+              ) + ((cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_ADMM) ||
+                   (cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_AUTO) ?
+                   3 * cand_n[u*BATCH_PRB_W+:BATCH_PRB_W] * cand_iter[u*ITER_W+:ITER_W] : 0) >
+                  offer_max[u]) begin
             offer_max[u] <= full_cost(cand_n[u*BATCH_PRB_W+:BATCH_PRB_W]) +
-                ((cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_ADMM) || (cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_AUTO) ?
-                3 * cand_n[u*BATCH_PRB_W+:BATCH_PRB_W] * cand_iter[u*ITER_W+:ITER_W] : 0);
+                ((cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_ADMM) ||
+                 (cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_AUTO) ?
+                 3 * cand_n[u*BATCH_PRB_W+:BATCH_PRB_W] * cand_iter[u*ITER_W+:ITER_W] : 0);
           end
         end else if ((since_choice[u] >= OFFER_GAP) && (cycles >= 2) && !auto_admm[u]) begin
           lapsed[u] <= 1'b1;
@@ -452,8 +456,8 @@ module mtr_sched_chk #(
   );
   always @(posedge clk) begin
     if (rst_n && chosen) begin
-      mtr_sched_choice(pick, int'(choose_rsv), full_cost(pick_n) + (pick_admm ? 3 * pick_n * pick_iter : 0),
-                       deficit[pick]);
+      mtr_sched_choice(pick, int'(choose_rsv), full_cost(pick_n
+                       ) + (pick_admm ? 3 * pick_n * pick_iter : 0), deficit[pick]);
     end
   end
 `endif
@@ -520,10 +524,13 @@ module mtr_sched_chk #(
       // The bank of an AUTO job was sized for the budget kept from its push, so the value must not
       // move in any cycle after the job start.
       a_est_budget_held :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          sch_gr_est_act[t] && $past(sch_gr_est_act[t]) &&
-          (sch_gr_est_jid[t*TAG_JID_W+:TAG_JID_W] == $past(sch_gr_est_jid[t*TAG_JID_W+:TAG_JID_W])) |->
-          $stable(sch_gr_est_budget[t*GROUP_W+:GROUP_W]));
+      assert property (@(posedge clk) disable iff (!rst_n) sch_gr_est_act[t] && $past(
+          sch_gr_est_act[t]
+      ) && (sch_gr_est_jid[t*TAG_JID_W+:TAG_JID_W] == $past(
+          sch_gr_est_jid[t*TAG_JID_W+:TAG_JID_W]
+      )) |-> $stable(
+          sch_gr_est_budget[t*GROUP_W+:GROUP_W]
+      ));
 
       // COMPLETION AGE
       // Entries retire in admission order, so the oldest open entry carries the largest age.
@@ -614,58 +621,58 @@ bind mtr_sched mtr_sched_chk #(
     .LAY(LAY),
     .TEN(TEN)
 ) u_mtr_sched_chk (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .csr_sch_push_valid (csr_sch_push_valid),
-    .sch_csr_push_done  (sch_csr_push_done),
-    .sch_ap_op_valid    (sch_ap_op_valid),
-    .sch_ap_op_meta     (sch_ap_op_meta),
-    .sch_io_rd_valid    (sch_io_rd_valid),
-    .sch_io_rd_tenant   (sch_io_rd_tenant),
-    .sch_io_lrd_valid   (sch_io_lrd_valid),
-    .sch_io_lrd_tenant  (sch_io_lrd_tenant),
-    .sch_io_skip_valid  (sch_io_skip_valid),
-    .sch_io_skip_tenant (sch_io_skip_tenant),
-    .sch_io_lskip_valid (sch_io_lskip_valid),
-    .sch_io_lskip_tenant(sch_io_lskip_tenant),
-    .sch_ap_pf_valid    (sch_ap_pf_valid),
-    .ap_sch_pf_done     (ap_sch_pf_done),
-    .ap_sch_pf_fault    (ap_sch_pf_fault),
-    .ap_sch_pf_ready    (ap_sch_pf_ready),
-    .sch_ap_pf_drop     (sch_ap_pf_drop),
-    .queue_count        (queue_count),
-    .cq_alloc_count     (cq_alloc_count),
-    .cq_pending         (cq_pending),
-    .sch_csr_cq_count   (sch_csr_cq_count),
-    .sch_csr_cnt_admit  (sch_csr_cnt_admit),
-    .sch_csr_cnt_done   (sch_csr_cnt_done),
-    .sch_csr_cnt_abort  (sch_csr_cnt_abort),
-    .sch_io_rx_act      (sch_io_rx_act),
-    .sch_io_rx_jid      (sch_io_rx_jid),
-    .sch_io_rx_next_act (sch_io_rx_next_act),
-    .sch_io_rx_next_jid (sch_io_rx_next_jid),
-    .io_sch_rx_done     (io_sch_rx_done),
-    .sym_stb            (sym_stb),
-    .gate               (gate),
-    .cand_rdy           (cand_rdy),
-    .cand_rsv           (cand_rsv),
-    .choose_gnt         (choose_gnt),
-    .choose_rsv         (choose_rsv),
-    .tile_next          (adm_sch_tile_next),
-    .csr_host_rsv       (csr_host_rsv),
-    .sch_csr_status     (sch_csr_status),
-    .cand_n             (cand_n),
-    .cand_kind          (cand_kind),
-    .cand_iter          (cand_iter),
-    .auto_admm          (auto_admm),
-    .sch_adm_start_valid(sch_adm_start_valid),
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .csr_sch_push_valid  (csr_sch_push_valid),
+    .sch_csr_push_done   (sch_csr_push_done),
+    .sch_ap_op_valid     (sch_ap_op_valid),
+    .sch_ap_op_meta      (sch_ap_op_meta),
+    .sch_io_rd_valid     (sch_io_rd_valid),
+    .sch_io_rd_tenant    (sch_io_rd_tenant),
+    .sch_io_lrd_valid    (sch_io_lrd_valid),
+    .sch_io_lrd_tenant   (sch_io_lrd_tenant),
+    .sch_io_skip_valid   (sch_io_skip_valid),
+    .sch_io_skip_tenant  (sch_io_skip_tenant),
+    .sch_io_lskip_valid  (sch_io_lskip_valid),
+    .sch_io_lskip_tenant (sch_io_lskip_tenant),
+    .sch_ap_pf_valid     (sch_ap_pf_valid),
+    .ap_sch_pf_done      (ap_sch_pf_done),
+    .ap_sch_pf_fault     (ap_sch_pf_fault),
+    .ap_sch_pf_ready     (ap_sch_pf_ready),
+    .sch_ap_pf_drop      (sch_ap_pf_drop),
+    .queue_count         (queue_count),
+    .cq_alloc_count      (cq_alloc_count),
+    .cq_pending          (cq_pending),
+    .sch_csr_cq_count    (sch_csr_cq_count),
+    .sch_csr_cnt_admit   (sch_csr_cnt_admit),
+    .sch_csr_cnt_done    (sch_csr_cnt_done),
+    .sch_csr_cnt_abort   (sch_csr_cnt_abort),
+    .sch_io_rx_act       (sch_io_rx_act),
+    .sch_io_rx_jid       (sch_io_rx_jid),
+    .sch_io_rx_next_act  (sch_io_rx_next_act),
+    .sch_io_rx_next_jid  (sch_io_rx_next_jid),
+    .io_sch_rx_done      (io_sch_rx_done),
+    .sym_stb             (sym_stb),
+    .gate                (gate),
+    .cand_rdy            (cand_rdy),
+    .cand_rsv            (cand_rsv),
+    .choose_gnt          (choose_gnt),
+    .choose_rsv          (choose_rsv),
+    .tile_next           (adm_sch_tile_next),
+    .csr_host_rsv        (csr_host_rsv),
+    .sch_csr_status      (sch_csr_status),
+    .cand_n              (cand_n),
+    .cand_kind           (cand_kind),
+    .cand_iter           (cand_iter),
+    .auto_admm           (auto_admm),
+    .sch_adm_start_valid (sch_adm_start_valid),
     .sch_adm_start_tenant(sch_adm_start_tenant),
-    .sch_adm_start_aslot(sch_adm_start_aslot),
-    .adm_sch_slot_busy  (adm_sch_slot_busy),
-    .io_sch_dlq_room    (io_sch_dlq_room),
-    .dl_commit          (dl_commit),
-    .csr_host_quantum   (csr_host_quantum),
-    .sch_gr_est_act     (sch_gr_est_act),
-    .sch_gr_est_jid     (sch_gr_est_jid),
-    .sch_gr_est_budget  (sch_gr_est_budget)
+    .sch_adm_start_aslot (sch_adm_start_aslot),
+    .adm_sch_slot_busy   (adm_sch_slot_busy),
+    .io_sch_dlq_room     (io_sch_dlq_room),
+    .dl_commit           (dl_commit),
+    .csr_host_quantum    (csr_host_quantum),
+    .sch_gr_est_act      (sch_gr_est_act),
+    .sch_gr_est_jid      (sch_gr_est_jid),
+    .sch_gr_est_budget   (sch_gr_est_budget)
 );

@@ -1,13 +1,13 @@
 // Descriptor validation, job cost and admission against the per-interval reservation.
 
 module mtr_sched_admit #(
-    parameter ANT   = 64,
-    parameter LAY   = 16,
-    parameter TEN   = 4,
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4,
     parameter IDX_W = 12,
     parameter QUEUE_DEPTH = 16,  // descriptor queue entries
     parameter CQ_DEPTH = 16,  // completion queue entries
-    parameter SYMS  = 14  // symbol strobes per slot
+    parameter SYMS = 14  // symbol strobes per slot
 ) (
     clk,
     rst_n,

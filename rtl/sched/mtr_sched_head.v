@@ -502,24 +502,24 @@ module mtr_sched_head #(
   end
 
   // NEW JOB FIELDS
-  assign alloc_ul     = a3_ul_ok;
-  assign alloc_dl     = a3_dl_ok;
-  assign alloc_jid    = head_jid;
-  assign alloc_mod    = head_mod;
-  assign alloc_layers = head_layers;
-  assign alloc_kind   = head_kind;
-  assign alloc_iter   = head_iter;
-  assign alloc_bank   = a1_bank;
-  assign alloc_tsym   = head_tsym;
-  assign alloc_slot   = head_slot;
-  assign alloc_sym    = head_sym;
-  assign alloc_prb0   = head_prb0;
-  assign alloc_nprb   = head_nprb;
-  assign alloc_p1     = head_p1;
-  assign alloc_bundle = head_bundle;
-  assign alloc_addr   = a1_base + a3_offset;
-  assign alloc_bpv12  = a3_bpv12;
+  assign alloc_ul       = a3_ul_ok;
+  assign alloc_dl       = a3_dl_ok;
+  assign alloc_jid      = head_jid;
+  assign alloc_mod      = head_mod;
+  assign alloc_layers   = head_layers;
+  assign alloc_kind     = head_kind;
+  assign alloc_iter     = head_iter;
+  assign alloc_bank     = a1_bank;
+  assign alloc_tsym     = head_tsym;
+  assign alloc_slot     = head_slot;
+  assign alloc_sym      = head_sym;
+  assign alloc_prb0     = head_prb0;
+  assign alloc_nprb     = head_nprb;
+  assign alloc_p1       = head_p1;
+  assign alloc_bundle   = head_bundle;
+  assign alloc_addr     = a1_base + a3_offset;
+  assign alloc_bpv12    = a3_bpv12;
   assign alloc_deadline = head_deadline;
-  assign alloc_lead   = head_lead;
+  assign alloc_lead     = head_lead;
 
 endmodule

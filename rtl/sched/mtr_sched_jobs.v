@@ -1,25 +1,25 @@
 // Tenant side of the scheduler: admission, queues, completion queues, job state and DL skips and terms.
 
 module mtr_sched_jobs #(
-    parameter ANT     = 64,
-    parameter LAY     = 16,
-    parameter TEN     = 4,
-    parameter IDX_W   = 12,
-    parameter EL_W    = 17,
-    parameter SPAN    = 8,
-    parameter QE_W    = 136,  // queue entry
-    parameter POS_W   = 12,  // antenna ring position
-    parameter LPOS_W  = 12,  // layer ring position
-    parameter ROOM_W  = 13,
-    parameter QUEUE_DEPTH = 16,  // descriptor queue entries
-    parameter CQ_DEPTH = 16,  // completion queue entries
-    parameter SYMS    = 14,  // symbol strobes per slot
-    parameter ID_W    = 2,   // tenant number
-    parameter AW      = 13,  // cmem word address
-    parameter LAYER_W = 5,
-    parameter META_W  = 19,  // op record
-    parameter DLQ_W   = 7,   // DL FIFO room
-    parameter SLOT_N  = 2    // ADMM slots per tenant
+    parameter ANT         = 64,
+    parameter LAY         = 16,
+    parameter TEN         = 4,
+    parameter IDX_W       = 12,
+    parameter EL_W        = 17,
+    parameter SPAN        = 8,
+    parameter QE_W        = 136,  // queue entry
+    parameter POS_W       = 12,   // antenna ring position
+    parameter LPOS_W      = 12,   // layer ring position
+    parameter ROOM_W      = 13,
+    parameter QUEUE_DEPTH = 16,   // descriptor queue entries
+    parameter CQ_DEPTH    = 16,   // completion queue entries
+    parameter SYMS        = 14,   // symbol strobes per slot
+    parameter ID_W        = 2,    // tenant number
+    parameter AW          = 13,   // cmem word address
+    parameter LAYER_W     = 5,
+    parameter META_W      = 19,   // op record
+    parameter DLQ_W       = 7,    // DL FIFO room
+    parameter SLOT_N      = 2     // ADMM slots per tenant
 ) (
     clk,
     rst_n,
@@ -416,13 +416,13 @@ module mtr_sched_jobs #(
   wire [LOG_INFO_W-1:0] push_ev_info;
 
   mtr_sched_admit #(
-      .ANT  (ANT),
-      .LAY  (LAY),
-      .TEN  (TEN),
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN),
       .IDX_W(IDX_W),
       .QUEUE_DEPTH(QUEUE_DEPTH),
       .CQ_DEPTH(CQ_DEPTH),
-      .SYMS (SYMS)
+      .SYMS(SYMS)
   ) u_admit (
       .clk                (clk),
       .rst_n              (rst_n),

@@ -239,7 +239,7 @@ module mtr_sched_ul #(
     reg [IDX_W-1:0] diff;
     reg near;
     begin
-      diff    = now - x;
+      diff = now - x;
       near    = ({1'b0, cyc} + {{(EL_W + 1 - CYC_W) {1'b0}}, lead}) >= {{(EL_W + 1 - CYC_W) {1'b0}}, sym_cycles};
       dl_late = !diff[IDX_W-1] || ((diff == {IDX_W{1'b1}}) && near);
     end
@@ -736,14 +736,14 @@ module mtr_sched_ul #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cons_pos  <= {POS_W{1'b0}};
-      resv      <= {POS_W{1'b0}};
-      debt      <= {DEBT_W{1'b0}};
-      slot_resv <= {ASLOTS{1'b0}};
-      last_e    <= 1'b0;
-      last_v    <= {BATCH_W{1'b0}};
+      cons_pos   <= {POS_W{1'b0}};
+      resv       <= {POS_W{1'b0}};
+      debt       <= {DEBT_W{1'b0}};
+      slot_resv  <= {ASLOTS{1'b0}};
+      last_e     <= 1'b0;
+      last_v     <= {BATCH_W{1'b0}};
       last_tiles <= {BUSY_W{1'b0}};
-      last_bits <= {BATCH_LLR_BITS_W{1'b0}};
+      last_bits  <= {BATCH_LLR_BITS_W{1'b0}};
     end else begin
       cons_pos <= cons_pos + {{(POS_W - 1) {1'b0}}, pop} +
           ((skip_gnt && !in_reset) ? skip_cnt : {POS_W{1'b0}});
