@@ -261,7 +261,6 @@ module mtr_sched_admit #(
   reg [IDX_W-1:0] s2_slot_start;
   reg s2_lead_whole;
   reg [GROUP_W-1:0] s2_budget;
-  reg [JOB_TIME_W-1:0] s2_time;
 
   wire [IDX_W-1:0] s2_tsym = s2_slot_start + ((s2_type == JOB_EST) ? {IDX_W{1'b0}} :
       {{(IDX_W - SYM_W) {1'b0}}, s2_sym});
@@ -329,7 +328,6 @@ module mtr_sched_admit #(
   reg [IDX_W-1:0] s3_charge_idx;
   reg [NGROUP_W-1:0] s3_groups;
   reg [GROUP_W-1:0] s3_budget;
-  reg [JOB_TIME_W-1:0] s3_time;
   reg [BUNDLE_PRB_W-1:0] s3_m_first;
   reg [BUNDLE_PRB_W-1:0] s3_m_last;
   reg [NGROUP_W-1:0] s3_mid;
@@ -369,7 +367,6 @@ module mtr_sched_admit #(
   reg [IDX_W-1:0] s4_charge_idx;
   reg [NGROUP_W-1:0] s4_groups;
   reg [GROUP_W-1:0] s4_budget;
-  reg [JOB_TIME_W-1:0] s4_time;
   reg [NGROUP_W-1:0] s4_fb_used;
   reg [CYC_W-1:0] s4_charge;
   reg [COST_W-1:0] s4_cost_first;
@@ -411,7 +408,6 @@ module mtr_sched_admit #(
   reg [IDX_W-1:0] s5_charge_idx;
   reg [NGROUP_W-1:0] s5_groups;
   reg [GROUP_W-1:0] s5_budget;
-  reg [JOB_TIME_W-1:0] s5_time;
   reg [NGROUP_W + 1-1:0] s5_fb_total;
   reg [COST_W-1:0] s5_charged;  // charge plus base cost
   reg [COST_W-1:0] s5_extra;
@@ -531,7 +527,6 @@ module mtr_sched_admit #(
     s2_slot_start <= slot_start;
     s2_lead_whole <= lead_whole;
     s2_budget <= s1_budget;
-    s2_time <= {s1_deadline, s1_lead};
 
     s3_ten <= s2_ten;
     s3_code <= s2_code;
@@ -553,7 +548,6 @@ module mtr_sched_admit #(
     s3_charge_idx <= s2_charge_idx;
     s3_groups <= s2_groups;
     s3_budget <= s2_budget;
-    s3_time <= s2_time;
     s3_m_first <= s2_m_first;
     s3_m_last <= s2_m_last;
     s3_mid <= s2_mid;
@@ -581,7 +575,6 @@ module mtr_sched_admit #(
     s4_charge_idx <= s3_charge_idx;
     s4_groups <= s3_groups;
     s4_budget <= s3_budget;
-    s4_time <= s3_time;
     s4_fb_used <= s3_fb_used;
     s4_charge <= s3_charge;
     s4_cost_first <= portion_cost(s3_m_first);
@@ -612,7 +605,6 @@ module mtr_sched_admit #(
     s5_charge_idx <= s4_charge_idx;
     s5_groups <= s4_groups;
     s5_budget <= s4_budget;
-    s5_time <= s4_time;
     s5_fb_total <= s4_fb_total;
     s5_charged <= {{(COST_W - CYC_W) {1'b0}}, s4_charge} + s4_base_cost;
     s5_extra        <= (s4_kind == KIND_ADMM) ? s4_tile_cost : (s4_kind == KIND_AUTO) ? s4_auto_cost :
@@ -620,8 +612,10 @@ module mtr_sched_admit #(
     s5_cmem_over <= s4_bank_words > {{(COST_W - CM_W + 1) {1'b0}}, s4_part[CM_W-1:1]};
   end
 
+  // Only one push is in flight, so stage 1 still holds the deadline and lead of this push.
   wire [JOB_W-1:0] s5_job = {
-    s5_time,
+    s1_deadline,
+    s1_lead,
     s5_tsym,
     s5_bidx,
     s5_slot,
