@@ -192,7 +192,7 @@ module mtr_sched #(
   localparam POS_W = AING_AW + 1;
   localparam ROOM_W = EGR_AW + 1;
   localparam LPOS_W = LING_AW + 1;
-  localparam QE_W = D0_TYPE_W + TAG_JID_W + 2 * IDX_W + SLOT_W + SYM_W + 3 * PRB_W + D2_MASK_W +
+  localparam QE_W = D0_TYPE_W + TAG_JID_W + JOB_TIME_W + 2 * IDX_W + SLOT_W + SYM_W + 3 * PRB_W + D2_MASK_W +
       D2_LAY_W + D2_KIND_W + D2_MOD_W + ITER_W + BUN_W + 2 * GROUP_W;  // queue entry
 
   // CLOCK, RESET AND STROBES
@@ -481,25 +481,25 @@ module mtr_sched #(
 
   // ADMISSION, QUEUES AND JOBS
   mtr_sched_jobs #(
-      .ANT    (ANT),
-      .LAY    (LAY),
-      .TEN    (TEN),
-      .IDX_W  (IDX_W),
-      .EL_W   (EL_W),
-      .SPAN   (SPAN),
-      .QE_W   (QE_W),
-      .POS_W  (POS_W),
-      .LPOS_W (LPOS_W),
-      .ROOM_W (ROOM_W),
+      .ANT        (ANT),
+      .LAY        (LAY),
+      .TEN        (TEN),
+      .IDX_W      (IDX_W),
+      .EL_W       (EL_W),
+      .SPAN       (SPAN),
+      .QE_W       (QE_W),
+      .POS_W      (POS_W),
+      .LPOS_W     (LPOS_W),
+      .ROOM_W     (ROOM_W),
       .QUEUE_DEPTH(QUEUE_DEPTH),
-      .CQ_DEPTH(CQ_DEPTH),
-      .SYMS   (SYMS),
-      .ID_W   (TEN_W),
-      .AW     (CMEM_AW),
-      .LAYER_W(LAY_W),
-      .META_W (OPM_W),
-      .DLQ_W  (DLQ_AW + 1),
-      .SLOT_N (ASLOTS)
+      .CQ_DEPTH   (CQ_DEPTH),
+      .SYMS       (SYMS),
+      .ID_W       (TEN_W),
+      .AW         (CMEM_AW),
+      .LAYER_W    (LAY_W),
+      .META_W     (OPM_W),
+      .DLQ_W      (DLQ_AW + 1),
+      .SLOT_N     (ASLOTS)
   ) u_jobs (
       .clk                  (clk),
       .rst_n                (rst_n),
