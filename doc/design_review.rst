@@ -415,3 +415,51 @@ Code review
        ``sch_gr_est_budget`` checked while the job is active), ``mtr_gram``
        unit test (committed budget differs from the job's) and the
        top-level test cfg_budget_push.
+   * - A 100 MHz MMSE tenant beside 40, 40 and 20 MHz tenants running ADMM
+       at K = 8: the host page gives quanta 2, 1, 1, 1 and accepts, but each
+       ADMM batch holds the array for 48 + 96 cycles, so a round lasts 528
+       cycles and 206 vectors arrive for 96 served. The backlog grows by
+       110 vectors per round, so even the whole 2,048-entry ring would
+       overflow within 19 rounds. The round check counted batches
+       without tile ops, and the limitation left the condition to the host.
+     - high
+     - The host page takes ITER_MAX per tenant (locked while enabled) and
+       the scheduler refuses ADMM and AUTO pushes above it (``VE_ITER``).
+       A batch counts C_t = ``TURN`` + ``TILE_OPS`` x ITER_MAX_t in the
+       round, the quanta of rate tenants (ITER_MAX = 0) come from the other
+       tenants' C_t, and the round condition and the window include the
+       tile ops (quanta 6, 1, 1, 1, round 720 cycles, ring bound 594 at the
+       full size). An ADMM tenant is bounded by its own two jobs, enforced
+       at push with ``VE_RING``. An enable above a RATE sum of 200 is
+       refused.
+     - top-level test isolation_admm_load at the full size and at 8
+       antennas and 4 layers (the required mix at full reservations, peak
+       load for a slot, 10% TREADY low, zero OVERFLOW, zero deadline
+       misses, ring peak printed against B_T), the seeded isolation
+       scenarios of this mix in ``make test-isolation`` with the 100 MHz
+       tenant as B, and ``mtr_csr`` unit cases (the mix accepted with its
+       quanta, a window one short refused, ITER_MAX 1 on the 100 MHz tenant
+       refused). Not yet covered.
+   * - At 8 antennas and 4 layers a tile op carries two vectors, so a batch
+       of v vectors at K iterations issues K v / 2 tile ops, while the cost
+       charged K v / 4. A 48-vector batch at K = 8 held the array for 192
+       tile cycles against 96 charged, and the reserved share and wait
+       bounds did not hold at that size.
+     - high
+     - Admission, the deficit charge and the class cost take
+       t = K v / ``TILES`` (3 K n at the full size, 6 K n at 8 x 4).
+     - ``mtr_sched`` unit admission case at 8 x 4 (an ADMM job at K = 8
+       costs 48 + 192 per full batch) and the 8 x 4 run of
+       isolation_admm_load with the reserved-share assertion of
+       ``mtr_sched_chk``. Not yet covered.
+   * - A tenant whose ring bound assumed its own peak rate was accepted
+       while running ADMM at K = 8 at 40 MHz, which no turn can carry, so
+       its ring grew from its own load with no stated bound.
+     - medium
+     - Such a tenant is an ADMM tenant. Its rings hold only the vectors of
+       its two table jobs, and an UL or DL job of more than half its ring
+       (24 x PRB count) is refused at push with ``VE_RING``. Other tenants
+       never change this bound.
+     - ``mtr_sched`` unit validation case (``VE_RING`` at one vector above
+       half the ring and accepted at exactly half) and the ADMM tenants of
+       isolation_admm_load. Not yet covered.
