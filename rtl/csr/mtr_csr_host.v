@@ -41,36 +41,90 @@ module mtr_csr_host #(
   `include "mtr_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
+  // FIELD WIDTHS
+  localparam DATA_W = 32;  // APB data
+  localparam WORD_W = PAGE_W - 2;  // word offset in a page
+  localparam BLOCK_SHIFT = 4;  // 16 words per tenant host block
+  localparam BLOCK_W = WORD_W - BLOCK_SHIFT;  // host block number
+  localparam PARAM_W = 8;  // size fields of HOST_PARAMS
   localparam CMB_W = CMEM_AW + 1;
-  localparam AIB_W = 12;
+  localparam AIB_W = AING_AW + 1;
   localparam LIB_W = LING_AW + 1;  // written out as 12 in the mtr_csr port list
-  localparam EGB_W = 13;
-  localparam RST_CYCLES = 5'd16;
+  localparam EGB_W = EGR_AW + 1;
+  localparam RSV_W = CYC_W;
+  localparam RSV_SUM_W = RSV_W + $clog2(TEN);
+  localparam FBUD_W = GROUP_W;
+  localparam SYM_CYC_W = CYC_W;  // SYM_CYCLES
+  localparam BACKLOG_W = CYC_W;  // BACKLOG_CYCLES
+  localparam RATE_W = 8;  // peak rate in 1/256 vectors per cycle
+  localparam RATE_SUM_W = RATE_W + $clog2(TEN);
+  localparam COUNT_W = $clog2(TEN + 1);  // enabled tenants
+  localparam NEED_W = RATE_W + BACKLOG_W;  // ingress vectors the size check asks for
+  localparam IRQ_W = 2;
+  localparam IRQ_LOCKSTEP = 0;  // HOST_IRQ_STATUS bits
+  localparam IRQ_CONFIG = 1;
+  localparam HOST_SRC = 2;  // host log sources
+  localparam LOG_ENTRY_W = LOG_INFO_W - 1 + LOG_TAG_W + LOG_SRC_W + LOG_CODE_W;
+  localparam LOG_DEPTH = 16;
+  localparam LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
+
+  // RESET VALUES AND LIMITS
+  localparam [DATA_W-1:0] ID_VALUE = 'h4D54_5201;
+  localparam [SYM_CYC_W-1:0] SYM_CYCLES_RESET = 11400;
+  localparam [BACKLOG_W-1:0] BACKLOG_RESET = 2048;
+  localparam [EGB_W-1:0] EGR_SIZE_MIN = 2;
+  localparam RST_CYCLES_INT = 16;  // soft reset length
+  localparam RST_CNT_W = $clog2(RST_CYCLES_INT + 1);
+  localparam [RST_CNT_W-1:0] RST_CYCLES = RST_CYCLES_INT;
+  localparam [RST_CNT_W-1:0] RST_ONE = 1;
+  localparam [DATA_W-1:0] LOCKSTEP_ONE = 1;
 
   // TURN QUANTUM AND ROUND CONDITION
-  localparam TURN_INT = (REC_WORDS + TREC_WORDS + 9 > BATCH_MAX) ? REC_WORDS + TREC_WORDS + 9 : BATCH_MAX;
-  localparam ROUND_INT = 48 * 256;  // rate x tenants x TURN served by one batch per turn
-  localparam [19:0] ROUND_1 = ROUND_INT[19:0];
-  localparam [19:0] ROUND_2 = 2 * ROUND_1;
-  localparam [19:0] ROUND_3 = 3 * ROUND_1;
-  localparam [7:0] TURN_C = TURN_INT[7:0];
-  localparam [9:0] FAST_RATES = 10'd200;  // declared rates the quanta and the round check cover
-
-  localparam [31:0] ID_VALUE = 32'h4D54_5201;
+  localparam PF_ADMM = REC_WORDS + TREC_WORDS + 1;  // P_A, record and inverse slot prefetch
+  localparam TURN_GAP = 8;  // choice to first op beyond the prefetch
+  localparam TURN_INT = (PF_ADMM + TURN_GAP > BATCH_MAX) ? PF_ADMM + TURN_GAP : BATCH_MAX;
+  localparam TURN_W = $clog2(TURN_INT + 1);
+  localparam ROUND_W = RATE_W + COUNT_W + TURN_W;  // rate x tenants x TURN
+  localparam PRODUCT_W = RATE_W + ROUND_W;
+  localparam QSUM_W = COUNT_W + QUANTUM_W;  // quanta of one round
+  localparam ROUND_INT = BATCH_MAX << RATE_W;  // rate x tenants x TURN served by one batch per turn
+  localparam [ROUND_W-1:0] ROUND_1 = ROUND_INT[ROUND_W-1:0];
+  localparam [ROUND_W-1:0] ROUND_2 = 2 * ROUND_1;
+  localparam [ROUND_W-1:0] ROUND_3 = 3 * ROUND_1;
+  localparam [TURN_W-1:0] TURN_C = TURN_INT[TURN_W-1:0];
+  localparam [ROUND_W-1:0] WAIT_TURNS = 2;  // the waiting batch and the one being filled
+  localparam [QUANTUM_W-1:0] QUANTUM_ONE = 1;
+  localparam [RATE_SUM_W-1:0] FAST_RATES = 200;  // declared rates the quanta and the round check cover
+  localparam [NEED_W-1:0] NEED_BASE = 2 * BATCH_MAX;
+  localparam [NEED_W-1:0] RATE_ROUND_UP = (1 << RATE_W) - 1;
 
   // host word offsets
-  localparam [9:0] H_ID = 10'h000;
-  localparam [9:0] H_PARAMS = 10'h001;
-  localparam [9:0] H_TEN_EN = 10'h002;
-  localparam [9:0] H_TEN_RST = 10'h003;
-  localparam [9:0] H_SYM = 10'h004;
-  localparam [9:0] H_IRQST = 10'h005;
-  localparam [9:0] H_IRQEN = 10'h006;
-  localparam [9:0] H_LOCK = 10'h007;
-  localparam [9:0] H_ERRLOG = 10'h008;
-  localparam [9:0] H_ERRCNT = 10'h009;
-  localparam [9:0] H_BACKLOG = 10'h00A;
-  localparam [9:0] H_TBLOCK = 10'h010;  // first word of tenant 0's host block
+  localparam [WORD_W-1:0] H_ID = 'h000;
+  localparam [WORD_W-1:0] H_PARAMS = 'h001;
+  localparam [WORD_W-1:0] H_TEN_EN = 'h002;
+  localparam [WORD_W-1:0] H_TEN_RST = 'h003;
+  localparam [WORD_W-1:0] H_SYM = 'h004;
+  localparam [WORD_W-1:0] H_IRQST = 'h005;
+  localparam [WORD_W-1:0] H_IRQEN = 'h006;
+  localparam [WORD_W-1:0] H_LOCK = 'h007;
+  localparam [WORD_W-1:0] H_ERRLOG = 'h008;
+  localparam [WORD_W-1:0] H_ERRCNT = 'h009;
+  localparam [WORD_W-1:0] H_BACKLOG = 'h00A;
+  localparam [WORD_W-1:0] H_TBLOCK = 'h010;  // first word of tenant 0's host block
+  localparam [BLOCK_W-1:0] TBLOCK_FIRST = H_TBLOCK[WORD_W-1:BLOCK_SHIFT];
+
+  // words of a tenant host block
+  localparam [BLOCK_SHIFT-1:0] T_CMEM_BASE = 'h0;
+  localparam [BLOCK_SHIFT-1:0] T_CMEM_LIMIT = 'h1;
+  localparam [BLOCK_SHIFT-1:0] T_AING_BASE = 'h2;
+  localparam [BLOCK_SHIFT-1:0] T_AING_SIZE = 'h3;
+  localparam [BLOCK_SHIFT-1:0] T_LING_BASE = 'h4;
+  localparam [BLOCK_SHIFT-1:0] T_LING_SIZE = 'h5;
+  localparam [BLOCK_SHIFT-1:0] T_EGR_BASE = 'h6;
+  localparam [BLOCK_SHIFT-1:0] T_EGR_SIZE = 'h7;
+  localparam [BLOCK_SHIFT-1:0] T_RSV = 'h8;
+  localparam [BLOCK_SHIFT-1:0] T_FBUD = 'h9;
+  localparam [BLOCK_SHIFT-1:0] T_RATE = 'hA;
 
   input wire clk;
   input wire rst_n;
@@ -79,9 +133,9 @@ module mtr_csr_host #(
   input wire host_wr;
   input wire host_rd;
   input wire host_check;  // the enable check completes in this cycle
-  input wire [9:0] host_word;
-  input wire [31:0] host_wdata;
-  output reg [31:0] host_rdata;
+  input wire [WORD_W-1:0] host_word;
+  input wire [DATA_W-1:0] host_wdata;
+  output reg [DATA_W-1:0] host_rdata;
   output reg host_locked;  // the word is in the host block of an enabled tenant
   output reg host_chk_ok;
   input wire io_csr_host_lockstep;
@@ -91,8 +145,8 @@ module mtr_csr_host #(
   output reg [TEN-1:0] csr_ten_en;
   output wire [TEN-1:0] csr_ten_rst;
   output wire [TEN-1:0] csr_ten_in_rst;
-  output wire [TEN*16-1:0] csr_host_rsv;
-  output wire [TEN*8-1:0] csr_host_fbud;
+  output wire [TEN*RSV_W-1:0] csr_host_rsv;
+  output wire [TEN*FBUD_W-1:0] csr_host_fbud;
   output wire [TEN*CMB_W-1:0] csr_host_cmem_base;
   output wire [TEN*CMB_W-1:0] csr_host_cmem_limit;
   output wire [TEN*AIB_W-1:0] csr_host_aing_base;
@@ -101,15 +155,15 @@ module mtr_csr_host #(
   output wire [TEN*LIB_W-1:0] csr_host_ling_size;
   output wire [TEN*EGB_W-1:0] csr_host_egr_base;
   output wire [TEN*EGB_W-1:0] csr_host_egr_size;
-  output wire [15:0] csr_host_sym_cycles;
+  output wire [SYM_CYC_W-1:0] csr_host_sym_cycles;
   output reg [TEN*QUANTUM_W-1:0] csr_host_quantum;  // batches per round-robin turn
 
   // HOST REGISTERS
-  reg [15:0] host_sym_cycles;
-  reg [15:0] host_backlog;
-  reg [1:0] host_irq_status;
-  reg [1:0] host_irq_enable;
-  reg [31:0] host_lockstep;
+  reg [SYM_CYC_W-1:0] host_sym_cycles;
+  reg [BACKLOG_W-1:0] host_backlog;
+  reg [IRQ_W-1:0] host_irq_status;
+  reg [IRQ_W-1:0] host_irq_enable;
+  reg [DATA_W-1:0] host_lockstep;
   reg [TEN*CMB_W-1:0] host_cmem_base;
   reg [TEN*CMB_W-1:0] host_cmem_limit;
   reg [TEN*AIB_W-1:0] host_aing_base;
@@ -118,25 +172,25 @@ module mtr_csr_host #(
   reg [TEN*LIB_W-1:0] host_ling_size;
   reg [TEN*EGB_W-1:0] host_egr_base;
   reg [TEN*EGB_W-1:0] host_egr_size;
-  reg [TEN*16-1:0] host_rsv;
-  reg [TEN*8-1:0] host_fbud;
-  reg [TEN*8-1:0] host_rate;
-  reg [TEN*5-1:0] host_rst_timer;
+  reg [TEN*RSV_W-1:0] host_rsv;
+  reg [TEN*FBUD_W-1:0] host_fbud;
+  reg [TEN*RATE_W-1:0] host_rate;
+  reg [TEN*RST_CNT_W-1:0] host_rst_timer;
   reg [TEN-1:0] host_rst_pulse;
-  reg [TEN*24-1:0] host_need;  // ingress vectors the size check asks for
+  reg [TEN*NEED_W-1:0] host_need;  // ingress vectors the size check asks for
   reg host_cfg_event;
-  reg [7:0] host_cfg_tag;  // tenant of a refused host write, or the refused enable mask
+  reg [LOG_TAG_W-1:0] host_cfg_tag;  // tenant of a refused host write, or the refused enable mask
 
   // HOST LOG
-  wire [31:0] host_log_head;
-  wire [4:0] host_log_count;
+  wire [DATA_W-1:0] host_log_head;
+  wire [LOG_COUNT_W-1:0] host_log_count;
   wire host_log_lost;
   reg host_log_pop;
   /* verilator lint_off UNUSEDSIGNAL */
   wire host_log_logged;  // host interrupt bits have their own sources
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [1:0] host_ev_valid;
-  wire [2*31-1:0] host_ev_entry;
+  wire [HOST_SRC-1:0] host_ev_valid;
+  wire [HOST_SRC*LOG_ENTRY_W-1:0] host_ev_entry;
 
   integer t;
   integer u;
@@ -158,7 +212,7 @@ module mtr_csr_host #(
 
   generate
     for (g = 0; g < TEN; g = g + 1) begin : g_rst
-      assign csr_ten_in_rst[g] = (host_rst_timer[g*5+:5] != 5'd0);
+      assign csr_ten_in_rst[g] = (host_rst_timer[g*RST_CNT_W+:RST_CNT_W] != {RST_CNT_W{1'b0}});
     end
   endgenerate
   assign irq_host = |(host_irq_status & host_irq_enable);
@@ -169,8 +223,8 @@ module mtr_csr_host #(
   always @(*) begin
     host_locked = backlog_short && (host_word == H_BACKLOG);
     for (t = 0; t < TEN; t = t + 1) begin
-      if ((host_word[9:4] == (H_TBLOCK[9:4] + t[5:0])) && (host_word[3:0] <= 4'hA) &&
-          csr_ten_en[t]) begin
+      if ((host_word[WORD_W-1:BLOCK_SHIFT] == (TBLOCK_FIRST + t[BLOCK_W-1:0])) &&
+          (host_word[BLOCK_SHIFT-1:0] <= T_RATE) && csr_ten_en[t]) begin
         host_locked = 1'b1;
       end
     end
@@ -178,10 +232,13 @@ module mtr_csr_host #(
 
   // HOST LOG
   assign host_ev_valid = {host_cfg_event, io_csr_host_lockstep};
-  assign host_ev_entry = {{15'd0, host_cfg_tag, EL_CONFIG, 4'd0}, {15'd0, 8'd0, EL_LOCKSTEP, 4'd0}};
+  assign host_ev_entry = {
+    {{(LOG_INFO_W - 1) {1'b0}}, host_cfg_tag, EL_CONFIG, {LOG_CODE_W{1'b0}}},
+    {{(LOG_INFO_W - 1) {1'b0}}, {LOG_TAG_W{1'b0}}, EL_LOCKSTEP, {LOG_CODE_W{1'b0}}}
+  };
 
   mtr_csr_log #(
-      .NSRC(2)
+      .NSRC(HOST_SRC)
   ) u_host_log (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -197,33 +254,34 @@ module mtr_csr_host #(
   // INGRESS SIZE THE CHECK ASKS FOR
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      host_need <= {TEN * 24{1'b0}};
+      host_need <= {TEN * NEED_W{1'b0}};
     end else begin
       for (t = 0; t < TEN; t = t + 1) begin
-        host_need[t*24+:24] <= 24'd96 + ((host_rate[t*8+:8] * host_backlog + 24'd255) >> 8);
+        host_need[t*NEED_W+:NEED_W] <= NEED_BASE +
+            ((host_rate[t*RATE_W+:RATE_W] * host_backlog + RATE_ROUND_UP) >> RATE_W);
       end
     end
   end
 
   // WRITTEN ENABLE MASK
-  reg [2:0] on_count;
-  reg [9:0] on_rate;
-  reg [5:0] on_quanta;  // batches of one round of the written mask
+  reg [COUNT_W-1:0] on_count;
+  reg [RATE_SUM_W-1:0] on_rate;
+  reg [QSUM_W-1:0] on_quanta;  // batches of one round of the written mask
   wire [TEN*QUANTUM_W-1:0] on_quantum;
 
   // TURN QUANTA
   // A tenant gets as many batches per turn as a round needs to carry its peak rate, while the
   // declared rates stay within what the block serves. Otherwise every quantum is one.
 
-  reg [2:0] live_count;
-  reg [9:0] live_rate;
+  reg [COUNT_W-1:0] live_count;
+  reg [RATE_SUM_W-1:0] live_rate;
   always @(*) begin
-    live_count = 3'd0;
-    live_rate  = 10'd0;
+    live_count = {COUNT_W{1'b0}};
+    live_rate  = {RATE_SUM_W{1'b0}};
     for (t = 0; t < TEN; t = t + 1) begin
       if (csr_ten_en[t]) begin
-        live_count = live_count + 3'd1;
-        live_rate  = live_rate + {2'b00, host_rate[t*8+:8]};
+        live_count = live_count + {{(COUNT_W - 1) {1'b0}}, 1'b1};
+        live_rate  = live_rate + {{(RATE_SUM_W - RATE_W) {1'b0}}, host_rate[t*RATE_W+:RATE_W]};
       end
     end
   end
@@ -232,35 +290,43 @@ module mtr_csr_host #(
   wire [TEN*QUANTUM_W-1:0] live_quantum;
   generate
     for (g = 0; g < TEN; g = g + 1) begin : g_quantum
-      wire [19:0] live_round = {12'd0, host_rate[g*8+:8]} * {17'd0, live_count} * {12'd0, TURN_C};
-      wire [19:0] on_round = {12'd0, host_rate[g*8+:8]} * {17'd0, on_count} * {12'd0, TURN_C};
-      assign live_quantum[g*QUANTUM_W+:QUANTUM_W] = 3'd1 + {2'd0, live_round > ROUND_1} +
-          {2'd0, live_round > ROUND_2} + {2'd0, live_round > ROUND_3};
-      assign on_quantum[g*QUANTUM_W+:QUANTUM_W] = 3'd1 + {2'd0, on_round > ROUND_1} +
-          {2'd0, on_round > ROUND_2} + {2'd0, on_round > ROUND_3};
+      wire [ROUND_W-1:0] rate = {{(ROUND_W - RATE_W) {1'b0}}, host_rate[g*RATE_W+:RATE_W]};
+      wire [ROUND_W-1:0] turn = {{(ROUND_W - TURN_W) {1'b0}}, TURN_C};
+      wire [ROUND_W-1:0] live_round = rate * {{(ROUND_W - COUNT_W) {1'b0}}, live_count} * turn;
+      wire [ROUND_W-1:0] on_round = rate * {{(ROUND_W - COUNT_W) {1'b0}}, on_count} * turn;
+      assign live_quantum[g*QUANTUM_W+:QUANTUM_W] = QUANTUM_ONE +
+          {{(QUANTUM_W - 1) {1'b0}}, live_round > ROUND_1} +
+          {{(QUANTUM_W - 1) {1'b0}}, live_round > ROUND_2} +
+          {{(QUANTUM_W - 1) {1'b0}}, live_round > ROUND_3};
+      assign on_quantum[g*QUANTUM_W+:QUANTUM_W] = QUANTUM_ONE +
+          {{(QUANTUM_W - 1) {1'b0}}, on_round > ROUND_1} +
+          {{(QUANTUM_W - 1) {1'b0}}, on_round > ROUND_2} +
+          {{(QUANTUM_W - 1) {1'b0}}, on_round > ROUND_3};
     end
   endgenerate
 
-  reg [5:0] live_quanta;
+  reg [QSUM_W-1:0] live_quanta;
   always @(*) begin
-    live_quanta = 6'd0;
+    live_quanta = {QSUM_W{1'b0}};
     for (t = 0; t < TEN; t = t + 1) begin
       if (csr_ten_en[t]) begin
-        live_quanta = live_quanta + {3'd0, csr_host_quantum[t*QUANTUM_W+:QUANTUM_W]};
+        live_quanta = live_quanta +
+            {{(QSUM_W - QUANTUM_W) {1'b0}}, csr_host_quantum[t*QUANTUM_W+:QUANTUM_W]};
       end
     end
   end
 
   always @(*) begin
     backlog_short = (csr_ten_en != {TEN{1'b0}}) && (live_rate <= FAST_RATES) &&
-        ({4'd0, host_wdata[15:0]} < ({14'd0, live_quanta} + 20'd2) * {12'd0, TURN_C});
+        ({{(ROUND_W - BACKLOG_W) {1'b0}}, host_wdata[BACKLOG_W-1:0]} <
+         ({{(ROUND_W - QSUM_W) {1'b0}}, live_quanta} + WAIT_TURNS) * {{(ROUND_W - TURN_W) {1'b0}}, TURN_C});
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      csr_host_quantum <= {TEN{3'd1}};
+      csr_host_quantum <= {TEN{QUANTUM_ONE}};
     end else begin
-      csr_host_quantum <= (live_rate <= FAST_RATES) ? live_quantum : {TEN{3'd1}};
+      csr_host_quantum <= (live_rate <= FAST_RATES) ? live_quantum : {TEN{QUANTUM_ONE}};
     end
   end
 
@@ -268,34 +334,34 @@ module mtr_csr_host #(
   // The quanta of the written mask are registered in the cycle after the write is latched, so the
   // check cycle compares only products of registers.
   always @(*) begin
-    on_count = 3'd0;
-    on_rate  = 10'd0;
+    on_count = {COUNT_W{1'b0}};
+    on_rate  = {RATE_SUM_W{1'b0}};
     for (t = 0; t < TEN; t = t + 1) begin
       if (host_wdata[t]) begin
-        on_count = on_count + 3'd1;
-        on_rate  = on_rate + {2'b00, host_rate[t*8+:8]};
+        on_count = on_count + {{(COUNT_W - 1) {1'b0}}, 1'b1};
+        on_rate  = on_rate + {{(RATE_SUM_W - RATE_W) {1'b0}}, host_rate[t*RATE_W+:RATE_W]};
       end
     end
   end
 
   // The quanta depend on the count above, so their sum sits in a block of its own.
   always @(*) begin
-    on_quanta = 6'd0;
+    on_quanta = {QSUM_W{1'b0}};
     for (t = 0; t < TEN; t = t + 1) begin
       if (host_wdata[t]) begin
-        on_quanta = on_quanta + {3'd0, on_quantum[t*QUANTUM_W+:QUANTUM_W]};
+        on_quanta = on_quanta + {{(QSUM_W - QUANTUM_W) {1'b0}}, on_quantum[t*QUANTUM_W+:QUANTUM_W]};
       end
     end
   end
 
   reg [TEN*QUANTUM_W-1:0] sum_quantum;
-  reg [5:0] sum_quanta;
+  reg [QSUM_W-1:0] sum_quanta;
   reg rates_ok;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_quantum <= {TEN{3'd1}};
-      sum_quanta  <= 6'd0;
+      sum_quantum <= {TEN{QUANTUM_ONE}};
+      sum_quanta  <= {QSUM_W{1'b0}};
       rates_ok    <= 1'b0;
     end else begin
       sum_quantum <= on_quantum;
@@ -304,19 +370,22 @@ module mtr_csr_host #(
     end
   end
 
-  wire [19:0] round_cycles = {14'd0, sum_quanta} * {12'd0, TURN_C};
-  wire [19:0] backlog_need = round_cycles + {11'd0, TURN_C, 1'b0};
-  wire backlog_ok = ({4'd0, host_backlog} >= backlog_need);
+  wire [ROUND_W-1:0] round_cycles = {{(ROUND_W - QSUM_W) {1'b0}}, sum_quanta} *
+      {{(ROUND_W - TURN_W) {1'b0}}, TURN_C};
+  wire [ROUND_W-1:0] backlog_need = round_cycles + WAIT_TURNS * {{(ROUND_W - TURN_W) {1'b0}}, TURN_C};
+  wire backlog_ok = ({{(ROUND_W - BACKLOG_W) {1'b0}}, host_backlog} >= backlog_need);
   wire [TEN-1:0] round_ok;
   generate
     for (g = 0; g < TEN; g = g + 1) begin : g_round
-      assign round_ok[g] = ({20'd0, host_rate[g*8+:8]} * {8'd0, round_cycles}) <=
-          ({25'd0, sum_quantum[g*QUANTUM_W+:QUANTUM_W]} * {8'd0, ROUND_1});
+      assign round_ok[g] = ({{(PRODUCT_W - RATE_W) {1'b0}}, host_rate[g*RATE_W+:RATE_W]} *
+          {{(PRODUCT_W - ROUND_W) {1'b0}}, round_cycles}) <=
+          ({{(PRODUCT_W - QUANTUM_W) {1'b0}}, sum_quantum[g*QUANTUM_W+:QUANTUM_W]} *
+           {{(PRODUCT_W - ROUND_W) {1'b0}}, ROUND_1});
     end
   endgenerate
 
   // ENABLE CHECK
-  reg [17:0] chk_rsv_sum;
+  reg [RSV_SUM_W-1:0] chk_rsv_sum;
   reg [TEN-1:0] chk_new;
   reg [TEN-1:0] chk_on;
 
@@ -324,10 +393,10 @@ module mtr_csr_host #(
     chk_on      = host_wdata[TEN-1:0];
     chk_new     = host_wdata[TEN-1:0] & ~csr_ten_en;
     host_chk_ok = 1'b1;
-    chk_rsv_sum = 18'd0;
+    chk_rsv_sum = {RSV_SUM_W{1'b0}};
     for (t = 0; t < TEN; t = t + 1) begin
       if (chk_on[t]) begin
-        chk_rsv_sum = chk_rsv_sum + {2'b00, host_rsv[t*16+:16]};
+        chk_rsv_sum = chk_rsv_sum + {{(RSV_SUM_W - RSV_W) {1'b0}}, host_rsv[t*RSV_W+:RSV_W]};
       end
       if (chk_new[t]) begin
         if (!(host_cmem_base[t*CMB_W+:CMB_W] < host_cmem_limit[t*CMB_W+:CMB_W]) ||
@@ -346,13 +415,13 @@ module mtr_csr_host #(
             EGR_DEPTH[EGB_W:0]) begin
           host_chk_ok = 1'b0;
         end
-        if ({12'd0, host_aing_size[t*AIB_W+:AIB_W]} < host_need[t*24+:24]) begin
+        if ({{(NEED_W - AIB_W) {1'b0}}, host_aing_size[t*AIB_W+:AIB_W]} < host_need[t*NEED_W+:NEED_W]) begin
           host_chk_ok = 1'b0;
         end
-        if ({{(24 - LIB_W) {1'b0}}, host_ling_size[t*LIB_W+:LIB_W]} < host_need[t*24+:24]) begin
+        if ({{(NEED_W - LIB_W) {1'b0}}, host_ling_size[t*LIB_W+:LIB_W]} < host_need[t*NEED_W+:NEED_W]) begin
           host_chk_ok = 1'b0;
         end
-        if (host_egr_size[t*EGB_W+:EGB_W] < 13'd2) begin
+        if (host_egr_size[t*EGB_W+:EGB_W] < EGR_SIZE_MIN) begin
           host_chk_ok = 1'b0;
         end
         for (u = 0; u < TEN; u = u + 1) begin
@@ -361,21 +430,24 @@ module mtr_csr_host #(
                 (host_cmem_base[u*CMB_W+:CMB_W] < host_cmem_limit[t*CMB_W+:CMB_W])) begin
               host_chk_ok = 1'b0;
             end
-            if ((host_aing_size[t*AIB_W+:AIB_W] != 0) && (host_aing_size[u*AIB_W+:AIB_W] != 0) &&
+            if ((host_aing_size[t*AIB_W+:AIB_W] != {AIB_W{1'b0}}) &&
+                (host_aing_size[u*AIB_W+:AIB_W] != {AIB_W{1'b0}}) &&
                 ({1'b0, host_aing_base[t*AIB_W+:AIB_W]} <
                  {1'b0, host_aing_base[u*AIB_W+:AIB_W]} + {1'b0, host_aing_size[u*AIB_W+:AIB_W]}) &&
                 ({1'b0, host_aing_base[u*AIB_W+:AIB_W]} <
                  {1'b0, host_aing_base[t*AIB_W+:AIB_W]} + {1'b0, host_aing_size[t*AIB_W+:AIB_W]})) begin
               host_chk_ok = 1'b0;
             end
-            if ((host_ling_size[t*LIB_W+:LIB_W] != 0) && (host_ling_size[u*LIB_W+:LIB_W] != 0) &&
+            if ((host_ling_size[t*LIB_W+:LIB_W] != {LIB_W{1'b0}}) &&
+                (host_ling_size[u*LIB_W+:LIB_W] != {LIB_W{1'b0}}) &&
                 ({1'b0, host_ling_base[t*LIB_W+:LIB_W]} <
                  {1'b0, host_ling_base[u*LIB_W+:LIB_W]} + {1'b0, host_ling_size[u*LIB_W+:LIB_W]}) &&
                 ({1'b0, host_ling_base[u*LIB_W+:LIB_W]} <
                  {1'b0, host_ling_base[t*LIB_W+:LIB_W]} + {1'b0, host_ling_size[t*LIB_W+:LIB_W]})) begin
               host_chk_ok = 1'b0;
             end
-            if ((host_egr_size[t*EGB_W+:EGB_W] != 0) && (host_egr_size[u*EGB_W+:EGB_W] != 0) &&
+            if ((host_egr_size[t*EGB_W+:EGB_W] != {EGB_W{1'b0}}) &&
+                (host_egr_size[u*EGB_W+:EGB_W] != {EGB_W{1'b0}}) &&
                 ({1'b0, host_egr_base[t*EGB_W+:EGB_W]} <
                  {1'b0, host_egr_base[u*EGB_W+:EGB_W]} + {1'b0, host_egr_size[u*EGB_W+:EGB_W]}) &&
                 ({1'b0, host_egr_base[u*EGB_W+:EGB_W]} <
@@ -386,7 +458,7 @@ module mtr_csr_host #(
         end
       end
     end
-    if (chk_rsv_sum > {2'b00, host_sym_cycles}) begin
+    if (chk_rsv_sum > {{(RSV_SUM_W - SYM_CYC_W) {1'b0}}, host_sym_cycles}) begin
       host_chk_ok = 1'b0;
     end
     if (rates_ok && (!backlog_ok || ((round_ok | ~chk_on) != {TEN{1'b1}}))) begin
@@ -396,35 +468,38 @@ module mtr_csr_host #(
 
   // READ MUX
   always @(*) begin
-    host_rdata = 32'd0;
+    host_rdata = {DATA_W{1'b0}};
     case (host_word)
-      H_ID:      host_rdata = ID_VALUE;
-      H_PARAMS:  host_rdata = {8'd0, TEN[7:0], LAY[7:0], ANT[7:0]};
-      H_TEN_EN:  host_rdata[TEN-1:0] = csr_ten_en;
+      H_ID: host_rdata = ID_VALUE;
+      H_PARAMS:
+      host_rdata = {
+        {(DATA_W - 3 * PARAM_W) {1'b0}}, TEN[PARAM_W-1:0], LAY[PARAM_W-1:0], ANT[PARAM_W-1:0]
+      };
+      H_TEN_EN: host_rdata[TEN-1:0] = csr_ten_en;
       H_TEN_RST: host_rdata[TEN-1:0] = csr_ten_in_rst;
-      H_SYM:     host_rdata[15:0] = host_sym_cycles;
-      H_IRQST:   host_rdata[1:0] = host_irq_status;
-      H_IRQEN:   host_rdata[1:0] = host_irq_enable;
-      H_LOCK:    host_rdata = host_lockstep;
-      H_ERRLOG:  host_rdata = host_log_head;
-      H_ERRCNT:  host_rdata = {host_log_lost, 26'd0, host_log_count};
-      H_BACKLOG: host_rdata[15:0] = host_backlog;
+      H_SYM: host_rdata[SYM_CYC_W-1:0] = host_sym_cycles;
+      H_IRQST: host_rdata[IRQ_W-1:0] = host_irq_status;
+      H_IRQEN: host_rdata[IRQ_W-1:0] = host_irq_enable;
+      H_LOCK: host_rdata = host_lockstep;
+      H_ERRLOG: host_rdata = host_log_head;
+      H_ERRCNT: host_rdata = {host_log_lost, {(DATA_W - 1 - LOG_COUNT_W) {1'b0}}, host_log_count};
+      H_BACKLOG: host_rdata[BACKLOG_W-1:0] = host_backlog;
       default: begin
         for (t = 0; t < TEN; t = t + 1) begin
-          if (host_word[9:4] == (H_TBLOCK[9:4] + t[5:0])) begin
-            case (host_word[3:0])
-              4'h0: host_rdata[CMB_W-1:0] = host_cmem_base[t*CMB_W+:CMB_W];
-              4'h1: host_rdata[CMB_W-1:0] = host_cmem_limit[t*CMB_W+:CMB_W];
-              4'h2: host_rdata[AIB_W-1:0] = host_aing_base[t*AIB_W+:AIB_W];
-              4'h3: host_rdata[AIB_W-1:0] = host_aing_size[t*AIB_W+:AIB_W];
-              4'h4: host_rdata[LIB_W-1:0] = host_ling_base[t*LIB_W+:LIB_W];
-              4'h5: host_rdata[LIB_W-1:0] = host_ling_size[t*LIB_W+:LIB_W];
-              4'h6: host_rdata[EGB_W-1:0] = host_egr_base[t*EGB_W+:EGB_W];
-              4'h7: host_rdata[EGB_W-1:0] = host_egr_size[t*EGB_W+:EGB_W];
-              4'h8: host_rdata[15:0] = host_rsv[t*16+:16];
-              4'h9: host_rdata[7:0] = host_fbud[t*8+:8];
-              4'hA: host_rdata[7:0] = host_rate[t*8+:8];
-              default: host_rdata = 32'd0;
+          if (host_word[WORD_W-1:BLOCK_SHIFT] == (TBLOCK_FIRST + t[BLOCK_W-1:0])) begin
+            case (host_word[BLOCK_SHIFT-1:0])
+              T_CMEM_BASE:  host_rdata[CMB_W-1:0] = host_cmem_base[t*CMB_W+:CMB_W];
+              T_CMEM_LIMIT: host_rdata[CMB_W-1:0] = host_cmem_limit[t*CMB_W+:CMB_W];
+              T_AING_BASE:  host_rdata[AIB_W-1:0] = host_aing_base[t*AIB_W+:AIB_W];
+              T_AING_SIZE:  host_rdata[AIB_W-1:0] = host_aing_size[t*AIB_W+:AIB_W];
+              T_LING_BASE:  host_rdata[LIB_W-1:0] = host_ling_base[t*LIB_W+:LIB_W];
+              T_LING_SIZE:  host_rdata[LIB_W-1:0] = host_ling_size[t*LIB_W+:LIB_W];
+              T_EGR_BASE:   host_rdata[EGB_W-1:0] = host_egr_base[t*EGB_W+:EGB_W];
+              T_EGR_SIZE:   host_rdata[EGB_W-1:0] = host_egr_size[t*EGB_W+:EGB_W];
+              T_RSV:        host_rdata[RSV_W-1:0] = host_rsv[t*RSV_W+:RSV_W];
+              T_FBUD:       host_rdata[FBUD_W-1:0] = host_fbud[t*FBUD_W+:FBUD_W];
+              T_RATE:       host_rdata[RATE_W-1:0] = host_rate[t*RATE_W+:RATE_W];
+              default:      host_rdata = {DATA_W{1'b0}};
             endcase
           end
         end
@@ -436,11 +511,11 @@ module mtr_csr_host #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       csr_ten_en      <= {TEN{1'b0}};
-      host_sym_cycles <= 16'd11400;
-      host_backlog    <= 16'd2048;
-      host_irq_status <= 2'b00;
-      host_irq_enable <= 2'b00;
-      host_lockstep   <= 32'd0;
+      host_sym_cycles <= SYM_CYCLES_RESET;
+      host_backlog    <= BACKLOG_RESET;
+      host_irq_status <= {IRQ_W{1'b0}};
+      host_irq_enable <= {IRQ_W{1'b0}};
+      host_lockstep   <= {DATA_W{1'b0}};
       host_cmem_base  <= {TEN * CMB_W{1'b0}};
       host_cmem_limit <= {TEN * CMB_W{1'b0}};
       host_aing_base  <= {TEN * AIB_W{1'b0}};
@@ -449,13 +524,13 @@ module mtr_csr_host #(
       host_ling_size  <= {TEN * LIB_W{1'b0}};
       host_egr_base   <= {TEN * EGB_W{1'b0}};
       host_egr_size   <= {TEN * EGB_W{1'b0}};
-      host_rsv        <= {TEN * 16{1'b0}};
-      host_fbud       <= {TEN * 8{1'b0}};
-      host_rate       <= {TEN * 8{1'b0}};
-      host_rst_timer  <= {TEN * 5{1'b0}};
+      host_rsv        <= {TEN * RSV_W{1'b0}};
+      host_fbud       <= {TEN * FBUD_W{1'b0}};
+      host_rate       <= {TEN * RATE_W{1'b0}};
+      host_rst_timer  <= {TEN * RST_CNT_W{1'b0}};
       host_rst_pulse  <= {TEN{1'b0}};
       host_cfg_event  <= 1'b0;
-      host_cfg_tag    <= 8'd0;
+      host_cfg_tag    <= {LOG_TAG_W{1'b0}};
       host_log_pop    <= 1'b0;
     end else begin
       host_rst_pulse <= {TEN{1'b0}};
@@ -463,8 +538,8 @@ module mtr_csr_host #(
       host_log_pop   <= 1'b0;
 
       for (t = 0; t < TEN; t = t + 1) begin
-        if (host_rst_timer[t*5+:5] != 5'd0) begin
-          host_rst_timer[t*5+:5] <= host_rst_timer[t*5+:5] - 5'd1;
+        if (host_rst_timer[t*RST_CNT_W+:RST_CNT_W] != {RST_CNT_W{1'b0}}) begin
+          host_rst_timer[t*RST_CNT_W+:RST_CNT_W] <= host_rst_timer[t*RST_CNT_W+:RST_CNT_W] - RST_ONE;
         end
       end
 
@@ -473,9 +548,9 @@ module mtr_csr_host #(
         if (host_chk_ok) begin
           csr_ten_en <= host_wdata[TEN-1:0];
         end else begin
-          host_irq_status[1] <= 1'b1;
-          host_cfg_event     <= 1'b1;
-          host_cfg_tag       <= {{(8 - TEN) {1'b0}}, host_wdata[TEN-1:0]};
+          host_irq_status[IRQ_CONFIG] <= 1'b1;
+          host_cfg_event              <= 1'b1;
+          host_cfg_tag                <= {{(LOG_TAG_W - TEN) {1'b0}}, host_wdata[TEN-1:0]};
         end
       end
 
@@ -493,45 +568,47 @@ module mtr_csr_host #(
           end
           H_TEN_RST: begin
             for (t = 0; t < TEN; t = t + 1) begin
-              if (host_wdata[t] && (host_rst_timer[t*5+:5] == 5'd0)) begin
-                host_rst_timer[t*5+:5] <= RST_CYCLES;
-                host_rst_pulse[t]      <= 1'b1;
+              if (host_wdata[t] && (host_rst_timer[t*RST_CNT_W+:RST_CNT_W] == {RST_CNT_W{1'b0}})) begin
+                host_rst_timer[t*RST_CNT_W+:RST_CNT_W] <= RST_CYCLES;
+                host_rst_pulse[t]                      <= 1'b1;
               end
             end
           end
-          H_SYM:     host_sym_cycles <= host_wdata[15:0];
-          H_IRQST:   host_irq_status <= host_irq_status & ~host_wdata[1:0];
-          H_IRQEN:   host_irq_enable <= host_wdata[1:0];
+          H_SYM:   host_sym_cycles <= host_wdata[SYM_CYC_W-1:0];
+          H_IRQST: host_irq_status <= host_irq_status & ~host_wdata[IRQ_W-1:0];
+          H_IRQEN: host_irq_enable <= host_wdata[IRQ_W-1:0];
           H_BACKLOG: begin
             if (host_locked) begin
-              host_irq_status[1] <= 1'b1;
-              host_cfg_event     <= 1'b1;
-              host_cfg_tag       <= 8'hFF;
+              host_irq_status[IRQ_CONFIG] <= 1'b1;
+              host_cfg_event              <= 1'b1;
+              host_cfg_tag                <= {LOG_TAG_W{1'b1}};
             end else begin
-              host_backlog <= host_wdata[15:0];
+              host_backlog <= host_wdata[BACKLOG_W-1:0];
             end
           end
           default: begin
             if (host_locked) begin
-              host_irq_status[1] <= 1'b1;
-              host_cfg_event     <= 1'b1;
-              host_cfg_tag       <= {2'b00, host_word[9:4] - H_TBLOCK[9:4]};
+              host_irq_status[IRQ_CONFIG] <= 1'b1;
+              host_cfg_event <= 1'b1;
+              host_cfg_tag <= {
+                {(LOG_TAG_W - BLOCK_W) {1'b0}}, host_word[WORD_W-1:BLOCK_SHIFT] - TBLOCK_FIRST
+              };
             end else begin
               for (t = 0; t < TEN; t = t + 1) begin
-                if (host_word[9:4] == (H_TBLOCK[9:4] + t[5:0])) begin
-                  case (host_word[3:0])
-                    4'h0: host_cmem_base[t*CMB_W+:CMB_W] <= host_wdata[CMB_W-1:0];
-                    4'h1: host_cmem_limit[t*CMB_W+:CMB_W] <= host_wdata[CMB_W-1:0];
-                    4'h2: host_aing_base[t*AIB_W+:AIB_W] <= host_wdata[AIB_W-1:0];
-                    4'h3: host_aing_size[t*AIB_W+:AIB_W] <= host_wdata[AIB_W-1:0];
-                    4'h4: host_ling_base[t*LIB_W+:LIB_W] <= host_wdata[LIB_W-1:0];
-                    4'h5: host_ling_size[t*LIB_W+:LIB_W] <= host_wdata[LIB_W-1:0];
-                    4'h6: host_egr_base[t*EGB_W+:EGB_W] <= host_wdata[EGB_W-1:0];
-                    4'h7: host_egr_size[t*EGB_W+:EGB_W] <= host_wdata[EGB_W-1:0];
-                    4'h8: host_rsv[t*16+:16] <= host_wdata[15:0];
-                    4'h9: host_fbud[t*8+:8] <= host_wdata[7:0];
-                    4'hA: host_rate[t*8+:8] <= host_wdata[7:0];
-                    default: ;
+                if (host_word[WORD_W-1:BLOCK_SHIFT] == (TBLOCK_FIRST + t[BLOCK_W-1:0])) begin
+                  case (host_word[BLOCK_SHIFT-1:0])
+                    T_CMEM_BASE:  host_cmem_base[t*CMB_W+:CMB_W] <= host_wdata[CMB_W-1:0];
+                    T_CMEM_LIMIT: host_cmem_limit[t*CMB_W+:CMB_W] <= host_wdata[CMB_W-1:0];
+                    T_AING_BASE:  host_aing_base[t*AIB_W+:AIB_W] <= host_wdata[AIB_W-1:0];
+                    T_AING_SIZE:  host_aing_size[t*AIB_W+:AIB_W] <= host_wdata[AIB_W-1:0];
+                    T_LING_BASE:  host_ling_base[t*LIB_W+:LIB_W] <= host_wdata[LIB_W-1:0];
+                    T_LING_SIZE:  host_ling_size[t*LIB_W+:LIB_W] <= host_wdata[LIB_W-1:0];
+                    T_EGR_BASE:   host_egr_base[t*EGB_W+:EGB_W] <= host_wdata[EGB_W-1:0];
+                    T_EGR_SIZE:   host_egr_size[t*EGB_W+:EGB_W] <= host_wdata[EGB_W-1:0];
+                    T_RSV:        host_rsv[t*RSV_W+:RSV_W] <= host_wdata[RSV_W-1:0];
+                    T_FBUD:       host_fbud[t*FBUD_W+:FBUD_W] <= host_wdata[FBUD_W-1:0];
+                    T_RATE:       host_rate[t*RATE_W+:RATE_W] <= host_wdata[RATE_W-1:0];
+                    default:      ;
                   endcase
                 end
               end
@@ -542,8 +619,8 @@ module mtr_csr_host #(
 
       // a new lockstep event wins over a clear in the same cycle
       if (io_csr_host_lockstep) begin
-        host_lockstep      <= host_lockstep + 32'd1;
-        host_irq_status[0] <= 1'b1;
+        host_lockstep                 <= host_lockstep + LOCKSTEP_ONE;
+        host_irq_status[IRQ_LOCKSTEP] <= 1'b1;
       end
     end
   end
