@@ -519,156 +519,96 @@ can land in one cycle.
 Ingress backlog
 ~~~~~~~~~~~~~~~
 
-We bound the antenna and layer ring occupancy of a tenant from the turns of
-the batch arbiter. The bound needs the array time of every other tenant's
-batches, tile ops included, so the host page knows each tenant's largest
-ADMM iteration count (ITER_MAX, locked while the tenant is enabled) and the
-scheduler refuses ADMM and AUTO pushes above it. This splits the tenants in
-two:
+We bound the antenna and layer ring occupancy of one tenant T from the
+round robin of the batch arbiter. T's vectors arrive at no more than its
+peak rate r_T = RATE / 256 on average over any window, with bursts of at
+most one batch (48 vectors) above that average, and its batches are ready
+as soon as their vectors are in (T's egress keeps up and its ADMM batches
+drain). A wait on T's own egress credit or ADMM drain adds r_T times its
+length.
 
-* A rate tenant has ITER_MAX = 0 and runs MMSE and ZF only. Its rings are
-  bounded by its peak rate, whatever the other tenants run.
-* An ADMM tenant has ITER_MAX from 1 to 8. At K = 8 its batches cost three
-  array cycles per vector, so no turn can carry a fast ADMM tenant's peak
-  rate. Its rings are bounded by its own jobs instead.
+A round is one turn of every tenant with work. T's turn is up to Q_T
+batches (its quantum), and every other tenant u takes at most Q_u batches in
+its turn, whatever the size of its batches, because a batch of u holds the
+array for at most ``TURN`` cycles plus its tile ops (a short batch holds it
+for SPAN cycles). So while T has reserved work, a round lasts at most
+(sum of Q) x ``TURN`` cycles plus tile ops, and T is served Q_T batches of
+48 vectors in it (groups of 4 PRBs or more). If
 
-The constants ``TILE_OPS``, C_t, ``ROUND_UNIT``, ``RATE_TOTAL`` and
-``QUANTUM_MAX`` are defined with the other scheduler constants in the
-interface specification (scheduler section). At the full size a batch of an
-ADMM tenant at ITER_MAX 8 holds the array for up to 144 cycles, and at 8
-antennas and 4 layers, where a tile op carries two vectors, for up to 240.
+  r_T x (sum of Q) x ``TURN`` <= Q_T x 48      (round condition)
 
-Rate tenants
-^^^^^^^^^^^^
-
-A rate tenant T's vectors arrive at no more than r_T = RATE_T / 256 per
-cycle on average over any window, with bursts of at most one batch above
-that, and its batches are full batches of 48 vectors (groups of 4 PRBs or
-more) that are ready as soon as their vectors are in. A wait on T's own
-egress credit adds r_T times its length.
-
-A round is one turn of every tenant with work. Tenant u takes at most Q_u
-batches in its turn, and each holds the array for at most C_u cycles: the
-choice spacing ``TURN`` plus its own tile ops, which mtr_admm issues at
-K v / ``TILES`` <= ``TILE_OPS`` x ITER_MAX_u per batch, in this round or the
-next one. So a round lasts at most
-
-  ROUND = sum over the enabled tenants of Q_u x C_u
-
-cycles, and T is served Q_T x 48 vectors in it. The host page refuses an
-enable unless every rate tenant meets the round condition
-
-  RATE_T x ROUND <= Q_T x ``ROUND_UNIT``
-
-so T's arrivals during a round fit in its turn. The quantum of a rate
-tenant is the smallest q from 1 to ``QUANTUM_MAX`` with
-RATE_T x (q x ``TURN`` + E_T) <= q x ``ROUND_UNIT``, where E_T is the sum of C_u
-over the other enabled tenants, and ``QUANTUM_MAX`` when no q meets it. An
-ADMM tenant's quantum is one. The round condition is checked with the
-quanta actually chosen, so a mix of several fast rate tenants whose quanta
-do not settle is refused, never accepted.
-
-T waits for its turn at most
-
-  W_T = (2 + sum of Q_u over the other tenants) x ``TURN`` + A
-
-where A counts the tile ops in the wait. They come from the batches that
-hold an ADMM slot when T gets work (two per tenant) and from the batches
-chosen in the wait (Q_u per tenant), so
-
-  A = ``TILE_OPS`` x (sum over the enabled tenants of ITER_MAX_u x (2 + Q_u))
-
-and T's own term is zero. The ring then never holds more than the waiting
-batch, the one being filled, what arrives during the wait and the first op,
+T's arrivals during a round fit in its turn, and the ring never holds more
+than the waiting batch, the one being filled, what arrives during the wait
 and one burst:
 
-  B_T = 2 x 48 + ceil(RATE_T x WINDOW_T / 256) + 48
+  B_T = 2 x 48 + r_T x (W_T + ``TURN``) + 48
 
-with WINDOW_T = W_T + ``TURN`` = (3 + Q - Q_T) x ``TURN`` + A and Q the sum
-of the quanta. Rounds after the first do not add to it, because a later
-round holds only the tile ops of batches chosen in it and the carried
-batches are already in A.
+with W_T = (2 + sum of Q_u over the other tenants) x ``TURN`` + A.
 
-The enable check requires ``BACKLOG_CYCLES`` >= (3 + Q - Q_min) x ``TURN``
-+ A, with Q_min the smallest quantum of an enabled rate tenant, which is the
-largest WINDOW_T. The size rule 96 + ceil(RATE x ``BACKLOG_CYCLES`` / 256)
-for the rings of every rate tenant then covers B_T without the burst. A
-front end with bursts needs the window raised by 48 / r_T (123 cycles at
-100 MHz).
+The quantum of a tenant is the smallest number of batches that carries its
+peak rate over a round of n one-batch turns,
+Q_T = ceil(RATE_T x n x ``TURN`` / (48 x 256)), while the declared rates sum
+to at most 200 (the 200 MHz the block serves in all), and one otherwise. At
+the full size and four tenants this is one up to RATE 64 and two up to
+RATE 128.
 
-Worked numbers for the required mix, a 100 MHz MMSE tenant (rate tenant,
-RATE 100) beside 40, 40 and 20 MHz tenants at ITER_MAX 8:
+* Four 50 MHz tenants (RATE 50): every quantum is one, a round is 192
+  cycles, and 0.195 x 192 = 38 vectors arrive per turn of 48.
+* 100 + 40 + 40 + 20 MHz: the quanta are 2, 1, 1 and 1, a round is 5
+  batches (240 cycles), and the 100 MHz tenant gets 96 vectors per round
+  while 0.39 x 240 = 94 arrive (RATE check 100 x 5 x 48 = 24,000 against
+  2 x 12,288). The slow tenants get 48 per round against 38, 38 and 19.
+* Two 100 MHz tenants: both quanta are one and 0.39 x 96 = 38 vectors
+  arrive per turn.
+
+A short batch of another tenant (a 1-PRB job, a 2-PRB group) is still only
+one batch of its turn, so another tenant's descriptors cannot lengthen a
+round beyond its quantum of batches.
 
 .. list-table::
    :header-rows: 1
 
-   * - quantity
-     - full size
-     - 8 x 4
-   * - C of the ADMM tenants
-     - 144
-     - 240
-   * - E_T of the 100 MHz tenant
-     - 432
-     - 720
-   * - quanta (100, 40, 40, 20 MHz)
-     - 6, 1, 1, 1
-     - 10, 1, 1, 1
-   * - ROUND
-     - 720
-     - 1,200
-   * - arrivals per round against Q_T x 48
-     - 281.25 against 288
-     - 468.75 against 480
-   * - A
-     - 864
-     - 1,728
-   * - WINDOW_T
-     - 1,152
-     - 2,016
-   * - B_T (with the burst)
-     - 594
-     - 932
-   * - BACKLOG_CYCLES in the acceptance test (WINDOW_T + 123)
-     - 1,275
-     - 2,139
-   * - smallest ring the size rule accepts for the 100 MHz tenant
-     - 595
-     - 932
-   * - ring given to it in the acceptance test, margin over B_T
-     - 640, 46
-     - 960, 28
+   * - load
+     - W + ``TURN`` (window)
+     - entries per ring, per tenant
+     - per ring, all tenants
+   * - four 50 MHz tenants, MMSE and ZF only
+     - 288
+     - 153
+     - 612
+   * - four 50 MHz tenants, largest ADMM tile load
+     - 1,344
+     - 359
+     - 1,436
+   * - two 100 MHz tenants, MMSE and ZF only
+     - 192
+     - 171
+     - 342
+   * - 100 + 40 + 40 + 20 MHz, MMSE and ZF only
+     - 336
+     - 228, 149, 149, 123
+     - 649
 
-Without tile ops the same four tenants as rate tenants keep the quanta of
-before (2, 1, 1, 1, ROUND 240, windows 288 and 336), and so do four 50 MHz
-tenants (1 each, window 288) and two 100 MHz tenants (1 each, window 192).
-Q_min is one in all three, so (3 + Q - Q_min) x ``TURN`` equals the window
-(2 + Q) x ``TURN`` that the host page checked before.
+The entries are 96 + ceil(RATE x window / 256), the enable rule of the host
+page, and all fit both 2,048-entry rings. A front end with bursts of a batch
+above the average rate needs the window raised by 48 / r of its slowest
+tenant (614 cycles for 20 MHz), which still fits: 468, 245, 245 and 171
+entries, 1,129 in all, for the mix above.
 
-ADMM tenants
-^^^^^^^^^^^^
+Tile ops lengthen a round by up to 96 per ADMM batch in it, and the round
+condition does not count them. With ADMM load on other tenants the fast
+tenant can fall behind by r_T x (tile ops of the round) - (what its turn has
+left over) per round, for as long as those tenants have reserved ADMM work,
+and the window must then also cover that growth. The enable check does not
+know the tenants' detector choices, so it checks the round condition
+without tile ops, and the host must keep it with them.
 
-An ADMM tenant's ring holds only the vectors of the UL jobs in its job
-table (two), because beats without a bound job are dropped and a job leaves
-the table only after its last vector is popped or skipped. Its rings are
-therefore bounded by its own pushes, and the scheduler enforces the bound at
-push: an UL job of an ADMM tenant with 2 x 12 x (PRB count) > AING_SIZE, or
-a DL job with 2 x 12 x (PRB count) > LING_SIZE, is refused with
-``VE_RING``. The host page requires only 96 entries in each ring of an ADMM
-tenant. Other tenants never change this bound, and the reservation keeps
-the tenant's deadlines as before.
+The enable check of the host page computes the quanta of the written enable
+mask, checks the round condition for every tenant enabled after the write
+and that ``BACKLOG_CYCLES`` is at least (2 + sum of Q) x ``TURN``, while the
+declared rates sum to at most 200. ``BACKLOG_CYCLES`` stands for the largest
+W + ``TURN`` and must also cover the tile-op time of the configuration (up
+to 96 x (2 n + sum of Q)) and the burst time above.
 
-In the acceptance test the ADMM tenants share the other 1,408 entries at
-full size (512, 512 and 384, so jobs of up to 21, 21 and 16 PRBs) and 1,088
-at 8 x 4 (384, 384 and 320, up to 16, 16 and 13 PRBs), and fill their
-reservations with several such jobs per symbol.
-
-Every enabled tenant needs a layer partition of its size, also one that
-sends no DL jobs.
-
-Sums above 200
-^^^^^^^^^^^^^^
-
-An enable after which the enabled tenants' RATE values sum to more than
-``RATE_TOTAL`` is refused, because the block serves 200 MHz in all and no turn
-could then carry every rate tenant.
+Note that every enabled tenant needs a layer partition of this size, also
+one that sends no DL jobs.

@@ -136,14 +136,8 @@ Host page
      - RW
      - 0
      - [7:0] peak arrival rate r_T in 1/256 vectors per cycle
-   * - 0x06C + 0x40 t
-     - ITER_MAX
-     - RW
-     - 0
-     - [3:0] largest ADMM iteration count of tenant t, 0 to 8 (0 makes it a
-       rate tenant, which runs MMSE and ZF only)
 
-The per-tenant host registers (0x040 to 0x06C + 0x40 t) can be written only
+The per-tenant host registers (0x040 to 0x068 + 0x40 t) can be written only
 while the tenant is disabled. A write to them while ``TEN_EN`` bit t is set
 is refused with ``pslverr``, sets HOST_IRQ_STATUS bit 1 and logs an
 ``EL_CONFIG`` entry with the tenant in the tag field.
@@ -158,53 +152,28 @@ enable mask in the tag field, ``TEN_EN`` unchanged) when any of the following fa
   partition of another enabled tenant;
 * EGR_SIZE >= 2;
 * the sum of RSV over the enabled tenants is at most SYM_CYCLES;
-* the sum of RATE over the tenants enabled after the write is at most
-  ``RATE_TOTAL`` (200);
-* AING_SIZE and LING_SIZE of each rate tenant (ITER_MAX = 0) being enabled
-  are at least 96 + ceil(RATE x BACKLOG_CYCLES / 256), and those of each
-  ADMM tenant (ITER_MAX above 0) at least 96;
-* ITER_MAX is at most 8.
+* AING_SIZE and LING_SIZE of each tenant being enabled are at least
+  96 + ceil(RATE x BACKLOG_CYCLES / 256).
 
-The host page also gives each tenant enabled after the write a turn
-quantum and refuses the write when the round of the batch arbiter does not
-carry every rate tenant's rate. With ``TURN``, ``TILE_OPS``,
-``ROUND_UNIT`` and ``QUANTUM_MAX`` from the scheduler constants, and over
-the tenants enabled after the write:
+While the RATE values of the tenants enabled after the write sum to at most
+200 (the 200 MHz that the block serves in all), the write is also refused
+when the round of the batch arbiter does not carry every tenant's rate.
+With n the number of tenants enabled after the write and TURN = 48, each
+such tenant t gets the quantum Q_t = ceil(RATE_t x n x TURN / 12,288), and
+the check requires, with Q the sum of the quanta:
 
-.. list-table::
-   :header-rows: 1
-
-   * - quantity
-     - value
-   * - C_t
-     - ``TURN`` + ``TILE_OPS`` x ITER_MAX_t
-   * - E_t
-     - the sum of C_u over the other tenants
-   * - Q_t, ADMM tenant
-     - 1
-   * - Q_t, rate tenant
-     - the smallest q from 1 to ``QUANTUM_MAX`` with
-       RATE_t x (q x ``TURN`` + E_t) <= q x ``ROUND_UNIT``, or
-       ``QUANTUM_MAX`` when there is none
-   * - Q, Q_min
-     - the sum of Q_t, and the smallest Q_t of a rate tenant
-   * - ROUND
-     - the sum of Q_t x C_t
-   * - A
-     - ``TILE_OPS`` x (the sum of ITER_MAX_t x (2 + Q_t))
-
-When at least one rate tenant is enabled after the write, the check also
-requires:
-
-* RATE_t x ROUND <= Q_t x ``ROUND_UNIT`` for every rate tenant t;
-* BACKLOG_CYCLES >= (3 + Q - Q_min) x ``TURN`` + A.
+* RATE_t x Q x TURN <= Q_t x 12,288 for every tenant enabled after the
+  write;
+* BACKLOG_CYCLES >= (2 + Q) x TURN.
 
 The quanta of the enabled tenants drive the batch arbiter
-(``csr_host_quantum``, 4 bits per tenant, one cycle after ``TEN_EN``
-changes). While a rate tenant is enabled, a write of BACKLOG_CYCLES below
-(3 + Q - Q_min) x ``TURN`` + A of the enabled tenants is refused in the same
-way as a write to a locked host block (``pslverr``, HOST_IRQ_STATUS bit 1,
-``EL_CONFIG`` entry with tag 0xFF, the register unchanged).
+(``csr_host_quantum``, one cycle after ``TEN_EN`` or a RATE changes). With
+rates above 200 in all, every quantum is one and only the size rule is
+checked. While the enabled tenants' RATE values sum to at most 200, a write
+of BACKLOG_CYCLES below (2 + Q) x TURN, with Q the sum of their quanta, is
+refused in the same way as a write to a locked host block (``pslverr``,
+HOST_IRQ_STATUS bit 1, ``EL_CONFIG`` entry with tag 0xFF, the register
+unchanged).
 
 Clearing a bit of ``TEN_EN`` is never refused. A disabled tenant's beats are
 dropped and counted, and its pushes are refused with ``VE_DISABLED``. Jobs

@@ -48,23 +48,6 @@ The rules below use these constants. The figures are for the full build
      - max(48, P_A + 8) = 48
      - longest time between two batch choices while the array is busy,
        not counting tile-op cycles
-   * - TILE_OPS
-     - BATCH_MAX / TILES = 12
-     - tile ops of one ADMM iteration of a full batch (24 at 8 antennas and
-       4 layers, where a tile op carries two vectors)
-   * - C_t
-     - TURN + TILE_OPS x ITER_MAX_t
-     - most array cycles a batch of tenant t holds in a round, tile ops
-       included (ITER_MAX_t from the host page)
-   * - ROUND_UNIT
-     - BATCH_MAX x 256 = 12,288
-     - a full batch per turn in units of RATE
-   * - RATE_TOTAL
-     - 200
-     - largest sum of RATE over the enabled tenants
-   * - QUANTUM_MAX
-     - 15
-     - largest turn quantum
    * - EGR_SLACK
      - 8
      - egress beats kept free for packer and report delay
@@ -157,12 +140,7 @@ changes no queue, cost or counter.
    * - VE_MOD
      - never in this build, because every 2-bit modulation code is valid
    * - VE_ITER
-     - an UL job of kind ADMM or AUTO has K outside 1 to ITER_MAX of its
-       tenant (host page), which refuses every ADMM and AUTO job of a
-       tenant with ITER_MAX = 0
-   * - VE_RING
-     - (ADMM tenant, ITER_MAX above 0) an UL job with 24 x (PRB count) above
-       AING_SIZE, or a DL job with 24 x (PRB count) above LING_SIZE
+     - an UL job of kind ADMM or AUTO has K outside 1 to 8
    * - VE_WINDOW
      - the target is outside the admission window below
    * - VE_CMEM
@@ -211,9 +189,8 @@ costs the array cycles it can hold:
 
    c = max(v, SPAN) + t
 
-where t = K v / TILES for a batch of an ADMM record at K iterations (3 K n
-at the full size, 6 K n at 8 antennas and 4 layers) and t = 0 otherwise.
-A tile op carries TILES vectors, so v / TILES tile ops make one iteration. The first term covers the batch's full ops and the record
+where t = K v / 4 = 3 K n for a batch of an ADMM record at K iterations and
+t = 0 otherwise. The first term covers the batch's full ops and the record
 spacing. While the array is busy, the next batch is chosen two cycles after
 the current batch's first op at the earliest (``mtr_apply`` frees its shadow
 set the cycle after the swap), the prefetch is accepted in the next cycle,
@@ -227,8 +204,8 @@ tile ops, one array cycle each, wherever they fall. A batch of SPAN vectors
 or more runs back to back with the next one.
 
 An UL or DL job costs the sum of max(v, SPAN) over its batches, plus
-12 K N / TILES for ADMM (N the PRB count of the job) and
-12 K B min(G, budget) / TILES for AUTO (B the bundle size in PRBs, budget the job's ADMM budget). The AUTO term
+3 K N for ADMM (N the PRB count of the job) and 3 K B min(G, budget) for
+AUTO (B the bundle size in PRBs, budget the job's ADMM budget). The AUTO term
 bounds the tile ops of whichever groups turn out ADMM.
 
 Each tenant has a charge per symbol interval, the cycles between two
@@ -489,12 +466,12 @@ Each tenant has a deficit counter. It is loaded with ``csr_host_rsv`` (R_T)
 at every ``sym_stb``, so nothing carries over from one interval to the next.
 The batch cost c is the admission cost of the batch (see cost and
 admission), max(v, SPAN) + t. A batch of an AUTO bank is charged as MMSE,
-max(v, SPAN), when it is chosen, and its tile ops K v / TILES when its record
+max(v, SPAN), when it is chosen, and its tile ops K v / 4 when its record
 turns out ADMM.
 
 The class of a batch is fixed in the cycle it is chosen:
 
-* reserved, when the tenant's deficit is at least max(v, SPAN) + K v / TILES
+* reserved, when the tenant's deficit is at least max(v, SPAN) + K v / 4
   (for every kind, so an AUTO batch is reserved only if its tile ops are
   covered too). The deficit is reduced by c in that cycle.
 * slack, otherwise. The deficit is left as it is.
@@ -507,10 +484,9 @@ classes share one round-robin pointer. A tenant keeps the choice for up to
 its quantum Q_T of consecutive choices (its turn), as long as it requests
 in the class being chosen. Otherwise the choice goes to the first requesting
 tenant after the tenant chosen last. The quanta come from the host page
-(``csr_host_quantum``, 1 to QUANTUM_MAX, see the enable rules of the host
-page). They are one for every ADMM tenant, and one for a rate tenant unless
-its rate calls for more. With every quantum one the arbiter is plain round
-robin. A chosen batch always runs to
+(``csr_host_quantum``, see the enable rules of the host page). They are one
+for every tenant unless the declared rates call for more, and then the
+arbiter is plain round robin. A chosen batch always runs to
 its last op, in whichever class it was chosen. A ``sym_stb`` in the cycle of
 a reserved choice loads R_T and the charge is dropped, because the batch
 belongs to the interval that ended.
@@ -525,7 +501,7 @@ batch therefore waits one cycle longer after it becomes ready than the
 rules above alone would give, and that cycle is counted in ``TURN``.
 
 When the prefetch of a reserved AUTO batch reports an ADMM record
-(``ap_sch_pf_kind``), its tile ops K v / TILES are charged then. The class
+(``ap_sch_pf_kind``), its tile ops K v / 4 are charged then. The class
 test made sure that the deficit covers them. The batch keeps its class.
 
 Wait bound. A tenant has work in a cycle when its next batch is ready and
@@ -540,11 +516,10 @@ claimed by tile ops. So the tenant's batch is chosen by cycle c0 + W, with
    W = (2 + sum of Q_u over the other tenants) x ``TURN`` + A
 
 where A is the number of cycles in the wait claimed by tile ops
-(``adm_sch_tile_next``). A is at most TILE_OPS x ITER_MAX_u per batch of
-tenant u that iterates in the wait. Those are the batches holding an ADMM
-slot at c0, at most two per tenant, and the batches chosen in the wait, so
-A <= TILE_OPS x (sum over the tenants of ITER_MAX_u x (2 + Q_u)), the A of
-the ingress backlog rule in the architecture notes. The batch's first op issues within a further ``TURN`` cycles plus the
+(``adm_sch_tile_next``). A is at most 96 per ADMM batch that iterates in the
+wait. Those are the batches holding an ADMM slot at c0, at most two per
+tenant, and the batches chosen in the wait, so A <= 96 x (2 TEN + sum of
+Q_u). The batch's first op issues within a further ``TURN`` cycles plus the
 tile cycles in them. With every quantum one this is (TEN + 1) x ``TURN`` + A,
 240 cycles at the full size without ADMM load.
 
@@ -559,7 +534,7 @@ ready batch in every cycle of the interval is charged at least
 
    R_T - max(C_T - 1, X)
 
-in it, where C_T is the largest class cost, max(v, SPAN) + K v / TILES, of a
+in it, where C_T is the largest class cost, max(v, SPAN) + K v / 4, of a
 batch that T offered in the interval and X is the array time of the interval not charged in it:
 
 * the cycles from the strobe to the first op of the first batch chosen
@@ -574,10 +549,9 @@ batch that T offered in the interval and X is the array time of the interval not
 The first part is at most 2 max(48, SPAN) plus the tile ops among those
 cycles. When no slack choice is made in the interval, every batch whose
 tile ops fall in the second part was chosen before the strobe and holds an
-ADMM slot, so there are at most two per tenant, each with at most
-8 TILE_OPS tile ops, and X is at most 2 max(48, SPAN) + 16 TILE_OPS TEN
-(864 at the full size, 1,632 at 8 antennas and 4 layers),
-and at most 2 max(48, SPAN) without ADMM load. An AUTO batch is reserved
+ADMM slot, so there are at most two per tenant, each with at most 96 tile
+ops, and X is at most 2 max(48, SPAN) + 192 TEN (864 at the full size),
+and at most 96 without ADMM load. An AUTO batch is reserved
 only if the deficit covers its tile ops, so its ADMM charge is always
 taken in full. The cycles in
 which T's offer is withheld after its own choice, at the strobe, after an
@@ -770,7 +744,7 @@ top-level test.
 * Charge. The deficit changes only at a ``sym_stb`` (to R_T), by the cost
   of a reserved choice, or by the tile ops of a reserved AUTO batch whose
   record is ADMM. A choice is reserved exactly when the deficit covers
-  max(v, SPAN) + K v / TILES, and a slack choice happens only in a cycle in
+  max(v, SPAN) + K v / 4, and a slack choice happens only in a cycle in
   which no tenant requests in the reserved class.
 * Wait bound and turns. A tenant is chosen at most its quantum times in a
   row while another tenant requests in the same class, and the wait of a
@@ -782,8 +756,7 @@ top-level test.
   X (see reserved share).
 * Wait bound. The cycles a tenant has work without being chosen, minus the
   tile-op cycles among them, never exceed (TEN + 1) x ``TURN``. The full
-  wait never exceeds W of the tenant with A = TILE_OPS x (sum over the
-  tenants of ITER_MAX_u x (2 + Q_u)).
+  wait never exceeds (TEN + 1) x ``TURN`` + 96 x (3 TEN - 1).
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
