@@ -595,8 +595,9 @@ above the average rate needs the window raised by 48 / r of its slowest
 tenant (614 cycles for 20 MHz), which still fits: 468, 245, 245 and 171
 entries, 1,129 in all, for the mix above.
 
-Tile ops lengthen a round by up to 96 per ADMM batch in it, and the round
-condition does not count them. With ADMM load on other tenants the fast
+Tile ops lengthen a round by up to ``TILE_MAX`` per ADMM batch in it (96 at
+the full size, 192 at 8 antennas and 4 layers), and the round condition
+does not count them. With ADMM load on other tenants the fast
 tenant can fall behind by r_T x (tile ops of the round) - (what its turn has
 left over) per round, for as long as those tenants have reserved ADMM work,
 and the window must then also cover that growth. The enable check does not
@@ -608,7 +609,7 @@ mask, checks the round condition for every tenant enabled after the write
 and that ``BACKLOG_CYCLES`` is at least (2 + sum of Q) x ``TURN``, while the
 declared rates sum to at most 200. ``BACKLOG_CYCLES`` stands for the largest
 W + ``TURN`` and must also cover the tile-op time of the configuration (up
-to 96 x (2 n + sum of Q)) and the burst time above.
+to ``TILE_MAX`` x (2 n + sum of Q)) and the burst time above.
 
 Note that every enabled tenant needs a layer partition of this size, also
 one that sends no DL jobs.

@@ -29,6 +29,13 @@ The rules below use these constants. The figures are for the full build
    * - TILE_RT
      - 12
      - tile round trip of an ADMM iteration
+   * - TILES
+     - ANT / LAY = 4
+     - vectors carried by one ADMM tile op (2 at 8 antennas and 4 layers)
+   * - TILE_MAX
+     - 8 x 48 / TILES = 96
+     - most tile ops of one batch, a full batch at K = 8 (192 at 8 antennas
+       and 4 layers)
    * - SPAN
      - max(REC_WORDS + ceil(3 LAY / 8) + 8, LAY / 2 + 12) = 39
      - most array cycles from a batch's first op to the next batch's first
@@ -189,8 +196,10 @@ costs the array cycles it can hold:
 
    c = max(v, SPAN) + t
 
-where t = K v / 4 = 3 K n for a batch of an ADMM record at K iterations and
-t = 0 otherwise. The first term covers the batch's full ops and the record
+where t = K v / ``TILES`` for a batch of an ADMM record at K iterations
+(3 K n at the full size, 6 K n at 8 antennas and 4 layers) and t = 0
+otherwise. This is the number of tile ops that ``mtr_admm`` issues for the
+batch. The first term covers the batch's full ops and the record
 spacing. While the array is busy, the next batch is chosen two cycles after
 the current batch's first op at the earliest (``mtr_apply`` frees its shadow
 set the cycle after the swap), the prefetch is accepted in the next cycle,
@@ -204,8 +213,9 @@ tile ops, one array cycle each, wherever they fall. A batch of SPAN vectors
 or more runs back to back with the next one.
 
 An UL or DL job costs the sum of max(v, SPAN) over its batches, plus
-3 K N for ADMM (N the PRB count of the job) and 3 K B min(G, budget) for
-AUTO (B the bundle size in PRBs, budget the job's ADMM budget). The AUTO term
+12 K N / ``TILES`` for ADMM (N the PRB count of the job) and
+12 K B min(G, budget) / ``TILES`` for AUTO (B the bundle size in PRBs,
+budget the job's ADMM budget). The AUTO term
 bounds the tile ops of whichever groups turn out ADMM.
 
 Each tenant has a charge per symbol interval, the cycles between two
@@ -466,12 +476,12 @@ Each tenant has a deficit counter. It is loaded with ``csr_host_rsv`` (R_T)
 at every ``sym_stb``, so nothing carries over from one interval to the next.
 The batch cost c is the admission cost of the batch (see cost and
 admission), max(v, SPAN) + t. A batch of an AUTO bank is charged as MMSE,
-max(v, SPAN), when it is chosen, and its tile ops K v / 4 when its record
+max(v, SPAN), when it is chosen, and its tile ops K v / ``TILES`` when its record
 turns out ADMM.
 
 The class of a batch is fixed in the cycle it is chosen:
 
-* reserved, when the tenant's deficit is at least max(v, SPAN) + K v / 4
+* reserved, when the tenant's deficit is at least max(v, SPAN) + K v / ``TILES``
   (for every kind, so an AUTO batch is reserved only if its tile ops are
   covered too). The deficit is reduced by c in that cycle.
 * slack, otherwise. The deficit is left as it is.
@@ -501,7 +511,7 @@ batch therefore waits one cycle longer after it becomes ready than the
 rules above alone would give, and that cycle is counted in ``TURN``.
 
 When the prefetch of a reserved AUTO batch reports an ADMM record
-(``ap_sch_pf_kind``), its tile ops K v / 4 are charged then. The class
+(``ap_sch_pf_kind``), its tile ops K v / ``TILES`` are charged then. The class
 test made sure that the deficit covers them. The batch keeps its class.
 
 Wait bound. A tenant has work in a cycle when its next batch is ready and
@@ -516,10 +526,10 @@ claimed by tile ops. So the tenant's batch is chosen by cycle c0 + W, with
    W = (2 + sum of Q_u over the other tenants) x ``TURN`` + A
 
 where A is the number of cycles in the wait claimed by tile ops
-(``adm_sch_tile_next``). A is at most 96 per ADMM batch that iterates in the
-wait. Those are the batches holding an ADMM slot at c0, at most two per
-tenant, and the batches chosen in the wait, so A <= 96 x (2 TEN + sum of
-Q_u). The batch's first op issues within a further ``TURN`` cycles plus the
+(``adm_sch_tile_next``). A is at most ``TILE_MAX`` per ADMM batch that
+iterates in the wait. Those are the batches holding an ADMM slot at c0, at
+most two per tenant, and the batches chosen in the wait, so
+A <= ``TILE_MAX`` x (2 TEN + sum of Q_u). The batch's first op issues within a further ``TURN`` cycles plus the
 tile cycles in them. With every quantum one this is (TEN + 1) x ``TURN`` + A,
 240 cycles at the full size without ADMM load.
 
@@ -534,7 +544,7 @@ ready batch in every cycle of the interval is charged at least
 
    R_T - max(C_T - 1, X)
 
-in it, where C_T is the largest class cost, max(v, SPAN) + K v / 4, of a
+in it, where C_T is the largest class cost, max(v, SPAN) + K v / ``TILES``, of a
 batch that T offered in the interval and X is the array time of the interval not charged in it:
 
 * the cycles from the strobe to the first op of the first batch chosen
@@ -549,9 +559,10 @@ batch that T offered in the interval and X is the array time of the interval not
 The first part is at most 2 max(48, SPAN) plus the tile ops among those
 cycles. When no slack choice is made in the interval, every batch whose
 tile ops fall in the second part was chosen before the strobe and holds an
-ADMM slot, so there are at most two per tenant, each with at most 96 tile
-ops, and X is at most 2 max(48, SPAN) + 192 TEN (864 at the full size),
-and at most 96 without ADMM load. An AUTO batch is reserved
+ADMM slot, so there are at most two per tenant, each with at most
+``TILE_MAX`` tile ops, and X is at most 2 max(48, SPAN) + 2 ``TILE_MAX`` TEN
+(864 at the full size, 1,632 at 8 antennas and 4 layers), and at most 96
+without ADMM load. An AUTO batch is reserved
 only if the deficit covers its tile ops, so its ADMM charge is always
 taken in full. The cycles in
 which T's offer is withheld after its own choice, at the strobe, after an
@@ -744,7 +755,7 @@ top-level test.
 * Charge. The deficit changes only at a ``sym_stb`` (to R_T), by the cost
   of a reserved choice, or by the tile ops of a reserved AUTO batch whose
   record is ADMM. A choice is reserved exactly when the deficit covers
-  max(v, SPAN) + K v / 4, and a slack choice happens only in a cycle in
+  max(v, SPAN) + K v / ``TILES``, and a slack choice happens only in a cycle in
   which no tenant requests in the reserved class.
 * Wait bound and turns. A tenant is chosen at most its quantum times in a
   row while another tenant requests in the same class, and the wait of a
@@ -756,7 +767,7 @@ top-level test.
   X (see reserved share).
 * Wait bound. The cycles a tenant has work without being chosen, minus the
   tile-op cycles among them, never exceed (TEN + 1) x ``TURN``. The full
-  wait never exceeds (TEN + 1) x ``TURN`` + 96 x (3 TEN - 1).
+  wait never exceeds (TEN + 1) x ``TURN`` + ``TILE_MAX`` x (3 TEN - 1).
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~

@@ -63,11 +63,11 @@ int record_addr(const Sizes& sz, int bank_base, const Desc& bank_job, const Tena
 
 int span_cycles(const Sizes& sz) { return std::max(sz.rec_words() + side_words(sz) + 8, sz.lay / 2 + 12); }
 
-uint32_t tile_cycles(int v, int iter) { return static_cast<uint32_t>(iter * v / 4); }
+uint32_t tile_cycles(const Sizes& sz, int v, int iter) { return static_cast<uint32_t>(iter * v / sz.tiles()); }
 
 uint32_t batch_cost(const Sizes& sz, int kind, int v, int iter) {
   const uint32_t spaced = static_cast<uint32_t>(std::max(v, span_cycles(sz)));
-  return kind == KIND_ADMM ? spaced + tile_cycles(v, iter) : spaced;
+  return kind == KIND_ADMM ? spaced + tile_cycles(sz, v, iter) : spaced;
 }
 
 uint32_t job_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
@@ -75,10 +75,10 @@ uint32_t job_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
   const int kind = d.type == JOB_DL ? KIND_ZF : d.kind;
   uint32_t cost = 0;
   for (int v : job_batches(d, cfg)) cost += static_cast<uint32_t>(std::max(v, span_cycles(sz)));
-  if (kind == KIND_ADMM) cost += static_cast<uint32_t>(3 * d.iter * d.nprb);
+  if (kind == KIND_ADMM) cost += tile_cycles(sz, 12 * d.nprb, d.iter);
   if (kind == KIND_AUTO) {
     const int share = std::min(job_groups(d, cfg), cfg.admm_budget);
-    cost += static_cast<uint32_t>(3 * d.iter * cfg.prbs_per_group() * share);
+    cost += tile_cycles(sz, 12 * cfg.prbs_per_group() * share, d.iter);
   }
   return cost;
 }
@@ -99,7 +99,7 @@ uint32_t wait_bound(const Sizes& sz) {
 int turn_cycles(const Sizes& sz) { return std::max(48, prefetch_cycles(sz, KIND_ADMM) + 8); }
 
 uint32_t reserved_wait_bound(const Sizes& sz, bool admm_load) {
-  const int tile = admm_load ? 8 * 12 * (3 * sz.ten - 1) : 0;
+  const int tile = admm_load ? int(tile_cycles(sz, 48, 8)) * (3 * sz.ten - 1) : 0;
   return static_cast<uint32_t>((sz.ten + 1) * turn_cycles(sz) + tile);
 }
 
@@ -111,7 +111,7 @@ uint32_t first_op_bound(const Sizes& sz, bool admm_load) {
 
 uint32_t uncharged_bound(const Sizes& sz, bool admm_load) {
   const int head = 2 * std::max(48, span_cycles(sz));
-  return static_cast<uint32_t>(admm_load ? head + 192 * sz.ten : head);
+  return static_cast<uint32_t>(admm_load ? head + 2 * int(tile_cycles(sz, 48, 8)) * sz.ten : head);
 }
 
 uint32_t reserved_share_floor(const Sizes& sz, uint32_t rsv, uint32_t largest_cost, bool admm_load) {

@@ -54,6 +54,7 @@ struct Sizes {
   int ten = 4;
 
   int lane_ant() const { return ant / 4; }                   // antennas per lane beat
+  int tiles() const { return ant / lay; }                    // vectors per ADMM tile op
   int cmem_w() const { return 64 * lay; }                    // coefficient word bits
   int rec_cwords() const { return 3 * ant / 8; }             // coefficient words per record
   int rec_words() const { return rec_cwords() + 1; }         // plus the header word
@@ -551,15 +552,15 @@ std::vector<Batch> job_batch_list(const Desc& d, const TenantCfg& cfg);
 
 // SPAN, the most array cycles from a batch's first op to the next batch's first op.
 int span_cycles(const Sizes& sz);
-// Tile ops of an ADMM batch of v vectors at K iterations, K v / 4.
-uint32_t tile_cycles(int v, int iter);
+// Tile ops of an ADMM batch of v vectors at K iterations, K v / TILES.
+uint32_t tile_cycles(const Sizes& sz, int v, int iter);
 // Batch cost max(v, SPAN) + t, with t the tile ops of an ADMM record and zero otherwise.
 uint32_t batch_cost(const Sizes& sz, int kind, int v, int iter);
 
 // TURN, the longest time between two batch choices while the array is busy.
 int turn_cycles(const Sizes& sz);
 // W = (TEN + 1) TURN + A: a tenant with work (ready batch covered by its
-// deficit) is chosen within W. A is the tile-op allowance, 96 (3 TEN - 1),
+// deficit) is chosen within W. A is the tile-op allowance, 8 (48 / TILES) (3 TEN - 1),
 // when any tenant runs ADMM, and zero otherwise.
 uint32_t reserved_wait_bound(const Sizes& sz, bool admm_load);
 // W plus one more TURN: the chosen batch's first op has issued.
@@ -570,7 +571,8 @@ uint32_t first_op_bound(const Sizes& sz, bool admm_load);
 constexpr uint32_t kResultLatency = 25;
 
 // X, the array cycles of an interval that no batch chosen in it is charged for:
-// 2 max(48, SPAN), plus 192 TEN of tile ops carried in and slack when any tenant runs ADMM.
+// 2 max(48, SPAN), plus 16 (48 / TILES) TEN of tile ops carried in and slack when any tenant
+// runs ADMM.
 uint32_t uncharged_bound(const Sizes& sz, bool admm_load);
 // Least charge of a tenant with a ready batch in every cycle of an interval of at least
 // the sum of the reservations: R_T - max(C_T - 1, X), C_T its largest batch cost offered.

@@ -236,7 +236,7 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
   mtr::Desc d_job;
   d_job.prb0 = 0;
   d_job.nprb = z.d_prbs;
-  const MixRings rings = mix_rings(m.b.sz, mix_rates, 3, int(mtr::tile_cycles(48, kMixIter)),
+  const MixRings rings = mix_rings(m.b.sz, mix_rates, 3, int(mtr::tile_cycles(m.b.sz, 48, kMixIter)),
                                    int(mtr::job_batch_list(d_job, mtr::TenantCfg{}).size()));
   const int mix_backlog = rings.backlog;
   auto mix_config = [&](int t, mtr::TenantCfg& c) {

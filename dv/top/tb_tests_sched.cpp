@@ -313,7 +313,7 @@ void test_mix4(Env& env) {
   admm_job.prb0 = 0;
   admm_job.nprb = prbs[admm_tenant];
   const int admm_batches = int(mtr::job_batch_list(admm_job, mtr::TenantCfg{}).size());
-  const MixRings rings = mix_rings(m.b.sz, rate_list, admm_tenant, int(mtr::tile_cycles(48, iter)), admm_batches);
+  const MixRings rings = mix_rings(m.b.sz, rate_list, admm_tenant, int(mtr::tile_cycles(m.b.sz, 48, iter)), admm_batches);
   const int backlog = rings.backlog;
   int ring_base = 0;
   m.bring_up(0xF, sym, [&](int t, mtr::TenantCfg& c) {

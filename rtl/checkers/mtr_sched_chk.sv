@@ -276,13 +276,22 @@ module mtr_sched_chk #(
       ({24'd0, io_sch_dlq_room} + dl_both) >= {{(32 - DL_COMMIT_W) {1'b0}}, dl_commit});
 
   // RESERVED SHARE PER INTERVAL
-  // Costs are recomputed here from the offers: max(v, SPAN) plus 3 K n tile ops for ADMM. X is the
-  // array time of an interval that no charge of that interval covers.
+  // Costs are recomputed here from the offers: max(v, SPAN) plus K v / TILES tile ops for ADMM. X is
+  // the array time of an interval that no charge of that interval covers.
   localparam OFFER_GAP = 8;  // cycles without an offer after a tenant's own choice
   function integer full_cost;
     input [BATCH_PRB_W-1:0] n;
     begin
       full_cost = (12 * n > BATCH_SPAN) ? 12 * n : BATCH_SPAN;
+    end
+  endfunction
+
+  localparam TILE_MAX = (12 * BATCH_PRB * ITER_MAX + TILES - 1) / TILES;  // full batch at K = 8
+  function integer tile_ops;
+    input [BATCH_PRB_W-1:0] n;
+    input [ITER_W-1:0] iter;
+    begin
+      tile_ops = (12 * n * iter + TILES - 1) / TILES;
     end
   endfunction
 
@@ -409,12 +418,12 @@ module mtr_sched_chk #(
         x_slack <= x_slack + full_cost(pick_n) + (apply_held && !pre ? 1 : 0);
       end
       if (chosen && choose_rsv && pick_admm) begin
-        tiles_charged <= tiles_charged + 3 * pick_n * pick_iter;
+        tiles_charged <= tiles_charged + tile_ops(pick_n, pick_iter);
       end
       for (u = 0; u < TEN; u = u + 1) begin
         since_choice[u] <= choose_gnt[u] ? 0 : since_choice[u] + 1;
         if (choose_gnt[u]) begin
-          tile_cost_last[u] <= 3 * pick_n * pick_iter;
+          tile_cost_last[u] <= tile_ops(pick_n, pick_iter);
         end
         if (auto_admm[u]) begin
           tiles_charged <= tiles_charged + ((deficit[u] > tile_cost_last[u]) ?
@@ -423,10 +432,10 @@ module mtr_sched_chk #(
         if (cand_rdy[u]) begin
           if (full_cost(cand_n[u*BATCH_PRB_W+:BATCH_PRB_W]) + ((cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_ADMM) ||
               (cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_AUTO) ?
-              3 * cand_n[u*BATCH_PRB_W+:BATCH_PRB_W] * cand_iter[u*ITER_W+:ITER_W] : 0) > offer_max[u]) begin
+              tile_ops(cand_n[u*BATCH_PRB_W+:BATCH_PRB_W], cand_iter[u*ITER_W+:ITER_W]) : 0) > offer_max[u]) begin
             offer_max[u] <= full_cost(cand_n[u*BATCH_PRB_W+:BATCH_PRB_W]) +
                 ((cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_ADMM) || (cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_AUTO) ?
-                3 * cand_n[u*BATCH_PRB_W+:BATCH_PRB_W] * cand_iter[u*ITER_W+:ITER_W] : 0);
+                tile_ops(cand_n[u*BATCH_PRB_W+:BATCH_PRB_W], cand_iter[u*ITER_W+:ITER_W]) : 0);
           end
         end else if ((since_choice[u] >= OFFER_GAP) && (cycles >= 2) && !auto_admm[u]) begin
           lapsed[u] <= 1'b1;
@@ -446,7 +455,7 @@ module mtr_sched_chk #(
   );
   always @(posedge clk) begin
     if (rst_n && chosen) begin
-      mtr_sched_choice(pick, int'(choose_rsv), full_cost(pick_n) + (pick_admm ? 3 * pick_n * pick_iter : 0),
+      mtr_sched_choice(pick, int'(choose_rsv), full_cost(pick_n) + (pick_admm ? tile_ops(pick_n, pick_iter) : 0),
                        deficit[pick]);
     end
   end
@@ -566,7 +575,7 @@ module mtr_sched_chk #(
         end
       end
       wire [31:0] limit_full = (2 + others) * TURN;
-      wire [31:0] limit_all = limit_full + 96 * (2 * TEN + others);
+      wire [31:0] limit_all = limit_full + TILE_MAX * (2 * TEN + others);
       a_wait_bound :
       assert property (@(posedge clk) disable iff (!rst_n) {16'd0, wait_ops} <= limit_full);
       a_wait_bound_tiles :

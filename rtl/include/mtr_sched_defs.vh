@@ -20,6 +20,8 @@ localparam QUANTUM_W   = 3;                  // batches per round-robin turn
 localparam SPAN_RECORD = REC_WORDS + TREC_WORDS + 8;
 localparam SPAN_DEMAP  = LAY / 2 + 12;
 localparam BATCH_SPAN  = (SPAN_RECORD > SPAN_DEMAP) ? SPAN_RECORD : SPAN_DEMAP;
+// A tile op carries TILES vectors, so an ADMM batch of v vectors at K iterations costs K v / TILES.
+localparam PRB_TILE_OPS = (SC_PER_PRB + TILES - 1) / TILES;  // tile ops per PRB and iteration
 
 // CODES AND RECORDS
 localparam ST_CODE_W     = 4;                // ST_ code

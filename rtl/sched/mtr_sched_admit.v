@@ -1,13 +1,13 @@
 // Descriptor validation, job cost and admission against the per-interval reservation.
 
 module mtr_sched_admit #(
-    parameter ANT   = 64,
-    parameter LAY   = 16,
-    parameter TEN   = 4,
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4,
     parameter IDX_W = 12,
     parameter QUEUE_DEPTH = 16,  // descriptor queue entries
     parameter CQ_DEPTH = 16,  // completion queue entries
-    parameter SYMS  = 14  // symbol strobes per slot
+    parameter SYMS = 14  // symbol strobes per slot
 ) (
     clk,
     rst_n,
@@ -131,8 +131,10 @@ module mtr_sched_admit #(
   localparam [SLOT_W-1:0] NEXT_SLOT = 1;  // slot distances of the admission window
   localparam [SLOT_W-1:0] LAST_SLOT = 2;
   localparam [ITER_W-1:0] ITER_LAST = ITER_MAX;
-  localparam TILE_W = 5;  // tile ops per PRB, 3 K
-  localparam UNIT_W = 9;  // tile ops of a full group, 3 K B
+  localparam BUNDLE_PRB_MAX = 16;
+  localparam TILE_W = $clog2(PRB_TILE_OPS * ITER_MAX + 1);  // tile ops per PRB
+  localparam UNIT_MAX = PRB_TILE_OPS * ITER_MAX * BUNDLE_PRB_MAX;  // tile ops of a full group
+  localparam UNIT_W = $clog2(UNIT_MAX + 1);
   localparam FB_SLOTS = 4;  // target slots with a filter budget count
   localparam FB_SLOT_W = 2;
   localparam CM_W = CMEM_AW + 1;
@@ -332,7 +334,7 @@ module mtr_sched_admit #(
   wire [CHG_W-1:0] s3_chg = chg_rdata;
   wire [CYC_W-1:0] s3_charge = (chg_valid[{s3_ten, s3_charge_idx[CHG_IDX_W-1:0]}] &&
       (s3_chg[CHG_W-1-:CHG_TAG_W] == s3_charge_idx[IDX_W-1-:CHG_TAG_W])) ? s3_chg[CYC_W-1:0] : {CYC_W{1'b0}};
-  wire [TILE_W-1:0] s3_tile = {1'b0, s3_iter} + {s3_iter, 1'b0};
+  wire [TILE_W-1:0] s3_tile = {{(TILE_W - ITER_W) {1'b0}}, s3_iter} * PRB_TILE_OPS[TILE_W-1:0];
   wire [COST_W-1:0] s3_words = {{(COST_W - NGROUP_W) {1'b0}}, s3_groups} * REC_WORDS[COST_W-1:0];
   wire [COST_W-1:0] s3_side = ((s3_kind == KIND_ADMM) ? {{(COST_W - NGROUP_W) {1'b0}}, s3_groups} :
       (s3_kind == KIND_AUTO) ? {{(COST_W - NGROUP_W) {1'b0}}, s3_auto_groups} : {COST_W{1'b0}}) *

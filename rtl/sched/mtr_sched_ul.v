@@ -107,6 +107,7 @@ module mtr_sched_ul #(
   localparam BEAT_SHIFT = $clog2(LLR_BEAT_W);
   localparam DEBT_W = 20;
   localparam BUSY_W = 7;  // array cycles of one batch
+  localparam TILE_OPS_W = $clog2(BATCH_PRB * PRB_TILE_OPS * ITER_MAX + 1);  // tile ops of one batch
   localparam [BUNDLE_PRB_W-1:0] N_MAX = BATCH_PRB[BUNDLE_PRB_W-1:0];
   localparam SPAN_W = $clog2(SPAN);
 
@@ -286,7 +287,7 @@ module mtr_sched_ul #(
   reg  [          DEBT_W-1:0] debt;
   reg                         last_e;
   reg  [         BATCH_W-1:0] last_v;
-  reg  [          BUSY_W-1:0] last_tiles;
+  reg  [      TILE_OPS_W-1:0] last_tiles;
   reg  [BATCH_LLR_BITS_W-1:0] last_bits;
   wire [           POS_W-1:0] wr_pos = avail + cons_pos;
   wire [           POS_W-1:0] free_vec = avail - resv;
@@ -336,12 +337,12 @@ module mtr_sched_ul #(
   reg [DEBT_W-10:0] rd2_need;  // beats
   reg [CYC_W-1:0] rd2_cost;
   reg [CYC_W-1:0] rd2_class;
-  reg [BUSY_W-1:0] rd2_tiles;
+  reg [TILE_OPS_W-1:0] rd2_tiles;
   reg [BATCH_LLR_BITS_W-1:0] rd2_bits;
   reg rd3_valid;
   reg [CYC_W-1:0] rd3_cost;
   reg [CYC_W-1:0] rd3_class;
-  reg [BUSY_W-1:0] rd3_tiles;
+  reg [TILE_OPS_W-1:0] rd3_tiles;
   reg [BATCH_LLR_BITS_W-1:0] rd3_bits;
 
   wire [PRB_LLR_BITS_W-1:0] bpv12 = job_bpv12[ij];
@@ -351,11 +352,10 @@ module mtr_sched_ul #(
   wire [BUSY_W-1:0] batch_busy = ({1'b0, batch_v} > BATCH_SPAN[BUSY_W-1:0]) ? {1'b0, batch_v} :
       BATCH_SPAN[BUSY_W-1:0];
 
-  // Tile ops of the batch at K iterations, K v / 4 = 3 K n. AUTO batches carry the count for the
+  // Tile ops of the batch at K iterations, K v / TILES. AUTO batches carry the count for the
   // charge that follows an ADMM record.
-  wire [BATCH_PRB_W+1:0] rd1_n3 = {2'b00, rd1_n} + {1'b0, rd1_n, 1'b0};
-  wire [BUSY_W-1:0] rd1_tiles = {{(BUSY_W - BATCH_PRB_W - 2) {1'b0}}, rd1_n3} *
-      {{(BUSY_W - ITER_W) {1'b0}}, rd1_iter};
+  wire [TILE_OPS_W-1:0] rd1_tiles = {{(TILE_OPS_W - BATCH_PRB_W) {1'b0}}, rd1_n} *
+      {{(TILE_OPS_W - ITER_W) {1'b0}}, rd1_iter} * PRB_TILE_OPS[TILE_OPS_W-1:0];
   wire [DEBT_W-1:0] need_bits = debt + {{(DEBT_W - BATCH_LLR_BITS_W) {1'b0}}, rd1_bits};
   /* verilator lint_off UNUSEDSIGNAL */  // bits below one beat are covered by the slack
   wire [DEBT_W+2:0] need_wide = {1'b0, need_bits, 2'b00} + {2'b00, need_bits, 1'b0};  // 6-bit LLRs
@@ -411,11 +411,11 @@ module mtr_sched_ul #(
     rd2_avail_ok <= !free_vec[POS_W-1] && (free_vec >= {{(POS_W - BATCH_W) {1'b0}}, rd1_v});
     rd2_need <= need_wide[BEAT_SHIFT+:DEBT_W-9];
     rd2_cost <= {{(CYC_W - BUSY_W) {1'b0}}, rd1_busy} +
-        (rd1_admm ? {{(CYC_W - BUSY_W) {1'b0}}, rd1_tiles} : {CYC_W{1'b0}});
+        (rd1_admm ? {{(CYC_W - TILE_OPS_W) {1'b0}}, rd1_tiles} : {CYC_W{1'b0}});
     rd2_tiles <= rd1_tiles;
     // An AUTO batch is reserved only if the deficit also covers its tile ops, which are charged
     // when its record turns out ADMM.
-    rd2_class <= {{(CYC_W - BUSY_W) {1'b0}}, rd1_busy} + {{(CYC_W - BUSY_W) {1'b0}}, rd1_tiles};
+    rd2_class <= {{(CYC_W - BUSY_W) {1'b0}}, rd1_busy} + {{(CYC_W - TILE_OPS_W) {1'b0}}, rd1_tiles};
     rd2_bits <= rd1_bits;
     rd3_cost <= rd2_cost;
     rd3_tiles <= rd2_tiles;
@@ -721,19 +721,19 @@ module mtr_sched_ul #(
   wire [DEBT_W-1:0] debt_sub = (dm_valid ? {{(DEBT_W - PRB_LLR_BITS_W) {1'b0}}, dm_bits} : {DEBT_W{1'b0}}) +
       (pf_fault ? {{(DEBT_W - BATCH_LLR_BITS_W) {1'b0}}, last_bits} : {DEBT_W{1'b0}});
   // An AUTO record that turns out ADMM costs its tile ops on top.
-  assign auto_extra = {{(CYC_W - BUSY_W) {1'b0}}, last_tiles};
+  assign auto_extra = {{(CYC_W - TILE_OPS_W) {1'b0}}, last_tiles};
   wire [DEBT_W:0] debt_next = {1'b0, debt} + {1'b0, debt_add} - {1'b0, debt_sub};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cons_pos  <= {POS_W{1'b0}};
-      resv      <= {POS_W{1'b0}};
-      debt      <= {DEBT_W{1'b0}};
-      slot_resv <= {ASLOTS{1'b0}};
-      last_e    <= 1'b0;
-      last_v    <= {BATCH_W{1'b0}};
-      last_tiles <= {BUSY_W{1'b0}};
-      last_bits <= {BATCH_LLR_BITS_W{1'b0}};
+      cons_pos   <= {POS_W{1'b0}};
+      resv       <= {POS_W{1'b0}};
+      debt       <= {DEBT_W{1'b0}};
+      slot_resv  <= {ASLOTS{1'b0}};
+      last_e     <= 1'b0;
+      last_v     <= {BATCH_W{1'b0}};
+      last_tiles <= {TILE_OPS_W{1'b0}};
+      last_bits  <= {BATCH_LLR_BITS_W{1'b0}};
     end else begin
       cons_pos <= cons_pos + {{(POS_W - 1) {1'b0}}, pop} +
           ((skip_gnt && !in_reset) ? skip_cnt : {POS_W{1'b0}});

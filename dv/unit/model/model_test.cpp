@@ -687,7 +687,7 @@ static void test_sched() {
   CHECK(prefetch_cycles(sz, KIND_MMSE) == 26 && prefetch_cycles(sz, KIND_ADMM) == 32, "P");
   CHECK(wait_bound(sz) == 5 * 48 + 30, "wait bound %u", wait_bound(sz));
 
-  // Batch costs: max(v, 39), plus K v / 4 for an ADMM record.
+  // Batch costs: max(v, 39), plus K v / TILES for an ADMM record.
   CHECK(batch_cost(sz, KIND_MMSE, 12, 1) == 39 && batch_cost(sz, KIND_ZF, 36, 1) == 39 &&
             batch_cost(sz, KIND_MMSE, 48, 1) == 48,
         "MMSE and ZF batch costs");
@@ -1150,12 +1150,23 @@ static void test_sizes() {
   d.iter = 2;
   // SPAN = max(4 + 2 + 8, 2 + 12) = 14, so a 12-vector batch costs 14.
   CHECK(span_cycles(l) == 14, "layout SPAN %d", span_cycles(l));
-  CHECK(job_cost(l, d, cfg) == 14 + 2 * 3, "layout ADMM cost %u", job_cost(l, d, cfg));
+  // A tile op carries two vectors here, so a 12-vector batch at K = 2 adds 2 x 6 tile ops.
+  CHECK(job_cost(l, d, cfg) == 14 + 2 * 6, "layout ADMM cost %u", job_cost(l, d, cfg));
+  CHECK(batch_cost(l, KIND_ADMM, 48, 8) == 48 + 192, "layout ADMM 4 PRBs K = 8 %u", batch_cost(l, KIND_ADMM, 48, 8));
   d.kind = KIND_MMSE;
   CHECK(job_cost(l, d, cfg) == 14, "layout MMSE cost");
   d.nprb = 4;
   CHECK(job_cost(l, d, cfg) == 48, "layout MMSE 4 PRBs");
-  CHECK(uncharged_bound(l, false) == 96 && uncharged_bound(l, true) == 96 + 768, "layout X");
+  CHECK(uncharged_bound(l, false) == 96 && uncharged_bound(l, true) == 96 + 2 * 192 * 4, "layout X");
+  CHECK(reserved_wait_bound(l, true) == 5 * 48 + 192 * 11, "layout W %u", reserved_wait_bound(l, true));
+  // A whole ADMM carrier at K = 3 beside an MMSE carrier costs 3,278 + 8,192 cycles, above a symbol.
+  d.nprb = 273;
+  const uint32_t mmse = job_cost(l, d, cfg);
+  d.kind = KIND_ADMM;
+  d.iter = 3;
+  const uint32_t admm = job_cost(l, d, cfg);
+  CHECK(mmse == 3278 && admm == 3278 + 6 * 3 * 273, "layout carriers %u %u", mmse, admm);
+  CHECK(mmse + admm == 11470, "layout ADMM and MMSE carriers %u", mmse + admm);
 }
 
 int main() {

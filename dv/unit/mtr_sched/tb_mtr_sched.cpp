@@ -22,6 +22,7 @@ constexpr int kLay = PARAM_LAY;
 constexpr int kTen = PARAM_TEN;
 constexpr int kRecWords = 3 * kAnt / 8 + 1;
 constexpr int kSlotWords = (3 * kLay + 7) / 8;
+constexpr int kTiles = kAnt / kLay;  // vectors per tile op
 constexpr int kPm = kRecWords + 1;
 constexpr int kPa = kPm + kSlotWords;
 constexpr int kSpan = std::max(kRecWords + kSlotWords + 8, kLay / 2 + 12);  // most cycles a short batch holds
@@ -81,14 +82,14 @@ struct Desc {
 };
 
 // Job cost from the scheduling rules, written without reference to the RTL: max(v, SPAN) per
-// batch, plus K v / 4 tile ops per ADMM batch.
+// batch, plus K v / TILES tile ops per ADMM batch.
 long portion_cost(int m, bool admm, int k) {
   long cost = 0;
   while (m > 0) {
     int n = m < 4 ? m : 4;
     int v = 12 * n;
     cost += (v > kSpan ? v : kSpan);
-    if (admm) cost += (long)k * v / 4;
+    if (admm) cost += (long)k * v / kTiles;
     m -= n;
   }
   return cost;
@@ -107,7 +108,7 @@ long job_cost(const Desc& d, int bundle_code, int budget) {
   }
   if (d.kind == AUTO) {
     int g = groups < budget ? groups : budget;
-    cost += (long)g * 3 * d.iter * b;
+    cost += (long)g * d.iter * 12 * b / kTiles;
   }
   return cost;
 }
@@ -530,7 +531,7 @@ int main(int argc, char** argv) {
         // matched-filter results land 9 cycles on, then the iterations and the drain of this batch
         Tenant& tt = ten[t];
         check(cur_b_ops == cur_b_nvec, "matched-filter ops of the batch", cur_b_ops, cur_b_nvec);
-        int ntile = (cur_b_ops + 3) / 4, len = std::max(12, ntile);
+        int ntile = (cur_b_ops + kTiles - 1) / kTiles, len = std::max(12, ntile);
         long base = std::max((long)cycle + kDmLatency + 2, tile_free_at);
         for (int i = 0; i < tt.iter; ++i)
           for (int j = 0; j < ntile; ++j) tile_cycles.insert(base + i * len + j);
@@ -1555,12 +1556,13 @@ int main(int argc, char** argv) {
     qsetp(dut->csr_cfg_kinds, 4 * 0, 4, 0x7);
     qsetp(dut->csr_cfg_kinds, 4 * 3, 4, 0x7);
 
-    // 2-PRB bundles at K = 8: every 24-vector batch takes 6 tile ops per iteration.
+    // 2-PRB bundles at K = 8: every 24-vector batch takes 24 / TILES tile ops per iteration.
     Desc adm;
     adm.type = UL, adm.slot = s1, adm.sym = 12, adm.prb0 = 2, adm.nprb = 8, adm.kind = ADMM, adm.iter = 8, adm.tag = 27;
     qsetp(dut->csr_cfg_bundle, 2 * 3, 2, 0);
     long ca = job_cost(adm, 0, 4);
-    check(ca == 4L * (std::max(24, kSpan) + 8 * 6), "2-PRB ADMM cost from the rules", ca, 4L * (std::max(24, kSpan) + 48));
+    const long ca_rule = 4L * (std::max(24, kSpan) + 8 * 24 / kTiles);
+    check(ca == ca_rule, "2-PRB ADMM cost from the rules", ca, ca_rule);
     set_rsv(3, ca - 1);
     expect_push("2-PRB ADMM K=8 above R_T", 3, adm, VE_ADMIT);
     set_rsv(3, ca);
@@ -1568,11 +1570,14 @@ int main(int argc, char** argv) {
     expect_push("2-PRB ADMM K=8 at R_T", 3, adm, VE_NONE, -1);
     qsetp(dut->csr_cfg_bundle, 2 * 3, 2, bundle_code);
 
-    // Two 100 MHz carriers: ADMM at K = 3 beside MMSE fits, a second ADMM carrier does not.
+    // Two 100 MHz carriers: ADMM at K = 3 beside MMSE fits, a second ADMM carrier does not. At 8 x 4 a
+    // tile op carries two vectors and the pair of 273-PRB carriers costs 11,470, so there both carriers
+    // have 264 PRBs (7,920 and 3,168).
     qsetp(dut->csr_cfg_nprb, 9 * 0, 9, 273);
     qsetp(dut->csr_cfg_nprb, 9 * 1, 9, 273);
     Desc car;
-    car.type = UL, car.slot = s2, car.sym = 2, car.prb0 = 0, car.nprb = 273, car.layers = 16 < kLay ? 16 : kLay;
+    car.type = UL, car.slot = s2, car.sym = 2, car.prb0 = 0, car.nprb = kAnt == 64 ? 273 : 264;
+    car.layers = 16 < kLay ? 16 : kLay;
     car.kind = ADMM, car.iter = 3, car.tag = 30;
     Desc mm = car;
     mm.kind = MMSE, mm.tag = 31;
@@ -1581,8 +1586,9 @@ int main(int argc, char** argv) {
       check(cadmm == 5760, "ADMM carrier cost", cadmm, 5760);
       check(cmmse == 3303, "MMSE carrier cost", cmmse, 3303);
     }
-    set_rsv(0, 5800);
-    set_rsv(1, 3400);
+    if (kAnt != 64) check(cadmm == 7920 && cmmse == 3168, "layout-size carrier costs", cadmm + cmmse, 7920 + 3168);
+    set_rsv(0, kAnt == 64 ? 5800 : cadmm);
+    set_rsv(1, kAnt == 64 ? 3400 : cmmse);
     expect_push("ADMM carrier", 0, car, VE_NONE, -1);
     expect_push("MMSE carrier beside it", 1, mm, VE_NONE, -1);
     car.sym = 3, car.tag = 32;
@@ -1655,6 +1661,36 @@ int main(int argc, char** argv) {
     }
     std::printf("admm: starts %ld %ld %ld, tile ops %ld %ld %ld\n", ten[1].starts, ten[2].starts, ten[3].starts,
                 ten[1].tile_ops, ten[2].tile_ops, ten[3].tile_ops);
+  }
+
+  // ADMM BATCH CHARGE: one 48-vector ADMM batch at K = 8 alone in its interval. After the choice the
+  // deficit must be R_T less max(v, SPAN) + K v / TILES, the tile ops that mtr_admm issues for it.
+  {
+    const int t = 1, iter = 8;
+    const long batch = std::max(48, kSpan) + (long)iter * 48 / kTiles;
+    const long rsv = batch + 300;
+    while (!(sym == 2)) run(1);
+    const int target = (slot + 1) & 255;
+    set_rsv(t, 60000);
+    ten[t].iter = iter;
+    Desc est;
+    est.type = EST, est.kind = ADMM, est.slot = target, est.prb0 = 0, est.nprb = 4, est.layers = 4, est.tag = 140;
+    expect_push("EST job for the ADMM charge", t, est, VE_NONE, ST_OK);
+    Desc ul = est;
+    ul.type = UL, ul.sym = 1, ul.iter = iter, ul.mod = 1, ul.tag = 141;
+    check(job_cost(ul, bundle_code, 4) == batch, "one-batch ADMM job cost from the rules", job_cost(ul, bundle_code, 4),
+          batch);
+    expect_push("ADMM job for the charge", t, ul, VE_NONE, ST_OK);
+    set_rsv(t, rsv);
+    while (!(slot == target && sym == 1 && cyc_in_sym == kSymCycles - 2)) run(1);
+    long deficit = dut->sch_csr_status[t] >> 16;
+    check(deficit == rsv - batch, "deficit after a reserved ADMM batch at K = 8", deficit, rsv - batch);
+    set_rsv(t, 60000);
+    run(kSymCycles);
+    check(ten[t].expect.empty(), "ADMM charge completions", ten[t].expect.size(), 0);
+    check(ten[t].avail == 0, "ADMM charge ring empty", ten[t].avail, 0);
+    ten[t].iter = 1;
+    std::printf("ADMM charge: batch %ld, deficit %ld of %ld\n", batch, deficit, rsv);
   }
 
   // DL JOBS: binding by kind, packets, deadlines, the UL tail beside the DL head, and DL FIFO backpressure
