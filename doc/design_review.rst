@@ -420,46 +420,99 @@ Code review
        ADMM batch holds the array for 48 + 96 cycles, so a round lasts 528
        cycles and 206 vectors arrive for 96 served. The backlog grows by
        110 vectors per round, so even the whole 2,048-entry ring would
-       overflow within 19 rounds. The round check counted batches
-       without tile ops, and the limitation left the condition to the host.
+       overflow within 19 rounds. The round check counts batches without
+       tile ops, and the limitation leaves the condition to the host.
      - high
-     - The host page takes ITER_MAX per tenant (locked while enabled) and
-       the scheduler refuses ADMM and AUTO pushes above it (``VE_ITER``).
-       A batch counts C_t = ``TURN`` + ``TILE_OPS`` x ITER_MAX_t in the
-       round, the quanta of rate tenants (ITER_MAX = 0) come from the other
-       tenants' C_t, and the round condition and the window include the
-       tile ops (quanta 6, 1, 1, 1, round 720 cycles, ring bound 594 at the
-       full size). An ADMM tenant is bounded by its own two jobs, enforced
-       at push with ``VE_RING``. An enable above a RATE sum of 200 is
-       refused.
-     - top-level test isolation_admm_load at the full size and at 8
-       antennas and 4 layers (the required mix at full reservations, peak
-       load for a slot, 10% TREADY low, zero OVERFLOW, zero deadline
-       misses, ring peak printed against B_T), the seeded isolation
-       scenarios of this mix in ``make test-isolation`` with the 100 MHz
-       tenant as B, and ``mtr_csr`` unit cases (the mix accepted with its
-       quanta, a window one short refused, ITER_MAX 1 on the 100 MHz tenant
-       refused). Not yet covered.
+     - Open. The plan that counted every batch with its tile ops was
+       reviewed and not built (see the review of the round-length plan
+       below). The README lists the limitation.
+     - top-level test isolation_admm_load at both sizes (the mix above at
+       full reservations, rings of the size that the host page accepts,
+       10% TREADY low), a known failure. The host page accepts the mix and
+       the 40 and 20 MHz ADMM tenants overflow their rings. In one symbol
+       the 100 MHz ring peaked at 112 of 228 entries, because ADMM batches
+       also wait for the tile shadow set and MMSE batches take the gaps,
+       so its overflow is shown only by the arithmetic above.
    * - At 8 antennas and 4 layers a tile op carries two vectors, so a batch
-       of v vectors at K iterations issues K v / 2 tile ops, while the cost
-       charged K v / 4. A 48-vector batch at K = 8 held the array for 192
-       tile cycles against 96 charged, and the reserved share and wait
-       bounds did not hold at that size.
+       of v vectors at K iterations issues K v / 2 tile ops, while
+       admission, the deficit charge and the class cost took K v / 4. A
+       48-vector batch at K = 8 held the array for 192 tile cycles against
+       96 charged, and the reserved share and wait bounds did not hold at
+       that size.
      - high
-     - Admission, the deficit charge and the class cost take
-       t = K v / ``TILES`` (3 K n at the full size, 6 K n at 8 x 4).
-     - ``mtr_sched`` unit admission case at 8 x 4 (an ADMM job at K = 8
-       costs 48 + 192 per full batch) and the 8 x 4 run of
-       isolation_admm_load with the reserved-share assertion of
-       ``mtr_sched_chk``. Not yet covered.
-   * - A tenant whose ring bound assumed its own peak rate was accepted
-       while running ADMM at K = 8 at 40 MHz, which no turn can carry, so
-       its ring grew from its own load with no stated bound.
+     - The charge is t = K v / ``TILES`` everywhere (3 K n at the full
+       size, 6 K n at 8 x 4), in ``mtr_sched_admit``, ``mtr_sched_ul``,
+       the scheduler checker and the model. An ADMM carrier at K = 3 beside
+       an MMSE carrier now costs 11,470 cycles at 8 x 4 and no longer fits
+       there. The requirement figure is at the full size.
+     - ``mtr_sched`` unit test at 8 x 4 (a 2-PRB ADMM job at K = 8 refused
+       one cycle above R_T and admitted at R_T, and the deficit after one
+       48-vector batch at K = 8), the layout-size costs of the model
+       self-test, and the top-level test admm_two_refused at 8 x 4, which
+       compares every admission with the model.
+
+Review of the round-length plan
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The plan for the open row above gave the host page a largest ADMM
+iteration count per tenant (ITER_MAX), split the tenants into rate tenants
+(ITER_MAX = 0) and ADMM tenants, and counted every batch of tenant t in the
+round at C_t = ``TURN`` + ``TILE_OPS`` x ITER_MAX_t, with new quanta, a new
+enable check, a push refusal ``VE_RING`` for ADMM tenants and a limit of 200
+on the sum of RATE. Its worked numbers at both sizes, the carries between
+rounds, the 48-vector burst term and t = K v / ``TILES`` held up. It was not
+built, because the review found the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 8 47
+
+   * - failing case
+     - severity
+     - proposed fix
+   * - An ADMM tenant's two-job table turns slow service into dropped
+       beats. At full size a 40 MHz tenant at ITER_MAX 8 with a 512-entry
+       ring gets one batch per 720-cycle round, job n + 1 is not done when
+       the first vector of job n + 3 arrives, and the job ends with
+       DEADLINE. At 8 x 4 it fails even with the fast tenant at its average
+       rate.
+     - high
+     - Give an ADMM tenant a quantum that carries its own rate at its C_t,
+       and refuse a rate that no quantum carries.
+   * - ``VE_RING`` refuses the whole-carrier ADMM jobs of passing tests
+       (admm_mmse_mix and admm_k5_mmse need 6,552 entries against 2,048),
+       and mix4's 20 MHz ADMM tenant with a 96-entry ring could push at
+       most 4 PRBs.
+     - high
+     - Drop ``VE_RING`` and bound an ADMM tenant's ring by its service, as
+       for a rate tenant.
+   * - One pass of the quanta does not settle. mix4 (100 + 40 + 40 MMSE and
+       20 MHz ADMM at K = 3) gets quanta 3, 1, 1, 1 and a round of 324, so
+       the 40 MHz check fails (40 x 324 = 12,960 > 12,288) while 4, 2, 2, 1
+       would pass. isolation_mix is refused the same way.
+     - high
+     - Repeat the quantum pass until the quanta stop changing (at most
+       ``QUANTUM_MAX`` passes, one per cycle of the check).
+   * - Disabling a tenant while others run cuts the fast tenant's quantum
+       (6 to 4) while the disabled tenant's admitted jobs run on, 52 more
+       vectors per round for about 11 rounds against a margin of 46.
+     - high
+     - Keep a disabled tenant in the round until its last admitted job has
+       ended.
+   * - The ring-size rule checks only tenants being enabled. Enable T alone
+       with BACKLOG 144 and rings of 160, raise BACKLOG to 1,275, then
+       enable three ADMM tenants: every check passes, and T's bound is 594
+       against a ring of 160.
+     - high
+     - Check the ring rule for every tenant enabled after the write.
+   * - UL and DL alternation halves a rate tenant's UL share of its turn. A
+       ZF tenant gets 3 UL batches of a turn of 6, 144 UL vectors per
+       720-cycle round against 207 arriving.
+     - high
+     - Count a tenant's UL and DL batches against separate quanta, or size
+       the quantum of a tenant with DL jobs for both directions.
+   * - At 8 x 4, with t = 6 K n, ADMM at K = 3 beside MMSE costs 11,470 >
+       11,400 cycles, so the pair no longer fits at the layout size.
      - medium
-     - Such a tenant is an ADMM tenant. Its rings hold only the vectors of
-       its two table jobs, and an UL or DL job of more than half its ring
-       (24 x PRB count) is refused at push with ``VE_RING``. Other tenants
-       never change this bound.
-     - ``mtr_sched`` unit validation case (``VE_RING`` at one vector above
-       half the ring and accepted at exactly half) and the ADMM tenants of
-       isolation_admm_load. Not yet covered.
+     - None in the design, since the requirement is stated at full size.
+       Layout-size tests use smaller carriers.

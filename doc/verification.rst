@@ -769,6 +769,18 @@ choice (tenant, class, cost and the deficit before it) in builds that define
      - the isolation scenarios with B as a 100 MHz carrier, A at 40 MHz, and
        steady 40 MHz MMSE and 20 MHz ADMM tenants that must stay exact; the
        latency bound of B allows the tile ops of the ADMM tenant
+   * - isolation_admm_load
+     - 4
+     - 100 MHz MMSE beside 40, 40 and 20 MHz ADMM tenants at K = 8, one
+       symbol at the model's job costs as reservations, arrivals at each
+       tenant's peak rate, 10% TREADY low, and rings of the size that the
+       host page accepts for the window it checks. The host page must
+       accept the mix, and no tenant may drop or abort a job, and every
+       packet must match the model. Every ADMM batch holds the array for
+       its tile ops on top of its turn, which the round check does not
+       count. At the layout size the carriers are 40, 24, 24 and 8 PRBs and
+       a symbol is 4,000 cycles, so that the ADMM banks fit the coefficient
+       memory and the reservations fit the interval
    * - reserved_wait
      - 4
      - the test of the review section, now also with the class of every
@@ -777,6 +789,22 @@ choice (tenant, class, cost and the deficit before it) in builds that define
        reservation less the reserved charges since the last strobe, the
        class reserved exactly when the deficit covers the cost, every batch
        of tenants 1 to 3 reserved and tenant 0 in both classes
+
+At 8 antennas and 4 layers a tile op carries two vectors, and the scheduler
+unit test checks the charge there: its own cost rule takes K v / ``TILES``,
+a 2-PRB ADMM job at K = 8 must be refused one cycle above R_T and admitted
+at R_T, and after one 48-vector ADMM batch at K = 8 alone in its interval
+the deficit must be R_T less 240 (48 + 192). With the old charge of K v / 4
+the RTL admitted the job above R_T and left a deficit of 396 instead of
+300. The model self-test checks the layout-size costs (a full ADMM batch
+at K = 8 at 240, an ADMM carrier at K = 3 at 8,192 beside an MMSE carrier
+at 3,278, X of 1,632 with ADMM load).
+
+With this charge an ADMM carrier at K = 3 beside an MMSE carrier no longer
+fits a symbol at the layout size (11,470 cycles). The carrier case of the
+scheduler unit test therefore uses 264-PRB carriers there (7,920 and 3,168
+cycles), and still refuses a second ADMM carrier. The requirement figure is
+stated at full size, where the carriers keep 273 PRBs.
 
 The scheduler unit test also has a case of DL receives ended by the layer
 ingress with LENGTH and with OVERFLOW before a batch is complete: each job
@@ -789,7 +817,8 @@ was wrong. The fields now follow the port.
 Where these tests run:
 
 * ``make test`` runs ``late_refusal``, ``sched_flood``, ``mix4`` (three
-  symbols) and ``isolation_mix`` (one scenario) at both sizes, and
+  symbols), ``isolation_mix`` (one scenario) and ``isolation_admm_load`` at
+  both sizes, and
   ``ISOLATION_MIX_SCENARIOS`` (10) more scenarios of the mix at the layout
   size beside the isolation scenarios.
 * ``make test-mix4-slot`` runs ``mix4`` over a whole slot of 14 symbols at
@@ -839,6 +868,16 @@ shared 8-core machine:
        the formal checkers, the ten layout-size scenarios from seed 2000
        pass with B identical to B alone
      - ``make test``, ``make test-isolation``
+   * - isolation_admm_load
+     - 185
+     - known failure at both sizes, run on the RTL with the tile-op charge
+       at K v / ``TILES``. The host page
+       accepts the mix. At full size the 40 MHz tenant 2 and the 20 MHz
+       tenant 3 end their jobs with OVERFLOW (ring peaks 149 of 149 and 123
+       of 123), at the layout size tenant 2 (149 of 149). The 100 MHz
+       tenant stays exact with ring peaks of 112 and 182 of 228
+       (``BACKLOG_CYCLES`` 336)
+     - ``make test``
    * - reserved_wait
      - 156
      - pass at both sizes. At full size tenant 0 has 98 reserved and 46

@@ -402,6 +402,98 @@ void test_mix4(Env& env) {
   }
 }
 
+// 100 MHZ MMSE TENANT BESIDE THREE ADMM TENANTS AT K = 8
+// The rings are sized for the window that the host page checks, which counts
+// batches without tile ops, and the host page accepts the mix. Every ADMM
+// batch of the other tenants holds the array for its tile ops on top of its
+// turn, so a round carries fewer vectors of tenant 0 than arrive in it. The
+// test expects tenant 0 to lose nothing and to match the model.
+void test_isolation_admm_load(Env& env) {
+  Multi m(env);
+  const int sym = kFullSize ? 11400 : 4000;
+  const int iter = 8;
+  const int rates[4] = {100, 40, 40, 20};
+  // Two ADMM banks of 10 groups need 10 x 31 x 2 words at the full size, and the
+  // layout memory holds the four tenants' banks with 40, 24, 24 and 8 PRBs.
+  const int prbs[4] = {kFullSize ? 273 : 40, kFullSize ? 40 : 24, kFullSize ? 40 : 24, kFullSize ? 20 : 8};
+  const int cmem[5] = {0, kFullSize ? 3456 : 80, kFullSize ? 4096 : 152, kFullSize ? 4736 : 224, m.b.sz.cmem_depth()};
+  const int egress[4] = {2048, 768, 768, 512};
+  const std::vector<int> rate_list(rates, rates + kTen);
+  const MixRings rings = mix_rings(m.b.sz, rate_list, -1, 0, 0);
+  int rsv[4];
+  for (int t = 0; t < kTen; ++t) {
+    mtr::Desc d;
+    d.type = mtr::JOB_UL;
+    d.prb0 = 0;
+    d.nprb = prbs[t];
+    d.kind = t == 0 ? mtr::KIND_MMSE : mtr::KIND_ADMM;
+    d.iter = t == 0 ? 1 : iter;
+    rsv[t] = int(mtr::job_cost(m.b.sz, d, mtr::TenantCfg{}));
+  }
+  int ring_base = 0;
+  m.bring_up(0xF, sym, [&](int t, mtr::TenantCfg& c) {
+    m.b.host.backlog_cycles = uint16_t(rings.backlog);
+    c.nprb = prbs[t];
+    c.kinds = 0xF;
+    c.rsv = uint16_t(rsv[t]);
+    c.rate = rates[t];
+    c.ul_deadline = uint16_t(2 * sym);
+    c.cmem_base = cmem[t];
+    c.cmem_limit = cmem[t + 1];
+    c.aing_base = ring_base;
+    c.aing_size = rings.entries[size_t(t)];
+    c.ling_base = ring_base;
+    c.ling_size = rings.entries[size_t(t)];
+    ring_base += rings.entries[size_t(t)];
+    c.egr_base = 0;
+    for (int u = 0; u < t; ++u) c.egr_base += egress[u];
+    c.egr_size = egress[t];
+  });
+  if (env.read(kHostTenEn) != 0xF) env.fail("the host page refused the mix");
+  env.watchdog_cycles = 100000;
+  const int s1 = (env.slot() + 1) & 0xFF;
+  std::vector<mtr::Rng> rng;
+  for (int t = 0; t < kTen; ++t) rng.emplace_back(env.seed * 104729ull + uint64_t(t));
+  std::vector<EstJob> est;
+  for (int t = 0; t < kTen; ++t) {
+    est.push_back(m.make_est(t, s1, kLay, 0xF, 0, prbs[t], rng[size_t(t)], t == 0 ? mtr::KIND_MMSE : mtr::KIND_ADMM));
+  }
+  for (int t = 0; t < kTen; ++t) m.start_est(t, est[size_t(t)], true);
+  std::vector<std::pair<int, EstJob*>> done;
+  for (int t = 0; t < kTen; ++t) done.push_back({t, &est[size_t(t)]});
+  m.finish_est(done, 400000);
+
+  std::vector<Stream> jobs;
+  jobs.reserve(size_t(kTen));
+  Cues cues;
+  for (int t = 0; t < kTen; ++t) {
+    jobs.push_back(m.make_ul(t, est[size_t(t)], s1, 0, 0, prbs[t], mtr::MOD_QAM256, rng[size_t(t)], t == 0 ? 1 : iter));
+    cues.ul(jobs.back(), s1, 0, uint64_t(16 + t), rates[t] / 256.0);
+  }
+  for (Stream& s : jobs) expect_and_push(m, s);
+  env.sink.stall_prob = 0.10;
+  cues.arm(m);
+  ring_levels().clear_peaks();
+  env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
+  env.strobe_in(200);
+  run_to_end(m, uint64_t(4) * sym);
+  env.on_strobe = nullptr;
+  const RingLevels& levels = ring_levels();
+  for (int t = 0; t < kTen; ++t) {
+    char buf[240];
+    std::snprintf(buf, sizeof(buf),
+                  "MEASURE isolation_admm_load tenant %d (RATE %d, quantum %d, RSV %d): antenna ring peak %d of a "
+                  "partition of %d (BACKLOG_CYCLES %d)",
+                  t, rates[t], rings.quanta[size_t(t)], rsv[t], levels.peak[t][0], rings.entries[size_t(t)],
+                  rings.backlog);
+    env.note(buf);
+  }
+  for (int t = 0; t < kTen; ++t) {
+    m.b.check_completions(t, 20000);
+    check_clean(m, t);
+  }
+}
+
 }  // namespace
 
 const std::vector<TestCase>& sched_tests() {
@@ -409,6 +501,7 @@ const std::vector<TestCase>& sched_tests() {
       {"late_refusal", test_late_refusal},
       {"sched_flood", test_sched_flood},
       {"mix4", test_mix4},
+      {"isolation_admm_load", test_isolation_admm_load},
   };
   return tests;
 }

@@ -68,7 +68,8 @@ TOP_CASES := \
 	late_refusal:176 \
 	sched_flood:177 \
 	mix4:178 \
-	isolation_mix:179
+	isolation_mix:179 \
+	isolation_admm_load:185
 
 # Tests that run longest at either size, in that order. They start first, so that no slot
 # waits on one of them at the end.

@@ -220,10 +220,27 @@ Limitations:
   host partition one cycle late, and the admitted jobs of a disabled tenant
   still run. The host must let a tenant's jobs drain before it moves the
   tenant's partition. The partition check of every access is not affected.
-- The round check of the host page (turn quanta for a 100 MHz tenant beside
-  three others) counts batches without tile ops. ADMM tile ops of other
-  tenants lengthen a round by up to 96 cycles per batch, so with ADMM load
-  the host must keep the round condition itself.
+- A configuration that the host page accepts can still overflow the
+  ingress ring of a tenant under other tenants' ADMM tile-op load. The
+  round check counts batches without tile ops, and every ADMM batch holds
+  the array for up to 96 tile cycles on top of its turn (192 at 8 antennas
+  and 4 layers). Beside 40, 40 and 20 MHz tenants at K = 8 a round can last
+  528 cycles while a 100 MHz tenant's quantum of 2 serves 96 of the 206
+  vectors that arrive in it. The top-level test `isolation_admm_load` runs
+  that mix for one symbol at both sizes and is a known failure: the host
+  page accepts it, and the rings of the 40 and 20 MHz ADMM tenants overflow
+  (one 40 MHz tenant at 8 antennas and 4 layers), while the 100 MHz
+  tenant's ring peaks at 112 of 228 entries (182 of 228 at 8 x 4). We
+  planned a fix that gives the host page a largest iteration count per
+  tenant and counts every batch with its tile ops in the quanta, the round
+  check and the ring window. Its review found seven faults, five of them
+  high (beats dropped by slow ADMM tenants, whole-carrier ADMM jobs
+  refused, quanta that do not settle in one pass, a disable that shrinks
+  the quanta while admitted jobs still run, the ring rule checked only for
+  tenants being enabled, and UL and DL batches sharing a turn), so it was
+  not built. The design review notes list the findings. Until a new plan
+  passes review, the host must keep the round condition with tile ops
+  itself.
 - The egress share of ``llr_m`` is not part of the backlog bound: at peak
   rates a tenant can wait on egress for other tenants' LLR traffic.
 - AUTO batches wait until the tenant's earlier ADMM batches have drained,
