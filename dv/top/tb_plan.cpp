@@ -255,7 +255,7 @@ MixRings admm_rings(const mtr::Sizes& sz, const std::vector<int>& rates, int fas
     const int least = mtr::ring_entries(rates[t], r.backlog);
     const int share = (2048 - fast_entries) * rates[t] / std::max(1, slow_rates);
     r.entries.push_back(int(t) == fast ? fast_entries : std::max(least, share));
-    const uint32_t wait = mtr::turn_wait_bound(sz, r.quanta, t, mtr::tile_wait_allowance(r.quanta, t));
+    const uint32_t wait = mtr::turn_wait_bound(sz, r.quanta, t, mtr::tile_wait_allowance(sz, r.quanta, t));
     r.bound.push_back(mtr::ring_bound(sz, rates[t], wait, 0.0));
   }
   return r;

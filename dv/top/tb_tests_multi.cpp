@@ -269,7 +269,7 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
   d_job.prb0 = 0;
   d_job.nprb = z.d_prbs;
   const MixRings rings = z.admm ? admm_rings(m.b.sz, mix_rates, B)
-                                : mix_rings(m.b.sz, mix_rates, 3, int(mtr::tile_cycles(48, kMixIter)),
+                                : mix_rings(m.b.sz, mix_rates, 3, int(mtr::tile_cycles(m.b.sz, 48, kMixIter)),
                                             int(mtr::job_batch_list(d_job, mtr::TenantCfg{}).size()));
   const int mix_backlog = rings.backlog;
   const AdmmMix admm_plan = admm_mix();
