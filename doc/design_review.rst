@@ -415,3 +415,127 @@ Code review
        ``sch_gr_est_budget`` checked while the job is active), ``mtr_gram``
        unit test (committed budget differs from the job's) and the
        top-level test cfg_budget_push.
+   * - A tenant commits a shorter ``CFG_UL_DEADLINE`` or a longer
+       ``CFG_DL_LEAD`` at a slot strobe while one of its jobs waits in the
+       queue or runs. The scheduler read both registers in every cycle, so
+       the job was aborted at a deadline that did not exist when it was
+       admitted.
+     - medium
+     - ``mtr_sched_admit`` samples both registers in the push cycle, with
+       ``CFG_NPRB``, ``CFG_BUNDLE`` and ``CFG_KINDS``, and the queue entry
+       carries them. The queue head, the UL and DL job tables and the
+       active EST job test deadlines and lead points with the job's own
+       values. An UL job keeps the lead for its bind instant too.
+     - ``mtr_sched`` unit test (commit at the strobe with an UL job bound,
+       an UL job pushed in the strobe cycle, a DL job at the head and an UL
+       job of another tenant) and the top-level test cfg_deadline_job.
+   * - Nothing checked that ``sch_gr_est_budget`` holds while its EST job
+       is active, only the unit tests sampled it.
+     - low
+     - Concurrent assertion a_est_budget_held in the scheduler checker,
+       from the EST job start rule of the specification.
+     - Every test with the checkers bound, among them the ``mtr_sched``
+       unit test, which raises the budget while an AUTO job waits.
+   * - A 100 MHz MMSE tenant beside 40, 40 and 20 MHz tenants running ADMM
+       at K = 8: the host page gives quanta 2, 1, 1, 1 and accepts, but each
+       ADMM batch holds the array for 48 + 96 cycles, so a round lasts 528
+       cycles and 206 vectors arrive for 96 served. The backlog grows by
+       110 vectors per round, so even the whole 2,048-entry ring would
+       overflow within 19 rounds. The round check counts batches without
+       tile ops, and the limitation leaves the condition to the host.
+     - high
+     - Open. The plan that counted every batch with its tile ops was
+       reviewed and not built (see the review of the round-length plan
+       below). The README lists the limitation.
+     - top-level tests isolation_admm_fast and isolation_admm_load at full
+       size (the mix at full reservations, the smallest rings that the host
+       page accepts for the window with tile ops, 10% TREADY low), both
+       known failures. The host page accepts both. In isolation_admm_fast,
+       where the 20 MHz tenant runs MMSE, the 100 MHz ring fills to 715 of
+       715 entries (bound 669) and every job of that tenant ends with
+       OVERFLOW. In isolation_admm_load the two AUTO tenants overflow their
+       own rings instead. At 8 x 4 both pass, because the 100 MHz job fits
+       its ring there.
+   * - At 8 antennas and 4 layers a tile op carries two vectors, so a batch
+       of v vectors at K iterations issues K v / 2 tile ops, while
+       admission, the deficit charge and the class cost took K v / 4. A
+       48-vector batch at K = 8 held the array for 192 tile cycles against
+       96 charged, and the reserved share and wait bounds did not hold at
+       that size.
+     - high
+     - The charge is t = K v / ``TILES`` everywhere (3 K n at the full
+       size, 6 K n at 8 x 4), in ``mtr_sched_admit``, ``mtr_sched_ul``,
+       the scheduler checker and the model. An ADMM carrier at K = 3 beside
+       an MMSE carrier now costs 11,470 cycles at 8 x 4 and no longer fits
+       there. The requirement figure is at the full size.
+     - ``mtr_sched`` unit test at 8 x 4 (a 2-PRB ADMM job at K = 8 refused
+       one cycle above R_T and admitted at R_T, and the deficit after one
+       48-vector batch at K = 8), the layout-size costs of the model
+       self-test, and the top-level test admm_two_refused at 8 x 4, which
+       compares every admission with the model.
+
+Review of the round-length plan
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The plan for the open row above gave the host page a largest ADMM
+iteration count per tenant (ITER_MAX), split the tenants into rate tenants
+(ITER_MAX = 0) and ADMM tenants, and counted every batch of tenant t in the
+round at C_t = ``TURN`` + ``TILE_OPS`` x ITER_MAX_t, with new quanta, a new
+enable check, a push refusal ``VE_RING`` for ADMM tenants and a limit of 200
+on the sum of RATE. Its worked numbers at both sizes, the carries between
+rounds, the 48-vector burst term and t = K v / ``TILES`` held up. It was not
+built, because the review found the faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 8 47
+
+   * - failing case
+     - severity
+     - proposed fix
+   * - An ADMM tenant's two-job table turns slow service into dropped
+       beats. At full size a 40 MHz tenant at ITER_MAX 8 with a 512-entry
+       ring gets one batch per 720-cycle round, job n + 1 is not done when
+       the first vector of job n + 3 arrives, and the job ends with
+       DEADLINE. At 8 x 4 it fails even with the fast tenant at its average
+       rate.
+     - high
+     - Give an ADMM tenant a quantum that carries its own rate at its C_t,
+       and refuse a rate that no quantum carries.
+   * - ``VE_RING`` refuses the whole-carrier ADMM jobs of passing tests
+       (admm_mmse_mix and admm_k5_mmse need 6,552 entries against 2,048),
+       and mix4's 20 MHz ADMM tenant with a 96-entry ring could push at
+       most 4 PRBs.
+     - high
+     - Drop ``VE_RING`` and bound an ADMM tenant's ring by its service, as
+       for a rate tenant.
+   * - One pass of the quanta does not settle. mix4 (100 + 40 + 40 MMSE and
+       20 MHz ADMM at K = 3) gets quanta 3, 1, 1, 1 and a round of 324, so
+       the 40 MHz check fails (40 x 324 = 12,960 > 12,288) while 4, 2, 2, 1
+       would pass. isolation_mix is refused the same way.
+     - high
+     - Repeat the quantum pass until the quanta stop changing (at most
+       ``QUANTUM_MAX`` passes, one per cycle of the check).
+   * - Disabling a tenant while others run cuts the fast tenant's quantum
+       (6 to 4) while the disabled tenant's admitted jobs run on, 52 more
+       vectors per round for about 11 rounds against a margin of 46.
+     - high
+     - Keep a disabled tenant in the round until its last admitted job has
+       ended.
+   * - The ring-size rule checks only tenants being enabled. Enable T alone
+       with BACKLOG 144 and rings of 160, raise BACKLOG to 1,275, then
+       enable three ADMM tenants: every check passes, and T's bound is 594
+       against a ring of 160.
+     - high
+     - Check the ring rule for every tenant enabled after the write.
+   * - UL and DL alternation halves a rate tenant's UL share of its turn. A
+       ZF tenant gets 3 UL batches of a turn of 6, 144 UL vectors per
+       720-cycle round against 207 arriving.
+     - high
+     - Count a tenant's UL and DL batches against separate quanta, or size
+       the quantum of a tenant with DL jobs for both directions.
+   * - At 8 x 4, with t = 6 K n, ADMM at K = 3 beside MMSE costs 11,470 >
+       11,400 cycles, so the pair no longer fits at the layout size.
+     - medium
+     - None in the design, since the requirement is stated at full size.
+       Layout-size tests use smaller carriers.

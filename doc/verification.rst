@@ -902,6 +902,34 @@ choice (tenant, class, cost and the deficit before it) in builds that define
      - the isolation scenarios with B as a 100 MHz carrier, A at 40 MHz, and
        steady 40 MHz MMSE and 20 MHz ADMM tenants that must stay exact; the
        latency bound of B allows the tile ops of the ADMM tenant
+   * - isolation_admm_load
+     - 4
+     - the 100 MHz tenant (MMSE, 256-QAM, whole carrier) beside a 40 MHz
+       AUTO tenant and a 40 MHz ADMM tenant on 72 PRBs and a 20 MHz AUTO
+       tenant over its carrier, all at K = 8, AUTO with ADMM for three
+       quarters of the groups. Reservations equal the job costs, arrivals
+       at each tenant's peak rate, 10% TREADY low. ``BACKLOG_CYCLES`` is
+       (2 + Q) TURN + TILE_MAX (2 n + Q), the window with the tile ops of the
+       wait bound, and the fast tenant's ring is the host page's smallest
+       for it (715). The enable must be accepted. No OVERFLOW or DEADLINE
+       entry, counter or error-log entry for any tenant, every packet and
+       entry exact, AUTO counts as modelled, and the fast tenant's ring peak
+       within B_T = 2 x 48 + r_T (W_T + TURN) + 48 with
+       A = TILE_MAX (2 TEN + sum of Q_u) and no growth term (669)
+   * - isolation_admm_fast
+     - 4
+     - the same with the 20 MHz tenant on MMSE. An MMSE batch between two
+       ADMM batches lets both into one round, because an ADMM prefetch
+       waits for the first tile op of the ADMM batch before it, so the
+       fast tenant's round is longest here
+   * - isolation_admm
+     - 4
+     - the isolation scenarios with B as the 100 MHz MMSE tenant and A
+       (40 MHz, ADMM), C (40 MHz, AUTO) and D (20 MHz, ADMM) at K = 8,
+       rings and ``BACKLOG_CYCLES`` as in ``isolation_admm_load``. At the
+       layout size B's carrier is 48 PRBs (the coefficient memory of that
+       build), so B's whole job fits its ring, and only the full-size
+       scenarios can overflow it
    * - reserved_wait
      - 4
      - the test of the review section, now also with the class of every
@@ -911,6 +939,22 @@ choice (tenant, class, cost and the deficit before it) in builds that define
        class reserved exactly when the deficit covers the cost, every batch
        of tenants 1 to 3 reserved and tenant 0 in both classes
 
+At 8 antennas and 4 layers a tile op carries two vectors, and the scheduler
+unit test checks the charge there: its own cost rule takes K v / ``TILES``,
+a 2-PRB ADMM job at K = 8 must be refused one cycle above R_T and admitted
+at R_T, and after one 48-vector ADMM batch at K = 8 alone in its interval
+the deficit must be R_T less 240 (48 + 192). With the old charge of K v / 4
+the RTL admitted the job above R_T and left a deficit of 396 instead of
+300. The model self-test checks the layout-size costs (a full ADMM batch
+at K = 8 at 240, an ADMM carrier at K = 3 at 8,192 beside an MMSE carrier
+at 3,278, X of 1,632 with ADMM load).
+
+With this charge an ADMM carrier at K = 3 beside an MMSE carrier no longer
+fits a symbol at the layout size (11,470 cycles). The carrier case of the
+scheduler unit test therefore uses 264-PRB carriers there (7,920 and 3,168
+cycles), and still refuses a second ADMM carrier. The requirement figure is
+stated at full size, where the carriers keep 273 PRBs.
+
 The scheduler unit test also has a case of DL receives ended by the layer
 ingress with LENGTH and with OVERFLOW before a batch is complete: each job
 gets its term and entry with that status, its vectors are skipped, none of
@@ -919,16 +963,31 @@ showed that the testbench packed ``io_sch_lavail`` in 10-bit fields instead
 of ``LING_AW`` + 1 = 12 bits, so every tenant's layer count but tenant 0's
 was wrong. The fields now follow the port.
 
+Another case commits a shorter UL deadline and a longer DL lead at a slot
+strobe. Tenant 0 has an UL job bound before the strobe, one pushed in the
+strobe cycle and one pushed after it, tenant 3 a DL job held at the head by
+a full DL FIFO, and tenant 1 an UL job under its own deadline. None gets a
+vector, and each completion must come within 25 cycles of the deadline
+computed from the values its job was pushed with. The case fails on the RTL
+that read both registers in every cycle.
+
 Where these tests run:
 
 * ``make test`` runs ``late_refusal``, ``sched_flood``, ``mix4`` (three
-  symbols) and ``isolation_mix`` (one scenario) at both sizes, and
+  symbols), ``isolation_mix`` (one scenario) and ``isolation_admm_load`` at
+  both sizes, and
   ``ISOLATION_MIX_SCENARIOS`` (10) more scenarios of the mix at the layout
   size beside the isolation scenarios.
 * ``make test-mix4-slot`` runs ``mix4`` over a whole slot of 14 symbols at
   full size.
 * ``make test-isolation`` runs 100 scenarios of the mix at the layout size,
   seeds 2000 to 2099, beside the 200 two-tenant scenarios.
+* ``make test`` runs ``isolation_admm_load`` and ``isolation_admm_fast``
+  (three symbols) and ``isolation_admm`` (one scenario) at both sizes, and
+  ``ISOLATION_ADMM_SCENARIOS`` (10) scenarios from seed 3000 at the layout
+  size. ``make test-isolation`` runs 100 of them (seeds 3000 to 3099), and
+  ``make test-isolation-admm-slot`` runs both load tests over a whole slot
+  of 14 symbols at full size.
 
 Results on the RTL of the turn-quanta change, one process per test, on the
 shared 8-core machine:
@@ -972,12 +1031,76 @@ shared 8-core machine:
        the formal checkers, the ten layout-size scenarios from seed 2000
        pass with B identical to B alone
      - ``make test``, ``make test-isolation``
+   * - isolation_admm_load
+     - 185
+     - known failure at both sizes, run on the RTL with the tile-op charge
+       at K v / ``TILES``. The host page
+       accepts the mix. At full size the 40 MHz tenant 2 and the 20 MHz
+       tenant 3 end their jobs with OVERFLOW (ring peaks 149 of 149 and 123
+       of 123), at the layout size tenant 2 (149 of 149). The 100 MHz
+       tenant stays exact with ring peaks of 112 and 182 of 228
+       (``BACKLOG_CYCLES`` 336)
+     - ``make test``
    * - reserved_wait
      - 156
      - pass at both sizes. At full size tenant 0 has 98 reserved and 46
        slack batches and tenants 1 to 3 have 18 reserved batches each,
        every cost and deficit as modelled
      - ``make test``
+
+Results of the ADMM-load tests on the RTL before the host-page change
+that counts tile ops, one process per test on the shared machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - result
+     - make target
+   * - isolation_admm_load, 3 symbols
+     - 185
+     - fails at full size. The enable is accepted. Tenants 0 (AUTO) and 3
+       (AUTO) end every job with OVERFLOW (ring peaks 533 of 533 and 266 of
+       266), the fast tenant stays exact with a ring peak of 113 (bound
+       669), no DEADLINE. Passes at the layout size (fast tenant peak 190)
+     - ``make test``
+   * - isolation_admm_load, 14 symbols
+     - 185
+     - fails, 14 OVERFLOW aborts each on tenants 0 and 3, fast tenant peak
+       113, no DEADLINE
+     - ``make test-isolation-admm-slot``
+   * - isolation_admm_fast, 3 symbols
+     - 187
+     - fails at full size. The fast tenant ends every job with OVERFLOW,
+       its ring peak reaches the partition of 715 (bound 669), no
+       DEADLINE, the other tenants exact (tenant 0 peak 436 of 533).
+       Passes at the layout size (fast tenant peak 288)
+     - ``make test``
+   * - isolation_admm_fast, 14 symbols
+     - 187
+     - fails, 14 OVERFLOW aborts of the fast tenant, ring peak 715 of 715
+       (bound 669), no DEADLINE, the other tenants exact. Both slot runs
+       took 9.0 minutes of wall time together
+     - ``make test-isolation-admm-slot``
+   * - isolation_admm
+     - 186, 3000 to 3099
+     - pass at full size (seed 186, 102 s) and in all 100 seeds at the
+       layout size (93 to 161 s per ten), B identical to B alone, no
+       deadline miss, smallest margin to the latency bound 1,122 cycles.
+       These scenarios do not overflow B's ring on this RTL, because the
+       20 MHz tenant runs ADMM (see below)
+     - ``make test``, ``make test-isolation``
+
+With the 20 MHz tenant on ADMM as well (a first version of
+``isolation_admm_load``) the fast tenant's ring peak was 97, because an ADMM
+prefetch waits for the first tile op of the ADMM batch before it, so at
+most one ADMM batch of the slower tenants fits between two turns of the
+fast tenant. An MMSE batch between two ADMM batches removes that wait,
+which is why ``isolation_admm_fast`` is the worst case for the fast tenant
+that we found. The OVERFLOW aborts of ``isolation_admm_load`` are on the
+AUTO tenants themselves. Their round condition does not hold with their
+own and the other tenants' tile ops either.
 
 A first version of ``sched_flood`` sent A's jobs back to back and lost the
 vectors of a job that was not yet bound, because a tenant has at most two

@@ -1,13 +1,13 @@
 // Descriptor validation, job cost and admission against the per-interval reservation.
 
 module mtr_sched_admit #(
-    parameter ANT   = 64,
-    parameter LAY   = 16,
-    parameter TEN   = 4,
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4,
     parameter IDX_W = 12,
     parameter QUEUE_DEPTH = 16,  // descriptor queue entries
     parameter CQ_DEPTH = 16,  // completion queue entries
-    parameter SYMS  = 14  // symbol strobes per slot
+    parameter SYMS = 14  // symbol strobes per slot
 ) (
     clk,
     rst_n,
@@ -27,6 +27,7 @@ module mtr_sched_admit #(
     csr_cfg_bundle,
     csr_cfg_kinds,
     csr_cfg_admm_budget,
+    csr_cfg_ul_deadline,
     csr_cfg_dl_lead,
     csr_host_sym_cycles,
     sym_stb,
@@ -54,8 +55,8 @@ module mtr_sched_admit #(
   `include "mtr_sched_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam JOB_W = 2 * IDX_W + SLOT_W + SYM_W + 3 * PRB_W + D2_MASK_W + D2_LAY_W + D2_KIND_W +
-      D2_MOD_W + ITER_W + BUN_W + 2 * GROUP_W;
+  localparam JOB_W = JOB_TIME_W + 2 * IDX_W + SLOT_W + SYM_W + 3 * PRB_W + D2_MASK_W + D2_LAY_W +
+      D2_KIND_W + D2_MOD_W + ITER_W + BUN_W + 2 * GROUP_W;
 
   input wire clk;
   input wire rst_n;
@@ -79,6 +80,7 @@ module mtr_sched_admit #(
   input wire [TEN*BUN_W-1:0] csr_cfg_bundle;
   input wire [TEN*KIND_SET_W-1:0] csr_cfg_kinds;
   input wire [TEN*GROUP_W-1:0] csr_cfg_admm_budget;
+  input wire [TEN*CYC_W-1:0] csr_cfg_ul_deadline;
   input wire [TEN*CYC_W-1:0] csr_cfg_dl_lead;
   input wire [CYC_W-1:0] csr_host_sym_cycles;
 
@@ -131,8 +133,10 @@ module mtr_sched_admit #(
   localparam [SLOT_W-1:0] NEXT_SLOT = 1;  // slot distances of the admission window
   localparam [SLOT_W-1:0] LAST_SLOT = 2;
   localparam [ITER_W-1:0] ITER_LAST = ITER_MAX;
-  localparam TILE_W = 5;  // tile ops per PRB, 3 K
-  localparam UNIT_W = 9;  // tile ops of a full group, 3 K B
+  localparam BUNDLE_PRB_MAX = 16;
+  localparam TILE_W = $clog2(PRB_TILE_OPS * ITER_MAX + 1);  // tile ops per PRB
+  localparam UNIT_MAX = PRB_TILE_OPS * ITER_MAX * BUNDLE_PRB_MAX;  // tile ops of a full group
+  localparam UNIT_W = $clog2(UNIT_MAX + 1);
   localparam FB_SLOTS = 4;  // target slots with a filter budget count
   localparam FB_SLOT_W = 2;
   localparam CM_W = CMEM_AW + 1;
@@ -168,6 +172,11 @@ module mtr_sched_admit #(
   reg [SYM_W-1:0] s1_cur_sym;
   reg [IDX_W-1:0] s1_cur_idx;
   reg [GROUP_W-1:0] s1_budget;
+  reg [PRB_W-1:0] s1_nprb;
+  reg [1:0] s1_bundle;
+  reg [KIND_SET_W-1:0] s1_kinds;
+  reg [CYC_W-1:0] s1_deadline;
+  reg [CYC_W-1:0] s1_lead;
   reg dis_sticky;
 
   wire [1:0] d_type = s1_desc[D0_TYPE_LSB+:D0_TYPE_W];
@@ -182,9 +191,9 @@ module mtr_sched_admit #(
   wire [1:0] d_mod = s1_desc[2*DESC_WORD_W+D2_MOD_LSB+:D2_MOD_W];
   wire [ITER_W-1:0] d_iter = s1_desc[2*DESC_WORD_W+D2_ITER_LSB+:D2_ITER_W];
 
-  wire [PRB_W-1:0] t_nprb = csr_cfg_nprb[s1_ten*PRB_W+:PRB_W];
-  wire [1:0] t_bundle = csr_cfg_bundle[s1_ten*BUN_W+:BUN_W];
-  wire [KIND_SET_W-1:0] t_kinds = csr_cfg_kinds[s1_ten*KIND_SET_W+:KIND_SET_W];
+  wire [PRB_W-1:0] t_nprb = s1_nprb;
+  wire [1:0] t_bundle = s1_bundle;
+  wire [KIND_SET_W-1:0] t_kinds = s1_kinds;
 
   wire [PRB_W + 1-1:0] prb_end = {1'b0, d_prb0} + {1'b0, d_nprb};
   wire [PRB_W-1:0] prb_last = d_prb0 + d_nprb - 1'b1;
@@ -229,7 +238,7 @@ module mtr_sched_admit #(
   end
 
   // A lead of a whole symbol or more moves a DL job's run into the interval two before its symbol.
-  wire lead_whole = (csr_cfg_dl_lead[s1_ten*CYC_W+:CYC_W] >= csr_host_sym_cycles);
+  wire lead_whole = (s1_lead >= csr_host_sym_cycles);
 
   wire [IDX_W-1:0] slot_start = s1_cur_idx + {{(IDX_W - OFFSET_W) {1'b0}}, slot_offset} -
       {{(IDX_W - SYM_W) {1'b0}}, s1_cur_sym};
@@ -332,7 +341,7 @@ module mtr_sched_admit #(
   wire [CHG_W-1:0] s3_chg = chg_rdata;
   wire [CYC_W-1:0] s3_charge = (chg_valid[{s3_ten, s3_charge_idx[CHG_IDX_W-1:0]}] &&
       (s3_chg[CHG_W-1-:CHG_TAG_W] == s3_charge_idx[IDX_W-1-:CHG_TAG_W])) ? s3_chg[CYC_W-1:0] : {CYC_W{1'b0}};
-  wire [TILE_W-1:0] s3_tile = {1'b0, s3_iter} + {s3_iter, 1'b0};
+  wire [TILE_W-1:0] s3_tile = {{(TILE_W - ITER_W) {1'b0}}, s3_iter} * PRB_TILE_OPS[TILE_W-1:0];
   wire [COST_W-1:0] s3_words = {{(COST_W - NGROUP_W) {1'b0}}, s3_groups} * REC_WORDS[COST_W-1:0];
   wire [COST_W-1:0] s3_side = ((s3_kind == KIND_ADMM) ? {{(COST_W - NGROUP_W) {1'b0}}, s3_groups} :
       (s3_kind == KIND_AUTO) ? {{(COST_W - NGROUP_W) {1'b0}}, s3_auto_groups} : {COST_W{1'b0}}) *
@@ -485,8 +494,9 @@ module mtr_sched_admit #(
     end
   end
 
-  // The ADMM budget is taken in the push cycle and queued with the job. The filter build uses
-  // this copy, so a later commit cannot give it more side slots than the bank was sized for.
+  // Tenant settings are taken in the push cycle. The ADMM budget, deadline and lead are queued
+  // with the job, so a later commit changes neither the side slots the bank was sized for nor
+  // the deadline of a job already admitted.
   always @(posedge clk) begin
     if (push_valid) begin
       s1_ten      <= push_tenant;
@@ -495,6 +505,11 @@ module mtr_sched_admit #(
       s1_cur_sym  <= time_sym;
       s1_cur_idx  <= time_idx;
       s1_budget   <= csr_cfg_admm_budget[push_tenant*GROUP_W+:GROUP_W];
+      s1_nprb     <= csr_cfg_nprb[push_tenant*PRB_W+:PRB_W];
+      s1_bundle   <= csr_cfg_bundle[push_tenant*BUN_W+:BUN_W];
+      s1_kinds    <= csr_cfg_kinds[push_tenant*KIND_SET_W+:KIND_SET_W];
+      s1_deadline <= csr_cfg_ul_deadline[push_tenant*CYC_W+:CYC_W];
+      s1_lead     <= csr_cfg_dl_lead[push_tenant*CYC_W+:CYC_W];
     end
     s2_ten <= s1_ten;
     s2_code <= s1_code;
@@ -599,7 +614,10 @@ module mtr_sched_admit #(
     s5_cmem_over <= s4_bank_words > {{(COST_W - CM_W + 1) {1'b0}}, s4_part[CM_W-1:1]};
   end
 
+  // Only one push is in flight, so stage 1 still holds the deadline and lead of this push.
   wire [JOB_W-1:0] s5_job = {
+    s1_deadline,
+    s1_lead,
     s5_tsym,
     s5_bidx,
     s5_slot,

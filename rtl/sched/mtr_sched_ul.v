@@ -8,17 +8,17 @@ module mtr_sched_ul #(
     parameter IDX_W = 12,
     parameter EL_W  = 17,
     parameter SPAN  = 8,
-    parameter AW = $clog2(8 * ANT * LAY),
-    parameter POS_W = 12,
-    parameter ROOM_W = 13
+    parameter AW    = 13,  // cmem word address
+    parameter POS_W = 12,  // antenna or layer ring position
+    parameter ROOM_W = 13  // egress room
 ) (
     clk,
     rst_n,
-    cfg_ul_deadline,
+    host_sym_cycles,
     ten_rst,
     ten_in_rst,
-    lead_ok,
     time_idx,
+    time_cyc,
     time_elapsed,
     alloc,
     alloc_jid,
@@ -36,6 +36,7 @@ module mtr_sched_ul #(
     alloc_bundle,
     alloc_addr,
     alloc_bpv12,
+    alloc_limit,
     table_free,
     rel_req,
     rel_bank,
@@ -107,6 +108,7 @@ module mtr_sched_ul #(
   localparam BEAT_SHIFT = $clog2(LLR_BEAT_W);
   localparam DEBT_W = 20;
   localparam BUSY_W = 7;  // array cycles of one batch
+  localparam TILE_OPS_W = $clog2(BATCH_PRB * PRB_TILE_OPS * ITER_MAX + 1);  // tile ops of one batch
   localparam [BUNDLE_PRB_W-1:0] N_MAX = BATCH_PRB[BUNDLE_PRB_W-1:0];
   localparam SPAN_W = $clog2(SPAN);
 
@@ -114,13 +116,13 @@ module mtr_sched_ul #(
   input wire rst_n;
 
   // CONFIGURATION
-  input wire [CYC_W-1:0] cfg_ul_deadline;
+  input wire [CYC_W-1:0] host_sym_cycles;
   input wire ten_rst;
   input wire ten_in_rst;
 
   // TIME
-  input wire lead_ok;  // DL lead point of the symbol after the current one has passed
   input wire [IDX_W-1:0] time_idx;
+  input wire [EL_W-1:0] time_cyc;
   input wire [SPAN*EL_W-1:0] time_elapsed;
 
   // NEW JOB
@@ -140,6 +142,7 @@ module mtr_sched_ul #(
   input wire [1:0] alloc_bundle;
   input wire [AW-1:0] alloc_addr;
   input wire [PRB_LLR_BITS_W-1:0] alloc_bpv12;
+  input wire [CYC_W-1:0] alloc_limit;  // UL deadline or DL lead of the job
   output wire table_free;
 
   // BANK RELEASE
@@ -227,23 +230,28 @@ module mtr_sched_ul #(
     end
   endfunction
 
-  // A DL job is late at the lead point L(t) of its target symbol.
+  // A DL job is late at the lead point L(t) of its target symbol, from its own lead.
   function dl_late;
     input [IDX_W-1:0] now;
     input [IDX_W-1:0] x;
-    input lead;
+    input [EL_W-1:0] cyc;
+    input [CYC_W-1:0] lead;
+    input [CYC_W-1:0] sym_cycles;
     reg [IDX_W-1:0] diff;
+    reg near;
     begin
-      diff    = now - x;
-      dl_late = !diff[IDX_W-1] || ((diff == {IDX_W{1'b1}}) && lead);
+      diff = now - x;
+      near    = ({1'b0, cyc} + {{(EL_W + 1 - CYC_W) {1'b0}}, lead}) >= {{(EL_W + 1 - CYC_W) {1'b0}}, sym_cycles};
+      dl_late = !diff[IDX_W-1] || ((diff == {IDX_W{1'b1}}) && near);
     end
   endfunction
 
   function job_is_late;
     input [IDX_W-1:0] x;
+    input [CYC_W-1:0] limit;
     begin
-      job_is_late = (DL != 0) ? dl_late(time_idx, x, lead_ok) :
-          ul_late(time_idx, x, time_elapsed, cfg_ul_deadline);
+      job_is_late = (DL != 0) ? dl_late(time_idx, x, time_cyc, limit, host_sym_cycles) :
+          ul_late(time_idx, x, time_elapsed, limit);
     end
   endfunction
 
@@ -269,6 +277,7 @@ module mtr_sched_ul #(
   reg  [          ITER_W-1:0] job_iter                         [0:1];
   reg                         job_bank                         [0:1];
   reg  [           IDX_W-1:0] job_tsym                         [0:1];
+  reg  [           CYC_W-1:0] job_limit                        [0:1];
   reg  [          SLOT_W-1:0] job_slot                         [0:1];
   reg  [           SYM_W-1:0] job_sym                          [0:1];
   reg  [           PRB_W-1:0] job_p1                           [0:1];
@@ -286,7 +295,7 @@ module mtr_sched_ul #(
   reg  [          DEBT_W-1:0] debt;
   reg                         last_e;
   reg  [         BATCH_W-1:0] last_v;
-  reg  [          BUSY_W-1:0] last_tiles;
+  reg  [      TILE_OPS_W-1:0] last_tiles;
   reg  [BATCH_LLR_BITS_W-1:0] last_bits;
   wire [           POS_W-1:0] wr_pos = avail + cons_pos;
   wire [           POS_W-1:0] free_vec = avail - resv;
@@ -336,12 +345,12 @@ module mtr_sched_ul #(
   reg [DEBT_W-10:0] rd2_need;  // beats
   reg [CYC_W-1:0] rd2_cost;
   reg [CYC_W-1:0] rd2_class;
-  reg [BUSY_W-1:0] rd2_tiles;
+  reg [TILE_OPS_W-1:0] rd2_tiles;
   reg [BATCH_LLR_BITS_W-1:0] rd2_bits;
   reg rd3_valid;
   reg [CYC_W-1:0] rd3_cost;
   reg [CYC_W-1:0] rd3_class;
-  reg [BUSY_W-1:0] rd3_tiles;
+  reg [TILE_OPS_W-1:0] rd3_tiles;
   reg [BATCH_LLR_BITS_W-1:0] rd3_bits;
 
   wire [PRB_LLR_BITS_W-1:0] bpv12 = job_bpv12[ij];
@@ -351,11 +360,10 @@ module mtr_sched_ul #(
   wire [BUSY_W-1:0] batch_busy = ({1'b0, batch_v} > BATCH_SPAN[BUSY_W-1:0]) ? {1'b0, batch_v} :
       BATCH_SPAN[BUSY_W-1:0];
 
-  // Tile ops of the batch at K iterations, K v / 4 = 3 K n. AUTO batches carry the count for the
+  // Tile ops of the batch at K iterations, K v / TILES. AUTO batches carry the count for the
   // charge that follows an ADMM record.
-  wire [BATCH_PRB_W+1:0] rd1_n3 = {2'b00, rd1_n} + {1'b0, rd1_n, 1'b0};
-  wire [BUSY_W-1:0] rd1_tiles = {{(BUSY_W - BATCH_PRB_W - 2) {1'b0}}, rd1_n3} *
-      {{(BUSY_W - ITER_W) {1'b0}}, rd1_iter};
+  wire [TILE_OPS_W-1:0] rd1_tiles = {{(TILE_OPS_W - BATCH_PRB_W) {1'b0}}, rd1_n} *
+      {{(TILE_OPS_W - ITER_W) {1'b0}}, rd1_iter} * PRB_TILE_OPS[TILE_OPS_W-1:0];
   wire [DEBT_W-1:0] need_bits = debt + {{(DEBT_W - BATCH_LLR_BITS_W) {1'b0}}, rd1_bits};
   /* verilator lint_off UNUSEDSIGNAL */  // bits below one beat are covered by the slack
   wire [DEBT_W+2:0] need_wide = {1'b0, need_bits, 2'b00} + {2'b00, need_bits, 1'b0};  // 6-bit LLRs
@@ -411,11 +419,11 @@ module mtr_sched_ul #(
     rd2_avail_ok <= !free_vec[POS_W-1] && (free_vec >= {{(POS_W - BATCH_W) {1'b0}}, rd1_v});
     rd2_need <= need_wide[BEAT_SHIFT+:DEBT_W-9];
     rd2_cost <= {{(CYC_W - BUSY_W) {1'b0}}, rd1_busy} +
-        (rd1_admm ? {{(CYC_W - BUSY_W) {1'b0}}, rd1_tiles} : {CYC_W{1'b0}});
+        (rd1_admm ? {{(CYC_W - TILE_OPS_W) {1'b0}}, rd1_tiles} : {CYC_W{1'b0}});
     rd2_tiles <= rd1_tiles;
     // An AUTO batch is reserved only if the deficit also covers its tile ops, which are charged
     // when its record turns out ADMM.
-    rd2_class <= {{(CYC_W - BUSY_W) {1'b0}}, rd1_busy} + {{(CYC_W - BUSY_W) {1'b0}}, rd1_tiles};
+    rd2_class <= {{(CYC_W - BUSY_W) {1'b0}}, rd1_busy} + {{(CYC_W - TILE_OPS_W) {1'b0}}, rd1_tiles};
     rd2_bits <= rd1_bits;
     rd3_cost <= rd2_cost;
     rd3_tiles <= rd2_tiles;
@@ -432,8 +440,8 @@ module mtr_sched_ul #(
     end else begin
       // A new entry is checked from the cycle after its fields are written.
       job_late <= {
-        job_is_late(job_tsym[1]) && job_valid[1] && !(alloc && alloc_e),
-        job_is_late(job_tsym[0]) && job_valid[0] && !(alloc && !alloc_e)
+        job_is_late(job_tsym[1], job_limit[1]) && job_valid[1] && !(alloc && alloc_e),
+        job_is_late(job_tsym[0], job_limit[0]) && job_valid[0] && !(alloc && !alloc_e)
       };
     end
   end
@@ -524,12 +532,13 @@ module mtr_sched_ul #(
   assign rx_act = job_rx[rx_cur];
   assign rx_slot = job_slot[rx_cur];
   assign rx_sym = job_sym[rx_cur];
-  assign rx_nvec = job_total[rx_cur];
+  // A job count fits JOB_NVEC_W, and the ring position that also holds it is at least as wide.
+  assign rx_nvec = job_total[rx_cur][JOB_NVEC_W-1:0];
   assign rx_jid = job_jid[rx_cur];
   assign rx_next_act = job_rx[rx_nxt];
   assign rx_next_slot = job_slot[rx_nxt];
   assign rx_next_sym = job_sym[rx_nxt];
-  assign rx_next_nvec = job_total[rx_nxt];
+  assign rx_next_nvec = job_total[rx_nxt][JOB_NVEC_W-1:0];
   assign rx_next_jid = job_jid[rx_nxt];
 
   assign status_jobs = {1'b0, job_valid[0]} + {1'b0, job_valid[1]};
@@ -691,6 +700,7 @@ module mtr_sched_ul #(
       job_iter[alloc_e]   <= alloc_iter;
       job_bank[alloc_e]   <= alloc_bank;
       job_tsym[alloc_e]   <= alloc_tsym;
+      job_limit[alloc_e]  <= alloc_limit;
       job_slot[alloc_e]   <= alloc_slot;
       job_sym[alloc_e]    <= alloc_sym;
       job_p1[alloc_e]     <= alloc_p1;
@@ -721,19 +731,19 @@ module mtr_sched_ul #(
   wire [DEBT_W-1:0] debt_sub = (dm_valid ? {{(DEBT_W - PRB_LLR_BITS_W) {1'b0}}, dm_bits} : {DEBT_W{1'b0}}) +
       (pf_fault ? {{(DEBT_W - BATCH_LLR_BITS_W) {1'b0}}, last_bits} : {DEBT_W{1'b0}});
   // An AUTO record that turns out ADMM costs its tile ops on top.
-  assign auto_extra = {{(CYC_W - BUSY_W) {1'b0}}, last_tiles};
+  assign auto_extra = {{(CYC_W - TILE_OPS_W) {1'b0}}, last_tiles};
   wire [DEBT_W:0] debt_next = {1'b0, debt} + {1'b0, debt_add} - {1'b0, debt_sub};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cons_pos  <= {POS_W{1'b0}};
-      resv      <= {POS_W{1'b0}};
-      debt      <= {DEBT_W{1'b0}};
-      slot_resv <= {ASLOTS{1'b0}};
-      last_e    <= 1'b0;
-      last_v    <= {BATCH_W{1'b0}};
-      last_tiles <= {BUSY_W{1'b0}};
-      last_bits <= {BATCH_LLR_BITS_W{1'b0}};
+      cons_pos   <= {POS_W{1'b0}};
+      resv       <= {POS_W{1'b0}};
+      debt       <= {DEBT_W{1'b0}};
+      slot_resv  <= {ASLOTS{1'b0}};
+      last_e     <= 1'b0;
+      last_v     <= {BATCH_W{1'b0}};
+      last_tiles <= {TILE_OPS_W{1'b0}};
+      last_bits  <= {BATCH_LLR_BITS_W{1'b0}};
     end else begin
       cons_pos <= cons_pos + {{(POS_W - 1) {1'b0}}, pop} +
           ((skip_gnt && !in_reset) ? skip_cnt : {POS_W{1'b0}});

@@ -6,6 +6,7 @@
 #include <cstdlib>
 #include <climits>
 #include <deque>
+#include <functional>
 #include <set>
 #include <string>
 #include <memory>
@@ -22,6 +23,7 @@ constexpr int kLay = PARAM_LAY;
 constexpr int kTen = PARAM_TEN;
 constexpr int kRecWords = 3 * kAnt / 8 + 1;
 constexpr int kSlotWords = (3 * kLay + 7) / 8;
+constexpr int kTiles = kAnt / kLay;  // vectors per tile op
 constexpr int kPm = kRecWords + 1;
 constexpr int kPa = kPm + kSlotWords;
 constexpr int kSpan = std::max(kRecWords + kSlotWords + 8, kLay / 2 + 12);  // most cycles a short batch holds
@@ -81,14 +83,14 @@ struct Desc {
 };
 
 // Job cost from the scheduling rules, written without reference to the RTL: max(v, SPAN) per
-// batch, plus K v / 4 tile ops per ADMM batch.
+// batch, plus K v / TILES tile ops per ADMM batch.
 long portion_cost(int m, bool admm, int k) {
   long cost = 0;
   while (m > 0) {
     int n = m < 4 ? m : 4;
     int v = 12 * n;
     cost += (v > kSpan ? v : kSpan);
-    if (admm) cost += (long)k * v / 4;
+    if (admm) cost += (long)k * v / kTiles;
     m -= n;
   }
   return cost;
@@ -107,7 +109,7 @@ long job_cost(const Desc& d, int bundle_code, int budget) {
   }
   if (d.kind == AUTO) {
     int g = groups < budget ? groups : budget;
-    cost += (long)g * 3 * d.iter * b;
+    cost += (long)g * d.iter * 12 * b / kTiles;
   }
   return cost;
 }
@@ -135,6 +137,7 @@ struct Tenant {
   std::deque<std::pair<int, int>> closed_pending;  // (ready cycle, jid/status)
   // completion bookkeeping
   std::deque<std::pair<int, int>> expect;  // (tag, status), status -1 means any
+  std::vector<std::pair<int, long>> done_log;  // (tag, cycle) of every completion popped
   int est_timer = -1, est_jid = 0;
   bool est_prev = false;
   long ops = 0;
@@ -530,7 +533,7 @@ int main(int argc, char** argv) {
         // matched-filter results land 9 cycles on, then the iterations and the drain of this batch
         Tenant& tt = ten[t];
         check(cur_b_ops == cur_b_nvec, "matched-filter ops of the batch", cur_b_ops, cur_b_nvec);
-        int ntile = (cur_b_ops + 3) / 4, len = std::max(12, ntile);
+        int ntile = (cur_b_ops + kTiles - 1) / kTiles, len = std::max(12, ntile);
         long base = std::max((long)cycle + kDmLatency + 2, tile_free_at);
         for (int i = 0; i < tt.iter; ++i)
           for (int j = 0; j < ntile; ++j) tile_cycles.insert(base + i * len + j);
@@ -723,6 +726,7 @@ int main(int argc, char** argv) {
   };
 
   // PUSH AND COMPLETIONS
+  std::function<void()> push_hook;  // runs once after the push cycle
   auto push = [&](int t, const Desc& d, bool reset_at_done = false) {
     uint32_t w0 = d.type | (d.tag << 8) | ((d.slot & 255) << 16) | (d.sym << 24);
     uint32_t w1 = d.prb0 | (d.nprb << 16);
@@ -735,6 +739,10 @@ int main(int argc, char** argv) {
     last_ev = -1;
     int wait = 0;
     step();
+    if (push_hook) {
+      push_hook();
+      push_hook = nullptr;
+    }
     while (!dut->sch_csr_push_done) {
       step();
       if (++wait > 20) {
@@ -770,6 +778,7 @@ int main(int argc, char** argv) {
         } else {
           auto e = ten[t].expect.front();
           ten[t].expect.pop_front();
+          ten[t].done_log.push_back({tag, (long)cycle});
           check(tag == e.first, "completion order (tag)", tag, e.first);
           if (e.second >= 0) check(status == e.second, "completion status", status, e.second);
           if (getenv("TB_TRACE") || (e.second >= 0 && status != e.second)) std::printf("cq t%d tag %d status %d cycle %lu slot %d sym %d +%d\n", t, tag, status, (unsigned long)cycle, slot, sym, cyc_in_sym);
@@ -1555,12 +1564,13 @@ int main(int argc, char** argv) {
     qsetp(dut->csr_cfg_kinds, 4 * 0, 4, 0x7);
     qsetp(dut->csr_cfg_kinds, 4 * 3, 4, 0x7);
 
-    // 2-PRB bundles at K = 8: every 24-vector batch takes 6 tile ops per iteration.
+    // 2-PRB bundles at K = 8: every 24-vector batch takes 24 / TILES tile ops per iteration.
     Desc adm;
     adm.type = UL, adm.slot = s1, adm.sym = 12, adm.prb0 = 2, adm.nprb = 8, adm.kind = ADMM, adm.iter = 8, adm.tag = 27;
     qsetp(dut->csr_cfg_bundle, 2 * 3, 2, 0);
     long ca = job_cost(adm, 0, 4);
-    check(ca == 4L * (std::max(24, kSpan) + 8 * 6), "2-PRB ADMM cost from the rules", ca, 4L * (std::max(24, kSpan) + 48));
+    const long ca_rule = 4L * (std::max(24, kSpan) + 8 * 24 / kTiles);
+    check(ca == ca_rule, "2-PRB ADMM cost from the rules", ca, ca_rule);
     set_rsv(3, ca - 1);
     expect_push("2-PRB ADMM K=8 above R_T", 3, adm, VE_ADMIT);
     set_rsv(3, ca);
@@ -1568,11 +1578,14 @@ int main(int argc, char** argv) {
     expect_push("2-PRB ADMM K=8 at R_T", 3, adm, VE_NONE, -1);
     qsetp(dut->csr_cfg_bundle, 2 * 3, 2, bundle_code);
 
-    // Two 100 MHz carriers: ADMM at K = 3 beside MMSE fits, a second ADMM carrier does not.
+    // Two 100 MHz carriers: ADMM at K = 3 beside MMSE fits, a second ADMM carrier does not. At 8 x 4 a
+    // tile op carries two vectors and the pair of 273-PRB carriers costs 11,470, so there both carriers
+    // have 264 PRBs (7,920 and 3,168).
     qsetp(dut->csr_cfg_nprb, 9 * 0, 9, 273);
     qsetp(dut->csr_cfg_nprb, 9 * 1, 9, 273);
     Desc car;
-    car.type = UL, car.slot = s2, car.sym = 2, car.prb0 = 0, car.nprb = 273, car.layers = 16 < kLay ? 16 : kLay;
+    car.type = UL, car.slot = s2, car.sym = 2, car.prb0 = 0, car.nprb = kAnt == 64 ? 273 : 264;
+    car.layers = 16 < kLay ? 16 : kLay;
     car.kind = ADMM, car.iter = 3, car.tag = 30;
     Desc mm = car;
     mm.kind = MMSE, mm.tag = 31;
@@ -1581,8 +1594,9 @@ int main(int argc, char** argv) {
       check(cadmm == 5760, "ADMM carrier cost", cadmm, 5760);
       check(cmmse == 3303, "MMSE carrier cost", cmmse, 3303);
     }
-    set_rsv(0, 5800);
-    set_rsv(1, 3400);
+    if (kAnt != 64) check(cadmm == 7920 && cmmse == 3168, "layout-size carrier costs", cadmm + cmmse, 7920 + 3168);
+    set_rsv(0, kAnt == 64 ? 5800 : cadmm);
+    set_rsv(1, kAnt == 64 ? 3400 : cmmse);
     expect_push("ADMM carrier", 0, car, VE_NONE, -1);
     expect_push("MMSE carrier beside it", 1, mm, VE_NONE, -1);
     car.sym = 3, car.tag = 32;
@@ -1655,6 +1669,36 @@ int main(int argc, char** argv) {
     }
     std::printf("admm: starts %ld %ld %ld, tile ops %ld %ld %ld\n", ten[1].starts, ten[2].starts, ten[3].starts,
                 ten[1].tile_ops, ten[2].tile_ops, ten[3].tile_ops);
+  }
+
+  // ADMM BATCH CHARGE: one 48-vector ADMM batch at K = 8 alone in its interval. After the choice the
+  // deficit must be R_T less max(v, SPAN) + K v / TILES, the tile ops that mtr_admm issues for it.
+  {
+    const int t = 1, iter = 8;
+    const long batch = std::max(48, kSpan) + (long)iter * 48 / kTiles;
+    const long rsv = batch + 300;
+    while (!(sym == 2)) run(1);
+    const int target = (slot + 1) & 255;
+    set_rsv(t, 60000);
+    ten[t].iter = iter;
+    Desc est;
+    est.type = EST, est.kind = ADMM, est.slot = target, est.prb0 = 0, est.nprb = 4, est.layers = 4, est.tag = 140;
+    expect_push("EST job for the ADMM charge", t, est, VE_NONE, ST_OK);
+    Desc ul = est;
+    ul.type = UL, ul.sym = 1, ul.iter = iter, ul.mod = 1, ul.tag = 141;
+    check(job_cost(ul, bundle_code, 4) == batch, "one-batch ADMM job cost from the rules", job_cost(ul, bundle_code, 4),
+          batch);
+    expect_push("ADMM job for the charge", t, ul, VE_NONE, ST_OK);
+    set_rsv(t, rsv);
+    while (!(slot == target && sym == 1 && cyc_in_sym == kSymCycles - 2)) run(1);
+    long deficit = dut->sch_csr_status[t] >> 16;
+    check(deficit == rsv - batch, "deficit after a reserved ADMM batch at K = 8", deficit, rsv - batch);
+    set_rsv(t, 60000);
+    run(kSymCycles);
+    check(ten[t].expect.empty(), "ADMM charge completions", ten[t].expect.size(), 0);
+    check(ten[t].avail == 0, "ADMM charge ring empty", ten[t].avail, 0);
+    ten[t].iter = 1;
+    std::printf("ADMM charge: batch %ld, deficit %ld of %ld\n", batch, deficit, rsv);
   }
 
   // DL JOBS: binding by kind, packets, deadlines, the UL tail beside the DL head, and DL FIFO backpressure
@@ -1962,6 +2006,97 @@ int main(int argc, char** argv) {
     qsetp(dut->csr_cfg_admm_budget, 8 * t, 8, 4);
   };
   budget_at_push_case();
+
+  // DEADLINE AND LEAD AT THE PUSH: the slot strobe that starts slot s1 commits a shorter UL deadline
+  // for tenant 0 and a longer DL lead for tenant 3. Tenant 0 has an UL job bound before the strobe,
+  // one pushed in the strobe cycle and one pushed after it, tenant 3 a DL job waiting at the head
+  // for DL FIFO room, and tenant 1 an UL job under its own deadline. No job gets a vector, so each
+  // one ends with DEADLINE, and its completion time shows which value it was checked against.
+  auto deadline_at_push_case = [&]() {
+    const int a = 0, b = 1, c = 3;
+    const int old_deadline = 900, new_deadline = 300, other_deadline = 600;
+    const int old_lead = 200, new_lead = 1500;
+    for (int t = 0; t < kTen; ++t) {
+      set_rsv(t, 60000);
+      ten[t].done_log.clear();
+    }
+    qsetp(dut->csr_cfg_kinds, 4 * c, 4, 0xF);
+    qsetp(dut->csr_cfg_ul_deadline, 16 * a, 16, old_deadline);
+    qsetp(dut->csr_cfg_ul_deadline, 16 * b, 16, other_deadline);
+    qsetp(dut->csr_cfg_dl_lead, 16 * c, 16, old_lead);
+    ten[a].feed = false;
+    ten[b].feed = false;
+    // A slot of its own, so no bank of an earlier case carries the tag of slot s1
+    const int before = slot;
+    while (!(slot != before && sym == 2)) run(1);
+    const int s0 = slot, s1 = (slot + 1) & 255;
+    for (int t : {a, b, c}) {
+      Desc est;
+      est.type = EST, est.slot = s1, est.prb0 = 0, est.nprb = 8, est.layers = 2, est.kind = (t == c) ? ZF : MMSE;
+      est.tag = 200 + t;
+      expect_push("EST job before the commit", t, est, VE_NONE, ST_OK);
+    }
+    Desc ul;
+    ul.type = UL, ul.slot = s1, ul.prb0 = 0, ul.nprb = 8, ul.layers = 2;
+    ul.sym = 1, ul.tag = 210;
+    expect_push("UL job before the commit", a, ul, VE_NONE, ST_DEADLINE);
+    ul.tag = 211;
+    expect_push("UL job of the other tenant", b, ul, VE_NONE, ST_DEADLINE);
+    Desc dl;
+    dl.type = DL, dl.kind = ZF, dl.slot = s1, dl.sym = 3, dl.prb0 = 0, dl.nprb = 8, dl.layers = 2, dl.tag = 212;
+    dlq_force = 0;
+    expect_push("DL job before the commit", c, dl, VE_NONE, ST_DEADLINE);
+
+    // The next step is the strobe cycle. The push in it still samples the old deadline, and the
+    // commit takes effect at the end of that cycle.
+    while (!(slot == s0 && sym == 13 && cyc_in_sym == kSymCycles - 1)) run(1);
+    const long strobe0 = (long)cycle;
+    push_hook = [&]() {
+      qsetp(dut->csr_cfg_ul_deadline, 16 * a, 16, new_deadline);
+      qsetp(dut->csr_cfg_dl_lead, 16 * c, 16, new_lead);
+    };
+    ul.sym = 2, ul.tag = 213;
+    expect_push("UL job pushed in the strobe cycle", a, ul, VE_NONE, ST_DEADLINE);
+    check(slot == s1 && sym == 0, "push in the strobe cycle", slot, s1);
+    ul.sym = 3, ul.tag = 214;
+    expect_push("UL job after the commit", a, ul, VE_NONE, ST_DEADLINE);
+    while (!(slot == s1 && sym == 5)) run(1);
+
+    auto done_at = [&](int t, int tag) -> long {
+      for (auto& x : ten[t].done_log)
+        if (x.first == tag) return x.second;
+      return -1;
+    };
+    auto strobe = [&](int k) { return strobe0 + (long)k * kSymCycles; };
+    const int slack = 25;  // deadline flag, term, close report and completion queue
+    struct Want {
+      int t, tag;
+      long at;
+      const char* what;
+    };
+    const Want wants[] = {
+        {a, 210, strobe(1) + old_deadline, "UL job bound before the commit keeps its deadline"},
+        {a, 213, strobe(2) + old_deadline, "UL job pushed in the strobe cycle keeps the old deadline"},
+        {a, 214, strobe(3) + new_deadline, "UL job pushed after the commit takes the new deadline"},
+        {b, 211, strobe(1) + other_deadline, "other tenant keeps its own deadline"},
+        {c, 212, strobe(3) - old_lead, "DL job queued before the commit keeps its lead"},
+    };
+    for (const Want& w : wants) {
+      long got = done_at(w.t, w.tag);
+      check(got >= w.at && got <= w.at + slack, w.what, got - strobe0, w.at - strobe0);
+    }
+    for (int t : {a, b, c}) check(ten[t].expect.empty(), "deadline case completions", ten[t].expect.size(), 0);
+    dlq_force = -1;
+    ten[a].feed = true;
+    ten[b].feed = true;
+    qsetp(dut->csr_cfg_kinds, 4 * c, 4, 0x7);
+    for (int t : {a, b}) qsetp(dut->csr_cfg_ul_deadline, 16 * t, 16, 2 * kSymCycles);
+    qsetp(dut->csr_cfg_dl_lead, 16 * c, 16, 200);
+    std::printf("deadline at push: completions at +%ld +%ld +%ld, other tenant +%ld, DL +%ld\n",
+                done_at(a, 210) - strobe0, done_at(a, 213) - strobe0, done_at(a, 214) - strobe0,
+                done_at(b, 211) - strobe0, done_at(c, 212) - strobe0);
+  };
+  deadline_at_push_case();
 
   for (int t = 0; t < kTen; ++t) check(ten[t].expect.empty(), "all completions", ten[t].expect.size(), 0);
   if (errors == 0) {

@@ -89,7 +89,8 @@ Longer runs are kept out of CI, which holds a shorter form of each:
 
 | target | runs | in CI |
 |---|---|---|
-| `make test-isolation` | all 200 isolation scenarios and 100 of the four-tenant mix at 8 antennas, 4 layers, 4 tenants | 50 and 10 scenarios at that size, 2 and 1 at full size |
+| `make test-isolation` | all 200 isolation scenarios, 100 of the four-tenant mix and 100 of the mix with ADMM load (`isolation_admm`) at 8 antennas, 4 layers, 4 tenants | 50, 10 and 10 scenarios at that size, 2, 1 and 1 at full size |
+| `make test-isolation-admm-slot` | the 100 MHz tenant beside ADMM and AUTO load at K = 8 (`isolation_admm_load`, `isolation_admm_fast`) over a whole slot at full size | 3 symbols at both sizes |
 | `make test-throughput2-slot` | both two-carrier throughput cases over a whole slot of 14 symbols at full size | 4 symbols of each |
 | `make test-mix4-slot` | 100 + 40 + 40 + 20 MHz at peak load over a whole slot at full size (`mix4`) | 3 symbols at both sizes |
 | `make coverage-full` | coverage with every unit testbench added | the top-level tests and five unit testbenches |
@@ -170,8 +171,8 @@ Not built or not run yet:
 - The timing figures of `make synth` were taken before the turn quanta of
   the batch arbiter, the enable check of the host page with its round and
   window rules, the settings sampled at the EST job start and per batch,
-  and the ADMM budget kept with the descriptor. These paths have not been
-  synthesized or timed. Each is a register stage or a short compare, but
+  the ADMM budget kept with the descriptor, and the deadline and lead kept
+  with each job. These paths have not been synthesized or timed. Each is a register stage or a short compare, but
   the quanta products of `mtr_csr_host` sit between registers without a
   measured figure.
 - The unit runs of the layout time their ports against an ideal clock
@@ -220,10 +221,28 @@ Limitations:
   host partition one cycle late, and the admitted jobs of a disabled tenant
   still run. The host must let a tenant's jobs drain before it moves the
   tenant's partition. The partition check of every access is not affected.
-- The round check of the host page (turn quanta for a 100 MHz tenant beside
-  three others) counts batches without tile ops. ADMM tile ops of other
-  tenants lengthen a round by up to 96 cycles per batch, so with ADMM load
-  the host must keep the round condition itself.
+- A configuration that the host page accepts can still overflow the
+  ingress ring of a tenant under other tenants' ADMM tile-op load. The
+  round check counts batches without tile ops, and every ADMM batch holds
+  the array for up to 96 tile cycles on top of its turn (192 at 8 antennas
+  and 4 layers). Beside 40, 40 and 20 MHz tenants at K = 8 a round can last
+  528 cycles while a 100 MHz tenant's quantum of 2 serves 96 of the 206
+  vectors that arrive in it. The top-level tests `isolation_admm_fast` and
+  `isolation_admm_load` run such mixes at full size and are known failures:
+  the host page accepts both, the 100 MHz tenant's ring fills to 715 of 715
+  entries beside two ADMM tenants and a 20 MHz MMSE tenant, and with AUTO
+  on the 20 MHz tenant the two AUTO tenants overflow their own rings. At
+  8 antennas and 4 layers both pass, because the 100 MHz job fits its ring
+  there. We planned a fix that gives the host page a largest iteration count per
+  tenant and counts every batch with its tile ops in the quanta, the round
+  check and the ring window. Its review found seven faults, five of them
+  high (beats dropped by slow ADMM tenants, whole-carrier ADMM jobs
+  refused, quanta that do not settle in one pass, a disable that shrinks
+  the quanta while admitted jobs still run, the ring rule checked only for
+  tenants being enabled, and UL and DL batches sharing a turn), so it was
+  not built. The design review notes list the findings. Until a new plan
+  passes review, the host must keep the round condition with tile ops
+  itself.
 - The egress share of ``llr_m`` is not part of the backlog bound: at peak
   rates a tenant can wait on egress for other tenants' LLR traffic.
 - AUTO batches wait until the tenant's earlier ADMM batches have drained,
@@ -263,18 +282,8 @@ Limitations:
   batch's sampling instant on the cycle of the committing strobe itself;
   cfg_auto_count_reset accepts three or four written groups, because no
   port shows when a header word is accepted.
-- `CFG_UL_DEADLINE` and `CFG_DL_LEAD` are read by the scheduler in every
-  cycle, so a commit at a slot strobe moves the deadline of a job that is
-  already running. The register table states it.
-- No concurrent assertion checks that `sch_gr_est_budget` holds while its
-  EST job is active. The `mtr_sched` and `mtr_gram` unit tests check the
-  value at activation and in every group.
 - A tenant can be chosen in the first cycle of its soft reset, and that
   batch is dropped like any batch chosen but not started.
-- Some scheduler widths are tied only by their values: the tenant modules
-  take `POS_W`, `ROOM_W`, `QE_W` and `AW` from their defaults, `rx_nvec`
-  (`JOB_NVEC_W`) is driven from `job_total` (`POS_W`), and
-  `PRB_LLR_BITS_W` is sized for 16 layers.
 - A `mtr_admm` tile op can still issue in the cycle of its tenant's soft
   reset pulse, which costs one array cycle (its result is dropped). Gating
   the issue with the pulse puts the reset on `adm_sch_tile_next` and on the
