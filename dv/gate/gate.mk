@@ -78,18 +78,25 @@ GATE_VFLAGS := --cc --exe --build -j $(GATE_JOBS) -O1 --x-assign unique --x-init
 GATE_BUILDS = $(addprefix gate-build-,$(GATE_GROUPS))
 GATE_TESTS  = $(addprefix test-gate-,$(GATE_GROUPS))
 GATE_X      = $(addprefix test-gate-x-,$(GATE_GROUPS))
+GATE_HARNESS = $(TOP_SOURCES) $(wildcard dv/top/*.h dv/model/*.h) dv/top/tb_probe.sv
 .PHONY: test-gate test-gate-x $(GATE_BUILDS) $(GATE_TESTS) $(GATE_X)
 
-$(GATE_BUILDS): gate-build-%: gate-models
-	@$(MAKE) --no-print-directory $(call gate_group_netlists,$*)
-	@mkdir -p $(GATE_DIR)/$*; rm -f $(GATE_DIR)/$*/sim
-	$(VERILATOR) $(GATE_VFLAGS) --top-module mtr_top $(addprefix -G,$(GATE_PARAMS)) \
-	  -CFLAGS "-std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" \
-	  $(addprefix -CFLAGS -DPARAM_,$(GATE_PARAMS)) --Mdir $(GATE_DIR)/$*/obj -o ../sim \
-	  $(GATE_COMB) $(GATE_CELL_DIR)/dff.v $(GATE_CELL_DIR)/empty.v dv/gate/asap7_seq.v \
-	  $(GATE_MACROS) $(call gate_group_netlists,$*) $(call gate_rtl,$*) $(abspath dv/top/tb_probe.sv $(TOP_SOURCES)) \
-	  > $(GATE_DIR)/$*/build.log 2>&1 \
-	  || { tail -n 30 $(GATE_DIR)/$*/build.log; echo "build of $(GATE_DIR)/$* failed"; exit 1; }
+# A group's simulator is built again when a netlist, an RTL file, the harness or a model is
+# newer. A failed build leaves none.
+define gate_build_rule
+$(GATE_DIR)/$(1)/sim: $(call gate_group_netlists,$(1)) $(call gate_rtl,$(1)) $(wildcard rtl/include/*.vh) \
+	  $(GATE_HARNESS) dv/gate/asap7_seq.v $(GATE_MACROS) | gate-models
+	@mkdir -p $$(@D); rm -f $$@
+	$$(VERILATOR) $$(GATE_VFLAGS) --top-module mtr_top $$(addprefix -G,$$(GATE_PARAMS)) \
+	  -CFLAGS "-std=c++17 -I$$(abspath dv/top) -I$$(abspath dv/model)" \
+	  $$(addprefix -CFLAGS -DPARAM_,$$(GATE_PARAMS)) --Mdir $$(@D)/obj -o ../sim \
+	  $$(GATE_COMB) $$(GATE_CELL_DIR)/dff.v $$(GATE_CELL_DIR)/empty.v dv/gate/asap7_seq.v $$(GATE_MACROS) \
+	  $(call gate_group_netlists,$(1)) $(call gate_rtl,$(1)) $$(abspath dv/top/tb_probe.sv $$(TOP_SOURCES)) \
+	  > $$(@D)/build.log 2>&1 || { tail -n 30 $$(@D)/build.log; echo "build of $$@ failed"; exit 1; }
+
+gate-build-$(1): $(GATE_DIR)/$(1)/sim
+endef
+$(foreach group,$(GATE_GROUPS),$(eval $(call gate_build_rule,$(group))))
 
 # Each test of a group runs with its own seed of TOP_CASES and passes on a PASS line and no
 # FAIL line. A known failure of the RTL harness is not excused here.
