@@ -7,9 +7,13 @@ FORMAL_RESULTS := $(FORMAL_DIR)/results.txt
 FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS ?= 2
 FORMAL_PROOFS := \
-	mtr_sched:cover \
-	mtr_sched:deep \
+	mtr_sched:deep_ul \
+	mtr_sched:deep_dl \
+	mtr_sched:cover_dl \
+	mtr_sched:cover_ul \
 	mtr_sched:bmc \
+	mtr_sched:deep_est \
+	mtr_sched:cover_est \
 	mtr_cmem:data \
 	mtr_sched_cq \
 	mtr_cmem:banks \

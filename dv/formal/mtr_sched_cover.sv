@@ -1,4 +1,4 @@
-// Reachability of completions, array ops, tile ops and DL jobs in the scheduler proof.
+// Reachability of completions, array ops, tile ops and DL jobs in the scheduler proofs.
 
 module mtr_sched_cover #(
     parameter TEN = 4
@@ -13,6 +13,7 @@ module mtr_sched_cover #(
     input wire              sch_adm_start_valid,
     input wire              adm_sch_tile_next,
     input wire              sch_ap_op_valid,
+    input wire [      18:0] sch_ap_op_meta,
     input wire [   TEN-1:0] sch_io_open,
     input wire [   TEN-1:0] sch_io_dopen
 );
@@ -21,19 +22,26 @@ module mtr_sched_cover #(
   localparam [1:0] JOB_UL = 2'd1;
   localparam [1:0] JOB_DL = 2'd2;
   localparam [3:0] ST_OK = 4'd0;
+  localparam LASTJ_BIT = 15;
 
   // HEAD ENTRY OF TENANT 0
   wire head_valid = sch_csr_cq_head[31];
   wire [1:0] head_type = sch_csr_cq_head[13:12];
   wire head_ok = head_valid && (sch_csr_cq_head[11:8] == ST_OK);
 
-  // ADMM BATCH STARTED
+  // ADMM BATCH STARTED AND LAST OPS ISSUED
   reg admm_started;
+  reg ul_last_op;
+  reg dl_last_op;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       admm_started <= 1'b0;
-    end else if (sch_adm_start_valid) begin
-      admm_started <= 1'b1;
+      ul_last_op   <= 1'b0;
+      dl_last_op   <= 1'b0;
+    end else begin
+      if (sch_adm_start_valid) admm_started <= 1'b1;
+      if (sch_io_rd_valid && sch_ap_op_meta[LASTJ_BIT]) ul_last_op <= 1'b1;
+      if (sch_io_lrd_valid && sch_ap_op_meta[LASTJ_BIT]) dl_last_op <= 1'b1;
     end
   end
 
@@ -50,14 +58,14 @@ module mtr_sched_cover #(
   c_ul_op :
   cover property (@(posedge clk) disable iff (!rst_n) sch_io_rd_valid);
   c_ul_ok :
-  cover property (@(posedge clk) disable iff (!rst_n) head_ok && (head_type == JOB_UL));
+  cover property (@(posedge clk) disable iff (!rst_n) ul_last_op && head_ok && (head_type == JOB_UL));
   c_admm_tile :
   cover property (@(posedge clk) disable iff (!rst_n)
       admm_started && adm_sch_tile_next && sch_ap_op_valid);
   c_dl_op :
   cover property (@(posedge clk) disable iff (!rst_n) sch_io_lrd_valid);
   c_dl_ok :
-  cover property (@(posedge clk) disable iff (!rst_n) head_ok && (head_type == JOB_DL));
+  cover property (@(posedge clk) disable iff (!rst_n) dl_last_op && head_ok && (head_type == JOB_DL));
 
 endmodule
 
@@ -74,6 +82,7 @@ bind mtr_sched mtr_sched_cover #(
     .sch_adm_start_valid(sch_adm_start_valid),
     .adm_sch_tile_next  (adm_sch_tile_next),
     .sch_ap_op_valid    (sch_ap_op_valid),
+    .sch_ap_op_meta     (sch_ap_op_meta),
     .sch_io_open        (sch_io_open),
     .sch_io_dopen       (sch_io_dopen)
 );

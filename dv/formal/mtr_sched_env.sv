@@ -6,7 +6,7 @@ module mtr_sched_env #(
     parameter TEN     = 4,
     parameter TEN_W   = 2,
     parameter SYMS    = 14,
-    parameter SYM_GAP = 8,   // fewest cycles between symbol strobes
+    parameter SYM_GAP = 2,   // fewest cycles between symbol strobes
     parameter CFG_W   = 32
 ) (
     input wire             clk,
