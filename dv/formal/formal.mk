@@ -7,11 +7,9 @@ FORMAL_RESULTS := $(FORMAL_DIR)/results.txt
 FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS ?= 2
 FORMAL_PROOFS := \
-	mtr_sched:deep_ul \
-	mtr_sched:deep_dl \
-	mtr_sched:cover_dl \
-	mtr_sched:cover_ul \
+	mtr_sched:deep_ops \
 	mtr_sched:bmc \
+	mtr_sched:cover_ops \
 	mtr_sched:deep_est \
 	mtr_sched:cover_est \
 	mtr_cmem:data \

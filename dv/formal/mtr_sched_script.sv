@@ -2,7 +2,7 @@
 
 module mtr_sched_script #(
     parameter TEN  = 2,
-    parameter FLOW = 0,  // FLOW_EST, FLOW_UL or FLOW_DL
+    parameter FLOW = 0,  // FLOW_EST or FLOW_OPS
     parameter PIN  = 0   // covers: one job run to its last op
 ) (
     input wire              clk,
@@ -21,8 +21,7 @@ module mtr_sched_script #(
 );
 
   localparam FLOW_EST = 0;
-  localparam FLOW_UL = 1;
-  localparam FLOW_DL = 2;
+  localparam FLOW_OPS = 1;
   localparam [1:0] JOB_EST = 2'd0;
   localparam [1:0] JOB_UL = 2'd1;
   localparam [1:0] JOB_DL = 2'd2;
@@ -56,21 +55,18 @@ module mtr_sched_script #(
 
   // PUSHES
   // Tenant 0 pushes in the first cycle after reset and may push again seven cycles later. In the
-  // EST flow both jobs are free, and software pops EST entries as they appear. The UL flow pushes
-  // an ADMM UL job first and the DL flow a DL job.
+  // EST flow both jobs are free, and software pops EST entries as they appear. In the ops flow the
+  // first job is an ADMM UL job or a DL job.
   always @* begin
     if (step == PUSH_FIRST) assume (push_valid);
     else if ((step != PUSH_SECOND) || PIN) assume (!push_valid);
     if (FLOW == FLOW_EST) assume (cq_pop == head_est);
-    if ((FLOW == FLOW_UL) && (step == PUSH_FIRST)) begin
-      assume ((push_type == JOB_UL) && (push_kind == KIND_ADMM));
-    end
-    if ((FLOW == FLOW_DL) && (step == PUSH_FIRST)) begin
-      assume (push_type == JOB_DL);
+    if ((FLOW == FLOW_OPS) && (step == PUSH_FIRST)) begin
+      assume (((push_type == JOB_UL) && (push_kind == KIND_ADMM)) || (push_type == JOB_DL));
     end
   end
 
-  // UL AND DL FLOWS
+  // OPS FLOW
   // No symbol strobe and no reset come after the first cycle, so the first job runs to its last op
   // without a deadline abort. For the covers it is the only job, its bank matches it, and io
   // closes its packet with ST_OK.
@@ -78,7 +74,7 @@ module mtr_sched_script #(
   always @(posedge clk) if (push_valid) job_kind <= push_kind;
 
   generate
-    if (FLOW != FLOW_EST) begin : g_job
+    if (FLOW == FLOW_OPS) begin : g_ops
       always @* begin
         if (!init) assume (rst_n);
         assume (!sym_stb);
