@@ -1199,32 +1199,40 @@ of the specification.
 
    * - parameter
      - default
-     - proof
+     - ``mtr_sched/bmc``
+     - deep runs and covers
      - meaning
    * - ``QUEUE_DEPTH``
      - 16
      - 4
+     - 2
      - descriptor queue entries per tenant (VE_QFULL at this count)
    * - ``CQ_DEPTH``
      - 16
      - 4
+     - 2
      - completion queue entries per tenant (VE_CQ_ROOM at this count),
        job ids 0 to ``CQ_DEPTH`` - 1
    * - ``SYMS``
      - 14
      - 2
+     - 1 in the ops flow, 2 in the EST flow
      - symbol strobes per slot, which sets the admission window and the
        charge table (3 ``SYMS`` + 1 intervals, rounded up to a power of two)
 
+At ``SYMS=1`` an EST job of the next slot is already past its bind point
+when it is admitted (the DL lead is a whole symbol), so the EST flow keeps
+two symbols per slot.
+
 The symbol interval is set by the environment: symbol strobes at least
-``SYM_GAP`` (8) cycles apart, a slot strobe with every ``SYMS``-th one.
+``SYM_GAP`` (2) cycles apart, a slot strobe with every ``SYMS``-th one.
 Batches are one to four PRBs as in the RTL.
 
 Environment
 ~~~~~~~~~~~
 
 The assumptions sit in formal-only modules (``*_env.sv``, ``*_fv.sv``,
-``*_scenario.sv``, ``*_script.sv``), never in the checkers. Reset is
+``*_script.sv``), never in the checkers. Reset is
 asserted in the first cycle and is free afterwards. The rest are the
 contracts of the neighbouring units:
 
@@ -1250,16 +1258,39 @@ contracts of the neighbouring units:
   of its tenant, and ``io_sch_closed`` (``io_sch_dclosed``) only for a
   packet whose last op has issued or whose term was sent.
 
-The deep scheduler runs narrow this environment further, so that every
-trace they reach is also a trace of ``mtr_sched/bmc``. The scenario fixes
-the settings (wide partitions and budgets, a lead of a whole symbol), lets
-only tenant 0 push one-PRB jobs for slot 1, grants every claim and bind
-(the bank's mask and PRB range those of the job, its kind and layers
-free), keeps the rings full and the egress
-partition and DL FIFO empty, and answers every prefetch in the next cycle.
-The script pushes in the first cycle after reset and seven cycles later,
-ends an EST job as soon as it is active and pops EST entries as they
-appear.
+The deep scheduler runs and their covers drive ``mtr_sched`` from a
+harness, ``mtr_sched_fv``, with the environment above still bound. The
+harness ties to constants the inputs that a scenario module used to fix by
+assumption, so Yosys folds them before the solver sees the model. That is
+what lets these runs reach the array:
+
+* settings held from reset (wide partitions and budgets, one batch per
+  turn, a DL lead of a whole symbol), both tenants enabled, no soft reset;
+* only tenant 0 pushes, one-PRB jobs for slot 1, symbol 0, on the first
+  antenna group with one layer and one iteration (type, kind, modulation
+  and tag free);
+* every claim and bind granted with the job's mask and PRB range (the
+  bank kind free), an EST job ended in its first active cycle;
+* rings full, egress partitions and the DL FIFO empty, no receive report
+  and no demapper output;
+* every prefetch accepted and done in the cycle after its accept (the
+  record kind free), and the ADMM slot flags, tile ops and packet closes
+  free within the contracts above.
+
+``mtr_sched_script`` then picks one of two flows. Tenant 0 pushes in the
+first cycle after reset and may push any job seven cycles later.
+
+* EST flow: the first job is free too, software pops EST entries as they
+  appear, and strobes and reset are free.
+* Ops flow: the first job is an ADMM UL job or a DL job. No symbol strobe
+  and no reset come after the first cycle, so it runs to its last op
+  without a deadline abort.
+
+For the covers of the ops flow the script also pins the job (``PIN``): no
+second push, a bank of the job's kind, no pop, and every packet closed with
+``ST_OK``. A pinned run is a trace of the deep run of its flow, and every
+trace of the harness also satisfies the environment of ``mtr_sched/bmc``,
+at the smaller sizes of the table above.
 
 Proofs
 ~~~~~~
@@ -1268,7 +1299,7 @@ Run times are wall-clock seconds of one ``make formal`` with
 ``FORMAL_JOBS=2``, taken from its PASS lines. The 8-core machine ran other
 builds beside it (load average about 20), and the times vary with that
 load (``mtr_sched_issue/turn`` took from 47 s to 234 s). The whole run took
-5.4 minutes of wall time and 7.1 minutes of CPU.
+4.9 minutes of wall time and 7.0 minutes of CPU.
 
 .. list-table::
    :header-rows: 1
@@ -1284,7 +1315,7 @@ load (``mtr_sched_issue/turn`` took from 47 s to 234 s). The whole run took
      - abc pdr, unbounded
      - against a reference queue: no overflow or underflow, count and
        flags, head data in order
-     - 4, 2
+     - 7, 3
      - ``mtr_fifo_order_chk``, ``mtr_fifo_chk``
    * - ``mtr_cmem/partition``
      - ``TEN=2``, ``ANT=8 LAY=4``, free partitions
@@ -1294,7 +1325,7 @@ load (``mtr_sched_issue/turn`` took from 47 s to 234 s). The whole run took
        sub-bank is enabled outside the partition, counter pulses for the
        own tenant only, ``flt_cm_wr_ready`` low exactly on a read of the
        same sub-bank, every read answered two cycles later
-     - 6
+     - 5
      - ``mtr_cmem_part_chk``, ``mtr_cmem_chk``
    * - ``mtr_cmem/banks``
      - ``TEN=2``, ``ANT=8 LAY=4``, host changes while disabled
@@ -1303,20 +1334,20 @@ load (``mtr_sched_issue/turn`` took from 47 s to 234 s). The whole run took
        choice, newer bank, ready and cancel), a claim only of a bank that
        is neither building nor referenced, a bind only of a ready bank,
        never the same bank to a claim and a bind
-     - 11
+     - 7
      - ``mtr_cmem_bank_chk``
    * - ``mtr_cmem/bases``
      - as above
      - k-induction, 3 (unbounded)
      - the start returned with a granted claim or bind is the bank start of
        the tenant's current partition
-     - 4
+     - 3
      - ``mtr_cmem_bank_chk``
    * - ``mtr_cmem/data``
      - ``TEN=2``, ``ANT=4 LAY=2``
      - BMC, 8
      - a read of the word of the latest write returns its data
-     - 35
+     - 33
      - ``mtr_cmem_data_chk``
    * - ``mtr_cmem/cover``
      - ``TEN=2``, ``ANT=8 LAY=4``
@@ -1331,7 +1362,7 @@ load (``mtr_sched_issue/turn`` took from 47 s to 234 s). The whole run took
      - against a model: ids, counts, head word, event and retire pulses;
        every reserved entry retires exactly once, in reservation order,
        with the status of its post or RESET
-     - 29
+     - 17
      - ``mtr_sched_cq_order_chk``, ``mtr_sched_cq_chk``
    * - ``mtr_sched_issue/arb``
      - ``TEN=2``, ``ANT=8 LAY=4``
@@ -1347,7 +1378,7 @@ load (``mtr_sched_issue/turn`` took from 47 s to 234 s). The whole run took
      - abc pdr, unbounded
      - while any tenant requests, the next choice within ``TURN`` counted
        cycles of the previous one
-     - 47
+     - 61
      - ``mtr_sched_arb_order_chk``
    * - ``mtr_sched_issue/wait``
      - as above
@@ -1365,7 +1396,7 @@ load (``mtr_sched_issue/turn`` took from 47 s to 234 s). The whole run took
        batch after an ADMM start and a turn kept for a second choice while
        the other tenant requests (step 15), and a turn of 47 counted cycles
        (step 50)
-     - 13
+     - 11
      - ``mtr_sched_chk`` (op, prefetch and tile rules)
    * - ``mtr_sched/bmc``
      - ``TEN=2``, ``ANT=8 LAY=4``, queues of 4, ``SYMS=2``
@@ -1377,27 +1408,48 @@ load (``mtr_sched_issue/turn`` took from 47 s to 234 s). The whole run took
      - 81
      - ``mtr_sched_cq_order_chk``, ``mtr_sched_arb_order_chk``,
        ``mtr_sched_own_chk``, ``mtr_sched_chk``
-   * - ``mtr_sched/deep``
-     - as above, scenario and script
-     - BMC, 20
-     - the same properties as ``mtr_sched/bmc`` on the traces of the
-       narrower environment, deep enough for the covers below
-     - 144
+   * - ``mtr_sched/deep_est``
+     - harness, EST flow, queues of 2, ``SYMS=2``
+     - BMC, 24
+     - the same properties as ``mtr_sched/bmc`` on the traces of the EST
+       flow
+     - 54
      - as above
-   * - ``mtr_sched/cover``
-     - as above, scenario and script
-     - cover, 20
+   * - ``mtr_sched/deep_ops``
+     - harness, ops flow, queues of 2, ``SYMS=1``
+     - BMC, 48
+     - the same properties through the first job's ops and its completion,
+       with a second job pushed beside it
+     - 136
+     - as above
+   * - ``mtr_sched/cover_est``
+     - as ``deep_est``
+     - cover, 24
      - an admission (step 9), an aborted completion (step 14), UL and DL
        binds with their packets opened (step 16) and an OK completion of an
-       EST job visible at the head of the queue (step 19)
-     - 233
+       EST job at the head of the queue (step 19)
+     - 33
      - ``mtr_sched_chk`` (completion accounting)
+   * - ``mtr_sched/cover_ops``
+     - as ``deep_ops``, pinned job
+     - cover, 48 (checked from step 30)
+     - a UL op and a DL op (step 32), a tile op taking a cycle from a
+       running ADMM batch (step 33), and UL and DL OK completions at the head
+       of the queue after the job's last op (step 47)
+     - 93
+     - ``mtr_sched_chk`` (op, prefetch and completion rules)
 
 Results
 ~~~~~~~
 
 ``make formal`` passes every proof and cover. The unit tests and the
 top-level tests at both sizes pass with the formal checkers bound.
+
+``mtr_sched/deep_ops`` can fail where ``mtr_sched/bmc`` cannot look. A copy
+of the RTL in ``build/`` whose UL and DL job tables also posted a
+completion at the job's last op failed it at step 44 on
+``a_contract_post_d_open`` of the completion-queue checker (a DL job in
+that trace). The copy was not committed.
 
 The first runs of ``mtr_sched/bmc`` found two faults of the scheduler, both
 fixed in the RTL and each covered by a case of the scheduler unit test:
@@ -1431,19 +1483,24 @@ Not proved:
   the issue proofs, so only the counted cycles are bounded there. The full
   wait with tile cycles stays with ``a_wait_bound_tiles`` of
   ``mtr_sched_chk`` in simulation.
-* The whole scheduler is bounded. ``mtr_sched/bmc`` ends at depth 16
-  with the full environment, which reaches admissions, aborts and
-  activations but no array op, because step 17 alone took over a minute
-  and step 18 over three. ``mtr_sched/deep`` reaches the UL and DL binds
-  and an OK completion of an EST job at depth 20, but the first array op
-  of the whole scheduler needs about 30 steps (admission, activation, the
-  prefetch and ``DM_FIRST``), and a cover run to step 26 took over five
-  minutes without reaching it. Array ops,
-  DL ops and tile ops are therefore covered in ``mtr_sched_issue`` alone,
-  and the UL and DL completions after their ops only in the unit tests
-  with the formal checkers bound.
+* The whole scheduler is bounded. With the full environment
+  ``mtr_sched/bmc`` ends at depth 16, which reaches admissions, aborts and
+  activations but no array op (step 17 alone took over a minute with
+  strobes eight cycles apart). Array, tile and DL ops and the UL and DL OK
+  completions are reached only in the ops flow of the harness, whose BMC
+  holds to depth 48. The first op there leaves at step 32. The job pushed
+  at step 1 is admitted and activated at step 15, the readiness pipeline
+  and the offer take five cycles, the promote of the batch waits nine
+  cycles after the prefetch accept (``DM_PROMOTE``, kept for the demapper
+  whatever the prefetch latency), and the op leaves two cycles after the
+  promote. A one-PRB job has twelve ops, so its completion reaches the
+  head of the queue at step 47.
+* Soft resets, receive reports, demapper output, prefetch faults, a full
+  ring, egress or DL FIFO, and pushes of tenant 1 stay out of the deep
+  runs. Their effect on the completion order is proved only to depth 16 in
+  ``mtr_sched/bmc`` and otherwise checked in simulation.
 * The completion-queue contract, which ``mtr_sched_cq`` assumes for its
-  unbounded proof, is proved only to the depth of ``mtr_sched/bmc``.
+  unbounded proof, is proved only to the depths of the scheduler runs.
 
 Mutants
 -------

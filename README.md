@@ -126,7 +126,7 @@ Figures come from the make target named beside them, on the full build
 | layout-size netlist of `mtr_top`, one MMSE tenant end to end (mmse_layers) in Verilator | passes | not passed, the translation did not finish in memory | `make test-gate` |
 | the same netlist from unknown state through reset in Icarus | every control output known from the first cycle after reset | not passed, elaboration ran out of memory | `make test-gate-x` |
 | line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.5% of lines, 98.4% of branches, 66 of 66 cover points | `make coverage` |
-| SymbiYosys proofs and covers at two tenants: scheduler completion order and ownership, arbitration and wait bound, coefficient-memory partition, bank starts and banks, FIFO | every proof passes | 15 of 15 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
+| SymbiYosys proofs and covers at two tenants: scheduler completion order and ownership, arbitration and wait bound, coefficient-memory partition, bank starts and banks, FIFO | every proof passes | 17 of 17 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
 
 The RTL is bit-matched against the same model by the unit tests of
 `mtr_gram`, `mtr_ldl`, `mtr_filt`, `mtr_apply`, `mtr_admm`, `mtr_demap` and
@@ -199,17 +199,20 @@ Not built or not run yet:
   has not been checked.
 - Formal: the whole scheduler is proved only to a bound. With the full
   environment `mtr_sched/bmc` ends at depth 16 (admissions, aborts and
-  activations, no array op); the deep run under a narrower scenario
-  reaches UL and DL binds and an OK completion of an EST job at depth 20,
-  but no array op, which needs about 30 steps. Array, DL and tile ops are
-  covered in the issue proof alone, and UL and DL completions after their
-  ops only in simulation with the formal checkers bound. The tile-op part
-  of the wait bound is checked only in simulation. The environments
-  assume the neighbours' contracts (reset timing, prefetch within P_A, at
-  most four bank references per tenant, held settings), and the binds use
-  internal signal names. `make formal` now takes 5.4 minutes of wall time
-  at `FORMAL_JOBS=2` on a loaded machine (7.1 CPU minutes, against about 2
-  minutes before), most of it the scheduler cover and deep runs.
+  activations, no array op). Array, tile and DL ops and UL and DL OK
+  completions are reached only under the harness of the deep runs, which
+  fixes the settings and the neighbours' answers and lets tenant 0 push at
+  most two one-PRB jobs. There the BMC holds to depth 48, and the covers
+  reach a UL and a DL op at step 32, an ADMM tile op at step 33 and UL and
+  DL OK completions at step 47. Soft resets, receive reports, demapper
+  output, prefetch faults and pushes of a second tenant stay out of those
+  runs, so their effect on the completion order is proved only to depth
+  16. The tile-op part of the wait bound is checked only in simulation.
+  The environments assume the neighbours' contracts (reset timing,
+  prefetch within P_A, at most four bank references per tenant, held
+  settings), and the binds use internal signal names. `make formal` takes
+  4.9 minutes of wall time at `FORMAL_JOBS=2` on a loaded machine (7.0 CPU
+  minutes), most of it the scheduler runs.
 - Coverage is measured at the layout size, so code that only the full
   size builds (the 32 cmem sub-banks, for example) is not measured except
   in `mtr_demap`.
