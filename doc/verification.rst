@@ -1283,8 +1283,8 @@ first cycle after reset and may push any job seven cycles later.
 * EST flow: the first job is free too, software pops EST entries as they
   appear, and strobes and reset are free.
 * Ops flow: the first job is an ADMM UL job or a DL job. No symbol strobe
-  and no reset come after the first cycle, so it runs to its last op
-  without a deadline abort.
+  comes and reset stays off after the first cycle, so the job runs to its
+  last op without a deadline abort.
 
 For the covers of the ops flow the script also pins the job (``PIN``): no
 second push, a bank of the job's kind, no pop, and every packet closed with

@@ -67,8 +67,8 @@ module mtr_sched_script #(
   end
 
   // OPS FLOW
-  // No symbol strobe and no reset come after the first cycle, so the first job runs to its last op
-  // without a deadline abort. For the covers it is the only job, its bank matches it, and io
+  // No symbol strobe comes and reset stays off after the first cycle, so the first job runs to its
+  // last op without a deadline abort. For the covers it is the only job, its bank matches it, and io
   // closes its packet with ST_OK.
   reg [1:0] job_kind;
   always @(posedge clk) if (push_valid) job_kind <= push_kind;
