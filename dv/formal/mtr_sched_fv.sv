@@ -95,16 +95,16 @@ module mtr_sched_fv #(
   endgenerate
 
   // PUSHES
-  // One-PRB jobs of tenant 0 for slot 1, symbol 0, on the first antenna group with one layer.
+  // One-PRB jobs of tenant 0 for slot 1, symbol 0, on the first antenna group with one layer and
+  // one iteration.
   wire csr_sch_push_valid = push_valid;
   wire [TEN_W-1:0] csr_sch_push_tenant = {TEN_W{1'b0}};
   wire [DESC_W-1:0] csr_sch_push_desc;
+  wire [DESC_WORD_W-1:0] desc_word0 = {8'd0, 8'd1, push_tag, 6'd0, push_type};
+  wire [DESC_WORD_W-1:0] desc_word1 = {16'd1, 16'd0};
+  wire [DESC_WORD_W-1:0] desc_word2 = {8'd1, 2'd0, push_mod, 2'd0, push_kind, 8'd1, 8'd1};
 
-  assign csr_sch_push_desc = {
-    4'd0, 4'd1, 2'd0, push_mod, 2'd0, push_kind, 3'd0, 5'd1, 4'd0, 4'd1,  // iterations, layers, mask
-    7'd0, 9'd1, 7'd0, 9'd0,  // PRB count and first PRB
-    4'd0, 4'd0, 8'd1, push_tag, 6'd0, push_type  // symbol, slot
-  };
+  assign csr_sch_push_desc = {desc_word2, desc_word1, desc_word0};
 
   wire [TEN-1:0] csr_sch_cq_pop = {{(TEN - 1) {1'b0}}, cq_pop};
 
@@ -276,9 +276,9 @@ module mtr_sched_fv #(
   end
 
   assign flt_sch_est_done = sch_gr_est_act[0];
-  assign flt_sch_est_jid = sch_gr_est_jid[TAG_JID_W-1:0];
-  assign cm_sch_claim_ok = sch_cm_claim_valid;
-  assign cm_sch_bind_ok = sch_cm_bind_valid;
+  assign flt_sch_est_jid  = sch_gr_est_jid[TAG_JID_W-1:0];
+  assign cm_sch_claim_ok  = sch_cm_claim_valid;
+  assign cm_sch_bind_ok   = sch_cm_bind_valid;
 
   mtr_sched #(
       .ANT        (ANT),

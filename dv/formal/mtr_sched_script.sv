@@ -58,8 +58,11 @@ module mtr_sched_script #(
   // EST flow both jobs are free, and software pops EST entries as they appear. In the ops flow the
   // first job is an ADMM UL job or a DL job.
   always @* begin
-    if (step == PUSH_FIRST) assume (push_valid);
-    else if ((step != PUSH_SECOND) || PIN) assume (!push_valid);
+    if (step == PUSH_FIRST) begin
+      assume (push_valid);
+    end else if ((step != PUSH_SECOND) || PIN) begin
+      assume (!push_valid);
+    end
     if (FLOW == FLOW_EST) assume (cq_pop == head_est);
     if ((FLOW == FLOW_OPS) && (step == PUSH_FIRST)) begin
       assume (((push_type == JOB_UL) && (push_kind == KIND_ADMM)) || (push_type == JOB_DL));
@@ -97,17 +100,17 @@ bind mtr_sched_fv mtr_sched_script #(
     .FLOW(FLOW),
     .PIN (PIN)
 ) u_mtr_sched_script (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .sym_stb       (sym_stb),
-    .push_valid    (push_valid),
-    .push_type     (push_type),
-    .push_kind     (push_kind),
-    .cq_pop        (cq_pop),
-    .bind_kind     (bind_kind),
-    .closed_valid  (closed_valid),
-    .closed_status (closed_status),
-    .dclosed_valid (dclosed_valid),
-    .dclosed_status(dclosed_status),
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .sym_stb        (sym_stb),
+    .push_valid     (push_valid),
+    .push_type      (push_type),
+    .push_kind      (push_kind),
+    .cq_pop         (cq_pop),
+    .bind_kind      (bind_kind),
+    .closed_valid   (closed_valid),
+    .closed_status  (closed_status),
+    .dclosed_valid  (dclosed_valid),
+    .dclosed_status (dclosed_status),
     .sch_csr_cq_head(sch_csr_cq_head)
 );
