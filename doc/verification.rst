@@ -1297,9 +1297,9 @@ Proofs
 
 Run times are wall-clock seconds of one ``make formal`` with
 ``FORMAL_JOBS=2``, taken from its PASS lines. The 8-core machine ran other
-builds beside it (load average about 20), and the times vary with that
-load (``mtr_sched_issue/turn`` took from 47 s to 234 s). The whole run took
-4.9 minutes of wall time and 7.0 minutes of CPU.
+builds beside it (load average 15 to 20), and the times vary with that
+load (``mtr_sched_issue/turn`` took from 25 s to 234 s). The whole run took
+3.8 minutes of wall time and 6.3 minutes of CPU.
 
 .. list-table::
    :header-rows: 1
@@ -1315,7 +1315,7 @@ load (``mtr_sched_issue/turn`` took from 47 s to 234 s). The whole run took
      - abc pdr, unbounded
      - against a reference queue: no overflow or underflow, count and
        flags, head data in order
-     - 7, 3
+     - 5, 1
      - ``mtr_fifo_order_chk``, ``mtr_fifo_chk``
    * - ``mtr_cmem/partition``
      - ``TEN=2``, ``ANT=8 LAY=4``, free partitions
@@ -1325,7 +1325,7 @@ load (``mtr_sched_issue/turn`` took from 47 s to 234 s). The whole run took
        sub-bank is enabled outside the partition, counter pulses for the
        own tenant only, ``flt_cm_wr_ready`` low exactly on a read of the
        same sub-bank, every read answered two cycles later
-     - 5
+     - 4
      - ``mtr_cmem_part_chk``, ``mtr_cmem_chk``
    * - ``mtr_cmem/banks``
      - ``TEN=2``, ``ANT=8 LAY=4``, host changes while disabled
@@ -1334,7 +1334,7 @@ load (``mtr_sched_issue/turn`` took from 47 s to 234 s). The whole run took
        choice, newer bank, ready and cancel), a claim only of a bank that
        is neither building nor referenced, a bind only of a ready bank,
        never the same bank to a claim and a bind
-     - 7
+     - 8
      - ``mtr_cmem_bank_chk``
    * - ``mtr_cmem/bases``
      - as above
@@ -1347,7 +1347,7 @@ load (``mtr_sched_issue/turn`` took from 47 s to 234 s). The whole run took
      - ``TEN=2``, ``ANT=4 LAY=2``
      - BMC, 8
      - a read of the word of the latest write returns its data
-     - 33
+     - 29
      - ``mtr_cmem_data_chk``
    * - ``mtr_cmem/cover``
      - ``TEN=2``, ``ANT=8 LAY=4``
@@ -1362,7 +1362,7 @@ load (``mtr_sched_issue/turn`` took from 47 s to 234 s). The whole run took
      - against a model: ids, counts, head word, event and retire pulses;
        every reserved entry retires exactly once, in reservation order,
        with the status of its post or RESET
-     - 17
+     - 28
      - ``mtr_sched_cq_order_chk``, ``mtr_sched_cq_chk``
    * - ``mtr_sched_issue/arb``
      - ``TEN=2``, ``ANT=8 LAY=4``
@@ -1371,14 +1371,14 @@ load (``mtr_sched_issue/turn`` took from 47 s to 234 s). The whole run took
        round robin in turns of up to each tenant's quantum (any held
        quanta), at most the other tenants' quanta in choices while a tenant
        waits with work
-     - 17
+     - 14
      - ``mtr_sched_arb_order_chk``, ``mtr_sched_chk``
    * - ``mtr_sched_issue/turn``
      - as above
      - abc pdr, unbounded
      - while any tenant requests, the next choice within ``TURN`` counted
        cycles of the previous one
-     - 61
+     - 25
      - ``mtr_sched_arb_order_chk``
    * - ``mtr_sched_issue/wait``
      - as above
@@ -1387,7 +1387,7 @@ load (``mtr_sched_issue/turn`` took from 47 s to 234 s). The whole run took
        quanta) x ``TURN`` counted cycles (144 with quanta of one), with the
        invariant that its wait is at most its passed choices times
        ``TURN`` + 1 plus the current turn
-     - 2
+     - 3
      - ``mtr_sched_arb_order_chk``, ``mtr_sched_chk`` (``a_wait_bound``)
    * - ``mtr_sched_issue/turn_cover``
      - as above
@@ -1396,7 +1396,7 @@ load (``mtr_sched_issue/turn`` took from 47 s to 234 s). The whole run took
        batch after an ADMM start and a turn kept for a second choice while
        the other tenant requests (step 15), and a turn of 47 counted cycles
        (step 50)
-     - 11
+     - 12
      - ``mtr_sched_chk`` (op, prefetch and tile rules)
    * - ``mtr_sched/bmc``
      - ``TEN=2``, ``ANT=8 LAY=4``, queues of 4, ``SYMS=2``
@@ -1405,7 +1405,7 @@ load (``mtr_sched_issue/turn`` took from 47 s to 234 s). The whole run took
        gets exactly one entry, in order), the issue checker, an ADMM batch
        never started on a busy slot, bank references released only by
        their holder and at most four per tenant
-     - 81
+     - 61
      - ``mtr_sched_cq_order_chk``, ``mtr_sched_arb_order_chk``,
        ``mtr_sched_own_chk``, ``mtr_sched_chk``
    * - ``mtr_sched/deep_est``
@@ -1413,14 +1413,14 @@ load (``mtr_sched_issue/turn`` took from 47 s to 234 s). The whole run took
      - BMC, 24
      - the same properties as ``mtr_sched/bmc`` on the traces of the EST
        flow
-     - 54
+     - 44
      - as above
    * - ``mtr_sched/deep_ops``
      - harness, ops flow, queues of 2, ``SYMS=1``
      - BMC, 48
      - the same properties through the first job's ops and its completion,
        with a second job pushed beside it
-     - 136
+     - 96
      - as above
    * - ``mtr_sched/cover_est``
      - as ``deep_est``
@@ -1436,7 +1436,7 @@ load (``mtr_sched_issue/turn`` took from 47 s to 234 s). The whole run took
      - a UL op and a DL op (step 32), a tile op taking a cycle from a
        running ADMM batch (step 33), and UL and DL OK completions at the head
        of the queue after the job's last op (step 47)
-     - 93
+     - 71
      - ``mtr_sched_chk`` (op, prefetch and completion rules)
 
 Results

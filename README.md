@@ -202,17 +202,19 @@ Not built or not run yet:
   activations, no array op). Array, tile and DL ops and UL and DL OK
   completions are reached only under the harness of the deep runs, which
   fixes the settings and the neighbours' answers and lets tenant 0 push at
-  most two one-PRB jobs. There the BMC holds to depth 48, and the covers
-  reach a UL and a DL op at step 32, an ADMM tile op at step 33 and UL and
-  DL OK completions at step 47. Soft resets, receive reports, demapper
-  output, prefetch faults and pushes of a second tenant stay out of those
-  runs, so their effect on the completion order is proved only to depth
-  16. The tile-op part of the wait bound is checked only in simulation.
-  The environments assume the neighbours' contracts (reset timing,
-  prefetch within P_A, at most four bank references per tenant, held
-  settings), and the binds use internal signal names. `make formal` takes
-  4.9 minutes of wall time at `FORMAL_JOBS=2` on a loaded machine (7.0 CPU
-  minutes), most of it the scheduler runs.
+  most two one-PRB jobs. There the BMC holds to depth 48 when the first
+  job is an ADMM UL or a DL job (24 with both jobs, the strobes and the
+  hard reset free), and the covers reach a UL and a DL op at step 32, an
+  ADMM tile op at step 33 and UL and DL OK completions at step 47. Soft
+  resets, receive reports, demapper output, prefetch faults and pushes of
+  a second tenant stay out of those runs, so their effect on the
+  completion order is proved only to depth 16. The tile-op part of the
+  wait bound is checked only in simulation. The environments assume the
+  neighbours' contracts (reset timing, prefetch within P_A, at most four
+  bank references per tenant, held settings), and the binds use internal
+  signal names. `make formal` takes 3.8 minutes of wall time at
+  `FORMAL_JOBS=2` on a loaded machine (6.3 CPU minutes), most of it the
+  scheduler runs.
 - Coverage is measured at the layout size, so code that only the full
   size builds (the 32 cmem sub-banks, for example) is not measured except
   in `mtr_demap`.
