@@ -151,6 +151,9 @@ module mtr_top #(
   wire [TEN*32-1:0] csr_cfg_zf_sigma2;
   wire [TEN*32-1:0] csr_cfg_zf_power;
   wire [TEN*ANT*32-1:0] csr_cfg_dl_gain;
+  wire [TEN*ANT*32-1:0] csr_cfg_dl_gain_shadow;
+  wire [TEN-1:0] csr_cfg_dl_gain_pending;
+  wire [TEN-1:0] dlo_csr_gain_take;
   wire csr_dlo_rd_valid;
   wire [TEN_W-1:0] csr_dlo_rd_tenant;
   wire csr_dlo_rd_sel;
@@ -538,6 +541,9 @@ module mtr_top #(
       .csr_cfg_zf_sigma2  (csr_cfg_zf_sigma2),
       .csr_cfg_zf_power   (csr_cfg_zf_power),
       .csr_cfg_dl_gain    (csr_cfg_dl_gain),
+      .csr_cfg_dl_gain_shadow(csr_cfg_dl_gain_shadow),
+      .csr_cfg_dl_gain_pending(csr_cfg_dl_gain_pending),
+      .dlo_csr_gain_take  (dlo_csr_gain_take),
       .csr_sch_push_valid (csr_sch_push_valid),
       .csr_sch_push_tenant(csr_sch_push_tenant),
       .csr_sch_push_desc  (csr_sch_push_desc),
@@ -717,6 +723,9 @@ module mtr_top #(
       .csr_ten_rst       (csr_ten_rst),
       .csr_ten_in_rst    (csr_ten_in_rst),
       .csr_cfg_dl_gain   (csr_cfg_dl_gain),
+      .csr_cfg_dl_gain_shadow(csr_cfg_dl_gain_shadow),
+      .csr_cfg_dl_gain_pending(csr_cfg_dl_gain_pending),
+      .dlo_csr_gain_take (dlo_csr_gain_take),
       .ap_dl_valid       (ap_dl_valid),
       .ap_dl_meta        (ap_dl_meta),
       .ap_dl_y           (ap_dl_y),

@@ -54,6 +54,9 @@ module mtr_csr #(
     output wire [    TEN*32-1:0] csr_cfg_zf_sigma2,
     output wire [    TEN*32-1:0] csr_cfg_zf_power,
     output wire [TEN*ANT*32-1:0] csr_cfg_dl_gain,
+    output wire [TEN*ANT*32-1:0] csr_cfg_dl_gain_shadow,   // shadow gains for the copy
+    output wire [       TEN-1:0] csr_cfg_dl_gain_pending,  // a committed copy waits for a DL job
+    input  wire [       TEN-1:0] dlo_csr_gain_take,
 
     // DESCRIPTOR PUSH AND COMPLETION QUEUE
     output reg                                      csr_sch_push_valid,
@@ -287,6 +290,9 @@ module mtr_csr #(
           .cfg_zf_sigma2  (csr_cfg_zf_sigma2[g*32+:32]),
           .cfg_zf_power   (csr_cfg_zf_power[g*32+:32]),
           .cfg_dl_gain    (csr_cfg_dl_gain[g*ANT*32+:ANT*32]),
+          .cfg_dl_gain_shadow(csr_cfg_dl_gain_shadow[g*ANT*32+:ANT*32]),
+          .cfg_dl_gain_pending(csr_cfg_dl_gain_pending[g]),
+          .dl_gain_take   (dlo_csr_gain_take[g]),
           .desc_staged    (page_desc[g*64+:64]),
           .cq_pop         (csr_sch_cq_pop[g]),
           .cq_head        (sch_csr_cq_head[g*32+:32]),

@@ -10,6 +10,9 @@ module mtr_dlout #(
     csr_ten_rst,
     csr_ten_in_rst,
     csr_cfg_dl_gain,
+    csr_cfg_dl_gain_shadow,
+    csr_cfg_dl_gain_pending,
+    dlo_csr_gain_take,
     ap_dl_valid,
     ap_dl_meta,
     ap_dl_y,
@@ -49,6 +52,9 @@ module mtr_dlout #(
   input wire [TEN-1:0] csr_ten_rst;
   input wire [TEN-1:0] csr_ten_in_rst;
   input wire [TEN*ANT*GAIN_W-1:0] csr_cfg_dl_gain;
+  input wire [TEN*ANT*GAIN_W-1:0] csr_cfg_dl_gain_shadow;
+  input wire [TEN-1:0] csr_cfg_dl_gain_pending;
+  output reg [TEN-1:0] dlo_csr_gain_take;  // copy the shadow gains into the committed ones
 
   // FROM THE ARRAY
   input wire ap_dl_valid;
@@ -81,7 +87,9 @@ module mtr_dlout #(
   reg  [ANT*GAIN_W-1:0] gain_s1;
 
   wire [     TEN_W-1:0] in_tenant = ap_dl_meta[OPM_TEN_LSB+:TEN_W];
+  wire [     JID_W-1:0] in_jid = ap_dl_meta[OPM_JID_LSB+:JID_W];
   wire                  in_first = ap_dl_meta[OPM_FIRST_BIT];
+  wire                  in_rst = csr_ten_rst[in_tenant] || csr_ten_in_rst[in_tenant];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,14 +101,52 @@ module mtr_dlout #(
     end
   end
 
-  // The gains are taken at the first vector of a batch and held for the rest of it, so a commit
-  // never splits a batch. DL batches never interleave on this port.
+  // JOB START
+  // A DL job starts at a batch's first vector whose job id differs from the tenant's previous
+  // vector, or at the first vector after rst_n or a soft reset.
+  reg [TEN-1:0] job_fresh;
+  reg [TEN*JID_W-1:0] job_jid;
+
+  wire                 job_start = in_first &&
+      (job_fresh[in_tenant] || (in_jid != job_jid[in_tenant*JID_W+:JID_W]));
+  wire                 take = ap_dl_valid && job_start && csr_cfg_dl_gain_pending[in_tenant] &&
+      !in_rst && !dlo_csr_gain_take[in_tenant];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_fresh         <= {TEN{1'b1}};
+      job_jid           <= {TEN * JID_W{1'b0}};
+      dlo_csr_gain_take <= {TEN{1'b0}};
+    end else begin
+      dlo_csr_gain_take <= {TEN{1'b0}};
+      if (take) begin
+        dlo_csr_gain_take[in_tenant] <= 1'b1;
+      end
+      for (t = 0; t < TEN; t = t + 1) begin
+        if (ap_dl_valid && (in_tenant == t[TEN_W-1:0])) begin
+          job_fresh[t]            <= 1'b0;
+          job_jid[t*JID_W+:JID_W] <= in_jid;
+        end
+        if (csr_ten_rst[t] || csr_ten_in_rst[t]) begin
+          job_fresh[t] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The gains are taken at the first vector of a batch and held for the rest of it. DL batches
+  // never interleave on this port. The committed gains trail a take by one cycle, so a batch of
+  // the same tenant starting in that cycle keeps the gains just taken.
   always @(posedge clk) begin
     if (ap_dl_valid) begin
       y_s1 <= ap_dl_y;
     end
-    if (ap_dl_valid && in_first) begin
-      gain_s1 <= csr_cfg_dl_gain[in_tenant*ANT*GAIN_W+:ANT*GAIN_W];
+    if (ap_dl_valid && in_first && !dlo_csr_gain_take[in_tenant]) begin
+      if (take) begin
+        gain_s1 <= csr_cfg_dl_gain_shadow[in_tenant*ANT*GAIN_W+:ANT*GAIN_W];
+      end else begin
+        gain_s1 <= csr_cfg_dl_gain[in_tenant*ANT*GAIN_W+:ANT*GAIN_W];
+      end
     end
   end
 

@@ -283,6 +283,7 @@ int main(int argc, char** argv) {
   dut->sch_csr_cq_count = 0;
   dut->dlo_csr_rd_data = 0;
   dut->dlo_csr_report_jid = 0;
+  dut->dlo_csr_gain_take = 0;
   clear_events();
   for (int i = 0; i < 5; i++) {
     tick();
@@ -554,12 +555,65 @@ int main(int argc, char** argv) {
     tick();
     check(bits(dut->csr_cfg_zf_sigma2, 64, 32) == 0x00ABCDEFu, "ZF sigma2 committed");
     check(bits(dut->csr_cfg_zf_power, 64, 32) == 0x01000000u, "ZF power committed");
-    check(bits(dut->csr_cfg_dl_gain, 32 * (2 * PARAM_ANT + 5), 32) == gain, "gain committed");
+    check(bits(dut->csr_cfg_zf_sigma2, 32, 32) == 0, "tenant 1 sigma2 untouched");
+
+    // DL GAINS, copied only when mtr_dlout takes them at the start of a DL job
+    const int g5 = 32 * (2 * PARAM_ANT + 5);
+    check(((dut->csr_cfg_dl_gain_pending >> 2) & 1) == 1, "gain copy pending after the commit");
+    check(((dut->csr_cfg_dl_gain_pending >> 1) & 1) == 1, "tenant 1 still pending from its commit");
+    check(bits(dut->csr_cfg_dl_gain, g5, 32) == MTR_DL_GAIN_RESET, "gain waits for its DL job");
+    check(bits(dut->csr_cfg_dl_gain_shadow, g5, 32) == gain, "shadow gain on the copy port");
+    for (int i = 0; i < 8; i++) tick();
+    check(bits(dut->csr_cfg_dl_gain, g5, 32) == MTR_DL_GAIN_RESET, "gain still waits without a take");
+    const uint32_t gain_late = MTR_DL_GAIN_VALUE(4096, -4096);
+    check(!wr(p2 + MTR_DL_GAIN(5), gain_late), "DL_GAIN write after the strobe");
+
+    // The take of cycle c + 1 copies the shadow gains of cycle c, so a write landing in cycle c
+    // stays in the shadow only.
+    const uint32_t gain_next = MTR_DL_GAIN_VALUE(100, 200);
+    dut->psel = 1;
+    dut->penable = 0;
+    dut->pwrite = 1;
+    dut->paddr = p2 + MTR_DL_GAIN(5);
+    dut->pwdata = gain_next;
+    tick();
+    dut->penable = 1;
+    tick();
+    dut->dlo_csr_gain_take = 1u << 2;
+    dut->clk = 0;
+    dut->eval();
+    check(dut->pready, "write completes with the take");
+    tick();
+    dut->dlo_csr_gain_take = 0;
+    dut->psel = 0;
+    dut->penable = 0;
+    tick();
+    check(bits(dut->csr_cfg_dl_gain, g5, 32) == gain_late, "take copies the shadow of the cycle before");
     check(bits(dut->csr_cfg_dl_gain, 32 * (2 * PARAM_ANT + PARAM_ANT - 1), 32) == 0x7FFF8000u,
-          "last gain committed");
+          "last gain copied");
     check(bits(dut->csr_cfg_dl_gain, 32 * (1 * PARAM_ANT + 5), 32) == MTR_DL_GAIN_RESET,
           "tenant 1 gain untouched");
-    check(bits(dut->csr_cfg_zf_sigma2, 32, 32) == 0, "tenant 1 sigma2 untouched");
+    check(((dut->csr_cfg_dl_gain_pending >> 2) & 1) == 0, "take clears the pending copy");
+    check(((dut->csr_cfg_dl_gain_pending >> 1) & 1) == 1, "another tenant's copy stays pending");
+    check(bits(dut->csr_cfg_dl_gain_shadow, g5, 32) == gain_next, "late write kept in the shadow");
+    check(rd(p2 + MTR_DL_GAIN(5)) == gain_next, "DL_GAIN reads the shadow");
+
+    // A take without a pending copy still copies, and a commit in the cycle of a take leaves the
+    // next copy pending.
+    check(!wr(p2 + MTR_COMMIT, 1), "second commit request");
+    dut->slot_stb = 1;
+    dut->dlo_csr_gain_take = 1u << 2;
+    tick();
+    dut->slot_stb = 0;
+    dut->dlo_csr_gain_take = 0;
+    tick();
+    check(bits(dut->csr_cfg_dl_gain, g5, 32) == gain_next, "take beside a commit copies");
+    check(((dut->csr_cfg_dl_gain_pending >> 2) & 1) == 1, "commit beside a take leaves a copy pending");
+    dut->dlo_csr_gain_take = 1u << 2;
+    tick();
+    dut->dlo_csr_gain_take = 0;
+    tick();
+    check(((dut->csr_cfg_dl_gain_pending >> 2) & 1) == 0, "second take clears it");
   }
 
   // DL CLIP COUNTERS AND POWER REPORTS, read through mtr_dlout

@@ -1,4 +1,5 @@
-// mtr_dlout against the reference model: gain, rounding, saturation, clip counters and power reports.
+// mtr_dlout against the reference model: gain, rounding, saturation, clip counters, power reports
+// and the copy of committed DL gains at the start of a DL job.
 
 #include <algorithm>
 #include <cinttypes>
@@ -109,14 +110,45 @@ int main(int argc, char** argv) {
         return uint32_t(rng());
     }
   };
-  auto drive_gains = [&]() {
-    for (int t = 0; t < kTen; ++t) {
-      for (int a = 0; a < kAnt; ++a) dut->csr_cfg_dl_gain[t * kAnt + a] = gain[t][a];
-    }
-  };
   for (auto& g : gain) {
     for (auto& v : g) v = random_gain();
   }
+
+  // TENANT PAGES
+  // The bench stands in for mtr_csr: a commit marks the shadow gains pending, and a take pulse
+  // copies the shadow gains of the cycle before it into the committed ones.
+  std::vector<std::vector<uint32_t>> shadow = gain, shadow_prev = gain, taken = gain;
+  uint32_t pending = 0, take_due = 0, take_next = 0;
+  std::vector<int> dl_jid(kTen, 0);
+  std::vector<bool> dl_fresh(kTen, true);
+  uint64_t commits = 0, takes = 0, held_pending = 0, take_hold = 0;
+  auto drive_gains = [&]() {
+    for (int t = 0; t < kTen; ++t) {
+      for (int a = 0; a < kAnt; ++a) {
+        dut->csr_cfg_dl_gain[t * kAnt + a] = gain[t][a];
+        dut->csr_cfg_dl_gain_shadow[t * kAnt + a] = shadow[t][a];
+      }
+    }
+    dut->csr_cfg_dl_gain_pending = pending;
+  };
+  // Gains of a batch from its first vector: the shadow gains at the start of a DL job of a tenant
+  // with a pending copy out of soft reset, the gains just taken in the cycle after a take, and
+  // the committed gains otherwise.
+  auto batch_gains = [&](int t, int jid, bool resetting) {
+    const bool start = dl_fresh[t] || jid != dl_jid[t];
+    if ((take_due >> t) & 1) {
+      ++take_hold;
+      return taken[t];
+    }
+    if (start && ((pending >> t) & 1) && !resetting) {
+      take_next |= 1u << t;
+      taken[t] = shadow[t];
+      ++takes;
+      return shadow[t];
+    }
+    if (!start && ((pending >> t) & 1)) ++held_pending;
+    return gain[t];
+  };
 
   // RESET
   dut->rst_n = 0;
@@ -159,6 +191,21 @@ int main(int argc, char** argv) {
   auto run_cycle = [&](bool allow_new, double reset_p, int force_reset = -1, const Forced* forced = nullptr) {
     dut->ap_dl_valid = 0;
     dut->csr_dlo_rd_valid = 0;
+    take_next = 0;
+
+    // shadow writes and commits now and then
+    if (allow_new && coin(0.02)) {
+      const int t = pick(0, kTen - 1);
+      shadow[t][size_t(pick(0, kAnt - 1))] = random_gain();
+      if (coin(0.1)) {
+        for (auto& v : shadow[t]) v = random_gain();
+      }
+    }
+    if (allow_new && coin(0.004)) {
+      pending |= 1u << pick(0, kTen - 1);
+      ++commits;
+    }
+    drive_gains();
 
     // new gains now and then, also inside a batch, which must keep its sampled ones
     int changed = -1;
@@ -214,7 +261,9 @@ int main(int argc, char** argv) {
       for (int a = 0; a < kAnt; ++a) dut->ap_dl_y[a] = y[a];
       dut->ap_dl_valid = 1;
       dut->ap_dl_meta = meta;
-      if (forced->first) sampled[t] = gain[t];
+      if (forced->first) sampled[t] = batch_gains(t, forced->jid, (in_reset >> t) & 1);
+      dl_jid[t] = forced->jid;
+      dl_fresh[t] = false;
       mtr::DlOut::Result r = ref.step(t, forced->jid, forced->last, to_cvec(y), sampled[t], counted);
       InFlight f;
       f.out_cycle = cycle + kLatency;
@@ -258,7 +307,7 @@ int main(int argc, char** argv) {
               drive_gains();
               changed = t;
             }
-            sampled[t] = gain[t];
+            sampled[t] = batch_gains(t, j.jid, resetting);
             if (changed == t) ++first_cycle_changes;
             // and in the cycle after it, which it must not take
             if (changed != t && coin(0.05)) change_next = t;
@@ -280,6 +329,8 @@ int main(int argc, char** argv) {
           dut->ap_dl_valid = 1;
           dut->ap_dl_meta = meta;
           mtr::DlOut::Result r = ref.step(t, j.jid, last, to_cvec(y), sampled[t], !resetting);
+          dl_jid[t] = j.jid;
+          dl_fresh[t] = false;
           if (--batch_left == 0) batch_tenant = -1;
           InFlight f;
           f.out_cycle = cycle + kLatency;
@@ -304,6 +355,16 @@ int main(int argc, char** argv) {
     }
 
     dut->eval();
+    if (dut->dlo_csr_gain_take != take_due) fail("gain take pulse", dut->dlo_csr_gain_take, take_due);
+    for (int t = 0; t < kTen; ++t) {
+      if ((take_due >> t) & 1) {
+        gain[t] = shadow_prev[t];
+        pending &= ~(1u << t);
+      }
+      if ((in_reset >> t) & 1) dl_fresh[t] = true;
+    }
+    shadow_prev = shadow;
+    take_due = take_next;
     if (dut->dlo_io_valid) {
       if (pipe.empty() || pipe.front().out_cycle != cycle) {
         fail("vector out of nowhere", 1, 0);
@@ -416,10 +477,34 @@ int main(int argc, char** argv) {
   std::printf("soft reset window edges: %" PRIu64 " of %d vectors counted\n", edge_counted - counted_before,
               8 * (end_offset - first_offset + 1));
 
+  // TAKE FOLLOWED AT ONCE BY ANOTHER BATCH
+  // A one-vector batch starts a job of a tenant with a pending copy, and the next batch of the
+  // tenant, of the same job or of a new one, follows in the next cycle, while the committed gains
+  // are still the old ones. A shadow write lands in that next cycle and must stay out of the copy.
+  for (int k = 0; k < 2 * kTen && cycle < kWatchdog; ++k) {
+    const int t = k % kTen;
+    for (auto& v : shadow[t]) v = random_gain();
+    pending |= 1u << t;
+    for (int i = 0; i < kCountStage + 2; ++i) run_cycle(false, 0.0);
+    const int jid_a = next_jid[t];
+    const int jid_b = (jid_a + 1) % 16;
+    const int jid_c = (jid_a + 2) % 16;
+    next_jid[t] = (jid_a + 3) % 16;
+    const Forced sequence[] = {{t, jid_a, false, true, true},
+                               {t, k < kTen ? jid_a : jid_b, false, true, true},
+                               {t, jid_c, true, true, true}};
+    for (int i = 0; i < 3; ++i) {
+      if (i == 1) shadow[t][size_t(pick(0, kAnt - 1))] = random_gain();
+      run_cycle(false, 0.0, -1, &sequence[i]);
+    }
+    quiet();
+  }
+
   // CLIP COUNTER SATURATION
   // Tenant 0 sends vectors of one job until every antenna has passed 65,535 clips.
   for (int t = 0; t < kTen; ++t) jobs[t].clear();
   for (auto& v : gain[0]) v = 0x7FFF7FFFu;
+  pending = 0;
   drive_gains();
   for (int a = 0; a < kAnt; ++a) read(0, 0, a);
   {
@@ -459,6 +544,13 @@ int main(int argc, char** argv) {
   std::printf("%" PRIu64 " gain changes in the cycle after a batch's first vector\n", next_cycle_changes);
   if (next_cycle_changes == 0) fail("no gain change in the cycle after a batch's first vector", 0, 1);
   if (reports_seen == 0) fail("no report was latched", 0, 1);
+  std::printf("%" PRIu64 " commits, %" PRIu64 " takes at a DL job start, %" PRIu64
+              " batches of a running job kept the committed gains while a copy was pending, %" PRIu64
+              " batches in the cycle after a take\n",
+              commits, takes, held_pending, take_hold);
+  if (takes == 0) fail("no gain copy was taken", 0, 1);
+  if (held_pending == 0) fail("no running job met a pending copy", 0, 1);
+  if (take_hold == 0) fail("no batch started in the cycle after a take", 0, 1);
   std::printf("%" PRIu64 " cycles, %" PRIu64 " errors\n", cycle, errors);
   if (cycle >= kWatchdog) fail("watchdog", cycle, kWatchdog);
   dut->final();
