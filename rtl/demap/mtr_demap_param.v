@@ -9,8 +9,7 @@ module mtr_demap_param #(
     rst_n,
     hdr_valid,
     hdr,
-    hdr_tenant,
-    csr_cfg_llr_scale,
+    hdr_scale,
     swap,
     drop,
     shadow_full,
@@ -57,8 +56,7 @@ module mtr_demap_param #(
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [CMEM_W-1:0] hdr;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire [TEN_W-1:0] hdr_tenant;
-  input wire [TEN*SCALE_W-1:0] csr_cfg_llr_scale;
+  input wire [SCALE_W-1:0] hdr_scale;  // LLR scale of the header's job
   input wire swap;
   input wire drop;
   output reg shadow_full;
@@ -132,7 +130,7 @@ module mtr_demap_param #(
     if (hdr_valid) begin
       pend_layers <= hdr[HD_LAYER_LSB+:LAY*HD_LAYER_W];
       pend_vexp   <= hdr[HD_VEXP_LSB+:VEXP_W];
-      pend_scale  <= csr_cfg_llr_scale[hdr_tenant*SCALE_W+:SCALE_W];
+      pend_scale  <= hdr_scale;
     end
   end
 

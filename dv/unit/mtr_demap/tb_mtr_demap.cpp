@@ -1,5 +1,6 @@
 // Headers and layer vectors through mtr_demap: TS 38.211 labels of exact constellation points,
-// full-scale and saturating inputs, and random batches bit-exact against the reference model.
+// full-scale and saturating inputs, random batches bit-exact against the reference model, and
+// one LLR scale per job.
 
 #include <cinttypes>
 #include <cmath>
@@ -24,14 +25,19 @@ constexpr int kTen = 4;
 constexpr int kLatency = 9;
 constexpr int kCmemW = 64 * kLay;
 constexpr int kLlrVecW = kLay * 8 * 6;
+constexpr int kOpmJidLsb = 2;
 constexpr int kOpmModLsb = 6;
 constexpr int kOpmLayLsb = 8;
 constexpr int kOpmFirst = 13;
 constexpr int kOpmLastB = 14;
+constexpr int kOpmLastJ = 15;
 constexpr int kOpmPathLsb = 16;
 constexpr int kOpmAslot = 18;
 constexpr int kPathMmse = 0;
 constexpr int kPathAdmm = 1;
+constexpr int kPathDl = 2;
+constexpr int kIssueToDemap = 9;  // op issue to ap_dm_valid
+constexpr int kResetCycles = 16;
 constexpr int kSlots = kTen * 2;  // ADMM parameter sets, one per tenant and batch slot
 constexpr uint64_t kWatchdog = 100000;
 
@@ -68,6 +74,8 @@ struct Batch {
   int layers = kLay;
   bool admm = false;  // header of kind ADMM, ops arrive on adm_dm_*
   int aslot = 0;
+  int jid = 0;
+  bool last_of_job = true;  // the batch holds the last vector of its job
   std::vector<mtr::CVec> xs;
   std::vector<std::vector<unsigned>> labels;  // per op and layer, empty when not a label test
 };
@@ -101,6 +109,9 @@ class Bench {
 
   int failures = 0;
   int label_checks = 0;
+  uint64_t sampled_headers = 0;
+  uint64_t held_headers = 0;
+  uint64_t held_changes = 0;  // held headers whose tenant's committed scale had changed
   int saturated = 0;
   uint64_t checked = 0;
   uint64_t admm_ops = 0;
@@ -119,9 +130,16 @@ class Bench {
     top_->sch_ap_pf_drop = 0;
     top_->ap_dm_valid = 0;
     top_->adm_dm_valid = 0;
+    top_->sch_ap_op_valid = 0;
+    top_->csr_ten_rst = 0;
+    top_->csr_ten_in_rst = 0;
     drive_scales();
     top_->eval();
     for (int i = 0; i < 4; ++i) edge();
+    for (int t = 0; t < kTen; ++t) {
+      ever_header_[t] = false;
+      last_reset_[t] = cycle_;
+    }
     top_->rst_n = 1;
     top_->eval();
     edge();
@@ -227,10 +245,22 @@ class Bench {
     }
   }
 
-  void run(const std::vector<Batch>& batches) {
+  // Jobs of a tenant span one or more of its batches, each batch ends its job with even odds.
+  void assign_jobs(std::vector<Batch>& batches) {
+    for (Batch& b : batches) {
+      b.jid = next_jid_[b.tenant];
+      b.last_of_job = rng_() % 2 == 0;
+      if (b.last_of_job) next_jid_[b.tenant] = (next_jid_[b.tenant] + 1) % 16;
+    }
+  }
+
+  void run(std::vector<Batch> batches) {
+    assign_jobs(batches);
     // TIMELINE
     std::map<uint64_t, int> headers;                  // cycle -> batch
     std::map<uint64_t, std::pair<int, int>> ops;      // cycle -> batch, op
+    std::map<uint64_t, std::pair<int, int>> issues;   // issue cycle -> batch, op
+    std::vector<uint64_t> last_issue(batches.size(), ~uint64_t(0));  // last op of the job
     uint64_t header = cycle_ + 3;
     uint64_t first = 0;
     uint64_t prev_first = 0;
@@ -243,6 +273,8 @@ class Bench {
       uint64_t at = first;
       for (size_t op = 0; op < batches[i].xs.size(); ++op) {
         ops[at] = {static_cast<int>(i), static_cast<int>(op)};
+        issues[at - kIssueToDemap] = {static_cast<int>(i), static_cast<int>(op)};
+        if (batches[i].last_of_job) last_issue[i] = at - kIssueToDemap;
         at += 1 + (op % 5 == 4 ? gap : 0);
       }
       prev_first = first;
@@ -251,6 +283,20 @@ class Bench {
     }
     const uint64_t end = prev_end + kLatency + 4;
 
+    // The job of a batch ends with the last op of the job's last batch.
+    std::vector<uint64_t> job_end(batches.size(), ~uint64_t(0));
+    for (size_t i = batches.size(); i-- > 0;) {
+      if (batches[i].last_of_job) {
+        job_end[i] = last_issue[i];
+      } else {
+        for (size_t j = i + 1; j < batches.size(); ++j) {
+          if (batches[j].tenant == batches[i].tenant) {
+            job_end[i] = job_end[j];
+            break;
+          }
+        }
+      }
+    }
     std::vector<std::vector<mtr::DemapLayer>> params(batches.size());
     scale_at_header_.assign(batches.size(), 0);
     while (cycle_ < end) {
@@ -268,6 +314,26 @@ class Bench {
         drive_scales();
       }
 
+      // SOFT RESETS NOW AND THEN, the first header after one takes the committed scale
+      top_->csr_ten_rst = 0;
+      top_->csr_ten_in_rst = 0;
+      if (resets_ && rng_() % 600 == 0) {
+        const int t = static_cast<int>(rng_() % kTen);
+        if (reset_left_[t] == 0) {
+          top_->csr_ten_rst = 1u << t;
+          reset_left_[t] = kResetCycles;
+        }
+      }
+      uint32_t in_reset = top_->csr_ten_rst;
+      for (int t = 0; t < kTen; ++t) {
+        if (reset_left_[t] > 0) {
+          if (reset_left_[t] < kResetCycles) top_->csr_ten_in_rst |= 1u << t;
+          in_reset |= 1u << t;
+          last_reset_[t] = cycle_;
+          --reset_left_[t];
+        }
+      }
+
       top_->ap_dm_hdr_valid = 0;
       auto h = headers.find(cycle_);
       if (h != headers.end()) {
@@ -276,12 +342,48 @@ class Bench {
         top_->ap_dm_hdr_tenant = b.tenant;
         top_->ap_dm_hdr_aslot = b.aslot;
         put_bits(top_->ap_dm_hdr, mtr::header_pack(sizes(), b.hdr));
-        params[h->second] = mtr::demap_params(sizes(), b.hdr, scale_[b.tenant]);
-        scale_at_header_[h->second] = scale_[b.tenant];
+        // A header takes the committed scale when its tenant is in soft reset, has had no
+        // header since rst_n or its last soft reset, or when the job of the tenant's previous
+        // header issued its last op in an earlier cycle. Otherwise it keeps the previous scale.
+        const int t = b.tenant;
+        const bool sample = ((in_reset >> t) & 1) || !ever_header_[t] || last_header_[t] <= last_reset_[t] ||
+                            prev_job_end_[t] < cycle_;
+        const uint16_t scale = sample ? scale_[t] : held_[t];
+        if (sample) {
+          ++sampled_headers;
+        } else {
+          ++held_headers;
+          if (scale_[t] != held_[t]) ++held_changes;
+        }
+        held_[t] = scale;
+        ever_header_[t] = true;
+        last_header_[t] = cycle_;
+        prev_job_end_[t] = job_end[h->second];
+        params[h->second] = mtr::demap_params(sizes(), b.hdr, scale);
+        scale_at_header_[h->second] = scale;
       } else {
         mtr::Bits junk(kCmemW);
         for (int i = 0; i < kCmemW; i += 32) junk.set(i, 32, rng_());
         put_bits(top_->ap_dm_hdr, junk);
+      }
+
+      // OP ISSUE, with DL ops of every kind in between, which must not end an UL job
+      top_->sch_ap_op_valid = 0;
+      auto is = issues.find(cycle_);
+      if (is != issues.end()) {
+        const Batch& b = batches[is->second.first];
+        const int op = is->second.second;
+        int meta = (b.tenant & 3) | (b.jid << kOpmJidLsb) | ((b.admm ? kPathAdmm : kPathMmse) << kOpmPathLsb);
+        if (op == 0) meta |= 1 << kOpmFirst;
+        if (op + 1 == static_cast<int>(b.xs.size())) {
+          meta |= 1 << kOpmLastB;
+          if (b.last_of_job) meta |= 1 << kOpmLastJ;
+        }
+        top_->sch_ap_op_valid = 1;
+        top_->sch_ap_op_meta = meta;
+      } else if (rng_() % 4 == 0) {
+        top_->sch_ap_op_valid = 1;
+        top_->sch_ap_op_meta = static_cast<int>(rng_() & 0xFFFF) | (kPathDl << kOpmPathLsb);
       }
 
       top_->ap_dm_valid = 0;
@@ -341,6 +443,8 @@ class Bench {
     if (!expect_.empty()) fail("ops without output");
     expect_.clear();
   }
+
+  void soft_resets(bool on) { resets_ = on; }
 
   void fixed_scale(bool on) {
     fixed_scale_ = on;
@@ -430,6 +534,14 @@ class Bench {
   std::deque<Expect> expect_;
   std::vector<int> scale_at_header_;
   int admm_batches_ = 0;
+  int next_jid_[kTen] = {};
+  bool ever_header_[kTen] = {};
+  uint64_t last_header_[kTen] = {};
+  uint64_t last_reset_[kTen] = {};
+  uint64_t prev_job_end_[kTen] = {};
+  uint16_t held_[kTen] = {};
+  int reset_left_[kTen] = {};
+  bool resets_ = false;
 };
 
 }  // namespace
@@ -470,6 +582,21 @@ int main(int argc, char** argv) {
   std::printf("random: %" PRIu64 " vectors checked in all, %" PRIu64 " of them ADMM, %d saturated LLRs\n",
               bench.checked, bench.admm_ops, bench.saturated);
   if (bench.admm_ops == 0) bench.fail("no ADMM op was demapped");
+
+  // jobs of several batches with soft resets in between
+  bench.soft_resets(true);
+  for (int round = 0; round < 4; ++round) {
+    std::vector<Batch> batches;
+    for (int i = 0; i < 30; ++i) batches.push_back(bench.random_batch(1 + static_cast<int>(bench.rng()() % 24)));
+    bench.run(batches);
+  }
+  bench.soft_resets(false);
+  std::printf("LLR scale: %" PRIu64 " headers sampled it, %" PRIu64 " kept their job's, %" PRIu64
+              " of those while the committed value differed\n",
+              bench.sampled_headers, bench.held_headers, bench.held_changes);
+  if (bench.sampled_headers == 0 || bench.held_changes == 0) {
+    bench.fail("no header kept its job's scale across a change of the committed one");
+  }
 
   if (bench.failures == 0) {
     std::printf("PASS mtr_demap %" PRIu64 " vectors bit-exact\n", bench.checked);
