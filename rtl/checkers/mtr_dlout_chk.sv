@@ -4,7 +4,8 @@ module mtr_dlout_chk #(
     parameter OPM_W = 19,
     parameter OPM_TEN_LSB = 0,
     parameter OPM_JID_LSB = 2,
-    parameter OPM_FIRST_BIT = 13
+    parameter OPM_FIRST_BIT = 13,
+    parameter TEN = 4
 ) (
     input wire             clk,
     input wire             rst_n,
@@ -12,7 +13,9 @@ module mtr_dlout_chk #(
     input wire [OPM_W-1:0] ap_dl_meta,
     input wire             dlo_io_valid,
     input wire [OPM_W-1:0] dlo_io_meta,
-    input wire             csr_dlo_rd_valid
+    input wire             csr_dlo_rd_valid,
+    input wire [  TEN-1:0] csr_cfg_dl_gain_pending,
+    input wire [  TEN-1:0] dlo_csr_gain_take
 );
 
   default clocking @(posedge clk);
@@ -45,6 +48,18 @@ module mtr_dlout_chk #(
   assert property (ap_dl_valid && !ap_dl_meta[OPM_FIRST_BIT] |->
       batch_open && batch_owner == {ap_dl_meta[OPM_JID_LSB+:4], ap_dl_meta[OPM_TEN_LSB+:2]});
 
+  // GAIN COPY
+  // A take answers a pending copy at the first vector of a batch, one tenant at a time, and the
+  // page has cleared the copy before the tenant can take again.
+  a_take_needs_pending :
+  assert property (##1 (dlo_csr_gain_take & ~$past(csr_cfg_dl_gain_pending)) == '0);
+  a_take_at_first_vector :
+  assert property (|dlo_csr_gain_take |-> $past(ap_dl_valid && ap_dl_meta[OPM_FIRST_BIT]));
+  a_take_one_tenant :
+  assert property ($onehot0(dlo_csr_gain_take));
+  a_take_once :
+  assert property (##1 (dlo_csr_gain_take & $past(dlo_csr_gain_take)) == '0);
+
   // READ PORT, one APB access at a time
   a_read_one_cycle :
   assert property (csr_dlo_rd_valid |=> !csr_dlo_rd_valid);
@@ -55,13 +70,16 @@ bind mtr_dlout mtr_dlout_chk #(
     .OPM_W(OPM_W),
     .OPM_TEN_LSB(OPM_TEN_LSB),
     .OPM_JID_LSB(OPM_JID_LSB),
-    .OPM_FIRST_BIT(OPM_FIRST_BIT)
+    .OPM_FIRST_BIT(OPM_FIRST_BIT),
+    .TEN(TEN)
 ) u_mtr_dlout_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .ap_dl_valid     (ap_dl_valid),
-    .ap_dl_meta      (ap_dl_meta),
-    .dlo_io_valid    (dlo_io_valid),
-    .dlo_io_meta     (dlo_io_meta),
-    .csr_dlo_rd_valid(csr_dlo_rd_valid)
+    .clk                    (clk),
+    .rst_n                  (rst_n),
+    .ap_dl_valid            (ap_dl_valid),
+    .ap_dl_meta             (ap_dl_meta),
+    .dlo_io_valid           (dlo_io_valid),
+    .dlo_io_meta            (dlo_io_meta),
+    .csr_dlo_rd_valid       (csr_dlo_rd_valid),
+    .csr_cfg_dl_gain_pending(csr_cfg_dl_gain_pending),
+    .dlo_csr_gain_take      (dlo_csr_gain_take)
 );
