@@ -241,6 +241,12 @@ gains cost no extra flops.
    * - csr_cfg_dl_gain
      - ANT x 32
      - per-antenna complex DL gain, Q2.14 I and Q
+   * - csr_cfg_dl_gain_shadow
+     - ANT x 32
+     - shadow DL gains, copied at the start of a DL job
+   * - csr_cfg_dl_gain_pending
+     - 1
+     - a committed DL gain copy waits for the next DL job
 
 Port contracts
 ~~~~~~~~~~~~~~
@@ -325,7 +331,9 @@ Array (``mtr_apply``, ``mtr_demap``)
     set and ``mtr_demap`` drops the parameters of its header.
   * Op: ``sch_ap_op_valid`` and ``sch_ap_op_meta`` (OPM_W), issued in the same
     cycle as the pop ``sch_io_rd_valid``. The op with ``first`` set swaps the
-    shadow set in, and may only issue after ``ap_sch_pf_done``.
+    shadow set in, and may only issue after ``ap_sch_pf_done``. ``mtr_demap``
+    reads the same op issue to find the last op of each UL job, which decides
+    when a header takes a new LLR scale.
   * ``ap_dm_hdr_valid``, ``ap_dm_hdr`` (CMEM_W): header word of the record being
     prefetched. ``ap_dm_valid``, ``ap_dm_meta``, ``ap_dm_x`` (LAY x 32, Q3.12).
 

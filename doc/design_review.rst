@@ -415,3 +415,32 @@ Code review
        ``sch_gr_est_budget`` checked while the job is active), ``mtr_gram``
        unit test (committed budget differs from the job's) and the
        top-level test cfg_budget_push.
+   * - An UL job running across a committing slot strobe: ``mtr_demap``
+       sampled ``CFG_LLR_SCALE`` at every record header, so the batches
+       before the strobe used the old scale and the rest the new one.
+     - medium
+     - The demapper keeps one scale per tenant and job. A header carries no
+       job id, so a header samples only when the job of the tenant's
+       previous UL header has issued its last op (read from the op issue),
+       or after ``rst_n`` or a soft reset. A job prefetched while the
+       previous one still issues inherits its scale. The rule is in the
+       registers section under when settings are sampled.
+     - ``mtr_demap`` unit test (jobs of one to several batches, scale
+       changes and soft resets, headers that keep the job's scale while the
+       committed value differs) and the top-level tests cfg_llr_scale_job
+       and cfg_strobe_edge.
+   * - A DL job running across a committing slot strobe: ``mtr_dlout``
+       took the committed gains at every batch, so one job used two gain
+       sets. A second gain set per tenant would cost 2,048 flops per tenant
+       at full size.
+     - medium
+     - The commit marks the tenant's DL gains pending. At the first vector
+       of the tenant's next DL job ``mtr_dlout`` uses the shadow gains and
+       pulses ``dlo_csr_gain_take``, and the page copies the shadow gains
+       of the cycle before. All ports between the units are registers, and
+       a batch in the cycle after a take keeps the gains just taken.
+     - ``mtr_dlout`` unit test (pending copies against running jobs, a
+       batch in the cycle after a take, soft resets), ``mtr_csr`` unit test
+       (commit leaves the gains, a write beside the take stays in the
+       shadow, commit beside a take), the ``mtr_dlout`` checker and the
+       top-level tests cfg_dl_gain_job and cfg_strobe_edge.

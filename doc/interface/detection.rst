@@ -279,8 +279,8 @@ Per-layer parameters
 
 When a header arrives, the demapper computes for every layer k < ``LAY``,
 from the header fields M = mu_k (unsigned Q1.15), V = v_k (16-bit
-unsigned), E = vexp (8-bit signed) and Sr = ``csr_cfg_llr_scale`` of the
-tenant given with the header (unsigned Q8.8):
+unsigned), E = vexp (8-bit signed) and Sr the LLR scale of the header's job
+(unsigned Q8.8, below):
 
 1. Variance floor. The variance v = V 2^(E-16) is raised to 2^-20 in the
    scale of x. With p the index of the leading one of V, the floor applies
@@ -294,10 +294,13 @@ tenant given with the header (unsigned Q8.8):
    gE = n - 45 - p' - E', so that G is mG 2^gE truncated to 16 bits.
    When Q = 0 (M = 0 or Sr = 0), G = 0 and every LLR of the layer is zero.
 
-The LLR scale is the tenant's committed value in the cycle the header
-arrives, and it holds for the whole batch. A change of ``CFG_LLR_SCALE``
-therefore applies from the next prefetched record, and a job running across
-the committing slot strobe may see both values in different batches.
+The LLR scale Sr of a header is chosen in the cycle the header arrives. It
+is the tenant's committed ``CFG_LLR_SCALE`` of that cycle when the header
+starts a job for this rule, and the scale of the tenant's previous UL header
+otherwise, so every batch of a job uses one value. The rule is given under
+when settings are sampled in the registers section. The demapper reads
+``sch_ap_op_valid`` and ``sch_ap_op_meta`` for the last op of each job and
+``csr_ten_rst`` and ``csr_ten_in_rst`` for the soft resets.
 
 Per-op computation
 ~~~~~~~~~~~~~~~~~~
@@ -379,3 +382,46 @@ alone puts the first op at a + 29 or later, so the computation never delays
 an op there. At 8 antennas and 4 layers the record has only 4 words, so the
 first op issues at a + 11 at the earliest, four cycles after
 ``ap_sch_pf_done``.
+
+Ports of mtr_demap
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - ap_dm_hdr_valid, ap_dm_hdr, ap_dm_hdr_tenant, ap_dm_hdr_aslot
+     - in
+     - 1, CMEM_W, TEN_W, 1
+     - record header from ``mtr_apply``
+   * - ap_dm_valid, ap_dm_meta, ap_dm_x
+     - in
+     - 1, OPM_W, LVEC_W
+     - array result, demapped when its path is ``PATH_MMSE``
+   * - sch_ap_pf_drop
+     - in
+     - 1
+     - the prefetched record is abandoned
+   * - sch_ap_op_valid, sch_ap_op_meta
+     - in
+     - 1, OPM_W
+     - op issue, read for the first and last-of-job flags of UL ops
+   * - adm_dm_valid, adm_dm_meta, adm_dm_x
+     - in
+     - 1, OPM_W, LVEC_W
+     - final ADMM vector
+   * - csr_cfg_llr_scale
+     - in
+     - TEN x 16
+     - committed LLR scales
+   * - csr_ten_rst, csr_ten_in_rst
+     - in
+     - TEN
+     - soft reset pulse and soft reset in progress
+   * - dm_io_valid, dm_io_meta, dm_io_llr
+     - out
+     - 1, OPM_W, LLR_VEC_W
+     - LLRs of one op, nine cycles after its input

@@ -15,12 +15,32 @@ integers. The tenant T of the vector is the op record's tenant field.
 
 The gain of tenant T and antenna a is the committed register ``DL_GAIN_a``
 of T's page, carried on ``csr_cfg_dl_gain`` bits [32 (ANT T + a) +: 32] as
-{gQ, gI}. ``mtr_dlout`` samples the gains of T in the cycle the first vector
-of a batch (``OPM_FIRST_BIT`` set in ``ap_dl_meta``) arrives and applies them
-to every vector of that batch. The vectors of one DL batch arrive together,
-with no other DL vector between them. gI and gQ are 16-bit signed with 14 fraction bits (value =
-integer / 16384, from -2 to just under 2). The reset value 0x00004000 is a
-gain of one.
+{gQ, gI}. ``mtr_dlout`` selects the gains of T in the cycle c in which the
+first vector of a batch (``OPM_FIRST_BIT`` set in ``ap_dl_meta``) arrives
+and applies them to every vector of that batch. The vectors of one DL batch
+arrive together, with no other DL vector between them. gI and gQ are 16-bit
+signed with 14 fraction bits (value = integer / 16384, from -2 to just under
+2). The reset value 0x00004000 is a gain of one.
+
+A commit leaves the committed gains as they are and raises
+``csr_cfg_dl_gain_pending`` of T, and the copy is made at the start of T's
+next DL job (see when settings are sampled in the registers section). A
+batch starts a DL job of T when its job id differs from that of T's previous
+DL vector, or when it is T's first DL vector after ``rst_n`` or after a soft
+reset of T. In cycle c the batch uses:
+
+* the shadow gains ``csr_cfg_dl_gain_shadow`` of T, when the batch starts a
+  job, ``csr_cfg_dl_gain_pending`` of T is high and T is not in soft reset
+  (``csr_ten_rst`` and ``csr_ten_in_rst`` low). ``dlo_csr_gain_take`` of T
+  then pulses in c + 1, and ``mtr_csr`` copies the shadow gains of cycle c
+  into the committed gains and clears the pending flag at the end of c + 1;
+* the gains of that copy, when ``dlo_csr_gain_take`` of T is high in c,
+  because the committed gains are not yet updated then;
+* the committed gains of T otherwise.
+
+Every port between the two units is driven from a register. A commit in
+cycle c + 1 raises the pending flag again, and a shadow write that lands in
+cycle c stays out of the copy.
 
 For every antenna the product is formed exactly and then rounded:
 
@@ -114,6 +134,18 @@ Ports of mtr_dlout
      - in
      - TEN x ANT x 32
      - committed gains
+   * - csr_cfg_dl_gain_shadow
+     - in
+     - TEN x ANT x 32
+     - shadow gains, the source of a copy
+   * - csr_cfg_dl_gain_pending
+     - in
+     - TEN
+     - a committed copy waits for the tenant's next DL job
+   * - dlo_csr_gain_take
+     - out
+     - TEN
+     - pulse, copy the shadow gains of the previous cycle
    * - csr_ten_rst, csr_ten_in_rst
      - in
      - TEN

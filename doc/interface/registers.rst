@@ -183,10 +183,13 @@ Tenant page
 ~~~~~~~~~~~
 
 Configuration registers (offsets 0x000 to 0x02C and the ``DL_GAIN``
-registers) are written into a shadow copy. A write of one to ``COMMIT`` requests a commit, and at the next slot
-strobe every shadow value of the tenant becomes the committed value in one
-cycle. A read of a configuration register returns the shadow value. The
-committed values drive the datapath.
+registers) are written into a shadow copy. A write of one to ``COMMIT``
+requests a commit, and at the next slot strobe every shadow value of the
+tenant at offsets 0x000 to 0x02C becomes the committed value in one cycle.
+The ``DL_GAIN`` registers are copied later, at the start of the tenant's
+next DL job (see when settings are sampled). A read of a configuration
+register returns the shadow value. The committed values drive the
+datapath.
 
 .. list-table::
    :header-rows: 1
@@ -420,7 +423,7 @@ When settings are sampled
 
 A unit never reads a committed setting in the middle of the work it applies
 to. Each setting is sampled at one instant, listed below, and the sampled
-value stays with the job, group or batch to its end. A commit changes the
+value stays with the job or group to its end. A commit changes the
 committed value at the end of the ``slot_stb`` cycle, so an instant that
 falls in the strobe cycle itself still samples the old value, and an instant
 in the cycle after it samples the new one.
@@ -466,15 +469,68 @@ with the group tag (see the filter build section).
        which a lead point is checked
    * - ``CFG_LLR_SCALE``
      - ``mtr_demap``
-     - each batch, in the cycle its record header reaches the demapper
-       (``ap_dm_hdr_valid``)
+     - UL job start, at the record header of the job's first batch (below)
    * - ``DL_GAIN_a``
      - ``mtr_dlout``
-     - each DL batch, in the cycle its first vector (op record with
-       ``OPM_FIRST_BIT``) arrives on ``ap_dl_valid``
+     - DL job start, when a copy is pending (below)
 
 ``mtr_admm`` reads no tenant setting. Its iteration count comes from the
 descriptor and its penalty from the record header.
+
+LLR scale per UL job
+^^^^^^^^^^^^^^^^^^^^
+
+Every batch of an UL job (MMSE, ADMM or AUTO) uses one LLR scale. The record
+header carries no job id, so ``mtr_demap`` tells a job start from the op
+issue (``sch_ap_op_valid`` and ``sch_ap_op_meta``). An UL header of tenant t
+is a header on ``ap_dm_hdr_valid`` of kind MMSE or ADMM, and an UL op is an
+op whose path is not ``PATH_DL``. An UL header of t samples the committed
+``CFG_LLR_SCALE`` of t in its own cycle when:
+
+* it is t's first UL header after ``rst_n``, or t is in soft reset in that
+  cycle or has been since its previous UL header (``csr_ten_rst`` or
+  ``csr_ten_in_rst``);
+* the job of t's previous UL header issued its last op (an UL op of t with
+  ``OPM_LASTJ_BIT``) in an earlier cycle.
+
+Every other UL header of t uses the value of t's previous UL header, and a
+dropped record counts as a header. A job therefore keeps the value of the
+first header that sampled it. Note that a job whose first batch is
+prefetched while the tenant's previous job still issues, or that follows an
+aborted job, inherits the previous job's value, and a changed scale then
+applies from a later job of the tenant.
+
+DL gains per job
+^^^^^^^^^^^^^^^^
+
+A commit at the slot strobe does not copy the ``DL_GAIN`` registers. It
+marks the tenant's gains pending instead (``csr_cfg_dl_gain_pending``). The
+shadow gains are copied into the committed gains in the cycle in which the
+first vector of the tenant's next DL job arrives at ``mtr_dlout``, and that
+job and every later one use them. A DL job of tenant T starts at a vector
+on ``ap_dl_valid`` with ``OPM_FIRST_BIT`` whose job id differs from that of
+T's previous DL vector, or at T's first DL vector after ``rst_n`` or after
+a soft reset of T.
+
+* The copy takes the shadow values of that cycle, so a ``DL_GAIN_a`` write
+  after the strobe and before that cycle is taken as well.
+* A job that starts while no copy is pending, or while T is in soft reset,
+  uses the committed gains. Every batch of a job uses the gain set of its
+  first batch.
+* A soft reset of T leaves a pending copy pending.
+* A later commit marks the gains pending again, also in the cycle of a
+  copy.
+
+The mechanism is described with ``mtr_dlout`` in the downlink section.
+
+Strobe cycle
+^^^^^^^^^^^^
+
+Both per-job rules follow the commit timing above. A header or a DL job
+start in the committing ``slot_stb`` cycle itself sees the old value, and
+one in the cycle after sees the new value. A DL job whose first vector
+arrives in the strobe cycle keeps the old gains for the whole job, and the
+next DL job of the tenant takes the copy.
 
 Error log
 ~~~~~~~~~

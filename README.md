@@ -169,8 +169,8 @@ Not built or not run yet:
   optimistic before placement.
 - The timing figures of `make synth` were taken before the turn quanta of
   the batch arbiter, the enable check of the host page with its round and
-  window rules, the settings sampled at the EST job start and per batch,
-  and the ADMM budget kept with the descriptor. These paths have not been
+  window rules, the settings sampled at the EST job start, the per-job LLR
+  scale and DL gain copy, and the ADMM budget kept with the descriptor. These paths have not been
   synthesized or timed. Each is a register stage or a short compare, but
   the quanta products of `mtr_csr_host` sit between registers without a
   measured figure.
@@ -241,11 +241,12 @@ Limitations:
   variance against a large transmit power gives pure ZF. Both 32-bit
   registers limit alpha to 16 x 2^32 / P, so strong regularization needs a
   small P, which the DL gain (at most 2) cannot make up at the output.
-- `CFG_LLR_SCALE` and the DL gains are sampled per batch, not per job, so a
-  job that runs across a committing slot strobe can use the old value in
-  some batches and the new one in the rest. Per job they would need the job
-  id with the record header (`mtr_demap`) or a second gain set per tenant
-  (`mtr_dlout`, 2,048 flops per tenant at full size).
+- A committed `CFG_LLR_SCALE` applies from the first UL job of the tenant
+  whose first header arrives after the previous job issued its last op. A
+  job prefetched while the previous one still issues, or one after an
+  aborted job, keeps the previous scale, so under back-to-back load the
+  change can wait several jobs. The exact per-job rule needs the job id with
+  the record header, which the prefetch does not carry.
 - ADMM uses gamma = 1, and its penalty beta is the noise variance while the
   inverse includes any pivot-floor load, so on a floored group the
   iteration is not exactly the box-constrained problem. The final drain
