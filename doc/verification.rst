@@ -714,6 +714,32 @@ pulses, every clip counter and every power report are compared with the
 model. Counting one vector more at either edge makes the test fail, which
 we checked by moving the expected edge by one cycle in the testbench.
 
+Settings per job
+~~~~~~~~~~~~~~~~
+
+The unit testbenches check the per-job rules of the LLR scale and the DL
+gains at the ports of each unit. Expected LLRs and samples come from the
+model with the value that the rule picks, which the testbench works out
+from its own record of headers, op issues, commits and soft resets.
+
+* ``mtr_demap`` (``make test-mtr_demap``): jobs of one to several batches
+  of MMSE and ADMM headers, DL ops of every flag between the UL ops, scale
+  changes every 50 cycles on average and random soft resets. A run has
+  about 100 headers that keep their job's scale, half of them while the
+  committed value differs. Sampling at every header, as before, fails.
+* ``mtr_dlout`` (``make test-mtr_dlout``): the testbench plays the tenant
+  page (shadow writes, commits, the copy on ``dlo_csr_gain_take``) and
+  checks every take pulse. A directed phase sends a one-vector batch that
+  takes a copy and a batch of the same tenant in the next cycle. Without
+  the take the first samples of a new job differ.
+* ``mtr_csr`` (``make test-mtr_csr``): a commit leaves the committed gains
+  and raises the pending flag, a take copies the shadow gains of the cycle
+  before while a write lands beside it, and a commit beside a take leaves a
+  copy pending.
+
+The top-level tests cfg_llr_scale_job, cfg_dl_gain_job and cfg_strobe_edge
+are not part of this change yet.
+
 Scheduler accounting tests
 --------------------------
 

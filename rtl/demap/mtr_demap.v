@@ -1,4 +1,4 @@
-// Max-log demapper for one layer vector per cycle with per-batch layer gains and a per-job LLR scale.
+// Max-log demapper for one layer vector per cycle with a per-job LLR scale.
 
 module mtr_demap #(
     parameter ANT = 64,
