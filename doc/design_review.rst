@@ -427,8 +427,8 @@ Code review
        registers section under when settings are sampled.
      - ``mtr_demap`` unit test (jobs of one to several batches, scale
        changes and soft resets, headers that keep the job's scale while the
-       committed value differs) and the top-level tests cfg_llr_scale_job
-       and cfg_strobe_edge.
+       committed value differs). The top-level tests cfg_llr_scale_job and
+       cfg_strobe_edge are not written yet.
    * - A DL job running across a committing slot strobe: ``mtr_dlout``
        took the committed gains at every batch, so one job used two gain
        sets. A second gain set per tenant would cost 2,048 flops per tenant
@@ -442,5 +442,6 @@ Code review
      - ``mtr_dlout`` unit test (pending copies against running jobs, a
        batch in the cycle after a take, soft resets), ``mtr_csr`` unit test
        (commit leaves the gains, a write beside the take stays in the
-       shadow, commit beside a take), the ``mtr_dlout`` checker and the
-       top-level tests cfg_dl_gain_job and cfg_strobe_edge.
+       shadow, commit beside a take) and the ``mtr_dlout`` checker. The
+       top-level tests cfg_dl_gain_job and cfg_strobe_edge are not written
+       yet.

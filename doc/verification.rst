@@ -633,8 +633,9 @@ Nothing at the top shows when a header word is accepted, and a record at
 the layout size is four words long. A counter that also counted the dropped
 groups in the filter reads at least five groups, which the test rejects.
 
-The LLR scale and the DL gains are the only settings sampled per batch.
-``mtr_admm`` reads no tenant setting, and the variance floor of the
+No setting is sampled per batch any more. The LLR scale and the DL gains
+follow the per-job rules of the registers section, which cfg_commit_batch
+predates. ``mtr_admm`` reads no tenant setting, and the variance floor of the
 demapper is a constant.
 
 All five run with ``make test-top`` and ``make test-top-small-all`` (seeds

@@ -170,8 +170,8 @@ Not built or not run yet:
 - The timing figures of `make synth` were taken before the turn quanta of
   the batch arbiter, the enable check of the host page with its round and
   window rules, the settings sampled at the EST job start, the per-job LLR
-  scale and DL gain copy, and the ADMM budget kept with the descriptor. These paths have not been
-  synthesized or timed. Each is a register stage or a short compare, but
+  scale and DL gain copy, and the ADMM budget kept with the descriptor.
+  These paths have not been synthesized or timed. Each is a register stage or a short compare, but
   the quanta products of `mtr_csr_host` sit between registers without a
   measured figure.
 - The unit runs of the layout time their ports against an ideal clock
@@ -213,6 +213,11 @@ Not built or not run yet:
 - Coverage is measured at the layout size, so code that only the full
   size builds (the 32 cmem sub-banks, for example) is not measured except
   in `mtr_demap`.
+- The top-level test cfg_commit_batch fails (run at full size). It expects
+  the per-batch LLR scale and DL gains that the per-job rules replaced, and
+  it stays in `dv/known_failures.txt` until it checks the per-job rules.
+  The top-level tests cfg_llr_scale_job, cfg_dl_gain_job and
+  cfg_strobe_edge named in the design review are not written yet.
 
 Limitations:
 
