@@ -92,6 +92,21 @@ module mtr_csr_page #(
   localparam DLREP_PAD_W = DATA_W - SEQ_W - JID_W;
   localparam ERRCNT_PAD_W = DATA_W - 1 - LOG_CNT_W;
 
+  // BIT AND COUNTER POSITIONS
+  localparam COMMIT_BIT = 0;
+  localparam IRQ_CPL = 0;  // completion posted
+  localparam IRQ_ERR = 1;  // error logged
+  localparam IRQ_PIVOT = 2;  // pivot floor hit
+  localparam IRQ_REPORT = 3;  // DL power report latched
+  localparam IRQ_CLIP = 4;  // DL sample clipped
+  localparam CNT_ADMIT = 0;
+  localparam CNT_DONE = 1;
+  localparam CNT_REFUSED = 2;
+  localparam CNT_DROP = 3;
+  localparam CNT_EST_DROP = 4;
+  localparam CNT_PIVOT = 5;
+  localparam CNT_CMEM = 6;
+
   // RESET VALUES
   localparam [NPRB_W-1:0] NPRB_RESET = 273;  // the widest carrier
   localparam [KINDS_W-1:0] KINDS_RESET = 1 << KIND_MMSE;
@@ -282,7 +297,7 @@ module mtr_csr_page #(
       W_ZFPOW:   page_rdata = sh_zf_power;
       W_ITER:    page_rdata = count_iter;
       W_DLREP:   page_rdata = {dl_report_seq, {DLREP_PAD_W{1'b0}}, dl_report_jid_q};
-      W_COMMIT:  page_rdata[0] = commit_req;
+      W_COMMIT:  page_rdata[COMMIT_BIT] = commit_req;
       W_DESC0:   page_rdata = desc0;
       W_DESC1:   page_rdata = desc1;
       W_DESC2:   page_rdata = desc2;
@@ -439,7 +454,7 @@ module mtr_csr_page #(
           W_ZFSIG:  sh_zf_sigma2 <= page_wdata;
           W_ZFPOW:  sh_zf_power <= page_wdata;
           W_COMMIT: begin
-            if (page_wdata[0]) begin
+            if (page_wdata[COMMIT_BIT]) begin
               commit_req <= 1'b1;
             end
           end
@@ -458,21 +473,39 @@ module mtr_csr_page #(
 
       // a new event wins over a clear in the same cycle
       if (cq_count_q - {{(CQ_CNT_W - 1) {1'b0}}, cq_pop_q} < cq_count) begin
-        irq_status[0] <= 1'b1;
+        irq_status[IRQ_CPL] <= 1'b1;
       end
       if (log_logged) begin
-        irq_status[1] <= 1'b1;
+        irq_status[IRQ_ERR] <= 1'b1;
       end
       if (cnt_floor) begin
-        irq_status[2] <= 1'b1;
+        irq_status[IRQ_PIVOT] <= 1'b1;
       end
       if (dl_report) begin
-        irq_status[3] <= 1'b1;
+        irq_status[IRQ_REPORT] <= 1'b1;
       end
       if (dl_clip) begin
-        irq_status[4] <= 1'b1;
+        irq_status[IRQ_CLIP] <= 1'b1;
       end
     end
+  end
+
+  // COUNTER PULSES, two at most per counter
+  reg [PLAIN_CNT-1:0] count_pulse;
+  reg [PLAIN_CNT-1:0] count_pulse_extra;
+
+  always @(*) begin
+    count_pulse                 = {PLAIN_CNT{1'b0}};
+    count_pulse_extra           = {PLAIN_CNT{1'b0}};
+    count_pulse[CNT_ADMIT]      = cnt_admit;
+    count_pulse[CNT_DONE]       = cnt_done;
+    count_pulse[CNT_REFUSED]    = ev_valid[SCH_SRC] && (sch_src == EL_PUSH);
+    count_pulse[CNT_DROP]       = cnt_drop;
+    count_pulse_extra[CNT_DROP] = cnt_lay_drop;
+    count_pulse[CNT_EST_DROP]   = cnt_est_drop;
+    count_pulse[CNT_PIVOT]      = cnt_floor;
+    count_pulse[CNT_CMEM]       = cnt_rdfault;
+    count_pulse_extra[CNT_CMEM] = cnt_wrfault;
   end
 
   // COUNTERS
@@ -482,20 +515,15 @@ module mtr_csr_page #(
       count_iter <= {DATA_W{1'b0}};
       count_auto <= {AUTO_CNT * DATA_W{1'b0}};
     end else begin
-      count_iter <= count_iter + {{(DATA_W - 1) {1'b0}}, cnt_admm_iter};
+      count_iter <= count_iter + pulse(cnt_admm_iter);
       if (auto_valid) begin
         count_auto[{auto_bank, auto_admm}*DATA_W+:DATA_W] <=
             count_auto[{auto_bank, auto_admm}*DATA_W+:DATA_W] + ONE;
       end
-      count[0*DATA_W+:DATA_W] <= count[0*DATA_W+:DATA_W] + pulse(cnt_admit);
-      count[1*DATA_W+:DATA_W] <= count[1*DATA_W+:DATA_W] + pulse(cnt_done);
-      count[2*DATA_W+:DATA_W] <= count[2*DATA_W+:DATA_W] + pulse(
-          ev_valid[SCH_SRC] && (sch_src == EL_PUSH)
-      );
-      count[3*DATA_W+:DATA_W] <= count[3*DATA_W+:DATA_W] + pulse(cnt_drop) + pulse(cnt_lay_drop);
-      count[4*DATA_W+:DATA_W] <= count[4*DATA_W+:DATA_W] + pulse(cnt_est_drop);
-      count[5*DATA_W+:DATA_W] <= count[5*DATA_W+:DATA_W] + pulse(cnt_floor);
-      count[6*DATA_W+:DATA_W] <= count[6*DATA_W+:DATA_W] + pulse(cnt_rdfault) + pulse(cnt_wrfault);
+      for (s = 0; s < PLAIN_CNT; s = s + 1) begin
+        count[s*DATA_W+:DATA_W] <= count[s*DATA_W+:DATA_W] + pulse(count_pulse[s]) +
+            pulse(count_pulse_extra[s]);
+      end
       for (s = 1; s < ABORT_CODES; s = s + 1) begin
         if (ev_valid[SCH_SRC] && (sch_src == EL_JOB) && (sch_code == s[CODE_W-1:0])) begin
           count[(ABORT_BASE+s)*DATA_W+:DATA_W] <= count[(ABORT_BASE+s)*DATA_W+:DATA_W] + ONE;
