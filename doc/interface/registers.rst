@@ -495,8 +495,8 @@ op whose path is not ``PATH_DL``. An UL header of t samples the committed
 
 Every other UL header of t uses the value of t's previous UL header, and a
 dropped record counts as a header. A job therefore keeps the value of the
-first header that sampled it. Note that a job whose first batch is
-prefetched while the tenant's previous job still issues, or that follows an
+first header that sampled it. Note that a job whose first header arrives
+before the tenant's previous job has issued its last op, or that follows an
 aborted job, inherits the previous job's value, and a changed scale then
 applies from a later job of the tenant.
 
