@@ -633,7 +633,9 @@ Nothing at the top shows when a header word is accepted, and a record at
 the layout size is four words long. A counter that also counted the dropped
 groups in the filter reads at least five groups, which the test rejects.
 
-``mtr_admm`` reads no tenant setting, and the variance floor of the
+No setting is sampled per batch any more. The LLR scale and the DL gains
+follow the per-job rules of the registers section, which cfg_commit_batch
+predates. ``mtr_admm`` reads no tenant setting, and the variance floor of the
 demapper is a constant.
 
 All five run with ``make test-top`` and ``make test-top-small-all`` (seeds
@@ -846,6 +848,31 @@ slot_reconfig and charge_ul_dl, as do the model self-tests
 (``make test-model``), which also check the new model rules. The earlier
 tests were run at full size only. The ``mtr_dlout`` unit testbench above
 still expects the gains of each batch's first vector.
+Settings per job
+~~~~~~~~~~~~~~~~
+
+The unit testbenches check the per-job rules of the LLR scale and the DL
+gains at the ports of each unit. Expected LLRs and samples come from the
+model with the value that the rule picks, which the testbench works out
+from its own record of headers, op issues, commits and soft resets.
+
+* ``mtr_demap`` (``make test-mtr_demap``): jobs of one to several batches
+  of MMSE and ADMM headers, DL ops of every flag between the UL ops, scale
+  changes every 50 cycles on average and random soft resets. A run has
+  about 100 headers that keep their job's scale, half of them while the
+  committed value differs. Sampling at every header, as before, fails.
+* ``mtr_dlout`` (``make test-mtr_dlout``): the testbench plays the tenant
+  page (shadow writes, commits, the copy on ``dlo_csr_gain_take``) and
+  checks every take pulse. A directed phase sends a one-vector batch that
+  takes a copy and a batch of the same tenant in the next cycle. Without
+  the take the first samples of a new job differ.
+* ``mtr_csr`` (``make test-mtr_csr``): a commit leaves the committed gains
+  and raises the pending flag, a take copies the shadow gains of the cycle
+  before while a write lands beside it, and a commit beside a take leaves a
+  copy pending.
+
+The top-level tests cfg_llr_scale_job, cfg_dl_gain_job and cfg_strobe_edge
+are not part of this change yet.
 
 Scheduler accounting tests
 --------------------------
