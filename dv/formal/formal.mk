@@ -7,9 +7,11 @@ FORMAL_RESULTS := $(FORMAL_DIR)/results.txt
 FORMAL_TIMEOUT ?= 600
 FORMAL_JOBS ?= 2
 FORMAL_PROOFS := \
-	mtr_sched:cover \
-	mtr_sched:deep \
+	mtr_sched:deep_ops \
 	mtr_sched:bmc \
+	mtr_sched:cover_ops \
+	mtr_sched:deep_est \
+	mtr_sched:cover_est \
 	mtr_cmem:data \
 	mtr_sched_cq \
 	mtr_cmem:banks \

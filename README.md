@@ -127,7 +127,7 @@ Figures come from the make target named beside them, on the full build
 | layout-size netlist of `mtr_top`, one MMSE tenant end to end (mmse_layers) in Verilator | passes | not passed, the translation did not finish in memory | `make test-gate` |
 | the same netlist from unknown state through reset in Icarus | every control output known from the first cycle after reset | not passed, elaboration ran out of memory | `make test-gate-x` |
 | line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.5% of lines, 98.4% of branches, 66 of 66 cover points | `make coverage` |
-| SymbiYosys proofs and covers at two tenants: scheduler completion order and ownership, arbitration and wait bound, coefficient-memory partition, bank starts and banks, FIFO | every proof passes | 15 of 15 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
+| SymbiYosys proofs and covers at two tenants: scheduler completion order and ownership, arbitration and wait bound, coefficient-memory partition, bank starts and banks, FIFO | every proof passes | 17 of 17 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
 
 The RTL is bit-matched against the same model by the unit tests of
 `mtr_gram`, `mtr_ldl`, `mtr_filt`, `mtr_apply`, `mtr_admm`, `mtr_demap` and
@@ -170,9 +170,10 @@ Not built or not run yet:
   optimistic before placement.
 - The timing figures of `make synth` were taken before the turn quanta of
   the batch arbiter, the enable check of the host page with its round and
-  window rules, the settings sampled at the EST job start and per batch,
-  the ADMM budget kept with the descriptor, and the deadline and lead kept
-  with each job. These paths have not been synthesized or timed. Each is a register stage or a short compare, but
+  window rules, the settings sampled at the EST job start, the per-job LLR
+  scale and DL gain copy, the ADMM budget kept with the descriptor, and the
+  deadline and lead kept with each job. These paths have not been
+  synthesized or timed. Each is a register stage or a short compare, but
   the quanta products of `mtr_csr_host` sit between registers without a
   measured figure.
 - The unit runs of the layout time their ports against an ideal clock
@@ -200,20 +201,30 @@ Not built or not run yet:
   has not been checked.
 - Formal: the whole scheduler is proved only to a bound. With the full
   environment `mtr_sched/bmc` ends at depth 16 (admissions, aborts and
-  activations, no array op); the deep run under a narrower scenario
-  reaches UL and DL binds and an OK completion of an EST job at depth 20,
-  but no array op, which needs about 30 steps. Array, DL and tile ops are
-  covered in the issue proof alone, and UL and DL completions after their
-  ops only in simulation with the formal checkers bound. The tile-op part
-  of the wait bound is checked only in simulation. The environments
-  assume the neighbours' contracts (reset timing, prefetch within P_A, at
-  most four bank references per tenant, held settings), and the binds use
-  internal signal names. `make formal` now takes 5.4 minutes of wall time
-  at `FORMAL_JOBS=2` on a loaded machine (7.1 CPU minutes, against about 2
-  minutes before), most of it the scheduler cover and deep runs.
+  activations, no array op). Array, tile and DL ops and UL and DL OK
+  completions are reached only under the harness of the deep runs, which
+  fixes the settings and the neighbours' answers and lets tenant 0 push at
+  most two one-PRB jobs. There the BMC holds to depth 48 when the first
+  job is an ADMM UL or a DL job (24 with both jobs, the strobes and the
+  hard reset free), and the covers reach a UL and a DL op at step 32, an
+  ADMM tile op at step 33 and UL and DL OK completions at step 47. Soft
+  resets, receive reports, demapper output, prefetch faults and pushes of
+  a second tenant stay out of those runs, so their effect on the
+  completion order is proved only to depth 16. The tile-op part of the
+  wait bound is checked only in simulation. The environments assume the
+  neighbours' contracts (reset timing, prefetch within P_A, at most four
+  bank references per tenant, held settings), and the binds use internal
+  signal names. `make formal` takes 3.8 minutes of wall time at
+  `FORMAL_JOBS=2` on a loaded machine (6.3 CPU minutes), most of it the
+  scheduler runs.
 - Coverage is measured at the layout size, so code that only the full
   size builds (the 32 cmem sub-banks, for example) is not measured except
   in `mtr_demap`.
+- The top-level test cfg_commit_batch fails (run at full size). It expects
+  the per-batch LLR scale and DL gains that the per-job rules replaced, and
+  it stays in `dv/known_failures.txt` until it checks the per-job rules.
+  The top-level tests cfg_llr_scale_job, cfg_dl_gain_job and
+  cfg_strobe_edge named in the design review are not written yet.
 
 Limitations:
 
@@ -260,11 +271,12 @@ Limitations:
   variance against a large transmit power gives pure ZF. Both 32-bit
   registers limit alpha to 16 x 2^32 / P, so strong regularization needs a
   small P, which the DL gain (at most 2) cannot make up at the output.
-- `CFG_LLR_SCALE` and the DL gains are sampled per batch, not per job, so a
-  job that runs across a committing slot strobe can use the old value in
-  some batches and the new one in the rest. Per job they would need the job
-  id with the record header (`mtr_demap`) or a second gain set per tenant
-  (`mtr_dlout`, 2,048 flops per tenant at full size).
+- A committed `CFG_LLR_SCALE` applies from the first UL job of the tenant
+  whose first header arrives after the previous job issued its last op. A
+  job prefetched while the previous one still issues, or one after an
+  aborted job, keeps the previous scale, so under back-to-back load the
+  change can wait several jobs. The exact per-job rule needs the job id with
+  the record header, which the prefetch does not carry.
 - ADMM uses gamma = 1, and its penalty beta is the noise variance while the
   inverse includes any pivot-floor load, so on a floored group the
   iteration is not exactly the box-constrained problem. The final drain
