@@ -70,7 +70,7 @@ gate_group_netlists = $(foreach unit,$(GATE_UNITS_$(1)),$(call gate_netlist,$(un
 # hierarchy. Its probe binds to ports of mtr_sched only and is kept. The flip-flop cells come from the flow's dff.v and asap7_seq.v, because
 # Verilator does not read the UDP tables of the platform's sequential cells. The RTL units use
 # the behavioral RAM arrays (no MTR_SRAM_MACROS), the netlists the macro models.
-GATE_VFLAGS := --cc --exe --build -j $(GATE_JOBS) -O1 --x-assign unique --x-initial unique \
+GATE_VFLAGS := --cc --exe -O1 --x-assign unique --x-initial unique \
 	--quiet -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN --timescale 1ns/1ps \
 	+1364-2005ext+v -Irtl/include -Irtl/common \
 	--output-split 10000 --output-split-cfuncs 500
@@ -82,7 +82,8 @@ GATE_HARNESS = $(TOP_SOURCES) $(wildcard dv/top/*.h dv/model/*.h) dv/top/tb_prob
 .PHONY: test-gate test-gate-x $(GATE_BUILDS) $(GATE_TESTS) $(GATE_X)
 
 # A group's simulator is built again when a netlist, an RTL file, the harness or a model is
-# newer. A failed build leaves none.
+# newer. A failed build leaves none. Verilator exits before the C++ is compiled, so that its
+# memory is free for the compiler.
 define gate_build_rule
 $(GATE_DIR)/$(1)/sim: $(call gate_group_netlists,$(1)) $(call gate_rtl,$(1)) $(wildcard rtl/include/*.vh) \
 	  $(GATE_HARNESS) dv/gate/asap7_seq.v $(GATE_MACROS) | gate-models
@@ -93,6 +94,8 @@ $(GATE_DIR)/$(1)/sim: $(call gate_group_netlists,$(1)) $(call gate_rtl,$(1)) $(w
 	  $$(GATE_COMB) $$(GATE_CELL_DIR)/dff.v $$(GATE_CELL_DIR)/empty.v dv/gate/asap7_seq.v $$(GATE_MACROS) \
 	  $(call gate_group_netlists,$(1)) $(call gate_rtl,$(1)) $$(abspath dv/top/tb_probe.sv $$(TOP_SOURCES)) \
 	  > $$(@D)/build.log 2>&1 || { tail -n 30 $$(@D)/build.log; echo "build of $$@ failed"; exit 1; }
+	$$(MAKE) --no-print-directory -j $$(GATE_JOBS) -C $$(@D)/obj -f Vmtr_top.mk >> $$(@D)/build.log 2>&1 \
+	  || { tail -n 30 $$(@D)/build.log; echo "build of $$@ failed"; exit 1; }
 
 gate-build-$(1): $(GATE_DIR)/$(1)/sim
 endef
