@@ -10,6 +10,7 @@ GATE_COMB      = $(addprefix $(GATE_CELL_DIR)/asap7sc7p5t_,$(addsuffix _RVT_TT_2
 GATE_MACROS   := $(shell cat rtl/common/asap7/models.f)
 GATE_RTL      := $(filter %.v,$(shell cat $(RTL_F)))
 GATE_JOBS     ?= 2
+GATE_OPT      ?= -O0
 GATE_TIMEOUT  ?= 14400
 
 # GROUPS
@@ -83,7 +84,8 @@ GATE_HARNESS = $(TOP_SOURCES) $(wildcard dv/top/*.h dv/model/*.h) dv/top/tb_prob
 
 # A group's simulator is built again when a netlist, an RTL file, the harness or a model is
 # newer. A failed build leaves none. Verilator exits before the C++ is compiled, so that its
-# memory is free for the compiler.
+# memory is free for the compiler. The C++ is compiled at -O0, because at -Os a netlist file
+# takes about ten times longer and the compile, not the run, bounds a group.
 define gate_build_rule
 $(GATE_DIR)/$(1)/sim: $(call gate_group_netlists,$(1)) $(call gate_rtl,$(1)) $(wildcard rtl/include/*.vh) \
 	  $(GATE_HARNESS) dv/gate/asap7_seq.v $(GATE_MACROS) | gate-models
@@ -94,7 +96,8 @@ $(GATE_DIR)/$(1)/sim: $(call gate_group_netlists,$(1)) $(call gate_rtl,$(1)) $(w
 	  $$(GATE_COMB) $$(GATE_CELL_DIR)/dff.v $$(GATE_CELL_DIR)/empty.v dv/gate/asap7_seq.v $$(GATE_MACROS) \
 	  $(call gate_group_netlists,$(1)) $(call gate_rtl,$(1)) $$(abspath dv/top/tb_probe.sv $$(TOP_SOURCES)) \
 	  > $$(@D)/build.log 2>&1 || { tail -n 30 $$(@D)/build.log; echo "build of $$@ failed"; exit 1; }
-	$$(MAKE) --no-print-directory -j $$(GATE_JOBS) -C $$(@D)/obj -f Vmtr_top.mk >> $$(@D)/build.log 2>&1 \
+	$$(MAKE) --no-print-directory -j $$(GATE_JOBS) -C $$(@D)/obj -f Vmtr_top.mk \
+	  OPT_FAST=$$(GATE_OPT) OPT_SLOW=$$(GATE_OPT) OPT_GLOBAL=$$(GATE_OPT) >> $$(@D)/build.log 2>&1 \
 	  || { tail -n 30 $$(@D)/build.log; echo "build of $$@ failed"; exit 1; }
 
 gate-build-$(1): $(GATE_DIR)/$(1)/sim
