@@ -405,6 +405,7 @@ module mtr_top #(
   // ARRAY PATH
   wire sch_ap_pf_valid;
   wire [TEN_W-1:0] sch_ap_pf_tenant;
+  wire [TAG_JID_W-1:0] sch_ap_pf_jid;
   wire [CMEM_AW-1:0] sch_ap_pf_addr;
   wire ap_sch_pf_ready;
   wire ap_sch_pf_done;
@@ -422,6 +423,7 @@ module mtr_top #(
   wire ap_dm_hdr_valid;
   wire [CMEM_W-1:0] ap_dm_hdr;
   wire [TEN_W-1:0] ap_dm_hdr_tenant;
+  wire [TAG_JID_W-1:0] ap_dm_hdr_jid;
   wire ap_dm_valid;
   wire [OPM_W-1:0] ap_dm_meta;
   wire [LVEC_W-1:0] ap_dm_x;
@@ -866,6 +868,7 @@ module mtr_top #(
       .io_sch_closed_status(io_sch_closed_status),
       .sch_ap_pf_valid     (sch_ap_pf_valid),
       .sch_ap_pf_tenant    (sch_ap_pf_tenant),
+      .sch_ap_pf_jid       (sch_ap_pf_jid),
       .sch_ap_pf_addr      (sch_ap_pf_addr),
       .sch_ap_pf_aslot     (sch_ap_pf_aslot),
       .ap_sch_pf_ready     (ap_sch_pf_ready),
@@ -1195,6 +1198,7 @@ module mtr_top #(
       .rst_n            (rst_n_sync),
       .sch_ap_pf_valid  (sch_ap_pf_valid),
       .sch_ap_pf_tenant (sch_ap_pf_tenant),
+      .sch_ap_pf_jid    (sch_ap_pf_jid),
       .sch_ap_pf_addr   (sch_ap_pf_addr),
       .sch_ap_pf_aslot  (sch_ap_pf_aslot),
       .ap_sch_pf_ready  (ap_sch_pf_ready),
@@ -1221,6 +1225,7 @@ module mtr_top #(
       .ap_dm_hdr        (ap_dm_hdr),
       .ap_dm_hdr_tenant (ap_dm_hdr_tenant),
       .ap_dm_hdr_aslot  (ap_dm_hdr_aslot),
+      .ap_dm_hdr_jid    (ap_dm_hdr_jid),
       .ap_dm_valid      (ap_dm_valid),
       .ap_dm_meta       (ap_dm_meta),
       .ap_dm_x          (ap_dm_x),
@@ -1245,12 +1250,11 @@ module mtr_top #(
       .ap_dm_hdr        (ap_dm_hdr),
       .ap_dm_hdr_tenant (ap_dm_hdr_tenant),
       .ap_dm_hdr_aslot  (ap_dm_hdr_aslot),
+      .ap_dm_hdr_jid    (ap_dm_hdr_jid),
       .ap_dm_valid      (ap_dm_valid),
       .ap_dm_meta       (ap_dm_meta),
       .ap_dm_x          (ap_dm_x),
       .sch_ap_pf_drop   (sch_ap_pf_drop),
-      .sch_ap_op_valid  (sch_ap_op_valid),
-      .sch_ap_op_meta   (sch_ap_op_meta),
       .csr_ten_rst      (csr_ten_rst),
       .csr_ten_in_rst   (csr_ten_in_rst),
       .adm_dm_valid     (adm_dm_valid),

@@ -9,6 +9,7 @@ module mtr_apply #(
     rst_n,
     sch_ap_pf_valid,
     sch_ap_pf_tenant,
+    sch_ap_pf_jid,
     sch_ap_pf_addr,
     sch_ap_pf_aslot,
     ap_sch_pf_ready,
@@ -35,6 +36,7 @@ module mtr_apply #(
     ap_dm_hdr,
     ap_dm_hdr_tenant,
     ap_dm_hdr_aslot,
+    ap_dm_hdr_jid,
     ap_dm_valid,
     ap_dm_meta,
     ap_dm_x,
@@ -71,6 +73,7 @@ module mtr_apply #(
   // PREFETCH
   input wire sch_ap_pf_valid;
   input wire [TEN_W-1:0] sch_ap_pf_tenant;
+  input wire [TAG_JID_W-1:0] sch_ap_pf_jid;
   input wire [CMEM_AW-1:0] sch_ap_pf_addr;
   input wire sch_ap_pf_aslot;
   output wire ap_sch_pf_ready;
@@ -105,6 +108,7 @@ module mtr_apply #(
   output wire [CMEM_W-1:0] ap_dm_hdr;
   output wire [TEN_W-1:0] ap_dm_hdr_tenant;
   output wire ap_dm_hdr_aslot;
+  output wire [TAG_JID_W-1:0] ap_dm_hdr_jid;
   output reg ap_dm_valid;
   output reg [OPM_W-1:0] ap_dm_meta;
   output wire [LVEC_W-1:0] ap_dm_x;
@@ -137,6 +141,7 @@ module mtr_apply #(
       .rst_n(rst_n),
       .sch_ap_pf_valid(sch_ap_pf_valid),
       .sch_ap_pf_tenant(sch_ap_pf_tenant),
+      .sch_ap_pf_jid(sch_ap_pf_jid),
       .sch_ap_pf_addr(sch_ap_pf_addr),
       .sch_ap_pf_aslot(sch_ap_pf_aslot),
       .sch_ap_pf_drop(sch_ap_pf_drop),
@@ -155,6 +160,7 @@ module mtr_apply #(
       .ap_dm_hdr(ap_dm_hdr),
       .ap_dm_hdr_tenant(ap_dm_hdr_tenant),
       .ap_dm_hdr_aslot(ap_dm_hdr_aslot),
+      .ap_dm_hdr_jid(ap_dm_hdr_jid),
       .full_swap(full_swap_s1),
       .tile_swap(tile_swap_next),
       .word_valid(word_valid),

@@ -9,6 +9,7 @@ module mtr_apply_pf #(
     rst_n,
     sch_ap_pf_valid,
     sch_ap_pf_tenant,
+    sch_ap_pf_jid,
     sch_ap_pf_addr,
     sch_ap_pf_aslot,
     sch_ap_pf_drop,
@@ -27,6 +28,7 @@ module mtr_apply_pf #(
     ap_dm_hdr,
     ap_dm_hdr_tenant,
     ap_dm_hdr_aslot,
+    ap_dm_hdr_jid,
     full_swap,
     tile_swap,
     word_valid,
@@ -54,6 +56,7 @@ module mtr_apply_pf #(
   // SCHEDULER
   input wire sch_ap_pf_valid;
   input wire [TEN_W-1:0] sch_ap_pf_tenant;
+  input wire [TAG_JID_W-1:0] sch_ap_pf_jid;
   input wire [CMEM_AW-1:0] sch_ap_pf_addr;
   input wire sch_ap_pf_aslot;
   input wire sch_ap_pf_drop;
@@ -76,6 +79,7 @@ module mtr_apply_pf #(
   output reg [CMEM_W-1:0] ap_dm_hdr;
   output reg [TEN_W-1:0] ap_dm_hdr_tenant;
   output reg ap_dm_hdr_aslot;
+  output reg [TAG_JID_W-1:0] ap_dm_hdr_jid;
 
   // SHADOW SETS
   input wire full_swap;  // the full shadow set became active
@@ -86,26 +90,27 @@ module mtr_apply_pf #(
   output reg tshadow_full;
 
   // READ SIDE
-  reg                rd_active;
-  reg                rd_side;
-  reg  [ WORD_W-1:0] rd_count;
-  reg  [CMEM_AW-1:0] rd_addr;
-  reg  [  TEN_W-1:0] rd_tenant;
-  reg                rd_aslot;
-  reg                pf_busy;
-  reg                ret_fault;
-  reg                shadow_admm;  // the full shadow set holds an ADMM record
-  reg  [ KIND_W-1:0] rec_kind;
+  reg                  rd_active;
+  reg                  rd_side;
+  reg  [   WORD_W-1:0] rd_count;
+  reg  [  CMEM_AW-1:0] rd_addr;
+  reg  [    TEN_W-1:0] rd_tenant;
+  reg  [TAG_JID_W-1:0] rd_jid;
+  reg                  rd_aslot;
+  reg                  pf_busy;
+  reg                  ret_fault;
+  reg                  shadow_admm;  // the full shadow set holds an ADMM record
+  reg  [   KIND_W-1:0] rec_kind;
 
-  wire               pf_accept = sch_ap_pf_valid && ap_sch_pf_ready;
-  wire               ret_header = word_valid && (word_index == {WORD_W{1'b0}});
-  wire               hdr_admm = (rec_kind == KIND_ADMM);
-  wire               ret_last;
+  wire                 pf_accept = sch_ap_pf_valid && ap_sch_pf_ready;
+  wire                 ret_header = word_valid && (word_index == {WORD_W{1'b0}});
+  wire                 hdr_admm = (rec_kind == KIND_ADMM);
+  wire                 ret_last;
 
   // A record has at least four words, so its header kind and slot are registered by the time
   // its last word is read and decide there whether the side reads follow.
-  wire               rd_last_main = rd_active && !rd_side && (rd_count == LAST_WORD);
-  wire               rd_last_side = rd_active && rd_side && (rd_count == LAST_SIDE);
+  wire                 rd_last_main = rd_active && !rd_side && (rd_count == LAST_WORD);
+  wire                 rd_last_side = rd_active && rd_side && (rd_count == LAST_SIDE);
 
   assign word_valid = cm_ap_rd_valid && pf_busy;
   assign ret_last = word_valid && (hdr_admm ? (word_index == LAST_ALL) : (word_index == LAST_WORD));
@@ -123,6 +128,7 @@ module mtr_apply_pf #(
       rd_count  <= {WORD_W{1'b0}};
       rd_addr   <= {CMEM_AW{1'b0}};
       rd_tenant <= {TEN_W{1'b0}};
+      rd_jid    <= {TAG_JID_W{1'b0}};
       rd_aslot  <= 1'b0;
     end else if (pf_accept) begin
       rd_active <= 1'b1;
@@ -130,6 +136,7 @@ module mtr_apply_pf #(
       rd_count  <= {WORD_W{1'b0}};
       rd_addr   <= sch_ap_pf_addr;
       rd_tenant <= sch_ap_pf_tenant;
+      rd_jid    <= sch_ap_pf_jid;
       rd_aslot  <= sch_ap_pf_aslot;
     end else if (rd_last_main) begin
       rd_active <= hdr_admm;
@@ -219,6 +226,7 @@ module mtr_apply_pf #(
     if (ret_header) begin
       ap_dm_hdr        <= cm_ap_rd_data;
       ap_dm_hdr_tenant <= rd_tenant;
+      ap_dm_hdr_jid    <= rd_jid;
       ap_dm_hdr_aslot  <= rd_aslot;
     end
   end

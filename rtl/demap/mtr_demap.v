@@ -11,12 +11,11 @@ module mtr_demap #(
     ap_dm_hdr,
     ap_dm_hdr_tenant,
     ap_dm_hdr_aslot,
+    ap_dm_hdr_jid,
     ap_dm_valid,
     ap_dm_meta,
     ap_dm_x,
     sch_ap_pf_drop,
-    sch_ap_op_valid,
-    sch_ap_op_meta,
     csr_ten_rst,
     csr_ten_in_rst,
     adm_dm_valid,
@@ -55,17 +54,11 @@ module mtr_demap #(
   input wire [CMEM_W-1:0] ap_dm_hdr;
   input wire [TEN_W-1:0] ap_dm_hdr_tenant;
   input wire ap_dm_hdr_aslot;
+  input wire [TAG_JID_W-1:0] ap_dm_hdr_jid;
   input wire ap_dm_valid;
   input wire [OPM_W-1:0] ap_dm_meta;
   input wire [LVEC_W-1:0] ap_dm_x;
   input wire sch_ap_pf_drop;  // the prefetched record is abandoned
-
-  // FROM THE SCHEDULER, op issue
-  input wire sch_ap_op_valid;
-  // Only the tenant, path, first and last-of-job fields are read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [OPM_W-1:0] sch_ap_op_meta;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // FROM ADMM
   input wire adm_dm_valid;
@@ -105,48 +98,35 @@ module mtr_demap #(
   end
 
   // LLR SCALE PER JOB
-  // A header carries no job id, so it takes the committed scale only when the job of its
-  // tenant's previous UL header has issued its last op. Any other header keeps the scale of the
-  // tenant's running job.
+  // A soft reset clears the tenant's last job id with priority over a header in the same cycle,
+  // so the first header after the reset samples the committed scale again.
   wire hdr_ul = hdr_mmse || hdr_admm;
-  wire op_ul = sch_ap_op_valid && (sch_ap_op_meta[OPM_PATH_LSB+:2] != PATH_DL);
-  wire [TEN_W-1:0] op_tenant = sch_ap_op_meta[OPM_TEN_LSB+:TEN_W];
-  wire op_first = sch_ap_op_meta[OPM_FIRST_BIT];
-  wire op_last_of_job = sch_ap_op_meta[OPM_LASTJ_BIT];
   wire [TEN-1:0] ten_rst = csr_ten_rst | csr_ten_in_rst;
-  reg [TEN-1:0] job_ended;
-  reg [TEN-1:0] hdr_waiting;  // a header of the tenant waits for its first op
+  reg [TEN-1:0] jid_valid;  // the tenant has had an UL header
+  reg [TEN*TAG_JID_W-1:0] last_jid;
   reg [TEN*SCALE_W-1:0] job_scale;
 
-  wire hdr_sample = job_ended[ap_dm_hdr_tenant] || ten_rst[ap_dm_hdr_tenant];
-  wire [    SCALE_W-1:0] hdr_scale = hdr_sample ?
+  wire job_start = !jid_valid[ap_dm_hdr_tenant] ||
+      (last_jid[ap_dm_hdr_tenant*TAG_JID_W+:TAG_JID_W] != ap_dm_hdr_jid);
+  wire [SCALE_W-1:0] hdr_scale = job_start ?
       csr_cfg_llr_scale[ap_dm_hdr_tenant*SCALE_W+:SCALE_W] :
       job_scale[ap_dm_hdr_tenant*SCALE_W+:SCALE_W];
   integer t;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_ended   <= {TEN{1'b1}};
-      hdr_waiting <= {TEN{1'b0}};
-      job_scale   <= {TEN * SCALE_W{1'b0}};
+      jid_valid <= {TEN{1'b0}};
+      last_jid  <= {TEN * TAG_JID_W{1'b0}};
+      job_scale <= {TEN * SCALE_W{1'b0}};
     end else begin
       for (t = 0; t < TEN; t = t + 1) begin
-        if (op_ul && (op_tenant == t[TEN_W-1:0])) begin
-          if (op_first) begin
-            hdr_waiting[t] <= 1'b0;
-          end
-          if (op_last_of_job && (op_first || !hdr_waiting[t])) begin
-            job_ended[t] <= 1'b1;
-          end
-        end
         if (hdr_ul && (ap_dm_hdr_tenant == t[TEN_W-1:0])) begin
-          job_ended[t]                  <= 1'b0;
-          hdr_waiting[t]                <= 1'b1;
-          job_scale[t*SCALE_W+:SCALE_W] <= hdr_scale;
+          jid_valid[t]                     <= 1'b1;
+          last_jid[t*TAG_JID_W+:TAG_JID_W] <= ap_dm_hdr_jid;
+          job_scale[t*SCALE_W+:SCALE_W]    <= hdr_scale;
         end
         if (ten_rst[t]) begin
-          job_ended[t]   <= 1'b1;
-          hdr_waiting[t] <= 1'b0;
+          jid_valid[t] <= 1'b0;
         end
       end
     end

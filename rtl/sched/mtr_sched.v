@@ -127,6 +127,7 @@ module mtr_sched #(
     io_sch_closed_status,
     sch_ap_pf_valid,
     sch_ap_pf_tenant,
+    sch_ap_pf_jid,
     sch_ap_pf_addr,
     sch_ap_pf_aslot,
     ap_sch_pf_ready,
@@ -328,6 +329,7 @@ module mtr_sched #(
   // ARRAY
   output wire sch_ap_pf_valid;
   output wire [TEN_W-1:0] sch_ap_pf_tenant;
+  output wire [TAG_JID_W-1:0] sch_ap_pf_jid;
   output wire [CMEM_AW-1:0] sch_ap_pf_addr;
   output wire sch_ap_pf_aslot;
   input wire ap_sch_pf_ready;
@@ -452,6 +454,7 @@ module mtr_sched #(
       .gate                (gate),
       .sch_ap_pf_valid     (sch_ap_pf_valid),
       .sch_ap_pf_tenant    (sch_ap_pf_tenant),
+      .sch_ap_pf_jid       (sch_ap_pf_jid),
       .sch_ap_pf_addr      (sch_ap_pf_addr),
       .sch_ap_pf_aslot     (sch_ap_pf_aslot),
       .ap_sch_pf_ready     (ap_sch_pf_ready),

@@ -25,6 +25,7 @@ module mtr_sched_issue #(
     quantum,
     sch_ap_pf_valid,
     sch_ap_pf_tenant,
+    sch_ap_pf_jid,
     sch_ap_pf_addr,
     sch_ap_pf_aslot,
     ap_sch_pf_ready,
@@ -98,6 +99,7 @@ module mtr_sched_issue #(
   // PREFETCH
   output reg sch_ap_pf_valid;
   output reg [TEN_W-1:0] sch_ap_pf_tenant;
+  output wire [TAG_JID_W-1:0] sch_ap_pf_jid;
   output reg [AW-1:0] sch_ap_pf_addr;
   output reg sch_ap_pf_aslot;
   input wire ap_sch_pf_ready;
@@ -375,6 +377,9 @@ module mtr_sched_issue #(
     sch_adm_start_meta[OPM_PATH_LSB+:OPM_PATH_W] <= PATH_ADMM;
     sch_adm_start_meta[OPM_ASLOT_BIT] <= cur_aslot;
   end
+
+  // nxt_jid is loaded with sch_ap_pf_tenant at the choice, so it needs no flop of its own.
+  assign sch_ap_pf_jid = nxt_jid;
 
   // A soft reset stops the tenant's ops in the cycle it starts.
   assign op_ten = op_meta[OPM_TEN_LSB+:TEN_W];

@@ -68,6 +68,7 @@ struct Batch {
   int addr = 0;
   int side_addr = 0;
   int tenant = 0;
+  int jid = 0;
   int aslot = 0;
   int layers = kLay;
   int fault_word = -1;  // word of the read sequence that faults
@@ -168,6 +169,7 @@ class Bench {
     b.path = path;
     b.kind = path == kPathAdmm ? mtr::KIND_ADMM : path == kPathDl ? mtr::KIND_ZF : mtr::KIND_MMSE;
     b.tenant = static_cast<int>(rng_() % kTen);
+    b.jid = static_cast<int>(rng_() % 16);
     b.aslot = static_cast<int>(rng_() % 2);
     b.layers = 1 + static_cast<int>(rng_() % kLay);
 
@@ -272,6 +274,7 @@ class Bench {
         const Batch& b = batches[pf_next];
         top_->sch_ap_pf_valid = 1;
         top_->sch_ap_pf_tenant = b.tenant;
+        top_->sch_ap_pf_jid = b.jid;
         top_->sch_ap_pf_addr = b.addr;
         top_->sch_ap_pf_aslot = b.aslot;
         pf_active = static_cast<int>(pf_next);
@@ -391,6 +394,7 @@ class Bench {
         if (get_bits(top_->ap_dm_hdr, kCmemW) != b.rec.words[0]) fail("forwarded header differs from word 0");
         if (static_cast<int>(top_->ap_dm_hdr_tenant) != b.tenant) fail("header tenant");
         if (static_cast<int>(top_->ap_dm_hdr_aslot) != b.aslot) fail("header ADMM slot");
+        if (static_cast<int>(top_->ap_dm_hdr_jid) != b.jid) fail("header job id");
         ++headers_;
       }
       if (static_cast<bool>(top_->ap_sch_pf_done) != done_due) fail("ap_sch_pf_done timing");

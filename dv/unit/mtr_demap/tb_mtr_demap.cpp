@@ -1,6 +1,6 @@
 // Headers and layer vectors through mtr_demap: TS 38.211 labels of exact constellation points,
 // full-scale and saturating inputs, random batches bit-exact against the reference model, and
-// one LLR scale per job.
+// one LLR scale per job, sampled at the job's first header.
 
 #include <cinttypes>
 #include <cmath>
@@ -25,17 +25,14 @@ constexpr int kTen = 4;
 constexpr int kLatency = 9;
 constexpr int kCmemW = 64 * kLay;
 constexpr int kLlrVecW = kLay * 8 * 6;
-constexpr int kOpmJidLsb = 2;
 constexpr int kOpmModLsb = 6;
 constexpr int kOpmLayLsb = 8;
 constexpr int kOpmFirst = 13;
 constexpr int kOpmLastB = 14;
-constexpr int kOpmLastJ = 15;
 constexpr int kOpmPathLsb = 16;
 constexpr int kOpmAslot = 18;
 constexpr int kPathMmse = 0;
 constexpr int kPathAdmm = 1;
-constexpr int kPathDl = 2;
 constexpr int kIssueToDemap = 9;  // op issue to ap_dm_valid
 constexpr int kResetCycles = 16;
 constexpr int kSlots = kTen * 2;  // ADMM parameter sets, one per tenant and batch slot
@@ -76,6 +73,8 @@ struct Batch {
   int aslot = 0;
   int jid = 0;
   bool last_of_job = true;  // the batch holds the last vector of its job
+  bool dropped = false;     // MMSE record abandoned with sch_ap_pf_drop, no ops
+  int commit = -1;          // committed scale of the tenant from the header's cycle on
   std::vector<mtr::CVec> xs;
   std::vector<std::vector<unsigned>> labels;  // per op and layer, empty when not a label test
 };
@@ -112,6 +111,8 @@ class Bench {
   uint64_t sampled_headers = 0;
   uint64_t held_headers = 0;
   uint64_t held_changes = 0;  // held headers whose tenant's committed scale had changed
+  uint64_t early_starts = 0;  // job starts before the previous job's last op, committed scale changed
+  uint64_t dropped_holds = 0;  // headers that keep the scale of a dropped header of their job
   int saturated = 0;
   uint64_t checked = 0;
   uint64_t admm_ops = 0;
@@ -130,15 +131,16 @@ class Bench {
     top_->sch_ap_pf_drop = 0;
     top_->ap_dm_valid = 0;
     top_->adm_dm_valid = 0;
-    top_->sch_ap_op_valid = 0;
     top_->csr_ten_rst = 0;
     top_->csr_ten_in_rst = 0;
     drive_scales();
     top_->eval();
     for (int i = 0; i < 4; ++i) edge();
+    scale_model_ = mtr::DemapScale(sizes());
     for (int t = 0; t < kTen; ++t) {
       ever_header_[t] = false;
-      last_reset_[t] = cycle_;
+      reset_since_header_[t] = false;
+      dropped_jid_[t] = -1;
     }
     top_->rst_n = 1;
     top_->eval();
@@ -254,12 +256,34 @@ class Bench {
     }
   }
 
-  void run(std::vector<Batch> batches) {
-    assign_jobs(batches);
+  Batch mmse_batch(int tenant, int jid, int nvec, bool last_of_job, int commit) {
+    Batch b = random_batch(nvec);
+    b.label = "job";
+    b.tenant = tenant;
+    b.jid = jid;
+    b.last_of_job = last_of_job;
+    b.commit = commit;
+    b.admm = false;
+    b.aslot = 0;
+    b.hdr.kind = mtr::KIND_MMSE;
+    return b;
+  }
+
+  // MMSE record whose header arrives and is then dropped, so it has no ops.
+  Batch dropped_batch(int tenant, int jid, bool last_of_job, int commit) {
+    Batch b = mmse_batch(tenant, jid, 1, last_of_job, commit);
+    b.label = "dropped";
+    b.dropped = true;
+    b.xs.clear();
+    return b;
+  }
+
+  void run(std::vector<Batch> batches, bool assign = true) {
+    if (assign) assign_jobs(batches);
     // TIMELINE
     std::map<uint64_t, int> headers;                  // cycle -> batch
     std::map<uint64_t, std::pair<int, int>> ops;      // cycle -> batch, op
-    std::map<uint64_t, std::pair<int, int>> issues;   // issue cycle -> batch, op
+    std::map<uint64_t, int> drops;                    // cycle -> batch
     std::vector<uint64_t> last_issue(batches.size(), ~uint64_t(0));  // last op of the job
     uint64_t header = cycle_ + 3;
     uint64_t first = 0;
@@ -267,13 +291,19 @@ class Bench {
     uint64_t prev_end = 0;
     for (size_t i = 0; i < batches.size(); ++i) {
       headers[header] = static_cast<int>(i);
+      if (batches[i].dropped) {
+        // the next header follows once the dropped record's parameters are abandoned
+        if (batches[i].last_of_job) last_issue[i] = header;
+        drops[header + kHeaderToFirst - 1] = static_cast<int>(i);
+        header += kHeaderToFirst;
+        continue;
+      }
       first = header + kHeaderToFirst;
       if (i > 0) first = std::max({first, prev_first + kFirstToFirst, prev_end});
       const int gap = (rng_() % 4 == 0) ? 1 + static_cast<int>(rng_() % 3) : 0;
       uint64_t at = first;
       for (size_t op = 0; op < batches[i].xs.size(); ++op) {
         ops[at] = {static_cast<int>(i), static_cast<int>(op)};
-        issues[at - kIssueToDemap] = {static_cast<int>(i), static_cast<int>(op)};
         if (batches[i].last_of_job) last_issue[i] = at - kIssueToDemap;
         at += 1 + (op % 5 == 4 ? gap : 0);
       }
@@ -281,7 +311,7 @@ class Bench {
       prev_end = at;
       header = first - kHeaderBeforeFirst;
     }
-    const uint64_t end = prev_end + kLatency + 4;
+    const uint64_t end = std::max(prev_end + kLatency + 4, header);
 
     // The job of a batch ends with the last op of the job's last batch.
     std::vector<uint64_t> job_end(batches.size(), ~uint64_t(0));
@@ -329,35 +359,43 @@ class Bench {
         if (reset_left_[t] > 0) {
           if (reset_left_[t] < kResetCycles) top_->csr_ten_in_rst |= 1u << t;
           in_reset |= 1u << t;
-          last_reset_[t] = cycle_;
           --reset_left_[t];
         }
       }
 
       top_->ap_dm_hdr_valid = 0;
+      top_->sch_ap_pf_drop = drops.count(cycle_) ? 1 : 0;
       auto h = headers.find(cycle_);
+      if (h != headers.end() && batches[h->second].commit >= 0) {
+        scale_[batches[h->second].tenant] = static_cast<uint16_t>(batches[h->second].commit);
+        drive_scales();
+      }
       if (h != headers.end()) {
         const Batch& b = batches[h->second];
         top_->ap_dm_hdr_valid = 1;
         top_->ap_dm_hdr_tenant = b.tenant;
         top_->ap_dm_hdr_aslot = b.aslot;
+        top_->ap_dm_hdr_jid = b.jid;
         put_bits(top_->ap_dm_hdr, mtr::header_pack(sizes(), b.hdr));
-        // A header takes the committed scale when its tenant is in soft reset, has had no
-        // header since rst_n or its last soft reset, or when the job of the tenant's previous
-        // header issued its last op in an earlier cycle. Otherwise it keeps the previous scale.
+        // Count the job starts that arrive before the previous job of the tenant has issued its
+        // last op, with a changed committed scale. Waiting for that op would keep the old scale.
         const int t = b.tenant;
-        const bool sample = ((in_reset >> t) & 1) || !ever_header_[t] || last_header_[t] <= last_reset_[t] ||
-                            prev_job_end_[t] < cycle_;
-        const uint16_t scale = sample ? scale_[t] : held_[t];
+        const bool new_job = ever_header_[t] && !reset_since_header_[t] && last_jid_[t] != b.jid;
+        const bool sample = !ever_header_[t] || reset_since_header_[t] || new_job;
+        const uint16_t scale = scale_model_.header(t, b.jid, scale_[t]);
         if (sample) {
           ++sampled_headers;
+          if (new_job && prev_job_end_[t] >= cycle_ && scale != held_[t]) ++early_starts;
         } else {
           ++held_headers;
           if (scale_[t] != held_[t]) ++held_changes;
+          if (dropped_jid_[t] == b.jid && scale_[t] != held_[t]) ++dropped_holds;
         }
+        dropped_jid_[t] = b.dropped ? b.jid : -1;
         held_[t] = scale;
         ever_header_[t] = true;
-        last_header_[t] = cycle_;
+        reset_since_header_[t] = false;
+        last_jid_[t] = b.jid;
         prev_job_end_[t] = job_end[h->second];
         params[h->second] = mtr::demap_params(sizes(), b.hdr, scale);
         scale_at_header_[h->second] = scale;
@@ -367,23 +405,12 @@ class Bench {
         put_bits(top_->ap_dm_hdr, junk);
       }
 
-      // OP ISSUE, with DL ops of every kind in between, which must not end an UL job
-      top_->sch_ap_op_valid = 0;
-      auto is = issues.find(cycle_);
-      if (is != issues.end()) {
-        const Batch& b = batches[is->second.first];
-        const int op = is->second.second;
-        int meta = (b.tenant & 3) | (b.jid << kOpmJidLsb) | ((b.admm ? kPathAdmm : kPathMmse) << kOpmPathLsb);
-        if (op == 0) meta |= 1 << kOpmFirst;
-        if (op + 1 == static_cast<int>(b.xs.size())) {
-          meta |= 1 << kOpmLastB;
-          if (b.last_of_job) meta |= 1 << kOpmLastJ;
+      // A soft reset ends the tenant's job, so the next header starts a new one.
+      for (int t = 0; t < kTen; ++t) {
+        if ((in_reset >> t) & 1) {
+          scale_model_.soft_reset(t);
+          reset_since_header_[t] = true;
         }
-        top_->sch_ap_op_valid = 1;
-        top_->sch_ap_op_meta = meta;
-      } else if (rng_() % 4 == 0) {
-        top_->sch_ap_op_valid = 1;
-        top_->sch_ap_op_meta = static_cast<int>(rng_() & 0xFFFF) | (kPathDl << kOpmPathLsb);
       }
 
       top_->ap_dm_valid = 0;
@@ -536,9 +563,11 @@ class Bench {
   int admm_batches_ = 0;
   int next_jid_[kTen] = {};
   bool ever_header_[kTen] = {};
-  uint64_t last_header_[kTen] = {};
-  uint64_t last_reset_[kTen] = {};
-  uint64_t prev_job_end_[kTen] = {};
+  uint64_t prev_job_end_[kTen] = {};  // last op issue of the previous header's job
+  int last_jid_[kTen] = {};
+  int dropped_jid_[kTen] = {};  // job of the tenant's previous header when that one was dropped
+  bool reset_since_header_[kTen] = {};
+  mtr::DemapScale scale_model_{sizes()};
   uint16_t held_[kTen] = {};
   int reset_left_[kTen] = {};
   bool resets_ = false;
@@ -583,20 +612,44 @@ int main(int argc, char** argv) {
               bench.checked, bench.admm_ops, bench.saturated);
   if (bench.admm_ops == 0) bench.fail("no ADMM op was demapped");
 
-  // jobs of several batches with soft resets in between
+  // jobs of several batches with dropped records and soft resets in between
   bench.soft_resets(true);
   for (int round = 0; round < 4; ++round) {
     std::vector<Batch> batches;
-    for (int i = 0; i < 30; ++i) batches.push_back(bench.random_batch(1 + static_cast<int>(bench.rng()() % 24)));
+    for (int i = 0; i < 30; ++i) {
+      if (bench.rng()() % 8 == 0) {
+        batches.push_back(bench.dropped_batch(static_cast<int>(bench.rng()() % kTen), 0, false, -1));
+      } else {
+        batches.push_back(bench.random_batch(1 + static_cast<int>(bench.rng()() % 24)));
+      }
+    }
     bench.run(batches);
   }
   bench.soft_resets(false);
+
+  // Back to back on one tenant. The second job's first header arrives before the first job has
+  // issued its last op and must take the new scale. A dropped header starts its job as well.
+  {
+    std::vector<Batch> batches;
+    batches.push_back(bench.mmse_batch(1, 3, 40, true, 0x0100));
+    batches.push_back(bench.mmse_batch(1, 4, 30, false, 0x0040));
+    batches.push_back(bench.mmse_batch(1, 4, 12, true, 0x0200));
+    batches.push_back(bench.dropped_batch(1, 5, false, 0x0071));
+    batches.push_back(bench.mmse_batch(1, 5, 20, true, 0x0019));
+    batches.push_back(bench.mmse_batch(1, 6, 20, true, 0x00C0));
+    bench.run(batches, false);
+  }
+
   std::printf("LLR scale: %" PRIu64 " headers sampled it, %" PRIu64 " kept their job's, %" PRIu64
-              " of those while the committed value differed\n",
-              bench.sampled_headers, bench.held_headers, bench.held_changes);
+              " of those while the committed value differed, %" PRIu64 " jobs started before the previous"
+              " job's last op, %" PRIu64 " headers kept a dropped header's scale\n",
+              bench.sampled_headers, bench.held_headers, bench.held_changes, bench.early_starts,
+              bench.dropped_holds);
   if (bench.sampled_headers == 0 || bench.held_changes == 0) {
     bench.fail("no header kept its job's scale across a change of the committed one");
   }
+  if (bench.early_starts == 0) bench.fail("no job started with a new scale before the previous job's last op");
+  if (bench.dropped_holds == 0) bench.fail("no header kept the scale of a dropped header of its job");
 
   if (bench.failures == 0) {
     std::printf("PASS mtr_demap %" PRIu64 " vectors bit-exact\n", bench.checked);

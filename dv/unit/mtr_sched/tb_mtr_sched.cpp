@@ -169,7 +169,7 @@ struct Tenant {
 
 // A batch between its prefetch and its last op, with what the testbench expects of its ops.
 struct PfBatch {
-  int ten = 0, path = 0, aslot = 0, bank_kind = 0;
+  int ten = 0, path = 0, aslot = 0, bank_kind = 0, jid = 0;
   bool slotted = false;
 };
 
@@ -457,6 +457,12 @@ int main(int argc, char** argv) {
         int rec = (off - bank * (kPart / 2)) / kRecWords;
         bool admm = b.bank_kind == ADMM || (b.bank_kind == AUTO && (rec & 1));
         b.path = admm ? 1 : (b.bank_kind == ZF ? 2 : 0);
+        b.jid = dut->sch_ap_pf_jid;
+        {
+          const std::deque<int>& jobs = b.path == 2 ? tt.dopen_q : tt.open;
+          check(std::find(jobs.begin(), jobs.end(), b.jid) != jobs.end(), "prefetch job id of an open job", b.jid,
+                jobs.empty() ? -1 : jobs.front());
+        }
         pf_kind_now = admm ? ADMM : MMSE;
         if (admm) pf_timer += kSlotWords;
         // The choice was made in the previous cycle, against the slots and flags of that cycle.
@@ -508,6 +514,7 @@ int main(int argc, char** argv) {
         if (!pf_q.empty()) cur_b = pf_q.front(), pf_q.pop_front();
         cur_b_ops = 0;
         check(cur_b.ten == t, "first op of the prefetched tenant", t, cur_b.ten);
+        check(cur_b.jid == ((meta >> 2) & 15), "first op of the prefetched job", (meta >> 2) & 15, cur_b.jid);
         if (path == 1) {
           Tenant& tt = ten[t];
           check(dut->sch_adm_start_valid && dut->sch_adm_start_tenant == t && dut->sch_adm_start_aslot == aslot,
