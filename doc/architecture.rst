@@ -323,19 +323,21 @@ Ingress and egress (``mtr_io``)
     Report: ``io_sch_closed_valid``, ``_tenant``, ``_jid``, ``_status``.
 
 Array (``mtr_apply``, ``mtr_demap``)
-  * Prefetch: ``sch_ap_pf_valid``, ``sch_ap_pf_tenant``, ``sch_ap_pf_addr``
-    (record base), ``ap_sch_pf_ready`` (shadow set free). ``ap_sch_pf_done``
+  * Prefetch: ``sch_ap_pf_valid``, ``sch_ap_pf_tenant``, ``sch_ap_pf_jid``
+    (TAG_JID_W, job id of the batch), ``sch_ap_pf_addr`` (record base),
+    ``ap_sch_pf_ready`` (shadow set free). ``ap_sch_pf_done``
     pulse with ``ap_sch_pf_fault``.
   * ``sch_ap_pf_drop`` pulse: the scheduler abandons the loaded record (its
     job was aborted or its prefetch faulted). ``mtr_apply`` frees the shadow
     set and ``mtr_demap`` drops the parameters of its header.
   * Op: ``sch_ap_op_valid`` and ``sch_ap_op_meta`` (OPM_W), issued in the same
     cycle as the pop ``sch_io_rd_valid``. The op with ``first`` set swaps the
-    shadow set in, and may only issue after ``ap_sch_pf_done``. ``mtr_demap``
-    reads the same op issue to find the last op of each UL job, which decides
-    when a header takes a new LLR scale.
+    shadow set in, and may only issue after ``ap_sch_pf_done``.
   * ``ap_dm_hdr_valid``, ``ap_dm_hdr`` (CMEM_W): header word of the record being
-    prefetched. ``ap_dm_valid``, ``ap_dm_meta``, ``ap_dm_x`` (LAY x 32, Q3.12).
+    prefetched, with ``ap_dm_hdr_tenant`` and ``ap_dm_hdr_jid`` of its
+    prefetch. ``mtr_demap`` compares the job id with the tenant's previous
+    one to find the first header of a job, which takes a new LLR scale.
+    ``ap_dm_valid``, ``ap_dm_meta``, ``ap_dm_x`` (LAY x 32, Q3.12).
 
 APB side (``mtr_csr``)
   * Push: ``csr_sch_push_valid`` pulse, ``csr_sch_push_tenant``,

@@ -543,16 +543,17 @@ built, because the review found the faults below.
        sampled ``CFG_LLR_SCALE`` at every record header, so the batches
        before the strobe used the old scale and the rest the new one.
      - medium
-     - The demapper keeps one scale per tenant and job. A header carries no
-       job id, so a header samples only when the job of the tenant's
-       previous UL header has issued its last op (read from the op issue),
-       or after ``rst_n`` or a soft reset. A job prefetched while the
-       previous one still issues inherits its scale. The rule is in the
-       registers section under when settings are sampled.
-     - ``mtr_demap`` unit test (jobs of one to several batches, scale
-       changes and soft resets, headers that keep the job's scale while the
-       committed value differs). The top-level tests cfg_llr_scale_job and
-       cfg_strobe_edge are not written yet.
+     - The scheduler sends the batch's job id with the prefetch
+       (``sch_ap_pf_jid``), and ``mtr_apply`` passes it on with the record
+       header (``ap_dm_hdr_jid``). The demapper keeps one scale per tenant
+       and samples the committed value at a header whose job id differs
+       from that of the tenant's previous UL header, or at the first header
+       after ``rst_n`` or a soft reset. The rule is in the registers section
+       under when settings are sampled.
+     - ``mtr_demap`` unit test against the reference model (jobs of one to
+       several batches, scale changes, dropped records and soft resets, and
+       jobs whose first header arrives before the previous job's last op),
+       and the top-level tests cfg_llr_scale_job and cfg_strobe_edge.
    * - A DL job running across a committing slot strobe: ``mtr_dlout``
        took the committed gains at every batch, so one job used two gain
        sets. A second gain set per tenant would cost 2,048 flops per tenant

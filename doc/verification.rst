@@ -857,10 +857,16 @@ model with the value that the rule picks, which the testbench works out
 from its own record of headers, op issues, commits and soft resets.
 
 * ``mtr_demap`` (``make test-mtr_demap``): jobs of one to several batches
-  of MMSE and ADMM headers, DL ops of every flag between the UL ops, scale
-  changes every 50 cycles on average and random soft resets. A run has
-  about 100 headers that keep their job's scale, half of them while the
-  committed value differs. Sampling at every header, as before, fails.
+  of MMSE and ADMM headers with their job ids, dropped records, scale
+  changes every 50 cycles on average and random soft resets, with the
+  expected scale from ``DemapScale``. A run has about 80 headers that keep
+  their job's scale, half of them while the committed value differs, and a
+  directed phase on one tenant starts a job with a new scale before the
+  previous job's last op and keeps a dropped header's scale for the rest of
+  its job. The testbench counts the job starts that arrive before the
+  previous job's last op with a changed scale and fails without one.
+  Sampling at every header, or only once the previous job has issued its
+  last op, fails.
 * ``mtr_dlout`` (``make test-mtr_dlout``): the testbench plays the tenant
   page (shadow writes, commits, the copy on ``dlo_csr_gain_take``) and
   checks every take pulse. A directed phase sends a one-vector batch that

@@ -38,9 +38,10 @@ a cycle where ``sch_ap_pf_valid`` and ``ap_sch_pf_ready`` are both high.
 From the next cycle ``mtr_apply`` reads the ``REC_WORDS`` words of the record,
 base address first, one word per cycle with ``ap_cm_rd_tenant`` set to
 ``sch_ap_pf_tenant``. The header word is registered and passed to ``mtr_demap``
-on ``ap_dm_hdr`` with ``ap_dm_hdr_tenant`` one cycle after it returns, which
-is three cycles after its read. Words 1 to ``REC_CWORDS`` fill the
-shadow set. ``ap_sch_pf_done`` pulses in the cycle after the last word
+on ``ap_dm_hdr`` one cycle after it returns, which is three cycles after its
+read. ``ap_dm_hdr_tenant`` and ``ap_dm_hdr_jid`` carry ``sch_ap_pf_tenant``
+and ``sch_ap_pf_jid`` of the prefetch with it. Words 1 to ``REC_CWORDS``
+fill the shadow set. ``ap_sch_pf_done`` pulses in the cycle after the last word
 returned, with ``ap_sch_pf_fault`` high when any of the words returned a
 fault (a faulted word is zero, so the record is used as read).
 
@@ -56,7 +57,8 @@ fault (a faulted word is zero, so the record is used as read).
    * - 3
      - word 0 returns on ``cm_ap_rd_data``
    * - 4
-     - ``ap_dm_hdr_valid``, ``ap_dm_hdr``, ``ap_dm_hdr_tenant``
+     - ``ap_dm_hdr_valid``, ``ap_dm_hdr``, ``ap_dm_hdr_tenant``,
+       ``ap_dm_hdr_jid``
    * - ``REC_WORDS`` + 3
      - ``ap_sch_pf_done``, ``ap_sch_pf_fault``
 
@@ -240,7 +242,7 @@ is read without the side slot. A faulted header reads as kind 0
   until the next tile op with the first flag, or until a
   ``sch_ap_pf_drop`` of its record before the record was swapped in.
 * ``ap_dm_hdr_aslot`` carries ``sch_ap_pf_aslot`` of the prefetch with the
-  header.
+  header, as ``ap_dm_hdr_jid`` carries ``sch_ap_pf_jid``.
 * ``ap_dm_busy_next`` is high in cycle c when an op of ``PATH_MMSE`` is on
   ``ap_dm_valid`` in cycle c + 1. Full ops of ``PATH_ADMM`` leave on
   ``ap_dm_*`` as MMSE ops do.
@@ -295,12 +297,14 @@ unsigned), E = vexp (8-bit signed) and Sr the LLR scale of the header's job
    When Q = 0 (M = 0 or Sr = 0), G = 0 and every LLR of the layer is zero.
 
 The LLR scale Sr of a header is chosen in the cycle the header arrives. It
-is the tenant's committed ``CFG_LLR_SCALE`` of that cycle when the header
-starts a job for this rule, and the scale of the tenant's previous UL header
+is the tenant's committed ``CFG_LLR_SCALE`` of that cycle when the header is
+the first of a job, and the scale of the tenant's previous UL header
 otherwise, so every batch of a job uses one value. The rule is given under
-when settings are sampled in the registers section. The demapper reads
-``sch_ap_op_valid`` and ``sch_ap_op_meta`` for the last op of each job and
-``csr_ten_rst`` and ``csr_ten_in_rst`` for the soft resets.
+when settings are sampled in the registers section. The demapper keeps, per
+tenant, a valid flag, the job id of the previous UL header and the held
+scale, and compares ``ap_dm_hdr_jid`` with that job id. The valid flag is
+cleared by ``rst_n`` and by ``csr_ten_rst`` or ``csr_ten_in_rst`` of the
+tenant.
 
 Per-op computation
 ~~~~~~~~~~~~~~~~~~
@@ -397,6 +401,10 @@ Ports of mtr_demap
      - in
      - 1, CMEM_W, TEN_W, 1
      - record header from ``mtr_apply``
+   * - ap_dm_hdr_jid
+     - in
+     - TAG_JID_W
+     - job id of the header's batch
    * - ap_dm_valid, ap_dm_meta, ap_dm_x
      - in
      - 1, OPM_W, LVEC_W
@@ -405,10 +413,6 @@ Ports of mtr_demap
      - in
      - 1
      - the prefetched record is abandoned
-   * - sch_ap_op_valid, sch_ap_op_meta
-     - in
-     - 1, OPM_W
-     - op issue, read for the first and last-of-job flags of UL ops
    * - adm_dm_valid, adm_dm_meta, adm_dm_x
      - in
      - 1, OPM_W, LVEC_W

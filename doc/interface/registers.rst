@@ -486,25 +486,24 @@ descriptor and its penalty from the record header.
 LLR scale per UL job
 ^^^^^^^^^^^^^^^^^^^^
 
-Every batch of an UL job (MMSE, ADMM or AUTO) uses one LLR scale. The record
-header carries no job id, so ``mtr_demap`` tells a job start from the op
-issue (``sch_ap_op_valid`` and ``sch_ap_op_meta``). An UL header of tenant t
-is a header on ``ap_dm_hdr_valid`` of kind MMSE or ADMM, and an UL op is an
-op whose path is not ``PATH_DL``. An UL header of t samples the committed
-``CFG_LLR_SCALE`` of t in its own cycle when:
+Every batch of an UL job (MMSE, ADMM or AUTO) uses one LLR scale.
+``mtr_demap`` samples the committed ``CFG_LLR_SCALE`` of tenant t once per
+job, in the cycle in which the record header of the job's first batch
+arrives on ``ap_dm_hdr_valid``, and holds it for every batch of the job. An
+UL header is a header of kind MMSE or ADMM, and its job id is
+``ap_dm_hdr_jid``, which the scheduler sends with the prefetch
+(``sch_ap_pf_jid``). An UL header of t is the first of a job when:
 
-* it is t's first UL header after ``rst_n``, or t is in soft reset in that
-  cycle or has been since its previous UL header (``csr_ten_rst`` or
-  ``csr_ten_in_rst``);
-* the job of t's previous UL header issued its last op (an UL op of t with
-  ``OPM_LASTJ_BIT``) in an earlier cycle.
+* its job id differs from that of t's previous UL header;
+* it is t's first UL header after ``rst_n``;
+* it is t's first UL header after a soft reset of t, that is, after a cycle
+  with ``csr_ten_rst`` or ``csr_ten_in_rst`` of t high.
 
-Every other UL header of t uses the value of t's previous UL header, and a
-dropped record counts as a header. A job therefore keeps the value of the
-first header that sampled it. Note that a job whose first header arrives
-before the tenant's previous job has issued its last op, or that follows an
-aborted job, inherits the previous job's value, and a changed scale then
-applies from a later job of the tenant.
+Every other UL header of t uses the scale of t's previous UL header. A
+dropped record counts as a header, so a later header of the same job keeps
+the scale that the dropped one sampled. A header in the ``slot_stb`` cycle
+of a commit samples the old value and one in the cycle after samples the
+new value, as for every setting in the table above.
 
 DL gains per job
 ^^^^^^^^^^^^^^^^

@@ -373,7 +373,9 @@ The next batch is chosen when no batch is waiting for its prefetch and the
 current batch has at most ``PF_LEAD`` ops left, or there is no current batch,
 and ``ap_sch_pf_ready`` is high. The tenant is picked by the arbiter below.
 The choice sends ``sch_ap_pf_*`` with the record base, bank base + REC_WORDS
-x (g - g0) for group g and the bank's first group g0, in the next cycle. A
+x (g - g0) for group g and the bank's first group g0, in the next cycle.
+``sch_ap_pf_jid`` carries the job id of the batch, the same id its ops carry
+in the op record, and ``mtr_apply`` passes it on with the record header. A
 choice is not made until ``DM_GAP`` - 1 cycles after the previous accept. The
 first op of the batch issues in the cycle after the current batch's last op,
 no earlier than the cycle after ``ap_sch_pf_done`` and no earlier than

@@ -271,12 +271,6 @@ Limitations:
   variance against a large transmit power gives pure ZF. Both 32-bit
   registers limit alpha to 16 x 2^32 / P, so strong regularization needs a
   small P, which the DL gain (at most 2) cannot make up at the output.
-- A committed `CFG_LLR_SCALE` applies from the first UL job of the tenant
-  whose first header arrives after the previous job issued its last op. A
-  job prefetched while the previous one still issues, or one after an
-  aborted job, keeps the previous scale, so under back-to-back load the
-  change can wait several jobs. The exact per-job rule needs the job id with
-  the record header, which the prefetch does not carry.
 - ADMM uses gamma = 1, and its penalty beta is the noise variance while the
   inverse includes any pivot-floor load, so on a floored group the
   iteration is not exactly the box-constrained problem. The final drain
