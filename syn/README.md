@@ -25,9 +25,9 @@ that crosses a unit boundary with the real delays on both sides.
 | `make pnr` | lays out every run of `PNR_RUNS` through `finish`, then `pnr-report` |
 | `make pnr-<top>_<size>` | lays out one top at one size, such as `make pnr-mtr_cmem_layout` |
 | `make pnr-report` | sign-off figures of every run of `PNR_RUNS`, fails on any miss |
-| `make syn-netlist SYN_TOP=<top>` | only the Yosys netlist (the gate-level tests use `mtr_top` at the layout size) |
-| `make test-gate` | one top-level test on the layout-size netlist of `mtr_top` in Verilator |
-| `make test-gate-x` | the same netlist from unknown state through reset in Icarus |
+| `make syn-netlist SYN_TOP=<top>` | only the Yosys netlist (the gate-level tests use each unit at the layout size) |
+| `make test-gate` | every gate-level group (below) with top-level tests in Verilator |
+| `make test-gate-x` | every gate-level group from unknown state through reset in Icarus |
 
 | variable | values | meaning |
 |---|---|---|
@@ -478,33 +478,119 @@ expected at the unit (see "Failing paths of the units").
 
 ## Gate level
 
-Both targets take the Yosys netlist of `mtr_top` at the layout size (`make syn-netlist SYN_TOP=mtr_top
-SYN_SIZE=layout`, a make dependency of both, hierarchical, with the macros as cells), so they run
-on a clean clone. Neither runs in CI, and both fail on a missing netlist or model.
+At the layout size `mtr_top` has 1,632,440 cells, and neither simulator holds it as one netlist
+on this machine: Icarus ran out of memory at 10 and 12 GB before the first cycle, and Verilator
+was still translating after 38 minutes at 9.2 GB. We therefore simulate the units' netlists in
+groups. A group replaces the RTL of a few units inside `mtr_top` with their layout-size netlists
+(`make syn-netlist SYN_TOP=<unit> SYN_SIZE=layout`) and keeps the other units as RTL. Every unit
+is in exactly one group, and a group is kept small enough to build in about 8 GB.
 
-`make test-gate` builds the top-level harness of `dv/top` on the netlist in Verilator and runs
-one test (`GATE_TEST`, `mmse_layers` by default, with its own seed): one MMSE tenant end to end,
-with every LLR checked against the model. The cells are the platform's Verilog models of
-`platforms/asap7/verilog/stdcell` (`*_RVT_TT_201020.v`, `dff.v` and `empty.v`). Verilator does not
-read the UDP tables of the platform's sequential cells, so `dv/gate/asap7_seq.v` models the two
-flip-flops that `dff.v` lacks (`DFFASRHQNx1` and `DFFHQx4`). The macros are the models of
-`rtl/common/asap7`. The gate build leaves out the bound checkers of `rtl/checkers.f` and
-`dv/formal/checkers.f`, whose binds and properties reach into the RTL hierarchy. The harness
-itself uses only the ports of `mtr_top`.
+| group | netlists | cells | Verilator tests |
+|---|---|---|---|
+| `io` | `mtr_io`, `mtr_cmem`, `mtr_admm` | 142,543 | `mmse_layers`, `admm_iters`, `dl_layers` |
+| `gram` | `mtr_gram`, `mtr_ldl` | 294,629 | `mmse_layers` |
+| `apply` | `mtr_apply` | 252,093 | `mmse_layers` |
+| `filt` | `mtr_filt` | 542,685 | `mmse_layers` |
+| `sched` | `mtr_sched`, `mtr_csr` | 195,657 | `mmse_layers` |
+| `demap` | `mtr_demap`, `mtr_dlout` | 229,760 | `mmse_layers`, `admm_iters`, `dl_layers` |
 
-`make test-gate-x` simulates the same netlist in Icarus with every platform cell model
-(`*RVT*.v`, whose flip-flops start unknown) from time zero. `dv/gate/tb_gate_x.v` drives every
-input to an idle value, holds `rst_n` low for 8 cycles and then checks at every cycle for 200
-cycles that each control output is known: the TREADY outputs, the TVALID and TLAST outputs,
-`llr_m_tdest`, `pready`, `pslverr`, `irq_tenant` and `irq_host`. No model has an initial value.
+The cells are Yosys cells with the macros, from the synthesis report of each unit.
 
-Neither target has passed. The layout-size netlist of `mtr_top` has 1,632,440 cells, and on
-this machine (24 GiB for all users):
+Every group runs `mmse_layers` (one MMSE tenant at 1, 4 and 16 layers, QPSK to 256-QAM, every
+LLR compared with the model). The groups that hold `mtr_admm`, `mtr_dlout` or the DL path of
+`mtr_io` also run `admm_iters` (ADMM at K = 1, 3 and 8 for every modulation, box check and
+iteration count) and `dl_layers` (ZF precoding of 1 to 16 layers over the masks and bundles,
+every DL sample, clip counter and power report against the model). Each test runs with its own
+seed from `dv/top/test.mk`, and `dv/known_failures.txt` does not excuse a failure here.
 
-- `make test-gate-x`: Icarus elaboration (`ivl`) ran out of memory under a 10 GB limit, and again
-  under 12 GB with `-gno-specify`, before any cycle was simulated.
-- `make test-gate`: Verilator was still translating the netlist after 38 minutes (25 minutes of
-  CPU time) at 9.2 GB and was stopped to leave memory for the layout runs. No C++ was written.
+| target | what it does |
+|---|---|
+| `make test-gate` | `test-gate-<group>` for every group, going on after a failure |
+| `make test-gate-<group>` | builds the group in Verilator if anything is newer, then runs its tests |
+| `make gate-build-<group>` | only the build, in `build/gate/<group>` |
+| `make test-gate-x` | `test-gate-x-<group>` for every group |
+| `make test-gate-x-<group>` | the group in Icarus from unknown state through reset |
 
-Both targets therefore fail, as they must. The netlist, the cell and macro models and the
-testbench were read without a syntax error up to the point where memory ran out.
+### Netlists
+
+The unit netlists are hierarchical and keep the macros as cells. `dv/gate/netlist.awk` prefixes
+every module of a netlist except its top with the unit name, so that the netlist keeps its own
+module names beside the RTL units and other netlists of its build whatever the flow calls them.
+With the present settings Yosys names a submodule after its RTL module and the path of its first
+instance (`mtr_sram_1r1w$mtr_admm.g_bank[0].u_bank.u_m_ram`). The script also declares `ANT`,
+`LAY` and `TEN` in the top, which `mtr_top` passes and the netlist ignores. The macros are
+simulated by the models of `rtl/common/asap7`, while the RTL units use the behavioral arrays of
+the RAM wrappers, because simulation does not define `MTR_SRAM_MACROS`.
+
+A unit is synthesized again only when its own folder, `rtl/common`, the files of `rtl/include`
+that these include or `syn/config.mk` are newer than its netlist. The flow itself would redo a
+unit after a change anywhere in `rtl/`, because every run reads a copy of the whole tree.
+
+### Verilator
+
+The cells are the platform's Verilog models (`*_RVT_TT_201020.v`, `dff.v` and `empty.v`).
+Verilator does not read the UDP tables of the sequential cells, so `dv/gate/asap7_seq.v` models
+the two flip-flops that `dff.v` lacks (`DFFASRHQNx1` and `DFFHQx4`). The build leaves out the
+bound checkers of `rtl/checkers.f` and `dv/formal/checkers.f`, which reach into the RTL
+hierarchy, and keeps the probe of `dv/top/tb_probe.sv`, which binds to unit ports only. Verilator
+exits before the C++ is compiled (two jobs, `GATE_JOBS`), so that its memory is free for the
+compiler. The C++ is compiled at `-O0` (`GATE_OPT`): at `-Os` a netlist file took about ten times
+longer to compile, and the compile, not the run, bounds a group.
+
+### Icarus
+
+`make test-gate-x` uses every platform cell model (`*RVT*.v`, whose flip-flops are UDPs and start
+unknown) and `empty.v`. No RTL file, macro model or cell model has an initial value, so the RTL
+units start unknown as well. `dv/gate/tb_gate_x.v` drives every input to an idle value from time
+zero and holds `rst_n` low for 8 cycles. It then checks what the Reset section of the interface
+specification requires:
+
+- from the first rising edge, and for the two synchronizer cycles after `rst_n` rises, every
+  TREADY and TVALID output and `pready` are low, `prdata` is zero and no interrupt is raised;
+- an APB read of `ID` presented in the first cycle after the synchronized release completes
+  with 0x4D545201 and `pslverr` low;
+- for 200 cycles after the release, every control output is known: the TREADY outputs, the
+  TVALID and TLAST outputs, `llr_m_tdest`, `pready`, `pslverr`, `irq_tenant` and `irq_host`.
+
+An unknown value from an RTL unit fails the test like one from a netlist.
+
+### Gate-level results
+
+Every figure below comes from the RTL of commit `5095a91`, the last change below `rtl/`. The
+netlist of every unit was synthesized from files of its own folder, `rtl/common` and the includes
+it reads that are equal to those of this commit. Times are wall-clock times on the shared
+machine (8 cores, 24 GiB, with three layout runs of other blocks beside ours, at a load near 20),
+and memory is the peak resident set of the largest process (`/usr/bin/time -v`).
+
+The unit netlists took from under a minute (`mtr_cmem`) to 23 minutes (`mtr_gram`) and
+32 minutes (`mtr_ldl`) on one core each, and 1 hour 23 minutes for `mtr_filt`, at 0.2 to 1.2 GB.
+
+| group | Verilator build | build memory | test run | `make test-gate-<group>` | Icarus build and run | Icarus memory | `make test-gate-x-<group>` |
+|---|---|---|---|---|---|---|---|
+| `io` | about 20 min | 2.5 GB | 41 s, 156 s, 125 s | passes | 1 min 56 s | 1.6 GB | passes |
+| `gram` | 31 min 37 s | 4.5 GB | 52 s | passes | 1 min 54 s | 2.9 GB | passes |
+| `apply` | 20 min 10 s | 3.4 GB | 124 s | passes | 4 min 44 s | 2.4 GB | passes |
+| `filt` | not finished | 3.6 GB when stopped | not run | fails | not run | | fails |
+| `sched` | 14 min 50 s | 3.0 GB | 77 s | passes | 4 min 0 s | 2.1 GB | passes |
+| `demap` | 21 min 1 s | 3.5 GB | 69 s, 285 s, 262 s | passes | 2 min 33 s | 2.3 GB | passes |
+
+The test runs are `mmse_layers`, then `admm_iters` and `dl_layers` where the group has them.
+The build of `io` was interrupted once in its C++ compile and resumed, so its time is the sum of
+a 12-minute translation and a 7-minute compile of the same tree. The `gram` build includes about
+two minutes in which we held Verilator stopped while the machine had less than 1 GB free. Every
+LLR, DL sample, completion entry and register read of the tests matched the model.
+
+`make test-gate-filt` has not passed, so `make test-gate` fails. The Verilator translation of
+`mtr_filt` (542,685 cells) with the RTL of the other ten units was stopped after 31 minutes
+(19 minutes of CPU time) at 3.6 GB, before it had written any C++, because the layout runs
+beside it left less than 1 GB free and the `gram` build, which had not passed yet, needed the
+memory. From the other groups we expect its translation to take about twice as long as that of
+`gram`. Its Icarus run has not been made either, because the machine did not have the 5 GB or so
+that we expect it to need free in the rest of the session. Both targets of `filt` therefore fail
+until they are run.
+
+The first Icarus run from unknown state, with `mtr_cmem` and `mtr_admm` as netlists, failed:
+the four lanes of `dl_ant_m_tlast` were unknown in every cycle after reset, because `mtr_io_dlq`
+drove TLAST straight from its output register, which holds data and has no reset. The netlist of
+`mtr_io` has the same flop. TLAST is now gated with the register's valid flag, which leaves every
+transfer unchanged. No other unknown control output was seen, from a netlist or from an RTL unit.
