@@ -125,7 +125,7 @@ Figures come from the make target named beside them, on the full build
 | full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | `mtr_top` with the eleven unit abstracts: setup +106.0 ps WC and +942.8 ps BC, worst path between units +1,301.7 ps, hold +6.1 / +15.0 ps; every unit's register paths pass, port-to-port paths of five units fail only their half-period unit budgets, two macro holds miss at unit level (`syn/README.md`) | `make synth` |
 | layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4 | no negative setup or hold slack, every net routed, no router DRC violation | no run has reached `finish`; hold closed by repair in the two runs that reached routing (`mtr_io_dlq_layout` +5.0 ps, `mtr_admm_small` +5.1 ps, before detailed routing) | `make pnr`, `make pnr-report` |
 | layout-size netlists of the units in six groups inside the RTL of the others, `mmse_layers` in every group, `admm_iters` and `dl_layers` beside `mtr_io`, `mtr_admm` and `mtr_dlout`, in Verilator | passes | five groups pass (ten units); the `mtr_filt` group has not finished its build | `make test-gate` |
-| the same groups from unknown state through reset in Icarus | every control output known from the first cycle after reset | five groups pass; the `mtr_filt` group has not run | `make test-gate-x` |
+| the same groups from unknown state through reset in Icarus | every control output known from the first cycle after reset | all six groups pass | `make test-gate-x` |
 | line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.5% of lines, 98.4% of branches, 66 of 66 cover points | `make coverage` |
 | SymbiYosys proofs and covers at two tenants: scheduler completion order and ownership, arbitration and wait bound, coefficient-memory partition, bank starts and banks, FIFO | every proof passes | 17 of 17 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
 
@@ -139,7 +139,7 @@ model alone.
 ## Known issues
 
 This is not release 1.0. A release also needs `make pnr` to close and
-`make test-gate` and `make test-gate-x` to pass, and neither does yet.
+`make test-gate` to pass, and neither does yet.
 
 Not built or not run yet:
 
@@ -154,12 +154,11 @@ Not built or not run yet:
   -196.5 ps at `rd_valid_s1`, setup -877.0 ps on the bind and claim answer
   that the port contract makes combinational), and the second attempt has
   not run.
-- `make test-gate` and `make test-gate-x` do not pass, because their
-  `mtr_filt` group (542,685 cells) has not run. Its Verilator translation
-  was stopped after 31 minutes at 3.6 GB to leave memory for the layout
-  runs, and its Icarus run has not been made. The other five groups, which
-  hold the other ten units, pass both targets (`syn/README.md`, "Gate
-  level").
+- `make test-gate` does not pass, because its `mtr_filt` group (542,685
+  cells) has not run. Its Verilator translation was stopped after 31
+  minutes at 3.6 GB to leave memory for the layout runs. The other five
+  groups, which hold the other ten units, pass, and `make test-gate-x`
+  passes in all six (`syn/README.md`, "Gate level").
 - Port-to-port paths required by the port contracts fail their two
   half-period budgets at the unit: `mtr_cmem` bind and claim answers
   -669.8 ps after two attempts, `mtr_io` soft reset to `io_sch_closed_valid`

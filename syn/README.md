@@ -570,7 +570,7 @@ The unit netlists took from under a minute (`mtr_cmem`) to 23 minutes (`mtr_gram
 | `io` | about 20 min | 2.5 GB | 41 s, 156 s, 125 s | passes | 1 min 56 s | 1.6 GB | passes |
 | `gram` | 31 min 37 s | 4.5 GB | 52 s | passes | 1 min 54 s | 2.9 GB | passes |
 | `apply` | 20 min 10 s | 3.4 GB | 124 s | passes | 4 min 44 s | 2.4 GB | passes |
-| `filt` | not finished | 3.6 GB when stopped | not run | fails | not run | | fails |
+| `filt` | not finished | 3.6 GB when stopped | not run | fails | 2 min 15 s | 5.4 GB | passes |
 | `sched` | 14 min 50 s | 3.0 GB | 77 s | passes | 4 min 0 s | 2.1 GB | passes |
 | `demap` | 21 min 1 s | 3.5 GB | 69 s, 285 s, 262 s | passes | 2 min 33 s | 2.3 GB | passes |
 
@@ -580,14 +580,13 @@ a 12-minute translation and a 7-minute compile of the same tree. The `gram` buil
 two minutes in which we held Verilator stopped while the machine had less than 1 GB free. Every
 LLR, DL sample, completion entry and register read of the tests matched the model.
 
-`make test-gate-filt` has not passed, so `make test-gate` fails. The Verilator translation of
+`make test-gate-x` passes in every group. `make test-gate-filt` has not passed, so
+`make test-gate` fails. The Verilator translation of
 `mtr_filt` (542,685 cells) with the RTL of the other ten units was stopped after 31 minutes
 (19 minutes of CPU time) at 3.6 GB, before it had written any C++, because the layout runs
 beside it left less than 1 GB free and the `gram` build, which had not passed yet, needed the
 memory. From the other groups we expect its translation to take about twice as long as that of
-`gram`. Its Icarus run has not been made either, because the machine did not have the 5 GB or so
-that we expect it to need free in the rest of the session. Both targets of `filt` therefore fail
-until they are run.
+`gram`, and the target fails until it is run.
 
 The first Icarus run from unknown state, with `mtr_cmem` and `mtr_admm` as netlists, failed:
 the four lanes of `dl_ant_m_tlast` were unknown in every cycle after reset, because `mtr_io_dlq`
