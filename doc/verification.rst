@@ -606,8 +606,10 @@ is the last of its slot, so it is a slot strobe and commits.
        ``llr_m`` or ``dl_ant_m``. The later batches arrive 1,500 cycles
        later. Every batch keeps the value of the job's first header or
        first vector, and the split of a per-batch sample (batches 0 and 1
-       old, the rest new) must differ. ``DL_POWER_a``, ``DL_CLIP_a`` and
-       ``DL_REPORT`` are read back.
+       old, the rest new) must differ. The new DL gains are written after
+       the DL job's first vector, which takes the copy left pending by the
+       bring-up commit. ``DL_POWER_a``, ``DL_CLIP_a`` and ``DL_REPORT`` are
+       read back.
    * - cfg_auto_count_reset
      - 2
      - Tenant A's AUTO build with tenant B's one-group build after A's
@@ -775,7 +777,9 @@ and interval the push uses.
    * - cfg_dl_gain_job
      - 1
      - DL job of four batches with the gains committed between batch 1 and
-       batch 2, then ``DL_GAIN_a`` writes after the strobe. The job keeps
+       batch 2, then ``DL_GAIN_a`` writes after the strobe. The job takes
+       the copy left pending by the bring-up commit at its first vector, so
+       the committed gains are written after that vector. The job keeps
        its gains, the next job copies the shadow gains with the later
        writes, and a third job keeps them after a shadow change without a
        commit. Gains then committed with no DL job running stay pending
@@ -879,6 +883,38 @@ from its own record of headers, op issues, commits and soft resets.
 
 The top-level tests cfg_llr_scale_job, cfg_dl_gain_job and cfg_strobe_edge
 are not part of this change yet.
+
+Gain copy after the bring-up commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+cfg_dl_gain_job (seed 188) and cfg_commit_batch (seed 182) failed at beat 0
+of their first DL job on the per-job RTL. The commit of the bring-up marks
+the gains pending, and no DL job runs before the test's first one, so that
+job takes the copy at its first vector. Both tests wrote the new gains
+before the job's vectors and expected the gains from before the writes.
+A probe in ``mtr_dlout`` showed the take with the new shadow gains in that
+cycle, which is what the registers section asks for. The RTL and
+``DlGains`` were right, and the model was given the wrong shadow.
+
+We changed the stimulus and kept the checks. The new gains are now written
+once the job's first DL entry is seen, before the forced strobe, so the
+job copies the old shadow, the strobe marks the new gains pending and every
+later batch of the job must ignore them. Writing the new gains first and
+expecting them in the whole job would pass a design that took a copy at
+every batch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - full size
+     - layout size
+   * - cfg_dl_gain_job
+     - pass
+     - pass
+   * - cfg_commit_batch
+     - pass, strobe 182 cycles after the first vector
+     - pass
 
 Scheduler accounting tests
 --------------------------

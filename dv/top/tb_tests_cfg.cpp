@@ -423,12 +423,16 @@ void test_cfg_commit_batch(Env& env) {
     expect_and_push(m, job);
     env.advance_to(s2, kSymsPerSlot - 1);
     env.strobe_in(kHold);
-    m.b.cfg[t] = after;
     request_commit(m, t);
     const uint64_t start = env.cycle() + 16;
     schedule_dl_range(m, job, 0, split, start, 1.0);
     schedule_dl_range(m, job, split, job.job.s.size(), start + gap, 1.0);
     const uint64_t entries_before = env.dl.tenant_entries[t];
+    // The copy of the bring-up commit is still pending and the job takes the shadow gains at its
+    // first vector, so the new gains are written once that vector is through mtr_dlout.
+    env.wait_until([&] { return env.dl.tenant_entries[t] > entries_before; }, gap, "first DL entry of batch 0");
+    for (int a = 0; a < kAnt; a += 3) env.write(tenant_reg(t, kDlGain + 4 * uint32_t(a)), gain_after);
+    m.b.cfg[t] = after;
     env.wait_until([&] { return env.dl.tenant_entries[t] > entries_before + uint64_t(batch); }, gap,
                    "first DL entry of batch 1");
     if (env.cycle() + 100 > start + gap) env.fail("batch 1 left dl_ant_m too late for the gap before batch 2");
@@ -1122,7 +1126,6 @@ void test_cfg_dl_gain_job(Env& env) {
   const mtr::DlResult split2 = dl_split(m.b.sz, jobs[0].job, m.b.cfg[t], shadow, zf.bank, t, 2);
   if (same_beats(split2.beats, jobs[0].job.expected.beats)) env.fail("the gains chosen give the same samples, the test cannot see a wrong one");
   expect_and_push(m, jobs[0]);
-  m.b.cfg[t] = shadow;
   request_commit(m, t);
   const uint64_t start = env.cycle() + 16;
   const size_t split = 96;
@@ -1130,6 +1133,11 @@ void test_cfg_dl_gain_job(Env& env) {
   schedule_dl_range(m, jobs[0], 0, split, start, 1.0);
   schedule_dl_range(m, jobs[0], split, jobs[0].job.s.size(), start + gap, 1.0);
   const uint64_t entries_before = env.dl.tenant_entries[t];
+  // The job takes the pending copy of the bring-up commit at its first vector, so the gains
+  // committed at the strobe are written after that vector.
+  env.wait_until([&] { return env.dl.tenant_entries[t] > entries_before; }, gap, "first DL entry of batch 0");
+  for (int a = 0; a < kAnt; a += 3) env.write(tenant_reg(t, kDlGain + 4 * uint32_t(a)), shadow.dl_gain[size_t(a)]);
+  m.b.cfg[t] = shadow;
   env.wait_until([&] { return env.dl.tenant_entries[t] > entries_before + 48; }, gap, "first DL entry of batch 1");
   const uint64_t t0 = slot_strobe_at(m, env.cycle() + 2);
   check_committed(m, t);
