@@ -567,6 +567,6 @@ built, because the review found the faults below.
      - ``mtr_dlout`` unit test (pending copies against running jobs, a
        batch in the cycle after a take, soft resets), ``mtr_csr`` unit test
        (commit leaves the gains, a write beside the take stays in the
-       shadow, commit beside a take) and the ``mtr_dlout`` checker. The
-       top-level tests cfg_dl_gain_job and cfg_strobe_edge are not written
-       yet.
+       shadow, commit beside a take), the ``mtr_dlout`` checker, and the
+       top-level tests cfg_dl_gain_job, cfg_commit_batch and
+       cfg_strobe_edge.

@@ -743,9 +743,11 @@ follows these rules:
 The instants of the last rule are not seen at the ports. The top build
 binds probes to named unit ports (``csr_sch_push_valid``,
 ``ap_dm_hdr_valid``, ``ap_dl_valid`` with ``OPM_FIRST_BIT`` and the rise
-of ``sch_gr_est_act``) and logs the cycle of each. We take the push
-instant as the cycle after ``csr_sch_push_valid``, the cycle whose window
-and interval the push uses.
+of ``sch_gr_est_act``) and logs the cycle of each. The test places the
+push edge one logged cycle after ``csr_sch_push_valid``. The registers
+section puts the push in the cycle of ``csr_sch_push_valid``, and the
+test passes against the RTL that samples there. We have not traced why
+both agree, so the push edge of cfg_strobe_edge is listed as a test gap.
 
 .. list-table::
    :header-rows: 1

@@ -220,11 +220,6 @@ Not built or not run yet:
 - Coverage is measured at the layout size, so code that only the full
   size builds (the 32 cmem sub-banks, for example) is not measured except
   in `mtr_demap`.
-- The top-level test cfg_commit_batch fails (run at full size). It expects
-  the per-batch LLR scale and DL gains that the per-job rules replaced, and
-  it stays in `dv/known_failures.txt` until it checks the per-job rules.
-  The top-level tests cfg_llr_scale_job, cfg_dl_gain_job and
-  cfg_strobe_edge named in the design review are not written yet.
 
 Limitations:
 
@@ -284,10 +279,12 @@ Limitations:
   tests with layer steps check fewer layers; the model has no latency
   bound for ADMM and AUTO jobs, whose results drain without a fixed
   latency, and it does not guard its own arrays against a descriptor
-  larger than the build; no top-level test puts an EST job start or a
-  batch's sampling instant on the cycle of the committing strobe itself;
-  cfg_auto_count_reset accepts three or four written groups, because no
-  port shows when a header word is accepted.
+  larger than the build; cfg_auto_count_reset accepts three or four
+  written groups, because no port shows when a header word is accepted;
+  cfg_strobe_edge places its push edge one logged cycle after
+  `csr_sch_push_valid`, while the registers section puts the push in that
+  cycle, and the test passes on the current RTL without our having traced
+  why both agree.
 - A tenant can be chosen in the first cycle of its soft reset, and that
   batch is dropped like any batch chosen but not started.
 - A `mtr_admm` tile op can still issue in the cycle of its tenant's soft
