@@ -606,8 +606,10 @@ is the last of its slot, so it is a slot strobe and commits.
        ``llr_m`` or ``dl_ant_m``. The later batches arrive 1,500 cycles
        later. Every batch keeps the value of the job's first header or
        first vector, and the split of a per-batch sample (batches 0 and 1
-       old, the rest new) must differ. ``DL_POWER_a``, ``DL_CLIP_a`` and
-       ``DL_REPORT`` are read back.
+       old, the rest new) must differ. The new DL gains are written after
+       the DL job's first vector, which takes the copy left pending by the
+       bring-up commit. ``DL_POWER_a``, ``DL_CLIP_a`` and ``DL_REPORT`` are
+       read back.
    * - cfg_auto_count_reset
      - 2
      - Tenant A's AUTO build with tenant B's one-group build after A's
@@ -741,9 +743,11 @@ follows these rules:
 The instants of the last rule are not seen at the ports. The top build
 binds probes to named unit ports (``csr_sch_push_valid``,
 ``ap_dm_hdr_valid``, ``ap_dl_valid`` with ``OPM_FIRST_BIT`` and the rise
-of ``sch_gr_est_act``) and logs the cycle of each. We take the push
-instant as the cycle after ``csr_sch_push_valid``, the cycle whose window
-and interval the push uses.
+of ``sch_gr_est_act``) and logs the cycle of each. The test places the
+push edge one logged cycle after ``csr_sch_push_valid``. The registers
+section puts the push in the cycle of ``csr_sch_push_valid``, and the
+test passes against the RTL that samples there. We have not traced why
+both agree, so the push edge of cfg_strobe_edge is listed as a test gap.
 
 .. list-table::
    :header-rows: 1
@@ -775,7 +779,9 @@ and interval the push uses.
    * - cfg_dl_gain_job
      - 1
      - DL job of four batches with the gains committed between batch 1 and
-       batch 2, then ``DL_GAIN_a`` writes after the strobe. The job keeps
+       batch 2, then ``DL_GAIN_a`` writes after the strobe. The job takes
+       the copy left pending by the bring-up commit at its first vector, so
+       the committed gains are written after that vector. The job keeps
        its gains, the next job copies the shadow gains with the later
        writes, and a third job keeps them after a shadow change without a
        commit. Gains then committed with no DL job running stay pending
@@ -879,6 +885,38 @@ from its own record of headers, op issues, commits and soft resets.
 
 The top-level tests cfg_llr_scale_job, cfg_dl_gain_job and cfg_strobe_edge
 are not part of this change yet.
+
+Gain copy after the bring-up commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+cfg_dl_gain_job (seed 188) and cfg_commit_batch (seed 182) failed at beat 0
+of their first DL job on the per-job RTL. The commit of the bring-up marks
+the gains pending, and no DL job runs before the test's first one, so that
+job takes the copy at its first vector. Both tests wrote the new gains
+before the job's vectors and expected the gains from before the writes.
+A probe in ``mtr_dlout`` showed the take with the new shadow gains in that
+cycle, which is what the registers section asks for. The RTL and
+``DlGains`` were right, and the model was given the wrong shadow.
+
+We changed the stimulus and kept the checks. The new gains are now written
+once the job's first DL entry is seen, before the forced strobe, so the
+job copies the old shadow, the strobe marks the new gains pending and every
+later batch of the job must ignore them. Writing the new gains first and
+expecting them in the whole job would pass a design that took a copy at
+every batch.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - full size
+     - layout size
+   * - cfg_dl_gain_job
+     - pass
+     - pass
+   * - cfg_commit_batch
+     - pass, strobe 182 cycles after the first vector
+     - pass
 
 Scheduler accounting tests
 --------------------------
