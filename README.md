@@ -123,7 +123,7 @@ Figures come from the make target named beside them, on the full build
 | 100 + 40 + 40 + 20 MHz at 256-QAM, ADMM on the 20 MHz tenant, 10% TREADY low, 14 symbols: ring peak of the 100 MHz tenant | within its bound of 453 | 184 entries | `make test-mix4-slot` |
 | deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 39 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`, M03, M14, M21 and M27 put back): 31 killed, 6 proved equivalent by eqy, 2 waived, 1 left the table because its line is gone | `make mutants` |
 | full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | `mtr_top` with the eleven unit abstracts: setup +106.0 ps WC and +942.8 ps BC, worst path between units +1,301.7 ps, hold +6.1 / +15.0 ps; every unit's register paths pass, port-to-port paths of five units fail only their half-period unit budgets, two macro holds miss at unit level (`syn/README.md`) | `make synth` |
-| layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4 | no negative setup or hold slack, every net routed, no router DRC violation | no run has reached `finish`; hold closed by repair in the two runs that reached routing (`mtr_io_dlq_layout` +5.0 ps, `mtr_admm_small` +5.1 ps, before detailed routing) | `make pnr`, `make pnr-report` |
+| layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4 | no negative setup or hold slack, every net routed, no router DRC violation | no run has reached `finish`; hold closed by repair in every run that reached global routing, setup misses only on contract port-to-port paths (`mtr_cmem_layout` -855.7 ps, `mtr_sched_ten_layout` -455.2 ps), see `syn/README.md` | `make pnr`, `make pnr-report` |
 | layout-size netlists of the units in six groups inside the RTL of the others, `mmse_layers` in every group, `admm_iters` and `dl_layers` beside `mtr_io`, `mtr_admm` and `mtr_dlout`, in Verilator | passes | five groups pass (ten units); the `mtr_filt` group has not finished its build | `make test-gate` |
 | the same groups from unknown state through reset in Icarus | every control output known from the first cycle after reset | all six groups pass | `make test-gate-x` |
 | line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.5% of lines, 98.4% of branches, 66 of 66 cover points | `make coverage` |
@@ -143,17 +143,24 @@ This is not release 1.0. A release also needs `make pnr` to close and
 
 Not built or not run yet:
 
-- Layout (`make pnr`) covers only part of the block. At the layout size
-  `mtr_top` has 1,632,440 cells, and seven of the eleven units are past
-  100,000. `mtr_filt`, `mtr_gram`, `mtr_dlout`, `mtr_ldl` and `mtr_demap`
-  are not laid out in any form, and `mtr_apply`, `mtr_sched`, `mtr_csr`,
-  `mtr_io` and `mtr_admm` only as a sub-block or at 4 antennas and 4 layers
-  (`syn/README.md`, "What is laid out").
-  No run has reached `finish`, so `make pnr-report` fails. The first
-  attempt of `mtr_cmem_layout` stopped in clock-tree synthesis (hold
-  -196.5 ps at `rd_valid_s1`, setup -877.0 ps on the bind and claim answer
-  that the port contract makes combinational), and the second attempt has
-  not run.
+- Layout (`make pnr`) has not closed. At the layout size `mtr_top` has
+  1,632,440 cells, so every unit is laid out as a sub-block or at 4
+  antennas and 4 layers (`syn/README.md`, "What is laid out"). The port
+  budgets of the layout runs are shifted by a stated 120 ps clock
+  insertion delay. No run of this tree has reached `finish`, so
+  `make pnr-report` fails. Three runs, two syntheses and the gate-level
+  builds did not fit in 24 GiB together: the kernel killed
+  `mtr_cmem_layout` in detailed routing, and `mtr_apply_tile_small`,
+  `mtr_admm_small` and `mtr_io_dlq_layout` were stopped to leave memory.
+  `mtr_filt` has no run (its smallest measured sub-block has 26,516
+  cells), and the runs of `mtr_ldl`, `mtr_demap`, `mtr_dlout` and
+  `mtr_csr` did not start. Misses after two attempts, with their best
+  figures before detailed routing: `mtr_cmem_layout` setup -855.7 ps on
+  the bind and claim answer that its contract makes combinational (and
+  hold -36.5 ps at a macro data pin), `mtr_admm_small` and
+  `mtr_io_dlq_layout` not routed to the end (hold closed by repair).
+  `mtr_sched_ten_layout` misses setup by 455.2 ps from `egr_room` to the
+  combinational `act_req` output, for the same reason as `mtr_cmem`.
 - `make test-gate` does not pass, because its `mtr_filt` group (542,685
   cells) has not run. Its Verilator translation was stopped after 31
   minutes at 3.6 GB to leave memory for the layout runs. The other five

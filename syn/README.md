@@ -382,37 +382,43 @@ uses two cores (`PNR_CORES`).
 ### What is laid out
 
 At the layout size (8 antennas, 4 layers, 4 tenants) `mtr_top` has 1,632,440 cells in Yosys, and
-most units are past the 40,000 cells at which a block is laid out unit by unit. The memory of a
-layout run grows with its cells (about 18 GB for 60,000 cells on asap7) and the machine has
-24 GiB for everyone, so we keep a run near 35,000 cells. A unit past that is laid out at a
-reduced size of its own parameters (`small`, 4 antennas, 4 layers, 4 tenants) or as one of its
-sub-blocks, a repeated one where the unit has it. `mtr_io` has none, and its run is the DL queue,
-which holds the macro hold miss of the synthesis run:
+every unit but `mtr_cmem` is past the size that finishes within a session. We keep a run near
+30,000 cells, so a unit is laid out at the small size of its own parameters (4 antennas, 4
+layers, 4 tenants) or as one of its sub-blocks, a repeated one where the unit has it.
 
 | unit | cells at the layout size | layout run | cells of the run | what the run leaves out |
 |---|---|---|---|---|
-| `mtr_filt` | 541,157 | none | | the whole unit |
-| `mtr_apply` | 254,709 | `mtr_apply_tile_small` | 27,854 | three of the four tiles, and half the multipliers of the tile (4 at 4 x 4, 8 at the layout size) |
-| `mtr_gram` | 164,869 | none | | the whole unit |
-| `mtr_dlout` | 125,771 | none | | the whole unit |
-| `mtr_ldl` | 124,848 | none | | the whole unit |
-| `mtr_demap` | 103,144 | none | | the whole unit |
+| `mtr_filt` | 541,157 | none | | the whole unit. Its sub-blocks measured 142,590 (`mtr_filt_inv`), 64,618 (`mtr_filt_quant`), 28,272 (`mtr_filt_gain`) and 26,516 (`mtr_filt_var`) cells, and none was started |
+| `mtr_apply` | 254,709 | `mtr_apply_tile_small` | 27,854 | three of the four tiles, and half the multipliers of the tile |
+| `mtr_gram` | 164,869 | `mtr_gram_norm_layout` | 19,757 | the Gram MAC array, the H buffer, the ranking and the ZF scaling |
+| `mtr_dlout` | 125,771 | `mtr_dlout_gain_layout` | 8,405 | every antenna but one, rounding, clip counters and power reports |
+| `mtr_ldl` | 124,848 | `mtr_ldl_pivot_layout` | 8,729 | the LDL^H and inversion datapath around the pivot unit |
+| `mtr_demap` | 103,144 | `mtr_demap_layer_layout` | 10,270 | every layer but one and both parameter units |
 | `mtr_sched` | 101,117 | `mtr_sched_ten_layout` | 10,883 | the other three tenants, their queues and completion queues, admission, time and issue |
 | `mtr_csr` | 71,157 | `mtr_csr_page_layout` | 9,288 | the other three tenant pages and the host page |
 | `mtr_io` | 68,492 | `mtr_io_dlq_layout` | 9,731 | everything but the DL queue, whose four `fakeregfile_64x64` macros it holds |
 | `mtr_admm` | 64,704 | `mtr_admm_small` | 35,084 | three of the four ADMM tiles (one tile at 4 x 4), with 42 `fakeregfile_128x64` macros |
 | `mtr_cmem` | 9,026 | `mtr_cmem_layout` | 9,026 | nothing, with its eight `fakeram7_64x256` macros |
 
-The cells are Yosys cells with the macros. Where a unit has a run of its own at the layout size
-(`mtr_sched`, `mtr_csr`, `mtr_io`, `mtr_admm`, `mtr_cmem`, `mtr_gram` and `mtr_dlout`) the figure
-comes from its synthesis report, and the other four are summed from the hierarchical statistics
-of the `mtr_top` run (`make syn-netlist SYN_TOP=mtr_top SYN_SIZE=layout`), which flattens
-`mtr_io` into the top. The units without a run were not laid out in any form, for lack of machine
-time: each needs a sub-block run of its own (such as `mtr_gram_norm`, `mtr_ldl_pivot` or
-`mtr_demap_layer`), and we have not made them.
+The cells are Yosys cells with the macros, from the synthesis report of each run or of the unit
+at the layout size. We chose the sub-blocks of `mtr_gram`, `mtr_dlout`, `mtr_ldl` and
+`mtr_demap` for their arithmetic and their size. We have not checked that each holds its unit's
+worst internal path of `make synth`.
 
-The port budgets of the SDC apply unchanged to every run, with separate -max and -min delays on
-every port, including the ports of a sub-block.
+### Clock insertion at the ports
+
+In the chip every port faces a register of a neighbouring unit on the same clock tree, so
+`constraint.sdc` launches every input and captures every output 120 ps after the ideal edge in
+the layout runs (`SYN_LAYOUT_RUN`, set by `make pnr`), on the -min and the -max budget alike.
+The figure is the mean register insertion delay of `mtr_io_dlq_layout` after clock-tree
+synthesis, 144 to 161 ps at WC and 79 to 86 ps at BC. One figure serves both corners, so a port
+is up to about 40 ps off the real tree at each. Synthesis keeps ideal clocks and the unshifted
+budgets.
+
+The shift cut the hold repair of the unit runs. `mtr_admm_small` needed 6,018 hold buffers
+after clock-tree synthesis (9,748 before, worst hold -384.3 ps at `u_wb/x_box`, an internal
+path from the macro outputs), `mtr_apply_tile_small` 273, `mtr_gram_norm_layout` 1,653 and
+`mtr_sched_ten_layout` 146.
 
 ### Flow settings
 
@@ -422,10 +428,8 @@ every port, including the ports of a sub-block.
   platform's power grid (`grid_strategy-M1-M2-M5-M6.tcl`) adds a macro grid that connects the M4
   power pins of the fakeram and fakeregfile macros to the M5 stripes, with a 2 um halo of its own.
 - Hold is repaired at both corners by `repair_timing` after clock-tree synthesis and again after
-  global routing, with a margin of 5 ps (`HOLD_SLACK_MARGIN`). This is where the two macro holds of
-  the synthesis runs (`mtr_io` DL queue and `mtr_admm` m-memory) are closed. `hold.tcl` lifts the
-  cap that `repair_timing` puts on the number of inserted buffers (20% of the instances), because
-  a unit run needs hold buffers on most input bits (see below).
+  global routing, with a margin of 5 ps (`HOLD_SLACK_MARGIN`). `hold.tcl` lifts the cap that
+  `repair_timing` puts on the number of inserted buffers (20% of the instances).
 - After the flow's final report, `signoff.tcl` writes `6_signoff.rpt`: cells and area without
   fill, tap and decap cells, utilization of the core, signal nets with two or more pins and no
   wire, and the worst setup and hold slack of each corner with the OpenRCX parasitics of the
@@ -433,48 +437,34 @@ every port, including the ports of a sub-block.
 
 ### Results
 
-Every run below used the RTL of commit `b5e7d7b` (the last change below `rtl/`), with the flow
-settings above. A run that has not reached `finish` has no `6_signoff.rpt`, and `make pnr-report`
-fails on it.
+The runs of this table used the RTL of commit `60f6c6c` for `mtr_admm`, `mtr_apply`,
+`mtr_gram` and `mtr_cmem`, and of commit `f6aa3c4` for `mtr_sched_ten`. The files of each
+sub-block are unchanged at `0385a78`. Each run used two cores beside the other runs and the RTL
+work of the same session, on a machine at a load of 15 to 22. A run that has not reached
+`finish` has no `6_signoff.rpt`, and `make pnr-report` fails on it.
 
-Every run was stopped at the step shown below, before `finish`, so there is no sign-off figure
-yet. The table gives the figures of the flow's own repair logs, which use placement or
-global-route parasitics:
+| run | cells in Yosys | step reached | figures so far (flow repair logs, placement or global-route parasitics) |
+|---|---|---|---|
+| `mtr_gram_norm_layout` | 19,757 | detailed routing | hold +5.0 ps after 1,653 buffers, no setup miss after clock-tree synthesis or global routing |
+| `mtr_sched_ten_layout` | 10,883 | detailed routing | setup -455.2 ps at the output `act_req` after global routing, a path from an input port to an output port; hold +5.0 ps after 146 buffers |
+| `mtr_apply_tile_small` | 27,854 | detailed routing, 1,469 violations at 60% of the first pass, stopped to leave memory | hold +5.3 ps after 273 buffers, no setup miss after global routing |
+| `mtr_admm_small` | 35,084 | detailed routing, stopped to leave memory | hold +5.0 ps after 6,018 buffers, no setup miss after global routing |
+| `mtr_cmem_layout` | 9,026 | detailed routing, killed by the kernel for memory at 10% of the first pass | setup -855.7 ps at `cm_sch_claim_base[6]` after global routing (the bind and claim answer, combinational by its contract), hold -36.5 ps at a macro data pin after clock-tree synthesis |
+| `mtr_io_dlq_layout` | 9,731 | stopped in floorplan to leave memory | |
+| `mtr_demap_layer_layout`, `mtr_dlout_gain_layout`, `mtr_ldl_pivot_layout` | 10,270, 8,405, 8,729 | synthesis only | |
+| `mtr_csr_page_layout` | 9,288 | not started | |
 
-| run | cells in Yosys | macros | step reached | figures so far |
-|---|---|---|---|---|
-| `mtr_admm_small` | 35,084 | 42 `fakeregfile_128x64` | detailed routing | after clock-tree synthesis, hold +5.1 ps and no setup miss; after global routing, setup +2.4 ps and no hold miss |
-| `mtr_apply_tile_small` | 27,854 | none | global placement | |
-| `mtr_sched_ten_layout` | 10,883 | none | floorplan, on one core | |
-| `mtr_io_dlq_layout` | 9,731 | 4 `fakeregfile_64x64` | detailed routing, 4,055 violations after the router's first pass | after clock-tree synthesis, hold +5.0 ps and no setup miss; after global routing, no setup or hold miss |
-| `mtr_csr_page_layout` | 9,288 | none | synthesis only | |
-| `mtr_cmem_layout` | 9,026 | 8 `fakeram7_64x256` | first attempt only | first attempt stopped in clock-tree synthesis (below) |
+Three runs at two cores each, two synthesis runs and the Verilator builds of the gate-level and
+top-level tests did not fit the 24 GiB together. The detailed routers grew to 3.5 to 6.5 GB each,
+the kernel killed `mtr_cmem_layout`, and we stopped `mtr_apply_tile_small`, `mtr_admm_small`
+and `mtr_io_dlq_layout` to keep the others alive.
 
-Each run keeps to two cores, and two run at a time, with a third on one core when memory allows. The detailed router of `mtr_io_dlq_layout`
-peaked at 4.4 GB, and its first pass took 28 minutes on the loaded machine.
-
-Hold repair closes both macro holds of the synthesis runs where they have been laid out. In
-`mtr_io_dlq_layout` the `wdata_in` pins of the four DL queue macros start at -202.6 ps after
-clock-tree synthesis, because the unit's inputs arrive 25 ps after the ideal edge and the macros
-are clocked after the tree's insertion delay, and 3,595 hold buffers bring the worst hold to
-+5.0 ps. In `mtr_admm_small` 9,748 hold buffers take all 1,543 failing endpoints (worst -476.1 ps at
-`u_wb/x_box`) to +5.1 ps, which leaves no hold miss at the m-memory data pins either. Both
-figures are from the repair after clock-tree synthesis, with placement parasitics. Most of the hold buffers serve input ports for the same reason, so
-their number says more about the unit-level budgets than about the design.
-
-The same insertion delay costs setup on the registered outputs, which must leave the unit within
-the 1,560 ps output budget measured from the ideal edge. In `mtr_admm_small` 92 endpoints missed
-setup by up to 21.3 ps before the repair after global routing, which left +2.4 ps. The unit-level
-budgets assume ideal clocks on both sides of each port, while in `mtr_top` the launching and
-capturing registers share one clock tree, and we have kept the budgets as they are.
-
-The first attempts used a 2 um macro halo and the default cap of repair_timing, at 20% of the
-instance count, on the number of hold buffers. `mtr_admm_small` failed detailed placement on 74
-cells that global placement had put in channels between macros without rows, and
-`mtr_cmem_layout` stopped at clock-tree synthesis when the cap was reached, with hold at
--196.5 ps on `rd_valid_s1` and setup at -877.0 ps on `cm_sch_claim_base[3]`. The bind and claim
-answer of `mtr_cmem` is combinational from port to port by its contract, so this setup miss is
-expected at the unit (see "Failing paths of the units").
+Two runs cannot close at the unit level as the contracts stand. The bind and claim answer of
+`mtr_cmem` and the `act_req` output of `mtr_sched_ten` are combinational from an input port to
+an output port, which two half-period budgets leave 5 ps for, and the clock shift moves both
+budgets alike. Both pass at `mtr_top` with the unit abstracts (see "Failing paths of the
+units"). This is the second attempt of `mtr_cmem_layout`, `mtr_admm_small` and
+`mtr_io_dlq_layout`, and the misses are listed in the README.
 
 ## Gate level
 
