@@ -162,20 +162,18 @@ Not built or not run yet:
   half-period budgets at the unit: `mtr_cmem` bind and claim answers
   -669.8 ps after two attempts, `mtr_io` soft reset to `io_sch_closed_valid`
   -312.1 ps after two attempts, `mtr_sched` soft reset to the op valids and
-  push result -209.8 ps, `mtr_filt` soft reset to `flt_cm_wr_valid`
+  push result -225.4 ps, `mtr_filt` soft reset to `flt_cm_wr_valid`
   -162.2 ps, and `rst_n` to the stream TREADY outputs of `mtr_io` and
-  `mtr_gram` -23.3 ps. They pass at `mtr_top` with the
-  abstracts (`syn/README.md`). The abstracts ignore input slew and keep only
-  the longest clock-to-output arc, so crossing figures are a little
+  `mtr_gram` -23.3 ps. They passed at `mtr_top` with the abstracts of the
+  earlier RTL (`syn/README.md`). The abstracts ignore input slew and keep
+  only the longest clock-to-output arc, so crossing figures are a little
   optimistic before placement.
-- The timing figures of `make synth` were taken before the turn quanta of
-  the batch arbiter, the enable check of the host page with its round and
-  window rules, the settings sampled at the EST job start, the per-job LLR
-  scale and DL gain copy, the ADMM budget kept with the descriptor, and the
-  deadline and lead kept with each job. These paths have not been
-  synthesized or timed. Each is a register stage or a short compare, but
-  the quanta products of `mtr_csr_host` sit between registers without a
-  measured figure.
+- Nine units were synthesized again after the turn quanta, the host page
+  checks, the per-job settings and the ADMM budget, and every register path
+  of each passes at both corners (`syn/README.md`). `mtr_apply` and `mtr_io`
+  were not, and `mtr_top` has not been timed with the new abstracts. The job
+  id that the prefetch of `mtr_apply` now carries to the record header has
+  not been synthesized.
 - The unit runs of the layout time their ports against an ideal clock
   edge while the unit's own clock tree arrives later, so hold repair
   buffers almost every input bit and outputs lose setup (up to 21.3 ps on

@@ -107,28 +107,30 @@ The limits we found:
 
 `make synth` spends most of its time in Yosys and ABC, one core per run, and in the OpenSTA
 step of the large units, which writes the abstracts. The runs below were made at full size on
-the shared 8-core machine, most of them with a load average of 12 to 24, so they are slower
-than on an idle machine by an unknown factor.
+the shared 8-core machine, two at a time with `SYN_CORES=1`, at a load average of 15 to 27, so
+they are slower than on an idle machine by an unknown factor. `mtr_apply`, `mtr_io` and
+`mtr_top` were not run again with the units table below, and their rows are from the earlier
+runs at a load of 12 to 24.
 
 | unit | wall time | peak memory | of which |
 |---|---|---|---|
 | `mtr_apply` | 41 to 60 min | about 4.1 GB | Yosys 24 to 36 min (1.4 GB, 80% ABC), STA and abstracts 16 to 20 min |
 | `mtr_io` | 35 min | | Yosys 11 min, STA and abstracts 23 min |
-| `mtr_dlout` | about 40 min | | Yosys 20 min, STA and abstracts 20 min |
-| `mtr_ldl` | 38 min | 1.2 GB in Yosys | Yosys 34 min, most of it ABC on the `mtr_ldl` module |
-| `mtr_gram` | 28 min | 1.4 GB in Yosys | Yosys 23 min |
-| `mtr_filt` | 1 h 45 min | | most of it ABC on `mtr_filt_inv` and `mtr_filt_prod` |
-| `mtr_demap` | 24 min | 1.4 GB | |
-| `mtr_admm` | 12 min | | |
-| `mtr_cmem` | 10 min | 0.7 GB | |
-| `mtr_csr` | 8 min | 1.2 GB | |
-| `mtr_sched` | 5 min | 2.3 GB in Yosys | |
+| `mtr_dlout` | 48 min | 4.7 GB | Yosys 19 min (0.8 GB), STA and abstracts 29 min |
+| `mtr_ldl` | 48 min | 1.6 GB | Yosys 35 min (1.2 GB), STA and abstracts 12 min |
+| `mtr_gram` | 46 min | 1.9 GB | Yosys 39 min (1.5 GB), STA and abstracts 6 min |
+| `mtr_filt` | 2 h 8 min | 4.1 GB | Yosys 1 h 53 min (2.6 GB), STA and abstracts 14 min |
+| `mtr_demap` | 8 min | 1.4 GB | Yosys 4 min |
+| `mtr_admm` | 16 min | 2.6 GB | Yosys 2 min, STA and abstracts 14 min |
+| `mtr_cmem` | 6 min | 0.7 GB | Yosys 3 min |
+| `mtr_csr` | 11 min | 1.3 GB | Yosys 5 min |
+| `mtr_sched` | 6 min | 0.9 GB | Yosys 3 min |
 | `mtr_top` | 1 to 4 min | 0.8 GB | Yosys 18 s, STA with the eleven abstracts |
 
-The largest single process is the OpenSTA step of `mtr_apply` at about 4.1 GB, so
-`make -j2 synth` stays below 8 GB. The units add up to about five hours one after another at
-this load, and `make -j2 synth` takes about two and a half, with `mtr_apply` and `mtr_filt` on
-the critical path. It does not fit the 90 minutes we aimed at.
+The largest single processes are the OpenSTA steps of `mtr_dlout` at 4.7 GB and of `mtr_apply`
+and `mtr_filt` at about 4.1 GB each, so `make -j2 synth` stays below 9 GB. The units add up to about six and a half hours
+one after another at these loads, and `make -j2 synth` takes more than three, with
+`mtr_filt` alone at over two. It does not fit the 90 minutes we aimed at.
 
 ## Files
 
@@ -262,26 +264,31 @@ count and area include the macros.
 
 ### Units
 
-Every row comes from `make synth-unit SYN_TOP=<unit>` at full size, on the RTL of this tree
-(the RTL record of every abstract matches it).
+Every row comes from `make synth-unit SYN_TOP=<unit>` at full size, on the RTL of the commit in
+the last column. The RTL of each unit other than `mtr_apply` is the same in this tree, so the
+RTL records of their abstracts match it. `mtr_apply` and `mtr_io` were not run again, and their
+rows are from the earlier runs. The prefetch of `mtr_apply` has changed since (`e3bd04f`, the
+job id of a batch in the record header), and that RTL has not been synthesized.
 
-| unit | cells | area (um²) | setup WC (ps) | setup BC (ps) | internal setup WC (ps) | hold WC (ps) | hold BC (ps) |
-|---|---|---|---|---|---|---|---|
-| `mtr_apply` | 7,742,944 | 926,159 | +165.9 | +888.7 | +1,136.7 | +6.1 | +15.0 |
-| `mtr_io` | 235,606 | 290,786 | -312.1 | -150.4 | +1,002.3 | +6.1 | -2.0 |
-| `mtr_dlout` | 965,407 | 116,839 | +799.8 | +1,199.6 | +1,558.2 | +6.1 | +15.0 |
-| `mtr_gram` | 1,520,125 | 189,287 | -23.3 | -8.8 | +1,590.8 | +6.1 | +7.1 |
-| `mtr_ldl` | 564,947 | 69,043 | +198.5 | +919.7 | +745.3 | +29.6 | +25.9 |
-| `mtr_filt` | 1,857,829 | 235,305 | -162.2 | -74.7 | +456.9 | +25.6 | +7.5 |
-| `mtr_demap` | 259,068 | 34,079 | +1,221.3 | +1,400.8 | +1,400.2 | +7.6 | +17.1 |
-| `mtr_admm` | 454,315 | 94,450 | +627.4 | +1,126.0 | +732.7 | -25.0 | -25.0 |
-| `mtr_cmem` | 81,318 | 359,557 | -669.8 | -312.5 | +2,091.8 | +6.1 | +15.0 |
-| `mtr_csr` | 142,424 | 19,882 | +476.7 | +1,041.8 | +1,701.9 | +6.1 | +15.0 |
-| `mtr_sched` | 104,625 | 14,344 | -209.8 | -101.6 | +1,444.3 | +6.1 | +1.1 |
+| unit | cells | area (um²) | setup WC (ps) | setup BC (ps) | internal setup WC (ps) | hold WC (ps) | hold BC (ps) | RTL commit |
+|---|---|---|---|---|---|---|---|---|
+| `mtr_apply` | 7,742,944 | 926,159 | +165.9 | +888.7 | +1,136.7 | +6.1 | +15.0 | `ba3bd77` |
+| `mtr_io` | 235,606 | 290,786 | -312.1 | -150.4 | +1,002.3 | +6.1 | -2.0 | `ba3bd77` |
+| `mtr_dlout` | 976,236 | 118,568 | +827.8 | +1,213.3 | +1,476.5 | +6.1 | +15.0 | `e1cd06c` |
+| `mtr_gram` | 1,522,307 | 189,777 | -23.3 | -8.8 | +1,590.8 | +6.1 | +7.1 | `60f6c6c` |
+| `mtr_ldl` | 567,321 | 69,284 | +160.6 | +903.0 | +761.8 | +29.6 | +25.9 | `f6aa3c4` |
+| `mtr_filt` | 1,855,929 | 234,997 | -162.2 | -74.7 | +199.2 | +25.6 | +7.5 | `60f6c6c` |
+| `mtr_demap` | 260,601 | 34,156 | +1,132.5 | +1,357.5 | +1,530.5 | +7.6 | +17.1 | `e1cd06c` |
+| `mtr_admm` | 454,244 | 94,455 | +710.9 | +1,168.2 | +732.7 | -25.0 | -25.0 | `60f6c6c` |
+| `mtr_cmem` | 81,318 | 359,557 | -669.8 | -312.5 | +2,091.8 | +6.1 | +15.0 | `f6aa3c4` |
+| `mtr_csr` | 163,306 | 21,875 | +476.4 | +1,041.5 | +1,596.3 | +6.1 | +15.0 | `f6aa3c4` |
+| `mtr_sched` | 121,800 | 16,768 | -225.4 | -105.9 | +1,514.0 | +6.1 | +1.1 | `e1cd06c` |
 
 Every register-to-register path of every unit meets 3,125 ps at both corners. The failing
 figures above are paths from an input port to an output port, or the hold of a flop that
-drives a macro data pin, and each is checked again at `mtr_top` below.
+drives a macro data pin. Each of them is timed at `mtr_top` (below). The tightest
+register-to-register path is in `mtr_filt`, 62 levels from `u_inv/layers` to `u_inv/exp_min`
+(+199.2 ps at WC, +1,720.4 ps at BC).
 
 ### Failing paths of the units
 
@@ -294,7 +301,7 @@ ends are registers of the neighbouring units:
 |---|---|---|---|---|
 | `mtr_cmem` | -669.8 / -312.5 | 15 | `sch_cm_bind_slot`, `sch_cm_bind_tenant`, `sch_cm_claim_tenant` to every field of the bind and claim answers | bind and claim are answered in the cycle of the request |
 | `mtr_io` | -312.1 / -150.4 | 7 | `csr_ten_in_rst`, `csr_ten_rst`, `csr_ten_en` to `io_sch_closed_valid` | a soft reset closes the tenant's egress in its first cycle |
-| `mtr_sched` | -209.8 / -101.6 | 6 | `csr_ten_rst` to `sch_io_lrd_valid`, `sch_io_rd_valid`, `sch_adm_start_valid`, `sch_ap_op_valid`, `sch_csr_push_err` and `sch_csr_cnt_admit` | ops of a tenant stop at once on its soft reset, and a push in the reset cycle is refused |
+| `mtr_sched` | -225.4 / -105.9 | 6 | `csr_ten_rst`, `csr_ten_in_rst` to `sch_io_lrd_valid`, `sch_io_rd_valid`, `sch_adm_start_valid`, `sch_ap_op_valid`, `sch_csr_push_err` and `sch_csr_cnt_admit` | ops of a tenant stop at once on its soft reset, and a push in the reset cycle is refused |
 | `mtr_gram` | -23.3 / -8.8 | 1 | `rst_n` to `est_s_tready` | no port accepts a transfer in reset |
 | `mtr_io` | -16.4 / -4.5 | 1 | `rst_n` to `ul_ant_s_tready`, `lay_s_tready` | no port accepts a transfer in reset |
 | `mtr_filt` | -162.2 / -74.7 | 5 | `csr_ten_in_rst` to `flt_cm_wr_valid` | a queued coefficient write stops in the first cycle of its tenant's soft reset |
@@ -343,9 +350,14 @@ Paths fixed in the RTL by this work, with their figures before the fix:
 
 ### mtr_top
 
-`make synth-top` at full size, with the abstracts of the unit runs above (`syn-check` passes,
-no stale abstract). The netlist holds the eleven units as black boxes and the reset
-synchronizer.
+`make synth-top` at full size, on the RTL of commit `ba3bd77` with the abstracts of the unit
+runs of that commit (`syn-check` passed, no stale abstract). The netlist holds the eleven units
+as black boxes and the reset synchronizer.
+
+It has not been run on the RTL of the units table above. The abstracts of `mtr_apply` and
+`mtr_io` were not made again for lack of machine time. `make syn-check` finds the other nine
+current and stops at the two missing ones. The unit paths whose figures changed (such as the
+soft reset paths of `mtr_sched`, now -225.4 ps at WC) have not been timed at `mtr_top`.
 
 | cells (units and top) | area (um²) | setup WC (ps) | setup BC (ps) | worst unit crossing WC (ps) | hold WC (ps) | hold BC (ps) |
 |---|---|---|---|---|---|---|
