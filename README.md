@@ -152,6 +152,8 @@ Not built or not run yet:
   builds did not fit in 24 GiB together: the kernel killed
   `mtr_cmem_layout` in detailed routing, and `mtr_apply_tile_small`,
   `mtr_admm_small` and `mtr_io_dlq_layout` were stopped to leave memory.
+  `mtr_gram_norm_layout` and `mtr_sched_ten_layout` were in the first pass
+  of detailed routing when the session's time ran out.
   `mtr_filt` has no run (its smallest measured sub-block has 26,516
   cells), and the runs of `mtr_ldl`, `mtr_demap`, `mtr_dlout` and
   `mtr_csr` did not start. Misses after two attempts, with their best

@@ -457,8 +457,8 @@ work of the same session, on a machine at a load of 15 to 22. A run that has not
 
 | run | cells in Yosys | step reached | figures so far (flow repair logs, placement or global-route parasitics) |
 |---|---|---|---|
-| `mtr_gram_norm_layout` | 19,757 | detailed routing | hold +5.0 ps after 1,653 buffers, no setup miss after clock-tree synthesis or global routing |
-| `mtr_sched_ten_layout` | 10,883 | detailed routing | setup -455.2 ps at the output `act_req` after global routing, a path from an input port to an output port; hold +5.0 ps after 146 buffers |
+| `mtr_gram_norm_layout` | 19,757 | detailed routing, 4,220 violations at 80% of the first pass, stopped to leave the machine to the CI check | hold +5.0 ps after 1,653 buffers, no setup miss after clock-tree synthesis or global routing |
+| `mtr_sched_ten_layout` | 10,883 | detailed routing, 1,960 violations at 30% of the first pass, stopped to leave the machine to the CI check | setup -455.2 ps at the output `act_req` after global routing, a path from an input port to an output port; hold +5.0 ps after 146 buffers |
 | `mtr_apply_tile_small` | 27,854 | detailed routing, 1,469 violations at 60% of the first pass, stopped to leave memory | hold +5.3 ps after 273 buffers, no setup miss after global routing |
 | `mtr_admm_small` | 35,084 | detailed routing, stopped to leave memory | hold +5.0 ps after 6,018 buffers, no setup miss after global routing |
 | `mtr_cmem_layout` | 9,026 | detailed routing, killed by the kernel for memory at 10% of the first pass | setup -855.7 ps at `cm_sch_claim_base[6]` after global routing (the bind and claim answer, combinational by its contract), hold -36.5 ps at a macro data pin after clock-tree synthesis |
