@@ -246,8 +246,10 @@ Limitations:
   the host page accepts both, the 100 MHz tenant's ring fills to 715 of 715
   entries beside two ADMM tenants and a 20 MHz MMSE tenant, and with AUTO
   on the 20 MHz tenant the two AUTO tenants overflow their own rings. At
-  8 antennas and 4 layers both pass, because the 100 MHz job fits its ring
-  there. We planned a fix that gives the host page a largest iteration count per
+  8 antennas and 4 layers the host page refuses both mixes and the
+  `isolation_admm` scenario set at enable, because an ADMM batch holds the
+  array for 192 tile cycles there and the window with tile ops and the
+  ADMM reservations double, so those three are known failures too. We planned a fix that gives the host page a largest iteration count per
   tenant and counts every batch with its tile ops in the quanta, the round
   check and the ring window. Its review found seven faults, five of them
   high (beats dropped by slow ADMM tenants, whole-carrier ADMM jobs
