@@ -454,8 +454,9 @@ Code review
        where the 20 MHz tenant runs MMSE, the 100 MHz ring fills to 715 of
        715 entries (bound 669) and every job of that tenant ends with
        OVERFLOW. In isolation_admm_load the two AUTO tenants overflow their
-       own rings instead. At 8 x 4 both pass, because the 100 MHz job fits
-       its ring there.
+       own rings instead. At 8 x 4 the host page refuses both mixes at
+       enable, because the window with tile ops and the ADMM reservations
+       double there.
    * - At 8 antennas and 4 layers a tile op carries two vectors, so a batch
        of v vectors at K iterations issues K v / 2 tile ops, while
        admission, the deficit charge and the class cost took K v / 4. A

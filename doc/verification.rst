@@ -1134,7 +1134,9 @@ that counts tile ops, one process per test on the shared machine:
      - fails at full size. The enable is accepted. Tenants 0 (AUTO) and 3
        (AUTO) end every job with OVERFLOW (ring peaks 533 of 533 and 266 of
        266), the fast tenant stays exact with a ring peak of 113 (bound
-       669), no DEADLINE. Passes at the layout size (fast tenant peak 190)
+       669), no DEADLINE. It passed at the layout size (fast tenant peak
+       190) before the tile-op charge at 8 x 4 became K v / 2. Since then
+       the host page refuses the mix at enable at that size
      - ``make test``
    * - isolation_admm_load, 14 symbols
      - 185
@@ -1146,7 +1148,8 @@ that counts tile ops, one process per test on the shared machine:
      - fails at full size. The fast tenant ends every job with OVERFLOW,
        its ring peak reaches the partition of 715 (bound 669), no
        DEADLINE, the other tenants exact (tenant 0 peak 436 of 533).
-       Passes at the layout size (fast tenant peak 288)
+       At the layout size it passed (fast tenant peak 288) before the
+       tile-op charge change and is refused at enable since
      - ``make test``
    * - isolation_admm_fast, 14 symbols
      - 187
@@ -1160,7 +1163,9 @@ that counts tile ops, one process per test on the shared machine:
        layout size (93 to 161 s per ten), B identical to B alone, no
        deadline miss, smallest margin to the latency bound 1,122 cycles.
        These scenarios do not overflow B's ring on this RTL, because the
-       20 MHz tenant runs ADMM (see below)
+       20 MHz tenant runs ADMM (see below). Since the tile-op charge at
+       8 x 4 became K v / 2, the layout-size scenarios are refused at
+       enable and are known failures
      - ``make test``, ``make test-isolation``
 
 With the 20 MHz tenant on ADMM as well (a first version of
