@@ -126,7 +126,7 @@ Figures come from the make target named beside them, on the full build
 | layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4 | no negative setup or hold slack, every net routed, no router DRC violation | no run has reached `finish`; hold closed by repair in every run that reached global routing, setup misses only on contract port-to-port paths (`mtr_cmem_layout` -855.7 ps, `mtr_sched_ten_layout` -455.2 ps), see `syn/README.md` | `make pnr`, `make pnr-report` |
 | layout-size netlists of the units in six groups inside the RTL of the others, `mmse_layers` in every group, `admm_iters` and `dl_layers` beside `mtr_io`, `mtr_admm` and `mtr_dlout`, in Verilator | passes | five groups pass (ten units); the `mtr_filt` group has not finished its build | `make test-gate` |
 | the same groups from unknown state through reset in Icarus | every control output known from the first cycle after reset | all six groups pass | `make test-gate-x` |
-| line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.5% of lines, 98.4% of branches, 66 of 66 cover points | `make coverage` |
+| line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.5% of lines, 98.5% of branches, every cover point | `make coverage` |
 | SymbiYosys proofs and covers at two tenants: scheduler completion order and ownership, arbitration and wait bound, coefficient-memory partition, bank starts and banks, FIFO | every proof passes | 17 of 17 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
 
 The RTL is bit-matched against the same model by the unit tests of
@@ -196,17 +196,18 @@ Not built or not run yet:
   for `mtr_cmul`, a 9% spread of `mtr_apply`'s area and 60 ps of its
   worst slack). The operand paths of `mtr_apply` keep 166 ps of margin
   before placement, and one `io_ap_lvec` bit reaches 64 multipliers.
-- CI time was not taken in one piece. A fresh-clone `.ci/run` with an
-  empty HOME on the 8-core machine ran lint, test (183 results), elab,
-  formal (15 proofs) and coverage in 16.1 minutes of wall time, while its
-  mutant stage stopped at once on a make include that the mutant copies did
-  not hold. After that fix, coverage and the whole mutant stage (39 rows:
-  31 killed, 6 equivalent, 2 waived) ran again on the same build in 12.9
-  minutes, most of it one full-size rebuild for the `mtr_apply` row (M34),
-  which a mutant compiles on one job. The whole run is therefore about 29
-  minutes on 8 cores, within the aim of half an hour but with little
-  margin. On 2 cores we expect about 85 minutes from the CPU time, which
-  has not been checked.
+- CI time was not taken on an idle machine. The last fresh-clone
+  `.ci/run` with an empty HOME ran on the 8-core machine beside layout,
+  synthesis and gate-level runs (load average 15 to 22). Lint, test (200
+  results), elab and formal (17 proofs) took about 40 minutes of wall
+  time there, and coverage and the mutant stage about 15 more. That run
+  was on the tree before the last fixes. Its test stage failed on the
+  three ADMM-load tests at 8 antennas and 4 layers, now known failures,
+  and coverage failed on one exclusion whose source line had moved. After
+  the fix the coverage report passed on the same data (99.5% of lines,
+  98.5% of branches, every cover point). The whole run on an idle 8-core
+  machine was about 29 minutes before this work. On 2 cores we expect
+  about 85 minutes from the CPU time, which has not been checked.
 - Formal: the whole scheduler is proved only to a bound. With the full
   environment `mtr_sched/bmc` ends at depth 16 (admissions, aborts and
   activations, no array op). Array, tile and DL ops and UL and DL OK
