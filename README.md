@@ -102,7 +102,11 @@ Longer runs are kept out of CI, which holds a shorter form of each:
 ## Measured results
 
 Figures come from the make target named beside them, on the full build
-(64 antennas, 16 layers, 4 tenants) unless stated.
+(64 antennas, 16 layers, 4 tenants) unless stated. The long targets
+`make test-isolation`, `make test-throughput2-slot`, `make test-mix4-slot`
+and `make test-accuracy` were not run again after the per-job settings and
+the tile-op charge at 8 x 4 changed the RTL. Their rows are from the tree
+before, and only their short forms in `make test` ran on this one.
 
 | item | target | result | make target |
 |---|---|---|---|
