@@ -42,7 +42,7 @@ localparam LING_DEPTH  = 2048;               // layer vectors, all tenants
 localparam LING_AW     = $clog2(LING_DEPTH);
 localparam EGR_DEPTH   = 4096;               // LLR beats in two banks
 localparam EGR_AW      = $clog2(EGR_DEPTH);
-localparam DLQ_DEPTH   = 64;                 // DL output FIFO
+localparam DLQ_DEPTH   = 128;                // DL output FIFO, two DL batches and the op latency
 localparam DLQ_AW      = $clog2(DLQ_DEPTH);
 
 // ADMM

@@ -23,6 +23,23 @@ localparam SPAN_DEMAP  = LAY / 2 + 12;
 localparam BATCH_SPAN  = (SPAN_RECORD > SPAN_DEMAP) ? SPAN_RECORD : SPAN_DEMAP;
 // A tile op carries TILES vectors, so an ADMM batch of v vectors at K iterations costs K v / TILES.
 localparam PRB_TILE_OPS = (SC_PER_PRB + TILES - 1) / TILES;  // tile ops per PRB and iteration
+localparam TILE_MAX    = ITER_MAX * BATCH_MAX / TILES;  // tile ops of one batch, 96 at full size
+localparam BATCH_HOLD  = (BATCH_MAX > BATCH_SPAN) ? BATCH_MAX : BATCH_SPAN;  // full-op term of a batch
+localparam COST_MAX    = BATCH_HOLD + TILE_MAX;  // C_MAX, 144 at full size, 240 at 8 x 4
+
+// TURN CREDIT
+// Q_T = max(1, R_T >> QSHIFT) array cycles. The credit runs from -(COST_MAX - 1) to Q_T.
+localparam QSHIFT      = 5;
+localparam TURN_Q_W    = CYC_W - QSHIFT;     // quantum in array cycles
+localparam CREDIT_W    = TURN_Q_W + 1;       // signed turn credit
+localparam RAISE_MAX   = 8;                  // largest round-end shift
+localparam RAISE_W     = 4;
+
+// RING CHECK OF THE HOST PAGE
+// 256 (SIZE - RING_FIX) >= RATE (RING_HOLD + 2 (n - 1) TILE_MAX + 2 (SQ - Q_T) + (n - 1) (COST_MAX - 1))
+// for n counted tenants with quanta summing to SQ (interface specification, host page).
+localparam RING_FIX    = 4 * BATCH_MAX;
+localparam RING_HOLD   = 2 * BATCH_HOLD;
 
 // CODES AND RECORDS
 localparam ST_CODE_W     = 4;                // ST_ code
