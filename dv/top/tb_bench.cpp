@@ -45,7 +45,6 @@ void Bench::start_strobes(int sym_cycles) {
 
 void Bench::setup_host(int t) {
   const mtr::TenantCfg& c = cfg[t];
-  env.write(kHostBacklog, host.backlog_cycles);
   env.write(host_tenant_reg(t, kHostCmemBase), uint32_t(c.cmem_base));
   env.write(host_tenant_reg(t, kHostCmemLimit), uint32_t(c.cmem_limit));
   env.write(host_tenant_reg(t, kHostAingBase), uint32_t(c.aing_base));
@@ -107,7 +106,6 @@ void Bench::default_tenant(int t, int nprb, int bundle) {
   c.ling_size = 256;
   c.egr_base = 0;
   c.egr_size = 4096;
-  host.backlog_cycles = 256;
 }
 
 // DESCRIPTORS

@@ -3,6 +3,8 @@
 #include <cmath>
 #include <cstdio>
 
+#include "tb_plan.h"
+
 namespace tb {
 
 // Keeps y = H s inside 16 bits for unit-energy symbols on every layer.
@@ -19,6 +21,11 @@ void Flow::bring_up(int nprb, int bundle, const std::function<void(mtr::TenantCf
   if (tweak) tweak(b.cfg[t]);
   b.setup_host(t);
   b.enable(1u << t);
+  if (with_reset) {
+    const mtr::HostVerdict verdict = mtr::host_check(b.sz, host_tenants(b, 1u << t), sym_cycles);
+    if (!verdict.ok) env.fail("the model's host page refuses the test's settings: " + verdict.why);
+    if (verdict.ok && env.read(kHostTenEn) != (1u << t)) env.fail("TEN_EN refused settings that the model accepts");
+  }
   b.commit_and_wait(t);
   env.set_symbol_cycles(sym_cycles);
   env.strobe_in(sym_cycles);

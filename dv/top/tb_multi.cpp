@@ -4,6 +4,8 @@
 #include <cmath>
 #include <cstdio>
 
+#include "tb_plan.h"
+
 namespace tb {
 
 Multi::Multi(Env& e) : env(e), b(e) {
@@ -55,7 +57,17 @@ void Multi::bring_up(unsigned mask, int sym_cycles, const std::function<void(int
   for (int t = 0; t < kTen; ++t) {
     if ((mask >> t) & 1) b.setup_host(t);
   }
+
+  // The test's settings must pass the model's host page, and the block must agree.
+  const mtr::HostVerdict verdict = mtr::host_check(b.sz, host_tenants(b, mask), sym_cycles);
+  if (!verdict.ok) env.fail("the model's host page refuses the test's settings: " + verdict.why);
   b.enable(mask);
+  const uint32_t enabled = env.read(kHostTenEn);
+  if (verdict.ok && enabled != mask) {
+    for (uint32_t e : b.read_host_error_log()) env.note("host error log " + hex32(e));
+    env.fail("TEN_EN " + hex32(enabled) + " after enabling " + hex32(mask) + ", which the model accepts");
+  }
+  if (!verdict.ok && enabled != 0) env.fail("TEN_EN " + hex32(enabled) + " after a write that the model refuses");
   int last = -1;
   for (int t = 0; t < kTen; ++t) {
     if ((mask >> t) & 1) last = t;

@@ -4,6 +4,8 @@
 #include <cmath>
 #include <cstdio>
 
+#include "tb_probe.h"
+
 namespace tb {
 
 void Cues::ul(const Stream& s, int slot, int symbol, uint64_t offset, double rate, size_t count) {
@@ -183,38 +185,102 @@ void account_dl(Multi& m, mtr::DlOut& model, const DlStream& s, size_t vectors) 
   }
 }
 
-// Tile ops of the ADMM tenant lengthen every round that holds one of its batches, so a tenant
-// whose turn has less room than its arrivals in that time falls behind for as many rounds as the
-// ADMM tenant has batches. The window grows by that backlog over the tenant's rate.
-MixRings mix_rings(const mtr::Sizes& sz, const std::vector<int>& rates, int admm, int tile_per_batch,
-                   int admm_batches) {
-  MixRings r;
-  const int turn = mtr::turn_cycles(sz);
-  int total = 0;
-  for (size_t t = 0; t < rates.size(); ++t) {
-    r.quanta.push_back(mtr::quantum(sz, rates, t));
-    total += r.quanta.back();
+// HOST PAGE
+std::vector<mtr::HostTenant> host_tenants(const Bench& b, unsigned mask) {
+  std::vector<mtr::HostTenant> list;
+  for (int t = 0; t < kTen; ++t) {
+    const mtr::TenantCfg& c = b.cfg[t];
+    mtr::HostTenant h;
+    h.enabled = (mask >> t) & 1;
+    h.rsv = c.rsv;
+    h.rate = c.rate;
+    h.aing_base = c.aing_base;
+    h.aing_size = c.aing_size;
+    h.ling_base = c.ling_base;
+    h.ling_size = c.ling_size;
+    h.egr_base = c.egr_base;
+    h.egr_size = c.egr_size;
+    h.cmem_base = c.cmem_base;
+    h.cmem_limit = c.cmem_limit;
+    list.push_back(h);
   }
-  const uint32_t tile = admm >= 0 ? uint32_t((2 + r.quanta[size_t(admm)]) * tile_per_batch) : 0;
-  r.backlog = (2 + total) * turn;
-  std::vector<uint32_t> wait;
-  std::vector<double> growth;
-  for (size_t t = 0; t < rates.size(); ++t) {
-    const double rate = rates[t] / 256.0;
-    wait.push_back(mtr::turn_wait_bound(sz, r.quanta, t, tile));
-    double behind = 0.0;
-    if (admm >= 0 && int(t) != admm) {
-      const double per_round = rate * r.quanta[size_t(admm)] * tile_per_batch - (r.quanta[t] * 48 - rate * total * turn);
-      if (per_round > 0) behind = per_round * double(admm_batches) / r.quanta[size_t(admm)];
+  return list;
+}
+
+void fit_shares(const mtr::Sizes& sz, std::vector<int>& rsv, const std::vector<int>& rates, unsigned mask) {
+  for (int round = 0; round < 16; ++round) {
+    bool changed = false;
+    for (size_t t = 0; t < rsv.size(); ++t) {
+      if (!((mask >> t) & 1)) continue;
+      int others = 0;
+      for (size_t u = 0; u < rsv.size(); ++u) {
+        if (u != t && ((mask >> u) & 1)) others += mtr::turn_quantum(rsv[u]);
+      }
+      const int least = mtr::share_rsv_min(sz, rates[t], others);
+      if (least > rsv[t]) {
+        rsv[t] = least;
+        changed = true;
+      }
     }
-    growth.push_back(behind);
-    r.backlog = std::max(r.backlog, int(wait.back()) + turn + int(std::ceil(behind / rate)));
+    if (!changed) return;
   }
-  for (size_t t = 0; t < rates.size(); ++t) {
-    r.entries.push_back(mtr::ring_entries(rates[t], r.backlog));
-    r.bound.push_back(mtr::ring_bound(sz, rates[t], wait[t], growth[t]));
+}
+
+int MixRings::total() const {
+  int sum = 0;
+  for (int e : entries) sum += e;
+  return sum;
+}
+
+MixRings mix_rings(const mtr::Sizes& sz, const std::vector<int>& rsv, const std::vector<int>& rates, unsigned mask,
+                   int least, const std::vector<int>& own) {
+  MixRings r;
+  int n = 0, sum_q = 0;
+  for (size_t t = 0; t < rsv.size(); ++t) {
+    const bool counted = (mask >> t) & 1;
+    r.quanta.push_back(counted ? mtr::turn_quantum(rsv[t]) : 0);
+    n += counted ? 1 : 0;
+    sum_q += r.quanta.back();
+  }
+  int given = 0, spread_rates = 0;
+  for (size_t t = 0; t < rsv.size(); ++t) {
+    const bool counted = (mask >> t) & 1;
+    r.need.push_back(counted ? mtr::ring_need(sz, rates[t], r.quanta[t], sum_q, n) : 0);
+    int size = r.need.back();
+    if (counted && int(t) != least) {
+      if (t < own.size()) size = std::max(size, own[t]);
+      spread_rates += rates[t];
+    }
+    r.entries.push_back(size);
+    given += size;
+    r.bound.push_back(counted ? mtr::ring_peak_bound(sz, rates[t], r.quanta, t) : 0.0);
+  }
+  const int rest = std::max(0, sz.aing_depth() - given);
+  for (size_t t = 0; t < rsv.size() && spread_rates > 0; ++t) {
+    if (((mask >> t) & 1) && int(t) != least) r.entries[t] += rest * rates[t] / spread_rates;
   }
   return r;
+}
+
+int egress_rule(const mtr::Sizes& sz, const std::vector<int>& rsv, const std::vector<int>& rates, unsigned mask,
+                size_t t, double beats_per_vector, int vectors) {
+  const int egr_fix = 158;
+  int n = 0, sum_q = 0, sum_w = 0;
+  for (size_t u = 0; u < rsv.size(); ++u) {
+    if (!((mask >> u) & 1)) continue;
+    ++n;
+    sum_q += mtr::turn_quantum(rsv[u]);
+    sum_w += std::max(1, rates[u]);
+  }
+  const double w = std::max(1, rates[t]);
+  const double share = 0.9 * w / sum_w;
+  const double arrival = 256.0 * vectors / std::max(1, rates[t]);
+  const double window = mtr::ring_hold(sz) + 2.0 * (n - 1) * mtr::tile_max(sz) +
+                        2.0 * (sum_q - mtr::turn_quantum(rsv[t])) + double(n - 1) * (mtr::cost_max(sz) - 1);
+  const double backlog = std::max(beats_per_vector * rates[t] * window / 256.0,
+                                  beats_per_vector * vectors - share * (arrival - window));
+  const int size = int(std::ceil(backlog + 2.0 * w * (sum_w - w) / sum_w + egr_fix));
+  return size + (size & 1);
 }
 
 AdmmMix admm_mix() {
@@ -230,11 +296,13 @@ AdmmMix admm_mix() {
     x.budget = 8;
   } else {
     const int prbs[4] = {24, 48, 12, 8};
-    const int jobs[4] = {16, 48, 12, 8};
+    const int jobs[4] = {16, 24, 12, 8};
+    const int rates[4] = {20, 50, 20, 10};
     const int cmem[5] = {0, 96, 192, 232, 256};
     x.sym = 3000;
     std::copy(prbs, prbs + 4, x.prbs);
     std::copy(jobs, jobs + 4, x.job_prbs);
+    std::copy(rates, rates + 4, x.rate);
     std::copy(cmem, cmem + 5, x.cmem);
     x.rsv_a = 600;
     x.budget = 2;
@@ -242,23 +310,25 @@ AdmmMix admm_mix() {
   return x;
 }
 
-MixRings admm_rings(const mtr::Sizes& sz, const std::vector<int>& rates, int fast) {
-  MixRings r;
-  for (size_t t = 0; t < rates.size(); ++t) r.quanta.push_back(mtr::quantum(sz, rates, t));
-  r.backlog = mtr::tile_backlog_window(sz, r.quanta);
-  const int fast_entries = mtr::ring_entries(rates[size_t(fast)], r.backlog);
-  int slow_rates = 0;
-  for (size_t t = 0; t < rates.size(); ++t) {
-    if (int(t) != fast) slow_rates += rates[t];
+void report_ring_peaks(Env& env, const MixRings& rings, const std::vector<int>& rates, unsigned mask, unsigned checked,
+                       int ring) {
+  const RingLevels& levels = ring_levels();
+  for (int t = 0; t < kTen; ++t) {
+    if (!((mask >> t) & 1)) continue;
+    const int peak = levels.peak[t][ring];
+    char buf[260];
+    std::snprintf(buf, sizeof(buf),
+                  "MEASURE %s tenant %d (RATE %d, quantum %d): %s ring peak %d of a partition of %d "
+                  "(smallest accepted %d), bound %.0f",
+                  env.test_name.c_str(), t, rates[size_t(t)], rings.quanta[size_t(t)], ring ? "layer" : "antenna", peak,
+                  rings.entries[size_t(t)], rings.need[size_t(t)], std::ceil(rings.bound[size_t(t)]));
+    env.note(buf);
+    if (peak == 0) env.fail("tenant " + std::to_string(t) + ": no ring occupancy reported");
+    if (((checked >> t) & 1) && peak > rings.bound[size_t(t)]) {
+      env.fail("tenant " + std::to_string(t) + ": ring peak " + std::to_string(peak) + " above its bound " +
+               std::to_string(int(std::ceil(rings.bound[size_t(t)]))));
+    }
   }
-  for (size_t t = 0; t < rates.size(); ++t) {
-    const int least = mtr::ring_entries(rates[t], r.backlog);
-    const int share = (2048 - fast_entries) * rates[t] / std::max(1, slow_rates);
-    r.entries.push_back(int(t) == fast ? fast_entries : std::max(least, share));
-    const uint32_t wait = mtr::turn_wait_bound(sz, r.quanta, t, mtr::tile_wait_allowance(sz, r.quanta, t));
-    r.bound.push_back(mtr::ring_bound(sz, rates[t], wait, 0.0));
-  }
-  return r;
 }
 
 }  // namespace tb

@@ -49,22 +49,39 @@ std::pair<int, int> previous_symbol(int slot, int symbol);
 void check_clean(Multi& m, int t, const std::vector<int>& allowed_status = {});
 // Every vector of the stream's packet and the model's x inside the ADMM box.
 void check_box(Multi& m, const Stream& s, const EstJob& est, const LlrPacket& p);
-// Ring partitions of a mix of tenants from the ingress backlog rules: turn quanta, the
-// BACKLOG_CYCLES window that covers every tenant's wait, the tile ops of one ADMM tenant
-// (admm < 0 for none) and the backlog they add to the others, the host page's entries and
-// each tenant's occupancy bound.
+// HOST PAGE
+// Host-page registers of the bench's tenants, the tenants of mask enabled.
+std::vector<mtr::HostTenant> host_tenants(const Bench& b, unsigned mask);
+// Raises the RSV of every tenant of mask to the least that passes the share check against
+// the others, until no RSV changes. The sum may end above SYM_CYCLES, which host_check refuses.
+void fit_shares(const mtr::Sizes& sz, std::vector<int>& rsv, const std::vector<int>& rates, unsigned mask);
+
+// Ring partitions of a mix from the host page's ring check: the quanta of the counted tenants,
+// the smallest AING_SIZE and LING_SIZE each one is accepted with, the sizes given, and each
+// tenant's occupancy bound.
 struct MixRings {
   std::vector<int> quanta;
-  int backlog = 0;
+  std::vector<int> need;
   std::vector<int> entries;
   std::vector<double> bound;
+  int total() const;
 };
-MixRings mix_rings(const mtr::Sizes& sz, const std::vector<int>& rates, int admm, int tile_per_batch,
-                   int admm_batches);
+// Tenant least gets its smallest ring. The others get at least their smallest ring and at
+// least own[t] vectors (a job of theirs whose batches cost more than a cycle a vector), and
+// share the rest of the 2,048 entries by rate. least < 0 gives every tenant the rest by rate.
+MixRings mix_rings(const mtr::Sizes& sz, const std::vector<int>& rsv, const std::vector<int>& rates, unsigned mask,
+                   int least, const std::vector<int>& own = {});
+
+// EGR_SIZE of UL tenant t by the egress rule of the interface specification (streams, egress
+// rule): the backlog that its share of llr_m by RATE leaves, for beats_per_vector beats a vector
+// and a largest symbol of vectors, plus the fixed beats, rounded up to an even size.
+int egress_rule(const mtr::Sizes& sz, const std::vector<int>& rsv, const std::vector<int>& rates, unsigned mask,
+                size_t t, double beats_per_vector, int vectors);
 
 // The 100 + 40 + 40 + 20 MHz mix with ADMM load beside the fast tenant: tenant 1 is the 100 MHz
-// MMSE carrier, tenants 0 and 3 run ADMM and tenant 2 AUTO, all three at K = 8. Jobs of the slower
-// tenants fit their rings, so only the fast tenant's ring is at the host page's smallest size.
+// MMSE carrier, tenants 0 and 3 run ADMM and tenant 2 AUTO, all three at K = 8. The layout build
+// runs smaller carriers at half the rates, because the ring check of four tenants at
+// 100 + 40 + 40 + 20 asks for more than the 2,048 entries there.
 struct AdmmMix {
   int sym = 11400;
   int fast = 1;
@@ -79,10 +96,11 @@ struct AdmmMix {
   int iter = 8;
 };
 AdmmMix admm_mix();
-// Rings of that mix: BACKLOG_CYCLES covers the tile ops of the wait bound, the fast tenant gets
-// the smallest ring the host page takes for it, and the others share the rest of the 2,048
-// entries by rate. The bounds carry no growth term, because the round condition must hold.
-MixRings admm_rings(const mtr::Sizes& sz, const std::vector<int>& rates, int fast);
+
+// Ring peaks of the tenants of mask against their bounds, one MEASURE line each. A tenant in
+// checked fails above its bound, and every tenant of mask fails without any occupancy seen.
+void report_ring_peaks(Env& env, const MixRings& rings, const std::vector<int>& rates, unsigned mask, unsigned checked,
+                       int ring);
 
 // Feeds the model's mtr_dlout with a DL job's precoded vectors.
 void account_dl(Multi& m, mtr::DlOut& model, const DlStream& s, size_t vectors);
