@@ -128,7 +128,8 @@ void test_sched_flood(Env& env) {
   const int symbols = 3;
   const int sym = kFullSize ? 11400 : 2400;
   const int a_prbs = kFullSize ? 160 : 32, b_prbs = kFullSize ? 273 : 64;
-  const double a_rate = kFullSize ? 0.5 : 0.6, b_rate = kFullSize ? 0.385 : 0.5;
+  const double a_rate = 0.5, b_rate = kFullSize ? 0.385 : 0.45;
+  const std::vector<int> rates = {128, kFullSize ? 100 : 116};
 
   // A's jobs of one symbol: prb0, nprb
   mtr::TenantCfg a_cfg;
@@ -150,8 +151,14 @@ void test_sched_flood(Env& env) {
     c.bundle = 1;
     return cost_of(0, b_prbs, c);
   }();
-  const int rsv_b = int(b_cost) + 20;
-  const int rsv_a_target = kFullSize ? sym - rsv_b : 1160;
+  // B's RSV covers its job and passes the share check beside A at the rest of the symbol.
+  int rsv_b = int(b_cost) + 20;
+  int rsv_a_target = kFullSize ? sym - rsv_b : 1160;
+  for (int round = 0; round < 8; ++round) {
+    if (kFullSize) rsv_a_target = sym - rsv_b;
+    rsv_b = std::max(rsv_b, mtr::share_rsv_min(m.b.sz, rates[1], mtr::turn_quantum(rsv_a_target)));
+  }
+  if (kFullSize) rsv_a_target = sym - rsv_b;
   // The last job of A fills the reservation to less than one short batch.
   int fill = 1;
   while (fill + 2 < a_prbs && a_cost + cost_of(1, fill + 2, a_cfg) + single <= uint32_t(rsv_a_target)) fill += 2;
@@ -159,14 +166,15 @@ void test_sched_flood(Env& env) {
   a_cost += cost_of(1, fill, a_cfg);
   const int rsv_a = int(a_cost) + int(single) / 2;
 
+  // B's rings are the smallest the host page takes, and A gets the rest.
+  const MixRings rings = mix_rings(m.b.sz, {rsv_a, rsv_b}, rates, 0x3, B);
   m.bring_up((1u << A) | (1u << B), sym, [&](int t, mtr::TenantCfg& c) {
     c.nprb = t == A ? a_prbs : b_prbs;
     c.bundle = t == A ? 0 : 1;
     c.rsv = uint16_t(t == A ? rsv_a : rsv_b);
-    c.rate = t == A ? 160 : 100;
-    // A's backlog grows while B takes its share, so A gets most of the ring.
-    c.aing_base = t == A ? 0 : 1536;
-    c.aing_size = t == A ? 1536 : 512;
+    c.rate = rates[size_t(t)];
+    c.aing_base = c.ling_base = t == A ? 0 : rings.entries[A];
+    c.aing_size = c.ling_size = rings.entries[size_t(t)];
     c.ul_deadline = uint16_t(t == A ? 2 * sym : sym);
   });
   env.watchdog_cycles = 4 * uint64_t(sym);
@@ -293,36 +301,32 @@ void test_sched_flood(Env& env) {
 // Every tenant runs one UL job over its whole carrier in every symbol at
 // 256-QAM, MMSE on three and ADMM at K = 3 on the 20 MHz tenant. Vectors
 // follow each strobe at the tenant's peak rate and llr_m TREADY is low on a
-// random 10% of cycles. The ring partitions are the smallest the host page
-// takes for BACKLOG_CYCLES = W + TURN plus the tile ops of the ADMM tenant.
-// The layout build runs the same mix on smaller carriers.
+// random 10% of cycles. The 100 MHz tenant's rings are the smallest the host
+// page takes, and its RSV is raised to pass the share check. The layout build
+// runs half the carriers at half the rates, because the ring check of four
+// tenants at 100 + 40 + 40 + 20 asks for more than 2,048 entries there.
 void test_mix4(Env& env) {
   Multi m(env);
   const int symbols = std::min(14, env.plusarg("symbols", 3));
   const int sym = kFullSize ? 11400 : 3000;
   const int admm_tenant = 3;
+  const int fast = 0;
   const int iter = 3;
-  const int rates[4] = {100, 40, 40, 20};
-  const int prbs[4] = {kFullSize ? 273 : 56, kFullSize ? 106 : 24, kFullSize ? 106 : 24, kFullSize ? 51 : 12};
-  const int rsv[4] = {kFullSize ? 4000 : 1000, kFullSize ? 2000 : 500, kFullSize ? 2000 : 500, kFullSize ? 2400 : 600};
+  const std::vector<int> rates = kFullSize ? std::vector<int>{100, 40, 40, 20} : std::vector<int>{50, 20, 20, 10};
+  const int prbs[4] = {kFullSize ? 273 : 28, kFullSize ? 106 : 12, kFullSize ? 106 : 12, kFullSize ? 51 : 6};
+  std::vector<int> rsv = kFullSize ? std::vector<int>{4000, 2000, 2000, 2400} : std::vector<int>{1000, 500, 500, 600};
   const int cmem[5] = {0, kFullSize ? 3456 : 112, kFullSize ? 4816 : 160, kFullSize ? 6176 : 208, m.b.sz.cmem_depth()};
   const int egress[4] = {2048, 768, 768, 512};
 
-  // Ring partitions from the host page's rule for the window that the quanta and the ADMM tile ops need
-  const std::vector<int> rate_list(rates, rates + kTen);
-  mtr::Desc admm_job;
-  admm_job.prb0 = 0;
-  admm_job.nprb = prbs[admm_tenant];
-  const int admm_batches = int(mtr::job_batch_list(admm_job, mtr::TenantCfg{}).size());
-  const MixRings rings = mix_rings(m.b.sz, rate_list, admm_tenant, int(mtr::tile_cycles(m.b.sz, 48, iter)), admm_batches);
-  const int backlog = rings.backlog;
+  // Shares and rings from the host page's checks
+  fit_shares(m.b.sz, rsv, rates, 0xF);
+  const MixRings rings = mix_rings(m.b.sz, rsv, rates, 0xF, fast);
   int ring_base = 0;
   m.bring_up(0xF, sym, [&](int t, mtr::TenantCfg& c) {
-    m.b.host.backlog_cycles = uint16_t(backlog);
     c.nprb = prbs[t];
     c.kinds = 0xF;
-    c.rsv = uint16_t(rsv[t]);
-    c.rate = rates[t];
+    c.rsv = uint16_t(rsv[size_t(t)]);
+    c.rate = rates[size_t(t)];
     c.ul_deadline = uint16_t(2 * sym);
     c.cmem_base = cmem[t];
     c.cmem_limit = cmem[t + 1];
@@ -335,6 +339,8 @@ void test_mix4(Env& env) {
     for (int u = 0; u < t; ++u) c.egr_base += egress[u];
     c.egr_size = egress[t];
   });
+  env.note(fmt2("reservations %d, %d", rsv[0], rsv[1]) + fmt2(", %d, %d", rsv[2], rsv[3]) +
+           fmt2("; rings %d, %d", rings.entries[0], rings.entries[1]) + fmt2(", %d, %d", rings.entries[2], rings.entries[3]));
   env.watchdog_cycles = 100000;
   const int s1 = (env.slot() + 1) & 0xFF;
   std::vector<mtr::Rng> rng;
@@ -356,7 +362,7 @@ void test_mix4(Env& env) {
     for (int t = 0; t < kTen; ++t) {
       jobs.push_back(m.make_ul(t, est[size_t(t)], s1, k, 0, prbs[t], mtr::MOD_QAM256, rng[size_t(t)],
                                t == admm_tenant ? iter : 1));
-      cues.ul(jobs.back(), s1, k, uint64_t(16 + t), rates[t] / 256.0);
+      cues.ul(jobs.back(), s1, k, uint64_t(16 + t), rates[size_t(t)] / 256.0);
     }
   }
   for (Stream& s : jobs) expect_and_push(m, s);
@@ -389,37 +395,26 @@ void test_mix4(Env& env) {
     }
     if (last > first) env.note(fmt2("MEASURE mix4 symbol %d: last LLR %d cycles after the first subcarrier", k, int(last - first)));
   }
-  const RingLevels& levels = ring_levels();
-  for (int t = 0; t < kTen; ++t) {
-    char buf[240];
-    std::snprintf(buf, sizeof(buf),
-                  "MEASURE mix4 tenant %d (RATE %d, quantum %d): antenna ring peak %d of a partition of %d, "
-                  "bound %.0f (BACKLOG_CYCLES %d)",
-                  t, rates[t], rings.quanta[size_t(t)], levels.peak[t][0], rings.entries[size_t(t)],
-                  std::ceil(rings.bound[size_t(t)]), backlog);
-    env.note(buf);
-    if (levels.peak[t][0] > rings.bound[size_t(t)]) env.fail(fmt2("tenant %d: ring peak above its bound", t));
-    if (levels.peak[t][0] == 0) env.fail(fmt2("tenant %d: no ring occupancy reported", t));
-  }
+
+  // The bound holds for a tenant at one array cycle a vector, so the ADMM tenant's peak is only printed.
+  report_ring_peaks(env, rings, rates, 0xF, 0xFu & ~(1u << admm_tenant), 0);
 }
 
 // 100 MHZ MMSE TENANT BESIDE ADMM AND AUTO LOAD AT K = 8
 // Tenant 1 (100 MHz) runs one MMSE job over its carrier per symbol at
 // 256-QAM. Tenant 0 (40 MHz) runs AUTO and tenant 2 (40 MHz) ADMM, both at
-// K = 8 on 72 PRBs, with ADMM for most AUTO groups. Tenant 3 (20 MHz) runs
-// AUTO at K = 8 over its carrier, or MMSE in the fast-tenant form, where an
-// MMSE batch between two ADMM batches lets two of them into every round,
-// because one ADMM prefetch waits for the tile ops of the one before.
-// Reservations equal the job costs, every tenant's vectors follow each strobe
-// at its peak rate, and llr_m TREADY is low on a random 10% of cycles.
-// BACKLOG_CYCLES covers the tile ops of the wait bound and the fast tenant's
-// ring is the smallest the host page takes for it. The host page must accept
-// this configuration, and no tenant may overflow or miss a deadline.
+// K = 8, with ADMM for most AUTO groups. Tenant 3 (20 MHz) runs AUTO at K = 8,
+// or MMSE in the fast-tenant form. Reservations equal the job costs, with the
+// RSV of any tenant raised to pass the share check. Every tenant's vectors
+// follow each strobe at its peak rate and llr_m TREADY is low on a random 10%
+// of cycles. The fast tenant's rings are the smallest the host page takes.
+// The others get rings that hold a whole job, because their batches cost up
+// to three array cycles a vector. No tenant may overflow or miss a deadline.
 void run_admm_load(Env& env, bool mmse_fourth) {
   Multi m(env);
   AdmmMix x = admm_mix();
   const int kinds[4] = {mtr::KIND_AUTO, mtr::KIND_MMSE, mtr::KIND_ADMM, mmse_fourth ? mtr::KIND_MMSE : mtr::KIND_AUTO};
-  const int job_prbs[4] = {kFullSize ? 72 : 16, x.job_prbs[1], kFullSize ? 72 : 12, x.prbs[3]};
+  const int job_prbs[4] = {kFullSize ? 36 : 16, x.job_prbs[1], kFullSize ? 36 : 12, kFullSize ? 32 : x.prbs[3]};
   int budget[4];
   for (int t = 0; t < kTen; ++t) {
     x.kind[t] = kinds[t];
@@ -429,12 +424,11 @@ void run_admm_load(Env& env, bool mmse_fourth) {
   }
   const int symbols = std::min(14, env.plusarg("symbols", 3));
   const int fast = x.fast;
-  const std::vector<int> rate_list(x.rate, x.rate + kTen);
-  const MixRings rings = admm_rings(m.b.sz, rate_list, fast);
+  const std::vector<int> rates(x.rate, x.rate + kTen);
   env.max_failures = 200;
 
-  // Reservations equal to the job costs
-  int rsv[kTen];
+  // Reservations equal to the job costs, raised to pass the share check
+  std::vector<int> rsv(kTen), own(kTen);
   for (int t = 0; t < kTen; ++t) {
     mtr::TenantCfg c;
     c.bundle = 1;
@@ -443,14 +437,16 @@ void run_admm_load(Env& env, bool mmse_fourth) {
     d.nprb = x.job_prbs[t];
     d.kind = x.kind[t];
     d.iter = x.kind[t] == mtr::KIND_MMSE ? 1 : x.iter;
-    rsv[t] = int(mtr::job_cost(m.b.sz, d, c));
+    rsv[size_t(t)] = int(mtr::job_cost(m.b.sz, d, c));
+    own[size_t(t)] = 12 * x.job_prbs[t];
   }
+  fit_shares(m.b.sz, rsv, rates, 0xF);
+  const MixRings rings = mix_rings(m.b.sz, rsv, rates, 0xF, fast, own);
   int ring_base = 0;
   m.bring_up(0xF, x.sym, [&](int t, mtr::TenantCfg& c) {
-    m.b.host.backlog_cycles = uint16_t(rings.backlog);
     c.nprb = x.prbs[t];
     c.kinds = 0xF;
-    c.rsv = uint16_t(rsv[t]);
+    c.rsv = uint16_t(rsv[size_t(t)]);
     c.rate = x.rate[t];
     c.ul_deadline = uint16_t(2 * x.sym);
     c.admm_budget = budget[t];
@@ -468,13 +464,11 @@ void run_admm_load(Env& env, bool mmse_fourth) {
   });
   const uint32_t enabled = env.read(kHostTenEn);
   if (enabled != 0xF) {
-    for (uint32_t e : m.b.read_host_error_log()) env.note("host error log " + hex32(e));
     env.fatal("host page refused the mix at enable: TEN_EN " + hex32(enabled) +
-              fmt2(", BACKLOG_CYCLES %d, fast tenant ring %d", rings.backlog, rings.entries[size_t(fast)]));
+              fmt2(", fast tenant RSV %d, ring %d", rsv[size_t(fast)], rings.entries[size_t(fast)]));
   }
   env.note(fmt2("reservations %d, %d", rsv[0], rsv[1]) + fmt2(", %d, %d", rsv[2], rsv[3]) +
-           fmt2("; BACKLOG_CYCLES %d, rings %d", rings.backlog, rings.entries[0]) +
-           fmt2(", %d", rings.entries[1]) + fmt2(", %d, %d", rings.entries[2], rings.entries[3]));
+           fmt2("; rings %d, %d", rings.entries[0], rings.entries[1]) + fmt2(", %d, %d", rings.entries[2], rings.entries[3]));
   env.watchdog_cycles = 100000;
   const int s1 = (env.slot() + 1) & 0xFF;
   std::vector<mtr::Rng> rng;
@@ -542,21 +536,8 @@ void run_admm_load(Env& env, bool mmse_fourth) {
     }
   }
 
-  // Ring peaks against the bounds
-  const RingLevels& levels = ring_levels();
-  for (int t = 0; t < kTen; ++t) {
-    char buf[260];
-    std::snprintf(buf, sizeof(buf),
-                  "MEASURE %s tenant %d (RATE %d, quantum %d): antenna ring peak %d of a partition of %d, "
-                  "bound %.0f (BACKLOG_CYCLES %d)",
-                  env.test_name.c_str(), t, x.rate[t], rings.quanta[size_t(t)], levels.peak[t][0], rings.entries[size_t(t)],
-                  std::ceil(rings.bound[size_t(t)]), rings.backlog);
-    env.note(buf);
-    if (levels.peak[t][0] == 0) env.fail(fmt2("tenant %d: no ring occupancy reported", t));
-  }
-  if (levels.peak[fast][0] > rings.bound[size_t(fast)]) {
-    env.fail(fmt2("fast tenant: ring peak %d above its bound %d", levels.peak[fast][0], int(std::ceil(rings.bound[size_t(fast)]))));
-  }
+  // Ring peaks, the fast tenant's against its bound
+  report_ring_peaks(env, rings, rates, 0xF, 1u << fast, 0);
   env.note("MEASURE " + env.test_name + fmt2(": %d symbols, %d OVERFLOW", symbols, overflows) +
            fmt2(" and %d DEADLINE aborts over all tenants, fast tenant %d packets", misses, int(m.b.received_log[fast].size())));
 }
