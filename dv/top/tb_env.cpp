@@ -307,6 +307,7 @@ void LlrSink::link_reset() {
     outstanding_[t] = 0;
     to_grant_[t] = buffer_beats[t];
     returns_[t].clear();
+    next_credit_[t] = 0;
     open_valid_[t] = false;
     open_[t] = LlrPacket();
   }
@@ -325,7 +326,7 @@ void LlrSink::drive() {
         returns_[t].pop_front();
         ++to_grant_[t];
       }
-      if (to_grant_[t] > 0) credit_out_ |= 1u << t;
+      if (to_grant_[t] > 0 && env_.cycle() >= next_credit_[t]) credit_out_ |= 1u << t;
     }
   }
   dut->llr_credit = credit_out_;
@@ -371,6 +372,7 @@ void LlrSink::sample() {
     if (credit_out_ & (1u << t)) {
       --to_grant_[t];
       ++outstanding_[t];
+      next_credit_[t] = env_.cycle() + uint64_t(credit_period[t]);
     }
   }
   if (!fire) return;

@@ -49,7 +49,6 @@ constexpr uint32_t kHostIrqEnable = 0x018;
 constexpr uint32_t kHostLockstepCount = 0x01C;
 constexpr uint32_t kHostErrLog = 0x020;
 constexpr uint32_t kHostErrCount = 0x024;
-constexpr uint32_t kHostBacklog = 0x028;
 constexpr uint32_t kHostCmemBase = 0x040;
 constexpr uint32_t kHostCmemLimit = 0x044;
 constexpr uint32_t kHostAingBase = 0x048;
@@ -305,6 +304,7 @@ class LlrSink {
   int buffer_beats[kTen] = {64, 64, 64, 64};  // credits granted after reset
   int return_delay = 4;           // cycles from a beat to its credit
   bool hold_credits[kTen] = {false, false, false, false};
+  int credit_period[kTen] = {1, 1, 1, 1};  // least cycles between two credits of a tenant
   std::deque<LlrPacket> packets[kTen];  // completed, not yet checked
   uint64_t beats = 0;
   uint64_t last_beat_cycle = 0;
@@ -319,6 +319,7 @@ class LlrSink {
   int outstanding_[kTen] = {0, 0, 0, 0};  // credits given minus beats taken
   int to_grant_[kTen] = {0, 0, 0, 0};
   std::deque<uint64_t> returns_[kTen];  // cycles at which a credit becomes due
+  uint64_t next_credit_[kTen] = {0, 0, 0, 0};
   LlrPacket open_[kTen];
   bool open_valid_[kTen] = {false, false, false, false};
   bool prev_stalled_ = false;

@@ -8,6 +8,7 @@
 
 #include "tb_multi.h"
 #include "tb_plan.h"
+#include "tb_probe.h"
 #include "tb_tests.h"
 
 namespace tb {
@@ -151,11 +152,13 @@ Sizing sizing() {
   return {3000, 24, 4, 32, 4, 2, 0x1, 4, 3};
 }
 
+// The layout build runs the mix on half the carriers at half the rates, because the ring check
+// of four tenants at 100 + 40 + 40 + 20 asks for more than the 2,048 entries there.
 Sizing mix_sizing() {
-  Sizing z = kFullSize ? Sizing{11400, 273, 16, 100, 16, 8, 0x3, 1, 3} : Sizing{3000, 52, 4, 16, 4, 2, 0x1, 1, 3};
+  Sizing z = kFullSize ? Sizing{11400, 273, 16, 100, 16, 8, 0x3, 1, 3} : Sizing{3000, 26, 4, 16, 4, 2, 0x1, 1, 3};
   z.mix = true;
-  z.c_prbs = kFullSize ? 106 : 24;
-  z.d_prbs = kFullSize ? 51 : 12;
+  z.c_prbs = kFullSize ? 106 : 12;
+  z.d_prbs = kFullSize ? 51 : 6;
   return z;
 }
 
@@ -167,7 +170,7 @@ MixTenant mix_tenant(int t) {
   static const MixTenant full[4] = {
       {40, 2000, 0, 2500, 768}, {100, 4000, 2500, 5956, 2048}, {40, 2000, 5956, 7312, 768}, {20, 2400, 7312, 8192, 512}};
   static const MixTenant layout[4] = {
-      {40, 500, 0, 64, 768}, {100, 1000, 64, 168, 2048}, {40, 500, 168, 216, 768}, {20, 600, 216, 256, 512}};
+      {20, 500, 0, 64, 768}, {50, 1000, 64, 168, 2048}, {20, 500, 168, 216, 768}, {10, 600, 216, 256, 512}};
   return kFullSize ? full[t] : layout[t];
 }
 const int kMixIter = 3;
@@ -199,6 +202,20 @@ MixTenant admm_tenant(const mtr::Sizes& sz, const Sizing& z, int t) {
   return {x.rate[t], rsv, x.cmem[t], x.cmem[t + 1], x.egress[t]};
 }
 
+// Plain scenarios: B's rate is drawn up to kBRateMax, and A declares the rest of the array
+// and sends at that rate. B's RSV is the least that passes the share check at kBRateMax.
+const int kBRateMax = 119;
+const int kARate = 256 - kBRateMax - 8;
+
+void plain_shares(const mtr::Sizes& sz, int sym, int& rsv_a, int& rsv_b) {
+  rsv_b = sym / 3;
+  for (int round = 0; round < 8; ++round) {
+    rsv_a = sym - rsv_b;
+    rsv_b = std::max(rsv_b, mtr::share_rsv_min(sz, kBRateMax, mtr::turn_quantum(rsv_a)));
+  }
+  rsv_a = sym - rsv_b;
+}
+
 struct BRecord {
   std::vector<std::vector<uint32_t>> packets;  // words of every beat, then status
   std::vector<uint32_t> entries;
@@ -225,7 +242,7 @@ ScenarioPlan plan_scenario(uint64_t seed, const Sizing& z) {
   mtr::Rng r(seed * 0x2545F4914F6CDD1Dull + 7);
   ScenarioPlan p;
   p.seed = seed;
-  p.b_rate = 80 + r.below(40);
+  p.b_rate = 80 + r.below(kBRateMax - 79);
   if (z.mix) p.b_rate = std::min(p.b_rate, mix_tenant(1).rate);
   if (z.admm) p.b_rate = std::min(p.b_rate, admm_mix().rate[1]);
   for (int s = 0; s < 2; ++s) {
@@ -259,26 +276,30 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
   Multi m(env);
   m.b.scored[A] = false;
   const unsigned mask = with_a ? (z.mix ? 0xFu : 0x3u) : 0x2u;
-  const int rsv_b = z.sym / 3;
+  int rsv_a = 0, rsv_b = 0;
+  plain_shares(m.b.sz, z.sym, rsv_a, rsv_b);
 
-  // Mix partitions: rings from the host page's rule for all four tenants, the same in both runs
+  // Mix settings: RSV raised to pass the share check, B's rings the smallest the host page
+  // takes for all four tenants, the others' rings holding a job of the steady ADMM and AUTO
+  // tenants, the same in both runs
   auto tenant_settings = [&](int t) { return z.admm ? admm_tenant(m.b.sz, z, t) : mix_tenant(t); };
-  std::vector<int> mix_rates;
-  for (int t = 0; t < 4; ++t) mix_rates.push_back(tenant_settings(t).rate);
-  mtr::Desc d_job;
-  d_job.prb0 = 0;
-  d_job.nprb = z.d_prbs;
-  const MixRings rings = z.admm ? admm_rings(m.b.sz, mix_rates, B)
-                                : mix_rings(m.b.sz, mix_rates, 3, int(mtr::tile_cycles(m.b.sz, 48, kMixIter)),
-                                            int(mtr::job_batch_list(d_job, mtr::TenantCfg{}).size()));
-  const int mix_backlog = rings.backlog;
+  std::vector<int> mix_rates, mix_rsv, own(4, 0);
+  for (int t = 0; t < 4; ++t) {
+    mix_rates.push_back(tenant_settings(t).rate);
+    mix_rsv.push_back(tenant_settings(t).rsv);
+  }
+  if (z.admm) {
+    own[C] = 12 * z.c_prbs;
+    own[D] = 12 * z.d_prbs;
+  }
+  fit_shares(m.b.sz, mix_rsv, mix_rates, 0xF);
+  const MixRings rings = mix_rings(m.b.sz, mix_rsv, mix_rates, 0xF, B, own);
   const AdmmMix admm_plan = admm_mix();
   auto mix_config = [&](int t, mtr::TenantCfg& c) {
     const MixTenant mt = tenant_settings(t);
-    m.b.host.backlog_cycles = uint16_t(mix_backlog);
     c.nprb = t == B ? z.b_prbs : t == A ? z.a_prbs : t == C ? z.c_prbs : z.d_prbs;
     c.kinds = 0xF;
-    c.rsv = uint16_t(mt.rsv);
+    c.rsv = uint16_t(mix_rsv[size_t(t)]);
     c.rate = t == B ? p.b_rate : mt.rate;
     c.ul_deadline = uint16_t(t == A ? z.sym : 2 * z.sym);
     c.fbud = 80;
@@ -305,8 +326,8 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
       return;
     }
     c.nprb = t == B ? z.b_prbs : z.a_prbs;
-    c.rsv = uint16_t(t == B ? rsv_b : z.sym - rsv_b);
-    c.rate = t == B ? p.b_rate : 160;
+    c.rsv = uint16_t(t == B ? rsv_b : rsv_a);
+    c.rate = t == B ? p.b_rate : kARate;
     c.ul_deadline = uint16_t(t == B ? 2 * z.sym : z.sym);
     c.fbud = 60;
     // B's partitions stay where they are with and without A.
@@ -315,8 +336,8 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
     c.cmem_limit = (m.b.sz.cmem_depth() / 2) * (slot + 1);
     c.aing_base = 1024 * slot;
     c.aing_size = 1024;
-    c.ling_base = 256 * slot;
-    c.ling_size = 256;
+    c.ling_base = 1024 * slot;
+    c.ling_size = 1024;
     c.egr_base = 2048 * slot;
     c.egr_size = 2048;
   });
@@ -411,7 +432,7 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
       m.schedule(c_jobs[s][size_t(symbol)], cycle + 20, tenant_settings(C).rate / 256.0);
       m.schedule(d_jobs[s][size_t(symbol)], cycle + 22, tenant_settings(D).rate / 256.0);
     }
-    const double a_rate = z.mix ? tenant_settings(A).rate / 256.0 : 0.6;
+    const double a_rate = (z.mix ? tenant_settings(A).rate : kARate) / 256.0;
     uint64_t at = cycle + 16;
     for (int n = 0; n < z.a_jobs; ++n) {
       size_t index = size_t(symbol * z.a_jobs + n);
@@ -756,6 +777,277 @@ void test_stall_deadline(Env& env) {
   m.b.check_completions(A, 20000);
 }
 
+// Words of every packet of a tenant, the status or beat sideband last.
+std::vector<std::vector<uint32_t>> llr_words(const Multi& m, int t) {
+  std::vector<std::vector<uint32_t>> out;
+  for (const LlrPacket& p : m.b.received_log[t]) {
+    std::vector<uint32_t> words;
+    for (const LlrBeat& beat : p.beats) words.insert(words.end(), beat.data, beat.data + kBeatWords);
+    words.push_back(uint32_t(p.status));
+    out.push_back(words);
+  }
+  return out;
+}
+
+std::vector<std::vector<uint32_t>> dl_words(const Multi& m, int t) {
+  std::vector<std::vector<uint32_t>> out;
+  for (const DlRxPacket& p : m.b.dl_log[t]) {
+    std::vector<uint32_t> words;
+    for (const DlRxBeat& beat : p.beats) {
+      words.insert(words.end(), beat.ant, beat.ant + kAnt);
+      words.push_back(uint32_t(beat.user) | (uint32_t(beat.last) << 16));
+    }
+    out.push_back(words);
+  }
+  return out;
+}
+
+// ZF DL TENANT BESIDE A DRAINING MMSE BACKLOG
+// Tenant B (1) is a 100 MHz DL-only ZF carrier at RSV 4,600 whose layer
+// vectors arrive at its peak rate, one DL job over the carrier per symbol.
+// Tenant A (0) is a 100 MHz MMSE carrier at the rest of the symbol. A's
+// consumer holds its credits until about 1,000 of A's vectors wait in its
+// ring, and then lets them go, so A's backlog drains while B streams. llr_m
+// and dl_ant_m TREADY are low on a random 10% of cycles. B's rings are the
+// smallest the host page takes. B runs alone and beside A on the same data,
+// and its DL packets must match the model and each other, with no drop or
+// abort and its layer-ring peak within its bound.
+struct ZfRun {
+  std::vector<std::vector<uint32_t>> dl;
+  std::vector<uint32_t> entries;
+};
+
+ZfRun run_zf_beside(Env& env, bool with_a) {
+  const int A = 0, B = 1;
+  Multi m(env);
+  m.b.scored[A] = false;
+  const int sym = 11400;
+  const int symbols = std::min(13, plusarg(env, "symbols", 3));
+  const int prbs = kFullSize ? 273 : 64;
+  const int backlog = 1000;
+  const std::vector<int> rates = {100, 100};
+  std::vector<int> rsv = {sym - 4600, 4600};
+  fit_shares(m.b.sz, rsv, rates, 0x3);
+  const MixRings rings = mix_rings(m.b.sz, rsv, rates, 0x3, B, {backlog + 400, 0});
+  const unsigned mask = with_a ? 0x3u : 0x2u;
+  m.bring_up(mask, sym, [&](int t, mtr::TenantCfg& c) {
+    c.kinds = 0xF;
+    c.zf_sigma2 = 1u << 31;
+    c.zf_power = 1u << 29;
+    c.dl_lead = 0;
+    c.nprb = prbs;
+    c.rsv = uint16_t(rsv[size_t(t)]);
+    c.rate = rates[size_t(t)];
+    c.ul_deadline = uint16_t(2 * sym);
+    c.cmem_base = m.b.sz.cmem_depth() / 2 * t;
+    c.cmem_limit = m.b.sz.cmem_depth() / 2 * (t + 1);
+    c.aing_base = c.ling_base = t == A ? 0 : rings.entries[A];
+    c.aing_size = c.ling_size = rings.entries[size_t(t)];
+    c.egr_base = t == A ? 0 : 256;
+    c.egr_size = t == A ? 256 : 64;
+  });
+  env.note("RSV " + std::to_string(rsv[A]) + " and " + std::to_string(rsv[B]) + ", rings " +
+           std::to_string(rings.entries[A]) + " and " + std::to_string(rings.entries[B]));
+  env.watchdog_cycles = 100000;
+  env.dl.stall_prob = 0.10;
+  env.sink.stall_prob = 0.10;
+  const int s1 = (env.slot() + 1) & 0xFF;
+  mtr::Rng rng_a(env.seed * 41 + 1), rng_b(env.seed * 41 + 2);
+  EstJob est_a = m.make_est(A, s1, kLay, 0xF, 0, prbs, rng_a);
+  EstJob est_b = m.make_est(B, s1, kLay, 0xF, 0, prbs, rng_b, mtr::KIND_ZF);
+  if (with_a) m.start_est(A, est_a, true);
+  m.start_est(B, est_b, true);
+  if (with_a)
+    m.finish_est({{A, &est_a}, {B, &est_b}}, 400000);
+  else
+    m.finish_est({{B, &est_b}}, 400000);
+
+  std::vector<Stream> ul;
+  std::vector<DlStream> dl;
+  ul.reserve(size_t(symbols));
+  dl.reserve(size_t(symbols));
+  Cues cues;
+  for (int k = 0; k < symbols; ++k) {
+    dl.push_back(make_dl(m, B, est_b, s1, k, 0, prbs, kLay, rng_b));
+    const auto at = previous_symbol(s1, k);
+    cues.dl(dl.back(), at.first, at.second, 64, rates[B] / 256.0);
+    if (!with_a) continue;
+    ul.push_back(m.make_ul(A, est_a, s1, k, 0, prbs, mtr::MOD_QAM256, rng_a));
+    cues.ul(ul.back(), s1, k, 16, rates[A] / 256.0);
+  }
+  for (DlStream& s : dl) expect_and_push(m, s);
+  for (Stream& s : ul) {
+    m.track(&s);
+    m.b.push_ok(A, s.job.desc);
+  }
+  cues.arm(m);
+  ring_levels().clear_peaks();
+  env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 2);
+  env.strobe_in(200);
+
+  // A's credits are held from its first strobe until its backlog is reached.
+  bool held = false, released = !with_a;
+  uint64_t hold_cycles = 0;
+  const uint64_t end = env.cycle() + uint64_t(symbols + 4) * sym;
+  while (m.b.packets_pending() && env.cycle() < end && env.fail_count() <= env.max_failures) {
+    if (!held && !released && env.slot() == s1) {
+      env.sink.hold_credits[A] = true;
+      held = true;
+      hold_cycles = env.cycle();
+    }
+    if (held && !released && ring_levels().level[A][0] >= backlog) {
+      env.sink.hold_credits[A] = false;
+      released = true;
+      env.note("tenant A credits released after " + std::to_string(env.cycle() - hold_cycles) + " cycles, ring level " +
+               std::to_string(ring_levels().level[A][0]));
+    }
+    env.step();
+    m.b.check_packets();
+  }
+  m.b.drain(2000);
+  env.on_strobe = nullptr;
+  env.sink.hold_credits[A] = false;
+  if (!released) env.fail("tenant A's ring never reached a backlog of " + std::to_string(backlog));
+  m.b.check_completions(B, 20000);
+  check_clean(m, B);
+
+  ZfRun out;
+  out.dl = dl_words(m, B);
+  const std::string tag = with_a ? " beside A" : " alone";
+  report_ring_peaks(env, rings, rates, 1u << B, 1u << B, 1);
+  if (with_a) {
+    report_ring_peaks(env, rings, rates, 1u << A, 0, 0);
+    if (ring_levels().peak[A][0] < backlog) env.fail("tenant A's antenna ring peak below the backlog of the test");
+    env.note(fmt("MEASURE dl_zf_beside_mmse tenant A: %.0f packets, OVERFLOW %.0f, DEADLINE %.0f",
+                 double(m.b.received_log[A].size()), double(env.read(tenant_reg(A, kCntAbort + 4 * mtr::ST_OVERFLOW))),
+                 double(env.read(tenant_reg(A, kCntAbort + 4 * mtr::ST_DEADLINE)))));
+  }
+  env.note("tenant B" + tag + ": " + std::to_string(out.dl.size()) + " DL packets");
+  return out;
+}
+
+void test_dl_zf_beside_mmse(Env& env) {
+  const ZfRun alone = run_zf_beside(env, false);
+  const ZfRun both = run_zf_beside(env, true);
+  if (alone.dl.empty()) env.fail("tenant B alone sent no DL packet");
+  if (both.dl != alone.dl) {
+    env.fail("tenant B's DL packets beside A differ from B alone (" + std::to_string(both.dl.size()) + " packets, " +
+             std::to_string(alone.dl.size()) + " alone)");
+  }
+}
+
+// EGRESS SHARE BESIDE A SLOW CONSUMER
+// Two 100 MHz MMSE carriers at 16 layers and 256-QAM arrive at their peak
+// rate. Tenant A's consumer returns a credit at most every kSlowCredit
+// cycles, so A's egress partition fills, then its ring, and its jobs end as
+// they may. Tenant B's consumer keeps up, with llr_m TREADY low on 10% of
+// cycles. Both egress partitions follow the egress rule. B runs alone and
+// beside A on the same data: its packets and entries must match the model and
+// each other, with no drop or abort.
+const int kSlowCredit = 8;
+
+struct EgressRun {
+  std::vector<std::vector<uint32_t>> llr;
+  std::vector<int> latency;
+};
+
+EgressRun run_egress(Env& env, bool with_a) {
+  const int A = 0, B = 1;
+  Multi m(env);
+  m.b.scored[A] = false;
+  const int sym = 11400;
+  const int symbols = std::min(14, plusarg(env, "symbols", 3));
+  const int prbs = kFullSize ? 273 : 64;
+  const std::vector<int> rates = {100, 100};
+  std::vector<int> rsv = {sym / 2, sym / 2};
+  fit_shares(m.b.sz, rsv, rates, 0x3);
+  const MixRings rings = mix_rings(m.b.sz, rsv, rates, 0x3, -1);
+  const double beats = double(kLay * 8 * 6) / (32.0 * kLay);
+  const int egress[2] = {egress_rule(m.b.sz, rsv, rates, 0x3, A, beats, 12 * prbs),
+                         egress_rule(m.b.sz, rsv, rates, 0x3, B, beats, 12 * prbs)};
+  const unsigned mask = with_a ? 0x3u : 0x2u;
+  m.bring_up(mask, sym, [&](int t, mtr::TenantCfg& c) {
+    c.nprb = prbs;
+    c.rsv = uint16_t(rsv[size_t(t)]);
+    c.rate = rates[size_t(t)];
+    c.ul_deadline = uint16_t(2 * sym);
+    c.cmem_base = m.b.sz.cmem_depth() / 2 * t;
+    c.cmem_limit = m.b.sz.cmem_depth() / 2 * (t + 1);
+    c.aing_base = c.ling_base = t == A ? 0 : rings.entries[A];
+    c.aing_size = c.ling_size = rings.entries[size_t(t)];
+    c.egr_base = t == A ? 0 : egress[A];
+    c.egr_size = egress[t];
+  });
+  env.note("egress partitions " + std::to_string(egress[A]) + " and " + std::to_string(egress[B]) + " beats, rings " +
+           std::to_string(rings.entries[A]) + " and " + std::to_string(rings.entries[B]));
+  env.watchdog_cycles = 100000;
+  env.sink.stall_prob = 0.10;
+  env.sink.credit_period[A] = with_a ? kSlowCredit : 1;
+  const int s1 = (env.slot() + 1) & 0xFF;
+  mtr::Rng rng_a(env.seed * 43 + 1), rng_b(env.seed * 43 + 2);
+  EstJob est_a = m.make_est(A, s1, kLay, 0xF, 0, prbs, rng_a);
+  EstJob est_b = m.make_est(B, s1, kLay, 0xF, 0, prbs, rng_b);
+  if (with_a) m.start_est(A, est_a, true);
+  m.start_est(B, est_b, true);
+  if (with_a)
+    m.finish_est({{A, &est_a}, {B, &est_b}}, 400000);
+  else
+    m.finish_est({{B, &est_b}}, 400000);
+
+  std::vector<Stream> b_jobs, a_jobs;
+  b_jobs.reserve(size_t(symbols));
+  a_jobs.reserve(size_t(symbols));
+  Cues cues;
+  for (int k = 0; k < symbols; ++k) {
+    b_jobs.push_back(m.make_ul(B, est_b, s1, k, 0, prbs, mtr::MOD_QAM256, rng_b));
+    cues.ul(b_jobs.back(), s1, k, 17, rates[B] / 256.0);
+    if (!with_a) continue;
+    a_jobs.push_back(m.make_ul(A, est_a, s1, k, 0, prbs, mtr::MOD_QAM256, rng_a));
+    cues.ul(a_jobs.back(), s1, k, 16, rates[A] / 256.0);
+  }
+  for (Stream& s : b_jobs) expect_and_push(m, s);
+  for (Stream& s : a_jobs) {
+    m.track(&s);
+    m.b.push_ok(A, s.job.desc);
+  }
+  cues.arm(m);
+  env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
+  env.strobe_in(200);
+  run_to_end(m, uint64_t(symbols + 3) * sym);
+  env.on_strobe = nullptr;
+  env.sink.credit_period[A] = 1;
+  m.b.check_completions(B, 20000);
+  check_clean(m, B);
+
+  EgressRun out;
+  out.llr = llr_words(m, B);
+  const std::string tag = with_a ? "beside the slow consumer" : "alone";
+  for (int k = 0; k < symbols; ++k) {
+    const LlrPacket* p = m.packet_of(B, size_t(k));
+    const Stream& s = b_jobs[size_t(k)];
+    if (p == nullptr || s.accepted.empty()) continue;
+    out.latency.push_back(int(p->last_cycle - s.accepted.front()));
+    env.note("MEASURE egress_share tenant B " + tag + fmt(" symbol %.0f: last LLR %.0f cycles after the first subcarrier", k,
+                                                              double(out.latency.back())));
+  }
+  if (with_a) {
+    env.note(fmt("MEASURE egress_share tenant A: %.0f packets, OVERFLOW %.0f, DEADLINE %.0f, llr_m beats %.0f",
+                 double(m.b.received_log[A].size()), double(env.read(tenant_reg(A, kCntAbort + 4 * mtr::ST_OVERFLOW))),
+                 double(env.read(tenant_reg(A, kCntAbort + 4 * mtr::ST_DEADLINE))), double(env.sink.beats)));
+  }
+  return out;
+}
+
+void test_egress_share(Env& env) {
+  const EgressRun alone = run_egress(env, false);
+  const EgressRun both = run_egress(env, true);
+  if (alone.llr.empty()) env.fail("tenant B alone sent no packet");
+  if (both.llr != alone.llr) {
+    env.fail("tenant B's packets beside the slow consumer differ from B alone (" + std::to_string(both.llr.size()) +
+             " packets, " + std::to_string(alone.llr.size()) + " alone)");
+  }
+}
+
 }  // namespace
 
 const std::vector<TestCase>& multi_tests() {
@@ -766,6 +1058,8 @@ const std::vector<TestCase>& multi_tests() {
       {"isolation_mix", test_isolation_mix},
       {"isolation_admm", test_isolation_admm},
       {"stall_deadline", test_stall_deadline},
+      {"dl_zf_beside_mmse", test_dl_zf_beside_mmse},
+      {"egress_share", test_egress_share},
   };
   return tests;
 }
