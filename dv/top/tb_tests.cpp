@@ -44,7 +44,7 @@ void test_registers(Env& env) {
                          {kHostLockstepCount, 0},
                          {kHostErrLog, 0},
                          {kHostErrCount, 0},
-                         {kHostBacklog, 2048}};
+                         {0x028, 0}};
   for (const Expect& e : host) {
     uint32_t got = env.read(e.addr);
     if (got != e.value) env.fail("host " + hex32(e.addr) + " reads " + hex32(got) + ", reset " + hex32(e.value));
@@ -83,66 +83,117 @@ void test_registers(Env& env) {
   if (env.read(host_tenant_reg(3, kHostRsv)) != 0x1234) env.fail("RSV of tenant 3 does not read back");
   env.write(host_tenant_reg(3, kHostRsv), 0);
 
-  // HOST SETTINGS CHECKED WHEN A TENANT IS ENABLED
+  // The former BACKLOG_CYCLES offset reads zero and ignores writes.
+  if (env.apb(true, 0x028, 256).slverr) env.fail("write of offset 0x028 refused");
+  if (env.read(0x028) != 0) env.fail("offset 0x028 reads " + hex32(env.read(0x028)) + " after a write");
+
+  // HOST SETTINGS CHECKED AT TEN_EN AND SYM_CYCLES WRITES
+  // Every write below is predicted by the model's host page, and the plan says
+  // which ones must be refused.
   env.write(kHostIrqEnable, 2);
-  auto setup = [&](int t, int cmem_base, int cmem_limit, int aing_base, int aing_size, int egr_base, int egr_size,
-                   int rsv) {
+  std::vector<mtr::HostTenant> view(static_cast<size_t>(kTen));
+  int sym_cycles = 11400;
+  auto setup = [&](int t, int cmem_base, int cmem_limit, int ring_base, int ring_size, int egr_base, int egr_size, int rsv,
+                   int rate = 100) {
     env.write(host_tenant_reg(t, kHostCmemBase), uint32_t(cmem_base));
     env.write(host_tenant_reg(t, kHostCmemLimit), uint32_t(cmem_limit));
-    env.write(host_tenant_reg(t, kHostAingBase), uint32_t(aing_base));
-    env.write(host_tenant_reg(t, kHostAingSize), uint32_t(aing_size));
-    env.write(host_tenant_reg(t, kHostLingBase), uint32_t(256 * t));
-    env.write(host_tenant_reg(t, kHostLingSize), 256);
+    env.write(host_tenant_reg(t, kHostAingBase), uint32_t(ring_base));
+    env.write(host_tenant_reg(t, kHostAingSize), uint32_t(ring_size));
+    env.write(host_tenant_reg(t, kHostLingBase), uint32_t(ring_base));
+    env.write(host_tenant_reg(t, kHostLingSize), uint32_t(ring_size));
     env.write(host_tenant_reg(t, kHostEgrBase), uint32_t(egr_base));
     env.write(host_tenant_reg(t, kHostEgrSize), uint32_t(egr_size));
     env.write(host_tenant_reg(t, kHostRsv), uint32_t(rsv));
-    env.write(host_tenant_reg(t, kHostRate), 100);
+    env.write(host_tenant_reg(t, kHostRate), uint32_t(rate));
+    mtr::HostTenant& h = view[size_t(t)];
+    h.cmem_base = cmem_base;
+    h.cmem_limit = cmem_limit;
+    h.aing_base = h.ling_base = ring_base;
+    h.aing_size = h.ling_size = ring_size;
+    h.egr_base = egr_base;
+    h.egr_size = egr_size;
+    h.rsv = rsv;
+    h.rate = rate;
   };
-  auto refused = [&](uint32_t mask, const char* what) {
-    uint32_t before = env.read(kHostTenEn);
-    ApbResult r = env.apb(true, kHostTenEn, mask);
-    if (!r.slverr) env.fail(std::string(what) + ": TEN_EN write accepted");
-    if (env.read(kHostTenEn) != before) env.fail(std::string(what) + ": TEN_EN changed");
-    if (!(env.read(kHostIrqStatus) & 2)) env.fail(std::string(what) + ": HOST_IRQ_STATUS bit 1 not set");
-    if (!env.dut->irq_host) env.fail(std::string(what) + ": irq_host low");
+  auto refusal_logged = [&](const std::string& what) {
+    if (!(env.read(kHostIrqStatus) & 2)) env.fail(what + ": HOST_IRQ_STATUS bit 1 not set");
+    if (!env.dut->irq_host) env.fail(what + ": irq_host low");
     // The tag of a refused TEN_EN write is not specified, only the source.
     std::vector<uint32_t> entries = b.read_host_error_log();
     if (entries.size() != 1 || !(entries[0] >> 31) || ((entries[0] >> 4) & 0xF) != kElConfig) {
-      env.fail(std::string(what) + ": " + std::to_string(entries.size()) + " host error log entries, first " +
+      env.fail(what + ": " + std::to_string(entries.size()) + " host error log entries, first " +
                (entries.empty() ? std::string("none") : hex32(entries[0])));
     }
     env.write(kHostIrqStatus, 2);
   };
-  env.write(kHostBacklog, 256);  // ingress check: 96 + ceil(100 x 256 / 256) = 196 vectors
+  // A TEN_EN write against the model, and against the plan (accept or refuse).
+  auto enable = [&](uint32_t mask, bool plan, const std::string& what) {
+    std::vector<mtr::HostTenant> after = view;
+    for (int t = 0; t < kTen; ++t) after[size_t(t)].enabled = (mask >> t) & 1;
+    const mtr::HostVerdict v = mtr::host_check(b.sz, after, sym_cycles);
+    if (v.ok != plan) env.fail(what + ": the model " + (v.ok ? "accepts" : "refuses (" + v.why + ")") + " against the plan");
+    const uint32_t before = env.read(kHostTenEn);
+    ApbResult r = env.apb(true, kHostTenEn, mask);
+    if (r.slverr == v.ok) env.fail(what + ": TEN_EN write " + (r.slverr ? "refused" : "accepted") + ", the model " +
+                                   (v.ok ? "accepts" : "refuses (" + v.why + ")"));
+    if (v.ok) {
+      view = after;
+      if (env.read(kHostTenEn) != mask) env.fail(what + ": TEN_EN reads " + hex32(env.read(kHostTenEn)));
+    } else {
+      if (env.read(kHostTenEn) != before) env.fail(what + ": TEN_EN changed by a refused write");
+      refusal_logged(what);
+    }
+    return r;
+  };
   const int depth = b.sz.cmem_depth();
   const int half = depth / 2, quarter = depth / 4;
   const int past = kFullSize ? 9000 : depth + 32;
-  setup(1, 0, half, 0, 256, 0, 2048, 5000);
-  ApbResult on = env.apb(true, kHostTenEn, 2);
-  if (on.slverr) env.fail("tenant 1 with valid settings refused");
+  const int rsv1 = 4900, rsv0 = 6400;
+  const int q1 = mtr::turn_quantum(rsv1), q0 = mtr::turn_quantum(rsv0);
+  // Tenant 1's ring is the smallest the host page takes beside tenant 0 at RSV 6,400.
+  const int ring1 = mtr::ring_need(b.sz, 100, q1, q1 + q0, 2);
+  const int ring0 = mtr::ring_need(b.sz, 100, q0, q1 + q0, 2);
+  setup(1, 0, half, 0, ring1, 0, 2048, rsv1);
+  ApbResult on = enable(2, true, "tenant 1 alone");
   if (on.access_cycles != 3) env.fail("enabling TEN_EN write took " + std::to_string(on.access_cycles) + " access cycles");
-  setup(0, quarter, half + quarter, 256, 256, 2048, 2048, 5000);
-  refused(3, "cmem partitions overlap");
-  setup(0, half, depth, 256, 195, 2048, 2048, 5000);
-  refused(3, "antenna ingress below the backlog size");
-  setup(0, half, depth, 200, 256, 2048, 2048, 5000);
-  refused(3, "antenna ingress partitions overlap");
-  setup(0, half, depth, 256, 256, 2048, 1, 5000);
-  refused(3, "egress of one beat");
-  setup(0, half, depth, 256, 256, 2048, 2048, 6401);
-  refused(3, "reservations above SYM_CYCLES");
-  setup(0, half, past, 256, 256, 2048, 2048, 5000);
-  refused(3, "cmem limit past the memory");
-  setup(0, half, depth, 256, 256, 2048, 2048, 6400);
-  if (env.apb(true, kHostTenEn, 3).slverr) env.fail("tenant 0 with valid settings refused");
+  setup(0, quarter, half + quarter, 1024, 1024, 2048, 2048, rsv0);
+  enable(3, false, "cmem partitions overlap");
+  setup(0, half, depth, 1024, ring0 - 1, 2048, 2048, rsv0);
+  enable(3, false, "rings of tenant 0 one below the ring check");
+  setup(0, half, depth, ring1 - 8, 1024, 2048, 2048, rsv0);
+  enable(3, false, "ingress partitions overlap");
+  setup(0, half, depth, 1024, 1024, 2048, 1, rsv0);
+  enable(3, false, "egress of one beat");
+  setup(0, half, depth, 1024, 1024, 2048, 2048, sym_cycles - rsv1 + 1);
+  enable(3, false, "reservations above SYM_CYCLES");
+  setup(0, half, past, 1024, 1024, 2048, 2048, rsv0);
+  enable(3, false, "cmem limit past the memory");
+  setup(0, half, depth, 1024, 1024, 2048, 2048, rsv0, 200);
+  enable(3, false, "tenant 0 RATE 200 above its share");
+  setup(0, half, depth, 1024, 1024, 2048, 2048, rsv0 + 64);
+  enable(3, false, "tenant 0's quantum breaks the ring check of tenant 1, enabled earlier");
+  setup(0, half, depth, 1024, 1024, 2048, 2048, rsv0);
+  enable(3, true, "tenant 0 with valid settings");
+
+  // A SYM_CYCLES below the reservations is refused and changes nothing.
+  {
+    const std::string what = "SYM_CYCLES below the sum of RSV";
+    if (mtr::host_check(b.sz, view, rsv0 + rsv1 - 1).ok) env.fail(what + ": the model accepts against the plan");
+    ApbResult r = env.apb(true, kHostSymCycles, uint32_t(rsv0 + rsv1 - 1));
+    if (!r.slverr) env.fail(what + ": write accepted");
+    if (env.read(kHostSymCycles) != uint32_t(sym_cycles)) env.fail(what + ": SYM_CYCLES changed");
+    refusal_logged(what);
+  }
+
   ApbResult locked = env.apb(true, host_tenant_reg(1, kHostRsv), 100);
   if (!locked.slverr) env.fail("host setting of an enabled tenant written");
-  if (env.read(host_tenant_reg(1, kHostRsv)) != 5000) env.fail("host setting of an enabled tenant changed");
+  if (env.read(host_tenant_reg(1, kHostRsv)) != uint32_t(rsv1)) env.fail("host setting of an enabled tenant changed");
   std::vector<uint32_t> entries = b.read_host_error_log();
   if (entries.size() != 1 || ((entries[0] >> 4) & 0xF) != kElConfig || ((entries[0] >> 8) & 0xFF) != 1) {
     env.fail(std::to_string(entries.size()) + " host error log entries after a locked write, first " +
              (entries.empty() ? std::string("none") : hex32(entries[0])) + ", expected EL_CONFIG with tag 1");
   }
+  env.write(kHostIrqStatus, 2);
   if (env.apb(true, kHostTenEn, 1).slverr) env.fail("clearing a TEN_EN bit refused");
   if (env.read(kHostTenEn) != 1) env.fail("TEN_EN after clearing tenant 1");
 }
@@ -700,15 +751,16 @@ void test_filter_build(Env& env) {
     c.rsv = 5700;
     c.cmem_base = half * t;
     c.cmem_limit = half * (t + 1);
-    c.aing_base = 512 * t;
-    c.aing_size = 512;
-    c.ling_base = 256 * t;
-    c.ling_size = 256;
+    c.aing_base = 1024 * t;
+    c.aing_size = 1024;
+    c.ling_base = 1024 * t;
+    c.ling_size = 1024;
     c.egr_base = 2048 * t;
     c.egr_size = 2048;
     b.setup_host(t);
   }
   b.enable(0x3);
+  if (env.read(kHostTenEn) != 0x3) env.fail("TEN_EN " + hex32(env.read(kHostTenEn)) + " after enabling both tenants");
   b.write_config(0);
   b.commit_and_wait(1);
   if (env.read(tenant_reg(0, kCommit)) & 1) env.fail("tenant 0 commit pending");

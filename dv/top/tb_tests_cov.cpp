@@ -261,7 +261,8 @@ void test_cov_overflow(Env& env) {
   f.sym_cycles = 4000;
   int ring = 0;
   f.bring_up(24, mtr::BUN_4, [&](mtr::TenantCfg& c) {
-    ring = 96 + (c.rate * f.b.host.backlog_cycles + 255) / 256;
+    const int q = mtr::turn_quantum(c.rsv);
+    ring = mtr::ring_need(f.b.sz, c.rate, q, q, 1);
     c.aing_size = ring;
     c.egr_size = 2;
   });
@@ -288,22 +289,26 @@ void test_cov_overflow(Env& env) {
   if (f.counter(kCntAbort + 4 * mtr::ST_OVERFLOW) != 1) env.fail("CNT_ABORT_3 not one");
 }
 
-// PARTITION FAULTS AFTER A PARTITION SHRINKS
-// The host may change a partition only while its tenant is disabled, and the
-// banks keep their state. A bank built in a large partition is read by an UL
-// job after the partition shrank, and an EST job that claimed its bank before
-// the shrink writes past the new limit. Both jobs end with PARTITION.
+// PARTITION FAULT AFTER A PARTITION SHRINKS
+// The host may change a partition only while its tenant is neither enabled
+// nor live, and the banks keep their state. A bank built in a large partition
+// is read by an UL job after the partition shrank, and the job ends with
+// PARTITION. A shrink while an EST job of the tenant is admitted is refused
+// even with the tenant disabled, and that job then completes normally.
 void test_cov_partition(Env& env) {
   Flow f(env);
   f.noise_std = 300;
   const int rec = f.b.sz.rec_words();
   f.bring_up(32, mtr::BUN_4, [&](mtr::TenantCfg& c) { c.cmem_limit = 2 * 8 * rec; });
   const int t = f.t;
+  // CMEM_LIMIT written with the tenant disabled; true when the write took.
   auto shrink = [&](int limit) {
     f.b.enable(0);
-    f.b.cfg[t].cmem_limit = limit;
-    f.b.setup_host(t);
+    const ApbResult r = env.apb(true, host_tenant_reg(t, kHostCmemLimit), uint32_t(limit));
     f.b.enable(1u << t);
+    if (env.read(kHostTenEn) != (1u << t)) env.fail("tenant not enabled again after the CMEM_LIMIT write");
+    if (!r.slverr) f.b.cfg[t].cmem_limit = limit;
+    return !r.slverr;
   };
   auto cmem_entries = [&](const std::vector<uint32_t>& log, int code) {
     int n = 0;
@@ -313,10 +318,10 @@ void test_cov_partition(Env& env) {
 
   // Read fault: group 5 of the bank lies past a partition of four records.
   EstJob e = f.est(kLay, 0xF, 0, 32, layer_scale(kLay));
+  if (!shrink(2 * 2 * rec)) env.fail("CMEM_LIMIT of a disabled tenant without admitted jobs refused");
   std::vector<UlJob> jobs = f.make_round(e, {{20, 4, MOD_QAM16, 2}});
   UlJob& j = jobs[0];
   f.push_round(jobs);
-  shrink(2 * 2 * rec);
   f.bind_instant(e);
   std::string name = "UL tag " + std::to_string(j.desc.tag) + " (partition)";
   mtr::UlResult cut = mtr::ul_job(f.b.sz, j.desc, f.b.cfg[t], e.bank, {}, t, mtr::ST_PARTITION);
@@ -330,22 +335,19 @@ void test_cov_partition(Env& env) {
   f.b.check_completions(t, 1000);
   std::vector<uint32_t> log = f.b.read_error_log(t);
   if (cmem_entries(log, 0) == 0) env.fail("no EL_CMEM read fault entry");
-  const uint32_t cnt_read = f.counter(kCntCmemFault);
-  if (cnt_read == 0) env.fail("CNT_CMEM_FAULT zero after the read fault");
+  if (f.counter(kCntCmemFault) == 0) env.fail("CNT_CMEM_FAULT zero after the read fault");
 
-  // Write fault: the EST job claims its bank, then the partition shrinks to one record.
-  f.b.cfg[t].cmem_limit = 2 * 2 * rec;
-  EstJob w = f.est_push(kLay, 0xF, 0, 8, layer_scale(kLay));
+  // Shrink while live: the EST job has claimed its bank, so the write is refused.
+  f.b.read_host_error_log();
+  EstJob w = f.est_push(kLay, 0xF, 0, 4, layer_scale(kLay));
   env.wait_until([&] { return (f.status() & 0x1F) == 0; }, 2000, "EST job active");
-  shrink(rec);
+  if (shrink(rec)) env.fail("CMEM_LIMIT written while the tenant had an admitted EST job");
+  if (env.read(host_tenant_reg(t, kHostCmemLimit)) != uint32_t(2 * 2 * rec)) env.fail("CMEM_LIMIT changed by a refused write");
+  const std::vector<uint32_t> host_log = f.b.read_host_error_log();
+  if (host_log.empty() || ((host_log[0] >> 4) & 0xF) != kElConfig) env.fail("no EL_CONFIG entry for the refused CMEM_LIMIT write");
   f.b.send_est(t, w);
-  f.b.expect_completion(t, mtr::completion_entry(w.desc.tag, mtr::ST_PARTITION, mtr::JOB_EST, 0),
-                        "EST tag " + std::to_string(w.desc.tag) + " (partition)");
-  f.wait_cq(1, 40000);
-  f.b.check_completions(t, 1000);
-  log = f.b.read_error_log(t);
-  if (cmem_entries(log, 1) == 0) env.fail("no EL_CMEM write fault entry");
-  if (f.counter(kCntCmemFault) <= cnt_read) env.fail("CNT_CMEM_FAULT did not grow with the write fault");
+  f.est_finish(w);
+  if (cmem_entries(f.b.read_error_log(t), 1) != 0) env.fail("EL_CMEM write fault entry without a shrink");
 }
 
 // REGISTER PAGES AT ANY BUILD SIZE
@@ -358,7 +360,7 @@ void test_cov_registers(Env& env) {
   if (env.read(kHostParams) != params) env.fail("HOST_PARAMS " + hex32(env.read(kHostParams)) + ", expected " + hex32(params));
   const mtr::HostCfg host_reset;
   if (env.read(kHostSymCycles) != host_reset.sym_cycles) env.fail("SYM_CYCLES after reset");
-  if (env.read(kHostBacklog) != host_reset.backlog_cycles) env.fail("BACKLOG_CYCLES after reset");
+  if (env.read(0x028) != 0) env.fail("offset 0x028 reads non-zero after reset");
   if (env.read(kHostLockstepCount) != 0) env.fail("LOCKSTEP_COUNT after reset");
   env.write(host_tenant_reg(0, 0x06C), 0xFFFFFFFF);
   if (env.read(0x030) != 0 || env.read(0x3FC) != 0 || env.read(host_tenant_reg(0, 0x06C)) != 0) {
@@ -413,8 +415,10 @@ void test_cov_registers(Env& env) {
   const int half = b.sz.cmem_depth() / 2;
   b.cfg[0].cmem_limit = half;
   b.cfg[t].cmem_base = half - 8;  // overlaps tenant 0
-  b.cfg[t].aing_base = 512;
-  b.cfg[t].ling_base = 256;
+  for (int u : {0, t}) {
+    b.cfg[u].aing_base = b.cfg[u].ling_base = u == 0 ? 0 : 1024;
+    b.cfg[u].aing_size = b.cfg[u].ling_size = 1024;
+  }
   b.cfg[0].egr_size = 2048;
   b.cfg[t].egr_base = 2048;
   b.cfg[t].egr_size = 2048;

@@ -385,8 +385,8 @@ Outputs run_boundary(Env& env, unsigned mask) {
     c.cmem_limit = m.b.sz.cmem_depth() / 2 * (t + 1);
     c.aing_base = 1024 * t;
     c.aing_size = 1024;
-    c.ling_base = 256 * t;
-    c.ling_size = 256;
+    c.ling_base = 1024 * t;
+    c.ling_size = 1024;
     c.egr_base = 2048 * t;
     c.egr_size = 2048;
   });

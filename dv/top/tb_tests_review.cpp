@@ -246,7 +246,7 @@ void test_arrival_profiles(Env& env) {
   const int profiles = 4;
   m.bring_up(0x3, sym, [&](int, mtr::TenantCfg& c) {
     c.rsv = 5700;
-    c.rate = 255;
+    c.rate = 128;  // the most that two tenants of equal RSV pass the share check with
     c.ul_deadline = uint16_t(2 * sym);
   });
   env.watchdog_cycles = 100000;
@@ -306,16 +306,35 @@ void run_four_tenants(Env& env, bool admm) {
   const int prbs = kFullSize ? 133 : 20;
   const int symbols = 2;
   const int admm_tenant = 3;
+  // RATE covers the arrivals, and RSV passes the share check, with the ADMM tenant at its
+  // job cost. Rings are the smallest the host page takes, and the rest goes by rate.
+  const double arrival = kFullSize ? 0.19 : 0.0625;
+  const std::vector<int> rates(size_t(kTen), int(std::ceil(arrival * 256.0)));
+  std::vector<int> rsv(size_t(kTen), admm ? 2100 : 2850);
+  if (admm) {
+    mtr::TenantCfg cfg;
+    mtr::Desc d;
+    d.nprb = prbs;
+    d.kind = mtr::KIND_ADMM;
+    d.iter = 8;
+    rsv[admm_tenant] = int(mtr::job_cost(m.b.sz, d, cfg));
+  }
+  fit_shares(m.b.sz, rsv, rates, 0xF);
+  const MixRings rings = mix_rings(m.b.sz, rsv, rates, 0xF, -1);
   m.bring_up(0xF, sym, [&](int t, mtr::TenantCfg& c) {
     c.nprb = prbs;
-    c.rsv = uint16_t(admm ? (t == admm_tenant ? 5000 : 2100) : 2850);
+    c.rsv = uint16_t(rsv[size_t(t)]);
+    c.aing_base = c.ling_base = 0;
+    for (int u = 0; u < t; ++u) c.aing_base += rings.entries[size_t(u)];
+    c.ling_base = c.aing_base;
+    c.aing_size = c.ling_size = rings.entries[size_t(t)];
     // An ADMM bank of 34 groups needs 34 x 31 words, more than a quarter of cmem holds twice.
     const int cmem[kTen + 1] = {0, 2000, 4000, 6000, 8192};
     if (kFullSize && t < kTen) {
       c.cmem_base = cmem[t];
       c.cmem_limit = cmem[t + 1];
     }
-    c.rate = 64;
+    c.rate = rates[size_t(t)];
     c.kinds = 0xF;
     c.ul_deadline = uint16_t(2 * sym);
   });
@@ -340,7 +359,7 @@ void run_four_tenants(Env& env, bool admm) {
     for (int t = 0; t < kTen; ++t) {
       const int iter = admm && t == admm_tenant ? 8 : 1;
       jobs.push_back(m.make_ul(t, est[size_t(t)], s1, k, 0, prbs, (t + k) % 4, rng[size_t(t)], iter));
-      cues.ul(jobs.back(), s1, k, uint64_t(16 + 7 * t), 0.19);
+      cues.ul(jobs.back(), s1, k, uint64_t(16 + 7 * t), arrival);
     }
   }
   for (Stream& s : jobs) expect_and_push(m, s);
@@ -389,11 +408,20 @@ void test_reserved_wait(Env& env) {
   // A bank of a quarter of the layout memory holds eight groups. Tenant 0
   // keeps its reservation near the vectors of one interval at either size.
   const int a_prbs = kFullSize ? 48 : 32, b_prbs = 24;
+  // Tenants 1 to 3 arrive at RATE 26. Tenant 0 declares the RATE that its RSV passes the
+  // share check with and bursts far above it, which only its own ring sees.
   const int a_rsv = kFullSize ? 2400 : 1600;
+  const std::vector<int> rates = {kFullSize ? 100 : 70, 26, 26, 26};
+  const std::vector<int> rsv = {a_rsv, 1200, 1200, 1200};
+  const MixRings rings = mix_rings(m.b.sz, rsv, rates, 0xF, -1);
   m.bring_up(0xF, sym, [&](int t, mtr::TenantCfg& c) {
     c.nprb = t == 0 ? a_prbs : b_prbs;
-    c.rsv = uint16_t(t == 0 ? a_rsv : 1200);
-    c.rate = t == 0 ? 255 : 100;
+    c.rsv = uint16_t(rsv[size_t(t)]);
+    c.rate = rates[size_t(t)];
+    c.aing_base = 0;
+    for (int u = 0; u < t; ++u) c.aing_base += rings.entries[size_t(u)];
+    c.ling_base = c.aing_base;
+    c.aing_size = c.ling_size = rings.entries[size_t(t)];
     c.ul_deadline = uint16_t(3 * sym);
   });
   env.watchdog_cycles = 10 * sym;
@@ -426,7 +454,7 @@ void test_reserved_wait(Env& env) {
     for (int k = symbol == 1 ? 0 : symbol; k <= symbol && symbol > 0; ++k) {
       for (int n = 0; n < a_jobs; ++n) at = m.schedule(jobs[size_t(k * (a_jobs + kTen - 1) + n)], at, 1.0) + 1;
     }
-    for (int t = 1; t < kTen; ++t) m.schedule(jobs[base + size_t(a_jobs + t - 1)], cycle + 16 + uint64_t(t), 0.3);
+    for (int t = 1; t < kTen; ++t) m.schedule(jobs[base + size_t(a_jobs + t - 1)], cycle + 16 + uint64_t(t), rates[size_t(t)] / 256.0);
   };
   env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
   env.strobe_in(200);
@@ -509,6 +537,8 @@ void test_reserved_wait(Env& env) {
 
 // ADMM AT K = 5 BESIDE MMSE, BOTH 100 MHZ
 // B runs alone, then beside A. B must never overflow and must match B alone.
+// B's RSV is the least that passes the share check beside A, and A's job
+// covers as many 4-PRB groups as the rest of the symbol admits.
 struct TenantRun {
   std::vector<std::vector<uint32_t>> packets;
   std::vector<uint32_t> entries;
@@ -523,21 +553,35 @@ TenantRun run_k5(Env& env, bool with_a) {
   const int prbs = kFullSize ? 273 : 44;
   Multi m(env);
   const int split = m.b.sz.cmem_depth() * 17 / 32;
+  int rsv_b = 3900;
+  for (int round = 0; round < 8; ++round) rsv_b = std::max(rsv_b, mtr::share_rsv_min(m.b.sz, 100, mtr::turn_quantum(sym - rsv_b)));
+  const int rsv_a = sym - rsv_b;
+  int a_prbs = prbs;
+  auto a_cost = [&](int nprb) {
+    mtr::Desc d;
+    d.nprb = nprb;
+    d.kind = mtr::KIND_ADMM;
+    d.iter = 5;
+    return int(mtr::job_cost(m.b.sz, d, mtr::TenantCfg{}));
+  };
+  while (a_prbs > 4 && a_cost(a_prbs) > rsv_a) a_prbs = (a_prbs - 1) / 4 * 4;
   m.bring_up(with_a ? 0x3u : 0x2u, sym, [&](int t, mtr::TenantCfg& c) {
     c.kinds = 0xF;
     c.nprb = prbs;
-    c.rsv = uint16_t(t == A ? 7500 : 3900);
-    c.rate = 128;
+    c.rsv = uint16_t(t == A ? rsv_a : rsv_b);
+    c.rate = 100;
     c.ul_deadline = uint16_t(2 * sym);
     c.cmem_base = t == A ? 0 : split;
     c.cmem_limit = t == A ? split : m.b.sz.cmem_depth();
     c.aing_base = 1024 * t;
     c.aing_size = 1024;
-    c.ling_base = 256 * t;
-    c.ling_size = 256;
+    c.ling_base = 1024 * t;
+    c.ling_size = 1024;
     c.egr_base = 2048 * t;
     c.egr_size = 2048;
   });
+  env.note("RSV " + std::to_string(rsv_a) + " and " + std::to_string(rsv_b) + ", A's jobs over " + std::to_string(a_prbs) +
+           " PRBs at a cost of " + std::to_string(a_cost(a_prbs)));
   env.watchdog_cycles = 100000;
   const int s1 = (env.slot() + 1) & 0xFF;
   mtr::Rng rng_a(env.seed * 3 + 1), rng_b(env.seed * 3 + 2);
@@ -553,7 +597,7 @@ TenantRun run_k5(Env& env, bool with_a) {
   Cues cues;
   for (int k = 0; k < symbols; ++k) {
     if (with_a) {
-      jobs.push_back(m.make_ul(A, ea, s1, k, 0, prbs, (k + 2) % 4, rng_a, 5));
+      jobs.push_back(m.make_ul(A, ea, s1, k, 0, a_prbs, (k + 2) % 4, rng_a, 5));
       cues.ul(jobs.back(), s1, k, 16, 0.385);
     }
     jobs.push_back(m.make_ul(B, eb, s1, k, 0, prbs, MOD_QAM256, rng_b));
@@ -733,8 +777,9 @@ void test_admm_mmse_mix(Env& env) {
   const int symbols = 3;
   m.bring_up(0x3, sym, [&](int t, mtr::TenantCfg& c) {
     c.kinds = 0xF;
-    c.rsv = uint16_t(t == 0 ? 5800 : 3400);
-    c.rate = 128;
+    // The MMSE carrier's RSV is the least that passes the share check beside 5,800.
+    c.rsv = uint16_t(t == 0 ? 5800 : 3744);
+    c.rate = 100;
     c.ul_deadline = uint16_t(2 * sym);
     c.cmem_base = t == 0 ? 0 : 4352;
     c.cmem_limit = t == 0 ? 4352 : 8192;
@@ -846,23 +891,18 @@ void test_admm_auto(Env& env) {
 // TWO 100 MHZ ADMM CARRIERS AT K = 3 REFUSED AT PUSH
 // Whatever the split of SYM_CYCLES, the second carrier's job is refused with VE_ADMIT.
 void test_admm_two_refused(Env& env) {
+  // Each split starts from reset, because a tenant with an admitted job keeps its host
+  // registers locked. A tenant without reservation declares no rate, to pass the share check.
   Multi m(env);
   const int sym = 11400;
-  m.bring_up(0x3, sym, [&](int t, mtr::TenantCfg& c) {
-    c.kinds = 0xF;
-    c.rsv = uint16_t(t == 0 ? 5800 : 5600);
-  });
   const int splits[][2] = {{5800, 5600}, {5700, 5700}, {5600, 5800}, {11400, 0}};
-  mtr::HostCfg host = m.b.host;
   for (int n = 0; n < 4; ++n) {
-    if (n > 0) {
-      m.b.enable(0);
-      for (int t = 0; t < 2; ++t) {
-        m.b.cfg[t].rsv = uint16_t(splits[n][t]);
-        env.write(host_tenant_reg(t, kHostRsv), m.b.cfg[t].rsv);
-      }
-      m.b.enable(0x3);
-    }
+    m.bring_up(0x3, sym, [&](int t, mtr::TenantCfg& c) {
+      c.kinds = 0xF;
+      c.rsv = uint16_t(splits[n][t]);
+      c.rate = splits[n][t] == 0 ? 0 : 100;
+    });
+    const mtr::HostCfg host = m.b.host;
     mtr::AdmitState st[2];
     int admitted = 0;
     for (int t = 0; t < 2; ++t) {
