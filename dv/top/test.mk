@@ -34,6 +34,8 @@ TOP_CASES := \
 	throughput2_burst:131 \
 	isolation:140 \
 	stall_deadline:141 \
+	dl_zf_beside_mmse:142 \
+	egress_share:143 \
 	slot_reconfig:150 \
 	one_layer_group:151 \
 	fullscale_loaded:152 \
@@ -80,7 +82,7 @@ TOP_CASES := \
 
 # Tests that run longest at either size, in that order. They start first, so that no slot
 # waits on one of them at the end.
-TOP_LONG := isolation isolation_mix isolation_admm isolation_admm_load isolation_admm_fast throughput2 throughput2_burst sched_flood mix4 admm_k5_mmse admm_mmse_mix arrival_profiles latency \
+TOP_LONG := isolation isolation_mix isolation_admm isolation_admm_load isolation_admm_fast dl_zf_beside_mmse egress_share throughput2 throughput2_burst sched_flood mix4 admm_k5_mmse admm_mmse_mix arrival_profiles latency \
 	four_tenants four_tenants_admm filter_build ul_dl_boundary dl_layers dl_est_load admm_iters
 long_first = $(filter $(1),$(TOP_LONG)) $(filter-out $(TOP_LONG),$(1))
 
@@ -109,7 +111,7 @@ ISOLATION_MIX_FULL_SCENARIOS ?= 1
 top_args_isolation_mix = +scenarios=$(ISOLATION_MIX_FULL_SCENARIOS)
 top_args_mix4 = +symbols=$(MIX4_SYMBOLS)
 ISOLATION_ADMM_SYMBOLS ?= 3
-ISOLATION_ADMM_FULL_SCENARIOS ?= 1
+ISOLATION_ADMM_FULL_SCENARIOS ?= 2
 top_args_isolation_admm_load = +symbols=$(ISOLATION_ADMM_SYMBOLS)
 top_args_isolation_admm_fast = +symbols=$(ISOLATION_ADMM_SYMBOLS)
 top_args_isolation_admm = +scenarios=$(ISOLATION_ADMM_FULL_SCENARIOS)
@@ -182,9 +184,28 @@ test-top-small:
 	  $(addprefix $(TOP_SMALL_DIR)/run_top_small_isolation_admm_,$(addsuffix .log,$(ISOLATION_ADMM_SEEDS))) \
 	  | sed 's/^\[ *[0-9]*\] //'
 
+# The ADMM mix also runs at full size in make test-isolation, ISOLATION_ADMM_FULL_LONG scenarios in
+# runs of ISOLATION_ADMM_FULL_CHUNK, because a full-size scenario takes minutes.
+ISOLATION_ADMM_FULL_LONG ?= 20
+ISOLATION_ADMM_FULL_CHUNK := 2
+ISOLATION_ADMM_FULL_SEED := 3500
+ISOLATION_ADMM_FULL_SEEDS = $(shell seq $(ISOLATION_ADMM_FULL_SEED) $(ISOLATION_ADMM_FULL_CHUNK) \
+	$$(($(ISOLATION_ADMM_FULL_SEED) + $(ISOLATION_ADMM_FULL_LONG) - 1)))
+
+.PHONY: top-isolation-admm-long
+top-isolation_admm-%: TEST_TIMEOUT = 3600
+top-isolation_admm-%:
+	$(call vl_run,top/isolation_admm,$(TOP_DIR),$*,+test=isolation_admm +scenarios=$(ISOLATION_ADMM_FULL_CHUNK))
+
+top-isolation-admm-long: $(addprefix top-isolation_admm-,$(ISOLATION_ADMM_FULL_SEEDS))
+
 test-isolation:
+	@$(MAKE) --no-print-directory top-build
 	@$(MAKE) --no-print-directory test-top-small ISOLATION_SCENARIOS=200 ISOLATION_MIX_SCENARIOS=100 \
 	  ISOLATION_ADMM_SCENARIOS=100
+	@$(MAKE) --no-print-directory $(JOBS) top-isolation-admm-long
+	@grep -h 'MEASURE' $(addprefix $(TOP_DIR)/run_top_isolation_admm_,$(addsuffix .log,$(ISOLATION_ADMM_FULL_SEEDS))) \
+	  | sed 's/^\[ *[0-9]*\] //'
 
 # The whole slot of 14 symbols of both throughput cases, at full size.
 test-throughput2-slot: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
@@ -216,7 +237,8 @@ test-isolation-admm-slot:
 # throughput2, throughput2_burst: two MMSE carriers at 16 layers
 # arrival_profiles: two MMSE carriers under bursty arrivals
 # admm_mmse_mix: one ADMM carrier at K = 3 beside one MMSE carrier
-TOP_SMALL_SKIP := throughput2 throughput2_burst arrival_profiles admm_mmse_mix
+# dl_zf_beside_mmse, egress_share: two 100 MHz carriers at 16 layers and their rings and egress
+TOP_SMALL_SKIP := throughput2 throughput2_burst arrival_profiles admm_mmse_mix dl_zf_beside_mmse egress_share
 TOP_SMALL_CASES := $(filter-out $(addsuffix :%,$(TOP_SMALL_SKIP)),$(TOP_CASES))
 TOP_SMALL_NAMES := $(foreach c,$(TOP_SMALL_CASES),$(word 1,$(subst :, ,$(c))))
 
