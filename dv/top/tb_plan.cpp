@@ -253,7 +253,6 @@ MixRings mix_rings(const mtr::Sizes& sz, const std::vector<int>& rsv, const std:
     }
     r.entries.push_back(size);
     given += size;
-    r.bound.push_back(counted ? mtr::ring_peak_bound(sz, rates[t], r.quanta, t) : 0.0);
   }
   const int rest = std::max(0, sz.aing_depth() - given);
   for (size_t t = 0; t < rsv.size() && spread_rates > 0; ++t) {
@@ -310,23 +309,24 @@ AdmmMix admm_mix() {
   return x;
 }
 
-void report_ring_peaks(Env& env, const MixRings& rings, const std::vector<int>& rates, unsigned mask, unsigned checked,
-                       int ring) {
+void report_ring_peaks(Env& env, const mtr::Sizes& sz, const MixRings& rings, const std::vector<int>& rates,
+                       unsigned mask, unsigned checked, int ring) {
   const RingLevels& levels = ring_levels();
   for (int t = 0; t < kTen; ++t) {
     if (!((mask >> t) & 1)) continue;
     const int peak = levels.peak[t][ring];
+    const double bound = mtr::ring_peak_bound(sz, rates[size_t(t)], rings.quanta, size_t(t));
     char buf[260];
     std::snprintf(buf, sizeof(buf),
                   "MEASURE %s tenant %d (RATE %d, quantum %d): %s ring peak %d of a partition of %d "
                   "(smallest accepted %d), bound %.0f",
                   env.test_name.c_str(), t, rates[size_t(t)], rings.quanta[size_t(t)], ring ? "layer" : "antenna", peak,
-                  rings.entries[size_t(t)], rings.need[size_t(t)], std::ceil(rings.bound[size_t(t)]));
+                  rings.entries[size_t(t)], rings.need[size_t(t)], std::ceil(bound));
     env.note(buf);
     if (peak == 0) env.fail("tenant " + std::to_string(t) + ": no ring occupancy reported");
-    if (((checked >> t) & 1) && peak > rings.bound[size_t(t)]) {
+    if (((checked >> t) & 1) && peak > bound) {
       env.fail("tenant " + std::to_string(t) + ": ring peak " + std::to_string(peak) + " above its bound " +
-               std::to_string(int(std::ceil(rings.bound[size_t(t)]))));
+               std::to_string(int(std::ceil(bound))));
     }
   }
 }

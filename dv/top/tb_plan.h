@@ -57,13 +57,11 @@ std::vector<mtr::HostTenant> host_tenants(const Bench& b, unsigned mask);
 void fit_shares(const mtr::Sizes& sz, std::vector<int>& rsv, const std::vector<int>& rates, unsigned mask);
 
 // Ring partitions of a mix from the host page's ring check: the quanta of the counted tenants,
-// the smallest AING_SIZE and LING_SIZE each one is accepted with, the sizes given, and each
-// tenant's occupancy bound.
+// the smallest AING_SIZE and LING_SIZE each one is accepted with, and the sizes given.
 struct MixRings {
   std::vector<int> quanta;
   std::vector<int> need;
   std::vector<int> entries;
-  std::vector<double> bound;
   int total() const;
 };
 // Tenant least gets its smallest ring. The others get at least their smallest ring and at
@@ -97,10 +95,11 @@ struct AdmmMix {
 };
 AdmmMix admm_mix();
 
-// Ring peaks of the tenants of mask against their bounds, one MEASURE line each. A tenant in
-// checked fails above its bound, and every tenant of mask fails without any occupancy seen.
-void report_ring_peaks(Env& env, const MixRings& rings, const std::vector<int>& rates, unsigned mask, unsigned checked,
-                       int ring);
+// Ring peaks of the tenants of mask against the model's ring_peak_bound, one MEASURE line
+// each. A tenant in checked fails above its bound, and every tenant of mask fails without any
+// occupancy seen.
+void report_ring_peaks(Env& env, const mtr::Sizes& sz, const MixRings& rings, const std::vector<int>& rates,
+                       unsigned mask, unsigned checked, int ring);
 
 // Feeds the model's mtr_dlout with a DL job's precoded vectors.
 void account_dl(Multi& m, mtr::DlOut& model, const DlStream& s, size_t vectors);

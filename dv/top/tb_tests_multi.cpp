@@ -914,9 +914,9 @@ ZfRun run_zf_beside(Env& env, bool with_a) {
   ZfRun out;
   out.dl = dl_words(m, B);
   const std::string tag = with_a ? " beside A" : " alone";
-  report_ring_peaks(env, rings, rates, 1u << B, 1u << B, 1);
+  report_ring_peaks(env, m.b.sz, rings, rates, 1u << B, 1u << B, 1);
   if (with_a) {
-    report_ring_peaks(env, rings, rates, 1u << A, 0, 0);
+    report_ring_peaks(env, m.b.sz, rings, rates, 1u << A, 0, 0);
     if (ring_levels().peak[A][0] < backlog) env.fail("tenant A's antenna ring peak below the backlog of the test");
     env.note(fmt("MEASURE dl_zf_beside_mmse tenant A: %.0f packets, OVERFLOW %.0f, DEADLINE %.0f",
                  double(m.b.received_log[A].size()), double(env.read(tenant_reg(A, kCntAbort + 4 * mtr::ST_OVERFLOW))),

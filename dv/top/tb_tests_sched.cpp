@@ -397,7 +397,7 @@ void test_mix4(Env& env) {
   }
 
   // The bound holds for a tenant at one array cycle a vector, so the ADMM tenant's peak is only printed.
-  report_ring_peaks(env, rings, rates, 0xF, 0xFu & ~(1u << admm_tenant), 0);
+  report_ring_peaks(env, m.b.sz, rings, rates, 0xF, 0xFu & ~(1u << admm_tenant), 0);
 }
 
 // 100 MHZ MMSE TENANT BESIDE ADMM AND AUTO LOAD AT K = 8
@@ -537,7 +537,7 @@ void run_admm_load(Env& env, bool mmse_fourth) {
   }
 
   // Ring peaks, the fast tenant's against its bound
-  report_ring_peaks(env, rings, rates, 0xF, 1u << fast, 0);
+  report_ring_peaks(env, m.b.sz, rings, rates, 0xF, 1u << fast, 0);
   env.note("MEASURE " + env.test_name + fmt2(": %d symbols, %d OVERFLOW", symbols, overflows) +
            fmt2(" and %d DEADLINE aborts over all tenants, fast tenant %d packets", misses, int(m.b.received_log[fast].size())));
 }
