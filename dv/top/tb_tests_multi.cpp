@@ -208,12 +208,12 @@ const int kBRateMax = 119;
 const int kARate = 256 - kBRateMax - 8;
 
 void plain_shares(const mtr::Sizes& sz, int sym, int& rsv_a, int& rsv_b) {
-  rsv_b = sym / 3;
-  for (int round = 0; round < 8; ++round) {
+  for (rsv_b = sym / 3; rsv_b < sym; rsv_b += 1 << mtr::kQShift) {
     rsv_a = sym - rsv_b;
-    rsv_b = std::max(rsv_b, mtr::share_rsv_min(sz, kBRateMax, mtr::turn_quantum(rsv_a)));
+    if (mtr::share_rsv_min(sz, kBRateMax, mtr::turn_quantum(rsv_a)) <= rsv_b &&
+        mtr::share_rsv_min(sz, kARate, mtr::turn_quantum(rsv_b)) <= rsv_a)
+      return;
   }
-  rsv_a = sym - rsv_b;
 }
 
 struct BRecord {
