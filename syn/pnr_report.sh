@@ -1,6 +1,6 @@
 #!/bin/bash
-# Prints the sign-off figures of each layout run and fails on a missing report or figure, a
-# negative slack, a router DRC violation or an unrouted net.
+# Prints the sign-off figures of each layout run, with its flow time and peak memory, and fails on a
+# missing report or figure, a negative slack, a router DRC violation or an unrouted net.
 root=$1
 shift
 fields="cells area_um2 utilization_pct setup_WC setup_BC hold_WC hold_BC unrouted"
@@ -10,7 +10,7 @@ report() {
   line=$run
   if [ ! -f $reports/6_signoff.rpt ]; then
     echo "$run: no sign-off report $reports/6_signoff.rpt" >&2
-    echo "$line $(echo $fields | sed 's/[^ ]*/-/g') -"
+    echo "$line $(echo $fields | sed 's/[^ ]*/-/g') - - -"
     return 1
   fi
   local result=0
@@ -42,7 +42,23 @@ report() {
     drc=-
     result=1
   fi
-  echo "$line $drc"
+  # FLOW TIME AND MEMORY
+  # Every flow step logs its elapsed time and peak memory; the run's figures are their sum and
+  # their largest value.
+  local usage
+  usage=$(cat $root/$run/logs/asap7/$run/base/*.log 2>/dev/null | awk '
+    /^Elapsed time: .*Peak memory:/ {
+      n = split($3, part, ":"); sub(/\[.*/, "", part[n])
+      seconds += (n == 3) ? part[1] * 3600 + part[2] * 60 + part[3] : part[1] * 60 + part[2]
+      memory = $NF; sub(/KB\./, "", memory); if (memory + 0 > peak) peak = memory + 0
+      steps++
+    }
+    END { if (steps) printf "%.1f %.2f", seconds / 60, peak / 1048576; else print "- -" }')
+  if [[ $usage == "- -" ]]; then
+    echo "$run: no step logs with elapsed time and peak memory" >&2
+    result=1
+  fi
+  echo "$line $drc $usage"
   return $result
 }
 
@@ -52,7 +68,7 @@ if [ $# -eq 0 ]; then
 fi
 {
   status=0
-  echo "run $fields drc"
+  echo "run $fields drc flow_min peak_GB"
   for run in "$@"; do
     report $run || status=1
   done
