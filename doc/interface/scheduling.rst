@@ -51,10 +51,19 @@ The rules below use these constants. The figures are for the full build
    * - DM_GAP
      - LAY / 2 + 11 = 19
      - fewest cycles between two prefetch accepts
-   * - TURN
-     - max(48, P_A + 8) = 48
-     - longest time between two batch choices while the array is busy,
-       not counting tile-op cycles
+   * - BATCH_HOLD
+     - max(48, SPAN) = 48
+     - most array cycles from a batch's first op to the next batch's first
+       op, not counting tile ops (48 at 8 antennas and 4 layers)
+   * - C_MAX
+     - BATCH_HOLD + TILE_MAX = 144
+     - largest charge of one batch (240 at 8 antennas and 4 layers)
+   * - QSHIFT
+     - 5
+     - the quantum of a tenant is its reservation shifted right by QSHIFT
+   * - RAISE_MAX
+     - 8
+     - largest shift of a round end
    * - EGR_SLACK
      - 8
      - egress beats kept free for packer and report delay
@@ -483,66 +492,244 @@ are added when it is chosen and taken off as its final vectors leave
 Arbitration
 ~~~~~~~~~~~
 
+Two counters per tenant drive the choice of the next batch. The interval
+deficit decides the class of a batch and gives each tenant its reserved
+cycles in every symbol interval. The turn credit decides which tenant is
+chosen within the class, in turns counted in array cycles, so that a
+tenant's wait depends only on the quanta of the others and on constants of
+the build, never on what the other tenants run.
+
+Interval deficit and classes
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
 Each tenant has a deficit counter. It is loaded with ``csr_host_rsv`` (R_T)
 at every ``sym_stb``, so nothing carries over from one interval to the next.
 The batch cost c is the admission cost of the batch (see cost and
 admission), max(v, SPAN) + t. A batch of an AUTO bank is charged as MMSE,
-max(v, SPAN), when it is chosen, and its tile ops K v / ``TILES`` when its record
-turns out ADMM.
+max(v, SPAN), when it is chosen, and its tile ops K v / ``TILES`` when its
+record turns out ADMM.
 
 The class of a batch is fixed in the cycle it is chosen:
 
-* reserved, when the tenant's deficit is at least max(v, SPAN) + K v / ``TILES``
-  (for every kind, so an AUTO batch is reserved only if its tile ops are
-  covered too). The deficit is reduced by c in that cycle.
+* reserved, when the tenant's deficit is at least max(v, SPAN) + K v /
+  ``TILES`` (for every kind, so an AUTO batch is reserved only if its tile
+  ops are covered too). The deficit is reduced by c in that cycle.
 * slack, otherwise. The deficit is left as it is.
 
 A tenant whose next batch is ready and reserved requests in the reserved
-class. When any tenant requests in the reserved class the choice is among
-those tenants only. Otherwise every tenant with a ready batch requests in
-the slack class, so the array never idles while a batch is ready. Both
-classes share one round-robin pointer. A tenant keeps the choice for up to
-its quantum Q_T of consecutive choices (its turn), as long as it requests
-in the class being chosen. Otherwise the choice goes to the first requesting
-tenant after the tenant chosen last. The quanta come from the host page
-(``csr_host_quantum``, see the enable rules of the host page). They are one
-for every tenant unless the declared rates call for more, and then the
-arbiter is plain round robin. A chosen batch always runs to
-its last op, in whichever class it was chosen. A ``sym_stb`` in the cycle of
-a reserved choice loads R_T and the charge is dropped, because the batch
-belongs to the interval that ended.
-
-Requests are registered. A tenant offers its next batch, with its class and
-cost, in cycle c - 1, and the arbiter chooses among the offers in cycle c.
-No offer is made in a cycle in which the tenant is chosen, ``sym_stb`` is
-high, the tile ops of an AUTO batch are charged, one of its jobs is aborted or the
-tenant is in soft reset, so an offer that is chosen is always the tenant's
-current candidate and the deficit has not changed since it was classed. A
-batch therefore waits one cycle longer after it becomes ready than the
-rules above alone would give, and that cycle is counted in ``TURN``.
+class. When any tenant requests in the reserved class, the reserved class
+is the one being chosen and only those tenants take part. Otherwise every
+tenant with a ready batch requests in the slack class, so the array never
+idles while a batch is ready. A chosen batch always runs to its last op, in
+whichever class it was chosen.
 
 When the prefetch of a reserved AUTO batch reports an ADMM record
-(``ap_sch_pf_kind``), its tile ops K v / ``TILES`` are charged then. The class
-test made sure that the deficit covers them. The batch keeps its class.
+(``ap_sch_pf_kind``), its tile ops K v / ``TILES`` are taken from the
+deficit then. The class test made sure that the deficit covers them, and
+the batch keeps its class. A ``sym_stb`` loads R_T and drops a deficit
+charge that falls in its cycle, of a choice or of an AUTO batch, because
+the batch belongs to the interval that ended.
 
-Wait bound. A tenant has work in a cycle when its next batch is ready and
-its deficit covers the batch's class cost. Let the tenant have work from cycle c0
-on. At c0 the array can hold a current batch and a committed next batch of
-any tenants. Every other tenant u can then take at most one turn, Q_u
-choices, before it, because the round-robin pointer moves past a tenant
-whose turn ends and no slack batch is chosen while a reserved request is
-pending. Each choice is followed by the next one within ``TURN`` cycles not
-claimed by tile ops. So the tenant's batch is chosen by cycle c0 + W, with
+Turn credit
+^^^^^^^^^^^
 
-   W = (2 + sum of Q_u over the other tenants) x ``TURN`` + A
+Each tenant has a signed turn credit and a quantum of array cycles
 
-where A is the number of cycles in the wait claimed by tile ops
-(``adm_sch_tile_next``). A is at most ``TILE_MAX`` per ADMM batch that
-iterates in the wait. Those are the batches holding an ADMM slot at c0, at
-most two per tenant, and the batches chosen in the wait, so
-A <= ``TILE_MAX`` x (2 TEN + sum of Q_u). The batch's first op issues within a further ``TURN`` cycles plus the
-tile cycles in them. With every quantum one this is (TEN + 1) x ``TURN`` + A,
-240 cycles at the full size without ADMM load.
+   Q_T = max(1, R_T >> ``QSHIFT``)
+
+formed in ``mtr_sched`` from ``csr_host_rsv`` (178 for R_T = 5,700, 1 for
+R_T below 64). The credit is charged for every array cycle that a batch of
+the tenant holds, exactly once:
+
+.. list-table::
+   :header-rows: 1
+
+   * - event
+     - credit
+   * - a batch of the tenant is chosen, in either class
+     - less max(v, SPAN), and less K v / ``TILES`` for a batch of an ADMM
+       bank
+   * - the prefetch of a batch of an AUTO bank reports an ADMM record
+     - less K v / ``TILES``, in either class and whatever the credit, so
+       after the turn has passed on it is debt for the tenant's next turn
+   * - a round end (below)
+     - min(Q_T, credit + (Q_T << s)), before the charge of the choice made
+       in the same cycle
+   * - ``csr_host_rsv`` changes
+     - Q_T of the new value
+   * - ``rst_n``
+     - zero, with Q_T = 1 until ``csr_host_rsv`` gives another quantum
+
+A choice in the cycle of ``sym_stb`` is charged to the credit as always,
+and so is a late AUTO charge in that cycle. The strobe drops only the
+deficit charge. A soft reset, an abort and a dropped batch leave the
+credit as it is, so the charge of a batch dropped between its choice and
+its first op stands. ``csr_host_rsv`` of a tenant changes only while the
+host page does not count it (see the host page), that is while it has no
+admitted job, so a new quantum never meets a turn in progress.
+
+A change is written into the credit register in the cycle after its
+event, so it shows from the second cycle after it. The event is the
+choice, or the cycle of ``ap_sch_pf_done`` for the late AUTO charge. Both land before the next
+choice, because the next choice waits for the batch just chosen to issue
+its first op, and that op follows its prefetch report.
+
+Choice
+^^^^^^
+
+The arbiter chooses in every cycle in which the issue stage can take a
+batch (see batches and issue) and some tenant offers one. Within the class
+being chosen a tenant is eligible when it requests in that class and its
+credit is positive. The tenant that holds the turn, the tenant chosen
+last, keeps the choice while it is eligible. Otherwise the choice goes to
+the first eligible tenant after it in round-robin order (tenant index,
+wrapping), which then holds the turn. Both classes share the holder. After
+``rst_n`` tenant TEN - 1 holds the turn, so tenant 0 comes first.
+
+When tenants request in the class being chosen but none is eligible, a
+round ends in that same cycle, decided from the registered credits:
+
+* s is the smallest value from 0 to ``RAISE_MAX`` for which
+  credit + (Q << s) > 0 for some requester;
+* every tenant's credit, requesting or not, becomes
+  min(Q, credit + (Q << s));
+* the requesters whose raised credit is positive are eligible, and the
+  choice is made among them by the turn rule above.
+
+The shift is common to all tenants, so a round end keeps the proportions
+of the quanta, and the cap keeps a tenant without work from saving credit.
+A credit is never below -(C_MAX - 1) and every quantum is at least one, so
+s = 8 makes every requester positive at both sizes (C_MAX - 1 is 143 and
+239). A round end therefore never costs an array cycle and never leaves a
+choice cycle without a choice, and a lone tenant is never held back.
+
+Offers are registered. A tenant offers its next batch, with its class,
+its charge and its tile ops, in cycle c - 1, and the arbiter chooses among
+the offers in cycle c, with the credits registered in cycle c. No offer is
+made in a cycle in which the tenant is chosen, ``sym_stb`` is high, the
+tile ops of a reserved AUTO batch of the tenant are taken from its deficit,
+one of its jobs is aborted or the tenant is in soft reset, so an offer
+that is chosen is always the tenant's current candidate and its class is
+that of the current deficit. The credit is not part of the offer, and a
+round end or a late charge withholds no offer. No path runs from one
+tenant's job table through the arbiter to another tenant's deficit or
+credit. The price is one cycle: a batch that becomes ready in cycle c is
+offered from c + 1, and a choice cycle that follows a ``sym_stb`` finds no
+offer and moves to the next cycle.
+
+Bounds
+^^^^^^
+
+Credit range. Every credit stays within [-(C_MAX - 1), Q_T]. A raise is
+capped at Q_T and a charge only lowers the credit. A tenant is chosen only
+with a positive credit, and one batch is charged at most ``BATCH_HOLD`` +
+``TILE_MAX`` = C_MAX in all. Its late AUTO charge falls before the next
+choice of any tenant, because that choice waits for the batch's first op,
+so the two charges of one batch always start from the positive credit of
+its choice. The quantum is at most 2,047 (R_T has 16 bits), and the credit
+fits ``CREDIT_W`` = 12 bits signed at both sizes.
+
+Charge between round ends. From any cycle to the next round end, and
+between two round ends, a tenant u is charged at most its credit at the
+start plus C_MAX - 1, so at most Q_u + C_MAX - 1. Over any window u is
+charged its credit at the start, less its credit at the end, plus its
+raises. A raise with s = 0 is at most Q_u, and any raise is at most
+Q_u + C_MAX - 1.
+
+No idle choice. In every cycle in which the issue stage can take a batch
+and at least one tenant offers, a batch is chosen: some requester of the
+class being chosen is eligible, or a round end makes one eligible in that
+cycle. The array therefore idles while a batch is ready only for the
+prefetch of a batch chosen on an idle array, the spacing that SPAN covers,
+the cycle of the registered offer and the cycle after a ``sym_stb``.
+
+Wait bound. Tenant T waits from cycle c0 when it offers in the class
+being chosen in c0 and in every cycle after, up to the cycle c1 of its
+choice. A cycle in which T's offer is withheld for a ``sym_stb`` or for a
+reserved AUTO charge of T counts as offered. A wait that ends otherwise
+(T's batch no longer ready, its class no longer chosen, an abort, a soft
+reset) is not checked. Three figures are taken at c0:
+
+* k0, T's credit after every event before c0, less K v / ``TILES`` when a
+  batch of an AUTO bank of T is chosen and its prefetch has not reported
+  yet;
+* D, the number of round ends T needs: 0 when k0 > 0, otherwise the
+  smallest D with k0 + D Q_T > 0;
+* A0, the tile ops not yet issued of every batch that holds an ADMM slot
+  in c0 (busy or reserved, of any tenant, T included), counting K v /
+  ``TILES`` for a batch that has not started and a batch of an AUTO bank
+  as ADMM.
+
+Then
+
+   c1 - c0 <= 2 ``BATCH_HOLD`` + A0 + sum over u != T of ((D + 1) Q_u + E (C_MAX - 1)) + N
+
+with E = 1 when k0 > -Q_T (D at most one) and E = D + 1 otherwise, and N
+the number of ``sym_stb`` in cycles c0 to c1 - 1. A tenant that is not
+chosen in the wait may be left out of the sum.
+
+We derive it in three steps.
+
+1. Time. T offers in every cycle of the wait, so a batch is chosen as
+   soon as the issue stage can take one. The cycles from c0 to c1 are then
+   held by the current and the committed batch of c0 (at most
+   ``BATCH_HOLD`` each, which also covers the prefetch after an idle
+   array), by the tile ops counted in A0, and by the batches chosen in the
+   wait with their tile ops. A batch chosen in the wait holds the array
+   for at most its charge, and T is chosen at the latest when the last of
+   them has ``PF_LEAD`` ops left. A strobe adds at most one cycle in
+   which nobody offers.
+2. Round ends. A round end needs every requester ineligible, T included,
+   so round ends in the wait come only while T's credit is not positive.
+   Each raises T's credit by Q_T << s or to Q_T, and T is not charged in
+   the wait (a late AUTO charge of T is in k0), so at most D round ends
+   fall in the wait. When k0 > -Q_T, T itself passes at s = 0, so that
+   round end has s = 0.
+3. Charges. Every batch chosen in the wait is charged to its tenant u,
+   which is chosen only while eligible. By the charge rule above u is
+   charged at most Q_u + C_MAX - 1 plus its raises, that is
+   Q_u + C_MAX - 1 + D Q_u when E = 1 and (D + 1)(Q_u + C_MAX - 1)
+   otherwise. A late AUTO charge of a batch chosen before c0 is among
+   them. After T's last round end, T stays eligible, and the holder and
+   the tenants between it and T are chosen only while their credits last.
+
+T's first op then issues within ``BATCH_HOLD`` cycles of c1 plus the tile
+ops issued meanwhile, as after any choice.
+
+The largest waits of a tenant whose credit at c0 is above -Q_T, with A0 at
+its largest (two batches of ``TILE_MAX`` tile ops for every tenant,
+2 TEN ``TILE_MAX``) and no strobe, are below. The reservations sum to 11,400.
+Other quanta of 356 in all is the largest sum, for a tenant with R_T below
+64 beside the others.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tenants
+     - quanta
+     - full size
+     - 8 antennas, 4 layers
+   * - two
+     - 178 and 178
+     - 96 + 384 + 356 + 143 = 979
+     - 96 + 768 + 356 + 239 = 1,459
+   * - two
+     - 1 and 356
+     - 96 + 384 + 712 + 143 = 1,335
+     - 96 + 768 + 712 + 239 = 1,815
+   * - four
+     - 89 each
+     - 96 + 768 + 534 + 429 = 1,827
+     - 96 + 1,536 + 534 + 717 = 2,883
+   * - four
+     - 1 beside others of 356
+     - 96 + 768 + 712 + 429 = 2,005
+     - 96 + 1,536 + 712 + 717 = 3,061
+
+A tenant can only reach a credit of -Q_T or below through its own charges,
+when its quantum is smaller than the charge of one of its batches. It then
+waits through up to D = ceil(C_MAX / Q_T) round ends, which is its own
+share of the array and no other tenant's doing.
 
 Reserved share
 ~~~~~~~~~~~~~~
@@ -765,20 +952,27 @@ top-level test.
   an UL deadline at most ``DEADLINE_SPAN`` more).
 * Charge. The deficit changes only at a ``sym_stb`` (to R_T), by the cost
   of a reserved choice, or by the tile ops of a reserved AUTO batch whose
-  record is ADMM. A choice is reserved exactly when the deficit covers
+  record is ADMM, and a charge that falls in the cycle of a ``sym_stb`` is
+  dropped. A choice is reserved exactly when the deficit covers
   max(v, SPAN) + K v / ``TILES``, and a slack choice happens only in a cycle in
   which no tenant requests in the reserved class.
-* Wait bound and turns. A tenant is chosen at most its quantum times in a
-  row while another tenant requests in the same class, and the wait of a
-  tenant with work stays within W with the quanta of the other tenants.
+* Credit. A credit changes only by the charges, raises and restarts of
+  the turn credit table, and stays within [-(C_MAX - 1), Q_T].
+* Choice. In every cycle in which the issue stage can take a batch and a
+  tenant offers, a batch is chosen. The chosen tenant requests in the class
+  being chosen and has a positive credit after the raise of that cycle. It
+  is the holder of the turn when the holder is eligible, and otherwise the
+  first eligible tenant after it. A round end happens exactly when tenants
+  request in the class and none of them has a positive credit, with the
+  smallest shift that makes one positive.
 * Reserved share. At every ``sym_stb``, for every tenant that had a ready
   batch in every counted cycle of the interval: the interval's cycles are
   at most X plus the charges of all tenants in it, and, when the interval
   is at least the sum of R_t, the tenant's deficit is below C_T or at most
   X (see reserved share).
-* Wait bound. The cycles a tenant has work without being chosen, minus the
-  tile-op cycles among them, never exceed (TEN + 1) x ``TURN``. The full
-  wait never exceeds (TEN + 1) x ``TURN`` + ``TILE_MAX`` x (3 TEN - 1).
+* Wait bound. Every checked wait of a tenant, from the first cycle of its
+  offer in the class being chosen to its choice, stays within the bound
+  of the arbitration section, taken with k0, D and A0 of its first cycle.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
