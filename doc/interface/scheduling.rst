@@ -734,48 +734,54 @@ share of the array and no other tenant's doing.
 Reserved share
 ~~~~~~~~~~~~~~
 
-The reservation is a number of array cycles per symbol interval. Let an
-interval have S cycles, with S at least the sum of R_t over the tenants
-(the host page keeps the sum over enabled tenants at or below
-``csr_host_sym_cycles``, which is the strobe spacing). A tenant T that has a
-ready batch in every cycle of the interval is charged at least
+The reservation is a number of array cycles per symbol interval. The turn
+credits only order the tenants within a class, so the reserved share rests
+on the deficit alone. Let an interval have S cycles, with S at least the
+sum of R_t over the tenants (the host page keeps the sum over counted
+tenants at or below ``csr_host_sym_cycles``, which is the strobe spacing).
+A tenant T that has a ready batch in every cycle of the interval is charged
+at least
 
    R_T - max(C_T - 1, X)
 
-in it, where C_T is the largest class cost, max(v, SPAN) + K v / ``TILES``, of a
-batch that T offered in the interval and X is the array time of the interval not charged in it:
+in it, where C_T is the largest class cost, max(v, SPAN) + K v /
+``TILES``, of a batch that T offered in the interval and X is the array
+time of the interval not charged to a deficit in it:
 
 * the cycles from the strobe to the first op of the first batch chosen
   after the strobe (the rest of the current batch, the batch committed
-  before the strobe, a batch chosen in the strobe cycle, whose charge the
-  strobe drops, and their spacing);
+  before the strobe, a batch chosen in the strobe cycle, whose deficit
+  charge the strobe drops, and their spacing);
 * the tile ops in the interval, after that first op, of every batch whose
-  tile ops are not charged in the interval (batches chosen at or before the
-  strobe, and slack batches);
+  tile ops are not charged in the interval (batches chosen at or before
+  the strobe, and slack batches);
+* the tile ops of a reserved AUTO batch whose ADMM report falls in the
+  strobe cycle, where the strobe drops its deficit charge, or after it,
+  where the new deficit may not cover the charge and stops at zero;
 * the cost of every slack choice in the interval.
 
-The first part is at most 2 max(48, SPAN) plus the tile ops among those
-cycles. When no slack choice is made in the interval, every batch whose
-tile ops fall in the second part was chosen before the strobe and holds an
-ADMM slot, so there are at most two per tenant, each with at most
-``TILE_MAX`` tile ops, and X is at most 2 max(48, SPAN) + 2 ``TILE_MAX`` TEN
-(864 at the full size, 1,632 at 8 antennas and 4 layers), and at most 96
-without ADMM load. An AUTO batch is reserved
-only if the deficit covers its tile ops, so its ADMM charge is always
-taken in full. The cycles in
-which T's offer is withheld after its own choice, at the strobe, after an
-abort and after an AUTO charge are not counted as cycles without a ready
-batch.
+The first part is at most 2 ``BATCH_HOLD`` plus the tile ops among those
+cycles. When no slack choice is made in the interval, every batch of the
+second part was chosen before the strobe and holds an ADMM slot, so there
+are at most two per tenant with at most ``TILE_MAX`` tile ops each. A batch
+of an AUTO bank is chosen only when both slots of its tenant are free, so
+the third part holds at most one late AUTO charge per tenant, which we
+count apart from the second. X is then at most 2 ``BATCH_HOLD`` +
+3 ``TILE_MAX`` TEN, 1,248 cycles at the full size and 2,400 at 8 antennas
+and 4 layers, and at most 96 without ADMM or AUTO load. The cycles in which
+T's offer is withheld after its own choice, at the strobe, after an abort
+and after an AUTO charge are not counted as cycles without a ready batch.
 
-The bound follows from the batch cost. T is ready in every cycle, so a
-choice is made as soon as the current batch allows it, and the array is idle
-only within the spacing that SPAN covers. So S is at most X plus the costs
-of the batches chosen in the interval. If T's deficit was below the cost of
-its offer in some cycle, it is below C_T at the end, because the deficit
-only decreases. Otherwise T requested in the reserved class in every cycle,
-no slack choice was made, every other tenant t was charged at most R_t, and
-T was charged at least S - X - (the sum of R_t over the other tenants),
-which is at least R_T - X.
+The bound follows from the batch cost. T is ready in every cycle, and a
+tenant that requests in the reserved class is either eligible or brings on
+a round end in the same cycle, so a choice is made as soon as the issue
+stage can take one and the array is idle only within the spacing that SPAN
+covers. S is then at most X plus the deficit charges of the interval. If
+T's deficit was below the cost of its offer in some cycle, it is below C_T
+at the end, because the deficit only decreases. Otherwise T requested in
+the reserved class in every cycle, no slack choice was made, every other
+tenant t was charged at most R_t, and T was charged at least S - X - (the
+sum of R_t over the other tenants), which is at least R_T - X.
 
 Downlink jobs
 ~~~~~~~~~~~~~
@@ -809,9 +815,25 @@ update), and vectors that will never issue (soft reset, dropped batch) are
 taken off at once. ``dl_ant_m`` backpressure therefore holds only DL
 batches back, for every tenant, and never a started batch.
 
+The DL FIFO holds ``DLQ_DEPTH`` = 128 vectors, two full DL batches plus
+the 13 vectors of the op-to-write latency with room to spare (109). While
+``dl_ant_m`` takes a vector per cycle, the FIFO holds little more than the
+batch being written, so a DL tenant's next batch passes the room test when
+it is chosen, ``PF_LEAD`` ops before the current one ends, and the tenant
+keeps its turn like an UL tenant. With 64 vectors the next batch passed
+only a few ops before the current batch ended, after the choice point,
+and a DL tenant got one batch per turn of its neighbour.
+
 When a tenant has both an UL and a DL batch ready, its candidate alternates
-between the two at every choice of the tenant. The deficit is shared, and a
-DL batch costs max(v, SPAN).
+between the two at every choice of the tenant. Both are charged to the
+same deficit and the same turn credit, and a DL batch costs max(v, SPAN).
+A tenant whose next batch waits on its own earlier batch (both ADMM slots
+busy, an ADMM drain before an MMSE or AUTO batch) is not ready meanwhile,
+so its turn can pass on with credit left. Its credit stays positive
+meanwhile, so once the batch is ready it is chosen before the next round
+end, within the wait bound. Such a tenant gets at least one batch per
+round while its quantum covers the charge of one of its batches, and the
+architecture states the ring it needs.
 
 Ingress accounting
 ~~~~~~~~~~~~~~~~~~
