@@ -182,7 +182,8 @@ gains cost no extra flops.
      - soft reset in progress (host page)
    * - csr_host_rsv
      - 16
-     - reserved array cycles per symbol R_T
+     - reserved array cycles per symbol R_T, and the quantum of the turn
+       credit, max(1, R_T >> QSHIFT)
    * - csr_host_fbud
      - 8
      - filter budget F_T, groups per slot
@@ -201,10 +202,6 @@ gains cost no extra flops.
    * - csr_host_sym_cycles
      - 16 (one copy)
      - symbol length in cycles, default 11,400
-   * - csr_host_quantum
-     - 3
-     - batches per turn of the batch arbiter, from the enabled tenants'
-       RATE (host page)
    * - csr_cfg_nprb
      - 9
      - carrier width in PRBs
@@ -347,6 +344,10 @@ APB side (``mtr_csr``)
   * Completion queue: ``csr_sch_cq_pop`` pulse per tenant,
     ``sch_csr_cq_head`` (32 per tenant, valid bit set when not empty),
     ``sch_csr_cq_count`` (5 per tenant).
+  * Live tenants: ``sch_csr_live`` (1 per tenant), high while the tenant
+    has an admitted job whose completion entry has not been written yet.
+    The host page counts such a tenant in its checks and keeps its host
+    registers locked.
   * Events: ``<u>_csr_ev_valid``, ``_tenant``, ``_src`` (4), ``_code`` (4),
     ``_tag`` (8), ``_info`` (16) from ``sch``, ``io``, ``gr``, ``ldl`` and
     ``cm``. Counter pulses ``<u>_csr_cnt_<name>`` per tenant.
@@ -469,9 +470,9 @@ Pipelines
   queue head per cycle in round robin. Each tenant registers its offer
   (ready, class, UL or DL, cost) every cycle, and the issue stage chooses
   among the offers of the cycle before, so no path runs from one tenant's
-  job table through the arbiter to another tenant's deficit. It chooses the
-  next batch 30 ops before the current one ends, which covers the 25-cycle
-  prefetch, and issues one op per cycle across batch and tenant boundaries.
+  job table through the arbiter to another tenant's deficit or turn credit.
+  It chooses the next batch 30 ops before the current one ends, which
+  covers the 25-cycle prefetch, and issues one op per cycle across batch and tenant boundaries.
 * ``mtr_io`` writes both ingress rings from a register stage one cycle after
   the beat and registers the read address one cycle after the pop, so the
   ring macros see no address logic. A vector reaches ``mtr_apply`` two
@@ -506,7 +507,7 @@ Every array sits behind ``mtr_sram_1rw`` or ``mtr_sram_1r1w``.
      - two banks of 2,048 x 517 bits (beat, TLAST, status), 1R1W each
    * - DL output FIFO
      - ``mtr_io``
-     - 64 x 2,048 bits, 1R1W
+     - 128 x 2,048 bits, 1R1W
    * - H buffer
      - ``mtr_gram``
      - 256 x 512 bits (four groups), 1R1W
@@ -533,96 +534,190 @@ Ingress backlog
 ~~~~~~~~~~~~~~~
 
 We bound the antenna and layer ring occupancy of one tenant T from the
-round robin of the batch arbiter. T's vectors arrive at no more than its
-peak rate r_T = RATE / 256 on average over any window, with bursts of at
-most one batch (48 vectors) above that average, and its batches are ready
-as soon as their vectors are in (T's egress keeps up and its ADMM batches
-drain). A wait on T's own egress credit or ADMM drain adds r_T times its
-length.
+turn credits of the batch arbiter (interface specification, arbitration).
+T's vectors arrive on both rings together at no more than its peak rate
+r = RATE_T / 256 on average over any window, with bursts of at most one
+batch (48 vectors) above that average. We first take T's own batches at
+one array cycle per vector (MMSE or ZF groups of 4 PRBs or more, charged
+48 for 48 vectors), ready as soon as their vectors are in. Let n be the
+number of counted tenants and SQ the sum of their quanta.
 
-A round is one turn of every tenant with work. T's turn is up to Q_T
-batches (its quantum), and every other tenant u takes at most Q_u batches in
-its turn, whatever the size of its batches, because a batch of u holds the
-array for at most ``TURN`` cycles plus its tile ops (a short batch holds it
-for SPAN cycles). So while T has reserved work, a round lasts at most
-(sum of Q) x ``TURN`` cycles plus tile ops, and T is served Q_T batches of
-48 vectors in it (groups of 4 PRBs or more). If
+Let t be any cycle and t1 the last cycle at or before t in which T had no
+ready batch that was not yet chosen. The ring at t holds:
 
-  r_T x (sum of Q) x ``TURN`` <= Q_T x 48      (round condition)
+* the vectors at t1 not yet in a chosen batch, fewer than 48;
+* the burst above the average, 48;
+* the vectors of T's chosen batches not yet popped at t;
+* r L arrivals over L = t - t1 cycles, less 48 for every batch of T
+  chosen in the window.
 
-T's arrivals during a round fit in its turn, and the ring never holds more
-than the waiting batch, the one being filled, what arrives during the wait
-and one burst:
+T offers in every cycle of the window, so by the rules of the arbiter a
+batch is chosen whenever the issue stage can take one, and the window is
+held by the current and committed batch of t1 (``RING_HOLD`` =
+2 ``BATCH_HOLD``), by the tile ops pending in the other tenants' ADMM slots
+at t1 (at most 2 (n - 1) ``TILE_MAX``), and by the batches chosen in the
+window, each for at most its charge. Let R round ends fall in the window,
+all with s = 0 (below). A round end raises T by exactly Q_T, since T is not
+eligible then, and another tenant u by at most Q_u. Over the window u is
+charged at most Q_u + (C_MAX - 1) + R Q_u, and T is charged its credit at
+t1 less its credit at t plus R Q_T, where its credit at t1 is at least
+-47 (the debt of its last batch) and its credit at t is at most Q_T, less
+the charge of those of its unpopped batches that were chosen after the
+last round end. With the share check r SQ <= Q_T the R - 1 middle rounds
+cancel, (R - 1)(r SQ - Q_T) <= 0, and what is left is
 
-  B_T = 2 x 48 + r_T x (W_T + ``TURN``) + 48
+   ring(t) <= 4 x 48 + r (``RING_HOLD`` + 2 (n - 1) ``TILE_MAX`` + 2 (SQ - Q_T) + (n - 1)(C_MAX - 1))
 
-with W_T = (2 + sum of Q_u over the other tenants) x ``TURN`` + A.
+The terms are:
 
-The quantum of a tenant is the smallest number of batches that carries its
-peak rate over a round of n one-batch turns,
-Q_T = ceil(RATE_T x n x ``TURN`` / (48 x 256)), while the declared rates sum
-to at most 200 (the 200 MHz the block serves in all), and one otherwise. At
-the full size and four tenants this is one up to RATE 64 and two up to
-RATE 128.
+* ``RING_FIX`` = 4 x 48. The partial batch (47), the burst (48), and T's
+  unpopped batches with its own debt at t1, which together stay below
+  96 + 1: a choice point has no committed batch, so at most ``PF_LEAD``
+  vectors of a batch chosen before the last round end are unpopped, and a
+  batch chosen after it lowers T's credit at t by what it still holds.
+  The spare entries (13 at RATE 100) cover the cycle of the registered
+  offer and the cycle after each ``sym_stb`` of the window, up to 30
+  strobes at RATE 100.
+* ``RING_HOLD``, the current and committed batch at t1.
+* 2 (n - 1) ``TILE_MAX``, the tile ops of the other tenants' two slots.
+* 2 (SQ - Q_T), one quantum of every other tenant before T's last round
+  end and one after it, ahead of T in round-robin order.
+* (n - 1)(C_MAX - 1), the overshoot of every other tenant's last batch in
+  its turn, once, because its debt is paid from its next raise.
 
-* Four 50 MHz tenants (RATE 50): every quantum is one, a round is 192
-  cycles, and 0.195 x 192 = 38 vectors arrive per turn of 48.
-* 100 + 40 + 40 + 20 MHz: the quanta are 2, 1, 1 and 1, a round is 5
-  batches (240 cycles), and the 100 MHz tenant gets 96 vectors per round
-  while 0.39 x 240 = 94 arrive (RATE check 100 x 5 x 48 = 24,000 against
-  2 x 12,288). The slow tenants get 48 per round against 38, 38 and 19.
-* Two 100 MHz tenants: both quanta are one and 0.39 x 96 = 38 vectors
-  arrive per turn.
+Multiplied by 256 this is the ring check of the host page, and the share
+check is RATE_T x SQ <= 256 Q_T. Both use products only.
 
-A short batch of another tenant (a 1-PRB job, a 2-PRB group) is still only
-one batch of its turn, so another tenant's descriptors cannot lengthen a
-round beyond its quantum of batches.
+The derivation takes s = 0 at every round end of the window. T passes at
+s = 0 whenever its debt is below its quantum, which holds when Q_T is at
+least the charge of its own batches (48 at one cycle per vector, RSV_T of
+1,536 or more), and otherwise whenever another requester's debt is below
+its own quantum. A round end with s > 0 comes only when every requester
+owes a quantum or more. It raises every credit by the same multiple of its
+quantum, but a raise of T that is capped at Q_T can cost T up to 47 - Q_T
+cycles of its turn, and we have not bounded the ring for that case.
+
+Own extra ring
+^^^^^^^^^^^^^^
+
+A tenant whose own batches cost more than one array cycle per vector needs
+more ring than the host page checks. This never affects another tenant,
+whose bound above counts only quanta and constants. With C_T the charge of
+a batch of v_T vectors (max(v, SPAN) + K v / ``TILES``, so 84 for 48 vectors
+at ADMM K = 3 and 144 at K = 8 at the full size, 39 for a 2-PRB group):
+
+* Turns that carry the cost. When RATE_T x C_T x SQ <= 256 v_T Q_T, the
+  derivation above holds in cycles of charge, and the ring needs in
+  addition r x 2 K v / ``TILES`` for the tile ops of T's own two slots at
+  t1 (its debt stays within the fixed part, below v_T).
+* Turns that do not carry it. Otherwise T falls behind by at most
+  r - v_T Q_T / (C_T SQ) vectors per cycle while its vectors arrive, and
+  for N_T vectors of one symbol the ring needs in addition at most
+  N_T (1 - 256 v_T Q_T / (RATE_T C_T SQ)). This assumes that every other
+  tenant takes its full share throughout, so it is the largest case.
+* Waits on its own batches. A batch that waits for a free ADMM slot of its
+  tenant or for the drain of the tenant's last ADMM batch (every MMSE and
+  AUTO batch after an ADMM batch) is not ready, so T does not request and
+  its credit is not charged. Once the batch is ready it is chosen before
+  the next round end, within the wait bound, so T gets at least one batch
+  per round while Q_T covers C_T. The ring needs in addition r times the
+  wait on its own batch: K v / ``TILES`` tile ops, the ``TILE_RT`` round
+  trip and v drain cycles for every ADMM batch that a demapper-bound batch
+  must wait for. An ADMM bank keeps one slot free for its next batch,
+  because a tenant's own MF and tile ops leave v free demapper cycles per
+  batch.
+
+The drain uses only demapper cycles that no MMSE op takes, so the last
+term holds only while such cycles come. Other tenants' MMSE batches of 48
+vectors run back to back and take every demapper cycle, and while T waits
+for its drain it makes no request, so neither its credit nor a round end
+gives it those cycles. The drain wait of an AUTO tenant, or of a tenant
+that follows ADMM batches with MMSE batches, is therefore bounded by the
+other tenants' MMSE backlog and not by the quanta. This is open (see the
+design review).
+
+Examples
+^^^^^^^^
+
+Full size, 2,048-entry rings shared by all tenants, SYM_CYCLES 11,400.
+Entries per ring are the host page's check, and the last column adds the
+tenant's own extra ring.
 
 .. list-table::
    :header-rows: 1
 
    * - load
-     - W + ``TURN`` (window)
-     - entries per ring, per tenant
-     - per ring, all tenants
-   * - four 50 MHz tenants, MMSE and ZF only
-     - 288
-     - 153
-     - 612
-   * - four 50 MHz tenants, largest ADMM tile load
-     - 1,344
-     - 359
-     - 1,436
-   * - two 100 MHz tenants, MMSE and ZF only
-     - 192
-     - 171
-     - 342
-   * - 100 + 40 + 40 + 20 MHz, MMSE and ZF only
-     - 336
-     - 228, 149, 149, 123
-     - 649
+     - RSV
+     - Q
+     - share check, RATE x SQ against 256 Q
+     - ring check
+     - with own extra
+   * - two 100 MHz MMSE
+     - 5,700 each
+     - 178 each
+     - 35,600 <= 45,568
+     - 500 each, 1,000 in all
+     - no extra
+   * - ADMM K = 3 (RATE 100) beside MMSE (RATE 100)
+     - 5,800, 3,744
+     - 181, 117
+     - 29,800 <= 46,336 and 29,952
+     - 452, 502
+     - ADMM 846 (394 more), 1,348 in all
+   * - 100 + 40 + 40 + 20 MHz MMSE
+     - 3,744, 1,600, 1,600, 800
+     - 117, 50, 50, 25
+     - 24,200 <= 29,952, 9,680 <= 12,800, 4,840 <= 6,400
+     - 720, 425, 425, 312, 1,882 in all
+     - no extra
+   * - the same with ADMM K = 8 on the 40 MHz tenants
+     - as above
+     - as above
+     - as above
+     - as above
+     - 40 MHz 751 each (326 more), 2,534 in all
+   * - the same with AUTO at K = 8, budget 3, on the 40 MHz tenants
+     - as above
+     - as above
+     - as above
+     - as above
+     - 40 MHz 499 each (three drain waits of 156 cycles), 2,030 in all
+   * - four 50 MHz MMSE
+     - 2,850 each
+     - 89 each
+     - 17,800 <= 22,784
+     - 512 each, 2,048 in all
+     - no extra
 
-The entries are 96 + ceil(RATE x window / 256), the enable rule of the host
-page, and all fit both 2,048-entry rings. A front end with bursts of a batch
-above the average rate needs the window raised by 48 / r of its slowest
-tenant (614 cycles for 20 MHz), which still fits: 468, 245, 245 and 171
-entries, 1,129 in all, for the mix above.
+Notes on the rows:
 
-Tile ops lengthen a round by up to ``TILE_MAX`` per ADMM batch in it (96 at
-the full size, 192 at 8 antennas and 4 layers), and the round condition
-does not count them. With ADMM load on other tenants the fast
-tenant can fall behind by r_T x (tile ops of the round) - (what its turn has
-left over) per round, for as long as those tenants have reserved ADMM work,
-and the window must then also cover that growth. The enable check does not
-know the tenants' detector choices, so it checks the round condition
-without tile ops, and the host must keep it with them.
+* Beside the ADMM carrier the MMSE carrier needs RSV 3,744 (Q 117). At
+  RSV 3,400 (Q 106) its share check fails, 28,700 > 27,136. The ADMM
+  carrier's own cost of 1.75 cycles per vector is not carried by its
+  turns (52,150 > 46,336), so its ring holds up to 366 more of the 3,276
+  vectors of a symbol, and 29 for the tile ops of its own slots.
+* At RSV 1,600 a 40 MHz tenant at ADMM K = 8 admits 11 batches (528
+  vectors) per symbol, and its turns carry less than half of its peak
+  rate. The
+  rings with its own extra do not fit 2,048 entries in the worst case of
+  the second bullet above. The host page accepts the mix at 1,882 entries,
+  and then only the 40 MHz tenants' own rings can overflow. With AUTO at a
+  budget of 3 groups (1,287 + 288 cycles per symbol) its turns carry its
+  cost (11,986 <= 12,800 per vector, averaged over the symbol), and the
+  rings fit with 18 entries to spare, as
+  long as its drains get their demapper cycles.
+* The 20 MHz tenant's quantum (25) is below its batch charge, so its bound
+  relies on the 100 MHz tenant passing at s = 0, which it does whenever it
+  requests. RSV 1,536 would make it hold on its own.
 
-The enable check of the host page computes the quanta of the written enable
-mask, checks the round condition for every tenant enabled after the write
-and that ``BACKLOG_CYCLES`` is at least (2 + sum of Q) x ``TURN``, while the
-declared rates sum to at most 200. ``BACKLOG_CYCLES`` stands for the largest
-W + ``TURN`` and must also cover the tile-op time of the configuration (up
-to ``TILE_MAX`` x (2 n + sum of Q)) and the burst time above.
+At 8 antennas and 4 layers ``TILE_MAX`` is 192 and C_MAX 240, which raises
+every ring. Two 100 MHz MMSE carriers need 612 entries each (1,224), but
+the 100 + 40 + 40 + 20 MHz mix needs 1,058, 560, 560 and 380 (2,558) and
+four 50 MHz tenants 681 each (2,724), which do not fit. Four tenants fit
+up to about 120 MHz in all: four 30 MHz tenants need 485 each (1,940) and
+50 + 30 + 30 + 20 MHz at RSV 4,384, 2,630, 2,630 and 1,753 needs 661, 487,
+487 and 393 (2,028). ADMM K = 3 beside MMSE does not fit the symbol at that
+size (11,470 cycles), so it is not an example there.
 
-Note that every enabled tenant needs a layer partition of this size, also
-one that sends no DL jobs.
+Every counted tenant needs a layer partition of this size, also one that
+sends no DL jobs, because RATE covers both rings together.
