@@ -234,10 +234,10 @@ requirements and the changed plan alone.
        bound failed.
      - medium
      - With turns the other tenants' batch sizes no longer matter. Their
-       tile ops still lengthen a round, up to 96 per ADMM batch, and the
-       round check does not count them because the host page does not know
-       the tenants' detector choices. This is stated as a limitation.
-     - partly: the turn quantum cases above. The ADMM part is not covered.
+       tile ops lengthened a round, up to 96 per ADMM batch, until the
+       arbiter revision below counted turns in array cycles.
+     - the turn quantum cases above, and for the ADMM part the rows of the
+       arbiter revision.
    * - An AUTO batch chosen reserved with a deficit of 48 and a record that
        turns out ADMM at K = 8 leaves 96 tile cycles uncharged, so X could
        exceed its stated bound.
@@ -444,9 +444,11 @@ Code review
        overflow within 19 rounds. The round check counts batches without
        tile ops, and the limitation leaves the condition to the host.
      - high
-     - Open. The plan that counted every batch with its tile ops was
-       reviewed and not built (see the review of the round-length plan
-       below). The README lists the limitation.
+     - The plan that counted every batch with its tile ops was reviewed
+       and not built (see the review of the round-length plan below). The
+       arbiter revision counts turns in array cycles and charges every
+       batch its tile ops, and the host page checks each ring against a
+       bound that uses only quanta and constants.
      - top-level tests isolation_admm_fast and isolation_admm_load at full
        size (the mix at full reservations, the smallest rings that the host
        page accepts for the window with tile ops, 10% TREADY low), both
@@ -478,7 +480,7 @@ Code review
 Review of the round-length plan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The plan for the open row above gave the host page a largest ADMM
+The plan for the row above gave the host page a largest ADMM
 iteration count per tenant (ITER_MAX), split the tenants into rate tenants
 (ITER_MAX = 0) and ADMM tenants, and counted every batch of tenant t in the
 round at C_t = ``TURN`` + ``TILE_OPS`` x ITER_MAX_t, with new quanta, a new
@@ -571,3 +573,84 @@ built, because the review found the faults below.
        shadow, commit beside a take), the ``mtr_dlout`` checker, and the
        top-level tests cfg_dl_gain_job, cfg_commit_batch and
        cfg_strobe_edge.
+
+Review of the arbiter revision
+------------------------------
+
+The revision replaces turns of Q_T batches with a signed turn credit per
+tenant, counted in array cycles, with quantum max(1, R_T >> QSHIFT), a
+round end in the choice cycle, and a host-page ring check from the wait
+bound. It was reviewed from the requirements, the revised plan and the
+specification it changes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A 100 MHz DL-only ZF tenant (RSV 4,600) beside a 100 MHz MMSE
+       tenant that drains a backlog of 1,000 vectors. With a 64-vector DL
+       FIFO the ZF tenant's next batch passes the room test only 3 ops
+       before its current batch ends, so at each choice point it is not
+       ready, a round ends and the neighbour takes a whole turn. It gets
+       48 of every 227 cycles (0.21 vectors per cycle against 0.39
+       arriving) and its layer ring overflows.
+     - high
+     - The DL FIFO holds 128 vectors, two DL batches plus the op-to-write
+       latency, so a DL tenant's next batch is ready at its choice point.
+       A tenant held back by its own earlier batch (ADMM slots, a drain)
+       keeps a positive credit and is chosen before the next round end once
+       its batch is ready. The architecture states that tenant's own ring.
+     - top-level test dl_zf_beside_mmse at full size, 10% TREADY low: the
+       ZF tenant's DL output identical to its run alone, no OVERFLOW, its
+       layer-ring peak printed against its bound.
+   * - A tenant with RSV 20 has quantum 20 >> 5 = 0 and is never
+       eligible, so every choice point ends a round, the array idles and no
+       slack batch runs until the tenant's job ends with DEADLINE. With a
+       quantum of one and 48-vector batches, 47 round ends in a row left
+       the array idle, and every round end cost a cycle that no tenant was
+       charged.
+     - high
+     - Q_T = max(1, R_T >> QSHIFT). The round end is taken in the choice
+       cycle from the registered credits, every credit rises by its quantum
+       shifted by the smallest common s from 0 to 8 that makes a requester
+       positive, capped at its quantum, and the choice is made among the
+       raised credits.
+     - top-level tests arb_rsv20 (RSV 20 alone and beside others) and
+       arb_quantum_one (quantum one with 48-vector batches), every job
+       against the model, and the no-idle assertion of the scheduler
+       checker (no choice cycle passes without a choice while a tenant
+       offers) in every test.
+   * - The plan's own reservation of an ADMM carrier beside an MMSE carrier
+       (5,800 and 3,400) fails the new share check for the MMSE carrier:
+       100 x 287 = 28,700 > 256 x 106 = 27,136.
+     - medium
+     - RSV follows RATE as well as cost. Beside 5,800 the MMSE carrier at
+       RATE 100 needs RSV 3,744 (Q 117, 29,800 <= 29,952), and the
+       specification's examples use such values.
+     - ``mtr_csr`` unit test (3,400 refused and 3,744 accepted beside
+       5,800) and the top-level test admm_mmse_mix with accepted values.
+   * - Charging the turn credit at the instants of the interval deficit
+       drops it for a reserved choice in the cycle of ``sym_stb``, so a
+       batch of up to 144 cycles (240 at 8 antennas and 4 layers) ran free
+       once per strobe.
+     - low
+     - The credit is charged at every choice. The strobe drops only the
+       deficit charge.
+     - ``mtr_sched`` unit case strobe_choice (a reserved choice in the
+       strobe cycle, the credit checked).
+   * - The drain of a tenant's ADMM batch uses only demapper cycles that no
+       MMSE op takes. An AUTO tenant, or one whose MMSE batch follows an
+       ADMM batch, waits for that drain without requesting, while other
+       tenants' 48-vector MMSE batches run back to back and take every
+       demapper cycle. Neither its credit nor a round end gives it those
+       cycles, so its wait and its own ring depend on the other tenants'
+       MMSE backlog.
+     - high
+     - Open. One fix is to let a tenant whose next batch waits only on its
+       own drain request, and on its choice keep MMSE ops off the array for
+       the drain cycles, charged to its credit and deficit.
+     - not yet covered.
