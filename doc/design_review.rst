@@ -511,7 +511,7 @@ Code review
 Review of the round-length plan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The plan for the row above gave the host page a largest ADMM
+The plan for the 100 MHz row of the code review gave the host page a largest ADMM
 iteration count per tenant (ITER_MAX), split the tenants into rate tenants
 (ITER_MAX = 0) and ADMM tenants, and counted every batch of tenant t in the
 round at C_t = ``TURN`` + ``TILE_OPS`` x ITER_MAX_t, with new quanta, a new
