@@ -207,6 +207,10 @@ std::vector<mtr::HostTenant> host_tenants(const Bench& b, unsigned mask) {
   return list;
 }
 
+uint32_t first_op_allowance(const Bench& b, unsigned mask, int t) {
+  return uint32_t(mtr::arb_first_op_bound(b.sz, mtr::host_quanta(host_tenants(b, mask)), size_t(t)));
+}
+
 void fit_shares(const mtr::Sizes& sz, std::vector<int>& rsv, const std::vector<int>& rates, unsigned mask) {
   for (int round = 0; round < 16; ++round) {
     bool changed = false;

@@ -52,6 +52,9 @@ void check_box(Multi& m, const Stream& s, const EstJob& est, const LlrPacket& p)
 // HOST PAGE
 // Host-page registers of the bench's tenants, the tenants of mask enabled.
 std::vector<mtr::HostTenant> host_tenants(const Bench& b, unsigned mask);
+// Cycles from a ready, reserved batch of tenant t to its first op, from the model's bound with
+// the quanta of the tenants of mask.
+uint32_t first_op_allowance(const Bench& b, unsigned mask, int t);
 // Raises the RSV of every tenant of mask to the least that passes the share check against
 // the others, until no RSV changes. The sum may end above SYM_CYCLES, which host_check refuses.
 void fit_shares(const mtr::Sizes& sz, std::vector<int>& rsv, const std::vector<int>& rates, unsigned mask);

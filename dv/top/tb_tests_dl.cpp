@@ -592,7 +592,7 @@ void test_dl_stall_ul(Env& env) {
   m.b.check_completions(B, 20000);
   check_clean(m, B);
   mtr::LatencyAllowance allow;
-  allow.wait = mtr::first_op_bound(m.b.sz, false);
+  allow.wait = first_op_allowance(m.b, m.tenants, B);
   allow.beat_cycles = 2;
   int worst = 1 << 30;
   for (const Stream& j : ul) {

@@ -582,7 +582,7 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
 
   // Latency of every B batch against the model's bound
   mtr::LatencyAllowance allow;
-  allow.wait = mtr::first_op_bound(m.b.sz, steady);
+  allow.wait = first_op_allowance(m.b, mask, B);
   allow.beat_cycles = with_a ? (z.mix ? 4 : 2) : 1;
   size_t index = 0;
   for (int s = 0; s < 2; ++s) {

@@ -465,19 +465,21 @@ void test_reserved_wait(Env& env) {
     check_clean(m, t);
   }
 
-  mtr::LatencyAllowance allow;
-  allow.wait = mtr::first_op_bound(m.b.sz, false);
-  allow.beat_cycles = uint32_t(kTen);
+  mtr::LatencyAllowance allow[kTen];
   int worst[kTen] = {1 << 30, 1 << 30, 1 << 30, 1 << 30};
+  for (int t = 0; t < kTen; ++t) {
+    allow[t].wait = first_op_allowance(m.b, 0xF, t);
+    allow[t].beat_cycles = uint32_t(kTen);
+  }
   for (const Stream& s : jobs) {
     if (s.tenant == 0) continue;
     const LlrPacket* p = m.packet_of(s.tenant, size_t(s.order));
     if (!p) continue;
-    worst[s.tenant] = std::min(worst[s.tenant], m.check_latency(s, *p, allow, "reserved"));
+    worst[s.tenant] = std::min(worst[s.tenant], m.check_latency(s, *p, allow[s.tenant], "reserved"));
   }
   for (int t = 1; t < kTen; ++t) {
     env.note(fmt("MEASURE reserved_wait tenant %.0f: smallest margin to the reserved-share bound %.0f cycles (bound %.0f after the batch is ready)",
-                 t, worst[t], double(allow.wait)));
+                 t, worst[t], double(allow[t].wait)));
   }
 
   // Class of every batch, as the scheduler checker reports each choice. The

@@ -266,7 +266,7 @@ void test_sched_flood(Env& env) {
   }
 
   mtr::LatencyAllowance allow;
-  allow.wait = mtr::first_op_bound(m.b.sz, false);
+  allow.wait = first_op_allowance(m.b, m.tenants, B);
   allow.beat_cycles = 2;
   int worst = 1 << 30;
   for (int k = 0; k < symbols; ++k) {
