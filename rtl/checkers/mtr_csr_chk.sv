@@ -19,8 +19,7 @@ module mtr_csr_chk #(
     input logic [TEN*12-1:0] csr_host_aing_size,
     input logic [TEN*12-1:0] csr_host_ling_size,
     input logic [TEN*8-1:0] host_rate,
-    input logic [15:0] host_backlog,
-    input logic [TEN*3-1:0] csr_host_quantum
+    input logic [15:0] host_backlog
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -31,7 +30,6 @@ module mtr_csr_chk #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam logic [1:0] ST_PUSH = 2'd1;
-  localparam integer TURN = (REC_WORDS + TREC_WORDS + 9 > 48) ? REC_WORDS + TREC_WORDS + 9 : 48;
 
   // APB RESPONSE
   a_ready_in_access :
@@ -58,15 +56,7 @@ module mtr_csr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) csr_dlo_rd_valid |-> psel && penable && (csr_state == 2'd3));
 
   // TENANT ENABLE
-  // Recomputed from the host registers whenever a tenant is newly enabled: every new tenant meets
-  // the ring size rule, and while the declared rates stay within 200 every enabled tenant's quantum
-  // carries its rate over a round and the backlog window covers the round.
-  function automatic int quantum_of(input int rate, input int count);
-    int round;
-    round = rate * count * TURN;
-    return 1 + int'(round > 12288) + int'(round > 2 * 12288) + int'(round > 3 * 12288);
-  endfunction
-
+  // Recomputed from the host registers whenever a tenant is newly enabled.
   logic [TEN-1:0] en_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,51 +67,20 @@ module mtr_csr_chk #(
   end
 
   logic rule_ok;
-  logic [TEN*3-1:0] quantum_want;
   always_comb begin
-    int n;
-    int rates;
-    int quanta;
-    int rate;
     int need;
     rule_ok = 1'b1;
-    n = 0;
-    rates = 0;
-    quanta = 0;
     for (int t = 0; t < TEN; t++) begin
-      if (csr_ten_en[t]) begin
-        n = n + 1;
-        rates = rates + int'(host_rate[t*8+:8]);
-      end
-    end
-    for (int t = 0; t < TEN; t++) begin
-      if (csr_ten_en[t]) begin
-        quanta = quanta + quantum_of(int'(host_rate[t*8+:8]), n);
-      end
-    end
-    for (int t = 0; t < TEN; t++) begin
-      rate = int'(host_rate[t*8+:8]);
-      need = 96 + (rate * int'(host_backlog) + 255) / 256;
-      quantum_want[t*3+:3] = (rates <= 200) ? 3'(quantum_of(rate, n)) : 3'd1;
+      need = 96 + (int'(host_rate[t*8+:8]) * int'(host_backlog) + 255) / 256;
       if (csr_ten_en[t] && !en_q[t] &&
           ((int'(csr_host_aing_size[t*12+:12]) < need) || (int'(csr_host_ling_size[t*12+:12]) < need))) begin
         rule_ok = 1'b0;
       end
-      if (csr_ten_en[t] && (rates <= 200) && (rate * quanta * TURN > quantum_of(rate, n) * 12288)) begin
-        rule_ok = 1'b0;
-      end
-    end
-    if ((rates <= 200) && (int'(host_backlog) < (quanta + 2) * TURN)) begin
-      rule_ok = 1'b0;
     end
   end
 
   a_enable_rule :
   assert property (@(posedge clk) disable iff (!rst_n) ((csr_ten_en & ~en_q) != '0) |-> rule_ok);
-
-  // The quanta follow the enabled tenants and their rates one cycle later.
-  a_quantum :
-  assert property (@(posedge clk) disable iff (!rst_n) ##1 (csr_host_quantum == $past(quantum_want)));
 
 endmodule
 
@@ -144,6 +103,5 @@ bind mtr_csr mtr_csr_chk #(
     .csr_host_aing_size(csr_host_aing_size),
     .csr_host_ling_size(csr_host_ling_size),
     .host_rate         (u_host.host_rate),
-    .host_backlog      (u_host.host_backlog),
-    .csr_host_quantum  (csr_host_quantum)
+    .host_backlog      (u_host.host_backlog)
 );

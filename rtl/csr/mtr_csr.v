@@ -38,7 +38,7 @@ module mtr_csr #(
     output wire [                   TEN*13-1:0] csr_host_egr_base,
     output wire [                   TEN*13-1:0] csr_host_egr_size,
     output wire [                         15:0] csr_host_sym_cycles,
-    output wire [                      TEN*3-1:0] csr_host_quantum,
+    input  wire [                      TEN-1:0] sch_csr_live,         // admitted jobs not completed
 
     // TENANT CONFIGURATION, committed
     output wire [     TEN*9-1:0] csr_cfg_nprb,
@@ -238,7 +238,7 @@ module mtr_csr #(
       .csr_host_egr_base   (csr_host_egr_base),
       .csr_host_egr_size   (csr_host_egr_size),
       .csr_host_sym_cycles (csr_host_sym_cycles),
-      .csr_host_quantum    (csr_host_quantum)
+      .sch_csr_live        (sch_csr_live)
   );
 
   // ROUTE EVENTS TO TENANT LOGS

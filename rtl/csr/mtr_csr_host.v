@@ -31,7 +31,7 @@ module mtr_csr_host #(
     csr_host_egr_base,
     csr_host_egr_size,
     csr_host_sym_cycles,
-    csr_host_quantum
+    sch_csr_live
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -57,8 +57,6 @@ module mtr_csr_host #(
   localparam SYM_CYC_W = CYC_W;  // SYM_CYCLES
   localparam BACKLOG_W = CYC_W;  // BACKLOG_CYCLES
   localparam RATE_W = 8;  // peak rate in 1/256 vectors per cycle
-  localparam RATE_SUM_W = RATE_W + $clog2(TEN);
-  localparam COUNT_W = $clog2(TEN + 1);  // enabled tenants
   localparam NEED_W = RATE_W + BACKLOG_W;  // ingress vectors the size check asks for
   localparam IRQ_W = 2;
   localparam IRQ_LOCKSTEP = 0;  // HOST_IRQ_STATUS bits
@@ -79,22 +77,7 @@ module mtr_csr_host #(
   localparam [RST_CNT_W-1:0] RST_ONE = 1;
   localparam [DATA_W-1:0] LOCKSTEP_ONE = 1;
 
-  // TURN QUANTUM AND ROUND CONDITION
-  localparam PF_ADMM = REC_WORDS + TREC_WORDS + 1;  // P_A, record and inverse slot prefetch
-  localparam TURN_GAP = 8;  // choice to first op beyond the prefetch
-  localparam TURN_INT = (PF_ADMM + TURN_GAP > BATCH_MAX) ? PF_ADMM + TURN_GAP : BATCH_MAX;
-  localparam TURN_W = $clog2(TURN_INT + 1);
-  localparam ROUND_W = RATE_W + COUNT_W + TURN_W;  // rate x tenants x TURN
-  localparam PRODUCT_W = RATE_W + ROUND_W;
-  localparam QSUM_W = COUNT_W + QUANTUM_W;  // quanta of one round
-  localparam ROUND_INT = BATCH_MAX << RATE_W;  // rate x tenants x TURN served by one batch per turn
-  localparam [ROUND_W-1:0] ROUND_1 = ROUND_INT[ROUND_W-1:0];
-  localparam [ROUND_W-1:0] ROUND_2 = 2 * ROUND_1;
-  localparam [ROUND_W-1:0] ROUND_3 = 3 * ROUND_1;
-  localparam [TURN_W-1:0] TURN_C = TURN_INT[TURN_W-1:0];
-  localparam [ROUND_W-1:0] WAIT_TURNS = 2;  // the waiting batch and the one being filled
-  localparam [QUANTUM_W-1:0] QUANTUM_ONE = 1;
-  localparam [RATE_SUM_W-1:0] FAST_RATES = 200;  // declared rates the quanta and the round check cover
+  // INGRESS SIZE RULE
   localparam [NEED_W-1:0] NEED_BASE = 2 * BATCH_MAX;
   localparam [NEED_W-1:0] RATE_ROUND_UP = (1 << RATE_W) - 1;
 
@@ -156,7 +139,7 @@ module mtr_csr_host #(
   output wire [TEN*EGB_W-1:0] csr_host_egr_base;
   output wire [TEN*EGB_W-1:0] csr_host_egr_size;
   output wire [SYM_CYC_W-1:0] csr_host_sym_cycles;
-  output reg [TEN*QUANTUM_W-1:0] csr_host_quantum;  // batches per round-robin turn
+  input wire [TEN-1:0] sch_csr_live;  // admitted jobs not completed
 
   // HOST REGISTERS
   reg [SYM_CYC_W-1:0] host_sym_cycles;
@@ -218,13 +201,11 @@ module mtr_csr_host #(
   assign irq_host = |(host_irq_status & host_irq_enable);
 
   // LOCKED HOST BLOCK
-  // BACKLOG_CYCLES cannot go below the round window of the enabled tenants while their quanta apply.
-  reg backlog_short;
   always @(*) begin
-    host_locked = backlog_short && (host_word == H_BACKLOG);
+    host_locked = 1'b0;
     for (t = 0; t < TEN; t = t + 1) begin
       if ((host_word[WORD_W-1:BLOCK_SHIFT] == (TBLOCK_FIRST + t[BLOCK_W-1:0])) &&
-          (host_word[BLOCK_SHIFT-1:0] <= T_RATE) && csr_ten_en[t]) begin
+          (host_word[BLOCK_SHIFT-1:0] <= T_RATE) && (csr_ten_en[t] || sch_csr_live[t])) begin
         host_locked = 1'b1;
       end
     end
@@ -262,127 +243,6 @@ module mtr_csr_host #(
       end
     end
   end
-
-  // WRITTEN ENABLE MASK
-  reg [COUNT_W-1:0] on_count;
-  reg [RATE_SUM_W-1:0] on_rate;
-  reg [QSUM_W-1:0] on_quanta;  // batches of one round of the written mask
-  wire [TEN*QUANTUM_W-1:0] on_quantum;
-
-  // TURN QUANTA
-  // A tenant gets as many batches per turn as a round needs to carry its peak rate, while the
-  // declared rates stay within what the block serves. Otherwise every quantum is one.
-
-  reg [COUNT_W-1:0] live_count;
-  reg [RATE_SUM_W-1:0] live_rate;
-  always @(*) begin
-    live_count = {COUNT_W{1'b0}};
-    live_rate  = {RATE_SUM_W{1'b0}};
-    for (t = 0; t < TEN; t = t + 1) begin
-      if (csr_ten_en[t]) begin
-        live_count = live_count + {{(COUNT_W - 1) {1'b0}}, 1'b1};
-        live_rate  = live_rate + {{(RATE_SUM_W - RATE_W) {1'b0}}, host_rate[t*RATE_W+:RATE_W]};
-      end
-    end
-  end
-
-  // Quanta of the enabled tenants and of the written enable mask.
-  wire [TEN*QUANTUM_W-1:0] live_quantum;
-  generate
-    for (g = 0; g < TEN; g = g + 1) begin : g_quantum
-      wire [ROUND_W-1:0] rate = {{(ROUND_W - RATE_W) {1'b0}}, host_rate[g*RATE_W+:RATE_W]};
-      wire [ROUND_W-1:0] turn = {{(ROUND_W - TURN_W) {1'b0}}, TURN_C};
-      wire [ROUND_W-1:0] live_round = rate * {{(ROUND_W - COUNT_W) {1'b0}}, live_count} * turn;
-      wire [ROUND_W-1:0] on_round = rate * {{(ROUND_W - COUNT_W) {1'b0}}, on_count} * turn;
-      assign live_quantum[g*QUANTUM_W+:QUANTUM_W] = QUANTUM_ONE +
-          {{(QUANTUM_W - 1) {1'b0}}, live_round > ROUND_1} +
-          {{(QUANTUM_W - 1) {1'b0}}, live_round > ROUND_2} +
-          {{(QUANTUM_W - 1) {1'b0}}, live_round > ROUND_3};
-      assign on_quantum[g*QUANTUM_W+:QUANTUM_W] = QUANTUM_ONE +
-          {{(QUANTUM_W - 1) {1'b0}}, on_round > ROUND_1} +
-          {{(QUANTUM_W - 1) {1'b0}}, on_round > ROUND_2} +
-          {{(QUANTUM_W - 1) {1'b0}}, on_round > ROUND_3};
-    end
-  endgenerate
-
-  reg [QSUM_W-1:0] live_quanta;
-  always @(*) begin
-    live_quanta = {QSUM_W{1'b0}};
-    for (t = 0; t < TEN; t = t + 1) begin
-      if (csr_ten_en[t]) begin
-        live_quanta = live_quanta +
-            {{(QSUM_W - QUANTUM_W) {1'b0}}, csr_host_quantum[t*QUANTUM_W+:QUANTUM_W]};
-      end
-    end
-  end
-
-  always @(*) begin
-    backlog_short = (csr_ten_en != {TEN{1'b0}}) && (live_rate <= FAST_RATES) &&
-        ({{(ROUND_W - BACKLOG_W) {1'b0}}, host_wdata[BACKLOG_W-1:0]} <
-         ({{(ROUND_W - QSUM_W) {1'b0}}, live_quanta} + WAIT_TURNS) * {{(ROUND_W - TURN_W) {1'b0}}, TURN_C});
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_host_quantum <= {TEN{QUANTUM_ONE}};
-    end else begin
-      csr_host_quantum <= (live_rate <= FAST_RATES) ? live_quantum : {TEN{QUANTUM_ONE}};
-    end
-  end
-
-  // ROUND CHECK OF THE WRITTEN ENABLE MASK
-  // The quanta of the written mask are registered in the cycle after the write is latched, so the
-  // check cycle compares only products of registers.
-  always @(*) begin
-    on_count = {COUNT_W{1'b0}};
-    on_rate  = {RATE_SUM_W{1'b0}};
-    for (t = 0; t < TEN; t = t + 1) begin
-      if (host_wdata[t]) begin
-        on_count = on_count + {{(COUNT_W - 1) {1'b0}}, 1'b1};
-        on_rate  = on_rate + {{(RATE_SUM_W - RATE_W) {1'b0}}, host_rate[t*RATE_W+:RATE_W]};
-      end
-    end
-  end
-
-  // The quanta depend on the count above, so their sum sits in a block of its own.
-  always @(*) begin
-    on_quanta = {QSUM_W{1'b0}};
-    for (t = 0; t < TEN; t = t + 1) begin
-      if (host_wdata[t]) begin
-        on_quanta = on_quanta + {{(QSUM_W - QUANTUM_W) {1'b0}}, on_quantum[t*QUANTUM_W+:QUANTUM_W]};
-      end
-    end
-  end
-
-  reg [TEN*QUANTUM_W-1:0] sum_quantum;
-  reg [QSUM_W-1:0] sum_quanta;
-  reg rates_ok;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sum_quantum <= {TEN{QUANTUM_ONE}};
-      sum_quanta  <= {QSUM_W{1'b0}};
-      rates_ok    <= 1'b0;
-    end else begin
-      sum_quantum <= on_quantum;
-      sum_quanta  <= on_quanta;
-      rates_ok    <= (on_rate <= FAST_RATES);
-    end
-  end
-
-  wire [ROUND_W-1:0] round_cycles = {{(ROUND_W - QSUM_W) {1'b0}}, sum_quanta} *
-      {{(ROUND_W - TURN_W) {1'b0}}, TURN_C};
-  wire [ROUND_W-1:0] backlog_need = round_cycles + WAIT_TURNS * {{(ROUND_W - TURN_W) {1'b0}}, TURN_C};
-  wire backlog_ok = ({{(ROUND_W - BACKLOG_W) {1'b0}}, host_backlog} >= backlog_need);
-  wire [TEN-1:0] round_ok;
-  generate
-    for (g = 0; g < TEN; g = g + 1) begin : g_round
-      assign round_ok[g] = ({{(PRODUCT_W - RATE_W) {1'b0}}, host_rate[g*RATE_W+:RATE_W]} *
-          {{(PRODUCT_W - ROUND_W) {1'b0}}, round_cycles}) <=
-          ({{(PRODUCT_W - QUANTUM_W) {1'b0}}, sum_quantum[g*QUANTUM_W+:QUANTUM_W]} *
-           {{(PRODUCT_W - ROUND_W) {1'b0}}, ROUND_1});
-    end
-  endgenerate
 
   // ENABLE CHECK
   reg [RSV_SUM_W-1:0] chk_rsv_sum;
@@ -459,9 +319,6 @@ module mtr_csr_host #(
       end
     end
     if (chk_rsv_sum > {{(RSV_SUM_W - SYM_CYC_W) {1'b0}}, host_sym_cycles}) begin
-      host_chk_ok = 1'b0;
-    end
-    if (rates_ok && (!backlog_ok || ((round_ok | ~chk_on) != {TEN{1'b1}}))) begin
       host_chk_ok = 1'b0;
     end
   end
@@ -577,15 +434,7 @@ module mtr_csr_host #(
           H_SYM:   host_sym_cycles <= host_wdata[SYM_CYC_W-1:0];
           H_IRQST: host_irq_status <= host_irq_status & ~host_wdata[IRQ_W-1:0];
           H_IRQEN: host_irq_enable <= host_wdata[IRQ_W-1:0];
-          H_BACKLOG: begin
-            if (host_locked) begin
-              host_irq_status[IRQ_CONFIG] <= 1'b1;
-              host_cfg_event              <= 1'b1;
-              host_cfg_tag                <= {LOG_TAG_W{1'b1}};
-            end else begin
-              host_backlog <= host_wdata[BACKLOG_W-1:0];
-            end
-          end
+          H_BACKLOG: host_backlog <= host_wdata[BACKLOG_W-1:0];
           default: begin
             if (host_locked) begin
               host_irq_status[IRQ_CONFIG] <= 1'b1;

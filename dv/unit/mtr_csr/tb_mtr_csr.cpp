@@ -206,63 +206,6 @@ static void setup_tenant(int t, uint32_t cbase, uint32_t climit, uint32_t abase,
   check(!wr(MTR_RSV(t), rsv), "rsv write");
 }
 
-// Turn quanta and the round condition of the enable check, for declared rates within 200 in all.
-// The quanta and the expected verdicts are worked out here from the rules of the host page.
-static int turn_quantum(uint32_t rate, int count) {
-  const uint32_t round = rate * (uint32_t)count * 48u;
-  return 1 + (round > 12288u) + (round > 24576u) + (round > 36864u);
-}
-
-static void check_turn_quanta() {
-  check(!wr(MTR_TEN_EN, 0), "disable all for the quanta case");
-  const uint32_t rate[TEN] = {100, 40, 40, 20};
-  const uint32_t size = 400;  // above 96 + 100 x 336 / 256
-  for (int t = 0; t < TEN; t++) {
-    setup_tenant(t, (uint32_t)(t * CMEM_DEPTH / TEN), (uint32_t)((t + 1) * CMEM_DEPTH / TEN), (uint32_t)t * 512u,
-                 size, (uint32_t)t * 512u, size, (uint32_t)t * 1024u, 1024u, 2000u);
-    check(!wr(MTR_RATE(t), rate[t]), "rate write");
-  }
-  int quanta = 0;
-  for (int t = 0; t < TEN; t++) quanta += turn_quantum(rate[t], TEN);
-  check(quanta == 5, "quanta of 100 + 40 + 40 + 20 from the rules");
-  check(!wr(MTR_BACKLOG_CYCLES, (uint32_t)(quanta + 2) * 48u - 1u), "backlog write");
-  check_refused(0xF, 0, "backlog below the round of the quanta");
-  check(!wr(MTR_BACKLOG_CYCLES, (uint32_t)(quanta + 2) * 48u), "backlog write");
-  check(!wr(MTR_TEN_EN, 0xF), "100 + 40 + 40 + 20 enabled");
-  tick();
-  for (int t = 0; t < TEN; t++) {
-    check(bits64(dut->csr_host_quantum, 3 * t, 3) == (uint32_t)turn_quantum(rate[t], TEN),
-          "quantum of tenant " + std::to_string(t));
-  }
-  bool err = false;
-  apb(true, MTR_BACKLOG_CYCLES, (uint32_t)(quanta + 2) * 48u - 1u, &err);
-  check(err, "backlog below the round refused while the quanta apply");
-  check(rd(MTR_BACKLOG_CYCLES) == (uint32_t)(quanta + 2) * 48u, "backlog unchanged after the refusal");
-  check(!wr(MTR_HOST_IRQ_STATUS, MTR_HOST_IRQ_CONFIG), "irq clear after the backlog refusal");
-  while (rd(MTR_HOST_ERR_LOG) & MTR_EL_VALID) {
-  }
-  check(!wr(MTR_BACKLOG_CYCLES, 400), "backlog above the round accepted");
-  check(!wr(MTR_TEN_EN, 0), "disable all after the mix");
-  tick();
-  check(bits64(dut->csr_host_quantum, 0, 3) == 1, "quantum one with no tenant enabled");
-
-  // 127 + 60 + 10 + 3: tenant 0 gets two batches per turn, but five batches of a round bring it
-  // 127 x 5 x 48 = 30,480 vectors x 256, more than 2 x 12,288.
-  const uint32_t tight[TEN] = {127, 60, 10, 3};
-  for (int t = 0; t < TEN; t++) check(!wr(MTR_RATE(t), tight[t]), "rate write");
-  check(!wr(MTR_BACKLOG_CYCLES, 7 * 48), "backlog write");
-  check_refused(0xF, 0, "round that does not carry tenant 0");
-
-  // Above 200 in all the quanta stay one and only the size rule applies.
-  const uint32_t high[TEN] = {100, 100, 100, 100};
-  for (int t = 0; t < TEN; t++) check(!wr(MTR_RATE(t), high[t]), "rate write");
-  check(!wr(MTR_BACKLOG_CYCLES, 256), "backlog write");
-  check(!wr(MTR_TEN_EN, 0xF), "four tenants declared at 100 enabled");
-  tick();
-  for (int t = 0; t < TEN; t++) check(bits64(dut->csr_host_quantum, 3 * t, 3) == 1, "quantum one above 200");
-  check(!wr(MTR_TEN_EN, 0), "disable all after the quanta case");
-}
-
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
   uint32_t seed = 1;
@@ -284,6 +227,7 @@ int main(int argc, char** argv) {
   dut->dlo_csr_rd_data = 0;
   dut->dlo_csr_report_jid = 0;
   dut->dlo_csr_gain_take = 0;
+  dut->sch_csr_live = 0;
   clear_events();
   for (int i = 0; i < 5; i++) {
     tick();
@@ -689,8 +633,6 @@ int main(int argc, char** argv) {
     check(rd(MTR_TENANT_PAGE(0) + MTR_CNT_AUTO_MMSE(0)) == 1, "AUTO groups of tenant 0");
     check(rd(MTR_TENANT_PAGE(1) + MTR_CNT_AUTO_MMSE(0)) == 0, "no AUTO groups of tenant 1");
   }
-
-  check_turn_quanta();
 
   dut->final();
   delete dut;
