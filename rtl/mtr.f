@@ -21,6 +21,7 @@ rtl/apply/mtr_apply_out.v
 rtl/cmem/mtr_cmem.v
 rtl/cmem/mtr_cmem_banks.v
 rtl/csr/mtr_csr.v
+rtl/csr/mtr_csr_check.v
 rtl/csr/mtr_csr_host.v
 rtl/csr/mtr_csr_log.v
 rtl/csr/mtr_csr_page.v

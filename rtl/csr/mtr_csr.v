@@ -125,7 +125,6 @@ module mtr_csr #(
   localparam [1:0] ST_FINISH = 2'd3;
 
   // words handled here
-  localparam [9:0] H_TEN_EN = 10'h002;  // host page
   localparam [9:0] W_DESC2 = 10'h012;
   localparam [9:0] W_CLIP0 = 10'h180;  // DL_CLIP_a at W_CLIP0 + a
   localparam [9:0] W_POWER0 = 10'h200;  // DL_POWER_a at W_POWER0 + a
@@ -150,6 +149,8 @@ module mtr_csr #(
   // HOST PAGE
   wire    [        31:0] host_rdata;
   wire                   host_locked;
+  wire                   host_chk_need;
+  wire                   host_chk_done;
   wire                   host_chk_ok;
 
   // TENANT PAGES
@@ -216,11 +217,12 @@ module mtr_csr #(
       .rst_n               (rst_n),
       .host_wr             (csr_do_write && (csr_page_q == 4'd0)),
       .host_rd             (csr_do_read && (csr_page_q == 4'd0)),
-      .host_check          (csr_state == ST_CHECK),
       .host_word           (csr_word_q),
       .host_wdata          (csr_wdata_q),
       .host_rdata          (host_rdata),
       .host_locked         (host_locked),
+      .host_chk_need       (host_chk_need),
+      .host_chk_done       (host_chk_done),
       .host_chk_ok         (host_chk_ok),
       .io_csr_host_lockstep(io_csr_host_lockstep),
       .irq_host            (irq_host),
@@ -381,8 +383,7 @@ module mtr_csr #(
             csr_sch_push_tenant <= csr_tenant;
             csr_sch_push_desc <= {csr_wdata_q, page_desc[csr_tenant*64+:64]};
             csr_state <= ST_PUSH;
-          end else if ((csr_page_q == 4'd0) && (csr_word_q == H_TEN_EN) &&
-                       ((csr_wdata_q[TEN-1:0] & ~csr_ten_en) != {TEN{1'b0}})) begin
+          end else if ((csr_page_q == 4'd0) && host_chk_need) begin
             csr_state <= ST_CHECK;
           end else begin
             pready    <= 1'b1;
@@ -398,9 +399,11 @@ module mtr_csr #(
           end
         end
         ST_CHECK: begin
-          pready    <= 1'b1;
-          pslverr   <= !host_chk_ok;
-          csr_state <= ST_IDLE;
+          if (host_chk_done) begin
+            pready    <= 1'b1;
+            pslverr   <= !host_chk_ok;
+            csr_state <= ST_IDLE;
+          end
         end
         default: csr_state <= ST_IDLE;
       endcase

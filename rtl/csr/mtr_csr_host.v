@@ -1,4 +1,4 @@
-// Host register page: tenant enables, soft resets, partitions, the enable check and the host log.
+// Host register page: tenant enables, soft resets, partitions, the host checks and the host log.
 
 module mtr_csr_host #(
     parameter ANT = 64,
@@ -9,11 +9,12 @@ module mtr_csr_host #(
     rst_n,
     host_wr,
     host_rd,
-    host_check,
     host_word,
     host_wdata,
     host_rdata,
     host_locked,
+    host_chk_need,
+    host_chk_done,
     host_chk_ok,
     io_csr_host_lockstep,
     irq_host,
@@ -52,12 +53,9 @@ module mtr_csr_host #(
   localparam LIB_W = LING_AW + 1;  // written out as 12 in the mtr_csr port list
   localparam EGB_W = EGR_AW + 1;
   localparam RSV_W = CYC_W;
-  localparam RSV_SUM_W = RSV_W + $clog2(TEN);
   localparam FBUD_W = GROUP_W;
   localparam SYM_CYC_W = CYC_W;  // SYM_CYCLES
-  localparam BACKLOG_W = CYC_W;  // BACKLOG_CYCLES
   localparam RATE_W = 8;  // peak rate in 1/256 vectors per cycle
-  localparam NEED_W = RATE_W + BACKLOG_W;  // ingress vectors the size check asks for
   localparam IRQ_W = 2;
   localparam IRQ_LOCKSTEP = 0;  // HOST_IRQ_STATUS bits
   localparam IRQ_CONFIG = 1;
@@ -69,17 +67,11 @@ module mtr_csr_host #(
   // RESET VALUES AND LIMITS
   localparam [DATA_W-1:0] ID_VALUE = 'h4D54_5201;
   localparam [SYM_CYC_W-1:0] SYM_CYCLES_RESET = 11400;
-  localparam [BACKLOG_W-1:0] BACKLOG_RESET = 2048;
-  localparam [EGB_W-1:0] EGR_SIZE_MIN = 2;
   localparam RST_CYCLES_INT = 16;  // soft reset length
   localparam RST_CNT_W = $clog2(RST_CYCLES_INT + 1);
   localparam [RST_CNT_W-1:0] RST_CYCLES = RST_CYCLES_INT;
   localparam [RST_CNT_W-1:0] RST_ONE = 1;
   localparam [DATA_W-1:0] LOCKSTEP_ONE = 1;
-
-  // INGRESS SIZE RULE
-  localparam [NEED_W-1:0] NEED_BASE = 2 * BATCH_MAX;
-  localparam [NEED_W-1:0] RATE_ROUND_UP = (1 << RATE_W) - 1;
 
   // host word offsets
   localparam [WORD_W-1:0] H_ID = 'h000;
@@ -92,7 +84,6 @@ module mtr_csr_host #(
   localparam [WORD_W-1:0] H_LOCK = 'h007;
   localparam [WORD_W-1:0] H_ERRLOG = 'h008;
   localparam [WORD_W-1:0] H_ERRCNT = 'h009;
-  localparam [WORD_W-1:0] H_BACKLOG = 'h00A;
   localparam [WORD_W-1:0] H_TBLOCK = 'h010;  // first word of tenant 0's host block
   localparam [BLOCK_W-1:0] TBLOCK_FIRST = H_TBLOCK[WORD_W-1:BLOCK_SHIFT];
 
@@ -115,12 +106,13 @@ module mtr_csr_host #(
   // ACCESS FROM THE APB SEQUENCER
   input wire host_wr;
   input wire host_rd;
-  input wire host_check;  // the enable check completes in this cycle
   input wire [WORD_W-1:0] host_word;
   input wire [DATA_W-1:0] host_wdata;
   output reg [DATA_W-1:0] host_rdata;
-  output reg host_locked;  // the word is in the host block of an enabled tenant
-  output reg host_chk_ok;
+  output reg host_locked;  // the word is in the host block of a counted tenant
+  output wire host_chk_need;  // the write waits for the check
+  output wire host_chk_done;
+  output wire host_chk_ok;
   input wire io_csr_host_lockstep;
   output wire irq_host;
 
@@ -143,7 +135,6 @@ module mtr_csr_host #(
 
   // HOST REGISTERS
   reg [SYM_CYC_W-1:0] host_sym_cycles;
-  reg [BACKLOG_W-1:0] host_backlog;
   reg [IRQ_W-1:0] host_irq_status;
   reg [IRQ_W-1:0] host_irq_enable;
   reg [DATA_W-1:0] host_lockstep;
@@ -160,7 +151,6 @@ module mtr_csr_host #(
   reg [TEN*RATE_W-1:0] host_rate;
   reg [TEN*RST_CNT_W-1:0] host_rst_timer;
   reg [TEN-1:0] host_rst_pulse;
-  reg [TEN*NEED_W-1:0] host_need;  // ingress vectors the size check asks for
   reg host_cfg_event;
   reg [LOG_TAG_W-1:0] host_cfg_tag;  // tenant of a refused host write, or the refused enable mask
 
@@ -176,7 +166,6 @@ module mtr_csr_host #(
   wire [HOST_SRC*LOG_ENTRY_W-1:0] host_ev_entry;
 
   integer t;
-  integer u;
   genvar g;
 
   // OUTPUT BUSES
@@ -232,96 +221,37 @@ module mtr_csr_host #(
       .logged  (host_log_logged)
   );
 
-  // INGRESS SIZE THE CHECK ASKS FOR
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      host_need <= {TEN * NEED_W{1'b0}};
-    end else begin
-      for (t = 0; t < TEN; t = t + 1) begin
-        host_need[t*NEED_W+:NEED_W] <= NEED_BASE +
-            ((host_rate[t*RATE_W+:RATE_W] * host_backlog + RATE_ROUND_UP) >> RATE_W);
-      end
-    end
-  end
+  // HOST CHECK
+  // A write of SYM_CYCLES, or of TEN_EN that sets a bit, is applied only when the check of the
+  // written value passes. Clearing enables only relaxes every rule, so such a write goes at once.
+  wire host_sym_word = (host_word == H_SYM);
+  assign host_chk_need = host_sym_word ||
+      ((host_word == H_TEN_EN) && ((host_wdata[TEN-1:0] & ~csr_ten_en) != {TEN{1'b0}}));
 
-  // ENABLE CHECK
-  reg [RSV_SUM_W-1:0] chk_rsv_sum;
-  reg [TEN-1:0] chk_new;
-  reg [TEN-1:0] chk_on;
-
-  always @(*) begin
-    chk_on      = host_wdata[TEN-1:0];
-    chk_new     = host_wdata[TEN-1:0] & ~csr_ten_en;
-    host_chk_ok = 1'b1;
-    chk_rsv_sum = {RSV_SUM_W{1'b0}};
-    for (t = 0; t < TEN; t = t + 1) begin
-      if (chk_on[t]) begin
-        chk_rsv_sum = chk_rsv_sum + {{(RSV_SUM_W - RSV_W) {1'b0}}, host_rsv[t*RSV_W+:RSV_W]};
-      end
-      if (chk_new[t]) begin
-        if (!(host_cmem_base[t*CMB_W+:CMB_W] < host_cmem_limit[t*CMB_W+:CMB_W]) ||
-            (host_cmem_limit[t*CMB_W+:CMB_W] > CMEM_DEPTH[CMB_W-1:0])) begin
-          host_chk_ok = 1'b0;
-        end
-        if (({1'b0, host_aing_base[t*AIB_W+:AIB_W]} + {1'b0, host_aing_size[t*AIB_W+:AIB_W]}) >
-            AING_DEPTH[AIB_W:0]) begin
-          host_chk_ok = 1'b0;
-        end
-        if (({1'b0, host_ling_base[t*LIB_W+:LIB_W]} + {1'b0, host_ling_size[t*LIB_W+:LIB_W]}) >
-            LING_DEPTH[LIB_W:0]) begin
-          host_chk_ok = 1'b0;
-        end
-        if (({1'b0, host_egr_base[t*EGB_W+:EGB_W]} + {1'b0, host_egr_size[t*EGB_W+:EGB_W]}) >
-            EGR_DEPTH[EGB_W:0]) begin
-          host_chk_ok = 1'b0;
-        end
-        if ({{(NEED_W - AIB_W) {1'b0}}, host_aing_size[t*AIB_W+:AIB_W]} < host_need[t*NEED_W+:NEED_W]) begin
-          host_chk_ok = 1'b0;
-        end
-        if ({{(NEED_W - LIB_W) {1'b0}}, host_ling_size[t*LIB_W+:LIB_W]} < host_need[t*NEED_W+:NEED_W]) begin
-          host_chk_ok = 1'b0;
-        end
-        if (host_egr_size[t*EGB_W+:EGB_W] < EGR_SIZE_MIN) begin
-          host_chk_ok = 1'b0;
-        end
-        for (u = 0; u < TEN; u = u + 1) begin
-          if ((u != t) && chk_on[u]) begin
-            if ((host_cmem_base[t*CMB_W+:CMB_W] < host_cmem_limit[u*CMB_W+:CMB_W]) &&
-                (host_cmem_base[u*CMB_W+:CMB_W] < host_cmem_limit[t*CMB_W+:CMB_W])) begin
-              host_chk_ok = 1'b0;
-            end
-            if ((host_aing_size[t*AIB_W+:AIB_W] != {AIB_W{1'b0}}) &&
-                (host_aing_size[u*AIB_W+:AIB_W] != {AIB_W{1'b0}}) &&
-                ({1'b0, host_aing_base[t*AIB_W+:AIB_W]} <
-                 {1'b0, host_aing_base[u*AIB_W+:AIB_W]} + {1'b0, host_aing_size[u*AIB_W+:AIB_W]}) &&
-                ({1'b0, host_aing_base[u*AIB_W+:AIB_W]} <
-                 {1'b0, host_aing_base[t*AIB_W+:AIB_W]} + {1'b0, host_aing_size[t*AIB_W+:AIB_W]})) begin
-              host_chk_ok = 1'b0;
-            end
-            if ((host_ling_size[t*LIB_W+:LIB_W] != {LIB_W{1'b0}}) &&
-                (host_ling_size[u*LIB_W+:LIB_W] != {LIB_W{1'b0}}) &&
-                ({1'b0, host_ling_base[t*LIB_W+:LIB_W]} <
-                 {1'b0, host_ling_base[u*LIB_W+:LIB_W]} + {1'b0, host_ling_size[u*LIB_W+:LIB_W]}) &&
-                ({1'b0, host_ling_base[u*LIB_W+:LIB_W]} <
-                 {1'b0, host_ling_base[t*LIB_W+:LIB_W]} + {1'b0, host_ling_size[t*LIB_W+:LIB_W]})) begin
-              host_chk_ok = 1'b0;
-            end
-            if ((host_egr_size[t*EGB_W+:EGB_W] != {EGB_W{1'b0}}) &&
-                (host_egr_size[u*EGB_W+:EGB_W] != {EGB_W{1'b0}}) &&
-                ({1'b0, host_egr_base[t*EGB_W+:EGB_W]} <
-                 {1'b0, host_egr_base[u*EGB_W+:EGB_W]} + {1'b0, host_egr_size[u*EGB_W+:EGB_W]}) &&
-                ({1'b0, host_egr_base[u*EGB_W+:EGB_W]} <
-                 {1'b0, host_egr_base[t*EGB_W+:EGB_W]} + {1'b0, host_egr_size[t*EGB_W+:EGB_W]})) begin
-              host_chk_ok = 1'b0;
-            end
-          end
-        end
-      end
-    end
-    if (chk_rsv_sum > {{(RSV_SUM_W - SYM_CYC_W) {1'b0}}, host_sym_cycles}) begin
-      host_chk_ok = 1'b0;
-    end
-  end
+  mtr_csr_check #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_check (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .check_start    (host_wr && host_chk_need),
+      .check_en       (host_sym_word ? csr_ten_en : host_wdata[TEN-1:0]),
+      .check_sym      (host_sym_word ? host_wdata[SYM_CYC_W-1:0] : host_sym_cycles),
+      .check_live     (sch_csr_live),
+      .host_rsv       (host_rsv),
+      .host_rate      (host_rate),
+      .host_cmem_base (host_cmem_base),
+      .host_cmem_limit(host_cmem_limit),
+      .host_aing_base (host_aing_base),
+      .host_aing_size (host_aing_size),
+      .host_ling_base (host_ling_base),
+      .host_ling_size (host_ling_size),
+      .host_egr_base  (host_egr_base),
+      .host_egr_size  (host_egr_size),
+      .check_done     (host_chk_done),
+      .check_ok       (host_chk_ok)
+  );
 
   // READ MUX
   always @(*) begin
@@ -340,7 +270,6 @@ module mtr_csr_host #(
       H_LOCK: host_rdata = host_lockstep;
       H_ERRLOG: host_rdata = host_log_head;
       H_ERRCNT: host_rdata = {host_log_lost, {(DATA_W - 1 - LOG_COUNT_W) {1'b0}}, host_log_count};
-      H_BACKLOG: host_rdata[BACKLOG_W-1:0] = host_backlog;
       default: begin
         for (t = 0; t < TEN; t = t + 1) begin
           if (host_word[WORD_W-1:BLOCK_SHIFT] == (TBLOCK_FIRST + t[BLOCK_W-1:0])) begin
@@ -369,7 +298,6 @@ module mtr_csr_host #(
     if (!rst_n) begin
       csr_ten_en      <= {TEN{1'b0}};
       host_sym_cycles <= SYM_CYCLES_RESET;
-      host_backlog    <= BACKLOG_RESET;
       host_irq_status <= {IRQ_W{1'b0}};
       host_irq_enable <= {IRQ_W{1'b0}};
       host_lockstep   <= {DATA_W{1'b0}};
@@ -400,14 +328,17 @@ module mtr_csr_host #(
         end
       end
 
-      // enable check result
-      if (host_check) begin
-        if (host_chk_ok) begin
-          csr_ten_en <= host_wdata[TEN-1:0];
-        end else begin
+      // check verdict
+      if (host_chk_done) begin
+        if (!host_chk_ok) begin
           host_irq_status[IRQ_CONFIG] <= 1'b1;
-          host_cfg_event              <= 1'b1;
-          host_cfg_tag                <= {{(LOG_TAG_W - TEN) {1'b0}}, host_wdata[TEN-1:0]};
+          host_cfg_event <= 1'b1;
+          host_cfg_tag                <= host_sym_word ? {LOG_TAG_W{1'b1}} :
+              {{(LOG_TAG_W - TEN) {1'b0}}, host_wdata[TEN-1:0]};
+        end else if (host_sym_word) begin
+          host_sym_cycles <= host_wdata[SYM_CYC_W-1:0];
+        end else begin
+          csr_ten_en <= host_wdata[TEN-1:0];
         end
       end
 
@@ -418,8 +349,7 @@ module mtr_csr_host #(
       if (host_wr) begin
         case (host_word)
           H_TEN_EN: begin
-            // clearing bits only; setting goes through the check
-            if ((host_wdata[TEN-1:0] & ~csr_ten_en) == {TEN{1'b0}}) begin
+            if (!host_chk_need) begin
               csr_ten_en <= host_wdata[TEN-1:0];
             end
           end
@@ -431,10 +361,9 @@ module mtr_csr_host #(
               end
             end
           end
-          H_SYM:   host_sym_cycles <= host_wdata[SYM_CYC_W-1:0];
+          H_SYM:   ;
           H_IRQST: host_irq_status <= host_irq_status & ~host_wdata[IRQ_W-1:0];
           H_IRQEN: host_irq_enable <= host_wdata[IRQ_W-1:0];
-          H_BACKLOG: host_backlog <= host_wdata[BACKLOG_W-1:0];
           default: begin
             if (host_locked) begin
               host_irq_status[IRQ_CONFIG] <= 1'b1;
