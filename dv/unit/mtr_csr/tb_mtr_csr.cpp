@@ -1,8 +1,10 @@
 // Register-block testbench: drives APB through the software register header.
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -175,35 +177,431 @@ static void set_event(int source, int tenant, int src, int code, int tag, int in
   }
 }
 
-// Smallest ingress partition the enable check accepts: 96 + ceil(RATE x BACKLOG_CYCLES / 256).
-static uint32_t ingress_need(uint32_t rate, uint32_t backlog) {
-  const uint32_t product = rate * backlog;
-  return 96 + product / 256 + (product % 256 != 0 ? 1 : 0);
+// HOST PAGE MODEL
+// Constants of the scheduling section of the specification at this build size.
+static const int SPAN = (PARAM_ANT == 64) ? 39 : 14;
+static const int TILES = PARAM_ANT / PARAM_LAY;
+static const int TILE_MAX = 8 * 48 / TILES;
+static const int BATCH_HOLD = (SPAN > 48) ? SPAN : 48;
+static const int C_MAX = BATCH_HOLD + TILE_MAX;
+static const int RING_FIX = 4 * 48;
+static const int RING_HOLD = 2 * BATCH_HOLD;
+static const int QSHIFT = 5;
+static const int EGR_DEPTH = 4096;
+static const int CMEM_FIELD = 2 * CMEM_DEPTH - 1;  // CMEM_BASE and CMEM_LIMIT bits
+static const int CHECK_WAITS = 7;                   // wait states of a checked host write
+
+struct TenantHost {
+  uint32_t cmem_base, cmem_limit, aing_base, aing_size, ling_base, ling_size, egr_base, egr_size, rsv, fbud,
+      rate;
+};
+
+struct HostModel {
+  uint32_t en = 0;
+  uint32_t live = 0;
+  uint32_t sym = MTR_SYM_CYCLES_RESET;
+  TenantHost reg[TEN] = {};
+
+  int64_t quantum(int t) const {
+    const int64_t q = reg[t].rsv >> QSHIFT;
+    return q < 1 ? 1 : q;
+  }
+  // Ring window of tenant t in array cycles, beside the tenants counted in the mask.
+  int64_t window(int t, uint32_t counted) const {
+    int64_t n = 0, sq = 0;
+    for (int u = 0; u < TEN; u++) {
+      if ((counted >> u) & 1) {
+        n++;
+        sq += quantum(u);
+      }
+    }
+    return RING_HOLD + 2 * (n - 1) * TILE_MAX + 2 * (sq - quantum(t)) + (n - 1) * (C_MAX - 1);
+  }
+  // Smallest AING_SIZE and LING_SIZE that the ring check takes for tenant t with the mask enabled.
+  uint32_t ring_min(int t, uint32_t mask) const {
+    const int64_t need = (int64_t)reg[t].rate * window(t, mask | live);
+    return (uint32_t)(RING_FIX + (need + 255) / 256);
+  }
+  static bool overlap(int64_t base_a, int64_t size_a, int64_t base_b, int64_t size_b) {
+    return std::max(base_a, base_b) < std::min(base_a + size_a, base_b + size_b);
+  }
+  bool accepts(uint32_t mask, uint32_t sym_value) const {
+    const uint32_t counted = mask | live;
+    int64_t rsv_sum = 0, sq = 0;
+    for (int u = 0; u < TEN; u++) {
+      if ((counted >> u) & 1) {
+        rsv_sum += reg[u].rsv;
+        sq += quantum(u);
+      }
+    }
+    if (rsv_sum > sym_value) return false;
+    for (int t = 0; t < TEN; t++) {
+      if (!((mask >> t) & 1)) continue;
+      const TenantHost& a = reg[t];
+      if (!(a.cmem_base < a.cmem_limit && a.cmem_limit <= (uint32_t)CMEM_DEPTH)) return false;
+      if (a.aing_base + a.aing_size > MTR_AING_DEPTH || a.ling_base + a.ling_size > MTR_LING_DEPTH) return false;
+      if (a.egr_base + a.egr_size > (uint32_t)EGR_DEPTH || a.egr_size < 2) return false;
+      for (int u = 0; u < TEN; u++) {
+        if (u == t || !((counted >> u) & 1)) continue;
+        const TenantHost& b = reg[u];
+        if (overlap(a.cmem_base, (int64_t)a.cmem_limit - a.cmem_base, b.cmem_base, (int64_t)b.cmem_limit - b.cmem_base) ||
+            overlap(a.aing_base, a.aing_size, b.aing_base, b.aing_size) ||
+            overlap(a.ling_base, a.ling_size, b.ling_base, b.ling_size) ||
+            overlap(a.egr_base, a.egr_size, b.egr_base, b.egr_size)) {
+          return false;
+        }
+      }
+      if ((int64_t)a.rate * sq > 256 * quantum(t)) return false;
+      const int64_t need = (int64_t)a.rate * window(t, counted);
+      if (256 * ((int64_t)a.aing_size - RING_FIX) < need || 256 * ((int64_t)a.ling_size - RING_FIX) < need) return false;
+    }
+    return true;
+  }
+};
+
+static HostModel model;
+static int host_checked = 0;  // checked writes seen, and how many were refused
+static int host_refused = 0;
+
+static void set_live(uint32_t live) {
+  model.live = live;
+  dut->sch_csr_live = live;
+  tick();
 }
 
-// A refused TEN_EN write leaves the enables, raises the host config interrupt and logs the mask.
-static void check_refused(uint32_t mask, uint32_t enabled, const std::string& what) {
-  check(wr(MTR_TEN_EN, mask), what + ": pslverr");
-  check(rd(MTR_TEN_EN) == enabled, what + ": TEN_EN unchanged");
-  check(rd(MTR_HOST_IRQ_STATUS) & MTR_HOST_IRQ_CONFIG, what + ": host config irq");
-  uint32_t e = rd(MTR_HOST_ERR_LOG);
-  check((e & MTR_EL_VALID) && MTR_EL_SRC(e) == MTR_EL_CONFIG && MTR_EL_TAG(e) == mask,
-        what + ": EL_CONFIG entry with the mask");
-  check((rd(MTR_HOST_ERR_COUNT) & 0x1F) == 0, what + ": one host log entry");
-  check(!wr(MTR_HOST_IRQ_STATUS, MTR_HOST_IRQ_CONFIG), what + ": irq clear");
+// A host write goes to the DUT and the model, and pslverr must match the model's verdict. A refusal
+// must raise HOST_IRQ_STATUS bit 1 and log one EL_CONFIG entry with the tag of its kind.
+static bool host_wr(uint32_t addr, uint32_t value, const std::string& what) {
+  bool expect_err = false;
+  bool checked = false;
+  uint32_t tag = 0;
+  if (addr == MTR_TEN_EN) {
+    const uint32_t mask = value & ((1u << TEN) - 1);
+    tag = mask;
+    if (mask & ~model.en) {
+      checked = true;
+      expect_err = !model.accepts(mask, model.sym);
+    }
+    if (!expect_err) model.en = mask;
+  } else if (addr == MTR_SYM_CYCLES) {
+    const uint32_t sym = value & 0xFFFFu;
+    checked = true;
+    tag = 0xFF;
+    expect_err = !model.accepts(model.en, sym);
+    if (!expect_err) model.sym = sym;
+  } else if (addr >= MTR_HOST_TENANT(0) && addr < MTR_HOST_TENANT(TEN) && ((addr - MTR_HOST_TENANT(0)) % 0x40) <= 0x28) {
+    const int t = (int)((addr - MTR_HOST_TENANT(0)) / 0x40);
+    tag = (uint32_t)t;
+    if (((model.en | model.live) >> t) & 1) {
+      expect_err = true;
+    } else {
+      TenantHost& r = model.reg[t];
+      switch ((addr - MTR_HOST_TENANT(0)) % 0x40) {
+        case 0x00: r.cmem_base = value & CMEM_FIELD; break;
+        case 0x04: r.cmem_limit = value & CMEM_FIELD; break;
+        case 0x08: r.aing_base = value & 0xFFFu; break;
+        case 0x0C: r.aing_size = value & 0xFFFu; break;
+        case 0x10: r.ling_base = value & 0xFFFu; break;
+        case 0x14: r.ling_size = value & 0xFFFu; break;
+        case 0x18: r.egr_base = value & 0x1FFFu; break;
+        case 0x1C: r.egr_size = value & 0x1FFFu; break;
+        case 0x20: r.rsv = value & 0xFFFFu; break;
+        case 0x24: r.fbud = value & 0xFFu; break;
+        default: r.rate = value & 0xFFu; break;
+      }
+    }
+  }
+  const bool err = wr(addr, value);
+  check(err == expect_err, what + (expect_err ? ": refused" : ": accepted"));
+  if (checked) {
+    check(last_waits == CHECK_WAITS, what + ": wait states of a checked write");
+    host_checked++;
+    host_refused += expect_err ? 1 : 0;
+  }
+  if (err) {
+    check(rd(MTR_HOST_IRQ_STATUS) & MTR_HOST_IRQ_CONFIG, what + ": host config irq");
+    const uint32_t e = rd(MTR_HOST_ERR_LOG);
+    check((e & MTR_EL_VALID) && MTR_EL_SRC(e) == MTR_EL_CONFIG && MTR_EL_TAG(e) == tag, what + ": EL_CONFIG entry");
+    check((rd(MTR_HOST_ERR_COUNT) & 0x1F) == 0, what + ": one host log entry");
+    check(!wr(MTR_HOST_IRQ_STATUS, MTR_HOST_IRQ_CONFIG), what + ": irq clear");
+  }
+  return err;
+}
+
+// Every host register reads as the model holds it.
+static void check_host_regs(const std::string& what) {
+  bool same = rd(MTR_TEN_EN) == model.en && rd(MTR_SYM_CYCLES) == model.sym;
+  for (int t = 0; t < TEN; t++) {
+    const TenantHost& r = model.reg[t];
+    same = same && rd(MTR_CMEM_BASE(t)) == r.cmem_base && rd(MTR_CMEM_LIMIT(t)) == r.cmem_limit &&
+           rd(MTR_AING_BASE(t)) == r.aing_base && rd(MTR_AING_SIZE(t)) == r.aing_size &&
+           rd(MTR_LING_BASE(t)) == r.ling_base && rd(MTR_LING_SIZE(t)) == r.ling_size &&
+           rd(MTR_EGR_BASE(t)) == r.egr_base && rd(MTR_EGR_SIZE(t)) == r.egr_size && rd(MTR_RSV(t)) == r.rsv &&
+           rd(MTR_FBUD(t)) == r.fbud && rd(MTR_RATE(t)) == r.rate;
+  }
+  check(same, what + ": host registers as the model holds them");
+  check(dut->csr_ten_en == model.en && dut->csr_host_sym_cycles == model.sym, what + ": enable and symbol buses");
 }
 
 static void setup_tenant(int t, uint32_t cbase, uint32_t climit, uint32_t abase, uint32_t asize,
                          uint32_t lbase, uint32_t lsize, uint32_t ebase, uint32_t esize, uint32_t rsv) {
-  check(!wr(MTR_CMEM_BASE(t), cbase), "cmem base write");
-  check(!wr(MTR_CMEM_LIMIT(t), climit), "cmem limit write");
-  check(!wr(MTR_AING_BASE(t), abase), "aing base write");
-  check(!wr(MTR_AING_SIZE(t), asize), "aing size write");
-  check(!wr(MTR_LING_BASE(t), lbase), "ling base write");
-  check(!wr(MTR_LING_SIZE(t), lsize), "ling size write");
-  check(!wr(MTR_EGR_BASE(t), ebase), "egr base write");
-  check(!wr(MTR_EGR_SIZE(t), esize), "egr size write");
-  check(!wr(MTR_RSV(t), rsv), "rsv write");
+  const std::string name = "tenant " + std::to_string(t) + " setup";
+  host_wr(MTR_CMEM_BASE(t), cbase, name);
+  host_wr(MTR_CMEM_LIMIT(t), climit, name);
+  host_wr(MTR_AING_BASE(t), abase, name);
+  host_wr(MTR_AING_SIZE(t), asize, name);
+  host_wr(MTR_LING_BASE(t), lbase, name);
+  host_wr(MTR_LING_SIZE(t), lsize, name);
+  host_wr(MTR_EGR_BASE(t), ebase, name);
+  host_wr(MTR_EGR_SIZE(t), esize, name);
+  host_wr(MTR_RSV(t), rsv, name);
+}
+
+// Tenant t in its own quarter of every memory, with rings of the given size.
+static void quarter_tenant(int t, uint32_t ring, uint32_t rsv, uint32_t rate) {
+  const uint32_t q = CMEM_DEPTH / TEN;
+  setup_tenant(t, t * q, (t + 1) * q, t * 512u, ring, t * 512u, ring, t * 1024u, 1024u, rsv);
+  host_wr(MTR_RATE(t), rate, "tenant " + std::to_string(t) + " rate");
+}
+
+static void host_clear() {
+  set_live(0);
+  host_wr(MTR_TEN_EN, 0, "disable all");
+  host_wr(MTR_SYM_CYCLES, MTR_SYM_CYCLES_RESET, "symbol length");
+}
+
+// Partitions, bounds and the lock of an enabled tenant's host block.
+static void check_host_partitions() {
+  const uint32_t q = CMEM_DEPTH / TEN;
+  setup_tenant(0, 0, q, 0, 512, 0, 256, 0, 1024, 5700);
+  setup_tenant(1, q, 2 * q, 512, 512, 256, 256, 1024, 1024, 5700);
+  check(!host_wr(MTR_TEN_EN, 0x3, "two good tenants"), "two good tenants enabled");
+  check(dut->csr_ten_en == 0x3, "csr_ten_en bus");
+  check(host_wr(MTR_RSV(1), 100, "host block of an enabled tenant"), "locked host block write refused");
+  check(rd(MTR_RSV(1)) == 5700, "refused write leaves the value");
+
+  setup_tenant(2, 2 * q, 3 * q, 800, 512, 512, 512, 2048, 512, 0);
+  check(host_wr(MTR_TEN_EN, 0x7, "antenna ring overlapping tenant 1"), "overlapping partition refused");
+  check_host_regs("after the overlap");
+  host_wr(MTR_AING_BASE(2), 1024, "move tenant 2 ingress");
+  host_wr(MTR_RSV(2), 100, "rsv 2");
+  check(host_wr(MTR_TEN_EN, 0x7, "reservations over the symbol"), "reservation sum over the symbol refused");
+  host_wr(MTR_RSV(2), 0, "rsv 2 zero");
+
+  host_wr(MTR_LING_SIZE(2), RING_FIX - 1, "layer ring below RING_FIX");
+  check(host_wr(MTR_TEN_EN, 0x7, "layer ring below RING_FIX at rate zero"), "ring below RING_FIX refused");
+  host_wr(MTR_LING_SIZE(2), 512, "layer ring back");
+  host_wr(MTR_EGR_SIZE(2), 1, "egress of one beat");
+  check(host_wr(MTR_TEN_EN, 0x7, "egress of one beat"), "EGR_SIZE 1 refused");
+  host_wr(MTR_EGR_SIZE(2), 2, "egress of two beats");
+  host_wr(MTR_CMEM_LIMIT(2), CMEM_DEPTH + 1, "cmem limit past the memory");
+  check(host_wr(MTR_TEN_EN, 0x7, "cmem limit past the memory"), "cmem limit past the memory refused");
+  host_wr(MTR_CMEM_LIMIT(2), 3 * q, "cmem limit back");
+
+  // layer partitions above the old 512-vector memory
+  host_wr(MTR_LING_BASE(2), 0xFFFu, "LING_BASE all ones");
+  check(rd(MTR_LING_BASE(2)) == 0xFFFu, "LING_BASE holds 12 bits");
+  host_wr(MTR_LING_BASE(2), 0x1FFFu, "LING_BASE past the field");
+  check(rd(MTR_LING_BASE(2)) == 0xFFFu, "LING_BASE drops bits above 11");
+  host_wr(MTR_LING_BASE(2), MTR_LING_DEPTH - 512 + 1, "layer partition one past the memory");
+  check(host_wr(MTR_TEN_EN, 0x7, "layer partition past the memory"), "partition past the memory refused");
+  host_wr(MTR_LING_BASE(2), MTR_LING_DEPTH - 512, "layer partition at the top of the memory");
+  check(!host_wr(MTR_TEN_EN, 0x7, "third tenant"), "third tenant enabled");
+  check(rd(MTR_TEN_EN) == 0x7, "TEN_EN with the third tenant");
+  check((rd(MTR_HOST_ERR_COUNT) & 0x1F) == 0, "accepted enable logs nothing");
+  check(bits64(dut->csr_host_ling_base, 24, 12) == MTR_LING_DEPTH - 512, "csr_host_ling_base bus");
+  check(bits64(dut->csr_host_ling_size, 24, 12) == 512, "csr_host_ling_size bus");
+  check(!host_wr(MTR_TEN_EN, 0x3, "clear a bit"), "clearing a bit is never refused");
+  check(last_waits == 1, "a write that only clears enables takes one wait state");
+}
+
+// Share check beside an ADMM carrier at RSV 5,800 and RATE 100: an MMSE carrier at RATE 100
+// needs Q >= 117, so RSV 3,400 (Q 106) and 3,743 (Q 116) are refused and 3,744 is taken.
+static void check_share_rule() {
+  host_clear();
+  const uint32_t q = CMEM_DEPTH / TEN;
+  setup_tenant(0, 0, q, 0, 1024, 0, 1024, 0, 1024, 5800);
+  host_wr(MTR_RATE(0), 100, "ADMM carrier rate");
+  setup_tenant(1, q, 2 * q, 1024, 1024, 1024, 1024, 1024, 1024, 3400);
+  host_wr(MTR_RATE(1), 100, "MMSE carrier rate");
+  check(model.ring_min(0, 0x3) <= 1024 && model.ring_min(1, 0x3) <= 1024, "rings of the share case are big enough");
+  check(!host_wr(MTR_TEN_EN, 0x1, "ADMM carrier"), "ADMM carrier at RSV 5,800 enabled");
+  check(host_wr(MTR_TEN_EN, 0x3, "MMSE carrier at RSV 3,400"), "MMSE carrier at RSV 3,400 refused");
+  check_host_regs("after the RSV 3,400 refusal");
+  host_wr(MTR_RSV(1), 3743, "MMSE carrier at RSV 3,743");
+  check(host_wr(MTR_TEN_EN, 0x3, "MMSE carrier at RSV 3,743"), "MMSE carrier at RSV 3,743 refused");
+  host_wr(MTR_RSV(1), 3744, "MMSE carrier at RSV 3,744");
+  check(!host_wr(MTR_TEN_EN, 0x3, "MMSE carrier at RSV 3,744"), "MMSE carrier at RSV 3,744 accepted");
+}
+
+// A new tenant whose own settings pass, but whose quantum widens the ring window of a tenant
+// enabled before it, is refused and changes nothing.
+static void check_enable_breaks_earlier() {
+  host_clear();
+  const uint32_t q = CMEM_DEPTH / TEN;
+  model.reg[0].rate = 100;
+  model.reg[0].rsv = 5700;
+  const uint32_t alone = model.ring_min(0, 0x1);
+  setup_tenant(0, 0, q, 0, alone, 0, alone, 0, 1024, 5700);
+  host_wr(MTR_RATE(0), 100, "tenant 0 rate");
+  setup_tenant(1, q, 2 * q, 1024, 512, 1024, 512, 1024, 1024, 2000);
+  host_wr(MTR_RATE(1), 0, "tenant 1 rate");
+  check(!host_wr(MTR_TEN_EN, 0x1, "tenant 0 with rings for itself alone"), "tenant 0 enabled alone");
+  check(model.accepts(0x2, model.sym), "tenant 1 alone passes every check");
+  check(host_wr(MTR_TEN_EN, 0x3, "tenant 1 beside tenant 0"), "enable that breaks tenant 0 refused");
+  check_host_regs("after the enable that breaks tenant 0");
+  check(dut->csr_ten_en == 0x1, "tenant 0 stays enabled alone");
+  host_wr(MTR_TEN_EN, 0, "disable tenant 0");
+  host_wr(MTR_AING_SIZE(0), model.ring_min(0, 0x3), "antenna ring for two tenants");
+  host_wr(MTR_LING_SIZE(0), model.ring_min(0, 0x3), "layer ring for two tenants");
+  check(!host_wr(MTR_TEN_EN, 0x3, "both with rings for two"), "both enabled with rings for two");
+}
+
+// A disabled tenant with live jobs keeps its quantum and RSV in the sums and its host block locked.
+static void check_live_tenant() {
+  host_clear();
+  const uint32_t q = CMEM_DEPTH / TEN;
+  check(!host_wr(MTR_SYM_CYCLES, 20000, "long symbol"), "SYM_CYCLES 20,000 accepted");
+  setup_tenant(0, 0, q, 0, 1024, 0, 1024, 0, 1024, 5800);
+  host_wr(MTR_RATE(0), 100, "tenant 0 rate");
+  setup_tenant(1, q, 2 * q, 1024, 256, 1024, 256, 1024, 1024, 3744);
+  setup_tenant(2, 2 * q, 3 * q, 1280, 256, 1280, 256, 2048, 1024, 5312);
+  host_wr(MTR_RATE(1), 0, "tenant 1 rate");
+  host_wr(MTR_RATE(2), 0, "tenant 2 rate");
+  check(!host_wr(MTR_TEN_EN, 0x3, "tenants 0 and 1"), "tenants 0 and 1 enabled");
+  set_live(0x2);
+  check(!host_wr(MTR_TEN_EN, 0x1, "disable tenant 1 with live jobs"), "disable of a live tenant accepted");
+  check(last_waits == 1, "the disable takes one wait state");
+  check(host_wr(MTR_RSV(1), 100, "RSV of a disabled live tenant"), "RSV of a live tenant locked");
+  check(host_wr(MTR_AING_BASE(1), 0, "AING_BASE of a disabled live tenant"), "AING_BASE of a live tenant locked");
+  // 100 x (181 + 117 + 166) = 46,400 > 256 x 181 = 46,336 with tenant 1 counted, 34,700 without.
+  check(host_wr(MTR_TEN_EN, 0x5, "tenant 2 beside a live tenant 1"), "tenant 2 refused while tenant 1 is live");
+  check_host_regs("after the refusal beside a live tenant");
+  set_live(0);
+  check(!host_wr(MTR_RSV(1), 100, "RSV after live falls"), "host block unlocked when live falls");
+  check(!host_wr(MTR_TEN_EN, 0x5, "tenant 2 after live falls"), "tenant 2 accepted once tenant 1 has ended");
+}
+
+// A SYM_CYCLES write below the RSV sum of the counted tenants is refused and leaves SYM_CYCLES.
+static void check_sym_write() {
+  host_clear();
+  quarter_tenant(0, 512, 5800, 0);
+  quarter_tenant(1, 512, 3744, 0);
+  check(!host_wr(MTR_TEN_EN, 0x3, "two tenants for the symbol case"), "two tenants enabled");
+  check(host_wr(MTR_SYM_CYCLES, 9543, "SYM_CYCLES below the RSV sum"), "SYM_CYCLES 9,543 refused");
+  check(rd(MTR_SYM_CYCLES) == MTR_SYM_CYCLES_RESET, "SYM_CYCLES unchanged after the refusal");
+  check_host_regs("after the SYM_CYCLES refusal");
+  check(!host_wr(MTR_SYM_CYCLES, 9544, "SYM_CYCLES at the RSV sum"), "SYM_CYCLES 9,544 accepted");
+  check(rd(MTR_SYM_CYCLES) == 9544 && dut->csr_host_sym_cycles == 9544, "SYM_CYCLES 9,544 in force");
+  set_live(0x2);
+  host_wr(MTR_TEN_EN, 0x1, "disable tenant 1 with live jobs");
+  check(host_wr(MTR_SYM_CYCLES, 5800, "SYM_CYCLES beside a live tenant"), "live tenant keeps its RSV in the sum");
+  set_live(0);
+  check(!host_wr(MTR_SYM_CYCLES, 5800, "SYM_CYCLES after live falls"), "SYM_CYCLES 5,800 accepted after live falls");
+  host_wr(MTR_SYM_CYCLES, MTR_SYM_CYCLES_RESET, "symbol length back");
+}
+
+// Worked configurations of the ingress backlog section: accepted at the smallest rings and
+// refused with one entry fewer on either ring of any tenant.
+struct WorkedMix {
+  const char* name;
+  int count;
+  uint32_t rsv[TEN];
+  uint32_t rate[TEN];
+  uint32_t ring_full[TEN];  // entries stated for the full size
+};
+
+static void check_worked(const WorkedMix& mix) {
+  host_clear();
+  const uint32_t mask = (1u << mix.count) - 1;
+  const uint32_t q = CMEM_DEPTH / TEN;
+  for (int t = 0; t < mix.count; t++) {
+    model.reg[t].rsv = mix.rsv[t];
+    model.reg[t].rate = mix.rate[t];
+  }
+  uint32_t ring[TEN] = {};
+  uint32_t total = 0;
+  for (int t = 0; t < mix.count; t++) {
+    ring[t] = model.ring_min(t, mask);
+    total += ring[t];
+    if (PARAM_ANT == 64) {
+      check(ring[t] == mix.ring_full[t], std::string(mix.name) + ": ring of tenant " + std::to_string(t) +
+                                             " as the ingress backlog section states");
+    }
+  }
+  printf("%s: rings", mix.name);
+  for (int t = 0; t < mix.count; t++) printf(" %u", ring[t]);
+  printf(" (%u of %u)\n", total, MTR_AING_DEPTH);
+  if (total > MTR_AING_DEPTH) {
+    // The mix does not fit the rings at this size, so even an even split is refused.
+    for (int t = 0; t < mix.count; t++) {
+      const uint32_t even = MTR_AING_DEPTH / mix.count;
+      setup_tenant(t, t * q, (t + 1) * q, t * even, even, t * even, even, t * 1024u, 1024u, mix.rsv[t]);
+      host_wr(MTR_RATE(t), mix.rate[t], std::string(mix.name) + ": rate");
+    }
+    check(host_wr(MTR_TEN_EN, mask, std::string(mix.name) + ": even split"), std::string(mix.name) + ": refused where it does not fit");
+    return;
+  }
+  uint32_t base = 0;
+  for (int t = 0; t < mix.count; t++) {
+    setup_tenant(t, t * q, (t + 1) * q, base, ring[t], base, ring[t], t * 1024u, 1024u, mix.rsv[t]);
+    host_wr(MTR_RATE(t), mix.rate[t], std::string(mix.name) + ": rate");
+    base += ring[t];
+  }
+  check(!host_wr(MTR_TEN_EN, mask, std::string(mix.name) + ": smallest rings"), std::string(mix.name) + ": accepted");
+  for (int t = 0; t < mix.count; t++) {
+    for (int layer = 0; layer < 2; layer++) {
+      const uint32_t size_reg = layer ? MTR_LING_SIZE(t) : MTR_AING_SIZE(t);
+      const std::string what = std::string(mix.name) + (layer ? ": layer" : ": antenna") + " ring of tenant " +
+                               std::to_string(t) + " one short";
+      host_wr(MTR_TEN_EN, 0, what);
+      host_wr(size_reg, ring[t] - 1, what);
+      check(host_wr(MTR_TEN_EN, mask, what), what + " refused");
+      check_host_regs(what);
+      host_wr(size_reg, ring[t], what);
+    }
+  }
+}
+
+// Seeded host writes and live changes against the model.
+static void check_random_host(uint32_t seed) {
+  host_clear();
+  std::mt19937 rng(seed);
+  auto pick = [&](int low, int high) { return (int)(low + (int)(rng() % (uint32_t)(high - low + 1))); };
+  const int q = CMEM_DEPTH / TEN;
+  const int checked_before = host_checked;
+  const int refused_before = host_refused;
+  for (int step = 0; step < 600; step++) {
+    const int op = pick(0, 99);
+    if (op < 50) {
+      const int t = pick(0, TEN - 1);
+      const int word = pick(0, 10);
+      uint32_t value = 0;
+      switch (word) {
+        case 0: value = (uint32_t)std::max(0, t * q + pick(-q / 8, q / 8)); break;
+        case 1: value = (uint32_t)std::max(0, (t + 1) * q + pick(-q / 8, q / 8)); break;
+        case 2: case 4: value = (uint32_t)std::max(0, t * 512 + pick(-96, 96)); break;
+        case 3: case 5: value = (uint32_t)pick(150, 560); break;
+        case 6: value = (uint32_t)std::max(0, t * 1024 + pick(-64, 64)); break;
+        case 7: value = (uint32_t)pick(0, 1100); break;
+        case 8: value = (uint32_t)pick(0, 4000); break;
+        case 9: value = rng() & 0xFFu; break;
+        default: value = (uint32_t)pick(0, 70); break;
+      }
+      host_wr(MTR_HOST_TENANT(t) + 4u * (uint32_t)word, value, "random host block write");
+    } else if (op < 80) {
+      host_wr(MTR_TEN_EN, rng() & 0xFu, "random enable");
+    } else if (op < 88) {
+      host_wr(MTR_SYM_CYCLES, (uint32_t)pick(4000, 16000), "random symbol length");
+    } else {
+      set_live((model.live & rng()) | (model.en & rng() & 0xFu));
+    }
+    if (step % 100 == 99) check_host_regs("random host steps");
+  }
+  const int checked = host_checked - checked_before;
+  const int refused = host_refused - refused_before;
+  printf("random host writes: %d checked, %d refused\n", checked, refused);
+  check(refused >= 20 && checked - refused >= 20, "random host writes reach both verdicts");
 }
 
 int main(int argc, char** argv) {
@@ -255,7 +653,8 @@ int main(int argc, char** argv) {
   check(((params >> MTR_PARAMS_TEN_SHIFT) & 0xFF) == TEN, "PARAMS TEN");
   check(rd(MTR_TEN_EN) == 0, "TEN_EN reset");
   check(rd(MTR_SYM_CYCLES) == MTR_SYM_CYCLES_RESET, "SYM_CYCLES reset");
-  check(rd(MTR_BACKLOG_CYCLES) == MTR_BACKLOG_CYCLES_RESET, "BACKLOG reset");
+  check(rd(0x028) == 0, "offset 0x028 reads zero");
+  check(!wr(0x028, 0x1234u) && rd(0x028) == 0, "a write to offset 0x028 is ignored");
   for (int t = 0; t < TEN; t++) {
     uint32_t p = MTR_TENANT_PAGE(t);
     check(rd(p + MTR_CFG_NPRB) == MTR_CFG_NPRB_RESET, "CFG_NPRB reset");
@@ -294,70 +693,7 @@ int main(int argc, char** argv) {
   check(rd(p1 + MTR_COMMIT) == 0, "COMMIT clears");
 
   // HOST PARTITIONS AND ENABLE CHECK
-  int q = CMEM_DEPTH / 4;
-  setup_tenant(0, 0, q, 0, 512, 0, 128, 0, 1024, 5700);
-  setup_tenant(1, q, 2 * q, 512, 512, 128, 128, 1024, 1024, 5700);
-  check(!wr(MTR_TEN_EN, 0x3), "enable two good tenants");
-  check(rd(MTR_TEN_EN) == 0x3, "TEN_EN set");
-  check(dut->csr_ten_en == 0x3, "csr_ten_en bus");
-  check(wr(MTR_RSV(1), 100), "host block write of an enabled tenant refused");
-  check(rd(MTR_RSV(1)) == 5700, "refused write leaves value");
-  check(rd(MTR_HOST_IRQ_STATUS) & MTR_HOST_IRQ_CONFIG, "host config irq");
-  {
-    uint32_t e = rd(MTR_HOST_ERR_LOG);
-    check((e & MTR_EL_VALID) && MTR_EL_SRC(e) == MTR_EL_CONFIG, "host log EL_CONFIG");
-    check(MTR_EL_TAG(e) == 1, "EL_CONFIG tag names the tenant");
-  }
-  check(!wr(MTR_HOST_IRQ_STATUS, MTR_HOST_IRQ_CONFIG), "host irq clear");
-  check((rd(MTR_HOST_IRQ_STATUS) & MTR_HOST_IRQ_CONFIG) == 0, "host irq cleared");
-  // overlapping antenna ingress with tenant 1
-  setup_tenant(2, 2 * q, 3 * q, 800, 512, 256, 512, 2048, 512, 0);
-  check(wr(MTR_TEN_EN, 0x7), "overlapping partition refused");
-  check(rd(MTR_TEN_EN) == 0x3, "TEN_EN unchanged after refusal");
-  {
-    uint32_t e = rd(MTR_HOST_ERR_LOG);
-    check(MTR_EL_SRC(e) == MTR_EL_CONFIG && MTR_EL_TAG(e) == 0x7, "refused enable logs the mask");
-  }
-  // reservations over the symbol
-  check(!wr(MTR_AING_BASE(2), 1024), "move tenant 2 ingress");
-  check(!wr(MTR_RSV(2), 100), "rsv 2");
-  check(wr(MTR_TEN_EN, 0x7), "reservation sum over symbol refused");
-  check(!wr(MTR_RSV(2), 0), "rsv 2 zero");
-  // ingress size check from RATE and BACKLOG_CYCLES
-  check(!wr(MTR_RATE(2), 100), "rate 2");
-  check(wr(MTR_TEN_EN, 0x7), "undersized ingress refused");
-  check(!wr(MTR_HOST_IRQ_STATUS, MTR_HOST_IRQ_CONFIG), "host irq clear");
-  while (rd(MTR_HOST_ERR_COUNT) & 0x1F) rd(MTR_HOST_ERR_LOG);
-
-  // A window and rate whose product is not a multiple of 256 make the rounding visible.
-  const uint32_t rate = 77, backlog = 300;
-  const uint32_t need = ingress_need(rate, backlog);
-  check(!wr(MTR_RATE(2), rate), "rate 2");
-  check(!wr(MTR_BACKLOG_CYCLES, backlog), "BACKLOG write");
-  check(rd(MTR_BACKLOG_CYCLES) == backlog, "BACKLOG readback");
-  check(!wr(MTR_AING_SIZE(2), need - 1), "antenna ingress one short");
-  check(!wr(MTR_LING_SIZE(2), need), "layer ingress sized to the rule");
-  check_refused(0x7, 0x3, "antenna ingress one short");
-  check(!wr(MTR_AING_SIZE(2), need), "antenna ingress sized to the rule");
-  check(!wr(MTR_LING_SIZE(2), need - 1), "layer ingress one short");
-  check_refused(0x7, 0x3, "layer ingress one short");
-
-  // layer partitions above the old 512-vector memory
-  check(!wr(MTR_LING_BASE(2), 0xFFFu), "LING_BASE all ones");
-  check(rd(MTR_LING_BASE(2)) == 0xFFFu, "LING_BASE holds 12 bits");
-  check(!wr(MTR_LING_BASE(2), 0x1FFFu), "LING_BASE past the field");
-  check(rd(MTR_LING_BASE(2)) == 0xFFFu, "LING_BASE drops bits above 11");
-  check(!wr(MTR_LING_BASE(2), MTR_LING_DEPTH - need + 1), "layer partition one past the memory");
-  check(!wr(MTR_LING_SIZE(2), need), "layer size");
-  check_refused(0x7, 0x3, "layer partition past the memory");
-  check(!wr(MTR_LING_BASE(2), MTR_LING_DEPTH - need), "layer partition at the top of the memory");
-  check(!wr(MTR_TEN_EN, 0x7), "enable third tenant");
-  check(rd(MTR_TEN_EN) == 0x7, "TEN_EN with the third tenant");
-  check((rd(MTR_HOST_IRQ_STATUS) & MTR_HOST_IRQ_CONFIG) == 0, "accepted enable raises no irq");
-  check((rd(MTR_HOST_ERR_COUNT) & 0x1F) == 0, "accepted enable logs nothing");
-  check(bits64(dut->csr_host_ling_base, 24, 12) == MTR_LING_DEPTH - need, "csr_host_ling_base bus");
-  check(bits64(dut->csr_host_ling_size, 24, 12) == need, "csr_host_ling_size bus");
-  check(!wr(MTR_TEN_EN, 0x3), "clearing a bit is never refused");
+  check_host_partitions();
 
   // DESCRIPTOR PUSH
   check(!wr(p1 + MTR_DESC0, 0x11111111u), "DESC0");
@@ -633,6 +969,19 @@ int main(int argc, char** argv) {
     check(rd(MTR_TENANT_PAGE(0) + MTR_CNT_AUTO_MMSE(0)) == 1, "AUTO groups of tenant 0");
     check(rd(MTR_TENANT_PAGE(1) + MTR_CNT_AUTO_MMSE(0)) == 0, "no AUTO groups of tenant 1");
   }
+
+  // HOST CHECKS
+  check_share_rule();
+  check_enable_breaks_earlier();
+  check_live_tenant();
+  check_sym_write();
+  const WorkedMix mixes[] = {
+      {"two 100 MHz MMSE", 2, {5700, 5700, 0, 0}, {100, 100, 0, 0}, {500, 500, 0, 0}},
+      {"four 50 MHz", 4, {2850, 2850, 2850, 2850}, {50, 50, 50, 50}, {512, 512, 512, 512}},
+      {"100 + 40 + 40 + 20 MHz", 4, {3744, 1600, 1600, 800}, {100, 40, 40, 20}, {720, 425, 425, 312}},
+  };
+  for (const WorkedMix& mix : mixes) check_worked(mix);
+  check_random_host(seed);
 
   dut->final();
   delete dut;
