@@ -26,8 +26,6 @@
 #define MTR_LOCKSTEP_COUNT       0x01Cu
 #define MTR_HOST_ERR_LOG         0x020u
 #define MTR_HOST_ERR_COUNT       0x024u
-#define MTR_BACKLOG_CYCLES       0x028u
-#define MTR_BACKLOG_CYCLES_RESET 2048u
 
 /* host block of tenant t */
 #define MTR_HOST_TENANT(t)       (0x040u + 0x40u * (t))
@@ -43,10 +41,9 @@
 #define MTR_FBUD(t)              (MTR_HOST_TENANT(t) + 0x24u)
 #define MTR_RATE(t)              (MTR_HOST_TENANT(t) + 0x28u)
 
-/* ingress memories, in vectors, and the partition size the enable check asks for */
+/* ingress memories, in vectors */
 #define MTR_AING_DEPTH           2048u
 #define MTR_LING_DEPTH           2048u
-#define MTR_ING_NEED(rate, backlog) (96u + ((uint32_t)(rate) * (uint32_t)(backlog) + 255u) / 256u)
 
 /* TENANT PAGE, offsets inside MTR_TENANT_PAGE(t) */
 #define MTR_CFG_NPRB             0x000u

@@ -4,11 +4,12 @@ The block has one APB slave with 32-bit data. The host page sits at
 0x0000 and tenant t's page at 0x1000 * (t + 1). Bits [1:0] of ``paddr`` are
 ignored. An access completes with ``pready`` high in the second cycle of
 the access phase (one wait state), with three exceptions. A write to ``DESC2``
-completes when the scheduler has validated the descriptor, and a write to
-``TEN_EN`` that sets a bit completes one cycle later than others, after the
-partition check. A read of ``DL_CLIP_a`` or ``DL_POWER_a`` also completes one
-cycle later (two wait states), because the request to ``mtr_dlout`` is
-registered before it leaves the block. A read of an offset that no
+completes when the scheduler has validated the descriptor. A write to
+``SYM_CYCLES``, or to ``TEN_EN`` that sets a bit, completes after the host
+checks with exactly seven wait states. A read of ``DL_CLIP_a`` or
+``DL_POWER_a`` completes one cycle later than others (two wait states),
+because the request to ``mtr_dlout`` is registered before it leaves the
+block. A read of an offset that no
 table below lists returns zero, and a write to it is ignored. Neither raises
 ``pslverr``. Bits not listed in a register read as zero.
 
@@ -77,10 +78,10 @@ Host page
      - 0
      - [4:0] entries in the host error log, [31] an entry was lost
    * - 0x028
-     - BACKLOG_CYCLES
-     - RW
-     - 2048
-     - [15:0] window used by the ingress size check
+     - reserved
+     - RO
+     - 0
+     - reads zero, writes are ignored
    * - 0x040 + 0x40 t
      - CMEM_BASE
      - RW
@@ -137,47 +138,86 @@ Host page
      - 0
      - [7:0] peak arrival rate r_T in 1/256 vectors per cycle
 
-The per-tenant host registers (0x040 to 0x068 + 0x40 t) can be written only
-while the tenant is disabled. A write to them while ``TEN_EN`` bit t is set
-is refused with ``pslverr``, sets HOST_IRQ_STATUS bit 1 and logs an
-``EL_CONFIG`` entry with the tenant in the tag field.
+A tenant is counted while its ``TEN_EN`` bit is set and while it is live,
+that is, while it has admitted jobs whose completion entries have not been
+written yet. The per-tenant host registers (0x040 to
+0x068 + 0x40 t) of a counted tenant are locked. A write to one of them is
+refused with ``pslverr``, sets HOST_IRQ_STATUS bit 1 and logs an
+``EL_CONFIG`` entry with the tenant in the tag field, and the register keeps
+its value. A disabled tenant therefore stays locked, and stays in the sums
+of the host checks, until its last admitted job has ended.
 
-A write to ``TEN_EN`` that sets a bit checks that tenant's settings against
-every tenant that stays or becomes enabled. The write is refused as a whole
-(``pslverr``, HOST_IRQ_STATUS bit 1, ``EL_CONFIG`` entry with the written
-enable mask in the tag field, ``TEN_EN`` unchanged) when any of the following fails for a tenant being enabled:
+Host checks
+^^^^^^^^^^^
 
-* every partition lies inside its memory (base + size at most the memory
-  depth, CMEM_BASE < CMEM_LIMIT <= CMEM_DEPTH) and does not overlap the same
-  partition of another enabled tenant;
-* EGR_SIZE >= 2;
-* the sum of RSV over the enabled tenants is at most SYM_CYCLES;
-* AING_SIZE and LING_SIZE of each tenant being enabled are at least
-  96 + ceil(RATE x BACKLOG_CYCLES / 256).
+We check the settings whenever a write changes a term of the rules. A
+per-tenant register can change only while its tenant is not counted, and
+such a tenant enters no rule, so the checks run on two writes: a write of
+``SYM_CYCLES`` and a write of ``TEN_EN`` that sets a bit. The written value
+is applied only when every rule below holds with it, for every tenant
+enabled after the write. The checks take each tenant as live or not as it
+is in the first cycle of the access phase.
 
-While the RATE values of the tenants enabled after the write sum to at most
-200 (the 200 MHz that the block serves in all), the write is also refused
-when the round of the batch arbiter does not carry every tenant's rate.
-With n the number of tenants enabled after the write and TURN = 48, each
-such tenant t gets the quantum Q_t = ceil(RATE_t x n x TURN / 12,288), and
-the check requires, with Q the sum of the quanta:
+With n the number of counted tenants, Q_u = max(1, RSV_u >> ``QSHIFT``) the
+turn quantum of tenant u (the quantum of the batch arbiter, see the
+scheduling section) and SQ the sum of Q_u over the counted tenants, the
+rules are:
 
-* RATE_t x Q x TURN <= Q_t x 12,288 for every tenant enabled after the
-  write;
-* BACKLOG_CYCLES >= (2 + Q) x TURN.
+* the sum of RSV over the counted tenants is at most ``SYM_CYCLES``;
+* every partition of an enabled tenant lies inside its memory
+  (CMEM_BASE < CMEM_LIMIT <= CMEM_DEPTH, and base + size at most the depth
+  for the antenna ring, the layer ring and the egress partition);
+* no partition of an enabled tenant shares an entry with the same partition
+  of another counted tenant (a partition of size zero shares none);
+* EGR_SIZE >= 2 for every enabled tenant;
+* share check, for every enabled tenant T:
+  RATE_T x SQ <= 256 x Q_T;
+* ring check, for every enabled tenant T and for both AING_SIZE and
+  LING_SIZE:
+  256 x (SIZE - ``RING_FIX``) >= RATE_T x (``RING_HOLD`` +
+  2 (n - 1) ``TILE_MAX`` + 2 (SQ - Q_T) + (n - 1) (``COST_MAX`` - 1)).
 
-The quanta of the enabled tenants drive the batch arbiter
-(``csr_host_quantum``, one cycle after ``TEN_EN`` or a RATE changes). With
-rates above 200 in all, every quantum is one and only the size rule is
-checked. While the enabled tenants' RATE values sum to at most 200, a write
-of BACKLOG_CYCLES below (2 + Q) x TURN, with Q the sum of their quanta, is
-refused in the same way as a write to a locked host block (``pslverr``,
-HOST_IRQ_STATUS bit 1, ``EL_CONFIG`` entry with tag 0xFF, the register
-unchanged).
+Note that the ring check asks for at least ``RING_FIX`` entries in both
+rings of every enabled tenant, also at RATE 0 and also for a tenant that
+sends no DL jobs.
 
-Clearing a bit of ``TEN_EN`` is never refused. A disabled tenant's beats are
-dropped and counted, and its pushes are refused with ``VE_DISABLED``. Jobs
-already admitted run on.
+.. list-table::
+   :header-rows: 1
+
+   * - constant
+     - full size
+     - 8 antennas, 4 layers
+   * - ``QSHIFT``
+     - 5
+     - 5
+   * - ``TILE_MAX``
+     - 96
+     - 192
+   * - ``COST_MAX``
+     - 144
+     - 240
+   * - ``RING_FIX``
+     - 192
+     - 192
+   * - ``RING_HOLD``
+     - 96
+     - 96
+
+A write that fails a rule is refused as a whole: ``pslverr``,
+HOST_IRQ_STATUS bit 1 and an ``EL_CONFIG`` entry whose tag field holds the
+written enable mask (``TEN_EN``) or 0xFF (``SYM_CYCLES``). No register
+changes.
+
+The share check makes RSV follow RATE as well as cost. Beside an ADMM
+carrier at RSV 5,800 (Q 181), an MMSE carrier at RATE 100 is refused at
+RSV 3,400 (Q 106) and accepted from RSV 3,744 (Q 117). The ring window and
+the ring sizes of typical mixes are worked out in the microarchitecture
+document (Microarchitecture, section Ingress backlog).
+
+A write of ``TEN_EN`` that only clears bits is applied at once with one
+wait state, because removing a tenant can only relax every rule. A disabled
+tenant's beats are dropped and counted, and its pushes are refused with
+``VE_DISABLED``. Jobs already admitted run on.
 
 Tenant page
 ~~~~~~~~~~~
