@@ -152,7 +152,7 @@ module mtr_csr_host #(
   reg [TEN*RST_CNT_W-1:0] host_rst_timer;
   reg [TEN-1:0] host_rst_pulse;
   reg host_cfg_event;
-  reg [LOG_TAG_W-1:0] host_cfg_tag;  // tenant of a refused host write, or the refused enable mask
+  reg [LOG_TAG_W-1:0] host_cfg_tag;  // refused tenant block, enable mask, or all ones for SYM_CYCLES
 
   // HOST LOG
   wire [DATA_W-1:0] host_log_head;
@@ -361,7 +361,7 @@ module mtr_csr_host #(
               end
             end
           end
-          H_SYM:   ;
+          H_SYM:   ;  // applied with the check verdict
           H_IRQST: host_irq_status <= host_irq_status & ~host_wdata[IRQ_W-1:0];
           H_IRQEN: host_irq_enable <= host_wdata[IRQ_W-1:0];
           default: begin
