@@ -508,7 +508,8 @@ struct WorkedMix {
   int count;
   uint32_t rsv[TEN];
   uint32_t rate[TEN];
-  uint32_t ring_full[TEN];  // entries stated for the full size
+  uint32_t ring_full[TEN];   // entries stated for the full size, zero where none is stated
+  uint32_t ring_small[TEN];  // and for 8 antennas and 4 layers
 };
 
 static void check_worked(const WorkedMix& mix) {
@@ -524,9 +525,10 @@ static void check_worked(const WorkedMix& mix) {
   for (int t = 0; t < mix.count; t++) {
     ring[t] = model.ring_min(t, mask);
     total += ring[t];
-    if (PARAM_ANT == 64) {
-      check(ring[t] == mix.ring_full[t], std::string(mix.name) + ": ring of tenant " + std::to_string(t) +
-                                             " as the ingress backlog section states");
+    const uint32_t stated = (PARAM_ANT == 64) ? mix.ring_full[t] : mix.ring_small[t];
+    if (stated != 0) {
+      check(ring[t] == stated, std::string(mix.name) + ": ring of tenant " + std::to_string(t) +
+                                   " as the ingress backlog section states");
     }
   }
   printf("%s: rings", mix.name);
@@ -976,9 +978,12 @@ int main(int argc, char** argv) {
   check_live_tenant();
   check_sym_write();
   const WorkedMix mixes[] = {
-      {"two 100 MHz MMSE", 2, {5700, 5700, 0, 0}, {100, 100, 0, 0}, {500, 500, 0, 0}},
-      {"four 50 MHz", 4, {2850, 2850, 2850, 2850}, {50, 50, 50, 50}, {512, 512, 512, 512}},
-      {"100 + 40 + 40 + 20 MHz", 4, {3744, 1600, 1600, 800}, {100, 40, 40, 20}, {720, 425, 425, 312}},
+      {"two 100 MHz MMSE", 2, {5700, 5700, 0, 0}, {100, 100, 0, 0}, {500, 500, 0, 0}, {612, 612, 0, 0}},
+      {"ADMM beside MMSE", 2, {5800, 3744, 0, 0}, {100, 100, 0, 0}, {452, 502, 0, 0}, {0, 0, 0, 0}},
+      {"four 50 MHz", 4, {2850, 2850, 2850, 2850}, {50, 50, 50, 50}, {512, 512, 512, 512}, {681, 681, 681, 681}},
+      {"100 + 40 + 40 + 20 MHz", 4, {3744, 1600, 1600, 800}, {100, 40, 40, 20}, {720, 425, 425, 312},
+       {1058, 560, 560, 380}},
+      {"50 + 30 + 30 + 20 MHz", 4, {4384, 2630, 2630, 1753}, {50, 30, 30, 20}, {0, 0, 0, 0}, {661, 487, 487, 393}},
   };
   for (const WorkedMix& mix : mixes) check_worked(mix);
   check_random_host(seed);
