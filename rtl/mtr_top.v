@@ -135,7 +135,8 @@ module mtr_top #(
   wire [TEN*EGR_CW-1:0] csr_host_egr_base;
   wire [TEN*EGR_CW-1:0] csr_host_egr_size;
   wire [15:0] csr_host_sym_cycles;
-  wire [TEN*3-1:0] csr_host_quantum;
+  wire [TEN-1:0] sch_csr_live;
+  assign sch_csr_live = {TEN{1'b0}};
   wire [TEN*9-1:0] csr_cfg_nprb;
   wire [TEN*2-1:0] csr_cfg_bundle;
   wire [TEN*4-1:0] csr_cfg_kinds;
@@ -529,7 +530,7 @@ module mtr_top #(
       .csr_host_egr_base  (csr_host_egr_base),
       .csr_host_egr_size  (csr_host_egr_size),
       .csr_host_sym_cycles(csr_host_sym_cycles),
-      .csr_host_quantum   (csr_host_quantum),
+      .sch_csr_live       (sch_csr_live),
       .csr_cfg_nprb       (csr_cfg_nprb),
       .csr_cfg_bundle     (csr_cfg_bundle),
       .csr_cfg_kinds      (csr_cfg_kinds),
@@ -760,7 +761,7 @@ module mtr_top #(
       .csr_host_rsv        (csr_host_rsv),
       .csr_host_fbud       (csr_host_fbud),
       .csr_host_sym_cycles (csr_host_sym_cycles),
-      .csr_host_quantum    (csr_host_quantum),
+      .csr_host_quantum    ({TEN{3'd1}}),
       .csr_host_cmem_base  (csr_host_cmem_base),
       .csr_host_cmem_limit (csr_host_cmem_limit),
       .csr_cfg_nprb        (csr_cfg_nprb),

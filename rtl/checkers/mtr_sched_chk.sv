@@ -292,7 +292,6 @@ module mtr_sched_chk #(
     end
   endfunction
 
-  localparam TILE_MAX = (12 * BATCH_PRB * ITER_MAX + TILES - 1) / TILES;  // full batch at K = 8
   function integer tile_ops;
     input [BATCH_PRB_W-1:0] n;
     input [ITER_W-1:0] iter;
