@@ -155,7 +155,8 @@ void test_registers(Env& env) {
   const int ring0 = mtr::ring_need(b.sz, 100, q0, q1 + q0, 2);
   setup(1, 0, half, 0, ring1, 0, 2048, rsv1);
   ApbResult on = enable(2, true, "tenant 1 alone");
-  if (on.access_cycles != 3) env.fail("enabling TEN_EN write took " + std::to_string(on.access_cycles) + " access cycles");
+  // Seven wait states for the host checks
+  if (on.access_cycles != 8) env.fail("enabling TEN_EN write took " + std::to_string(on.access_cycles) + " access cycles");
   setup(0, quarter, half + quarter, 1024, 1024, 2048, 2048, rsv0);
   enable(3, false, "cmem partitions overlap");
   setup(0, half, depth, 1024, ring0 - 1, 2048, 2048, rsv0);
@@ -181,8 +182,15 @@ void test_registers(Env& env) {
     if (mtr::host_check(b.sz, view, rsv0 + rsv1 - 1).ok) env.fail(what + ": the model accepts against the plan");
     ApbResult r = env.apb(true, kHostSymCycles, uint32_t(rsv0 + rsv1 - 1));
     if (!r.slverr) env.fail(what + ": write accepted");
+    if (r.access_cycles != 8) env.fail(what + ": write took " + std::to_string(r.access_cycles) + " access cycles");
     if (env.read(kHostSymCycles) != uint32_t(sym_cycles)) env.fail(what + ": SYM_CYCLES changed");
-    refusal_logged(what);
+    if (!(env.read(kHostIrqStatus) & 2)) env.fail(what + ": HOST_IRQ_STATUS bit 1 not set");
+    const std::vector<uint32_t> log = b.read_host_error_log();
+    if (log.size() != 1 || ((log[0] >> 4) & 0xF) != kElConfig || ((log[0] >> 8) & 0xFF) != 0xFF) {
+      env.fail(what + ": " + std::to_string(log.size()) + " host error log entries, first " +
+               (log.empty() ? std::string("none") : hex32(log[0])) + ", expected EL_CONFIG with tag 0xFF");
+    }
+    env.write(kHostIrqStatus, 2);
   }
 
   ApbResult locked = env.apb(true, host_tenant_reg(1, kHostRsv), 100);
@@ -194,7 +202,9 @@ void test_registers(Env& env) {
              (entries.empty() ? std::string("none") : hex32(entries[0])) + ", expected EL_CONFIG with tag 1");
   }
   env.write(kHostIrqStatus, 2);
-  if (env.apb(true, kHostTenEn, 1).slverr) env.fail("clearing a TEN_EN bit refused");
+  const ApbResult off = env.apb(true, kHostTenEn, 1);
+  if (off.slverr) env.fail("clearing a TEN_EN bit refused");
+  if (off.access_cycles != 2) env.fail("clearing TEN_EN write took " + std::to_string(off.access_cycles) + " access cycles");
   if (env.read(kHostTenEn) != 1) env.fail("TEN_EN after clearing tenant 1");
 }
 
