@@ -905,9 +905,17 @@ ZfRun run_zf_beside(Env& env, bool with_a) {
     m.b.check_packets();
   }
   m.b.drain(2000);
-  env.on_strobe = nullptr;
   env.sink.hold_credits[A] = false;
   if (!released) env.fail("tenant A's ring never reached a backlog of " + std::to_string(backlog));
+
+  // A's backlog must drain: a packet of every job of A, whatever its status.
+  if (with_a) {
+    env.wait_until([&] { return m.b.received_log[A].size() >= size_t(symbols); }, uint64_t(4) * sym, "tenant A's packets");
+    std::string statuses;
+    for (const LlrPacket& p : m.b.received_log[A]) statuses += " " + std::to_string(p.status);
+    env.note("tenant A packet statuses:" + statuses);
+  }
+  env.on_strobe = nullptr;
   m.b.check_completions(B, 20000);
   check_clean(m, B);
 

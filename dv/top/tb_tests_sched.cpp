@@ -127,7 +127,7 @@ void test_sched_flood(Env& env) {
   const int A = 0, B = 1;
   const int symbols = 3;
   const int sym = kFullSize ? 11400 : 2400;
-  const int a_prbs = kFullSize ? 160 : 32, b_prbs = kFullSize ? 273 : 64;
+  const int a_prbs = kFullSize ? 128 : 32, b_prbs = kFullSize ? 273 : 64;
   const double a_rate = 0.5, b_rate = kFullSize ? 0.385 : 0.45;
   const std::vector<int> rates = {128, kFullSize ? 100 : 116};
 
