@@ -247,14 +247,124 @@ for a tenant.
 
 A beat of T is presented on ``llr_m`` only while T's counter exceeds the
 number of T's beats already presented and not yet transferred, so the
-counter never goes negative. Among tenants with a beat waiting and a credit,
-the next beat is chosen round robin, one per cycle. At full rate (TREADY and
-credits always high) ``llr_m`` sends a beat in every cycle.
+counter never goes negative. One beat per cycle is chosen by the egress
+share below. At full rate (TREADY and credits always high) ``llr_m`` sends a
+beat in every cycle.
 
 The port follows the AXI4-Stream hold rule. Once ``llr_m_tvalid`` is high,
 TDATA, TLAST, TUSER and TDEST stay unchanged and TVALID stays high until the
 beat transfers. A beat is presented from an output register, so no
 per-tenant condition, reset or credit changes a presented beat.
+
+Egress share
+~~~~~~~~~~~~
+
+``llr_m`` cannot carry every tenant at its peak. A vector of 16 layers at
+256-QAM gives 768 bits, 1.5 beats (at both build sizes, because a beat is
+32 ``LAY`` bits), so two 100 MHz carriers at RATE 100 produce 1.17 beats per
+cycle while their vectors arrive, and the port moves at most one, 0.9 with
+TREADY low in 10% of cycles. The egress partitions take up the difference.
+We give each tenant a share of the port that is set by the RATE registers
+alone, so that the backlog a tenant's partition must hold depends on its own
+traffic and never on what the other tenants send.
+
+Each tenant T has a weight w_T = max(1, RATE_T) from ``csr_host_rate`` and a
+share counter s_T between 0 and w_T. T competes for the next beat when it
+has a beat waiting or a RESET beat owed, holds a credit, is out of soft
+reset, and the output queue has space. The beat is chosen as follows:
+
+* among competing tenants with s_T > 0, round robin after the tenant chosen
+  last;
+* when tenants compete but none has s_T > 0, a round ends in that cycle.
+  Every counter is set to its weight, and the beat is chosen round robin
+  among all competing tenants.
+
+The chosen tenant's counter then drops by one. A round end costs no cycle,
+and a tenant without beats or credits leaves its share to the others, so the
+port is work-conserving. The counters are cleared by ``rst_n`` and while
+their tenant is disabled, and are kept across a soft reset. RATE can change
+only while its tenant is disabled, so a counter never exceeds its weight.
+
+The share follows from the round rule. A round cannot end while T competes
+with s_T > 0, so in a round during which T competes throughout, T gets
+exactly w_T beats and another tenant u at most w_u. Let W be the sum of the
+weights of the counted tenants (enabled, or with an admitted job not yet
+complete). In any L consecutive choices made while T competes, at least
+
+   w_T (L - 2 (W - w_T)) / W
+
+are T's, and the queue and output register hold at most four beats chosen
+before them. This holds whatever the other tenants send, their detector
+settings, their credits or their resets.
+
+Egress rule
+~~~~~~~~~~~
+
+A tenant's batches wait for egress room only when its own partition is full
+(see the batch rules of the scheduler), so the host sizes each UL tenant's
+partition for the backlog that its share leaves. The rule assumes that
+downstream takes at least 0.9 beats per cycle while beats are presented and
+returns T's credits as T's beats arrive. With
+
+* s_T = 0.9 w_T / W, T's drain in beats per cycle;
+* b_T, the beats per vector of T's widest setting (layers x bits per symbol
+  x 6 / 32 ``LAY``, at most 1.5);
+* N_T, the vectors of T's largest symbol (12 x PRBs, 3,276 at 100 MHz);
+* A_T = 256 N_T / RATE_T, the cycles over which that symbol arrives;
+* H_T = RING_HOLD + 2 (n - 1) TILE_MAX + 2 (SQ - Q_T) + (n - 1) (C_MAX - 1),
+  the window of the host page's ring check, over which T's vectors can wait
+  in the ring for the array (n counted tenants, quanta Q summing to SQ);
+
+T's partition must hold
+
+   ``EGR_SIZE`` >= max(b_T RATE_T H_T / 256, b_T N_T - s_T (A_T - H_T))
+   + 2 w_T (W - w_T) / W + EGR_FIX
+
+where EGR_FIX = 158 beats covers two 72-beat batches, ``EGR_SLACK``, the two
+reserved last beats and the four queued beats. The backlog also has to clear
+before the next symbol, that is b_T N_T <= s_T ``SYM_CYCLES``, which is the
+throughput budget of the carriers split by their weights.
+
+Worked numbers at full size (``SYM_CYCLES`` 11,400, partitions rounded up
+to even sizes):
+
+.. list-table::
+   :header-rows: 1
+
+   * - tenants, b_T
+     - s_T
+     - H_T
+     - partitions (beats)
+     - total
+   * - two 100 MHz, RSV 5,700, b = 1.5
+     - 0.45
+     - 787
+     - 1,754 each
+     - 3,508
+   * - 100, 40, 40, 20 MHz, RSV 3,744, 1,600, 1,600, 800, b = 1.125
+     - 0.45, 0.18, 0.18, 0.09
+     - 1,351 to 1,535
+     - 852, 484, 484, 330
+     - 2,150
+   * - four 50 MHz, RSV 2,850, b = 1.125
+     - 0.225
+     - 1,635
+     - 594 each
+     - 2,376
+
+The two 100 MHz carriers at 256-QAM use 4,914 beats per symbol each against a
+share of 5,130. With 256-QAM and 16 layers on all four tenants of the last
+two mixes the rule asks for 4,416 and 4,632 beats, more than the 4,096 of
+the egress SRAM, because every tenant then buffers the worst ring wait of a
+four-tenant array with ADMM neighbours. Such a mix is served, but a tenant's
+batches can then wait for egress room at its share, and its ring holds what
+the partition cannot.
+
+The first term of the max applies when the tenant's LLR rate is within its
+share, and then only the ring wait is buffered. A partition below the rule
+never affects another tenant, because the room test holds back only the
+tenant's own batches. The host page does not check the rule, because N_T and
+b_T are settings of the tenant's jobs and not of the host page.
 
 Tenant soft reset
 ~~~~~~~~~~~~~~~~~
@@ -281,8 +391,11 @@ soft reset other than the one already there.
 DL antenna output
 ~~~~~~~~~~~~~~~~~
 
-``dl_ant_m`` is fed by a FIFO of ``DLQ_DEPTH`` antenna vectors, each sent as
-one beat on all four lanes with the same TID, TUSER and TLAST. DL packets,
+``dl_ant_m`` is fed by a FIFO of ``DLQ_DEPTH`` (128) antenna vectors, each
+sent as one beat on all four lanes with the same TID, TUSER and TLAST. It
+holds two 48-vector DL batches and the vectors still on their way from the
+array, so with ``dl_ant_m`` ready a DL tenant's next batch passes the room
+test while its current batch issues. DL packets,
 their termination and the FIFO room are specified with the downlink.
 
 Requests that meet in mtr_io
@@ -309,7 +422,8 @@ Requests that meet in mtr_io
      - one written per cycle, round robin, only into a bank the packer
        leaves free
    * - beats of several tenants waiting with credits
-     - round robin, one beat per cycle
+     - one beat per cycle by the egress share, round robin among tenants
+       with share left
    * - soft reset against a presented beat of the tenant
      - the beat completes, then the RESET beat closes the packet if it was
        not the last
@@ -343,6 +457,10 @@ contract, ``mtr_io`` has these ports.
      - in
      - TEN x (EGR_AW + 1)
      - egress partitions, bit 0 ignored
+   * - csr_host_rate
+     - in
+     - TEN x 8
+     - RATE of every tenant, the weights of the egress share
    * - csr_ten_en, csr_ten_rst, csr_ten_in_rst
      - in
      - TEN
