@@ -281,9 +281,10 @@ reset, and the output queue has space. The beat is chosen as follows:
 
 The chosen tenant's counter then drops by one. A round end costs no cycle,
 and a tenant without beats or credits leaves its share to the others, so the
-port is work-conserving. The counters are cleared by ``rst_n`` and while
-their tenant is disabled, and are kept across a soft reset. RATE can change
-only while its tenant is disabled, so a counter never exceeds its weight.
+port is work-conserving. A counter is cleared by ``rst_n`` and while its
+tenant is disabled or in soft reset. The weights are registered one cycle
+after ``csr_host_rate``, and RATE can change only while its tenant is
+disabled, so a counter never exceeds its weight.
 
 The share follows from the round rule. A round cannot end while T competes
 with s_T > 0, so in a round during which T competes throughout, T gets

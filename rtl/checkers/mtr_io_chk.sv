@@ -4,7 +4,8 @@ module mtr_io_chk #(
     parameter TEN = 4,
     parameter W = 512,
     parameter AING_CW = 12,
-    parameter EGR_CW = 13
+    parameter EGR_CW = 13,
+    parameter TEN_W = 2
 ) (
     input wire                   clk,
     input wire                   rst_n,
@@ -28,7 +29,12 @@ module mtr_io_chk #(
     input wire                   first_bank,
     input wire                   second_bank,
     input wire                   tail_any,
-    input wire                   tail_bank
+    input wire                   tail_bank,
+    input wire [      TEN*8-1:0] csr_host_rate,
+    input wire [        TEN-1:0] egr_hold,
+    input wire [        TEN-1:0] eligible,
+    input wire                   pick_any,
+    input wire [      TEN_W-1:0] pick
 );
 
   // AXI4-STREAM HOLD ON LLR_M
@@ -69,6 +75,67 @@ module mtr_io_chk #(
         sch_io_rx_act[g] && sch_io_rx_next_act[g] |-> sch_io_rx_next_jid[4*g+:4] != sch_io_rx_jid[4*g+:4]);
   end
 
+  // EGRESS SHARE
+  // A model of the share counters from the port rule. The arbiter must choose the tenant that the
+  // model chooses, and no tenant gets more than its weight of beats between two round ends.
+  logic [      7:0] model_weight    [TEN];
+  logic [      7:0] model_share     [TEN];
+  logic [      8:0] round_beats     [TEN];
+  logic [TEN_W-1:0] model_last;
+  logic [  TEN-1:0] model_owed;
+  logic [  TEN-1:0] model_cand;
+  logic             model_round_end;
+  logic [TEN_W-1:0] model_pick;
+  logic [  TEN-1:0] take;
+
+  always_comb begin
+    for (int t = 0; t < TEN; t++) begin
+      model_owed[t] = model_share[t] != '0;
+      take[t] = pick_any && (pick == TEN_W'(t));
+    end
+    model_round_end = (|eligible) && !(|(eligible & model_owed));
+    model_cand = model_round_end ? eligible : (eligible & model_owed);
+    model_pick = '0;
+    for (int k = TEN; k >= 1; k--) begin
+      if (model_cand[TEN_W'(model_last + TEN_W'(k))]) model_pick = TEN_W'(model_last + TEN_W'(k));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_last <= '0;
+      for (int t = 0; t < TEN; t++) begin
+        model_weight[t] <= 8'd1;
+        model_share[t]  <= '0;
+        round_beats[t]  <= '0;
+      end
+    end else begin
+      if (pick_any) model_last <= pick;
+      for (int t = 0; t < TEN; t++) begin
+        model_weight[t] <= (csr_host_rate[8*t+:8] == '0) ? 8'd1 : csr_host_rate[8*t+:8];
+        if (egr_hold[t]) model_share[t] <= '0;
+        else if (model_round_end) model_share[t] <= model_weight[t] - 8'(take[t]);
+        else model_share[t] <= model_share[t] - 8'(take[t]);
+        round_beats[t] <= (model_round_end || egr_hold[t] ? 9'd0 : round_beats[t]) + 9'(take[t]);
+      end
+    end
+  end
+
+  a_share_work_conserving :
+  assert property (@(posedge clk) disable iff (!rst_n) (|eligible) |-> pick_any);
+  a_share_pick_competes :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_any |-> eligible[pick]);
+  a_share_owed_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_any && (|(eligible & model_owed)) |-> model_owed[pick]);
+  a_share_round_robin :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_any |-> pick == model_pick);
+
+  for (genvar g = 0; g < TEN; g++) begin : g_share
+    a_share_within_weight :
+    assert property (@(posedge clk) disable iff (!rst_n) round_beats[g] <= 9'(model_weight[g]));
+  end
+
   // ONE WRITE PER BANK AND CYCLE
   a_two_beats_two_banks :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -83,7 +150,8 @@ bind mtr_io mtr_io_chk #(
     .TEN(TEN),
     .W(LLR_BEAT_W),
     .AING_CW(AING_AW + 1),
-    .EGR_CW(EGR_AW + 1)
+    .EGR_CW(EGR_AW + 1),
+    .TEN_W(TEN_W)
 ) u_mtr_io_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -107,5 +175,10 @@ bind mtr_io mtr_io_chk #(
     .first_bank(u_pack.addr0_p2[0]),
     .second_bank(u_pack.addr1_p2[0]),
     .tail_any(u_pack.tail_any),
-    .tail_bank(u_pack.tail_addr[u_pack.tail_pick][0])
+    .tail_bank(u_pack.tail_addr[u_pack.tail_pick][0]),
+    .csr_host_rate(csr_host_rate),
+    .egr_hold(egr_hold),
+    .eligible(u_egress.eligible),
+    .pick_any(u_egress.pick_any),
+    .pick(u_egress.pick)
 );

@@ -5,8 +5,8 @@ module mtr_io_dl_chk #(
     parameter LANES = 4,
     parameter LANE_W = 512,
     parameter TUSER_W = 12,
-    parameter DEPTH = 64,
-    parameter CW = 7,
+    parameter DEPTH = 128,
+    parameter CW = 8,
     parameter RES_W = 5,
     parameter OPM_W = 19,
     parameter JID_LSB = 2,
@@ -22,6 +22,8 @@ module mtr_io_dl_chk #(
     input wire [  LANES*TUSER_W-1:0] dl_ant_m_tuser,
     input wire [             CW-1:0] stored,
     input wire [          RES_W-1:0] reserved,
+    input wire [             CW-1:0] room,
+    input wire [            TEN-1:0] dopen,
     input wire [                1:0] push,
     input wire                       term_we,
     input wire [                1:0] term_tid,
@@ -84,6 +86,11 @@ module mtr_io_dl_chk #(
   assert property (CW'(stored) + CW'(push) <= CW'(DEPTH));
   a_reserved_covered :
   assert property ((CW + 1)'(stored) + (CW + 1)'(reserved) <= (CW + 1)'(DEPTH));
+  a_room_value :
+  assert property ((CW + 1)'(room) == (CW + 1)'(DEPTH) - (CW + 1)'(stored) - (CW + 1)'(reserved));
+  // the scheduler opens a packet only while its last entry has room
+  a_open_with_room :
+  assert property (|dopen |-> room != '0);
 
   // REPORT QUEUE AND OPEN PACKETS
   a_report_queue_room :
@@ -154,6 +161,8 @@ bind mtr_io mtr_io_dl_chk #(
     .dl_ant_m_tuser (dl_ant_m_tuser),
     .stored         (dl_stored),
     .reserved       (dl_reserved),
+    .room           (io_sch_dlq_room),
+    .dopen          (sch_io_dopen),
     .push           (u_dlq.push),
     .term_we        (dl_term_we),
     .term_tid       (dl_term_tid),

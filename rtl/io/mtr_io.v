@@ -38,6 +38,7 @@ module mtr_io #(
     csr_host_ling_size,
     csr_host_egr_base,
     csr_host_egr_size,
+    csr_host_rate,
     csr_ten_en,
     csr_ten_rst,
     csr_ten_in_rst,
@@ -174,6 +175,7 @@ module mtr_io #(
   input wire [TEN*LING_CW-1:0] csr_host_ling_size;
   input wire [TEN*EGR_CW-1:0] csr_host_egr_base;
   input wire [TEN*EGR_CW-1:0] csr_host_egr_size;
+  input wire [TEN*8-1:0] csr_host_rate;
   input wire [TEN-1:0] csr_ten_en;
   input wire [TEN-1:0] csr_ten_rst;
   input wire [TEN-1:0] csr_ten_in_rst;
@@ -539,6 +541,7 @@ module mtr_io #(
       .ten_rst        (egr_hold),
       .egr_base       (csr_host_egr_base),
       .egr_size       (csr_host_egr_size),
+      .rate           (csr_host_rate),
       .alloc          (egr_alloc),
       .opened         (egr_opened),
       .wr_en          (egr_wr_en),

@@ -10,6 +10,7 @@ module mtr_io_egress #(
     ten_rst,
     egr_base,
     egr_size,
+    rate,
     alloc,
     opened,
     wr_en,
@@ -45,6 +46,7 @@ module mtr_io_egress #(
   localparam [CREDIT_W:0] CREDIT_MAX = {1'b0, {CREDIT_W{1'b1}}};
   localparam QUEUE_DEPTH = 4;                // covers the two-cycle read at full rate
   localparam QUEUE_AW = 2;
+  localparam RATE_W = 8;
   localparam [QUEUE_AW:0] QUEUE_FULL = QUEUE_DEPTH;
 
   input wire clk;
@@ -55,6 +57,7 @@ module mtr_io_egress #(
   input wire [TEN*CW-1:0] egr_base;
   input wire [TEN*CW-1:0] egr_size;
   /* verilator lint_on UNUSEDSIGNAL */
+  input wire [TEN*RATE_W-1:0] rate;  // weights of the egress share
 
   // FROM THE PACKER
   input wire [TEN*2-1:0] alloc;
@@ -136,8 +139,17 @@ module mtr_io_egress #(
   reg [LLR_TUSER_W-1:0] out_user;
   reg [    TEN_W-1:0] out_ten;
 
+  // SHARE COUNTERS
+  reg [RATE_W-1:0] weight[0:TEN-1];
+  reg [RATE_W-1:0] share[0:TEN-1];
+  reg [TEN-1:0] owed;
+
   // SELECTION
+  // Tenants with share left go first. When every competing tenant has used its share, the round
+  // ends in the same cycle and all competing tenants are candidates.
   reg [TEN-1:0] eligible;
+  reg [TEN-1:0] candidate;
+  reg round_end;
   reg [TEN_W-1:0] pick;
   reg [TEN_W-1:0] index;
   reg pick_any;
@@ -148,12 +160,15 @@ module mtr_io_egress #(
     for (t = 0; t < TEN; t = t + 1) begin
       eligible[t] = !ten_rst[t] && (credit[t] != {CREDIT_W{1'b0}}) &&
           (reset_close[t] || (ready[t] != {CW{1'b0}})) && space_ok;
+      owed[t] = (share[t] != {RATE_W{1'b0}});
     end
+    round_end = (|eligible) && !(|(eligible & owed));
+    candidate = round_end ? eligible : (eligible & owed);
     pick = {TEN_W{1'b0}};
     pick_any = 1'b0;
     for (t = TEN; t >= 1; t = t - 1) begin
       index = select_rr + t[TEN_W-1:0];
-      if (eligible[index]) begin
+      if (candidate[index]) begin
         pick     = index;
         pick_any = 1'b1;
       end
@@ -303,11 +318,24 @@ module mtr_io_egress #(
         gaps[t]   <= 2'd0;
         rd_ptr[t] <= {CW{1'b0}};
         credit[t] <= {CREDIT_W{1'b0}};
+        share[t]  <= {RATE_W{1'b0}};
+        weight[t] <= {{(RATE_W - 1) {1'b0}}, 1'b1};
       end
     end else begin
       for (t = 0; t < TEN; t = t + 1) begin
         credit[t] <= (credit_sum[t] > {1'b0, CREDIT_MAX}) ? CREDIT_MAX[CREDIT_W-1:0] :
             credit_sum[t][CREDIT_W-1:0];
+
+        // a round end refills every counter, the chosen beat takes one
+        if (ten_rst[t]) begin
+          share[t] <= {RATE_W{1'b0}};
+        end else if (round_end) begin
+          share[t] <= weight[t] - {{(RATE_W - 1) {1'b0}}, take[t]};
+        end else begin
+          share[t] <= share[t] - {{(RATE_W - 1) {1'b0}}, take[t]};
+        end
+        weight[t] <= (rate[RATE_W*t+:RATE_W] == {RATE_W{1'b0}}) ? {{(RATE_W - 1) {1'b0}}, 1'b1} :
+            rate[RATE_W*t+:RATE_W];
 
         if (out_load && (head_ten == t[TEN_W-1:0])) begin
           mid_packet[t] <= !head_word[W];
