@@ -2,6 +2,7 @@
 
 #include <cinttypes>
 #include <cstdio>
+#include <algorithm>
 #include <cstdlib>
 #include <deque>
 #include <memory>
@@ -24,6 +25,9 @@ constexpr int kEgrCw = 13;
 constexpr int kAingCw = 12;
 constexpr int kLingCw = 12;
 constexpr uint64_t kWatchdog = 400000;
+
+constexpr int kRateA = 100;  // tenant 0, the slow consumer of the share case
+constexpr int kRateB = 28;   // tenant 1
 
 constexpr int kStOk = 0, kStDeadline = 2, kStOverflow = 3, kStLength = 4, kStReset = 6;
 
@@ -162,6 +166,7 @@ int main(int argc, char** argv) {
   dut->csr_host_aing_size = aing_size;
   dut->csr_host_ling_base = ling;
   dut->csr_host_ling_size = ling;
+  dut->csr_host_rate = uint32_t(kRateA) | (uint32_t(kRateB) << 8);  // tenants 2 and 3 at RATE 0
   for (int i = 0; i < 4; ++i) tick();
   if (dut->ul_ant_s_tready != 0 || dut->lay_s_tready != 0 || dut->llr_m_tvalid != 0) {
     fail("ready or valid during reset", 1, 0);
@@ -182,6 +187,10 @@ int main(int argc, char** argv) {
   int held_dest = 0, held_last = 0, held_user = 0;
   uint64_t beats_out = 0, double_cycles = 0;
   int wide_run = 0;
+  std::vector<double> credit_prob;      // per tenant, overrides credit_p when set
+  std::vector<int> transfers;           // llr_m_tdest of every beat, while logging
+  bool log_transfers = false;
+  uint64_t ready_cycles = 0;            // cycles with TREADY high, while logging
 
   // One cycle of egress traffic. Returns after the clock edge.
   auto egress_cycle = [&](double ready_p, double credit_p, bool allow_new, int reset_ten) {
@@ -189,9 +198,10 @@ int main(int argc, char** argv) {
     dut->llr_m_tready = coin(ready_p);
     uint32_t credits = 0;
     for (int t = 0; t < kTen; ++t) {
-      if (coin(credit_p)) credits |= 1u << t;
+      if (coin(credit_prob.empty() ? credit_p : credit_prob[t])) credits |= 1u << t;
     }
     dut->llr_credit = credits;
+    if (log_transfers && dut->llr_m_tready) ++ready_cycles;
 
     // open, vector or term, at most one of each per cycle
     int t0 = pick(0, kTen - 1);
@@ -267,6 +277,7 @@ int main(int argc, char** argv) {
         if (credit[d] < 1) fail("beat sent without credit", credit[d], 1);
         --credit[d];
         ++beats_out;
+        if (log_transfers) transfers.push_back(d);
         if (expect[d].empty()) {
           fail("unexpected beat for tenant", d, -1);
         } else {
@@ -426,7 +437,174 @@ int main(int argc, char** argv) {
     }
   }
 
-  // PHASE 4: INGRESS MATCHING, OVERFLOW, LOCKSTEP AND POP LATENCY
+  // PHASE 4: EGRESS SHARE, ONE TENANT SLOW ON CREDITS
+  // Tenants 0 and 1 fill their partitions with TREADY low, then drain together. A model of the share
+  // rule predicts every beat's tenant while both compete. Tenant 0 then runs out of credits and gets
+  // them back slowly, and tenant 1 must take every cycle the port offers.
+  {
+    const int a = 0, b = 1, nvec = 400;
+    const int beats_each = nvec * 3 / 2;  // 16 layers at 256-QAM, 1.5 beats per vector
+    const int credits_a = 400;
+    const int in_flight = 5;              // four-beat queue and the output register
+
+    // a full reset clears credits and share counters
+    idle();
+    dut->rst_n = 0;
+    for (int i = 0; i < 3; ++i) tick();
+    dut->rst_n = 1;
+    tick();
+    for (int t = 0; t < kTen; ++t) {
+      if (!expect[t].empty() || !jobs[t].empty()) fail("beats left before the share case", t, -1);
+      credit[t] = 0;
+      outstanding[t] = 0;
+      mid[t] = false;
+    }
+    held = false;
+
+    // the model of the share rule
+    struct ShareModel {
+      int weight[4] = {1, 1, 1, 1};
+      int share[4] = {0, 0, 0, 0};
+      int last = 0;
+      int choose(uint32_t competing) {
+        uint32_t owed = 0;
+        for (int t = 0; t < kTen; ++t) owed |= uint32_t(share[t] > 0) << t;
+        const bool round_end = competing != 0 && (competing & owed) == 0;
+        if (round_end) {
+          for (int t = 0; t < kTen; ++t) share[t] = weight[t];
+        }
+        const uint32_t cand = round_end ? competing : (competing & owed);
+        for (int k = 1; k <= kTen; ++k) {
+          int t = (last + k) % kTen;
+          if ((cand >> t) & 1) {
+            --share[t];
+            last = t;
+            return t;
+          }
+        }
+        return -1;
+      }
+    } model;
+    const int rates[4] = {kRateA, kRateB, 0, 0};
+    int weight_sum = 0;
+    for (int t = 0; t < kTen; ++t) {
+      model.weight[t] = std::max(1, rates[t]);
+      weight_sum += model.weight[t];
+    }
+
+    auto open_job = [&](int t, int jid) {
+      idle();
+      dut->sch_io_open = 1u << t;
+      dut->sch_io_open_jid = uint32_t(jid) << (4 * t);
+      Job j;
+      j.jid = jid;
+      j.layers = kLay;
+      j.mod = 3;
+      j.nvec = nvec;
+      j.opened = true;
+      j.open_cycle = cycle;
+      jobs[t].push_back(j);
+      ++outstanding[t];
+      tick();
+    };
+
+    // fill with TREADY low, tenant 0 first, credits for tenant 0 capped
+    log_transfers = true;
+    transfers.clear();
+    ready_cycles = 0;
+    credit_prob.assign(kTen, 0.0);
+    open_job(a, 3);
+    int granted_a = 0;
+    for (int i = 0; i < 4000 && !jobs[a].empty(); ++i) {
+      credit_prob[a] = granted_a < credits_a ? 1.0 : 0.0;
+      egress_cycle(0.0, 0.0, false, -1);
+      granted_a += granted_a < credits_a;
+    }
+    open_job(b, 4);
+    credit_prob[b] = 1.0;
+    for (int i = 0; i < 4000 && !jobs[b].empty(); ++i) {
+      credit_prob[a] = granted_a < credits_a ? 1.0 : 0.0;
+      egress_cycle(0.0, 0.0, false, -1);
+      granted_a += granted_a < credits_a;
+    }
+    if (!transfers.empty()) fail("beats sent with TREADY low", transfers.size(), 0);
+
+    // both drain at full rate while tenant 0 has credits left
+    credit_prob[a] = 0.0;
+    const uint64_t drain_start = transfers.size();
+    for (int i = 0; i < 3000; ++i) {
+      int sent_a = 0;
+      for (int d : transfers) sent_a += d == a;
+      if (granted_a - sent_a < 8) break;
+      egress_cycle(1.0, 0.0, false, -1);
+    }
+    (void)drain_start;
+
+    // compare with the model while both tenants compete at their pick
+    int compared = 0, count[2] = {0, 0}, left[2] = {beats_each, beats_each};
+    int credit_left_a = credits_a;
+    for (size_t k = 0; k < transfers.size(); ++k) {
+      const bool both = left[a] >= 16 && left[b] >= 16 && credit_left_a >= 8;
+      if (k >= size_t(in_flight) && !both) break;
+      const int want = model.choose(k < size_t(in_flight) ? (1u << a) : ((1u << a) | (1u << b)));
+      if (transfers[k] != want) {
+        fail("beat tenant against the share model, beat", long(k), want);
+        break;
+      }
+      if (k >= size_t(in_flight)) {
+        ++compared;
+        ++count[transfers[k]];
+      }
+      --left[transfers[k]];
+      credit_left_a -= transfers[k] == a;
+    }
+    if (compared < 300) fail("beats compared with the share model", compared, 300);
+
+    // the stated share over the compared run, each tenant against all counted weights
+    for (int t : {a, b}) {
+      const double bound = double(model.weight[t]) * (compared - 2 * (weight_sum - model.weight[t])) /
+          weight_sum - in_flight;
+      if (count[t] < bound) fail("beats below the stated share, tenant", count[t], long(bound));
+    }
+    std::printf("share: %d beats compared, tenant 0 %d (weight %d), tenant 1 %d (weight %d)\n", compared,
+                count[a], model.weight[a], count[b], model.weight[b]);
+
+    // tenant 0 slow on credits, tenant 1 takes every cycle that TREADY offers
+    const size_t slow_start = transfers.size();
+    ready_cycles = 0;
+    credit_prob[a] = 0.05;
+    int sent_b_slow = 0, slow_cycles = 0;
+    for (int i = 0; i < 4000; ++i) {
+      int sent_b = 0;
+      for (int d : transfers) sent_b += d == b;
+      if (beats_each - sent_b < 16) break;
+      egress_cycle(0.9, 0.0, false, -1);
+      ++slow_cycles;
+    }
+    for (size_t k = slow_start; k < transfers.size(); ++k) sent_b_slow += transfers[k] == b;
+    const long sent_slow = long(transfers.size() - slow_start);
+    if (sent_slow + 2 < long(ready_cycles)) fail("port idle while tenant 1 competes", sent_slow, ready_cycles);
+    const double bound_b = double(model.weight[b]) * (sent_slow - 2 * (weight_sum - model.weight[b])) /
+        weight_sum - in_flight;
+    if (sent_b_slow < bound_b) fail("tenant 1 below its share beside a slow tenant", sent_b_slow, long(bound_b));
+    std::printf("share: slow tenant 0 %ld beats, tenant 1 %d of %" PRIu64 " ready cycles in %d cycles\n",
+                sent_slow - sent_b_slow, sent_b_slow, ready_cycles, slow_cycles);
+
+    // drain everything
+    log_transfers = false;
+    credit_prob.clear();
+    for (int i = 0; i < 6000; ++i) {
+      bool busy = false;
+      for (int t = 0; t < kTen; ++t) busy = busy || !jobs[t].empty() || !expect[t].empty();
+      if (!busy) break;
+      egress_cycle(1.0, 1.0, false, -1);
+    }
+    for (int t = 0; t < kTen; ++t) {
+      if (!expect[t].empty() || !jobs[t].empty()) fail("beats left after the share case, tenant", t, -1);
+    }
+  }
+
+  // PHASE 5: INGRESS MATCHING, OVERFLOW, LOCKSTEP AND POP LATENCY
   {
     auto send_vector = [&](int t, int slot, int sym, bool sos, bool last, uint32_t tag, uint32_t lanes) {
       idle();

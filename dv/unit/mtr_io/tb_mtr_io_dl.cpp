@@ -2,6 +2,7 @@
 
 #include <cinttypes>
 #include <cstdio>
+#include <algorithm>
 #include <cstdlib>
 #include <deque>
 #include <memory>
@@ -21,7 +22,10 @@ constexpr int kLvecWords = kLay;
 constexpr int kLaneWords = kAnt / 4;
 constexpr int kLingDepth = 2048;
 constexpr int kLingCw = 12;  // LING_AW + 1
-constexpr int kDlqDepth = 64;
+constexpr int kDlqDepth = 128;
+constexpr int kBatch = 48;
+constexpr int kOpToVec = 9;        // DL op to dlo_io_valid, the FIFO write is one cycle later
+constexpr int kCommitHold = 13;    // a chosen vector counts this long after its op
 constexpr int kResetCycles = 16;
 constexpr uint64_t kWatchdog = 400000;
 
@@ -479,6 +483,117 @@ int main(int argc, char** argv) {
   if (held_cycles == 0) fail("no lane ever held", 0, 1);
   std::printf("phase 2: %" PRIu64 " cycles with no room, %" PRIu64 " with a lane held\n", full_cycles,
               held_cycles);
+
+  // PHASE 3: TWO DL BATCHES BACK TO BACK WITH DL_ANT_M READY
+  // A scheduler model issues the batches of two jobs of one tenant. A batch is chosen when the room
+  // covers the vectors already chosen and not yet written plus its own, and its ops follow the
+  // previous batch's last op. Every batch must pass at its first choice point so that the ops and
+  // the dl_ant_m beats run without a gap.
+  {
+    const int t = 1;
+    const int jids[2] = {11, 12};
+    const int users[2] = {(7 << 4) | 3, (7 << 4) | 4};
+    const int batches = 4;  // two per job
+    struct Op {
+      uint64_t issue;
+      int job;
+      bool lastj;
+      Vec data;
+    };
+    std::deque<Op> ops;
+    std::deque<Entry> want;
+    int chosen = 0, late_choices = 0, vectors_out = 0;
+    uint64_t next_issue = 0, first_out = 0, last_out = 0;
+    long min_room = kDlqDepth;
+
+    idle();
+    for (int j = 0; j < 2; ++j) {
+      dut->sch_io_dopen = 1u << t;
+      dut->sch_io_dopen_jid = uint32_t(jids[j]) << (4 * t);
+      dut->sch_io_dopen_slot = uint32_t(users[j] >> 4) << (8 * t);
+      dut->sch_io_dopen_sym = uint32_t(users[j] & 0xF) << (4 * t);
+      tick();
+      idle();
+    }
+    tick();
+    const int room_open = kDlqDepth - 2;  // two packets reserve their last entry
+    if (int(dut->io_sch_dlq_room) != room_open) fail("room with two packets open", dut->io_sch_dlq_room, room_open);
+
+    for (int i = 0; i < 400; ++i) {
+      idle();
+      dut->dl_ant_m_tready = 0xF;
+
+      // vectors chosen and not yet counted in the FIFO
+      int inflight = 0;
+      for (const Op& op : ops) {
+        if (cycle < op.issue + kCommitHold) ++inflight;
+      }
+      const long room = long(dut->io_sch_dlq_room);
+      if (i > 0 && room < min_room) min_room = room;
+
+      // choice point: the batch before has just been chosen, or none is left to issue
+      if (chosen < batches && room >= inflight + kBatch) {
+        const int job = chosen / 2;
+        const uint64_t start = std::max<uint64_t>(next_issue, cycle + 1);
+        if (chosen > 0 && start > next_issue) ++late_choices;
+        for (int v = 0; v < kBatch; ++v) {
+          Op op{start + v, job, (chosen % 2 == 1) && v == kBatch - 1, Vec(kAvecWords)};
+          for (auto& w : op.data) w = uint32_t(rng());
+          want.push_back({op.data, users[job], op.lastj});
+          ops.push_back(op);
+        }
+        next_issue = start + kBatch;
+        ++chosen;
+      } else if (chosen < batches && chosen > 0 && cycle + 1 >= next_issue) {
+        ++late_choices;
+      }
+
+      // the vector of the op issued kOpToVec cycles ago
+      for (const Op& op : ops) {
+        if (op.issue + kOpToVec == cycle) {
+          for (int w = 0; w < kAvecWords; ++w) dut->dlo_io_vec[w] = op.data[w];
+          dut->dlo_io_valid = 1;
+          dut->dlo_io_meta = t | (jids[op.job] << 2) | (uint32_t(op.lastj) << 15);
+        }
+      }
+      while (!ops.empty() && ops.front().issue + kCommitHold + 1 < cycle) ops.pop_front();
+
+      dut->eval();
+      if (dut->dl_ant_m_tvalid == 0xF) {
+        int user = dut->dl_ant_m_tuser & 0xFFF;
+        int last = dut->dl_ant_m_tlast & 1;
+        Vec got(kAvecWords);
+        for (int w = 0; w < kAvecWords; ++w) got[w] = dut->dl_ant_m_tdata[w];
+        if (want.empty()) {
+          fail("beat beyond the two jobs", vectors_out, -1);
+        } else {
+          const Entry& e = want.front();
+          if (e.data != got || e.user != user || e.last != bool(last) || int(dut->dl_ant_m_tid & 3) != t) {
+            fail("back-to-back beat mismatch, index", vectors_out, vectors_out);
+          }
+          want.pop_front();
+        }
+        if (vectors_out == 0) first_out = cycle;
+        last_out = cycle;
+        ++vectors_out;
+      }
+      if (dut->io_sch_dclosed_valid) {
+        int j = int(dut->io_sch_dclosed_jid) == jids[0] ? 0 : 1;
+        if (int(dut->io_sch_dclosed_jid) != jids[j] || dut->io_sch_dclosed_status != kStOk) {
+          fail("back-to-back close report", dut->io_sch_dclosed_jid, jids[j]);
+        }
+      }
+      tick();
+    }
+    if (late_choices != 0) fail("DL batches that missed their choice point", late_choices, 0);
+    if (vectors_out != batches * kBatch) fail("back-to-back beats out", vectors_out, batches * kBatch);
+    if (vectors_out > 0 && last_out - first_out + 1 != uint64_t(vectors_out)) {
+      fail("cycles from first to last beat", long(last_out - first_out + 1), vectors_out);
+    }
+    if (dut->io_sch_dlq_room != kDlqDepth) fail("room after the two jobs", dut->io_sch_dlq_room, kDlqDepth);
+    std::printf("phase 3: %d DL vectors in %" PRIu64 " cycles, lowest room %ld\n", vectors_out,
+                last_out - first_out + 1, min_room);
+  }
 
   std::printf("%" PRIu64 " cycles, %" PRIu64 " errors\n", cycle, errors);
   if (cycle >= kWatchdog) fail("watchdog", cycle, kWatchdog);
