@@ -26,6 +26,7 @@ constexpr int kDlqDepth = 128;
 constexpr int kBatch = 48;
 constexpr int kOpToVec = 9;        // DL op to dlo_io_valid, the FIFO write is one cycle later
 constexpr int kCommitHold = 13;    // a chosen vector counts this long after its op
+constexpr int kPfLead = (3 * kAnt / 8 + 1) + (3 * kLay + 7) / 8 + 1 + 4;  // P_A + 4
 constexpr int kResetCycles = 16;
 constexpr uint64_t kWatchdog = 400000;
 
@@ -485,10 +486,10 @@ int main(int argc, char** argv) {
               held_cycles);
 
   // PHASE 3: TWO DL BATCHES BACK TO BACK WITH DL_ANT_M READY
-  // A scheduler model issues the batches of two jobs of one tenant. A batch is chosen when the room
-  // covers the vectors already chosen and not yet written plus its own, and its ops follow the
-  // previous batch's last op. Every batch must pass at its first choice point so that the ops and
-  // the dl_ant_m beats run without a gap.
+  // A scheduler model issues the batches of two jobs of one tenant. The next batch is offered when
+  // the current one has PF_LEAD ops left, and it is ready when the room covers the vectors already
+  // chosen and not yet written plus its own. Its ops follow the current batch's last op. Every batch
+  // must be ready at its choice point so that the ops and the dl_ant_m beats run without a gap.
   {
     const int t = 1;
     const int jids[2] = {11, 12};
@@ -531,11 +532,13 @@ int main(int argc, char** argv) {
       const long room = long(dut->io_sch_dlq_room);
       if (i > 0 && room < min_room) min_room = room;
 
-      // choice point: the batch before has just been chosen, or none is left to issue
-      if (chosen < batches && room >= inflight + kBatch) {
+      // choice point: PF_LEAD ops of the current batch left, or no current batch
+      const bool offered = chosen == 0 || cycle + kPfLead >= next_issue;
+      const bool ready = room >= inflight + kBatch;
+      if (chosen < batches && offered && !ready) ++late_choices;
+      if (chosen < batches && offered && ready) {
         const int job = chosen / 2;
         const uint64_t start = std::max<uint64_t>(next_issue, cycle + 1);
-        if (chosen > 0 && start > next_issue) ++late_choices;
         for (int v = 0; v < kBatch; ++v) {
           Op op{start + v, job, (chosen % 2 == 1) && v == kBatch - 1, Vec(kAvecWords)};
           for (auto& w : op.data) w = uint32_t(rng());
@@ -544,8 +547,6 @@ int main(int argc, char** argv) {
         }
         next_issue = start + kBatch;
         ++chosen;
-      } else if (chosen < batches && chosen > 0 && cycle + 1 >= next_issue) {
-        ++late_choices;
       }
 
       // the vector of the op issued kOpToVec cycles ago
