@@ -38,7 +38,7 @@ module mtr_csr #(
     output wire [                   TEN*13-1:0] csr_host_egr_base,
     output wire [                   TEN*13-1:0] csr_host_egr_size,
     output wire [                         15:0] csr_host_sym_cycles,
-    output wire [                      TEN*3-1:0] csr_host_quantum,
+    input  wire [                      TEN-1:0] sch_csr_live,         // admitted jobs not completed
 
     // TENANT CONFIGURATION, committed
     output wire [     TEN*9-1:0] csr_cfg_nprb,
@@ -125,7 +125,6 @@ module mtr_csr #(
   localparam [1:0] ST_FINISH = 2'd3;
 
   // words handled here
-  localparam [9:0] H_TEN_EN = 10'h002;  // host page
   localparam [9:0] W_DESC2 = 10'h012;
   localparam [9:0] W_CLIP0 = 10'h180;  // DL_CLIP_a at W_CLIP0 + a
   localparam [9:0] W_POWER0 = 10'h200;  // DL_POWER_a at W_POWER0 + a
@@ -150,6 +149,8 @@ module mtr_csr #(
   // HOST PAGE
   wire    [        31:0] host_rdata;
   wire                   host_locked;
+  wire                   host_chk_need;
+  wire                   host_chk_done;
   wire                   host_chk_ok;
 
   // TENANT PAGES
@@ -216,11 +217,12 @@ module mtr_csr #(
       .rst_n               (rst_n),
       .host_wr             (csr_do_write && (csr_page_q == 4'd0)),
       .host_rd             (csr_do_read && (csr_page_q == 4'd0)),
-      .host_check          (csr_state == ST_CHECK),
       .host_word           (csr_word_q),
       .host_wdata          (csr_wdata_q),
       .host_rdata          (host_rdata),
       .host_locked         (host_locked),
+      .host_chk_need       (host_chk_need),
+      .host_chk_done       (host_chk_done),
       .host_chk_ok         (host_chk_ok),
       .io_csr_host_lockstep(io_csr_host_lockstep),
       .irq_host            (irq_host),
@@ -238,7 +240,7 @@ module mtr_csr #(
       .csr_host_egr_base   (csr_host_egr_base),
       .csr_host_egr_size   (csr_host_egr_size),
       .csr_host_sym_cycles (csr_host_sym_cycles),
-      .csr_host_quantum    (csr_host_quantum)
+      .sch_csr_live        (sch_csr_live)
   );
 
   // ROUTE EVENTS TO TENANT LOGS
@@ -269,55 +271,55 @@ module mtr_csr #(
           .LAY (LAY),
           .NSRC(NSRC)
       ) u_page (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .slot_stb       (slot_stb),
-          .page_wr        (page_wr[g]),
-          .page_rd        (page_rd[g]),
-          .page_word      (csr_word_q),
-          .page_wdata     (csr_wdata_q),
-          .page_rdata     (page_rdata[g*32+:32]),
-          .cfg_nprb       (csr_cfg_nprb[g*9+:9]),
-          .cfg_bundle     (csr_cfg_bundle[g*2+:2]),
-          .cfg_kinds      (csr_cfg_kinds[g*4+:4]),
-          .cfg_rho        (csr_cfg_rho[g*32+:32]),
-          .cfg_floor      (csr_cfg_floor[g*32+:32]),
-          .cfg_llr_scale  (csr_cfg_llr_scale[g*16+:16]),
-          .cfg_ul_deadline(csr_cfg_ul_deadline[g*16+:16]),
-          .cfg_dl_lead    (csr_cfg_dl_lead[g*16+:16]),
-          .cfg_admm_budget(csr_cfg_admm_budget[g*8+:8]),
-          .cfg_auto_thr   (csr_cfg_auto_thr[g*32+:32]),
-          .cfg_zf_sigma2  (csr_cfg_zf_sigma2[g*32+:32]),
-          .cfg_zf_power   (csr_cfg_zf_power[g*32+:32]),
-          .cfg_dl_gain    (csr_cfg_dl_gain[g*ANT*32+:ANT*32]),
-          .cfg_dl_gain_shadow(csr_cfg_dl_gain_shadow[g*ANT*32+:ANT*32]),
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .slot_stb           (slot_stb),
+          .page_wr            (page_wr[g]),
+          .page_rd            (page_rd[g]),
+          .page_word          (csr_word_q),
+          .page_wdata         (csr_wdata_q),
+          .page_rdata         (page_rdata[g*32+:32]),
+          .cfg_nprb           (csr_cfg_nprb[g*9+:9]),
+          .cfg_bundle         (csr_cfg_bundle[g*2+:2]),
+          .cfg_kinds          (csr_cfg_kinds[g*4+:4]),
+          .cfg_rho            (csr_cfg_rho[g*32+:32]),
+          .cfg_floor          (csr_cfg_floor[g*32+:32]),
+          .cfg_llr_scale      (csr_cfg_llr_scale[g*16+:16]),
+          .cfg_ul_deadline    (csr_cfg_ul_deadline[g*16+:16]),
+          .cfg_dl_lead        (csr_cfg_dl_lead[g*16+:16]),
+          .cfg_admm_budget    (csr_cfg_admm_budget[g*8+:8]),
+          .cfg_auto_thr       (csr_cfg_auto_thr[g*32+:32]),
+          .cfg_zf_sigma2      (csr_cfg_zf_sigma2[g*32+:32]),
+          .cfg_zf_power       (csr_cfg_zf_power[g*32+:32]),
+          .cfg_dl_gain        (csr_cfg_dl_gain[g*ANT*32+:ANT*32]),
+          .cfg_dl_gain_shadow (csr_cfg_dl_gain_shadow[g*ANT*32+:ANT*32]),
           .cfg_dl_gain_pending(csr_cfg_dl_gain_pending[g]),
-          .dl_gain_take   (dlo_csr_gain_take[g]),
-          .desc_staged    (page_desc[g*64+:64]),
-          .cq_pop         (csr_sch_cq_pop[g]),
-          .cq_head        (sch_csr_cq_head[g*32+:32]),
-          .cq_count       (sch_csr_cq_count[g*5+:5]),
-          .status         (sch_csr_status[g*32+:32]),
-          .ev_valid       (log_valid[g*NSRC+:NSRC]),
-          .ev_entry       (log_entry),
-          .cnt_admit      (sch_csr_cnt_admit[g]),
-          .cnt_done       (sch_csr_cnt_done[g]),
-          .cnt_drop       (io_csr_cnt_drop[g]),
-          .cnt_lay_drop   (io_csr_cnt_lay_drop[g]),
-          .cnt_est_drop   (gr_csr_cnt_est_drop[g]),
-          .cnt_floor      (ldl_csr_cnt_floor[g]),
-          .cnt_rdfault    (cm_csr_cnt_rdfault[g]),
-          .cnt_wrfault    (cm_csr_cnt_wrfault[g]),
-          .rank_valid     (gr_csr_rank_valid[g]),
-          .rank           (gr_csr_rank[g*LAY*LAY_IDX_W+:LAY*LAY_IDX_W]),
-          .cnt_admm_iter  (adm_csr_cnt_iter[g]),
-          .auto_valid     (flt_csr_auto_valid && (flt_csr_auto_tenant == g[TEN_W-1:0])),
-          .auto_bank      (flt_csr_auto_bank),
-          .auto_admm      (flt_csr_auto_admm),
-          .dl_report      (dlo_csr_report[g]),
-          .dl_report_jid  (dlo_csr_report_jid),
-          .dl_clip        (dlo_csr_clip[g]),
-          .irq            (irq_tenant[g])
+          .dl_gain_take       (dlo_csr_gain_take[g]),
+          .desc_staged        (page_desc[g*64+:64]),
+          .cq_pop             (csr_sch_cq_pop[g]),
+          .cq_head            (sch_csr_cq_head[g*32+:32]),
+          .cq_count           (sch_csr_cq_count[g*5+:5]),
+          .status             (sch_csr_status[g*32+:32]),
+          .ev_valid           (log_valid[g*NSRC+:NSRC]),
+          .ev_entry           (log_entry),
+          .cnt_admit          (sch_csr_cnt_admit[g]),
+          .cnt_done           (sch_csr_cnt_done[g]),
+          .cnt_drop           (io_csr_cnt_drop[g]),
+          .cnt_lay_drop       (io_csr_cnt_lay_drop[g]),
+          .cnt_est_drop       (gr_csr_cnt_est_drop[g]),
+          .cnt_floor          (ldl_csr_cnt_floor[g]),
+          .cnt_rdfault        (cm_csr_cnt_rdfault[g]),
+          .cnt_wrfault        (cm_csr_cnt_wrfault[g]),
+          .rank_valid         (gr_csr_rank_valid[g]),
+          .rank               (gr_csr_rank[g*LAY*LAY_IDX_W+:LAY*LAY_IDX_W]),
+          .cnt_admm_iter      (adm_csr_cnt_iter[g]),
+          .auto_valid         (flt_csr_auto_valid && (flt_csr_auto_tenant == g[TEN_W-1:0])),
+          .auto_bank          (flt_csr_auto_bank),
+          .auto_admm          (flt_csr_auto_admm),
+          .dl_report          (dlo_csr_report[g]),
+          .dl_report_jid      (dlo_csr_report_jid),
+          .dl_clip            (dlo_csr_clip[g]),
+          .irq                (irq_tenant[g])
       );
     end
   endgenerate
@@ -381,8 +383,7 @@ module mtr_csr #(
             csr_sch_push_tenant <= csr_tenant;
             csr_sch_push_desc <= {csr_wdata_q, page_desc[csr_tenant*64+:64]};
             csr_state <= ST_PUSH;
-          end else if ((csr_page_q == 4'd0) && (csr_word_q == H_TEN_EN) &&
-                       ((csr_wdata_q[TEN-1:0] & ~csr_ten_en) != {TEN{1'b0}})) begin
+          end else if ((csr_page_q == 4'd0) && host_chk_need) begin
             csr_state <= ST_CHECK;
           end else begin
             pready    <= 1'b1;
@@ -398,9 +399,11 @@ module mtr_csr #(
           end
         end
         ST_CHECK: begin
-          pready    <= 1'b1;
-          pslverr   <= !host_chk_ok;
-          csr_state <= ST_IDLE;
+          if (host_chk_done) begin
+            pready    <= 1'b1;
+            pslverr   <= !host_chk_ok;
+            csr_state <= ST_IDLE;
+          end
         end
         default: csr_state <= ST_IDLE;
       endcase
