@@ -288,11 +288,11 @@ disabled, so a counter never exceeds its weight.
 
 The share follows from the round rule. A round cannot end while T competes
 with s_T > 0, so in a round during which T competes throughout, T gets
-exactly w_T beats and another tenant u at most w_u. Let W be the sum of the
+exactly w_T beats and another tenant u at most w_u. Let SW be the sum of the
 weights of the counted tenants (enabled, or with an admitted job not yet
 complete). In any L consecutive choices made while T competes, at least
 
-   w_T (L - 2 (W - w_T)) / W
+   w_T (L - 2 (SW - w_T)) / SW
 
 are T's, and the queue and output register hold at most four beats chosen
 before them. This holds whatever the other tenants send, their detector
@@ -307,23 +307,24 @@ partition for the backlog that its share leaves. The rule assumes that
 downstream takes at least 0.9 beats per cycle while beats are presented and
 returns T's credits as T's beats arrive. With
 
-* s_T = 0.9 w_T / W, T's drain in beats per cycle;
+* d_T = 0.9 w_T / SW, T's drain in beats per cycle;
 * b_T, the beats per vector of T's widest setting (layers x bits per symbol
   x 6 / 32 ``LAY``, at most 1.5);
 * N_T, the vectors of T's largest symbol (12 x PRBs, 3,276 at 100 MHz);
 * A_T = 256 N_T / RATE_T, the cycles over which that symbol arrives;
-* H_T = RING_HOLD + 2 (n - 1) TILE_MAX + 2 (SQ - Q_T) + (n - 1) (C_MAX - 1),
-  the window of the host page's ring check, over which T's vectors can wait
-  in the ring for the array (n counted tenants, quanta Q summing to SQ);
+* H_T = ``RING_HOLD`` + 2 (n - 1) ``TILE_MAX`` + 2 (SQ - Q_T) + (n - 1)
+  (``COST_MAX`` - 1), the window of the host page's ring check, over which
+  T's vectors can wait in the ring for the array (n counted tenants, quanta
+  summing to SQ);
 
 T's partition must hold
 
-   ``EGR_SIZE`` >= max(b_T RATE_T H_T / 256, b_T N_T - s_T (A_T - H_T))
-   + 2 w_T (W - w_T) / W + EGR_FIX
+   ``EGR_SIZE`` >= max(b_T RATE_T H_T / 256, b_T N_T - d_T (A_T - H_T))
+   + 2 w_T (SW - w_T) / SW + EGR_FIX
 
 where EGR_FIX = 158 beats covers two 72-beat batches, ``EGR_SLACK``, the two
 reserved last beats and the four queued beats. The backlog also has to clear
-before the next symbol, that is b_T N_T <= s_T ``SYM_CYCLES``, which is the
+before the next symbol, that is b_T N_T <= d_T ``SYM_CYCLES``, which is the
 throughput budget of the carriers split by their weights.
 
 Worked numbers at full size (``SYM_CYCLES`` 11,400, partitions rounded up
@@ -333,7 +334,7 @@ to even sizes):
    :header-rows: 1
 
    * - tenants, b_T
-     - s_T
+     - d_T
      - H_T
      - partitions (beats)
      - total
