@@ -571,12 +571,20 @@ void test_dl_stall_ul(Env& env) {
     const DlRxPacket p = m.b.dl_log[A][0];
     const size_t written = p.beats.size() - 1;
     env.note("tenant A DL packet: " + std::to_string(written) + " vectors before the deadline, then the terminating entry");
-    // A DL batch is chosen only when the FIFO has room for all of it. After the
-    // first batch of 48 the room is DLQ_DEPTH - 46 - 1, so no second batch starts.
-    const size_t first_batch = size_t(mtr::job_batch_list(dl[0].job.desc, m.b.cfg[A]).front().nvec);
-    if (written != first_batch) {
-      env.fail("tenant A DL packet of " + std::to_string(p.beats.size()) + " entries, expected the first batch of " +
-               std::to_string(first_batch) + " and the terminating entry");
+    // A DL batch is chosen only when the FIFO has room for all of it. With b
+    // batches of v written, two entries sit in the lane registers and one is
+    // reserved, so the room is DLQ_DEPTH - (b v - 2) - 1, and batches start
+    // while b v <= DLQ_DEPTH + 1 - v.
+    constexpr int kDlqDepth = 128;
+    const auto batches = mtr::job_batch_list(dl[0].job.desc, m.b.cfg[A]);
+    size_t fit = 0;
+    for (const auto& batch : batches) {
+      if (int(fit) + batch.nvec > kDlqDepth + 1) break;
+      fit += size_t(batch.nvec);
+    }
+    if (written != fit) {
+      env.fail("tenant A DL packet of " + std::to_string(p.beats.size()) + " entries, expected the " +
+               std::to_string(fit) + " vectors of the batches that fit the FIFO and the terminating entry");
     }
     std::vector<mtr::CVec> head(dl[0].job.s.begin(), dl[0].job.s.begin() + long(std::min(written, dl[0].job.s.size())));
     mtr::DlResult cut = mtr::dl_job(m.b.sz, dl[0].job.desc, m.b.cfg[A], zf.bank, head, A, mtr::ST_DEADLINE);
