@@ -157,6 +157,127 @@ double ring_bound(const Sizes& sz, int rate, uint32_t wait, double growth) {
   return 96.0 + rate / 256.0 * (double(wait) + turn_cycles(sz)) + 48.0 + growth;
 }
 
+// TURN CREDIT CONSTANTS
+
+int batch_hold(const Sizes& sz) { return std::max(48, span_cycles(sz)); }
+
+int tile_max(const Sizes& sz) { return 8 * 48 / sz.tiles(); }
+
+int cost_max(const Sizes& sz) { return batch_hold(sz) + tile_max(sz); }
+
+int ring_fix(const Sizes&) { return 4 * 48; }
+
+int ring_hold(const Sizes& sz) { return 2 * batch_hold(sz); }
+
+int turn_quantum(int rsv) { return std::max(1, rsv >> kQShift); }
+
+// HOST PAGE
+
+std::vector<int> host_quanta(const std::vector<HostTenant>& tenants) {
+  std::vector<int> q;
+  for (const HostTenant& h : tenants) q.push_back(h.counted() ? turn_quantum(h.rsv) : 0);
+  return q;
+}
+
+int ring_need(const Sizes& sz, int rate, int q_t, int sum_q, int n) {
+  const int64_t others = n - 1;
+  const int64_t window = ring_hold(sz) + 2 * others * tile_max(sz) + 2 * int64_t(sum_q - q_t) +
+                         others * (cost_max(sz) - 1);
+  return ring_fix(sz) + int((int64_t(rate) * window + 255) / 256);
+}
+
+int share_rsv_min(const Sizes&, int rate, int sum_q_others) {
+  if (rate >= 256) return sum_q_others == 0 && rate == 256 ? 0 : -1;
+  const int64_t num = int64_t(rate) * sum_q_others;
+  const int64_t q = std::max<int64_t>(1, (num + (256 - rate) - 1) / (256 - rate));
+  if (q == 1) return 0;
+  return int(q << kQShift);
+}
+
+// A partition is the half-open range [first, end); empty ranges never overlap.
+struct Span {
+  int64_t first = 0, end = 0;
+};
+
+static bool overlap(const Span& a, const Span& b) {
+  return a.end > a.first && b.end > b.first && a.first < b.end && b.first < a.end;
+}
+
+HostVerdict host_check(const Sizes& sz, const std::vector<HostTenant>& after, int sym_cycles) {
+  const int n_ten = int(after.size());
+  std::vector<int> q = host_quanta(after);
+  int n = 0;
+  int64_t sum_q = 0, sum_rsv = 0;
+  for (int t = 0; t < n_ten; ++t) {
+    if (!after[t].counted()) continue;
+    ++n;
+    sum_q += q[t];
+    sum_rsv += after[t].rsv;
+  }
+
+  auto refuse = [](int t, const std::string& what) {
+    return HostVerdict{false, "tenant " + std::to_string(t) + ": " + what};
+  };
+  auto spans = [](const HostTenant& h) {
+    // Bit 0 of the egress base and size is taken as zero.
+    return std::array<Span, 4>{Span{h.aing_base, int64_t(h.aing_base) + h.aing_size},
+                               Span{h.ling_base, int64_t(h.ling_base) + h.ling_size},
+                               Span{h.egr_base & ~1, int64_t(h.egr_base & ~1) + (h.egr_size & ~1)},
+                               Span{h.cmem_base, h.cmem_limit}};
+  };
+  static const char* const kName[4] = {"antenna ingress", "layer ingress", "egress", "cmem"};
+  const int64_t depth[4] = {sz.aing_depth(), sz.ling_depth(), sz.egr_depth(), sz.cmem_depth()};
+
+  for (int t = 0; t < n_ten; ++t) {
+    const HostTenant& h = after[t];
+    if (!h.enabled) continue;
+    const std::array<Span, 4> mine = spans(h);
+    for (int p = 0; p < 4; ++p) {
+      const bool inside = p == 3 ? h.cmem_base < h.cmem_limit && h.cmem_limit <= depth[p]
+                                 : mine[p].first >= 0 && mine[p].end <= depth[p];
+      if (!inside) return refuse(t, std::string(kName[p]) + " partition outside its memory");
+    }
+    for (int u = 0; u < n_ten; ++u) {
+      if (u == t || !after[u].counted()) continue;
+      const std::array<Span, 4> theirs = spans(after[u]);
+      for (int p = 0; p < 4; ++p) {
+        if (overlap(mine[p], theirs[p]))
+          return refuse(t, std::string(kName[p]) + " partition overlaps tenant " + std::to_string(u));
+      }
+    }
+    if (h.egr_size < 2) return refuse(t, "EGR_SIZE below 2");
+  }
+
+  if (sum_rsv > sym_cycles)
+    return HostVerdict{false, "RSV sum " + std::to_string(sum_rsv) + " above SYM_CYCLES " + std::to_string(sym_cycles)};
+
+  for (int t = 0; t < n_ten; ++t) {
+    const HostTenant& h = after[t];
+    if (!h.enabled) continue;
+    if (int64_t(h.rate) * sum_q > 256 * int64_t(q[t]))
+      return refuse(t, "share check RATE " + std::to_string(h.rate) + " x " + std::to_string(sum_q) + " > 256 x " +
+                           std::to_string(q[t]));
+    const int need = ring_need(sz, h.rate, q[t], int(sum_q), n);
+    if (h.aing_size < need) return refuse(t, "AING_SIZE " + std::to_string(h.aing_size) + " below " + std::to_string(need));
+    if (h.ling_size < need) return refuse(t, "LING_SIZE " + std::to_string(h.ling_size) + " below " + std::to_string(need));
+  }
+  return HostVerdict{true, ""};
+}
+
+// ARBITRATION BOUNDS
+
+uint64_t arb_wait_bound(const Sizes&, const std::vector<int>&, size_t) {
+  unspecified("wait bound in array cycles");
+}
+
+double ring_peak_bound(const Sizes&, int, const std::vector<int>&, size_t) {
+  unspecified("ring occupancy bound of the turn-credit arbiter");
+}
+
+uint64_t arb_first_op_bound(const Sizes&, const std::vector<int>&, size_t) {
+  unspecified("first-op bound in array cycles");
+}
+
 // LATENCY BOUND OF AN UL JOB
 
 // A batch is ready once its last vector is in, and no earlier than its

@@ -61,6 +61,10 @@ struct Sizes {
   int cmem_depth() const { return 8 * ant * lay; }           // coefficient words
   int llr_beat_w() const { return lay * 32; }                // llr_m beat bits
   int llr_vec_w() const { return lay * 8 * 6; }              // demapper output bits
+  int aing_depth() const { return 2048; }                    // antenna ingress vectors, all tenants
+  int ling_depth() const { return 2048; }                    // layer ingress vectors, all tenants
+  int egr_depth() const { return 4096; }                     // egress beats, all tenants
+  int dlq_depth() const { return 128; }                      // DL output FIFO vectors
 };
 
 // Full build (64, 16, 4) and layout build (8, 4, 4).
@@ -145,7 +149,7 @@ struct TenantCfg {
 
 struct HostCfg {
   uint16_t sym_cycles = 11400;
-  uint16_t backlog_cycles = 2048;
+  uint16_t backlog_cycles = 2048;  // BACKLOG_CYCLES is gone (reads zero); kept for older benches
 };
 
 // DESCRIPTORS
@@ -660,11 +664,164 @@ int ring_entries(int rate, int window);
 // condition holds, plus growth vectors for tile ops that the round condition does not count.
 double ring_bound(const Sizes& sz, int rate, uint32_t wait, double growth);
 
+// TURN CREDIT CONSTANTS
+
+constexpr int kQShift = 5;                // quantum shift of RSV
+constexpr int kRaiseMax = 8;              // largest round-end shift
+constexpr int kCreditBits = 12;           // signed turn credit
+
+// Full-op term of a batch's cost, max(48, SPAN).
+int batch_hold(const Sizes& sz);
+// Tile ops of a 48-vector batch at K = 8, 8 x 48 / TILES.
+int tile_max(const Sizes& sz);
+// C_MAX = BATCH_HOLD + TILE_MAX, the largest cost of one batch (144, 240 at 8 x 4).
+int cost_max(const Sizes& sz);
+// Ring check terms RING_FIX = 4 x 48 and RING_HOLD = 2 x BATCH_HOLD.
+int ring_fix(const Sizes& sz);
+int ring_hold(const Sizes& sz);
+
+// Q_T = max(1, RSV >> QSHIFT) array cycles.
+int turn_quantum(int rsv);
+
+// HOST PAGE
+
+// Host-page registers of one tenant and whether it counts (enabled, or live with an admitted job
+// whose completion entry is not yet written).
+struct HostTenant {
+  bool enabled = false;
+  bool live = false;
+  int rsv = 0;
+  int rate = 0;
+  int aing_base = 0, aing_size = 0;
+  int ling_base = 0, ling_size = 0;
+  int egr_base = 0, egr_size = 0;
+  int cmem_base = 0, cmem_limit = 0;
+
+  bool counted() const { return enabled || live; }
+};
+
+struct HostVerdict {
+  bool ok = true;
+  std::string why;                // first failing check, empty when accepted
+};
+
+// Accept or refuse the state after a host write: partitions, EGR_SIZE, RSV sum, share and ring checks
+// for every enabled tenant against the counted tenants.
+HostVerdict host_check(const Sizes& sz, const std::vector<HostTenant>& after_write, int sym_cycles);
+
+// Quanta of the counted tenants, zero for the others.
+std::vector<int> host_quanta(const std::vector<HostTenant>& tenants);
+
+// Smallest AING_SIZE and LING_SIZE the ring check accepts for a tenant of quantum q_t among n counted
+// tenants whose quanta sum to sum_q: RING_FIX + ceil(RATE (RING_HOLD + 2 (n - 1) TILE_MAX +
+// 2 (sum_q - q_t) + (n - 1) (C_MAX - 1)) / 256).
+int ring_need(const Sizes& sz, int rate, int q_t, int sum_q, int n);
+
+// Smallest RSV whose quantum passes the share check RATE (Q + sum_q_others) <= 256 Q, or -1 when no
+// quantum does. Zero when a quantum of one passes.
+int share_rsv_min(const Sizes& sz, int rate, int sum_q_others);
+
+// ARBITRATION BOUNDS
+
+// Wait bound in array cycles of tenant t, from the cycle its batch is ready and reserved to its choice.
+// quanta holds Q_u of every counted tenant and zero for the others (host_quanta).
+uint64_t arb_wait_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t);
+
+// Ring occupancy bound of tenant t on either ring, in vectors, at its RATE among the counted quanta.
+double ring_peak_bound(const Sizes& sz, int rate, const std::vector<int>& quanta, size_t t);
+
+// Cycles from a ready, reserved batch of tenant t to its first op: the wait bound plus the time the
+// chosen batch takes to its first op.
+uint64_t arb_first_op_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t);
+
+// TURN CREDIT ARBITER (cycle level)
+
+// Prefetch report of a tenant's AUTO batch in one cycle.
+enum AutoReport : int { AUTO_NONE = 0, AUTO_MMSE = 1, AUTO_ADMM = 2 };
+
+// Next batch of one tenant in a cycle, before it is registered as an offer.
+struct ArbCandidate {
+  bool valid = false;             // a batch is ready
+  int kind = KIND_MMSE;           // bank kind (KIND_ZF for a DL batch)
+  int nvec = 48;                  // v
+  int iter = 1;                   // K of an ADMM or AUTO batch
+};
+
+// Inputs of one cycle, one entry per tenant in each vector.
+struct ArbInputs {
+  std::vector<ArbCandidate> candidate;
+  std::vector<int> auto_report;   // AutoReport of the tenant's pending AUTO batch
+  std::vector<bool> withhold;     // abort or soft reset: no offer registered this cycle
+  bool sym_stb = false;
+  bool choice_point = false;      // the array can take the next batch this cycle
+};
+
+// Choice made in one cycle.
+struct ArbChoice {
+  int tenant = -1;                // -1 when no choice was made
+  bool reserved = false;
+  bool round_end = false;
+  int shift = 0;                  // s of the round end
+  int charge = 0;                 // credit charge at the choice
+};
+
+// Interval deficits, turn credits, round robin and round ends of the batch arbiter, one call per cycle.
+// Offers are registered: a candidate given in cycle c is chosen from in cycle c + 1.
+class TurnArbiter {
+ public:
+  TurnArbiter(const Sizes& sz, const std::vector<int>& rsv);
+
+  ArbChoice cycle(const ArbInputs& in);
+
+  // Host settings; the quantum follows RSV.
+  void set_rsv(int t, int rsv);
+
+  int credit(int t) const { return credit_[t]; }
+  int deficit(int t) const { return deficit_[t]; }
+  int quantum(int t) const { return quantum_[t]; }
+  int holder() const { return holder_; }
+  bool offered(int t) const { return offer_[t].valid; }
+  bool offered_reserved(int t) const { return offer_[t].reserved; }
+  // Credit charged since the last round end, and the most between two round ends so far.
+  int64_t charged_in_round(int t) const { return round_charge_[t]; }
+  int64_t most_in_round(int t) const { return round_most_[t]; }
+  uint64_t cycles() const { return now_; }
+  uint64_t round_ends() const { return round_ends_; }
+
+ private:
+  struct Offer {
+    bool valid = false;
+    bool reserved = false;
+    int kind = KIND_MMSE;
+    int hold = 0;                 // max(v, SPAN)
+    int tile = 0;                 // K v / TILES
+  };
+  struct Pending {
+    bool valid = false;           // AUTO batch waiting for its record kind
+    bool reserved = false;
+    int tile = 0;
+  };
+
+  void charge(int t, int amount);
+
+  Sizes sz_;
+  int ten_ = 0;
+  std::vector<int> rsv_, quantum_, credit_, deficit_;
+  std::vector<Offer> offer_;
+  std::vector<Pending> pending_;
+  std::vector<int64_t> round_charge_, round_most_;
+  int holder_ = 0;
+  uint64_t now_ = 0;
+  uint64_t round_ends_ = 0;
+};
+
 // Port-level allowances that the wait bound leaves out.
 struct LatencyAllowance {
-  uint32_t wait = 0;              // first op of a ready batch issued, cycles (first_op_bound)
+  uint32_t wait = 0;              // first op of a ready batch issued, cycles, when quanta is empty
   uint32_t pipe = kResultLatency; // last op of an MMSE batch to its last beat on an idle llr_m
   uint32_t beat_cycles = 1;       // llr_m cycles per beat of the tenant (tenants sharing llr_m)
+  std::vector<int> quanta;        // counted quanta (host_quanta); when set, the wait is arb_first_op_bound
+  size_t tenant = 0;              // the job's tenant, with quanta
 };
 
 // Latest cycle of every batch of an UL job, from the accept cycle of each of its vectors.

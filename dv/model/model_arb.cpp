@@ -1,0 +1,129 @@
+#include <algorithm>
+
+#include "mtr_model.h"
+
+namespace mtr {
+
+TurnArbiter::TurnArbiter(const Sizes& sz, const std::vector<int>& rsv)
+    : sz_(sz),
+      ten_(int(rsv.size())),
+      rsv_(rsv),
+      quantum_(rsv.size()),
+      credit_(rsv.size(), 0),
+      deficit_(rsv.size(), 0),
+      offer_(rsv.size()),
+      pending_(rsv.size()),
+      round_charge_(rsv.size(), 0),
+      round_most_(rsv.size(), 0),
+      holder_(int(rsv.size()) - 1) {
+  for (int t = 0; t < ten_; ++t) quantum_[t] = turn_quantum(rsv_[t]);
+}
+
+void TurnArbiter::set_rsv(int t, int rsv) {
+  rsv_[t] = rsv;
+  quantum_[t] = turn_quantum(rsv);
+}
+
+void TurnArbiter::charge(int t, int amount) {
+  credit_[t] -= amount;
+  round_charge_[t] += amount;
+  round_most_[t] = std::max(round_most_[t], round_charge_[t]);
+}
+
+ArbChoice TurnArbiter::cycle(const ArbInputs& in) {
+  ArbChoice choice;
+  std::vector<bool> requests(ten_, false);
+  bool any = false;
+
+  // CLASS
+  if (in.choice_point) {
+    bool reserved = false;
+    for (int t = 0; t < ten_; ++t) reserved = reserved || (offer_[t].valid && offer_[t].reserved);
+    for (int t = 0; t < ten_; ++t) {
+      requests[t] = offer_[t].valid && (!reserved || offer_[t].reserved);
+      any = any || requests[t];
+    }
+    choice.reserved = reserved;
+  }
+
+  // ROUND END
+  if (any) {
+    bool eligible = false;
+    for (int t = 0; t < ten_; ++t) eligible = eligible || (requests[t] && credit_[t] > 0);
+    if (!eligible) {
+      int s = 0;
+      for (; s < kRaiseMax; ++s) {
+        bool positive = false;
+        for (int t = 0; t < ten_; ++t)
+          positive = positive || (requests[t] && credit_[t] + (int64_t(quantum_[t]) << s) > 0);
+        if (positive) break;
+      }
+      for (int t = 0; t < ten_; ++t) {
+        credit_[t] = int(std::min<int64_t>(quantum_[t], credit_[t] + (int64_t(quantum_[t]) << s)));
+        round_charge_[t] = 0;
+      }
+      choice.round_end = true;
+      choice.shift = s;
+      ++round_ends_;
+    }
+
+    // CHOICE
+    for (int k = 0; k < ten_; ++k) {
+      const int t = (holder_ + k) % ten_;
+      if (requests[t] && credit_[t] > 0) {
+        choice.tenant = t;
+        break;
+      }
+    }
+  }
+
+  // CHARGE AT THE CHOICE
+  if (choice.tenant >= 0) {
+    const int t = choice.tenant;
+    const Offer& o = offer_[t];
+    const int cost = o.hold + (o.kind == KIND_ADMM ? o.tile : 0);
+    choice.charge = cost;
+    charge(t, cost);
+    if (choice.reserved && !in.sym_stb) deficit_[t] -= cost;
+    pending_[t] = Pending{o.kind == KIND_AUTO, choice.reserved, o.tile};
+    holder_ = t;
+  }
+
+  // LATE AUTO CHARGE
+  std::vector<bool> auto_charged(ten_, false);
+  for (int t = 0; t < ten_ && t < int(in.auto_report.size()); ++t) {
+    if (in.auto_report[t] == AUTO_NONE || !pending_[t].valid) continue;
+    if (in.auto_report[t] == AUTO_ADMM) {
+      charge(t, pending_[t].tile);
+      if (pending_[t].reserved && !in.sym_stb) deficit_[t] -= pending_[t].tile;
+      auto_charged[t] = true;
+    }
+    pending_[t] = Pending();
+  }
+
+  // INTERVAL
+  if (in.sym_stb) {
+    for (int t = 0; t < ten_; ++t) deficit_[t] = rsv_[t];
+  }
+
+  // OFFERS FOR THE NEXT CYCLE
+  for (int t = 0; t < ten_; ++t) {
+    const bool withheld = t == choice.tenant || in.sym_stb || auto_charged[t] ||
+                          (t < int(in.withhold.size()) && in.withhold[t]);
+    Offer o;
+    if (!withheld && t < int(in.candidate.size()) && in.candidate[t].valid) {
+      const ArbCandidate& c = in.candidate[t];
+      o.valid = true;
+      o.kind = c.kind;
+      o.hold = std::max(c.nvec, span_cycles(sz_));
+      o.tile = c.kind == KIND_ADMM || c.kind == KIND_AUTO ? int(tile_cycles(sz_, c.nvec, c.iter)) : 0;
+      o.reserved = deficit_[t] >= o.hold + o.tile;
+    }
+    offer_[t] = o;
+  }
+
+  ++now_;
+  return choice;
+}
+
+}  // namespace mtr
