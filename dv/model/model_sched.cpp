@@ -110,8 +110,9 @@ uint32_t first_op_bound(const Sizes& sz, bool admm_load) {
 // RESERVED SHARE
 
 uint32_t uncharged_bound(const Sizes& sz, bool admm_load) {
-  const int head = 2 * std::max(48, span_cycles(sz));
-  return static_cast<uint32_t>(admm_load ? head + 2 * int(tile_cycles(sz, 48, 8)) * sz.ten : head);
+  // Two ADMM slots per tenant carried in, and one late AUTO charge per tenant.
+  const int head = 2 * batch_hold(sz);
+  return static_cast<uint32_t>(admm_load ? head + 3 * tile_max(sz) * sz.ten : head);
 }
 
 uint32_t reserved_share_floor(const Sizes& sz, uint32_t rsv, uint32_t largest_cost, bool admm_load) {

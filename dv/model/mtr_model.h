@@ -637,9 +637,9 @@ uint32_t first_op_bound(const Sizes& sz, bool admm_load);
 // (18 to dm_io_valid, 21 to the egress commit).
 constexpr uint32_t kResultLatency = 25;
 
-// X, the array cycles of an interval that no batch chosen in it is charged for:
-// 2 max(48, SPAN), plus 16 (48 / TILES) TEN of tile ops carried in and slack when any tenant
-// runs ADMM.
+// X, the array cycles of an interval that no batch chosen in it is charged for: 2 BATCH_HOLD, plus
+// 3 TILE_MAX TEN when any tenant runs ADMM or AUTO (two ADMM slots carried in and one late AUTO
+// charge per tenant), 1,248 at the full size and 2,400 at 8 antennas and 4 layers.
 uint32_t uncharged_bound(const Sizes& sz, bool admm_load);
 // Least charge of a tenant with a ready batch in every cycle of an interval of at least
 // the sum of the reservations: R_T - max(C_T - 1, X), C_T its largest batch cost offered.

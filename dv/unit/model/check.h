@@ -26,3 +26,10 @@ void test_zf();
 void test_dl_apply();
 void test_dlout();
 void test_job_settings();
+
+// HOST PAGE AND ARBITRATION
+void test_ring_need();
+void test_host_check();
+void test_arbiter_traces();
+void test_arbiter_random();
+void test_reserved_share();

@@ -713,12 +713,12 @@ static void test_sched() {
   cfg.bundle = BUN_16;
   CHECK(job_cost(sz, m, cfg) == 68 * 48 + 39 + 9 * 16 * 18, "AUTO cost B16 %u", job_cost(sz, m, cfg));
 
-  // Reserved share: R_T - max(C_T - 1, X), X = 2 x 48 without ADMM load, 96 + 192 x 4 with it.
-  CHECK(uncharged_bound(sz, false) == 96 && uncharged_bound(sz, true) == 864, "X %u %u",
+  // Reserved share: R_T - max(C_T - 1, X), X = 2 x 48 without ADMM load, 96 + 288 x 4 with it.
+  CHECK(uncharged_bound(sz, false) == 96 && uncharged_bound(sz, true) == 1248, "X %u %u",
         uncharged_bound(sz, false), uncharged_bound(sz, true));
   CHECK(reserved_share_floor(sz, 5700, 48, false) == 5700 - 96, "share floor MMSE");
   CHECK(reserved_share_floor(sz, 5700, 144, false) == 5700 - 143, "share floor, large batch");
-  CHECK(reserved_share_floor(sz, 5700, 144, true) == 5700 - 864, "share floor with ADMM load");
+  CHECK(reserved_share_floor(sz, 5700, 144, true) == 5700 - 1248, "share floor with ADMM load");
   CHECK(reserved_share_floor(sz, 50, 48, false) == 0, "share floor below zero");
 
   // Turn quanta and ring entries of the microarchitecture's ingress table: 100 + 40 + 40 + 20 MHz
@@ -1157,7 +1157,7 @@ static void test_sizes() {
   CHECK(job_cost(l, d, cfg) == 14, "layout MMSE cost");
   d.nprb = 4;
   CHECK(job_cost(l, d, cfg) == 48, "layout MMSE 4 PRBs");
-  CHECK(uncharged_bound(l, false) == 96 && uncharged_bound(l, true) == 96 + 2 * 192 * 4, "layout X");
+  CHECK(uncharged_bound(l, false) == 96 && uncharged_bound(l, true) == 96 + 3 * 192 * 4, "layout X");
   CHECK(reserved_wait_bound(l, true) == 5 * 48 + 192 * 11, "layout W %u", reserved_wait_bound(l, true));
   // A whole ADMM carrier at K = 3 beside an MMSE carrier costs 3,278 + 8,192 cycles, above a symbol.
   d.nprb = 273;
@@ -1198,6 +1198,11 @@ int main() {
   test_dl_apply();
   test_dlout();
   test_job_settings();
+  test_ring_need();
+  test_host_check();
+  test_arbiter_traces();
+  test_arbiter_random();
+  test_reserved_share();
   if (g_failures == 0) {
     std::printf("PASS model self-test, %d checks\n", g_checks);
     return 0;

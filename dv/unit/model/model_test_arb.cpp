@@ -1,0 +1,445 @@
+#include <algorithm>
+#include <cstdio>
+#include <string>
+#include <vector>
+
+#include "check.h"
+#include "mtr_model.h"
+
+using namespace mtr;
+
+// HOST PAGE
+
+// Enabled tenant with its partitions laid out by index, rings of the given size.
+static HostTenant host_tenant(int t, int rsv, int rate, int ring) {
+  HostTenant h;
+  h.enabled = true;
+  h.rsv = rsv;
+  h.rate = rate;
+  h.aing_base = 512 * t;
+  h.aing_size = ring;
+  h.ling_base = 512 * t;
+  h.ling_size = ring;
+  h.egr_base = 1024 * t;
+  h.egr_size = 1024;
+  h.cmem_base = 2048 * t;
+  h.cmem_limit = 2048 * (t + 1);
+  return h;
+}
+
+void test_ring_need() {
+  const Sizes sz = full_sizes();
+  CHECK(turn_quantum(5700) == 178 && turn_quantum(2850) == 89 && turn_quantum(3744) == 117 &&
+            turn_quantum(1600) == 50 && turn_quantum(800) == 25 && turn_quantum(5800) == 181,
+        "quanta");
+  CHECK(turn_quantum(20) == 1 && turn_quantum(0) == 1 && turn_quantum(63) == 1 && turn_quantum(64) == 2,
+        "quantum floor of one");
+  CHECK(turn_quantum(65535) == 2047, "largest quantum %d", turn_quantum(65535));
+
+  // Constants at both sizes.
+  const Sizes l = layout_sizes();
+  CHECK(batch_hold(sz) == 48 && tile_max(sz) == 96 && cost_max(sz) == 144, "full constants");
+  CHECK(batch_hold(l) == 48 && tile_max(l) == 192 && cost_max(l) == 240, "layout constants");
+  CHECK(ring_fix(sz) == 192 && ring_hold(sz) == 96 && ring_hold(l) == 96, "ring constants");
+  CHECK(sz.dlq_depth() == 128, "DL FIFO");
+
+  // Two 100 MHz MMSE tenants at RSV 5,700: 192 + ceil(100 (96 + 192 + 356 + 143) / 256).
+  CHECK(ring_need(sz, 100, 178, 356, 2) == 500, "two 100 MHz %d", ring_need(sz, 100, 178, 356, 2));
+  // Four 50 MHz tenants at RSV 2,850.
+  CHECK(ring_need(sz, 50, 89, 356, 4) == 512, "four 50 MHz %d", ring_need(sz, 50, 89, 356, 4));
+  // 100 + 40 + 40 + 20 MHz at RSV 3,744, 1,600, 1,600 and 800.
+  const int q[4] = {117, 50, 50, 25}, rate[4] = {100, 40, 40, 20}, want[4] = {720, 425, 425, 312};
+  for (int t = 0; t < 4; ++t)
+    CHECK(ring_need(sz, rate[t], q[t], 242, 4) == want[t], "mix tenant %d needs %d", t, ring_need(sz, rate[t], q[t], 242, 4));
+  // Alone, a tenant needs RING_FIX plus its rate over RING_HOLD.
+  CHECK(ring_need(sz, 100, 178, 178, 1) == 192 + 38, "alone %d", ring_need(sz, 100, 178, 178, 1));
+  CHECK(ring_need(sz, 0, 1, 4, 4) == 192, "zero rate");
+
+  // Share minimum beside an ADMM carrier at RSV 5,800: 3,744.
+  CHECK(share_rsv_min(sz, 100, 181) == 3744, "share minimum %d", share_rsv_min(sz, 100, 181));
+  CHECK(share_rsv_min(sz, 100, 0) == 0, "share minimum alone");
+  CHECK(share_rsv_min(sz, 128, 100) == 100 << 5, "half rate needs the others' quanta");
+}
+
+void test_host_check() {
+  const Sizes sz = full_sizes();
+
+  // Two 100 MHz MMSE tenants at RSV 5,700 with 500-entry rings.
+  std::vector<HostTenant> two = {host_tenant(0, 5700, 100, 500), host_tenant(1, 5700, 100, 500)};
+  HostVerdict v = host_check(sz, two, 11400);
+  CHECK(v.ok, "two 100 MHz accepted: %s", v.why.c_str());
+  two[1].ling_size = 499;
+  CHECK(!host_check(sz, two, 11400).ok, "layer ring one short");
+  two[1].ling_size = 500;
+  two[0].aing_size = 499;
+  CHECK(!host_check(sz, two, 11400).ok, "antenna ring one short");
+  two[0].aing_size = 500;
+
+  // Four 50 MHz tenants at 512 entries, 511 refused.
+  std::vector<HostTenant> four;
+  for (int t = 0; t < 4; ++t) four.push_back(host_tenant(t, 2850, 50, 512));
+  v = host_check(sz, four, 11400);
+  CHECK(v.ok, "four 50 MHz accepted: %s", v.why.c_str());
+  four[3].aing_size = 511;
+  CHECK(!host_check(sz, four, 11400).ok, "four 50 MHz, 511 entries");
+
+  // 100 + 40 + 40 + 20 MHz with their ring needs. The 720-entry rings need a layout of their own.
+  std::vector<HostTenant> mix = {host_tenant(0, 3744, 100, 720), host_tenant(1, 1600, 40, 425),
+                                 host_tenant(2, 1600, 40, 425), host_tenant(3, 800, 20, 312)};
+  const int base[4] = {0, 720, 1145, 1570};
+  for (int t = 0; t < 4; ++t) mix[t].aing_base = mix[t].ling_base = base[t];
+  v = host_check(sz, mix, 11400);
+  CHECK(v.ok, "mix accepted: %s", v.why.c_str());
+  for (int t = 0; t < 4; ++t) {
+    std::vector<HostTenant> short_ring = mix;
+    short_ring[t].ling_size -= 1;
+    CHECK(!host_check(sz, short_ring, 11400).ok, "mix tenant %d one short", t);
+  }
+
+  // MMSE carrier at RATE 100 beside an ADMM carrier at RSV 5,800 and RATE 100: 3,400 fails the
+  // share check (100 x 287 > 256 x 106), 3,712 too (100 x 297 > 256 x 116), 3,744 passes.
+  std::vector<HostTenant> admm = {host_tenant(0, 5800, 100, 1000), host_tenant(1, 3400, 100, 1000)};
+  admm[1].aing_base = admm[1].ling_base = 1000;
+  v = host_check(sz, admm, 11400);
+  CHECK(!v.ok && v.why.find("share") != std::string::npos, "RSV 3,400 refused: %s", v.why.c_str());
+  admm[1].rsv = 3712;
+  CHECK(!host_check(sz, admm, 11400).ok, "RSV 3,712 refused");
+  admm[1].rsv = 3744;
+  v = host_check(sz, admm, 11400);
+  CHECK(v.ok, "RSV 3,744 accepted: %s", v.why.c_str());
+
+  // Enabling a second tenant raises the first one's ring need, so the enable is refused.
+  std::vector<HostTenant> grow = {host_tenant(0, 5700, 100, ring_need(sz, 100, 178, 178, 1)),
+                                  host_tenant(1, 5700, 100, 500)};
+  grow[1].enabled = false;
+  v = host_check(sz, grow, 11400);
+  CHECK(v.ok, "first tenant alone: %s", v.why.c_str());
+  grow[1].enabled = true;
+  v = host_check(sz, grow, 11400);
+  CHECK(!v.ok && v.why.find("tenant 0") == 0, "enable breaking tenant 0 refused: %s", v.why.c_str());
+
+  // A disabled tenant with admitted jobs still counts: its RSV, quantum and partitions.
+  std::vector<HostTenant> live = two;
+  live[1].enabled = false;
+  live[1].live = true;
+  CHECK(host_quanta(live) == std::vector<int>({178, 178}), "live quantum kept");
+  live[0].aing_size = 499;
+  CHECK(!host_check(sz, live, 11400).ok, "live tenant keeps the ring need");
+  live[0].aing_size = 500;
+  live[1].live = false;
+  live[0].aing_size = 499;
+  v = host_check(sz, live, 11400);
+  CHECK(v.ok && host_quanta(live) == std::vector<int>({178, 0}), "ended tenant leaves the sums: %s", v.why.c_str());
+  live[0].aing_size = 500;
+  live[1].live = true;
+  live[1].aing_base = 100;
+  CHECK(!host_check(sz, live, 11400).ok, "overlap with a live tenant");
+  live[1].live = false;
+  CHECK(host_check(sz, live, 11400).ok, "overlap with an idle disabled tenant");
+
+  // RSV sum against SYM_CYCLES, after an RSV or a SYM_CYCLES write.
+  CHECK(host_check(sz, two, 11400).ok && !host_check(sz, two, 11399).ok, "RSV sum");
+
+  // Partitions inside their memories, no overlap, EGR_SIZE at least 2, CMEM_BASE below CMEM_LIMIT.
+  std::vector<HostTenant> part = two;
+  part[1].aing_base = 1549;
+  CHECK(!host_check(sz, part, 11400).ok, "antenna ring past the memory");
+  part[1].aing_base = 1548;
+  CHECK(host_check(sz, part, 11400).ok, "antenna ring at the end of the memory");
+  part = two;
+  part[1].egr_base = 1022;
+  CHECK(!host_check(sz, part, 11400).ok, "egress overlap");
+  part[1].egr_base = 3072;
+  part[1].egr_size = 1024;
+  CHECK(host_check(sz, part, 11400).ok, "egress at the end");
+  part[1].egr_size = 1026;
+  CHECK(!host_check(sz, part, 11400).ok, "egress past the end");
+  part[1].egr_size = 1;
+  CHECK(!host_check(sz, part, 11400).ok, "EGR_SIZE 1");
+  part[1].egr_size = 2;
+  CHECK(host_check(sz, part, 11400).ok, "EGR_SIZE 2");
+  part = two;
+  part[1].cmem_limit = part[1].cmem_base;
+  CHECK(!host_check(sz, part, 11400).ok, "empty cmem partition");
+  part[1].cmem_limit = 8193;
+  CHECK(!host_check(sz, part, 11400).ok, "cmem past the end");
+  part[1].cmem_base = 2047;
+  part[1].cmem_limit = 4096;
+  CHECK(!host_check(sz, part, 11400).ok, "cmem overlap");
+
+  // Nothing enabled: nothing to refuse.
+  std::vector<HostTenant> none(4);
+  CHECK(host_check(sz, none, 0).ok, "empty page");
+}
+
+// TURN CREDIT ARBITER
+
+struct Step {
+  int tenant;
+  bool reserved;
+  bool round_end;
+  int shift;
+  std::vector<int> credit;        // after the choice
+};
+
+static ArbInputs inputs(int ten) {
+  ArbInputs in;
+  in.candidate.assign(size_t(ten), ArbCandidate());
+  in.auto_report.assign(size_t(ten), AUTO_NONE);
+  in.withhold.assign(size_t(ten), false);
+  return in;
+}
+
+static ArbCandidate batch(int kind, int nvec, int iter = 1) {
+  ArbCandidate c;
+  c.valid = true;
+  c.kind = kind;
+  c.nvec = nvec;
+  c.iter = iter;
+  return c;
+}
+
+// Runs choice points every gap cycles with fixed candidates and compares every choice with steps.
+static void expect_steps(const char* name, TurnArbiter& arb, const std::vector<ArbCandidate>& cand, int gap,
+                         const std::vector<Step>& steps) {
+  const int ten = int(cand.size());
+  size_t k = 0;
+  for (int c = 0; k < steps.size() && c < gap * int(steps.size() + 2); ++c) {
+    ArbInputs in = inputs(ten);
+    in.candidate = cand;
+    in.choice_point = c % gap == gap - 1;
+    const ArbChoice ch = arb.cycle(in);
+    if (!in.choice_point) {
+      CHECK(ch.tenant < 0, "%s: choice outside a choice point at %d", name, c);
+      continue;
+    }
+    const Step& s = steps[k];
+    bool same = ch.tenant == s.tenant && ch.reserved == s.reserved && ch.round_end == s.round_end &&
+                (!s.round_end || ch.shift == s.shift);
+    for (int t = 0; t < ten; ++t) same = same && arb.credit(t) == s.credit[size_t(t)];
+    CHECK(same, "%s choice %zu: tenant %d reserved %d round end %d shift %d credits %d %d", name, k, ch.tenant,
+          ch.reserved, ch.round_end, ch.shift, arb.credit(0), ten > 1 ? arb.credit(1) : 0);
+    ++k;
+  }
+  CHECK(k == steps.size(), "%s: %zu of %zu choices", name, k, steps.size());
+}
+
+void test_arbiter_traces() {
+  const Sizes sz = full_sizes();
+
+  // RSV 20 alone: quantum one, slack (deficit 0 < 48). Every choice point ends a round and chooses
+  // the tenant: 0 + 1 > 0, then -47 + (1 << 6) > 0 capped at 1.
+  {
+    TurnArbiter arb(sz, {20});
+    expect_steps("RSV 20 alone", arb, {batch(KIND_MMSE, 48)}, 48,
+                 {{0, false, true, 0, {-47}}, {0, false, true, 6, {-47}}, {0, false, true, 6, {-47}}});
+  }
+  // Quantum one with 12-vector batches (charge 39): -38 + (1 << 6) > 0.
+  {
+    TurnArbiter arb(sz, {40});
+    expect_steps("quantum one, short batch", arb, {batch(KIND_MMSE, 12)}, 39,
+                 {{0, false, true, 0, {-38}}, {0, false, true, 6, {-38}}});
+  }
+
+  // A small quantum passed over for debt: A at RSV 64 (Q 2), B at RSV 3,200 (Q 100), both slack.
+  // The first round end raises A to 2 and B to 100; B keeps the turn while positive, A takes one
+  // batch and falls to -46. At the next round end s = 0 (B is positive at once), A rises only to
+  // -44 and is passed over; B takes the turn again.
+  {
+    TurnArbiter arb(sz, {64, 3200});
+    const std::vector<ArbCandidate> both = {batch(KIND_MMSE, 48), batch(KIND_MMSE, 48)};
+    expect_steps("debt", arb, both, 48,
+                 {{1, false, true, 0, {2, 52}},
+                  {1, false, false, 0, {2, 4}},
+                  {1, false, false, 0, {2, -44}},
+                  {0, false, false, 0, {-46, -44}},
+                  {1, false, true, 0, {-44, 8}},
+                  {1, false, false, 0, {-44, -40}},
+                  {1, false, true, 0, {-42, 12}}});
+    // A is chosen again once its raises at s = 0 bring it above zero: -42 + 2 k > 0 after 22 more round ends.
+    int rounds = 0;
+    bool chose_a = false;
+    for (int c = 0; c < 48 * 200 && !chose_a; ++c) {
+      ArbInputs in = inputs(2);
+      in.candidate = both;
+      in.choice_point = c % 48 == 47;
+      const ArbChoice ch = arb.cycle(in);
+      if (ch.round_end) ++rounds;
+      if (ch.tenant == 0) chose_a = true;
+    }
+    CHECK(chose_a && rounds == 22, "A chosen after %d round ends", rounds);
+  }
+
+  // A reserved choice in the strobe cycle: the credit is charged, the deficit is loaded with R_T.
+  {
+    TurnArbiter arb(sz, {5700});
+    ArbInputs in = inputs(1);
+    in.candidate = {batch(KIND_MMSE, 48)};
+    in.sym_stb = true;
+    arb.cycle(in);                                    // load, offer withheld
+    in.sym_stb = false;
+    CHECK(arb.deficit(0) == 5700 && !arb.offered(0), "strobe loads the deficit");
+    arb.cycle(in);                                    // offer registered, reserved
+    CHECK(arb.offered(0) && arb.offered_reserved(0), "reserved offer");
+    in.choice_point = true;
+    ArbChoice ch = arb.cycle(in);
+    CHECK(ch.tenant == 0 && ch.reserved && arb.credit(0) == 130 && arb.deficit(0) == 5652, "first choice %d %d",
+          arb.credit(0), arb.deficit(0));
+    in.choice_point = false;
+    arb.cycle(in);
+    in.choice_point = true;
+    in.sym_stb = true;
+    ch = arb.cycle(in);
+    CHECK(ch.tenant == 0 && ch.reserved && arb.credit(0) == 82 && arb.deficit(0) == 5700,
+          "choice in the strobe cycle: credit %d deficit %d", arb.credit(0), arb.deficit(0));
+  }
+
+  // Late AUTO charge after the turn has passed on. A at RSV 5,700 (Q 178) runs AUTO batches at K = 8
+  // beside B. B takes the first turn down to -14, A then takes 178 - 3 x 48 = 34 with MMSE records and
+  // passes the turn at -14 with its fourth batch. That record is ADMM, and its 96 tile ops are charged
+  // then as debt (-110), also to the deficit, and A's next offer is withheld once. The round end that
+  // follows (s = 0) lifts A to -110 + 178 = 68 only.
+  {
+    TurnArbiter arb(sz, {5700, 5700});
+    ArbInputs in = inputs(2);
+    in.candidate = {batch(KIND_AUTO, 48, 8), batch(KIND_MMSE, 48)};
+    in.sym_stb = true;
+    arb.cycle(in);
+    in.sym_stb = false;
+    arb.cycle(in);
+    CHECK(arb.offered_reserved(0), "AUTO reserved when the deficit covers its tile ops");
+    auto choose = [&](AutoReport report) {
+      in.choice_point = true;
+      const ArbChoice ch = arb.cycle(in);
+      in.choice_point = false;
+      in.auto_report = {ch.tenant == 0 ? report : AUTO_NONE, AUTO_NONE};
+      arb.cycle(in);
+      in.auto_report = {AUTO_NONE, AUTO_NONE};
+      arb.cycle(in);
+      return ch;
+    };
+    ArbChoice ch = choose(AUTO_NONE);
+    CHECK(ch.tenant == 1 && ch.round_end && arb.credit(0) == 178 && arb.credit(1) == 130, "round end %d %d %d",
+          ch.tenant, arb.credit(0), arb.credit(1));
+    for (int k = 0; k < 3; ++k) choose(AUTO_NONE);
+    CHECK(arb.holder() == 1 && arb.credit(1) == -14 && arb.credit(0) == 178, "B's turn: holder %d credits %d %d",
+          arb.holder(), arb.credit(0), arb.credit(1));
+    for (int k = 0; k < 3; ++k) {
+      ch = choose(AUTO_MMSE);
+      CHECK(ch.tenant == 0 && ch.reserved && ch.charge == 48 && !ch.round_end, "AUTO choice charge %d", ch.charge);
+    }
+    CHECK(arb.credit(0) == 34, "A at 34: %d", arb.credit(0));
+    const int deficit = arb.deficit(0);
+    in.choice_point = true;
+    ch = arb.cycle(in);
+    CHECK(ch.tenant == 0 && !ch.round_end && arb.credit(0) == -14 && arb.deficit(0) == deficit - 48,
+          "turn passes: %d %d", ch.tenant, arb.credit(0));
+    in.choice_point = false;
+    in.auto_report = {AUTO_ADMM, AUTO_NONE};
+    arb.cycle(in);
+    CHECK(arb.credit(0) == -110 && arb.deficit(0) == deficit - 144 && !arb.offered(0), "late AUTO charge %d %d",
+          arb.credit(0), arb.deficit(0));
+    in.auto_report = {AUTO_NONE, AUTO_NONE};
+    arb.cycle(in);
+    CHECK(arb.offered(0), "offer back after the late charge");
+    in.choice_point = true;
+    ch = arb.cycle(in);
+    CHECK(ch.tenant == 0 && ch.round_end && ch.shift == 0 && arb.credit(0) == 20 && arb.credit(1) == 164,
+          "round end after the debt: %d %d %d", ch.tenant, arb.credit(0), arb.credit(1));
+  }
+
+  // Reserved requests first: A slack (RSV 20), B reserved. A never chosen while B requests reserved.
+  {
+    TurnArbiter arb(sz, {20, 5700});
+    ArbInputs in = inputs(2);
+    in.candidate = {batch(KIND_MMSE, 48), batch(KIND_MMSE, 48)};
+    in.sym_stb = true;
+    arb.cycle(in);
+    in.sym_stb = false;
+    arb.cycle(in);
+    int b_count = 0, a_count = 0;
+    for (int c = 0; c < 48 * 50; ++c) {
+      in.choice_point = c % 48 == 47;
+      const ArbChoice ch = arb.cycle(in);
+      if (ch.tenant == 1) {
+        CHECK(ch.reserved, "B reserved");
+        ++b_count;
+      }
+      if (ch.tenant == 0) ++a_count;
+    }
+    CHECK(b_count == 50 && a_count == 0, "reserved first: B %d A %d", b_count, a_count);
+  }
+}
+
+// Random traces: the bounds of the arbitration rules hold whatever the offers.
+void test_arbiter_random() {
+  for (const Sizes& sz : {full_sizes(), layout_sizes()}) {
+    Rng rng(0x7a11 + uint64_t(sz.ant));
+    for (int run = 0; run < 20; ++run) {
+      const int ten = 1 + rng.below(4);
+      std::vector<int> rsv;
+      for (int t = 0; t < ten; ++t) rsv.push_back(rng.below(4) == 0 ? rng.below(64) : rng.below(11400 / ten));
+      TurnArbiter arb(sz, rsv);
+      std::vector<ArbCandidate> cand(static_cast<size_t>(ten));
+      std::vector<int> report_in(size_t(ten), -1);
+      std::vector<ArbCandidate> registered = cand;
+      int next_choice = 2;
+      bool ok_range = true, ok_round = true, ok_idle = true, ok_class = true;
+      const int cmax = cost_max(sz);
+      for (int c = 0; c < 60000; ++c) {
+        ArbInputs in = inputs(ten);
+        for (int t = 0; t < ten; ++t) {
+          if (rng.below(16) == 0) {
+            const int kinds[4] = {KIND_MMSE, KIND_ADMM, KIND_AUTO, KIND_ZF};
+            cand[size_t(t)] = batch(kinds[rng.below(4)], 12 * (1 + rng.below(4)), 1 + rng.below(8));
+            cand[size_t(t)].valid = rng.below(5) != 0;
+          }
+        }
+        in.candidate = cand;
+        in.sym_stb = c % 11400 == 100;
+        in.choice_point = c >= next_choice;
+        for (int t = 0; t < ten; ++t) {
+          if (report_in[size_t(t)] == 0) in.auto_report[size_t(t)] = rng.below(2) ? AUTO_ADMM : AUTO_MMSE;
+          if (report_in[size_t(t)] >= 0) --report_in[size_t(t)];
+          in.withhold[size_t(t)] = rng.below(200) == 0;
+        }
+        bool any = false, any_reserved = false;
+        for (int t = 0; t < ten; ++t) {
+          any = any || arb.offered(t);
+          any_reserved = any_reserved || (arb.offered(t) && arb.offered_reserved(t));
+        }
+        const ArbChoice ch = arb.cycle(in);
+        if (in.choice_point && any && ch.tenant < 0) ok_idle = false;
+        if (ch.tenant >= 0) {
+          if (ch.reserved != any_reserved) ok_class = false;
+          // The record kind of an AUTO batch is reported before the next choice point.
+          if (registered[size_t(ch.tenant)].kind == KIND_AUTO) report_in[size_t(ch.tenant)] = rng.below(3);
+          next_choice = c + 4 + rng.below(60);
+        }
+        registered = cand;
+        for (int t = 0; t < ten; ++t) {
+          if (arb.credit(t) > arb.quantum(t) || arb.credit(t) < -(cmax - 1)) ok_range = false;
+          if (arb.most_in_round(t) > arb.quantum(t) + cmax - 1) ok_round = false;
+        }
+      }
+      CHECK(ok_range, "credit range, run %d at %d antennas", run, sz.ant);
+      CHECK(ok_round, "charge between round ends, run %d at %d antennas", run, sz.ant);
+      CHECK(ok_idle, "choice point with an offer and no choice, run %d", run);
+      CHECK(ok_class, "reserved class first, run %d", run);
+      CHECK(arb.round_ends() > 0, "round ends seen, run %d", run);
+    }
+  }
+}
+
+// RESERVED SHARE
+
+void test_reserved_share() {
+  const Sizes sz = full_sizes(), l = layout_sizes();
+  // X with ADMM and AUTO load: 2 x 48 + 2 x 96 x 4 + one late AUTO charge per tenant, 4 x 96.
+  CHECK(uncharged_bound(sz, true) == 1248, "X full %u", uncharged_bound(sz, true));
+  CHECK(uncharged_bound(l, true) == 2400, "X layout %u", uncharged_bound(l, true));
+  CHECK(uncharged_bound(sz, false) == 96 && uncharged_bound(l, false) == 96, "X without ADMM load");
+  CHECK(reserved_share_floor(sz, 5800, 144, true) == 5800 - 1248, "floor with ADMM load");
+  CHECK(reserved_share_floor(sz, 5700, 48, false) == 5700 - 96, "floor MMSE");
+  CHECK(reserved_share_floor(l, 2000, 240, true) == 0, "floor below zero");
+}
