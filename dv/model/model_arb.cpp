@@ -15,17 +15,24 @@ TurnArbiter::TurnArbiter(const Sizes& sz, const std::vector<int>& rsv)
       pending_(rsv.size()),
       round_charge_(rsv.size(), 0),
       round_most_(rsv.size(), 0),
+      event_charge_(rsv.size(), 0),
       holder_(int(rsv.size()) - 1) {
-  for (int t = 0; t < ten_; ++t) quantum_[t] = turn_quantum(rsv_[t]);
+  for (int t = 0; t < ten_; ++t) {
+    rsv_[t] = 0;
+    quantum_[t] = 1;
+    if (rsv[size_t(t)] != 0) set_rsv(t, rsv[size_t(t)]);
+  }
 }
 
 void TurnArbiter::set_rsv(int t, int rsv) {
+  if (rsv == rsv_[t]) return;
   rsv_[t] = rsv;
   quantum_[t] = turn_quantum(rsv);
+  credit_[t] = quantum_[t];
 }
 
 void TurnArbiter::charge(int t, int amount) {
-  credit_[t] -= amount;
+  charge_now_[t] += amount;
   round_charge_[t] += amount;
   round_most_[t] = std::max(round_most_[t], round_charge_[t]);
 }
@@ -33,6 +40,9 @@ void TurnArbiter::charge(int t, int amount) {
 ArbChoice TurnArbiter::cycle(const ArbInputs& in) {
   ArbChoice choice;
   std::vector<bool> requests(ten_, false);
+  std::vector<int> raised = credit_;
+  charge_now_.assign(size_t(ten_), 0);
+  int raise_now = -1;
   bool any = false;
 
   // CLASS
@@ -59,9 +69,10 @@ ArbChoice TurnArbiter::cycle(const ArbInputs& in) {
         if (positive) break;
       }
       for (int t = 0; t < ten_; ++t) {
-        credit_[t] = int(std::min<int64_t>(quantum_[t], credit_[t] + (int64_t(quantum_[t]) << s)));
+        raised[t] = int(std::min<int64_t>(quantum_[t], credit_[t] + (int64_t(quantum_[t]) << s)));
         round_charge_[t] = 0;
       }
+      raise_now = s;
       choice.round_end = true;
       choice.shift = s;
       ++round_ends_;
@@ -70,7 +81,7 @@ ArbChoice TurnArbiter::cycle(const ArbInputs& in) {
     // CHOICE
     for (int k = 0; k < ten_; ++k) {
       const int t = (holder_ + k) % ten_;
-      if (requests[t] && credit_[t] > 0) {
+      if (requests[t] && raised[t] > 0) {
         choice.tenant = t;
         break;
       }
@@ -95,11 +106,24 @@ ArbChoice TurnArbiter::cycle(const ArbInputs& in) {
     if (in.auto_report[t] == AUTO_NONE || !pending_[t].valid) continue;
     if (in.auto_report[t] == AUTO_ADMM) {
       charge(t, pending_[t].tile);
-      if (pending_[t].reserved && !in.sym_stb) deficit_[t] -= pending_[t].tile;
-      auto_charged[t] = true;
+      if (pending_[t].reserved) {
+        // After a strobe the new deficit may not cover the charge, so it stops at zero.
+        if (!in.sym_stb) deficit_[t] = std::max(0, deficit_[t] - pending_[t].tile);
+        auto_charged[t] = true;
+      }
     }
     pending_[t] = Pending();
   }
+
+  // CREDIT REGISTER
+  // A credit event is written in the cycle after it and shows from the second cycle after it.
+  for (int t = 0; t < ten_; ++t) {
+    int64_t next = credit_[t];
+    if (event_raise_ >= 0) next = std::min<int64_t>(quantum_[t], next + (int64_t(quantum_[t]) << event_raise_));
+    credit_[t] = int(next - event_charge_[t]);
+  }
+  event_raise_ = raise_now;
+  event_charge_ = charge_now_;
 
   // INTERVAL
   if (in.sym_stb) {

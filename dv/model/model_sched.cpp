@@ -267,16 +267,109 @@ HostVerdict host_check(const Sizes& sz, const std::vector<HostTenant>& after, in
 
 // ARBITRATION BOUNDS
 
-uint64_t arb_wait_bound(const Sizes&, const std::vector<int>&, size_t) {
-  unspecified("wait bound in array cycles");
+int wait_round_ends(int credit, int q_t) {
+  if (credit > 0) return 0;
+  return (-credit) / q_t + 1;
 }
 
-double ring_peak_bound(const Sizes&, int, const std::vector<int>&, size_t) {
-  unspecified("ring occupancy bound of the turn-credit arbiter");
+uint64_t arb_wait_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, const WaitStart& start) {
+  const int q_t = std::max(1, quanta[t]);
+  const int64_t d = wait_round_ends(start.credit, q_t);
+  const int64_t e = start.credit > -q_t ? 1 : d + 1;
+  int64_t others = 0;
+  for (size_t u = 0; u < quanta.size(); ++u) {
+    if (u == t || quanta[u] == 0) continue;
+    if (!start.chosen.empty() && !start.chosen[u]) continue;
+    others += (d + 1) * quanta[u] + e * (cost_max(sz) - 1);
+  }
+  return uint64_t(2 * batch_hold(sz)) + start.tile_ops + uint64_t(others) + uint64_t(start.strobes);
 }
 
-uint64_t arb_first_op_bound(const Sizes&, const std::vector<int>&, size_t) {
-  unspecified("first-op bound in array cycles");
+static int counted(const std::vector<int>& quanta) {
+  int n = 0;
+  for (int q : quanta) n += q > 0;
+  return n;
+}
+
+uint64_t arb_wait_table(const Sizes& sz, const std::vector<int>& quanta, size_t t) {
+  WaitStart w;
+  w.credit = 0;
+  w.tile_ops = uint64_t(2 * counted(quanta) * tile_max(sz));
+  return arb_wait_bound(sz, quanta, t, w);
+}
+
+uint64_t arb_wait_worst(const Sizes& sz, const std::vector<int>& quanta, size_t t) {
+  WaitStart w;
+  w.credit = -(cost_max(sz) - 1);
+  w.tile_ops = uint64_t(2 * counted(quanta) * tile_max(sz));
+  w.strobes = 1;
+  return arb_wait_bound(sz, quanta, t, w);
+}
+
+uint64_t arb_first_op_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t) {
+  return arb_wait_worst(sz, quanta, t) + uint64_t(batch_hold(sz));
+}
+
+// INGRESS RING BOUND
+
+static const int kTileRoundTrip = 12;
+
+OwnLoad own_load(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
+  OwnLoad own;
+  const int kind = d.type == JOB_DL ? KIND_ZF : d.kind;
+  own.symbol_vectors = d.nvec();
+
+  // The most frequent batch size of the job stands for its full batch.
+  std::map<int, int> sizes;
+  for (int v : job_batches(d, cfg)) ++sizes[v];
+  int v_t = 48, most = 0;
+  for (const auto& entry : sizes) {
+    if (entry.second > most || (entry.second == most && entry.first > v_t)) {
+      v_t = entry.first;
+      most = entry.second;
+    }
+  }
+
+  if (kind == KIND_AUTO) {
+    own.cycles_per_vector = double(job_cost(sz, d, cfg)) / double(own.symbol_vectors);
+    const int b = cfg.prbs_per_group();
+    int group_wait = 0;
+    for (int prb = 0; prb < b; prb += 4) {
+      const int v = 12 * std::min(4, b - prb);
+      group_wait += int(tile_cycles(sz, v, d.iter)) + kTileRoundTrip + v;
+    }
+    own.own_wait = std::min(job_groups(d, cfg), cfg.admm_budget) * group_wait;
+  } else {
+    const uint32_t c_t = batch_cost(sz, kind, v_t, d.iter);
+    own.cycles_per_vector = double(c_t) / double(v_t);
+    if (kind == KIND_ADMM) own.slot_tile_ops = int(tile_cycles(sz, v_t, d.iter));
+  }
+  return own;
+}
+
+static int64_t ring_window(const Sizes& sz, const std::vector<int>& quanta, size_t t) {
+  int64_t sum_q = 0;
+  for (int q : quanta) sum_q += q;
+  const int64_t others = counted(quanta) - 1;
+  return ring_hold(sz) + 2 * others * tile_max(sz) + 2 * (sum_q - quanta[t]) + others * (cost_max(sz) - 1);
+}
+
+double own_ring_extra(const Sizes&, int rate, const std::vector<int>& quanta, size_t t, const OwnLoad& own) {
+  const double r = rate / 256.0;
+  int64_t sum_q = 0;
+  for (int q : quanta) sum_q += q;
+  double extra = 0.0;
+  const double demand = rate * own.cycles_per_vector * double(sum_q);
+  const double supply = 256.0 * quanta[t];
+  if (demand > supply) extra += own.symbol_vectors * (1.0 - supply / demand);
+  extra += r * 2.0 * own.slot_tile_ops;
+  extra += r * own.own_wait;
+  return extra;
+}
+
+double ring_peak_bound(const Sizes& sz, int rate, const std::vector<int>& quanta, size_t t, const OwnLoad& own) {
+  const double base = ring_fix(sz) + rate / 256.0 * double(ring_window(sz, quanta, t));
+  return base + own_ring_extra(sz, rate, quanta, t, own);
 }
 
 // LATENCY BOUND OF AN UL JOB
@@ -295,6 +388,10 @@ std::vector<BatchBound> ul_latency_bound(const Sizes& sz, const Desc& d, const T
   if (kind == KIND_ADMM || kind == KIND_AUTO) unspecified("result latency of an ADMM batch");
   const int64_t bits_per_vec = 6LL * d.layers * mod_bits(d.mod);
   const int beat_w = sz.llr_beat_w();
+  // With the counted quanta the wait is the arbitration bound at any credit, from the offer one
+  // cycle after the batch is ready to the first op.
+  const uint64_t wait =
+      allow.quanta.empty() ? allow.wait : 1 + arb_first_op_bound(sz, allow.quanta, allow.tenant);
   uint64_t issued = 0;
   uint64_t beat_out = 0;
   int beats_out = 0;
@@ -305,7 +402,7 @@ std::vector<BatchBound> ul_latency_bound(const Sizes& sz, const Desc& d, const T
     const size_t last = size_t(b.first_vec + b.nvec - 1);
     bb.ready = last < vector_cycle.size() ? vector_cycle[last] : 0;
     const uint32_t cost = batch_cost(sz, kind, b.nvec, d.iter);
-    issued = std::max(bb.ready, issued) + allow.wait + cost;
+    issued = std::max(bb.ready, issued) + wait + cost;
     bb.issued = issued;
     const int64_t bits = bits_per_vec * (b.first_vec + b.nvec);
     bb.last_beat = int((bits + beat_w - 1) / beat_w) - 1;

@@ -723,16 +723,60 @@ int share_rsv_min(const Sizes& sz, int rate, int sum_q_others);
 
 // ARBITRATION BOUNDS
 
-// Wait bound in array cycles of tenant t, from the cycle its batch is ready and reserved to its choice.
-// quanta holds Q_u of every counted tenant and zero for the others (host_quanta).
-uint64_t arb_wait_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t);
+// Figures of one wait of tenant T, taken at its first cycle c0 (the first cycle in which T offers in
+// the class being chosen; the wait ends at T's choice c1).
+struct WaitStart {
+  int credit = 0;                 // k0, T's credit after every event before c0, less K v / TILES of
+                                  // T's chosen AUTO batch whose prefetch has not reported
+  uint64_t tile_ops = 0;          // A0, tile ops not yet issued of every batch holding an ADMM slot
+  int strobes = 0;                // N, sym_stb in c0 .. c1 - 1
+  std::vector<bool> chosen;       // tenants chosen in the wait; empty counts every other counted tenant
+};
 
-// Ring occupancy bound of tenant t on either ring, in vectors, at its RATE among the counted quanta.
-double ring_peak_bound(const Sizes& sz, int rate, const std::vector<int>& quanta, size_t t);
+// Round ends T needs from its credit k0: 0 when k0 > 0, else the smallest D with k0 + D Q_T > 0.
+int wait_round_ends(int credit, int q_t);
 
-// Cycles from a ready, reserved batch of tenant t to its first op: the wait bound plus the time the
-// chosen batch takes to its first op.
+// c1 - c0 <= 2 BATCH_HOLD + A0 + sum over u != T of ((D + 1) Q_u + E (C_MAX - 1)) + N, with E = 1
+// when k0 > -Q_T and D + 1 otherwise. quanta holds Q_u of every counted tenant and zero for the
+// others (host_quanta), so a tenant that is not counted is left out of the sum.
+uint64_t arb_wait_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, const WaitStart& start);
+
+// The largest wait of the arbitration section's table: k0 in (-Q_T, 0] (D = 1), A0 = 2 n TILE_MAX
+// for n counted tenants, no strobe (979 for two tenants at 178 at the full size).
+uint64_t arb_wait_table(const Sizes& sz, const std::vector<int>& quanta, size_t t);
+
+// The wait at any credit: k0 = -(C_MAX - 1), A0 = 2 n TILE_MAX and one strobe.
+uint64_t arb_wait_worst(const Sizes& sz, const std::vector<int>& quanta, size_t t);
+
+// First op of T's chosen batch within BATCH_HOLD cycles of its choice, plus the tile ops issued
+// meanwhile, which arb_wait_bound already counts: arb_wait_worst + BATCH_HOLD.
 uint64_t arb_first_op_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t);
+
+// INGRESS RING BOUND
+
+// A tenant's own load, for the extra ring of a tenant whose batches cost more than one array cycle
+// per vector (microarchitecture, ingress backlog, own extra ring). The default is no extra.
+struct OwnLoad {
+  double cycles_per_vector = 1.0; // C_T / v_T
+  int symbol_vectors = 0;         // N_T, the tenant's vectors of one symbol
+  int slot_tile_ops = 0;          // K v / TILES of a batch of an ADMM bank (two slots), 0 otherwise
+  int own_wait = 0;               // cycles a symbol's batches wait on the tenant's own ADMM drains
+};
+
+// Own load of a tenant running UL jobs like d: C_T / v_T of a full batch for MMSE, ZF and ADMM banks,
+// the symbol average for AUTO, and for AUTO one drain wait K v / TILES + TILE_RT + v per ADMM batch
+// of the job (min(G, budget) groups).
+OwnLoad own_load(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
+
+// Own extra ring: N_T (1 - 256 Q_T / (RATE (C_T / v_T) SQ)) when the turns do not carry the tenant's
+// cost, plus r 2 slot_tile_ops and r own_wait.
+double own_ring_extra(const Sizes& sz, int rate, const std::vector<int>& quanta, size_t t, const OwnLoad& own);
+
+// Ring occupancy bound of tenant t on either ring at its RATE among the counted quanta:
+// RING_FIX + r (RING_HOLD + 2 (n - 1) TILE_MAX + 2 (SQ - Q_T) + (n - 1)(C_MAX - 1)), r = RATE / 256,
+// plus the tenant's own extra ring. The host page's check is ceil of the first part.
+double ring_peak_bound(const Sizes& sz, int rate, const std::vector<int>& quanta, size_t t,
+                       const OwnLoad& own = OwnLoad());
 
 // TURN CREDIT ARBITER (cycle level)
 
@@ -766,14 +810,16 @@ struct ArbChoice {
 };
 
 // Interval deficits, turn credits, round robin and round ends of the batch arbiter, one call per cycle.
-// Offers are registered: a candidate given in cycle c is chosen from in cycle c + 1.
+// Offers are registered: a candidate given in cycle c is chosen from in cycle c + 1. A credit event
+// of cycle c (charge, raise) shows in credit() from cycle c + 2, after the call for c + 1.
 class TurnArbiter {
  public:
+  // State after rst_n (credits zero, holder TEN - 1) and a host write of every non-zero RSV.
   TurnArbiter(const Sizes& sz, const std::vector<int>& rsv);
 
   ArbChoice cycle(const ArbInputs& in);
 
-  // Host settings; the quantum follows RSV.
+  // RSV write: the quantum follows it and a changed quantum restarts the credit at Q_T.
   void set_rsv(int t, int rsv);
 
   int credit(int t) const { return credit_[t]; }
@@ -810,6 +856,9 @@ class TurnArbiter {
   std::vector<Offer> offer_;
   std::vector<Pending> pending_;
   std::vector<int64_t> round_charge_, round_most_;
+  std::vector<int> event_charge_; // credit charges of the cycle before, written this cycle
+  std::vector<int> charge_now_;   // credit charges of the current cycle
+  int event_raise_ = -1;          // round-end shift of the cycle before, -1 without a round end
   int holder_ = 0;
   uint64_t now_ = 0;
   uint64_t round_ends_ = 0;

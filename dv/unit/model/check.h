@@ -33,3 +33,5 @@ void test_host_check();
 void test_arbiter_traces();
 void test_arbiter_random();
 void test_reserved_share();
+void test_wait_bound();
+void test_ring_bound();

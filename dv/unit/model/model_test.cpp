@@ -1203,6 +1203,8 @@ int main() {
   test_arbiter_traces();
   test_arbiter_random();
   test_reserved_share();
+  test_wait_bound();
+  test_ring_bound();
   if (g_failures == 0) {
     std::printf("PASS model self-test, %d checks\n", g_checks);
     return 0;

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <string>
 #include <vector>
@@ -200,6 +201,7 @@ static ArbCandidate batch(int kind, int nvec, int iter = 1) {
 }
 
 // Runs choice points every gap cycles with fixed candidates and compares every choice with steps.
+// Credits are compared one cycle after the choice, when its charge shows.
 static void expect_steps(const char* name, TurnArbiter& arb, const std::vector<ArbCandidate>& cand, int gap,
                          const std::vector<Step>& steps) {
   const int ten = int(cand.size());
@@ -207,19 +209,24 @@ static void expect_steps(const char* name, TurnArbiter& arb, const std::vector<A
   for (int c = 0; k < steps.size() && c < gap * int(steps.size() + 2); ++c) {
     ArbInputs in = inputs(ten);
     in.candidate = cand;
-    in.choice_point = c % gap == gap - 1;
+    in.choice_point = c % gap == gap - 2;
     const ArbChoice ch = arb.cycle(in);
+    if (c % gap == gap - 1) {
+      const Step& s = steps[k];
+      bool same = true;
+      for (int t = 0; t < ten; ++t) same = same && arb.credit(t) == s.credit[size_t(t)];
+      CHECK(same, "%s choice %zu: credits %d %d", name, k, arb.credit(0), ten > 1 ? arb.credit(1) : 0);
+      ++k;
+    }
     if (!in.choice_point) {
       CHECK(ch.tenant < 0, "%s: choice outside a choice point at %d", name, c);
       continue;
     }
     const Step& s = steps[k];
-    bool same = ch.tenant == s.tenant && ch.reserved == s.reserved && ch.round_end == s.round_end &&
-                (!s.round_end || ch.shift == s.shift);
-    for (int t = 0; t < ten; ++t) same = same && arb.credit(t) == s.credit[size_t(t)];
-    CHECK(same, "%s choice %zu: tenant %d reserved %d round end %d shift %d credits %d %d", name, k, ch.tenant,
-          ch.reserved, ch.round_end, ch.shift, arb.credit(0), ten > 1 ? arb.credit(1) : 0);
-    ++k;
+    CHECK(ch.tenant == s.tenant && ch.reserved == s.reserved && ch.round_end == s.round_end &&
+              (!s.round_end || ch.shift == s.shift),
+          "%s choice %zu: tenant %d reserved %d round end %d shift %d", name, k, ch.tenant, ch.reserved, ch.round_end,
+          ch.shift);
   }
   CHECK(k == steps.size(), "%s: %zu of %zu choices", name, k, steps.size());
 }
@@ -227,42 +234,52 @@ static void expect_steps(const char* name, TurnArbiter& arb, const std::vector<A
 void test_arbiter_traces() {
   const Sizes sz = full_sizes();
 
-  // RSV 20 alone: quantum one, slack (deficit 0 < 48). Every choice point ends a round and chooses
-  // the tenant: 0 + 1 > 0, then -47 + (1 << 6) > 0 capped at 1.
+  // After reset and the RSV writes every credit is at its quantum and tenant TEN - 1 holds the turn.
+  {
+    TurnArbiter arb(sz, {5700, 0, 20, 3744});
+    CHECK(arb.credit(0) == 178 && arb.credit(1) == 0 && arb.quantum(1) == 1 && arb.credit(2) == 1 &&
+              arb.credit(3) == 117 && arb.holder() == 3,
+          "state after reset and RSV writes");
+    arb.set_rsv(1, 64);
+    CHECK(arb.quantum(1) == 2 && arb.credit(1) == 2, "RSV write restarts the credit");
+  }
+
+  // RSV 20 alone: quantum one, slack (deficit 0 < 48). The first choice takes the credit of one to
+  // -47, and every later choice point ends a round with s = 6 (-47 + 64 > 0, capped at 1).
   {
     TurnArbiter arb(sz, {20});
     expect_steps("RSV 20 alone", arb, {batch(KIND_MMSE, 48)}, 48,
-                 {{0, false, true, 0, {-47}}, {0, false, true, 6, {-47}}, {0, false, true, 6, {-47}}});
+                 {{0, false, false, 0, {-47}}, {0, false, true, 6, {-47}}, {0, false, true, 6, {-47}}});
   }
   // Quantum one with 12-vector batches (charge 39): -38 + (1 << 6) > 0.
   {
     TurnArbiter arb(sz, {40});
     expect_steps("quantum one, short batch", arb, {batch(KIND_MMSE, 12)}, 39,
-                 {{0, false, true, 0, {-38}}, {0, false, true, 6, {-38}}});
+                 {{0, false, false, 0, {-38}}, {0, false, true, 6, {-38}}, {0, false, true, 6, {-38}}});
   }
 
   // A small quantum passed over for debt: A at RSV 64 (Q 2), B at RSV 3,200 (Q 100), both slack.
-  // The first round end raises A to 2 and B to 100; B keeps the turn while positive, A takes one
-  // batch and falls to -46. At the next round end s = 0 (B is positive at once), A rises only to
-  // -44 and is passed over; B takes the turn again.
+  // B holds the turn while positive, A takes one batch and falls to -46. At the next round end
+  // s = 0 (B is positive at once), A rises only to -44 and is passed over while B takes the turn.
   {
     TurnArbiter arb(sz, {64, 3200});
     const std::vector<ArbCandidate> both = {batch(KIND_MMSE, 48), batch(KIND_MMSE, 48)};
     expect_steps("debt", arb, both, 48,
-                 {{1, false, true, 0, {2, 52}},
+                 {{1, false, false, 0, {2, 52}},
                   {1, false, false, 0, {2, 4}},
                   {1, false, false, 0, {2, -44}},
                   {0, false, false, 0, {-46, -44}},
                   {1, false, true, 0, {-44, 8}},
                   {1, false, false, 0, {-44, -40}},
                   {1, false, true, 0, {-42, 12}}});
-    // A is chosen again once its raises at s = 0 bring it above zero: -42 + 2 k > 0 after 22 more round ends.
+    // A is chosen again once the raises at s = 0 bring it above zero: -42 + 2 k > 0 after 22 more
+    // round ends, and then only when B's credit runs out.
     int rounds = 0;
     bool chose_a = false;
     for (int c = 0; c < 48 * 200 && !chose_a; ++c) {
       ArbInputs in = inputs(2);
       in.candidate = both;
-      in.choice_point = c % 48 == 47;
+      in.choice_point = c % 48 == 46;
       const ArbChoice ch = arb.cycle(in);
       if (ch.round_end) ++rounds;
       if (ch.tenant == 0) chose_a = true;
@@ -283,13 +300,18 @@ void test_arbiter_traces() {
     CHECK(arb.offered(0) && arb.offered_reserved(0), "reserved offer");
     in.choice_point = true;
     ArbChoice ch = arb.cycle(in);
-    CHECK(ch.tenant == 0 && ch.reserved && arb.credit(0) == 130 && arb.deficit(0) == 5652, "first choice %d %d",
-          arb.credit(0), arb.deficit(0));
+    CHECK(ch.tenant == 0 && ch.reserved && arb.credit(0) == 178 && arb.deficit(0) == 5652,
+          "first choice, credit not yet written %d %d", arb.credit(0), arb.deficit(0));
     in.choice_point = false;
     arb.cycle(in);
+    CHECK(arb.credit(0) == 130, "credit written the cycle after the choice %d", arb.credit(0));
     in.choice_point = true;
     in.sym_stb = true;
     ch = arb.cycle(in);
+    in.sym_stb = false;
+    // The cycle after the strobe finds no offer.
+    const ArbChoice after = arb.cycle(in);
+    CHECK(after.tenant < 0, "no offer in the cycle after a strobe");
     CHECK(ch.tenant == 0 && ch.reserved && arb.credit(0) == 82 && arb.deficit(0) == 5700,
           "choice in the strobe cycle: credit %d deficit %d", arb.credit(0), arb.deficit(0));
   }
@@ -316,10 +338,11 @@ void test_arbiter_traces() {
       arb.cycle(in);
       in.auto_report = {AUTO_NONE, AUTO_NONE};
       arb.cycle(in);
+      arb.cycle(in);
       return ch;
     };
     ArbChoice ch = choose(AUTO_NONE);
-    CHECK(ch.tenant == 1 && ch.round_end && arb.credit(0) == 178 && arb.credit(1) == 130, "round end %d %d %d",
+    CHECK(ch.tenant == 1 && !ch.round_end && arb.credit(0) == 178 && arb.credit(1) == 130, "first choice %d %d %d",
           ch.tenant, arb.credit(0), arb.credit(1));
     for (int k = 0; k < 3; ++k) choose(AUTO_NONE);
     CHECK(arb.holder() == 1 && arb.credit(1) == -14 && arb.credit(0) == 178, "B's turn: holder %d credits %d %d",
@@ -332,20 +355,54 @@ void test_arbiter_traces() {
     const int deficit = arb.deficit(0);
     in.choice_point = true;
     ch = arb.cycle(in);
-    CHECK(ch.tenant == 0 && !ch.round_end && arb.credit(0) == -14 && arb.deficit(0) == deficit - 48,
-          "turn passes: %d %d", ch.tenant, arb.credit(0));
     in.choice_point = false;
+    CHECK(ch.tenant == 0 && !ch.round_end && arb.deficit(0) == deficit - 48, "turn passes: %d", ch.tenant);
     in.auto_report = {AUTO_ADMM, AUTO_NONE};
     arb.cycle(in);
-    CHECK(arb.credit(0) == -110 && arb.deficit(0) == deficit - 144 && !arb.offered(0), "late AUTO charge %d %d",
-          arb.credit(0), arb.deficit(0));
+    CHECK(arb.credit(0) == -14 && arb.deficit(0) == deficit - 144 && !arb.offered(0),
+          "late AUTO charge taken: credit %d deficit %d", arb.credit(0), arb.deficit(0));
     in.auto_report = {AUTO_NONE, AUTO_NONE};
     arb.cycle(in);
-    CHECK(arb.offered(0), "offer back after the late charge");
+    CHECK(arb.credit(0) == -110 && arb.offered(0), "late AUTO charge written, offer back: %d", arb.credit(0));
     in.choice_point = true;
     ch = arb.cycle(in);
+    in.choice_point = false;
+    arb.cycle(in);
     CHECK(ch.tenant == 0 && ch.round_end && ch.shift == 0 && arb.credit(0) == 20 && arb.credit(1) == 164,
           "round end after the debt: %d %d %d", ch.tenant, arb.credit(0), arb.credit(1));
+  }
+
+  // A late AUTO charge after a strobe stops the new deficit at zero; a slack AUTO batch's charge
+  // withholds no offer and leaves the deficit alone.
+  {
+    TurnArbiter arb(sz, {200});
+    ArbInputs in = inputs(1);
+    in.candidate = {batch(KIND_AUTO, 48, 8)};
+    in.sym_stb = true;
+    arb.cycle(in);
+    in.sym_stb = false;
+    arb.cycle(in);
+    in.choice_point = true;
+    ArbChoice ch = arb.cycle(in);
+    in.choice_point = false;
+    CHECK(ch.tenant == 0 && ch.reserved && arb.deficit(0) == 152, "reserved AUTO at 200: %d", arb.deficit(0));
+    arb.set_rsv(0, 50);
+    in.sym_stb = true;
+    arb.cycle(in);
+    in.sym_stb = false;
+    in.auto_report = {AUTO_ADMM};
+    arb.cycle(in);
+    CHECK(arb.deficit(0) == 0 && !arb.offered(0), "deficit stops at zero: %d", arb.deficit(0));
+    in.auto_report = {AUTO_NONE};
+    arb.cycle(in);
+    CHECK(arb.offered(0) && !arb.offered_reserved(0), "slack offer at 0");
+    in.choice_point = true;
+    ch = arb.cycle(in);
+    in.choice_point = false;
+    CHECK(ch.tenant == 0 && !ch.reserved, "slack AUTO choice");
+    in.auto_report = {AUTO_ADMM};
+    arb.cycle(in);
+    CHECK(arb.deficit(0) == 0 && arb.offered(0), "slack AUTO charge withholds nothing");
   }
 
   // Reserved requests first: A slack (RSV 20), B reserved. A never chosen while B requests reserved.
@@ -414,7 +471,7 @@ void test_arbiter_random() {
           if (ch.reserved != any_reserved) ok_class = false;
           // The record kind of an AUTO batch is reported before the next choice point.
           if (registered[size_t(ch.tenant)].kind == KIND_AUTO) report_in[size_t(ch.tenant)] = rng.below(3);
-          next_choice = c + 4 + rng.below(60);
+          next_choice = c + 5 + rng.below(60);
         }
         registered = cand;
         for (int t = 0; t < ten; ++t) {
@@ -442,4 +499,143 @@ void test_reserved_share() {
   CHECK(reserved_share_floor(sz, 5800, 144, true) == 5800 - 1248, "floor with ADMM load");
   CHECK(reserved_share_floor(sz, 5700, 48, false) == 5700 - 96, "floor MMSE");
   CHECK(reserved_share_floor(l, 2000, 240, true) == 0, "floor below zero");
+}
+
+// ARBITRATION AND RING BOUNDS
+
+void test_wait_bound() {
+  const Sizes sz = full_sizes(), l = layout_sizes();
+
+  // Largest waits of the arbitration section, k0 above -Q_T, A0 = 2 n TILE_MAX, no strobe.
+  struct Row {
+    std::vector<int> quanta;
+    size_t t;
+    uint64_t full, layout;
+  };
+  const std::vector<Row> rows = {{{178, 178}, 0, 979, 1459},
+                                 {{1, 356}, 0, 1335, 1815},
+                                 {{89, 89, 89, 89}, 0, 1827, 2883},
+                                 {{1, 118, 119, 119}, 0, 2005, 3061}};
+  for (const Row& r : rows) {
+    CHECK(arb_wait_table(sz, r.quanta, r.t) == r.full, "wait full %llu against %llu",
+          (unsigned long long)arb_wait_table(sz, r.quanta, r.t), (unsigned long long)r.full);
+    CHECK(arb_wait_table(l, r.quanta, r.t) == r.layout, "wait layout %llu against %llu",
+          (unsigned long long)arb_wait_table(l, r.quanta, r.t), (unsigned long long)r.layout);
+  }
+
+  // Round ends and the E factor: a positive credit needs none, (-Q_T, 0] one, deeper debt more.
+  CHECK(wait_round_ends(5, 10) == 0 && wait_round_ends(0, 10) == 1 && wait_round_ends(-9, 10) == 1 &&
+            wait_round_ends(-10, 10) == 2 && wait_round_ends(-143, 1) == 144,
+        "round ends");
+  WaitStart w;
+  w.credit = 1;
+  CHECK(arb_wait_bound(sz, {178, 178}, 0, w) == 96 + 178 + 143, "positive credit %llu",
+        (unsigned long long)arb_wait_bound(sz, {178, 178}, 0, w));
+  w.credit = -47;
+  w.tile_ops = 40;
+  w.strobes = 1;
+  // Q_T = 25, D = 2, E = 3: 96 + 40 + 3 x 117 + 3 x 143 + 1.
+  CHECK(arb_wait_bound(sz, {25, 117}, 0, w) == 96 + 40 + 3 * 117 + 3 * 143 + 1, "debt below one quantum %llu",
+        (unsigned long long)arb_wait_bound(sz, {25, 117}, 0, w));
+  // A tenant that is not counted, or not chosen in the wait, is left out.
+  w = WaitStart();
+  CHECK(arb_wait_bound(sz, {178, 0, 178}, 0, w) == 96 + 2 * 178 + 143, "uncounted tenant");
+  w.chosen = {false, false, false};
+  CHECK(arb_wait_bound(sz, {178, 0, 178}, 0, w) == 96, "nobody chosen");
+  CHECK(arb_first_op_bound(sz, {178, 178}, 0) == 96 + 384 + 2 * 178 + 143 + 1 + 48, "first op %llu",
+        (unsigned long long)arb_first_op_bound(sz, {178, 178}, 0));
+
+  // The UL latency bound takes the arbitration wait when the quanta are given.
+  TenantCfg cfg;
+  cfg.bundle = BUN_4;
+  Desc lat;
+  lat.nprb = 1;
+  lat.layers = 16;
+  lat.mod = MOD_QPSK;
+  std::vector<uint64_t> arrive;
+  for (int k = 0; k < 12; ++k) arrive.push_back(uint64_t(100 + k));
+  LatencyAllowance allow;
+  allow.quanta = {178, 178};
+  allow.tenant = 1;
+  const uint64_t wait = 1 + arb_first_op_bound(sz, allow.quanta, 1);
+  std::vector<BatchBound> lb = ul_latency_bound(sz, lat, cfg, arrive, allow);
+  CHECK(lb.size() == 1 && lb[0].issued == 111 + wait + 39 && lb[0].out == 111 + wait + 39 + 25 + 4,
+        "latency bound with quanta %llu", lb.empty() ? 0ull : (unsigned long long)lb[0].issued);
+}
+
+void test_ring_bound() {
+  const Sizes sz = full_sizes(), l = layout_sizes();
+
+  // Without own extra the bound rounds up to the host page's ring need.
+  const std::vector<int> mix = {117, 50, 50, 25};
+  const int rate[4] = {100, 40, 40, 20};
+  for (size_t t = 0; t < 4; ++t) {
+    const double b = ring_peak_bound(sz, rate[t], mix, t);
+    CHECK(int(std::ceil(b)) == ring_need(sz, rate[t], mix[t], 242, 4), "ring bound %zu: %.2f", t, b);
+  }
+  CHECK(std::fabs(ring_peak_bound(sz, 100, {178, 178}, 0) - (192 + 100.0 * 787 / 256)) < 1e-9, "two 100 MHz");
+  // An idle, uncounted tenant enters neither n nor SQ.
+  CHECK(ring_peak_bound(sz, 100, {178, 0, 178, 0}, 0) == ring_peak_bound(sz, 100, {178, 178}, 0), "uncounted");
+
+  // 8 antennas and 4 layers: 612 for two 100 MHz tenants; 1,058, 560, 560, 380 for the mix; 681 for
+  // four 50 MHz; 485 for four 30 MHz (RSV 2,850); 661, 487, 487, 393 for 50 + 30 + 30 + 20 MHz.
+  CHECK(ring_need(l, 100, 178, 356, 2) == 612, "layout two 100 MHz %d", ring_need(l, 100, 178, 356, 2));
+  const int layout_mix[4] = {1058, 560, 560, 380};
+  for (int t = 0; t < 4; ++t)
+    CHECK(ring_need(l, rate[t], mix[size_t(t)], 242, 4) == layout_mix[t], "layout mix %d: %d", t,
+          ring_need(l, rate[t], mix[size_t(t)], 242, 4));
+  CHECK(ring_need(l, 50, 89, 356, 4) == 681 && ring_need(l, 30, 89, 356, 4) == 485, "layout four tenants");
+  const int small_q[4] = {4384 >> 5, 2630 >> 5, 2630 >> 5, 1753 >> 5}, small_rate[4] = {50, 30, 30, 20};
+  const int small_need[4] = {661, 487, 487, 393};
+  const int small_sum = small_q[0] + small_q[1] + small_q[2] + small_q[3];
+  for (int t = 0; t < 4; ++t)
+    CHECK(ring_need(l, small_rate[t], small_q[t], small_sum, 4) == small_need[t], "layout 50 + 30 + 30 + 20 %d: %d", t,
+          ring_need(l, small_rate[t], small_q[t], small_sum, 4));
+
+  // Own extra ring of the microarchitecture's examples.
+  TenantCfg cfg;
+  cfg.bundle = BUN_4;
+  Desc admm;
+  admm.nprb = 273;
+  admm.kind = KIND_ADMM;
+  admm.iter = 3;
+  // ADMM K = 3 beside MMSE: 1.75 cycles per vector not carried (52,150 > 46,336), 366 of 3,276 vectors
+  // plus 29 for its own slots, 394 in all, 846 entries.
+  OwnLoad own = own_load(sz, admm, cfg);
+  CHECK(std::fabs(own.cycles_per_vector - 1.75) < 1e-12 && own.slot_tile_ops == 36 && own.symbol_vectors == 3276,
+        "ADMM own load %.4f %d", own.cycles_per_vector, own.slot_tile_ops);
+  const std::vector<int> admm_mix = {181, 117};
+  double extra = own_ring_extra(sz, 100, admm_mix, 0, own);
+  CHECK(ring_need(sz, 100, 181, 298, 2) == 452 && ring_need(sz, 100, 117, 298, 2) == 502, "ADMM mix rings");
+  CHECK(452 + int(std::ceil(extra)) == 846, "ADMM own extra %.2f", extra);
+  CHECK(std::fabs(ring_peak_bound(sz, 100, admm_mix, 0, own) - (192 + 100.0 * 665 / 256 + extra)) < 1e-9,
+        "ADMM ring bound");
+
+  // 40 MHz tenants at ADMM K = 8, 11 batches a symbol: 326 more, 751 each.
+  Desc k8 = admm;
+  k8.nprb = 44;
+  k8.iter = 8;
+  own = own_load(sz, k8, cfg);
+  extra = own_ring_extra(sz, 40, mix, 1, own);
+  CHECK(own.symbol_vectors == 528 && own.slot_tile_ops == 96 && 425 + int(std::ceil(extra)) == 751,
+        "ADMM K = 8 own extra %.2f", extra);
+
+  // AUTO at K = 8, budget 3, 106 PRBs: carried at 1.238 cycles per vector (11,986 <= 12,800), three
+  // drain waits of 96 + 12 + 48 cycles, 499 each.
+  Desc autod = admm;
+  autod.kind = KIND_AUTO;
+  autod.nprb = 106;
+  autod.iter = 8;
+  cfg.admm_budget = 3;
+  own = own_load(sz, autod, cfg);
+  extra = own_ring_extra(sz, 40, mix, 1, own);
+  CHECK(std::fabs(40 * own.cycles_per_vector * 242 - 11986) < 1 && own.own_wait == 468 && own.slot_tile_ops == 0 &&
+            425 + int(std::ceil(extra)) == 499,
+        "AUTO own extra %.2f wait %d", extra, own.own_wait);
+
+  // MMSE carriers need nothing more.
+  Desc mmse = admm;
+  mmse.kind = KIND_MMSE;
+  own = own_load(sz, mmse, cfg);
+  CHECK(own_ring_extra(sz, 100, {178, 178}, 0, own) == 0.0, "MMSE no extra");
 }
