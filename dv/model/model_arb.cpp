@@ -31,6 +31,12 @@ void TurnArbiter::set_rsv(int t, int rsv) {
   credit_[t] = quantum_[t];
 }
 
+int TurnArbiter::settled_credit(int t) const {
+  int64_t next = credit_[t];
+  if (event_raise_ >= 0) next = std::min<int64_t>(quantum_[t], next + (int64_t(quantum_[t]) << event_raise_));
+  return int(next - event_charge_[t]);
+}
+
 void TurnArbiter::charge(int t, int amount) {
   charge_now_[t] += amount;
   round_charge_[t] += amount;

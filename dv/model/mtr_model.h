@@ -823,6 +823,10 @@ class TurnArbiter {
   void set_rsv(int t, int rsv);
 
   int credit(int t) const { return credit_[t]; }
+  // Credit after every event so far, including the one not yet written.
+  int settled_credit(int t) const;
+  // Tile ops of the tenant's chosen AUTO batch whose prefetch has not reported, 0 when none.
+  int auto_pending(int t) const { return pending_[t].valid ? pending_[t].tile : 0; }
   int deficit(int t) const { return deficit_[t]; }
   int quantum(int t) const { return quantum_[t]; }
   int holder() const { return holder_; }

@@ -35,3 +35,4 @@ void test_arbiter_random();
 void test_reserved_share();
 void test_wait_bound();
 void test_ring_bound();
+void test_wait_simulation();

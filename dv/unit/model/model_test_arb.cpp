@@ -639,3 +639,219 @@ void test_ring_bound() {
   own = own_load(sz, mmse, cfg);
   CHECK(own_ring_extra(sz, 100, {178, 178}, 0, own) == 0.0, "MMSE no extra");
 }
+
+// WAIT BOUND ON A SIMULATED ARRAY
+
+// A small array that follows the issue rules the wait bound rests on: the next batch is chosen when
+// no batch waits for its prefetch and the current batch has at most PF_LEAD full ops left, first ops
+// are at least SPAN apart and follow the prefetch, and tile ops take the array ahead of full ops,
+// TILE_RT after their batch's last full op. Every wait is checked against arb_wait_bound.
+namespace {
+
+struct SimBatch {
+  int tenant = -1;
+  int kind = KIND_MMSE;
+  int v = 48;
+  int iter = 1;
+  int full_left = 0;
+  uint64_t prefetched = 0;        // prefetch report cycle
+  uint64_t first_op = 0;
+  bool admm = false;              // holds an ADMM slot with tile ops to come
+};
+
+struct SimTile {
+  int tenant = 0;
+  int left = 0;
+  uint64_t from = 0;
+};
+
+struct SimWait {
+  bool on = false;
+  uint64_t c0 = 0;
+  WaitStart start;
+  std::vector<bool> chosen;
+};
+
+}  // namespace
+
+static void simulate_waits(const Sizes& sz, const std::vector<int>& rsv, const std::vector<int>& kinds, uint64_t seed,
+                           int cycles, int strobe_every, uint64_t& checked, uint64_t& worst_margin, bool& ok) {
+  const int ten = int(rsv.size());
+  Rng rng(seed);
+  TurnArbiter arb(sz, rsv);
+  std::vector<int> quanta;
+  for (int r : rsv) quanta.push_back(turn_quantum(r));
+  const int pf_lead = prefetch_cycles(sz, KIND_ADMM) + 4;
+  const int span = span_cycles(sz);
+  const int pf_time = prefetch_cycles(sz, KIND_ADMM) + 1;
+
+  SimBatch current, committed;
+  std::vector<SimTile> tiles;
+  std::vector<int> slots(static_cast<size_t>(ten), 0);
+  std::vector<ArbCandidate> next(static_cast<size_t>(ten));
+  std::vector<bool> ready(static_cast<size_t>(ten), false);
+  std::vector<int> auto_slot_report(static_cast<size_t>(ten), 0);  // 1 when the AUTO batch turns out ADMM
+  std::vector<SimWait> wait(static_cast<size_t>(ten));
+  uint64_t last_first_op = 0;
+
+  auto draw = [&](int t) {
+    const int kind = kinds[size_t(t)];
+    next[size_t(t)] = batch(kind, 12 * (1 + rng.below(4)), 1 + rng.below(8));
+    if (rng.below(3) != 0) next[size_t(t)].nvec = 48;
+  };
+  for (int t = 0; t < ten; ++t) draw(t);
+
+  for (uint64_t c = 1; c < uint64_t(cycles); ++c) {
+    ArbInputs in = inputs(ten);
+    in.sym_stb = c % uint64_t(strobe_every) == 0;
+
+    // ARRAY OP
+    bool tile_op = false;
+    for (SimTile& tl : tiles) {
+      if (tl.left > 0 && tl.from <= c) {
+        --tl.left;
+        tile_op = true;
+        break;
+      }
+    }
+    if (!tile_op) {
+      if (current.tenant >= 0 && current.full_left > 0) {
+        --current.full_left;
+      } else if (committed.tenant >= 0 && committed.prefetched < c && c >= last_first_op + uint64_t(span)) {
+        if (current.tenant >= 0 && current.admm)
+          tiles.push_back(SimTile{current.tenant, int(tile_cycles(sz, current.v, current.iter)), c + 12});
+        current = committed;
+        current.first_op = c;
+        current.full_left = current.v - 1;
+        last_first_op = c;
+        committed = SimBatch();
+      }
+    }
+    if (current.tenant >= 0 && current.full_left == 0 && current.admm) {
+      tiles.push_back(SimTile{current.tenant, int(tile_cycles(sz, current.v, current.iter)), c + 12});
+      current.admm = false;
+    }
+    for (SimTile& tl : tiles) {
+      if (tl.left == 0 && tl.from != 0) {
+        --slots[size_t(tl.tenant)];
+        tl.from = 0;
+      }
+    }
+    tiles.erase(std::remove_if(tiles.begin(), tiles.end(), [](const SimTile& tl) { return tl.left == 0; }),
+                tiles.end());
+
+    // AUTO REPORT
+    if (committed.tenant >= 0 && committed.kind == KIND_AUTO && committed.prefetched == c) {
+      const int t = committed.tenant;
+      in.auto_report[size_t(t)] = auto_slot_report[size_t(t)] ? AUTO_ADMM : AUTO_MMSE;
+      if (!auto_slot_report[size_t(t)]) {
+        --slots[size_t(t)];
+        committed.admm = false;
+      }
+    }
+
+    // CANDIDATES
+    for (int t = 0; t < ten; ++t) {
+      if (!ready[size_t(t)] && rng.below(24) == 0) ready[size_t(t)] = true;
+      const int kind = next[size_t(t)].kind;
+      const bool slot_ok = kind == KIND_ADMM ? slots[size_t(t)] < 2 : kind == KIND_ZF || slots[size_t(t)] == 0;
+      in.candidate[size_t(t)] = next[size_t(t)];
+      in.candidate[size_t(t)].valid = ready[size_t(t)] && slot_ok;
+    }
+    in.choice_point = committed.tenant < 0 && (current.tenant < 0 || current.full_left <= pf_lead);
+
+    // WAIT START AND END
+    bool any_reserved = false;
+    for (int t = 0; t < ten; ++t) any_reserved = any_reserved || (arb.offered(t) && arb.offered_reserved(t));
+    uint64_t a0 = 0;
+    for (const SimTile& tl : tiles) a0 += uint64_t(tl.left);
+    for (const SimBatch* b : {&current, &committed}) {
+      if (b->tenant >= 0 && b->admm) a0 += tile_cycles(sz, b->v, b->iter);
+    }
+    for (int t = 0; t < ten; ++t) {
+      SimWait& w = wait[size_t(t)];
+      const bool in_class = arb.offered(t) && arb.offered_reserved(t) == any_reserved;
+      if (!in_class) {
+        // A withheld offer after a strobe keeps the wait; anything else ends it unchecked.
+        const bool strobe_before = (c - 1) % uint64_t(strobe_every) == 0;
+        if (!(w.on && strobe_before && in.candidate[size_t(t)].valid)) w.on = false;
+        continue;
+      }
+      if (!w.on) {
+        w.on = true;
+        w.c0 = c;
+        w.start = WaitStart();
+        w.start.credit = arb.settled_credit(t) - arb.auto_pending(t);
+        w.start.tile_ops = a0;
+        w.chosen.assign(size_t(ten), false);
+      }
+      if (in.sym_stb) ++w.start.strobes;
+    }
+
+    const ArbChoice ch = arb.cycle(in);
+
+    if (ch.tenant >= 0) {
+      const int t = ch.tenant;
+      for (int u = 0; u < ten; ++u) {
+        if (u != t && wait[size_t(u)].on) wait[size_t(u)].chosen[size_t(t)] = true;
+      }
+      SimWait& w = wait[size_t(t)];
+      if (w.on) {
+        WaitStart start = w.start;
+        if (in.sym_stb) --start.strobes;
+        start.chosen = w.chosen;
+        const uint64_t bound = arb_wait_bound(sz, quanta, size_t(t), start);
+        const uint64_t took = c - w.c0;
+        ++checked;
+        if (took > bound) {
+          ok = false;
+          std::printf("wait of tenant %d from %llu: %llu cycles, bound %llu (k0 %d, A0 %llu, N %d)\n", t,
+                      (unsigned long long)w.c0, (unsigned long long)took, (unsigned long long)bound, start.credit,
+                      (unsigned long long)start.tile_ops, start.strobes);
+        } else {
+          worst_margin = std::min(worst_margin, bound - took);
+        }
+        w.on = false;
+      }
+      const ArbCandidate& b = next[size_t(t)];
+      committed = SimBatch();
+      committed.tenant = t;
+      committed.kind = b.kind;
+      committed.v = b.nvec;
+      committed.iter = b.iter;
+      committed.full_left = b.nvec;
+      committed.prefetched = c + uint64_t(pf_time);
+      committed.admm = b.kind == KIND_ADMM || b.kind == KIND_AUTO;
+      if (committed.admm) ++slots[size_t(t)];
+      if (b.kind == KIND_AUTO) auto_slot_report[size_t(t)] = rng.below(2);
+      ready[size_t(t)] = rng.below(2) == 0;
+      draw(t);
+    }
+  }
+}
+
+void test_wait_simulation() {
+  struct Mix {
+    std::vector<int> rsv;
+    std::vector<int> kinds;
+    int strobe_every;
+  };
+  const std::vector<Mix> mixes = {
+      {{5700, 5700}, {KIND_MMSE, KIND_MMSE}, 11400},
+      {{5800, 3744}, {KIND_ADMM, KIND_MMSE}, 11400},
+      {{3744, 1600, 1600, 800}, {KIND_MMSE, KIND_ADMM, KIND_AUTO, KIND_ZF}, 11400},
+      {{20, 5700, 3000, 40}, {KIND_MMSE, KIND_ADMM, KIND_MMSE, KIND_AUTO}, 3000},
+      {{64, 64, 64, 64}, {KIND_ADMM, KIND_ADMM, KIND_AUTO, KIND_MMSE}, 11400},
+  };
+  for (const Sizes& sz : {full_sizes(), layout_sizes()}) {
+    for (size_t m = 0; m < mixes.size(); ++m) {
+      uint64_t checked = 0, margin = ~0ull;
+      bool ok = true;
+      simulate_waits(sz, mixes[m].rsv, mixes[m].kinds, 0x5eed + m, 200000, mixes[m].strobe_every, checked, margin, ok);
+      CHECK(ok && checked > 1000, "mix %zu at %d antennas: %llu waits, least margin %llu", m, sz.ant,
+            (unsigned long long)checked, (unsigned long long)margin);
+      std::printf("note: wait bound, mix %zu at %d antennas: %llu waits, least margin %llu cycles\n", m, sz.ant,
+                  (unsigned long long)checked, (unsigned long long)margin);
+    }
+  }
+}
