@@ -99,12 +99,13 @@ uint32_t wait_bound(const Sizes& sz) {
 int turn_cycles(const Sizes& sz) { return std::max(48, prefetch_cycles(sz, KIND_ADMM) + 8); }
 
 uint32_t reserved_wait_bound(const Sizes& sz, bool admm_load) {
-  const int tile = admm_load ? int(tile_cycles(sz, 48, 8)) * (3 * sz.ten - 1) : 0;
-  return static_cast<uint32_t>((sz.ten + 1) * turn_cycles(sz) + tile);
+  const int other_quanta = HostCfg().sym_cycles >> kQShift;
+  const int tile = admm_load ? 2 * sz.ten * tile_max(sz) : 0;
+  return static_cast<uint32_t>(2 * batch_hold(sz) + tile + 2 * other_quanta + (sz.ten - 1) * (cost_max(sz) - 1) + 1);
 }
 
 uint32_t first_op_bound(const Sizes& sz, bool admm_load) {
-  return reserved_wait_bound(sz, admm_load) + static_cast<uint32_t>(turn_cycles(sz));
+  return 1 + reserved_wait_bound(sz, admm_load) + static_cast<uint32_t>(batch_hold(sz));
 }
 
 // RESERVED SHARE

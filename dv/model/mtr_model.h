@@ -599,7 +599,7 @@ int64_t target_index(const Desc& d, const AdmitState& st);
 int validate_push(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const HostCfg& host,
                   AdmitState& st);
 
-// Cycles within which a tenant's ready batch issues its first op (round-robin bound).
+// (TEN + 1) max(48, PF_LEAD) + PF_LEAD, the first-op bound of plain round robin.
 uint32_t wait_bound(const Sizes& sz);
 
 // Record address of group g (absolute group on the bundle grid) in a bank based at bank_base.
@@ -624,13 +624,13 @@ uint32_t tile_cycles(const Sizes& sz, int v, int iter);
 // Batch cost max(v, SPAN) + t, with t the tile ops of an ADMM record and zero otherwise.
 uint32_t batch_cost(const Sizes& sz, int kind, int v, int iter);
 
-// TURN, the longest time between two batch choices while the array is busy.
+// TURN = max(48, P_A + 8) of the arbiter with turns in batches.
 int turn_cycles(const Sizes& sz);
-// W = (TEN + 1) TURN + A: a tenant with work (ready batch covered by its
-// deficit) is chosen within W. A is the tile-op allowance, 8 (48 / TILES) (3 TEN - 1),
-// when any tenant runs ADMM, and zero otherwise.
+// Wait bound of any tenant whose credit stays above -Q_T, for any reservations within the default
+// SYM_CYCLES: the last row of the arbitration section's table (other quanta of 11,400 >> QSHIFT in
+// all, TEN - 1 others), A0 = 2 TEN TILE_MAX under ADMM or AUTO load and zero otherwise, one strobe.
 uint32_t reserved_wait_bound(const Sizes& sz, bool admm_load);
-// W plus one more TURN: the chosen batch's first op has issued.
+// From a batch ready to its first op: one cycle to the offer, the wait, and BATCH_HOLD.
 uint32_t first_op_bound(const Sizes& sz, bool admm_load);
 
 // Cycles from the last op of an MMSE batch to the beat holding its last LLRs on an idle llr_m

@@ -741,8 +741,9 @@ static void test_sched() {
   // B_T = 96 + r_T (W_T + TURN) + 48: 100 MHz at W_T = 240 gives 96 + 112.5 + 48.
   CHECK(std::fabs(ring_bound(sz, 100, 240, 0.0) - 256.5) < 1e-9, "ring bound %f", ring_bound(sz, 100, 240, 0.0));
 
-  // Latency bound of a 1-PRB QPSK job at 16 layers, vectors in at cycles 100 to 111:
-  // 2,304 bits in five beats, last op by 111 + 288 + 39 = 438, last beat at 438 + 25 + 4.
+  // Latency bound of a 1-PRB QPSK job at 16 layers, vectors in at cycles 100 to 111: first op within
+  // 1 + (96 + 712 + 429 + 1) + 48 = 1,287, 2,304 bits in five beats, last op by 111 + 1,287 + 39 = 1,437,
+  // last beat at 1,437 + 25 + 4.
   Desc lat;
   lat.type = JOB_UL;
   lat.prb0 = 0;
@@ -754,16 +755,16 @@ static void test_sched() {
   for (int k = 0; k < 12; ++k) arrive.push_back(uint64_t(100 + k));
   LatencyAllowance allow;
   allow.wait = first_op_bound(sz, false);
-  CHECK(allow.wait == 288 && allow.pipe == 25, "allowances %u %u", allow.wait, allow.pipe);
+  CHECK(allow.wait == 1287 && allow.pipe == 25, "allowances %u %u", allow.wait, allow.pipe);
   cfg.bundle = BUN_4;
   std::vector<BatchBound> lb = ul_latency_bound(sz, lat, cfg, arrive, allow);
-  CHECK(lb.size() == 1 && lb[0].issued == 438 && lb[0].last_beat == 4 && lb[0].out == 467, "latency bound %llu %d %llu",
+  CHECK(lb.size() == 1 && lb[0].issued == 1437 && lb[0].last_beat == 4 && lb[0].out == 1466, "latency bound %llu %d %llu",
         lb.empty() ? 0ull : (unsigned long long)lb[0].issued, lb.empty() ? -1 : lb[0].last_beat,
         lb.empty() ? 0ull : (unsigned long long)lb[0].out);
-  // Two tenants on llr_m: every beat may wait one more cycle, 464, 466, ..., 472.
+  // Two tenants on llr_m: every beat may wait one more cycle, 1,463, 1,465, ..., 1,471.
   allow.beat_cycles = 2;
   lb = ul_latency_bound(sz, lat, cfg, arrive, allow);
-  CHECK(!lb.empty() && lb[0].out == 472, "latency bound, two tenants %llu", lb.empty() ? 0ull : (unsigned long long)lb[0].out);
+  CHECK(!lb.empty() && lb[0].out == 1471, "latency bound, two tenants %llu", lb.empty() ? 0ull : (unsigned long long)lb[0].out);
 
   // Portions: PRBs 3..12 with 8-PRB groups split as 3..6, 7 | 8..11, 12.
   cfg.bundle = BUN_8;
@@ -1158,7 +1159,8 @@ static void test_sizes() {
   d.nprb = 4;
   CHECK(job_cost(l, d, cfg) == 48, "layout MMSE 4 PRBs");
   CHECK(uncharged_bound(l, false) == 96 && uncharged_bound(l, true) == 96 + 3 * 192 * 4, "layout X");
-  CHECK(reserved_wait_bound(l, true) == 5 * 48 + 192 * 11, "layout W %u", reserved_wait_bound(l, true));
+  // The arbitration table's four-tenant row at 8 antennas and 4 layers (3,061) plus one strobe.
+  CHECK(reserved_wait_bound(l, true) == 3061 + 1, "layout W %u", reserved_wait_bound(l, true));
   // A whole ADMM carrier at K = 3 beside an MMSE carrier costs 3,278 + 8,192 cycles, above a symbol.
   d.nprb = 273;
   const uint32_t mmse = job_cost(l, d, cfg);
