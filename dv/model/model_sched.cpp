@@ -91,11 +91,6 @@ int bank_words(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
   return words;
 }
 
-uint32_t wait_bound(const Sizes& sz) {
-  const int pf_lead = sz.rec_words() + 5;
-  return static_cast<uint32_t>((sz.ten + 1) * std::max(48, pf_lead) + pf_lead);
-}
-
 int turn_cycles(const Sizes& sz) { return std::max(48, prefetch_cycles(sz, KIND_ADMM) + 8); }
 
 uint32_t reserved_wait_bound(const Sizes& sz, bool admm_load) {

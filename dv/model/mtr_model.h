@@ -599,9 +599,6 @@ int64_t target_index(const Desc& d, const AdmitState& st);
 int validate_push(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const HostCfg& host,
                   AdmitState& st);
 
-// (TEN + 1) max(48, PF_LEAD) + PF_LEAD, the first-op bound of plain round robin.
-uint32_t wait_bound(const Sizes& sz);
-
 // Record address of group g (absolute group on the bundle grid) in a bank based at bank_base.
 int record_addr(const Sizes& sz, int bank_base, const Desc& bank_job, const TenantCfg& cfg, int g);
 

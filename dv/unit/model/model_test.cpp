@@ -685,7 +685,6 @@ static void test_sched() {
   CHECK(2 * job_cost(sz, m, cfg) == 11520 && 2 * job_cost(sz, m, cfg) > 11400, "two ADMM carriers");
   CHECK(job_groups(m, cfg) == 69, "groups");
   CHECK(prefetch_cycles(sz, KIND_MMSE) == 26 && prefetch_cycles(sz, KIND_ADMM) == 32, "P");
-  CHECK(wait_bound(sz) == 5 * 48 + 30, "wait bound %u", wait_bound(sz));
 
   // Batch costs: max(v, 39), plus K v / TILES for an ADMM record.
   CHECK(batch_cost(sz, KIND_MMSE, 12, 1) == 39 && batch_cost(sz, KIND_ZF, 36, 1) == 39 &&
@@ -1139,8 +1138,8 @@ static void test_sizes() {
   CHECK(l.rec_words() == 4 && l.cmem_w() == 256 && l.llr_beat_w() == 128 && l.lane_ant() == 2, "layout");
   Sizes f = full_sizes();
   CHECK(f.rec_words() == 25 && f.cmem_w() == 1024 && f.cmem_depth() == 8192 && side_words(f) == 6, "full");
-  // Layout build: REC_WORDS 4, P_M 5, P_A 5 + ceil(12 / 8), PF_LEAD 9.
-  CHECK(prefetch_cycles(l, KIND_MMSE) == 5 && prefetch_cycles(l, KIND_ADMM) == 7 && wait_bound(l) == 5 * 48 + 9,
+  // Layout build: REC_WORDS 4, P_M 5, P_A 5 + ceil(12 / 8), SPAN 14.
+  CHECK(prefetch_cycles(l, KIND_MMSE) == 5 && prefetch_cycles(l, KIND_ADMM) == 7 && span_cycles(l) == 14,
         "layout scheduling constants");
   TenantCfg cfg;
   cfg.bundle = BUN_4;
