@@ -476,6 +476,7 @@ void test_arbiter_random() {
         registered = cand;
         for (int t = 0; t < ten; ++t) {
           if (arb.credit(t) > arb.quantum(t) || arb.credit(t) < -(cmax - 1)) ok_range = false;
+          if (arb.credit(t) >= (1 << (kCreditBits - 1)) || arb.credit(t) < -(1 << (kCreditBits - 1))) ok_range = false;
           if (arb.most_in_round(t) > arb.quantum(t) + cmax - 1) ok_round = false;
         }
       }
