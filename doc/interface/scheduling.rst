@@ -266,7 +266,9 @@ of 4 PRBs and one of 1 PRB:
 
 Two MMSE carriers with R_T = 5,700 each are admitted (6,606 cycles of
 11,400). An ADMM carrier with R_T = 5,800 beside an MMSE carrier with
-R_T = 3,400 is admitted (9,063 in all). Two ADMM carriers need 11,520
+R_T = 3,744 is admitted (9,063 in all), and 3,744 is also the smallest
+reservation that passes the host page's share check for the MMSE carrier at
+RATE 100 beside 5,800. Two ADMM carriers need 11,520
 cycles per interval, and the host page keeps the sum of the reservations at
 or below ``csr_host_sym_cycles`` (11,400), so the push of the second one is
 refused with ``VE_ADMIT`` whatever the split. At 8 antennas and 4 layers a
