@@ -135,7 +135,6 @@ module mtr_top #(
   wire [TEN*EGR_CW-1:0] csr_host_egr_base;
   wire [TEN*EGR_CW-1:0] csr_host_egr_size;
   wire [15:0] csr_host_sym_cycles;
-  wire [TEN*3-1:0] csr_host_quantum;
   wire [TEN*9-1:0] csr_cfg_nprb;
   wire [TEN*2-1:0] csr_cfg_bundle;
   wire [TEN*4-1:0] csr_cfg_kinds;
@@ -189,6 +188,7 @@ module mtr_top #(
   wire [TEN*32-1:0] sch_csr_cq_head;
   wire [TEN*5-1:0] sch_csr_cq_count;
   wire [TEN*32-1:0] sch_csr_status;
+  wire [TEN-1:0] sch_csr_live;
   wire [TEN-1:0] sch_csr_cnt_admit;
   wire [TEN-1:0] sch_csr_cnt_done;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -529,7 +529,6 @@ module mtr_top #(
       .csr_host_egr_base  (csr_host_egr_base),
       .csr_host_egr_size  (csr_host_egr_size),
       .csr_host_sym_cycles(csr_host_sym_cycles),
-      .csr_host_quantum   (csr_host_quantum),
       .csr_cfg_nprb       (csr_cfg_nprb),
       .csr_cfg_bundle     (csr_cfg_bundle),
       .csr_cfg_kinds      (csr_cfg_kinds),
@@ -555,6 +554,7 @@ module mtr_top #(
       .sch_csr_cq_head    (sch_csr_cq_head),
       .sch_csr_cq_count   (sch_csr_cq_count),
       .sch_csr_status     (sch_csr_status),
+      .sch_csr_live       (sch_csr_live),
       .ev_valid           ({cm_csr_ev_valid, ldl_csr_ev_valid, gr_csr_ev_valid, io_csr_ev_valid,
                             sch_csr_ev_valid}),
       .ev_tenant          ({cm_csr_ev_tenant, ldl_csr_ev_tenant, gr_csr_ev_tenant, io_csr_ev_tenant,
@@ -760,7 +760,6 @@ module mtr_top #(
       .csr_host_rsv        (csr_host_rsv),
       .csr_host_fbud       (csr_host_fbud),
       .csr_host_sym_cycles (csr_host_sym_cycles),
-      .csr_host_quantum    (csr_host_quantum),
       .csr_host_cmem_base  (csr_host_cmem_base),
       .csr_host_cmem_limit (csr_host_cmem_limit),
       .csr_cfg_nprb        (csr_cfg_nprb),
@@ -787,6 +786,7 @@ module mtr_top #(
       .sch_csr_cnt_done    (sch_csr_cnt_done),
       .sch_csr_cnt_abort   (sch_csr_cnt_abort),
       .sch_csr_status      (sch_csr_status),
+      .sch_csr_live        (sch_csr_live),
       .sch_gr_est_act      (sch_gr_est_act),
       .sch_gr_est_slot     (sch_gr_est_slot),
       .sch_gr_est_ngroups  (sch_gr_est_ngroups),

@@ -1,4 +1,4 @@
-// Bound assertions for the scheduler: ops, prefetch order, push handshake, queues, completions, wait bound and share.
+// Bound assertions for the scheduler: ops, prefetch order, push handshake, queues, completions, turns and share.
 
 // The disable conditions sample rst_n on the clock while the design uses it asynchronously.
 /* verilator lint_off SYNCASYNCNET */
@@ -57,7 +57,12 @@ module mtr_sched_chk #(
     adm_sch_slot_busy,
     io_sch_dlq_room,
     dl_commit,
-    csr_host_quantum,
+    turn_credit,
+    turn_quantum,
+    turn_round,
+    turn_late,
+    turn_late_ops,
+    choose_slot,
     sch_gr_est_act,
     sch_gr_est_jid,
     sch_gr_est_budget
@@ -124,7 +129,12 @@ module mtr_sched_chk #(
   input wire [TEN*ASLOTS-1:0] adm_sch_slot_busy;
   input wire [DLQ_AW:0] io_sch_dlq_room;
   input wire [DL_COMMIT_W-1:0] dl_commit;
-  input wire [TEN*QUANTUM_W-1:0] csr_host_quantum;
+  input wire [TEN*CREDIT_W-1:0] turn_credit;
+  input wire [TEN*TURN_Q_W-1:0] turn_quantum;
+  input wire turn_round;
+  input wire [TEN-1:0] turn_late;
+  input wire [CYC_W-1:0] turn_late_ops;
+  input wire choose_slot;
   input wire [TEN-1:0] sch_gr_est_act;
   input wire [TEN*TAG_JID_W-1:0] sch_gr_est_jid;
   input wire [TEN*GROUP_W-1:0] sch_gr_est_budget;
@@ -221,6 +231,16 @@ module mtr_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ((choose_gnt & ~(cand_rdy & ~gate_q)) == {TEN{1'b0}}));
 
+  // NO IDLE CHOICE SLOT
+  // The array can take a batch when no batch waits for its prefetch or its first op, the prefetch
+  // port is ready and spaced from the last accept, and the current batch, if any, has issued its
+  // first op and has at most PF_LEAD ops left. A ready offer is then always chosen.
+  a_no_idle_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (choose_slot && (cand_rdy != {TEN{1'b0}})) |-> (choose_gnt != {TEN{1'b0}}));
+  a_round_with_choice :
+  assert property (@(posedge clk) disable iff (!rst_n) turn_round |-> (choose_gnt != {TEN{1'b0}}));
+
   reg tile_now;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -292,7 +312,6 @@ module mtr_sched_chk #(
     end
   endfunction
 
-  localparam TILE_MAX = (12 * BATCH_PRB * ITER_MAX + TILES - 1) / TILES;  // full batch at K = 8
   function integer tile_ops;
     input [BATCH_PRB_W-1:0] n;
     input [ITER_W-1:0] iter;
@@ -316,6 +335,7 @@ module mtr_sched_chk #(
   wire pick_admm = (cand_kind[pick*D2_KIND_W+:D2_KIND_W] == KIND_ADMM);
   wire [ITER_W-1:0] pick_iter = cand_iter[pick*ITER_W+:ITER_W];
   wire first_op = sch_ap_op_valid && sch_ap_op_meta[OPM_FIRST_BIT];
+  wire [31:0] choice_cost = full_cost(pick_n) + (pick_admm ? tile_ops(pick_n, pick_iter) : 0);
   wire [31:0] deficit[0:TEN-1];
   wire [31:0] rsv_now[0:TEN-1];
   genvar gd;
@@ -467,6 +487,34 @@ module mtr_sched_chk #(
   end
 `endif
 
+  // TURN HOOK
+  // A testbench that defines MTR_TURN_HOOK sees, at every choice, the credits and quanta before it,
+  // the requests of the class being chosen and whether the choice ends a round.
+`ifdef MTR_TURN_HOOK
+  import "DPI-C" function void mtr_sched_turn_credit(
+    input int tenant,
+    input int credit,
+    input int quantum
+  );
+  import "DPI-C" function void mtr_sched_turn_choice(
+    input int tenant,
+    input int requests,
+    input int round_end,
+    input int reserved
+  );
+  wire [TEN-1:0] class_req = ((cand_rdy & cand_rsv) != {TEN{1'b0}}) ? (cand_rdy & cand_rsv) : cand_rdy;
+  integer h;
+  always @(posedge clk) begin
+    if (rst_n && chosen) begin
+      for (h = 0; h < TEN; h = h + 1) begin
+        mtr_sched_turn_credit(h, int'($signed(turn_credit[h*CREDIT_W+:CREDIT_W])),
+                              int'(turn_quantum[h*TURN_Q_W+:TURN_Q_W]));
+      end
+      mtr_sched_turn_choice(pick, int'(class_req), int'(turn_round), int'(choose_rsv));
+    end
+  end
+`endif
+
   // Cost covers occupancy: with any tenant ready throughout, the array was never idle beyond the
   // costs charged in the interval and X.
   a_share_occupancy :
@@ -579,25 +627,44 @@ module mtr_sched_chk #(
           wait_all <= 16'd0;
         end
       end
-      // Every other tenant can take one turn of up to its quantum ahead of this one.
-      integer others;
-      integer q;
+      // TURN CREDIT
+      // The credit stays within [-(COST_MAX - 1), Q], so between two round ends a tenant is charged
+      // at most Q + COST_MAX - 1. A new quantum restarts the count.
+      wire signed [CREDIT_W-1:0] credit = turn_credit[t*CREDIT_W+:CREDIT_W];
+      wire [TURN_Q_W-1:0] quantum = turn_quantum[t*TURN_Q_W+:TURN_Q_W];
+      reg [TURN_Q_W-1:0] quantum_q;
+      integer charged;
+      integer charge_now;
+      integer late_cost;  // tile ops of the tenant's last choice
       always @* begin
-        others = 0;
-        for (q = 0; q < TEN; q = q + 1) begin
-          if (q != t) begin
-            // A quantum of zero acts as one.
-            others = others + ((csr_host_quantum[q*QUANTUM_W+:QUANTUM_W] == {QUANTUM_W{1'b0}}) ? 1 :
-                {29'd0, csr_host_quantum[q*QUANTUM_W+:QUANTUM_W]});
+        charge_now = (choose_gnt[t] ? int'(choice_cost) : 0) + (turn_late[t] ? late_cost : 0);
+      end
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          quantum_q <= {{(TURN_Q_W - 1) {1'b0}}, 1'b1};
+          charged <= 0;
+          late_cost <= 0;
+        end else begin
+          quantum_q <= quantum;
+          if (choose_gnt[t]) begin
+            late_cost <= tile_ops(pick_n, pick_iter);
+          end
+          if (turn_round || (quantum != quantum_q)) begin
+            charged <= charge_now;
+          end else begin
+            charged <= charged + charge_now;
           end
         end
       end
-      wire [31:0] limit_full = (2 + others) * TURN;
-      wire [31:0] limit_all = limit_full + TILE_MAX * (2 * TEN + others);
-      a_wait_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) {16'd0, wait_ops} <= limit_full);
-      a_wait_bound_tiles :
-      assert property (@(posedge clk) disable iff (!rst_n) {16'd0, wait_all} <= limit_all);
+      a_credit_low :
+      assert property (@(posedge clk) disable iff (!rst_n) int'(credit) >= 1 - COST_MAX);
+      a_credit_high :
+      assert property (@(posedge clk) disable iff (!rst_n) int'(credit) <= int'(quantum));
+      a_round_charge :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (quantum == quantum_q) |-> (charged <= int'(quantum) + COST_MAX - 1));
+      a_late_ops :
+      assert property (@(posedge clk) disable iff (!rst_n) turn_late[t] |-> (int'(turn_late_ops) == late_cost));
 
       // RECEIVING JOBS
       // mtr_io matches the next job in the cycle of the report, so the ended job must be gone after it.
@@ -676,7 +743,12 @@ bind mtr_sched mtr_sched_chk #(
     .adm_sch_slot_busy   (adm_sch_slot_busy),
     .io_sch_dlq_room     (io_sch_dlq_room),
     .dl_commit           (dl_commit),
-    .csr_host_quantum    (csr_host_quantum),
+    .turn_credit         (turn_credit),
+    .turn_quantum        (turn_quantum),
+    .turn_round          (turn_round),
+    .turn_late           (turn_late),
+    .turn_late_ops       (turn_late_ops),
+    .choose_slot         (choose_slot),
     .sch_gr_est_act      (sch_gr_est_act),
     .sch_gr_est_jid      (sch_gr_est_jid),
     .sch_gr_est_budget   (sch_gr_est_budget)

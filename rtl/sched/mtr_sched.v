@@ -19,7 +19,6 @@ module mtr_sched #(
     csr_host_rsv,
     csr_host_fbud,
     csr_host_sym_cycles,
-    csr_host_quantum,
     csr_host_cmem_base,
     csr_host_cmem_limit,
     csr_cfg_nprb,
@@ -46,6 +45,7 @@ module mtr_sched #(
     sch_csr_cnt_done,
     sch_csr_cnt_abort,
     sch_csr_status,
+    sch_csr_live,
     sch_gr_est_act,
     sch_gr_est_slot,
     sch_gr_est_ngroups,
@@ -209,7 +209,6 @@ module mtr_sched #(
   input wire [TEN*CYC_W-1:0] csr_host_rsv;
   input wire [TEN*GROUP_W-1:0] csr_host_fbud;
   input wire [CYC_W-1:0] csr_host_sym_cycles;
-  input wire [TEN*QUANTUM_W-1:0] csr_host_quantum;
   input wire [TEN*CM_W-1:0] csr_host_cmem_base;
   input wire [TEN*CM_W-1:0] csr_host_cmem_limit;
   input wire [TEN*PRB_W-1:0] csr_cfg_nprb;
@@ -238,6 +237,7 @@ module mtr_sched #(
   output wire [TEN-1:0] sch_csr_cnt_done;
   output wire [TEN-1:0] sch_csr_cnt_abort;
   output wire [TEN*SCH_STATUS_W-1:0] sch_csr_status;
+  output wire [TEN-1:0] sch_csr_live;  // an admitted job without its completion entry
 
   // EST JOB
   output wire [TEN-1:0] sch_gr_est_act;
@@ -414,6 +414,8 @@ module mtr_sched #(
   wire [TEN*ITER_W-1:0] cand_iter;
   wire [TEN-1:0] cand_aslot;
   wire [TEN-1:0] cand_dl;
+  wire [TEN*CYC_W-1:0] cand_cost;
+  wire [TEN*CYC_W-1:0] cand_tiles;
   wire [DL_COMMIT_W-1:0] dl_commit;
   wire [TEN-1:0] choose_gnt;
   wire choose_rsv;
@@ -425,6 +427,12 @@ module mtr_sched #(
   wire [TEN*DESCQ_CNT_W-1:0] queue_count;
   wire [TEN*CPLQ_CNT_W-1:0] cq_alloc_count;
   wire [TEN*CPLQ_CNT_W-1:0] cq_pending;
+  wire [TEN*CREDIT_W-1:0] turn_credit;
+  wire [TEN*TURN_Q_W-1:0] turn_quantum;
+  wire turn_round;
+  wire [TEN-1:0] turn_late;
+  wire [CYC_W-1:0] turn_late_ops;
+  wire choose_slot;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TEN-1:0] gate = csr_ten_rst | csr_ten_in_rst;
   wire [QE_W*TEN-1:0] head_data;
@@ -435,7 +443,6 @@ module mtr_sched #(
       .TEN(TEN)
   ) u_issue (
       .clk                 (clk),
-      .quantum             (csr_host_quantum),
       .rst_n               (rst_n),
       .cand_rdy            (cand_rdy),
       .cand_jid            (cand_jid),
@@ -452,6 +459,15 @@ module mtr_sched #(
       .choose_gnt          (choose_gnt),
       .choose_rsv          (choose_rsv),
       .gate                (gate),
+      .host_rsv            (csr_host_rsv),
+      .cand_cost           (cand_cost),
+      .cand_tiles          (cand_tiles),
+      .turn_credit         (turn_credit),
+      .turn_quantum        (turn_quantum),
+      .turn_round          (turn_round),
+      .turn_late           (turn_late),
+      .turn_late_ops       (turn_late_ops),
+      .choose_slot         (choose_slot),
       .sch_ap_pf_valid     (sch_ap_pf_valid),
       .sch_ap_pf_tenant    (sch_ap_pf_tenant),
       .sch_ap_pf_jid       (sch_ap_pf_jid),
@@ -620,6 +636,8 @@ module mtr_sched #(
       .cand_kind            (cand_kind),
       .cand_iter            (cand_iter),
       .cand_aslot           (cand_aslot),
+      .cand_cost            (cand_cost),
+      .cand_tiles           (cand_tiles),
       .choose_gnt           (choose_gnt),
       .choose_rsv           (choose_rsv),
       .adm_sch_slot_busy    (adm_sch_slot_busy),
@@ -666,6 +684,15 @@ module mtr_sched #(
       .io_sch_dclosed_status(io_sch_dclosed_status),
       .io_sch_dlq_room      (io_sch_dlq_room)
   );
+
+  // LIVE TENANTS
+  // An entry retires into the visible completion queue when it is written there.
+  genvar gl;
+  generate
+    for (gl = 0; gl < TEN; gl = gl + 1) begin : g_live
+      assign sch_csr_live[gl] = (cq_pending[gl*CPLQ_CNT_W+:CPLQ_CNT_W] != {CPLQ_CNT_W{1'b0}});
+    end
+  endgenerate
 
   // SHARED REQUESTS AND EVENTS
   mtr_sched_req #(

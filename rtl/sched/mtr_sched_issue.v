@@ -22,7 +22,15 @@ module mtr_sched_issue #(
     choose_gnt,
     choose_rsv,
     gate,
-    quantum,
+    host_rsv,
+    cand_cost,
+    cand_tiles,
+    turn_credit,
+    turn_quantum,
+    turn_round,
+    turn_late,
+    turn_late_ops,
+    choose_slot,
     sch_ap_pf_valid,
     sch_ap_pf_tenant,
     sch_ap_pf_jid,
@@ -94,7 +102,17 @@ module mtr_sched_issue #(
   output wire [TEN-1:0] choose_gnt;
   output wire choose_rsv;  // class of the choice
   input wire [TEN-1:0] gate;  // tenant in soft reset
-  input wire [TEN*QUANTUM_W-1:0] quantum;  // batches per turn
+
+  // TURN CREDITS
+  input wire [TEN*CYC_W-1:0] host_rsv;
+  input wire [TEN*CYC_W-1:0] cand_cost;  // charge of the offer at its choice
+  input wire [TEN*CYC_W-1:0] cand_tiles;  // tile ops of the offer, charged late for AUTO
+  output wire [TEN*CREDIT_W-1:0] turn_credit;
+  output wire [TEN*TURN_Q_W-1:0] turn_quantum;
+  output wire turn_round;  // a choice in this cycle ends a round
+  output reg [TEN-1:0] turn_late;
+  output reg [CYC_W-1:0] turn_late_ops;
+  output wire choose_slot;  // the array can take a choice in this cycle
 
   // PREFETCH
   output reg sch_ap_pf_valid;
@@ -162,6 +180,7 @@ module mtr_sched_issue #(
   reg [ITER_W-1:0] nxt_iter;
   reg nxt_admm;  // the prefetched record is an ADMM record
   reg nxt_dl;
+  reg [CYC_W-1:0] nxt_tiles;
 
   reg pf_busy;
   reg [AGE_W-1:0] pf_age;  // cycles since the last accept, saturating
@@ -189,6 +208,8 @@ module mtr_sched_issue #(
   wire [TEN-1:0] rr_gnt;
   wire choose = slot_free && choose_time && (rr_gnt != {TEN{1'b0}});
 
+  assign choose_slot = slot_free && choose_time;
+
   // CLASSES
   // Slack requests count only when no tenant requests in the reserved class. An offer is never made
   // in a reset cycle, so the gate is left off the requests. A choice in the first cycle of a soft
@@ -197,17 +218,28 @@ module mtr_sched_issue #(
   wire [TEN-1:0] req_rsv = req_ready & cand_rsv;
   wire any_rsv = (req_rsv != {TEN{1'b0}});
 
+  wire round_end;
+
   mtr_sched_turn #(
-      .N (TEN),
-      .QW(QUANTUM_W)
-  ) u_rr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (any_rsv ? req_rsv : req_ready),
-      .advance(choose),
-      .quantum(quantum),
-      .gnt    (rr_gnt)
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_turn (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .host_rsv (host_rsv),
+      .req      (any_rsv ? req_rsv : req_ready),
+      .advance  (choose),
+      .cost     (cand_cost),
+      .late     (turn_late),
+      .late_ops (turn_late_ops),
+      .gnt      (rr_gnt),
+      .round_end(round_end),
+      .credit   (turn_credit),
+      .quantum  (turn_quantum)
   );
+
+  assign turn_round = choose && round_end;
 
   assign choose_gnt = choose ? rr_gnt : {TEN{1'b0}};
   assign choose_rsv = any_rsv;
@@ -254,6 +286,7 @@ module mtr_sched_issue #(
       op_valid        <= 1'b0;
       start_valid     <= 1'b0;
       auto_admm       <= {TEN{1'b0}};
+      turn_late       <= {TEN{1'b0}};
     end else begin
       sch_ap_pf_valid <= choose;
       sch_ap_pf_drop  <= 1'b0;
@@ -261,8 +294,12 @@ module mtr_sched_issue #(
       op_valid        <= issue;
       start_valid     <= issue && cur_first && (cur_path == PATH_ADMM);
       auto_admm       <= {TEN{1'b0}};
-      if (pf_end && !ap_sch_pf_fault && pf_admm && nxt_valid && nxt_auto && nxt_rsv && !nxt_dead) begin
-        auto_admm[nxt_ten] <= 1'b1;
+      turn_late       <= {TEN{1'b0}};
+      // The deficit takes the tile ops of a reserved AUTO batch only, the turn credit of every one,
+      // also of a batch that its tenant's soft reset drops.
+      if (pf_end && !ap_sch_pf_fault && pf_admm && nxt_valid && nxt_auto) begin
+        auto_admm[nxt_ten] <= nxt_rsv && !nxt_dead;
+        turn_late[nxt_ten] <= 1'b1;
       end
 
       // current batch
@@ -337,6 +374,7 @@ module mtr_sched_issue #(
       nxt_iter <= cand_iter[pick*ITER_W+:ITER_W];
       nxt_admm <= 1'b0;
       nxt_dl <= cand_dl[pick];
+      nxt_tiles <= cand_tiles[pick*CYC_W+:CYC_W];
     end else if (pf_end) begin
       nxt_admm <= nxt_slotted && pf_admm;
     end
@@ -353,6 +391,7 @@ module mtr_sched_issue #(
       cur_path  <= nxt_dl ? PATH_DL : (nxt_done ? nxt_admm : (nxt_slotted && pf_admm)) ? PATH_ADMM :
           PATH_MMSE;
     end
+    turn_late_ops <= nxt_tiles;
     op_meta <= {OPM_W{1'b0}};
     op_meta[OPM_TEN_LSB+:TID_W] <= {{(TID_W - TEN_W) {1'b0}}, cur_ten};
     op_meta[OPM_JID_LSB+:TAG_JID_W] <= cur_jid;

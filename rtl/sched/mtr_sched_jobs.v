@@ -137,6 +137,8 @@ module mtr_sched_jobs #(
     cand_kind,
     cand_iter,
     cand_aslot,
+    cand_cost,
+    cand_tiles,
     choose_gnt,
     choose_rsv,
     adm_sch_slot_busy,
@@ -325,6 +327,8 @@ module mtr_sched_jobs #(
   output wire [TEN*D2_KIND_W-1:0] cand_kind;
   output wire [TEN*ITER_W-1:0] cand_iter;
   output wire [TEN-1:0] cand_aslot;
+  output wire [TEN*CYC_W-1:0] cand_cost;
+  output wire [TEN*CYC_W-1:0] cand_tiles;
   input wire [TEN-1:0] choose_gnt;
   input wire choose_rsv;
   input wire [TEN*SLOT_N-1:0] adm_sch_slot_busy;
@@ -708,6 +712,8 @@ module mtr_sched_jobs #(
           .cand_kind(cand_kind[t*D2_KIND_W+:D2_KIND_W]),
           .cand_iter(cand_iter[t*ITER_W+:ITER_W]),
           .cand_aslot(cand_aslot[t]),
+          .cand_cost(cand_cost[t*CYC_W+:CYC_W]),
+          .cand_tiles(cand_tiles[t*CYC_W+:CYC_W]),
           .choose_gnt(choose_gnt[t]),
           .choose_rsv(choose_rsv),
           .slot_busy(adm_sch_slot_busy[t*ASLOTS+:ASLOTS]),

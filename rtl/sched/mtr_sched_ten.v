@@ -99,6 +99,8 @@ module mtr_sched_ten #(
     cand_kind,
     cand_iter,
     cand_aslot,
+    cand_cost,
+    cand_tiles,
     choose_gnt,
     choose_rsv,
     slot_busy,
@@ -272,6 +274,8 @@ module mtr_sched_ten #(
   output wire [1:0] cand_kind;
   output wire [ITER_W-1:0] cand_iter;
   output wire cand_aslot;
+  output wire [CYC_W-1:0] cand_cost;  // charge at the choice
+  output wire [CYC_W-1:0] cand_tiles;  // tile ops of the batch
   input wire choose_gnt;
   input wire choose_rsv;
   input wire [ASLOTS-1:0] slot_busy;
@@ -500,6 +504,8 @@ module mtr_sched_ten #(
   wire ul_aslot;
   wire dl_aslot;
   wire [CYC_W-1:0] auto_extra;
+  wire [CYC_W-1:0] ul_tiles;
+  wire [CYC_W-1:0] dl_tiles;
   /* verilator lint_off UNUSEDSIGNAL */  // the status word counts UL jobs only
   wire [JOB_CNT_W-1:0] dl_jobs;
   wire [CYC_W-1:0] dl_extra_unused;
@@ -528,6 +534,7 @@ module mtr_sched_ten #(
   reg off_rsv;
   reg off_dl;
   reg [CYC_W-1:0] off_cost;
+  reg [CYC_W-1:0] off_tiles;
   /* verilator lint_off UNUSEDSIGNAL */  // the class of the offer, kept for the bound checker
   reg [CYC_W-1:0] off_need;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -542,13 +549,15 @@ module mtr_sched_ten #(
   end
 
   always @(posedge clk) begin
-    off_rsv  <= (deficit >= sel_need);
-    off_dl   <= sel_dl;
+    off_rsv <= (deficit >= sel_need);
+    off_dl <= sel_dl;
     off_cost <= sel_cost;
+    off_tiles <= sel_dl ? dl_tiles : ul_tiles;
     off_need <= sel_need;
   end
 
-  wire [CYC_W-1:0] cand_cost = off_cost;
+  assign cand_cost  = off_cost;
+  assign cand_tiles = off_tiles;
 
   assign cand_rdy   = off_rdy && (off_dl ? dl_fresh : ul_fresh);
   assign cand_dl    = off_dl;
@@ -660,6 +669,7 @@ module mtr_sched_ten #(
       .cand_kind      (ul_kind),
       .cand_iter      (ul_iter),
       .cand_aslot     (ul_aslot),
+      .cand_tiles     (ul_tiles),
       .cand_fresh     (ul_fresh),
       .abort_set      (ul_abort_set),
       .choose_gnt     (choose_gnt && !off_dl),
@@ -757,6 +767,7 @@ module mtr_sched_ten #(
       .cand_kind      (dl_kind),
       .cand_iter      (dl_iter),
       .cand_aslot     (dl_aslot),
+      .cand_tiles     (dl_tiles),
       .cand_fresh     (dl_fresh),
       .abort_set      (dl_abort_set),
       .choose_gnt     (choose_gnt && off_dl),

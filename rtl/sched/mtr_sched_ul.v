@@ -77,6 +77,7 @@ module mtr_sched_ul #(
     cand_kind,
     cand_iter,
     cand_aslot,
+    cand_tiles,
     cand_fresh,
     abort_set,
     choose_gnt,
@@ -189,6 +190,7 @@ module mtr_sched_ul #(
   output wire [1:0] cand_kind;
   output wire [ITER_W-1:0] cand_iter;
   output wire cand_aslot;
+  output wire [CYC_W-1:0] cand_tiles;  // tile ops of the batch at K iterations
   output wire cand_fresh;  // readiness pipeline undisturbed
   output wire abort_set;  // a job of the table is aborted in this cycle
   input wire choose_gnt;
@@ -396,6 +398,7 @@ module mtr_sched_ul #(
   assign cand_iter  = job_iter[ij];
   assign cand_aslot = slot_used[0];
   assign cand_fresh = rd3_valid;
+  assign cand_tiles = {{(CYC_W - TILE_OPS_W) {1'b0}}, rd3_tiles};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

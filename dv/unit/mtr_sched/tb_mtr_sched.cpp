@@ -182,7 +182,32 @@ int bind_status(const Bank* bank, const Desc& d, int bundle) {
   return same ? ST_OK : ST_MALFORMED;
 }
 
+// Turn records from the scheduler checker, one per choice.
+struct TurnRecord {
+  long cycle = 0;
+  int tenant = 0, requests = 0, round_end = 0, reserved = 0;
+  int credit[kTen] = {}, quantum[kTen] = {};
+};
+std::vector<TurnRecord> turn_log;
+TurnRecord turn_next;
+const uint64_t* turn_clock = nullptr;
+
 }  // namespace
+
+extern "C" void mtr_sched_turn_credit(int tenant, int credit, int quantum) {
+  if (tenant < 0 || tenant >= kTen) return;
+  turn_next.credit[tenant] = credit;
+  turn_next.quantum[tenant] = quantum;
+}
+
+extern "C" void mtr_sched_turn_choice(int tenant, int requests, int round_end, int reserved) {
+  turn_next.cycle = turn_clock ? (long)*turn_clock : 0;
+  turn_next.tenant = tenant;
+  turn_next.requests = requests;
+  turn_next.round_end = round_end;
+  turn_next.reserved = reserved;
+  turn_log.push_back(turn_next);
+}
 
 int main(int argc, char** argv) {
   auto context = std::make_unique<VerilatedContext>();
@@ -195,6 +220,9 @@ int main(int argc, char** argv) {
 
   Tenant ten[kTen];
   uint64_t cycle = 0;
+  turn_clock = &cycle;
+  bool force_stb = false;  // a strobe in the next cycle, whatever the count
+  std::vector<std::pair<long, int>> late_log;  // (prefetch cycle, tenant) of AUTO records found ADMM
   long sym_index = 0;
   int slot = 255, sym = 13;
   int cyc_in_sym = 0;
@@ -234,8 +262,6 @@ int main(int argc, char** argv) {
     dut->csr_ten_rst = 0;
     dut->csr_ten_in_rst = 0;
     dut->csr_host_sym_cycles = kSymCycles;
-    dut->csr_host_quantum = 0;
-    for (int t = 0; t < kTen; ++t) dut->csr_host_quantum |= 1u << (3 * t);
     uint64_t rsv = 0, fbud = 0, base = 0, limit = 0, nprb = 0, bun = 0, kinds = 0, uld = 0, lead = 0,
              budget = 0;
     int part = (8 * kAnt * kLay) / kTen;
@@ -268,7 +294,8 @@ int main(int argc, char** argv) {
   auto step = [&]() {
     // strobes
     bool sym_stb = false, slot_stb = false;
-    if (strobes && ++cyc_in_sym >= kSymCycles) {
+    if (force_stb || (strobes && ++cyc_in_sym >= kSymCycles)) {
+      force_stb = false;
       cyc_in_sym = 0;
       sym_stb = true;
       slot_stb = (sym == 13);
@@ -464,6 +491,7 @@ int main(int argc, char** argv) {
                 jobs.empty() ? -1 : jobs.front());
         }
         pf_kind_now = admm ? ADMM : MMSE;
+        if (admm && b.bank_kind == AUTO) late_log.push_back({(long)cycle, pf_ten});
         if (admm) pf_timer += kSlotWords;
         // The choice was made in the previous cycle, against the slots and flags of that cycle.
         long c = (long)cycle - 1;
@@ -803,78 +831,258 @@ int main(int argc, char** argv) {
     }
   };
 
-  // TURN QUANTUM: every vector of four tenants waits and tenant 0 has a quantum of two. Each choice
-  // is replayed against round robin with turns: the tenant chosen last keeps the choice until its
-  // quantum is used, then the first requesting tenant after it follows.
-  auto turn_quantum_case = [&]() {
-    const int nprb = 24;
-    const int quantum[4] = {2, 1, 1, 1};
+  // TURN CREDITS
+  // A small credit model written from the arbitration rules replays every choice of a case: the
+  // credits before it, the eligible tenants of the class being chosen, a round end with the
+  // smallest common raise and the cap at the quantum, the turn and the charge. Every batch of
+  // these cases holds 48 vectors.
+  struct CreditJob {
+    int rsv = 0;       // reservation once the batches are released
+    int kind = MMSE;
+    int iter = 1;
+    int nprb = 0;      // no job when zero
+  };
+  auto quantum_of = [](int rsv) { return std::max(1, rsv >> 5); };
+  // One choice among the requests of the class being chosen: the eligible tenants, a round end
+  // when none is, and the turn. Returns the tenant, or -1 with no request.
+  auto credit_choose = [&](long* credit, const long* quantum, int requests, int holder, bool& round_end) {
+    int eligible = 0;
+    for (int t = 0; t < kTen; ++t)
+      if ((requests >> t & 1) && credit[t] > 0) eligible |= 1 << t;
+    round_end = eligible == 0 && requests != 0;
+    if (round_end) {
+      int shift = 0;
+      for (; shift < 8; ++shift) {
+        bool any = false;
+        for (int t = 0; t < kTen; ++t)
+          if ((requests >> t & 1) && credit[t] + (quantum[t] << shift) > 0) any = true;
+        if (any) break;
+      }
+      for (int t = 0; t < kTen; ++t) {
+        credit[t] = std::min(quantum[t], credit[t] + (quantum[t] << shift));
+        if ((requests >> t & 1) && credit[t] > 0) eligible |= 1 << t;
+      }
+    }
+    if (holder >= 0 && (eligible >> holder & 1)) return holder;
+    for (int k = 1; k <= kTen; ++k) {
+      int u = ((holder < 0 ? kTen - 1 : holder) + k) % kTen;
+      if (eligible >> u & 1) return u;
+    }
+    return -1;
+  };
+  auto batch_cost = [](int kind, int iter) {
+    int v = 48;
+    return std::max(v, kSpan) + (kind == ADMM ? iter * v / kTiles : 0);
+  };
+  auto replay_credits = [&](size_t first, const CreditJob* jobs, const char* name) {
+    long credit[kTen];
+    int holder = -1;
+    size_t late_next = 0;
+    while (late_next < late_log.size() && late_log[late_next].first < turn_log[first].cycle) ++late_next;
+    int rounds = 0;
+    for (size_t i = first; i < turn_log.size(); ++i) {
+      const TurnRecord& r = turn_log[i];
+      for (; late_next < late_log.size() && late_log[late_next].first < r.cycle; ++late_next) {
+        int t = late_log[late_next].second;
+        if (i > first) credit[t] -= (long)jobs[t].iter * 48 / kTiles;
+      }
+      for (int t = 0; t < kTen; ++t) {
+        check(r.quantum[t] == quantum_of(jobs[t].rsv), "quantum from the reservation", r.quantum[t],
+              quantum_of(jobs[t].rsv));
+        if (i == first) credit[t] = r.credit[t];
+        check(r.credit[t] == credit[t], "credit before a choice against the model", r.credit[t], credit[t]);
+        check(credit[t] >= -(long)(std::max(48, kSpan) + 8 * 48 / kTiles - 1) && credit[t] <= r.quantum[t],
+              "credit within its bounds", credit[t], r.quantum[t]);
+      }
+      if (r.credit[r.tenant] != credit[r.tenant]) {
+        std::printf("%s: choice %zu at cycle %ld differs from the model\n", name, i - first, r.cycle);
+        break;
+      }
+      long quantum[kTen];
+      for (int t = 0; t < kTen; ++t) quantum[t] = quantum_of(jobs[t].rsv);
+      bool round_end = false;
+      long before[kTen];
+      std::copy(credit, credit + kTen, before);
+      int want = credit_choose(credit, quantum, r.requests, holder, round_end);
+      // The first choice of a case may go to any eligible tenant, as the turn before it is not modeled.
+      if (holder < 0) {
+        std::copy(before, before + kTen, credit);
+        int any = credit_choose(credit, quantum, r.requests, r.tenant, round_end);
+        want = any;
+      }
+      rounds += round_end;
+      check(r.round_end == (int)round_end, "round end against the model", r.round_end, round_end);
+      check(r.tenant == want, "choice against the credit model", r.tenant, want);
+      if (r.tenant != want) {
+        std::printf("%s: choice %zu at cycle %ld, requests %x\n", name, i - first, r.cycle, r.requests);
+        break;
+      }
+      holder = r.tenant;
+      credit[r.tenant] -= batch_cost(jobs[r.tenant].kind, jobs[r.tenant].iter);
+    }
+    return rounds;
+  };
+  // Pushes the jobs, waits until every one receives, fills the rings at once with the prefetch
+  // held, then releases the prefetch, at a strobe when asked. Returns the first turn record of the
+  // batches, and the cycles of the first and last op of the case.
+  auto credit_run = [&](const CreditJob* jobs, bool release_at_strobe, long& op_first, long& op_last,
+                        long& op_count) {
     for (int t = 0; t < kTen; ++t) {
       ten[t].feed = false;
       set_rsv(t, 60000);
+      ten[t].iter = jobs[t].iter;
     }
     while (!(sym == 2)) run(1);
     const int target = (slot + 1) & 255;
+    int all = 0;
     for (int t = 0; t < kTen; ++t) {
+      if (jobs[t].nprb == 0) continue;
+      all |= 1 << t;
       Desc est;
-      est.type = EST, est.slot = target, est.prb0 = 0, est.nprb = 32, est.layers = 4, est.tag = 170 + t;
-      expect_push("est for turns", t, est, VE_NONE, ST_OK);
+      est.type = EST, est.slot = target, est.prb0 = 0, est.nprb = jobs[t].nprb, est.layers = 4, est.tag = 170 + t;
+      est.kind = jobs[t].kind, est.iter = jobs[t].iter;
+      expect_push("est for the credit case", t, est, VE_NONE, ST_OK);
       Desc ul;
-      ul.type = UL, ul.slot = target, ul.sym = 0, ul.prb0 = 0, ul.nprb = nprb, ul.layers = 4, ul.mod = 3;
-      ul.tag = 174 + t;
-      expect_push("ul for turns", t, ul, VE_NONE, ST_OK);
+      ul.type = UL, ul.slot = target, ul.sym = 0, ul.prb0 = 0, ul.nprb = jobs[t].nprb, ul.layers = 4, ul.mod = 3;
+      ul.kind = jobs[t].kind, ul.iter = jobs[t].iter, ul.tag = 174 + t;
+      expect_push("ul for the credit case", t, ul, VE_NONE, ST_OK);
     }
-    const int all = (1 << kTen) - 1;
     for (int i = 0; i < 20 * kSymCycles && (dut->sch_io_rx_act & all) != all; ++i) run(1);
-    check((dut->sch_io_rx_act & all) == all, "four jobs receiving for turns", dut->sch_io_rx_act & all, all);
+    check((dut->sch_io_rx_act & all) == all, "jobs receiving for the credit case", dut->sch_io_rx_act & all, all);
     run(2);
     pf_hold = true;
-    dut->csr_host_quantum = 0;
     for (int t = 0; t < kTen; ++t) {
-      dut->csr_host_quantum |= (uint32_t)quantum[t] << (3 * t);
+      set_rsv(t, jobs[t].rsv);
       ten[t].avail += ten[t].rx_left;
       ten[t].rx_left = 0;
     }
     dut->io_sch_rx_done = all;
     dut->io_sch_rx_status = 0;
     dut->eval();
-    run(10);
-    const int batches = (nprb + 3) / 4;
-    int ptr = pf_log.empty() ? kTen - 1 : pf_log.back().second;
-    size_t first = pf_log.size();
+    run(40);
+    if (release_at_strobe) {
+      // The choice waits for the prefetch port alone, which opens in the strobe cycle.
+      while (cyc_in_sym > kSymCycles - 60) run(1);
+      force_stb = true;
+    }
+    size_t first = turn_log.size();
+    long ops_before = 0;
+    for (int t = 0; t < kTen; ++t) ops_before += ten[t].ops;
     pf_hold = false;
-    run(batches * kTen * 80);
-
-    int left[4], used = 0, runs_of_two = 0;
-    for (int t = 0; t < kTen; ++t) left[t] = batches;
-    for (size_t i = first; i < pf_log.size(); ++i) {
-      int got = pf_log[i].second, want = -1;
-      if (left[ptr] > 0 && used < quantum[ptr] && i > first) want = ptr;
-      for (int k = 1; k <= kTen && want < 0; ++k)
-        if (left[(ptr + k) % kTen] > 0) want = (ptr + k) % kTen;
-      check(got == want, "choice against round robin with turns", got, want);
-      if (got != want) break;
-      used = (got == ptr && i > first) ? used + 1 : 1;
-      if (got == 0 && used == 2) ++runs_of_two;
-      ptr = got;
-      --left[got];
+    first_op = -1;
+    long total = 0;
+    for (int t = 0; t < kTen; ++t) total += 12L * jobs[t].nprb;
+    for (int i = 0; i < 40 * kSymCycles; ++i) {
+      long ops = -ops_before;
+      for (int t = 0; t < kTen; ++t) ops += ten[t].ops;
+      if (ops >= total) break;
+      run(1);
     }
-    for (int t = 0; t < kTen; ++t) check(left[t] == 0, "batches chosen in turns", left[t], 0);
-    check(runs_of_two >= batches / 2 - 1, "tenant 0 chosen twice in a row", runs_of_two, batches / 2 - 1);
-    dut->csr_host_quantum = 0;
-    for (int t = 0; t < kTen; ++t) {
-      dut->csr_host_quantum |= 1u << (3 * t);
-      ten[t].feed = true;
-    }
+    op_first = first_op;
+    op_last = last_op;
+    op_count = -ops_before;
+    for (int t = 0; t < kTen; ++t) op_count += ten[t].ops;
+    check(op_count == total, "ops of the credit case", op_count, total);
+    for (int t = 0; t < kTen; ++t) ten[t].feed = true;
     for (int i = 0; i < 20 * kSymCycles; ++i) {
       bool pending = false;
       for (int t = 0; t < kTen; ++t) pending = pending || !ten[t].expect.empty();
       if (!pending) break;
       run(1);
     }
-    for (int t = 0; t < kTen; ++t) check(ten[t].expect.empty(), "turn completions", ten[t].expect.size(), 0);
-    std::printf("turns: tenant 0 took two batches in a row %d times\n", runs_of_two);
+    for (int t = 0; t < kTen; ++t) check(ten[t].expect.empty(), "credit case completions", ten[t].expect.size(), 0);
+    return first;
   };
+  // Without ADMM load every 48-vector batch runs back to back with the next, so the ops of a case
+  // fill every cycle from its first op to its last.
+  auto check_no_idle = [&](const char* name, long op_first, long op_last, long op_count) {
+    check(op_last - op_first + 1 == op_count, name, op_last - op_first + 1, op_count);
+  };
+
+  auto strobe_choice_case = [&]() {
+    CreditJob jobs[kTen];
+    jobs[0].rsv = 2000, jobs[0].nprb = 16;
+    jobs[1].rsv = 1000, jobs[1].nprb = 16;
+    long f, l, n;
+    size_t first = credit_run(jobs, true, f, l, n);
+    check(first < turn_log.size(), "choices of the strobe case", turn_log.size() - first, 1);
+    if (first >= turn_log.size()) return;
+    const TurnRecord& r = turn_log[first];
+    bool at_strobe = std::find(stb_log.begin(), stb_log.end(), r.cycle) != stb_log.end();
+    check(at_strobe, "first choice in the strobe cycle", r.cycle, stb_log.empty() ? -1 : stb_log.back());
+    check(r.reserved == 1, "reserved choice in the strobe cycle", r.reserved, 1);
+    // The replay compares the credit at the next choice, which must show the charge.
+    check(turn_log.size() - first >= 2, "a choice after the strobe choice", turn_log.size() - first, 2);
+    replay_credits(first, jobs, "strobe_choice");
+    std::printf("strobe_choice: choice at cycle %ld reserved %d, credit %d then %d\n", r.cycle, r.reserved,
+                r.credit[r.tenant], turn_log.size() - first >= 2 ? turn_log[first + 1].credit[r.tenant] : 0);
+  };
+
+  auto credit_debt_case = [&]() {
+    CreditJob jobs[kTen];
+    jobs[0].rsv = 320, jobs[0].nprb = 24;  // quantum 10
+    jobs[1].rsv = 2000, jobs[1].nprb = 24;  // quantum 62
+    long f, l, n;
+    size_t first = credit_run(jobs, false, f, l, n);
+    int rounds = replay_credits(first, jobs, "credit_debt");
+    // Tenant 0 pays its debt over several rounds while tenant 1 keeps being chosen.
+    int run1 = 0, longest = 0;
+    for (size_t i = first; i < turn_log.size(); ++i) {
+      const TurnRecord& r = turn_log[i];
+      if (r.tenant == 1 && (r.requests & 1)) longest = std::max(longest, ++run1);
+      if (r.tenant == 0) run1 = 0;
+    }
+    check(longest >= 3, "small-quantum tenant passed over for its debt", longest, 3);
+    check_no_idle("no idle cycle in the debt case", f, l, n);
+    std::printf("credit_debt: %d round ends, tenant 1 chosen %d times in a row over tenant 0\n", rounds, longest);
+  };
+
+  auto credit_rsv20_case = [&]() {
+    CreditJob alone[kTen];
+    alone[0].rsv = 20, alone[0].nprb = 24;
+    long f, l, n;
+    size_t first = credit_run(alone, false, f, l, n);
+    int rounds = replay_credits(first, alone, "credit_rsv20 alone");
+    check_no_idle("no idle cycle with RSV 20 alone", f, l, n);
+    std::printf("credit_rsv20: alone %ld ops in %ld cycles, %d round ends\n", n, l - f + 1, rounds);
+    CreditJob mix[kTen];
+    mix[0].rsv = 20, mix[0].nprb = 24;
+    mix[1].rsv = 2000, mix[1].nprb = 24;
+    mix[2].rsv = 640, mix[2].nprb = 16;
+    mix[3].rsv = 1200, mix[3].nprb = 16;
+    first = credit_run(mix, false, f, l, n);
+    rounds = replay_credits(first, mix, "credit_rsv20 beside others");
+    check_no_idle("no idle cycle with RSV 20 beside others", f, l, n);
+    std::printf("credit_rsv20: beside others %ld ops in %ld cycles, %d round ends\n", n, l - f + 1, rounds);
+  };
+
+  auto credit_q1_case = [&]() {
+    CreditJob jobs[kTen];
+    jobs[0].rsv = 40, jobs[0].nprb = 16;  // quantum 1
+    jobs[1].rsv = 50, jobs[1].nprb = 16;  // quantum 1
+    jobs[2].rsv = 3200, jobs[2].nprb = 16;  // quantum 100
+    long f, l, n;
+    size_t first = credit_run(jobs, false, f, l, n);
+    int rounds = replay_credits(first, jobs, "credit_q1");
+    check_no_idle("no idle cycle at quantum one", f, l, n);
+    std::printf("credit_q1: %ld ops in %ld cycles, %d round ends\n", n, l - f + 1, rounds);
+  };
+
+  auto credit_late_auto_case = [&]() {
+    CreditJob jobs[kTen];
+    jobs[0].rsv = 100, jobs[0].kind = AUTO, jobs[0].iter = 8, jobs[0].nprb = 16;  // quantum 3
+    jobs[1].rsv = 2000, jobs[1].nprb = 24;
+    long f, l, n;
+    size_t before = late_log.size();
+    size_t first = credit_run(jobs, false, f, l, n);
+    int rounds = replay_credits(first, jobs, "credit_late_auto");
+    // The AUTO tenant's own choice leaves its credit at or below zero, so its turn has passed on
+    // when the tile ops are charged.
+    check(late_log.size() - before >= 2, "AUTO records found ADMM", late_log.size() - before, 2);
+    check(quantum_of(jobs[0].rsv) - batch_cost(AUTO, 8) <= 0, "AUTO turn passes on at its choice", 1, 0);
+    std::printf("credit_late_auto: %zu late charges, %d round ends\n", late_log.size() - before, rounds);
+  };
+
   // RESET
   dut->clk = 0;
   dut->rst_n = 0;
@@ -889,17 +1097,29 @@ int main(int argc, char** argv) {
   dut->rst_n = 1;
   step();
 
-  // The turn case runs on its own, from a run with +case=turns.
+  // The turn-credit cases run on their own, each from a run with +case=NAME.
   const char* case_arg = context->commandArgsPlusMatch("case=");
-  if (case_arg && std::string(case_arg) == "+case=turns") {
+  if (case_arg && *case_arg) {
+    const std::string name = std::string(case_arg).substr(6);
+    const std::vector<std::pair<std::string, std::function<void()>>> cases = {
+        {"strobe_choice", strobe_choice_case},   {"credit_debt", credit_debt_case},
+        {"credit_rsv20", credit_rsv20_case},     {"credit_q1", credit_q1_case},
+        {"credit_late_auto", credit_late_auto_case}};
+    bool known = false;
     strobes = true;
     while (!(slot == 0 && sym == 0)) step();
-    turn_quantum_case();
+    for (const auto& c : cases) {
+      if (c.first == name) {
+        known = true;
+        c.second();
+      }
+    }
+    check(known, "known case", 0, 1);
     if (errors == 0) {
-      std::printf("PASS mtr_sched turns ant %d lay %d (%" PRIu64 " cycles)\n", kAnt, kLay, cycle);
+      std::printf("PASS mtr_sched %s ant %d lay %d (%" PRIu64 " cycles)\n", name.c_str(), kAnt, kLay, cycle);
       return 0;
     }
-    std::printf("FAIL mtr_sched turns %" PRIu64 " errors\n", errors);
+    std::printf("FAIL mtr_sched %s %" PRIu64 " errors\n", name.c_str(), errors);
     return 1;
   }
 
@@ -1421,7 +1641,7 @@ int main(int argc, char** argv) {
   }
 
   // DEFICIT CLASSES: every vector of four tenants waits, and each choice is replayed against the
-  // arbitration rules with the testbench's own deficits and round-robin pointer.
+  // arbitration rules with the testbench's own deficits, turn credits and turn.
   {
     const int nprb = 30;
     const int turn = std::max(48, kPa + 8);
@@ -1483,9 +1703,23 @@ int main(int argc, char** argv) {
     while (si < stb_log.size() && stb_log[si] < release) ++si;
     int reserved = 0, slack = 0;
     long worst = 0;
+    long credit[4], quantum[4];
+    for (int t = 0; t < kTen; ++t) quantum[t] = quantum_of((int)rsv[t]);
+    std::vector<std::pair<long, std::vector<long>>> credit_after;  // (choice cycle, credits after it)
+    size_t ti = 0;
     for (size_t i = first; i < pf_log.size(); ++i) {
       long c = pf_log[i].first;
       int got = pf_log[i].second;
+      while (ti < turn_log.size() && turn_log[ti].cycle < c) ++ti;
+      check(ti < turn_log.size() && turn_log[ti].cycle == c, "turn record of the choice", ti, turn_log.size());
+      if (ti >= turn_log.size()) break;
+      if (i == first) {
+        std::copy(turn_log[ti].credit, turn_log[ti].credit + kTen, credit);
+        credit_after.push_back({-1, std::vector<long>(credit, credit + kTen)});
+      }
+      for (int t = 0; t < kTen; ++t)
+        check(turn_log[ti].credit[t] == credit[t], "class case credit against the model", turn_log[ti].credit[t],
+              credit[t]);
       while (si < stb_log.size() && stb_log[si] < c) {
         for (int t = 0; t < kTen; ++t) {
           bool had = next[t] < costs.size() && deficit[t] >= costs[next[t]];
@@ -1494,16 +1728,15 @@ int main(int argc, char** argv) {
         }
         ++si;
       }
-      int want = -1;
-      bool cls = false;
-      for (int k = 1; k <= kTen && want < 0; ++k) {
-        int u = (ptr + k) % kTen;
-        if (next[u] < costs.size() && deficit[u] >= costs[next[u]]) want = u, cls = true;
+      int in_rsv = 0, in_slack = 0;
+      for (int u = 0; u < kTen; ++u) {
+        if (next[u] >= costs.size()) continue;
+        in_slack |= 1 << u;
+        if (deficit[u] >= costs[next[u]]) in_rsv |= 1 << u;
       }
-      for (int k = 1; k <= kTen && want < 0; ++k) {
-        int u = (ptr + k) % kTen;
-        if (next[u] < costs.size()) want = u;
-      }
+      const bool cls = in_rsv != 0;
+      bool round_end = false;
+      int want = credit_choose(credit, quantum, cls ? in_rsv : in_slack, ptr, round_end);
       check(got == want, "choice against the arbitration rules", got, want);
       if (getenv("TB_TRACE") || got != want)
         std::printf("choice %zu cycle %ld got %d want %d ptr %d deficits %ld %ld %ld %ld next %zu %zu %zu %zu\n", i - first,
@@ -1511,7 +1744,24 @@ int main(int argc, char** argv) {
                     next[2], next[3]);
       if (got != want) break;
       bool strobe_now = si < stb_log.size() && stb_log[si] == c;
+      credit[got] -= costs[next[got]];
       if (cls) {
+        // Wait bound of the specification, without ADMM load: 2 BATCH_HOLD, plus (D + 1) Q_u and
+        // E (C_MAX - 1) for every other tenant, plus the strobes in the wait.
+        long c0 = work_since[got];
+        long k0 = credit_after.front().second[got];
+        for (const auto& ca : credit_after)
+          if (ca.first < c0) k0 = ca.second[got];
+        long d = 0;
+        while (k0 + d * quantum[got] <= 0) ++d;
+        long e = (k0 > -quantum[got]) ? 1 : d + 1;
+        const long hold = std::max(48, kSpan), cmax = hold + 8 * 48 / kTiles;
+        long bound = 2 * hold;
+        for (int u = 0; u < kTen; ++u)
+          if (u != got) bound += (d + 1) * quantum[u] + e * (cmax - 1);
+        for (long sc : stb_log)
+          if (sc >= c0 && sc < c) ++bound;
+        check(c - c0 <= bound, "reserved wait within the bound", c - c0, bound);
         worst = std::max(worst, c - work_since[got]);
         if (!strobe_now) deficit[got] -= costs[next[got]];
         ++reserved;
@@ -1520,6 +1770,7 @@ int main(int argc, char** argv) {
       }
       ++next[got];
       ptr = got;
+      credit_after.push_back({c, std::vector<long>(credit, credit + kTen)});
       for (int t = 0; t < kTen; ++t) {
         bool has = next[t] < costs.size() && deficit[t] >= costs[next[t]];
         if (t == got || !has) work_since[t] = c + 1;
@@ -1527,13 +1778,12 @@ int main(int argc, char** argv) {
     }
     for (int t = 0; t < kTen; ++t) check(next[t] == costs.size(), "batches chosen", next[t], costs.size());
     check(reserved > 0 && slack > 0, "both classes used", reserved, slack);
-    check(worst <= (kTen + 1) * turn, "reserved wait within the bound", worst, (kTen + 1) * turn);
     for (int t = 0; t < kTen; ++t) {
       check(ten[t].expect.empty(), "class completions", ten[t].expect.size(), 0);
       ten[t].feed = true;
       set_rsv(t, 60000);
     }
-    std::printf("classes: %d reserved, %d slack, longest reserved wait %ld of %d\n", reserved, slack, worst,
+    std::printf("classes: %d reserved, %d slack, longest reserved wait %ld, batch turn %d\n", reserved, slack, worst,
                 (kTen + 1) * turn);
   }
 
