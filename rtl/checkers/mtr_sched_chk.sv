@@ -140,8 +140,6 @@ module mtr_sched_chk #(
   input wire [TEN*GROUP_W-1:0] sch_gr_est_budget;
 
   localparam SLOT_WORDS = TREC_WORDS;
-  localparam P_ADMM = REC_WORDS + 1 + SLOT_WORDS;
-  localparam TURN = (P_ADMM + 8 > BATCH_MAX) ? P_ADMM + 8 : BATCH_MAX;
   localparam [15:0] CQ_AGE = 64;  // strobes from admission to a visible entry
 
   // ONE OP PER CYCLE, POP WITH EVERY OP
@@ -230,6 +228,16 @@ module mtr_sched_chk #(
   a_choice_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((choose_gnt & ~(cand_rdy & ~gate_q)) == {TEN{1'b0}}));
+
+  reg [TEN*TURN_Q_W-1:0] quanta_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quanta_q <= {TEN{{(TURN_Q_W - 1) {1'b0}}, 1'b1}};
+    end else begin
+      quanta_q <= turn_quantum;
+    end
+  end
+  wire quanta_moved = (turn_quantum != quanta_q);
 
   // NO IDLE CHOICE SLOT
   // The array can take a batch when no batch waits for its prefetch or its first op, the prefetch
@@ -353,6 +361,32 @@ module mtr_sched_chk #(
       unstarted <= 3'd0;
     end else begin
       unstarted <= unstarted + {2'd0, chosen} - {2'd0, first_op};
+    end
+  end
+
+  // REQUESTS OF THE CLASS BEING CHOSEN, ADMM SLOTS IN USE
+  wire [TEN-1:0] class_req = ((cand_rdy & cand_rsv) != {TEN{1'b0}}) ? (cand_rdy & cand_rsv) : cand_rdy;
+  integer busy_slots;
+  integer slot_bit;
+  always @* begin
+    busy_slots = 0;
+    for (slot_bit = 0; slot_bit < TEN * ASLOTS; slot_bit = slot_bit + 1) begin
+      busy_slots = busy_slots + (adm_sch_slot_busy[slot_bit] ? 1 : 0);
+    end
+  end
+  // Batches of ADMM and AUTO banks chosen and not started hold reserved slots. A dropped batch or
+  // an AUTO record found MMSE is not taken off, so the count only errs high until no chosen
+  // batch waits.
+  integer slot_pend;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_pend <= 0;
+    end else if ((unstarted == 3'd0) && !chosen) begin
+      slot_pend <= 0;
+    end else begin
+      slot_pend <= slot_pend + ((chosen && ((cand_kind[pick*D2_KIND_W+:D2_KIND_W] == KIND_ADMM) ||
+          (cand_kind[pick*D2_KIND_W+:D2_KIND_W] == KIND_AUTO))) ? 1 : 0) -
+          ((sch_adm_start_valid && (slot_pend > 0)) ? 1 : 0);
     end
   end
 
@@ -502,7 +536,6 @@ module mtr_sched_chk #(
     input int round_end,
     input int reserved
   );
-  wire [TEN-1:0] class_req = ((cand_rdy & cand_rsv) != {TEN{1'b0}}) ? (cand_rdy & cand_rsv) : cand_rdy;
   integer h;
   always @(posedge clk) begin
     if (rst_n && chosen) begin
@@ -612,21 +645,6 @@ module mtr_sched_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           (open_jobs != 8'd0) |-> ((strobes - admitted_at[ret_ptr]) <= CQ_AGE));
 
-      // WAIT BOUND
-      reg [15:0] wait_ops;
-      reg [15:0] wait_all;
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          wait_ops <= 16'd0;
-          wait_all <= 16'd0;
-        end else if (work[t] && !choose_gnt[t]) begin
-          wait_ops <= wait_ops + {15'd0, !tile_now && !apply_held};
-          wait_all <= wait_all + {15'd0, !apply_held};
-        end else begin
-          wait_ops <= 16'd0;
-          wait_all <= 16'd0;
-        end
-      end
       // TURN CREDIT
       // The credit stays within [-(COST_MAX - 1), Q], so between two round ends a tenant is charged
       // at most Q + COST_MAX - 1. A new quantum restarts the count.
@@ -656,6 +674,67 @@ module mtr_sched_chk #(
           end
         end
       end
+      // WAIT BOUND
+      // From the first cycle c0 in which the tenant offers in the class being chosen, every cycle
+      // until its choice counts, except those in which mtr_apply holds its shadow set outside its
+      // contract. The bound is fixed at c0 from k0, D and A0 and grows by one with every strobe. A
+      // cycle whose offer a strobe or the tenant's own reserved AUTO charge withheld counts as offered.
+      // A new quantum of any tenant, which the host page allows only for a tenant without jobs,
+      // ends the wait unchecked.
+      reg excused;
+      reg auto_wait;  // an AUTO batch of the tenant waits for its prefetch report
+      reg waiting;
+      integer wait_len;
+      integer wait_bound;
+      wire offered = class_req[t] || excused;
+      integer k0;
+      integer rounds;
+      integer e_debt;
+      integer bound_c0;
+      integer u;
+      always @* begin
+        k0 = int'(credit) - (auto_wait ? late_cost : 0) - (turn_late[t] ? late_cost : 0);
+        rounds = (k0 > 0) ? 0 : (-k0) / int'(quantum) + 1;
+        e_debt = (k0 > -int'(quantum)) ? 1 : rounds + 1;
+        bound_c0 = 2 * BATCH_HOLD + TILE_MAX * (busy_slots + ((slot_pend > 2) ? 2 : slot_pend));
+        for (u = 0; u < TEN; u = u + 1) begin
+          if (u != t) begin
+            bound_c0 = bound_c0 + (rounds + 1) * int'(turn_quantum[u*TURN_Q_W+:TURN_Q_W]) +
+                e_debt * (COST_MAX - 1);
+          end
+        end
+      end
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          excused <= 1'b0;
+          auto_wait <= 1'b0;
+          waiting <= 1'b0;
+          wait_len <= 0;
+          wait_bound <= 0;
+        end else begin
+          excused <= sym_stb || auto_admm[t];
+          if (choose_gnt[t] && (cand_kind[t*D2_KIND_W+:D2_KIND_W] == KIND_AUTO)) begin
+            auto_wait <= 1'b1;
+          end else if (ap_sch_pf_done || sch_ap_pf_drop) begin
+            auto_wait <= 1'b0;
+          end
+          if (!waiting) begin
+            if (offered && !choose_gnt[t] && !gate[t]) begin
+              waiting <= 1'b1;
+              wait_len <= apply_held ? 0 : 1;
+              wait_bound <= bound_c0 + (sym_stb ? 1 : 0);
+            end
+          end else if (choose_gnt[t] || !offered || gate[t] || quanta_moved) begin
+            waiting <= 1'b0;
+          end else begin
+            wait_len <= wait_len + (apply_held ? 0 : 1);
+            wait_bound <= wait_bound + (sym_stb ? 1 : 0);
+          end
+        end
+      end
+      a_wait_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) waiting |-> (wait_len <= wait_bound));
+
       a_credit_low :
       assert property (@(posedge clk) disable iff (!rst_n) int'(credit) >= 1 - COST_MAX);
       a_credit_high :
