@@ -91,27 +91,24 @@ int bank_words(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
   return words;
 }
 
-uint32_t wait_bound(const Sizes& sz) {
-  const int pf_lead = sz.rec_words() + 5;
-  return static_cast<uint32_t>((sz.ten + 1) * std::max(48, pf_lead) + pf_lead);
-}
-
 int turn_cycles(const Sizes& sz) { return std::max(48, prefetch_cycles(sz, KIND_ADMM) + 8); }
 
 uint32_t reserved_wait_bound(const Sizes& sz, bool admm_load) {
-  const int tile = admm_load ? int(tile_cycles(sz, 48, 8)) * (3 * sz.ten - 1) : 0;
-  return static_cast<uint32_t>((sz.ten + 1) * turn_cycles(sz) + tile);
+  const int other_quanta = HostCfg().sym_cycles >> kQShift;
+  const int tile = admm_load ? 2 * sz.ten * tile_max(sz) : 0;
+  return static_cast<uint32_t>(2 * batch_hold(sz) + tile + 2 * other_quanta + (sz.ten - 1) * (cost_max(sz) - 1) + 1);
 }
 
 uint32_t first_op_bound(const Sizes& sz, bool admm_load) {
-  return reserved_wait_bound(sz, admm_load) + static_cast<uint32_t>(turn_cycles(sz));
+  return 1 + reserved_wait_bound(sz, admm_load) + static_cast<uint32_t>(batch_hold(sz));
 }
 
 // RESERVED SHARE
 
 uint32_t uncharged_bound(const Sizes& sz, bool admm_load) {
-  const int head = 2 * std::max(48, span_cycles(sz));
-  return static_cast<uint32_t>(admm_load ? head + 2 * int(tile_cycles(sz, 48, 8)) * sz.ten : head);
+  // Two ADMM slots per tenant carried in, and one late AUTO charge per tenant.
+  const int head = 2 * batch_hold(sz);
+  return static_cast<uint32_t>(admm_load ? head + 3 * tile_max(sz) * sz.ten : head);
 }
 
 uint32_t reserved_share_floor(const Sizes& sz, uint32_t rsv, uint32_t largest_cost, bool admm_load) {
@@ -157,6 +154,220 @@ double ring_bound(const Sizes& sz, int rate, uint32_t wait, double growth) {
   return 96.0 + rate / 256.0 * (double(wait) + turn_cycles(sz)) + 48.0 + growth;
 }
 
+// TURN CREDIT CONSTANTS
+
+int batch_hold(const Sizes& sz) { return std::max(48, span_cycles(sz)); }
+
+int tile_max(const Sizes& sz) { return 8 * 48 / sz.tiles(); }
+
+int cost_max(const Sizes& sz) { return batch_hold(sz) + tile_max(sz); }
+
+int ring_fix(const Sizes&) { return 4 * 48; }
+
+int ring_hold(const Sizes& sz) { return 2 * batch_hold(sz); }
+
+int turn_quantum(int rsv) { return std::max(1, rsv >> kQShift); }
+
+// HOST PAGE
+
+std::vector<int> host_quanta(const std::vector<HostTenant>& tenants) {
+  std::vector<int> q;
+  for (const HostTenant& h : tenants) q.push_back(h.counted() ? turn_quantum(h.rsv) : 0);
+  return q;
+}
+
+int ring_need(const Sizes& sz, int rate, int q_t, int sum_q, int n) {
+  const int64_t others = n - 1;
+  const int64_t window = ring_hold(sz) + 2 * others * tile_max(sz) + 2 * int64_t(sum_q - q_t) +
+                         others * (cost_max(sz) - 1);
+  return ring_fix(sz) + int((int64_t(rate) * window + 255) / 256);
+}
+
+int share_rsv_min(const Sizes&, int rate, int sum_q_others) {
+  if (rate >= 256) return sum_q_others == 0 && rate == 256 ? 0 : -1;
+  const int64_t num = int64_t(rate) * sum_q_others;
+  const int64_t q = std::max<int64_t>(1, (num + (256 - rate) - 1) / (256 - rate));
+  if (q == 1) return 0;
+  return int(q << kQShift);
+}
+
+// A partition is the half-open range [first, end); empty ranges never overlap.
+struct Span {
+  int64_t first = 0, end = 0;
+};
+
+static bool overlap(const Span& a, const Span& b) {
+  return a.end > a.first && b.end > b.first && a.first < b.end && b.first < a.end;
+}
+
+HostVerdict host_check(const Sizes& sz, const std::vector<HostTenant>& after, int sym_cycles) {
+  const int n_ten = int(after.size());
+  std::vector<int> q = host_quanta(after);
+  int n = 0;
+  int64_t sum_q = 0, sum_rsv = 0;
+  for (int t = 0; t < n_ten; ++t) {
+    if (!after[t].counted()) continue;
+    ++n;
+    sum_q += q[t];
+    sum_rsv += after[t].rsv;
+  }
+
+  auto refuse = [](int t, const std::string& what) {
+    return HostVerdict{false, "tenant " + std::to_string(t) + ": " + what};
+  };
+  auto spans = [](const HostTenant& h) {
+    // Bit 0 of the egress base and size is taken as zero.
+    return std::array<Span, 4>{Span{h.aing_base, int64_t(h.aing_base) + h.aing_size},
+                               Span{h.ling_base, int64_t(h.ling_base) + h.ling_size},
+                               Span{h.egr_base & ~1, int64_t(h.egr_base & ~1) + (h.egr_size & ~1)},
+                               Span{h.cmem_base, h.cmem_limit}};
+  };
+  static const char* const kName[4] = {"antenna ingress", "layer ingress", "egress", "cmem"};
+  const int64_t depth[4] = {sz.aing_depth(), sz.ling_depth(), sz.egr_depth(), sz.cmem_depth()};
+
+  for (int t = 0; t < n_ten; ++t) {
+    const HostTenant& h = after[t];
+    if (!h.enabled) continue;
+    const std::array<Span, 4> mine = spans(h);
+    for (int p = 0; p < 4; ++p) {
+      const bool inside = p == 3 ? h.cmem_base < h.cmem_limit && h.cmem_limit <= depth[p]
+                                 : mine[p].first >= 0 && mine[p].end <= depth[p];
+      if (!inside) return refuse(t, std::string(kName[p]) + " partition outside its memory");
+    }
+    for (int u = 0; u < n_ten; ++u) {
+      if (u == t || !after[u].counted()) continue;
+      const std::array<Span, 4> theirs = spans(after[u]);
+      for (int p = 0; p < 4; ++p) {
+        if (overlap(mine[p], theirs[p]))
+          return refuse(t, std::string(kName[p]) + " partition overlaps tenant " + std::to_string(u));
+      }
+    }
+    if (h.egr_size < 2) return refuse(t, "EGR_SIZE below 2");
+  }
+
+  if (sum_rsv > sym_cycles)
+    return HostVerdict{false, "RSV sum " + std::to_string(sum_rsv) + " above SYM_CYCLES " + std::to_string(sym_cycles)};
+
+  for (int t = 0; t < n_ten; ++t) {
+    const HostTenant& h = after[t];
+    if (!h.enabled) continue;
+    if (int64_t(h.rate) * sum_q > 256 * int64_t(q[t]))
+      return refuse(t, "share check RATE " + std::to_string(h.rate) + " x " + std::to_string(sum_q) + " > 256 x " +
+                           std::to_string(q[t]));
+    const int need = ring_need(sz, h.rate, q[t], int(sum_q), n);
+    if (h.aing_size < need) return refuse(t, "AING_SIZE " + std::to_string(h.aing_size) + " below " + std::to_string(need));
+    if (h.ling_size < need) return refuse(t, "LING_SIZE " + std::to_string(h.ling_size) + " below " + std::to_string(need));
+  }
+  return HostVerdict{true, ""};
+}
+
+// ARBITRATION BOUNDS
+
+int wait_round_ends(int credit, int q_t) {
+  if (credit > 0) return 0;
+  return (-credit) / q_t + 1;
+}
+
+uint64_t arb_wait_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, const WaitStart& start) {
+  const int q_t = std::max(1, quanta[t]);
+  const int64_t d = wait_round_ends(start.credit, q_t);
+  const int64_t e = start.credit > -q_t ? 1 : d + 1;
+  int64_t others = 0;
+  for (size_t u = 0; u < quanta.size(); ++u) {
+    if (u == t || quanta[u] == 0) continue;
+    if (!start.chosen.empty() && !start.chosen[u]) continue;
+    others += (d + 1) * quanta[u] + e * (cost_max(sz) - 1);
+  }
+  return uint64_t(2 * batch_hold(sz)) + start.tile_ops + uint64_t(others) + uint64_t(start.strobes);
+}
+
+static int counted(const std::vector<int>& quanta) {
+  int n = 0;
+  for (int q : quanta) n += q > 0;
+  return n;
+}
+
+uint64_t arb_wait_table(const Sizes& sz, const std::vector<int>& quanta, size_t t) {
+  WaitStart w;
+  w.credit = 0;
+  w.tile_ops = uint64_t(2 * counted(quanta) * tile_max(sz));
+  return arb_wait_bound(sz, quanta, t, w);
+}
+
+uint64_t arb_wait_worst(const Sizes& sz, const std::vector<int>& quanta, size_t t) {
+  WaitStart w;
+  w.credit = -(cost_max(sz) - 1);
+  w.tile_ops = uint64_t(2 * counted(quanta) * tile_max(sz));
+  w.strobes = 1;
+  return arb_wait_bound(sz, quanta, t, w);
+}
+
+uint64_t arb_first_op_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t) {
+  return arb_wait_worst(sz, quanta, t) + uint64_t(batch_hold(sz));
+}
+
+// INGRESS RING BOUND
+
+static const int kTileRoundTrip = 12;
+
+OwnLoad own_load(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
+  OwnLoad own;
+  const int kind = d.type == JOB_DL ? KIND_ZF : d.kind;
+  own.symbol_vectors = d.nvec();
+
+  // The most frequent batch size of the job stands for its full batch.
+  std::map<int, int> sizes;
+  for (int v : job_batches(d, cfg)) ++sizes[v];
+  int v_t = 48, most = 0;
+  for (const auto& entry : sizes) {
+    if (entry.second > most || (entry.second == most && entry.first > v_t)) {
+      v_t = entry.first;
+      most = entry.second;
+    }
+  }
+
+  if (kind == KIND_AUTO) {
+    own.cycles_per_vector = double(job_cost(sz, d, cfg)) / double(own.symbol_vectors);
+    const int b = cfg.prbs_per_group();
+    int group_wait = 0;
+    for (int prb = 0; prb < b; prb += 4) {
+      const int v = 12 * std::min(4, b - prb);
+      group_wait += int(tile_cycles(sz, v, d.iter)) + kTileRoundTrip + v;
+    }
+    own.own_wait = std::min(job_groups(d, cfg), cfg.admm_budget) * group_wait;
+  } else {
+    const uint32_t c_t = batch_cost(sz, kind, v_t, d.iter);
+    own.cycles_per_vector = double(c_t) / double(v_t);
+    if (kind == KIND_ADMM) own.slot_tile_ops = int(tile_cycles(sz, v_t, d.iter));
+  }
+  return own;
+}
+
+static int64_t ring_window(const Sizes& sz, const std::vector<int>& quanta, size_t t) {
+  int64_t sum_q = 0;
+  for (int q : quanta) sum_q += q;
+  const int64_t others = counted(quanta) - 1;
+  return ring_hold(sz) + 2 * others * tile_max(sz) + 2 * (sum_q - quanta[t]) + others * (cost_max(sz) - 1);
+}
+
+double own_ring_extra(const Sizes&, int rate, const std::vector<int>& quanta, size_t t, const OwnLoad& own) {
+  const double r = rate / 256.0;
+  int64_t sum_q = 0;
+  for (int q : quanta) sum_q += q;
+  double extra = 0.0;
+  const double demand = rate * own.cycles_per_vector * double(sum_q);
+  const double supply = 256.0 * quanta[t];
+  if (demand > supply) extra += own.symbol_vectors * (1.0 - supply / demand);
+  extra += r * 2.0 * own.slot_tile_ops;
+  extra += r * own.own_wait;
+  return extra;
+}
+
+double ring_peak_bound(const Sizes& sz, int rate, const std::vector<int>& quanta, size_t t, const OwnLoad& own) {
+  const double base = ring_fix(sz) + rate / 256.0 * double(ring_window(sz, quanta, t));
+  return base + own_ring_extra(sz, rate, quanta, t, own);
+}
+
 // LATENCY BOUND OF AN UL JOB
 
 // A batch is ready once its last vector is in, and no earlier than its
@@ -173,6 +384,10 @@ std::vector<BatchBound> ul_latency_bound(const Sizes& sz, const Desc& d, const T
   if (kind == KIND_ADMM || kind == KIND_AUTO) unspecified("result latency of an ADMM batch");
   const int64_t bits_per_vec = 6LL * d.layers * mod_bits(d.mod);
   const int beat_w = sz.llr_beat_w();
+  // With the counted quanta the wait is the arbitration bound at any credit, from the offer one
+  // cycle after the batch is ready to the first op.
+  const uint64_t wait =
+      allow.quanta.empty() ? allow.wait : 1 + arb_first_op_bound(sz, allow.quanta, allow.tenant);
   uint64_t issued = 0;
   uint64_t beat_out = 0;
   int beats_out = 0;
@@ -183,7 +398,7 @@ std::vector<BatchBound> ul_latency_bound(const Sizes& sz, const Desc& d, const T
     const size_t last = size_t(b.first_vec + b.nvec - 1);
     bb.ready = last < vector_cycle.size() ? vector_cycle[last] : 0;
     const uint32_t cost = batch_cost(sz, kind, b.nvec, d.iter);
-    issued = std::max(bb.ready, issued) + allow.wait + cost;
+    issued = std::max(bb.ready, issued) + wait + cost;
     bb.issued = issued;
     const int64_t bits = bits_per_vec * (b.first_vec + b.nvec);
     bb.last_beat = int((bits + beat_w - 1) / beat_w) - 1;

@@ -1,4 +1,4 @@
-// Bound assertions for the scheduler: ops, prefetch order, push handshake, queues, completions, wait bound and share.
+// Bound assertions for the scheduler: ops, prefetch order, push handshake, queues, completions, turns and share.
 
 // The disable conditions sample rst_n on the clock while the design uses it asynchronously.
 /* verilator lint_off SYNCASYNCNET */
@@ -57,7 +57,12 @@ module mtr_sched_chk #(
     adm_sch_slot_busy,
     io_sch_dlq_room,
     dl_commit,
-    csr_host_quantum,
+    turn_credit,
+    turn_quantum,
+    turn_round,
+    turn_late,
+    turn_late_ops,
+    choose_slot,
     sch_gr_est_act,
     sch_gr_est_jid,
     sch_gr_est_budget
@@ -124,14 +129,17 @@ module mtr_sched_chk #(
   input wire [TEN*ASLOTS-1:0] adm_sch_slot_busy;
   input wire [DLQ_AW:0] io_sch_dlq_room;
   input wire [DL_COMMIT_W-1:0] dl_commit;
-  input wire [TEN*QUANTUM_W-1:0] csr_host_quantum;
+  input wire [TEN*CREDIT_W-1:0] turn_credit;
+  input wire [TEN*TURN_Q_W-1:0] turn_quantum;
+  input wire turn_round;
+  input wire [TEN-1:0] turn_late;
+  input wire [CYC_W-1:0] turn_late_ops;
+  input wire choose_slot;
   input wire [TEN-1:0] sch_gr_est_act;
   input wire [TEN*TAG_JID_W-1:0] sch_gr_est_jid;
   input wire [TEN*GROUP_W-1:0] sch_gr_est_budget;
 
   localparam SLOT_WORDS = TREC_WORDS;
-  localparam P_ADMM = REC_WORDS + 1 + SLOT_WORDS;
-  localparam TURN = (P_ADMM + 8 > BATCH_MAX) ? P_ADMM + 8 : BATCH_MAX;
   localparam [15:0] CQ_AGE = 64;  // strobes from admission to a visible entry
 
   // ONE OP PER CYCLE, POP WITH EVERY OP
@@ -220,6 +228,26 @@ module mtr_sched_chk #(
   a_choice_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((choose_gnt & ~(cand_rdy & ~gate_q)) == {TEN{1'b0}}));
+
+  reg [TEN*TURN_Q_W-1:0] quanta_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quanta_q <= {TEN{{(TURN_Q_W - 1) {1'b0}}, 1'b1}};
+    end else begin
+      quanta_q <= turn_quantum;
+    end
+  end
+  wire quanta_moved = (turn_quantum != quanta_q);
+
+  // NO IDLE CHOICE SLOT
+  // The array can take a batch when no batch waits for its prefetch or its first op, the prefetch
+  // port is ready and spaced from the last accept, and the current batch, if any, has issued its
+  // first op and has at most PF_LEAD ops left. A ready offer is then always chosen.
+  a_no_idle_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (choose_slot && (cand_rdy != {TEN{1'b0}})) |-> (choose_gnt != {TEN{1'b0}}));
+  a_round_with_choice :
+  assert property (@(posedge clk) disable iff (!rst_n) turn_round |-> (choose_gnt != {TEN{1'b0}}));
 
   reg tile_now;
   always @(posedge clk or negedge rst_n) begin
@@ -315,6 +343,7 @@ module mtr_sched_chk #(
   wire pick_admm = (cand_kind[pick*D2_KIND_W+:D2_KIND_W] == KIND_ADMM);
   wire [ITER_W-1:0] pick_iter = cand_iter[pick*ITER_W+:ITER_W];
   wire first_op = sch_ap_op_valid && sch_ap_op_meta[OPM_FIRST_BIT];
+  wire [31:0] choice_cost = full_cost(pick_n) + (pick_admm ? tile_ops(pick_n, pick_iter) : 0);
   wire [31:0] deficit[0:TEN-1];
   wire [31:0] rsv_now[0:TEN-1];
   genvar gd;
@@ -332,6 +361,32 @@ module mtr_sched_chk #(
       unstarted <= 3'd0;
     end else begin
       unstarted <= unstarted + {2'd0, chosen} - {2'd0, first_op};
+    end
+  end
+
+  // REQUESTS OF THE CLASS BEING CHOSEN, ADMM SLOTS IN USE
+  wire [TEN-1:0] class_req = ((cand_rdy & cand_rsv) != {TEN{1'b0}}) ? (cand_rdy & cand_rsv) : cand_rdy;
+  integer busy_slots;
+  integer slot_bit;
+  always @* begin
+    busy_slots = 0;
+    for (slot_bit = 0; slot_bit < TEN * ASLOTS; slot_bit = slot_bit + 1) begin
+      busy_slots = busy_slots + (adm_sch_slot_busy[slot_bit] ? 1 : 0);
+    end
+  end
+  // Batches of ADMM and AUTO banks chosen and not started hold reserved slots. A dropped batch or
+  // an AUTO record found MMSE is not taken off, so the count only errs high until no chosen
+  // batch waits.
+  integer slot_pend;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_pend <= 0;
+    end else if ((unstarted == 3'd0) && !chosen) begin
+      slot_pend <= 0;
+    end else begin
+      slot_pend <= slot_pend + ((chosen && ((cand_kind[pick*D2_KIND_W+:D2_KIND_W] == KIND_ADMM) ||
+          (cand_kind[pick*D2_KIND_W+:D2_KIND_W] == KIND_AUTO))) ? 1 : 0) -
+          ((sch_adm_start_valid && (slot_pend > 0)) ? 1 : 0);
     end
   end
 
@@ -466,6 +521,33 @@ module mtr_sched_chk #(
   end
 `endif
 
+  // TURN HOOK
+  // A testbench that defines MTR_TURN_HOOK sees, at every choice, the credits and quanta before it,
+  // the requests of the class being chosen and whether the choice ends a round.
+`ifdef MTR_TURN_HOOK
+  import "DPI-C" function void mtr_sched_turn_credit(
+    input int tenant,
+    input int credit,
+    input int quantum
+  );
+  import "DPI-C" function void mtr_sched_turn_choice(
+    input int tenant,
+    input int requests,
+    input int round_end,
+    input int reserved
+  );
+  integer h;
+  always @(posedge clk) begin
+    if (rst_n && chosen) begin
+      for (h = 0; h < TEN; h = h + 1) begin
+        mtr_sched_turn_credit(h, int'($signed(turn_credit[h*CREDIT_W+:CREDIT_W])),
+                              int'(turn_quantum[h*TURN_Q_W+:TURN_Q_W]));
+      end
+      mtr_sched_turn_choice(pick, int'(class_req), int'(turn_round), int'(choose_rsv));
+    end
+  end
+`endif
+
   // Cost covers occupancy: with any tenant ready throughout, the array was never idle beyond the
   // costs charged in the interval and X.
   a_share_occupancy :
@@ -563,40 +645,105 @@ module mtr_sched_chk #(
       assert property (@(posedge clk) disable iff (!rst_n)
           (open_jobs != 8'd0) |-> ((strobes - admitted_at[ret_ptr]) <= CQ_AGE));
 
-      // WAIT BOUND
-      reg [15:0] wait_ops;
-      reg [15:0] wait_all;
+      // TURN CREDIT
+      // The credit stays within [-(COST_MAX - 1), Q], so between two round ends a tenant is charged
+      // at most Q + COST_MAX - 1. A new quantum restarts the count.
+      wire signed [CREDIT_W-1:0] credit = turn_credit[t*CREDIT_W+:CREDIT_W];
+      wire [TURN_Q_W-1:0] quantum = turn_quantum[t*TURN_Q_W+:TURN_Q_W];
+      reg [TURN_Q_W-1:0] quantum_q;
+      integer charged;
+      integer charge_now;
+      integer late_cost;  // tile ops of the tenant's last choice
+      always @* begin
+        charge_now = (choose_gnt[t] ? int'(choice_cost) : 0) + (turn_late[t] ? late_cost : 0);
+      end
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          wait_ops <= 16'd0;
-          wait_all <= 16'd0;
-        end else if (work[t] && !choose_gnt[t]) begin
-          wait_ops <= wait_ops + {15'd0, !tile_now && !apply_held};
-          wait_all <= wait_all + {15'd0, !apply_held};
+          quantum_q <= {{(TURN_Q_W - 1) {1'b0}}, 1'b1};
+          charged <= 0;
+          late_cost <= 0;
         end else begin
-          wait_ops <= 16'd0;
-          wait_all <= 16'd0;
-        end
-      end
-      // Every other tenant can take one turn of up to its quantum ahead of this one.
-      integer others;
-      integer q;
-      always @* begin
-        others = 0;
-        for (q = 0; q < TEN; q = q + 1) begin
-          if (q != t) begin
-            // A quantum of zero acts as one.
-            others = others + ((csr_host_quantum[q*QUANTUM_W+:QUANTUM_W] == {QUANTUM_W{1'b0}}) ? 1 :
-                {29'd0, csr_host_quantum[q*QUANTUM_W+:QUANTUM_W]});
+          quantum_q <= quantum;
+          if (choose_gnt[t]) begin
+            late_cost <= tile_ops(pick_n, pick_iter);
+          end
+          if (turn_round || (quantum != quantum_q)) begin
+            charged <= charge_now;
+          end else begin
+            charged <= charged + charge_now;
           end
         end
       end
-      wire [31:0] limit_full = (2 + others) * TURN;
-      wire [31:0] limit_all = limit_full + TILE_MAX * (2 * TEN + others);
+      // WAIT BOUND
+      // From the first cycle c0 in which the tenant offers in the class being chosen, every cycle
+      // until its choice counts, except those in which mtr_apply holds its shadow set outside its
+      // contract. The bound is fixed at c0 from k0, D and A0 and grows by one with every strobe. A
+      // cycle whose offer a strobe or the tenant's own reserved AUTO charge withheld counts as offered.
+      // A new quantum of any tenant, which the host page allows only for a tenant without jobs,
+      // ends the wait unchecked.
+      reg excused;
+      reg auto_wait;  // an AUTO batch of the tenant waits for its prefetch report
+      reg waiting;
+      integer wait_len;
+      integer wait_bound;
+      wire offered = class_req[t] || excused;
+      integer k0;
+      integer rounds;
+      integer e_debt;
+      integer bound_c0;
+      integer u;
+      always @* begin
+        k0 = int'(credit) - (auto_wait ? late_cost : 0) - (turn_late[t] ? late_cost : 0);
+        rounds = (k0 > 0) ? 0 : (-k0) / int'(quantum) + 1;
+        e_debt = (k0 > -int'(quantum)) ? 1 : rounds + 1;
+        bound_c0 = 2 * BATCH_HOLD + TILE_MAX * (busy_slots + ((slot_pend > 2) ? 2 : slot_pend));
+        for (u = 0; u < TEN; u = u + 1) begin
+          if (u != t) begin
+            bound_c0 = bound_c0 + (rounds + 1) * int'(turn_quantum[u*TURN_Q_W+:TURN_Q_W]) +
+                e_debt * (COST_MAX - 1);
+          end
+        end
+      end
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          excused <= 1'b0;
+          auto_wait <= 1'b0;
+          waiting <= 1'b0;
+          wait_len <= 0;
+          wait_bound <= 0;
+        end else begin
+          excused <= sym_stb || auto_admm[t];
+          if (choose_gnt[t] && (cand_kind[t*D2_KIND_W+:D2_KIND_W] == KIND_AUTO)) begin
+            auto_wait <= 1'b1;
+          end else if (ap_sch_pf_done || sch_ap_pf_drop) begin
+            auto_wait <= 1'b0;
+          end
+          if (!waiting) begin
+            if (offered && !choose_gnt[t] && !gate[t]) begin
+              waiting <= 1'b1;
+              wait_len <= apply_held ? 0 : 1;
+              wait_bound <= bound_c0 + (sym_stb ? 1 : 0);
+            end
+          end else if (choose_gnt[t] || !offered || gate[t] || quanta_moved) begin
+            waiting <= 1'b0;
+          end else begin
+            wait_len <= wait_len + (apply_held ? 0 : 1);
+            wait_bound <= wait_bound + (sym_stb ? 1 : 0);
+          end
+        end
+      end
       a_wait_bound :
-      assert property (@(posedge clk) disable iff (!rst_n) {16'd0, wait_ops} <= limit_full);
-      a_wait_bound_tiles :
-      assert property (@(posedge clk) disable iff (!rst_n) {16'd0, wait_all} <= limit_all);
+      assert property (@(posedge clk) disable iff (!rst_n) waiting |-> (wait_len <= wait_bound));
+
+      a_credit_low :
+      assert property (@(posedge clk) disable iff (!rst_n) int'(credit) >= 1 - COST_MAX);
+      a_credit_high :
+      assert property (@(posedge clk) disable iff (!rst_n) int'(credit) <= int'(quantum));
+      a_round_charge :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (quantum == quantum_q) |-> (charged <= int'(quantum) + COST_MAX - 1));
+      a_late_ops :
+      assert property (@(posedge clk) disable iff (!rst_n) turn_late[t] |-> (int'(turn_late_ops) == late_cost));
 
       // RECEIVING JOBS
       // mtr_io matches the next job in the cycle of the report, so the ended job must be gone after it.
@@ -675,7 +822,12 @@ bind mtr_sched mtr_sched_chk #(
     .adm_sch_slot_busy   (adm_sch_slot_busy),
     .io_sch_dlq_room     (io_sch_dlq_room),
     .dl_commit           (dl_commit),
-    .csr_host_quantum    (csr_host_quantum),
+    .turn_credit         (turn_credit),
+    .turn_quantum        (turn_quantum),
+    .turn_round          (turn_round),
+    .turn_late           (turn_late),
+    .turn_late_ops       (turn_late_ops),
+    .choose_slot         (choose_slot),
     .sch_gr_est_act      (sch_gr_est_act),
     .sch_gr_est_jid      (sch_gr_est_jid),
     .sch_gr_est_budget   (sch_gr_est_budget)

@@ -26,3 +26,13 @@ void test_zf();
 void test_dl_apply();
 void test_dlout();
 void test_job_settings();
+
+// HOST PAGE AND ARBITRATION
+void test_ring_need();
+void test_host_check();
+void test_arbiter_traces();
+void test_arbiter_random();
+void test_reserved_share();
+void test_wait_bound();
+void test_ring_bound();
+void test_wait_simulation();
