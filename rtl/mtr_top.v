@@ -134,6 +134,7 @@ module mtr_top #(
   wire [TEN*LING_CW-1:0] csr_host_ling_size;
   wire [TEN*EGR_CW-1:0] csr_host_egr_base;
   wire [TEN*EGR_CW-1:0] csr_host_egr_size;
+  wire [TEN*8-1:0] csr_host_rate;
   wire [15:0] csr_host_sym_cycles;
   wire [TEN*9-1:0] csr_cfg_nprb;
   wire [TEN*2-1:0] csr_cfg_bundle;
@@ -528,6 +529,7 @@ module mtr_top #(
       .csr_host_ling_size (csr_host_ling_size),
       .csr_host_egr_base  (csr_host_egr_base),
       .csr_host_egr_size  (csr_host_egr_size),
+      .csr_host_rate      (csr_host_rate),
       .csr_host_sym_cycles(csr_host_sym_cycles),
       .csr_cfg_nprb       (csr_cfg_nprb),
       .csr_cfg_bundle     (csr_cfg_bundle),
@@ -632,6 +634,7 @@ module mtr_top #(
       .csr_host_ling_size  (csr_host_ling_size),
       .csr_host_egr_base   (csr_host_egr_base),
       .csr_host_egr_size   (csr_host_egr_size),
+      .csr_host_rate       (csr_host_rate),
       .csr_ten_en          (csr_ten_en),
       .csr_ten_rst         (csr_ten_rst),
       .csr_ten_in_rst      (csr_ten_in_rst),

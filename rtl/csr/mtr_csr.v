@@ -37,6 +37,7 @@ module mtr_csr #(
     output wire [                   TEN*12-1:0] csr_host_ling_size,
     output wire [                   TEN*13-1:0] csr_host_egr_base,
     output wire [                   TEN*13-1:0] csr_host_egr_size,
+    output wire [                    TEN*8-1:0] csr_host_rate,
     output wire [                         15:0] csr_host_sym_cycles,
     input  wire [                      TEN-1:0] sch_csr_live,         // admitted jobs not completed
 
@@ -239,6 +240,7 @@ module mtr_csr #(
       .csr_host_ling_size  (csr_host_ling_size),
       .csr_host_egr_base   (csr_host_egr_base),
       .csr_host_egr_size   (csr_host_egr_size),
+      .csr_host_rate       (csr_host_rate),
       .csr_host_sym_cycles (csr_host_sym_cycles),
       .sch_csr_live        (sch_csr_live)
   );

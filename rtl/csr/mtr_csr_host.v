@@ -31,6 +31,7 @@ module mtr_csr_host #(
     csr_host_ling_size,
     csr_host_egr_base,
     csr_host_egr_size,
+    csr_host_rate,
     csr_host_sym_cycles,
     sch_csr_live
 );
@@ -130,6 +131,7 @@ module mtr_csr_host #(
   output wire [TEN*LIB_W-1:0] csr_host_ling_size;
   output wire [TEN*EGB_W-1:0] csr_host_egr_base;
   output wire [TEN*EGB_W-1:0] csr_host_egr_size;
+  output wire [TEN*RATE_W-1:0] csr_host_rate;
   output wire [SYM_CYC_W-1:0] csr_host_sym_cycles;
   input wire [TEN-1:0] sch_csr_live;  // admitted jobs not completed
 
@@ -180,6 +182,7 @@ module mtr_csr_host #(
   assign csr_host_ling_size  = host_ling_size;
   assign csr_host_egr_base   = host_egr_base;
   assign csr_host_egr_size   = host_egr_size;
+  assign csr_host_rate       = host_rate;
   assign csr_host_sym_cycles = host_sym_cycles;
 
   generate
