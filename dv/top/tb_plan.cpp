@@ -314,12 +314,13 @@ AdmmMix admm_mix() {
 }
 
 void report_ring_peaks(Env& env, const mtr::Sizes& sz, const MixRings& rings, const std::vector<int>& rates,
-                       unsigned mask, unsigned checked, int ring) {
+                       unsigned mask, unsigned checked, int ring, const std::vector<mtr::OwnLoad>& own) {
   const RingLevels& levels = ring_levels();
   for (int t = 0; t < kTen; ++t) {
     if (!((mask >> t) & 1)) continue;
     const int peak = levels.peak[t][ring];
-    const double bound = mtr::ring_peak_bound(sz, rates[size_t(t)], rings.quanta, size_t(t));
+    const mtr::OwnLoad load = size_t(t) < own.size() ? own[size_t(t)] : mtr::OwnLoad();
+    const double bound = mtr::ring_peak_bound(sz, rates[size_t(t)], rings.quanta, size_t(t), load);
     char buf[260];
     std::snprintf(buf, sizeof(buf),
                   "MEASURE %s tenant %d (RATE %d, quantum %d): %s ring peak %d of a partition of %d "

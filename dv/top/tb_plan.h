@@ -98,11 +98,11 @@ struct AdmmMix {
 };
 AdmmMix admm_mix();
 
-// Ring peaks of the tenants of mask against the model's ring_peak_bound, one MEASURE line
-// each. A tenant in checked fails above its bound, and every tenant of mask fails without any
+// Ring peaks of the tenants of mask against the model's ring_peak_bound, with the tenant's own
+// load where own gives one, one MEASURE line each. A tenant in checked fails above its bound, and every tenant of mask fails without any
 // occupancy seen.
 void report_ring_peaks(Env& env, const mtr::Sizes& sz, const MixRings& rings, const std::vector<int>& rates,
-                       unsigned mask, unsigned checked, int ring);
+                       unsigned mask, unsigned checked, int ring, const std::vector<mtr::OwnLoad>& own = {});
 
 // Feeds the model's mtr_dlout with a DL job's precoded vectors.
 void account_dl(Multi& m, mtr::DlOut& model, const DlStream& s, size_t vectors);
