@@ -910,7 +910,10 @@ ZfRun run_zf_beside(Env& env, bool with_a) {
 
   // A's backlog must drain: a packet of every job of A, whatever its status.
   if (with_a) {
-    env.wait_until([&] { return m.b.received_log[A].size() >= size_t(symbols); }, uint64_t(4) * sym, "tenant A's packets");
+    env.wait_until([&] {
+      m.b.check_packets();
+      return m.b.received_log[A].size() >= size_t(symbols);
+    }, uint64_t(4) * sym, "tenant A's packets");
     std::string statuses;
     for (const LlrPacket& p : m.b.received_log[A]) statuses += " " + std::to_string(p.status);
     env.note("tenant A packet statuses:" + statuses);
