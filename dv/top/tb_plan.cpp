@@ -324,9 +324,9 @@ void report_ring_peaks(Env& env, const mtr::Sizes& sz, const MixRings& rings, co
     char buf[260];
     std::snprintf(buf, sizeof(buf),
                   "MEASURE %s tenant %d (RATE %d, quantum %d): %s ring peak %d of a partition of %d "
-                  "(smallest accepted %d), bound %.0f",
+                  "(smallest accepted %d), bound %.0f%s",
                   env.test_name.c_str(), t, rates[size_t(t)], rings.quanta[size_t(t)], ring ? "layer" : "antenna", peak,
-                  rings.entries[size_t(t)], rings.need[size_t(t)], std::ceil(bound));
+                  rings.entries[size_t(t)], rings.need[size_t(t)], std::ceil(bound), ((checked >> t) & 1) ? "" : " (not checked)");
     env.note(buf);
     if (peak == 0) env.fail("tenant " + std::to_string(t) + ": no ring occupancy reported");
     if (((checked >> t) & 1) && peak > bound) {
