@@ -264,6 +264,17 @@ ScenarioPlan plan_scenario(uint64_t seed, const Sizing& z) {
   return p;
 }
 
+// Push of an EST job and its expected entry. Its rows go out once the job is active.
+bool push_est(Multi& m, int t, const EstJob& job, bool must) {
+  if (m.b.push(t, job.desc).slverr) {
+    if (must) m.env.fail("EST push of tenant " + std::to_string(t) + " refused");
+    return false;
+  }
+  m.b.expect_completion(t, mtr::completion_entry(job.desc.tag, mtr::ST_OK, mtr::JOB_EST, job.bank.floored),
+                        "EST tenant " + std::to_string(t) + " tag " + std::to_string(job.desc.tag));
+  return true;
+}
+
 // Expected packet and entry of a steady tenant's job, pushed at once.
 void expect_steady(Multi& m, Stream& s) {
   m.expect(s);
@@ -479,6 +490,20 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
       ++bad_done;
     }
   };
+  // The EST jobs of slot 2 wait in their tenant's queue behind its UL jobs of slot 1, so their
+  // rows are sent from the main loop once the job is active.
+  std::vector<std::pair<int, const EstJob*>> est_waiting;
+  auto send_active_est = [&]() {
+    if (est_waiting.empty() || env.cycle() % 16 != 0) return;
+    for (size_t k = 0; k < est_waiting.size(); ++k) {
+      const int t = est_waiting[k].first;
+      if ((env.read(tenant_reg(t, kStatus)) >> 10) & 1) {
+        m.b.send_est(t, *est_waiting[k].second);
+        est_waiting.erase(est_waiting.begin() + long(k));
+        return;
+      }
+    }
+  };
   const int fails_before = env.fail_count();
   auto run_until = [&](const std::function<bool()>& done, uint64_t max_cycles, const char* what) {
     uint64_t end = env.cycle() + max_cycles;
@@ -488,6 +513,7 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
         return;
       }
       a_actions();
+      send_active_est();
       env.step();
       m.b.check_packets();
     }
@@ -500,8 +526,8 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
   // Banks and jobs of slot 2, A with its new layer count
   EstJob est_b2 = m.make_est(B, slots[1], z.b_layers, 0xF, 0, z.b_prbs, rng_b);
   EstJob est_a2 = m.make_est(A, slots[1], z.a_layers_new, z.a_mask_new, 0, z.a_prbs, rng_a, kind_a);
-  if (with_a) m.start_est(A, est_a2, false);
-  m.start_est(B, est_b2, true);
+  if (with_a && push_est(m, A, est_a2, false)) est_waiting.push_back({A, &est_a2});
+  if (push_est(m, B, est_b2, true)) est_waiting.push_back({B, &est_b2});
   for (int k = 0; k < z.symbols; ++k) {
     const auto& j = p.b_jobs[1][size_t(k)];
     b_jobs[1].push_back(m.make_ul(B, est_b2, slots[1], k, j[0], j[1], j[2], rng_b));
@@ -524,6 +550,9 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
   run_until([&] { return !m.b.packets_pending(); }, uint64_t(3 * z.sym), "tenant B packets of slot 1");
   run_until([&] { return (env.read(tenant_reg(B, kCqCount)) & 0x1F) >= m.b.completions[B].size(); }, 200000,
             "tenant B entries of slot 1");
+  for (const auto& w : est_waiting) {
+    if (w.first == B) env.fail("seed " + std::to_string(p.seed) + ": tenant B's EST job of slot 2 never active");
+  }
   BRecord rec;
   while (!m.b.completions[B].empty()) {
     uint32_t got = env.read(tenant_reg(B, kCqHead));

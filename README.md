@@ -89,7 +89,7 @@ Longer runs are kept out of CI, which holds a shorter form of each:
 
 | target | runs | in CI |
 |---|---|---|
-| `make test-isolation` | all 200 isolation scenarios, 100 of the four-tenant mix and 100 of the mix with ADMM load (`isolation_admm`) at 8 antennas, 4 layers, 4 tenants | 50, 10 and 10 scenarios at that size, 2, 1 and 1 at full size |
+| `make test-isolation` | all 200 isolation scenarios, 100 of the four-tenant mix and 100 of the mix with ADMM load (`isolation_admm`) at 8 antennas, 4 layers, 4 tenants, and 20 of the mix with ADMM load at full size | 50, 10 and 10 scenarios at that size, 2, 1 and 2 at full size |
 | `make test-isolation-admm-slot` | the 100 MHz tenant beside ADMM and AUTO load at K = 8 (`isolation_admm_load`, `isolation_admm_fast`) over a whole slot at full size | 3 symbols at both sizes |
 | `make test-throughput2-slot` | both two-carrier throughput cases over a whole slot of 14 symbols at full size | 4 symbols of each |
 | `make test-mix4-slot` | 100 + 40 + 40 + 20 MHz at peak load over a whole slot at full size (`mix4`) | 3 symbols at both sizes |
@@ -240,30 +240,17 @@ Limitations:
   host partition one cycle late, and the admitted jobs of a disabled tenant
   still run. The host must let a tenant's jobs drain before it moves the
   tenant's partition. The partition check of every access is not affected.
-- A configuration that the host page accepts can still overflow the
-  ingress ring of a tenant under other tenants' ADMM tile-op load. The
-  round check counts batches without tile ops, and every ADMM batch holds
-  the array for up to 96 tile cycles on top of its turn (192 at 8 antennas
-  and 4 layers). Beside 40, 40 and 20 MHz tenants at K = 8 a round can last
-  528 cycles while a 100 MHz tenant's quantum of 2 serves 96 of the 206
-  vectors that arrive in it. The top-level tests `isolation_admm_fast` and
-  `isolation_admm_load` run such mixes at full size and are known failures:
-  the host page accepts both, the 100 MHz tenant's ring fills to 715 of 715
-  entries beside two ADMM tenants and a 20 MHz MMSE tenant, and with AUTO
-  on the 20 MHz tenant the two AUTO tenants overflow their own rings. At
-  8 antennas and 4 layers the host page refuses both mixes and the
-  `isolation_admm` scenario set at enable, because an ADMM batch holds the
-  array for 192 tile cycles there and the window with tile ops and the
-  ADMM reservations double, so those three are known failures too. We planned a fix that gives the host page a largest iteration count per
-  tenant and counts every batch with its tile ops in the quanta, the round
-  check and the ring window. Its review found seven faults, five of them
-  high (beats dropped by slow ADMM tenants, whole-carrier ADMM jobs
-  refused, quanta that do not settle in one pass, a disable that shrinks
-  the quanta while admitted jobs still run, the ring rule checked only for
-  tenants being enabled, and UL and DL batches sharing a turn), so it was
-  not built. The design review notes list the findings. Until a new plan
-  passes review, the host must keep the round condition with tile ops
-  itself.
+- The ring check of the host page covers a tenant whose batches cost one
+  array cycle per vector. A tenant at ADMM, AUTO or short groups needs more
+  ring of its own (microarchitecture, ingress backlog), which the host must
+  give it, and otherwise only that tenant's ring can overflow. The drain
+  wait of an AUTO tenant behind other tenants' MMSE batches has no bound
+  yet, so the top-level tests print the ring peaks of AUTO tenants without
+  checking them.
+- At 8 antennas and 4 layers four tenants fit the 2,048 ring entries up to
+  about 120 MHz in all, so the layout-size forms of `mix4`,
+  `isolation_mix`, `isolation_admm` and the ADMM-load tests run half the
+  carriers at half the rates.
 - The egress share of ``llr_m`` is not part of the backlog bound: at peak
   rates a tenant can wait on egress for other tenants' LLR traffic.
 - AUTO batches wait until the tenant's earlier ADMM batches have drained,
