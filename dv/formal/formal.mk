@@ -19,9 +19,10 @@ FORMAL_PROOFS := \
 	mtr_cmem:partition \
 	mtr_cmem:cover \
 	mtr_sched_issue:arb \
-	mtr_sched_issue:turn \
+	mtr_sched_issue:gap \
+	mtr_sched_issue:credit \
 	mtr_sched_issue:wait \
-	mtr_sched_issue:turn_cover \
+	mtr_sched_issue:cover \
 	mtr_fifo:d4w8 \
 	mtr_fifo:d2w8
 

@@ -244,7 +244,7 @@ bind mtr_sched mtr_sched_env #(
     .TEN  (TEN),
     .TEN_W(TEN_W),
     .SYMS (SYMS),
-    .CFG_W(TEN * (3 * CYC_W + 2 * GROUP_W + QUANTUM_W + 2 * CM_W + PRB_W + BUN_W + KIND_SET_W) + CYC_W)
+    .CFG_W(TEN * (3 * CYC_W + 2 * GROUP_W + 2 * CM_W + PRB_W + BUN_W + KIND_SET_W) + CYC_W)
 ) u_mtr_sched_env (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -254,7 +254,6 @@ bind mtr_sched mtr_sched_env #(
       csr_host_rsv,
       csr_host_fbud,
       csr_host_sym_cycles,
-      csr_host_quantum,
       csr_host_cmem_base,
       csr_host_cmem_limit,
       csr_cfg_nprb,

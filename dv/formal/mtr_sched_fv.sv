@@ -69,14 +69,13 @@ module mtr_sched_fv #(
   input wire [ST_CODE_W-1:0] dclosed_status;
 
   // SETTINGS
-  // Wide partitions and budgets, one batch per turn, a DL lead of a whole symbol and no soft reset.
+  // Wide partitions and budgets, a quantum of 31 cycles, a DL lead of a whole symbol and no soft reset.
   wire [TEN-1:0] csr_ten_en = {TEN{1'b1}};
   wire [TEN-1:0] csr_ten_rst = {TEN{1'b0}};
   wire [TEN-1:0] csr_ten_in_rst = {TEN{1'b0}};
   wire [TEN*CYC_W-1:0] csr_host_rsv = {TEN{16'd1000}};
   wire [TEN*GROUP_W-1:0] csr_host_fbud = {TEN{8'd16}};
   wire [CYC_W-1:0] csr_host_sym_cycles = 16'd16;
-  wire [TEN*QUANTUM_W-1:0] csr_host_quantum = {TEN{3'd1}};
   wire [TEN*CM_W-1:0] csr_host_cmem_base;
   wire [TEN*CM_W-1:0] csr_host_cmem_limit;
   wire [TEN*PRB_W-1:0] csr_cfg_nprb = {TEN{9'd4}};
@@ -178,6 +177,7 @@ module mtr_sched_fv #(
   wire [TEN-1:0] sch_csr_cnt_done;
   wire [TEN-1:0] sch_csr_cnt_abort;
   wire [TEN*SCH_STATUS_W-1:0] sch_csr_status;
+  wire [TEN-1:0] sch_csr_live;
   wire [TEN-1:0] sch_gr_est_act;
   wire [TEN*SLOT_W-1:0] sch_gr_est_slot;
   wire [TEN*GROUP_W-1:0] sch_gr_est_ngroups;
@@ -299,7 +299,6 @@ module mtr_sched_fv #(
       .csr_host_rsv         (csr_host_rsv),
       .csr_host_fbud        (csr_host_fbud),
       .csr_host_sym_cycles  (csr_host_sym_cycles),
-      .csr_host_quantum     (csr_host_quantum),
       .csr_host_cmem_base   (csr_host_cmem_base),
       .csr_host_cmem_limit  (csr_host_cmem_limit),
       .csr_cfg_nprb         (csr_cfg_nprb),
@@ -326,6 +325,7 @@ module mtr_sched_fv #(
       .sch_csr_cnt_done     (sch_csr_cnt_done),
       .sch_csr_cnt_abort    (sch_csr_cnt_abort),
       .sch_csr_status       (sch_csr_status),
+      .sch_csr_live         (sch_csr_live),
       .sch_gr_est_act       (sch_gr_est_act),
       .sch_gr_est_slot      (sch_gr_est_slot),
       .sch_gr_est_ngroups   (sch_gr_est_ngroups),

@@ -3,15 +3,18 @@
 module mtr_sched_issue_env #(
     parameter ANT = 64,
     parameter LAY = 16,
-    parameter TEN = 4,
-    parameter QW  = 3
+    parameter TEN = 4
 ) (
-    input wire             clk,
-    input wire             rst_n,
-    input wire [ TEN*QW-1:0] quantum,
-    input wire [  TEN-1:0] cand_rdy,
-    input wire [  TEN-1:0] gate,
-    input wire [TEN*3-1:0] cand_n,
+    input wire              clk,
+    input wire              rst_n,
+    input wire [TEN*16-1:0] host_rsv,
+    input wire [   TEN-1:0] cand_rdy,
+    input wire [   TEN-1:0] gate,
+    input wire [ TEN*3-1:0] cand_n,
+    input wire [ TEN*2-1:0] cand_kind,
+    input wire [ TEN*4-1:0] cand_iter,
+    input wire [TEN*16-1:0] cand_cost,
+    input wire [TEN*16-1:0] cand_tiles,
     input wire             sch_ap_pf_valid,
     input wire             ap_sch_pf_done,
     input wire             sch_ap_op_valid,
@@ -24,16 +27,30 @@ module mtr_sched_issue_env #(
   localparam REC_WORDS = 3 * ANT / 8 + 1;
   localparam SLOT_WORDS = (3 * LAY + 7) / 8;
   localparam [5:0] P_ADMM = REC_WORDS + 1 + SLOT_WORDS;
+  localparam TILES = ANT / LAY;
+  localparam SPAN_RECORD = REC_WORDS + SLOT_WORDS + 8;
+  localparam SPAN_DEMAP = LAY / 2 + 12;
+  localparam [15:0] SPAN = (SPAN_RECORD > SPAN_DEMAP) ? SPAN_RECORD : SPAN_DEMAP;
+  localparam [1:0] KIND_ADMM = 2'd1;
 
   reg init = 1'b1;
   always @(posedge clk) init <= 1'b0;
   always @* if (init) assume (!rst_n);
 
-  // QUANTA HELD
-  // The host page sets them while the tenants are disabled.
-  reg [TEN*QW-1:0] quantum_q;
-  always @(posedge clk) quantum_q <= quantum;
-  always @* if (!init) assume (quantum == quantum_q);
+  // A reset after the first cycle only repeats a shorter trace, so the bounded tasks leave it out.
+`ifdef MTR_FV_RESET_ONCE
+  always @* if (!init) assume (rst_n);
+`endif
+
+  // RESERVATIONS HELD
+  // The host page sets them while the tenants are disabled. A proof task may fix them, which keeps
+  // the quanta and the round-end thresholds constant for the solver.
+  reg [TEN*16-1:0] host_rsv_q;
+  always @(posedge clk) host_rsv_q <= host_rsv;
+  always @* if (!init) assume (host_rsv == host_rsv_q);
+`ifdef MTR_FV_RSV
+  always @* assume (host_rsv == `MTR_FV_RSV);
+`endif
 
   // PREFETCH CONTRACT OF MTR_APPLY
   // One done per accepted prefetch, at most P_A cycles after the accept.
@@ -69,11 +86,27 @@ module mtr_sched_issue_env #(
   end
   always @* assume ((cand_rdy & gate_q) == {TEN{1'b0}});
 
-  // BATCHES OF ONE TO FOUR PRBS
+  // BATCHES OF ONE TO FOUR PRBS AND THEIR COSTS
+  // An offer costs max(v, SPAN), plus its tile ops K v / TILES for an ADMM bank. The tile ops of an
+  // AUTO batch come with the offer and are charged when its record turns out ADMM.
   genvar gt;
   generate
     for (gt = 0; gt < TEN; gt = gt + 1) begin : g_ten
-      always @* assume ((cand_n[gt*3+:3] >= 3'd1) && (cand_n[gt*3+:3] <= 3'd4));
+      wire [2:0] prbs = cand_n[gt*3+:3];
+      wire [3:0] iters = cand_iter[gt*4+:4];
+      wire [15:0] vectors = {10'd0, prbs, 3'd0} + {11'd0, prbs, 2'd0};
+      wire [15:0] full = (vectors > SPAN) ? vectors : SPAN;
+      wire [6:0] prb_iters = {4'd0, prbs} * {3'd0, iters};
+      wire [15:0] tiles = ({6'd0, prb_iters, 3'd0} + {7'd0, prb_iters, 2'd0}) >> $clog2(TILES);
+      always @* begin
+        assume ((prbs >= 3'd1) && (prbs <= 3'd4));
+        assume ((iters >= 4'd1) && (iters <= 4'd8));
+        assume (cand_tiles[gt*16+:16] == tiles);
+        assume (cand_cost[gt*16+:16] == full + ((cand_kind[gt*2+:2] == KIND_ADMM) ? tiles : 16'd0));
+`ifdef MTR_FV_NO_AUTO
+        assume (cand_kind[gt*2+:2] != 2'd2);
+`endif
+      end
     end
   endgenerate
 
@@ -100,15 +133,18 @@ endmodule
 bind mtr_sched_issue mtr_sched_issue_env #(
     .ANT(ANT),
     .LAY(LAY),
-    .TEN(TEN),
-    .QW (QUANTUM_W)
+    .TEN(TEN)
 ) u_mtr_sched_issue_env (
     .clk            (clk),
     .rst_n          (rst_n),
-    .quantum        (quantum),
+    .host_rsv       (host_rsv),
     .cand_rdy       (cand_rdy),
     .gate           (gate),
     .cand_n         (cand_n),
+    .cand_kind      (cand_kind),
+    .cand_iter      (cand_iter),
+    .cand_cost      (cand_cost),
+    .cand_tiles     (cand_tiles),
     .sch_ap_pf_valid(sch_ap_pf_valid),
     .ap_sch_pf_done (ap_sch_pf_done),
     .sch_ap_op_valid(sch_ap_op_valid),
