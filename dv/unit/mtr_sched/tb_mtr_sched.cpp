@@ -38,6 +38,7 @@ constexpr int kCloseLatency = 4;
 constexpr int kSymCycles = 3000;
 constexpr uint64_t kWatchdog = 2500000;
 constexpr int kFlowPrb = (kAnt == 64) ? 64 : 24;  // fits half of a quarter of cmem
+constexpr int kDlqDepth = 128;  // DL output FIFO of mtr_io
 
 enum { EST = 0, UL = 1, DL = 2 };
 enum { MMSE = 0, ADMM = 1, AUTO = 2, ZF = 3 };
@@ -365,7 +366,7 @@ int main(int argc, char** argv) {
       int reserved = 0;
       for (int t = 0; t < kTen; ++t) reserved += (int)ten[t].dopen_q.size();
       dlq_max = std::max(dlq_max, dlq_stored + reserved);
-      int room = std::max(0, 64 - dlq_stored - reserved);
+      int room = std::max(0, kDlqDepth - dlq_stored - reserved);
       dut->io_sch_dlq_room = dlq_force >= 0 ? dlq_force : room;
       if (dlq_drain && dlq_stored > 0) dlq_stored--;
       uint64_t lav = 0;
@@ -841,6 +842,7 @@ int main(int argc, char** argv) {
     int kind = MMSE;
     int iter = 1;
     int nprb = 0;      // no job when zero
+    bool dl = false;   // a DL job of kind ZF instead of an UL job
   };
   auto quantum_of = [](int rsv) { return std::max(1, rsv >> 5); };
   // One choice among the requests of the class being chosen: the eligible tenants, a round end
@@ -874,9 +876,17 @@ int main(int argc, char** argv) {
     int v = 48;
     return std::max(v, kSpan) + (kind == ADMM ? iter * v / kTiles : 0);
   };
+  // Also counts the choices that round robin with a turn of one batch, the arbiter that the credits
+  // replace, would have made otherwise from the same requests.
+  int rr_differs = 0;
   auto replay_credits = [&](size_t first, const CreditJob* jobs, const char* name) {
     long credit[kTen];
     int holder = -1;
+    rr_differs = 0;
+    long batches = 0;
+    for (int t = 0; t < kTen; ++t) batches += (jobs[t].nprb + 3) / 4;
+    check((long)(turn_log.size() - first) == batches, "choices of the case", turn_log.size() - first, batches);
+    if (turn_log.size() <= first) return 0;
     size_t late_next = 0;
     while (late_next < late_log.size() && late_log[late_next].first < turn_log[first].cycle) ++late_next;
     int rounds = 0;
@@ -913,6 +923,12 @@ int main(int argc, char** argv) {
       rounds += round_end;
       check(r.round_end == (int)round_end, "round end against the model", r.round_end, round_end);
       check(r.tenant == want, "choice against the credit model", r.tenant, want);
+      if (holder >= 0) {
+        int rr = -1;
+        for (int k = 1; k <= kTen && rr < 0; ++k)
+          if (r.requests >> ((holder + k) % kTen) & 1) rr = (holder + k) % kTen;
+        if (rr != r.tenant) ++rr_differs;
+      }
       if (r.tenant != want) {
         std::printf("%s: choice %zu at cycle %ld, requests %x\n", name, i - first, r.cycle, r.requests);
         break;
@@ -920,6 +936,8 @@ int main(int argc, char** argv) {
       holder = r.tenant;
       credit[r.tenant] -= batch_cost(jobs[r.tenant].kind, jobs[r.tenant].iter);
     }
+    std::printf("%s: %zu choices, %d round ends, %d that a turn of one batch would not make\n", name,
+                turn_log.size() - first, rounds, rr_differs);
     return rounds;
   };
   // Pushes the jobs, waits until every one receives, fills the rings at once with the prefetch
@@ -934,23 +952,32 @@ int main(int argc, char** argv) {
     }
     while (!(sym == 2)) run(1);
     const int target = (slot + 1) & 255;
-    int all = 0;
+    int all = 0, all_dl = 0;
     for (int t = 0; t < kTen; ++t) {
       if (jobs[t].nprb == 0) continue;
-      all |= 1 << t;
+      (jobs[t].dl ? all_dl : all) |= 1 << t;
+      if (jobs[t].dl) qsetp(dut->csr_cfg_kinds, 4 * t, 4, 0xF);
       Desc est;
       est.type = EST, est.slot = target, est.prb0 = 0, est.nprb = jobs[t].nprb, est.layers = 4, est.tag = 170 + t;
-      est.kind = jobs[t].kind, est.iter = jobs[t].iter;
+      est.kind = jobs[t].dl ? ZF : jobs[t].kind, est.iter = jobs[t].iter;
       expect_push("est for the credit case", t, est, VE_NONE, ST_OK);
-      Desc ul;
-      ul.type = UL, ul.slot = target, ul.sym = 0, ul.prb0 = 0, ul.nprb = jobs[t].nprb, ul.layers = 4, ul.mod = 3;
-      ul.kind = jobs[t].kind, ul.iter = jobs[t].iter, ul.tag = 174 + t;
-      expect_push("ul for the credit case", t, ul, VE_NONE, ST_OK);
+      Desc job;
+      job.type = jobs[t].dl ? DL : UL, job.slot = target, job.sym = jobs[t].dl ? 1 : 0, job.prb0 = 0;
+      job.nprb = jobs[t].nprb, job.layers = 4, job.mod = 3, job.tag = 174 + t;
+      job.kind = jobs[t].dl ? ZF : jobs[t].kind, job.iter = jobs[t].iter;
+      expect_push("job for the credit case", t, job, VE_NONE, ST_OK);
     }
-    for (int i = 0; i < 20 * kSymCycles && (dut->sch_io_rx_act & all) != all; ++i) run(1);
-    check((dut->sch_io_rx_act & all) == all, "jobs receiving for the credit case", dut->sch_io_rx_act & all, all);
-    run(2);
+    // Layer vectors flow as soon as a DL job shows, so the prefetch is held from here on.
     pf_hold = true;
+    auto all_ready = [&]() {
+      bool ready = (dut->sch_io_rx_act & all) == (uint32_t)all && (dut->sch_io_lrx_act & all_dl) == (uint32_t)all_dl;
+      for (int t = 0; t < kTen; ++t)
+        if ((all_dl >> t & 1) && ten[t].lavail < 12 * jobs[t].nprb) ready = false;
+      return ready;
+    };
+    for (int i = 0; i < 20 * kSymCycles && !all_ready(); ++i) run(1);
+    check(all_ready(), "jobs receiving for the credit case", dut->sch_io_rx_act & all, all);
+    run(2);
     for (int t = 0; t < kTen; ++t) {
       set_rsv(t, jobs[t].rsv);
       ten[t].avail += ten[t].rx_left;
@@ -967,21 +994,21 @@ int main(int argc, char** argv) {
     }
     size_t first = turn_log.size();
     long ops_before = 0;
-    for (int t = 0; t < kTen; ++t) ops_before += ten[t].ops;
+    for (int t = 0; t < kTen; ++t) ops_before += ten[t].ops + ten[t].dl_ops;
     pf_hold = false;
     first_op = -1;
     long total = 0;
     for (int t = 0; t < kTen; ++t) total += 12L * jobs[t].nprb;
     for (int i = 0; i < 40 * kSymCycles; ++i) {
       long ops = -ops_before;
-      for (int t = 0; t < kTen; ++t) ops += ten[t].ops;
+      for (int t = 0; t < kTen; ++t) ops += ten[t].ops + ten[t].dl_ops;
       if (ops >= total) break;
       run(1);
     }
     op_first = first_op;
     op_last = last_op;
     op_count = -ops_before;
-    for (int t = 0; t < kTen; ++t) op_count += ten[t].ops;
+    for (int t = 0; t < kTen; ++t) op_count += ten[t].ops + ten[t].dl_ops;
     check(op_count == total, "ops of the credit case", op_count, total);
     for (int t = 0; t < kTen; ++t) ten[t].feed = true;
     for (int i = 0; i < 20 * kSymCycles; ++i) {
@@ -990,7 +1017,10 @@ int main(int argc, char** argv) {
       if (!pending) break;
       run(1);
     }
-    for (int t = 0; t < kTen; ++t) check(ten[t].expect.empty(), "credit case completions", ten[t].expect.size(), 0);
+    for (int t = 0; t < kTen; ++t) {
+      check(ten[t].expect.empty(), "credit case completions", ten[t].expect.size(), 0);
+      qsetp(dut->csr_cfg_kinds, 4 * t, 4, 0x7);
+    }
     return first;
   };
   // Without ADMM load every 48-vector batch runs back to back with the next, so the ops of a case
@@ -1014,6 +1044,7 @@ int main(int argc, char** argv) {
     // The replay compares the credit at the next choice, which must show the charge.
     check(turn_log.size() - first >= 2, "a choice after the strobe choice", turn_log.size() - first, 2);
     replay_credits(first, jobs, "strobe_choice");
+    check(rr_differs > 0, "choices that a turn of one batch would not make", rr_differs, 1);
     std::printf("strobe_choice: choice at cycle %ld reserved %d, credit %d then %d\n", r.cycle, r.reserved,
                 r.credit[r.tenant], turn_log.size() - first >= 2 ? turn_log[first + 1].credit[r.tenant] : 0);
   };
@@ -1025,6 +1056,7 @@ int main(int argc, char** argv) {
     long f, l, n;
     size_t first = credit_run(jobs, false, f, l, n);
     int rounds = replay_credits(first, jobs, "credit_debt");
+    check(rr_differs > 0, "choices that a turn of one batch would not make", rr_differs, 1);
     // Tenant 0 pays its debt over several rounds while tenant 1 keeps being chosen.
     int run1 = 0, longest = 0;
     for (size_t i = first; i < turn_log.size(); ++i) {
@@ -1052,6 +1084,7 @@ int main(int argc, char** argv) {
     mix[3].rsv = 1200, mix[3].nprb = 16;
     first = credit_run(mix, false, f, l, n);
     rounds = replay_credits(first, mix, "credit_rsv20 beside others");
+    check(rr_differs > 0, "choices that a turn of one batch would not make", rr_differs, 1);
     check_no_idle("no idle cycle with RSV 20 beside others", f, l, n);
     std::printf("credit_rsv20: beside others %ld ops in %ld cycles, %d round ends\n", n, l - f + 1, rounds);
   };
@@ -1064,8 +1097,40 @@ int main(int argc, char** argv) {
     long f, l, n;
     size_t first = credit_run(jobs, false, f, l, n);
     int rounds = replay_credits(first, jobs, "credit_q1");
+    check(rr_differs > 0, "choices that a turn of one batch would not make", rr_differs, 1);
     check_no_idle("no idle cycle at quantum one", f, l, n);
     std::printf("credit_q1: %ld ops in %ld cycles, %d round ends\n", n, l - f + 1, rounds);
+  };
+
+  // A DL-only ZF tenant beside an MMSE tenant with its whole job waiting. With the DL FIFO of two
+  // DL batches and the op latency, the next DL batch passes the room test at every choice point,
+  // so the DL tenant keeps its turn while its credit lasts.
+  auto credit_dl_case = [&]() {
+    CreditJob jobs[kTen];
+    jobs[0].rsv = 4600, jobs[0].nprb = 16, jobs[0].dl = true;  // quantum 143
+    jobs[1].rsv = 5700, jobs[1].nprb = 24;  // quantum 178
+    long f, l, n;
+    size_t first = credit_run(jobs, false, f, l, n);
+    int rounds = replay_credits(first, jobs, "credit_dl");
+    check(rr_differs > 0, "choices that a turn of one batch would not make", rr_differs, 1);
+    int chosen = 0, longest = 0, run0 = 0, missed = 0;
+    for (size_t i = first; i < turn_log.size(); ++i) {
+      const TurnRecord& r = turn_log[i];
+      const TurnRecord* prev = i > first ? &turn_log[i - 1] : nullptr;
+      // After a DL choice, the DL tenant must be offering again while it has batches left.
+      if (prev && prev->tenant == 0 && chosen < 4 && !(r.requests & 1)) ++missed;
+      if (r.tenant == 0) {
+        ++chosen;
+        longest = std::max(longest, ++run0);
+      } else {
+        run0 = 0;
+      }
+    }
+    check(missed == 0, "DL batch ready at the choice point after its own", missed, 0);
+    check(longest >= 3, "DL tenant keeps its turn", longest, 3);
+    check(dlq_max <= kDlqDepth + 2, "DL FIFO within its depth", dlq_max, kDlqDepth + 2);
+    std::printf("credit_dl: %d DL choices, %d in a row, %d round ends, DL FIFO peak %d\n", chosen, longest, rounds,
+                dlq_max);
   };
 
   auto credit_late_auto_case = [&]() {
@@ -1076,6 +1141,7 @@ int main(int argc, char** argv) {
     size_t before = late_log.size();
     size_t first = credit_run(jobs, false, f, l, n);
     int rounds = replay_credits(first, jobs, "credit_late_auto");
+    check(rr_differs > 0, "choices that a turn of one batch would not make", rr_differs, 1);
     // The AUTO tenant's own choice leaves its credit at or below zero, so its turn has passed on
     // when the tile ops are charged.
     check(late_log.size() - before >= 2, "AUTO records found ADMM", late_log.size() - before, 2);
@@ -1104,7 +1170,7 @@ int main(int argc, char** argv) {
     const std::vector<std::pair<std::string, std::function<void()>>> cases = {
         {"strobe_choice", strobe_choice_case},   {"credit_debt", credit_debt_case},
         {"credit_rsv20", credit_rsv20_case},     {"credit_q1", credit_q1_case},
-        {"credit_late_auto", credit_late_auto_case}};
+        {"credit_late_auto", credit_late_auto_case}, {"credit_dl", credit_dl_case}};
     bool known = false;
     strobes = true;
     while (!(slot == 0 && sym == 0)) step();
@@ -2013,7 +2079,7 @@ int main(int argc, char** argv) {
       check(ten[t].lavail == 0, "layer rings empty", ten[t].lavail, 0);
       check(refs(t) == 0, "DL bank references released", refs(t), 0);
     }
-    check(dlq_max <= 66, "DL FIFO within its depth", dlq_max, 66);
+    check(dlq_max <= kDlqDepth + 2, "DL FIFO within its depth", dlq_max, kDlqDepth + 2);
     std::printf("dl: %ld ops, deadline term at %ld\n", ten[0].dl_ops - ops0, deadline_cycle);
   }
 
@@ -2068,7 +2134,7 @@ int main(int argc, char** argv) {
     check(ul_ops_stalled > 0, "UL ops go on under DL backpressure", ul_ops_stalled, 1);
     check(dl_ops_stalled == 0, "no DL op while the FIFO is full", dl_ops_stalled, 0);
     check(ten[t].expect.empty() && ten[u].expect.empty(), "boundary completions", ten[t].expect.size(), 0);
-    check(dlq_max <= 66, "DL FIFO within its depth", dlq_max, 66);
+    check(dlq_max <= kDlqDepth + 2, "DL FIFO within its depth", dlq_max, kDlqDepth + 2);
     std::printf("boundary: UL ops under DL backpressure %ld, DL FIFO peak %d\n", ul_ops_stalled, dlq_max);
     for (int k = 0; k < kTen; ++k) qsetp(dut->csr_cfg_kinds, 4 * k, 4, 0x7);
   }

@@ -14,6 +14,7 @@ test-mtr_sched-full:
 	$(call vl_run,mtr_sched/credit_rsv20_full,$(BUILD)/unit/mtr_sched/full,23,+case=credit_rsv20)
 	$(call vl_run,mtr_sched/credit_q1_full,$(BUILD)/unit/mtr_sched/full,23,+case=credit_q1)
 	$(call vl_run,mtr_sched/credit_late_auto_full,$(BUILD)/unit/mtr_sched/full,23,+case=credit_late_auto)
+	$(call vl_run,mtr_sched/credit_dl_full,$(BUILD)/unit/mtr_sched/full,23,+case=credit_dl)
 
 test-mtr_sched-small:
 	$(call vl_test,mtr_sched/small,mtr_sched,ANT=8 LAY=4 TEN=4,$(MTR_SCHED_TB),22,+define+MTR_TURN_HOOK)
@@ -22,3 +23,4 @@ test-mtr_sched-small:
 	$(call vl_run,mtr_sched/credit_rsv20_small,$(BUILD)/unit/mtr_sched/small,24,+case=credit_rsv20)
 	$(call vl_run,mtr_sched/credit_q1_small,$(BUILD)/unit/mtr_sched/small,24,+case=credit_q1)
 	$(call vl_run,mtr_sched/credit_late_auto_small,$(BUILD)/unit/mtr_sched/small,24,+case=credit_late_auto)
+	$(call vl_run,mtr_sched/credit_dl_small,$(BUILD)/unit/mtr_sched/small,24,+case=credit_dl)
