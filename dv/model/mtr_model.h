@@ -61,6 +61,10 @@ struct Sizes {
   int cmem_depth() const { return 8 * ant * lay; }           // coefficient words
   int llr_beat_w() const { return lay * 32; }                // llr_m beat bits
   int llr_vec_w() const { return lay * 8 * 6; }              // demapper output bits
+  int aing_depth() const { return 2048; }                    // antenna ingress vectors, all tenants
+  int ling_depth() const { return 2048; }                    // layer ingress vectors, all tenants
+  int egr_depth() const { return 4096; }                     // egress beats, all tenants
+  int dlq_depth() const { return 128; }                      // DL output FIFO vectors
 };
 
 // Full build (64, 16, 4) and layout build (8, 4, 4).
@@ -145,7 +149,7 @@ struct TenantCfg {
 
 struct HostCfg {
   uint16_t sym_cycles = 11400;
-  uint16_t backlog_cycles = 2048;
+  uint16_t backlog_cycles = 2048;  // BACKLOG_CYCLES is gone (reads zero); kept for older benches
 };
 
 // DESCRIPTORS
@@ -595,9 +599,6 @@ int64_t target_index(const Desc& d, const AdmitState& st);
 int validate_push(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const HostCfg& host,
                   AdmitState& st);
 
-// Cycles within which a tenant's ready batch issues its first op (round-robin bound).
-uint32_t wait_bound(const Sizes& sz);
-
 // Record address of group g (absolute group on the bundle grid) in a bank based at bank_base.
 int record_addr(const Sizes& sz, int bank_base, const Desc& bank_job, const TenantCfg& cfg, int g);
 
@@ -620,22 +621,22 @@ uint32_t tile_cycles(const Sizes& sz, int v, int iter);
 // Batch cost max(v, SPAN) + t, with t the tile ops of an ADMM record and zero otherwise.
 uint32_t batch_cost(const Sizes& sz, int kind, int v, int iter);
 
-// TURN, the longest time between two batch choices while the array is busy.
+// TURN = max(48, P_A + 8) of the arbiter with turns in batches.
 int turn_cycles(const Sizes& sz);
-// W = (TEN + 1) TURN + A: a tenant with work (ready batch covered by its
-// deficit) is chosen within W. A is the tile-op allowance, 8 (48 / TILES) (3 TEN - 1),
-// when any tenant runs ADMM, and zero otherwise.
+// Wait bound of any tenant whose credit stays above -Q_T, for any reservations within the default
+// SYM_CYCLES: the last row of the arbitration section's table (other quanta of 11,400 >> QSHIFT in
+// all, TEN - 1 others), A0 = 2 TEN TILE_MAX under ADMM or AUTO load and zero otherwise, one strobe.
 uint32_t reserved_wait_bound(const Sizes& sz, bool admm_load);
-// W plus one more TURN: the chosen batch's first op has issued.
+// From a batch ready to its first op: one cycle to the offer, the wait, and BATCH_HOLD.
 uint32_t first_op_bound(const Sizes& sz, bool admm_load);
 
 // Cycles from the last op of an MMSE batch to the beat holding its last LLRs on an idle llr_m
 // (18 to dm_io_valid, 21 to the egress commit).
 constexpr uint32_t kResultLatency = 25;
 
-// X, the array cycles of an interval that no batch chosen in it is charged for:
-// 2 max(48, SPAN), plus 16 (48 / TILES) TEN of tile ops carried in and slack when any tenant
-// runs ADMM.
+// X, the array cycles of an interval that no batch chosen in it is charged for: 2 BATCH_HOLD, plus
+// 3 TILE_MAX TEN when any tenant runs ADMM or AUTO (two ADMM slots carried in and one late AUTO
+// charge per tenant), 1,248 at the full size and 2,400 at 8 antennas and 4 layers.
 uint32_t uncharged_bound(const Sizes& sz, bool admm_load);
 // Least charge of a tenant with a ready batch in every cycle of an interval of at least
 // the sum of the reservations: R_T - max(C_T - 1, X), C_T its largest batch cost offered.
@@ -660,11 +661,217 @@ int ring_entries(int rate, int window);
 // condition holds, plus growth vectors for tile ops that the round condition does not count.
 double ring_bound(const Sizes& sz, int rate, uint32_t wait, double growth);
 
+// TURN CREDIT CONSTANTS
+
+constexpr int kQShift = 5;                // quantum shift of RSV
+constexpr int kRaiseMax = 8;              // largest round-end shift
+constexpr int kCreditBits = 12;           // signed turn credit
+
+// Full-op term of a batch's cost, max(48, SPAN).
+int batch_hold(const Sizes& sz);
+// Tile ops of a 48-vector batch at K = 8, 8 x 48 / TILES.
+int tile_max(const Sizes& sz);
+// C_MAX = BATCH_HOLD + TILE_MAX, the largest cost of one batch (144, 240 at 8 x 4).
+int cost_max(const Sizes& sz);
+// Ring check terms RING_FIX = 4 x 48 and RING_HOLD = 2 x BATCH_HOLD.
+int ring_fix(const Sizes& sz);
+int ring_hold(const Sizes& sz);
+
+// Q_T = max(1, RSV >> QSHIFT) array cycles.
+int turn_quantum(int rsv);
+
+// HOST PAGE
+
+// Host-page registers of one tenant and whether it counts (enabled, or live with an admitted job
+// whose completion entry is not yet written).
+struct HostTenant {
+  bool enabled = false;
+  bool live = false;
+  int rsv = 0;
+  int rate = 0;
+  int aing_base = 0, aing_size = 0;
+  int ling_base = 0, ling_size = 0;
+  int egr_base = 0, egr_size = 0;
+  int cmem_base = 0, cmem_limit = 0;
+
+  bool counted() const { return enabled || live; }
+};
+
+struct HostVerdict {
+  bool ok = true;
+  std::string why;                // first failing check, empty when accepted
+};
+
+// Accept or refuse the state after a host write: partitions, EGR_SIZE, RSV sum, share and ring checks
+// for every enabled tenant against the counted tenants.
+HostVerdict host_check(const Sizes& sz, const std::vector<HostTenant>& after_write, int sym_cycles);
+
+// Quanta of the counted tenants, zero for the others.
+std::vector<int> host_quanta(const std::vector<HostTenant>& tenants);
+
+// Smallest AING_SIZE and LING_SIZE the ring check accepts for a tenant of quantum q_t among n counted
+// tenants whose quanta sum to sum_q: RING_FIX + ceil(RATE (RING_HOLD + 2 (n - 1) TILE_MAX +
+// 2 (sum_q - q_t) + (n - 1) (C_MAX - 1)) / 256).
+int ring_need(const Sizes& sz, int rate, int q_t, int sum_q, int n);
+
+// Smallest RSV whose quantum passes the share check RATE (Q + sum_q_others) <= 256 Q, or -1 when no
+// quantum does. Zero when a quantum of one passes.
+int share_rsv_min(const Sizes& sz, int rate, int sum_q_others);
+
+// ARBITRATION BOUNDS
+
+// Figures of one wait of tenant T, taken at its first cycle c0 (the first cycle in which T offers in
+// the class being chosen; the wait ends at T's choice c1).
+struct WaitStart {
+  int credit = 0;                 // k0, T's credit after every event before c0, less K v / TILES of
+                                  // T's chosen AUTO batch whose prefetch has not reported
+  uint64_t tile_ops = 0;          // A0, tile ops not yet issued of every batch holding an ADMM slot
+  int strobes = 0;                // N, sym_stb in c0 .. c1 - 1
+  std::vector<bool> chosen;       // tenants chosen in the wait; empty counts every other counted tenant
+};
+
+// Round ends T needs from its credit k0: 0 when k0 > 0, else the smallest D with k0 + D Q_T > 0.
+int wait_round_ends(int credit, int q_t);
+
+// c1 - c0 <= 2 BATCH_HOLD + A0 + sum over u != T of ((D + 1) Q_u + E (C_MAX - 1)) + N, with E = 1
+// when k0 > -Q_T and D + 1 otherwise. quanta holds Q_u of every counted tenant and zero for the
+// others (host_quanta), so a tenant that is not counted is left out of the sum.
+uint64_t arb_wait_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, const WaitStart& start);
+
+// The largest wait of the arbitration section's table: k0 in (-Q_T, 0] (D = 1), A0 = 2 n TILE_MAX
+// for n counted tenants, no strobe (979 for two tenants at 178 at the full size).
+uint64_t arb_wait_table(const Sizes& sz, const std::vector<int>& quanta, size_t t);
+
+// The wait at any credit: k0 = -(C_MAX - 1), A0 = 2 n TILE_MAX and one strobe.
+uint64_t arb_wait_worst(const Sizes& sz, const std::vector<int>& quanta, size_t t);
+
+// First op of T's chosen batch within BATCH_HOLD cycles of its choice, plus the tile ops issued
+// meanwhile, which arb_wait_bound already counts: arb_wait_worst + BATCH_HOLD.
+uint64_t arb_first_op_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t);
+
+// INGRESS RING BOUND
+
+// A tenant's own load, for the extra ring of a tenant whose batches cost more than one array cycle
+// per vector (microarchitecture, ingress backlog, own extra ring). The default is no extra.
+struct OwnLoad {
+  double cycles_per_vector = 1.0; // C_T / v_T
+  int symbol_vectors = 0;         // N_T, the tenant's vectors of one symbol
+  int slot_tile_ops = 0;          // K v / TILES of a batch of an ADMM bank (two slots), 0 otherwise
+  int own_wait = 0;               // cycles a symbol's batches wait on the tenant's own ADMM drains
+};
+
+// Own load of a tenant running UL jobs like d: C_T / v_T of a full batch for MMSE, ZF and ADMM banks,
+// the symbol average for AUTO, and for AUTO one drain wait K v / TILES + TILE_RT + v per ADMM batch
+// of the job (min(G, budget) groups).
+OwnLoad own_load(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
+
+// Own extra ring: N_T (1 - 256 Q_T / (RATE (C_T / v_T) SQ)) when the turns do not carry the tenant's
+// cost, plus r 2 slot_tile_ops and r own_wait.
+double own_ring_extra(const Sizes& sz, int rate, const std::vector<int>& quanta, size_t t, const OwnLoad& own);
+
+// Ring occupancy bound of tenant t on either ring at its RATE among the counted quanta:
+// RING_FIX + r (RING_HOLD + 2 (n - 1) TILE_MAX + 2 (SQ - Q_T) + (n - 1)(C_MAX - 1)), r = RATE / 256,
+// plus the tenant's own extra ring. The host page's check is ceil of the first part.
+double ring_peak_bound(const Sizes& sz, int rate, const std::vector<int>& quanta, size_t t,
+                       const OwnLoad& own = OwnLoad());
+
+// TURN CREDIT ARBITER (cycle level)
+
+// Prefetch report of a tenant's AUTO batch in one cycle.
+enum AutoReport : int { AUTO_NONE = 0, AUTO_MMSE = 1, AUTO_ADMM = 2 };
+
+// Next batch of one tenant in a cycle, before it is registered as an offer.
+struct ArbCandidate {
+  bool valid = false;             // a batch is ready
+  int kind = KIND_MMSE;           // bank kind (KIND_ZF for a DL batch)
+  int nvec = 48;                  // v
+  int iter = 1;                   // K of an ADMM or AUTO batch
+};
+
+// Inputs of one cycle, one entry per tenant in each vector.
+struct ArbInputs {
+  std::vector<ArbCandidate> candidate;
+  std::vector<int> auto_report;   // AutoReport of the tenant's pending AUTO batch
+  std::vector<bool> withhold;     // abort or soft reset: no offer registered this cycle
+  bool sym_stb = false;
+  bool choice_point = false;      // the array can take the next batch this cycle
+};
+
+// Choice made in one cycle.
+struct ArbChoice {
+  int tenant = -1;                // -1 when no choice was made
+  bool reserved = false;
+  bool round_end = false;
+  int shift = 0;                  // s of the round end
+  int charge = 0;                 // credit charge at the choice
+};
+
+// Interval deficits, turn credits, round robin and round ends of the batch arbiter, one call per cycle.
+// Offers are registered: a candidate given in cycle c is chosen from in cycle c + 1. A credit event
+// of cycle c (charge, raise) shows in credit() from cycle c + 2, after the call for c + 1.
+class TurnArbiter {
+ public:
+  // State after rst_n (credits zero, holder TEN - 1) and a host write of every non-zero RSV.
+  TurnArbiter(const Sizes& sz, const std::vector<int>& rsv);
+
+  ArbChoice cycle(const ArbInputs& in);
+
+  // RSV write: the quantum follows it and a changed quantum restarts the credit at Q_T.
+  void set_rsv(int t, int rsv);
+
+  int credit(int t) const { return credit_[t]; }
+  // Credit after every event so far, including the one not yet written.
+  int settled_credit(int t) const;
+  // Tile ops of the tenant's chosen AUTO batch whose prefetch has not reported, 0 when none.
+  int auto_pending(int t) const { return pending_[t].valid ? pending_[t].tile : 0; }
+  int deficit(int t) const { return deficit_[t]; }
+  int quantum(int t) const { return quantum_[t]; }
+  int holder() const { return holder_; }
+  bool offered(int t) const { return offer_[t].valid; }
+  bool offered_reserved(int t) const { return offer_[t].reserved; }
+  // Credit charged since the last round end, and the most between two round ends so far.
+  int64_t charged_in_round(int t) const { return round_charge_[t]; }
+  int64_t most_in_round(int t) const { return round_most_[t]; }
+  uint64_t cycles() const { return now_; }
+  uint64_t round_ends() const { return round_ends_; }
+
+ private:
+  struct Offer {
+    bool valid = false;
+    bool reserved = false;
+    int kind = KIND_MMSE;
+    int hold = 0;                 // max(v, SPAN)
+    int tile = 0;                 // K v / TILES
+  };
+  struct Pending {
+    bool valid = false;           // AUTO batch waiting for its record kind
+    bool reserved = false;
+    int tile = 0;
+  };
+
+  void charge(int t, int amount);
+
+  Sizes sz_;
+  int ten_ = 0;
+  std::vector<int> rsv_, quantum_, credit_, deficit_;
+  std::vector<Offer> offer_;
+  std::vector<Pending> pending_;
+  std::vector<int64_t> round_charge_, round_most_;
+  std::vector<int> event_charge_; // credit charges of the cycle before, written this cycle
+  std::vector<int> charge_now_;   // credit charges of the current cycle
+  int event_raise_ = -1;          // round-end shift of the cycle before, -1 without a round end
+  int holder_ = 0;
+  uint64_t now_ = 0;
+  uint64_t round_ends_ = 0;
+};
+
 // Port-level allowances that the wait bound leaves out.
 struct LatencyAllowance {
-  uint32_t wait = 0;              // first op of a ready batch issued, cycles (first_op_bound)
+  uint32_t wait = 0;              // first op of a ready batch issued, cycles, when quanta is empty
   uint32_t pipe = kResultLatency; // last op of an MMSE batch to its last beat on an idle llr_m
   uint32_t beat_cycles = 1;       // llr_m cycles per beat of the tenant (tenants sharing llr_m)
+  std::vector<int> quanta;        // counted quanta (host_quanta); when set, the wait is arb_first_op_bound
+  size_t tenant = 0;              // the job's tenant, with quanta
 };
 
 // Latest cycle of every batch of an UL job, from the accept cycle of each of its vectors.
