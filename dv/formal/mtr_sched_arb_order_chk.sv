@@ -178,11 +178,14 @@ module mtr_sched_arb_order_chk #(
     end
   end
 
+  reg held;  // the holder was chosen, not set by reset
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       holder <= {1'b1, {(TEN - 1) {1'b0}}};
+      held   <= 1'b0;
     end else if (chosen) begin
       holder <= choose_gnt;
+      held   <= 1'b1;
     end
   end
 
@@ -219,7 +222,7 @@ module mtr_sched_arb_order_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) chosen && round_due && !level_hit[0]);
   c_turn_kept :
   cover property (@(posedge clk) disable iff (!rst_n)
-      chosen && !round_due && (choose_gnt == holder) && ((requests & ~holder) != {TEN{1'b0}}));
+      held && chosen && !round_due && (choose_gnt == holder) && ((requests & ~holder) != {TEN{1'b0}}));
   c_passed_for_debt :
   cover property (@(posedge clk) disable iff (!rst_n)
       chosen && round_due && ((requests & ~raised_elig) != {TEN{1'b0}}));

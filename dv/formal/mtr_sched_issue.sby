@@ -13,7 +13,7 @@ credit: depth 36
 wait: mode bmc
 wait: depth 32
 cover: mode cover
-cover: depth 40
+cover: depth 56
 
 [engines]
 arb: abc pdr
