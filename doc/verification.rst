@@ -1503,7 +1503,8 @@ Formal
 ------
 
 SymbiYosys proves the properties that simulation reaches least easily:
-the completion order of the scheduler, its wait bound, the exclusive
+the completion order of the scheduler, the turn-credit rules of its
+arbiter and the steps of its wait bound, the exclusive
 ownership of banks and ADMM slots, the partition check of ``mtr_cmem`` and
 the FIFO. Every proof runs at two tenants and small sizes. Yosys reads the
 RTL through ``rtl/mtr.f`` with ``read_slang``, and ``make formal`` runs each
@@ -1579,8 +1580,17 @@ contracts of the neighbouring units:
   assumptions with ``chformal`` for this proof only, and the scheduler
   proofs and simulations assert them.
 * ``mtr_sched_issue`` alone: ``ap_sch_pf_done`` once per prefetch, at
-  most P_A cycles after the accept, batches of one to four PRBs, and the
-  turn quanta held after reset (any values).
+  most P_A cycles after the accept, batches of one to four PRBs at one to
+  eight iterations, offers whose charge and tile ops follow the cost rule
+  (max(v, SPAN), plus K v / ``TILES`` for an ADMM bank, and the tile ops
+  K v / ``TILES`` on every offer), and ``csr_host_rsv`` held after reset.
+  The ``arb`` and ``gap`` tasks leave the reservations free. The
+  ``credit``, ``wait`` and ``cover`` tasks fix them at 32 and 512 cycles,
+  so the quanta are 1 and 16. That keeps the round-end thresholds constant
+  for the solver, and tenant 0 then has a quantum below the charge of any
+  batch, which is the case that builds debt. These three tasks also keep
+  ``rst_n`` high after the first cycle, because a later reset only repeats
+  a shorter trace.
 * ``mtr_sched``: one push in flight, the soft reset as ``mtr_csr``
   drives it (pulse and ``csr_ten_in_rst`` together, 16 cycles, no pulse
   during it), host and tenant settings held after reset, the strobes
@@ -1596,8 +1606,9 @@ harness ties to constants the inputs that a scenario module used to fix by
 assumption, so Yosys folds them before the solver sees the model. That is
 what lets these runs reach the array:
 
-* settings held from reset (wide partitions and budgets, one batch per
-  turn, a DL lead of a whole symbol), both tenants enabled, no soft reset;
+* settings held from reset (wide partitions and budgets, reservations of
+  1,000 cycles and so quanta of 31, a DL lead of a whole symbol), both
+  tenants enabled, no soft reset;
 * only tenant 0 pushes, one-PRB jobs for slot 1, symbol 0, on the first
   antenna group with one layer and one iteration (type, kind, modulation
   and tag free);
@@ -1629,9 +1640,9 @@ Proofs
 
 Run times are wall-clock seconds of one ``make formal`` with
 ``FORMAL_JOBS=2``, taken from its PASS lines. The 8-core machine ran other
-builds beside it (load average 15 to 20), and the times vary with that
-load (``mtr_sched_issue/turn`` took from 25 s to 234 s). The whole run took
-3.8 minutes of wall time and 6.3 minutes of CPU.
+builds beside it (load average 12 to 14), and the times vary with that
+load (``mtr_sched_issue/credit`` took from 269 s to 315 s in two runs). The
+whole run took 10 minutes of wall time and its tasks 17.6 minutes in all.
 
 .. list-table::
    :header-rows: 1
@@ -1647,7 +1658,7 @@ load (``mtr_sched_issue/turn`` took from 25 s to 234 s). The whole run took
      - abc pdr, unbounded
      - against a reference queue: no overflow or underflow, count and
        flags, head data in order
-     - 5, 1
+     - 4, 1
      - ``mtr_fifo_order_chk``, ``mtr_fifo_chk``
    * - ``mtr_cmem/partition``
      - ``TEN=2``, ``ANT=8 LAY=4``, free partitions
@@ -1657,7 +1668,7 @@ load (``mtr_sched_issue/turn`` took from 25 s to 234 s). The whole run took
        sub-bank is enabled outside the partition, counter pulses for the
        own tenant only, ``flt_cm_wr_ready`` low exactly on a read of the
        same sub-bank, every read answered two cycles later
-     - 4
+     - 3
      - ``mtr_cmem_part_chk``, ``mtr_cmem_chk``
    * - ``mtr_cmem/banks``
      - ``TEN=2``, ``ANT=8 LAY=4``, host changes while disabled
@@ -1666,7 +1677,7 @@ load (``mtr_sched_issue/turn`` took from 25 s to 234 s). The whole run took
        choice, newer bank, ready and cancel), a claim only of a bank that
        is neither building nor referenced, a bind only of a ready bank,
        never the same bank to a claim and a bind
-     - 8
+     - 11
      - ``mtr_cmem_bank_chk``
    * - ``mtr_cmem/bases``
      - as above
@@ -1679,14 +1690,14 @@ load (``mtr_sched_issue/turn`` took from 25 s to 234 s). The whole run took
      - ``TEN=2``, ``ANT=4 LAY=2``
      - BMC, 8
      - a read of the word of the latest write returns its data
-     - 29
+     - 18
      - ``mtr_cmem_data_chk``
    * - ``mtr_cmem/cover``
      - ``TEN=2``, ``ANT=8 LAY=4``
      - cover, 12
      - a read fault, a claim and a bind granted together, and a claim and a
        bind granted after the host moved tenant 0's partition
-     - 3
+     - 2
      - ``mtr_cmem_part_chk``, ``mtr_cmem_bank_chk``
    * - ``mtr_sched_cq``
      - one queue of 16 entries
@@ -1694,41 +1705,66 @@ load (``mtr_sched_issue/turn`` took from 25 s to 234 s). The whole run took
      - against a model: ids, counts, head word, event and retire pulses;
        every reserved entry retires exactly once, in reservation order,
        with the status of its post or RESET
-     - 28
+     - 16
      - ``mtr_sched_cq_order_chk``, ``mtr_sched_cq_chk``
    * - ``mtr_sched_issue/arb``
-     - ``TEN=2``, ``ANT=8 LAY=4``
+     - ``TEN=2``, ``ANT=8 LAY=4``, any held reservations
      - abc pdr, unbounded
      - one-hot choice of a ready tenant, reserved class first, class flag,
-       round robin in turns of up to each tenant's quantum (any held
-       quanta), at most the other tenants' quanta in choices while a tenant
-       waits with work
-     - 14
-     - ``mtr_sched_arb_order_chk``, ``mtr_sched_chk``
-   * - ``mtr_sched_issue/turn``
+       a choice in every cycle in which the issue stage can take one and a
+       tenant offers (``a_no_idle``), and the round end flagged exactly in
+       the choice cycle in which every requester of the class has a credit
+       of zero or less (``a_round_in_choice``)
+     - 7
+     - ``mtr_sched_arb_order_chk``, ``mtr_sched_chk`` (``a_no_idle_slot``,
+       ``a_round_with_choice``)
+   * - ``mtr_sched_issue/gap``
      - as above
-     - abc pdr, unbounded
-     - while any tenant requests, the next choice within ``TURN`` counted
-       cycles of the previous one
-     - 25
+     - abc pdr, unbounded, over the one-hot and ready choice and
+       ``a_no_idle``
+     - while any tenant offers, the next choice within 48 counted cycles
+       of the previous one (max(48, P_A + 8), ``a_choice_gap``)
+     - 113
      - ``mtr_sched_arb_order_chk``
+   * - ``mtr_sched_issue/credit``
+     - as above, quanta 1 and 16
+     - BMC, 36
+     - every credit within [-(C_MAX - 1), Q_T] (-239 to 1 and to 16),
+       each tenant charged at most Q_u + C_MAX - 1 from one round end to
+       the next (``a_round_charge``, with the late tile ops of an AUTO batch
+       in the round of its choice), the choice against a reference of the
+       turn rule (holder kept while eligible, else the next eligible tenant,
+       eligibility after the raise by the smallest shift), and a shift
+       found at every round end
+     - 315
+     - ``mtr_sched_arb_order_chk``, ``mtr_sched_chk`` (``a_credit_low``,
+       ``a_credit_high``, ``a_round_charge``)
    * - ``mtr_sched_issue/wait``
-     - as above
-     - k-induction, 4 (unbounded), over the two proofs above
-     - a tenant with work is chosen within W = (2 + the other tenants'
-       quanta) x ``TURN`` counted cycles (144 with quanta of one), with the
-       invariant that its wait is at most its passed choices times
-       ``TURN`` + 1 plus the current turn
-     - 3
-     - ``mtr_sched_arb_order_chk``, ``mtr_sched_chk`` (``a_wait_bound``)
-   * - ``mtr_sched_issue/turn_cover``
-     - as above
-     - cover, 54
-     - UL and DL ops (step 14), a tile op taking a cycle from a running
-       batch after an ADMM start and a turn kept for a second choice while
-       the other tenant requests (step 15), and a turn of 47 counted cycles
+     - as above, quanta 1 and 16
+     - BMC, 28
+     - the three steps of the wait bound of the specification, for a
+       tenant offering in the class being chosen from c0: a round end in
+       the wait only while k0 plus Q_T for each earlier round end is not
+       positive, so at most D of them (``a_wait_round``), the other tenants
+       charged in the wait at most (r + 1) Q_u + E (C_MAX - 1) after r round
+       ends, with E = 1, or r + 1 when k0 <= -Q_T (``a_wait_charge``), and
+       the counted wait at most
+       2 ``BATCH_HOLD`` plus those charges (``a_wait_time``)
+     - 221
+     - ``mtr_sched_arb_order_chk`` (``a_wait_bound``), ``mtr_sched_chk``
+       (``a_wait_bound``)
+   * - ``mtr_sched_issue/cover``
+     - as above, quanta 1 and 16
+     - cover, 56
+     - a round end in its choice cycle, with both tenants requesting
+       (step 2), debt on either tenant (step 4), UL and DL ops (step 14), a
+       tile op taking a cycle from a running batch after an ADMM start, a
+       round end with a shift above zero, a turn kept by a holder that was
+       chosen before while the other tenant requests, and a checked wait
+       with a round end in it (step 15), a round end that leaves a
+       requester in debt (step 16), and 47 counted cycles without a choice
        (step 50)
-     - 12
+     - 39
      - ``mtr_sched_chk`` (op, prefetch and tile rules)
    * - ``mtr_sched/bmc``
      - ``TEN=2``, ``ANT=8 LAY=4``, queues of 4, ``SYMS=2``
@@ -1745,14 +1781,14 @@ load (``mtr_sched_issue/turn`` took from 25 s to 234 s). The whole run took
      - BMC, 24
      - the same properties as ``mtr_sched/bmc`` on the traces of the EST
        flow
-     - 44
+     - 39
      - as above
    * - ``mtr_sched/deep_ops``
      - harness, ops flow, queues of 2, ``SYMS=1``
      - BMC, 48
      - the same properties through the first job's ops and its completion,
        with a second job pushed beside it
-     - 96
+     - 126
      - as above
    * - ``mtr_sched/cover_est``
      - as ``deep_est``
@@ -1760,7 +1796,7 @@ load (``mtr_sched_issue/turn`` took from 25 s to 234 s). The whole run took
      - an admission (step 9), an aborted completion (step 14), UL and DL
        binds with their packets opened (step 16) and an OK completion of an
        EST job at the head of the queue (step 19)
-     - 33
+     - 23
      - ``mtr_sched_chk`` (completion accounting)
    * - ``mtr_sched/cover_ops``
      - as ``deep_ops``, pinned job
@@ -1768,14 +1804,45 @@ load (``mtr_sched_issue/turn`` took from 25 s to 234 s). The whole run took
      - a UL op and a DL op (step 32), a tile op taking a cycle from a
        running ADMM batch (step 33), and UL and DL OK completions at the head
        of the queue after the job's last op (step 47)
-     - 71
+     - 56
      - ``mtr_sched_chk`` (op, prefetch and completion rules)
 
 Results
 ~~~~~~~
 
 ``make formal`` passes every proof and cover. The unit tests and the
-top-level tests at both sizes pass with the formal checkers bound.
+top-level tests at both sizes passed with the formal checkers bound before
+the turn-credit change. Since that change only the scheduler unit test
+at 8 antennas and 4 layers (``make test-mtr_sched-small``, seven runs) has run with the new ``mtr_sched_arb_order_chk`` bound, and it
+passes. The other tests have not been run with it.
+
+The arbiter properties can fail. Four copies of the RTL in ``build/``, each
+with one fault in ``mtr_sched_turn``, failed their tasks (none was
+committed):
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - task
+     - failed property
+     - step
+   * - round-end raise not capped at Q
+     - ``credit``
+     - ``a_credit_high`` (tenant 1)
+     - 4
+   * - eligibility at level 0 only, so a round end finds nobody
+     - ``arb``
+     - ``a_no_idle``
+     - 2
+   * - late AUTO charge not written into the credit
+     - ``credit``
+     - ``a_round_charge`` (tenant 1)
+     - 16
+   * - holder keeps the choice while it requests, whatever its credit
+     - ``wait``
+     - ``a_wait_charge`` (tenant 0)
+     - 16
 
 ``mtr_sched/deep_ops`` can fail where ``mtr_sched/bmc`` cannot look. A copy
 of the RTL in ``build/`` whose UL and DL job tables also posted a
@@ -1811,10 +1878,31 @@ keeps claims and binds out of that one cycle.
 
 Not proved:
 
-* The tile-op part A of the wait bound. ``adm_sch_tile_next`` is free in
-  the issue proofs, so only the counted cycles are bounded there. The full
-  wait with tile cycles stays with ``a_wait_bound_tiles`` of
-  ``mtr_sched_chk`` in simulation.
+* The credit and wait properties of the arbiter are bounded. abc pdr and
+  k-induction did not close them: the credit bound needs a lemma that ties
+  the charge in flight between a choice and its credit write, and a late
+  AUTO charge between the prefetch report and its write, to the credit.
+  pdr found none within ten minutes, and k-induction fails on pipeline
+  states that reset never reaches. Choices come about 13 cycles apart, so
+  at depth 36 a trace holds three choices and at depth 28 a
+  wait spans up to two choices of the other tenant. A tenant builds debt,
+  is passed over for it and is raised by a shifted quantum within that
+  (see the covers), but a turn of many choices at a large quantum is not
+  reached. The ``wait`` task passed at depth 32 once, in 505 s, too close
+  to the time-out to keep.
+* The wait bound in the form of the specification, 2 ``BATCH_HOLD`` + A0 +
+  the sum over the other tenants of (D + 1) Q_u + E (C_MAX - 1), is not in
+  the proof. Its smallest value at this size is above 330 cycles, so no
+  bounded run can break it, and its divider slows the solver. The proof
+  checks the three steps that it follows from, and ``a_wait_bound`` of
+  ``mtr_sched_arb_order_chk`` and of ``mtr_sched_chk`` check the whole form
+  in simulation.
+* The tile-op term A0. ``adm_sch_tile_next`` and ``ap_sch_pf_ready`` are
+  free in the issue proofs, so the waits count only cycles without a tile
+  op and outside a held shadow set, and the A0 bound on the tile ops of the
+  ADMM slots held at c0 stays with ``a_wait_bound`` of ``mtr_sched_chk``
+  in simulation. No symbol strobe reaches the issue stage alone, so N is
+  zero there, and a wait whose offer a strobe withholds ends unchecked.
 * The whole scheduler is bounded. With the full environment
   ``mtr_sched/bmc`` ends at depth 16, which reaches admissions, aborts and
   activations but no array op (step 17 alone took over a minute with

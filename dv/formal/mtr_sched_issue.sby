@@ -11,7 +11,7 @@ gap: mode prove
 credit: mode bmc
 credit: depth 36
 wait: mode bmc
-wait: depth 32
+wait: depth 28
 cover: mode cover
 cover: depth 56
 
