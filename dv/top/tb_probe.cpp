@@ -25,6 +25,16 @@ InstantLog& instant_log() {
   return log;
 }
 
+ArrayLog& array_log() {
+  static ArrayLog log;
+  return log;
+}
+
+PushLog& push_log() {
+  static PushLog log;
+  return log;
+}
+
 const Instant* InstantLog::first(int kind, int tenant, uint64_t from) const {
   for (const Instant& i : seen) {
     if (i.kind == kind && i.tenant == tenant && i.cycle >= from) return &i;
@@ -65,4 +75,30 @@ extern "C" void mtr_sched_choice(int tenant, int reserved, int cost, int deficit
   c.cost = cost;
   c.deficit_before = deficit_before;
   log.choices.push_back(c);
+}
+
+// Called by the array probe bound to mtr_top in every cycle with an op, a tile op or a prefetch event.
+void tb_array_event(int op_tenant, int op_path, int tile, int pf_tenant, int pf_kind) {
+  tb::ArrayLog& log = tb::array_log();
+  if (log.env == nullptr) return;
+  tb::ArrayEvent e;
+  e.cycle = log.env->cycle();
+  e.op_tenant = op_tenant;
+  e.op_path = op_path;
+  e.tile = tile != 0;
+  e.pf_tenant = pf_tenant;
+  e.pf_kind = pf_kind;
+  log.events.push_back(e);
+}
+
+// Called by the same probe in the cycle of every push and in the cycle after it.
+void tb_push_nprb(int tenant, int phase, int nprb) {
+  tb::PushLog& log = tb::push_log();
+  if (log.env == nullptr) return;
+  tb::PushWidth p;
+  p.cycle = log.env->cycle();
+  p.tenant = tenant;
+  p.phase = phase;
+  p.nprb = nprb;
+  log.seen.push_back(p);
 }

@@ -51,4 +51,37 @@ struct InstantLog {
 
 InstantLog& instant_log();
 
+// Full ops, tile ops and prefetches of the array, from the probe bound to mtr_top.
+struct ArrayEvent {
+  uint64_t cycle = 0;
+  int op_tenant = -1;  // tenant of the full op in this cycle, -1 for none
+  int op_path = 0;
+  bool tile = false;   // a tile op in this cycle
+  int pf_tenant = -1;  // prefetch sent for this tenant
+  int pf_kind = -1;    // record kind reported with ap_sch_pf_done
+};
+
+struct ArrayLog {
+  const Env* env = nullptr;  // cycle source; nothing is logged while it is unset
+  std::vector<ArrayEvent> events;
+};
+
+ArrayLog& array_log();
+
+// csr_cfg_nprb of the pushing tenant as the scheduler sees it, in the cycle of
+// csr_sch_push_valid (phase 0) and in the cycle after (phase 1).
+struct PushWidth {
+  uint64_t cycle = 0;
+  int tenant = 0;
+  int phase = 0;
+  int nprb = 0;
+};
+
+struct PushLog {
+  const Env* env = nullptr;
+  std::vector<PushWidth> seen;
+};
+
+PushLog& push_log();
+
 }  // namespace tb

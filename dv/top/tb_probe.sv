@@ -215,3 +215,101 @@ bind mtr_dlout mtr_tb_instant_dlout #(
     .ap_dl_valid(ap_dl_valid),
     .ap_dl_meta (ap_dl_meta)
 );
+
+// Array use and prefetch kinds at the top level, and the carrier width that the
+// scheduler sees around every push.
+
+/* verilator coverage_off */
+module mtr_tb_array_probe #(
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4
+) (
+    clk,
+    rst_n,
+    sch_ap_op_valid,
+    sch_ap_op_meta,
+    adm_ap_tile_valid,
+    sch_ap_pf_valid,
+    sch_ap_pf_tenant,
+    ap_sch_pf_done,
+    ap_sch_pf_kind,
+    csr_sch_push_valid,
+    csr_sch_push_tenant,
+    csr_cfg_nprb
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mtr_cfg.vh"
+  `include "mtr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire sch_ap_op_valid;
+  input wire [OPM_W-1:0] sch_ap_op_meta;
+  input wire adm_ap_tile_valid;
+  input wire sch_ap_pf_valid;
+  input wire [TEN_W-1:0] sch_ap_pf_tenant;
+  input wire ap_sch_pf_done;
+  input wire [1:0] ap_sch_pf_kind;
+  input wire csr_sch_push_valid;
+  input wire [TEN_W-1:0] csr_sch_push_tenant;
+  input wire [TEN*9-1:0] csr_cfg_nprb;
+
+  import "DPI-C" function void tb_array_event(
+    input int op_tenant,
+    input int op_path,
+    input int tile,
+    input int pf_tenant,
+    input int pf_kind
+  );
+  import "DPI-C" function void tb_push_nprb(
+    input int tenant,
+    input int phase,
+    input int nprb
+  );
+
+  reg push_last;
+  reg [TEN_W-1:0] push_tenant_last;
+
+  // OPS, TILE OPS AND PREFETCHES
+  always @(posedge clk) begin
+    if (rst_n && (sch_ap_op_valid || adm_ap_tile_valid || sch_ap_pf_valid || ap_sch_pf_done))
+      tb_array_event(sch_ap_op_valid ? int'(sch_ap_op_meta[OPM_TEN_LSB+:2]) : -1,
+                     int'(sch_ap_op_meta[OPM_PATH_LSB+:2]), int'(adm_ap_tile_valid),
+                     sch_ap_pf_valid ? int'(sch_ap_pf_tenant) : -1,
+                     ap_sch_pf_done ? int'(ap_sch_pf_kind) : -1);
+  end
+
+  // CARRIER WIDTH IN THE PUSH CYCLE AND THE CYCLE AFTER
+  always @(posedge clk) begin
+    if (rst_n && csr_sch_push_valid)
+      tb_push_nprb(int'(csr_sch_push_tenant), 0, int'(csr_cfg_nprb[csr_sch_push_tenant*9+:9]));
+    if (rst_n && push_last)
+      tb_push_nprb(int'(push_tenant_last), 1, int'(csr_cfg_nprb[push_tenant_last*9+:9]));
+    push_last <= rst_n && csr_sch_push_valid;
+    push_tenant_last <= csr_sch_push_tenant;
+  end
+
+endmodule
+/* verilator coverage_on */
+
+bind mtr_top mtr_tb_array_probe #(
+    .ANT(ANT),
+    .LAY(LAY),
+    .TEN(TEN)
+) u_tb_array (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .sch_ap_op_valid    (sch_ap_op_valid),
+    .sch_ap_op_meta     (sch_ap_op_meta),
+    .adm_ap_tile_valid  (adm_ap_tile_valid),
+    .sch_ap_pf_valid    (sch_ap_pf_valid),
+    .sch_ap_pf_tenant   (sch_ap_pf_tenant),
+    .ap_sch_pf_done     (ap_sch_pf_done),
+    .ap_sch_pf_kind     (ap_sch_pf_kind),
+    .csr_sch_push_valid (csr_sch_push_valid),
+    .csr_sch_push_tenant(csr_sch_push_tenant),
+    .csr_cfg_nprb       (csr_cfg_nprb)
+);

@@ -1392,6 +1392,7 @@ const std::vector<TestCase>& all_tests() {
     for (const TestCase& t : cov_tests()) list.push_back(t);
     for (const TestCase& t : cfg_tests()) list.push_back(t);
     for (const TestCase& t : sched_tests()) list.push_back(t);
+    for (const TestCase& t : arb_tests()) list.push_back(t);
     return list;
   }();
   return tests;

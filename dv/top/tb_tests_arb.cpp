@@ -1,0 +1,1205 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <map>
+#include <string>
+
+#include "tb_plan.h"
+#include "tb_probe.h"
+#include "tb_tests.h"
+
+namespace tb {
+
+namespace {
+
+template <typename... Args>
+std::string say(const char* format, Args... args) {
+  char buf[512];
+  std::snprintf(buf, sizeof(buf), format, args...);
+  return buf;
+}
+
+int popcount(unsigned v) {
+  int n = 0;
+  for (; v; v &= v - 1) ++n;
+  return n;
+}
+
+// HOST PAGE VIEW
+mtr::HostTenant host_of(const mtr::TenantCfg& c, bool enabled, bool live) {
+  mtr::HostTenant h;
+  h.enabled = enabled;
+  h.live = live;
+  h.rsv = c.rsv;
+  h.rate = c.rate;
+  h.aing_base = c.aing_base;
+  h.aing_size = c.aing_size;
+  h.ling_base = c.ling_base;
+  h.ling_size = c.ling_size;
+  h.egr_base = c.egr_base;
+  h.egr_size = c.egr_size;
+  h.cmem_base = c.cmem_base;
+  h.cmem_limit = c.cmem_limit;
+  return h;
+}
+
+std::vector<mtr::HostTenant> host_view(const Bench& b, unsigned enabled, unsigned live) {
+  std::vector<mtr::HostTenant> v;
+  for (int t = 0; t < kTen; ++t) v.push_back(host_of(b.cfg[t], (enabled >> t) & 1, (live >> t) & 1));
+  return v;
+}
+
+std::vector<int> quanta_of(const Bench& b, unsigned counted) {
+  return mtr::host_quanta(host_view(b, counted, 0));
+}
+
+// Both rings of every tenant of mask at the smallest size the ring check takes among the
+// tenants of mask, or at least floor, laid out one after the other.
+void size_rings(Multi& m, unsigned mask, const int floor[kTen]) {
+  const std::vector<int> q = quanta_of(m.b, mask);
+  int sum_q = 0;
+  for (int v : q) sum_q += v;
+  const int n = popcount(mask);
+  int base = 0;
+  for (int t = 0; t < kTen; ++t) {
+    if (!((mask >> t) & 1)) continue;
+    mtr::TenantCfg& c = m.b.cfg[t];
+    const int need = std::max(mtr::ring_need(m.b.sz, c.rate, q[size_t(t)], sum_q, n), floor ? floor[t] : 0);
+    c.aing_base = base;
+    c.aing_size = need;
+    c.ling_base = base;
+    c.ling_size = need;
+    base += need;
+  }
+  if (base > m.b.sz.aing_depth()) m.env.fatal(say("the rings need %d vectors, more than the %d of the build", base, m.b.sz.aing_depth()));
+}
+
+// Reset, host pages with rings at the size the model's ring check asks for (or floor), an
+// enable that the model's host check must accept, and one commit for every tenant of mask.
+void bring_up_checked(Multi& m, unsigned mask, int sym, const std::function<void(int, mtr::TenantCfg&)>& tweak,
+                      const int floor[kTen]) {
+  Env& env = m.env;
+  m.tenants = mask;
+  env.watchdog_cycles = 60000;
+  m.b.reset();
+  for (int t = 0; t < kTen; ++t) {
+    env.sink.packets[t].clear();
+    env.sink.hold_credits[t] = false;
+  }
+  m.b.start_strobes(sym);
+  env.set_symbol_cycles(400);
+  m.configure(mask, sym, tweak);
+  size_rings(m, mask, floor);
+  const mtr::HostVerdict v = mtr::host_check(m.b.sz, host_view(m.b, mask, 0), sym);
+  if (!v.ok) env.fatal("the model's host check refuses the test's own configuration: " + v.why);
+  for (int t = 0; t < kTen; ++t) {
+    if ((mask >> t) & 1) m.b.setup_host(t);
+  }
+  const ApbResult r = env.apb(true, kHostTenEn, mask);
+  if (r.slverr || env.read(kHostTenEn) != mask) {
+    for (uint32_t e : m.b.read_host_error_log()) env.note("host error log " + hex32(e));
+    env.fatal(say("TEN_EN 0x%x refused, the model's host check accepts it", mask));
+  }
+  int last = -1;
+  for (int t = 0; t < kTen; ++t) {
+    if ((mask >> t) & 1) last = t;
+  }
+  for (int t = 0; t < kTen; ++t) {
+    if (((mask >> t) & 1) && t != last) m.b.write_config(t);
+  }
+  m.b.commit_and_wait(last);
+  env.set_symbol_cycles(sym);
+  env.strobe_in(sym);
+}
+
+// BACKLOG FEEDER
+// Keeps the antenna ring of each fed tenant near a target level, so that the
+// tenant offers a batch in every cycle without overflowing its ring. Vectors of
+// a job are sent only while the job is bound, that is once the job two places
+// ahead of it in the tenant's queue has its packet.
+class Feeder {
+ public:
+  explicit Feeder(Multi& m) : m_(m) {}
+
+  void add(Stream* s) { jobs_[s->tenant].push_back(s); }
+  // Vectors of t go out from cycle from on, once its first job is bound.
+  void set_target(int t, int level, uint64_t from = 0) {
+    target_[t] = level;
+    from_[t] = from;
+  }
+
+  void step() {
+    const RingLevels& levels = ring_levels();
+    for (int t = 0; t < kTen; ++t) {
+      if (next_job_[t] >= jobs_[t].size() || target_[t] <= 0 || m_.env.cycle() < from_[t]) continue;
+      const Stream& s = *jobs_[t][next_job_[t]];
+      if (next_job_[t] >= 2) {
+        // the job binds once the one two places ahead has ended, a few cycles after its last beat
+        const LlrPacket* ahead = m_.packet_of(t, size_t(jobs_[t][next_job_[t] - 2]->order));
+        if (ahead == nullptr || ahead->last_cycle + 32 > m_.env.cycle()) continue;
+      }
+      uint64_t accepted = 0;
+      for (const Stream* j : jobs_[t]) accepted += j->accepted.size();
+      if (levels.level[t][0] + int(sent_[t] - accepted) >= target_[t]) continue;
+      const size_t k = next_vec_[t];
+      AntVector v;
+      v.tenant = t;
+      v.slot = s.job.desc.slot;
+      v.symbol = s.job.desc.sym;
+      v.sos = k == 0;
+      v.last = k + 1 == s.job.y.size();
+      for (int a = 0; a < m_.b.sz.ant; ++a) {
+        v.ant[a].i = int16_t(s.job.y[k][size_t(a)].re);
+        v.ant[a].q = int16_t(s.job.y[k][size_t(a)].im);
+      }
+      m_.env.ant.push_at(v, m_.env.cycle());
+      ++sent_[t];
+      if (++next_vec_[t] == s.job.y.size()) {
+        next_vec_[t] = 0;
+        ++next_job_[t];
+        if (next_job_[t] == jobs_[t].size()) done_at_[t] = m_.env.cycle();
+      }
+    }
+  }
+
+  // Cycle of the last vector handed to the driver, 0 while vectors are left.
+  uint64_t done_at(int t) const { return done_at_[t]; }
+  bool feeding(int t) const { return next_job_[t] < jobs_[t].size(); }
+
+ private:
+  Multi& m_;
+  std::vector<Stream*> jobs_[kTen];
+  size_t next_job_[kTen] = {0, 0, 0, 0};
+  size_t next_vec_[kTen] = {0, 0, 0, 0};
+  uint64_t sent_[kTen] = {0, 0, 0, 0};
+  uint64_t done_at_[kTen] = {0, 0, 0, 0};
+  int target_[kTen] = {0, 0, 0, 0};
+  uint64_t from_[kTen] = {0, 0, 0, 0};
+};
+
+// Steps with the feeder until every expected packet is in.
+void run_fed(Multi& m, Feeder& feed, uint64_t max_cycles) {
+  const uint64_t end = m.env.cycle() + max_cycles;
+  while (m.b.packets_pending() && m.env.cycle() < end && m.env.fail_count() <= m.env.max_failures) {
+    feed.step();
+    m.env.step();
+    m.b.check_packets();
+  }
+  m.b.drain(2000);
+}
+
+// OBSERVATION
+void start_logs(Env& env) {
+  choice_log().env = &env;
+  choice_log().choices.clear();
+  array_log().env = &env;
+  array_log().events.clear();
+}
+
+void stop_logs() {
+  choice_log().env = nullptr;
+  array_log().env = nullptr;
+}
+
+// Cycles of [from, to) in which the array issues neither a full op nor a tile op.
+int idle_cycles(uint64_t from, uint64_t to) {
+  int busy = 0;
+  for (const ArrayEvent& e : array_log().events) {
+    if (e.cycle >= from && e.cycle < to && (e.op_tenant >= 0 || e.tile)) ++busy;
+  }
+  return int(to - from) - busy;
+}
+
+int strobes_in(const std::vector<uint64_t>& strobes, uint64_t from, uint64_t to) {
+  int n = 0;
+  for (uint64_t s : strobes) n += s >= from && s < to ? 1 : 0;
+  return n;
+}
+
+// The array may idle with a batch ready only after a strobe (the choice cycle after it finds
+// no offer), so a window of back-to-back 48-vector batches gets two cycles per strobe.
+void check_no_idle(Env& env, const std::string& what, uint64_t from, uint64_t to, const std::vector<uint64_t>& strobes) {
+  if (to <= from + 1000) {
+    env.fail(what + say(": the window with a ready batch is only %d cycles, the idle check cannot run", int(to - from)));
+    return;
+  }
+  const int idle = idle_cycles(from, to);
+  const int allowed = 2 * strobes_in(strobes, from, to);
+  env.note("MEASURE " + env.test_name + ": " + what + say(", %d idle array cycles in %d cycles with a ready batch, %d allowed",
+                                                          idle, int(to - from), allowed));
+  if (idle > allowed) {
+    int shown = 0;
+    uint64_t last = from;
+    for (const ArrayEvent& e : array_log().events) {
+      if (e.cycle < from || e.cycle >= to || !(e.op_tenant >= 0 || e.tile)) continue;
+      if (e.cycle > last + 1 && shown < 6) {
+        env.note(say("array idle from cycle %llu to %llu", (unsigned long long)(last + 1), (unsigned long long)(e.cycle - 1)));
+        ++shown;
+      }
+      last = e.cycle;
+    }
+    env.fail(what + say(": the array idles %d cycles while a batch is ready", idle));
+  }
+}
+
+// Late AUTO charges: the tile ops of every AUTO batch of tenant t whose prefetch reported an
+// ADMM record, keyed by the cycle of the batch's choice. Prefetches go out in choice order.
+std::map<uint64_t, int> late_charges(const mtr::Sizes& sz, int t, int tile_ops) {
+  std::map<uint64_t, int> late;
+  std::vector<uint64_t> chosen;
+  for (const Choice& c : choice_log().choices) {
+    if (c.tenant == t) chosen.push_back(c.cycle);
+  }
+  int pf_tenant = -1;
+  size_t seen = 0;
+  for (const ArrayEvent& e : array_log().events) {
+    if (e.pf_kind >= 0 && pf_tenant == t && seen > 0 && e.pf_kind == mtr::KIND_ADMM && seen <= chosen.size())
+      late[chosen[seen - 1]] = tile_ops;
+    if (e.pf_tenant >= 0) {
+      pf_tenant = e.pf_tenant;
+      if (e.pf_tenant == t) ++seen;
+    }
+  }
+  (void)sz;
+  return late;
+}
+
+// DEBT OF A SMALL-QUANTUM TENANT
+// After a choice charged c with a credit of at most Q_T before it, tenant T
+// needs D round ends with D Q_T > c - Q_T before it is eligible again. Every
+// round end needs tenant B, which requests in the class being chosen
+// throughout, to be ineligible, and raises B by Q_B (s = 0, because B's debt is
+// below Q_B). So B is charged at least (D - 1) Q_B - (C_B - 1) between the two
+// choices of T, C_B being B's largest charge. A pair whose second choice is
+// reserved while B asked in the slack class is skipped, because a reserved
+// request of T alone ends a round with a larger shift.
+struct DebtResult {
+  int pairs = 0;
+  int skipped = 0;
+  int64_t worst = 1 << 30;  // smallest margin of B's charge over the least the rules allow
+};
+
+DebtResult check_debt(Env& env, const std::string& what, int t, int q_t, int b, int q_b, int c_b, uint64_t from,
+                      uint64_t to, const std::map<uint64_t, int>& late) {
+  DebtResult r;
+  const std::vector<Choice>& log = choice_log().choices;
+  const Choice* last = nullptr;
+  int64_t b_charge = 0;
+  bool b_slack = false;
+  for (const Choice& c : log) {
+    if (c.cycle < from || c.cycle >= to) continue;
+    if (c.tenant == b) {
+      b_charge += c.cost;
+      b_slack = b_slack || !c.reserved;
+      continue;
+    }
+    if (c.tenant != t) continue;
+    if (last != nullptr) {
+      auto it = late.find(last->cycle);
+      const int charge = last->cost + (it == late.end() ? 0 : it->second);
+      const int d = charge < q_t ? 0 : (charge - q_t) / q_t + 1;
+      const int64_t need = int64_t(d - 1) * q_b - (c_b - 1);
+      if (c.reserved && b_slack) {
+        ++r.skipped;
+      } else if (d >= 2) {
+        ++r.pairs;
+        r.worst = std::min(r.worst, b_charge - need);
+        env.note(what + say(": tenant %d chosen at %llu after a charge of %d (%d round ends), tenant %d charged %lld since, at least %lld",
+                            t, (unsigned long long)c.cycle, charge, d, b, (long long)b_charge, (long long)need));
+        if (b_charge < need) {
+          env.fail(what + say(": tenant %d chosen again at cycle %llu while it was in debt: tenant %d was charged %lld cycles since its last choice, the credit rules need at least %lld",
+                              t, (unsigned long long)c.cycle, b, (long long)b_charge, (long long)need));
+        }
+      }
+    }
+    last = &c;
+    b_charge = 0;
+    b_slack = false;
+  }
+  return r;
+}
+
+// Wait of every batch of a tenant from the cycle its last vector was accepted to its choice.
+// The batches of a tenant are chosen in order, so the n-th choice is the n-th batch.
+struct Wait {
+  uint64_t ready = 0;
+  uint64_t chosen = 0;
+};
+
+std::vector<Wait> batch_waits(const Multi& m, int t, const std::vector<const Stream*>& jobs) {
+  std::vector<Wait> out;
+  std::vector<uint64_t> chosen;
+  for (const Choice& c : choice_log().choices) {
+    if (c.tenant == t) chosen.push_back(c.cycle);
+  }
+  size_t k = 0;
+  uint64_t previous = 0;
+  for (const Stream* s : jobs) {
+    for (const mtr::Batch& batch : mtr::job_batch_list(s->job.desc, m.b.cfg[t])) {
+      Wait w;
+      const size_t last = size_t(batch.first_vec + batch.nvec - 1);
+      w.ready = last < s->accepted.size() ? s->accepted[last] : 0;
+      // a tenant's batches are offered in order, so a batch waits for the choice of the one before
+      w.ready = std::max(w.ready, previous);
+      w.chosen = k < chosen.size() ? chosen[k] : 0;
+      previous = w.chosen;
+      ++k;
+      out.push_back(w);
+    }
+  }
+  return out;
+}
+
+
+// SPEC WAIT BOUND
+// c1 - c0 <= 2 BATCH_HOLD + A0 + sum over the others of ((D + 1) Q_u + E (C_MAX - 1)) + N, with A0 at
+// its largest (two ADMM slots of TILE_MAX tile ops per tenant) and k0 the lowest credit the tenant
+// can have after a charge of the given size from a positive credit.
+uint64_t debt_wait_bound(const mtr::Sizes& sz, const std::vector<int>& quanta, size_t t, int charge, int strobes) {
+  const int64_t q_t = quanta[t];
+  const int64_t k0 = 1 - charge;
+  int64_t d = 0;
+  while (k0 + d * q_t <= 0) ++d;
+  const int64_t e = k0 > -q_t ? 1 : d + 1;
+  int64_t sum = 0;
+  for (size_t u = 0; u < quanta.size(); ++u) {
+    if (u != t && quanta[u] > 0) sum += (d + 1) * quanta[u] + e * (mtr::cost_max(sz) - 1);
+  }
+  return uint64_t(2 * mtr::batch_hold(sz) + 2 * kTen * mtr::tile_max(sz) + sum + strobes);
+}
+
+// SMALL-QUANTUM TENANT BESIDE A BACKLOGGED TENANT
+// Tenant S (0) runs one batch per UL job, tenant B (1) a backlog of MMSE
+// jobs that the feeder keeps in its ring. Both are MMSE unless the plan says
+// otherwise.
+struct DebtPlan {
+  int s_kind = mtr::KIND_MMSE;
+  int s_iter = 1;
+  int s_rsv = 48;
+  int s_jobs = 4;
+  int b_rsv = 4000;
+  int b_prbs = 0;
+  int b_jobs = 8;
+  int sym = 11400;
+  int64_t strobe_at = -1;  // a strobe this many cycles after the reference strobe, none when negative
+};
+
+struct DebtRun {
+  std::vector<Choice> choices;
+  std::vector<ArrayEvent> events;
+  std::vector<uint64_t> strobes;
+  uint64_t ref = 0;        // strobe of symbol 0 of the jobs' slot
+  uint64_t b_fed_end = 0;  // last vector of B handed to the driver
+  uint64_t start = 0;      // start of the checked window, the reference strobe
+  std::vector<int> quanta;
+  std::vector<Stream> jobs;
+  std::vector<std::vector<uint32_t>> s_packets;
+};
+
+constexpr int kS = 0, kB = 1;
+
+DebtRun run_debt(Env& env, const DebtPlan& p) {
+  Multi m(env);
+  DebtRun out;
+  const bool admm = p.s_kind != mtr::KIND_MMSE;
+  const int s_prbs = 4;
+  const int floor[kTen] = {256, kFullSize ? 1400 : 1400, 0, 0};
+  bring_up_checked(m, (1u << kS) | (1u << kB), p.sym, [&](int t, mtr::TenantCfg& c) {
+    c.kinds = 0xF;
+    c.ul_deadline = 60000;
+    if (t == kS) {
+      // the share check allows S about 256 Q_S / (Q_S + Q_B)
+      const int q_s = mtr::turn_quantum(p.s_rsv), q_b = mtr::turn_quantum(p.b_rsv);
+      c.nprb = s_prbs;
+      c.rsv = uint16_t(p.s_rsv);
+      c.rate = std::min(8, 256 * q_s / (q_s + q_b));
+      c.admm_budget = p.s_kind == mtr::KIND_AUTO ? 1 : 0;
+      c.auto_thr = 0x7FFFFFFF;
+    } else {
+      c.nprb = p.b_prbs;
+      c.rsv = uint16_t(p.b_rsv);
+      c.rate = 64;
+    }
+  }, floor);
+  out.quanta = quanta_of(m.b, 0x3);
+  env.watchdog_cycles = 20 * uint64_t(p.sym);
+  const int s1 = (env.slot() + 1) & 0xFF;
+  mtr::Rng rng_s(env.seed * 131 + 1), rng_b(env.seed * 131 + 2);
+  EstJob es = m.make_est(kS, s1, kLay, 0xF, 0, s_prbs, rng_s, p.s_kind);
+  EstJob eb = m.make_est(kB, s1, kLay, 0xF, 0, p.b_prbs, rng_b);
+  m.start_est(kS, es, true);
+  m.start_est(kB, eb, true);
+  m.finish_est({{kS, &es}, {kB, &eb}}, 400000);
+
+  out.jobs.reserve(size_t(p.s_jobs + p.b_jobs));
+  for (int k = 0; k < p.s_jobs; ++k)
+    out.jobs.push_back(m.make_ul(kS, es, s1, k, 0, s_prbs, k % 4, rng_s, admm ? p.s_iter : 1));
+  for (int k = 0; k < p.b_jobs; ++k) out.jobs.push_back(m.make_ul(kB, eb, s1, k, 0, p.b_prbs, mtr::MOD_QPSK, rng_b));
+  mtr::AdmitState admit[kTen];
+  for (mtr::AdmitState& a : admit) {
+    a.slot = env.slot();
+    a.sym = env.symbol();
+  }
+  Feeder feed(m);
+  for (Stream& j : out.jobs) {
+    const int code = mtr::validate_push(m.b.sz, j.job.desc, m.b.cfg[j.tenant], m.b.host, admit[j.tenant]);
+    if (code != mtr::VE_NONE) env.fatal(j.name + say(": the model refuses the job with code %d", code));
+    expect_and_push(m, j);
+    feed.add(&j);
+  }
+
+  start_logs(env);
+  env.on_strobe = [&](int slot, int symbol, uint64_t cycle) {
+    out.strobes.push_back(cycle);
+    if (slot == s1 && symbol == 0 && out.ref == 0) out.ref = cycle;
+  };
+  env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
+  env.strobe_in(200);
+  const uint64_t end = env.cycle() + uint64_t(p.s_jobs + p.b_jobs + 6) * uint64_t(p.sym);
+  bool placed = false, placed_feed = false;
+  while (m.b.packets_pending() && env.cycle() < end && env.fail_count() <= env.max_failures) {
+    // Vectors follow the reference strobe, when the jobs are bound, so S's first choice falls after it
+    if (out.ref != 0 && !placed_feed) {
+      feed.set_target(kS, 200, out.ref + 16);
+      feed.set_target(kB, std::min(m.b.cfg[kB].aing_size - 64, 900), out.ref + 16);
+      placed_feed = true;
+    }
+    if (p.strobe_at >= 0 && !placed && out.ref != 0) {
+      env.strobe_in(int(out.ref + uint64_t(p.strobe_at) - env.cycle()));
+      placed = true;
+    }
+    feed.step();
+    env.step();
+    m.b.check_packets();
+  }
+  m.b.drain(2000);
+  env.on_strobe = nullptr;
+  stop_logs();
+  out.b_fed_end = feed.done_at(kB);
+  for (int t : {kS, kB}) {
+    m.b.check_completions(t, 20000);
+    check_clean(m, t);
+  }
+  if (admm) {
+    for (int k = 0; k < p.s_jobs; ++k) {
+      const LlrPacket* pk = m.packet_of(kS, size_t(k));
+      if (pk) check_box(m, out.jobs[size_t(k)], es, *pk);
+    }
+  }
+  for (const LlrPacket& pk : m.b.received_log[kS]) {
+    std::vector<uint32_t> words;
+    for (const LlrBeat& beat : pk.beats) words.insert(words.end(), beat.data, beat.data + kBeatWords);
+    out.s_packets.push_back(words);
+  }
+  out.choices = choice_log().choices;
+  out.events = array_log().events;
+  out.start = out.ref;
+  return out;
+}
+
+// Restores the logs of a run for the checks that read them.
+void load_logs(const DebtRun& r) {
+  choice_log().choices = r.choices;
+  array_log().events = r.events;
+}
+
+// Debt pairs of S against B over the run, with the least number of pairs the test needs.
+void debt_pairs(Env& env, const DebtRun& r, const std::string& what, const std::map<uint64_t, int>& late, int least) {
+  const mtr::Sizes sz = build_sizes();
+  const int c_b = mtr::batch_hold(sz);
+  const DebtResult d = check_debt(env, what, kS, r.quanta[kS], kB, r.quanta[kB], c_b, r.start, r.b_fed_end, late);
+  env.note("MEASURE " + env.test_name + say(": %d debt pairs checked, %d skipped, smallest margin %lld cycles of B", d.pairs,
+                                            d.skipped, (long long)(d.pairs ? d.worst : 0)));
+  if (d.pairs < least) env.fail(what + say(": only %d pairs of choices of S with B backlogged, the check needs %d", d.pairs, least));
+}
+
+// Waits of S's batches against the wait bound with S's charges.
+void debt_waits(Env& env, const DebtRun& r, const std::string& what, const std::map<uint64_t, int>& late) {
+  const mtr::Sizes sz = build_sizes();
+  Multi* none = nullptr;
+  (void)none;
+  std::vector<uint64_t> chosen;
+  std::vector<int> charge;
+  for (const Choice& c : r.choices) {
+    if (c.tenant != kS) continue;
+    chosen.push_back(c.cycle);
+    auto it = late.find(c.cycle);
+    charge.push_back(c.cost + (it == late.end() ? 0 : it->second));
+  }
+  int worst = 1 << 30;
+  for (size_t k = 0; k < r.jobs.size(); ++k) {
+    const Stream& s = r.jobs[k];
+    if (s.tenant != kS || int(k) >= int(chosen.size())) continue;
+    if (s.accepted.empty()) continue;
+    // S's batch is ready once its vectors are in and no earlier than the choice of the one before
+    uint64_t ready = s.accepted.back();
+    int previous = 0;
+    if (k > 0) {
+      ready = std::max(ready, chosen[k - 1]);
+      previous = charge[k - 1];
+    }
+    const int strobes = strobes_in(r.strobes, ready, chosen[k]);
+    const uint64_t bound = debt_wait_bound(sz, r.quanta, kS, std::max(previous, 1), strobes);
+    const int64_t wait = int64_t(chosen[k]) - int64_t(ready);
+    worst = std::min(worst, int(int64_t(bound) - wait));
+    if (wait > int64_t(bound)) env.fail(what + say(": batch %d of S waited %lld cycles for its choice, bound %llu", int(k), (long long)wait, (unsigned long long)bound));
+  }
+  env.note("MEASURE " + env.test_name + say(": smallest margin of S to the wait bound %d cycles", worst));
+}
+
+// RSV 20: QUANTUM OF ONE FROM A SHIFT OF ZERO
+// Tenant S reserves 20 cycles, so R >> QSHIFT is zero and its quantum must be
+// one. At full size a 1-PRB job costs SPAN = 39, so S reserves 39 there, the
+// least that admits a job, with the same quantum. Alone, and then beside two
+// backlogged tenants, every job of S must complete with the model's LLRs,
+// every batch must be chosen within the wait bound, and the array must not
+// idle while B and C have work. S's rings are the smallest the model's ring
+// check takes.
+void test_arb_rsv20(Env& env) {
+  const mtr::Sizes sz = build_sizes();
+  const int S = 2, B = 0, C = 1;
+  const int rsv_s = kFullSize ? 39 : 20;
+  const int sym = kFullSize ? 11400 : 3000;
+  const int symbols = 8;
+  struct SWait {
+    int part;
+    int wait;
+    int strobes;
+    std::vector<int> quanta;
+  };
+  std::vector<SWait> waits;
+  if (mtr::turn_quantum(rsv_s) != 1) env.fail(say("the model's quantum of RSV %d is %d, not one", rsv_s, mtr::turn_quantum(rsv_s)));
+  for (int beside = 0; beside < 2; ++beside) {
+    Multi m(env);
+    const unsigned mask = beside ? (1u << S) | (1u << B) | (1u << C) : (1u << S);
+    const int floor[kTen] = {1024, 512, 0, 0};
+    const int b_prbs = kFullSize ? 96 : 32, c_prbs = kFullSize ? 48 : 16;
+    bring_up_checked(m, mask, sym, [&](int t, mtr::TenantCfg& c) {
+      c.ul_deadline = uint16_t(2 * sym);
+      if (t == S) {
+        // beside B and C the share check leaves S, at a quantum of one, no rate
+        c.nprb = 8;
+        c.rsv = uint16_t(rsv_s);
+        c.rate = beside ? 0 : 20;
+      } else {
+        c.nprb = t == B ? b_prbs : c_prbs;
+        c.rsv = uint16_t(t == B ? sym / 2 : sym / 4);
+        c.rate = t == B ? 40 : 20;
+      }
+    }, floor);
+    if (!beside && env.read(kHostBacklog) != 0) env.fail("BACKLOG_CYCLES at 0x028 does not read zero");
+    const std::string part = beside ? "beside B and C" : "alone";
+    env.note(part + say(": S reserves %d (quantum %d), antenna ring %d", rsv_s, mtr::turn_quantum(rsv_s), m.b.cfg[S].aing_size));
+    const std::vector<int> quanta = quanta_of(m.b, mask);
+    env.watchdog_cycles = 20 * uint64_t(sym);
+    const int s1 = (env.slot() + 1) & 0xFF;
+    mtr::Rng rng(env.seed * 53 + uint64_t(beside));
+    std::vector<EstJob> est;
+    est.reserve(3);
+    std::vector<std::pair<int, EstJob*>> done;
+    for (int t : {S, B, C}) {
+      if (!((mask >> t) & 1)) continue;
+      est.push_back(m.make_est(t, s1, kLay, 0xF, 0, m.b.cfg[t].nprb, rng));
+      m.start_est(t, est.back(), true);
+      done.push_back({t, &est.back()});
+    }
+    m.finish_est(done, 400000);
+    std::vector<Stream> jobs;
+    jobs.reserve(size_t(symbols * 3));
+    Feeder feed(m);
+    Cues cues;
+    mtr::AdmitState admit[kTen];
+    for (mtr::AdmitState& a : admit) {
+      a.slot = env.slot();
+      a.sym = env.symbol();
+    }
+    for (int k = 0; k < symbols; ++k) {
+      jobs.push_back(m.make_ul(S, est[0], s1, k, k, 1, k % 4, rng));
+      cues.ul(jobs.back(), s1, k, 400 + uint64_t(97 * k), 1.0);
+      if (beside) {
+        jobs.push_back(m.make_ul(B, est[1], s1, k, 0, b_prbs, mtr::MOD_QPSK, rng));
+        jobs.push_back(m.make_ul(C, est[2], s1, k, 0, c_prbs, mtr::MOD_QPSK, rng));
+      }
+    }
+    for (Stream& j : jobs) {
+      const int code = mtr::validate_push(m.b.sz, j.job.desc, m.b.cfg[j.tenant], m.b.host, admit[j.tenant]);
+      if (code != mtr::VE_NONE) env.fatal(j.name + say(": the model refuses the job with code %d", code));
+      expect_and_push(m, j);
+      if (j.tenant != S) feed.add(&j);
+    }
+    std::vector<uint64_t> strobes;
+    cues.arm(m);
+    auto cue = env.on_strobe;
+    env.on_strobe = [&](int slot, int symbol, uint64_t cycle) {
+      strobes.push_back(cycle);
+      if (slot == s1 && symbol == 0) {
+        feed.set_target(B, 600, cycle + 16);
+        feed.set_target(C, 300, cycle + 16);
+      }
+      cue(slot, symbol, cycle);
+    };
+    start_logs(env);
+    env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
+    env.strobe_in(200);
+    const uint64_t from = env.cycle() + 500;
+    run_fed(m, feed, uint64_t(symbols + 4) * uint64_t(sym));
+    env.on_strobe = nullptr;
+    stop_logs();
+    for (int t = 0; t < kTen; ++t) {
+      if (!((mask >> t) & 1)) continue;
+      m.b.check_completions(t, 20000);
+      check_clean(m, t);
+    }
+    // a batch is ready while either backlogged tenant is still fed
+    if (beside) check_no_idle(env, part, from, std::max(feed.done_at(B), feed.done_at(C)), strobes);
+
+    // waits of S's batches, checked against the bound once both parts have run
+    std::vector<const Stream*> s_jobs;
+    for (const Stream& j : jobs) {
+      if (j.tenant == S) s_jobs.push_back(&j);
+    }
+    for (const Wait& w : batch_waits(m, S, s_jobs)) {
+      if (w.chosen == 0 || w.ready == 0) {
+        env.fail(part + ": a batch of S was not chosen");
+        continue;
+      }
+      waits.push_back({beside, int(int64_t(w.chosen) - int64_t(w.ready)), strobes_in(strobes, w.ready, w.chosen), quanta});
+    }
+  }
+  int longest[2] = {0, 0};
+  for (const SWait& w : waits) {
+    longest[w.part] = std::max(longest[w.part], w.wait);
+    const uint64_t bound = mtr::arb_wait_bound(sz, w.quanta, size_t(S)) + uint64_t(w.strobes);
+    if (w.wait > int64_t(bound)) env.fail(say("part %d: a batch of S waited %d cycles, the model's bound is %llu", w.part, w.wait, (unsigned long long)bound));
+  }
+  env.note("MEASURE " + env.test_name + say(": longest wait of a batch of S %d cycles alone, %d beside B and C", longest[0], longest[1]));
+}
+
+// QUANTUM OF ONE WITH 48-VECTOR BATCHES
+// S reserves 48 cycles (quantum one) and runs four 4-PRB jobs, each one
+// 48-vector batch, offered together; B is backlogged at a quantum of about
+// 125 (62 at 8 x 4). After each batch S owes 47 cycles, so B takes 47 round
+// ends before S is chosen again. The array must never idle while B has work.
+void test_arb_quantum_one(Env& env) {
+  DebtPlan p;
+  p.s_rsv = 48;
+  p.s_jobs = 4;
+  p.b_rsv = kFullSize ? 4000 : 2000;
+  p.b_prbs = kFullSize ? 273 : 64;
+  p.b_jobs = kFullSize ? 8 : 14;
+  p.sym = kFullSize ? 11400 : 3000;
+  const DebtRun r = run_debt(env, p);
+  load_logs(r);
+  if (mtr::turn_quantum(p.s_rsv) != 1) env.fail("the model's quantum of S is not one");
+  check_no_idle(env, "S beside backlogged B", r.start + 200, r.b_fed_end, r.strobes);
+  debt_pairs(env, r, "quantum one", {}, 2);
+  debt_waits(env, r, "quantum one", {});
+}
+
+// SMALL QUANTUM PASSED OVER FOR DEBT
+// S runs ADMM at K = 8, one 48-vector batch per job, charged C_MAX = 144
+// (240 at 8 x 4) at its choice, with a reservation of four batches (quantum
+// 18, 30 at 8 x 4). Its credit goes to about -126 (-210), so B is chosen until
+// eight round ends have raised it.
+void test_arb_debt(Env& env) {
+  const mtr::Sizes sz = build_sizes();
+  DebtPlan p;
+  p.s_kind = mtr::KIND_ADMM;
+  p.s_iter = 8;
+  p.s_rsv = 4 * mtr::cost_max(sz);
+  p.s_jobs = 4;
+  p.b_rsv = kFullSize ? 4000 : 2000;
+  p.b_prbs = kFullSize ? 273 : 64;
+  p.b_jobs = kFullSize ? 6 : 10;
+  p.sym = kFullSize ? 11400 : 3000;
+  const DebtRun r = run_debt(env, p);
+  load_logs(r);
+  for (const Choice& c : r.choices) {
+    if (c.tenant == kS && c.cost != mtr::cost_max(sz)) env.fail(say("S charged %d at its choice, the model's batch cost is %d", c.cost, mtr::cost_max(sz)));
+  }
+  debt_pairs(env, r, "ADMM debt", {}, 2);
+  debt_waits(env, r, "ADMM debt", {});
+}
+
+// LATE AUTO CHARGE AFTER THE TURN HAS PASSED ON
+// S runs AUTO at K = 8 with every group built as ADMM. Each batch is charged
+// 48 at its choice, which already takes S's credit of 18 (30) below zero, so
+// the turn passes to B, and the tile ops when the prefetch reports the ADMM
+// record. S may only come back once round ends have raised it over both
+// charges.
+void test_arb_auto_late(Env& env) {
+  const mtr::Sizes sz = build_sizes();
+  DebtPlan p;
+  p.s_kind = mtr::KIND_AUTO;
+  p.s_iter = 8;
+  p.s_rsv = 4 * mtr::cost_max(sz);
+  p.s_jobs = 4;
+  p.b_rsv = kFullSize ? 4000 : 2000;
+  p.b_prbs = kFullSize ? 273 : 64;
+  p.b_jobs = kFullSize ? 6 : 10;
+  p.sym = kFullSize ? 11400 : 3000;
+  const DebtRun r = run_debt(env, p);
+  load_logs(r);
+  const int tile = int(mtr::tile_cycles(sz, 48, p.s_iter));
+  const std::map<uint64_t, int> late = late_charges(sz, kS, tile);
+  int s_choices = 0;
+  for (const Choice& c : r.choices) {
+    if (c.tenant != kS) continue;
+    ++s_choices;
+    if (c.cost != mtr::batch_hold(sz)) env.fail(say("S's AUTO batch charged %d at its choice, expected max(v, SPAN) = %d", c.cost, mtr::batch_hold(sz)));
+  }
+  env.note(say("S: %d choices, %d prefetches reported ADMM records; window %llu to %llu", s_choices, int(late.size()),
+               (unsigned long long)r.start, (unsigned long long)r.b_fed_end));
+  for (const Choice& c : r.choices) {
+    if (c.tenant == kS) env.note(say("S chosen at %llu, %s, charged %d", (unsigned long long)c.cycle, c.reserved ? "reserved" : "slack", c.cost));
+  }
+  if (int(late.size()) != s_choices || s_choices != p.s_jobs) env.fail(say("%d AUTO batches of S, %d reported as ADMM records", s_choices, int(late.size())));
+  debt_pairs(env, r, "late AUTO charge", late, 2);
+}
+
+// RESERVED CHOICE IN THE STROBE CYCLE
+// The first run finds the cycle of S's first (reserved) choice. The second run
+// repeats it with a strobe placed on that cycle. The strobe drops the interval
+// charge, so S's next choice must see its whole reservation, but the turn
+// credit must still be charged: S, at quantum one, owes 47 cycles and B takes
+// 47 round ends before S's second batch. Both runs give the model's LLRs, and
+// S's LLRs are the same in both.
+void test_arb_strobe_choice(Env& env) {
+  DebtPlan p;
+  p.s_rsv = 48;
+  p.s_jobs = 2;
+  p.b_rsv = kFullSize ? 4000 : 2000;
+  p.b_prbs = kFullSize ? 273 : 64;
+  p.b_jobs = kFullSize ? 3 : 6;
+  p.sym = kFullSize ? 11400 : 3000;
+  const DebtRun learn = run_debt(env, p);
+  uint64_t first = 0;
+  for (const Choice& c : learn.choices) {
+    if (c.tenant == kS && c.cycle > learn.ref) {
+      first = c.cycle;
+      if (!c.reserved) env.fail("S's first choice is not reserved");
+      break;
+    }
+  }
+  if (first == 0) env.fatal("S was never chosen after the reference strobe");
+  p.strobe_at = int64_t(first - learn.ref);
+  if (p.strobe_at >= p.sym) env.fatal("S's first choice falls after the next strobe, the strobe cannot be moved onto it");
+  env.note(say("S's first choice %lld cycles after the reference strobe", (long long)p.strobe_at));
+  const DebtRun r = run_debt(env, p);
+  load_logs(r);
+  const uint64_t at = r.ref + uint64_t(p.strobe_at);
+  if (std::find(r.strobes.begin(), r.strobes.end(), at) == r.strobes.end()) env.fail(say("no strobe at cycle %llu", (unsigned long long)at));
+  const Choice* on = nullptr;
+  const Choice* next = nullptr;
+  for (const Choice& c : r.choices) {
+    if (c.tenant != kS) continue;
+    if (c.cycle == at) on = &c;
+    else if (on != nullptr && next == nullptr) next = &c;
+  }
+  if (on == nullptr) {
+    env.fail("S is not chosen in the strobe cycle of the second run, the runs differ before it");
+  } else {
+    if (!on->reserved) env.fail("S's choice in the strobe cycle is not reserved");
+    if (next == nullptr) env.fail("S's second batch was not chosen");
+    else if (strobes_in(r.strobes, at + 1, next->cycle + 1) == 0 && next->deficit_before != p.s_rsv)
+      env.fail(say("S's deficit at its next choice is %d, the strobe should have dropped the charge of %d", next->deficit_before, p.s_rsv));
+  }
+  debt_pairs(env, r, "choice in the strobe cycle", {}, 1);
+  if (r.s_packets != learn.s_packets) env.fail("S's LLR packets differ between the two runs");
+}
+
+// ZF TENANT WITH UL AND DL AT THE SLOT BOUNDARY
+// Tenant Z runs UL jobs of symbols 12 and 13 of slot n on its MMSE bank and
+// DL jobs of symbols 0 and 1 of slot n + 1 on its ZF bank, one 48-vector
+// batch each, whose vectors all arrive at the strobe of symbol 13. B is
+// backlogged beside it. Z's UL and DL batches must alternate while both are
+// ready, and both come from one turn credit: at a quantum of 3 every batch of
+// Z leaves it 45 cycles in debt, so B takes 15 round ends between any two
+// batches of Z, UL or DL.
+void test_arb_zf_boundary(Env& env) {
+  const mtr::Sizes sz = build_sizes();
+  Multi m(env);
+  const int Z = 0, B = 1;
+  const int sym = kFullSize ? 11400 : 3000;
+  const int z_prbs = 4;
+  const int b_prbs = kFullSize ? 160 : 64;
+  const int floor[kTen] = {640, 1200, 0, 0};
+  bring_up_checked(m, 0x3, sym, [&](int t, mtr::TenantCfg& c) {
+    c.kinds = 0xF;
+    c.zf_sigma2 = 1u << 31;
+    c.zf_power = 1u << 29;
+    c.dl_lead = 0;
+    c.ul_deadline = uint16_t(2 * sym);
+    c.nprb = t == Z ? z_prbs : b_prbs;
+    // UL of symbol 13 and DL of symbol 0 of the next slot share one interval
+    c.rsv = uint16_t(t == Z ? 2 * mtr::batch_hold(sz) : (kFullSize ? 4000 : 2000));
+    c.rate = t == Z ? 2 : 64;
+  }, floor);
+  const std::vector<int> quanta = quanta_of(m.b, 0x3);
+  env.watchdog_cycles = 20 * uint64_t(sym);
+  const int n = (env.slot() + 1) & 0xFF, n1 = (env.slot() + 2) & 0xFF;
+  mtr::Rng rng_z(env.seed * 71 + 1), rng_b(env.seed * 71 + 2);
+  EstJob mmse = m.make_est(Z, n, kLay, 0xF, 0, z_prbs, rng_z);
+  EstJob zf = m.make_est(Z, n1, kLay, 0xF, 0, z_prbs, rng_z, mtr::KIND_ZF);
+  EstJob eb = m.make_est(B, n, kLay, 0xF, 0, b_prbs, rng_b);
+  m.start_est(Z, mmse, true);
+  m.start_est(B, eb, true);
+  m.finish_est({{Z, &mmse}, {B, &eb}}, 400000);
+  m.start_est(Z, zf, true);
+  m.finish_est({{Z, &zf}}, 400000);
+
+  std::vector<Stream> ul;
+  std::vector<DlStream> dl;
+  std::vector<Stream> bj;
+  ul.reserve(2);
+  dl.reserve(2);
+  bj.reserve(4);
+  Cues cues;
+  for (int k = 0; k < 2; ++k) {
+    ul.push_back(m.make_ul(Z, mmse, n, 12 + k, 0, z_prbs, k % 4, rng_z));
+    cues.ul(ul.back(), n, 13, 16, 1.0);
+  }
+  for (int k = 0; k < 2; ++k) {
+    dl.push_back(make_dl(m, Z, zf, n1, k, 0, z_prbs, kLay, rng_z));
+    cues.dl(dl.back(), n, 13, 16, 1.0);
+  }
+  for (int k = 0; k < 4; ++k) bj.push_back(m.make_ul(B, eb, k < 2 ? n : n1, k < 2 ? 12 + k : k - 2, 0, b_prbs, mtr::MOD_QPSK, rng_b));
+  Feeder feed(m);
+  for (Stream& s : ul) expect_and_push(m, s);
+  for (DlStream& s : dl) expect_and_push(m, s);
+  for (Stream& s : bj) {
+    expect_and_push(m, s);
+    feed.add(&s);
+  }
+  std::vector<uint64_t> strobes;
+  cues.arm(m);
+  auto cue = env.on_strobe;
+  uint64_t boundary = 0;
+  env.on_strobe = [&](int slot, int symbol, uint64_t cycle) {
+    strobes.push_back(cycle);
+    if (slot == n && symbol == 13) boundary = cycle;
+    cue(slot, symbol, cycle);
+  };
+  env.advance_to(n, 9);
+  env.strobe_in(200);
+  start_logs(env);
+  // B's backlog starts shortly before symbol 13, where Z's vectors all come
+  const uint64_t end = env.cycle() + uint64_t(8) * uint64_t(sym);
+  while ((m.b.packets_pending() || m.b.expected_dl[Z].size()) && env.cycle() < end && env.fail_count() <= env.max_failures) {
+    if (env.slot() == n && env.symbol() == 12 && env.cycles_to_next_strobe() < 400) feed.set_target(B, 900);
+    feed.step();
+    env.step();
+    m.b.check_packets();
+    m.b.check_dl();
+  }
+  m.b.drain(2000);
+  env.on_strobe = nullptr;
+  stop_logs();
+  for (int t : {Z, B}) {
+    m.b.check_completions(t, 20000);
+    check_clean(m, t);
+  }
+  if (!m.b.expected_dl[Z].empty()) env.fail("DL packets of Z missing");
+
+  // Z's batches in choice order, UL or DL from the path of their ops
+  std::vector<int> paths;
+  int run_tenant = -1;
+  for (const ArrayEvent& e : array_log().events) {
+    if (e.op_tenant < 0) continue;
+    if (e.op_tenant != run_tenant && e.op_tenant == Z && e.cycle > boundary) paths.push_back(e.op_path);
+    run_tenant = e.op_tenant;
+  }
+  const int ul_batches = int(2 * mtr::job_batch_list(ul[0].job.desc, m.b.cfg[Z]).size());
+  const int dl_batches = int(2 * mtr::job_batch_list(dl[0].job.desc, m.b.cfg[Z]).size());
+  std::string order;
+  for (int path : paths) order += path == 2 ? 'D' : 'U';
+  env.note("Z's batches after the boundary: " + order);
+  int ul_seen = 0, dl_seen = 0, repeats = 0;
+  for (size_t k = 0; k < paths.size(); ++k) {
+    const bool both_left = ul_seen < ul_batches && dl_seen < dl_batches;
+    if (k > 0 && both_left && paths[k] == paths[k - 1]) ++repeats;
+    (paths[k] == 2 ? dl_seen : ul_seen) += 1;
+  }
+  if (repeats) env.fail(say("Z's UL and DL batches do not alternate while both are ready (%d repeats): ", repeats) + order);
+  if (ul_seen + dl_seen != ul_batches + dl_batches) env.fail(say("only %d batches of Z seen after the boundary", ul_seen + dl_seen));
+
+  // one credit for both: B takes a round end between any two batches of Z
+  std::vector<uint64_t> z_choice;
+  for (const Choice& c : choice_log().choices) {
+    if (c.tenant == Z && c.cycle > boundary) z_choice.push_back(c.cycle);
+  }
+  const uint64_t b_end = feed.done_at(B) ? feed.done_at(B) : env.cycle();
+  const DebtResult d = check_debt(env, "ZF boundary", Z, quanta[size_t(Z)], B, quanta[size_t(B)], mtr::batch_hold(sz), boundary, b_end, {});
+  env.note("MEASURE " + env.test_name + say(": %d pairs of Z's choices checked against one credit", d.pairs));
+  if (d.pairs < 3) env.fail(say("only %d pairs of Z's choices with B backlogged", d.pairs));
+}
+
+
+// HOST REGISTERS THAT A REFUSED WRITE MUST LEAVE AS THEY ARE
+std::vector<std::pair<uint32_t, uint32_t>> host_snapshot(Env& env) {
+  std::vector<uint32_t> addr = {kHostId, kHostParams, kHostTenEn, kHostSymCycles, kHostIrqEnable, kHostBacklog};
+  for (int t = 0; t < kTen; ++t) {
+    for (uint32_t r = kHostCmemBase; r <= kHostRate; r += 4) addr.push_back(host_tenant_reg(t, r));
+  }
+  std::vector<std::pair<uint32_t, uint32_t>> out;
+  for (uint32_t a : addr) out.push_back({a, env.read(a)});
+  return out;
+}
+
+void write_host(Multi& m, int t) { m.b.setup_host(t); }
+
+// One host write that the model's check refuses: pslverr, HOST_IRQ_STATUS bit 1, one
+// EL_CONFIG entry with the given tag, and every host register unchanged.
+void expect_refused(Multi& m, uint32_t addr, uint32_t data, uint32_t tag, const std::string& what) {
+  Env& env = m.env;
+  env.write(kHostIrqStatus, 0x3);
+  m.b.read_host_error_log();
+  const auto before = host_snapshot(env);
+  const ApbResult r = env.apb(true, addr, data);
+  if (!r.slverr) env.fail(what + ": the write is accepted, the model's host check refuses it");
+  if (!((env.read(kHostIrqStatus) >> 1) & 1)) env.fail(what + ": HOST_IRQ_STATUS bit 1 not set");
+  const std::vector<uint32_t> log = m.b.read_host_error_log();
+  if (log.size() != 1 || ((log[0] >> 4) & 0xF) != kElConfig || ((log[0] >> 8) & 0xFF) != tag) {
+    env.fail(what + say(": host error log holds %d entries, first ", int(log.size())) + (log.empty() ? std::string("none") : hex32(log[0])) +
+             say(", expected one EL_CONFIG entry with tag 0x%x", tag));
+  }
+  const auto after = host_snapshot(env);
+  for (size_t k = 0; k < before.size(); ++k) {
+    if (before[k].second != after[k].second)
+      env.fail(what + say(": register 0x%03x reads 0x%08x after the refused write, 0x%08x before", before[k].first, after[k].second, before[k].second));
+  }
+  env.write(kHostIrqStatus, 0x3);
+  env.note(what + ": refused");
+}
+
+// ENABLE THAT BREAKS A TENANT ENABLED EARLIER
+// Tenant A is enabled alone. Enabling B beside it is refused when A's share
+// or ring check fails with B counted, even though B's own settings pass, and a
+// SYM_CYCLES write below the reservations is refused. The model's host check
+// decides every case. Once A's ring holds the bound for two tenants the same
+// enable is accepted.
+void test_arb_enable_refused(Env& env) {
+  Multi m(env);
+  const int A = 0, B = 1;
+  const int sym = 11400;
+  const int big[kTen] = {900, 0, 0, 0};
+  bring_up_checked(m, 1u << A, sym, [&](int, mtr::TenantCfg& c) {
+    c.rsv = 4000;
+    c.rate = 100;
+    c.cmem_limit = c.cmem_base + m.b.sz.cmem_depth() / 2;
+    c.egr_size = 2048;
+  }, big);
+  if (env.read(kHostBacklog) != 0) env.fail("BACKLOG_CYCLES at 0x028 does not read zero");
+  const mtr::TenantCfg a = m.b.cfg[A];
+  mtr::TenantCfg& bc = m.b.cfg[B];
+  bc = a;
+  bc.cmem_base = a.cmem_limit;
+  bc.cmem_limit = m.b.sz.cmem_depth();
+  bc.egr_base = a.egr_base + a.egr_size;
+  bc.egr_size = 512;
+  bc.aing_base = a.aing_base + a.aing_size;
+  bc.ling_base = a.ling_base + a.ling_size;
+  auto size_b = [&](int rsv, int rate) {
+    bc.rsv = uint16_t(rsv);
+    bc.rate = rate;
+    const std::vector<int> q = quanta_of(m.b, 0x3);
+    bc.aing_size = mtr::ring_need(m.b.sz, rate, q[B], q[A] + q[B], 2);
+    bc.ling_size = bc.aing_size;
+    write_host(m, B);
+  };
+  auto verdict = [&](unsigned enabled, int sym_cycles) { return mtr::host_check(m.b.sz, host_view(m.b, enabled, 0), sym_cycles); };
+
+  // SHARE: B's quantum of 218 leaves A's rate of 100 without its share
+  size_b(7000, 8);
+  mtr::HostVerdict v = verdict(0x3, sym);
+  env.note("model, B at RSV 7000 beside A: " + (v.ok ? std::string("accepted") : v.why));
+  if (v.ok || v.why.rfind("tenant 0", 0) != 0) env.fail("the model does not refuse the enable for A's sake, the case is not the one intended");
+  if (!verdict(0x2, sym).ok) env.fail("the model refuses B alone, the case does not isolate A");
+  expect_refused(m, kHostTenEn, 0x3, 0x3, "enable of B that breaks A's share");
+
+  // RING: A's ring holds the bound for one tenant only
+  env.write(kHostTenEn, 0);
+  const std::vector<int> q1 = quanta_of(m.b, 1u << A);
+  m.b.cfg[A].aing_size = mtr::ring_need(m.b.sz, a.rate, q1[A], q1[A], 1);
+  m.b.cfg[A].ling_size = m.b.cfg[A].aing_size;
+  write_host(m, A);
+  if (!verdict(0x1, sym).ok) env.fail("the model refuses A alone at its smallest ring");
+  env.write(kHostTenEn, 0x1);
+  size_b(2000, 20);
+  v = verdict(0x3, sym);
+  env.note("model, B at RSV 2000 beside A with A's ring for one tenant: " + (v.ok ? std::string("accepted") : v.why));
+  if (v.ok || v.why.rfind("tenant 0", 0) != 0) env.fail("the model does not refuse the enable for A's ring, the case is not the one intended");
+  expect_refused(m, kHostTenEn, 0x3, 0x3, "enable of B that breaks A's ring");
+
+  // SYM_CYCLES below the reservations
+  if (verdict(0x1, a.rsv - 1).ok) env.fail("the model accepts SYM_CYCLES below A's reservation");
+  expect_refused(m, kHostSymCycles, uint32_t(a.rsv - 1), 0xFF, "SYM_CYCLES below the reservations");
+
+  // ACCEPTED: A's ring for two tenants
+  env.write(kHostTenEn, 0);
+  const std::vector<int> q2 = quanta_of(m.b, 0x3);
+  m.b.cfg[A].aing_size = mtr::ring_need(m.b.sz, a.rate, q2[A], q2[A] + q2[B], 2);
+  m.b.cfg[A].ling_size = m.b.cfg[A].aing_size;
+  write_host(m, A);
+  env.write(kHostTenEn, 0x1);
+  v = verdict(0x3, sym);
+  if (!v.ok) env.fail("the model refuses the corrected enable: " + v.why);
+  const ApbResult r = env.apb(true, kHostTenEn, 0x3);
+  if (r.slverr || env.read(kHostTenEn) != 0x3) env.fail("the enable that the model accepts is refused");
+  if ((env.read(kHostIrqStatus) >> 1) & 1) env.fail("HOST_IRQ_STATUS bit 1 set by an accepted enable");
+}
+
+// DISABLE OF A TENANT WITH ADMITTED JOBS WHILE A 100 MHZ TENANT STREAMS
+// F runs one UL job over its carrier per symbol at its peak rate. D runs a
+// backlog of jobs, and once all of D's vectors are in it is disabled. D stays
+// counted until its last job has its entry, so its host registers must refuse
+// writes until then and take them after. D's jobs all complete with the
+// model's LLRs, and F's packets are bit-identical to F alone with no OVERFLOW.
+std::vector<std::vector<uint32_t>> run_disable(Env& env, bool with_d) {
+  Multi m(env);
+  const int D = 0, F = 1;
+  const int sym = kFullSize ? 11400 : 3000;
+  const int symbols = 3;
+  const int f_prbs = kFullSize ? 273 : 32, d_prbs = kFullSize ? 96 : 32;
+  const unsigned mask = with_d ? 0x3u : 0x2u;
+  const int floor[kTen] = {900, 0, 0, 0};
+  bring_up_checked(m, mask, sym, [&](int t, mtr::TenantCfg& c) {
+    c.nprb = t == F ? f_prbs : d_prbs;
+    c.rsv = uint16_t(t == F ? (kFullSize ? 4000 : 1000) : (kFullSize ? 3000 : 800));
+    c.rate = t == F ? 100 : 20;
+    c.ul_deadline = uint16_t(2 * sym);
+  }, floor);
+  env.watchdog_cycles = 20 * uint64_t(sym);
+  const int s1 = (env.slot() + 1) & 0xFF;
+  mtr::Rng rng_f(env.seed * 97 + 1), rng_d(env.seed * 97 + 2);
+  EstJob ef = m.make_est(F, s1, kLay, 0xF, 0, f_prbs, rng_f);
+  EstJob ed = m.make_est(D, s1, kLay, 0xF, 0, d_prbs, rng_d);
+  m.start_est(F, ef, true);
+  if (with_d) m.start_est(D, ed, true);
+  m.finish_est({{F, &ef}}, 400000);
+  if (with_d) m.finish_est({{D, &ed}}, 400000);
+  std::vector<Stream> jobs;
+  jobs.reserve(2 * symbols);
+  Cues cues;
+  Feeder feed(m);
+  for (int k = 0; k < symbols; ++k) {
+    jobs.push_back(m.make_ul(F, ef, s1, k, 0, f_prbs, mtr::MOD_QAM256, rng_f));
+    cues.ul(jobs.back(), s1, k, 16, 100 / 256.0);
+    if (with_d) jobs.push_back(m.make_ul(D, ed, s1, k, 0, d_prbs, k % 4, rng_d));
+  }
+  for (Stream& j : jobs) {
+    expect_and_push(m, j);
+    if (j.tenant == D) feed.add(&j);
+  }
+  cues.arm(m);
+  auto cue = env.on_strobe;
+  env.on_strobe = [&](int slot, int symbol, uint64_t cycle) {
+    if (slot == s1 && symbol == 0) feed.set_target(D, 600, cycle + 16);
+    cue(slot, symbol, cycle);
+  };
+  env.sink.stall_prob = 0.10;
+  env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
+  env.strobe_in(200);
+
+  // D is disabled once its last vector is in
+  bool disabled = !with_d;
+  int refused = 0;
+  uint64_t accepted_at = 0, all_done_at = 0, next_try = 0;
+  const uint32_t rsv_reg = host_tenant_reg(D, kHostRsv);
+  const uint64_t end = env.cycle() + uint64_t(symbols + 4) * uint64_t(sym);
+  auto d_accepted = [&]() {
+    size_t n = 0, want = 0;
+    for (const Stream& j : jobs) {
+      if (j.tenant != D) continue;
+      n += j.accepted.size();
+      want += j.job.y.size();
+    }
+    return n == want;
+  };
+  while (m.b.packets_pending() && env.cycle() < end && env.fail_count() <= env.max_failures) {
+    feed.step();
+    env.step();
+    m.b.check_packets();
+    if (!with_d) continue;
+    if (!disabled && !feed.feeding(D) && d_accepted()) {
+      env.write(kHostTenEn, 1u << F);
+      disabled = true;
+      env.note(say("D disabled at cycle %llu", (unsigned long long)env.cycle()));
+      env.write(kHostIrqStatus, 0x3);
+      m.b.read_host_error_log();
+    }
+    if (!disabled || accepted_at != 0 || env.cycle() < next_try) continue;
+    next_try = env.cycle() + 40;
+    const uint32_t count = env.read(tenant_reg(D, kCqCount)) & 0x1F;
+    if (count == uint32_t(symbols) && all_done_at == 0) all_done_at = env.cycle();
+    const ApbResult r = env.apb(true, rsv_reg, m.b.cfg[D].rsv);
+    const uint32_t after = env.read(tenant_reg(D, kCqCount)) & 0x1F;
+    if (r.slverr) {
+      ++refused;
+      if (refused == 1) {
+        if (!((env.read(kHostIrqStatus) >> 1) & 1)) env.fail("refused write of D's RSV does not set HOST_IRQ_STATUS bit 1");
+        const std::vector<uint32_t> log = m.b.read_host_error_log();
+        if (log.size() != 1 || ((log[0] >> 4) & 0xF) != kElConfig || ((log[0] >> 8) & 0xFF) != uint32_t(D))
+          env.fail("refused write of D's RSV: host error log " + (log.empty() ? std::string("empty") : hex32(log[0])));
+        env.write(kHostIrqStatus, 0x3);
+      }
+      if (all_done_at != 0 && env.cycle() > all_done_at + 40)
+        env.fail(say("D's host registers still refuse a write %llu cycles after its last completion entry was visible",
+                     (unsigned long long)(env.cycle() - all_done_at)));
+    } else {
+      accepted_at = env.cycle();
+      if (after != uint32_t(symbols))
+        env.fail(say("D's RSV written while %u of its %d jobs had a completion entry", after, symbols));
+    }
+  }
+  m.b.drain(2000);
+  env.on_strobe = nullptr;
+  for (int t = 0; t < kTen; ++t) {
+    if (!((mask >> t) & 1)) continue;
+    m.b.check_completions(t, 20000);
+    check_clean(m, t);
+  }
+  if (with_d) {
+    env.note(say("D's RSV refused %d times while D was live, accepted at cycle %llu", refused, (unsigned long long)accepted_at));
+    if (!disabled) env.fail("D was never disabled");
+    if (refused == 0) env.fail("no write to D's host registers was tried while D was live, the lock was not exercised");
+    if (accepted_at == 0) env.fail("D's host registers never took a write after its last job ended");
+  }
+  const int over = int(env.read(tenant_reg(F, kCntAbort + 4 * mtr::ST_OVERFLOW)));
+  if (over) env.fail(say("F: %d OVERFLOW aborts", over));
+  env.note("MEASURE " + env.test_name + say(" %s: F antenna ring peak %d of %d", with_d ? "beside D" : "alone",
+                                            ring_levels().peak[F][0], m.b.cfg[F].aing_size));
+  std::vector<std::vector<uint32_t>> out;
+  for (const LlrPacket& p : m.b.received_log[F]) {
+    std::vector<uint32_t> words;
+    for (const LlrBeat& beat : p.beats) words.insert(words.end(), beat.data, beat.data + kBeatWords);
+    words.push_back(uint32_t(p.status));
+    out.push_back(words);
+  }
+  return out;
+}
+
+void test_arb_disable_live(Env& env) {
+  const auto alone = run_disable(env, false);
+  const auto beside = run_disable(env, true);
+  if (alone.size() != 3 || beside != alone) env.fail("F's packets beside the disabled tenant differ from F alone");
+}
+
+}  // namespace
+
+const std::vector<TestCase>& arb_tests() {
+  static const std::vector<TestCase> tests = {
+      {"arb_rsv20", test_arb_rsv20},
+      {"arb_quantum_one", test_arb_quantum_one},
+      {"arb_debt", test_arb_debt},
+      {"arb_disable_live", test_arb_disable_live},
+      {"arb_enable_refused", test_arb_enable_refused},
+      {"arb_zf_boundary", test_arb_zf_boundary},
+      {"arb_auto_late", test_arb_auto_late},
+      {"arb_strobe_choice", test_arb_strobe_choice},
+  };
+  return tests;
+}
+
+
+}  // namespace tb
