@@ -69,7 +69,8 @@ struct ArrayLog {
 ArrayLog& array_log();
 
 // csr_cfg_nprb of the pushing tenant as the scheduler sees it, in the cycle of
-// csr_sch_push_valid (phase 0) and in the cycle after (phase 1).
+// csr_sch_push_valid (phase 0) and in the cycle after (phase 1), and of any
+// tenant in the first cycle that shows a new value (phase 2).
 struct PushWidth {
   uint64_t cycle = 0;
   int tenant = 0;

@@ -272,6 +272,8 @@ module mtr_tb_array_probe #(
 
   reg push_last;
   reg [TEN_W-1:0] push_tenant_last;
+  reg [TEN*9-1:0] nprb_last;
+  integer t;
 
   // OPS, TILE OPS AND PREFETCHES
   always @(posedge clk) begin
@@ -290,6 +292,16 @@ module mtr_tb_array_probe #(
       tb_push_nprb(int'(push_tenant_last), 1, int'(csr_cfg_nprb[push_tenant_last*9+:9]));
     push_last <= rst_n && csr_sch_push_valid;
     push_tenant_last <= csr_sch_push_tenant;
+  end
+
+  // FIRST CYCLE OF A NEW CARRIER WIDTH
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (t = 0; t < TEN; t = t + 1) begin
+        if (csr_cfg_nprb[t*9+:9] != nprb_last[t*9+:9]) tb_push_nprb(t, 2, int'(csr_cfg_nprb[t*9+:9]));
+      end
+    end
+    nprb_last <= csr_cfg_nprb;
   end
 
 endmodule

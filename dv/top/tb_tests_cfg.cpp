@@ -1249,9 +1249,9 @@ void test_cfg_dl_gain_job(Env& env) {
 //   UL header: CFG_LLR_SCALE of tenant 0, at ap_dm_hdr_valid of the job's first batch.
 //   DL vector: DL gains of tenant 1, at the job's first ap_dl_valid.
 //   EST start: CFG_FLOOR of tenant 2, at the rise of sch_gr_est_act.
-//   Push: CFG_NPRB and CFG_UL_DEADLINE of tenant 3. The push instant is the
-//   cycle after csr_sch_push_valid, the cycle whose window and interval the
-//   push takes.
+//   Push: CFG_NPRB and CFG_UL_DEADLINE of tenant 3, at csr_sch_push_valid.
+//   The first placed run commits a narrow carrier and the second commits the
+//   wide one back, so that every placed run changes the setting.
 void test_cfg_strobe_edge(Env& env) {
   Multi m(env);
   const int ul = 0, dl = 1, est_t = 2, push_t = 3;
@@ -1437,7 +1437,8 @@ void test_cfg_strobe_edge(Env& env) {
   // DESCRIPTOR PUSH
   {
     int64_t offset = 0;
-    mtr::TenantCfg narrow = m.b.cfg[push_t];
+    const mtr::TenantCfg wide = m.b.cfg[push_t];
+    mtr::TenantCfg narrow = wide;
     narrow.nprb = 8;
     narrow.ul_deadline = 2000;
     for (int run = 0; run < 3; ++run) {
@@ -1445,17 +1446,19 @@ void test_cfg_strobe_edge(Env& env) {
       std::vector<Stream> keep(1, m.make_ul(push_t, bank_push, (n + 1) & 0xFF, 1, 0, 16, mtr::MOD_QPSK, rng));
       Stream& s = keep[0];
       const mtr::TenantCfg old_cfg = m.b.cfg[push_t];
+      const mtr::TenantCfg& next_cfg = run == 1 ? narrow : wide;
       if (run > 0) {
-        m.b.cfg[push_t] = narrow;
+        m.b.cfg[push_t] = next_cfg;
         request_commit(m, push_t);
       }
-      const mtr::TenantCfg& sampled = run == 2 ? narrow : old_cfg;
+      if (run > 0 && old_cfg.nprb == next_cfg.nprb) env.fail("push: the commit does not change CFG_NPRB, the run cannot see the edge");
+      const mtr::TenantCfg& sampled = run == 2 ? next_cfg : old_cfg;
       const bool admitted = s.job.desc.prb0 + s.job.desc.nprb <= sampled.nprb;
       const std::array<uint32_t, 3> w = s.job.desc.pack();
       env.write(tenant_reg(push_t, kDesc0), w[0]);
       env.write(tenant_reg(push_t, kDesc1), w[1]);
       const uint64_t base = env.cycle();
-      const uint64_t at = place(run, base, offset + 1);
+      const uint64_t at = place(run, base, offset);
       if (admitted) {
         // deadline of the push: the tail comes 2500 cycles after the target strobe
         const mtr::JobSettings js = mtr::push_settings(sampled);
@@ -1465,9 +1468,29 @@ void test_cfg_strobe_edge(Env& env) {
         m.track(&s);
         m.expect(s);
       }
+      PushLog& widths = push_log();
+      widths.env = &env;
+      widths.seen.clear();
       const ApbResult r = env.apb(true, tenant_reg(push_t, kDesc2), w[2]);
+      widths.env = nullptr;
       if (!r.slverr) ++m.b.admitted[push_t];
       const Instant* p = probe.first(kInstantPush, push_t, base);
+      // The scheduler sees the committed carrier change from the cycle after the strobe.
+      bool shown = false;
+      for (const PushWidth& pw : widths.seen) {
+        if (pw.tenant != push_t || pw.phase != 2) continue;
+        shown = true;
+        if (run > 0 && pw.cycle != at + 1)
+          env.fail(std::string("push, ") + names[run] + ": csr_cfg_nprb changes in cycle " + num(long(pw.cycle - base)) +
+                   " after the stimulus, the strobe is at " + num(long(at - base)));
+      }
+      if (run > 0 && !shown) env.fail(std::string("push, ") + names[run] + ": the commit did not reach csr_cfg_nprb during the push");
+      for (const PushWidth& pw : widths.seen) {
+        if (pw.tenant != push_t) continue;
+        const char* when[3] = {" in the cycle of csr_sch_push_valid", " in the cycle after csr_sch_push_valid", " first shown"};
+        env.note(std::string("push, ") + names[run] + ": csr_cfg_nprb " + num(pw.nprb) + when[pw.phase] + ", cycle " +
+                 num(long(pw.cycle - base)) + " after the stimulus" + (run > 0 ? ", strobe at " + num(long(at - base)) : std::string()));
+      }
       if (run == 0 && p) offset = int64_t(p->cycle - base);
       if (run == 0) env.strobe_in(100);
       after_strobe(run, at, p, base, offset, "push");

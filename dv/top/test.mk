@@ -78,6 +78,17 @@ TOP_CASES := \
 	isolation_admm_fast:187 \
 	isolation_admm:186
 
+# Turn-credit arbiter and host page
+TOP_CASES += \
+	arb_rsv20:190 \
+	arb_quantum_one:191 \
+	arb_debt:192 \
+	arb_disable_live:193 \
+	arb_enable_refused:194 \
+	arb_zf_boundary:195 \
+	arb_auto_late:196 \
+	arb_strobe_choice:197
+
 # Tests that run longest at either size, in that order. They start first, so that no slot
 # waits on one of them at the end.
 TOP_LONG := isolation isolation_mix isolation_admm isolation_admm_load isolation_admm_fast throughput2 throughput2_burst sched_flood mix4 admm_k5_mmse admm_mmse_mix arrival_profiles latency \
