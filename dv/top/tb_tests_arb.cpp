@@ -201,6 +201,16 @@ void stop_logs() {
   array_log().env = nullptr;
 }
 
+// Every choice from cycle from on, with +dump=1.
+void dump_choices(Env& env, uint64_t from) {
+  if (!env.plusarg("dump", 0)) return;
+  for (const Choice& c : choice_log().choices) {
+    if (c.cycle < from) continue;
+    env.note(say("choice %llu tenant %d %s cost %d deficit %d", (unsigned long long)c.cycle, c.tenant,
+                 c.reserved ? "reserved" : "slack", c.cost, c.deficit_before));
+  }
+}
+
 // Cycles of [from, to) in which the array issues neither a full op nor a tile op.
 int idle_cycles(uint64_t from, uint64_t to) {
   int busy = 0;
@@ -267,39 +277,46 @@ std::map<uint64_t, int> late_charges(const mtr::Sizes& sz, int t, int tile_ops) 
 // DEBT OF A SMALL-QUANTUM TENANT
 // After a choice charged c with a credit of at most Q_T before it, tenant T
 // needs D round ends with D Q_T > c - Q_T before it is eligible again. Every
-// round end needs tenant B, which requests in the class being chosen
-// throughout, to be ineligible, and raises B by Q_B (s = 0, because B's debt is
-// below Q_B). So B is charged at least (D - 1) Q_B - (C_B - 1) between the two
-// choices of T, C_B being B's largest charge. A pair whose second choice is
-// reserved while B asked in the slack class is skipped, because a reserved
-// request of T alone ends a round with a larger shift.
+// round end needs tenant B, which offers a batch throughout, to be
+// ineligible, and raises B by Q_B (s = 0, because B's debt is below Q_B). So
+// B is charged at least (D - 1) Q_B - (C_B - 1) between the two choices of T,
+// C_B being B's largest charge. B's class follows its deficit, replayed from
+// its choices and the strobes. A pair is skipped when T's second choice is
+// reserved while B could only ask in the slack class, because T then requests
+// alone and its round end may take a larger shift.
 struct DebtResult {
   int pairs = 0;
   int skipped = 0;
   int64_t worst = 1 << 30;  // smallest margin of B's charge over the least the rules allow
 };
 
-DebtResult check_debt(Env& env, const std::string& what, int t, int q_t, int b, int q_b, int c_b, uint64_t from,
-                      uint64_t to, const std::map<uint64_t, int>& late) {
+DebtResult check_debt(Env& env, const std::string& what, int t, int q_t, int b, int q_b, int c_b, int rsv_b,
+                      uint64_t from, uint64_t to, const std::map<uint64_t, int>& late, const std::vector<uint64_t>& strobes) {
   DebtResult r;
-  const std::vector<Choice>& log = choice_log().choices;
   const Choice* last = nullptr;
   int64_t b_charge = 0;
-  bool b_slack = false;
-  for (const Choice& c : log) {
-    if (c.cycle < from || c.cycle >= to) continue;
+  int b_deficit = rsv_b;
+  size_t next_strobe = 0;
+  for (const Choice& c : choice_log().choices) {
+    bool strobe_now = false;
+    while (next_strobe < strobes.size() && strobes[next_strobe] <= c.cycle) {
+      strobe_now = strobes[next_strobe] == c.cycle;
+      b_deficit = rsv_b;
+      ++next_strobe;
+    }
     if (c.tenant == b) {
-      b_charge += c.cost;
-      b_slack = b_slack || !c.reserved;
+      // a strobe in the cycle of the choice loads R and drops the charge
+      b_deficit = strobe_now ? rsv_b : c.deficit_before - (c.reserved ? c.cost : 0);
+      if (c.cycle >= from && c.cycle < to) b_charge += c.cost;
       continue;
     }
-    if (c.tenant != t) continue;
+    if (c.tenant != t || c.cycle < from || c.cycle >= to) continue;
     if (last != nullptr) {
       auto it = late.find(last->cycle);
       const int charge = last->cost + (it == late.end() ? 0 : it->second);
       const int d = charge < q_t ? 0 : (charge - q_t) / q_t + 1;
       const int64_t need = int64_t(d - 1) * q_b - (c_b - 1);
-      if (c.reserved && b_slack) {
+      if (c.reserved && b_deficit < c_b) {
         ++r.skipped;
       } else if (d >= 2) {
         ++r.pairs;
@@ -314,7 +331,6 @@ DebtResult check_debt(Env& env, const std::string& what, int t, int q_t, int b, 
     }
     last = &c;
     b_charge = 0;
-    b_slack = false;
   }
   return r;
 }
@@ -351,21 +367,18 @@ std::vector<Wait> batch_waits(const Multi& m, int t, const std::vector<const Str
 }
 
 
-// SPEC WAIT BOUND
-// c1 - c0 <= 2 BATCH_HOLD + A0 + sum over the others of ((D + 1) Q_u + E (C_MAX - 1)) + N, with A0 at
-// its largest (two ADMM slots of TILE_MAX tile ops per tenant) and k0 the lowest credit the tenant
-// can have after a charge of the given size from a positive credit.
-uint64_t debt_wait_bound(const mtr::Sizes& sz, const std::vector<int>& quanta, size_t t, int charge, int strobes) {
-  const int64_t q_t = quanta[t];
-  const int64_t k0 = 1 - charge;
-  int64_t d = 0;
-  while (k0 + d * q_t <= 0) ++d;
-  const int64_t e = k0 > -q_t ? 1 : d + 1;
-  int64_t sum = 0;
-  for (size_t u = 0; u < quanta.size(); ++u) {
-    if (u != t && quanta[u] > 0) sum += (d + 1) * quanta[u] + e * (mtr::cost_max(sz) - 1);
-  }
-  return uint64_t(2 * mtr::batch_hold(sz) + 2 * kTen * mtr::tile_max(sz) + sum + strobes);
+// Wait bound of the model from the lowest credit the tenant can have at the start of the wait,
+// one below its previous charge (it was chosen with a credit of at least one, and round ends only
+// raise it), and with every ADMM slot full of tile ops when any tenant runs ADMM.
+uint64_t wait_bound_after(const mtr::Sizes& sz, const std::vector<int>& quanta, size_t t, int previous_charge,
+                          bool admm, int strobes) {
+  mtr::WaitStart w;
+  w.credit = 1 - previous_charge;
+  int counted = 0;
+  for (int q : quanta) counted += q > 0 ? 1 : 0;
+  w.tile_ops = admm ? uint64_t(2 * counted * mtr::tile_max(sz)) : 0;
+  w.strobes = strobes;
+  return mtr::arb_wait_bound(sz, quanta, t, w);
 }
 
 // SMALL-QUANTUM TENANT BESIDE A BACKLOGGED TENANT
@@ -390,13 +403,16 @@ struct DebtRun {
   std::vector<uint64_t> strobes;
   uint64_t ref = 0;        // strobe of symbol 0 of the jobs' slot
   uint64_t b_fed_end = 0;  // last vector of B handed to the driver
-  uint64_t start = 0;      // start of the checked window, the reference strobe
+  uint64_t start = 0;      // start of the checked window, when S's vectors start
+  uint64_t s_from = 0;     // S's vectors start, once B's ring holds a backlog
   std::vector<int> quanta;
+  int b_rsv = 0;
   std::vector<Stream> jobs;
   std::vector<std::vector<uint32_t>> s_packets;
 };
 
 constexpr int kS = 0, kB = 1;
+constexpr int kPrefillEgress = 128;  // beats
 
 DebtRun run_debt(Env& env, const DebtPlan& p) {
   Multi m(env);
@@ -416,12 +432,15 @@ DebtRun run_debt(Env& env, const DebtPlan& p) {
       c.admm_budget = p.s_kind == mtr::KIND_AUTO ? 1 : 0;
       c.auto_thr = 0x7FFFFFFF;
     } else {
+      // a small egress partition fills while B's credits are held, so B's ring can fill behind it
       c.nprb = p.b_prbs;
       c.rsv = uint16_t(p.b_rsv);
       c.rate = 64;
+      c.egr_size = kPrefillEgress;
     }
   }, floor);
   out.quanta = quanta_of(m.b, 0x3);
+  out.b_rsv = p.b_rsv;
   env.watchdog_cycles = 20 * uint64_t(p.sym);
   const int s1 = (env.slot() + 1) & 0xFF;
   mtr::Rng rng_s(env.seed * 131 + 1), rng_b(env.seed * 131 + 2);
@@ -457,12 +476,20 @@ DebtRun run_debt(Env& env, const DebtPlan& p) {
   env.strobe_in(200);
   const uint64_t end = env.cycle() + uint64_t(p.s_jobs + p.b_jobs + 6) * uint64_t(p.sym);
   bool placed = false, placed_feed = false;
+  const int b_target = std::min(m.b.cfg[kB].aing_size - 64, 900);
   while (m.b.packets_pending() && env.cycle() < end && env.fail_count() <= env.max_failures) {
     // Vectors follow the reference strobe, when the jobs are bound, so S's first choice falls after it
+    // B's ring fills behind its held credits before S's vectors start, so that B offers a
+    // batch in every cycle from then on (the array takes vectors as fast as one port brings them)
     if (out.ref != 0 && !placed_feed) {
-      feed.set_target(kS, 200, out.ref + 16);
-      feed.set_target(kB, std::min(m.b.cfg[kB].aing_size - 64, 900), out.ref + 16);
+      feed.set_target(kB, b_target, out.ref + 16);
+      env.sink.hold_credits[kB] = true;
       placed_feed = true;
+    }
+    if (placed_feed && out.s_from == 0 && ring_levels().level[kB][0] >= b_target - 64) {
+      env.sink.hold_credits[kB] = false;
+      out.s_from = env.cycle();
+      feed.set_target(kS, 200, out.s_from);
     }
     if (p.strobe_at >= 0 && !placed && out.ref != 0) {
       env.strobe_in(int(out.ref + uint64_t(p.strobe_at) - env.cycle()));
@@ -493,7 +520,8 @@ DebtRun run_debt(Env& env, const DebtPlan& p) {
   }
   out.choices = choice_log().choices;
   out.events = array_log().events;
-  out.start = out.ref;
+  out.start = out.s_from;
+  dump_choices(env, out.ref);
   return out;
 }
 
@@ -507,17 +535,15 @@ void load_logs(const DebtRun& r) {
 void debt_pairs(Env& env, const DebtRun& r, const std::string& what, const std::map<uint64_t, int>& late, int least) {
   const mtr::Sizes sz = build_sizes();
   const int c_b = mtr::batch_hold(sz);
-  const DebtResult d = check_debt(env, what, kS, r.quanta[kS], kB, r.quanta[kB], c_b, r.start, r.b_fed_end, late);
+  const DebtResult d = check_debt(env, what, kS, r.quanta[kS], kB, r.quanta[kB], c_b, r.b_rsv, r.start, r.b_fed_end, late, r.strobes);
   env.note("MEASURE " + env.test_name + say(": %d debt pairs checked, %d skipped, smallest margin %lld cycles of B", d.pairs,
                                             d.skipped, (long long)(d.pairs ? d.worst : 0)));
   if (d.pairs < least) env.fail(what + say(": only %d pairs of choices of S with B backlogged, the check needs %d", d.pairs, least));
 }
 
 // Waits of S's batches against the wait bound with S's charges.
-void debt_waits(Env& env, const DebtRun& r, const std::string& what, const std::map<uint64_t, int>& late) {
+void debt_waits(Env& env, const DebtRun& r, const std::string& what, const std::map<uint64_t, int>& late, bool admm) {
   const mtr::Sizes sz = build_sizes();
-  Multi* none = nullptr;
-  (void)none;
   std::vector<uint64_t> chosen;
   std::vector<int> charge;
   for (const Choice& c : r.choices) {
@@ -533,13 +559,13 @@ void debt_waits(Env& env, const DebtRun& r, const std::string& what, const std::
     if (s.accepted.empty()) continue;
     // S's batch is ready once its vectors are in and no earlier than the choice of the one before
     uint64_t ready = s.accepted.back();
-    int previous = 0;
+    int previous = 1;
     if (k > 0) {
       ready = std::max(ready, chosen[k - 1]);
       previous = charge[k - 1];
     }
     const int strobes = strobes_in(r.strobes, ready, chosen[k]);
-    const uint64_t bound = debt_wait_bound(sz, r.quanta, kS, std::max(previous, 1), strobes);
+    const uint64_t bound = wait_bound_after(sz, r.quanta, kS, previous, admm, strobes);
     const int64_t wait = int64_t(chosen[k]) - int64_t(ready);
     worst = std::min(worst, int(int64_t(bound) - wait));
     if (wait > int64_t(bound)) env.fail(what + say(": batch %d of S waited %lld cycles for its choice, bound %llu", int(k), (long long)wait, (unsigned long long)bound));
@@ -566,6 +592,7 @@ void test_arb_rsv20(Env& env) {
     int wait;
     int strobes;
     std::vector<int> quanta;
+    int previous = 1;
   };
   std::vector<SWait> waits;
   if (mtr::turn_quantum(rsv_s) != 1) env.fail(say("the model's quantum of RSV %d is %d, not one", rsv_s, mtr::turn_quantum(rsv_s)));
@@ -585,6 +612,7 @@ void test_arb_rsv20(Env& env) {
         c.nprb = t == B ? b_prbs : c_prbs;
         c.rsv = uint16_t(t == B ? sym / 2 : sym / 4);
         c.rate = t == B ? 40 : 20;
+        c.egr_size = kPrefillEgress;
       }
     }, floor);
     if (!beside && env.read(kHostBacklog) != 0) env.fail("BACKLOG_CYCLES at 0x028 does not read zero");
@@ -632,17 +660,32 @@ void test_arb_rsv20(Env& env) {
     auto cue = env.on_strobe;
     env.on_strobe = [&](int slot, int symbol, uint64_t cycle) {
       strobes.push_back(cycle);
-      if (slot == s1 && symbol == 0) {
+      if (slot == s1 && symbol == 0 && beside) {
         feed.set_target(B, 600, cycle + 16);
         feed.set_target(C, 300, cycle + 16);
+        env.sink.hold_credits[B] = true;
+        env.sink.hold_credits[C] = true;
       }
       cue(slot, symbol, cycle);
     };
     start_logs(env);
     env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
     env.strobe_in(200);
-    const uint64_t from = env.cycle() + 500;
-    run_fed(m, feed, uint64_t(symbols + 4) * uint64_t(sym));
+    // B and C fill their rings behind held credits, then offer batches back to back
+    uint64_t from = 0;
+    const uint64_t end = env.cycle() + uint64_t(symbols + 4) * uint64_t(sym);
+    while (m.b.packets_pending() && env.cycle() < end && env.fail_count() <= env.max_failures) {
+      if (beside && from == 0 && ring_levels().level[B][0] >= 536 && ring_levels().level[C][0] >= 236) {
+        env.sink.hold_credits[B] = false;
+        env.sink.hold_credits[C] = false;
+        from = env.cycle() + 100;
+      }
+      feed.step();
+      env.step();
+      m.b.check_packets();
+    }
+    m.b.drain(2000);
+    if (beside && from == 0) env.fail("the rings of B and C did not fill");
     env.on_strobe = nullptr;
     stop_logs();
     for (int t = 0; t < kTen; ++t) {
@@ -664,12 +707,14 @@ void test_arb_rsv20(Env& env) {
         continue;
       }
       waits.push_back({beside, int(int64_t(w.chosen) - int64_t(w.ready)), strobes_in(strobes, w.ready, w.chosen), quanta});
+      // every batch of S is one 12-vector batch, charged SPAN, and the first starts from the credit of reset
+      waits.back().previous = waits.size() == 1 || waits[waits.size() - 2].part != beside ? 1 : mtr::span_cycles(sz);
     }
   }
   int longest[2] = {0, 0};
   for (const SWait& w : waits) {
     longest[w.part] = std::max(longest[w.part], w.wait);
-    const uint64_t bound = mtr::arb_wait_bound(sz, w.quanta, size_t(S)) + uint64_t(w.strobes);
+    const uint64_t bound = wait_bound_after(sz, w.quanta, size_t(S), w.previous, false, w.strobes);
     if (w.wait > int64_t(bound)) env.fail(say("part %d: a batch of S waited %d cycles, the model's bound is %llu", w.part, w.wait, (unsigned long long)bound));
   }
   env.note("MEASURE " + env.test_name + say(": longest wait of a batch of S %d cycles alone, %d beside B and C", longest[0], longest[1]));
@@ -693,7 +738,7 @@ void test_arb_quantum_one(Env& env) {
   if (mtr::turn_quantum(p.s_rsv) != 1) env.fail("the model's quantum of S is not one");
   check_no_idle(env, "S beside backlogged B", r.start + 200, r.b_fed_end, r.strobes);
   debt_pairs(env, r, "quantum one", {}, 2);
-  debt_waits(env, r, "quantum one", {});
+  debt_waits(env, r, "quantum one", {}, false);
 }
 
 // SMALL QUANTUM PASSED OVER FOR DEBT
@@ -718,7 +763,7 @@ void test_arb_debt(Env& env) {
     if (c.tenant == kS && c.cost != mtr::cost_max(sz)) env.fail(say("S charged %d at its choice, the model's batch cost is %d", c.cost, mtr::cost_max(sz)));
   }
   debt_pairs(env, r, "ADMM debt", {}, 2);
-  debt_waits(env, r, "ADMM debt", {});
+  debt_waits(env, r, "ADMM debt", {}, true);
 }
 
 // LATE AUTO CHARGE AFTER THE TURN HAS PASSED ON
@@ -761,12 +806,12 @@ void test_arb_auto_late(Env& env) {
 // The first run finds the cycle of S's first (reserved) choice. The second run
 // repeats it with a strobe placed on that cycle. The strobe drops the interval
 // charge, so S's next choice must see its whole reservation, but the turn
-// credit must still be charged: S, at quantum one, owes 47 cycles and B takes
-// 47 round ends before S's second batch. Both runs give the model's LLRs, and
-// S's LLRs are the same in both.
+// credit must still be charged: S, at a quantum of 3, owes 45 cycles and B
+// takes 15 round ends before S's second batch. Both runs give the model's
+// LLRs, and S's LLRs are the same in both.
 void test_arb_strobe_choice(Env& env) {
   DebtPlan p;
-  p.s_rsv = 48;
+  p.s_rsv = 96;
   p.s_jobs = 2;
   p.b_rsv = kFullSize ? 4000 : 2000;
   p.b_prbs = kFullSize ? 273 : 64;
@@ -834,6 +879,7 @@ void test_arb_zf_boundary(Env& env) {
     // UL of symbol 13 and DL of symbol 0 of the next slot share one interval
     c.rsv = uint16_t(t == Z ? 2 * mtr::batch_hold(sz) : (kFullSize ? 4000 : 2000));
     c.rate = t == Z ? 2 : 64;
+    if (t == B) c.egr_size = kPrefillEgress;
   }, floor);
   const std::vector<int> quanta = quanta_of(m.b, 0x3);
   env.watchdog_cycles = 20 * uint64_t(sym);
@@ -853,7 +899,7 @@ void test_arb_zf_boundary(Env& env) {
   std::vector<Stream> bj;
   ul.reserve(2);
   dl.reserve(2);
-  bj.reserve(4);
+  bj.reserve(6);
   Cues cues;
   for (int k = 0; k < 2; ++k) {
     ul.push_back(m.make_ul(Z, mmse, n, 12 + k, 0, z_prbs, k % 4, rng_z));
@@ -863,7 +909,7 @@ void test_arb_zf_boundary(Env& env) {
     dl.push_back(make_dl(m, Z, zf, n1, k, 0, z_prbs, kLay, rng_z));
     cues.dl(dl.back(), n, 13, 16, 1.0);
   }
-  for (int k = 0; k < 4; ++k) bj.push_back(m.make_ul(B, eb, k < 2 ? n : n1, k < 2 ? 12 + k : k - 2, 0, b_prbs, mtr::MOD_QPSK, rng_b));
+  for (int k = 0; k < 6; ++k) bj.push_back(m.make_ul(B, eb, k < 2 ? n : n1, k < 2 ? 12 + k : k - 2, 0, b_prbs, mtr::MOD_QPSK, rng_b));
   Feeder feed(m);
   for (Stream& s : ul) expect_and_push(m, s);
   for (DlStream& s : dl) expect_and_push(m, s);
@@ -883,10 +929,14 @@ void test_arb_zf_boundary(Env& env) {
   env.advance_to(n, 9);
   env.strobe_in(200);
   start_logs(env);
-  // B's backlog starts shortly before symbol 13, where Z's vectors all come
   const uint64_t end = env.cycle() + uint64_t(8) * uint64_t(sym);
   while ((m.b.packets_pending() || m.b.expected_dl[Z].size()) && env.cycle() < end && env.fail_count() <= env.max_failures) {
-    if (env.slot() == n && env.symbol() == 12 && env.cycles_to_next_strobe() < 400) feed.set_target(B, 900);
+    // B's ring fills behind held credits in symbol 12 and B runs from the boundary on
+    if (env.slot() == n && env.symbol() == 12 && !env.sink.hold_credits[B] && boundary == 0) {
+      feed.set_target(B, 900);
+      env.sink.hold_credits[B] = true;
+    }
+    if (boundary != 0) env.sink.hold_credits[B] = false;
     feed.step();
     env.step();
     m.b.check_packets();
@@ -895,6 +945,7 @@ void test_arb_zf_boundary(Env& env) {
   m.b.drain(2000);
   env.on_strobe = nullptr;
   stop_logs();
+  dump_choices(env, boundary);
   for (int t : {Z, B}) {
     m.b.check_completions(t, 20000);
     check_clean(m, t);
@@ -929,7 +980,8 @@ void test_arb_zf_boundary(Env& env) {
     if (c.tenant == Z && c.cycle > boundary) z_choice.push_back(c.cycle);
   }
   const uint64_t b_end = feed.done_at(B) ? feed.done_at(B) : env.cycle();
-  const DebtResult d = check_debt(env, "ZF boundary", Z, quanta[size_t(Z)], B, quanta[size_t(B)], mtr::batch_hold(sz), boundary, b_end, {});
+  const DebtResult d = check_debt(env, "ZF boundary", Z, quanta[size_t(Z)], B, quanta[size_t(B)], mtr::batch_hold(sz),
+                                  m.b.cfg[B].rsv, boundary, b_end, {}, strobes);
   env.note("MEASURE " + env.test_name + say(": %d pairs of Z's choices checked against one credit", d.pairs));
   if (d.pairs < 3) env.fail(say("only %d pairs of Z's choices with B backlogged", d.pairs));
 }
