@@ -685,7 +685,6 @@ static void test_sched() {
   CHECK(2 * job_cost(sz, m, cfg) == 11520 && 2 * job_cost(sz, m, cfg) > 11400, "two ADMM carriers");
   CHECK(job_groups(m, cfg) == 69, "groups");
   CHECK(prefetch_cycles(sz, KIND_MMSE) == 26 && prefetch_cycles(sz, KIND_ADMM) == 32, "P");
-  CHECK(wait_bound(sz) == 5 * 48 + 30, "wait bound %u", wait_bound(sz));
 
   // Batch costs: max(v, 39), plus K v / TILES for an ADMM record.
   CHECK(batch_cost(sz, KIND_MMSE, 12, 1) == 39 && batch_cost(sz, KIND_ZF, 36, 1) == 39 &&
@@ -713,12 +712,12 @@ static void test_sched() {
   cfg.bundle = BUN_16;
   CHECK(job_cost(sz, m, cfg) == 68 * 48 + 39 + 9 * 16 * 18, "AUTO cost B16 %u", job_cost(sz, m, cfg));
 
-  // Reserved share: R_T - max(C_T - 1, X), X = 2 x 48 without ADMM load, 96 + 192 x 4 with it.
-  CHECK(uncharged_bound(sz, false) == 96 && uncharged_bound(sz, true) == 864, "X %u %u",
+  // Reserved share: R_T - max(C_T - 1, X), X = 2 x 48 without ADMM load, 96 + 288 x 4 with it.
+  CHECK(uncharged_bound(sz, false) == 96 && uncharged_bound(sz, true) == 1248, "X %u %u",
         uncharged_bound(sz, false), uncharged_bound(sz, true));
   CHECK(reserved_share_floor(sz, 5700, 48, false) == 5700 - 96, "share floor MMSE");
   CHECK(reserved_share_floor(sz, 5700, 144, false) == 5700 - 143, "share floor, large batch");
-  CHECK(reserved_share_floor(sz, 5700, 144, true) == 5700 - 864, "share floor with ADMM load");
+  CHECK(reserved_share_floor(sz, 5700, 144, true) == 5700 - 1248, "share floor with ADMM load");
   CHECK(reserved_share_floor(sz, 50, 48, false) == 0, "share floor below zero");
 
   // Turn quanta and ring entries of the microarchitecture's ingress table: 100 + 40 + 40 + 20 MHz
@@ -741,8 +740,9 @@ static void test_sched() {
   // B_T = 96 + r_T (W_T + TURN) + 48: 100 MHz at W_T = 240 gives 96 + 112.5 + 48.
   CHECK(std::fabs(ring_bound(sz, 100, 240, 0.0) - 256.5) < 1e-9, "ring bound %f", ring_bound(sz, 100, 240, 0.0));
 
-  // Latency bound of a 1-PRB QPSK job at 16 layers, vectors in at cycles 100 to 111:
-  // 2,304 bits in five beats, last op by 111 + 288 + 39 = 438, last beat at 438 + 25 + 4.
+  // Latency bound of a 1-PRB QPSK job at 16 layers, vectors in at cycles 100 to 111: first op within
+  // 1 + (96 + 712 + 429 + 1) + 48 = 1,287, 2,304 bits in five beats, last op by 111 + 1,287 + 39 = 1,437,
+  // last beat at 1,437 + 25 + 4.
   Desc lat;
   lat.type = JOB_UL;
   lat.prb0 = 0;
@@ -754,16 +754,16 @@ static void test_sched() {
   for (int k = 0; k < 12; ++k) arrive.push_back(uint64_t(100 + k));
   LatencyAllowance allow;
   allow.wait = first_op_bound(sz, false);
-  CHECK(allow.wait == 288 && allow.pipe == 25, "allowances %u %u", allow.wait, allow.pipe);
+  CHECK(allow.wait == 1287 && allow.pipe == 25, "allowances %u %u", allow.wait, allow.pipe);
   cfg.bundle = BUN_4;
   std::vector<BatchBound> lb = ul_latency_bound(sz, lat, cfg, arrive, allow);
-  CHECK(lb.size() == 1 && lb[0].issued == 438 && lb[0].last_beat == 4 && lb[0].out == 467, "latency bound %llu %d %llu",
+  CHECK(lb.size() == 1 && lb[0].issued == 1437 && lb[0].last_beat == 4 && lb[0].out == 1466, "latency bound %llu %d %llu",
         lb.empty() ? 0ull : (unsigned long long)lb[0].issued, lb.empty() ? -1 : lb[0].last_beat,
         lb.empty() ? 0ull : (unsigned long long)lb[0].out);
-  // Two tenants on llr_m: every beat may wait one more cycle, 464, 466, ..., 472.
+  // Two tenants on llr_m: every beat may wait one more cycle, 1,463, 1,465, ..., 1,471.
   allow.beat_cycles = 2;
   lb = ul_latency_bound(sz, lat, cfg, arrive, allow);
-  CHECK(!lb.empty() && lb[0].out == 472, "latency bound, two tenants %llu", lb.empty() ? 0ull : (unsigned long long)lb[0].out);
+  CHECK(!lb.empty() && lb[0].out == 1471, "latency bound, two tenants %llu", lb.empty() ? 0ull : (unsigned long long)lb[0].out);
 
   // Portions: PRBs 3..12 with 8-PRB groups split as 3..6, 7 | 8..11, 12.
   cfg.bundle = BUN_8;
@@ -1138,8 +1138,8 @@ static void test_sizes() {
   CHECK(l.rec_words() == 4 && l.cmem_w() == 256 && l.llr_beat_w() == 128 && l.lane_ant() == 2, "layout");
   Sizes f = full_sizes();
   CHECK(f.rec_words() == 25 && f.cmem_w() == 1024 && f.cmem_depth() == 8192 && side_words(f) == 6, "full");
-  // Layout build: REC_WORDS 4, P_M 5, P_A 5 + ceil(12 / 8), PF_LEAD 9.
-  CHECK(prefetch_cycles(l, KIND_MMSE) == 5 && prefetch_cycles(l, KIND_ADMM) == 7 && wait_bound(l) == 5 * 48 + 9,
+  // Layout build: REC_WORDS 4, P_M 5, P_A 5 + ceil(12 / 8), SPAN 14.
+  CHECK(prefetch_cycles(l, KIND_MMSE) == 5 && prefetch_cycles(l, KIND_ADMM) == 7 && span_cycles(l) == 14,
         "layout scheduling constants");
   TenantCfg cfg;
   cfg.bundle = BUN_4;
@@ -1157,8 +1157,9 @@ static void test_sizes() {
   CHECK(job_cost(l, d, cfg) == 14, "layout MMSE cost");
   d.nprb = 4;
   CHECK(job_cost(l, d, cfg) == 48, "layout MMSE 4 PRBs");
-  CHECK(uncharged_bound(l, false) == 96 && uncharged_bound(l, true) == 96 + 2 * 192 * 4, "layout X");
-  CHECK(reserved_wait_bound(l, true) == 5 * 48 + 192 * 11, "layout W %u", reserved_wait_bound(l, true));
+  CHECK(uncharged_bound(l, false) == 96 && uncharged_bound(l, true) == 96 + 3 * 192 * 4, "layout X");
+  // The arbitration table's four-tenant row at 8 antennas and 4 layers (3,061) plus one strobe.
+  CHECK(reserved_wait_bound(l, true) == 3061 + 1, "layout W %u", reserved_wait_bound(l, true));
   // A whole ADMM carrier at K = 3 beside an MMSE carrier costs 3,278 + 8,192 cycles, above a symbol.
   d.nprb = 273;
   const uint32_t mmse = job_cost(l, d, cfg);
@@ -1198,6 +1199,14 @@ int main() {
   test_dl_apply();
   test_dlout();
   test_job_settings();
+  test_ring_need();
+  test_host_check();
+  test_arbiter_traces();
+  test_arbiter_random();
+  test_reserved_share();
+  test_wait_bound();
+  test_ring_bound();
+  test_wait_simulation();
   if (g_failures == 0) {
     std::printf("PASS model self-test, %d checks\n", g_checks);
     return 0;
