@@ -395,6 +395,7 @@ struct DebtPlan {
   int b_jobs = 8;
   int sym = 11400;
   int64_t strobe_at = -1;  // a strobe this many cycles after the reference strobe, none when negative
+  bool b_dl = false;       // B runs DL jobs on a ZF bank, whose ops leave the demapper to S's drain
 };
 
 struct DebtRun {
@@ -437,6 +438,8 @@ DebtRun run_debt(Env& env, const DebtPlan& p) {
       c.rsv = uint16_t(p.b_rsv);
       c.rate = 64;
       c.egr_size = kPrefillEgress;
+      c.zf_sigma2 = 1u << 31;
+      c.zf_power = 1u << 29;
     }
   }, floor);
   out.quanta = quanta_of(m.b, 0x3);
@@ -445,7 +448,7 @@ DebtRun run_debt(Env& env, const DebtPlan& p) {
   const int s1 = (env.slot() + 1) & 0xFF;
   mtr::Rng rng_s(env.seed * 131 + 1), rng_b(env.seed * 131 + 2);
   EstJob es = m.make_est(kS, s1, kLay, 0xF, 0, s_prbs, rng_s, p.s_kind);
-  EstJob eb = m.make_est(kB, s1, kLay, 0xF, 0, p.b_prbs, rng_b);
+  EstJob eb = m.make_est(kB, s1, kLay, 0xF, 0, p.b_prbs, rng_b, p.b_dl ? mtr::KIND_ZF : mtr::KIND_MMSE);
   m.start_est(kS, es, true);
   m.start_est(kB, eb, true);
   m.finish_est({{kS, &es}, {kB, &eb}}, 400000);
@@ -453,7 +456,13 @@ DebtRun run_debt(Env& env, const DebtPlan& p) {
   out.jobs.reserve(size_t(p.s_jobs + p.b_jobs));
   for (int k = 0; k < p.s_jobs; ++k)
     out.jobs.push_back(m.make_ul(kS, es, s1, k, 0, s_prbs, k % 4, rng_s, admm ? p.s_iter : 1));
-  for (int k = 0; k < p.b_jobs; ++k) out.jobs.push_back(m.make_ul(kB, eb, s1, k, 0, p.b_prbs, mtr::MOD_QPSK, rng_b));
+  if (!p.b_dl) {
+    for (int k = 0; k < p.b_jobs; ++k) out.jobs.push_back(m.make_ul(kB, eb, s1, k, 0, p.b_prbs, mtr::MOD_QPSK, rng_b));
+  }
+  // DL jobs of B from symbol 2 on, so that the first one's deadline (its strobe) leaves room for the fill
+  std::vector<DlStream> dl;
+  dl.reserve(size_t(p.b_jobs));
+  for (int k = 0; p.b_dl && k < p.b_jobs; ++k) dl.push_back(make_dl(m, kB, eb, s1, k + 2, 0, p.b_prbs, kLay, rng_b));
   mtr::AdmitState admit[kTen];
   for (mtr::AdmitState& a : admit) {
     a.slot = env.slot();
@@ -466,6 +475,44 @@ DebtRun run_debt(Env& env, const DebtPlan& p) {
     expect_and_push(m, j);
     feed.add(&j);
   }
+  for (DlStream& j : dl) {
+    const int code = mtr::validate_push(m.b.sz, j.job.desc, m.b.cfg[kB], m.b.host, admit[kB]);
+    if (code != mtr::VE_NONE) env.fatal(j.name + say(": the model refuses the job with code %d", code));
+    expect_and_push(m, j);
+  }
+
+  // B's layer vectors, kept near the target level as the feeder does for antenna vectors
+  uint64_t lay_sent = 0, lay_accepted = 0;
+  size_t dl_job = 0, dl_vec = 0;
+  int lay_target = 0;
+  env.lay.on_accept = [&](const LayVector& v, uint64_t) {
+    if (v.tenant == kB) ++lay_accepted;
+  };
+  auto feed_dl = [&]() {
+    if (dl_job >= dl.size() || lay_target == 0) return;
+    if (dl_job >= 2) {
+      const std::vector<DlRxPacket>& got = m.b.dl_log[kB];
+      if (got.size() + 2 <= dl_job || got[dl_job - 2].last_cycle + 32 > env.cycle()) return;
+    }
+    if (ring_levels().level[kB][1] + int(lay_sent - lay_accepted) >= lay_target) return;
+    const DlJob& job = dl[dl_job].job;
+    LayVector v;
+    v.tenant = kB;
+    v.slot = job.desc.slot;
+    v.symbol = job.desc.sym;
+    v.sos = dl_vec == 0;
+    v.last = dl_vec + 1 == job.s.size();
+    for (int l = 0; l < kLay; ++l) {
+      v.lay[l].i = int16_t(job.s[dl_vec][size_t(l)].re);
+      v.lay[l].q = int16_t(job.s[dl_vec][size_t(l)].im);
+    }
+    env.lay.push_at(v, env.cycle());
+    ++lay_sent;
+    if (++dl_vec == job.s.size()) {
+      dl_vec = 0;
+      if (++dl_job == dl.size()) out.b_fed_end = env.cycle();
+    }
+  };
 
   start_logs(env);
   env.on_strobe = [&](int slot, int symbol, uint64_t cycle) {
@@ -476,18 +523,24 @@ DebtRun run_debt(Env& env, const DebtPlan& p) {
   env.strobe_in(200);
   const uint64_t end = env.cycle() + uint64_t(p.s_jobs + p.b_jobs + 6) * uint64_t(p.sym);
   bool placed = false, placed_feed = false;
-  const int b_target = std::min(m.b.cfg[kB].aing_size - 64, 900);
+  const int b_target = std::min((p.b_dl ? m.b.cfg[kB].ling_size : m.b.cfg[kB].aing_size) - 64, 900);
   while (m.b.packets_pending() && env.cycle() < end && env.fail_count() <= env.max_failures) {
     // Vectors follow the reference strobe, when the jobs are bound, so S's first choice falls after it
     // B's ring fills behind its held credits before S's vectors start, so that B offers a
     // batch in every cycle from then on (the array takes vectors as fast as one port brings them)
-    if (out.ref != 0 && !placed_feed) {
-      feed.set_target(kB, b_target, out.ref + 16);
-      env.sink.hold_credits[kB] = true;
+    if (out.ref != 0 && !placed_feed && env.cycle() >= out.ref + 16) {
+      if (p.b_dl) {
+        lay_target = b_target;
+        env.dl.hold = true;
+      } else {
+        feed.set_target(kB, b_target, out.ref + 16);
+        env.sink.hold_credits[kB] = true;
+      }
       placed_feed = true;
     }
-    if (placed_feed && out.s_from == 0 && ring_levels().level[kB][0] >= b_target - 64) {
+    if (placed_feed && out.s_from == 0 && ring_levels().level[kB][p.b_dl ? 1 : 0] >= b_target - 64) {
       env.sink.hold_credits[kB] = false;
+      env.dl.hold = false;
       out.s_from = env.cycle();
       feed.set_target(kS, 200, out.s_from);
     }
@@ -496,13 +549,16 @@ DebtRun run_debt(Env& env, const DebtPlan& p) {
       placed = true;
     }
     feed.step();
+    feed_dl();
     env.step();
     m.b.check_packets();
+    m.b.check_dl();
   }
   m.b.drain(2000);
   env.on_strobe = nullptr;
+  env.lay.on_accept = nullptr;
   stop_logs();
-  out.b_fed_end = feed.done_at(kB);
+  if (!p.b_dl) out.b_fed_end = feed.done_at(kB);
   for (int t : {kS, kB}) {
     m.b.check_completions(t, 20000);
     check_clean(m, t);
@@ -600,7 +656,7 @@ void test_arb_rsv20(Env& env) {
     Multi m(env);
     const unsigned mask = beside ? (1u << S) | (1u << B) | (1u << C) : (1u << S);
     const int floor[kTen] = {1024, 512, 0, 0};
-    const int b_prbs = kFullSize ? 96 : 32, c_prbs = kFullSize ? 48 : 16;
+    const int b_prbs = kFullSize ? 96 : 40, c_prbs = kFullSize ? 48 : 16;
     bring_up_checked(m, mask, sym, [&](int t, mtr::TenantCfg& c) {
       c.ul_deadline = uint16_t(2 * sym);
       if (t == S) {
@@ -656,11 +712,13 @@ void test_arb_rsv20(Env& env) {
       if (j.tenant != S) feed.add(&j);
     }
     std::vector<uint64_t> strobes;
+    uint64_t fill_end = 0;
     cues.arm(m);
     auto cue = env.on_strobe;
     env.on_strobe = [&](int slot, int symbol, uint64_t cycle) {
       strobes.push_back(cycle);
       if (slot == s1 && symbol == 0 && beside) {
+        fill_end = cycle + 1500;
         feed.set_target(B, 600, cycle + 16);
         feed.set_target(C, 300, cycle + 16);
         env.sink.hold_credits[B] = true;
@@ -675,7 +733,9 @@ void test_arb_rsv20(Env& env) {
     uint64_t from = 0;
     const uint64_t end = env.cycle() + uint64_t(symbols + 4) * uint64_t(sym);
     while (m.b.packets_pending() && env.cycle() < end && env.fail_count() <= env.max_failures) {
-      if (beside && from == 0 && ring_levels().level[B][0] >= 536 && ring_levels().level[C][0] >= 236) {
+      // the rings hold at most the two bound jobs of each tenant, so the fill also ends after a while
+      const bool full = ring_levels().level[B][0] >= 536 && ring_levels().level[C][0] >= 236;
+      if (beside && from == 0 && fill_end != 0 && (full || env.cycle() >= fill_end)) {
         env.sink.hold_credits[B] = false;
         env.sink.hold_credits[C] = false;
         from = env.cycle() + 100;
@@ -771,12 +831,14 @@ void test_arb_debt(Env& env) {
 // 48 at its choice, which already takes S's credit of 18 (30) below zero, so
 // the turn passes to B, and the tile ops when the prefetch reports the ADMM
 // record. S may only come back once round ends have raised it over both
-// charges.
+// charges. B runs DL jobs, whose ops leave every demapper slot to S's drain,
+// so that S's next AUTO batch is ready soon after the one before.
 void test_arb_auto_late(Env& env) {
   const mtr::Sizes sz = build_sizes();
   DebtPlan p;
   p.s_kind = mtr::KIND_AUTO;
   p.s_iter = 8;
+  p.b_dl = true;
   p.s_rsv = 4 * mtr::cost_max(sz);
   p.s_jobs = 4;
   p.b_rsv = kFullSize ? 4000 : 2000;
@@ -1155,7 +1217,9 @@ std::vector<std::vector<uint32_t>> run_disable(Env& env, bool with_d) {
 
   // D is disabled once its last vector is in
   bool disabled = !with_d;
+  uint64_t in_since = 0, disabled_at = 0;
   int refused = 0;
+  start_logs(env);
   uint64_t accepted_at = 0, all_done_at = 0, next_try = 0;
   const uint32_t rsv_reg = host_tenant_reg(D, kHostRsv);
   const uint64_t end = env.cycle() + uint64_t(symbols + 4) * uint64_t(sym);
@@ -1173,10 +1237,13 @@ std::vector<std::vector<uint32_t>> run_disable(Env& env, bool with_d) {
     env.step();
     m.b.check_packets();
     if (!with_d) continue;
-    if (!disabled && !feed.feeding(D) && d_accepted()) {
+    if (!disabled && !feed.feeding(D) && d_accepted() && in_since == 0) in_since = env.cycle();
+    // the last vectors reach D's ring a few cycles after their accept
+    if (!disabled && in_since != 0 && env.cycle() >= in_since + 64) {
       env.write(kHostTenEn, 1u << F);
       disabled = true;
-      env.note(say("D disabled at cycle %llu", (unsigned long long)env.cycle()));
+      disabled_at = env.cycle();
+      env.note(say("D disabled at cycle %llu, antenna ring level %d", (unsigned long long)env.cycle(), ring_levels().level[D][0]));
       env.write(kHostIrqStatus, 0x3);
       m.b.read_host_error_log();
     }
@@ -1211,7 +1278,12 @@ std::vector<std::vector<uint32_t>> run_disable(Env& env, bool with_d) {
     m.b.check_completions(t, 20000);
     check_clean(m, t);
   }
+  stop_logs();
   if (with_d) {
+    int d_choices = 0, d_ops = 0;
+    for (const Choice& c : choice_log().choices) d_choices += c.tenant == D && c.cycle > disabled_at ? 1 : 0;
+    for (const ArrayEvent& e : array_log().events) d_ops += e.op_tenant == D && e.cycle > disabled_at ? 1 : 0;
+    env.note(say("after the disable D was chosen %d times and issued %d ops", d_choices, d_ops));
     env.note(say("D's RSV refused %d times while D was live, accepted at cycle %llu", refused, (unsigned long long)accepted_at));
     if (!disabled) env.fail("D was never disabled");
     if (refused == 0) env.fail("no write to D's host registers was tried while D was live, the lock was not exercised");

@@ -1257,6 +1257,8 @@ void test_cfg_strobe_edge(Env& env) {
   const int ul = 0, dl = 1, est_t = 2, push_t = 3;
   const int nprb = 8;
   m.bring_up(0xF, kSym, [&](int u, mtr::TenantCfg& c) {
+    // a rate that the share check takes at a quarter of the array each
+    c.rate = 16;
     c.kinds = 0xF;
     c.nprb = u == push_t ? 16 : nprb;
     c.zf_sigma2 = 1u << 31;
