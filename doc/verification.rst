@@ -743,11 +743,22 @@ follows these rules:
 The instants of the last rule are not seen at the ports. The top build
 binds probes to named unit ports (``csr_sch_push_valid``,
 ``ap_dm_hdr_valid``, ``ap_dl_valid`` with ``OPM_FIRST_BIT`` and the rise
-of ``sch_gr_est_act``) and logs the cycle of each. The test places the
-push edge one logged cycle after ``csr_sch_push_valid``. The registers
-section puts the push in the cycle of ``csr_sch_push_valid``, and the
-test passes against the RTL that samples there. We have not traced why
-both agree, so the push edge of cfg_strobe_edge is listed as a test gap.
+of ``sch_gr_est_act``) and logs the cycle of each, in the same cycle count
+as the strobes that the harness drives. The push edge sits on the cycle of
+``csr_sch_push_valid``, as the registers section puts it. A probe on
+``csr_cfg_nprb`` at the scheduler also logs the carrier width in the push
+cycle, in the cycle after it and in the first cycle that shows a new value,
+and the test requires the new value from the cycle after the strobe.
+
+An earlier version placed the push edge one cycle after
+``csr_sch_push_valid`` and still passed, for two reasons. With the strobe
+one cycle after the push, a push samples the old value whether it samples
+in its own cycle or one cycle later, so that run could not tell the two
+apart. The run with the strobe one cycle earlier committed the narrow
+carrier that the run before had already committed, so no value changed
+at its strobe. The second placed run now commits the wide carrier back.
+With the edge on the push cycle the RTL passes: the carrier width is still
+the old one in the strobe cycle and the new one from the cycle after.
 
 .. list-table::
    :header-rows: 1

@@ -226,15 +226,33 @@ int strobes_in(const std::vector<uint64_t>& strobes, uint64_t from, uint64_t to)
   return n;
 }
 
-// The array may idle with a batch ready only after a strobe (the choice cycle after it finds
-// no offer), so a window of back-to-back 48-vector batches gets two cycles per strobe.
-void check_no_idle(Env& env, const std::string& what, uint64_t from, uint64_t to, const std::vector<uint64_t>& strobes) {
+// The array may idle with a batch ready only for the spacing that SPAN covers after a batch of
+// fewer than SPAN vectors, and after a strobe, whose next choice cycle finds no offer. Every
+// choice in the window adds SPAN - v for its batch of v vectors, and every strobe two cycles.
+int short_batch_allowance(const mtr::Sizes& sz, const std::vector<Stream>& jobs, const mtr::TenantCfg cfg[kTen],
+                          uint64_t from, uint64_t to) {
+  std::vector<int> sizes[kTen];
+  for (const Stream& s : jobs) {
+    for (const mtr::Batch& b : mtr::job_batch_list(s.job.desc, cfg[s.tenant])) sizes[s.tenant].push_back(b.nvec);
+  }
+  size_t next[kTen] = {0, 0, 0, 0};
+  int allow = 0;
+  for (const Choice& c : choice_log().choices) {
+    if (c.tenant < 0 || c.tenant >= kTen || next[c.tenant] >= sizes[c.tenant].size()) continue;
+    const int v = sizes[c.tenant][next[c.tenant]++];
+    if (c.cycle >= from && c.cycle < to) allow += std::max(0, mtr::span_cycles(sz) - v);
+  }
+  return allow;
+}
+
+void check_no_idle(Env& env, const std::string& what, uint64_t from, uint64_t to, const std::vector<uint64_t>& strobes,
+                   int short_allow) {
   if (to <= from + 1000) {
     env.fail(what + say(": the window with a ready batch is only %d cycles, the idle check cannot run", int(to - from)));
     return;
   }
   const int idle = idle_cycles(from, to);
-  const int allowed = 2 * strobes_in(strobes, from, to);
+  const int allowed = 2 * strobes_in(strobes, from, to) + short_allow;
   env.note("MEASURE " + env.test_name + ": " + what + say(", %d idle array cycles in %d cycles with a ready batch, %d allowed",
                                                           idle, int(to - from), allowed));
   if (idle > allowed) {
@@ -408,6 +426,7 @@ struct DebtRun {
   uint64_t s_from = 0;     // S's vectors start, once B's ring holds a backlog
   std::vector<int> quanta;
   int b_rsv = 0;
+  int short_allow = 0;     // idle cycles that short batches allow in the checked window
   std::vector<Stream> jobs;
   std::vector<std::vector<uint32_t>> s_packets;
 };
@@ -577,6 +596,7 @@ DebtRun run_debt(Env& env, const DebtPlan& p) {
   out.choices = choice_log().choices;
   out.events = array_log().events;
   out.start = out.s_from;
+  out.short_allow = short_batch_allowance(m.b.sz, out.jobs, m.b.cfg, out.start + 200, out.b_fed_end);
   dump_choices(env, out.ref);
   return out;
 }
@@ -754,7 +774,10 @@ void test_arb_rsv20(Env& env) {
       check_clean(m, t);
     }
     // a batch is ready while either backlogged tenant is still fed
-    if (beside) check_no_idle(env, part, from, std::max(feed.done_at(B), feed.done_at(C)), strobes);
+    if (beside) {
+      const uint64_t to = std::max(feed.done_at(B), feed.done_at(C));
+      check_no_idle(env, part, from, to, strobes, short_batch_allowance(sz, jobs, m.b.cfg, from, to));
+    }
 
     // waits of S's batches, checked against the bound once both parts have run
     std::vector<const Stream*> s_jobs;
@@ -796,7 +819,7 @@ void test_arb_quantum_one(Env& env) {
   const DebtRun r = run_debt(env, p);
   load_logs(r);
   if (mtr::turn_quantum(p.s_rsv) != 1) env.fail("the model's quantum of S is not one");
-  check_no_idle(env, "S beside backlogged B", r.start + 200, r.b_fed_end, r.strobes);
+  check_no_idle(env, "S beside backlogged B", r.start + 200, r.b_fed_end, r.strobes, r.short_allow);
   debt_pairs(env, r, "quantum one", {}, 2);
   debt_waits(env, r, "quantum one", {}, false);
 }

@@ -295,11 +295,7 @@ Limitations:
   bound for ADMM and AUTO jobs, whose results drain without a fixed
   latency, and it does not guard its own arrays against a descriptor
   larger than the build; cfg_auto_count_reset accepts three or four
-  written groups, because no port shows when a header word is accepted;
-  cfg_strobe_edge places its push edge one logged cycle after
-  `csr_sch_push_valid`, while the registers section puts the push in that
-  cycle, and the test passes on the current RTL without our having traced
-  why both agree.
+  written groups, because no port shows when a header word is accepted.
 - A tenant can be chosen in the first cycle of its soft reset, and that
   batch is dropped like any batch chosen but not started.
 - A `mtr_admm` tile op can still issue in the cycle of its tenant's soft
