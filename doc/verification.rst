@@ -1205,6 +1205,166 @@ in the last 32 cycles of a reservation, 130 ADMM batches of 2 PRBs over a
 symbol). Their plans now follow the new cost, and both pass at both
 sizes.
 
+Turn-credit arbiter tests
+-------------------------
+
+These tests check the arbiter that counts turns in array cycles and the
+host page that goes with it (``dv/top/tb_tests_arb.cpp``). Configurations
+come from the model's host check (``host_check``, ``ring_need``), bounds
+from ``arb_wait_bound``, and packets and entries from the model as in every
+top-level test. Besides the choice hook, a probe bound to ``mtr_top`` logs
+every cycle with a full op (``sch_ap_op_valid``, with tenant and path from
+``sch_ap_op_meta``), a tile op (``adm_ap_tile_valid``), a prefetch
+(``sch_ap_pf_valid``) or a prefetch report (``ap_sch_pf_done`` with
+``ap_sch_pf_kind``). The probe gives the idle array cycles and, for an
+AUTO batch, whether its late tile-op charge is due.
+
+The turn credit itself is not seen, so the tests check what the credit
+rules allow. A tenant T chosen with a credit of at most Q_T and charged c
+needs D round ends, D Q_T > c - Q_T, before it is eligible again. Each
+round end needs a backlogged neighbour B to be ineligible and raises B by
+Q_B, because B's debt is below Q_B. So B is charged at least
+(D - 1) Q_B - (C_B - 1) between two choices of T. B's class is replayed
+from its choices and the strobes, and a pair whose second choice is
+reserved while B asks in the slack class is skipped, because T then
+requests alone. On the batch arbiter T comes back after one turn of B, so
+every debt check fails there.
+
+One antenna port brings at most one vector per cycle, the rate at which the
+array takes them, so a ring never fills while its tenant is served. The
+backlogged neighbour's ring is filled first behind held ``llr_m`` credits
+and a small egress partition (or held ``dl_ant_m`` TREADY for a DL
+neighbour), and the credits are released before the small tenant starts.
+The idle check allows what the specification allows: SPAN - v after a
+batch of v < SPAN vectors and two cycles per strobe.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - tenants
+     - what it covers
+   * - arb_rsv20
+     - 1, then 3
+     - A tenant at RSV 20 (39 at the full size, the least that admits a
+       1-PRB job there), quantum one, alone with its rings at the model's
+       smallest size, then beside two backlogged tenants. Every job exact,
+       every batch chosen within ``arb_wait_bound``, no idle array cycle
+       beyond the allowance while the others are fed, and
+       ``BACKLOG_CYCLES`` reads zero.
+   * - arb_quantum_one
+     - 2
+     - RSV 48 (quantum one) with four one-batch 4-PRB jobs beside a
+       backlogged MMSE tenant: no idle cycle beyond the allowance, the debt
+       of 47 after each batch (47 round ends of B), waits within
+       ``arb_wait_bound``.
+   * - arb_debt
+     - 2
+     - ADMM at K = 8 (C_MAX per batch) at a quantum of 18 (30 at 8 x 4):
+       the charge at the choice, the debt of about 8 round ends of B, box
+       and LLRs, waits within ``arb_wait_bound`` from the lowest credit
+       after the previous charge.
+   * - arb_disable_live
+     - 2
+     - A 100 MHz tenant F at 256-QAM and 10% TREADY low, then the same
+       beside D, which is disabled once its last vectors are in its ring.
+       D's host registers must refuse writes (``pslverr``,
+       HOST_IRQ_STATUS bit 1, ``EL_CONFIG`` with D in the tag) until its
+       last job has its entry and take them after, D's jobs end exactly,
+       and F's packets equal F alone with no OVERFLOW.
+   * - arb_enable_refused
+     - 2
+     - Enables that the model refuses for the sake of a tenant enabled
+       earlier: B's quantum leaves A's rate without its share, and A's ring
+       holds the bound for one tenant only. Also SYM_CYCLES below the
+       reservations. Each is refused with ``pslverr``, HOST_IRQ_STATUS
+       bit 1 and one ``EL_CONFIG`` entry (the written mask, or 0xFF), and
+       every host register reads back unchanged. With A's ring for two
+       tenants the same enable is accepted.
+   * - arb_zf_boundary
+     - 2
+     - A ZF tenant with one-batch UL jobs of symbols 12 and 13 on its MMSE
+       bank and DL jobs of symbols 0 and 1 of the next slot on its ZF bank,
+       all ready at the strobe of symbol 13, beside a backlogged tenant.
+       UL and DL batches alternate (paths of the probe's ops), both
+       outputs exact, and one credit: at a quantum of 3 every batch, UL or
+       DL, leaves 15 round ends of debt.
+   * - arb_auto_late
+     - 2
+     - AUTO at K = 8 with every group ADMM at a quantum of 18 (30) beside a
+       backlogged DL tenant, whose ops leave the demapper to the AUTO
+       drain. Each batch is charged max(v, SPAN) at its choice, which
+       already passes the turn on, and its tile ops at the ADMM report;
+       the debt follows both charges.
+   * - arb_strobe_choice
+     - 2
+     - The cycle of a reserved choice is learnt in a first run, and a
+       strobe is placed on it in a second run with the same stimulus. The
+       next choice of the tenant sees its whole reservation (the strobe
+       dropped the deficit charge), the debt of its credit stands, and
+       its LLRs are the same in both runs.
+
+Results on main with the scheduler of the turn credits, with the formal
+checkers left out of the build, because ``dv/formal`` still binds the
+removed batch quantum:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - full size
+     - 8 x 4
+     - batch arbiter and old host page (8 x 4)
+   * - arb_rsv20
+     - 190
+     - pass, 21 idle of 29 allowed, longest wait 73
+     - pass, 2 idle of 4 allowed, longest wait 31
+     - fail: ``BACKLOG_CYCLES`` reads 2,048, the ring of 200 entries
+       refused
+   * - arb_quantum_one
+     - 191
+     - pass, smallest debt margin 154 cycles of B
+     - pass, margin 109
+     - fail: S chosen again after 48 to 1,392 cycles of B (2,867 needed)
+   * - arb_debt
+     - 192
+     - pass, margin 132, wait margin 762
+     - pass, margin 93, wait margin 1,206
+     - fail: S chosen again after one batch of B (387 needed)
+   * - arb_disable_live
+     - 193
+     - fail, see below
+     - fail, see below
+     - fail: D's RSV written while D had jobs running
+   * - arb_enable_refused
+     - 194
+     - pass
+     - pass
+     - fail: both enables accepted, 0x028 reads 2,048
+   * - arb_zf_boundary
+     - 195
+     - pass, 3 pairs
+     - pass, 3 pairs
+     - fail: Z chosen again after one batch of B (883 needed)
+   * - arb_auto_late
+     - 196
+     - pass, margin 180
+     - pass, margin 93
+     - fail: S chosen again after two batches of B (387 needed)
+   * - arb_strobe_choice
+     - 197
+     - pass, margin 140
+     - pass, margin 125
+     - fail: S chosen again after one batch of B (883 needed)
+
+``arb_disable_live`` fails on this RTL at both sizes. After ``TEN_EN``
+clears D's bit, D finishes the batch it is issuing (48 ops at the full
+size) and is never chosen again. Its last job gets no packet and no entry,
+not even DEADLINE, so D stays counted and its host registers refuse every
+write for the rest of the run (about 480 tries). F's packets are exact and
+equal to F alone.
+
 Coverage
 --------
 

@@ -678,6 +678,8 @@ void test_arb_rsv20(Env& env) {
     const int floor[kTen] = {1024, 512, 0, 0};
     const int b_prbs = kFullSize ? 96 : 40, c_prbs = kFullSize ? 48 : 16;
     bring_up_checked(m, mask, sym, [&](int t, mtr::TenantCfg& c) {
+      // BACKLOG_CYCLES is written at its reset value, which the host page no longer has
+      m.b.host.backlog_cycles = 2048;
       c.ul_deadline = uint16_t(2 * sym);
       if (t == S) {
         // beside B and C the share check leaves S, at a quantum of one, no rate
@@ -719,7 +721,7 @@ void test_arb_rsv20(Env& env) {
     }
     for (int k = 0; k < symbols; ++k) {
       jobs.push_back(m.make_ul(S, est[0], s1, k, k, 1, k % 4, rng));
-      cues.ul(jobs.back(), s1, k, 400 + uint64_t(97 * k), 1.0);
+      if (!beside) cues.ul(jobs.back(), s1, k, 400 + uint64_t(97 * k), 1.0);
       if (beside) {
         jobs.push_back(m.make_ul(B, est[1], s1, k, 0, b_prbs, mtr::MOD_QPSK, rng));
         jobs.push_back(m.make_ul(C, est[2], s1, k, 0, c_prbs, mtr::MOD_QPSK, rng));
@@ -729,7 +731,7 @@ void test_arb_rsv20(Env& env) {
       const int code = mtr::validate_push(m.b.sz, j.job.desc, m.b.cfg[j.tenant], m.b.host, admit[j.tenant]);
       if (code != mtr::VE_NONE) env.fatal(j.name + say(": the model refuses the job with code %d", code));
       expect_and_push(m, j);
-      if (j.tenant != S) feed.add(&j);
+      if (beside) feed.add(&j);
     }
     std::vector<uint64_t> strobes;
     uint64_t fill_end = 0;
@@ -759,6 +761,8 @@ void test_arb_rsv20(Env& env) {
         env.sink.hold_credits[B] = false;
         env.sink.hold_credits[C] = false;
         from = env.cycle() + 100;
+        // S's jobs all come now, so that its batches follow one another in its debt
+        feed.set_target(S, 100, env.cycle());
       }
       feed.step();
       env.step();
@@ -777,6 +781,11 @@ void test_arb_rsv20(Env& env) {
     if (beside) {
       const uint64_t to = std::max(feed.done_at(B), feed.done_at(C));
       check_no_idle(env, part, from, to, strobes, short_batch_allowance(sz, jobs, m.b.cfg, from, to));
+      // S's debt of SPAN - 1 after each batch holds it back for SPAN - 1 round ends of B
+      const DebtResult d = check_debt(env, part, S, quanta[size_t(S)], B, quanta[size_t(B)], mtr::batch_hold(sz),
+                                      m.b.cfg[B].rsv, from, feed.done_at(B), {}, strobes);
+      env.note("MEASURE " + env.test_name + say(": %d pairs of S's choices checked against its debt, %d skipped", d.pairs, d.skipped));
+      if (d.pairs < 1) env.fail(part + ": no pair of S's choices with B backlogged, the debt check cannot run");
     }
 
     // waits of S's batches, checked against the bound once both parts have run
