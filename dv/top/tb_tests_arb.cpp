@@ -272,7 +272,7 @@ void check_no_idle(Env& env, const std::string& what, uint64_t from, uint64_t to
 
 // Late AUTO charges: the tile ops of every AUTO batch of tenant t whose prefetch reported an
 // ADMM record, keyed by the cycle of the batch's choice. Prefetches go out in choice order.
-std::map<uint64_t, int> late_charges(const mtr::Sizes& sz, int t, int tile_ops) {
+std::map<uint64_t, int> late_charges(int t, int tile_ops) {
   std::map<uint64_t, int> late;
   std::vector<uint64_t> chosen;
   for (const Choice& c : choice_log().choices) {
@@ -288,7 +288,6 @@ std::map<uint64_t, int> late_charges(const mtr::Sizes& sz, int t, int tile_ops) 
       if (e.pf_tenant == t) ++seen;
     }
   }
-  (void)sz;
   return late;
 }
 
@@ -880,7 +879,7 @@ void test_arb_auto_late(Env& env) {
   const DebtRun r = run_debt(env, p);
   load_logs(r);
   const int tile = int(mtr::tile_cycles(sz, 48, p.s_iter));
-  const std::map<uint64_t, int> late = late_charges(sz, kS, tile);
+  const std::map<uint64_t, int> late = late_charges(kS, tile);
   int s_choices = 0;
   for (const Choice& c : r.choices) {
     if (c.tenant != kS) continue;
@@ -1092,8 +1091,6 @@ std::vector<std::pair<uint32_t, uint32_t>> host_snapshot(Env& env) {
   return out;
 }
 
-void write_host(Multi& m, int t) { m.b.setup_host(t); }
-
 // One host write that the model's check refuses: pslverr, HOST_IRQ_STATUS bit 1, one
 // EL_CONFIG entry with the given tag, and every host register unchanged.
 void expect_refused(Multi& m, uint32_t addr, uint32_t data, uint32_t tag, const std::string& what) {
@@ -1151,7 +1148,7 @@ void test_arb_enable_refused(Env& env) {
     const std::vector<int> q = quanta_of(m.b, 0x3);
     bc.aing_size = mtr::ring_need(m.b.sz, rate, q[B], q[A] + q[B], 2);
     bc.ling_size = bc.aing_size;
-    write_host(m, B);
+    m.b.setup_host(B);
   };
   auto verdict = [&](unsigned enabled, int sym_cycles) { return mtr::host_check(m.b.sz, host_view(m.b, enabled, 0), sym_cycles); };
 
@@ -1168,7 +1165,7 @@ void test_arb_enable_refused(Env& env) {
   const std::vector<int> q1 = quanta_of(m.b, 1u << A);
   m.b.cfg[A].aing_size = mtr::ring_need(m.b.sz, a.rate, q1[A], q1[A], 1);
   m.b.cfg[A].ling_size = m.b.cfg[A].aing_size;
-  write_host(m, A);
+  m.b.setup_host(A);
   if (!verdict(0x1, sym).ok) env.fail("the model refuses A alone at its smallest ring");
   env.write(kHostTenEn, 0x1);
   size_b(2000, 20);
@@ -1186,7 +1183,7 @@ void test_arb_enable_refused(Env& env) {
   const std::vector<int> q2 = quanta_of(m.b, 0x3);
   m.b.cfg[A].aing_size = mtr::ring_need(m.b.sz, a.rate, q2[A], q2[A] + q2[B], 2);
   m.b.cfg[A].ling_size = m.b.cfg[A].aing_size;
-  write_host(m, A);
+  m.b.setup_host(A);
   env.write(kHostTenEn, 0x1);
   v = verdict(0x3, sym);
   if (!v.ok) env.fail("the model refuses the corrected enable: " + v.why);
