@@ -1248,10 +1248,11 @@ batch of v < SPAN vectors and two cycles per strobe.
      - 1, then 3
      - A tenant at RSV 20 (39 at the full size, the least that admits a
        1-PRB job there), quantum one, alone with its rings at the model's
-       smallest size, then beside two backlogged tenants. Every job exact,
-       every batch chosen within ``arb_wait_bound``, no idle array cycle
-       beyond the allowance while the others are fed, and
-       ``BACKLOG_CYCLES`` reads zero.
+       smallest size and its jobs one per symbol, then with all its jobs
+       at once beside two backlogged tenants. Every job exact, every batch
+       chosen within ``arb_wait_bound``, the debt of SPAN - 1 after each
+       batch, no idle array cycle beyond the allowance while the others
+       are fed, and ``BACKLOG_CYCLES`` reads zero.
    * - arb_quantum_one
      - 2
      - RSV 48 (quantum one) with four one-batch 4-PRB jobs beside a
@@ -1294,8 +1295,8 @@ batch of v < SPAN vectors and two cycles per strobe.
      - AUTO at K = 8 with every group ADMM at a quantum of 18 (30) beside a
        backlogged DL tenant, whose ops leave the demapper to the AUTO
        drain. Each batch is charged max(v, SPAN) at its choice, which
-       already passes the turn on, and its tile ops at the ADMM report;
-       the debt follows both charges.
+       already passes the turn on, and its tile ops at the ADMM report.
+       The debt follows both charges.
    * - arb_strobe_choice
      - 2
      - The cycle of a reserved choice is learnt in a first run, and a
@@ -1304,9 +1305,8 @@ batch of v < SPAN vectors and two cycles per strobe.
        dropped the deficit charge), the debt of its credit stands, and
        its LLRs are the same in both runs.
 
-Results on main with the scheduler of the turn credits, with the formal
-checkers left out of the build, because ``dv/formal`` still binds the
-removed batch quantum:
+Results on main with the scheduler of the turn credits, against the
+RTL before it (batch arbiter and old host page) in the last column:
 
 .. list-table::
    :header-rows: 1
@@ -1315,55 +1315,57 @@ removed batch quantum:
      - seed
      - full size
      - 8 x 4
-     - batch arbiter and old host page (8 x 4)
+     - batch arbiter, both sizes
    * - arb_rsv20
      - 190
-     - pass, 21 idle of 29 allowed, longest wait 73
-     - pass, 2 idle of 4 allowed, longest wait 31
-     - fail: ``BACKLOG_CYCLES`` reads 2,048, the ring of 200 entries
-       refused
+     - pass, 42 idle of 56 allowed, one debt pair, longest wait 10,353
+       beside B and C
+     - pass, 6 idle of 8 allowed, two debt pairs, longest wait 1,406
+     - fail: the ring of 200 entries refused at enable, 0x028 reads back
    * - arb_quantum_one
      - 191
-     - pass, smallest debt margin 154 cycles of B
-     - pass, margin 109
-     - fail: S chosen again after 48 to 1,392 cycles of B (2,867 needed)
+     - pass, smallest debt margin 154 cycles of B, wait margin 378
+     - pass, margin 109, wait margin 438
+     - fail: S chosen again after 48 to 3,399 cycles of B (5,828 and
+       2,867 needed)
    * - arb_debt
      - 192
      - pass, margin 132, wait margin 762
      - pass, margin 93, wait margin 1,206
-     - fail: S chosen again after one batch of B (387 needed)
+     - fail: S chosen again after one or two batches of B (828 and 387
+       needed)
    * - arb_disable_live
      - 193
      - fail, see below
      - fail, see below
-     - fail: D's RSV written while D had jobs running
+     - fail: D's RSV written while D had a job running
    * - arb_enable_refused
      - 194
      - pass
      - pass
-     - fail: both enables accepted, 0x028 reads 2,048
+     - fail: both enables accepted, 0x028 reads back
    * - arb_zf_boundary
      - 195
+     - pass, UL and DL alternate, 3 pairs
      - pass, 3 pairs
-     - pass, 3 pairs
-     - fail: Z chosen again after one batch of B (883 needed)
+     - fail: Z chosen again after one batch of B (1,828 and 883 needed)
    * - arb_auto_late
      - 196
      - pass, margin 180
      - pass, margin 93
-     - fail: S chosen again after two batches of B (387 needed)
+     - fail: S chosen again after two batches of B (828 and 387 needed)
    * - arb_strobe_choice
      - 197
      - pass, margin 140
      - pass, margin 125
-     - fail: S chosen again after one batch of B (883 needed)
+     - fail: S chosen again after one batch of B (1,828 and 883 needed)
 
-``arb_disable_live`` fails on this RTL at both sizes. After ``TEN_EN``
-clears D's bit, D finishes the batch it is issuing (48 ops at the full
-size) and is never chosen again. Its last job gets no packet and no entry,
-not even DEADLINE, so D stays counted and its host registers refuse every
-write for the rest of the run (about 480 tries). F's packets are exact and
-equal to F alone.
+``arb_disable_live`` fails on this RTL at both sizes and is a known
+failure. After ``TEN_EN`` clears D's bit, D finishes the batch it is
+issuing (48 ops at the full size, 41 at 8 x 4) and is never chosen again.
+Its last job gets no packet and no entry, not even DEADLINE, so D stays
+counted and its host registers refuse every write for the rest of the run.
+F's packets are exact and equal to F alone, with no OVERFLOW.
 
 Coverage
 --------

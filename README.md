@@ -296,6 +296,11 @@ Limitations:
   latency, and it does not guard its own arrays against a descriptor
   larger than the build; cfg_auto_count_reset accepts three or four
   written groups, because no port shows when a header word is accepted.
+- A tenant disabled while one of its admitted jobs runs finishes the batch
+  it is issuing and is not chosen again. The job gets no packet and no
+  completion entry, not even DEADLINE, so the tenant stays counted by the
+  host page and its host registers stay locked. The top-level test
+  `arb_disable_live` is a known failure at both sizes.
 - A tenant can be chosen in the first cycle of its soft reset, and that
   batch is dropped like any batch chosen but not started.
 - A `mtr_admm` tile op can still issue in the cycle of its tenant's soft
