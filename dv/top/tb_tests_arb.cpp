@@ -651,11 +651,12 @@ void debt_waits(Env& env, const DebtRun& r, const std::string& what, const std::
 // RSV 20: QUANTUM OF ONE FROM A SHIFT OF ZERO
 // Tenant S reserves 20 cycles, so R >> QSHIFT is zero and its quantum must be
 // one. At full size a 1-PRB job costs SPAN = 39, so S reserves 39 there, the
-// least that admits a job, with the same quantum. Alone, and then beside two
-// backlogged tenants, every job of S must complete with the model's LLRs,
-// every batch must be chosen within the wait bound, and the array must not
-// idle while B and C have work. S's rings are the smallest the model's ring
-// check takes.
+// least that admits a job, with the same quantum. S runs alone with one job
+// per symbol, then with all its jobs at once beside two backlogged tenants.
+// Every job of S must complete with the model's LLRs, every batch must be
+// chosen within the wait bound, each batch must leave S the debt of its
+// charge, and the array must not idle while B and C have work. S's rings are
+// the smallest the model's ring check takes.
 void test_arb_rsv20(Env& env) {
   const mtr::Sizes sz = build_sizes();
   const int S = 2, B = 0, C = 1;
