@@ -1985,9 +1985,10 @@ Results
 
 ``make formal`` passes every proof and cover. The unit tests and the
 top-level tests at both sizes passed with the formal checkers bound before
-the turn-credit change. Since that change only the scheduler unit test
-at 8 antennas and 4 layers (``make test-mtr_sched-small``, seven runs) has run with the new ``mtr_sched_arb_order_chk`` bound, and it
-passes. The other tests have not been run with it.
+the turn-credit change. Since that change only the scheduler unit test at
+both sizes (``make test-mtr_sched``, fourteen runs) has run with the new
+``mtr_sched_arb_order_chk`` bound, and it passes. The other tests have not
+been run with it.
 
 The arbiter properties can fail. Four copies of the RTL in ``build/``, each
 with one fault in ``mtr_sched_turn``, failed their tasks (none was
