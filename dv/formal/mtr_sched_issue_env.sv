@@ -103,9 +103,6 @@ module mtr_sched_issue_env #(
         assume ((iters >= 4'd1) && (iters <= 4'd8));
         assume (cand_tiles[gt*16+:16] == tiles);
         assume (cand_cost[gt*16+:16] == full + ((cand_kind[gt*2+:2] == KIND_ADMM) ? tiles : 16'd0));
-`ifdef MTR_FV_NO_AUTO
-        assume (cand_kind[gt*2+:2] != 2'd2);
-`endif
       end
     end
   endgenerate
