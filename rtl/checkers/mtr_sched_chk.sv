@@ -366,6 +366,64 @@ module mtr_sched_chk #(
 
   // REQUESTS OF THE CLASS BEING CHOSEN, ADMM SLOTS IN USE
   wire [TEN-1:0] class_req = ((cand_rdy & cand_rsv) != {TEN{1'b0}}) ? (cand_rdy & cand_rsv) : cand_rdy;
+  // TURN RULE
+  // The choice against a reference of the round-end raise and the holder rule.
+  reg [TEN-1:0] turn_holder;
+  reg [TEN-1:0] turn_pos;
+  reg [TEN-1:0] turn_raised;
+  reg [TEN-1:0] turn_elig;
+  reg [TEN-1:0] turn_expect;
+  reg turn_none;
+  reg turn_found;
+  integer tt;
+  integer ts;
+  integer tk;
+  always @* begin
+    for (tt = 0; tt < TEN; tt = tt + 1) begin
+      turn_pos[tt] = (int'($signed(turn_credit[tt*CREDIT_W+:CREDIT_W])) > 0);
+    end
+    turn_none = ((class_req & turn_pos) == {TEN{1'b0}});
+    turn_raised = {TEN{1'b0}};
+    turn_found = 1'b0;
+    for (ts = 0; ts <= RAISE_MAX; ts = ts + 1) begin
+      if (!turn_found) begin
+        for (tt = 0; tt < TEN; tt = tt + 1) begin
+          turn_raised[tt] = class_req[tt] && ((int'($signed(turn_credit[tt*CREDIT_W+:CREDIT_W])) +
+              (int'(turn_quantum[tt*TURN_Q_W+:TURN_Q_W]) << ts)) > 0);
+        end
+        turn_found = (turn_raised != {TEN{1'b0}});
+      end
+    end
+    turn_elig = turn_none ? turn_raised : (class_req & turn_pos);
+    turn_expect = {TEN{1'b0}};
+    if ((turn_elig & turn_holder) != {TEN{1'b0}}) begin
+      turn_expect = turn_holder;
+    end else begin
+      for (tt = 0; tt < TEN; tt = tt + 1) begin
+        if (turn_holder[tt]) begin
+          for (tk = TEN; tk >= 1; tk = tk - 1) begin
+            if (turn_elig[(tt+tk)%TEN]) begin
+              turn_expect = {{(TEN - 1) {1'b0}}, 1'b1} << ((tt + tk) % TEN);
+            end
+          end
+        end
+      end
+    end
+  end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      turn_holder <= {1'b1, {(TEN - 1) {1'b0}}};
+    end else if (chosen) begin
+      turn_holder <= choose_gnt;
+    end
+  end
+  a_round_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) chosen |-> (turn_round == turn_none));
+  a_raise_found :
+  assert property (@(posedge clk) disable iff (!rst_n) chosen && turn_none |-> turn_found);
+  a_turn_order :
+  assert property (@(posedge clk) disable iff (!rst_n) chosen |-> (choose_gnt == turn_expect));
+
   integer busy_slots;
   integer slot_bit;
   always @* begin
