@@ -743,11 +743,22 @@ follows these rules:
 The instants of the last rule are not seen at the ports. The top build
 binds probes to named unit ports (``csr_sch_push_valid``,
 ``ap_dm_hdr_valid``, ``ap_dl_valid`` with ``OPM_FIRST_BIT`` and the rise
-of ``sch_gr_est_act``) and logs the cycle of each. The test places the
-push edge one logged cycle after ``csr_sch_push_valid``. The registers
-section puts the push in the cycle of ``csr_sch_push_valid``, and the
-test passes against the RTL that samples there. We have not traced why
-both agree, so the push edge of cfg_strobe_edge is listed as a test gap.
+of ``sch_gr_est_act``) and logs the cycle of each, in the same cycle count
+as the strobes that the harness drives. The push edge sits on the cycle of
+``csr_sch_push_valid``, as the registers section puts it. A probe on
+``csr_cfg_nprb`` at the scheduler also logs the carrier width in the push
+cycle, in the cycle after it and in the first cycle that shows a new value,
+and the test requires the new value from the cycle after the strobe.
+
+An earlier version placed the push edge one cycle after
+``csr_sch_push_valid`` and still passed, for two reasons. With the strobe
+one cycle after the push, a push samples the old value whether it samples
+in its own cycle or one cycle later, so that run could not tell the two
+apart. The run with the strobe one cycle earlier committed the narrow
+carrier that the run before had already committed, so no value changed
+at its strobe. The second placed run now commits the wide carrier back.
+With the edge on the push cycle the RTL passes: the carrier width is still
+the old one in the strobe cycle and the new one from the cycle after.
 
 .. list-table::
    :header-rows: 1
@@ -1194,6 +1205,168 @@ in the last 32 cycles of a reservation, 130 ADMM batches of 2 PRBs over a
 symbol). Their plans now follow the new cost, and both pass at both
 sizes.
 
+Turn-credit arbiter tests
+-------------------------
+
+These tests check the arbiter that counts turns in array cycles and the
+host page that goes with it (``dv/top/tb_tests_arb.cpp``). Configurations
+come from the model's host check (``host_check``, ``ring_need``), bounds
+from ``arb_wait_bound``, and packets and entries from the model as in every
+top-level test. Besides the choice hook, a probe bound to ``mtr_top`` logs
+every cycle with a full op (``sch_ap_op_valid``, with tenant and path from
+``sch_ap_op_meta``), a tile op (``adm_ap_tile_valid``), a prefetch
+(``sch_ap_pf_valid``) or a prefetch report (``ap_sch_pf_done`` with
+``ap_sch_pf_kind``). The probe gives the idle array cycles and, for an
+AUTO batch, whether its late tile-op charge is due.
+
+The turn credit itself is not seen, so the tests check what the credit
+rules allow. A tenant T chosen with a credit of at most Q_T and charged c
+needs D round ends, D Q_T > c - Q_T, before it is eligible again. Each
+round end needs a backlogged neighbour B to be ineligible and raises B by
+Q_B, because B's debt is below Q_B. So B is charged at least
+(D - 1) Q_B - (C_B - 1) between two choices of T. B's class is replayed
+from its choices and the strobes, and a pair whose second choice is
+reserved while B asks in the slack class is skipped, because T then
+requests alone. On the batch arbiter T comes back after one turn of B, so
+every debt check fails there.
+
+One antenna port brings at most one vector per cycle, the rate at which the
+array takes them, so a ring never fills while its tenant is served. The
+backlogged neighbour's ring is filled first behind held ``llr_m`` credits
+and a small egress partition (or held ``dl_ant_m`` TREADY for a DL
+neighbour), and the credits are released before the small tenant starts.
+The idle check allows what the specification allows: SPAN - v after a
+batch of v < SPAN vectors and two cycles per strobe.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - tenants
+     - what it covers
+   * - arb_rsv20
+     - 1, then 3
+     - A tenant at RSV 20 (39 at the full size, the least that admits a
+       1-PRB job there), quantum one, alone with its rings at the model's
+       smallest size and its jobs one per symbol, then with all its jobs
+       at once beside two backlogged tenants. Every job exact, every batch
+       chosen within ``arb_wait_bound``, the debt of SPAN - 1 after each
+       batch, no idle array cycle beyond the allowance while the others
+       are fed, and ``BACKLOG_CYCLES`` reads zero.
+   * - arb_quantum_one
+     - 2
+     - RSV 48 (quantum one) with four one-batch 4-PRB jobs beside a
+       backlogged MMSE tenant: no idle cycle beyond the allowance, the debt
+       of 47 after each batch (47 round ends of B), waits within
+       ``arb_wait_bound``.
+   * - arb_debt
+     - 2
+     - ADMM at K = 8 (C_MAX per batch) at a quantum of 18 (30 at 8 x 4):
+       the charge at the choice, the debt of about 8 round ends of B, box
+       and LLRs, waits within ``arb_wait_bound`` from the lowest credit
+       after the previous charge.
+   * - arb_disable_live
+     - 2
+     - A 100 MHz tenant F at 256-QAM and 10% TREADY low, then the same
+       beside D, which is disabled once its last vectors are in its ring.
+       D's host registers must refuse writes (``pslverr``,
+       HOST_IRQ_STATUS bit 1, ``EL_CONFIG`` with D in the tag) until its
+       last job has its entry and take them after, D's jobs end exactly,
+       and F's packets equal F alone with no OVERFLOW.
+   * - arb_enable_refused
+     - 2
+     - Enables that the model refuses for the sake of a tenant enabled
+       earlier: B's quantum leaves A's rate without its share, and A's ring
+       holds the bound for one tenant only. Also SYM_CYCLES below the
+       reservations. Each is refused with ``pslverr``, HOST_IRQ_STATUS
+       bit 1 and one ``EL_CONFIG`` entry (the written mask, or 0xFF), and
+       every host register reads back unchanged. With A's ring for two
+       tenants the same enable is accepted.
+   * - arb_zf_boundary
+     - 2
+     - A ZF tenant with one-batch UL jobs of symbols 12 and 13 on its MMSE
+       bank and DL jobs of symbols 0 and 1 of the next slot on its ZF bank,
+       all ready at the strobe of symbol 13, beside a backlogged tenant.
+       UL and DL batches alternate (paths of the probe's ops), both
+       outputs exact, and one credit: at a quantum of 3 every batch, UL or
+       DL, leaves 15 round ends of debt.
+   * - arb_auto_late
+     - 2
+     - AUTO at K = 8 with every group ADMM at a quantum of 18 (30) beside a
+       backlogged DL tenant, whose ops leave the demapper to the AUTO
+       drain. Each batch is charged max(v, SPAN) at its choice, which
+       already passes the turn on, and its tile ops at the ADMM report.
+       The debt follows both charges.
+   * - arb_strobe_choice
+     - 2
+     - The cycle of a reserved choice is learnt in a first run, and a
+       strobe is placed on it in a second run with the same stimulus. The
+       next choice of the tenant sees its whole reservation (the strobe
+       dropped the deficit charge), the debt of its credit stands, and
+       its LLRs are the same in both runs.
+
+Results on main with the scheduler of the turn credits, against the
+RTL before it (batch arbiter and old host page) in the last column:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - full size
+     - 8 x 4
+     - batch arbiter, both sizes
+   * - arb_rsv20
+     - 190
+     - pass, 42 idle of 56 allowed, one debt pair, longest wait 10,353
+       beside B and C
+     - pass, 6 idle of 8 allowed, two debt pairs, longest wait 1,406
+     - fail: the ring of 200 entries refused at enable, 0x028 reads back
+   * - arb_quantum_one
+     - 191
+     - pass, smallest debt margin 154 cycles of B, wait margin 378
+     - pass, margin 109, wait margin 438
+     - fail: S chosen again after 48 to 3,399 cycles of B (5,828 and
+       2,867 needed)
+   * - arb_debt
+     - 192
+     - pass, margin 132, wait margin 762
+     - pass, margin 93, wait margin 1,206
+     - fail: S chosen again after one or two batches of B (828 and 387
+       needed)
+   * - arb_disable_live
+     - 193
+     - fail, see below
+     - fail, see below
+     - fail: D's RSV written while D had a job running
+   * - arb_enable_refused
+     - 194
+     - pass
+     - pass
+     - fail: both enables accepted, 0x028 reads back
+   * - arb_zf_boundary
+     - 195
+     - pass, UL and DL alternate, 3 pairs
+     - pass, 3 pairs
+     - fail: Z chosen again after one batch of B (1,828 and 883 needed)
+   * - arb_auto_late
+     - 196
+     - pass, margin 180
+     - pass, margin 93
+     - fail: S chosen again after two batches of B (828 and 387 needed)
+   * - arb_strobe_choice
+     - 197
+     - pass, margin 140
+     - pass, margin 125
+     - fail: S chosen again after one batch of B (1,828 and 883 needed)
+
+``arb_disable_live`` fails on this RTL at both sizes and is a known
+failure. After ``TEN_EN`` clears D's bit, D finishes the batch it is
+issuing (48 ops at the full size, 41 at 8 x 4) and is never chosen again.
+Its last job gets no packet and no entry, not even DEADLINE, so D stays
+counted and its host registers refuse every write for the rest of the run.
+F's packets are exact and equal to F alone, with no OVERFLOW.
+
 Coverage
 --------
 
@@ -1503,7 +1676,8 @@ Formal
 ------
 
 SymbiYosys proves the properties that simulation reaches least easily:
-the completion order of the scheduler, its wait bound, the exclusive
+the completion order of the scheduler, the turn-credit rules of its
+arbiter and the steps of its wait bound, the exclusive
 ownership of banks and ADMM slots, the partition check of ``mtr_cmem`` and
 the FIFO. Every proof runs at two tenants and small sizes. Yosys reads the
 RTL through ``rtl/mtr.f`` with ``read_slang``, and ``make formal`` runs each
@@ -1579,8 +1753,17 @@ contracts of the neighbouring units:
   assumptions with ``chformal`` for this proof only, and the scheduler
   proofs and simulations assert them.
 * ``mtr_sched_issue`` alone: ``ap_sch_pf_done`` once per prefetch, at
-  most P_A cycles after the accept, batches of one to four PRBs, and the
-  turn quanta held after reset (any values).
+  most P_A cycles after the accept, batches of one to four PRBs at one to
+  eight iterations, offers whose charge and tile ops follow the cost rule
+  (max(v, SPAN), plus K v / ``TILES`` for an ADMM bank, and the tile ops
+  K v / ``TILES`` on every offer), and ``csr_host_rsv`` held after reset.
+  The ``arb`` and ``gap`` tasks leave the reservations free. The
+  ``credit``, ``wait`` and ``cover`` tasks fix them at 32 and 512 cycles,
+  so the quanta are 1 and 16. That keeps the round-end thresholds constant
+  for the solver, and tenant 0 then has a quantum below the charge of any
+  batch, which is the case that builds debt. These three tasks also keep
+  ``rst_n`` high after the first cycle, because a later reset only repeats
+  a shorter trace.
 * ``mtr_sched``: one push in flight, the soft reset as ``mtr_csr``
   drives it (pulse and ``csr_ten_in_rst`` together, 16 cycles, no pulse
   during it), host and tenant settings held after reset, the strobes
@@ -1596,8 +1779,9 @@ harness ties to constants the inputs that a scenario module used to fix by
 assumption, so Yosys folds them before the solver sees the model. That is
 what lets these runs reach the array:
 
-* settings held from reset (wide partitions and budgets, one batch per
-  turn, a DL lead of a whole symbol), both tenants enabled, no soft reset;
+* settings held from reset (wide partitions and budgets, reservations of
+  1,000 cycles and so quanta of 31, a DL lead of a whole symbol), both
+  tenants enabled, no soft reset;
 * only tenant 0 pushes, one-PRB jobs for slot 1, symbol 0, on the first
   antenna group with one layer and one iteration (type, kind, modulation
   and tag free);
@@ -1629,9 +1813,9 @@ Proofs
 
 Run times are wall-clock seconds of one ``make formal`` with
 ``FORMAL_JOBS=2``, taken from its PASS lines. The 8-core machine ran other
-builds beside it (load average 15 to 20), and the times vary with that
-load (``mtr_sched_issue/turn`` took from 25 s to 234 s). The whole run took
-3.8 minutes of wall time and 6.3 minutes of CPU.
+builds beside it (load average 12 to 14), and the times vary with that
+load (``mtr_sched_issue/credit`` took from 269 s to 315 s in two runs). The
+whole run took 10 minutes of wall time and its tasks 17.6 minutes in all.
 
 .. list-table::
    :header-rows: 1
@@ -1647,7 +1831,7 @@ load (``mtr_sched_issue/turn`` took from 25 s to 234 s). The whole run took
      - abc pdr, unbounded
      - against a reference queue: no overflow or underflow, count and
        flags, head data in order
-     - 5, 1
+     - 4, 1
      - ``mtr_fifo_order_chk``, ``mtr_fifo_chk``
    * - ``mtr_cmem/partition``
      - ``TEN=2``, ``ANT=8 LAY=4``, free partitions
@@ -1657,7 +1841,7 @@ load (``mtr_sched_issue/turn`` took from 25 s to 234 s). The whole run took
        sub-bank is enabled outside the partition, counter pulses for the
        own tenant only, ``flt_cm_wr_ready`` low exactly on a read of the
        same sub-bank, every read answered two cycles later
-     - 4
+     - 3
      - ``mtr_cmem_part_chk``, ``mtr_cmem_chk``
    * - ``mtr_cmem/banks``
      - ``TEN=2``, ``ANT=8 LAY=4``, host changes while disabled
@@ -1666,7 +1850,7 @@ load (``mtr_sched_issue/turn`` took from 25 s to 234 s). The whole run took
        choice, newer bank, ready and cancel), a claim only of a bank that
        is neither building nor referenced, a bind only of a ready bank,
        never the same bank to a claim and a bind
-     - 8
+     - 11
      - ``mtr_cmem_bank_chk``
    * - ``mtr_cmem/bases``
      - as above
@@ -1679,14 +1863,14 @@ load (``mtr_sched_issue/turn`` took from 25 s to 234 s). The whole run took
      - ``TEN=2``, ``ANT=4 LAY=2``
      - BMC, 8
      - a read of the word of the latest write returns its data
-     - 29
+     - 18
      - ``mtr_cmem_data_chk``
    * - ``mtr_cmem/cover``
      - ``TEN=2``, ``ANT=8 LAY=4``
      - cover, 12
      - a read fault, a claim and a bind granted together, and a claim and a
        bind granted after the host moved tenant 0's partition
-     - 3
+     - 2
      - ``mtr_cmem_part_chk``, ``mtr_cmem_bank_chk``
    * - ``mtr_sched_cq``
      - one queue of 16 entries
@@ -1694,41 +1878,66 @@ load (``mtr_sched_issue/turn`` took from 25 s to 234 s). The whole run took
      - against a model: ids, counts, head word, event and retire pulses;
        every reserved entry retires exactly once, in reservation order,
        with the status of its post or RESET
-     - 28
+     - 16
      - ``mtr_sched_cq_order_chk``, ``mtr_sched_cq_chk``
    * - ``mtr_sched_issue/arb``
-     - ``TEN=2``, ``ANT=8 LAY=4``
+     - ``TEN=2``, ``ANT=8 LAY=4``, any held reservations
      - abc pdr, unbounded
      - one-hot choice of a ready tenant, reserved class first, class flag,
-       round robin in turns of up to each tenant's quantum (any held
-       quanta), at most the other tenants' quanta in choices while a tenant
-       waits with work
-     - 14
-     - ``mtr_sched_arb_order_chk``, ``mtr_sched_chk``
-   * - ``mtr_sched_issue/turn``
+       a choice in every cycle in which the issue stage can take one and a
+       tenant offers (``a_no_idle``), and the round end flagged exactly in
+       the choice cycle in which every requester of the class has a credit
+       of zero or less (``a_round_in_choice``)
+     - 7
+     - ``mtr_sched_arb_order_chk``, ``mtr_sched_chk`` (``a_no_idle_slot``,
+       ``a_round_with_choice``)
+   * - ``mtr_sched_issue/gap``
      - as above
-     - abc pdr, unbounded
-     - while any tenant requests, the next choice within ``TURN`` counted
-       cycles of the previous one
-     - 25
+     - abc pdr, unbounded, over the one-hot and ready choice and
+       ``a_no_idle``
+     - while any tenant offers, the next choice within 48 counted cycles
+       of the previous one (max(48, P_A + 8), ``a_choice_gap``)
+     - 113
      - ``mtr_sched_arb_order_chk``
+   * - ``mtr_sched_issue/credit``
+     - as above, quanta 1 and 16
+     - BMC, 36
+     - every credit within [-(C_MAX - 1), Q_T] (-239 to 1 and to 16),
+       each tenant charged at most Q_u + C_MAX - 1 from one round end to
+       the next (``a_round_charge``, with the late tile ops of an AUTO batch
+       in the round of its choice), the choice against a reference of the
+       turn rule (holder kept while eligible, else the next eligible tenant,
+       eligibility after the raise by the smallest shift), and a shift
+       found at every round end
+     - 315
+     - ``mtr_sched_arb_order_chk``, ``mtr_sched_chk`` (``a_credit_low``,
+       ``a_credit_high``, ``a_round_charge``)
    * - ``mtr_sched_issue/wait``
-     - as above
-     - k-induction, 4 (unbounded), over the two proofs above
-     - a tenant with work is chosen within W = (2 + the other tenants'
-       quanta) x ``TURN`` counted cycles (144 with quanta of one), with the
-       invariant that its wait is at most its passed choices times
-       ``TURN`` + 1 plus the current turn
-     - 3
-     - ``mtr_sched_arb_order_chk``, ``mtr_sched_chk`` (``a_wait_bound``)
-   * - ``mtr_sched_issue/turn_cover``
-     - as above
-     - cover, 54
-     - UL and DL ops (step 14), a tile op taking a cycle from a running
-       batch after an ADMM start and a turn kept for a second choice while
-       the other tenant requests (step 15), and a turn of 47 counted cycles
+     - as above, quanta 1 and 16
+     - BMC, 28
+     - the three steps of the wait bound of the specification, for a
+       tenant offering in the class being chosen from c0: a round end in
+       the wait only while k0 plus Q_T for each earlier round end is not
+       positive, so at most D of them (``a_wait_round``), the other tenants
+       charged in the wait at most (r + 1) Q_u + E (C_MAX - 1) after r round
+       ends, with E = 1, or r + 1 when k0 <= -Q_T (``a_wait_charge``), and
+       the counted wait at most
+       2 ``BATCH_HOLD`` plus those charges (``a_wait_time``)
+     - 221
+     - ``mtr_sched_arb_order_chk`` (``a_wait_bound``), ``mtr_sched_chk``
+       (``a_wait_bound``)
+   * - ``mtr_sched_issue/cover``
+     - as above, quanta 1 and 16
+     - cover, 56
+     - a round end in its choice cycle, with both tenants requesting
+       (step 2), debt on either tenant (step 4), UL and DL ops (step 14), a
+       tile op taking a cycle from a running batch after an ADMM start, a
+       round end with a shift above zero, a turn kept by a holder that was
+       chosen before while the other tenant requests, and a checked wait
+       with a round end in it (step 15), a round end that leaves a
+       requester in debt (step 16), and 47 counted cycles without a choice
        (step 50)
-     - 12
+     - 39
      - ``mtr_sched_chk`` (op, prefetch and tile rules)
    * - ``mtr_sched/bmc``
      - ``TEN=2``, ``ANT=8 LAY=4``, queues of 4, ``SYMS=2``
@@ -1745,14 +1954,14 @@ load (``mtr_sched_issue/turn`` took from 25 s to 234 s). The whole run took
      - BMC, 24
      - the same properties as ``mtr_sched/bmc`` on the traces of the EST
        flow
-     - 44
+     - 39
      - as above
    * - ``mtr_sched/deep_ops``
      - harness, ops flow, queues of 2, ``SYMS=1``
      - BMC, 48
      - the same properties through the first job's ops and its completion,
        with a second job pushed beside it
-     - 96
+     - 126
      - as above
    * - ``mtr_sched/cover_est``
      - as ``deep_est``
@@ -1760,7 +1969,7 @@ load (``mtr_sched_issue/turn`` took from 25 s to 234 s). The whole run took
      - an admission (step 9), an aborted completion (step 14), UL and DL
        binds with their packets opened (step 16) and an OK completion of an
        EST job at the head of the queue (step 19)
-     - 33
+     - 23
      - ``mtr_sched_chk`` (completion accounting)
    * - ``mtr_sched/cover_ops``
      - as ``deep_ops``, pinned job
@@ -1768,14 +1977,46 @@ load (``mtr_sched_issue/turn`` took from 25 s to 234 s). The whole run took
      - a UL op and a DL op (step 32), a tile op taking a cycle from a
        running ADMM batch (step 33), and UL and DL OK completions at the head
        of the queue after the job's last op (step 47)
-     - 71
+     - 56
      - ``mtr_sched_chk`` (op, prefetch and completion rules)
 
 Results
 ~~~~~~~
 
 ``make formal`` passes every proof and cover. The unit tests and the
-top-level tests at both sizes pass with the formal checkers bound.
+top-level tests at both sizes passed with the formal checkers bound before
+the turn-credit change. Since that change only the scheduler unit test at
+both sizes (``make test-mtr_sched``, fourteen runs) has run with the new
+``mtr_sched_arb_order_chk`` bound, and it passes. The other tests have not
+been run with it.
+
+The arbiter properties can fail. Four copies of the RTL in ``build/``, each
+with one fault in ``mtr_sched_turn``, failed their tasks (none was
+committed):
+
+.. list-table::
+   :header-rows: 1
+
+   * - fault
+     - task
+     - failed property
+     - step
+   * - round-end raise not capped at Q
+     - ``credit``
+     - ``a_credit_high`` (tenant 1)
+     - 4
+   * - eligibility at level 0 only, so a round end finds nobody
+     - ``arb``
+     - ``a_no_idle``
+     - 2
+   * - late AUTO charge not written into the credit
+     - ``credit``
+     - ``a_round_charge`` (tenant 1)
+     - 16
+   * - holder keeps the choice while it requests, whatever its credit
+     - ``wait``
+     - ``a_wait_charge`` (tenant 0)
+     - 16
 
 ``mtr_sched/deep_ops`` can fail where ``mtr_sched/bmc`` cannot look. A copy
 of the RTL in ``build/`` whose UL and DL job tables also posted a
@@ -1811,10 +2052,31 @@ keeps claims and binds out of that one cycle.
 
 Not proved:
 
-* The tile-op part A of the wait bound. ``adm_sch_tile_next`` is free in
-  the issue proofs, so only the counted cycles are bounded there. The full
-  wait with tile cycles stays with ``a_wait_bound_tiles`` of
-  ``mtr_sched_chk`` in simulation.
+* The credit and wait properties of the arbiter are bounded. abc pdr and
+  k-induction did not close them: the credit bound needs a lemma that ties
+  the charge in flight between a choice and its credit write, and a late
+  AUTO charge between the prefetch report and its write, to the credit.
+  pdr found none within ten minutes, and k-induction fails on pipeline
+  states that reset never reaches. Choices come about 13 cycles apart, so
+  at depth 36 a trace holds three choices and at depth 28 a
+  wait spans up to two choices of the other tenant. A tenant builds debt,
+  is passed over for it and is raised by a shifted quantum within that
+  (see the covers), but a turn of many choices at a large quantum is not
+  reached. The ``wait`` task passed at depth 32 once, in 505 s, too close
+  to the time-out to keep.
+* The wait bound in the form of the specification, 2 ``BATCH_HOLD`` + A0 +
+  the sum over the other tenants of (D + 1) Q_u + E (C_MAX - 1), is not in
+  the proof. Its smallest value at this size is above 330 cycles, so no
+  bounded run can break it, and its divider slows the solver. The proof
+  checks the three steps that it follows from, and ``a_wait_bound`` of
+  ``mtr_sched_arb_order_chk`` and of ``mtr_sched_chk`` check the whole form
+  in simulation.
+* The tile-op term A0. ``adm_sch_tile_next`` and ``ap_sch_pf_ready`` are
+  free in the issue proofs, so the waits count only cycles without a tile
+  op and outside a held shadow set, and the A0 bound on the tile ops of the
+  ADMM slots held at c0 stays with ``a_wait_bound`` of ``mtr_sched_chk``
+  in simulation. No symbol strobe reaches the issue stage alone, so N is
+  zero there, and a wait whose offer a strobe withholds ends unchecked.
 * The whole scheduler is bounded. With the full environment
   ``mtr_sched/bmc`` ends at depth 16, which reaches admissions, aborts and
   activations but no array op (step 17 alone took over a minute with
