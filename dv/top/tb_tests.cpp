@@ -44,7 +44,7 @@ void test_registers(Env& env) {
                          {kHostLockstepCount, 0},
                          {kHostErrLog, 0},
                          {kHostErrCount, 0},
-                         {0x028, 0}};
+                         {kHostBacklog, 0}};
   for (const Expect& e : host) {
     uint32_t got = env.read(e.addr);
     if (got != e.value) env.fail("host " + hex32(e.addr) + " reads " + hex32(got) + ", reset " + hex32(e.value));
@@ -84,8 +84,8 @@ void test_registers(Env& env) {
   env.write(host_tenant_reg(3, kHostRsv), 0);
 
   // The former BACKLOG_CYCLES offset reads zero and ignores writes.
-  if (env.apb(true, 0x028, 256).slverr) env.fail("write of offset 0x028 refused");
-  if (env.read(0x028) != 0) env.fail("offset 0x028 reads " + hex32(env.read(0x028)) + " after a write");
+  if (env.apb(true, kHostBacklog, 256).slverr) env.fail("write of offset 0x028 refused");
+  if (env.read(kHostBacklog) != 0) env.fail("offset 0x028 reads " + hex32(env.read(kHostBacklog)) + " after a write");
 
   // HOST SETTINGS CHECKED AT TEN_EN AND SYM_CYCLES WRITES
   // Every write below is predicted by the model's host page, and the plan says

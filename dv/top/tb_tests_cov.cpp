@@ -360,7 +360,7 @@ void test_cov_registers(Env& env) {
   if (env.read(kHostParams) != params) env.fail("HOST_PARAMS " + hex32(env.read(kHostParams)) + ", expected " + hex32(params));
   const mtr::HostCfg host_reset;
   if (env.read(kHostSymCycles) != host_reset.sym_cycles) env.fail("SYM_CYCLES after reset");
-  if (env.read(0x028) != 0) env.fail("offset 0x028 reads non-zero after reset");
+  if (env.read(kHostBacklog) != 0) env.fail("offset 0x028 reads non-zero after reset");
   if (env.read(kHostLockstepCount) != 0) env.fail("LOCKSTEP_COUNT after reset");
   env.write(host_tenant_reg(0, 0x06C), 0xFFFFFFFF);
   if (env.read(0x030) != 0 || env.read(0x3FC) != 0 || env.read(host_tenant_reg(0, 0x06C)) != 0) {
