@@ -1367,6 +1367,122 @@ Its last job gets no packet and no entry, not even DEADLINE, so D stays
 counted and its host registers refuse every write for the rest of the run.
 F's packets are exact and equal to F alone, with no OVERFLOW.
 
+Isolation tests on the turn credits
+-----------------------------------
+
+With turns counted in array cycles the host page has no ``BACKLOG_CYCLES``
+window, and the isolation and mix tests take their settings from the
+model's host page. Every bring-up of the top-level bench checks its
+settings with ``host_check`` and fails when the model refuses them or when
+``TEN_EN`` does not follow the model's verdict. RSV is raised to the least
+value that ``share_rsv_min`` accepts, the tenant under test gets the
+smallest rings that ``ring_need`` gives, and its ring peak is printed
+against ``ring_peak_bound``.
+
+* The other tenants of a mix get at least their smallest rings and share
+  the rest of the 2,048 entries by rate. In the ADMM-load tests and the
+  ADMM scenarios a tenant at ADMM or AUTO gets a ring that holds one of its
+  jobs, because its own batches cost up to three array cycles per vector.
+  To make that fit, the ADMM-load tests run the 40 + 40 + 20 MHz tenants on
+  36, 36 and 32 PRBs.
+* At 8 antennas and 4 layers four tenants at 100 + 40 + 40 + 20 MHz ask for
+  more than 2,048 entries, so the layout-size forms of ``mix4``,
+  ``isolation_mix``, ``isolation_admm`` and the ADMM-load tests run half the
+  carriers at half the rates.
+* The peaks of AUTO tenants are printed and not checked, because their
+  drain wait behind other tenants' MMSE batches has no bound yet. Every
+  other tenant's peak is checked against its bound with its own load
+  (``own_load``).
+* Latency allowances come from ``arb_first_op_bound`` with the quanta of the
+  enabled tenants.
+
+Two tests were added:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - tenants
+     - what it covers
+   * - dl_zf_beside_mmse
+     - 2
+     - B is a 100 MHz DL-only ZF carrier at RSV 4,600 with one DL job over
+       the carrier per symbol, its layer vectors at its peak rate. A is a
+       100 MHz MMSE carrier at the rest of the symbol whose credits are held
+       until 1,000 of its vectors wait in its ring. A's backlog then drains
+       while B streams. llr_m and dl_ant_m TREADY are low on 10% of cycles.
+       B's DL packets must equal the model and B alone, with no drop or
+       abort and its layer-ring peak within its bound, and every job of A
+       must end
+   * - egress_share
+     - 2
+     - two 100 MHz MMSE carriers at 16 layers and 256-QAM at their peak
+       rate, egress partitions from the egress rule (1,754 beats each). A's
+       consumer returns a credit at most every 8 cycles, so A's jobs end
+       with OVERFLOW. B's packets and entries must equal the model and B
+       alone, with no drop or abort
+
+``make test`` runs both at full size only, and ``isolation_admm`` with two
+scenarios. ``make test-isolation`` adds 20 full-size scenarios of the ADMM
+mix (seeds 3500 to 3519, two per run).
+
+Results on the RTL of the turn-credit arbiter and the new host page, one
+process per test, at most two at a time on the shared machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - result
+     - make target
+   * - isolation_admm_load, 3 and 14 symbols
+     - 185
+     - pass at both sizes. No OVERFLOW or DEADLINE on any tenant. Fast
+       tenant ring peak 119 of 704 (bound 704) at full size, 112 of 600 at
+       the layout size
+     - ``make test``, ``make test-isolation-admm-slot``
+   * - isolation_admm_fast, 3 and 14 symbols
+     - 187
+     - pass at both sizes. Fast tenant ring peak 179 of 692 (bound 692), 112
+       of 595 at the layout size. On the earlier arbiter with the new host
+       page the fast tenant overflowed its ring (692 of 692)
+     - ``make test``, ``make test-isolation-admm-slot``
+   * - isolation_admm
+     - 186, 3000 to 3099, 3500 to 3519
+     - pass in every scenario at both sizes, B identical to B alone, no
+       deadline miss. Smallest margin to the latency bound 2,434 cycles at
+       full size
+     - ``make test``, ``make test-isolation``
+   * - isolation, isolation_mix
+     - 140, 179, 1000 to 1199, 2000 to 2099
+     - pass in every scenario, smallest margins 2,739 and 8,328 cycles at
+       the layout size
+     - ``make test``, ``make test-isolation``
+   * - mix4, 3 symbols
+     - 178
+     - pass at both sizes. Ring peaks 131, 81, 89 and 51 against bounds of
+       778, 447, 447 and 324 at full size, last LLR 10,900 to 10,964 cycles
+       after the first subcarrier
+     - ``make test``
+   * - dl_zf_beside_mmse
+     - 142
+     - pass. A's credits were released after 3,066 cycles with 1,000
+       vectors in its ring, and all three jobs of A ended OK. B's layer-ring
+       peak 79 of 526 (bound 526), 61 alone
+     - ``make test``
+   * - egress_share
+     - 143
+     - pass. A ended three jobs with OVERFLOW. B's last LLR 8,529 to 8,536
+       cycles after the first subcarrier, 8,511 to 8,515 alone
+     - ``make test``
+
+A first full-size run of the 20 ADMM scenarios failed in 8 of 10 runs. The
+EST job of B's slot 2 waits in B's queue behind B's UL jobs of slot 1, and
+the harness waited for it to become active for only about 4,000 cycles.
+It now sends the job's rows from the scenario's main loop once the job is
+active.
+
 Coverage
 --------
 
