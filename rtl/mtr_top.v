@@ -638,6 +638,7 @@ module mtr_top #(
       .csr_ten_en          (csr_ten_en),
       .csr_ten_rst         (csr_ten_rst),
       .csr_ten_in_rst      (csr_ten_in_rst),
+      .sch_csr_live        (sch_csr_live),
       .io_csr_ev_valid     (io_csr_ev_valid),
       .io_csr_ev_tenant    (io_csr_ev_tenant),
       .io_csr_ev_src       (io_csr_ev_src),

@@ -31,7 +31,7 @@ module mtr_io_chk #(
     input wire                   tail_any,
     input wire                   tail_bank,
     input wire [      TEN*8-1:0] csr_host_rate,
-    input wire [        TEN-1:0] egr_hold,
+    input wire [        TEN-1:0] share_clear,
     input wire [        TEN-1:0] eligible,
     input wire                   pick_any,
     input wire [      TEN_W-1:0] pick
@@ -113,10 +113,10 @@ module mtr_io_chk #(
       if (pick_any) model_last <= pick;
       for (int t = 0; t < TEN; t++) begin
         model_weight[t] <= (csr_host_rate[8*t+:8] == '0) ? 8'd1 : csr_host_rate[8*t+:8];
-        if (egr_hold[t]) model_share[t] <= '0;
+        if (share_clear[t]) model_share[t] <= '0;
         else if (model_round_end) model_share[t] <= model_weight[t] - 8'(take[t]);
         else model_share[t] <= model_share[t] - 8'(take[t]);
-        round_beats[t] <= (model_round_end || egr_hold[t] ? 9'd0 : round_beats[t]) + 9'(take[t]);
+        round_beats[t] <= (model_round_end || share_clear[t] ? 9'd0 : round_beats[t]) + 9'(take[t]);
       end
     end
   end
@@ -177,7 +177,7 @@ bind mtr_io mtr_io_chk #(
     .tail_any(u_pack.tail_any),
     .tail_bank(u_pack.tail_addr[u_pack.tail_pick][0]),
     .csr_host_rate(csr_host_rate),
-    .egr_hold(egr_hold),
+    .share_clear(ten_rst | ten_idle),
     .eligible(u_egress.eligible),
     .pick_any(u_egress.pick_any),
     .pick(u_egress.pick)

@@ -42,6 +42,7 @@ module mtr_io #(
     csr_ten_en,
     csr_ten_rst,
     csr_ten_in_rst,
+    sch_csr_live,
     io_csr_ev_valid,
     io_csr_ev_tenant,
     io_csr_ev_src,
@@ -179,6 +180,7 @@ module mtr_io #(
   input wire [TEN-1:0] csr_ten_en;
   input wire [TEN-1:0] csr_ten_rst;
   input wire [TEN-1:0] csr_ten_in_rst;
+  input wire [TEN-1:0] sch_csr_live;  // admitted jobs not completed
 
   // EVENTS AND COUNTERS
   output reg io_csr_ev_valid;
@@ -281,8 +283,11 @@ module mtr_io #(
     end
   end
 
-  // A disabled tenant's egress is held empty at its partition base, like a tenant in reset.
-  wire [TEN-1:0] egr_hold = ten_rst | ~csr_ten_en;
+  // A disabled tenant keeps its rings and packets while it is live, so that its admitted jobs run
+  // to their end. Only a tenant that is neither enabled nor live is held at its partition bases.
+  wire [TEN-1:0] ten_idle = ~(csr_ten_en | sch_csr_live);
+  wire [TEN-1:0] egr_park;
+  wire [TEN-1:0] pack_hold = ten_rst | egr_park;
 
   // Input streams never stall, so TREADY follows the synchronized reset only.
   assign ul_ant_s_tready = {LANES{rst_n}};
@@ -345,6 +350,7 @@ module mtr_io #(
       .clk        (clk),
       .rst_n      (rst_n),
       .ten_en     (csr_ten_en),
+      .ten_idle   (ten_idle),
       .ten_rst    (ten_rst),
       .part_base  (csr_host_aing_base),
       .part_size  (csr_host_aing_size),
@@ -450,6 +456,7 @@ module mtr_io #(
       .clk        (clk),
       .rst_n      (rst_n),
       .ten_en     (csr_ten_en),
+      .ten_idle   (ten_idle),
       .ten_rst    (ten_rst),
       .part_base  (csr_host_ling_base),
       .part_size  (csr_host_ling_size),
@@ -502,7 +509,7 @@ module mtr_io #(
   ) u_pack (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .ten_rst             (egr_hold),
+      .ten_rst             (pack_hold),
       .egr_base            (csr_host_egr_base),
       .egr_size            (csr_host_egr_size),
       .dm_io_valid         (dm_io_valid),
@@ -538,7 +545,9 @@ module mtr_io #(
   ) u_egress (
       .clk            (clk),
       .rst_n          (rst_n),
-      .ten_rst        (egr_hold),
+      .ten_rst        (ten_rst),
+      .ten_idle       (ten_idle),
+      .egr_park       (egr_park),
       .egr_base       (csr_host_egr_base),
       .egr_size       (csr_host_egr_size),
       .rate           (csr_host_rate),

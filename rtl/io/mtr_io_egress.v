@@ -8,6 +8,8 @@ module mtr_io_egress #(
     clk,
     rst_n,
     ten_rst,
+    ten_idle,
+    egr_park,
     egr_base,
     egr_size,
     rate,
@@ -52,6 +54,8 @@ module mtr_io_egress #(
   input wire clk;
   input wire rst_n;
   input wire [TEN-1:0] ten_rst;
+  input wire [TEN-1:0] ten_idle;   // neither enabled nor live
+  output wire [TEN-1:0] egr_park;  // idle with every beat read out
   // Bit 0 of each partition setting is ignored.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [TEN*CW-1:0] egr_base;
@@ -327,7 +331,7 @@ module mtr_io_egress #(
             credit_sum[t][CREDIT_W-1:0];
 
         // a round end refills every counter, the chosen beat takes one
-        if (ten_rst[t]) begin
+        if (ten_rst[t] || ten_idle[t]) begin
           share[t] <= {RATE_W{1'b0}};
         end else if (round_end) begin
           share[t] <= weight[t] - {{(RATE_W - 1) {1'b0}}, take[t]};
@@ -365,15 +369,27 @@ module mtr_io_egress #(
               {{(CW - 1) {1'b0}}, take_ram[t]};
           if (take_ram[t]) begin
             rd_ptr[t] <= ring_next(rd_ptr[t], base[t], size[t]);
+          end else if (egr_park[t]) begin
+            rd_ptr[t] <= base[t];
           end
         end
       end
     end
   end
 
+  // PARKING
+  // The beats of a tenant that is no longer counted still leave on llr_m. Its read pointer and the
+  // packer's write pointer return to the partition base only once the last one has been chosen.
+  generate
+    for (g = 0; g < TEN; g = g + 1) begin : g_park
+      assign egr_park[g] = ten_idle[g] && (used[g] == {CW{1'b0}});
+    end
+  endgenerate
+
   // ROOM
   // The room uses a registered copy of the partition size to keep the host page off the
-  // scheduler port. The size changes only while the tenant is disabled and its partition empty.
+  // scheduler port. The size changes only while the tenant is not counted, and the scheduler uses
+  // the room of counted tenants only.
   generate
     for (g = 0; g < TEN; g = g + 1) begin : g_room
       reg [CW-1:0] room_size;

@@ -10,6 +10,7 @@ module mtr_io_ingress #(
     clk,
     rst_n,
     ten_en,
+    ten_idle,
     ten_rst,
     part_base,
     part_size,
@@ -63,6 +64,7 @@ module mtr_io_ingress #(
 
   // TENANT CONTROL
   input wire [TEN-1:0] ten_en;
+  input wire [TEN-1:0] ten_idle;  // neither enabled nor live
   input wire [TEN-1:0] ten_rst;
   input wire [TEN*CW-1:0] part_base;
   input wire [TEN*CW-1:0] part_size;
@@ -329,7 +331,7 @@ module mtr_io_ingress #(
       end
     end else begin
       for (t = 0; t < TEN; t = t + 1) begin
-        if (ten_rst[t] || !ten_en[t]) begin
+        if (ten_rst[t] || ten_idle[t]) begin
           wr_ptr[t]    <= part_base[CW*t+:CW];
           rd_ptr[t]    <= part_base[CW*t+:CW];
           occupancy[t] <= {CW{1'b0}};

@@ -148,6 +148,7 @@ int main(int argc, char** argv) {
   dut->llr_m_tready = 0;
   dut->csr_ten_en = 0;
   dut->csr_ten_in_rst = 0;
+  dut->sch_csr_live = 0;
   dut->sch_io_rx_act = 0;
   dut->sch_io_rx_next_act = 0;
   uint64_t egr_base = 0, egr_size = 0, aing_base = 0, aing_size = 0, ling = 0;

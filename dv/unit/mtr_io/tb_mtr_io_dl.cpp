@@ -115,6 +115,7 @@ int main(int argc, char** argv) {
   idle();
   dut->rst_n = 0;
   dut->csr_ten_en = 0;
+  dut->sch_csr_live = 0;
   dut->csr_ten_rst = 0;
   dut->csr_ten_in_rst = 0;
   dut->sch_io_lrx_act = 0;
