@@ -4,6 +4,7 @@ module mtr_io_chk #(
     parameter TEN = 4,
     parameter W = 512,
     parameter AING_CW = 12,
+    parameter LING_CW = 12,
     parameter EGR_CW = 13,
     parameter TEN_W = 2
 ) (
@@ -18,6 +19,22 @@ module mtr_io_chk #(
     input wire [        TEN-1:0] llr_credit,
     input wire [TEN*AING_CW-1:0] io_sch_avail,
     input wire [TEN*AING_CW-1:0] csr_host_aing_size,
+    input wire                   sch_io_rd_valid,
+    input wire [      TEN_W-1:0] sch_io_rd_tenant,
+    input wire                   sch_io_skip_valid,
+    input wire [      TEN_W-1:0] sch_io_skip_tenant,
+    input wire [    AING_CW-1:0] sch_io_skip_cnt,
+    input wire [TEN*LING_CW-1:0] io_sch_lavail,
+    input wire                   sch_io_lrd_valid,
+    input wire [      TEN_W-1:0] sch_io_lrd_tenant,
+    input wire                   sch_io_lskip_valid,
+    input wire [      TEN_W-1:0] sch_io_lskip_tenant,
+    input wire [    LING_CW-1:0] sch_io_lskip_cnt,
+    input wire [        TEN-1:0] csr_ten_en,
+    input wire [        TEN-1:0] sch_csr_live,
+    input wire [        TEN-1:0] ten_rst,
+    input wire [      TEN*2-1:0] opened,
+    input wire [        TEN-1:0] close_pop,
     input wire [  TEN*EGR_CW-1:0] io_sch_egr_room,
     input wire [  TEN*EGR_CW-1:0] csr_host_egr_size,
     input wire [        TEN-1:0] sch_io_rx_act,
@@ -73,6 +90,55 @@ module mtr_io_chk #(
     a_next_not_current :
     assert property (@(posedge clk) disable iff (!rst_n)
         sch_io_rx_act[g] && sch_io_rx_next_act[g] |-> sch_io_rx_next_jid[4*g+:4] != sch_io_rx_jid[4*g+:4]);
+  end
+
+  // NOTHING LOST WHILE COUNTED
+  // A tenant that is enabled or live loses ring entries only to pops and skips, and open packets
+  // only to their close, unless it is in soft reset. A disabled tenant's admitted jobs need both.
+  // The cycle before is kept in registers, because $past of a generate-local value reads the
+  // first instance in Verilator.
+  logic [AING_CW:0] ring_kept [TEN];
+  logic [LING_CW:0] lring_kept[TEN];
+  logic [      1:0] open_kept [TEN];
+  logic [  TEN-1:0] ring_check;
+  logic [  TEN-1:0] open_check;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_check <= '0;
+      open_check <= '0;
+      for (int t = 0; t < TEN; t++) begin
+        ring_kept[t]  <= '0;
+        lring_kept[t] <= '0;
+        open_kept[t]  <= '0;
+      end
+    end else begin
+      for (int t = 0; t < TEN; t++) begin
+        ring_check[t] <= (csr_ten_en[t] || sch_csr_live[t]) && !ten_rst[t];
+        open_check[t] <= (csr_ten_en[t] || sch_csr_live[t]) && !ten_rst[t] && !close_pop[t];
+        ring_kept[t] <= (AING_CW + 1)'(io_sch_avail[AING_CW*t+:AING_CW]) -
+            (AING_CW + 1)'(sch_io_rd_valid && (sch_io_rd_tenant == TEN_W'(t))) -
+            ((sch_io_skip_valid && (sch_io_skip_tenant == TEN_W'(t))) ?
+             (AING_CW + 1)'(sch_io_skip_cnt) : '0);
+        lring_kept[t] <= (LING_CW + 1)'(io_sch_lavail[LING_CW*t+:LING_CW]) -
+            (LING_CW + 1)'(sch_io_lrd_valid && (sch_io_lrd_tenant == TEN_W'(t))) -
+            ((sch_io_lskip_valid && (sch_io_lskip_tenant == TEN_W'(t))) ?
+             (LING_CW + 1)'(sch_io_lskip_cnt) : '0);
+        open_kept[t] <= opened[2*t+:2];
+      end
+    end
+  end
+
+  for (genvar g = 0; g < TEN; g++) begin : g_kept
+    a_ring_kept_while_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ring_check[g] |-> (AING_CW + 1)'(io_sch_avail[AING_CW*g+:AING_CW]) >= ring_kept[g]);
+    a_layer_ring_kept_while_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ring_check[g] |-> (LING_CW + 1)'(io_sch_lavail[LING_CW*g+:LING_CW]) >= lring_kept[g]);
+    a_packet_kept_while_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        open_check[g] |-> opened[2*g+:2] >= open_kept[g]);
   end
 
   // EGRESS SHARE
@@ -150,6 +216,7 @@ bind mtr_io mtr_io_chk #(
     .TEN(TEN),
     .W(LLR_BEAT_W),
     .AING_CW(AING_AW + 1),
+    .LING_CW(LING_AW + 1),
     .EGR_CW(EGR_AW + 1),
     .TEN_W(TEN_W)
 ) u_mtr_io_chk (
@@ -164,6 +231,22 @@ bind mtr_io mtr_io_chk #(
     .llr_credit(llr_credit),
     .io_sch_avail(io_sch_avail),
     .csr_host_aing_size(csr_host_aing_size),
+    .sch_io_rd_valid(sch_io_rd_valid),
+    .sch_io_rd_tenant(sch_io_rd_tenant),
+    .sch_io_skip_valid(sch_io_skip_valid),
+    .sch_io_skip_tenant(sch_io_skip_tenant),
+    .sch_io_skip_cnt(sch_io_skip_cnt),
+    .io_sch_lavail(io_sch_lavail),
+    .sch_io_lrd_valid(sch_io_lrd_valid),
+    .sch_io_lrd_tenant(sch_io_lrd_tenant),
+    .sch_io_lskip_valid(sch_io_lskip_valid),
+    .sch_io_lskip_tenant(sch_io_lskip_tenant),
+    .sch_io_lskip_cnt(sch_io_lskip_cnt),
+    .csr_ten_en(csr_ten_en),
+    .sch_csr_live(sch_csr_live),
+    .ten_rst(ten_rst),
+    .opened(egr_opened),
+    .close_pop(u_pack.close_pop),
     .io_sch_egr_room(io_sch_egr_room),
     .csr_host_egr_size(csr_host_egr_size),
     .sch_io_rx_act(sch_io_rx_act),
