@@ -605,22 +605,23 @@ int main(int argc, char** argv) {
     }
   }
 
+  auto send_vector = [&](int t, int slot, int sym, bool sos, bool last, uint32_t tag, uint32_t lanes) {
+    idle();
+    for (int w = 0; w < kAvecWords; ++w) dut->ul_ant_s_tdata[w] = tag * 1000 + w;
+    dut->ul_ant_s_tvalid = lanes;
+    dut->ul_ant_s_tlast = last ? 0xF : 0;
+    uint64_t user = (uint64_t(slot) << 5) | (uint64_t(sos) << 4) | sym;
+    uint64_t tid = 0, users = 0;
+    for (int l = 0; l < 4; ++l) {
+      tid |= uint64_t(t) << (2 * l);
+      users |= user << (13 * l);
+    }
+    dut->ul_ant_s_tid = tid;
+    dut->ul_ant_s_tuser = users;
+  };
+
   // PHASE 5: INGRESS MATCHING, OVERFLOW, LOCKSTEP AND POP LATENCY
   {
-    auto send_vector = [&](int t, int slot, int sym, bool sos, bool last, uint32_t tag, uint32_t lanes) {
-      idle();
-      for (int w = 0; w < kAvecWords; ++w) dut->ul_ant_s_tdata[w] = tag * 1000 + w;
-      dut->ul_ant_s_tvalid = lanes;
-      dut->ul_ant_s_tlast = last ? 0xF : 0;
-      uint64_t user = (uint64_t(slot) << 5) | (uint64_t(sos) << 4) | sym;
-      uint64_t tid = 0, users = 0;
-      for (int l = 0; l < 4; ++l) {
-        tid |= uint64_t(t) << (2 * l);
-        users |= user << (13 * l);
-      }
-      dut->ul_ant_s_tid = tid;
-      dut->ul_ant_s_tuser = users;
-    };
     int done_status = -1, drops = 0, lockstep = 0;
     auto step = [&]() {
       tick();
@@ -797,6 +798,112 @@ int main(int argc, char** argv) {
       if (dut->io_ap_vec[5] != want) fail("back-to-back popped vector", dut->io_ap_vec[5], want);
     }
     std::printf("back to back: %d + %d vectors, reports %zu\n", nvec_a, nvec_b, statuses.size());
+  }
+
+  // PHASE 6: DISABLE WITH AN ADMITTED JOB
+  // Tenant 2 is disabled while live, with vectors in its ring and a packet open. The ring and the
+  // packet stay, a new beat is dropped and counted, and the packet leaves whole. Once the tenant is
+  // no longer live its ring is emptied, and its waiting beats still leave when TREADY returns.
+  {
+    const int t = 2, kept = 6, popped = 4, nvec = 10;
+    const uint32_t all = (1u << kTen) - 1;
+    auto ring = [&]() { return int((dut->io_sch_avail >> (kAingCw * t)) & 0xFFF); };
+    auto room = [&]() { return int((dut->io_sch_egr_room >> (kEgrCw * t)) & ((1u << kEgrCw) - 1)); };
+    auto quiet_tick = [&]() {
+      dut->llr_m_tready = 0;
+      tick();
+    };
+    auto open_packet = [&](int jid) {
+      idle();
+      dut->sch_io_open = 1u << t;
+      dut->sch_io_open_jid = uint32_t(jid) << (4 * t);
+      Job j;
+      j.jid = jid;
+      j.layers = kLay;
+      j.mod = 3;
+      j.nvec = nvec;
+      j.opened = true;
+      j.open_cycle = cycle;
+      jobs[t].push_back(j);
+      ++outstanding[t];
+      quiet_tick();
+    };
+    credit_prob.assign(kTen, 1.0);
+    dut->sch_csr_live = 1u << t;
+    dut->sch_io_rx_act = 1u << t;
+    dut->sch_io_rx_slot = 9u << (8 * t);
+    dut->sch_io_rx_sym = 5u << (4 * t);
+    dut->sch_io_rx_nvec = uint64_t(kept) << (12 * t);
+    dut->sch_io_rx_jid = 7u << (4 * t);
+    dut->sch_io_rx_next_act = 0;
+    int status = -1;
+    for (int v = 0; v < kept + 2; ++v) {
+      if (v < kept) {
+        send_vector(t, 9, 5, v == 0, v == kept - 1, 300 + v, 0xF);
+      } else {
+        idle();
+      }
+      quiet_tick();
+      if ((dut->io_sch_rx_done >> t) & 1) status = (dut->io_sch_rx_status >> (4 * t)) & 0xF;
+    }
+    if (status != kStOk) fail("disable case, receive status", status, kStOk);
+    if (ring() != kept) fail("disable case, ring before the disable", ring(), kept);
+
+    open_packet(7);
+    const int done_before = jobs_done[t];
+    for (int i = 0; i < 100 && jobs[t].front().sent < nvec / 2; ++i) egress_cycle(0.0, 1.0, false, -1);
+
+    // disabled while live: the beat of a job shown after the disable is dropped
+    dut->csr_ten_en = all & ~(1u << t);
+    egress_cycle(0.0, 1.0, false, -1);
+    dut->sch_io_rx_sym = 6u << (4 * t);
+    dut->sch_io_rx_nvec = uint64_t(1) << (12 * t);
+    dut->sch_io_rx_jid = 9u << (4 * t);
+    int drops = 0;
+    send_vector(t, 9, 6, true, true, 399, 0xF);
+    quiet_tick();
+    for (int i = 0; i < 3; ++i) {
+      drops += (dut->io_csr_cnt_drop >> t) & 1;
+      idle();
+      quiet_tick();
+    }
+    if (drops != 1) fail("disable case, counted drops of the disabled tenant", drops, 1);
+    if (ring() != kept) fail("disable case, ring of the live disabled tenant", ring(), kept);
+    for (int v = 0; v < popped; ++v) {
+      idle();
+      dut->sch_io_rd_valid = 1;
+      dut->sch_io_rd_tenant = t;
+      quiet_tick();
+      idle();
+      quiet_tick();
+      const uint32_t want = uint32_t((300 + v) * 1000 + 5);
+      if (dut->io_ap_vec[5] != want) fail("disable case, popped vector", dut->io_ap_vec[5], want);
+    }
+    for (int i = 0; i < 200 && !jobs[t].empty(); ++i) egress_cycle(0.0, 1.0, false, -1);
+    for (int i = 0; i < 10; ++i) egress_cycle(0.0, 1.0, false, -1);
+    if (!jobs[t].empty()) fail("disable case, vectors not taken", jobs[t].front().sent, nvec);
+    if (jobs_done[t] != done_before + 1) fail("disable case, close reports", jobs_done[t] - done_before, 1);
+    const size_t waiting = expect[t].size();
+    if (waiting < size_t(nvec)) fail("disable case, beats waiting for TREADY", long(waiting), nvec);
+
+    // no longer live: the ring is emptied and the waiting beats still leave
+    dut->sch_csr_live = 0;
+    egress_cycle(0.0, 1.0, false, -1);
+    egress_cycle(0.0, 1.0, false, -1);
+    if (ring() != 0) fail("disable case, ring once the tenant is idle", ring(), 0);
+    for (int i = 0; i < 400 && !expect[t].empty(); ++i) egress_cycle(0.9, 1.0, false, -1);
+    for (int i = 0; i < 10; ++i) egress_cycle(1.0, 1.0, false, -1);
+    if (!expect[t].empty()) fail("disable case, beats left after the drain", long(expect[t].size()), 0);
+    if (room() != egr_part) fail("disable case, room once drained", room(), egr_part);
+
+    // enabled again, the next packet starts from the partition base
+    dut->csr_ten_en = all;
+    open_packet(8);
+    for (int i = 0; i < 400 && (!jobs[t].empty() || !expect[t].empty()); ++i) egress_cycle(0.9, 1.0, false, -1);
+    if (!jobs[t].empty() || !expect[t].empty()) fail("disable case, packet after the enable", long(expect[t].size()), 0);
+    credit_prob.clear();
+    dut->sch_io_rx_act = 0;
+    std::printf("disable: %zu beats waiting when the tenant went idle\n", waiting);
   }
 
   std::printf("%" PRIu64 " cycles, %" PRIu64 " errors\n", cycle, errors);
