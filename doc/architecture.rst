@@ -347,7 +347,7 @@ APB side (``mtr_csr``)
   * Live tenants: ``sch_csr_live`` (1 per tenant), high while the tenant
     has an admitted job whose completion entry has not been written yet.
     The host page counts such a tenant in its checks and keeps its host
-    registers locked.
+    registers locked, and ``mtr_io`` keeps its rings and egress partition.
   * Events: ``<u>_csr_ev_valid``, ``_tenant``, ``_src`` (4), ``_code`` (4),
     ``_tag`` (8), ``_info`` (16) from ``sch``, ``io``, ``gr``, ``ldl`` and
     ``cm``. Counter pulses ``<u>_csr_cnt_<name>`` per tenant.

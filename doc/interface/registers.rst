@@ -217,7 +217,9 @@ document (Microarchitecture, section Ingress backlog).
 A write of ``TEN_EN`` that only clears bits is applied at once with one
 wait state, because removing a tenant can only relax every rule. A disabled
 tenant's beats are dropped and counted, and its pushes are refused with
-``VE_DISABLED``. Jobs already admitted run on.
+``VE_DISABLED``. Jobs already admitted run on. They keep the vectors already
+in the tenant's rings and their open packets, so each one ends normally, or
+with DEADLINE at its deadline.
 
 Tenant page
 ~~~~~~~~~~~

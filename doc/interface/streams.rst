@@ -95,8 +95,10 @@ Antenna vectors sit in one 1R1W SRAM of ``AING_DEPTH`` (2,048) words of
 ``csr_host_aing_size``. Words are written and read in address order, and the
 address after the last word of the range is its first word. The ring is
 full when it holds ``aing_size_T`` vectors. The host changes a partition
-only while the tenant is disabled, and the ring of a disabled or reset tenant
-is held empty.
+only while the tenant is not counted (see the host page), and the ring of a
+tenant that is not counted or is in reset is held empty. A disabled tenant
+that is still live (``sch_csr_live``) keeps its ring, so its admitted jobs
+pop their vectors to the end.
 
 Per cycle at most one vector is written and one popped. Occupancy, reported
 as ``io_sch_avail`` of T, is updated at the end of the cycle as
@@ -118,7 +120,7 @@ after the pop, both from register stages, so the scheduler's receive and pop
 ports do not reach the SRAM address pins. A pop names only an entry that is
 counted in the occupancy, and such an entry is written no later than the
 cycle of the pop, so its read in the next cycle finds it and the rules above
-hold unchanged. A write still in the register stage when its tenant is disabled
+hold unchanged. A write still in the register stage when its ring is emptied
 or reset is completed, and the word is never read.
 
 Layer vectors (``lay_s``) go to a second SRAM of ``LING_DEPTH`` (2,048) words
@@ -225,16 +227,22 @@ open counts packets opened and not yet closed. A beat address is assigned
 when the packer completes a beat or closes a packet, in the cycle after the
 vector or term is at the ports. A beat is read out, and its address freed,
 when it is chosen for ``llr_m``, two or more cycles before it is presented
-(a four-beat queue sits in front of the output register). While a tenant is
-disabled its egress partition is held empty, as in a soft reset. The
-scheduler issues
-a batch only when the room covers all the beats the batch can complete, so
-the partition never overflows.
+(a four-beat queue sits in front of the output register). The scheduler
+issues a batch only when the room covers all the beats the batch can
+complete, so the partition never overflows.
+
+A disabled tenant keeps its egress partition while it is live, and once it
+is no longer counted its pointers return to the partition base after its
+last beat has been read out. Its last packets can therefore still leave
+after its host registers are unlocked, and the host must not give the
+partition to another tenant before they have left (or before a soft reset
+of the tenant).
 
 The room uses a copy of ``egr_size_T`` registered one cycle after
 ``csr_host_egr_size``, which keeps the host page off ``io_sch_egr_room``.
 The room is still exact, because the host changes the size only while the
-tenant is disabled and its partition is held empty.
+tenant is not counted, and the scheduler reads the room of counted tenants
+only.
 
 Credits and llr_m
 ~~~~~~~~~~~~~~~~~
@@ -282,9 +290,9 @@ reset, and the output queue has space. The beat is chosen as follows:
 The chosen tenant's counter then drops by one. A round end costs no cycle,
 and a tenant without beats or credits leaves its share to the others, so the
 port is work-conserving. A counter is cleared by ``rst_n`` and while its
-tenant is disabled or in soft reset. The weights are registered one cycle
-after ``csr_host_rate``, and RATE can change only while its tenant is
-disabled, so a counter never exceeds its weight.
+tenant is not counted or in soft reset. The weights are registered one cycle
+after ``csr_host_rate``, and RATE can change only while its tenant is not
+counted, so a counter never exceeds its weight.
 
 The share follows from the round rule. A round cannot end while T competes
 with s_T > 0, so in a round during which T competes throughout, T gets
