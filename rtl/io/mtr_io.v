@@ -285,7 +285,16 @@ module mtr_io #(
 
   // A disabled tenant keeps its rings and packets while it is live, so that its admitted jobs run
   // to their end. Only a tenant that is neither enabled nor live is held at its partition bases.
-  wire [TEN-1:0] ten_idle = ~(csr_ten_en | sch_csr_live);
+  // The hold is registered to keep the enable off the close-report path. An idle tenant has no
+  // job, so its beats are dropped in the cycle after an enable as before it.
+  reg [TEN-1:0] ten_idle;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ten_idle <= {TEN{1'b1}};
+    end else begin
+      ten_idle <= ~(csr_ten_en | sch_csr_live);
+    end
+  end
   wire [TEN-1:0] egr_park;
   wire [TEN-1:0] pack_hold = ten_rst | egr_park;
 

@@ -24,7 +24,8 @@ checkers, and targets one 320 MHz clock on ASAP7.
 
 - Four 512-bit antenna lanes in lockstep, a 512-bit channel-estimate stream,
   a 512-bit layer stream, four 512-bit DL antenna lanes, and a 512-bit LLR
-  stream with TDEST per tenant and a credit return per tenant.
+  stream with TDEST per tenant and a credit return per tenant, shared
+  among the tenants in proportion to their declared peak rates.
 - Filter build per group: Gram matrix of the Hermitian upper triangle, block
   exponent, LDL^H with a pivot floor, triangular inversion, and one of three
   records with 12-bit mantissas and a shared exponent: the MMSE filter with
@@ -47,8 +48,11 @@ checkers, and targets one 320 MHz clock on ASAP7.
   16 bits, clip counters and per-antenna power reports.
 - Per-tenant descriptor and completion queues, validation at push,
   admission against reserved array cycles in the interval where each job
-  runs, deficit-weighted arbitration with reserved and slack classes and a
-  stated wait bound, deadlines and aborts reported to the tenant only.
+  runs, deficit-weighted arbitration with reserved and slack classes, turns
+  counted in array cycles (a signed turn credit per tenant, with a quantum
+  taken from its reservation) and a stated wait bound, host-page checks of
+  reservations, turn shares and ring sizes, deadlines and aborts reported
+  to the tenant only.
 - APB host page and one page per tenant with shadow configuration committed
   at slot strobes, error logs, counters and interrupts. The software view is
   `sw/mtr_regs.h`.
@@ -251,8 +255,31 @@ Limitations:
   about 120 MHz in all, so the layout-size forms of `mix4`,
   `isolation_mix`, `isolation_admm` and the ADMM-load tests run half the
   carriers at half the rates.
-- The egress share of ``llr_m`` is not part of the backlog bound: at peak
-  rates a tenant can wait on egress for other tenants' LLR traffic.
+- With 16 layers and 256-QAM on all four tenants the egress rule of the
+  stream specification asks for more than the 4,096 beats of egress (4,416
+  for 100 + 40 + 40 + 20 MHz, 4,632 for four 50 MHz), so a tenant's batches
+  can then wait for egress room at its share of `llr_m`. The host page
+  does not check the egress rule, because a tenant's beats per symbol come
+  from its jobs, and an undersized partition delays only that tenant.
+- The drain of a tenant's ADMM batch uses only demapper cycles that no
+  MMSE op takes. An AUTO tenant, or one whose MMSE batch follows an ADMM
+  batch, waits for that drain without requesting, while other tenants'
+  back-to-back MMSE batches can take every demapper cycle, so its wait and
+  its own ring depend on the other tenants' MMSE backlog (the open row of
+  the arbiter revision in the design review notes). `arb_auto_late` saw
+  such a wait of about 7,400 cycles at 8 antennas and 4 layers beside a
+  backlogged MMSE tenant and now uses a DL neighbour. A fix needs a change
+  of the plan and its own review.
+- The ring bound of the host page assumes that no round end needs a shift
+  above zero while the tenant waits. That holds when the tenant's quantum
+  covers its own batch charge (RSV of at least 1,536 at one array cycle per
+  vector) or another requester's does. A tenant below that (the 20 MHz
+  tenant of the 100 + 40 + 40 + 20 MHz examples at RSV 800) relies on its
+  neighbours, and we have no bound for the case where none qualifies.
+- The wait bound of the turn credits is looser than the round-robin bound
+  it replaces: the first op of a ready batch follows within 1,287 cycles at
+  the full size without ADMM load, where the round-robin bound gave 288.
+  The latency allowances of the top-level tests use the new bound.
 - AUTO batches wait until the tenant's earlier ADMM batches have drained,
   because the record kind is known only after the prefetch.
 - The EST deadline of a ZF bank is L(t - 1), the same instant as for the
@@ -283,11 +310,10 @@ Limitations:
   latency, and it does not guard its own arrays against a descriptor
   larger than the build; cfg_auto_count_reset accepts three or four
   written groups, because no port shows when a header word is accepted.
-- A tenant disabled while one of its admitted jobs runs finishes the batch
-  it is issuing and is not chosen again. The job gets no packet and no
-  completion entry, not even DEADLINE, so the tenant stays counted by the
-  host page and its host registers stay locked. The top-level test
-  `arb_disable_live` is a known failure at both sizes.
+- A tenant's last packets can still be leaving `llr_m` after its host
+  registers unlock, so the host must not give its egress partition to
+  another tenant before they have left, or before a soft reset of the
+  tenant.
 - A tenant can be chosen in the first cycle of its soft reset, and that
   batch is dropped like any batch chosen but not started.
 - A `mtr_admm` tile op can still issue in the cycle of its tenant's soft
