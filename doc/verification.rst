@@ -557,12 +557,12 @@ time on the shared 8-core machine:
    * - dl_stall_ul
      - 169
      - 4 s
-     - pass, 48 vectors before the deadline, B's smallest margin 306 cycles
-       (25-cycle result latency)
+     - pass, 96 vectors before the deadline (two batches in the DL FIFO of
+       128 vectors)
 
-In ``dl_stall_ul`` the DL job stops after its first batch, because a DL
+In ``dl_stall_ul`` the DL job stops after its second batch, because a DL
 batch is chosen only when the FIFO has room for all of it. The test
-requires exactly that batch and the terminating entry.
+requires exactly those batches and the terminating entry.
 
 Settings committed in the middle of a job
 -----------------------------------------
@@ -1336,8 +1336,9 @@ RTL before it (batch arbiter and old host page) in the last column:
        needed)
    * - arb_disable_live
      - 193
-     - fail, see below
-     - fail, see below
+     - pass, D's RSV refused twice while D is live and then accepted, F
+       identical to F alone
+     - pass
      - fail: D's RSV written while D had a job running
    * - arb_enable_refused
      - 194
@@ -1360,12 +1361,16 @@ RTL before it (batch arbiter and old host page) in the last column:
      - pass, margin 125
      - fail: S chosen again after one batch of B (1,828 and 883 needed)
 
-``arb_disable_live`` fails on this RTL at both sizes and is a known
-failure. After ``TEN_EN`` clears D's bit, D finishes the batch it is
-issuing (48 ops at the full size, 41 at 8 x 4) and is never chosen again.
-Its last job gets no packet and no entry, not even DEADLINE, so D stays
-counted and its host registers refuse every write for the rest of the run.
-F's packets are exact and equal to F alone, with no OVERFLOW.
+``arb_disable_live`` first failed at both sizes. After ``TEN_EN`` cleared
+D's bit, D finished the batch it was issuing and was never chosen again,
+because ``mtr_io`` held a disabled tenant's rings and egress empty as in a
+soft reset, so D's remaining vectors and its open packet were gone. Its
+last job got no packet and no entry, not even DEADLINE, and D stayed
+counted and locked. ``mtr_io`` now holds a tenant only while it is neither
+enabled nor live, and three assertions of its checker (ring entries and
+open packets of a counted tenant leave only by pops, skips and closes) fire
+on the old hold in the ``mtr_io`` unit test and in
+``top_small/arb_disable_live``.
 
 Isolation tests on the turn credits
 -----------------------------------

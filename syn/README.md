@@ -190,15 +190,16 @@ high address bits select the row of macros for a write and enable only that row 
 register of the read row steers the row multiplexer after the macros, so the read data holds
 while no read is made, as in the behavioral model.
 
-The full-size design contains 1,102 `fakeregfile_128x64`, 32 `fakeregfile_64x64` and 128
-`fakeram7_256x256` (read_slang elaboration of `mtr_top` with the define):
+The full-size design contains 1,134 `fakeregfile_128x64`, no `fakeregfile_64x64` and 128
+`fakeram7_256x256` (read_slang elaboration of `mtr_top` with the define, and of `mtr_io_dlq` for
+the DL queue of 128 vectors):
 
 | unit | array | depth x width | macros |
 |---|---|---|---|
 | `mtr_io` | antenna ingress ring | 2,048 x 2,048 | 512 `fakeregfile_128x64` |
 | `mtr_io` | egress banks (two) | 2,048 x 517 each | 288 `fakeregfile_128x64` |
 | `mtr_io` | layer ingress ring | 2,048 x 512 | 128 `fakeregfile_128x64` |
-| `mtr_io` | downlink queue | 64 x 2,048 | 32 `fakeregfile_64x64` |
+| `mtr_io` | downlink queue | 128 x 2,048 | 32 `fakeregfile_128x64` |
 | `mtr_cmem` | 32 sub-banks | 256 x 1,024 each | 128 `fakeram7_256x256` |
 | `mtr_admm` | difference arrays (one per tile lane) | 96 x 544 each | 36 `fakeregfile_128x64` |
 | `mtr_admm` | lambda arrays (one per tile lane) | 96 x 512 each | 32 `fakeregfile_128x64` |
@@ -265,10 +266,13 @@ count and area include the macros.
 ### Units
 
 Every row comes from `make synth-unit SYN_TOP=<unit>` at full size, on the RTL of the commit in
-the last column. The RTL of each unit other than `mtr_apply` is the same in this tree, so the
-RTL records of their abstracts match it. `mtr_apply` and `mtr_io` were not run again, and their
-rows are from the earlier runs. The prefetch of `mtr_apply` has changed since (`e3bd04f`, the
-job id of a batch in the record header), and that RTL has not been synthesized.
+the last column. The turn credits, the host-page checks, the egress share and the DL FIFO of
+128 vectors changed `mtr_sched`, `mtr_csr` and `mtr_io`, whose rows are from runs of that RTL.
+The other units' own files are unchanged since their runs, but the shared include files gained
+constants (the arbiter and ring-check constants, `DLQ_DEPTH`), so `make syn-check` finds
+their RTL records stale and `mtr_top` has not been timed with them. `mtr_apply` was not run
+again, and its row is from the earlier run. The prefetch of `mtr_apply` has changed since
+(`e3bd04f`, the job id of a batch in the record header), and that RTL has not been synthesized.
 
 | unit | cells | area (um²) | setup WC (ps) | setup BC (ps) | internal setup WC (ps) | hold WC (ps) | hold BC (ps) | RTL commit |
 |---|---|---|---|---|---|---|---|---|
@@ -281,8 +285,8 @@ job id of a batch in the record header), and that RTL has not been synthesized.
 | `mtr_demap` | 260,601 | 34,156 | +1,132.5 | +1,357.5 | +1,530.5 | +7.6 | +17.1 | `e1cd06c` |
 | `mtr_admm` | 454,244 | 94,455 | +710.9 | +1,168.2 | +732.7 | -25.0 | -25.0 | `60f6c6c` |
 | `mtr_cmem` | 81,318 | 359,557 | -669.8 | -312.5 | +2,091.8 | +6.1 | +15.0 | `f6aa3c4` |
-| `mtr_csr` | 163,306 | 21,875 | +476.4 | +1,041.5 | +1,596.3 | +6.1 | +15.0 | `f6aa3c4` |
-| `mtr_sched` | 121,800 | 16,768 | -225.4 | -105.9 | +1,514.0 | +6.1 | +1.1 | `e1cd06c` |
+| `mtr_csr` | 164,879 | 22,416 | +894.7 | +1,248.2 | +2,033.2 | +6.1 | +15.0 | `2fdc4f2` |
+| `mtr_sched` | 127,203 | 17,484 | -290.6 | -139.0 | +916.1 | +6.1 | +1.1 | `2fdc4f2` |
 
 Every register-to-register path of every unit meets 3,125 ps at both corners. The failing
 figures above are paths from an input port to an output port, or the hold of a flop that
@@ -301,7 +305,7 @@ ends are registers of the neighbouring units:
 |---|---|---|---|---|
 | `mtr_cmem` | -669.8 / -312.5 | 15 | `sch_cm_bind_slot`, `sch_cm_bind_tenant`, `sch_cm_claim_tenant` to every field of the bind and claim answers | bind and claim are answered in the cycle of the request |
 | `mtr_io` | -312.1 / -150.4 | 7 | `csr_ten_in_rst`, `csr_ten_rst`, `csr_ten_en` to `io_sch_closed_valid` | a soft reset closes the tenant's egress in its first cycle |
-| `mtr_sched` | -225.4 / -105.9 | 6 | `csr_ten_rst`, `csr_ten_in_rst` to `sch_io_lrd_valid`, `sch_io_rd_valid`, `sch_adm_start_valid`, `sch_ap_op_valid`, `sch_csr_push_err` and `sch_csr_cnt_admit` | ops of a tenant stop at once on its soft reset, and a push in the reset cycle is refused |
+| `mtr_sched` | -290.6 / -139.0 | 7 | `csr_ten_rst`, `csr_ten_in_rst` to `sch_io_lrd_valid`, `sch_io_rd_valid`, `sch_adm_start_valid`, `sch_ap_op_valid`, `sch_csr_push_err` and `sch_csr_cnt_admit` | ops of a tenant stop at once on its soft reset, and a push in the reset cycle is refused |
 | `mtr_gram` | -23.3 / -8.8 | 1 | `rst_n` to `est_s_tready` | no port accepts a transfer in reset |
 | `mtr_io` | -16.4 / -4.5 | 1 | `rst_n` to `ul_ant_s_tready`, `lay_s_tready` | no port accepts a transfer in reset |
 | `mtr_filt` | -162.2 / -74.7 | 5 | `csr_ten_in_rst` to `flt_cm_wr_valid` | a queued coefficient write stops in the first cycle of its tenant's soft reset |
