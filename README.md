@@ -135,7 +135,7 @@ before, and only their short forms in `make test` ran on this one.
 | layout-size netlists of the units in six groups inside the RTL of the others, `mmse_layers` in every group, `admm_iters` and `dl_layers` beside `mtr_io`, `mtr_admm` and `mtr_dlout`, in Verilator | passes | five groups pass (ten units); the `mtr_filt` group has not finished its build | `make test-gate` |
 | the same groups from unknown state through reset in Icarus | every control output known from the first cycle after reset | all six groups pass | `make test-gate-x` |
 | line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.5% of lines, 98.5% of branches, every cover point | `make coverage` |
-| SymbiYosys proofs and covers at two tenants: scheduler completion order and ownership, arbitration and wait bound, coefficient-memory partition, bank starts and banks, FIFO | every proof passes | 17 of 17 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
+| SymbiYosys proofs and covers at two tenants: scheduler completion order and ownership, arbitration and wait bound, coefficient-memory partition, bank starts and banks, FIFO | every proof passes | 18 of 18 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
 
 The RTL is bit-matched against the same model by the unit tests of
 `mtr_gram`, `mtr_ldl`, `mtr_filt`, `mtr_apply`, `mtr_admm`, `mtr_demap` and
@@ -151,26 +151,20 @@ This is not release 1.0. A release also needs `make pnr` to close and
 
 Not built or not run yet:
 
-- Layout (`make pnr`) has not closed. At the layout size `mtr_top` has
-  1,632,440 cells, so every unit is laid out as a sub-block or at 4
-  antennas and 4 layers (`syn/README.md`, "What is laid out"). The port
-  budgets of the layout runs are shifted by a stated 120 ps clock
-  insertion delay. No run of this tree has reached `finish`, so
-  `make pnr-report` fails. Three runs, two syntheses and the gate-level
-  builds did not fit in 24 GiB together: the kernel killed
-  `mtr_cmem_layout` in detailed routing, and `mtr_apply_tile_small`,
-  `mtr_admm_small` and `mtr_io_dlq_layout` were stopped to leave memory.
-  `mtr_gram_norm_layout` and `mtr_sched_ten_layout` were in the first pass
-  of detailed routing when the session's time ran out.
-  `mtr_filt` has no run (its smallest measured sub-block has 26,516
-  cells), and the runs of `mtr_ldl`, `mtr_demap`, `mtr_dlout` and
-  `mtr_csr` did not start. Misses after two attempts, with their best
-  figures before detailed routing: `mtr_cmem_layout` setup -855.7 ps on
-  the bind and claim answer that its contract makes combinational (and
-  hold -36.5 ps at a macro data pin), `mtr_admm_small` and
-  `mtr_io_dlq_layout` not routed to the end (hold closed by repair).
-  `mtr_sched_ten_layout` misses setup by 455.2 ps from `egr_room` to the
-  combinational `act_req` output, for the same reason as `mtr_cmem`.
+- Layout (`make pnr`) has not closed for every unit, so `make pnr-report`
+  fails. At the layout size `mtr_top` has 1,632,440 cells, so every unit is
+  laid out whole, at 4 antennas and 4 layers or as a sub-block that holds
+  its worst register path at the layout size (`syn/README.md`, "What is
+  laid out"). Closed so far: LAYOUT_CLOSED. `mtr_admm_small` reached
+  detailed routing and was stopped at 10.6 GB to leave memory to the test
+  runs (not an attempt). `mtr_ldl`, `mtr_dlout` and `mtr_filt` have no
+  sub-block that holds both ends of their worst path within about 30,000
+  cells, so they have no counting run yet. `mtr_sched`, `mtr_csr` and
+  `mtr_io` have not been laid out since the arbiter revision changed them.
+  `mtr_cmem_layout` and `mtr_sched_ten_layout` need the port budgets of the
+  enclosing design for their combinational port-to-port paths, which the
+  SDC does not state yet (earlier best figures: -855.7 ps on the `mtr_cmem`
+  bind and claim answer, -455.2 ps on `act_req`).
 - `make test-gate` does not pass, because its `mtr_filt` group (542,685
   cells) has not run. Its Verilator translation was stopped after 31
   minutes at 3.6 GB to leave memory for the layout runs. The other five
@@ -179,24 +173,19 @@ Not built or not run yet:
 - Port-to-port paths required by the port contracts fail their two
   half-period budgets at the unit: `mtr_cmem` bind and claim answers
   -669.8 ps after two attempts, `mtr_io` soft reset to `io_sch_closed_valid`
-  -312.1 ps after two attempts, `mtr_sched` soft reset to the op valids and
-  push result -225.4 ps, `mtr_filt` soft reset to `flt_cm_wr_valid`
+  -332.4 ps, `mtr_sched` soft reset to the op valids and
+  push result -290.6 ps, `mtr_filt` soft reset to `flt_cm_wr_valid`
   -162.2 ps, and `rst_n` to the stream TREADY outputs of `mtr_io` and
   `mtr_gram` -23.3 ps. They passed at `mtr_top` with the abstracts of the
-  earlier RTL (`syn/README.md`). The abstracts ignore input slew and keep
+  earlier RTL (`syn/README.md`), and `mtr_top` has not been timed with the
+  abstracts of the revised `mtr_sched`, `mtr_csr` and `mtr_io`. The abstracts ignore input slew and keep
   only the longest clock-to-output arc, so crossing figures are a little
   optimistic before placement.
-- Nine units were synthesized again after the turn quanta, the host page
-  checks, the per-job settings and the ADMM budget, and every register path
-  of each passes at both corners (`syn/README.md`). `mtr_apply` and `mtr_io`
-  were not, and `mtr_top` has not been timed with the new abstracts. The job
-  id that the prefetch of `mtr_apply` now carries to the record header has
-  not been synthesized.
-- The unit runs of the layout time their ports against an ideal clock
-  edge while the unit's own clock tree arrives later, so hold repair
-  buffers almost every input bit and outputs lose setup (up to 21.3 ps on
-  92 `mtr_admm` endpoints before repair). The SDC does not yet model the
-  clock insertion delay at the unit ports.
+- `mtr_sched`, `mtr_csr` and `mtr_io` were synthesized again at full size
+  after the arbiter revision, and every register path of each passes at
+  both corners (`syn/README.md`). `mtr_apply` was not, and `mtr_top` has not
+  been timed with the new abstracts. The job id that the prefetch of
+  `mtr_apply` now carries to the record header has not been synthesized.
 - `make synth` takes hours on a loaded machine (about 35 minutes of ABC for
   `mtr_ldl` and `mtr_gram` alone, and `mtr_filt` longer), so the whole run
   does not fit the 90 minutes we aimed at with `make -j2 synth`.
@@ -227,13 +216,16 @@ Not built or not run yet:
   ADMM tile op at step 33 and UL and DL OK completions at step 47. Soft
   resets, receive reports, demapper output, prefetch faults and pushes of
   a second tenant stay out of those runs, so their effect on the
-  completion order is proved only to depth 16. The tile-op part of the
-  wait bound is checked only in simulation. The environments assume the
+  completion order is proved only to depth 16. The arbiter's credit and
+  wait properties are proved by BMC only (depths 36 and 28, at quanta of 1
+  and 16), the no-idle rule and the round end in the choice cycle without a
+  bound, and the wait bound in its full form, with the tile-op term, is
+  checked only in simulation. The environments assume the
   neighbours' contracts (reset timing, prefetch within P_A, at most four
   bank references per tenant, held settings), and the binds use internal
-  signal names. `make formal` takes 3.8 minutes of wall time at
-  `FORMAL_JOBS=2` on a loaded machine (6.3 CPU minutes), most of it the
-  scheduler runs.
+  signal names. `make formal` takes 10 minutes of wall time at
+  `FORMAL_JOBS=2` on a loaded machine (17.6 task minutes), most of it the
+  arbiter's credit and wait runs.
 - Coverage is measured at the layout size, so code that only the full
   size builds (the 32 cmem sub-banks, for example) is not measured except
   in `mtr_demap`.

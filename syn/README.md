@@ -277,7 +277,7 @@ again, and its row is from the earlier run. The prefetch of `mtr_apply` has chan
 | unit | cells | area (um²) | setup WC (ps) | setup BC (ps) | internal setup WC (ps) | hold WC (ps) | hold BC (ps) | RTL commit |
 |---|---|---|---|---|---|---|---|---|
 | `mtr_apply` | 7,742,944 | 926,159 | +165.9 | +888.7 | +1,136.7 | +6.1 | +15.0 | `ba3bd77` |
-| `mtr_io` | 235,606 | 290,786 | -312.1 | -150.4 | +1,002.3 | +6.1 | -2.0 | `ba3bd77` |
+| `mtr_io` | 244,840 | 293,473 | -332.4 | -159.1 | +1,002.3 | +6.1 | -2.0 | `113014e` |
 | `mtr_dlout` | 976,236 | 118,568 | +827.8 | +1,213.3 | +1,476.5 | +6.1 | +15.0 | `e1cd06c` |
 | `mtr_gram` | 1,522,307 | 189,777 | -23.3 | -8.8 | +1,590.8 | +6.1 | +7.1 | `60f6c6c` |
 | `mtr_ldl` | 567,321 | 69,284 | +160.6 | +903.0 | +761.8 | +29.6 | +25.9 | `f6aa3c4` |
@@ -292,7 +292,9 @@ Every register-to-register path of every unit meets 3,125 ps at both corners. Th
 figures above are paths from an input port to an output port, or the hold of a flop that
 drives a macro data pin. Each of them is timed at `mtr_top` (below). The tightest
 register-to-register path is in `mtr_filt`, 62 levels from `u_inv/layers` to `u_inv/exp_min`
-(+199.2 ps at WC, +1,720.4 ps at BC).
+(+199.2 ps at WC, +1,720.4 ps at BC). In `mtr_sched` the turn credits give a 48-level path from one
+tenant's registered offer through the arbiter to another tenant's interval deficit (+916.1 ps
+at WC), which is no path from a job table, since the offers are registers.
 
 ### Failing paths of the units
 
@@ -304,7 +306,7 @@ ends are registers of the neighbouring units:
 | unit | slack WC / BC (ps) | depth | path | contract |
 |---|---|---|---|---|
 | `mtr_cmem` | -669.8 / -312.5 | 15 | `sch_cm_bind_slot`, `sch_cm_bind_tenant`, `sch_cm_claim_tenant` to every field of the bind and claim answers | bind and claim are answered in the cycle of the request |
-| `mtr_io` | -312.1 / -150.4 | 7 | `csr_ten_in_rst`, `csr_ten_rst`, `csr_ten_en` to `io_sch_closed_valid` | a soft reset closes the tenant's egress in its first cycle |
+| `mtr_io` | -332.4 / -159.1 | 7 | `csr_ten_in_rst`, `csr_ten_rst`, `csr_ten_en` to `io_sch_closed_valid` | a soft reset closes the tenant's egress in its first cycle |
 | `mtr_sched` | -290.6 / -139.0 | 7 | `csr_ten_rst`, `csr_ten_in_rst` to `sch_io_lrd_valid`, `sch_io_rd_valid`, `sch_adm_start_valid`, `sch_ap_op_valid`, `sch_csr_push_err` and `sch_csr_cnt_admit` | ops of a tenant stop at once on its soft reset, and a push in the reset cycle is refused |
 | `mtr_gram` | -23.3 / -8.8 | 1 | `rst_n` to `est_s_tready` | no port accepts a transfer in reset |
 | `mtr_io` | -16.4 / -4.5 | 1 | `rst_n` to `ul_ant_s_tready`, `lay_s_tready` | no port accepts a transfer in reset |
@@ -321,6 +323,9 @@ setup figures are the same at WC and BC.
 
 Paths fixed in the RTL by this work, with their figures before the fix:
 
+- `mtr_io`, `csr_ten_en` to `io_sch_closed_valid` (-470.1 / -221.5 ps, 11 levels), after the
+  hold of a tenant that is neither enabled nor live began to wait for its last egress beats. The
+  hold is now a register, and the path is back to the soft reset term (-332.4 ps, 7 levels).
 - `mtr_sched`, internal, 71 levels from the job table of one tenant through the arbiter to
   the deficit of another (-155.5 ps). Each tenant registers its offer (ready, class, UL or DL,
   cost), and the arbiter chooses among the offers of the cycle before. `TURN` becomes
@@ -399,27 +404,31 @@ uses two cores (`PNR_CORES`).
 
 At the layout size (8 antennas, 4 layers, 4 tenants) `mtr_top` has 1,632,440 cells in Yosys, and
 every unit but `mtr_cmem` is past the size that finishes within a session. We keep a run near
-30,000 cells, so a unit is laid out at the small size of its own parameters (4 antennas, 4
-layers, 4 tenants) or as one of its sub-blocks, a repeated one where the unit has it.
+30,000 cells, so a unit is laid out whole, at the small size of its own parameters (4 antennas,
+4 layers, 4 tenants), or as a sub-block. A sub-block run counts for its unit only when it holds
+the unit's worst register-to-register path of `make synth-unit SYN_SIZE=layout` (both its
+start and its end) and every macro type the unit uses.
 
-| unit | cells at the layout size | layout run | cells of the run | what the run leaves out |
+The worst register paths at the layout size, from `make synth-unit SYN_TOP=<unit>
+SYN_SIZE=layout` on the RTL of `66fd200` (the files of these units are the same on the current
+tree):
+
+| unit | cells at the layout size | worst register path, WC slack and depth | macros at the layout size | run that holds it |
 |---|---|---|---|---|
-| `mtr_filt` | 541,157 | none | | the whole unit. Its sub-blocks measured 142,590 (`mtr_filt_inv`), 64,618 (`mtr_filt_quant`), 28,272 (`mtr_filt_gain`) and 26,516 (`mtr_filt_var`) cells, and none was started |
-| `mtr_apply` | 254,709 | `mtr_apply_tile_small` | 27,854 | three of the four tiles, and half the multipliers of the tile |
-| `mtr_gram` | 164,869 | `mtr_gram_norm_layout` | 19,757 | the Gram MAC array, the H buffer, the ranking and the ZF scaling |
-| `mtr_dlout` | 125,771 | `mtr_dlout_gain_layout` | 8,405 | every antenna but one, rounding, clip counters and power reports |
-| `mtr_ldl` | 124,848 | `mtr_ldl_pivot_layout` | 8,729 | the LDL^H and inversion datapath around the pivot unit |
-| `mtr_demap` | 103,144 | `mtr_demap_layer_layout` | 10,270 | every layer but one and both parameter units |
-| `mtr_sched` | 101,117 | `mtr_sched_ten_layout` | 10,883 | the other three tenants, their queues and completion queues, admission, time and issue |
-| `mtr_csr` | 71,157 | `mtr_csr_page_layout` | 9,288 | the other three tenant pages and the host page |
-| `mtr_io` | 68,492 | `mtr_io_dlq_layout` | 9,731 | everything but the DL queue, whose four `fakeregfile_64x64` macros it holds |
-| `mtr_admm` | 64,704 | `mtr_admm_small` | 35,084 | three of the four ADMM tiles (one tile at 4 x 4), with 42 `fakeregfile_128x64` macros |
-| `mtr_cmem` | 9,026 | `mtr_cmem_layout` | 9,026 | nothing, with its eight `fakeram7_64x256` macros |
+| `mtr_filt` | 542,685 | `u_out/u_var/var_len[4]` to `u_out/header[152]`, +1,076.3 ps, 43 | filter buffer (`fakeregfile_128x64`) | none. The path runs from `mtr_filt_var` into the header of `mtr_filt_out` (with `mtr_filt_quant`, about 101,000 cells). The next path, +1,077.9 ps, runs from `pipe_i` of `mtr_filt_inv` into `mtr_filt_intf` (142,590 cells with `mtr_filt_inv`) |
+| `mtr_apply` | 252,093 | `u_out/wide_tile_s6` to `u_out/wide_y[30]`, +1,379.0 ps, 35 | none | `mtr_apply_out_layout` (25,669 cells) |
+| `mtr_gram` | 168,264 | `u_zf/u_recip/out_mant[18]` to `u_zf/prod[55]`, +1,535.7 ps, 31 | none (the H buffer is 4,096 bits of flip-flops) | `mtr_gram_zf_layout` (12,926 cells) |
+| `mtr_ldl` | 126,365 | `u_pivot/rcp_k_pipe[6][1]` to `w_prod_re_s1[3][46]`, +1,297.1 ps, 36 | none | none. The path starts in `mtr_ldl_pivot` and ends in the top of `mtr_ldl` |
+| `mtr_dlout` | 126,716 | `dlo_io_vec[107]` to `power_s4[127]`, +1,565.4 ps, 32 | none | none. Both ends are in the top of `mtr_dlout` |
+| `mtr_demap` | 103,044 | `u_param/g_lane[1].mu_h1[1]` to `u_param/g_lane[1].prod_dly[0][28]`, +1,494.7 ps, 33 | none | `mtr_demap_param_layout` (the same path is in `u_admm_param`) |
+| `mtr_admm` | 64,704 (earlier run) | not taken | 42 `fakeregfile_128x64` at the small size | `mtr_admm_small` (the whole unit at its small size) |
+| `mtr_cmem` | 9,026 (earlier run) | whole unit | eight `fakeram7_64x256` | `mtr_cmem_layout` (the whole unit) |
+| `mtr_sched`, `mtr_csr`, `mtr_io` | not taken on the revised RTL | | `mtr_sched` charge table, `mtr_io` rings, egress and DL queue (`fakeregfile_128x64`) | not yet |
 
-The cells are Yosys cells with the macros, from the synthesis report of each run or of the unit
-at the layout size. We chose the sub-blocks of `mtr_gram`, `mtr_dlout`, `mtr_ldl` and
-`mtr_demap` for their arithmetic and their size. We have not checked that each holds its unit's
-worst internal path of `make synth`.
+So the earlier sub-block runs `mtr_apply_tile_small`, `mtr_gram_norm_layout`,
+`mtr_demap_layer_layout`, `mtr_ldl_pivot_layout` and `mtr_dlout_gain_layout` do not hold their
+unit's worst path. `mtr_ldl`, `mtr_dlout` and `mtr_filt` need a sub-block that holds both ends
+of that path within about 30,000 cells, which their present module boundaries do not give.
 
 ### Clock insertion at the ports
 
@@ -453,34 +462,39 @@ path from the macro outputs), `mtr_apply_tile_small` 273, `mtr_gram_norm_layout`
 
 ### Results
 
-The runs of this table used the RTL of commit `60f6c6c` for `mtr_admm`, `mtr_apply`,
-`mtr_gram` and `mtr_cmem`, and of commit `f6aa3c4` for `mtr_sched_ten`. The files of each
-sub-block are unchanged at `0385a78`. Each run used two cores beside the other runs and the RTL
-work of the same session, on a machine at a load of 15 to 22. A run that has not reached
-`finish` has no `6_signoff.rpt`, and `make pnr-report` fails on it.
+`make pnr-report` prints cells and area without fill, tap and decap cells, the utilization of
+the core, the worst setup and hold slack at WC and BC with the extracted parasitics of the
+routed design, unrouted nets, router DRC violations, the flow time (the sum of the step logs)
+and the largest peak memory of a step. Runs are on the RTL of `66fd200`; the files of each run
+are the same on the current tree, and the include files differ only in constants that these
+units do not use. Each run used two cores beside two other runs, synthesis runs and the RTL work
+of the same session, at a load of 8 to 15.
 
-| run | cells in Yosys | step reached | figures so far (flow repair logs, placement or global-route parasitics) |
-|---|---|---|---|
-| `mtr_gram_norm_layout` | 19,757 | detailed routing, 4,220 violations at 80% of the first pass, stopped to leave the machine to the CI check | hold +5.0 ps after 1,653 buffers, no setup miss after clock-tree synthesis or global routing |
-| `mtr_sched_ten_layout` | 10,883 | detailed routing, 1,960 violations at 30% of the first pass, stopped to leave the machine to the CI check | setup -455.2 ps at the output `act_req` after global routing, a path from an input port to an output port; hold +5.0 ps after 146 buffers |
-| `mtr_apply_tile_small` | 27,854 | detailed routing, 1,469 violations at 60% of the first pass, stopped to leave memory | hold +5.3 ps after 273 buffers, no setup miss after global routing |
-| `mtr_admm_small` | 35,084 | detailed routing, stopped to leave memory | hold +5.0 ps after 6,018 buffers, no setup miss after global routing |
-| `mtr_cmem_layout` | 9,026 | detailed routing, killed by the kernel for memory at 10% of the first pass | setup -855.7 ps at `cm_sch_claim_base[6]` after global routing (the bind and claim answer, combinational by its contract), hold -36.5 ps at a macro data pin after clock-tree synthesis |
-| `mtr_io_dlq_layout` | 9,731 | stopped in floorplan to leave memory | |
-| `mtr_demap_layer_layout`, `mtr_dlout_gain_layout`, `mtr_ldl_pivot_layout` | 10,270, 8,405, 8,729 | synthesis only | |
-| `mtr_csr_page_layout` | 9,288 | not started | |
+| unit | run | what the run leaves out | cells | area (um²) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | DRC | flow time | peak memory |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| `mtr_gram` | `mtr_gram_zf_layout` | the Gram MAC array, normalization, H buffer and ranking | 12,420 | 1,525.7 | 39.5% | +1,217.6 / +1,356.9 | +44.7 / +0.6 | 0 | 0 | 63.6 min | 3.8 GB |
+APPLY_ROW
+DEMAP_ROW
+| `mtr_admm` | `mtr_admm_small` | three of the four tiles (one tile at 4 x 4) | 43,898 after clock-tree synthesis | | | no setup miss after global routing | no hold violation after global routing (6,018 hold buffers) | | | stopped | 10.6 GB in detailed routing |
 
-Three runs at two cores each, two synthesis runs and the Verilator builds of the gate-level and
-top-level tests did not fit the 24 GiB together. The detailed routers grew to 3.5 to 6.5 GB each,
-the kernel killed `mtr_cmem_layout`, and we stopped `mtr_apply_tile_small`, `mtr_admm_small`
-and `mtr_io_dlq_layout` to keep the others alive.
+`mtr_admm_small` reached detailed routing after 40 minutes of global routing with its hold
+repair, and was stopped at 20% of the first detailed-routing pass, at 10.6 GB, to leave memory
+to the test runs of the session. It is not an attempt. `mtr_apply_tile_small` and
+`mtr_gram_norm_layout` were stopped at 30% of their first pass, because they do not hold their
+units' worst paths, and their slots went to `mtr_apply_out_layout` and `mtr_gram_zf_layout`.
 
-Two runs cannot close at the unit level as the contracts stand. The bind and claim answer of
-`mtr_cmem` and the `act_req` output of `mtr_sched_ten` are combinational from an input port to
-an output port, which two half-period budgets leave 5 ps for, and the clock shift moves both
-budgets alike. Both pass at `mtr_top` with the unit abstracts (see "Failing paths of the
-units"). This is the second attempt of `mtr_cmem_layout`, `mtr_admm_small` and
-`mtr_io_dlq_layout`, and the misses are listed in the README.
+Earlier runs, which do not count (RTL of `60f6c6c` and `f6aa3c4`): `mtr_cmem_layout` was killed
+by the kernel for memory in detailed routing, with setup -855.7 ps at `cm_sch_claim_base[6]`
+after global routing (the bind and claim answer, combinational by its contract) and hold
+-36.5 ps at a macro data pin after clock-tree synthesis; `mtr_sched_ten_layout` showed setup
+-455.2 ps at the output `act_req` after global routing, a path from an input port to an output
+port; `mtr_io_dlq_layout` was stopped in floorplan; `mtr_csr_page_layout` has not started.
+
+The bind and claim answer of `mtr_cmem` and the `act_req` output of `mtr_sched_ten` are
+combinational from an input port to an output port, which two half-period budgets leave 5 ps
+for. Their runs need the budgets that the enclosing design leaves those ports (the arrival and
+required times of `make synth-top`, or of the enclosing unit's own `make synth-unit` at the
+layout size for a sub-block), and the SDC does not yet state them.
 
 ## Gate level
 
