@@ -294,7 +294,7 @@ drives a macro data pin. Each of them is timed at `mtr_top` (below). The tightes
 register-to-register path is in `mtr_filt`, 62 levels from `u_inv/layers` to `u_inv/exp_min`
 (+199.2 ps at WC, +1,720.4 ps at BC). In `mtr_sched` the turn credits give a 48-level path from one
 tenant's registered offer through the arbiter to another tenant's interval deficit (+916.1 ps
-at WC), which is no path from a job table, since the offers are registers.
+at WC). The offers are registers, so the path starts at the offer and not in a job table.
 
 ### Failing paths of the units
 
