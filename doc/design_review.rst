@@ -261,9 +261,14 @@ requirements and the changed plan alone.
        for reasons outside its own consumer, which the backlog bound
        counted as the tenant's own wait.
      - medium
-     - None in this change. The egress share of ``llr_m`` is outside the
-       scheduler and is listed as an open issue.
-     - not covered.
+     - Closed later. Tenants with a beat and a credit share ``llr_m`` in
+       proportion to their declared rates (share counters refilled at a
+       round end in the choice cycle), and the stream specification states
+       the share and the egress rule a tenant's partition must keep.
+     - ``mtr_io`` unit case of two backlogged tenants against a model of
+       the share, the ``a_share_*`` assertions of the stream checker, and
+       the top-level test egress_share (two 100 MHz tenants at 16 layers
+       and 256-QAM, one with a slow consumer).
    * - An AUTO batch might be chosen with both ADMM slots of its tenant
        busy.
      - low
