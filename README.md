@@ -107,17 +107,22 @@ Longer runs are kept out of CI, which holds a shorter form of each:
 
 Figures come from the make target named beside them, on the full build
 (64 antennas, 16 layers, 4 tenants) unless stated. The long targets
-`make test-isolation`, `make test-throughput2-slot`, `make test-mix4-slot`
-and `make test-accuracy` were not run again after the per-job settings and
-the tile-op charge at 8 x 4 changed the RTL. Their rows are from the tree
-before, and only their short forms in `make test` ran on this one.
+`make test-throughput2-slot` and `make test-mix4-slot` were not run again
+after the turn credits changed the RTL. Their rows are from the tree
+before, and only their short forms in `make test` ran on this one (four
+symbols of `throughput2` at 11,042 to 11,119 cycles, three of `mix4`
+below).
 
 | item | target | result | make target |
 |---|---|---|---|
 | last LLR after the first subcarrier, two 100 MHz MMSE carriers, 256-QAM, interleaved at the FFT rate, 10% TREADY low, 14 symbols | 11,400 cycles | 11,027 to 11,174 cycles | `make test-throughput2-slot` |
 | the same, each symbol in one burst at one vector per cycle | 11,400 cycles | 11,009 to 11,151 cycles | `make test-throughput2-slot` |
-| isolation: tenant B bit-identical to B alone, no deadline miss, every batch within the reserved-share bound (8 antennas, 4 layers) | 200 of 200 scenarios | 200 of 200, smallest margin to the bound 123 cycles (25-cycle result latency) | `make test-isolation` |
-| one ADMM (K = 3) and one MMSE 100 MHz carrier, 10% TREADY low | 11,400 cycles | 11,183 to 11,230 cycles over three symbols | `make test` (admm_mmse_mix) |
+| isolation: tenant B bit-identical to B alone, no deadline miss, every batch within the reserved-share bound (8 antennas, 4 layers) | 200 of 200 scenarios | 200 of 200, smallest margin to the bound 2,739 cycles; also 100 of 100 of the four-tenant mix and 100 of 100 of the ADMM mix at 8 x 4, and 20 of 20 of the ADMM mix at full size (smallest margin 2,434 cycles) | `make test-isolation` |
+| 100 MHz MMSE tenant beside 40 + 40 + 20 MHz tenants at ADMM and AUTO, K = 8, rings at the host page's smallest, 10% TREADY low, 14 symbols | no OVERFLOW, no deadline miss, the 100 MHz tenant exact | passes at both sizes; ring peak of the 100 MHz tenant 179 of its bound 692 (ADMM on all three) and 119 of 704 (AUTO) | `make test-isolation-admm-slot` |
+| 100 MHz DL-only ZF tenant beside a 100 MHz MMSE tenant draining 1,000 vectors, 10% TREADY low | ZF output identical to its run alone, no OVERFLOW | passes; layer-ring peak 79 of its bound 526 (61 alone) | `make test` (dl_zf_beside_mmse) |
+| two 100 MHz tenants at 16 layers and 256-QAM, one with a consumer that returns a credit at most every 8 cycles | the other tenant identical to its run alone, no OVERFLOW | passes; its last LLR 8,529 to 8,536 cycles after the first subcarrier (8,511 to 8,515 alone) | `make test` (egress_share) |
+| turn-credit arbiter: RSV 20, quantum one, debt, disable with admitted jobs, refused enable, ZF at the slot boundary, late AUTO charge, choice in the strobe cycle | each passes against the model and fails on the batch arbiter | 8 of 8 at both sizes | `make test` (arb_*) |
+| one ADMM (K = 3) and one MMSE 100 MHz carrier, 10% TREADY low, MMSE reservation 3,744 beside 5,800 | 11,400 cycles | 11,129 to 11,189 cycles over three symbols | `make test` (admm_mmse_mix) |
 | fixed-point MMSE symbol error against double precision, 2,000 i.i.d. Rayleigh 64x16 channels (bit-accurate model) | at least 38 dB below signal | 67.9 dB below signal | `make test-accuracy` |
 | uncoded 64-QAM BER at 1e-3, fixed point against double precision, MMSE (bit-accurate model) | within 0.3 dB | 0.05 dB (5.86 dB against 5.81 dB) | `make test-accuracy` |
 | the same for ADMM at K = 3 against double-precision ADMM | within 0.3 dB | 0.03 dB (5.85 dB against 5.82 dB); ADMM against MMSE +0.01 dB | `make test-accuracy` |
@@ -126,11 +131,11 @@ before, and only their short forms in `make test` ran on this one.
 | LDL throughput per group | at most 256 cycles | 236 cycles | `make test-mtr_ldl` |
 | filter throughput per group, MMSE, ADMM and ZF | at most 300 cycles | 289 cycles | `make test-mtr_filt` |
 | 16 layers, 256-QAM then 64-QAM, one vector per cycle | one vector per cycle | 2,304 vectors in 2,433 cycles | `make test` (throughput16) |
-| smallest margin of a reserved batch to the wait bound, four tenants | no negative margin | 183 cycles (25-cycle result latency) | `make test` (reserved_wait) |
-| charge of a tenant at its reservation beside a tenant flooding short batches, three intervals | the model's job cost | 3,303 of 3,323 in every interval, equal to the model | `make test` (sched_flood) |
-| 100 + 40 + 40 + 20 MHz at 256-QAM, ADMM on the 20 MHz tenant, 10% TREADY low, 14 symbols: ring peak of the 100 MHz tenant | within its bound of 453 | 184 entries | `make test-mix4-slot` |
+| smallest margin of a reserved batch to the wait bound, four tenants | no negative margin | 3,745 cycles against a bound of 3,803 after the batch is ready | `make test` (reserved_wait) |
+| charge of a tenant at its reservation beside a tenant flooding short batches, three intervals | the model's job cost | 3,303 of 5,184 in every interval, equal to the model | `make test` (sched_flood) |
+| 100 + 40 + 40 + 20 MHz at 256-QAM, ADMM on the 20 MHz tenant, 10% TREADY low, 3 symbols: ring peak of the 100 MHz tenant | within its bound of 778 | 131 entries | `make test` (mix4) |
 | deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 39 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`, M03, M14, M21 and M27 put back): 31 killed, 6 proved equivalent by eqy, 2 waived, 1 left the table because its line is gone | `make mutants` |
-| full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | `mtr_top` with the eleven unit abstracts: setup +106.0 ps WC and +942.8 ps BC, worst path between units +1,301.7 ps, hold +6.1 / +15.0 ps; every unit's register paths pass, port-to-port paths of five units fail only their half-period unit budgets, two macro holds miss at unit level (`syn/README.md`) | `make synth` |
+| full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | `mtr_top` with the eleven unit abstracts of the earlier RTL: setup +106.0 ps WC and +942.8 ps BC, worst path between units +1,301.7 ps, hold +6.1 / +15.0 ps; every unit's register paths pass, also in `mtr_sched` (+916.1 ps), `mtr_csr` (+2,033.2 ps) and `mtr_io` (+1,002.3 ps) after the arbiter revision; port-to-port paths of five units fail only their half-period unit budgets, two macro holds miss at unit level; `mtr_top` not timed again (`syn/README.md`) | `make synth` |
 | layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4 | no negative setup or hold slack, every net routed, no router DRC violation | no run has reached `finish`; hold closed by repair in every run that reached global routing, setup misses only on contract port-to-port paths (`mtr_cmem_layout` -855.7 ps, `mtr_sched_ten_layout` -455.2 ps), see `syn/README.md` | `make pnr`, `make pnr-report` |
 | layout-size netlists of the units in six groups inside the RTL of the others, `mmse_layers` in every group, `admm_iters` and `dl_layers` beside `mtr_io`, `mtr_admm` and `mtr_dlout`, in Verilator | passes | five groups pass (ten units); the `mtr_filt` group has not finished its build | `make test-gate` |
 | the same groups from unknown state through reset in Icarus | every control output known from the first cycle after reset | all six groups pass | `make test-gate-x` |
