@@ -48,7 +48,7 @@ report() {
   local usage
   usage=$(cat $root/$run/logs/asap7/$run/base/*.log 2>/dev/null | awk '
     /^Elapsed time: .*Peak memory:/ {
-      n = split($3, part, ":"); sub(/\[.*/, "", part[n])
+      elapsed = $3; sub(/\[.*/, "", elapsed); n = split(elapsed, part, ":")
       seconds += (n == 3) ? part[1] * 3600 + part[2] * 60 + part[3] : part[1] * 60 + part[2]
       memory = $NF; sub(/KB\./, "", memory); if (memory + 0 > peak) peak = memory + 0
       steps++

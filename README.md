@@ -136,7 +136,7 @@ below).
 | 100 + 40 + 40 + 20 MHz at 256-QAM, ADMM on the 20 MHz tenant, 10% TREADY low, 3 symbols: ring peak of the 100 MHz tenant | within its bound of 778 | 131 entries | `make test` (mix4) |
 | deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 39 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`, M03, M14, M21 and M27 put back): 31 killed, 6 proved equivalent by eqy, 2 waived, 1 left the table because its line is gone | `make mutants` |
 | full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | `mtr_top` with the eleven unit abstracts of the earlier RTL: setup +106.0 ps WC and +942.8 ps BC, worst path between units +1,301.7 ps, hold +6.1 / +15.0 ps; every unit's register paths pass, also in `mtr_sched` (+916.1 ps), `mtr_csr` (+2,033.2 ps) and `mtr_io` (+1,002.3 ps) after the arbiter revision; port-to-port paths of five units fail only their half-period unit budgets, two macro holds miss at unit level; `mtr_top` not timed again (`syn/README.md`) | `make synth` |
-| layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4 | no negative setup or hold slack, every net routed, no router DRC violation | no run has reached `finish`; hold closed by repair in every run that reached global routing, setup misses only on contract port-to-port paths (`mtr_cmem_layout` -855.7 ps, `mtr_sched_ten_layout` -455.2 ps), see `syn/README.md` | `make pnr`, `make pnr-report` |
+| layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4 | no negative setup or hold slack, every net routed, no router DRC violation | three runs closed, each holding its unit's worst register path at the layout size: `mtr_gram_zf_layout` (setup +1,217.6 / +1,356.9 ps, hold +44.7 / +0.6 ps), `mtr_apply_out_layout` (+64.5 / +827.7, +48.5 / +27.6) and `mtr_demap_param_layout` (+1,071.0 / +1,306.1, +58.4 / +25.5), 0 unrouted, 0 DRC; the other units have no closed run (`syn/README.md`) | `make pnr-report` |
 | layout-size netlists of the units in six groups inside the RTL of the others, `mmse_layers` in every group, `admm_iters` and `dl_layers` beside `mtr_io`, `mtr_admm` and `mtr_dlout`, in Verilator | passes | five groups pass (ten units); the `mtr_filt` group has not finished its build | `make test-gate` |
 | the same groups from unknown state through reset in Icarus | every control output known from the first cycle after reset | all six groups pass | `make test-gate-x` |
 | line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.5% of lines, 98.5% of branches, every cover point | `make coverage` |
@@ -160,7 +160,10 @@ Not built or not run yet:
   fails. At the layout size `mtr_top` has 1,632,440 cells, so every unit is
   laid out whole, at 4 antennas and 4 layers or as a sub-block that holds
   its worst register path at the layout size (`syn/README.md`, "What is
-  laid out"). Closed so far: LAYOUT_CLOSED. `mtr_admm_small` reached
+  laid out"). Closed this session, each with no negative slack at WC and
+  BC, no unrouted net and no router DRC violation: `mtr_gram_zf_layout`
+  (12,420 cells), `mtr_apply_out_layout` (27,219 cells, setup +64.5 ps at
+  WC) and `mtr_demap_param_layout` (26,299 cells). `mtr_admm_small` reached
   detailed routing and was stopped at 10.6 GB to leave memory to the test
   runs (not an attempt). `mtr_ldl`, `mtr_dlout` and `mtr_filt` have no
   sub-block that holds both ends of their worst path within about 30,000

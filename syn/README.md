@@ -416,11 +416,11 @@ tree):
 | unit | cells at the layout size | worst register path, WC slack and depth | macros at the layout size | run that holds it |
 |---|---|---|---|---|
 | `mtr_filt` | 542,685 | `u_out/u_var/var_len[4]` to `u_out/header[152]`, +1,076.3 ps, 43 | filter buffer (`fakeregfile_128x64`) | none. The path runs from `mtr_filt_var` into the header of `mtr_filt_out` (with `mtr_filt_quant`, about 101,000 cells). The next path, +1,077.9 ps, runs from `pipe_i` of `mtr_filt_inv` into `mtr_filt_intf` (142,590 cells with `mtr_filt_inv`) |
-| `mtr_apply` | 252,093 | `u_out/wide_tile_s6` to `u_out/wide_y[30]`, +1,379.0 ps, 35 | none | `mtr_apply_out_layout` (25,669 cells) |
+| `mtr_apply` | 252,093 | `u_out/wide_tile_s6` to `u_out/wide_y[30]`, +1,379.0 ps, 35 | none | `mtr_apply_out_layout` (25,669 cells in the unit's synthesis) |
 | `mtr_gram` | 168,264 | `u_zf/u_recip/out_mant[18]` to `u_zf/prod[55]`, +1,535.7 ps, 31 | none (the H buffer is 4,096 bits of flip-flops) | `mtr_gram_zf_layout` (12,926 cells) |
 | `mtr_ldl` | 126,365 | `u_pivot/rcp_k_pipe[6][1]` to `w_prod_re_s1[3][46]`, +1,297.1 ps, 36 | none | none. The path starts in `mtr_ldl_pivot` and ends in the top of `mtr_ldl` |
 | `mtr_dlout` | 126,716 | `dlo_io_vec[107]` to `power_s4[127]`, +1,565.4 ps, 32 | none | none. Both ends are in the top of `mtr_dlout` |
-| `mtr_demap` | 103,044 | `u_param/g_lane[1].mu_h1[1]` to `u_param/g_lane[1].prod_dly[0][28]`, +1,494.7 ps, 33 | none | `mtr_demap_param_layout` (the same path is in `u_admm_param`) |
+| `mtr_demap` | 103,044 | `u_param/g_lane[1].mu_h1[1]` to `u_param/g_lane[1].prod_dly[0][28]`, +1,494.7 ps, 33 | none | `mtr_demap_param_layout` (26,632 cells; the same path is in `u_admm_param`) |
 | `mtr_admm` | 64,704 (earlier run) | not taken | 42 `fakeregfile_128x64` at the small size | `mtr_admm_small` (the whole unit at its small size) |
 | `mtr_cmem` | 9,026 (earlier run) | whole unit | eight `fakeram7_64x256` | `mtr_cmem_layout` (the whole unit) |
 | `mtr_sched`, `mtr_csr`, `mtr_io` | not taken on the revised RTL | | `mtr_sched` charge table, `mtr_io` rings, egress and DL queue (`fakeregfile_128x64`) | not yet |
@@ -473,8 +473,8 @@ of the same session, at a load of 8 to 15.
 | unit | run | what the run leaves out | cells | area (um²) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | DRC | flow time | peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `mtr_gram` | `mtr_gram_zf_layout` | the Gram MAC array, normalization, H buffer and ranking | 12,420 | 1,525.7 | 39.5% | +1,217.6 / +1,356.9 | +44.7 / +0.6 | 0 | 0 | 63.6 min | 3.8 GB |
-APPLY_ROW
-DEMAP_ROW
+| `mtr_apply` | `mtr_apply_out_layout` | the four tiles, the coefficient registers and the prefetch | 27,219 | 3,186.7 | 42.6% | +64.5 / +827.7 | +48.5 / +27.6 | 0 | 0 | 135.2 min | 7.9 GB |
+| `mtr_demap` | `mtr_demap_param_layout` | the layer datapaths, the ADMM parameter unit (the same module) and the header path | 26,299 | 3,526.7 | 40.5% | +1,071.0 / +1,306.1 | +58.4 / +25.5 | 0 | 0 | 88.1 min | 7.6 GB |
 | `mtr_admm` | `mtr_admm_small` | three of the four tiles (one tile at 4 x 4) | 43,898 after clock-tree synthesis | | | no setup miss after global routing | no hold violation after global routing (6,018 hold buffers) | | | stopped | 10.6 GB in detailed routing |
 
 `mtr_admm_small` reached detailed routing after 40 minutes of global routing with its hold
