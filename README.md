@@ -139,7 +139,7 @@ below).
 | layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4 | no negative setup or hold slack, every net routed, no router DRC violation | three runs closed, each holding its unit's worst register path at the layout size: `mtr_gram_zf_layout` (setup +1,217.6 / +1,356.9 ps, hold +44.7 / +0.6 ps), `mtr_apply_out_layout` (+64.5 / +827.7, +48.5 / +27.6) and `mtr_demap_param_layout` (+1,071.0 / +1,306.1, +58.4 / +25.5), 0 unrouted, 0 DRC; the other units have no closed run (`syn/README.md`) | `make pnr-report` |
 | layout-size netlists of the units in six groups inside the RTL of the others, `mmse_layers` in every group, `admm_iters` and `dl_layers` beside `mtr_io`, `mtr_admm` and `mtr_dlout`, in Verilator | passes | five groups pass (ten units); the `mtr_filt` group has not finished its build | `make test-gate` |
 | the same groups from unknown state through reset in Icarus | every control output known from the first cycle after reset | all six groups pass | `make test-gate-x` |
-| line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.5% of lines, 98.5% of branches, every cover point | `make coverage` |
+| line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.4% of lines, 98.5% of branches, every cover point | `make coverage` |
 | SymbiYosys proofs and covers at two tenants: scheduler completion order and ownership, arbitration and wait bound, coefficient-memory partition, bank starts and banks, FIFO | every proof passes | 18 of 18 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
 
 The RTL is bit-matched against the same model by the unit tests of
@@ -202,17 +202,13 @@ Not built or not run yet:
   worst slack). The operand paths of `mtr_apply` keep 166 ps of margin
   before placement, and one `io_ap_lvec` bit reaches 64 multipliers.
 - CI time was not taken on an idle machine. The last fresh-clone
-  `.ci/run` with an empty HOME ran on the 8-core machine beside layout,
-  synthesis and gate-level runs (load average 15 to 22). Lint, test (200
-  results), elab and formal (17 proofs) took about 40 minutes of wall
-  time there, and coverage and the mutant stage about 15 more. That run
-  was on the tree before the last fixes. Its test stage failed on the
-  three ADMM-load tests at 8 antennas and 4 layers, now known failures,
-  and coverage failed on one exclusion whose source line had moved. After
-  the fix the coverage report passed on the same data (99.5% of lines,
-  98.5% of branches, every cover point). The whole run on an idle 8-core
-  machine was about 29 minutes before this work. On 2 cores we expect
-  about 85 minutes from the CPU time, which has not been checked.
+  `.ci/run` with an empty HOME (lint, test, elab, formal with 18 proofs,
+  coverage and mutants) ran on the 8-core machine while one layout run
+  finished its reports: 282 passed, 0 failed, 0 known failures in 22.3
+  minutes of wall time (146 CPU minutes). It ran on the tree before the
+  last commits, which touch only the README, `syn/README.md` and
+  `syn/pnr_report.sh` (not part of CI). On 2 cores we expect about 80
+  minutes from the CPU time, which has not been checked.
 - Formal: the whole scheduler is proved only to a bound. With the full
   environment `mtr_sched/bmc` ends at depth 16 (admissions, aborts and
   activations, no array op). Array, tile and DL ops and UL and DL OK
