@@ -265,6 +265,15 @@ synth-top: syn-check syn-copy
 
 # One line per unit and for mtr_top from the SUMMARY line of each timing log. A missing log or
 # line fails the target.
+# Port budgets of a sub-block from the run of its enclosing unit, which must have been made at the
+# same size: make syn-budget SYN_TOP=<unit> SYN_SIZE=layout SYN_BUDGET_INST=<instance>
+# SYN_BUDGET_PINS="<pin patterns>". The BUDGET lines of 1_5_budget.log go into the SDC table.
+.PHONY: syn-budget
+syn-budget:
+	@test -f $(SYN_RESULTS)/1_3_models.v || { echo "no synthesis of $(SYN_TOP) at $(SYN_SIZE)"; exit 1; }
+	$(SYN_STA) RUN_SCRIPT=$(CURDIR)/syn/budget.tcl RUN_LOG_NAME_STEM=1_5_budget \
+	  SYN_BUDGET_INST=$(SYN_BUDGET_INST) SYN_BUDGET_PINS="$(SYN_BUDGET_PINS)"
+
 synth-report:
 	@mkdir -p $(SYN_ROOT); status=0; { \
 	echo "top cells area_um2 setup_wc setup_bc internal_setup_wc hold_wc hold_bc"; \

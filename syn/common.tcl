@@ -39,6 +39,27 @@ proc model_lib { module corner } {
   return $::results/[lindex $module end]_$corner.lib
 }
 
+# Modelled modules are dropped from the netlist so that their instances link to the models. The
+# result is the netlist that the timing scripts read.
+proc load_models { } {
+  set results $::results
+  set netlist [read_file $results/1_3_models.v]
+  foreach module [model_modules $netlist] {
+    set module [lindex $module end]
+    foreach corner {WC BC} {
+      read_liberty -corner $corner [model_lib $module $corner]
+    }
+    set start [string first "module $module " $netlist]
+    set previous [string last "endmodule" $netlist $start]
+    set start [expr {$previous < 0 ? 0 : $previous + 9}]
+    set stop [string first "endmodule" $netlist $start]
+    set netlist [string replace $netlist $start [expr {$stop + 9}] ""]
+  }
+  set channel [open $results/1_4_sta.v w]
+  puts -nonewline $channel $netlist
+  close $channel
+}
+
 proc abstract_lib { unit corner } {
   return $::env(SYN_ABSTRACT_DIR)/${unit}_$corner.lib
 }

@@ -33,3 +33,36 @@ set_input_delay -max [expr {$input_budget_max + $clock_insertion}] -clock clk $d
 set_input_delay -min [expr {$input_budget_min + $clock_insertion}] -clock clk $data_inputs
 set_output_delay -max [expr {$output_budget_max - $clock_insertion}] -clock clk [all_outputs]
 set_output_delay -min [expr {$output_budget_min - $clock_insertion}] -clock clk [all_outputs]
+
+# BUDGETS OF PORT-TO-PORT PATHS
+# A path that runs combinationally from an input port of a layout run's top to an output port
+# would meet the two half-period budgets only with no logic. Such ports take the arrival (input)
+# and required time (output) that the enclosing design gives the same pins, from make syn-budget
+# on the source run. An output's -max is the period less its required time and its -min the
+# negative of its hold time. The clock insertion shift applies as above. make pnr-report checks
+# that the period less both -max budgets covers the path's own delay in the source run.
+#
+#   top           ports        dir     -max     -min   source run and RTL
+set port_budgets {
+  {mtr_csr_host   host_word*   input   230.7    50.7   {make synth-unit SYN_TOP=mtr_csr SYN_SIZE=layout, u_host, 59f4bff}}
+  {mtr_csr_host   host_rdata*  output  107.5    20.0   {make synth-unit SYN_TOP=mtr_csr SYN_SIZE=layout, u_host, 59f4bff}}
+}
+#   top           from         to          own delay (ps)  reason
+set port_paths {
+  {mtr_csr_host   host_word    host_rdata  470.3  {the host page's read select: the word index of the APB access picks the read data, and mtr_csr registers both sides}}
+}
+
+set run_top [expr {[info exists ::env(DESIGN_NAME)] ? $::env(DESIGN_NAME) : ""}]
+foreach budget $port_budgets {
+  lassign $budget budget_top budget_ports budget_direction budget_max budget_min
+  if { $budget_top ne $run_top } {
+    continue
+  }
+  if { $budget_direction eq "input" } {
+    set_input_delay -max [expr {$budget_max + $clock_insertion}] -clock clk [get_ports $budget_ports]
+    set_input_delay -min [expr {$budget_min + $clock_insertion}] -clock clk [get_ports $budget_ports]
+  } else {
+    set_output_delay -max [expr {$budget_max - $clock_insertion}] -clock clk [get_ports $budget_ports]
+    set_output_delay -min [expr {$budget_min - $clock_insertion}] -clock clk [get_ports $budget_ports]
+  }
+}

@@ -74,4 +74,20 @@ fi
   done
   exit $status
 } | column -t
-exit ${PIPESTATUS[0]}
+status=${PIPESTATUS[0]}
+
+# PORT BUDGETS
+# Each run is checked against its own copy of the SDC.
+here=$(cd "$(dirname "$0")" && pwd)
+for run in "$@"; do
+  sdc=$root/$run/syn/constraint.sdc
+  if [ ! -f $sdc ]; then
+    echo "$run: no SDC $sdc" >&2
+    status=1
+  elif ! grep -q '^set port_paths' $sdc; then
+    echo "$run: its SDC has no port budget table, so every port kept the half-period budget"
+  elif ! tclsh $here/budget_check.tcl $sdc ${run%_*}; then
+    status=1
+  fi
+done
+exit $status
