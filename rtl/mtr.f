@@ -50,6 +50,7 @@ rtl/io/mtr_io_dlpkt.v
 rtl/io/mtr_io_dlq.v
 rtl/io/mtr_io_egress.v
 rtl/io/mtr_io_ingress.v
+rtl/io/mtr_io_out.v
 rtl/io/mtr_io_pack.v
 rtl/ldl/mtr_ldl.v
 rtl/ldl/mtr_ldl_pivot.v

@@ -319,13 +319,13 @@ bind mtr_io mtr_cov_io #(
     .rst_n         (rst_n),
     .llr_last      (llr_m_tvalid && llr_m_tready && llr_m_tlast),
     .llr_status    (llr_m_tuser),
-    .vec_acc       (u_pack.vec_acc),
-    .vec_ten       (2'(u_pack.vec_ten)),
-    .vec_aligned   (u_pack.vec_aligned),
-    .vec_close     (u_pack.vec_close),
-    .term_hit      (u_pack.term_hit),
-    .term_ten      (2'(u_pack.term_ten)),
-    .term_fill_zero(u_pack.fill[u_pack.term_ten] == 0)
+    .vec_acc       (u_out.u_pack.vec_acc),
+    .vec_ten       (2'(u_out.u_pack.vec_ten)),
+    .vec_aligned   (u_out.u_pack.vec_aligned),
+    .vec_close     (u_out.u_pack.vec_close),
+    .term_hit      (u_out.u_pack.term_hit),
+    .term_ten      (2'(u_out.u_pack.term_ten)),
+    .term_fill_zero(u_out.u_pack.fill[u_out.u_pack.term_ten] == 0)
 );
 
 bind mtr_demap mtr_cov_demap u_cov_demap (

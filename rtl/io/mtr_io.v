@@ -295,8 +295,6 @@ module mtr_io #(
       ten_idle <= ~(csr_ten_en | sch_csr_live);
     end
   end
-  wire [TEN-1:0] egr_park;
-  wire [TEN-1:0] pack_hold = ten_rst | egr_park;
 
   // Input streams never stall, so TREADY follows the synchronized reset only.
   assign ul_ant_s_tready = {LANES{rst_n}};
@@ -499,28 +497,19 @@ module mtr_io #(
       .drop_code  (lay_drop_code)
   );
 
-  // LLR PACKER
-  wire [TEN*2-1:0] egr_alloc;
-  wire [TEN*2-1:0] egr_opened;
-  wire [1:0] egr_wr_en;
-  wire [2*(EGR_AW-1)-1:0] egr_wr_row;
-  wire [2*(LLR_BEAT_W+1+LLR_TUSER_W)-1:0] egr_wr_data;
-  wire [TEN_W-1:0] commit_ten;
-  wire [1:0] commit_beats;
-  wire [TEN-1:0] commit_gap;
-  wire commit_tail;
-  wire [TEN_W-1:0] commit_tail_ten;
-
-  mtr_io_pack #(
+  // LLR PACKER, EGRESS AND LLR_M
+  mtr_io_out #(
       .ANT(ANT),
       .LAY(LAY),
       .TEN(TEN)
-  ) u_pack (
+  ) u_out (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .ten_rst             (pack_hold),
-      .egr_base            (csr_host_egr_base),
-      .egr_size            (csr_host_egr_size),
+      .ten_rst             (ten_rst),
+      .ten_idle            (ten_idle),
+      .csr_host_egr_base   (csr_host_egr_base),
+      .csr_host_egr_size   (csr_host_egr_size),
+      .csr_host_rate       (csr_host_rate),
       .dm_io_valid         (dm_io_valid),
       .dm_io_meta          (dm_io_meta),
       .dm_io_llr           (dm_io_llr),
@@ -534,50 +523,14 @@ module mtr_io #(
       .io_sch_closed_tenant(io_sch_closed_tenant),
       .io_sch_closed_jid   (io_sch_closed_jid),
       .io_sch_closed_status(io_sch_closed_status),
-      .alloc               (egr_alloc),
-      .opened              (egr_opened),
-      .wr_en               (egr_wr_en),
-      .wr_row              (egr_wr_row),
-      .wr_data             (egr_wr_data),
-      .commit_ten          (commit_ten),
-      .commit_beats        (commit_beats),
-      .commit_gap          (commit_gap),
-      .commit_tail         (commit_tail),
-      .commit_tail_ten     (commit_tail_ten)
-  );
-
-  // EGRESS AND LLR_M
-  mtr_io_egress #(
-      .ANT(ANT),
-      .LAY(LAY),
-      .TEN(TEN)
-  ) u_egress (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ten_rst        (ten_rst),
-      .ten_idle       (ten_idle),
-      .egr_park       (egr_park),
-      .egr_base       (csr_host_egr_base),
-      .egr_size       (csr_host_egr_size),
-      .rate           (csr_host_rate),
-      .alloc          (egr_alloc),
-      .opened         (egr_opened),
-      .wr_en          (egr_wr_en),
-      .wr_row         (egr_wr_row),
-      .wr_data        (egr_wr_data),
-      .commit_ten     (commit_ten),
-      .commit_beats   (commit_beats),
-      .commit_gap     (commit_gap),
-      .commit_tail    (commit_tail),
-      .commit_tail_ten(commit_tail_ten),
-      .io_sch_egr_room(io_sch_egr_room),
-      .llr_credit     (llr_credit),
-      .llr_m_tdata    (llr_m_tdata),
-      .llr_m_tvalid   (llr_m_tvalid),
-      .llr_m_tready   (llr_m_tready),
-      .llr_m_tlast    (llr_m_tlast),
-      .llr_m_tdest    (llr_m_tdest),
-      .llr_m_tuser    (llr_m_tuser)
+      .io_sch_egr_room     (io_sch_egr_room),
+      .llr_credit          (llr_credit),
+      .llr_m_tdata         (llr_m_tdata),
+      .llr_m_tvalid        (llr_m_tvalid),
+      .llr_m_tready        (llr_m_tready),
+      .llr_m_tlast         (llr_m_tlast),
+      .llr_m_tdest         (llr_m_tdest),
+      .llr_m_tuser         (llr_m_tuser)
   );
 
   // DL PACKETS
