@@ -283,18 +283,7 @@ module mtr_io #(
     end
   end
 
-  // A disabled tenant keeps its rings and packets while it is live, so that its admitted jobs run
-  // to their end. Only a tenant that is neither enabled nor live is held at its partition bases.
-  // The hold is registered to keep the enable off the close-report path. An idle tenant has no
-  // job, so its beats are dropped in the cycle after an enable as before it.
-  reg [TEN-1:0] ten_idle;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ten_idle <= {TEN{1'b1}};
-    end else begin
-      ten_idle <= ~(csr_ten_en | sch_csr_live);
-    end
-  end
+  wire [TEN-1:0] ten_idle;  // neither enabled nor live, registered in u_out
 
   // Input streams never stall, so TREADY follows the synchronized reset only.
   assign ul_ant_s_tready = {LANES{rst_n}};
@@ -506,6 +495,8 @@ module mtr_io #(
       .clk                 (clk),
       .rst_n               (rst_n),
       .ten_rst             (ten_rst),
+      .csr_ten_en          (csr_ten_en),
+      .sch_csr_live        (sch_csr_live),
       .ten_idle            (ten_idle),
       .csr_host_egr_base   (csr_host_egr_base),
       .csr_host_egr_size   (csr_host_egr_size),

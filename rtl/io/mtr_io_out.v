@@ -8,6 +8,8 @@ module mtr_io_out #(
     clk,
     rst_n,
     ten_rst,
+    csr_ten_en,
+    sch_csr_live,
     ten_idle,
     csr_host_egr_base,
     csr_host_egr_size,
@@ -48,7 +50,9 @@ module mtr_io_out #(
   input wire clk;
   input wire rst_n;
   input wire [TEN-1:0] ten_rst;
-  input wire [TEN-1:0] ten_idle;  // neither enabled nor live
+  input wire [TEN-1:0] csr_ten_en;
+  input wire [TEN-1:0] sch_csr_live;  // admitted jobs not completed
+  output reg [TEN-1:0] ten_idle;  // neither enabled nor live
 
   // CONFIGURATION
   input wire [TEN*EGR_CW-1:0] csr_host_egr_base;
@@ -83,6 +87,19 @@ module mtr_io_out #(
   output wire llr_m_tlast;
   output wire [TID_W-1:0] llr_m_tdest;
   output wire [LLR_TUSER_W-1:0] llr_m_tuser;
+
+  // A disabled tenant keeps its rings and packets while it is live, so that its admitted jobs run
+  // to their end. Only a tenant that is neither enabled nor live is held at its partition bases.
+  // The hold is registered here to keep the enable off the close-report path, in the unit and at
+  // the ports of this block. An idle tenant has no job, so its beats are dropped in the cycle
+  // after an enable as before it.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ten_idle <= {TEN{1'b1}};
+    end else begin
+      ten_idle <= ~(csr_ten_en | sch_csr_live);
+    end
+  end
 
   // A parked tenant holds its write pointer at the partition base like a reset one.
   wire [TEN-1:0] egr_park;
