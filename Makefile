@@ -195,8 +195,8 @@ SYN_FLOW   = flock $(SYN_WORK).lock $(MAKE) --no-print-directory -C $(FLOW_HOME)
 SYN_STA    = $(SYN_FLOW) OPENROAD_EXE=$(shell command -v sta) run
 
 # The RTL record of a unit: a SHA-256 line for every source file it can read, relative to rtl/.
-# A unit reads its own folder, rtl/common and the files of rtl/include that these include.
-syn_rtl_list = (cd $(1) && unit=$(2) && dir=$${unit\#mtr_} && \
+# A unit or sub-block reads its unit's folder, rtl/common and the files of rtl/include that these include.
+syn_rtl_list = (cd $(1) && unit=$(2) && dir=$${unit\#mtr_} && dir=$${dir%%_*} && \
 	{ find $$dir common -maxdepth 1 -type f \( -name '*.v' -o -name '*.vh' \); \
 	  sed -n 's/^ *`include "\([^"]*\)".*/include\/\1/p' $$dir/*.v common/*.v | sort -u | while read f; do \
 	    test -f $$f && echo $$f; done; } | LC_ALL=C sort -u | xargs sha256sum)
