@@ -30,6 +30,7 @@ rtl/demap/mtr_demap_layer.v
 rtl/demap/mtr_demap_param.v
 rtl/dlout/mtr_dlout.v
 rtl/dlout/mtr_dlout_gain.v
+rtl/dlout/mtr_dlout_out.v
 rtl/dlout/mtr_dlout_power.v
 rtl/dlout/mtr_dlout_round.v
 rtl/filt/mtr_filt.v
