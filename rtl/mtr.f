@@ -53,6 +53,7 @@ rtl/io/mtr_io_ingress.v
 rtl/io/mtr_io_pack.v
 rtl/ldl/mtr_ldl.v
 rtl/ldl/mtr_ldl_pivot.v
+rtl/ldl/mtr_ldl_scale.v
 rtl/sched/mtr_sched.v
 rtl/sched/mtr_sched_admit.v
 rtl/sched/mtr_sched_cq.v

@@ -191,7 +191,7 @@ module mtr_ldl #(
 
   // MATRIX STORE
   // Upper triangle with diagonal holds A, strictly lower holds B = L^-1.
-  reg  [    CPX_E-1:0] mat                                  [0:LAY*LAY-1];
+  reg  [    CPX_E-1:0] mat                                               [0:LAY*LAY-1];
 
   // GROUP STATE
   reg                  busy;
@@ -218,14 +218,14 @@ module mtr_ldl #(
   // SOFT RESET
   // A group of a tenant in soft reset is discarded at the take, or dropped at
   // the end of its factorization, and its H buffer slot is given back here.
-  wire [TEN-1:0] rst_hit = csr_ten_rst | csr_ten_in_rst;
-  wire take_drop = gr_ldl_drop || rst_hit[gr_ldl_tenant];
-  wire take = gr_ldl_valid && !busy;
-  wire load = take && !take_drop;
-  wire discard = take && take_drop;
-  reg group_drop;
-  wire drop_now = group_drop || rst_hit[tag_tenant];
-  wire beat_done = out_act && flt_ldl_ready;
+  wire [      TEN-1:0] rst_hit = csr_ten_rst | csr_ten_in_rst;
+  wire                 take_drop = gr_ldl_drop || rst_hit[gr_ldl_tenant];
+  wire                 take = gr_ldl_valid && !busy;
+  wire                 load = take && !take_drop;
+  wire                 discard = take && take_drop;
+  reg                  group_drop;
+  wire                 drop_now = group_drop || rst_hit[tag_tenant];
+  wire                 beat_done = out_act && flt_ldl_ready;
 
   assign ldl_gr_ready = !busy;
 
@@ -493,25 +493,61 @@ module mtr_ldl #(
   );
 
   // ROW OF L^H
-  reg                        w_v_s1;
-  reg        [LAY_IDX_W-1:0] w_k_s1;
-  reg        [     DEXP_W:0] w_shift_s1;
-  reg signed [  WPROD_W-1:0] w_prod_re_s1                          [0:LAY-1];
-  reg signed [  WPROD_W-1:0] w_prod_im_s1                          [0:LAY-1];
-  reg                        w_v_s2;
-  reg        [LAY_IDX_W-1:0] w_k_s2;
-  reg signed [  WPROD_W-1:0] w_half_re_s2                          [0:LAY-1];
-  reg signed [  WPROD_W-1:0] w_half_im_s2                          [0:LAY-1];
-  wire                       w_start = rcp_out_v && (rk != LAST_K);
+  wire                            w_v_s1;
+  wire        [    LAY_IDX_W-1:0] w_k_s1;
+  wire        [         DEXP_W:0] w_shift_s1;
+  wire        [LAY*LAY*CPX_E-1:0] mat_bus;
+  wire        [  LAY*WPROD_W-1:0] w_prod_re_bus;
+  wire        [  LAY*WPROD_W-1:0] w_prod_im_bus;
+  wire signed [      WPROD_W-1:0] w_prod_re_s1  [0:LAY-1];
+  wire signed [      WPROD_W-1:0] w_prod_im_s1  [0:LAY-1];
+  reg                             w_v_s2;
+  reg         [    LAY_IDX_W-1:0] w_k_s2;
+  reg signed  [      WPROD_W-1:0] w_half_re_s2  [0:LAY-1];
+  reg signed  [      WPROD_W-1:0] w_half_im_s2  [0:LAY-1];
+
+  genvar entry_g;
+  generate
+    for (entry_g = 0; entry_g < LAY * LAY; entry_g = entry_g + 1) begin : g_entry
+      assign mat_bus[entry_g*CPX_E+:CPX_E] = mat[entry_g];
+    end
+  endgenerate
+
+  // The index pipe and the first product stage form a module of their own,
+  // which is laid out alone for the unit.
+  mtr_ldl_scale #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_scale (
+      .clk(clk),
+      .rst_n(rst_n),
+      .scale_k(piv_k),
+      .scale_rcp_valid(rcp_out_v),
+      .scale_rcp_mant(rcp_mant),
+      .scale_rcp_exp(rcp_exp),
+      .scale_mat(mat_bus),
+      .scale_rcp_k(rk),
+      .scale_w_valid(w_v_s1),
+      .scale_w_k(w_k_s1),
+      .scale_w_shift(w_shift_s1),
+      .scale_w_prod_re(w_prod_re_bus),
+      .scale_w_prod_im(w_prod_im_bus)
+  );
+
+  generate
+    for (lane_g = 0; lane_g < LAY; lane_g = lane_g + 1) begin : g_w_lane
+      assign w_prod_re_s1[lane_g] = w_prod_re_bus[lane_g*WPROD_W+:WPROD_W];
+      assign w_prod_im_s1[lane_g] = w_prod_im_bus[lane_g*WPROD_W+:WPROD_W];
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      w_v_s1  <= 1'b0;
       w_v_s2  <= 1'b0;
       wnext_v <= 1'b0;
       wnext_k <= {LAY_IDX_W{1'b0}};
     end else begin
-      w_v_s1 <= w_start;
       w_v_s2 <= w_v_s1;
       if (w_v_s2) begin
         wnext_v <= 1'b1;
@@ -524,12 +560,8 @@ module mtr_ldl #(
 
   always @(posedge clk) begin : w_pipe
     integer lane;
-    w_k_s1     <= rk;
-    w_shift_s1 <= {1'b0, rcp_exp} + 6'd4;
-    w_k_s2     <= w_k_s1;
+    w_k_s2 <= w_k_s1;
     for (lane = 0; lane < LAY; lane = lane + 1) begin
-      w_prod_re_s1[lane] <= $signed(mat[rk*LAY+lane][ENT_W-1:0]) * $signed({1'b0, rcp_mant});
-      w_prod_im_s1[lane] <= $signed(mat[rk*LAY+lane][CPX_E-1:ENT_W]) * $signed({1'b0, rcp_mant});
       w_half_re_s2[lane] <= w_prod_re_s1[lane] >>> w_shift_s1;
       w_half_im_s2[lane] <= w_prod_im_s1[lane] >>> w_shift_s1;
       if (w_v_s2) begin
@@ -581,19 +613,19 @@ module mtr_ldl #(
 
   always @(posedge clk) begin
     if (load) begin
-      floor_eff  <= (gr_ldl_floor == {ENT_W{1'b0}}) ? {{(ENT_W - 1) {1'b0}}, 1'b1} : gr_ldl_floor;
-      layers     <= gr_ldl_layers;
-      group_exp  <= gr_ldl_exp;
-      rho_norm   <= gr_ldl_rho;
+      floor_eff <= (gr_ldl_floor == {ENT_W{1'b0}}) ? {{(ENT_W - 1) {1'b0}}, 1'b1} : gr_ldl_floor;
+      layers <= gr_ldl_layers;
+      group_exp <= gr_ldl_exp;
+      rho_norm <= gr_ldl_rho;
       tag_tenant <= gr_ldl_tenant;
-      tag_jid    <= gr_ldl_jid;
-      tag_group  <= gr_ldl_group;
-      tag_lastg  <= gr_ldl_lastg;
-      tag_kind   <= gr_ldl_kind;
-      tag_mask   <= gr_ldl_mask;
-      tag_bank   <= gr_ldl_bank;
-      tag_base   <= gr_ldl_base;
-      tag_hslot  <= gr_ldl_hslot;
+      tag_jid <= gr_ldl_jid;
+      tag_group <= gr_ldl_group;
+      tag_lastg <= gr_ldl_lastg;
+      tag_kind <= gr_ldl_kind;
+      tag_mask <= gr_ldl_mask;
+      tag_bank <= gr_ldl_bank;
+      tag_base <= gr_ldl_base;
+      tag_hslot <= gr_ldl_hslot;
       tag_ngroups <= gr_ldl_ngroups;
       tag_zf_power <= gr_ldl_zf_power;
       tag_auto_thr <= gr_ldl_auto_thr;
@@ -612,27 +644,27 @@ module mtr_ldl #(
     end
   end
 
-  assign ldl_flt_valid     = out_act;
-  assign ldl_flt_row       = out_row;
-  assign ldl_flt_last      = (out_row == LAST_K);
-  assign ldl_flt_exp       = group_exp;
-  assign ldl_flt_rho       = rho_norm;
-  assign ldl_flt_floor     = floored;
-  assign ldl_flt_tenant    = tag_tenant;
-  assign ldl_flt_jid       = tag_jid;
-  assign ldl_flt_group     = tag_group;
-  assign ldl_flt_lastg     = tag_lastg;
-  assign ldl_flt_kind      = tag_kind;
-  assign ldl_flt_layers    = layers;
-  assign ldl_flt_mask      = tag_mask;
-  assign ldl_flt_bank      = tag_bank;
-  assign ldl_flt_base      = tag_base;
-  assign ldl_flt_hslot     = tag_hslot;
-  assign ldl_flt_ngroups   = tag_ngroups;
-  assign ldl_flt_zf_power  = tag_zf_power;
-  assign ldl_flt_auto_thr  = tag_auto_thr;
+  assign ldl_flt_valid       = out_act;
+  assign ldl_flt_row         = out_row;
+  assign ldl_flt_last        = (out_row == LAST_K);
+  assign ldl_flt_exp         = group_exp;
+  assign ldl_flt_rho         = rho_norm;
+  assign ldl_flt_floor       = floored;
+  assign ldl_flt_tenant      = tag_tenant;
+  assign ldl_flt_jid         = tag_jid;
+  assign ldl_flt_group       = tag_group;
+  assign ldl_flt_lastg       = tag_lastg;
+  assign ldl_flt_kind        = tag_kind;
+  assign ldl_flt_layers      = layers;
+  assign ldl_flt_mask        = tag_mask;
+  assign ldl_flt_bank        = tag_bank;
+  assign ldl_flt_base        = tag_base;
+  assign ldl_flt_hslot       = tag_hslot;
+  assign ldl_flt_ngroups     = tag_ngroups;
+  assign ldl_flt_zf_power    = tag_zf_power;
+  assign ldl_flt_auto_thr    = tag_auto_thr;
   assign ldl_flt_admm_budget = tag_admm_budget;
-  assign ldl_flt_drop      = group_drop;
+  assign ldl_flt_drop        = group_drop;
 
   // FLOOR COUNTER AND EVENT
   // Padded to the event fields, the top bits are zero.

@@ -52,8 +52,9 @@ module mtr_ldl_pivot #(
 
 
   // RECIPROCAL OF EACH PIVOT
+  // The pivot index travels beside the reciprocal in mtr_ldl_scale.
   output wire piv_rcp_valid;
-  output wire [LAY_IDX_W-1:0] piv_rcp_k;
+  input wire [LAY_IDX_W-1:0] piv_rcp_k;
   output wire [ENT_W-1:0] piv_rcp_mant;
   output wire [DEXP_W-1:0] piv_rcp_exp;
 
@@ -69,7 +70,6 @@ module mtr_ldl_pivot #(
   output reg [LAY_W-1:0] piv_floor_count;
 
   localparam [ENT_W-1:0] ONE_A = 24'd4194304;  // 1.0 in Q1.22
-  localparam RECIP_LAT = 6;
 
   // PER LAYER RESULTS
   reg [ENT_W-1:0] piv_d[0:LAY-1];
@@ -86,7 +86,6 @@ module mtr_ldl_pivot #(
 
   reg rcp_in_v;
   reg [ENT_W-1:0] rcp_in_x;
-  reg [LAY_IDX_W-1:0] rcp_k_pipe[0:RECIP_LAT];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,16 +96,11 @@ module mtr_ldl_pivot #(
   end
 
   always @(posedge clk) begin : pivot_stage
-    integer stage;
     if (piv_valid) begin
       piv_d[piv_k]     <= piv_val;
       piv_delta[piv_k] <= piv_add;
     end
-    rcp_in_x      <= piv_val;
-    rcp_k_pipe[0] <= piv_k;
-    for (stage = 1; stage <= RECIP_LAT; stage = stage + 1) begin
-      rcp_k_pipe[stage] <= rcp_k_pipe[stage-1];
-    end
+    rcp_in_x <= piv_val;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -138,7 +132,7 @@ module mtr_ldl_pivot #(
   wire rcp_out_v;
   wire [ENT_W-1:0] rcp_mant;
   wire [DEXP_W-1:0] rcp_exp;
-  wire [LAY_IDX_W-1:0] rk = rcp_k_pipe[RECIP_LAT];
+  wire [LAY_IDX_W-1:0] rk = piv_rcp_k;
 
   mtr_recip #(
       .IN_W(ENT_W)
@@ -160,7 +154,6 @@ module mtr_ldl_pivot #(
   end
 
   assign piv_rcp_valid = rcp_out_v;
-  assign piv_rcp_k     = rk;
   assign piv_rcp_mant  = rcp_mant;
   assign piv_rcp_exp   = rcp_exp;
 
