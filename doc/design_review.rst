@@ -655,7 +655,229 @@ specification it changes.
        cycles, so its wait and its own ring depend on the other tenants'
        MMSE backlog.
      - high
-     - Open. One fix is to let a tenant whose next batch waits only on its
-       own drain request, and on its choice keep MMSE ops off the array for
-       the drain cycles, charged to its credit and deficit.
+     - Open. The plan of the drain turn answers it. The plan has been
+       reviewed and is being built (see the review of the drain turn
+       below).
      - not yet covered.
+
+Review of the drain turn
+------------------------
+
+The drain turn gives a tenant the demapper cycles that its ADMM results
+need, so that its drain no longer waits on the other tenants' MMSE load
+(the open high row above). Each of two plans was reviewed from the
+requirements, the plan itself and the specification sections it changes.
+The change is being built, and the rows of the revised plan are not yet
+covered.
+
+First plan
+~~~~~~~~~~
+
+A tenant whose next batch waited only on its own drain offered a drain
+turn of the vectors still to send. The turn was chosen and charged like a
+batch and kept MMSE ops off the array for its cycles. A drain was offered
+whenever the tenant's next batch met the slot rule, and drain offers were
+left out of the choice while a hold was pending. The plan was returned for
+row 1, which needs another mechanism.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 8 47
+
+   * - failing case
+     - severity
+     - proposed fix
+   * - An ADMM carrier at K = 3 on 273 PRBs (RSV 5,820) beside an MMSE
+       carrier at RSV 5,580 that pushes up to its reservation. Each
+       48-vector batch leaves 24 vectors that its own ops do not drain (12
+       on the tail), so the ADMM tenant pays up to 1,644 cycles of drain
+       turns per interval that admission did not count. It falls behind and
+       misses deadlines that it does not miss alone. Counting these drains
+       in admission makes the pair 12,172 cycles, more than a symbol.
+     - high
+     - Drain a job's interior from the tenant's own cycles (a third batch
+       slot is one way), or show that the mix fits with every drain
+       charged. Either is a change of mechanism and needs a new review.
+   * - Drain offers were masked while a hold was pending, so a round end
+       could come while the waiting tenant still had credit. With three
+       tenants draining beside a backlogged MMSE tenant, the MMSE tenant
+       gains two raises that the wait bound does not count.
+     - high
+     - Never mask a drain offer, or queue the holds and derive the new
+       first term of the wait bound.
+   * - A candidate held by the slot rule and also by missing vectors or
+       egress room made no offer. An MMSE or AUTO batch behind a drain, or
+       a job whose first vectors are late, then waited on other tenants'
+       MMSE load, and a partition below 152 beats (16 layers, 256-QAM)
+       waited without bound.
+     - medium
+     - Offer the drain whatever else holds the candidate. An ADMM
+       candidate with a free slot still offers nothing.
+   * - The owner of a demapper cycle behind a matched-filter op had no
+       source. The demapper busy flag covers MMSE ops only, and
+       ``mtr_admm`` sees matched-filter results one cycle too late.
+     - medium
+     - The scheduler tags every issue slot without an MMSE op with its
+       owner, and ``mtr_admm`` adds its own tile ops.
+   * - The worked examples change and the plan gave no figures. The ADMM
+       reservation of 5,800 and the AUTO cost of 4,383 rise, and the AUTO
+       row on the 40 MHz tenants no longer fits with its own extra ring.
+     - medium
+     - State the new costs, reservations, quanta and ring rows, and
+       re-baseline the tests that use them against the model.
+   * - arb_auto_drain could pass on the current design. A backlog of
+       1,000 vectors keeps the MMSE tenant back to back for about 1,000
+       cycles, less than either drain bound.
+     - medium
+     - State a feed that stays back to back longer than the bound, and
+       record the failing run before the fix lands.
+   * - A soft reset that cuts a hold in the cycle of ``csr_ten_rst`` puts
+       the reset on the promote path to ``sch_ap_op_valid``, which is the
+       soft-reset path that already fails timing at the unit.
+     - medium
+     - Cut the hold with the registered reset of the arbiter, and let one
+       more hold cycle pass.
+   * - The formal environment never let the drain count grow. It then
+       excluded the jump to the next slot's count, and with it the stale
+       count and the two drains at the end of a job.
+     - medium
+     - Let the count load any value up to ``BATCH_MAX`` in the cycle after
+       the shown slot goes idle, and never grow otherwise.
+   * - A choice one cycle late after a hold leaves an array cycle that no
+       charge covers, and the occupancy assertion fails.
+     - low
+     - Register the next-state value of the remaining items, so the choice
+       is exact.
+   * - The job-end case allowed one drain wait and 25 cycles. The last two
+       batches of a job both drain, and ``llr_m`` is shared.
+     - low
+     - Allow two drain bounds, measured on ``dm_io_valid``.
+   * - A tail drain chosen after ``sym_stb`` is charged to the next
+       interval, so the tenant's next MMSE job can be up to 60 cycles short
+       of reserved deficit.
+     - low
+     - Count it in the next interval or bound it in X.
+   * - A hold also keeps DL and matched-filter ops off the array, though
+       neither uses the demapper.
+     - low
+     - Optional: count the hold down only in slots without an MMSE op.
+
+Revised plan
+~~~~~~~~~~~~
+
+Each free demapper cycle belongs to the tenant whose op, tile op or hold
+took its issue slot 9 cycles earlier, and that tenant's oldest draining
+slot sends in it. Between two ADMM batches of one job, the matched-filter
+and tile ops of the next batch then drain the previous one. The plan shows
+this for every pair of batch sizes from 12 to 48 vectors and every K from
+1 to 8 at both sizes (83 cycles for 48 vectors at K = 3, for example).
+Drain turns remain for the end of a job, a smaller batch after a larger
+one and a demapper-bound batch behind an ADMM batch. They are offered,
+chosen and charged like batches, queue in the issue stage as hold items
+under the choice rule of batches, and admission counts them with a term
+per job. We rejected two other mechanisms: charging every ADMM batch its
+drain at its choice, which makes the requirement's pair 14,828 cycles, and
+a third batch slot, which grows the ADMM state memories by half and still
+needs drain turns at the end of a job.
+
+The plan takes the proposed fixes for rows 2 to 11 of the first review
+and answers row 1 with the owner rule and an exact admission term. It
+declines row 12, because every slot must keep exactly one owner. The
+review accepted it with the fixes below. Row 1 narrows the offer rule
+within the plan's mechanism, so no further review was needed, but the
+test that shows it must pass before the row closes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A second ADMM tenant U holds the tile shadow set, so T's next batch
+       of the same job waits with a free slot and is not offered. T's
+       batch starts its drain with no batch of T in flight, and T is
+       charged a drain of 48 that the next batch's own ops would have
+       covered. Beside a 40 MHz tenant at K = 8 this costs T up to 480
+       unadmitted cycles per interval, and T at RSV 5,808 falls to slack
+       and misses.
+     - high
+     - A candidate of the draining batch's own ADMM job that has a free
+       slot never offers a drain, whatever holds it. Drains then arise
+       only with both slots busy, with an MMSE or AUTO bank next, or at
+       the end of a job.
+     - top-level test arb_admm_cover with U (ADMM K = 8, 40 MHz) beside T
+       and an MMSE tenant: zero DEADLINE for T, T's LLRs identical to T
+       alone, at most two drain turns per job of T and a_drain_counted
+       with no exemption but row 3's. ``mtr_sched`` unit case with a free
+       slot of the same job and ``ap_sch_pf_tready`` low for U's record,
+       where no drain is offered.
+   * - The own extra ring of the AUTO row left out the other tenants' tile
+       ops, which stretch the items ahead of the tenant's hold and the hold
+       itself. The other 40 MHz AUTO tenant adds 288 tile ops per symbol,
+       so the row needs 544 entries per 40 MHz tenant and 2,126 in all.
+     - medium
+     - The other tenants' tile ops per symbol count in the wait without
+       requests, in the model's ring load and in the method of the
+       architecture notes. The AUTO row is stated as not fitting 2,048
+       entries.
+     - the model's ring load with the new term, and the AUTO ring peaks of
+       arb_auto_drain at full size against the model's bound.
+   * - The egress branch of the offer fires when T's room is short only
+       for a while, because another tenant's beats share ``llr_m``. With
+       a 152-beat partition beside a tenant at equal rate, T pays drains
+       that its next batch would have covered, and a_drain_counted exempts
+       them.
+     - medium
+     - A drain is offered for egress only when the room test fails with
+       T's whole partition empty. The scheduler takes T's partition size
+       from the host page as a registered value, and the exemption is
+       limited to that case.
+     - ``mtr_sched`` unit cases with room short at a 152-beat partition
+       (no offer) and at a 100-beat partition (offer). Top-level case with
+       T at 152 beats beside a tenant loading ``llr_m``, 10% TREADY low,
+       with a_drain_counted.
+   * - The feed of arb_auto_drain was not admissible. At 0.75 vectors per
+       cycle B needs about 8,550 cycles per interval against RSV 2,000, so
+       its pushes are refused, its backlog runs out and the test can pass
+       on the current design. A backlog of 1,800 vectors also leaves 248
+       ring entries at 8 x 4 for the AUTO tenant.
+     - medium
+     - The test states B's jobs, the symbol length and both ring
+       partitions, shows that the host page accepts them, and prints B's
+       admitted cost per interval.
+     - arb_auto_drain, first on the current design (fails, the wait
+       printed), then on the change.
+   * - A soft reset drops T's hold, but nothing cleared T's pending drain,
+       so T would never offer a drain again. A drain chosen in the cycle of
+       ``csr_ten_rst`` is possible too, because the arbiter sees the reset
+       one cycle late.
+     - low
+     - A dropped hold clears the pending drain like a hold that ends, and
+       a drain chosen in the reset cycle is dropped the same way.
+     - ``mtr_sched`` unit case: a drain chosen in the cycle of
+       ``csr_ten_rst``, a hold dropped midway, then a new ADMM job of T
+       that must drain.
+   * - The job-end case measured from the last matched-filter op, which
+       leaves out the last batches' tile ops, the tile round trip and the
+       offer.
+     - low
+     - Measure from the job's last tile op, with ``TILE_RT`` + 2 ahead of
+       the two drain bounds.
+     - the top-level job-end case.
+   * - Only the oldest draining slot is offered, so the end of a job takes
+       two turns and two drain waits.
+     - low
+     - Optional, to be decided in the build.
+     - ``mtr_sched`` unit case with two draining slots.
+   * - The promote of the committed batch now waits on the holds ahead of
+       it, whose count depends on ``adm_sch_tile_next``. The promote
+       drives ``sch_ap_op_valid``, the end point of the soft-reset path
+       that fails timing at the unit.
+     - low
+     - The promote reads the registered next-state of the items, as issue
+       reads the current batch today, and the path from
+       ``adm_sch_tile_next`` joins the unit's port budget.
+     - unit synthesis of ``mtr_sched`` with its port-budget report, where
+       the path to ``sch_ap_op_valid`` is no longer than before.
