@@ -160,19 +160,24 @@ Not built or not run yet:
   fails. At the layout size `mtr_top` has 1,632,440 cells, so every unit is
   laid out whole, at 4 antennas and 4 layers or as a sub-block that holds
   its worst register path at the layout size (`syn/README.md`, "What is
-  laid out"). Closed this session, each with no negative slack at WC and
-  BC, no unrouted net and no router DRC violation: `mtr_gram_zf_layout`
-  (12,420 cells), `mtr_apply_out_layout` (27,219 cells, setup +64.5 ps at
-  WC) and `mtr_demap_param_layout` (26,299 cells). `mtr_admm_small` reached
-  detailed routing and was stopped at 10.6 GB to leave memory to the test
-  runs (not an attempt). `mtr_ldl`, `mtr_dlout` and `mtr_filt` have no
-  sub-block that holds both ends of their worst path within about 30,000
-  cells, so they have no counting run yet. `mtr_sched`, `mtr_csr` and
-  `mtr_io` have not been laid out since the arbiter revision changed them.
-  `mtr_cmem_layout` and `mtr_sched_ten_layout` need the port budgets of the
-  enclosing design for their combinational port-to-port paths, which the
-  SDC does not state yet (earlier best figures: -855.7 ps on the `mtr_cmem`
-  bind and claim answer, -455.2 ps on `act_req`).
+  laid out"). Closed, each with no negative slack at WC and BC, no unrouted
+  net and no router DRC violation: `mtr_gram_zf_layout`,
+  `mtr_apply_out_layout` and `mtr_demap_param_layout` (RTL `66fd200`), and
+  LAYOUT_NEW. `mtr_admm_small` (43,898 cells with 6,018 hold buffers, 42
+  macros) finished its first detailed-routing pass after 1 h 39 min at
+  14.4 GB with 6,422 violations left and was stopped in the second for the
+  end of the session, so it is not an attempt. It needs a run with more
+  router threads. `mtr_ldl_scale_layout` and `mtr_io_out_layout` have not
+  started: the first takes the LDL matrix and reciprocal from flip-flops of
+  its unit into a multiplier and misses its half-period input budget by
+  43.8 ps, and the second, like `mtr_cmem_layout` and a run of
+  `mtr_sched`, has a port-to-port path whose budget must come from
+  `make synth-top` on the current RTL. `mtr_sched` has no sub-block that
+  holds its worst path (from one tenant's offer through the arbiter to
+  another tenant's debt), and in `mtr_filt` the worst path moved into
+  `mtr_filt_prod` when its sub-blocks were split out, so that split is not
+  on this tree. The SDC now gives port-to-port paths the budgets of the
+  enclosing design from one table, checked by `make pnr-report`.
 - `make test-gate` does not pass, because its `mtr_filt` group (542,685
   cells) has not run. Its Verilator translation was stopped after 31
   minutes at 3.6 GB to leave memory for the layout runs. The other five
@@ -264,8 +269,10 @@ Limitations:
   its own ring depend on the other tenants' MMSE backlog (the open row of
   the arbiter revision in the design review notes). `arb_auto_late` saw
   such a wait of about 7,400 cycles at 8 antennas and 4 layers beside a
-  backlogged MMSE tenant and now uses a DL neighbour. A fix needs a change
-  of the plan and its own review.
+  backlogged MMSE tenant and now uses a DL neighbour. The fix, drain turns
+  with an owner for every free demapper cycle, has a plan that passed its
+  second review (design review notes, "Review of the drain turn") and is
+  being built. It is not on this tree.
 - The ring bound of the host page assumes that no round end needs a shift
   above zero while the tenant waits. That holds when the tenant's quantum
   covers its own batch charge (RSV of at least 1,536 at one array cycle per

@@ -25,6 +25,7 @@ that crosses a unit boundary with the real delays on both sides.
 | `make pnr` | lays out every run of `PNR_RUNS` through `finish`, then `pnr-report` |
 | `make pnr-<top>_<size>` | lays out one top at one size, such as `make pnr-mtr_cmem_layout` |
 | `make pnr-report` | sign-off figures of every run of `PNR_RUNS`, fails on any miss |
+| `make syn-budget SYN_TOP=<unit> SYN_BUDGET_INST=<instance> SYN_BUDGET_PINS="<pins>"` | arrival and required times at the pins of a sub-block in its unit's run, the figures of the SDC budget table |
 | `make syn-netlist SYN_TOP=<top>` | only the Yosys netlist (the gate-level tests use each unit at the layout size) |
 | `make test-gate` | every gate-level group (below) with top-level tests in Verilator |
 | `make test-gate-x` | every gate-level group from unknown state through reset in Icarus |
@@ -144,6 +145,8 @@ one after another at these loads, and `make -j2 synth` takes more than three, wi
 | `pnr.mk` | the layout targets |
 | `hold.tcl` | hold repair of the layout runs without the buffer cap |
 | `signoff.tcl` | the flow's last step of each layout run, writes `6_signoff.rpt` |
+| `budget.tcl` | `make syn-budget` |
+| `budget_check.tcl` | the budget check of `make pnr-report` |
 | `pnr_report.sh` | `make pnr-report` |
 | `elab.ys` | structural checks of `make elab`, not part of this flow |
 
@@ -409,26 +412,78 @@ every unit but `mtr_cmem` is past the size that finishes within a session. We ke
 the unit's worst register-to-register path of `make synth-unit SYN_SIZE=layout` (both its
 start and its end) and every macro type the unit uses.
 
-The worst register paths at the layout size, from `make synth-unit SYN_TOP=<unit>
-SYN_SIZE=layout` on the RTL of `66fd200` (the files of these units are the same on the current
-tree):
+The worst register paths at the layout size come from `make synth-unit SYN_TOP=<unit>
+SYN_SIZE=layout`. The rows of `mtr_filt`, `mtr_apply`, `mtr_gram`, `mtr_demap` are from the RTL of
+`66fd200`, whose files of these units are the same on the current tree. `mtr_csr` and `mtr_sched`
+are from `59f4bff`, and `mtr_io`, `mtr_dlout` and `mtr_ldl` from the RTL in which their sub-blocks
+were split out (`bf35568`, `3f44ddf`, `d984422`, the same files as the current tree):
 
 | unit | cells at the layout size | worst register path, WC slack and depth | macros at the layout size | run that holds it |
 |---|---|---|---|---|
-| `mtr_filt` | 542,685 | `u_out/u_var/var_len[4]` to `u_out/header[152]`, +1,076.3 ps, 43 | filter buffer (`fakeregfile_128x64`) | none. The path runs from `mtr_filt_var` into the header of `mtr_filt_out` (with `mtr_filt_quant`, about 101,000 cells). The next path, +1,077.9 ps, runs from `pipe_i` of `mtr_filt_inv` into `mtr_filt_intf` (142,590 cells with `mtr_filt_inv`) |
+| `mtr_filt` | 542,685 | `u_out/u_var/var_len[4]` to `u_out/header[152]`, +1,076.3 ps, 43 | filter buffer (eight `fakeregfile_32x46`) | none. The path runs from `mtr_filt_var` into the header of `mtr_filt_out`, and the next one, +1,077.9 ps, from `pipe_i` of `mtr_filt_inv` into `mtr_filt_intf` |
 | `mtr_apply` | 252,093 | `u_out/wide_tile_s6` to `u_out/wide_y[30]`, +1,379.0 ps, 35 | none | `mtr_apply_out_layout` (25,669 cells in the unit's synthesis) |
 | `mtr_gram` | 168,264 | `u_zf/u_recip/out_mant[18]` to `u_zf/prod[55]`, +1,535.7 ps, 31 | none (the H buffer is 4,096 bits of flip-flops) | `mtr_gram_zf_layout` (12,926 cells) |
-| `mtr_ldl` | 126,365 | `u_pivot/rcp_k_pipe[6][1]` to `w_prod_re_s1[3][46]`, +1,297.1 ps, 36 | none | none. The path starts in `mtr_ldl_pivot` and ends in the top of `mtr_ldl` |
-| `mtr_dlout` | 126,716 | `dlo_io_vec[107]` to `power_s4[127]`, +1,565.4 ps, 32 | none | none. Both ends are in the top of `mtr_dlout` |
+| `mtr_ldl` | 127,926 | `u_scale/rcp_k_pipe[6][1]` to `u_scale/w_prod_re_s1[2][46]`, +1,352.2 ps, 37 | none | `mtr_ldl_scale_layout` (28,577 cells alone), not laid out yet (below) |
+| `mtr_dlout` | 127,302 | `u_out/dlo_io_vec[235]` to `u_out/power_s4[255]`, +1,565.4 ps, 32 | none | `mtr_dlout_out_layout` (31,712 cells in the unit's synthesis, 32,496 alone) |
 | `mtr_demap` | 103,044 | `u_param/g_lane[1].mu_h1[1]` to `u_param/g_lane[1].prod_dly[0][28]`, +1,494.7 ps, 33 | none | `mtr_demap_param_layout` (26,632 cells; the same path is in `u_admm_param`) |
+| `mtr_io` | 76,765 | `u_out.u_egress/used[46]` to `u_out.u_pack/partial[235]`, +1,779.3 ps, 28 | 196 `fakeregfile_128x64` (rings, egress banks, DL queue) | `mtr_io_out_layout` (32,892 cells with the 96 macros of the egress banks), not laid out yet (below) |
+| `mtr_csr` | 77,506 | `u_host/csr_host_rate[3]` to `u_host/u_check/share_s3[16]`, +1,997.8 ps, 21 | none | `mtr_csr_host_layout` (14,063 cells) |
+| `mtr_sched` | 125,382 | `u_jobs/g_ten[2].u_ten.cand_dl` to `u_jobs/g_ten[3].u_ten.u_ul/debt[17]`, +1,197.9 ps, 42 | charge table (two `fakeregfile_128x64`) | none. The path runs from one tenant's registered offer through the arbiter of `mtr_sched_issue` to another tenant's debt in `mtr_sched_jobs`, so a sub-block that holds it needs the offers, the arbiter and the debts in one module |
 | `mtr_admm` | 64,704 (earlier run) | not taken | 42 `fakeregfile_128x64` at the small size | `mtr_admm_small` (the whole unit at its small size) |
 | `mtr_cmem` | 9,026 (earlier run) | whole unit | eight `fakeram7_64x256` | `mtr_cmem_layout` (the whole unit) |
-| `mtr_sched`, `mtr_csr`, `mtr_io` | not taken on the revised RTL | | `mtr_sched` charge table, `mtr_io` rings, egress and DL queue (`fakeregfile_128x64`) | not yet |
 
-So the earlier sub-block runs `mtr_apply_tile_small`, `mtr_gram_norm_layout`,
-`mtr_demap_layer_layout`, `mtr_ldl_pivot_layout` and `mtr_dlout_gain_layout` do not hold their
-unit's worst path. `mtr_ldl`, `mtr_dlout` and `mtr_filt` need a sub-block that holds both ends
-of that path within about 30,000 cells, which their present module boundaries do not give.
+The sub-blocks `mtr_io_out`, `mtr_dlout_out` and `mtr_ldl_scale` were split out of their units
+for these runs. Each split moves module boundaries only, and a Yosys equivalence proof of the
+unit before and after the split at the layout size (`equiv_make`, `equiv_simple`,
+`equiv_induct`, one-off scripts) passed for all three, besides the unit and top-level tests of
+the unit. For `mtr_ldl` the eight W multipliers were cut out of the proof, since they are the
+same text in both designs and SAT did not finish with them.
+
+What keeps the remaining runs from counting:
+
+- `mtr_ldl_scale` takes the LDL matrix and the reciprocal mantissa from flip-flops of `mtr_ldl`
+  and multiplies them inside the sub-block, so seven `scale_rcp_mant` bits (-43.8 ps) and one
+  `scale_mat` bit (-1.5 ps) miss their half-period input budget in the sub-block's own synthesis.
+  The boundary needs those registers inside, or the run needs the budget of those ports, which
+  the budget rule below does not give for a path that is not port-to-port.
+- `mtr_io_out` has one port-to-port path, `ten_rst` to `io_sch_closed_valid` (the close report
+  of a soft reset in its first cycle, -187.5 ps in the sub-block's own synthesis). In `mtr_io`
+  the same path runs from the input `csr_ten_in_rst` to the output port, so its budget must come
+  from `make synth-top`, which has not been run on this RTL.
+- `mtr_cmem` (bind and claim answers) and `mtr_sched` (soft reset to the op valids) have
+  port-to-port paths of the same kind, whose budgets also need `make synth-top`.
+- In `mtr_filt` the two paths above are within 2 ps, so synthesis noise decides which one is
+  worst. A split of `mtr_filt_var`, `mtr_filt_intf` and the product buffer into small modules
+  was tried; in its unit synthesis the worst path moved into `mtr_filt_prod`
+  (`u_prod/fn_part[0][9]` to `u_prod/fn_square[0][41]`, +1,096.5 ps), which no sub-block holds,
+  and its equivalence proof did not finish, so it is not on this tree.
+
+### Budgets of port-to-port paths
+
+A path that runs combinationally from an input port of a run's top to one of its outputs meets
+the two half-period budgets only with no logic at all. Such ports take the arrival (inputs) and
+the required time (outputs) that the enclosing design gives the same pins. `constraint.sdc`
+keeps them in one table, `port_budgets`, keyed by the run's top, with the source run and commit
+of each figure, and a second table, `port_paths`, with each path's own delay in that run and
+the reason the path is combinational. An output's -max budget is the period less its required
+time, and its -min budget the negative of the time until which it must hold. The clock insertion
+shift applies to these ports as to the others.
+
+For a sub-block the figures come from its unit's run at the layout size: `make syn-budget
+SYN_TOP=<unit> SYN_SIZE=layout SYN_BUDGET_INST=<instance> SYN_BUDGET_PINS="<pins>"` times the
+unit's netlist again and prints, per pin and per bus, the latest arrival at WC and the earliest
+at BC (inputs), the earliest required time at WC and the latest hold time at BC (outputs), and
+the longest path between the listed pins. `make pnr-report` reads each run's own copy of the SDC
+and checks, for every path of the table, that the period less both -max budgets leaves at least
+the path's own delay, so no budget is eased. The table holds one path so far:
+
+| run top | path | -max in / out (ps) | -min in / out (ps) | own delay (ps) | source |
+|---|---|---|---|---|---|
+| `mtr_csr_host` | `host_word` to `host_rdata`, the read select of the host page, with both sides registered in `mtr_csr` | 230.7 / 107.5 | 50.7 / 20.0 | 470.3 | `make syn-budget SYN_TOP=mtr_csr SYN_SIZE=layout SYN_BUDGET_INST=u_host`, RTL `59f4bff` |
+
+The unit-level paths of `mtr_cmem`, `mtr_io`, `mtr_sched`, `mtr_filt` and `mtr_gram` (the table
+of failing paths of the units above) get their figures from `make synth-top` once it has run on
+the current RTL. No port has a register added in place of a budget so far.
 
 ### Clock insertion at the ports
 
