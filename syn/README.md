@@ -424,7 +424,7 @@ were split out (`bf35568`, `3f44ddf`, `d984422`, the same files as the current t
 | `mtr_apply` | 252,093 | `u_out/wide_tile_s6` to `u_out/wide_y[30]`, +1,379.0 ps, 35 | none | `mtr_apply_out_layout` (25,669 cells in the unit's synthesis) |
 | `mtr_gram` | 168,264 | `u_zf/u_recip/out_mant[18]` to `u_zf/prod[55]`, +1,535.7 ps, 31 | none (the H buffer is 4,096 bits of flip-flops) | `mtr_gram_zf_layout` (12,926 cells) |
 | `mtr_ldl` | 127,926 | `u_scale/rcp_k_pipe[6][1]` to `u_scale/w_prod_re_s1[2][46]`, +1,352.2 ps, 37 | none | `mtr_ldl_scale_layout` (28,577 cells alone), not laid out yet (below) |
-| `mtr_dlout` | 127,302 | `u_out/dlo_io_vec[235]` to `u_out/power_s4[255]`, +1,565.4 ps, 32 | none | `mtr_dlout_out_layout` (31,712 cells in the unit's synthesis, 32,496 alone) |
+| `mtr_dlout` | 127,302 | `u_out/dlo_io_vec[235]` to `u_out/power_s4[255]`, +1,565.4 ps, 32 | none | `mtr_dlout_out_layout` (31,712 cells in the unit's synthesis, 32,496 alone), closed |
 | `mtr_demap` | 103,044 | `u_param/g_lane[1].mu_h1[1]` to `u_param/g_lane[1].prod_dly[0][28]`, +1,494.7 ps, 33 | none | `mtr_demap_param_layout` (26,632 cells; the same path is in `u_admm_param`) |
 | `mtr_io` | 76,765 | `u_out.u_egress/used[46]` to `u_out.u_pack/partial[235]`, +1,779.3 ps, 28 | 196 `fakeregfile_128x64` (rings, egress banks, DL queue) | `mtr_io_out_layout` (32,892 cells with the 96 macros of the egress banks), not laid out yet (below) |
 | `mtr_csr` | 77,506 | `u_host/csr_host_rate[3]` to `u_host/u_check/share_s3[16]`, +1,997.8 ps, 21 | none | `mtr_csr_host_layout` (14,063 cells) |
@@ -475,11 +475,18 @@ unit's netlist again and prints, per pin and per bus, the latest arrival at WC a
 at BC (inputs), the earliest required time at WC and the latest hold time at BC (outputs), and
 the longest path between the listed pins. `make pnr-report` reads each run's own copy of the SDC
 and checks, for every path of the table, that the period less both -max budgets leaves at least
-the path's own delay, so no budget is eased. The table holds one path so far:
+the path's own delay, so no budget is eased. A port-to-port path that the table misses keeps
+its two half-period budgets and fails the run's own timing. The table holds the five paths of
+`mtr_csr_host`, all from `make syn-budget SYN_TOP=mtr_csr SYN_SIZE=layout SYN_BUDGET_INST=u_host`
+on the RTL of `59f4bff` (the same `mtr_csr` files as the current tree):
 
-| run top | path | -max in / out (ps) | -min in / out (ps) | own delay (ps) | source |
-|---|---|---|---|---|---|
-| `mtr_csr_host` | `host_word` to `host_rdata`, the read select of the host page, with both sides registered in `mtr_csr` | 230.7 / 107.5 | 50.7 / 20.0 | 470.3 | `make syn-budget SYN_TOP=mtr_csr SYN_SIZE=layout SYN_BUDGET_INST=u_host`, RTL `59f4bff` |
+| path | why it is combinational | -max in / out (ps) | -min in / out (ps) | own delay (ps) |
+|---|---|---|---|---|
+| `host_word` to `host_rdata` | the word index of the APB access selects the read data | 230.7 / 107.5 | 50.7 / 20.0 | 470.3 |
+| `host_word` to `host_locked` | the word index picks the tenant whose lock answers | 230.7 / 96.7 | 50.7 / 17.8 | 291.2 |
+| `host_word` to `host_chk_need` | a write asks for the page check by the word it writes | 230.7 / 152.7 | 50.7 / 19.3 | 333.4 |
+| `host_wdata` to `host_chk_need` | a write of `TEN_EN` asks for it by the tenants it enables | 223.6 / 152.7 | 48.1 / 19.3 | 167.2 |
+| `sch_csr_live` to `host_locked` | a tenant with live jobs locks its registers (an input port of `mtr_csr`, so its budget is the unit's own) | 1,560.0 / 96.7 | 25.0 / 17.8 | 128.0 |
 
 The unit-level paths of `mtr_cmem`, `mtr_io`, `mtr_sched`, `mtr_filt` and `mtr_gram` (the table
 of failing paths of the units above) get their figures from `make synth-top` once it has run on
@@ -520,36 +527,43 @@ path from the macro outputs), `mtr_apply_tile_small` 273, `mtr_gram_norm_layout`
 `make pnr-report` prints cells and area without fill, tap and decap cells, the utilization of
 the core, the worst setup and hold slack at WC and BC with the extracted parasitics of the
 routed design, unrouted nets, router DRC violations, the flow time (the sum of the step logs)
-and the largest peak memory of a step. Runs are on the RTL of `66fd200`; the files of each run
-are the same on the current tree, and the include files differ only in constants that these
-units do not use. Each run used two cores beside two other runs, synthesis runs and the RTL work
-of the same session, at a load of 8 to 15.
+and the largest peak memory of a step. The first three runs are on the RTL of `66fd200` and
+used two cores beside two other runs, synthesis runs and the RTL work of the same session, at a
+load of 8 to 15. The files of each run are the same on the current tree, and the include files
+differ only in constants that these units do not use. `mtr_csr_host_layout` (RTL `59f4bff`, two
+cores) and `mtr_dlout_out_layout` (RTL `2be8e83`, four cores) ran beside `mtr_admm_small` and
+eight RTL and test jobs, at a load of 10 to 19.
 
 | unit | run | what the run leaves out | cells | area (um²) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | DRC | flow time | peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `mtr_gram` | `mtr_gram_zf_layout` | the Gram MAC array, normalization, H buffer and ranking | 12,420 | 1,525.7 | 39.5% | +1,217.6 / +1,356.9 | +44.7 / +0.6 | 0 | 0 | 63.6 min | 3.8 GB |
 | `mtr_apply` | `mtr_apply_out_layout` | the four tiles, the coefficient registers and the prefetch | 27,219 | 3,186.7 | 42.6% | +64.5 / +827.7 | +48.5 / +27.6 | 0 | 0 | 135.2 min | 7.9 GB |
 | `mtr_demap` | `mtr_demap_param_layout` | the layer datapaths, the ADMM parameter unit (the same module) and the header path | 26,299 | 3,526.7 | 40.5% | +1,071.0 / +1,306.1 | +58.4 / +25.5 | 0 | 0 | 88.1 min | 7.6 GB |
-| `mtr_admm` | `mtr_admm_small` | three of the four tiles (one tile at 4 x 4) | 43,898 after clock-tree synthesis | | | no setup miss after global routing | no hold violation after global routing (6,018 hold buffers) | | | stopped | 10.6 GB in detailed routing |
+| `mtr_dlout` | `mtr_dlout_out_layout` | the gain select and gain products, the power sums, reports, clip counters and read port | 33,204 | 3,910.0 | 40.8% | +1,022.5 / +1,265.6 | +58.1 / +11.7 | 0 | 0 | 63.6 min | 9.5 GB |
+| `mtr_csr` | `mtr_csr_host_layout`, first attempt | the tenant pages and event logs, the APB decode and read mux | 16,391 | 2,168.0 | 43.5% | -191.0 / -84.0 | +32.4 / +17.0 | 0 | 0 | 125.1 min | 5.2 GB |
+| `mtr_admm` | `mtr_admm_small` | three of the four tiles (one tile at 4 x 4) | 43,898 after clock-tree synthesis | | | no setup miss after global routing | no hold violation after global routing (6,018 hold buffers) | | | stopped | 14.4 GB in detailed routing |
 
-`mtr_admm_small` reached detailed routing after 40 minutes of global routing with its hold
-repair, and was stopped at 20% of the first detailed-routing pass, at 10.6 GB, to leave memory
-to the test runs of the session. It is not an attempt. `mtr_apply_tile_small` and
-`mtr_gram_norm_layout` were stopped at 30% of their first pass, because they do not hold their
-units' worst paths, and their slots went to `mtr_apply_out_layout` and `mtr_gram_zf_layout`.
+The first attempt of `mtr_csr_host_layout` misses setup at `host_wdata[1]` to `host_chk_need`
+(-191.0 ps at WC), a port-to-port path that its budget table did not yet hold: the table then
+had only `host_word` to `host_rdata`, the path that led the sub-block's own synthesis report.
+The four other port-to-port paths of the sub-block were found afterwards with OpenSTA (every
+path from an input port to an output port of its synthesis) and are in the table above, so the
+second attempt runs with all five.
+
+`mtr_admm_small` was resumed from its global-routing result of the earlier run (the unit's
+files are unchanged). Its first detailed-routing pass took 1 h 39 min at up to 14.4 GB and left
+6,422 violations, the second pass had reached 10% when it was stopped, because it could not
+finish in the time left. It is not an attempt. With two router threads beside other runs it
+needs more than five hours, so its next run should have the machine's cores to itself.
 
 Earlier runs, which do not count (RTL of `60f6c6c` and `f6aa3c4`): `mtr_cmem_layout` was killed
 by the kernel for memory in detailed routing, with setup -855.7 ps at `cm_sch_claim_base[6]`
 after global routing (the bind and claim answer, combinational by its contract) and hold
 -36.5 ps at a macro data pin after clock-tree synthesis; `mtr_sched_ten_layout` showed setup
 -455.2 ps at the output `act_req` after global routing, a path from an input port to an output
-port; `mtr_io_dlq_layout` was stopped in floorplan; `mtr_csr_page_layout` has not started.
-
-The bind and claim answer of `mtr_cmem` and the `act_req` output of `mtr_sched_ten` are
-combinational from an input port to an output port, which two half-period budgets leave 5 ps
-for. Their runs need the budgets that the enclosing design leaves those ports (the arrival and
-required times of `make synth-top`, or of the enclosing unit's own `make synth-unit` at the
-layout size for a sub-block), and the SDC does not yet state them.
+port. `mtr_sched_ten_layout`, `mtr_io_dlq_layout`, `mtr_csr_page_layout`,
+`mtr_filt_inv_layout`, `mtr_ldl_pivot_layout` and `mtr_dlout_gain_layout` do not hold their
+unit's worst path and have left `PNR_RUNS`.
 
 ## Gate level
 
