@@ -211,12 +211,12 @@ Not built or not run yet:
   before placement, and one `io_ap_lvec` bit reaches 64 multipliers.
 - CI time was not taken on an idle machine. The last fresh-clone
   `.ci/run` with an empty HOME (lint, test, elab, formal with 18 proofs,
-  coverage and mutants) ran on the 8-core machine while one layout run
-  finished its reports: 282 passed, 0 failed, 0 known failures in 22.3
-  minutes of wall time (146 CPU minutes). It ran on the tree before the
-  last commits, which touch only the README, `syn/README.md` and
-  `syn/pnr_report.sh` (not part of CI). On 2 cores we expect about 80
-  minutes from the CPU time, which has not been checked.
+  coverage and mutants) ran on the 8-core machine with nothing else
+  running: 282 passed, 0 failed, 0 known failures in 29.8 minutes of wall
+  time (200 CPU minutes, 3.3 GB peak), with 99.4% of lines and 98.5% of
+  branches covered. It ran on the tree before the last commit, which
+  touches only the README. On 2 cores we expect about 100 minutes from the
+  CPU time, which has not been checked.
 - Formal: the whole scheduler is proved only to a bound. With the full
   environment `mtr_sched/bmc` ends at depth 16 (admissions, aborts and
   activations, no array op). Array, tile and DL ops and UL and DL OK
