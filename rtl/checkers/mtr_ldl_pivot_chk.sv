@@ -30,7 +30,7 @@ bind mtr_ldl_pivot mtr_ldl_pivot_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .piv_load(piv_load),
-    .rcp_in_v(rcp_in_v),
+    .rcp_in_v(piv_rcp_in_valid),
     .rcp_out_v(rcp_out_v),
     .piv_floor(piv_floor),
     .piv_min(piv_min),

@@ -189,9 +189,17 @@ module mtr_ldl #(
   endfunction
 
 
-  // MATRIX STORE
-  // Upper triangle with diagonal holds A, strictly lower holds B = L^-1.
-  reg  [    CPX_E-1:0] mat                                               [0:LAY*LAY-1];
+  // MATRIX STORE READS
+  // The store is in mtr_ldl_scale, which also holds its loads and write-backs.
+  wire [LAY*LAY*CPX_E-1:0] mat_bus;
+  wire [        CPX_E-1:0] mat     [0:LAY*LAY-1];
+
+  genvar entry_g;
+  generate
+    for (entry_g = 0; entry_g < LAY * LAY; entry_g = entry_g + 1) begin : g_entry
+      assign mat[entry_g] = mat_bus[entry_g*CPX_E+:CPX_E];
+    end
+  endgenerate
 
   // GROUP STATE
   reg                  busy;
@@ -408,41 +416,21 @@ module mtr_ldl #(
   end
 
   // MATRIX WRITES
-  always @(posedge clk) begin : matrix_write
-    integer row;
-    integer col;
-    integer tri_index;
-    reg [ENT_W:0] diag_sum;
-    if (load) begin
-      tri_index = 0;
-      for (row = 0; row < LAY; row = row + 1) begin
-        for (col = 0; col < LAY; col = col + 1) begin
-          if (col >= row) begin
-            mat[row*LAY+col] <= gr_ldl_gram[tri_index*CPX_E+:CPX_E];
-            tri_index = tri_index + 1;
-          end else begin
-            mat[row*LAY+col] <= {CPX_E{1'b0}};
-          end
-        end
-      end
-      for (row = 0; row < LAY; row = row + 1) begin
-        diag_sum = {1'b0, gr_ldl_gram[(row*LAY-(row*(row-1))/2)*CPX_E+:ENT_W]} + {1'b0, gr_ldl_rho};
-        mat[row*LAY+row] <= {{ENT_W{1'b0}}, sat_ent({{(DIFF_W - ENT_W - 1) {1'b0}}, diag_sum})};
-      end
-    end else if (op_v_s3) begin
-      for (col = 0; col < LAY; col = col + 1) begin
-        if (op_en_s3[col]) begin
-          mat[op_row_s3*LAY+col] <= wb_new[col];
-        end
-      end
+  wire [LAY*CPX_E-1:0] wb_bus;
+
+  generate
+    for (lane_g = 0; lane_g < LAY; lane_g = lane_g + 1) begin : g_wb_lane
+      assign wb_bus[lane_g*CPX_E+:CPX_E] = wb_new[lane_g];
     end
-  end
+  endgenerate
 
   // PIVOT AND RECIPROCAL
   // The token of row k+1 reaches the pivot stage in the cycle its write-back is visible.
   reg                  tok_v_s4;
   reg  [LAY_IDX_W-1:0] tok_k_s4;
   wire [LAY_IDX_W-1:0] piv_k = tok_k_s4;
+  wire                 rcp_in_v;
+  wire [    ENT_W-1:0] rcp_in_x;
   wire                 rcp_out_v;
   wire [LAY_IDX_W-1:0] rk;
   wire [    ENT_W-1:0] rcp_mant;
@@ -477,6 +465,8 @@ module mtr_ldl #(
       .piv_valid(tok_v_s4),
       .piv_k(piv_k),
       .piv_diag(mat[{piv_k, piv_k}][ENT_W-1:0]),
+      .piv_rcp_in_valid(rcp_in_v),
+      .piv_rcp_in_x(rcp_in_x),
       .piv_rcp_valid(rcp_out_v),
       .piv_rcp_k(rk),
       .piv_rcp_mant(rcp_mant),
@@ -493,28 +483,22 @@ module mtr_ldl #(
   );
 
   // ROW OF L^H
-  wire                            w_v_s1;
-  wire        [    LAY_IDX_W-1:0] w_k_s1;
-  wire        [         DEXP_W:0] w_shift_s1;
-  wire        [LAY*LAY*CPX_E-1:0] mat_bus;
-  wire        [  LAY*WPROD_W-1:0] w_prod_re_bus;
-  wire        [  LAY*WPROD_W-1:0] w_prod_im_bus;
-  wire signed [      WPROD_W-1:0] w_prod_re_s1  [0:LAY-1];
-  wire signed [      WPROD_W-1:0] w_prod_im_s1  [0:LAY-1];
-  reg                             w_v_s2;
-  reg         [    LAY_IDX_W-1:0] w_k_s2;
-  reg signed  [      WPROD_W-1:0] w_half_re_s2  [0:LAY-1];
-  reg signed  [      WPROD_W-1:0] w_half_im_s2  [0:LAY-1];
+  wire                          w_v_s1;
+  wire        [  LAY_IDX_W-1:0] w_k_s1;
+  wire        [       DEXP_W:0] w_shift_s1;
+  wire        [LAY*WPROD_W-1:0] w_prod_re_bus;
+  wire        [LAY*WPROD_W-1:0] w_prod_im_bus;
+  wire signed [    WPROD_W-1:0] w_prod_re_s1  [0:LAY-1];
+  wire signed [    WPROD_W-1:0] w_prod_im_s1  [0:LAY-1];
+  reg                           w_v_s2;
+  reg         [  LAY_IDX_W-1:0] w_k_s2;
+  reg signed  [    WPROD_W-1:0] w_half_re_s2  [0:LAY-1];
+  reg signed  [    WPROD_W-1:0] w_half_im_s2  [0:LAY-1];
 
-  genvar entry_g;
-  generate
-    for (entry_g = 0; entry_g < LAY * LAY; entry_g = entry_g + 1) begin : g_entry
-      assign mat_bus[entry_g*CPX_E+:CPX_E] = mat[entry_g];
-    end
-  endgenerate
-
-  // The index pipe and the first product stage form a module of their own,
-  // which is laid out alone for the unit.
+  // The matrix store, the reciprocal and the first product stage form a
+  // module of their own, which is laid out alone for the unit. Every input
+  // of it faces a register or a short path, so its run keeps the half-period
+  // input budget.
   mtr_ldl_scale #(
       .ANT(ANT),
       .LAY(LAY),
@@ -522,12 +506,21 @@ module mtr_ldl #(
   ) u_scale (
       .clk(clk),
       .rst_n(rst_n),
+      .scale_load(load),
+      .scale_gram(gr_ldl_gram),
+      .scale_rho(gr_ldl_rho),
+      .scale_wb_valid(op_v_s3),
+      .scale_wb_row(op_row_s3),
+      .scale_wb_en(op_en_s3),
+      .scale_wb_data(wb_bus),
+      .scale_mat(mat_bus),
       .scale_k(piv_k),
+      .scale_rcp_in_valid(rcp_in_v),
+      .scale_rcp_in_x(rcp_in_x),
       .scale_rcp_valid(rcp_out_v),
+      .scale_rcp_k(rk),
       .scale_rcp_mant(rcp_mant),
       .scale_rcp_exp(rcp_exp),
-      .scale_mat(mat_bus),
-      .scale_rcp_k(rk),
       .scale_w_valid(w_v_s1),
       .scale_w_k(w_k_s1),
       .scale_w_shift(w_shift_s1),

@@ -1,4 +1,4 @@
-// Pivot floor and pivot reciprocal of each step of the LDL factorization.
+// Pivot floor of each step of the LDL factorization and the per-layer results.
 
 module mtr_ldl_pivot #(
     parameter ANT = 64,
@@ -13,6 +13,8 @@ module mtr_ldl_pivot #(
     piv_valid,
     piv_k,
     piv_diag,
+    piv_rcp_in_valid,
+    piv_rcp_in_x,
     piv_rcp_valid,
     piv_rcp_k,
     piv_rcp_mant,
@@ -52,11 +54,13 @@ module mtr_ldl_pivot #(
 
 
   // RECIPROCAL OF EACH PIVOT
-  // The pivot index travels beside the reciprocal in mtr_ldl_scale.
-  output wire piv_rcp_valid;
+  // The reciprocal and the pivot index beside it are in mtr_ldl_scale.
+  output reg piv_rcp_in_valid;
+  output reg [ENT_W-1:0] piv_rcp_in_x;
+  input wire piv_rcp_valid;
   input wire [LAY_IDX_W-1:0] piv_rcp_k;
-  output wire [ENT_W-1:0] piv_rcp_mant;
-  output wire [DEXP_W-1:0] piv_rcp_exp;
+  input wire [ENT_W-1:0] piv_rcp_mant;
+  input wire [DEXP_W-1:0] piv_rcp_exp;
 
   // PER LAYER RESULTS
   input wire [LAY_IDX_W-1:0] piv_out_row;
@@ -84,14 +88,11 @@ module mtr_ldl_pivot #(
   wire [ENT_W-1:0] piv_val = !piv_active ? ONE_A : (piv_low ? piv_floor : piv_raw);
   wire [ENT_W-1:0] piv_add = piv_low ? piv_floor - piv_raw : {ENT_W{1'b0}};
 
-  reg rcp_in_v;
-  reg [ENT_W-1:0] rcp_in_x;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rcp_in_v <= 1'b0;
+      piv_rcp_in_valid <= 1'b0;
     end else begin
-      rcp_in_v <= piv_valid;
+      piv_rcp_in_valid <= piv_valid;
     end
   end
 
@@ -100,7 +101,7 @@ module mtr_ldl_pivot #(
       piv_d[piv_k]     <= piv_val;
       piv_delta[piv_k] <= piv_add;
     end
-    rcp_in_x <= piv_val;
+    piv_rcp_in_x <= piv_val;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -128,34 +129,16 @@ module mtr_ldl_pivot #(
     end
   end
 
-  // RECIPROCAL
-  wire rcp_out_v;
-  wire [ENT_W-1:0] rcp_mant;
-  wire [DEXP_W-1:0] rcp_exp;
+  // STORED RECIPROCALS
+  wire rcp_out_v = piv_rcp_valid;
   wire [LAY_IDX_W-1:0] rk = piv_rcp_k;
-
-  mtr_recip #(
-      .IN_W(ENT_W)
-  ) u_recip (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(rcp_in_v),
-      .in_x(rcp_in_x),
-      .out_valid(rcp_out_v),
-      .out_mant(rcp_mant),
-      .out_exp(rcp_exp)
-  );
 
   always @(posedge clk) begin
     if (rcp_out_v) begin
-      dinv_mant[rk] <= rcp_mant;
-      dinv_exp[rk]  <= rcp_exp;
+      dinv_mant[rk] <= piv_rcp_mant;
+      dinv_exp[rk]  <= piv_rcp_exp;
     end
   end
-
-  assign piv_rcp_valid = rcp_out_v;
-  assign piv_rcp_mant  = rcp_mant;
-  assign piv_rcp_exp   = rcp_exp;
 
   // OUTPUT ROW
   assign piv_out_d     = piv_d[piv_out_row];
