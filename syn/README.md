@@ -416,14 +416,15 @@ The worst register paths at the layout size come from `make synth-unit SYN_TOP=<
 SYN_SIZE=layout`. The rows of `mtr_filt`, `mtr_apply`, `mtr_gram`, `mtr_demap` are from the RTL of
 `66fd200`, whose files of these units are the same on the current tree. `mtr_csr` and `mtr_sched`
 are from `59f4bff`, and `mtr_io`, `mtr_dlout` and `mtr_ldl` from the RTL in which their sub-blocks
-were split out (`bf35568`, `3f44ddf`, `d984422`, the same files as the current tree):
+were split out or last moved (`bf35568`, `3f44ddf`, `fc028c9`, the same files as the current
+tree):
 
 | unit | cells at the layout size | worst register path, WC slack and depth | macros at the layout size | run that holds it |
 |---|---|---|---|---|
 | `mtr_filt` | 542,685 | `u_out/u_var/var_len[4]` to `u_out/header[152]`, +1,076.3 ps, 43 | filter buffer (eight `fakeregfile_32x46`) | none. The path runs from `mtr_filt_var` into the header of `mtr_filt_out`, and the next one, +1,077.9 ps, from `pipe_i` of `mtr_filt_inv` into `mtr_filt_intf` |
 | `mtr_apply` | 252,093 | `u_out/wide_tile_s6` to `u_out/wide_y[30]`, +1,379.0 ps, 35 | none | `mtr_apply_out_layout` (25,669 cells in the unit's synthesis) |
 | `mtr_gram` | 168,264 | `u_zf/u_recip/out_mant[18]` to `u_zf/prod[55]`, +1,535.7 ps, 31 | none (the H buffer is 4,096 bits of flip-flops) | `mtr_gram_zf_layout` (12,926 cells) |
-| `mtr_ldl` | 127,926 | `u_scale/rcp_k_pipe[6][1]` to `u_scale/w_prod_re_s1[2][46]`, +1,352.2 ps, 37 | none | `mtr_ldl_scale_layout` (28,577 cells alone), not laid out yet (below) |
+| `mtr_ldl` | 126,976 | `u_scale/rcp_k_pipe[6][1]` to `u_scale/w_prod_re_s1[1][45]`, +1,303.0 ps, 38 | none | `mtr_ldl_scale_layout` (38,432 cells alone), first attempt (below) |
 | `mtr_dlout` | 127,302 | `u_out/dlo_io_vec[235]` to `u_out/power_s4[255]`, +1,565.4 ps, 32 | none | `mtr_dlout_out_layout` (31,712 cells in the unit's synthesis, 32,496 alone), closed |
 | `mtr_demap` | 103,044 | `u_param/g_lane[1].mu_h1[1]` to `u_param/g_lane[1].prod_dly[0][28]`, +1,494.7 ps, 33 | none | `mtr_demap_param_layout` (26,632 cells; the same path is in `u_admm_param`) |
 | `mtr_io` | 76,765 | `u_out.u_egress/used[46]` to `u_out.u_pack/partial[235]`, +1,779.3 ps, 28 | 196 `fakeregfile_128x64` (rings, egress banks, DL queue) | `mtr_io_out_layout` (32,892 cells with the 96 macros of the egress banks), not laid out yet (below) |
@@ -439,13 +440,17 @@ unit before and after the split at the layout size (`equiv_make`, `equiv_simple`
 the unit. For `mtr_ldl` the eight W multipliers were cut out of the proof, since they are the
 same text in both designs and SAT did not finish with them.
 
+`mtr_ldl_scale` has since taken in the matrix store with its load and write-back, and the pivot
+reciprocal (`mtr_recip`). Every input port now faces a register or a short path, the longest
+being the diagonal regularization add (`scale_rho` to the store, +243.3 ps at WC against the
+half-period budget in the sub-block's own synthesis). The same kind of proof of `mtr_ldl` before
+and after this move, at 8 antennas and 4 layers with the W multipliers replaced by one stand-in
+in both designs, proved all 12,141 `$equiv` cells in `equiv_simple` and left none for
+`equiv_induct`. The unit test of `mtr_ldl` and the top-level tests `mmse_layers` and
+`pivot_floor` at 8 x 4 passed on the moved RTL.
+
 What keeps the remaining runs from counting:
 
-- `mtr_ldl_scale` takes the LDL matrix and the reciprocal mantissa from flip-flops of `mtr_ldl`
-  and multiplies them inside the sub-block, so seven `scale_rcp_mant` bits (-43.8 ps) and one
-  `scale_mat` bit (-1.5 ps) miss their half-period input budget in the sub-block's own synthesis.
-  The boundary needs those registers inside, or the run needs the budget of those ports, which
-  the budget rule below does not give for a path that is not port-to-port.
 - `mtr_io_out` has one port-to-port path, `ten_rst` to `io_sch_closed_valid` (the close report
   of a soft reset in its first cycle, -187.5 ps in the sub-block's own synthesis). In `mtr_io`
   the same path runs from the input `csr_ten_in_rst` to the output port, so its budget must come
