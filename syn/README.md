@@ -424,7 +424,7 @@ tree):
 | `mtr_filt` | 542,685 | `u_out/u_var/var_len[4]` to `u_out/header[152]`, +1,076.3 ps, 43 | filter buffer (eight `fakeregfile_32x46`) | none. The path runs from `mtr_filt_var` into the header of `mtr_filt_out`, and the next one, +1,077.9 ps, from `pipe_i` of `mtr_filt_inv` into `mtr_filt_intf` |
 | `mtr_apply` | 252,093 | `u_out/wide_tile_s6` to `u_out/wide_y[30]`, +1,379.0 ps, 35 | none | `mtr_apply_out_layout` (25,669 cells in the unit's synthesis) |
 | `mtr_gram` | 168,264 | `u_zf/u_recip/out_mant[18]` to `u_zf/prod[55]`, +1,535.7 ps, 31 | none (the H buffer is 4,096 bits of flip-flops) | `mtr_gram_zf_layout` (12,926 cells) |
-| `mtr_ldl` | 126,976 | `u_scale/rcp_k_pipe[6][1]` to `u_scale/w_prod_re_s1[1][45]`, +1,303.0 ps, 38 | none | `mtr_ldl_scale_layout` (38,432 cells alone), first attempt (below) |
+| `mtr_ldl` | 126,976 | `u_scale/rcp_k_pipe[6][1]` to `u_scale/w_prod_re_s1[1][45]`, +1,303.0 ps, 38 | none | `mtr_ldl_scale_layout` (38,432 cells alone), closed |
 | `mtr_dlout` | 127,302 | `u_out/dlo_io_vec[235]` to `u_out/power_s4[255]`, +1,565.4 ps, 32 | none | `mtr_dlout_out_layout` (31,712 cells in the unit's synthesis, 32,496 alone), closed |
 | `mtr_demap` | 103,044 | `u_param/g_lane[1].mu_h1[1]` to `u_param/g_lane[1].prod_dly[0][28]`, +1,494.7 ps, 33 | none | `mtr_demap_param_layout` (26,632 cells; the same path is in `u_admm_param`) |
 | `mtr_io` | 76,765 | `u_out.u_egress/used[46]` to `u_out.u_pack/partial[235]`, +1,779.3 ps, 28 | 196 `fakeregfile_128x64` (rings, egress banks, DL queue) | `mtr_io_out_layout` (32,892 cells with the 96 macros of the egress banks), not laid out yet (below) |
@@ -537,16 +537,22 @@ used two cores beside two other runs, synthesis runs and the RTL work of the sam
 load of 8 to 15. The files of each run are the same on the current tree, and the include files
 differ only in constants that these units do not use. `mtr_csr_host_layout` (RTL `59f4bff`, two
 cores) and `mtr_dlout_out_layout` (RTL `2be8e83`, four cores) ran beside `mtr_admm_small` and
-eight RTL and test jobs, at a load of 10 to 19.
+eight RTL and test jobs, at a load of 10 to 19. `mtr_ldl_scale_layout` (RTL `fc028c9`, four
+cores) ran alone among the layout runs, beside the RTL and test jobs of other work at a load of
+13 to 16, and took 66.7 min of wall time.
 
 | unit | run | what the run leaves out | cells | area (um²) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | DRC | flow time | peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | `mtr_gram` | `mtr_gram_zf_layout` | the Gram MAC array, normalization, H buffer and ranking | 12,420 | 1,525.7 | 39.5% | +1,217.6 / +1,356.9 | +44.7 / +0.6 | 0 | 0 | 63.6 min | 3.8 GB |
 | `mtr_apply` | `mtr_apply_out_layout` | the four tiles, the coefficient registers and the prefetch | 27,219 | 3,186.7 | 42.6% | +64.5 / +827.7 | +48.5 / +27.6 | 0 | 0 | 135.2 min | 7.9 GB |
 | `mtr_demap` | `mtr_demap_param_layout` | the layer datapaths, the ADMM parameter unit (the same module) and the header path | 26,299 | 3,526.7 | 40.5% | +1,071.0 / +1,306.1 | +58.4 / +25.5 | 0 | 0 | 88.1 min | 7.6 GB |
+| `mtr_ldl` | `mtr_ldl_scale_layout` | the elimination (row reads, operand stage, complex multipliers and write-back arithmetic), the pivot floor with its per-layer store, the rounding of the L^H row, and the control and output | 41,156 | 5,060.8 | 42.2% | +198.7 / +884.4 | +60.3 / +26.9 | 0 | 0 | 65.7 min | 12.1 GB |
 | `mtr_dlout` | `mtr_dlout_out_layout` | the gain select and gain products, the power sums, reports, clip counters and read port | 33,204 | 3,910.0 | 40.8% | +1,022.5 / +1,265.6 | +58.1 / +11.7 | 0 | 0 | 63.6 min | 9.5 GB |
 | `mtr_csr` | `mtr_csr_host_layout`, first attempt | the tenant pages and event logs, the APB decode and read mux | 16,391 | 2,168.0 | 43.5% | -191.0 / -84.0 | +32.4 / +17.0 | 0 | 0 | 125.1 min | 5.2 GB |
 | `mtr_admm` | `mtr_admm_small` | three of the four tiles (one tile at 4 x 4) | 43,898 after clock-tree synthesis | | | no setup miss after global routing | no hold violation after global routing (6,018 hold buffers) | | | stopped | 14.4 GB in detailed routing |
+
+The worst setup path of `mtr_ldl_scale_layout` at WC is the diagonal regularization add from the
+input `scale_rho` into the matrix store, with the clock insertion shift of the port.
 
 The first attempt of `mtr_csr_host_layout` misses setup at `host_wdata[1]` to `host_chk_need`
 (-191.0 ps at WC), a port-to-port path that its budget table did not yet hold: the table then
