@@ -11,8 +11,20 @@ namespace tb {
 Multi::Multi(Env& e) : env(e), b(e) {
   env.ant.on_accept = [this](const AntVector& v, uint64_t cycle) {
     auto it = tracked_.find(key(v.tenant, v.slot, v.symbol));
-    if (it != tracked_.end()) it->second->accepted.push_back(cycle);
+    if (it == tracked_.end()) return;
+    for (Stream* s : it->second) {
+      if (s->accepted.size() < s->job.y.size() || s == it->second.back()) {
+        s->accepted.push_back(cycle);
+        break;
+      }
+    }
   };
+}
+
+void Multi::track(Stream* s) {
+  std::vector<Stream*>& list = tracked_[key(s->tenant, s->job.desc.slot, s->job.desc.sym)];
+  if (!several_per_symbol) list.clear();
+  list.push_back(s);
 }
 
 // BRING-UP

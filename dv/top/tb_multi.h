@@ -58,8 +58,10 @@ class Multi {
 
   // Scoreboard of one tenant's job: packet and completion from the model.
   void expect(Stream& s);
-  // Accept cycles land in the job of the same tenant, slot and symbol.
-  void track(Stream* s) { tracked_[key(s->tenant, s->job.desc.slot, s->job.desc.sym)] = s; }
+  // Accept cycles land in the job of the same tenant, slot and symbol. With several_per_symbol, a
+  // tenant's jobs of one symbol take its vectors in the order they were tracked, each up to its size.
+  void track(Stream* s);
+  bool several_per_symbol = false;
   // Pops a tenant's completion queue without checking it.
   int pop_all(int t);
   // Packet received for the stream, in order per tenant; nullptr when none yet.
@@ -70,7 +72,7 @@ class Multi {
 
  private:
   static int key(int t, int slot, int sym) { return (t << 12) | ((slot & 0xFF) << 4) | (sym & 0xF); }
-  std::map<int, Stream*> tracked_;
+  std::map<int, std::vector<Stream*>> tracked_;
 };
 
 }  // namespace tb

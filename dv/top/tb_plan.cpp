@@ -336,4 +336,205 @@ void report_ring_peaks(Env& env, const mtr::Sizes& sz, const MixRings& rings, co
   }
 }
 
+// HOST PAGE VIEW
+mtr::HostTenant host_of(const mtr::TenantCfg& c, bool enabled, bool live) {
+  mtr::HostTenant h;
+  h.enabled = enabled;
+  h.live = live;
+  h.rsv = c.rsv;
+  h.rate = c.rate;
+  h.aing_base = c.aing_base;
+  h.aing_size = c.aing_size;
+  h.ling_base = c.ling_base;
+  h.ling_size = c.ling_size;
+  h.egr_base = c.egr_base;
+  h.egr_size = c.egr_size;
+  h.cmem_base = c.cmem_base;
+  h.cmem_limit = c.cmem_limit;
+  return h;
+}
+
+std::vector<mtr::HostTenant> host_view(const Bench& b, unsigned enabled, unsigned live) {
+  std::vector<mtr::HostTenant> v;
+  for (int t = 0; t < kTen; ++t) v.push_back(host_of(b.cfg[t], (enabled >> t) & 1, (live >> t) & 1));
+  return v;
+}
+
+std::vector<int> quanta_of(const Bench& b, unsigned counted) {
+  return mtr::host_quanta(host_view(b, counted, 0));
+}
+
+// Both rings of every tenant of mask at the smallest size the ring check takes among the
+// tenants of mask, or at least floor, laid out one after the other.
+void size_rings(Multi& m, unsigned mask, const int floor[kTen]) {
+  const std::vector<int> q = quanta_of(m.b, mask);
+  int sum_q = 0;
+  for (int v : q) sum_q += v;
+  int n = 0;
+  for (unsigned v = mask; v; v &= v - 1) ++n;
+  int base = 0;
+  for (int t = 0; t < kTen; ++t) {
+    if (!((mask >> t) & 1)) continue;
+    mtr::TenantCfg& c = m.b.cfg[t];
+    const int need = std::max(mtr::ring_need(m.b.sz, c.rate, q[size_t(t)], sum_q, n), floor ? floor[t] : 0);
+    c.aing_base = base;
+    c.aing_size = need;
+    c.ling_base = base;
+    c.ling_size = need;
+    base += need;
+  }
+  if (base > m.b.sz.aing_depth()) m.env.fatal("the rings need " + std::to_string(base) + " vectors, more than the " + std::to_string(m.b.sz.aing_depth()) + " of the build");
+}
+
+// Reset, host pages with rings at the size the model's ring check asks for (or floor), an
+// enable that the model's host check must accept, and one commit for every tenant of mask.
+void bring_up_checked(Multi& m, unsigned mask, int sym, const std::function<void(int, mtr::TenantCfg&)>& tweak,
+                      const int floor[kTen]) {
+  Env& env = m.env;
+  m.tenants = mask;
+  env.watchdog_cycles = 60000;
+  m.b.reset();
+  for (int t = 0; t < kTen; ++t) {
+    env.sink.packets[t].clear();
+    env.sink.hold_credits[t] = false;
+  }
+  m.b.start_strobes(sym);
+  env.set_symbol_cycles(400);
+  m.configure(mask, sym, tweak);
+  size_rings(m, mask, floor);
+  const mtr::HostVerdict v = mtr::host_check(m.b.sz, host_view(m.b, mask, 0), sym);
+  if (!v.ok) env.fatal("the model's host check refuses the test's own configuration: " + v.why);
+  for (int t = 0; t < kTen; ++t) {
+    if ((mask >> t) & 1) m.b.setup_host(t);
+  }
+  const ApbResult r = env.apb(true, kHostTenEn, mask);
+  if (r.slverr || env.read(kHostTenEn) != mask) {
+    for (uint32_t e : m.b.read_host_error_log()) env.note("host error log " + hex32(e));
+    env.fatal("TEN_EN " + hex32(mask) + " refused, the model's host check accepts it");
+  }
+  int last = -1;
+  for (int t = 0; t < kTen; ++t) {
+    if ((mask >> t) & 1) last = t;
+  }
+  for (int t = 0; t < kTen; ++t) {
+    if (((mask >> t) & 1) && t != last) m.b.write_config(t);
+  }
+  m.b.commit_and_wait(last);
+  env.set_symbol_cycles(sym);
+  env.strobe_in(sym);
+}
+
+// OBSERVATION
+void start_logs(Env& env) {
+  choice_log().env = &env;
+  choice_log().choices.clear();
+  array_log().env = &env;
+  array_log().events.clear();
+  drain_log().env = &env;
+  drain_log().events.clear();
+}
+
+void stop_logs() {
+  choice_log().env = nullptr;
+  array_log().env = nullptr;
+  drain_log().env = nullptr;
+}
+
+void Feeder::step() {
+  const RingLevels& levels = ring_levels();
+  for (int t = 0; t < kTen; ++t) {
+    if (next_job_[t] >= jobs_[t].size() || target_[t] <= 0 || m_.env.cycle() < from_[t]) continue;
+    const Stream& s = *jobs_[t][next_job_[t]];
+    if (m_.env.cycle() < not_before_[t][next_job_[t]]) continue;
+    if (next_job_[t] >= 2) {
+      // the job binds once the one two places ahead has ended, a few cycles after its last beat
+      const LlrPacket* ahead = m_.packet_of(t, size_t(jobs_[t][next_job_[t] - 2]->order));
+      if (ahead == nullptr || ahead->last_cycle + 32 > m_.env.cycle()) continue;
+    }
+    uint64_t accepted = 0;
+    for (const Stream* j : jobs_[t]) accepted += j->accepted.size();
+    if (levels.level[t][0] + int(sent_[t] - accepted) >= target_[t]) continue;
+    if (rate_[t] > 0.0) {
+      tokens_[t] = std::min(tokens_[t] + rate_[t], 2.0);
+      if (tokens_[t] < 1.0) continue;
+      tokens_[t] -= 1.0;
+    }
+    const size_t k = next_vec_[t];
+    AntVector v;
+    v.tenant = t;
+    v.slot = s.job.desc.slot;
+    v.symbol = s.job.desc.sym;
+    v.sos = k == 0;
+    v.last = k + 1 == s.job.y.size();
+    for (int a = 0; a < m_.b.sz.ant; ++a) {
+      v.ant[a].i = int16_t(s.job.y[k][size_t(a)].re);
+      v.ant[a].q = int16_t(s.job.y[k][size_t(a)].im);
+    }
+    m_.env.ant.push_at(v, m_.env.cycle());
+    ++sent_[t];
+    if (++next_vec_[t] == s.job.y.size()) {
+      next_vec_[t] = 0;
+      ++next_job_[t];
+      if (next_job_[t] == jobs_[t].size()) done_at_[t] = m_.env.cycle();
+    }
+  }
+}
+
+// DRAIN TURNS
+uint64_t drain_wait_allowance(const mtr::Sizes& sz, const std::vector<int>& quanta, size_t t, int vectors) {
+  const int tile_round_trip = 12, offer = 2, hold_to_result = 18;
+  return uint64_t(tile_round_trip + offer) + mtr::arb_first_op_bound(sz, quanta, t) + uint64_t(vectors) +
+         uint64_t(hold_to_result);
+}
+
+std::vector<uint64_t> drain_turns(int t, const std::vector<Choice>& choices, const std::vector<ArrayEvent>& events) {
+  std::vector<uint64_t> prefetches;
+  for (const ArrayEvent& e : events) {
+    if (e.pf_tenant == t) prefetches.push_back(e.cycle);
+  }
+  std::vector<uint64_t> turns;
+  for (const Choice& c : choices) {
+    if (c.tenant != t) continue;
+    if (!std::binary_search(prefetches.begin(), prefetches.end(), c.cycle + 1)) turns.push_back(c.cycle);
+  }
+  return turns;
+}
+
+DrainWaits check_drain_waits(Env& env, const std::string& what, const std::vector<AdmmBatch>& batches, int t,
+                             const std::vector<int>& quanta) {
+  const mtr::Sizes sz = build_sizes();
+  DrainWaits r;
+  r.margin = 1 << 30;
+  for (const AdmmBatch& b : batches) {
+    if (b.tenant != t || b.dropped) continue;
+    if (b.last_tile == 0 || b.last_out == 0) {
+      env.fail(what + ": an ADMM batch of tenant " + std::to_string(t) + " started at cycle " + std::to_string(b.start) +
+               " did not drain");
+      continue;
+    }
+    const int64_t wait = int64_t(b.last_out) - int64_t(b.last_tile);
+    const uint64_t bound = drain_wait_allowance(sz, quanta, size_t(t), b.nvec);
+    ++r.batches;
+    if (wait > r.longest) {
+      r.longest = wait;
+      r.bound = bound;
+    }
+    r.margin = std::min(r.margin, int64_t(bound) - wait);
+    if (wait > int64_t(bound)) {
+      env.fail(what + ": the ADMM batch of tenant " + std::to_string(t) + " whose last tile op issued at cycle " +
+               std::to_string(b.last_tile) + " drained its last vector " + std::to_string(wait) +
+               " cycles later, the drain bound is " + std::to_string(bound));
+    }
+  }
+  if (r.batches == 0) {
+    env.fail(what + ": tenant " + std::to_string(t) + " drained no ADMM batch, the drain wait cannot be measured");
+    r.margin = 0;
+  }
+  char buf[240];
+  std::snprintf(buf, sizeof(buf), "MEASURE %s %s: tenant %d drain wait %lld cycles at most over %d ADMM batches, bound %llu",
+                env.test_name.c_str(), what.c_str(), t, (long long)r.longest, r.batches, (unsigned long long)r.bound);
+  env.note(buf);
+  return r;
+}
+
 }  // namespace tb

@@ -5,6 +5,7 @@
 #include <vector>
 
 #include "tb_multi.h"
+#include "tb_probe.h"
 
 namespace tb {
 
@@ -106,5 +107,88 @@ void report_ring_peaks(Env& env, const mtr::Sizes& sz, const MixRings& rings, co
 
 // Feeds the model's mtr_dlout with a DL job's precoded vectors.
 void account_dl(Multi& m, mtr::DlOut& model, const DlStream& s, size_t vectors);
+
+// ARBITER BENCH
+// Host-page view of the bench's tenants, those of enabled counted as enabled and those of live as live.
+std::vector<mtr::HostTenant> host_view(const Bench& b, unsigned enabled, unsigned live);
+// Quanta of the tenants of counted, zero for the others.
+std::vector<int> quanta_of(const Bench& b, unsigned counted);
+// Both rings of every tenant of mask at the smallest size the ring check takes among the tenants
+// of mask, or at least floor, laid out one after the other.
+void size_rings(Multi& m, unsigned mask, const int floor[kTen]);
+// Reset, host pages with rings from size_rings, an enable that the model's host check must accept,
+// and one commit for every tenant of mask.
+void bring_up_checked(Multi& m, unsigned mask, int sym, const std::function<void(int, mtr::TenantCfg&)>& tweak,
+                      const int floor[kTen]);
+// Choice, array and drain logs from now on, and off again.
+void start_logs(Env& env);
+void stop_logs();
+
+// BACKLOG FEEDER
+// Keeps the antenna ring of each fed tenant near a target level, so that the
+// tenant offers a batch in every cycle without overflowing its ring. Vectors of
+// a job are sent only while the job is bound, that is once the job two places
+// ahead of it in the tenant's queue has its packet.
+class Feeder {
+ public:
+  explicit Feeder(Multi& m) : m_(m) {}
+
+  // The job's vectors go out no earlier than cycle not_before.
+  void add(Stream* s, uint64_t not_before = 0) {
+    jobs_[s->tenant].push_back(s);
+    not_before_[s->tenant].push_back(not_before);
+  }
+  // Vectors of t go out from cycle from on, once its first job is bound.
+  void set_target(int t, int level, uint64_t from = 0) {
+    target_[t] = level;
+    from_[t] = from;
+  }
+  // At most rate vectors of t per cycle on average from now on, zero for no limit.
+  void set_rate(int t, double rate) {
+    rate_[t] = rate;
+    tokens_[t] = 0.0;
+  }
+
+  void step();
+
+  // Cycle of the last vector handed to the driver, 0 while vectors are left.
+  uint64_t done_at(int t) const { return done_at_[t]; }
+  bool feeding(int t) const { return next_job_[t] < jobs_[t].size(); }
+
+ private:
+  Multi& m_;
+  std::vector<Stream*> jobs_[kTen];
+  std::vector<uint64_t> not_before_[kTen];
+  size_t next_job_[kTen] = {0, 0, 0, 0};
+  size_t next_vec_[kTen] = {0, 0, 0, 0};
+  uint64_t sent_[kTen] = {0, 0, 0, 0};
+  uint64_t done_at_[kTen] = {0, 0, 0, 0};
+  int target_[kTen] = {0, 0, 0, 0};
+  uint64_t from_[kTen] = {0, 0, 0, 0};
+  double rate_[kTen] = {0.0, 0.0, 0.0, 0.0};
+  double tokens_[kTen] = {0.0, 0.0, 0.0, 0.0};
+};
+
+// DRAIN TURNS
+// Wait of a drain of tenant t from its batch's last tile op to the batch's last final vector on
+// dm_io_valid, by the drain-turn plan: TILE_RT, two cycles to the registered offer, the choice at
+// any credit with the items ahead of the hold (arb_first_op_bound), the hold of the batch's
+// vectors and 18 cycles from a hold slot to dm_io_valid.
+uint64_t drain_wait_allowance(const mtr::Sizes& sz, const std::vector<int>& quanta, size_t t, int vectors);
+
+// Choices of tenant t that no prefetch of t follows, which are drain turns, from the choice and
+// array logs. A batch choice sends its prefetch in the next cycle.
+std::vector<uint64_t> drain_turns(int t, const std::vector<Choice>& choices, const std::vector<ArrayEvent>& events);
+
+// Drain wait of every finished ADMM batch of tenant t against drain_wait_allowance, with one
+// MEASURE line. Fails on a wait above the bound, and when t drained no batch.
+struct DrainWaits {
+  int batches = 0;
+  int64_t longest = -1;
+  uint64_t bound = 0;   // bound of the batch with the longest wait
+  int64_t margin = 0;   // smallest margin to the bound
+};
+DrainWaits check_drain_waits(Env& env, const std::string& what, const std::vector<AdmmBatch>& batches, int t,
+                             const std::vector<int>& quanta);
 
 }  // namespace tb

@@ -325,3 +325,152 @@ bind mtr_top mtr_tb_array_probe #(
     .csr_sch_push_tenant(csr_sch_push_tenant),
     .csr_cfg_nprb       (csr_cfg_nprb)
 );
+
+// ADMM batches from start to drain: starts, tile ops, iteration pulses and
+// final vectors in mtr_admm, demapped ADMM results in mtr_demap.
+
+/* verilator coverage_off */
+module mtr_tb_drain_admm #(
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4
+) (
+    clk,
+    rst_n,
+    sch_adm_start_valid,
+    sch_adm_start_tenant,
+    sch_adm_start_aslot,
+    sch_adm_start_iter,
+    sch_adm_start_nvec,
+    sch_adm_start_meta,
+    adm_ap_tile_valid,
+    adm_ap_tile_first,
+    adm_csr_cnt_iter,
+    adm_dm_valid,
+    adm_dm_meta,
+    csr_ten_rst
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mtr_cfg.vh"
+  `include "mtr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire sch_adm_start_valid;
+  input wire [TEN_W-1:0] sch_adm_start_tenant;
+  input wire sch_adm_start_aslot;
+  input wire [ITER_W-1:0] sch_adm_start_iter;
+  input wire [BATCH_W-1:0] sch_adm_start_nvec;
+  input wire [OPM_W-1:0] sch_adm_start_meta;
+  input wire adm_ap_tile_valid;
+  input wire adm_ap_tile_first;
+  input wire [TEN-1:0] adm_csr_cnt_iter;
+  input wire adm_dm_valid;
+  input wire [OPM_W-1:0] adm_dm_meta;
+  input wire [TEN-1:0] csr_ten_rst;
+
+  import "DPI-C" function void tb_drain_event(
+    input int kind,
+    input int tenant,
+    input int info,
+    input int extra
+  );
+
+  integer t;
+
+  // EVENTS IN A FIXED ORDER PER CYCLE
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (sch_adm_start_valid)
+        tb_drain_event(0, int'(sch_adm_start_tenant),
+                       int'(sch_adm_start_nvec),
+                       int'(sch_adm_start_meta[OPM_JID_LSB+:4]) * 32 + int'(sch_adm_start_iter) * 2 +
+                           int'(sch_adm_start_aslot));
+      if (adm_ap_tile_valid) tb_drain_event(1, -1, int'(adm_ap_tile_first), 0);
+      for (t = 0; t < TEN; t = t + 1) begin
+        if (adm_csr_cnt_iter[t]) tb_drain_event(2, t, 0, 0);
+      end
+      if (adm_dm_valid)
+        tb_drain_event(3, int'(adm_dm_meta[OPM_TEN_LSB+:2]), int'(adm_dm_meta[OPM_ASLOT_BIT]),
+                       int'(adm_dm_meta[OPM_FIRST_BIT]) + 2 * int'(adm_dm_meta[OPM_LASTB_BIT]) +
+                       4 * int'(adm_dm_meta[OPM_LASTJ_BIT]));
+      for (t = 0; t < TEN; t = t + 1) begin
+        if (csr_ten_rst[t]) tb_drain_event(5, t, 0, 0);
+      end
+    end
+  end
+
+endmodule
+
+module mtr_tb_drain_demap #(
+    parameter ANT = 64,
+    parameter LAY = 16,
+    parameter TEN = 4
+) (
+    clk,
+    rst_n,
+    dm_io_valid,
+    dm_io_meta
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "mtr_cfg.vh"
+  `include "mtr_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+  input wire dm_io_valid;
+  input wire [OPM_W-1:0] dm_io_meta;
+
+  import "DPI-C" function void tb_drain_event(
+    input int kind,
+    input int tenant,
+    input int info,
+    input int extra
+  );
+
+  // DEMAPPED VECTORS
+  always @(posedge clk) begin
+    if (rst_n && dm_io_valid)
+      tb_drain_event(4, int'(dm_io_meta[OPM_TEN_LSB+:2]), int'(dm_io_meta[OPM_PATH_LSB+:2]),
+                     int'(dm_io_meta[OPM_FIRST_BIT]) + 2 * int'(dm_io_meta[OPM_LASTB_BIT]) +
+                     4 * int'(dm_io_meta[OPM_LASTJ_BIT]));
+  end
+
+endmodule
+/* verilator coverage_on */
+
+bind mtr_admm mtr_tb_drain_admm #(
+    .ANT(ANT),
+    .LAY(LAY),
+    .TEN(TEN)
+) u_tb_drain (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .sch_adm_start_valid (sch_adm_start_valid),
+    .sch_adm_start_tenant(sch_adm_start_tenant),
+    .sch_adm_start_aslot (sch_adm_start_aslot),
+    .sch_adm_start_iter  (sch_adm_start_iter),
+    .sch_adm_start_nvec  (sch_adm_start_nvec),
+    .sch_adm_start_meta  (sch_adm_start_meta),
+    .adm_ap_tile_valid   (adm_ap_tile_valid),
+    .adm_ap_tile_first   (adm_ap_tile_first),
+    .adm_csr_cnt_iter    (adm_csr_cnt_iter),
+    .adm_dm_valid        (adm_dm_valid),
+    .adm_dm_meta         (adm_dm_meta),
+    .csr_ten_rst         (csr_ten_rst)
+);
+
+bind mtr_demap mtr_tb_drain_demap #(
+    .ANT(ANT),
+    .LAY(LAY),
+    .TEN(TEN)
+) u_tb_drain (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .dm_io_valid(dm_io_valid),
+    .dm_io_meta (dm_io_meta)
+);

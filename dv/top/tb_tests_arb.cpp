@@ -25,158 +25,6 @@ int popcount(unsigned v) {
   return n;
 }
 
-// HOST PAGE VIEW
-mtr::HostTenant host_of(const mtr::TenantCfg& c, bool enabled, bool live) {
-  mtr::HostTenant h;
-  h.enabled = enabled;
-  h.live = live;
-  h.rsv = c.rsv;
-  h.rate = c.rate;
-  h.aing_base = c.aing_base;
-  h.aing_size = c.aing_size;
-  h.ling_base = c.ling_base;
-  h.ling_size = c.ling_size;
-  h.egr_base = c.egr_base;
-  h.egr_size = c.egr_size;
-  h.cmem_base = c.cmem_base;
-  h.cmem_limit = c.cmem_limit;
-  return h;
-}
-
-std::vector<mtr::HostTenant> host_view(const Bench& b, unsigned enabled, unsigned live) {
-  std::vector<mtr::HostTenant> v;
-  for (int t = 0; t < kTen; ++t) v.push_back(host_of(b.cfg[t], (enabled >> t) & 1, (live >> t) & 1));
-  return v;
-}
-
-std::vector<int> quanta_of(const Bench& b, unsigned counted) {
-  return mtr::host_quanta(host_view(b, counted, 0));
-}
-
-// Both rings of every tenant of mask at the smallest size the ring check takes among the
-// tenants of mask, or at least floor, laid out one after the other.
-void size_rings(Multi& m, unsigned mask, const int floor[kTen]) {
-  const std::vector<int> q = quanta_of(m.b, mask);
-  int sum_q = 0;
-  for (int v : q) sum_q += v;
-  const int n = popcount(mask);
-  int base = 0;
-  for (int t = 0; t < kTen; ++t) {
-    if (!((mask >> t) & 1)) continue;
-    mtr::TenantCfg& c = m.b.cfg[t];
-    const int need = std::max(mtr::ring_need(m.b.sz, c.rate, q[size_t(t)], sum_q, n), floor ? floor[t] : 0);
-    c.aing_base = base;
-    c.aing_size = need;
-    c.ling_base = base;
-    c.ling_size = need;
-    base += need;
-  }
-  if (base > m.b.sz.aing_depth()) m.env.fatal(say("the rings need %d vectors, more than the %d of the build", base, m.b.sz.aing_depth()));
-}
-
-// Reset, host pages with rings at the size the model's ring check asks for (or floor), an
-// enable that the model's host check must accept, and one commit for every tenant of mask.
-void bring_up_checked(Multi& m, unsigned mask, int sym, const std::function<void(int, mtr::TenantCfg&)>& tweak,
-                      const int floor[kTen]) {
-  Env& env = m.env;
-  m.tenants = mask;
-  env.watchdog_cycles = 60000;
-  m.b.reset();
-  for (int t = 0; t < kTen; ++t) {
-    env.sink.packets[t].clear();
-    env.sink.hold_credits[t] = false;
-  }
-  m.b.start_strobes(sym);
-  env.set_symbol_cycles(400);
-  m.configure(mask, sym, tweak);
-  size_rings(m, mask, floor);
-  const mtr::HostVerdict v = mtr::host_check(m.b.sz, host_view(m.b, mask, 0), sym);
-  if (!v.ok) env.fatal("the model's host check refuses the test's own configuration: " + v.why);
-  for (int t = 0; t < kTen; ++t) {
-    if ((mask >> t) & 1) m.b.setup_host(t);
-  }
-  const ApbResult r = env.apb(true, kHostTenEn, mask);
-  if (r.slverr || env.read(kHostTenEn) != mask) {
-    for (uint32_t e : m.b.read_host_error_log()) env.note("host error log " + hex32(e));
-    env.fatal(say("TEN_EN 0x%x refused, the model's host check accepts it", mask));
-  }
-  int last = -1;
-  for (int t = 0; t < kTen; ++t) {
-    if ((mask >> t) & 1) last = t;
-  }
-  for (int t = 0; t < kTen; ++t) {
-    if (((mask >> t) & 1) && t != last) m.b.write_config(t);
-  }
-  m.b.commit_and_wait(last);
-  env.set_symbol_cycles(sym);
-  env.strobe_in(sym);
-}
-
-// BACKLOG FEEDER
-// Keeps the antenna ring of each fed tenant near a target level, so that the
-// tenant offers a batch in every cycle without overflowing its ring. Vectors of
-// a job are sent only while the job is bound, that is once the job two places
-// ahead of it in the tenant's queue has its packet.
-class Feeder {
- public:
-  explicit Feeder(Multi& m) : m_(m) {}
-
-  void add(Stream* s) { jobs_[s->tenant].push_back(s); }
-  // Vectors of t go out from cycle from on, once its first job is bound.
-  void set_target(int t, int level, uint64_t from = 0) {
-    target_[t] = level;
-    from_[t] = from;
-  }
-
-  void step() {
-    const RingLevels& levels = ring_levels();
-    for (int t = 0; t < kTen; ++t) {
-      if (next_job_[t] >= jobs_[t].size() || target_[t] <= 0 || m_.env.cycle() < from_[t]) continue;
-      const Stream& s = *jobs_[t][next_job_[t]];
-      if (next_job_[t] >= 2) {
-        // the job binds once the one two places ahead has ended, a few cycles after its last beat
-        const LlrPacket* ahead = m_.packet_of(t, size_t(jobs_[t][next_job_[t] - 2]->order));
-        if (ahead == nullptr || ahead->last_cycle + 32 > m_.env.cycle()) continue;
-      }
-      uint64_t accepted = 0;
-      for (const Stream* j : jobs_[t]) accepted += j->accepted.size();
-      if (levels.level[t][0] + int(sent_[t] - accepted) >= target_[t]) continue;
-      const size_t k = next_vec_[t];
-      AntVector v;
-      v.tenant = t;
-      v.slot = s.job.desc.slot;
-      v.symbol = s.job.desc.sym;
-      v.sos = k == 0;
-      v.last = k + 1 == s.job.y.size();
-      for (int a = 0; a < m_.b.sz.ant; ++a) {
-        v.ant[a].i = int16_t(s.job.y[k][size_t(a)].re);
-        v.ant[a].q = int16_t(s.job.y[k][size_t(a)].im);
-      }
-      m_.env.ant.push_at(v, m_.env.cycle());
-      ++sent_[t];
-      if (++next_vec_[t] == s.job.y.size()) {
-        next_vec_[t] = 0;
-        ++next_job_[t];
-        if (next_job_[t] == jobs_[t].size()) done_at_[t] = m_.env.cycle();
-      }
-    }
-  }
-
-  // Cycle of the last vector handed to the driver, 0 while vectors are left.
-  uint64_t done_at(int t) const { return done_at_[t]; }
-  bool feeding(int t) const { return next_job_[t] < jobs_[t].size(); }
-
- private:
-  Multi& m_;
-  std::vector<Stream*> jobs_[kTen];
-  size_t next_job_[kTen] = {0, 0, 0, 0};
-  size_t next_vec_[kTen] = {0, 0, 0, 0};
-  uint64_t sent_[kTen] = {0, 0, 0, 0};
-  uint64_t done_at_[kTen] = {0, 0, 0, 0};
-  int target_[kTen] = {0, 0, 0, 0};
-  uint64_t from_[kTen] = {0, 0, 0, 0};
-};
-
 // Steps with the feeder until every expected packet is in.
 void run_fed(Multi& m, Feeder& feed, uint64_t max_cycles) {
   const uint64_t end = m.env.cycle() + max_cycles;
@@ -186,19 +34,6 @@ void run_fed(Multi& m, Feeder& feed, uint64_t max_cycles) {
     m.b.check_packets();
   }
   m.b.drain(2000);
-}
-
-// OBSERVATION
-void start_logs(Env& env) {
-  choice_log().env = &env;
-  choice_log().choices.clear();
-  array_log().env = &env;
-  array_log().events.clear();
-}
-
-void stop_logs() {
-  choice_log().env = nullptr;
-  array_log().env = nullptr;
 }
 
 // Every choice from cycle from on, with +dump=1.
@@ -271,12 +106,14 @@ void check_no_idle(Env& env, const std::string& what, uint64_t from, uint64_t to
 }
 
 // Late AUTO charges: the tile ops of every AUTO batch of tenant t whose prefetch reported an
-// ADMM record, keyed by the cycle of the batch's choice. Prefetches go out in choice order.
+// ADMM record, keyed by the cycle of the batch's choice. Prefetches go out in choice order, and
+// drain turns send none.
 std::map<uint64_t, int> late_charges(int t, int tile_ops) {
   std::map<uint64_t, int> late;
   std::vector<uint64_t> chosen;
+  const std::vector<uint64_t> turns = drain_turns(t, choice_log().choices, array_log().events);
   for (const Choice& c : choice_log().choices) {
-    if (c.tenant == t) chosen.push_back(c.cycle);
+    if (c.tenant == t && !std::binary_search(turns.begin(), turns.end(), c.cycle)) chosen.push_back(c.cycle);
   }
   int pf_tenant = -1;
   size_t seen = 0;
@@ -418,6 +255,7 @@ struct DebtPlan {
 struct DebtRun {
   std::vector<Choice> choices;
   std::vector<ArrayEvent> events;
+  std::vector<DrainEvent> drain;
   std::vector<uint64_t> strobes;
   uint64_t ref = 0;        // strobe of symbol 0 of the jobs' slot
   uint64_t b_fed_end = 0;  // last vector of B handed to the driver
@@ -594,6 +432,7 @@ DebtRun run_debt(Env& env, const DebtPlan& p) {
   }
   out.choices = choice_log().choices;
   out.events = array_log().events;
+  out.drain = drain_log().events;
   out.start = out.s_from;
   out.short_allow = short_batch_allowance(m.b.sz, out.jobs, m.b.cfg, out.start + 200, out.b_fed_end);
   dump_choices(env, out.ref);
@@ -863,14 +702,17 @@ void test_arb_debt(Env& env) {
 // 48 at its choice, which already takes S's credit of 18 (30) below zero, so
 // the turn passes to B, and the tile ops when the prefetch reports the ADMM
 // record. S may only come back once round ends have raised it over both
-// charges. B runs DL jobs, whose ops leave every demapper slot to S's drain,
-// so that S's next AUTO batch is ready soon after the one before.
-void test_arb_auto_late(Env& env) {
+// charges. In the first form B runs DL jobs, whose ops leave every demapper
+// slot to S's drain, so that S's next AUTO batch is ready soon after the one
+// before. In the second B runs MMSE jobs from its backlog, whose ops take
+// every demapper slot, so S's drains need their own turns, and each must end
+// within the model's drain bound.
+void run_auto_late(Env& env, bool mmse_neighbour) {
   const mtr::Sizes sz = build_sizes();
   DebtPlan p;
   p.s_kind = mtr::KIND_AUTO;
   p.s_iter = 8;
-  p.b_dl = true;
+  p.b_dl = !mmse_neighbour;
   p.s_rsv = 4 * mtr::cost_max(sz);
   p.s_jobs = 4;
   p.b_rsv = kFullSize ? 4000 : 2000;
@@ -882,19 +724,30 @@ void test_arb_auto_late(Env& env) {
   const int tile = int(mtr::tile_cycles(sz, 48, p.s_iter));
   const std::map<uint64_t, int> late = late_charges(kS, tile);
   int s_choices = 0;
+  const std::vector<uint64_t> turns = drain_turns(kS, r.choices, r.events);
   for (const Choice& c : r.choices) {
-    if (c.tenant != kS) continue;
+    if (c.tenant != kS || std::count(turns.begin(), turns.end(), c.cycle)) continue;
     ++s_choices;
     if (c.cost != mtr::batch_hold(sz)) env.fail(say("S's AUTO batch charged %d at its choice, expected max(v, SPAN) = %d", c.cost, mtr::batch_hold(sz)));
   }
-  env.note(say("S: %d choices, %d prefetches reported ADMM records; window %llu to %llu", s_choices, int(late.size()),
-               (unsigned long long)r.start, (unsigned long long)r.b_fed_end));
+  env.note(say("S: %d batch choices, %d drain turns, %d prefetches reported ADMM records; window %llu to %llu", s_choices,
+               int(turns.size()), int(late.size()), (unsigned long long)r.start, (unsigned long long)r.b_fed_end));
   for (const Choice& c : r.choices) {
     if (c.tenant == kS) env.note(say("S chosen at %llu, %s, charged %d", (unsigned long long)c.cycle, c.reserved ? "reserved" : "slack", c.cost));
   }
   if (int(late.size()) != s_choices || s_choices != p.s_jobs) env.fail(say("%d AUTO batches of S, %d reported as ADMM records", s_choices, int(late.size())));
   debt_pairs(env, r, "late AUTO charge", late, 2);
+  if (!mmse_neighbour) return;
+  DrainLog log;
+  log.events = r.drain;
+  std::vector<std::string> problems;
+  const std::vector<AdmmBatch> batches = admm_batches(log, mtr::tiles(sz), &problems);
+  for (const std::string& s : problems) env.fail("drain probe: " + s);
+  check_drain_waits(env, "S beside B's MMSE backlog", batches, kS, r.quanta);
 }
+
+void test_arb_auto_late(Env& env) { run_auto_late(env, false); }
+void test_arb_auto_late_mmse(Env& env) { run_auto_late(env, true); }
 
 // RESERVED CHOICE IN THE STROBE CYCLE
 // The first run finds the cycle of S's first (reserved) choice. The second run
@@ -1350,6 +1203,7 @@ const std::vector<TestCase>& arb_tests() {
       {"arb_enable_refused", test_arb_enable_refused},
       {"arb_zf_boundary", test_arb_zf_boundary},
       {"arb_auto_late", test_arb_auto_late},
+      {"arb_auto_late_mmse", test_arb_auto_late_mmse},
       {"arb_strobe_choice", test_arb_strobe_choice},
   };
   return tests;

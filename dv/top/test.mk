@@ -91,6 +91,17 @@ TOP_CASES += \
 	arb_auto_late:196 \
 	arb_strobe_choice:197
 
+# Drain turns
+TOP_CASES += \
+	arb_auto_drain:198 \
+	arb_auto_late_mmse:199
+
+# Tests listed here run at 8 antennas and 4 layers only, because their cases do not need the
+# full-size array and the layout build runs them in a fraction of the time.
+TOP_FULL_SKIP := arb_auto_late_mmse
+TOP_FULL_CASES = $(filter-out $(addsuffix :%,$(TOP_FULL_SKIP)),$(TOP_CASES))
+TOP_FULL_NAMES = $(foreach c,$(TOP_FULL_CASES),$(word 1,$(subst :, ,$(c))))
+
 # Tests that run longest at either size, in that order. They start first, so that no slot
 # waits on one of them at the end.
 TOP_LONG := isolation isolation_mix isolation_admm isolation_admm_load isolation_admm_fast dl_zf_beside_mmse egress_share throughput2 throughput2_burst sched_flood mix4 admm_k5_mmse admm_mmse_mix arrival_profiles latency \
@@ -132,14 +143,15 @@ top_args_isolation_admm = +scenarios=$(ISOLATION_ADMM_FULL_SCENARIOS)
 test-top:
 	@$(MAKE) --no-print-directory top-build
 	@rm -f $(TOP_DIR)/run_top_*.log
-	@$(MAKE) --no-print-directory $(JOBS) $(addprefix top-run-,$(call long_first,$(TOP_NAMES)))
-	@failed=0; for c in $(TOP_CASES); do \
+	@$(MAKE) --no-print-directory $(JOBS) $(addprefix top-run-,$(call long_first,$(TOP_FULL_NAMES)))
+	@failed=0; for c in $(TOP_FULL_CASES); do \
 	  name=$${c%%:*}; seed=$${c##*:}; log=$(TOP_DIR)/run_top_$${name}_$${seed}.log; \
 	  if ! grep -q '^PASS' $$log 2>/dev/null || grep -q '^FAIL' $$log 2>/dev/null; then \
 	    grep -q "^top/$$name	" $(KNOWN_FAILURES) 2>/dev/null || failed=$$((failed + 1)); fi; \
 	done; \
 	grep -h 'MEASURE' $(TOP_DIR)/run_top_*.log 2>/dev/null | sed 's/^\[ *[0-9]*\] //'; \
-	echo "top-level tests: $$failed of $(words $(TOP_CASES)) failed"; [ $$failed -eq 0 ]
+	echo "top-level tests: $$failed of $(words $(TOP_FULL_CASES)) failed, $(words $(TOP_FULL_SKIP)) run at the layout size only"; \
+	[ $$failed -eq 0 ]
 
 # LAYOUT-SIZE TOP
 # The isolation scenarios run at 8 antennas and 4 layers, where a scenario is

@@ -242,6 +242,17 @@ Not built or not run yet:
   size builds (the 32 cmem sub-banks, for example) is not measured except
   in `mtr_demap`.
 
+Failing tests, listed in `dv/known_failures.txt` until the drain turns land:
+
+- `arb_auto_drain` at both sizes: an AUTO tenant's ADMM batch drains
+  8,900 cycles after its last tile op at full size (8,120 at 8 antennas
+  and 4 layers) beside an admitted MMSE backlog, against drain bounds of
+  2,365 and 4,203, because its drain only gets the demapper cycles that
+  the MMSE batches leave free.
+- `arb_auto_late_mmse` at 8 antennas and 4 layers: the same wait, 7,160
+  cycles against 3,702, for the late-AUTO-charge case beside an MMSE
+  neighbour.
+
 Limitations:
 
 - The bank start that `mtr_cmem` returns with a claim or bind follows the
