@@ -487,6 +487,12 @@ uint64_t drain_wait_allowance(const mtr::Sizes& sz, const std::vector<int>& quan
          uint64_t(hold_to_result);
 }
 
+uint64_t job_end_allowance(const mtr::Sizes& sz, const std::vector<int>& quanta, size_t t, int older, int last) {
+  const int tile_round_trip = 12, offer = 2, hold_to_result = 18;
+  const uint64_t turn = mtr::arb_first_op_bound(sz, quanta, t) + uint64_t(hold_to_result);
+  return uint64_t(tile_round_trip + offer) + turn + uint64_t(older) + turn + uint64_t(last);
+}
+
 std::vector<uint64_t> drain_turns(int t, const std::vector<Choice>& choices, const std::vector<ArrayEvent>& events) {
   std::vector<uint64_t> prefetches;
   for (const ArrayEvent& e : events) {

@@ -176,6 +176,11 @@ class Feeder {
 // vectors and 18 cycles from a hold slot to dm_io_valid.
 uint64_t drain_wait_allowance(const mtr::Sizes& sz, const std::vector<int>& quanta, size_t t, int vectors);
 
+// End of an ADMM job of tenant t from its last tile op to its last LLRs on dm_io_valid, with the
+// last two batches draining: TILE_RT and two cycles to the offer, then two drain turns, the
+// older batch's vectors first.
+uint64_t job_end_allowance(const mtr::Sizes& sz, const std::vector<int>& quanta, size_t t, int older, int last);
+
 // Choices of tenant t that no prefetch of t follows, which are drain turns, from the choice and
 // array logs. A batch choice sends its prefetch in the next cycle.
 std::vector<uint64_t> drain_turns(int t, const std::vector<Choice>& choices, const std::vector<ArrayEvent>& events);

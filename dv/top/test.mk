@@ -94,11 +94,13 @@ TOP_CASES += \
 # Drain turns
 TOP_CASES += \
 	arb_auto_drain:198 \
-	arb_auto_late_mmse:199
+	arb_auto_late_mmse:199 \
+	arb_drain_reset:202 \
+	arb_drain_job_end:203
 
 # Tests listed here run at 8 antennas and 4 layers only, because their cases do not need the
 # full-size array and the layout build runs them in a fraction of the time.
-TOP_FULL_SKIP := arb_auto_late_mmse
+TOP_FULL_SKIP := arb_auto_late_mmse arb_drain_reset
 TOP_FULL_CASES = $(filter-out $(addsuffix :%,$(TOP_FULL_SKIP)),$(TOP_CASES))
 TOP_FULL_NAMES = $(foreach c,$(TOP_FULL_CASES),$(word 1,$(subst :, ,$(c))))
 
@@ -254,14 +256,17 @@ test-isolation-admm-slot:
 	@grep -h 'MEASURE' $(TOP_DIR)/run_top_isolation_admm_*_slot_*.log | sed 's/^\[ *[0-9]*\] //'
 
 # EVERY TOP TEST AT THE LAYOUT SIZE
-# Tests listed here are not run at 8 antennas and 4 layers. Each measures the
-# 11,400-cycle latency target of two 100 MHz carriers of 273 PRBs, and the
+# Tests listed here are not run at 8 antennas and 4 layers. The first six measure
+# the 11,400-cycle latency target of two 100 MHz carriers of 273 PRBs, and the
 # coefficient memory of the layout build holds 64 PRBs per tenant of two.
 # throughput2, throughput2_burst: two MMSE carriers at 16 layers
 # arrival_profiles: two MMSE carriers under bursty arrivals
 # admm_mmse_mix: one ADMM carrier at K = 3 beside one MMSE carrier
 # dl_zf_beside_mmse, egress_share: two 100 MHz carriers at 16 layers and their rings and egress
-TOP_SMALL_SKIP := throughput2 throughput2_burst arrival_profiles admm_mmse_mix dl_zf_beside_mmse egress_share
+# arb_drain_job_end: two drain turns allow more at 8 x 4 than the MMSE backlog of 2,048 ring
+# entries and 16 queued jobs lasts, so the case would show nothing there
+TOP_SMALL_SKIP := throughput2 throughput2_burst arrival_profiles admm_mmse_mix dl_zf_beside_mmse egress_share \
+	arb_drain_job_end
 TOP_SMALL_CASES := $(filter-out $(addsuffix :%,$(TOP_SMALL_SKIP)),$(TOP_CASES))
 TOP_SMALL_NAMES := $(foreach c,$(TOP_SMALL_CASES),$(word 1,$(subst :, ,$(c))))
 

@@ -252,6 +252,12 @@ Failing tests, listed in `dv/known_failures.txt` until the drain turns land:
 - `arb_auto_late_mmse` at 8 antennas and 4 layers: the same wait, 7,160
   cycles against 3,702, for the late-AUTO-charge case beside an MMSE
   neighbour.
+- `arb_drain_job_end` at full size: an ADMM job whose last two batches
+  both drain beside the MMSE backlog ends 8,189 cycles after its last tile
+  op, against two drain turns of 4,680.
+- `arb_drain_reset` at 8 antennas and 4 layers: the tenant is given no
+  drain turn beside the MMSE backlog, so the soft resets cannot be placed
+  in one.
 
 Limitations:
 
