@@ -98,11 +98,12 @@ ArbChoice TurnArbiter::cycle(const ArbInputs& in) {
   if (choice.tenant >= 0) {
     const int t = choice.tenant;
     const Offer& o = offer_[t];
-    const int cost = o.hold + (o.kind == KIND_ADMM ? o.tile : 0);
+    const int cost = o.hold + (o.kind == KIND_ADMM && !o.drain ? o.tile : 0);
     choice.charge = cost;
+    choice.drain = o.drain;
     charge(t, cost);
     if (choice.reserved && !in.sym_stb) deficit_[t] -= cost;
-    pending_[t] = Pending{o.kind == KIND_AUTO, choice.reserved, o.tile};
+    pending_[t] = Pending{o.kind == KIND_AUTO && !o.drain, choice.reserved, o.tile};
     holder_ = t;
   }
 
@@ -145,8 +146,15 @@ ArbChoice TurnArbiter::cycle(const ArbInputs& in) {
       const ArbCandidate& c = in.candidate[t];
       o.valid = true;
       o.kind = c.kind;
-      o.hold = std::max(c.nvec, span_cycles(sz_));
-      o.tile = c.kind == KIND_ADMM || c.kind == KIND_AUTO ? int(tile_cycles(sz_, c.nvec, c.iter)) : 0;
+      o.drain = c.drain;
+      if (c.drain) {
+        // A drain turn holds its vectors' array slots and has no tile ops.
+        o.hold = c.nvec;
+        o.tile = 0;
+      } else {
+        o.hold = std::max(c.nvec, span_cycles(sz_));
+        o.tile = c.kind == KIND_ADMM || c.kind == KIND_AUTO ? int(tile_cycles(sz_, c.nvec, c.iter)) : 0;
+      }
       o.reserved = deficit_[t] >= o.hold + o.tile;
     }
     offer_[t] = o;

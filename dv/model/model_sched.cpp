@@ -70,7 +70,7 @@ uint32_t batch_cost(const Sizes& sz, int kind, int v, int iter) {
   return kind == KIND_ADMM ? spaced + tile_cycles(sz, v, iter) : spaced;
 }
 
-uint32_t job_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
+uint32_t job_batch_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
   if (d.type == JOB_EST) return 0;
   const int kind = d.type == JOB_DL ? KIND_ZF : d.kind;
   uint32_t cost = 0;
@@ -308,8 +308,6 @@ uint64_t arb_first_op_bound(const Sizes& sz, const std::vector<int>& quanta, siz
 
 // INGRESS RING BOUND
 
-static const int kTileRoundTrip = 12;
-
 OwnLoad own_load(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
   OwnLoad own;
   const int kind = d.type == JOB_DL ? KIND_ZF : d.kind;
@@ -332,7 +330,7 @@ OwnLoad own_load(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
     int group_wait = 0;
     for (int prb = 0; prb < b; prb += 4) {
       const int v = 12 * std::min(4, b - prb);
-      group_wait += int(tile_cycles(sz, v, d.iter)) + kTileRoundTrip + v;
+      group_wait += int(tile_cycles(sz, v, d.iter)) + kTileRt + v;
     }
     own.own_wait = std::min(job_groups(d, cfg), cfg.admm_budget) * group_wait;
   } else {
@@ -359,7 +357,7 @@ double own_ring_extra(const Sizes&, int rate, const std::vector<int>& quanta, si
   const double supply = 256.0 * quanta[t];
   if (demand > supply) extra += own.symbol_vectors * (1.0 - supply / demand);
   extra += r * 2.0 * own.slot_tile_ops;
-  extra += r * own.own_wait;
+  extra += r * (own.own_wait + own.other_tile_ops);
   return extra;
 }
 

@@ -548,7 +548,8 @@ int prefetch_cycles(const Sizes& sz, int kind);
 // Side-area inverse slot size ceil(3 LAY / 8).
 int side_words(const Sizes& sz);
 
-// Array-cycle cost of a data job against R_T (AUTO costed with the tenant's ADMM budget).
+// Array-cycle cost of a data job against R_T (AUTO costed with the tenant's ADMM budget), the batch
+// cost plus the drain term (drain turn section).
 uint32_t job_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
 
 // Cmem words a bank of this EST job needs.
@@ -758,6 +759,7 @@ struct OwnLoad {
   int symbol_vectors = 0;         // N_T, the tenant's vectors of one symbol
   int slot_tile_ops = 0;          // K v / TILES of a batch of an ADMM bank (two slots), 0 otherwise
   int own_wait = 0;               // cycles a symbol's batches wait on the tenant's own ADMM drains
+  int other_tile_ops = 0;         // the other tenants' tile ops per symbol, which stretch those waits
 };
 
 // Own load of a tenant running UL jobs like d: C_T / v_T of a full batch for MMSE, ZF and ADMM banks,
@@ -766,7 +768,7 @@ struct OwnLoad {
 OwnLoad own_load(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
 
 // Own extra ring: N_T (1 - 256 Q_T / (RATE (C_T / v_T) SQ)) when the turns do not carry the tenant's
-// cost, plus r 2 slot_tile_ops and r own_wait.
+// cost, plus r 2 slot_tile_ops and r (own_wait + other_tile_ops).
 double own_ring_extra(const Sizes& sz, int rate, const std::vector<int>& quanta, size_t t, const OwnLoad& own);
 
 // Ring occupancy bound of tenant t on either ring at its RATE among the counted quanta:
@@ -786,6 +788,7 @@ struct ArbCandidate {
   int kind = KIND_MMSE;           // bank kind (KIND_ZF for a DL batch)
   int nvec = 48;                  // v
   int iter = 1;                   // K of an ADMM or AUTO batch
+  bool drain = false;             // a drain turn of nvec vectors, charged nvec
 };
 
 // Inputs of one cycle, one entry per tenant in each vector.
@@ -804,6 +807,7 @@ struct ArbChoice {
   bool round_end = false;
   int shift = 0;                  // s of the round end
   int charge = 0;                 // credit charge at the choice
+  bool drain = false;             // the choice is a drain turn
 };
 
 // Interval deficits, turn credits, round robin and round ends of the batch arbiter, one call per cycle.
@@ -842,6 +846,7 @@ class TurnArbiter {
     int kind = KIND_MMSE;
     int hold = 0;                 // max(v, SPAN)
     int tile = 0;                 // K v / TILES
+    bool drain = false;
   };
   struct Pending {
     bool valid = false;           // AUTO batch waiting for its record kind
@@ -1080,4 +1085,70 @@ DVec noise(Rng& rng, int n, double variance);
 // Stops the program: the stage named has no bit-level specification yet.
 [[noreturn]] void unspecified(const char* what);
 
+// DRAIN TURN
+
+constexpr int kTileRt = 12;               // TILE_RT, tile op j of one iteration to the next
+constexpr int kDrainOffer = 2;            // draining slot to its registered drain offer, after TILE_RT
+constexpr int kHoldToResult = 18;         // hold slot to its final vector on dm_io_valid (9 + 9)
+
+// Drain vectors that admission counts for a data job: the last two batches of an ADMM job (one for a
+// one-batch job), 12 B min(G, budget) for AUTO (every batch of an ADMM group drains before the next
+// AUTO batch), zero for MMSE and DL jobs. job_cost() includes it.
+uint32_t drain_term(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
+// Batch part of a job's cost: the sum of max(v, SPAN) and the tile ops, without the drain term.
+uint32_t job_batch_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
+
+// Pushes of one tenant's jobs, all charged to one interval, in push order against R_T = cfg.rsv.
+struct IntervalAdmission {
+  std::vector<bool> admitted;
+  std::vector<uint32_t> cost;     // job_cost of every job
+  uint32_t charge = 0;            // cost of the admitted jobs
+};
+IntervalAdmission admit_interval(const Sizes& sz, const TenantCfg& cfg, const std::vector<Desc>& jobs);
+// Largest PRB count of a job like d (same prb0) that R_T = cfg.rsv admits alone, 0 when none.
+int admitted_prbs(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
+// Smallest RSV that admits one job like d per interval.
+uint32_t drain_rsv_min(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
+
+// Wait of one reserved drain offer of tenant t, from the first cycle it is offered to the drained
+// slot's last final vector on dm_io_valid: the offer, the wait for the choice at any credit, the
+// items ahead of the hold (arb_first_op_bound), the hold of L slots and kHoldToResult.
+uint64_t drain_turn_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, int vectors);
+// From a draining slot's last tile op: TILE_RT + kDrainOffer + drain_turn_bound.
+uint64_t drain_wait_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, int vectors);
+// From the job's last tile op to its last final vector: TILE_RT + kDrainOffer and two drain turns,
+// one for each of the last two batches (vectors of the older first).
+uint64_t job_end_drain_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, int older, int last);
+
+// Tile ops a tenant's job issues in one symbol: K 12 N / TILES for ADMM, K 12 B min(G, budget) / TILES
+// for AUTO, zero otherwise.
+uint32_t symbol_tile_ops(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
+
+// One tenant of a load mix: its job of one symbol, its configuration (RSV, RATE, budget) and whether
+// it counts on the host page.
+struct TenantLoad {
+  Desc job;
+  TenantCfg cfg;
+};
+
+// Ring load of tenant t of a mix with drain turns: own_load with the drain term in C_T, and for a
+// tenant whose batches wait on its own drains (AUTO, or MMSE after ADMM) the other tenants' tile ops
+// per symbol in other_tile_ops.
+OwnLoad drain_ring_load(const Sizes& sz, const std::vector<TenantLoad>& mix, size_t t);
+
+// Ring peak bound of tenant t of the mix on either ring: ring_peak_bound with drain_ring_load.
+double drain_ring_peak(const Sizes& sz, const std::vector<TenantLoad>& mix, size_t t);
+
+// One row of the examples of the ring bound.
+struct RingRow {
+  std::vector<uint32_t> cost;     // job_cost per tenant
+  std::vector<int> quanta;
+  std::vector<int64_t> share;     // RATE x SQ per tenant, against 256 Q
+  std::vector<int> ring;          // host page ring need
+  std::vector<int> peak;          // ceil(drain_ring_peak), with the own extra
+  bool admitted = true;           // every job fits its RSV and the RSV sum fits SYM_CYCLES
+  bool share_ok = true;
+  int ring_sum = 0, peak_sum = 0;
+};
+RingRow ring_row(const Sizes& sz, const std::vector<TenantLoad>& mix, int sym_cycles = 11400);
 }  // namespace mtr

@@ -36,3 +36,9 @@ void test_reserved_share();
 void test_wait_bound();
 void test_ring_bound();
 void test_wait_simulation();
+
+// DRAIN TURN
+void test_drain_term();
+void test_drain_requirement();
+void test_drain_bounds();
+void test_drain_ring();

@@ -680,9 +680,10 @@ static void test_sched() {
   CHECK(job_cost(sz, m, cfg) == 3303, "MMSE cost %u", job_cost(sz, m, cfg));
   m.kind = KIND_ADMM;
   m.iter = 3;
-  CHECK(job_cost(sz, m, cfg) == 3303 + 9 * 273, "ADMM cost %u", job_cost(sz, m, cfg));
-  CHECK(job_cost(sz, m, cfg) == 5760, "ADMM cost %u", job_cost(sz, m, cfg));
-  CHECK(2 * job_cost(sz, m, cfg) == 11520 && 2 * job_cost(sz, m, cfg) > 11400, "two ADMM carriers");
+  // Batches and tile ops, plus the drain term of the last two batches (48 + 12).
+  CHECK(job_batch_cost(sz, m, cfg) == 3303 + 9 * 273, "ADMM batch cost %u", job_batch_cost(sz, m, cfg));
+  CHECK(job_cost(sz, m, cfg) == 5760 + 60, "ADMM cost %u", job_cost(sz, m, cfg));
+  CHECK(2 * job_cost(sz, m, cfg) == 11640 && 2 * job_cost(sz, m, cfg) > 11400, "two ADMM carriers");
   CHECK(job_groups(m, cfg) == 69, "groups");
   CHECK(prefetch_cycles(sz, KIND_MMSE) == 26 && prefetch_cycles(sz, KIND_ADMM) == 32, "P");
 
@@ -703,14 +704,14 @@ static void test_sched() {
   CHECK(job_cost(sz, one, cfg) == 39, "3-PRB DL job %u", job_cost(sz, one, cfg));
   one.type = JOB_UL;
 
-  // AUTO: MMSE plus 3 K B min(G, budget).
+  // AUTO: MMSE plus 3 K B min(G, budget), and a drain of 12 B vectors per ADMM group.
   m.kind = KIND_AUTO;
   cfg.admm_budget = 30;
-  CHECK(job_cost(sz, m, cfg) == 3303 + 9 * 4 * 30, "AUTO cost %u", job_cost(sz, m, cfg));
-  CHECK(job_cost(sz, m, cfg) == 4383, "AUTO cost %u", job_cost(sz, m, cfg));
+  CHECK(job_batch_cost(sz, m, cfg) == 3303 + 9 * 4 * 30, "AUTO batch cost %u", job_batch_cost(sz, m, cfg));
+  CHECK(job_cost(sz, m, cfg) == 4383 + 48 * 30, "AUTO cost %u", job_cost(sz, m, cfg));
   // 16-PRB bundles: 17 groups of four 48-vector batches and one of 12 vectors, 18 groups.
   cfg.bundle = BUN_16;
-  CHECK(job_cost(sz, m, cfg) == 68 * 48 + 39 + 9 * 16 * 18, "AUTO cost B16 %u", job_cost(sz, m, cfg));
+  CHECK(job_cost(sz, m, cfg) == 68 * 48 + 39 + 9 * 16 * 18 + 192 * 18, "AUTO cost B16 %u", job_cost(sz, m, cfg));
 
   // Reserved share: R_T - max(C_T - 1, X), X = 2 x 48 without ADMM load, 96 + 288 x 4 with it.
   CHECK(uncharged_bound(sz, false) == 96 && uncharged_bound(sz, true) == 1248, "X %u %u",
@@ -1150,8 +1151,9 @@ static void test_sizes() {
   d.iter = 2;
   // SPAN = max(4 + 2 + 8, 2 + 12) = 14, so a 12-vector batch costs 14.
   CHECK(span_cycles(l) == 14, "layout SPAN %d", span_cycles(l));
-  // A tile op carries two vectors here, so a 12-vector batch at K = 2 adds 2 x 6 tile ops.
-  CHECK(job_cost(l, d, cfg) == 14 + 2 * 6, "layout ADMM cost %u", job_cost(l, d, cfg));
+  // A tile op carries two vectors here, so a 12-vector batch at K = 2 adds 2 x 6 tile ops, and its
+  // drain at the end of the job 12.
+  CHECK(job_cost(l, d, cfg) == 14 + 2 * 6 + 12, "layout ADMM cost %u", job_cost(l, d, cfg));
   CHECK(batch_cost(l, KIND_ADMM, 48, 8) == 48 + 192, "layout ADMM 4 PRBs K = 8 %u", batch_cost(l, KIND_ADMM, 48, 8));
   d.kind = KIND_MMSE;
   CHECK(job_cost(l, d, cfg) == 14, "layout MMSE cost");
@@ -1160,14 +1162,14 @@ static void test_sizes() {
   CHECK(uncharged_bound(l, false) == 96 && uncharged_bound(l, true) == 96 + 3 * 192 * 4, "layout X");
   // The arbitration table's four-tenant row at 8 antennas and 4 layers (3,061) plus one strobe.
   CHECK(reserved_wait_bound(l, true) == 3061 + 1, "layout W %u", reserved_wait_bound(l, true));
-  // A whole ADMM carrier at K = 3 beside an MMSE carrier costs 3,278 + 8,192 cycles, above a symbol.
+  // A whole ADMM carrier at K = 3 beside an MMSE carrier costs 3,278 + 8,252 cycles, above a symbol.
   d.nprb = 273;
   const uint32_t mmse = job_cost(l, d, cfg);
   d.kind = KIND_ADMM;
   d.iter = 3;
   const uint32_t admm = job_cost(l, d, cfg);
-  CHECK(mmse == 3278 && admm == 3278 + 6 * 3 * 273, "layout carriers %u %u", mmse, admm);
-  CHECK(mmse + admm == 11470, "layout ADMM and MMSE carriers %u", mmse + admm);
+  CHECK(mmse == 3278 && admm == 3278 + 6 * 3 * 273 + 60, "layout carriers %u %u", mmse, admm);
+  CHECK(mmse + admm == 11530, "layout ADMM and MMSE carriers %u", mmse + admm);
 }
 
 int main() {
@@ -1207,6 +1209,10 @@ int main() {
   test_wait_bound();
   test_ring_bound();
   test_wait_simulation();
+  test_drain_term();
+  test_drain_requirement();
+  test_drain_bounds();
+  test_drain_ring();
   if (g_failures == 0) {
     std::printf("PASS model self-test, %d checks\n", g_checks);
     return 0;

@@ -621,17 +621,19 @@ void test_ring_bound() {
   CHECK(own.symbol_vectors == 528 && own.slot_tile_ops == 96 && 425 + int(std::ceil(extra)) == 751,
         "ADMM K = 8 own extra %.2f", extra);
 
-  // AUTO at K = 8, budget 3, 106 PRBs: carried at 1.238 cycles per vector (11,986 <= 12,800), three
-  // drain waits of 96 + 12 + 48 cycles, 499 each.
+  // AUTO at K = 8, budget 3, 106 PRBs at RSV 1,719 (Q 53): 1,287 + 288 tile ops + 144 drain, carried at
+  // 1.351 cycles per vector (13,406 <= 13,568), three drain waits of 96 + 12 + 48 cycles, 499 each
+  // without the other tenants' tile ops.
   Desc autod = admm;
   autod.kind = KIND_AUTO;
   autod.nprb = 106;
   autod.iter = 8;
   cfg.admm_budget = 3;
   own = own_load(sz, autod, cfg);
-  extra = own_ring_extra(sz, 40, mix, 1, own);
-  CHECK(std::fabs(40 * own.cycles_per_vector * 242 - 11986) < 1 && own.own_wait == 468 && own.slot_tile_ops == 0 &&
-            425 + int(std::ceil(extra)) == 499,
+  const std::vector<int> auto_mix = {117, 53, 53, 25};
+  extra = own_ring_extra(sz, 40, auto_mix, 1, own);
+  CHECK(std::fabs(40 * own.cycles_per_vector * 248 - 13406) < 1 && own.own_wait == 468 && own.slot_tile_ops == 0 &&
+            ring_need(sz, 40, 53, 248, 4) == 425 && 425 + int(std::ceil(extra)) == 499,
         "AUTO own extra %.2f wait %d", extra, own.own_wait);
 
   // MMSE carriers need nothing more.

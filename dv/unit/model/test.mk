@@ -23,7 +23,7 @@ model_cxx = { mkdir -p $(MODEL_DIR) && flock $(MODEL_DIR)/lib.lock $(MAKE) --no-
 # SELF-TEST
 test-model:
 	@mkdir -p $(MODEL_DIR); log=$(MODEL_DIR)/run.log; \
-	if ! $(call model_cxx,$(MODEL_DIR)/model_test,dv/unit/model/model_test.cpp dv/unit/model/model_test_admm_dl.cpp dv/unit/model/model_test_arb.cpp); then \
+	if ! $(call model_cxx,$(MODEL_DIR)/model_test,dv/unit/model/model_test.cpp dv/unit/model/model_test_admm_dl.cpp dv/unit/model/model_test_arb.cpp dv/unit/model/model_test_drain.cpp); then \
 	  tail -n 20 $(MODEL_DIR)/lib.log $(MODEL_DIR)/model_test.build.log; \
 	  echo "FAIL model (build, see $(MODEL_DIR))" | tee -a $(TEST_RESULTS); \
 	elif $(MODEL_DIR)/model_test > $$log 2>&1 && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then \

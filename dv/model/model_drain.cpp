@@ -1,0 +1,135 @@
+#include <algorithm>
+#include <cmath>
+
+#include "mtr_model.h"
+
+namespace mtr {
+
+// ADMISSION TERM
+
+uint32_t drain_term(const Sizes&, const Desc& d, const TenantCfg& cfg) {
+  if (d.type != JOB_UL) return 0;
+  if (d.kind == KIND_ADMM) {
+    const std::vector<int> v = job_batches(d, cfg);
+    uint32_t term = 0;
+    for (size_t k = v.size() >= 2 ? v.size() - 2 : 0; k < v.size(); ++k) term += uint32_t(v[k]);
+    return term;
+  }
+  if (d.kind == KIND_AUTO) {
+    const int share = std::min(job_groups(d, cfg), cfg.admm_budget);
+    return uint32_t(12 * cfg.prbs_per_group() * share);
+  }
+  return 0;
+}
+
+uint32_t job_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
+  return job_batch_cost(sz, d, cfg) + drain_term(sz, d, cfg);
+}
+
+// ADMISSION PER INTERVAL
+
+IntervalAdmission admit_interval(const Sizes& sz, const TenantCfg& cfg, const std::vector<Desc>& jobs) {
+  IntervalAdmission a;
+  for (const Desc& d : jobs) {
+    const uint32_t cost = job_cost(sz, d, cfg);
+    const bool fits = uint64_t(a.charge) + cost <= cfg.rsv;
+    a.cost.push_back(cost);
+    a.admitted.push_back(fits);
+    if (fits) a.charge += cost;
+  }
+  return a;
+}
+
+int admitted_prbs(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
+  int best = 0;
+  for (int n = 1; d.prb0 + n <= cfg.nprb; ++n) {
+    Desc j = d;
+    j.nprb = n;
+    if (job_cost(sz, j, cfg) <= cfg.rsv) best = n;
+  }
+  return best;
+}
+
+uint32_t drain_rsv_min(const Sizes& sz, const Desc& d, const TenantCfg& cfg) { return job_cost(sz, d, cfg); }
+
+// DRAIN WAIT
+
+uint64_t drain_turn_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, int vectors) {
+  return 1 + arb_first_op_bound(sz, quanta, t) + uint64_t(std::max(vectors, 1) - 1) + kHoldToResult;
+}
+
+uint64_t drain_wait_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, int vectors) {
+  return kTileRt + kDrainOffer + drain_turn_bound(sz, quanta, t, vectors);
+}
+
+uint64_t job_end_drain_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, int older, int last) {
+  return kTileRt + kDrainOffer + drain_turn_bound(sz, quanta, t, older) + drain_turn_bound(sz, quanta, t, last);
+}
+
+// RING LOAD
+
+uint32_t symbol_tile_ops(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
+  if (d.type != JOB_UL) return 0;
+  if (d.kind == KIND_ADMM) return tile_cycles(sz, 12 * d.nprb, d.iter);
+  if (d.kind == KIND_AUTO) {
+    const int share = std::min(job_groups(d, cfg), cfg.admm_budget);
+    return tile_cycles(sz, 12 * cfg.prbs_per_group() * share, d.iter);
+  }
+  return 0;
+}
+
+static std::vector<int> mix_quanta(const std::vector<TenantLoad>& mix) {
+  std::vector<int> q;
+  for (const TenantLoad& m : mix) q.push_back(turn_quantum(m.cfg.rsv));
+  return q;
+}
+
+OwnLoad drain_ring_load(const Sizes& sz, const std::vector<TenantLoad>& mix, size_t t) {
+  const TenantLoad& me = mix[t];
+  OwnLoad own = own_load(sz, me.job, me.cfg);
+  const int kind = me.job.type == JOB_DL ? KIND_ZF : me.job.kind;
+  if (kind == KIND_ADMM && own.symbol_vectors > 0) {
+    // The drain turns at the end of the job are charged to the credit and carry no vectors.
+    const double average = double(job_cost(sz, me.job, me.cfg)) / double(own.symbol_vectors);
+    own.cycles_per_vector = std::max(own.cycles_per_vector, average);
+  }
+  if (own.own_wait > 0) {
+    for (size_t u = 0; u < mix.size(); ++u) {
+      if (u != t) own.other_tile_ops += int(symbol_tile_ops(sz, mix[u].job, mix[u].cfg));
+    }
+  }
+  return own;
+}
+
+double drain_ring_peak(const Sizes& sz, const std::vector<TenantLoad>& mix, size_t t) {
+  return ring_peak_bound(sz, mix[t].cfg.rate, mix_quanta(mix), t, drain_ring_load(sz, mix, t));
+}
+
+RingRow ring_row(const Sizes& sz, const std::vector<TenantLoad>& mix, int sym_cycles) {
+  RingRow row;
+  row.quanta = mix_quanta(mix);
+  int sum_q = 0;
+  int64_t sum_rsv = 0;
+  for (size_t t = 0; t < mix.size(); ++t) {
+    sum_q += row.quanta[t];
+    sum_rsv += mix[t].cfg.rsv;
+  }
+  row.admitted = sum_rsv <= sym_cycles;
+  for (size_t t = 0; t < mix.size(); ++t) {
+    const TenantLoad& m = mix[t];
+    const uint32_t cost = job_cost(sz, m.job, m.cfg);
+    row.cost.push_back(cost);
+    row.admitted = row.admitted && cost <= m.cfg.rsv;
+    row.share.push_back(int64_t(m.cfg.rate) * sum_q);
+    row.share_ok = row.share_ok && int64_t(m.cfg.rate) * sum_q <= 256 * int64_t(row.quanta[t]);
+    const int ring = ring_need(sz, m.cfg.rate, row.quanta[t], sum_q, int(mix.size()));
+    const int peak = std::max(ring, int(std::ceil(drain_ring_peak(sz, mix, t) - 1e-9)));
+    row.ring.push_back(ring);
+    row.peak.push_back(peak);
+    row.ring_sum += ring;
+    row.peak_sum += peak;
+  }
+  return row;
+}
+
+}  // namespace mtr

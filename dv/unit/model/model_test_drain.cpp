@@ -1,0 +1,193 @@
+#include <cmath>
+#include <cstdio>
+#include <vector>
+
+#include "check.h"
+#include "mtr_model.h"
+
+using namespace mtr;
+
+// ADMISSION TERM AND COST
+
+static Desc ul_job_desc(int kind, int nprb, int iter, int prb0 = 0) {
+  Desc d;
+  d.type = JOB_UL;
+  d.kind = kind;
+  d.prb0 = prb0;
+  d.nprb = nprb;
+  d.iter = iter;
+  return d;
+}
+
+void test_drain_term() {
+  const Sizes sz = full_sizes(), l = layout_sizes();
+  TenantCfg cfg;
+  cfg.bundle = BUN_4;
+
+  // ADMM: the last two batches of the job.
+  CHECK(drain_term(sz, ul_job_desc(KIND_ADMM, 273, 3), cfg) == 48 + 12, "ADMM 273 PRBs");
+  CHECK(drain_term(sz, ul_job_desc(KIND_ADMM, 1, 3), cfg) == 12, "ADMM one batch");
+  CHECK(drain_term(sz, ul_job_desc(KIND_ADMM, 8, 8), cfg) == 96, "ADMM 8 PRBs");
+  CHECK(drain_term(sz, ul_job_desc(KIND_ADMM, 7, 2, 1), cfg) == 36 + 48, "ADMM from PRB 1: 36 then 48");
+  CHECK(drain_term(l, ul_job_desc(KIND_ADMM, 273, 3), cfg) == 60, "ADMM at 8 x 4");
+  TenantCfg b2 = cfg;
+  b2.bundle = BUN_2;
+  CHECK(drain_term(sz, ul_job_desc(KIND_ADMM, 273, 3), b2) == 24 + 12, "ADMM 2-PRB bundles");
+  TenantCfg b16 = cfg;
+  b16.bundle = BUN_16;
+  CHECK(drain_term(sz, ul_job_desc(KIND_ADMM, 30, 3), b16) == 48 + 24, "ADMM 16-PRB bundles, 14-PRB tail");
+
+  // AUTO: 12 B vectors for each group up to the budget.
+  TenantCfg a = cfg;
+  a.admm_budget = 3;
+  CHECK(drain_term(sz, ul_job_desc(KIND_AUTO, 106, 8), a) == 3 * 48, "AUTO budget 3");
+  a.admm_budget = 30;
+  CHECK(drain_term(sz, ul_job_desc(KIND_AUTO, 8, 8), a) == 2 * 48, "AUTO budget above the groups");
+  a.admm_budget = 0;
+  CHECK(drain_term(sz, ul_job_desc(KIND_AUTO, 106, 8), a) == 0, "AUTO budget 0");
+  a.admm_budget = 2;
+  a.bundle = BUN_16;
+  CHECK(drain_term(sz, ul_job_desc(KIND_AUTO, 106, 8), a) == 2 * 192, "AUTO 16-PRB bundles");
+
+  // MMSE, DL and EST jobs have none.
+  CHECK(drain_term(sz, ul_job_desc(KIND_MMSE, 273, 1), cfg) == 0, "MMSE");
+  Desc dl = ul_job_desc(KIND_ZF, 273, 1);
+  dl.type = JOB_DL;
+  CHECK(drain_term(sz, dl, cfg) == 0 && job_cost(sz, dl, cfg) == 3303, "DL");
+  Desc est = ul_job_desc(KIND_ADMM, 273, 3);
+  est.type = JOB_EST;
+  CHECK(drain_term(sz, est, cfg) == 0 && job_cost(sz, est, cfg) == 0, "EST");
+
+  // The cost is the batch part plus the term at both sizes.
+  for (const Sizes& s : {sz, l}) {
+    for (int kind : {KIND_MMSE, KIND_ADMM, KIND_AUTO}) {
+      for (int n : {1, 4, 7, 44, 106, 273}) {
+        const Desc d = ul_job_desc(kind, n, 3);
+        CHECK(job_cost(s, d, a) == job_batch_cost(s, d, a) + drain_term(s, d, a), "cost of kind %d, %d PRBs", kind,
+              n);
+      }
+    }
+  }
+}
+
+// REQUIREMENT FIGURES
+
+void test_drain_requirement() {
+  const Sizes sz = full_sizes();
+  TenantCfg cfg;
+  cfg.bundle = BUN_4;
+  const Desc mmse = ul_job_desc(KIND_MMSE, 273, 1);
+  const Desc admm = ul_job_desc(KIND_ADMM, 273, 3);
+
+  // Two 100 MHz MMSE carriers at RSV 5,700.
+  TenantCfg m = cfg;
+  m.rsv = 5700;
+  CHECK(job_cost(sz, mmse, m) == 3303 && admit_interval(sz, m, {mmse}).admitted[0], "MMSE carrier");
+
+  // ADMM K = 3 at RSV 5,820 beside MMSE at RSV 3,744: both admitted, 9,123 cycles of 11,400, and the host
+  // page accepts the pair (share check 100 x 298 <= 256 x 117).
+  TenantCfg a = cfg;
+  a.rsv = 5820;
+  CHECK(job_cost(sz, admm, a) == 5820 && drain_rsv_min(sz, admm, a) == 5820, "ADMM carrier %u",
+        job_cost(sz, admm, a));
+  CHECK(admit_interval(sz, a, {admm}).admitted[0], "ADMM admitted at 5,820");
+  a.rsv = 5819;
+  CHECK(!admit_interval(sz, a, {admm}).admitted[0], "ADMM refused at 5,819");
+  m.rsv = 3744;
+  CHECK(admit_interval(sz, m, {mmse}).admitted[0] && job_cost(sz, admm, a) + job_cost(sz, mmse, m) == 9123 &&
+            5820 + 3744 <= 11400,
+        "pair within a symbol");
+  CHECK(share_rsv_min(sz, 100, turn_quantum(5820)) == 3744, "MMSE reservation beside 5,820: %d",
+        share_rsv_min(sz, 100, turn_quantum(5820)));
+
+  // validate_push takes the same cost.
+  AdmitState st;
+  st.slot = 0;
+  st.sym = 0;
+  Desc push = admm;
+  push.slot = 0;
+  push.sym = 1;
+  TenantCfg pc = cfg;
+  pc.kinds = 1u << KIND_ADMM;
+  pc.rsv = 5819;
+  CHECK(validate_push(sz, push, pc, HostCfg(), st) == VE_ADMIT, "push refused one short");
+  pc.rsv = 5820;
+  CHECK(validate_push(sz, push, pc, HostCfg(), st) == VE_NONE && st.charge[st.index + 1] == 5820, "push admitted");
+
+  // Two ADMM carriers: every split of 11,400 leaves one below 5,820.
+  bool any = false;
+  for (int r0 = 0; r0 <= 11400; r0 += 4) {
+    TenantCfg c0 = cfg, c1 = cfg;
+    c0.rsv = uint16_t(r0);
+    c1.rsv = uint16_t(11400 - r0);
+    any = any || (admit_interval(sz, c0, {admm}).admitted[0] && admit_interval(sz, c1, {admm}).admitted[0]);
+  }
+  CHECK(!any && 2 * job_cost(sz, admm, cfg) == 11640, "two ADMM carriers refused");
+
+  // Jobs of one interval in push order: a second job that would pass R_T is refused, a smaller one later
+  // still fits.
+  TenantCfg t = cfg;
+  t.rsv = 1600;
+  const Desc k8 = ul_job_desc(KIND_ADMM, 20, 8);
+  const IntervalAdmission ia = admit_interval(sz, t, {k8, k8, ul_job_desc(KIND_MMSE, 2, 1)});
+  CHECK(ia.cost[0] == 5 * 144 + 96 && ia.admitted[0] && !ia.admitted[1] && ia.admitted[2] &&
+            ia.charge == 816 + 39,
+        "interval pushes %u %u", ia.cost[0], ia.charge);
+  // The largest ADMM K = 8 job at RSV 1,600: ten batches of 48 and one of 24 with their tile ops
+  // (1,440 + 87) and the drain of the last two (72). 43 PRBs would cost 1,635.
+  CHECK(admitted_prbs(sz, k8, t) == 42, "ADMM K = 8 at 1,600: %d PRBs", admitted_prbs(sz, k8, t));
+}
+
+// DRAIN WAIT BOUNDS
+
+void test_drain_bounds() {
+  const Sizes sz = full_sizes(), l = layout_sizes();
+  const std::vector<int> pair = {181, 117};
+  // k0 = -143 gives D = 1 and E = 1 at Q 181: 96 + 4 x 96 + 2 x 117 + 143 + 1 = 858, first slot 48 later.
+  CHECK(arb_first_op_bound(sz, pair, 0) == 858 + 48, "first op %llu", (unsigned long long)arb_first_op_bound(sz, pair, 0));
+  CHECK(drain_turn_bound(sz, pair, 0, 48) == 1 + 906 + 47 + 18, "turn %llu",
+        (unsigned long long)drain_turn_bound(sz, pair, 0, 48));
+  CHECK(drain_wait_bound(sz, pair, 0, 48) == 12 + 2 + 972, "wait %llu",
+        (unsigned long long)drain_wait_bound(sz, pair, 0, 48));
+  CHECK(job_end_drain_bound(sz, pair, 0, 48, 12) == 14 + 972 + 936, "job end %llu",
+        (unsigned long long)job_end_drain_bound(sz, pair, 0, 48, 12));
+  // The bound grows with the hold, one cycle per vector, at both sizes.
+  for (const Sizes& s : {sz, l}) {
+    for (int v = 1; v < 48; ++v)
+      CHECK(drain_turn_bound(s, pair, 0, v + 1) == drain_turn_bound(s, pair, 0, v) + 1, "hold %d", v);
+  }
+}
+
+// RING LOAD
+
+void test_drain_ring() {
+  const Sizes sz = full_sizes();
+  TenantCfg c;
+  c.bundle = BUN_4;
+  auto tenant = [&](int kind, int nprb, int iter, int rsv, int rate, int budget) {
+    TenantLoad t;
+    t.job = ul_job_desc(kind, nprb, iter);
+    t.cfg = c;
+    t.cfg.rsv = uint16_t(rsv);
+    t.cfg.rate = rate;
+    t.cfg.admm_budget = budget;
+    return t;
+  };
+
+  // 100 + 40 + 40 + 20 MHz with AUTO K = 8, budget 3 at RSV 1,719: each AUTO tenant waits through the
+  // other's 288 tile ops, 40 (468 + 288) / 256 = 118.1 more than its ring check of 425, 544 each.
+  std::vector<TenantLoad> mix = {tenant(KIND_MMSE, 273, 1, 3744, 100, 0), tenant(KIND_AUTO, 106, 8, 1719, 40, 3),
+                                 tenant(KIND_AUTO, 106, 8, 1719, 40, 3), tenant(KIND_MMSE, 51, 1, 800, 20, 0)};
+  const OwnLoad load = drain_ring_load(sz, mix, 1);
+  CHECK(load.other_tile_ops == 288 && load.own_wait == 468, "AUTO ring load %d %d", load.other_tile_ops, load.own_wait);
+  const RingRow row = ring_row(sz, mix);
+  CHECK(row.admitted && row.share_ok && row.quanta == std::vector<int>({117, 53, 53, 25}), "AUTO row admitted");
+  CHECK(row.ring == std::vector<int>({725, 425, 425, 313}) && row.peak[1] == 544 && row.peak[2] == 544 &&
+            row.peak_sum == 2126,
+        "AUTO row rings %d %d %d %d, peak %d, sum %d", row.ring[0], row.ring[1], row.ring[2], row.ring[3], row.peak[1],
+        row.peak_sum);
+  CHECK(row.peak_sum > 2048, "the AUTO row does not fit 2,048 entries");
+
+  // An MMSE tenant has no own extra and ignores the others' tile ops.
+  CHECK(drain_ring_load(sz, mix, 0).other_tile_ops == 0 && row.peak[0] == row.ring[0], "MMSE no extra");
+}
