@@ -11,13 +11,19 @@ uint32_t drain_term(const Sizes&, const Desc& d, const TenantCfg& cfg) {
   if (d.type != JOB_UL) return 0;
   if (d.kind == KIND_ADMM) {
     const std::vector<int> v = job_batches(d, cfg);
+    const size_t n = v.size();
     uint32_t term = 0;
-    for (size_t k = v.size() >= 2 ? v.size() - 2 : 0; k < v.size(); ++k) term += uint32_t(v[k]);
+    for (size_t k = n >= 2 ? n - 2 : 0; k < n; ++k) term += uint32_t(v[k]);
+    // A batch followed by a smaller one of the job drains on its own turn, because the smaller
+    // batch's own ops do not cover it. This happens at most in the first portion.
+    for (size_t k = 0; k + 2 < n; ++k) {
+      if (v[k + 1] < v[k]) term += uint32_t(v[k]);
+    }
     return term;
   }
   if (d.kind == KIND_AUTO) {
     const int share = std::min(job_groups(d, cfg), cfg.admm_budget);
-    return uint32_t(12 * cfg.prbs_per_group() * share);
+    return uint32_t(std::min(12 * cfg.prbs_per_group() * share, d.nvec()));
   }
   return 0;
 }

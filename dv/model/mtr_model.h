@@ -1091,9 +1091,10 @@ constexpr int kTileRt = 12;               // TILE_RT, tile op j of one iteration
 constexpr int kDrainOffer = 2;            // draining slot to its registered drain offer, after TILE_RT
 constexpr int kHoldToResult = 18;         // hold slot to its final vector on dm_io_valid (9 + 9)
 
-// Drain vectors that admission counts for a data job: the last two batches of an ADMM job (one for a
-// one-batch job), 12 B min(G, budget) for AUTO (every batch of an ADMM group drains before the next
-// AUTO batch), zero for MMSE and DL jobs. job_cost() includes it.
+// Drain vectors that admission counts for a data job: for ADMM the last two batches (one for a
+// one-batch job) and every batch followed by a smaller one before them, for AUTO 12 B min(G, budget)
+// up to the job's vectors (every batch of an ADMM group drains before the next AUTO batch), zero for
+// MMSE and DL jobs. job_cost() includes it.
 uint32_t drain_term(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
 // Batch part of a job's cost: the sum of max(v, SPAN) and the tile ops, without the drain term.
 uint32_t job_batch_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg);

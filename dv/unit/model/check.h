@@ -42,3 +42,5 @@ void test_drain_term();
 void test_drain_requirement();
 void test_drain_bounds();
 void test_drain_ring();
+void test_drain_simulation();
+void test_drain_ring_simulation();

@@ -711,7 +711,8 @@ static void test_sched() {
   CHECK(job_cost(sz, m, cfg) == 4383 + 48 * 30, "AUTO cost %u", job_cost(sz, m, cfg));
   // 16-PRB bundles: 17 groups of four 48-vector batches and one of 12 vectors, 18 groups.
   cfg.bundle = BUN_16;
-  CHECK(job_cost(sz, m, cfg) == 68 * 48 + 39 + 9 * 16 * 18 + 192 * 18, "AUTO cost B16 %u", job_cost(sz, m, cfg));
+  // The drain of 18 groups of 192 vectors stops at the job's 3,276 vectors.
+  CHECK(job_cost(sz, m, cfg) == 68 * 48 + 39 + 9 * 16 * 18 + 3276, "AUTO cost B16 %u", job_cost(sz, m, cfg));
 
   // Reserved share: R_T - max(C_T - 1, X), X = 2 x 48 without ADMM load, 96 + 288 x 4 with it.
   CHECK(uncharged_bound(sz, false) == 96 && uncharged_bound(sz, true) == 1248, "X %u %u",
@@ -1172,7 +1173,17 @@ static void test_sizes() {
   CHECK(mmse + admm == 11530, "layout ADMM and MMSE carriers %u", mmse + admm);
 }
 
-int main() {
+int main(int argc, char** argv) {
+  // The ring simulation runs as a test of its own.
+  if (argc > 1 && std::string(argv[1]) == "ring") {
+    test_drain_ring_simulation();
+    if (g_failures == 0) {
+      std::printf("PASS model ring simulation, %d checks\n", g_checks);
+      return 0;
+    }
+    std::printf("FAIL model ring simulation, %d of %d checks failed\n", g_failures, g_checks);
+    return 1;
+  }
   test_sizes();
   test_recip();
   test_rsqrt();
@@ -1213,6 +1224,7 @@ int main() {
   test_drain_requirement();
   test_drain_bounds();
   test_drain_ring();
+  test_drain_simulation();
   if (g_failures == 0) {
     std::printf("PASS model self-test, %d checks\n", g_checks);
     return 0;

@@ -1,4 +1,4 @@
-UNIT_TESTS += test-model test-model-py
+UNIT_TESTS += test-model test-model-ring test-model-py
 
 MODEL_SRCS := $(wildcard dv/model/*.cpp)
 MODEL_CXX ?= g++
@@ -23,13 +23,26 @@ model_cxx = { mkdir -p $(MODEL_DIR) && flock $(MODEL_DIR)/lib.lock $(MAKE) --no-
 # SELF-TEST
 test-model:
 	@mkdir -p $(MODEL_DIR); log=$(MODEL_DIR)/run.log; \
-	if ! $(call model_cxx,$(MODEL_DIR)/model_test,dv/unit/model/model_test.cpp dv/unit/model/model_test_admm_dl.cpp dv/unit/model/model_test_arb.cpp dv/unit/model/model_test_drain.cpp); then \
+	if ! $(call model_cxx,$(MODEL_DIR)/model_test,dv/unit/model/model_test.cpp dv/unit/model/model_test_admm_dl.cpp dv/unit/model/model_test_arb.cpp dv/unit/model/model_test_drain.cpp dv/unit/model/model_test_drain_sim.cpp); then \
 	  tail -n 20 $(MODEL_DIR)/lib.log $(MODEL_DIR)/model_test.build.log; \
 	  echo "FAIL model (build, see $(MODEL_DIR))" | tee -a $(TEST_RESULTS); \
 	elif $(MODEL_DIR)/model_test > $$log 2>&1 && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then \
 	  echo "PASS model" | tee -a $(TEST_RESULTS); \
 	else \
 	  grep '^FAIL' $$log | head -n 20; echo "FAIL model (see $$log)" | tee -a $(TEST_RESULTS); \
+	fi
+
+# RING SIMULATION of the drain turn examples against the model's ring bound
+test-model-ring: test-model
+	@log=$(MODEL_DIR)/ring.log; \
+	if [ ! -x $(MODEL_DIR)/model_test ]; then \
+	  echo "FAIL model-ring (no model_test, see $(MODEL_DIR))" | tee -a $(TEST_RESULTS); \
+	elif $(MODEL_DIR)/model_test ring > $$log 2>&1 && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then \
+	  echo "PASS model-ring" | tee -a $(TEST_RESULTS); \
+	elif grep -q "^model-ring	" $(KNOWN_FAILURES) 2>/dev/null; then \
+	  grep '^FAIL' $$log | head -n 20; echo "XFAIL model-ring (known failure, see $$log)" | tee -a $(TEST_RESULTS); \
+	else \
+	  grep '^FAIL' $$log | head -n 20; echo "FAIL model-ring (see $$log)" | tee -a $(TEST_RESULTS); \
 	fi
 
 # PYTHON CROSS-CHECKS of the double path and the QAM labels

@@ -1,0 +1,867 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <deque>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "check.h"
+#include "mtr_model.h"
+
+using namespace mtr;
+
+// ARRAY, ADMM SLOTS AND DEMAPPER, CYCLE BY CYCLE
+//
+// The issue stage, the tile ops of mtr_admm, the owner of every free demapper cycle and the drain
+// offers follow the scheduling and ADMM sections. Each tenant's next batch or drain offer goes to
+// the model's TurnArbiter, and a chosen drain queues as a hold item. Egress room and soft resets
+// are not simulated.
+
+namespace {
+
+constexpr int kApplyLatency = 9;   // full op or hold slot to its demapper cycle
+constexpr int kDemapLatency = 9;   // adm_dm_valid to dm_io_valid
+constexpr int kFinalWrite = 11;    // last tile op to the first drain cycle of its slot
+constexpr uint64_t kNever = ~0ull;
+
+struct SimTenantSpec {
+  TenantCfg cfg;                   // rsv, rate, bundle and ADMM budget
+  std::function<Desc(Rng&, int)> job;
+  bool backlogged = false;         // every vector in at once, jobs back to back
+  bool late = false;               // arrivals skip a quarter of their tokens
+  int auto_admm_percent = 50;      // AUTO: chance of an ADMM group within the budget
+};
+
+struct SimResult {
+  uint64_t slots = 0, chosen_turns = 0, slack_turns = 0, interior_turns = 0;
+  uint64_t turn_checks = 0, turn_over = 0, wait_over = 0;
+  uint64_t job_end_checks = 0, job_end_over = 0, term_checks = 0, term_over = 0;
+  int64_t turn_margin = INT64_MAX, job_end_margin = INT64_MAX, term_margin = INT64_MAX;
+  uint64_t longest_turn_wait = 0;
+  std::vector<int64_t> ring_peak;
+  std::vector<uint64_t> latest_end;  // per tenant, latest last op or final vector after the job's push
+};
+
+enum SlotState { SLOT_IDLE, SLOT_RESERVED, SLOT_FILLING, SLOT_ITERATING, SLOT_DRAINING };
+
+struct SimJob {
+  int id = 0;
+  Desc desc;
+  TenantCfg cfg;
+  std::vector<Batch> batches;
+  std::vector<bool> group_admm;    // AUTO: ADMM groups of the job
+  int64_t base = 0;                // first vector in the tenant's stream
+  size_t next = 0;                 // next batch to choose
+  uint32_t drain_charged = 0;
+  int admm_left = 0;               // ADMM batches chosen and not yet drained
+  uint64_t last_tile = 0;
+  uint64_t last_final = 0;
+  int older = 0, last = 0;         // vectors of the last two batches
+  bool turn = false;               // a drain turn of the job was chosen
+  uint64_t pushed_at = 0;
+  uint64_t last_op = 0;            // last matched-filter or MMSE op
+};
+
+struct SimSlot {
+  int state = SLOT_IDLE;
+  int job = -1;
+  size_t batch = 0;
+  int v = 0, iter = 1;
+  int mf_seen = 0;
+  uint64_t last_mf = 0;
+  int remaining = 0;
+  uint64_t drain_from = kNever;
+  uint64_t finished = 0;           // order of finishing the iterations
+  uint64_t last_tile = 0;
+  int tiles_issued = 0;
+  bool turn = false;
+  uint64_t offer_from = 0;         // first cycle of the offer of its turn
+  int turn_vectors = 0;
+  bool reserved = false;
+};
+
+struct SimTenant {
+  SimTenantSpec spec;
+  std::vector<SimJob> jobs;
+  size_t head = 0;                 // first job with a batch not yet chosen
+  int64_t arrived = 0, pushed = 0, popped = 0;
+  double tokens = 0;
+  int64_t symbol_left = 0;
+  SimSlot slot[2];
+  bool hold_busy = false;
+  int drain_cnt = 0, drain_slot = -1;       // registered adm_sch_drain_cnt and its slot
+  int items = 0;
+  int items_before = 0;            // items at the start of the cycle, so the cycle of a last op counts
+  int offer_slot = -1;             // slot and job of the drain offer of the last cycle
+  int offer_job = -1;
+  uint64_t offer_from = 0;
+  int64_t ring_peak = 0;
+};
+
+struct Item {
+  bool hold = false;
+  int tenant = 0;
+  int kind = KIND_MMSE;            // KIND_AUTO until the prefetch reports
+  int v = 0, iter = 1, job = -1;
+  size_t batch = 0;
+  int aslot = -1;
+  int drain_slot = -1;
+  uint64_t prefetched = 0;         // cycle of ap_sch_pf_done
+  int issued = 0;
+  bool started = false;
+};
+
+struct TileSchedule {
+  int tenant = -1, aslot = -1;
+  int ops = 0, iter = 1;
+  int i = 0, j = 0;                // next tile op
+  std::vector<uint64_t> prev;      // issue cycle of op j in the previous iteration
+};
+
+struct MfResult {
+  uint64_t at = 0;
+  int tenant = 0, aslot = 0;
+};
+
+class DrainSim {
+ public:
+  DrainSim(const Sizes& sz, const std::vector<SimTenantSpec>& specs, uint64_t seed, int sym_cycles)
+      : sz_(sz), rng_(seed), sym_(sym_cycles), arb_(sz, rsv_of(specs)) {
+    for (const SimTenantSpec& s : specs) {
+      SimTenant t;
+      t.spec = s;
+      ten_.push_back(t);
+      quanta_.push_back(turn_quantum(s.cfg.rsv));
+    }
+    pf_lead_ = prefetch_cycles(sz, KIND_ADMM) + 4;
+  }
+
+  SimResult run(uint64_t cycles);
+  const std::vector<int>& quanta() const { return quanta_; }
+
+ private:
+  static std::vector<int> rsv_of(const std::vector<SimTenantSpec>& specs) {
+    std::vector<int> r;
+    for (const SimTenantSpec& s : specs) r.push_back(s.cfg.rsv);
+    return r;
+  }
+
+  void push_job(int t);
+  void arrivals(int t);
+  bool candidate(int t, ArbCandidate& c, const SimJob** job) const;
+  bool tile_ready(uint64_t c) const;
+  void array_slot(uint64_t c);
+  void demapper(uint64_t c);
+  std::vector<std::pair<int, int>> drain_counts(uint64_t c) const;
+  int oldest_draining(int t, uint64_t c) const;
+  void slot_done(int t, int s, uint64_t c);
+  void choose(int t, const ArbChoice& ch, uint64_t c);
+
+  Sizes sz_;
+  Rng rng_;
+  int sym_;
+  TurnArbiter arb_;
+  std::vector<SimTenant> ten_;
+  std::vector<int> quanta_;
+  int pf_lead_ = 36;
+
+  std::deque<Item> queue_;
+  std::deque<TileSchedule> iterating_;
+  std::deque<MfResult> mf_;
+  uint64_t last_first_op_ = 0;
+  bool any_first_op_ = false;
+  int last_owner_ = -1;
+  bool tready_ = true;
+  int shadow_tenant_ = -1, shadow_slot_ = -1;
+  uint64_t tready_at_ = 0;
+  uint64_t finish_order_ = 0;
+  uint64_t now_ = 0;
+  std::vector<int> owner_;         // per array cycle: tenant, -1 without owner, -2 an MMSE op
+  std::vector<ArbCandidate> offered_;
+  std::vector<int> offered_slot_, offered_job_;
+  std::vector<uint64_t> offered_from_;
+  SimResult result_;
+};
+
+void DrainSim::push_job(int t) {
+  SimTenant& tn = ten_[size_t(t)];
+  SimJob j;
+  j.id = int(tn.jobs.size());
+  j.desc = tn.spec.job(rng_, j.id);
+  j.cfg = tn.spec.cfg;
+  j.batches = job_batch_list(j.desc, j.cfg);
+  j.base = tn.pushed;
+  if (j.desc.kind == KIND_AUTO) {
+    const int groups = job_groups(j.desc, j.cfg);
+    j.group_admm.assign(size_t(groups), false);
+    int used = 0;
+    for (int g = 0; g < groups; ++g) {
+      if (used < j.cfg.admm_budget && rng_.below(100) < tn.spec.auto_admm_percent) {
+        j.group_admm[size_t(g)] = true;
+        ++used;
+      }
+    }
+  }
+  tn.pushed += j.desc.nvec();
+  j.pushed_at = now_;
+  tn.jobs.push_back(j);
+}
+
+void DrainSim::arrivals(int t) {
+  SimTenant& tn = ten_[size_t(t)];
+  if (tn.spec.backlogged) {
+    while (tn.jobs.size() - tn.head < 3) push_job(t);
+    tn.arrived = tn.pushed;
+    return;
+  }
+  // Peak rate r with bursts of up to one batch above it.
+  const double r = tn.spec.cfg.rate / 256.0;
+  tn.tokens = std::min(48.0 + 1.0, tn.tokens + r);
+  if (tn.symbol_left > 0 && tn.tokens >= 1.0 && tn.arrived < tn.pushed) {
+    if (!tn.spec.late || rng_.below(4) != 0) {
+      tn.tokens -= 1.0;
+      ++tn.arrived;
+      --tn.symbol_left;
+    }
+  }
+  tn.ring_peak = std::max(tn.ring_peak, tn.arrived - tn.popped);
+}
+
+bool DrainSim::candidate(int t, ArbCandidate& c, const SimJob** job) const {
+  const SimTenant& tn = ten_[size_t(t)];
+  c = ArbCandidate();
+  *job = nullptr;
+  if (tn.head >= tn.jobs.size()) return false;
+  const SimJob& j = tn.jobs[tn.head];
+  const Batch& b = j.batches[j.next];
+  *job = &j;
+  c.kind = j.desc.kind;
+  c.nvec = b.nvec;
+  c.iter = j.desc.iter;
+  const bool vectors = tn.arrived >= j.base + b.first_vec + b.nvec;
+  int in_use = 0;
+  for (const SimSlot& s : tn.slot) in_use += s.state != SLOT_IDLE;
+  bool slot_ok = in_use == 0;
+  if (j.desc.kind == KIND_ADMM) slot_ok = in_use < 2 && tready_;
+  if (j.desc.kind == KIND_AUTO) slot_ok = in_use == 0 && tready_;
+  c.valid = vectors && slot_ok;
+  return c.valid;
+}
+
+int DrainSim::oldest_draining(int t, uint64_t c) const {
+  const SimTenant& tn = ten_[size_t(t)];
+  int best = -1;
+  for (int s = 0; s < 2; ++s) {
+    const SimSlot& sl = tn.slot[s];
+    if (sl.state == SLOT_DRAINING && sl.drain_from <= c && (best < 0 || sl.finished < tn.slot[best].finished))
+      best = s;
+  }
+  return best;
+}
+
+bool DrainSim::tile_ready(uint64_t c) const {
+  if (iterating_.empty()) return false;
+  const TileSchedule& ts = iterating_.front();
+  const SimSlot& sl = ten_[size_t(ts.tenant)].slot[ts.aslot];
+  if (sl.state != SLOT_ITERATING) return false;
+  if (ts.i == 0) return ts.j > 0 || sl.last_mf + 2 <= c;
+  return ts.prev[size_t(ts.j)] + uint64_t(kTileRt) <= c;
+}
+
+void DrainSim::slot_done(int t, int s, uint64_t c) {
+  SimTenant& tn = ten_[size_t(t)];
+  SimSlot& sl = tn.slot[s];
+  SimJob& j = tn.jobs[size_t(sl.job)];
+  const uint64_t out = c + kDemapLatency;
+  ++result_.slots;
+  if (sl.turn && sl.reserved) {
+    // DRAIN TURN
+    const uint64_t bound = drain_turn_bound(sz_, quanta_, size_t(t), sl.turn_vectors);
+    const uint64_t took = out - sl.offer_from;
+    ++result_.turn_checks;
+    result_.longest_turn_wait = std::max(result_.longest_turn_wait, took);
+    result_.turn_margin = std::min<int64_t>(result_.turn_margin, int64_t(bound) - int64_t(took));
+    if (took > bound && ++result_.turn_over <= 3)
+      std::printf("note: drain turn of tenant %d, L %d: %llu cycles from its offer, bound %llu\n", t, sl.turn_vectors,
+                  (unsigned long long)took, (unsigned long long)bound);
+    const uint64_t wbound = drain_wait_bound(sz_, quanta_, size_t(t), sl.v);
+    if (out - sl.last_tile > wbound && ++result_.wait_over <= 3)
+      std::printf("note: drain of tenant %d, v %d: %llu cycles from its last tile op, bound %llu\n", t, sl.v,
+                  (unsigned long long)(out - sl.last_tile), (unsigned long long)wbound);
+  } else if (sl.turn) {
+    ++result_.slack_turns;
+  }
+  j.last_final = std::max(j.last_final, out);
+  sl = SimSlot();
+
+  if (--j.admm_left > 0 || j.next < j.batches.size()) return;
+
+  // JOB END
+  const uint32_t term = drain_term(sz_, j.desc, j.cfg);
+  ++result_.term_checks;
+  if (j.drain_charged > 0) result_.term_margin = std::min<int64_t>(result_.term_margin, int64_t(term) - j.drain_charged);
+  if (j.drain_charged > term && ++result_.term_over <= 3)
+    std::printf("note: job %d of tenant %d (kind %d, %d PRBs from %d, K %d): drain turns of %u against the term %u\n",
+                j.id, t, j.desc.kind, j.desc.nprb, j.desc.prb0, j.desc.iter, j.drain_charged, term);
+  if (j.desc.kind != KIND_ADMM || !j.turn) return;
+  const uint64_t bound = job_end_drain_bound(sz_, quanta_, size_t(t), j.older, j.last);
+  const uint64_t took = j.last_final - j.last_tile;
+  ++result_.job_end_checks;
+  result_.job_end_margin = std::min<int64_t>(result_.job_end_margin, int64_t(bound) - int64_t(took));
+  if (took > bound && ++result_.job_end_over <= 3)
+    std::printf("note: end of job %d of tenant %d: %llu cycles from its last tile op, bound %llu\n", j.id, t,
+                (unsigned long long)took, (unsigned long long)bound);
+}
+
+void DrainSim::demapper(uint64_t c) {
+  if (c < uint64_t(kApplyLatency)) return;
+  const int owner = owner_[size_t(c - kApplyLatency)];
+  if (owner == -2) return;
+  int t = owner;
+  int s = owner >= 0 ? oldest_draining(owner, c) : -1;
+  if (s < 0) {
+    uint64_t best = kNever;
+    for (int u = 0; u < int(ten_.size()); ++u) {
+      const int k = oldest_draining(u, c);
+      if (k >= 0 && ten_[size_t(u)].slot[k].finished < best) {
+        best = ten_[size_t(u)].slot[k].finished;
+        t = u;
+        s = k;
+      }
+    }
+  }
+  if (s < 0) return;
+  if (--ten_[size_t(t)].slot[s].remaining == 0) slot_done(t, s, c);
+}
+
+// Registered drain count of every tenant: the remaining final vectors of its oldest draining slot
+// less its own free cycles between the slot tag and the demapper.
+std::vector<std::pair<int, int>> DrainSim::drain_counts(uint64_t c) const {
+  std::vector<std::pair<int, int>> out;
+  for (int t = 0; t < int(ten_.size()); ++t) {
+    const int s = oldest_draining(t, c + 1);
+    if (s < 0) {
+      out.push_back({0, -1});
+      continue;
+    }
+    int flight = 0;
+    for (uint64_t k = c + 1 >= uint64_t(kApplyLatency) ? c + 1 - kApplyLatency : 0; k <= c; ++k)
+      flight += owner_[size_t(k)] == t;
+    // Tile ops of the other slot still to issue are owned cycles to come, ahead of any full op.
+    const SimSlot& other = ten_[size_t(t)].slot[1 - s];
+    int tile_left = 0;
+    if (other.state == SLOT_FILLING || other.state == SLOT_ITERATING) {
+      tile_left = other.iter * ((other.v + tiles(sz_) - 1) / tiles(sz_)) - other.tiles_issued;
+    }
+    out.push_back({std::max(0, ten_[size_t(t)].slot[s].remaining - flight - tile_left), s});
+  }
+  return out;
+}
+
+void DrainSim::array_slot(uint64_t c) {
+  // TILE OP
+  if (tile_ready(c)) {
+    TileSchedule& ts = iterating_.front();
+    SimSlot& sl = ten_[size_t(ts.tenant)].slot[ts.aslot];
+    if (ts.i == 0 && ts.j == 0 && ts.tenant == shadow_tenant_ && ts.aslot == shadow_slot_) {
+      tready_at_ = c + 1;
+      shadow_tenant_ = -1;
+    }
+    owner_.push_back(ts.tenant);
+    ts.prev[size_t(ts.j)] = c;
+    sl.last_tile = c;
+    ++sl.tiles_issued;
+    if (++ts.j == ts.ops) {
+      ts.j = 0;
+      if (++ts.i == ts.iter) {
+        sl.state = SLOT_DRAINING;
+        sl.drain_from = c + kFinalWrite;
+        sl.finished = ++finish_order_;
+        SimJob& j = ten_[size_t(ts.tenant)].jobs[size_t(sl.job)];
+        j.last_tile = std::max(j.last_tile, c);
+        iterating_.pop_front();
+      }
+    }
+    return;
+  }
+
+  // ISSUE STAGE
+  if (!queue_.empty()) {
+    Item& it = queue_.front();
+    SimTenant& tn = ten_[size_t(it.tenant)];
+    if (it.hold) {
+      owner_.push_back(it.tenant);
+      last_owner_ = it.tenant;
+      if (++it.issued == it.v) {
+        --tn.items;
+        tn.hold_busy = false;
+        queue_.pop_front();
+      }
+      return;
+    }
+    const bool spaced = !any_first_op_ || c >= last_first_op_ + uint64_t(span_cycles(sz_));
+    if (it.started || (it.prefetched < c && spaced)) {
+      if (!it.started) {
+        it.started = true;
+        last_first_op_ = c;
+        any_first_op_ = true;
+        if (it.kind == KIND_ADMM) {
+          SimSlot& sl = tn.slot[it.aslot];
+          sl.state = SLOT_FILLING;
+          sl.job = it.job;
+          sl.batch = it.batch;
+          sl.v = it.v;
+          sl.iter = it.iter;
+          sl.remaining = it.v;
+          TileSchedule ts;
+          ts.tenant = it.tenant;
+          ts.aslot = it.aslot;
+          ts.ops = (it.v + tiles(sz_) - 1) / tiles(sz_);
+          ts.iter = it.iter;
+          ts.prev.assign(size_t(ts.ops), 0);
+          iterating_.push_back(ts);
+        }
+      }
+      ++tn.popped;
+      tn.jobs[size_t(it.job)].last_op = c;
+      owner_.push_back(it.kind == KIND_ADMM ? it.tenant : -2);
+      last_owner_ = it.tenant;
+      if (it.kind == KIND_ADMM) mf_.push_back({c + kApplyLatency, it.tenant, it.aslot});
+      if (++it.issued == it.v) {
+        --tn.items;
+        queue_.pop_front();
+      }
+      return;
+    }
+  }
+  owner_.push_back(last_owner_);
+}
+
+void DrainSim::choose(int t, const ArbChoice& ch, uint64_t c) {
+  SimTenant& tn = ten_[size_t(t)];
+  const ArbCandidate& o = offered_[size_t(t)];
+  Item it;
+  it.tenant = t;
+  if (o.drain) {
+    // HOLD ITEM
+    it.hold = true;
+    it.v = o.nvec;
+    it.drain_slot = offered_slot_[size_t(t)];
+    tn.hold_busy = true;
+    SimJob& j = tn.jobs[size_t(offered_job_[size_t(t)])];
+    j.drain_charged += uint32_t(o.nvec);
+    j.turn = true;
+    ++result_.chosen_turns;
+    // The slot may have finished in the cycle of the choice; the charge stands.
+    SimSlot& sl = tn.slot[it.drain_slot];
+    if (sl.state == SLOT_DRAINING && sl.job == j.id) {
+      const bool before_smaller = sl.batch + 1 < j.batches.size() && j.batches[sl.batch + 1].nvec < sl.v;
+      if (j.desc.kind == KIND_ADMM && sl.batch + 2 < j.batches.size() && !before_smaller) ++result_.interior_turns;
+      sl.turn = true;
+      sl.turn_vectors = o.nvec;
+      sl.reserved = ch.reserved;
+      sl.offer_from = offered_from_[size_t(t)];
+    }
+  } else {
+    SimJob& j = tn.jobs[tn.head];
+    const Batch& b = j.batches[j.next];
+    it.kind = j.desc.kind;
+    it.v = b.nvec;
+    it.iter = j.desc.iter;
+    it.job = j.id;
+    it.batch = j.next;
+    const int words = sz_.rec_words() + (j.desc.kind == KIND_MMSE ? 0 : side_words(sz_));
+    it.prefetched = c + 1 + uint64_t(words) + 4;
+    if (j.desc.kind == KIND_ADMM || j.desc.kind == KIND_AUTO) {
+      it.aslot = tn.slot[0].state == SLOT_IDLE ? 0 : 1;
+      tn.slot[it.aslot].state = SLOT_RESERVED;
+      tready_ = false;
+      shadow_tenant_ = t;
+      shadow_slot_ = it.aslot;
+      const bool admm = j.desc.kind == KIND_ADMM || j.group_admm[size_t(b.group - j.batches[0].group)];
+      if (admm) {
+        ++j.admm_left;
+        if (j.next + 2 == j.batches.size()) j.older = b.nvec;
+        if (j.next + 1 == j.batches.size()) j.last = b.nvec;
+      }
+    }
+    if (++j.next == j.batches.size()) ++tn.head;
+  }
+  ++tn.items;
+  queue_.push_back(it);
+}
+
+SimResult DrainSim::run(uint64_t cycles) {
+  const int n = int(ten_.size());
+  offered_.assign(size_t(n), ArbCandidate());
+  offered_slot_.assign(size_t(n), -1);
+  offered_job_.assign(size_t(n), -1);
+  offered_from_.assign(size_t(n), 0);
+  owner_.reserve(size_t(cycles) + 16);
+
+  for (uint64_t c = 0; c < cycles; ++c) {
+    now_ = c;
+    ArbInputs in;
+    in.candidate.assign(size_t(n), ArbCandidate());
+    in.auto_report.assign(size_t(n), AUTO_NONE);
+    in.withhold.assign(size_t(n), false);
+    in.sym_stb = c % uint64_t(sym_) == 0;
+    if (!tready_ && shadow_tenant_ < 0 && c >= tready_at_) tready_ = true;
+
+    // SYMBOL AND ARRIVALS
+    if (in.sym_stb) {
+      for (int t = 0; t < n; ++t) {
+        SimTenant& tn = ten_[size_t(t)];
+        if (tn.spec.backlogged) continue;
+        push_job(t);
+        tn.symbol_left += tn.jobs.back().desc.nvec();
+      }
+    }
+    for (int t = 0; t < n; ++t) {
+      arrivals(t);
+      ten_[size_t(t)].items_before = ten_[size_t(t)].items;
+    }
+
+    // ARRAY SLOT, MATCHED-FILTER RESULTS, DEMAPPER
+    array_slot(c);
+    while (!mf_.empty() && mf_.front().at <= c) {
+      const MfResult r = mf_.front();
+      mf_.pop_front();
+      SimSlot& sl = ten_[size_t(r.tenant)].slot[r.aslot];
+      if (++sl.mf_seen == sl.v) {
+        sl.state = SLOT_ITERATING;
+        sl.last_mf = c;
+      }
+    }
+    demapper(c);
+
+    // AUTO REPORT
+    for (Item& it : queue_) {
+      if (it.hold || it.kind != KIND_AUTO || it.prefetched != c) continue;
+      SimTenant& tn = ten_[size_t(it.tenant)];
+      const SimJob& j = tn.jobs[size_t(it.job)];
+      const bool admm = j.group_admm[size_t(j.batches[it.batch].group - j.batches[0].group)];
+      in.auto_report[size_t(it.tenant)] = admm ? AUTO_ADMM : AUTO_MMSE;
+      it.kind = admm ? KIND_ADMM : KIND_MMSE;
+      if (!admm) {
+        tn.slot[it.aslot].state = SLOT_IDLE;
+        it.aslot = -1;
+        shadow_tenant_ = -1;
+        tready_at_ = c + 1;
+      }
+    }
+
+    // CHOICE POINT
+    // A hold takes the committed position like a batch, so the stage holds the current item and
+    // at most one committed item.
+    if (queue_.empty()) {
+      in.choice_point = true;
+    } else if (queue_.size() == 1) {
+      const Item& cur = queue_.front();
+      const bool current = cur.hold || cur.started || cur.prefetched < c;
+      in.choice_point = current && cur.v - cur.issued <= pf_lead_;
+    }
+
+    // CANDIDATES AND DRAIN OFFERS
+    for (int t = 0; t < n; ++t) {
+      SimTenant& tn = ten_[size_t(t)];
+      const SimJob* j = nullptr;
+      ArbCandidate cand;
+      int offer = -1;
+      if (candidate(t, cand, &j)) {
+        in.candidate[size_t(t)] = cand;
+      } else if (tn.drain_slot >= 0 && tn.drain_cnt > 0 && !tn.hold_busy && tn.items == 0 && tn.items_before == 0 &&
+                 tn.slot[tn.drain_slot].state == SLOT_DRAINING) {
+        bool free_slot = false;
+        for (const SimSlot& sl : tn.slot) free_slot = free_slot || sl.state == SLOT_IDLE;
+        const bool own_job_next = j != nullptr && j->desc.kind == KIND_ADMM &&
+                                  j->id == tn.slot[tn.drain_slot].job && free_slot;
+        if (!own_job_next) {
+          ArbCandidate d;
+          d.valid = true;
+          d.drain = true;
+          d.kind = KIND_ADMM;
+          d.nvec = tn.drain_cnt;
+          in.candidate[size_t(t)] = d;
+          offer = tn.drain_slot;
+        }
+      }
+      const int offer_job = offer >= 0 ? tn.slot[offer].job : -1;
+      if (offer < 0) tn.offer_from = 0;
+      else if (tn.offer_slot != offer || tn.offer_job != offer_job || tn.offer_from == 0) tn.offer_from = c;
+      tn.offer_slot = offer;
+      tn.offer_job = offer_job;
+    }
+
+    // CHOICE
+    const ArbChoice ch = arb_.cycle(in);
+    if (ch.tenant >= 0) choose(ch.tenant, ch, c);
+    for (int t = 0; t < n; ++t) {
+      offered_[size_t(t)] = in.candidate[size_t(t)];
+        offered_slot_[size_t(t)] = ten_[size_t(t)].offer_slot;
+      offered_job_[size_t(t)] = ten_[size_t(t)].offer_job;
+      offered_from_[size_t(t)] = ten_[size_t(t)].offer_from;
+    }
+
+    // REGISTERED DRAIN COUNTS
+    const std::vector<std::pair<int, int>> counts = drain_counts(c);
+    for (int t = 0; t < n; ++t) {
+      ten_[size_t(t)].drain_cnt = counts[size_t(t)].first;
+      ten_[size_t(t)].drain_slot = counts[size_t(t)].second;
+    }
+  }
+
+  for (const SimTenant& tn : ten_) {
+    result_.ring_peak.push_back(tn.ring_peak);
+    uint64_t latest = 0;
+    for (const SimJob& j : tn.jobs) {
+      const uint64_t end = std::max(j.last_op + kResultLatency, j.last_final);
+      if (j.next == j.batches.size() && j.admm_left == 0 && end > j.pushed_at) latest = std::max(latest, end - j.pushed_at);
+    }
+    result_.latest_end.push_back(latest);
+  }
+  return result_;
+}
+
+}  // namespace
+
+// TESTS
+
+static Desc sim_job(int kind, int nprb, int iter, int prb0 = 0) {
+  Desc d;
+  d.type = JOB_UL;
+  d.kind = kind;
+  d.prb0 = prb0;
+  d.nprb = nprb;
+  d.iter = iter;
+  return d;
+}
+
+static SimTenantSpec fixed_tenant(int kind, int nprb, int iter, int rsv, int rate, int budget = 0,
+                                  int bundle = BUN_4) {
+  SimTenantSpec s;
+  s.cfg.bundle = bundle;
+  s.cfg.rsv = uint16_t(rsv);
+  s.cfg.rate = rate;
+  s.cfg.admm_budget = budget;
+  s.job = [=](Rng&, int) { return sim_job(kind, nprb, iter); };
+  return s;
+}
+
+static SimTenantSpec backlog_tenant(int kind, int rsv, int iter = 1) {
+  SimTenantSpec s = fixed_tenant(kind, 48, iter, rsv, 256);
+  s.backlogged = true;
+  return s;
+}
+
+// A tenant with random ADMM or AUTO jobs: PRB range and K drawn per job.
+static SimTenantSpec random_tenant(int rsv, int rate, bool admm_only, int bundle) {
+  SimTenantSpec s;
+  s.cfg.bundle = bundle;
+  s.cfg.rsv = uint16_t(rsv);
+  s.cfg.rate = rate;
+  s.cfg.admm_budget = 3;
+  s.cfg.nprb = 273;
+  s.job = [=](Rng& rng, int) {
+    const int kind = admm_only || rng.below(2) ? KIND_ADMM : KIND_AUTO;
+    return sim_job(kind, 1 + rng.below(40), 1 + rng.below(8), rng.below(32));
+  };
+  return s;
+}
+
+static void report(const char* name, const Sizes& sz, const SimResult& r) {
+  CHECK(r.turn_over == 0 && r.wait_over == 0, "%s at %d antennas: %llu drain turns and %llu drains over their bound",
+        name, sz.ant, (unsigned long long)r.turn_over, (unsigned long long)r.wait_over);
+  CHECK(r.job_end_over == 0, "%s at %d antennas: %llu job ends over their bound", name, sz.ant,
+        (unsigned long long)r.job_end_over);
+  CHECK(r.interior_turns == 0, "%s at %d antennas: %llu drain turns inside a job", name, sz.ant,
+        (unsigned long long)r.interior_turns);
+  CHECK(r.term_over == 0, "%s at %d antennas: %llu jobs drained past their admission term", name, sz.ant,
+        (unsigned long long)r.term_over);
+  std::printf("note: drain sim %s at %d antennas: %llu slots, %llu turns (%llu interior, %llu slack), %llu turn checks "
+              "(least margin %lld, longest %llu), %llu job ends (least margin %lld), %llu jobs against their term (least "
+              "margin %lld)\n",
+              name, sz.ant, (unsigned long long)r.slots, (unsigned long long)r.chosen_turns,
+              (unsigned long long)r.interior_turns, (unsigned long long)r.slack_turns,
+              (unsigned long long)r.turn_checks, (long long)(r.turn_margin == INT64_MAX ? -1 : r.turn_margin),
+              (unsigned long long)r.longest_turn_wait, (unsigned long long)r.job_end_checks,
+              (long long)(r.job_end_margin == INT64_MAX ? -1 : r.job_end_margin),
+              (unsigned long long)r.term_checks, (long long)(r.term_margin == INT64_MAX ? -1 : r.term_margin));
+}
+
+// Ring peak of every rate-limited tenant of a mix against drain_ring_peak, beside tenants that push
+// without pause.
+static void ring_case(const char* name, const Sizes& sz, const std::vector<SimTenantSpec>& mix,
+                      const std::vector<TenantLoad>& loads, uint64_t seed, int symbols) {
+  DrainSim sim(sz, mix, seed, 11400);
+  const SimResult r = sim.run(uint64_t(11400) * uint64_t(symbols));
+  report(name, sz, r);
+  for (size_t t = 0; t < mix.size(); ++t) {
+    if (mix[t].backlogged) continue;
+    const double bound = drain_ring_peak(sz, loads, t);
+    CHECK(double(r.ring_peak[t]) <= bound, "%s at %d antennas: tenant %zu ring peak %lld above its bound %.1f", name,
+          sz.ant, t, (long long)r.ring_peak[t], bound);
+    std::printf("note: ring %s at %d antennas, tenant %zu: peak %lld, bound %.1f, latest job end %llu cycles after "
+                "its strobe\n",
+                name, sz.ant, t, (long long)r.ring_peak[t], bound, (unsigned long long)r.latest_end[t]);
+  }
+}
+
+static TenantLoad load_of(const SimTenantSpec& s, const Desc& d) {
+  TenantLoad l;
+  l.job = d;
+  l.cfg = s.cfg;
+  return l;
+}
+
+void test_drain_ring_simulation() {
+  const Sizes sz = full_sizes();
+
+  // ADMM K = 3 carrier beside an MMSE carrier that takes its full share.
+  {
+    std::vector<SimTenantSpec> mix = {fixed_tenant(KIND_ADMM, 273, 3, 5820, 100), backlog_tenant(KIND_MMSE, 3744)};
+    mix[1].cfg.rate = 100;
+    const std::vector<TenantLoad> loads = {load_of(mix[0], sim_job(KIND_ADMM, 273, 3)),
+                                           load_of(mix[1], sim_job(KIND_MMSE, 273, 1))};
+    ring_case("ADMM K = 3 beside MMSE", sz, mix, loads, 7, 10);
+  }
+
+  // 100 + 40 + 40 + 20 MHz with AUTO K = 8, budget 3 and every budget group ADMM, or ADMM K = 8 on
+  // the 40 MHz tenants, the MMSE tenants pushing without pause.
+  for (int kind : {KIND_AUTO, KIND_ADMM}) {
+    const int rsv40 = kind == KIND_AUTO ? 1719 : 1600;
+    const int nprb40 = kind == KIND_AUTO ? 106 : 42;
+    std::vector<SimTenantSpec> mix = {backlog_tenant(KIND_MMSE, 3744), fixed_tenant(kind, nprb40, 8, rsv40, 40, 3),
+                                      fixed_tenant(kind, nprb40, 8, rsv40, 40, 3), backlog_tenant(KIND_MMSE, 800)};
+    mix[0].cfg.rate = 100;
+    mix[3].cfg.rate = 20;
+    mix[1].auto_admm_percent = mix[2].auto_admm_percent = 100;
+    const std::vector<TenantLoad> loads = {
+        load_of(mix[0], sim_job(KIND_MMSE, 273, 1)), load_of(mix[1], sim_job(kind, nprb40, 8)),
+        load_of(mix[2], sim_job(kind, nprb40, 8)), load_of(mix[3], sim_job(KIND_MMSE, 51, 1))};
+    ring_case(kind == KIND_AUTO ? "AUTO row" : "ADMM K = 8 row", sz, mix, loads, 9, 10);
+  }
+}
+
+void test_drain_simulation() {
+  for (const Sizes& sz : {full_sizes(), layout_sizes()}) {
+    const bool full = sz.ant == 64;
+    const int admm_rsv = full ? 5820 : 8252;
+
+    // The requirement's pair: ADMM K = 3 on 273 PRBs beside an MMSE carrier that pushes without pause.
+    {
+      std::vector<SimTenantSpec> mix = {fixed_tenant(KIND_ADMM, 273, 3, admm_rsv, 100),
+                                        backlog_tenant(KIND_MMSE, 3744)};
+      DrainSim sim(sz, mix, 11, 11400);
+      const SimResult r = sim.run(11400 * 12);
+      report("ADMM K = 3 beside MMSE", sz, r);
+      CHECK(r.term_checks >= 8, "ADMM pair: %llu jobs ended", (unsigned long long)r.term_checks);
+    }
+
+    // The pair with every vector of the ADMM carrier in at once, so that its batches run back to back.
+    for (int k : {1, 3, 8}) {
+      SimTenantSpec a = fixed_tenant(KIND_ADMM, 273, k, admm_rsv, 256);
+      a.backlogged = true;
+      std::vector<SimTenantSpec> mix = {a, backlog_tenant(KIND_MMSE, 3744)};
+      DrainSim sim(sz, mix, 13 + uint64_t(k), 11400);
+      const std::string name = "ADMM K = " + std::to_string(k) + " in one burst beside MMSE";
+      report(name.c_str(), sz, sim.run(11400 * 6));
+    }
+
+    // The carrier in one burst beside ADMM tenants with short batches, whose tile ops fall between the
+    // matched-filter ops of its next batch.
+    for (int k : {1, 3, 8}) {
+      SimTenantSpec a = fixed_tenant(KIND_ADMM, 273, 3, admm_rsv, 256);
+      a.backlogged = true;
+      std::vector<SimTenantSpec> mix = {a, fixed_tenant(KIND_ADMM, 1, k, 1500, 256),
+                                        fixed_tenant(KIND_ADMM, 2, k, 1500, 256), backlog_tenant(KIND_MMSE, 2000)};
+      mix[1].backlogged = mix[2].backlogged = true;
+      DrainSim sim(sz, mix, 71 + uint64_t(k), 11400);
+      const std::string name = "ADMM K = 3 in one burst beside short ADMM K = " + std::to_string(k) + " batches";
+      report(name.c_str(), sz, sim.run(11400 * 6));
+    }
+
+    // The same carrier beside two tenants that keep ADMM K = 8 batches and their tile ops coming.
+    for (int k : {1, 3, 8}) {
+      for (bool burst : {false, true}) {
+        std::vector<SimTenantSpec> mix = {fixed_tenant(KIND_ADMM, 100, k, 5000, 100),
+                                          backlog_tenant(KIND_ADMM, 2000, 8), backlog_tenant(KIND_ADMM, 2000, 8),
+                                          backlog_tenant(KIND_MMSE, 2400)};
+        mix[0].backlogged = burst;
+        DrainSim sim(sz, mix, 17 + uint64_t(k), 11400);
+        const std::string name =
+            "ADMM K = " + std::to_string(k) + (burst ? " in one burst" : "") + " beside ADMM K = 8 backlogs";
+        report(name.c_str(), sz, sim.run(11400 * 8));
+      }
+    }
+
+    // Every K and batch size of an ADMM tenant beside a backlog of MMSE and ADMM K = 8 tile ops.
+    for (int k = 1; k <= 8; ++k) {
+      for (int nprb : {1, 2, 3, 4, 7, 13, 44}) {
+        std::vector<SimTenantSpec> mix = {fixed_tenant(KIND_ADMM, nprb, k, 2400, 60),
+                                          backlog_tenant(KIND_MMSE, 3000), backlog_tenant(KIND_ADMM, 3000, 8),
+                                          backlog_tenant(KIND_MMSE, 3000)};
+        DrainSim sim(sz, mix, 100 + uint64_t(k * 64 + nprb), 11400);
+        const SimResult r = sim.run(11400 * 6);
+        const std::string name = "ADMM K = " + std::to_string(k) + ", " + std::to_string(nprb) + " PRBs in a busy mix";
+        report(name.c_str(), sz, r);
+      }
+    }
+
+    // A batch followed by a smaller one inside the job, in the first portion of 8- and 16-PRB bundles.
+    for (int bundle : {BUN_8, BUN_16}) {
+      for (int prb0 : {2, 3, 5}) {
+        for (int k : {1, 3, 8}) {
+          SimTenantSpec a = fixed_tenant(KIND_ADMM, 40, k, 4000, 256, 0, bundle);
+          a.job = [=](Rng&, int) { return sim_job(KIND_ADMM, 40, k, prb0); };
+          a.backlogged = true;
+          std::vector<SimTenantSpec> mix = {a, backlog_tenant(KIND_MMSE, 3000), backlog_tenant(KIND_ADMM, 2000, 8)};
+          DrainSim sim(sz, mix, 500 + uint64_t(bundle * 100 + prb0 * 10 + k), 11400);
+          const std::string name = "ADMM K = " + std::to_string(k) + " from PRB " + std::to_string(prb0) + ", " +
+                                   std::to_string(2 << bundle) + "-PRB bundles";
+          report(name.c_str(), sz, sim.run(11400 * 3));
+        }
+      }
+    }
+
+    // AUTO at K = 8 with every group ADMM up to its budget, beside MMSE and ADMM backlogs.
+    {
+      SimTenantSpec a = fixed_tenant(KIND_AUTO, 106, 8, 2000, 40, 3);
+      a.auto_admm_percent = 100;
+      std::vector<SimTenantSpec> mix = {a, backlog_tenant(KIND_MMSE, 3744), backlog_tenant(KIND_ADMM, 3000, 8)};
+      DrainSim sim(sz, mix, 21, 11400);
+      report("AUTO K = 8 beside backlogs", sz, sim.run(11400 * 6));
+    }
+
+    // Four ADMM tenants whose jobs end together, so that their holds queue, two of them with quanta
+    // far below their charges.
+    for (int k : {1, 3, 8}) {
+      std::vector<SimTenantSpec> mix;
+      const int rsv[4] = {64, 100, 3000, 8000};
+      for (int t = 0; t < 4; ++t) mix.push_back(fixed_tenant(KIND_ADMM, 1 + 4 * t, k, rsv[t], 256));
+      mix[3].backlogged = true;
+      DrainSim sim(sz, mix, 40 + uint64_t(k), 2000);
+      const std::string name = "four ADMM tenants at K = " + std::to_string(k);
+      report(name.c_str(), sz, sim.run(2000 * 40));
+    }
+
+    // Random ADMM and AUTO jobs on every bundle size, with late vectors, bursts and small quanta.
+    for (uint64_t seed = 0; seed < 16; ++seed) {
+      Rng draw(900 + seed);
+      std::vector<SimTenantSpec> mix;
+      for (int t = 0; t < 3; ++t) {
+        SimTenantSpec a = random_tenant(64 + draw.below(3000), 20 + draw.below(200), t == 2, draw.below(4));
+        a.late = draw.below(3) == 0;
+        a.backlogged = draw.below(3) == 0;
+        a.auto_admm_percent = 30 + draw.below(71);
+        mix.push_back(a);
+      }
+      mix.push_back(backlog_tenant(KIND_MMSE, 64 + draw.below(3000)));
+      DrainSim sim(sz, mix, 300 + seed, 11400);
+      const std::string name = "random " + std::to_string(seed);
+      report(name.c_str(), sz, sim.run(11400 * 4));
+    }
+  }
+}

@@ -276,6 +276,14 @@ Limitations:
   with an owner for every free demapper cycle, has a plan that passed its
   second review (design review notes, "Review of the drain turn") and is
   being built. It is not on this tree.
+- `model-ring` fails (known failure). An ADMM K = 3 carrier beside an MMSE
+  tenant that pushes without pause peaks at 1,103 ring entries in the
+  model's cycle simulation, against the model's bound of 889 from the own
+  extra ring. Its next-but-one batch waits for the tile shadow set and for
+  its older slot to drain on the next batch's tile ops, so it is never
+  ready at its own choice point, and each of these waits lets a batch of
+  the other tenant in. Its jobs then end up to 11,390 cycles after their
+  strobe. The own extra ring counts no such wait for ADMM tenants.
 - The ring bound of the host page assumes that no round end needs a shift
   above zero while the tenant waits. That holds when the tenant's quantum
   covers its own batch charge (RSV of at least 1,536 at one array cycle per
