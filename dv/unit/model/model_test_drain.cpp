@@ -37,7 +37,18 @@ void test_drain_term() {
   b16.bundle = BUN_16;
   CHECK(drain_term(sz, ul_job_desc(KIND_ADMM, 30, 3), b16) == 48 + 24, "ADMM 16-PRB bundles, 14-PRB tail");
 
-  // AUTO: 12 B vectors for each group up to the budget.
+  // A batch followed by a smaller one in the first portion drains on its own turn: 48 and 24 from PRB 2
+  // with 8-PRB bundles, 48 and 12 from PRB 3 with 16-PRB bundles, each besides the last two batches.
+  TenantCfg b8 = cfg;
+  b8.bundle = BUN_8;
+  CHECK(job_batches(ul_job_desc(KIND_ADMM, 40, 3, 2), b8).size() == 11, "8-PRB bundles from PRB 2");
+  CHECK(drain_term(sz, ul_job_desc(KIND_ADMM, 40, 3, 2), b8) == 48 + 24 + 48, "ADMM 8-PRB bundles from PRB 2 %u",
+        drain_term(sz, ul_job_desc(KIND_ADMM, 40, 3, 2), b8));
+  CHECK(drain_term(sz, ul_job_desc(KIND_ADMM, 30, 3, 3), b16) == 48 + 12 + 48, "ADMM 16-PRB bundles from PRB 3 %u",
+        drain_term(sz, ul_job_desc(KIND_ADMM, 30, 3, 3), b16));
+  CHECK(drain_term(sz, ul_job_desc(KIND_ADMM, 6, 3, 2), b8) == 48 + 24, "the pair at the end is counted once");
+
+  // AUTO: 12 B vectors for each group up to the budget, and no more than the job's vectors.
   TenantCfg a = cfg;
   a.admm_budget = 3;
   CHECK(drain_term(sz, ul_job_desc(KIND_AUTO, 106, 8), a) == 3 * 48, "AUTO budget 3");
@@ -48,6 +59,7 @@ void test_drain_term() {
   a.admm_budget = 2;
   a.bundle = BUN_16;
   CHECK(drain_term(sz, ul_job_desc(KIND_AUTO, 106, 8), a) == 2 * 192, "AUTO 16-PRB bundles");
+  CHECK(drain_term(sz, ul_job_desc(KIND_AUTO, 5, 8), a) == 60, "AUTO capped at the job's vectors");
 
   // MMSE, DL and EST jobs have none.
   CHECK(drain_term(sz, ul_job_desc(KIND_MMSE, 273, 1), cfg) == 0, "MMSE");

@@ -45,6 +45,13 @@ test-model-ring: test-model
 	  grep '^FAIL' $$log | head -n 20; echo "FAIL model-ring (see $$log)" | tee -a $(TEST_RESULTS); \
 	fi
 
+# WORKED EXAMPLES of the scheduling section and the microarchitecture notes, printed from the model
+.PHONY: model-examples
+model-examples:
+	@$(call model_cxx,$(MODEL_DIR)/model_examples,dv/unit/model/model_examples.cpp) || \
+	  { tail -n 20 $(MODEL_DIR)/lib.log $(MODEL_DIR)/model_examples.build.log; exit 1; }
+	@$(MODEL_DIR)/model_examples
+
 # PYTHON CROSS-CHECKS of the double path and the QAM labels
 test-model-py:
 	@mkdir -p $(MODEL_DIR); log=$(MODEL_DIR)/crosscheck.log; \
