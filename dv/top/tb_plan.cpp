@@ -176,6 +176,41 @@ void check_box(Multi& m, const Stream& s, const EstJob& est, const LlrPacket& p)
   }
 }
 
+MixRings rings_of(const Bench& b, unsigned mask) {
+  MixRings r;
+  int n = 0, sum_q = 0;
+  for (int t = 0; t < kTen; ++t) {
+    const bool counted = (mask >> t) & 1;
+    r.quanta.push_back(counted ? mtr::turn_quantum(b.cfg[t].rsv) : 0);
+    n += counted ? 1 : 0;
+    sum_q += r.quanta.back();
+  }
+  for (int t = 0; t < kTen; ++t) {
+    const bool counted = (mask >> t) & 1;
+    r.need.push_back(counted ? mtr::ring_need(b.sz, b.cfg[t].rate, r.quanta[size_t(t)], sum_q, n) : 0);
+    r.entries.push_back(counted ? b.cfg[t].aing_size : 0);
+  }
+  return r;
+}
+
+int check_drain_ring_peaks(Env& env, const Bench& b, const MixRings& rings, unsigned mask, unsigned checked,
+                           const std::vector<mtr::Desc>& jobs, int ring, bool quiet) {
+  std::vector<mtr::TenantLoad> mix;
+  std::vector<int> index(kTen, -1);
+  for (int t = 0; t < kTen; ++t) {
+    if (rings.quanta[size_t(t)] == 0) continue;
+    index[size_t(t)] = int(mix.size());
+    mix.push_back({jobs[size_t(t)], b.cfg[t]});
+  }
+  std::vector<int> rates;
+  std::vector<mtr::OwnLoad> own(kTen);
+  for (int t = 0; t < kTen; ++t) {
+    rates.push_back(b.cfg[t].rate);
+    if (index[size_t(t)] >= 0) own[size_t(t)] = mtr::drain_ring_load(b.sz, mix, size_t(index[size_t(t)]));
+  }
+  return report_ring_peaks(env, b.sz, rings, rates, mask, checked, ring, own, quiet);
+}
+
 void account_dl(Multi& m, mtr::DlOut& model, const DlStream& s, size_t vectors) {
   std::vector<uint32_t> gains;
   for (int a = 0; a < m.b.sz.ant; ++a) gains.push_back(mtr::dl_gain(m.b.cfg[s.tenant], a));
@@ -313,9 +348,10 @@ AdmmMix admm_mix() {
   return x;
 }
 
-void report_ring_peaks(Env& env, const mtr::Sizes& sz, const MixRings& rings, const std::vector<int>& rates,
-                       unsigned mask, unsigned checked, int ring, const std::vector<mtr::OwnLoad>& own) {
+int report_ring_peaks(Env& env, const mtr::Sizes& sz, const MixRings& rings, const std::vector<int>& rates,
+                      unsigned mask, unsigned checked, int ring, const std::vector<mtr::OwnLoad>& own, bool quiet) {
   const RingLevels& levels = ring_levels();
+  int margin = 1 << 30;
   for (int t = 0; t < kTen; ++t) {
     if (!((mask >> t) & 1)) continue;
     const int peak = levels.peak[t][ring];
@@ -323,17 +359,19 @@ void report_ring_peaks(Env& env, const mtr::Sizes& sz, const MixRings& rings, co
     const double bound = mtr::ring_peak_bound(sz, rates[size_t(t)], rings.quanta, size_t(t), load);
     char buf[260];
     std::snprintf(buf, sizeof(buf),
-                  "MEASURE %s tenant %d (RATE %d, quantum %d): %s ring peak %d of a partition of %d "
+                  "%s%s tenant %d (RATE %d, quantum %d): %s ring peak %d of a partition of %d "
                   "(smallest accepted %d), bound %.0f%s",
-                  env.test_name.c_str(), t, rates[size_t(t)], rings.quanta[size_t(t)], ring ? "layer" : "antenna", peak,
+                  quiet ? "" : "MEASURE ", env.test_name.c_str(), t, rates[size_t(t)], rings.quanta[size_t(t)], ring ? "layer" : "antenna", peak,
                   rings.entries[size_t(t)], rings.need[size_t(t)], std::ceil(bound), ((checked >> t) & 1) ? "" : " (not checked)");
     env.note(buf);
     if (peak == 0) env.fail("tenant " + std::to_string(t) + ": no ring occupancy reported");
+    if ((checked >> t) & 1) margin = std::min(margin, int(std::floor(bound)) - peak);
     if (((checked >> t) & 1) && peak > bound) {
       env.fail("tenant " + std::to_string(t) + ": ring peak " + std::to_string(peak) + " above its bound " +
                std::to_string(int(std::ceil(bound))));
     }
   }
+  return margin;
 }
 
 // HOST PAGE VIEW
@@ -481,18 +519,6 @@ void Feeder::step() {
 }
 
 // DRAIN TURNS
-uint64_t drain_wait_allowance(const mtr::Sizes& sz, const std::vector<int>& quanta, size_t t, int vectors) {
-  const int tile_round_trip = 12, offer = 2, hold_to_result = 18;
-  return uint64_t(tile_round_trip + offer) + mtr::arb_first_op_bound(sz, quanta, t) + uint64_t(vectors) +
-         uint64_t(hold_to_result);
-}
-
-uint64_t job_end_allowance(const mtr::Sizes& sz, const std::vector<int>& quanta, size_t t, int older, int last) {
-  const int tile_round_trip = 12, offer = 2, hold_to_result = 18;
-  const uint64_t turn = mtr::arb_first_op_bound(sz, quanta, t) + uint64_t(hold_to_result);
-  return uint64_t(tile_round_trip + offer) + turn + uint64_t(older) + turn + uint64_t(last);
-}
-
 std::vector<uint64_t> drain_turns(int t, const std::vector<Choice>& choices, const std::vector<ArrayEvent>& events) {
   std::vector<uint64_t> prefetches;
   for (const ArrayEvent& e : events) {
@@ -519,7 +545,7 @@ DrainWaits check_drain_waits(Env& env, const std::string& what, const std::vecto
       continue;
     }
     const int64_t wait = int64_t(b.last_out) - int64_t(b.last_tile);
-    const uint64_t bound = drain_wait_allowance(sz, quanta, size_t(t), b.nvec);
+    const uint64_t bound = mtr::drain_wait_bound(sz, quanta, size_t(t), b.nvec);
     ++r.batches;
     if (wait > r.longest) {
       r.longest = wait;

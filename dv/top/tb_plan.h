@@ -100,10 +100,22 @@ struct AdmmMix {
 AdmmMix admm_mix();
 
 // Ring peaks of the tenants of mask against the model's ring_peak_bound, with the tenant's own
-// load where own gives one, one MEASURE line each. A tenant in checked fails above its bound, and every tenant of mask fails without any
-// occupancy seen.
-void report_ring_peaks(Env& env, const mtr::Sizes& sz, const MixRings& rings, const std::vector<int>& rates,
-                       unsigned mask, unsigned checked, int ring, const std::vector<mtr::OwnLoad>& own = {});
+// load where own gives one, one line each, a MEASURE line unless quiet. A tenant in checked fails
+// above its bound, and every tenant of mask fails without any occupancy seen. Returns the smallest
+// margin of a checked tenant to its bound.
+int report_ring_peaks(Env& env, const mtr::Sizes& sz, const MixRings& rings, const std::vector<int>& rates,
+                      unsigned mask, unsigned checked, int ring, const std::vector<mtr::OwnLoad>& own = {},
+                      bool quiet = false);
+
+// Ring partitions of the bench's tenants of mask as configured: quanta from RSV, the host page's
+// smallest sizes and the sizes given.
+MixRings rings_of(const Bench& b, unsigned mask);
+
+// Ring peaks of the tenants of mask against the model's bound with drain turns (drain_ring_peak),
+// every counted tenant of rings running jobs like jobs[t] under its configuration, and checked
+// those of checked.
+int check_drain_ring_peaks(Env& env, const Bench& b, const MixRings& rings, unsigned mask, unsigned checked,
+                           const std::vector<mtr::Desc>& jobs, int ring = 0, bool quiet = false);
 
 // Feeds the model's mtr_dlout with a DL job's precoded vectors.
 void account_dl(Multi& m, mtr::DlOut& model, const DlStream& s, size_t vectors);
@@ -170,22 +182,11 @@ class Feeder {
 };
 
 // DRAIN TURNS
-// Wait of a drain of tenant t from its batch's last tile op to the batch's last final vector on
-// dm_io_valid, by the drain-turn plan: TILE_RT, two cycles to the registered offer, the choice at
-// any credit with the items ahead of the hold (arb_first_op_bound), the hold of the batch's
-// vectors and 18 cycles from a hold slot to dm_io_valid.
-uint64_t drain_wait_allowance(const mtr::Sizes& sz, const std::vector<int>& quanta, size_t t, int vectors);
-
-// End of an ADMM job of tenant t from its last tile op to its last LLRs on dm_io_valid, with the
-// last two batches draining: TILE_RT and two cycles to the offer, then two drain turns, the
-// older batch's vectors first.
-uint64_t job_end_allowance(const mtr::Sizes& sz, const std::vector<int>& quanta, size_t t, int older, int last);
-
 // Choices of tenant t that no prefetch of t follows, which are drain turns, from the choice and
 // array logs. A batch choice sends its prefetch in the next cycle.
 std::vector<uint64_t> drain_turns(int t, const std::vector<Choice>& choices, const std::vector<ArrayEvent>& events);
 
-// Drain wait of every finished ADMM batch of tenant t against drain_wait_allowance, with one
+// Drain wait of every finished ADMM batch of tenant t against the model's drain_wait_bound, with one
 // MEASURE line. Fails on a wait above the bound, and when t drained no batch.
 struct DrainWaits {
   int batches = 0;

@@ -300,7 +300,7 @@ void test_arb_auto_drain(Env& env) {
     bb.m.b.check_completions(t, 40000);
     check_clean(bb.m, t);
   }
-  check_backlog(env, ph, drain_wait_allowance(sz, bb.quanta, kA, 48));
+  check_backlog(env, ph, mtr::drain_wait_bound(sz, bb.quanta, kA, 48));
   const DrainWaits w = check_drain_waits(env, "A beside B's backlog", ph.batches, kA, bb.quanta);
   if (w.batches != bb.p.a_jobs) env.fail(say("A drained %d ADMM batches, its %d jobs have one each", w.batches, bb.p.a_jobs));
   for (const AdmmBatch& b : ph.batches) {
@@ -336,7 +336,7 @@ void test_arb_drain_job_end(Env& env) {
     bb.m.b.check_completions(t, 40000);
     check_clean(bb.m, t);
   }
-  check_backlog(env, ph, job_end_allowance(sz, bb.quanta, kA, 48, 12));
+  check_backlog(env, ph, mtr::job_end_drain_bound(sz, bb.quanta, kA, 48, 12));
 
   // The last two batches of every job of A: the job's last tile op, both slots still draining
   // then, and the last final vector of the job on dm_io_valid
@@ -358,7 +358,7 @@ void test_arb_drain_job_end(Env& env) {
     }
     if (older.last_final > last.last_tile) ++two_draining;
     const int64_t wait = int64_t(std::max(last.last_out, older.last_out)) - int64_t(last.last_tile);
-    const uint64_t bound = job_end_allowance(sz, bb.quanta, kA, older.nvec, last.nvec);
+    const uint64_t bound = mtr::job_end_drain_bound(sz, bb.quanta, kA, older.nvec, last.nvec);
     env.note(say("job %d of A: last tile op %llu, older batch drained at %llu, last LLRs on dm_io_valid %llu cycles after it, bound %llu",
                  last.jid, (unsigned long long)last.last_tile, (unsigned long long)older.last_out, (long long)wait,
                  (unsigned long long)bound));

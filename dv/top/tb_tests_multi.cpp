@@ -220,6 +220,7 @@ struct BRecord {
   std::vector<std::vector<uint32_t>> packets;  // words of every beat, then status
   std::vector<uint32_t> entries;
   int worst_margin = 1 << 30;
+  int ring_margin = 1 << 30;  // of the steady ADMM and AUTO tenants to their ring bounds
 };
 
 enum BadPush { kBadPrb, kBadLayers, kBadType, kBadWindow, kBadKinds };
@@ -354,6 +355,7 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
   });
   // Every wait below has its own limit, so a stuck scenario ends and the next one runs.
   env.watchdog_cycles = ~0ull >> 2;
+  ring_levels().clear_peaks();
   mtr::Rng rng_a(p.seed * 31 + 1), rng_b(p.seed * 31 + 2), rng_c(p.seed * 31 + 3), rng_d(p.seed * 31 + 4);
   const int s0 = env.slot();
   const int slots[2] = {(s0 + 1) & 0xFF, (s0 + 2) & 0xFF};
@@ -609,6 +611,14 @@ BRecord run_scenario(Env& env, const Sizing& z, const ScenarioPlan& p, bool with
     }
   }
 
+  // Ring peaks of the steady ADMM and AUTO tenants against their bounds with drain turns
+  if (z.admm && steady) {
+    const std::vector<mtr::Desc> descs = {a_jobs[0][0].job.desc, b_jobs[0][0].job.desc, c_jobs[0][0].job.desc,
+                                          d_jobs[0][0].job.desc};
+    rec.ring_margin = check_drain_ring_peaks(env, m.b, rings, (1u << B) | (1u << C) | (1u << D), (1u << C) | (1u << D),
+                                             descs, 0, true);
+  }
+
   // Latency of every B batch against the model's bound
   mtr::LatencyAllowance allow;
   allow.wait = first_op_allowance(m.b, mask, B);
@@ -651,6 +661,7 @@ void run_isolation(Env& env, const Sizing& z) {
   const int count = plusarg(env, "scenarios", 1);
   env.max_failures = 40 * count;
   int mismatches = 0;
+  int ring_margin = 1 << 30;
   std::string failing;
   for (int n = 0; n < count; ++n) {
     const int fails_before = env.fail_count();
@@ -670,6 +681,7 @@ void run_isolation(Env& env, const Sizing& z) {
     int refusals = 0;
     BRecord alone = run_scenario(env, z, p, false, refusals);
     BRecord shared = run_scenario(env, z, p, true, refusals);
+    ring_margin = std::min(ring_margin, shared.ring_margin);
     bool same = alone.entries == shared.entries && alone.packets.size() == shared.packets.size();
     for (size_t k = 0; same && k < alone.packets.size(); ++k) same = alone.packets[k] == shared.packets[k];
     if (!same) {
@@ -687,6 +699,10 @@ void run_isolation(Env& env, const Sizing& z) {
   env.note("MEASURE " + env.test_name + ": " + std::to_string(count) + " scenarios from seed " + std::to_string(env.seed) + ", " +
            std::to_string(mismatches) + " with B differing from B alone, failing seeds:" +
            (failing.empty() ? std::string(" none") : failing));
+  if (z.admm) {
+    env.note("MEASURE " + env.test_name + ": smallest margin of the steady ADMM and AUTO tenants to their ring bounds " +
+             std::to_string(ring_margin) + " entries");
+  }
 }
 
 void test_isolation(Env& env) { run_isolation(env, sizing()); }

@@ -365,6 +365,7 @@ void run_four_tenants(Env& env, bool admm) {
   for (Stream& s : jobs) expect_and_push(m, s);
   env.sink.stall_prob = 0.10;
   cues.arm(m);
+  ring_levels().clear_peaks();
   env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
   env.strobe_in(200);
   run_to_end(m, uint64_t(symbols + 3) * sym);
@@ -388,6 +389,10 @@ void run_four_tenants(Env& env, bool admm) {
       const LlrPacket* p = m.packet_of(admm_tenant, size_t(s.order));
       if (p) check_box(m, s, est[admm_tenant], *p);
     }
+    // The ADMM tenant's ring peak against its bound with drain turns, the others printed
+    std::vector<mtr::Desc> descs;
+    for (int t = 0; t < kTen; ++t) descs.push_back(jobs[size_t(t)].job.desc);
+    check_drain_ring_peaks(env, m.b, rings, 0xF, 1u << admm_tenant, descs);
   }
 }
 
@@ -807,6 +812,7 @@ void test_admm_mmse_mix(Env& env) {
   for (Stream& s : jobs) expect_and_push(m, s);
   env.sink.stall_prob = 0.10;
   cues.arm(m);
+  ring_levels().clear_peaks();
   env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
   env.strobe_in(200);
   run_to_end(m, uint64_t(symbols + 3) * sym);
@@ -824,6 +830,8 @@ void test_admm_mmse_mix(Env& env) {
     const LlrPacket* p = m.packet_of(0, size_t(s.order));
     if (p) check_box(m, s, est[0], *p);
   }
+  // The ADMM carrier's ring peak against its bound with drain turns, the MMSE carrier's printed
+  check_drain_ring_peaks(env, m.b, rings_of(m.b, 0x3), 0x3, 0x1, {jobs[0].job.desc, jobs[1].job.desc});
 }
 
 // AUTO ON WELL- AND ILL-CONDITIONED GROUPS, BUDGET LIMITING THE ADMM GROUPS

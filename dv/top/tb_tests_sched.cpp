@@ -396,14 +396,10 @@ void test_mix4(Env& env) {
     if (last > first) env.note(fmt2("MEASURE mix4 symbol %d: last LLR %d cycles after the first subcarrier", k, int(last - first)));
   }
 
-  // Ring peaks against the bounds with each tenant's own load
-  std::vector<mtr::OwnLoad> own;
-  for (int t = 0; t < kTen; ++t) {
-    mtr::Desc d = jobs[size_t(t)].job.desc;
-    d.kind = t == admm_tenant ? mtr::KIND_ADMM : mtr::KIND_MMSE;
-    own.push_back(mtr::own_load(m.b.sz, d, m.b.cfg[t]));
-  }
-  report_ring_peaks(env, m.b.sz, rings, rates, 0xF, 0xF, 0, own);
+  // Ring peaks against the bounds with each tenant's own load and drain turns
+  std::vector<mtr::Desc> descs;
+  for (int t = 0; t < kTen; ++t) descs.push_back(jobs[size_t(t)].job.desc);
+  check_drain_ring_peaks(env, m.b, rings, 0xF, 0xF, descs);
 }
 
 // 100 MHZ MMSE TENANT BESIDE ADMM AND AUTO LOAD AT K = 8
@@ -542,17 +538,10 @@ void run_admm_load(Env& env, bool mmse_fourth) {
     }
   }
 
-  // Ring peaks against the bounds with each tenant's own load. The drain wait of an AUTO tenant
-  // behind other tenants' MMSE batches has no bound yet, so AUTO peaks are only printed.
-  std::vector<mtr::OwnLoad> loads;
-  unsigned checked = 0;
-  for (int t = 0; t < kTen; ++t) {
-    mtr::Desc d = jobs[size_t(t)].job.desc;
-    d.kind = x.kind[t];
-    loads.push_back(mtr::own_load(m.b.sz, d, m.b.cfg[t]));
-    if (x.kind[t] != mtr::KIND_AUTO) checked |= 1u << t;
-  }
-  report_ring_peaks(env, m.b.sz, rings, rates, 0xF, checked, 0, loads);
+  // Ring peaks against the bounds with each tenant's own load and drain turns
+  std::vector<mtr::Desc> descs;
+  for (int t = 0; t < kTen; ++t) descs.push_back(jobs[size_t(t)].job.desc);
+  check_drain_ring_peaks(env, m.b, rings, 0xF, 0xF, descs);
   env.note("MEASURE " + env.test_name + fmt2(": %d symbols, %d OVERFLOW", symbols, overflows) +
            fmt2(" and %d DEADLINE aborts over all tenants, fast tenant %d packets", misses, int(m.b.received_log[fast].size())));
 }
