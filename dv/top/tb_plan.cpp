@@ -533,7 +533,7 @@ std::vector<uint64_t> drain_turns(int t, const std::vector<Choice>& choices, con
 }
 
 DrainWaits check_drain_waits(Env& env, const std::string& what, const std::vector<AdmmBatch>& batches, int t,
-                             const std::vector<int>& quanta) {
+                             const std::vector<int>& quanta, bool quiet) {
   const mtr::Sizes sz = build_sizes();
   DrainWaits r;
   r.margin = 1 << 30;
@@ -563,8 +563,9 @@ DrainWaits check_drain_waits(Env& env, const std::string& what, const std::vecto
     r.margin = 0;
   }
   char buf[240];
-  std::snprintf(buf, sizeof(buf), "MEASURE %s %s: tenant %d drain wait %lld cycles at most over %d ADMM batches, bound %llu",
-                env.test_name.c_str(), what.c_str(), t, (long long)r.longest, r.batches, (unsigned long long)r.bound);
+  std::snprintf(buf, sizeof(buf), "%s%s %s: tenant %d drain wait %lld cycles at most over %d ADMM batches, bound %llu",
+                quiet ? "" : "MEASURE ", env.test_name.c_str(), what.c_str(), t, (long long)r.longest, r.batches,
+                (unsigned long long)r.bound);
   env.note(buf);
   return r;
 }

@@ -187,7 +187,7 @@ class Feeder {
 std::vector<uint64_t> drain_turns(int t, const std::vector<Choice>& choices, const std::vector<ArrayEvent>& events);
 
 // Drain wait of every finished ADMM batch of tenant t against the model's drain_wait_bound, with one
-// MEASURE line. Fails on a wait above the bound, and when t drained no batch.
+// line, a MEASURE line unless quiet. Fails on a wait above the bound, and when t drained no batch.
 struct DrainWaits {
   int batches = 0;
   int64_t longest = -1;
@@ -195,6 +195,6 @@ struct DrainWaits {
   int64_t margin = 0;   // smallest margin to the bound
 };
 DrainWaits check_drain_waits(Env& env, const std::string& what, const std::vector<AdmmBatch>& batches, int t,
-                             const std::vector<int>& quanta);
+                             const std::vector<int>& quanta, bool quiet = false);
 
 }  // namespace tb

@@ -61,8 +61,9 @@ std::vector<uint32_t> packet_words(const LlrPacket& p) {
 // A. In every slot of a run B's antenna ring first fills behind held llr_m
 // credits, and B's vectors then arrive at that rate, so B's batches run back
 // to back for longer than A's drain bound. A's jobs follow the release of
-// B's credits, a_spacing cycles apart.
-constexpr int kA = 0, kB = 1;
+// B's credits, a_spacing cycles apart. A third tenant C can run ADMM jobs
+// beside them in the same way.
+constexpr int kA = 0, kB = 1, kC = 2;
 
 struct BacklogPlan {
   int sym = 11400;
@@ -80,7 +81,20 @@ struct BacklogPlan {
   int b_prbs = 0;
   int b_jobs_per_symbol = 0;
   int b_symbols = 2;
-  int prefill = 1400;     // B's antenna ring level before A's jobs start
+  int prefill = 1400;     // B's antenna ring level before A's jobs start, none when zero
+  int a_mod = -1;         // modulation of A's jobs, -1 for job k at k mod 4
+  int b_mod = mtr::MOD_QPSK;
+  int a_egr = 0;          // egress partitions in beats, the bring-up's split when zero
+  int b_egr = 128;
+  double stall = 0.0;     // llr_m TREADY low on this share of cycles
+  int c_prbs = 0;         // C's bank and jobs, no C when zero
+  int c_bundle = 1;
+  int c_iter = 3;
+  int c_jobs = 0;
+  int c_spacing = 1500;
+  int c_rsv = 0;
+  int c_rate = 8;
+  int c_ring = 0;
 };
 
 BacklogPlan backlog_plan() {
@@ -96,7 +110,7 @@ struct BacklogBench {
   BacklogPlan p;
   unsigned mask;
   Multi m;
-  std::vector<int> quanta;  // of A and B, also in a run of one of them
+  std::vector<int> quanta;  // of A, B and C, also in a run of fewer of them
   int b_rate = 0;
   double b_per_cycle = 0.0;
 };
@@ -109,8 +123,10 @@ struct Phase {
   std::vector<ArrayEvent> events;
   std::vector<DrainEvent> drain;
   std::vector<AdmmBatch> batches;
-  std::vector<Stream> jobs;  // A's jobs after B's
+  std::vector<Stream> jobs;  // B's jobs, A's jobs, C's jobs
   size_t a_first = 0;        // index of A's first job
+  size_t c_first = 0;
+  std::vector<int> a_level;  // A's antenna ring level in every cycle from the release on
 };
 
 // Reset, host pages and the commit of the tenants of the bench. Both tenants' settings are the
@@ -119,7 +135,8 @@ void bring_up(BacklogBench& bb) {
   const mtr::Sizes sz = build_sizes();
   const BacklogPlan& p = bb.p;
   const int q_a = mtr::turn_quantum(p.a_rsv), q_b = mtr::turn_quantum(p.b_rsv);
-  bb.b_rate = 256 * q_b / (q_a + q_b);
+  const int q_c = p.c_prbs ? mtr::turn_quantum(p.c_rsv) : 0;
+  bb.b_rate = 256 * q_b / (q_a + q_b + q_c);
   const int b_vectors = 12 * p.b_prbs * p.b_jobs_per_symbol;
   bb.b_per_cycle = double(b_vectors) / p.sym;
   if (bb.b_per_cycle * 256.0 > bb.b_rate)
@@ -127,6 +144,7 @@ void bring_up(BacklogBench& bb) {
   bb.quanta.assign(kTen, 0);
   bb.quanta[kA] = q_a;
   bb.quanta[kB] = q_b;
+  bb.quanta[kC] = q_c;
 
   bb.m.several_per_symbol = true;
   mtr::Desc est[kTen];
@@ -136,7 +154,11 @@ void bring_up(BacklogBench& bb) {
   est[kA].layers = est[kB].layers = kLay;
   est[kB].nprb = p.b_prbs;
   est[kB].kind = mtr::KIND_MMSE;
-  const int floor[kTen] = {p.a_ring, sz.aing_depth() - p.a_ring, 0, 0};
+  est[kC].type = mtr::JOB_EST;
+  est[kC].nprb = p.c_prbs;
+  est[kC].kind = mtr::KIND_ADMM;
+  est[kC].layers = kLay;
+  const int floor[kTen] = {p.a_ring, sz.aing_depth() - p.a_ring - p.c_ring, p.c_ring, 0};
   bring_up_checked(bb.m, bb.mask, p.sym, [&](int t, mtr::TenantCfg& c) {
     c.kinds = 0xF;
     c.ul_deadline = uint16_t(std::min(2 * p.sym, 65535));
@@ -147,14 +169,22 @@ void bring_up(BacklogBench& bb) {
       c.rate = p.a_rate;
       c.admm_budget = p.a_kind == mtr::KIND_AUTO ? p.a_budget : 0;
       c.auto_thr = 0x7FFFFFFF;
+      if (p.a_egr) c.egr_size = p.a_egr;
     } else {
       c.nprb = p.b_prbs;
       c.rsv = uint16_t(p.b_rsv);
       c.rate = bb.b_rate;
       // a small egress partition fills while B's credits are held, so B's ring can fill behind it
-      c.egr_size = 128;
+      c.egr_size = p.b_egr;
     }
-    if (t == kB) cmem_partitions(bb.m, 0x3, est);
+    if (t == kC) {
+      c.nprb = p.c_prbs;
+      c.bundle = p.c_bundle;
+      c.rsv = uint16_t(p.c_rsv);
+      c.rate = p.c_rate;
+    }
+    // the partitions follow once every tenant of the run has its settings
+    if ((bb.mask >> (t + 1)) == 0) cmem_partitions(bb.m, p.c_prbs ? 0x7 : 0x3, est);
   }, floor);
   const char* kinds[4] = {"MMSE", "ADMM", "AUTO", "ZF"};
   bb.env.note(say("symbol %d cycles; A: %s K = %d, %d jobs of %d PRBs, RSV %d, RATE %d, rings of %d at %d", p.sym,
@@ -163,6 +193,9 @@ void bring_up(BacklogBench& bb) {
   bb.env.note(say("B: MMSE, %d jobs of %d PRBs per symbol (%d vectors, %.3f per cycle), RSV %d, RATE %d, rings of %d at %d",
                   p.b_jobs_per_symbol, p.b_prbs, b_vectors, bb.b_per_cycle, p.b_rsv, bb.b_rate, bb.m.b.cfg[kB].aing_size,
                   bb.m.b.cfg[kB].aing_base));
+  if (p.c_prbs)
+    bb.env.note(say("C: ADMM K = %d, %d jobs of %d PRBs, RSV %d, RATE %d, rings of %d at %d", p.c_iter, p.c_jobs, p.c_prbs,
+                    p.c_rsv, p.c_rate, bb.m.b.cfg[kC].aing_size, bb.m.b.cfg[kC].aing_base));
   bb.env.note(say("host page accepts: TEN_EN 0x%x", bb.env.read(kHostTenEn)));
 }
 
@@ -173,17 +206,20 @@ Phase run_phase(BacklogBench& bb, int s, uint64_t seed, const std::function<void
   Env& env = bb.env;
   Multi& m = bb.m;
   const BacklogPlan& p = bb.p;
-  const bool with_a = (bb.mask >> kA) & 1, with_b = (bb.mask >> kB) & 1;
+  const bool with_a = (bb.mask >> kA) & 1, with_b = (bb.mask >> kB) & 1, with_c = (bb.mask >> kC) & 1;
   Phase out;
   env.watchdog_cycles = 4 * uint64_t(p.sym);
-  mtr::Rng rng_a(seed * 977 + 1), rng_b(seed * 977 + 2);
+  mtr::Rng rng_a(seed * 977 + 1), rng_b(seed * 977 + 2), rng_c(seed * 977 + 3);
   EstJob ea = m.make_est(kA, s, kLay, 0xF, 0, p.a_prbs, rng_a, p.a_kind);
   EstJob eb = m.make_est(kB, s, kLay, 0xF, 0, p.b_prbs, rng_b, mtr::KIND_MMSE);
+  EstJob ec = m.make_est(kC, s, kLay, 0xF, 0, std::max(1, p.c_prbs), rng_c, mtr::KIND_ADMM);
   if (with_a) m.start_est(kA, ea, true);
   if (with_b) m.start_est(kB, eb, true);
+  if (with_c) m.start_est(kC, ec, true);
   std::vector<std::pair<int, EstJob*>> built;
   if (with_a) built.push_back({kA, &ea});
   if (with_b) built.push_back({kB, &eb});
+  if (with_c) built.push_back({kC, &ec});
   m.finish_est(built, 400000);
   if (with_a && p.a_kind == mtr::KIND_AUTO) {
     for (bool admm : ea.bank.admm) {
@@ -191,13 +227,16 @@ Phase run_phase(BacklogBench& bb, int s, uint64_t seed, const std::function<void
     }
   }
 
-  out.jobs.reserve(size_t(p.a_jobs + p.b_symbols * p.b_jobs_per_symbol));
+  out.jobs.reserve(size_t(p.a_jobs + p.c_jobs + p.b_symbols * p.b_jobs_per_symbol));
   for (int k = 0; k < p.b_symbols; ++k) {
     for (int n = 0; n < p.b_jobs_per_symbol; ++n)
-      out.jobs.push_back(m.make_ul(kB, eb, s, k, 0, p.b_prbs, mtr::MOD_QPSK, rng_b));
+      out.jobs.push_back(m.make_ul(kB, eb, s, k, 0, p.b_prbs, p.b_mod, rng_b));
   }
   out.a_first = out.jobs.size();
-  for (int k = 0; k < p.a_jobs; ++k) out.jobs.push_back(m.make_ul(kA, ea, s, k, 0, p.a_prbs, k % 4, rng_a, p.a_iter));
+  for (int k = 0; k < p.a_jobs; ++k)
+    out.jobs.push_back(m.make_ul(kA, ea, s, k % kSymsPerSlot, 0, p.a_prbs, p.a_mod < 0 ? k % 4 : p.a_mod, rng_a, p.a_iter));
+  out.c_first = out.jobs.size();
+  for (int k = 0; k < p.c_jobs; ++k) out.jobs.push_back(m.make_ul(kC, ec, s, k % kSymsPerSlot, 0, p.c_prbs, (k + 1) % 4, rng_c, p.c_iter));
   mtr::AdmitState admit[kTen];
   for (mtr::AdmitState& a : admit) {
     a.slot = env.slot();
@@ -211,6 +250,7 @@ Phase run_phase(BacklogBench& bb, int s, uint64_t seed, const std::function<void
   }
   if (with_b) print_admission(env, "B", admit[kB], p.b_rsv);
   if (with_a) print_admission(env, "A", admit[kA], p.a_rsv);
+  if (with_c) print_admission(env, "C", admit[kC], p.c_rsv);
 
   uint64_t ref = 0;
   env.on_strobe = [&](int slot, int symbol, uint64_t cycle) {
@@ -220,24 +260,29 @@ Phase run_phase(BacklogBench& bb, int s, uint64_t seed, const std::function<void
   ring_levels().clear_peaks();
   env.advance_to((s - 1) & 0xFF, kSymsPerSlot - 1);
   env.strobe_in(200);
-  const uint64_t end = env.cycle() + uint64_t(p.b_symbols + p.a_jobs + 4) * uint64_t(p.sym);
+  const uint64_t end = env.cycle() + uint64_t(p.b_symbols + std::max(p.a_jobs, p.c_jobs) + 4) * uint64_t(p.sym);
   const int b_ring = m.b.cfg[kB].aing_size;
+  env.sink.stall_prob = p.stall;
   while (m.b.packets_pending() && env.cycle() < end && env.fail_count() <= env.max_failures) {
     if (ref != 0 && out.from == 0 && env.cycle() == ref + 16) {
-      env.sink.hold_credits[kB] = true;
+      env.sink.hold_credits[kB] = p.prefill > 0;
       feed.set_target(kB, p.prefill, env.cycle());
     }
     // B alone releases at the same level, so that its stimulus is the same in both runs
-    if (ref != 0 && out.from == 0 && (ring_levels().level[kB][0] >= p.prefill - 16 || (!with_b && env.cycle() == ref + 2000))) {
+    if (ref != 0 && out.from == 0 && env.cycle() > ref + 16 &&
+        (ring_levels().level[kB][0] >= p.prefill - 16 || (!with_b && env.cycle() == ref + 2000))) {
       env.sink.hold_credits[kB] = false;
       out.from = env.cycle();
       feed.set_target(kB, b_ring - 64, out.from);
       feed.set_rate(kB, bb.b_per_cycle);
       for (int k = 0; k < p.a_jobs && with_a; ++k) feed.add(&out.jobs[out.a_first + size_t(k)], out.from + 16 + uint64_t(k * p.a_spacing));
       feed.set_target(kA, m.b.cfg[kA].aing_size - 16, out.from);
+      for (int k = 0; k < p.c_jobs && with_c; ++k) feed.add(&out.jobs[out.c_first + size_t(k)], out.from + 16 + uint64_t(k * p.c_spacing));
+      feed.set_target(kC, m.b.cfg[kC].aing_size - 16, out.from);
     }
     if (out.from != 0 && out.busy_for == 0 && ring_levels().level[kB][0] < 2 * mtr::batch_hold(m.b.sz))
       out.busy_for = env.cycle() - out.from;
+    if (out.from != 0) out.a_level.push_back(ring_levels().level[kA][0]);
     if (each_cycle) each_cycle(out.from);
     feed.step();
     env.step();
@@ -245,6 +290,7 @@ Phase run_phase(BacklogBench& bb, int s, uint64_t seed, const std::function<void
   }
   m.b.drain(4000);
   env.on_strobe = nullptr;
+  env.sink.stall_prob = 0.0;
   stop_logs();
   if (out.from == 0) env.fatal("B's ring did not fill behind its held credits");
   out.choices = choice_log().choices;
@@ -376,6 +422,244 @@ void test_arb_drain_job_end(Env& env) {
   if (two_draining == 0) env.fail("no job of A ended with both slots draining, the case was not reached");
 }
 
+// EGRESS ROOM AND THE DRAIN OFFER
+// T runs ADMM at K = 2 on eight one-batch jobs of 4 PRBs at 256-QAM, all
+// of whose vectors come as soon as the jobs bind, beside B, whose MMSE jobs
+// at 256-QAM load llr_m, with llr_m TREADY low on 10% of cycles. A batch of
+// T needs 72 beats and EGR_SLACK 8. With an egress partition of 152 beats
+// the next batch always fits the whole partition beside the undrained one,
+// so T's next batch waits for room alone and T must offer no drain for it.
+// With 100 beats it never fits beside an undrained batch, so T must offer
+// egress turns, and every job must still complete. A drain turn counts as
+// an egress turn when T held fewer than two ADMM slots and its next batch's
+// vectors were in its ring two and eight cycles before the choice.
+void test_arb_drain_egress(Env& env) {
+  const mtr::Sizes sz = build_sizes();
+  const int batch = 48;
+  for (int partition : {152, 100}) {
+    BacklogPlan p = backlog_plan();
+    p.a_kind = mtr::KIND_ADMM;
+    p.a_iter = 2;
+    p.a_prbs = 4;
+    p.a_jobs = 8;
+    p.a_spacing = 0;
+    p.a_mod = mtr::MOD_QAM256;
+    p.a_egr = partition;
+    p.b_prbs = kFullSize ? 273 : 104;
+    p.b_jobs_per_symbol = kFullSize ? 2 : 5;
+    p.b_mod = mtr::MOD_QAM256;
+    p.b_egr = 1024;
+    p.prefill = 0;
+    p.stall = 0.10;
+    BacklogBench bb(env, p, 0x3);
+    bring_up(bb);
+    const int s1 = (env.slot() + 1) & 0xFF;
+    const Phase ph = run_phase(bb, s1, env.seed + uint64_t(partition));
+    for (int t : {kA, kB}) {
+      bb.m.b.check_completions(t, 40000);
+      check_clean(bb.m, t);
+    }
+    const std::string part = say("T at %d beats", partition);
+
+    // T's batch choices and drained batches, for the slots T holds at a cycle
+    const std::vector<uint64_t> turns = drain_turns(kA, ph.choices, ph.events);
+    std::vector<uint64_t> chosen, drained;
+    for (const Choice& c : ph.choices) {
+      if (c.tenant == kA && !std::binary_search(turns.begin(), turns.end(), c.cycle)) chosen.push_back(c.cycle);
+    }
+    for (const AdmmBatch& b : ph.batches) {
+      if (b.tenant == kA && b.last_final) drained.push_back(b.last_final);
+    }
+    std::sort(drained.begin(), drained.end());
+    auto held = [&](uint64_t c) {
+      return int(std::lower_bound(chosen.begin(), chosen.end(), c) - chosen.begin()) -
+             int(std::upper_bound(drained.begin(), drained.end(), c) - drained.begin());
+    };
+    auto level = [&](uint64_t c) { return c >= ph.from && c - ph.from < ph.a_level.size() ? ph.a_level[c - ph.from] : 0; };
+    int egress_turns = 0;
+    for (uint64_t c : turns) {
+      const bool last = chosen.empty() || c > chosen.back();
+      if (!last && held(c - 2) < 2 && level(c - 2) >= batch && level(c - 8) >= batch) {
+        ++egress_turns;
+        env.note(part + say(": drain turn at cycle %llu with %d slot held and %d vectors in T's ring", (unsigned long long)c,
+                            held(c - 2), level(c - 2)));
+      }
+    }
+    int jobs_done = 0;
+    for (const AdmmBatch& b : ph.batches) jobs_done += b.tenant == kA && b.last_of_job && b.last_out ? 1 : 0;
+    env.note("MEASURE " + env.test_name + say(": %s, %d drain turns of T, %d of them for egress, %d of %d jobs drained", part.c_str(),
+                                              int(turns.size()), egress_turns, jobs_done, p.a_jobs));
+    if (jobs_done != p.a_jobs) env.fail(part + say(": %d of T's %d jobs drained their last vector", jobs_done, p.a_jobs));
+    if (partition == 152 && egress_turns > 0)
+      env.fail(part + say(": %d drain turns offered while only egress room held T's next batch", egress_turns));
+    if (partition == 100 && egress_turns == 0)
+      env.fail(part + ": no drain turn offered while T's next batch could not fit its whole partition");
+  }
+  (void)sz;
+}
+
+// ADMM TENANT BESIDE ANOTHER ADMM TENANT THAT HOLDS THE TILE SHADOW SET
+// T runs ADMM at K = 3 on a 24-PRB carrier (48 at full size) and U ADMM at
+// K = 8 on the layout size's 40 MHz tenant (12 PRBs, 36 at full size), one
+// job per symbol at their rates, beside M, whose MMSE jobs fill its
+// reservation and whose ring is kept full, so that no demapper cycle is
+// free for long. U's long tile phases keep the tile shadow set, so T's next
+// batch of the same job waits with a free slot, and its own ops will drain
+// the batch before it. T must then offer no drain turn: at most two drain
+// turns per job of T (the job's end), no abort of any tenant, and T's
+// packets the same as T alone.
+struct CoverRun {
+  std::vector<std::vector<uint32_t>> t_packets;
+  int most_turns = 0;  // drain turns of one job of T
+  int turns = 0;
+};
+
+CoverRun run_cover(Env& env, unsigned mask) {
+  const mtr::Sizes sz = build_sizes();
+  const int T = 0, U = 1, M = 2;
+  const int sym = kFullSize ? 11400 : 3000;
+  const int symbols = 3;
+  const int prbs[3] = {kFullSize ? 48 : 24, kFullSize ? 36 : 12, kFullSize ? 96 : 48};
+  const int m_jobs = kFullSize ? 2 : 2;  // of M per symbol
+  const int kind[3] = {mtr::KIND_ADMM, mtr::KIND_ADMM, mtr::KIND_MMSE};
+  const int iter[3] = {3, 8, 1};
+  Multi m(env);
+  std::vector<int> rsv(kTen, 0), rates(kTen, 0);
+  mtr::Desc est[kTen];
+  for (int t = 0; t < 3; ++t) {
+    mtr::TenantCfg c;
+    mtr::Desc d;
+    d.nprb = prbs[t];
+    d.kind = kind[t];
+    d.iter = iter[t];
+    d.layers = kLay;
+    const int jobs_per_symbol = t == M ? m_jobs : 1;
+    rsv[size_t(t)] = jobs_per_symbol * int(mtr::job_cost(sz, d, c)) + 32;
+    rates[size_t(t)] = int(std::ceil(256.0 * 12 * prbs[t] * jobs_per_symbol / (t == M ? sym : 0.5 * sym)));
+    est[t] = d;
+    est[t].type = mtr::JOB_EST;
+  }
+  fit_shares(sz, rsv, rates, 0x7);
+  const int floor[kTen] = {12 * prbs[0] + 64, 12 * prbs[1] + 64, 12 * prbs[2] + 64, 0};
+  bring_up_checked(m, mask, sym, [&](int t, mtr::TenantCfg& c) {
+    c.kinds = 0xF;
+    c.nprb = prbs[t];
+    c.rsv = uint16_t(rsv[size_t(t)]);
+    c.rate = rates[size_t(t)];
+    c.ul_deadline = uint16_t(sym);
+    if (t == M || (mask >> M) == 0) {
+      int base = 0;
+      for (int u = 0; u < 3; ++u) {
+        const int words = mtr::bank_words(m.b.sz, est[u], m.b.cfg[u]);
+        m.b.cfg[u].cmem_base = base;
+        m.b.cfg[u].cmem_limit = base + 2 * words;
+        base += 2 * words;
+      }
+    }
+  }, floor);
+  env.watchdog_cycles = 10 * uint64_t(sym);
+  const int s1 = (env.slot() + 1) & 0xFF;
+  std::vector<mtr::Rng> rng;
+  for (int t = 0; t < 3; ++t) rng.emplace_back(env.seed * 6151ull + uint64_t(t));
+  std::vector<EstJob> banks;
+  banks.reserve(3);
+  std::vector<std::pair<int, EstJob*>> built;
+  for (int t = 0; t < 3; ++t) banks.push_back(m.make_est(t, s1, kLay, 0xF, 0, prbs[t], rng[size_t(t)], kind[t]));
+  for (int t = 0; t < 3; ++t) {
+    if (!((mask >> t) & 1)) continue;
+    m.start_est(t, banks[size_t(t)], true);
+    built.push_back({t, &banks[size_t(t)]});
+  }
+  m.finish_est(built, 400000);
+
+  std::vector<Stream> jobs;
+  jobs.reserve(size_t((2 + m_jobs) * symbols));
+  Cues cues;
+  mtr::AdmitState admit[kTen];
+  for (mtr::AdmitState& a : admit) {
+    a.slot = env.slot();
+    a.sym = env.symbol();
+  }
+  m.several_per_symbol = true;
+  for (int k = 0; k < symbols; ++k) {
+    for (int t = 0; t < 3; ++t) {
+      for (int n = 0; n < (t == M ? m_jobs : 1); ++n) {
+        jobs.push_back(m.make_ul(t, banks[size_t(t)], s1, k, 0, prbs[t], (k + t + n) % 4, rng[size_t(t)], iter[t]));
+        if (((mask >> t) & 1) && t != M) cues.ul(jobs.back(), s1, k, uint64_t(16 + 3 * t), rates[size_t(t)] / 256.0);
+      }
+    }
+  }
+  Feeder feed(m);
+  for (Stream& j : jobs) {
+    if (!((mask >> j.tenant) & 1)) continue;
+    push_admitted(m, j, admit[j.tenant]);
+    if (j.tenant == M) feed.add(&j);
+  }
+  cues.arm(m);
+  auto cue = env.on_strobe;
+  env.on_strobe = [&](int slot, int symbol, uint64_t cycle) {
+    if (slot == s1 && symbol == 0) feed.set_target(M, 2 * mtr::batch_hold(sz) + 16, cycle + 16);
+    cue(slot, symbol, cycle);
+  };
+  start_logs(env);
+  env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
+  env.strobe_in(200);
+  const uint64_t end = env.cycle() + uint64_t(symbols + 3) * uint64_t(sym);
+  while (m.b.packets_pending() && env.cycle() < end && env.fail_count() <= env.max_failures) {
+    feed.step();
+    env.step();
+    m.b.check_packets();
+  }
+  m.b.drain(4000);
+  env.on_strobe = nullptr;
+  stop_logs();
+  for (int t = 0; t < 3; ++t) {
+    if (!((mask >> t) & 1)) continue;
+    m.b.check_completions(t, 20000);
+    check_clean(m, t);
+  }
+
+  // Drain turns of T, each counted against the job of the batch it drains
+  CoverRun out;
+  std::vector<std::string> problems;
+  const std::vector<AdmmBatch> batches = admm_batches(drain_log(), mtr::tiles(sz), &problems);
+  for (const std::string& text : problems) env.fail("drain probe: " + text);
+  const std::vector<uint64_t> turns = drain_turns(T, choice_log().choices, array_log().events);
+  std::map<int, int> per_job;
+  for (uint64_t c : turns) {
+    int jid = -1;
+    for (const AdmmBatch& b : batches) {
+      if (b.tenant == T && !b.dropped && b.last_tile && b.last_tile < c && (b.last_final == 0 || b.last_final > c)) {
+        jid = b.jid;
+        break;
+      }
+    }
+    if (jid < 0) env.fail(say("drain turn of T at cycle %llu with no draining batch of T", (unsigned long long)c));
+    ++per_job[jid];
+  }
+  out.turns = int(turns.size());
+  for (const auto& j : per_job) out.most_turns = std::max(out.most_turns, j.second);
+  for (const LlrPacket& pk : m.b.received_log[T]) out.t_packets.push_back(packet_words(pk));
+  if ((mask >> U) & 1) {
+    int u_batches = 0;
+    for (const AdmmBatch& b : batches) u_batches += b.tenant == U ? 1 : 0;
+    env.note(say("beside U (%d ADMM batches of U) and M: %d drain turns of T, at most %d for one job", u_batches, out.turns,
+                 out.most_turns));
+  }
+  check_drain_waits(env, (mask >> U) & 1 ? "T beside U and M" : "T alone", batches, T, quanta_of(m.b, mask));
+  return out;
+}
+
+void test_arb_admm_cover(Env& env) {
+  const CoverRun alone = run_cover(env, 0x1);
+  const CoverRun beside = run_cover(env, 0x7);
+  env.note("MEASURE " + env.test_name + say(": %d drain turns of T beside U and M, at most %d for one job, %d alone", beside.turns,
+                                            beside.most_turns, alone.turns));
+  if (beside.most_turns > 2) env.fail(say("a job of T took %d drain turns, the end of a job needs at most two", beside.most_turns));
+  if (beside.t_packets != alone.t_packets) env.fail("T's packets beside U and M differ from T alone");
+  if (alone.t_packets.empty()) env.fail("T sent no packet");
+}
+
 // SOFT RESET IN A DRAIN TURN
 // A runs AUTO as in arb_auto_drain beside B's backlog. A first run finds the
 // choices of A's drain turns. The same stimulus then runs twice more, with a
@@ -485,6 +769,117 @@ void test_arb_drain_reset(Env& env) {
   }
 }
 
+// ISOLATION SCENARIOS WITH DRAIN TURNS
+// Each scenario draws an AUTO tenant A (K, PRBs, job spacing), an ADMM
+// tenant C (K, PRBs, job spacing) and the prefill of B's MMSE backlog from
+// its seed. A and C run once beside B and once without it. Their packets
+// and entries must match the model in both runs and be the same in both,
+// with no abort, every drain within the model's drain bound, and their ring
+// peaks within the model's bound with drain turns.
+BacklogPlan drain_scenario(uint64_t seed) {
+  const mtr::Sizes sz = build_sizes();
+  mtr::Rng r(seed * 0x9E3779B97F4A7C15ull + 11);
+  BacklogPlan p = backlog_plan();
+  p.a_kind = mtr::KIND_AUTO;
+  p.a_iter = 3 + r.below(6);
+  p.a_prbs = 4 * (1 + r.below(2));
+  p.a_budget = p.a_prbs / 4;
+  p.a_jobs = 3;
+  p.a_spacing = 200 + r.below(1800);
+  p.c_prbs = 4 + r.below(9);
+  p.c_iter = 1 + r.below(8);
+  p.c_jobs = 3;
+  p.c_spacing = 200 + r.below(1800);
+  p.prefill = 600 + r.below(800);
+  p.a_ring = 400;
+  p.c_ring = 400;
+  mtr::TenantCfg a, c;
+  a.admm_budget = p.a_budget;
+  mtr::Desc da, dc;
+  da.kind = mtr::KIND_AUTO;
+  da.nprb = p.a_prbs;
+  da.iter = p.a_iter;
+  dc.kind = mtr::KIND_ADMM;
+  dc.nprb = p.c_prbs;
+  dc.iter = p.c_iter;
+  // Reservations of a few jobs keep the quanta, and with them the drain bound, small enough that
+  // B's backlog outlasts it.
+  p.a_rsv = std::max(int(mtr::job_cost(sz, da, a)) + 200, 1200 + r.below(1200));
+  p.c_rsv = std::max(int(mtr::job_cost(sz, dc, c)) + 200, 1200 + r.below(1200));
+  p.b_rsv = p.sym - p.a_rsv - p.c_rsv - 100;
+  p.b_prbs = kFullSize ? 263 : 96;
+  const int q_a = mtr::turn_quantum(p.a_rsv), q_b = mtr::turn_quantum(p.b_rsv), q_c = mtr::turn_quantum(p.c_rsv);
+  const int b_rate = 256 * q_b / (q_a + q_b + q_c);
+  const int most = std::min(p.b_rsv, b_rate * p.sym / 256);
+  p.b_jobs_per_symbol = std::min(most / (12 * p.b_prbs), 8);
+  // A and C share what B's smallest ring leaves
+  const int b_need = mtr::ring_need(sz, b_rate, q_b, q_a + q_b + q_c, 3);
+  p.a_ring = p.c_ring = std::min(400, (sz.aing_depth() - b_need) / 2);
+  p.prefill = std::min(p.prefill, sz.aing_depth() - p.a_ring - p.c_ring - 128);
+  return p;
+}
+
+struct ScenarioOut {
+  std::vector<std::vector<uint32_t>> packets[kTen];
+  int64_t drain_margin = 1 << 30;
+  int ring_margin = 1 << 30;
+};
+
+ScenarioOut run_drain_scenario(Env& env, const BacklogPlan& p, unsigned mask, uint64_t seed) {
+  BacklogBench bb(env, p, mask);
+  bring_up(bb);
+  const int s1 = (env.slot() + 1) & 0xFF;
+  const Phase ph = run_phase(bb, s1, seed);
+  ScenarioOut out;
+  std::vector<mtr::Desc> descs(kTen);
+  for (int t = 0; t < kTen; ++t) {
+    if (!((mask >> t) & 1)) continue;
+    bb.m.b.check_completions(t, 40000);
+    check_clean(bb.m, t);
+    for (const LlrPacket& pk : bb.m.b.received_log[t]) out.packets[t].push_back(packet_words(pk));
+  }
+  for (const Stream& j : ph.jobs) descs[size_t(j.tenant)] = j.job.desc;
+  const std::string who = (mask >> kB) & 1 ? "beside B" : "without B";
+  for (int t : {kA, kC}) {
+    const DrainWaits w = check_drain_waits(env, who, ph.batches, t, bb.quanta, true);
+    out.drain_margin = std::min(out.drain_margin, w.margin);
+  }
+  MixRings rings = rings_of(bb.m.b, mask);
+  out.ring_margin = check_drain_ring_peaks(env, bb.m.b, rings, (1u << kA) | (1u << kC), (1u << kA) | (1u << kC), descs, 0, true);
+  return out;
+}
+
+void test_isolation_drain(Env& env) {
+  const int count = env.plusarg("scenarios", 1);
+  env.max_failures = 40 * count;
+  int64_t drain_margin = 1 << 30;
+  int ring_margin = 1 << 30, differing = 0;
+  std::string failing;
+  for (int n = 0; n < count; ++n) {
+    const int fails_before = env.fail_count();
+    const uint64_t seed = env.seed + uint64_t(n);
+    const BacklogPlan p = drain_scenario(seed);
+    env.note(say("scenario seed %llu: A AUTO K = %d on %d PRBs every %d cycles, C ADMM K = %d on %d PRBs every %d cycles, "
+                 "B %d jobs of %d PRBs per symbol from a backlog of %d", (unsigned long long)seed, p.a_iter, p.a_prbs,
+                 p.a_spacing, p.c_iter, p.c_prbs, p.c_spacing, p.b_jobs_per_symbol, p.b_prbs, p.prefill));
+    const ScenarioOut beside = run_drain_scenario(env, p, 0x7, seed);
+    const ScenarioOut alone = run_drain_scenario(env, p, (1u << kA) | (1u << kC), seed);
+    for (int t : {kA, kC}) {
+      if (beside.packets[t] != alone.packets[t] || beside.packets[t].empty()) {
+        ++differing;
+        env.fail(say("seed %llu: tenant %d's packets beside B differ from its run without B", (unsigned long long)seed, t));
+      }
+    }
+    drain_margin = std::min(drain_margin, std::min(beside.drain_margin, alone.drain_margin));
+    ring_margin = std::min(ring_margin, std::min(beside.ring_margin, alone.ring_margin));
+    if (env.fail_count() != fails_before) failing += " " + std::to_string(seed);
+  }
+  env.note("MEASURE " + env.test_name + say(": %d scenarios from seed %llu, %d tenants differing from their runs without B, "
+                                            "smallest drain margin %lld cycles, smallest ring margin %d entries, failing seeds:",
+                                            count, (unsigned long long)env.seed, differing, (long long)drain_margin, ring_margin) +
+           (failing.empty() ? std::string(" none") : failing));
+}
+
 }  // namespace
 
 const std::vector<TestCase>& drain_tests() {
@@ -492,6 +887,9 @@ const std::vector<TestCase>& drain_tests() {
       {"arb_auto_drain", test_arb_auto_drain},
       {"arb_drain_job_end", test_arb_drain_job_end},
       {"arb_drain_reset", test_arb_drain_reset},
+      {"arb_drain_egress", test_arb_drain_egress},
+      {"arb_admm_cover", test_arb_admm_cover},
+      {"isolation_drain", test_isolation_drain},
   };
   return tests;
 }

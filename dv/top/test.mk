@@ -95,12 +95,14 @@ TOP_CASES += \
 TOP_CASES += \
 	arb_auto_drain:198 \
 	arb_auto_late_mmse:199 \
+	arb_admm_cover:200 \
+	arb_drain_egress:201 \
 	arb_drain_reset:202 \
 	arb_drain_job_end:203
 
 # Tests listed here run at 8 antennas and 4 layers only, because their cases do not need the
 # full-size array and the layout build runs them in a fraction of the time.
-TOP_FULL_SKIP := arb_auto_late_mmse arb_drain_reset
+TOP_FULL_SKIP := arb_auto_late_mmse arb_drain_reset arb_admm_cover arb_drain_egress
 TOP_FULL_CASES = $(filter-out $(addsuffix :%,$(TOP_FULL_SKIP)),$(TOP_CASES))
 TOP_FULL_NAMES = $(foreach c,$(TOP_FULL_CASES),$(word 1,$(subst :, ,$(c))))
 
@@ -166,6 +168,8 @@ ISOLATION_MIX_SCENARIOS ?= 10
 ISOLATION_MIX_SEED := 2000
 ISOLATION_ADMM_SCENARIOS ?= 10
 ISOLATION_ADMM_SEED := 3000
+ISOLATION_DRAIN_SCENARIOS ?= 4
+ISOLATION_DRAIN_SEED := 4000
 
 # Scenario n of a run with seed s has the seed s + n, so the scenarios run as parallel runs of
 # ISOLATION_CHUNK each, with the seeds ISOLATION_SEED, ISOLATION_SEED + ISOLATION_CHUNK and so on.
@@ -173,8 +177,11 @@ ISOLATION_CHUNK := 10
 ISOLATION_SEEDS = $(shell seq $(ISOLATION_SEED) $(ISOLATION_CHUNK) $$(($(ISOLATION_SEED) + $(ISOLATION_SCENARIOS) - 1)))
 ISOLATION_MIX_SEEDS = $(shell seq $(ISOLATION_MIX_SEED) $(ISOLATION_CHUNK) $$(($(ISOLATION_MIX_SEED) + $(ISOLATION_MIX_SCENARIOS) - 1)))
 ISOLATION_ADMM_SEEDS = $(shell seq $(ISOLATION_ADMM_SEED) $(ISOLATION_CHUNK) $$(($(ISOLATION_ADMM_SEED) + $(ISOLATION_ADMM_SCENARIOS) - 1)))
+# A drain scenario runs two slots at 11,400 cycles a symbol, so its runs hold two scenarios each.
+ISOLATION_DRAIN_CHUNK := 2
+ISOLATION_DRAIN_SEEDS = $(shell seq $(ISOLATION_DRAIN_SEED) $(ISOLATION_DRAIN_CHUNK) $$(($(ISOLATION_DRAIN_SEED) + $(ISOLATION_DRAIN_SCENARIOS) - 1)))
 
-.PHONY: test-top-small top-small-build top-small-isolation top-small-isolation_mix top-small-isolation_admm \
+.PHONY: test-top-small top-small-build top-small-isolation top-small-isolation_mix top-small-isolation_admm top-small-isolation_drain \
 	test-isolation test-throughput2-slot test-mix4-slot test-isolation-admm-slot
 
 # The layout-size top is built with coverage, and its test runs are the coverage runs.
@@ -200,13 +207,21 @@ top-small-isolation_admm-%:
 
 top-small-isolation_admm: $(addprefix top-small-isolation_admm-,$(ISOLATION_ADMM_SEEDS))
 
+top-small-isolation_drain-%: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
+top-small-isolation_drain-%:
+	$(call vl_run,top_small/isolation_drain,$(TOP_SMALL_DIR),$*,+test=isolation_drain +scenarios=$(ISOLATION_DRAIN_CHUNK))
+
+top-small-isolation_drain: $(addprefix top-small-isolation_drain-,$(ISOLATION_DRAIN_SEEDS))
+
 # make test runs these scenarios beside the other layout-size runs (test-top-small-all).
 test-top-small:
 	@$(MAKE) --no-print-directory top-small-build
-	@$(MAKE) --no-print-directory $(JOBS) top-small-isolation top-small-isolation_mix top-small-isolation_admm
+	@$(MAKE) --no-print-directory $(JOBS) top-small-isolation top-small-isolation_mix top-small-isolation_admm \
+	  top-small-isolation_drain
 	@grep -h 'MEASURE' $(addprefix $(TOP_SMALL_DIR)/run_top_small_isolation_,$(addsuffix .log,$(ISOLATION_SEEDS))) \
 	  $(addprefix $(TOP_SMALL_DIR)/run_top_small_isolation_mix_,$(addsuffix .log,$(ISOLATION_MIX_SEEDS))) \
 	  $(addprefix $(TOP_SMALL_DIR)/run_top_small_isolation_admm_,$(addsuffix .log,$(ISOLATION_ADMM_SEEDS))) \
+	  $(addprefix $(TOP_SMALL_DIR)/run_top_small_isolation_drain_,$(addsuffix .log,$(ISOLATION_DRAIN_SEEDS))) \
 	  | sed 's/^\[ *[0-9]*\] //'
 
 # The ADMM mix also runs at full size in make test-isolation, ISOLATION_ADMM_FULL_LONG scenarios in
@@ -227,7 +242,7 @@ top-isolation-admm-long: $(addprefix top-isolation_admm-,$(ISOLATION_ADMM_FULL_S
 test-isolation:
 	@$(MAKE) --no-print-directory top-build
 	@$(MAKE) --no-print-directory test-top-small ISOLATION_SCENARIOS=200 ISOLATION_MIX_SCENARIOS=100 \
-	  ISOLATION_ADMM_SCENARIOS=100
+	  ISOLATION_ADMM_SCENARIOS=100 ISOLATION_DRAIN_SCENARIOS=40
 	@$(MAKE) --no-print-directory $(JOBS) top-isolation-admm-long
 	@grep -h 'MEASURE' $(addprefix $(TOP_DIR)/run_top_isolation_admm_,$(addsuffix .log,$(ISOLATION_ADMM_FULL_SEEDS))) \
 	  | sed 's/^\[ *[0-9]*\] //'
@@ -284,6 +299,7 @@ test-top-small-all:
 	@$(MAKE) --no-print-directory $(JOBS) $(addprefix top-small-isolation-,$(ISOLATION_SEEDS)) \
 	  $(addprefix top-small-isolation_mix-,$(ISOLATION_MIX_SEEDS)) \
 	  $(addprefix top-small-isolation_admm-,$(ISOLATION_ADMM_SEEDS)) \
+	  $(addprefix top-small-isolation_drain-,$(ISOLATION_DRAIN_SEEDS)) \
 	  $(addprefix top-small-run-,$(call long_first,$(TOP_SMALL_NAMES)))
 	@grep -h 'MEASURE' $(addprefix $(TOP_SMALL_DIR)/run_top_small_isolation_,$(addsuffix .log,$(ISOLATION_SEEDS))) \
 	  2>/dev/null | sed 's/^\[ *[0-9]*\] //'

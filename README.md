@@ -93,7 +93,7 @@ Longer runs are kept out of CI, which holds a shorter form of each:
 
 | target | runs | in CI |
 |---|---|---|
-| `make test-isolation` | all 200 isolation scenarios, 100 of the four-tenant mix and 100 of the mix with ADMM load (`isolation_admm`) at 8 antennas, 4 layers, 4 tenants, and 20 of the mix with ADMM load at full size | 50, 10 and 10 scenarios at that size, 2, 1 and 2 at full size |
+| `make test-isolation` | all 200 isolation scenarios, 100 of the four-tenant mix, 100 of the mix with ADMM load (`isolation_admm`) and 40 of AUTO and ADMM tenants beside an MMSE backlog (`isolation_drain`) at 8 antennas, 4 layers, 4 tenants, and 20 of the mix with ADMM load at full size | 50, 10, 10 and 4 scenarios at that size, 2, 1 and 2 at full size |
 | `make test-isolation-admm-slot` | the 100 MHz tenant beside ADMM and AUTO load at K = 8 (`isolation_admm_load`, `isolation_admm_fast`) over a whole slot at full size | 3 symbols at both sizes |
 | `make test-throughput2-slot` | both two-carrier throughput cases over a whole slot of 14 symbols at full size | 4 symbols of each |
 | `make test-mix4-slot` | 100 + 40 + 40 + 20 MHz at peak load over a whole slot at full size (`mix4`) | 3 symbols at both sizes |
@@ -258,6 +258,9 @@ Failing tests, listed in `dv/known_failures.txt` until the drain turns land:
 - `arb_drain_reset` at 8 antennas and 4 layers: the tenant is given no
   drain turn beside the MMSE backlog, so the soft resets cannot be placed
   in one.
+- `arb_drain_egress` at 8 antennas and 4 layers: with a 100-beat egress
+  partition the ADMM tenant is given no drain turn while its next batch
+  cannot fit the partition beside the undrained one.
 
 Limitations:
 
