@@ -390,9 +390,19 @@ ADMM detection (``mtr_admm``)
     cycles later, as ``mtr_io`` does for a pop. ``mtr_apply`` returns
     ``ap_adm_valid``, ``ap_adm_tag`` and ``ap_adm_x`` (``TVEC_W``) at the fixed
     tile latency.
+  * Slot owner: ``sch_adm_own_valid`` and ``sch_adm_own_tenant`` (``TEN_W``)
+    tag every array slot that holds no ``PATH_MMSE`` op and no tile op with
+    the tenant that owns it, in the cycle of the slot. ``mtr_admm`` reports
+    per tenant ``adm_sch_drain_cnt`` (``BATCH_W``, the net vectors of its
+    oldest draining slot) and ``adm_sch_drain_aslot`` (1), both registered.
+    ``mtr_sched`` takes ``csr_host_egr_size`` and registers it for the
+    egress rule of the drain offer. The interface specification
+    (scheduling, drain turns) defines all of them.
   * Drain: ``ap_dm_busy_next`` is high in cycle c when an op of
     ``PATH_MMSE`` reaches ``ap_dm_valid`` in c + 1. ``mtr_admm`` then sends
-    no final vector in c + 1. A final vector goes to ``mtr_demap`` on
+    no final vector in c + 1. Every other demapper cycle drains one final
+    vector of the oldest draining slot of its owner, or of any tenant when
+    the owner has none. A final vector goes to ``mtr_demap`` on
     ``adm_dm_valid``, ``adm_dm_meta`` (``OPM_W``, ``PATH_ADMM`` with slot, first
     and last flags of the batch and the job's last-vector flag) and
     ``adm_dm_x`` (``LVEC_W``, same format as ``ap_dm_x``).
@@ -473,6 +483,9 @@ Pipelines
   job table through the arbiter to another tenant's deficit or turn credit.
   It chooses the next batch 30 ops before the current one ends, which
   covers the 25-cycle prefetch, and issues one op per cycle across batch and tenant boundaries.
+  Drain turns queue as hold items between the current and the committed
+  batch, and a count of the slots left, kept as registered next-state,
+  times the next choice.
 * ``mtr_io`` writes both ingress rings from a register stage one cycle after
   the beat and registers the read address one cycle after the pop, so the
   ring macros see no address logic. A vector reaches ``mtr_apply`` two
@@ -610,31 +623,37 @@ at ADMM K = 3 and 144 at K = 8 at the full size, 39 for a 2-PRB group):
   derivation above holds in cycles of charge, and the ring needs in
   addition r x 2 K v / ``TILES`` for the tile ops of T's own two slots at
   t1 (its debt stays within the fixed part, below v_T).
-* Turns that do not carry it. Otherwise T falls behind by at most
+* Turns that do not carry it. C_T here includes the job's drain term E
+  spread over its batches. Otherwise T falls behind by at most
   r - v_T Q_T / (C_T SQ) vectors per cycle while its vectors arrive, and
   for N_T vectors of one symbol the ring needs in addition at most
   N_T (1 - 256 v_T Q_T / (RATE_T C_T SQ)). This assumes that every other
   tenant takes its full share throughout, so it is the largest case.
 * Waits on its own batches. A batch that waits for a free ADMM slot of its
   tenant or for the drain of the tenant's last ADMM batch (every MMSE and
-  AUTO batch after an ADMM batch) is not ready, so T does not request and
-  its credit is not charged. Once the batch is ready it is chosen before
-  the next round end, within the wait bound, so T gets at least one batch
-  per round while Q_T covers C_T. The ring needs in addition r times the
-  wait on its own batch: K v / ``TILES`` tile ops, the ``TILE_RT`` round
-  trip and v drain cycles for every ADMM batch that a demapper-bound batch
-  must wait for. An ADMM bank keeps one slot free for its next batch,
-  because a tenant's own MF and tile ops leave v free demapper cycles per
-  batch.
+  AUTO batch after an ADMM batch) is not ready, so T does not request a
+  batch meanwhile and its credit is not charged for it. Once the batch is
+  ready it is chosen before the next round end, within the wait bound, so T
+  gets at least one batch per round while Q_T covers C_T. The ring needs in
+  addition r times the wait on its own batch: K v / ``TILES`` tile ops, the
+  ``TILE_RT`` round trip and the drain of every ADMM batch that a
+  demapper-bound batch must wait for. An ADMM bank keeps one slot free for
+  its next batch, because the next batch's own matched-filter and tile ops
+  drain the batch before it.
 
-The drain uses only demapper cycles that no MMSE op takes, so the last
-term holds only while such cycles come. Other tenants' MMSE batches of 48
-vectors run back to back and take every demapper cycle, and while T waits
-for its drain it makes no request, so neither its credit nor a round end
-gives it those cycles. The drain wait of an AUTO tenant, or of a tenant
-that follows ADMM batches with MMSE batches, is therefore bounded by the
-other tenants' MMSE backlog and not by the quanta. This is open (see the
-design review).
+The drain no longer depends on the other tenants' load. Every free demapper
+cycle belongs to the tenant that owns its array slot, and a tenant that
+waits for its drain with nothing of its own to issue offers a drain turn
+(interface specification, drain turns). The turn is a request like a batch:
+it is chosen within the wait bound W of the arbitration section, charged to
+T's credit and deficit, and holds the array for its L slots, so its last
+vector leaves ``mtr_demap`` within W + L + 19 cycles of the offer. The
+drain wait of an AUTO tenant, or of a tenant that follows ADMM batches with
+MMSE batches, is therefore at most ``TILE_RT`` + 2 plus one such drain bound
+per draining slot (two at the end of an ADMM job), each with its two
+cycles of count and offer, and it rests on the quanta and constants of the
+build alone. Admission counts every turn in the job's drain term E, so the
+turns are part of T's reservation and of its share of the quanta.
 
 Examples
 ^^^^^^^^
@@ -659,11 +678,11 @@ tenant's own extra ring.
      - 500 each, 1,000 in all
      - no extra
    * - ADMM K = 3 (RATE 100) beside MMSE (RATE 100)
-     - 5,800, 3,744
-     - 181, 117
-     - 29,800 <= 46,336 and 29,952
-     - 452, 502
-     - ADMM 846 (394 more), 1,348 in all
+     - 5,856, 3,776
+     - 183, 118
+     - 30,100 <= 46,848 and 30,208
+     - 453, 504
+     - not yet restated from the model with the drain term
    * - 100 + 40 + 40 + 20 MHz MMSE
      - 3,744, 1,600, 1,600, 800
      - 117, 50, 50, 25
@@ -675,13 +694,13 @@ tenant's own extra ring.
      - as above
      - as above
      - as above
-     - 40 MHz 751 each (326 more), 2,534 in all
+     - not yet restated from the model with the drain term
    * - the same with AUTO at K = 8, budget 3, on the 40 MHz tenants
      - as above
      - as above
      - as above
      - as above
-     - 40 MHz 499 each (three drain waits of 156 cycles), 2,030 in all
+     - not yet restated from the model with the drain term
    * - four 50 MHz MMSE
      - 2,850 each
      - 89 each
@@ -691,21 +710,22 @@ tenant's own extra ring.
 
 Notes on the rows:
 
-* Beside the ADMM carrier the MMSE carrier needs RSV 3,744 (Q 117). At
-  RSV 3,400 (Q 106) its share check fails, 28,700 > 27,136. The ADMM
-  carrier's own cost of 1.75 cycles per vector is not carried by its
-  turns (52,150 > 46,336), so its ring holds up to 366 more of the 3,276
-  vectors of a symbol, and 29 for the tile ops of its own slots.
-* At RSV 1,600 a 40 MHz tenant at ADMM K = 8 admits 11 batches (528
-  vectors) per symbol, and its turns carry less than half of its peak
-  rate. The
-  rings with its own extra do not fit 2,048 entries in the worst case of
-  the second bullet above. The host page accepts the mix at 1,882 entries,
-  and then only the 40 MHz tenants' own rings can overflow. With AUTO at a
-  budget of 3 groups (1,287 + 288 cycles per symbol) its turns carry its
-  cost (11,986 <= 12,800 per vector, averaged over the symbol), and the
-  rings fit with 18 entries to spare, as
-  long as its drains get their demapper cycles.
+* Beside the ADMM carrier (5,856 with its drain term of 96) the MMSE
+  carrier needs RSV 3,776 (Q 118). At RSV 3,744 (Q 117) its share check
+  fails, 30,000 > 29,952. The ADMM carrier's own cost of about 1.79 cycles
+  per vector is not carried by its turns, and its extra ring is restated
+  from the model.
+* At RSV 1,600 a 40 MHz tenant at ADMM K = 8 admits fewer batches per
+  symbol than the 11 (528 vectors) it admitted without the drain term, and
+  its turns carry less than half of its peak rate. The host page accepts
+  the mix at 1,882 entries, and then only the 40 MHz tenants' own rings can
+  overflow. With AUTO at a budget of 3 groups of 4 PRBs the cost per symbol
+  is 1,287 + 288 + 144 = 1,719 cycles with the drain term. Whether its
+  turns still carry that cost, and the AUTO row's rings, which without the
+  drain term fitted with 18 entries to spare, are not yet restated from the
+  model. The other 40 MHz AUTO tenant's tile ops (288 per symbol) count in
+  the wait without requests, so the row needs 2,126 entries in all by the
+  estimate of the design review and does not fit 2,048.
 * The 20 MHz tenant's quantum (25) is below its batch charge, so its bound
   relies on the 100 MHz tenant passing at s = 0, which it does whenever it
   requests. RSV 1,536 would make it hold on its own.

@@ -251,6 +251,20 @@ Ports
      - out
      - 1
      - claims the next array cycle for a tile op
+   * - sch_adm_own_valid, sch_adm_own_tenant
+     - in
+     - 1, ``TEN_W``
+     - owner of the array slot of this cycle, valid when the slot holds no
+       MMSE op and no tile op (scheduling, drain turns)
+   * - adm_sch_drain_cnt
+     - out
+     - ``TEN`` x ``BATCH_W``
+     - per tenant, final vectors of its oldest draining slot not yet sent,
+       less the free cycles it owns in flight, registered
+   * - adm_sch_drain_aslot
+     - out
+     - ``TEN``
+     - per tenant, the slot of that oldest draining slot, registered
    * - adm_ap_tile_valid, adm_ap_tile_first, adm_ap_tile_tag
      - out
      - 1, 1, ``ADM_TAG_W``

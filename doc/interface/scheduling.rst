@@ -231,8 +231,53 @@ or more runs back to back with the next one.
 An UL or DL job costs the sum of max(v, SPAN) over its batches, plus
 12 K N / ``TILES`` for ADMM (N the PRB count of the job) and
 12 K B min(G, budget) / ``TILES`` for AUTO (B the bundle size in PRBs,
-budget the job's ADMM budget). The AUTO term
-bounds the tile ops of whichever groups turn out ADMM.
+budget the job's ADMM budget), plus the drain term E of the job. The AUTO
+term bounds the tile ops of whichever groups turn out ADMM.
+
+The drain term counts the drain turns (see drain turns) that the job's
+batches can cause. Let v_1 to v_n be the vector counts of the job's
+batches in issue order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - drain term E
+   * - MMSE, ZF
+     - 0
+   * - ADMM
+     - the largest v_(i-1) + v_i over i = 1 to n (v_0 = 0), plus v_i for
+       every i <= n - 2 with v_(i+1) < v_i
+   * - AUTO
+     - 12 B min(G, budget)
+
+The term follows from three facts of the drain turn.
+
+* Every turn drains one batch, its tenant's oldest draining batch, and
+  is charged at most that batch's v. The turn's length is the net count of
+  ``mtr_admm``, so every cycle of the hold finds the batch still draining
+  or empty, and a batch gets at most one turn. A turn is counted against
+  the job of the batch it drains.
+* A batch of an ADMM job gets no turn while the job's next batch has a free
+  ADMM slot (offer rule 5). Its turn needs both slots held, by the batch and
+  by the next batch b' of the same job, and b' past its last matched-filter
+  op. b' is chosen only after the batch's first tile op (the tile shadow
+  set), so its first op comes at least P_A + 2 cycles later, and from there
+  its v' matched-filter ops and K v' / ``TILES`` tile ops own the free
+  demapper cycles that drain the batch. For v' >= v this covers all of v,
+  and no turn comes. A batch followed by a smaller one within the job can
+  need a turn, and the job's end, wherever it falls (the last batch, or an
+  abort after batch i), leaves at most two batches to drain, v_(i-1) and
+  v_i. The ADMM term is the sum of these cases.
+* A batch of an AUTO bank is chosen only when both slots of its tenant are
+  idle, so every batch whose record turns out ADMM needs its own turn before
+  the tenant's next batch. Its groups are at most min(G, budget), each of at
+  most B PRBs.
+
+The one turn that E does not count is the egress turn (offer rule 7), which
+comes only when the tenant's egress partition is too small for its batches
+and is the host's choice. The scheduler checker asserts in every test that
+the drain cycles charged to a job, egress turns aside, never exceed its E.
 
 Each tenant has a charge per symbol interval, the cycles between two
 ``sym_stb``. A job is charged to the interval in which it runs. An UL job
@@ -258,20 +303,24 @@ of 4 PRBs and one of 1 PRB:
    * - MMSE, 273 PRBs
      - 68 x 48 + 39 = 3,303
    * - ADMM, K = 3, 273 PRBs
-     - 3,303 + 9 x 273 = 5,760
+     - 3,303 + 9 x 273 + 96 = 5,856
    * - AUTO, K = 3, ADMM budget 30, 273 PRBs
-     - 3,303 + 9 x 4 x 30 = 4,383
+     - 3,303 + 9 x 4 x 30 + 48 x 30 = 5,823
    * - MMSE, 1 PRB
      - 39
 
+The ADMM job's batches are 68 of 48 vectors and one of 12, so its drain
+term is 48 + 48 = 96 (an abort can leave two 48-vector batches to drain).
+
 Two MMSE carriers with R_T = 5,700 each are admitted (6,606 cycles of
-11,400). An ADMM carrier with R_T = 5,800 beside an MMSE carrier with
-R_T = 3,744 is admitted (9,063 in all), and 3,744 is also the smallest
+11,400). An ADMM carrier with R_T = 5,856 beside an MMSE carrier with
+R_T = 3,776 is admitted (9,159 in all), and 3,776 is also the smallest
 reservation that passes the host page's share check for the MMSE carrier at
-RATE 100 beside 5,800. Two ADMM carriers need 11,520
-cycles per interval, and the host page keeps the sum of the reservations at
-or below ``csr_host_sym_cycles`` (11,400), so the push of the second one is
-refused with ``VE_ADMIT`` whatever the split. At 8 antennas and 4 layers a
+RATE 100 beside 5,856 (Q 183 and 118, 100 x 301 = 30,100 <= 256 x 118 =
+30,208). Two ADMM carriers need 11,712 cycles per interval, and the host
+page keeps the sum of the reservations at or below
+``csr_host_sym_cycles`` (11,400), so the push of the second one is refused
+with ``VE_ADMIT`` whatever the split. At 8 antennas and 4 layers a
 12-vector batch costs 14.
 
 An admitted descriptor gets a job id equal to the position of its entry in
@@ -380,16 +429,23 @@ issues no further batch and ends with DEADLINE at its deadline, and egress
 never overflows. The host must therefore size each partition for the
 largest batch of its tenant.
 
-The next batch is chosen when no batch is waiting for its prefetch and the
-current batch has at most ``PF_LEAD`` ops left, or there is no current batch,
-and ``ap_sch_pf_ready`` is high. The tenant is picked by the arbiter below.
+The issue stage holds items in the order in which they were chosen: the
+current item, which is issuing, then queued hold items (see drain turns),
+then at most one committed batch, which is waiting for its prefetch or for
+the items ahead of it. The next item, a batch or a drain turn, is chosen
+when no batch is committed, the current item is not a batch that has yet to
+issue its first op, the current item and the queued hold items have at most
+``PF_LEAD`` array slots left in all (or there is no item), and
+``ap_sch_pf_ready`` is high. The slots left are taken from registers that
+hold the next-state value, so the choice is made in the first cycle in which
+the rule holds. The tenant is picked by the arbiter below.
 The choice sends ``sch_ap_pf_*`` with the record base, bank base + REC_WORDS
 x (g - g0) for group g and the bank's first group g0, in the next cycle.
 ``sch_ap_pf_jid`` carries the job id of the batch, the same id its ops carry
 in the op record, and ``mtr_apply`` passes it on with the record header. A
 choice is not made until ``DM_GAP`` - 1 cycles after the previous accept. The
-first op of the batch issues in the cycle after the current batch's last op,
-no earlier than the cycle after ``ap_sch_pf_done`` and no earlier than
+first op of the batch issues in the cycle after the last slot of the items
+ahead of it, no earlier than the cycle after ``ap_sch_pf_done`` and no earlier than
 ``DM_FIRST`` cycles after the accept. Ops then issue one per cycle, each with
 ``sch_io_rd_valid`` and ``sch_ap_op_valid`` in the same cycle, so batches run
 back to back when ``mtr_apply`` reports the prefetch within ``PF_LEAD`` - 2
@@ -439,10 +495,9 @@ therefore allows 25 cycles from a batch's last op, and beats that are still
 queued ahead of the batch's beats leave one per cycle before them, more
 under backpressure. A batch of an ADMM record has no fixed latency. Its final
 results are written back 12 cycles after its last tile op and then drain one
-vector per demapper slot that no MMSE op owns, so the drain of v vectors
-takes v cycles plus the MMSE ops that issue meanwhile. Each drained vector
-passes ``mtr_demap`` in 9 cycles, and its beat follows 3 + 4 cycles later
-as above.
+vector per free demapper cycle that its tenant owns (see drain turns). Each
+drained vector passes ``mtr_demap`` in 9 cycles, and its beat follows 3 + 4
+cycles later as above.
 
 ADMM batches
 ~~~~~~~~~~~~
@@ -490,6 +545,174 @@ op issues in c + 1 and the rest of the current batch moves out by one
 cycle. Egress room is reckoned as for MMSE: the LLR bits of an ADMM batch
 are added when it is chosen and taken off as its final vectors leave
 ``mtr_demap`` on ``dm_io_valid``.
+
+Drain turns
+~~~~~~~~~~~
+
+The final vectors of an ADMM batch need demapper cycles that no MMSE op
+takes. Every such free cycle belongs to the tenant that owns the array slot
+it comes from, and it drains that tenant's oldest draining batch (ADMM
+detection, drain). A tenant's own matched-filter, tile and DL ops and its
+own idle slots therefore drain its batches, whatever the other tenants
+run. A tenant that still has vectors to drain and nothing of its own left
+to issue offers a drain turn. The arbiter chooses and charges it like a
+batch, and it becomes a hold item that keeps the array free of ops, and so
+the demapper free for the tenant, for as many slots as there are vectors.
+
+Slot owner
+^^^^^^^^^^
+
+An array slot is the cycle in which ``sch_ap_op_valid`` is, or would be,
+high for one issue decision. In that cycle the scheduler tags the slot on
+``sch_adm_own_valid`` and ``sch_adm_own_tenant``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - the slot holds
+     - ``sch_adm_own_valid``
+     - ``sch_adm_own_tenant``
+   * - an op of ``PATH_MMSE``
+     - 0
+     - any
+   * - a tile op (``adm_sch_tile_next`` high in the cycle before)
+     - 0
+     - any
+   * - an op of ``PATH_ADMM`` or ``PATH_DL``
+     - 1
+     - the op's tenant
+   * - a slot of a hold item of tenant T
+     - 1
+     - T
+   * - nothing, after the first op or hold slot since ``rst_n``
+     - 1
+     - the tenant of the last op or hold slot issued
+   * - nothing, before any op or hold slot since ``rst_n``
+     - 0
+     - any
+
+Both outputs are registered. A soft reset that stops an op in its own slot
+(``sch_ap_op_valid`` low for it) leaves the tag as the op would have had it.
+``mtr_admm`` tags tile ops itself with the tenant of the tile op's batch and
+delays every tag to the demapper cycle of its slot.
+
+Drain count
+^^^^^^^^^^^
+
+``mtr_admm`` reports per tenant T, from registers:
+
+* ``adm_sch_drain_cnt`` (``BATCH_W`` per tenant), written L_T below: the
+  final vectors of T's oldest draining slot not yet sent, less the free
+  cycles owned by T that are already in flight between their slot tag and
+  the demapper. It is zero when T has no draining slot or is in soft reset.
+* ``adm_sch_drain_aslot`` (1 per tenant): the ADMM slot of that oldest
+  draining slot.
+
+The scheduler keeps the job id of the batch it started last in each ADMM
+slot of each tenant (``sch_adm_start_*``), so the draining slot names the
+job of the draining batch.
+
+Offer
+^^^^^
+
+T's candidate below is the next batch of T's oldest UL job that still has
+batches to choose and is not aborted, as the readiness pipeline sees it. T
+offers a drain turn of L = L_T in cycle c + 1, registered like a batch
+offer, when every rule below holds in cycle c:
+
+1. L_T is above zero.
+2. T has no hold item pending, that is chosen and not yet ended or dropped.
+3. No item of T (current or committed batch, hold item) is in the issue
+   stage in c or in c - 1. The ops of such an item own slots whose tags
+   ``adm_sch_drain_cnt`` shows only two cycles later.
+4. T offers no batch in c + 1 (neither its UL nor its DL batch is ready).
+5. T's candidate is not a batch of an ADMM bank of the draining batch's job
+   while T has a free ADMM slot, whatever else holds it. That batch's own
+   ops will drain the slot.
+6. T's candidate is not held by egress room alone, that is with its vectors
+   in, the ADMM slot rule met and only the room test failing.
+7. Rules 5 and 6 do not apply when the room test fails even against T's
+   whole partition, floor(6 (D + v w) / W_B) + ``EGR_SLACK`` >
+   ``EGR_SIZE``, with ``EGR_SIZE`` taken from ``csr_host_egr_size``
+   registered once. Such a candidate cannot become ready before the drain.
+   A turn offered under this rule is an egress turn.
+
+A tenant without a candidate meets rules 5 and 6. Rules 4 to 7 are judged
+from the readiness pipeline, so after an abort or a prefetch fault of T,
+while that pipeline restarts (three cycles), T offers no drain. The offer
+is withheld in the same cycles as a batch offer (T chosen, ``sym_stb``, a
+reserved AUTO charge of T, an abort of one of T's jobs, soft reset).
+
+Drains therefore arise with both ADMM slots of T held, with an MMSE or AUTO
+batch next, for a next job whose first vectors are late, at the end of a
+job, and for an egress partition below the size that T's batches need.
+Only the oldest draining slot is offered at a time, so a job whose last two
+batches both drain takes two turns, one after the other.
+
+Choice and charge
+^^^^^^^^^^^^^^^^^
+
+A drain offer has the cost L and no tile ops, and its class is reserved
+when T's deficit is at least L. It takes part in the requests, the
+eligibility, the round ends and the turn of the arbitration below exactly
+like a batch offer, and it is chosen only in a cycle in which the issue
+stage can take an item. No offer is ever masked while a hold is pending. At
+its choice the turn credit is charged L, and the deficit L when the class
+is reserved. A ``sym_stb`` in the choice cycle drops the deficit charge as
+for a batch.
+
+Hold items
+^^^^^^^^^^
+
+A chosen drain becomes a hold item of length L, queued in the issue stage
+in the cycle after its choice, behind the items chosen before it. It needs
+no prefetch, so a batch can be chosen and prefetched behind it. A hold item
+takes one array slot in every cycle in which it is the current item and
+``adm_sch_tile_next`` is low, and issues no op in it (``sch_ap_op_valid``
+and ``sch_io_rd_valid`` stay low and the slot is tagged with T). It ends in
+the cycle in which it takes its L-th slot, and the next item takes the
+following slot. T's pending drain ends with it.
+
+The committed batch is promoted when the items ahead of it end, under the
+same conditions as before (prefetch done, ``DM_FIRST``), and the promote
+reads the registered next-state of the items.
+
+Soft reset
+^^^^^^^^^^
+
+The issue stage sees the soft reset of T one cycle late, like the arbiter.
+In the cycle after ``csr_ten_rst`` of T, and while ``csr_ten_in_rst`` of T
+was high in the cycle before, every hold item of T is dropped and T's
+pending drain is cleared. A current hold item of T therefore still takes
+the slot issued in the cycle of ``csr_ten_rst`` and no later one, and a
+drain of T chosen in that cycle is dropped before it takes a slot. The
+charge of a dropped turn stands. T offers no drain while it is in soft
+reset, and its next ADMM job drains like any other.
+
+Drain bound
+^^^^^^^^^^^
+
+Let T offer a drain turn of length L in the class being chosen from cycle
+c0 in every cycle to its choice in c1, with k0, D, A0 and N taken as for
+the wait bound of the arbitration section. The hold item's last slot is
+then issued by cycle
+
+   c0 + W + L
+
+where W is the right side of the wait bound, 2 ``BATCH_HOLD`` + A0 + sum
+over u != T of ((D + 1) Q_u + E (C_MAX - 1)) + N. The array cycles from c0
+to that slot are held by the items of c0, the tile ops of A0, the batches
+chosen in the wait (their tile ops in their charges), the strobes and the
+hold itself. The last vector that the hold drains is on ``dm_io_valid``
+19 cycles after its last slot is issued (one cycle to the slot, 9 to its
+demapper cycle and 9 through ``mtr_demap``).
+
+A job's last batch is ready to drain ``TILE_RT`` + 2 cycles after its last
+tile op at the latest, its count shows two cycles later, and its turns
+follow one after the other. From the job's last tile op its last vector is
+on ``dm_io_valid`` within ``TILE_RT`` + 2 plus two drain bounds, each with
+the two cycles of the count and the offer register, W, its L and the 19
+cycles above.
 
 Arbitration
 ~~~~~~~~~~~
@@ -551,6 +774,8 @@ the tenant holds, exactly once:
    * - a batch of the tenant is chosen, in either class
      - less max(v, SPAN), and less K v / ``TILES`` for a batch of an ADMM
        bank
+   * - a drain turn of the tenant is chosen, in either class
+     - less L
    * - the prefetch of a batch of an AUTO bank reports an ADMM record
      - less K v / ``TILES``, in either class and whatever the credit, so
        after the turn has passed on it is debt for the tenant's next turn
@@ -605,8 +830,8 @@ s = 8 makes every requester positive at both sizes (C_MAX - 1 is 143 and
 239). A round end therefore never costs an array cycle and never leaves a
 choice cycle without a choice, and a lone tenant is never held back.
 
-Offers are registered. A tenant offers its next batch, with its class,
-its charge and its tile ops, in cycle c - 1, and the arbiter chooses among
+Offers are registered. A tenant offers its next batch or a drain turn,
+with its class, its charge and its tile ops, in cycle c - 1, and the arbiter chooses among
 the offers in cycle c, with the credits registered in cycle c. No offer is
 made in a cycle in which the tenant is chosen, ``sym_stb`` is high, the
 tile ops of a reserved AUTO batch of the tenant are taken from its deficit,
@@ -638,8 +863,8 @@ charged its credit at the start, less its credit at the end, plus its
 raises. A raise with s = 0 is at most Q_u, and any raise is at most
 Q_u + C_MAX - 1.
 
-No idle choice. In every cycle in which the issue stage can take a batch
-and at least one tenant offers, a batch is chosen: some requester of the
+No idle choice. In every cycle in which the issue stage can take an item
+and at least one tenant offers a batch or a drain turn, one is chosen: some requester of the
 class being chosen is eligible, or a round end makes one eligible in that
 cycle. The array therefore idles while a batch is ready only for the
 prefetch of a batch chosen on an idle array, the spacing that SPAN covers,
@@ -830,10 +1055,12 @@ When a tenant has both an UL and a DL batch ready, its candidate alternates
 between the two at every choice of the tenant. Both are charged to the
 same deficit and the same turn credit, and a DL batch costs max(v, SPAN).
 A tenant whose next batch waits on its own earlier batch (both ADMM slots
-busy, an ADMM drain before an MMSE or AUTO batch) is not ready meanwhile,
-so its turn can pass on with credit left. Its credit stays positive
-meanwhile, so once the batch is ready it is chosen before the next round
-end, within the wait bound. Such a tenant gets at least one batch per
+busy, an ADMM drain before an MMSE or AUTO batch) is not ready meanwhile.
+While it waits for a free slot its turn can pass on with credit left, and
+its credit stays positive, so once the batch is ready it is chosen before
+the next round end, within the wait bound. While it waits for a drain it
+offers the drain turn, which is chosen within the wait bound like a batch
+(see drain turns). Such a tenant gets at least one batch per
 round while its quantum covers the charge of one of its batches, and the
 architecture states the ring it needs.
 
@@ -978,12 +1205,14 @@ top-level test.
   of a reserved choice, or by the tile ops of a reserved AUTO batch whose
   record is ADMM, and a charge that falls in the cycle of a ``sym_stb`` is
   dropped. A choice is reserved exactly when the deficit covers
-  max(v, SPAN) + K v / ``TILES``, and a slack choice happens only in a cycle in
-  which no tenant requests in the reserved class.
+  max(v, SPAN) + K v / ``TILES`` (L for a drain turn), and a slack choice
+  happens only in a cycle in which no tenant requests in the reserved
+  class. Every drain turn is charged L to the credit, and L to the deficit
+  when it is reserved.
 * Credit. A credit changes only by the charges, raises and restarts of
   the turn credit table, and stays within [-(C_MAX - 1), Q_T].
-* Choice. In every cycle in which the issue stage can take a batch and a
-  tenant offers, a batch is chosen. The chosen tenant requests in the class
+* Choice. In every cycle in which the issue stage can take an item and a
+  tenant offers a batch or a drain turn, one is chosen. The chosen tenant requests in the class
   being chosen and has a positive credit after the raise of that cycle. It
   is the holder of the turn when the holder is eligible, and otherwise the
   first eligible tenant after it. A round end happens exactly when tenants
@@ -997,6 +1226,13 @@ top-level test.
 * Wait bound. Every checked wait of a tenant, from the first cycle of its
   offer in the class being chosen to its choice, stays within the bound
   of the arbitration section, taken with k0, D and A0 of its first cycle.
+* Hold items. Hold items take slots in the order of their choices, a
+  tenant has at most one, and the array slots that the issue stage holds
+  (items, hold items and the committed batch) are covered by the charges
+  of their choices. No hold of a tenant takes a slot after the cycle of its
+  ``csr_ten_rst``.
+* Drain counted. The drain cycles charged to a job, egress turns aside,
+  never exceed its drain term E.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
