@@ -481,6 +481,10 @@ module mtr_top #(
   // MTR_ADMM
   wire [TEN*ASLOTS-1:0] adm_sch_slot_busy;
   wire adm_sch_tile_next;
+  wire sch_adm_own_valid;
+  wire [TEN_W-1:0] sch_adm_own_tenant;
+  wire [TEN*BATCH_W-1:0] adm_sch_drain_cnt;
+  wire [TEN-1:0] adm_sch_drain_aslot;
   wire adm_ap_tile_valid;
   wire adm_ap_tile_first;
   wire [ADM_TAG_W-1:0] adm_ap_tile_tag;
@@ -766,6 +770,7 @@ module mtr_top #(
       .csr_host_sym_cycles (csr_host_sym_cycles),
       .csr_host_cmem_base  (csr_host_cmem_base),
       .csr_host_cmem_limit (csr_host_cmem_limit),
+      .csr_host_egr_size   (csr_host_egr_size),
       .csr_cfg_nprb        (csr_cfg_nprb),
       .csr_cfg_bundle      (csr_cfg_bundle),
       .csr_cfg_kinds       (csr_cfg_kinds),
@@ -891,6 +896,10 @@ module mtr_top #(
       .sch_adm_start_meta  (sch_adm_start_meta),
       .adm_sch_slot_busy   (adm_sch_slot_busy),
       .adm_sch_tile_next   (adm_sch_tile_next),
+      .sch_adm_own_valid   (sch_adm_own_valid),
+      .sch_adm_own_tenant  (sch_adm_own_tenant),
+      .adm_sch_drain_cnt   (adm_sch_drain_cnt),
+      .adm_sch_drain_aslot (adm_sch_drain_aslot),
       .sch_io_lrx_act(sch_io_lrx_act),
       .sch_io_lrx_slot(sch_io_lrx_slot),
       .sch_io_lrx_sym(sch_io_lrx_sym),
@@ -1286,6 +1295,10 @@ module mtr_top #(
       .sch_adm_start_meta  (sch_adm_start_meta),
       .adm_sch_slot_busy   (adm_sch_slot_busy),
       .adm_sch_tile_next   (adm_sch_tile_next),
+      .sch_adm_own_valid   (sch_adm_own_valid),
+      .sch_adm_own_tenant  (sch_adm_own_tenant),
+      .adm_sch_drain_cnt   (adm_sch_drain_cnt),
+      .adm_sch_drain_aslot (adm_sch_drain_aslot),
       .adm_ap_tile_valid   (adm_ap_tile_valid),
       .adm_ap_tile_first   (adm_ap_tile_first),
       .adm_ap_tile_tag     (adm_ap_tile_tag),

@@ -246,8 +246,8 @@ batches in issue order.
    * - MMSE, ZF
      - 0
    * - ADMM
-     - the largest v_(i-1) + v_i over i = 1 to n (v_0 = 0), plus v_i for
-       every i <= n - 2 with v_(i+1) < v_i
+     - the sum of the two largest v_i (v_1 when n = 1), plus v_i for every
+       i <= n - 2 with v_(i+1) < v_i
    * - AUTO
      - 12 B min(G, budget)
 
@@ -268,7 +268,10 @@ The term follows from three facts of the drain turn.
   and no turn comes. A batch followed by a smaller one within the job can
   need a turn, and the job's end, wherever it falls (the last batch, or an
   abort after batch i), leaves at most two batches to drain, v_(i-1) and
-  v_i. The ADMM term is the sum of these cases.
+  v_i, at most the two largest. The ADMM term is the sum of these cases.
+  With batches of at most four PRBs a batch followed by a smaller one
+  before the last batch occurs only in the first portion, when it has more
+  than four PRBs and not a multiple of four and the job has more groups.
 * A batch of an AUTO bank is chosen only when both slots of its tenant are
   idle, so every batch whose record turns out ADMM needs its own turn before
   the tenant's next batch. Its groups are at most min(G, budget), each of at

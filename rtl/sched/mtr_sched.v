@@ -21,6 +21,7 @@ module mtr_sched #(
     csr_host_sym_cycles,
     csr_host_cmem_base,
     csr_host_cmem_limit,
+    csr_host_egr_size,
     csr_cfg_nprb,
     csr_cfg_bundle,
     csr_cfg_kinds,
@@ -146,6 +147,10 @@ module mtr_sched #(
     sch_adm_start_meta,
     adm_sch_slot_busy,
     adm_sch_tile_next,
+    sch_adm_own_valid,
+    sch_adm_own_tenant,
+    adm_sch_drain_cnt,
+    adm_sch_drain_aslot,
     sch_io_lrx_act,
     sch_io_lrx_slot,
     sch_io_lrx_sym,
@@ -211,6 +216,7 @@ module mtr_sched #(
   input wire [CYC_W-1:0] csr_host_sym_cycles;
   input wire [TEN*CM_W-1:0] csr_host_cmem_base;
   input wire [TEN*CM_W-1:0] csr_host_cmem_limit;
+  input wire [TEN*ROOM_W-1:0] csr_host_egr_size;
   input wire [TEN*PRB_W-1:0] csr_cfg_nprb;
   input wire [TEN*BUN_W-1:0] csr_cfg_bundle;
   input wire [TEN*KIND_SET_W-1:0] csr_cfg_kinds;
@@ -350,6 +356,10 @@ module mtr_sched #(
   output wire [OPM_W-1:0] sch_adm_start_meta;
   input wire [TEN*ASLOTS-1:0] adm_sch_slot_busy;
   input wire adm_sch_tile_next;
+  output wire sch_adm_own_valid;
+  output wire [TEN_W-1:0] sch_adm_own_tenant;
+  input wire [TEN*BATCH_W-1:0] adm_sch_drain_cnt;
+  input wire [TEN-1:0] adm_sch_drain_aslot;
 
   // DOWNLINK
   output wire [TEN-1:0] sch_io_lrx_act;
@@ -414,6 +424,9 @@ module mtr_sched #(
   wire [TEN*ITER_W-1:0] cand_iter;
   wire [TEN-1:0] cand_aslot;
   wire [TEN-1:0] cand_dl;
+  wire [TEN-1:0] cand_drain;
+  wire [TEN-1:0] hold_busy;
+  wire [TEN-1:0] ten_item;
   wire [TEN*CYC_W-1:0] cand_cost;
   wire [TEN*CYC_W-1:0] cand_tiles;
   wire [DL_COMMIT_W-1:0] dl_commit;
@@ -435,6 +448,17 @@ module mtr_sched #(
   wire choose_slot;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [TEN-1:0] gate = csr_ten_rst | csr_ten_in_rst;
+
+  // The host changes a partition size only while its tenant is not counted, so a registered copy
+  // keeps the host page off the drain offer.
+  reg [TEN*ROOM_W-1:0] egr_size;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_size <= {(TEN * ROOM_W) {1'b0}};
+    end else begin
+      egr_size <= csr_host_egr_size;
+    end
+  end
   wire [QE_W*TEN-1:0] head_data;
   // ISSUE
   mtr_sched_issue #(
@@ -456,6 +480,7 @@ module mtr_sched #(
       .cand_iter           (cand_iter),
       .cand_aslot          (cand_aslot),
       .cand_dl             (cand_dl),
+      .cand_drain          (cand_drain),
       .choose_gnt          (choose_gnt),
       .choose_rsv          (choose_rsv),
       .gate                (gate),
@@ -495,6 +520,10 @@ module mtr_sched #(
       .sch_io_rd_tenant    (sch_io_rd_tenant),
       .sch_io_lrd_valid    (sch_io_lrd_valid),
       .sch_io_lrd_tenant   (sch_io_lrd_tenant),
+      .sch_adm_own_valid   (sch_adm_own_valid),
+      .sch_adm_own_tenant  (sch_adm_own_tenant),
+      .hold_busy           (hold_busy),
+      .ten_item            (ten_item),
       .dl_commit           (dl_commit)
   );
 
@@ -638,10 +667,20 @@ module mtr_sched #(
       .cand_aslot           (cand_aslot),
       .cand_cost            (cand_cost),
       .cand_tiles           (cand_tiles),
+      .cand_drain           (cand_drain),
       .choose_gnt           (choose_gnt),
       .choose_rsv           (choose_rsv),
       .adm_sch_slot_busy    (adm_sch_slot_busy),
       .ap_sch_pf_tready     (ap_sch_pf_tready),
+      .adm_sch_drain_cnt    (adm_sch_drain_cnt),
+      .adm_sch_drain_aslot  (adm_sch_drain_aslot),
+      .hold_busy            (hold_busy),
+      .ten_item             (ten_item),
+      .egr_size             (egr_size),
+      .sch_adm_start_valid  (sch_adm_start_valid),
+      .sch_adm_start_tenant (sch_adm_start_tenant),
+      .sch_adm_start_aslot  (sch_adm_start_aslot),
+      .sch_adm_start_meta   (sch_adm_start_meta),
       .slot_rel             (slot_rel),
       .slot_rel_slot        (slot_rel_slot),
       .auto_admm            (auto_admm),

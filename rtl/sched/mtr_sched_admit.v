@@ -155,6 +155,29 @@ module mtr_sched_admit #(
     end
   endfunction
 
+  // Sum of the two largest values of six.
+  function [BATCH_W:0] top_two;
+    input [6*BATCH_W-1:0] vals;
+    reg [BATCH_W-1:0] first;
+    reg [BATCH_W-1:0] second;
+    reg [BATCH_W-1:0] v;
+    integer k;
+    begin
+      first  = {BATCH_W{1'b0}};
+      second = {BATCH_W{1'b0}};
+      for (k = 0; k < 6; k = k + 1) begin
+        v = vals[k*BATCH_W+:BATCH_W];
+        if (v > first) begin
+          second = first;
+          first  = v;
+        end else if (v > second) begin
+          second = v;
+        end
+      end
+      top_two = {1'b0, first} + {1'b0, second};
+    end
+  endfunction
+
   function [D2_MASK_W-1:0] popcount4;
     input [D2_MASK_W-1:0] v;
     begin
@@ -347,6 +370,35 @@ module mtr_sched_admit #(
       (s3_kind == KIND_AUTO) ? {{(COST_W - NGROUP_W) {1'b0}}, s3_auto_groups} : {COST_W{1'b0}}) *
       SLOT_WORDS[COST_W-1:0];
 
+  // DRAIN TERM
+  // The batches of a job are the first portion, the middle groups and the last portion, each of
+  // them 48-vector batches and a shorter tail. An ADMM job is charged its two largest batches and a
+  // 48-vector batch of the first portion that a shorter tail follows mid-job. An AUTO job is
+  // charged every vector of its ADMM groups.
+  localparam [BATCH_W-1:0] V48 = BATCH_MAX[BATCH_W-1:0];
+  localparam [BATCH_W-1:0] V24 = 6'd24;
+  wire s3_wide = (s3_bundle != 2'd0);  // groups of 4 PRBs or more
+  wire [2:0] s3_mid48 = !s3_wide || (s3_mid == {NGROUP_W{1'b0}}) ? 3'd0 :
+      ((s3_mid != {{(NGROUP_W - 1) {1'b0}}, 1'b1}) || (s3_bundle != 2'd1)) ? 3'd2 : 3'd1;
+  wire [4:0] s3_n48 = {2'd0, s3_m_first[BUNDLE_PRB_W-1:2]} + {2'd0, s3_m_last[BUNDLE_PRB_W-1:2]} + {2'd0, s3_mid48};
+  wire [BATCH_W-1:0] s3_tail_first = {2'd0, s3_m_first[1:0], 2'd0} + {1'b0, s3_m_first[1:0], 3'd0};
+  wire [BATCH_W-1:0] s3_tail_last = {2'd0, s3_m_last[1:0], 2'd0} + {1'b0, s3_m_last[1:0], 3'd0};
+  wire s3_mid24 = !s3_wide && (s3_mid != {NGROUP_W{1'b0}});
+  wire s3_mid24_two = s3_mid24 && (s3_mid != {{(NGROUP_W - 1) {1'b0}}, 1'b1});
+  wire [BATCH_W:0] s3_pair = top_two({
+    (s3_n48 != 5'd0) ? V48 : {BATCH_W{1'b0}},
+    (s3_n48 > 5'd1) ? V48 : {BATCH_W{1'b0}},
+    s3_tail_first,
+    s3_tail_last,
+    s3_mid24 ? V24 : {BATCH_W{1'b0}},
+    s3_mid24_two ? V24 : {BATCH_W{1'b0}}
+  });
+  wire s3_multi = (s3_m_last != {BUNDLE_PRB_W{1'b0}}) || (s3_mid != {NGROUP_W{1'b0}});
+  wire s3_step = s3_multi && (s3_m_first > 5'd4) && (s3_m_first[1:0] != 2'd0);
+  wire [BATCH_W+1:0] s3_admm_drain = {1'b0, s3_pair} + (s3_step ? {2'b00, V48} : {(BATCH_W + 2) {1'b0}});
+  wire [COST_W-1:0] s3_auto_drain = {{(COST_W - NGROUP_W) {1'b0}}, s3_auto_groups} *
+      ({{(COST_W - BUNDLE_PRB_W - 3) {1'b0}}, s3_bundle_prb, 3'd0} + {{(COST_W - BUNDLE_PRB_W - 2) {1'b0}}, s3_bundle_prb, 2'd0});
+
   // STAGE 4, PRODUCTS
   reg s4_valid;
   reg [TEN_W-1:0] s4_ten;
@@ -378,6 +430,7 @@ module mtr_sched_admit #(
   reg [TILE_W-1:0] s4_tile;
   reg [UNIT_W-1:0] s4_auto_unit;
   reg [COST_W-1:0] s4_bank_words;
+  reg [COST_W-1:0] s4_drain;
 
   wire [COST_W-1:0] s4_base_cost = s4_cost_first + s4_cost_last + s4_cost_mid;
   wire [COST_W-1:0] s4_tile_cost = {{(COST_W - PRB_W) {1'b0}}, s4_nprb} * {{(COST_W - TILE_W) {1'b0}}, s4_tile};
@@ -586,6 +639,8 @@ module mtr_sched_admit #(
     s4_tile <= s3_tile;
     s4_auto_unit <= {{(UNIT_W - BUNDLE_PRB_W) {1'b0}}, s3_bundle_prb} * {{(UNIT_W - TILE_W) {1'b0}}, s3_tile};
     s4_bank_words <= s3_words + s3_side;
+    s4_drain <= (s3_kind == KIND_ADMM) ? {{(COST_W - BATCH_W - 2) {1'b0}}, s3_admm_drain} :
+        (s3_kind == KIND_AUTO) ? s3_auto_drain : {COST_W{1'b0}};
 
     s5_ten <= s4_ten;
     s5_code <= s4_code;
@@ -608,7 +663,7 @@ module mtr_sched_admit #(
     s5_groups <= s4_groups;
     s5_budget <= s4_budget;
     s5_fb_total <= s4_fb_total;
-    s5_charged <= {{(COST_W - CYC_W) {1'b0}}, s4_charge} + s4_base_cost;
+    s5_charged <= {{(COST_W - CYC_W) {1'b0}}, s4_charge} + s4_base_cost + s4_drain;
     s5_extra        <= (s4_kind == KIND_ADMM) ? s4_tile_cost : (s4_kind == KIND_AUTO) ? s4_auto_cost :
         {COST_W{1'b0}};
     s5_cmem_over <= s4_bank_words > {{(COST_W - CM_W + 1) {1'b0}}, s4_part[CM_W-1:1]};

@@ -19,6 +19,7 @@ module mtr_sched_issue #(
     cand_n,
     cand_addr,
     cand_lastj,
+    cand_drain,
     choose_gnt,
     choose_rsv,
     gate,
@@ -58,6 +59,10 @@ module mtr_sched_issue #(
     sch_io_rd_tenant,
     sch_io_lrd_valid,
     sch_io_lrd_tenant,
+    sch_adm_own_valid,
+    sch_adm_own_tenant,
+    hold_busy,
+    ten_item,
     dl_commit
 );
 
@@ -73,7 +78,6 @@ module mtr_sched_issue #(
   localparam PF_LEAD_INT = REC_WORDS + SLOT_WORDS + 5;
   localparam AGE_W = 6;  // cycles since an accept, saturating
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
-  localparam [AGE_W-1:0] PF_LEAD = PF_LEAD_INT[AGE_W-1:0];
   localparam [BATCH_W-1:0] LAST_OP = 1;  // ops left in the last op of a batch
   localparam DL_LAT = 13;  // op issue to DL FIFO room, with margin
   // The demapper needs LAY / 2 + 11 cycles from a header to its parameters, which a short record
@@ -82,6 +86,9 @@ module mtr_sched_issue #(
   localparam DM_CHOOSE_INT = LAY / 2 + 10;  // accept to the next choice
   localparam [AGE_W-1:0] DM_PROMOTE = DM_PROMOTE_INT[AGE_W-1:0];
   localparam [AGE_W-1:0] DM_CHOOSE = DM_CHOOSE_INT[AGE_W-1:0];
+  localparam AHEAD_W = BATCH_W + 3;  // array slots of the current item and the queued holds
+  localparam HCNT_W = $clog2(TEN + 1);
+  localparam [AHEAD_W-1:0] AHEAD_LEAD = PF_LEAD_INT[AHEAD_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -99,6 +106,7 @@ module mtr_sched_issue #(
   input wire [TEN*BATCH_PRB_W-1:0] cand_n;
   input wire [TEN*AW-1:0] cand_addr;
   input wire [TEN-1:0] cand_lastj;
+  input wire [TEN-1:0] cand_drain;  // the offer is a drain turn of cand_cost slots
   output wire [TEN-1:0] choose_gnt;
   output wire choose_rsv;  // class of the choice
   input wire [TEN-1:0] gate;  // tenant in soft reset
@@ -148,9 +156,16 @@ module mtr_sched_issue #(
   output wire [TEN_W-1:0] sch_io_lrd_tenant;
   output reg [DL_COMMIT_W-1:0] dl_commit;  // DL vectors chosen and not yet in the DL FIFO
 
+  // DRAIN TURNS
+  output reg sch_adm_own_valid;
+  output reg [TEN_W-1:0] sch_adm_own_tenant;
+  output reg [TEN-1:0] hold_busy;  // a drain turn chosen and not yet ended or dropped
+  output wire [TEN-1:0] ten_item;  // an item of the tenant is in the issue stage
 
-  // CURRENT AND NEXT BATCH
+
+  // CURRENT ITEM AND NEXT BATCH
   reg cur_valid;
+  reg cur_hold;  // the current item is a drain turn
   reg [BATCH_W-1:0] cur_left;
   reg cur_first;
   reg [TEN_W-1:0] cur_ten;
@@ -185,28 +200,56 @@ module mtr_sched_issue #(
   reg pf_busy;
   reg [AGE_W-1:0] pf_age;  // cycles since the last accept, saturating
 
+  reg [TEN-1:0] gate_q;  // soft reset as the arbiter sees it
+  reg [AHEAD_W-1:0] ahead;  // slots left of the current item and the queued holds
+  reg own_seen;
+  reg [TEN_W-1:0] own_last;
+
   reg op_valid;
   reg [OPM_W-1:0] op_meta;
   reg start_valid;
 
   // A tile op claimed in this cycle takes the array in the next one, so no full op issues now.
-  wire issue = cur_valid && !gate[cur_ten] && !adm_sch_tile_next;
-  wire cur_end = cur_valid && (gate[cur_ten] || ((cur_left == LAST_OP) && !adm_sch_tile_next));
+  wire issue = cur_valid && !cur_hold && !gate[cur_ten] && !adm_sch_tile_next;
+  wire cur_end = cur_valid && !cur_hold && (gate[cur_ten] || ((cur_left == LAST_OP) && !adm_sch_tile_next));
+  // A hold is cut by the registered reset, so it still takes the slot of the reset cycle.
+  wire hold_cut = cur_valid && cur_hold && gate_q[cur_ten];
+  wire hold_take = cur_valid && cur_hold && !gate_q[cur_ten] && !adm_sch_tile_next;
+  wire hold_end = hold_take && (cur_left == LAST_OP);
+  wire cur_free = !cur_valid || cur_end || hold_cut || hold_end;
   wire pf_ok = nxt_done || (pf_busy && ap_sch_pf_done && !ap_sch_pf_fault);
   wire nxt_dead = nxt_drop || gate[nxt_ten];
   wire dm_ready = (pf_age >= DM_PROMOTE);
-  wire promote = nxt_valid && !nxt_dead && pf_ok && dm_ready && (!cur_valid || cur_end);
+
+  // HOLD QUEUE
+  wire q_head_valid;
+  wire [TEN_W-1:0] q_head_ten;
+  wire [BATCH_W-1:0] q_head_len;
+  wire [HCNT_W-1:0] q_count;
+  /* verilator lint_off UNUSEDSIGNAL */  // observed by the bound checker
+  wire [AHEAD_W-1:0] q_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [AHEAD_W-1:0] q_sum_next;
+  wire q_empty = (q_count == {HCNT_W{1'b0}});
+  wire hold_promote = cur_free && q_head_valid;
+  // The committed batch waits for every hold queued ahead of it.
+  wire promote = nxt_valid && !nxt_dead && pf_ok && dm_ready && cur_free && q_empty;
   wire pf_fault_now = pf_busy && ap_sch_pf_done && ap_sch_pf_fault;
   wire pf_admm = (ap_sch_pf_kind == KIND_ADMM);
   wire pf_end = pf_busy && ap_sch_pf_done;
   wire drop = nxt_valid && nxt_dead && (nxt_done || (pf_busy && ap_sch_pf_done));
   wire [TEN_W-1:0] op_ten;
-  wire cur_lost = cur_valid && cur_first && gate[cur_ten];
+  wire cur_lost = cur_valid && !cur_hold && cur_first && gate[cur_ten];
   wire op_lost = op_valid && op_meta[OPM_FIRST_BIT] && gate[op_ten];
   wire slot_free = !nxt_valid && !pf_busy && ap_sch_pf_ready && (pf_age >= DM_CHOOSE);
-  wire choose_time = !cur_valid || (!cur_first && (cur_left <= PF_LEAD));
+  wire choose_time = !(cur_valid && !cur_hold && cur_first) && (ahead <= AHEAD_LEAD);
   wire [TEN-1:0] rr_gnt;
   wire choose = slot_free && choose_time && (rr_gnt != {TEN{1'b0}});
+  wire pick_drain;
+  wire choose_batch = choose && !pick_drain;
+  wire choose_hold = choose && pick_drain;
+  // A drain chosen with nothing ahead of it becomes the current item at once.
+  wire hold_direct = choose_hold && cur_free && q_empty;
 
   assign choose_slot = slot_free && choose_time;
 
@@ -259,7 +302,10 @@ module mtr_sched_issue #(
     end
   endgenerate
 
+  assign pick_drain = ((rr_gnt & cand_drain) != {TEN{1'b0}});
+
   reg [TEN_W-1:0] pick;
+  wire [BATCH_W-1:0] pick_len = cand_cost[pick*CYC_W+:BATCH_W];
   integer i;
   always @* begin
     pick = {TEN_W{1'b0}};
@@ -273,6 +319,7 @@ module mtr_sched_issue #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_valid       <= 1'b0;
+      cur_hold        <= 1'b0;
       cur_left        <= {BATCH_W{1'b0}};
       cur_first       <= 1'b0;
       nxt_valid       <= 1'b0;
@@ -288,7 +335,7 @@ module mtr_sched_issue #(
       auto_admm       <= {TEN{1'b0}};
       turn_late       <= {TEN{1'b0}};
     end else begin
-      sch_ap_pf_valid <= choose;
+      sch_ap_pf_valid <= choose_batch;
       sch_ap_pf_drop  <= 1'b0;
       pf_fault_ten    <= {TEN{1'b0}};
       op_valid        <= issue;
@@ -302,14 +349,21 @@ module mtr_sched_issue #(
         turn_late[nxt_ten] <= 1'b1;
       end
 
-      // current batch
-      if (promote) begin
+      // current item
+      if (hold_promote || hold_direct) begin
         cur_valid <= 1'b1;
+        cur_hold  <= 1'b1;
+        cur_left  <= hold_promote ? q_head_len : pick_len;
+        cur_first <= 1'b0;
+      end else if (promote) begin
+        cur_valid <= 1'b1;
+        cur_hold  <= 1'b0;
         cur_left  <= {nxt_n, 3'd0} + {1'b0, nxt_n, 2'd0};
         cur_first <= 1'b1;
-      end else if (cur_end) begin
+      end else if (cur_free) begin
         cur_valid <= 1'b0;
-      end else if (issue) begin
+        cur_hold  <= 1'b0;
+      end else if (issue || hold_take) begin
         cur_left  <= cur_left - 1'b1;
         cur_first <= 1'b0;
       end
@@ -320,12 +374,12 @@ module mtr_sched_issue #(
       end else if (pf_age != AGE_MAX) begin
         pf_age <= pf_age + 1'b1;
       end
-      if (choose) begin
+      if (choose_batch) begin
         pf_busy <= 1'b1;
       end else if (ap_sch_pf_done) begin
         pf_busy <= 1'b0;
       end
-      if (choose) begin
+      if (choose_batch) begin
         nxt_valid <= 1'b1;
         nxt_done  <= 1'b0;
         nxt_drop  <= 1'b0;
@@ -357,7 +411,7 @@ module mtr_sched_issue #(
   end
 
   always @(posedge clk) begin
-    if (choose) begin
+    if (choose_batch) begin
       nxt_ten <= pick;
       nxt_jid <= cand_jid[pick*TAG_JID_W+:TAG_JID_W];
       nxt_mod <= cand_mod[pick*D2_MOD_W+:D2_MOD_W];
@@ -378,7 +432,13 @@ module mtr_sched_issue #(
     end else if (pf_end) begin
       nxt_admm <= nxt_slotted && pf_admm;
     end
-    if (promote) begin
+    if (hold_promote) begin
+      cur_ten <= q_head_ten;
+      cur_dl  <= 1'b0;
+    end else if (hold_direct) begin
+      cur_ten <= pick;
+      cur_dl  <= 1'b0;
+    end else if (promote) begin
       cur_ten <= nxt_ten;
       cur_jid <= nxt_jid;
       cur_mod <= nxt_mod;
@@ -437,8 +497,8 @@ module mtr_sched_issue #(
   wire [BATCH_PRB_W-1:0] cand_n_pick = cand_n[pick*BATCH_PRB_W+:BATCH_PRB_W];
   wire [BATCH_W-1:0] choose_v = {cand_n_pick, 3'd0} + {1'b0, cand_n_pick, 2'd0};
   wire [BATCH_W-1:0] nxt_v = {nxt_n, 3'd0} + {1'b0, nxt_n, 2'd0};
-  wire dl_chosen = choose && cand_dl[pick];
-  wire dl_cut = cur_valid && cur_dl && gate[cur_ten];
+  wire dl_chosen = choose_batch && cand_dl[pick];
+  wire dl_cut = cur_valid && !cur_hold && cur_dl && gate[cur_ten];
   wire dl_gated = op_valid && op_dl && gate[op_ten];
   wire dl_dropped = (drop || pf_fault_now) && nxt_valid && nxt_dl;
 
@@ -457,5 +517,96 @@ module mtr_sched_issue #(
   end
   assign sch_adm_start_valid  = start_valid && !gate[op_ten];
   assign sch_adm_start_tenant = op_ten;
+
+  // HOLD ITEMS
+  mtr_sched_hold #(
+      .TEN  (TEN),
+      .TEN_W(TEN_W),
+      .LEN_W(BATCH_W),
+      .SUM_W(AHEAD_W)
+  ) u_hold (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (choose_hold && !hold_direct),
+      .push_ten  (pick),
+      .push_len  (pick_len),
+      .pop       (hold_promote),
+      .drop      (gate_q),
+      .head_valid(q_head_valid),
+      .head_ten  (q_head_ten),
+      .head_len  (q_head_len),
+      .count     (q_count),
+      .sum       (q_sum),
+      .sum_next  (q_sum_next)
+  );
+
+  // Slots ahead of the next choice, from the next-state of the current item and the queue.
+  reg cur_valid_n;
+  reg [BATCH_W-1:0] cur_left_n;
+  always @* begin
+    cur_valid_n = cur_valid;
+    cur_left_n  = cur_left;
+    if (hold_promote) begin
+      cur_valid_n = 1'b1;
+      cur_left_n  = q_head_len;
+    end else if (hold_direct) begin
+      cur_valid_n = 1'b1;
+      cur_left_n  = pick_len;
+    end else if (promote) begin
+      cur_valid_n = 1'b1;
+      cur_left_n  = {nxt_n, 3'd0} + {1'b0, nxt_n, 2'd0};
+    end else if (cur_free) begin
+      cur_valid_n = 1'b0;
+    end else if (issue || hold_take) begin
+      cur_left_n = cur_left - 1'b1;
+    end
+  end
+
+  genvar h;
+  generate
+    for (h = 0; h < TEN; h = h + 1) begin : g_item
+      assign ten_item[h] = (cur_valid && (cur_ten == h)) || (nxt_valid && (nxt_ten == h)) || hold_busy[h];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_q             <= {TEN{1'b0}};
+      ahead              <= {AHEAD_W{1'b0}};
+      hold_busy          <= {TEN{1'b0}};
+      own_seen           <= 1'b0;
+      own_last           <= {TEN_W{1'b0}};
+      sch_adm_own_valid  <= 1'b0;
+      sch_adm_own_tenant <= {TEN_W{1'b0}};
+    end else begin
+      gate_q <= gate;
+      ahead  <= (cur_valid_n ? {{(AHEAD_W - BATCH_W) {1'b0}}, cur_left_n} : {AHEAD_W{1'b0}}) + q_sum_next;
+      for (i = 0; i < TEN; i = i + 1) begin
+        if (gate_q[i] || ((hold_end || hold_cut) && (cur_ten == i[TEN_W-1:0]))) begin
+          hold_busy[i] <= 1'b0;
+        end else if (choose_hold && (pick == i[TEN_W-1:0])) begin
+          hold_busy[i] <= 1'b1;
+        end
+      end
+
+      // slot owner
+      if (adm_sch_tile_next) begin
+        sch_adm_own_valid <= 1'b0;
+      end else if (issue) begin
+        sch_adm_own_valid  <= (cur_path != PATH_MMSE);
+        sch_adm_own_tenant <= cur_ten;
+      end else if (hold_take) begin
+        sch_adm_own_valid  <= 1'b1;
+        sch_adm_own_tenant <= cur_ten;
+      end else begin
+        sch_adm_own_valid  <= own_seen;
+        sch_adm_own_tenant <= own_last;
+      end
+      if (issue || hold_take) begin
+        own_seen <= 1'b1;
+        own_last <= cur_ten;
+      end
+    end
+  end
 
 endmodule

@@ -139,10 +139,20 @@ module mtr_sched_jobs #(
     cand_aslot,
     cand_cost,
     cand_tiles,
+    cand_drain,
     choose_gnt,
     choose_rsv,
     adm_sch_slot_busy,
     ap_sch_pf_tready,
+    adm_sch_drain_cnt,
+    adm_sch_drain_aslot,
+    hold_busy,
+    ten_item,
+    egr_size,
+    sch_adm_start_valid,
+    sch_adm_start_tenant,
+    sch_adm_start_aslot,
+    sch_adm_start_meta,
     slot_rel,
     slot_rel_slot,
     auto_admm,
@@ -329,10 +339,22 @@ module mtr_sched_jobs #(
   output wire [TEN-1:0] cand_aslot;
   output wire [TEN*CYC_W-1:0] cand_cost;
   output wire [TEN*CYC_W-1:0] cand_tiles;
+  output wire [TEN-1:0] cand_drain;
   input wire [TEN-1:0] choose_gnt;
   input wire choose_rsv;
   input wire [TEN*SLOT_N-1:0] adm_sch_slot_busy;
   input wire ap_sch_pf_tready;
+  input wire [TEN*BATCH_W-1:0] adm_sch_drain_cnt;
+  input wire [TEN-1:0] adm_sch_drain_aslot;
+  input wire [TEN-1:0] hold_busy;
+  input wire [TEN-1:0] ten_item;
+  input wire [TEN*ROOM_W-1:0] egr_size;
+  input wire sch_adm_start_valid;
+  input wire [ID_W-1:0] sch_adm_start_tenant;
+  input wire sch_adm_start_aslot;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the job id is kept
+  input wire [META_W-1:0] sch_adm_start_meta;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [TEN-1:0] slot_rel;
   input wire [TEN-1:0] slot_rel_slot;
   input wire [TEN-1:0] auto_admm;
@@ -688,6 +710,7 @@ module mtr_sched_jobs #(
           .rx_status(io_sch_rx_status[t*ST_CODE_W+:ST_CODE_W]),
           .avail(io_sch_avail[t*POS_W+:POS_W]),
           .egr_room(io_sch_egr_room[t*ROOM_W+:ROOM_W]),
+          .egr_size(egr_size[t*ROOM_W+:ROOM_W]),
           .open(sch_io_open[t]),
           .open_jid(sch_io_open_jid[t*TAG_JID_W+:TAG_JID_W]),
           .skip_req(skip_req[t]),
@@ -714,6 +737,7 @@ module mtr_sched_jobs #(
           .cand_aslot(cand_aslot[t]),
           .cand_cost(cand_cost[t*CYC_W+:CYC_W]),
           .cand_tiles(cand_tiles[t*CYC_W+:CYC_W]),
+          .cand_drain(cand_drain[t]),
           .choose_gnt(choose_gnt[t]),
           .choose_rsv(choose_rsv),
           .slot_busy(adm_sch_slot_busy[t*ASLOTS+:ASLOTS]),
@@ -721,6 +745,13 @@ module mtr_sched_jobs #(
           .slot_rel(slot_rel[t]),
           .slot_rel_slot(slot_rel_slot[t]),
           .auto_admm(auto_admm[t]),
+          .drain_cnt(adm_sch_drain_cnt[t*BATCH_W+:BATCH_W]),
+          .drain_aslot(adm_sch_drain_aslot[t]),
+          .hold_busy(hold_busy[t]),
+          .ten_item(ten_item[t]),
+          .adm_start(sch_adm_start_valid && (sch_adm_start_tenant == t)),
+          .adm_start_aslot(sch_adm_start_aslot),
+          .adm_start_jid(sch_adm_start_meta[OPM_JID_LSB+:TAG_JID_W]),
           .pop(sch_io_rd_valid && (sch_io_rd_tenant == t)),
           .lastj_issued(sch_io_rd_valid && sch_ap_op_meta[OPM_LASTJ_BIT] && (sch_io_rd_tenant == t)),
           .dl_lastj_issued(sch_io_lrd_valid && sch_ap_op_meta[OPM_LASTJ_BIT] && (sch_io_lrd_tenant == t)),

@@ -75,6 +75,7 @@ module mtr_sched_ten #(
     rx_status,
     avail,
     egr_room,
+    egr_size,
     open,
     open_jid,
     skip_req,
@@ -101,6 +102,7 @@ module mtr_sched_ten #(
     cand_aslot,
     cand_cost,
     cand_tiles,
+    cand_drain,
     choose_gnt,
     choose_rsv,
     slot_busy,
@@ -108,6 +110,13 @@ module mtr_sched_ten #(
     slot_rel,
     slot_rel_slot,
     auto_admm,
+    drain_cnt,
+    drain_aslot,
+    hold_busy,
+    ten_item,
+    adm_start,
+    adm_start_aslot,
+    adm_start_jid,
     pop,
     lastj_issued,
     lastj_jid,
@@ -248,6 +257,7 @@ module mtr_sched_ten #(
   input wire [ST_CODE_W-1:0] rx_status;
   input wire [POS_W-1:0] avail;
   input wire [ROOM_W-1:0] egr_room;
+  input wire [ROOM_W-1:0] egr_size;  // registered partition size
   output wire open;
   output wire [TAG_JID_W-1:0] open_jid;
   output wire skip_req;
@@ -276,6 +286,7 @@ module mtr_sched_ten #(
   output wire cand_aslot;
   output wire [CYC_W-1:0] cand_cost;  // charge at the choice
   output wire [CYC_W-1:0] cand_tiles;  // tile ops of the batch
+  output wire cand_drain;  // the offer is a drain turn of cand_cost slots
   input wire choose_gnt;
   input wire choose_rsv;
   input wire [ASLOTS-1:0] slot_busy;
@@ -283,6 +294,15 @@ module mtr_sched_ten #(
   input wire slot_rel;
   input wire slot_rel_slot;
   input wire auto_admm;
+
+  // DRAIN TURNS
+  input wire [BATCH_W-1:0] drain_cnt;  // net vectors of the oldest draining slot
+  input wire drain_aslot;
+  input wire hold_busy;
+  input wire ten_item;
+  input wire adm_start;  // a batch of the tenant starts in an ADMM slot
+  input wire adm_start_aslot;
+  input wire [TAG_JID_W-1:0] adm_start_jid;
 
   // ISSUE FEEDBACK
   input wire pop;
@@ -509,6 +529,10 @@ module mtr_sched_ten #(
   /* verilator lint_off UNUSEDSIGNAL */  // the status word counts UL jobs only
   wire [JOB_CNT_W-1:0] dl_jobs;
   wire [CYC_W-1:0] dl_extra_unused;
+  wire dl_judged_unused;
+  wire dl_admm_free_unused;
+  wire dl_room_alone_unused;
+  wire dl_size_short_unused;
   /* verilator lint_on UNUSEDSIGNAL */
   reg turn_dl;
   reg last_dl;  // the batch chosen last was a DL batch
@@ -526,6 +550,35 @@ module mtr_sched_ten #(
   wire [CYC_W-1:0] sel_cost = sel_dl ? dl_cost : ul_cost;
   wire [CYC_W-1:0] sel_need = sel_dl ? dl_need : ul_need;
 
+  // DRAIN OFFER
+  // The ops of an item in the issue stage own slots whose tags the drain count shows two cycles
+  // later, so the count is trusted only two cycles after the tenant's last item left.
+  wire ul_judged;
+  wire ul_admm_free;
+  wire ul_room_alone;
+  wire ul_size_short;
+  reg item_q;
+  reg [TAG_JID_W-1:0] slot_jid[0:ASLOTS-1];
+  wire in_reset = ten_rst || ten_in_rst;
+  wire same_job_free = ul_admm_free && (ul_jid == slot_jid[drain_aslot]);
+  wire drain_want = !in_reset && (drain_cnt != {BATCH_W{1'b0}}) && !hold_busy && !ten_item && !item_q &&
+      !ul_rdy && !dl_rdy && ul_judged && (ul_size_short || (!same_job_free && !ul_room_alone));
+  wire [CYC_W-1:0] drain_len = {{(CYC_W - BATCH_W) {1'b0}}, drain_cnt};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      item_q <= 1'b0;
+    end else begin
+      item_q <= ten_item;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (adm_start) begin
+      slot_jid[adm_start_aslot] <= adm_start_jid;
+    end
+  end
+
   // OFFER
   // The arbiter works on the candidate of the cycle before, which cuts the loop from the job table
   // through the class test and the grant back into the table. No offer is made after a change of
@@ -533,6 +586,10 @@ module mtr_sched_ten #(
   reg off_rdy;
   reg off_rsv;
   reg off_dl;
+  reg off_drain;
+  /* verilator lint_off UNUSEDSIGNAL */  // kept for the bound checker
+  reg off_egress;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [CYC_W-1:0] off_cost;
   reg [CYC_W-1:0] off_tiles;
   /* verilator lint_off UNUSEDSIGNAL */  // the class of the offer, kept for the bound checker
@@ -542,25 +599,30 @@ module mtr_sched_ten #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      off_rdy <= 1'b0;
+      off_rdy   <= 1'b0;
+      off_drain <= 1'b0;
     end else begin
-      off_rdy <= (ul_rdy || dl_rdy) && off_quiet;
+      off_rdy   <= (ul_rdy || dl_rdy || drain_want) && off_quiet;
+      off_drain <= !ul_rdy && !dl_rdy && drain_want;
     end
   end
 
+  wire batch_rdy = ul_rdy || dl_rdy;
   always @(posedge clk) begin
-    off_rsv <= (deficit >= sel_need);
+    off_rsv <= batch_rdy ? (deficit >= sel_need) : (deficit >= drain_len);
     off_dl <= sel_dl;
-    off_cost <= sel_cost;
-    off_tiles <= sel_dl ? dl_tiles : ul_tiles;
-    off_need <= sel_need;
+    off_cost <= batch_rdy ? sel_cost : drain_len;
+    off_tiles <= !batch_rdy ? {CYC_W{1'b0}} : sel_dl ? dl_tiles : ul_tiles;
+    off_need <= batch_rdy ? sel_need : drain_len;
+    off_egress <= ul_size_short;
   end
 
   assign cand_cost  = off_cost;
   assign cand_tiles = off_tiles;
 
-  assign cand_rdy   = off_rdy && (off_dl ? dl_fresh : ul_fresh);
-  assign cand_dl    = off_dl;
+  assign cand_rdy   = off_rdy && (off_drain || (off_dl ? dl_fresh : ul_fresh));
+  assign cand_dl    = off_dl && !off_drain;
+  assign cand_drain = off_drain;
   assign cand_jid   = off_dl ? dl_jid : ul_jid;
   assign cand_mod   = off_dl ? dl_mod : ul_mod;
   assign cand_lay   = off_dl ? dl_lay : ul_lay;
@@ -578,7 +640,7 @@ module mtr_sched_ten #(
       last_dl <= 1'b0;
       deficit <= {CYC_W{1'b0}};
     end else begin
-      if (choose_gnt) begin
+      if (choose_gnt && !off_drain) begin
         turn_dl <= !off_dl;
         last_dl <= off_dl;
       end
@@ -647,6 +709,7 @@ module mtr_sched_ten #(
       .rx_status      (rx_status),
       .avail          (avail),
       .egr_room       (egr_room),
+      .egr_size       (egr_size),
       .skip_req       (skip_req),
       .skip_cnt       (skip_cnt),
       .skip_gnt       (skip_gnt),
@@ -671,8 +734,12 @@ module mtr_sched_ten #(
       .cand_aslot     (ul_aslot),
       .cand_tiles     (ul_tiles),
       .cand_fresh     (ul_fresh),
+      .cand_judged    (ul_judged),
+      .cand_admm_free (ul_admm_free),
+      .cand_room_alone(ul_room_alone),
+      .cand_size_short(ul_size_short),
       .abort_set      (ul_abort_set),
-      .choose_gnt     (choose_gnt && !off_dl),
+      .choose_gnt     (choose_gnt && !off_dl && !off_drain),
       .slot_busy      (slot_busy),
       .pf_tready      (pf_tready),
       .slot_rel       (slot_rel),
@@ -745,6 +812,7 @@ module mtr_sched_ten #(
       .rx_status      (lrx_status),
       .avail          (lavail),
       .egr_room       ({ROOM_W{1'b1}}),
+      .egr_size       ({ROOM_W{1'b1}}),
       .skip_req       (lskip_req),
       .skip_cnt       (lskip_cnt),
       .skip_gnt       (lskip_gnt),
@@ -769,8 +837,12 @@ module mtr_sched_ten #(
       .cand_aslot     (dl_aslot),
       .cand_tiles     (dl_tiles),
       .cand_fresh     (dl_fresh),
+      .cand_judged    (dl_judged_unused),
+      .cand_admm_free (dl_admm_free_unused),
+      .cand_room_alone(dl_room_alone_unused),
+      .cand_size_short(dl_size_short_unused),
       .abort_set      (dl_abort_set),
-      .choose_gnt     (choose_gnt && off_dl),
+      .choose_gnt     (choose_gnt && off_dl && !off_drain),
       .slot_busy      ({ASLOTS{1'b0}}),
       .pf_tready      (1'b1),
       .slot_rel       (1'b0),

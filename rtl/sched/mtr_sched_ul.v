@@ -55,6 +55,7 @@ module mtr_sched_ul #(
     rx_status,
     avail,
     egr_room,
+    egr_size,
     skip_req,
     skip_cnt,
     skip_gnt,
@@ -79,6 +80,10 @@ module mtr_sched_ul #(
     cand_aslot,
     cand_tiles,
     cand_fresh,
+    cand_judged,
+    cand_admm_free,
+    cand_room_alone,
+    cand_size_short,
     abort_set,
     choose_gnt,
     slot_busy,
@@ -166,6 +171,7 @@ module mtr_sched_ul #(
   input wire [ST_CODE_W-1:0] rx_status;
   input wire [POS_W-1:0] avail;
   input wire [ROOM_W-1:0] egr_room;
+  input wire [ROOM_W-1:0] egr_size;  // the tenant's whole egress partition
   output wire skip_req;
   output wire [POS_W-1:0] skip_cnt;
   input wire skip_gnt;
@@ -192,6 +198,10 @@ module mtr_sched_ul #(
   output wire cand_aslot;
   output wire [CYC_W-1:0] cand_tiles;  // tile ops of the batch at K iterations
   output wire cand_fresh;  // readiness pipeline undisturbed
+  output wire cand_judged;  // no candidate, or the pipeline has judged it
+  output wire cand_admm_free;  // candidate of an ADMM bank with a free slot
+  output wire cand_room_alone;  // only the room test holds the candidate
+  output wire cand_size_short;  // the room test fails even on an empty partition
   output wire abort_set;  // a job of the table is aborted in this cycle
   input wire choose_gnt;
 
@@ -350,6 +360,10 @@ module mtr_sched_ul #(
   reg [TILE_OPS_W-1:0] rd2_tiles;
   reg [BATCH_LLR_BITS_W-1:0] rd2_bits;
   reg rd3_valid;
+  reg rd3_eval;
+  reg rd3_avail_ok;
+  reg rd3_room_ok;
+  reg rd3_size_ok;
   reg [CYC_W-1:0] rd3_cost;
   reg [CYC_W-1:0] rd3_class;
   reg [TILE_OPS_W-1:0] rd3_tiles;
@@ -400,15 +414,23 @@ module mtr_sched_ul #(
   assign cand_fresh = rd3_valid;
   assign cand_tiles = {{(CYC_W - TILE_OPS_W) {1'b0}}, rd3_tiles};
 
+  // DRAIN OFFER FACTS
+  assign cand_judged     = !cand_live || rd3_eval;
+  assign cand_admm_free  = cand_live && (job_kind[ij] == KIND_ADMM) && slot_free;
+  assign cand_room_alone = cand_live && rd3_eval && rd3_avail_ok && !rd3_room_ok && slot_ok;
+  assign cand_size_short = cand_live && rd3_eval && !rd3_size_ok;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd1_valid <= 1'b0;
       rd2_valid <= 1'b0;
       rd3_valid <= 1'b0;
+      rd3_eval  <= 1'b0;
     end else begin
       rd1_valid <= cand_live && !disturb;
       rd2_valid <= rd1_valid && !disturb;
       rd3_valid <= rd2_valid && rd2_avail_ok && (room_need <= {2'd0, egr_room}) && !disturb;
+      rd3_eval  <= rd2_valid && !disturb;
     end
   end
 
@@ -428,6 +450,9 @@ module mtr_sched_ul #(
     // when its record turns out ADMM.
     rd2_class <= {{(CYC_W - BUSY_W) {1'b0}}, rd1_busy} + {{(CYC_W - TILE_OPS_W) {1'b0}}, rd1_tiles};
     rd2_bits <= rd1_bits;
+    rd3_avail_ok <= rd2_avail_ok;
+    rd3_room_ok <= (room_need <= {2'd0, egr_room});
+    rd3_size_ok <= (room_need <= {2'd0, egr_size});
     rd3_cost <= rd2_cost;
     rd3_tiles <= rd2_tiles;
     rd3_class <= rd2_class;
