@@ -10,6 +10,7 @@ rtl/common/mtr_sram_1rw.v
 rtl/admm/mtr_admm.v
 rtl/admm/mtr_admm_bank.v
 rtl/admm/mtr_admm_box.v
+rtl/admm/mtr_admm_drain.v
 rtl/admm/mtr_admm_issue.v
 rtl/admm/mtr_admm_penalty.v
 rtl/admm/mtr_admm_queue.v

@@ -1080,4 +1080,23 @@ DVec noise(Rng& rng, int n, double variance);
 // Stops the program: the stage named has no bit-level specification yet.
 [[noreturn]] void unspecified(const char* what);
 
+// ADMM DRAIN
+
+constexpr int ADMM_SLOTS = 2;     // ADMM batch slots per tenant
+
+// A tenant's ADMM slot while it drains: final vectors not yet sent, and the cycle in which it
+// started draining (smaller is older).
+struct DrainSlot {
+  int left = 0;
+  uint64_t since = 0;
+};
+
+// Slot (tenant x ADMM_SLOTS + slot) that sends in a free demapper cycle owned by owner (-1 for
+// none): the owner's oldest draining slot, else the oldest draining slot of any tenant. Tenants
+// with their bit set in reset take no cycle. -1 when nothing drains.
+int admm_drain_pick(const std::vector<DrainSlot>& slots, int owner, unsigned reset);
+// Net drain count of a tenant: the vectors left in its oldest draining slot less the free cycles
+// it owns in flight, zero without a draining slot or in reset. aslot gets that slot (0 without).
+int admm_drain_count(const std::vector<DrainSlot>& slots, int tenant, int owned, bool reset, int* aslot);
+
 }  // namespace mtr

@@ -13,8 +13,12 @@ module mtr_admm #(
     sch_adm_start_iter,
     sch_adm_start_nvec,
     sch_adm_start_meta,
+    sch_adm_own_valid,
+    sch_adm_own_tenant,
     adm_sch_slot_busy,
     adm_sch_tile_next,
+    adm_sch_drain_cnt,
+    adm_sch_drain_aslot,
     adm_ap_tile_valid,
     adm_ap_tile_first,
     adm_ap_tile_tag,
@@ -81,8 +85,12 @@ module mtr_admm #(
   input wire [ITER_W-1:0] sch_adm_start_iter;
   input wire [BATCH_W-1:0] sch_adm_start_nvec;
   input wire [OPM_W-1:0] sch_adm_start_meta;
+  input wire sch_adm_own_valid;  // owner of the array slot of this cycle
+  input wire [TEN_W-1:0] sch_adm_own_tenant;
   output wire [NSLOT-1:0] adm_sch_slot_busy;
   output wire adm_sch_tile_next;
+  output wire [TEN*BATCH_W-1:0] adm_sch_drain_cnt;
+  output wire [TEN-1:0] adm_sch_drain_aslot;
 
   // TILE OPS
   output wire adm_ap_tile_valid;
@@ -149,8 +157,11 @@ module mtr_admm #(
   wire fire_open;
   wire finish_valid;
   wire [BSLOT_W-1:0] finish_slot;
-  wire drain_last;
-  wire [BSLOT_W-1:0] drain_head;
+  wire finish_take;
+  wire drain_read;
+  wire [BSLOT_W-1:0] drain_slot;
+  wire [BATCH_W-1:0] drain_index;
+  wire drain_end;
   reg [BSLOT_W-1:0] drain_slot_r1;
 
   genvar slot;
@@ -177,8 +188,7 @@ module mtr_admm #(
             slot_state[slot] <= ST_FILL;
           end else if (mf_done && (mf_slot == SLOT_ID)) begin
             slot_state[slot] <= ST_ITER;
-          end else if (finish_valid && (finish_slot == SLOT_ID) &&
-                       (slot_state[slot] == ST_ITER)) begin
+          end else if (finish_take && (finish_slot == SLOT_ID)) begin
             slot_state[slot] <= ST_DRAIN;
           end else if (adm_dm_valid && adm_dm_meta[OPM_LASTB_BIT] && (drain_slot_r1 == SLOT_ID)) begin
             slot_state[slot] <= ST_IDLE;
@@ -391,38 +401,62 @@ module mtr_admm #(
     end
   endgenerate
 
-  // DRAIN QUEUE
-  wire drain_head_valid;
+  // DRAIN
+  // A slot drains once the write-back of its last tile op is done, unless its tenant is in reset.
+  wire [NSLOT*BATCH_W-1:0] slot_nvec_flat;
+  // Read by the bound checker only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [NSLOT-1:0] slot_draining;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [TEN_W-1:0] tile_tenant;
 
-  mtr_admm_queue #(
-      .DEPTH (NSLOT),
-      .SLOT_W(BSLOT_W),
-      .TEN   (TEN),
-      .TEN_W (TEN_W)
-  ) u_drain_queue (
+  assign finish_take = finish_valid && (slot_state[finish_slot] == ST_ITER) &&
+      !csr_ten_rst[finish_slot[BSLOT_W-1-:TEN_W]];
+
+  generate
+    for (slot = 0; slot < NSLOT; slot = slot + 1) begin : g_nvec
+      assign slot_nvec_flat[slot*BATCH_W+:BATCH_W] = slot_nvec[slot];
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    tile_tenant <= iter_head[BSLOT_W-1-:TEN_W];
+  end
+
+  // A tile op's array slot belongs to the tenant of its batch. The scheduler tags no such slot.
+  wire own_valid = sch_adm_own_valid || adm_ap_tile_valid;
+  wire [TEN_W-1:0] own_tenant = adm_ap_tile_valid ? tile_tenant : sch_adm_own_tenant;
+
+  mtr_admm_drain #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_drain (
       .clk(clk),
       .rst_n(rst_n),
-      .push(finish_valid && (slot_state[finish_slot] == ST_ITER) &&
-            !csr_ten_rst[finish_slot[BSLOT_W-1-:TEN_W]]),
-      .push_slot(finish_slot),
-      .pop(drain_last),
-      .kill(csr_ten_rst),
-      .head_valid(drain_head_valid),
-      .head_slot(drain_head)
+      .own_valid(own_valid),
+      .own_tenant(own_tenant),
+      .ap_dm_busy_next(ap_dm_busy_next),
+      .finish_take(finish_take),
+      .finish_slot(finish_slot),
+      .slot_nvec(slot_nvec_flat),
+      .csr_ten_rst(csr_ten_rst),
+      .csr_ten_in_rst(csr_ten_in_rst),
+      .drain_read(drain_read),
+      .drain_slot(drain_slot),
+      .drain_index(drain_index),
+      .drain_end(drain_end),
+      .slot_draining(slot_draining),
+      .adm_sch_drain_cnt(adm_sch_drain_cnt),
+      .adm_sch_drain_aslot(adm_sch_drain_aslot)
   );
 
-  // DRAIN
-  reg [BATCH_W-1:0] drain_index;
-  reg [TIDX_W-1:0] drain_bank_r1;
+  // FINAL VECTOR
+  reg  [TIDX_W-1:0] drain_bank_r1;
 
-  // The final memory is read without the soft reset term, which only stops the vector.
-  wire drain_read = drain_head_valid && (slot_state[drain_head] == ST_DRAIN) && !ap_dm_busy_next;
-  wire drain_go = drain_read && !csr_ten_rst[drain_head[BSLOT_W-1-:TEN_W]];
-  wire drain_end = (drain_index == slot_nvec[drain_head] - 1'b1);
   wire [TIDX_W-1:0] drain_bank = (TILES > 1) ? drain_index[TIDX_W-1:0] : {TIDX_W{1'b0}};
 
-  assign drain_last  = drain_go && drain_end;
-  assign final_raddr = row_of(drain_head, drain_index[BATCH_W-1:TIDX_W]);
+  assign final_raddr = row_of(drain_slot, drain_index[BATCH_W-1:TIDX_W]);
 
   generate
     for (bank = 0; bank < TILES; bank = bank + 1) begin : g_final_re
@@ -430,30 +464,22 @@ module mtr_admm #(
     end
   endgenerate
 
-  wire drain_cancel = drain_head_valid && csr_ten_rst[drain_head[BSLOT_W-1-:TEN_W]];
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      drain_index  <= {BATCH_W{1'b0}};
       adm_dm_valid <= 1'b0;
     end else begin
-      if (drain_last || drain_cancel) begin
-        drain_index <= {BATCH_W{1'b0}};
-      end else if (drain_go) begin
-        drain_index <= drain_index + 1'b1;
-      end
-      adm_dm_valid <= drain_go;
+      adm_dm_valid <= drain_read;
     end
   end
 
-  wire [OPM_W-1:0] drain_meta = slot_meta[drain_head];
+  wire [OPM_W-1:0] drain_meta = slot_meta[drain_slot];
 
   always @(posedge clk) begin
     drain_bank_r1 <= drain_bank;
-    drain_slot_r1 <= drain_head;
+    drain_slot_r1 <= drain_slot;
     adm_dm_meta <= drain_meta;
     adm_dm_meta[OPM_PATH_LSB+:2] <= PATH_ADMM;
-    adm_dm_meta[OPM_ASLOT_BIT] <= drain_head[0];
+    adm_dm_meta[OPM_ASLOT_BIT] <= drain_slot[0];
     adm_dm_meta[OPM_FIRST_BIT] <= (drain_index == {BATCH_W{1'b0}});
     adm_dm_meta[OPM_LASTB_BIT] <= drain_end;
     adm_dm_meta[OPM_LASTJ_BIT] <= drain_end && drain_meta[OPM_LASTJ_BIT];

@@ -97,3 +97,5 @@ localparam CYC_W       = 16;                 // cycle counts inside one symbol
 localparam HD_BETA_LSB = 64 + 32 * LAY;      // after the per-layer fields of the header
 localparam ADM_TILE_RT = 12;                 // tile op round trip
 localparam ADM_TILE_LAT = 7;                 // tile op to its result
+localparam AP_FULL_LAT = 9;                  // full op to ap_dm_valid
+localparam ADM_OWN_DELAY = AP_FULL_LAT - 1;  // owner tag to the ap_dm_busy_next of its slot

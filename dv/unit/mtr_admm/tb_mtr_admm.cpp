@@ -29,6 +29,8 @@ constexpr int kLvecW = kLay * 32;
 constexpr int kTvecW = kTiles * kLvecW;
 constexpr int kCmemW = 64 * kLay;
 constexpr int kFullLatency = 9;   // full op issue to ap_dm_valid
+constexpr int kOwnDelay = kFullLatency - 1;  // owner tag to the ap_dm_busy_next of its slot
+constexpr int kTileToDrain = 11;  // last tile op of a batch to its slot draining
 constexpr int kTileLatency = 7;   // tile op to ap_adm_valid
 constexpr int kTileRoundTrip = 12;
 constexpr int kHeaderToStart = 8;
@@ -41,7 +43,32 @@ constexpr int kOpmPathLsb = 16;
 constexpr int kOpmAslot = 18;
 constexpr int kPathMmse = 0;
 constexpr int kPathAdmm = 1;
+constexpr int kCountW = 6;        // BATCH_W
 constexpr uint64_t kWatchdog = 400000;
+
+// Owner of an idle array slot
+enum OwnPolicy { OWN_NONE, OWN_LAST, OWN_LIST };
+
+struct Traffic {
+  int mmse_percent = 20;         // share of free array cycles given to MMSE ops
+  OwnPolicy own = OWN_LAST;      // OWN_NONE tags no slot at all
+  std::vector<int> own_list;     // owners of idle slots in turn, for OWN_LIST
+  int hold_percent = 0;          // chance per idle cycle of a drain hold for a tenant with a count
+  uint64_t reset_after = 0;      // soft reset of reset_tenant from then on, 0 for none
+  int reset_tenant = 0;
+  bool reset_draining = false;   // reset in the middle of a drain instead of while a batch fills
+};
+
+// Cases the model saw, so that a scenario can require its own
+struct DrainStats {
+  uint64_t owner_ahead = 0;      // owner's slot sent ahead of an older slot of another tenant
+  uint64_t fallback = 0;         // owned cycle without a draining slot of its owner
+  uint64_t two_draining = 0;     // vector sent while its tenant had a second draining slot
+  uint64_t second_older = 0;     // the same, sent from slot 1 ahead of slot 0
+  uint64_t reset_mid_drain = 0;
+  uint64_t holds = 0;            // holds whose slot drained in time
+  uint64_t counts = 0;           // nonzero counts compared
+};
 
 template <typename W>
 void put_bits(W& wide, const mtr::Bits& b) {
@@ -75,8 +102,11 @@ struct Batch {
   std::vector<mtr::CVec> mf;  // matched filter outputs, the u scale
   std::vector<mtr::CVec> expect;
   bool cancelled = false;
+  int64_t cancel_at = -1;        // cycle of the soft reset pulse
   int received = 0;
   int mf_sent = 0;
+  int ops_total = 0;             // tile ops, K ceil(nvec / TILES)
+  int ops_issued = 0;
 };
 
 class Bench {
@@ -110,14 +140,16 @@ class Bench {
     edge();
   }
 
-  Batch make_batch(int mod, int iter, int nvec) {
+  Batch make_batch(int mod, int iter, int nvec, int tenant = -1) {
     Batch b;
     b.id = next_id_++;
     b.tenant = static_cast<int>(rng_() % kTen);
+    if (tenant >= 0) b.tenant = tenant;
     b.jid = static_cast<int>(rng_() % 16);
     b.mod = mod;
     b.iter = iter;
     b.nvec = nvec;
+    b.ops_total = iter * ((nvec + kTiles - 1) / kTiles);
     b.layers = (rng_() % 3 == 0) ? 1 + static_cast<int>(rng_() % kLay) : kLay;
     b.last_job = rng_() % 2 == 0;
     b.beta = static_cast<uint32_t>(rng_() % (1u << 23));
@@ -157,9 +189,8 @@ class Bench {
     return b;
   }
 
-  // Runs the batches to the end. mmse_percent is the share of free array cycles given to MMSE ops,
-  // which take the demapper from the drain. reset_after > 0 soft-resets reset_tenant then.
-  void run(std::vector<Batch> batches, int mmse_percent, uint64_t reset_after = 0, int reset_tenant = 0) {
+  // Runs the batches to the end under the given traffic.
+  void run(std::vector<Batch> batches, const Traffic& traffic) {
     batches_ = std::move(batches);
     size_t next_pf = 0;
     int pf_batch = -1;        // prefetched, not started
@@ -169,14 +200,15 @@ class Bench {
     bool shadow_full = false;
     bool reserved[kSlots] = {};
     const uint64_t start_cycle = cycle_;
-    bool reset_done = reset_after == 0;
+    bool reset_done = traffic.reset_after == 0;
+    size_t list_pos = 0;
 
     while (true) {
       if (cycle_ - start_cycle > kWatchdog) {
         fail("watchdog");
         break;
       }
-      bool all_done = next_pf == batches_.size() && pf_batch < 0 && filling.empty();
+      bool all_done = next_pf == batches_.size() && pf_batch < 0 && filling.empty() && !hold_.active;
       for (const auto& b : batches_) {
         if (!b.cancelled && b.received < b.nvec) all_done = false;
       }
@@ -186,23 +218,33 @@ class Bench {
       bool cancel_now = false;
 
       // SOFT RESET
-      // The reset waits for a filling batch of the tenant, which has not issued its first tile op.
-      bool tenant_filling = false;
-      for (int i : filling) tenant_filling |= batches_[i].tenant == reset_tenant;
-      if (!reset_done && cycle_ - start_cycle >= reset_after && tenant_filling) {
+      // The reset waits for a filling batch of the tenant, which has not issued its first tile op,
+      // or for a slot of the tenant that has sent some of its final vectors and not all.
+      bool tenant_ready = false;
+      if (traffic.reset_draining) {
+        for (int a = 0; a < 2; ++a) {
+          const int s = traffic.reset_tenant * 2 + a;
+          if (dslots_[s].left > 0 && dslots_[s].left < batches_[slot_batch_[s]].nvec) tenant_ready = true;
+        }
+      } else {
+        for (int i : filling) tenant_ready |= batches_[i].tenant == traffic.reset_tenant;
+      }
+      if (!reset_done && cycle_ - start_cycle >= traffic.reset_after && tenant_ready) {
         reset_done = true;
         cancel_now = true;
-        soft_reset(reset_tenant);
-        for (int s = 0; s < 2; ++s) reserved[reset_tenant * 2 + s] = false;
+        if (traffic.reset_draining) ++stats.reset_mid_drain;
+        soft_reset(traffic.reset_tenant);
+        for (int s = 0; s < 2; ++s) reserved[traffic.reset_tenant * 2 + s] = false;
         filling.erase(std::remove_if(filling.begin(), filling.end(),
-                                     [&](int i) { return batches_[i].tenant == reset_tenant; }),
+                                     [&](int i) { return batches_[i].tenant == traffic.reset_tenant; }),
                       filling.end());
-        if (pf_batch >= 0 && batches_[pf_batch].tenant == reset_tenant) {
+        if (pf_batch >= 0 && batches_[pf_batch].tenant == traffic.reset_tenant) {
           // the scheduler drops a prefetched record of a reset tenant
           batches_[pf_batch].cancelled = true;
           shadow_full = false;
           pf_batch = -1;
         }
+        if (hold_.active && hold_.tenant == traffic.reset_tenant) hold_.active = false;
       }
       if (rst_cycles_ > 0) {
         top_->csr_ten_in_rst = 1u << rst_tenant_;
@@ -217,7 +259,8 @@ class Bench {
         top_->ap_dm_meta = full->second.meta;
         put_bits(top_->ap_dm_x, full->second.x);
       }
-      top_->ap_dm_busy_next = full_results_.count(cycle_ + 1) && full_results_[cycle_ + 1].mmse;
+      const bool busy_next = full_results_.count(cycle_ + 1) && full_results_[cycle_ + 1].mmse;
+      top_->ap_dm_busy_next = busy_next;
       auto tile = tile_results_.find(cycle_);
       if (tile != tile_results_.end()) {
         top_->ap_adm_valid = 1;
@@ -260,12 +303,25 @@ class Bench {
         put_bits(top_->ap_dm_hdr, junk);
       }
 
-      // FULL OP IN THIS CYCLE, unless mtr_admm claimed it
+      // FULL OP, HOLD OR IDLE SLOT IN THIS CYCLE, unless mtr_admm claimed it
       // At most one batch fills at a time, because the next prefetch waits for its first tile op.
+      // A hold starts only between batches and keeps every op off the array for its slots.
+      int slot_owner = -1;
       if (!tile_next) {
+        if (!hold_.active && filling.empty() && rst_cycles_ == 0 &&
+            static_cast<int>(rng_() % 100) < traffic.hold_percent) {
+          start_hold();
+        }
         int issue = -1;
         bool start = false;
-        if (!filling.empty()) {
+        if (hold_.active) {
+          slot_owner = hold_.tenant;
+          last_owner_ = hold_.tenant;
+          if (--hold_.left == 0) {
+            hold_.active = false;
+            hold_checks_.push_back({hold_.batch, cycle_ + kFullLatency});
+          }
+        } else if (!filling.empty()) {
           if (rng_() % 8 != 0) issue = filling.front();
         } else if (pf_batch >= 0 && cycle_ >= pf_cycle + kHeaderToStart && rst_cycles_ == 0) {
           issue = pf_batch;
@@ -281,6 +337,8 @@ class Bench {
           top_->sch_adm_start_meta = batch_meta(b);
           filling.push_back(issue);
           start_order_.push_back(issue);
+          iter_order_.push_back(issue);
+          slot_batch_[b.tenant * 2 + b.aslot] = issue;
           reserved[b.tenant * 2 + b.aslot] = false;  // adm_sch_slot_busy covers it from now
           pf_batch = -1;
         }
@@ -292,12 +350,21 @@ class Bench {
           r.x = mtr::pack_cvec16(b.mf[b.mf_sent]);
           full_results_[cycle_ + kFullLatency] = r;
           if (++b.mf_sent == b.nvec) filling.pop_front();
-        } else if (static_cast<int>(rng_() % 100) < mmse_percent) {
+          last_owner_ = b.tenant;
+          if (traffic.own != OWN_NONE) slot_owner = b.tenant;
+        } else if (!hold_.active && slot_owner < 0 && static_cast<int>(rng_() % 100) < traffic.mmse_percent) {
           FullResult r;
           r.mmse = true;
           r.meta = static_cast<int>(rng_() & 0xFFFF) | (kPathMmse << kOpmPathLsb);
           r.x = mtr::Bits(kLvecW);
           full_results_[cycle_ + kFullLatency] = r;
+        } else if (slot_owner < 0) {
+          if (traffic.own == OWN_LAST) slot_owner = last_owner_;
+          if (traffic.own == OWN_LIST) slot_owner = traffic.own_list[list_pos++ % traffic.own_list.size()];
+        }
+        if (slot_owner >= 0) {
+          top_->sch_adm_own_valid = 1;
+          top_->sch_adm_own_tenant = slot_owner;
         }
       }
 
@@ -306,6 +373,7 @@ class Bench {
       // OUTPUTS OF THIS CYCLE
       if (top_->adm_ap_tile_valid) {
         if (!tile_next) fail("tile op without a claim");
+        slot_owner = tile_owner();
         PendingTile p;
         p.cycle = cycle_;
         p.tag = top_->adm_ap_tile_tag;
@@ -319,6 +387,7 @@ class Bench {
         pending_tiles_.push_back(p);
         ++tile_ops;
       }
+      owner_of_slot_[cycle_] = slot_owner;
       if (!pending_tiles_.empty() && pending_tiles_.front().cycle + 2 == cycle_) {
         const PendingTile p = pending_tiles_.front();
         pending_tiles_.pop_front();
@@ -336,13 +405,19 @@ class Bench {
         r.x = x;
         tile_results_[p.cycle + kTileLatency] = r;
       }
-      if (top_->adm_dm_valid) check_output();
+      check_output();
+      check_holds();
+      check_counts();
       if (cancel_now) {
         // from the cycle after the pulse no final vector of the tenant may leave
         for (auto& b : batches_) {
-          if (b.tenant == reset_tenant && b.aslot >= 0 && b.received < b.nvec) b.cancelled = true;
+          if (b.tenant == traffic.reset_tenant && b.aslot >= 0 && b.received < b.nvec && !b.cancelled) {
+            b.cancelled = true;
+            b.cancel_at = static_cast<int64_t>(cycle_);
+          }
         }
       }
+      model_drain(busy_next);
       if (top_->adm_ap_tile_valid) tile_cycles_.push_back(cycle_);
       if (top_->adm_ap_tile_valid && top_->adm_ap_tile_first) first_cycles_.push_back(cycle_);
       tile_next = top_->adm_sch_tile_next;
@@ -353,7 +428,11 @@ class Bench {
     for (const auto& b : batches_) {
       if (!b.cancelled && b.received != b.nvec) fail("batch " + std::to_string(b.id) + " incomplete");
     }
-    if (!reset_done) fail("the soft reset found no filling batch of its tenant");
+    for (int s = 0; s < kSlots; ++s) {
+      if (dslots_[s].left > 0) fail("slot " + std::to_string(s) + " still draining in the model");
+    }
+    if (!hold_checks_.empty()) fail("a drain hold was not checked");
+    if (!reset_done) fail("the soft reset found no batch of its tenant in the state it waits for");
 
     // Every started batch swaps its tile set in exactly once, a cancelled one too.
     if (first_cycles_.size() != start_order_.size()) {
@@ -378,7 +457,10 @@ class Bench {
     tile_cycles_.clear();
     first_cycles_.clear();
     start_order_.clear();
+    iter_order_.clear();
   }
+
+  DrainStats stats;
 
  private:
   struct FullResult {
@@ -394,6 +476,12 @@ class Bench {
     uint64_t cycle = 0;
     int tag = 0;
     mtr::TileSet set;
+  };
+  struct Hold {
+    bool active = false;
+    int tenant = 0;
+    int left = 0;                // array slots still to tag
+    int batch = 0;               // batch in the slot shown with the count
   };
 
   static int batch_meta(const Batch& b) {
@@ -414,32 +502,177 @@ class Bench {
     top_->ap_dm_hdr_valid = 0;
     top_->csr_ten_rst = 0;
     top_->csr_ten_in_rst = 0;
+    top_->sch_adm_own_valid = 0;
+    top_->sch_adm_own_tenant = 0;
   }
 
+  // The tile op of this cycle belongs to the oldest started batch that still has tile ops: every
+  // op of a live batch, the ops up to the cycle after the pulse of a batch reset after its first
+  // op, and one op of a batch reset before its first.
+  int tile_owner() {
+    const int64_t now = static_cast<int64_t>(cycle_);
+    while (!iter_order_.empty()) {
+      const Batch& f = batches_[iter_order_.front()];
+      if (f.cancel_at < 0 || f.ops_issued == 0 || now <= f.cancel_at + 1) break;
+      iter_order_.pop_front();
+    }
+    if (iter_order_.empty()) {
+      fail("tile op of no started batch");
+      return -1;
+    }
+    const int index = iter_order_.front();
+    Batch& f = batches_[index];
+    const bool first = f.ops_issued == 0;
+    const bool dummy = first && f.cancel_at >= 0 && now > f.cancel_at + 1;
+    if (static_cast<bool>(top_->adm_ap_tile_first) != first) {
+      fail("tile op " + std::to_string(f.ops_issued) + " of batch " + std::to_string(f.id) +
+           " with the first flag " + std::to_string(top_->adm_ap_tile_first));
+    }
+    ++f.ops_issued;
+    if (dummy || f.ops_issued == f.ops_total) {
+      if (!dummy) drain_starts_[cycle_ + kTileToDrain].push_back(index);
+      iter_order_.pop_front();
+    }
+    return f.tenant;
+  }
+
+  // A drain hold of the count shown for a tenant, in the order a scheduler would find them
+  void start_hold() {
+    const uint32_t counts = top_->adm_sch_drain_cnt;
+    const int first = static_cast<int>(rng_() % kTen);
+    for (int k = 0; k < kTen; ++k) {
+      const int t = (first + k) % kTen;
+      const int count = static_cast<int>((counts >> (t * kCountW)) & ((1u << kCountW) - 1));
+      if (count == 0) continue;
+      hold_.active = true;
+      hold_.tenant = t;
+      hold_.left = count;
+      hold_.batch = slot_batch_[t * 2 + exp_aslot_[t]];
+      return;
+    }
+  }
+
+  // DRAIN MODEL
+  // Decision of this cycle, seen on adm_dm_valid in the next, and the slots and counts of the next
+  // cycle.
+  void model_drain(bool busy_next) {
+    const int64_t now = static_cast<int64_t>(cycle_);
+    const unsigned reset = static_cast<unsigned>(top_->csr_ten_rst | top_->csr_ten_in_rst);
+    auto own = owner_of_slot_.find(static_cast<uint64_t>(now - kOwnDelay));
+    const int owner = (now < kOwnDelay || own == owner_of_slot_.end()) ? -1 : own->second;
+    expect_slot_ = -1;
+    if (!busy_next) {
+      const int pick = mtr::admm_drain_pick(dslots_, owner, reset);
+      if (pick >= 0) {
+        const int oldest = mtr::admm_drain_pick(dslots_, -1, reset);
+        if (owner >= 0 && pick / 2 == owner && oldest / 2 != owner) ++stats.owner_ahead;
+        if (owner >= 0 && pick / 2 != owner) ++stats.fallback;
+        if (dslots_[pick ^ 1].left > 0) ++stats.two_draining;
+        if (dslots_[pick ^ 1].left > 0 && (pick & 1)) ++stats.second_older;
+        expect_slot_ = pick;
+        --dslots_[pick].left;
+      }
+    }
+    for (int s = 0; s < kSlots; ++s) {
+      if ((top_->csr_ten_rst >> (s / 2)) & 1) dslots_[s].left = 0;
+    }
+
+    // Slots draining from the next cycle
+    auto starts = drain_starts_.find(cycle_ + 1);
+    if (starts != drain_starts_.end()) {
+      for (int i : starts->second) {
+        const Batch& b = batches_[i];
+        if (b.cancelled) continue;
+        mtr::DrainSlot& d = dslots_[b.tenant * 2 + b.aslot];
+        if (d.left > 0) fail("batch " + std::to_string(b.id) + " drains into a draining slot");
+        d.left = b.nvec;
+        d.since = cycle_ + 1;
+      }
+      drain_starts_.erase(starts);
+    }
+
+    // Tags of the slots whose demapper cycles are still to come
+    for (int t = 0; t < kTen; ++t) {
+      int owned = 0;
+      for (int64_t g = std::max<int64_t>(0, now + 1 - kOwnDelay); g <= now; ++g) {
+        auto tag = owner_of_slot_.find(static_cast<uint64_t>(g));
+        if (tag != owner_of_slot_.end() && tag->second == t) ++owned;
+      }
+      exp_cnt_[t] = mtr::admm_drain_count(dslots_, t, owned, (reset >> t) & 1u, &exp_aslot_[t]);
+    }
+    exp_valid_ = true;
+    if (now + 1 > kOwnDelay) {
+      owner_of_slot_.erase(owner_of_slot_.begin(), owner_of_slot_.lower_bound(static_cast<uint64_t>(now + 1 - kOwnDelay)));
+    }
+  }
+
+  void check_counts() {
+    if (!exp_valid_) return;
+    const uint32_t counts = top_->adm_sch_drain_cnt;
+    const uint32_t aslots = top_->adm_sch_drain_aslot;
+    for (int t = 0; t < kTen; ++t) {
+      const int count = static_cast<int>((counts >> (t * kCountW)) & ((1u << kCountW) - 1));
+      const int aslot = static_cast<int>((aslots >> t) & 1u);
+      if (count != exp_cnt_[t] || aslot != exp_aslot_[t]) {
+        char text[120];
+        std::snprintf(text, sizeof text, "tenant %d drain count %d slot %d, expected %d slot %d", t, count, aslot,
+                      exp_cnt_[t], exp_aslot_[t]);
+        fail(text);
+      }
+      if (exp_cnt_[t] > 0) ++stats.counts;
+    }
+  }
+
+  // The slot shown with a count drains within the owned cycles of a hold of that count.
+  void check_holds() {
+    for (auto it = hold_checks_.begin(); it != hold_checks_.end();) {
+      const Batch& b = batches_[it->first];
+      if (b.received == b.nvec) {
+        ++stats.holds;
+        it = hold_checks_.erase(it);
+      } else if (b.cancelled) {
+        it = hold_checks_.erase(it);
+      } else if (cycle_ > it->second) {
+        fail("batch " + std::to_string(b.id) + " not drained by the end of its hold");
+        it = hold_checks_.erase(it);
+      } else {
+        ++it;
+      }
+    }
+  }
+
+  // The final vector of this cycle goes to the slot the model chose in the cycle before.
   void check_output() {
+    const int want = expect_slot_;
+    if (!top_->adm_dm_valid) {
+      if (want >= 0) fail("free demapper cycle without a final vector, slot " + std::to_string(want) + " drains");
+      return;
+    }
+    if (want < 0) {
+      fail("final vector in a demapper cycle that the model gives to no slot");
+      return;
+    }
     const int meta = top_->adm_dm_meta;
     const int tenant = meta & 3;
     const int aslot = (meta >> kOpmAslot) & 1;
-    Batch* b = nullptr;
-    for (auto& c : batches_) {
-      if (c.tenant == tenant && c.aslot == aslot && !c.cancelled && c.received < c.nvec &&
-          c.mf_sent == c.nvec) {
-        if (b == nullptr || c.id < b->id) b = &c;
-      }
+    if (tenant * 2 + aslot != want) {
+      fail("final vector of slot " + std::to_string(tenant * 2 + aslot) + ", expected slot " + std::to_string(want));
+      return;
     }
-    if (b == nullptr) {
-      fail("final vector of no running batch");
+    Batch* b = &batches_[slot_batch_[want]];
+    if (b->received >= b->nvec) {
+      fail("final vector of batch " + std::to_string(b->id) + " after its last");
       return;
     }
     const int v = b->received++;
     ++vectors;
-    int want = batch_meta(*b);
-    if (v == 0) want |= 1 << kOpmFirst;
-    if (v + 1 == b->nvec) want |= 1 << kOpmLastB;
-    if (v + 1 != b->nvec) want &= ~(1 << kOpmLastJ);
-    if (meta != want) {
+    int want_meta = batch_meta(*b);
+    if (v == 0) want_meta |= 1 << kOpmFirst;
+    if (v + 1 == b->nvec) want_meta |= 1 << kOpmLastB;
+    if (v + 1 != b->nvec) want_meta &= ~(1 << kOpmLastJ);
+    if (meta != want_meta) {
       char text[120];
-      std::snprintf(text, sizeof text, "batch %d vector %d meta %05x expected %05x", b->id, v, meta, want);
+      std::snprintf(text, sizeof text, "batch %d vector %d meta %05x expected %05x", b->id, v, meta, want_meta);
       fail(text);
     }
     const mtr::CVec got = mtr::unpack_cvec16(get_bits(top_->adm_dm_x, kLvecW), kLay);
@@ -447,20 +680,18 @@ class Bench {
     for (int k = 0; k < kLay; ++k) {
       if (std::abs(got[k].re) > box || std::abs(got[k].im) > box) fail("final value outside the box");
     }
-    {
-      ++compared;
-      if (got != b->expect[v]) {
-        for (int k = 0; k < kLay; ++k) {
-          if (got[k] != b->expect[v][k]) {
-            char text[200];
-            std::snprintf(text, sizeof text,
-                          "batch %d mod %d K %d vector %d layer %d got (%" PRId64 ", %" PRId64
-                          ") expected (%" PRId64 ", %" PRId64 ")",
-                          b->id, b->mod, b->iter, v, k, got[k].re, got[k].im, b->expect[v][k].re,
-                          b->expect[v][k].im);
-            fail(text);
-            break;
-          }
+    ++compared;
+    if (got != b->expect[v]) {
+      for (int k = 0; k < kLay; ++k) {
+        if (got[k] != b->expect[v][k]) {
+          char text[200];
+          std::snprintf(text, sizeof text,
+                        "batch %d mod %d K %d vector %d layer %d got (%" PRId64 ", %" PRId64
+                        ") expected (%" PRId64 ", %" PRId64 ")",
+                        b->id, b->mod, b->iter, v, k, got[k].re, got[k].im, b->expect[v][k].re,
+                        b->expect[v][k].im);
+          fail(text);
+          break;
         }
       }
     }
@@ -498,6 +729,18 @@ class Bench {
   std::vector<int> start_order_;
   int rst_tenant_ = 0;
   int rst_cycles_ = 0;
+  std::deque<int> iter_order_;   // started batches with tile ops to come
+  std::map<uint64_t, std::vector<int>> drain_starts_;
+  std::map<uint64_t, int> owner_of_slot_;  // owner of each recent array slot, -1 for none
+  std::vector<mtr::DrainSlot> dslots_ = std::vector<mtr::DrainSlot>(kSlots);
+  int slot_batch_[kSlots] = {};
+  int last_owner_ = -1;          // tenant of the last MF op or hold since reset
+  int expect_slot_ = -1;
+  bool exp_valid_ = false;
+  int exp_cnt_[kTen] = {};
+  int exp_aslot_[kTen] = {};
+  Hold hold_;
+  std::vector<std::pair<int, uint64_t>> hold_checks_;  // batch and the last cycle of its drain
 };
 
 }  // namespace
@@ -514,41 +757,130 @@ int main(int argc, char** argv) {
   Bench bench(seed);
   bench.reset();
 
-  // every modulation and K, full batches, light back-pressure
+  auto random_mod = [&]() { return static_cast<int>(bench.rng()() % 4); };
+  auto random_iter = [&](int most) { return 1 + static_cast<int>(bench.rng()() % most); };
+  auto require = [&](uint64_t seen, const char* what) {
+    if (seen == 0) bench.fail(std::string("no ") + what);
+  };
+
+  // every modulation and K, full batches, light back-pressure, idle slots owned by the tenant of
+  // the last item and drain holds
   {
     std::vector<Batch> batches;
     for (int mod = 0; mod < 4; ++mod) {
       for (int iter = 1; iter <= 8; ++iter) batches.push_back(bench.make_batch(mod, iter, 48));
     }
-    bench.run(batches, 20);
+    Traffic traffic;
+    traffic.mmse_percent = 20;
+    traffic.hold_percent = 20;
+    const DrainStats before = bench.stats;
+    bench.run(batches, traffic);
+    require(bench.stats.holds - before.holds, "drain hold checked");
   }
   std::printf("full batches: %" PRIu64 " vectors, %" PRIu64 " tile ops, %d batches without a gap\n",
               bench.vectors, bench.tile_ops, bench.gapless);
   if (bench.gapless == 0) bench.fail("no batch of 48 vectors was checked for gaps");
 
-  // tail batches of 12 and 2-PRB bundles of 24, heavy back-pressure
+  // tail batches of 12 and 2-PRB bundles of 24, heavy back-pressure, no owner tags at all
   {
     std::vector<Batch> batches;
     for (int i = 0; i < 24; ++i) {
       const int nvec = (i % 3 == 0) ? 12 : (i % 3 == 1) ? 24 : 12 * (1 + static_cast<int>(bench.rng()() % 4));
-      batches.push_back(bench.make_batch(static_cast<int>(bench.rng()() % 4),
-                                         1 + static_cast<int>(bench.rng()() % 8), nvec));
+      batches.push_back(bench.make_batch(random_mod(), random_iter(8), nvec));
     }
-    bench.run(batches, 70);
+    Traffic traffic;
+    traffic.mmse_percent = 70;
+    traffic.own = OWN_NONE;
+    bench.run(batches, traffic);
   }
   std::printf("short batches: %" PRIu64 " vectors in all\n", bench.vectors);
 
   // a soft reset of one tenant while its batches fill and iterate
   {
     std::vector<Batch> batches;
-    for (int i = 0; i < 12; ++i) {
-      batches.push_back(bench.make_batch(static_cast<int>(bench.rng()() % 4),
-                                         1 + static_cast<int>(bench.rng()() % 8), 48));
-    }
-    const int tenant = batches[4].tenant;
-    bench.run(batches, 30, 300, tenant);
+    for (int i = 0; i < 12; ++i) batches.push_back(bench.make_batch(random_mod(), random_iter(8), 48));
+    Traffic traffic;
+    traffic.mmse_percent = 30;
+    traffic.reset_after = 300;
+    traffic.reset_tenant = batches[4].tenant;
+    bench.run(batches, traffic);
   }
   std::printf("soft reset: %" PRIu64 " vectors in all\n", bench.vectors);
+
+  // two tenants whose owner tags alternate in the idle slots, between MMSE ops, with holds
+  {
+    std::vector<Batch> batches;
+    for (int i = 0; i < 18; ++i) {
+      const bool large = i % 3 == 0;
+      batches.push_back(bench.make_batch(random_mod(), large ? random_iter(2) : 1, large ? 48 : 12, large ? 0 : 1));
+    }
+    Traffic traffic;
+    traffic.mmse_percent = 90;
+    traffic.own = OWN_LIST;
+    traffic.own_list = {1, 1, 0};
+    const DrainStats before = bench.stats;
+    bench.run(batches, traffic);
+    require(bench.stats.owner_ahead - before.owner_ahead, "owned cycle sent ahead of an older slot");
+    require(bench.stats.counts - before.counts, "nonzero drain count");
+  }
+  std::printf("two owners: %" PRIu64 " vectors in all\n", bench.vectors);
+
+  // one tenant with both slots draining: short iterations and few free demapper cycles
+  {
+    std::vector<Batch> batches;
+    for (int i = 0; i < 12; ++i) {
+      batches.push_back(bench.make_batch(random_mod(), 1, (i % 2 == 0) ? 12 : 48, 2));
+    }
+    Traffic traffic;
+    traffic.mmse_percent = 90;
+    traffic.own = OWN_LIST;
+    traffic.own_list = {2, 0};
+    traffic.hold_percent = 5;
+    const DrainStats before = bench.stats;
+    bench.run(batches, traffic);
+    require(bench.stats.two_draining - before.two_draining, "vector sent with a second draining slot");
+    require(bench.stats.second_older - before.second_older, "vector sent from slot 1 ahead of a draining slot 0");
+  }
+  std::printf("two draining slots: %" PRIu64 " vectors in all\n", bench.vectors);
+
+  // idle slots owned by a tenant without batches, whose cycles fall to the others
+  {
+    std::vector<Batch> batches;
+    for (int i = 0; i < 10; ++i) {
+      batches.push_back(bench.make_batch(random_mod(), random_iter(4), 48, static_cast<int>(bench.rng()() % 3)));
+    }
+    Traffic traffic;
+    traffic.mmse_percent = 40;
+    traffic.own = OWN_LIST;
+    traffic.own_list = {3};
+    const DrainStats before = bench.stats;
+    bench.run(batches, traffic);
+    require(bench.stats.fallback - before.fallback, "owned cycle passed to another tenant");
+  }
+  std::printf("owner without a drain: %" PRIu64 " vectors in all\n", bench.vectors);
+
+  // a soft reset of a tenant in the middle of a drain, beside other tenants' drains
+  {
+    std::vector<Batch> batches;
+    for (int i = 0; i < 12; ++i) {
+      batches.push_back(bench.make_batch(random_mod(), random_iter(3), 48, i % 3));
+    }
+    Traffic traffic;
+    traffic.mmse_percent = 80;
+    traffic.reset_after = 200;
+    traffic.reset_tenant = 1;
+    traffic.reset_draining = true;
+    traffic.hold_percent = 10;
+    const DrainStats before = bench.stats;
+    bench.run(batches, traffic);
+    require(bench.stats.reset_mid_drain - before.reset_mid_drain, "soft reset in the middle of a drain");
+  }
+  std::printf("soft reset mid-drain: %" PRIu64 " vectors in all\n", bench.vectors);
+  std::printf("drain: %" PRIu64 " owned vectors ahead of older slots, %" PRIu64 " owned cycles passed on, %" PRIu64
+              " vectors beside a second draining slot (%" PRIu64 " from slot 1), %" PRIu64 " holds, %" PRIu64
+              " nonzero counts\n",
+              bench.stats.owner_ahead, bench.stats.fallback, bench.stats.two_draining, bench.stats.second_older,
+              bench.stats.holds, bench.stats.counts);
 
   if (bench.vectors == 0) bench.fail("no final vector");
   if (bench.failures == 0) {
