@@ -28,7 +28,12 @@ int admm_drain_count(const std::vector<DrainSlot>& slots, int tenant, int owned,
     return 0;
   }
   if (aslot != nullptr) *aslot = oldest % ADMM_SLOTS;
-  return std::max(0, slots[oldest].left - owned);
+  int coming = owned;
+  for (int a = 0; a < ADMM_SLOTS; ++a) {
+    const int s = tenant * ADMM_SLOTS + a;
+    if (s != oldest) coming += slots[s].tile_ops;
+  }
+  return std::max(0, slots[oldest].left - coming);
 }
 
 }  // namespace mtr

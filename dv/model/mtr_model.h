@@ -1084,11 +1084,12 @@ DVec noise(Rng& rng, int n, double variance);
 
 constexpr int ADMM_SLOTS = 2;     // ADMM batch slots per tenant
 
-// A tenant's ADMM slot while it drains: final vectors not yet sent, and the cycle in which it
-// started draining (smaller is older).
+// A tenant's ADMM slot: final vectors not yet sent, the cycle in which it started draining
+// (smaller is older), and the tile ops of its batch not yet issued.
 struct DrainSlot {
   int left = 0;
   uint64_t since = 0;
+  int tile_ops = 0;
 };
 
 // Slot (tenant x ADMM_SLOTS + slot) that sends in a free demapper cycle owned by owner (-1 for
@@ -1096,7 +1097,8 @@ struct DrainSlot {
 // with their bit set in reset take no cycle. -1 when nothing drains.
 int admm_drain_pick(const std::vector<DrainSlot>& slots, int owner, unsigned reset);
 // Net drain count of a tenant: the vectors left in its oldest draining slot less the free cycles
-// it owns in flight, zero without a draining slot or in reset. aslot gets that slot (0 without).
+// it owns in flight and the tile ops still to issue of its other slot, zero without a draining
+// slot or in reset. aslot gets that slot (0 without).
 int admm_drain_count(const std::vector<DrainSlot>& slots, int tenant, int owned, bool reset, int* aslot);
 
 }  // namespace mtr

@@ -408,7 +408,8 @@ module mtr_admm #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire [NSLOT-1:0] slot_draining;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [TEN_W-1:0] tile_tenant;
+  reg tile_live;
+  reg [BSLOT_W-1:0] tile_slot;
 
   assign finish_take = finish_valid && (slot_state[finish_slot] == ST_ITER) &&
       !csr_ten_rst[finish_slot[BSLOT_W-1-:TEN_W]];
@@ -419,13 +420,56 @@ module mtr_admm #(
     end
   endgenerate
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_live <= 1'b0;
+    end else begin
+      tile_live <= fire_live;
+    end
+  end
+
   always @(posedge clk) begin
-    tile_tenant <= iter_head[BSLOT_W-1-:TEN_W];
+    tile_slot <= iter_head;
   end
 
   // A tile op's array slot belongs to the tenant of its batch. The scheduler tags no such slot.
   wire own_valid = sch_adm_own_valid || adm_ap_tile_valid;
-  wire [TEN_W-1:0] own_tenant = adm_ap_tile_valid ? tile_tenant : sch_adm_own_tenant;
+  wire [TEN_W-1:0] own_tenant = adm_ap_tile_valid ? tile_slot[BSLOT_W-1-:TEN_W] :
+      sch_adm_own_tenant;
+
+  // TILE OPS STILL TO ISSUE
+  // Counted down in the cycle of each live tile op, when its owner tag enters the drain.
+  localparam TILES_LESS_INT = TILES - 1;
+  localparam [BATCH_W:0] TILES_LESS = TILES_LESS_INT[BATCH_W:0];
+
+  wire [BATCH_W:0] start_groups = ({1'b0, sch_adm_start_nvec} + TILES_LESS) >> TIDX_W;
+  wire [ADM_OPS_W-1:0] start_tile_ops = {{(ADM_OPS_W - ITER_W) {1'b0}}, sch_adm_start_iter} *
+      {{(ADM_OPS_W - BATCH_W - 1) {1'b0}}, start_groups};
+  reg [ADM_OPS_W-1:0] slot_tile_ops[0:NSLOT-1];
+  wire [NSLOT*ADM_OPS_W-1:0] tile_ops_next;
+
+  generate
+    for (slot = 0; slot < NSLOT; slot = slot + 1) begin : g_tile_ops
+      localparam [BSLOT_W-1:0] SLOT_ID = slot;
+      localparam TENANT = slot / ASLOTS;
+
+      // A live tile op can still issue in the cycle after the reset pulse has cleared the count.
+      wire issued = tile_live && (tile_slot == SLOT_ID) &&
+          (slot_tile_ops[slot] != {ADM_OPS_W{1'b0}});
+
+      assign tile_ops_next[slot*ADM_OPS_W+:ADM_OPS_W] = csr_ten_rst[TENANT] ? {ADM_OPS_W{1'b0}} :
+          (start_take && (start_slot == SLOT_ID)) ? start_tile_ops :
+          slot_tile_ops[slot] - {{(ADM_OPS_W - 1) {1'b0}}, issued};
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_tile_ops[slot] <= {ADM_OPS_W{1'b0}};
+        end else begin
+          slot_tile_ops[slot] <= tile_ops_next[slot*ADM_OPS_W+:ADM_OPS_W];
+        end
+      end
+    end
+  endgenerate
 
   mtr_admm_drain #(
       .ANT(ANT),
@@ -440,6 +484,7 @@ module mtr_admm #(
       .finish_take(finish_take),
       .finish_slot(finish_slot),
       .slot_nvec(slot_nvec_flat),
+      .tile_ops_next(tile_ops_next),
       .csr_ten_rst(csr_ten_rst),
       .csr_ten_in_rst(csr_ten_in_rst),
       .drain_read(drain_read),

@@ -13,6 +13,7 @@ module mtr_admm_drain #(
     finish_take,
     finish_slot,
     slot_nvec,
+    tile_ops_next,
     csr_ten_rst,
     csr_ten_in_rst,
     drain_read,
@@ -33,6 +34,7 @@ module mtr_admm_drain #(
   localparam NSLOT = TEN * ASLOTS;
   localparam BSLOT_W = $clog2(NSLOT);
   localparam OWN_CNT_W = $clog2(ADM_OWN_DELAY + 1);
+  localparam NET_W = ADM_OPS_W + 2;
 
   input wire clk;
   input wire rst_n;
@@ -46,6 +48,7 @@ module mtr_admm_drain #(
   input wire finish_take;  // the slot has its final vectors
   input wire [BSLOT_W-1:0] finish_slot;
   input wire [NSLOT*BATCH_W-1:0] slot_nvec;
+  input wire [NSLOT*ADM_OPS_W-1:0] tile_ops_next;  // not yet issued, after this cycle
   input wire [TEN-1:0] csr_ten_rst;
   input wire [TEN-1:0] csr_ten_in_rst;
 
@@ -214,7 +217,9 @@ module mtr_admm_drain #(
 
   // NET DRAIN COUNT
   // Taken from the next state of the tenant's two slots, so the registered count already
-  // leaves out the vector read in this cycle and a slot that has just started draining.
+  // leaves out the vector read in this cycle and counts a slot that has just started draining.
+  // The tile ops still to come from the tenant's other slot are owned cycles of the tenant too,
+  // so the next batch of a job drains the one before without a drain turn.
   generate
     for (tenant = 0; tenant < TEN; tenant = tenant + 1) begin : g_count
       localparam SLOT_A = 2 * tenant;
@@ -228,15 +233,18 @@ module mtr_admm_drain #(
           slot_nvec[SLOT_A*BATCH_W+:BATCH_W];
       wire [BATCH_W-1:0] index_sel = aslot_next ? index_next[SLOT_B] : index_next[SLOT_A];
       wire [BATCH_W-1:0] left_next = nvec_next - index_sel;
-      wire [BATCH_W:0] net_next = {1'b0, left_next} -
-          {{(BATCH_W + 1 - OWN_CNT_W) {1'b0}}, inflight_next[tenant]};
+      wire [ADM_OPS_W-1:0] other_ops = aslot_next ? tile_ops_next[SLOT_A*ADM_OPS_W+:ADM_OPS_W] :
+          tile_ops_next[SLOT_B*ADM_OPS_W+:ADM_OPS_W];
+      wire [NET_W-1:0] net_next = {{(NET_W - BATCH_W) {1'b0}}, left_next} -
+          {{(NET_W - OWN_CNT_W) {1'b0}}, inflight_next[tenant]} -
+          {{(NET_W - ADM_OPS_W) {1'b0}}, other_ops};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           adm_sch_drain_cnt[tenant*BATCH_W+:BATCH_W] <= {BATCH_W{1'b0}};
           adm_sch_drain_aslot[tenant] <= 1'b0;
         end else begin
-          adm_sch_drain_cnt[tenant*BATCH_W+:BATCH_W] <= (drains_next && !net_next[BATCH_W]) ?
+          adm_sch_drain_cnt[tenant*BATCH_W+:BATCH_W] <= (drains_next && !net_next[NET_W-1]) ?
               net_next[BATCH_W-1:0] : {BATCH_W{1'b0}};
           adm_sch_drain_aslot[tenant] <= drains_next && aslot_next;
         end

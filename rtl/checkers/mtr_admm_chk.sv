@@ -17,7 +17,8 @@ module mtr_admm_chk #(
     parameter TILES = 4,
     parameter TEN_W = 2,
     parameter BATCH_W = 6,
-    parameter OWN_DELAY = 8
+    parameter OWN_DELAY = 8,
+    parameter OPS_W = 8
 ) (
     input wire                     clk,
     input wire                     rst_n,
@@ -59,6 +60,7 @@ module mtr_admm_chk #(
     input wire [        NSLOT-1:0] slot_draining,
     input wire [NSLOT*BATCH_W-1:0] slot_nvec,
     input wire [NSLOT*BATCH_W-1:0] slot_index,
+    input wire [  NSLOT*OPS_W-1:0] tile_ops_next,
     input wire [  TEN*BATCH_W-1:0] adm_sch_drain_cnt,
     input wire [          TEN-1:0] adm_sch_drain_aslot,
     input wire [        NSLOT-1:0] slot_busy,
@@ -180,6 +182,15 @@ module mtr_admm_chk #(
       drain_read && owner_valid && tenant_ready[owner] |-> drain_slot[TEN_W:1] == owner);
   a_draining_state :
   assert property (@(posedge clk) disable iff (!rst_n) (slot_draining & ~slot_busy) == '0);
+
+  // Every tile op of a slot has issued before it drains.
+  for (genvar slot = 0; slot < NSLOT; slot++) begin : g_tile_ops
+    a_tile_ops_done :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        settled > 0 && slot_draining[slot] |-> $past(
+        tile_ops_next[slot*OPS_W+:OPS_W]
+    ) == 0);
+  end
 
   // DRAIN ORDER
   // Slots are numbered in the order they start draining. A tenant's slot sends only when it is
@@ -311,7 +322,8 @@ bind mtr_admm mtr_admm_chk #(
     .TILES(TILES),
     .TEN_W(TEN_W),
     .BATCH_W(BATCH_W),
-    .OWN_DELAY(ADM_OWN_DELAY)
+    .OWN_DELAY(ADM_OWN_DELAY),
+    .OPS_W(ADM_OPS_W)
 ) u_mtr_admm_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -343,7 +355,7 @@ bind mtr_admm mtr_admm_chk #(
     .d_re(d_re),
     .sch_adm_own_valid(sch_adm_own_valid),
     .sch_adm_own_tenant(sch_adm_own_tenant),
-    .tile_tenant(tile_tenant),
+    .tile_tenant(tile_slot[BSLOT_W-1-:TEN_W]),
     .csr_ten_rst(csr_ten_rst),
     .csr_ten_in_rst(csr_ten_in_rst),
     .finish_take(finish_take),
@@ -353,6 +365,7 @@ bind mtr_admm mtr_admm_chk #(
     .slot_draining(slot_draining),
     .slot_nvec(slot_nvec_flat),
     .slot_index(u_drain.slot_index_flat),
+    .tile_ops_next(tile_ops_next),
     .adm_sch_drain_cnt(adm_sch_drain_cnt),
     .adm_sch_drain_aslot(adm_sch_drain_aslot),
     .slot_busy(adm_sch_slot_busy),

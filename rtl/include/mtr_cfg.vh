@@ -99,3 +99,4 @@ localparam ADM_TILE_RT = 12;                 // tile op round trip
 localparam ADM_TILE_LAT = 7;                 // tile op to its result
 localparam AP_FULL_LAT = 9;                  // full op to ap_dm_valid
 localparam ADM_OWN_DELAY = AP_FULL_LAT - 1;  // owner tag to the ap_dm_busy_next of its slot
+localparam ADM_OPS_W = $clog2(((1 << ITER_W) - 1) * (BATCH_MAX / TILES) + 1);  // tile ops of a batch

@@ -68,6 +68,7 @@ struct DrainStats {
   uint64_t reset_mid_drain = 0;
   uint64_t holds = 0;            // holds whose slot drained in time
   uint64_t counts = 0;           // nonzero counts compared
+  uint64_t coming_ops = 0;       // counts lowered by tile ops still to issue in the other slot
 };
 
 template <typename W>
@@ -319,7 +320,8 @@ class Bench {
           last_owner_ = hold_.tenant;
           if (--hold_.left == 0) {
             hold_.active = false;
-            hold_checks_.push_back({hold_.batch, cycle_ + kFullLatency});
+            held_[hold_.batch] = cycle_;
+            if (hold_.timed) hold_checks_.push_back({hold_.batch, cycle_ + kFullLatency});
           }
         } else if (!filling.empty()) {
           if (rng_() % 8 != 0) issue = filling.front();
@@ -339,6 +341,7 @@ class Bench {
           start_order_.push_back(issue);
           iter_order_.push_back(issue);
           slot_batch_[b.tenant * 2 + b.aslot] = issue;
+          dslots_[b.tenant * 2 + b.aslot].tile_ops = b.ops_total;
           reserved[b.tenant * 2 + b.aslot] = false;  // adm_sch_slot_busy covers it from now
           pf_batch = -1;
         }
@@ -458,6 +461,7 @@ class Bench {
     first_cycles_.clear();
     start_order_.clear();
     iter_order_.clear();
+    held_.clear();
   }
 
   DrainStats stats;
@@ -482,6 +486,7 @@ class Bench {
     int tenant = 0;
     int left = 0;                // array slots still to tag
     int batch = 0;               // batch in the slot shown with the count
+    bool timed = false;          // the other slot had no tile op left to issue
   };
 
   static int batch_meta(const Batch& b) {
@@ -529,6 +534,8 @@ class Bench {
            " with the first flag " + std::to_string(top_->adm_ap_tile_first));
     }
     ++f.ops_issued;
+    mtr::DrainSlot& d = dslots_[f.tenant * 2 + f.aslot];
+    if (!dummy && !f.cancelled && d.tile_ops > 0) --d.tile_ops;
     if (dummy || f.ops_issued == f.ops_total) {
       if (!dummy) drain_starts_[cycle_ + kTileToDrain].push_back(index);
       iter_order_.pop_front();
@@ -548,6 +555,7 @@ class Bench {
       hold_.tenant = t;
       hold_.left = count;
       hold_.batch = slot_batch_[t * 2 + exp_aslot_[t]];
+      hold_.timed = dslots_[(t * 2 + exp_aslot_[t]) ^ 1].tile_ops == 0;
       return;
     }
   }
@@ -574,7 +582,7 @@ class Bench {
       }
     }
     for (int s = 0; s < kSlots; ++s) {
-      if ((top_->csr_ten_rst >> (s / 2)) & 1) dslots_[s].left = 0;
+      if ((top_->csr_ten_rst >> (s / 2)) & 1) dslots_[s] = mtr::DrainSlot{};
     }
 
     // Slots draining from the next cycle
@@ -599,6 +607,8 @@ class Bench {
         if (tag != owner_of_slot_.end() && tag->second == t) ++owned;
       }
       exp_cnt_[t] = mtr::admm_drain_count(dslots_, t, owned, (reset >> t) & 1u, &exp_aslot_[t]);
+      const mtr::DrainSlot& shown = dslots_[t * 2 + exp_aslot_[t]];
+      if (shown.left > owned && dslots_[(t * 2 + exp_aslot_[t]) ^ 1].tile_ops > 0) ++stats.coming_ops;
     }
     exp_valid_ = true;
     if (now + 1 > kOwnDelay) {
@@ -620,10 +630,16 @@ class Bench {
         fail(text);
       }
       if (exp_cnt_[t] > 0) ++stats.counts;
+      // A hold of the count shown leaves nothing to offer for that slot from the next cycle on.
+      auto held = held_.find(slot_batch_[t * 2 + aslot]);
+      if (count > 0 && held != held_.end() && cycle_ > held->second) {
+        fail("tenant " + std::to_string(t) + " shows a count again after a hold of its full count");
+      }
     }
   }
 
-  // The slot shown with a count drains within the owned cycles of a hold of that count.
+  // The slot shown with a count drains within the owned cycles of a hold of that count, when no
+  // tile op of the tenant's other slot was left to come.
   void check_holds() {
     for (auto it = hold_checks_.begin(); it != hold_checks_.end();) {
       const Batch& b = batches_[it->first];
@@ -741,6 +757,7 @@ class Bench {
   int exp_aslot_[kTen] = {};
   Hold hold_;
   std::vector<std::pair<int, uint64_t>> hold_checks_;  // batch and the last cycle of its drain
+  std::map<int, uint64_t> held_;  // batches that had a hold of their whole count, its last slot
 };
 
 }  // namespace
@@ -822,24 +839,29 @@ int main(int argc, char** argv) {
     bench.run(batches, traffic);
     require(bench.stats.owner_ahead - before.owner_ahead, "owned cycle sent ahead of an older slot");
     require(bench.stats.counts - before.counts, "nonzero drain count");
+    require(bench.stats.coming_ops - before.coming_ops, "drain count lowered by tile ops still to come");
   }
   std::printf("two owners: %" PRIu64 " vectors in all\n", bench.vectors);
 
-  // one tenant with both slots draining: short iterations and few free demapper cycles
+  // one tenant with both slots draining: short iterations and few free demapper cycles, the
+  // larger batches in slot 0 and then in slot 1
   {
-    std::vector<Batch> batches;
-    for (int i = 0; i < 12; ++i) {
-      batches.push_back(bench.make_batch(random_mod(), 1, (i % 2 == 0) ? 12 : 48, 2));
-    }
-    Traffic traffic;
-    traffic.mmse_percent = 90;
-    traffic.own = OWN_LIST;
-    traffic.own_list = {2, 0};
-    traffic.hold_percent = 5;
     const DrainStats before = bench.stats;
-    bench.run(batches, traffic);
-    require(bench.stats.two_draining - before.two_draining, "vector sent with a second draining slot");
-    require(bench.stats.second_older - before.second_older, "vector sent from slot 1 ahead of a draining slot 0");
+    for (int larger = 0; larger < 2; ++larger) {
+      std::vector<Batch> batches;
+      for (int i = 0; i < 12; ++i) {
+        batches.push_back(bench.make_batch(random_mod(), 1, (i % 2 == larger) ? 48 : 12, 2));
+      }
+      Traffic traffic;
+      traffic.mmse_percent = 90;
+      traffic.own = OWN_LIST;
+      traffic.own_list = {2, 0};
+      traffic.hold_percent = 5;
+      bench.run(batches, traffic);
+    }
+    const uint64_t from_slot1 = bench.stats.second_older - before.second_older;
+    require(from_slot1, "vector sent from slot 1 ahead of a draining slot 0");
+    require(bench.stats.two_draining - before.two_draining - from_slot1, "vector sent from slot 0 ahead of a draining slot 1");
   }
   std::printf("two draining slots: %" PRIu64 " vectors in all\n", bench.vectors);
 
@@ -878,9 +900,9 @@ int main(int argc, char** argv) {
   std::printf("soft reset mid-drain: %" PRIu64 " vectors in all\n", bench.vectors);
   std::printf("drain: %" PRIu64 " owned vectors ahead of older slots, %" PRIu64 " owned cycles passed on, %" PRIu64
               " vectors beside a second draining slot (%" PRIu64 " from slot 1), %" PRIu64 " holds, %" PRIu64
-              " nonzero counts\n",
+              " nonzero counts, %" PRIu64 " counts lowered by tile ops to come\n",
               bench.stats.owner_ahead, bench.stats.fallback, bench.stats.two_draining, bench.stats.second_older,
-              bench.stats.holds, bench.stats.counts);
+              bench.stats.holds, bench.stats.counts, bench.stats.coming_ops);
 
   if (bench.vectors == 0) bench.fail("no final vector");
   if (bench.failures == 0) {
