@@ -243,6 +243,11 @@ Ports
      - in
      - ``ITER_W``, ``BATCH_W``, ``OPM_W``
      - K, vector count, op record fields of the batch
+   * - sch_adm_own_valid, sch_adm_own_tenant
+     - in
+     - 1, ``TEN_W``
+     - owner of the array slot of this cycle, in every slot without an MMSE
+       op or a tile op
    * - adm_sch_slot_busy
      - out
      - ``TEN`` x ``ASLOTS``
@@ -251,6 +256,14 @@ Ports
      - out
      - 1
      - claims the next array cycle for a tile op
+   * - adm_sch_drain_cnt
+     - out
+     - ``TEN`` x ``BATCH_W``
+     - net drain count per tenant, registered
+   * - adm_sch_drain_aslot
+     - out
+     - ``TEN``
+     - slot of the tenant's oldest draining slot, registered
    * - adm_ap_tile_valid, adm_ap_tile_first, adm_ap_tile_tag
      - out
      - 1, 1, ``ADM_TAG_W``
@@ -306,11 +319,12 @@ iterating or draining.
   Vector v of the batch is in tile v mod ``TILES`` of tile op
   floor(v / ``TILES``), so one iteration is ceil(nvec / ``TILES``) tile ops
   (12 for 48 vectors). Unused tile lanes carry zero.
-* Draining. After the write-back of the last tile op of iteration K the
-  slot drains its final vectors 0 to nvec-1 in order to the demapper. It
-  becomes idle in the cycle after its last vector is on ``adm_dm_valid``,
-  and ``adm_sch_slot_busy`` is low from that cycle. Draining slots are
-  served in the order they finished iterating.
+* Draining. The slot is draining from cycle 11 after the last tile op of
+  iteration K (counted from its ``adm_ap_tile_valid``), so its first final
+  vector can be on ``adm_dm_valid`` in cycle 12. It sends its final
+  vectors 0 to nvec-1 in order. It becomes idle in the cycle after its last
+  vector is on ``adm_dm_valid``, and ``adm_sch_slot_busy`` is low from that
+  cycle.
 
 The scheduler starts a batch only in an idle slot, after the ADMM prefetch
 of the batch is done, and issues every matched-filter op of a started batch
@@ -346,11 +360,36 @@ of 12 cycles), so it always finds them written.
 Drain
 ^^^^^
 
-A final vector uses a demapper cycle that no MMSE op takes. ``mtr_admm``
-raises ``adm_dm_valid`` in cycle c + 1 only when ``ap_dm_busy_next`` was low in
-cycle c, and then sends the next final vector of the oldest draining slot.
-At most one vector is sent per cycle. ``adm_dm_meta`` is the batch's start
-meta with:
+The demapper takes one vector per cycle. A demapper cycle is free when no
+MMSE op takes it, which ``mtr_admm`` sees as ``ap_dm_busy_next`` low in the
+cycle before. Every free demapper cycle belongs to the owner of the array
+slot it comes from, 9 cycles earlier (``AP_FULL_LAT``):
+
+* the tenant on ``sch_adm_own_tenant`` when ``sch_adm_own_valid`` was high
+  in the cycle of that slot,
+* the tenant of the batch of the tile op issued in that slot
+  (``adm_ap_tile_valid``),
+* no tenant otherwise.
+
+The scheduler tags every slot that holds no MMSE op and no tile op. The
+tag is delayed by ``ADM_OWN_DELAY`` (8) cycles to meet the
+``ap_dm_busy_next`` of its slot, and the final vector chosen in that cycle
+is on ``adm_dm_valid`` in the demapper cycle of the slot.
+
+In a free demapper cycle exactly one final vector is sent whenever a slot
+drains:
+
+* the owner's oldest draining slot sends its next final vector,
+* when the owner has no draining slot, or is in soft reset, or the cycle
+  has no owner, the oldest draining slot of any tenant sends.
+
+A slot is older than another when it started draining earlier. A tenant's
+slots therefore drain one after the other in the order of their batches,
+which keeps its LLRs in order, while slots of different tenants drain
+interleaved. Each slot keeps its own index of the next final vector. No
+final vector is sent in a cycle after ``ap_dm_busy_next`` was high, and one
+final vector at most is read per cycle. ``adm_dm_valid`` follows one cycle
+after the choice, and ``adm_dm_meta`` is the batch's start meta with:
 
 * ``OPM_PATH`` = ``PATH_ADMM`` and ``OPM_ASLOT`` the slot,
 * ``OPM_FIRST`` on vector 0 and ``OPM_LASTB`` on vector nvec-1,
@@ -359,6 +398,40 @@ meta with:
 
 ``adm_dm_x`` holds the final values, layer 0 in the low bits, in the format
 of ``ap_dm_x``.
+
+Drain count
+^^^^^^^^^^^
+
+The scheduler uses the drain count to offer a tenant the array slots that
+its drain still needs. For tenant T in cycle c + 1 it is
+
+   ``adm_sch_drain_cnt[T]`` = max(0, R - F - P)
+
+where, after the choice of cycle c:
+
+* R is the number of final vectors not yet sent of T's oldest draining
+  slot, including a slot that is draining from cycle c + 1,
+* F is the number of owner tags of T given in cycles c - 7 to c, whose
+  demapper cycles are still to come, tile ops of T included,
+* P is the number of tile ops of T's other slot not yet issued, K
+  ceil(nvec / ``TILES``) from the start of its batch less the tile ops
+  issued up to cycle c, and zero after a soft reset of T.
+
+The count is zero when T has no draining slot, and in the cycle after
+``csr_ten_rst`` or ``csr_ten_in_rst`` of T was high.
+``adm_sch_drain_aslot[T]`` is the slot of that oldest draining slot, and
+zero in the same two cases. Both outputs are registered.
+
+Every owned cycle of F and every tile op of P sends a final vector of T's
+oldest draining slot as long as it has any, so R - F - P is what the
+owned cycles known in cycle c leave undrained. A tag given in cycle c is
+in the count of cycle c + 1, so a scheduler that tags L more slots for T
+after reading a count of L in cycle c finds a count of zero for that slot
+from the cycle after its last tag. P leaves out the vectors that the
+tenant's next batch will drain with its own tile ops: the first one or two
+matched-filter ops of that batch reach the demapper before the batch ahead
+has started draining, and without P every such pair of batches would show
+a count of one or two.
 
 State memories
 ^^^^^^^^^^^^^^
@@ -396,7 +469,9 @@ In the cycle ``csr_ten_rst`` is high for tenant T, every slot of T becomes
 idle. While ``csr_ten_in_rst`` is high for T, starts and matched-filter
 results of T are ignored. T's tile results still in the array or in the
 write-back are discarded, T's iterating batch issues no further tile op,
-and no final vector of T is sent from the cycle after the pulse. A tile op
+and no final vector of T is sent from the cycle after the pulse. A free
+demapper cycle owned by T goes to the oldest draining slot of another
+tenant while T is in reset, and T's drain count is zero. A tile op
 of T can still issue in the cycle of the pulse itself, and its result is
 discarded like the others. A batch of T that had
 started but not yet issued its first tile op still gets that one tile op,
@@ -425,8 +500,12 @@ Requests that meet
      - both taken, the memories have separate ports
    * - ``ap_dm_busy_next`` high and a final vector waiting
      - no final vector in the next cycle
+   * - ``sch_adm_own_valid`` and ``adm_ap_tile_valid``
+     - the tile op owns the slot (a scheduler fault, asserted)
+   * - a free demapper cycle whose owner has no draining slot
+     - the oldest draining slot of any tenant sends
    * - write-back of the last group of a batch and a drain of another slot
-     - both proceed, the new draining slot waits behind the older one
+     - both proceed, the new draining slot is younger than every other
    * - soft reset of T and a tile result of T
      - the result is discarded
    * - soft reset of T while a final vector of T is on ``adm_dm_valid``
