@@ -557,14 +557,16 @@ held by the current and committed batch of t1 (``RING_HOLD`` =
 2 ``BATCH_HOLD``), by the tile ops pending in the other tenants' ADMM slots
 at t1 (at most 2 (n - 1) ``TILE_MAX``), and by the batches chosen in the
 window, each for at most its charge. Let R round ends fall in the window,
-all with s = 0 (below). A round end raises T by exactly Q_T, since T is not
-eligible then, and another tenant u by at most Q_u. Over the window u is
-charged at most Q_u + (C_MAX - 1) + R Q_u, and T is charged its credit at
-t1 less its credit at t plus R Q_T, where its credit at t1 is at least
--47 (the debt of its last batch) and its credit at t is at most Q_T, less
-the charge of those of its unpopped batches that were chosen after the
-last round end. With the share check r SQ <= Q_T the R - 1 middle rounds
-cancel, (R - 1)(r SQ - Q_T) <= 0, and what is left is
+with shifts s_1 to s_R, and count a round end of shift s as 2^s rounds, V
+rounds in all. A round end raises another tenant u by at most Q_u << s. It
+raises T by exactly Q_T << s, since T is not eligible then, as long as the
+cap at Q_T does not cut the raise (see shifted round ends below). Over the
+window u is charged at most Q_u + (C_MAX - 1) + V Q_u, and T is charged its
+credit at t1 less its credit at t plus V Q_T, where its credit at t1 is at
+least -47 (the debt of its last batch) and its credit at t is at most Q_T,
+less the charge of those of its unpopped batches that were chosen after
+the last round end. With the share check r SQ <= Q_T the V - 1 middle
+rounds cancel, (V - 1)(r SQ - Q_T) <= 0, and what is left is
 
    ring(t) <= 4 x 48 + r (``RING_HOLD`` + 2 (n - 1) ``TILE_MAX`` + 2 (SQ - Q_T) + (n - 1)(C_MAX - 1))
 
@@ -586,16 +588,45 @@ The terms are:
   its turn, once, because its debt is paid from its next raise.
 
 Multiplied by 256 this is the ring check of the host page, and the share
-check is RATE_T x SQ <= 256 Q_T. Both use products only.
+check is RATE_T x SQ <= 256 Q_T, doubled for a short quantum (below). Both
+use products only.
 
-The derivation takes s = 0 at every round end of the window. T passes at
-s = 0 whenever its debt is below its quantum, which holds when Q_T is at
-least the charge of its own batches (48 at one cycle per vector, RSV_T of
-1,536 or more), and otherwise whenever another requester's debt is below
-its own quantum. A round end with s > 0 comes only when every requester
-owes a quantum or more. It raises every credit by the same multiple of its
-quantum, but a raise of T that is capped at Q_T can cost T up to 47 - Q_T
-cycles of its turn, and we have not bounded the ring for that case.
+Shifted round ends
+^^^^^^^^^^^^^^^^^^
+
+A round end with s > 0 comes only when every requester owes Q << (s - 1)
+or more, T included. This happens in ordinary mixes once every quantum is
+below the batch charge of 48 (four tenants of 20 to 50 MHz at RSV 800 to
+1,500, for example). The raise of T is Q_T << s unless the cap cuts it,
+which needs k_T + (Q_T << s) > Q_T at T's credit k_T:
+
+* At s = 1 the cap never cuts, because k_T <= -Q_T.
+* At s >= 2 it needs a debt of 2 Q_T or more. At one cycle per vector T's
+  debt is at most ``BATCH_HOLD`` - 1 = 47, so a quantum with
+  2 Q_T >= ``BATCH_HOLD`` (Q_T of 24 or more, RSV_T of 768 or more) is
+  never cut, and the bound above holds as it stands.
+* For a short quantum (2 Q_T < ``BATCH_HOLD``) a cut raise gives T only
+  Q_T - k_T. From 2^(s-1) Q_T <= -k_T <= 47 the loss,
+  (Q_T << s) + k_T - Q_T, is at most Q_T (2^(s-1) - 1) and at most
+  47 - Q_T cycles of T's turn for that round.
+
+T can stay backlogged through any number of rounds, so no fixed number of
+ring entries pays for these losses, and they must come out of the share
+check. A round with a cut raise adds 2^s (r SQ - Q_T) + (1 - r) loss to the
+sum that the share check cancels, and this stays at most r SQ - Q_T, as for
+a round without a cut, when (2^s - 1)(Q_T - r SQ) >= (1 - r) Q_T (2^(s-1) - 1).
+Because (2^(s-1) - 1) / (2^s - 1) < 1/2, the doubled share check
+2 r SQ <= Q_T gives this at every s. The host page therefore checks a short
+quantum at twice its rate, 2 RATE_T x SQ <= 256 Q_T, and the ring check
+keeps its form for every tenant. Its worked examples do not change,
+because their quanta are 25 or more.
+
+The doubled check is needed. With quanta 17, 18, 2 and 9 (RSV 544, 576, 64
+and 288) and the first three tenants always ready, tenant 3 at RATE 50
+passes the single check (50 x 46 <= 2,304) but falls behind its rate for
+good, and in the model's arbiter its ring grew to 727 entries within a
+million cycles against a bound of 421 (8,317 against 590 at 8 antennas and
+4 layers). At RATE 25 it passes the doubled check.
 
 Own extra ring
 ^^^^^^^^^^^^^^
@@ -606,14 +637,16 @@ whose bound above counts only quanta and constants. With C_T the charge of
 a batch of v_T vectors (max(v, SPAN) + K v / ``TILES``, so 84 for 48 vectors
 at ADMM K = 3 and 144 at K = 8 at the full size, 39 for a 2-PRB group):
 
-* Turns that carry the cost. When RATE_T x C_T x SQ <= 256 v_T Q_T, the
-  derivation above holds in cycles of charge, and the ring needs in
+* Turns that carry the cost. When RATE_T x C_T x SQ x F <= 256 v_T Q_T,
+  the derivation above holds in cycles of charge, and the ring needs in
   addition r x 2 K v / ``TILES`` for the tile ops of T's own two slots at
-  t1 (its debt stays within the fixed part, below v_T).
+  t1 (its debt stays within the fixed part, below v_T). F is 2 when
+  2 Q_T < C_T, because T's own debt can then reach 2 Q_T and a round end
+  can cut its raise as above, and 1 otherwise.
 * Turns that do not carry it. Otherwise T falls behind by at most
-  r - v_T Q_T / (C_T SQ) vectors per cycle while its vectors arrive, and
+  r - v_T Q_T / (F C_T SQ) vectors per cycle while its vectors arrive, and
   for N_T vectors of one symbol the ring needs in addition at most
-  N_T (1 - 256 v_T Q_T / (RATE_T C_T SQ)). This assumes that every other
+  N_T (1 - 256 v_T Q_T / (RATE_T C_T SQ F)). This assumes that every other
   tenant takes its full share throughout, so it is the largest case.
 * Waits on its own batches. A batch that waits for a free ADMM slot of its
   tenant or for the drain of the tenant's last ADMM batch (every MMSE and
@@ -675,13 +708,21 @@ tenant's own extra ring.
      - as above
      - as above
      - as above
-     - 40 MHz 751 each (326 more), 2,534 in all
+     - 40 MHz 867 each (442 more), 2,766 in all
    * - the same with AUTO at K = 8, budget 3, on the 40 MHz tenants
      - as above
      - as above
      - as above
      - as above
-     - 40 MHz 499 each (three drain waits of 156 cycles), 2,030 in all
+     - 40 MHz 1,091 each (593 behind, three drain waits of 156 cycles),
+       3,214 in all
+   * - 50 + 40 + 30 + 20 MHz MMSE
+     - 1,500, 1,200, 1,000, 736
+     - 46, 37, 31, 23
+     - 6,850 <= 11,776, 5,480 <= 9,472, 4,110 <= 7,936, and doubled for
+       the short quantum 2 x 2,740 <= 5,888
+     - 443, 396, 346, 296, 1,481 in all
+     - no extra
    * - four 50 MHz MMSE
      - 2,850 each
      - 89 each
@@ -697,18 +738,23 @@ Notes on the rows:
   turns (52,150 > 46,336), so its ring holds up to 366 more of the 3,276
   vectors of a symbol, and 29 for the tile ops of its own slots.
 * At RSV 1,600 a 40 MHz tenant at ADMM K = 8 admits 11 batches (528
-  vectors) per symbol, and its turns carry less than half of its peak
-  rate. The
-  rings with its own extra do not fit 2,048 entries in the worst case of
-  the second bullet above. The host page accepts the mix at 1,882 entries,
-  and then only the 40 MHz tenants' own rings can overflow. With AUTO at a
-  budget of 3 groups (1,287 + 288 cycles per symbol) its turns carry its
-  cost (11,986 <= 12,800 per vector, averaged over the symbol), and the
-  rings fit with 18 entries to spare, as
-  long as its drains get their demapper cycles.
-* The 20 MHz tenant's quantum (25) is below its batch charge, so its bound
-  relies on the 100 MHz tenant passing at s = 0, which it does whenever it
-  requests. RSV 1,536 would make it hold on its own.
+  vectors) per symbol. Its quantum of 50 is below half its batch charge of
+  144, so its turns count at half a quantum and carry less than a quarter
+  of its peak rate. The rings with its own extra do not fit 2,048 entries
+  in the worst case of the second bullet above. The host page accepts the
+  mix at 1,882 entries, and then only the 40 MHz tenants' own rings can
+  overflow. With AUTO at a budget of 3 groups (1,287 + 288 cycles per
+  symbol) its turns would carry its cost at a full quantum (11,986 <=
+  12,800 per vector, averaged over the symbol), but an ADMM record's
+  charge of 144 can cut its raise as well, and at half a quantum they
+  carry 53% of it. Only the 40 MHz tenants' own rings are affected.
+* The 20 MHz tenant's quantum (25) is below its batch charge, so round
+  ends with s > 0 can come while it waits, but 2 x 25 >= 48 and its raise
+  is never cut.
+* In the 50 + 40 + 30 + 20 MHz mix every quantum is below the batch
+  charge, and the 20 MHz tenant's quantum of 23 is short, so it is checked
+  at twice its rate. At RSV 700 (Q 21) it would be refused,
+  2 x 20 x 135 > 5,376.
 
 At 8 antennas and 4 layers ``TILE_MAX`` is 192 and C_MAX 240, which raises
 every ring. Two 100 MHz MMSE carriers need 612 entries each (1,224), but
@@ -716,7 +762,8 @@ the 100 + 40 + 40 + 20 MHz mix needs 1,058, 560, 560 and 380 (2,558) and
 four 50 MHz tenants 681 each (2,724), which do not fit. Four tenants fit
 up to about 120 MHz in all: four 30 MHz tenants need 485 each (1,940) and
 50 + 30 + 30 + 20 MHz at RSV 4,384, 2,630, 2,630 and 1,753 needs 661, 487,
-487 and 393 (2,028). ADMM K = 3 beside MMSE does not fit the symbol at that
+487 and 393 (2,028). The 50 + 40 + 30 + 20 MHz mix at RSV 1,500, 1,200,
+1,000 and 736 needs 612, 531, 448 and 364 (1,955). ADMM K = 3 beside MMSE does not fit the symbol at that
 size (11,470 cycles), so it is not an example there.
 
 Every counted tenant needs a layer partition of this size, also one that

@@ -171,7 +171,8 @@ rules are:
   of another counted tenant (a partition of size zero shares none);
 * EGR_SIZE >= 2 for every enabled tenant;
 * share check, for every enabled tenant T:
-  RATE_T x SQ <= 256 x Q_T;
+  RATE_T x SQ x F_T <= 256 x Q_T, where F_T = 2 when
+  2 x Q_T < ``BATCH_HOLD`` (a short quantum) and F_T = 1 otherwise;
 * ring check, for every enabled tenant T and for both AING_SIZE and
   LING_SIZE:
   256 x (SIZE - ``RING_FIX``) >= RATE_T x (``RING_HOLD`` +
@@ -190,6 +191,9 @@ sends no DL jobs.
    * - ``QSHIFT``
      - 5
      - 5
+   * - ``BATCH_HOLD``
+     - 48
+     - 48
    * - ``TILE_MAX``
      - 96
      - 192
@@ -210,9 +214,20 @@ changes.
 
 The share check makes RSV follow RATE as well as cost. Beside an ADMM
 carrier at RSV 5,800 (Q 181), an MMSE carrier at RATE 100 is refused at
-RSV 3,400 (Q 106) and accepted from RSV 3,744 (Q 117). The ring window and
-the ring sizes of typical mixes are worked out in the microarchitecture
-document (Microarchitecture, section Ingress backlog).
+RSV 3,400 (Q 106) and accepted from RSV 3,744 (Q 117). A short quantum
+(below 24, RSV below 768) is checked at twice its rate, because a round
+end with a shift of two or more can cut its raise at Q_T. With quanta 46,
+37, 31 and 23 (SQ 137) the last tenant is accepted at RATE 21
+(2 x 21 x 137 = 5,754 <= 5,888) and refused at RATE 22 (6,028), although
+the single check would pass up to RATE 42. The ring window, the ring sizes
+of typical mixes and the reason for the doubled check are worked out in
+the microarchitecture document (Microarchitecture, section Ingress
+backlog).
+
+Both checks use products and compares only. SQ is at most 4 x 2,047, so
+RATE_T x SQ x F_T fits 22 bits, and the ring window
+``RING_HOLD`` + 2 (n - 1) ``TILE_MAX`` + 2 (SQ - Q_T) + (n - 1)
+(``COST_MAX`` - 1) fits 16 bits at both sizes.
 
 A write of ``TEN_EN`` that only clears bits is applied at once with one
 wait state, because removing a tenant can only relax every rule. A disabled

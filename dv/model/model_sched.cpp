@@ -168,6 +168,10 @@ int ring_hold(const Sizes& sz) { return 2 * batch_hold(sz); }
 
 int turn_quantum(int rsv) { return std::max(1, rsv >> kQShift); }
 
+bool raise_can_cap(int q_t, int charge) { return 2 * int64_t(q_t) < charge; }
+
+int share_factor(const Sizes& sz, int q_t) { return raise_can_cap(q_t, batch_hold(sz)) ? 2 : 1; }
+
 // HOST PAGE
 
 std::vector<int> host_quanta(const std::vector<HostTenant>& tenants) {
@@ -183,10 +187,24 @@ int ring_need(const Sizes& sz, int rate, int q_t, int sum_q, int n) {
   return ring_fix(sz) + int((int64_t(rate) * window + 255) / 256);
 }
 
-int share_rsv_min(const Sizes&, int rate, int sum_q_others) {
-  if (rate >= 256) return sum_q_others == 0 && rate == 256 ? 0 : -1;
-  const int64_t num = int64_t(rate) * sum_q_others;
-  const int64_t q = std::max<int64_t>(1, (num + (256 - rate) - 1) / (256 - rate));
+// Smallest q >= 1 with factor x rate x (q + others) <= 256 q, or -1 when none.
+static int64_t share_q_min(int64_t factor_rate, int64_t others) {
+  if (factor_rate >= 256) return factor_rate == 256 && others == 0 ? 1 : -1;
+  const int64_t num = factor_rate * others;
+  return std::max<int64_t>(1, (num + (256 - factor_rate) - 1) / (256 - factor_rate));
+}
+
+int share_rsv_min(const Sizes& sz, int rate, int sum_q_others) {
+  // Quanta that a round end can cap pass at twice the rate, the others at the rate.
+  const int64_t capped = share_q_min(2 * int64_t(rate), sum_q_others);
+  int64_t q = -1;
+  if (capped > 0 && share_factor(sz, int(capped)) == 2) {
+    q = capped;
+  } else {
+    const int64_t plain = share_q_min(rate, sum_q_others);
+    if (plain > 0) q = std::max<int64_t>(plain, (batch_hold(sz) + 1) / 2);
+  }
+  if (q < 0 || q > 2047) return -1;
   if (q == 1) return 0;
   return int(q << kQShift);
 }
@@ -251,9 +269,10 @@ HostVerdict host_check(const Sizes& sz, const std::vector<HostTenant>& after, in
   for (int t = 0; t < n_ten; ++t) {
     const HostTenant& h = after[t];
     if (!h.enabled) continue;
-    if (int64_t(h.rate) * sum_q > 256 * int64_t(q[t]))
-      return refuse(t, "share check RATE " + std::to_string(h.rate) + " x " + std::to_string(sum_q) + " > 256 x " +
-                           std::to_string(q[t]));
+    const int factor = share_factor(sz, q[t]);
+    if (int64_t(h.rate) * sum_q * factor > 256 * int64_t(q[t]))
+      return refuse(t, "share check RATE " + std::to_string(h.rate) + " x " + std::to_string(sum_q) + " x " +
+                           std::to_string(factor) + " > 256 x " + std::to_string(q[t]));
     const int need = ring_need(sz, h.rate, q[t], int(sum_q), n);
     if (h.aing_size < need) return refuse(t, "AING_SIZE " + std::to_string(h.aing_size) + " below " + std::to_string(need));
     if (h.ling_size < need) return refuse(t, "LING_SIZE " + std::to_string(h.ling_size) + " below " + std::to_string(need));
@@ -335,9 +354,11 @@ OwnLoad own_load(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
       group_wait += int(tile_cycles(sz, v, d.iter)) + kTileRoundTrip + v;
     }
     own.own_wait = std::min(job_groups(d, cfg), cfg.admm_budget) * group_wait;
+    own.largest_charge = int(batch_cost(sz, KIND_ADMM, v_t, d.iter));
   } else {
     const uint32_t c_t = batch_cost(sz, kind, v_t, d.iter);
     own.cycles_per_vector = double(c_t) / double(v_t);
+    own.largest_charge = int(c_t);
     if (kind == KIND_ADMM) own.slot_tile_ops = int(tile_cycles(sz, v_t, d.iter));
   }
   return own;
@@ -350,12 +371,14 @@ static int64_t ring_window(const Sizes& sz, const std::vector<int>& quanta, size
   return ring_hold(sz) + 2 * others * tile_max(sz) + 2 * (sum_q - quanta[t]) + others * (cost_max(sz) - 1);
 }
 
-double own_ring_extra(const Sizes&, int rate, const std::vector<int>& quanta, size_t t, const OwnLoad& own) {
+double own_ring_extra(const Sizes& sz, int rate, const std::vector<int>& quanta, size_t t, const OwnLoad& own) {
   const double r = rate / 256.0;
   int64_t sum_q = 0;
   for (int q : quanta) sum_q += q;
   double extra = 0.0;
-  const double demand = rate * own.cycles_per_vector * double(sum_q);
+  const int charge = own.largest_charge > 0 ? own.largest_charge : batch_hold(sz);
+  const double factor = raise_can_cap(quanta[t], charge) ? 2.0 : 1.0;
+  const double demand = rate * own.cycles_per_vector * double(sum_q) * factor;
   const double supply = 256.0 * quanta[t];
   if (demand > supply) extra += own.symbol_vectors * (1.0 - supply / demand);
   extra += r * 2.0 * own.slot_tile_ops;

@@ -679,6 +679,12 @@ int ring_hold(const Sizes& sz);
 
 // Q_T = max(1, RSV >> QSHIFT) array cycles.
 int turn_quantum(int rsv);
+// True when a round end can cap the raise of a requester of quantum q_t whose batches charge up to
+// charge cycles: its debt reaches 2 Q_T only when 2 Q_T < charge.
+bool raise_can_cap(int q_t, int charge);
+// Share factor of a tenant on the host page: 2 when a round end can cap its raise at one cycle per
+// vector (2 Q_T < BATCH_HOLD), else 1. The share check is RATE x SQ x factor <= 256 Q_T.
+int share_factor(const Sizes& sz, int q_t);
 
 // HOST PAGE
 
@@ -714,8 +720,8 @@ std::vector<int> host_quanta(const std::vector<HostTenant>& tenants);
 // 2 (sum_q - q_t) + (n - 1) (C_MAX - 1)) / 256).
 int ring_need(const Sizes& sz, int rate, int q_t, int sum_q, int n);
 
-// Smallest RSV whose quantum passes the share check RATE (Q + sum_q_others) <= 256 Q, or -1 when no
-// quantum does. Zero when a quantum of one passes.
+// Smallest RSV whose quantum passes the share check RATE (Q + sum_q_others) share_factor <= 256 Q, or
+// -1 when no quantum does. Zero when a quantum of one passes.
 int share_rsv_min(const Sizes& sz, int rate, int sum_q_others);
 
 // ARBITRATION BOUNDS
@@ -758,6 +764,7 @@ struct OwnLoad {
   int symbol_vectors = 0;         // N_T, the tenant's vectors of one symbol
   int slot_tile_ops = 0;          // K v / TILES of a batch of an ADMM bank (two slots), 0 otherwise
   int own_wait = 0;               // cycles a symbol's batches wait on the tenant's own ADMM drains
+  int largest_charge = 0;         // C_T of the tenant's costliest batch, 0 for BATCH_HOLD
 };
 
 // Own load of a tenant running UL jobs like d: C_T / v_T of a full batch for MMSE, ZF and ADMM banks,
@@ -765,8 +772,9 @@ struct OwnLoad {
 // of the job (min(G, budget) groups).
 OwnLoad own_load(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
 
-// Own extra ring: N_T (1 - 256 Q_T / (RATE (C_T / v_T) SQ)) when the turns do not carry the tenant's
-// cost, plus r 2 slot_tile_ops and r own_wait.
+// Own extra ring: N_T (1 - 256 Q_T / (RATE (C_T / v_T) SQ f)) when the turns do not carry the tenant's
+// cost, plus r 2 slot_tile_ops and r own_wait. f is 2 when a round end can cap the tenant's raise
+// (2 Q_T < largest_charge), else 1.
 double own_ring_extra(const Sizes& sz, int rate, const std::vector<int>& quanta, size_t t, const OwnLoad& own);
 
 // Ring occupancy bound of tenant t on either ring at its RATE among the counted quanta:

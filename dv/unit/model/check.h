@@ -36,3 +36,4 @@ void test_reserved_share();
 void test_wait_bound();
 void test_ring_bound();
 void test_wait_simulation();
+void test_ring_simulation();

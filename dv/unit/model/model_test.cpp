@@ -1207,6 +1207,7 @@ int main() {
   test_wait_bound();
   test_ring_bound();
   test_wait_simulation();
+  test_ring_simulation();
   if (g_failures == 0) {
     std::printf("PASS model self-test, %d checks\n", g_checks);
     return 0;

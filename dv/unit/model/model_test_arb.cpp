@@ -109,6 +109,44 @@ void test_host_check() {
   v = host_check(sz, admm, 11400);
   CHECK(v.ok, "RSV 3,744 accepted: %s", v.why.c_str());
 
+  // Quanta below BATCH_HOLD / 2 (17, 18, 2 and 9, SQ 46) pass the share check at twice their rate:
+  // tenant 3 is refused at RATE 26 (2 x 26 x 46 > 256 x 9) and accepted at 25.
+  for (const Sizes& s : {sz, layout_sizes()}) {
+    std::vector<HostTenant> small = {host_tenant(0, 544, 47, 600), host_tenant(1, 576, 50, 600),
+                                     host_tenant(2, 64, 5, 400), host_tenant(3, 288, 26, 400)};
+    for (int t = 0; t < 4; ++t) {
+      small[size_t(t)].cmem_base = 64 * t;
+      small[size_t(t)].cmem_limit = 64 * (t + 1);
+      small[size_t(t)].aing_base = small[size_t(t)].ling_base = t < 2 ? 600 * t : 1200 + 400 * (t - 2);
+    }
+    v = host_check(s, small, 11400);
+    CHECK(!v.ok && v.why.find("tenant 3: share") != std::string::npos, "RATE 26 at Q 9 refused: %s", v.why.c_str());
+    small[3].rate = 25;
+    v = host_check(s, small, 11400);
+    CHECK(v.ok, "RATE 25 at Q 9 accepted: %s", v.why.c_str());
+  }
+  CHECK(share_factor(sz, 23) == 2 && share_factor(sz, 24) == 1 && share_factor(layout_sizes(), 23) == 2 &&
+            share_factor(layout_sizes(), 24) == 1 && share_factor(sz, 1) == 2,
+        "share factor");
+  // From a quantum of 24 on the single check holds: 50 x (24 + 100) <= 256 x 24 is refused only by it.
+  std::vector<HostTenant> edge = {host_tenant(0, 768, 49, 512), host_tenant(1, 3200, 10, 512)};
+  CHECK(host_check(sz, edge, 11400).ok && (edge[0].rate = 50, !host_check(sz, edge, 11400).ok), "Q 24 single check");
+
+  // share_rsv_min against a search over every quantum.
+  for (const Sizes& s : {sz, layout_sizes()}) {
+    for (int rate = 0; rate < 256; rate += 3) {
+      for (int others : {0, 1, 25, 46, 100, 356, 2000}) {
+        int least = -1;
+        for (int q = 1; q <= 2047 && least < 0; ++q) {
+          if (int64_t(rate) * (q + others) * share_factor(s, q) <= 256 * int64_t(q)) least = q;
+        }
+        const int want = least < 0 ? -1 : least == 1 ? 0 : least << kQShift;
+        CHECK(share_rsv_min(s, rate, others) == want, "share_rsv_min(%d, %d) = %d, search %d", rate, others,
+              share_rsv_min(s, rate, others), want);
+      }
+    }
+  }
+
   // Enabling a second tenant raises the first one's ring need, so the enable is refused.
   std::vector<HostTenant> grow = {host_tenant(0, 5700, 100, ring_need(sz, 100, 178, 178, 1)),
                                   host_tenant(1, 5700, 100, 500)};
@@ -612,17 +650,20 @@ void test_ring_bound() {
   CHECK(std::fabs(ring_peak_bound(sz, 100, admm_mix, 0, own) - (192 + 100.0 * 665 / 256 + extra)) < 1e-9,
         "ADMM ring bound");
 
-  // 40 MHz tenants at ADMM K = 8, 11 batches a symbol: 326 more, 751 each.
+  // 40 MHz tenants at ADMM K = 8, 11 batches a symbol. A round end can cap the raise of a quantum of
+  // 50 beside batches of 144, so the turns count at half a quantum: 442 more, 867 each.
   Desc k8 = admm;
   k8.nprb = 44;
   k8.iter = 8;
   own = own_load(sz, k8, cfg);
   extra = own_ring_extra(sz, 40, mix, 1, own);
-  CHECK(own.symbol_vectors == 528 && own.slot_tile_ops == 96 && 425 + int(std::ceil(extra)) == 751,
+  CHECK(own.symbol_vectors == 528 && own.slot_tile_ops == 96 && own.largest_charge == 144 &&
+            425 + int(std::ceil(extra)) == 867,
         "ADMM K = 8 own extra %.2f", extra);
 
-  // AUTO at K = 8, budget 3, 106 PRBs: carried at 1.238 cycles per vector (11,986 <= 12,800), three
-  // drain waits of 96 + 12 + 48 cycles, 499 each.
+  // AUTO at K = 8, budget 3, 106 PRBs: 1.238 cycles per vector, not carried at half a quantum
+  // (2 x 11,986 > 12,800), 593 of 1,272 vectors, and three drain waits of 96 + 12 + 48 cycles,
+  // 1,091 each.
   Desc autod = admm;
   autod.kind = KIND_AUTO;
   autod.nprb = 106;
@@ -631,7 +672,7 @@ void test_ring_bound() {
   own = own_load(sz, autod, cfg);
   extra = own_ring_extra(sz, 40, mix, 1, own);
   CHECK(std::fabs(40 * own.cycles_per_vector * 242 - 11986) < 1 && own.own_wait == 468 && own.slot_tile_ops == 0 &&
-            425 + int(std::ceil(extra)) == 499,
+            own.largest_charge == 144 && 425 + int(std::ceil(extra)) == 1091,
         "AUTO own extra %.2f wait %d", extra, own.own_wait);
 
   // MMSE carriers need nothing more.
@@ -853,6 +894,211 @@ void test_wait_simulation() {
             (unsigned long long)checked, (unsigned long long)margin);
       std::printf("note: wait bound, mix %zu at %d antennas: %llu waits, least margin %llu cycles\n", m, sz.ant,
                   (unsigned long long)checked, (unsigned long long)margin);
+    }
+  }
+}
+
+// RING OCCUPANCY ON A SIMULATED ARRAY
+
+// MMSE tenants with 48-vector batches on an array that gives every batch its charge in consecutive
+// cycles, chooses the next batch PF_LEAD cycles before the current one ends and starts a batch
+// chosen on an idle array after its prefetch. Vectors arrive through a bucket of 48 vectors filled at
+// RATE / 256 per cycle, so no window holds more than r L + 48 of them, and leave with the batch's
+// first 48 cycles. A flooding tenant stands for one whose own cost outruns its share: it is always
+// ready, with batches charged up to C_MAX. Every other tenant's ring is checked against
+// ring_peak_bound in every cycle.
+namespace {
+
+enum ArrivalPattern : int {
+  ARRIVE_SMOOTH = 0,              // every whole vector as soon as the bucket holds it
+  ARRIVE_BURST = 1,               // 48 vectors at once when the bucket is full
+  ARRIVE_IDLE = 2,                // nothing, the bucket fills
+  ARRIVE_PATTERNS = 3
+};
+
+struct RingMix {
+  const char* name;
+  std::vector<int> rsv;
+  std::vector<int> rate;
+  int strobe_every;               // 0 for no sym_stb, every batch slack
+  bool random_patterns;           // otherwise every tenant arrives smoothly
+  std::vector<bool> flood;        // always ready with ADMM batches of any K, ring not checked
+};
+
+struct RingResult {
+  std::vector<int> peak;
+  std::vector<double> bound;
+  uint64_t round_ends = 0, shifted = 0, capped = 0;
+  bool ok = true;
+};
+
+}  // namespace
+
+// Rate at the share check edge for every tenant of rsv.
+static std::vector<int> edge_rates(const Sizes& sz, const std::vector<int>& rsv, bool doubled = true) {
+  int64_t sum_q = 0;
+  for (int r : rsv) sum_q += turn_quantum(r);
+  std::vector<int> rate;
+  for (int r : rsv) {
+    const int q = turn_quantum(r);
+    const int factor = doubled ? share_factor(sz, q) : 1;
+    rate.push_back(int(std::min<int64_t>(255, 256 * int64_t(q) / (sum_q * factor))));
+  }
+  return rate;
+}
+
+static RingResult simulate_rings(const Sizes& sz, const RingMix& mix, uint64_t seed, int cycles) {
+  const int ten = int(mix.rsv.size());
+  Rng rng(seed);
+  TurnArbiter arb(sz, mix.rsv);
+  std::vector<int> quanta;
+  for (int r : mix.rsv) quanta.push_back(turn_quantum(r));
+
+  RingResult res;
+  res.peak.assign(size_t(ten), 0);
+  for (int t = 0; t < ten; ++t) res.bound.push_back(ring_peak_bound(sz, mix.rate[size_t(t)], quanta, size_t(t)));
+
+  const int pf_lead = prefetch_cycles(sz, KIND_ADMM) + 4;
+  const int pf_time = prefetch_cycles(sz, KIND_MMSE) + 1;
+  const int bucket_max = 48 * 256;
+  std::vector<int> bucket(size_t(ten), bucket_max), pattern(size_t(ten), ARRIVE_SMOOTH), phase_left(size_t(ten), 0);
+  std::vector<int64_t> arrived(size_t(ten), 0), chosen(size_t(ten), 0), popped(size_t(ten), 0);
+  std::vector<bool> flood = mix.flood;
+  flood.resize(size_t(ten), false);
+  int cur_tenant = -1, cur_left = 0, cur_ops = 0, com_tenant = -1, com_charge = 0;
+  uint64_t com_ready = 0;
+
+  for (uint64_t c = 1; c < uint64_t(cycles); ++c) {
+    // ARRIVALS
+    for (int t = 0; t < ten; ++t) {
+      int& b = bucket[size_t(t)];
+      b = std::min(bucket_max, b + mix.rate[size_t(t)]);
+      if (mix.random_patterns && --phase_left[size_t(t)] <= 0) {
+        pattern[size_t(t)] = rng.below(ARRIVE_PATTERNS);
+        phase_left[size_t(t)] = 1 + rng.below(rng.below(4) == 0 ? 20000 : 2000);
+      }
+      int take = 0;
+      if (pattern[size_t(t)] == ARRIVE_SMOOTH) take = b / 256;
+      if (pattern[size_t(t)] == ARRIVE_BURST && b == bucket_max) take = 48;
+      b -= 256 * take;
+      arrived[size_t(t)] += take;
+    }
+
+    // ARRAY OP
+    if (cur_left == 0 && com_tenant >= 0 && c >= com_ready) {
+      cur_tenant = com_tenant;
+      cur_left = com_charge;
+      cur_ops = 0;
+      com_tenant = -1;
+    }
+    if (cur_left > 0) {
+      if (!flood[size_t(cur_tenant)] && cur_ops < 48) ++popped[size_t(cur_tenant)];
+      ++cur_ops;
+      --cur_left;
+    }
+
+    // CHOICE
+    ArbInputs in = inputs(ten);
+    for (int t = 0; t < ten; ++t) {
+      if (flood[size_t(t)]) {
+        in.candidate[size_t(t)] = rng.below(2) ? batch(KIND_ADMM, 48, 1 + rng.below(8)) : batch(KIND_MMSE, 48);
+      } else {
+        in.candidate[size_t(t)] = batch(KIND_MMSE, 48);
+        in.candidate[size_t(t)].valid = arrived[size_t(t)] - chosen[size_t(t)] >= 48;
+      }
+    }
+    in.sym_stb = mix.strobe_every > 0 && c % uint64_t(mix.strobe_every) == 0;
+    in.choice_point = com_tenant < 0 && cur_left <= pf_lead;
+    std::vector<int> before(static_cast<size_t>(ten));
+    std::vector<bool> offered(static_cast<size_t>(ten));
+    for (int t = 0; t < ten; ++t) {
+      before[size_t(t)] = arb.credit(t);
+      offered[size_t(t)] = arb.offered(t);
+    }
+    const ArbChoice ch = arb.cycle(in);
+    if (ch.round_end) {
+      ++res.round_ends;
+      if (ch.shift > 0) ++res.shifted;
+      for (int t = 0; t < ten; ++t) {
+        const int64_t q = quanta[size_t(t)];
+        if (offered[size_t(t)] && before[size_t(t)] + (q << ch.shift) > q) ++res.capped;
+      }
+    }
+    if (ch.tenant >= 0) {
+      chosen[size_t(ch.tenant)] += 48;
+      com_tenant = ch.tenant;
+      com_charge = ch.charge;
+      // A batch chosen on an idle array starts after its prefetch, otherwise back to back.
+      com_ready = cur_left == 0 ? c + uint64_t(pf_time) : 0;
+    }
+
+    // RING CHECK
+    for (int t = 0; t < ten; ++t) {
+      if (flood[size_t(t)]) continue;
+      const int ring = int(arrived[size_t(t)] - popped[size_t(t)]);
+      res.peak[size_t(t)] = std::max(res.peak[size_t(t)], ring);
+      if (ring > res.bound[size_t(t)]) res.ok = false;
+    }
+  }
+  return res;
+}
+
+void test_ring_simulation() {
+  for (const Sizes& sz : {full_sizes(), layout_sizes()}) {
+    const std::vector<int> mid = {1500, 1200, 1000, 800}, small = {544, 576, 64, 288};
+    std::vector<RingMix> mixes = {
+        {"20 to 50 MHz, RSV below 1,536", mid, {50, 40, 30, 20}, 0, true, {}},
+        {"20 to 50 MHz with strobes", mid, {50, 40, 30, 20}, 11400, true, {}},
+        {"20 to 50 MHz at the share edge, bursts", mid, {}, 0, true, {}},
+        {"quanta below BATCH_HOLD / 2", small, {}, 0, true, {}},
+        {"two small quanta", {192, 288}, {}, 0, false, {}},
+    };
+    for (int t = 0; t < 4; ++t) {
+      std::vector<bool> others(4, true);
+      others[size_t(t)] = false;
+      mixes.push_back({"20 to 50 MHz at the share edge, others flooding", mid, {}, 0, true, others});
+      mixes.push_back({"20 to 50 MHz at the share edge, others flooding, smooth", mid, {}, 0, false, others});
+      mixes.push_back({"quanta below BATCH_HOLD / 2, others flooding", small, {}, 0, true, others});
+      mixes.push_back({"quanta below BATCH_HOLD / 2, others flooding, smooth", small, {}, 0, false, others});
+    }
+    Rng pick(0x7219 + uint64_t(sz.ant));
+    for (int k = 0; k < 24; ++k) {
+      RingMix m{"random quanta below 48", {}, {}, 0, true, {}};
+      const int ten = 2 + pick.below(3);
+      for (int t = 0; t < ten; ++t) {
+        m.rsv.push_back(pick.below(3) == 0 ? pick.below(768) : 768 + pick.below(768));
+        m.flood.push_back(t > 0 && pick.below(2) == 0);
+      }
+      if (k % 3 == 0) m.rsv[0] = 5700;
+      mixes.push_back(m);
+    }
+
+    // The single share check lets a quantum below BATCH_HOLD / 2 fall behind its rate for good.
+    {
+      RingMix single{"single share check", small, edge_rates(sz, small, false), 0, false, {true, true, true, false}};
+      const RingResult res = simulate_rings(sz, single, 0x51 + uint64_t(sz.ant), 1000000);
+      CHECK(!res.ok && res.peak[3] > res.bound[3], "single share check at %d antennas: peak %d, bound %.0f", sz.ant,
+            res.peak[3], res.bound[3]);
+      std::printf("note: ring bound, single share check at %d antennas: tenant 3 at RATE %d peaks at %d, bound %.0f\n",
+                  sz.ant, single.rate[3], res.peak[3], res.bound[3]);
+    }
+
+    for (size_t m = 0; m < mixes.size(); ++m) {
+      RingMix& mix = mixes[m];
+      if (mix.rate.empty()) mix.rate = edge_rates(sz, mix.rsv);
+      const RingResult res = simulate_rings(sz, mix, 0x41a6 + 17 * m + uint64_t(sz.ant), 400000);
+      double margin = 1e9;
+      std::string peaks;
+      for (size_t t = 0; t < mix.rsv.size(); ++t) {
+        if (t < mix.flood.size() && mix.flood[t]) continue;
+        margin = std::min(margin, res.bound[t] - res.peak[t]);
+        peaks += " " + std::to_string(res.peak[t]) + "/" + std::to_string(int(std::ceil(res.bound[t])));
+      }
+      CHECK(res.ok, "ring above its bound, %s at %d antennas:%s", mix.name, sz.ant, peaks.c_str());
+      std::printf("note: ring bound, %s at %d antennas: peak/bound%s, %llu round ends, %llu with s > 0, %llu capped "
+                  "raises, least margin %.1f\n",
+                  mix.name, sz.ant, peaks.c_str(), (unsigned long long)res.round_ends, (unsigned long long)res.shifted,
+                  (unsigned long long)res.capped, margin);
     }
   }
 }

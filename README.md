@@ -276,12 +276,13 @@ Limitations:
   with an owner for every free demapper cycle, has a plan that passed its
   second review (design review notes, "Review of the drain turn") and is
   being built. It is not on this tree.
-- The ring bound of the host page assumes that no round end needs a shift
-  above zero while the tenant waits. That holds when the tenant's quantum
-  covers its own batch charge (RSV of at least 1,536 at one array cycle per
-  vector) or another requester's does. A tenant below that (the 20 MHz
-  tenant of the 100 + 40 + 40 + 20 MHz examples at RSV 800) relies on its
-  neighbours, and we have no bound for the case where none qualifies.
+- The ring bound of the host page holds at every round-end shift for a
+  tenant at one array cycle per vector: a quantum of 24 or more (RSV of
+  768 or more) never has its raise cut, and a shorter quantum passes the
+  share check only at twice its rate (microarchitecture, ingress backlog).
+  The own extra ring of an ADMM or AUTO tenant whose quantum is below half
+  its batch charge counts its turns at half a quantum, which is the worst
+  case, so the 40 MHz ADMM and AUTO examples need more ring than before.
 - The wait bound of the turn credits is looser than the round-robin bound
   it replaces: the first op of a ready batch follows within 1,287 cycles at
   the full size without ADMM load, where the round-robin bound gave 288.
