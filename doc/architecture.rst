@@ -628,6 +628,12 @@ good, and in the model's arbiter its ring grew to 727 entries within a
 million cycles against a bound of 421 (8,317 against 590 at 8 antennas and
 4 layers). At RATE 25 it passes the doubled check.
 
+The model's self-test checks the bound on its cycle-level arbiter at both
+sizes, over 400,000 cycles per mix, with smooth, bursty and idle arrivals
+and with neighbours that are always ready. In the 50 + 40 + 30 + 20 MHz mix
+of the examples about one round end in seven has s > 0, and no ring came
+closer to its bound than 100 entries in any mix.
+
 Own extra ring
 ^^^^^^^^^^^^^^
 

@@ -1455,6 +1455,7 @@ const std::vector<TestCase>& all_tests() {
     for (const TestCase& t : cfg_tests()) list.push_back(t);
     for (const TestCase& t : sched_tests()) list.push_back(t);
     for (const TestCase& t : arb_tests()) list.push_back(t);
+    for (const TestCase& t : ring_tests()) list.push_back(t);
     return list;
   }();
   return tests;

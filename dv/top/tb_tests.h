@@ -20,5 +20,6 @@ const std::vector<TestCase>& cfg_tests();
 const std::vector<TestCase>& sched_tests();
 const TestCase* find_test(const std::string& name);
 const std::vector<TestCase>& arb_tests();
+const std::vector<TestCase>& ring_tests();
 
 }  // namespace tb

@@ -443,11 +443,11 @@ DebtRun run_debt(Env& env, const DebtPlan& p) {
     c.kinds = 0xF;
     c.ul_deadline = 60000;
     if (t == kS) {
-      // the share check allows S about 256 Q_S / (Q_S + Q_B)
+      // the share check allows S about 256 Q_S / (Q_S + Q_B), half that for a short quantum
       const int q_s = mtr::turn_quantum(p.s_rsv), q_b = mtr::turn_quantum(p.b_rsv);
       c.nprb = s_prbs;
       c.rsv = uint16_t(p.s_rsv);
-      c.rate = std::min(8, 256 * q_s / (q_s + q_b));
+      c.rate = std::min(8, 256 * q_s / ((q_s + q_b) * mtr::share_factor(m.b.sz, q_s)));
       c.admm_budget = p.s_kind == mtr::KIND_AUTO ? 1 : 0;
       c.auto_thr = 0x7FFFFFFF;
     } else {

@@ -89,11 +89,12 @@ TOP_CASES += \
 	arb_enable_refused:194 \
 	arb_zf_boundary:195 \
 	arb_auto_late:196 \
-	arb_strobe_choice:197
+	arb_strobe_choice:197 \
+	arb_shift_ring:198
 
 # Tests that run longest at either size, in that order. They start first, so that no slot
 # waits on one of them at the end.
-TOP_LONG := isolation isolation_mix isolation_admm isolation_admm_load isolation_admm_fast dl_zf_beside_mmse egress_share throughput2 throughput2_burst sched_flood mix4 admm_k5_mmse admm_mmse_mix arrival_profiles latency \
+TOP_LONG := isolation isolation_mix isolation_admm isolation_admm_load isolation_admm_fast dl_zf_beside_mmse egress_share throughput2 throughput2_burst sched_flood mix4 arb_shift_ring admm_k5_mmse admm_mmse_mix arrival_profiles latency \
 	four_tenants four_tenants_admm filter_build ul_dl_boundary dl_layers dl_est_load admm_iters
 long_first = $(filter $(1),$(TOP_LONG)) $(filter-out $(TOP_LONG),$(1))
 

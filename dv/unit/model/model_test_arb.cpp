@@ -1045,10 +1045,10 @@ static RingResult simulate_rings(const Sizes& sz, const RingMix& mix, uint64_t s
 
 void test_ring_simulation() {
   for (const Sizes& sz : {full_sizes(), layout_sizes()}) {
-    const std::vector<int> mid = {1500, 1200, 1000, 800}, small = {544, 576, 64, 288};
+    const std::vector<int> mid = {1500, 1200, 1000, 736}, small = {544, 576, 64, 288};
     std::vector<RingMix> mixes = {
-        {"20 to 50 MHz, RSV below 1,536", mid, {50, 40, 30, 20}, 0, true, {}},
-        {"20 to 50 MHz with strobes", mid, {50, 40, 30, 20}, 11400, true, {}},
+        {"50 + 40 + 30 + 20 MHz, RSV below 1,536", mid, {50, 40, 30, 20}, 0, true, {}},
+        {"50 + 40 + 30 + 20 MHz with strobes", mid, {50, 40, 30, 20}, 11400, true, {}},
         {"20 to 50 MHz at the share edge, bursts", mid, {}, 0, true, {}},
         {"quanta below BATCH_HOLD / 2", small, {}, 0, true, {}},
         {"two small quanta", {192, 288}, {}, 0, false, {}},
