@@ -1109,4 +1109,27 @@ int admm_drain_pick(const std::vector<DrainSlot>& slots, int owner, unsigned res
 // slot or in reset. aslot gets that slot (0 without).
 int admm_drain_count(const std::vector<DrainSlot>& slots, int tenant, int owned, bool reset, int* aslot);
 
+// DRAIN TURNS (interface specification, scheduling, drain turns)
+
+// Drain term E of a data job: the two largest batches of an ADMM job plus every batch followed by a
+// smaller one before the last batch, 12 B min(G, budget) for AUTO, zero otherwise.
+uint32_t drain_term(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
+
+// What a tenant's drain offer is judged from in one cycle.
+struct DrainOfferState {
+  int count = 0;                  // adm_sch_drain_cnt of the tenant
+  bool in_reset = false;
+  bool hold_pending = false;      // a drain turn chosen and not yet ended or dropped
+  bool item_now = false;          // an item of the tenant in the issue stage in this cycle
+  bool item_before = false;       // the same in the cycle before
+  bool batch_ready = false;       // the tenant offers a batch (UL or DL)
+  bool judged = true;             // no candidate, or the readiness pipeline has judged it
+  bool same_job_free = false;     // candidate of the draining batch's ADMM job with a free slot
+  bool room_alone = false;        // only the room test holds the candidate
+  bool size_short = false;        // the room test fails even against the whole partition
+};
+
+// Length L of the drain turn offered in the next cycle, zero without an offer (rules 1 to 7).
+int drain_offer(const DrainOfferState& s);
+
 }  // namespace mtr

@@ -65,7 +65,19 @@ module mtr_sched_chk #(
     choose_slot,
     sch_gr_est_act,
     sch_gr_est_jid,
-    sch_gr_est_budget
+    sch_gr_est_budget,
+    cand_drain,
+    cand_cost,
+    drain_jid,
+    drain_egress,
+    admit_term,
+    admit_jid,
+    sch_adm_own_valid,
+    hold_take,
+    hold_enter,
+    hold_enter_ten,
+    hold_ten,
+    items_waiting
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -138,6 +150,20 @@ module mtr_sched_chk #(
   input wire [TEN-1:0] sch_gr_est_act;
   input wire [TEN*TAG_JID_W-1:0] sch_gr_est_jid;
   input wire [TEN*GROUP_W-1:0] sch_gr_est_budget;
+  input wire [TEN-1:0] cand_drain;
+  input wire [TEN*CYC_W-1:0] cand_cost;
+  input wire [TEN*TAG_JID_W-1:0] drain_jid;
+  input wire [TEN-1:0] drain_egress;
+  input wire [CYC_W-1:0] admit_term;
+  input wire [TEN*TAG_JID_W-1:0] admit_jid;
+  input wire sch_adm_own_valid;
+  input wire hold_take;  // the current hold item takes the slot of the next cycle
+  input wire hold_enter;  // a hold item becomes the current item
+  input wire [TEN_W-1:0] hold_enter_ten;
+  input wire [TEN_W-1:0] hold_ten;  // tenant of the current item
+  /* verilator lint_off UNUSEDSIGNAL */  // never above six
+  input wire [3:0] items_waiting;  // committed batch, queued holds and a batch before its first op
+  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam SLOT_WORDS = TREC_WORDS;
   localparam [15:0] CQ_AGE = 64;  // strobes from admission to a visible entry
@@ -343,7 +369,11 @@ module mtr_sched_chk #(
   wire pick_admm = (cand_kind[pick*D2_KIND_W+:D2_KIND_W] == KIND_ADMM);
   wire [ITER_W-1:0] pick_iter = cand_iter[pick*ITER_W+:ITER_W];
   wire first_op = sch_ap_op_valid && sch_ap_op_meta[OPM_FIRST_BIT];
-  wire [31:0] choice_cost = full_cost(pick_n) + (pick_admm ? tile_ops(pick_n, pick_iter) : 0);
+  wire pick_drain = cand_drain[pick];
+  wire [31:0] pick_len = {{(32 - CYC_W) {1'b0}}, cand_cost[pick*CYC_W+:CYC_W]};
+  wire [31:0] choice_cost = pick_drain ? pick_len : full_cost(pick_n) + (pick_admm ? tile_ops(pick_n, pick_iter) : 0);
+  wire [31:0] choice_hold = pick_drain ? pick_len : full_cost(pick_n);
+  wire [31:0] choice_tiles = pick_drain ? 0 : tile_ops(pick_n, pick_iter);
   wire [31:0] deficit[0:TEN-1];
   wire [31:0] rsv_now[0:TEN-1];
   genvar gd;
@@ -354,15 +384,18 @@ module mtr_sched_chk #(
     end
   endgenerate
 
-  // Batches chosen and not started, so the first op of a batch chosen after a strobe is known.
-  reg [2:0] unstarted;
+  // Items chosen and not started, so the first slot of an item chosen after a strobe is known. A
+  // batch starts with its first op and a hold item when it becomes the current item.
+  wire [2:0] unstarted = items_waiting[2:0];
+  reg hold_enter_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unstarted <= 3'd0;
+      hold_enter_q <= 1'b0;
     end else begin
-      unstarted <= unstarted + {2'd0, chosen} - {2'd0, first_op};
+      hold_enter_q <= hold_enter;
     end
   end
+  wire item_start = first_op || hold_enter_q;
 
   // REQUESTS OF THE CLASS BEING CHOSEN, ADMM SLOTS IN USE
   wire [TEN-1:0] class_req = ((cand_rdy & cand_rsv) != {TEN{1'b0}}) ? (cand_rdy & cand_rsv) : cand_rdy;
@@ -442,7 +475,7 @@ module mtr_sched_chk #(
     end else if ((unstarted == 3'd0) && !chosen) begin
       slot_pend <= 0;
     end else begin
-      slot_pend <= slot_pend + ((chosen && ((cand_kind[pick*D2_KIND_W+:D2_KIND_W] == KIND_ADMM) ||
+      slot_pend <= slot_pend + ((chosen && !pick_drain && ((cand_kind[pick*D2_KIND_W+:D2_KIND_W] == KIND_ADMM) ||
           (cand_kind[pick*D2_KIND_W+:D2_KIND_W] == KIND_AUTO))) ? 1 : 0) -
           ((sch_adm_start_valid && (slot_pend > 0)) ? 1 : 0);
     end
@@ -500,7 +533,7 @@ module mtr_sched_chk #(
       share_on <= 1'b1;
       share_skip <= 1'b0;
       pre <= 1'b1;
-      pre_starts <= unstarted + {2'd0, chosen} - {2'd0, first_op};
+      pre_starts <= unstarted + {2'd0, chosen};
       cycles <= 0;
       x_pre <= 0;
       x_slack <= 0;
@@ -517,14 +550,14 @@ module mtr_sched_chk #(
       if (sch_ap_pf_drop || ap_sch_pf_fault || (gate != {TEN{1'b0}})) begin
         share_skip <= 1'b1;
       end
-      if (pre && first_op) begin
+      if (pre && item_start) begin
         if (pre_starts == 3'd0) begin
           pre <= 1'b0;
         end else begin
           pre_starts <= pre_starts - 1'b1;
         end
       end
-      if (pre && !(first_op && (pre_starts == 3'd0))) begin
+      if (pre && !(item_start && (pre_starts == 3'd0))) begin
         x_pre <= x_pre + 1;
       end else if (tile_now) begin
         tiles_run <= tiles_run + 1;
@@ -533,21 +566,25 @@ module mtr_sched_chk #(
         x_slack <= x_slack + 1;
       end
       if (chosen && !choose_rsv) begin
-        x_slack <= x_slack + full_cost(pick_n) + (apply_held && !pre ? 1 : 0);
+        x_slack <= x_slack + choice_hold + (apply_held && !pre ? 1 : 0);
       end
-      if (chosen && choose_rsv && pick_admm) begin
-        tiles_charged <= tiles_charged + tile_ops(pick_n, pick_iter);
+      if (chosen && choose_rsv && pick_admm && !pick_drain) begin
+        tiles_charged <= tiles_charged + choice_tiles;
       end
       for (u = 0; u < TEN; u = u + 1) begin
         since_choice[u] <= choose_gnt[u] ? 0 : since_choice[u] + 1;
         if (choose_gnt[u]) begin
-          tile_cost_last[u] <= tile_ops(pick_n, pick_iter);
+          tile_cost_last[u] <= choice_tiles;
         end
         if (auto_admm[u]) begin
           tiles_charged <= tiles_charged + ((deficit[u] > tile_cost_last[u]) ?
               tile_cost_last[u] : deficit[u]);
         end
-        if (cand_rdy[u]) begin
+        if (cand_rdy[u] && cand_drain[u]) begin
+          if (int'(cand_cost[u*CYC_W+:CYC_W]) > offer_max[u]) begin
+            offer_max[u] <= int'(cand_cost[u*CYC_W+:CYC_W]);
+          end
+        end else if (cand_rdy[u]) begin
           if (full_cost(cand_n[u*BATCH_PRB_W+:BATCH_PRB_W]) + ((cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_ADMM) ||
               (cand_kind[u*D2_KIND_W+:D2_KIND_W] == KIND_AUTO) ?
               tile_ops(cand_n[u*BATCH_PRB_W+:BATCH_PRB_W], cand_iter[u*ITER_W+:ITER_W]) : 0) > offer_max[u]) begin
@@ -573,8 +610,7 @@ module mtr_sched_chk #(
   );
   always @(posedge clk) begin
     if (rst_n && chosen) begin
-      mtr_sched_choice(pick, int'(choose_rsv), full_cost(pick_n) + (pick_admm ? tile_ops(pick_n, pick_iter) : 0),
-                       deficit[pick]);
+      mtr_sched_choice(pick, int'(choose_rsv), choice_cost, deficit[pick]);
     end
   end
 `endif
@@ -723,7 +759,7 @@ module mtr_sched_chk #(
         end else begin
           quantum_q <= quantum;
           if (choose_gnt[t]) begin
-            late_cost <= tile_ops(pick_n, pick_iter);
+            late_cost <= choice_tiles;
           end
           if (turn_round || (quantum != quantum_q)) begin
             charged <= charge_now;
@@ -823,6 +859,114 @@ module mtr_sched_chk #(
     end
   endgenerate
 
+
+  // DRAIN TURNS
+  // A drain offer is L slots long and carries no tile ops, so its choice charges exactly L. Holds
+  // become current in the order of their choices, a tenant has at most one, and a hold slot issues no
+  // op and carries the tenant's tag.
+  localparam HQ = TEN + 1;
+  reg [TEN_W-1:0] hq_ten[0:HQ-1];
+  reg [HQ-1:0] hq_live;
+  reg [TEN-1:0] hold_own;  // tenants with a hold chosen and not yet current or dropped
+  reg hold_slot;  // the slot of this cycle belongs to a hold item
+  integer hq;
+  integer hq_head;
+  reg hq_hit;
+  always @* begin
+    hq_head = HQ;
+    for (hq = HQ - 1; hq >= 0; hq = hq - 1) begin
+      if (hq_live[hq]) begin
+        hq_head = hq;
+      end
+    end
+    hq_hit = (hq_head < HQ) ? (hq_ten[hq_head] == hold_enter_ten) :
+        (chosen && pick_drain && (pick[TEN_W-1:0] == hold_enter_ten));
+  end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hq_live  <= {HQ{1'b0}};
+      hold_own <= {TEN{1'b0}};
+      hold_slot <= 1'b0;
+      for (hq = 0; hq < HQ; hq = hq + 1) begin
+        hq_ten[hq] <= {TEN_W{1'b0}};
+      end
+    end else begin
+      hold_slot <= hold_take;
+      if (hold_enter && (hq_head < HQ)) begin
+        hq_live[hq_head] <= 1'b0;
+        hold_own[hq_ten[hq_head]] <= 1'b0;
+      end
+      for (hq = 0; hq < HQ; hq = hq + 1) begin
+        if (hq_live[hq] && gate_q[hq_ten[hq]]) begin
+          hq_live[hq] <= 1'b0;
+          hold_own[hq_ten[hq]] <= 1'b0;
+        end
+      end
+      // entries shift toward the tail as they are pushed, the head is the oldest live one
+      if (chosen && pick_drain && !(hold_enter && (hq_head == HQ))) begin
+        for (hq = HQ - 1; hq > 0; hq = hq - 1) begin
+          hq_ten[hq]  <= hq_ten[hq-1];
+          hq_live[hq] <= hq_live[hq-1] && !(hold_enter && (hq - 1 == hq_head)) && !gate_q[hq_ten[hq-1]];
+        end
+        hq_ten[0]  <= pick[TEN_W-1:0];
+        hq_live[0] <= 1'b1;
+        hold_own[pick] <= 1'b1;
+      end
+    end
+  end
+  a_drain_one_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) (chosen && pick_drain) |-> !hold_own[pick]);
+  a_hold_order :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_enter |-> hq_hit);
+  a_hold_no_op :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_slot |-> !sch_ap_op_valid);
+  a_hold_tagged :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_slot |-> sch_adm_own_valid);
+  a_hold_cut :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_take |-> !gate_q[hold_ten]);
+  a_own_mmse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_ap_op_valid && (sch_ap_op_meta[OPM_PATH_LSB+:OPM_PATH_W] == PATH_MMSE)) |-> !sch_adm_own_valid);
+  a_own_tile :
+  assert property (@(posedge clk) disable iff (!rst_n) tile_now |-> !sch_adm_own_valid);
+  a_drain_charge :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (chosen && pick_drain) |-> ((choice_cost == pick_len) && (pick_len >= 1) && (pick_len <= BATCH_MAX)));
+
+  // DRAIN COUNTED
+  // The drain cycles charged to a job, egress turns aside, never exceed the drain term of its
+  // admission. The job is the one of the draining slot named with the offer.
+  localparam JOBS = 1 << TAG_JID_W;
+  genvar gj;
+  generate
+    for (gj = 0; gj < TEN; gj = gj + 1) begin : g_drain
+      integer term_of[0:JOBS-1];
+      integer spent[0:JOBS-1];
+      integer j;
+      wire [TAG_JID_W-1:0] d_jid = drain_jid[gj*TAG_JID_W+:TAG_JID_W];
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          for (j = 0; j < JOBS; j = j + 1) begin
+            term_of[j] <= 0;
+            spent[j] <= 0;
+          end
+        end else begin
+          if (sch_csr_cnt_admit[gj]) begin
+            term_of[admit_jid[gj*TAG_JID_W+:TAG_JID_W]] <= int'(admit_term);
+            spent[admit_jid[gj*TAG_JID_W+:TAG_JID_W]] <= 0;
+          end
+          if (choose_gnt[gj] && cand_drain[gj] && !drain_egress[gj]) begin
+            spent[d_jid] <= spent[d_jid] + int'(cand_cost[gj*CYC_W+:CYC_W]);
+          end
+        end
+      end
+      a_drain_counted :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (choose_gnt[gj] && cand_drain[gj] && !drain_egress[gj]) |->
+          (spent[d_jid] + int'(cand_cost[gj*CYC_W+:CYC_W]) <= term_of[d_jid]));
+    end
+  endgenerate
+
 endmodule
 
 bind mtr_sched mtr_sched_chk #(
@@ -888,5 +1032,17 @@ bind mtr_sched mtr_sched_chk #(
     .choose_slot         (choose_slot),
     .sch_gr_est_act      (sch_gr_est_act),
     .sch_gr_est_jid      (sch_gr_est_jid),
-    .sch_gr_est_budget   (sch_gr_est_budget)
+    .sch_gr_est_budget   (sch_gr_est_budget),
+    .cand_drain          (cand_drain),
+    .cand_cost           (cand_cost),
+    .drain_jid           (drain_jid),
+    .drain_egress        (drain_egress),
+    .admit_term          (admit_term),
+    .admit_jid           (admit_jid),
+    .sch_adm_own_valid   (sch_adm_own_valid),
+    .hold_take           (u_issue.hold_take),
+    .hold_enter          (u_issue.hold_promote || u_issue.hold_direct),
+    .hold_enter_ten      (u_issue.hold_promote ? u_issue.q_head_ten : u_issue.pick),
+    .hold_ten            (u_issue.cur_ten),
+    .items_waiting       (u_issue.items_waiting)
 );

@@ -425,6 +425,12 @@ module mtr_sched #(
   wire [TEN-1:0] cand_aslot;
   wire [TEN-1:0] cand_dl;
   wire [TEN-1:0] cand_drain;
+  /* verilator lint_off UNUSEDSIGNAL */  // observed by the bound checker
+  wire [TEN*TAG_JID_W-1:0] drain_jid;
+  wire [TEN-1:0] drain_egress;
+  wire [CYC_W-1:0] admit_term;
+  wire [TEN*TAG_JID_W-1:0] admit_jid;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [TEN-1:0] hold_busy;
   wire [TEN-1:0] ten_item;
   wire [TEN*CYC_W-1:0] cand_cost;
@@ -668,6 +674,10 @@ module mtr_sched #(
       .cand_cost            (cand_cost),
       .cand_tiles           (cand_tiles),
       .cand_drain           (cand_drain),
+      .drain_jid            (drain_jid),
+      .drain_egress         (drain_egress),
+      .admit_term           (admit_term),
+      .admit_jid            (admit_jid),
       .choose_gnt           (choose_gnt),
       .choose_rsv           (choose_rsv),
       .adm_sch_slot_busy    (adm_sch_slot_busy),

@@ -41,6 +41,7 @@ module mtr_sched_admit #(
     commit_type,
     commit_tag,
     commit_job,
+    commit_drain,
     ev_valid,
     ev_tenant,
     ev_code,
@@ -100,6 +101,7 @@ module mtr_sched_admit #(
   output reg [1:0] commit_type;
   output reg [D0_TAG_W-1:0] commit_tag;
   output reg [JOB_W-1:0] commit_job;  // queue entry fields below the type and job id
+  output reg [CYC_W-1:0] commit_drain;  // drain term of the job, for the bound checker
 
   // REFUSAL EVENT
   output reg ev_valid;
@@ -466,6 +468,7 @@ module mtr_sched_admit #(
   reg [NGROUP_W + 1-1:0] s5_fb_total;
   reg [COST_W-1:0] s5_charged;  // charge plus base cost
   reg [COST_W-1:0] s5_extra;
+  reg [CYC_W-1:0] s5_drain;
   reg s5_cmem_over;
 
   wire [COST_W-1:0] s5_total = s5_charged + s5_extra;
@@ -664,6 +667,7 @@ module mtr_sched_admit #(
     s5_budget <= s4_budget;
     s5_fb_total <= s4_fb_total;
     s5_charged <= {{(COST_W - CYC_W) {1'b0}}, s4_charge} + s4_base_cost + s4_drain;
+    s5_drain <= s4_drain[CYC_W-1:0];
     s5_extra        <= (s4_kind == KIND_ADMM) ? s4_tile_cost : (s4_kind == KIND_AUTO) ? s4_auto_cost :
         {COST_W{1'b0}};
     s5_cmem_over <= s4_bank_words > {{(COST_W - CM_W + 1) {1'b0}}, s4_part[CM_W-1:1]};
@@ -716,6 +720,7 @@ module mtr_sched_admit #(
     commit_type   <= s5_type;
     commit_tag    <= s5_tag;
     commit_job    <= s5_job;
+    commit_drain  <= s5_drain;
     ev_tenant     <= s5_ten;
     ev_result     <= s5_result;
     ev_tag        <= s5_tag;

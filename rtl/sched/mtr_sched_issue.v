@@ -231,6 +231,10 @@ module mtr_sched_issue #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [AHEAD_W-1:0] q_sum_next;
   wire q_empty = (q_count == {HCNT_W{1'b0}});
+  /* verilator lint_off UNUSEDSIGNAL */  // observed by the bound checker
+  wire [3:0] items_waiting = {3'd0, nxt_valid} + {{(4 - HCNT_W) {1'b0}}, q_count} +
+      {3'd0, cur_valid && !cur_hold && cur_first};
+  /* verilator lint_on UNUSEDSIGNAL */
   wire hold_promote = cur_free && q_head_valid;
   // The committed batch waits for every hold queued ahead of it.
   wire promote = nxt_valid && !nxt_dead && pf_ok && dm_ready && cur_free && q_empty;

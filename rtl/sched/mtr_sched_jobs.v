@@ -140,6 +140,10 @@ module mtr_sched_jobs #(
     cand_cost,
     cand_tiles,
     cand_drain,
+    drain_jid,
+    drain_egress,
+    admit_term,
+    admit_jid,
     choose_gnt,
     choose_rsv,
     adm_sch_slot_busy,
@@ -340,6 +344,10 @@ module mtr_sched_jobs #(
   output wire [TEN*CYC_W-1:0] cand_cost;
   output wire [TEN*CYC_W-1:0] cand_tiles;
   output wire [TEN-1:0] cand_drain;
+  output wire [TEN*TAG_JID_W-1:0] drain_jid;
+  output wire [TEN-1:0] drain_egress;
+  output wire [CYC_W-1:0] admit_term;  // drain term of the job admitted last
+  output wire [TEN*TAG_JID_W-1:0] admit_jid;
   input wire [TEN-1:0] choose_gnt;
   input wire choose_rsv;
   input wire [TEN*SLOT_N-1:0] adm_sch_slot_busy;
@@ -482,6 +490,7 @@ module mtr_sched_jobs #(
       .commit_type        (commit_type),
       .commit_tag         (commit_tag),
       .commit_job         (commit_job),
+      .commit_drain       (admit_term),
       .ev_valid           (push_ev_valid),
       .ev_tenant          (push_ev_tenant),
       .ev_code            (push_ev_code),
@@ -752,6 +761,8 @@ module mtr_sched_jobs #(
           .adm_start(sch_adm_start_valid && (sch_adm_start_tenant == t)),
           .adm_start_aslot(sch_adm_start_aslot),
           .adm_start_jid(sch_adm_start_meta[OPM_JID_LSB+:TAG_JID_W]),
+          .drain_jid(drain_jid[t*TAG_JID_W+:TAG_JID_W]),
+          .drain_egress(drain_egress[t]),
           .pop(sch_io_rd_valid && (sch_io_rd_tenant == t)),
           .lastj_issued(sch_io_rd_valid && sch_ap_op_meta[OPM_LASTJ_BIT] && (sch_io_rd_tenant == t)),
           .dl_lastj_issued(sch_io_lrd_valid && sch_ap_op_meta[OPM_LASTJ_BIT] && (sch_io_lrd_tenant == t)),
@@ -823,6 +834,7 @@ module mtr_sched_jobs #(
   endgenerate
 
   assign sch_csr_cnt_admit = admit_pulse;
+  assign admit_jid = alloc_jid;
 
   // DL SKIPS AND TERMS
   mtr_sched_rr #(

@@ -117,6 +117,8 @@ module mtr_sched_ten #(
     adm_start,
     adm_start_aslot,
     adm_start_jid,
+    drain_jid,
+    drain_egress,
     pop,
     lastj_issued,
     lastj_jid,
@@ -303,6 +305,8 @@ module mtr_sched_ten #(
   input wire adm_start;  // a batch of the tenant starts in an ADMM slot
   input wire adm_start_aslot;
   input wire [TAG_JID_W-1:0] adm_start_jid;
+  output reg [TAG_JID_W-1:0] drain_jid;  // job of the batch that the offered drain serves
+  output reg drain_egress;  // the offered drain is an egress turn
 
   // ISSUE FEEDBACK
   input wire pop;
@@ -587,9 +591,7 @@ module mtr_sched_ten #(
   reg off_rsv;
   reg off_dl;
   reg off_drain;
-  /* verilator lint_off UNUSEDSIGNAL */  // kept for the bound checker
-  reg off_egress;
-  /* verilator lint_on UNUSEDSIGNAL */
+
   reg [CYC_W-1:0] off_cost;
   reg [CYC_W-1:0] off_tiles;
   /* verilator lint_off UNUSEDSIGNAL */  // the class of the offer, kept for the bound checker
@@ -614,7 +616,8 @@ module mtr_sched_ten #(
     off_cost <= batch_rdy ? sel_cost : drain_len;
     off_tiles <= !batch_rdy ? {CYC_W{1'b0}} : sel_dl ? dl_tiles : ul_tiles;
     off_need <= batch_rdy ? sel_need : drain_len;
-    off_egress <= ul_size_short;
+    drain_egress <= ul_size_short;
+    drain_jid <= slot_jid[drain_aslot];
   end
 
   assign cand_cost  = off_cost;
