@@ -18,7 +18,8 @@ module mtr_sched_arb_chk #(
     cand_rsv,
     choose_gnt,
     choose_rsv,
-    extra
+    extra,
+    drain
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -39,6 +40,7 @@ module mtr_sched_arb_chk #(
   input wire choose_gnt;
   input wire choose_rsv;
   input wire [CYC_W-1:0] extra;
+  input wire drain;  // the offer is a drain turn
 
   reg past_valid;
   always @(posedge clk or negedge rst_n) begin
@@ -58,6 +60,12 @@ module mtr_sched_arb_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) cand_rdy |-> (cand_rsv == (deficit >= need)));
   a_need_covers_cost :
   assert property (@(posedge clk) disable iff (!rst_n) cand_rdy |-> (need >= cost));
+
+  // DRAIN OFFERS
+  // A drain turn of L slots is charged L and reserved exactly when the deficit covers L.
+  a_drain_cost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cand_rdy && drain) |-> ((cost == need) && (cost != {CYC_W{1'b0}}) && (cost <= BATCH_MAX)));
 
   // DEFICIT CHANGES
   a_load :
@@ -106,5 +114,6 @@ bind mtr_sched_ten mtr_sched_arb_chk #(
     .cand_rsv  (cand_rsv),
     .choose_gnt(choose_gnt),
     .choose_rsv(choose_rsv),
-    .extra     (auto_admm ? auto_extra : {CYC_W{1'b0}})
+    .extra     (auto_admm ? auto_extra : {CYC_W{1'b0}}),
+    .drain     (cand_drain)
 );
