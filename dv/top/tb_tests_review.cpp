@@ -779,8 +779,9 @@ void test_admm_mmse_mix(Env& env) {
   const int symbols = 3;
   m.bring_up(0x3, sym, [&](int t, mtr::TenantCfg& c) {
     c.kinds = 0xF;
-    // The MMSE carrier's RSV is the least that passes the share check beside 5,800.
-    c.rsv = uint16_t(t == 0 ? 5800 : 3744);
+    // The ADMM carrier takes its cost with the drain term, and the MMSE carrier the least RSV that
+    // passes the share check beside it.
+    c.rsv = uint16_t(t == 0 ? 5856 : 3776);
     c.rate = 100;
     c.ul_deadline = uint16_t(2 * sym);
     c.cmem_base = t == 0 ? 0 : 4352;
