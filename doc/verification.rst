@@ -1372,6 +1372,165 @@ open packets of a counted tenant leave only by pops, skips and closes) fire
 on the old hold in the ``mtr_io`` unit test and in
 ``top_small/arb_disable_live``.
 
+Drain-turn tests
+----------------
+
+These tests check the drain turns of the scheduling specification
+(``dv/top/tb_tests_drain.cpp``, and ``arb_auto_late_mmse`` beside
+``arb_auto_late``). A probe bound to ``mtr_admm`` logs every batch start
+(``sch_adm_start_*``), tile op (``adm_ap_tile_valid`` with its first flag),
+iteration pulse (``adm_csr_cnt_iter``), final vector (``adm_dm_valid`` with
+``adm_dm_meta``) and ``csr_ten_rst``, and one bound to ``mtr_demap`` every
+demapped ADMM vector on ``dm_io_valid``. Batches iterate one at a time in
+start order, so a tile op with the first flag begins the next started
+batch, and a tenant's batches drain in its own start order. A batch whose
+tile ops, iteration pulses or final vectors do not add up fails the test.
+
+* The drain wait of a batch runs from its last tile op to its last vector
+  on ``dm_io_valid``, against the model's ``drain_wait_bound`` with the
+  counted quanta. The end of an ADMM job runs from its last tile op to its
+  last vector on ``dm_io_valid``, against ``job_end_drain_bound``.
+* A drain turn is a choice of the choice hook that no prefetch of its
+  tenant follows in the next cycle, and it counts against the job of the
+  tenant's oldest batch that has finished iterating and not yet drained.
+* Ring peaks of ADMM and AUTO tenants are checked against the bound of the
+  model's ``drain_ring_load``.
+
+The MMSE tenant B of the backlog tests runs jobs that its reservation
+admits in every interval (the model's admission charge of each interval is
+printed), at the RATE that the share check allows beside the others. Its
+antenna ring fills behind held ``llr_m`` credits, then its vectors arrive at
+that rate. Each test prints how long B keeps two batches in its ring and
+fails when that is not longer than the bound it checks, because the case
+then shows nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - size
+     - what it covers
+   * - arb_auto_drain
+     - both
+     - AUTO A at K = 8 with every group ADMM, three one-batch jobs after
+       the release of B's credits (symbol of 11,400 cycles, B seven jobs of
+       112 PRBs per symbol at 8 x 4, three of 263 at full size). Every drain
+       wait of A within the bound, A's and B's LLRs exact, no abort, A's
+       ring peak within its bound
+   * - arb_auto_late_mmse
+     - 8 x 4
+     - arb_auto_late with B running MMSE jobs from its backlog: the debt
+       pairs of the late AUTO charge, and S's drain waits within the bound
+   * - arb_drain_job_end
+     - full
+     - ADMM A at K = 1 on 5-PRB jobs (batches of 48 and 12), so both slots
+       drain when the job's last tile op issues. The job's last vector
+       within ``job_end_drain_bound``. At 8 x 4 two drain turns allow more
+       than B's backlog can last in 2,048 ring entries and 16 queued jobs
+   * - arb_drain_reset
+     - 8 x 4
+     - A as in arb_auto_drain. A learning run finds A's first drain turn,
+       a run with an early reset measures the cycles from the
+       ``HOST_TEN_RST`` write to ``csr_ten_rst``, and two runs place the
+       pulse on the middle final vector of that turn and on its choice. No
+       final vector of A after the cycle that follows the pulse, then a new
+       bank and a new AUTO job of A in the next slot beside B's backlog,
+       which must take a drain turn and match the model. B's packets equal
+       B alone in every run
+   * - arb_drain_egress
+     - 8 x 4
+     - ADMM T at K = 2 on eight one-batch 256-QAM jobs beside B at 256-QAM
+       loading ``llr_m``, 10% TREADY low. A turn counts as an egress turn
+       when T held fewer than two ADMM slots and its next batch's vectors
+       were in its ring. At a 152-beat partition no egress turn, at 100
+       beats at least one, and every job drains exactly
+   * - arb_admm_cover
+     - 8 x 4
+     - ADMM T at K = 3 beside ADMM U at K = 8 (the layout size's 40 MHz
+       tenant) and MMSE M with a full ring. At most two drain turns per job
+       of T, no abort, T's packets the same as T alone
+   * - isolation_drain
+     - 8 x 4
+     - seeded scenarios of AUTO A and ADMM C (K, PRBs and job spacing
+       drawn) beside B's backlog of drawn size, run with and without B. A's
+       and C's packets the same in both, no abort, drain waits and ring
+       peaks within the model's bounds. ``make test-isolation`` runs 40
+       scenarios from seed 4000, ``make test`` 4
+
+Existing tests with ADMM or AUTO tenants now check their ring peaks
+against ``drain_ring_load``: ``mix4``, ``isolation_admm_load`` and
+``isolation_admm_fast`` (every tenant), ``four_tenants_admm`` and
+``admm_mmse_mix`` (the ADMM tenant, the others printed) and
+``isolation_admm`` (the steady ADMM and AUTO tenants, with the smallest
+margin over the scenarios printed).
+
+Results at the design before the drain turns, and with the drain-turn
+scheduler merged (bounds from the model):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - before, 8 x 4
+     - before, full size
+     - with drain turns
+   * - arb_auto_drain
+     - 198
+     - fails: drain wait 8,120 cycles, bound 4,203
+     - fails: 8,900, bound 2,365
+     - pass: 1,256 of 4,203 at 8 x 4, 632 of 2,365 at full size, ring peak
+       48 of 268 and 245
+   * - arb_auto_late_mmse
+     - 199
+     - fails: drain wait 7,160, bound 3,702, no debt pair
+     - not run
+     - pass: 584 of 3,702, four debt pairs
+   * - arb_drain_job_end
+     - 203
+     - not run
+     - fails: job end 8,189 cycles, bound 4,680
+     - pass: 629 of 4,680, all three jobs end with both slots draining
+   * - arb_drain_reset
+     - 202
+     - fails: no drain turn of A to place the reset in
+     - not run
+     - pass: pulses at the turn's middle vector and at its choice, two
+       drain turns of A in the next slot each time
+   * - arb_drain_egress
+     - 201
+     - fails at 100 beats: no drain turn
+     - not run
+     - pass: 152 beats 7 turns and none for egress, 100 beats 8 turns and
+       one for egress
+   * - arb_admm_cover
+     - 200
+     - pass: no drain turn
+     - not run
+     - pass: one drain turn of T beside U and M, at most one per job
+   * - isolation_drain
+     - 4000
+     - pass, 4 scenarios, longest drain wait 3,560 cycles
+     - not run
+     - pass, 4 scenarios, smallest drain margin 4,424 cycles, smallest
+       ring margin 15 entries
+
+With the drain turns merged we ran the whole top-level list at both sizes.
+Besides ``arb_shift_ring`` (a known failure of the host page), four
+existing tests fail there:
+
+* ``cfg_commit_auto`` (both sizes): ``a_drain_counted`` fires. The AUTO
+  bank is built at an ADMM budget of 3, and the UL jobs are pushed after a
+  commit that lowers it to 1, so their drain term counts one ADMM group of
+  48 vectors while each job drains three.
+* ``admm_bundle2_k8`` (both sizes): the job planned to fill the
+  reservation with batch costs alone now costs 48 more with its drain term
+  and is refused with ``VE_ADMIT``.
+* ``four_tenants_admm`` at full size and ``isolation_admm_load`` at 8 x 4:
+  the drain term and the share check at twice the rate of a short quantum
+  raise the reservations above ``SYM_CYCLES``, so the model's host page
+  refuses the settings.
+
 Isolation tests on the turn credits
 -----------------------------------
 
@@ -1394,10 +1553,10 @@ against ``ring_peak_bound``.
   more than 2,048 entries, so the layout-size forms of ``mix4``,
   ``isolation_mix``, ``isolation_admm`` and the ADMM-load tests run half the
   carriers at half the rates.
-* The peaks of AUTO tenants are printed and not checked, because their
-  drain wait behind other tenants' MMSE batches has no bound yet. Every
-  other tenant's peak is checked against its bound with its own load
-  (``own_load``).
+* The peaks of ADMM and AUTO tenants are checked against the model's
+  bound with their own load, the drain term and the other tenants' tile
+  ops (``drain_ring_load``, see the drain-turn tests), and those of MMSE
+  tenants where they were checked before.
 * Latency allowances come from ``arb_first_op_bound`` with the quanta of the
   enabled tenants.
 

@@ -690,8 +690,11 @@ void test_arb_debt(Env& env) {
   p.sym = kFullSize ? 11400 : 3000;
   const DebtRun r = run_debt(env, p);
   load_logs(r);
+  // drain turns of S are charged their length and are not batches
+  const std::vector<uint64_t> turns = drain_turns(kS, r.choices, r.events);
   for (const Choice& c : r.choices) {
-    if (c.tenant == kS && c.cost != mtr::cost_max(sz)) env.fail(say("S charged %d at its choice, the model's batch cost is %d", c.cost, mtr::cost_max(sz)));
+    if (c.tenant != kS || std::binary_search(turns.begin(), turns.end(), c.cycle)) continue;
+    if (c.cost != mtr::cost_max(sz)) env.fail(say("S charged %d at its choice, the model's batch cost is %d", c.cost, mtr::cost_max(sz)));
   }
   debt_pairs(env, r, "ADMM debt", {}, 2);
   debt_waits(env, r, "ADMM debt", {}, true);

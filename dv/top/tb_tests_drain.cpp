@@ -201,8 +201,9 @@ void bring_up(BacklogBench& bb) {
 
 // Jobs of slot s: the EST jobs, B's jobs of b_symbols symbols and A's jobs, pushed once the
 // model's admission accepts them; then B's prefill and release and A's jobs after it. each_cycle
-// runs in every cycle of the main loop with the release cycle (0 before it).
-Phase run_phase(BacklogBench& bb, int s, uint64_t seed, const std::function<void(uint64_t)>& each_cycle = {}) {
+// runs in every cycle of the main loop with the release cycle (0 before it), and A's vectors stop
+// from the first cycle in which it returns true.
+Phase run_phase(BacklogBench& bb, int s, uint64_t seed, const std::function<bool(uint64_t)>& each_cycle = {}) {
   Env& env = bb.env;
   Multi& m = bb.m;
   const BacklogPlan& p = bb.p;
@@ -283,7 +284,10 @@ Phase run_phase(BacklogBench& bb, int s, uint64_t seed, const std::function<void
     if (out.from != 0 && out.busy_for == 0 && ring_levels().level[kB][0] < 2 * mtr::batch_hold(m.b.sz))
       out.busy_for = env.cycle() - out.from;
     if (out.from != 0) out.a_level.push_back(ring_levels().level[kA][0]);
-    if (each_cycle) each_cycle(out.from);
+    if (each_cycle && each_cycle(out.from)) {
+      feed.set_target(kA, 0);
+      env.ant.flush_tenant(kA);
+    }
     feed.step();
     env.step();
     m.b.check_packets();
@@ -669,6 +673,8 @@ void test_arb_admm_cover(Env& env) {
 // in the next slot, again beside B's backlog, which must drain through a
 // drain turn and match the model. B's packets must be the same in every run
 // and in a run of B alone.
+// Cycles are counted from the release of B's credits in the first slot, which comes at the same
+// point of every run.
 struct ResetRun {
   std::vector<std::vector<uint32_t>> b_packets;
   std::vector<uint64_t> turns;        // A's drain turns of the first slot
@@ -679,6 +685,7 @@ struct ResetRun {
 };
 
 ResetRun run_reset(Env& env, unsigned mask, int64_t reset_at) {
+  // reset_at and every cycle of the result count from the release in the first slot
   BacklogPlan p = backlog_plan();
   p.a_jobs = 2;
   BacklogBench bb(env, p, mask);
@@ -687,30 +694,41 @@ ResetRun run_reset(Env& env, unsigned mask, int64_t reset_at) {
   const bool with_a = (mask >> kA) & 1;
   const int s1 = (env.slot() + 1) & 0xFF;
   bool reset_done = false;
-  const Phase first = run_phase(bb, s1, env.seed, [&](uint64_t) {
-    if (reset_at < 0 || reset_done || env.cycle() != uint64_t(reset_at)) return;
+  uint32_t drops = 0;  // of A up to the end of its reset, from vectors that met no job
+  const Phase first = run_phase(bb, s1, env.seed, [&](uint64_t from) {
+    if (reset_at < 0 || reset_done || from == 0 || env.cycle() != from + uint64_t(reset_at)) return reset_done;
     reset_done = true;
-    out.reset_write = env.cycle();
+    out.reset_write = env.cycle() - from;
     bb.m.b.scored[kA] = false;
     bb.m.b.expected[kA].clear();
     bb.m.b.completions[kA].clear();
     env.write(kHostTenRst, 1u << kA);
+    return true;
   });
   for (const DrainEvent& e : first.drain) {
-    if (e.kind == kDrainReset && e.tenant == kA && out.reset_pulse == 0) out.reset_pulse = e.cycle;
+    if (e.kind == kDrainReset && e.tenant == kA && out.reset_pulse == 0 && e.cycle >= first.from)
+      out.reset_pulse = e.cycle - first.from;
   }
-  out.turns = drain_turns(kA, first.choices, first.events);
-  out.drain = first.drain;
+  for (uint64_t c : drain_turns(kA, first.choices, first.events)) out.turns.push_back(c - first.from);
+  for (DrainEvent e : first.drain) {
+    if (e.cycle < first.from) continue;
+    e.cycle -= first.from;
+    out.drain.push_back(e);
+  }
   bb.m.b.check_completions(kB, 40000);
   if (with_a && reset_at < 0) bb.m.b.check_completions(kA, 40000);
 
   // After a reset A's entries are all RESET and its banks empty, so it starts again with a new bank
   if (reset_at >= 0) {
     if (!reset_done) env.fail("the soft reset of A was not written");
+    int late = 0;
+    for (const DrainEvent& e : out.drain) late += e.kind == kDrainFinal && e.tenant == kA && e.cycle > out.reset_pulse + 1 ? 1 : 0;
+    if (late) env.fail(say("%d final vectors of A sent after the cycle that follows its csr_ten_rst", late));
     env.wait_until([&] { return (env.read(kHostTenRst) & 1) == 0; }, 200, "end of the soft reset");
     const int popped = bb.m.pop_all(kA);
     env.note(say("A's soft reset at cycle %llu, %d entries popped", (unsigned long long)out.reset_pulse, popped));
     bb.m.banks[kA].reset();
+    drops = env.read(tenant_reg(kA, kCntDrop));
     bb.m.b.received_log[kA].clear();
     env.sink.packets[kA].clear();
     bb.m.b.scored[kA] = true;
@@ -720,7 +738,18 @@ ResetRun run_reset(Env& env, unsigned mask, int64_t reset_at) {
   for (int t : {kA, kB}) {
     if (!((mask >> t) & 1)) continue;
     bb.m.b.check_completions(t, 40000);
-    check_clean(bb.m, t, t == kA && reset_at >= 0 ? std::vector<int>{mtr::ST_RESET} : std::vector<int>{});
+    if (t == kB || reset_at < 0) {
+      check_clean(bb.m, t);
+      continue;
+    }
+    // A's vectors that were on their way at the reset are dropped, and none after it
+    const uint32_t now = env.read(tenant_reg(kA, kCntDrop));
+    env.note(say("A: %u vectors dropped at its soft reset", drops));
+    if (now != drops) env.fail(say("A dropped %u vectors after its soft reset", now - drops));
+    for (int st = 1; st < 8; ++st) {
+      const uint32_t n = env.read(tenant_reg(kA, kCntAbort + 4 * uint32_t(st)));
+      if (st != mtr::ST_RESET && n != 0) env.fail(say("A: CNT_ABORT_%d %u", st, n));
+    }
   }
   if (with_a) check_drain_waits(env, reset_at >= 0 ? "A after its soft reset" : "A", second.batches, kA, bb.quanta);
   for (const LlrPacket& pk : bb.m.b.received_log[kB]) out.b_packets.push_back(packet_words(pk));
@@ -733,9 +762,10 @@ void test_arb_drain_reset(Env& env) {
   if (learn.b_packets != alone.b_packets) env.fail("B's packets beside A differ from B alone");
   if (learn.turns.empty()) env.fatal("A was given no drain turn beside B's backlog, the reset cannot be placed in one");
   const uint64_t turn = learn.turns.front();
-  env.note(say("A's first drain turn chosen at cycle %llu", (unsigned long long)turn));
+  env.note(say("A's first drain turn chosen %llu cycles after the release of B's credits", (unsigned long long)turn));
 
   // The write-to-pulse latency, from a write placed well before the turn
+  if (turn < 600) env.fatal("A's first drain turn comes too soon after the release to place a write before it");
   const ResetRun probe = run_reset(env, 0x3, int64_t(turn) - 400);
   if (probe.reset_pulse == 0) env.fatal("no csr_ten_rst of A seen after the HOST_TEN_RST write");
   const int64_t latency = int64_t(probe.reset_pulse) - int64_t(probe.reset_write);

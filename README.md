@@ -242,26 +242,6 @@ Not built or not run yet:
   size builds (the 32 cmem sub-banks, for example) is not measured except
   in `mtr_demap`.
 
-Failing tests, listed in `dv/known_failures.txt` until the drain turns land:
-
-- `arb_auto_drain` at both sizes: an AUTO tenant's ADMM batch drains
-  8,900 cycles after its last tile op at full size (8,120 at 8 antennas
-  and 4 layers) beside an admitted MMSE backlog, against drain bounds of
-  2,365 and 4,203, because its drain only gets the demapper cycles that
-  the MMSE batches leave free.
-- `arb_auto_late_mmse` at 8 antennas and 4 layers: the same wait, 7,160
-  cycles against 3,702, for the late-AUTO-charge case beside an MMSE
-  neighbour.
-- `arb_drain_job_end` at full size: an ADMM job whose last two batches
-  both drain beside the MMSE backlog ends 8,189 cycles after its last tile
-  op, against two drain turns of 4,680.
-- `arb_drain_reset` at 8 antennas and 4 layers: the tenant is given no
-  drain turn beside the MMSE backlog, so the soft resets cannot be placed
-  in one.
-- `arb_drain_egress` at 8 antennas and 4 layers: with a 100-beat egress
-  partition the ADMM tenant is given no drain turn while its next batch
-  cannot fit the partition beside the undrained one.
-
 Limitations:
 
 - The bank start that `mtr_cmem` returns with a claim or bind follows the
@@ -271,10 +251,9 @@ Limitations:
 - The ring check of the host page covers a tenant whose batches cost one
   array cycle per vector. A tenant at ADMM, AUTO or short groups needs more
   ring of its own (microarchitecture, ingress backlog), which the host must
-  give it, and otherwise only that tenant's ring can overflow. The drain
-  wait of an AUTO tenant behind other tenants' MMSE batches has no bound
-  yet, so the top-level tests print the ring peaks of AUTO tenants without
-  checking them.
+  give it, and otherwise only that tenant's ring can overflow. The
+  top-level tests check the ring peaks of ADMM and AUTO tenants against the
+  model's bound with that own ring and the drain turns.
 - At 8 antennas and 4 layers four tenants fit the 2,048 ring entries up to
   about 120 MHz in all, so the layout-size forms of `mix4`,
   `isolation_mix`, `isolation_admm` and the ADMM-load tests run half the
@@ -285,17 +264,17 @@ Limitations:
   can then wait for egress room at its share of `llr_m`. The host page
   does not check the egress rule, because a tenant's beats per symbol come
   from its jobs, and an undersized partition delays only that tenant.
-- The drain of a tenant's ADMM batch uses only demapper cycles that no
-  MMSE op takes. An AUTO tenant, or one whose MMSE batch follows an ADMM
-  batch, waits for that drain without requesting, while other tenants'
-  back-to-back MMSE batches can take every demapper cycle, so its wait and
-  its own ring depend on the other tenants' MMSE backlog (the open row of
-  the arbiter revision in the design review notes). `arb_auto_late` saw
-  such a wait of about 7,400 cycles at 8 antennas and 4 layers beside a
-  backlogged MMSE tenant and now uses a DL neighbour. The fix, drain turns
-  with an owner for every free demapper cycle, has a plan that passed its
-  second review (design review notes, "Review of the drain turn") and is
-  being built. It is not on this tree.
+- Drain turns give an ADMM or AUTO tenant the demapper cycles that its
+  drains need (interface specification, "Drain turns"). Before them an
+  AUTO tenant's drain waited 8,900 cycles at full size (8,120 at 8
+  antennas and 4 layers) behind an admitted MMSE backlog, against drain
+  bounds of 2,365 and 4,203. `arb_auto_drain`, `arb_auto_late_mmse`,
+  `arb_drain_job_end`, `arb_drain_reset`, `arb_drain_egress`,
+  `arb_admm_cover` and the `isolation_drain` scenarios cover them. The
+  drain term of admission takes the ADMM budget of the UL job, while its
+  bank holds the ADMM groups of the EST job's budget, so a budget lowered
+  between the two lets a job drain more than its term, and
+  `cfg_commit_auto` fails on the scheduler checker's `a_drain_counted`.
 - `model-ring` fails (known failure). An ADMM K = 3 carrier beside an MMSE
   tenant that pushes without pause peaks at 1,103 ring entries in the
   model's cycle simulation, against the model's bound of 889 from the own
