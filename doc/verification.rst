@@ -1452,7 +1452,8 @@ then shows nothing.
    * - isolation_drain
      - 8 x 4
      - seeded scenarios of AUTO A and ADMM C (K, PRBs and job spacing
-       drawn) beside B's backlog of drawn size, run with and without B. A's
+       drawn, vectors at the RATE the share check allows) beside B's
+       backlog of drawn size, run with and without B. A's
        and C's packets the same in both, no abort, drain waits and ring
        peaks within the model's bounds. ``make test-isolation`` runs 40
        scenarios from seed 4000, ``make test`` 4
@@ -1510,10 +1511,10 @@ scheduler merged (bounds from the model):
      - pass: one drain turn of T beside U and M, at most one per job
    * - isolation_drain
      - 4000
-     - pass, 4 scenarios, longest drain wait 3,560 cycles
+     - not run in this form
      - not run
-     - pass, 4 scenarios, smallest drain margin 4,424 cycles, smallest
-       ring margin 15 entries
+     - pass, 40 scenarios, smallest drain margin 4,378 cycles, smallest
+       ring margin 179 entries
 
 With the drain turns merged we ran the whole top-level list at both sizes.
 Besides ``arb_shift_ring`` (a known failure of the host page), four

@@ -95,6 +95,7 @@ struct BacklogPlan {
   int c_rsv = 0;
   int c_rate = 8;
   int c_ring = 0;
+  bool paced = false;     // A's and C's vectors at their RATE, else each job in one burst
 };
 
 BacklogPlan backlog_plan() {
@@ -278,6 +279,10 @@ Phase run_phase(BacklogBench& bb, int s, uint64_t seed, const std::function<bool
       feed.set_rate(kB, bb.b_per_cycle);
       for (int k = 0; k < p.a_jobs && with_a; ++k) feed.add(&out.jobs[out.a_first + size_t(k)], out.from + 16 + uint64_t(k * p.a_spacing));
       feed.set_target(kA, m.b.cfg[kA].aing_size - 16, out.from);
+      if (p.paced) {
+        feed.set_rate(kA, p.a_rate / 256.0);
+        feed.set_rate(kC, p.c_rate / 256.0);
+      }
       for (int k = 0; k < p.c_jobs && with_c; ++k) feed.add(&out.jobs[out.c_first + size_t(k)], out.from + 16 + uint64_t(k * p.c_spacing));
       feed.set_target(kC, m.b.cfg[kC].aing_size - 16, out.from);
     }
@@ -802,7 +807,8 @@ void test_arb_drain_reset(Env& env) {
 // ISOLATION SCENARIOS WITH DRAIN TURNS
 // Each scenario draws an AUTO tenant A (K, PRBs, job spacing), an ADMM
 // tenant C (K, PRBs, job spacing) and the prefill of B's MMSE backlog from
-// its seed. A and C run once beside B and once without it. Their packets
+// its seed. A and C send at the RATE that the share check allows them, and
+// run once beside B and once without it. Their packets
 // and entries must match the model in both runs and be the same in both,
 // with no abort, every drain within the model's drain bound, and their ring
 // peaks within the model's bound with drain turns.
@@ -842,6 +848,12 @@ BacklogPlan drain_scenario(uint64_t seed) {
   const int b_rate = 256 * q_b / (q_a + q_b + q_c);
   const int most = std::min(p.b_rsv, b_rate * p.sym / 256);
   p.b_jobs_per_symbol = std::min(most / (12 * p.b_prbs), 8);
+  // A and C send at their RATE, which the share check allows and which leaves B's ring room
+  const int sum_q = q_a + q_b + q_c;
+  const int paced_rate = kFullSize ? 24 : 12;
+  p.a_rate = std::min(paced_rate, 256 * q_a / (sum_q * mtr::share_factor(sz, q_a)));
+  p.c_rate = std::min(paced_rate, 256 * q_c / (sum_q * mtr::share_factor(sz, q_c)));
+  p.paced = true;
   // A and C share what B's smallest ring leaves
   const int b_need = mtr::ring_need(sz, b_rate, q_b, q_a + q_b + q_c, 3);
   p.a_ring = p.c_ring = std::min(400, (sz.aing_depth() - b_need) / 2);
@@ -889,9 +901,10 @@ void test_isolation_drain(Env& env) {
     const int fails_before = env.fail_count();
     const uint64_t seed = env.seed + uint64_t(n);
     const BacklogPlan p = drain_scenario(seed);
-    env.note(say("scenario seed %llu: A AUTO K = %d on %d PRBs every %d cycles, C ADMM K = %d on %d PRBs every %d cycles, "
-                 "B %d jobs of %d PRBs per symbol from a backlog of %d", (unsigned long long)seed, p.a_iter, p.a_prbs,
-                 p.a_spacing, p.c_iter, p.c_prbs, p.c_spacing, p.b_jobs_per_symbol, p.b_prbs, p.prefill));
+    env.note(say("scenario seed %llu: A AUTO K = %d on %d PRBs every %d cycles at RATE %d, C ADMM K = %d on %d PRBs every %d "
+                 "cycles at RATE %d, B %d jobs of %d PRBs per symbol from a backlog of %d", (unsigned long long)seed, p.a_iter,
+                 p.a_prbs, p.a_spacing, p.a_rate, p.c_iter, p.c_prbs, p.c_spacing, p.c_rate, p.b_jobs_per_symbol, p.b_prbs,
+                 p.prefill));
     const ScenarioOut beside = run_drain_scenario(env, p, 0x7, seed);
     const ScenarioOut alone = run_drain_scenario(env, p, (1u << kA) | (1u << kC), seed);
     for (int t : {kA, kC}) {
