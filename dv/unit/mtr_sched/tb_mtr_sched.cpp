@@ -9,12 +9,14 @@
 #include <functional>
 #include <set>
 #include <string>
+#include <map>
 #include <memory>
 #include <random>
 #include <vector>
 
 #include "Vmtr_sched.h"
 #include "verilated.h"
+#include "../../model/mtr_model.h"
 
 namespace {
 
@@ -112,7 +114,14 @@ long job_cost(const Desc& d, int bundle_code, int budget) {
     int g = groups < budget ? groups : budget;
     cost += (long)g * d.iter * 12 * b / kTiles;
   }
-  return cost;
+  // drain term of the reference model
+  mtr::Desc md;
+  md.type = d.type, md.prb0 = d.prb0, md.nprb = d.nprb, md.kind = d.kind, md.iter = d.iter;
+  mtr::TenantCfg cfg;
+  cfg.bundle = bundle_code, cfg.admm_budget = budget;
+  mtr::Sizes sz;
+  sz.ant = kAnt, sz.lay = kLay, sz.ten = kTen;
+  return cost + (long)mtr::drain_term(sz, md, cfg);
 }
 
 struct Bank {
@@ -201,6 +210,9 @@ extern "C" void mtr_sched_turn_credit(int tenant, int credit, int quantum) {
   turn_next.quantum[tenant] = quantum;
 }
 
+long choice_cost_last = 0;
+extern "C" void mtr_sched_choice(int, int, int cost, int) { choice_cost_last = cost; }
+
 extern "C" void mtr_sched_turn_choice(int tenant, int requests, int round_end, int reserved) {
   turn_next.cycle = turn_clock ? (long)*turn_clock : 0;
   turn_next.tenant = tenant;
@@ -233,7 +245,24 @@ int main(int argc, char** argv) {
   bool pf_faulting = false;
   bool shadow_full = false;
   bool pf_hold = false;  // apply reports its shadow set busy
-  std::deque<std::pair<uint64_t, uint32_t>> dm_pipe;
+  std::multimap<uint64_t, uint32_t> dm_pipe;
+  // DRAIN MODEL: the testbench plays the drain of mtr_admm (owner of every free demapper cycle, net
+  // drain counts) for the drain cases, from the ADMM detection section of the specification.
+  bool drain_model = false;
+  bool tready_low = false;  // another tenant's ADMM record holds the tile shadow set
+  std::vector<mtr::DrainSlot> dslot(kTen * 2);
+  long drain_from[kTen * 2];
+  uint32_t dslot_meta[kTen * 2] = {};
+  std::map<long, int> tile_slot;   // tile op cycle -> tenant x 2 + slot
+  std::map<long, int> slot_owner;  // array slot -> owner tenant, -1 none, -2 MMSE op
+  uint64_t drain_cnt_in = 0;
+  uint32_t drain_aslot_in = 0;
+  long egr_size[kTen], egr_room_set[kTen];
+  int dslot_nvec[kTen * 2] = {};
+  for (int i = 0; i < kTen * 2; ++i) drain_from[i] = LONG_MAX;
+  for (int i = 0; i < kTen; ++i) egr_size[i] = 2000, egr_room_set[i] = 2000;
+  std::vector<std::pair<long, int>> drain_turns;  // (choice cycle, tenant) of every drain turn
+  std::vector<long> drain_len;
   // ADMM neighbour: tile cycles claimed ahead, the tile shadow set and the batches in flight
   std::set<long> tile_cycles;
   long tile_free_at = 0;
@@ -311,7 +340,7 @@ int main(int argc, char** argv) {
     uint64_t rx_status = 0, lrx_status = 0;
     for (int t = 0; t < kTen; ++t) {
       qset(avail, 12 * t, 12, ten[t].avail);
-      qset(room, 13 * t, 13, 2000);
+      qset(room, 13 * t, 13, egr_room_set[t]);
     }
     dut->io_sch_avail = avail;
     dut->io_sch_egr_room = room;
@@ -350,7 +379,7 @@ int main(int argc, char** argv) {
     dut->ap_sch_pf_ready = (pf_timer < 0) && !shadow_full && !pf_hold;
     dut->ap_sch_pf_kind = pf_kind_now;
     if (tshadow_full && (long)cycle >= tshadow_free_at) tshadow_full = false, tshadow_free_at = LONG_MAX;
-    dut->ap_sch_pf_tready = !tshadow_full;
+    dut->ap_sch_pf_tready = !tshadow_full && !tready_low;
     {
       uint32_t busy = 0;
       for (int t = 0; t < kTen; ++t)
@@ -388,10 +417,18 @@ int main(int argc, char** argv) {
 
     // demapper output
     dut->dm_io_valid = 0;
-    if (!dm_pipe.empty() && dm_pipe.front().first == cycle) {
+    while (!dm_pipe.empty() && dm_pipe.begin()->first < cycle) dm_pipe.erase(dm_pipe.begin());
+    if (!dm_pipe.empty() && dm_pipe.begin()->first == cycle) {
       dut->dm_io_valid = 1;
-      dut->dm_io_meta = dm_pipe.front().second;
-      dm_pipe.pop_front();
+      dut->dm_io_meta = dm_pipe.begin()->second;
+      dm_pipe.erase(dm_pipe.begin());
+    }
+    dut->adm_sch_drain_cnt = drain_cnt_in;
+    dut->adm_sch_drain_aslot = drain_aslot_in;
+    {
+      uint64_t es = 0;
+      for (int t = 0; t < kTen; ++t) qset(es, 13 * t, 13, egr_size[t]);
+      dut->csr_host_egr_size = es;
     }
 
     // cmem answers depend on the request of this cycle
@@ -556,6 +593,7 @@ int main(int argc, char** argv) {
                 aslot, -1);
           tt.busy_from[aslot] = (long)cycle + 1;
           tt.busy_until[aslot] = LONG_MAX;
+          dslot_meta[t * 2 + aslot] = dut->sch_adm_start_meta;
           tt.resv[aslot] = false;
           tt.starts++;
           cur_b_nvec = dut->sch_adm_start_nvec;
@@ -572,11 +610,21 @@ int main(int argc, char** argv) {
         int ntile = (cur_b_ops + kTiles - 1) / kTiles, len = std::max(12, ntile);
         long base = std::max((long)cycle + kDmLatency + 2, tile_free_at);
         for (int i = 0; i < tt.iter; ++i)
-          for (int j = 0; j < ntile; ++j) tile_cycles.insert(base + i * len + j);
+          for (int j = 0; j < ntile; ++j) {
+            tile_cycles.insert(base + i * len + j);
+            tile_slot[base + i * len + j] = t * 2 + cur_b.aslot;
+          }
         tt.tile_ops += (long)tt.iter * ntile;
         tile_free_at = base + (long)(tt.iter - 1) * len + ntile;
         tshadow_free_at = base + 1;
-        tt.busy_until[cur_b.aslot] = tile_free_at + 7 + cur_b_ops;
+        if (drain_model) {
+          drain_from[t * 2 + cur_b.aslot] = tile_free_at - 1 + 11;
+          dslot_nvec[t * 2 + cur_b.aslot] = cur_b_ops;
+          dslot[t * 2 + cur_b.aslot].tile_ops = tt.iter * ntile;
+          dslot[t * 2 + cur_b.aslot].left = 0;
+        } else {
+          tt.busy_until[cur_b.aslot] = tile_free_at + 7 + cur_b_ops;
+        }
       }
       if (!dl_op) {
         check(ten[t].avail > 0, "pop of an empty ring", ten[t].avail, 1);
@@ -585,7 +633,7 @@ int main(int argc, char** argv) {
         op_cycles++;
         if (first_op < 0) first_op = cycle;
         last_op = cycle;
-        dm_pipe.push_back({cycle + kDmLatency, meta});
+        if (!(drain_model && path == 1)) dm_pipe.insert({cycle + kDmLatency, meta});
       }
       if (!dl_op && (meta & (1 << 15))) {
         int jid = (meta >> 2) & 15;
@@ -725,7 +773,62 @@ int main(int argc, char** argv) {
       ten[t].est_prev = est;
       if (ten[t].est_timer > 0) ten[t].est_timer--;
     }
+    // DRAIN MODEL
+    if (drain_model) {
+      const unsigned reset = dut->csr_ten_rst | dut->csr_ten_in_rst;
+      for (int t = 0; t < kTen; ++t) {
+        if (!((reset >> t) & 1)) continue;
+        for (int k = 0; k < 2; ++k) {
+          dslot[t * 2 + k] = mtr::DrainSlot();
+          drain_from[t * 2 + k] = LONG_MAX;
+          if (ten[t].busy_until[k] > (long)cycle) ten[t].busy_until[k] = (long)cycle;
+        }
+      }
+      int owner = -1;
+      auto ts = tile_slot.find((long)cycle);
+      if (tile_cycles.count((long)cycle) && ts != tile_slot.end()) {
+        owner = ts->second / 2;
+        if (dslot[ts->second].tile_ops > 0) dslot[ts->second].tile_ops--;
+        tile_slot.erase(ts);
+      } else if (dut->sch_ap_op_valid && ((dut->sch_ap_op_meta >> 16) & 3) == 0) {
+        owner = -2;
+      } else if (dut->sch_adm_own_valid) {
+        owner = dut->sch_adm_own_tenant;
+      }
+      slot_owner[(long)cycle] = owner;
+      for (int i = 0; i < kTen * 2; ++i) {
+        if (drain_from[i] <= (long)cycle) {
+          dslot[i].left = dslot_nvec[i];
+          dslot[i].since = cycle;
+          drain_from[i] = LONG_MAX;
+        }
+      }
+      // the demapper cycle of the slot 9 cycles back is given out now
+      auto so = slot_owner.find((long)cycle - 8);
+      if (so != slot_owner.end()) {
+        if (so->second != -2) {
+          const int pick = mtr::admm_drain_pick(dslot, so->second, reset);
+          if (pick >= 0) {
+            dm_pipe.insert({(uint64_t)so->first + kDmLatency, dslot_meta[pick]});
+            if (--dslot[pick].left == 0) ten[pick / 2].busy_until[pick % 2] = (long)cycle;
+          }
+        }
+        slot_owner.erase(so);
+      }
+      drain_cnt_in = 0;
+      drain_aslot_in = 0;
+      for (int t = 0; t < kTen; ++t) {
+        int owned = 0;
+        for (auto it = slot_owner.lower_bound((long)cycle - 7); it != slot_owner.end(); ++it)
+          if (it->second == t) ++owned;
+        int a = 0;
+        const int n = mtr::admm_drain_count(dslot, t, owned, (reset >> t) & 1, &a);
+        qset(drain_cnt_in, 6 * t, 6, n);
+        drain_aslot_in |= (uint32_t)a << t;
+      }
+    }
     while (!tile_cycles.empty() && *tile_cycles.begin() < (long)cycle) tile_cycles.erase(tile_cycles.begin());
+
     if (pf_timer >= 0) {
       if (pf_timer == 0) {
         shadow_full = !pf_faulting;
@@ -734,8 +837,13 @@ int main(int argc, char** argv) {
       pf_timer--;
     }
 
+    const size_t turns_before = turn_log.size();
     dut->clk = 1;
     dut->eval();
+    if (turn_log.size() > turns_before && !dut->sch_ap_pf_valid) {
+      drain_turns.push_back({(long)cycle, turn_log.back().tenant});
+      drain_len.push_back(choice_cost_last);
+    }
     dut->clk = 0;
     dut->io_sch_rx_done = rx_done;
     dut->io_sch_rx_status = rx_status;
@@ -1133,6 +1241,190 @@ int main(int argc, char** argv) {
                 dlq_max);
   };
 
+  // DRAIN TURNS
+  // The testbench plays the drain of mtr_admm. Tenant 1 keeps an MMSE backlog, so that tenant 0's
+  // drain only progresses in its own slots and turns. Expected offers come from the model's offer
+  // rules, fed with what the testbench knows of tenant 0 (its count, candidate and room).
+  auto drain_jobs = [&](int t, int kind, int prb0, int nprb, int iter, int mod, int sym_at, int tag, int target) {
+    Desc est;
+    est.type = EST, est.kind = kind, est.slot = target, est.prb0 = 0, est.nprb = 16, est.layers = kLay;
+    est.tag = tag, est.iter = iter;
+    if (sym_at == 0) expect_push("EST job of the drain case", t, est, VE_NONE, ST_OK);
+    Desc ul = est;
+    ul.type = UL, ul.sym = sym_at, ul.prb0 = prb0, ul.nprb = nprb, ul.iter = iter, ul.mod = mod, ul.tag = tag + 1;
+    expect_push("UL job of the drain case", t, ul, VE_NONE, -1);
+    return ul;
+  };
+  auto drain_start = [&](int target) {
+    drain_model = true;
+    for (int t = 0; t < kTen; ++t) set_rsv(t, 60000), ten[t].eager_slot = target;
+    ten[0].iter = 1;
+  };
+  auto mmse_backlog = [&](int target, int sym_at, int tag) {
+    Desc est;
+    est.type = EST, est.kind = MMSE, est.slot = target, est.prb0 = 0, est.nprb = kFlowPrb, est.layers = kLay;
+    est.tag = tag;
+    if (sym_at == 0) expect_push("MMSE EST of the backlog", 1, est, VE_NONE, ST_OK);
+    for (int k = 0; k < 2; ++k) {
+      Desc ul = est;
+      ul.type = UL, ul.sym = sym_at + k, ul.prb0 = 0, ul.nprb = kFlowPrb, ul.mod = 1, ul.tag = tag + 1 + k;
+      expect_push("MMSE backlog", 1, ul, VE_NONE, -1);
+    }
+  };
+  auto count_of = [&](int t) { return (int)qfield(drain_cnt_in, 6 * t, 6); };
+  auto turns_of = [&](int t, long from) {
+    int n = 0;
+    for (const auto& d : drain_turns) n += (d.first >= from && d.second == t);
+    return n;
+  };
+  auto finish = [&](const char* name) {
+    for (int i = 0; i < 12 * kSymCycles; ++i) {
+      bool pending = false;
+      for (int t = 0; t < kTen; ++t) pending = pending || !ten[t].expect.empty();
+      if (!pending) break;
+      run(1);
+    }
+    for (int t = 0; t < kTen; ++t) check(ten[t].expect.empty(), name, ten[t].expect.size(), 0);
+  };
+
+  // A candidate of the draining batch's own ADMM job with a free slot offers no drain, also while
+  // the tile shadow set is held for another tenant's record.
+  auto drain_same_job_case = [&]() {
+    while (!(sym == 2)) run(1);
+    const int target = (slot + 1) & 255;
+    drain_start(target);
+    mmse_backlog(target, 0, 60);
+    drain_jobs(0, ADMM, 0, 8, 1, 1, 0, 50, target);
+    while (ten[0].starts < 1) run(1);
+    const long from = (long)cycle;
+    int window = 0, max_count = 0, offers = 0;
+    tready_low = true;
+    for (int i = 0; i < 600; ++i) {
+      run(1);
+      mtr::DrainOfferState st;
+      st.count = count_of(0);
+      st.same_job_free = !(ten[0].resv[0] || ten[0].resv[1]) &&
+                         ((long)cycle > ten[0].busy_until[1] || (long)cycle > ten[0].busy_until[0]);
+      st.batch_ready = false;
+      offers += mtr::drain_offer(st) > 0;
+      if (st.count > 0) ++window, max_count = std::max(max_count, st.count);
+    }
+    tready_low = false;
+    const int turns = turns_of(0, from);
+    check(window > 0, "drain count of the same job's batch shown", window, 1);
+    check(turns == offers, "drain turns with the same job's batch waiting, against the model", turns, offers);
+    check(turns == 0, "no drain turn for the same job's batch", turns, 0);
+    finish("same-job drain case completions");
+    std::printf("drain_same_job: %d cycles with count up to %d, %d drain turns while the next batch waited\n",
+                window, max_count, turns);
+  };
+
+  // Room short for the next job's batch offers a drain only when the room test fails even against the
+  // whole partition: none at 152 beats, an egress turn at 100.
+  auto drain_room_case = [&]() {
+    while (!(sym == 2)) run(1);
+    const int target = (slot + 1) & 255;
+    drain_start(target);
+    mmse_backlog(target, 0, 70);
+    mmse_backlog(target, 2, 73);
+    const int sizes[2] = {152, 100};
+    for (int k = 0; k < 2; ++k) {
+      drain_jobs(0, ADMM, 0, 4, 1, 3, 2 * k, 80 + 4 * k, target);
+      drain_jobs(0, ADMM, 4, 4, 1, 3, 2 * k + 1, 82 + 4 * k, target);
+      while (ten[0].starts < 2 * k + 1) run(1);
+      egr_size[0] = sizes[k];
+      egr_room_set[0] = sizes[k] - 1;
+      const long from = (long)cycle;
+      int window = 0, offers = 0;
+      for (int i = 0; i < 500 && ten[0].starts < 2 * k + 2; ++i) {
+        run(1);
+        mtr::DrainOfferState st;
+        st.count = count_of(0);
+        st.room_alone = true;
+        st.size_short = sizes[k] < 152;
+        offers += mtr::drain_offer(st) > 0;
+        window += st.count > 0;
+      }
+      const int turns = turns_of(0, from);
+      check(window > 0, "drain count shown with the room short", window, 1);
+      if (offers == 0) check(turns == 0, "no drain turn with the room short at 152 beats", turns, 0);
+      else check(turns >= 1, "egress turn with the room short at 100 beats", turns, 1);
+      std::printf("drain_room: partition %d, %d cycles with a count, model offers in %d, %d drain turns\n", sizes[k],
+                  window, offers, turns);
+      egr_size[0] = 2000;
+      egr_room_set[0] = 2000;
+      finish("room drain case completions");
+    }
+  };
+
+  // A job whose last two batches drain at once (48 then 12 vectors) takes two turns, within its term.
+  auto drain_two_slots_case = [&]() {
+    while (!(sym == 2)) run(1);
+    const int target = (slot + 1) & 255;
+    drain_start(target);
+    mmse_backlog(target, 0, 90);
+    const long from = (long)cycle;
+    Desc ul = drain_jobs(0, ADMM, 0, 5, 1, 1, 0, 100, target);
+    int both = 0;
+    for (int i = 0; i < 12 * kSymCycles && !ten[0].expect.empty(); ++i) {
+      run(1);
+      both += dslot[0].left > 0 && dslot[1].left > 0;
+    }
+    finish("two-slot drain case completions");
+    mtr::Desc md;
+    md.type = mtr::JOB_UL, md.prb0 = ul.prb0, md.nprb = ul.nprb, md.kind = mtr::KIND_ADMM, md.iter = 1;
+    mtr::TenantCfg cfg;
+    cfg.bundle = bundle_code;
+    mtr::Sizes sz;
+    sz.ant = kAnt, sz.lay = kLay, sz.ten = kTen;
+    const long term = mtr::drain_term(sz, md, cfg);
+    long spent = 0;
+    int turns = 0;
+    for (size_t i = 0; i < drain_turns.size(); ++i)
+      if (drain_turns[i].first >= from && drain_turns[i].second == 0) spent += drain_len[i], ++turns;
+    check(both > 0, "both slots of the job draining at once", both, 1);
+    check(turns == 2, "two drain turns at the end of the job", turns, 2);
+    check(spent <= term, "drain cycles of the job within its term", spent, term);
+    std::printf("drain_two_slots: %d turns, %ld drain cycles against a term of %ld\n", turns, spent, term);
+  };
+
+  // A drain turn cut by a soft reset midway, then a new ADMM job of the tenant that must drain.
+  auto drain_reset_case = [&]() {
+    while (!(sym == 2)) run(1);
+    int target = (slot + 1) & 255;
+    drain_start(target);
+    mmse_backlog(target, 0, 110);
+    drain_jobs(0, ADMM, 0, 4, 1, 1, 0, 120, target);
+    const long from = (long)cycle;
+    for (int i = 0; i < 4 * kSymCycles && turns_of(0, from) == 0; ++i) run(1);
+    check(turns_of(0, from) == 1, "drain turn before the reset", turns_of(0, from), 1);
+    run(3);
+    for (auto& e : ten[0].expect) e.second = -1;
+    dut->csr_ten_rst = 1;
+    dut->csr_ten_in_rst = 1;
+    step();
+    dut->csr_ten_in_rst = 1;
+    long tagged = 0;
+    for (int i = 0; i < 20; ++i) {
+      tagged += (i >= 2) && dut->sch_adm_own_valid && dut->sch_adm_own_tenant == 0 && !dut->sch_ap_op_valid &&
+                !dut->sch_io_rd_valid && count_of(0) > 0;
+      dut->csr_ten_in_rst = 1;
+      step();
+    }
+    dut->csr_ten_in_rst = 0;
+    check(tagged == 0, "no hold slot of the tenant after its soft reset", tagged, 0);
+    run(50);
+    while (!(sym == 2)) run(1);
+    target = (slot + 1) & 255;
+    ten[0].eager_slot = target;
+    const long again = (long)cycle;
+    mmse_backlog(target, 0, 130);
+    drain_jobs(0, ADMM, 0, 4, 1, 1, 0, 140, target);
+    finish("drain after reset completions");
+    check(turns_of(0, again) >= 1, "drain turn of the new job after the reset", turns_of(0, again), 1);
+    std::printf("drain_reset: %d turns of the new job after the reset\n", turns_of(0, again));
+  };
+
   auto credit_late_auto_case = [&]() {
     CreditJob jobs[kTen];
     jobs[0].rsv = 100, jobs[0].kind = AUTO, jobs[0].iter = 8, jobs[0].nprb = 16;  // quantum 3
@@ -1170,7 +1462,9 @@ int main(int argc, char** argv) {
     const std::vector<std::pair<std::string, std::function<void()>>> cases = {
         {"strobe_choice", strobe_choice_case},   {"credit_debt", credit_debt_case},
         {"credit_rsv20", credit_rsv20_case},     {"credit_q1", credit_q1_case},
-        {"credit_late_auto", credit_late_auto_case}, {"credit_dl", credit_dl_case}};
+        {"credit_late_auto", credit_late_auto_case}, {"credit_dl", credit_dl_case},
+        {"drain_same_job", drain_same_job_case},   {"drain_room", drain_room_case},
+        {"drain_two_slots", drain_two_slots_case}, {"drain_reset", drain_reset_case}};
     bool known = false;
     strobes = true;
     while (!(slot == 0 && sym == 0)) step();
@@ -1892,7 +2186,8 @@ int main(int argc, char** argv) {
     adm.type = UL, adm.slot = s1, adm.sym = 12, adm.prb0 = 2, adm.nprb = 8, adm.kind = ADMM, adm.iter = 8, adm.tag = 27;
     qsetp(dut->csr_cfg_bundle, 2 * 3, 2, 0);
     long ca = job_cost(adm, 0, 4);
-    const long ca_rule = 4L * (std::max(24, kSpan) + 8 * 24 / kTiles);
+    // four 24-vector batches, and a drain term of the two largest
+    const long ca_rule = 4L * (std::max(24, kSpan) + 8 * 24 / kTiles) + 2 * 24;
     check(ca == ca_rule, "2-PRB ADMM cost from the rules", ca, ca_rule);
     set_rsv(3, ca - 1);
     expect_push("2-PRB ADMM K=8 above R_T", 3, adm, VE_ADMIT);
@@ -1903,7 +2198,7 @@ int main(int argc, char** argv) {
 
     // Two 100 MHz carriers: ADMM at K = 3 beside MMSE fits, a second ADMM carrier does not. At 8 x 4 a
     // tile op carries two vectors and the pair of 273-PRB carriers costs 11,470, so there both carriers
-    // have 264 PRBs (7,920 and 3,168).
+    // have 264 PRBs (8,016 with the drain term, and 3,168).
     qsetp(dut->csr_cfg_nprb, 9 * 0, 9, 273);
     qsetp(dut->csr_cfg_nprb, 9 * 1, 9, 273);
     Desc car;
@@ -1914,17 +2209,17 @@ int main(int argc, char** argv) {
     mm.kind = MMSE, mm.tag = 31;
     long cadmm = job_cost(car, bundle_code, 4), cmmse = job_cost(mm, bundle_code, 4);
     if (kAnt == 64) {
-      check(cadmm == 5760, "ADMM carrier cost", cadmm, 5760);
+      check(cadmm == 5856, "ADMM carrier cost", cadmm, 5856);
       check(cmmse == 3303, "MMSE carrier cost", cmmse, 3303);
     }
-    if (kAnt != 64) check(cadmm == 7920 && cmmse == 3168, "layout-size carrier costs", cadmm + cmmse, 7920 + 3168);
-    set_rsv(0, kAnt == 64 ? 5800 : cadmm);
+    if (kAnt != 64) check(cadmm == 8016 && cmmse == 3168, "layout-size carrier costs", cadmm + cmmse, 8016 + 3168);
+    set_rsv(0, kAnt == 64 ? 5856 : cadmm);
     set_rsv(1, kAnt == 64 ? 3400 : cmmse);
     expect_push("ADMM carrier", 0, car, VE_NONE, -1);
     expect_push("MMSE carrier beside it", 1, mm, VE_NONE, -1);
     car.sym = 3, car.tag = 32;
-    set_rsv(0, kAnt == 64 ? 5760 : cadmm);
-    set_rsv(1, 11400 - (kAnt == 64 ? 5760 : cadmm));
+    set_rsv(0, cadmm);
+    set_rsv(1, 11400 - cadmm);
     expect_push("first ADMM carrier of two", 0, car, VE_NONE, -1);
     car.tag = 33;
     expect_push("second ADMM carrier refused", 1, car, VE_ADMIT);
@@ -2009,8 +2304,8 @@ int main(int argc, char** argv) {
     expect_push("EST job for the ADMM charge", t, est, VE_NONE, ST_OK);
     Desc ul = est;
     ul.type = UL, ul.sym = 1, ul.iter = iter, ul.mod = 1, ul.tag = 141;
-    check(job_cost(ul, bundle_code, 4) == batch, "one-batch ADMM job cost from the rules", job_cost(ul, bundle_code, 4),
-          batch);
+    check(job_cost(ul, bundle_code, 4) == batch + 48, "one-batch ADMM job cost with its drain term",
+          job_cost(ul, bundle_code, 4), batch + 48);
     expect_push("ADMM job for the charge", t, ul, VE_NONE, ST_OK);
     set_rsv(t, rsv);
     while (!(slot == target && sym == 1 && cyc_in_sym == kSymCycles - 2)) run(1);
