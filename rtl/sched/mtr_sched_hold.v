@@ -22,6 +22,7 @@ module mtr_sched_hold #(
 );
 
   localparam CNT_W = $clog2(TEN + 1);
+  localparam [CNT_W-1:0] DEPTH = TEN;
 
   input wire clk;
   input wire rst_n;
@@ -71,7 +72,7 @@ module mtr_sched_hold #(
         n_count = n_count + 1'b1;
       end
     end
-    if (push && (n_count < TEN)) begin
+    if (push && (n_count < DEPTH)) begin
       n_ten[n_count[TEN_W-1:0]] = push_ten;
       n_len[n_count[TEN_W-1:0]] = push_len;
       sum_next = sum_next + {{(SUM_W - LEN_W) {1'b0}}, push_len};
