@@ -22,7 +22,7 @@ module mtr_sched_hold #(
 );
 
   localparam CNT_W = $clog2(TEN + 1);
-  localparam [CNT_W-1:0] DEPTH = TEN;
+  localparam [CNT_W-1:0] DEPTH = TEN[CNT_W-1:0];
 
   input wire clk;
   input wire rst_n;
