@@ -664,7 +664,14 @@ void test_admm_bundle2_k8(Env& env) {
   env.watchdog_cycles = 100000;
   const int s1 = (env.slot() + 1) & 0xFF;
   mtr::Rng rng(env.seed * 11 + 1);
-  const int fit_prbs = 2 * int(uint32_t(rsv) / batch);
+  // The largest job whose cost, drain term included, fits the reservation.
+  int fit_prbs = 2 * int(uint32_t(rsv) / batch);
+  for (;;) {
+    mtr::Desc probe;
+    probe.type = mtr::JOB_UL, probe.prb0 = 0, probe.nprb = fit_prbs, probe.kind = mtr::KIND_ADMM, probe.iter = 8;
+    if (fit_prbs <= 2 || mtr::job_cost(m.b.sz, probe, m.b.cfg[0]) <= uint32_t(rsv)) break;
+    fit_prbs -= 2;
+  }
 
   // The job one batch larger than the reservation holds
   mtr::Desc big;
