@@ -60,7 +60,6 @@ rtl/ldl/mtr_ldl_scale.v
 rtl/sched/mtr_sched.v
 rtl/sched/mtr_sched_admit.v
 rtl/sched/mtr_sched_cq.v
-rtl/sched/mtr_sched_hold.v
 rtl/sched/mtr_sched_issue.v
 rtl/sched/mtr_sched_rr.v
 rtl/sched/mtr_sched_turn.v

@@ -432,16 +432,24 @@ issues no further batch and ends with DEADLINE at its deadline, and egress
 never overflows. The host must therefore size each partition for the
 largest batch of its tenant.
 
-The issue stage holds items in the order in which they were chosen: the
-current item, which is issuing, then queued hold items (see drain turns),
-then at most one committed batch, which is waiting for its prefetch or for
-the items ahead of it. The next item, a batch or a drain turn, is chosen
-when no batch is committed, the current item is not a batch that has yet to
-issue its first op, the current item and the queued hold items have at most
-``PF_LEAD`` array slots left in all (or there is no item), and
-``ap_sch_pf_ready`` is high. The slots left are taken from registers that
-hold the next-state value, so the choice is made in the first cycle in which
-the rule holds. The tenant is picked by the arbiter below.
+The issue stage holds at most two items, in the order in which they were
+chosen: the current item, which is issuing, and the committed item, a
+batch that waits for its prefetch or a drain turn (see drain turns), which
+waits for the current item to end. The next item, a batch or a drain turn,
+is chosen when:
+
+* no item is committed;
+* no item was chosen in the cycle before;
+* the current item is not a batch that has yet to issue its first op;
+* the current item has at most ``PF_LEAD`` array slots left, or there is
+  no current item;
+* ``ap_sch_pf_ready`` is high.
+
+The slots left are taken from a register that holds the next-state value,
+so the choice is made in the first cycle in which the rule holds. Choices
+are therefore at least two cycles apart, and each choice sees the credits
+and offers after the charge of the one before (see turn credit). The
+tenant is picked by the arbiter below.
 The choice sends ``sch_ap_pf_*`` with the record base, bank base + REC_WORDS
 x (g - g0) for group g and the bank's first group g0, in the next cycle.
 ``sch_ap_pf_jid`` carries the job id of the batch, the same id its ops carry
@@ -667,26 +675,35 @@ for a batch.
 Hold items
 ^^^^^^^^^^
 
-A chosen drain becomes a hold item of length L, queued in the issue stage
-in the cycle after its choice, behind the items chosen before it. It needs
-no prefetch, so a batch can be chosen and prefetched behind it. A hold item
-takes one array slot in every cycle in which it is the current item and
-``adm_sch_tile_next`` is low, and issues no op in it (``sch_ap_op_valid``
-and ``sch_io_rd_valid`` stay low and the slot is tagged with T). It ends in
-the cycle in which it takes its L-th slot, and the next item takes the
-following slot. T's pending drain ends with it.
+A chosen drain becomes a hold item of length L. It takes the committed
+position exactly like a batch, and a choice made while the current item
+ends, or with no current item, makes it the current item at once. It needs
+no prefetch, so it becomes current in the cycle after the current item
+ends, and the next item is chosen while it runs, once the committed
+position is free and the hold has at most ``PF_LEAD`` slots left. A batch
+chosen behind a hold is therefore prefetched while the hold is the current
+item. A hold item takes one array slot in every cycle in which it is the
+current item and ``adm_sch_tile_next`` is low, and issues no op in it
+(``sch_ap_op_valid`` and ``sch_io_rd_valid`` stay low and the slot is tagged
+with T). It ends in the cycle in which it takes its L-th slot, and the next
+item takes the following slot. T's pending drain ends with it.
 
-The committed batch is promoted when the items ahead of it end, under the
-same conditions as before (prefetch done, ``DM_FIRST``), and the promote
-reads the registered next-state of the items.
+The committed batch is promoted when the current item ends, under the same
+conditions as before (prefetch done, ``DM_FIRST``), and the promote reads
+the registered state of the current item, as it does behind a batch.
+
+A hold shorter than ``PF_LEAD`` slots and followed by a batch leaves the
+array idle after its last slot until the batch's first op, up to
+``PF_LEAD`` + 1 - L cycles, like a batch of fewer than SPAN vectors. Its
+charge stays L.
 
 Soft reset
 ^^^^^^^^^^
 
 The issue stage sees the soft reset of T one cycle late, like the arbiter.
 In the cycle after ``csr_ten_rst`` of T, and while ``csr_ten_in_rst`` of T
-was high in the cycle before, every hold item of T is dropped and T's
-pending drain is cleared. A current hold item of T therefore still takes
+was high in the cycle before, T's hold item, current or committed, is
+dropped and T's pending drain is cleared. A current hold item of T therefore still takes
 the slot issued in the cycle of ``csr_ten_rst`` and no later one, and a
 drain of T chosen in that cycle is dropped before it takes a slot. The
 charge of a dropped turn stands. T offers no drain while it is in soft
@@ -704,9 +721,11 @@ then issued by cycle
 
 where W is the right side of the wait bound, 2 ``BATCH_HOLD`` + A0 + sum
 over u != T of ((D + 1) Q_u + E (C_MAX - 1)) + N. The array cycles from c0
-to that slot are held by the items of c0, the tile ops of A0, the batches
-chosen in the wait (their tile ops in their charges), the strobes and the
-hold itself. The last vector that the hold drains is on ``dm_io_valid``
+to that slot are held by the current and committed item of c0, the tile
+ops of A0, the items chosen in the wait (their tile ops in their charges),
+the strobes and the hold itself. The hold is chosen with the committed
+position free and at most ``PF_LEAD`` slots left of the current item, so
+it is never behind more than one item. The last vector that the hold drains is on ``dm_io_valid``
 19 cycles after its last slot is issued (one cycle to the slot, 9 to its
 demapper cycle and 9 through ``mtr_demap``).
 
@@ -800,9 +819,11 @@ admitted job, so a new quantum never meets a turn in progress.
 
 A change is written into the credit register in the cycle after its
 event, so it shows from the second cycle after it. The event is the
-choice, or the cycle of ``ap_sch_pf_done`` for the late AUTO charge. Both land before the next
-choice, because the next choice waits for the batch just chosen to issue
-its first op, and that op follows its prefetch report.
+choice, or the cycle of ``ap_sch_pf_done`` for the late AUTO charge. Both
+land before the next choice. Choices are at least two cycles apart (see
+batches and issue), which a hold item needs because it has no prefetch,
+and after a batch the next choice also waits for the batch's first op,
+which follows its prefetch report.
 
 Choice
 ^^^^^^
@@ -902,9 +923,9 @@ We derive it in three steps.
 
 1. Time. T offers in every cycle of the wait, so a batch is chosen as
    soon as the issue stage can take one. The cycles from c0 to c1 are then
-   held by the current and the committed batch of c0 (at most
+   held by the current and the committed item of c0 (at most
    ``BATCH_HOLD`` each, which also covers the prefetch after an idle
-   array), by the tile ops counted in A0, and by the batches chosen in the
+   array and after a short hold), by the tile ops counted in A0, and by the batches chosen in the
    wait with their tile ops. A batch chosen in the wait holds the array
    for at most its charge, and T is chosen at the latest when the last of
    them has ``PF_LEAD`` ops left. A strobe adds at most one cycle in

@@ -86,9 +86,7 @@ module mtr_sched_issue #(
   localparam DM_CHOOSE_INT = LAY / 2 + 10;  // accept to the next choice
   localparam [AGE_W-1:0] DM_PROMOTE = DM_PROMOTE_INT[AGE_W-1:0];
   localparam [AGE_W-1:0] DM_CHOOSE = DM_CHOOSE_INT[AGE_W-1:0];
-  localparam AHEAD_W = BATCH_W + 3;  // array slots of the current item and the queued holds
-  localparam HCNT_W = $clog2(TEN + 1);
-  localparam [AHEAD_W-1:0] AHEAD_LEAD = PF_LEAD_INT[AHEAD_W-1:0];
+  localparam [BATCH_W-1:0] AHEAD_LEAD = PF_LEAD_INT[BATCH_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -196,12 +194,15 @@ module mtr_sched_issue #(
   reg nxt_admm;  // the prefetched record is an ADMM record
   reg nxt_dl;
   reg [CYC_W-1:0] nxt_tiles;
+  reg nxt_hold;  // the committed item is a drain turn
+  reg [BATCH_W-1:0] nxt_len;  // slots of a committed drain turn
 
   reg pf_busy;
   reg [AGE_W-1:0] pf_age;  // cycles since the last accept, saturating
 
   reg [TEN-1:0] gate_q;  // soft reset as the arbiter sees it
-  reg [AHEAD_W-1:0] ahead;  // slots left of the current item and the queued holds
+  reg [BATCH_W-1:0] ahead;  // slots left of the current item
+  reg choose_q;
   reg own_seen;
   reg [TEN_W-1:0] own_last;
 
@@ -218,42 +219,36 @@ module mtr_sched_issue #(
   wire hold_end = hold_take && (cur_left == LAST_OP);
   wire cur_free = !cur_valid || cur_end || hold_cut || hold_end;
   wire pf_ok = nxt_done || (pf_busy && ap_sch_pf_done && !ap_sch_pf_fault);
+  wire nxt_batch = nxt_valid && !nxt_hold;
   wire nxt_dead = nxt_drop || gate[nxt_ten];
   wire dm_ready = (pf_age >= DM_PROMOTE);
 
-  // HOLD QUEUE
-  wire q_head_valid;
-  wire [TEN_W-1:0] q_head_ten;
-  wire [BATCH_W-1:0] q_head_len;
-  wire [HCNT_W-1:0] q_count;
+  // COMMITTED ITEM
+  // A committed drain turn, like a hold that is current, is cut by the registered reset.
+  wire hold_lost = nxt_valid && nxt_hold && gate_q[nxt_ten];
+  wire hold_promote = nxt_valid && nxt_hold && !gate_q[nxt_ten] && cur_free;
+  wire promote = nxt_batch && !nxt_dead && pf_ok && dm_ready && cur_free;
   /* verilator lint_off UNUSEDSIGNAL */  // observed by the bound checker
-  wire [AHEAD_W-1:0] q_sum;
+  wire [3:0] items_waiting = {3'd0, nxt_valid} + {3'd0, cur_valid && !cur_hold && cur_first};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [AHEAD_W-1:0] q_sum_next;
-  wire q_empty = (q_count == {HCNT_W{1'b0}});
-  /* verilator lint_off UNUSEDSIGNAL */  // observed by the bound checker
-  wire [3:0] items_waiting = {3'd0, nxt_valid} + {{(4 - HCNT_W) {1'b0}}, q_count} +
-      {3'd0, cur_valid && !cur_hold && cur_first};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire hold_promote = cur_free && q_head_valid;
-  // The committed batch waits for every hold queued ahead of it.
-  wire promote = nxt_valid && !nxt_dead && pf_ok && dm_ready && cur_free && q_empty;
   wire pf_fault_now = pf_busy && ap_sch_pf_done && ap_sch_pf_fault;
   wire pf_admm = (ap_sch_pf_kind == KIND_ADMM);
   wire pf_end = pf_busy && ap_sch_pf_done;
-  wire drop = nxt_valid && nxt_dead && (nxt_done || (pf_busy && ap_sch_pf_done));
+  wire drop = nxt_batch && nxt_dead && (nxt_done || (pf_busy && ap_sch_pf_done));
   wire [TEN_W-1:0] op_ten;
   wire cur_lost = cur_valid && !cur_hold && cur_first && gate[cur_ten];
   wire op_lost = op_valid && op_meta[OPM_FIRST_BIT] && gate[op_ten];
-  wire slot_free = !nxt_valid && !pf_busy && ap_sch_pf_ready && (pf_age >= DM_CHOOSE);
+  // Choices are at least two cycles apart, so every choice sees the credits of the one before. A hold
+  // that becomes current at once leaves no committed item to space them.
+  wire slot_free = !nxt_valid && !choose_q && !pf_busy && ap_sch_pf_ready && (pf_age >= DM_CHOOSE);
   wire choose_time = !(cur_valid && !cur_hold && cur_first) && (ahead <= AHEAD_LEAD);
   wire [TEN-1:0] rr_gnt;
   wire choose = slot_free && choose_time && (rr_gnt != {TEN{1'b0}});
   wire pick_drain;
   wire choose_batch = choose && !pick_drain;
   wire choose_hold = choose && pick_drain;
-  // A drain chosen with nothing ahead of it becomes the current item at once.
-  wire hold_direct = choose_hold && cur_free && q_empty;
+  // A drain chosen while the current position frees becomes the current item at once.
+  wire hold_direct = choose_hold && cur_free;
 
   assign choose_slot = slot_free && choose_time;
 
@@ -294,7 +289,7 @@ module mtr_sched_issue #(
   // SLOT RESERVATIONS
   // A reservation ends at the batch start, when mtr_admm marks the slot busy from the next cycle,
   // or when the batch never starts in the slot (MMSE record of an AUTO bank, fault or drop).
-  wire rel_nxt = nxt_valid && nxt_slotted && ((pf_end && (ap_sch_pf_fault || !pf_admm || nxt_dead)) ||
+  wire rel_nxt = nxt_batch && nxt_slotted && ((pf_end && (ap_sch_pf_fault || !pf_admm || nxt_dead)) ||
       (drop && nxt_done));
   genvar g;
   generate
@@ -327,6 +322,7 @@ module mtr_sched_issue #(
       cur_left        <= {BATCH_W{1'b0}};
       cur_first       <= 1'b0;
       nxt_valid       <= 1'b0;
+      nxt_hold        <= 1'b0;
       nxt_done        <= 1'b0;
       nxt_drop        <= 1'b0;
       pf_busy         <= 1'b0;
@@ -348,7 +344,7 @@ module mtr_sched_issue #(
       turn_late       <= {TEN{1'b0}};
       // The deficit takes the tile ops of a reserved AUTO batch only, the turn credit of every one,
       // also of a batch that its tenant's soft reset drops.
-      if (pf_end && !ap_sch_pf_fault && pf_admm && nxt_valid && nxt_auto) begin
+      if (pf_end && !ap_sch_pf_fault && pf_admm && nxt_batch && nxt_auto) begin
         auto_admm[nxt_ten] <= nxt_rsv && !nxt_dead;
         turn_late[nxt_ten] <= 1'b1;
       end
@@ -357,7 +353,7 @@ module mtr_sched_issue #(
       if (hold_promote || hold_direct) begin
         cur_valid <= 1'b1;
         cur_hold  <= 1'b1;
-        cur_left  <= hold_promote ? q_head_len : pick_len;
+        cur_left  <= hold_promote ? nxt_len : pick_len;
         cur_first <= 1'b0;
       end else if (promote) begin
         cur_valid <= 1'b1;
@@ -383,13 +379,15 @@ module mtr_sched_issue #(
       end else if (ap_sch_pf_done) begin
         pf_busy <= 1'b0;
       end
-      if (choose_batch) begin
+      if (choose_batch || (choose_hold && !hold_direct)) begin
         nxt_valid <= 1'b1;
+        nxt_hold  <= choose_hold;
         nxt_done  <= 1'b0;
         nxt_drop  <= 1'b0;
-      end else if (promote) begin
+      end else if (promote || hold_promote || hold_lost) begin
         nxt_valid <= 1'b0;
-      end else if (pf_fault_now && nxt_valid) begin
+        nxt_hold  <= 1'b0;
+      end else if (pf_fault_now && nxt_batch) begin
         nxt_valid <= 1'b0;
         sch_ap_pf_drop <= 1'b1;
         if (!gate[nxt_ten]) begin
@@ -402,7 +400,7 @@ module mtr_sched_issue #(
         if (pf_end) begin
           nxt_done <= 1'b1;
         end
-        if (nxt_valid && gate[nxt_ten]) begin
+        if (nxt_batch && gate[nxt_ten]) begin
           nxt_drop <= 1'b1;
         end
       end
@@ -433,11 +431,14 @@ module mtr_sched_issue #(
       nxt_admm <= 1'b0;
       nxt_dl <= cand_dl[pick];
       nxt_tiles <= cand_tiles[pick*CYC_W+:CYC_W];
+    end else if (choose_hold) begin
+      nxt_ten <= pick;
+      nxt_len <= pick_len;
     end else if (pf_end) begin
       nxt_admm <= nxt_slotted && pf_admm;
     end
     if (hold_promote) begin
-      cur_ten <= q_head_ten;
+      cur_ten <= nxt_ten;
       cur_dl  <= 1'b0;
     end else if (hold_direct) begin
       cur_ten <= pick;
@@ -504,7 +505,7 @@ module mtr_sched_issue #(
   wire dl_chosen = choose_batch && cand_dl[pick];
   wire dl_cut = cur_valid && !cur_hold && cur_dl && gate[cur_ten];
   wire dl_gated = op_valid && op_dl && gate[op_ten];
-  wire dl_dropped = (drop || pf_fault_now) && nxt_valid && nxt_dl;
+  wire dl_dropped = (drop || pf_fault_now) && nxt_batch && nxt_dl;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -522,29 +523,7 @@ module mtr_sched_issue #(
   assign sch_adm_start_valid  = start_valid && !gate[op_ten];
   assign sch_adm_start_tenant = op_ten;
 
-  // HOLD ITEMS
-  mtr_sched_hold #(
-      .TEN  (TEN),
-      .TEN_W(TEN_W),
-      .LEN_W(BATCH_W),
-      .SUM_W(AHEAD_W)
-  ) u_hold (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push      (choose_hold && !hold_direct),
-      .push_ten  (pick),
-      .push_len  (pick_len),
-      .pop       (hold_promote),
-      .drop      (gate_q),
-      .head_valid(q_head_valid),
-      .head_ten  (q_head_ten),
-      .head_len  (q_head_len),
-      .count     (q_count),
-      .sum       (q_sum),
-      .sum_next  (q_sum_next)
-  );
-
-  // Slots ahead of the next choice, from the next-state of the current item and the queue.
+  // Slots ahead of the next choice, from the next-state of the current item.
   reg cur_valid_n;
   reg [BATCH_W-1:0] cur_left_n;
   always @* begin
@@ -552,7 +531,7 @@ module mtr_sched_issue #(
     cur_left_n  = cur_left;
     if (hold_promote) begin
       cur_valid_n = 1'b1;
-      cur_left_n  = q_head_len;
+      cur_left_n  = nxt_len;
     end else if (hold_direct) begin
       cur_valid_n = 1'b1;
       cur_left_n  = pick_len;
@@ -576,7 +555,8 @@ module mtr_sched_issue #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gate_q             <= {TEN{1'b0}};
-      ahead              <= {AHEAD_W{1'b0}};
+      ahead              <= {BATCH_W{1'b0}};
+      choose_q           <= 1'b0;
       hold_busy          <= {TEN{1'b0}};
       own_seen           <= 1'b0;
       own_last           <= {TEN_W{1'b0}};
@@ -584,7 +564,8 @@ module mtr_sched_issue #(
       sch_adm_own_tenant <= {TEN_W{1'b0}};
     end else begin
       gate_q <= gate;
-      ahead  <= (cur_valid_n ? {{(AHEAD_W - BATCH_W) {1'b0}}, cur_left_n} : {AHEAD_W{1'b0}}) + q_sum_next;
+      ahead  <= cur_valid_n ? cur_left_n : {BATCH_W{1'b0}};
+      choose_q <= choose;
       for (i = 0; i < TEN; i = i + 1) begin
         if (gate_q[i] || ((hold_end || hold_cut) && (cur_ten == i[TEN_W-1:0]))) begin
           hold_busy[i] <= 1'b0;
