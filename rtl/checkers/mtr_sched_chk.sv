@@ -77,7 +77,8 @@ module mtr_sched_chk #(
     hold_enter,
     hold_enter_ten,
     hold_ten,
-    items_waiting
+    items_waiting,
+    item_committed
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -162,7 +163,8 @@ module mtr_sched_chk #(
   input wire [TEN_W-1:0] hold_enter_ten;
   input wire [TEN_W-1:0] hold_ten;  // tenant of the current item
   /* verilator lint_off UNUSEDSIGNAL */  // never above six
-  input wire [3:0] items_waiting;  // committed batch, queued holds and a batch before its first op
+  input wire [3:0] items_waiting;  // committed item and a batch before its first op
+  input wire item_committed;  // a batch or drain turn waits behind the current item
   /* verilator lint_on UNUSEDSIGNAL */
 
   localparam SLOT_WORDS = TREC_WORDS;
@@ -242,6 +244,11 @@ module mtr_sched_chk #(
       ((choose_gnt != {TEN{1'b0}}) && !choose_rsv) |-> (work == {TEN{1'b0}}));
   a_one_choice :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(choose_gnt));
+  // A charge shows in the registered credits and offers two cycles after its choice.
+  a_one_committed :
+  assert property (@(posedge clk) disable iff (!rst_n) (choose_gnt != {TEN{1'b0}}) |-> !item_committed);
+  a_choice_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) (choose_gnt != {TEN{1'b0}}) |=> (choose_gnt == {TEN{1'b0}}));
   // Offers are registered, so a tenant may be chosen in the first cycle of its soft reset.
   reg [TEN-1:0] gate_q;
   always @(posedge clk or negedge rst_n) begin
@@ -1042,7 +1049,8 @@ bind mtr_sched mtr_sched_chk #(
     .sch_adm_own_valid   (sch_adm_own_valid),
     .hold_take           (u_issue.hold_take),
     .hold_enter          (u_issue.hold_promote || u_issue.hold_direct),
-    .hold_enter_ten      (u_issue.hold_promote ? u_issue.q_head_ten : u_issue.pick),
+    .hold_enter_ten      (u_issue.hold_promote ? u_issue.nxt_ten : u_issue.pick),
     .hold_ten            (u_issue.cur_ten),
-    .items_waiting       (u_issue.items_waiting)
+    .items_waiting       (u_issue.items_waiting),
+    .item_committed      (u_issue.nxt_valid)
 );
