@@ -40,6 +40,8 @@ struct SimResult {
   uint64_t job_end_checks = 0, job_end_over = 0, term_checks = 0, term_over = 0;
   int64_t turn_margin = INT64_MAX, job_end_margin = INT64_MAX, term_margin = INT64_MAX;
   uint64_t longest_turn_wait = 0;
+  uint64_t waits = 0, wait_over_arb = 0;
+  int64_t wait_margin = INT64_MAX;
   std::vector<int64_t> ring_peak;
   std::vector<uint64_t> latest_end;  // per tenant, latest last op or final vector after the job's push
 };
@@ -98,6 +100,10 @@ struct SimTenant {
   int offer_job = -1;
   uint64_t offer_from = 0;
   int64_t ring_peak = 0;
+  bool waiting = false;            // a wait of the arbitration section is open
+  WaitStart wait;
+  uint64_t wait_from = 0;
+  std::vector<bool> chosen_in_wait;
 };
 
 struct Item {
@@ -477,6 +483,8 @@ void DrainSim::choose(int t, const ArbChoice& ch, uint64_t c) {
     if (j.desc.kind == KIND_ADMM || j.desc.kind == KIND_AUTO) {
       it.aslot = tn.slot[0].state == SLOT_IDLE ? 0 : 1;
       tn.slot[it.aslot].state = SLOT_RESERVED;
+      tn.slot[it.aslot].v = b.nvec;
+      tn.slot[it.aslot].iter = j.desc.iter;
       tready_ = false;
       shadow_tenant_ = t;
       shadow_slot_ = it.aslot;
@@ -595,8 +603,58 @@ SimResult DrainSim::run(uint64_t cycles) {
       tn.offer_job = offer_job;
     }
 
+    // WAIT START AND END
+    bool any_reserved = false;
+    for (int t = 0; t < n; ++t) any_reserved = any_reserved || (arb_.offered(t) && arb_.offered_reserved(t));
+    uint64_t a0 = 0;
+    for (const SimTenant& tn : ten_) {
+      for (const SimSlot& sl : tn.slot) {
+        if (sl.state == SLOT_RESERVED || sl.state == SLOT_FILLING || sl.state == SLOT_ITERATING)
+          a0 += uint64_t(sl.iter * ((sl.v + tiles(sz_) - 1) / tiles(sz_)) - sl.tiles_issued);
+      }
+    }
+    for (int t = 0; t < n; ++t) {
+      SimTenant& tn = ten_[size_t(t)];
+      const bool in_class = arb_.offered(t) && arb_.offered_reserved(t) == any_reserved;
+      if (!in_class) {
+        // A withheld offer after a strobe keeps the wait; anything else ends it unchecked.
+        const bool strobe_before = c > 0 && (c - 1) % uint64_t(sym_) == 0;
+        if (!(tn.waiting && strobe_before && in.candidate[size_t(t)].valid)) tn.waiting = false;
+        continue;
+      }
+      if (!tn.waiting) {
+        tn.waiting = true;
+        tn.wait_from = c;
+        tn.wait = WaitStart();
+        tn.wait.credit = arb_.settled_credit(t) - arb_.auto_pending(t);
+        tn.wait.tile_ops = a0;
+        tn.chosen_in_wait.assign(size_t(n), false);
+      }
+      if (in.sym_stb) ++tn.wait.strobes;
+    }
+
     // CHOICE
     const ArbChoice ch = arb_.cycle(in);
+    if (ch.tenant >= 0) {
+      for (int u = 0; u < n; ++u) {
+        if (u != ch.tenant && ten_[size_t(u)].waiting) ten_[size_t(u)].chosen_in_wait[size_t(ch.tenant)] = true;
+      }
+      SimTenant& tn = ten_[size_t(ch.tenant)];
+      if (tn.waiting) {
+        WaitStart start = tn.wait;
+        if (in.sym_stb) --start.strobes;
+        start.chosen = tn.chosen_in_wait;
+        const uint64_t bound = arb_wait_bound(sz_, quanta_, size_t(ch.tenant), start);
+        const uint64_t took = c - tn.wait_from;
+        ++result_.waits;
+        result_.wait_margin = std::min<int64_t>(result_.wait_margin, int64_t(bound) - int64_t(took));
+        if (took > bound && ++result_.wait_over_arb <= 3)
+          std::printf("note: wait of tenant %d from %llu: %llu cycles, bound %llu (k0 %d, A0 %llu)\n", ch.tenant,
+                      (unsigned long long)tn.wait_from, (unsigned long long)took, (unsigned long long)bound,
+                      start.credit, (unsigned long long)start.tile_ops);
+        tn.waiting = false;
+      }
+    }
     if (ch.tenant >= 0) choose(ch.tenant, ch, c);
     for (int t = 0; t < n; ++t) {
       offered_[size_t(t)] = in.candidate[size_t(t)];
@@ -676,14 +734,16 @@ static void report(const char* name, const Sizes& sz, const SimResult& r) {
         name, sz.ant, (unsigned long long)r.turn_over, (unsigned long long)r.wait_over);
   CHECK(r.job_end_over == 0, "%s at %d antennas: %llu job ends over their bound", name, sz.ant,
         (unsigned long long)r.job_end_over);
+  CHECK(r.wait_over_arb == 0 && r.waits > 0, "%s at %d antennas: %llu of %llu waits over the arbitration bound", name,
+        sz.ant, (unsigned long long)r.wait_over_arb, (unsigned long long)r.waits);
   CHECK(r.interior_turns == 0, "%s at %d antennas: %llu drain turns inside a job", name, sz.ant,
         (unsigned long long)r.interior_turns);
   CHECK(r.term_over == 0, "%s at %d antennas: %llu jobs drained past their admission term", name, sz.ant,
         (unsigned long long)r.term_over);
-  std::printf("note: drain sim %s at %d antennas: %llu slots, %llu turns (%llu interior, %llu slack), %llu turn checks "
+  std::printf("note: drain sim %s at %d antennas: %llu arbitration waits (least margin %lld), %llu slots, %llu turns (%llu interior, %llu slack), %llu turn checks "
               "(least margin %lld, longest %llu), %llu job ends (least margin %lld), %llu jobs against their term (least "
               "margin %lld)\n",
-              name, sz.ant, (unsigned long long)r.slots, (unsigned long long)r.chosen_turns,
+              name, sz.ant, (unsigned long long)r.waits, (long long)r.wait_margin, (unsigned long long)r.slots, (unsigned long long)r.chosen_turns,
               (unsigned long long)r.interior_turns, (unsigned long long)r.slack_turns,
               (unsigned long long)r.turn_checks, (long long)(r.turn_margin == INT64_MAX ? -1 : r.turn_margin),
               (unsigned long long)r.longest_turn_wait, (unsigned long long)r.job_end_checks,
