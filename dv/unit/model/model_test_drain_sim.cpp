@@ -786,6 +786,8 @@ void test_drain_ring_simulation() {
     const std::vector<TenantLoad> loads = {load_of(mix[0], sim_job(KIND_ADMM, 273, 3)),
                                            load_of(mix[1], sim_job(KIND_MMSE, 273, 1))};
     ring_case("ADMM K = 3 beside MMSE", sz, mix, loads, 7, 10);
+    mix[1] = fixed_tenant(KIND_MMSE, 273, 1, 3744, 100);
+    ring_case("ADMM K = 3 beside MMSE at its rate", sz, mix, loads, 8, 10);
   }
 
   // 100 + 40 + 40 + 20 MHz with AUTO K = 8, budget 3 and every budget group ADMM, or ADMM K = 8 on
