@@ -1,5 +1,6 @@
 #include <cmath>
 #include <cstdio>
+#include <string>
 #include <vector>
 
 #include "check.h"
@@ -111,6 +112,28 @@ void test_drain_requirement() {
         "pair within a symbol");
   CHECK(share_rsv_min(sz, 100, turn_quantum(5820)) == 3744, "MMSE reservation beside 5,820: %d",
         share_rsv_min(sz, 100, turn_quantum(5820)));
+
+  // The host page accepts the pair with the rings of its check, and refuses two ADMM carriers at 5,820.
+  std::vector<HostTenant> page(2);
+  for (int t = 0; t < 2; ++t) {
+    HostTenant& h = page[size_t(t)];
+    h.enabled = true;
+    h.rate = 100;
+    h.aing_base = h.ling_base = 1024 * t;
+    h.aing_size = h.ling_size = 1024;
+    h.egr_base = 2048 * t;
+    h.egr_size = 2048;
+    h.cmem_base = 4096 * t;
+    h.cmem_limit = 4096 * (t + 1);
+  }
+  page[0].rsv = 5820;
+  page[1].rsv = 3744;
+  HostVerdict v = host_check(sz, page, 11400);
+  CHECK(v.ok, "pair accepted: %s", v.why.c_str());
+  CHECK(ring_need(sz, 100, 181, 298, 2) == 452 && ring_need(sz, 100, 117, 298, 2) == 502, "pair rings");
+  page[1].rsv = 5820;
+  v = host_check(sz, page, 11400);
+  CHECK(!v.ok && v.why.find("RSV sum") != std::string::npos, "two ADMM reservations refused: %s", v.why.c_str());
 
   // validate_push takes the same cost.
   AdmitState st;
