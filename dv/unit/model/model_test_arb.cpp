@@ -600,8 +600,8 @@ void test_ring_bound() {
   admm.nprb = 273;
   admm.kind = KIND_ADMM;
   admm.iter = 3;
-  // ADMM K = 3 beside MMSE: 1.75 cycles per vector not carried (52,150 > 46,336), 366 of 3,276 vectors
-  // plus 29 for its own slots, 394 in all, 846 entries.
+  // ADMM K = 3 beside MMSE, from a full batch without the drain term: 1.75 cycles per vector not
+  // carried (52,150 > 46,336), 366 of 3,276 vectors plus 29 for its own slots, 394 in all, 846 entries.
   OwnLoad own = own_load(sz, admm, cfg);
   CHECK(std::fabs(own.cycles_per_vector - 1.75) < 1e-12 && own.slot_tile_ops == 36 && own.symbol_vectors == 3276,
         "ADMM own load %.4f %d", own.cycles_per_vector, own.slot_tile_ops);
@@ -612,7 +612,7 @@ void test_ring_bound() {
   CHECK(std::fabs(ring_peak_bound(sz, 100, admm_mix, 0, own) - (192 + 100.0 * 665 / 256 + extra)) < 1e-9,
         "ADMM ring bound");
 
-  // 40 MHz tenants at ADMM K = 8, 11 batches a symbol: 326 more, 751 each.
+  // 40 MHz tenants at ADMM K = 8, 11 batches a symbol, without the drain term: 326 more, 751 each.
   Desc k8 = admm;
   k8.nprb = 44;
   k8.iter = 8;

@@ -223,6 +223,29 @@ void test_drain_ring() {
         row.peak_sum);
   CHECK(row.peak_sum > 2048, "the AUTO row does not fit 2,048 entries");
 
+  // ADMM K = 3 at RSV 5,820 beside MMSE at 3,744: 5,820 / 3,276 cycles per vector with the drain term,
+  // not carried (100 x 1.777 x 298 > 256 x 181), so 3,276 (1 - 46,336 / 52,942) = 408.8 more, and 28.1
+  // for its own slots, 889 in all.
+  const std::vector<TenantLoad> pair = {tenant(KIND_ADMM, 273, 3, 5820, 100, 0), tenant(KIND_MMSE, 273, 1, 3744, 100, 0)};
+  const RingRow pr = ring_row(sz, pair);
+  CHECK(pr.admitted && pr.share_ok && pr.ring == std::vector<int>({452, 502}) && pr.peak[0] == 889 &&
+            pr.peak_sum == 1391,
+        "ADMM pair peak %d, sum %d", pr.peak[0], pr.peak_sum);
+  CHECK(std::fabs(drain_ring_peak(sz, pair, 0) - (192 + 100.0 * 665 / 256 + 3276 * (1 - 46336 / (100 * 5820.0 / 3276 * 298)) +
+                                                  100.0 / 256 * 72)) < 1e-6,
+        "ADMM pair bound %.3f", drain_ring_peak(sz, pair, 0));
+
+  // ADMM K = 8 on the 40 MHz tenants at RSV 1,600: 42 PRBs admitted (1,599 cycles, 504 vectors),
+  // 504 (1 - 12,800 / 30,711) + 30 more than 424.0, 748 each.
+  std::vector<TenantLoad> k8 = mix;
+  for (size_t t : {size_t(1), size_t(2)}) {
+    k8[t] = tenant(KIND_ADMM, 42, 8, 1600, 40, 0);
+  }
+  const RingRow kr = ring_row(sz, k8);
+  CHECK(kr.admitted && kr.cost[1] == 1599 && kr.ring == std::vector<int>({720, 425, 425, 312}) && kr.peak[1] == 748 &&
+            kr.peak_sum == 2528,
+        "ADMM K = 8 row: cost %u, peak %d, sum %d", kr.cost[1], kr.peak[1], kr.peak_sum);
+
   // An MMSE tenant has no own extra and ignores the others' tile ops.
   CHECK(drain_ring_load(sz, mix, 0).other_tile_ops == 0 && row.peak[0] == row.ring[0], "MMSE no extra");
 }
