@@ -10,6 +10,7 @@ rtl/common/mtr_sram_1rw.v
 rtl/admm/mtr_admm.v
 rtl/admm/mtr_admm_bank.v
 rtl/admm/mtr_admm_box.v
+rtl/admm/mtr_admm_drain.v
 rtl/admm/mtr_admm_issue.v
 rtl/admm/mtr_admm_penalty.v
 rtl/admm/mtr_admm_queue.v
@@ -59,6 +60,7 @@ rtl/ldl/mtr_ldl_scale.v
 rtl/sched/mtr_sched.v
 rtl/sched/mtr_sched_admit.v
 rtl/sched/mtr_sched_cq.v
+rtl/sched/mtr_sched_hold.v
 rtl/sched/mtr_sched_issue.v
 rtl/sched/mtr_sched_rr.v
 rtl/sched/mtr_sched_turn.v

@@ -5,31 +5,10 @@
 
 namespace mtr {
 
-// ADMISSION TERM
+// COST WITHOUT THE DRAIN TERM
 
-uint32_t drain_term(const Sizes&, const Desc& d, const TenantCfg& cfg) {
-  if (d.type != JOB_UL) return 0;
-  if (d.kind == KIND_ADMM) {
-    const std::vector<int> v = job_batches(d, cfg);
-    const size_t n = v.size();
-    uint32_t term = 0;
-    for (size_t k = n >= 2 ? n - 2 : 0; k < n; ++k) term += uint32_t(v[k]);
-    // A batch followed by a smaller one of the job drains on its own turn, because the smaller
-    // batch's own ops do not cover it. This happens at most in the first portion.
-    for (size_t k = 0; k + 2 < n; ++k) {
-      if (v[k + 1] < v[k]) term += uint32_t(v[k]);
-    }
-    return term;
-  }
-  if (d.kind == KIND_AUTO) {
-    const int share = std::min(job_groups(d, cfg), cfg.admm_budget);
-    return uint32_t(std::min(12 * cfg.prbs_per_group() * share, d.nvec()));
-  }
-  return 0;
-}
-
-uint32_t job_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
-  return job_batch_cost(sz, d, cfg) + drain_term(sz, d, cfg);
+uint32_t job_batch_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
+  return job_cost(sz, d, cfg) - drain_term(sz, d, cfg);
 }
 
 // ADMISSION PER INTERVAL
@@ -60,16 +39,27 @@ uint32_t drain_rsv_min(const Sizes& sz, const Desc& d, const TenantCfg& cfg) { r
 
 // DRAIN WAIT
 
+uint64_t drain_hold_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, const WaitStart& start,
+                          int vectors) {
+  return arb_wait_bound(sz, quanta, t, start) + uint64_t(vectors);
+}
+
 uint64_t drain_turn_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, int vectors) {
-  return 1 + arb_first_op_bound(sz, quanta, t) + uint64_t(std::max(vectors, 1) - 1) + kHoldToResult;
+  WaitStart w;
+  w.credit = -(cost_max(sz) - 1);
+  w.tile_ops = uint64_t(2 * int64_t(std::count_if(quanta.begin(), quanta.end(), [](int q) { return q > 0; })) *
+                        tile_max(sz));
+  w.strobes = 1;
+  return drain_hold_bound(sz, quanta, t, w, vectors) + kHoldToResult;
 }
 
 uint64_t drain_wait_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, int vectors) {
-  return kTileRt + kDrainOffer + drain_turn_bound(sz, quanta, t, vectors);
+  return kTileRt + 2 + kDrainOffer + drain_turn_bound(sz, quanta, t, vectors);
 }
 
 uint64_t job_end_drain_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, int older, int last) {
-  return kTileRt + kDrainOffer + drain_turn_bound(sz, quanta, t, older) + drain_turn_bound(sz, quanta, t, last);
+  return kTileRt + 2 + kDrainOffer + drain_turn_bound(sz, quanta, t, older) + kDrainOffer +
+         drain_turn_bound(sz, quanta, t, last);
 }
 
 // RING LOAD
@@ -94,10 +84,13 @@ OwnLoad drain_ring_load(const Sizes& sz, const std::vector<TenantLoad>& mix, siz
   const TenantLoad& me = mix[t];
   OwnLoad own = own_load(sz, me.job, me.cfg);
   const int kind = me.job.type == JOB_DL ? KIND_ZF : me.job.kind;
-  if (kind == KIND_ADMM && own.symbol_vectors > 0) {
-    // The drain turns at the end of the job are charged to the credit and carry no vectors.
-    const double average = double(job_cost(sz, me.job, me.cfg)) / double(own.symbol_vectors);
-    own.cycles_per_vector = std::max(own.cycles_per_vector, average);
+  const std::vector<int> batches = job_batches(me.job, me.cfg);
+  if (kind == KIND_ADMM && !batches.empty()) {
+    // Drain turns are charged to the credit and carry no vectors, so the term is spread over the
+    // job's batches on top of the full batch's charge.
+    const double v_t = own.cycles_per_vector > 0 ? double(own.largest_charge) / own.cycles_per_vector : 48.0;
+    const double spread = double(drain_term(sz, me.job, me.cfg)) / double(batches.size());
+    own.cycles_per_vector = (double(own.largest_charge) + spread) / v_t;
   }
   if (own.own_wait > 0) {
     for (size_t u = 0; u < mix.size(); ++u) {

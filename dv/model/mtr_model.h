@@ -680,6 +680,12 @@ int ring_hold(const Sizes& sz);
 
 // Q_T = max(1, RSV >> QSHIFT) array cycles.
 int turn_quantum(int rsv);
+// True when a round end can cap the raise of a requester of quantum q_t whose batches charge up to
+// charge cycles: its debt reaches 2 Q_T only when 2 Q_T < charge.
+bool raise_can_cap(int q_t, int charge);
+// Share factor of a tenant on the host page: 2 when a round end can cap its raise at one cycle per
+// vector (2 Q_T < BATCH_HOLD), else 1. The share check is RATE x SQ x factor <= 256 Q_T.
+int share_factor(const Sizes& sz, int q_t);
 
 // HOST PAGE
 
@@ -715,8 +721,8 @@ std::vector<int> host_quanta(const std::vector<HostTenant>& tenants);
 // 2 (sum_q - q_t) + (n - 1) (C_MAX - 1)) / 256).
 int ring_need(const Sizes& sz, int rate, int q_t, int sum_q, int n);
 
-// Smallest RSV whose quantum passes the share check RATE (Q + sum_q_others) <= 256 Q, or -1 when no
-// quantum does. Zero when a quantum of one passes.
+// Smallest RSV whose quantum passes the share check RATE (Q + sum_q_others) share_factor <= 256 Q, or
+// -1 when no quantum does. Zero when a quantum of one passes.
 int share_rsv_min(const Sizes& sz, int rate, int sum_q_others);
 
 // ARBITRATION BOUNDS
@@ -759,6 +765,7 @@ struct OwnLoad {
   int symbol_vectors = 0;         // N_T, the tenant's vectors of one symbol
   int slot_tile_ops = 0;          // K v / TILES of a batch of an ADMM bank (two slots), 0 otherwise
   int own_wait = 0;               // cycles a symbol's batches wait on the tenant's own ADMM drains
+  int largest_charge = 0;         // C_T of the tenant's costliest batch, 0 for BATCH_HOLD
   int other_tile_ops = 0;         // the other tenants' tile ops per symbol, which stretch those waits
 };
 
@@ -767,8 +774,9 @@ struct OwnLoad {
 // of the job (min(G, budget) groups).
 OwnLoad own_load(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
 
-// Own extra ring: N_T (1 - 256 Q_T / (RATE (C_T / v_T) SQ)) when the turns do not carry the tenant's
-// cost, plus r 2 slot_tile_ops and r (own_wait + other_tile_ops).
+// Own extra ring: N_T (1 - 256 Q_T / (RATE (C_T / v_T) SQ f)) when the turns do not carry the tenant's
+// cost, plus r 2 slot_tile_ops and r (own_wait + other_tile_ops). f is 2 when a round end can cap the
+// tenant's raise (2 Q_T < largest_charge), else 1.
 double own_ring_extra(const Sizes& sz, int rate, const std::vector<int>& quanta, size_t t, const OwnLoad& own);
 
 // Ring occupancy bound of tenant t on either ring at its RATE among the counted quanta:
@@ -1085,18 +1093,57 @@ DVec noise(Rng& rng, int n, double variance);
 // Stops the program: the stage named has no bit-level specification yet.
 [[noreturn]] void unspecified(const char* what);
 
+// ADMM DRAIN
+
+constexpr int ADMM_SLOTS = 2;     // ADMM batch slots per tenant
+
+// A tenant's ADMM slot: final vectors not yet sent, the cycle in which it started draining
+// (smaller is older), and the tile ops of its batch not yet issued.
+struct DrainSlot {
+  int left = 0;
+  uint64_t since = 0;
+  int tile_ops = 0;
+};
+
+// Slot (tenant x ADMM_SLOTS + slot) that sends in a free demapper cycle owned by owner (-1 for
+// none): the owner's oldest draining slot, else the oldest draining slot of any tenant. Tenants
+// with their bit set in reset take no cycle. -1 when nothing drains.
+int admm_drain_pick(const std::vector<DrainSlot>& slots, int owner, unsigned reset);
+// Net drain count of a tenant: the vectors left in its oldest draining slot less the free cycles
+// it owns in flight and the tile ops still to issue of its other slot, zero without a draining
+// slot or in reset. aslot gets that slot (0 without).
+int admm_drain_count(const std::vector<DrainSlot>& slots, int tenant, int owned, bool reset, int* aslot);
+
+// DRAIN TURNS (interface specification, scheduling, drain turns)
+
+// Drain term E of a data job: the two largest batches of an ADMM job plus every batch followed by a
+// smaller one before the last batch, 12 B min(G, budget) for AUTO, zero otherwise.
+uint32_t drain_term(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
+
+// What a tenant's drain offer is judged from in one cycle.
+struct DrainOfferState {
+  int count = 0;                  // adm_sch_drain_cnt of the tenant
+  bool in_reset = false;
+  bool hold_pending = false;      // a drain turn chosen and not yet ended or dropped
+  bool item_now = false;          // an item of the tenant in the issue stage in this cycle
+  bool item_before = false;       // the same in the cycle before
+  bool batch_ready = false;       // the tenant offers a batch (UL or DL)
+  bool judged = true;             // no candidate, or the readiness pipeline has judged it
+  bool same_job_free = false;     // candidate of the draining batch's ADMM job with a free slot
+  bool room_alone = false;        // only the room test holds the candidate
+  bool size_short = false;        // the room test fails even against the whole partition
+};
+
+// Length L of the drain turn offered in the next cycle, zero without an offer (rules 1 to 7).
+int drain_offer(const DrainOfferState& s);
+
 // DRAIN TURN
 
-constexpr int kTileRt = 12;               // TILE_RT, tile op j of one iteration to the next
-constexpr int kDrainOffer = 2;            // draining slot to its registered drain offer, after TILE_RT
-constexpr int kHoldToResult = 18;         // hold slot to its final vector on dm_io_valid (9 + 9)
+constexpr int kTileRt = 12;               // TILE_RT
+constexpr int kDrainOffer = 2;            // the count register and the offer register ahead of a turn
+constexpr int kHoldToResult = 19;         // a hold's last slot issued to its last vector on dm_io_valid
 
-// Drain vectors that admission counts for a data job: for ADMM the last two batches (one for a
-// one-batch job) and every batch followed by a smaller one before them, for AUTO 12 B min(G, budget)
-// up to the job's vectors (every batch of an ADMM group drains before the next AUTO batch), zero for
-// MMSE and DL jobs. job_cost() includes it.
-uint32_t drain_term(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
-// Batch part of a job's cost: the sum of max(v, SPAN) and the tile ops, without the drain term.
+// Batch part of a job's cost, job_cost less the drain term.
 uint32_t job_batch_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
 
 // Pushes of one tenant's jobs, all charged to one interval, in push order against R_T = cfg.rsv.
@@ -1111,14 +1158,18 @@ int admitted_prbs(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
 // Smallest RSV that admits one job like d per interval.
 uint32_t drain_rsv_min(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
 
-// Wait of one reserved drain offer of tenant t, from the first cycle it is offered to the drained
-// slot's last final vector on dm_io_valid: the offer, the wait for the choice at any credit, the
-// items ahead of the hold (arb_first_op_bound), the hold of L slots and kHoldToResult.
+// Drain bound of the scheduling section: a drain turn of L vectors offered by tenant t in the class
+// being chosen from cycle c0 to its choice has its hold's last slot issued by c0 + W + L, W the
+// right side of the wait bound taken with the figures of c0 (arb_wait_bound).
+uint64_t drain_hold_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, const WaitStart& start,
+                          int vectors);
+// From c0 to the drained slot's last vector on dm_io_valid at any credit: W at k0 = -(C_MAX - 1),
+// A0 = 2 n TILE_MAX and one strobe, plus L and kHoldToResult.
 uint64_t drain_turn_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, int vectors);
-// From a draining slot's last tile op: TILE_RT + kDrainOffer + drain_turn_bound.
+// From a draining slot's last tile op: TILE_RT + 2 to its count, kDrainOffer and drain_turn_bound.
 uint64_t drain_wait_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, int vectors);
-// From the job's last tile op to its last final vector: TILE_RT + kDrainOffer and two drain turns,
-// one for each of the last two batches (vectors of the older first).
+// From the job's last tile op to its last vector on dm_io_valid: TILE_RT + 2 and two drain bounds,
+// each with kDrainOffer, one for each of the last two batches (vectors of the older first).
 uint64_t job_end_drain_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, int older, int last);
 
 // Tile ops a tenant's job issues in one symbol: K 12 N / TILES for ADMM, K 12 B min(G, budget) / TILES
@@ -1132,9 +1183,9 @@ struct TenantLoad {
   TenantCfg cfg;
 };
 
-// Ring load of tenant t of a mix with drain turns: own_load with the drain term in C_T, and for a
-// tenant whose batches wait on its own drains (AUTO, or MMSE after ADMM) the other tenants' tile ops
-// per symbol in other_tile_ops.
+// Ring load of tenant t of a mix with drain turns: own_load with the drain term E in C_T (spread over
+// the job's batches for ADMM, in the symbol average for AUTO), and for a tenant whose batches wait on
+// its own drains (AUTO) the other tenants' tile ops per symbol in other_tile_ops.
 OwnLoad drain_ring_load(const Sizes& sz, const std::vector<TenantLoad>& mix, size_t t);
 
 // Ring peak bound of tenant t of the mix on either ring: ring_peak_bound with drain_ring_load.

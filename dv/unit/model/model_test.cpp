@@ -680,10 +680,10 @@ static void test_sched() {
   CHECK(job_cost(sz, m, cfg) == 3303, "MMSE cost %u", job_cost(sz, m, cfg));
   m.kind = KIND_ADMM;
   m.iter = 3;
-  // Batches and tile ops, plus the drain term of the last two batches (48 + 12).
+  // Batches and tile ops, plus the drain term of the two largest batches (48 + 48).
   CHECK(job_batch_cost(sz, m, cfg) == 3303 + 9 * 273, "ADMM batch cost %u", job_batch_cost(sz, m, cfg));
-  CHECK(job_cost(sz, m, cfg) == 5760 + 60, "ADMM cost %u", job_cost(sz, m, cfg));
-  CHECK(2 * job_cost(sz, m, cfg) == 11640 && 2 * job_cost(sz, m, cfg) > 11400, "two ADMM carriers");
+  CHECK(job_cost(sz, m, cfg) == 5760 + 96, "ADMM cost %u", job_cost(sz, m, cfg));
+  CHECK(2 * job_cost(sz, m, cfg) == 11712 && 2 * job_cost(sz, m, cfg) > 11400, "two ADMM carriers");
   CHECK(job_groups(m, cfg) == 69, "groups");
   CHECK(prefetch_cycles(sz, KIND_MMSE) == 26 && prefetch_cycles(sz, KIND_ADMM) == 32, "P");
 
@@ -711,8 +711,7 @@ static void test_sched() {
   CHECK(job_cost(sz, m, cfg) == 4383 + 48 * 30, "AUTO cost %u", job_cost(sz, m, cfg));
   // 16-PRB bundles: 17 groups of four 48-vector batches and one of 12 vectors, 18 groups.
   cfg.bundle = BUN_16;
-  // The drain of 18 groups of 192 vectors stops at the job's 3,276 vectors.
-  CHECK(job_cost(sz, m, cfg) == 68 * 48 + 39 + 9 * 16 * 18 + 3276, "AUTO cost B16 %u", job_cost(sz, m, cfg));
+  CHECK(job_cost(sz, m, cfg) == 68 * 48 + 39 + 9 * 16 * 18 + 192 * 18, "AUTO cost B16 %u", job_cost(sz, m, cfg));
 
   // Reserved share: R_T - max(C_T - 1, X), X = 2 x 48 without ADMM load, 96 + 288 x 4 with it.
   CHECK(uncharged_bound(sz, false) == 96 && uncharged_bound(sz, true) == 1248, "X %u %u",
@@ -1163,14 +1162,14 @@ static void test_sizes() {
   CHECK(uncharged_bound(l, false) == 96 && uncharged_bound(l, true) == 96 + 3 * 192 * 4, "layout X");
   // The arbitration table's four-tenant row at 8 antennas and 4 layers (3,061) plus one strobe.
   CHECK(reserved_wait_bound(l, true) == 3061 + 1, "layout W %u", reserved_wait_bound(l, true));
-  // A whole ADMM carrier at K = 3 beside an MMSE carrier costs 3,278 + 8,252 cycles, above a symbol.
+  // A whole ADMM carrier at K = 3 beside an MMSE carrier costs 3,278 + 8,288 cycles, above a symbol.
   d.nprb = 273;
   const uint32_t mmse = job_cost(l, d, cfg);
   d.kind = KIND_ADMM;
   d.iter = 3;
   const uint32_t admm = job_cost(l, d, cfg);
-  CHECK(mmse == 3278 && admm == 3278 + 6 * 3 * 273 + 60, "layout carriers %u %u", mmse, admm);
-  CHECK(mmse + admm == 11530, "layout ADMM and MMSE carriers %u", mmse + admm);
+  CHECK(mmse == 3278 && admm == 3278 + 6 * 3 * 273 + 96, "layout carriers %u %u", mmse, admm);
+  CHECK(mmse + admm == 11566, "layout ADMM and MMSE carriers %u", mmse + admm);
 }
 
 int main(int argc, char** argv) {
@@ -1220,6 +1219,7 @@ int main(int argc, char** argv) {
   test_wait_bound();
   test_ring_bound();
   test_wait_simulation();
+  test_ring_simulation();
   test_drain_term();
   test_drain_requirement();
   test_drain_bounds();

@@ -40,10 +40,12 @@ struct SimResult {
   uint64_t job_end_checks = 0, job_end_over = 0, term_checks = 0, term_over = 0;
   int64_t turn_margin = INT64_MAX, job_end_margin = INT64_MAX, term_margin = INT64_MAX;
   uint64_t longest_turn_wait = 0;
-  uint64_t waits = 0, wait_over_arb = 0;
+  uint64_t waits = 0, wait_over_arb = 0, hold_checks = 0, hold_over = 0, out_checks = 0, out_over = 0;
+  int64_t hold_margin = INT64_MAX;
   int64_t wait_margin = INT64_MAX;
   std::vector<int64_t> ring_peak;
   std::vector<uint64_t> latest_end;  // per tenant, latest last op or final vector after the job's push
+  std::vector<uint64_t> latest_op;   // per tenant, latest last op after the job's push
 };
 
 enum SlotState { SLOT_IDLE, SLOT_RESERVED, SLOT_FILLING, SLOT_ITERATING, SLOT_DRAINING };
@@ -82,6 +84,7 @@ struct SimSlot {
   uint64_t offer_from = 0;         // first cycle of the offer of its turn
   int turn_vectors = 0;
   bool reserved = false;
+  uint64_t out_bound = 0;          // last vector on dm_io_valid by the drain bound, 0 when not checked
 };
 
 struct SimTenant {
@@ -96,11 +99,14 @@ struct SimTenant {
   int drain_cnt = 0, drain_slot = -1;       // registered adm_sch_drain_cnt and its slot
   int items = 0;
   int items_before = 0;            // items at the start of the cycle, so the cycle of a last op counts
+  int items_earlier = 0;           // the same one cycle before
   int offer_slot = -1;             // slot and job of the drain offer of the last cycle
   int offer_job = -1;
   uint64_t offer_from = 0;
   int64_t ring_peak = 0;
   bool waiting = false;            // a wait of the arbitration section is open
+  uint64_t chosen_wait_from = 0;   // c0 and W of the wait that ended in the last choice, 0 without
+  uint64_t chosen_wait_bound = 0;
   WaitStart wait;
   uint64_t wait_from = 0;
   std::vector<bool> chosen_in_wait;
@@ -108,6 +114,8 @@ struct SimTenant {
 
 struct Item {
   bool hold = false;
+  uint64_t from = 0;               // a hold takes slots from the cycle after its choice
+  uint64_t last_slot_bound = 0;    // c0 + W + L of the drain bound, 0 when not checked
   int tenant = 0;
   int kind = KIND_MMSE;            // KIND_AUTO until the prefetch reports
   int v = 0, iter = 1, job = -1;
@@ -284,8 +292,15 @@ void DrainSim::slot_done(int t, int s, uint64_t c) {
   ++result_.slots;
   if (sl.turn && sl.reserved) {
     // DRAIN TURN
+    // The offer given in a cycle is registered in the next, its first cycle c0.
     const uint64_t bound = drain_turn_bound(sz_, quanta_, size_t(t), sl.turn_vectors);
-    const uint64_t took = out - sl.offer_from;
+    const uint64_t took = out - (sl.offer_from + 1);
+    if (sl.out_bound != 0) {
+      ++result_.out_checks;
+      if (out > sl.out_bound && ++result_.out_over <= 3)
+        std::printf("note: drain of tenant %d, L %d: last vector in %llu, bound %llu\n", t, sl.turn_vectors,
+                    (unsigned long long)out, (unsigned long long)sl.out_bound);
+    }
     ++result_.turn_checks;
     result_.longest_turn_wait = std::max(result_.longest_turn_wait, took);
     result_.turn_margin = std::min<int64_t>(result_.turn_margin, int64_t(bound) - int64_t(took));
@@ -397,14 +412,25 @@ void DrainSim::array_slot(uint64_t c) {
   if (!queue_.empty()) {
     Item& it = queue_.front();
     SimTenant& tn = ten_[size_t(it.tenant)];
-    if (it.hold) {
+    if (it.hold && it.from <= c) {
       owner_.push_back(it.tenant);
       last_owner_ = it.tenant;
       if (++it.issued == it.v) {
+        if (it.last_slot_bound != 0) {
+          ++result_.hold_checks;
+          result_.hold_margin = std::min<int64_t>(result_.hold_margin, int64_t(it.last_slot_bound) - int64_t(c));
+          if (c > it.last_slot_bound && ++result_.hold_over <= 3)
+            std::printf("note: hold of tenant %d, L %d: last slot in %llu, bound %llu\n", it.tenant, it.v,
+                        (unsigned long long)c, (unsigned long long)it.last_slot_bound);
+        }
         --tn.items;
         tn.hold_busy = false;
         queue_.pop_front();
       }
+      return;
+    }
+    if (it.hold) {
+      owner_.push_back(last_owner_);
       return;
     }
     const bool spaced = !any_first_op_ || c >= last_first_op_ + uint64_t(span_cycles(sz_));
@@ -454,6 +480,9 @@ void DrainSim::choose(int t, const ArbChoice& ch, uint64_t c) {
     // HOLD ITEM
     it.hold = true;
     it.v = o.nvec;
+    it.from = c + 1;
+    if (tn.chosen_wait_from != 0 && ch.reserved)
+      it.last_slot_bound = tn.chosen_wait_from + tn.chosen_wait_bound + uint64_t(o.nvec);
     it.drain_slot = offered_slot_[size_t(t)];
     tn.hold_busy = true;
     SimJob& j = tn.jobs[size_t(offered_job_[size_t(t)])];
@@ -469,6 +498,7 @@ void DrainSim::choose(int t, const ArbChoice& ch, uint64_t c) {
       sl.turn_vectors = o.nvec;
       sl.reserved = ch.reserved;
       sl.offer_from = offered_from_[size_t(t)];
+      sl.out_bound = it.last_slot_bound != 0 ? it.last_slot_bound + kHoldToResult : 0;
     }
   } else {
     SimJob& j = tn.jobs[tn.head];
@@ -529,6 +559,7 @@ SimResult DrainSim::run(uint64_t cycles) {
     }
     for (int t = 0; t < n; ++t) {
       arrivals(t);
+      ten_[size_t(t)].items_earlier = ten_[size_t(t)].items_before;
       ten_[size_t(t)].items_before = ten_[size_t(t)].items;
     }
 
@@ -562,14 +593,18 @@ SimResult DrainSim::run(uint64_t cycles) {
     }
 
     // CHOICE POINT
-    // A hold takes the committed position like a batch, so the stage holds the current item and
-    // at most one committed item.
-    if (queue_.empty()) {
-      in.choice_point = true;
-    } else if (queue_.size() == 1) {
-      const Item& cur = queue_.front();
-      const bool current = cur.hold || cur.started || cur.prefetched < c;
-      in.choice_point = current && cur.v - cur.issued <= pf_lead_;
+    // The stage holds the current item, queued hold items and at most one committed batch. The next
+    // item is chosen with no batch committed, the current item past its first op, and at most
+    // PF_LEAD slots left in the current item and the queued holds.
+    {
+      bool committed = false;
+      int left = 0;
+      for (size_t k = 0; k < queue_.size(); ++k) {
+        const Item& it = queue_[k];
+        if (!it.hold && !it.started) committed = true;
+        left += it.v - it.issued;
+      }
+      in.choice_point = !committed && left <= pf_lead_;
     }
 
     // CANDIDATES AND DRAIN OFFERS
@@ -581,6 +616,7 @@ SimResult DrainSim::run(uint64_t cycles) {
       if (candidate(t, cand, &j)) {
         in.candidate[size_t(t)] = cand;
       } else if (tn.drain_slot >= 0 && tn.drain_cnt > 0 && !tn.hold_busy && tn.items == 0 && tn.items_before == 0 &&
+                 tn.items_earlier == 0 &&
                  tn.slot[tn.drain_slot].state == SLOT_DRAINING) {
         bool free_slot = false;
         for (const SimSlot& sl : tn.slot) free_slot = free_slot || sl.state == SLOT_IDLE;
@@ -636,6 +672,7 @@ SimResult DrainSim::run(uint64_t cycles) {
     // CHOICE
     const ArbChoice ch = arb_.cycle(in);
     if (ch.tenant >= 0) {
+      ten_[size_t(ch.tenant)].chosen_wait_from = 0;
       for (int u = 0; u < n; ++u) {
         if (u != ch.tenant && ten_[size_t(u)].waiting) ten_[size_t(u)].chosen_in_wait[size_t(ch.tenant)] = true;
       }
@@ -646,6 +683,8 @@ SimResult DrainSim::run(uint64_t cycles) {
         start.chosen = tn.chosen_in_wait;
         const uint64_t bound = arb_wait_bound(sz_, quanta_, size_t(ch.tenant), start);
         const uint64_t took = c - tn.wait_from;
+        tn.chosen_wait_from = tn.wait_from;
+        tn.chosen_wait_bound = bound;
         ++result_.waits;
         result_.wait_margin = std::min<int64_t>(result_.wait_margin, int64_t(bound) - int64_t(took));
         if (took > bound && ++result_.wait_over_arb <= 3)
@@ -673,12 +712,16 @@ SimResult DrainSim::run(uint64_t cycles) {
 
   for (const SimTenant& tn : ten_) {
     result_.ring_peak.push_back(tn.ring_peak);
-    uint64_t latest = 0;
+    uint64_t latest = 0, op = 0;
     for (const SimJob& j : tn.jobs) {
       const uint64_t end = std::max(j.last_op + kResultLatency, j.last_final);
-      if (j.next == j.batches.size() && j.admm_left == 0 && end > j.pushed_at) latest = std::max(latest, end - j.pushed_at);
+      if (j.next == j.batches.size() && j.admm_left == 0 && end > j.pushed_at) {
+        latest = std::max(latest, end - j.pushed_at);
+        op = std::max(op, j.last_op - j.pushed_at);
+      }
     }
     result_.latest_end.push_back(latest);
+    result_.latest_op.push_back(op);
   }
   return result_;
 }
@@ -734,6 +777,8 @@ static void report(const char* name, const Sizes& sz, const SimResult& r) {
         name, sz.ant, (unsigned long long)r.turn_over, (unsigned long long)r.wait_over);
   CHECK(r.job_end_over == 0, "%s at %d antennas: %llu job ends over their bound", name, sz.ant,
         (unsigned long long)r.job_end_over);
+  CHECK(r.hold_over == 0 && r.out_over == 0, "%s at %d antennas: %llu holds and %llu drains over the drain bound",
+        name, sz.ant, (unsigned long long)r.hold_over, (unsigned long long)r.out_over);
   CHECK(r.wait_over_arb == 0 && r.waits > 0, "%s at %d antennas: %llu of %llu waits over the arbitration bound", name,
         sz.ant, (unsigned long long)r.wait_over_arb, (unsigned long long)r.waits);
   CHECK(r.interior_turns == 0, "%s at %d antennas: %llu drain turns inside a job", name, sz.ant,
@@ -741,12 +786,13 @@ static void report(const char* name, const Sizes& sz, const SimResult& r) {
   CHECK(r.term_over == 0, "%s at %d antennas: %llu jobs drained past their admission term", name, sz.ant,
         (unsigned long long)r.term_over);
   std::printf("note: drain sim %s at %d antennas: %llu arbitration waits (least margin %lld), %llu slots, %llu turns (%llu interior, %llu slack), %llu turn checks "
-              "(least margin %lld, longest %llu), %llu job ends (least margin %lld), %llu jobs against their term (least "
+              "(least margin %lld, longest %llu), %llu holds (least margin %lld), %llu job ends (least margin %lld), %llu jobs against their term (least "
               "margin %lld)\n",
               name, sz.ant, (unsigned long long)r.waits, (long long)r.wait_margin, (unsigned long long)r.slots, (unsigned long long)r.chosen_turns,
               (unsigned long long)r.interior_turns, (unsigned long long)r.slack_turns,
               (unsigned long long)r.turn_checks, (long long)(r.turn_margin == INT64_MAX ? -1 : r.turn_margin),
-              (unsigned long long)r.longest_turn_wait, (unsigned long long)r.job_end_checks,
+              (unsigned long long)r.longest_turn_wait, (unsigned long long)r.hold_checks,
+              (long long)(r.hold_margin == INT64_MAX ? -1 : r.hold_margin), (unsigned long long)r.job_end_checks,
               (long long)(r.job_end_margin == INT64_MAX ? -1 : r.job_end_margin),
               (unsigned long long)r.term_checks, (long long)(r.term_margin == INT64_MAX ? -1 : r.term_margin));
 }
@@ -763,9 +809,10 @@ static void ring_case(const char* name, const Sizes& sz, const std::vector<SimTe
     const double bound = drain_ring_peak(sz, loads, t);
     CHECK(double(r.ring_peak[t]) <= bound, "%s at %d antennas: tenant %zu ring peak %lld above its bound %.1f", name,
           sz.ant, t, (long long)r.ring_peak[t], bound);
-    std::printf("note: ring %s at %d antennas, tenant %zu: peak %lld, bound %.1f, latest job end %llu cycles after "
-                "its strobe\n",
-                name, sz.ant, t, (long long)r.ring_peak[t], bound, (unsigned long long)r.latest_end[t]);
+    std::printf("note: ring %s at %d antennas, tenant %zu: peak %lld, bound %.1f, latest last op %llu and job end "
+                "%llu cycles after its strobe\n",
+                name, sz.ant, t, (long long)r.ring_peak[t], bound, (unsigned long long)r.latest_op[t],
+                (unsigned long long)r.latest_end[t]);
   }
 }
 
@@ -781,12 +828,12 @@ void test_drain_ring_simulation() {
 
   // ADMM K = 3 carrier beside an MMSE carrier that takes its full share.
   {
-    std::vector<SimTenantSpec> mix = {fixed_tenant(KIND_ADMM, 273, 3, 5820, 100), backlog_tenant(KIND_MMSE, 3744)};
+    std::vector<SimTenantSpec> mix = {fixed_tenant(KIND_ADMM, 273, 3, 5856, 100), backlog_tenant(KIND_MMSE, 3776)};
     mix[1].cfg.rate = 100;
     const std::vector<TenantLoad> loads = {load_of(mix[0], sim_job(KIND_ADMM, 273, 3)),
                                            load_of(mix[1], sim_job(KIND_MMSE, 273, 1))};
     ring_case("ADMM K = 3 beside MMSE", sz, mix, loads, 7, 10);
-    mix[1] = fixed_tenant(KIND_MMSE, 273, 1, 3744, 100);
+    mix[1] = fixed_tenant(KIND_MMSE, 273, 1, 3776, 100);
     ring_case("ADMM K = 3 beside MMSE at its rate", sz, mix, loads, 8, 10);
   }
 
@@ -794,7 +841,7 @@ void test_drain_ring_simulation() {
   // the 40 MHz tenants, the MMSE tenants pushing without pause.
   for (int kind : {KIND_AUTO, KIND_ADMM}) {
     const int rsv40 = kind == KIND_AUTO ? 1719 : 1600;
-    const int nprb40 = kind == KIND_AUTO ? 106 : 42;
+    const int nprb40 = kind == KIND_AUTO ? 106 : 41;
     std::vector<SimTenantSpec> mix = {backlog_tenant(KIND_MMSE, 3744), fixed_tenant(kind, nprb40, 8, rsv40, 40, 3),
                                       fixed_tenant(kind, nprb40, 8, rsv40, 40, 3), backlog_tenant(KIND_MMSE, 800)};
     mix[0].cfg.rate = 100;
@@ -810,7 +857,7 @@ void test_drain_ring_simulation() {
 void test_drain_simulation() {
   for (const Sizes& sz : {full_sizes(), layout_sizes()}) {
     const bool full = sz.ant == 64;
-    const int admm_rsv = full ? 5820 : 8252;
+    const int admm_rsv = full ? 5856 : 8288;
 
     // The requirement's pair: ADMM K = 3 on 273 PRBs beside an MMSE carrier that pushes without pause.
     {
