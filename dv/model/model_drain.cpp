@@ -119,8 +119,9 @@ RingRow ring_row(const Sizes& sz, const std::vector<TenantLoad>& mix, int sym_cy
     const uint32_t cost = job_cost(sz, m.job, m.cfg);
     row.cost.push_back(cost);
     row.admitted = row.admitted && cost <= m.cfg.rsv;
-    row.share.push_back(int64_t(m.cfg.rate) * sum_q);
-    row.share_ok = row.share_ok && int64_t(m.cfg.rate) * sum_q <= 256 * int64_t(row.quanta[t]);
+    const int64_t share = int64_t(m.cfg.rate) * sum_q * share_factor(sz, row.quanta[t]);
+    row.share.push_back(share);
+    row.share_ok = row.share_ok && share <= 256 * int64_t(row.quanta[t]);
     const int ring = ring_need(sz, m.cfg.rate, row.quanta[t], sum_q, int(mix.size()));
     const int peak = std::max(ring, int(std::ceil(drain_ring_peak(sz, mix, t) - 1e-9)));
     row.ring.push_back(ring);

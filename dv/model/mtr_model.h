@@ -1195,7 +1195,7 @@ double drain_ring_peak(const Sizes& sz, const std::vector<TenantLoad>& mix, size
 struct RingRow {
   std::vector<uint32_t> cost;     // job_cost per tenant
   std::vector<int> quanta;
-  std::vector<int64_t> share;     // RATE x SQ per tenant, against 256 Q
+  std::vector<int64_t> share;     // RATE x SQ x share_factor per tenant, against 256 Q
   std::vector<int> ring;          // host page ring need
   std::vector<int> peak;          // ceil(drain_ring_peak), with the own extra
   bool admitted = true;           // every job fits its RSV and the RSV sum fits SYM_CYCLES

@@ -84,10 +84,8 @@ void ring_rows(const Sizes& sz) {
   const int admm_rsv = int(job_cost(sz, ul(KIND_ADMM, 273, 3), cfg));
   const int mmse_beside = share_rsv_min(sz, 100, turn_quantum(admm_rsv));
 
-  // 40 MHz tenants at ADMM K = 8 keep RSV 1,600 and run the largest job it admits, AUTO tenants get
-  // the RSV of their job.
-  TenantLoad k8 = tenant(KIND_ADMM, 106, 8, 1600, 40);
-  k8.job.nprb = admitted_prbs(sz, k8.job, k8.cfg);
+  // 40 MHz tenants at ADMM K = 8 keep RSV 1,600, AUTO tenants get the RSV of their job.
+  const TenantLoad k8 = tenant(KIND_ADMM, 106, 8, 1600, 40);
   TenantLoad au = tenant(KIND_AUTO, 106, 8, 0, 40, 3);
   au.cfg.rsv = uint16_t(std::max<uint32_t>(1600, job_cost(sz, au.job, au.cfg)));
 
@@ -102,13 +100,26 @@ void ring_rows(const Sizes& sz) {
        {tenant(KIND_MMSE, 273, 1, 3744, 100), k8, k8, tenant(KIND_MMSE, 51, 1, 800, 20)}},
       {"the same, AUTO K = 8, budget 3 on the 40 MHz tenants",
        {tenant(KIND_MMSE, 273, 1, 3744, 100), au, au, tenant(KIND_MMSE, 51, 1, 800, 20)}},
+      {"50 + 40 + 30 + 20 MHz MMSE",
+       {tenant(KIND_MMSE, 133, 1, 1500, 50), tenant(KIND_MMSE, 106, 1, 1200, 40), tenant(KIND_MMSE, 79, 1, 1000, 30),
+        tenant(KIND_MMSE, 51, 1, 736, 20)}},
       {"four 50 MHz MMSE",
        {tenant(KIND_MMSE, 133, 1, 2850, 50), tenant(KIND_MMSE, 133, 1, 2850, 50),
         tenant(KIND_MMSE, 133, 1, 2850, 50), tenant(KIND_MMSE, 133, 1, 2850, 50)}},
+      {"four 30 MHz MMSE",
+       {tenant(KIND_MMSE, 79, 1, 2850, 30), tenant(KIND_MMSE, 79, 1, 2850, 30), tenant(KIND_MMSE, 79, 1, 2850, 30),
+        tenant(KIND_MMSE, 79, 1, 2850, 30)}},
+      {"50 + 30 + 30 + 20 MHz MMSE",
+       {tenant(KIND_MMSE, 133, 1, 4384, 50), tenant(KIND_MMSE, 79, 1, 2630, 30), tenant(KIND_MMSE, 79, 1, 2630, 30),
+        tenant(KIND_MMSE, 51, 1, 1753, 20)}},
   };
 
   std::printf("Ring examples, %d antennas and %d layers, 2,048-entry rings, SYM_CYCLES 11,400\n", sz.ant, sz.lay);
-  for (const Example& e : rows) {
+  for (Example e : rows) {
+    // A tenant runs the largest job that its RSV admits.
+    for (TenantLoad& t : e.mix) {
+      if (job_cost(sz, t.job, t.cfg) > t.cfg.rsv) t.job.nprb = admitted_prbs(sz, t.job, t.cfg);
+    }
     const RingRow r = ring_row(sz, e.mix);
     std::vector<int> rsv, cost, prbs, share, need;
     for (size_t t = 0; t < e.mix.size(); ++t) {
@@ -121,7 +132,7 @@ void ring_rows(const Sizes& sz) {
     std::printf("  %s\n", e.name);
     std::printf("    PRBs %s, cost %s, RSV %s, Q %s%s\n", list(prbs).c_str(), list(cost).c_str(), list(rsv).c_str(),
                 list(r.quanta).c_str(), r.admitted ? "" : " (not admitted)");
-    std::printf("    share check RATE x SQ %s against 256 Q %s: %s\n", list(share).c_str(), list(need).c_str(),
+    std::printf("    share check RATE x SQ x F %s against 256 Q %s: %s\n", list(share).c_str(), list(need).c_str(),
                 r.share_ok ? "passes" : "fails");
     std::printf("    ring check %s, %d in all\n", list(r.ring).c_str(), r.ring_sum);
     std::printf("    with own extra %s, %d in all: %s\n", list(r.peak).c_str(), r.peak_sum,
