@@ -699,7 +699,8 @@ Examples
 
 Full size, 2,048-entry rings shared by all tenants, SYM_CYCLES 11,400.
 Entries per ring are the host page's check, and the last column adds the
-tenant's own extra ring.
+tenant's own extra ring. ``make model-examples`` prints every figure of
+the table and of the notes below from the reference model.
 
 .. list-table::
    :header-rows: 1
@@ -721,7 +722,7 @@ tenant's own extra ring.
      - 183, 118
      - 30,100 <= 46,848 and 30,208
      - 453, 504
-     - not yet restated from the model with the drain term
+     - ADMM 891 (438 more), 1,395 in all
    * - 100 + 40 + 40 + 20 MHz MMSE
      - 3,744, 1,600, 1,600, 800
      - 117, 50, 50, 25
@@ -733,13 +734,13 @@ tenant's own extra ring.
      - as above
      - as above
      - as above
-     - not yet restated from the model with the drain term
+     - 40 MHz 844 each (419 more), 2,720 in all, does not fit
    * - the same with AUTO at K = 8, budget 3, on the 40 MHz tenants
-     - as above
-     - as above
-     - as above
-     - as above
-     - not yet restated from the model with the drain term
+     - 3,744, 1,719, 1,719, 800
+     - 117, 53, 53, 25
+     - 24,800 <= 29,952, 9,920 <= 13,568, 4,960 <= 6,400
+     - 725, 425, 425, 313, 1,888 in all
+     - 40 MHz 1,172 each (747 more), 3,382 in all, does not fit
    * - 50 + 40 + 30 + 20 MHz MMSE
      - 1,500, 1,200, 1,000, 736
      - 46, 37, 31, 23
@@ -758,20 +759,25 @@ Notes on the rows:
 
 * Beside the ADMM carrier (5,856 with its drain term of 96) the MMSE
   carrier needs RSV 3,776 (Q 118). At RSV 3,744 (Q 117) its share check
-  fails, 30,000 > 29,952. The ADMM carrier's own cost of about 1.79 cycles
-  per vector is not carried by its turns, and its extra ring is not yet
-  restated from the model.
-* At RSV 1,600 a 40 MHz tenant at ADMM K = 8 admits fewer batches per
-  symbol than the 11 (528 vectors) it admitted without the drain term. Its
+  fails, 30,000 > 29,952. The ADMM carrier's own cost of 1.78 cycles per
+  vector (84 + 96 / 69 per 48 vectors) is not carried by its turns
+  (53,548 > 46,848), so its ring holds up to 410 more of the 3,276 vectors
+  of a symbol, and 28 for the tile ops of its own slots.
+* At RSV 1,600 a 40 MHz tenant at ADMM K = 8 admits 41 PRBs per symbol
+  (ten batches of 48 vectors and one of 12, 1,503 + 96 = 1,599 cycles),
+  against 11 batches (528 vectors) without the drain term. Its
   quantum of 50 is below half its batch charge of 144, so its turns count
   at half a quantum and carry less than a quarter of its peak rate. The
   host page accepts the mix at 1,882 entries, and then only the 40 MHz
   tenants' own rings can overflow. With AUTO at a budget of 3 groups of 4
   PRBs the cost per symbol is 1,287 + 288 + 144 = 1,719 cycles with the
-  drain term. The rings of both rows with their own extra are not yet
-  restated from the model. The other 40 MHz AUTO tenant's tile ops (288 per
-  symbol) count in the wait without requests, so the AUTO row does not fit
-  2,048 entries.
+  drain term, so the 40 MHz tenants need RSV 1,719 (Q 53), which also
+  changes the others' ring checks. A quantum of 53 is below half the batch
+  charge of 144, so the AUTO tenant's turns count at half a quantum and do
+  not carry its 1.35 cycles per vector (628 more of its 1,272 vectors). Its
+  waits without requests hold its three groups (3 x 156 cycles) and the
+  other 40 MHz AUTO tenant's 288 tile ops per symbol (118 more), so neither
+  row fits 2,048 entries.
 * The 20 MHz tenant's quantum (25) is below its batch charge, so round
   ends with s > 0 can come while it waits, but 2 x 25 >= 48 and its raise
   is never cut.
@@ -788,7 +794,11 @@ up to about 120 MHz in all: four 30 MHz tenants need 485 each (1,940) and
 50 + 30 + 30 + 20 MHz at RSV 4,384, 2,630, 2,630 and 1,753 needs 661, 487,
 487 and 393 (2,028). The 50 + 40 + 30 + 20 MHz mix at RSV 1,500, 1,200,
 1,000 and 736 needs 612, 531, 448 and 364 (1,955). ADMM K = 3 beside MMSE does not fit the symbol at that
-size (11,470 cycles), so it is not an example there.
+size (8,288 + 3,278 = 11,566 cycles with the drain term), so it is not an
+example there. With their own extra ring the 40 MHz tenants of the
+100 + 40 + 40 + 20 MHz mix need 882 entries each at ADMM K = 8 (25 PRBs
+admitted at RSV 1,600) and 1,438 each at AUTO K = 8, budget 3 (RSV 1,992,
+Q 62), which do not fit either.
 
 Every counted tenant needs a layer partition of this size, also one that
 sends no DL jobs, because RATE covers both rings together.

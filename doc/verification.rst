@@ -107,8 +107,8 @@ The expected values are known answers that do not come from the model:
 * LLR packing of hand-made vectors, an LLR straddling a beat, the OK and
   terminated packet lengths and the 128-bit layout beat;
 * descriptor packing, the cost figures of the scheduling section (SPAN of
-  39, a 273-PRB MMSE job at 3,303, ADMM at K = 3 at 5,760, AUTO with a
-  budget of 30 at 4,383, one PRB at 39, and 14 for a 12-vector batch at the
+  39, a 273-PRB MMSE job at 3,303, ADMM at K = 3 at 5,856, AUTO with a
+  budget of 30 at 5,823, one PRB at 39, and 14 for a 12-vector batch at the
   layout size), single batch costs with tile ops, batch portions, bank
   sizes and each push code in rule order;
 * the reserved-share floor R_T - max(C_T - 1, X) with X of 96 and 864,
@@ -1028,11 +1028,11 @@ at R_T, and after one 48-vector ADMM batch at K = 8 alone in its interval
 the deficit must be R_T less 240 (48 + 192). With the old charge of K v / 4
 the RTL admitted the job above R_T and left a deficit of 396 instead of
 300. The model self-test checks the layout-size costs (a full ADMM batch
-at K = 8 at 240, an ADMM carrier at K = 3 at 8,192 beside an MMSE carrier
-at 3,278, X of 1,632 with ADMM load).
+at K = 8 at 240, an ADMM carrier at K = 3 at 8,288 with its drain term of
+96 beside an MMSE carrier at 3,278, X of 1,632 with ADMM load).
 
 With this charge an ADMM carrier at K = 3 beside an MMSE carrier no longer
-fits a symbol at the layout size (11,470 cycles). The carrier case of the
+fits a symbol at the layout size (11,566 cycles with the drain term). The carrier case of the
 scheduler unit test therefore uses 264-PRB carriers there (7,920 and 3,168
 cycles), and still refuses a second ADMM carrier. The requirement figure is
 stated at full size, where the carriers keep 273 PRBs.

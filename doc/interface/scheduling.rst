@@ -296,7 +296,8 @@ cycles. Their groups are charged per target slot against ``csr_host_fbud``
 in the same way.
 
 Examples at the full size with 4-PRB bundles, where 273 PRBs form 68 groups
-of 4 PRBs and one of 1 PRB:
+of 4 PRBs and one of 1 PRB (``make model-examples`` prints them from the
+reference model):
 
 .. list-table::
    :header-rows: 1
