@@ -40,6 +40,7 @@ struct SimResult {
   uint64_t job_end_checks = 0, job_end_over = 0, term_checks = 0, term_over = 0;
   int64_t turn_margin = INT64_MAX, job_end_margin = INT64_MAX, term_margin = INT64_MAX;
   uint64_t longest_turn_wait = 0;
+  uint64_t count_checks = 0, count_differ = 0, offer_checks = 0, offer_differ = 0;
   uint64_t waits = 0, wait_over_arb = 0, hold_checks = 0, hold_over = 0, out_checks = 0, out_over = 0;
   int64_t hold_margin = INT64_MAX;
   int64_t wait_margin = INT64_MAX;
@@ -169,6 +170,7 @@ class DrainSim {
   void array_slot(uint64_t c);
   void demapper(uint64_t c);
   std::vector<std::pair<int, int>> drain_counts(uint64_t c) const;
+  std::vector<int> model_drain_counts(uint64_t c) const;
   int oldest_draining(int t, uint64_t c) const;
   void slot_done(int t, int s, uint64_t c);
   void choose(int t, const ArbChoice& ch, uint64_t c);
@@ -377,6 +379,31 @@ std::vector<std::pair<int, int>> DrainSim::drain_counts(uint64_t c) const {
       tile_left = other.iter * ((other.v + tiles(sz_) - 1) / tiles(sz_)) - other.tiles_issued;
     }
     out.push_back({std::max(0, ten_[size_t(t)].slot[s].remaining - flight - tile_left), s});
+  }
+  return out;
+}
+
+// The same counts through the model's admm_drain_count, from the slot states of the cycle.
+std::vector<int> DrainSim::model_drain_counts(uint64_t c) const {
+  std::vector<DrainSlot> slots;
+  for (const SimTenant& tn : ten_) {
+    for (const SimSlot& sl : tn.slot) {
+      DrainSlot d;
+      if (sl.state == SLOT_DRAINING && sl.drain_from <= c + 1) {
+        d.left = sl.remaining;
+        d.since = sl.finished;
+      }
+      if (sl.state == SLOT_FILLING || sl.state == SLOT_ITERATING)
+        d.tile_ops = sl.iter * ((sl.v + tiles(sz_) - 1) / tiles(sz_)) - sl.tiles_issued;
+      slots.push_back(d);
+    }
+  }
+  std::vector<int> out;
+  for (int t = 0; t < int(ten_.size()); ++t) {
+    int flight = 0;
+    for (uint64_t k = c + 1 >= uint64_t(kApplyLatency) ? c + 1 - kApplyLatency : 0; k <= c; ++k)
+      flight += owner_[size_t(k)] == t;
+    out.push_back(admm_drain_count(slots, t, flight, false, nullptr));
   }
   return out;
 }
@@ -632,6 +659,23 @@ SimResult DrainSim::run(uint64_t cycles) {
           offer = tn.drain_slot;
         }
       }
+      {
+        DrainOfferState st;
+        st.count = tn.drain_slot >= 0 && tn.slot[tn.drain_slot].state == SLOT_DRAINING ? tn.drain_cnt : 0;
+        st.hold_pending = tn.hold_busy;
+        st.item_now = tn.items > 0 || tn.items_before > 0;
+        st.item_before = tn.items_earlier > 0;
+        st.batch_ready = in.candidate[size_t(t)].valid && !in.candidate[size_t(t)].drain;
+        bool free_slot = false;
+        for (const SimSlot& sl : tn.slot) free_slot = free_slot || sl.state == SLOT_IDLE;
+        st.same_job_free = j != nullptr && j->desc.kind == KIND_ADMM && tn.drain_slot >= 0 &&
+                           j->id == tn.slot[tn.drain_slot].job && free_slot;
+        const int want = offer >= 0 ? in.candidate[size_t(t)].nvec : 0;
+        ++result_.offer_checks;
+        if (drain_offer(st) != want && ++result_.offer_differ <= 3)
+          std::printf("note: drain offer of tenant %d in %llu: %d, drain_offer %d\n", t, (unsigned long long)c, want,
+                      drain_offer(st));
+      }
       const int offer_job = offer >= 0 ? tn.slot[offer].job : -1;
       if (offer < 0) tn.offer_from = 0;
       else if (tn.offer_slot != offer || tn.offer_job != offer_job || tn.offer_from == 0) tn.offer_from = c;
@@ -704,7 +748,12 @@ SimResult DrainSim::run(uint64_t cycles) {
 
     // REGISTERED DRAIN COUNTS
     const std::vector<std::pair<int, int>> counts = drain_counts(c);
+    const std::vector<int> model_counts = model_drain_counts(c);
     for (int t = 0; t < n; ++t) {
+      ++result_.count_checks;
+      if (model_counts[size_t(t)] != counts[size_t(t)].first && ++result_.count_differ <= 3)
+        std::printf("note: drain count of tenant %d in %llu: %d, admm_drain_count %d\n", t, (unsigned long long)c,
+                    counts[size_t(t)].first, model_counts[size_t(t)]);
       ten_[size_t(t)].drain_cnt = counts[size_t(t)].first;
       ten_[size_t(t)].drain_slot = counts[size_t(t)].second;
     }
@@ -777,6 +826,9 @@ static void report(const char* name, const Sizes& sz, const SimResult& r) {
         name, sz.ant, (unsigned long long)r.turn_over, (unsigned long long)r.wait_over);
   CHECK(r.job_end_over == 0, "%s at %d antennas: %llu job ends over their bound", name, sz.ant,
         (unsigned long long)r.job_end_over);
+  CHECK(r.count_differ == 0 && r.offer_differ == 0 && r.count_checks > 0,
+        "%s at %d antennas: %llu drain counts and %llu drain offers differ from admm_drain_count and drain_offer", name,
+        sz.ant, (unsigned long long)r.count_differ, (unsigned long long)r.offer_differ);
   CHECK(r.hold_over == 0 && r.out_over == 0, "%s at %d antennas: %llu holds and %llu drains over the drain bound",
         name, sz.ant, (unsigned long long)r.hold_over, (unsigned long long)r.out_over);
   CHECK(r.wait_over_arb == 0 && r.waits > 0, "%s at %d antennas: %llu of %llu waits over the arbitration bound", name,
