@@ -41,6 +41,9 @@ struct SimResult {
   int64_t turn_margin = INT64_MAX, job_end_margin = INT64_MAX, term_margin = INT64_MAX;
   uint64_t longest_turn_wait = 0;
   uint64_t count_checks = 0, count_differ = 0, offer_checks = 0, offer_differ = 0;
+  uint64_t back_to_back = 0;       // choices in consecutive cycles
+  uint64_t stale_twice = 0;        // the same tenant chosen in consecutive cycles on one registered credit
+  int least_credit = 0;
   uint64_t waits = 0, wait_over_arb = 0, hold_checks = 0, hold_over = 0, out_checks = 0, out_over = 0;
   int64_t hold_margin = INT64_MAX;
   int64_t wait_margin = INT64_MAX;
@@ -193,6 +196,9 @@ class DrainSim {
   int shadow_tenant_ = -1, shadow_slot_ = -1;
   uint64_t tready_at_ = 0;
   uint64_t finish_order_ = 0;
+  uint64_t last_choice_ = 0;
+  bool any_choice_ = false;
+  int last_tenant_ = -1;
   uint64_t now_ = 0;
   std::vector<int> owner_;         // per array cycle: tenant, -1 without owner, -2 an MMSE op
   std::vector<ArbCandidate> offered_;
@@ -715,7 +721,15 @@ SimResult DrainSim::run(uint64_t cycles) {
 
     // CHOICE
     const ArbChoice ch = arb_.cycle(in);
+    for (int t = 0; t < n; ++t) result_.least_credit = std::min(result_.least_credit, arb_.credit(t));
     if (ch.tenant >= 0) {
+      if (any_choice_ && last_choice_ + 1 == c) {
+        ++result_.back_to_back;
+        if (last_tenant_ == ch.tenant) ++result_.stale_twice;
+      }
+      any_choice_ = true;
+      last_choice_ = c;
+      last_tenant_ = ch.tenant;
       ten_[size_t(ch.tenant)].chosen_wait_from = 0;
       for (int u = 0; u < n; ++u) {
         if (u != ch.tenant && ten_[size_t(u)].waiting) ten_[size_t(u)].chosen_in_wait[size_t(ch.tenant)] = true;
@@ -837,6 +851,10 @@ static void report(const char* name, const Sizes& sz, const SimResult& r) {
         (unsigned long long)r.interior_turns);
   CHECK(r.term_over == 0, "%s at %d antennas: %llu jobs drained past their admission term", name, sz.ant,
         (unsigned long long)r.term_over);
+  CHECK(r.least_credit > -cost_max(sz), "%s at %d antennas: a credit fell to %d", name, sz.ant, r.least_credit);
+  std::printf("note: drain sim %s at %d antennas: %llu choices in consecutive cycles (%llu of one tenant), least "
+              "credit %d\n",
+              name, sz.ant, (unsigned long long)r.back_to_back, (unsigned long long)r.stale_twice, r.least_credit);
   std::printf("note: drain sim %s at %d antennas: %llu arbitration waits (least margin %lld), %llu slots, %llu turns (%llu interior, %llu slack), %llu turn checks "
               "(least margin %lld, longest %llu), %llu holds (least margin %lld), %llu job ends (least margin %lld), %llu jobs against their term (least "
               "margin %lld)\n",
