@@ -37,3 +37,11 @@ void test_wait_bound();
 void test_ring_bound();
 void test_wait_simulation();
 void test_ring_simulation();
+
+// DRAIN TURN
+void test_drain_term();
+void test_drain_requirement();
+void test_drain_bounds();
+void test_drain_ring();
+void test_drain_simulation();
+void test_drain_ring_simulation();

@@ -638,8 +638,8 @@ void test_ring_bound() {
   admm.nprb = 273;
   admm.kind = KIND_ADMM;
   admm.iter = 3;
-  // ADMM K = 3 beside MMSE: 1.75 cycles per vector not carried (52,150 > 46,336), 366 of 3,276 vectors
-  // plus 29 for its own slots, 394 in all, 846 entries.
+  // ADMM K = 3 beside MMSE, from a full batch without the drain term: 1.75 cycles per vector not
+  // carried (52,150 > 46,336), 366 of 3,276 vectors plus 29 for its own slots, 394 in all, 846 entries.
   OwnLoad own = own_load(sz, admm, cfg);
   CHECK(std::fabs(own.cycles_per_vector - 1.75) < 1e-12 && own.slot_tile_ops == 36 && own.symbol_vectors == 3276,
         "ADMM own load %.4f %d", own.cycles_per_vector, own.slot_tile_ops);
@@ -650,8 +650,9 @@ void test_ring_bound() {
   CHECK(std::fabs(ring_peak_bound(sz, 100, admm_mix, 0, own) - (192 + 100.0 * 665 / 256 + extra)) < 1e-9,
         "ADMM ring bound");
 
-  // 40 MHz tenants at ADMM K = 8, 11 batches a symbol. A round end can cap the raise of a quantum of
-  // 50 beside batches of 144, so the turns count at half a quantum: 442 more, 867 each.
+  // 40 MHz tenants at ADMM K = 8, 11 batches a symbol, without the drain term. A round end can cap the
+  // raise of a quantum of 50 beside batches of 144, so the turns count at half a quantum: 442 more,
+  // 867 each.
   Desc k8 = admm;
   k8.nprb = 44;
   k8.iter = 8;
@@ -661,18 +662,20 @@ void test_ring_bound() {
             425 + int(std::ceil(extra)) == 867,
         "ADMM K = 8 own extra %.2f", extra);
 
-  // AUTO at K = 8, budget 3, 106 PRBs: 1.238 cycles per vector, not carried at half a quantum
-  // (2 x 11,986 > 12,800), 593 of 1,272 vectors, and three drain waits of 96 + 12 + 48 cycles,
-  // 1,091 each.
+  // AUTO at K = 8, budget 3, 106 PRBs at RSV 1,719 (Q 53): 1,287 + 288 tile ops + 144 drain, 1.351
+  // cycles per vector. A round end can cap a raise of 53 beside batches of 144, so the turns count at
+  // half a quantum and do not carry it (2 x 13,406 > 13,568): 628.4 of 1,272 vectors, and three drain
+  // waits of 96 + 12 + 48 cycles, 1,127 each without the other tenants' tile ops.
   Desc autod = admm;
   autod.kind = KIND_AUTO;
   autod.nprb = 106;
   autod.iter = 8;
   cfg.admm_budget = 3;
   own = own_load(sz, autod, cfg);
-  extra = own_ring_extra(sz, 40, mix, 1, own);
-  CHECK(std::fabs(40 * own.cycles_per_vector * 242 - 11986) < 1 && own.own_wait == 468 && own.slot_tile_ops == 0 &&
-            own.largest_charge == 144 && 425 + int(std::ceil(extra)) == 1091,
+  const std::vector<int> auto_mix = {117, 53, 53, 25};
+  extra = own_ring_extra(sz, 40, auto_mix, 1, own);
+  CHECK(std::fabs(40 * own.cycles_per_vector * 248 - 13406) < 1 && own.own_wait == 468 && own.slot_tile_ops == 0 &&
+            own.largest_charge == 144 && ring_need(sz, 40, 53, 248, 4) == 425 && 425 + int(std::ceil(extra)) == 1127,
         "AUTO own extra %.2f wait %d", extra, own.own_wait);
 
   // MMSE carriers need nothing more.
