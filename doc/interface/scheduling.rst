@@ -249,7 +249,7 @@ batches in issue order.
      - the sum of the two largest v_i (v_1 when n = 1), plus v_i for every
        i <= n - 2 with v_(i+1) < v_i
    * - AUTO
-     - 12 B min(G, budget)
+     - min(12 B min(G, budget), 12 N)
 
 The term follows from three facts of the drain turn.
 
@@ -275,7 +275,7 @@ The term follows from three facts of the drain turn.
 * A batch of an AUTO bank is chosen only when both slots of its tenant are
   idle, so every batch whose record turns out ADMM needs its own turn before
   the tenant's next batch. Its groups are at most min(G, budget), each of at
-  most B PRBs.
+  most B PRBs, and together at most the job's 12 N vectors.
 
 The one turn that E does not count is the egress turn (offer rule 7), which
 comes only when the tenant's egress partition is too small for its batches

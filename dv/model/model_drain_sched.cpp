@@ -10,7 +10,7 @@ uint32_t drain_term(const Sizes&, const Desc& d, const TenantCfg& cfg) {
   if (d.type != JOB_UL) return 0;
   if (d.kind == KIND_AUTO) {
     const int share = std::min(job_groups(d, cfg), cfg.admm_budget);
-    return static_cast<uint32_t>(12 * cfg.prbs_per_group() * share);
+    return static_cast<uint32_t>(std::min(12 * cfg.prbs_per_group() * share, d.nvec()));
   }
   if (d.kind != KIND_ADMM) return 0;
   const std::vector<int> v = job_batches(d, cfg);

@@ -1117,7 +1117,7 @@ int admm_drain_count(const std::vector<DrainSlot>& slots, int tenant, int owned,
 // DRAIN TURNS (interface specification, scheduling, drain turns)
 
 // Drain term E of a data job: the two largest batches of an ADMM job plus every batch followed by a
-// smaller one before the last batch, 12 B min(G, budget) for AUTO, zero otherwise.
+// smaller one before the last batch, min(12 B min(G, budget), 12 N) for AUTO, zero otherwise.
 uint32_t drain_term(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
 
 // What a tenant's drain offer is judged from in one cycle.

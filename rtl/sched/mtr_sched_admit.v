@@ -376,7 +376,7 @@ module mtr_sched_admit #(
   // The batches of a job are the first portion, the middle groups and the last portion, each of
   // them 48-vector batches and a shorter tail. An ADMM job is charged its two largest batches and a
   // 48-vector batch of the first portion that a shorter tail follows mid-job. An AUTO job is
-  // charged every vector of its ADMM groups.
+  // charged every vector of its ADMM groups, at most the job's vectors.
   localparam [BATCH_W-1:0] V48 = BATCH_MAX[BATCH_W-1:0];
   localparam [BATCH_W-1:0] V24 = 6'd24;
   wire s3_wide = (s3_bundle != 2'd0);  // groups of 4 PRBs or more
@@ -398,8 +398,10 @@ module mtr_sched_admit #(
   wire s3_multi = (s3_m_last != {BUNDLE_PRB_W{1'b0}}) || (s3_mid != {NGROUP_W{1'b0}});
   wire s3_step = s3_multi && (s3_m_first > 5'd4) && (s3_m_first[1:0] != 2'd0);
   wire [BATCH_W+1:0] s3_admm_drain = {1'b0, s3_pair} + (s3_step ? {2'b00, V48} : {(BATCH_W + 2) {1'b0}});
-  wire [COST_W-1:0] s3_auto_drain = {{(COST_W - NGROUP_W) {1'b0}}, s3_auto_groups} *
+  wire [COST_W-1:0] s3_auto_groups_vec = {{(COST_W - NGROUP_W) {1'b0}}, s3_auto_groups} *
       ({{(COST_W - BUNDLE_PRB_W - 3) {1'b0}}, s3_bundle_prb, 3'd0} + {{(COST_W - BUNDLE_PRB_W - 2) {1'b0}}, s3_bundle_prb, 2'd0});
+  wire [COST_W-1:0] s3_job_vec = {{(COST_W - PRB_W - 3) {1'b0}}, s3_nprb, 3'd0} + {{(COST_W - PRB_W - 2) {1'b0}}, s3_nprb, 2'd0};
+  wire [COST_W-1:0] s3_auto_drain = (s3_auto_groups_vec < s3_job_vec) ? s3_auto_groups_vec : s3_job_vec;
 
   // STAGE 4, PRODUCTS
   reg s4_valid;

@@ -709,9 +709,10 @@ static void test_sched() {
   cfg.admm_budget = 30;
   CHECK(job_batch_cost(sz, m, cfg) == 3303 + 9 * 4 * 30, "AUTO batch cost %u", job_batch_cost(sz, m, cfg));
   CHECK(job_cost(sz, m, cfg) == 4383 + 48 * 30, "AUTO cost %u", job_cost(sz, m, cfg));
-  // 16-PRB bundles: 17 groups of four 48-vector batches and one of 12 vectors, 18 groups.
+  // 16-PRB bundles: 17 groups of four 48-vector batches and one of 12 vectors, 18 groups. The drain
+  // of 192 x 18 vectors is capped at the job's 12 x 273.
   cfg.bundle = BUN_16;
-  CHECK(job_cost(sz, m, cfg) == 68 * 48 + 39 + 9 * 16 * 18 + 192 * 18, "AUTO cost B16 %u", job_cost(sz, m, cfg));
+  CHECK(job_cost(sz, m, cfg) == 68 * 48 + 39 + 9 * 16 * 18 + 12 * 273, "AUTO cost B16 %u", job_cost(sz, m, cfg));
 
   // Reserved share: R_T - max(C_T - 1, X), X = 2 x 48 without ADMM load, 96 + 288 x 4 with it.
   CHECK(uncharged_bound(sz, false) == 96 && uncharged_bound(sz, true) == 1248, "X %u %u",

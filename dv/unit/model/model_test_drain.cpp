@@ -49,7 +49,7 @@ void test_drain_term() {
         drain_term(sz, ul_job_desc(KIND_ADMM, 30, 3, 3), b16));
   CHECK(drain_term(sz, ul_job_desc(KIND_ADMM, 6, 3, 2), b8) == 48 + 24, "a pair at the end is counted once");
 
-  // AUTO: 12 B vectors for each group up to the budget, also past the job's vectors.
+  // AUTO: 12 B vectors for each group up to the budget, at most the job's vectors.
   TenantCfg a = cfg;
   a.admm_budget = 3;
   CHECK(drain_term(sz, ul_job_desc(KIND_AUTO, 106, 8), a) == 3 * 48, "AUTO budget 3");
@@ -60,7 +60,8 @@ void test_drain_term() {
   a.admm_budget = 2;
   a.bundle = BUN_16;
   CHECK(drain_term(sz, ul_job_desc(KIND_AUTO, 106, 8), a) == 2 * 192, "AUTO 16-PRB bundles");
-  CHECK(drain_term(sz, ul_job_desc(KIND_AUTO, 5, 8), a) == 192, "AUTO not capped at the job's vectors");
+  CHECK(drain_term(sz, ul_job_desc(KIND_AUTO, 5, 8), a) == 60, "AUTO capped at the job's vectors");
+  CHECK(drain_term(l, ul_job_desc(KIND_AUTO, 1, 8), a) == 12, "AUTO one PRB at 8 x 4");
 
   // MMSE, DL and EST jobs have none.
   CHECK(drain_term(sz, ul_job_desc(KIND_MMSE, 273, 1), cfg) == 0, "MMSE");
