@@ -195,6 +195,9 @@ module mtr_sched_arb_order_chk #(
       (choose_gnt & (choose_gnt - {{(TEN - 1) {1'b0}}, 1'b1})) == {TEN{1'b0}});
   a_choice_ready :
   assert property (@(posedge clk) disable iff (!rst_n) (choose_gnt & ~ready) == {TEN{1'b0}});
+  // A charge shows in the registered credits two cycles after its choice.
+  a_choice_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) chosen |=> !chosen);
   a_class_flag :
   assert property (@(posedge clk) disable iff (!rst_n) !chosen || (choose_rsv == any_work));
   a_reserved_first :
