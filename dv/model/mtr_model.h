@@ -765,8 +765,8 @@ struct OwnLoad {
   int symbol_vectors = 0;         // N_T, the tenant's vectors of one symbol
   int slot_tile_ops = 0;          // K v / TILES of a batch of an ADMM bank (two slots), 0 otherwise
   int own_wait = 0;               // cycles a symbol's batches wait on the tenant's own ADMM drains
-  int other_tile_ops = 0;         // the other tenants' tile ops per symbol, which stretch those waits
   int largest_charge = 0;         // C_T of the tenant's costliest batch, 0 for BATCH_HOLD
+  int other_tile_ops = 0;         // the other tenants' tile ops per symbol, which stretch those waits
 };
 
 // Own load of a tenant running UL jobs like d: C_T / v_T of a full batch for MMSE, ZF and ADMM banks,
@@ -1117,7 +1117,7 @@ int admm_drain_count(const std::vector<DrainSlot>& slots, int tenant, int owned,
 // DRAIN TURNS (interface specification, scheduling, drain turns)
 
 // Drain term E of a data job: the two largest batches of an ADMM job plus every batch followed by a
-// smaller one before the last batch, 12 B min(G, budget) for AUTO, zero otherwise.
+// smaller one before the last batch, min(12 B min(G, budget), 12 N) for AUTO, zero otherwise.
 uint32_t drain_term(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
 
 // What a tenant's drain offer is judged from in one cycle.
@@ -1139,11 +1139,11 @@ int drain_offer(const DrainOfferState& s);
 
 // DRAIN TURN
 
-constexpr int kTileRt = 12;               // TILE_RT, tile op j of one iteration to the next
-constexpr int kDrainOffer = 2;            // draining slot to its registered drain offer, after TILE_RT
-constexpr int kHoldToResult = 18;         // hold slot to its final vector on dm_io_valid (9 + 9)
+constexpr int kTileRt = 12;               // TILE_RT
+constexpr int kDrainOffer = 2;            // the count register and the offer register ahead of a turn
+constexpr int kHoldToResult = 19;         // a hold's last slot issued to its last vector on dm_io_valid
 
-// Batch part of a job's cost: the sum of max(v, SPAN) and the tile ops, without the drain term.
+// Batch part of a job's cost, job_cost less the drain term.
 uint32_t job_batch_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
 
 // Pushes of one tenant's jobs, all charged to one interval, in push order against R_T = cfg.rsv.
@@ -1158,14 +1158,18 @@ int admitted_prbs(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
 // Smallest RSV that admits one job like d per interval.
 uint32_t drain_rsv_min(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
 
-// Wait of one reserved drain offer of tenant t, from the first cycle it is offered to the drained
-// slot's last final vector on dm_io_valid: the offer, the wait for the choice at any credit, the
-// items ahead of the hold (arb_first_op_bound), the hold of L slots and kHoldToResult.
+// Drain bound of the scheduling section: a drain turn of L vectors offered by tenant t in the class
+// being chosen from cycle c0 to its choice has its hold's last slot issued by c0 + W + L, W the
+// right side of the wait bound taken with the figures of c0 (arb_wait_bound).
+uint64_t drain_hold_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, const WaitStart& start,
+                          int vectors);
+// From c0 to the drained slot's last vector on dm_io_valid at any credit: W at k0 = -(C_MAX - 1),
+// A0 = 2 n TILE_MAX and one strobe, plus L and kHoldToResult.
 uint64_t drain_turn_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, int vectors);
-// From a draining slot's last tile op: TILE_RT + kDrainOffer + drain_turn_bound.
+// From a draining slot's last tile op: TILE_RT + 2 to its count, kDrainOffer and drain_turn_bound.
 uint64_t drain_wait_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, int vectors);
-// From the job's last tile op to its last final vector: TILE_RT + kDrainOffer and two drain turns,
-// one for each of the last two batches (vectors of the older first).
+// From the job's last tile op to its last vector on dm_io_valid: TILE_RT + 2 and two drain bounds,
+// each with kDrainOffer, one for each of the last two batches (vectors of the older first).
 uint64_t job_end_drain_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, int older, int last);
 
 // Tile ops a tenant's job issues in one symbol: K 12 N / TILES for ADMM, K 12 B min(G, budget) / TILES
@@ -1179,9 +1183,9 @@ struct TenantLoad {
   TenantCfg cfg;
 };
 
-// Ring load of tenant t of a mix with drain turns: own_load with the drain term in C_T, and for a
-// tenant whose batches wait on its own drains (AUTO, or MMSE after ADMM) the other tenants' tile ops
-// per symbol in other_tile_ops.
+// Ring load of tenant t of a mix with drain turns: own_load with the drain term E in C_T (spread over
+// the job's batches for ADMM, in the symbol average for AUTO), and for a tenant whose batches wait on
+// its own drains (AUTO) the other tenants' tile ops per symbol in other_tile_ops.
 OwnLoad drain_ring_load(const Sizes& sz, const std::vector<TenantLoad>& mix, size_t t);
 
 // Ring peak bound of tenant t of the mix on either ring: ring_peak_bound with drain_ring_load.
@@ -1191,7 +1195,7 @@ double drain_ring_peak(const Sizes& sz, const std::vector<TenantLoad>& mix, size
 struct RingRow {
   std::vector<uint32_t> cost;     // job_cost per tenant
   std::vector<int> quanta;
-  std::vector<int64_t> share;     // RATE x SQ per tenant, against 256 Q
+  std::vector<int64_t> share;     // RATE x SQ x share_factor per tenant, against 256 Q
   std::vector<int> ring;          // host page ring need
   std::vector<int> peak;          // ceil(drain_ring_peak), with the own extra
   bool admitted = true;           // every job fits its RSV and the RSV sum fits SYM_CYCLES

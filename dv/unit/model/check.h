@@ -36,6 +36,7 @@ void test_reserved_share();
 void test_wait_bound();
 void test_ring_bound();
 void test_wait_simulation();
+void test_ring_simulation();
 
 // DRAIN TURN
 void test_drain_term();
@@ -44,4 +45,3 @@ void test_drain_bounds();
 void test_drain_ring();
 void test_drain_simulation();
 void test_drain_ring_simulation();
-void test_ring_simulation();

@@ -40,8 +40,16 @@ struct SimResult {
   uint64_t job_end_checks = 0, job_end_over = 0, term_checks = 0, term_over = 0;
   int64_t turn_margin = INT64_MAX, job_end_margin = INT64_MAX, term_margin = INT64_MAX;
   uint64_t longest_turn_wait = 0;
+  uint64_t count_checks = 0, count_differ = 0, offer_checks = 0, offer_differ = 0;
+  uint64_t back_to_back = 0;       // choices in consecutive cycles
+  uint64_t stale_twice = 0;        // the same tenant chosen in consecutive cycles on one registered credit
+  int least_credit = 0;
+  uint64_t waits = 0, wait_over_arb = 0, hold_checks = 0, hold_over = 0, out_checks = 0, out_over = 0;
+  int64_t hold_margin = INT64_MAX;
+  int64_t wait_margin = INT64_MAX;
   std::vector<int64_t> ring_peak;
   std::vector<uint64_t> latest_end;  // per tenant, latest last op or final vector after the job's push
+  std::vector<uint64_t> latest_op;   // per tenant, latest last op after the job's push
 };
 
 enum SlotState { SLOT_IDLE, SLOT_RESERVED, SLOT_FILLING, SLOT_ITERATING, SLOT_DRAINING };
@@ -80,6 +88,7 @@ struct SimSlot {
   uint64_t offer_from = 0;         // first cycle of the offer of its turn
   int turn_vectors = 0;
   bool reserved = false;
+  uint64_t out_bound = 0;          // last vector on dm_io_valid by the drain bound, 0 when not checked
 };
 
 struct SimTenant {
@@ -94,14 +103,23 @@ struct SimTenant {
   int drain_cnt = 0, drain_slot = -1;       // registered adm_sch_drain_cnt and its slot
   int items = 0;
   int items_before = 0;            // items at the start of the cycle, so the cycle of a last op counts
+  int items_earlier = 0;           // the same one cycle before
   int offer_slot = -1;             // slot and job of the drain offer of the last cycle
   int offer_job = -1;
   uint64_t offer_from = 0;
   int64_t ring_peak = 0;
+  bool waiting = false;            // a wait of the arbitration section is open
+  uint64_t chosen_wait_from = 0;   // c0 and W of the wait that ended in the last choice, 0 without
+  uint64_t chosen_wait_bound = 0;
+  WaitStart wait;
+  uint64_t wait_from = 0;
+  std::vector<bool> chosen_in_wait;
 };
 
 struct Item {
   bool hold = false;
+  uint64_t from = 0;               // a hold takes slots from the cycle after its choice
+  uint64_t last_slot_bound = 0;    // c0 + W + L of the drain bound, 0 when not checked
   int tenant = 0;
   int kind = KIND_MMSE;            // KIND_AUTO until the prefetch reports
   int v = 0, iter = 1, job = -1;
@@ -155,6 +173,7 @@ class DrainSim {
   void array_slot(uint64_t c);
   void demapper(uint64_t c);
   std::vector<std::pair<int, int>> drain_counts(uint64_t c) const;
+  std::vector<int> model_drain_counts(uint64_t c) const;
   int oldest_draining(int t, uint64_t c) const;
   void slot_done(int t, int s, uint64_t c);
   void choose(int t, const ArbChoice& ch, uint64_t c);
@@ -177,6 +196,9 @@ class DrainSim {
   int shadow_tenant_ = -1, shadow_slot_ = -1;
   uint64_t tready_at_ = 0;
   uint64_t finish_order_ = 0;
+  uint64_t last_choice_ = 0;
+  bool any_choice_ = false;
+  int last_tenant_ = -1;
   uint64_t now_ = 0;
   std::vector<int> owner_;         // per array cycle: tenant, -1 without owner, -2 an MMSE op
   std::vector<ArbCandidate> offered_;
@@ -278,8 +300,15 @@ void DrainSim::slot_done(int t, int s, uint64_t c) {
   ++result_.slots;
   if (sl.turn && sl.reserved) {
     // DRAIN TURN
+    // The offer given in a cycle is registered in the next, its first cycle c0.
     const uint64_t bound = drain_turn_bound(sz_, quanta_, size_t(t), sl.turn_vectors);
-    const uint64_t took = out - sl.offer_from;
+    const uint64_t took = out - (sl.offer_from + 1);
+    if (sl.out_bound != 0) {
+      ++result_.out_checks;
+      if (out > sl.out_bound && ++result_.out_over <= 3)
+        std::printf("note: drain of tenant %d, L %d: last vector in %llu, bound %llu\n", t, sl.turn_vectors,
+                    (unsigned long long)out, (unsigned long long)sl.out_bound);
+    }
     ++result_.turn_checks;
     result_.longest_turn_wait = std::max(result_.longest_turn_wait, took);
     result_.turn_margin = std::min<int64_t>(result_.turn_margin, int64_t(bound) - int64_t(took));
@@ -360,6 +389,31 @@ std::vector<std::pair<int, int>> DrainSim::drain_counts(uint64_t c) const {
   return out;
 }
 
+// The same counts through the model's admm_drain_count, from the slot states of the cycle.
+std::vector<int> DrainSim::model_drain_counts(uint64_t c) const {
+  std::vector<DrainSlot> slots;
+  for (const SimTenant& tn : ten_) {
+    for (const SimSlot& sl : tn.slot) {
+      DrainSlot d;
+      if (sl.state == SLOT_DRAINING && sl.drain_from <= c + 1) {
+        d.left = sl.remaining;
+        d.since = sl.finished;
+      }
+      if (sl.state == SLOT_FILLING || sl.state == SLOT_ITERATING)
+        d.tile_ops = sl.iter * ((sl.v + tiles(sz_) - 1) / tiles(sz_)) - sl.tiles_issued;
+      slots.push_back(d);
+    }
+  }
+  std::vector<int> out;
+  for (int t = 0; t < int(ten_.size()); ++t) {
+    int flight = 0;
+    for (uint64_t k = c + 1 >= uint64_t(kApplyLatency) ? c + 1 - kApplyLatency : 0; k <= c; ++k)
+      flight += owner_[size_t(k)] == t;
+    out.push_back(admm_drain_count(slots, t, flight, false, nullptr));
+  }
+  return out;
+}
+
 void DrainSim::array_slot(uint64_t c) {
   // TILE OP
   if (tile_ready(c)) {
@@ -391,14 +445,25 @@ void DrainSim::array_slot(uint64_t c) {
   if (!queue_.empty()) {
     Item& it = queue_.front();
     SimTenant& tn = ten_[size_t(it.tenant)];
-    if (it.hold) {
+    if (it.hold && it.from <= c) {
       owner_.push_back(it.tenant);
       last_owner_ = it.tenant;
       if (++it.issued == it.v) {
+        if (it.last_slot_bound != 0) {
+          ++result_.hold_checks;
+          result_.hold_margin = std::min<int64_t>(result_.hold_margin, int64_t(it.last_slot_bound) - int64_t(c));
+          if (c > it.last_slot_bound && ++result_.hold_over <= 3)
+            std::printf("note: hold of tenant %d, L %d: last slot in %llu, bound %llu\n", it.tenant, it.v,
+                        (unsigned long long)c, (unsigned long long)it.last_slot_bound);
+        }
         --tn.items;
         tn.hold_busy = false;
         queue_.pop_front();
       }
+      return;
+    }
+    if (it.hold) {
+      owner_.push_back(last_owner_);
       return;
     }
     const bool spaced = !any_first_op_ || c >= last_first_op_ + uint64_t(span_cycles(sz_));
@@ -448,6 +513,9 @@ void DrainSim::choose(int t, const ArbChoice& ch, uint64_t c) {
     // HOLD ITEM
     it.hold = true;
     it.v = o.nvec;
+    it.from = c + 1;
+    if (tn.chosen_wait_from != 0 && ch.reserved)
+      it.last_slot_bound = tn.chosen_wait_from + tn.chosen_wait_bound + uint64_t(o.nvec);
     it.drain_slot = offered_slot_[size_t(t)];
     tn.hold_busy = true;
     SimJob& j = tn.jobs[size_t(offered_job_[size_t(t)])];
@@ -463,6 +531,7 @@ void DrainSim::choose(int t, const ArbChoice& ch, uint64_t c) {
       sl.turn_vectors = o.nvec;
       sl.reserved = ch.reserved;
       sl.offer_from = offered_from_[size_t(t)];
+      sl.out_bound = it.last_slot_bound != 0 ? it.last_slot_bound + kHoldToResult : 0;
     }
   } else {
     SimJob& j = tn.jobs[tn.head];
@@ -477,6 +546,8 @@ void DrainSim::choose(int t, const ArbChoice& ch, uint64_t c) {
     if (j.desc.kind == KIND_ADMM || j.desc.kind == KIND_AUTO) {
       it.aslot = tn.slot[0].state == SLOT_IDLE ? 0 : 1;
       tn.slot[it.aslot].state = SLOT_RESERVED;
+      tn.slot[it.aslot].v = b.nvec;
+      tn.slot[it.aslot].iter = j.desc.iter;
       tready_ = false;
       shadow_tenant_ = t;
       shadow_slot_ = it.aslot;
@@ -521,6 +592,7 @@ SimResult DrainSim::run(uint64_t cycles) {
     }
     for (int t = 0; t < n; ++t) {
       arrivals(t);
+      ten_[size_t(t)].items_earlier = ten_[size_t(t)].items_before;
       ten_[size_t(t)].items_before = ten_[size_t(t)].items;
     }
 
@@ -554,14 +626,18 @@ SimResult DrainSim::run(uint64_t cycles) {
     }
 
     // CHOICE POINT
-    // A hold takes the committed position like a batch, so the stage holds the current item and
-    // at most one committed item.
-    if (queue_.empty()) {
-      in.choice_point = true;
-    } else if (queue_.size() == 1) {
-      const Item& cur = queue_.front();
-      const bool current = cur.hold || cur.started || cur.prefetched < c;
-      in.choice_point = current && cur.v - cur.issued <= pf_lead_;
+    // The stage holds the current item, queued hold items and at most one committed batch. The next
+    // item is chosen with no batch committed, the current item past its first op, and at most
+    // PF_LEAD slots left in the current item and the queued holds.
+    {
+      bool committed = false;
+      int left = 0;
+      for (size_t k = 0; k < queue_.size(); ++k) {
+        const Item& it = queue_[k];
+        if (!it.hold && !it.started) committed = true;
+        left += it.v - it.issued;
+      }
+      in.choice_point = !committed && left <= pf_lead_;
     }
 
     // CANDIDATES AND DRAIN OFFERS
@@ -573,6 +649,7 @@ SimResult DrainSim::run(uint64_t cycles) {
       if (candidate(t, cand, &j)) {
         in.candidate[size_t(t)] = cand;
       } else if (tn.drain_slot >= 0 && tn.drain_cnt > 0 && !tn.hold_busy && tn.items == 0 && tn.items_before == 0 &&
+                 tn.items_earlier == 0 &&
                  tn.slot[tn.drain_slot].state == SLOT_DRAINING) {
         bool free_slot = false;
         for (const SimSlot& sl : tn.slot) free_slot = free_slot || sl.state == SLOT_IDLE;
@@ -588,6 +665,23 @@ SimResult DrainSim::run(uint64_t cycles) {
           offer = tn.drain_slot;
         }
       }
+      {
+        DrainOfferState st;
+        st.count = tn.drain_slot >= 0 && tn.slot[tn.drain_slot].state == SLOT_DRAINING ? tn.drain_cnt : 0;
+        st.hold_pending = tn.hold_busy;
+        st.item_now = tn.items > 0 || tn.items_before > 0;
+        st.item_before = tn.items_earlier > 0;
+        st.batch_ready = in.candidate[size_t(t)].valid && !in.candidate[size_t(t)].drain;
+        bool free_slot = false;
+        for (const SimSlot& sl : tn.slot) free_slot = free_slot || sl.state == SLOT_IDLE;
+        st.same_job_free = j != nullptr && j->desc.kind == KIND_ADMM && tn.drain_slot >= 0 &&
+                           j->id == tn.slot[tn.drain_slot].job && free_slot;
+        const int want = offer >= 0 ? in.candidate[size_t(t)].nvec : 0;
+        ++result_.offer_checks;
+        if (drain_offer(st) != want && ++result_.offer_differ <= 3)
+          std::printf("note: drain offer of tenant %d in %llu: %d, drain_offer %d\n", t, (unsigned long long)c, want,
+                      drain_offer(st));
+      }
       const int offer_job = offer >= 0 ? tn.slot[offer].job : -1;
       if (offer < 0) tn.offer_from = 0;
       else if (tn.offer_slot != offer || tn.offer_job != offer_job || tn.offer_from == 0) tn.offer_from = c;
@@ -595,8 +689,69 @@ SimResult DrainSim::run(uint64_t cycles) {
       tn.offer_job = offer_job;
     }
 
+    // WAIT START AND END
+    bool any_reserved = false;
+    for (int t = 0; t < n; ++t) any_reserved = any_reserved || (arb_.offered(t) && arb_.offered_reserved(t));
+    uint64_t a0 = 0;
+    for (const SimTenant& tn : ten_) {
+      for (const SimSlot& sl : tn.slot) {
+        if (sl.state == SLOT_RESERVED || sl.state == SLOT_FILLING || sl.state == SLOT_ITERATING)
+          a0 += uint64_t(sl.iter * ((sl.v + tiles(sz_) - 1) / tiles(sz_)) - sl.tiles_issued);
+      }
+    }
+    for (int t = 0; t < n; ++t) {
+      SimTenant& tn = ten_[size_t(t)];
+      const bool in_class = arb_.offered(t) && arb_.offered_reserved(t) == any_reserved;
+      if (!in_class) {
+        // A withheld offer after a strobe keeps the wait; anything else ends it unchecked.
+        const bool strobe_before = c > 0 && (c - 1) % uint64_t(sym_) == 0;
+        if (!(tn.waiting && strobe_before && in.candidate[size_t(t)].valid)) tn.waiting = false;
+        continue;
+      }
+      if (!tn.waiting) {
+        tn.waiting = true;
+        tn.wait_from = c;
+        tn.wait = WaitStart();
+        tn.wait.credit = arb_.settled_credit(t) - arb_.auto_pending(t);
+        tn.wait.tile_ops = a0;
+        tn.chosen_in_wait.assign(size_t(n), false);
+      }
+      if (in.sym_stb) ++tn.wait.strobes;
+    }
+
     // CHOICE
     const ArbChoice ch = arb_.cycle(in);
+    for (int t = 0; t < n; ++t) result_.least_credit = std::min(result_.least_credit, arb_.credit(t));
+    if (ch.tenant >= 0) {
+      if (any_choice_ && last_choice_ + 1 == c) {
+        ++result_.back_to_back;
+        if (last_tenant_ == ch.tenant) ++result_.stale_twice;
+      }
+      any_choice_ = true;
+      last_choice_ = c;
+      last_tenant_ = ch.tenant;
+      ten_[size_t(ch.tenant)].chosen_wait_from = 0;
+      for (int u = 0; u < n; ++u) {
+        if (u != ch.tenant && ten_[size_t(u)].waiting) ten_[size_t(u)].chosen_in_wait[size_t(ch.tenant)] = true;
+      }
+      SimTenant& tn = ten_[size_t(ch.tenant)];
+      if (tn.waiting) {
+        WaitStart start = tn.wait;
+        if (in.sym_stb) --start.strobes;
+        start.chosen = tn.chosen_in_wait;
+        const uint64_t bound = arb_wait_bound(sz_, quanta_, size_t(ch.tenant), start);
+        const uint64_t took = c - tn.wait_from;
+        tn.chosen_wait_from = tn.wait_from;
+        tn.chosen_wait_bound = bound;
+        ++result_.waits;
+        result_.wait_margin = std::min<int64_t>(result_.wait_margin, int64_t(bound) - int64_t(took));
+        if (took > bound && ++result_.wait_over_arb <= 3)
+          std::printf("note: wait of tenant %d from %llu: %llu cycles, bound %llu (k0 %d, A0 %llu)\n", ch.tenant,
+                      (unsigned long long)tn.wait_from, (unsigned long long)took, (unsigned long long)bound,
+                      start.credit, (unsigned long long)start.tile_ops);
+        tn.waiting = false;
+      }
+    }
     if (ch.tenant >= 0) choose(ch.tenant, ch, c);
     for (int t = 0; t < n; ++t) {
       offered_[size_t(t)] = in.candidate[size_t(t)];
@@ -607,7 +762,12 @@ SimResult DrainSim::run(uint64_t cycles) {
 
     // REGISTERED DRAIN COUNTS
     const std::vector<std::pair<int, int>> counts = drain_counts(c);
+    const std::vector<int> model_counts = model_drain_counts(c);
     for (int t = 0; t < n; ++t) {
+      ++result_.count_checks;
+      if (model_counts[size_t(t)] != counts[size_t(t)].first && ++result_.count_differ <= 3)
+        std::printf("note: drain count of tenant %d in %llu: %d, admm_drain_count %d\n", t, (unsigned long long)c,
+                    counts[size_t(t)].first, model_counts[size_t(t)]);
       ten_[size_t(t)].drain_cnt = counts[size_t(t)].first;
       ten_[size_t(t)].drain_slot = counts[size_t(t)].second;
     }
@@ -615,12 +775,16 @@ SimResult DrainSim::run(uint64_t cycles) {
 
   for (const SimTenant& tn : ten_) {
     result_.ring_peak.push_back(tn.ring_peak);
-    uint64_t latest = 0;
+    uint64_t latest = 0, op = 0;
     for (const SimJob& j : tn.jobs) {
       const uint64_t end = std::max(j.last_op + kResultLatency, j.last_final);
-      if (j.next == j.batches.size() && j.admm_left == 0 && end > j.pushed_at) latest = std::max(latest, end - j.pushed_at);
+      if (j.next == j.batches.size() && j.admm_left == 0 && end > j.pushed_at) {
+        latest = std::max(latest, end - j.pushed_at);
+        op = std::max(op, j.last_op - j.pushed_at);
+      }
     }
     result_.latest_end.push_back(latest);
+    result_.latest_op.push_back(op);
   }
   return result_;
 }
@@ -676,17 +840,29 @@ static void report(const char* name, const Sizes& sz, const SimResult& r) {
         name, sz.ant, (unsigned long long)r.turn_over, (unsigned long long)r.wait_over);
   CHECK(r.job_end_over == 0, "%s at %d antennas: %llu job ends over their bound", name, sz.ant,
         (unsigned long long)r.job_end_over);
+  CHECK(r.count_differ == 0 && r.offer_differ == 0 && r.count_checks > 0,
+        "%s at %d antennas: %llu drain counts and %llu drain offers differ from admm_drain_count and drain_offer", name,
+        sz.ant, (unsigned long long)r.count_differ, (unsigned long long)r.offer_differ);
+  CHECK(r.hold_over == 0 && r.out_over == 0, "%s at %d antennas: %llu holds and %llu drains over the drain bound",
+        name, sz.ant, (unsigned long long)r.hold_over, (unsigned long long)r.out_over);
+  CHECK(r.wait_over_arb == 0 && r.waits > 0, "%s at %d antennas: %llu of %llu waits over the arbitration bound", name,
+        sz.ant, (unsigned long long)r.wait_over_arb, (unsigned long long)r.waits);
   CHECK(r.interior_turns == 0, "%s at %d antennas: %llu drain turns inside a job", name, sz.ant,
         (unsigned long long)r.interior_turns);
   CHECK(r.term_over == 0, "%s at %d antennas: %llu jobs drained past their admission term", name, sz.ant,
         (unsigned long long)r.term_over);
-  std::printf("note: drain sim %s at %d antennas: %llu slots, %llu turns (%llu interior, %llu slack), %llu turn checks "
-              "(least margin %lld, longest %llu), %llu job ends (least margin %lld), %llu jobs against their term (least "
+  CHECK(r.least_credit > -cost_max(sz), "%s at %d antennas: a credit fell to %d", name, sz.ant, r.least_credit);
+  std::printf("note: drain sim %s at %d antennas: %llu choices in consecutive cycles (%llu of one tenant), least "
+              "credit %d\n",
+              name, sz.ant, (unsigned long long)r.back_to_back, (unsigned long long)r.stale_twice, r.least_credit);
+  std::printf("note: drain sim %s at %d antennas: %llu arbitration waits (least margin %lld), %llu slots, %llu turns (%llu interior, %llu slack), %llu turn checks "
+              "(least margin %lld, longest %llu), %llu holds (least margin %lld), %llu job ends (least margin %lld), %llu jobs against their term (least "
               "margin %lld)\n",
-              name, sz.ant, (unsigned long long)r.slots, (unsigned long long)r.chosen_turns,
+              name, sz.ant, (unsigned long long)r.waits, (long long)r.wait_margin, (unsigned long long)r.slots, (unsigned long long)r.chosen_turns,
               (unsigned long long)r.interior_turns, (unsigned long long)r.slack_turns,
               (unsigned long long)r.turn_checks, (long long)(r.turn_margin == INT64_MAX ? -1 : r.turn_margin),
-              (unsigned long long)r.longest_turn_wait, (unsigned long long)r.job_end_checks,
+              (unsigned long long)r.longest_turn_wait, (unsigned long long)r.hold_checks,
+              (long long)(r.hold_margin == INT64_MAX ? -1 : r.hold_margin), (unsigned long long)r.job_end_checks,
               (long long)(r.job_end_margin == INT64_MAX ? -1 : r.job_end_margin),
               (unsigned long long)r.term_checks, (long long)(r.term_margin == INT64_MAX ? -1 : r.term_margin));
 }
@@ -703,9 +879,10 @@ static void ring_case(const char* name, const Sizes& sz, const std::vector<SimTe
     const double bound = drain_ring_peak(sz, loads, t);
     CHECK(double(r.ring_peak[t]) <= bound, "%s at %d antennas: tenant %zu ring peak %lld above its bound %.1f", name,
           sz.ant, t, (long long)r.ring_peak[t], bound);
-    std::printf("note: ring %s at %d antennas, tenant %zu: peak %lld, bound %.1f, latest job end %llu cycles after "
-                "its strobe\n",
-                name, sz.ant, t, (long long)r.ring_peak[t], bound, (unsigned long long)r.latest_end[t]);
+    std::printf("note: ring %s at %d antennas, tenant %zu: peak %lld, bound %.1f, latest last op %llu and job end "
+                "%llu cycles after its strobe\n",
+                name, sz.ant, t, (long long)r.ring_peak[t], bound, (unsigned long long)r.latest_op[t],
+                (unsigned long long)r.latest_end[t]);
   }
 }
 
@@ -721,18 +898,20 @@ void test_drain_ring_simulation() {
 
   // ADMM K = 3 carrier beside an MMSE carrier that takes its full share.
   {
-    std::vector<SimTenantSpec> mix = {fixed_tenant(KIND_ADMM, 273, 3, 5820, 100), backlog_tenant(KIND_MMSE, 3744)};
+    std::vector<SimTenantSpec> mix = {fixed_tenant(KIND_ADMM, 273, 3, 5856, 100), backlog_tenant(KIND_MMSE, 3776)};
     mix[1].cfg.rate = 100;
     const std::vector<TenantLoad> loads = {load_of(mix[0], sim_job(KIND_ADMM, 273, 3)),
                                            load_of(mix[1], sim_job(KIND_MMSE, 273, 1))};
     ring_case("ADMM K = 3 beside MMSE", sz, mix, loads, 7, 10);
+    mix[1] = fixed_tenant(KIND_MMSE, 273, 1, 3776, 100);
+    ring_case("ADMM K = 3 beside MMSE at its rate", sz, mix, loads, 8, 10);
   }
 
   // 100 + 40 + 40 + 20 MHz with AUTO K = 8, budget 3 and every budget group ADMM, or ADMM K = 8 on
   // the 40 MHz tenants, the MMSE tenants pushing without pause.
   for (int kind : {KIND_AUTO, KIND_ADMM}) {
     const int rsv40 = kind == KIND_AUTO ? 1719 : 1600;
-    const int nprb40 = kind == KIND_AUTO ? 106 : 42;
+    const int nprb40 = kind == KIND_AUTO ? 106 : 41;
     std::vector<SimTenantSpec> mix = {backlog_tenant(KIND_MMSE, 3744), fixed_tenant(kind, nprb40, 8, rsv40, 40, 3),
                                       fixed_tenant(kind, nprb40, 8, rsv40, 40, 3), backlog_tenant(KIND_MMSE, 800)};
     mix[0].cfg.rate = 100;
@@ -748,7 +927,7 @@ void test_drain_ring_simulation() {
 void test_drain_simulation() {
   for (const Sizes& sz : {full_sizes(), layout_sizes()}) {
     const bool full = sz.ant == 64;
-    const int admm_rsv = full ? 5820 : 8252;
+    const int admm_rsv = full ? 5856 : 8288;
 
     // The requirement's pair: ADMM K = 3 on 273 PRBs beside an MMSE carrier that pushes without pause.
     {

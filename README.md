@@ -154,6 +154,13 @@ model alone.
 This is not release 1.0. A release also needs `make pnr` to close and
 `make test-gate` to pass, and neither does yet.
 
+- The drain-turn cases `drain_two_slots` and `drain_reset` of the
+  `mtr_sched` unit test fail: the testbench's MMSE neighbour leaves idle
+  array slots, so the ADMM tenant drains without the turns the cases look
+  for. The top-level tests `four_tenants_admm` (full size) and
+  `isolation_admm_load` (layout size) still take their reservations from
+  before the drain term and fail until they are restated from the model.
+
 Not built or not run yet:
 
 - Layout (`make pnr`) has not closed for every unit, so `make pnr-report`
@@ -275,14 +282,16 @@ Limitations:
   bank holds the ADMM groups of the EST job's budget, so a budget lowered
   between the two lets a job drain more than its term, and
   `cfg_commit_auto` fails on the scheduler checker's `a_drain_counted`.
-- `model-ring` fails (known failure). An ADMM K = 3 carrier beside an MMSE
-  tenant that pushes without pause peaks at 1,103 ring entries in the
-  model's cycle simulation, against the model's bound of 889 from the own
-  extra ring. Its next-but-one batch waits for the tile shadow set and for
-  its older slot to drain on the next batch's tile ops, so it is never
-  ready at its own choice point, and each of these waits lets a batch of
-  the other tenant in. Its jobs then end up to 11,390 cycles after their
-  strobe. The own extra ring counts no such wait for ADMM tenants.
+- `model-ring` fails (known failure). An ADMM K = 3 carrier (RSV 5,856)
+  beside an MMSE tenant (RSV 3,776) that pushes without pause peaks at
+  1,118 ring entries in the model's cycle simulation, against the model's
+  bound of 891 from the own extra ring. Its next-but-one batch waits for
+  the tile shadow set and for its older slot to drain on the next batch's
+  tile ops, so it is never ready at its own choice point, and each of these
+  waits lets a batch of the other tenant in. Its jobs then issue their
+  last op up to 11,324 cycles after their strobe and send their last
+  vector at 11,534. The own extra ring counts no such wait for ADMM
+  tenants.
 - The ring bound of the host page holds at every round-end shift for a
   tenant at one array cycle per vector: a quantum of 24 or more (RSV of
   768 or more) never has its raise cut, and a shorter quantum passes the
