@@ -80,7 +80,7 @@ uint32_t job_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
     const int share = std::min(job_groups(d, cfg), cfg.admm_budget);
     cost += tile_cycles(sz, 12 * cfg.prbs_per_group() * share, d.iter);
   }
-  return cost;
+  return cost + drain_term(sz, d, cfg);
 }
 
 int bank_words(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
