@@ -1466,7 +1466,9 @@ against ``drain_ring_load``: ``mix4``, ``isolation_admm_load`` and
 margin over the scenarios printed).
 
 Results at the design before the drain turns, and with the drain-turn
-scheduler merged (bounds from the model):
+scheduler merged. Bounds come from the model, in the first two columns from
+its state before the drain term of admission was final, which put the
+bounds up to 90 cycles higher.
 
 .. list-table::
    :header-rows: 1
@@ -1480,18 +1482,18 @@ scheduler merged (bounds from the model):
      - 198
      - fails: drain wait 8,120 cycles, bound 4,203
      - fails: 8,900, bound 2,365
-     - pass: 1,256 of 4,203 at 8 x 4, 632 of 2,365 at full size, ring peak
+     - pass: 1,256 of 4,158 at 8 x 4, 632 of 2,320 at full size, ring peak
        48 of 268 and 245
    * - arb_auto_late_mmse
      - 199
      - fails: drain wait 7,160, bound 3,702, no debt pair
      - not run
-     - pass: 584 of 3,702, four debt pairs
+     - pass: 584 of 3,657, four debt pairs
    * - arb_drain_job_end
      - 203
      - not run
      - fails: job end 8,189 cycles, bound 4,680
-     - pass: 629 of 4,680, all three jobs end with both slots draining
+     - pass: 341 of 4,590, all three jobs end with both slots draining
    * - arb_drain_reset
      - 202
      - fails: no drain turn of A to place the reset in
@@ -1517,16 +1519,13 @@ scheduler merged (bounds from the model):
        ring margin 179 entries
 
 With the drain turns merged we ran the whole top-level list at both sizes.
-Besides ``arb_shift_ring`` (a known failure of the host page), four
-existing tests fail there:
+Besides ``arb_shift_ring`` (a known failure of the host page at 8 x 4,
+which fails at full size too), three existing tests fail there:
 
 * ``cfg_commit_auto`` (both sizes): ``a_drain_counted`` fires. The AUTO
   bank is built at an ADMM budget of 3, and the UL jobs are pushed after a
   commit that lowers it to 1, so their drain term counts one ADMM group of
   48 vectors while each job drains three.
-* ``admm_bundle2_k8`` (both sizes): the job planned to fill the
-  reservation with batch costs alone now costs 48 more with its drain term
-  and is refused with ``VE_ADMIT``.
 * ``four_tenants_admm`` at full size and ``isolation_admm_load`` at 8 x 4:
   the drain term and the share check at twice the rate of a short quantum
   raise the reservations above ``SYM_CYCLES``, so the model's host page
