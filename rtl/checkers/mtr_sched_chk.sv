@@ -607,17 +607,39 @@ module mtr_sched_chk #(
   end
 
   // CHOICE HOOK
-  // A testbench that defines MTR_CHOICE_HOOK sees every choice with its class and cost.
+  // A testbench that defines MTR_CHOICE_HOOK sees every choice with its class, its cost and whether
+  // it is a drain turn.
 `ifdef MTR_CHOICE_HOOK
   import "DPI-C" function void mtr_sched_choice(
     input int tenant,
     input int reserved,
     input int cost,
-    input int deficit_before
+    input int deficit_before,
+    input int drain
   );
   always @(posedge clk) begin
     if (rst_n && chosen) begin
-      mtr_sched_choice(pick, int'(choose_rsv), choice_cost, deficit[pick]);
+      mtr_sched_choice(pick, int'(choose_rsv), choice_cost, deficit[pick], int'(pick_drain));
+    end
+  end
+`endif
+
+  // ISSUE HOOK
+  // A unit testbench that defines MTR_ISSUE_HOOK sees the choice of the current cycle before its clock
+  // edge (-1 without one), so that it can drive an input in the cycle of a choice, and the tenant of
+  // every hold slot at the edge before it.
+`ifdef MTR_ISSUE_HOOK
+  import "DPI-C" function void mtr_sched_choice_now(
+    input int tenant,
+    input int drain
+  );
+  import "DPI-C" function void mtr_sched_hold_slot(input int tenant);
+  always @* begin
+    mtr_sched_choice_now((rst_n && chosen) ? pick : -1, int'(pick_drain));
+  end
+  always @(posedge clk) begin
+    if (rst_n && hold_take) begin
+      mtr_sched_hold_slot(int'(hold_ten));
     end
   end
 `endif

@@ -159,6 +159,7 @@ struct Tenant {
   int est_block = -1;            // EST jobs of this slot never finish
   bool hold = false;             // software leaves the completion queue alone
   int feed_pct = 100;            // chance in percent that a vector arrives in a cycle
+  int feed_burst = 1;            // vectors that can arrive in one cycle
   std::vector<int> opened;
   std::vector<std::pair<int, int>> terms;
   int rels = 0, cancels = 0;
@@ -211,7 +212,25 @@ extern "C" void mtr_sched_turn_credit(int tenant, int credit, int quantum) {
 }
 
 long choice_cost_last = 0;
-extern "C" void mtr_sched_choice(int, int, int cost, int) { choice_cost_last = cost; }
+bool choice_drain_last = false;
+bool choice_seen = false;
+extern "C" void mtr_sched_choice(int, int, int cost, int, int drain) {
+  choice_cost_last = cost;
+  choice_drain_last = drain != 0;
+  choice_seen = true;
+}
+
+// Choice of the current cycle before its edge, and the hold slots of each tenant.
+int choice_now_tenant = -1;
+bool choice_now_drain = false;
+extern "C" void mtr_sched_choice_now(int tenant, int drain) {
+  choice_now_tenant = tenant;
+  choice_now_drain = drain != 0;
+}
+long hold_slots[kTen] = {};
+extern "C" void mtr_sched_hold_slot(int tenant) {
+  if (tenant >= 0 && tenant < kTen) ++hold_slots[tenant];
+}
 
 extern "C" void mtr_sched_turn_choice(int tenant, int requests, int round_end, int reserved) {
   turn_next.cycle = turn_clock ? (long)*turn_clock : 0;
@@ -263,6 +282,7 @@ int main(int argc, char** argv) {
   for (int i = 0; i < kTen; ++i) egr_size[i] = 2000, egr_room_set[i] = 2000;
   std::vector<std::pair<long, int>> drain_turns;  // (choice cycle, tenant) of every drain turn
   std::vector<long> drain_len;
+  std::function<void()> before_edge;  // runs after the inputs of a cycle settle, before its edge
   // ADMM neighbour: tile cycles claimed ahead, the tile shadow set and the batches in flight
   std::set<long> tile_cycles;
   long tile_free_at = 0;
@@ -716,6 +736,7 @@ int main(int argc, char** argv) {
       int rsym = qfield(next ? dut->sch_io_rx_next_sym : dut->sch_io_rx_sym, 4 * t, 4);
       int rslot = qfield(next ? dut->sch_io_rx_next_slot : dut->sch_io_rx_slot, 8 * t, 8);
       bool started = ten[t].eager || rslot == ten[t].eager_slot || (((slot - rslot) & 255) < 128 && (slot != rslot || sym >= rsym));
+      for (int burst = 0; burst < ten[t].feed_burst; ++burst) {
       bool arrives = ten[t].feed_pct >= 100 || (int)(rng() % 100) < ten[t].feed_pct;
       if (act && ten[t].feed && arrives && ten[t].feed_budget != 0 && started && ten[t].rx_left > 0 && !gate) {
         ten[t].avail++;
@@ -731,6 +752,7 @@ int main(int argc, char** argv) {
           rx_done |= 1u << t;
           qset(rx_status, 4 * t, 4, ST_OK);
         }
+      }
       }
       if ((dut->sch_io_dopen >> t) & 1) ten[t].dopen_q.push_back(qfield(dut->sch_io_dopen_jid, 4 * t, 4));
       if (gate) {
@@ -837,10 +859,16 @@ int main(int argc, char** argv) {
       pf_timer--;
     }
 
+    if (before_edge) {
+      dut->eval();
+      before_edge();
+    }
     const size_t turns_before = turn_log.size();
+    choice_seen = false;
     dut->clk = 1;
     dut->eval();
-    if (turn_log.size() > turns_before && !dut->sch_ap_pf_valid) {
+    if (choice_seen && choice_drain_last) {
+      check(turn_log.size() > turns_before, "turn record of a drain choice", turn_log.size() - turns_before, 1);
       drain_turns.push_back({(long)cycle, turn_log.back().tenant});
       drain_len.push_back(choice_cost_last);
     }
@@ -1271,6 +1299,23 @@ int main(int argc, char** argv) {
       expect_push("MMSE backlog", 1, ul, VE_NONE, -1);
     }
   };
+  // Tenant 1 keeps every array slot busy: back-to-back MMSE batches, vectors in ahead of the array at
+  // two per cycle and a quantum of 50, so tenant 0 drains only in its own slots and turns.
+  auto mmse_busy = [&](int target, int tag) {
+    const int jobs = (kAnt == 64) ? 4 : 8;
+    set_rsv(1, 1600);
+    ten[1].feed_burst = 2;
+    ten[1].eager_slot = target;
+    Desc est;
+    est.type = EST, est.kind = MMSE, est.slot = target, est.prb0 = 0, est.nprb = kFlowPrb, est.layers = kLay;
+    est.tag = tag;
+    expect_push("MMSE EST of the busy neighbour", 1, est, VE_NONE, ST_OK);
+    for (int k = 0; k < jobs; ++k) {
+      Desc ul = est;
+      ul.type = UL, ul.sym = k, ul.prb0 = 0, ul.nprb = kFlowPrb, ul.mod = 1, ul.tag = tag + 1 + k;
+      expect_push("MMSE job of the busy neighbour", 1, ul, VE_NONE, -1);
+    }
+  };
   auto count_of = [&](int t) { return (int)qfield(drain_cnt_in, 6 * t, 6); };
   auto turns_of = [&](int t, long from) {
     int n = 0;
@@ -1278,7 +1323,7 @@ int main(int argc, char** argv) {
     return n;
   };
   auto finish = [&](const char* name) {
-    for (int i = 0; i < 12 * kSymCycles; ++i) {
+    for (int i = 0; i < 16 * kSymCycles; ++i) {
       bool pending = false;
       for (int t = 0; t < kTen; ++t) pending = pending || !ten[t].expect.empty();
       if (!pending) break;
@@ -1362,13 +1407,25 @@ int main(int argc, char** argv) {
     while (!(sym == 2)) run(1);
     const int target = (slot + 1) & 255;
     drain_start(target);
-    mmse_backlog(target, 0, 90);
+    mmse_busy(target, 90);
     const long from = (long)cycle;
     Desc ul = drain_jobs(0, ADMM, 0, 5, 1, 1, 0, 100, target);
     int both = 0;
-    for (int i = 0; i < 12 * kSymCycles && !ten[0].expect.empty(); ++i) {
+    long shown_at = -1;
+    std::vector<long> waits;
+    // the job's completion can come before its drain ends, so the loop runs until both slots are empty
+    auto draining = [&]() {
+      return dslot[0].left > 0 || dslot[1].left > 0 || drain_from[0] != LONG_MAX || drain_from[1] != LONG_MAX;
+    };
+    for (int i = 0; i < 12 * kSymCycles && (!ten[0].expect.empty() || draining()); ++i) {
       run(1);
       both += dslot[0].left > 0 && dslot[1].left > 0;
+      // wait of each turn from the first cycle its count shows
+      if (count_of(0) > 0 && shown_at < 0) shown_at = (long)cycle;
+      if (turns_of(0, from) > (int)waits.size()) {
+        waits.push_back(shown_at >= 0 ? drain_turns.back().first - shown_at : -1);
+        shown_at = -1;
+      }
     }
     finish("two-slot drain case completions");
     mtr::Desc md;
@@ -1386,43 +1443,88 @@ int main(int argc, char** argv) {
     check(turns == 2, "two drain turns at the end of the job", turns, 2);
     check(spent <= term, "drain cycles of the job within its term", spent, term);
     std::printf("drain_two_slots: %d turns, %ld drain cycles against a term of %ld\n", turns, spent, term);
+    for (size_t k = 0; k < waits.size(); ++k)
+      std::printf("drain_two_slots: turn %zu chosen %ld cycles after its count showed\n", k + 1, waits[k]);
+    ten[1].feed_burst = 1;
   };
 
-  // A drain turn cut by a soft reset midway, then a new ADMM job of the tenant that must drain.
-  auto drain_reset_case = [&]() {
-    while (!(sym == 2)) run(1);
-    int target = (slot + 1) & 255;
-    drain_start(target);
-    mmse_backlog(target, 0, 110);
-    drain_jobs(0, ADMM, 0, 4, 1, 1, 0, 120, target);
-    const long from = (long)cycle;
-    for (int i = 0; i < 4 * kSymCycles && turns_of(0, from) == 0; ++i) run(1);
-    check(turns_of(0, from) == 1, "drain turn before the reset", turns_of(0, from), 1);
-    run(3);
-    for (auto& e : ten[0].expect) e.second = -1;
-    dut->csr_ten_rst = 1;
-    dut->csr_ten_in_rst = 1;
-    step();
-    dut->csr_ten_in_rst = 1;
-    long tagged = 0;
-    for (int i = 0; i < 20; ++i) {
-      tagged += (i >= 2) && dut->sch_adm_own_valid && dut->sch_adm_own_tenant == 0 && !dut->sch_ap_op_valid &&
-                !dut->sch_io_rd_valid && count_of(0) > 0;
+  // A drain chosen in the cycle of the tenant's soft reset, then a drain turn cut by a soft reset
+  // midway, then a new ADMM job of the tenant that must drain and complete.
+  bool reset_on_drain = false;
+  long reset_cycle = -1;
+  before_edge = [&]() {
+    if (reset_on_drain && choice_now_tenant == 0 && choice_now_drain) {
+      dut->csr_ten_rst = 1;
+      dut->csr_ten_in_rst = 1;
+      reset_cycle = (long)cycle;
+      reset_on_drain = false;
+    }
+  };
+  auto hold_in_reset = [&](int cycles) {
+    for (int i = 0; i < cycles; ++i) {
       dut->csr_ten_in_rst = 1;
       step();
     }
     dut->csr_ten_in_rst = 0;
-    check(tagged == 0, "no hold slot of the tenant after its soft reset", tagged, 0);
+  };
+  auto drain_reset_case = [&]() {
+    while (!(sym == 2)) run(1);
+    int target = (slot + 1) & 255;
+    drain_start(target);
+    mmse_busy(target, 100);
+    drain_jobs(0, ADMM, 0, 4, 1, 1, 0, 120, target);
+    for (auto& e : ten[0].expect) e.second = -1;
+    const long armed = (long)cycle;
+    reset_on_drain = true;
+    for (int i = 0; i < 14 * kSymCycles && reset_cycle < 0; ++i) run(1);
+    reset_on_drain = false;
+    check(reset_cycle >= 0, "drain chosen in the cycle of the soft reset", reset_cycle >= 0, 1);
+    const bool drain_at_reset = !drain_turns.empty() && drain_turns.back().first == reset_cycle &&
+                                drain_turns.back().second == 0 && turns_of(0, armed) == 1;
+    check(drain_at_reset, "drain turn of the tenant chosen in its reset cycle", drain_at_reset, 1);
+    const long slots_before = hold_slots[0];
+    hold_in_reset(20);
+    check(hold_slots[0] == slots_before, "hold slots of a drain chosen in the reset cycle", hold_slots[0] - slots_before,
+          0);
+    finish("drain chosen at reset completions");
+
+    // a hold cut midway
+    while (!(sym == 2)) run(1);
+    target = (slot + 1) & 255;
+    ten[0].eager_slot = target;
+    mmse_busy(target, 110);
+    drain_jobs(0, ADMM, 0, 4, 1, 1, 0, 130, target);
+    const long from = (long)cycle;
+    for (int i = 0; i < 14 * kSymCycles && turns_of(0, from) == 0; ++i) run(1);
+    check(turns_of(0, from) == 1, "drain turn before the reset", turns_of(0, from), 1);
+    const long length = drain_len.empty() ? 0 : drain_len.back();
+    const long start = hold_slots[0];
+    for (int i = 0; i < 200 && hold_slots[0] - start < 3; ++i) run(1);
+    const long taken = hold_slots[0] - start;
+    check(taken >= 1 && taken < length, "hold slots taken before the reset, fewer than its length", taken, 1);
+    for (auto& e : ten[0].expect) e.second = -1;
+    dut->csr_ten_rst = 1;
+    dut->csr_ten_in_rst = 1;
+    step();
+    const long at_reset = hold_slots[0];
+    check(at_reset - start - taken <= 1, "hold slot of the reset cycle", at_reset - start - taken, 1);
+    hold_in_reset(20);
+    check(hold_slots[0] == at_reset, "no hold slot of the tenant after its soft reset", hold_slots[0] - at_reset, 0);
     run(50);
+    finish("drain cut midway completions");
+
+    // a new job of the tenant drains in its own turn
     while (!(sym == 2)) run(1);
     target = (slot + 1) & 255;
     ten[0].eager_slot = target;
     const long again = (long)cycle;
-    mmse_backlog(target, 0, 130);
+    mmse_busy(target, 150);
     drain_jobs(0, ADMM, 0, 4, 1, 1, 0, 140, target);
     finish("drain after reset completions");
     check(turns_of(0, again) >= 1, "drain turn of the new job after the reset", turns_of(0, again), 1);
-    std::printf("drain_reset: %d turns of the new job after the reset\n", turns_of(0, again));
+    std::printf("drain_reset: drain chosen at reset cycle %ld, hold cut after %ld of %ld slots, %d turns of the new job\n",
+                reset_cycle, taken, length, turns_of(0, again));
+    ten[1].feed_burst = 1;
   };
 
   auto credit_late_auto_case = [&]() {

@@ -8,7 +8,7 @@ MTR_SCHED_TB := dv/unit/mtr_sched/tb_mtr_sched.cpp $(wildcard dv/model/model_*.c
 test-mtr_sched: test-mtr_sched-full test-mtr_sched-small
 
 test-mtr_sched-full:
-	$(call vl_test,mtr_sched/full,mtr_sched,ANT=64 LAY=16 TEN=4,$(MTR_SCHED_TB),21,+define+MTR_TURN_HOOK +define+MTR_CHOICE_HOOK)
+	$(call vl_test,mtr_sched/full,mtr_sched,ANT=64 LAY=16 TEN=4,$(MTR_SCHED_TB),21,+define+MTR_TURN_HOOK +define+MTR_CHOICE_HOOK +define+MTR_ISSUE_HOOK)
 	$(call vl_run,mtr_sched/strobe_choice_full,$(BUILD)/unit/mtr_sched/full,23,+case=strobe_choice)
 	$(call vl_run,mtr_sched/credit_debt_full,$(BUILD)/unit/mtr_sched/full,23,+case=credit_debt)
 	$(call vl_run,mtr_sched/credit_rsv20_full,$(BUILD)/unit/mtr_sched/full,23,+case=credit_rsv20)
@@ -21,7 +21,7 @@ test-mtr_sched-full:
 	$(call vl_run,mtr_sched/drain_reset_full,$(BUILD)/unit/mtr_sched/full,23,+case=drain_reset)
 
 test-mtr_sched-small:
-	$(call vl_test,mtr_sched/small,mtr_sched,ANT=8 LAY=4 TEN=4,$(MTR_SCHED_TB),22,+define+MTR_TURN_HOOK +define+MTR_CHOICE_HOOK)
+	$(call vl_test,mtr_sched/small,mtr_sched,ANT=8 LAY=4 TEN=4,$(MTR_SCHED_TB),22,+define+MTR_TURN_HOOK +define+MTR_CHOICE_HOOK +define+MTR_ISSUE_HOOK)
 	$(call vl_run,mtr_sched/strobe_choice_small,$(BUILD)/unit/mtr_sched/small,24,+case=strobe_choice)
 	$(call vl_run,mtr_sched/credit_debt_small,$(BUILD)/unit/mtr_sched/small,24,+case=credit_debt)
 	$(call vl_run,mtr_sched/credit_rsv20_small,$(BUILD)/unit/mtr_sched/small,24,+case=credit_rsv20)

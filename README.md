@@ -154,10 +154,10 @@ model alone.
 This is not release 1.0. A release also needs `make pnr` to close and
 `make test-gate` to pass, and neither does yet.
 
-- The drain-turn cases `drain_two_slots` and `drain_reset` of the
-  `mtr_sched` unit test fail: the testbench's MMSE neighbour leaves idle
-  array slots, so the ADMM tenant drains without the turns the cases look
-  for. The top-level tests `arb_debt` (both sizes), `four_tenants_admm`
+- The drain-turn case `drain_two_slots` of the `mtr_sched` unit test fails
+  at the full size: its second batch of 12 vectors and the first turn both
+  leave idle slots that belong to the tenant, so the second batch drains
+  without a turn and only one of the two turns comes. The top-level tests `arb_debt` (both sizes), `four_tenants_admm`
   (full size) and `isolation_admm_load` (layout size) still take their
   choice costs and reservations from before the drain term and fail until
   they are restated from the model.
