@@ -65,7 +65,7 @@ void tb_ring_level(int tenant, int ring, int level) {
 }
 
 // Called by the scheduler checker in the cycle of every choice.
-extern "C" void mtr_sched_choice(int tenant, int reserved, int cost, int deficit_before) {
+extern "C" void mtr_sched_choice(int tenant, int reserved, int cost, int deficit_before, int drain) {
   tb::ChoiceLog& log = tb::choice_log();
   if (log.env == nullptr) return;
   tb::Choice c;
@@ -74,6 +74,7 @@ extern "C" void mtr_sched_choice(int tenant, int reserved, int cost, int deficit
   c.reserved = reserved != 0;
   c.cost = cost;
   c.deficit_before = deficit_before;
+  c.drain = drain != 0;
   log.choices.push_back(c);
 }
 

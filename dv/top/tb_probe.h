@@ -16,13 +16,14 @@ struct RingLevels {
 
 RingLevels& ring_levels();
 
-// Every batch choice of the scheduler, from its bound checker.
+// Every choice of the scheduler, a batch or a drain turn, from its bound checker.
 struct Choice {
   uint64_t cycle = 0;
   int tenant = 0;
   bool reserved = false;
   int cost = 0;
   int deficit_before = 0;
+  bool drain = false;  // a drain turn, charged its length
 };
 
 struct ChoiceLog {

@@ -238,7 +238,7 @@ int short_batch_allowance(const mtr::Sizes& sz, const std::vector<Stream>& jobs,
   size_t next[kTen] = {0, 0, 0, 0};
   int allow = 0;
   for (const Choice& c : choice_log().choices) {
-    if (c.tenant < 0 || c.tenant >= kTen || next[c.tenant] >= sizes[c.tenant].size()) continue;
+    if (c.drain || c.tenant < 0 || c.tenant >= kTen || next[c.tenant] >= sizes[c.tenant].size()) continue;
     const int v = sizes[c.tenant][next[c.tenant]++];
     if (c.cycle >= from && c.cycle < to) allow += std::max(0, mtr::span_cycles(sz) - v);
   }
@@ -276,7 +276,7 @@ std::map<uint64_t, int> late_charges(int t, int tile_ops) {
   std::map<uint64_t, int> late;
   std::vector<uint64_t> chosen;
   for (const Choice& c : choice_log().choices) {
-    if (c.tenant == t) chosen.push_back(c.cycle);
+    if (c.tenant == t && !c.drain) chosen.push_back(c.cycle);
   }
   int pf_tenant = -1;
   size_t seen = 0;
@@ -428,6 +428,7 @@ struct DebtRun {
   int short_allow = 0;     // idle cycles that short batches allow in the checked window
   std::vector<Stream> jobs;
   std::vector<std::vector<uint32_t>> s_packets;
+  mtr::TenantCfg s_cfg;    // S's configuration, for the model's drain term
 };
 
 constexpr int kS = 0, kB = 1;
@@ -462,6 +463,7 @@ DebtRun run_debt(Env& env, const DebtPlan& p) {
   }, floor);
   out.quanta = quanta_of(m.b, 0x3);
   out.b_rsv = p.b_rsv;
+  out.s_cfg = m.b.cfg[kS];
   env.watchdog_cycles = 20 * uint64_t(p.sym);
   const int s1 = (env.slot() + 1) & 0xFF;
   mtr::Rng rng_s(env.seed * 131 + 1), rng_b(env.seed * 131 + 2);
@@ -622,7 +624,7 @@ void debt_waits(Env& env, const DebtRun& r, const std::string& what, const std::
   std::vector<uint64_t> chosen;
   std::vector<int> charge;
   for (const Choice& c : r.choices) {
-    if (c.tenant != kS) continue;
+    if (c.tenant != kS || c.drain) continue;
     chosen.push_back(c.cycle);
     auto it = late.find(c.cycle);
     charge.push_back(c.cost + (it == late.end() ? 0 : it->second));
@@ -851,9 +853,22 @@ void test_arb_debt(Env& env) {
   p.sym = kFullSize ? 11400 : 3000;
   const DebtRun r = run_debt(env, p);
   load_logs(r);
+  // A drain turn of S is charged its length L, at most the drain term of S's job in the model.
+  int drains = 0;
   for (const Choice& c : r.choices) {
-    if (c.tenant == kS && c.cost != mtr::cost_max(sz)) env.fail(say("S charged %d at its choice, the model's batch cost is %d", c.cost, mtr::cost_max(sz)));
+    if (c.tenant != kS) continue;
+    if (c.drain) {
+      const Stream* job = nullptr;
+      for (const Stream& j : r.jobs)
+        if (j.tenant == kS) job = &j;
+      const int term = job ? int(mtr::drain_term(sz, job->job.desc, r.s_cfg)) : 0;
+      ++drains;
+      if (c.cost < 1 || c.cost > term) env.fail(say("S's drain turn charged %d at its choice, the model's drain term is %d", c.cost, term));
+    } else if (c.cost != mtr::cost_max(sz)) {
+      env.fail(say("S charged %d at its choice, the model's batch cost is %d", c.cost, mtr::cost_max(sz)));
+    }
   }
+  env.note("MEASURE " + env.test_name + say(": %d drain turns of S", drains));
   debt_pairs(env, r, "ADMM debt", {}, 2);
   debt_waits(env, r, "ADMM debt", {}, true);
 }
