@@ -196,8 +196,16 @@ module mtr_sched_arb_order_chk #(
   a_choice_ready :
   assert property (@(posedge clk) disable iff (!rst_n) (choose_gnt & ~ready) == {TEN{1'b0}});
   // A charge shows in the registered credits two cycles after its choice.
+  reg chosen_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chosen_q <= 1'b0;
+    end else begin
+      chosen_q <= chosen;
+    end
+  end
   a_choice_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) chosen |=> !chosen);
+  assert property (@(posedge clk) disable iff (!rst_n) !(chosen && chosen_q));
   a_class_flag :
   assert property (@(posedge clk) disable iff (!rst_n) !chosen || (choose_rsv == any_work));
   a_reserved_first :

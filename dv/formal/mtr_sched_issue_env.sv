@@ -15,6 +15,7 @@ module mtr_sched_issue_env #(
     input wire [ TEN*4-1:0] cand_iter,
     input wire [TEN*16-1:0] cand_cost,
     input wire [TEN*16-1:0] cand_tiles,
+    input wire [   TEN-1:0] cand_drain,
     input wire             sch_ap_pf_valid,
     input wire             ap_sch_pf_done,
     input wire             sch_ap_op_valid,
@@ -31,6 +32,7 @@ module mtr_sched_issue_env #(
   localparam SPAN_RECORD = REC_WORDS + SLOT_WORDS + 8;
   localparam SPAN_DEMAP = LAY / 2 + 12;
   localparam [15:0] SPAN = (SPAN_RECORD > SPAN_DEMAP) ? SPAN_RECORD : SPAN_DEMAP;
+  localparam [1:0] KIND_MMSE = 2'd0;
   localparam [1:0] KIND_ADMM = 2'd1;
 
   reg init = 1'b1;
@@ -103,6 +105,8 @@ module mtr_sched_issue_env #(
         assume ((iters >= 4'd1) && (iters <= 4'd8));
         assume (cand_tiles[gt*16+:16] == tiles);
         assume (cand_cost[gt*16+:16] == full + ((cand_kind[gt*2+:2] == KIND_ADMM) ? tiles : 16'd0));
+        // a drain turn of 12 to 48 slots, charged its length
+        assume (!cand_drain[gt] || (cand_kind[gt*2+:2] == KIND_MMSE));
       end
     end
   endgenerate
@@ -142,6 +146,7 @@ bind mtr_sched_issue mtr_sched_issue_env #(
     .cand_iter      (cand_iter),
     .cand_cost      (cand_cost),
     .cand_tiles     (cand_tiles),
+    .cand_drain     (cand_drain),
     .sch_ap_pf_valid(sch_ap_pf_valid),
     .ap_sch_pf_done (ap_sch_pf_done),
     .sch_ap_op_valid(sch_ap_op_valid),
