@@ -157,10 +157,12 @@ This is not release 1.0. A release also needs `make pnr` to close and
 - The drain-turn case `drain_two_slots` of the `mtr_sched` unit test fails
   at the full size: its second batch of 12 vectors and the first turn both
   leave idle slots that belong to the tenant, so the second batch drains
-  without a turn and only one of the two turns comes. The top-level tests `arb_debt` (both sizes), `four_tenants_admm`
-  (full size) and `isolation_admm_load` (layout size) still take their
-  choice costs and reservations from before the drain term and fail until
-  they are restated from the model.
+  without a turn and only one of the two turns comes.
+- With the drain term in the job cost two top-level mixes no longer fit a
+  symbol interval: `four_tenants_admm` at the full size (the reservations
+  that pass the share check sum to 11,535 against 11,400) and
+  `isolation_admm_load` at the layout size (3,072 against 3,000). The host
+  page refuses both mixes, and the tests keep their form.
 
 Not built or not run yet:
 
