@@ -163,6 +163,11 @@ This is not release 1.0. A release also needs `make pnr` to close and
   that pass the share check sum to 11,535 against 11,400) and
   `isolation_admm_load` at the layout size (3,072 against 3,000). The host
   page refuses both mixes, and the tests keep their form.
+- A drain turn of L slots takes the committed position like a batch, so
+  the batch chosen after it waits until the turn is current. A turn shorter
+  than `PF_LEAD` that a batch follows leaves the array idle for up to
+  `PF_LEAD` + 1 - L cycles that no charge covers, and the wait, ring and
+  reserved-share bounds still count the turn at L.
 
 Not built or not run yet:
 
