@@ -519,15 +519,10 @@ void Feeder::step() {
 }
 
 // DRAIN TURNS
-std::vector<uint64_t> drain_turns(int t, const std::vector<Choice>& choices, const std::vector<ArrayEvent>& events) {
-  std::vector<uint64_t> prefetches;
-  for (const ArrayEvent& e : events) {
-    if (e.pf_tenant == t) prefetches.push_back(e.cycle);
-  }
+std::vector<uint64_t> drain_turns(int t, const std::vector<Choice>& choices) {
   std::vector<uint64_t> turns;
   for (const Choice& c : choices) {
-    if (c.tenant != t) continue;
-    if (!std::binary_search(prefetches.begin(), prefetches.end(), c.cycle + 1)) turns.push_back(c.cycle);
+    if (c.tenant == t && c.drain) turns.push_back(c.cycle);
   }
   return turns;
 }

@@ -182,9 +182,8 @@ class Feeder {
 };
 
 // DRAIN TURNS
-// Choices of tenant t that no prefetch of t follows, which are drain turns, from the choice and
-// array logs. A batch choice sends its prefetch in the next cycle.
-std::vector<uint64_t> drain_turns(int t, const std::vector<Choice>& choices, const std::vector<ArrayEvent>& events);
+// Drain turns of tenant t in the choice log.
+std::vector<uint64_t> drain_turns(int t, const std::vector<Choice>& choices);
 
 // Drain wait of every finished ADMM batch of tenant t against the model's drain_wait_bound, with one
 // line, a MEASURE line unless quiet. Fails on a wait above the bound, and when t drained no batch.

@@ -471,7 +471,7 @@ void test_arb_drain_egress(Env& env) {
     const std::string part = say("T at %d beats", partition);
 
     // T's batch choices and drained batches, for the slots T holds at a cycle
-    const std::vector<uint64_t> turns = drain_turns(kA, ph.choices, ph.events);
+    const std::vector<uint64_t> turns = drain_turns(kA, ph.choices);
     std::vector<uint64_t> chosen, drained;
     for (const Choice& c : ph.choices) {
       if (c.tenant == kA && !std::binary_search(turns.begin(), turns.end(), c.cycle)) chosen.push_back(c.cycle);
@@ -633,7 +633,7 @@ CoverRun run_cover(Env& env, unsigned mask) {
   std::vector<std::string> problems;
   const std::vector<AdmmBatch> batches = admm_batches(drain_log(), mtr::tiles(sz), &problems);
   for (const std::string& text : problems) env.fail("drain probe: " + text);
-  const std::vector<uint64_t> turns = drain_turns(T, choice_log().choices, array_log().events);
+  const std::vector<uint64_t> turns = drain_turns(T, choice_log().choices);
   std::map<int, int> per_job;
   for (uint64_t c : turns) {
     int jid = -1;
@@ -714,7 +714,7 @@ ResetRun run_reset(Env& env, unsigned mask, int64_t reset_at) {
     if (e.kind == kDrainReset && e.tenant == kA && out.reset_pulse == 0 && e.cycle >= first.from)
       out.reset_pulse = e.cycle - first.from;
   }
-  for (uint64_t c : drain_turns(kA, first.choices, first.events)) out.turns.push_back(c - first.from);
+  for (uint64_t c : drain_turns(kA, first.choices)) out.turns.push_back(c - first.from);
   for (DrainEvent e : first.drain) {
     if (e.cycle < first.from) continue;
     e.cycle -= first.from;
@@ -739,7 +739,7 @@ ResetRun run_reset(Env& env, unsigned mask, int64_t reset_at) {
     bb.m.b.scored[kA] = true;
   }
   const Phase second = run_phase(bb, (s1 + 1) & 0xFF, env.seed + 1);
-  out.second_turns = int(drain_turns(kA, second.choices, second.events).size());
+  out.second_turns = int(drain_turns(kA, second.choices).size());
   for (int t : {kA, kB}) {
     if (!((mask >> t) & 1)) continue;
     bb.m.b.check_completions(t, 40000);
