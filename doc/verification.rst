@@ -1390,9 +1390,9 @@ tile ops, iteration pulses or final vectors do not add up fails the test.
   on ``dm_io_valid``, against the model's ``drain_wait_bound`` with the
   counted quanta. The end of an ADMM job runs from its last tile op to its
   last vector on ``dm_io_valid``, against ``job_end_drain_bound``.
-* A drain turn is a choice of the choice hook that no prefetch of its
-  tenant follows in the next cycle, and it counts against the job of the
-  tenant's oldest batch that has finished iterating and not yet drained.
+* A drain turn is a choice that the choice hook marks as one, and it
+  counts against the job of the tenant's oldest batch that has finished
+  iterating and not yet drained.
 * Ring peaks of ADMM and AUTO tenants are checked against the bound of the
   model's ``drain_ring_load``.
 
