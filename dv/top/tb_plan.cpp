@@ -176,6 +176,41 @@ void check_box(Multi& m, const Stream& s, const EstJob& est, const LlrPacket& p)
   }
 }
 
+MixRings rings_of(const Bench& b, unsigned mask) {
+  MixRings r;
+  int n = 0, sum_q = 0;
+  for (int t = 0; t < kTen; ++t) {
+    const bool counted = (mask >> t) & 1;
+    r.quanta.push_back(counted ? mtr::turn_quantum(b.cfg[t].rsv) : 0);
+    n += counted ? 1 : 0;
+    sum_q += r.quanta.back();
+  }
+  for (int t = 0; t < kTen; ++t) {
+    const bool counted = (mask >> t) & 1;
+    r.need.push_back(counted ? mtr::ring_need(b.sz, b.cfg[t].rate, r.quanta[size_t(t)], sum_q, n) : 0);
+    r.entries.push_back(counted ? b.cfg[t].aing_size : 0);
+  }
+  return r;
+}
+
+int check_drain_ring_peaks(Env& env, const Bench& b, const MixRings& rings, unsigned mask, unsigned checked,
+                           const std::vector<mtr::Desc>& jobs, int ring, bool quiet) {
+  std::vector<mtr::TenantLoad> mix;
+  std::vector<int> index(kTen, -1);
+  for (int t = 0; t < kTen; ++t) {
+    if (rings.quanta[size_t(t)] == 0) continue;
+    index[size_t(t)] = int(mix.size());
+    mix.push_back({jobs[size_t(t)], b.cfg[t]});
+  }
+  std::vector<int> rates;
+  std::vector<mtr::OwnLoad> own(kTen);
+  for (int t = 0; t < kTen; ++t) {
+    rates.push_back(b.cfg[t].rate);
+    if (index[size_t(t)] >= 0) own[size_t(t)] = mtr::drain_ring_load(b.sz, mix, size_t(index[size_t(t)]));
+  }
+  return report_ring_peaks(env, b.sz, rings, rates, mask, checked, ring, own, quiet);
+}
+
 void account_dl(Multi& m, mtr::DlOut& model, const DlStream& s, size_t vectors) {
   std::vector<uint32_t> gains;
   for (int a = 0; a < m.b.sz.ant; ++a) gains.push_back(mtr::dl_gain(m.b.cfg[s.tenant], a));
@@ -313,9 +348,10 @@ AdmmMix admm_mix() {
   return x;
 }
 
-void report_ring_peaks(Env& env, const mtr::Sizes& sz, const MixRings& rings, const std::vector<int>& rates,
-                       unsigned mask, unsigned checked, int ring, const std::vector<mtr::OwnLoad>& own) {
+int report_ring_peaks(Env& env, const mtr::Sizes& sz, const MixRings& rings, const std::vector<int>& rates,
+                      unsigned mask, unsigned checked, int ring, const std::vector<mtr::OwnLoad>& own, bool quiet) {
   const RingLevels& levels = ring_levels();
+  int margin = 1 << 30;
   for (int t = 0; t < kTen; ++t) {
     if (!((mask >> t) & 1)) continue;
     const int peak = levels.peak[t][ring];
@@ -323,17 +359,210 @@ void report_ring_peaks(Env& env, const mtr::Sizes& sz, const MixRings& rings, co
     const double bound = mtr::ring_peak_bound(sz, rates[size_t(t)], rings.quanta, size_t(t), load);
     char buf[260];
     std::snprintf(buf, sizeof(buf),
-                  "MEASURE %s tenant %d (RATE %d, quantum %d): %s ring peak %d of a partition of %d "
+                  "%s%s tenant %d (RATE %d, quantum %d): %s ring peak %d of a partition of %d "
                   "(smallest accepted %d), bound %.0f%s",
-                  env.test_name.c_str(), t, rates[size_t(t)], rings.quanta[size_t(t)], ring ? "layer" : "antenna", peak,
+                  quiet ? "" : "MEASURE ", env.test_name.c_str(), t, rates[size_t(t)], rings.quanta[size_t(t)], ring ? "layer" : "antenna", peak,
                   rings.entries[size_t(t)], rings.need[size_t(t)], std::ceil(bound), ((checked >> t) & 1) ? "" : " (not checked)");
     env.note(buf);
     if (peak == 0) env.fail("tenant " + std::to_string(t) + ": no ring occupancy reported");
+    if ((checked >> t) & 1) margin = std::min(margin, int(std::floor(bound)) - peak);
     if (((checked >> t) & 1) && peak > bound) {
       env.fail("tenant " + std::to_string(t) + ": ring peak " + std::to_string(peak) + " above its bound " +
                std::to_string(int(std::ceil(bound))));
     }
   }
+  return margin;
+}
+
+// HOST PAGE VIEW
+mtr::HostTenant host_of(const mtr::TenantCfg& c, bool enabled, bool live) {
+  mtr::HostTenant h;
+  h.enabled = enabled;
+  h.live = live;
+  h.rsv = c.rsv;
+  h.rate = c.rate;
+  h.aing_base = c.aing_base;
+  h.aing_size = c.aing_size;
+  h.ling_base = c.ling_base;
+  h.ling_size = c.ling_size;
+  h.egr_base = c.egr_base;
+  h.egr_size = c.egr_size;
+  h.cmem_base = c.cmem_base;
+  h.cmem_limit = c.cmem_limit;
+  return h;
+}
+
+std::vector<mtr::HostTenant> host_view(const Bench& b, unsigned enabled, unsigned live) {
+  std::vector<mtr::HostTenant> v;
+  for (int t = 0; t < kTen; ++t) v.push_back(host_of(b.cfg[t], (enabled >> t) & 1, (live >> t) & 1));
+  return v;
+}
+
+std::vector<int> quanta_of(const Bench& b, unsigned counted) {
+  return mtr::host_quanta(host_view(b, counted, 0));
+}
+
+// Both rings of every tenant of mask at the smallest size the ring check takes among the
+// tenants of mask, or at least floor, laid out one after the other.
+void size_rings(Multi& m, unsigned mask, const int floor[kTen]) {
+  const std::vector<int> q = quanta_of(m.b, mask);
+  int sum_q = 0;
+  for (int v : q) sum_q += v;
+  int n = 0;
+  for (unsigned v = mask; v; v &= v - 1) ++n;
+  int base = 0;
+  for (int t = 0; t < kTen; ++t) {
+    if (!((mask >> t) & 1)) continue;
+    mtr::TenantCfg& c = m.b.cfg[t];
+    const int need = std::max(mtr::ring_need(m.b.sz, c.rate, q[size_t(t)], sum_q, n), floor ? floor[t] : 0);
+    c.aing_base = base;
+    c.aing_size = need;
+    c.ling_base = base;
+    c.ling_size = need;
+    base += need;
+  }
+  if (base > m.b.sz.aing_depth()) m.env.fatal("the rings need " + std::to_string(base) + " vectors, more than the " + std::to_string(m.b.sz.aing_depth()) + " of the build");
+}
+
+// Reset, host pages with rings at the size the model's ring check asks for (or floor), an
+// enable that the model's host check must accept, and one commit for every tenant of mask.
+void bring_up_checked(Multi& m, unsigned mask, int sym, const std::function<void(int, mtr::TenantCfg&)>& tweak,
+                      const int floor[kTen]) {
+  Env& env = m.env;
+  m.tenants = mask;
+  env.watchdog_cycles = 60000;
+  m.b.reset();
+  for (int t = 0; t < kTen; ++t) {
+    env.sink.packets[t].clear();
+    env.sink.hold_credits[t] = false;
+  }
+  m.b.start_strobes(sym);
+  env.set_symbol_cycles(400);
+  m.configure(mask, sym, tweak);
+  size_rings(m, mask, floor);
+  const mtr::HostVerdict v = mtr::host_check(m.b.sz, host_view(m.b, mask, 0), sym);
+  if (!v.ok) env.fatal("the model's host check refuses the test's own configuration: " + v.why);
+  for (int t = 0; t < kTen; ++t) {
+    if ((mask >> t) & 1) m.b.setup_host(t);
+  }
+  const ApbResult r = env.apb(true, kHostTenEn, mask);
+  if (r.slverr || env.read(kHostTenEn) != mask) {
+    for (uint32_t e : m.b.read_host_error_log()) env.note("host error log " + hex32(e));
+    env.fatal("TEN_EN " + hex32(mask) + " refused, the model's host check accepts it");
+  }
+  int last = -1;
+  for (int t = 0; t < kTen; ++t) {
+    if ((mask >> t) & 1) last = t;
+  }
+  for (int t = 0; t < kTen; ++t) {
+    if (((mask >> t) & 1) && t != last) m.b.write_config(t);
+  }
+  m.b.commit_and_wait(last);
+  env.set_symbol_cycles(sym);
+  env.strobe_in(sym);
+}
+
+// OBSERVATION
+void start_logs(Env& env) {
+  choice_log().env = &env;
+  choice_log().choices.clear();
+  array_log().env = &env;
+  array_log().events.clear();
+  drain_log().env = &env;
+  drain_log().events.clear();
+}
+
+void stop_logs() {
+  choice_log().env = nullptr;
+  array_log().env = nullptr;
+  drain_log().env = nullptr;
+}
+
+void Feeder::step() {
+  const RingLevels& levels = ring_levels();
+  for (int t = 0; t < kTen; ++t) {
+    if (next_job_[t] >= jobs_[t].size() || target_[t] <= 0 || m_.env.cycle() < from_[t]) continue;
+    const Stream& s = *jobs_[t][next_job_[t]];
+    if (m_.env.cycle() < not_before_[t][next_job_[t]]) continue;
+    if (next_job_[t] >= 2) {
+      // the job binds once the one two places ahead has ended, a few cycles after its last beat
+      const LlrPacket* ahead = m_.packet_of(t, size_t(jobs_[t][next_job_[t] - 2]->order));
+      if (ahead == nullptr || ahead->last_cycle + 32 > m_.env.cycle()) continue;
+    }
+    uint64_t accepted = 0;
+    for (const Stream* j : jobs_[t]) accepted += j->accepted.size();
+    if (levels.level[t][0] + int(sent_[t] - accepted) >= target_[t]) continue;
+    if (rate_[t] > 0.0) {
+      tokens_[t] = std::min(tokens_[t] + rate_[t], 2.0);
+      if (tokens_[t] < 1.0) continue;
+      tokens_[t] -= 1.0;
+    }
+    const size_t k = next_vec_[t];
+    AntVector v;
+    v.tenant = t;
+    v.slot = s.job.desc.slot;
+    v.symbol = s.job.desc.sym;
+    v.sos = k == 0;
+    v.last = k + 1 == s.job.y.size();
+    for (int a = 0; a < m_.b.sz.ant; ++a) {
+      v.ant[a].i = int16_t(s.job.y[k][size_t(a)].re);
+      v.ant[a].q = int16_t(s.job.y[k][size_t(a)].im);
+    }
+    m_.env.ant.push_at(v, m_.env.cycle());
+    ++sent_[t];
+    if (++next_vec_[t] == s.job.y.size()) {
+      next_vec_[t] = 0;
+      ++next_job_[t];
+      if (next_job_[t] == jobs_[t].size()) done_at_[t] = m_.env.cycle();
+    }
+  }
+}
+
+// DRAIN TURNS
+std::vector<uint64_t> drain_turns(int t, const std::vector<Choice>& choices) {
+  std::vector<uint64_t> turns;
+  for (const Choice& c : choices) {
+    if (c.tenant == t && c.drain) turns.push_back(c.cycle);
+  }
+  return turns;
+}
+
+DrainWaits check_drain_waits(Env& env, const std::string& what, const std::vector<AdmmBatch>& batches, int t,
+                             const std::vector<int>& quanta, bool quiet) {
+  const mtr::Sizes sz = build_sizes();
+  DrainWaits r;
+  r.margin = 1 << 30;
+  for (const AdmmBatch& b : batches) {
+    if (b.tenant != t || b.dropped) continue;
+    if (b.last_tile == 0 || b.last_out == 0) {
+      env.fail(what + ": an ADMM batch of tenant " + std::to_string(t) + " started at cycle " + std::to_string(b.start) +
+               " did not drain");
+      continue;
+    }
+    const int64_t wait = int64_t(b.last_out) - int64_t(b.last_tile);
+    const uint64_t bound = mtr::drain_wait_bound(sz, quanta, size_t(t), b.nvec);
+    ++r.batches;
+    if (wait > r.longest) {
+      r.longest = wait;
+      r.bound = bound;
+    }
+    r.margin = std::min(r.margin, int64_t(bound) - wait);
+    if (wait > int64_t(bound)) {
+      env.fail(what + ": the ADMM batch of tenant " + std::to_string(t) + " whose last tile op issued at cycle " +
+               std::to_string(b.last_tile) + " drained its last vector " + std::to_string(wait) +
+               " cycles later, the drain bound is " + std::to_string(bound));
+    }
+  }
+  if (r.batches == 0) {
+    env.fail(what + ": tenant " + std::to_string(t) + " drained no ADMM batch, the drain wait cannot be measured");
+    r.margin = 0;
+  }
+  char buf[240];
+  std::snprintf(buf, sizeof(buf), "%s%s %s: tenant %d drain wait %lld cycles at most over %d ADMM batches, bound %llu",
+                quiet ? "" : "MEASURE ", env.test_name.c_str(), what.c_str(), t, (long long)r.longest, r.batches,
+                (unsigned long long)r.bound);
+  env.note(buf);
+  return r;
 }
 
 }  // namespace tb

@@ -20,5 +20,7 @@ const std::vector<TestCase>& cfg_tests();
 const std::vector<TestCase>& sched_tests();
 const TestCase* find_test(const std::string& name);
 const std::vector<TestCase>& arb_tests();
+const std::vector<TestCase>& drain_tests();
+const std::vector<TestCase>& ring_tests();
 
 }  // namespace tb

@@ -365,6 +365,7 @@ void run_four_tenants(Env& env, bool admm) {
   for (Stream& s : jobs) expect_and_push(m, s);
   env.sink.stall_prob = 0.10;
   cues.arm(m);
+  ring_levels().clear_peaks();
   env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
   env.strobe_in(200);
   run_to_end(m, uint64_t(symbols + 3) * sym);
@@ -388,6 +389,10 @@ void run_four_tenants(Env& env, bool admm) {
       const LlrPacket* p = m.packet_of(admm_tenant, size_t(s.order));
       if (p) check_box(m, s, est[admm_tenant], *p);
     }
+    // The ADMM tenant's ring peak against its bound with drain turns, the others printed
+    std::vector<mtr::Desc> descs;
+    for (int t = 0; t < kTen; ++t) descs.push_back(jobs[size_t(t)].job.desc);
+    check_drain_ring_peaks(env, m.b, rings, 0xF, 1u << admm_tenant, descs);
   }
 }
 
@@ -664,7 +669,14 @@ void test_admm_bundle2_k8(Env& env) {
   env.watchdog_cycles = 100000;
   const int s1 = (env.slot() + 1) & 0xFF;
   mtr::Rng rng(env.seed * 11 + 1);
-  const int fit_prbs = 2 * int(uint32_t(rsv) / batch);
+  // The largest job whose cost, drain term included, fits the reservation.
+  int fit_prbs = 2 * int(uint32_t(rsv) / batch);
+  for (;;) {
+    mtr::Desc probe;
+    probe.type = mtr::JOB_UL, probe.prb0 = 0, probe.nprb = fit_prbs, probe.kind = mtr::KIND_ADMM, probe.iter = 8;
+    if (fit_prbs <= 2 || mtr::job_cost(m.b.sz, probe, m.b.cfg[0]) <= uint32_t(rsv)) break;
+    fit_prbs -= 2;
+  }
 
   // The job one batch larger than the reservation holds
   mtr::Desc big;
@@ -779,8 +791,9 @@ void test_admm_mmse_mix(Env& env) {
   const int symbols = 3;
   m.bring_up(0x3, sym, [&](int t, mtr::TenantCfg& c) {
     c.kinds = 0xF;
-    // The MMSE carrier's RSV is the least that passes the share check beside 5,800.
-    c.rsv = uint16_t(t == 0 ? 5800 : 3744);
+    // The ADMM carrier takes its cost with the drain term, and the MMSE carrier the least RSV that
+    // passes the share check beside it.
+    c.rsv = uint16_t(t == 0 ? 5856 : 3776);
     c.rate = 100;
     c.ul_deadline = uint16_t(2 * sym);
     c.cmem_base = t == 0 ? 0 : 4352;
@@ -807,6 +820,7 @@ void test_admm_mmse_mix(Env& env) {
   for (Stream& s : jobs) expect_and_push(m, s);
   env.sink.stall_prob = 0.10;
   cues.arm(m);
+  ring_levels().clear_peaks();
   env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
   env.strobe_in(200);
   run_to_end(m, uint64_t(symbols + 3) * sym);
@@ -824,6 +838,8 @@ void test_admm_mmse_mix(Env& env) {
     const LlrPacket* p = m.packet_of(0, size_t(s.order));
     if (p) check_box(m, s, est[0], *p);
   }
+  // The ADMM carrier's ring peak against its bound with drain turns, the MMSE carrier's printed
+  check_drain_ring_peaks(env, m.b, rings_of(m.b, 0x3), 0x3, 0x1, {jobs[0].job.desc, jobs[1].job.desc});
 }
 
 // AUTO ON WELL- AND ILL-CONDITIONED GROUPS, BUDGET LIMITING THE ADMM GROUPS

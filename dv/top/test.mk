@@ -89,11 +89,27 @@ TOP_CASES += \
 	arb_enable_refused:194 \
 	arb_zf_boundary:195 \
 	arb_auto_late:196 \
-	arb_strobe_choice:197
+	arb_strobe_choice:197 \
+	arb_shift_ring:198
+
+# Drain turns
+TOP_CASES += \
+	arb_auto_drain:198 \
+	arb_auto_late_mmse:199 \
+	arb_admm_cover:200 \
+	arb_drain_egress:201 \
+	arb_drain_reset:202 \
+	arb_drain_job_end:203
+
+# Tests listed here run at 8 antennas and 4 layers only, because their cases do not need the
+# full-size array and the layout build runs them in a fraction of the time.
+TOP_FULL_SKIP := arb_auto_late_mmse arb_drain_reset arb_admm_cover arb_drain_egress
+TOP_FULL_CASES = $(filter-out $(addsuffix :%,$(TOP_FULL_SKIP)),$(TOP_CASES))
+TOP_FULL_NAMES = $(foreach c,$(TOP_FULL_CASES),$(word 1,$(subst :, ,$(c))))
 
 # Tests that run longest at either size, in that order. They start first, so that no slot
 # waits on one of them at the end.
-TOP_LONG := isolation isolation_mix isolation_admm isolation_admm_load isolation_admm_fast dl_zf_beside_mmse egress_share throughput2 throughput2_burst sched_flood mix4 admm_k5_mmse admm_mmse_mix arrival_profiles latency \
+TOP_LONG := isolation isolation_mix isolation_admm arb_drain_reset isolation_admm_load isolation_admm_fast dl_zf_beside_mmse egress_share throughput2 throughput2_burst sched_flood mix4 arb_shift_ring admm_k5_mmse admm_mmse_mix arrival_profiles latency \
 	four_tenants four_tenants_admm filter_build ul_dl_boundary dl_layers dl_est_load admm_iters
 long_first = $(filter $(1),$(TOP_LONG)) $(filter-out $(TOP_LONG),$(1))
 
@@ -132,14 +148,15 @@ top_args_isolation_admm = +scenarios=$(ISOLATION_ADMM_FULL_SCENARIOS)
 test-top:
 	@$(MAKE) --no-print-directory top-build
 	@rm -f $(TOP_DIR)/run_top_*.log
-	@$(MAKE) --no-print-directory $(JOBS) $(addprefix top-run-,$(call long_first,$(TOP_NAMES)))
-	@failed=0; for c in $(TOP_CASES); do \
+	@$(MAKE) --no-print-directory $(JOBS) $(addprefix top-run-,$(call long_first,$(TOP_FULL_NAMES)))
+	@failed=0; for c in $(TOP_FULL_CASES); do \
 	  name=$${c%%:*}; seed=$${c##*:}; log=$(TOP_DIR)/run_top_$${name}_$${seed}.log; \
 	  if ! grep -q '^PASS' $$log 2>/dev/null || grep -q '^FAIL' $$log 2>/dev/null; then \
 	    grep -q "^top/$$name	" $(KNOWN_FAILURES) 2>/dev/null || failed=$$((failed + 1)); fi; \
 	done; \
 	grep -h 'MEASURE' $(TOP_DIR)/run_top_*.log 2>/dev/null | sed 's/^\[ *[0-9]*\] //'; \
-	echo "top-level tests: $$failed of $(words $(TOP_CASES)) failed"; [ $$failed -eq 0 ]
+	echo "top-level tests: $$failed of $(words $(TOP_FULL_CASES)) failed, $(words $(TOP_FULL_SKIP)) run at the layout size only"; \
+	[ $$failed -eq 0 ]
 
 # LAYOUT-SIZE TOP
 # The isolation scenarios run at 8 antennas and 4 layers, where a scenario is
@@ -152,6 +169,8 @@ ISOLATION_MIX_SCENARIOS ?= 10
 ISOLATION_MIX_SEED := 2000
 ISOLATION_ADMM_SCENARIOS ?= 10
 ISOLATION_ADMM_SEED := 3000
+ISOLATION_DRAIN_SCENARIOS ?= 4
+ISOLATION_DRAIN_SEED := 4000
 
 # Scenario n of a run with seed s has the seed s + n, so the scenarios run as parallel runs of
 # ISOLATION_CHUNK each, with the seeds ISOLATION_SEED, ISOLATION_SEED + ISOLATION_CHUNK and so on.
@@ -159,8 +178,11 @@ ISOLATION_CHUNK := 10
 ISOLATION_SEEDS = $(shell seq $(ISOLATION_SEED) $(ISOLATION_CHUNK) $$(($(ISOLATION_SEED) + $(ISOLATION_SCENARIOS) - 1)))
 ISOLATION_MIX_SEEDS = $(shell seq $(ISOLATION_MIX_SEED) $(ISOLATION_CHUNK) $$(($(ISOLATION_MIX_SEED) + $(ISOLATION_MIX_SCENARIOS) - 1)))
 ISOLATION_ADMM_SEEDS = $(shell seq $(ISOLATION_ADMM_SEED) $(ISOLATION_CHUNK) $$(($(ISOLATION_ADMM_SEED) + $(ISOLATION_ADMM_SCENARIOS) - 1)))
+# A drain scenario runs two slots at 11,400 cycles a symbol, so its runs hold two scenarios each.
+ISOLATION_DRAIN_CHUNK := 2
+ISOLATION_DRAIN_SEEDS = $(shell seq $(ISOLATION_DRAIN_SEED) $(ISOLATION_DRAIN_CHUNK) $$(($(ISOLATION_DRAIN_SEED) + $(ISOLATION_DRAIN_SCENARIOS) - 1)))
 
-.PHONY: test-top-small top-small-build top-small-isolation top-small-isolation_mix top-small-isolation_admm \
+.PHONY: test-top-small top-small-build top-small-isolation top-small-isolation_mix top-small-isolation_admm top-small-isolation_drain \
 	test-isolation test-throughput2-slot test-mix4-slot test-isolation-admm-slot
 
 # The layout-size top is built with coverage, and its test runs are the coverage runs.
@@ -186,13 +208,21 @@ top-small-isolation_admm-%:
 
 top-small-isolation_admm: $(addprefix top-small-isolation_admm-,$(ISOLATION_ADMM_SEEDS))
 
+top-small-isolation_drain-%: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
+top-small-isolation_drain-%:
+	$(call vl_run,top_small/isolation_drain,$(TOP_SMALL_DIR),$*,+test=isolation_drain +scenarios=$(ISOLATION_DRAIN_CHUNK))
+
+top-small-isolation_drain: $(addprefix top-small-isolation_drain-,$(ISOLATION_DRAIN_SEEDS))
+
 # make test runs these scenarios beside the other layout-size runs (test-top-small-all).
 test-top-small:
 	@$(MAKE) --no-print-directory top-small-build
-	@$(MAKE) --no-print-directory $(JOBS) top-small-isolation top-small-isolation_mix top-small-isolation_admm
+	@$(MAKE) --no-print-directory $(JOBS) top-small-isolation top-small-isolation_mix top-small-isolation_admm \
+	  top-small-isolation_drain
 	@grep -h 'MEASURE' $(addprefix $(TOP_SMALL_DIR)/run_top_small_isolation_,$(addsuffix .log,$(ISOLATION_SEEDS))) \
 	  $(addprefix $(TOP_SMALL_DIR)/run_top_small_isolation_mix_,$(addsuffix .log,$(ISOLATION_MIX_SEEDS))) \
 	  $(addprefix $(TOP_SMALL_DIR)/run_top_small_isolation_admm_,$(addsuffix .log,$(ISOLATION_ADMM_SEEDS))) \
+	  $(addprefix $(TOP_SMALL_DIR)/run_top_small_isolation_drain_,$(addsuffix .log,$(ISOLATION_DRAIN_SEEDS))) \
 	  | sed 's/^\[ *[0-9]*\] //'
 
 # The ADMM mix also runs at full size in make test-isolation, ISOLATION_ADMM_FULL_LONG scenarios in
@@ -213,7 +243,7 @@ top-isolation-admm-long: $(addprefix top-isolation_admm-,$(ISOLATION_ADMM_FULL_S
 test-isolation:
 	@$(MAKE) --no-print-directory top-build
 	@$(MAKE) --no-print-directory test-top-small ISOLATION_SCENARIOS=200 ISOLATION_MIX_SCENARIOS=100 \
-	  ISOLATION_ADMM_SCENARIOS=100
+	  ISOLATION_ADMM_SCENARIOS=100 ISOLATION_DRAIN_SCENARIOS=40
 	@$(MAKE) --no-print-directory $(JOBS) top-isolation-admm-long
 	@grep -h 'MEASURE' $(addprefix $(TOP_DIR)/run_top_isolation_admm_,$(addsuffix .log,$(ISOLATION_ADMM_FULL_SEEDS))) \
 	  | sed 's/^\[ *[0-9]*\] //'
@@ -242,14 +272,17 @@ test-isolation-admm-slot:
 	@grep -h 'MEASURE' $(TOP_DIR)/run_top_isolation_admm_*_slot_*.log | sed 's/^\[ *[0-9]*\] //'
 
 # EVERY TOP TEST AT THE LAYOUT SIZE
-# Tests listed here are not run at 8 antennas and 4 layers. Each measures the
-# 11,400-cycle latency target of two 100 MHz carriers of 273 PRBs, and the
+# Tests listed here are not run at 8 antennas and 4 layers. The first six measure
+# the 11,400-cycle latency target of two 100 MHz carriers of 273 PRBs, and the
 # coefficient memory of the layout build holds 64 PRBs per tenant of two.
 # throughput2, throughput2_burst: two MMSE carriers at 16 layers
 # arrival_profiles: two MMSE carriers under bursty arrivals
 # admm_mmse_mix: one ADMM carrier at K = 3 beside one MMSE carrier
 # dl_zf_beside_mmse, egress_share: two 100 MHz carriers at 16 layers and their rings and egress
-TOP_SMALL_SKIP := throughput2 throughput2_burst arrival_profiles admm_mmse_mix dl_zf_beside_mmse egress_share
+# arb_drain_job_end: two drain turns allow more at 8 x 4 than the MMSE backlog of 2,048 ring
+# entries and 16 queued jobs lasts, so the case would show nothing there
+TOP_SMALL_SKIP := throughput2 throughput2_burst arrival_profiles admm_mmse_mix dl_zf_beside_mmse egress_share \
+	arb_drain_job_end
 TOP_SMALL_CASES := $(filter-out $(addsuffix :%,$(TOP_SMALL_SKIP)),$(TOP_CASES))
 TOP_SMALL_NAMES := $(foreach c,$(TOP_SMALL_CASES),$(word 1,$(subst :, ,$(c))))
 
@@ -267,6 +300,7 @@ test-top-small-all:
 	@$(MAKE) --no-print-directory $(JOBS) $(addprefix top-small-isolation-,$(ISOLATION_SEEDS)) \
 	  $(addprefix top-small-isolation_mix-,$(ISOLATION_MIX_SEEDS)) \
 	  $(addprefix top-small-isolation_admm-,$(ISOLATION_ADMM_SEEDS)) \
+	  $(addprefix top-small-isolation_drain-,$(ISOLATION_DRAIN_SEEDS)) \
 	  $(addprefix top-small-run-,$(call long_first,$(TOP_SMALL_NAMES)))
 	@grep -h 'MEASURE' $(addprefix $(TOP_SMALL_DIR)/run_top_small_isolation_,$(addsuffix .log,$(ISOLATION_SEEDS))) \
 	  2>/dev/null | sed 's/^\[ *[0-9]*\] //'

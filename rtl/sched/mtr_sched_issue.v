@@ -19,6 +19,7 @@ module mtr_sched_issue #(
     cand_n,
     cand_addr,
     cand_lastj,
+    cand_drain,
     choose_gnt,
     choose_rsv,
     gate,
@@ -58,6 +59,10 @@ module mtr_sched_issue #(
     sch_io_rd_tenant,
     sch_io_lrd_valid,
     sch_io_lrd_tenant,
+    sch_adm_own_valid,
+    sch_adm_own_tenant,
+    hold_busy,
+    ten_item,
     dl_commit
 );
 
@@ -73,7 +78,6 @@ module mtr_sched_issue #(
   localparam PF_LEAD_INT = REC_WORDS + SLOT_WORDS + 5;
   localparam AGE_W = 6;  // cycles since an accept, saturating
   localparam [AGE_W-1:0] AGE_MAX = {AGE_W{1'b1}};
-  localparam [AGE_W-1:0] PF_LEAD = PF_LEAD_INT[AGE_W-1:0];
   localparam [BATCH_W-1:0] LAST_OP = 1;  // ops left in the last op of a batch
   localparam DL_LAT = 13;  // op issue to DL FIFO room, with margin
   // The demapper needs LAY / 2 + 11 cycles from a header to its parameters, which a short record
@@ -82,6 +86,7 @@ module mtr_sched_issue #(
   localparam DM_CHOOSE_INT = LAY / 2 + 10;  // accept to the next choice
   localparam [AGE_W-1:0] DM_PROMOTE = DM_PROMOTE_INT[AGE_W-1:0];
   localparam [AGE_W-1:0] DM_CHOOSE = DM_CHOOSE_INT[AGE_W-1:0];
+  localparam [BATCH_W-1:0] AHEAD_LEAD = PF_LEAD_INT[BATCH_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -99,6 +104,7 @@ module mtr_sched_issue #(
   input wire [TEN*BATCH_PRB_W-1:0] cand_n;
   input wire [TEN*AW-1:0] cand_addr;
   input wire [TEN-1:0] cand_lastj;
+  input wire [TEN-1:0] cand_drain;  // the offer is a drain turn of cand_cost slots
   output wire [TEN-1:0] choose_gnt;
   output wire choose_rsv;  // class of the choice
   input wire [TEN-1:0] gate;  // tenant in soft reset
@@ -148,9 +154,16 @@ module mtr_sched_issue #(
   output wire [TEN_W-1:0] sch_io_lrd_tenant;
   output reg [DL_COMMIT_W-1:0] dl_commit;  // DL vectors chosen and not yet in the DL FIFO
 
+  // DRAIN TURNS
+  output reg sch_adm_own_valid;
+  output reg [TEN_W-1:0] sch_adm_own_tenant;
+  output reg [TEN-1:0] hold_busy;  // a drain turn chosen and not yet ended or dropped
+  output wire [TEN-1:0] ten_item;  // an item of the tenant is in the issue stage
 
-  // CURRENT AND NEXT BATCH
+
+  // CURRENT ITEM AND NEXT BATCH
   reg cur_valid;
+  reg cur_hold;  // the current item is a drain turn
   reg [BATCH_W-1:0] cur_left;
   reg cur_first;
   reg [TEN_W-1:0] cur_ten;
@@ -181,32 +194,61 @@ module mtr_sched_issue #(
   reg nxt_admm;  // the prefetched record is an ADMM record
   reg nxt_dl;
   reg [CYC_W-1:0] nxt_tiles;
+  reg nxt_hold;  // the committed item is a drain turn
+  reg [BATCH_W-1:0] nxt_len;  // slots of a committed drain turn
 
   reg pf_busy;
   reg [AGE_W-1:0] pf_age;  // cycles since the last accept, saturating
+
+  reg [TEN-1:0] gate_q;  // soft reset as the arbiter sees it
+  reg [BATCH_W-1:0] ahead;  // slots left of the current item
+  reg choose_q;
+  reg own_seen;
+  reg [TEN_W-1:0] own_last;
 
   reg op_valid;
   reg [OPM_W-1:0] op_meta;
   reg start_valid;
 
   // A tile op claimed in this cycle takes the array in the next one, so no full op issues now.
-  wire issue = cur_valid && !gate[cur_ten] && !adm_sch_tile_next;
-  wire cur_end = cur_valid && (gate[cur_ten] || ((cur_left == LAST_OP) && !adm_sch_tile_next));
+  wire issue = cur_valid && !cur_hold && !gate[cur_ten] && !adm_sch_tile_next;
+  wire cur_end = cur_valid && !cur_hold && (gate[cur_ten] || ((cur_left == LAST_OP) && !adm_sch_tile_next));
+  // A hold is cut by the registered reset, so it still takes the slot of the reset cycle.
+  wire hold_cut = cur_valid && cur_hold && gate_q[cur_ten];
+  wire hold_take = cur_valid && cur_hold && !gate_q[cur_ten] && !adm_sch_tile_next;
+  wire hold_end = hold_take && (cur_left == LAST_OP);
+  wire cur_free = !cur_valid || cur_end || hold_cut || hold_end;
   wire pf_ok = nxt_done || (pf_busy && ap_sch_pf_done && !ap_sch_pf_fault);
+  wire nxt_batch = nxt_valid && !nxt_hold;
   wire nxt_dead = nxt_drop || gate[nxt_ten];
   wire dm_ready = (pf_age >= DM_PROMOTE);
-  wire promote = nxt_valid && !nxt_dead && pf_ok && dm_ready && (!cur_valid || cur_end);
+
+  // COMMITTED ITEM
+  // A committed drain turn, like a hold that is current, is cut by the registered reset.
+  wire hold_lost = nxt_valid && nxt_hold && gate_q[nxt_ten];
+  wire hold_promote = nxt_valid && nxt_hold && !gate_q[nxt_ten] && cur_free;
+  wire promote = nxt_batch && !nxt_dead && pf_ok && dm_ready && cur_free;
+  /* verilator lint_off UNUSEDSIGNAL */  // observed by the bound checker
+  wire [3:0] items_waiting = {3'd0, nxt_valid} + {3'd0, cur_valid && !cur_hold && cur_first};
+  /* verilator lint_on UNUSEDSIGNAL */
   wire pf_fault_now = pf_busy && ap_sch_pf_done && ap_sch_pf_fault;
   wire pf_admm = (ap_sch_pf_kind == KIND_ADMM);
   wire pf_end = pf_busy && ap_sch_pf_done;
-  wire drop = nxt_valid && nxt_dead && (nxt_done || (pf_busy && ap_sch_pf_done));
+  wire drop = nxt_batch && nxt_dead && (nxt_done || (pf_busy && ap_sch_pf_done));
   wire [TEN_W-1:0] op_ten;
-  wire cur_lost = cur_valid && cur_first && gate[cur_ten];
+  wire cur_lost = cur_valid && !cur_hold && cur_first && gate[cur_ten];
   wire op_lost = op_valid && op_meta[OPM_FIRST_BIT] && gate[op_ten];
-  wire slot_free = !nxt_valid && !pf_busy && ap_sch_pf_ready && (pf_age >= DM_CHOOSE);
-  wire choose_time = !cur_valid || (!cur_first && (cur_left <= PF_LEAD));
+  // Choices are at least two cycles apart, so every choice sees the credits of the one before. A hold
+  // that becomes current at once leaves no committed item to space them.
+  wire slot_free = !nxt_valid && !choose_q && !pf_busy && ap_sch_pf_ready && (pf_age >= DM_CHOOSE);
+  wire choose_time = !(cur_valid && !cur_hold && cur_first) && (ahead <= AHEAD_LEAD);
   wire [TEN-1:0] rr_gnt;
   wire choose = slot_free && choose_time && (rr_gnt != {TEN{1'b0}});
+  wire pick_drain;
+  wire choose_batch = choose && !pick_drain;
+  wire choose_hold = choose && pick_drain;
+  // A drain chosen while the current position frees becomes the current item at once.
+  wire hold_direct = choose_hold && cur_free;
 
   assign choose_slot = slot_free && choose_time;
 
@@ -247,7 +289,7 @@ module mtr_sched_issue #(
   // SLOT RESERVATIONS
   // A reservation ends at the batch start, when mtr_admm marks the slot busy from the next cycle,
   // or when the batch never starts in the slot (MMSE record of an AUTO bank, fault or drop).
-  wire rel_nxt = nxt_valid && nxt_slotted && ((pf_end && (ap_sch_pf_fault || !pf_admm || nxt_dead)) ||
+  wire rel_nxt = nxt_batch && nxt_slotted && ((pf_end && (ap_sch_pf_fault || !pf_admm || nxt_dead)) ||
       (drop && nxt_done));
   genvar g;
   generate
@@ -259,7 +301,10 @@ module mtr_sched_issue #(
     end
   endgenerate
 
+  assign pick_drain = ((rr_gnt & cand_drain) != {TEN{1'b0}});
+
   reg [TEN_W-1:0] pick;
+  wire [BATCH_W-1:0] pick_len = cand_cost[pick*CYC_W+:BATCH_W];
   integer i;
   always @* begin
     pick = {TEN_W{1'b0}};
@@ -273,9 +318,11 @@ module mtr_sched_issue #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cur_valid       <= 1'b0;
+      cur_hold        <= 1'b0;
       cur_left        <= {BATCH_W{1'b0}};
       cur_first       <= 1'b0;
       nxt_valid       <= 1'b0;
+      nxt_hold        <= 1'b0;
       nxt_done        <= 1'b0;
       nxt_drop        <= 1'b0;
       pf_busy         <= 1'b0;
@@ -288,7 +335,7 @@ module mtr_sched_issue #(
       auto_admm       <= {TEN{1'b0}};
       turn_late       <= {TEN{1'b0}};
     end else begin
-      sch_ap_pf_valid <= choose;
+      sch_ap_pf_valid <= choose_batch;
       sch_ap_pf_drop  <= 1'b0;
       pf_fault_ten    <= {TEN{1'b0}};
       op_valid        <= issue;
@@ -297,19 +344,26 @@ module mtr_sched_issue #(
       turn_late       <= {TEN{1'b0}};
       // The deficit takes the tile ops of a reserved AUTO batch only, the turn credit of every one,
       // also of a batch that its tenant's soft reset drops.
-      if (pf_end && !ap_sch_pf_fault && pf_admm && nxt_valid && nxt_auto) begin
+      if (pf_end && !ap_sch_pf_fault && pf_admm && nxt_batch && nxt_auto) begin
         auto_admm[nxt_ten] <= nxt_rsv && !nxt_dead;
         turn_late[nxt_ten] <= 1'b1;
       end
 
-      // current batch
-      if (promote) begin
+      // current item
+      if (hold_promote || hold_direct) begin
         cur_valid <= 1'b1;
+        cur_hold  <= 1'b1;
+        cur_left  <= hold_promote ? nxt_len : pick_len;
+        cur_first <= 1'b0;
+      end else if (promote) begin
+        cur_valid <= 1'b1;
+        cur_hold  <= 1'b0;
         cur_left  <= {nxt_n, 3'd0} + {1'b0, nxt_n, 2'd0};
         cur_first <= 1'b1;
-      end else if (cur_end) begin
+      end else if (cur_free) begin
         cur_valid <= 1'b0;
-      end else if (issue) begin
+        cur_hold  <= 1'b0;
+      end else if (issue || hold_take) begin
         cur_left  <= cur_left - 1'b1;
         cur_first <= 1'b0;
       end
@@ -320,18 +374,20 @@ module mtr_sched_issue #(
       end else if (pf_age != AGE_MAX) begin
         pf_age <= pf_age + 1'b1;
       end
-      if (choose) begin
+      if (choose_batch) begin
         pf_busy <= 1'b1;
       end else if (ap_sch_pf_done) begin
         pf_busy <= 1'b0;
       end
-      if (choose) begin
+      if (choose_batch || (choose_hold && !hold_direct)) begin
         nxt_valid <= 1'b1;
+        nxt_hold  <= choose_hold;
         nxt_done  <= 1'b0;
         nxt_drop  <= 1'b0;
-      end else if (promote) begin
+      end else if (promote || hold_promote || hold_lost) begin
         nxt_valid <= 1'b0;
-      end else if (pf_fault_now && nxt_valid) begin
+        nxt_hold  <= 1'b0;
+      end else if (pf_fault_now && nxt_batch) begin
         nxt_valid <= 1'b0;
         sch_ap_pf_drop <= 1'b1;
         if (!gate[nxt_ten]) begin
@@ -344,7 +400,7 @@ module mtr_sched_issue #(
         if (pf_end) begin
           nxt_done <= 1'b1;
         end
-        if (nxt_valid && gate[nxt_ten]) begin
+        if (nxt_batch && gate[nxt_ten]) begin
           nxt_drop <= 1'b1;
         end
       end
@@ -357,7 +413,7 @@ module mtr_sched_issue #(
   end
 
   always @(posedge clk) begin
-    if (choose) begin
+    if (choose_batch) begin
       nxt_ten <= pick;
       nxt_jid <= cand_jid[pick*TAG_JID_W+:TAG_JID_W];
       nxt_mod <= cand_mod[pick*D2_MOD_W+:D2_MOD_W];
@@ -375,10 +431,19 @@ module mtr_sched_issue #(
       nxt_admm <= 1'b0;
       nxt_dl <= cand_dl[pick];
       nxt_tiles <= cand_tiles[pick*CYC_W+:CYC_W];
+    end else if (choose_hold) begin
+      nxt_ten <= pick;
+      nxt_len <= pick_len;
     end else if (pf_end) begin
       nxt_admm <= nxt_slotted && pf_admm;
     end
-    if (promote) begin
+    if (hold_promote) begin
+      cur_ten <= nxt_ten;
+      cur_dl  <= 1'b0;
+    end else if (hold_direct) begin
+      cur_ten <= pick;
+      cur_dl  <= 1'b0;
+    end else if (promote) begin
       cur_ten <= nxt_ten;
       cur_jid <= nxt_jid;
       cur_mod <= nxt_mod;
@@ -437,10 +502,10 @@ module mtr_sched_issue #(
   wire [BATCH_PRB_W-1:0] cand_n_pick = cand_n[pick*BATCH_PRB_W+:BATCH_PRB_W];
   wire [BATCH_W-1:0] choose_v = {cand_n_pick, 3'd0} + {1'b0, cand_n_pick, 2'd0};
   wire [BATCH_W-1:0] nxt_v = {nxt_n, 3'd0} + {1'b0, nxt_n, 2'd0};
-  wire dl_chosen = choose && cand_dl[pick];
-  wire dl_cut = cur_valid && cur_dl && gate[cur_ten];
+  wire dl_chosen = choose_batch && cand_dl[pick];
+  wire dl_cut = cur_valid && !cur_hold && cur_dl && gate[cur_ten];
   wire dl_gated = op_valid && op_dl && gate[op_ten];
-  wire dl_dropped = (drop || pf_fault_now) && nxt_valid && nxt_dl;
+  wire dl_dropped = (drop || pf_fault_now) && nxt_batch && nxt_dl;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -457,5 +522,76 @@ module mtr_sched_issue #(
   end
   assign sch_adm_start_valid  = start_valid && !gate[op_ten];
   assign sch_adm_start_tenant = op_ten;
+
+  // Slots ahead of the next choice, from the next-state of the current item.
+  reg cur_valid_n;
+  reg [BATCH_W-1:0] cur_left_n;
+  always @* begin
+    cur_valid_n = cur_valid;
+    cur_left_n  = cur_left;
+    if (hold_promote) begin
+      cur_valid_n = 1'b1;
+      cur_left_n  = nxt_len;
+    end else if (hold_direct) begin
+      cur_valid_n = 1'b1;
+      cur_left_n  = pick_len;
+    end else if (promote) begin
+      cur_valid_n = 1'b1;
+      cur_left_n  = {nxt_n, 3'd0} + {1'b0, nxt_n, 2'd0};
+    end else if (cur_free) begin
+      cur_valid_n = 1'b0;
+    end else if (issue || hold_take) begin
+      cur_left_n = cur_left - 1'b1;
+    end
+  end
+
+  genvar h;
+  generate
+    for (h = 0; h < TEN; h = h + 1) begin : g_item
+      assign ten_item[h] = (cur_valid && (cur_ten == h)) || (nxt_valid && (nxt_ten == h)) || hold_busy[h];
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_q             <= {TEN{1'b0}};
+      ahead              <= {BATCH_W{1'b0}};
+      choose_q           <= 1'b0;
+      hold_busy          <= {TEN{1'b0}};
+      own_seen           <= 1'b0;
+      own_last           <= {TEN_W{1'b0}};
+      sch_adm_own_valid  <= 1'b0;
+      sch_adm_own_tenant <= {TEN_W{1'b0}};
+    end else begin
+      gate_q <= gate;
+      ahead  <= cur_valid_n ? cur_left_n : {BATCH_W{1'b0}};
+      choose_q <= choose;
+      for (i = 0; i < TEN; i = i + 1) begin
+        if (gate_q[i] || ((hold_end || hold_cut) && (cur_ten == i[TEN_W-1:0]))) begin
+          hold_busy[i] <= 1'b0;
+        end else if (choose_hold && (pick == i[TEN_W-1:0])) begin
+          hold_busy[i] <= 1'b1;
+        end
+      end
+
+      // slot owner
+      if (adm_sch_tile_next) begin
+        sch_adm_own_valid <= 1'b0;
+      end else if (issue) begin
+        sch_adm_own_valid  <= (cur_path != PATH_MMSE);
+        sch_adm_own_tenant <= cur_ten;
+      end else if (hold_take) begin
+        sch_adm_own_valid  <= 1'b1;
+        sch_adm_own_tenant <= cur_ten;
+      end else begin
+        sch_adm_own_valid  <= own_seen;
+        sch_adm_own_tenant <= own_last;
+      end
+      if (issue || hold_take) begin
+        own_seen <= 1'b1;
+        own_last <= cur_ten;
+      end
+    end
+  end
 
 endmodule

@@ -93,7 +93,7 @@ Longer runs are kept out of CI, which holds a shorter form of each:
 
 | target | runs | in CI |
 |---|---|---|
-| `make test-isolation` | all 200 isolation scenarios, 100 of the four-tenant mix and 100 of the mix with ADMM load (`isolation_admm`) at 8 antennas, 4 layers, 4 tenants, and 20 of the mix with ADMM load at full size | 50, 10 and 10 scenarios at that size, 2, 1 and 2 at full size |
+| `make test-isolation` | all 200 isolation scenarios, 100 of the four-tenant mix, 100 of the mix with ADMM load (`isolation_admm`) and 40 of AUTO and ADMM tenants beside an MMSE backlog (`isolation_drain`) at 8 antennas, 4 layers, 4 tenants, and 20 of the mix with ADMM load at full size | 50, 10, 10 and 4 scenarios at that size, 2, 1 and 2 at full size |
 | `make test-isolation-admm-slot` | the 100 MHz tenant beside ADMM and AUTO load at K = 8 (`isolation_admm_load`, `isolation_admm_fast`) over a whole slot at full size | 3 symbols at both sizes |
 | `make test-throughput2-slot` | both two-carrier throughput cases over a whole slot of 14 symbols at full size | 4 symbols of each |
 | `make test-mix4-slot` | 100 + 40 + 40 + 20 MHz at peak load over a whole slot at full size (`mix4`) | 3 symbols at both sizes |
@@ -153,6 +153,21 @@ model alone.
 
 This is not release 1.0. A release also needs `make pnr` to close and
 `make test-gate` to pass, and neither does yet.
+
+- The drain-turn case `drain_two_slots` of the `mtr_sched` unit test fails
+  at the full size: its second batch of 12 vectors and the first turn both
+  leave idle slots that belong to the tenant, so the second batch drains
+  without a turn and only one of the two turns comes.
+- With the drain term in the job cost two top-level mixes no longer fit a
+  symbol interval: `four_tenants_admm` at the full size (the reservations
+  that pass the share check sum to 11,535 against 11,400) and
+  `isolation_admm_load` at the layout size (3,072 against 3,000). The host
+  page refuses both mixes, and the tests keep their form.
+- A drain turn of L slots takes the committed position like a batch, so
+  the batch chosen after it waits until the turn is current. A turn shorter
+  than `PF_LEAD` that a batch follows leaves the array idle for up to
+  `PF_LEAD` + 1 - L cycles that no charge covers, and the wait, ring and
+  reserved-share bounds still count the turn at L.
 
 Not built or not run yet:
 
@@ -249,10 +264,9 @@ Limitations:
 - The ring check of the host page covers a tenant whose batches cost one
   array cycle per vector. A tenant at ADMM, AUTO or short groups needs more
   ring of its own (microarchitecture, ingress backlog), which the host must
-  give it, and otherwise only that tenant's ring can overflow. The drain
-  wait of an AUTO tenant behind other tenants' MMSE batches has no bound
-  yet, so the top-level tests print the ring peaks of AUTO tenants without
-  checking them.
+  give it, and otherwise only that tenant's ring can overflow. The
+  top-level tests check the ring peaks of ADMM and AUTO tenants against the
+  model's bound with that own ring and the drain turns.
 - At 8 antennas and 4 layers four tenants fit the 2,048 ring entries up to
   about 120 MHz in all, so the layout-size forms of `mix4`,
   `isolation_mix`, `isolation_admm` and the ADMM-load tests run half the
@@ -263,23 +277,39 @@ Limitations:
   can then wait for egress room at its share of `llr_m`. The host page
   does not check the egress rule, because a tenant's beats per symbol come
   from its jobs, and an undersized partition delays only that tenant.
-- The drain of a tenant's ADMM batch uses only demapper cycles that no
-  MMSE op takes. An AUTO tenant, or one whose MMSE batch follows an ADMM
-  batch, waits for that drain without requesting, while other tenants'
-  back-to-back MMSE batches can take every demapper cycle, so its wait and
-  its own ring depend on the other tenants' MMSE backlog (the open row of
-  the arbiter revision in the design review notes). `arb_auto_late` saw
-  such a wait of about 7,400 cycles at 8 antennas and 4 layers beside a
-  backlogged MMSE tenant and now uses a DL neighbour. The fix, drain turns
-  with an owner for every free demapper cycle, has a plan that passed its
-  second review (design review notes, "Review of the drain turn") and is
-  being built. It is not on this tree.
-- The ring bound of the host page assumes that no round end needs a shift
-  above zero while the tenant waits. That holds when the tenant's quantum
-  covers its own batch charge (RSV of at least 1,536 at one array cycle per
-  vector) or another requester's does. A tenant below that (the 20 MHz
-  tenant of the 100 + 40 + 40 + 20 MHz examples at RSV 800) relies on its
-  neighbours, and we have no bound for the case where none qualifies.
+- Drain turns give an ADMM or AUTO tenant the demapper cycles that its
+  drains need (interface specification, "Drain turns"). Before them an
+  AUTO tenant's drain waited 8,900 cycles at full size (8,120 at 8
+  antennas and 4 layers) behind an admitted MMSE backlog, against drain
+  bounds of 2,365 and 4,203. `arb_auto_drain`, `arb_auto_late_mmse`,
+  `arb_drain_job_end`, `arb_drain_reset`, `arb_drain_egress`,
+  `arb_admm_cover` and the `isolation_drain` scenarios cover them. The
+  drain term of admission takes the ADMM budget of the UL job, while its
+  bank holds the ADMM groups of the EST job's budget, so a budget lowered
+  between the two lets a job drain more than its term, and
+  `cfg_commit_auto` fails on the scheduler checker's `a_drain_counted`.
+- `model-ring` fails (known failure). An ADMM K = 3 carrier (RSV 5,856)
+  beside an MMSE tenant (RSV 3,776) that pushes without pause peaks at
+  1,118 ring entries in the model's cycle simulation, against the model's
+  bound of 891 from the own extra ring. Its next-but-one batch waits for
+  the tile shadow set and for its older slot to drain on the next batch's
+  tile ops, so it is never ready at its own choice point, and each of these
+  waits lets a batch of the other tenant in. Its jobs then issue their
+  last op up to 11,324 cycles after their strobe and send their last
+  vector at 11,534. The own extra ring counts no such wait for ADMM
+  tenants.
+- The ring bound of the host page holds at every round-end shift for a
+  tenant at one array cycle per vector: a quantum of 24 or more (RSV of
+  768 or more) never has its raise cut, and a shorter quantum passes the
+  share check only at twice its rate (microarchitecture, ingress backlog).
+  The own extra ring of an ADMM or AUTO tenant whose quantum is below half
+  its batch charge counts its turns at half a quantum, which is the worst
+  case, so the 40 MHz ADMM and AUTO examples need more ring than before.
+  The host page on this tree still accepts a short quantum at the single
+  share check, so `arb_shift_ring` fails on its first step (the 20 MHz
+  tenant at quantum 23 and RATE 22 is enabled) and passes the rest: no
+  overflow, no deadline miss, every LLR as in the model and every ring
+  peak within its bound.
 - The wait bound of the turn credits is looser than the round-robin bound
   it replaces: the first op of a ready batch follows within 1,287 cycles at
   the full size without ADMM load, where the round-robin bound gave 288.
