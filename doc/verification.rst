@@ -1304,6 +1304,19 @@ batch of v < SPAN vectors and two cycles per strobe.
        next choice of the tenant sees its whole reservation (the strobe
        dropped the deficit charge), the debt of its credit stands, and
        its LLRs are the same in both runs.
+   * - arb_shift_ring
+     - 4
+     - 50 + 40 + 30 + 20 MHz MMSE tenants at RSV 1,500, 1,200, 1,000 and
+       736 (every quantum below the batch charge, the last one short),
+       in ``dv/top/tb_tests_ring.cpp``. The host page must refuse the
+       short quantum at RATE 22 (only the single share check passes) and
+       a ring one entry short, and then accept the mix with every ring at
+       ``ring_need``, read back. Each tenant pushes 4-PRB batches at
+       256-QAM up to its reservation every symbol (three jobs per symbol
+       at 8 x 4, where cmem holds 32 PRBs per tenant), with arrivals at
+       its RATE in bursts of up to 48 vectors and 10% TREADY low. No
+       OVERFLOW or DEADLINE, every LLR exact, every antenna ring peak
+       within ``ring_peak_bound``.
 
 Results on main with the scheduler of the turn credits, against the
 RTL before it (batch arbiter and old host page) in the last column:
@@ -1360,6 +1373,13 @@ RTL before it (batch arbiter and old host page) in the last column:
      - pass, margin 140
      - pass, margin 125
      - fail: S chosen again after one batch of B (1,828 and 883 needed)
+   * - arb_shift_ring
+     - 198
+     - fail: RATE 22 at the short quantum accepted; then ring peaks 96,
+       96, 96 and 61 against 443, 396, 346 and 296, the rest passes
+     - fail as at full size; ring peaks 93, 96, 81 and 90 against 612,
+       531, 448 and 364
+     - not run
 
 ``arb_disable_live`` first failed at both sizes. After ``TEN_EN`` cleared
 D's bit, D finished the batch it was issuing and was never chosen again,

@@ -77,14 +77,15 @@ std::vector<uint64_t> bursty_cycles(uint64_t start, double rate, size_t first, s
 void test_arb_shift_ring(Env& env) {
   Multi m(env);
   const mtr::Sizes& sz = m.b.sz;
-  const int symbols = std::min(14, env.plusarg("symbols", 3));
+  const int jobs_per_symbol = kFullSize ? 1 : 3;
+  // Every job is pushed before the first strobe, into a descriptor queue of 16.
+  const int symbols = std::min({kSymsPerSlot, 16 / jobs_per_symbol, env.plusarg("symbols", 3)});
   const int sym = 11400;
   const unsigned all = 0xF;
   const int short_tenant = 3;
   const std::vector<int> rates = {50, 40, 30, 20};
   const std::vector<int> rsv = {1500, 1200, 1000, 736};
   const int job_prbs[4] = {kFullSize ? 124 : 32, kFullSize ? 100 : 28, kFullSize ? 76 : 24, kFullSize ? 48 : 16};
-  const int jobs_per_symbol = kFullSize ? 1 : 3;
   const int cmem[5] = {0, kFullSize ? 2048 : 72, kFullSize ? 4096 : 136, kFullSize ? 6144 : 192, sz.cmem_depth()};
 
   // SHARES, RINGS AND EGRESS FROM THE MODEL
