@@ -66,27 +66,38 @@ std::vector<uint64_t> bursty_cycles(uint64_t start, double rate, size_t first, s
   return cycles;
 }
 
-// FOUR SHORT QUANTA AT SHIFTED ROUND ENDS
-// 50 + 40 + 30 + 20 MHz MMSE tenants at RSV 1,500, 1,200, 1,000 and 736, so every quantum is below
-// the batch charge of 48 and round ends with a shift above zero come while a tenant waits. The
-// 20 MHz quantum (23) is short, below BATCH_HOLD / 2, and passes the share check only at twice its
-// rate. Every tenant pushes UL jobs of whole 4-PRB batches at 256-QAM up to its reservation in every
-// symbol, with its vectors at its RATE in bursts of up to a batch. Every ring is at the smallest
-// size the host page accepts, and llr_m TREADY is low on a random 10% of cycles. The layout build
-// holds 32 PRBs per tenant in cmem, so there each tenant pushes three jobs per symbol.
+// SHORT QUANTA AT SHIFTED ROUND ENDS
+// Full 50 + 40 + 30 + 20 MHz MMSE carriers (133, 106, 78 and 51 PRBs) at RSV 1,632, 1,312, 992 and
+// 736. The last three quanta are below the batch charge of 48, so round ends with a shift above zero
+// come whenever the 50 MHz tenant does not request. The 20 MHz quantum (23) is short, below
+// BATCH_HOLD / 2, and passes the share check only at twice its rate. Every tenant pushes UL jobs at
+// 256-QAM for one whole symbol of its carrier in every symbol, with its vectors at its RATE in bursts
+// of up to a batch. Every ring is at the smallest size the host page accepts, and llr_m TREADY is low
+// on a random 10% of cycles. The layout build holds a bank of 32 PRBs or fewer per tenant in cmem,
+// so there a symbol of a carrier is pushed as several jobs on the same bank.
 void test_arb_shift_ring(Env& env) {
   Multi m(env);
   const mtr::Sizes& sz = m.b.sz;
-  const int jobs_per_symbol = kFullSize ? 1 : 3;
-  // Every job is pushed before the first strobe, into a descriptor queue of 16.
-  const int symbols = std::min({kSymsPerSlot, 16 / jobs_per_symbol, env.plusarg("symbols", 3)});
   const int sym = 11400;
   const unsigned all = 0xF;
   const int short_tenant = 3;
   const std::vector<int> rates = {50, 40, 30, 20};
-  const std::vector<int> rsv = {1500, 1200, 1000, 736};
-  const int job_prbs[4] = {kFullSize ? 124 : 32, kFullSize ? 100 : 28, kFullSize ? 76 : 24, kFullSize ? 48 : 16};
+  const std::vector<int> rsv = {1632, 1312, 992, 736};
+  const int carrier_prbs[4] = {133, 106, 78, 51};
+  const int bank_prbs[4] = {kFullSize ? 133 : 32, kFullSize ? 106 : 28, kFullSize ? 78 : 24, kFullSize ? 51 : 16};
   const int cmem[5] = {0, kFullSize ? 2048 : 72, kFullSize ? 4096 : 136, kFullSize ? 6144 : 192, sz.cmem_depth()};
+
+  // Jobs of one symbol of a carrier, whole banks and then the rest.
+  std::vector<int> symbol_jobs[4];
+  int most_jobs = 0;
+  for (int t = 0; t < kTen; ++t) {
+    for (int prb = 0; prb < carrier_prbs[t]; prb += bank_prbs[t]) {
+      symbol_jobs[t].push_back(std::min(bank_prbs[t], carrier_prbs[t] - prb));
+    }
+    most_jobs = std::max(most_jobs, int(symbol_jobs[t].size()));
+  }
+  // Every job is pushed before the first strobe, into a descriptor queue of 16.
+  const int symbols = std::min({kSymsPerSlot, 16 / most_jobs, env.plusarg("symbols", 3)});
 
   // SHARES, RINGS AND EGRESS FROM THE MODEL
   MixRings rings;
@@ -97,7 +108,7 @@ void test_arb_shift_ring(Env& env) {
   }
   for (int t = 0; t < kTen; ++t) {
     const int q = rings.quanta[size_t(t)];
-    if (q >= 48) env.fatal(say("tenant %d: quantum %d covers its batch charge", t, q));
+    if (t > 0 && q >= mtr::batch_hold(sz)) env.fatal(say("tenant %d: quantum %d covers its batch charge", t, q));
     rings.need.push_back(mtr::ring_need(sz, rates[size_t(t)], q, sum_q, kTen));
     rings.entries.push_back(rings.need.back());
   }
@@ -106,15 +117,16 @@ void test_arb_shift_ring(Env& env) {
   int egress[4] = {};
   int egress_total = 0;
   for (int t = 0; t < kTen; ++t) {
-    const int vectors = 12 * job_prbs[t] * jobs_per_symbol;
-    egress[t] = egress_rule(sz, rsv, rates, all, size_t(t), 1.5, vectors);
+    egress[t] = egress_rule(sz, rsv, rates, all, size_t(t), 1.5, 12 * carrier_prbs[t]);
     egress_total += egress[t];
   }
   if (egress_total > sz.egr_depth()) env.fatal(say("the egress rule asks for %d beats, more than %d", egress_total, sz.egr_depth()));
-  env.note(say("quanta %d, %d, %d, %d (SQ %d); rings %d, %d, %d, %d (%d in all); egress %d, %d, %d, %d",
+  env.note(say("quanta %d, %d, %d, %d (SQ %d); rings %d, %d, %d, %d (%d in all); egress %d, %d, %d, %d; %d, %d, %d and %d "
+               "jobs a symbol, %d symbols",
                rings.quanta[0], rings.quanta[1], rings.quanta[2], rings.quanta[3], sum_q, rings.entries[0],
                rings.entries[1], rings.entries[2], rings.entries[3], rings.total(), egress[0], egress[1], egress[2],
-               egress[3]));
+               egress[3], int(symbol_jobs[0].size()), int(symbol_jobs[1].size()), int(symbol_jobs[2].size()),
+               int(symbol_jobs[3].size()), symbols));
 
   // BRING-UP
   m.tenants = all;
@@ -128,7 +140,7 @@ void test_arb_shift_ring(Env& env) {
   env.set_symbol_cycles(400);
   int ring_base = 0, egress_base = 0;
   m.configure(all, sym, [&](int t, mtr::TenantCfg& c) {
-    c.nprb = job_prbs[t];
+    c.nprb = bank_prbs[t];
     c.rsv = uint16_t(rsv[size_t(t)]);
     c.rate = rates[size_t(t)];
     c.ul_deadline = uint16_t(2 * sym);
@@ -145,15 +157,16 @@ void test_arb_shift_ring(Env& env) {
   });
 
   // HOST PAGE
-  // The short quantum at a rate that only the single share check passes, 2 x 22 x 137 > 256 x 23,
+  // The short quantum at a rate that only the single share check passes, 2 x 21 x 146 > 256 x 23,
   // with rings that the ring check takes at that rate.
   {
     mtr::TenantCfg& c = m.b.cfg[short_tenant];
-    c.rate = 22;
+    c.rate = 21;
+    if (c.rate * sum_q > 256 * rings.quanta[short_tenant]) env.fatal("RATE 21 fails the single share check");
     c.aing_size = c.ling_size = mtr::ring_need(sz, c.rate, rings.quanta[short_tenant], sum_q, kTen);
     const mtr::HostVerdict v = mtr::host_check(sz, host_tenants(m.b, all), sym);
-    if (v.ok || v.why.find("share") == std::string::npos) env.fatal("the RATE 22 step is not refused by the share check alone");
-    write_and_enable(m, all, sym, "short quantum at RATE 22");
+    if (v.ok || v.why.find("share") == std::string::npos) env.fatal("the RATE 21 step is not refused by the share check alone");
+    write_and_enable(m, all, sym, "short quantum at RATE 21");
     c.rate = rates[short_tenant];
     c.aing_size = c.ling_size = rings.entries[short_tenant];
   }
@@ -186,24 +199,34 @@ void test_arb_shift_ring(Env& env) {
   std::vector<mtr::Rng> rng;
   for (int t = 0; t < kTen; ++t) rng.emplace_back(env.seed * 15485863ull + uint64_t(t));
   std::vector<EstJob> est;
-  for (int t = 0; t < kTen; ++t) est.push_back(m.make_est(t, s1, kLay, 0xF, 0, job_prbs[t], rng[size_t(t)]));
+  for (int t = 0; t < kTen; ++t) est.push_back(m.make_est(t, s1, kLay, 0xF, 0, bank_prbs[t], rng[size_t(t)]));
   for (int t = 0; t < kTen; ++t) m.start_est(t, est[size_t(t)], true);
   std::vector<std::pair<int, EstJob*>> done;
   for (int t = 0; t < kTen; ++t) done.push_back({t, &est[size_t(t)]});
   m.finish_est(done, 400000);
   env.note("banks ready");
 
-  // JOBS UP TO THE RESERVATION
+  // ONE SYMBOL OF EACH CARRIER
+  // The model prices every symbol within the tenant's reservation, so every push must be admitted.
   std::vector<Stream> jobs;
-  jobs.reserve(size_t(kTen * symbols * jobs_per_symbol));
+  std::vector<size_t> first_job;
+  std::vector<mtr::OwnLoad> own(kTen);
   for (int k = 0; k < symbols; ++k) {
     for (int t = 0; t < kTen; ++t) {
+      first_job.push_back(jobs.size());
       int cost = 0;
-      for (int j = 0; j < jobs_per_symbol; ++j) {
-        jobs.push_back(m.make_ul(t, est[size_t(t)], s1, k, 0, job_prbs[t], mtr::MOD_QAM256, rng[size_t(t)]));
+      for (int prbs : symbol_jobs[t]) {
+        jobs.push_back(m.make_ul(t, est[size_t(t)], s1, k, 0, prbs, mtr::MOD_QAM256, rng[size_t(t)]));
         cost += int(mtr::job_cost(sz, jobs.back().job.desc, m.b.cfg[t]));
       }
-      if (cost > rsv[size_t(t)]) env.fatal(say("tenant %d: the jobs of a symbol cost %d, above RSV %d", t, cost, rsv[size_t(t)]));
+      if (cost > rsv[size_t(t)]) env.fatal(say("tenant %d: a symbol of its carrier costs %d, above RSV %d", t, cost, rsv[size_t(t)]));
+      if (k == 0) {
+        mtr::Desc whole = jobs.back().job.desc;
+        whole.nprb = carrier_prbs[t];
+        own[size_t(t)] = mtr::own_load(sz, whole, m.b.cfg[t]);
+        env.note(say("tenant %d: %d PRBs a symbol in %d jobs, %d array cycles of RSV %d", t, carrier_prbs[t],
+                     int(symbol_jobs[t].size()), cost, rsv[size_t(t)]));
+      }
     }
   }
   for (Stream& s : jobs) {
@@ -218,8 +241,8 @@ void test_arb_shift_ring(Env& env) {
     for (int t = 0; t < kTen; ++t) {
       const double rate = rates[size_t(t)] / 256.0;
       size_t first = 0;
-      for (int j = 0; j < jobs_per_symbol; ++j) {
-        const Stream& s = jobs[size_t((symbol * kTen + t) * jobs_per_symbol + j)];
+      for (size_t j = 0; j < symbol_jobs[t].size(); ++j) {
+        const Stream& s = jobs[first_job[size_t(symbol * kTen + t)] + j];
         m.schedule_at(s, bursty_cycles(cycle + 16 + uint64_t(t), rate, first, s.job.y.size(), burst_rng));
         first += s.job.y.size();
       }
@@ -236,13 +259,13 @@ void test_arb_shift_ring(Env& env) {
   for (int t = 0; t < kTen; ++t) {
     m.b.check_completions(t, 20000);
     check_clean(m, t);
-    const size_t want = size_t(symbols * jobs_per_symbol);
+    const size_t want = size_t(symbols) * symbol_jobs[t].size();
     if (m.b.received_log[t].size() != want)
       env.fail(say("tenant %d: %d packets, %d expected", t, int(m.b.received_log[t].size()), int(want)));
   }
   env.note(say("MEASURE arb_shift_ring: %d symbols, %llu packets and %llu LLRs checked", symbols,
                (unsigned long long)m.b.packets_checked, (unsigned long long)m.b.llrs_checked));
-  report_ring_peaks(env, sz, rings, rates, all, all, 0);
+  report_ring_peaks(env, sz, rings, rates, all, all, 0, own);
 }
 
 }  // namespace

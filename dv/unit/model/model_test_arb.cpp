@@ -128,6 +128,39 @@ void test_host_check() {
   CHECK(share_factor(sz, 23) == 2 && share_factor(sz, 24) == 1 && share_factor(layout_sizes(), 23) == 2 &&
             share_factor(layout_sizes(), 24) == 1 && share_factor(sz, 1) == 2,
         "share factor");
+  // 50 + 40 + 30 + 20 MHz at RSV 1,632, 1,312, 992 and 736 (SQ 146). One symbol of each full carrier
+  // (133, 106, 78 and 51 PRBs) fits its reservation, the 20 MHz quantum passes the doubled check at
+  // RATE 20 (5,840 <= 5,888) and is refused at RATE 21, which the single check passes.
+  for (const Sizes& s : {sz, layout_sizes()}) {
+    const bool full = s.ant == 64;
+    const int rsv[4] = {1632, 1312, 992, 736}, rate[4] = {50, 40, 30, 20}, prbs[4] = {133, 106, 78, 51};
+    const int cost[4] = {full ? 1623 : 1598, full ? 1287 : 1272, full ? 951 : 936, full ? 615 : 612};
+    const int ring[4] = {full ? 445 : 613, full ? 397 : 532, full ? 348 : 450, full ? 298 : 365};
+    std::vector<HostTenant> carriers;
+    int base = 0;
+    for (int t = 0; t < 4; ++t) {
+      Desc d;
+      d.nprb = prbs[t];
+      d.mod = MOD_QAM256;
+      CHECK(int(job_cost(s, d, TenantCfg())) == cost[t] && cost[t] <= rsv[t], "%d PRBs cost %u at %d antennas",
+            prbs[t], job_cost(s, d, TenantCfg()), s.ant);
+      CHECK(ring_need(s, rate[t], turn_quantum(rsv[t]), 146, 4) == ring[t], "ring of tenant %d at %d antennas: %d", t,
+            s.ant, ring_need(s, rate[t], turn_quantum(rsv[t]), 146, 4));
+      carriers.push_back(host_tenant(t, rsv[t], rate[t], ring[t]));
+      carriers.back().aing_base = carriers.back().ling_base = base;
+      carriers.back().cmem_base = 64 * t;
+      carriers.back().cmem_limit = 64 * (t + 1);
+      base += ring[t];
+    }
+    v = host_check(s, carriers, 11400);
+    CHECK(v.ok, "50 + 40 + 30 + 20 MHz accepted at %d antennas: %s", s.ant, v.why.c_str());
+    carriers[3].rate = 21;
+    carriers[3].aing_size = carriers[3].ling_size = 400;
+    v = host_check(s, carriers, 11400);
+    CHECK(!v.ok && v.why.find("tenant 3: share") != std::string::npos && 21 * 146 <= 256 * 23,
+          "RATE 21 at Q 23 refused at %d antennas: %s", s.ant, v.why.c_str());
+  }
+
   // From a quantum of 24 on the single check holds: 50 x (24 + 100) <= 256 x 24 is refused only by it.
   std::vector<HostTenant> edge = {host_tenant(0, 768, 49, 512), host_tenant(1, 3200, 10, 512)};
   CHECK(host_check(sz, edge, 11400).ok && (edge[0].rate = 50, !host_check(sz, edge, 11400).ok), "Q 24 single check");
@@ -1045,9 +1078,9 @@ static RingResult simulate_rings(const Sizes& sz, const RingMix& mix, uint64_t s
 
 void test_ring_simulation() {
   for (const Sizes& sz : {full_sizes(), layout_sizes()}) {
-    const std::vector<int> mid = {1500, 1200, 1000, 736}, small = {544, 576, 64, 288};
+    const std::vector<int> mid = {1632, 1312, 992, 736}, small = {544, 576, 64, 288};
     std::vector<RingMix> mixes = {
-        {"50 + 40 + 30 + 20 MHz, RSV below 1,536", mid, {50, 40, 30, 20}, 0, true, {}},
+        {"50 + 40 + 30 + 20 MHz, three quanta below 48", mid, {50, 40, 30, 20}, 0, true, {}},
         {"50 + 40 + 30 + 20 MHz with strobes", mid, {50, 40, 30, 20}, 11400, true, {}},
         {"20 to 50 MHz at the share edge, bursts", mid, {}, 0, true, {}},
         {"quanta below BATCH_HOLD / 2", small, {}, 0, true, {}},
