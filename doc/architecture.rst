@@ -595,9 +595,10 @@ Shifted round ends
 ^^^^^^^^^^^^^^^^^^
 
 A round end with s > 0 comes only when every requester owes Q << (s - 1)
-or more, T included. This happens in ordinary mixes once every quantum is
-below the batch charge of 48 (four tenants of 20 to 50 MHz at RSV 800 to
-1,500, for example). The raise of T is Q_T << s unless the cap cuts it,
+or more, T included. This happens in ordinary mixes whenever every
+requester's quantum is below the batch charge of 48 (the 40, 30 and 20 MHz
+tenants of the 50 + 40 + 30 + 20 MHz example below, while the 50 MHz tenant
+has no batch ready). The raise of T is Q_T << s unless the cap cuts it,
 which needs k_T + (Q_T << s) > Q_T at T's credit k_T:
 
 * At s = 1 the cap never cuts, because k_T <= -Q_T.
@@ -618,21 +619,22 @@ a round without a cut, when (2^s - 1)(Q_T - r SQ) >= (1 - r) Q_T (2^(s-1) - 1).
 Because (2^(s-1) - 1) / (2^s - 1) < 1/2, the doubled share check
 2 r SQ <= Q_T gives this at every s. The host page therefore checks a short
 quantum at twice its rate, 2 RATE_T x SQ <= 256 Q_T, and the ring check
-keeps its form for every tenant. Its worked examples do not change,
-because their quanta are 25 or more.
+keeps its form for every tenant. The earlier worked examples have quanta of
+25 or more, so they do not change, and the 50 + 40 + 30 + 20 MHz row is the
+example of the doubled check.
 
 The doubled check is needed. With quanta 17, 18, 2 and 9 (RSV 544, 576, 64
 and 288) and the first three tenants always ready, tenant 3 at RATE 50
 passes the single check (50 x 46 <= 2,304) but falls behind its rate for
-good, and in the model's arbiter its ring grew to 727 entries within a
-million cycles against a bound of 421 (8,317 against 590 at 8 antennas and
-4 layers). At RATE 25 it passes the doubled check.
+good. In the model's arbiter its ring grew to 727 entries within a million
+cycles, where the host page's ring check asks for 422 (8,317 against 591 at
+8 antennas and 4 layers). At RATE 25 it passes the doubled check.
 
 The model's self-test checks the bound on its cycle-level arbiter at both
 sizes, over 400,000 cycles per mix, with smooth, bursty and idle arrivals
 and with neighbours that are always ready. In the 50 + 40 + 30 + 20 MHz mix
-of the examples about one round end in seven has s > 0, and no ring came
-closer to its bound than 100 entries in any mix.
+of the examples one round end in 8 to 14 has s > 0, and no ring came closer
+to its bound than 100 entries in any mix.
 
 Own extra ring
 ^^^^^^^^^^^^^^
@@ -723,11 +725,11 @@ tenant's own extra ring.
      - 40 MHz 1,091 each (593 behind, three drain waits of 156 cycles),
        3,214 in all
    * - 50 + 40 + 30 + 20 MHz MMSE
-     - 1,500, 1,200, 1,000, 736
-     - 46, 37, 31, 23
-     - 6,850 <= 11,776, 5,480 <= 9,472, 4,110 <= 7,936, and doubled for
-       the short quantum 2 x 2,740 <= 5,888
-     - 443, 396, 346, 296, 1,481 in all
+     - 1,632, 1,312, 992, 736
+     - 51, 41, 31, 23
+     - 7,300 <= 13,056, 5,840 <= 10,496, 4,380 <= 7,936, and doubled for
+       the short quantum 2 x 2,920 <= 5,888
+     - 445, 397, 348, 298, 1,488 in all
      - no extra
    * - four 50 MHz MMSE
      - 2,850 each
@@ -757,10 +759,13 @@ Notes on the rows:
 * The 20 MHz tenant's quantum (25) is below its batch charge, so round
   ends with s > 0 can come while it waits, but 2 x 25 >= 48 and its raise
   is never cut.
-* In the 50 + 40 + 30 + 20 MHz mix every quantum is below the batch
-  charge, and the 20 MHz tenant's quantum of 23 is short, so it is checked
-  at twice its rate. At RSV 700 (Q 21) it would be refused,
-  2 x 20 x 135 > 5,376.
+* In the 50 + 40 + 30 + 20 MHz mix each RSV covers one symbol of the full
+  carrier: 133, 106, 78 and 51 PRBs cost 1,623, 1,287, 951 and 615 array
+  cycles (1,598, 1,272, 936 and 612 at 8 antennas and 4 layers). The 40,
+  30 and 20 MHz quanta are below the batch charge, and the 20 MHz quantum
+  of 23 is short, so it is checked at twice its rate. It is refused at
+  RATE 21 (6,132 > 5,888), which the single check passes, and at RSV 700
+  (Q 21) also at RATE 20, 2 x 20 x 144 > 5,376.
 
 At 8 antennas and 4 layers ``TILE_MAX`` is 192 and C_MAX 240, which raises
 every ring. Two 100 MHz MMSE carriers need 612 entries each (1,224), but
@@ -768,9 +773,11 @@ the 100 + 40 + 40 + 20 MHz mix needs 1,058, 560, 560 and 380 (2,558) and
 four 50 MHz tenants 681 each (2,724), which do not fit. Four tenants fit
 up to about 120 MHz in all: four 30 MHz tenants need 485 each (1,940) and
 50 + 30 + 30 + 20 MHz at RSV 4,384, 2,630, 2,630 and 1,753 needs 661, 487,
-487 and 393 (2,028). The 50 + 40 + 30 + 20 MHz mix at RSV 1,500, 1,200,
-1,000 and 736 needs 612, 531, 448 and 364 (1,955). ADMM K = 3 beside MMSE does not fit the symbol at that
-size (11,470 cycles), so it is not an example there.
+487 and 393 (2,028). Reservations close to the cost of a symbol leave
+more room: the 50 + 40 + 30 + 20 MHz mix at RSV 1,632, 1,312, 992 and 736
+needs 613, 532, 450 and 365 (1,960). ADMM K = 3 beside MMSE
+does not fit the symbol at that size (11,470 cycles), so it is not an
+example there.
 
 Every counted tenant needs a layer partition of this size, also one that
 sends no DL jobs, because RATE covers both rings together.

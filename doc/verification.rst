@@ -1306,17 +1306,20 @@ batch of v < SPAN vectors and two cycles per strobe.
        its LLRs are the same in both runs.
    * - arb_shift_ring
      - 4
-     - 50 + 40 + 30 + 20 MHz MMSE tenants at RSV 1,500, 1,200, 1,000 and
-       736 (every quantum below the batch charge, the last one short),
-       in ``dv/top/tb_tests_ring.cpp``. The host page must refuse the
-       short quantum at RATE 22 (only the single share check passes) and
-       a ring one entry short, and then accept the mix with every ring at
-       ``ring_need``, read back. Each tenant pushes 4-PRB batches at
-       256-QAM up to its reservation every symbol (three jobs per symbol
-       at 8 x 4, where cmem holds 32 PRBs per tenant), with arrivals at
-       its RATE in bursts of up to 48 vectors and 10% TREADY low. No
-       OVERFLOW or DEADLINE, every LLR exact, every antenna ring peak
-       within ``ring_peak_bound``.
+     - Full 50 + 40 + 30 + 20 MHz MMSE carriers at RSV 1,632, 1,312, 992
+       and 736 (quanta 51, 41, 31 and 23, the last one short), in
+       ``dv/top/tb_tests_ring.cpp``. The host page must refuse the short
+       quantum at RATE 21 (only the single share check passes) and a ring
+       one entry short, and then accept the mix with every ring at
+       ``ring_need``, read back. Each tenant pushes one whole symbol of its
+       carrier (133, 106, 78 or 51 PRBs at 256-QAM) every symbol, and every
+       push must be admitted. At 8 x 4, where cmem holds a bank of 32 PRBs
+       or fewer per tenant, a symbol is 5, 4, 4 and 4 jobs on one bank, so
+       the descriptor queue of 16 holds no more than 3 symbols there. The
+       test runs 3 symbols at both sizes. Arrivals come at the tenant's RATE in bursts of
+       up to 48 vectors, with 10% TREADY low. No OVERFLOW or DEADLINE,
+       every LLR exact, every antenna ring peak within
+       ``ring_peak_bound``.
 
 Results on main with the scheduler of the turn credits, against the
 RTL before it (batch arbiter and old host page) in the last column:
@@ -1375,10 +1378,13 @@ RTL before it (batch arbiter and old host page) in the last column:
      - fail: S chosen again after one batch of B (1,828 and 883 needed)
    * - arb_shift_ring
      - 198
-     - fail: RATE 22 at the short quantum accepted; then ring peaks 96,
-       96, 96 and 61 against 443, 396, 346 and 296, the rest passes
-     - fail as at full size; ring peaks 93, 96, 81 and 90 against 612,
-       531, 448 and 364
+     - known failure: RATE 21 at the short quantum accepted. The rest
+       passes: 12 packets and 1,695,744 LLRs exact, ring peaks 96, 96, 96
+       and 61 against 445, 397, 348 and 298. Pass with the host page's
+       doubled share check, which is not on this tree.
+     - known failure as at full size. The rest passes: 51 packets and
+       423,936 LLRs, ring peaks 95, 96, 96 and 50 against 613, 532, 450
+       and 365. Pass with the doubled share check.
      - not run
 
 ``arb_disable_live`` first failed at both sizes. After ``TEN_EN`` cleared

@@ -216,10 +216,10 @@ The share check makes RSV follow RATE as well as cost. Beside an ADMM
 carrier at RSV 5,800 (Q 181), an MMSE carrier at RATE 100 is refused at
 RSV 3,400 (Q 106) and accepted from RSV 3,744 (Q 117). A short quantum
 (below 24, RSV below 768) is checked at twice its rate, because a round
-end with a shift of two or more can cut its raise at Q_T. With quanta 46,
-37, 31 and 23 (SQ 137) the last tenant is accepted at RATE 21
-(2 x 21 x 137 = 5,754 <= 5,888) and refused at RATE 22 (6,028), although
-the single check would pass up to RATE 42. The ring window, the ring sizes
+end with a shift of two or more can cut its raise at Q_T. With quanta 51,
+41, 31 and 23 (SQ 146) the last tenant is accepted at RATE 20
+(2 x 20 x 146 = 5,840 <= 5,888) and refused at RATE 21 (6,132), although
+the single check would pass up to RATE 40. The ring window, the ring sizes
 of typical mixes and the reason for the doubled check are worked out in
 the microarchitecture document (Microarchitecture, section Ingress
 backlog).

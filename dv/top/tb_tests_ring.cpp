@@ -121,8 +121,8 @@ void test_arb_shift_ring(Env& env) {
     egress_total += egress[t];
   }
   if (egress_total > sz.egr_depth()) env.fatal(say("the egress rule asks for %d beats, more than %d", egress_total, sz.egr_depth()));
-  env.note(say("quanta %d, %d, %d, %d (SQ %d); rings %d, %d, %d, %d (%d in all); egress %d, %d, %d, %d; %d, %d, %d and %d "
-               "jobs a symbol, %d symbols",
+  env.note(say("quanta %d, %d, %d, %d (SQ %d); rings %d, %d, %d, %d (%d in all); egress %d, %d, %d, %d; jobs a symbol "
+               "%d, %d, %d, %d; %d symbols",
                rings.quanta[0], rings.quanta[1], rings.quanta[2], rings.quanta[3], sum_q, rings.entries[0],
                rings.entries[1], rings.entries[2], rings.entries[3], rings.total(), egress[0], egress[1], egress[2],
                egress[3], int(symbol_jobs[0].size()), int(symbol_jobs[1].size()), int(symbol_jobs[2].size()),
@@ -224,7 +224,7 @@ void test_arb_shift_ring(Env& env) {
         mtr::Desc whole = jobs.back().job.desc;
         whole.nprb = carrier_prbs[t];
         own[size_t(t)] = mtr::own_load(sz, whole, m.b.cfg[t]);
-        env.note(say("tenant %d: %d PRBs a symbol in %d jobs, %d array cycles of RSV %d", t, carrier_prbs[t],
+        env.note(say("tenant %d: %d PRBs a symbol (jobs %d), %d array cycles of RSV %d", t, carrier_prbs[t],
                      int(symbol_jobs[t].size()), cost, rsv[size_t(t)]));
       }
     }

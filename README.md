@@ -283,11 +283,13 @@ Limitations:
   The own extra ring of an ADMM or AUTO tenant whose quantum is below half
   its batch charge counts its turns at half a quantum, which is the worst
   case, so the 40 MHz ADMM and AUTO examples need more ring than before.
-  The host page on this tree still accepts a short quantum at the single
-  share check, so `arb_shift_ring` fails on its first step (the 20 MHz
-  tenant at quantum 23 and RATE 22 is enabled) and passes the rest: no
-  overflow, no deadline miss, every LLR as in the model and every ring
-  peak within its bound.
+  The host page on this tree still applies the single share check to a
+  short quantum, so `arb_shift_ring` is a known failure at both sizes
+  until the doubled check is merged: its first step, the 20 MHz tenant at
+  quantum 23 and RATE 21, is enabled and not refused. The rest passes with
+  full 50, 40, 30 and 20 MHz carriers at RSV 1,632, 1,312, 992 and 736:
+  every push admitted, no overflow, no deadline miss, every LLR as in the
+  model and every ring peak within its bound.
 - The wait bound of the turn credits is looser than the round-robin bound
   it replaces: the first op of a ready batch follows within 1,287 cycles at
   the full size without ADMM load, where the round-robin bound gave 288.
