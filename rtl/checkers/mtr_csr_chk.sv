@@ -154,7 +154,7 @@ module mtr_csr_chk #(
           end
         end
         rate = int'(host_rate[t*8+:8]);
-        if (rate * sq > 256 * q[t]) ok = 0;
+        if (rate * sq * ((2 * q[t] < BATCH_HOLD) ? 2 : 1) > 256 * q[t]) ok = 0;
         window = RING_HOLD + 2 * (n - 1) * TILE_MAX + 2 * (sq - q[t]) + (n - 1) * (COST_MAX - 1);
         if (256 * (int'(csr_host_aing_size[t*12+:12]) - RING_FIX) < rate * window) ok = 0;
         if (256 * (int'(csr_host_ling_size[t*12+:12]) - RING_FIX) < rate * window) ok = 0;

@@ -59,6 +59,7 @@ module mtr_csr_check #(
   localparam [NEED_W-1:0] HOLD = RING_HOLD[NEED_W-1:0];
   localparam [SIZE_W:0] FIX = RING_FIX[SIZE_W:0];
   localparam [EGB_W-1:0] EGR_SIZE_MIN = 2;
+  localparam [TURN_Q_W-1:0] SHORT_Q = SHORT_QUANTUM[TURN_Q_W-1:0];
 
   input wire clk;
   input wire rst_n;
@@ -285,7 +286,7 @@ module mtr_csr_check #(
   reg [STEPS_W-1:0] steps_s3;  // (n - 1) x STEP
   reg [TEN*SHARE_W-1:0] share_s3;  // RATE_T x SQ
   reg [TEN*QSUM_W-1:0] rest_s3;  // SQ - Q_T
-  reg [TEN*TURN_Q_W-1:0] quantum_s3;
+  reg [TEN*SHARE_W-1:0] share_max_s3;  // 256 Q_T, or 128 Q_T for a short quantum
   reg [TEN-1:0] place_ok_s3;
   reg [TEN-1:0] size_ok_s3;  // both rings at least RING_FIX
   reg [TEN*SIZE_W-1:0] aing_excess_s3;
@@ -299,7 +300,7 @@ module mtr_csr_check #(
       steps_s3       <= {STEPS_W{1'b0}};
       share_s3       <= {TEN * SHARE_W{1'b0}};
       rest_s3        <= {TEN * QSUM_W{1'b0}};
-      quantum_s3     <= {TEN * TURN_Q_W{1'b0}};
+      share_max_s3   <= {TEN * SHARE_W{1'b0}};
       place_ok_s3    <= {TEN{1'b0}};
       size_ok_s3     <= {TEN{1'b0}};
       aing_excess_s3 <= {TEN * SIZE_W{1'b0}};
@@ -309,7 +310,6 @@ module mtr_csr_check #(
       en_s3          <= en_s2;
       rsv_ok_s3      <= (rsv_sum_s2 <= {{(RSV_SUM_W - SYM_CYC_W) {1'b0}}, sym_s2});
       steps_s3       <= {{(STEPS_W - COUNT_W) {1'b0}}, others_s2} * STEP;
-      quantum_s3     <= quantum_s2;
       place_ok_s3    <= place_ok_s2;
       size_ok_s3     <= ~(aing_short_s2 | ling_short_s2);
       aing_excess_s3 <= aing_excess_s2;
@@ -320,6 +320,11 @@ module mtr_csr_check #(
             {{(SHARE_W - QSUM_W) {1'b0}}, quanta_s2};
         rest_s3[t*QSUM_W+:QSUM_W] <= quanta_s2 -
             {{(QSUM_W - TURN_Q_W) {1'b0}}, quantum_s2[t*TURN_Q_W+:TURN_Q_W]};
+        // Halving the bound of a short quantum doubles its rate without a second product.
+        share_max_s3[t*SHARE_W+:SHARE_W] <= (quantum_s2[t*TURN_Q_W+:TURN_Q_W] < SHORT_Q) ?
+            {{(SHARE_W - TURN_Q_W - RATE_W + 1) {1'b0}}, quantum_s2[t*TURN_Q_W+:TURN_Q_W],
+             {(RATE_W - 1) {1'b0}}} :
+            {{(SHARE_W - TURN_Q_W - RATE_W) {1'b0}}, quantum_s2[t*TURN_Q_W+:TURN_Q_W], {RATE_W{1'b0}}};
       end
     end
   end
@@ -350,8 +355,7 @@ module mtr_csr_check #(
       ling_excess_s4 <= ling_excess_s3;
       for (t = 0; t < TEN; t = t + 1) begin
         tenant_ok_s4[t] <= place_ok_s3[t] && size_ok_s3[t] &&
-            (share_s3[t*SHARE_W+:SHARE_W] <=
-             {{(SHARE_W - TURN_Q_W - RATE_W) {1'b0}}, quantum_s3[t*TURN_Q_W+:TURN_Q_W], {RATE_W{1'b0}}});
+            (share_s3[t*SHARE_W+:SHARE_W] <= share_max_s3[t*SHARE_W+:SHARE_W]);
         need_s4[t*NEED_W+:NEED_W] <= HOLD + steps_s3 +
             {{(NEED_W - QSUM_W - 1) {1'b0}}, rest_s3[t*QSUM_W+:QSUM_W], 1'b0};
       end

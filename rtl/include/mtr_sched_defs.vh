@@ -40,6 +40,9 @@ localparam RAISE_W     = 4;
 // for n counted tenants with quanta summing to SQ (interface specification, host page).
 localparam RING_FIX    = 4 * BATCH_MAX;
 localparam RING_HOLD   = 2 * BATCH_HOLD;
+// A quantum below SHORT_QUANTUM (2 Q_T < BATCH_HOLD) takes the share check at twice its rate:
+// RATE x SQ x 2 <= 256 Q_T.
+localparam SHORT_QUANTUM = (BATCH_HOLD + 1) / 2;
 
 // CODES AND RECORDS
 localparam ST_CODE_W     = 4;                // ST_ code

@@ -11,6 +11,7 @@
 #include "Vmtr_csr.h"
 #include "verilated.h"
 #include "../../../sw/mtr_regs.h"
+#include "../../model/mtr_model.h"
 
 #ifndef PARAM_ANT
 #define PARAM_ANT 64
@@ -190,6 +191,7 @@ static const int QSHIFT = 5;
 static const int EGR_DEPTH = 4096;
 static const int CMEM_FIELD = 2 * CMEM_DEPTH - 1;  // CMEM_BASE and CMEM_LIMIT bits
 static const int CHECK_WAITS = 7;                   // wait states of a checked host write
+static const mtr::Sizes SIZES{PARAM_ANT, PARAM_LAY, TEN};
 
 struct TenantHost {
   uint32_t cmem_base, cmem_limit, aing_base, aing_size, ling_base, ling_size, egr_base, egr_size, rsv, fbud,
@@ -251,7 +253,7 @@ struct HostModel {
           return false;
         }
       }
-      if ((int64_t)a.rate * sq > 256 * quantum(t)) return false;
+      if ((int64_t)a.rate * sq * mtr::share_factor(SIZES, (int)quantum(t)) > 256 * quantum(t)) return false;
       const int64_t need = (int64_t)a.rate * window(t, counted);
       if (256 * ((int64_t)a.aing_size - RING_FIX) < need || 256 * ((int64_t)a.ling_size - RING_FIX) < need) return false;
     }
@@ -432,6 +434,71 @@ static void check_share_rule() {
   check(host_wr(MTR_TEN_EN, 0x3, "MMSE carrier at RSV 3,743"), "MMSE carrier at RSV 3,743 refused");
   host_wr(MTR_RSV(1), 3744, "MMSE carrier at RSV 3,744");
   check(!host_wr(MTR_TEN_EN, 0x3, "MMSE carrier at RSV 3,744"), "MMSE carrier at RSV 3,744 accepted");
+}
+
+// Share check of a short quantum (2 Q_T < BATCH_HOLD), taken at twice the tenant's rate. The cases
+// come in pairs on either side of a bound: the rate of a short quantum, the quantum at a fixed rate,
+// the rate of the next quantum up and a rate at which 2 RATE SQ equals 256 Q. The verdicts come from
+// the model's host check, and the rings have the model's smallest size, so only the share check
+// can refuse.
+struct ShareCase {
+  const char* what;
+  uint32_t rsv[TEN];
+  uint32_t rate[TEN];
+};
+
+static void check_short_quantum() {
+  const ShareCase cases[] = {
+      {"Q 23 at RATE 21", {1472, 1184, 992, 736}, {30, 30, 30, 21}},
+      {"Q 23 at RATE 22", {1472, 1184, 992, 736}, {30, 30, 30, 22}},
+      {"RSV 768 (Q 24) at RATE 22", {1472, 1184, 992, 768}, {30, 30, 30, 22}},
+      {"RSV 767 (Q 23) at RATE 22", {1472, 1184, 992, 767}, {30, 30, 30, 22}},
+      {"Q 24 at RATE 44", {1472, 1184, 992, 768}, {30, 30, 30, 44}},
+      {"Q 24 at RATE 45", {1472, 1184, 992, 768}, {30, 30, 30, 45}},
+      {"Q 23 at RATE 23, 2 RATE SQ = 256 Q", {1472, 1152, 736, 736}, {30, 30, 10, 23}},
+      {"Q 23 at RATE 24", {1472, 1152, 736, 736}, {30, 30, 10, 24}},
+  };
+  const int count = sizeof cases / sizeof cases[0];
+  const uint32_t cmem = CMEM_DEPTH / TEN;
+  bool verdict[count];
+  for (int c = 0; c < count; c++) {
+    const ShareCase& k = cases[c];
+    host_clear();
+    std::vector<mtr::HostTenant> after(TEN);
+    std::vector<int> quanta;
+    int sum_q = 0;
+    for (int t = 0; t < TEN; t++) {
+      quanta.push_back(mtr::turn_quantum((int)k.rsv[t]));
+      sum_q += quanta.back();
+    }
+    uint32_t base = 0;
+    for (int t = 0; t < TEN; t++) {
+      const uint32_t ring = (uint32_t)mtr::ring_need(SIZES, (int)k.rate[t], quanta[t], sum_q, TEN);
+      mtr::HostTenant& h = after[t];
+      h.enabled = true;
+      h.rsv = (int)k.rsv[t];
+      h.rate = (int)k.rate[t];
+      h.aing_base = h.ling_base = (int)base;
+      h.aing_size = h.ling_size = (int)ring;
+      h.egr_base = t * 1024;
+      h.egr_size = 1024;
+      h.cmem_base = (int)(t * cmem);
+      h.cmem_limit = (int)((t + 1) * cmem);
+      setup_tenant(t, t * cmem, (t + 1) * cmem, base, ring, base, ring, t * 1024u, 1024u, k.rsv[t]);
+      host_wr(MTR_RATE(t), k.rate[t], std::string(k.what) + ": rate");
+      base += ring;
+    }
+    check(base <= MTR_AING_DEPTH, std::string(k.what) + ": rings fit the memory");
+    const mtr::HostVerdict v = mtr::host_check(SIZES, after, MTR_SYM_CYCLES_RESET);
+    verdict[c] = v.ok;
+    check(v.ok || v.why.find("share check") != std::string::npos, std::string(k.what) + ": refused only by the share check");
+    const bool refused = host_wr(MTR_TEN_EN, (1u << TEN) - 1, k.what);
+    check(refused == !v.ok, std::string(k.what) + (v.ok ? ": accepted as the model" : ": refused as the model"));
+    printf("short quantum: %s, SQ %d, %s\n", k.what, sum_q, v.ok ? "accepted" : v.why.c_str());
+  }
+  for (int c = 0; c + 1 < count; c += 2) {
+    check(verdict[c] && !verdict[c + 1], std::string(cases[c].what) + " and " + cases[c + 1].what + " straddle the bound");
+  }
 }
 
 // A new tenant whose own settings pass, but whose quantum widens the ring window of a tenant
@@ -974,6 +1041,7 @@ int main(int argc, char** argv) {
 
   // HOST CHECKS
   check_share_rule();
+  check_short_quantum();
   check_enable_breaks_earlier();
   check_live_tenant();
   check_sym_write();
