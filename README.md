@@ -283,11 +283,11 @@ Limitations:
   The own extra ring of an ADMM or AUTO tenant whose quantum is below half
   its batch charge counts its turns at half a quantum, which is the worst
   case, so the 40 MHz ADMM and AUTO examples need more ring than before.
-  The host page on this tree still accepts a short quantum at the single
-  share check, so `arb_shift_ring` fails on its first step (the 20 MHz
-  tenant at quantum 23 and RATE 22 is enabled) and passes the rest: no
-  overflow, no deadline miss, every LLR as in the model and every ring
-  peak within its bound.
+  The host page applies the doubled check, and `arb_shift_ring` passes at
+  8 antennas and 4 layers: the 20 MHz tenant at quantum 23 and RATE 22 is
+  refused, and with the accepted settings there is no overflow, no
+  deadline miss, every LLR is as in the model and every ring peak is within
+  its bound.
 - The wait bound of the turn credits is looser than the round-robin bound
   it replaces: the first op of a ready batch follows within 1,287 cycles at
   the full size without ADMM load, where the round-robin bound gave 288.
