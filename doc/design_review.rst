@@ -655,10 +655,13 @@ specification it changes.
        cycles, so its wait and its own ring depend on the other tenants'
        MMSE backlog.
      - high
-     - Open. The plan of the drain turn answers it. The plan has been
-       reviewed and is being built (see the review of the drain turn
-       below).
-     - not yet covered.
+     - Every free demapper cycle belongs to the tenant whose op, tile op
+       or hold took its issue slot, and a tenant whose drain would wait
+       offers a drain turn that is chosen and charged like a batch (see
+       the review of the drain turn below).
+     - top-level tests arb_auto_drain (both sizes), arb_auto_late_mmse and
+       arb_drain_job_end, each failing on the design before the change,
+       and the isolation scenarios isolation_drain.
 
 Review of the drain turn
 ------------------------
@@ -667,8 +670,8 @@ The drain turn gives a tenant the demapper cycles that its ADMM results
 need, so that its drain no longer waits on the other tenants' MMSE load
 (the open high row above). Each of two plans was reviewed from the
 requirements, the plan itself and the specification sections it changes.
-The change is being built, and the rows of the revised plan are not yet
-covered.
+The change is built. The rows of both reviews name the tests that cover
+them, and the review of the build decisions follows the revised plan.
 
 First plan
 ~~~~~~~~~~
@@ -761,6 +764,46 @@ row 1, which needs another mechanism.
        neither uses the demapper.
      - low
      - Optional: count the hold down only in slots without an MMSE op.
+
+The revised plan took the fixes of rows 2 to 11 and answered row 1 with the
+owner rule. The rows are covered as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - row
+     - covered by
+   * - 1, uncounted drains of an ADMM carrier
+     - arb_admm_cover, ``a_drain_counted`` in every top-level test, and the
+       model's drain simulation (make test-model)
+   * - 2, masked drain offers
+     - the no-idle assertion of the scheduler checker in every test and
+       the formal gap and wait tasks
+   * - 3, no offer while other conditions hold the candidate
+     - arb_auto_late_mmse and arb_drain_egress
+   * - 4, owner behind a matched-filter op
+     - the ``mtr_admm`` unit test and its checker (one recipient for every
+       free demapper cycle)
+   * - 5, worked examples
+     - make model-examples
+   * - 6, arb_auto_drain passing on the old design
+     - arb_auto_drain, which failed before the change (waits of 8,120
+       cycles at 8 x 4 and 8,900 at full size)
+   * - 7, soft reset on the promote path
+     - ``mtr_sched`` unit case drain_reset and arb_drain_reset
+   * - 8, drain count in the formal environment
+     - the formal issue tasks, whose environment loads any count up to
+       ``BATCH_MAX`` after the shown slot goes idle
+   * - 9, a choice one cycle late after a hold
+     - the occupancy assertion of the scheduler checker in every test
+   * - 10, two drains at a job end
+     - arb_drain_job_end
+   * - 11, a tail drain charged to the next interval
+     - not covered. The charge of a drain chosen after ``sym_stb`` falls
+       in the next interval, and the known issues list it.
+   * - 12, holds also keep DL and matched-filter ops off
+     - declined, because every slot must keep exactly one owner
 
 Revised plan
 ~~~~~~~~~~~~
@@ -881,3 +924,137 @@ test that shows it must pass before the row closes.
        ``adm_sch_tile_next`` joins the unit's port budget.
      - unit synthesis of ``mtr_sched`` with its port-budget report, where
        the path to ``sch_ap_op_valid`` is no longer than before.
+
+Review of the build decisions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Building the revised plan took four decisions that it left open: an idle
+issue slot belongs to the tenant of the last item issued, a free cycle whose
+owner has no draining slot goes to the oldest draining slot of any tenant, a
+tenant offers no drain while an item of its own is in the issue stage, and
+admission counts a job's drains with a term per job. One reviewer who had no
+part in the plan read these decisions with the revised plan and worked cases
+through them. The build takes every fix below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Interior drains with both slots busy. With 48-vector batches at
+       K >= 4 the next batch's first one or two matched-filter ops reach the
+       demapper before the previous batch starts draining. The net count is
+       2 when the next batch leaves the issue stage, the next-but-one
+       candidate has no free slot, and a drain of 2 is charged on every
+       transition that admission did not count (14 to 24 per transition at
+       2-PRB bundles and K = 8).
+     - high
+     - The net count also subtracts the tile ops of the tenant's younger
+       slot that are still to issue, because they are cycles the tenant
+       will own. The older batch then drains on them.
+     - ``mtr_admm`` unit test (counts lowered by tile ops still to come),
+       the model's drain simulation in make test-model (no turn inside a
+       job), and ``a_drain_counted`` in every top-level test.
+   * - A smaller batch after a larger one inside a job (K = 3, 8-PRB
+       bundles, a job from PRB 2 gives 48 then 24 vectors) needs one turn
+       that a job-end term leaves out.
+     - high
+     - The ADMM term adds the vectors of the larger batch of such a pair.
+     - the model's drain term and drain simulation (make test-model), and
+       ``a_drain_counted`` in every top-level test.
+   * - AUTO with 8- or 16-PRB bundles needs a turn after every ADMM batch,
+       because the next AUTO batch waits for both slots. At K = 8, budget 3
+       and 16-PRB bundles that is 470 to 576 cycles against a term of 144.
+     - high
+     - The AUTO term is 12 x bundle PRBs x min(groups, budget) vectors,
+       capped at the job's vectors.
+     - arb_auto_drain at both sizes with ``a_drain_counted``.
+       ``cfg_commit_auto`` shows a remaining gap (see the known issues).
+   * - The count reaches the scheduler two cycles after the tag of its
+       issue slot, so every hold is followed by a spurious hold of one or
+       two cycles, and at K = 3 every transition is offered 1 or 2 cycles.
+     - medium
+     - A tag of issue cycle c is in the count of cycle c + 1, and the
+       scheduler offers no drain within two cycles of the tenant's last
+       item.
+     - ``mtr_admm`` unit test (holds of the shown count, after which the
+       slot never shows a count again).
+   * - Holds of several tenants chosen in consecutive cycles queue ahead
+       of a committed batch, 36 + 96 cycles that neither the wait bound nor
+       ``RING_HOLD`` counts.
+     - medium
+     - A hold takes the committed position like a batch, so the items
+       ahead of any tenant stay the current item and one committed item.
+       Offers are never masked.
+     - the wait-bound assertion of the scheduler checker in every test,
+       and the formal wait task.
+   * - With a 100-beat partition the room test fails with T's partition
+       empty, but T's next batch is an ADMM batch of the same job with a
+       free slot, so the exemption suppresses the offer and T waits on the
+       other tenants' MMSE load.
+     - high
+     - The egress case offers a drain whatever the same-job exemption
+       says.
+     - ``mtr_sched`` unit case drain_room, and arb_drain_egress (152 beats
+       no egress turn, 100 beats one).
+   * - The ADMM carrier of the requirement's pair costs 5,760 + 60 with a
+       job-end term and is refused at RSV 5,800.
+     - low
+     - The examples are restated from the model. The term also covers an
+       abort after any batch (the two largest batches), so the carrier
+       costs 5,856 and the MMSE carrier beside it needs RSV 3,776.
+     - make model-examples, admm_mmse_mix with the model's reservations.
+
+Review of the ring bound at shifted round ends
+----------------------------------------------
+
+The ring bound took every round end with shift s = 0. A reviewer who had no
+part in it worked mixes in which no quantum covers its batch charge. The
+plan that came out of the derivation checks a short quantum (2 Q_T below
+``BATCH_HOLD``) at twice its rate in the host page's share check and keeps
+the ring check. A second reviewer read that plan and the build decisions of
+the drain turn.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Quanta 17, 18, 2 and 9 (RSV 544, 576, 64, 288) with the first three
+       tenants always ready. Tenant 3 at RATE 50 passes the single share
+       check, but capped raises at shifted round ends cost it turn cycles
+       in every round, and its ring grows without bound (727 entries within
+       a million cycles against 422 at full size).
+     - high
+     - The host page checks a quantum with 2 Q_T < ``BATCH_HOLD`` at twice
+       its rate, 2 RATE_T x SQ <= 256 Q_T.
+     - the model's ring simulation on its cycle-level arbiter (make
+       test-model), ``mtr_csr`` unit cases on either side of the bound,
+       and arb_shift_ring at both sizes.
+   * - The 50 + 40 + 30 + 20 MHz example at RSV 1,500, 1,200, 1,000 and 736
+       passes the host page, but a full 50 MHz carrier costs 1,623 cycles
+       per symbol and a 40 MHz one 1,287, so every full push of those
+       tenants is refused.
+     - medium
+     - The example uses RSV 1,632, 1,312, 992 and 736.
+     - arb_shift_ring with full carriers, every push admitted.
+   * - A hold item has no record prefetch, so two choices can come in
+       consecutive cycles, and a credit charged in the first is still
+       positive in the registers of the second. A tenant charged twice
+       owes up to 95, and a quantum of 24 to 47 could then be cut at a
+       shifted round end.
+     - medium
+     - Choices stay at least two cycles apart.
+     - the choice-spacing assertion of the arbiter checker, and the formal
+       issue tasks.
+   * - The text said the worked examples keep quanta of 25 or more, and
+       quoted the model's real bound of 421 where the host page asks 422.
+     - low
+     - Corrected in the architecture notes.
+     - make model-examples.
