@@ -5,6 +5,7 @@ SLANG     ?= slang
 YOSYS     ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 PYTHON    ?= $(CURDIR)/build/venv/bin/python3
+CCACHE    := $(shell command -v ccache 2> /dev/null)
 
 export TMPDIR := /tmp
 
@@ -61,8 +62,10 @@ elab:
 	done; done; status=0; for pid in $$pids; do wait $$pid || status=1; done; exit $$status
 
 # TESTS
-# $(call vl_build,DIR,TOP,PARAMS,CPP_SOURCES[,EXTRA_VFLAGS[,MAKE_ARGS]]) builds DIR/sim, log in DIR/build.log.
-# PARAMS is a space-separated list such as "ANT=8 LAY=4", also seen by the C++ as PARAM_ANT and PARAM_LAY.
+# $(call vl_build,DIR,TOP,PARAMS,CPP_SOURCES[,EXTRA_VFLAGS[,MAKE_ARGS[,TB_CFLAGS]]]) builds DIR/sim, log in
+# DIR/build.log. PARAMS is a space-separated list such as "ANT=8 LAY=4", also seen by the testbench
+# C++ as PARAM_ANT and PARAM_LAY, and TB_CFLAGS reach only the testbench C++ (dv/sim.mk). A library
+# among the C++ sources, such as MODEL_LIB, is made first and linked after the testbench.
 # The C++ is compiled by a recursive make, so every build of one make -j shares its job slots, and
 # only the generated files that changed are compiled again.
 VERILATE = $(CURDIR)/dv/verilate.sh $(VERILATOR)
@@ -70,14 +73,21 @@ VERILATE = $(CURDIR)/dv/verilate.sh $(VERILATOR)
 # A sub-make joins the job slots of the make above it, or takes NUM of its own without one.
 JOBS = $(if $(findstring -j,$(MAKEFLAGS)),,-j $(NUM))
 
+# $(call lib_make,LIB) makes a library of testbench C++ under its own lock, because several test
+# targets may ask for it at once.
+lib_make = mkdir -p $(dir $(1)) && flock $(1).lock $(MAKE) --no-print-directory $(JOBS) $(1)
+
 # Two makes that build one folder at once take turns on its lock. The simulator stays in place
 # while it is rebuilt, so that runs of it can go on, and a failed build removes it.
 define vl_build
 	@mkdir -p $(1)
 	+@{ flock 9; \
-	  { $(VERILATE) $(VFLAGS) $(5) --cc --exe --top-module $(2) $(addprefix -G,$(3)) $(addprefix -CFLAGS -DPARAM_,$(3)) \
-	  --Mdir $(1)/obj -o ../sim -f $(RTL_F) $(abspath $(4)) && \
-	  $(MAKE) --no-print-directory $(JOBS) -C $(1)/obj -f V$(2).mk $(6); } > $(1)/build.log 2>&1 \
+	  { $(foreach lib,$(filter %.a,$(4)),$(call lib_make,$(lib)) && ) \
+	  $(VERILATE) $(VFLAGS) $(5) --cc --exe --top-module $(2) $(addprefix -G,$(3)) \
+	  --Mdir $(1)/obj -o ../sim -f $(RTL_F) $(abspath $(filter-out %.a,$(4))) && \
+	  $(MAKE) --no-print-directory $(JOBS) -C $(1)/obj -f V$(2).mk -f $(CURDIR)/dv/sim.mk \
+	    TB_CFLAGS="$(addprefix -DPARAM_,$(3)) $(7)" TB_LIBS="$(abspath $(filter %.a,$(4)))" CCACHE="$(CCACHE)" $(6); \
+	  } > $(1)/build.log 2>&1 \
 	  || { rm -f $(1)/sim; tail -n 30 $(1)/build.log; echo "build of $(1) failed"; }; } 9> $(1).lock
 endef
 
@@ -105,7 +115,7 @@ endef
 # $(call vl_test,NAME,TOP,PARAMS,CPP_SOURCES,SEED[,EXTRA_VFLAGS]) builds in build/unit/NAME with
 # coverage and runs once. The same build and run serve make coverage.
 define vl_test
-	$(call vl_build,$(BUILD)/unit/$(1),$(2),$(3),$(4) $(COV_CPP),$(6) $(call cov_unit_flags,$(2)),$(COV_UNIT_MAKE))
+	$(call vl_build,$(BUILD)/unit/$(1),$(2),$(3),$(4) $(COV_CPP),$(6) $(call cov_unit_flags,$(2)),,$(call cov_unit_cflags,$(2)))
 	$(call vl_run,$(1),$(BUILD)/unit/$(1),$(5))
 endef
 

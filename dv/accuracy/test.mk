@@ -8,7 +8,7 @@ ACCURACY_DIR := $(BUILD)/accuracy
 # $(call accuracy_run,NAME,SOURCE) builds one measurement against the model library and records its result line.
 define accuracy_run
 	@mkdir -p $(ACCURACY_DIR); log=$(ACCURACY_DIR)/$(1).log; \
-	if ! { mkdir -p $(MODEL_DIR) && flock $(MODEL_DIR)/lib.lock $(MAKE) --no-print-directory -j $(NUM) $(MODEL_LIB) && \
+	if ! { $(call lib_make,$(MODEL_LIB)) && \
 	    g++ -std=c++17 -O2 -Wall -Idv/model -o $(ACCURACY_DIR)/$(1) $(2) $(MODEL_LIB); } \
 	    > $(ACCURACY_DIR)/$(1).build.log 2>&1; then \
 	  tail -n 20 $(ACCURACY_DIR)/$(1).build.log; echo "FAIL accuracy $(1) (build)" | tee -a $(TEST_RESULTS); \

@@ -9,13 +9,12 @@ PYTHON3 ?= python3
 # BUILDS WITH COVERAGE
 # The layout-size top (dv/top/test.mk) and every unit testbench (vl_test) are built with these
 # flags, so make test and make coverage share their builds and runs. Unit testbenches that never
-# call final() write their data from the deleter of their model, which a forced include declares.
-# GCC uses no precompiled header behind another forced include, so those builds use none.
+# call final() write their data from the deleter of their model, which a forced include declares
+# in the testbench objects only (cov_unit_cflags).
 COV_VFLAGS := --coverage-line --coverage-user dv/cov/exclusions.vlt dv/cov/mtr_cov_dump.sv dv/cov/mtr_cov_points.sv
 COV_CPP := dv/cov/cov_write.cpp
-cov_unit_flags = $(COV_VFLAGS) +define+MTR_COV_BIND=$(1) -CFLAGS -DMTR_COV_MODEL=V$(1) \
-	-CFLAGS -include -CFLAGS $(abspath dv/cov/cov_hook.h)
-COV_UNIT_MAKE := VK_PCH_I_FAST= VK_PCH_I_SLOW=
+cov_unit_flags = $(COV_VFLAGS) +define+MTR_COV_BIND=$(1)
+cov_unit_cflags = -DMTR_COV_MODEL=V$(1) -include $(abspath dv/cov/cov_hook.h)
 
 # RUNS THAT COUNT
 # Each run is NAME:SEED as the test results name it. The CI set is every top-level test at the

@@ -1,15 +1,15 @@
 UNIT_TESTS += test-model test-model-py
 
 MODEL_SRCS := $(wildcard dv/model/*.cpp)
-MODEL_CXX ?= g++
+MODEL_CXX ?= $(CCACHE) g++
 MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -Idv/model
 MODEL_DIR := $(BUILD)/unit/model
 MODEL_OBJS := $(patsubst dv/model/%.cpp,$(MODEL_DIR)/obj/%.o,$(MODEL_SRCS))
 MODEL_LIB := $(MODEL_DIR)/libmtr_model.a
 
 # REFERENCE MODEL LIBRARY
-# Testbenches link $(MODEL_LIB) and build it under flock on $(MODEL_DIR)/lib.lock, because
-# several test targets may ask for it at once.
+# Every testbench links $(MODEL_LIB) and makes it with lib_make. Its objects go through ccache,
+# so the copies of the tree that the mutants build find them there.
 $(MODEL_DIR)/obj/%.o: dv/model/%.cpp dv/model/mtr_model.h
 	@mkdir -p $(dir $@)
 	@$(MODEL_CXX) $(MODEL_CXXFLAGS) -c $< -o $@
@@ -18,7 +18,7 @@ $(MODEL_LIB): $(MODEL_OBJS)
 	@rm -f $@; ar rcs $@ $^
 
 # $(call model_cxx,OUTPUT,SOURCE) links one program against the model, 0 on success.
-model_cxx = { mkdir -p $(MODEL_DIR) && flock $(MODEL_DIR)/lib.lock $(MAKE) --no-print-directory -j $(NUM) $(MODEL_LIB) > $(MODEL_DIR)/lib.log 2>&1 && $(MODEL_CXX) $(MODEL_CXXFLAGS) -o $(1) $(2) $(MODEL_LIB) > $(1).build.log 2>&1; }
+model_cxx = { $(call lib_make,$(MODEL_LIB)) > $(MODEL_DIR)/lib.log 2>&1 && $(MODEL_CXX) $(MODEL_CXXFLAGS) -o $(1) $(2) $(MODEL_LIB) > $(1).build.log 2>&1; }
 
 # SELF-TEST
 test-model:

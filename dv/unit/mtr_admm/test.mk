@@ -1,6 +1,6 @@
 UNIT_TESTS += test-mtr_admm
 
-MTR_ADMM_TB := dv/unit/mtr_admm/tb_mtr_admm.cpp $(wildcard dv/model/model_*.cpp)
+MTR_ADMM_TB = dv/unit/mtr_admm/tb_mtr_admm.cpp $(MODEL_LIB)
 # Sources of the unit that the shipped file lists do not name yet
 MTR_ADMM_RTL := $(filter-out $(shell cat $(RTL_F)),rtl/admm/mtr_admm_box.v rtl/admm/mtr_admm_queue.v \
 	rtl/admm/mtr_admm_issue.v rtl/admm/mtr_admm_wb.v rtl/admm/mtr_admm.v)

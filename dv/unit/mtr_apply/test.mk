@@ -1,6 +1,6 @@
 UNIT_TESTS += test-mtr_apply
 
-MTR_APPLY_TB := dv/unit/mtr_apply/tb_mtr_apply.cpp $(wildcard dv/model/model_*.cpp)
+MTR_APPLY_TB = dv/unit/mtr_apply/tb_mtr_apply.cpp $(MODEL_LIB)
 # Sources of the unit that the shipped file lists do not name yet
 MTR_APPLY_RTL := $(filter-out $(shell cat $(RTL_F)),rtl/apply/mtr_apply_tile.v rtl/apply/mtr_apply_pf.v rtl/apply/mtr_apply_out.v rtl/apply/mtr_apply.v)
 MTR_APPLY_CHK := $(filter-out $(shell cat $(CHK_F)),rtl/checkers/mtr_apply_chk.sv)

@@ -1,6 +1,6 @@
 UNIT_TESTS += test-mtr_demap
 
-MTR_DEMAP_TB := dv/unit/mtr_demap/tb_mtr_demap.cpp $(wildcard dv/model/model_*.cpp)
+MTR_DEMAP_TB = dv/unit/mtr_demap/tb_mtr_demap.cpp $(MODEL_LIB)
 # Sources of the unit that the shipped file lists do not name yet
 MTR_DEMAP_RTL := $(filter-out $(shell cat $(RTL_F)),rtl/common/mtr_recip.v rtl/demap/mtr_demap_layer.v \
 	rtl/demap/mtr_demap_param.v rtl/demap/mtr_demap.v)

@@ -1,6 +1,6 @@
 UNIT_TESTS += test-mtr_dlout
 
-MTR_DLOUT_TB := dv/unit/mtr_dlout/tb_mtr_dlout.cpp $(wildcard dv/model/model_*.cpp)
+MTR_DLOUT_TB = dv/unit/mtr_dlout/tb_mtr_dlout.cpp $(MODEL_LIB)
 
 # Each build is its own target, so that make -j builds them side by side.
 .PHONY: test-mtr_dlout-full test-mtr_dlout-small

@@ -1,6 +1,6 @@
 UNIT_TESTS += test-mtr_filt
 
-MTR_FILT_TB := dv/unit/mtr_filt/tb_mtr_filt.cpp $(wildcard dv/model/model_*.cpp)
+MTR_FILT_TB = dv/unit/mtr_filt/tb_mtr_filt.cpp $(MODEL_LIB)
 
 test-mtr_filt:
 	$(call vl_test,mtr_filt/full,mtr_filt,ANT=64 LAY=16 TEN=4,$(MTR_FILT_TB),41)

@@ -1,6 +1,6 @@
 UNIT_TESTS += test-mtr_gram
 
-MTR_GRAM_TB := dv/unit/mtr_gram/tb_mtr_gram.cpp $(filter-out %/model_double.cpp,$(wildcard dv/model/model_*.cpp))
+MTR_GRAM_TB = dv/unit/mtr_gram/tb_mtr_gram.cpp $(MODEL_LIB)
 
 # Each build is its own target, so that make -j builds them side by side.
 .PHONY: test-mtr_gram-full test-mtr_gram-small

@@ -1,8 +1,7 @@
 UNIT_TESTS += test-mtr_ldl
 
-MTR_LDL_MODEL := dv/model/model_common.cpp dv/model/model_gram.cpp dv/model/model_ldl.cpp
-MTR_LDL_TB := dv/unit/mtr_ldl/tb_mtr_ldl.cpp $(MTR_LDL_MODEL)
-MTR_RECIP_TB := dv/unit/mtr_ldl/tb_mtr_recip.cpp $(MTR_LDL_MODEL)
+MTR_LDL_TB = dv/unit/mtr_ldl/tb_mtr_ldl.cpp $(MODEL_LIB)
+MTR_RECIP_TB = dv/unit/mtr_ldl/tb_mtr_recip.cpp $(MODEL_LIB)
 
 # Each build is its own target, so that make -j builds them side by side.
 .PHONY: test-mtr_ldl-full test-mtr_ldl-small test-mtr_ldl-recip24 test-mtr_ldl-recip32 test-mtr_ldl-rsqrt24 test-mtr_ldl-rsqrt32 test-mtr_ldl-rsqrt54
