@@ -2,7 +2,12 @@ TOP_TESTS += test-top
 
 TOP_DIR := $(BUILD)/top
 TOP_SOURCES := $(wildcard dv/top/*.cpp) $(wildcard dv/model/*.cpp)
+TOP_TB = $(wildcard dv/top/*.cpp) $(MODEL_LIB)
 TOP_VFLAGS := -CFLAGS "-std=c++17 -I$(abspath dv/top) -I$(abspath dv/model)" --output-split 10000 --output-split-cfuncs 500 --output-groups 0
+# The DFG pass numbers its temporaries across the whole design, so a one-line mutant renamed
+# them all and recompiled every file of the full-size top. Without it a mutant recompiles the
+# few files that changed, and the simulation runs as fast.
+TOP_VFLAGS += -fno-dfg
 TOP_VFLAGS += $(abspath dv/top/tb_probe.sv) +define+MTR_CHOICE_HOOK $(TOP_EXTRA_VFLAGS)
 TOP_PARAMS := ANT=64 LAY=16 TEN=4
 TOP_RUN_TIMEOUT ?= 900
@@ -103,7 +108,7 @@ top_seed = $(word 2,$(subst :, ,$(filter $(1):%,$(TOP_CASES))))
 .PHONY: test-top top-build $(addprefix top-run-,$(TOP_NAMES))
 
 top-build:
-	$(call vl_build,$(TOP_DIR),mtr_top,$(TOP_PARAMS),$(TOP_SOURCES),$(TOP_VFLAGS))
+	$(call vl_build,$(TOP_DIR),mtr_top,$(TOP_PARAMS),$(TOP_TB),$(TOP_VFLAGS))
 
 $(addprefix top-run-,$(TOP_NAMES)): top-run-%:
 	$(call vl_run,top/$*,$(TOP_DIR),$(call top_seed,$*),+test=$* $(top_args_$*))
@@ -165,7 +170,7 @@ ISOLATION_ADMM_SEEDS = $(shell seq $(ISOLATION_ADMM_SEED) $(ISOLATION_CHUNK) $$(
 
 # The layout-size top is built with coverage, and its test runs are the coverage runs.
 top-small-build:
-	$(call vl_build,$(TOP_SMALL_DIR),mtr_top,$(TOP_SMALL_PARAMS),$(TOP_SOURCES) $(COV_CPP),\
+	$(call vl_build,$(TOP_SMALL_DIR),mtr_top,$(TOP_SMALL_PARAMS),$(TOP_TB) $(COV_CPP),\
 	  $(TOP_VFLAGS) $(COV_VFLAGS) +define+MTR_COV_BIND=mtr_top)
 
 top-small-isolation-%: TEST_TIMEOUT = $(TOP_RUN_TIMEOUT)
