@@ -84,6 +84,21 @@ the test runs wrote, because the layout-size top and the unit testbenches
 are built with coverage, and the mutants start from the full-size build and
 the results of `make test`.
 
+Builds are shared and cached within one run:
+
+- The reference model is compiled once into `libmtr_model.a`, which every
+  testbench, the model self-test and the accuracy programs link.
+- The Verilator runtime objects come from ccache after the first build has
+  compiled them. The sizes and the coverage hook reach only the testbench
+  objects (`dv/sim.mk`), so that the runtime compiles alike in every build.
+- The generated C++ is compiled at `-O1`. At `-Os`, the long functions of
+  some unit builds took over a minute per file.
+- A mutant copy starts from the objects of the unmutated build and compiles
+  only the generated files that its fault changed. The full-size top is
+  verilated without the DFG pass (`-fno-dfg`), which numbers its
+  temporaries across the whole design and made many faults recompile
+  every file.
+
 A failing test listed in `dv/known_failures.txt` (name, a tab, the reason)
 is recorded as XFAIL and fails neither `make test` nor `make coverage`,
 which leaves its data out. Each listed test also stands in the known
