@@ -1,6 +1,6 @@
 UNIT_TESTS += test-mtr_csr
 
-MTR_CSR_TB := dv/unit/mtr_csr/tb_mtr_csr.cpp $(wildcard dv/model/model_*.cpp)
+MTR_CSR_TB = dv/unit/mtr_csr/tb_mtr_csr.cpp $(MODEL_LIB)
 
 # Each build is its own target, so that make -j builds them side by side.
 .PHONY: test-mtr_csr-full test-mtr_csr-small

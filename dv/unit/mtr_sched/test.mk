@@ -1,6 +1,6 @@
 UNIT_TESTS += test-mtr_sched
 
-MTR_SCHED_TB := dv/unit/mtr_sched/tb_mtr_sched.cpp $(wildcard dv/model/model_*.cpp)
+MTR_SCHED_TB = dv/unit/mtr_sched/tb_mtr_sched.cpp $(MODEL_LIB)
 
 # Each build is its own target, so that make -j builds them side by side. The turn-credit cases
 # run one per simulation.
