@@ -1253,9 +1253,11 @@ top-level test.
   of the arbitration section, taken with k0, D and A0 of its first cycle.
 * Hold items. Hold items take slots in the order of their choices, a
   tenant has at most one, and the array slots that the issue stage holds
-  (items, hold items and the committed batch) are covered by the charges
-  of their choices. No hold of a tenant takes a slot after the cycle of its
+  (the current and the committed item) are covered by the charges of their
+  choices. No hold of a tenant takes a slot after the cycle of its
   ``csr_ten_rst``.
+* Choices. A choice is made only with no committed item, and two choices
+  are at least two cycles apart.
 * Drain counted. The drain cycles charged to a job, egress turns aside,
   never exceed its drain term E.
 
