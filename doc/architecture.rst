@@ -483,10 +483,11 @@ Pipelines
   job table through the arbiter to another tenant's deficit or turn credit.
   It chooses the next batch 30 ops before the current one ends, which
   covers the 25-cycle prefetch, and issues one op per cycle across batch and tenant boundaries.
-  A drain turn takes the committed position like a batch and becomes a
-  hold item when it is current. A count of the current item's slots left,
-  kept as registered next-state, times the next choice, and choices are at
-  least two cycles apart.
+  A drain turn takes the committed position like a batch and moves behind
+  the current item once both fit in ``PF_LEAD`` + 1 slots. A count of the
+  slots left of the current item and that hold, kept as registered
+  next-state, times the next choice, and choices are at least two cycles
+  apart.
 * ``mtr_io`` writes both ingress rings from a register stage one cycle after
   the beat and registers the read address one cycle after the pop, so the
   ring macros see no address logic. A vector reaches ``mtr_apply`` two

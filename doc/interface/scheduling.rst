@@ -433,17 +433,17 @@ issues no further batch and ends with DEADLINE at its deadline, and egress
 never overflows. The host must therefore size each partition for the
 largest batch of its tenant.
 
-The issue stage holds at most two items, in the order in which they were
-chosen: the current item, which is issuing, and the committed item, a
-batch that waits for its prefetch or a drain turn (see drain turns), which
-waits for the current item to end. The next item, a batch or a drain turn,
-is chosen when:
+The issue stage holds its items in the order in which they were chosen:
+the current item, which is issuing, at most one drain turn that follows it
+(see hold items), and at most one committed item, a batch that waits for
+its prefetch or a drain turn, which waits for the items ahead of it. The
+next item, a batch or a drain turn, is chosen when:
 
 * no item is committed;
 * no item was chosen in the cycle before;
 * the current item is not a batch that has yet to issue its first op;
-* the current item has at most ``PF_LEAD`` array slots left, or there is
-  no current item;
+* the current item and the drain turn behind it have at most ``PF_LEAD``
+  array slots left in all, or there is no current item;
 * ``ap_sch_pf_ready`` is high.
 
 The slots left are taken from a register that holds the next-state value,
@@ -679,32 +679,34 @@ Hold items
 A chosen drain becomes a hold item of length L. It takes the committed
 position exactly like a batch, and a choice made while the current item
 ends, or with no current item, makes it the current item at once. It needs
-no prefetch, so it becomes current in the cycle after the current item
-ends, and the next item is chosen while it runs, once the committed
-position is free and the hold has at most ``PF_LEAD`` slots left. A batch
-chosen behind a hold is therefore prefetched while the hold is the current
-item. A hold item takes one array slot in every cycle in which it is the
-current item and ``adm_sch_tile_next`` is low, and issues no op in it
-(``sch_ap_op_valid`` and ``sch_io_rd_valid`` stay low and the slot is tagged
-with T). It ends in the cycle in which it takes its L-th slot, and the next
-item takes the following slot. T's pending drain ends with it.
+no prefetch. In the first cycle in which the current item (with k slots
+left) has not ended and k + L <= ``PF_LEAD`` + 1, the hold moves behind the
+current item and the committed position is free again. The next item is
+then chosen under the rule above, in the cycle in which the two together
+have at most ``PF_LEAD`` slots left, so a batch chosen behind a hold is
+prefetched while the hold waits or runs and the array does not idle after
+a short hold. A longer hold becomes the current item when the current item
+ends, and the next item is chosen once it has ``PF_LEAD`` slots left. The
+items ahead of any choice are therefore the current item, with the hold
+behind it at most ``PF_LEAD`` + 1 slots in all, and the committed item.
 
-The committed batch is promoted when the current item ends, under the same
-conditions as before (prefetch done, ``DM_FIRST``), and the promote reads
-the registered state of the current item, as it does behind a batch.
+A hold item takes one array slot in every cycle in which it is the current
+item and ``adm_sch_tile_next`` is low, and issues no op in it
+(``sch_ap_op_valid`` and ``sch_io_rd_valid`` stay low and the slot is
+tagged with T). It ends in the cycle in which it takes its L-th slot, and
+the next item takes the following slot. T's pending drain ends with it.
 
-A hold shorter than ``PF_LEAD`` slots and followed by a batch leaves the
-array idle after its last slot until the batch's first op, up to
-``PF_LEAD`` + 1 - L cycles, like a batch of fewer than SPAN vectors. Its
-charge stays L.
+The committed batch is promoted when the items ahead of it end, under the
+same conditions as before (prefetch done, ``DM_FIRST``), and the promote
+reads the registered state of the items, as it does behind a batch.
 
 Soft reset
 ^^^^^^^^^^
 
 The issue stage sees the soft reset of T one cycle late, like the arbiter.
 In the cycle after ``csr_ten_rst`` of T, and while ``csr_ten_in_rst`` of T
-was high in the cycle before, T's hold item, current or committed, is
-dropped and T's pending drain is cleared. A current hold item of T therefore still takes
+was high in the cycle before, T's hold item, current, behind the current
+item or committed, is dropped and T's pending drain is cleared. A current hold item of T therefore still takes
 the slot issued in the cycle of ``csr_ten_rst`` and no later one, and a
 drain of T chosen in that cycle is dropped before it takes a slot. The
 charge of a dropped turn stands. T offers no drain while it is in soft
@@ -725,8 +727,8 @@ over u != T of ((D + 1) Q_u + E (C_MAX - 1)) + N. The array cycles from c0
 to that slot are held by the current and committed item of c0, the tile
 ops of A0, the items chosen in the wait (their tile ops in their charges),
 the strobes and the hold itself. The hold is chosen with the committed
-position free and at most ``PF_LEAD`` slots left of the current item, so
-it is never behind more than one item. The last vector that the hold drains is on ``dm_io_valid``
+position free and at most ``PF_LEAD`` slots ahead of it, so it is never
+behind more than the current item and one short hold. The last vector that the hold drains is on ``dm_io_valid``
 19 cycles after its last slot is issued (one cycle to the slot, 9 to its
 demapper cycle and 9 through ``mtr_demap``).
 
@@ -926,7 +928,7 @@ We derive it in three steps.
    soon as the issue stage can take one. The cycles from c0 to c1 are then
    held by the current and the committed item of c0 (at most
    ``BATCH_HOLD`` each, which also covers the prefetch after an idle
-   array and after a short hold), by the tile ops counted in A0, and by the batches chosen in the
+   array, with a short hold behind the current item counted with it), by the tile ops counted in A0, and by the batches chosen in the
    wait with their tile ops. A batch chosen in the wait holds the array
    for at most its charge, and T is chosen at the latest when the last of
    them has ``PF_LEAD`` ops left. A strobe adds at most one cycle in
@@ -1253,8 +1255,8 @@ top-level test.
   of the arbitration section, taken with k0, D and A0 of its first cycle.
 * Hold items. Hold items take slots in the order of their choices, a
   tenant has at most one, and the array slots that the issue stage holds
-  (the current and the committed item) are covered by the charges of their
-  choices. No hold of a tenant takes a slot after the cycle of its
+  (the current item, the hold behind it and the committed item) are covered
+  by the charges of their choices. No hold of a tenant takes a slot after the cycle of its
   ``csr_ten_rst``.
 * Choices. A choice is made only with no committed item, and two choices
   are at least two cycles apart.

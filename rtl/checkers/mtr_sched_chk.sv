@@ -1070,8 +1070,8 @@ bind mtr_sched mtr_sched_chk #(
     .admit_jid           (admit_jid),
     .sch_adm_own_valid   (sch_adm_own_valid),
     .hold_take           (u_issue.hold_take),
-    .hold_enter          (u_issue.hold_promote || u_issue.hold_direct),
-    .hold_enter_ten      (u_issue.hold_promote ? u_issue.nxt_ten : u_issue.pick),
+    .hold_enter          (u_issue.tail_promote || u_issue.hold_promote || u_issue.hold_direct),
+    .hold_enter_ten      (u_issue.tail_promote ? u_issue.tail_ten : u_issue.hold_promote ? u_issue.nxt_ten : u_issue.pick),
     .hold_ten            (u_issue.cur_ten),
     .items_waiting       (u_issue.items_waiting),
     .item_committed      (u_issue.nxt_valid)

@@ -86,7 +86,9 @@ module mtr_sched_issue #(
   localparam DM_CHOOSE_INT = LAY / 2 + 10;  // accept to the next choice
   localparam [AGE_W-1:0] DM_PROMOTE = DM_PROMOTE_INT[AGE_W-1:0];
   localparam [AGE_W-1:0] DM_CHOOSE = DM_CHOOSE_INT[AGE_W-1:0];
-  localparam [BATCH_W-1:0] AHEAD_LEAD = PF_LEAD_INT[BATCH_W-1:0];
+  localparam AHEAD_W = BATCH_W + 1;  // slots of the current item and the hold behind it
+  localparam [AHEAD_W-1:0] AHEAD_LEAD = PF_LEAD_INT[AHEAD_W-1:0];
+  localparam [AHEAD_W-1:0] MERGE_LEAD = AHEAD_LEAD + 1'b1;
 
   input wire clk;
   input wire rst_n;
@@ -201,7 +203,10 @@ module mtr_sched_issue #(
   reg [AGE_W-1:0] pf_age;  // cycles since the last accept, saturating
 
   reg [TEN-1:0] gate_q;  // soft reset as the arbiter sees it
-  reg [BATCH_W-1:0] ahead;  // slots left of the current item
+  reg [AHEAD_W-1:0] ahead;  // slots left of the current item and the hold behind it
+  reg tail_valid;  // a drain turn that follows the current item, moved from the committed position
+  reg [TEN_W-1:0] tail_ten;
+  reg [BATCH_W-1:0] tail_len;
   reg choose_q;
   reg own_seen;
   reg [TEN_W-1:0] own_last;
@@ -226,10 +231,17 @@ module mtr_sched_issue #(
   // COMMITTED ITEM
   // A committed drain turn, like a hold that is current, is cut by the registered reset.
   wire hold_lost = nxt_valid && nxt_hold && gate_q[nxt_ten];
-  wire hold_promote = nxt_valid && nxt_hold && !gate_q[nxt_ten] && cur_free;
-  wire promote = nxt_batch && !nxt_dead && pf_ok && dm_ready && cur_free;
+  wire tail_lost = tail_valid && gate_q[tail_ten];
+  wire tail_promote = tail_valid && !gate_q[tail_ten] && cur_free;
+  wire hold_promote = nxt_valid && nxt_hold && !gate_q[nxt_ten] && cur_free && !tail_valid;
+  wire promote = nxt_batch && !nxt_dead && pf_ok && dm_ready && cur_free && !tail_valid;
+  // A committed drain turn that fits with the current item in PF_LEAD + 1 slots moves behind it and
+  // frees the committed position. The next batch is then chosen as it would be behind a batch, so
+  // the array does not idle after a short turn for the prefetch of the batch chosen after it.
+  wire merge = nxt_valid && nxt_hold && !gate_q[nxt_ten] && !tail_valid && !cur_free &&
+      (({1'b0, cur_left} + {1'b0, nxt_len}) <= MERGE_LEAD);
   /* verilator lint_off UNUSEDSIGNAL */  // observed by the bound checker
-  wire [3:0] items_waiting = {3'd0, nxt_valid} + {3'd0, cur_valid && !cur_hold && cur_first};
+  wire [3:0] items_waiting = {3'd0, nxt_valid} + {3'd0, tail_valid} + {3'd0, cur_valid && !cur_hold && cur_first};
   /* verilator lint_on UNUSEDSIGNAL */
   wire pf_fault_now = pf_busy && ap_sch_pf_done && ap_sch_pf_fault;
   wire pf_admm = (ap_sch_pf_kind == KIND_ADMM);
@@ -248,7 +260,7 @@ module mtr_sched_issue #(
   wire choose_batch = choose && !pick_drain;
   wire choose_hold = choose && pick_drain;
   // A drain chosen while the current position frees becomes the current item at once.
-  wire hold_direct = choose_hold && cur_free;
+  wire hold_direct = choose_hold && cur_free && !tail_valid;
 
   assign choose_slot = slot_free && choose_time;
 
@@ -350,10 +362,10 @@ module mtr_sched_issue #(
       end
 
       // current item
-      if (hold_promote || hold_direct) begin
+      if (tail_promote || hold_promote || hold_direct) begin
         cur_valid <= 1'b1;
         cur_hold  <= 1'b1;
-        cur_left  <= hold_promote ? nxt_len : pick_len;
+        cur_left  <= tail_promote ? tail_len : hold_promote ? nxt_len : pick_len;
         cur_first <= 1'b0;
       end else if (promote) begin
         cur_valid <= 1'b1;
@@ -384,7 +396,7 @@ module mtr_sched_issue #(
         nxt_hold  <= choose_hold;
         nxt_done  <= 1'b0;
         nxt_drop  <= 1'b0;
-      end else if (promote || hold_promote || hold_lost) begin
+      end else if (promote || hold_promote || hold_lost || merge) begin
         nxt_valid <= 1'b0;
         nxt_hold  <= 1'b0;
       end else if (pf_fault_now && nxt_batch) begin
@@ -437,7 +449,14 @@ module mtr_sched_issue #(
     end else if (pf_end) begin
       nxt_admm <= nxt_slotted && pf_admm;
     end
-    if (hold_promote) begin
+    if (merge) begin
+      tail_ten <= nxt_ten;
+      tail_len <= nxt_len;
+    end
+    if (tail_promote) begin
+      cur_ten <= tail_ten;
+      cur_dl  <= 1'b0;
+    end else if (hold_promote) begin
       cur_ten <= nxt_ten;
       cur_dl  <= 1'b0;
     end else if (hold_direct) begin
@@ -526,10 +545,15 @@ module mtr_sched_issue #(
   // Slots ahead of the next choice, from the next-state of the current item.
   reg cur_valid_n;
   reg [BATCH_W-1:0] cur_left_n;
+  wire tail_valid_n = (tail_valid && !tail_promote && !tail_lost) || merge;
+  wire [BATCH_W-1:0] tail_len_n = merge ? nxt_len : tail_len;
   always @* begin
     cur_valid_n = cur_valid;
     cur_left_n  = cur_left;
-    if (hold_promote) begin
+    if (tail_promote) begin
+      cur_valid_n = 1'b1;
+      cur_left_n  = tail_len;
+    end else if (hold_promote) begin
       cur_valid_n = 1'b1;
       cur_left_n  = nxt_len;
     end else if (hold_direct) begin
@@ -548,14 +572,16 @@ module mtr_sched_issue #(
   genvar h;
   generate
     for (h = 0; h < TEN; h = h + 1) begin : g_item
-      assign ten_item[h] = (cur_valid && (cur_ten == h)) || (nxt_valid && (nxt_ten == h)) || hold_busy[h];
+      assign ten_item[h] = (cur_valid && (cur_ten == h)) || (nxt_valid && (nxt_ten == h)) ||
+          (tail_valid && (tail_ten == h)) || hold_busy[h];
     end
   endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gate_q             <= {TEN{1'b0}};
-      ahead              <= {BATCH_W{1'b0}};
+      ahead              <= {AHEAD_W{1'b0}};
+      tail_valid         <= 1'b0;
       choose_q           <= 1'b0;
       hold_busy          <= {TEN{1'b0}};
       own_seen           <= 1'b0;
@@ -564,7 +590,13 @@ module mtr_sched_issue #(
       sch_adm_own_tenant <= {TEN_W{1'b0}};
     end else begin
       gate_q <= gate;
-      ahead  <= cur_valid_n ? cur_left_n : {BATCH_W{1'b0}};
+      ahead <= (cur_valid_n ? {1'b0, cur_left_n} : {AHEAD_W{1'b0}}) +
+          (tail_valid_n ? {1'b0, tail_len_n} : {AHEAD_W{1'b0}});
+      if (tail_promote || tail_lost) begin
+        tail_valid <= 1'b0;
+      end else if (merge) begin
+        tail_valid <= 1'b1;
+      end
       choose_q <= choose;
       for (i = 0; i < TEN; i = i + 1) begin
         if (gate_q[i] || ((hold_end || hold_cut) && (cur_ten == i[TEN_W-1:0]))) begin

@@ -154,20 +154,11 @@ model alone.
 This is not release 1.0. A release also needs `make pnr` to close and
 `make test-gate` to pass, and neither does yet.
 
-- The drain-turn case `drain_two_slots` of the `mtr_sched` unit test fails
-  at the full size: its second batch of 12 vectors and the first turn both
-  leave idle slots that belong to the tenant, so the second batch drains
-  without a turn and only one of the two turns comes.
 - With the drain term in the job cost two top-level mixes no longer fit a
   symbol interval: `four_tenants_admm` at the full size (the reservations
   that pass the share check sum to 11,535 against 11,400) and
   `isolation_admm_load` at the layout size (3,072 against 3,000). The host
   page refuses both mixes, and the tests keep their form.
-- A drain turn of L slots takes the committed position like a batch, so
-  the batch chosen after it waits until the turn is current. A turn shorter
-  than `PF_LEAD` that a batch follows leaves the array idle for up to
-  `PF_LEAD` + 1 - L cycles that no charge covers, and the wait, ring and
-  reserved-share bounds still count the turn at L.
 
 Not built or not run yet:
 
