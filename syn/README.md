@@ -289,15 +289,16 @@ again, and its row is from the earlier run. The prefetch of `mtr_apply` has chan
 | `mtr_admm` | 454,244 | 94,455 | +710.9 | +1,168.2 | +732.7 | -25.0 | -25.0 | `60f6c6c` |
 | `mtr_cmem` | 81,318 | 359,557 | -669.8 | -312.5 | +2,091.8 | +6.1 | +15.0 | `f6aa3c4` |
 | `mtr_csr` | 164,879 | 22,416 | +894.7 | +1,248.2 | +2,033.2 | +6.1 | +15.0 | `2fdc4f2` |
-| `mtr_sched` | 127,203 | 17,484 | -290.6 | -139.0 | +916.1 | +6.1 | +1.1 | `2fdc4f2` |
+| `mtr_sched` | 129,760 | 17,824 | -246.9 | -117.0 | +978.2 | +6.1 | +1.1 | `a7941e0` |
 
 Every register-to-register path of every unit meets 3,125 ps at both corners. The failing
 figures above are paths from an input port to an output port, or the hold of a flop that
 drives a macro data pin. Each of them is timed at `mtr_top` (below). The tightest
 register-to-register path is in `mtr_filt`, 62 levels from `u_inv/layers` to `u_inv/exp_min`
 (+199.2 ps at WC, +1,720.4 ps at BC). In `mtr_sched` the turn credits give a 48-level path from one
-tenant's registered offer through the arbiter to another tenant's interval deficit (+916.1 ps
-at WC). The offers are registers, so the path starts at the offer and not in a job table.
+tenant's registered offer through the arbiter to another tenant's interval deficit (+978.2 ps
+at WC). `adm_sch_tile_next` and the drain count ports reach no output, and their worst path ends
+in the count of slots ahead of the next choice (+947.8 ps at WC). The offers are registers, so the path starts at the offer and not in a job table.
 
 ### Failing paths of the units
 
@@ -310,7 +311,7 @@ ends are registers of the neighbouring units:
 |---|---|---|---|---|
 | `mtr_cmem` | -669.8 / -312.5 | 15 | `sch_cm_bind_slot`, `sch_cm_bind_tenant`, `sch_cm_claim_tenant` to every field of the bind and claim answers | bind and claim are answered in the cycle of the request |
 | `mtr_io` | -332.4 / -159.1 | 7 | `csr_ten_in_rst`, `csr_ten_rst`, `csr_ten_en` to `io_sch_closed_valid` | a soft reset closes the tenant's egress in its first cycle |
-| `mtr_sched` | -290.6 / -139.0 | 7 | `csr_ten_rst`, `csr_ten_in_rst` to `sch_io_lrd_valid`, `sch_io_rd_valid`, `sch_adm_start_valid`, `sch_ap_op_valid`, `sch_csr_push_err` and `sch_csr_cnt_admit` | ops of a tenant stop at once on its soft reset, and a push in the reset cycle is refused |
+| `mtr_sched` | -246.9 / -117.0 | 7 | `csr_ten_rst`, `csr_ten_in_rst` to `sch_io_lrd_valid`, `sch_io_rd_valid`, `sch_adm_start_valid`, `sch_ap_op_valid`, `sch_csr_push_err` and `sch_csr_cnt_admit` | ops of a tenant stop at once on its soft reset, and a push in the reset cycle is refused |
 | `mtr_gram` | -23.3 / -8.8 | 1 | `rst_n` to `est_s_tready` | no port accepts a transfer in reset |
 | `mtr_io` | -16.4 / -4.5 | 1 | `rst_n` to `ul_ant_s_tready`, `lay_s_tready` | no port accepts a transfer in reset |
 | `mtr_filt` | -162.2 / -74.7 | 5 | `csr_ten_in_rst` to `flt_cm_wr_valid` | a queued coefficient write stops in the first cycle of its tenant's soft reset |
