@@ -481,8 +481,8 @@ Pipelines
   (ready, class, UL or DL, cost) every cycle, and the issue stage chooses
   among the offers of the cycle before, so no path runs from one tenant's
   job table through the arbiter to another tenant's deficit or turn credit.
-  It chooses the next batch 30 ops before the current one ends, which
-  covers the 25-cycle prefetch, and issues one op per cycle across batch and tenant boundaries.
+  It chooses the next batch ``PF_LEAD`` slots before the items ahead of it
+  end, which covers the record prefetch, and issues one op per cycle across batch and tenant boundaries.
   A drain turn takes the committed position like a batch and moves behind
   the current item once both fit in ``PF_LEAD`` + 1 slots. A count of the
   slots left of the current item and that hold, kept as registered

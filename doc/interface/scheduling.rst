@@ -680,8 +680,10 @@ A chosen drain becomes a hold item of length L. It takes the committed
 position exactly like a batch, and a choice made while the current item
 ends, or with no current item, makes it the current item at once. It needs
 no prefetch. In the first cycle in which the current item (with k slots
-left) has not ended and k + L <= ``PF_LEAD`` + 1, the hold moves behind the
-current item and the committed position is free again. The next item is
+left) has not ended, no hold is behind it yet and k + L <= ``PF_LEAD`` + 1,
+the hold moves behind the current item and the committed position is free
+again. A later hold stays committed, and no item is chosen, until the hold
+behind the current item has become current itself. The next item is
 then chosen under the rule above, in the cycle in which the two together
 have at most ``PF_LEAD`` slots left, so a batch chosen behind a hold is
 prefetched while the hold waits or runs and the array does not idle after
