@@ -15,6 +15,7 @@ module mtr_sched_arb_order_chk #(
     cand_kind,
     cand_cost,
     cand_tiles,
+    cand_drain,
     gate,
     choose_gnt,
     choose_rsv,
@@ -60,6 +61,7 @@ module mtr_sched_arb_order_chk #(
   input wire [TEN*D2_KIND_W-1:0] cand_kind;
   input wire [TEN*CYC_W-1:0] cand_cost;
   input wire [TEN*CYC_W-1:0] cand_tiles;
+  input wire [TEN-1:0] cand_drain;  // the offer is a drain turn of cand_cost slots
   input wire [TEN-1:0] gate;
   input wire [TEN-1:0] choose_gnt;
   input wire choose_rsv;
@@ -131,6 +133,7 @@ module mtr_sched_arb_order_chk #(
   reg [TEN-1:0] raised_pos[0:RAISE_MAX];
   reg [RAISE_MAX:0] level_hit;
   reg [TEN-1:0] raised_elig;
+  reg [3:0] raise_shift;
   reg raise_found;
   reg signed [WIDE_W-1:0] lift;
   always @* begin
@@ -143,10 +146,12 @@ module mtr_sched_arb_order_chk #(
       level_hit[k] = ((raised_pos[k] & requests) != {TEN{1'b0}});
     end
     raised_elig = {TEN{1'b0}};
+    raise_shift = RAISE_MAX[3:0];
     raise_found = 1'b0;
     for (k = 0; k <= RAISE_MAX; k = k + 1) begin
       if (!raise_found && level_hit[k]) begin
         raised_elig = raised_pos[k] & requests;
+        raise_shift = k[3:0];
         raise_found = 1'b1;
       end
     end
@@ -297,6 +302,66 @@ module mtr_sched_arb_order_chk #(
     end
   endgenerate
 
+  // CREDIT REFERENCE
+  // The credit follows the turn credit table: a round end raises every credit to
+  // min(Q, credit + (Q << s)) ahead of the charge of its choice, a choice is charged the cost of its
+  // offer (L for a drain turn), an AUTO batch found ADMM its tile ops, and a new quantum restarts
+  // the credit. A choice shows in the credit from the second cycle after it and a late charge from
+  // the cycle after turn_late, and both must land before the next choice.
+  reg choice_q;
+  reg round_q;
+  reg [3:0] shift_q;
+  reg [TEN-1:0] gnt_q;
+  reg [CYC_W-1:0] cost_q[0:TEN-1];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      choice_q <= 1'b0;
+      round_q  <= 1'b0;
+      shift_q  <= 4'd0;
+      gnt_q    <= {TEN{1'b0}};
+      for (i = 0; i < TEN; i = i + 1) begin
+        cost_q[i] <= {CYC_W{1'b0}};
+      end
+    end else begin
+      choice_q <= chosen;
+      round_q  <= chosen && round_due;
+      shift_q  <= raise_shift;
+      gnt_q    <= choose_gnt;
+      for (i = 0; i < TEN; i = i + 1) begin
+        cost_q[i] <= cand_cost[i*CYC_W+:CYC_W];
+      end
+    end
+  end
+
+  generate
+    for (gt = 0; gt < TEN; gt = gt + 1) begin : g_reference
+      wire signed [WIDE_W-1:0] q_wide = $signed({{(WIDE_W - TURN_Q_W) {1'b0}}, quantum_q[gt]});
+      wire signed [WIDE_W-1:0] credit_wide = $signed({{(WIDE_W - CREDIT_W) {credit[gt][CREDIT_W-1]}}, credit[gt]});
+      reg signed [WIDE_W-1:0] credit_ref;
+      wire signed [WIDE_W-1:0] raised = credit_ref + (q_wide <<< shift_q);
+      wire signed [WIDE_W-1:0] after_round = !round_q ? credit_ref : (raised > q_wide) ? q_wide : raised;
+      wire signed [WIDE_W-1:0] charge = $signed({{(WIDE_W - CYC_W) {1'b0}}, gnt_q[gt] ? cost_q[gt] : {CYC_W{1'b0}}});
+      wire signed [WIDE_W-1:0] late = $signed({{(WIDE_W - CYC_W) {1'b0}}, turn_late[gt] ? turn_late_ops : {CYC_W{1'b0}}});
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          credit_ref <= {WIDE_W{1'b0}};
+        end else if (quantum_new[gt]) begin
+          credit_ref <= $signed({{(WIDE_W - TURN_Q_W) {1'b0}}, quantum[gt]});
+        end else begin
+          credit_ref <= after_round - charge - late;
+        end
+      end
+
+      a_credit_ref :
+      assert property (@(posedge clk) disable iff (!rst_n) credit_wide == credit_ref);
+    end
+  endgenerate
+
+  a_credit_landed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !chosen || (!choice_q && (turn_late == {TEN{1'b0}})));
+
   // HELD SHADOW SET
   // As in the scheduler checker, a cycle in which mtr_apply holds its shadow set with no
   // prefetch in flight, no record waiting and no swap just before is not counted.
@@ -371,7 +436,7 @@ module mtr_sched_arb_order_chk #(
       end
       for (i = 0; i < TEN; i = i + 1) begin
         if (choose_gnt[i]) begin
-          auto_wait[i]  <= (cand_kind[i*D2_KIND_W+:D2_KIND_W] == KIND_AUTO);
+          auto_wait[i]  <= !cand_drain[i] && (cand_kind[i*D2_KIND_W+:D2_KIND_W] == KIND_AUTO);
           auto_tiles[i] <= cand_tiles[i*CYC_W+:CYC_W];
         end
       end
@@ -507,6 +572,8 @@ module mtr_sched_arb_order_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) chosen && round_due |-> turn_round);
   a_turn_order_seq :
   assert property (@(posedge clk) disable iff (!rst_n) chosen |-> choose_gnt == expect_choice);
+  a_credit_landed_seq :
+  assert property (@(posedge clk) disable iff (!rst_n) chosen |-> !choice_q && turn_late == '0);
 `endif
 
 endmodule
@@ -524,6 +591,7 @@ bind mtr_sched_issue mtr_sched_arb_order_chk #(
     .cand_kind        (cand_kind),
     .cand_cost        (cand_cost),
     .cand_tiles       (cand_tiles),
+    .cand_drain       (cand_drain),
     .gate             (gate),
     .choose_gnt       (choose_gnt),
     .choose_rsv       (choose_rsv),

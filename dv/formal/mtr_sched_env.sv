@@ -7,7 +7,8 @@ module mtr_sched_env #(
     parameter TEN_W   = 2,
     parameter SYMS    = 14,
     parameter SYM_GAP = 2,   // fewest cycles between symbol strobes
-    parameter CFG_W   = 32
+    parameter CFG_W   = 32,
+    parameter BATCH_W = 6
 ) (
     input wire             clk,
     input wire             rst_n,
@@ -47,6 +48,8 @@ module mtr_sched_env #(
     input wire [TEN_W-1:0] sch_adm_start_tenant,
     input wire             sch_adm_start_aslot,
     input wire [2*TEN-1:0] adm_sch_slot_busy,
+    input wire [TEN*BATCH_W-1:0] adm_sch_drain_cnt,
+    input wire [  TEN-1:0] adm_sch_drain_aslot,
     input wire             flt_sch_est_done,
     input wire [TEN_W-1:0] flt_sch_est_tenant,
     input wire [      3:0] flt_sch_est_jid,
@@ -228,6 +231,47 @@ module mtr_sched_env #(
     end
   end
 
+  // DRAIN COUNT
+  // The count of a tenant may load any value up to BATCH_MAX, and its slot may change, only in the
+  // cycle after the slot it shows goes idle. Otherwise the count only counts down or clears, and it
+  // is zero after reset and in the cycle after a soft reset cycle.
+  localparam [BATCH_W-1:0] BATCH_MAX = 48;
+  reg [2*TEN-1:0] busy_qq;
+  reg [TEN*BATCH_W-1:0] drain_cnt_q;
+  reg [TEN-1:0] drain_aslot_q;
+  reg [TEN-1:0] in_rst_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_qq       <= {2 * TEN{1'b0}};
+      drain_cnt_q   <= {TEN * BATCH_W{1'b0}};
+      drain_aslot_q <= {TEN{1'b0}};
+      in_rst_q      <= {TEN{1'b0}};
+    end else begin
+      busy_qq       <= busy_q;
+      drain_cnt_q   <= adm_sch_drain_cnt;
+      drain_aslot_q <= adm_sch_drain_aslot;
+      in_rst_q      <= csr_ten_rst | csr_ten_in_rst;
+    end
+  end
+  generate
+    for (gt = 0; gt < TEN; gt = gt + 1) begin : g_drain
+      wire [BATCH_W-1:0] count = adm_sch_drain_cnt[gt*BATCH_W+:BATCH_W];
+      wire [BATCH_W-1:0] count_q = drain_cnt_q[gt*BATCH_W+:BATCH_W];
+      wire shown_fell = busy_qq[2*gt+drain_aslot_q[gt]] && !busy_q[2*gt+drain_aslot_q[gt]];
+      always @* begin
+        if (init || in_rst_q[gt]) begin
+          assume (count == {BATCH_W{1'b0}});
+        end else if (shown_fell) begin
+          assume (count <= BATCH_MAX);
+        end else begin
+          assume (count <= count_q);
+          assume (adm_sch_drain_aslot[gt] == drain_aslot_q[gt]);
+        end
+        if (init) assume (!adm_sch_drain_aslot[gt]);
+      end
+    end
+  endgenerate
+
   // EST DONE ONLY FOR THE ACTIVE EST JOB OF ITS TENANT
   wire [3:0] est_jid = sch_gr_est_jid[flt_sch_est_tenant*4+:4];
   always @* begin
@@ -244,7 +288,8 @@ bind mtr_sched mtr_sched_env #(
     .TEN  (TEN),
     .TEN_W(TEN_W),
     .SYMS (SYMS),
-    .CFG_W(TEN * (3 * CYC_W + 2 * GROUP_W + 2 * CM_W + PRB_W + BUN_W + KIND_SET_W) + CYC_W)
+    .CFG_W(TEN * (3 * CYC_W + 2 * GROUP_W + 2 * CM_W + ROOM_W + PRB_W + BUN_W + KIND_SET_W) + CYC_W),
+    .BATCH_W(BATCH_W)
 ) u_mtr_sched_env (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -256,6 +301,7 @@ bind mtr_sched mtr_sched_env #(
       csr_host_sym_cycles,
       csr_host_cmem_base,
       csr_host_cmem_limit,
+      csr_host_egr_size,
       csr_cfg_nprb,
       csr_cfg_bundle,
       csr_cfg_kinds,
@@ -296,6 +342,8 @@ bind mtr_sched mtr_sched_env #(
     .sch_adm_start_tenant(sch_adm_start_tenant),
     .sch_adm_start_aslot (sch_adm_start_aslot),
     .adm_sch_slot_busy   (adm_sch_slot_busy),
+    .adm_sch_drain_cnt   (adm_sch_drain_cnt),
+    .adm_sch_drain_aslot (adm_sch_drain_aslot),
     .flt_sch_est_done    (flt_sch_est_done),
     .flt_sch_est_tenant  (flt_sch_est_tenant),
     .flt_sch_est_jid     (flt_sch_est_jid),

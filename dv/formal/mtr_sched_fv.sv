@@ -24,6 +24,8 @@ module mtr_sched_fv #(
     pf_kind,
     slot_busy,
     tile_next,
+    drain_cnt,
+    drain_aslot,
     closed_valid,
     closed_jid,
     closed_status,
@@ -61,6 +63,8 @@ module mtr_sched_fv #(
   input wire [1:0] pf_kind;
   input wire [TEN*ASLOTS-1:0] slot_busy;
   input wire tile_next;
+  input wire [TEN*BATCH_W-1:0] drain_cnt;
+  input wire [TEN-1:0] drain_aslot;
   input wire closed_valid;
   input wire [TAG_JID_W-1:0] closed_jid;
   input wire [ST_CODE_W-1:0] closed_status;
@@ -78,6 +82,7 @@ module mtr_sched_fv #(
   wire [CYC_W-1:0] csr_host_sym_cycles = 16'd16;
   wire [TEN*CM_W-1:0] csr_host_cmem_base;
   wire [TEN*CM_W-1:0] csr_host_cmem_limit;
+  wire [TEN*ROOM_W-1:0] csr_host_egr_size = {TEN{EGR_EMPTY}};
   wire [TEN*PRB_W-1:0] csr_cfg_nprb = {TEN{9'd4}};
   wire [TEN*BUN_W-1:0] csr_cfg_bundle = {TEN{2'd0}};
   wire [TEN*KIND_SET_W-1:0] csr_cfg_kinds = {TEN{4'hf}};
@@ -131,7 +136,7 @@ module mtr_sched_fv #(
   wire [PRB_W-1:0] cm_sch_bind_nprb = 9'd1;
 
   // INGRESS, EGRESS AND DL FIFO
-  // Rings full, egress partitions and the DL FIFO empty, receives never reported.
+  // Rings full, egress partitions of 256 beats and empty, the DL FIFO empty, receives never reported.
   wire [TEN-1:0] io_sch_rx_done = {TEN{1'b0}};
   wire [TEN*ST_CODE_W-1:0] io_sch_rx_status = {TEN * ST_CODE_W{1'b0}};
   wire [TEN*POS_W-1:0] io_sch_avail = {TEN{RING_FULL}};
@@ -161,6 +166,8 @@ module mtr_sched_fv #(
   wire [1:0] ap_sch_pf_kind = pf_kind;
   wire [TEN*ASLOTS-1:0] adm_sch_slot_busy = slot_busy;
   wire adm_sch_tile_next = tile_next;
+  wire [TEN*BATCH_W-1:0] adm_sch_drain_cnt = drain_cnt;
+  wire [TEN-1:0] adm_sch_drain_aslot = drain_aslot;
 
   // SCHEDULER OUTPUTS
   wire sch_csr_push_done;
@@ -244,6 +251,8 @@ module mtr_sched_fv #(
   wire [ITER_W-1:0] sch_adm_start_iter;
   wire [BATCH_W-1:0] sch_adm_start_nvec;
   wire [OPM_W-1:0] sch_adm_start_meta;
+  wire sch_adm_own_valid;
+  wire [TEN_W-1:0] sch_adm_own_tenant;
   wire [TEN-1:0] sch_io_lrx_act;
   wire [TEN*SLOT_W-1:0] sch_io_lrx_slot;
   wire [TEN*SYM_W-1:0] sch_io_lrx_sym;
@@ -301,6 +310,7 @@ module mtr_sched_fv #(
       .csr_host_sym_cycles  (csr_host_sym_cycles),
       .csr_host_cmem_base   (csr_host_cmem_base),
       .csr_host_cmem_limit  (csr_host_cmem_limit),
+      .csr_host_egr_size    (csr_host_egr_size),
       .csr_cfg_nprb         (csr_cfg_nprb),
       .csr_cfg_bundle       (csr_cfg_bundle),
       .csr_cfg_kinds        (csr_cfg_kinds),
@@ -426,6 +436,10 @@ module mtr_sched_fv #(
       .sch_adm_start_meta   (sch_adm_start_meta),
       .adm_sch_slot_busy    (adm_sch_slot_busy),
       .adm_sch_tile_next    (adm_sch_tile_next),
+      .sch_adm_own_valid    (sch_adm_own_valid),
+      .sch_adm_own_tenant   (sch_adm_own_tenant),
+      .adm_sch_drain_cnt    (adm_sch_drain_cnt),
+      .adm_sch_drain_aslot  (adm_sch_drain_aslot),
       .sch_io_lrx_act       (sch_io_lrx_act),
       .sch_io_lrx_slot      (sch_io_lrx_slot),
       .sch_io_lrx_sym       (sch_io_lrx_sym),

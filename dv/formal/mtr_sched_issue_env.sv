@@ -9,6 +9,10 @@ module mtr_sched_issue_env #(
     input wire              rst_n,
     input wire [TEN*16-1:0] host_rsv,
     input wire [   TEN-1:0] cand_rdy,
+    input wire [   TEN-1:0] cand_drain,
+    input wire [   TEN-1:0] choose_gnt,
+    input wire [   TEN-1:0] hold_busy,
+    input wire [   TEN-1:0] ten_item,
     input wire [   TEN-1:0] gate,
     input wire [ TEN*3-1:0] cand_n,
     input wire [ TEN*2-1:0] cand_kind,
@@ -21,7 +25,11 @@ module mtr_sched_issue_env #(
     input wire             sch_io_rd_valid,
     input wire             sch_io_lrd_valid,
     input wire             sch_adm_start_valid,
-    input wire             adm_sch_tile_next
+    input wire             adm_sch_tile_next,
+    input wire             cur_valid,
+    input wire             cur_hold,
+    input wire             nxt_valid,
+    input wire [$clog2(TEN+1)-1:0] hold_queued
 );
 
   localparam REC_WORDS = 3 * ANT / 8 + 1;
@@ -32,6 +40,13 @@ module mtr_sched_issue_env #(
   localparam SPAN_DEMAP = LAY / 2 + 12;
   localparam [15:0] SPAN = (SPAN_RECORD > SPAN_DEMAP) ? SPAN_RECORD : SPAN_DEMAP;
   localparam [1:0] KIND_ADMM = 2'd1;
+  localparam [15:0] BATCH_MAX = 16'd48;
+  // A proof task may cap the drain length below BATCH_MAX.
+`ifdef MTR_FV_DRAIN_MAX
+  localparam [15:0] DRAIN_MAX = `MTR_FV_DRAIN_MAX;
+`else
+  localparam [15:0] DRAIN_MAX = BATCH_MAX;
+`endif
 
   reg init = 1'b1;
   always @(posedge clk) init <= 1'b0;
@@ -86,9 +101,45 @@ module mtr_sched_issue_env #(
   end
   always @* assume ((cand_rdy & gate_q) == {TEN{1'b0}});
 
-  // BATCHES OF ONE TO FOUR PRBS AND THEIR COSTS
-  // An offer costs max(v, SPAN), plus its tile ops K v / TILES for an ADMM bank. The tile ops of an
-  // AUTO batch come with the offer and are charged when its record turns out ADMM.
+  // NO OFFER RIGHT AFTER A CHOICE
+  // An offer is registered, and the tenant's choice withholds the offer of the next cycle.
+  reg [TEN-1:0] gnt_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gnt_q <= {TEN{1'b0}};
+    end else begin
+      gnt_q <= choose_gnt;
+    end
+  end
+  always @* assume ((cand_rdy & gnt_q) == {TEN{1'b0}});
+
+  // DRAIN OFFERS
+  // A drain is offered only when the tenant had no pending hold in the cycle before and no item in
+  // the issue stage in the two cycles before, because the drain count shows owned slots two cycles
+  // late.
+  reg [TEN-1:0] hold_busy_q;
+  reg [TEN-1:0] item_q;
+  reg [TEN-1:0] item_qq;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_busy_q <= {TEN{1'b0}};
+      item_q      <= {TEN{1'b0}};
+      item_qq     <= {TEN{1'b0}};
+    end else begin
+      hold_busy_q <= hold_busy;
+      item_q      <= ten_item;
+      item_qq     <= item_q;
+    end
+  end
+  always @* assume ((cand_rdy & cand_drain & (hold_busy_q | item_q | item_qq)) == {TEN{1'b0}});
+`ifdef MTR_FV_NO_DRAIN
+  always @* assume (cand_drain == {TEN{1'b0}});
+`endif
+
+  // BATCHES OF ONE TO FOUR PRBS, DRAINS OF ONE TO BATCH_MAX SLOTS, AND THEIR COSTS
+  // A batch costs max(v, SPAN), plus its tile ops K v / TILES for an ADMM bank. The tile ops of an
+  // AUTO batch come with the offer and are charged when its record turns out ADMM. A drain turn
+  // costs its length and has no tile ops.
   genvar gt;
   generate
     for (gt = 0; gt < TEN; gt = gt + 1) begin : g_ten
@@ -98,11 +149,17 @@ module mtr_sched_issue_env #(
       wire [15:0] full = (vectors > SPAN) ? vectors : SPAN;
       wire [6:0] prb_iters = {4'd0, prbs} * {3'd0, iters};
       wire [15:0] tiles = ({6'd0, prb_iters, 3'd0} + {7'd0, prb_iters, 2'd0}) >> $clog2(TILES);
+      wire [15:0] length = cand_cost[gt*16+:16];
       always @* begin
         assume ((prbs >= 3'd1) && (prbs <= 3'd4));
         assume ((iters >= 4'd1) && (iters <= 4'd8));
-        assume (cand_tiles[gt*16+:16] == tiles);
-        assume (cand_cost[gt*16+:16] == full + ((cand_kind[gt*2+:2] == KIND_ADMM) ? tiles : 16'd0));
+        if (cand_drain[gt]) begin
+          assume (cand_tiles[gt*16+:16] == 16'd0);
+          assume ((length >= 16'd1) && (length <= DRAIN_MAX));
+        end else begin
+          assume (cand_tiles[gt*16+:16] == tiles);
+          assume (length == full + ((cand_kind[gt*2+:2] == KIND_ADMM) ? tiles : 16'd0));
+        end
       end
     end
   endgenerate
@@ -125,6 +182,26 @@ module mtr_sched_issue_env #(
   cover property (@(posedge clk) disable iff (!rst_n)
       admm_started && adm_sch_tile_next && sch_ap_op_valid);
 
+  // A drain offered, chosen and holding the array, and a batch chosen behind a hold.
+  wire drain_chosen = ((choose_gnt & cand_drain) != {TEN{1'b0}});
+  wire batch_chosen = ((choose_gnt & ~cand_drain) != {TEN{1'b0}});
+  wire hold_ahead = (cur_valid && cur_hold) || (hold_queued != 0);
+  reg  drain_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_seen <= 1'b0;
+    end else if (drain_chosen) begin
+      drain_seen <= 1'b1;
+    end
+  end
+  c_drain_chosen :
+  cover property (@(posedge clk) disable iff (!rst_n) drain_chosen);
+  c_drain_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      drain_seen && cur_valid && cur_hold && !adm_sch_tile_next);
+  c_batch_behind_hold :
+  cover property (@(posedge clk) disable iff (!rst_n) batch_chosen && hold_ahead);
+
 endmodule
 
 bind mtr_sched_issue mtr_sched_issue_env #(
@@ -136,6 +213,10 @@ bind mtr_sched_issue mtr_sched_issue_env #(
     .rst_n          (rst_n),
     .host_rsv       (host_rsv),
     .cand_rdy       (cand_rdy),
+    .cand_drain     (cand_drain),
+    .choose_gnt     (choose_gnt),
+    .hold_busy      (hold_busy),
+    .ten_item       (ten_item),
     .gate           (gate),
     .cand_n         (cand_n),
     .cand_kind      (cand_kind),
@@ -148,5 +229,9 @@ bind mtr_sched_issue mtr_sched_issue_env #(
     .sch_io_rd_valid(sch_io_rd_valid),
     .sch_io_lrd_valid(sch_io_lrd_valid),
     .sch_adm_start_valid(sch_adm_start_valid),
-    .adm_sch_tile_next(adm_sch_tile_next)
+    .adm_sch_tile_next(adm_sch_tile_next),
+    .cur_valid      (cur_valid),
+    .cur_hold       (cur_hold),
+    .nxt_valid      (nxt_valid),
+    .hold_queued    (q_count)
 );
