@@ -28,8 +28,7 @@ module mtr_sched_issue_env #(
     input wire             adm_sch_tile_next,
     input wire             cur_valid,
     input wire             cur_hold,
-    input wire             nxt_valid,
-    input wire [$clog2(TEN+1)-1:0] hold_queued
+    input wire             nxt_valid
 );
 
   localparam REC_WORDS = 3 * ANT / 8 + 1;
@@ -185,7 +184,7 @@ module mtr_sched_issue_env #(
   // A drain offered, chosen and holding the array, and a batch chosen behind a hold.
   wire drain_chosen = ((choose_gnt & cand_drain) != {TEN{1'b0}});
   wire batch_chosen = ((choose_gnt & ~cand_drain) != {TEN{1'b0}});
-  wire hold_ahead = (cur_valid && cur_hold) || (hold_queued != 0);
+  wire hold_ahead = cur_valid && cur_hold;
   reg  drain_seen;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -232,6 +231,5 @@ bind mtr_sched_issue mtr_sched_issue_env #(
     .adm_sch_tile_next(adm_sch_tile_next),
     .cur_valid      (cur_valid),
     .cur_hold       (cur_hold),
-    .nxt_valid      (nxt_valid),
-    .hold_queued    (q_count)
+    .nxt_valid      (nxt_valid)
 );

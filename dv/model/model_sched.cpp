@@ -382,7 +382,7 @@ double own_ring_extra(const Sizes& sz, int rate, const std::vector<int>& quanta,
   const double supply = 256.0 * quanta[t];
   if (demand > supply) extra += own.symbol_vectors * (1.0 - supply / demand);
   extra += r * 2.0 * own.slot_tile_ops;
-  extra += r * own.own_wait;
+  extra += r * (own.own_wait + own.other_tile_ops);
   return extra;
 }
 

@@ -548,7 +548,8 @@ int prefetch_cycles(const Sizes& sz, int kind);
 // Side-area inverse slot size ceil(3 LAY / 8).
 int side_words(const Sizes& sz);
 
-// Array-cycle cost of a data job against R_T (AUTO costed with the tenant's ADMM budget).
+// Array-cycle cost of a data job against R_T (AUTO costed with the tenant's ADMM budget), the batch
+// cost plus the drain term (drain turn section).
 uint32_t job_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
 
 // Cmem words a bank of this EST job needs.
@@ -765,6 +766,7 @@ struct OwnLoad {
   int slot_tile_ops = 0;          // K v / TILES of a batch of an ADMM bank (two slots), 0 otherwise
   int own_wait = 0;               // cycles a symbol's batches wait on the tenant's own ADMM drains
   int largest_charge = 0;         // C_T of the tenant's costliest batch, 0 for BATCH_HOLD
+  int other_tile_ops = 0;         // the other tenants' tile ops per symbol, which stretch those waits
 };
 
 // Own load of a tenant running UL jobs like d: C_T / v_T of a full batch for MMSE, ZF and ADMM banks,
@@ -773,8 +775,8 @@ struct OwnLoad {
 OwnLoad own_load(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
 
 // Own extra ring: N_T (1 - 256 Q_T / (RATE (C_T / v_T) SQ f)) when the turns do not carry the tenant's
-// cost, plus r 2 slot_tile_ops and r own_wait. f is 2 when a round end can cap the tenant's raise
-// (2 Q_T < largest_charge), else 1.
+// cost, plus r 2 slot_tile_ops and r (own_wait + other_tile_ops). f is 2 when a round end can cap the
+// tenant's raise (2 Q_T < largest_charge), else 1.
 double own_ring_extra(const Sizes& sz, int rate, const std::vector<int>& quanta, size_t t, const OwnLoad& own);
 
 // Ring occupancy bound of tenant t on either ring at its RATE among the counted quanta:
@@ -794,6 +796,7 @@ struct ArbCandidate {
   int kind = KIND_MMSE;           // bank kind (KIND_ZF for a DL batch)
   int nvec = 48;                  // v
   int iter = 1;                   // K of an ADMM or AUTO batch
+  bool drain = false;             // a drain turn of nvec vectors, charged nvec
 };
 
 // Inputs of one cycle, one entry per tenant in each vector.
@@ -812,6 +815,7 @@ struct ArbChoice {
   bool round_end = false;
   int shift = 0;                  // s of the round end
   int charge = 0;                 // credit charge at the choice
+  bool drain = false;             // the choice is a drain turn
 };
 
 // Interval deficits, turn credits, round robin and round ends of the batch arbiter, one call per cycle.
@@ -850,6 +854,7 @@ class TurnArbiter {
     int kind = KIND_MMSE;
     int hold = 0;                 // max(v, SPAN)
     int tile = 0;                 // K v / TILES
+    bool drain = false;
   };
   struct Pending {
     bool valid = false;           // AUTO batch waiting for its record kind
@@ -1112,7 +1117,7 @@ int admm_drain_count(const std::vector<DrainSlot>& slots, int tenant, int owned,
 // DRAIN TURNS (interface specification, scheduling, drain turns)
 
 // Drain term E of a data job: the two largest batches of an ADMM job plus every batch followed by a
-// smaller one before the last batch, 12 B min(G, budget) for AUTO, zero otherwise.
+// smaller one before the last batch, min(12 B min(G, budget), 12 N) for AUTO, zero otherwise.
 uint32_t drain_term(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
 
 // What a tenant's drain offer is judged from in one cycle.
@@ -1132,4 +1137,70 @@ struct DrainOfferState {
 // Length L of the drain turn offered in the next cycle, zero without an offer (rules 1 to 7).
 int drain_offer(const DrainOfferState& s);
 
+// DRAIN TURN
+
+constexpr int kTileRt = 12;               // TILE_RT
+constexpr int kDrainOffer = 2;            // the count register and the offer register ahead of a turn
+constexpr int kHoldToResult = 19;         // a hold's last slot issued to its last vector on dm_io_valid
+
+// Batch part of a job's cost, job_cost less the drain term.
+uint32_t job_batch_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
+
+// Pushes of one tenant's jobs, all charged to one interval, in push order against R_T = cfg.rsv.
+struct IntervalAdmission {
+  std::vector<bool> admitted;
+  std::vector<uint32_t> cost;     // job_cost of every job
+  uint32_t charge = 0;            // cost of the admitted jobs
+};
+IntervalAdmission admit_interval(const Sizes& sz, const TenantCfg& cfg, const std::vector<Desc>& jobs);
+// Largest PRB count of a job like d (same prb0) that R_T = cfg.rsv admits alone, 0 when none.
+int admitted_prbs(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
+// Smallest RSV that admits one job like d per interval.
+uint32_t drain_rsv_min(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
+
+// Drain bound of the scheduling section: a drain turn of L vectors offered by tenant t in the class
+// being chosen from cycle c0 to its choice has its hold's last slot issued by c0 + W + L, W the
+// right side of the wait bound taken with the figures of c0 (arb_wait_bound).
+uint64_t drain_hold_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, const WaitStart& start,
+                          int vectors);
+// From c0 to the drained slot's last vector on dm_io_valid at any credit: W at k0 = -(C_MAX - 1),
+// A0 = 2 n TILE_MAX and one strobe, plus L and kHoldToResult.
+uint64_t drain_turn_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, int vectors);
+// From a draining slot's last tile op: TILE_RT + 2 to its count, kDrainOffer and drain_turn_bound.
+uint64_t drain_wait_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, int vectors);
+// From the job's last tile op to its last vector on dm_io_valid: TILE_RT + 2 and two drain bounds,
+// each with kDrainOffer, one for each of the last two batches (vectors of the older first).
+uint64_t job_end_drain_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, int older, int last);
+
+// Tile ops a tenant's job issues in one symbol: K 12 N / TILES for ADMM, K 12 B min(G, budget) / TILES
+// for AUTO, zero otherwise.
+uint32_t symbol_tile_ops(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
+
+// One tenant of a load mix: its job of one symbol, its configuration (RSV, RATE, budget) and whether
+// it counts on the host page.
+struct TenantLoad {
+  Desc job;
+  TenantCfg cfg;
+};
+
+// Ring load of tenant t of a mix with drain turns: own_load with the drain term E in C_T (spread over
+// the job's batches for ADMM, in the symbol average for AUTO), and for a tenant whose batches wait on
+// its own drains (AUTO) the other tenants' tile ops per symbol in other_tile_ops.
+OwnLoad drain_ring_load(const Sizes& sz, const std::vector<TenantLoad>& mix, size_t t);
+
+// Ring peak bound of tenant t of the mix on either ring: ring_peak_bound with drain_ring_load.
+double drain_ring_peak(const Sizes& sz, const std::vector<TenantLoad>& mix, size_t t);
+
+// One row of the examples of the ring bound.
+struct RingRow {
+  std::vector<uint32_t> cost;     // job_cost per tenant
+  std::vector<int> quanta;
+  std::vector<int64_t> share;     // RATE x SQ x share_factor per tenant, against 256 Q
+  std::vector<int> ring;          // host page ring need
+  std::vector<int> peak;          // ceil(drain_ring_peak), with the own extra
+  bool admitted = true;           // every job fits its RSV and the RSV sum fits SYM_CYCLES
+  bool share_ok = true;
+  int ring_sum = 0, peak_sum = 0;
+};
+RingRow ring_row(const Sizes& sz, const std::vector<TenantLoad>& mix, int sym_cycles = 11400);
 }  // namespace mtr
