@@ -1878,19 +1878,30 @@ contracts of the neighbouring units:
   eight iterations, offers whose charge and tile ops follow the cost rule
   (max(v, SPAN), plus K v / ``TILES`` for an ADMM bank, and the tile ops
   K v / ``TILES`` on every offer), and ``csr_host_rsv`` held after reset.
+  Drain offers are free within the offer rules of the specification: a
+  length L of 1 to ``BATCH_MAX`` (48) as the charge, no tile ops, no drain
+  offer while the tenant had a pending hold in the cycle before or an item
+  in the issue stage in either of the two cycles before, and no offer of
+  any kind in the cycle after the tenant is chosen.
   The ``arb`` and ``gap`` tasks leave the reservations free. The
   ``credit``, ``wait`` and ``cover`` tasks fix them at 32 and 512 cycles,
   so the quanta are 1 and 16. That keeps the round-end thresholds constant
   for the solver, and tenant 0 then has a quantum below the charge of any
   batch, which is the case that builds debt. These three tasks also keep
   ``rst_n`` high after the first cycle, because a later reset only repeats
-  a shorter trace.
+  a shorter trace. The ``gap`` task replaces the turn arbiter
+  (``mtr_sched_turn``) by free outputs and assumes the one-hot, ready and
+  no-idle choice that ``arb`` proves, so any ready tenant may be chosen.
 * ``mtr_sched``: one push in flight, the soft reset as ``mtr_csr``
   drives it (pulse and ``csr_ten_in_rst`` together, 16 cycles, no pulse
   during it), host and tenant settings held after reset, the strobes
   above, bank answers only to requests, the prefetch timing above, an
   ADMM slot busy only from the cycle after its start and tile ops only
-  while a slot is busy, ``flt_sch_est_done`` only for the active EST job
+  while a slot is busy, a drain count (``adm_sch_drain_cnt``) that is zero
+  after reset and after a soft reset cycle, may load any value up to
+  ``BATCH_MAX`` with a new ``adm_sch_drain_aslot`` only in the cycle after
+  the slot that it shows goes idle, and otherwise only counts down or
+  clears, ``flt_sch_est_done`` only for the active EST job
   of its tenant, and ``io_sch_closed`` (``io_sch_dclosed``) only for a
   packet whose last op has issued or whose term was sent.
 
@@ -1908,11 +1919,11 @@ what lets these runs reach the array:
   and tag free);
 * every claim and bind granted with the job's mask and PRB range (the
   bank kind free), an EST job ended in its first active cycle;
-* rings full, egress partitions and the DL FIFO empty, no receive report
-  and no demapper output;
+* rings full, egress partitions of 256 beats and empty, the DL FIFO
+  empty, no receive report and no demapper output;
 * every prefetch accepted and done in the cycle after its accept (the
-  record kind free), and the ADMM slot flags, tile ops and packet closes
-  free within the contracts above.
+  record kind free), and the ADMM slot flags, tile ops, drain counts and
+  packet closes free within the contracts above.
 
 ``mtr_sched_script`` then picks one of two flows. Tenant 0 pushes in the
 first cycle after reset and may push any job seven cycles later.
@@ -1934,9 +1945,12 @@ Proofs
 
 Run times are wall-clock seconds of one ``make formal`` with
 ``FORMAL_JOBS=2``, taken from its PASS lines. The 8-core machine ran other
-builds beside it (load average 12 to 14), and the times vary with that
-load (``mtr_sched_issue/credit`` took from 269 s to 315 s in two runs). The
-whole run took 10 minutes of wall time and its tasks 17.6 minutes in all.
+builds beside it (load average 9 to 16), and the times vary with that
+load. The last whole run, on the drain-turn RTL, took 11 minutes of wall
+time and its tasks 23.7 minutes in all, ten of them in
+``mtr_sched_issue/gap``, which ran out of time without the invariants of
+``mtr_sched_item_chk``. With them the task was run alone again and its
+time is the one in the table.
 
 .. list-table::
    :header-rows: 1
@@ -2005,8 +2019,10 @@ whole run took 10 minutes of wall time and its tasks 17.6 minutes in all.
      - ``TEN=2``, ``ANT=8 LAY=4``, any held reservations
      - abc pdr, unbounded
      - one-hot choice of a ready tenant, reserved class first, class flag,
-       a choice in every cycle in which the issue stage can take one and a
-       tenant offers (``a_no_idle``), and the round end flagged exactly in
+       choices at least two cycles apart (``a_choice_spacing``), a choice in
+       every cycle in which the issue stage can take an item and a tenant
+       offers a batch or a drain turn (``a_no_idle``), and the round end
+       flagged exactly in
        the choice cycle in which every requester of the class has a credit
        of zero or less (``a_round_in_choice``)
      - 7
@@ -2015,50 +2031,63 @@ whole run took 10 minutes of wall time and its tasks 17.6 minutes in all.
    * - ``mtr_sched_issue/gap``
      - as above
      - abc pdr, unbounded, over the one-hot and ready choice and
-       ``a_no_idle``
-     - while any tenant offers, the next choice within 48 counted cycles
-       of the previous one (max(48, P_A + 8), ``a_choice_gap``)
-     - 113
-     - ``mtr_sched_arb_order_chk``
+       ``a_no_idle``, turn arbiter cut
+     - while any tenant offers a batch or a drain turn, the next choice
+       within 48 counted cycles of the previous one (max(48, P_A + 8),
+       ``a_choice_gap``), with the invariants of the issue stage that pdr
+       needs for it: the slots ahead of the next choice are those of the
+       current item and the hold behind it, a current or following hold
+       has 1 to ``BATCH_MAX`` slots left, and a committed item waits with
+       at most PF_LEAD slots ahead (``a_item_*``)
+     - 98
+     - ``mtr_sched_arb_order_chk``, ``mtr_sched_item_chk``
    * - ``mtr_sched_issue/credit``
      - as above, quanta 1 and 16
-     - BMC, 36
-     - every credit within [-(C_MAX - 1), Q_T] (-239 to 1 and to 16),
+     - BMC, 36 (bitwuzla)
+     - every credit equal to a reference of the turn credit table, in
+       which a drain turn is charged its length L (``a_credit_ref``), every
+       charge and raise in the credit before the next choice
+       (``a_credit_landed``), every credit within [-(C_MAX - 1), Q_T] (-239
+       to 1 and to 16),
        each tenant charged at most Q_u + C_MAX - 1 from one round end to
        the next (``a_round_charge``, with the late tile ops of an AUTO batch
        in the round of its choice), the choice against a reference of the
        turn rule (holder kept while eligible, else the next eligible tenant,
        eligibility after the raise by the smallest shift), and a shift
        found at every round end
-     - 315
+     - 192
      - ``mtr_sched_arb_order_chk``, ``mtr_sched_chk`` (``a_credit_low``,
        ``a_credit_high``, ``a_round_charge``)
    * - ``mtr_sched_issue/wait``
      - as above, quanta 1 and 16
-     - BMC, 28
+     - BMC, 28 (bitwuzla)
      - the three steps of the wait bound of the specification, for a
-       tenant offering in the class being chosen from c0: a round end in
+       tenant offering a batch or a drain turn in the class being chosen
+       from c0: a round end in
        the wait only while k0 plus Q_T for each earlier round end is not
        positive, so at most D of them (``a_wait_round``), the other tenants
        charged in the wait at most (r + 1) Q_u + E (C_MAX - 1) after r round
        ends, with E = 1, or r + 1 when k0 <= -Q_T (``a_wait_charge``), and
        the counted wait at most
        2 ``BATCH_HOLD`` plus those charges (``a_wait_time``)
-     - 221
+     - 354
      - ``mtr_sched_arb_order_chk`` (``a_wait_bound``), ``mtr_sched_chk``
        (``a_wait_bound``)
    * - ``mtr_sched_issue/cover``
      - as above, quanta 1 and 16
      - cover, 56
      - a round end in its choice cycle, with both tenants requesting
-       (step 2), debt on either tenant (step 4), UL and DL ops (step 14), a
-       tile op taking a cycle from a running batch after an ADMM start, a
-       round end with a shift above zero, a turn kept by a holder that was
-       chosen before while the other tenant requests, and a checked wait
-       with a round end in it (step 15), a round end that leaves a
-       requester in debt (step 16), and 47 counted cycles without a choice
-       (step 50)
-     - 39
+       (step 2), a drain turn offered and chosen (``c_drain_chosen``, step
+       2), its hold item taking an array slot (``c_drain_held``, step 3), a
+       batch chosen behind a hold item (``c_batch_behind_hold``, step 4),
+       debt on either tenant, a round end with a shift above zero, a turn
+       kept by a holder that was chosen before while the other tenant
+       requests, and a checked wait with a round end in it (step 4), a
+       round end that leaves a requester in debt (step 5), UL and DL ops
+       (step 14), a tile op taking a cycle from a running batch after an
+       ADMM start (step 15), and 47 counted cycles without a choice (step
+       50)
+     - 18
      - ``mtr_sched_chk`` (op, prefetch and tile rules)
    * - ``mtr_sched/bmc``
      - ``TEN=2``, ``ANT=8 LAY=4``, queues of 4, ``SYMS=2``
@@ -2109,7 +2138,9 @@ top-level tests at both sizes passed with the formal checkers bound before
 the turn-credit change. Since that change only the scheduler unit test at
 both sizes (``make test-mtr_sched``, fourteen runs) has run with the new
 ``mtr_sched_arb_order_chk`` bound, and it passes. The other tests have not
-been run with it.
+been run with it. The credit reference (``a_credit_ref``) and
+``a_credit_landed`` that the drain turn added to that checker have not run
+in simulation.
 
 The arbiter properties can fail. Four copies of the RTL in ``build/``, each
 with one fault in ``mtr_sched_turn``, failed their tasks (none was
@@ -2162,6 +2193,16 @@ fixed in the RTL and each covered by a case of the scheduler unit test:
   reset now cancels the last activation stage like the ones before it, and
   the bank of a granted bind or claim is handed back.
 
+The first runs with drain offers found that two choices could come in
+consecutive cycles, a drain turn and then any item, so the second choice
+was made from credits without the raise and charge of the first.
+``mtr_sched_issue/credit`` failed ``a_credit_landed`` and
+``mtr_sched_issue/wait`` failed ``a_wait_round`` at step 3: at step 1 both
+credits were zero and tenant 1 was chosen for a drain turn of 8 with a
+round end, and at step 2 tenant 0 was chosen for a batch with a second
+round end, because its credit still showed zero instead of 1. The issue
+stage now keeps choices at least two cycles apart (``a_choice_spacing``).
+
 ``mtr_cmem/bases`` first failed on a claim of a disabled tenant in the
 cycle after the host moved its partition: the bank start registers follow
 the partition one cycle later, and a disabled tenant's admitted jobs still
@@ -2178,9 +2219,13 @@ Not proved:
   the charge in flight between a choice and its credit write, and a late
   AUTO charge between the prefetch report and its write, to the credit.
   pdr found none within ten minutes, and k-induction fails on pipeline
-  states that reset never reaches. Choices come about 13 cycles apart, so
-  at depth 36 a trace holds three choices and at depth 28 a
-  wait spans up to two choices of the other tenant. A tenant builds debt,
+  states that reset never reaches. Batches are chosen about 13 cycles
+  apart, so at depth 36 a trace holds three batch choices and at depth 28
+  a wait spans up to two batches of the other tenant. Drain turns need no
+  prefetch and can be chosen every second cycle, so the same depths hold
+  more choices when drains are offered. yices reached only step 23 of the
+  credit task and step 20 of the wait task in ten minutes with drain
+  offers, so both tasks run on bitwuzla. A tenant builds debt,
   is passed over for it and is raised by a shifted quantum within that
   (see the covers), but a turn of many choices at a large quantum is not
   reached. The ``wait`` task passed at depth 32 once, in 505 s, too close
@@ -2210,6 +2255,13 @@ Not proved:
   whatever the prefetch latency), and the op leaves two cycles after the
   promote. A one-PRB job has twelve ops, so its completion reaches the
   head of the queue at step 47.
+* The drain count in the ``mtr_sched`` runs rises only in the cycle after
+  the slot it shows goes idle. ``mtr_admm`` also raises it when a slot
+  starts draining while that slot is still busy, and that timing is not
+  in the runs. The count never reaches a drain offer within the depth of
+  the deep runs (the first batch starts at step 32), so drain turns are
+  proved in the ``mtr_sched_issue`` tasks, whose drain offers are free
+  within the offer rules.
 * Soft resets, receive reports, demapper output, prefetch faults, a full
   ring, egress or DL FIFO, and pushes of tenant 1 stay out of the deep
   runs. Their effect on the completion order is proved only to depth 16 in

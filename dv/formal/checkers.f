@@ -5,3 +5,4 @@ dv/formal/mtr_cmem_bank_chk.sv
 dv/formal/mtr_sched_cq_order_chk.sv
 dv/formal/mtr_sched_arb_order_chk.sv
 dv/formal/mtr_sched_own_chk.sv
+dv/formal/mtr_sched_item_chk.sv
