@@ -1946,11 +1946,10 @@ Proofs
 Run times are wall-clock seconds of one ``make formal`` with
 ``FORMAL_JOBS=2``, taken from its PASS lines. The 8-core machine ran other
 builds beside it (load average 9 to 16), and the times vary with that
-load. The last whole run, on the drain-turn RTL, took 11 minutes of wall
-time and its tasks 23.7 minutes in all, ten of them in
-``mtr_sched_issue/gap``, which ran out of time without the invariants of
-``mtr_sched_item_chk``. With them the task was run alone again and its
-time is the one in the table.
+load. The run on the drain-turn RTL (``make formal NUM=2 FORMAL_JOBS=2``)
+took 10.5 minutes of wall time and its tasks 16.3 minutes in all. An
+earlier run without the invariants of ``mtr_sched_item_chk`` left
+``mtr_sched_issue/gap`` undecided at 600 s.
 
 .. list-table::
    :header-rows: 1
@@ -1966,7 +1965,7 @@ time is the one in the table.
      - abc pdr, unbounded
      - against a reference queue: no overflow or underflow, count and
        flags, head data in order
-     - 4, 1
+     - 2
      - ``mtr_fifo_order_chk``, ``mtr_fifo_chk``
    * - ``mtr_cmem/partition``
      - ``TEN=2``, ``ANT=8 LAY=4``, free partitions
@@ -1976,7 +1975,7 @@ time is the one in the table.
        sub-bank is enabled outside the partition, counter pulses for the
        own tenant only, ``flt_cm_wr_ready`` low exactly on a read of the
        same sub-bank, every read answered two cycles later
-     - 3
+     - 2
      - ``mtr_cmem_part_chk``, ``mtr_cmem_chk``
    * - ``mtr_cmem/banks``
      - ``TEN=2``, ``ANT=8 LAY=4``, host changes while disabled
@@ -1985,27 +1984,27 @@ time is the one in the table.
        choice, newer bank, ready and cancel), a claim only of a bank that
        is neither building nor referenced, a bind only of a ready bank,
        never the same bank to a claim and a bind
-     - 11
+     - 2
      - ``mtr_cmem_bank_chk``
    * - ``mtr_cmem/bases``
      - as above
      - k-induction, 3 (unbounded)
      - the start returned with a granted claim or bind is the bank start of
        the tenant's current partition
-     - 3
+     - 1
      - ``mtr_cmem_bank_chk``
    * - ``mtr_cmem/data``
      - ``TEN=2``, ``ANT=4 LAY=2``
      - BMC, 8
      - a read of the word of the latest write returns its data
-     - 18
+     - 12
      - ``mtr_cmem_data_chk``
    * - ``mtr_cmem/cover``
      - ``TEN=2``, ``ANT=8 LAY=4``
      - cover, 12
      - a read fault, a claim and a bind granted together, and a claim and a
        bind granted after the host moved tenant 0's partition
-     - 2
+     - 1
      - ``mtr_cmem_part_chk``, ``mtr_cmem_bank_chk``
    * - ``mtr_sched_cq``
      - one queue of 16 entries
@@ -2013,7 +2012,7 @@ time is the one in the table.
      - against a model: ids, counts, head word, event and retire pulses;
        every reserved entry retires exactly once, in reservation order,
        with the status of its post or RESET
-     - 16
+     - 9
      - ``mtr_sched_cq_order_chk``, ``mtr_sched_cq_chk``
    * - ``mtr_sched_issue/arb``
      - ``TEN=2``, ``ANT=8 LAY=4``, any held reservations
@@ -2025,7 +2024,7 @@ time is the one in the table.
        flagged exactly in
        the choice cycle in which every requester of the class has a credit
        of zero or less (``a_round_in_choice``)
-     - 7
+     - 4
      - ``mtr_sched_arb_order_chk``, ``mtr_sched_chk`` (``a_no_idle_slot``,
        ``a_round_with_choice``)
    * - ``mtr_sched_issue/gap``
@@ -2039,7 +2038,7 @@ time is the one in the table.
        current item and the hold behind it, a current or following hold
        has 1 to ``BATCH_MAX`` slots left, and a committed item waits with
        at most PF_LEAD slots ahead (``a_item_*``)
-     - 98
+     - 99
      - ``mtr_sched_arb_order_chk``, ``mtr_sched_item_chk``
    * - ``mtr_sched_issue/credit``
      - as above, quanta 1 and 16
@@ -2055,7 +2054,7 @@ time is the one in the table.
        turn rule (holder kept while eligible, else the next eligible tenant,
        eligibility after the raise by the smallest shift), and a shift
        found at every round end
-     - 192
+     - 197
      - ``mtr_sched_arb_order_chk``, ``mtr_sched_chk`` (``a_credit_low``,
        ``a_credit_high``, ``a_round_charge``)
    * - ``mtr_sched_issue/wait``
@@ -2070,7 +2069,7 @@ time is the one in the table.
        ends, with E = 1, or r + 1 when k0 <= -Q_T (``a_wait_charge``), and
        the counted wait at most
        2 ``BATCH_HOLD`` plus those charges (``a_wait_time``)
-     - 354
+     - 385
      - ``mtr_sched_arb_order_chk`` (``a_wait_bound``), ``mtr_sched_chk``
        (``a_wait_bound``)
    * - ``mtr_sched_issue/cover``
@@ -2087,7 +2086,7 @@ time is the one in the table.
        (step 14), a tile op taking a cycle from a running batch after an
        ADMM start (step 15), and 47 counted cycles without a choice (step
        50)
-     - 18
+     - 21
      - ``mtr_sched_chk`` (op, prefetch and tile rules)
    * - ``mtr_sched/bmc``
      - ``TEN=2``, ``ANT=8 LAY=4``, queues of 4, ``SYMS=2``
@@ -2096,7 +2095,7 @@ time is the one in the table.
        gets exactly one entry, in order), the issue checker, an ADMM batch
        never started on a busy slot, bank references released only by
        their holder and at most four per tenant
-     - 61
+     - 68
      - ``mtr_sched_cq_order_chk``, ``mtr_sched_arb_order_chk``,
        ``mtr_sched_own_chk``, ``mtr_sched_chk``
    * - ``mtr_sched/deep_est``
@@ -2104,14 +2103,14 @@ time is the one in the table.
      - BMC, 24
      - the same properties as ``mtr_sched/bmc`` on the traces of the EST
        flow
-     - 39
+     - 26
      - as above
    * - ``mtr_sched/deep_ops``
      - harness, ops flow, queues of 2, ``SYMS=1``
      - BMC, 48
      - the same properties through the first job's ops and its completion,
        with a second job pushed beside it
-     - 126
+     - 105
      - as above
    * - ``mtr_sched/cover_est``
      - as ``deep_est``
@@ -2119,7 +2118,7 @@ time is the one in the table.
      - an admission (step 9), an aborted completion (step 14), UL and DL
        binds with their packets opened (step 16) and an OK completion of an
        EST job at the head of the queue (step 19)
-     - 23
+     - 13
      - ``mtr_sched_chk`` (completion accounting)
    * - ``mtr_sched/cover_ops``
      - as ``deep_ops``, pinned job
@@ -2127,7 +2126,7 @@ time is the one in the table.
      - a UL op and a DL op (step 32), a tile op taking a cycle from a
        running ADMM batch (step 33), and UL and DL OK completions at the head
        of the queue after the job's last op (step 47)
-     - 56
+     - 34
      - ``mtr_sched_chk`` (op, prefetch and completion rules)
 
 Results
