@@ -137,7 +137,10 @@ below).
 | 100 MHz DL-only ZF tenant beside a 100 MHz MMSE tenant draining 1,000 vectors, 10% TREADY low | ZF output identical to its run alone, no OVERFLOW | passes; layer-ring peak 79 of its bound 526 (61 alone) | `make test` (dl_zf_beside_mmse) |
 | two 100 MHz tenants at 16 layers and 256-QAM, one with a consumer that returns a credit at most every 8 cycles | the other tenant identical to its run alone, no OVERFLOW | passes; its last LLR 8,529 to 8,536 cycles after the first subcarrier (8,511 to 8,515 alone) | `make test` (egress_share) |
 | turn-credit arbiter: RSV 20, quantum one, debt, disable with admitted jobs, refused enable, ZF at the slot boundary, late AUTO charge, choice in the strobe cycle | each passes against the model and fails on the batch arbiter | 8 of 8 at both sizes | `make test` (arb_*) |
-| one ADMM (K = 3) and one MMSE 100 MHz carrier, 10% TREADY low, MMSE reservation 3,744 beside 5,800 | 11,400 cycles | 11,129 to 11,189 cycles over three symbols | `make test` (admm_mmse_mix) |
+| drain turns: an AUTO tenant beside an admitted MMSE backlog that stays back to back longer than the drain bound | drain wait within the model's bound, LLRs exact, no deadline miss | 632 cycles against 2,320 at full size, 1,256 against 4,158 at 8 x 4 (8,900 and 8,120 before the drain turns) | `make test` (arb_auto_drain) |
+| drain turns: late AUTO batch beside an MMSE tenant (8 x 4), a job end with both slots draining (full size) | within the model's bound | 584 against 3,657 (7,160 before); 341 against 4,590 (8,189 before) | `make test` (arb_auto_late_mmse, arb_drain_job_end) |
+| ring at shifted round ends: 50 + 40 + 30 + 20 MHz at RSV 1,632, 1,312, 992 and 736 (one short quantum), rings at the host page's smallest, 10% TREADY low | no OVERFLOW, no deadline miss, peaks within the model's bound | passes at both sizes; peaks 96, 96, 96 and 61 of 445, 397, 348 and 298 at full size | `make test` (arb_shift_ring) |
+| one ADMM (K = 3) and one MMSE 100 MHz carrier, 10% TREADY low, MMSE reservation 3,776 beside 5,856 (with the drain term) | 11,400 cycles | 11,129 to 11,189 cycles over three symbols; ADMM ring peak 390 of its bound 891 | `make test` (admm_mmse_mix) |
 | fixed-point MMSE symbol error against double precision, 2,000 i.i.d. Rayleigh 64x16 channels (bit-accurate model) | at least 38 dB below signal | 67.9 dB below signal | `make test-accuracy` |
 | uncoded 64-QAM BER at 1e-3, fixed point against double precision, MMSE (bit-accurate model) | within 0.3 dB | 0.05 dB (5.86 dB against 5.81 dB) | `make test-accuracy` |
 | the same for ADMM at K = 3 against double-precision ADMM | within 0.3 dB | 0.03 dB (5.85 dB against 5.82 dB); ADMM against MMSE +0.01 dB | `make test-accuracy` |
