@@ -297,6 +297,14 @@ Limitations:
   bank holds the ADMM groups of the EST job's budget, so a budget lowered
   between the two lets a job drain more than its term, and
   `cfg_commit_auto` fails on the scheduler checker's `a_drain_counted`.
+- A drain turn chosen after `sym_stb` is charged to the deficit of the
+  next interval, although admission counted it in the interval of its
+  job, so that interval's reserved share can fall short by up to two drain
+  turns (96 cycles at the full size). No test measures it.
+- The issue stage lets at most one drain turn wait behind the current item,
+  and the specification states that current item and turn together hold
+  at most `PF_LEAD` + 1 slots. The checkers assert the wait bound and the
+  choice spacing, but no assertion checks that sum directly.
 - `model-ring` fails (known failure). An ADMM K = 3 carrier (RSV 5,856)
   beside an MMSE tenant (RSV 3,776) that pushes without pause peaks at
   1,118 ring entries in the model's cycle simulation, against the model's
