@@ -154,7 +154,7 @@ below).
 | 100 + 40 + 40 + 20 MHz at 256-QAM, ADMM on the 20 MHz tenant, 10% TREADY low, 3 symbols: ring peak of the 100 MHz tenant | within its bound of 778 | 131 entries | `make test` (mix4) |
 | deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 39 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`, M03, M14, M21 and M27 put back): 31 killed, 6 proved equivalent by eqy, 2 waived, 1 left the table because its line is gone | `make mutants` |
 | full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | `mtr_top` with the eleven unit abstracts of the earlier RTL: setup +106.0 ps WC and +942.8 ps BC, worst path between units +1,301.7 ps, hold +6.1 / +15.0 ps; every unit's register paths pass, also in `mtr_sched` (+916.1 ps), `mtr_csr` (+2,033.2 ps) and `mtr_io` (+1,002.3 ps) after the arbiter revision; port-to-port paths of five units fail only their half-period unit budgets, two macro holds miss at unit level; `mtr_top` not timed again (`syn/README.md`) | `make synth` |
-| layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4 | no negative setup or hold slack, every net routed, no router DRC violation | five runs closed, each holding its unit's worst register path at the layout size: `mtr_gram_zf_layout` (setup +1,217.6 / +1,356.9 ps, hold +44.7 / +0.6 ps), `mtr_apply_out_layout` (+64.5 / +827.7, +48.5 / +27.6), `mtr_demap_param_layout` (+1,071.0 / +1,306.1, +58.4 / +25.5), `mtr_dlout_out_layout` (+1,022.5 / +1,265.6, +58.1 / +11.7) and `mtr_ldl_scale_layout` (+198.7 / +884.4, +60.3 / +26.9), 0 unrouted, 0 DRC; `mtr_csr_host_layout` missed setup in its first attempt (-191.0 / -84.0); the other units have no closed run (`syn/README.md`) | `make pnr-report` |
+| layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4 | no negative setup or hold slack, every net routed, no router DRC violation | six runs closed, each holding its unit's worst register path at the layout size: `mtr_gram_zf_layout` (setup +1,217.6 / +1,356.9 ps, hold +44.7 / +0.6 ps), `mtr_apply_out_layout` (+64.5 / +827.7, +48.5 / +27.6), `mtr_demap_param_layout` (+1,071.0 / +1,306.1, +58.4 / +25.5), `mtr_dlout_out_layout` (+1,022.5 / +1,265.6, +58.1 / +11.7) `mtr_ldl_scale_layout` (+198.7 / +884.4, +60.3 / +26.9) and `mtr_csr_host_layout` in its second attempt (+944.9 / +1,213.0, +41.7 / +16.8), 0 unrouted, 0 DRC; the other units have no closed run (`syn/README.md`) | `make pnr-report` |
 | layout-size netlists of the units in six groups inside the RTL of the others, `mmse_layers` in every group, `admm_iters` and `dl_layers` beside `mtr_io`, `mtr_admm` and `mtr_dlout`, in Verilator | passes | five groups pass (ten units); the `mtr_filt` group has not finished its build | `make test-gate` |
 | the same groups from unknown state through reset in Icarus | every control output known from the first cycle after reset | all six groups pass | `make test-gate-x` |
 | line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.4% of lines, 98.5% of branches, every cover point | `make coverage` |
@@ -191,7 +191,8 @@ Not built or not run yet:
   `2be8e83`) and `mtr_ldl_scale_layout` (41,156 cells, setup +198.7 ps at
   WC, RTL `fc028c9`). `mtr_csr_host_layout` missed setup in its first attempt
   (-191.0 ps at WC on a port-to-port path whose budget the SDC did not yet
-  state; all five are in it now). `mtr_admm_small` (43,898 cells with 6,018 hold buffers, 42
+  state) and closed in its second with all five budgets (16,408 cells,
+  setup +944.9 ps at WC, RTL `e239522`). `mtr_admm_small` (43,898 cells with 6,018 hold buffers, 42
   macros) finished its first detailed-routing pass after 1 h 39 min at
   14.4 GB with 6,422 violations left and was stopped in the second, which
   could not finish in the time left, so it is not an attempt. It needs a run with more

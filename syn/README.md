@@ -429,7 +429,7 @@ tree):
 | `mtr_dlout` | 127,302 | `u_out/dlo_io_vec[235]` to `u_out/power_s4[255]`, +1,565.4 ps, 32 | none | `mtr_dlout_out_layout` (31,712 cells in the unit's synthesis, 32,496 alone), closed |
 | `mtr_demap` | 103,044 | `u_param/g_lane[1].mu_h1[1]` to `u_param/g_lane[1].prod_dly[0][28]`, +1,494.7 ps, 33 | none | `mtr_demap_param_layout` (26,632 cells; the same path is in `u_admm_param`) |
 | `mtr_io` | 76,765 | `u_out.u_egress/used[46]` to `u_out.u_pack/partial[235]`, +1,779.3 ps, 28 | 196 `fakeregfile_128x64` (rings, egress banks, DL queue) | `mtr_io_out_layout` (32,892 cells with the 96 macros of the egress banks), not laid out yet (below) |
-| `mtr_csr` | 77,506 | `u_host/csr_host_rate[3]` to `u_host/u_check/share_s3[16]`, +1,997.8 ps, 21 | none | `mtr_csr_host_layout` (14,063 cells) |
+| `mtr_csr` | 78,765 | `u_host/csr_host_rate[3]` to `u_host/u_check/ring_s5[20]`, +1,995.2 ps, 21 (RTL `e239522`, with the doubled share check) | none | `mtr_csr_host_layout` (14,063 cells), closed in its second attempt |
 | `mtr_sched` | 125,382 | `u_jobs/g_ten[2].u_ten.cand_dl` to `u_jobs/g_ten[3].u_ten.u_ul/debt[17]`, +1,197.9 ps, 42 | charge table (two `fakeregfile_128x64`) | none. The path runs from one tenant's registered offer through the arbiter of `mtr_sched_issue` to another tenant's debt in `mtr_sched_jobs`, so a sub-block that holds it needs the offers, the arbiter and the debts in one module |
 | `mtr_admm` | 64,704 (earlier run) | not taken | 42 `fakeregfile_128x64` at the small size | `mtr_admm_small` (the whole unit at its small size) |
 | `mtr_cmem` | 9,026 (earlier run) | whole unit | eight `fakeram7_64x256` | `mtr_cmem_layout` (the whole unit) |
@@ -540,7 +540,13 @@ differ only in constants that these units do not use. `mtr_csr_host_layout` (RTL
 cores) and `mtr_dlout_out_layout` (RTL `2be8e83`, four cores) ran beside `mtr_admm_small` and
 eight RTL and test jobs, at a load of 10 to 19. `mtr_ldl_scale_layout` (RTL `fc028c9`, four
 cores) ran alone among the layout runs, beside the RTL and test jobs of other work at a load of
-13 to 16, and took 66.7 min of wall time.
+13 to 16, and took 66.7 min of wall time. The second attempt of `mtr_csr_host_layout` (RTL `e239522`, the
+drain turns and the doubled share check of the host page, six cores) ran alone among the layout
+runs beside a two-core CI run and took 14.4 min of wall time. The same commit's `make synth-unit
+SYN_TOP=mtr_csr SYN_SIZE=layout` puts the unit's worst register path inside the sub-block (the
+row of `mtr_csr` above), and `make pnr-report` checks its five port-to-port budgets, which come
+from the unit run of `59f4bff` whose host-path files differ from this commit only in the check
+stage.
 
 | unit | run | what the run leaves out | cells | area (um²) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | DRC | flow time | peak memory |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -549,6 +555,7 @@ cores) ran alone among the layout runs, beside the RTL and test jobs of other wo
 | `mtr_demap` | `mtr_demap_param_layout` | the layer datapaths, the ADMM parameter unit (the same module) and the header path | 26,299 | 3,526.7 | 40.5% | +1,071.0 / +1,306.1 | +58.4 / +25.5 | 0 | 0 | 88.1 min | 7.6 GB |
 | `mtr_ldl` | `mtr_ldl_scale_layout` | the elimination (row reads, operand stage, complex multipliers and write-back arithmetic), the pivot floor with its per-layer store, the rounding of the L^H row, and the control and output | 41,156 | 5,060.8 | 42.2% | +198.7 / +884.4 | +60.3 / +26.9 | 0 | 0 | 65.7 min | 12.1 GB |
 | `mtr_dlout` | `mtr_dlout_out_layout` | the gain select and gain products, the power sums, reports, clip counters and read port | 33,204 | 3,910.0 | 40.8% | +1,022.5 / +1,265.6 | +58.1 / +11.7 | 0 | 0 | 63.6 min | 9.5 GB |
+| `mtr_csr` | `mtr_csr_host_layout`, second attempt | the tenant pages and event logs, the APB decode and read mux | 16,408 | 2,167.4 | 43.3% | +944.9 / +1,213.0 | +41.7 / +16.8 | 0 | 0 | 13.5 min | 6.3 GB |
 | `mtr_csr` | `mtr_csr_host_layout`, first attempt | the tenant pages and event logs, the APB decode and read mux | 16,391 | 2,168.0 | 43.5% | -191.0 / -84.0 | +32.4 / +17.0 | 0 | 0 | 125.1 min | 5.2 GB |
 | `mtr_admm` | `mtr_admm_small` | three of the four tiles (one tile at 4 x 4) | 43,898 after clock-tree synthesis | | | no setup miss after global routing | no hold violation after global routing (6,018 hold buffers) | | | stopped | 14.4 GB in detailed routing |
 
@@ -560,7 +567,7 @@ The first attempt of `mtr_csr_host_layout` misses setup at `host_wdata[1]` to `h
 had only `host_word` to `host_rdata`, the path that led the sub-block's own synthesis report.
 The four other port-to-port paths of the sub-block were found afterwards with OpenSTA (every
 path from an input port to an output port of its synthesis) and are in the table above, so the
-second attempt runs with all five.
+second attempt ran with all five and closed.
 
 `mtr_admm_small` was resumed from its global-routing result of the earlier run (the unit's
 files are unchanged). Its first detailed-routing pass took 1 h 39 min at up to 14.4 GB and left
