@@ -157,7 +157,7 @@ below).
 | layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4 | no negative setup or hold slack, every net routed, no router DRC violation | six runs closed, each holding its unit's worst register path at the layout size: `mtr_gram_zf_layout` (setup +1,217.6 / +1,356.9 ps, hold +44.7 / +0.6 ps), `mtr_apply_out_layout` (+64.5 / +827.7, +48.5 / +27.6), `mtr_demap_param_layout` (+1,071.0 / +1,306.1, +58.4 / +25.5), `mtr_dlout_out_layout` (+1,022.5 / +1,265.6, +58.1 / +11.7) `mtr_ldl_scale_layout` (+198.7 / +884.4, +60.3 / +26.9) and `mtr_csr_host_layout` in its second attempt (+944.9 / +1,213.0, +41.7 / +16.8), 0 unrouted, 0 DRC; the other units have no closed run (`syn/README.md`) | `make pnr-report` |
 | layout-size netlists of the units in six groups inside the RTL of the others, `mmse_layers` in every group, `admm_iters` and `dl_layers` beside `mtr_io`, `mtr_admm` and `mtr_dlout`, in Verilator | passes | five groups pass (ten units); the `mtr_filt` group has not finished its build | `make test-gate` |
 | the same groups from unknown state through reset in Icarus | every control output known from the first cycle after reset | all six groups pass | `make test-gate-x` |
-| line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.4% of lines, 98.5% of branches, every cover point | `make coverage` |
+| line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.3% of lines, 98.3% of branches, every cover point | `make coverage` |
 | SymbiYosys proofs and covers at two tenants: scheduler completion order and ownership, arbitration and wait bound, coefficient-memory partition, bank starts and banks, FIFO | every proof passes | 18 of 18 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
 
 The RTL is bit-matched against the same model by the unit tests of
@@ -232,14 +232,16 @@ Not built or not run yet:
   for `mtr_cmul`, a 9% spread of `mtr_apply`'s area and 60 ps of its
   worst slack). The operand paths of `mtr_apply` keep 166 ps of margin
   before placement, and one `io_ap_lvec` bit reaches 64 multipliers.
-- CI time was not taken on an idle machine. The last fresh-clone
-  `.ci/run` with an empty HOME (lint, test, elab, formal with 18 proofs,
-  coverage and mutants) ran on the 8-core machine with nothing else
-  running: 282 passed, 0 failed, 0 known failures in 29.8 minutes of wall
-  time (200 CPU minutes, 3.3 GB peak), with 99.4% of lines and 98.5% of
-  branches covered. It ran on the tree before the last commit, which
-  touches only the README. On 2 cores we expect about 100 minutes from the
-  CPU time, which has not been checked.
+- CI time on two cores: a fresh-clone `.ci/run` with an empty HOME,
+  restricted to two cores with `taskset -c 0,1`, on `e239522` passed
+  (297 passed, 0 failed, 5 known failures, formal 18 of 18, mutants as in
+  their table) in 38.4 minutes of wall time and 75.8 CPU minutes, at a
+  peak of 3.4 GB, with 99.3% of lines and 98.3% of branches covered and
+  every cover point hit. The other six cores ran a layout run meanwhile.
+  Later commits touch only the README and `syn/README.md`. The last
+  eight-core figure is from the tree before the drain turns and the shared
+  builds (29.8 minutes of wall time, 200 CPU minutes, on `5e17ada`), and
+  this tree was not run on eight cores.
 - Formal: the whole scheduler is proved only to a bound. With the full
   environment `mtr_sched/bmc` ends at depth 16 (admissions, aborts and
   activations, no array op). Array, tile and DL ops and UL and DL OK
