@@ -2871,12 +2871,14 @@ Run time
 In ``make ci`` the mutant stage builds and runs nothing before its rows.
 Each top-level row verilates its copy of the full-size ``mtr_top`` (about a
 CPU minute), compiles the C++ files that its fault changed, links and runs
-its one test. Most faults change one to four of the 110 generated files.
-A fault that reorders Verilator's output recompiles most of them: M06, M12
-and M28 recompiled all 110 files and M29 62, about 7 CPU minutes each with
-one compile job. The unit rows rebuild two unit testbenches each.
+its one test. The full-size top is verilated without Verilator's DFG pass,
+which numbered its temporaries across the whole design, so that a one-line
+fault changes only the files that hold the line: of the 26 top-level rows
+4 still recompile most files, against 10 with the pass. The generated C++
+is compiled at -O1, the Verilator runtime objects and the reference model
+library come from ccache and from one build of the model, and each mutant
+copy reuses them. The unit rows rebuild two unit testbenches each.
 
-We measured the rows on the shared 8-core machine under a load of 20 to 35
-from the other jobs on it, with ``MUTANT_JOBS=2``, so the wall times there
-are three to four times those of an idle machine. The figures are in the
-README's CI notes.
+With these builds the mutant stage took about 21 CPU minutes, against 33
+before, measured with ``/usr/bin/time`` on a loaded 8-core machine. The
+wall time of the whole CI run on two cores is in the README's CI notes.
