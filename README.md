@@ -192,11 +192,11 @@ Not built or not run yet:
   WC, RTL `fc028c9`). `mtr_csr_host_layout` missed setup in its first attempt
   (-191.0 ps at WC on a port-to-port path whose budget the SDC did not yet
   state) and closed in its second with all five budgets (16,408 cells,
-  setup +944.9 ps at WC, RTL `e239522`). `mtr_admm_small` (43,898 cells with 6,018 hold buffers, 42
-  macros) finished its first detailed-routing pass after 1 h 39 min at
-  14.4 GB with 6,422 violations left and was stopped in the second, which
-  could not finish in the time left, so it is not an attempt. It needs a run with more
-  router threads. `mtr_io_out_layout` has not started: like
+  setup +944.9 ps at WC, RTL `e239522`). `mtr_admm_small` on the drain-turn RTL (44,736 cells, RTL
+  `e239522`) reached finish with every net routed and no DRC violation but
+  missed setup at WC by 18.9 ps on the input path from `csr_ten_rst` to
+  the new net drain count. That is its first attempt, and the second needs
+  the count cleared from a registered copy of the reset. `mtr_io_out_layout` has not started: like
   `mtr_cmem_layout` and a run of `mtr_sched`, it has a port-to-port path
   whose budget must come from `make synth-top` on the current RTL. `mtr_sched` has no sub-block that
   holds its worst path (from one tenant's offer through the arbiter to

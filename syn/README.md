@@ -557,6 +557,7 @@ stage.
 | `mtr_dlout` | `mtr_dlout_out_layout` | the gain select and gain products, the power sums, reports, clip counters and read port | 33,204 | 3,910.0 | 40.8% | +1,022.5 / +1,265.6 | +58.1 / +11.7 | 0 | 0 | 63.6 min | 9.5 GB |
 | `mtr_csr` | `mtr_csr_host_layout`, second attempt | the tenant pages and event logs, the APB decode and read mux | 16,408 | 2,167.4 | 43.3% | +944.9 / +1,213.0 | +41.7 / +16.8 | 0 | 0 | 13.5 min | 6.3 GB |
 | `mtr_csr` | `mtr_csr_host_layout`, first attempt | the tenant pages and event logs, the APB decode and read mux | 16,391 | 2,168.0 | 43.5% | -191.0 / -84.0 | +32.4 / +17.0 | 0 | 0 | 125.1 min | 5.2 GB |
+| `mtr_admm` | `mtr_admm_small`, first attempt on the drain-turn RTL | three of the four tiles (one tile at 4 x 4) | 44,736 | 12,967.1 | 42.1% | -18.9 / +808.0 | +50.8 / +21.1 | 0 | 0 | 32.1 min | 16.7 GB |
 | `mtr_admm` | `mtr_admm_small` | three of the four tiles (one tile at 4 x 4) | 43,898 after clock-tree synthesis | | | no setup miss after global routing | no hold violation after global routing (6,018 hold buffers) | | | stopped | 14.4 GB in detailed routing |
 
 The worst setup path of `mtr_ldl_scale_layout` at WC is the diagonal regularization add from the
@@ -568,6 +569,14 @@ had only `host_word` to `host_rdata`, the path that led the sub-block's own synt
 The four other port-to-port paths of the sub-block were found afterwards with OpenSTA (every
 path from an input port to an output port of its synthesis) and are in the table above, so the
 second attempt ran with all five and closed.
+
+The first attempt of `mtr_admm_small` on the RTL with the drain turns (RTL `e239522`, six
+cores, alone among the layout runs beside a two-core CI run, 32.9 min of wall time) misses setup
+at WC by 18.9 ps on the input path from `csr_ten_rst[2]` to `u_drain/adm_sch_drain_cnt[10]`: the
+soft reset clears the tenant's net drain count through the count logic, within the half-period
+input budget. A fix is to clear the count from a registered copy of the reset, once the
+scheduler's drain offer is shown to stay off for the extra cycle. It is not made yet, so the
+second attempt is left.
 
 `mtr_admm_small` was resumed from its global-routing result of the earlier run (the unit's
 files are unchanged). Its first detailed-routing pass took 1 h 39 min at up to 14.4 GB and left
