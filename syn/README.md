@@ -500,18 +500,24 @@ the current RTL. No port has a register added in place of a budget so far.
 
 ### Clock insertion at the ports
 
-In the chip every port faces a register of a neighbouring unit on the same clock tree, so
-`constraint.sdc` launches every input and captures every output 120 ps after the ideal edge in
-the layout runs (`SYN_LAYOUT_RUN`, set by `make pnr`), on the -min and the -max budget alike.
-The figure is the mean register insertion delay of `mtr_io_dlq_layout` after clock-tree
-synthesis, 144 to 161 ps at WC and 79 to 86 ps at BC. One figure serves both corners, so a port
-is up to about 40 ps off the real tree at each. Synthesis keeps ideal clocks and the unshifted
-budgets.
+In the chip every port faces a register of a neighbouring unit on the same clock tree. In the
+layout runs (`SYN_LAYOUT_RUN`, set by `make pnr`) `constraint.sdc` therefore launches every input
+and captures every output after the register insertion delay of the tree, which the
+`mtr_io_dlq_layout` run measured after clock-tree synthesis as 144 to 161 ps at WC and 79 to
+86 ps at BC. Each check takes the end of the range that is worst for it:
 
-The shift cut the hold repair of the unit runs. `mtr_admm_small` needed 6,018 hold buffers
-after clock-tree synthesis (9,748 before, worst hold -384.3 ps at `u_wb/x_box`, an internal
-path from the macro outputs), `mtr_apply_tile_small` 273, `mtr_gram_norm_layout` 1,653 and
-`mtr_sched_ten_layout` 146.
+| port delay | check | sign-off at WC (ps) | sign-off at BC (ps) | flow (ps) |
+|---|---|---|---|---|
+| input -max | setup, latest launch | +161 | +86 | +161 |
+| input -min | hold, earliest launch | +144 | +79 | +79 |
+| output -max | setup, earliest capture | -144 | -79 | -144 |
+| output -min | hold, latest capture | -161 | -86 | -86 |
+
+The flow has one set of port delays for both corners, so it repairs with the figures of the
+corner where each check is tight: setup with the WC figures and hold with the BC figures (last
+column). `signoff.tcl` then sets each corner's own figures before it times that corner, so the
+sign-off slacks of `make pnr-report` are the slacks with the tree of the corner they are reported
+for. Synthesis keeps ideal clocks and the unshifted budgets.
 
 ### Flow settings
 
