@@ -1,8 +1,8 @@
 The coefficient memory (``mtr_cmem``) holds the filter records of every
 tenant. It is ``CMEM_DEPTH`` words of ``CMEM_W`` bits (8,192 words of 1,024
-bits at full size), built from ``CMEM_SUBS`` single-port sub-banks of
-``CMEM_SUB_DEPTH`` words (32 sub-banks of 256 words at full size, 8 of 128 in
-the layout build). Word address ``a`` is placed in sub-bank
+bits at full size, 256 words of 256 bits in the layout build), built from
+``CMEM_SUBS`` single-port sub-banks of ``CMEM_SUB_DEPTH`` words (32 sub-banks
+of 256 words at full size, 8 of 32 in the layout build). Word address ``a`` is placed in sub-bank
 ``a mod CMEM_SUBS`` at row ``a / CMEM_SUBS``, so consecutive words of a record
 fall in different sub-banks.
 
