@@ -4,12 +4,14 @@ The block has one APB slave with 32-bit data. The host page sits at
 0x0000 and tenant t's page at 0x1000 * (t + 1). Bits [1:0] of ``paddr`` are
 ignored. An access completes with ``pready`` high in the second cycle of
 the access phase (one wait state), with three exceptions. A write to ``DESC2``
-completes when the scheduler has validated the descriptor. A write to
+completes when the scheduler has validated the descriptor, with exactly
+eight wait states. A write to
 ``SYM_CYCLES``, or to ``TEN_EN`` that sets a bit, completes after the host
 checks with exactly seven wait states. A read of ``DL_CLIP_a`` or
 ``DL_POWER_a`` completes one cycle later than others (two wait states),
 because the request to ``mtr_dlout`` is registered before it leaves the
-block. A read of an offset that no
+block. A read returns the value that the register holds in the first cycle
+of the access phase. A read of an offset that no
 table below lists returns zero, and a write to it is ignored. Neither raises
 ``pslverr``. Bits not listed in a register read as zero.
 
@@ -86,12 +88,13 @@ Host page
      - CMEM_BASE
      - RW
      - 0
-     - first cmem word of tenant t
+     - [13:0] first cmem word of tenant t ([8:0] in the layout build)
    * - 0x044 + 0x40 t
      - CMEM_LIMIT
      - RW
      - 0
-     - first cmem word after tenant t's partition
+     - [13:0] first cmem word after tenant t's partition ([8:0] in the layout
+       build)
    * - 0x048 + 0x40 t
      - AING_BASE
      - RW
@@ -116,12 +119,12 @@ Host page
      - EGR_BASE
      - RW
      - 0
-     - first egress beat of tenant t
+     - [12:0] first egress beat of tenant t
    * - 0x05C + 0x40 t
      - EGR_SIZE
      - RW
      - 0
-     - egress beats of tenant t
+     - [12:0] egress beats of tenant t
    * - 0x060 + 0x40 t
      - RSV
      - RW
@@ -243,6 +246,12 @@ Configuration registers (offsets 0x000 to 0x02C and the ``DL_GAIN``
 registers) are written into a shadow copy. A write of one to ``COMMIT``
 requests a commit, and at the next slot strobe every shadow value of the
 tenant at offsets 0x000 to 0x02C becomes the committed value in one cycle.
+A write lands at the end of the first cycle of its access phase, the cycle
+before ``pready``. A write whose first access cycle is the committing strobe
+cycle therefore stays in the shadow copy until the next commit, and one
+whose ``pready`` cycle is the strobe cycle is committed at that strobe. A
+write of ``COMMIT`` follows the same rule: one whose first access cycle is
+the strobe cycle or later waits for the next strobe.
 The ``DL_GAIN`` registers are copied later, at the start of the tenant's
 next DL job (see when settings are sampled). A read of a configuration
 register returns the shadow value. The committed values drive the
@@ -432,12 +441,14 @@ datapath.
      - RANK0
      - RO
      - 0
-     - user ranking, rank r in bits [4r +: 4] for r from 0 to 7
+     - user ranking, rank r in bits [4r +: 4] for r from 0 to 7, zero for
+       r >= ``LAY``
    * - 0x104
      - RANK1
      - RO
      - 0
-     - user ranking, rank r in bits [4(r - 8) +: 4] for r from 8 to 15
+     - user ranking, rank r in bits [4(r - 8) +: 4] for r from 8 to 15,
+       zero for r >= ``LAY``
    * - 0x110
      - DL_REPORT
      - RO
@@ -602,7 +613,9 @@ Each tenant has a 16-entry error log and the host page one more. An entry is
 and code positions of ``mtr_defs.vh`` (valid in bit 31, info in [30:16]).
 When the log is full a new entry is lost and ERR_COUNT bit 31 is set until
 the next read of ERR_LOG. Several events in one cycle are logged in the order
-scheduler, io, gram, ldl, cmem.
+scheduler, io, gram, ldl, cmem. The host log holds ``EL_CONFIG`` and
+``EL_LOCKSTEP`` entries. Both have code 0 and info 0, and an ``EL_LOCKSTEP``
+entry has tag 0.
 
 Soft reset timing
 ~~~~~~~~~~~~~~~~~
