@@ -369,7 +369,9 @@ are kept. The soft reset takes effect in the cycle in which the write to
 ``TEN_RST`` completes and lasts 16 cycles, while ``TEN_RST`` reads one for
 that tenant. While it
 lasts, the tenant's beats on the input streams are dropped without being
-counted and pushes to its queue are refused with ``VE_DISABLED``.
+counted and pushes to its queue are refused with ``VE_DISABLED``. A beat on
+``ul_ant_s`` or ``lay_s`` is judged by the cycle in which it is matched, one
+cycle after it is presented.
 
 Requests that meet
 ------------------
@@ -379,10 +381,14 @@ Requests that meet
 
    * - requests
      - outcome
-   * - APB write of a tenant configuration register in the cycle of a slot
-       strobe that commits
-     - the commit takes the shadow value before the write, the write lands
-       in the shadow copy and takes effect at the next committing strobe
+   * - APB write of a tenant configuration register and a slot strobe that
+       commits
+     - the write lands in the shadow copy at the end of its first access
+       cycle. When that cycle is the strobe cycle, the commit takes the value
+       before the write and the write waits for the next committing strobe.
+       When the strobe falls in the ``pready`` cycle, the write is committed.
+       A write of ``COMMIT`` whose first access cycle is the strobe cycle or
+       later waits for the next strobe
    * - cmem prefetch read and filter write on one sub-bank
      - the read is served, the write waits one cycle
    * - credit return and a beat sent on ``llr_m`` for one tenant in one
