@@ -206,8 +206,9 @@ in the cycle after an open of that tenant (the array latency is longer).
 Egress partitions
 ~~~~~~~~~~~~~~~~~
 
-The egress SRAM has ``EGR_DEPTH`` beat addresses in two banks of
-``EGR_DEPTH`` / 2 words. Beat address a is in bank a mod 2 at word a / 2.
+The egress SRAM has ``EGR_DEPTH`` beat addresses (4,096 at both sizes) in
+two banks of ``EGR_DEPTH`` / 2 words. Beat address a is in bank a mod 2 at
+word a / 2.
 A word holds the beat and its TLAST and TUSER. Tenant T's partition is the
 beat range [``egr_base_T``, ``egr_base_T`` + ``egr_size_T``) from
 ``csr_host_egr_base`` and ``csr_host_egr_size``, used as a ring like the
