@@ -346,10 +346,11 @@ fields, the group count on ``sch_gr_est_ngroups`` is G, and
 hold their values while ``sch_gr_est_act`` is high.
 
 An UL job waits at the head until the bind instant of its slot has passed,
-the tenant's EST job for that slot or an earlier one has ended and its bank
-state has been sent to ``mtr_cmem``, fewer than two UL jobs are active, and
-``io_sch_egr_room`` is at least 1. It may bind while the tenant's previous
-UL job is still receiving. It then binds (``sch_cm_bind_*``):
+no active EST job of the tenant is for that slot or an earlier one, the bank
+state of an EST job that ended has been sent to ``mtr_cmem``, fewer than two
+UL jobs are active, and ``io_sch_egr_room`` is at least 1. Without an active
+EST job it binds at the bind instant. It may bind while the tenant's
+previous UL job is still receiving. It then binds (``sch_cm_bind_*``):
 
 * No bank: the job ends with NOT_READY.
 * A bank whose kind, layers, mask or bundle differ from the job, or whose
@@ -431,7 +432,10 @@ offer is never ready. A 48-vector 256-QAM batch of 16 layers needs 72 beats
 plus ``EGR_SLACK``, which a partition of 64 beats never has. Its job then
 issues no further batch and ends with DEADLINE at its deadline, and egress
 never overflows. The host must therefore size each partition for the
-largest batch of its tenant.
+largest batch of its tenant, with at least floor(6 v w / W_B) +
+``EGR_SLACK`` + 2 beats, rounded up to an even size because bit 0 of the
+size is ignored. The 2 are for the two packets that a tenant can hold open,
+each of which keeps one beat.
 
 The issue stage holds its items in the order in which they were chosen:
 the current item, which is issuing, at most one drain turn that follows it
@@ -1282,5 +1286,7 @@ Requests that meet
    * - completion posted and the pop of the same tenant in one cycle
      - the pop removes the old head, the new entry becomes visible later
    * - ``sym_stb`` and a push in flight
-     - the window and the interval are those of the cycle after
-       ``csr_sch_push_valid``
+     - the window and the interval are those of the ``csr_sch_push_valid``
+       cycle, the second access cycle of the ``DESC2`` write. A strobe
+       counts for the push when it comes no later than the first access
+       cycle, and a strobe from the second access cycle on does not
