@@ -74,10 +74,17 @@ make mutants   # deliberate one-line RTL faults, each on its own copy of rtl/
 ```
 
 CI runs `.ci/run`, which installs what the flow needs and then calls
-`make ci`. `make test` runs every top-level test at full size and again at
-8 antennas and 4 layers (all but the four two-carrier latency tests, whose
-carriers do not fit that size), with the formal checkers bound beside the
-RTL ones. Every build and run of `make test` shares `nproc` job slots
+`make ci`. `make test` runs the top-level tests at full size and again at
+8 antennas and 4 layers, with the formal checkers bound beside the RTL
+ones. Four drain-turn tests (`arb_auto_late_mmse`, `arb_drain_reset`,
+`arb_admm_cover` and `arb_drain_egress`) and the `isolation_drain`
+scenarios run at 8 antennas and 4 layers only. Seven tests run at full size
+only: the two-carrier tests `throughput2`, `throughput2_burst`,
+`arrival_profiles`, `admm_mmse_mix`, `dl_zf_beside_mmse` and
+`egress_share`, whose carriers do not fit the smaller coefficient memory,
+and `arb_drain_job_end`, whose case needs an MMSE backlog that outlasts two
+drain turns, more than the 2,048 ring entries and 16 queued jobs hold at
+that size. Every build and run of `make test` shares `nproc` job slots
 (`NUM`), the longest top-level tests first. `make ci` runs lint, test, elab
 and formal side by side in those slots. Coverage then merges the data that
 the test runs wrote, because the layout-size top and the unit testbenches
@@ -133,7 +140,7 @@ below).
 | last LLR after the first subcarrier, two 100 MHz MMSE carriers, 256-QAM, interleaved at the FFT rate, 10% TREADY low, 14 symbols | 11,400 cycles | 11,027 to 11,174 cycles | `make test-throughput2-slot` |
 | the same, each symbol in one burst at one vector per cycle | 11,400 cycles | 11,009 to 11,151 cycles | `make test-throughput2-slot` |
 | isolation: tenant B bit-identical to B alone, no deadline miss, every batch within the reserved-share bound (8 antennas, 4 layers) | 200 of 200 scenarios | 200 of 200, smallest margin to the bound 2,739 cycles; also 100 of 100 of the four-tenant mix and 100 of 100 of the ADMM mix at 8 x 4, and 20 of 20 of the ADMM mix at full size (smallest margin 2,434 cycles) | `make test-isolation` |
-| 100 MHz MMSE tenant beside 40 + 40 + 20 MHz tenants at ADMM and AUTO, K = 8, rings at the host page's smallest, 10% TREADY low, 14 symbols | no OVERFLOW, no deadline miss, the 100 MHz tenant exact | passes at both sizes; ring peak of the 100 MHz tenant 179 of its bound 692 (ADMM on all three) and 119 of 704 (AUTO) | `make test-isolation-admm-slot` |
+| 100 MHz MMSE tenant beside 40 + 40 + 20 MHz tenants at ADMM and AUTO, K = 8, rings at the host page's smallest, 10% TREADY low, 14 symbols | no OVERFLOW, no deadline miss, the 100 MHz tenant exact | passes at full size, the only size the target runs, on the tree before the drain turns; ring peak of the 100 MHz tenant 179 of its bound 692 (ADMM on all three) and 119 of 704 (AUTO) | `make test-isolation-admm-slot` |
 | 100 MHz DL-only ZF tenant beside a 100 MHz MMSE tenant draining 1,000 vectors, 10% TREADY low | ZF output identical to its run alone, no OVERFLOW | passes; layer-ring peak 79 of its bound 526 (61 alone) | `make test` (dl_zf_beside_mmse) |
 | two 100 MHz tenants at 16 layers and 256-QAM, one with a consumer that returns a credit at most every 8 cycles | the other tenant identical to its run alone, no OVERFLOW | passes; its last LLR 8,529 to 8,536 cycles after the first subcarrier (8,511 to 8,515 alone) | `make test` (egress_share) |
 | turn-credit arbiter: RSV 20, quantum one, debt, disable with admitted jobs, refused enable, ZF at the slot boundary, late AUTO charge, choice in the strobe cycle | each passes against the model and fails on the batch arbiter | 8 of 8 at both sizes | `make test` (arb_*) |
