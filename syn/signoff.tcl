@@ -34,10 +34,12 @@ puts $report "cells $cells"
 puts $report [format "area_um2 %.1f" $area]
 puts $report [format "utilization_pct %.1f" [expr { 100.0 * $area / $core_area }]]
 puts $report "unrouted $unrouted"
-# Each corner is timed with the clock insertion of its own tree at the ports.
+# Each corner is timed with the clock insertion of its own tree at the ports. The flow does not
+# pass SDC_FILE to this step, and the SDC sits beside this script in the run's copy of syn/.
+set sdc [file join [file dirname [file normalize [info script]]] constraint.sdc]
 foreach corner $::env(CORNERS) {
   set ::mtr_signoff_corner $corner
-  source $::env(SDC_FILE)
+  source $sdc
   foreach { check delay } { setup max hold min } {
     set path [lindex [find_timing_paths -path_delay $delay -scenes $corner -sort_by_slack] 0]
     if { $path eq "" } {
