@@ -30,6 +30,17 @@ report() {
     line="$line $value"
   done
 
+  # PORT CLOCK INSERTION
+  # Sign-off times each corner with the insertion delay of its own tree at the ports, which the
+  # SDC gives only in a layout run.
+  for corner in WC BC; do
+    value=$(awk -v key=insertion_$corner '$1 == key { print $2, $3 }' $reports/6_signoff.rpt)
+    if ! [[ $value =~ ^[1-9][0-9]*\ [1-9][0-9]*$ ]]; then
+      echo "$run: sign-off at $corner without the clock insertion of the ports ($value)" >&2
+      result=1
+    fi
+  done
+
   # DETAILED ROUTE
   if [ -f $reports/5_route_drc.rpt ]; then
     drc=$(grep -c '^violation type' $reports/5_route_drc.rpt)

@@ -40,6 +40,7 @@ set sdc [file join [file dirname [file normalize [info script]]] constraint.sdc]
 foreach corner $::env(CORNERS) {
   set ::mtr_signoff_corner $corner
   source $sdc
+  puts $report "insertion_$corner $launch_early $launch_late"
   foreach { check delay } { setup max hold min } {
     set path [lindex [find_timing_paths -path_delay $delay -scenes $corner -sort_by_slack] 0]
     if { $path eq "" } {
