@@ -35,6 +35,7 @@ module mtr_sched_issue_env #(
   localparam SLOT_WORDS = (3 * LAY + 7) / 8;
   localparam [5:0] P_ADMM = REC_WORDS + 1 + SLOT_WORDS;
   localparam TILES = ANT / LAY;
+  localparam [15:0] TILE_RT = 16'd12;
   localparam SPAN_RECORD = REC_WORDS + SLOT_WORDS + 8;
   localparam SPAN_DEMAP = LAY / 2 + 12;
   localparam [15:0] SPAN = (SPAN_RECORD > SPAN_DEMAP) ? SPAN_RECORD : SPAN_DEMAP;
@@ -136,9 +137,9 @@ module mtr_sched_issue_env #(
 `endif
 
   // BATCHES OF ONE TO FOUR PRBS, DRAINS OF ONE TO BATCH_MAX SLOTS, AND THEIR COSTS
-  // A batch costs max(v, SPAN), plus its tile ops K v / TILES for an ADMM bank. The tile ops of an
-  // AUTO batch come with the offer and are charged when its record turns out ADMM. A drain turn
-  // costs its length and has no tile ops.
+  // A batch costs max(v, SPAN), plus its tile term K max(v / TILES, TILE_RT) for an ADMM bank. The
+  // tile term of an AUTO batch comes with the offer and is charged when its record turns out ADMM. A
+  // drain turn costs its length and has no tile term.
   genvar gt;
   generate
     for (gt = 0; gt < TEN; gt = gt + 1) begin : g_ten
@@ -146,8 +147,9 @@ module mtr_sched_issue_env #(
       wire [3:0] iters = cand_iter[gt*4+:4];
       wire [15:0] vectors = {10'd0, prbs, 3'd0} + {11'd0, prbs, 2'd0};
       wire [15:0] full = (vectors > SPAN) ? vectors : SPAN;
-      wire [6:0] prb_iters = {4'd0, prbs} * {3'd0, iters};
-      wire [15:0] tiles = ({6'd0, prb_iters, 3'd0} + {7'd0, prb_iters, 2'd0}) >> $clog2(TILES);
+      wire [15:0] ops = ({10'd0, prbs, 3'd0} + {11'd0, prbs, 2'd0}) >> $clog2(TILES);
+      wire [15:0] per_iter = (ops > TILE_RT) ? ops : TILE_RT;
+      wire [15:0] tiles = per_iter * {12'd0, iters};
       wire [15:0] length = cand_cost[gt*16+:16];
       always @* begin
         assume ((prbs >= 3'd1) && (prbs <= 3'd4));

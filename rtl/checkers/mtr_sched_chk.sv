@@ -343,8 +343,9 @@ module mtr_sched_chk #(
       ({24'd0, io_sch_dlq_room} + dl_both) >= {{(32 - DL_COMMIT_W) {1'b0}}, dl_commit});
 
   // RESERVED SHARE PER INTERVAL
-  // Costs are recomputed here from the offers: max(v, SPAN) plus K v / TILES tile ops for ADMM. X is
-  // the array time of an interval that no charge of that interval covers.
+  // Costs are recomputed here from the offers: max(v, SPAN) plus the tile term
+  // K max(v / TILES, TILE_RT) for ADMM. X is the array time of an interval that no charge of that
+  // interval covers.
   localparam OFFER_GAP = 8;  // cycles without an offer after a tenant's own choice
   function integer full_cost;
     input [BATCH_PRB_W-1:0] n;
@@ -356,8 +357,11 @@ module mtr_sched_chk #(
   function integer tile_ops;
     input [BATCH_PRB_W-1:0] n;
     input [ITER_W-1:0] iter;
+    integer per_iter;
     begin
-      tile_ops = (12 * n * iter + TILES - 1) / TILES;
+      per_iter = (12 * n + TILES - 1) / TILES;
+      if (per_iter < ADM_TILE_RT) per_iter = ADM_TILE_RT;
+      tile_ops = per_iter * iter;
     end
   endfunction
 

@@ -48,7 +48,7 @@ module mtr_csr_check #(
   localparam PAIRS = (TEN + 1) / 2;
 
   // RING WINDOW
-  // Cycles per counted tenant besides T: two ADMM batches of tile ops and one batch of debt.
+  // Cycles per counted tenant besides T: the tile terms of two ADMM batches and one batch of debt.
   localparam STEP_INT = 2 * TILE_MAX + COST_MAX - 1;
   localparam NEED_MAX = RING_HOLD + (TEN - 1) * STEP_INT + 2 * (TEN - 1) * ((1 << TURN_Q_W) - 1);
   localparam NEED_W = $clog2(NEED_MAX + 1);  // window in array cycles

@@ -136,9 +136,13 @@ module mtr_sched_admit #(
   localparam [SLOT_W-1:0] LAST_SLOT = 2;
   localparam [ITER_W-1:0] ITER_LAST = ITER_MAX;
   localparam BUNDLE_PRB_MAX = 16;
-  localparam TILE_W = $clog2(PRB_TILE_OPS * ITER_MAX + 1);  // tile ops per PRB
-  localparam UNIT_MAX = PRB_TILE_OPS * ITER_MAX * BUNDLE_PRB_MAX;  // tile ops of a full group
+  localparam ROUND_W = $clog2(BATCH_ROUND + 1);  // one iteration of a batch
+  localparam PART_ROUND_W = $clog2(BATCH_ROUND * BUNDLE_PRB_MAX / BATCH_PRB + 1);  // of a portion
+  localparam MID_ROUND_W = PART_ROUND_W + NGROUP_W;  // of the middle groups
+  localparam UNIT_MAX = ITER_MAX * BATCH_ROUND * BUNDLE_PRB_MAX / BATCH_PRB;  // tile term of a full group
   localparam UNIT_W = $clog2(UNIT_MAX + 1);
+  localparam [ROUND_W-1:0] ROUND_MIN = ADM_TILE_RT[ROUND_W-1:0];
+  localparam [ROUND_W-1:0] ROUND_FULL = BATCH_ROUND[ROUND_W-1:0];
   localparam FB_SLOTS = 4;  // target slots with a filter budget count
   localparam FB_SLOT_W = 2;
   localparam CM_W = CMEM_AW + 1;
@@ -154,6 +158,22 @@ module mtr_sched_admit #(
       if (rest < SPAN_COST) rest = SPAN_COST;
       if (m[BATCH_SHIFT-1:0] == {BATCH_SHIFT{1'b0}}) rest = {COST_W{1'b0}};
       portion_cost = FULL_COST * {{(COST_W - BUNDLE_PRB_W + BATCH_SHIFT) {1'b0}}, m[BUNDLE_PRB_W-1:BATCH_SHIFT]} + rest;
+    end
+  endfunction
+
+  // Iteration time of a portion of m PRBs (m at most 16): every batch counts its tile ops per
+  // iteration, and at least the tile round trip.
+  function [PART_ROUND_W-1:0] portion_round;
+    input [BUNDLE_PRB_W-1:0] m;
+    reg [ROUND_W-1:0] ops;
+    reg [ROUND_W-1:0] rest;
+    begin
+      ops  = {{(ROUND_W - BATCH_SHIFT) {1'b0}}, m[BATCH_SHIFT-1:0]} * PRB_TILE_OPS[ROUND_W-1:0];
+      rest = (ops > ROUND_MIN) ? ops : ROUND_MIN;
+      if (m[BATCH_SHIFT-1:0] == {BATCH_SHIFT{1'b0}}) rest = {ROUND_W{1'b0}};
+      portion_round = {{(PART_ROUND_W - ROUND_W) {1'b0}}, ROUND_FULL} *
+          {{(PART_ROUND_W - BUNDLE_PRB_W + BATCH_SHIFT) {1'b0}}, m[BUNDLE_PRB_W-1:BATCH_SHIFT]} +
+          {{(PART_ROUND_W - ROUND_W) {1'b0}}, rest};
     end
   endfunction
 
@@ -366,7 +386,7 @@ module mtr_sched_admit #(
   wire [CHG_W-1:0] s3_chg = chg_rdata;
   wire [CYC_W-1:0] s3_charge = (chg_valid[{s3_ten, s3_charge_idx[CHG_IDX_W-1:0]}] &&
       (s3_chg[CHG_W-1-:CHG_TAG_W] == s3_charge_idx[IDX_W-1-:CHG_TAG_W])) ? s3_chg[CYC_W-1:0] : {CYC_W{1'b0}};
-  wire [TILE_W-1:0] s3_tile = {{(TILE_W - ITER_W) {1'b0}}, s3_iter} * PRB_TILE_OPS[TILE_W-1:0];
+  wire [PART_ROUND_W-1:0] s3_group_round = portion_round(s3_bundle_prb);
   wire [COST_W-1:0] s3_words = {{(COST_W - NGROUP_W) {1'b0}}, s3_groups} * REC_WORDS[COST_W-1:0];
   wire [COST_W-1:0] s3_side = ((s3_kind == KIND_ADMM) ? {{(COST_W - NGROUP_W) {1'b0}}, s3_groups} :
       (s3_kind == KIND_AUTO) ? {{(COST_W - NGROUP_W) {1'b0}}, s3_auto_groups} : {COST_W{1'b0}}) *
@@ -431,13 +451,16 @@ module mtr_sched_admit #(
   reg [COST_W-1:0] s4_cost_last;
   reg [COST_W-1:0] s4_cost_mid;
   reg [NGROUP_W-1:0] s4_auto_groups;
-  reg [TILE_W-1:0] s4_tile;
+  reg [PART_ROUND_W:0] s4_edge_round;  // first and last portion
+  reg [MID_ROUND_W-1:0] s4_mid_round;
   reg [UNIT_W-1:0] s4_auto_unit;
   reg [COST_W-1:0] s4_bank_words;
   reg [COST_W-1:0] s4_drain;
 
   wire [COST_W-1:0] s4_base_cost = s4_cost_first + s4_cost_last + s4_cost_mid;
-  wire [COST_W-1:0] s4_tile_cost = {{(COST_W - PRB_W) {1'b0}}, s4_nprb} * {{(COST_W - TILE_W) {1'b0}}, s4_tile};
+  wire [MID_ROUND_W:0] s4_job_round = {{(MID_ROUND_W - PART_ROUND_W) {1'b0}}, s4_edge_round} + {1'b0, s4_mid_round};
+  wire [COST_W-1:0] s4_tile_cost = {{(COST_W - MID_ROUND_W - 1) {1'b0}}, s4_job_round} *
+      {{(COST_W - ITER_W) {1'b0}}, s4_iter};
   wire [COST_W-1:0] s4_auto_cost = {{(COST_W - NGROUP_W) {1'b0}}, s4_auto_groups} *
       {{(COST_W - UNIT_W) {1'b0}}, s4_auto_unit};
   /* verilator lint_off UNUSEDSIGNAL */  // halved below
@@ -641,8 +664,9 @@ module mtr_sched_admit #(
     s4_cost_last <= portion_cost(s3_m_last);
     s4_cost_mid <= s3_full_cost * s3_mid;
     s4_auto_groups <= s3_auto_groups;
-    s4_tile <= s3_tile;
-    s4_auto_unit <= {{(UNIT_W - BUNDLE_PRB_W) {1'b0}}, s3_bundle_prb} * {{(UNIT_W - TILE_W) {1'b0}}, s3_tile};
+    s4_edge_round <= {1'b0, portion_round(s3_m_first)} + {1'b0, portion_round(s3_m_last)};
+    s4_mid_round <= {{(MID_ROUND_W - PART_ROUND_W) {1'b0}}, s3_group_round} * {{(MID_ROUND_W - NGROUP_W) {1'b0}}, s3_mid};
+    s4_auto_unit <= {{(UNIT_W - PART_ROUND_W) {1'b0}}, s3_group_round} * {{(UNIT_W - ITER_W) {1'b0}}, s3_iter};
     s4_bank_words <= s3_words + s3_side;
     s4_drain <= (s3_kind == KIND_ADMM) ? {{(COST_W - BATCH_W - 2) {1'b0}}, s3_admm_drain} :
         (s3_kind == KIND_AUTO) ? s3_auto_drain : {COST_W{1'b0}};

@@ -114,7 +114,7 @@ module mtr_sched_issue #(
   // TURN CREDITS
   input wire [TEN*CYC_W-1:0] host_rsv;
   input wire [TEN*CYC_W-1:0] cand_cost;  // charge of the offer at its choice
-  input wire [TEN*CYC_W-1:0] cand_tiles;  // tile ops of the offer, charged late for AUTO
+  input wire [TEN*CYC_W-1:0] cand_tiles;  // tile term of the offer, charged late for AUTO
   output wire [TEN*CREDIT_W-1:0] turn_credit;
   output wire [TEN*TURN_Q_W-1:0] turn_quantum;
   output wire turn_round;  // a choice in this cycle ends a round
@@ -354,7 +354,7 @@ module mtr_sched_issue #(
       start_valid     <= issue && cur_first && (cur_path == PATH_ADMM);
       auto_admm       <= {TEN{1'b0}};
       turn_late       <= {TEN{1'b0}};
-      // The deficit takes the tile ops of a reserved AUTO batch only, the turn credit of every one,
+      // The deficit takes the tile term of a reserved AUTO batch only, the turn credit of every one,
       // also of a batch that its tenant's soft reset drops.
       if (pf_end && !ap_sch_pf_fault && pf_admm && nxt_batch && nxt_auto) begin
         auto_admm[nxt_ten] <= nxt_rsv && !nxt_dead;

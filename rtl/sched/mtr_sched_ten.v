@@ -287,7 +287,7 @@ module mtr_sched_ten #(
   output wire [ITER_W-1:0] cand_iter;
   output wire cand_aslot;
   output wire [CYC_W-1:0] cand_cost;  // charge at the choice
-  output wire [CYC_W-1:0] cand_tiles;  // tile ops of the batch
+  output wire [CYC_W-1:0] cand_tiles;  // tile term of the batch
   output wire cand_drain;  // the offer is a drain turn of cand_cost slots
   input wire choose_gnt;
   input wire choose_rsv;

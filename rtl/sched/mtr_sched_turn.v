@@ -43,7 +43,7 @@ module mtr_sched_turn #(
   input wire [TEN*CYC_W-1:0] cost;  // charge of each offer
   input wire [CYC_W-1:0] late_ops;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire [TEN-1:0] late;  // tile ops of an AUTO batch found ADMM
+  input wire [TEN-1:0] late;  // tile term of an AUTO batch found ADMM
   output reg [TEN-1:0] gnt;
   output wire round_end;
   output wire [TEN*CREDIT_W-1:0] credit;

@@ -114,7 +114,9 @@ module mtr_sched_ul #(
   localparam BEAT_SHIFT = $clog2(LLR_BEAT_W);
   localparam DEBT_W = 20;
   localparam BUSY_W = 7;  // array cycles of one batch
-  localparam TILE_OPS_W = $clog2(BATCH_PRB * PRB_TILE_OPS * ITER_MAX + 1);  // tile ops of one batch
+  localparam TILE_OPS_W = $clog2(TILE_MAX + 1);  // tile term of one batch
+  localparam ROUND_W = $clog2(BATCH_ROUND + 1);  // one iteration of a batch
+  localparam [ROUND_W-1:0] ROUND_MIN = ADM_TILE_RT[ROUND_W-1:0];
   localparam [BUNDLE_PRB_W-1:0] N_MAX = BATCH_PRB[BUNDLE_PRB_W-1:0];
   localparam SPAN_W = $clog2(SPAN);
 
@@ -196,7 +198,7 @@ module mtr_sched_ul #(
   output wire [1:0] cand_kind;
   output wire [ITER_W-1:0] cand_iter;
   output wire cand_aslot;
-  output wire [CYC_W-1:0] cand_tiles;  // tile ops of the batch at K iterations
+  output wire [CYC_W-1:0] cand_tiles;  // tile term of the batch at K iterations
   output wire cand_fresh;  // readiness pipeline undisturbed
   output wire cand_judged;  // no candidate, or the pipeline has judged it
   output wire cand_admm_free;  // candidate of an ADMM bank with a free slot
@@ -349,7 +351,7 @@ module mtr_sched_ul #(
   reg [BATCH_W-1:0] rd1_v;
   reg [BATCH_LLR_BITS_W-1:0] rd1_bits;
   reg [BUSY_W-1:0] rd1_busy;
-  reg [BATCH_PRB_W-1:0] rd1_n;
+  reg [ROUND_W-1:0] rd1_round;
   reg [ITER_W-1:0] rd1_iter;
   reg rd1_admm;
   reg rd2_valid;
@@ -376,10 +378,13 @@ module mtr_sched_ul #(
   wire [BUSY_W-1:0] batch_busy = ({1'b0, batch_v} > BATCH_SPAN[BUSY_W-1:0]) ? {1'b0, batch_v} :
       BATCH_SPAN[BUSY_W-1:0];
 
-  // Tile ops of the batch at K iterations, K v / TILES. AUTO batches carry the count for the
-  // charge that follows an ADMM record.
-  wire [TILE_OPS_W-1:0] rd1_tiles = {{(TILE_OPS_W - BATCH_PRB_W) {1'b0}}, rd1_n} *
-      {{(TILE_OPS_W - ITER_W) {1'b0}}, rd1_iter} * PRB_TILE_OPS[TILE_OPS_W-1:0];
+  // TILE TERM
+  // A short batch still holds an iteration for the tile round trip, so an iteration counts at least
+  // ADM_TILE_RT cycles. AUTO batches carry the term for the charge that follows an ADMM record.
+  wire [ROUND_W-1:0] batch_ops = {{(ROUND_W - BATCH_PRB_W) {1'b0}}, n_batch} * PRB_TILE_OPS[ROUND_W-1:0];
+  wire [ROUND_W-1:0] batch_round = (batch_ops > ROUND_MIN) ? batch_ops : ROUND_MIN;
+  wire [TILE_OPS_W-1:0] rd1_tiles = {{(TILE_OPS_W - ROUND_W) {1'b0}}, rd1_round} *
+      {{(TILE_OPS_W - ITER_W) {1'b0}}, rd1_iter};
   wire [DEBT_W-1:0] need_bits = debt + {{(DEBT_W - BATCH_LLR_BITS_W) {1'b0}}, rd1_bits};
   /* verilator lint_off UNUSEDSIGNAL */  // bits below one beat are covered by the slack
   wire [DEBT_W+2:0] need_wide = {1'b0, need_bits, 2'b00} + {2'b00, need_bits, 1'b0};  // 6-bit LLRs
@@ -438,7 +443,7 @@ module mtr_sched_ul #(
     rd1_v <= batch_v;
     rd1_bits <= bits_comb;
     rd1_busy <= batch_busy;
-    rd1_n <= n_batch;
+    rd1_round <= batch_round;
     rd1_iter <= ((job_kind[ij] == KIND_ADMM) || (job_kind[ij] == KIND_AUTO)) ? job_iter[ij] : {ITER_W{1'b0}};
     rd1_admm <= batch_admm;
     rd2_avail_ok <= !free_vec[POS_W-1] && (free_vec >= {{(POS_W - BATCH_W) {1'b0}}, rd1_v});
@@ -446,7 +451,7 @@ module mtr_sched_ul #(
     rd2_cost <= {{(CYC_W - BUSY_W) {1'b0}}, rd1_busy} +
         (rd1_admm ? {{(CYC_W - TILE_OPS_W) {1'b0}}, rd1_tiles} : {CYC_W{1'b0}});
     rd2_tiles <= rd1_tiles;
-    // An AUTO batch is reserved only if the deficit also covers its tile ops, which are charged
+    // An AUTO batch is reserved only if the deficit also covers its tile term, which is charged
     // when its record turns out ADMM.
     rd2_class <= {{(CYC_W - BUSY_W) {1'b0}}, rd1_busy} + {{(CYC_W - TILE_OPS_W) {1'b0}}, rd1_tiles};
     rd2_bits <= rd1_bits;
@@ -758,7 +763,7 @@ module mtr_sched_ul #(
   wire [DEBT_W-1:0] debt_add = choose_gnt ? {{(DEBT_W - BATCH_LLR_BITS_W) {1'b0}}, rd3_bits} : {DEBT_W{1'b0}};
   wire [DEBT_W-1:0] debt_sub = (dm_valid ? {{(DEBT_W - PRB_LLR_BITS_W) {1'b0}}, dm_bits} : {DEBT_W{1'b0}}) +
       (pf_fault ? {{(DEBT_W - BATCH_LLR_BITS_W) {1'b0}}, last_bits} : {DEBT_W{1'b0}});
-  // An AUTO record that turns out ADMM costs its tile ops on top.
+  // An AUTO record that turns out ADMM costs its tile term on top.
   assign auto_extra = {{(CYC_W - TILE_OPS_W) {1'b0}}, last_tiles};
   wire [DEBT_W:0] debt_next = {1'b0, debt} + {1'b0, debt_add} - {1'b0, debt_sub};
 
