@@ -182,7 +182,7 @@ static void set_event(int source, int tenant, int src, int code, int tag, int in
 // Constants of the scheduling section of the specification at this build size.
 static const int SPAN = (PARAM_ANT == 64) ? 39 : 14;
 static const int TILES = PARAM_ANT / PARAM_LAY;
-static const int TILE_MAX = 8 * 48 / TILES;
+static const int TILE_MAX = 8 * std::max(48 / TILES, 12);  // K max(v / TILES, TILE_RT) of a full batch
 static const int BATCH_HOLD = (SPAN > 48) ? SPAN : 48;
 static const int C_MAX = BATCH_HOLD + TILE_MAX;
 static const int RING_FIX = 4 * 48;

@@ -26,6 +26,7 @@ constexpr int kTen = PARAM_TEN;
 constexpr int kRecWords = 3 * kAnt / 8 + 1;
 constexpr int kSlotWords = (3 * kLay + 7) / 8;
 constexpr int kTiles = kAnt / kLay;  // vectors per tile op
+constexpr int kTileRt = 12;          // tile op round trip of one ADMM iteration
 constexpr int kPm = kRecWords + 1;
 constexpr int kPa = kPm + kSlotWords;
 constexpr int kSpan = std::max(kRecWords + kSlotWords + 8, kLay / 2 + 12);  // most cycles a short batch holds
@@ -86,14 +87,15 @@ struct Desc {
 };
 
 // Job cost from the scheduling rules, written without reference to the RTL: max(v, SPAN) per
-// batch, plus K v / TILES tile ops per ADMM batch.
+// batch, plus the tile term K max(v / TILES, TILE_RT) per ADMM batch.
+long tile_term(int v, int k) { return (long)k * std::max((v + kTiles - 1) / kTiles, kTileRt); }
 long portion_cost(int m, bool admm, int k) {
   long cost = 0;
   while (m > 0) {
     int n = m < 4 ? m : 4;
     int v = 12 * n;
     cost += (v > kSpan ? v : kSpan);
-    if (admm) cost += (long)k * v / kTiles;
+    if (admm) cost += tile_term(v, k);
     m -= n;
   }
   return cost;
@@ -112,7 +114,7 @@ long job_cost(const Desc& d, int bundle_code, int budget) {
   }
   if (d.kind == AUTO) {
     int g = groups < budget ? groups : budget;
-    cost += (long)g * d.iter * 12 * b / kTiles;
+    cost += (long)g * (portion_cost(b, true, d.iter) - portion_cost(b, false, d.iter));
   }
   // drain term of the reference model
   mtr::Desc md;
@@ -1010,7 +1012,7 @@ int main(int argc, char** argv) {
   };
   auto batch_cost = [](int kind, int iter) {
     int v = 48;
-    return std::max(v, kSpan) + (kind == ADMM ? iter * v / kTiles : 0);
+    return std::max(v, kSpan) + (kind == ADMM ? tile_term(v, iter) : 0);
   };
   // Also counts the choices that round robin with a turn of one batch, the arbiter that the credits
   // replace, would have made otherwise from the same requests.
@@ -1030,14 +1032,14 @@ int main(int argc, char** argv) {
       const TurnRecord& r = turn_log[i];
       for (; late_next < late_log.size() && late_log[late_next].first < r.cycle; ++late_next) {
         int t = late_log[late_next].second;
-        if (i > first) credit[t] -= (long)jobs[t].iter * 48 / kTiles;
+        if (i > first) credit[t] -= tile_term(48, jobs[t].iter);
       }
       for (int t = 0; t < kTen; ++t) {
         check(r.quantum[t] == quantum_of(jobs[t].rsv), "quantum from the reservation", r.quantum[t],
               quantum_of(jobs[t].rsv));
         if (i == first) credit[t] = r.credit[t];
         check(r.credit[t] == credit[t], "credit before a choice against the model", r.credit[t], credit[t]);
-        check(credit[t] >= -(long)(std::max(48, kSpan) + 8 * 48 / kTiles - 1) && credit[t] <= r.quantum[t],
+        check(credit[t] >= -(long)(std::max(48, kSpan) + tile_term(48, 8) - 1) && credit[t] <= r.quantum[t],
               "credit within its bounds", credit[t], r.quantum[t]);
       }
       if (r.credit[r.tenant] != credit[r.tenant]) {
@@ -2217,7 +2219,7 @@ int main(int argc, char** argv) {
         long d = 0;
         while (k0 + d * quantum[got] <= 0) ++d;
         long e = (k0 > -quantum[got]) ? 1 : d + 1;
-        const long hold = std::max(48, kSpan), cmax = hold + 8 * 48 / kTiles;
+        const long hold = std::max(48, kSpan), cmax = hold + tile_term(48, 8);
         long bound = 2 * hold;
         for (int u = 0; u < kTen; ++u)
           if (u != got) bound += (d + 1) * quantum[u] + e * (cmax - 1);
@@ -2283,24 +2285,44 @@ int main(int argc, char** argv) {
     qsetp(dut->csr_cfg_kinds, 4 * 0, 4, 0x7);
     qsetp(dut->csr_cfg_kinds, 4 * 3, 4, 0x7);
 
-    // 2-PRB bundles at K = 8: every 24-vector batch takes 24 / TILES tile ops per iteration.
+    // 2-PRB bundles at K = 8: every 24-vector batch holds an iteration for max(24 / TILES, TILE_RT)
+    // cycles.
     Desc adm;
     adm.type = UL, adm.slot = s1, adm.sym = 12, adm.prb0 = 2, adm.nprb = 8, adm.kind = ADMM, adm.iter = 8, adm.tag = 27;
     qsetp(dut->csr_cfg_bundle, 2 * 3, 2, 0);
     long ca = job_cost(adm, 0, 4);
     // four 24-vector batches, and a drain term of the two largest
-    const long ca_rule = 4L * (std::max(24, kSpan) + 8 * 24 / kTiles) + 2 * 24;
+    const long ca_rule = 4L * (std::max(24, kSpan) + 8 * std::max(24 / kTiles, kTileRt)) + 2 * 24;
     check(ca == ca_rule, "2-PRB ADMM cost from the rules", ca, ca_rule);
     set_rsv(3, ca - 1);
     expect_push("2-PRB ADMM K=8 above R_T", 3, adm, VE_ADMIT);
     set_rsv(3, ca);
     adm.tag = 28;
     expect_push("2-PRB ADMM K=8 at R_T", 3, adm, VE_NONE, -1);
+
+    // A bank of 45 2-PRB groups at K = 8 against R_T = 4,000. Charged at K v / TILES the job would
+    // cost 3,963 and be admitted, although its batches hold the array for about 4,000 cycles. With
+    // the round trip in the tile term it costs 6,123, and 29 groups (3,963) are the most that fit.
+    const uint64_t nprb3 = qfield(dut->csr_cfg_nprb, 9 * 3, 9);
+    qsetp(dut->csr_cfg_nprb, 9 * 3, 9, 273);
+    Desc wide = adm;
+    wide.sym = 11, wide.prb0 = 0, wide.nprb = 90, wide.tag = 34;
+    Desc fit = wide;
+    fit.nprb = 58, fit.tag = 35;
+    const long cw = job_cost(wide, 0, 4), cf = job_cost(fit, 0, 4);
+    const long group_rule = std::max(24, kSpan) + 8L * std::max(24 / kTiles, kTileRt);
+    check(cw == 45 * group_rule + 48, "45 2-PRB groups at K=8 from the rules", cw, 45 * group_rule + 48);
+    check(cf == 29 * group_rule + 48, "29 2-PRB groups at K=8 from the rules", cf, 29 * group_rule + 48);
+    if (kAnt == 64) check(cw == 6123 && cf == 3963, "2-PRB bank costs at the full size", cw + cf, 6123 + 3963);
+    set_rsv(3, 4000);
+    expect_push("45 2-PRB groups at K=8 above R_T 4,000", 3, wide, cw > 4000 ? VE_ADMIT : VE_NONE, -1);
+    expect_push("29 2-PRB groups at K=8 within R_T 4,000", 3, fit, cf > 4000 ? VE_ADMIT : VE_NONE, -1);
+    qsetp(dut->csr_cfg_nprb, 9 * 3, 9, nprb3);
     qsetp(dut->csr_cfg_bundle, 2 * 3, 2, bundle_code);
 
     // Two 100 MHz carriers: ADMM at K = 3 beside MMSE fits, a second ADMM carrier does not. At 8 x 4 a
-    // tile op carries two vectors and the pair of 273-PRB carriers costs 11,470, so there both carriers
-    // have 264 PRBs (8,016 with the drain term, and 3,168).
+    // tile op carries two vectors and the pair of 273-PRB carriers exceeds 11,400, so there both
+    // carriers have 264 PRBs (8,016 with the drain term, and 3,168).
     qsetp(dut->csr_cfg_nprb, 9 * 0, 9, 273);
     qsetp(dut->csr_cfg_nprb, 9 * 1, 9, 273);
     Desc car;
@@ -2311,11 +2333,11 @@ int main(int argc, char** argv) {
     mm.kind = MMSE, mm.tag = 31;
     long cadmm = job_cost(car, bundle_code, 4), cmmse = job_cost(mm, bundle_code, 4);
     if (kAnt == 64) {
-      check(cadmm == 5856, "ADMM carrier cost", cadmm, 5856);
+      check(cadmm == 5883, "ADMM carrier cost", cadmm, 5883);
       check(cmmse == 3303, "MMSE carrier cost", cmmse, 3303);
     }
     if (kAnt != 64) check(cadmm == 8016 && cmmse == 3168, "layout-size carrier costs", cadmm + cmmse, 8016 + 3168);
-    set_rsv(0, kAnt == 64 ? 5856 : cadmm);
+    set_rsv(0, kAnt == 64 ? 5883 : cadmm);
     set_rsv(1, kAnt == 64 ? 3400 : cmmse);
     expect_push("ADMM carrier", 0, car, VE_NONE, -1);
     expect_push("MMSE carrier beside it", 1, mm, VE_NONE, -1);
@@ -2392,10 +2414,10 @@ int main(int argc, char** argv) {
   }
 
   // ADMM BATCH CHARGE: one 48-vector ADMM batch at K = 8 alone in its interval. After the choice the
-  // deficit must be R_T less max(v, SPAN) + K v / TILES, the tile ops that mtr_admm issues for it.
+  // deficit must be R_T less max(v, SPAN) + K max(v / TILES, TILE_RT), its tile term.
   {
     const int t = 1, iter = 8;
-    const long batch = std::max(48, kSpan) + (long)iter * 48 / kTiles;
+    const long batch = std::max(48, kSpan) + tile_term(48, iter);
     const long rsv = batch + 300;
     while (!(sym == 2)) run(1);
     const int target = (slot + 1) & 255;
