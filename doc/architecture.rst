@@ -570,7 +570,8 @@ T offers in every cycle of the window, so by the rules of the arbiter a
 batch is chosen whenever the issue stage can take one, and the window is
 held by the current and committed batch of t1 (``RING_HOLD`` =
 2 ``BATCH_HOLD``), by the tile ops pending in the other tenants' ADMM slots
-at t1 (at most 2 (n - 1) ``TILE_MAX``), and by the batches chosen in the
+at t1 (at most 2 (n - 1) ``TILE_MAX``, because a tile term is never below
+the tile ops of its batch), and by the batches chosen in the
 window, each for at most its charge. Let R round ends fall in the window,
 with shifts s_1 to s_R, and count a round end of shift s as 2^s rounds, V
 rounds in all. A round end raises another tenant u by at most Q_u << s. It
@@ -657,12 +658,14 @@ Own extra ring
 A tenant whose own batches cost more than one array cycle per vector needs
 more ring than the host page checks. This never affects another tenant,
 whose bound above counts only quanta and constants. With C_T the charge of
-a batch of v_T vectors (max(v, SPAN) + K v / ``TILES``, so 84 for 48 vectors
-at ADMM K = 3 and 144 at K = 8 at the full size, 39 for a 2-PRB group):
+a batch of v_T vectors (max(v, SPAN) + t(v) with the tile term
+t(v) = K max(v / ``TILES``, ``TILE_RT``), so 84 for 48 vectors at ADMM K = 3
+and 144 at K = 8 at the full size, 39 for an MMSE 2-PRB group and 135 for
+an ADMM one at K = 8):
 
 * Turns that carry the cost. When RATE_T x C_T x SQ x F <= 256 v_T Q_T,
   the derivation above holds in cycles of charge, and the ring needs in
-  addition r x 2 K v / ``TILES`` for the tile ops of T's own two slots at
+  addition r x 2 t(v) for the tile terms of T's own two slots at
   t1 (its debt stays within the fixed part, below v_T). F is 2 when
   2 Q_T < C_T, because T's own debt can then reach 2 Q_T and a round end
   can cut its raise as above, and 1 otherwise.
@@ -678,8 +681,9 @@ at ADMM K = 3 and 144 at K = 8 at the full size, 39 for a 2-PRB group):
   batch meanwhile and its credit is not charged for it. Once the batch is
   ready it is chosen before the next round end, within the wait bound, so T
   gets at least one batch per round while Q_T covers C_T. The ring needs in
-  addition r times the wait on its own batch: K v / ``TILES`` tile ops, the
-  ``TILE_RT`` round trip and the drain of every ADMM batch that a
+  addition r times the wait on its own batch: its tile term t(v), the
+  ``TILE_RT`` round trip of its last results and the drain of every ADMM
+  batch that a
   demapper-bound batch must wait for. An ADMM bank keeps one slot free for
   its next batch, because the next batch's own matched-filter and tile ops
   drain the batch before it.
@@ -722,7 +726,7 @@ the table and of the notes below from the reference model.
      - 500 each, 1,000 in all
      - no extra
    * - ADMM K = 3 (RATE 100) beside MMSE (RATE 100)
-     - 5,856, 3,776
+     - 5,883, 3,776
      - 183, 118
      - 30,100 <= 46,848 and 30,208
      - 453, 504
@@ -761,15 +765,16 @@ the table and of the notes below from the reference model.
 
 Notes on the rows:
 
-* Beside the ADMM carrier (5,856 with its drain term of 96) the MMSE
+* Beside the ADMM carrier (5,883 with its drain term of 96) the MMSE
   carrier needs RSV 3,776 (Q 118). At RSV 3,744 (Q 117) its share check
   fails, 30,000 > 29,952. The ADMM carrier's own cost of 1.78 cycles per
   vector (84 + 96 / 69 per 48 vectors) is not carried by its turns
   (53,548 > 46,848), so its ring holds up to 410 more of the 3,276 vectors
   of a symbol, and 28 for the tile ops of its own slots.
-* At RSV 1,600 a 40 MHz tenant at ADMM K = 8 admits 41 PRBs per symbol
-  (ten batches of 48 vectors and one of 12, 1,503 + 96 = 1,599 cycles),
-  against 11 batches (528 vectors) without the drain term. Its
+* At RSV 1,600 a 40 MHz tenant at ADMM K = 8 admits 40 PRBs per symbol
+  (ten batches of 48 vectors, 1,440 + 96 = 1,536 cycles), against 11
+  batches (528 vectors) without the drain term. A 41st PRB would add a
+  12-vector batch of 39 + 96 cycles. Its
   quantum of 50 is below half its batch charge of 144, so its turns count
   at half a quantum and carry less than a quarter of its peak rate. The
   host page accepts the mix at 1,882 entries, and then only the 40 MHz
@@ -780,7 +785,8 @@ Notes on the rows:
   charge of 144, so the AUTO tenant's turns count at half a quantum and do
   not carry its 1.35 cycles per vector (628 more of its 1,272 vectors). Its
   waits without requests hold its three groups (3 x 156 cycles) and the
-  other 40 MHz AUTO tenant's 288 tile ops per symbol (118 more), so neither
+  other 40 MHz AUTO tenant's tile terms of 288 cycles per symbol (118
+  more), so neither
   row fits 2,048 entries.
 * The 20 MHz tenant's quantum (25) is below its batch charge, so round
   ends with s > 0 can come while it waits, but 2 x 25 >= 48 and its raise
@@ -802,10 +808,10 @@ up to about 120 MHz in all: four 30 MHz tenants need 485 each (1,940) and
 487 and 393 (2,028). Reservations close to the cost of a symbol leave
 more room: the 50 + 40 + 30 + 20 MHz mix at RSV 1,632, 1,312, 992 and 736
 needs 613, 532, 450 and 365 (1,960). ADMM K = 3 beside MMSE does not fit
-the symbol at that size (8,288 + 3,278 = 11,566 cycles with the drain
+the symbol at that size (8,306 + 3,278 = 11,584 cycles with the drain
 term), so it is not an example there. With their own extra ring the 40 MHz
 tenants of the 100 + 40 + 40 + 20 MHz mix need 882 entries each at ADMM
-K = 8 (25 PRBs admitted at RSV 1,600) and 1,438 each at AUTO K = 8, budget
+K = 8 (24 PRBs admitted at RSV 1,600) and 1,438 each at AUTO K = 8, budget
 3 (RSV 1,992, Q 62), which do not fit either.
 
 Every counted tenant needs a layer partition of this size, also one that

@@ -167,12 +167,22 @@ Second review
        scheduler's admission unit cases.
    * - 2-PRB bundles at K = 8: each ADMM iteration waits for the 12-cycle
        tile round trip, so a 24-vector batch iterates for 96 cycles while
-       admission charged 48.
-     - medium
-     - The ADMM cost charges K x max(ceil(v / 4), 12) tile cycles.
-     - top-level test admm_bundle2_k8 (2-PRB bundles at K = 8: the job one
-       batch past the reservation refused, the largest job that fits
-       admitted and completed) and the scheduler's admission unit cases.
+       admission charged 48. A bank of 45 such groups at RSV 4,000 was
+       admitted at 3,963, and its last LLR left 4,010 cycles after the
+       target strobe, so the job ended DEADLINE.
+     - high
+     - Every batch of an ADMM record is charged its tile term
+       K max(v / ``TILES``, ``TILE_RT``) in the job cost, the AUTO term,
+       the batch charge, the class cost and the reserved test
+       (``mtr_sched_admit``, ``mtr_sched_ul``, the scheduler checker and
+       the arbitration proofs). The same job now costs 6,123 and is
+       refused, and 29 groups (3,963) are admitted. ``TILE_MAX`` and C_MAX
+       keep their values, because no batch holds more than 48 vectors.
+     - ``mtr_sched`` unit test (45 groups refused and 29 admitted at
+       RSV 4,000, and a 2-PRB job at K = 8 refused one cycle below its
+       cost, all failing with the old charge) and the top-level test
+       admm_bundle2_k8 (2-PRB bundles at K = 8, the job ends OK within its
+       interval).
 
 Review of the batch cost and fast-tenant backlog change
 -------------------------------------------------------
@@ -306,7 +316,7 @@ Code review
        short batches took more than its reservation from the others.
      - high
      - ``mtr_sched_admit`` and ``mtr_sched_ul`` cost every batch
-       max(v, SPAN) plus its tile ops K v / 4, in admission and in the
+       max(v, SPAN) plus its tile term, in admission and in the
        deficit.
      - ``mtr_sched`` unit test: reserved share case (tenant 0 on 24-vector
        batches, the others' deficits at the strobe; the old cost leaves 226
@@ -345,7 +355,7 @@ Code review
    * - An AUTO batch could be reserved with a deficit that did not cover its
        tile ops, so part of its ADMM charge was lost.
      - medium
-     - The offer's class uses max(v, SPAN) + K v / 4 for every kind, the
+     - The offer's class uses max(v, SPAN) + t(v) for every kind, the
        charge at choice stays max(v, SPAN) for AUTO.
      - ``mtr_sched_arb_chk`` (class against the deficit and the class
        cost) in every test with AUTO load.
@@ -471,11 +481,12 @@ Code review
        96 charged, and the reserved share and wait bounds did not hold at
        that size.
      - high
-     - The charge is t = K v / ``TILES`` everywhere (3 K n at the full
-       size, 6 K n at 8 x 4), in ``mtr_sched_admit``, ``mtr_sched_ul``,
-       the scheduler checker and the model. An ADMM carrier at K = 3 beside
-       an MMSE carrier now costs 11,470 cycles at 8 x 4 and no longer fits
-       there. The requirement figure is at the full size.
+     - The tile term divides by ``TILES`` of the build everywhere
+       (K max(v / ``TILES``, ``TILE_RT``), K max(6 n, 12) at 8 x 4), in
+       ``mtr_sched_admit``, ``mtr_sched_ul``, the scheduler checker and the
+       model. An ADMM carrier at K = 3 beside an MMSE carrier costs 11,584
+       cycles at 8 x 4 with the drain term and does not fit there. The
+       requirement figure is at the full size.
      - ``mtr_sched`` unit test at 8 x 4 (a 2-PRB ADMM job at K = 8 refused
        one cycle above R_T and admitted at R_T, and the deficit after one
        48-vector batch at K = 8), the layout-size costs of the model
@@ -522,7 +533,7 @@ iteration count per tenant (ITER_MAX), split the tenants into rate tenants
 round at C_t = ``TURN`` + ``TILE_OPS`` x ITER_MAX_t, with new quanta, a new
 enable check, a push refusal ``VE_RING`` for ADMM tenants and a limit of 200
 on the sum of RATE. Its worked numbers at both sizes, the carries between
-rounds, the 48-vector burst term and t = K v / ``TILES`` held up. It was not
+rounds and the 48-vector burst term held up. It was not
 built, because the review found the faults below.
 
 .. list-table::
@@ -1005,7 +1016,7 @@ through them. The build takes every fix below.
      - low
      - The examples are restated from the model. The term also covers an
        abort after any batch (the two largest batches), so the carrier
-       costs 5,856 and the MMSE carrier beside it needs RSV 3,776.
+       costs 5,883 and the MMSE carrier beside it needs RSV 3,776.
      - make model-examples, admm_mmse_mix with the model's reservations.
 
 Review of the ring bound at shifted round ends

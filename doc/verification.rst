@@ -1022,7 +1022,8 @@ choice (tenant, class, cost and the deficit before it) in builds that define
        of tenants 1 to 3 reserved and tenant 0 in both classes
 
 At 8 antennas and 4 layers a tile op carries two vectors, and the scheduler
-unit test checks the charge there: its own cost rule takes K v / ``TILES``,
+unit test checks the charge there: its own cost rule takes the tile term
+K max(v / ``TILES``, ``TILE_RT``),
 a 2-PRB ADMM job at K = 8 must be refused one cycle above R_T and admitted
 at R_T, and after one 48-vector ADMM batch at K = 8 alone in its interval
 the deficit must be R_T less 240 (48 + 192). With the old charge of K v / 4
@@ -2060,9 +2061,10 @@ contracts of the neighbouring units:
   proofs and simulations assert them.
 * ``mtr_sched_issue`` alone: ``ap_sch_pf_done`` once per prefetch, at
   most P_A cycles after the accept, batches of one to four PRBs at one to
-  eight iterations, offers whose charge and tile ops follow the cost rule
-  (max(v, SPAN), plus K v / ``TILES`` for an ADMM bank, and the tile ops
-  K v / ``TILES`` on every offer), and ``csr_host_rsv`` held after reset.
+  eight iterations, offers whose charge and tile term follow the cost rule
+  (max(v, SPAN), plus K max(v / ``TILES``, ``TILE_RT``) for an ADMM bank,
+  and that tile term on every offer), and ``csr_host_rsv`` held after
+  reset.
   Drain offers are free within the offer rules of the specification: a
   length L of 1 to ``BATCH_MAX`` (48) as the charge, no tile ops, no drain
   offer while the tenant had a pending hold in the cycle before or an item

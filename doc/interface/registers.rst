@@ -213,7 +213,7 @@ written enable mask (``TEN_EN``) or 0xFF (``SYM_CYCLES``). No register
 changes.
 
 The share check makes RSV follow RATE as well as cost. Beside an ADMM
-carrier at RSV 5,856 (Q 183), an MMSE carrier at RATE 100 is refused at
+carrier at RSV 5,883 (Q 183), an MMSE carrier at RATE 100 is refused at
 RSV 3,744 (Q 117) and accepted from RSV 3,776 (Q 118). A short quantum
 (below 24, RSV below 768) is checked at twice its rate, because a round
 end with a shift of two or more can cut its raise at Q_T. With quanta 51,

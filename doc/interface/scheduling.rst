@@ -33,9 +33,9 @@ The rules below use these constants. The figures are for the full build
      - ANT / LAY = 4
      - vectors carried by one ADMM tile op (2 at 8 antennas and 4 layers)
    * - TILE_MAX
-     - 8 x 48 / TILES = 96
-     - most tile ops of one batch, a full batch at K = 8 (192 at 8 antennas
-       and 4 layers)
+     - 8 max(48 / TILES, TILE_RT) = 96
+     - largest tile term of one batch, a full batch at K = 8 (192 at 8
+       antennas and 4 layers)
    * - SPAN
      - max(REC_WORDS + ceil(3 LAY / 8) + 8, LAY / 2 + 12) = 39
      - most array cycles from a batch's first op to the next batch's first
@@ -210,13 +210,17 @@ PRBs splits into batches of ``BATCH_PRB`` PRBs, the last one holding
 m mod 4 PRBs when that is not zero. A batch of v = 12 n vectors (n PRBs)
 costs the array cycles it can hold:
 
-   c = max(v, SPAN) + t
+   c = max(v, SPAN) + t(v)
 
-where t = K v / ``TILES`` for a batch of an ADMM record at K iterations
-(3 K n at the full size, 6 K n at 8 antennas and 4 layers) and t = 0
-otherwise. This is the number of tile ops that ``mtr_admm`` issues for the
-batch. The first term covers the batch's full ops and the record
-spacing. While the array is busy, the next batch is chosen two cycles after
+where the tile term t(v) = K max(v / ``TILES``, ``TILE_RT``) for a batch of
+an ADMM record at K iterations and t(v) = 0 otherwise. ``mtr_admm``
+iterates one batch at a time, and tile op j of iteration i + 1 is ready
+``TILE_RT`` cycles after tile op j of iteration i, so the batch holds the
+array's tile iterations for t(v) cycles although it issues only
+K v / ``TILES`` tile ops. At the full size no batch has more than
+``TILE_RT`` tile ops per iteration, so every ADMM batch has t(v) = 12 K. At
+8 antennas and 4 layers t(v) = K max(6 n, 12). The first term covers the
+batch's full ops and the record spacing. While the array is busy, the next batch is chosen two cycles after
 the current batch's first op at the earliest (``mtr_apply`` frees its shadow
 set the cycle after the swap), the prefetch is accepted in the next cycle,
 and the batch's first op follows W + 5 cycles after the accept for a record
@@ -224,15 +228,21 @@ of W words (W = REC_WORDS, plus ceil(3 LAY / 8) for an ADMM record), and no
 earlier than ``DM_FIRST``. So the gap from a batch's first op to the next
 batch's first op is at most max(v, SPAN), and it is exactly SPAN for a
 batch of fewer than SPAN vectors followed by a batch of an ADMM record (at
-8 antennas and 4 layers, by any batch). The second term counts the batch's
-tile ops, one array cycle each, wherever they fall. A batch of SPAN vectors
-or more runs back to back with the next one.
+8 antennas and 4 layers, by any batch). The second term covers the batch's
+iterations, its tile ops (one array cycle each, wherever they fall) and the
+round trips in which it waits for them. A batch of SPAN vectors or more
+runs back to back with the next one.
 
-An UL or DL job costs the sum of max(v, SPAN) over its batches, plus
-12 K N / ``TILES`` for ADMM (N the PRB count of the job) and
-12 K B min(G, budget) / ``TILES`` for AUTO (B the bundle size in PRBs,
-budget the job's ADMM budget), plus the drain term E of the job. The AUTO
-term bounds the tile ops of whichever groups turn out ADMM.
+An UL or DL job costs the sum of max(v, SPAN) over its batches, plus the
+drain term E of the job and a tile term:
+
+* ADMM: the sum of t(v) over the job's batches.
+* AUTO: min(G, budget) T_B, where T_B is the sum of t(v) over the batches
+  of one whole group of B PRBs (B the bundle size in PRBs, budget the job's
+  ADMM budget). A group that the job covers only in part has no larger
+  tile term than a whole one, so the AUTO term bounds the tile terms of
+  whichever groups turn out ADMM.
+* MMSE and ZF: none.
 
 The drain term counts the drain turns (see drain turns) that the job's
 batches can cause. Let v_1 to v_n be the vector counts of the job's
@@ -307,25 +317,31 @@ reference model):
    * - MMSE, 273 PRBs
      - 68 x 48 + 39 = 3,303
    * - ADMM, K = 3, 273 PRBs
-     - 3,303 + 9 x 273 + 96 = 5,856
+     - 3,303 + 36 x 69 + 96 = 5,883
    * - AUTO, K = 3, ADMM budget 30, 273 PRBs
-     - 3,303 + 9 x 4 x 30 + 48 x 30 = 5,823
+     - 3,303 + 36 x 30 + 48 x 30 = 5,823
+   * - ADMM, K = 8, 2-PRB bundles, 90 PRBs
+     - 45 x (39 + 96) + 48 = 6,123
    * - MMSE, 1 PRB
      - 39
 
-The ADMM job's batches are 68 of 48 vectors and one of 12, so its drain
-term is 48 + 48 = 96 (an abort can leave two 48-vector batches to drain).
+The ADMM job's batches are 68 of 48 vectors and one of 12, each with a
+tile term of 36, so its drain term is 48 + 48 = 96 (an abort can leave two
+48-vector batches to drain). The 2-PRB job has 45 batches of 24 vectors,
+each holding the array for 8 round trips of 12 cycles, and is refused at
+R_T = 4,000. At that reservation 29 such groups (3,963) are the most that
+are admitted.
 
 Two MMSE carriers with R_T = 5,700 each are admitted (6,606 cycles of
-11,400). An ADMM carrier with R_T = 5,856 beside an MMSE carrier with
-R_T = 3,776 is admitted (9,159 in all), and 3,776 is also the smallest
+11,400). An ADMM carrier with R_T = 5,883 beside an MMSE carrier with
+R_T = 3,776 is admitted (9,186 in all), and 3,776 is also the smallest
 reservation that passes the host page's share check for the MMSE carrier at
-RATE 100 beside 5,856 (Q 183 and 118, 100 x 301 = 30,100 <= 256 x 118 =
-30,208). Two ADMM carriers need 11,712 cycles per interval, and the host
+RATE 100 beside 5,883 (Q 183 and 118, 100 x 301 = 30,100 <= 256 x 118 =
+30,208). Two ADMM carriers need 11,766 cycles per interval, and the host
 page keeps the sum of the reservations at or below
 ``csr_host_sym_cycles`` (11,400), so the push of the second one is refused
 with ``VE_ADMIT`` whatever the split. At 8 antennas and 4 layers a
-12-vector batch costs 14.
+12-vector batch costs 14, and 110 at ADMM K = 8.
 
 An admitted descriptor gets a job id equal to the position of its entry in
 the tenant's completion queue (4 bits). The entry is reserved at admission,
@@ -664,7 +680,7 @@ batches both drain takes two turns, one after the other.
 Choice and charge
 ^^^^^^^^^^^^^^^^^
 
-A drain offer has the cost L and no tile ops, and its class is reserved
+A drain offer has the cost L and no tile term, and its class is reserved
 when T's deficit is at least L. It takes part in the requests, the
 eligibility, the round ends and the turn of the arbitration below exactly
 like a batch offer, and it is chosen only in a cycle in which the issue
@@ -758,14 +774,14 @@ Each tenant has a deficit counter. It is loaded with ``csr_host_rsv`` (R_T)
 at every ``sym_stb``, so nothing carries over from one interval to the next.
 The batch cost c is the admission cost of the batch (see cost and
 admission), max(v, SPAN) + t. A batch of an AUTO bank is charged as MMSE,
-max(v, SPAN), when it is chosen, and its tile ops K v / ``TILES`` when its
-record turns out ADMM.
+max(v, SPAN), when it is chosen, and its tile term t(v) when its record
+turns out ADMM.
 
 The class of a batch is fixed in the cycle it is chosen:
 
-* reserved, when the tenant's deficit is at least max(v, SPAN) + K v /
-  ``TILES`` (for every kind, so an AUTO batch is reserved only if its tile
-  ops are covered too). The deficit is reduced by c in that cycle.
+* reserved, when the tenant's deficit is at least max(v, SPAN) + t(v)
+  (for every kind, so an AUTO batch is reserved only if its tile term is
+  covered too). The deficit is reduced by c in that cycle.
 * slack, otherwise. The deficit is left as it is.
 
 A tenant whose next batch is ready and reserved requests in the reserved
@@ -776,8 +792,8 @@ idles while a batch is ready. A chosen batch always runs to its last op, in
 whichever class it was chosen.
 
 When the prefetch of a reserved AUTO batch reports an ADMM record
-(``ap_sch_pf_kind``), its tile ops K v / ``TILES`` are taken from the
-deficit then. The class test made sure that the deficit covers them, and
+(``ap_sch_pf_kind``), its tile term t(v) is taken from the deficit
+then. The class test made sure that the deficit covers them, and
 the batch keeps its class. A ``sym_stb`` loads R_T and drops a deficit
 charge that falls in its cycle, of a choice or of an AUTO batch, because
 the batch belongs to the interval that ended.
@@ -799,12 +815,11 @@ the tenant holds, exactly once:
    * - event
      - credit
    * - a batch of the tenant is chosen, in either class
-     - less max(v, SPAN), and less K v / ``TILES`` for a batch of an ADMM
-       bank
+     - less max(v, SPAN), and less t(v) for a batch of an ADMM bank
    * - a drain turn of the tenant is chosen, in either class
      - less L
    * - the prefetch of a batch of an AUTO bank reports an ADMM record
-     - less K v / ``TILES``, in either class and whatever the credit, so
+     - less t(v), in either class and whatever the credit, so
        after the turn has passed on it is debt for the tenant's next turn
    * - a round end (below)
      - min(Q_T, credit + (Q_T << s)), before the charge of the choice made
@@ -860,10 +875,10 @@ s = 8 makes every requester positive at both sizes (C_MAX - 1 is 143 and
 choice cycle without a choice, and a lone tenant is never held back.
 
 Offers are registered. A tenant offers its next batch or a drain turn,
-with its class, its charge and its tile ops, in cycle c - 1, and the arbiter chooses among
+with its class, its charge and its tile term, in cycle c - 1, and the arbiter chooses among
 the offers in cycle c, with the credits registered in cycle c. No offer is
 made in a cycle in which the tenant is chosen, ``sym_stb`` is high, the
-tile ops of a reserved AUTO batch of the tenant are taken from its deficit,
+tile term of a reserved AUTO batch of the tenant is taken from its deficit,
 one of its jobs is aborted or the tenant is in soft reset, so an offer
 that is chosen is always the tenant's current candidate and its class is
 that of the current deficit. The credit is not part of the offer, and a
@@ -906,9 +921,8 @@ reserved AUTO charge of T counts as offered. A wait that ends otherwise
 (T's batch no longer ready, its class no longer chosen, an abort, a soft
 reset) is not checked. Three figures are taken at c0:
 
-* k0, T's credit after every event before c0, less K v / ``TILES`` when a
-  batch of an AUTO bank of T is chosen and its prefetch has not reported
-  yet;
+* k0, T's credit after every event before c0, less t(v) when a batch of
+  an AUTO bank of T is chosen and its prefetch has not reported yet;
 * D, the number of round ends T needs: 0 when k0 > 0, otherwise the
   smallest D with k0 + D Q_T > 0;
 * A0, the tile ops not yet issued of every batch that holds an ADMM slot
@@ -1000,8 +1014,8 @@ at least
 
    R_T - max(C_T - 1, X)
 
-in it, where C_T is the largest class cost, max(v, SPAN) + K v /
-``TILES``, of a batch that T offered in the interval and X is the array
+in it, where C_T is the largest class cost, max(v, SPAN) + t(v), of a
+batch that T offered in the interval and X is the array
 time of the interval not charged to a deficit in it:
 
 * the cycles from the strobe to the first op of the first batch chosen
@@ -1009,7 +1023,7 @@ time of the interval not charged to a deficit in it:
   before the strobe, a batch chosen in the strobe cycle, whose deficit
   charge the strobe drops, and their spacing);
 * the tile ops in the interval, after that first op, of every batch whose
-  tile ops are not charged in the interval (batches chosen at or before
+  tile term is not charged in the interval (batches chosen at or before
   the strobe, and slack batches);
 * the tile ops of a reserved AUTO batch whose ADMM report falls in the
   strobe cycle, where the strobe drops its deficit charge, or after it,
@@ -1028,7 +1042,9 @@ and 4 layers, and at most 96 without ADMM or AUTO load. The cycles in which
 T's offer is withheld after its own choice, at the strobe, after an abort
 and after an AUTO charge are not counted as cycles without a ready batch.
 
-The bound follows from the batch cost. T is ready in every cycle, and a
+The bound follows from the batch cost. A batch's tile term is at least its
+tile ops, so every charge covers the array cycles of its batch. T is ready
+in every cycle, and a
 tenant that requests in the reserved class is either eligible or brings on
 a round end in the same cycle, so a choice is made as soon as the issue
 stage can take one and the array is idle only within the spacing that SPAN
@@ -1231,10 +1247,10 @@ top-level test.
   ``sym_stb`` after it was reserved (the admission window is 42 strobes and
   an UL deadline at most ``DEADLINE_SPAN`` more).
 * Charge. The deficit changes only at a ``sym_stb`` (to R_T), by the cost
-  of a reserved choice, or by the tile ops of a reserved AUTO batch whose
+  of a reserved choice, or by the tile term of a reserved AUTO batch whose
   record is ADMM, and a charge that falls in the cycle of a ``sym_stb`` is
   dropped. A choice is reserved exactly when the deficit covers
-  max(v, SPAN) + K v / ``TILES`` (L for a drain turn), and a slack choice
+  max(v, SPAN) + t(v) (L for a drain turn), and a slack choice
   happens only in a cycle in which no tenant requests in the reserved
   class. Every drain turn is charged L to the credit, and L to the deficit
   when it is reserved.
