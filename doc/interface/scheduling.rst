@@ -215,13 +215,15 @@ costs the array cycles it can hold:
 where the tile term t(v) = K max(v / ``TILES``, ``TILE_RT``) for a batch of
 an ADMM record at K iterations and t(v) = 0 otherwise. ``mtr_admm``
 iterates one batch at a time, and tile op j of iteration i + 1 is ready
-``TILE_RT`` cycles after tile op j of iteration i, so the batch holds the
-array's tile iterations for t(v) cycles although it issues only
-K v / ``TILES`` tile ops. At the full size no batch has more than
-``TILE_RT`` tile ops per iteration, so every ADMM batch has t(v) = 12 K. At
-8 antennas and 4 layers t(v) = K max(6 n, 12). The first term covers the
-batch's full ops and the record spacing. While the array is busy, the next batch is chosen two cycles after
-the current batch's first op at the earliest (``mtr_apply`` frees its shadow
+``TILE_RT`` cycles after tile op j of iteration i, so a batch holds the
+array for t(v) cycles of tile ops although it issues only K v / ``TILES``
+of them. At the full size no batch has more than ``TILE_RT`` tile ops per
+iteration, so every ADMM batch has t(v) = 12 K. At 8 antennas and 4 layers
+t(v) = K max(6 n, 12).
+
+The first term covers the batch's full ops and the record spacing. While
+the array is busy, the next batch is chosen two cycles after the current
+batch's first op at the earliest (``mtr_apply`` frees its shadow
 set the cycle after the swap), the prefetch is accepted in the next cycle,
 and the batch's first op follows W + 5 cycles after the accept for a record
 of W words (W = REC_WORDS, plus ceil(3 LAY / 8) for an ADMM record), and no
@@ -326,7 +328,7 @@ reference model):
      - 39
 
 The ADMM job's batches are 68 of 48 vectors and one of 12, each with a
-tile term of 36, so its drain term is 48 + 48 = 96 (an abort can leave two
+tile term of 36. Its drain term is 48 + 48 = 96 (an abort can leave two
 48-vector batches to drain). The 2-PRB job has 45 batches of 24 vectors,
 each holding the array for 8 round trips of 12 cycles, and is refused at
 R_T = 4,000. At that reservation 29 such groups (3,963) are the most that
