@@ -322,17 +322,17 @@ reference model):
      - 3,303 + 36 x 69 + 96 = 5,883
    * - AUTO, K = 3, ADMM budget 30, 273 PRBs
      - 3,303 + 36 x 30 + 48 x 30 = 5,823
-   * - ADMM, K = 8, 2-PRB bundles, 90 PRBs
-     - 45 x (39 + 96) + 48 = 6,123
    * - MMSE, 1 PRB
      - 39
 
 The ADMM job's batches are 68 of 48 vectors and one of 12, each with a
 tile term of 36. Its drain term is 48 + 48 = 96 (an abort can leave two
-48-vector batches to drain). The 2-PRB job has 45 batches of 24 vectors,
-each holding the array for 8 round trips of 12 cycles, and is refused at
-R_T = 4,000. At that reservation 29 such groups (3,963) are the most that
-are admitted.
+48-vector batches to drain).
+
+With 2-PRB bundles an ADMM job of 90 PRBs at K = 8 has 45 batches of 24
+vectors. Each holds the array for 8 round trips of 12 cycles, so the job
+costs 45 x (39 + 96) + 48 = 6,123 and is refused at R_T = 4,000. At that
+reservation 29 such groups (3,963) are the most that are admitted.
 
 Two MMSE carriers with R_T = 5,700 each are admitted (6,606 cycles of
 11,400). An ADMM carrier with R_T = 5,883 beside an MMSE carrier with
