@@ -1023,12 +1023,16 @@ choice (tenant, class, cost and the deficit before it) in builds that define
 
 At 8 antennas and 4 layers a tile op carries two vectors, and the scheduler
 unit test checks the charge there: its own cost rule takes the tile term
-K max(v / ``TILES``, ``TILE_RT``),
-a 2-PRB ADMM job at K = 8 must be refused one cycle above R_T and admitted
-at R_T, and after one 48-vector ADMM batch at K = 8 alone in its interval
-the deficit must be R_T less 240 (48 + 192). With the old charge of K v / 4
-the RTL admitted the job above R_T and left a deficit of 396 instead of
-300. The model self-test checks the layout-size costs (a full ADMM batch
+K max(v / ``TILES``, ``TILE_RT``), a 2-PRB ADMM job at K = 8 must be
+refused one cycle above R_T and admitted at R_T, and after one 48-vector
+ADMM batch at K = 8 alone in its interval the deficit must be R_T less 240
+(48 + 192). With the old charge of K v / 4 the RTL admitted the job above
+R_T and left a deficit of 396 instead of 300. At both sizes the test also
+pushes a bank of 45 2-PRB groups at K = 8 against R_T = 4,000, which must
+be refused (6,123 at the full size), and then one of 29 groups (3,963),
+which must be admitted. With the tile term K v / ``TILES`` the full-size
+RTL admitted the first push and refused the second, and the 2-PRB job
+above R_T was admitted there too. The model self-test checks the layout-size costs (a full ADMM batch
 at K = 8 at 240, an ADMM carrier at K = 3 at 8,288 with its drain term of
 96 beside an MMSE carrier at 3,278, X of 1,632 with ADMM load).
 
