@@ -21,9 +21,9 @@ localparam JOB_TIME_W  = 2 * CYC_W;          // UL deadline and DL lead sampled 
 localparam SPAN_RECORD = REC_WORDS + TREC_WORDS + 8;
 localparam SPAN_DEMAP  = LAY / 2 + 12;
 localparam BATCH_SPAN  = (SPAN_RECORD > SPAN_DEMAP) ? SPAN_RECORD : SPAN_DEMAP;
-// mtr_admm iterates one batch at a time, and a tile op returns ADM_TILE_RT cycles after its issue.
-// A batch of v vectors at K iterations therefore holds the array for its tile term
-// K max(v / TILES, ADM_TILE_RT), even when it has fewer than ADM_TILE_RT tile ops per iteration.
+// mtr_admm iterates one batch at a time, and tile op j of an iteration is ready ADM_TILE_RT cycles
+// after tile op j of the iteration before. A batch of v vectors at K iterations therefore holds the
+// array for its tile term K max(v / TILES, ADM_TILE_RT), even with fewer tile ops per iteration.
 localparam PRB_TILE_OPS = (SC_PER_PRB + TILES - 1) / TILES;  // tile ops per PRB and iteration
 localparam BATCH_TILE_OPS = BATCH_PRB * PRB_TILE_OPS;  // tile ops of a full batch and iteration
 localparam BATCH_ROUND = (BATCH_TILE_OPS > ADM_TILE_RT) ? BATCH_TILE_OPS : ADM_TILE_RT;  // one iteration
