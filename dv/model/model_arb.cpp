@@ -153,7 +153,7 @@ ArbChoice TurnArbiter::cycle(const ArbInputs& in) {
         o.tile = 0;
       } else {
         o.hold = std::max(c.nvec, span_cycles(sz_));
-        o.tile = c.kind == KIND_ADMM || c.kind == KIND_AUTO ? int(tile_cycles(sz_, c.nvec, c.iter)) : 0;
+        o.tile = c.kind == KIND_ADMM || c.kind == KIND_AUTO ? int(tile_term(sz_, c.nvec, c.iter)) : 0;
       }
       o.reserved = deficit_[t] >= o.hold + o.tile;
     }

@@ -66,11 +66,12 @@ uint64_t job_end_drain_bound(const Sizes& sz, const std::vector<int>& quanta, si
 
 uint32_t symbol_tile_ops(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
   if (d.type != JOB_UL) return 0;
-  if (d.kind == KIND_ADMM) return tile_cycles(sz, 12 * d.nprb, d.iter);
-  if (d.kind == KIND_AUTO) {
-    const int share = std::min(job_groups(d, cfg), cfg.admm_budget);
-    return tile_cycles(sz, 12 * cfg.prbs_per_group() * share, d.iter);
+  if (d.kind == KIND_ADMM) {
+    uint32_t term = 0;
+    for (int v : job_batches(d, cfg)) term += tile_term(sz, v, d.iter);
+    return term;
   }
+  if (d.kind == KIND_AUTO) return uint32_t(std::min(job_groups(d, cfg), cfg.admm_budget)) * group_tile_term(sz, cfg, d.iter);
   return 0;
 }
 

@@ -65,22 +65,93 @@ int span_cycles(const Sizes& sz) { return std::max(sz.rec_words() + side_words(s
 
 uint32_t tile_cycles(const Sizes& sz, int v, int iter) { return static_cast<uint32_t>(iter * v / sz.tiles()); }
 
+uint32_t tile_term(const Sizes& sz, int v, int iter) {
+  return static_cast<uint32_t>(iter * std::max(v / sz.tiles(), kTileRt));
+}
+
+uint32_t group_tile_term(const Sizes& sz, const TenantCfg& cfg, int iter) {
+  uint32_t term = 0;
+  const int b = cfg.prbs_per_group();
+  for (int prb = 0; prb < b; prb += kBatchPrb) term += tile_term(sz, 12 * std::min(kBatchPrb, b - prb), iter);
+  return term;
+}
+
 uint32_t batch_cost(const Sizes& sz, int kind, int v, int iter) {
   const uint32_t spaced = static_cast<uint32_t>(std::max(v, span_cycles(sz)));
-  return kind == KIND_ADMM ? spaced + tile_cycles(sz, v, iter) : spaced;
+  return kind == KIND_ADMM ? spaced + tile_term(sz, v, iter) : spaced;
 }
 
 uint32_t job_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
   if (d.type == JOB_EST) return 0;
   const int kind = d.type == JOB_DL ? KIND_ZF : d.kind;
   uint32_t cost = 0;
-  for (int v : job_batches(d, cfg)) cost += static_cast<uint32_t>(std::max(v, span_cycles(sz)));
-  if (kind == KIND_ADMM) cost += tile_cycles(sz, 12 * d.nprb, d.iter);
+  for (int v : job_batches(d, cfg)) {
+    cost += static_cast<uint32_t>(std::max(v, span_cycles(sz)));
+    if (kind == KIND_ADMM) cost += tile_term(sz, v, d.iter);
+  }
   if (kind == KIND_AUTO) {
     const int share = std::min(job_groups(d, cfg), cfg.admm_budget);
-    cost += tile_cycles(sz, 12 * cfg.prbs_per_group() * share, d.iter);
+    cost += uint32_t(share) * group_tile_term(sz, cfg, d.iter);
   }
   return cost + drain_term(sz, d, cfg);
+}
+
+// AUTO BUDGETS
+
+int AutoBudgets::data_budget(int own) const {
+  int b = own;
+  for (int k = 0; k < 2; ++k) b = std::max(b, bank_[k]);
+  for (const auto& e : est_) b = std::max(b, e.second);
+  return b;
+}
+
+int AutoBudgets::est_budget(int own) const {
+  int b = own;
+  for (const auto& e : unbound_) b = std::min(b, e.second);
+  return b;
+}
+
+int AutoBudgets::admit_data(int key, int own) {
+  const int b = data_budget(own);
+  unbound_[key] = b;
+  data_all_[key] = b;
+  return b;
+}
+
+int AutoBudgets::admit_est(int key, int own) {
+  const int b = est_budget(own);
+  est_[key] = b;
+  est_all_[key] = b;
+  return b;
+}
+
+void AutoBudgets::bound(int key) { unbound_.erase(key); }
+
+void AutoBudgets::est_claimed(int key, int bank) {
+  auto it = est_.find(key);
+  if (it != est_.end() && bank >= 0 && bank < 2) bank_[bank] = it->second;
+}
+
+void AutoBudgets::est_ended(int key) { est_.erase(key); }
+
+void AutoBudgets::bank_released(int bank) {
+  if (bank >= 0 && bank < 2) bank_[bank] = -1;
+}
+
+void AutoBudgets::reset() {
+  unbound_.clear();
+  est_.clear();
+  bank_[0] = bank_[1] = -1;
+}
+
+int AutoBudgets::data_of(int key) const {
+  auto it = data_all_.find(key);
+  return it == data_all_.end() ? -1 : it->second;
+}
+
+int AutoBudgets::est_of(int key) const {
+  auto it = est_all_.find(key);
+  return it == est_all_.end() ? -1 : it->second;
 }
 
 int bank_words(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
@@ -327,8 +398,6 @@ uint64_t arb_first_op_bound(const Sizes& sz, const std::vector<int>& quanta, siz
 
 // INGRESS RING BOUND
 
-static const int kTileRoundTrip = 12;
-
 OwnLoad own_load(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
   OwnLoad own;
   const int kind = d.type == JOB_DL ? KIND_ZF : d.kind;
@@ -351,7 +420,7 @@ OwnLoad own_load(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
     int group_wait = 0;
     for (int prb = 0; prb < b; prb += 4) {
       const int v = 12 * std::min(4, b - prb);
-      group_wait += int(tile_cycles(sz, v, d.iter)) + kTileRoundTrip + v;
+      group_wait += int(tile_term(sz, v, d.iter)) + kTileRt + v;
     }
     own.own_wait = std::min(job_groups(d, cfg), cfg.admm_budget) * group_wait;
     own.largest_charge = int(batch_cost(sz, KIND_ADMM, v_t, d.iter));
@@ -359,7 +428,7 @@ OwnLoad own_load(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
     const uint32_t c_t = batch_cost(sz, kind, v_t, d.iter);
     own.cycles_per_vector = double(c_t) / double(v_t);
     own.largest_charge = int(c_t);
-    if (kind == KIND_ADMM) own.slot_tile_ops = int(tile_cycles(sz, v_t, d.iter));
+    if (kind == KIND_ADMM) own.slot_tile_ops = int(tile_term(sz, v_t, d.iter));
   }
   return own;
 }
@@ -521,7 +590,10 @@ int validate_push(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Ho
   }
   const JobSettings job = push_settings(cfg);
   const int64_t interval = d.type == JOB_DL ? dl_charge_interval(t, job, host.sym_cycles) : t;
-  const uint32_t cost = job_cost(sz, d, cfg);
+  const bool auto_data = d.type != JOB_EST && d.kind == KIND_AUTO;
+  TenantCfg costed = cfg;
+  if (auto_data) costed.admm_budget = st.autos.data_budget(cfg.admm_budget);
+  const uint32_t cost = job_cost(sz, d, costed);
   if (d.type != JOB_EST) {
     auto it = st.charge.find(interval);
     const uint64_t charged = it == st.charge.end() ? 0 : it->second;
@@ -538,6 +610,9 @@ int validate_push(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Ho
     st.groups[t] += job_groups(d, cfg);
   else
     st.charge[interval] += cost;
+  if (auto_data) st.last_budget = st.autos.admit_data(st.admitted, cfg.admm_budget);
+  if (d.type == JOB_EST && d.kind == KIND_AUTO) st.last_budget = st.autos.admit_est(st.admitted, cfg.admm_budget);
+  ++st.admitted;
   ++st.queued;
   ++st.unpopped;
   return VE_NONE;

@@ -548,9 +548,37 @@ int prefetch_cycles(const Sizes& sz, int kind);
 // Side-area inverse slot size ceil(3 LAY / 8).
 int side_words(const Sizes& sz);
 
-// Array-cycle cost of a data job against R_T (AUTO costed with the tenant's ADMM budget), the batch
-// cost plus the drain term (drain turn section).
+// Array-cycle cost of a data job against R_T, the batch cost plus the drain term (drain turn
+// section). An AUTO job is costed with cfg.admm_budget, which the caller sets to the job's b*
+// (AutoBudgets) where banks or other AUTO jobs of the tenant are live.
 uint32_t job_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
+
+// ADMM budgets of one tenant's AUTO jobs. A data job is costed with b*, the largest of its own
+// budget, the budget recorded for each AUTO bank being built or held, and the effective budget of
+// each admitted AUTO EST job that has not ended. An AUTO EST job builds at most its effective
+// budget of ADMM groups, the smaller of its own budget and the least b* of the admitted AUTO data
+// jobs that have not bound a bank. Jobs are named by the caller's keys.
+class AutoBudgets {
+ public:
+  int data_budget(int own) const;       // b* of a data job pushed now
+  int est_budget(int own) const;        // effective budget of an EST job pushed now
+  int admit_data(int key, int own);     // admitted AUTO data job, returns its b*
+  int admit_est(int key, int own);      // admitted AUTO EST job, returns its effective budget
+  void bound(int key);                  // the data job bound a bank or ended without one
+  void est_claimed(int key, int bank);  // the EST job claimed bank: the bank records its budget
+  void est_ended(int key);              // the EST job ended (its bank keeps its record)
+  void bank_released(int bank);         // the bank is neither built nor held any more
+  void reset();                         // soft reset of the tenant
+  int data_of(int key) const;           // b* kept for an admitted data job, -1 when unknown
+  int est_of(int key) const;            // effective budget kept for an EST job, -1 when unknown
+
+ private:
+  std::map<int, int> unbound_;          // data jobs not yet bound, by key, b*
+  std::map<int, int> est_;              // EST jobs not ended, by key, effective budget
+  std::map<int, int> data_all_;
+  std::map<int, int> est_all_;
+  int bank_[2] = {-1, -1};              // recorded budget of each bank, -1 when not AUTO or released
+};
 
 // Cmem words a bank of this EST job needs.
 int bank_words(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
@@ -565,6 +593,9 @@ struct AdmitState {
   int sym = 13;                   // symbol counter, 13 after reset
   std::map<int64_t, uint32_t> charge;  // array cycles charged per symbol interval
   std::map<int64_t, int> groups;       // EST groups charged per target slot (index of its symbol 0)
+  AutoBudgets autos;                   // AUTO budgets, jobs keyed by their admission count
+  int admitted = 0;                    // pushes admitted so far
+  int last_budget = -1;                // b* or effective budget of the last admitted AUTO job
 
   void strobe(bool slot_stb);     // one sym_stb, with or without slot_stb
 };
@@ -619,7 +650,13 @@ std::vector<Batch> job_batch_list(const Desc& d, const TenantCfg& cfg);
 int span_cycles(const Sizes& sz);
 // Tile ops of an ADMM batch of v vectors at K iterations, K v / TILES.
 uint32_t tile_cycles(const Sizes& sz, int v, int iter);
-// Batch cost max(v, SPAN) + t, with t the tile ops of an ADMM record and zero otherwise.
+// Tile term t(v) = K max(v / TILES, TILE_RT), the array cycles an ADMM batch holds with its tile
+// ops, because mtr_admm iterates one batch at a time and an op of iteration i + 1 is ready
+// TILE_RT cycles after the same op of iteration i.
+uint32_t tile_term(const Sizes& sz, int v, int iter);
+// T_B, the tile terms of the batches of one whole group of the tenant's bundle.
+uint32_t group_tile_term(const Sizes& sz, const TenantCfg& cfg, int iter);
+// Batch cost max(v, SPAN) + t(v) for an ADMM record, max(v, SPAN) otherwise.
 uint32_t batch_cost(const Sizes& sz, int kind, int v, int iter);
 
 // TURN = max(48, P_A + 8) of the arbiter with turns in batches.
@@ -730,7 +767,7 @@ int share_rsv_min(const Sizes& sz, int rate, int sum_q_others);
 // Figures of one wait of tenant T, taken at its first cycle c0 (the first cycle in which T offers in
 // the class being chosen; the wait ends at T's choice c1).
 struct WaitStart {
-  int credit = 0;                 // k0, T's credit after every event before c0, less K v / TILES of
+  int credit = 0;                 // k0, T's credit after every event before c0, less t(v) of
                                   // T's chosen AUTO batch whose prefetch has not reported
   uint64_t tile_ops = 0;          // A0, tile ops not yet issued of every batch holding an ADMM slot
   int strobes = 0;                // N, sym_stb in c0 .. c1 - 1
@@ -763,14 +800,14 @@ uint64_t arb_first_op_bound(const Sizes& sz, const std::vector<int>& quanta, siz
 struct OwnLoad {
   double cycles_per_vector = 1.0; // C_T / v_T
   int symbol_vectors = 0;         // N_T, the tenant's vectors of one symbol
-  int slot_tile_ops = 0;          // K v / TILES of a batch of an ADMM bank (two slots), 0 otherwise
+  int slot_tile_ops = 0;          // t(v) of a batch of an ADMM bank (two slots), 0 otherwise
   int own_wait = 0;               // cycles a symbol's batches wait on the tenant's own ADMM drains
   int largest_charge = 0;         // C_T of the tenant's costliest batch, 0 for BATCH_HOLD
   int other_tile_ops = 0;         // the other tenants' tile ops per symbol, which stretch those waits
 };
 
 // Own load of a tenant running UL jobs like d: C_T / v_T of a full batch for MMSE, ZF and ADMM banks,
-// the symbol average for AUTO, and for AUTO one drain wait K v / TILES + TILE_RT + v per ADMM batch
+// the symbol average for AUTO, and for AUTO one drain wait t(v) + TILE_RT + v per ADMM batch
 // of the job (min(G, budget) groups).
 OwnLoad own_load(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
 
@@ -853,7 +890,7 @@ class TurnArbiter {
     bool reserved = false;
     int kind = KIND_MMSE;
     int hold = 0;                 // max(v, SPAN)
-    int tile = 0;                 // K v / TILES
+    int tile = 0;                 // t(v)
     bool drain = false;
   };
   struct Pending {
@@ -1172,8 +1209,8 @@ uint64_t drain_wait_bound(const Sizes& sz, const std::vector<int>& quanta, size_
 // each with kDrainOffer, one for each of the last two batches (vectors of the older first).
 uint64_t job_end_drain_bound(const Sizes& sz, const std::vector<int>& quanta, size_t t, int older, int last);
 
-// Tile ops a tenant's job issues in one symbol: K 12 N / TILES for ADMM, K 12 B min(G, budget) / TILES
-// for AUTO, zero otherwise.
+// Array cycles of a tenant's tile ops in one symbol: the tile terms t(v) of its batches for ADMM,
+// min(G, budget) T_B for AUTO, zero otherwise.
 uint32_t symbol_tile_ops(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
 
 // One tenant of a load mix: its job of one symbol, its configuration (RSV, RATE, budget) and whether

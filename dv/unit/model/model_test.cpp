@@ -680,20 +680,30 @@ static void test_sched() {
   CHECK(job_cost(sz, m, cfg) == 3303, "MMSE cost %u", job_cost(sz, m, cfg));
   m.kind = KIND_ADMM;
   m.iter = 3;
-  // Batches and tile ops, plus the drain term of the two largest batches (48 + 48).
-  CHECK(job_batch_cost(sz, m, cfg) == 3303 + 9 * 273, "ADMM batch cost %u", job_batch_cost(sz, m, cfg));
-  CHECK(job_cost(sz, m, cfg) == 5760 + 96, "ADMM cost %u", job_cost(sz, m, cfg));
-  CHECK(2 * job_cost(sz, m, cfg) == 11712 && 2 * job_cost(sz, m, cfg) > 11400, "two ADMM carriers");
+  // Batches and tile terms, 3 x 12 for every batch (48 / 4 = 12 and 12 / 4 below TILE_RT), plus the
+  // drain term of the two largest batches (48 + 48).
+  CHECK(job_batch_cost(sz, m, cfg) == 3303 + 69 * 36, "ADMM batch cost %u", job_batch_cost(sz, m, cfg));
+  CHECK(job_cost(sz, m, cfg) == 5787 + 96, "ADMM cost %u", job_cost(sz, m, cfg));
+  CHECK(2 * job_cost(sz, m, cfg) == 11766 && 2 * job_cost(sz, m, cfg) > 11400, "two ADMM carriers");
   CHECK(job_groups(m, cfg) == 69, "groups");
   CHECK(prefetch_cycles(sz, KIND_MMSE) == 26 && prefetch_cycles(sz, KIND_ADMM) == 32, "P");
 
-  // Batch costs: max(v, 39), plus K v / TILES for an ADMM record.
+  // Batch costs: max(v, 39), plus K max(v / TILES, TILE_RT) for an ADMM record.
   CHECK(batch_cost(sz, KIND_MMSE, 12, 1) == 39 && batch_cost(sz, KIND_ZF, 36, 1) == 39 &&
             batch_cost(sz, KIND_MMSE, 48, 1) == 48,
         "MMSE and ZF batch costs");
-  CHECK(batch_cost(sz, KIND_ADMM, 12, 1) == 39 + 3, "ADMM 1 PRB K = 1 %u", batch_cost(sz, KIND_ADMM, 12, 1));
+  CHECK(batch_cost(sz, KIND_ADMM, 12, 1) == 39 + 12, "ADMM 1 PRB K = 1 %u", batch_cost(sz, KIND_ADMM, 12, 1));
   CHECK(batch_cost(sz, KIND_ADMM, 48, 8) == 48 + 96, "ADMM 4 PRBs K = 8 %u", batch_cost(sz, KIND_ADMM, 48, 8));
-  CHECK(batch_cost(sz, KIND_ADMM, 24, 5) == 39 + 30, "ADMM 2 PRBs K = 5 %u", batch_cost(sz, KIND_ADMM, 24, 5));
+  CHECK(batch_cost(sz, KIND_ADMM, 24, 5) == 39 + 60, "ADMM 2 PRBs K = 5 %u", batch_cost(sz, KIND_ADMM, 24, 5));
+  CHECK(batch_cost(sz, KIND_ADMM, 24, 8) == 39 + 96 && batch_cost(sz, KIND_ADMM, 36, 8) == 39 + 96,
+        "ADMM 2 and 3 PRBs K = 8 hold the iteration time");
+  // 90 PRBs on 2-PRB groups at K = 8: 45 batches of 24 vectors and the drain of the last two.
+  Desc short_batches = m;
+  short_batches.nprb = 90;
+  short_batches.iter = 8;
+  TenantCfg b2 = cfg;
+  b2.bundle = BUN_2;
+  CHECK(job_cost(sz, short_batches, b2) == 45 * 135 + 48, "2-PRB groups at K = 8 %u", job_cost(sz, short_batches, b2));
   Desc one = m;
   one.kind = KIND_MMSE;
   one.nprb = 1;
@@ -1152,9 +1162,11 @@ static void test_sizes() {
   d.iter = 2;
   // SPAN = max(4 + 2 + 8, 2 + 12) = 14, so a 12-vector batch costs 14.
   CHECK(span_cycles(l) == 14, "layout SPAN %d", span_cycles(l));
-  // A tile op carries two vectors here, so a 12-vector batch at K = 2 adds 2 x 6 tile ops, and its
-  // drain at the end of the job 12.
-  CHECK(job_cost(l, d, cfg) == 14 + 2 * 6 + 12, "layout ADMM cost %u", job_cost(l, d, cfg));
+  // A tile op carries two vectors here, so a 12-vector batch at K = 2 issues 2 x 6 tile ops but holds
+  // 2 x TILE_RT cycles, and its drain at the end of the job adds 12.
+  CHECK(job_cost(l, d, cfg) == 14 + 2 * 12 + 12, "layout ADMM cost %u", job_cost(l, d, cfg));
+  CHECK(batch_cost(l, KIND_ADMM, 24, 8) == 24 + 96 && batch_cost(l, KIND_ADMM, 36, 8) == 36 + 144,
+        "layout ADMM 2 and 3 PRBs K = 8");
   CHECK(batch_cost(l, KIND_ADMM, 48, 8) == 48 + 192, "layout ADMM 4 PRBs K = 8 %u", batch_cost(l, KIND_ADMM, 48, 8));
   d.kind = KIND_MMSE;
   CHECK(job_cost(l, d, cfg) == 14, "layout MMSE cost");
@@ -1163,14 +1175,14 @@ static void test_sizes() {
   CHECK(uncharged_bound(l, false) == 96 && uncharged_bound(l, true) == 96 + 3 * 192 * 4, "layout X");
   // The arbitration table's four-tenant row at 8 antennas and 4 layers (3,061) plus one strobe.
   CHECK(reserved_wait_bound(l, true) == 3061 + 1, "layout W %u", reserved_wait_bound(l, true));
-  // A whole ADMM carrier at K = 3 beside an MMSE carrier costs 3,278 + 8,288 cycles, above a symbol.
+  // A whole ADMM carrier at K = 3 beside an MMSE carrier costs 3,278 + 8,306 cycles, above a symbol.
   d.nprb = 273;
   const uint32_t mmse = job_cost(l, d, cfg);
   d.kind = KIND_ADMM;
   d.iter = 3;
   const uint32_t admm = job_cost(l, d, cfg);
-  CHECK(mmse == 3278 && admm == 3278 + 6 * 3 * 273 + 96, "layout carriers %u %u", mmse, admm);
-  CHECK(mmse + admm == 11566, "layout ADMM and MMSE carriers %u", mmse + admm);
+  CHECK(mmse == 3278 && admm == 3278 + 68 * 3 * 24 + 3 * 12 + 96, "layout carriers %u %u", mmse, admm);
+  CHECK(mmse + admm == 11584, "layout ADMM and MMSE carriers %u", mmse + admm);
 }
 
 int main(int argc, char** argv) {

@@ -98,23 +98,23 @@ void test_drain_requirement() {
   m.rsv = 5700;
   CHECK(job_cost(sz, mmse, m) == 3303 && admit_interval(sz, m, {mmse}).admitted[0], "MMSE carrier");
 
-  // ADMM K = 3 at RSV 5,856 beside MMSE at RSV 3,776: both admitted, 9,159 cycles of 11,400, and the host
+  // ADMM K = 3 at RSV 5,883 beside MMSE at RSV 3,776: both admitted, 9,186 cycles of 11,400, and the host
   // page accepts the pair (share check 100 x 301 <= 256 x 118).
   TenantCfg a = cfg;
-  a.rsv = 5856;
-  CHECK(job_cost(sz, admm, a) == 5856 && drain_rsv_min(sz, admm, a) == 5856, "ADMM carrier %u",
+  a.rsv = 5883;
+  CHECK(job_cost(sz, admm, a) == 5883 && drain_rsv_min(sz, admm, a) == 5883, "ADMM carrier %u",
         job_cost(sz, admm, a));
-  CHECK(admit_interval(sz, a, {admm}).admitted[0], "ADMM admitted at 5,856");
-  a.rsv = 5855;
-  CHECK(!admit_interval(sz, a, {admm}).admitted[0], "ADMM refused at 5,855");
+  CHECK(admit_interval(sz, a, {admm}).admitted[0], "ADMM admitted at 5,883");
+  a.rsv = 5882;
+  CHECK(!admit_interval(sz, a, {admm}).admitted[0], "ADMM refused at 5,882");
   m.rsv = 3776;
-  CHECK(admit_interval(sz, m, {mmse}).admitted[0] && job_cost(sz, admm, a) + job_cost(sz, mmse, m) == 9159 &&
-            5856 + 3776 <= 11400,
+  CHECK(admit_interval(sz, m, {mmse}).admitted[0] && job_cost(sz, admm, a) + job_cost(sz, mmse, m) == 9186 &&
+            5883 + 3776 <= 11400,
         "pair within a symbol");
-  CHECK(share_rsv_min(sz, 100, turn_quantum(5856)) == 3776, "MMSE reservation beside 5,856: %d",
-        share_rsv_min(sz, 100, turn_quantum(5856)));
+  CHECK(share_rsv_min(sz, 100, turn_quantum(5883)) == 3776, "MMSE reservation beside 5,883: %d",
+        share_rsv_min(sz, 100, turn_quantum(5883)));
 
-  // The host page accepts the pair with the rings of its check, and refuses two ADMM carriers at 5,856.
+  // The host page accepts the pair with the rings of its check, and refuses two ADMM carriers at 5,883.
   std::vector<HostTenant> page(2);
   for (int t = 0; t < 2; ++t) {
     HostTenant& h = page[size_t(t)];
@@ -127,7 +127,7 @@ void test_drain_requirement() {
     h.cmem_base = 4096 * t;
     h.cmem_limit = 4096 * (t + 1);
   }
-  page[0].rsv = 5856;
+  page[0].rsv = 5883;
   page[1].rsv = 3776;
   HostVerdict v = host_check(sz, page, 11400);
   CHECK(v.ok, "pair accepted: %s", v.why.c_str());
@@ -135,7 +135,7 @@ void test_drain_requirement() {
   page[1].rsv = 3744;
   v = host_check(sz, page, 11400);
   CHECK(!v.ok && v.why.find("share") != std::string::npos, "MMSE at 3,744 refused: %s", v.why.c_str());
-  page[1].rsv = 5856;
+  page[1].rsv = 5883;
   v = host_check(sz, page, 11400);
   CHECK(!v.ok && v.why.find("RSV sum") != std::string::npos, "two ADMM reservations refused: %s", v.why.c_str());
 
@@ -148,12 +148,12 @@ void test_drain_requirement() {
   push.sym = 1;
   TenantCfg pc = cfg;
   pc.kinds = 1u << KIND_ADMM;
-  pc.rsv = 5855;
+  pc.rsv = 5882;
   CHECK(validate_push(sz, push, pc, HostCfg(), st) == VE_ADMIT, "push refused one short");
-  pc.rsv = 5856;
-  CHECK(validate_push(sz, push, pc, HostCfg(), st) == VE_NONE && st.charge[st.index + 1] == 5856, "push admitted");
+  pc.rsv = 5883;
+  CHECK(validate_push(sz, push, pc, HostCfg(), st) == VE_NONE && st.charge[st.index + 1] == 5883, "push admitted");
 
-  // Two ADMM carriers: every split of 11,400 leaves one below 5,856.
+  // Two ADMM carriers: every split of 11,400 leaves one below 5,883.
   bool any = false;
   for (int r0 = 0; r0 <= 11400; r0 += 4) {
     TenantCfg c0 = cfg, c1 = cfg;
@@ -161,7 +161,7 @@ void test_drain_requirement() {
     c1.rsv = uint16_t(11400 - r0);
     any = any || (admit_interval(sz, c0, {admm}).admitted[0] && admit_interval(sz, c1, {admm}).admitted[0]);
   }
-  CHECK(!any && 2 * job_cost(sz, admm, cfg) == 11712, "two ADMM carriers refused");
+  CHECK(!any && 2 * job_cost(sz, admm, cfg) == 11766, "two ADMM carriers refused");
 
   // Jobs of one interval in push order: a second job that would pass R_T is refused, a smaller one later
   // still fits.
@@ -172,9 +172,9 @@ void test_drain_requirement() {
   CHECK(ia.cost[0] == 5 * 144 + 96 && ia.admitted[0] && !ia.admitted[1] && ia.admitted[2] &&
             ia.charge == 816 + 39,
         "interval pushes %u %u", ia.cost[0], ia.charge);
-  // The largest ADMM K = 8 job at RSV 1,600: ten batches of 48 and one of 12 with their tile ops
-  // (1,440 + 63) and the drain of the two largest (96). 42 PRBs would cost 1,623.
-  CHECK(admitted_prbs(sz, k8, t) == 41, "ADMM K = 8 at 1,600: %d PRBs", admitted_prbs(sz, k8, t));
+  // The largest ADMM K = 8 job at RSV 1,600: ten batches of 48 with their tile terms (1,440) and the
+  // drain of the two largest (96). A 1-PRB batch more holds 39 + 8 x 12 cycles, so 41 PRBs cost 1,671.
+  CHECK(admitted_prbs(sz, k8, t) == 40, "ADMM K = 8 at 1,600: %d PRBs", admitted_prbs(sz, k8, t));
 }
 
 // DRAIN WAIT BOUNDS
@@ -239,10 +239,10 @@ void test_drain_ring() {
         row.peak_sum);
   CHECK(row.peak_sum > 2048, "the AUTO row does not fit 2,048 entries");
 
-  // ADMM K = 3 at RSV 5,856 beside MMSE at 3,776: 84 + 96 / 69 cycles per 48 vectors with the drain term,
+  // ADMM K = 3 at RSV 5,883 beside MMSE at 3,776: 84 + 96 / 69 cycles per 48 vectors with the drain term,
   // not carried (100 x 1.779 x 301 > 256 x 183), so 3,276 (1 - 46,848 / 53,548) = 409.9 more, and 28.1
   // for its own slots, 891 in all.
-  const std::vector<TenantLoad> pair = {tenant(KIND_ADMM, 273, 3, 5856, 100, 0), tenant(KIND_MMSE, 273, 1, 3776, 100, 0)};
+  const std::vector<TenantLoad> pair = {tenant(KIND_ADMM, 273, 3, 5883, 100, 0), tenant(KIND_MMSE, 273, 1, 3776, 100, 0)};
   const RingRow pr = ring_row(sz, pair);
   CHECK(pr.admitted && pr.share_ok && pr.ring == std::vector<int>({453, 504}) && pr.peak[0] == 891 &&
             pr.peak_sum == 1395,
@@ -252,16 +252,16 @@ void test_drain_ring() {
                                                   100.0 / 256 * 72)) < 1e-6,
         "ADMM pair bound %.3f", drain_ring_peak(sz, pair, 0));
 
-  // ADMM K = 8 on the 40 MHz tenants at RSV 1,600: 41 PRBs admitted (1,599 cycles, 492 vectors in 11
-  // batches). 2 x 50 < 144, so 492 (1 - 12,800 / (40 x (144 + 96 / 11) / 48 x 242 x 2)) + 30 more than
-  // 424.0, 844 each.
+  // ADMM K = 8 on the 40 MHz tenants at RSV 1,600: 40 PRBs admitted (1,536 cycles, 480 vectors in 10
+  // batches). 2 x 50 < 144, so 480 (1 - 12,800 / (40 x (144 + 96 / 10) / 48 x 242 x 2)) + 30 more than
+  // 424.0, 835 each.
   std::vector<TenantLoad> k8 = mix;
   for (size_t t : {size_t(1), size_t(2)}) {
-    k8[t] = tenant(KIND_ADMM, 41, 8, 1600, 40, 0);
+    k8[t] = tenant(KIND_ADMM, 40, 8, 1600, 40, 0);
   }
   const RingRow kr = ring_row(sz, k8);
-  CHECK(kr.admitted && kr.cost[1] == 1599 && kr.ring == std::vector<int>({720, 425, 425, 312}) && kr.peak[1] == 844 &&
-            kr.peak_sum == 2720,
+  CHECK(kr.admitted && kr.cost[1] == 1536 && kr.ring == std::vector<int>({720, 425, 425, 312}) && kr.peak[1] == 835 &&
+            kr.peak_sum == 2702,
         "ADMM K = 8 row: cost %u, peak %d, sum %d", kr.cost[1], kr.peak[1], kr.peak_sum);
 
   // An MMSE tenant has no own extra and ignores the others' tile ops.

@@ -898,7 +898,7 @@ void test_drain_ring_simulation() {
 
   // ADMM K = 3 carrier beside an MMSE carrier that takes its full share.
   {
-    std::vector<SimTenantSpec> mix = {fixed_tenant(KIND_ADMM, 273, 3, 5856, 100), backlog_tenant(KIND_MMSE, 3776)};
+    std::vector<SimTenantSpec> mix = {fixed_tenant(KIND_ADMM, 273, 3, 5883, 100), backlog_tenant(KIND_MMSE, 3776)};
     mix[1].cfg.rate = 100;
     const std::vector<TenantLoad> loads = {load_of(mix[0], sim_job(KIND_ADMM, 273, 3)),
                                            load_of(mix[1], sim_job(KIND_MMSE, 273, 1))};
@@ -911,7 +911,7 @@ void test_drain_ring_simulation() {
   // the 40 MHz tenants, the MMSE tenants pushing without pause.
   for (int kind : {KIND_AUTO, KIND_ADMM}) {
     const int rsv40 = kind == KIND_AUTO ? 1719 : 1600;
-    const int nprb40 = kind == KIND_AUTO ? 106 : 41;
+    const int nprb40 = kind == KIND_AUTO ? 106 : 40;
     std::vector<SimTenantSpec> mix = {backlog_tenant(KIND_MMSE, 3744), fixed_tenant(kind, nprb40, 8, rsv40, 40, 3),
                                       fixed_tenant(kind, nprb40, 8, rsv40, 40, 3), backlog_tenant(KIND_MMSE, 800)};
     mix[0].cfg.rate = 100;
@@ -927,7 +927,7 @@ void test_drain_ring_simulation() {
 void test_drain_simulation() {
   for (const Sizes& sz : {full_sizes(), layout_sizes()}) {
     const bool full = sz.ant == 64;
-    const int admm_rsv = full ? 5856 : 8288;
+    const int admm_rsv = full ? 5883 : 8306;
 
     // The requirement's pair: ADMM K = 3 on 273 PRBs beside an MMSE carrier that pushes without pause.
     {
