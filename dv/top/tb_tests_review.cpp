@@ -649,8 +649,9 @@ void test_admm_k5_mmse(Env& env) {
 }
 
 // 2-PRB BUNDLES AT K = 8
-// 130 batches of 24 vectors cost more than any reservation and are refused.
-// The largest job that fits is admitted and must complete before its deadline.
+// A job one batch of 24 vectors larger than the reservation holds is refused.
+// The largest job that fits is admitted with its deadline at the next strobe,
+// and must end OK with its last LLR inside its interval.
 void test_admm_bundle2_k8(Env& env) {
   Multi m(env);
   const int sym = 11400;
@@ -665,6 +666,7 @@ void test_admm_bundle2_k8(Env& env) {
     c.rsv = uint16_t(rsv);
     c.fbud = 200;
     c.rate = 128;
+    c.ul_deadline = uint16_t(sym - 1);
   });
   env.watchdog_cycles = 100000;
   const int s1 = (env.slot() + 1) & 0xFF;
@@ -728,11 +730,17 @@ void test_admm_bundle2_k8(Env& env) {
   m.b.check_completions(0, 20000);
   check_clean(m, 0);
   const LlrPacket* p = m.packet_of(0, 0);
-  if (p && strobe) {
-    env.note(fmt("MEASURE admm_bundle2_k8: last LLR %.0f cycles after the target strobe, %.0f after the last vector (deadline %.0f)",
-                 double(p->last_cycle - strobe), double(p->last_cycle - jobs[0].accepted.back()), sym));
-    check_box(m, jobs[0], est, *p);
+  if (!p || !strobe || jobs[0].accepted.empty()) {
+    env.fail("no packet of the admitted job, or no strobe of its symbol");
+    return;
   }
+  env.note(fmt("MEASURE admm_bundle2_k8: last LLR %.0f cycles after the target strobe, %.0f after the last vector (interval %.0f)",
+               double(p->last_cycle - strobe), double(p->last_cycle - jobs[0].accepted.back()), sym));
+  if (p->status != mtr::ST_OK || p->last_cycle - strobe >= uint64_t(sym)) {
+    env.fail(fmt("the admitted job ends with status %.0f and its last LLR %.0f cycles after its strobe, not inside its interval of %.0f",
+                 p->status, double(p->last_cycle - strobe), sym));
+  }
+  check_box(m, jobs[0], est, *p);
 }
 
 // ADMM AT K = 1, 3 AND 8 FOR EVERY MODULATION
@@ -789,11 +797,18 @@ void test_admm_mmse_mix(Env& env) {
   Multi m(env);
   const int sym = 11400;
   const int symbols = 3;
+  mtr::Desc carrier;
+  carrier.nprb = 273;
+  carrier.kind = mtr::KIND_ADMM;
+  carrier.iter = 3;
+  const int admm_rsv = int(mtr::job_cost(m.b.sz, carrier, mtr::TenantCfg{}));
+  carrier.kind = mtr::KIND_MMSE;
+  const int mmse_cost = int(mtr::job_cost(m.b.sz, carrier, mtr::TenantCfg{}));
   m.bring_up(0x3, sym, [&](int t, mtr::TenantCfg& c) {
     c.kinds = 0xF;
     // The ADMM carrier takes its cost with the drain term, and the MMSE carrier the least RSV that
     // passes the share check beside it.
-    c.rsv = uint16_t(t == 0 ? 5856 : 3776);
+    c.rsv = uint16_t(t == 0 ? admm_rsv : std::max(mmse_cost, mtr::share_rsv_min(m.b.sz, 100, mtr::turn_quantum(admm_rsv))));
     c.rate = 100;
     c.ul_deadline = uint16_t(2 * sym);
     c.cmem_base = t == 0 ? 0 : 4352;

@@ -106,6 +106,12 @@ TOP_CASES += \
 	arb_drain_reset:202 \
 	arb_drain_job_end:203
 
+# ADMM tile term, AUTO budgets and hold order
+TOP_CASES += \
+	admm_short_batch_cost:204 \
+	auto_budget_lowered:205 \
+	hold_order:5
+
 # Tests listed here run at 8 antennas and 4 layers only, because their cases do not need the
 # full-size array and the layout build runs them in a fraction of the time.
 TOP_FULL_SKIP := arb_auto_late_mmse arb_drain_reset arb_admm_cover arb_drain_egress

@@ -1,0 +1,576 @@
+#include <algorithm>
+#include <cstdio>
+#include <map>
+#include <string>
+
+#include "tb_plan.h"
+#include "tb_probe.h"
+#include "tb_tests.h"
+
+namespace tb {
+
+namespace {
+
+constexpr int kHold = 1000000;  // keeps the next strobe away until the test moves it
+
+template <typename... Args>
+std::string say(const char* format, Args... args) {
+  char buf[512];
+  std::snprintf(buf, sizeof(buf), format, args...);
+  return buf;
+}
+
+// The model's admission state of tenant t at the block's current slot and symbol.
+void sync_time(Multi& m, mtr::AdmitState& st) {
+  st.index = int64_t(m.env.strobe_count());
+  st.slot = m.env.slot();
+  st.sym = m.env.symbol();
+}
+
+// Push of a data job that must be admitted exactly when the model admits it. A job that the block
+// admits is tracked and expected to end OK with the model's LLRs, whatever the model said, so a
+// job admitted against the model also shows how it ends. Returns whether the block admitted it.
+bool push_against_model(Multi& m, mtr::AdmitState& st, Stream& s, const std::string& what) {
+  const int t = s.tenant;
+  sync_time(m, st);
+  mtr::AdmitState after = st;
+  const int want = mtr::validate_push(m.b.sz, s.job.desc, m.b.cfg[t], m.b.host, after);
+  const ApbResult r = m.b.push(t, s.job.desc);
+  const bool admitted = !r.slverr;
+  if (admitted != (want == mtr::VE_NONE)) {
+    m.env.fail(what + ": the block " + (admitted ? "admits" : "refuses") + " the push, the model gives code " +
+               std::to_string(want));
+  }
+  if (!admitted) {
+    const std::vector<uint32_t> log = m.b.read_error_log(t);
+    const uint32_t entry = mtr::error_entry(kElPush, want == mtr::VE_NONE ? mtr::VE_ADMIT : want, s.job.desc.tag, mtr::JOB_UL);
+    if (std::find(log.begin(), log.end(), entry) == log.end()) {
+      m.env.fail(what + ": no entry " + hex32(entry) + " in the error log after the refusal");
+    }
+  } else {
+    m.track(&s);
+    m.expect(s);
+  }
+  if (want == mtr::VE_NONE) st = after;
+  return admitted;
+}
+
+// EST job pushed through the model's admission, so that its AUTO budget and bank count for the
+// tenant's later AUTO jobs, then built and ended.
+void run_est(Multi& m, mtr::AdmitState& st, int t, EstJob& est) {
+  sync_time(m, st);
+  const int key = st.admitted;
+  const int want = mtr::validate_push(m.b.sz, est.desc, m.b.cfg[t], m.b.host, st);
+  if (want != mtr::VE_NONE) m.env.fatal("the model refuses the EST job with code " + std::to_string(want));
+  st.autos.est_claimed(key, m.banks[t].last);
+  m.start_est(t, est, true);
+  m.finish_est({{t, &est}}, 400000);
+  st.autos.est_ended(key);
+  st.queued = 0;
+  st.unpopped = 0;
+}
+
+int admm_groups_built(Multi& m, int t) {
+  uint32_t n = 0;
+  for (int bank = 0; bank < 2; ++bank) n += m.env.read(tenant_reg(t, kCntAutoAdmm + 8 * uint32_t(bank)));
+  return int(n);
+}
+
+int admm_groups(const mtr::Bank& bank) {
+  int n = 0;
+  for (bool a : bank.admm) n += a ? 1 : 0;
+  return n;
+}
+
+// Strobe cycle of every (slot, symbol) while armed, before the cues run.
+struct StrobeTimes {
+  std::map<int, uint64_t> at;
+  void arm(Env& env, Cues& cues, Multi& m) {
+    cues.arm(m);
+    auto cued = env.on_strobe;
+    env.on_strobe = [this, cued](int slot, int symbol, uint64_t cycle) {
+      at[(slot << 4) | symbol] = cycle;
+      cued(slot, symbol, cycle);
+    };
+  }
+  uint64_t of(int slot, int symbol) const {
+    auto it = at.find(((slot & 0xFF) << 4) | symbol);
+    return it == at.end() ? 0 : it->second;
+  }
+};
+
+// Every admitted job ends OK (the scoreboard compares its packet and entry) and its last LLR
+// leaves llr_m before the strobe that ends its interval.
+int check_in_interval(Multi& m, const std::vector<Stream*>& jobs, const StrobeTimes& times, int sym) {
+  int late = 0;
+  for (const Stream* s : jobs) {
+    const LlrPacket* p = m.packet_of(s->tenant, size_t(s->order));
+    const uint64_t strobe = times.of(s->job.desc.slot, s->job.desc.sym);
+    if (p == nullptr || strobe == 0) {
+      m.env.fail(s->name + ": no packet or no strobe of its symbol");
+      ++late;
+      continue;
+    }
+    const int64_t after = int64_t(p->last_cycle) - int64_t(strobe);
+    m.env.note("MEASURE " + m.env.test_name + " " + s->name +
+               say(": %d PRBs, status %d, last LLR %lld cycles after its strobe (interval %d)", s->job.desc.nprb, p->status,
+                   (long long)after, sym));
+    if (after >= sym || p->status != mtr::ST_OK) {
+      m.env.fail(s->name + say(": last LLR %lld cycles after its strobe with status %d, not within the interval of %d cycles",
+                               (long long)after, p->status, sym));
+      ++late;
+    }
+  }
+  return late;
+}
+
+// SHORT ADMM BATCHES AT K = 8
+// A batch of v vectors holds the array for K max(v / TILES, TILE_RT) cycles
+// of tile ops, because mtr_admm iterates one batch at a time. At full size
+// an ADMM job over 90 PRBs on 2-PRB groups at K = 8 (45 batches of 24
+// vectors) costs 45 x 135 + 48 against RSV 4,000 and must be refused. The
+// largest job the model admits then runs from the target strobe at one vector
+// per cycle, with its deadline at the next strobe, and must end OK with its
+// last LLR inside its interval. At 8 antennas and 4 layers only a 1-PRB batch
+// is shorter than TILES x TILE_RT vectors, so sixteen 1-PRB jobs of one
+// symbol take the place of the long job there, each sending its vectors as
+// soon as it can be bound, and the jobs that the model admits must end OK
+// inside the interval.
+void test_admm_short_batch_cost(Env& env) {
+  Multi m(env);
+  const int t = 0;
+  const int sym = kFullSize ? 4000 : 1500;
+  const int bank_prbs = kFullSize ? 90 : 16;
+  m.bring_up(1u << t, sym, [&](int, mtr::TenantCfg& c) {
+    c.kinds = 0xF;
+    c.bundle = mtr::BUN_2;
+    c.rsv = uint16_t(sym);
+    c.ul_deadline = uint16_t(sym - 1);
+    c.fbud = 200;
+  });
+  env.watchdog_cycles = 20 * sym;
+  m.several_per_symbol = true;
+  mtr::Rng rng(env.seed * 29 + 1);
+  mtr::AdmitState st;
+  const int s1 = (env.slot() + 1) & 0xFF;
+  EstJob est = m.make_est(t, s1, kLay, 0xF, 0, bank_prbs, rng, mtr::KIND_ADMM);
+  run_est(m, st, t, est);
+  env.note(say("ADMM bank of %d groups of 2 PRBs", int(est.bank.records.size())));
+
+  // The long job, or the 1-PRB jobs, of symbol 1
+  std::vector<Stream> jobs;
+  jobs.reserve(40);
+  std::vector<Stream*> admitted;
+  Cues cues;
+  const int first_count = kFullSize ? 1 : 16;
+  for (int k = 0; k < first_count; ++k) {
+    const int prb0 = kFullSize ? 0 : k % bank_prbs;
+    const int nprb = kFullSize ? bank_prbs : 1;
+    jobs.push_back(m.make_ul(t, est, s1, 1, prb0, nprb, mtr::MOD_QAM64, rng, 8));
+    Stream& s = jobs.back();
+    env.note(say("symbol 1 job %d: %d PRBs at K = 8 cost %u", k, nprb, mtr::job_cost(m.b.sz, s.job.desc, m.b.cfg[t])));
+    if (push_against_model(m, st, s, say("symbol 1 job %d", k))) {
+      admitted.push_back(&s);
+      if (kFullSize) cues.ul(s, s1, 1, 1, 1.0);
+    }
+  }
+  if (kFullSize) {
+    mtr::Desc probe = jobs[0].job.desc;
+    probe.nprb = 2;
+    int fit = 0;
+    for (int n = 2; n <= bank_prbs; n += 2) {
+      probe.nprb = n;
+      if (mtr::job_cost(m.b.sz, probe, m.b.cfg[t]) <= uint32_t(sym)) fit = n;
+    }
+    probe.nprb = fit;
+    env.note(say("the largest job the model admits: %d PRBs at a cost of %u", fit, mtr::job_cost(m.b.sz, probe, m.b.cfg[t])));
+    jobs.push_back(m.make_ul(t, est, s1, 3, 0, fit, mtr::MOD_QAM64, rng, 8));
+    Stream& s = jobs.back();
+    if (push_against_model(m, st, s, "symbol 3 job")) {
+      admitted.push_back(&s);
+      cues.ul(s, s1, 3, 1, 1.0);
+    }
+  }
+  if (admitted.empty()) env.fatal("no job admitted");
+
+  StrobeTimes times;
+  times.arm(env, cues, m);
+  env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
+  env.strobe_in(200);
+  if (kFullSize) {
+    run_to_end(m, uint64_t(8) * sym);
+  } else {
+    // A job's vectors are taken only once it is bound, and at most two UL jobs of a tenant are,
+    // so each 1-PRB job sends its vectors at one per cycle once the job two ahead has its packet.
+    const uint64_t end = env.cycle() + uint64_t(8) * sym;
+    size_t next = 0;
+    while (m.b.packets_pending() && env.cycle() < end && env.fail_count() <= env.max_failures) {
+      if (times.of(s1, 1) != 0 && next < admitted.size() &&
+          (next < 2 || m.packet_of(t, size_t(admitted[next - 2]->order)) != nullptr)) {
+        m.schedule(*admitted[next], env.cycle() + 1, 1.0);
+        ++next;
+      }
+      env.step();
+      m.b.check_packets();
+    }
+    m.b.drain(2000);
+  }
+  env.on_strobe = nullptr;
+  m.b.check_completions(t, 20000);
+  check_clean(m, t);
+  check_in_interval(m, admitted, times, sym);
+}
+
+// AUTO JOB AFTER A LOWERED ADMM BUDGET
+// An AUTO EST job of 16 PRBs builds four ADMM groups at budget 4 and
+// threshold 0xFFFFFFFF. Budget 0 is committed, and an AUTO UL job over the
+// 16 PRBs is pushed. Its b* is the bank's budget, so it is costed with four
+// ADMM groups. RSV is that cost, so a 1-PRB AUTO job of the same symbol,
+// for which a charge at budget 0 would leave room, must be refused. The
+// job's LLRs must match the model on the bank of four ADMM groups, with no
+// checker firing.
+void run_lowered(Env& env) {
+  Multi m(env);
+  const int t = 0;
+  const int sym = 3000;
+  const int nprb = 16;
+  const int iter = 8;
+  mtr::Desc job_desc;
+  job_desc.type = mtr::JOB_UL;
+  job_desc.kind = mtr::KIND_AUTO;
+  job_desc.nprb = nprb;
+  job_desc.iter = iter;
+  mtr::TenantCfg at_four;
+  at_four.bundle = mtr::BUN_4;
+  at_four.admm_budget = 4;
+  const uint32_t cost = mtr::job_cost(m.b.sz, job_desc, at_four);
+  m.bring_up(1u << t, sym, [&](int, mtr::TenantCfg& c) {
+    c.kinds = 1u << mtr::KIND_AUTO;
+    c.nprb = nprb;
+    c.bundle = mtr::BUN_4;
+    c.admm_budget = 4;
+    c.auto_thr = 0xFFFFFFFFu;
+    c.ul_deadline = uint16_t(2 * sym);
+    c.rsv = uint16_t(cost);
+  });
+  env.watchdog_cycles = 4 * kHold;
+  m.several_per_symbol = true;
+  mtr::Rng rng(env.seed * 31 + 1);
+  mtr::AdmitState st;
+
+  const int n = (env.slot() + 1) & 0xFF;
+  env.advance_to(n, kSymsPerSlot - 1);
+  env.strobe_in(kHold);
+  const int target = (n + 2) & 0xFF;
+  EstJob est = m.make_est(t, target, kLay, 0xF, 0, nprb, rng, mtr::KIND_AUTO);
+  const int want_admm = admm_groups(est.bank);
+  if (want_admm != 4) env.fail(say("the model builds %d ADMM groups at budget 4, expected 4", want_admm));
+  run_est(m, st, t, est);
+  if (admm_groups_built(m, t) != want_admm) {
+    env.fail(say("CNT_AUTO_ADMM %d after the EST job, the model builds %d", admm_groups_built(m, t), want_admm));
+  }
+
+  // Budget 0 from the strobe of slot n + 1 on
+  m.b.cfg[t].admm_budget = 0;
+  m.b.write_config(t);
+  env.strobe_in(1);
+  env.wait_until([&] { return env.slot() == ((n + 1) & 0xFF); }, 10, "slot strobe with the lowered budget");
+  env.strobe_in(kHold);
+  if (env.read(tenant_reg(t, kCommit)) & 1) env.fail("COMMIT still set after the slot strobe");
+
+  std::vector<Stream> jobs;
+  jobs.reserve(2);
+  jobs.push_back(m.make_ul(t, est, target, 1, 0, nprb, mtr::MOD_QAM16, rng, iter));
+  Stream& job = jobs.back();
+  const mtr::TenantCfg own = m.b.cfg[t];
+  mtr::TenantCfg starred = own;
+  starred.admm_budget = st.autos.data_budget(own.admm_budget);
+  const uint32_t cost_own = mtr::job_cost(m.b.sz, job.job.desc, own);
+  env.note(say("UL job over %d PRBs: b* %d, cost %u with drain term %u; at its own budget 0 it would cost %u", nprb,
+               starred.admm_budget, mtr::job_cost(m.b.sz, job.job.desc, starred), mtr::drain_term(m.b.sz, job.job.desc, starred),
+               cost_own));
+  if (starred.admm_budget != 4 || mtr::job_cost(m.b.sz, job.job.desc, starred) != cost || cost <= cost_own) {
+    env.fail("the model does not cost the job with the bank's budget");
+  }
+
+  Cues cues;
+  if (push_against_model(m, st, job, "AUTO UL job after the lowered budget")) cues.ul(job, target, 1, 16, 0.5);
+  jobs.push_back(m.make_ul(t, est, target, 1, 0, 1, mtr::MOD_QPSK, rng, iter));
+  Stream& probe = jobs.back();
+  env.note(say("1-PRB job of the same symbol costs %u with b* and %u at budget 0, RSV %u", mtr::job_cost(m.b.sz, probe.job.desc, starred),
+               mtr::job_cost(m.b.sz, probe.job.desc, own), uint32_t(m.b.cfg[t].rsv)));
+  if (push_against_model(m, st, probe, "1-PRB AUTO job beside it")) {
+    cues.ul(probe, target, 1, 16 + uint64_t(2 * job.job.y.size()) + 8, 0.5);
+  }
+
+  StrobeTimes times;
+  times.arm(env, cues, m);
+  env.advance_to((n + 1) & 0xFF, kSymsPerSlot - 1);
+  env.strobe_in(200);
+  run_to_end(m, uint64_t(6) * sym);
+  env.on_strobe = nullptr;
+  m.b.check_completions(t, 20000);
+  check_clean(m, t);
+  const LlrPacket* p = m.packet_of(t, size_t(job.order));
+  if (p) check_box(m, job, est, *p);
+}
+
+// THE REVERSE ORDER
+// An AUTO bank of slot n + 2 is built at budget 1, and an AUTO UL job of that
+// slot is pushed at budget 1 (b* 1). Budget 4 is committed at the strobe of
+// slot n + 1, and the EST job of slot n + 3 is pushed while that UL job has
+// not bound a bank, so its effective budget is 1 and its bank holds one ADMM
+// group of four. An UL job of slot n + 3 pushed at budget 4 binds that bank.
+// CNT_AUTO_ADMM and the LLRs of both UL jobs must match the model, and a bank
+// of four ADMM groups must give other LLRs, or the test could not see the
+// difference.
+void run_raised(Env& env) {
+  Multi m(env);
+  const int t = 0;
+  const int sym = 3000;
+  const int nprb = 16;
+  const int iter = 4;
+  m.bring_up(1u << t, sym, [&](int, mtr::TenantCfg& c) {
+    c.kinds = 1u << mtr::KIND_AUTO;
+    c.nprb = nprb;
+    c.bundle = mtr::BUN_4;
+    c.admm_budget = 1;
+    c.auto_thr = 0xFFFFFFFFu;
+    c.ul_deadline = uint16_t(2 * sym);
+  });
+  env.watchdog_cycles = 4 * kHold;
+  mtr::Rng rng(env.seed * 37 + 1);
+  mtr::AdmitState st;
+
+  const int n = (env.slot() + 1) & 0xFF;
+  env.advance_to(n, kSymsPerSlot - 1);
+  env.strobe_in(kHold);
+  const int s1 = (n + 1) & 0xFF, s2 = (n + 2) & 0xFF, s3 = (n + 3) & 0xFF;
+  EstJob first = m.make_est(t, s2, kLay, 0xF, 0, nprb, rng, mtr::KIND_AUTO);
+  run_est(m, st, t, first);
+
+  std::vector<Stream> jobs;
+  jobs.reserve(2);
+  jobs.push_back(m.make_ul(t, first, s2, 0, 0, nprb, mtr::MOD_QAM16, rng, iter));
+  Stream& early = jobs.back();
+  Cues cues;
+  if (push_against_model(m, st, early, "AUTO UL job at budget 1")) cues.ul(early, s2, 0, 16, 0.5);
+  const int early_key = st.admitted - 1;
+  const int early_budget = st.autos.data_of(early_key);
+  env.note(say("UL job of slot %d pushed at budget 1 with b* %d", s2, early_budget));
+
+  // Budget 4 from the strobe of slot n + 1 on
+  m.b.cfg[t].admm_budget = 4;
+  m.b.write_config(t);
+  env.strobe_in(1);
+  env.wait_until([&] { return env.slot() == s1; }, 10, "slot strobe with the raised budget");
+  env.strobe_in(kHold);
+  if (env.read(tenant_reg(t, kCommit)) & 1) env.fail("COMMIT still set after the slot strobe");
+
+  // The EST job of slot n + 3 behind the unbound UL job
+  EstJob second = m.make_est(t, s3, kLay, 0xF, 0, nprb, rng, mtr::KIND_AUTO);
+  const int effective = st.autos.est_budget(m.b.cfg[t].admm_budget);
+  mtr::TenantCfg built = m.b.cfg[t];
+  built.admm_budget = effective;
+  const int bank_base = mtr::BankTable::bank_base(m.b.cfg[t], m.banks[t].last);
+  second.bank = mtr::est_job(m.b.sz, second.desc, built, second.h, bank_base);
+  const mtr::Bank wide = mtr::est_job(m.b.sz, second.desc, m.b.cfg[t], second.h, bank_base);
+  env.note(say("EST job of slot %d at budget 4: effective budget %d, %d ADMM groups (%d at its own budget)", s3, effective,
+               admm_groups(second.bank), admm_groups(wide)));
+  if (effective != early_budget || admm_groups(second.bank) >= admm_groups(wide)) {
+    env.fail("the model does not cap the EST job at the unbound UL job's b*");
+  }
+  sync_time(m, st);
+  const int est_key = st.admitted;
+  if (mtr::validate_push(m.b.sz, second.desc, m.b.cfg[t], m.b.host, st) != mtr::VE_NONE) env.fatal("the model refuses the EST job");
+  m.b.push_ok(t, second.desc);
+  m.b.expect_completion(t, mtr::completion_entry(second.desc.tag, mtr::ST_OK, mtr::JOB_EST, second.bank.floored),
+                        "second EST job");
+
+  jobs.push_back(m.make_ul(t, second, s3, 0, 0, nprb, mtr::MOD_QAM64, rng, iter));
+  Stream& late = jobs.back();
+  const mtr::UlResult on_wide = mtr::ul_job(m.b.sz, late.job.desc, m.b.cfg[t], wide, late.job.y, t);
+  if (on_wide.beats == late.job.expected.beats) env.fail("a bank of four ADMM groups gives the same LLRs, the test cannot see it");
+  if (push_against_model(m, st, late, "AUTO UL job at budget 4")) cues.ul(late, s3, 0, 16, 0.5);
+  env.note(say("UL job of slot %d pushed at budget 4 with b* %d", s3, st.autos.data_of(st.admitted - 1)));
+
+  // Slot n + 2: the early job binds the first bank, then the EST job builds the second
+  StrobeTimes times;
+  times.arm(env, cues, m);
+  env.advance_to(s1, kSymsPerSlot - 1);
+  env.strobe_in(200);
+  env.wait_until([&] { return (env.read(tenant_reg(t, kStatus)) >> 10) & 1; }, uint64_t(8) * sym, "second EST job start");
+  st.autos.bound(early_key);
+  st.autos.est_claimed(est_key, m.banks[t].last);
+  m.b.send_est(t, second);
+  m.await_est(t, uint64_t(10) * sym);
+  st.autos.est_ended(est_key);
+  const int want_total = admm_groups(first.bank) + admm_groups(second.bank);
+  if (admm_groups_built(m, t) != want_total) {
+    env.fail(say("CNT_AUTO_ADMM %d after the second EST job, the model builds %d (%d with the second at budget 4)",
+                 admm_groups_built(m, t), want_total, admm_groups(first.bank) + admm_groups(wide)));
+  }
+  env.wait_until(
+      [&] {
+        m.b.check_packets();
+        return m.packet_of(t, size_t(early.order)) != nullptr || env.fail_count() > env.max_failures;
+      },
+      uint64_t(12) * sym, "packet of the early UL job");
+
+  // Slot n + 3: the late job binds the second bank
+  env.advance_to(s2, kSymsPerSlot - 1);
+  env.strobe_in(200);
+  run_to_end(m, uint64_t(6) * sym);
+  env.on_strobe = nullptr;
+  m.b.check_completions(t, 20000);
+  check_clean(m, t);
+  const LlrPacket* p = m.packet_of(t, size_t(early.order));
+  if (p) check_box(m, early, first, *p);
+  p = m.packet_of(t, size_t(late.order));
+  if (p) check_box(m, late, second, *p);
+}
+
+void test_auto_budget_lowered(Env& env) {
+  run_lowered(env);
+  run_raised(env);
+}
+
+// HOLD ITEMS OF FOUR TENANTS
+// Four tenants run ADMM (0 and 2) and AUTO (1 and 3) at K of 1 to 8 on
+// 2-PRB groups, with UL jobs of one to three PRBs filling each reservation
+// in every symbol, and llr_m TREADY low on up to 30% of cycles. Short jobs
+// end in drain turns of every tenant, so holds meet in the issue stage: a
+// hold moved behind the current item and a later drain chosen into the
+// committed position. Every LLR and completion entry is compared with the
+// model, with the scheduler checker on.
+void test_hold_order(Env& env) {
+  Multi m(env);
+  const int sym = kFullSize ? 4000 : 3000;
+  const int symbols = 4;
+  const int carrier = kFullSize ? 16 : 8;
+  mtr::Rng rng(env.seed * 0x9E3779B97F4A7C15ull + 5);
+  int budget[kTen];
+  for (int t = 0; t < kTen; ++t) budget[t] = 1 + int(rng.below(2));
+  m.bring_up(0xF, sym, [&](int t, mtr::TenantCfg& c) {
+    c.kinds = 0xF;
+    c.nprb = carrier;
+    c.bundle = mtr::BUN_2;
+    c.rsv = uint16_t(sym / kTen);
+    c.rate = 24;
+    c.admm_budget = t % 2 ? budget[t] : 0;
+    c.auto_thr = 0xFFFFFFFFu;
+    c.ul_deadline = uint16_t(2 * sym);
+    c.fbud = 80;
+  });
+  env.watchdog_cycles = 20 * sym;
+  m.several_per_symbol = true;
+  const double stall = 0.3 * rng.uniform();
+  env.sink.stall_prob = stall;
+  const int s1 = (env.slot() + 1) & 0xFF;
+
+  std::vector<mtr::AdmitState> st(kTen);
+  std::vector<EstJob> est;
+  est.reserve(kTen);
+  for (int t = 0; t < kTen; ++t) {
+    est.push_back(m.make_est(t, s1, kLay, 0xF, 0, carrier, rng, t % 2 ? mtr::KIND_AUTO : mtr::KIND_ADMM));
+    sync_time(m, st[size_t(t)]);
+    const int key = st[size_t(t)].admitted;
+    if (mtr::validate_push(m.b.sz, est.back().desc, m.b.cfg[t], m.b.host, st[size_t(t)]) != mtr::VE_NONE)
+      env.fatal("the model refuses an EST job");
+    st[size_t(t)].autos.est_claimed(key, m.banks[t].last);
+  }
+  for (int t = 0; t < kTen; ++t) m.start_est(t, est[size_t(t)], true);
+  std::vector<std::pair<int, EstJob*>> done;
+  for (int t = 0; t < kTen; ++t) done.push_back({t, &est[size_t(t)]});
+  m.finish_est(done, 400000);
+  for (int t = 0; t < kTen; ++t) {
+    st[size_t(t)].autos.est_ended(st[size_t(t)].admitted - 1);
+    st[size_t(t)].queued = 0;
+    st[size_t(t)].unpopped = 0;
+  }
+
+  // Jobs of every symbol while the model admits them, at most 15 per tenant
+  std::vector<Stream> jobs;
+  jobs.reserve(size_t(kTen * 16));
+  std::vector<std::vector<Stream*>> queue(static_cast<size_t>(kTen));
+  int count[kTen] = {0, 0, 0, 0};
+  for (int k = 0; k < symbols; ++k) {
+    for (int t = 0; t < kTen; ++t) {
+      for (int tries = 0; tries < 4 && count[t] < 15; ++tries) {
+        const int nprb = 1 + int(rng.below(3));
+        const int prb0 = int(rng.below(uint32_t(carrier - nprb + 1)));
+        const int iter = 1 + int(rng.below(8));
+        Stream s = m.make_ul(t, est[size_t(t)], s1, k, prb0, nprb, int(rng.below(4)), rng, iter);
+        sync_time(m, st[size_t(t)]);
+        mtr::AdmitState trial = st[size_t(t)];
+        if (mtr::validate_push(m.b.sz, s.job.desc, m.b.cfg[t], m.b.host, trial) != mtr::VE_NONE) continue;
+        jobs.push_back(s);
+        if (push_against_model(m, st[size_t(t)], jobs.back(), jobs.back().name)) queue[size_t(t)].push_back(&jobs.back());
+        ++count[t];
+      }
+    }
+  }
+  env.note(say("jobs per tenant %d, %d, %d, %d; AUTO budgets %d and %d; llr_m TREADY low on %.0f%% of cycles", count[0],
+               count[1], count[2], count[3], budget[1], budget[3], 100.0 * stall));
+
+  // A job's vectors are taken only once it is bound, and at most two UL jobs of a tenant are, so
+  // each job sends from its strobe, after the tenant's job before it, once the job two ahead of it
+  // has its packet.
+  Cues none;
+  StrobeTimes times;
+  times.arm(env, none, m);
+  start_logs(env);
+  env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
+  env.strobe_in(200);
+  const uint64_t end = env.cycle() + uint64_t(symbols + 4) * sym;
+  size_t next[kTen] = {0, 0, 0, 0};
+  uint64_t free_at[kTen] = {0, 0, 0, 0};
+  while (m.b.packets_pending() && env.cycle() < end && env.fail_count() <= env.max_failures) {
+    for (int t = 0; t < kTen; ++t) {
+      const std::vector<Stream*>& q = queue[size_t(t)];
+      if (next[t] >= q.size()) continue;
+      Stream* s = q[next[t]];
+      const uint64_t strobe = times.of(s1, s->job.desc.sym);
+      if (strobe == 0) continue;
+      if (next[t] >= 2 && m.packet_of(t, size_t(q[next[t] - 2]->order)) == nullptr) continue;
+      const uint64_t at = std::max(std::max(env.cycle() + 8, free_at[t]), strobe + 16 + uint64_t(5 * t));
+      free_at[t] = m.schedule(*s, at, 0.5) + 1;
+      ++next[t];
+    }
+    env.step();
+    m.b.check_packets();
+  }
+  m.b.drain(2000);
+  env.on_strobe = nullptr;
+  for (int t = 0; t < kTen; ++t) {
+    m.b.check_completions(t, 20000);
+    check_clean(m, t);
+  }
+
+  // Drain turns chosen while another tenant's turn of L slots may still be pending, that is within
+  // L + BATCH_HOLD cycles of its choice
+  int turns = 0, met = 0;
+  const Choice* last = nullptr;
+  for (const Choice& c : choice_log().choices) {
+    if (!c.drain) continue;
+    ++turns;
+    if (last && c.tenant != last->tenant && c.cycle - last->cycle <= uint64_t(last->cost + mtr::batch_hold(m.b.sz))) ++met;
+    last = &c;
+  }
+  stop_logs();
+  env.note("MEASURE " + env.test_name + say(": %d drain turns, %d chosen while another tenant's turn may be pending", turns, met));
+  if (met == 0) env.fail("no drain turn was chosen while another tenant's turn was pending, the test shows nothing");
+}
+
+}  // namespace
+
+const std::vector<TestCase>& cost_tests() {
+  static const std::vector<TestCase> tests = {
+      {"admm_short_batch_cost", test_admm_short_batch_cost},
+      {"auto_budget_lowered", test_auto_budget_lowered},
+      {"hold_order", test_hold_order},
+  };
+  return tests;
+}
+
+}  // namespace tb
