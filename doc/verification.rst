@@ -413,9 +413,10 @@ x of every ADMM group is checked against [-B, B] as well.
    * - admm_bundle2_k8
      - 1
      - 2-PRB bundles at K = 8: the largest job that fits a symbol's
-       reservation (131 batches at 87 cycles each) admitted and completed
-       before its deadline, and one batch more refused with ``VE_ADMIT``
-       (second review, tile round trip)
+       reservation at the tile term (84 batches at 135 cycles each at full
+       size) admitted with its deadline at the next strobe, ending OK with
+       its last LLR inside its interval, and one batch more refused with
+       ``VE_ADMIT`` (second review, tile round trip)
    * - admm_k5_mmse
      - 2
      - A at ADMM K = 5 and B MMSE, both 273 PRBs; B equal to B alone, no
@@ -1672,6 +1673,96 @@ EST job of B's slot 2 waits in B's queue behind B's UL jobs of slot 1, and
 the harness waited for it to become active for only about 4,000 cycles.
 It now sends the job's rows from the scenario's main loop once the job is
 active.
+
+Tile term and AUTO budget tests
+-------------------------------
+
+The model charges an ADMM batch of v vectors at K iterations its tile term
+t(v) = K max(v / TILES, TILE_RT), the array time it holds while
+``mtr_admm`` iterates it, in the batch cost, the job cost, the arbiter's
+charges and class test and the ring load. An AUTO job is costed with b*,
+the largest of its own budget, the budgets of the tenant's AUTO banks that
+are built or held and the effective budgets of its AUTO EST jobs that have
+not ended (``AutoBudgets``). An AUTO EST job builds at most its effective
+budget of ADMM groups, its own budget capped by the b* of every admitted
+AUTO data job of the tenant that has not bound a bank. At full size the
+ADMM K = 3 carrier of the requirement now costs 5,883, because its 1-PRB
+batch holds 36 cycles of tile ops and not 9.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - what it covers
+   * - admm_short_batch_cost
+     - 204
+     - full size: SYM_CYCLES 4,000, RSV 4,000, an ADMM bank of 45 2-PRB
+       groups and the UL deadline at the next strobe. The job over the 90
+       PRBs at K = 8 (45 x 135 + 48 = 6,123) must be refused as the model
+       refuses it, and the largest job the model admits (58 PRBs, 3,963)
+       must end OK with its last LLR inside its interval, its vectors at one
+       per cycle from the target strobe. At 8 x 4 sixteen 1-PRB jobs at K = 8
+       of one symbol at RSV 1,500, of which the model admits 12 (122 cycles
+       each), and each job's vectors at one per cycle once it can be bound
+   * - auto_budget_lowered
+     - 205
+     - an AUTO bank of four ADMM groups built at budget 4, budget 0
+       committed, and an AUTO UL job over the bank's 16 PRBs costed with
+       b* 4 at RSV equal to that cost, so a 1-PRB AUTO job of the same
+       symbol is refused. Then the reverse order: an UL job pushed at budget
+       1, budget 4 committed, and an EST job pushed behind it, whose bank
+       must hold one ADMM group (``CNT_AUTO_ADMM``, and the LLRs of an UL
+       job at budget 4 bound to it, which a bank of four ADMM groups would
+       change). LLRs exact and no checker firing in both parts
+   * - hold_order
+     - 5
+     - four tenants, ADMM (0 and 2) and AUTO (1 and 3) at K of 1 to 8 on
+       2-PRB groups, UL jobs of one to three PRBs filling each reservation in
+       four symbols, ``llr_m`` TREADY low on up to 30% of cycles, every LLR
+       and completion entry against the model. It fails when no drain turn
+       is chosen within L + BATCH_HOLD cycles of another tenant's turn of
+       length L, because the case then shows nothing
+
+The seed of hold_order is one of the 61 of seeds 1 to 300 at which
+``a_hold_order`` fired at 8 x 4 on the checker that took the lowest live
+entry of its queue as the oldest hold. In every one of them the assertion
+was the only failure, every LLR and completion entry matching the model.
+At full size none of those seeds fired it, and seed 5 passes there with two
+turns chosen while another tenant's turn may be pending.
+
+We ran the new tests and ``admm_bundle2_k8`` on the RTL before the tile
+term, the AUTO budgets and the hold-order checker were changed in it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - 8 x 4
+     - full size
+   * - admm_short_batch_cost
+     - fails: jobs 12 to 15 admitted against the model's ``VE_ADMIT``, the
+       last two with their last LLR 1,540 and 1,630 cycles after the strobe
+       of a 1,500-cycle interval
+     - fails: the 90-PRB job admitted against the model's ``VE_ADMIT``, and
+       it ends DEADLINE with its last LLR 4,010 cycles after its strobe. The
+       58-PRB job ends OK after 3,247 cycles
+   * - auto_budget_lowered
+     - fails: the 1-PRB job admitted against ``VE_ADMIT``,
+       ``a_drain_counted`` fires, and the reverse order builds 5 ADMM groups
+       where the model builds 2, with other LLRs of the UL job on that bank
+     - fails the same way
+   * - hold_order
+     - fails: ``a_hold_order`` fires twice, nothing else
+     - pass
+   * - admm_bundle2_k8
+     - pass, last LLR 2,745 cycles after the strobe
+     - fails: one batch more than the model admits (85 batches, 11,523)
+       admitted
+
+``cfg_commit_auto`` takes its expected bank from the budget at the EST
+job's start, so it holds under the AUTO budget rule, and it still fails on
+that RTL at both sizes on ``a_drain_counted``.
 
 Coverage
 --------

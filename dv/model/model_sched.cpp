@@ -128,8 +128,9 @@ int AutoBudgets::admit_est(int key, int own) {
 void AutoBudgets::bound(int key) { unbound_.erase(key); }
 
 void AutoBudgets::est_claimed(int key, int bank) {
+  if (bank < 0 || bank >= 2) return;
   auto it = est_.find(key);
-  if (it != est_.end() && bank >= 0 && bank < 2) bank_[bank] = it->second;
+  bank_[bank] = it != est_.end() ? it->second : -1;
 }
 
 void AutoBudgets::est_ended(int key) { est_.erase(key); }

@@ -565,7 +565,7 @@ class AutoBudgets {
   int admit_data(int key, int own);     // admitted AUTO data job, returns its b*
   int admit_est(int key, int own);      // admitted AUTO EST job, returns its effective budget
   void bound(int key);                  // the data job bound a bank or ended without one
-  void est_claimed(int key, int bank);  // the EST job claimed bank: the bank records its budget
+  void est_claimed(int key, int bank);  // an EST job claimed bank, which records the job's budget if AUTO
   void est_ended(int key);              // the EST job ended (its bank keeps its record)
   void bank_released(int bank);         // the bank is neither built nor held any more
   void reset();                         // soft reset of the tenant
