@@ -107,7 +107,7 @@ The expected values are known answers that do not come from the model:
 * LLR packing of hand-made vectors, an LLR straddling a beat, the OK and
   terminated packet lengths and the 128-bit layout beat;
 * descriptor packing, the cost figures of the scheduling section (SPAN of
-  39, a 273-PRB MMSE job at 3,303, ADMM at K = 3 at 5,856, AUTO with a
+  39, a 273-PRB MMSE job at 3,303, ADMM at K = 3 at 5,883, AUTO with a
   budget of 30 at 5,823, one PRB at 39, and 14 for a 12-vector batch at the
   layout size), single batch costs with tile ops, batch portions, bank
   sizes and each push code in rule order;
@@ -1763,6 +1763,15 @@ term, the AUTO budgets and the hold-order checker were changed in it:
 ``cfg_commit_auto`` takes its expected bank from the budget at the EST
 job's start, so it holds under the AUTO budget rule, and it still fails on
 that RTL at both sizes on ``a_drain_counted``.
+
+With the model's new costs the other ADMM and AUTO tests (admm_*, arb_*,
+isolation_admm, isolation_admm_load, isolation_admm_fast, mix4,
+four_tenants_admm, sched_flood, reserved_wait) pass on that RTL at 8 x 4,
+and those of them that run at full size pass there too, except the known
+failures. ``four_tenants_admm`` at full size now asks for reservations of
+11,703 cycles, because the 1-PRB batch of its 133-PRB ADMM job at K = 8
+holds 96 cycles of tile ops. ``admm_mmse_mix`` takes the ADMM carrier's
+reservation from the model (5,883) and gives the same figures as before.
 
 Coverage
 --------

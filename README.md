@@ -140,7 +140,7 @@ below).
 | drain turns: an AUTO tenant beside an admitted MMSE backlog that stays back to back longer than the drain bound | drain wait within the model's bound, LLRs exact, no deadline miss | 632 cycles against 2,320 at full size, 1,256 against 4,158 at 8 x 4 (8,900 and 8,120 before the drain turns) | `make test` (arb_auto_drain) |
 | drain turns: late AUTO batch beside an MMSE tenant (8 x 4), a job end with both slots draining (full size) | within the model's bound | 584 against 3,657 (7,160 before); 341 against 4,590 (8,189 before) | `make test` (arb_auto_late_mmse, arb_drain_job_end) |
 | ring at shifted round ends: 50 + 40 + 30 + 20 MHz at RSV 1,632, 1,312, 992 and 736 (one short quantum), rings at the host page's smallest, 10% TREADY low | no OVERFLOW, no deadline miss, peaks within the model's bound | passes at both sizes; peaks 96, 96, 96 and 61 of 445, 397, 348 and 298 at full size | `make test` (arb_shift_ring) |
-| one ADMM (K = 3) and one MMSE 100 MHz carrier, 10% TREADY low, MMSE reservation 3,776 beside 5,856 (with the drain term) | 11,400 cycles | 11,129 to 11,189 cycles over three symbols; ADMM ring peak 390 of its bound 891 | `make test` (admm_mmse_mix) |
+| one ADMM (K = 3) and one MMSE 100 MHz carrier, 10% TREADY low, MMSE reservation 3,776 beside 5,883 (with the drain and tile terms) | 11,400 cycles | 11,129 to 11,189 cycles over three symbols; ADMM ring peak 390 of its bound 891 | `make test` (admm_mmse_mix) |
 | fixed-point MMSE symbol error against double precision, 2,000 i.i.d. Rayleigh 64x16 channels (bit-accurate model) | at least 38 dB below signal | 67.9 dB below signal | `make test-accuracy` |
 | uncoded 64-QAM BER at 1e-3, fixed point against double precision, MMSE (bit-accurate model) | within 0.3 dB | 0.05 dB (5.86 dB against 5.81 dB) | `make test-accuracy` |
 | the same for ADMM at K = 3 against double-precision ADMM | within 0.3 dB | 0.03 dB (5.85 dB against 5.82 dB); ADMM against MMSE +0.01 dB | `make test-accuracy` |
@@ -174,7 +174,7 @@ This is not release 1.0. A release also needs `make pnr` to close and
 
 - With the drain term in the job cost two top-level mixes no longer fit a
   symbol interval: `four_tenants_admm` at the full size (the reservations
-  that pass the share check sum to 11,535 against 11,400) and
+  that pass the share check sum to 11,703 against 11,400) and
   `isolation_admm_load` at the layout size (3,072 against 3,000). The host
   page refuses both mixes, and the tests keep their form.
 
@@ -308,7 +308,7 @@ Limitations:
   and the specification states that current item and turn together hold
   at most `PF_LEAD` + 1 slots. The checkers assert the wait bound and the
   choice spacing, but no assertion checks that sum directly.
-- `model-ring` fails (known failure). An ADMM K = 3 carrier (RSV 5,856)
+- `model-ring` fails (known failure). An ADMM K = 3 carrier (RSV 5,883)
   beside an MMSE tenant (RSV 3,776) that pushes without pause peaks at
   1,118 ring entries in the model's cycle simulation, against the model's
   bound of 891 from the own extra ring. Its next-but-one batch waits for
