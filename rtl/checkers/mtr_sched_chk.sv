@@ -901,9 +901,10 @@ module mtr_sched_chk #(
   integer hq;
   integer hq_head;
   reg hq_hit;
+  // Entries enter at index 0 and shift up, so the oldest pending hold is the highest live index.
   always @* begin
     hq_head = HQ;
-    for (hq = HQ - 1; hq >= 0; hq = hq - 1) begin
+    for (hq = 0; hq < HQ; hq = hq + 1) begin
       if (hq_live[hq]) begin
         hq_head = hq;
       end
@@ -931,7 +932,7 @@ module mtr_sched_chk #(
           hold_own[hq_ten[hq]] <= 1'b0;
         end
       end
-      // entries shift toward the tail as they are pushed, the head is the oldest live one
+      // push at index 0
       if (chosen && pick_drain && !(hold_enter && (hq_head == HQ))) begin
         for (hq = HQ - 1; hq > 0; hq = hq - 1) begin
           hq_ten[hq]  <= hq_ten[hq-1];

@@ -1527,6 +1527,83 @@ int main(int argc, char** argv) {
     ten[1].feed_burst = 1;
   };
 
+  // Two drain turns pending at once: tenant 2's turn moves behind the current batch, tenant 1's
+  // turn is chosen into the committed position while it waits, then tenant 2's hold becomes current
+  // first. Tenants 1 and 2 each run one ADMM batch, and the testbench then shows a count of three
+  // for its slot, within the drain term of the job, tenant 1's once tenant 2's turn is chosen.
+  // Tenant 3 keeps MMSE batches on the array.
+  auto drain_hold_order_case = [&]() {
+    while (!(sym == 2)) run(1);
+    const int target = (slot + 1) & 255;
+    const int len = 3;
+    set_rsv(3, 1600);
+    ten[3].feed_burst = 2;
+    ten[3].eager_slot = target;
+    Desc est;
+    est.type = EST, est.kind = MMSE, est.slot = target, est.prb0 = 0, est.nprb = kFlowPrb, est.layers = kLay;
+    est.tag = 160;
+    expect_push("MMSE EST of the busy tenant", 3, est, VE_NONE, ST_OK);
+    for (int k = 0; k < 6; ++k) {
+      Desc ul = est;
+      ul.type = UL, ul.sym = k, ul.prb0 = 0, ul.nprb = kFlowPrb, ul.mod = 1, ul.tag = 161 + k;
+      expect_push("MMSE job of the busy tenant", 3, ul, VE_NONE, -1);
+    }
+    Desc admm[3];
+    for (int t = 1; t <= 2; ++t) {
+      ten[t].iter = 1;
+      ten[t].eager_slot = target;
+      admm[t] = drain_jobs(t, ADMM, 0, 1, 1, 1, 0, 170 + 4 * t, target);
+    }
+    for (int i = 0; i < 14 * kSymCycles && !(ten[1].starts > 0 && ten[2].starts > 0 && ten[3].ops >= 200); ++i) run(1);
+    check(ten[1].starts > 0 && ten[2].starts > 0, "ADMM batches of tenants 1 and 2", ten[1].starts + ten[2].starts, 2);
+    check(ten[3].ops >= 200, "MMSE ops of the busy tenant before the drains", ten[3].ops, 200);
+    run(200);
+
+    // the shown count stays within the drain term of the tenant's job
+    mtr::Desc md;
+    md.type = mtr::JOB_UL, md.prb0 = admm[1].prb0, md.nprb = admm[1].nprb, md.kind = mtr::KIND_ADMM, md.iter = 1;
+    mtr::TenantCfg cfg;
+    cfg.bundle = bundle_code;
+    mtr::Sizes sz;
+    sz.ant = kAnt, sz.lay = kLay, sz.ten = kTen;
+    const long term = mtr::drain_term(sz, md, cfg);
+    check(term >= len, "drain term of a one-PRB ADMM job", term, len);
+    auto show = [&](int t, int count) {
+      const int aslot = ten[t].busy_from[0] != LONG_MAX ? 0 : 1;
+      qset(drain_cnt_in, 6 * t, 6, count);
+      drain_aslot_in = (drain_aslot_in & ~(1u << t)) | ((uint32_t)aslot << t);
+    };
+
+    // tenant 2 first, then tenant 1 once tenant 2's turn is chosen
+    const long from = (long)cycle;
+    const long slots_before[2] = {hold_slots[1], hold_slots[2]};
+    long chosen_at[2] = {-1, -1};
+    bool both_pending = false;
+    show(2, len);
+    for (int i = 0; i < 4 * kSymCycles && (chosen_at[0] < 0 || hold_slots[1] - slots_before[0] < len); ++i) {
+      run(1);
+      if (chosen_at[1] < 0 && turns_of(2, from) > 0) {
+        chosen_at[1] = drain_turns.back().first;
+        show(2, 0);
+        show(1, len);
+      }
+      if (chosen_at[0] < 0 && turns_of(1, from) > 0) {
+        chosen_at[0] = drain_turns.back().first;
+        show(1, 0);
+        both_pending = hold_slots[2] == slots_before[1];
+      }
+    }
+    check(chosen_at[1] >= 0 && chosen_at[0] > chosen_at[1], "drain turn of tenant 1 after that of tenant 2",
+          chosen_at[0] - chosen_at[1], 1);
+    check(both_pending, "tenant 1's turn chosen while tenant 2's hold waits", both_pending, 1);
+    check(hold_slots[2] - slots_before[1] == len, "hold slots of tenant 2", hold_slots[2] - slots_before[1], len);
+    check(hold_slots[1] - slots_before[0] == len, "hold slots of tenant 1", hold_slots[1] - slots_before[0], len);
+    finish("hold order case completions");
+    std::printf("drain_hold_order: turns chosen at %ld (tenant 2) and %ld (tenant 1), both pending: %d\n",
+                chosen_at[1] - from, chosen_at[0] - from, both_pending);
+    ten[3].feed_burst = 1;
+  };
+
   auto credit_late_auto_case = [&]() {
     CreditJob jobs[kTen];
     jobs[0].rsv = 100, jobs[0].kind = AUTO, jobs[0].iter = 8, jobs[0].nprb = 16;  // quantum 3
@@ -1566,7 +1643,8 @@ int main(int argc, char** argv) {
         {"credit_rsv20", credit_rsv20_case},     {"credit_q1", credit_q1_case},
         {"credit_late_auto", credit_late_auto_case}, {"credit_dl", credit_dl_case},
         {"drain_same_job", drain_same_job_case},   {"drain_room", drain_room_case},
-        {"drain_two_slots", drain_two_slots_case}, {"drain_reset", drain_reset_case}};
+        {"drain_two_slots", drain_two_slots_case}, {"drain_reset", drain_reset_case},
+        {"drain_hold_order", drain_hold_order_case}};
     bool known = false;
     strobes = true;
     while (!(slot == 0 && sym == 0)) step();
