@@ -2083,7 +2083,8 @@ contracts of the neighbouring units:
   above, bank answers only to requests, the prefetch timing above, an
   ADMM slot busy only from the cycle after its start and tile ops only
   while a slot is busy, a drain count (``adm_sch_drain_cnt``) that is zero
-  after reset and after a soft reset cycle, may load any value up to
+  after reset and after a soft reset cycle, except that it is free up to
+  ``BATCH_MAX`` in the cycle after a pulse, may load any value up to
   ``BATCH_MAX`` with a new ``adm_sch_drain_aslot`` only in the cycle after
   the slot that it shows goes idle, and otherwise only counts down or
   clears, ``flt_sch_est_done`` only for the active EST job
@@ -2278,7 +2279,8 @@ earlier run without the invariants of ``mtr_sched_item_chk`` left
      - BMC, 16
      - the completion-queue contract on both queues (so every admitted job
        gets exactly one entry, in order), the issue checker, an ADMM batch
-       never started on a busy slot, bank references released only by
+       never started on a busy slot, no drain offer from a count read in
+       the cycle after a soft reset cycle, bank references released only by
        their holder and at most four per tenant
      - 68
      - ``mtr_sched_cq_order_chk``, ``mtr_sched_arb_order_chk``,
@@ -2440,9 +2442,9 @@ Not proved:
   promote. A one-PRB job has twelve ops, so its completion reaches the
   head of the queue at step 47.
 * The drain count in the ``mtr_sched`` runs rises only in the cycle after
-  the slot it shows goes idle. ``mtr_admm`` also raises it when a slot
-  starts draining while that slot is still busy, and that timing is not
-  in the runs. The count never reaches a drain offer within the depth of
+  the slot it shows goes idle, or in the cycle after a soft reset pulse.
+  ``mtr_admm`` also raises it when a slot starts draining while that slot
+  is still busy, and that timing is not in the runs. The count never reaches a drain offer within the depth of
   the deep runs (the first batch starts at step 32), so drain turns are
   proved in the ``mtr_sched_issue`` tasks, whose drain offers are free
   within the offer rules.

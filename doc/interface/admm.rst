@@ -417,10 +417,26 @@ where, after the choice of cycle c:
   ceil(nvec / ``TILES``) from the start of its batch less the tile ops
   issued up to cycle c, and zero after a soft reset of T.
 
-The count is zero when T has no draining slot, and in the cycle after
-``csr_ten_rst`` or ``csr_ten_in_rst`` of T was high.
-``adm_sch_drain_aslot[T]`` is the slot of that oldest draining slot, and
-zero in the same two cases. Both outputs are registered.
+The count is zero when T has no draining slot, in the cycle after
+``csr_ten_in_rst`` of T was high, and two cycles after ``csr_ten_rst`` of T
+was high. ``adm_sch_drain_aslot[T]`` is the slot of that oldest draining
+slot, and zero in the same cases. Both outputs are registered.
+
+The count is cleared from ``csr_ten_in_rst`` and from a registered copy of
+``csr_ten_rst``. Neither input enters the arithmetic of the count, and the
+drain choice, which sees both, only selects among the counts formed for
+each outcome of the cycle. This keeps the soft reset within the input
+budget.
+
+``mtr_csr`` raises ``csr_ten_in_rst`` in the cycle of the pulse and holds it
+for the 15 cycles after it, so in the block the count is zero from the
+cycle after the pulse. The scheduler reads the count of that cycle with T
+still in soft reset, so it offers no drain turn from it in any case
+(scheduling, drain turns, offer). Only a pulse with ``csr_ten_in_rst`` low
+in the same cycle, which ``mtr_csr`` never drives, leaves a count in the
+cycle after it. That count is R - F - P with T's slots and tile ops as they
+would have been without the pulse and no final vector of T sent in the
+pulse cycle.
 
 Every owned cycle of F and every tile op of P sends a final vector of T's
 oldest draining slot as long as it has any, so R - F - P is what the
@@ -471,7 +487,8 @@ results of T are ignored. T's tile results still in the array or in the
 write-back are discarded, T's iterating batch issues no further tile op,
 and no final vector of T is sent from the cycle after the pulse. A free
 demapper cycle owned by T goes to the oldest draining slot of another
-tenant while T is in reset, and T's drain count is zero. A tile op
+tenant while T is in reset, and T's drain count is zero from the cycle
+after ``csr_ten_in_rst`` rises (see drain count). A tile op
 of T can still issue in the cycle of the pulse itself, and its result is
 discarded like the others. A batch of T that had
 started but not yet issued its first tile op still gets that one tile op,

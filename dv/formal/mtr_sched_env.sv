@@ -234,23 +234,28 @@ module mtr_sched_env #(
   // DRAIN COUNT
   // The count of a tenant may load any value up to BATCH_MAX, and its slot may change, only in the
   // cycle after the slot it shows goes idle. Otherwise the count only counts down or clears, and it
-  // is zero after reset and in the cycle after a soft reset cycle.
+  // is zero after reset and in the cycle after a soft reset cycle. The cycle after a pulse is the
+  // exception: mtr_admm clears the count from a registered copy of csr_ten_rst, so the count is
+  // left free there, as if csr_ten_in_rst did not clear it.
   localparam [BATCH_W-1:0] BATCH_MAX = 48;
   reg [2*TEN-1:0] busy_qq;
   reg [TEN*BATCH_W-1:0] drain_cnt_q;
   reg [TEN-1:0] drain_aslot_q;
   reg [TEN-1:0] in_rst_q;
+  reg [TEN-1:0] pulse_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_qq       <= {2 * TEN{1'b0}};
       drain_cnt_q   <= {TEN * BATCH_W{1'b0}};
       drain_aslot_q <= {TEN{1'b0}};
       in_rst_q      <= {TEN{1'b0}};
+      pulse_q       <= {TEN{1'b0}};
     end else begin
       busy_qq       <= busy_q;
       drain_cnt_q   <= adm_sch_drain_cnt;
       drain_aslot_q <= adm_sch_drain_aslot;
       in_rst_q      <= csr_ten_rst | csr_ten_in_rst;
+      pulse_q       <= csr_ten_rst;
     end
   end
   generate
@@ -259,7 +264,11 @@ module mtr_sched_env #(
       wire [BATCH_W-1:0] count_q = drain_cnt_q[gt*BATCH_W+:BATCH_W];
       wire shown_fell = busy_qq[2*gt+drain_aslot_q[gt]] && !busy_q[2*gt+drain_aslot_q[gt]];
       always @* begin
-        if (init || in_rst_q[gt]) begin
+        if (init) begin
+          assume (count == {BATCH_W{1'b0}});
+        end else if (pulse_q[gt]) begin
+          assume (count <= BATCH_MAX);
+        end else if (in_rst_q[gt]) begin
           assume (count == {BATCH_W{1'b0}});
         end else if (shown_fell) begin
           assume (count <= BATCH_MAX);

@@ -9,6 +9,9 @@ module mtr_sched_own_chk #(
     input wire             clk,
     input wire             rst_n,
     input wire [  TEN-1:0] csr_ten_rst,
+    input wire [  TEN-1:0] csr_ten_in_rst,
+    input wire [  TEN-1:0] cand_rdy,
+    input wire [  TEN-1:0] cand_drain,
     input wire             sch_adm_start_valid,
     input wire [TEN_W-1:0] sch_adm_start_tenant,
     input wire             sch_adm_start_aslot,
@@ -29,6 +32,23 @@ module mtr_sched_own_chk #(
   a_start_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)
       !sch_adm_start_valid || !adm_sch_slot_busy[{sch_adm_start_tenant, sch_adm_start_aslot}]);
+
+  // DRAIN OFFER AFTER A SOFT RESET
+  // The drain count read in the cycle after a soft reset cycle can still show the slots of before
+  // the pulse, so no drain offer may come from it.
+  reg [TEN-1:0] reset_q;
+  reg [TEN-1:0] reset_qq;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_q  <= {TEN{1'b0}};
+      reset_qq <= {TEN{1'b0}};
+    end else begin
+      reset_q  <= csr_ten_rst | csr_ten_in_rst;
+      reset_qq <= reset_q;
+    end
+  end
+  a_no_drain_offer_after_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) (cand_rdy & cand_drain & reset_qq) == {TEN{1'b0}});
 
   // REFERENCES
   // A soft reset clears the references in mtr_cmem. Releases of jobs bound before it are
@@ -97,6 +117,9 @@ bind mtr_sched mtr_sched_own_chk #(
     .clk                 (clk),
     .rst_n               (rst_n),
     .csr_ten_rst         (csr_ten_rst),
+    .csr_ten_in_rst      (csr_ten_in_rst),
+    .cand_rdy            (cand_rdy),
+    .cand_drain          (cand_drain),
     .sch_adm_start_valid (sch_adm_start_valid),
     .sch_adm_start_tenant(sch_adm_start_tenant),
     .sch_adm_start_aslot (sch_adm_start_aslot),

@@ -411,8 +411,8 @@ module mtr_admm #(
   reg tile_live;
   reg [BSLOT_W-1:0] tile_slot;
 
-  assign finish_take = finish_valid && (slot_state[finish_slot] == ST_ITER) &&
-      !csr_ten_rst[finish_slot[BSLOT_W-1-:TEN_W]];
+  wire finish_ready = finish_valid && (slot_state[finish_slot] == ST_ITER);
+  assign finish_take = finish_ready && !csr_ten_rst[finish_slot[BSLOT_W-1-:TEN_W]];
 
   generate
     for (slot = 0; slot < NSLOT; slot = slot + 1) begin : g_nvec
@@ -447,6 +447,7 @@ module mtr_admm #(
       {{(ADM_OPS_W - BATCH_W - 1) {1'b0}}, start_groups};
   reg [ADM_OPS_W-1:0] slot_tile_ops[0:NSLOT-1];
   wire [NSLOT*ADM_OPS_W-1:0] tile_ops_next;
+  wire [NSLOT*ADM_OPS_W-1:0] tile_ops_left;  // soft reset aside, for the drain count
 
   generate
     for (slot = 0; slot < NSLOT; slot = slot + 1) begin : g_tile_ops
@@ -456,10 +457,13 @@ module mtr_admm #(
       // A live tile op can still issue in the cycle after the reset pulse has cleared the count.
       wire issued = tile_live && (tile_slot == SLOT_ID) &&
           (slot_tile_ops[slot] != {ADM_OPS_W{1'b0}});
+      wire start_open = sch_adm_start_valid && (start_slot == SLOT_ID) &&
+          (slot_state[slot] == ST_IDLE);
+      wire [ADM_OPS_W-1:0] ops_kept = slot_tile_ops[slot] - {{(ADM_OPS_W - 1) {1'b0}}, issued};
 
+      assign tile_ops_left[slot*ADM_OPS_W+:ADM_OPS_W] = start_open ? start_tile_ops : ops_kept;
       assign tile_ops_next[slot*ADM_OPS_W+:ADM_OPS_W] = csr_ten_rst[TENANT] ? {ADM_OPS_W{1'b0}} :
-          (start_take && (start_slot == SLOT_ID)) ? start_tile_ops :
-          slot_tile_ops[slot] - {{(ADM_OPS_W - 1) {1'b0}}, issued};
+          (start_take && (start_slot == SLOT_ID)) ? start_tile_ops : ops_kept;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -482,9 +486,10 @@ module mtr_admm #(
       .own_tenant(own_tenant),
       .ap_dm_busy_next(ap_dm_busy_next),
       .finish_take(finish_take),
+      .finish_ready(finish_ready),
       .finish_slot(finish_slot),
       .slot_nvec(slot_nvec_flat),
-      .tile_ops_next(tile_ops_next),
+      .tile_ops_left(tile_ops_left),
       .csr_ten_rst(csr_ten_rst),
       .csr_ten_in_rst(csr_ten_in_rst),
       .drain_read(drain_read),

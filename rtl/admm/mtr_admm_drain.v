@@ -11,9 +11,10 @@ module mtr_admm_drain #(
     own_tenant,
     ap_dm_busy_next,
     finish_take,
+    finish_ready,
     finish_slot,
     slot_nvec,
-    tile_ops_next,
+    tile_ops_left,
     csr_ten_rst,
     csr_ten_in_rst,
     drain_read,
@@ -46,9 +47,10 @@ module mtr_admm_drain #(
 
   // SLOTS
   input wire finish_take;  // the slot has its final vectors
+  input wire finish_ready;  // finish_take, soft reset aside
   input wire [BSLOT_W-1:0] finish_slot;
   input wire [NSLOT*BATCH_W-1:0] slot_nvec;
-  input wire [NSLOT*ADM_OPS_W-1:0] tile_ops_next;  // not yet issued, after this cycle
+  input wire [NSLOT*ADM_OPS_W-1:0] tile_ops_left;  // not yet issued, soft reset aside
   input wire [TEN-1:0] csr_ten_rst;
   input wire [TEN-1:0] csr_ten_in_rst;
 
@@ -215,38 +217,86 @@ module mtr_admm_drain #(
     end
   endgenerate
 
+  // SOFT RESET SEEN
+  reg [TEN-1:0] reset_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= {TEN{1'b0}};
+    end else begin
+      reset_seen <= csr_ten_rst;
+    end
+  end
+
   // NET DRAIN COUNT
   // Taken from the next state of the tenant's two slots, so the registered count already
   // leaves out the vector read in this cycle and counts a slot that has just started draining.
   // The tile ops still to come from the tenant's other slot are owned cycles of the tenant too,
   // so the next batch of a job drains the one before without a drain turn.
+  //
+  // The soft reset inputs are kept off the count arithmetic to meet the input budget. Its three
+  // outcomes (nothing, slot A or slot B sent in this cycle) are formed from registers, and the
+  // drain choice, which sees the soft reset of every tenant, only selects one of them. The count is
+  // cleared by csr_ten_in_rst, which mtr_csr raises in the pulse cycle too, and by a registered
+  // copy of csr_ten_rst.
+  localparam OUTCOMES = 3;
+
+  genvar outcome;
+
   generate
     for (tenant = 0; tenant < TEN; tenant = tenant + 1) begin : g_count
       localparam SLOT_A = 2 * tenant;
       localparam SLOT_B = 2 * tenant + 1;
+      localparam [BSLOT_W-1:0] SLOT_A_ID = SLOT_A;
+      localparam [BSLOT_W-1:0] SLOT_B_ID = SLOT_B;
 
-      wire b_older_next = slot_start[SLOT_A] || (!slot_start[SLOT_B] && slot_older[SLOT_B][SLOT_A]);
-      wire aslot_next = draining_next[SLOT_B] && (!draining_next[SLOT_A] || b_older_next);
-      wire drains_next = (draining_next[SLOT_A] || draining_next[SLOT_B]) &&
-          !csr_ten_rst[tenant] && !csr_ten_in_rst[tenant];
-      wire [BATCH_W-1:0] nvec_next = aslot_next ? slot_nvec[SLOT_B*BATCH_W+:BATCH_W] :
-          slot_nvec[SLOT_A*BATCH_W+:BATCH_W];
-      wire [BATCH_W-1:0] index_sel = aslot_next ? index_next[SLOT_B] : index_next[SLOT_A];
-      wire [BATCH_W-1:0] left_next = nvec_next - index_sel;
-      wire [ADM_OPS_W-1:0] other_ops = aslot_next ? tile_ops_next[SLOT_A*ADM_OPS_W+:ADM_OPS_W] :
-          tile_ops_next[SLOT_B*ADM_OPS_W+:ADM_OPS_W];
-      wire [NET_W-1:0] net_next = {{(NET_W - BATCH_W) {1'b0}}, left_next} -
-          {{(NET_W - OWN_CNT_W) {1'b0}}, inflight_next[tenant]} -
-          {{(NET_W - ADM_OPS_W) {1'b0}}, other_ops};
+      wire start_a = finish_ready && (finish_slot == SLOT_A_ID);
+      wire start_b = finish_ready && (finish_slot == SLOT_B_ID);
+      wire b_older_next = start_a || (!start_b && slot_older[SLOT_B][SLOT_A]);
+      wire [BATCH_W-1:0] nvec_a = slot_nvec[SLOT_A*BATCH_W+:BATCH_W];
+      wire [BATCH_W-1:0] nvec_b = slot_nvec[SLOT_B*BATCH_W+:BATCH_W];
+      wire end_a = (slot_index[SLOT_A] == nvec_a - 1'b1);
+      wire end_b = (slot_index[SLOT_B] == nvec_b - 1'b1);
+      wire clear = csr_ten_in_rst[tenant] || reset_seen[tenant];
+
+      wire [OUTCOMES*BATCH_W-1:0] count_of;
+      wire [OUTCOMES-1:0] aslot_of;
+
+      for (outcome = 0; outcome < OUTCOMES; outcome = outcome + 1) begin : g_outcome
+        wire sent_a = (outcome == 1);
+        wire sent_b = (outcome == 2);
+        wire draining_a = start_a || (slot_draining[SLOT_A] && !(sent_a && end_a));
+        wire draining_b = start_b || (slot_draining[SLOT_B] && !(sent_b && end_b));
+        wire [BATCH_W-1:0] index_a = start_a ? {BATCH_W{1'b0}} :
+            slot_index[SLOT_A] + {{(BATCH_W - 1) {1'b0}}, sent_a};
+        wire [BATCH_W-1:0] index_b = start_b ? {BATCH_W{1'b0}} :
+            slot_index[SLOT_B] + {{(BATCH_W - 1) {1'b0}}, sent_b};
+
+        wire aslot_next = draining_b && (!draining_a || b_older_next);
+        wire [BATCH_W-1:0] left_next = aslot_next ? nvec_b - index_b : nvec_a - index_a;
+        wire [ADM_OPS_W-1:0] other_ops = aslot_next ? tile_ops_left[SLOT_A*ADM_OPS_W+:ADM_OPS_W] :
+            tile_ops_left[SLOT_B*ADM_OPS_W+:ADM_OPS_W];
+        wire [NET_W-1:0] net_next = {{(NET_W - BATCH_W) {1'b0}}, left_next} -
+            {{(NET_W - OWN_CNT_W) {1'b0}}, inflight_next[tenant]} -
+            {{(NET_W - ADM_OPS_W) {1'b0}}, other_ops};
+        wire drains = draining_a || draining_b;
+
+        assign count_of[outcome*BATCH_W+:BATCH_W] = (drains && !net_next[NET_W-1]) ?
+            net_next[BATCH_W-1:0] : {BATCH_W{1'b0}};
+        assign aslot_of[outcome] = drains && aslot_next;
+      end
+
+      wire [BATCH_W-1:0] count_chosen = slot_sent[SLOT_A] ? count_of[BATCH_W+:BATCH_W] :
+          slot_sent[SLOT_B] ? count_of[2*BATCH_W+:BATCH_W] : count_of[BATCH_W-1:0];
+      wire aslot_chosen = slot_sent[SLOT_A] ? aslot_of[1] : slot_sent[SLOT_B] ? aslot_of[2] : aslot_of[0];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           adm_sch_drain_cnt[tenant*BATCH_W+:BATCH_W] <= {BATCH_W{1'b0}};
           adm_sch_drain_aslot[tenant] <= 1'b0;
         end else begin
-          adm_sch_drain_cnt[tenant*BATCH_W+:BATCH_W] <= (drains_next && !net_next[NET_W-1]) ?
-              net_next[BATCH_W-1:0] : {BATCH_W{1'b0}};
-          adm_sch_drain_aslot[tenant] <= drains_next && aslot_next;
+          adm_sch_drain_cnt[tenant*BATCH_W+:BATCH_W] <= clear ? {BATCH_W{1'b0}} : count_chosen;
+          adm_sch_drain_aslot[tenant] <= !clear && aslot_chosen;
         end
       end
     end

@@ -248,9 +248,12 @@ module mtr_admm_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) count != 0 |-> oldest_of(
         shown, slot_draining & tenant_mask(TEN_W'(tenant))
     ));
+    // The pulse reaches the count through its registered copy, one cycle after csr_ten_in_rst.
     a_count_zero_in_reset :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
-        csr_ten_rst[tenant] || csr_ten_in_rst[tenant]
+        csr_ten_in_rst[tenant]
+    ) || $past(
+        csr_ten_rst[tenant], 2
     ) |-> count == 0);
   end
 

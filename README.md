@@ -195,8 +195,10 @@ Not built or not run yet:
   setup +944.9 ps at WC, RTL `e239522`). `mtr_admm_small` on the drain-turn RTL (44,736 cells, RTL
   `e239522`) reached finish with every net routed and no DRC violation but
   missed setup at WC by 18.9 ps on the input path from `csr_ten_rst` to
-  the new net drain count. That is its first attempt, and the second needs
-  the count cleared from a registered copy of the reset. `mtr_io_out_layout` has not started: like
+  the new net drain count. That is its first attempt. The count is now
+  cleared from a registered copy of the reset and kept off both soft reset
+  inputs, which gives that path 473 ps more slack in synthesis, and the second
+  attempt has not run. `mtr_io_out_layout` has not started: like
   `mtr_cmem_layout` and a run of `mtr_sched`, it has a port-to-port path
   whose budget must come from `make synth-top` on the current RTL. `mtr_sched` has no sub-block that
   holds its worst path (from one tenant's offer through the arbiter to

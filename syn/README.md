@@ -572,11 +572,24 @@ second attempt ran with all five and closed.
 
 The first attempt of `mtr_admm_small` on the RTL with the drain turns (RTL `e239522`, six
 cores, alone among the layout runs beside a two-core CI run, 32.9 min of wall time) misses setup
-at WC by 18.9 ps on the input path from `csr_ten_rst[2]` to `u_drain/adm_sch_drain_cnt[10]`: the
-soft reset clears the tenant's net drain count through the count logic, within the half-period
-input budget. A fix is to clear the count from a registered copy of the reset, once the
-scheduler's drain offer is shown to stay off for the extra cycle. It is not made yet, so the
-second attempt is left.
+at WC by 18.9 ps on the input path from `csr_ten_rst[2]` to `u_drain/adm_sch_drain_cnt[10]`,
+within the half-period input budget. The path runs through the drain choice, which sees the soft
+reset of every tenant, and then through the whole count arithmetic of another tenant, and the
+paths from `csr_ten_in_rst` were as long. The count is now formed from registers for each outcome
+of the drain choice, which only selects one of them, and it is cleared from `csr_ten_in_rst` and a
+registered copy of `csr_ten_rst` (ADMM detection, drain count). `make synth-unit SYN_TOP=mtr_admm
+SYN_SIZE=small SYN_CORES=1` before and after that change gives:
+
+| figure (WC unless stated) | before | after |
+|---|---|---|
+| cells, area | 36,615, 12,195.5 um2 | 38,126, 12,335.8 um2 |
+| worst setup from `csr_ten_rst` | +360.7 ps, 26 cells, to `u_drain/adm_sch_drain_cnt[18]` | +757.2 ps, 17 cells, to `u_drain/slot_draining[2]` |
+| `csr_ten_rst[2]` to the count of tenant 1 | +421.5 ps | +894.2 ps |
+| worst setup from `csr_ten_in_rst` | +391.3 ps | +781.1 ps |
+| worst setup of the unit, WC / BC | +360.7 / +986.2 ps | +697.0 / +1,149.5 ps, from `sch_adm_start_nvec[4]` to `u_drain/adm_sch_drain_cnt[1]` |
+| worst register-to-register setup | +1,725.2 ps | +1,717.8 ps |
+
+The second layout attempt has not run.
 
 `mtr_admm_small` was resumed from its global-routing result of the earlier run (the unit's
 files are unchanged). Its first detailed-routing pass took 1 h 39 min at up to 14.4 GB and left
