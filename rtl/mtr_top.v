@@ -406,7 +406,7 @@ module mtr_top #(
   // ARRAY PATH
   wire sch_ap_pf_valid;
   wire [TEN_W-1:0] sch_ap_pf_tenant;
-  wire [TAG_JID_W-1:0] sch_ap_pf_jid;
+  wire sch_ap_pf_job_start;
   wire [CMEM_AW-1:0] sch_ap_pf_addr;
   wire ap_sch_pf_ready;
   wire ap_sch_pf_done;
@@ -424,7 +424,7 @@ module mtr_top #(
   wire ap_dm_hdr_valid;
   wire [CMEM_W-1:0] ap_dm_hdr;
   wire [TEN_W-1:0] ap_dm_hdr_tenant;
-  wire [TAG_JID_W-1:0] ap_dm_hdr_jid;
+  wire ap_dm_hdr_job_start;
   wire ap_dm_valid;
   wire [OPM_W-1:0] ap_dm_meta;
   wire [LVEC_W-1:0] ap_dm_x;
@@ -439,6 +439,7 @@ module mtr_top #(
   wire [1:0] ap_sch_pf_kind;
   wire ap_dl_valid;
   wire [OPM_W-1:0] ap_dl_meta;
+  wire ap_dl_job_start;
   wire [AVEC_W-1:0] ap_dl_y;
   wire dm_io_valid;
   wire [OPM_W-1:0] dm_io_meta;
@@ -738,6 +739,7 @@ module mtr_top #(
       .dlo_csr_gain_take (dlo_csr_gain_take),
       .ap_dl_valid       (ap_dl_valid),
       .ap_dl_meta        (ap_dl_meta),
+      .ap_dl_job_start   (ap_dl_job_start),
       .ap_dl_y           (ap_dl_y),
       .dlo_io_valid      (dlo_io_valid),
       .dlo_io_meta       (dlo_io_meta),
@@ -877,7 +879,7 @@ module mtr_top #(
       .io_sch_closed_status(io_sch_closed_status),
       .sch_ap_pf_valid     (sch_ap_pf_valid),
       .sch_ap_pf_tenant    (sch_ap_pf_tenant),
-      .sch_ap_pf_jid       (sch_ap_pf_jid),
+      .sch_ap_pf_job_start (sch_ap_pf_job_start),
       .sch_ap_pf_addr      (sch_ap_pf_addr),
       .sch_ap_pf_aslot     (sch_ap_pf_aslot),
       .ap_sch_pf_ready     (ap_sch_pf_ready),
@@ -1211,7 +1213,7 @@ module mtr_top #(
       .rst_n            (rst_n_sync),
       .sch_ap_pf_valid  (sch_ap_pf_valid),
       .sch_ap_pf_tenant (sch_ap_pf_tenant),
-      .sch_ap_pf_jid    (sch_ap_pf_jid),
+      .sch_ap_pf_job_start(sch_ap_pf_job_start),
       .sch_ap_pf_addr   (sch_ap_pf_addr),
       .sch_ap_pf_aslot  (sch_ap_pf_aslot),
       .ap_sch_pf_ready  (ap_sch_pf_ready),
@@ -1238,13 +1240,14 @@ module mtr_top #(
       .ap_dm_hdr        (ap_dm_hdr),
       .ap_dm_hdr_tenant (ap_dm_hdr_tenant),
       .ap_dm_hdr_aslot  (ap_dm_hdr_aslot),
-      .ap_dm_hdr_jid    (ap_dm_hdr_jid),
+      .ap_dm_hdr_job_start(ap_dm_hdr_job_start),
       .ap_dm_valid      (ap_dm_valid),
       .ap_dm_meta       (ap_dm_meta),
       .ap_dm_x          (ap_dm_x),
       .ap_dm_busy_next  (ap_dm_busy_next),
       .ap_dl_valid      (ap_dl_valid),
       .ap_dl_meta       (ap_dl_meta),
+      .ap_dl_job_start  (ap_dl_job_start),
       .ap_dl_y          (ap_dl_y),
       .ap_adm_valid     (ap_adm_valid),
       .ap_adm_tag       (ap_adm_tag),
@@ -1263,13 +1266,11 @@ module mtr_top #(
       .ap_dm_hdr        (ap_dm_hdr),
       .ap_dm_hdr_tenant (ap_dm_hdr_tenant),
       .ap_dm_hdr_aslot  (ap_dm_hdr_aslot),
-      .ap_dm_hdr_jid    (ap_dm_hdr_jid),
+      .ap_dm_hdr_job_start(ap_dm_hdr_job_start),
       .ap_dm_valid      (ap_dm_valid),
       .ap_dm_meta       (ap_dm_meta),
       .ap_dm_x          (ap_dm_x),
       .sch_ap_pf_drop   (sch_ap_pf_drop),
-      .csr_ten_rst      (csr_ten_rst),
-      .csr_ten_in_rst   (csr_ten_in_rst),
       .adm_dm_valid     (adm_dm_valid),
       .adm_dm_meta      (adm_dm_meta),
       .adm_dm_x         (adm_dm_x),

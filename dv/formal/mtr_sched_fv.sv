@@ -239,7 +239,7 @@ module mtr_sched_fv #(
   wire [ST_CODE_W-1:0] sch_io_term_status;
   wire sch_ap_pf_valid;
   wire [TEN_W-1:0] sch_ap_pf_tenant;
-  wire [TAG_JID_W-1:0] sch_ap_pf_jid;
+  wire sch_ap_pf_job_start;
   wire [CMEM_AW-1:0] sch_ap_pf_addr;
   wire sch_ap_pf_aslot;
   wire sch_ap_pf_drop;
@@ -417,7 +417,7 @@ module mtr_sched_fv #(
       .io_sch_closed_status (io_sch_closed_status),
       .sch_ap_pf_valid      (sch_ap_pf_valid),
       .sch_ap_pf_tenant     (sch_ap_pf_tenant),
-      .sch_ap_pf_jid        (sch_ap_pf_jid),
+      .sch_ap_pf_job_start  (sch_ap_pf_job_start),
       .sch_ap_pf_addr       (sch_ap_pf_addr),
       .sch_ap_pf_aslot      (sch_ap_pf_aslot),
       .ap_sch_pf_ready      (ap_sch_pf_ready),

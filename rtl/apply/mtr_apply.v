@@ -9,7 +9,7 @@ module mtr_apply #(
     rst_n,
     sch_ap_pf_valid,
     sch_ap_pf_tenant,
-    sch_ap_pf_jid,
+    sch_ap_pf_job_start,
     sch_ap_pf_addr,
     sch_ap_pf_aslot,
     ap_sch_pf_ready,
@@ -36,13 +36,14 @@ module mtr_apply #(
     ap_dm_hdr,
     ap_dm_hdr_tenant,
     ap_dm_hdr_aslot,
-    ap_dm_hdr_jid,
+    ap_dm_hdr_job_start,
     ap_dm_valid,
     ap_dm_meta,
     ap_dm_x,
     ap_dm_busy_next,
     ap_dl_valid,
     ap_dl_meta,
+    ap_dl_job_start,
     ap_dl_y,
     ap_adm_valid,
     ap_adm_tag,
@@ -73,7 +74,7 @@ module mtr_apply #(
   // PREFETCH
   input wire sch_ap_pf_valid;
   input wire [TEN_W-1:0] sch_ap_pf_tenant;
-  input wire [TAG_JID_W-1:0] sch_ap_pf_jid;
+  input wire sch_ap_pf_job_start;  // the record is the first batch of its job
   input wire [CMEM_AW-1:0] sch_ap_pf_addr;
   input wire sch_ap_pf_aslot;
   output wire ap_sch_pf_ready;
@@ -108,7 +109,7 @@ module mtr_apply #(
   output wire [CMEM_W-1:0] ap_dm_hdr;
   output wire [TEN_W-1:0] ap_dm_hdr_tenant;
   output wire ap_dm_hdr_aslot;
-  output wire [TAG_JID_W-1:0] ap_dm_hdr_jid;
+  output wire ap_dm_hdr_job_start;
   output reg ap_dm_valid;
   output reg [OPM_W-1:0] ap_dm_meta;
   output wire [LVEC_W-1:0] ap_dm_x;
@@ -117,6 +118,7 @@ module mtr_apply #(
   // TO MTR_DLOUT
   output reg ap_dl_valid;
   output reg [OPM_W-1:0] ap_dl_meta;
+  output reg ap_dl_job_start;  // first vector of the first batch of a job
   output wire [AVEC_W-1:0] ap_dl_y;
 
   // TILE RESULTS
@@ -128,6 +130,7 @@ module mtr_apply #(
   wire              word_valid;
   wire [WORD_W-1:0] word_index;
   wire              shadow_full;
+  wire              shadow_job_start;
   wire              tshadow_full;
   reg               full_swap_s1;
   wire              tile_swap_next;
@@ -141,7 +144,7 @@ module mtr_apply #(
       .rst_n(rst_n),
       .sch_ap_pf_valid(sch_ap_pf_valid),
       .sch_ap_pf_tenant(sch_ap_pf_tenant),
-      .sch_ap_pf_jid(sch_ap_pf_jid),
+      .sch_ap_pf_job_start(sch_ap_pf_job_start),
       .sch_ap_pf_addr(sch_ap_pf_addr),
       .sch_ap_pf_aslot(sch_ap_pf_aslot),
       .sch_ap_pf_drop(sch_ap_pf_drop),
@@ -160,12 +163,13 @@ module mtr_apply #(
       .ap_dm_hdr(ap_dm_hdr),
       .ap_dm_hdr_tenant(ap_dm_hdr_tenant),
       .ap_dm_hdr_aslot(ap_dm_hdr_aslot),
-      .ap_dm_hdr_jid(ap_dm_hdr_jid),
+      .ap_dm_hdr_job_start(ap_dm_hdr_job_start),
       .full_swap(full_swap_s1),
       .tile_swap(tile_swap_next),
       .word_valid(word_valid),
       .word_index(word_index),
       .shadow_full(shadow_full),
+      .shadow_job_start(shadow_job_start),
       .tshadow_full(tshadow_full)
   );
 
@@ -274,6 +278,7 @@ module mtr_apply #(
   reg [OPM_W-1:0] op_meta[1:STAGES];
   reg [ADM_TAG_W-1:0] op_tag[1:STAGES-2];
   reg [SHIFT_W-1:0] op_shift[3:6];
+  reg [6:1] op_job_start;  // the op opens the first batch of a job
   reg [LAY-1:0] layer_on_s2;
   integer stage;
 
@@ -283,13 +288,15 @@ module mtr_apply #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      op_valid <= {STAGES{1'b0}};
+      op_valid     <= {STAGES{1'b0}};
+      op_job_start <= 6'd0;
       for (stage = 1; stage <= STAGES; stage = stage + 1) begin
         op_mode[stage] <= AP_MODE_UL;
       end
     end else begin
-      op_valid   <= {op_valid[STAGES-1:1], sch_ap_op_valid || adm_ap_tile_valid};
-      op_mode[1] <= issue_mode;
+      op_valid     <= {op_valid[STAGES-1:1], sch_ap_op_valid || adm_ap_tile_valid};
+      op_job_start <= {op_job_start[5:1], full_swap_next && shadow_job_start};
+      op_mode[1]   <= issue_mode;
       for (stage = 2; stage <= STAGES; stage = stage + 1) begin
         op_mode[stage] <= op_mode[stage-1];
       end
@@ -419,11 +426,13 @@ module mtr_apply #(
       ap_dm_valid     <= 1'b0;
       ap_dm_busy_next <= 1'b0;
       ap_dl_valid     <= 1'b0;
+      ap_dl_job_start <= 1'b0;
       ap_adm_valid    <= 1'b0;
     end else begin
       ap_dm_valid     <= op_valid[8] && (op_mode[8] == AP_MODE_UL);
       ap_dm_busy_next <= op_valid[7] && (op_mode[7] == AP_MODE_UL) && (path_s7 == PATH_MMSE);
       ap_dl_valid     <= op_valid[6] && (op_mode[6] == AP_MODE_DL);
+      ap_dl_job_start <= op_valid[6] && (op_mode[6] == AP_MODE_DL) && op_job_start[6];
       ap_adm_valid    <= op_valid[6] && (op_mode[6] == AP_MODE_TILE);
     end
   end

@@ -9,7 +9,7 @@ module mtr_apply_pf #(
     rst_n,
     sch_ap_pf_valid,
     sch_ap_pf_tenant,
-    sch_ap_pf_jid,
+    sch_ap_pf_job_start,
     sch_ap_pf_addr,
     sch_ap_pf_aslot,
     sch_ap_pf_drop,
@@ -28,12 +28,13 @@ module mtr_apply_pf #(
     ap_dm_hdr,
     ap_dm_hdr_tenant,
     ap_dm_hdr_aslot,
-    ap_dm_hdr_jid,
+    ap_dm_hdr_job_start,
     full_swap,
     tile_swap,
     word_valid,
     word_index,
     shadow_full,
+    shadow_job_start,
     tshadow_full
 );
 
@@ -56,7 +57,7 @@ module mtr_apply_pf #(
   // SCHEDULER
   input wire sch_ap_pf_valid;
   input wire [TEN_W-1:0] sch_ap_pf_tenant;
-  input wire [TAG_JID_W-1:0] sch_ap_pf_jid;
+  input wire sch_ap_pf_job_start;
   input wire [CMEM_AW-1:0] sch_ap_pf_addr;
   input wire sch_ap_pf_aslot;
   input wire sch_ap_pf_drop;
@@ -79,7 +80,7 @@ module mtr_apply_pf #(
   output reg [CMEM_W-1:0] ap_dm_hdr;
   output reg [TEN_W-1:0] ap_dm_hdr_tenant;
   output reg ap_dm_hdr_aslot;
-  output reg [TAG_JID_W-1:0] ap_dm_hdr_jid;
+  output reg ap_dm_hdr_job_start;
 
   // SHADOW SETS
   input wire full_swap;  // the full shadow set became active
@@ -87,30 +88,31 @@ module mtr_apply_pf #(
   output wire word_valid;  // a word of the prefetch returns on cm_ap_rd_data
   output reg [WORD_W-1:0] word_index;  // record words first, then the side words
   output reg shadow_full;
+  output reg shadow_job_start;  // the full shadow set holds the first record of a job
   output reg tshadow_full;
 
   // READ SIDE
-  reg                  rd_active;
-  reg                  rd_side;
-  reg  [   WORD_W-1:0] rd_count;
-  reg  [  CMEM_AW-1:0] rd_addr;
-  reg  [    TEN_W-1:0] rd_tenant;
-  reg  [TAG_JID_W-1:0] rd_jid;
-  reg                  rd_aslot;
-  reg                  pf_busy;
-  reg                  ret_fault;
-  reg                  shadow_admm;  // the full shadow set holds an ADMM record
-  reg  [   KIND_W-1:0] rec_kind;
+  reg                rd_active;
+  reg                rd_side;
+  reg  [ WORD_W-1:0] rd_count;
+  reg  [CMEM_AW-1:0] rd_addr;
+  reg  [  TEN_W-1:0] rd_tenant;
+  reg                rd_job_start;
+  reg                rd_aslot;
+  reg                pf_busy;
+  reg                ret_fault;
+  reg                shadow_admm;  // the full shadow set holds an ADMM record
+  reg  [ KIND_W-1:0] rec_kind;
 
-  wire                 pf_accept = sch_ap_pf_valid && ap_sch_pf_ready;
-  wire                 ret_header = word_valid && (word_index == {WORD_W{1'b0}});
-  wire                 hdr_admm = (rec_kind == KIND_ADMM);
-  wire                 ret_last;
+  wire               pf_accept = sch_ap_pf_valid && ap_sch_pf_ready;
+  wire               ret_header = word_valid && (word_index == {WORD_W{1'b0}});
+  wire               hdr_admm = (rec_kind == KIND_ADMM);
+  wire               ret_last;
 
   // A record has at least four words, so its header kind and slot are registered by the time
   // its last word is read and decide there whether the side reads follow.
-  wire                 rd_last_main = rd_active && !rd_side && (rd_count == LAST_WORD);
-  wire                 rd_last_side = rd_active && rd_side && (rd_count == LAST_SIDE);
+  wire               rd_last_main = rd_active && !rd_side && (rd_count == LAST_WORD);
+  wire               rd_last_side = rd_active && rd_side && (rd_count == LAST_SIDE);
 
   assign word_valid = cm_ap_rd_valid && pf_busy;
   assign ret_last = word_valid && (hdr_admm ? (word_index == LAST_ALL) : (word_index == LAST_WORD));
@@ -124,20 +126,20 @@ module mtr_apply_pf #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_active <= 1'b0;
-      rd_side   <= 1'b0;
-      rd_count  <= {WORD_W{1'b0}};
-      rd_addr   <= {CMEM_AW{1'b0}};
+      rd_side <= 1'b0;
+      rd_count <= {WORD_W{1'b0}};
+      rd_addr <= {CMEM_AW{1'b0}};
       rd_tenant <= {TEN_W{1'b0}};
-      rd_jid    <= {TAG_JID_W{1'b0}};
-      rd_aslot  <= 1'b0;
+      rd_job_start <= 1'b0;
+      rd_aslot <= 1'b0;
     end else if (pf_accept) begin
       rd_active <= 1'b1;
-      rd_side   <= 1'b0;
-      rd_count  <= {WORD_W{1'b0}};
-      rd_addr   <= sch_ap_pf_addr;
+      rd_side <= 1'b0;
+      rd_count <= {WORD_W{1'b0}};
+      rd_addr <= sch_ap_pf_addr;
       rd_tenant <= sch_ap_pf_tenant;
-      rd_jid    <= sch_ap_pf_jid;
-      rd_aslot  <= sch_ap_pf_aslot;
+      rd_job_start <= sch_ap_pf_job_start;
+      rd_aslot <= sch_ap_pf_aslot;
     end else if (rd_last_main) begin
       rd_active <= hdr_admm;
       rd_side   <= 1'b1;
@@ -193,16 +195,19 @@ module mtr_apply_pf #(
   // record. A side slot whose record was already swapped in waits for its tile op instead.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_full  <= 1'b0;
-      shadow_admm  <= 1'b0;
-      tshadow_full <= 1'b0;
+      shadow_full      <= 1'b0;
+      shadow_admm      <= 1'b0;
+      shadow_job_start <= 1'b0;
+      tshadow_full     <= 1'b0;
     end else begin
       if (ret_last) begin
-        shadow_full <= 1'b1;
-        shadow_admm <= hdr_admm;
+        shadow_full      <= 1'b1;
+        shadow_admm      <= hdr_admm;
+        shadow_job_start <= rd_job_start;
       end else if (full_swap || sch_ap_pf_drop) begin
-        shadow_full <= 1'b0;
-        shadow_admm <= 1'b0;
+        shadow_full      <= 1'b0;
+        shadow_admm      <= 1'b0;
+        shadow_job_start <= 1'b0;
       end
 
       if (ret_last && hdr_admm) begin
@@ -224,10 +229,10 @@ module mtr_apply_pf #(
 
   always @(posedge clk) begin
     if (ret_header) begin
-      ap_dm_hdr        <= cm_ap_rd_data;
-      ap_dm_hdr_tenant <= rd_tenant;
-      ap_dm_hdr_jid    <= rd_jid;
-      ap_dm_hdr_aslot  <= rd_aslot;
+      ap_dm_hdr           <= cm_ap_rd_data;
+      ap_dm_hdr_tenant    <= rd_tenant;
+      ap_dm_hdr_job_start <= rd_job_start;
+      ap_dm_hdr_aslot     <= rd_aslot;
     end
   end
 

@@ -11,13 +11,11 @@ module mtr_demap #(
     ap_dm_hdr,
     ap_dm_hdr_tenant,
     ap_dm_hdr_aslot,
-    ap_dm_hdr_jid,
+    ap_dm_hdr_job_start,
     ap_dm_valid,
     ap_dm_meta,
     ap_dm_x,
     sch_ap_pf_drop,
-    csr_ten_rst,
-    csr_ten_in_rst,
     adm_dm_valid,
     adm_dm_meta,
     adm_dm_x,
@@ -54,7 +52,7 @@ module mtr_demap #(
   input wire [CMEM_W-1:0] ap_dm_hdr;
   input wire [TEN_W-1:0] ap_dm_hdr_tenant;
   input wire ap_dm_hdr_aslot;
-  input wire [TAG_JID_W-1:0] ap_dm_hdr_jid;
+  input wire ap_dm_hdr_job_start;  // the header opens the first batch of a job
   input wire ap_dm_valid;
   input wire [OPM_W-1:0] ap_dm_meta;
   input wire [LVEC_W-1:0] ap_dm_x;
@@ -67,8 +65,6 @@ module mtr_demap #(
 
   // CONFIGURATION
   input wire [TEN*SCALE_W-1:0] csr_cfg_llr_scale;
-  input wire [TEN-1:0] csr_ten_rst;
-  input wire [TEN-1:0] csr_ten_in_rst;
 
   // TO IO
   output reg dm_io_valid;
@@ -98,35 +94,23 @@ module mtr_demap #(
   end
 
   // LLR SCALE PER JOB
-  // A soft reset clears the tenant's last job id with priority over a header in the same cycle,
-  // so the first header after the reset samples the committed scale again.
+  // The header of a job's first batch samples the committed scale, and the later headers of the
+  // job reuse it. A tenant's UL headers arrive in job order, so one held scale per tenant serves.
   wire hdr_ul = hdr_mmse || hdr_admm;
-  wire [TEN-1:0] ten_rst = csr_ten_rst | csr_ten_in_rst;
-  reg [TEN-1:0] jid_valid;  // the tenant has had an UL header
-  reg [TEN*TAG_JID_W-1:0] last_jid;
   reg [TEN*SCALE_W-1:0] job_scale;
 
-  wire job_start = !jid_valid[ap_dm_hdr_tenant] ||
-      (last_jid[ap_dm_hdr_tenant*TAG_JID_W+:TAG_JID_W] != ap_dm_hdr_jid);
-  wire [SCALE_W-1:0] hdr_scale = job_start ?
+  wire [SCALE_W-1:0] hdr_scale = ap_dm_hdr_job_start ?
       csr_cfg_llr_scale[ap_dm_hdr_tenant*SCALE_W+:SCALE_W] :
       job_scale[ap_dm_hdr_tenant*SCALE_W+:SCALE_W];
   integer t;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      jid_valid <= {TEN{1'b0}};
-      last_jid  <= {TEN * TAG_JID_W{1'b0}};
       job_scale <= {TEN * SCALE_W{1'b0}};
     end else begin
       for (t = 0; t < TEN; t = t + 1) begin
         if (hdr_ul && (ap_dm_hdr_tenant == t[TEN_W-1:0])) begin
-          jid_valid[t]                     <= 1'b1;
-          last_jid[t*TAG_JID_W+:TAG_JID_W] <= ap_dm_hdr_jid;
-          job_scale[t*SCALE_W+:SCALE_W]    <= hdr_scale;
-        end
-        if (ten_rst[t]) begin
-          jid_valid[t] <= 1'b0;
+          job_scale[t*SCALE_W+:SCALE_W] <= hdr_scale;
         end
       end
     end

@@ -15,6 +15,7 @@ module mtr_dlout #(
     dlo_csr_gain_take,
     ap_dl_valid,
     ap_dl_meta,
+    ap_dl_job_start,
     ap_dl_y,
     dlo_io_valid,
     dlo_io_meta,
@@ -59,6 +60,7 @@ module mtr_dlout #(
   // FROM THE ARRAY
   input wire ap_dl_valid;
   input wire [OPM_W-1:0] ap_dl_meta;
+  input wire ap_dl_job_start;  // first vector of the first batch of a job
   input wire [AVEC_W-1:0] ap_dl_y;
 
   // TO THE DL FIFO
@@ -87,49 +89,44 @@ module mtr_dlout #(
   reg  [ANT*GAIN_W-1:0] gain_s1;
 
   wire [     TEN_W-1:0] in_tenant = ap_dl_meta[OPM_TEN_LSB+:TEN_W];
-  wire [     JID_W-1:0] in_jid = ap_dl_meta[OPM_JID_LSB+:JID_W];
   wire                  in_first = ap_dl_meta[OPM_FIRST_BIT];
   wire                  in_rst = csr_ten_rst[in_tenant] || csr_ten_in_rst[in_tenant];
+
+  // The job start travels beside the vector to the power sums of stage 5.
+  reg                   start_s1;
+  reg                   start_s2;
+  reg                   start_s3;
+  reg                   start_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s1 <= 1'b0;
       meta_s1  <= {OPM_W{1'b0}};
+      start_s1 <= 1'b0;
+      start_s2 <= 1'b0;
+      start_s3 <= 1'b0;
+      start_s4 <= 1'b0;
     end else begin
       valid_s1 <= ap_dl_valid;
       meta_s1  <= ap_dl_meta;
+      start_s1 <= ap_dl_valid && ap_dl_job_start;
+      start_s2 <= start_s1;
+      start_s3 <= start_s2;
+      start_s4 <= start_s3;
     end
   end
 
-  // JOB START
-  // A DL job starts at a batch's first vector whose job id differs from the tenant's previous
-  // vector, or at the first vector after rst_n or a soft reset.
-  reg [TEN-1:0] job_fresh;
-  reg [TEN*JID_W-1:0] job_jid;
-
-  wire                 job_start = in_first &&
-      (job_fresh[in_tenant] || (in_jid != job_jid[in_tenant*JID_W+:JID_W]));
-  wire                 take = ap_dl_valid && job_start && csr_cfg_dl_gain_pending[in_tenant] &&
-      !in_rst && !dlo_csr_gain_take[in_tenant];
+  // GAIN COPY AT THE JOB START
+  wire take = ap_dl_valid && ap_dl_job_start && csr_cfg_dl_gain_pending[in_tenant] && !in_rst &&
+      !dlo_csr_gain_take[in_tenant];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_fresh         <= {TEN{1'b1}};
-      job_jid           <= {TEN * JID_W{1'b0}};
       dlo_csr_gain_take <= {TEN{1'b0}};
     end else begin
       dlo_csr_gain_take <= {TEN{1'b0}};
       if (take) begin
         dlo_csr_gain_take[in_tenant] <= 1'b1;
-      end
-      for (t = 0; t < TEN; t = t + 1) begin
-        if (ap_dl_valid && (in_tenant == t[TEN_W-1:0])) begin
-          job_fresh[t]            <= 1'b0;
-          job_jid[t*JID_W+:JID_W] <= in_jid;
-        end
-        if (csr_ten_rst[t] || csr_ten_in_rst[t]) begin
-          job_fresh[t] <= 1'b1;
-        end
       end
     end
   end
@@ -223,15 +220,13 @@ module mtr_dlout #(
   reg [ANT*ACC_W-1:0] power_sum[0:TEN-1];
   reg [ANT*POW_W-1:0] power_report[0:TEN-1];
   reg [ANT*CLIP_W-1:0] clip_count[0:TEN-1];
-  reg [TEN-1:0] sum_fresh;
-  reg [JID_W-1:0] sum_jid[0:TEN-1];
 
   wire [TEN-1:0] ten_rst = csr_ten_rst | csr_ten_in_rst;
   wire [TEN_W-1:0] vec_tenant = meta_s4[OPM_TEN_LSB+:TEN_W];
   wire [JID_W-1:0] vec_jid = meta_s4[OPM_JID_LSB+:JID_W];
   wire vec_last = meta_s4[OPM_LASTJ_BIT];
   wire counted = valid_s4 && !ten_rst[vec_tenant];
-  wire restart = sum_fresh[vec_tenant] || (vec_jid != sum_jid[vec_tenant]);
+  wire restart = start_s4;
   wire [ANT*ACC_W-1:0] sum_prev = power_sum[vec_tenant];
   reg [ANT*ACC_W-1:0] sum_next;
 
@@ -245,12 +240,10 @@ module mtr_dlout #(
   // reports
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sum_fresh          <= {TEN{1'b1}};
       dlo_csr_report     <= {TEN{1'b0}};
       dlo_csr_report_jid <= {JID_W{1'b0}};
       dlo_csr_clip       <= {TEN{1'b0}};
       for (t = 0; t < TEN; t = t + 1) begin
-        sum_jid[t]      <= {JID_W{1'b0}};
         power_report[t] <= {ANT * POW_W{1'b0}};
       end
     end else begin
@@ -258,8 +251,6 @@ module mtr_dlout #(
       dlo_csr_clip   <= {TEN{1'b0}};
       for (t = 0; t < TEN; t = t + 1) begin
         if (counted && (vec_tenant == t[TEN_W-1:0])) begin
-          sum_fresh[t]    <= vec_last;
-          sum_jid[t]      <= vec_jid;
           dlo_csr_clip[t] <= |clip_s4;
           if (vec_last) begin
             for (a = 0; a < ANT; a = a + 1) begin
@@ -268,9 +259,6 @@ module mtr_dlout #(
             dlo_csr_report[t]  <= 1'b1;
             dlo_csr_report_jid <= vec_jid;
           end
-        end
-        if (ten_rst[t]) begin
-          sum_fresh[t] <= 1'b1;
         end
       end
     end

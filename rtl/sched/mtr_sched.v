@@ -128,7 +128,7 @@ module mtr_sched #(
     io_sch_closed_status,
     sch_ap_pf_valid,
     sch_ap_pf_tenant,
-    sch_ap_pf_jid,
+    sch_ap_pf_job_start,
     sch_ap_pf_addr,
     sch_ap_pf_aslot,
     ap_sch_pf_ready,
@@ -335,7 +335,7 @@ module mtr_sched #(
   // ARRAY
   output wire sch_ap_pf_valid;
   output wire [TEN_W-1:0] sch_ap_pf_tenant;
-  output wire [TAG_JID_W-1:0] sch_ap_pf_jid;
+  output wire sch_ap_pf_job_start;  // first batch of its job
   output wire [CMEM_AW-1:0] sch_ap_pf_addr;
   output wire sch_ap_pf_aslot;
   input wire ap_sch_pf_ready;
@@ -419,6 +419,7 @@ module mtr_sched #(
   wire [TEN*BATCH_PRB_W-1:0] cand_n;
   wire [TEN*CMEM_AW-1:0] cand_addr;
   wire [TEN-1:0] cand_lastj;
+  wire [TEN-1:0] cand_start;
   wire [TEN-1:0] cand_rsv;
   wire [TEN*D2_KIND_W-1:0] cand_kind;
   wire [TEN*ITER_W-1:0] cand_iter;
@@ -481,6 +482,7 @@ module mtr_sched #(
       .cand_n              (cand_n),
       .cand_addr           (cand_addr),
       .cand_lastj          (cand_lastj),
+      .cand_start          (cand_start),
       .cand_rsv            (cand_rsv),
       .cand_kind           (cand_kind),
       .cand_iter           (cand_iter),
@@ -501,7 +503,7 @@ module mtr_sched #(
       .choose_slot         (choose_slot),
       .sch_ap_pf_valid     (sch_ap_pf_valid),
       .sch_ap_pf_tenant    (sch_ap_pf_tenant),
-      .sch_ap_pf_jid       (sch_ap_pf_jid),
+      .sch_ap_pf_job_start (sch_ap_pf_job_start),
       .sch_ap_pf_addr      (sch_ap_pf_addr),
       .sch_ap_pf_aslot     (sch_ap_pf_aslot),
       .ap_sch_pf_ready     (ap_sch_pf_ready),
@@ -667,6 +669,7 @@ module mtr_sched #(
       .cand_n               (cand_n),
       .cand_addr            (cand_addr),
       .cand_lastj           (cand_lastj),
+      .cand_start           (cand_start),
       .cand_rsv             (cand_rsv),
       .cand_kind            (cand_kind),
       .cand_iter            (cand_iter),

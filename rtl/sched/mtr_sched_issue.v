@@ -19,6 +19,7 @@ module mtr_sched_issue #(
     cand_n,
     cand_addr,
     cand_lastj,
+    cand_start,
     cand_drain,
     choose_gnt,
     choose_rsv,
@@ -34,7 +35,7 @@ module mtr_sched_issue #(
     choose_slot,
     sch_ap_pf_valid,
     sch_ap_pf_tenant,
-    sch_ap_pf_jid,
+    sch_ap_pf_job_start,
     sch_ap_pf_addr,
     sch_ap_pf_aslot,
     ap_sch_pf_ready,
@@ -106,6 +107,7 @@ module mtr_sched_issue #(
   input wire [TEN*BATCH_PRB_W-1:0] cand_n;
   input wire [TEN*AW-1:0] cand_addr;
   input wire [TEN-1:0] cand_lastj;
+  input wire [TEN-1:0] cand_start;  // the offer is the first batch of its job
   input wire [TEN-1:0] cand_drain;  // the offer is a drain turn of cand_cost slots
   output wire [TEN-1:0] choose_gnt;
   output wire choose_rsv;  // class of the choice
@@ -125,7 +127,7 @@ module mtr_sched_issue #(
   // PREFETCH
   output reg sch_ap_pf_valid;
   output reg [TEN_W-1:0] sch_ap_pf_tenant;
-  output wire [TAG_JID_W-1:0] sch_ap_pf_jid;
+  output reg sch_ap_pf_job_start;
   output reg [AW-1:0] sch_ap_pf_addr;
   output reg sch_ap_pf_aslot;
   input wire ap_sch_pf_ready;
@@ -435,6 +437,7 @@ module mtr_sched_issue #(
       sch_ap_pf_tenant <= pick;
       sch_ap_pf_addr <= cand_addr[pick*AW+:AW];
       sch_ap_pf_aslot <= cand_aslot[pick];
+      sch_ap_pf_job_start <= cand_start[pick];
       nxt_slotted <= (cand_kind[pick*D2_KIND_W+:D2_KIND_W] == KIND_ADMM) || (cand_kind[pick*D2_KIND_W+:D2_KIND_W] == KIND_AUTO);
       nxt_auto <= (cand_kind[pick*D2_KIND_W+:D2_KIND_W] == KIND_AUTO);
       nxt_rsv <= any_rsv;
@@ -500,9 +503,6 @@ module mtr_sched_issue #(
     sch_adm_start_meta[OPM_PATH_LSB+:OPM_PATH_W] <= PATH_ADMM;
     sch_adm_start_meta[OPM_ASLOT_BIT] <= cur_aslot;
   end
-
-  // nxt_jid is loaded with sch_ap_pf_tenant at the choice, so it needs no flop of its own.
-  assign sch_ap_pf_jid = nxt_jid;
 
   // A soft reset stops the tenant's ops in the cycle it starts.
   assign op_ten = op_meta[OPM_TEN_LSB+:TEN_W];

@@ -133,6 +133,7 @@ module mtr_sched_jobs #(
     cand_n,
     cand_addr,
     cand_lastj,
+    cand_start,
     cand_rsv,
     cand_kind,
     cand_iter,
@@ -337,6 +338,7 @@ module mtr_sched_jobs #(
   output wire [TEN*BATCH_PRB_W-1:0] cand_n;
   output wire [TEN*AW-1:0] cand_addr;
   output wire [TEN-1:0] cand_lastj;
+  output wire [TEN-1:0] cand_start;
   output wire [TEN-1:0] cand_rsv;
   output wire [TEN*D2_KIND_W-1:0] cand_kind;
   output wire [TEN*ITER_W-1:0] cand_iter;
@@ -740,6 +742,7 @@ module mtr_sched_jobs #(
           .cand_n(cand_n[t*BATCH_PRB_W+:BATCH_PRB_W]),
           .cand_addr(cand_addr[t*CMEM_AW+:CMEM_AW]),
           .cand_lastj(cand_lastj[t]),
+          .cand_start(cand_start[t]),
           .cand_rsv(cand_rsv[t]),
           .cand_kind(cand_kind[t*D2_KIND_W+:D2_KIND_W]),
           .cand_iter(cand_iter[t*ITER_W+:ITER_W]),

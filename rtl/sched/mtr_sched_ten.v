@@ -95,6 +95,7 @@ module mtr_sched_ten #(
     cand_n,
     cand_addr,
     cand_lastj,
+    cand_start,
     cand_rsv,
     cand_dl,
     cand_kind,
@@ -281,6 +282,7 @@ module mtr_sched_ten #(
   output wire [BATCH_PRB_W-1:0] cand_n;
   output wire [AW-1:0] cand_addr;
   output wire cand_lastj;
+  output wire cand_start;
   output wire cand_rsv;
   output wire cand_dl;  // the candidate is a DL batch
   output wire [1:0] cand_kind;
@@ -517,6 +519,8 @@ module mtr_sched_ten #(
   wire [AW-1:0] dl_addr;
   wire ul_lastj;
   wire dl_lastj;
+  wire ul_start;
+  wire dl_start;
   wire [CYC_W-1:0] ul_cost;
   wire [CYC_W-1:0] dl_cost;
   wire [CYC_W-1:0] ul_need;
@@ -632,6 +636,7 @@ module mtr_sched_ten #(
   assign cand_n     = off_dl ? dl_n : ul_n;
   assign cand_addr  = off_dl ? dl_addr : ul_addr;
   assign cand_lastj = off_dl ? dl_lastj : ul_lastj;
+  assign cand_start = off_dl ? dl_start : ul_start;
   assign cand_kind  = off_dl ? dl_kind : ul_kind;
   assign cand_iter  = off_dl ? dl_iter : ul_iter;
   assign cand_aslot = off_dl ? dl_aslot : ul_aslot;
@@ -730,6 +735,7 @@ module mtr_sched_ten #(
       .cand_n         (ul_n),
       .cand_addr      (ul_addr),
       .cand_lastj     (ul_lastj),
+      .cand_start     (ul_start),
       .cand_cost      (ul_cost),
       .cand_need      (ul_need),
       .cand_kind      (ul_kind),
@@ -833,6 +839,7 @@ module mtr_sched_ten #(
       .cand_n         (dl_n),
       .cand_addr      (dl_addr),
       .cand_lastj     (dl_lastj),
+      .cand_start     (dl_start),
       .cand_cost      (dl_cost),
       .cand_need      (dl_need),
       .cand_kind      (dl_kind),

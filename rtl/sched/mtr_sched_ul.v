@@ -73,6 +73,7 @@ module mtr_sched_ul #(
     cand_n,
     cand_addr,
     cand_lastj,
+    cand_start,
     cand_cost,
     cand_need,
     cand_kind,
@@ -191,6 +192,7 @@ module mtr_sched_ul #(
   output wire [BATCH_PRB_W-1:0] cand_n;
   output wire [AW-1:0] cand_addr;
   output wire cand_lastj;
+  output wire cand_start;  // no batch of the job chosen yet
   output wire [CYC_W-1:0] cand_cost;
   output wire [CYC_W-1:0] cand_need;  // deficit that makes the batch reserved
   output wire [1:0] cand_kind;
@@ -342,6 +344,7 @@ module mtr_sched_ul #(
   assign cand_n     = n_batch;
   assign cand_addr  = job_addr[ij];
   assign cand_lastj = ({{(PRB_W + 1 - BATCH_PRB_W) {1'b0}}, n_batch} == left_job);
+  assign cand_start = (job_taken[ij] == {POS_W{1'b0}});
 
   // READINESS PIPELINE
   wire disturb = choose_gnt || pf_fault || in_reset;
