@@ -11,6 +11,7 @@ module mtr_apply_chk #(
     input wire             clk,
     input wire             rst_n,
     input wire             sch_ap_pf_valid,
+    input wire             sch_ap_pf_job_start,
     input wire             ap_sch_pf_ready,
     input wire             ap_sch_pf_tready,
     input wire             ap_sch_pf_done,
@@ -18,6 +19,7 @@ module mtr_apply_chk #(
     input wire             ap_cm_rd_valid,
     input wire             cm_ap_rd_valid,
     input wire             ap_dm_hdr_valid,
+    input wire             ap_dm_hdr_job_start,
     input wire             sch_ap_op_valid,
     input wire [OPM_W-1:0] sch_ap_op_meta,
     input wire             adm_ap_tile_valid,
@@ -28,6 +30,7 @@ module mtr_apply_chk #(
     input wire             ap_dm_busy_next,
     input wire             ap_dl_valid,
     input wire [OPM_W-1:0] ap_dl_meta,
+    input wire             ap_dl_job_start,
     input wire             ap_adm_valid,
     input wire [TAG_W-1:0] ap_adm_tag,
     input wire             pf_busy,
@@ -139,6 +142,37 @@ module mtr_apply_chk #(
       adm_ap_tile_tag, WIDE_LATENCY
   ));
 
+  // JOB START
+  // The flag of the last accepted prefetch belongs to the record in the shadow set, which the
+  // next first op swaps in, so it reaches the header and the batch's first DL vector.
+  logic record_start;
+  logic [WIDE_LATENCY:1] dl_start_pipe;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_start  <= 1'b0;
+      dl_start_pipe <= '0;
+    end else begin
+      if (pf_accept) begin
+        record_start <= sch_ap_pf_job_start;
+      end
+      dl_start_pipe <= {
+        dl_start_pipe[WIDE_LATENCY-1:1],
+        sch_ap_op_valid && sch_ap_op_meta[FIRST_BIT] && issue_path == PATH_DL && record_start
+      };
+    end
+  end
+
+  a_header_job_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ap_dm_hdr_valid |-> ap_dm_hdr_job_start == record_start);
+  a_dl_job_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled >= WIDE_LATENCY |-> ap_dl_job_start == dl_start_pipe[WIDE_LATENCY]);
+  a_dl_job_start_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ap_dl_job_start |-> ap_dl_valid && ap_dl_meta[FIRST_BIT]);
+
   // DEMAPPER DRAIN
   a_busy_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -162,6 +196,7 @@ bind mtr_apply mtr_apply_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .sch_ap_pf_valid(sch_ap_pf_valid),
+    .sch_ap_pf_job_start(sch_ap_pf_job_start),
     .ap_sch_pf_ready(ap_sch_pf_ready),
     .ap_sch_pf_tready(ap_sch_pf_tready),
     .ap_sch_pf_done(ap_sch_pf_done),
@@ -169,6 +204,7 @@ bind mtr_apply mtr_apply_chk #(
     .ap_cm_rd_valid(ap_cm_rd_valid),
     .cm_ap_rd_valid(cm_ap_rd_valid),
     .ap_dm_hdr_valid(ap_dm_hdr_valid),
+    .ap_dm_hdr_job_start(ap_dm_hdr_job_start),
     .sch_ap_op_valid(sch_ap_op_valid),
     .sch_ap_op_meta(sch_ap_op_meta),
     .adm_ap_tile_valid(adm_ap_tile_valid),
@@ -179,6 +215,7 @@ bind mtr_apply mtr_apply_chk #(
     .ap_dm_busy_next(ap_dm_busy_next),
     .ap_dl_valid(ap_dl_valid),
     .ap_dl_meta(ap_dl_meta),
+    .ap_dl_job_start(ap_dl_job_start),
     .ap_adm_valid(ap_adm_valid),
     .ap_adm_tag(ap_adm_tag),
     .pf_busy(u_pf.pf_busy),

@@ -11,6 +11,9 @@ module mtr_dlout_chk #(
     input wire             rst_n,
     input wire             ap_dl_valid,
     input wire [OPM_W-1:0] ap_dl_meta,
+    input wire             ap_dl_job_start,
+    input wire [  TEN-1:0] csr_ten_rst,
+    input wire [  TEN-1:0] csr_ten_in_rst,
     input wire             dlo_io_valid,
     input wire [OPM_W-1:0] dlo_io_meta,
     input wire             csr_dlo_rd_valid,
@@ -60,6 +63,37 @@ module mtr_dlout_chk #(
   a_take_once :
   assert property (##1 (dlo_csr_gain_take & $past(dlo_csr_gain_take)) == '0);
 
+  // JOB START
+  // Every DL vector that does not start a job belongs to the job of its tenant's previous DL
+  // vector. A vector that starts a job takes a pending copy unless its tenant is in soft reset
+  // or took one in the cycle before.
+  reg [TEN-1:0] seen;
+  reg [TEN*4-1:0] last_jid;
+  wire [1:0] in_tenant = ap_dl_meta[OPM_TEN_LSB+:2];
+  wire [3:0] in_jid = ap_dl_meta[OPM_JID_LSB+:4];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen     <= '0;
+      last_jid <= '0;
+    end else if (ap_dl_valid) begin
+      seen[in_tenant]          <= 1'b1;
+      last_jid[in_tenant*4+:4] <= in_jid;
+    end
+  end
+
+  a_job_continues :
+  assert property (ap_dl_valid && !ap_dl_job_start |->
+      seen[in_tenant] && last_jid[in_tenant*4+:4] == in_jid);
+  a_take_at_job_start :
+  assert property (|dlo_csr_gain_take |-> $past(ap_dl_valid && ap_dl_job_start));
+  a_job_start_takes :
+  assert property (ap_dl_valid && ap_dl_job_start && csr_cfg_dl_gain_pending[in_tenant] &&
+      !csr_ten_rst[in_tenant] && !csr_ten_in_rst[in_tenant] && !dlo_csr_gain_take[in_tenant] |=>
+      dlo_csr_gain_take[$past(
+      in_tenant
+  )]);
+
   // READ PORT, one APB access at a time
   a_read_one_cycle :
   assert property (csr_dlo_rd_valid |=> !csr_dlo_rd_valid);
@@ -77,6 +111,9 @@ bind mtr_dlout mtr_dlout_chk #(
     .rst_n                  (rst_n),
     .ap_dl_valid            (ap_dl_valid),
     .ap_dl_meta             (ap_dl_meta),
+    .ap_dl_job_start        (ap_dl_job_start),
+    .csr_ten_rst            (csr_ten_rst),
+    .csr_ten_in_rst         (csr_ten_in_rst),
     .dlo_io_valid           (dlo_io_valid),
     .dlo_io_meta            (dlo_io_meta),
     .csr_dlo_rd_valid       (csr_dlo_rd_valid),

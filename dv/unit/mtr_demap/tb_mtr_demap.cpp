@@ -1,6 +1,6 @@
 // Headers and layer vectors through mtr_demap: TS 38.211 labels of exact constellation points,
 // full-scale and saturating inputs, random batches bit-exact against the reference model, and
-// one LLR scale per job, sampled at the job's first header.
+// one LLR scale per job, sampled at the header that carries the scheduler's job start.
 
 #include <cinttypes>
 #include <cmath>
@@ -34,7 +34,6 @@ constexpr int kOpmAslot = 18;
 constexpr int kPathMmse = 0;
 constexpr int kPathAdmm = 1;
 constexpr int kIssueToDemap = 9;  // op issue to ap_dm_valid
-constexpr int kResetCycles = 16;
 constexpr int kSlots = kTen * 2;  // ADMM parameter sets, one per tenant and batch slot
 constexpr uint64_t kWatchdog = 100000;
 
@@ -72,6 +71,8 @@ struct Batch {
   bool admm = false;  // header of kind ADMM, ops arrive on adm_dm_*
   int aslot = 0;
   int jid = 0;
+  int job = 0;              // serial number of the job, never repeats
+  bool job_start = true;    // first batch of its job, ap_dm_hdr_job_start
   bool last_of_job = true;  // the batch holds the last vector of its job
   bool dropped = false;     // MMSE record abandoned with sch_ap_pf_drop, no ops
   int commit = -1;          // committed scale of the tenant from the header's cycle on
@@ -113,6 +114,7 @@ class Bench {
   uint64_t held_changes = 0;  // held headers whose tenant's committed scale had changed
   uint64_t early_starts = 0;  // job starts before the previous job's last op, committed scale changed
   uint64_t dropped_holds = 0;  // headers that keep the scale of a dropped header of their job
+  uint64_t repeated_ids = 0;   // job starts with the job id of the tenant's previous job, new scale
   int saturated = 0;
   uint64_t checked = 0;
   uint64_t admm_ops = 0;
@@ -131,16 +133,14 @@ class Bench {
     top_->sch_ap_pf_drop = 0;
     top_->ap_dm_valid = 0;
     top_->adm_dm_valid = 0;
-    top_->csr_ten_rst = 0;
-    top_->csr_ten_in_rst = 0;
     drive_scales();
     top_->eval();
     for (int i = 0; i < 4; ++i) edge();
     scale_model_ = mtr::DemapScale(sizes());
     for (int t = 0; t < kTen; ++t) {
       ever_header_[t] = false;
-      reset_since_header_[t] = false;
-      dropped_jid_[t] = -1;
+      open_[t] = false;
+      dropped_job_[t] = -1;
     }
     top_->rst_n = 1;
     top_->eval();
@@ -247,12 +247,27 @@ class Bench {
     }
   }
 
-  // Jobs of a tenant span one or more of its batches, each batch ends its job with even odds.
+  // Jobs of a tenant span one or more of its batches, each batch ends its job with even odds. A
+  // quarter of the jobs keep the id of the job before, as after fifteen jobs that never reached
+  // the demapper.
   void assign_jobs(std::vector<Batch>& batches) {
     for (Batch& b : batches) {
       b.jid = next_jid_[b.tenant];
       b.last_of_job = rng_() % 2 == 0;
-      if (b.last_of_job) next_jid_[b.tenant] = (next_jid_[b.tenant] + 1) % 16;
+      if (b.last_of_job && rng_() % 4 != 0) next_jid_[b.tenant] = (next_jid_[b.tenant] + 1) % 16;
+    }
+  }
+
+  // The scheduler's flag: a batch starts a job when the tenant's previous batch ended its job, or
+  // when it names another job. The model sees the job by its serial number.
+  void mark_starts(std::vector<Batch>& batches) {
+    for (Batch& b : batches) {
+      const int t = b.tenant;
+      b.job_start = !open_[t] || open_jid_[t] != b.jid;
+      if (b.job_start) open_job_[t] = ++job_serial_;
+      b.job = open_job_[t];
+      open_[t] = !b.last_of_job;
+      open_jid_[t] = b.jid;
     }
   }
 
@@ -280,6 +295,7 @@ class Bench {
 
   void run(std::vector<Batch> batches, bool assign = true) {
     if (assign) assign_jobs(batches);
+    mark_starts(batches);
     // TIMELINE
     std::map<uint64_t, int> headers;                  // cycle -> batch
     std::map<uint64_t, std::pair<int, int>> ops;      // cycle -> batch, op
@@ -344,25 +360,6 @@ class Bench {
         drive_scales();
       }
 
-      // SOFT RESETS NOW AND THEN, the first header after one takes the committed scale
-      top_->csr_ten_rst = 0;
-      top_->csr_ten_in_rst = 0;
-      if (resets_ && rng_() % 600 == 0) {
-        const int t = static_cast<int>(rng_() % kTen);
-        if (reset_left_[t] == 0) {
-          top_->csr_ten_rst = 1u << t;
-          reset_left_[t] = kResetCycles;
-        }
-      }
-      uint32_t in_reset = top_->csr_ten_rst;
-      for (int t = 0; t < kTen; ++t) {
-        if (reset_left_[t] > 0) {
-          if (reset_left_[t] < kResetCycles) top_->csr_ten_in_rst |= 1u << t;
-          in_reset |= 1u << t;
-          --reset_left_[t];
-        }
-      }
-
       top_->ap_dm_hdr_valid = 0;
       top_->sch_ap_pf_drop = drops.count(cycle_) ? 1 : 0;
       auto h = headers.find(cycle_);
@@ -375,26 +372,25 @@ class Bench {
         top_->ap_dm_hdr_valid = 1;
         top_->ap_dm_hdr_tenant = b.tenant;
         top_->ap_dm_hdr_aslot = b.aslot;
-        top_->ap_dm_hdr_jid = b.jid;
+        top_->ap_dm_hdr_job_start = b.job_start;
         put_bits(top_->ap_dm_hdr, mtr::header_pack(sizes(), b.hdr));
         // Count the job starts that arrive before the previous job of the tenant has issued its
         // last op, with a changed committed scale. Waiting for that op would keep the old scale.
         const int t = b.tenant;
-        const bool new_job = ever_header_[t] && !reset_since_header_[t] && last_jid_[t] != b.jid;
-        const bool sample = !ever_header_[t] || reset_since_header_[t] || new_job;
-        const uint16_t scale = scale_model_.header(t, b.jid, scale_[t]);
-        if (sample) {
+        const bool new_job = ever_header_[t] && b.job_start;
+        const uint16_t scale = scale_model_.header(t, b.job, scale_[t]);
+        if (b.job_start) {
           ++sampled_headers;
           if (new_job && prev_job_end_[t] >= cycle_ && scale != held_[t]) ++early_starts;
+          if (new_job && last_jid_[t] == b.jid && scale != held_[t]) ++repeated_ids;
         } else {
           ++held_headers;
           if (scale_[t] != held_[t]) ++held_changes;
-          if (dropped_jid_[t] == b.jid && scale_[t] != held_[t]) ++dropped_holds;
+          if (dropped_job_[t] == b.job && scale_[t] != held_[t]) ++dropped_holds;
         }
-        dropped_jid_[t] = b.dropped ? b.jid : -1;
+        dropped_job_[t] = b.dropped ? b.job : -1;
         held_[t] = scale;
         ever_header_[t] = true;
-        reset_since_header_[t] = false;
         last_jid_[t] = b.jid;
         prev_job_end_[t] = job_end[h->second];
         params[h->second] = mtr::demap_params(sizes(), b.hdr, scale);
@@ -403,14 +399,6 @@ class Bench {
         mtr::Bits junk(kCmemW);
         for (int i = 0; i < kCmemW; i += 32) junk.set(i, 32, rng_());
         put_bits(top_->ap_dm_hdr, junk);
-      }
-
-      // A soft reset ends the tenant's job, so the next header starts a new one.
-      for (int t = 0; t < kTen; ++t) {
-        if ((in_reset >> t) & 1) {
-          scale_model_.soft_reset(t);
-          reset_since_header_[t] = true;
-        }
       }
 
       top_->ap_dm_valid = 0;
@@ -470,8 +458,6 @@ class Bench {
     if (!expect_.empty()) fail("ops without output");
     expect_.clear();
   }
-
-  void soft_resets(bool on) { resets_ = on; }
 
   void fixed_scale(bool on) {
     fixed_scale_ = on;
@@ -562,15 +548,16 @@ class Bench {
   std::vector<int> scale_at_header_;
   int admm_batches_ = 0;
   int next_jid_[kTen] = {};
+  int job_serial_ = 0;
+  bool open_[kTen] = {};  // the tenant's last batch left its job open
+  int open_jid_[kTen] = {};
+  int open_job_[kTen] = {};
   bool ever_header_[kTen] = {};
   uint64_t prev_job_end_[kTen] = {};  // last op issue of the previous header's job
   int last_jid_[kTen] = {};
-  int dropped_jid_[kTen] = {};  // job of the tenant's previous header when that one was dropped
-  bool reset_since_header_[kTen] = {};
+  int dropped_job_[kTen] = {};  // job of the tenant's previous header when that one was dropped
   mtr::DemapScale scale_model_{sizes()};
   uint16_t held_[kTen] = {};
-  int reset_left_[kTen] = {};
-  bool resets_ = false;
 };
 
 }  // namespace
@@ -612,8 +599,7 @@ int main(int argc, char** argv) {
               bench.checked, bench.admm_ops, bench.saturated);
   if (bench.admm_ops == 0) bench.fail("no ADMM op was demapped");
 
-  // jobs of several batches with dropped records and soft resets in between
-  bench.soft_resets(true);
+  // jobs of several batches with dropped records in between
   for (int round = 0; round < 4; ++round) {
     std::vector<Batch> batches;
     for (int i = 0; i < 30; ++i) {
@@ -625,7 +611,6 @@ int main(int argc, char** argv) {
     }
     bench.run(batches);
   }
-  bench.soft_resets(false);
 
   // Back to back on one tenant. The second job's first header arrives before the first job has
   // issued its last op and must take the new scale. A dropped header starts its job as well.
@@ -640,16 +625,29 @@ int main(int argc, char** argv) {
     bench.run(batches, false);
   }
 
+  // A job with the id of the tenant's previous job, as when fifteen jobs between them ended
+  // before reaching the demapper. Its first header carries the job start and takes the new scale.
+  {
+    std::vector<Batch> batches;
+    batches.push_back(bench.mmse_batch(1, 7, 20, true, 0x0060));
+    batches.push_back(bench.mmse_batch(1, 7, 20, false, 0x01A0));
+    batches.push_back(bench.mmse_batch(1, 7, 10, true, 0x0033));
+    batches.push_back(bench.mmse_batch(1, 7, 20, true, 0x0150));
+    bench.run(batches, false);
+  }
+
   std::printf("LLR scale: %" PRIu64 " headers sampled it, %" PRIu64 " kept their job's, %" PRIu64
               " of those while the committed value differed, %" PRIu64 " jobs started before the previous"
-              " job's last op, %" PRIu64 " headers kept a dropped header's scale\n",
+              " job's last op, %" PRIu64 " headers kept a dropped header's scale, %" PRIu64
+              " jobs with the previous job's id took a new scale\n",
               bench.sampled_headers, bench.held_headers, bench.held_changes, bench.early_starts,
-              bench.dropped_holds);
+              bench.dropped_holds, bench.repeated_ids);
   if (bench.sampled_headers == 0 || bench.held_changes == 0) {
     bench.fail("no header kept its job's scale across a change of the committed one");
   }
   if (bench.early_starts == 0) bench.fail("no job started with a new scale before the previous job's last op");
   if (bench.dropped_holds == 0) bench.fail("no header kept the scale of a dropped header of its job");
+  if (bench.repeated_ids == 0) bench.fail("no job with the previous job's id took a new scale");
 
   if (bench.failures == 0) {
     std::printf("PASS mtr_demap %" PRIu64 " vectors bit-exact\n", bench.checked);
