@@ -220,13 +220,14 @@ module mtr_dlout #(
   reg [ANT*ACC_W-1:0] power_sum[0:TEN-1];
   reg [ANT*POW_W-1:0] power_report[0:TEN-1];
   reg [ANT*CLIP_W-1:0] clip_count[0:TEN-1];
+  reg [TEN-1:0] sum_fresh;  // no vector counted since rst_n, a latch or a soft reset
 
   wire [TEN-1:0] ten_rst = csr_ten_rst | csr_ten_in_rst;
   wire [TEN_W-1:0] vec_tenant = meta_s4[OPM_TEN_LSB+:TEN_W];
   wire [JID_W-1:0] vec_jid = meta_s4[OPM_JID_LSB+:JID_W];
   wire vec_last = meta_s4[OPM_LASTJ_BIT];
   wire counted = valid_s4 && !ten_rst[vec_tenant];
-  wire restart = start_s4;
+  wire restart = start_s4 || sum_fresh[vec_tenant];
   wire [ANT*ACC_W-1:0] sum_prev = power_sum[vec_tenant];
   reg [ANT*ACC_W-1:0] sum_next;
 
@@ -240,6 +241,7 @@ module mtr_dlout #(
   // reports
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sum_fresh          <= {TEN{1'b1}};
       dlo_csr_report     <= {TEN{1'b0}};
       dlo_csr_report_jid <= {JID_W{1'b0}};
       dlo_csr_clip       <= {TEN{1'b0}};
@@ -251,6 +253,7 @@ module mtr_dlout #(
       dlo_csr_clip   <= {TEN{1'b0}};
       for (t = 0; t < TEN; t = t + 1) begin
         if (counted && (vec_tenant == t[TEN_W-1:0])) begin
+          sum_fresh[t]    <= vec_last;
           dlo_csr_clip[t] <= |clip_s4;
           if (vec_last) begin
             for (a = 0; a < ANT; a = a + 1) begin
@@ -259,6 +262,9 @@ module mtr_dlout #(
             dlo_csr_report[t]  <= 1'b1;
             dlo_csr_report_jid <= vec_jid;
           end
+        end
+        if (ten_rst[t]) begin
+          sum_fresh[t] <= 1'b1;
         end
       end
     end

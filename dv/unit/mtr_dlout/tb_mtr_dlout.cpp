@@ -1,5 +1,6 @@
 // mtr_dlout against the reference model: gain, rounding, saturation, clip counters, power reports
-// and the copy of committed DL gains at the start of a DL job.
+// and the copy of committed DL gains at the start of a DL job, which the scheduler marks on the
+// job's first vector. The model sees each job by a serial number that never repeats.
 
 #include <algorithm>
 #include <cinttypes>
@@ -48,10 +49,12 @@ struct Forced {
   bool last;
   bool first;    // first vector of its batch
   bool counted;  // from the reset window the phase placed around it
+  bool job_start;  // first vector of the job, ap_dl_job_start
 };
 
 struct Job {
   int jid;
+  int serial;
   int nvec;
   int sent = 0;
   int abort_at = -1;  // index at which the job is dropped without its last vector
@@ -119,9 +122,9 @@ int main(int argc, char** argv) {
   // copies the shadow gains of the cycle before it into the committed ones.
   std::vector<std::vector<uint32_t>> shadow = gain, shadow_prev = gain, taken = gain;
   uint32_t pending = 0, take_due = 0, take_next = 0;
-  std::vector<int> dl_jid(kTen, 0);
-  std::vector<bool> dl_fresh(kTen, true);
   uint64_t commits = 0, takes = 0, held_pending = 0, take_hold = 0;
+  int job_serial = 0;
+  std::vector<int> cur_job(kTen, 0);
   auto drive_gains = [&]() {
     for (int t = 0; t < kTen; ++t) {
       for (int a = 0; a < kAnt; ++a) {
@@ -134,8 +137,7 @@ int main(int argc, char** argv) {
   // Gains of a batch from its first vector: the shadow gains at the start of a DL job of a tenant
   // with a pending copy out of soft reset, the gains just taken in the cycle after a take, and
   // the committed gains otherwise.
-  auto batch_gains = [&](int t, int jid, bool resetting) {
-    const bool start = dl_fresh[t] || jid != dl_jid[t];
+  auto batch_gains = [&](int t, bool start, bool resetting) {
     if ((take_due >> t) & 1) {
       ++take_hold;
       return taken[t];
@@ -153,6 +155,7 @@ int main(int argc, char** argv) {
   // RESET
   dut->rst_n = 0;
   dut->ap_dl_valid = 0;
+  dut->ap_dl_job_start = 0;
   dut->csr_dlo_rd_valid = 0;
   dut->csr_ten_rst = 0;
   dut->csr_ten_in_rst = 0;
@@ -165,6 +168,17 @@ int main(int argc, char** argv) {
   std::deque<Pulse> pulses;
   std::vector<std::deque<Job>> jobs(kTen);
   std::vector<int> next_jid(kTen, 0), reset_left(kTen, 0);
+  // The previous job of each tenant, for job starts that repeat its id.
+  std::vector<int> prev_jid(kTen, -1);
+  std::vector<bool> prev_open(kTen, false);
+  uint64_t repeated_takes = 0, repeated_restarts = 0;
+  auto job_begins = [&](int t, int jid) {
+    if (jid == prev_jid[t] && prev_open[t]) ++repeated_restarts;
+    if (jid == prev_jid[t] && ((pending >> t) & 1) && !((take_due >> t) & 1)) ++repeated_takes;
+    prev_jid[t] = jid;
+    prev_open[t] = true;
+    cur_job[t] = ++job_serial;
+  };
   std::vector<uint64_t> last_vec_cycle(kTen, 0);
   // The vectors of a batch arrive with no other vector between them, and the
   // gains of the batch are those driven with its first vector.
@@ -190,6 +204,7 @@ int main(int argc, char** argv) {
   // passes the tenant to reset in this cycle and the vector to send instead.
   auto run_cycle = [&](bool allow_new, double reset_p, int force_reset = -1, const Forced* forced = nullptr) {
     dut->ap_dl_valid = 0;
+    dut->ap_dl_job_start = 0;
     dut->csr_dlo_rd_valid = 0;
     take_next = 0;
 
@@ -234,6 +249,7 @@ int main(int argc, char** argv) {
       rst_pulse = 1u << force_reset;
       reset_left[force_reset] = kResetCycles - 1;
       jobs[force_reset].clear();
+      prev_open[force_reset] = false;
       ref.soft_reset(force_reset);
       if (batch_tenant == force_reset) batch_tenant = -1;
     } else if (in_rst == 0 && coin(reset_p)) {
@@ -243,6 +259,7 @@ int main(int argc, char** argv) {
         rst_pulse = 1u << t;
         reset_left[t] = kResetCycles - 1;
         jobs[t].clear();
+        prev_open[t] = false;
         ref.soft_reset(t);
         if (batch_tenant == t) batch_tenant = -1;
       }
@@ -261,10 +278,12 @@ int main(int argc, char** argv) {
       for (int a = 0; a < kAnt; ++a) dut->ap_dl_y[a] = y[a];
       dut->ap_dl_valid = 1;
       dut->ap_dl_meta = meta;
-      if (forced->first) sampled[t] = batch_gains(t, forced->jid, (in_reset >> t) & 1);
-      dl_jid[t] = forced->jid;
-      dl_fresh[t] = false;
-      mtr::DlOut::Result r = ref.step(t, forced->jid, forced->last, to_cvec(y), sampled[t], counted);
+      dut->ap_dl_job_start = forced->job_start;
+      if (forced->job_start && !((in_reset >> t) & 1)) job_begins(t, forced->jid);
+      if (forced->job_start && ((in_reset >> t) & 1)) cur_job[t] = ++job_serial;
+      if (forced->first) sampled[t] = batch_gains(t, forced->job_start, (in_reset >> t) & 1);
+      if (forced->last) prev_open[t] = false;
+      mtr::DlOut::Result r = ref.step(t, cur_job[t], forced->last, to_cvec(y), sampled[t], counted);
       InFlight f;
       f.out_cycle = cycle + kLatency;
       f.meta = meta;
@@ -284,9 +303,12 @@ int main(int argc, char** argv) {
       // vectors in a reset are sent only where the whole count stage also falls inside it
       if (!resetting || reset_left[t] > kCountStage + 1) {
         if (jobs[t].empty()) {
+          // A quarter of the jobs keep the id of the job before, as after fifteen jobs that
+          // never reached the array.
           Job j;
           j.jid = next_jid[t];
-          next_jid[t] = (next_jid[t] + 1) % 16;
+          j.serial = 0;
+          if (coin(0.75)) next_jid[t] = (next_jid[t] + 1) % 16;
           j.nvec = pick(1, 60);
           if (coin(0.15)) j.abort_at = pick(0, j.nvec - 1);
           jobs[t].push_back(j);
@@ -298,6 +320,12 @@ int main(int argc, char** argv) {
         } else {
           bool last = j.sent == j.nvec - 1;
           const bool first = batch_tenant < 0;
+          const bool job_start = j.sent == 0;
+          if (job_start) {
+            if (!resetting) job_begins(t, j.jid);
+            if (resetting) cur_job[t] = ++job_serial;
+            j.serial = cur_job[t];
+          }
           if (first) {
             batch_tenant = t;
             batch_left = std::min(pick(1, kBatch), j.nvec - j.sent);
@@ -307,7 +335,7 @@ int main(int argc, char** argv) {
               drive_gains();
               changed = t;
             }
-            sampled[t] = batch_gains(t, j.jid, resetting);
+            sampled[t] = batch_gains(t, job_start, resetting);
             if (changed == t) ++first_cycle_changes;
             // and in the cycle after it, which it must not take
             if (changed != t && coin(0.05)) change_next = t;
@@ -328,9 +356,9 @@ int main(int argc, char** argv) {
           for (int a = 0; a < kAnt; ++a) dut->ap_dl_y[a] = y[a];
           dut->ap_dl_valid = 1;
           dut->ap_dl_meta = meta;
-          mtr::DlOut::Result r = ref.step(t, j.jid, last, to_cvec(y), sampled[t], !resetting);
-          dl_jid[t] = j.jid;
-          dl_fresh[t] = false;
+          dut->ap_dl_job_start = job_start;
+          mtr::DlOut::Result r = ref.step(t, j.serial, last, to_cvec(y), sampled[t], !resetting);
+          if (last) prev_open[t] = false;
           if (--batch_left == 0) batch_tenant = -1;
           InFlight f;
           f.out_cycle = cycle + kLatency;
@@ -361,7 +389,6 @@ int main(int argc, char** argv) {
         gain[t] = shadow_prev[t];
         pending &= ~(1u << t);
       }
-      if ((in_reset >> t) & 1) dl_fresh[t] = true;
     }
     shadow_prev = shadow;
     take_due = take_next;
@@ -402,6 +429,7 @@ int main(int argc, char** argv) {
   // Reads happen with the pipeline empty, so every counted vector is in the model first.
   auto read = [&](int t, int sel, int a) {
     dut->ap_dl_valid = 0;
+    dut->ap_dl_job_start = 0;
     dut->csr_dlo_rd_valid = 1;
     dut->csr_dlo_rd_tenant = t;
     dut->csr_dlo_rd_sel = sel;
@@ -465,6 +493,7 @@ int main(int argc, char** argv) {
       f.jid = offset <= last_offsets[k] ? jid_a : jid_b;
       f.last = offset == last_offsets[k] || offset == end_offset;
       f.first = offset == first_offset || offset == last_offsets[k] + 1;
+      f.job_start = f.first;
       f.counted = stage < 0 || stage > kResetCycles - 1;
       run_cycle(false, 0.0, offset == 0 ? t : -1, &f);
     }
@@ -490,9 +519,9 @@ int main(int argc, char** argv) {
     const int jid_b = (jid_a + 1) % 16;
     const int jid_c = (jid_a + 2) % 16;
     next_jid[t] = (jid_a + 3) % 16;
-    const Forced sequence[] = {{t, jid_a, false, true, true},
-                               {t, k < kTen ? jid_a : jid_b, false, true, true},
-                               {t, jid_c, true, true, true}};
+    const Forced sequence[] = {{t, jid_a, false, true, true, true},
+                               {t, k < kTen ? jid_a : jid_b, false, true, true, k >= kTen},
+                               {t, jid_c, true, true, true, true}};
     for (int i = 0; i < 3; ++i) {
       if (i == 1) shadow[t][size_t(pick(0, kAnt - 1))] = random_gain();
       run_cycle(false, 0.0, -1, &sequence[i]);
@@ -510,6 +539,7 @@ int main(int argc, char** argv) {
   {
     Job j;
     j.jid = next_jid[0];
+    j.serial = ++job_serial;
     j.nvec = 65600;
     jobs[0].push_back(j);
     const int saturate_run = 65600;
@@ -521,13 +551,15 @@ int main(int argc, char** argv) {
       std::vector<uint32_t> y(kAnt, 0x40004000u);
       for (int a = 0; a < kAnt; ++a) dut->ap_dl_y[a] = y[a];
       dut->ap_dl_meta = meta;
+      dut->ap_dl_job_start = i == 0;
       dut->csr_ten_rst = 0;
       dut->csr_ten_in_rst = 0;
       dut->csr_dlo_rd_valid = 0;
-      ref.step(0, j.jid, last, to_cvec(y), gain[0], true);
+      ref.step(0, j.serial, last, to_cvec(y), gain[0], true);
       tick();
     }
     dut->ap_dl_valid = 0;
+    dut->ap_dl_job_start = 0;
     for (int i = 0; i < kCountStage + 2; ++i) tick();
     for (int a = 0; a < kAnt; ++a) read(0, 0, a);
     jobs[0].clear();
@@ -551,6 +583,11 @@ int main(int argc, char** argv) {
   if (takes == 0) fail("no gain copy was taken", 0, 1);
   if (held_pending == 0) fail("no running job met a pending copy", 0, 1);
   if (take_hold == 0) fail("no batch started in the cycle after a take", 0, 1);
+  std::printf("%" PRIu64 " jobs with the id of their tenant's open previous job restarted the power sum, %" PRIu64
+              " with the id of the previous job took a pending copy\n",
+              repeated_restarts, repeated_takes);
+  if (repeated_restarts == 0) fail("no job with the id of an aborted previous job", 0, 1);
+  if (repeated_takes == 0) fail("no job with the previous job's id met a pending copy", 0, 1);
   std::printf("%" PRIu64 " cycles, %" PRIu64 " errors\n", cycle, errors);
   if (cycle >= kWatchdog) fail("watchdog", cycle, kWatchdog);
   dut->final();
