@@ -68,7 +68,7 @@ struct Batch {
   int addr = 0;
   int side_addr = 0;
   int tenant = 0;
-  int jid = 0;
+  bool job_start = false;  // first batch of its job
   int aslot = 0;
   int layers = kLay;
   int fault_word = -1;  // word of the read sequence that faults
@@ -90,6 +90,7 @@ struct Expect {
   int meta = 0;
   int tag = 0;
   mtr::Bits data;
+  bool job_start = false;  // ap_dl_job_start
 };
 
 struct Options {
@@ -105,6 +106,7 @@ class Bench {
   }
 
   int failures = 0;
+  uint64_t dl_job_starts = 0;
 
   void fail(const std::string& what) {
     if (failures < 20) std::printf("FAIL %s (cycle %" PRIu64 ")\n", what.c_str(), cycle_);
@@ -169,7 +171,7 @@ class Bench {
     b.path = path;
     b.kind = path == kPathAdmm ? mtr::KIND_ADMM : path == kPathDl ? mtr::KIND_ZF : mtr::KIND_MMSE;
     b.tenant = static_cast<int>(rng_() % kTen);
-    b.jid = static_cast<int>(rng_() % 16);
+    b.job_start = rng_() % 2 == 0;
     b.aslot = static_cast<int>(rng_() % 2);
     b.layers = 1 + static_cast<int>(rng_() % kLay);
 
@@ -274,7 +276,7 @@ class Bench {
         const Batch& b = batches[pf_next];
         top_->sch_ap_pf_valid = 1;
         top_->sch_ap_pf_tenant = b.tenant;
-        top_->sch_ap_pf_jid = b.jid;
+        top_->sch_ap_pf_job_start = b.job_start;
         top_->sch_ap_pf_addr = b.addr;
         top_->sch_ap_pf_aslot = b.aslot;
         pf_active = static_cast<int>(pf_next);
@@ -338,6 +340,7 @@ class Bench {
         e.meta = meta;
         if (b.path == kPathDl) {
           e.cycle = cycle_ + kWideLatency;
+          e.job_start = b.job_start && op_index == 0;
           e.data = mtr::pack_cvec16(mtr::dl_apply(sizes(), b.rec, b.vecs[op_index], b.layers));
           dl_.push_back(e);
           operands_.push_back({cycle_ + 2, Operand{kOperandLayer, mtr::pack_cvec16(b.vecs[op_index])}});
@@ -394,7 +397,7 @@ class Bench {
         if (get_bits(top_->ap_dm_hdr, kCmemW) != b.rec.words[0]) fail("forwarded header differs from word 0");
         if (static_cast<int>(top_->ap_dm_hdr_tenant) != b.tenant) fail("header tenant");
         if (static_cast<int>(top_->ap_dm_hdr_aslot) != b.aslot) fail("header ADMM slot");
-        if (static_cast<int>(top_->ap_dm_hdr_jid) != b.jid) fail("header job id");
+        if (static_cast<bool>(top_->ap_dm_hdr_job_start) != b.job_start) fail("header job start");
         ++headers_;
       }
       if (static_cast<bool>(top_->ap_sch_pf_done) != done_due) fail("ap_sch_pf_done timing");
@@ -500,7 +503,11 @@ class Bench {
     if (top_->ap_dl_valid) {
       const Expect e = pop(dl_, "ap_dl_valid");
       if (static_cast<int>(top_->ap_dl_meta) != e.meta) fail("ap_dl_meta not carried");
+      if (static_cast<bool>(top_->ap_dl_job_start) != e.job_start) fail("ap_dl_job_start");
+      dl_job_starts += e.job_start;
       compare(get_bits(top_->ap_dl_y, 32 * kAnt), e.data, "ap_dl_y antenna");
+    } else if (top_->ap_dl_job_start) {
+      fail("ap_dl_job_start without a vector");
     } else if (!dl_.empty() && dl_.front().cycle <= cycle_) {
       fail("ap_dl_valid missing");
       dl_.pop_front();
@@ -636,6 +643,9 @@ int main(int argc, char** argv) {
     batches.push_back(bench.make_batch(kPathAdmm, 6, 20, false, false));
     batches.push_back(bench.make_drop(kPathMmse));
     batches.push_back(bench.make_batch(kPathDl, 7, 0, false, false));
+    // the dropped record's job start stays out of the next batch
+    batches[3].job_start = true;
+    batches[4].job_start = false;
     batches.push_back(bench.make_batch(kPathAdmm, 3, 5, false, false));
     Options rare;
     rare.tile_percent = 10;
@@ -653,6 +663,9 @@ int main(int argc, char** argv) {
     mixed.tile_percent = 50;
     bench.run(batches, mixed);
   }
+
+  std::printf("%" PRIu64 " DL job starts\n", bench.dl_job_starts);
+  if (bench.dl_job_starts == 0) bench.fail("no DL job start was checked");
 
   if (bench.failures == 0) {
     std::printf("PASS mtr_apply %" PRIu64 " results checked\n", bench.outputs());
