@@ -143,6 +143,7 @@ struct Tenant {
   int eager_slot = -1;    // same, for the jobs of this slot only
   std::vector<std::pair<long, int>> given_log;  // (cycle, jid) of every vector delivered
   std::deque<int> open;   // open packets by jid
+  std::set<int> begun[2];  // UL and DL jobs, by jid, that have had a batch since their packet opened
   std::deque<int> closed_q;
   std::deque<std::pair<int, int>> closed_pending;  // (ready cycle, jid/status)
   // completion bookkeeping
@@ -180,8 +181,9 @@ struct Tenant {
 
 // A batch between its prefetch and its last op, with what the testbench expects of its ops.
 struct PfBatch {
-  int ten = 0, path = 0, aslot = 0, bank_kind = 0, jid = 0;
+  int ten = 0, path = 0, aslot = 0, bank_kind = 0;
   bool slotted = false;
+  bool job_start = false;  // sch_ap_pf_job_start
 };
 
 // Bind outcome from the activation rules: no ready bank, a bank that does not suit the job, or a match.
@@ -294,6 +296,7 @@ int main(int argc, char** argv) {
   PfBatch cur_b;
   int cur_b_ops = 0, cur_b_nvec = 0;
   long tile_clash = 0;
+  long job_starts = 0;  // first ops of batches that start a job
   // DL FIFO: entries stored, writes on their way, and the drain toward dl_ant_m
   int dlq_stored = 0, dlq_max = 0, dlq_force = -1;
   bool dlq_drain = true;
@@ -542,12 +545,7 @@ int main(int argc, char** argv) {
         int rec = (off - bank * (kPart / 2)) / kRecWords;
         bool admm = b.bank_kind == ADMM || (b.bank_kind == AUTO && (rec & 1));
         b.path = admm ? 1 : (b.bank_kind == ZF ? 2 : 0);
-        b.jid = dut->sch_ap_pf_jid;
-        {
-          const std::deque<int>& jobs = b.path == 2 ? tt.dopen_q : tt.open;
-          check(std::find(jobs.begin(), jobs.end(), b.jid) != jobs.end(), "prefetch job id of an open job", b.jid,
-                jobs.empty() ? -1 : jobs.front());
-        }
+        b.job_start = dut->sch_ap_pf_job_start;
         pf_kind_now = admm ? ADMM : MMSE;
         if (admm && b.bank_kind == AUTO) late_log.push_back({(long)cycle, pf_ten});
         if (admm) pf_timer += kSlotWords;
@@ -600,7 +598,16 @@ int main(int argc, char** argv) {
         if (!pf_q.empty()) cur_b = pf_q.front(), pf_q.pop_front();
         cur_b_ops = 0;
         check(cur_b.ten == t, "first op of the prefetched tenant", t, cur_b.ten);
-        check(cur_b.jid == ((meta >> 2) & 15), "first op of the prefetched job", (meta >> 2) & 15, cur_b.jid);
+        {
+          // The prefetch marks the first batch of a job, whatever ids came before it.
+          const int jid = (meta >> 2) & 15;
+          std::set<int>& begun = ten[t].begun[dl_op ? 1 : 0];
+          const bool first_batch = begun.count(jid) == 0;
+          check(cur_b.job_start == first_batch, "prefetch job start at the first batch of a job", cur_b.job_start,
+                first_batch);
+          begun.insert(jid);
+          job_starts += first_batch;
+        }
         if (path == 1) {
           Tenant& tt = ten[t];
           check(dut->sch_adm_start_valid && dut->sch_adm_start_tenant == t && dut->sch_adm_start_aslot == aslot,
@@ -719,6 +726,7 @@ int main(int argc, char** argv) {
       }
       if ((dut->sch_io_open >> t) & 1) {
         ten[t].open.push_back(qfield(dut->sch_io_open_jid, 4 * t, 4));
+        ten[t].begun[0].erase(qfield(dut->sch_io_open_jid, 4 * t, 4));
         ten[t].opened.push_back(qfield(dut->sch_io_open_jid, 4 * t, 4));
       }
       // The ingress matches the next job in the cycle of a receive report and while no current job is shown.
@@ -754,7 +762,10 @@ int main(int argc, char** argv) {
         }
       }
       }
-      if ((dut->sch_io_dopen >> t) & 1) ten[t].dopen_q.push_back(qfield(dut->sch_io_dopen_jid, 4 * t, 4));
+      if ((dut->sch_io_dopen >> t) & 1) {
+        ten[t].dopen_q.push_back(qfield(dut->sch_io_dopen_jid, 4 * t, 4));
+        ten[t].begun[1].erase(qfield(dut->sch_io_dopen_jid, 4 * t, 4));
+      }
       if (gate) {
         ten[t].lavail = 0;
         ten[t].dopen_q.clear();
@@ -2819,6 +2830,8 @@ int main(int argc, char** argv) {
   deadline_at_push_case();
 
   for (int t = 0; t < kTen; ++t) check(ten[t].expect.empty(), "all completions", ten[t].expect.size(), 0);
+  std::printf("%ld batches started a job\n", job_starts);
+  check(job_starts > 0, "batches that start a job", job_starts, 1);
   if (errors == 0) {
     std::printf("PASS mtr_sched ant %d lay %d (%" PRIu64 " cycles)\n", kAnt, kLay, cycle);
     return 0;
