@@ -320,8 +320,9 @@ Ingress and egress (``mtr_io``)
     Report: ``io_sch_closed_valid``, ``_tenant``, ``_jid``, ``_status``.
 
 Array (``mtr_apply``, ``mtr_demap``)
-  * Prefetch: ``sch_ap_pf_valid``, ``sch_ap_pf_tenant``, ``sch_ap_pf_jid``
-    (TAG_JID_W, job id of the batch), ``sch_ap_pf_addr`` (record base),
+  * Prefetch: ``sch_ap_pf_valid``, ``sch_ap_pf_tenant``,
+    ``sch_ap_pf_job_start`` (the first batch of its job),
+    ``sch_ap_pf_addr`` (record base),
     ``ap_sch_pf_ready`` (shadow set free). ``ap_sch_pf_done``
     pulse with ``ap_sch_pf_fault``.
   * ``sch_ap_pf_drop`` pulse: the scheduler abandons the loaded record (its
@@ -331,9 +332,8 @@ Array (``mtr_apply``, ``mtr_demap``)
     cycle as the pop ``sch_io_rd_valid``. The op with ``first`` set swaps the
     shadow set in, and may only issue after ``ap_sch_pf_done``.
   * ``ap_dm_hdr_valid``, ``ap_dm_hdr`` (CMEM_W): header word of the record being
-    prefetched, with ``ap_dm_hdr_tenant`` and ``ap_dm_hdr_jid`` of its
-    prefetch. ``mtr_demap`` compares the job id with the tenant's previous
-    one to find the first header of a job, which takes a new LLR scale.
+    prefetched, with ``ap_dm_hdr_tenant`` and ``ap_dm_hdr_job_start`` of
+    its prefetch. A header with the job start takes a new LLR scale.
     ``ap_dm_valid``, ``ap_dm_meta``, ``ap_dm_x`` (LAY x 32, Q3.12).
 
 APB side (``mtr_csr``)
@@ -421,6 +421,9 @@ Downlink (``mtr_io``, ``mtr_apply``, ``mtr_dlout``)
     issued in the cycle of the layer pop.
   * ``mtr_apply`` runs a ``PATH_DL`` op as 64 x 16 and returns ``ap_dl_valid``,
     ``ap_dl_meta`` and ``ap_dl_y`` (``AVEC_W``, antenna 0 in the low bits).
+    ``ap_dl_job_start`` marks the first vector of a DL job, from the
+    ``sch_ap_pf_job_start`` of its record. ``mtr_dlout`` takes a pending
+    gain copy and restarts the tenant's power sum there.
   * ``mtr_dlout`` returns ``dlo_io_valid``, ``dlo_io_meta`` and ``dlo_io_vec``
     (``AVEC_W``) into the DL FIFO of ``mtr_io``.
   * DL packets: ``sch_io_dopen`` pulse per tenant with ``sch_io_dopen_jid``,

@@ -485,29 +485,34 @@ Code review
        sampled ``CFG_LLR_SCALE`` at every record header, so the batches
        before the strobe used the old scale and the rest the new one.
      - medium
-     - The scheduler sends the batch's job id with the prefetch
-       (``sch_ap_pf_jid``), and ``mtr_apply`` passes it on with the record
-       header (``ap_dm_hdr_jid``). The demapper keeps one scale per tenant
-       and samples the committed value at a header whose job id differs
-       from that of the tenant's previous UL header, or at the first header
-       after ``rst_n`` or a soft reset. The rule is in the registers section
-       under when settings are sampled.
+     - The scheduler marks the prefetch of a job's first batch
+       (``sch_ap_pf_job_start``), and ``mtr_apply`` passes the flag on with
+       the record header (``ap_dm_hdr_job_start``). The demapper keeps one
+       scale per tenant and samples the committed value at a header with
+       the flag. Job ids are not compared, because they repeat every
+       sixteen jobs. The rule is in the registers section under when
+       settings are sampled.
      - ``mtr_demap`` unit test against the reference model (jobs of one to
-       several batches, scale changes, dropped records and soft resets, and
-       jobs whose first header arrives before the previous job's last op),
-       and the top-level tests cfg_llr_scale_job and cfg_strobe_edge.
+       several batches, scale changes, dropped records, jobs with the id of
+       the tenant's previous job, and jobs whose first header arrives before
+       the previous job's last op), the ``mtr_sched`` unit test and checker
+       (the flag at the first batch of every job), and the top-level tests
+       cfg_llr_scale_job and cfg_strobe_edge.
    * - A DL job running across a committing slot strobe: ``mtr_dlout``
        took the committed gains at every batch, so one job used two gain
        sets. A second gain set per tenant would cost 2,048 flops per tenant
        at full size.
      - medium
      - The commit marks the tenant's DL gains pending. At the first vector
-       of the tenant's next DL job ``mtr_dlout`` uses the shadow gains and
-       pulses ``dlo_csr_gain_take``, and the page copies the shadow gains
-       of the cycle before. All ports between the units are registers, and
-       a batch in the cycle after a take keeps the gains just taken.
-     - ``mtr_dlout`` unit test (pending copies against running jobs, a
-       batch in the cycle after a take, soft resets), ``mtr_csr`` unit test
+       of the tenant's next DL job, which ``mtr_apply`` marks with
+       ``ap_dl_job_start`` from the scheduler's first-batch flag,
+       ``mtr_dlout`` uses the shadow gains and pulses
+       ``dlo_csr_gain_take``, and the page copies the shadow gains of the
+       cycle before. All ports between the units are registers, and a batch
+       in the cycle after a take keeps the gains just taken.
+     - ``mtr_dlout`` unit test (pending copies against running jobs, jobs
+       with the id of the tenant's previous job, a batch in the cycle after
+       a take, soft resets), ``mtr_csr`` unit test
        (commit leaves the gains, a write beside the take stays in the
        shadow, commit beside a take), the ``mtr_dlout`` checker, and the
        top-level tests cfg_dl_gain_job, cfg_commit_batch and

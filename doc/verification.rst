@@ -730,9 +730,9 @@ follows these rules:
   for its cost interval, lead points and deadline checks
   (``push_settings``, ``ul_deadline_cycle``, ``lead_point_cycle``).
 * ``CFG_LLR_SCALE`` is taken at the job's first header on
-  ``ap_dm_hdr_valid`` (a new job id of the tenant, or the first header
-  after ``rst_n`` or a soft reset) and holds for every batch
-  (``DemapScale``, and ``ul_job`` with one scale for the job).
+  ``ap_dm_hdr_valid`` (the header with ``ap_dm_hdr_job_start``) and holds
+  for every batch (``DemapScale``, and ``ul_job`` with one scale for the
+  job).
 * A commit marks the DL gains pending. The first vector of the tenant's
   next DL job copies the shadow gains of its cycle, so a ``DL_GAIN_a``
   write after the strobe is taken as well, and a soft reset leaves the
@@ -874,21 +874,30 @@ model with the value that the rule picks, which the testbench works out
 from its own record of headers, op issues, commits and soft resets.
 
 * ``mtr_demap`` (``make test-mtr_demap``): jobs of one to several batches
-  of MMSE and ADMM headers with their job ids, dropped records, scale
-  changes every 50 cycles on average and random soft resets, with the
-  expected scale from ``DemapScale``. A run has about 80 headers that keep
-  their job's scale, half of them while the committed value differs, and a
-  directed phase on one tenant starts a job with a new scale before the
-  previous job's last op and keeps a dropped header's scale for the rest of
-  its job. The testbench counts the job starts that arrive before the
-  previous job's last op with a changed scale and fails without one.
-  Sampling at every header, or only once the previous job has issued its
-  last op, fails.
+  of MMSE and ADMM headers with the job start flag, dropped records and
+  scale changes every 50 cycles on average, with the expected scale from
+  ``DemapScale``, which sees each job by a serial number that never
+  repeats. A quarter of the jobs keep the job id of the tenant's previous
+  job. A run has about 80 headers that keep their job's scale, half of them
+  while the committed value differs, and directed phases on one tenant
+  start a job with a new scale before the previous job's last op, keep a
+  dropped header's scale for the rest of its job, and start a job with the
+  id of the previous job. The testbench counts the job starts that arrive
+  before the previous job's last op with a changed scale, and the job
+  starts with a repeated id and a changed scale, and fails without either.
+  Sampling at every header, only once the previous job has issued its last
+  op, or at a change of job id fails (the last gives 183 mismatches at
+  full size).
 * ``mtr_dlout`` (``make test-mtr_dlout``): the testbench plays the tenant
   page (shadow writes, commits, the copy on ``dlo_csr_gain_take``) and
-  checks every take pulse. A directed phase sends a one-vector batch that
-  takes a copy and a batch of the same tenant in the next cycle. Without
-  the take the first samples of a new job differ.
+  checks every take pulse. It drives ``ap_dl_job_start`` on the first
+  vector of each job, and a quarter of the jobs keep the job id of the
+  tenant's previous job, some of which was aborted before its last vector.
+  A directed phase sends a one-vector batch that takes a copy and a batch
+  of the same tenant in the next cycle. Without the take the first samples
+  of a new job differ, and a design that finds the job start from a change
+  of job id misses takes and adds an aborted job's partial sum to the next
+  report.
 * ``mtr_csr`` (``make test-mtr_csr``): a commit leaves the committed gains
   and raises the pending flag, a take copies the shadow gains of the cycle
   before while a write lands beside it, and a commit beside a take leaves a

@@ -39,8 +39,8 @@ From the next cycle ``mtr_apply`` reads the ``REC_WORDS`` words of the record,
 base address first, one word per cycle with ``ap_cm_rd_tenant`` set to
 ``sch_ap_pf_tenant``. The header word is registered and passed to ``mtr_demap``
 on ``ap_dm_hdr`` one cycle after it returns, which is three cycles after its
-read. ``ap_dm_hdr_tenant`` and ``ap_dm_hdr_jid`` carry ``sch_ap_pf_tenant``
-and ``sch_ap_pf_jid`` of the prefetch with it. Words 1 to ``REC_CWORDS``
+read. ``ap_dm_hdr_tenant`` and ``ap_dm_hdr_job_start`` carry
+``sch_ap_pf_tenant`` and ``sch_ap_pf_job_start`` of the prefetch with it. Words 1 to ``REC_CWORDS``
 fill the shadow set. ``ap_sch_pf_done`` pulses in the cycle after the last word
 returned, with ``ap_sch_pf_fault`` high when any of the words returned a
 fault (a faulted word is zero, so the record is used as read).
@@ -58,7 +58,7 @@ fault (a faulted word is zero, so the record is used as read).
      - word 0 returns on ``cm_ap_rd_data``
    * - 4
      - ``ap_dm_hdr_valid``, ``ap_dm_hdr``, ``ap_dm_hdr_tenant``,
-       ``ap_dm_hdr_jid``
+       ``ap_dm_hdr_job_start``
    * - ``REC_WORDS`` + 3
      - ``ap_sch_pf_done``, ``ap_sch_pf_fault``
 
@@ -118,6 +118,10 @@ Tile t produces the antennas of lane t (antennas ``LANE_ANT`` t to
      - out
      - OPM_W
      - op record, unchanged
+   * - ap_dl_job_start
+     - out
+     - 1
+     - the result is the first vector of a DL job
    * - ap_dl_y
      - out
      - AVEC_W
@@ -157,7 +161,7 @@ any order, one per cycle.
    * - 2
      - ``io_ap_lvec`` is sampled
    * - 7
-     - ``ap_dl_valid``, ``ap_dl_meta``, ``ap_dl_y``
+     - ``ap_dl_valid``, ``ap_dl_meta``, ``ap_dl_job_start``, ``ap_dl_y``
 
 A ``PATH_DL`` op never raises ``ap_dm_valid``, and ``ap_dl_valid`` is low in
 every cycle without a downlink result.
@@ -242,7 +246,12 @@ is read without the side slot. A faulted header reads as kind 0
   until the next tile op with the first flag, or until a
   ``sch_ap_pf_drop`` of its record before the record was swapped in.
 * ``ap_dm_hdr_aslot`` carries ``sch_ap_pf_aslot`` of the prefetch with the
-  header, as ``ap_dm_hdr_jid`` carries ``sch_ap_pf_jid``.
+  header, as ``ap_dm_hdr_job_start`` carries ``sch_ap_pf_job_start``.
+* ``ap_dl_job_start`` is high with the result of the first op of a
+  ``PATH_DL`` batch whose record was prefetched with
+  ``sch_ap_pf_job_start``, and low in every other cycle. The flag is kept
+  with the record in the shadow set, so a dropped record takes its flag
+  with it.
 * ``ap_dm_busy_next`` is high in cycle c when an op of ``PATH_MMSE`` is on
   ``ap_dm_valid`` in cycle c + 1. Full ops of ``PATH_ADMM`` leave on
   ``ap_dm_*`` as MMSE ops do.
@@ -298,13 +307,11 @@ unsigned), E = vexp (8-bit signed) and Sr the LLR scale of the header's job
 
 The LLR scale Sr of a header is chosen in the cycle the header arrives. It
 is the tenant's committed ``CFG_LLR_SCALE`` of that cycle when the header is
-the first of a job, and the scale of the tenant's previous UL header
-otherwise, so every batch of a job uses one value. The rule is given under
-when settings are sampled in the registers section. The demapper keeps, per
-tenant, a valid flag, the job id of the previous UL header and the held
-scale, and compares ``ap_dm_hdr_jid`` with that job id. The valid flag is
-cleared by ``rst_n`` and by ``csr_ten_rst`` or ``csr_ten_in_rst`` of the
-tenant.
+the first of a job (``ap_dm_hdr_job_start`` high), and the scale of the
+tenant's previous UL header otherwise, so every batch of a job uses one
+value. The rule is given under when settings are sampled in the registers
+section. The demapper keeps one held scale per tenant, which ``rst_n``
+clears, and every UL header writes it.
 
 Per-op computation
 ~~~~~~~~~~~~~~~~~~
@@ -401,10 +408,10 @@ Ports of mtr_demap
      - in
      - 1, CMEM_W, TEN_W, 1
      - record header from ``mtr_apply``
-   * - ap_dm_hdr_jid
+   * - ap_dm_hdr_job_start
      - in
-     - TAG_JID_W
-     - job id of the header's batch
+     - 1
+     - the header's batch is the first of its job
    * - ap_dm_valid, ap_dm_meta, ap_dm_x
      - in
      - 1, OPM_W, LVEC_W
@@ -421,10 +428,6 @@ Ports of mtr_demap
      - in
      - TEN x 16
      - committed LLR scales
-   * - csr_ten_rst, csr_ten_in_rst
-     - in
-     - TEN
-     - soft reset pulse and soft reset in progress
    * - dm_io_valid, dm_io_meta, dm_io_llr
      - out
      - 1, OPM_W, LLR_VEC_W

@@ -9,8 +9,8 @@ every stage, and nothing between ``mtr_apply`` and the DL FIFO can stall.
 Gain, rounding and saturation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``mtr_dlout`` takes ``ap_dl_valid``, ``ap_dl_meta`` and ``ap_dl_y``. Antenna
-a of the vector is ``ap_dl_y`` bits [32a +: 32], {yQ, yI}, 16-bit signed
+``mtr_dlout`` takes ``ap_dl_valid``, ``ap_dl_meta``, ``ap_dl_job_start`` and
+``ap_dl_y``. Antenna a of the vector is ``ap_dl_y`` bits [32a +: 32], {yQ, yI}, 16-bit signed
 integers. The tenant T of the vector is the op record's tenant field.
 
 The gain of tenant T and antenna a is the committed register ``DL_GAIN_a``
@@ -25,12 +25,12 @@ signed with 14 fraction bits (value = integer / 16384, from -2 to just under
 A commit leaves the committed gains as they are and raises
 ``csr_cfg_dl_gain_pending`` of T, and the copy is made at the start of T's
 next DL job (see when settings are sampled in the registers section). A
-batch starts a DL job of T when its job id differs from that of T's previous
-DL vector, or when it is T's first DL vector after ``rst_n`` or after a soft
-reset of T. In cycle c the batch uses:
+DL job starts at the vector with ``ap_dl_job_start`` high, which is always
+the first vector of a batch. Job ids are not compared. In cycle c the batch
+uses:
 
-* the shadow gains ``csr_cfg_dl_gain_shadow`` of T, when the batch starts a
-  job, ``csr_cfg_dl_gain_pending`` of T is high and T is not in soft reset
+* the shadow gains ``csr_cfg_dl_gain_shadow`` of T, when ``ap_dl_job_start``
+  is high, ``csr_cfg_dl_gain_pending`` of T is high and T is not in soft reset
   (``csr_ten_rst`` and ``csr_ten_in_rst`` low). ``dlo_csr_gain_take`` of T
   then pulses in c + 1, and ``mtr_csr`` copies the shadow gains of cycle c
   into the committed gains and clears the pending flag at the end of c + 1;
@@ -89,10 +89,10 @@ sum restarts at zero. A report stays until the next one of T replaces it.
 It is zero after ``rst_n`` and is kept across a soft reset.
 
 The sum of T restarts (the vector's p replaces the sum instead of being
-added) at the first counted vector after ``rst_n``, after a latch, after a
-soft reset of T, and at a vector whose job id differs from that of the
-previous counted vector of T. The partial sum of an aborted job is therefore
-never reported.
+added) at every vector with ``ap_dl_job_start``, and at the first counted
+vector after ``rst_n``, after a latch or after a soft reset of T. The
+partial sum of an aborted job is therefore never reported, also when the
+next DL job of T has the same job id.
 
 A vector delivered to ``mtr_dlout`` in cycle c is counted when its tenant is
 not in soft reset (``csr_ten_rst`` and ``csr_ten_in_rst`` low) in cycle c + 4,
@@ -130,6 +130,10 @@ Ports of mtr_dlout
      - in
      - 1, OPM_W, AVEC_W
      - precoded antenna vector from ``mtr_apply``
+   * - ap_dl_job_start
+     - in
+     - 1
+     - the vector is the first of a DL job
    * - csr_cfg_dl_gain
      - in
      - TEN x ANT x 32

@@ -547,20 +547,25 @@ Every batch of an UL job (MMSE, ADMM or AUTO) uses one LLR scale.
 ``mtr_demap`` samples the committed ``CFG_LLR_SCALE`` of tenant t once per
 job, in the cycle in which the record header of the job's first batch
 arrives on ``ap_dm_hdr_valid``, and holds it for every batch of the job. An
-UL header is a header of kind MMSE or ADMM, and its job id is
-``ap_dm_hdr_jid``, which the scheduler sends with the prefetch
-(``sch_ap_pf_jid``). An UL header of t is the first of a job when:
+UL header is a header of kind MMSE or ADMM.
 
-* its job id differs from that of t's previous UL header;
-* it is t's first UL header after ``rst_n``;
-* it is t's first UL header after a soft reset of t, that is, after a cycle
-  with ``csr_ten_rst`` or ``csr_ten_in_rst`` of t high.
+The job start is marked by the scheduler, never found by comparing job
+ids. Job ids are completion-queue positions, so a job can have the id of
+the tenant's previous UL job when the jobs between them ended before any
+batch (at the head, for example). The scheduler raises
+``sch_ap_pf_job_start`` with the prefetch of the first batch that it
+chooses for a job, and ``mtr_apply`` passes it on with the record header
+(``ap_dm_hdr_job_start``). An UL header of t with the flag samples the
+committed scale of that cycle. Every other UL header of t uses the scale of
+t's previous UL header, which belongs to the same job because a tenant's UL
+batches are chosen in job order.
 
-Every other UL header of t uses the scale of t's previous UL header. A
-dropped record counts as a header, so a later header of the same job keeps
-the scale that the dropped one sampled. A header in the ``slot_stb`` cycle
-of a commit samples the old value and one in the cycle after samples the
-new value, as for every setting in the table above.
+A dropped record counts as a header, so a later header of the same job keeps
+the scale that the dropped one sampled. A soft reset needs no rule of its
+own, because the jobs of the tenant that have not ended are discarded and
+the first header after the reset is the first of a job. A header in the
+``slot_stb`` cycle of a commit samples the old value and one in the cycle
+after samples the new value, as for every setting in the table above.
 
 DL gains per job
 ^^^^^^^^^^^^^^^^
@@ -569,10 +574,14 @@ A commit at the slot strobe does not copy the ``DL_GAIN`` registers. It
 marks the tenant's gains pending instead (``csr_cfg_dl_gain_pending``). The
 shadow gains are copied into the committed gains in the cycle in which the
 first vector of the tenant's next DL job arrives at ``mtr_dlout``, and that
-job and every later one use them. A DL job of tenant T starts at a vector
-on ``ap_dl_valid`` with ``OPM_FIRST_BIT`` whose job id differs from that of
-T's previous DL vector, or at T's first DL vector after ``rst_n`` or after
-a soft reset of T.
+job and every later one use them. A DL job of tenant T starts at the vector
+on ``ap_dl_valid`` with ``ap_dl_job_start`` high. ``mtr_apply`` raises it
+with the first vector of the batch whose prefetch carried
+``sch_ap_pf_job_start``, that is the first vector of the first batch that
+the scheduler chose for the job. Job ids are not compared, so a DL job with
+the id of T's previous DL job (the jobs between them ended at the head)
+still starts a job. The DL power sum of T restarts at the same vector (see
+power reports in the downlink section).
 
 * The copy takes the shadow values of that cycle, so a ``DL_GAIN_a`` write
   after the strobe and before that cycle is taken as well.

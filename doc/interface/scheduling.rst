@@ -453,9 +453,12 @@ and offers after the charge of the one before (see turn credit). The
 tenant is picked by the arbiter below.
 The choice sends ``sch_ap_pf_*`` with the record base, bank base + REC_WORDS
 x (g - g0) for group g and the bank's first group g0, in the next cycle.
-``sch_ap_pf_jid`` carries the job id of the batch, the same id its ops carry
-in the op record, and ``mtr_apply`` passes it on with the record header. A
-choice is not made until ``DM_GAP`` - 1 cycles after the previous accept. The
+``sch_ap_pf_job_start`` is high when no batch of the job has been chosen
+before, so it marks the first batch of every job whatever the job ids of
+the jobs before it. A job whose first batch is dropped or faults ends, and
+no later batch of it is chosen. ``mtr_apply`` passes the flag on with the
+record header and with the first vector of a DL batch (see when settings
+are sampled in the registers section). A choice is not made until ``DM_GAP`` - 1 cycles after the previous accept. The
 first op of the batch issues in the cycle after the last slot of the items
 ahead of it, no earlier than the cycle after ``ap_sch_pf_done`` and no earlier than
 ``DM_FIRST`` cycles after the accept. Ops then issue one per cycle, each with

@@ -223,8 +223,9 @@ Not built or not run yet:
 - `mtr_sched`, `mtr_csr` and `mtr_io` were synthesized again at full size
   after the arbiter revision, and every register path of each passes at
   both corners (`syn/README.md`). `mtr_apply` was not, and `mtr_top` has not
-  been timed with the new abstracts. The job id that the prefetch of
-  `mtr_apply` now carries to the record header has not been synthesized.
+  been timed with the new abstracts. The job-start flag that the prefetch of
+  `mtr_apply` now carries to the record header and to the first DL vector
+  has not been synthesized.
 - `make synth` takes hours on a loaded machine (about 35 minutes of ABC for
   `mtr_ldl` and `mtr_gram` alone, and `mtr_filt` longer), so the whole run
   does not fit the 90 minutes we aimed at with `make -j2 synth`.
