@@ -112,15 +112,15 @@ std::vector<int> demap_op(const std::vector<DemapLayer>& params, const CVec& x, 
 
 // SCALE OF A JOB
 
-DemapScale::DemapScale(const Sizes& sz) : jid_(sz.ten, -1), scale_(sz.ten, 0x0100) {}
+DemapScale::DemapScale(const Sizes& sz) : fresh_(sz.ten, true), scale_(sz.ten, 0x0100) {}
 
-uint16_t DemapScale::header(int tenant, int jid, uint16_t committed) {
-  if (jid_[tenant] != jid) scale_[tenant] = committed;
-  jid_[tenant] = jid;
+uint16_t DemapScale::batch(int tenant, bool job_start, uint16_t committed) {
+  if (job_start || fresh_[tenant]) scale_[tenant] = committed;
+  fresh_[tenant] = false;
   return scale_[tenant];
 }
 
-void DemapScale::soft_reset(int tenant) { jid_[tenant] = -1; }
+void DemapScale::soft_reset(int tenant) { fresh_[tenant] = true; }
 
 std::vector<int> demap(const Sizes& sz, const Header& h, const CVec& x, int mod, uint16_t llr_scale,
                        int layers) {

@@ -62,20 +62,20 @@ DlSample dl_scale(uint32_t y, uint32_t gain) {
 // COMMITTED GAINS
 
 DlGains::DlGains(const Sizes& sz)
-    : sz_(sz), gains_(sz.ten, std::vector<uint32_t>(sz.ant, 0x00004000u)), pending_(sz.ten, false), jid_(sz.ten, -1) {}
+    : sz_(sz), gains_(sz.ten, std::vector<uint32_t>(sz.ant, 0x00004000u)), pending_(sz.ten, false), fresh_(sz.ten, true) {}
 
 void DlGains::commit(int tenant) { pending_[tenant] = true; }
 
-std::vector<uint32_t> DlGains::batch(int tenant, int jid, const TenantCfg& shadow) {
-  if (jid_[tenant] != jid && pending_[tenant]) {
+std::vector<uint32_t> DlGains::first_vector(int tenant, bool job_start, const TenantCfg& shadow) {
+  if ((job_start || fresh_[tenant]) && pending_[tenant]) {
     for (int a = 0; a < sz_.ant; ++a) gains_[tenant][a] = dl_gain(shadow, a);
     pending_[tenant] = false;
   }
-  jid_[tenant] = jid;
+  fresh_[tenant] = false;
   return gains_[tenant];
 }
 
-void DlGains::soft_reset(int tenant) { jid_[tenant] = -1; }
+void DlGains::soft_reset(int tenant) { fresh_[tenant] = true; }
 
 TenantCfg with_gains(const TenantCfg& cfg, const std::vector<uint32_t>& gains) {
   TenantCfg c = cfg;
@@ -90,31 +90,31 @@ DlOut::DlOut(const Sizes& sz)
       clips_(sz.ten, std::vector<uint32_t>(sz.ant, 0)),
       sum_(sz.ten, std::vector<uint64_t>(sz.ant, 0)),
       power_(sz.ten, std::vector<uint32_t>(sz.ant, 0)),
-      jid_(sz.ten, -1),
+      restart_(sz.ten, true),
       report_jid_(sz.ten, 0),
       reports_(sz.ten, 0) {}
 
-DlOut::Result DlOut::step(int tenant, int jid, bool last_of_job, const CVec& y, const std::vector<uint32_t>& gains,
-                          bool counted) {
+DlOut::Result DlOut::step(int tenant, int jid, bool job_start, bool last_of_job, const CVec& y,
+                          const std::vector<uint32_t>& gains, bool counted) {
   Result r;
   r.z = dl_scale(sz_, y, gains, &r.clip);
   if (!counted) return r;
-  r.any_clip = count(tenant, jid, last_of_job, r.z, r.clip);
+  r.any_clip = count(tenant, jid, job_start, last_of_job, r.z, r.clip);
   r.report = last_of_job;
   return r;
 }
 
-void DlOut::vector(int tenant, int jid, bool last_of_job, const std::vector<DlSample>& out) {
+void DlOut::vector(int tenant, int jid, bool job_start, bool last_of_job, const std::vector<DlSample>& out) {
   CVec z(sz_.ant);
   std::vector<bool> clip(sz_.ant, false);
   for (int a = 0; a < sz_.ant && a < static_cast<int>(out.size()); ++a) {
     z[a] = CInt{static_cast<int16_t>(out[a].z & 0xFFFFu), static_cast<int16_t>(out[a].z >> 16)};
     clip[a] = out[a].clip;
   }
-  count(tenant, jid, last_of_job, z, clip);
+  count(tenant, jid, job_start, last_of_job, z, clip);
 }
 
-bool DlOut::count(int tenant, int jid, bool last_of_job, const CVec& z, const std::vector<bool>& clip) {
+bool DlOut::count(int tenant, int jid, bool job_start, bool last_of_job, const CVec& z, const std::vector<bool>& clip) {
   // CLIPS
   bool any = false;
   for (int a = 0; a < sz_.ant; ++a) {
@@ -124,22 +124,22 @@ bool DlOut::count(int tenant, int jid, bool last_of_job, const CVec& z, const st
   }
 
   // POWER
-  const bool restart = jid_[tenant] != jid;
+  const bool restart = job_start || restart_[tenant];
   for (int a = 0; a < sz_.ant; ++a) {
     const uint64_t p = static_cast<uint64_t>(z[a].re * z[a].re + z[a].im * z[a].im);
     sum_[tenant][a] = (restart ? 0 : sum_[tenant][a]) + p;
   }
-  jid_[tenant] = jid;
+  restart_[tenant] = false;
   if (last_of_job) {
     for (int a = 0; a < sz_.ant; ++a) power_[tenant][a] = static_cast<uint32_t>((sum_[tenant][a] >> 12) & 0xFFFFFFFFu);
-    jid_[tenant] = -1;
+    restart_[tenant] = true;
     report_jid_[tenant] = jid;
     reports_[tenant] = (reports_[tenant] + 1) & 0xFFFFu;
   }
   return any;
 }
 
-void DlOut::soft_reset(int tenant) { jid_[tenant] = -1; }
+void DlOut::soft_reset(int tenant) { restart_[tenant] = true; }
 
 uint32_t DlOut::read_clip(int tenant, int antenna) {
   const uint32_t v = clips_[tenant][antenna];
@@ -157,6 +157,27 @@ std::vector<DlBeat> dl_packet(const Sizes& sz, int tenant, int slot, int sym, co
   if (status != ST_OK && !beats.empty()) beats.push_back(DlBeat{CVec(sz.ant), false, tenant, user});
   if (!beats.empty()) beats.back().last = true;
   return beats;
+}
+
+DlResetOutcome dl_soft_reset(const Sizes& sz, const std::vector<DlResetPacket>& packets) {
+  DlResetOutcome r;
+  for (const DlResetPacket& p : packets) {
+    std::vector<DlBeat> out;
+    if (p.complete) {
+      out = p.beats;
+      r.status.push_back(p.status);
+    } else {
+      const size_t kept = std::min(p.written, p.beats.size());
+      out.assign(p.beats.begin(), p.beats.begin() + static_cast<long>(kept));
+      for (DlBeat& b : out) b.last = false;
+
+      // The job's TUSER on the terminating entry
+      if (!out.empty()) out.push_back(DlBeat{CVec(sz.ant), true, out.front().tid, out.front().user});
+      r.status.push_back(ST_RESET);
+    }
+    r.packets.push_back(out);
+  }
+  return r;
 }
 
 // DL JOB
@@ -179,7 +200,7 @@ DlResult dl_job(const Sizes& sz, const Desc& d, const TenantCfg& cfg, const Bank
     const Record& rec = bank.records.at(b.group - g0);
     for (int i = b.first_vec; i < b.first_vec + b.nvec && i < static_cast<int>(s.size()); ++i) {
       const CVec y = dl_apply(sz, rec, s[i], d.layers);
-      const DlOut::Result o = out.step(0, 0, i == total - 1, y, gains);
+      const DlOut::Result o = out.step(0, 0, i == 0, i == total - 1, y, gains);
       r.precoded.push_back(y);
       r.ant.push_back(o.z);
     }

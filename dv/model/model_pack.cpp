@@ -1,3 +1,5 @@
+#include <algorithm>
+
 #include "mtr_model.h"
 
 namespace mtr {
@@ -27,6 +29,37 @@ std::vector<Beat> pack_llrs(const Sizes& sz, int tenant, const std::vector<std::
   out.back().last = true;
   out.back().user = status;
   return out;
+}
+
+ResetOutcome ul_soft_reset(const Sizes& sz, int tenant, const std::vector<ResetPacket>& packets) {
+  ResetOutcome r;
+  for (const ResetPacket& p : packets) {
+    std::vector<Beat> out;
+    if (p.complete) {
+      out = p.beats;
+      r.status.push_back(p.beats.empty() ? ST_OK : p.beats.back().user);
+    } else {
+      const size_t kept = std::min(p.presented, p.beats.size());
+      out.assign(p.beats.begin(), p.beats.begin() + static_cast<long>(kept));
+      for (Beat& b : out) {
+        b.last = false;
+        b.user = 0;
+      }
+
+      // Cut after the presented beats
+      if (!out.empty()) {
+        Beat cut;
+        cut.data = Bits(sz.llr_beat_w());
+        cut.last = true;
+        cut.user = ST_RESET;
+        cut.dest = tenant;
+        out.push_back(cut);
+      }
+      r.status.push_back(ST_RESET);
+    }
+    r.packets.push_back(out);
+  }
+  return r;
 }
 
 }  // namespace mtr

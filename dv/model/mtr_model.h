@@ -331,17 +331,18 @@ std::vector<DemapLayer> demap_params(const Sizes& sz, const Header& h, uint16_t 
 // Per-layer parameters + x + modulation -> LLRs, layer-major then b0..b(q-1), layers x q values in [-32, 31].
 std::vector<int> demap_op(const std::vector<DemapLayer>& params, const CVec& x, int mod, int layers);
 
-// LLR scale of every tenant in mtr_demap, sampled at the first header of each UL job: a header
-// whose tenant's previous header had another job id, or the first after rst_n or a soft reset.
+// LLR scale of every tenant in mtr_demap, sampled at the header of the first batch of each UL job
+// (the job-start flag that the scheduler sets on that batch), and at the first header after rst_n or
+// a soft reset. Job ids repeat every sixteen jobs, so they never mark a start.
 class DemapScale {
  public:
   explicit DemapScale(const Sizes& sz);
-  // Header of tenant t and job jid while committed is the tenant's CFG_LLR_SCALE -> the batch's scale.
-  uint16_t header(int tenant, int jid, uint16_t committed);
+  // Header of a batch of tenant t while committed is the tenant's CFG_LLR_SCALE -> the batch's scale.
+  uint16_t batch(int tenant, bool job_start, uint16_t committed);
   void soft_reset(int tenant);
 
  private:
-  std::vector<int> jid_;          // -1 after reset
+  std::vector<bool> fresh_;       // no header since rst_n or a soft reset
   std::vector<uint16_t> scale_;
 };
 
@@ -367,6 +368,22 @@ struct Beat {
 // One job's packet from its accepted LLR vectors: ceil(6N/W) beats for ST_OK, else floor(6N/W) plus a terminating beat.
 std::vector<Beat> pack_llrs(const Sizes& sz, int tenant, const std::vector<std::vector<int>>& llrs,
                             int status);
+
+// One packet of a tenant at its soft reset, in packet order.
+struct ResetPacket {
+  std::vector<Beat> beats;        // the whole packet, as the job's own end gives it
+  bool complete = false;          // last beat in the egress partition before the reset, so the job has ended
+  size_t presented = 0;           // beats presented on llr_m before the reset, a held one included
+};
+
+// What a soft reset leaves of a tenant's packets: llr_m carries every complete packet whole and its
+// job keeps the status the packet carries. Any other job ends RESET. Its packet is discarded, or, when
+// beats of it were presented, cut after them by one all-zero TLAST beat with ST_RESET.
+struct ResetOutcome {
+  std::vector<std::vector<Beat>> packets;  // per packet what llr_m carries, empty when nothing
+  std::vector<int> status;                 // per packet the status of its completion entry
+};
+ResetOutcome ul_soft_reset(const Sizes& sz, int tenant, const std::vector<ResetPacket>& packets);
 
 // STAGE: ADMM RECORD AND TILE OPS
 
@@ -470,11 +487,12 @@ class DlOut {
     bool report = false;          // dlo_csr_report pulse
   };
 
-  // One vector of tenant t and job jid; counted is false while t is in soft reset.
-  Result step(int tenant, int jid, bool last_of_job, const CVec& y, const std::vector<uint32_t>& gains,
-              bool counted = true);
+  // One vector of tenant t and job jid, job_start on the first vector of the job's first batch;
+  // counted is false while t is in soft reset.
+  Result step(int tenant, int jid, bool job_start, bool last_of_job, const CVec& y,
+              const std::vector<uint32_t>& gains, bool counted = true);
   // The same for a vector already scaled by dl_scale (one sample per antenna), counted.
-  void vector(int tenant, int jid, bool last_of_job, const std::vector<DlSample>& out);
+  void vector(int tenant, int jid, bool job_start, bool last_of_job, const std::vector<DlSample>& out);
   // Soft reset of a tenant: the running sum restarts.
   void soft_reset(int tenant);
   // DL_CLIP_a read, which clears the counter.
@@ -487,13 +505,13 @@ class DlOut {
   uint32_t report_register(int tenant) const { return (reports_[tenant] << 16) | (report_jid_[tenant] & 0xFu); }
 
  private:
-  bool count(int tenant, int jid, bool last_of_job, const CVec& z, const std::vector<bool>& clip);
+  bool count(int tenant, int jid, bool job_start, bool last_of_job, const CVec& z, const std::vector<bool>& clip);
 
   Sizes sz_;
   std::vector<std::vector<uint32_t>> clips_;
   std::vector<std::vector<uint64_t>> sum_;
   std::vector<std::vector<uint32_t>> power_;
-  std::vector<int> jid_;          // job id of the last counted vector, -1 when the sum restarts
+  std::vector<bool> restart_;     // after rst_n, a latch or a soft reset
   std::vector<int> report_jid_;
   std::vector<uint32_t> reports_;
 };
@@ -507,9 +525,9 @@ class DlGains {
   explicit DlGains(const Sizes& sz);
   // Slot strobe that commits the tenant's page.
   void commit(int tenant);
-  // First vector of a batch of tenant t and job jid, with the shadow DL_GAIN_a of that cycle
-  // (shadow.dl_gain) -> the gains of the batch, which every batch of the job gets.
-  std::vector<uint32_t> batch(int tenant, int jid, const TenantCfg& shadow);
+  // First vector of a batch of tenant t, job_start on the first batch of a job, with the shadow
+  // DL_GAIN_a of that cycle (shadow.dl_gain) -> the gains of the batch, which every batch of the job gets.
+  std::vector<uint32_t> first_vector(int tenant, bool job_start, const TenantCfg& shadow);
   // Soft reset: the next vector starts a job, and a pending copy stays pending.
   void soft_reset(int tenant);
   bool pending(int tenant) const { return pending_[tenant]; }
@@ -519,7 +537,7 @@ class DlGains {
   Sizes sz_;
   std::vector<std::vector<uint32_t>> gains_;
   std::vector<bool> pending_;
-  std::vector<int> jid_;          // job id of the tenant's last DL vector, -1 after reset
+  std::vector<bool> fresh_;       // no DL vector since rst_n or a soft reset
 };
 
 // Gains as a configuration for dl_job: cfg with dl_gain replaced.
@@ -992,6 +1010,22 @@ struct DlBeat {
 // status adds an all-zero terminating beat, or leaves no beat at all when no vector was written.
 std::vector<DlBeat> dl_packet(const Sizes& sz, int tenant, int slot, int sym, const std::vector<CVec>& ant,
                               int status);
+
+// One DL packet of a tenant at its soft reset, in packet order.
+struct DlResetPacket {
+  std::vector<DlBeat> beats;      // the whole packet, as the job's own end gives it
+  bool complete = false;          // TLAST entry in the DL FIFO before the reset, so the job has ended
+  int status = ST_OK;             // status the complete packet closed with
+  size_t written = 0;             // entries in the DL FIFO before the reset
+};
+
+// The DL side of a soft reset: a complete packet leaves whole and its job keeps its status. Any other
+// job ends RESET, and its entries already in the FIFO, if any, are followed by one all-zero TLAST entry.
+struct DlResetOutcome {
+  std::vector<std::vector<DlBeat>> packets;
+  std::vector<int> status;
+};
+DlResetOutcome dl_soft_reset(const Sizes& sz, const std::vector<DlResetPacket>& packets);
 
 // Expected outcome of one DL job.
 struct DlResult {

@@ -216,7 +216,7 @@ void account_dl(Multi& m, mtr::DlOut& model, const DlStream& s, size_t vectors) 
   for (int a = 0; a < m.b.sz.ant; ++a) gains.push_back(mtr::dl_gain(m.b.cfg[s.tenant], a));
   const size_t total = size_t(s.job.desc.nvec());
   for (size_t k = 0; k < vectors && k < s.job.expected.precoded.size(); ++k) {
-    model.step(s.tenant, s.jid, k + 1 == total, s.job.expected.precoded[k], gains);
+    model.step(s.tenant, s.jid, k == 0, k + 1 == total, s.job.expected.precoded[k], gains);
   }
 }
 

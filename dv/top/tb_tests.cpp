@@ -1457,6 +1457,7 @@ const std::vector<TestCase>& all_tests() {
     for (const TestCase& t : arb_tests()) list.push_back(t);
     for (const TestCase& t : drain_tests()) list.push_back(t);
     for (const TestCase& t : ring_tests()) list.push_back(t);
+    for (const TestCase& t : end_tests()) list.push_back(t);
     return list;
   }();
   return tests;

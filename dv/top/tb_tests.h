@@ -22,5 +22,6 @@ const TestCase* find_test(const std::string& name);
 const std::vector<TestCase>& arb_tests();
 const std::vector<TestCase>& drain_tests();
 const std::vector<TestCase>& ring_tests();
+const std::vector<TestCase>& end_tests();
 
 }  // namespace tb

@@ -448,7 +448,7 @@ void test_cfg_commit_batch(Env& env) {
     std::vector<uint32_t> gains;
     for (int a = 0; a < m.b.sz.ant; ++a) gains.push_back(mtr::dl_gain(before, a));
     const size_t total = size_t(job.job.desc.nvec());
-    for (size_t i = 0; i < total; ++i) model.step(t, job.jid, i + 1 == total, job.job.expected.precoded[i], gains);
+    for (size_t i = 0; i < total; ++i) model.step(t, job.jid, i == 0, i + 1 == total, job.job.expected.precoded[i], gains);
     m.b.check_dl_registers(t, model, "DL job across the gain commit");
   }
 
@@ -1024,9 +1024,8 @@ void test_cfg_llr_scale_job(Env& env) {
 
   env.advance_to(s1, kSymsPerSlot - 1);
   env.strobe_in(kHold);
-  const int jid0 = m.b.admitted[t] % 16;
   mtr::TenantCfg job_cfg = before;
-  job_cfg.llr_scale = demap.header(t, jid0, before.llr_scale);
+  job_cfg.llr_scale = demap.batch(t, true, before.llr_scale);
   jobs[0].job.expected = mtr::ul_job(m.b.sz, jobs[0].job.desc, job_cfg, est.bank, jobs[0].job.y, t);
   const mtr::UlResult split2 = ul_split(m.b.sz, jobs[0].job, before, after, est.bank, t, 2);
   if (same_beats(split2.beats, jobs[0].job.expected.beats)) env.fail("the LLR scales chosen give the same LLRs, the test cannot see a wrong one");
@@ -1044,9 +1043,8 @@ void test_cfg_llr_scale_job(Env& env) {
   check_committed(m, t);
 
   // Next job with the new scale
-  for (int k = 0; k < int(batches); ++k) demap.header(t, jid0, after.llr_scale);
-  const int jid1 = m.b.admitted[t] % 16;
-  job_cfg.llr_scale = demap.header(t, jid1, after.llr_scale);
+  for (int k = 1; k < int(batches); ++k) demap.batch(t, false, after.llr_scale);
+  job_cfg.llr_scale = demap.batch(t, true, after.llr_scale);
   jobs[1].job.expected = mtr::ul_job(m.b.sz, jobs[1].job.desc, job_cfg, est.bank, jobs[1].job.y, t);
   expect_and_push(m, jobs[1]);
   m.schedule(jobs[1], env.cycle() + 16, 0.5);
@@ -1110,11 +1108,11 @@ void test_cfg_dl_gain_job(Env& env) {
   for (int k = 0; k < 3; ++k) jobs.push_back(make_dl(m, t, zf, s2, symbols[k], 0, nprb, kLay, rng));
   mtr::DlOut model(m.b.sz);
   auto predict = [&](DlStream& s, const mtr::TenantCfg& shadow_now, const mtr::Bank& bank) {
-    const std::vector<uint32_t> g = gains.batch(t, m.b.admitted[t] % 16, shadow_now);
+    const std::vector<uint32_t> g = gains.first_vector(t, true, shadow_now);
     s.job.expected = mtr::dl_job(m.b.sz, s.job.desc, mtr::with_gains(m.b.cfg[t], g), bank, s.job.s, t);
     s.jid = m.b.admitted[t] % 16;
     const size_t total = s.job.s.size();
-    for (size_t i = 0; i < total; ++i) model.step(t, s.jid, i + 1 == total, s.job.expected.precoded[i], g);
+    for (size_t i = 0; i < total; ++i) model.step(t, s.jid, i == 0, i + 1 == total, s.job.expected.precoded[i], g);
     return g;
   };
 
@@ -1327,7 +1325,7 @@ void test_cfg_strobe_edge(Env& env) {
       }
       const uint16_t committed = run == 2 ? scales[run] : old_scale;
       mtr::TenantCfg c = m.b.cfg[ul];
-      c.llr_scale = demap.header(ul, m.b.admitted[ul] % 16, committed);
+      c.llr_scale = demap.batch(ul, true, committed);
       s.job.expected = mtr::ul_job(m.b.sz, s.job.desc, c, bank_ul.bank, s.job.y, ul);
       if (run > 0) {
         mtr::TenantCfg other = c;
@@ -1370,8 +1368,7 @@ void test_cfg_strobe_edge(Env& env) {
         request_commit(m, dl);
       }
       if (run == 2) gains.commit(dl);
-      const int jid = m.b.admitted[dl] % 16;
-      const std::vector<uint32_t> g = gains.batch(dl, jid, shadow);
+      const std::vector<uint32_t> g = gains.first_vector(dl, true, shadow);
       if (run == 1) gains.commit(dl);
       s.job.expected = mtr::dl_job(m.b.sz, s.job.desc, mtr::with_gains(shadow, g), bank_dl.bank, s.job.s, dl);
       expect_and_push(m, s);

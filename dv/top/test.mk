@@ -106,6 +106,13 @@ TOP_CASES += \
 	arb_drain_reset:202 \
 	arb_drain_job_end:203
 
+# Soft reset against ended jobs, and job starts sixteen jobs apart
+TOP_CASES += \
+	reset_closed_ul:210 \
+	reset_closed_dl:211 \
+	job_id_wrap_ul:212 \
+	job_id_wrap_dl:213
+
 # Tests listed here run at 8 antennas and 4 layers only, because their cases do not need the
 # full-size array and the layout build runs them in a fraction of the time.
 TOP_FULL_SKIP := arb_auto_late_mmse arb_drain_reset arb_admm_cover arb_drain_egress

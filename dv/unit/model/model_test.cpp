@@ -640,6 +640,24 @@ static void test_pack() {
   std::vector<std::vector<int>> u(1, std::vector<int>(32, 5));
   std::vector<Beat> lb = pack_llrs(ls, 0, u, ST_OK);
   CHECK(lb.size() == 2 && lb[0].data.width == 128 && lb[1].data.get(64, 64) == 0, "layout beats");
+
+  // Soft reset: a complete packet leaves whole with its status, an open one is cut or discarded.
+  std::vector<ResetPacket> open(3);
+  open[0].beats = pack_llrs(sz, 1, w, ST_OK);
+  open[0].complete = true;
+  open[0].presented = 1;
+  open[1].beats = pack_llrs(sz, 1, w, ST_OK);
+  open[1].presented = 2;
+  open[2].beats = pack_llrs(sz, 1, v, ST_OK);
+  const ResetOutcome out = ul_soft_reset(sz, 1, open);
+  CHECK(out.packets[0] == open[0].beats && out.status[0] == ST_OK, "complete packet whole and OK");
+  CHECK(out.packets[1].size() == 3 && out.packets[1][1] == open[1].beats[1] && !out.packets[1][1].last &&
+            out.packets[1][2].last && out.packets[1][2].user == ST_RESET && out.packets[1][2].data == Bits(512) &&
+            out.packets[1][2].dest == 1 && out.status[1] == ST_RESET,
+        "begun packet cut after its presented beats");
+  CHECK(out.packets[2].empty() && out.status[2] == ST_RESET, "packet not begun discarded");
+  open[0].beats = pack_llrs(sz, 1, w, ST_DEADLINE);
+  CHECK(ul_soft_reset(sz, 1, open).status[0] == ST_DEADLINE, "complete packet keeps its own status");
 }
 
 // SCHEDULING

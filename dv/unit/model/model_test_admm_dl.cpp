@@ -667,26 +667,33 @@ void test_dlout() {
   DlOut out(sz);
   std::vector<uint32_t> two(sz.ant, 0x00007FFFu);   // just under 2.0
   CVec full(sz.ant, CInt{30000, -30000});
-  DlOut::Result r = out.step(1, 3, false, full, two);
+  DlOut::Result r = out.step(1, 3, true, false, full, two);
   CHECK(r.any_clip && out.clip(1, 0) == 1 && out.clip(0, 0) == 0, "one clip per antenna");
-  for (int i = 0; i < 65540; ++i) out.step(1, 3, false, full, two);
+  for (int i = 0; i < 65540; ++i) out.step(1, 3, false, false, full, two);
   CHECK(out.clip(1, 7) == 65535, "clip counter saturates at %u", out.clip(1, 7));
   CHECK(out.read_clip(1, 7) == 65535 && out.clip(1, 7) == 0 && out.clip(1, 6) == 65535, "read clears");
-  out.step(1, 3, false, full, two, false);
+  out.step(1, 3, false, false, full, two, false);
   CHECK(out.clip(1, 7) == 0, "vector in soft reset not counted");
 
-  // Power: floor(sum / 4096) at the last vector, restart on a new job id.
+  // Power: floor(sum / 4096) at the last vector, restart at every job start.
   DlOut pw(sz);
+  const std::vector<uint32_t> unit(sz.ant, 0x4000u);
   CVec a(sz.ant, CInt{100, 0}), b(sz.ant, CInt{-30, 40});
-  pw.step(2, 5, false, a, g);               // a job that never ends
-  pw.step(2, 6, false, a, std::vector<uint32_t>(sz.ant, 0x4000u));
-  r = pw.step(2, 6, true, b, std::vector<uint32_t>(sz.ant, 0x4000u));
+  pw.step(2, 5, true, false, a, g);         // a job that never ends
+  pw.step(2, 6, true, false, a, unit);
+  r = pw.step(2, 6, false, true, b, unit);
   CHECK(r.report && pw.power(2, 0) == (10000u + 2500u) / 4096u && pw.report_register(2) == 0x10006u,
         "power report %u", pw.power(2, 0));
-  pw.step(2, 6, false, CVec(sz.ant, CInt{2000, 2000}), std::vector<uint32_t>(sz.ant, 0x4000u));
+  pw.step(2, 6, true, false, CVec(sz.ant, CInt{2000, 2000}), unit);
   pw.soft_reset(2);
-  r = pw.step(2, 6, true, CVec(sz.ant, CInt{64, 0}), std::vector<uint32_t>(sz.ant, 0x4000u));
+  r = pw.step(2, 6, false, true, CVec(sz.ant, CInt{64, 0}), unit);
   CHECK(pw.power(2, 3) == 1 && pw.reports(2) == 2, "sum restarts after a soft reset %u", pw.power(2, 3));
+
+  // An aborted job and the job sixteen later with its id: the second sum starts afresh.
+  pw.step(2, 9, true, false, CVec(sz.ant, CInt{2000, 2000}), unit);
+  r = pw.step(2, 9, true, true, CVec(sz.ant, CInt{64, 0}), unit);
+  CHECK(r.report && pw.power(2, 0) == 1 && pw.reports(2) == 3, "sum restarts at a job start with a repeated id %u",
+        pw.power(2, 0));
 
   // Per-antenna form on packed samples, as the mtr_dlout testbench uses it.
   DlSample one = dl_scale(0x0003FFFDu, 0x40000000u);   // (-3 + 3j) j = -3 - 3j
@@ -696,8 +703,8 @@ void test_dlout() {
   DlOutState packed(sz);
   std::vector<DlSample> samples(sz.ant, DlSample{0x00000040u, false});
   samples[2].clip = true;
-  packed.vector(0, 1, false, samples);
-  packed.vector(0, 1, true, samples);
+  packed.vector(0, 1, true, false, samples);
+  packed.vector(0, 1, false, true, samples);
   CHECK(packed.power(0, 2) == 2 && packed.clip(0, 2) == 2 && packed.clip(0, 1) == 0, "packed counting");
 
   // DL job over a ZF bank: gain per antenna, report from the whole job.
@@ -743,6 +750,20 @@ void test_dlout() {
         "terminated DL packet");
   CHECK(dl_job(fs, dl, cfg, bank, {}, 2, ST_DEADLINE).beats.empty(), "terminated DL job without vectors");
   CHECK(dl_packet(fs, 1, 0x5A, 7, {CVec(fs.ant)}, ST_OK)[0].user == 0x5A7, "DL TUSER");
+  std::vector<DlResetPacket> open(3);
+  open[0].beats = res.beats;
+  open[0].complete = true;
+  open[0].written = 3;
+  open[1].beats = res.beats;
+  open[1].written = 5;
+  open[2].beats = res.beats;
+  const DlResetOutcome reset = dl_soft_reset(fs, open);
+  CHECK(reset.packets[0] == res.beats && reset.status[0] == ST_OK, "complete DL packet whole and OK");
+  CHECK(reset.packets[1].size() == 6 && reset.packets[1][4].ant == res.beats[4].ant && !reset.packets[1][4].last &&
+            reset.packets[1][5].ant == CVec(fs.ant) && reset.packets[1][5].last &&
+            reset.packets[1][5].user == res.beats[0].user && reset.status[1] == ST_RESET,
+        "DL packet cut after its written entries");
+  CHECK(reset.packets[2].empty() && reset.status[2] == ST_RESET, "DL packet without entries leaves nothing");
   uint64_t sum9 = 0;
   double total = 0;
   bool same = true;
@@ -764,29 +785,32 @@ void test_job_settings() {
 
   // LLR SCALE PER JOB
   DemapScale demap(sz);
-  CHECK(demap.header(1, 3, 0x0040) == 0x0040, "first header after reset takes the committed scale");
-  CHECK(demap.header(1, 3, 0x0011) == 0x0040, "later header of the job keeps its scale");
-  CHECK(demap.header(0, 3, 0x0022) == 0x0022, "another tenant samples its own scale");
-  CHECK(demap.header(1, 4, 0x0011) == 0x0011, "next job takes the new scale");
+  CHECK(demap.batch(1, false, 0x0040) == 0x0040, "first header after reset takes the committed scale");
+  CHECK(demap.batch(1, false, 0x0011) == 0x0040, "later header of the job keeps its scale");
+  CHECK(demap.batch(0, true, 0x0022) == 0x0022, "another tenant samples its own scale");
+  CHECK(demap.batch(1, true, 0x0011) == 0x0011, "next job takes the new scale");
   demap.soft_reset(1);
-  CHECK(demap.header(1, 4, 0x0055) == 0x0055, "first header after a soft reset samples again");
+  CHECK(demap.batch(1, false, 0x0055) == 0x0055, "first header after a soft reset samples again");
+  CHECK(demap.batch(1, true, 0x01A0) == 0x01A0, "a job start samples whatever the job id");
 
   // DL GAINS PER JOB
   TenantCfg shadow;
   shadow.dl_gain.assign(sz.ant, 0x00004000u);
   DlGains gains(sz);
-  CHECK(gains.batch(2, 0, shadow)[0] == 0x00004000u && !gains.pending(2), "reset gains without a commit");
+  CHECK(gains.first_vector(2, true, shadow)[0] == 0x00004000u && !gains.pending(2), "reset gains without a commit");
   shadow.dl_gain[0] = 0x00007000u;
   gains.commit(2);
-  CHECK(gains.batch(2, 0, shadow)[0] == 0x00004000u, "running job keeps its gains after a commit");
+  CHECK(gains.first_vector(2, false, shadow)[0] == 0x00004000u, "running job keeps its gains after a commit");
   shadow.dl_gain[1] = 0x00002000u;
   gains.soft_reset(2);
   CHECK(gains.pending(2), "a soft reset leaves the copy pending");
-  std::vector<uint32_t> next = gains.batch(2, 0, shadow);
+  std::vector<uint32_t> next = gains.first_vector(2, false, shadow);
   CHECK(next[0] == 0x00007000u && next[1] == 0x00002000u && !gains.pending(2),
         "first vector after the commit copies the shadow gains of its cycle");
   shadow.dl_gain[0] = 0x00001000u;
-  CHECK(gains.batch(2, 1, shadow)[0] == 0x00007000u, "a shadow write without a commit is not copied");
+  CHECK(gains.first_vector(2, true, shadow)[0] == 0x00007000u, "a shadow write without a commit is not copied");
+  gains.commit(2);
+  CHECK(gains.first_vector(2, true, shadow)[0] == 0x00001000u, "a job start copies a pending set whatever the job id");
   CHECK(gains.committed(3)[0] == 0x00004000u, "other tenants keep their gains");
   CHECK(with_gains(shadow, next).dl_gain == next, "gains as a configuration");
 

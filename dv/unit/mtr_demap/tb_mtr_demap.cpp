@@ -382,7 +382,7 @@ class Bench {
         const int t = b.tenant;
         const bool new_job = ever_header_[t] && !reset_since_header_[t] && last_jid_[t] != b.jid;
         const bool sample = !ever_header_[t] || reset_since_header_[t] || new_job;
-        const uint16_t scale = scale_model_.header(t, b.jid, scale_[t]);
+        const uint16_t scale = scale_model_.batch(t, b.jid != last_jid_[t], scale_[t]);
         if (sample) {
           ++sampled_headers;
           if (new_job && prev_job_end_[t] >= cycle_ && scale != held_[t]) ++early_starts;

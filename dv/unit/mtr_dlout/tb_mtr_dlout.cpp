@@ -261,10 +261,11 @@ int main(int argc, char** argv) {
       for (int a = 0; a < kAnt; ++a) dut->ap_dl_y[a] = y[a];
       dut->ap_dl_valid = 1;
       dut->ap_dl_meta = meta;
+      const bool job_start = forced->first && (dl_fresh[t] || forced->jid != dl_jid[t]);
       if (forced->first) sampled[t] = batch_gains(t, forced->jid, (in_reset >> t) & 1);
       dl_jid[t] = forced->jid;
       dl_fresh[t] = false;
-      mtr::DlOut::Result r = ref.step(t, forced->jid, forced->last, to_cvec(y), sampled[t], counted);
+      mtr::DlOut::Result r = ref.step(t, forced->jid, job_start, forced->last, to_cvec(y), sampled[t], counted);
       InFlight f;
       f.out_cycle = cycle + kLatency;
       f.meta = meta;
@@ -328,7 +329,8 @@ int main(int argc, char** argv) {
           for (int a = 0; a < kAnt; ++a) dut->ap_dl_y[a] = y[a];
           dut->ap_dl_valid = 1;
           dut->ap_dl_meta = meta;
-          mtr::DlOut::Result r = ref.step(t, j.jid, last, to_cvec(y), sampled[t], !resetting);
+          const bool job_start = first && (dl_fresh[t] || j.jid != dl_jid[t]);
+          mtr::DlOut::Result r = ref.step(t, j.jid, job_start, last, to_cvec(y), sampled[t], !resetting);
           dl_jid[t] = j.jid;
           dl_fresh[t] = false;
           if (--batch_left == 0) batch_tenant = -1;
@@ -524,7 +526,7 @@ int main(int argc, char** argv) {
       dut->csr_ten_rst = 0;
       dut->csr_ten_in_rst = 0;
       dut->csr_dlo_rd_valid = 0;
-      ref.step(0, j.jid, last, to_cvec(y), gain[0], true);
+      ref.step(0, j.jid, i == 0, last, to_cvec(y), gain[0], true);
       tick();
     }
     dut->ap_dl_valid = 0;

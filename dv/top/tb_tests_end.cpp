@@ -1,0 +1,504 @@
+#include <algorithm>
+#include <cstdio>
+
+#include "tb_flow.h"
+#include "tb_plan.h"
+#include "tb_tests.h"
+
+namespace tb {
+
+namespace {
+
+constexpr int kSym = 3000;
+constexpr int kHold = 1000000;  // keeps the next strobe away until the test moves it
+
+std::string num(long v) { return std::to_string(v); }
+
+uint32_t cq_count(Env& env, int t) { return env.read(tenant_reg(t, kCqCount)) & 0x1F; }
+
+// Forced slot strobe; the symbol in progress must be the last of its slot.
+void slot_strobe_soon(Multi& m) {
+  if (m.env.symbol() != kSymsPerSlot - 1) m.env.fail("the forced strobe is not a slot strobe");
+  const int slot = m.env.slot();
+  m.env.strobe_in(50);
+  m.env.wait_until([&] { return m.env.slot() != slot; }, 100, "forced slot strobe");
+  m.env.strobe_in(kHold);
+}
+
+// EXPECTED PACKETS FROM THE MODEL'S SOFT RESET
+void expect_reset_outcome(Bench& b, int t, const std::string& name, const UlJob& job, const mtr::ResetPacket& packet) {
+  const mtr::ResetOutcome out = mtr::ul_soft_reset(b.sz, t, {packet});
+  if (!out.packets[0].empty()) {
+    ExpectedPacket e;
+    e.name = name;
+    e.beats = out.packets[0];
+    e.layers = job.desc.layers;
+    e.bits = mtr::mod_bits(job.desc.mod);
+    e.x = job.expected.x;
+    b.expected[t].push_back(e);
+  }
+  b.expect_completion(t, mtr::completion_entry(job.desc.tag, out.status[0], mtr::JOB_UL, 0), name);
+}
+
+// Whether a received packet carries exactly the given beats.
+bool same_llr(const std::vector<mtr::Beat>& want, const LlrPacket& got) {
+  if (got.beats.size() != want.size()) return false;
+  for (size_t k = 0; k < want.size(); ++k) {
+    if (got.beats[k].last != want[k].last) return false;
+    for (int w = 0; w < want[k].data.width / 32; ++w) {
+      if (got.beats[k].data[w] != uint32_t(want[k].data.get(32 * w, 32))) return false;
+    }
+  }
+  return true;
+}
+
+bool same_dl(const mtr::DlBeat& want, const DlRxBeat& got) {
+  if (got.last != want.last || got.tid != want.tid || got.user != want.user) return false;
+  for (size_t a = 0; a < want.ant.size(); ++a) {
+    const uint32_t w = (uint32_t(uint16_t(want.ant[a].im)) << 16) | uint16_t(want.ant[a].re);
+    if (got.ant[a] != w) return false;
+  }
+  return true;
+}
+
+// SOFT RESET AFTER AN UL JOB HAS ENDED
+// llr_m_tready is low from before the job, so the job's first beat is
+// presented and held while every later beat waits in the egress partition.
+// Once the packet is closed and its OK entry posted, the tenant is reset and
+// TREADY rises. The job has ended, so the whole packet must follow and the
+// entry stay OK. In the second case a job over two groups has the vectors of
+// its first group at the reset, so the held beat is followed by the RESET beat
+// and the entry says RESET. Both outcomes come from the model's soft reset.
+void test_reset_closed_ul(Env& env) {
+  Flow f(env);
+  f.noise_std = 300;
+  f.sym_cycles = 4000;
+  f.bring_up(4, 0);
+  const int t = f.t;
+  const int layers = capped_layers(4);
+  int done = 1;    // the EST jobs and the UL jobs that end OK
+  int resets = 0;  // entries with RESET
+
+  for (int run = 0; run < 2; ++run) {
+    const bool ended = run == 0;
+    if (run > 0) {
+      env.advance_to((env.slot() + 1) & 0xFF, 0);
+      env.strobe_in(f.sym_cycles);
+    }
+    const int nprb = ended ? 2 : 4;
+    EstJob e = f.est(layers, 0xF, 0, nprb, layer_scale(layers));
+    if (run > 0) ++done;
+    std::vector<UlJob> jobs = f.make_round(e, {{0, nprb, mtr::MOD_QAM64, 0}});
+    UlJob& job = jobs[0];
+    const std::string name = std::string(ended ? "ended" : "open") + " UL job tag " + num(job.desc.tag);
+    env.sink.stall_prob = 1.0;
+    const uint64_t beats_before = env.sink.beats;
+    f.push_round(jobs);
+    f.bind_instant(e);
+    f.wait_receiving(20000);
+    // The open job gets the vectors of its first group, the last of them without TLAST.
+    const size_t count = ended ? job.y.size() : job.y.size() / 2;
+    for (size_t k = 0; k < count; ++k) {
+      AntVector v;
+      v.tenant = t;
+      v.slot = job.desc.slot;
+      v.symbol = job.desc.sym;
+      v.sos = k == 0;
+      v.last = k + 1 == job.y.size();
+      for (int a = 0; a < kAnt; ++a) {
+        v.ant[a].i = int16_t(job.y[k][size_t(a)].re);
+        v.ant[a].q = int16_t(job.y[k][size_t(a)].im);
+      }
+      env.ant.push(v);
+    }
+
+    // First beat held, then 300 cycles
+    if (!env.wait_until([&] { return env.dut->llr_m_tvalid != 0; }, 5000, "first LLR beat presented")) return;
+    const uint64_t presented = env.cycle();
+    if (ended) env.wait_until([&] { return cq_count(env, t) >= 1; }, 2000, "completion entry of the job");
+    while (env.cycle() < presented + 300) env.step();
+    if (env.sink.beats != beats_before || !env.dut->llr_m_tvalid) env.fail(name + ": the first beat was not held under TREADY low");
+    const uint32_t posted = cq_count(env, t);
+    if (posted != (ended ? 1u : 0u)) env.fail(name + ": " + num(long(posted)) + " entries posted before the reset");
+    env.note(name + ": first beat presented at cycle " + num(long(presented)) + ", " + num(long(posted)) +
+             " entry posted, soft reset at cycle " + num(long(env.cycle())));
+
+    mtr::ResetPacket packet;
+    packet.beats = job.expected.beats;
+    packet.complete = ended;
+    packet.presented = 1;
+    expect_reset_outcome(f.b, t, name, job, packet);
+    if (ended) ++done;
+    if (!ended) ++resets;
+
+    env.write(kHostTenRst, 1u << t);
+    env.sink.stall_prob = 0.0;
+    env.wait_until([&] { return ((env.read(kHostTenRst) >> t) & 1) == 0; }, 100, "end of the soft reset");
+    f.b.drain(4000);
+    f.b.check_completions(t, 4000);
+  }
+
+  if (f.counter(kCntDone) != uint32_t(done)) env.fail("CNT_DONE " + num(f.counter(kCntDone)) + ", expected " + num(done));
+  const uint32_t aborted = f.counter(kCntAbort + 4 * mtr::ST_RESET);
+  if (aborted != uint32_t(resets)) env.fail("CNT_ABORT_6 " + num(aborted) + ", expected " + num(resets));
+  if (f.counter(kCntDrop) != 0) env.fail("CNT_DROP " + num(f.counter(kCntDrop)));
+  env.note("packets checked " + num(long(f.b.packets_checked)) + ", LLRs " + num(long(f.b.llrs_checked)));
+}
+
+// SOFT RESET AROUND THE TLAST ENTRY OF A DL JOB
+// One ZF bank of 1 PRB and one DL job of 12 vectors, dl_ant_m always ready.
+// A first run without a reset in the job gives the cycle of the TLAST beat
+// after the last layer vector. Every later run places the TEN_RST write so
+// that its pready cycle falls 0 to 10 cycles before that beat. Each run's
+// packet is either whole or cut, and the entry must say OK or RESET to match.
+// The TLAST cycle itself must give a whole packet, ten cycles before it a cut
+// one, and the runs must pass from whole to cut only once.
+void test_reset_closed_dl(Env& env) {
+  Multi m(env);
+  const int t = 0;
+  m.bring_up(1u << t, kSym, [&](int, mtr::TenantCfg& c) {
+    c.kinds = 0xF;
+    c.nprb = 4;
+    c.zf_sigma2 = 1u << 31;
+    c.zf_power = 1u << 29;
+    c.dl_lead = 0;
+  });
+  env.watchdog_cycles = 20 * kSym;
+  env.dl.stall_prob = 0.0;
+  m.b.scored[t] = false;
+  mtr::Rng rng(env.seed * 97 + 1);
+  uint64_t last_accept = 0;
+  env.lay.on_accept = [&](const LayVector& v, uint64_t cycle) {
+    if (v.tenant == t && v.last) last_accept = cycle;
+  };
+
+  const int kRuns = 12;  // the reference run, then offsets 0 to 10
+  int64_t delay = -1;    // TLAST beat after the last layer vector
+  int64_t latency = -1;  // pready after the start of a TEN_RST write
+  std::vector<int64_t> beat_at;  // reference beats after the last layer vector
+  int done = 0, resets = 0;
+  std::vector<int> whole(kRuns, -1);
+
+  for (int run = 0; run < kRuns; ++run) {
+    const int offset = run - 1;
+    const int s = (env.slot() + (env.symbol() >= kSymsPerSlot - 1 ? 2 : 1)) & 0xFF;
+    EstJob zf = m.make_est(t, s, kLay, 0xF, 0, 1, rng, mtr::KIND_ZF);
+    m.start_est(t, zf, true);
+    m.finish_est({{t, &zf}}, 100000);
+    ++done;
+    DlStream job = make_dl(m, t, zf, s, 0, 0, 1, kLay, rng);
+    m.b.push_ok(t, job.job.desc);
+    env.advance_to((s - 1) & 0xFF, kSymsPerSlot - 1);
+    env.strobe_in(kHold);
+    const size_t logged = m.b.dl_log[t].size();
+    last_accept = 0;
+    m.b.schedule_dl(t, job.job, env.cycle() + 16, 1.0);
+    if (!env.wait_until([&] { return last_accept != 0; }, 2000, "last layer vector")) return;
+    const uint64_t base = last_accept;
+
+    // Reset placed on the cycle learnt from the reference run
+    uint64_t reset_at = 0;
+    if (run == 0) {
+      env.wait_until([&] { m.b.check_packets(); return m.b.dl_log[t].size() > logged; }, 2000, "reference DL packet");
+      if (m.b.dl_log[t].size() == logged) return;
+      const DlRxPacket& p = m.b.dl_log[t].back();
+      delay = int64_t(p.last_cycle - base);
+      for (const DlRxBeat& beat : p.beats) beat_at.push_back(int64_t(beat.cycle - base));
+      env.step(20);
+      const uint64_t start = env.cycle();
+      const ApbResult r = env.apb(true, kHostTenRst, 1u << t);
+      latency = int64_t(r.done_cycle - start);
+      reset_at = r.done_cycle;
+      env.note("reference run: TLAST beat " + num(long(delay)) + " cycles after the last layer vector, TEN_RST pready " +
+               num(long(latency)) + " cycles after the write starts");
+    } else {
+      const uint64_t target = base + uint64_t(delay - offset);
+      const uint64_t start = target - uint64_t(latency);
+      if (env.cycle() > start) {
+        env.fail("offset " + num(offset) + ": the write cannot start in time");
+        return;
+      }
+      while (env.cycle() < start) {
+        env.step();
+        m.b.check_packets();
+      }
+      const ApbResult r = env.apb(true, kHostTenRst, 1u << t);
+      reset_at = r.done_cycle;
+      if (r.done_cycle != target) {
+        env.fail("offset " + num(offset) + ": TEN_RST pready at cycle " + num(long(r.done_cycle)) + ", planned " +
+                 num(long(target)));
+      }
+    }
+    env.step(300);
+    m.b.check_packets();
+
+    // Packet and entry
+    std::vector<DlRxPacket> got(m.b.dl_log[t].begin() + long(logged), m.b.dl_log[t].end());
+    const std::vector<mtr::DlBeat>& full = job.job.expected.beats;
+    const std::string what = run == 0 ? std::string("reference run") : "reset " + num(offset) + " cycles before TLAST";
+    if (got.size() > 1) env.fail(what + ": " + num(long(got.size())) + " DL packets");
+    mtr::DlResetPacket packet;
+    packet.beats = full;
+    if (!got.empty()) {
+      const DlRxPacket& p = got[0];
+      packet.complete = p.beats.size() == full.size() && same_dl(full.back(), p.beats.back());
+      packet.written = packet.complete ? full.size() : p.beats.size() - 1;
+      for (size_t k = 0; k < p.beats.size() && k < beat_at.size() && (packet.complete || k < packet.written); ++k) {
+        if (int64_t(p.beats[k].cycle - base) != beat_at[k]) {
+          env.fail(what + ": entry " + num(long(k)) + " left " + num(long(p.beats[k].cycle - base)) +
+                   " cycles after the last layer vector, " + num(long(beat_at[k])) + " in the reference run");
+          break;
+        }
+      }
+    }
+    const mtr::DlResetOutcome out = mtr::dl_soft_reset(m.b.sz, {packet});
+    const std::vector<mtr::DlBeat>& want = out.packets[0];
+    bool same = got.empty() ? want.empty() : got[0].beats.size() == want.size();
+    for (size_t k = 0; same && k < want.size(); ++k) same = same_dl(want[k], got[0].beats[k]);
+    if (!same) {
+      env.fail(what + ": DL packet of " + num(got.empty() ? 0 : long(got[0].beats.size())) +
+               " entries differs from the model's " + (packet.complete ? "whole packet" : "cut packet"));
+    }
+    whole[size_t(run)] = packet.complete ? 1 : 0;
+    const int status = out.status[0];
+    if (status == mtr::ST_OK) ++done;
+    if (status == mtr::ST_RESET) ++resets;
+    m.b.expect_completion(t, mtr::completion_entry(job.job.desc.tag, status, mtr::JOB_DL, 0), what);
+    env.note(what + ": pready at cycle " + num(long(reset_at)) + ", packet " +
+             (got.empty() ? std::string("none") : num(long(got[0].beats.size())) + " entries") + ", entry expected " +
+             (status == mtr::ST_OK ? "OK" : "RESET"));
+    m.b.check_completions(t, 4000);
+    if ((env.read(kHostTenRst) >> t) & 1) env.fail(what + ": soft reset still in progress");
+    m.banks[t].reset();
+  }
+  env.lay.on_accept = nullptr;
+
+  // Whole from the TLAST cycle back to some offset, cut before it
+  if (whole[0] != 1) env.fail("the reference run gave no whole packet");
+  if (whole[1] != 1) env.fail("a reset in the TLAST cycle cut the packet");
+  if (whole[kRuns - 1] != 0) env.fail("a reset ten cycles before TLAST left the packet whole");
+  for (int run = 2; run < kRuns; ++run) {
+    if (whole[size_t(run)] == 1 && whole[size_t(run - 1)] == 0) {
+      env.fail("whole packet at offset " + num(run - 1) + " after a cut one at offset " + num(run - 2));
+    }
+  }
+  const uint32_t ok = env.read(tenant_reg(t, kCntDone));
+  const uint32_t aborted = env.read(tenant_reg(t, kCntAbort + 4 * mtr::ST_RESET));
+  if (ok != uint32_t(done)) env.fail("CNT_DONE " + num(ok) + ", expected " + num(done));
+  if (aborted != uint32_t(resets)) env.fail("CNT_ABORT_6 " + num(aborted) + ", expected " + num(resets));
+  check_clean(m, t, {mtr::ST_RESET});
+}
+
+// UL JOB SIXTEEN JOBS AFTER ANOTHER WITH ITS JOB ID
+// Job A runs with CFG_LLR_SCALE 0x60, and 0x1A0 is committed at the next slot
+// strobe. Fifteen UL jobs whose layer count differs from the bank end at the
+// head with MALFORMED, so no header reaches the demapper, and job B then
+// takes A's job id. B starts a job and must use 0x1A0.
+void test_job_id_wrap_ul(Env& env) {
+  Multi m(env);
+  const int t = 0;
+  const int nprb = 4;
+  m.bring_up(1u << t, kSym, [&](int, mtr::TenantCfg& c) {
+    c.nprb = nprb;
+    c.llr_scale = 0x0060;
+    c.ul_deadline = uint16_t(2 * kSym);
+  });
+  env.watchdog_cycles = 20 * kSym;
+  mtr::Rng rng(env.seed * 89 + 1);
+  mtr::DemapScale demap(m.b.sz);
+  const int s1 = (env.slot() + 1) & 0xFF;
+  const int s2 = (s1 + 1) & 0xFF;
+  EstJob est = m.make_est(t, s1, kLay, 0xF, 0, nprb, rng);
+  m.start_est(t, est, true);
+  m.finish_est({{t, &est}}, 100000);
+
+  // Job A
+  std::vector<Stream> jobs;
+  jobs.reserve(2);
+  jobs.push_back(m.make_ul(t, est, s1, kSymsPerSlot - 1, 0, nprb, mtr::MOD_QAM64, rng));
+  jobs.push_back(m.make_ul(t, est, s2, kSymsPerSlot - 1, 0, nprb, mtr::MOD_QAM16, rng));
+  env.advance_to(s1, kSymsPerSlot - 1);
+  env.strobe_in(kHold);
+  const int jid_a = m.b.admitted[t] % 16;
+  mtr::TenantCfg job_cfg = m.b.cfg[t];
+  job_cfg.llr_scale = demap.batch(t, true, m.b.cfg[t].llr_scale);
+  jobs[0].job.expected = mtr::ul_job(m.b.sz, jobs[0].job.desc, job_cfg, est.bank, jobs[0].job.y, t);
+  expect_and_push(m, jobs[0]);
+  m.schedule(jobs[0], env.cycle() + 16, 0.5);
+  run_to_end(m, uint64_t(4) * kSym);
+  m.b.check_completions(t, 20000);
+  for (size_t k = 1; k < mtr::job_batch_list(jobs[0].job.desc, m.b.cfg[t]).size(); ++k) {
+    demap.batch(t, false, m.b.cfg[t].llr_scale);
+  }
+
+  // New scale committed at the slot strobe
+  const uint16_t old_scale = m.b.cfg[t].llr_scale;
+  m.b.cfg[t].llr_scale = 0x01A0;
+  m.b.write_config(t);
+  slot_strobe_soon(m);
+  if (env.read(tenant_reg(t, kCommit)) & 1) env.fail("COMMIT still set after the slot strobe");
+
+  // Fifteen jobs that end at the head
+  for (int k = 0; k < 15; ++k) {
+    mtr::Desc d = jobs[1].job.desc;
+    d.tag = m.next_tag[t]++ & 0xFF;
+    d.sym = 1 + k % 12;
+    d.nprb = 1;
+    d.layers = kLay - 1;
+    m.b.expect_completion(t, mtr::completion_entry(d.tag, mtr::ST_MALFORMED, mtr::JOB_UL, 0),
+                          "malformed UL tag " + num(d.tag));
+    m.b.push_ok(t, d);
+  }
+  m.b.check_completions(t, 20000);
+  std::vector<uint32_t> log = m.b.read_error_log(t);
+  for (size_t k = 0; k < 15; ++k) {
+    const int want = (jid_a + 1 + int(k)) % 16;
+    if (k >= log.size() || ((log[k] >> 16) & 0xF) != uint32_t(want)) {
+      env.fail("error log entry " + num(long(k)) + " of the malformed jobs " + (k < log.size() ? hex32(log[k]) : "missing") +
+               ", expected job id " + num(want));
+      break;
+    }
+  }
+
+  // Job B with A's job id
+  if (m.b.admitted[t] % 16 != jid_a) env.fail("job B does not take the job id of job A");
+  job_cfg = m.b.cfg[t];
+  job_cfg.llr_scale = demap.batch(t, true, m.b.cfg[t].llr_scale);
+  jobs[1].job.expected = mtr::ul_job(m.b.sz, jobs[1].job.desc, job_cfg, est.bank, jobs[1].job.y, t);
+  mtr::TenantCfg stale = job_cfg;
+  stale.llr_scale = old_scale;
+  if (mtr::ul_job(m.b.sz, jobs[1].job.desc, stale, est.bank, jobs[1].job.y, t).beats == jobs[1].job.expected.beats) {
+    env.fail("the two LLR scales give the same LLRs, the test cannot see a wrong one");
+  }
+  env.note("job B takes job id " + num(jid_a) + " of job A and LLR scale " + hex32(job_cfg.llr_scale));
+  const std::vector<mtr::Beat> stale_beats = mtr::ul_job(m.b.sz, jobs[1].job.desc, stale, est.bank, jobs[1].job.y, t).beats;
+  expect_and_push(m, jobs[1]);
+  m.schedule(jobs[1], env.cycle() + 16, 0.5);
+  run_to_end(m, uint64_t(4) * kSym);
+  if (!m.b.received_log[t].empty() && same_llr(stale_beats, m.b.received_log[t].back())) {
+    env.note("job B's packet is the model's packet with the old LLR scale " + hex32(old_scale));
+  }
+  m.b.check_completions(t, 20000);
+  check_clean(m, t, {mtr::ST_MALFORMED});
+  const uint32_t malformed = env.read(tenant_reg(t, kCntAbort + 4 * mtr::ST_MALFORMED));
+  if (malformed != 15) env.fail("CNT_ABORT_1 " + num(malformed) + ", expected 15");
+}
+
+// DL JOB SIXTEEN JOBS AFTER ANOTHER WITH ITS JOB ID
+// The same for the DL gains: job A runs with the committed gains, new gains
+// are committed, so a copy is pending, fifteen DL jobs end at the head with
+// MALFORMED, and job B with A's job id must copy and use the new gains. Its
+// power report must equal the model's.
+void test_job_id_wrap_dl(Env& env) {
+  Multi m(env);
+  const int t = 0;
+  const int nprb = 4;
+  m.bring_up(1u << t, kSym, [&](int, mtr::TenantCfg& c) {
+    c.kinds = 0xF;
+    c.nprb = nprb;
+    c.zf_sigma2 = 1u << 31;
+    c.zf_power = 1u << 29;
+    c.dl_lead = 0;
+    c.dl_gain.assign(size_t(kAnt), 0x00004000u);
+  });
+  env.watchdog_cycles = 20 * kSym;
+  mtr::Rng rng(env.seed * 91 + 1);
+  mtr::DlGains gains(m.b.sz);
+  gains.commit(t);  // the bring-up commit
+  mtr::DlOut model(m.b.sz);
+  const int s1 = (env.slot() + 1) & 0xFF;
+  const int s2 = (s1 + 1) & 0xFF;
+  EstJob zf = m.make_est(t, s1, kLay, 0xF, 0, nprb, rng, mtr::KIND_ZF);
+  m.start_est(t, zf, true);
+  m.finish_est({{t, &zf}}, 100000);
+
+  std::vector<DlStream> jobs;
+  jobs.reserve(2);
+  jobs.push_back(make_dl(m, t, zf, s2, 1, 0, nprb, kLay, rng));
+  jobs.push_back(make_dl(m, t, zf, s2, kSymsPerSlot - 1, 0, nprb, kLay, rng));
+  mtr::TenantCfg shadow = m.b.cfg[t];
+  auto predict = [&](DlStream& s) {
+    const std::vector<uint32_t> g = gains.first_vector(t, true, shadow);
+    s.job.expected = mtr::dl_job(m.b.sz, s.job.desc, mtr::with_gains(shadow, g), zf.bank, s.job.s, t);
+    const size_t total = s.job.s.size();
+    for (size_t i = 0; i < total; ++i) model.step(t, m.b.admitted[t] % 16, i == 0, i + 1 == total, s.job.expected.precoded[i], g);
+    return g;
+  };
+
+  // Job A with the gains of the bring-up
+  env.advance_to(s1, kSymsPerSlot - 1);
+  env.strobe_in(kHold);
+  const int jid_a = m.b.admitted[t] % 16;
+  const std::vector<uint32_t> g1 = predict(jobs[0]);
+  expect_and_push(m, jobs[0]);
+  m.b.schedule_dl(t, jobs[0].job, env.cycle() + 16, 0.5);
+  run_to_end(m, uint64_t(4) * kSym);
+  m.b.check_completions(t, 20000);
+
+  // New gains committed at the slot strobe, the copy pending
+  for (int a = 0; a < kAnt; a += 3) shadow.dl_gain[size_t(a)] = 0x00007000u;
+  for (int a = 1; a < kAnt; a += 3) shadow.dl_gain[size_t(a)] = 0x10002800u;
+  m.b.cfg[t] = shadow;
+  m.b.write_config(t);
+  slot_strobe_soon(m);
+  if (env.read(tenant_reg(t, kCommit)) & 1) env.fail("COMMIT still set after the slot strobe");
+  gains.commit(t);
+
+  // Fifteen jobs that end at the head
+  for (int k = 0; k < 15; ++k) {
+    mtr::Desc d = jobs[1].job.desc;
+    d.tag = m.next_tag[t]++ & 0xFF;
+    d.sym = 2 + k % 11;
+    d.nprb = 1;
+    d.layers = kLay - 1;
+    m.b.expect_completion(t, mtr::completion_entry(d.tag, mtr::ST_MALFORMED, mtr::JOB_DL, 0),
+                          "malformed DL tag " + num(d.tag));
+    m.b.push_ok(t, d);
+  }
+  m.b.check_completions(t, 20000);
+  std::vector<uint32_t> log = m.b.read_error_log(t);
+  for (size_t k = 0; k < 15; ++k) {
+    const int want = (jid_a + 1 + int(k)) % 16;
+    if (k >= log.size() || ((log[k] >> 16) & 0xF) != uint32_t(want)) {
+      env.fail("error log entry " + num(long(k)) + " of the malformed jobs " + (k < log.size() ? hex32(log[k]) : "missing") +
+               ", expected job id " + num(want));
+      break;
+    }
+  }
+
+  // Job B with A's job id
+  if (m.b.admitted[t] % 16 != jid_a) env.fail("job B does not take the job id of job A");
+  const std::vector<uint32_t> g2 = predict(jobs[1]);
+  if (g2 == g1) env.fail("the model's job B keeps the old gains");
+  const mtr::DlResult stale = mtr::dl_job(m.b.sz, jobs[1].job.desc, mtr::with_gains(shadow, g1), zf.bank, jobs[1].job.s, t);
+  if (stale.beats == jobs[1].job.expected.beats) env.fail("the two gain sets give the same samples, the test cannot see a wrong one");
+  env.note("job B takes job id " + num(jid_a) + " of job A, gain of antenna 0 " + hex32(g2[0]) + " expected");
+  expect_and_push(m, jobs[1]);
+  m.b.schedule_dl(t, jobs[1].job, env.cycle() + 16, 0.5);
+  run_to_end(m, uint64_t(4) * kSym);
+  if (!m.b.dl_log[t].empty()) {
+    const DlRxPacket& p = m.b.dl_log[t].back();
+    bool same = p.beats.size() == stale.beats.size();
+    for (size_t k = 0; same && k < p.beats.size(); ++k) same = same_dl(stale.beats[k], p.beats[k]);
+    if (same) env.note("job B's packet is the model's packet with the gains of job A");
+  }
+  m.b.check_completions(t, 20000);
+  m.b.check_dl_registers(t, model, "after job B");
+  check_clean(m, t, {mtr::ST_MALFORMED});
+  const uint32_t malformed = env.read(tenant_reg(t, kCntAbort + 4 * mtr::ST_MALFORMED));
+  if (malformed != 15) env.fail("CNT_ABORT_1 " + num(malformed) + ", expected 15");
+}
+
+}  // namespace
+
+const std::vector<TestCase>& end_tests() {
+  static const std::vector<TestCase> tests = {
+      {"reset_closed_ul", test_reset_closed_ul},
+      {"reset_closed_dl", test_reset_closed_dl},
+      {"job_id_wrap_ul", test_job_id_wrap_ul},
+      {"job_id_wrap_dl", test_job_id_wrap_dl},
+  };
+  return tests;
+}
+
+}  // namespace tb
