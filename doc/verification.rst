@@ -39,8 +39,9 @@ also has a double-precision counterpart.
      - ``demap_params``, ``demap_op``, ``llr_vector_bits``
      - per-layer gain mantissa and exponent, ``dm_io_llr``
    * - egress
-     - ``pack_llrs``
-     - ``llr_m`` beats with TLAST, TUSER and TDEST
+     - ``pack_llrs``, ``ul_soft_reset``, ``dl_soft_reset``
+     - ``llr_m`` beats with TLAST, TUSER and TDEST, what a soft reset
+       leaves of a tenant's packets and their entries
    * - scheduler
      - ``validate_push``, ``job_cost``, ``batch_cost``, ``span_cycles``,
        ``job_batch_list``, ``bank_words``, ``record_addr``,
@@ -730,13 +731,17 @@ follows these rules:
   for its cost interval, lead points and deadline checks
   (``push_settings``, ``ul_deadline_cycle``, ``lead_point_cycle``).
 * ``CFG_LLR_SCALE`` is taken at the job's first header on
-  ``ap_dm_hdr_valid`` (a new job id of the tenant, or the first header
-  after ``rst_n`` or a soft reset) and holds for every batch
-  (``DemapScale``, and ``ul_job`` with one scale for the job).
+  ``ap_dm_hdr_valid`` (the header of the batch that the scheduler marks as
+  the job's first, or the first header after ``rst_n`` or a soft reset)
+  and holds for every batch (``DemapScale``, and ``ul_job`` with one scale
+  for the job). Job ids repeat every sixteen jobs, so the model never
+  compares them.
 * A commit marks the DL gains pending. The first vector of the tenant's
-  next DL job copies the shadow gains of its cycle, so a ``DL_GAIN_a``
-  write after the strobe is taken as well, and a soft reset leaves the
-  copy pending (``DlGains``, and ``dl_job`` with one gain set).
+  next DL job (of the batch marked as the job's first) copies the shadow
+  gains of its cycle, so a ``DL_GAIN_a`` write after the strobe is taken
+  as well, and a soft reset leaves the copy pending (``DlGains``, and
+  ``dl_job`` with one gain set). The DL power sum restarts at that vector
+  too (``DlOut``).
 * An instant in the committing strobe cycle samples the old value, and one
   in the cycle after samples the new value.
 
@@ -928,6 +933,104 @@ every batch.
    * - cfg_commit_batch
      - pass, strobe 182 cycles after the first vector
      - pass
+
+Soft reset of ended jobs and job starts
+---------------------------------------
+
+A job whose packet is complete has ended, so a soft reset of its tenant
+leaves it alone. The model gives the outcome per packet
+(``ul_soft_reset``, ``dl_soft_reset``):
+
+* An UL packet whose last beat is in the egress partition, or a DL packet
+  whose TLAST entry is in the DL FIFO, leaves whole, and its entry keeps
+  the status the packet carries.
+* Any other job ends RESET. Its packet is discarded, or, when beats of it
+  were presented on ``llr_m`` (written to the DL FIFO), it is cut after
+  them by one all-zero TLAST beat with ST_RESET (the job's TUSER on
+  ``dl_ant_m``).
+
+A job starts at the batch that the scheduler marks as its first. The LLR
+scale, the gain copy and the restart of the DL power sum follow that mark,
+never a change of job id.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - what it covers
+   * - reset_closed_ul
+     - 210
+     - MMSE bank of 2 PRBs, one UL job of 24 vectors with ``llr_m_tready``
+       low from before the job. The first beat is held, the packet closes
+       and the OK entry is posted, and 300 cycles after the first beat the
+       tenant is reset and TREADY rises. The whole packet must follow, the
+       entry stay OK and ``CNT_DONE`` count it. Then a job over two groups
+       with the vectors of its first group only, reset in the same way,
+       must give the held beat, one RESET beat and a RESET entry.
+   * - reset_closed_dl
+     - 211
+     - ZF bank of 1 PRB, one DL job of 12 vectors, ``dl_ant_m`` always
+       ready. A reference run gives the TLAST cycle after the last layer
+       vector, and eleven runs place the ``TEN_RST`` pready 0 to 10 cycles
+       before it. Each packet must match the model for a whole or a cut
+       packet and its entry say OK or RESET to match. The TLAST cycle must
+       give a whole packet, 10 cycles before a cut one, with one change
+       between, and every entry must leave at its cycle of the reference
+       run.
+   * - job_id_wrap_ul
+     - 212
+     - UL job A at ``CFG_LLR_SCALE`` 0x60, 0x1A0 committed at the next slot
+       strobe, fifteen UL jobs that end MALFORMED at the head (their job
+       ids are read from the error log), then job B with A's job id. B's
+       LLRs must take 0x1A0.
+   * - job_id_wrap_dl
+     - 213
+     - The same for DL: A with the gains of the bring-up, new gains
+       committed, fifteen MALFORMED DL jobs, then B with A's job id. B
+       must copy and use the new gains, and its ``DL_POWER_a`` and
+       ``DL_CLIP_a`` must equal the model's.
+
+Results on the RTL before these rules, one run each at both sizes
+(``make top-run-<test>``, ``make top-small-run-<test>``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - reset_closed_ul
+     - fail at both sizes: the ended job gives the held beat and one RESET
+       beat (2 beats where the model has 7 at full size and 27 at 8 x 4),
+       while its entry says OK. The open job passes.
+   * - reset_closed_dl
+     - fail at both sizes: the TLAST beat leaves 61 cycles after the last
+       layer vector at full size and 42 at 8 x 4. With the pready 1, 2 or 3
+       cycles before it the whole packet leaves and the entry says RESET.
+       At 0 the entry says OK, and from 4 to 10 the packet is cut (11 to 6
+       entries) with RESET.
+   * - job_id_wrap_ul
+     - fail at both sizes: B's packet equals the model's packet at the old
+       scale 0x60.
+   * - job_id_wrap_dl
+     - fail at both sizes: B's packet equals the model's packet with the
+       gains of A, and ``DL_POWER_a`` differs.
+
+With fourteen MALFORMED jobs in place of fifteen, so that B's job id differs
+from A's, both wrap tests match the model on the same RTL (the checks of
+the job ids and of ``CNT_ABORT_1`` then fail, as they must). The tests are
+not in the known failures list.
+
+On the same RTL the reset tests soft_reset, dl_soft_reset, cov_reset_sweep,
+reset_mid, arb_drain_reset, ul_abort and dl_abort pass with the changed
+model at 8 x 4, and all but arb_drain_reset, which runs at 8 x 4 only, at
+full size as well. None of them resets a tenant whose packet is complete
+and not yet sent, so the rule does not change their outcome. The tests
+that use the changed model interfaces (cfg_llr_scale_job, cfg_dl_gain_job,
+cfg_strobe_edge, cfg_commit_batch, dl_layers) pass at both sizes, as do
+``make test-model``, ``make test-mtr_demap`` and ``make test-mtr_dlout``.
+The unit testbenches mark a job start where their own stimulus begins a
+job.
 
 Scheduler accounting tests
 --------------------------

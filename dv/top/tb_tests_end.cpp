@@ -1,6 +1,3 @@
-#include <algorithm>
-#include <cstdio>
-
 #include "tb_flow.h"
 #include "tb_plan.h"
 #include "tb_tests.h"
@@ -76,7 +73,7 @@ void test_reset_closed_ul(Env& env) {
   f.bring_up(4, 0);
   const int t = f.t;
   const int layers = capped_layers(4);
-  int done = 1;    // the EST jobs and the UL jobs that end OK
+  int done = 0;    // the EST jobs and the UL jobs that end OK
   int resets = 0;  // entries with RESET
 
   for (int run = 0; run < 2; ++run) {
@@ -87,7 +84,7 @@ void test_reset_closed_ul(Env& env) {
     }
     const int nprb = ended ? 2 : 4;
     EstJob e = f.est(layers, 0xF, 0, nprb, layer_scale(layers));
-    if (run > 0) ++done;
+    ++done;
     std::vector<UlJob> jobs = f.make_round(e, {{0, nprb, mtr::MOD_QAM64, 0}});
     UlJob& job = jobs[0];
     const std::string name = std::string(ended ? "ended" : "open") + " UL job tag " + num(job.desc.tag);
@@ -298,6 +295,8 @@ void test_job_id_wrap_ul(Env& env) {
   Multi m(env);
   const int t = 0;
   const int nprb = 4;
+  // Noisy enough that the LLRs at the larger scale do not all saturate
+  m.noise_std = 1200.0;
   m.bring_up(1u << t, kSym, [&](int, mtr::TenantCfg& c) {
     c.nprb = nprb;
     c.llr_scale = 0x0060;
@@ -316,7 +315,7 @@ void test_job_id_wrap_ul(Env& env) {
   std::vector<Stream> jobs;
   jobs.reserve(2);
   jobs.push_back(m.make_ul(t, est, s1, kSymsPerSlot - 1, 0, nprb, mtr::MOD_QAM64, rng));
-  jobs.push_back(m.make_ul(t, est, s2, kSymsPerSlot - 1, 0, nprb, mtr::MOD_QAM16, rng));
+  jobs.push_back(m.make_ul(t, est, s2, kSymsPerSlot - 1, 0, nprb, mtr::MOD_QAM256, rng));
   env.advance_to(s1, kSymsPerSlot - 1);
   env.strobe_in(kHold);
   const int jid_a = m.b.admitted[t] % 16;
