@@ -967,7 +967,9 @@ never a change of job id.
        tenant is reset and TREADY rises. The whole packet must follow, the
        entry stay OK and ``CNT_DONE`` count it. Then a job over two groups
        with the vectors of its first group only, reset in the same way,
-       must give the held beat, one RESET beat and a RESET entry.
+       must give the held beat, one RESET beat and a RESET entry. Last, an
+       ended job with such an open job behind it in the partition: the
+       ended packet whole and OK, nothing of the open one and RESET.
    * - reset_closed_dl
      - 211
      - ZF bank of 1 PRB, one DL job of 12 vectors, ``dl_ant_m`` always
@@ -1002,7 +1004,8 @@ Results on the RTL before these rules, one run each at both sizes
    * - reset_closed_ul
      - fail at both sizes: the ended job gives the held beat and one RESET
        beat (2 beats where the model has 7 at full size and 27 at 8 x 4),
-       while its entry says OK. The open job passes.
+       while its entry says OK, also with the open job behind it. The open
+       job alone, and behind the ended one, matches the model.
    * - reset_closed_dl
      - fail at both sizes: the TLAST beat leaves 61 cycles after the last
        layer vector at full size and 42 at 8 x 4. With the pready 1, 2 or 3

@@ -22,21 +22,6 @@ void slot_strobe_soon(Multi& m) {
   m.env.strobe_in(kHold);
 }
 
-// EXPECTED PACKETS FROM THE MODEL'S SOFT RESET
-void expect_reset_outcome(Bench& b, int t, const std::string& name, const UlJob& job, const mtr::ResetPacket& packet) {
-  const mtr::ResetOutcome out = mtr::ul_soft_reset(b.sz, t, {packet});
-  if (!out.packets[0].empty()) {
-    ExpectedPacket e;
-    e.name = name;
-    e.beats = out.packets[0];
-    e.layers = job.desc.layers;
-    e.bits = mtr::mod_bits(job.desc.mod);
-    e.x = job.expected.x;
-    b.expected[t].push_back(e);
-  }
-  b.expect_completion(t, mtr::completion_entry(job.desc.tag, out.status[0], mtr::JOB_UL, 0), name);
-}
-
 // Whether a received packet carries exactly the given beats.
 bool same_llr(const std::vector<mtr::Beat>& want, const LlrPacket& got) {
   if (got.beats.size() != want.size()) return false;
@@ -58,14 +43,34 @@ bool same_dl(const mtr::DlBeat& want, const DlRxBeat& got) {
   return true;
 }
 
+// Antenna vectors first to last - 1 of an UL job, TLAST only on the job's last vector.
+void send_vectors(Env& env, int t, const UlJob& job, size_t first, size_t last) {
+  for (size_t k = first; k < last && k < job.y.size(); ++k) {
+    AntVector v;
+    v.tenant = t;
+    v.slot = job.desc.slot;
+    v.symbol = job.desc.sym;
+    v.sos = k == 0;
+    v.last = k + 1 == job.y.size();
+    for (int a = 0; a < kAnt; ++a) {
+      v.ant[a].i = int16_t(job.y[k][size_t(a)].re);
+      v.ant[a].q = int16_t(job.y[k][size_t(a)].im);
+    }
+    env.ant.push(v);
+  }
+}
+
 // SOFT RESET AFTER AN UL JOB HAS ENDED
 // llr_m_tready is low from before the job, so the job's first beat is
 // presented and held while every later beat waits in the egress partition.
 // Once the packet is closed and its OK entry posted, the tenant is reset and
 // TREADY rises. The job has ended, so the whole packet must follow and the
-// entry stay OK. In the second case a job over two groups has the vectors of
+// entry stay OK. In the second run a job over two groups has the vectors of
 // its first group at the reset, so the held beat is followed by the RESET beat
-// and the entry says RESET. Both outcomes come from the model's soft reset.
+// and the entry says RESET. In the third the ended job's packet has the first
+// group of an open job behind it in the partition. The ended packet must
+// leave whole, and the open one, of which no beat was presented, must leave
+// nothing and end RESET. Every outcome comes from the model's soft reset.
 void test_reset_closed_ul(Env& env) {
   Flow f(env);
   f.noise_std = 300;
@@ -75,58 +80,72 @@ void test_reset_closed_ul(Env& env) {
   const int layers = capped_layers(4);
   int done = 0;    // the EST jobs and the UL jobs that end OK
   int resets = 0;  // entries with RESET
+  const char* names[3] = {"ended job", "open job", "ended job ahead of an open one"};
 
-  for (int run = 0; run < 2; ++run) {
-    const bool ended = run == 0;
+  for (int run = 0; run < 3; ++run) {
     if (run > 0) {
       env.advance_to((env.slot() + 1) & 0xFF, 0);
       env.strobe_in(f.sym_cycles);
     }
-    const int nprb = ended ? 2 : 4;
-    EstJob e = f.est(layers, 0xF, 0, nprb, layer_scale(layers));
+    const bool with_ended = run != 1;
+    const bool with_open = run != 0;
+    EstJob e = f.est(layers, 0xF, 0, with_open ? 4 : 2, layer_scale(layers));
     ++done;
-    std::vector<UlJob> jobs = f.make_round(e, {{0, nprb, mtr::MOD_QAM64, 0}});
-    UlJob& job = jobs[0];
-    const std::string name = std::string(ended ? "ended" : "open") + " UL job tag " + num(job.desc.tag);
+    std::vector<UlSpec> specs;
+    if (with_ended) specs.push_back({0, 2, mtr::MOD_QAM64, 0});
+    if (with_open) specs.push_back({0, 4, mtr::MOD_QAM16, 1});
+    std::vector<UlJob> jobs = f.make_round(e, specs);
+    const std::string name = names[run];
     env.sink.stall_prob = 1.0;
     const uint64_t beats_before = env.sink.beats;
     f.push_round(jobs);
     f.bind_instant(e);
-    f.wait_receiving(20000);
-    // The open job gets the vectors of its first group, the last of them without TLAST.
-    const size_t count = ended ? job.y.size() : job.y.size() / 2;
-    for (size_t k = 0; k < count; ++k) {
-      AntVector v;
-      v.tenant = t;
-      v.slot = job.desc.slot;
-      v.symbol = job.desc.sym;
-      v.sos = k == 0;
-      v.last = k + 1 == job.y.size();
-      for (int a = 0; a < kAnt; ++a) {
-        v.ant[a].i = int16_t(job.y[k][size_t(a)].re);
-        v.ant[a].q = int16_t(job.y[k][size_t(a)].im);
-      }
-      env.ant.push(v);
+
+    // The open job gets the vectors of its first group only.
+    for (const UlJob& job : jobs) {
+      const bool open = job.desc.nprb == 4;
+      f.wait_receiving(20000);
+      send_vectors(env, t, job, 0, open ? job.y.size() / 2 : job.y.size());
+      env.wait_until([&] { return env.ant.idle(); }, 4000, "antenna vectors accepted");
     }
 
     // First beat held, then 300 cycles
     if (!env.wait_until([&] { return env.dut->llr_m_tvalid != 0; }, 5000, "first LLR beat presented")) return;
     const uint64_t presented = env.cycle();
-    if (ended) env.wait_until([&] { return cq_count(env, t) >= 1; }, 2000, "completion entry of the job");
+    if (with_ended) env.wait_until([&] { return cq_count(env, t) >= 1; }, 2000, "completion entry of the ended job");
     while (env.cycle() < presented + 300) env.step();
     if (env.sink.beats != beats_before || !env.dut->llr_m_tvalid) env.fail(name + ": the first beat was not held under TREADY low");
     const uint32_t posted = cq_count(env, t);
-    if (posted != (ended ? 1u : 0u)) env.fail(name + ": " + num(long(posted)) + " entries posted before the reset");
+    if (posted != (with_ended ? 1u : 0u)) env.fail(name + ": " + num(long(posted)) + " entries posted before the reset");
     env.note(name + ": first beat presented at cycle " + num(long(presented)) + ", " + num(long(posted)) +
              " entry posted, soft reset at cycle " + num(long(env.cycle())));
 
-    mtr::ResetPacket packet;
-    packet.beats = job.expected.beats;
-    packet.complete = ended;
-    packet.presented = 1;
-    expect_reset_outcome(f.b, t, name, job, packet);
-    if (ended) ++done;
-    if (!ended) ++resets;
+    // The oldest packet has its first beat presented.
+    std::vector<mtr::ResetPacket> packets;
+    for (const UlJob& job : jobs) {
+      mtr::ResetPacket p;
+      p.beats = job.expected.beats;
+      p.complete = job.desc.nprb == 2;
+      p.presented = packets.empty() ? 1 : 0;
+      packets.push_back(p);
+    }
+    const mtr::ResetOutcome out = mtr::ul_soft_reset(f.b.sz, t, packets);
+    for (size_t k = 0; k < jobs.size(); ++k) {
+      const UlJob& job = jobs[k];
+      const std::string what = name + ", tag " + num(job.desc.tag);
+      if (!out.packets[k].empty()) {
+        ExpectedPacket e;
+        e.name = what;
+        e.beats = out.packets[k];
+        e.layers = job.desc.layers;
+        e.bits = mtr::mod_bits(job.desc.mod);
+        e.x = job.expected.x;
+        f.b.expected[t].push_back(e);
+      }
+      f.b.expect_completion(t, mtr::completion_entry(job.desc.tag, out.status[k], mtr::JOB_UL, 0), what);
+      if (out.status[k] == mtr::ST_OK) ++done;
+      if (out.status[k] == mtr::ST_RESET) ++resets;
+    }
 
     env.write(kHostTenRst, 1u << t);
     env.sink.stall_prob = 0.0;
