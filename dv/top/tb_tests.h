@@ -23,5 +23,6 @@ const std::vector<TestCase>& arb_tests();
 const std::vector<TestCase>& drain_tests();
 const std::vector<TestCase>& ring_tests();
 const std::vector<TestCase>& cost_tests();
+const std::vector<TestCase>& end_tests();
 
 }  // namespace tb

@@ -378,7 +378,7 @@ class Bench {
         // last op, with a changed committed scale. Waiting for that op would keep the old scale.
         const int t = b.tenant;
         const bool new_job = ever_header_[t] && b.job_start;
-        const uint16_t scale = scale_model_.header(t, b.job, scale_[t]);
+        const uint16_t scale = scale_model_.batch(t, b.job_start, scale_[t]);
         if (b.job_start) {
           ++sampled_headers;
           if (new_job && prev_job_end_[t] >= cycle_ && scale != held_[t]) ++early_starts;

@@ -283,7 +283,7 @@ int main(int argc, char** argv) {
       if (forced->job_start && ((in_reset >> t) & 1)) cur_job[t] = ++job_serial;
       if (forced->first) sampled[t] = batch_gains(t, forced->job_start, (in_reset >> t) & 1);
       if (forced->last) prev_open[t] = false;
-      mtr::DlOut::Result r = ref.step(t, cur_job[t], forced->last, to_cvec(y), sampled[t], counted);
+      mtr::DlOut::Result r = ref.step(t, forced->jid, forced->job_start, forced->last, to_cvec(y), sampled[t], counted);
       InFlight f;
       f.out_cycle = cycle + kLatency;
       f.meta = meta;
@@ -357,7 +357,7 @@ int main(int argc, char** argv) {
           dut->ap_dl_valid = 1;
           dut->ap_dl_meta = meta;
           dut->ap_dl_job_start = job_start;
-          mtr::DlOut::Result r = ref.step(t, j.serial, last, to_cvec(y), sampled[t], !resetting);
+          mtr::DlOut::Result r = ref.step(t, j.jid, job_start, last, to_cvec(y), sampled[t], !resetting);
           if (last) prev_open[t] = false;
           if (--batch_left == 0) batch_tenant = -1;
           InFlight f;
@@ -555,7 +555,7 @@ int main(int argc, char** argv) {
       dut->csr_ten_rst = 0;
       dut->csr_ten_in_rst = 0;
       dut->csr_dlo_rd_valid = 0;
-      ref.step(0, j.serial, last, to_cvec(y), gain[0], true);
+      ref.step(0, j.jid, i == 0, last, to_cvec(y), gain[0], true);
       tick();
     }
     dut->ap_dl_valid = 0;
