@@ -14,3 +14,4 @@ rtl/checkers/mtr_ldl_pivot_chk.sv
 rtl/checkers/mtr_sched_chk.sv
 rtl/checkers/mtr_sched_arb_chk.sv
 rtl/checkers/mtr_sched_cq_chk.sv
+rtl/checkers/mtr_sched_close_chk.sv

@@ -41,7 +41,8 @@ module mtr_sched_cq_order_chk #(
     input wire [  3:0] entry_status[0:DEPTH-1],
     input wire [  7:0] entry_tag   [0:DEPTH-1],
     input wire [  1:0] entry_type  [0:DEPTH-1],
-    input wire [  7:0] entry_info  [0:DEPTH-1]
+    input wire [  7:0] entry_info  [0:DEPTH-1],
+    input wire [  3:0] hold_timer
 );
 
   localparam MASK_INT = DEPTH - 1;
@@ -49,6 +50,8 @@ module mtr_sched_cq_order_chk #(
   localparam [4:0] DEPTH_MAX = DEPTH[4:0];
   localparam [3:0] ST_OK = 4'd0;
   localparam [3:0] ST_RESET = 4'd6;
+  localparam [1:0] TYPE_DL = 2'd2;
+  localparam [3:0] HOLD = 4'd8;
 
   // MODEL
   reg [7:0] model_tag[0:DEPTH-1];
@@ -61,6 +64,9 @@ module mtr_sched_cq_order_chk #(
   reg [4:0] model_head;
   reg model_done_pulse;
   reg model_abort_pulse;
+  reg [3:0] model_hold;  // cycles left until the DL entries of a soft reset end
+
+  wire model_hold_end = (model_hold == 4'd1);
 
   wire [4:0] model_pending = model_alloc - model_retire;
   wire [4:0] model_reserved = model_alloc - model_head;
@@ -99,6 +105,7 @@ module mtr_sched_cq_order_chk #(
       model_done        <= {DEPTH{1'b0}};
       model_done_pulse  <= 1'b0;
       model_abort_pulse <= 1'b0;
+      model_hold        <= 4'd0;
       for (i = 0; i < DEPTH; i = i + 1) begin
         model_tag[i]    <= 8'd0;
         model_type[i]   <= 2'd0;
@@ -117,6 +124,11 @@ module mtr_sched_cq_order_chk #(
       end
       model_done_pulse  <= model_retire_now && retire_ok;
       model_abort_pulse <= model_retire_now && !retire_ok;
+      if (ten_rst) begin
+        model_hold <= HOLD;
+      end else if (model_hold != 4'd0) begin
+        model_hold <= model_hold - 4'd1;
+      end
       for (i = 0; i < DEPTH; i = i + 1) begin
         if (alloc && ((model_alloc[3:0] & INDEX_MASK) == i[3:0])) begin
           model_tag[i]  <= alloc_tag;
@@ -124,7 +136,20 @@ module mtr_sched_cq_order_chk #(
           model_info[i] <= 8'd0;
           model_done[i] <= 1'b0;
         end else if (is_open(i[3:0], model_retire, model_alloc, model_done)) begin
-          if (ten_rst) begin
+          // A close post wins over the reset. A DL entry ends with the reset only at the end of
+          // the hold, unless its close is posted before.
+          if (post_c_valid && (post_c_jid == i[3:0])) begin
+            model_status[i] <= post_c_status;
+            model_done[i]   <= 1'b1;
+          end else if (post_d_valid && (post_d_jid == i[3:0])) begin
+            model_status[i] <= post_d_status;
+            model_done[i]   <= 1'b1;
+          end else if (ten_rst) begin
+            if (model_type[i] != TYPE_DL) begin
+              model_status[i] <= ST_RESET;
+              model_done[i]   <= 1'b1;
+            end
+          end else if (model_hold_end) begin
             model_status[i] <= ST_RESET;
             model_done[i]   <= 1'b1;
           end else if (post_a_valid && (post_a_jid == i[3:0])) begin
@@ -133,12 +158,6 @@ module mtr_sched_cq_order_chk #(
           end else if (post_b_valid && (post_b_jid == i[3:0])) begin
             model_status[i] <= post_b_status;
             model_info[i]   <= post_b_info;
-            model_done[i]   <= 1'b1;
-          end else if (post_c_valid && (post_c_jid == i[3:0])) begin
-            model_status[i] <= post_c_status;
-            model_done[i]   <= 1'b1;
-          end else if (post_d_valid && (post_d_jid == i[3:0])) begin
-            model_status[i] <= post_d_status;
             model_done[i]   <= 1'b1;
           end
         end
@@ -151,7 +170,7 @@ module mtr_sched_cq_order_chk #(
   a_contract_alloc_room :
   assert property (@(posedge clk) disable iff (!rst_n) !alloc || (model_reserved < DEPTH_MAX));
   a_contract_alloc_not_in_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) !(alloc && ten_rst));
+  assert property (@(posedge clk) disable iff (!rst_n) !(alloc && (ten_rst || (model_hold != 4'd0))));
   a_contract_post_a_open :
   assert property (@(posedge clk) disable iff (!rst_n) !post_a_valid || ten_rst || is_open(
       post_a_jid, model_retire, model_alloc, model_done
@@ -161,11 +180,11 @@ module mtr_sched_cq_order_chk #(
       post_b_jid, model_retire, model_alloc, model_done
   ));
   a_contract_post_c_open :
-  assert property (@(posedge clk) disable iff (!rst_n) !post_c_valid || ten_rst || is_open(
+  assert property (@(posedge clk) disable iff (!rst_n) !post_c_valid || is_open(
       post_c_jid, model_retire, model_alloc, model_done
   ));
   a_contract_post_d_open :
-  assert property (@(posedge clk) disable iff (!rst_n) !post_d_valid || ten_rst || is_open(
+  assert property (@(posedge clk) disable iff (!rst_n) !post_d_valid || is_open(
       post_d_jid, model_retire, model_alloc, model_done
   ));
   a_contract_posts_distinct :
@@ -178,6 +197,8 @@ module mtr_sched_cq_order_chk #(
         (post_c_valid && post_d_valid && (post_c_jid == post_d_jid))));
 
   // EXACTLY ONCE, IN ORDER
+  a_hold_timer :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_timer == model_hold);
   a_model_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       (model_retire - model_head <= model_reserved) && (model_reserved <= DEPTH_MAX));
@@ -227,7 +248,7 @@ module mtr_sched_cq_order_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       model_retire_now |=> (cnt_done || cnt_abort) && pending == model_pending);
   a_post_open_seq :
-  assert property (@(posedge clk) disable iff (!rst_n) post_c_valid && !ten_rst |-> is_open(
+  assert property (@(posedge clk) disable iff (!rst_n) post_c_valid |-> is_open(
       post_c_jid, model_retire, model_alloc, model_done
   ));
 `endif
@@ -273,5 +294,6 @@ bind mtr_sched_cq mtr_sched_cq_order_chk #(
     .entry_status (entry_status),
     .entry_tag    (entry_tag),
     .entry_type   (entry_type),
-    .entry_info   (entry_info)
+    .entry_info   (entry_info),
+    .hold_timer   (hold_timer)
 );

@@ -51,7 +51,18 @@ module mtr_io_chk #(
     input wire [        TEN-1:0] share_clear,
     input wire [        TEN-1:0] eligible,
     input wire                   pick_any,
-    input wire [      TEN_W-1:0] pick
+    input wire [      TEN_W-1:0] pick,
+    input wire                   io_sch_closed_valid,
+    input wire [      TEN_W-1:0] io_sch_closed_tenant,
+    input wire [              3:0] io_sch_closed_status,
+    input wire [     EGR_CW-1:0] egr_used [TEN],
+    input wire [     EGR_CW-1:0] egr_ready[TEN],
+    input wire [     EGR_CW-1:0] egr_done [TEN],
+    input wire                   s1_valid,
+    input wire [      TEN_W-1:0] s1_ten,
+    input wire [              3:0] queue_valid,
+    input wire [              3:0] queue_kill,
+    input wire [      TEN_W-1:0] queue_ten[4]
 );
 
   // AXI4-STREAM HOLD ON LLR_M
@@ -210,6 +221,71 @@ module mtr_io_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       tail_any |-> !(use_first && first_bank == tail_bank) && !(use_second && second_bank == tail_bank));
 
+  // COMPLETE PACKETS
+  // A packet whose close was reported is delivered whole with the reported status, also across a
+  // soft reset. Reported closes are counted per tenant against TLAST beats that are not RESET
+  // beats, and the statuses are compared in order while no more than STATUS_DEPTH are waiting.
+  localparam STATUS_DEPTH = 32;
+  localparam [3:0] ST_RESET_CODE = 4'd6;
+
+  logic [15:0] closes_owed[TEN];
+  logic [3:0] status_fifo[TEN][STATUS_DEPTH];
+  logic [4:0] status_wr[TEN];
+  logic [4:0] status_rd[TEN];
+  logic [TEN-1:0] status_lost;  // more waited than the list holds since the tenant last had none
+  logic [TEN-1:0] beats_left;
+  logic [TEN-1:0] closed_now;
+  logic [TEN-1:0] delivered_now;
+
+  wire last_out = llr_m_tvalid && llr_m_tready && llr_m_tlast && (llr_m_tuser != ST_RESET_CODE);
+
+  always_comb begin
+    for (int t = 0; t < TEN; t++) begin
+      closed_now[t] = io_sch_closed_valid && (io_sch_closed_tenant == TEN_W'(t));
+      delivered_now[t] = last_out && (llr_m_tdest == 2'(t));
+      beats_left[t] = (egr_used[t] != '0) || (s1_valid && (s1_ten == TEN_W'(t))) ||
+          (llr_m_tvalid && (llr_m_tdest == 2'(t)));
+      for (int k = 0; k < 4; k++) begin
+        if (queue_valid[k] && !queue_kill[k] && (queue_ten[k] == TEN_W'(t))) beats_left[t] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_lost <= '0;
+      for (int t = 0; t < TEN; t++) begin
+        closes_owed[t] <= '0;
+        status_wr[t]   <= '0;
+        status_rd[t]   <= '0;
+      end
+    end else begin
+      for (int t = 0; t < TEN; t++) begin
+        closes_owed[t] <= closes_owed[t] + 16'(closed_now[t]) - 16'(delivered_now[t]);
+        if (closed_now[t]) begin
+          status_fifo[t][status_wr[t]] <= io_sch_closed_status;
+          status_wr[t] <= status_wr[t] + 5'd1;
+        end
+        if (delivered_now[t]) status_rd[t] <= status_rd[t] + 5'd1;
+        if (closed_now[t] && (closes_owed[t] >= 16'(STATUS_DEPTH))) status_lost[t] <= 1'b1;
+        else if (closes_owed[t] == '0) status_lost[t] <= 1'b0;
+      end
+    end
+  end
+
+  for (genvar g = 0; g < TEN; g++) begin : g_complete
+    a_last_beat_was_closed :
+    assert property (@(posedge clk) disable iff (!rst_n) delivered_now[g] |-> closes_owed[g] != '0);
+    a_last_beat_status :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        delivered_now[g] && !status_lost[g] |-> llr_m_tuser == status_fifo[g][status_rd[g]]);
+    a_closed_packet_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) closes_owed[g] != '0 |-> beats_left[g]);
+    a_kept_beats_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (egr_done[g] <= egr_ready[g]) && (egr_done[g] <= egr_used[g]));
+  end
+
 endmodule
 
 bind mtr_io mtr_io_chk #(
@@ -263,5 +339,16 @@ bind mtr_io mtr_io_chk #(
     .share_clear(ten_rst | ten_idle),
     .eligible(u_out.u_egress.eligible),
     .pick_any(u_out.u_egress.pick_any),
-    .pick(u_out.u_egress.pick)
+    .pick(u_out.u_egress.pick),
+    .io_sch_closed_valid(io_sch_closed_valid),
+    .io_sch_closed_tenant(io_sch_closed_tenant),
+    .io_sch_closed_status(io_sch_closed_status),
+    .egr_used(u_out.u_egress.used),
+    .egr_ready(u_out.u_egress.ready),
+    .egr_done(u_out.u_egress.done_beats),
+    .s1_valid(u_out.u_egress.s1_valid),
+    .s1_ten(u_out.u_egress.s1_ten),
+    .queue_valid(u_out.u_egress.queue_valid),
+    .queue_kill(u_out.u_egress.queue_kill),
+    .queue_ten(u_out.u_egress.queue_ten)
 );

@@ -10,6 +10,7 @@ module mtr_io_egress #(
     ten_rst,
     ten_idle,
     egr_park,
+    hold_ptr,
     egr_base,
     egr_size,
     rate,
@@ -23,6 +24,9 @@ module mtr_io_egress #(
     commit_gap,
     commit_tail,
     commit_tail_ten,
+    closed_hot,
+    closed_ten,
+    closed_addr,
     io_sch_egr_room,
     llr_credit,
     llr_m_tdata,
@@ -56,6 +60,7 @@ module mtr_io_egress #(
   input wire [TEN-1:0] ten_rst;
   input wire [TEN-1:0] ten_idle;   // neither enabled nor live
   output wire [TEN-1:0] egr_park;  // idle with every beat read out
+  output wire [TEN*CW-1:0] hold_ptr;  // packer write pointer while reset or parked
   // Bit 0 of each partition setting is ignored.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [TEN*CW-1:0] egr_base;
@@ -74,6 +79,9 @@ module mtr_io_egress #(
   input wire [TEN-1:0] commit_gap;
   input wire commit_tail;
   input wire [TEN_W-1:0] commit_tail_ten;
+  input wire [TEN-1:0] closed_hot;
+  input wire [TEN_W-1:0] closed_ten;
+  input wire [CW-1:0] closed_addr;
 
   // ROOM AND CREDITS
   output wire [TEN*CW-1:0] io_sch_egr_room;
@@ -88,6 +96,7 @@ module mtr_io_egress #(
   output wire [LLR_TUSER_W-1:0] llr_m_tuser;
 
   integer t;
+  integer q;
   genvar g;
 
   // ring pointer plus one, wrapped into [base, base + size)
@@ -123,16 +132,28 @@ module mtr_io_egress #(
   reg [CREDIT_W-1:0] credit     [0:TEN-1];
   reg [     TEN-1:0] reset_close;
   reg [     TEN-1:0] mid_packet;
+  reg [      CW-1:0] done_beats [0:TEN-1];  // unread beats of closed packets
+  reg [      CW-1:0] done_end   [0:TEN-1];  // address after the last closed packet
+  reg [     TEN-1:0] done_any;
+  reg [     TEN-1:0] kept_any;  // a beat that a soft reset keeps is waiting
+
+  always @(*) begin
+    for (t = 0; t < TEN; t = t + 1) begin
+      done_any[t] = (done_beats[t] != {CW{1'b0}});
+    end
+  end
 
   // READ QUEUE AND OUTPUT REGISTER
   reg                 s1_valid;
   reg [    TEN_W-1:0] s1_ten;
   reg                 s1_bank;
   reg                 s1_reset_beat;
+  reg                 s1_keep;
 
   reg [   BANK_W-1:0] queue_data [0:QUEUE_DEPTH-1];
   reg [    TEN_W-1:0] queue_ten  [0:QUEUE_DEPTH-1];
   reg [QUEUE_DEPTH-1:0] queue_kill;
+  reg [QUEUE_DEPTH-1:0] queue_keep;  // beat of a closed packet or a RESET beat
   reg [ QUEUE_AW-1:0] queue_wr;
   reg [ QUEUE_AW-1:0] queue_rd;
   reg [   QUEUE_AW:0] queue_count;
@@ -208,11 +229,10 @@ module mtr_io_egress #(
 
   // READ STAGE
   wire [BANK_W-1:0] s1_word = s1_reset_beat ? {ST_RESET, 1'b1, {W{1'b0}}} : bank_rdata[s1_bank];
-  wire s1_kill = s1_valid && ten_rst[s1_ten];
-  wire queue_push = s1_valid && !ten_rst[s1_ten];
+  wire queue_push = s1_valid;
   wire queue_head = (queue_count != {(QUEUE_AW + 1) {1'b0}});
   wire [TEN_W-1:0] head_ten = queue_ten[queue_rd];
-  wire head_kill = queue_kill[queue_rd] || ten_rst[head_ten];
+  wire head_kill = queue_kill[queue_rd] || (ten_rst[head_ten] && !queue_keep[queue_rd]);
   wire queue_pop = queue_head && (head_kill || !out_valid || llr_m_tready);
   wire out_load = queue_pop && !head_kill;
   wire [BANK_W-1:0] head_word = queue_data[queue_rd];
@@ -223,8 +243,10 @@ module mtr_io_egress #(
       s1_ten        <= {TEN_W{1'b0}};
       s1_bank       <= 1'b0;
       s1_reset_beat <= 1'b0;
+      s1_keep       <= 1'b0;
       select_rr     <= {TEN_W{1'b0}};
       queue_kill    <= {QUEUE_DEPTH{1'b0}};
+      queue_keep    <= {QUEUE_DEPTH{1'b0}};
       queue_wr      <= {QUEUE_AW{1'b0}};
       queue_rd      <= {QUEUE_AW{1'b0}};
       queue_count   <= {(QUEUE_AW + 1) {1'b0}};
@@ -240,17 +262,20 @@ module mtr_io_egress #(
       s1_ten        <= pick;
       s1_bank       <= read_addr[0];
       s1_reset_beat <= select_reset;
+      s1_keep       <= select_reset || done_any[pick] || closed_hot[pick];
       if (pick_any) begin
         select_rr <= pick;
       end
 
-      // queue
+      // queue, a soft reset kills the beats of packets not yet closed
       for (t = 0; t < QUEUE_DEPTH; t = t + 1) begin
-        queue_kill[t] <= queue_kill[t] || ten_rst[queue_ten[t]];
+        queue_kill[t] <= queue_kill[t] || (ten_rst[queue_ten[t]] && !queue_keep[t]);
+        queue_keep[t] <= queue_keep[t] || closed_hot[queue_ten[t]];
       end
       if (queue_push) begin
         queue_ten[queue_wr]  <= s1_ten;
-        queue_kill[queue_wr] <= 1'b0;
+        queue_kill[queue_wr] <= ten_rst[s1_ten] && !s1_keep;
+        queue_keep[queue_wr] <= s1_keep || closed_hot[s1_ten];
         queue_wr             <= queue_wr + 1'b1;
       end
       if (queue_pop) begin
@@ -286,6 +311,31 @@ module mtr_io_egress #(
   assign llr_m_tuser  = out_user;
   assign llr_m_tdest  = out_ten;
 
+  // KEPT BEATS
+  // A close report names the last beat of its packet. Every beat of the tenant from the read
+  // pointer up to that one belongs to a closed packet and survives a soft reset.
+  reg [QUEUE_DEPTH-1:0] queue_valid;
+  reg [QUEUE_AW-1:0] queue_offset;
+  wire [CW-1:0] closed_rd = rd_ptr[closed_ten];
+  wire [CW-1:0] closed_size = size[closed_ten];
+  wire [CW-1:0] closed_span = (closed_addr >= closed_rd) ? closed_addr - closed_rd :
+      closed_addr + closed_size - closed_rd;
+
+  always @(*) begin
+    for (t = 0; t < QUEUE_DEPTH; t = t + 1) begin
+      queue_offset   = t[QUEUE_AW-1:0] - queue_rd;
+      queue_valid[t] = ({1'b0, queue_offset} < queue_count);
+    end
+    for (t = 0; t < TEN; t = t + 1) begin
+      kept_any[t] = done_any[t] || (s1_valid && s1_keep && (s1_ten == t[TEN_W-1:0]));
+      for (q = 0; q < QUEUE_DEPTH; q = q + 1) begin
+        if (queue_valid[q] && queue_keep[q] && !queue_kill[q] && (queue_ten[q] == t[TEN_W-1:0])) begin
+          kept_any[t] = 1'b1;
+        end
+      end
+    end
+  end
+
   // ACCOUNTING
   reg [TEN-1:0] take;
   reg [TEN-1:0] take_ram;
@@ -301,7 +351,6 @@ module mtr_io_egress #(
 
       // credits survive a soft reset, and a discarded beat returns its credit
       credit_sum[t] = {2'b00, credit[t]} + {{(CREDIT_W + 1) {1'b0}}, llr_credit[t]} +
-          {{(CREDIT_W + 1) {1'b0}}, s1_kill && (s1_ten == t[TEN_W-1:0])} +
           {{(CREDIT_W + 1) {1'b0}}, queue_pop && head_kill && (head_ten == t[TEN_W-1:0])} -
           {{(CREDIT_W + 1) {1'b0}}, take[t]};
 
@@ -321,6 +370,8 @@ module mtr_io_egress #(
         held[t]   <= {CW{1'b0}};
         gaps[t]   <= 2'd0;
         rd_ptr[t] <= {CW{1'b0}};
+        done_beats[t] <= {CW{1'b0}};
+        done_end[t] <= {CW{1'b0}};
         credit[t] <= {CREDIT_W{1'b0}};
         share[t]  <= {RATE_W{1'b0}};
         weight[t] <= {{(RATE_W - 1) {1'b0}}, 1'b1};
@@ -345,16 +396,28 @@ module mtr_io_egress #(
           mid_packet[t] <= !head_word[W];
         end
 
+        // A soft reset keeps the closed packets at the front of the ring and drops the rest. A
+        // packet cut on llr_m is owed a RESET beat unless a kept beat continues it.
         if (ten_rst[t]) begin
-          reset_close[t] <= mid_packet[t];
-          used[t]        <= {CW{1'b0}};
-          ready[t]       <= {CW{1'b0}};
+          reset_close[t] <= reset_close[t] || (mid_packet[t] && !kept_any[t]);
+          used[t]        <= done_beats[t];
+          ready[t]       <= done_beats[t];
           held[t]        <= {CW{1'b0}};
           gaps[t]        <= 2'd0;
-          rd_ptr[t]      <= base[t];
+          if (!done_any[t]) begin
+            rd_ptr[t] <= base[t];
+          end
         end else begin
           if (select_reset && take[t]) begin
             reset_close[t] <= 1'b0;
+          end
+
+          // closed packets
+          if (closed_hot[t]) begin
+            done_beats[t] <= closed_span + {{(CW - 1) {1'b0}}, 1'b1} - {{(CW - 1) {1'b0}}, take_ram[t]};
+            done_end[t]   <= ring_next(closed_addr, base[t], size[t]);
+          end else if (take_ram[t] && done_any[t]) begin
+            done_beats[t] <= done_beats[t] - {{(CW - 1) {1'b0}}, 1'b1};
           end
 
           // Beats behind a last beat that is not yet written stay held until it lands.
@@ -380,9 +443,11 @@ module mtr_io_egress #(
   // PARKING
   // The beats of a tenant that is no longer counted still leave on llr_m. Its read pointer and the
   // packer's write pointer return to the partition base only once the last one has been chosen.
+  // After a soft reset the packer writes on behind the kept packets.
   generate
     for (g = 0; g < TEN; g = g + 1) begin : g_park
       assign egr_park[g] = ten_idle[g] && (used[g] == {CW{1'b0}});
+      assign hold_ptr[CW*g+:CW] = done_any[g] ? done_end[g] : base[g];
     end
   endgenerate
 

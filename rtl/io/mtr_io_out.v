@@ -103,6 +103,7 @@ module mtr_io_out #(
 
   // A parked tenant holds its write pointer at the partition base like a reset one.
   wire [TEN-1:0] egr_park;
+  wire [TEN*EGR_CW-1:0] egr_hold_ptr;
   wire [TEN-1:0] pack_hold = ten_rst | egr_park;
 
   // LLR PACKER
@@ -116,6 +117,9 @@ module mtr_io_out #(
   wire [TEN-1:0] commit_gap;
   wire commit_tail;
   wire [TEN_W-1:0] commit_tail_ten;
+  wire [TEN-1:0] closed_hot;
+  wire [TEN_W-1:0] closed_ten;
+  wire [EGR_CW-1:0] closed_addr;
 
   mtr_io_pack #(
       .ANT(ANT),
@@ -125,6 +129,7 @@ module mtr_io_out #(
       .clk                 (clk),
       .rst_n               (rst_n),
       .ten_rst             (pack_hold),
+      .hold_ptr            (egr_hold_ptr),
       .egr_base            (csr_host_egr_base),
       .egr_size            (csr_host_egr_size),
       .dm_io_valid         (dm_io_valid),
@@ -149,7 +154,10 @@ module mtr_io_out #(
       .commit_beats        (commit_beats),
       .commit_gap          (commit_gap),
       .commit_tail         (commit_tail),
-      .commit_tail_ten     (commit_tail_ten)
+      .commit_tail_ten     (commit_tail_ten),
+      .closed_hot           (closed_hot),
+      .closed_ten           (closed_ten),
+      .closed_addr          (closed_addr)
   );
 
   // EGRESS AND LLR_M
@@ -163,6 +171,7 @@ module mtr_io_out #(
       .ten_rst        (ten_rst),
       .ten_idle       (ten_idle),
       .egr_park       (egr_park),
+      .hold_ptr       (egr_hold_ptr),
       .egr_base       (csr_host_egr_base),
       .egr_size       (csr_host_egr_size),
       .rate           (csr_host_rate),
@@ -176,6 +185,9 @@ module mtr_io_out #(
       .commit_gap     (commit_gap),
       .commit_tail    (commit_tail),
       .commit_tail_ten(commit_tail_ten),
+      .closed_hot      (closed_hot),
+      .closed_ten      (closed_ten),
+      .closed_addr     (closed_addr),
       .io_sch_egr_room(io_sch_egr_room),
       .llr_credit     (llr_credit),
       .llr_m_tdata    (llr_m_tdata),

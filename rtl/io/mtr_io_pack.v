@@ -8,6 +8,7 @@ module mtr_io_pack #(
     clk,
     rst_n,
     ten_rst,
+    hold_ptr,
     egr_base,
     egr_size,
     dm_io_valid,
@@ -32,7 +33,10 @@ module mtr_io_pack #(
     commit_beats,
     commit_gap,
     commit_tail,
-    commit_tail_ten
+    commit_tail_ten,
+    closed_hot,
+    closed_ten,
+    closed_addr
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -55,6 +59,7 @@ module mtr_io_pack #(
   input wire clk;
   input wire rst_n;
   input wire [TEN-1:0] ten_rst;
+  input wire [TEN*CW-1:0] hold_ptr;  // write pointer while held
   // Bit 0 of each partition setting is ignored.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [TEN*CW-1:0] egr_base;
@@ -93,6 +98,11 @@ module mtr_io_pack #(
   output reg [TEN-1:0] commit_gap;
   output reg commit_tail;
   output reg [TEN_W-1:0] commit_tail_ten;
+
+  // CLOSE REPORTS TO THE EGRESS, before the reset gate
+  output wire [TEN-1:0] closed_hot;
+  output wire [TEN_W-1:0] closed_ten;
+  output wire [CW-1:0] closed_addr;  // last beat of the packet
 
   integer t;
 
@@ -268,7 +278,7 @@ module mtr_io_pack #(
         if (ten_rst[t]) begin
           open_count[t] <= 2'd0;
           fill[t]       <= {FILL_W{1'b0}};
-          wr_ptr[t]     <= base[t];
+          wr_ptr[t]     <= hold_ptr[CW*t+:CW];
         end else begin
           open_count[t] <= count_next[t];
           open_jid0[t]  <= jid0_next[t];
@@ -304,11 +314,8 @@ module mtr_io_pack #(
   reg [          1:0] beats_p2;
   reg                 slot_p2;
   reg                 aligned_p2;
-  // A beat address is below EGR_DEPTH, so its top bit is always zero.
-  /* verilator lint_off UNUSEDSIGNAL */
   reg [       CW-1:0] addr0_p2;
   reg [       CW-1:0] addr1_p2;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [       CW-1:0] tail_addr_p2;
   reg                 term_p2;
   reg [    TEN_W-1:0] term_ten_p2;
@@ -538,6 +545,7 @@ module mtr_io_pack #(
   reg [TEN_W-1:0] report_ten_p3;
   reg [3:0] report_jid_p3;
   reg [3:0] report_status_p3;
+  reg [CW-1:0] report_addr_p3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -552,6 +560,7 @@ module mtr_io_pack #(
       report_ten_p3    <= {TEN_W{1'b0}};
       report_jid_p3    <= 4'd0;
       report_status_p3 <= 4'd0;
+      report_addr_p3   <= {CW{1'b0}};
     end else begin
       wr_en                <= bank_en;
       wr_row[0+:ROW_W]     <= bank_row[0];
@@ -571,10 +580,12 @@ module mtr_io_pack #(
         report_ten_p3    <= ten_p2;
         report_jid_p3    <= jid_p2;
         report_status_p3 <= ST_OK;
+        report_addr_p3   <= (beats_p2 == 2'd1) ? addr0_p2 : addr1_p2;
       end else begin
         report_ten_p3    <= tail_pick;
         report_jid_p3    <= tail_jid[tail_pick];
         report_status_p3 <= tail_status[tail_pick];
+        report_addr_p3   <= tail_addr[tail_pick];
       end
     end
   end
@@ -590,5 +601,9 @@ module mtr_io_pack #(
   assign io_sch_closed_tenant = report_ten_p3;
   assign io_sch_closed_jid    = report_jid_p3;
   assign io_sch_closed_status = report_status_p3;
+
+  assign closed_hot  = report_hot_p3;
+  assign closed_ten  = report_ten_p3;
+  assign closed_addr = report_addr_p3;
 
 endmodule

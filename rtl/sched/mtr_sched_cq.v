@@ -92,6 +92,7 @@ module mtr_sched_cq #(
   localparam PTR_W = TAG_JID_W + 1;  // index and wrap bit
   localparam MASK_INT = DEPTH - 1;
   localparam [TAG_JID_W-1:0] INDEX_MASK = MASK_INT[TAG_JID_W-1:0];
+  localparam [3:0] HOLD_CYCLES = 4'd8;  // DL close reports in flight leave mtr_io within 5 cycles
 
   reg [D0_TAG_W-1:0] entry_tag[0:DEPTH-1];
   reg [1:0] entry_type[0:DEPTH-1];
@@ -102,6 +103,8 @@ module mtr_sched_cq #(
   reg [PTR_W-1:0] ptr_alloc;
   reg [PTR_W-1:0] ptr_retire;
   reg [PTR_W-1:0] ptr_head;
+  reg [3:0] hold_timer;  // DL entries wait for their close reports after a soft reset
+  wire hold_end = (hold_timer == 4'd1);
 
   wire [TAG_JID_W-1:0] retire_index = ptr_retire[TAG_JID_W-1:0] & INDEX_MASK;
   wire [TAG_JID_W-1:0] head_index = ptr_head[TAG_JID_W-1:0] & INDEX_MASK;
@@ -141,7 +144,13 @@ module mtr_sched_cq #(
       ptr_head   <= {PTR_W{1'b0}};
       cnt_done   <= 1'b0;
       cnt_abort  <= 1'b0;
+      hold_timer <= 4'd0;
     end else begin
+      if (ten_rst) begin
+        hold_timer <= HOLD_CYCLES;
+      end else if (hold_timer != 4'd0) begin
+        hold_timer <= hold_timer - 4'd1;
+      end
       if (alloc) begin
         ptr_alloc <= ptr_alloc + 1'b1;
       end
@@ -173,25 +182,32 @@ module mtr_sched_cq #(
           entry_type[i] <= alloc_type;
           entry_info[i] <= {CQ_INFO_W{1'b0}};
           entry_done[i] <= 1'b0;
-        end else if (ten_rst) begin
-          // Every reserved entry still open ends with RESET, in place, so the order holds.
-          if (({1'b0, offset[i]} < pending) && !entry_done[i]) begin
-            entry_status[i] <= ST_RESET;
-            entry_done[i]   <= 1'b1;
-          end
         end else if (!entry_done[i]) begin
-          if (post_a_valid && (post_a_jid == i[TAG_JID_W-1:0])) begin
+          // Every reserved entry still open ends with RESET, in place, so the order holds. A close
+          // reported before the reset still posts its own status, and a DL entry waits for the
+          // report of a TLAST entry that the reset found in the DL FIFO.
+          if (post_c_valid && (post_c_jid == i[TAG_JID_W-1:0])) begin
+            entry_status[i] <= post_c_status;
+            entry_done[i]   <= 1'b1;
+          end else if (post_d_valid && (post_d_jid == i[TAG_JID_W-1:0])) begin
+            entry_status[i] <= post_d_status;
+            entry_done[i]   <= 1'b1;
+          end else if (ten_rst) begin
+            if (({1'b0, offset[i]} < pending) && (entry_type[i] != JOB_DL)) begin
+              entry_status[i] <= ST_RESET;
+              entry_done[i]   <= 1'b1;
+            end
+          end else if (hold_end) begin
+            if ({1'b0, offset[i]} < pending) begin
+              entry_status[i] <= ST_RESET;
+              entry_done[i]   <= 1'b1;
+            end
+          end else if (post_a_valid && (post_a_jid == i[TAG_JID_W-1:0])) begin
             entry_status[i] <= post_a_status;
             entry_done[i]   <= 1'b1;
           end else if (post_b_valid && (post_b_jid == i[TAG_JID_W-1:0])) begin
             entry_status[i] <= post_b_status;
             entry_info[i]   <= post_b_info;
-            entry_done[i]   <= 1'b1;
-          end else if (post_c_valid && (post_c_jid == i[TAG_JID_W-1:0])) begin
-            entry_status[i] <= post_c_status;
-            entry_done[i]   <= 1'b1;
-          end else if (post_d_valid && (post_d_jid == i[TAG_JID_W-1:0])) begin
-            entry_status[i] <= post_d_status;
             entry_done[i]   <= 1'b1;
           end
         end

@@ -623,7 +623,8 @@ module mtr_sched_ul #(
         job_taken[e] <= {POS_W{1'b0}};
       end
     end else begin
-      upost_valid <= (closed_hit != 2'd0);
+      // DL closes made before a soft reset are reported during it and keep their status.
+      upost_valid <= (closed_hit != 2'd0) || ((DL != 0) && closed && in_reset);
       for (e = 0; e < 2; e = e + 1) begin
         if (ten_rst && job_valid[e] && !job_zombie[e]) begin
           job_zombie[e] <= 1'b1;

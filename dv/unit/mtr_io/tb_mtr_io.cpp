@@ -438,6 +438,127 @@ int main(int argc, char** argv) {
     }
   }
 
+  // PHASE 3B: SOFT RESET WITH A CLOSED PACKET WAITING
+  // Job A is closed, by its last vector or by a term, and waits under TREADY low with its first
+  // beat presented. Job B is open behind it with beats in the partition. The reset keeps A whole
+  // with its status and drops B without a RESET beat, because the presented beat is A's.
+  for (int variant = 0; variant < 3; ++variant) {
+    const int t = 2;
+    const int a_jid = 3, b_jid = 4;
+    const int a_vecs = variant == 1 ? 1 : 6;
+    const bool a_term = variant == 2;
+    held = false;
+    for (int k = 0; k < kTen; ++k) {
+      if (!expect[k].empty() || !jobs[k].empty()) fail("beats left before the kept-packet case", k, -1);
+      outstanding[k] = 0;
+    }
+    int reports = 0, report_status = -1;
+    auto step = [&]() {
+      dut->eval();
+      if (dut->io_sch_closed_valid && dut->io_sch_closed_tenant == t) {
+        if (dut->io_sch_closed_jid != a_jid) fail("close report of the open job", dut->io_sch_closed_jid, a_jid);
+        ++reports;
+        report_status = dut->io_sch_closed_status;
+      }
+      tick();
+    };
+    auto send_vector = [&](std::vector<int>& llrs, int jid, bool lastj) {
+      idle();
+      dut->llr_m_tready = 0;
+      int n = kLay * 8;
+      for (int i = 0; i < n; ++i) {
+        int x = pick(0, 63);
+        llrs.push_back(x);
+        for (int b = 0; b < 6; ++b) {
+          int bit = 6 * i + b;
+          uint32_t& word = dut->dm_io_llr[bit / 32];
+          word = (word & ~(1u << (bit % 32))) | (uint32_t((x >> b) & 1) << (bit % 32));
+        }
+      }
+      dut->dm_io_valid = 1;
+      dut->dm_io_meta = t | (jid << 2) | (3 << 6) | (kLay << 8) | (int(lastj) << 15);
+      step();
+    };
+
+    // open both jobs
+    idle();
+    dut->llr_m_tready = 0;
+    dut->sch_io_open = 1u << t;
+    dut->sch_io_open_jid = uint32_t(a_jid) << (4 * t);
+    step();
+    idle();
+    dut->llr_m_tready = 0;
+    dut->sch_io_open = 1u << t;
+    dut->sch_io_open_jid = uint32_t(b_jid) << (4 * t);
+    step();
+    idle();
+    dut->llr_m_tready = 0;
+    step();
+
+    // A closes, B gets three vectors
+    std::vector<int> a_llrs, b_llrs;
+    for (int v = 0; v < a_vecs; ++v) send_vector(a_llrs, a_jid, !a_term && v == a_vecs - 1);
+    if (a_term) {
+      idle();
+      dut->llr_m_tready = 0;
+      dut->sch_io_term_valid = 1;
+      dut->sch_io_term_tenant = t;
+      dut->sch_io_term_jid = a_jid;
+      dut->sch_io_term_status = kStDeadline;
+      step();
+    }
+    for (int v = 0; v < 3; ++v) send_vector(b_llrs, b_jid, false);
+
+    // credits for every beat the egress can read ahead, then wait for A's report
+    for (int i = 0; i < 30; ++i) {
+      idle();
+      dut->llr_m_tready = 0;
+      dut->llr_credit = 1u << t;
+      credit[t]++;
+      step();
+    }
+    const int a_status = a_term ? kStDeadline : kStOk;
+    if (reports != 1 || report_status != a_status) fail("close report of A", report_status, a_status);
+    if (!(dut->llr_m_tvalid && dut->llr_m_tdest == t)) fail("A not presented before reset", 0, 1);
+
+    // soft reset, TREADY stays low for part of it
+    idle();
+    dut->llr_m_tready = 0;
+    dut->csr_ten_rst = 1u << t;
+    dut->csr_ten_in_rst = 1u << t;
+    step();
+    for (int i = 0; i < 15; ++i) {
+      idle();
+      dut->llr_m_tready = 0;
+      dut->csr_ten_in_rst = 1u << t;
+      step();
+      if (!dut->llr_m_tvalid || dut->llr_m_tdest != t) fail("presented beat withdrawn in reset", 0, 1);
+    }
+    idle();
+    dut->csr_ten_in_rst = 0;
+    expect[t].clear();
+    for (auto& e : pack_packet(a_llrs, a_status, a_term)) expect[t].push_back(e);
+    const size_t a_beats = expect[t].size();
+    for (int i = 0; i < 400; ++i) egress_cycle(0.5, 0.5, false, -1);
+    if (!expect[t].empty()) fail("closed packet not delivered whole, beats missing", expect[t].size(), 0);
+    int room = int((dut->io_sch_egr_room >> (kEgrCw * t)) & ((1u << kEgrCw) - 1));
+    if (room != egr_part) fail("egress room after the kept packet left", room, egr_part);
+    std::printf("phase 3b variant %d: closed packet of %zu beats kept across the reset\n", variant,
+                a_beats);
+
+    // the tenant runs new jobs behind the kept packet
+    for (int i = 0; i < 2000; ++i) egress_cycle(0.8, 0.7, i < 1000, -1);
+    for (int i = 0; i < 3000; ++i) {
+      bool busy = false;
+      for (int k = 0; k < kTen; ++k) busy = busy || !jobs[k].empty() || !expect[k].empty();
+      if (!busy) break;
+      egress_cycle(1.0, 1.0, false, -1);
+    }
+    for (int k = 0; k < kTen; ++k) {
+      if (!expect[k].empty() || !jobs[k].empty()) fail("beats left after the kept-packet case", k, -1);
+    }
+  }
+
   // PHASE 4: EGRESS SHARE, ONE TENANT SLOW ON CREDITS
   // Tenants 0 and 1 fill their partitions with TREADY low, then drain together. A model of the share
   // rule predicts every beat's tenant while both compete. Tenant 0 then runs out of credits and gets
