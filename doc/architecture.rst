@@ -153,6 +153,18 @@ vector of the job, drops vectors of a closed job, and reports each closed
 packet (``io_sch_closed_*``: tenant, job id, status). ``mtr_sched`` posts
 the completion entry on that report.
 
+A soft reset keeps the packets whose close was reported. The report carries
+the address of the packet's last beat to the egress, which counts per tenant
+the unread beats up to it. In the first reset cycle those beats stay in the
+ring, the packer's write pointer moves behind them, and the rest of the ring
+is dropped. Beats already read out toward ``llr_m`` carry a keep bit, set
+when the beat belongs to a reported packet (or is a RESET beat), and only
+the others are killed in the output queue. On the DL side the packet stage
+sees the reset a cycle late and its reports wait in a four-entry queue, so
+the completion queue holds the tenant's DL entries for eight cycles after
+``csr_ten_rst`` and takes the reports that arrive meanwhile. The entries
+that are still open then take RESET.
+
 Configuration buses
 ~~~~~~~~~~~~~~~~~~~
 

@@ -1058,3 +1058,44 @@ the drain turn.
      - low
      - Corrected in the architecture notes.
      - make model-examples.
+
+Review of soft reset against completion
+---------------------------------------
+
+A case worked through the soft reset rules showed that a job's completion
+entry and its packet could disagree. We now hold that a soft reset discards
+only what belongs to jobs that have not ended, and that a job whose packet
+is complete in its output buffer has ended with the status of that packet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - An UL job of 24 vectors under ``llr_m_tready`` low has its first beat
+       presented, its packet closed and its entry posted OK. A soft reset of
+       its tenant then cleared the egress partition, so ``llr_m`` carried
+       the presented beat and a RESET beat while the entry said OK.
+     - high
+     - The egress counts the unread beats of reported packets and keeps
+       them across the reset, with the beats already read out for them, and
+       the packer writes on behind them. A close reported in the cycle
+       before the reset posts its status in the reset cycle.
+     - ``mtr_io`` unit test (closed packets waiting behind a held beat
+       across a soft reset, closed by the last vector and by a term) and the
+       ``mtr_io`` checker (every reported close leaves as a TLAST beat with
+       its status, and is never lost). Not yet covered at the top level.
+   * - A DL job's TLAST entry is written to the DL FIFO one to three cycles
+       before its tenant's soft reset. The packet left whole on
+       ``dl_ant_m`` while its close report waited in the report queue, and
+       the scheduler, which ignored reports in reset, ended the job RESET.
+     - high
+     - The completion queue holds the tenant's DL entries for eight cycles
+       after ``csr_ten_rst``, and the DL job table posts every close report
+       that arrives in the meantime. Entries still open then take RESET.
+     - the close checker of the scheduler (every report posts its entry
+       with its status), the completion-queue checker and its formal proof.
+       Not yet covered at the top level.

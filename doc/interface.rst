@@ -357,19 +357,31 @@ holds its reset value. In the first cycle after the synchronized release,
 every port accepts transfers: an APB access and a stream beat presented in
 that cycle complete normally.
 
-A tenant soft reset (host page ``TEN_RST``) affects that tenant only. Its
-queued and active jobs end with status RESET (one completion entry each, in
-order), its in-flight results are dropped, its ingress partitions are
-emptied and its EST job in the filter pipeline is cancelled (the bank stays
-not ready). On ``llr_m`` a beat already presented completes, an open packet
-is closed with a RESET terminating beat, and the rest of the tenant's egress
-partition is discarded. Downstream credits survive the soft reset. The
-tenant's configuration, committed and shadow, and its counters and error log
-are kept. The soft reset takes effect in the cycle in which the write to
+A tenant soft reset (host page ``TEN_RST``) affects that tenant only, and
+it discards only what belongs to the tenant's jobs that have not ended. A
+job whose packet is complete in its output buffer has ended, with the status
+its packet carries: an UL packet is complete once its close is reported to
+the scheduler (its last beat is in the tenant's egress partition), a DL
+packet once its TLAST entry is in the DL FIFO. Each complete packet is
+delivered whole, exactly as without the reset, and its completion entry
+keeps its status. The tenant's other queued and active jobs end with
+status RESET (one completion entry each, in order), their in-flight results
+are dropped, its ingress partitions are emptied and its EST job in the
+filter pipeline is cancelled (the bank stays not ready). On ``llr_m`` the
+beats of packets that are not complete are discarded, but a beat already
+presented completes. If that beat is not the last of its packet and the
+packet is not complete, the packet is cut after it by one all-zero beat with
+TLAST and TUSER RESET. On ``dl_ant_m`` the entries already in the DL FIFO
+are sent, and a packet that is not complete but has entries there is cut by
+an all-zero terminating entry. Downstream credits survive the soft reset.
+The tenant's configuration, committed and shadow, and its counters and error
+log are kept. The soft reset takes effect in the cycle in which the write to
 ``TEN_RST`` completes and lasts 16 cycles, while ``TEN_RST`` reads one for
-that tenant. While it
-lasts, the tenant's beats on the input streams are dropped without being
-counted and pushes to its queue are refused with ``VE_DISABLED``.
+that tenant. While it lasts, the tenant's beats on the input streams are
+dropped without being counted and pushes to its queue are refused with
+``VE_DISABLED``. The cycle rules (which packets count as complete, and when
+their entries are written) are given in the soft reset parts of
+:ref:`streams`, of the downlink section and of :ref:`scheduling`.
 
 Requests that meet
 ------------------
@@ -398,6 +410,10 @@ Requests that meet
    * - ``rst_n`` against a presented beat
      - the beat is not accepted (TREADY is low in reset)
    * - soft reset against a beat presented on ``llr_m``
-     - the beat completes, then the packet is closed
+     - the beat completes, then the rest of the packet follows when the
+       packet is complete, or else a RESET beat closes it
+   * - soft reset against complete packets of the tenant in its output
+       buffers
+     - they are delivered whole and their jobs keep their status
    * - completion-queue pop and a completion posted in one cycle
      - the pop returns the old head, the new entry is appended

@@ -205,10 +205,10 @@ terminating entry of a term in cycle c is written in cycle c+1 ahead of any
 vector written in that cycle.
 
 Every close except a soft reset is reported once on ``io_sch_dclosed_*``
-with the tenant, job id and status. The report leaves at the earliest two
-cycles after the vector or term is at the ports, through a report queue of
-four entries, one report per cycle in close order. When a term and a last vector close packets in the
-same cycle, the term's report goes first.
+with the tenant, job id and status. The report leaves two to five cycles
+after the vector or term is at the ports, through a report queue of four
+entries, one report per cycle in close order. When a term and a last vector
+close packets in the same cycle, the term's report goes first.
 
 FIFO room
 ~~~~~~~~~
@@ -229,14 +229,23 @@ and nothing else.
 Tenant soft reset
 ~~~~~~~~~~~~~~~~~
 
-While T is in soft reset, T's vectors, opens and terms are ignored, and no
-close of T is reported, because ``mtr_sched`` ends T's jobs itself. In the
-first cycle of the reset T's open packets are discarded. If the oldest one
-already had vectors in the FIFO, one terminating entry (all-zero vector,
-TLAST, TID = T and the job's TUSER) is written for it within the reset.
-Entries of T already in the FIFO are sent normally, so a reset never
-removes beats from the middle of the stream and never touches another
-tenant's beats.
+A DL job ends when its packet is complete, and its packet is complete once
+its TLAST entry (its last vector, or the terminating entry of a term) is in
+the FIFO. The packet stage sees a soft reset one cycle late. With r the
+first cycle of the reset (``csr_ten_rst`` high), vectors and terms of T at
+the ports up to cycle r - 1 are handled as usual and write their entries up
+to cycle r, and those from cycle r on are ignored, as are opens from cycle r
+on. A packet whose TLAST entry is written in cycle r or earlier is complete.
+Its close is reported as usual, during the reset, and the job ends with the
+reported status.
+
+In cycle r + 1 T's open packets are discarded, and their jobs end with
+RESET. If the oldest one already had vectors in the FIFO, one terminating
+entry (all-zero vector, TLAST, TID = T and the job's TUSER) is written for
+it within the reset. These closes are not reported, because ``mtr_sched``
+ends the jobs itself. Entries of T already in the FIFO are sent normally, so
+a reset never removes beats from the middle of the stream and never touches
+another tenant's beats.
 
 dl_ant_m
 ~~~~~~~~
@@ -267,5 +276,8 @@ Requests that meet
      - the vector is matched against the packets open before
    * - soft reset of T against T's entries already in the FIFO
      - they are sent
+   * - TLAST entry of T written in the first cycle of T's soft reset
+     - the packet is complete, its close is reported and the job ends with
+       its status
    * - ``dl_ant_m_tready`` low on some lanes
      - those lanes hold, the others do not present the next entry

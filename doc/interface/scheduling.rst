@@ -1133,7 +1133,8 @@ Aborts
    * - EST ended with ``flt_sch_est_fault``
      - ``sch_cm_cancel``, entry PARTITION
    * - soft reset
-     - every queued and active job of the tenant ends with RESET
+     - every queued and active job of the tenant that has not ended ends
+       with RESET
 
 A term is sent only for the tenant's oldest open packet, so the term of a
 newer job waits until the older packet is reported closed. An UL job ends
@@ -1143,14 +1144,25 @@ the first abort of a job counts. An EST job ends OK on ``flt_sch_est_done``
 with its id, the bank is marked ready (``sch_cm_ready``) and the entry info
 holds ``flt_sch_est_nfloor``.
 
-On ``csr_ten_rst`` the tenant's descriptor queue is emptied, its EST job is
-cancelled, its UL jobs release their banks, ops of the tenant stop issuing
-at once and a batch chosen but not started is dropped. Every entry of the
-tenant's completion queue reserved and not yet ended takes RESET, so the
-entries keep their order. ``mtr_io`` closes the tenant's open packet itself,
-so no ``sch_io_term`` is sent. While ``csr_ten_in_rst`` is high, reports of
-the tenant from ``mtr_io`` and ``mtr_filt`` are ignored and nothing of the
-tenant activates.
+On ``csr_ten_rst`` in cycle r the tenant's descriptor queue is emptied, its
+EST job is cancelled, its UL jobs release their banks, ops of the tenant
+stop issuing at once and a batch chosen but not started is dropped. A job
+whose packet is complete has already ended with the status of its packet,
+and the soft reset ends every other reserved entry of the tenant's
+completion queue with RESET, in place, so the entries keep their order:
+
+* an UL job whose close ``io_sch_closed`` reports in cycle r - 1 takes the
+  reported status, because its post lands in cycle r;
+* every other open entry that is not a DL job takes RESET in cycle r;
+* a DL entry waits, because ``mtr_io`` still reports the close of a packet
+  whose TLAST entry reached the DL FIFO by cycle r. Such a report arrives
+  by cycle r + 4, and the entry takes the reported status one cycle after
+  it. Every DL entry still open in cycle r + 8 takes RESET in that cycle.
+
+``mtr_io`` closes the tenant's open packets itself, so no ``sch_io_term`` is
+sent. While ``csr_ten_in_rst`` is high, ``io_sch_dclosed`` reports of the
+tenant are posted as above, other reports of the tenant from ``mtr_io`` and
+``mtr_filt`` are ignored, and nothing of the tenant activates.
 
 The skip and term requests and the arbiter see the soft reset one cycle
 late, to keep ``csr_ten_rst`` and ``csr_ten_in_rst`` off the shared
@@ -1230,6 +1242,12 @@ top-level test.
   a time per tenant. While strobes run, an entry is done no later than 64
   ``sym_stb`` after it was reserved (the admission window is 42 strobes and
   an UL deadline at most ``DEADLINE_SPAN`` more).
+* Close reports. Every ``io_sch_closed`` and ``io_sch_dclosed`` report
+  posts its job's entry with the reported status in the next cycle, and
+  every post comes from such a report. No ``io_sch_closed`` report names a
+  tenant in soft reset. A soft reset ends every open entry of the tenant
+  that is not a DL job in its first cycle, and every open entry by cycle
+  r + 8.
 * Charge. The deficit changes only at a ``sym_stb`` (to R_T), by the cost
   of a reserved choice, or by the tile ops of a reserved AUTO batch whose
   record is ADMM, and a charge that falls in the cycle of a ``sym_stb`` is
@@ -1275,6 +1293,11 @@ Requests that meet
      - outcome
    * - ``io_sch_closed`` and the deadline of the same job in one cycle
      - the close wins, no term is sent
+   * - ``io_sch_closed`` of a job in the cycle before ``csr_ten_rst`` of its
+       tenant
+     - the job ends with the reported status
+   * - ``io_sch_dclosed`` of a tenant in soft reset
+     - the DL job ends with the reported status
    * - ``flt_sch_est_done`` and the EST deadline in one cycle
      - the job ends OK
    * - push and ``csr_ten_rst`` of its tenant during the push

@@ -235,8 +235,8 @@ A disabled tenant keeps its egress partition while it is live, and once it
 is no longer counted its pointers return to the partition base after its
 last beat has been read out. Its last packets can therefore still leave
 after its host registers are unlocked, and the host must not give the
-partition to another tenant before they have left (or before a soft reset
-of the tenant).
+partition to another tenant before they have left. A soft reset does not
+remove complete packets.
 
 The room uses a copy of ``egr_size_T`` registered one cycle after
 ``csr_host_egr_size``, which keeps the host page off ``io_sch_egr_room``.
@@ -379,24 +379,46 @@ b_T are settings of the tenant's jobs and not of the host page.
 Tenant soft reset
 ~~~~~~~~~~~~~~~~~
 
-While tenant T is in soft reset (``csr_ten_rst`` or ``csr_ten_in_rst``
-high):
+A soft reset of T discards only what belongs to T's jobs that have not
+ended. An UL job ends when its packet is complete, and its packet is
+complete once ``io_sch_closed`` has reported its close, which happens when
+its last beat is in the egress SRAM. Let r be the first cycle of the reset
+(``csr_ten_rst`` high). A packet whose close is reported in cycle r - 1 or
+earlier is complete, and its job has ended with the reported status. A close
+that would be reported in cycle r or later is never reported, so its packet
+is not complete and ``mtr_sched`` ends its job with RESET.
+
+While T is in soft reset (``csr_ten_rst`` or ``csr_ten_in_rst`` high):
 
 * T's beats on ``ul_ant_s`` and ``lay_s`` are dropped without being counted,
   and T's rings are empty;
 * T's DL packets end as the downlink section states;
-* vectors, opens and terms of T are ignored, and no close of T is reported,
-  because ``mtr_sched`` ends T's jobs itself;
-* T's partial beat, waiting last beats and egress partition are discarded,
-  and ``io_sch_egr_room`` of T returns to ``egr_size_T``;
-* a beat of T already presented on ``llr_m`` stays there until it transfers;
+* vectors, opens and terms of T are ignored, and no close of T is reported;
+* no beat of T is read out of its egress partition;
 * credits are kept.
 
-If the last beat of T presented on ``llr_m`` before the reset was not a TLAST
-beat, T's next beat after the reset is one all-zero beat with TLAST and
-ST_RESET, sent like any beat (it needs a credit). Packets that had not begun
-on ``llr_m`` are discarded whole. No beat of T is presented while T is in
-soft reset other than the one already there.
+In cycle r the complete packets of T are kept and all else of T in the egress
+is discarded: the partial beat, the waiting last beats and every beat of a
+packet that is not complete, in the partition or already read out. Closes
+are reported in packet order, so the complete packets are always T's oldest
+ones, and a complete packet never follows a discarded one. From cycle r + 1
+``io_sch_egr_room`` of T is ``egr_size_T`` less the beats of the kept
+packets that are still in the partition, and T's next packets are written
+behind them.
+
+Kept beats leave on ``llr_m`` in order and unchanged, exactly as without the
+reset. Those already read out (at most five, in the output queue) are
+presented while the reset lasts, and the others are read out after it, with
+the egress share and credits as usual. A beat of T already presented on
+``llr_m`` stays there until it transfers.
+
+When the last beat of T presented on ``llr_m`` up to cycle r was not a TLAST
+beat and its packet is not complete, the packet is cut. T's next beat after
+the reset is then one all-zero beat with TLAST and ST_RESET, sent like any
+beat (it needs a credit), and it goes ahead of T's later packets, also when a
+further soft reset comes before it is sent. When the packet is complete, its
+remaining beats are kept and no RESET beat is sent. Packets that are not
+complete and had not begun on ``llr_m`` are discarded whole.
 
 DL antenna output
 ~~~~~~~~~~~~~~~~~
@@ -435,10 +457,15 @@ Requests that meet in mtr_io
      - one beat per cycle by the egress share, round robin among tenants
        with share left
    * - soft reset against a presented beat of the tenant
-     - the beat completes, then the RESET beat closes the packet if it was
-       not the last
+     - the beat completes, then the rest of its packet follows when the
+       packet is complete, or else the RESET beat closes the packet if the
+       beat was not the last
    * - soft reset against a beat read out but not yet presented
-     - the beat is discarded and its credit is kept
+     - a beat of a complete packet is presented, any other beat is discarded
+       and its credit is kept
+   * - close report of T in the first cycle of T's soft reset
+     - the close is not reported, the packet is discarded and its job ends
+       with RESET
    * - ``rst_n`` low against a presented stream beat
      - not accepted, every TREADY is low and ``llr_m_tvalid`` is low
 

@@ -329,7 +329,8 @@ module mtr_io_egress #(
     for (t = 0; t < TEN; t = t + 1) begin
       kept_any[t] = done_any[t] || (s1_valid && s1_keep && (s1_ten == t[TEN_W-1:0]));
       for (q = 0; q < QUEUE_DEPTH; q = q + 1) begin
-        if (queue_valid[q] && queue_keep[q] && !queue_kill[q] && (queue_ten[q] == t[TEN_W-1:0])) begin
+        if (queue_valid[q] && queue_keep[q] && !queue_kill[q] &&
+            (queue_ten[q] == t[TEN_W-1:0])) begin
           kept_any[t] = 1'b1;
         end
       end
@@ -414,7 +415,8 @@ module mtr_io_egress #(
 
           // closed packets
           if (closed_hot[t]) begin
-            done_beats[t] <= closed_span + {{(CW - 1) {1'b0}}, 1'b1} - {{(CW - 1) {1'b0}}, take_ram[t]};
+            done_beats[t] <= closed_span + {{(CW - 1) {1'b0}}, 1'b1} -
+                {{(CW - 1) {1'b0}}, take_ram[t]};
             done_end[t]   <= ring_next(closed_addr, base[t], size[t]);
           end else if (take_ram[t] && done_any[t]) begin
             done_beats[t] <= done_beats[t] - {{(CW - 1) {1'b0}}, 1'b1};

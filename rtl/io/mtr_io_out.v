@@ -155,9 +155,9 @@ module mtr_io_out #(
       .commit_gap          (commit_gap),
       .commit_tail         (commit_tail),
       .commit_tail_ten     (commit_tail_ten),
-      .closed_hot           (closed_hot),
-      .closed_ten           (closed_ten),
-      .closed_addr          (closed_addr)
+      .closed_hot          (closed_hot),
+      .closed_ten          (closed_ten),
+      .closed_addr         (closed_addr)
   );
 
   // EGRESS AND LLR_M
@@ -185,9 +185,9 @@ module mtr_io_out #(
       .commit_gap     (commit_gap),
       .commit_tail    (commit_tail),
       .commit_tail_ten(commit_tail_ten),
-      .closed_hot      (closed_hot),
-      .closed_ten      (closed_ten),
-      .closed_addr     (closed_addr),
+      .closed_hot     (closed_hot),
+      .closed_ten     (closed_ten),
+      .closed_addr    (closed_addr),
       .io_sch_egr_room(io_sch_egr_room),
       .llr_credit     (llr_credit),
       .llr_m_tdata    (llr_m_tdata),
