@@ -407,7 +407,7 @@ packets that are still in the partition, and T's next packets are written
 behind them.
 
 Kept beats leave on ``llr_m`` in order and unchanged, exactly as without the
-reset. Those already read out (at most five, in the output queue) are
+reset. Those already read out (at most five, in the output queue) can be
 presented while the reset lasts, and the others are read out after it, with
 the egress share and credits as usual. A beat of T already presented on
 ``llr_m`` stays there until it transfers.
