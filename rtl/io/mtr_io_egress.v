@@ -232,7 +232,17 @@ module mtr_io_egress #(
   wire queue_push = s1_valid;
   wire queue_head = (queue_count != {(QUEUE_AW + 1) {1'b0}});
   wire [TEN_W-1:0] head_ten = queue_ten[queue_rd];
-  wire head_kill = queue_kill[queue_rd] || (ten_rst[head_ten] && !queue_keep[queue_rd]);
+  // The keep bit is folded into the decoded head tenant, so the soft reset reaches the output
+  // register through no more gates than the tenant select alone.
+  reg [TEN-1:0] head_killable;
+
+  always @(*) begin
+    for (t = 0; t < TEN; t = t + 1) begin
+      head_killable[t] = (head_ten == t[TEN_W-1:0]) && !queue_keep[queue_rd];
+    end
+  end
+
+  wire head_kill = queue_kill[queue_rd] || (|(ten_rst & head_killable));
   wire queue_pop = queue_head && (head_kill || !out_valid || llr_m_tready);
   wire out_load = queue_pop && !head_kill;
   wire [BANK_W-1:0] head_word = queue_data[queue_rd];

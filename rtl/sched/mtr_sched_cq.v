@@ -116,9 +116,14 @@ module mtr_sched_cq #(
   integer i;
   reg [TAG_JID_W-1:0] offset[0:DEPTH-1];
 
+  reg [DEPTH-1:0] close_c;  // close posts, which land also in the first reset cycle
+  reg [DEPTH-1:0] close_d;
+
   always @* begin
     for (i = 0; i < DEPTH; i = i + 1) begin
-      offset[i] = (i[TAG_JID_W-1:0] - ptr_retire[TAG_JID_W-1:0]) & INDEX_MASK;
+      offset[i]  = (i[TAG_JID_W-1:0] - ptr_retire[TAG_JID_W-1:0]) & INDEX_MASK;
+      close_c[i] = post_c_valid && (post_c_jid == i[TAG_JID_W-1:0]);
+      close_d[i] = post_d_valid && (post_d_jid == i[TAG_JID_W-1:0]);
     end
   end
 
@@ -182,21 +187,30 @@ module mtr_sched_cq #(
           entry_type[i] <= alloc_type;
           entry_info[i] <= {CQ_INFO_W{1'b0}};
           entry_done[i] <= 1'b0;
-        end else if (!entry_done[i]) begin
+        end else if (ten_rst) begin
           // Every reserved entry still open ends with RESET, in place, so the order holds. A close
           // reported before the reset still posts its own status, and a DL entry waits for the
-          // report of a TLAST entry that the reset found in the DL FIFO.
-          if (post_c_valid && (post_c_jid == i[TAG_JID_W-1:0])) begin
-            entry_status[i] <= post_c_status;
-            entry_done[i]   <= 1'b1;
-          end else if (post_d_valid && (post_d_jid == i[TAG_JID_W-1:0])) begin
-            entry_status[i] <= post_d_status;
-            entry_done[i]   <= 1'b1;
-          end else if (ten_rst) begin
-            if (({1'b0, offset[i]} < pending) && (entry_type[i] != JOB_DL)) begin
+          // report of a TLAST entry that the reset found in the DL FIFO. The reset selects last,
+          // so it stays one mux from these registers.
+          if (!entry_done[i]) begin
+            if (close_c[i]) begin
+              entry_status[i] <= post_c_status;
+              entry_done[i]   <= 1'b1;
+            end else if (close_d[i]) begin
+              entry_status[i] <= post_d_status;
+              entry_done[i]   <= 1'b1;
+            end else if (({1'b0, offset[i]} < pending) && (entry_type[i] != JOB_DL)) begin
               entry_status[i] <= ST_RESET;
               entry_done[i]   <= 1'b1;
             end
+          end
+        end else if (!entry_done[i]) begin
+          if (close_c[i]) begin
+            entry_status[i] <= post_c_status;
+            entry_done[i]   <= 1'b1;
+          end else if (close_d[i]) begin
+            entry_status[i] <= post_d_status;
+            entry_done[i]   <= 1'b1;
           end else if (hold_end) begin
             if ({1'b0, offset[i]} < pending) begin
               entry_status[i] <= ST_RESET;
