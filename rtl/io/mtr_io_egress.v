@@ -376,16 +376,16 @@ module mtr_io_egress #(
       reset_close <= {TEN{1'b0}};
       mid_packet  <= {TEN{1'b0}};
       for (t = 0; t < TEN; t = t + 1) begin
-        used[t]   <= {CW{1'b0}};
-        ready[t]  <= {CW{1'b0}};
-        held[t]   <= {CW{1'b0}};
-        gaps[t]   <= 2'd0;
-        rd_ptr[t] <= {CW{1'b0}};
+        used[t]       <= {CW{1'b0}};
+        ready[t]      <= {CW{1'b0}};
+        held[t]       <= {CW{1'b0}};
+        gaps[t]       <= 2'd0;
+        rd_ptr[t]     <= {CW{1'b0}};
         done_beats[t] <= {CW{1'b0}};
-        done_end[t] <= {CW{1'b0}};
-        credit[t] <= {CREDIT_W{1'b0}};
-        share[t]  <= {RATE_W{1'b0}};
-        weight[t] <= {{(RATE_W - 1) {1'b0}}, 1'b1};
+        done_end[t]   <= {CW{1'b0}};
+        credit[t]     <= {CREDIT_W{1'b0}};
+        share[t]      <= {RATE_W{1'b0}};
+        weight[t]     <= {{(RATE_W - 1) {1'b0}}, 1'b1};
       end
     end else begin
       for (t = 0; t < TEN; t = t + 1) begin

@@ -99,8 +99,8 @@ module mtr_io_pack #(
   output reg commit_tail;
   output reg [TEN_W-1:0] commit_tail_ten;
 
-  // CLOSE REPORTS TO THE EGRESS, before the reset gate
-  output wire [TEN-1:0] closed_hot;
+  // CLOSE REPORTS TO THE EGRESS
+  output wire [TEN-1:0] closed_hot;  // before the reset gate
   output wire [TEN_W-1:0] closed_ten;
   output wire [CW-1:0] closed_addr;  // last beat of the packet
 
