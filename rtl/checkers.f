@@ -15,3 +15,4 @@ rtl/checkers/mtr_sched_chk.sv
 rtl/checkers/mtr_sched_arb_chk.sv
 rtl/checkers/mtr_sched_cq_chk.sv
 rtl/checkers/mtr_sched_start_chk.sv
+rtl/checkers/mtr_sched_close_chk.sv
