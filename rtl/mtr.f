@@ -59,6 +59,7 @@ rtl/ldl/mtr_ldl_pivot.v
 rtl/ldl/mtr_ldl_scale.v
 rtl/sched/mtr_sched.v
 rtl/sched/mtr_sched_admit.v
+rtl/sched/mtr_sched_budget.v
 rtl/sched/mtr_sched_cq.v
 rtl/sched/mtr_sched_issue.v
 rtl/sched/mtr_sched_rr.v

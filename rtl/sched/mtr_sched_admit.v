@@ -27,6 +27,7 @@ module mtr_sched_admit #(
     csr_cfg_bundle,
     csr_cfg_kinds,
     csr_cfg_admm_budget,
+    auto_floor,
     csr_cfg_ul_deadline,
     csr_cfg_dl_lead,
     csr_host_sym_cycles,
@@ -42,6 +43,7 @@ module mtr_sched_admit #(
     commit_tag,
     commit_job,
     commit_drain,
+    auto_hold,
     ev_valid,
     ev_tenant,
     ev_code,
@@ -81,6 +83,7 @@ module mtr_sched_admit #(
   input wire [TEN*BUN_W-1:0] csr_cfg_bundle;
   input wire [TEN*KIND_SET_W-1:0] csr_cfg_kinds;
   input wire [TEN*GROUP_W-1:0] csr_cfg_admm_budget;
+  input wire [TEN*GROUP_W-1:0] auto_floor;  // least ADMM budget of an AUTO UL job
   input wire [TEN*CYC_W-1:0] csr_cfg_ul_deadline;
   input wire [TEN*CYC_W-1:0] csr_cfg_dl_lead;
   input wire [CYC_W-1:0] csr_host_sym_cycles;
@@ -102,6 +105,7 @@ module mtr_sched_admit #(
   output reg [D0_TAG_W-1:0] commit_tag;
   output reg [JOB_W-1:0] commit_job;  // queue entry fields below the type and job id
   output reg [CYC_W-1:0] commit_drain;  // drain term of the job, for the bound checker
+  output reg [TEN-1:0] auto_hold;  // an AUTO UL push of the tenant was in admission last cycle
 
   // REFUSAL EVENT
   output reg ev_valid;
@@ -197,6 +201,7 @@ module mtr_sched_admit #(
   reg [SYM_W-1:0] s1_cur_sym;
   reg [IDX_W-1:0] s1_cur_idx;
   reg [GROUP_W-1:0] s1_budget;
+  reg [GROUP_W-1:0] s1_floor;
   reg [PRB_W-1:0] s1_nprb;
   reg [1:0] s1_bundle;
   reg [KIND_SET_W-1:0] s1_kinds;
@@ -228,6 +233,10 @@ module mtr_sched_admit #(
   wire is_ul = (d_type == JOB_UL);
   wire is_dl = (d_type == JOB_DL);
   wire admm_kind = (d_kind == KIND_ADMM) || (d_kind == KIND_AUTO);
+
+  // An AUTO UL job is costed with b*, the larger of its own budget and the floor of its tenant.
+  wire auto_ul = is_ul && (d_kind == KIND_AUTO);
+  wire [GROUP_W-1:0] s1_bstar = (auto_ul && (s1_floor > s1_budget)) ? s1_floor : s1_budget;
 
   wire ve_type = (d_type == 2'd3);
   wire ve_prb = (d_nprb == 9'd0) || (prb_end > {1'b0, t_nprb});
@@ -563,6 +572,7 @@ module mtr_sched_admit #(
       s1_cur_sym  <= time_sym;
       s1_cur_idx  <= time_idx;
       s1_budget   <= csr_cfg_admm_budget[push_tenant*GROUP_W+:GROUP_W];
+      s1_floor    <= auto_floor[push_tenant*GROUP_W+:GROUP_W];
       s1_nprb     <= csr_cfg_nprb[push_tenant*PRB_W+:PRB_W];
       s1_bundle   <= csr_cfg_bundle[push_tenant*BUN_W+:BUN_W];
       s1_kinds    <= csr_cfg_kinds[push_tenant*KIND_SET_W+:KIND_SET_W];
@@ -586,7 +596,7 @@ module mtr_sched_admit #(
     s2_bundle <= t_bundle;
     s2_slot_start <= slot_start;
     s2_lead_whole <= lead_whole;
-    s2_budget <= s1_budget;
+    s2_budget <= s1_bstar;
 
     s3_ten <= s2_ten;
     s3_code <= s2_code;
@@ -696,6 +706,35 @@ module mtr_sched_admit #(
     s5_budget
   };
 
+  // AUTO UL PUSHES IN ADMISSION
+  // From the push cycle to the commit, so the EST activation of the tenant waits for the queue
+  // entry of a job whose b* was taken before it.
+  wire push_auto_ul = (push_desc[D0_TYPE_LSB+:D0_TYPE_W] == JOB_UL) &&
+      (push_desc[2*DESC_WORD_W+D2_KIND_LSB+:D2_KIND_W] == KIND_AUTO);
+  reg commit_auto_ul;
+  reg [TEN-1:0] auto_flight;
+  integer f;
+
+  always @* begin
+    for (f = 0; f < TEN; f = f + 1) begin
+      auto_flight[f] = (push_valid && push_auto_ul && (push_tenant == f[TEN_W-1:0])) ||
+          (s1_valid && auto_ul && (s1_ten == f[TEN_W-1:0])) ||
+          (s2_valid && (s2_type == JOB_UL) && (s2_kind == KIND_AUTO) && (s2_ten == f[TEN_W-1:0])) ||
+          (s3_valid && (s3_type == JOB_UL) && (s3_kind == KIND_AUTO) && (s3_ten == f[TEN_W-1:0])) ||
+          (s4_valid && (s4_type == JOB_UL) && (s4_kind == KIND_AUTO) && (s4_ten == f[TEN_W-1:0])) ||
+          (s5_valid && (s5_type == JOB_UL) && (s5_kind == KIND_AUTO) && (s5_ten == f[TEN_W-1:0])) ||
+          (commit_valid && commit_auto_ul && (commit_tenant == f[TEN_W-1:0]));
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      auto_hold <= {TEN{1'b0}};
+    end else begin
+      auto_hold <= auto_flight;
+    end
+  end
+
   // RESULT
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -723,6 +762,7 @@ module mtr_sched_admit #(
     commit_tag    <= s5_tag;
     commit_job    <= s5_job;
     commit_drain  <= s5_drain;
+    commit_auto_ul <= (s5_type == JOB_UL) && (s5_kind == KIND_AUTO);
     ev_tenant     <= s5_ten;
     ev_result     <= s5_result;
     ev_tag        <= s5_tag;

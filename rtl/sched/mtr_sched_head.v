@@ -45,6 +45,8 @@ module mtr_sched_head #(
     est_slot,
     est_ngroups,
     est_budget,
+    est_hold,
+    est_effective,
     est_layers,
     est_mask,
     est_kind,
@@ -151,6 +153,8 @@ module mtr_sched_head #(
   output reg [SLOT_W-1:0] est_slot;
   output reg [GROUP_W-1:0] est_ngroups;
   output reg [GROUP_W-1:0] est_budget;
+  input wire est_hold;  // an AUTO EST job waits for an AUTO UL push of the tenant
+  input wire [GROUP_W-1:0] est_effective;  // ADMM budget of the EST job granted last
   output reg [D2_LAY_W-1:0] est_layers;
   output reg [D2_MASK_W-1:0] est_mask;
   output reg [1:0] est_kind;
@@ -225,7 +229,9 @@ module mtr_sched_head #(
   wire [ITER_W-1:0] head_iter;
   wire [1:0] head_bundle;
   wire [GROUP_W-1:0] head_ngroups;
+  /* verilator lint_off UNUSEDSIGNAL */  // the EST budget comes from the budget block
   wire [GROUP_W-1:0] head_budget;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [CYC_W-1:0] head_deadline;
   wire [CYC_W-1:0] head_lead;
 
@@ -325,7 +331,8 @@ module mtr_sched_head #(
   reg head_seen;  // flags below were computed from this head
   wire head_idle = head_valid && head_seen && !busy && !act_gnt && (settle == 2'd0) && !in_reset;
   wire head_abort = head_idle && head_late;
-  wire want_est = (head_type == JOB_EST) && !est_act && !note_req;
+  wire want_est = (head_type == JOB_EST) && !est_act && !note_req &&
+      !(est_hold && (head_kind == KIND_AUTO));
   wire       want_ul = (head_type == JOB_UL) && head_bind && table_free &&
       !est_slot_hold && !note_req && (egr_room != {ROOM_W{1'b0}});
 
@@ -454,7 +461,7 @@ module mtr_sched_head #(
     if (a3_est_ok) begin
       est_slot    <= head_slot;
       est_ngroups <= head_ngroups;
-      est_budget  <= head_budget;
+      est_budget  <= est_effective;
       est_layers  <= head_layers;
       est_mask    <= head_mask;
       est_kind    <= head_kind;

@@ -209,6 +209,7 @@ module mtr_sched_jobs #(
 
   localparam JOB_W = QE_W - D0_TYPE_W - TAG_JID_W;  // entry below the type and job id
   localparam JOB_INFO_W = D0_TYPE_W + TAG_JID_W;  // type and job id of an aborted job
+  localparam QF_KIND = 2 * GROUP_W + BUN_W + ITER_W + D2_MOD_W;  // kind above the budget fields
 
   input wire clk;
   input wire rst_n;
@@ -443,6 +444,8 @@ module mtr_sched_jobs #(
   wire [1:0] commit_type;
   wire [D0_TAG_W-1:0] commit_tag;
   wire [JOB_W-1:0] commit_job;
+  wire [TEN*GROUP_W-1:0] auto_floor;
+  wire [TEN-1:0] auto_hold;
   wire push_ev_valid;
   wire [TEN_W-1:0] push_ev_tenant;
   wire [LOG_CODE_W-1:0] push_ev_code;
@@ -476,6 +479,7 @@ module mtr_sched_jobs #(
       .csr_cfg_bundle     (csr_cfg_bundle),
       .csr_cfg_kinds      (csr_cfg_kinds),
       .csr_cfg_admm_budget(csr_cfg_admm_budget),
+      .auto_floor         (auto_floor),
       .csr_cfg_ul_deadline(csr_cfg_ul_deadline),
       .csr_cfg_dl_lead    (csr_cfg_dl_lead),
       .csr_host_sym_cycles(csr_host_sym_cycles),
@@ -491,6 +495,7 @@ module mtr_sched_jobs #(
       .commit_tag         (commit_tag),
       .commit_job         (commit_job),
       .commit_drain       (admit_term),
+      .auto_hold          (auto_hold),
       .ev_valid           (push_ev_valid),
       .ev_tenant          (push_ev_tenant),
       .ev_code            (push_ev_code),
@@ -604,6 +609,39 @@ module mtr_sched_jobs #(
           .count    (queue_fill)
       );
 
+      // AUTO BUDGETS
+      wire est_hold;
+      wire [GROUP_W-1:0] est_budget;
+
+      mtr_sched_budget #(
+          .ANT        (ANT),
+          .LAY        (LAY),
+          .TEN        (TEN),
+          .QUEUE_DEPTH(QUEUE_DEPTH)
+      ) u_budget (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .ten_rst    (csr_ten_rst[t]),
+          .push       (push),
+          .push_type  (commit_type),
+          .push_kind  (commit_job[QF_KIND+:D2_KIND_W]),
+          .push_budget(commit_job[GROUP_W-1:0]),
+          .pop        (head_valid[t] && head_pop[t]),
+          .auto_hold  (auto_hold[t]),
+          .act_gnt    (act_gnt[t]),
+          .act_est    (act_est[t]),
+          .head_kind  (head_data[t*QE_W+QF_KIND+:D2_KIND_W]),
+          .head_budget(head_data[t*QE_W+:GROUP_W]),
+          .claim_ok   (cm_sch_claim_ok),
+          .claim_bank (cm_sch_claim_bank),
+          .note_gnt   (note_gnt[t]),
+          .note_cancel(note_cancel[t]),
+          .note_bank  (note_bank[t]),
+          .floor      (auto_floor[t*GROUP_W+:GROUP_W]),
+          .est_hold   (est_hold),
+          .est_budget (est_budget)
+      );
+
       mtr_sched_cq #(
           .ANT  (ANT),
           .LAY  (LAY),
@@ -688,6 +726,8 @@ module mtr_sched_jobs #(
           .est_slot(sch_gr_est_slot[t*SLOT_W+:SLOT_W]),
           .est_ngroups(sch_gr_est_ngroups[t*GROUP_W+:GROUP_W]),
           .est_budget(sch_gr_est_budget[t*GROUP_W+:GROUP_W]),
+          .est_hold(est_hold),
+          .est_effective(est_budget),
           .est_layers(est_layers_full[t*D2_LAY_W+:D2_LAY_W]),
           .est_mask(sch_gr_est_mask[t*D2_MASK_W+:D2_MASK_W]),
           .est_kind(sch_gr_est_kind[t*D2_KIND_W+:D2_KIND_W]),

@@ -44,6 +44,8 @@ module mtr_sched_ten #(
     est_slot,
     est_ngroups,
     est_budget,
+    est_hold,
+    est_effective,
     est_layers,
     est_mask,
     est_kind,
@@ -224,6 +226,8 @@ module mtr_sched_ten #(
   output wire [SLOT_W-1:0] est_slot;
   output wire [GROUP_W-1:0] est_ngroups;
   output wire [GROUP_W-1:0] est_budget;
+  input wire est_hold;
+  input wire [GROUP_W-1:0] est_effective;
   output wire [D2_LAY_W-1:0] est_layers;
   output wire [D2_MASK_W-1:0] est_mask;
   output wire [1:0] est_kind;
@@ -444,6 +448,8 @@ module mtr_sched_ten #(
       .est_slot       (est_slot),
       .est_ngroups    (est_ngroups),
       .est_budget     (est_budget),
+      .est_hold       (est_hold),
+      .est_effective  (est_effective),
       .est_layers     (est_layers),
       .est_mask       (est_mask),
       .est_kind       (est_kind),
