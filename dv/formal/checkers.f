@@ -6,3 +6,4 @@ dv/formal/mtr_sched_cq_order_chk.sv
 dv/formal/mtr_sched_arb_order_chk.sv
 dv/formal/mtr_sched_own_chk.sv
 dv/formal/mtr_sched_item_chk.sv
+dv/formal/mtr_sched_budget_chk.sv

@@ -13,7 +13,7 @@ deep_est: depth 24
 deep_ops: mode bmc
 deep_ops: depth 48
 cover_est: mode cover
-cover_est: depth 24
+cover_est: depth 32
 cover_ops: mode cover
 cover_ops: depth 48
 cover_ops: skip 30
@@ -24,10 +24,10 @@ cover_ops: vcd off
 smtbmc yices
 
 [script]
-bmc: read_slang -D FORMAL -f rtl/mtr.f dv/formal/mtr_sched_cq_order_chk.sv dv/formal/mtr_sched_arb_order_chk.sv dv/formal/mtr_sched_own_chk.sv dv/formal/mtr_sched_item_chk.sv dv/formal/mtr_sched_env.sv --top mtr_sched -G ANT=8 -G LAY=4 -G TEN=2 -G QUEUE_DEPTH=4 -G CQ_DEPTH=4 -G SYMS=2
-deep_est: read_slang -D FORMAL -f rtl/mtr.f dv/formal/mtr_sched_cq_order_chk.sv dv/formal/mtr_sched_arb_order_chk.sv dv/formal/mtr_sched_own_chk.sv dv/formal/mtr_sched_item_chk.sv dv/formal/mtr_sched_env.sv dv/formal/mtr_sched_script.sv dv/formal/mtr_sched_fv.sv --top mtr_sched_fv -G QUEUE_DEPTH=2 -G CQ_DEPTH=2 -G SYMS=2 -G FLOW=0
-deep_ops: read_slang -D FORMAL -f rtl/mtr.f dv/formal/mtr_sched_cq_order_chk.sv dv/formal/mtr_sched_arb_order_chk.sv dv/formal/mtr_sched_own_chk.sv dv/formal/mtr_sched_item_chk.sv dv/formal/mtr_sched_env.sv dv/formal/mtr_sched_script.sv dv/formal/mtr_sched_fv.sv --top mtr_sched_fv -G QUEUE_DEPTH=2 -G CQ_DEPTH=2 -G SYMS=1 -G FLOW=1
-cover_est: read_slang -D FORMAL -f rtl/mtr.f dv/formal/mtr_sched_cover.sv dv/formal/mtr_sched_env.sv dv/formal/mtr_sched_script.sv dv/formal/mtr_sched_fv.sv --top mtr_sched_fv -G QUEUE_DEPTH=2 -G CQ_DEPTH=2 -G SYMS=2 -G FLOW=0
+bmc: read_slang -D FORMAL -f rtl/mtr.f dv/formal/mtr_sched_cq_order_chk.sv dv/formal/mtr_sched_arb_order_chk.sv dv/formal/mtr_sched_own_chk.sv dv/formal/mtr_sched_budget_chk.sv dv/formal/mtr_sched_item_chk.sv dv/formal/mtr_sched_env.sv --top mtr_sched -G ANT=8 -G LAY=4 -G TEN=2 -G QUEUE_DEPTH=4 -G CQ_DEPTH=4 -G SYMS=2
+deep_est: read_slang -D FORMAL -f rtl/mtr.f dv/formal/mtr_sched_cq_order_chk.sv dv/formal/mtr_sched_arb_order_chk.sv dv/formal/mtr_sched_own_chk.sv dv/formal/mtr_sched_budget_chk.sv dv/formal/mtr_sched_item_chk.sv dv/formal/mtr_sched_env.sv dv/formal/mtr_sched_script.sv dv/formal/mtr_sched_fv.sv --top mtr_sched_fv -G QUEUE_DEPTH=2 -G CQ_DEPTH=2 -G SYMS=2 -G FLOW=0
+deep_ops: read_slang -D FORMAL -f rtl/mtr.f dv/formal/mtr_sched_cq_order_chk.sv dv/formal/mtr_sched_arb_order_chk.sv dv/formal/mtr_sched_own_chk.sv dv/formal/mtr_sched_budget_chk.sv dv/formal/mtr_sched_item_chk.sv dv/formal/mtr_sched_env.sv dv/formal/mtr_sched_script.sv dv/formal/mtr_sched_fv.sv --top mtr_sched_fv -G QUEUE_DEPTH=2 -G CQ_DEPTH=2 -G SYMS=1 -G FLOW=1
+cover_est: read_slang -D FORMAL -f rtl/mtr.f dv/formal/mtr_sched_cover.sv dv/formal/mtr_sched_budget_chk.sv dv/formal/mtr_sched_env.sv dv/formal/mtr_sched_script.sv dv/formal/mtr_sched_fv.sv --top mtr_sched_fv -G QUEUE_DEPTH=2 -G CQ_DEPTH=2 -G SYMS=2 -G FLOW=0
 cover_ops: read_slang -D FORMAL -f rtl/mtr.f dv/formal/mtr_sched_cover.sv dv/formal/mtr_sched_env.sv dv/formal/mtr_sched_script.sv dv/formal/mtr_sched_fv.sv --top mtr_sched_fv -G QUEUE_DEPTH=2 -G CQ_DEPTH=2 -G SYMS=1 -G FLOW=1 -G PIN=1
 bmc: prep -top mtr_sched
 deep_est: prep -top mtr_sched_fv

@@ -92,7 +92,8 @@ module mtr_sched_env #(
   end
 
   // CONFIGURATION HELD
-  // The host and tenant settings are free but do not change after reset.
+  // The host and tenant settings are free but do not change after reset. The ADMM budget is left
+  // out and may change in any cycle, as a commit at a strobe can.
   reg [CFG_W-1:0] config_q;
   always @(posedge clk) config_q <= config_bus;
   always @* if (!init) assume (config_bus == config_q);
@@ -288,7 +289,7 @@ bind mtr_sched mtr_sched_env #(
     .TEN  (TEN),
     .TEN_W(TEN_W),
     .SYMS (SYMS),
-    .CFG_W(TEN * (3 * CYC_W + 2 * GROUP_W + 2 * CM_W + ROOM_W + PRB_W + BUN_W + KIND_SET_W) + CYC_W),
+    .CFG_W(TEN * (3 * CYC_W + GROUP_W + 2 * CM_W + ROOM_W + PRB_W + BUN_W + KIND_SET_W) + CYC_W),
     .BATCH_W(BATCH_W)
 ) u_mtr_sched_env (
     .clk                 (clk),
@@ -306,8 +307,7 @@ bind mtr_sched mtr_sched_env #(
       csr_cfg_bundle,
       csr_cfg_kinds,
       csr_cfg_ul_deadline,
-      csr_cfg_dl_lead,
-      csr_cfg_admm_budget
+      csr_cfg_dl_lead
     }),
     .sch_ap_op_valid     (sch_ap_op_valid),
     .sch_ap_op_meta      (sch_ap_op_meta),

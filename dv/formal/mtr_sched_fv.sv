@@ -19,6 +19,7 @@ module mtr_sched_fv #(
     push_kind,
     push_mod,
     push_tag,
+    budget,
     cq_pop,
     bind_kind,
     pf_kind,
@@ -58,6 +59,7 @@ module mtr_sched_fv #(
   input wire [1:0] push_kind;
   input wire [1:0] push_mod;
   input wire [D0_TAG_W-1:0] push_tag;
+  input wire [1:0] budget;  // ADMM budget, committed in any cycle
   input wire cq_pop;  // tenant 0
   input wire [1:0] bind_kind;
   input wire [1:0] pf_kind;
@@ -73,7 +75,8 @@ module mtr_sched_fv #(
   input wire [ST_CODE_W-1:0] dclosed_status;
 
   // SETTINGS
-  // Wide partitions and budgets, a quantum of 31 cycles, a DL lead of a whole symbol and no soft reset.
+  // Wide partitions and filter budgets, a quantum of 31 cycles, a DL lead of a whole symbol and no
+  // soft reset. The ADMM budget moves freely between 0 and 3.
   wire [TEN-1:0] csr_ten_en = {TEN{1'b1}};
   wire [TEN-1:0] csr_ten_rst = {TEN{1'b0}};
   wire [TEN-1:0] csr_ten_in_rst = {TEN{1'b0}};
@@ -88,7 +91,7 @@ module mtr_sched_fv #(
   wire [TEN*KIND_SET_W-1:0] csr_cfg_kinds = {TEN{4'hf}};
   wire [TEN*CYC_W-1:0] csr_cfg_ul_deadline = {TEN{16'hffff}};
   wire [TEN*CYC_W-1:0] csr_cfg_dl_lead = {TEN{16'd16}};
-  wire [TEN*GROUP_W-1:0] csr_cfg_admm_budget = {TEN{8'd1}};
+  wire [TEN*GROUP_W-1:0] csr_cfg_admm_budget = {TEN{{6'd0, budget}}};
 
   genvar t;
   generate

@@ -66,15 +66,6 @@ module mtr_sched_chk #(
     sch_gr_est_act,
     sch_gr_est_jid,
     sch_gr_est_budget,
-    sch_gr_est_kind,
-    sch_gr_est_bank,
-    sch_cm_bind_valid,
-    sch_cm_bind_tenant,
-    cm_sch_bind_ok,
-    cm_sch_bind_bank,
-    cm_sch_bind_kind,
-    bind_type,
-    bind_fields,
     cand_drain,
     cand_cost,
     drain_jid,
@@ -160,15 +151,6 @@ module mtr_sched_chk #(
   input wire [TEN-1:0] sch_gr_est_act;
   input wire [TEN*TAG_JID_W-1:0] sch_gr_est_jid;
   input wire [TEN*GROUP_W-1:0] sch_gr_est_budget;
-  input wire [TEN*D2_KIND_W-1:0] sch_gr_est_kind;
-  input wire [TEN-1:0] sch_gr_est_bank;
-  input wire sch_cm_bind_valid;
-  input wire [TEN_W-1:0] sch_cm_bind_tenant;
-  input wire cm_sch_bind_ok;
-  input wire cm_sch_bind_bank;
-  input wire [1:0] cm_sch_bind_kind;
-  input wire [1:0] bind_type;  // type of the queue entry that binds
-  input wire [31:0] bind_fields;  // low fields of that entry, the ADMM budget lowest
   input wire [TEN-1:0] cand_drain;
   input wire [TEN*CYC_W-1:0] cand_cost;
   input wire [TEN*TAG_JID_W-1:0] drain_jid;
@@ -980,34 +962,6 @@ module mtr_sched_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       (chosen && pick_drain) |-> ((choice_cost == pick_len) && (pick_len >= 1) && (pick_len <= BATCH_MAX)));
 
-  // AUTO BANK COVERED
-  // An AUTO UL job was costed with a budget of at least the effective budget of the AUTO bank
-  // it binds, whatever budget was committed between the two pushes. The bank's budget is the
-  // one its EST job showed the filter build.
-  localparam BF_KIND = 2 * GROUP_W + 2 + 4 + 2;  // above budget, groups, bundle, iter and mod
-  wire [GROUP_W-1:0] bind_budget = bind_fields[GROUP_W-1:0];
-  wire bind_auto_ul = (bind_type == JOB_UL) && (bind_fields[BF_KIND+:2] == KIND_AUTO);
-  genvar gb;
-  generate
-    for (gb = 0; gb < TEN; gb = gb + 1) begin : g_bank_budget
-      reg [GROUP_W-1:0] bank_effective[0:1];
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          bank_effective[0] <= {GROUP_W{1'b0}};
-          bank_effective[1] <= {GROUP_W{1'b0}};
-        end else if (sch_gr_est_act[gb]) begin
-          bank_effective[sch_gr_est_bank[gb]] <= (sch_gr_est_kind[gb*D2_KIND_W+:D2_KIND_W] == KIND_AUTO) ?
-              sch_gr_est_budget[gb*GROUP_W+:GROUP_W] : {GROUP_W{1'b0}};
-        end
-      end
-      a_auto_bank_covered :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          (sch_cm_bind_valid && (sch_cm_bind_tenant == gb) && cm_sch_bind_ok &&
-          (cm_sch_bind_kind == KIND_AUTO) && bind_auto_ul) |->
-          (bind_budget >= bank_effective[cm_sch_bind_bank]));
-    end
-  endgenerate
-
   // DRAIN COUNTED
   // The drain cycles charged to a job, egress turns aside, never exceed the drain term of its
   // admission. The job is the one of the draining slot named with the offer.
@@ -1108,15 +1062,6 @@ bind mtr_sched mtr_sched_chk #(
     .sch_gr_est_act      (sch_gr_est_act),
     .sch_gr_est_jid      (sch_gr_est_jid),
     .sch_gr_est_budget   (sch_gr_est_budget),
-    .sch_gr_est_kind     (sch_gr_est_kind),
-    .sch_gr_est_bank     (sch_gr_est_bank),
-    .sch_cm_bind_valid   (sch_cm_bind_valid),
-    .sch_cm_bind_tenant  (sch_cm_bind_tenant),
-    .cm_sch_bind_ok      (cm_sch_bind_ok),
-    .cm_sch_bind_bank    (cm_sch_bind_bank),
-    .cm_sch_bind_kind    (cm_sch_bind_kind),
-    .bind_type           (u_req.act_entry[QE_W-1-:2]),
-    .bind_fields         (u_req.act_entry[31:0]),
     .cand_drain          (cand_drain),
     .cand_cost           (cand_cost),
     .drain_jid           (drain_jid),

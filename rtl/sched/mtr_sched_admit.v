@@ -715,6 +715,10 @@ module mtr_sched_admit #(
   reg [TEN-1:0] auto_flight;
   integer f;
 
+  always @(posedge clk) begin
+    commit_auto_ul <= (s5_type == JOB_UL) && (s5_kind == KIND_AUTO);
+  end
+
   always @* begin
     for (f = 0; f < TEN; f = f + 1) begin
       auto_flight[f] = (push_valid && push_auto_ul && (push_tenant == f[TEN_W-1:0])) ||
@@ -762,7 +766,6 @@ module mtr_sched_admit #(
     commit_tag    <= s5_tag;
     commit_job    <= s5_job;
     commit_drain  <= s5_drain;
-    commit_auto_ul <= (s5_type == JOB_UL) && (s5_kind == KIND_AUTO);
     ev_tenant     <= s5_ten;
     ev_result     <= s5_result;
     ev_tag        <= s5_tag;

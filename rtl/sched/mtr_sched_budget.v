@@ -183,7 +183,7 @@ module mtr_sched_budget #(
   // EFFECTIVE BUDGET OF THE HEAD
   // Taken one cycle before the grant, from the bounds that the activation request saw, because
   // the hold below covers exactly that cycle.
-  reg [GROUP_W-1:0] head_effective;
+  reg  [GROUP_W-1:0] head_effective;
   wire [GROUP_W-1:0] head_capped = (ul_least < head_budget) ? ul_least : head_budget;
 
   always @(posedge clk) begin
