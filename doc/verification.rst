@@ -2079,7 +2079,8 @@ contracts of the neighbouring units:
   no-idle choice that ``arb`` proves, so any ready tenant may be chosen.
 * ``mtr_sched``: one push in flight, the soft reset as ``mtr_csr``
   drives it (pulse and ``csr_ten_in_rst`` together, 16 cycles, no pulse
-  during it), host and tenant settings held after reset, the strobes
+  during it), host and tenant settings held after reset except the ADMM
+  budget, which may change in any cycle, the strobes
   above, bank answers only to requests, the prefetch timing above, an
   ADMM slot busy only from the cycle after its start and tile ops only
   while a slot is busy, a drain count (``adm_sch_drain_cnt``) that is zero
@@ -2096,9 +2097,10 @@ harness ties to constants the inputs that a scenario module used to fix by
 assumption, so Yosys folds them before the solver sees the model. That is
 what lets these runs reach the array:
 
-* settings held from reset (wide partitions and budgets, reservations of
-  1,000 cycles and so quanta of 31, a DL lead of a whole symbol), both
-  tenants enabled, no soft reset;
+* settings held from reset (wide partitions and filter budgets,
+  reservations of 1,000 cycles and so quanta of 31, a DL lead of a whole
+  symbol), both tenants enabled, no soft reset, and an ADMM budget free
+  between 0 and 3 in every cycle;
 * only tenant 0 pushes, one-PRB jobs for slot 1, symbol 0, on the first
   antenna group with one layer and one iteration (type, kind, modulation
   and tag free);
@@ -2134,7 +2136,9 @@ builds beside it (load average 9 to 16), and the times vary with that
 load. The run on the drain-turn RTL (``make formal NUM=2 FORMAL_JOBS=2``)
 took 10.5 minutes of wall time and its tasks 16.3 minutes in all. An
 earlier run without the invariants of ``mtr_sched_item_chk`` left
-``mtr_sched_issue/gap`` undecided at 600 s.
+``mtr_sched_issue/gap`` undecided at 600 s. The rows of ``mtr_sched/bmc``,
+``deep_est``, ``deep_ops`` and ``cover_est`` show a later run of those
+tasks alone, two at a time, with ``mtr_sched_budget_chk`` bound.
 
 .. list-table::
    :header-rows: 1
@@ -2279,32 +2283,35 @@ earlier run without the invariants of ``mtr_sched_item_chk`` left
      - the completion-queue contract on both queues (so every admitted job
        gets exactly one entry, in order), the issue checker, an ADMM batch
        never started on a busy slot, bank references released only by
-       their holder and at most four per tenant
-     - 68
+       their holder and at most four per tenant, every AUTO bank that an
+       AUTO UL job binds built with at most the job's b*, and every AUTO EST
+       job's effective budget within its own budget
+     - 109
      - ``mtr_sched_cq_order_chk``, ``mtr_sched_arb_order_chk``,
-       ``mtr_sched_own_chk``, ``mtr_sched_chk``
+       ``mtr_sched_own_chk``, ``mtr_sched_budget_chk``, ``mtr_sched_chk``
    * - ``mtr_sched/deep_est``
      - harness, EST flow, queues of 2, ``SYMS=2``
      - BMC, 24
      - the same properties as ``mtr_sched/bmc`` on the traces of the EST
        flow
-     - 26
+     - 53
      - as above
    * - ``mtr_sched/deep_ops``
      - harness, ops flow, queues of 2, ``SYMS=1``
      - BMC, 48
      - the same properties through the first job's ops and its completion,
        with a second job pushed beside it
-     - 105
+     - 140
      - as above
    * - ``mtr_sched/cover_est``
      - as ``deep_est``
-     - cover, 24
+     - cover, 32
      - an admission (step 9), an aborted completion (step 14), UL and DL
-       binds with their packets opened (step 16) and an OK completion of an
-       EST job at the head of the queue (step 19)
-     - 13
-     - ``mtr_sched_chk`` (completion accounting)
+       binds with their packets opened (step 16), an OK completion of an
+       EST job at the head of the queue (step 19) and an AUTO UL job binding
+       an AUTO bank built with a budget above zero (step 26)
+     - 25
+     - ``mtr_sched_chk`` (completion accounting), ``mtr_sched_budget_chk``
    * - ``mtr_sched/cover_ops``
      - as ``deep_ops``, pinned job
      - cover, 48 (checked from step 30)

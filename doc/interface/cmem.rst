@@ -299,6 +299,7 @@ ADMM and AUTO banks have a side area after their records, at bank start +
 side area + ``SIDE_WORDS`` x s and holds the full A^-1 matrix of one group as
 ``LAY`` x ``LAY`` 12-bit complex entries, entry (i, j) at index n = i x
 ``LAY`` + j in bits [24n +: 24]. An ADMM bank has one slot per group (slot g
-for group g), an AUTO bank as many as the tenant's ADMM budget, assigned in
-group order to the groups that choose ADMM. The slot contents and the header
+for group g), an AUTO bank min(G, b) for the own ADMM budget b of its EST job,
+of which the groups that choose ADMM take the first ones in group order, at
+most the job's effective budget (see the scheduling section). The slot contents and the header
 fields of an ADMM record are defined in the ADMM detection section.

@@ -252,7 +252,7 @@ passes them on unchanged.
      - ``csr_cfg_auto_thr`` of the job
    * - admm_budget
      - 8
-     - ``sch_gr_est_budget`` of the job, the budget at its push
+     - ``sch_gr_est_budget`` of the job, its effective ADMM budget
 
 LDL and inversion
 ~~~~~~~~~~~~~~~~~

@@ -300,7 +300,7 @@ datapath.
      - CFG_ADMM_BUDGET
      - RW
      - 0
-     - [7:0] ADMM groups per bank for AUTO
+     - [7:0] own ADMM budget of the jobs pushed after the commit
    * - 0x024
      - CFG_AUTO_THR
      - RW
@@ -510,7 +510,10 @@ with the group tag (see the filter build section).
      - push of the descriptor (validation, cost, bundle of the job)
    * - ``CFG_ADMM_BUDGET``
      - ``mtr_sched``
-     - push of the descriptor (cost, side area and AUTO choice of the job)
+     - push of the descriptor (own budget of the job: side area of an EST
+       job, and through b* and the effective budget the cost of AUTO UL
+       jobs and the AUTO choice of the bank, see ADMM budgets of AUTO jobs
+       in the scheduling section)
    * - ``CFG_AUTO_THR``
      - ``mtr_filt``
      - EST job start (AUTO choice)

@@ -190,15 +190,18 @@ The admission window uses the slot distance d defined above:
 * DL: as UL, but for d = 0 the symbol must be after the current symbol.
 
 The bundle of a job is ``csr_cfg_bundle`` at push, B = 2 << code PRBs, and
-it is kept with the descriptor. The ADMM budget of a job is
-``csr_cfg_admm_budget`` as committed in the cycle of its push. It is kept
-with the descriptor too, and the cost, the side area and the filter build
-of an AUTO job all use this one value.
+it is kept with the descriptor. The own budget of a job is
+``csr_cfg_admm_budget`` as committed in the cycle of its push. An EST job
+sizes its side area with it. An AUTO UL job is costed with b*, and an AUTO
+EST job builds its bank with its effective budget, both defined in the
+section on ADMM budgets below. Both are at least as large as needed for the
+banks that the job can meet, whatever budget is committed between two
+pushes.
 
 Groups lie on the carrier's bundle grid: group g holds PRBs g B to
 g B + B - 1. A job with PRBs p0 to p1 covers groups p0 / B to p1 / B
 (shifts), G groups in all. The bank size of an EST job in cmem words is
-G x REC_WORDS, plus G x ceil(3 LAY / 8) for ADMM, plus min(G, budget) x
+G x REC_WORDS, plus G x ceil(3 LAY / 8) for ADMM, plus min(G, own budget) x
 ceil(3 LAY / 8) for AUTO. It must not exceed (limit - base) / 2 of the
 tenant's partition.
 
@@ -230,8 +233,8 @@ or more runs back to back with the next one.
 
 An UL or DL job costs the sum of max(v, SPAN) over its batches, plus
 12 K N / ``TILES`` for ADMM (N the PRB count of the job) and
-12 K B min(G, budget) / ``TILES`` for AUTO (B the bundle size in PRBs,
-budget the job's ADMM budget), plus the drain term E of the job. The AUTO
+12 K B min(G, b*) / ``TILES`` for AUTO (B the bundle size in PRBs,
+b* the job's ADMM budget below), plus the drain term E of the job. The AUTO
 term bounds the tile ops of whichever groups turn out ADMM.
 
 The drain term counts the drain turns (see drain turns) that the job's
@@ -249,7 +252,7 @@ batches in issue order.
      - the sum of the two largest v_i (v_1 when n = 1), plus v_i for every
        i <= n - 2 with v_(i+1) < v_i
    * - AUTO
-     - min(12 B min(G, budget), 12 N)
+     - min(12 B min(G, b*), 12 N)
 
 The term follows from three facts of the drain turn.
 
@@ -274,8 +277,9 @@ The term follows from three facts of the drain turn.
   than four PRBs and not a multiple of four and the job has more groups.
 * A batch of an AUTO bank is chosen only when both slots of its tenant are
   idle, so every batch whose record turns out ADMM needs its own turn before
-  the tenant's next batch. Its groups are at most min(G, budget), each of at
-  most B PRBs, and together at most the job's 12 N vectors.
+  the tenant's next batch. The bank holds at most b* ADMM groups, so the
+  job's are at most min(G, b*), each of at most B PRBs, and together at most
+  the job's 12 N vectors.
 
 The one turn that E does not count is the egress turn (offer rule 7), which
 comes only when the tenant's egress partition is too small for its batches
@@ -308,7 +312,7 @@ reference model):
      - 68 x 48 + 39 = 3,303
    * - ADMM, K = 3, 273 PRBs
      - 3,303 + 9 x 273 + 96 = 5,856
-   * - AUTO, K = 3, ADMM budget 30, 273 PRBs
+   * - AUTO, K = 3, b* = 30, 273 PRBs
      - 3,303 + 9 x 4 x 30 + 48 x 30 = 5,823
    * - MMSE, 1 PRB
      - 39
@@ -342,8 +346,8 @@ An EST job activates when the tenant has no active EST job. It claims a bank
 (``sch_cm_claim_*``). If the claim is refused it stays at the head and
 claims again later. Once granted, ``sch_gr_est_act`` rises with the job's
 fields, the group count on ``sch_gr_est_ngroups`` is G, and
-``sch_gr_est_budget`` shows the ADMM budget kept from the push. The fields
-hold their values while ``sch_gr_est_act`` is high.
+``sch_gr_est_budget`` shows the job's effective budget (see ADMM budgets of
+AUTO jobs). The fields hold their values while ``sch_gr_est_act`` is high.
 
 An UL job waits at the head until the bind instant of its slot has passed,
 the tenant's EST job for that slot or an earlier one has ended and its bank
@@ -379,6 +383,69 @@ binds. At an uplink-to-downlink boundary the UL
 jobs of slot n keep the MMSE, ADMM or AUTO bank they bound, and the DL jobs
 of slot n + 1 bind the ZF bank after L(t - 1) of slot n + 1, so both run
 side by side on the two banks.
+
+ADMM budgets of AUTO jobs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An AUTO bank holds as many ADMM groups as the effective budget of its EST
+job allows, and an AUTO UL job is costed with b*, a budget at least as large
+as that of every AUTO bank it can bind. Only UL jobs are AUTO, because a DL
+job is always ZF. The two values are taken from the tenant's own jobs and
+banks only:
+
+* b* of an AUTO UL job is the largest of its own budget, the recorded budget
+  of each of the tenant's banks, and the effective budget of each AUTO EST
+  job of the tenant in its descriptor queue.
+* The effective budget of an AUTO EST job is the smaller of its own budget
+  and the least b* of the AUTO UL jobs in the tenant's descriptor queue.
+  An EST job of another kind has its own budget as its effective budget.
+
+A job is in the descriptor queue from the cycle after its
+``sch_csr_push_done`` to the cycle in which it leaves the head, by a bind,
+a claim or an end at the head, so the queue holds exactly the AUTO UL jobs
+that have not yet bound a bank.
+A queued AUTO EST job counts with min(own budget, least b* of the queue).
+
+Each of the two banks of a tenant has a recorded budget, zero after
+``rst_n``. A granted claim sets the record of its bank to the effective
+budget of the claiming EST job, or to zero when the job is not AUTO, from
+the cycle after the claim. The record stays while the bank is building or
+ready, with or without references, because a ready bank can be bound until
+it is claimed again. The bank is released, and its record drops to zero from
+the next cycle, in the cycle of its cancel (``sch_cm_cancel_valid``) and in
+the cycle of ``csr_ten_rst``. A later claim of the same bank replaces the
+record. An active EST job counts only through the record of its bank, and
+it keeps counting there after it ends.
+
+The cycle rules are these:
+
+* b* is taken in the push cycle. The bank records are those of that cycle,
+  and the queue terms use the queue as it was in the cycle before.
+* The effective budget of an EST job is taken for the claim in cycle g
+  from the queue as it was in cycle g - 2. It is shown on
+  ``sch_gr_est_budget`` from the job start and never changes after it.
+* An AUTO EST job does not request its activation while the admission of
+  an AUTO UL push of its tenant is under way. The claim in cycle g is
+  therefore never made when such a push was between its
+  ``csr_sch_push_valid`` cycle and its commit to the queue (six cycles
+  later) in cycle g - 2, so a job costed from the older state is in the
+  queue that the effective budget reads. Each push holds the request for
+  seven cycles.
+
+Together these rules give every AUTO UL job a b* at least as large as the
+effective budget of every AUTO bank it binds, in every order of pushes,
+commits, claims and binds:
+
+* A job pushed while the EST job of the bank waits in the queue finds it
+  there, and a job pushed after the claim finds the bank's record.
+* A job pushed earlier is in the queue when the EST job is claimed, and the
+  effective budget is then at most its b*. If it has already left the head,
+  it bound an older bank or none, because the queue is served in order.
+
+A lowered budget therefore never refuses a push, and a raised one raises the
+cost of the AUTO UL jobs pushed while a bank of the higher budget can still
+be bound. A bank that is cancelled or claimed again can no longer be bound,
+so its budget no longer counts.
 
 Receiving jobs
 ~~~~~~~~~~~~~~

@@ -295,11 +295,13 @@ Limitations:
   antennas and 4 layers) behind an admitted MMSE backlog, against drain
   bounds of 2,365 and 4,203. `arb_auto_drain`, `arb_auto_late_mmse`,
   `arb_drain_job_end`, `arb_drain_reset`, `arb_drain_egress`,
-  `arb_admm_cover` and the `isolation_drain` scenarios cover them. The
-  drain term of admission takes the ADMM budget of the UL job, while its
-  bank holds the ADMM groups of the EST job's budget, so a budget lowered
-  between the two lets a job drain more than its term, and
-  `cfg_commit_auto` fails on the scheduler checker's `a_drain_counted`.
+  `arb_admm_cover` and the `isolation_drain` scenarios cover them.
+- An AUTO UL job is costed with the largest ADMM budget of any bank it may
+  bind (interface specification, "ADMM budgets of AUTO jobs"), so a lowered
+  `CFG_ADMM_BUDGET` lowers the cost of the tenant's AUTO UL jobs only once
+  its AUTO banks of the higher budget are claimed again or cancelled. An
+  AUTO EST job does not start within seven cycles of an AUTO UL push of its
+  tenant.
 - A drain turn chosen after `sym_stb` is charged to the deficit of the
   next interval, although admission counted it in the interval of its
   job, so that interval's reserved share can fall short by up to two drain
