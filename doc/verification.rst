@@ -2286,7 +2286,7 @@ tasks alone, two at a time, with ``mtr_sched_budget_chk`` bound.
        their holder and at most four per tenant, every AUTO bank that an
        AUTO UL job binds built with at most the job's b*, and every AUTO EST
        job's effective budget within its own budget
-     - 109
+     - 58
      - ``mtr_sched_cq_order_chk``, ``mtr_sched_arb_order_chk``,
        ``mtr_sched_own_chk``, ``mtr_sched_budget_chk``, ``mtr_sched_chk``
    * - ``mtr_sched/deep_est``
@@ -2294,14 +2294,14 @@ tasks alone, two at a time, with ``mtr_sched_budget_chk`` bound.
      - BMC, 24
      - the same properties as ``mtr_sched/bmc`` on the traces of the EST
        flow
-     - 53
+     - 29
      - as above
    * - ``mtr_sched/deep_ops``
      - harness, ops flow, queues of 2, ``SYMS=1``
      - BMC, 48
      - the same properties through the first job's ops and its completion,
        with a second job pushed beside it
-     - 140
+     - 90
      - as above
    * - ``mtr_sched/cover_est``
      - as ``deep_est``
@@ -2310,7 +2310,7 @@ tasks alone, two at a time, with ``mtr_sched_budget_chk`` bound.
        binds with their packets opened (step 16), an OK completion of an
        EST job at the head of the queue (step 19) and an AUTO UL job binding
        an AUTO bank built with a budget above zero (step 26)
-     - 25
+     - 20
      - ``mtr_sched_chk`` (completion accounting), ``mtr_sched_budget_chk``
    * - ``mtr_sched/cover_ops``
      - as ``deep_ops``, pinned job
@@ -2366,6 +2366,14 @@ of the RTL in ``build/`` whose UL and DL job tables also posted a
 completion at the job's last op failed it at step 44 on
 ``a_contract_post_d_open`` of the completion-queue checker (a DL job in
 that trace). The copy was not committed.
+
+``mtr_sched/deep_est`` fails on the scheduler from before the ADMM budgets
+of AUTO jobs, which costed an AUTO UL job with its own budget only. With
+the ADMM budget free in every cycle it failed at step 19 on
+``a_auto_bank_covered``: an AUTO EST job pushed at a budget above zero and
+an AUTO UL job pushed at a lower budget binds its bank. The same checker
+fires in ``cfg_commit_auto`` at 8 antennas and 4 layers on that scheduler,
+at both binds, ahead of ``a_drain_counted``.
 
 The first runs of ``mtr_sched/bmc`` found two faults of the scheduler, both
 fixed in the RTL and each covered by a case of the scheduler unit test:
