@@ -312,13 +312,15 @@ reference model):
      - 68 x 48 + 39 = 3,303
    * - ADMM, K = 3, 273 PRBs
      - 3,303 + 9 x 273 + 96 = 5,856
-   * - AUTO, K = 3, b* = 30, 273 PRBs
+   * - AUTO, K = 3, ADMM budget 30, 273 PRBs
      - 3,303 + 9 x 4 x 30 + 48 x 30 = 5,823
    * - MMSE, 1 PRB
      - 39
 
 The ADMM job's batches are 68 of 48 vectors and one of 12, so its drain
 term is 48 + 48 = 96 (an abort can leave two 48-vector batches to drain).
+The AUTO job has b* = 30 when no bank or queued EST job of its tenant has a
+larger budget.
 
 Two MMSE carriers with R_T = 5,700 each are admitted (6,606 cycles of
 11,400). An ADMM carrier with R_T = 5,856 beside an MMSE carrier with
@@ -424,13 +426,13 @@ The cycle rules are these:
 * The effective budget of an EST job is taken for the claim in cycle g
   from the queue as it was in cycle g - 2. It is shown on
   ``sch_gr_est_budget`` from the job start and never changes after it.
-* An AUTO EST job does not request its activation while the admission of
-  an AUTO UL push of its tenant is under way. The claim in cycle g is
-  therefore never made when such a push was between its
-  ``csr_sch_push_valid`` cycle and its commit to the queue (six cycles
-  later) in cycle g - 2, so a job costed from the older state is in the
-  queue that the effective budget reads. Each push holds the request for
-  seven cycles.
+* An AUTO EST job does not request its activation in a cycle that follows
+  a cycle in which an AUTO UL push of its tenant was in admission, from its
+  ``csr_sch_push_valid`` cycle to its ``sch_csr_push_done`` cycle six
+  cycles later. Each such push, admitted or refused, holds the request for
+  seven cycles. So every AUTO UL job whose b* was taken in cycle g - 2 or
+  earlier is in the queue that the claim in cycle g reads, and every later
+  one finds the EST job in the queue or its bank's record.
 
 Together these rules give every AUTO UL job a b* at least as large as the
 effective budget of every AUTO bank it binds, in every order of pushes,
@@ -442,10 +444,11 @@ commits, claims and binds:
   effective budget is then at most its b*. If it has already left the head,
   it bound an older bank or none, because the queue is served in order.
 
-A lowered budget therefore never refuses a push, and a raised one raises the
-cost of the AUTO UL jobs pushed while a bank of the higher budget can still
-be bound. A bank that is cancelled or claimed again can no longer be bound,
-so its budget no longer counts.
+No push is refused for the sake of these rules. A commit of another budget
+changes only the cost of the AUTO UL jobs pushed after it, which stays at
+the largest budget of a bank that can still be bound. A bank that is
+cancelled or claimed again can no longer be bound, so its budget no longer
+counts.
 
 Receiving jobs
 ~~~~~~~~~~~~~~
