@@ -208,22 +208,23 @@ module mtr_sched_budget #(
   // its record.
   reg [GROUP_W-1:0] bank_budget[0:BANKS-1];
   wire claim_auto = (head_kind == KIND_AUTO);
+  integer n;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (i = 0; i < BANKS; i = i + 1) begin
-        bank_budget[i] <= {GROUP_W{1'b0}};
+      for (n = 0; n < BANKS; n = n + 1) begin
+        bank_budget[n] <= {GROUP_W{1'b0}};
       end
     end else if (ten_rst) begin
-      for (i = 0; i < BANKS; i = i + 1) begin
-        bank_budget[i] <= {GROUP_W{1'b0}};
+      for (n = 0; n < BANKS; n = n + 1) begin
+        bank_budget[n] <= {GROUP_W{1'b0}};
       end
     end else begin
-      for (i = 0; i < BANKS; i = i + 1) begin
-        if (act_gnt && act_est && claim_ok && (claim_bank == i[0])) begin
-          bank_budget[i] <= claim_auto ? head_effective : {GROUP_W{1'b0}};
-        end else if (note_gnt && note_cancel && (note_bank == i[0])) begin
-          bank_budget[i] <= {GROUP_W{1'b0}};
+      for (n = 0; n < BANKS; n = n + 1) begin
+        if (act_gnt && act_est && claim_ok && (claim_bank == n[0])) begin
+          bank_budget[n] <= claim_auto ? head_effective : {GROUP_W{1'b0}};
+        end else if (note_gnt && note_cancel && (note_bank == n[0])) begin
+          bank_budget[n] <= {GROUP_W{1'b0}};
         end
       end
     end
