@@ -734,8 +734,8 @@ module mtr_sched_chk #(
           !(sch_csr_cnt_done[t] && sch_csr_cnt_abort[t]));
 
       // EST JOB BUDGET
-      // The bank of an AUTO job was sized for the budget kept from its push, so the value must not
-      // move in any cycle after the job start.
+      // The filter build reads the effective budget of the job, so the value must not move in any
+      // cycle after the job start.
       a_est_budget_held :
       assert property (@(posedge clk) disable iff (!rst_n) sch_gr_est_act[t] && $past(
           sch_gr_est_act[t]
