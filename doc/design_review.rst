@@ -1103,7 +1103,8 @@ is complete in its output buffer has ended with the status of that packet.
      - ``mtr_io`` unit test (closed packets waiting behind a held beat
        across a soft reset, closed by the last vector and by a term) and the
        ``mtr_io`` checker (every reported close leaves as a TLAST beat with
-       its status, and is never lost). Not yet covered at the top level.
+       its status, and is never lost), and the top-level test
+       reset_closed_ul at both sizes.
    * - A DL job's TLAST entry is written to the DL FIFO one to three cycles
        before its tenant's soft reset. The packet left whole on
        ``dl_ant_m`` while its close report waited in the report queue, and
@@ -1113,5 +1114,6 @@ is complete in its output buffer has ended with the status of that packet.
        after ``csr_ten_rst``, and the DL job table posts every close report
        that arrives in the meantime. Entries still open then take RESET.
      - the close checker of the scheduler (every report posts its entry
-       with its status), the completion-queue checker and its formal proof.
-       Not yet covered at the top level.
+       with its status), the completion-queue checker and its formal proof,
+       and the top-level test reset_closed_dl (the reset 0 to 10 cycles
+       before the TLAST beat, the entry against the packet) at both sizes.
