@@ -1117,3 +1117,106 @@ is complete in its output buffer has ended with the status of that packet.
        with its status), the completion-queue checker and its formal proof,
        and the top-level test reset_closed_dl (the reset 0 to 10 cycles
        before the TLAST beat, the entry against the packet) at both sizes.
+
+Review of the changed plan: soft reset, job start, tile term and AUTO budgets
+-----------------------------------------------------------------------------
+
+The four changes above (soft reset against completion, the job start from
+the scheduler's first-batch flag, the tile term of ADMM batches and the
+ADMM budgets of AUTO jobs) were reviewed from the requirements and the
+specification alone. The reviewer recomputed the cost examples, the wait
+table, the share checks and the AUTO term for every bundle size, and found
+them right. The faults found:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Two 273-PRB ADMM carriers at K = 2 cost 5,055 each and pass every
+       host check. There is one tile shadow set, so the next ADMM record is
+       chosen only after the previous batch's first tile op: a 48-vector
+       batch has its first op 98 cycles after the previous one, against a
+       charge of 72 at K = 2. Their 138 batches need 13,452 cycles per
+       symbol against 11,400, so the backlog grows, and one tenant's load
+       makes the other miss.
+     - high
+     - None yet. A second tile shadow set (one per started batch) gives
+       the gap of the cost section back. Charging the chain instead would
+       refuse the ADMM and MMSE pair of the requirements.
+     - README, known issues; the model-ring known failure shows the same
+       wait for one ADMM tenant.
+   * - While another tenant's ADMM record holds the tile shadow set, T's
+       ADMM batch is not ready, so neither the wait-bound check nor the
+       reserved-share check counts the cycles it waits.
+     - medium
+     - None yet. Count such a cycle as offered in both checks once the
+       fault above is fixed.
+     - README, known issues.
+   * - No bound covers the wait of an ADMM batch from its last matched
+       filter result to its first tile op behind another batch's
+       iterations (about 25 cycles at the full size and 54 at 8 x 4 in the
+       reviewer's example).
+     - low
+     - None yet. State the bound (TILE_MAX + 2) and add it to the own
+       extra ring.
+     - README, known issues.
+   * - AUTO budgets: an EST job's effective budget counted every unbound
+       AUTO UL job of its tenant, also those ahead of it, which never bind
+       its bank. When such a job leaves the queue the budget can rise after
+       an AUTO UL job pushed behind it took its b* from the lower value.
+     - medium
+     - Only the AUTO UL jobs pushed after the EST job count, so its
+       effective budget can only fall while it waits.
+     - see the test column of the AUTO budget rows below.
+   * - Soft reset: a tenant's complete packets stay in its egress partition
+       after the reset while its consumer is stalled. With the tenant then
+       disabled, its host registers unlock and another tenant can be given
+       the partition and overwrite the kept beats, and no register shows
+       when the partition is empty.
+     - high
+     - None yet. Keep the tenant counted and locked while its partition,
+       output queue or an owed RESET beat holds anything, and give the host
+       an egress-empty bit.
+     - README, known issues.
+   * - Soft reset: a packet counts as complete by its close report, and
+       close reports of all tenants leave one per cycle. T's close can be
+       pushed into the reset cycle by another tenant's report in the same
+       cycle, so whether T's packet is kept depends on another tenant's
+       traffic.
+     - medium
+     - None yet. Define completeness by the write of the last beat by the
+       cycle before the reset, and post such closes during the reset.
+     - README, known issues.
+   * - Soft reset: the Reset section says that only what belongs to jobs
+       that have not ended is discarded, while both coefficient banks of
+       the tenant are emptied, ready ones included.
+     - medium
+     - The Reset section states that the banks are emptied whatever their
+       state.
+     - reviewed text.
+   * - Soft reset: whether a RESET beat owed at a second soft reset is sent
+       once or twice, the cycle of an EST post at the reset, and the
+       close-report invariant that calls every post a report, were left
+       open or stated too widely.
+     - low
+     - None yet.
+     - README, known issues.
+   * - Job start: a batch chosen the cycle before its tenant's soft reset
+       has its prefetch accepted in the reset cycle. The specification does
+       not say when ``sch_ap_pf_drop`` reaches ``mtr_demap`` against the
+       header of that record.
+     - medium
+     - None yet. Send the drop in or after the cycle of the record's
+       ``ap_sch_pf_done`` and state that it applies to that header.
+     - README, known issues.
+   * - Job start: a DL record whose header word faults reads as an MMSE
+       header, and with the first-batch flag it samples
+       ``CFG_LLR_SCALE`` into the tenant's held UL scale while an UL job
+       of the tenant is running.
+     - low
+     - None yet. Carry the path (UL or DL) with the header.
+     - README, known issues.

@@ -380,7 +380,9 @@ log are kept. The soft reset takes effect in the cycle in which the write to
 that tenant. While it lasts, the tenant's beats on the input streams are
 dropped without being counted and pushes to its queue are refused with
 ``VE_DISABLED``. A beat on ``ul_ant_s`` or ``lay_s`` is judged by the cycle
-in which it is matched, one cycle after it is presented. The cycle rules
+in which it is matched, one cycle after it is presented. The tenant's
+coefficient banks are emptied whatever their state, ready banks included
+(coefficient memory, soft reset). The cycle rules
 (which packets count as complete, and when their entries are written) are
 given in the soft reset parts of :ref:`streams`, of the downlink section and
 of :ref:`scheduling`.
