@@ -185,6 +185,44 @@ This is not release 1.0. A release also needs `make pnr` to close and
   `isolation_admm_load` at the layout size (3,072 against 3,000). The host
   page refuses both mixes, and the tests keep their form.
 
+- Two ADMM carriers at low K pass admission and every host check but
+  cannot be served (design review, changed plan). There is one tile shadow
+  set, so an ADMM record is chosen only after the previous ADMM batch's
+  first tile op, and a 48-vector batch follows the previous one 98 cycles
+  after its first op, against a charge of 72 at K = 2. Two 273-PRB
+  carriers at K = 2 (5,055 each) need about 13,450 cycles per symbol
+  against 11,400, so one tenant's load can make the other miss. The wait
+  and reserved-share checks do not count the cycles in which another
+  tenant's record holds the tile set, and no bound covers the wait of an
+  ADMM batch behind another batch's iterations. No test drives this case.
+- After a soft reset a tenant's complete packets stay in its egress
+  partition until its consumer takes them. If the host then disables the
+  tenant and gives the partition to another tenant, the kept beats can be
+  overwritten, and no register shows when the partition is empty.
+- Whether a tenant's packet is kept at its soft reset follows its close
+  report, and close reports of all tenants leave one per cycle, so another
+  tenant's report in the same cycle can push it into the reset cycle and
+  the packet is then discarded with RESET. The specification leaves open
+  whether a RESET beat owed at a second soft reset is sent once or twice,
+  and the cycle of an EST post at the reset.
+- A batch chosen the cycle before its tenant's soft reset has its
+  prefetch accepted in the reset cycle, and the specification does not say
+  when `sch_ap_pf_drop` reaches `mtr_demap` against that record's header.
+  A DL record whose header word faults reads as an MMSE header, and with
+  the first-batch flag it samples `CFG_LLR_SCALE` into the held UL scale of
+  its tenant.
+- Admission may miss a charge at a strobe (found by reading, not by a
+  test): the valid bits of the charge entries are read in the third stage
+  of admission and cleared at every `sym_stb`, so for a job charged to the
+  interval that a strobe between its push and that stage ends, the
+  interval's charge may read as zero.
+- The DL power sum of an aborted DL job is not shown at the top level to
+  stay out of the next job with the same job id (the model self-test and
+  the `mtr_dlout` unit test cover it). The existing reset tests state their
+  reset outcomes themselves instead of taking them from the model's soft
+  reset functions, which only the new reset tests use. No test drives a
+  `csr_ten_rst` pulse without `csr_ten_in_rst`, which `mtr_csr` never does.
+
 Not built or not run yet:
 
 - Layout (`make pnr`) has not closed for every unit, so `make pnr-report`
@@ -378,8 +416,8 @@ Limitations:
   written groups, because no port shows when a header word is accepted.
 - A tenant's last packets can still be leaving `llr_m` after its host
   registers unlock, so the host must not give its egress partition to
-  another tenant before they have left, or before a soft reset of the
-  tenant.
+  another tenant before they have left, also after a soft reset, which
+  keeps the tenant's complete packets.
 - A tenant can be chosen in the first cycle of its soft reset, and that
   batch is dropped like any batch chosen but not started.
 - A `mtr_admm` tile op can still issue in the cycle of its tenant's soft
