@@ -101,13 +101,15 @@ uint32_t job_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {
 int AutoBudgets::data_budget(int own) const {
   int b = own;
   for (int k = 0; k < 2; ++k) b = std::max(b, bank_[k]);
-  for (const auto& e : est_) b = std::max(b, e.second);
+  for (const auto& e : queued_) b = std::max(b, est_budget(e.first));
   return b;
 }
 
-int AutoBudgets::est_budget(int own) const {
-  int b = own;
-  for (const auto& e : unbound_) b = std::min(b, e.second);
+int AutoBudgets::est_budget(int key) const {
+  auto it = queued_.find(key);
+  if (it == queued_.end()) return est_of(key);
+  int b = it->second;
+  for (auto d = unbound_.upper_bound(key); d != unbound_.end(); ++d) b = std::min(b, d->second);
   return b;
 }
 
@@ -119,21 +121,24 @@ int AutoBudgets::admit_data(int key, int own) {
 }
 
 int AutoBudgets::admit_est(int key, int own) {
-  const int b = est_budget(own);
-  est_[key] = b;
-  est_all_[key] = b;
-  return b;
+  queued_[key] = own;
+  return est_budget(key);
 }
 
 void AutoBudgets::bound(int key) { unbound_.erase(key); }
 
-void AutoBudgets::est_claimed(int key, int bank) {
-  if (bank < 0 || bank >= 2) return;
-  auto it = est_.find(key);
-  bank_[bank] = it != est_.end() ? it->second : -1;
+int AutoBudgets::est_claimed(int key, int bank) {
+  const bool automatic = queued_.count(key) != 0;
+  const int b = automatic ? est_budget(key) : -1;
+  if (automatic) {
+    claimed_[key] = b;
+    queued_.erase(key);
+  }
+  if (bank >= 0 && bank < 2) bank_[bank] = b;
+  return b;
 }
 
-void AutoBudgets::est_ended(int key) { est_.erase(key); }
+void AutoBudgets::est_ended(int key) { queued_.erase(key); }
 
 void AutoBudgets::bank_released(int bank) {
   if (bank >= 0 && bank < 2) bank_[bank] = -1;
@@ -141,7 +146,7 @@ void AutoBudgets::bank_released(int bank) {
 
 void AutoBudgets::reset() {
   unbound_.clear();
-  est_.clear();
+  queued_.clear();
   bank_[0] = bank_[1] = -1;
 }
 
@@ -151,8 +156,8 @@ int AutoBudgets::data_of(int key) const {
 }
 
 int AutoBudgets::est_of(int key) const {
-  auto it = est_all_.find(key);
-  return it == est_all_.end() ? -1 : it->second;
+  auto it = claimed_.find(key);
+  return it == claimed_.end() ? -1 : it->second;
 }
 
 int bank_words(const Sizes& sz, const Desc& d, const TenantCfg& cfg) {

@@ -573,28 +573,29 @@ uint32_t job_cost(const Sizes& sz, const Desc& d, const TenantCfg& cfg);
 
 // ADMM budgets of one tenant's AUTO jobs. A data job is costed with b*, the largest of its own
 // budget, the budget recorded for each AUTO bank being built or held, and the effective budget of
-// each admitted AUTO EST job that has not ended. An AUTO EST job builds at most its effective
-// budget of ADMM groups, the smaller of its own budget and the least b* of the admitted AUTO data
-// jobs that have not bound a bank. Jobs are named by the caller's keys.
+// each queued AUTO EST job. The effective budget of an AUTO EST job is the smaller of its own
+// budget and the least b* of the AUTO data jobs admitted after it that have not bound a bank. It
+// can only fall while the job waits, and it is fixed when the job claims its bank. Jobs are named
+// by the caller's keys, which rise in admission order.
 class AutoBudgets {
  public:
   int data_budget(int own) const;       // b* of a data job pushed now
-  int est_budget(int own) const;        // effective budget of an EST job pushed now
+  int est_budget(int key) const;        // effective budget of an EST job now, -1 when unknown
   int admit_data(int key, int own);     // admitted AUTO data job, returns its b*
   int admit_est(int key, int own);      // admitted AUTO EST job, returns its effective budget
   void bound(int key);                  // the data job bound a bank or ended without one
-  void est_claimed(int key, int bank);  // an EST job claimed bank, which records the job's budget if AUTO
+  int est_claimed(int key, int bank);   // an EST job claimed bank, which records its effective budget if AUTO
   void est_ended(int key);              // the EST job ended (its bank keeps its record)
   void bank_released(int bank);         // the bank is neither built nor held any more
   void reset();                         // soft reset of the tenant
   int data_of(int key) const;           // b* kept for an admitted data job, -1 when unknown
-  int est_of(int key) const;            // effective budget kept for an EST job, -1 when unknown
+  int est_of(int key) const;            // effective budget of an EST job, fixed at its claim, -1 when unknown
 
  private:
   std::map<int, int> unbound_;          // data jobs not yet bound, by key, b*
-  std::map<int, int> est_;              // EST jobs not ended, by key, effective budget
+  std::map<int, int> queued_;           // EST jobs that have not claimed, by key, own budget
   std::map<int, int> data_all_;
-  std::map<int, int> est_all_;
+  std::map<int, int> claimed_;          // effective budget of every claimed EST job
   int bank_[2] = {-1, -1};              // recorded budget of each bank, -1 when not AUTO or released
 };
 

@@ -914,6 +914,84 @@ static void test_sched() {
   CHECK(target_index(ti, st) == st.index + 16, "target index");
 }
 
+// AUTO budgets of one tenant, keys in admission order.
+static void test_auto_budgets() {
+  // Queue [V (b* 5), E (own 30)] with bank 0 recorded at 5, then U at its own budget 5
+  AutoBudgets a;
+  a.admit_est(0, 5);
+  CHECK(a.est_claimed(0, 0) == 5, "first EST job claims at its own budget");
+  CHECK(a.admit_data(1, 5) == 5, "V takes the bank record");
+  CHECK(a.admit_est(2, 30) == 30, "a data job ahead does not cap the EST job");
+  CHECK(a.data_budget(5) == 30 && a.data_budget(40) == 40, "b* takes the queued EST job");
+  CHECK(a.admit_data(3, 5) == 30, "U takes the effective budget of E");
+  a.bound(1);
+  CHECK(a.est_budget(2) == 30, "V binding leaves E unchanged");
+  CHECK(a.est_claimed(2, 1) == 30 && a.est_of(2) == 30, "E claims at 30");
+  CHECK(a.data_of(3) >= a.est_of(2), "U covers the bank it binds");
+  CHECK(a.data_budget(0) == 30, "bank 1 record");
+  a.bound(3);
+  a.est_ended(2);
+  CHECK(a.data_budget(0) == 30, "record kept after the EST job ends");
+  a.bank_released(1);
+  CHECK(a.data_budget(0) == 5, "record dropped with the bank");
+
+  // A data job admitted before the EST job does not count, one after it does
+  AutoBudgets r;
+  CHECK(r.admit_data(0, 1) == 1, "early job at budget 1");
+  CHECK(r.admit_est(1, 4) == 4 && r.est_budget(1) == 4, "EST job behind the early job keeps 4");
+  CHECK(r.admit_data(2, 1) == 4, "later job at budget 1 takes b* 4");
+  CHECK(r.admit_est(3, 2) == 2, "second EST job at 2");
+  CHECK(r.admit_data(4, 0) == 4, "largest queued EST budget");
+  CHECK(r.est_budget(3) == 2 && r.est_budget(1) == 4, "both EST jobs at their own budgets");
+  r.bound(0);
+  r.bound(2);
+  CHECK(r.est_claimed(1, 0) == 4, "claim after the later job bound");
+  CHECK(r.data_budget(0) == 4, "record of the claim");
+  CHECK(r.est_claimed(5, 1) == -1 && r.data_budget(0) == 4, "claim of an EST job of another kind");
+  r.reset();
+  CHECK(r.data_budget(3) == 3 && r.est_budget(3) == -1, "soft reset");
+
+  // Admission through validate_push: an AUTO UL job pushed after an AUTO EST job at a lower budget
+  Sizes sz = full_sizes();
+  TenantCfg cfg;
+  cfg.enabled = true;
+  cfg.kinds = 1u << KIND_AUTO;
+  cfg.rsv = 11400;
+  cfg.fbud = 100;
+  cfg.cmem_base = 0;
+  cfg.cmem_limit = 8000;
+  cfg.bundle = BUN_4;
+  cfg.admm_budget = 1;
+  HostCfg host;
+  AdmitState st;
+  st.slot = 0;
+  st.sym = 0;
+  Desc ul;
+  ul.type = JOB_UL;
+  ul.kind = KIND_AUTO;
+  ul.slot = 1;
+  ul.sym = 0;
+  ul.prb0 = 0;
+  ul.nprb = 16;
+  ul.layers = 4;
+  ul.mask = 0xF;
+  ul.iter = 3;
+  CHECK(validate_push(sz, ul, cfg, host, st) == VE_NONE && st.last_budget == 1, "V at budget 1");
+  const uint32_t low = st.charge[target_index(ul, st)];
+  Desc est = ul;
+  est.type = JOB_EST;
+  est.slot = 2;
+  cfg.admm_budget = 4;
+  CHECK(validate_push(sz, est, cfg, host, st) == VE_NONE && st.last_budget == 4, "E at budget 4 uncapped");
+  cfg.admm_budget = 1;
+  Desc late = ul;
+  late.slot = 2;
+  CHECK(validate_push(sz, late, cfg, host, st) == VE_NONE && st.last_budget == 4, "U at budget 1 takes b* 4");
+  TenantCfg wide = cfg;
+  wide.admm_budget = 4;
+  CHECK(st.charge[target_index(late, st)] == job_cost(sz, late, wide) && job_cost(sz, late, wide) > low, "U charged at b* 4");
+}
+
 static void test_batches_address() {
   Sizes sz = full_sizes();
   TenantCfg cfg;
@@ -1228,6 +1306,7 @@ int main(int argc, char** argv) {
   test_demap();
   test_pack();
   test_sched();
+  test_auto_budgets();
   test_batches_address();
   test_jobs();
   test_banks();
