@@ -319,10 +319,12 @@ void run_lowered(Env& env) {
 // An AUTO bank of slot n + 2 is built at budget 1, and an AUTO UL job of that
 // slot is pushed at budget 1 (b* 1). Budget 4 is committed at the strobe of
 // slot n + 1, and the EST job of slot n + 3 is pushed while that UL job has
-// not bound a bank, so its effective budget is 1 and its bank holds one ADMM
-// group of four. An UL job of slot n + 3 pushed at budget 4 binds that bank.
+// not bound a bank. The UL job is ahead of it in the queue, so the EST job
+// keeps its own budget and its bank holds four ADMM groups. Budget 1 is
+// committed at the strobe of slot n + 3, and an UL job of slot n + 4 pushed
+// at budget 1 takes b* 4 from the bank's record and binds that bank.
 // CNT_AUTO_ADMM and the LLRs of both UL jobs must match the model, and a bank
-// of four ADMM groups must give other LLRs, or the test could not see the
+// of one ADMM group must give other LLRs, or the test could not see the
 // difference.
 void run_raised(Env& env) {
   Multi m(env);
@@ -345,7 +347,7 @@ void run_raised(Env& env) {
   const int n = (env.slot() + 1) & 0xFF;
   env.advance_to(n, kSymsPerSlot - 1);
   env.strobe_in(kHold);
-  const int s1 = (n + 1) & 0xFF, s2 = (n + 2) & 0xFF, s3 = (n + 3) & 0xFF;
+  const int s1 = (n + 1) & 0xFF, s2 = (n + 2) & 0xFF, s3 = (n + 3) & 0xFF, s4 = (n + 4) & 0xFF;
   EstJob first = m.make_est(t, s2, kLay, 0xF, 0, nprb, rng, mtr::KIND_AUTO);
   run_est(m, st, t, first);
 
@@ -356,8 +358,7 @@ void run_raised(Env& env) {
   Cues cues;
   if (push_against_model(m, st, early, "AUTO UL job at budget 1")) cues.ul(early, s2, 0, 16, 0.5);
   const int early_key = st.admitted - 1;
-  const int early_budget = st.autos.data_of(early_key);
-  env.note(say("UL job of slot %d pushed at budget 1 with b* %d", s2, early_budget));
+  env.note(say("UL job of slot %d pushed at budget 1 with b* %d", s2, st.autos.data_of(early_key)));
 
   // Budget 4 from the strobe of slot n + 1 on
   m.b.cfg[t].admm_budget = 4;
@@ -369,30 +370,25 @@ void run_raised(Env& env) {
 
   // The EST job of slot n + 3 behind the unbound UL job
   EstJob second = m.make_est(t, s3, kLay, 0xF, 0, nprb, rng, mtr::KIND_AUTO);
-  const int effective = st.autos.est_budget(m.b.cfg[t].admm_budget);
+  sync_time(m, st);
+  const int est_key = st.admitted;
+  if (mtr::validate_push(m.b.sz, second.desc, m.b.cfg[t], m.b.host, st) != mtr::VE_NONE) env.fatal("the model refuses the EST job");
+  const int effective = st.autos.est_budget(est_key);
   mtr::TenantCfg built = m.b.cfg[t];
   built.admm_budget = effective;
   const int bank_base = mtr::BankTable::bank_base(m.b.cfg[t], m.banks[t].last);
   second.bank = mtr::est_job(m.b.sz, second.desc, built, second.h, bank_base);
-  const mtr::Bank wide = mtr::est_job(m.b.sz, second.desc, m.b.cfg[t], second.h, bank_base);
-  env.note(say("EST job of slot %d at budget 4: effective budget %d, %d ADMM groups (%d at its own budget)", s3, effective,
-               admm_groups(second.bank), admm_groups(wide)));
-  if (effective != early_budget || admm_groups(second.bank) >= admm_groups(wide)) {
-    env.fail("the model does not cap the EST job at the unbound UL job's b*");
+  mtr::TenantCfg at_one = m.b.cfg[t];
+  at_one.admm_budget = 1;
+  const mtr::Bank narrow = mtr::est_job(m.b.sz, second.desc, at_one, second.h, bank_base);
+  env.note(say("EST job of slot %d at budget 4: effective budget %d, %d ADMM groups (%d capped at the early job's b*)", s3,
+               effective, admm_groups(second.bank), admm_groups(narrow)));
+  if (effective != 4 || admm_groups(second.bank) <= admm_groups(narrow)) {
+    env.fail("the model caps the EST job at the b* of the UL job ahead of it");
   }
-  sync_time(m, st);
-  const int est_key = st.admitted;
-  if (mtr::validate_push(m.b.sz, second.desc, m.b.cfg[t], m.b.host, st) != mtr::VE_NONE) env.fatal("the model refuses the EST job");
   m.b.push_ok(t, second.desc);
   m.b.expect_completion(t, mtr::completion_entry(second.desc.tag, mtr::ST_OK, mtr::JOB_EST, second.bank.floored),
                         "second EST job");
-
-  jobs.push_back(m.make_ul(t, second, s3, 0, 0, nprb, mtr::MOD_QAM64, rng, iter));
-  Stream& late = jobs.back();
-  const mtr::UlResult on_wide = mtr::ul_job(m.b.sz, late.job.desc, m.b.cfg[t], wide, late.job.y, t);
-  if (on_wide.beats == late.job.expected.beats) env.fail("a bank of four ADMM groups gives the same LLRs, the test cannot see it");
-  if (push_against_model(m, st, late, "AUTO UL job at budget 4")) cues.ul(late, s3, 0, 16, 0.5);
-  env.note(say("UL job of slot %d pushed at budget 4 with b* %d", s3, st.autos.data_of(st.admitted - 1)));
 
   // Slot n + 2: the early job binds the first bank, then the EST job builds the second
   StrobeTimes times;
@@ -401,14 +397,15 @@ void run_raised(Env& env) {
   env.strobe_in(200);
   env.wait_until([&] { return (env.read(tenant_reg(t, kStatus)) >> 10) & 1; }, uint64_t(8) * sym, "second EST job start");
   st.autos.bound(early_key);
-  st.autos.est_claimed(est_key, m.banks[t].last);
+  const int claimed = st.autos.est_claimed(est_key, m.banks[t].last);
+  if (claimed != effective) env.fail(say("the model gives the EST job %d at its claim and %d at its push", claimed, effective));
   m.b.send_est(t, second);
   m.await_est(t, uint64_t(10) * sym);
   st.autos.est_ended(est_key);
   const int want_total = admm_groups(first.bank) + admm_groups(second.bank);
   if (admm_groups_built(m, t) != want_total) {
-    env.fail(say("CNT_AUTO_ADMM %d after the second EST job, the model builds %d (%d with the second at budget 4)",
-                 admm_groups_built(m, t), want_total, admm_groups(first.bank) + admm_groups(wide)));
+    env.fail(say("CNT_AUTO_ADMM %d after the second EST job, the model builds %d (%d with the second capped at 1)",
+                 admm_groups_built(m, t), want_total, admm_groups(first.bank) + admm_groups(narrow)));
   }
   env.wait_until(
       [&] {
@@ -417,9 +414,26 @@ void run_raised(Env& env) {
       },
       uint64_t(12) * sym, "packet of the early UL job");
 
-  // Slot n + 3: the late job binds the second bank
-  env.advance_to(s2, kSymsPerSlot - 1);
+  // Budget 1 from the strobe of slot n + 3 on, then the late job at budget 1
+  m.b.cfg[t].admm_budget = 1;
+  m.b.write_config(t);
+  env.advance_to(s3, 0);
+  env.strobe_in(kHold);
+  if (env.read(tenant_reg(t, kCommit)) & 1) env.fail("COMMIT still set after the slot strobe");
+  jobs.push_back(m.make_ul(t, second, s4, 0, 0, nprb, mtr::MOD_QAM64, rng, iter));
+  Stream& late = jobs.back();
+  const mtr::UlResult on_narrow = mtr::ul_job(m.b.sz, late.job.desc, m.b.cfg[t], narrow, late.job.y, t);
+  if (on_narrow.beats == late.job.expected.beats) env.fail("a bank of one ADMM group gives the same LLRs, the test cannot see it");
+  const bool late_in = push_against_model(m, st, late, "AUTO UL job at budget 1 behind the EST job");
+  const int late_budget = st.autos.data_of(st.admitted - 1);
+  env.note(say("UL job of slot %d pushed at budget 1 with b* %d", s4, late_budget));
+  if (late_in && late_budget != effective) env.fail("the model does not take b* of the late job from the EST job's budget");
+
+  // Slot n + 4: the late job binds the second bank, the newer one
+  env.advance_to(s3, kSymsPerSlot - 1);
   env.strobe_in(200);
+  env.wait_until([&] { return times.of(s4, 0) != 0; }, 400, "strobe of the late job");
+  if (late_in) m.schedule(late, env.cycle() + 16, 0.5);
   run_to_end(m, uint64_t(6) * sym);
   env.on_strobe = nullptr;
   m.b.check_completions(t, 20000);
@@ -430,9 +444,201 @@ void run_raised(Env& env) {
   if (p) check_box(m, late, second, *p);
 }
 
+// THE CHAIN OF THREE JOBS
+// Bank 0 is built for slot n + 1 at budget 1, and two AUTO UL jobs of the
+// last two symbols of that slot bind it and get no vectors yet, so that the
+// next UL job waits at the head. Their symbols are the last ones because an
+// UL job is aborted eight strobes after its own.
+// V, an AUTO UL job of slot n + 2 at budget 1 (b* 1), waits behind them.
+// Budget 4 is committed at the strobe of slot n + 1 and E, the AUTO EST job of
+// slot n + 3, is pushed behind V. Budget 1 is committed at the strobe of slot
+// n + 2 and U, an AUTO UL job of slot n + 3, is pushed at budget 1 while V is
+// still queued, then the two jobs get their vectors, V binds bank 0 and E
+// claims bank 1. U is costed with b* 4, the effective budget of E, and RSV is
+// the cost of U and of a 1-PRB probe job at b* 4 less one, so the probe must
+// be refused. CNT_AUTO_ADMM, the LLRs of every job and the completion entries
+// must match the model with E building four ADMM groups.
+void test_auto_chain(Env& env) {
+  Multi m(env);
+  const int t = 0;
+  const int sym = 3000;
+  const int nprb = 16;
+  const int iter = 4;
+  mtr::Desc u_desc;
+  u_desc.type = mtr::JOB_UL;
+  u_desc.kind = mtr::KIND_AUTO;
+  u_desc.nprb = nprb;
+  u_desc.iter = iter;
+  mtr::Desc p_desc = u_desc;
+  p_desc.nprb = 1;
+  mtr::TenantCfg at_four;
+  at_four.bundle = mtr::BUN_4;
+  at_four.admm_budget = 4;
+  mtr::TenantCfg at_one = at_four;
+  at_one.admm_budget = 1;
+  const uint32_t cost_four = mtr::job_cost(m.b.sz, u_desc, at_four) + mtr::job_cost(m.b.sz, p_desc, at_four);
+  const uint32_t cost_one = mtr::job_cost(m.b.sz, u_desc, at_one) + mtr::job_cost(m.b.sz, p_desc, at_one);
+  env.note(say("U and the probe cost %u at b* 4 and %u at b* 1", cost_four, cost_one));
+  if (cost_one > cost_four - 1) env.fatal("the probe cannot tell b* 4 from b* 1");
+  m.bring_up(1u << t, sym, [&](int, mtr::TenantCfg& c) {
+    c.kinds = 1u << mtr::KIND_AUTO;
+    c.nprb = nprb;
+    c.bundle = mtr::BUN_4;
+    c.admm_budget = 1;
+    c.auto_thr = 0xFFFFFFFFu;
+    c.ul_deadline = uint16_t(6 * sym);
+    c.rsv = uint16_t(cost_four - 1);
+  });
+  env.watchdog_cycles = 4 * kHold;
+  mtr::Rng rng(env.seed * 41 + 1);
+  mtr::AdmitState st;
+
+  const int n = (env.slot() + 1) & 0xFF;
+  env.advance_to(n, kSymsPerSlot - 2);
+  env.strobe_in(kHold);
+  const int s1 = (n + 1) & 0xFF, s2 = (n + 2) & 0xFF, s3 = (n + 3) & 0xFF;
+  EstJob first = m.make_est(t, s1, kLay, 0xF, 0, nprb, rng, mtr::KIND_AUTO);
+  run_est(m, st, t, first);
+
+  // Two jobs that bind at the last symbol of slot n and get no vectors, then V
+  std::vector<Stream> jobs;
+  jobs.reserve(5);
+  jobs.push_back(m.make_ul(t, first, s1, kSymsPerSlot - 2, 0, 4, mtr::MOD_QPSK, rng, iter));
+  Stream& hold_a = jobs.back();
+  jobs.push_back(m.make_ul(t, first, s1, kSymsPerSlot - 1, 4, 4, mtr::MOD_QPSK, rng, iter));
+  Stream& hold_b = jobs.back();
+  jobs.push_back(m.make_ul(t, first, s2, 0, 0, nprb, mtr::MOD_QAM16, rng, iter));
+  Stream& v = jobs.back();
+  if (!push_against_model(m, st, hold_a, "first holding job") || !push_against_model(m, st, hold_b, "second holding job") ||
+      !push_against_model(m, st, v, "V at budget 1")) {
+    env.fatal("a job before E is refused");
+  }
+  const int v_key = st.admitted - 1;
+  env.note(say("V of slot %d pushed at budget 1 with b* %d", s2, st.autos.data_of(v_key)));
+
+  // Budget 4 from the strobe of slot n + 1 on, then E
+  Cues none;
+  StrobeTimes times;
+  times.arm(env, none, m);
+  env.advance_to(n, kSymsPerSlot - 1);
+  env.strobe_in(kHold);
+  m.b.cfg[t].admm_budget = 4;
+  m.b.write_config(t);
+  env.advance_to(s1, 0);
+  env.strobe_in(kHold);
+  if (env.read(tenant_reg(t, kCommit)) & 1) env.fail("COMMIT still set after the slot strobe");
+  EstJob e = m.make_est(t, s3, kLay, 0xF, 0, nprb, rng, mtr::KIND_AUTO);
+  sync_time(m, st);
+  const int e_key = st.admitted;
+  if (mtr::validate_push(m.b.sz, e.desc, m.b.cfg[t], m.b.host, st) != mtr::VE_NONE) env.fatal("the model refuses E");
+  const int effective = st.autos.est_budget(e_key);
+  mtr::TenantCfg built = m.b.cfg[t];
+  built.admm_budget = effective;
+  const int bank_base = mtr::BankTable::bank_base(m.b.cfg[t], m.banks[t].last);
+  e.bank = mtr::est_job(m.b.sz, e.desc, built, e.h, bank_base);
+  built.admm_budget = 1;
+  const mtr::Bank narrow = mtr::est_job(m.b.sz, e.desc, built, e.h, bank_base);
+  env.note(say("E of slot %d at budget 4: effective budget %d, %d ADMM groups (%d at V's b*)", s3, effective,
+               admm_groups(e.bank), admm_groups(narrow)));
+  if (effective != 4) env.fail("the model caps E at the b* of V, which is ahead of it");
+  m.b.push_ok(t, e.desc);
+  m.b.expect_completion(t, mtr::completion_entry(e.desc.tag, mtr::ST_OK, mtr::JOB_EST, e.bank.floored), "E");
+
+  // Budget 1 from the strobe of slot n + 2 on, then U and the probe while V waits
+  m.b.cfg[t].admm_budget = 1;
+  m.b.write_config(t);
+  env.advance_to(s2, 0);
+  env.strobe_in(kHold);
+  if (env.read(tenant_reg(t, kCommit)) & 1) env.fail("COMMIT still set after the slot strobe");
+  jobs.push_back(m.make_ul(t, e, s3, 0, 0, nprb, mtr::MOD_QAM64, rng, iter));
+  Stream& u = jobs.back();
+  const mtr::UlResult on_narrow = mtr::ul_job(m.b.sz, u.job.desc, m.b.cfg[t], narrow, u.job.y, t);
+  if (on_narrow.beats == u.job.expected.beats) env.fail("a bank of one ADMM group gives the same LLRs, the test cannot see it");
+  instant_log().env = &env;
+  instant_log().seen.clear();
+  const uint64_t before_u = env.cycle();
+  const bool u_in = push_against_model(m, st, u, "U at budget 1");
+  const int u_budget = st.autos.data_of(st.admitted - 1);
+  env.note(say("U of slot %d pushed at budget 1 with b* %d", s3, u_budget));
+  if (!u_in) env.fatal("U is refused");
+  if (u_budget != effective) env.fail("the model does not give U the effective budget of E");
+  const Instant* u_instant = instant_log().first(kInstantPush, t, before_u);
+  const uint64_t u_push = u_instant ? u_instant->cycle : 0;
+  jobs.push_back(m.make_ul(t, e, s3, 0, 0, 1, mtr::MOD_QPSK, rng, iter));
+  Stream& probe = jobs.back();
+  const bool probe_in = push_against_model(m, st, probe, "1-PRB probe beside U");
+
+  // Vectors of the holding jobs, V binds and E claims
+  const uint64_t hold_end = m.schedule(hold_a, env.cycle() + 8, 0.5) + 1;
+  m.schedule(hold_b, hold_end, 0.5);
+  const uint64_t released = env.cycle();
+  env.wait_until(
+      [&] {
+        m.b.check_packets();
+        return instant_log().first(kInstantEstStart, t, released) != nullptr || env.fail_count() > env.max_failures;
+      },
+      uint64_t(8) * sym, "start of E");
+  const Instant* e_instant = instant_log().first(kInstantEstStart, t, released);
+  const uint64_t e_start = e_instant ? e_instant->cycle : 0;
+  env.note(say("U pushed in cycle %llu, vectors released in cycle %llu, E started in cycle %llu", (unsigned long long)u_push,
+               (unsigned long long)released, (unsigned long long)e_start));
+  instant_log().env = nullptr;
+  st.autos.bound(v_key);
+  const int claimed = st.autos.est_claimed(e_key, m.banks[t].last);
+  if (claimed != effective || claimed > u_budget) {
+    env.fail(say("the model gives E %d at its claim, %d at its push and U b* %d", claimed, effective, u_budget));
+  }
+  m.b.send_est(t, e);
+
+  // V once the first holding job has its packet
+  env.wait_until(
+      [&] {
+        m.b.check_packets();
+        return m.packet_of(t, size_t(hold_a.order)) != nullptr || env.fail_count() > env.max_failures;
+      },
+      uint64_t(8) * sym, "packet of the first holding job");
+  m.schedule(v, env.cycle() + 8, 0.5);
+  m.await_est(t, uint64_t(10) * sym);
+  st.autos.est_ended(e_key);
+  const int want_total = admm_groups(first.bank) + admm_groups(e.bank);
+  const int built_total = admm_groups_built(m, t);
+  if (built_total != want_total) {
+    env.fail(say("CNT_AUTO_ADMM %d after E, the model builds %d (%d with E at V's b*)", built_total, want_total,
+                 admm_groups(first.bank) + admm_groups(narrow)));
+  }
+
+  // U and the probe after the strobe of slot n + 3
+  env.wait_until(
+      [&] {
+        m.b.check_packets();
+        return m.packet_of(t, size_t(hold_b.order)) != nullptr || env.fail_count() > env.max_failures;
+      },
+      uint64_t(8) * sym, "packet of the second holding job");
+  env.advance_to(s2, kSymsPerSlot - 1);
+  env.strobe_in(200);
+  env.wait_until([&] { return times.of(s3, 0) != 0; }, 400, "strobe of U");
+  env.wait_until(
+      [&] {
+        m.b.check_packets();
+        return m.packet_of(t, size_t(v.order)) != nullptr || env.fail_count() > env.max_failures;
+      },
+      uint64_t(8) * sym, "packet of V");
+  const uint64_t u_end = m.schedule(u, env.cycle() + 8, 0.5) + 1;
+  if (probe_in) m.schedule(probe, u_end, 0.5);
+  run_to_end(m, uint64_t(6) * sym);
+  env.on_strobe = nullptr;
+  m.b.check_completions(t, 20000);
+  check_clean(m, t);
+  const LlrPacket* p = m.packet_of(t, size_t(v.order));
+  if (p) check_box(m, v, first, *p);
+  p = m.packet_of(t, size_t(u.order));
+  if (p) check_box(m, u, e, *p);
+}
+
 void test_auto_budget_lowered(Env& env) {
   run_lowered(env);
   run_raised(env);
+  test_auto_chain(env);
 }
 
 // HOLD ITEMS OF FOUR TENANTS
