@@ -1802,10 +1802,12 @@ t(v) = K max(v / TILES, TILE_RT), the array time it holds while
 ``mtr_admm`` iterates it, in the batch cost, the job cost, the arbiter's
 charges and class test and the ring load. An AUTO job is costed with b*,
 the largest of its own budget, the budgets of the tenant's AUTO banks that
-are built or held and the effective budgets of its AUTO EST jobs that have
-not ended (``AutoBudgets``). An AUTO EST job builds at most its effective
-budget of ADMM groups, its own budget capped by the b* of every admitted
-AUTO data job of the tenant that has not bound a bank. At full size the
+are built or held and the effective budgets of its queued AUTO EST jobs
+(``AutoBudgets``). An AUTO EST job builds at most its effective budget of
+ADMM groups, its own budget capped by the b* of every AUTO data job of the
+tenant admitted after it that has not bound a bank, taken when the job
+claims its bank. A data job ahead of the EST job does not count, because
+it binds an earlier bank. At full size the
 ADMM K = 3 carrier of the requirement now costs 5,883, because its 1-PRB
 batch holds 36 cycles of tile ops and not 9.
 
@@ -1832,9 +1834,18 @@ batch holds 36 cycles of tile ops and not 9.
        b* 4 at RSV equal to that cost, so a 1-PRB AUTO job of the same
        symbol is refused. Then the reverse order: an UL job pushed at budget
        1, budget 4 committed, and an EST job pushed behind it, whose bank
-       must hold one ADMM group (``CNT_AUTO_ADMM``, and the LLRs of an UL
-       job at budget 4 bound to it, which a bank of four ADMM groups would
-       change). LLRs exact and no checker firing in both parts
+       must hold four ADMM groups. Budget 1 is committed and an UL job
+       pushed at budget 1 takes b* 4 and binds that bank
+       (``CNT_AUTO_ADMM``, and its LLRs, which a bank of one ADMM group
+       would change). Last the chain: V (AUTO UL, b* 1) waits at the head
+       behind two bound UL jobs without vectors, E (AUTO EST, budget 4) is
+       queued behind it, and U (AUTO UL, budget 1) is pushed. U must take
+       b* 4, so that a 1-PRB probe is refused at RSV of U and the probe at
+       b* 4 less one, and E must build four ADMM groups. The chain runs
+       once with U pushed before V can bind, which also measures when E
+       starts, and then five times with U's push 6 to 10 cycles before
+       that start, so that U is in admission while V binds and E claims.
+       LLRs exact and no checker firing in every part
    * - hold_order
      - 5
      - four tenants, ADMM (0 and 2) and AUTO (1 and 3) at K of 1 to 8 on
@@ -1883,6 +1894,16 @@ term, the AUTO budgets and the hold-order checker were changed in it:
 ``cfg_commit_auto`` takes its expected bank from the budget at the EST
 job's start, so it holds under the AUTO budget rule, and it still fails on
 that RTL at both sizes on ``a_drain_counted``.
+
+The chain of auto_budget_lowered was run on the RTL whose EST job took its
+effective budget from every queued AUTO UL job, also those ahead of it. It
+fails at both sizes wherever U is pushed while V is still queued. U then
+takes b* 1 from E capped by V, the probe is admitted against the model's
+``VE_ADMIT``, E waits for U's admission to end and builds one ADMM group
+where the model builds four, and U's LLRs differ from the model. With U's
+push 6 cycles before the start of E, V has bound already and the run
+matches the model. No run built a bank with more ADMM groups than the b* of
+the UL job that bound it, so the checker of that rule did not fire.
 
 With the model's new costs the other ADMM and AUTO tests (admm_*, arb_*,
 isolation_admm, isolation_admm_load, isolation_admm_fast, mix4,

@@ -458,7 +458,16 @@ void run_raised(Env& env) {
 // the cost of U and of a 1-PRB probe job at b* 4 less one, so the probe must
 // be refused. CNT_AUTO_ADMM, the LLRs of every job and the completion entries
 // must match the model with E building four ADMM groups.
-void test_auto_chain(Env& env) {
+// The first run measures how long E takes to start after the holding jobs
+// get their vectors. The later runs release the holding jobs first and push
+// U so that its csr_sch_push_valid falls lead cycles before the start of E,
+// which puts U in admission while V binds and E claims.
+struct ChainTiming {
+  uint64_t latency = 0;     // cycles from the release of the holding jobs to the start of E
+  uint64_t push_delay = 0;  // cycles from the start of a push to its csr_sch_push_valid
+};
+
+void run_chain(Env& env, int lead, ChainTiming& timing) {
   Multi m(env);
   const int t = 0;
   const int sym = 3000;
@@ -556,6 +565,22 @@ void test_auto_chain(Env& env) {
   if (on_narrow.beats == u.job.expected.beats) env.fail("a bank of one ADMM group gives the same LLRs, the test cannot see it");
   instant_log().env = &env;
   instant_log().seen.clear();
+
+  // Vectors of the holding jobs, before U where U is to meet the bind of V
+  uint64_t released = 0;
+  auto release = [&] {
+    const uint64_t hold_end = m.schedule(hold_a, env.cycle() + 8, 0.5) + 1;
+    m.schedule(hold_b, hold_end, 0.5);
+    released = env.cycle();
+  };
+  if (lead >= 0) {
+    release();
+    const uint64_t push_at = released + timing.latency - timing.push_delay - uint64_t(lead);
+    while (env.cycle() < push_at) {
+      env.step();
+      m.b.check_packets();
+    }
+  }
   const uint64_t before_u = env.cycle();
   const bool u_in = push_against_model(m, st, u, "U at budget 1");
   const int u_budget = st.autos.data_of(st.admitted - 1);
@@ -568,10 +593,8 @@ void test_auto_chain(Env& env) {
   Stream& probe = jobs.back();
   const bool probe_in = push_against_model(m, st, probe, "1-PRB probe beside U");
 
-  // Vectors of the holding jobs, V binds and E claims
-  const uint64_t hold_end = m.schedule(hold_a, env.cycle() + 8, 0.5) + 1;
-  m.schedule(hold_b, hold_end, 0.5);
-  const uint64_t released = env.cycle();
+  // V binds and E claims
+  if (lead < 0) release();
   env.wait_until(
       [&] {
         m.b.check_packets();
@@ -583,6 +606,10 @@ void test_auto_chain(Env& env) {
   env.note(say("U pushed in cycle %llu, vectors released in cycle %llu, E started in cycle %llu", (unsigned long long)u_push,
                (unsigned long long)released, (unsigned long long)e_start));
   instant_log().env = nullptr;
+  if (lead < 0 && u_push != 0 && e_start > released) {
+    timing.latency = e_start - released;
+    timing.push_delay = u_push - before_u;
+  }
   st.autos.bound(v_key);
   const int claimed = st.autos.est_claimed(e_key, m.banks[t].last);
   if (claimed != effective || claimed > u_budget) {
@@ -638,7 +665,12 @@ void test_auto_chain(Env& env) {
 void test_auto_budget_lowered(Env& env) {
   run_lowered(env);
   run_raised(env);
-  test_auto_chain(env);
+  ChainTiming timing;
+  run_chain(env, -1, timing);
+  if (timing.latency == 0) env.fatal("no start of E measured, the chain cannot be timed against the bind of V");
+  env.note(say("E starts %llu cycles after the release, a push reaches csr_sch_push_valid after %llu cycles",
+               (unsigned long long)timing.latency, (unsigned long long)timing.push_delay));
+  for (int lead : {6, 7, 8, 9, 10}) run_chain(env, lead, timing);
 }
 
 // HOLD ITEMS OF FOUR TENANTS
