@@ -2929,6 +2929,74 @@ int main(int argc, char** argv) {
   };
   deadline_at_push_case();
 
+  // AUTO BUDGET CHAIN: V (AUTO UL, b* 5) waits at the head of tenant 2 for egress room, with E
+  // (AUTO EST, own budget 30) behind it. U (AUTO UL, own budget 5) is pushed two cycles before V
+  // leaves the queue, and E claims as early as the hold on its request allows. Only jobs behind E
+  // bound its budget, so U's b* takes E's 30 and E builds with 30. The bound checker holds U's b*
+  // against the budget E's bank was built with.
+  auto auto_chain_case = [&]() {
+    const int t = 2, low = 5, high = 30;
+    set_rsv(t, 60000);
+    const int before = slot;
+    while (!(slot != before && sym == 2)) run(1);
+    const int s0 = slot, s = (slot + 1) & 255, s2 = (slot + 2) & 255;
+    qsetp(dut->csr_cfg_admm_budget, 8 * t, 8, low);
+    Desc est;
+    est.type = EST, est.kind = AUTO, est.iter = 2, est.slot = s, est.prb0 = 0, est.nprb = 16, est.layers = 4;
+    est.tag = 140;
+    expect_push("AUTO EST job of bank A", t, est, VE_NONE, ST_OK);
+    run(300);
+    check(!((dut->sch_gr_est_act >> t) & 1), "bank A built", (dut->sch_gr_est_act >> t) & 1, 0);
+    egr_room_set[t] = 0;
+    Desc v = est;
+    v.type = UL, v.sym = 0, v.mod = 1, v.tag = 141;
+    expect_push("AUTO UL job V", t, v, VE_NONE, -1);
+    qsetp(dut->csr_cfg_admm_budget, 8 * t, 8, high);
+    Desc e = est;
+    e.slot = s2, e.tag = 142;
+    expect_push("AUTO EST job E", t, e, VE_NONE, ST_OK);
+    qsetp(dut->csr_cfg_admm_budget, 8 * t, 8, low);
+
+    // V can bind from its lead on, so it waits for room only.
+    while (!(slot == s0 && sym == 13 && cyc_in_sym == kSymCycles - 100)) run(1);
+    long bind_at = -1, claim_at = -1, room_at = -1, open_at = -1;
+    int shown = -1, claim_bank = -1, u_bank = -1;
+    before_edge = [&]() {
+      if ((long)cycle == room_at) egr_room_set[t] = 2000;
+      if (dut->sch_cm_bind_valid && dut->sch_cm_bind_tenant == t && bind_at < 0) bind_at = (long)cycle;
+      if (((dut->sch_io_open >> t) & 1) && open_at < 0) open_at = (long)cycle;
+      if (dut->sch_cm_claim_valid && dut->sch_cm_claim_tenant == t && claim_at < 0) {
+        claim_at = (long)cycle;
+        claim_bank = dut->cm_sch_claim_ok ? dut->cm_sch_claim_bank : -1;
+      }
+      if (dut->sch_cm_bind_valid && dut->sch_cm_bind_tenant == t && bind_at >= 0 && (long)cycle > bind_at &&
+          u_bank < 0)
+        u_bank = dut->cm_sch_bind_ok ? dut->cm_sch_bind_bank : -2;
+      if (((dut->sch_gr_est_act >> t) & 1) && shown < 0) shown = (int)qfield(dut->sch_gr_est_budget, 8 * t, 8);
+    };
+    // A job is shown to mtr_io from the cycle after it leaves the queue, so the open pulse of V
+    // must come three cycles after U's push.
+    const long push_at = (long)cycle + 4;
+    room_at = push_at - 3;
+    run(4);
+    Desc u = v;
+    u.slot = s2, u.tag = 143;
+    expect_push("AUTO UL job U", t, u, VE_NONE, -1);
+    for (int i = 0; i < 2 * kSymCycles && shown < 0; ++i) run(1);
+    check(open_at >= 0 && open_at - 1 == push_at + 2, "V leaves the queue two cycles after U's push",
+          open_at - 1 - push_at, 2);
+    check(claim_at > push_at + 7, "E claims after U's admission", claim_at - push_at, 8);
+    check(shown == high, "effective budget of E", shown, high);
+    std::printf("auto chain: U pushed at %ld, V granted at %+ld and left at %+ld, E claimed at %+ld with budget %d\n",
+                push_at, bind_at - push_at, open_at - 1 - push_at, claim_at - push_at, shown);
+    for (int i = 0; i < 20 * kSymCycles && !ten[t].expect.empty(); ++i) run(1);
+    check(ten[t].expect.empty(), "auto chain completions", ten[t].expect.size(), 0);
+    check(claim_bank >= 0 && u_bank == claim_bank, "U binds the bank E built", u_bank, claim_bank);
+    before_edge = nullptr;
+    qsetp(dut->csr_cfg_admm_budget, 8 * t, 8, 4);
+  };
+  auto_chain_case();
+
   for (int t = 0; t < kTen; ++t) check(ten[t].expect.empty(), "all completions", ten[t].expect.size(), 0);
   std::printf("%ld batches started a job\n", job_starts);
   check(job_starts > 0, "batches that start a job", job_starts, 1);
