@@ -1117,3 +1117,35 @@ is complete in its output buffer has ended with the status of that packet.
        with its status), the completion-queue checker and its formal proof,
        and the top-level test reset_closed_dl (the reset 0 to 10 cycles
        before the TLAST beat, the entry against the packet) at both sizes.
+
+Review of AUTO budgets
+----------------------
+
+A review of the ADMM budget rule of AUTO jobs, which let every AUTO UL job
+that had not bound a bank cap the effective budget of a queued AUTO EST job,
+found that the cap could rise while the EST job waits. We now count only the
+AUTO UL jobs behind the EST job, so its effective budget only falls.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - Queue [V (AUTO UL, b* 5), E (AUTO EST, own budget 30)], bank 0
+       ready at 5. U (AUTO UL, own budget 5) is pushed in cycle p and takes
+       b* 5 from E. V leaves the queue in cycle p + 2, so E's cap rose to
+       30, and a claim that read the queue before U entered it would build
+       30 ADMM groups into a bank that U binds at a cost for 5.
+     - medium
+     - The RTL could not reach the claim, because the activation hold kept
+       E's request out of cycles p + 1 to p + 7 and the claim in p + 9 read
+       the queue of p + 7, which holds U. Without the hold E claimed in
+       p + 6 at 30. The rule now counts only jobs behind E, so U takes
+       b* 30 and E builds with 30. The hold stays, because a push in the
+       cycle after E's commit reads a queue without E.
+     - ``mtr_sched`` unit test (auto budget chain, with the bound checker's
+       a_auto_bank_covered) at both sizes, and the formal tasks
+       ``mtr_sched/bmc``, ``deep_est``, ``deep_ops`` and ``cover_est``.

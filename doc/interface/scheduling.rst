@@ -416,15 +416,22 @@ banks only:
 * b* of an AUTO UL job is the largest of its own budget, the recorded budget
   of each of the tenant's banks, and the effective budget of each AUTO EST
   job of the tenant in its descriptor queue.
-* The effective budget of an AUTO EST job is the smaller of its own budget
-  and the least b* of the AUTO UL jobs in the tenant's descriptor queue.
-  An EST job of another kind has its own budget as its effective budget.
+* The effective budget of an AUTO EST job E is the smaller of its own budget
+  and the least b* of the tenant's AUTO UL jobs pushed after E that have not
+  bound a bank. These are the jobs behind E in the queue and an AUTO UL push
+  still in admission. An EST job of another kind has its own budget as its
+  effective budget.
+
+Jobs ahead of E do not count. The queue is served in order, and an UL job
+binds only a bank whose EST job has already run, so a job ahead of E never
+binds E's bank. The effective budget of a queued EST job therefore only
+falls while it waits, and every b* that was taken from it stays at least as
+large as the budget it builds with.
 
 A job is in the descriptor queue from the cycle after its
 ``sch_csr_push_done`` to the cycle in which it leaves the head, by a bind,
-a claim or an end at the head, so the queue holds exactly the AUTO UL jobs
-that have not yet bound a bank.
-A queued AUTO EST job counts with min(own budget, least b* of the queue).
+a claim or an end at the head. A job behind E cannot bind before E has left
+the head, so while E is queued every AUTO UL job behind it counts.
 
 Each of the two banks of a tenant has a recorded budget, zero after
 ``rst_n``. A granted claim sets the record of its bank to the effective
@@ -440,7 +447,9 @@ it keeps counting there after it ends.
 The cycle rules are these:
 
 * b* is taken in the push cycle. The bank records are those of that cycle,
-  and the queue terms use the queue as it was in the cycle before.
+  and the queue terms use the queue as it was in the cycle before. The push
+  itself is not in that queue, so it does not lower the effective budgets
+  it reads.
 * The effective budget of an EST job is taken for the claim in cycle g
   from the queue as it was in cycle g - 2. It is shown on
   ``sch_gr_est_budget`` from the job start and never changes after it.
@@ -448,19 +457,41 @@ The cycle rules are these:
   a cycle in which an AUTO UL push of its tenant was in admission, from its
   ``csr_sch_push_valid`` cycle to its ``sch_csr_push_done`` cycle six
   cycles later. Each such push, admitted or refused, holds the request for
-  seven cycles. So every AUTO UL job whose b* was taken in cycle g - 2 or
-  earlier is in the queue that the claim in cycle g reads, and every later
-  one finds the EST job in the queue or its bank's record.
+  seven cycles. A request in cycle r is granted in cycle r + 1 at the
+  earliest.
 
-Together these rules give every AUTO UL job a b* at least as large as the
+The hold is needed because a push can read the queue before E has entered
+it. E's commit ends in cycle c and a push in cycle c + 1 reads the queue of
+cycle c, without E. Its b* then does not cover E, and E must not claim
+before the push is in the queue behind it. The push is in the queue from
+cycle c + 8, E's request comes in cycle c + 9 at the earliest, and the claim
+in cycle c + 10 reads the queue of cycle c + 8. In general a push in cycle p
+holds E's requests in cycles p + 1 to p + 7, so the earliest claim is in
+cycle p + 9 and reads the queue of cycle p + 7, the first that holds the
+push. The effective budget that E builds with is therefore never taken
+while an AUTO UL push behind it is in admission.
+
+Together these rules give every AUTO UL job U a b* at least as large as the
 effective budget of every AUTO bank it binds, in every order of pushes,
-commits, claims and binds:
+commits, claims and binds. Take E, the EST job of the bank that U binds,
+so E was pushed before U:
 
-* A job pushed while the EST job of the bank waits in the queue finds it
-  there, and a job pushed after the claim finds the bank's record.
-* A job pushed earlier is in the queue when the EST job is claimed, and the
-  effective budget is then at most its b*. If it has already left the head,
-  it bound an older bank or none, because the queue is served in order.
+* If E is in the queue that U's push reads, b* of U is at least E's
+  effective budget of that cycle. E's claim reads the same value or a
+  smaller one. A claim in the push cycle reads the queue one cycle older,
+  which holds the same value, because a commit that lowers it holds E's
+  request in the cycle before the claim.
+* If E has claimed by then, U finds the record of E's bank.
+* If E entered the queue after the cycle that U's push reads, U is behind
+  E, and E's claim reads a queue that holds U, so E's effective budget is at
+  most U's b*.
+
+As an example, the tenant's queue holds V (AUTO UL, b* 5) and behind it E
+(AUTO EST, own budget 30), with bank 0 ready and recorded at 5. E's
+effective budget is 30, because V is ahead of it. U (AUTO UL, own budget 5)
+is pushed in cycle p and takes b* = 30. V leaves the queue in cycle p + 2,
+which changes nothing for E. E is claimed in cycle p + 9 with budget 30, and
+U later binds E's bank with a cost that covers it.
 
 No push is refused for the sake of these rules. A commit of another budget
 changes only the cost of the AUTO UL jobs pushed after it, which stays at

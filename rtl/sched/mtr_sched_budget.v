@@ -38,7 +38,6 @@ module mtr_sched_budget #(
 
   localparam PTR_W = $clog2(QUEUE_DEPTH);
   localparam BANKS = 2;
-  localparam [GROUP_W-1:0] NO_LIMIT = {GROUP_W{1'b1}};
 
   input wire clk;
   input wire rst_n;
@@ -68,27 +67,7 @@ module mtr_sched_budget #(
   output wire est_hold;  // an AUTO EST job must not request activation
   output reg [GROUP_W-1:0] est_budget;  // effective budget of the EST job started last
 
-  // Tree reductions over the queue mirror, every entry masked beforehand.
-  function [GROUP_W-1:0] tree_min;
-    input [QUEUE_DEPTH*GROUP_W-1:0] values;
-    reg [QUEUE_DEPTH*GROUP_W-1:0] work;
-    reg [GROUP_W-1:0] a;
-    reg [GROUP_W-1:0] b;
-    integer step;
-    integer k;
-    begin
-      work = values;
-      for (step = 1; step < QUEUE_DEPTH; step = step * 2) begin
-        for (k = 0; k + step < QUEUE_DEPTH; k = k + 2 * step) begin
-          a = work[k*GROUP_W+:GROUP_W];
-          b = work[(k+step)*GROUP_W+:GROUP_W];
-          work[k*GROUP_W+:GROUP_W] = (b < a) ? b : a;
-        end
-      end
-      tree_min = work[GROUP_W-1:0];
-    end
-  endfunction
-
+  // Tree reduction over the queue mirror, every entry masked beforehand.
   function [GROUP_W-1:0] tree_max;
     input [QUEUE_DEPTH*GROUP_W-1:0] values;
     reg [QUEUE_DEPTH*GROUP_W-1:0] work;
@@ -110,13 +89,13 @@ module mtr_sched_budget #(
   endfunction
 
   // QUEUE MIRROR
-  // The mirror follows the descriptor queue entry for entry and keeps only the budgets of AUTO
-  // jobs. Its pointers move with the queue's push, pop and clear.
+  // The mirror follows the descriptor queue entry for entry. An AUTO EST entry keeps its effective
+  // budget, which starts at its own budget and is lowered by the b* of every AUTO UL job pushed
+  // behind it. A job ahead of the entry never lowers it, so the value only falls while it waits.
   reg [PTR_W-1:0] wr_ptr;
   reg [PTR_W-1:0] rd_ptr;
-  reg [QUEUE_DEPTH-1:0] ul_auto;  // the entry is an AUTO UL job
   reg [QUEUE_DEPTH-1:0] est_auto;  // the entry is an AUTO EST job
-  reg [GROUP_W-1:0] value[0:QUEUE_DEPTH-1];
+  reg [GROUP_W-1:0] effective[0:QUEUE_DEPTH-1];
 
   wire push_ul_auto = (push_type == JOB_UL) && (push_kind == KIND_AUTO);
   wire push_est_auto = (push_type == JOB_EST) && (push_kind == KIND_AUTO);
@@ -127,67 +106,66 @@ module mtr_sched_budget #(
     if (!rst_n) begin
       wr_ptr   <= {PTR_W{1'b0}};
       rd_ptr   <= {PTR_W{1'b0}};
-      ul_auto  <= {QUEUE_DEPTH{1'b0}};
       est_auto <= {QUEUE_DEPTH{1'b0}};
     end else if (ten_rst) begin
       wr_ptr   <= {PTR_W{1'b0}};
       rd_ptr   <= {PTR_W{1'b0}};
-      ul_auto  <= {QUEUE_DEPTH{1'b0}};
       est_auto <= {QUEUE_DEPTH{1'b0}};
     end else begin
       if (pop) begin
         rd_ptr           <= rd_ptr + 1'b1;
-        ul_auto[rd_ptr]  <= 1'b0;
         est_auto[rd_ptr] <= 1'b0;
       end
       if (push) begin
         wr_ptr           <= wr_ptr + 1'b1;
-        ul_auto[wr_ptr]  <= push_ul_auto;
         est_auto[wr_ptr] <= push_est_auto;
       end
     end
   end
 
+  // Every queued entry is lowered, only the AUTO EST ones are read. The free entry at the write
+  // pointer takes the pushed value.
   always @(posedge clk) begin
+    for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
+      if (push && push_ul_auto && (push_budget < effective[i])) begin
+        effective[i] <= push_budget;
+      end
+    end
     if (push) begin
-      value[wr_ptr] <= push_budget;
+      effective[wr_ptr] <= push_budget;
     end
   end
 
-  // QUEUE BOUNDS
-  // The least b* of the queued AUTO UL jobs and the largest own budget of the queued AUTO EST
-  // jobs, from the mirror of the previous cycle.
-  reg [QUEUE_DEPTH*GROUP_W-1:0] ul_values;
+  // QUEUE BOUND
+  // The largest effective budget of the queued AUTO EST jobs, from the mirror of the previous
+  // cycle.
   reg [QUEUE_DEPTH*GROUP_W-1:0] est_values;
 
   always @* begin
     for (i = 0; i < QUEUE_DEPTH; i = i + 1) begin
-      ul_values[i*GROUP_W+:GROUP_W]  = ul_auto[i] ? value[i] : NO_LIMIT;
-      est_values[i*GROUP_W+:GROUP_W] = est_auto[i] ? value[i] : {GROUP_W{1'b0}};
+      est_values[i*GROUP_W+:GROUP_W] = est_auto[i] ? effective[i] : {GROUP_W{1'b0}};
     end
   end
 
-  reg [GROUP_W-1:0] ul_least;
-  reg [GROUP_W-1:0] est_most;
+  reg [GROUP_W-1:0] est_queued;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ul_least <= NO_LIMIT;
-      est_most <= {GROUP_W{1'b0}};
+      est_queued <= {GROUP_W{1'b0}};
     end else begin
-      ul_least <= tree_min(ul_values);
-      est_most <= tree_max(est_values);
+      est_queued <= tree_max(est_values);
     end
   end
 
   // EFFECTIVE BUDGET OF THE HEAD
-  // Taken one cycle before the grant, from the bounds that the activation request saw, because
-  // the hold below covers exactly that cycle.
-  reg  [GROUP_W-1:0] head_effective;
-  wire [GROUP_W-1:0] head_capped = (ul_least < head_budget) ? ul_least : head_budget;
+  // The claim in cycle g reads the head entry as it was in cycle g - 2, the same age as the
+  // queue bound that a push in cycle g - 1 reads.
+  reg [GROUP_W-1:0] head_queued;
+  reg [GROUP_W-1:0] head_effective;
 
   always @(posedge clk) begin
-    head_effective <= (head_kind == KIND_AUTO) ? head_capped : head_budget;
+    head_queued    <= effective[rd_ptr];
+    head_effective <= (head_kind == KIND_AUTO) ? head_queued : head_budget;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -199,7 +177,8 @@ module mtr_sched_budget #(
   end
 
   // An AUTO EST job starts only when no AUTO UL push of its tenant was in admission in the cycle
-  // its bounds were taken. A push costed from the older bounds is then in the queue bound.
+  // its budget was read. A push that read the queue before the EST job entered it is then behind
+  // it in the queue, and its b* is counted.
   assign est_hold = auto_hold;
 
   // BANK RECORDS
@@ -231,9 +210,6 @@ module mtr_sched_budget #(
   end
 
   // FLOOR
-  // Queued AUTO EST jobs count with their effective budget, the smaller of the largest own
-  // budget and the queue bound of the UL jobs.
-  wire [GROUP_W-1:0] est_queued = (ul_least < est_most) ? ul_least : est_most;
   wire [GROUP_W-1:0] bank_most = (bank_budget[1] > bank_budget[0]) ? bank_budget[1] : bank_budget[0];
 
   assign floor = (est_queued > bank_most) ? est_queued : bank_most;
