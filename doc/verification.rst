@@ -1174,6 +1174,18 @@ vector, and each completion must come within 25 cycles of the deadline
 computed from the values its job was pushed with. The case fails on the RTL
 that read both registers in every cycle.
 
+The AUTO budget chain case drives the three jobs of the example in the
+scheduling section on tenant 2. V (AUTO UL, b* 5) waits at the head for
+egress room with E (AUTO EST, own budget 30) behind it, and the room is
+given so that V leaves the queue two cycles after U (AUTO UL, own budget 5)
+is pushed. E then claims as early as its request is allowed (nine cycles
+after U's push), and U binds E's bank. The case checks these cycles, that
+E shows the effective budget 30 that the revised rule gives, and, through
+``a_auto_bank_covered``, that U's b* covers E's bank. On the RTL of the
+earlier rule E showed 5 and the case failed on that check. With the
+activation hold removed from that RTL, E claimed six cycles after U's push
+with 30 and ``a_auto_bank_covered`` fired.
+
 Where these tests run:
 
 * ``make test`` runs ``late_refusal``, ``sched_flood``, ``mix4`` (three
