@@ -1124,7 +1124,7 @@ Review of the changed plan: soft reset, job start, tile term and AUTO budgets
 The four changes above (soft reset against completion, the job start from
 the scheduler's first-batch flag, the tile term of ADMM batches and the
 ADMM budgets of AUTO jobs) were reviewed from the requirements and the
-specification alone. The reviewer recomputed the cost examples, the wait
+specification alone. The review recomputed the cost examples, the wait
 table, the share checks and the AUTO term for every bundle size, and found
 them right. The faults found:
 
@@ -1159,7 +1159,7 @@ them right. The faults found:
    * - No bound covers the wait of an ADMM batch from its last matched
        filter result to its first tile op behind another batch's
        iterations (about 25 cycles at the full size and 54 at 8 x 4 in the
-       reviewer's example).
+       example of the review).
      - low
      - None yet. State the bound (TILE_MAX + 2) and add it to the own
        extra ring.
@@ -1170,8 +1170,17 @@ them right. The faults found:
        an AUTO UL job pushed behind it took its b* from the lower value.
      - medium
      - Only the AUTO UL jobs pushed after the EST job count, so its
-       effective budget can only fall while it waits.
-     - see the test column of the AUTO budget rows below.
+       effective budget can only fall while it waits. The RTL could not
+       reach the failing claim, because the activation hold keeps E's
+       request out of cycles p + 1 to p + 7 and the claim in p + 9 reads
+       the queue of p + 7, which holds U (without the hold E claimed in
+       p + 6 at 30). The hold stays, because a push in the cycle after E's
+       commit reads a queue without E.
+     - ``mtr_sched`` unit test (the chain, with the bound checker's
+       a_auto_bank_covered) at both sizes, the formal tasks
+       ``mtr_sched/bmc``, ``deep_est``, ``deep_ops`` and ``cover_est``, and
+       the top-level test auto_budget_lowered (the chain, U's b* and the
+       bank's ADMM groups against the model) at both sizes.
    * - Soft reset: a tenant's complete packets stay in its egress partition
        after the reset while its consumer is stalled. With the tenant then
        disabled, its host registers unlock and another tenant can be given
