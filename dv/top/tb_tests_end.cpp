@@ -60,6 +60,32 @@ void send_vectors(Env& env, int t, const UlJob& job, size_t first, size_t last) 
   }
 }
 
+// Fifteen jobs of tenant t that end MALFORMED at the head (a layer count other than the bank's),
+// each logged with the next job id after jid_a, so that the job after them takes jid_a again.
+void push_malformed_wrap(Env& env, Multi& m, int t, const mtr::Desc& like, int first_sym, int syms,
+                         int job_type, const std::string& label, int jid_a) {
+  for (int k = 0; k < 15; ++k) {
+    mtr::Desc d = like;
+    d.tag = m.next_tag[t]++ & 0xFF;
+    d.sym = first_sym + k % syms;
+    d.nprb = 1;
+    d.layers = kLay - 1;
+    m.b.expect_completion(t, mtr::completion_entry(d.tag, mtr::ST_MALFORMED, job_type, 0),
+                          "malformed " + label + " tag " + num(d.tag));
+    m.b.push_ok(t, d);
+  }
+  m.b.check_completions(t, 20000);
+  std::vector<uint32_t> log = m.b.read_error_log(t);
+  for (size_t k = 0; k < 15; ++k) {
+    const int want = (jid_a + 1 + int(k)) % 16;
+    if (k >= log.size() || ((log[k] >> 16) & 0xF) != uint32_t(want)) {
+      env.fail("error log entry " + num(long(k)) + " of the malformed jobs " + (k < log.size() ? hex32(log[k]) : "missing") +
+               ", expected job id " + num(want));
+      break;
+    }
+  }
+}
+
 // SOFT RESET AFTER AN UL JOB HAS ENDED
 // llr_m_tready is low from before the job, so the job's first beat is
 // presented and held while every later beat waits in the egress partition.
@@ -357,26 +383,7 @@ void test_job_id_wrap_ul(Env& env) {
   if (env.read(tenant_reg(t, kCommit)) & 1) env.fail("COMMIT still set after the slot strobe");
 
   // Fifteen jobs that end at the head
-  for (int k = 0; k < 15; ++k) {
-    mtr::Desc d = jobs[1].job.desc;
-    d.tag = m.next_tag[t]++ & 0xFF;
-    d.sym = 1 + k % 12;
-    d.nprb = 1;
-    d.layers = kLay - 1;
-    m.b.expect_completion(t, mtr::completion_entry(d.tag, mtr::ST_MALFORMED, mtr::JOB_UL, 0),
-                          "malformed UL tag " + num(d.tag));
-    m.b.push_ok(t, d);
-  }
-  m.b.check_completions(t, 20000);
-  std::vector<uint32_t> log = m.b.read_error_log(t);
-  for (size_t k = 0; k < 15; ++k) {
-    const int want = (jid_a + 1 + int(k)) % 16;
-    if (k >= log.size() || ((log[k] >> 16) & 0xF) != uint32_t(want)) {
-      env.fail("error log entry " + num(long(k)) + " of the malformed jobs " + (k < log.size() ? hex32(log[k]) : "missing") +
-               ", expected job id " + num(want));
-      break;
-    }
-  }
+  push_malformed_wrap(env, m, t, jobs[1].job.desc, 1, 12, mtr::JOB_UL, "UL", jid_a);
 
   // Job B with A's job id
   if (m.b.admitted[t] % 16 != jid_a) env.fail("job B does not take the job id of job A");
@@ -463,26 +470,7 @@ void test_job_id_wrap_dl(Env& env) {
   gains.commit(t);
 
   // Fifteen jobs that end at the head
-  for (int k = 0; k < 15; ++k) {
-    mtr::Desc d = jobs[1].job.desc;
-    d.tag = m.next_tag[t]++ & 0xFF;
-    d.sym = 2 + k % 11;
-    d.nprb = 1;
-    d.layers = kLay - 1;
-    m.b.expect_completion(t, mtr::completion_entry(d.tag, mtr::ST_MALFORMED, mtr::JOB_DL, 0),
-                          "malformed DL tag " + num(d.tag));
-    m.b.push_ok(t, d);
-  }
-  m.b.check_completions(t, 20000);
-  std::vector<uint32_t> log = m.b.read_error_log(t);
-  for (size_t k = 0; k < 15; ++k) {
-    const int want = (jid_a + 1 + int(k)) % 16;
-    if (k >= log.size() || ((log[k] >> 16) & 0xF) != uint32_t(want)) {
-      env.fail("error log entry " + num(long(k)) + " of the malformed jobs " + (k < log.size() ? hex32(log[k]) : "missing") +
-               ", expected job id " + num(want));
-      break;
-    }
-  }
+  push_malformed_wrap(env, m, t, jobs[1].job.desc, 2, 11, mtr::JOB_DL, "DL", jid_a);
 
   // Job B with A's job id
   if (m.b.admitted[t] % 16 != jid_a) env.fail("job B does not take the job id of job A");
