@@ -161,9 +161,9 @@ below).
 | 100 + 40 + 40 + 20 MHz at 256-QAM, ADMM on the 20 MHz tenant, 10% TREADY low, 3 symbols: ring peak of the 100 MHz tenant | within its bound of 778 | 131 entries | `make test` (mix4) |
 | deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 39 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`, M03, M14, M21 and M27 put back): 31 killed, 6 proved equivalent by eqy, 2 waived, 1 left the table because its line is gone | `make mutants` |
 | full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | `mtr_top` with the eleven unit abstracts of the earlier RTL: setup +106.0 ps WC and +942.8 ps BC, worst path between units +1,301.7 ps, hold +6.1 / +15.0 ps; every unit's register paths pass, also in `mtr_sched` (+916.1 ps), `mtr_csr` (+2,033.2 ps) and `mtr_io` (+1,002.3 ps) after the arbiter revision; port-to-port paths of five units fail only their half-period unit budgets, two macro holds miss at unit level; `mtr_top` not timed again (`syn/README.md`) | `make synth` |
-| layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4 | no negative setup or hold slack, every net routed, no router DRC violation | six runs closed, each holding its unit's worst register path at the layout size: `mtr_gram_zf_layout` (setup +1,217.6 / +1,356.9 ps, hold +44.7 / +0.6 ps), `mtr_apply_out_layout` (+64.5 / +827.7, +48.5 / +27.6), `mtr_demap_param_layout` (+1,071.0 / +1,306.1, +58.4 / +25.5), `mtr_dlout_out_layout` (+1,022.5 / +1,265.6, +58.1 / +11.7) `mtr_ldl_scale_layout` (+198.7 / +884.4, +60.3 / +26.9) and `mtr_csr_host_layout` in its second attempt (+944.9 / +1,213.0, +41.7 / +16.8), 0 unrouted, 0 DRC; the other units have no closed run (`syn/README.md`) | `make pnr-report` |
-| layout-size netlists of the units in six groups inside the RTL of the others, `mmse_layers` in every group, `admm_iters` and `dl_layers` beside `mtr_io`, `mtr_admm` and `mtr_dlout`, in Verilator | passes | five groups pass (ten units); the `mtr_filt` group has not finished its build | `make test-gate` |
-| the same groups from unknown state through reset in Icarus | every control output known from the first cycle after reset | all six groups pass | `make test-gate-x` |
+| layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4, each corner with its own clock insertion at the ports | no negative setup or hold slack, every net routed, no router DRC violation | six runs closed with the constraints of `871ce59`, each holding its unit's worst register path at the layout size (setup WC / BC, hold WC / BC, ps): `mtr_gram_zf_layout` (+1,148.3 / +1,376.9, +62.9 / +26.7), `mtr_apply_out_layout` (+27.5 / +862.4, +56.8 / +27.9), `mtr_demap_param_layout` (+1,136.1 / +1,385.8, +56.5 / +24.6), `mtr_ldl_scale_layout` (+10.3 / +868.1, +60.3 / +25.1), all four on the RTL of `2260ec2`, and `mtr_dlout_out_layout` (+843.4 / +1,218.9, +65.2 / +28.3) and `mtr_csr_host_layout` (+877.8 / +1,240.1, +47.1 / +20.9) on the RTL of `7bc479a`, 0 unrouted, 0 DRC; `mtr_admm_small` missed in its first attempt with the earlier constraints, and the other units have no closed run (`syn/README.md`) | `make pnr-report` |
+| layout-size netlists of the units in six groups inside the RTL of the others, `mmse_layers` in every group, `admm_iters` and `dl_layers` beside `mtr_io`, `mtr_admm` and `mtr_dlout`, in Verilator | passes | on the RTL of `5095a91`: five groups pass (ten units), the `mtr_filt` group has not finished its build; not run on the current RTL | `make test-gate` |
+| the same groups from unknown state through reset in Icarus | every control output known from the first cycle after reset | all six groups pass on the RTL of `5095a91`; not run on the current RTL | `make test-gate-x` |
 | line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.3% of lines, 98.3% of branches, every cover point | `make coverage` |
 | SymbiYosys proofs and covers at two tenants: scheduler completion order and ownership, arbitration and wait bound, coefficient-memory partition, bank starts and banks, FIFO | every proof passes | 18 of 18 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
 
@@ -229,30 +229,32 @@ Not built or not run yet:
   fails. At the layout size `mtr_top` has 1,632,440 cells, so every unit is
   laid out whole, at 4 antennas and 4 layers or as a sub-block that holds
   its worst register path at the layout size (`syn/README.md`, "What is
-  laid out"). Closed, each with no negative slack at WC and BC, no unrouted
-  net and no router DRC violation: `mtr_gram_zf_layout`,
-  `mtr_apply_out_layout` and `mtr_demap_param_layout` (RTL `66fd200`),
-  `mtr_dlout_out_layout` (33,204 cells, setup +1,022.5 ps at WC, RTL
-  `2be8e83`) and `mtr_ldl_scale_layout` (41,156 cells, setup +198.7 ps at
-  WC, RTL `fc028c9`). `mtr_csr_host_layout` missed setup in its first attempt
-  (-191.0 ps at WC on a port-to-port path whose budget the SDC did not yet
-  state) and closed in its second with all five budgets (16,408 cells,
-  setup +944.9 ps at WC, RTL `e239522`). `mtr_admm_small` on the drain-turn RTL (44,736 cells, RTL
-  `e239522`) reached finish with every net routed and no DRC violation but
-  missed setup at WC by 18.9 ps on the input path from `csr_ten_rst` to
-  the new net drain count. That is its first attempt. The count is now
-  cleared from a registered copy of the reset and kept off both soft reset
-  inputs, which gives that path 473 ps more slack in synthesis, and the second
-  attempt has not run. `mtr_io_out_layout` has not started: like
+  laid out"). The constraints of `871ce59` launch and capture every port
+  with the clock insertion of its own corner's tree, and six runs closed
+  with them (no negative slack at WC and BC, no unrouted net, no router DRC
+  violation): `mtr_gram_zf_layout`, `mtr_apply_out_layout`,
+  `mtr_demap_param_layout` and `mtr_ldl_scale_layout` on the RTL of
+  `2260ec2`, and `mtr_dlout_out_layout` and `mtr_csr_host_layout` on the RTL
+  of `7bc479a`; the files of each sub-block are the same on this tree.
+  `mtr_ldl_scale_layout` closes at +10.3 ps of setup at WC on an input path.
+  `mtr_admm_small` (44,736 cells, RTL `e239522`, the earlier constraints of
+  one 120 ps insertion at both corners) reached finish with every net routed
+  and no DRC violation but missed setup at WC by 18.9 ps on the input path
+  from `csr_ten_rst` to the net drain count. That is its first attempt. The
+  count is now formed from registers and cleared from a registered copy of
+  the reset, which gives that path 473 ps more slack in synthesis, and the
+  second attempt has not run. `mtr_io_out_layout` has not started: like
   `mtr_cmem_layout` and a run of `mtr_sched`, it has a port-to-port path
-  whose budget must come from `make synth-top` on the current RTL. `mtr_sched` has no sub-block that
-  holds its worst path (from one tenant's offer through the arbiter to
-  another tenant's debt), and in `mtr_filt` the worst path moved into
-  `mtr_filt_prod` when its sub-blocks were split out, so that split is not
-  on this tree. The SDC now gives port-to-port paths the budgets of the
-  enclosing design from one table, checked by `make pnr-report`.
+  whose budget must come from `make synth-top` on the current RTL.
+  `mtr_sched` has no sub-block that holds its worst path (from one tenant's
+  offer through the arbiter to another tenant's debt), and in `mtr_filt` the
+  worst path moved into `mtr_filt_prod` when its sub-blocks were split out,
+  so that split is not on this tree. The SDC gives port-to-port paths the
+  budgets of the enclosing design from one table, checked by
+  `make pnr-report`.
 - `make test-gate` does not pass, because its `mtr_filt` group (542,685
-  cells) has not run. Its Verilator translation was stopped after 31
+  cells) has not run, and neither gate-level target has run on the current
+  RTL: the figures are from the RTL of `5095a91`. Its Verilator translation was stopped after 31
   minutes at 3.6 GB to leave memory for the layout runs. The other five
   groups, which hold the other ten units, pass, and `make test-gate-x`
   passes in all six (`syn/README.md`, "Gate level").

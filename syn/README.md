@@ -538,43 +538,34 @@ for. Synthesis keeps ideal clocks and the unshifted budgets.
 
 `make pnr-report` prints cells and area without fill, tap and decap cells, the utilization of
 the core, the worst setup and hold slack at WC and BC with the extracted parasitics of the
-routed design, unrouted nets, router DRC violations, the flow time (the sum of the step logs)
-and the largest peak memory of a step. The first three runs are on the RTL of `66fd200` and
-used two cores beside two other runs, synthesis runs and the RTL work of the same session, at a
-load of 8 to 15. The files of each run are the same on the current tree, and the include files
-differ only in constants that these units do not use. `mtr_csr_host_layout` (RTL `59f4bff`, two
-cores) and `mtr_dlout_out_layout` (RTL `2be8e83`, four cores) ran beside `mtr_admm_small` and
-eight RTL and test jobs, at a load of 10 to 19. `mtr_ldl_scale_layout` (RTL `fc028c9`, four
-cores) ran alone among the layout runs, beside the RTL and test jobs of other work at a load of
-13 to 16, and took 66.7 min of wall time. The second attempt of `mtr_csr_host_layout` (RTL `e239522`, the
-drain turns and the doubled share check of the host page, six cores) ran alone among the layout
-runs beside a two-core CI run and took 14.4 min of wall time. The same commit's `make synth-unit
-SYN_TOP=mtr_csr SYN_SIZE=layout` puts the unit's worst register path inside the sub-block (the
-row of `mtr_csr` above), and `make pnr-report` checks its five port-to-port budgets, which come
-from the unit run of `59f4bff` whose host-path files differ from this commit only in the check
-stage.
+routed design and each corner's own clock insertion at the ports, unrouted nets, router DRC
+violations, the flow time (the sum of the step logs) and the largest peak memory of a step.
 
-| unit | run | what the run leaves out | cells | area (um²) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | DRC | flow time | peak memory |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| `mtr_gram` | `mtr_gram_zf_layout` | the Gram MAC array, normalization, H buffer and ranking | 12,420 | 1,525.7 | 39.5% | +1,217.6 / +1,356.9 | +44.7 / +0.6 | 0 | 0 | 63.6 min | 3.8 GB |
-| `mtr_apply` | `mtr_apply_out_layout` | the four tiles, the coefficient registers and the prefetch | 27,219 | 3,186.7 | 42.6% | +64.5 / +827.7 | +48.5 / +27.6 | 0 | 0 | 135.2 min | 7.9 GB |
-| `mtr_demap` | `mtr_demap_param_layout` | the layer datapaths, the ADMM parameter unit (the same module) and the header path | 26,299 | 3,526.7 | 40.5% | +1,071.0 / +1,306.1 | +58.4 / +25.5 | 0 | 0 | 88.1 min | 7.6 GB |
-| `mtr_ldl` | `mtr_ldl_scale_layout` | the elimination (row reads, operand stage, complex multipliers and write-back arithmetic), the pivot floor with its per-layer store, the rounding of the L^H row, and the control and output | 41,156 | 5,060.8 | 42.2% | +198.7 / +884.4 | +60.3 / +26.9 | 0 | 0 | 65.7 min | 12.1 GB |
-| `mtr_dlout` | `mtr_dlout_out_layout` | the gain select and gain products, the power sums, reports, clip counters and read port | 33,204 | 3,910.0 | 40.8% | +1,022.5 / +1,265.6 | +58.1 / +11.7 | 0 | 0 | 63.6 min | 9.5 GB |
-| `mtr_csr` | `mtr_csr_host_layout`, second attempt | the tenant pages and event logs, the APB decode and read mux | 16,408 | 2,167.4 | 43.3% | +944.9 / +1,213.0 | +41.7 / +16.8 | 0 | 0 | 13.5 min | 6.3 GB |
-| `mtr_csr` | `mtr_csr_host_layout`, first attempt | the tenant pages and event logs, the APB decode and read mux | 16,391 | 2,168.0 | 43.5% | -191.0 / -84.0 | +32.4 / +17.0 | 0 | 0 | 125.1 min | 5.2 GB |
-| `mtr_admm` | `mtr_admm_small`, first attempt on the drain-turn RTL | three of the four tiles (one tile at 4 x 4) | 44,736 | 12,967.1 | 42.1% | -18.9 / +808.0 | +50.8 / +21.1 | 0 | 0 | 32.1 min | 16.7 GB |
-| `mtr_admm` | `mtr_admm_small` | three of the four tiles (one tile at 4 x 4) | 43,898 after clock-tree synthesis | | | no setup miss after global routing | no hold violation after global routing (6,018 hold buffers) | | | stopped | 14.4 GB in detailed routing |
+Every run in the first table used the constraints and sign-off script of commit `871ce59` (the
+port clock insertion per corner above) and the RTL of the commit in its row. The files of each sub-block are the same
+on the current tree. The runs took two to four cores each, beside one or two other layout runs
+and the RTL and test jobs of other work, at a load of 5 to 14.
 
-The worst setup path of `mtr_ldl_scale_layout` at WC is the diagonal regularization add from the
-input `scale_rho` into the matrix store, with the clock insertion shift of the port.
+| unit | run | what the run leaves out | cells | area (um²) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | DRC | flow time | peak memory | RTL |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `mtr_gram` | `mtr_gram_zf_layout` | the Gram MAC array, normalization, H buffer and ranking | 12,489 | 1,529.8 | 39.6% | +1,148.3 / +1,376.9 | +62.9 / +26.7 | 0 | 0 | 19.3 min | 3.8 GB | `2260ec2` |
+| `mtr_apply` | `mtr_apply_out_layout` | the four tiles, the coefficient registers and the prefetch | 27,815 | 3,229.9 | 43.2% | +27.5 / +862.4 | +56.8 / +27.9 | 0 | 0 | 63.5 min | 7.9 GB | `2260ec2` |
+| `mtr_demap` | `mtr_demap_param_layout` | the layer datapaths, the ADMM parameter unit (the same module) and the header path | 26,585 | 3,547.7 | 40.8% | +1,136.1 / +1,385.8 | +56.5 / +24.6 | 0 | 0 | 26.7 min | 7.9 GB | `2260ec2` |
+| `mtr_ldl` | `mtr_ldl_scale_layout` | the elimination (row reads, operand stage, complex multipliers and write-back arithmetic), the pivot floor with its per-layer store, the rounding of the L^H row, and the control and output | 43,270 | 5,213.6 | 43.5% | +10.3 / +868.1 | +60.3 / +25.1 | 0 | 0 | 80.5 min | 11.6 GB | `2260ec2` |
+| `mtr_dlout` | `mtr_dlout_out_layout` | the gain select and gain products, the power sums, reports, clip counters and read port | 34,004 | 3,970.5 | 41.4% | +843.4 / +1,218.9 | +65.2 / +28.3 | 0 | 0 | 27.6 min | 9.5 GB | `7bc479a` |
+| `mtr_csr` | `mtr_csr_host_layout` | the tenant pages and event logs, the APB decode and read mux | 16,451 | 2,170.3 | 43.3% | +877.8 / +1,240.1 | +47.1 / +20.9 | 0 | 0 | 21.8 min | 5.5 GB | `7bc479a` |
 
-The first attempt of `mtr_csr_host_layout` misses setup at `host_wdata[1]` to `host_chk_need`
-(-191.0 ps at WC), a port-to-port path that its budget table did not yet hold: the table then
-had only `host_word` to `host_rdata`, the path that led the sub-block's own synthesis report.
-The four other port-to-port paths of the sub-block were found afterwards with OpenSTA (every
-path from an input port to an output port of its synthesis) and are in the table above, so the
-second attempt ran with all five and closed.
+The worst setup paths at WC are input paths with the latest launch of the clock tree:
+`scale_gram[336]` into the matrix store of `mtr_ldl_scale_layout` (+10.3 ps) and `sums[232]` into
+`wide_y[122]` of `mtr_apply_out_layout` (+27.5 ps). The unit's worst register path in
+`mtr_ldl_scale_layout`, `rcp_k_pipe[6][0]` to `w_prod_im_s1[2][46]`, has +664.5 ps.
+
+Runs with the earlier constraints, one clock insertion of 120 ps at both corners, which no longer
+count for sign-off:
+
+| unit | run | what the run leaves out | cells | area (um²) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | DRC | flow time | peak memory | RTL | RTL |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| `mtr_admm` | `mtr_admm_small`, first attempt on the drain-turn RTL | three of the four tiles (one tile at 4 x 4) | 44,736 | 12,967.1 | 42.1% | -18.9 / +808.0 | +50.8 / +21.1 | 0 | 0 | 32.1 min | 16.7 GB | `e239522` |
 
 The first attempt of `mtr_admm_small` on the RTL with the drain turns (RTL `e239522`, six
 cores, alone among the layout runs beside a two-core CI run, 32.9 min of wall time) misses setup
@@ -595,7 +586,8 @@ SYN_SIZE=small SYN_CORES=1` before and after that change gives:
 | worst setup of the unit, WC / BC | +360.7 / +986.2 ps | +697.0 / +1,149.5 ps, from `sch_adm_start_nvec[4]` to `u_drain/adm_sch_drain_cnt[1]` |
 | worst register-to-register setup | +1,725.2 ps | +1,717.8 ps |
 
-The second layout attempt has not run.
+The second layout attempt, with the constraints of `871ce59`, has not run. It needs about 17 GB,
+so it runs alone among the layout runs.
 
 `mtr_admm_small` was resumed from its global-routing result of the earlier run (the unit's
 files are unchanged). Its first detailed-routing pass took 1 h 39 min at up to 14.4 GB and left
