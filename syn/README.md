@@ -684,9 +684,11 @@ An unknown value from an RTL unit fails the test like one from a netlist.
 
 ### Gate-level results
 
-Every figure below comes from the RTL and the harness of commit `5095a91`, whose RTL is the last
-change below `rtl/`. The netlist of every unit was synthesized from files of its own folder,
-`rtl/common` and the includes it reads that are equal to those of this commit. Times are wall-clock times on the shared
+Every figure below comes from the RTL and the harness of commit `5095a91`. The netlist of every
+unit was synthesized from files of its own folder, `rtl/common` and the includes it reads that
+are equal to those of this commit. The RTL has changed since (the drain turns, the soft reset
+against completion, the job-start flag, the tile term and the AUTO budgets), and neither
+gate-level target has run on it. Times are wall-clock times on the shared
 machine (8 cores, 24 GiB, with three layout runs of other blocks beside ours, at a load near 20),
 and memory is the peak resident set of the largest process (`/usr/bin/time -v`).
 
