@@ -164,7 +164,7 @@ below).
 | layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4, each corner with its own clock insertion at the ports | no negative setup or hold slack, every net routed, no router DRC violation | six runs closed with the constraints of `871ce59`, each holding its unit's worst register path at the layout size (setup WC / BC, hold WC / BC, ps): `mtr_gram_zf_layout` (+1,148.3 / +1,376.9, +62.9 / +26.7), `mtr_apply_out_layout` (+27.5 / +862.4, +56.8 / +27.9), `mtr_demap_param_layout` (+1,136.1 / +1,385.8, +56.5 / +24.6), `mtr_ldl_scale_layout` (+10.3 / +868.1, +60.3 / +25.1), all four on the RTL of `2260ec2`, and `mtr_dlout_out_layout` (+843.4 / +1,218.9, +65.2 / +28.3) and `mtr_csr_host_layout` (+877.8 / +1,240.1, +47.1 / +20.9) on the RTL of `7bc479a`, 0 unrouted, 0 DRC; `mtr_admm_small` missed in its first attempt with the earlier constraints, and the other units have no closed run (`syn/README.md`) | `make pnr-report` |
 | layout-size netlists of the units in six groups inside the RTL of the others, `mmse_layers` in every group, `admm_iters` and `dl_layers` beside `mtr_io`, `mtr_admm` and `mtr_dlout`, in Verilator | passes | on the RTL of `5095a91`: five groups pass (ten units), the `mtr_filt` group has not finished its build; not run on the current RTL | `make test-gate` |
 | the same groups from unknown state through reset in Icarus | every control output known from the first cycle after reset | all six groups pass on the RTL of `5095a91`; not run on the current RTL | `make test-gate-x` |
-| line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.3% of lines, 98.3% of branches, every cover point | `make coverage` |
+| line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.3% of lines, 98.6% of branches, every cover point | `make coverage` |
 | SymbiYosys proofs and covers at two tenants: scheduler completion order and ownership, arbitration and wait bound, coefficient-memory partition, bank starts and banks, FIFO | every proof passes | 18 of 18 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
 
 The RTL is bit-matched against the same model by the unit tests of
@@ -282,16 +282,16 @@ Not built or not run yet:
   for `mtr_cmul`, a 9% spread of `mtr_apply`'s area and 60 ps of its
   worst slack). The operand paths of `mtr_apply` keep 166 ps of margin
   before placement, and one `io_ap_lvec` bit reaches 64 multipliers.
-- CI time on two cores: a fresh-clone `.ci/run` with an empty HOME,
-  restricted to two cores with `taskset -c 0,1`, on `e239522` passed
-  (297 passed, 0 failed, 5 known failures, formal 18 of 18, mutants as in
-  their table) in 38.4 minutes of wall time and 75.8 CPU minutes, at a
-  peak of 3.4 GB, with 99.3% of lines and 98.3% of branches covered and
-  every cover point hit. The other six cores ran a layout run meanwhile.
-  Later commits touch only the README and `syn/README.md`. The last
-  eight-core figure is from the tree before the drain turns and the shared
-  builds (29.8 minutes of wall time, 200 CPU minutes, on `5e17ada`), and
-  this tree was not run on eight cores.
+- CI time: a fresh-clone `.ci/run` with an empty HOME on `384ad90`, on
+  eight cores with no other job beside it, passed (315 passed, 0 failed, 3
+  known failures, formal 18 of 18, mutants as in their table) in 17.1
+  minutes of wall time and 95.5 CPU minutes, at a peak of 3.4 GB, with
+  99.3% of lines and 98.6% of branches covered and every cover point hit.
+  Later commits touch only the README and `syn/README.md`. This tree was
+  not run on two cores. The last two-core run, on `e239522` before the
+  tests of the soft reset against completion, the job start, the tile term
+  and the AUTO budgets, took 38.4 minutes of wall time and 75.8 CPU minutes
+  under `taskset -c 0,1`, so this tree should take about 48 minutes there.
 - Formal: the whole scheduler is proved only to a bound. With the full
   environment `mtr_sched/bmc` ends at depth 16 (admissions, aborts and
   activations, no array op). Array, tile and DL ops and UL and DL OK
