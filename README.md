@@ -236,6 +236,9 @@ Not built or not run yet:
   `mtr_demap_param_layout` and `mtr_ldl_scale_layout` on the RTL of
   `2260ec2`, and `mtr_dlout_out_layout` and `mtr_csr_host_layout` on the RTL
   of `7bc479a`; the files of each sub-block are the same on this tree.
+  Other files of `mtr_apply`, `mtr_demap`, `mtr_dlout` and `mtr_csr` have
+  changed since the unit syntheses that put each unit's worst register
+  path inside its sub-block, and those syntheses have not run again.
   `mtr_ldl_scale_layout` closes at +10.3 ps of setup at WC on an input path.
   `mtr_admm_small` (44,736 cells, RTL `e239522`, the earlier constraints of
   one 120 ps insertion at both corners) reached finish with every net routed
