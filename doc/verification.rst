@@ -1681,10 +1681,12 @@ With the drain turns merged we ran the whole top-level list at both sizes.
 Besides ``arb_shift_ring`` (a known failure of the host page at 8 x 4,
 which fails at full size too), three existing tests fail there:
 
-* ``cfg_commit_auto`` (both sizes): ``a_drain_counted`` fires. The AUTO
+* ``cfg_commit_auto`` (both sizes): ``a_drain_counted`` fired. The AUTO
   bank is built at an ADMM budget of 3, and the UL jobs are pushed after a
-  commit that lowers it to 1, so their drain term counts one ADMM group of
-  48 vectors while each job drains three.
+  commit that lowers it to 1, so their drain term counted one ADMM group of
+  48 vectors while each job drains three. It passes since AUTO jobs are
+  costed with the budget of the banks they may bind (tile term and AUTO
+  budget tests).
 * ``four_tenants_admm`` at full size and ``isolation_admm_load`` at 8 x 4:
   the drain term and the share check at twice the rate of a short quantum
   raise the reservations above ``SYM_CYCLES``, so the model's host page
