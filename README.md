@@ -161,7 +161,7 @@ below).
 | 100 + 40 + 40 + 20 MHz at 256-QAM, ADMM on the 20 MHz tenant, 10% TREADY low, 3 symbols: ring peak of the 100 MHz tenant | within its bound of 778 | 131 entries | `make test` (mix4) |
 | deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 39 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`, M03, M14, M21 and M27 put back): 31 killed, 6 proved equivalent by eqy, 2 waived, 1 left the table because its line is gone | `make mutants` |
 | full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | `mtr_top` with the eleven unit abstracts of the earlier RTL: setup +106.0 ps WC and +942.8 ps BC, worst path between units +1,301.7 ps, hold +6.1 / +15.0 ps; every unit's register paths pass, also in `mtr_sched` (+916.1 ps), `mtr_csr` (+2,033.2 ps) and `mtr_io` (+1,002.3 ps) after the arbiter revision; port-to-port paths of five units fail only their half-period unit budgets, two macro holds miss at unit level; `mtr_top` not timed again (`syn/README.md`) | `make synth` |
-| layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4, each corner with its own clock insertion at the ports | no negative setup or hold slack, every net routed, no router DRC violation | six runs closed with the constraints of `871ce59`, each holding its unit's worst register path at the layout size (setup WC / BC, hold WC / BC, ps): `mtr_gram_zf_layout` (+1,148.3 / +1,376.9, +62.9 / +26.7), `mtr_apply_out_layout` (+27.5 / +862.4, +56.8 / +27.9), `mtr_demap_param_layout` (+1,136.1 / +1,385.8, +56.5 / +24.6), `mtr_ldl_scale_layout` (+10.3 / +868.1, +60.3 / +25.1), all four on the RTL of `2260ec2`, and `mtr_dlout_out_layout` (+843.4 / +1,218.9, +65.2 / +28.3) and `mtr_csr_host_layout` (+877.8 / +1,240.1, +47.1 / +20.9) on the RTL of `7bc479a`, 0 unrouted, 0 DRC; `mtr_admm_small` missed in its first attempt with the earlier constraints, and the other units have no closed run (`syn/README.md`) | `make pnr-report` |
+| layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4, each corner with its own clock insertion at the ports | no negative setup or hold slack, every net routed, no router DRC violation | seven runs closed with the constraints of `871ce59`, each holding its unit's worst register path at the layout size (setup WC / BC, hold WC / BC, ps): `mtr_gram_zf_layout` (+1,148.3 / +1,376.9, +62.9 / +26.7), `mtr_apply_out_layout` (+27.5 / +862.4, +56.8 / +27.9), `mtr_demap_param_layout` (+1,136.1 / +1,385.8, +56.5 / +24.6), `mtr_ldl_scale_layout` (+10.3 / +868.1, +60.3 / +25.1), all four on the RTL of `2260ec2`, and `mtr_dlout_out_layout` (+843.4 / +1,218.9, +65.2 / +28.3) and `mtr_csr_host_layout` (+877.8 / +1,240.1, +47.1 / +20.9) on the RTL of `7bc479a`, 0 unrouted, 0 DRC; and `mtr_admm_small` in its second attempt (+21.3 / +860.7, +54.7 / +9.5) on the RTL of `a8e42b0`; the other units have no closed run (`syn/README.md`) | `make pnr-report` |
 | layout-size netlists of the units in six groups inside the RTL of the others, `mmse_layers` in every group, `admm_iters` and `dl_layers` beside `mtr_io`, `mtr_admm` and `mtr_dlout`, in Verilator | passes | on the RTL of `5095a91`: five groups pass (ten units), the `mtr_filt` group has not finished its build; not run on the current RTL | `make test-gate` |
 | the same groups from unknown state through reset in Icarus | every control output known from the first cycle after reset | all six groups pass on the RTL of `5095a91`; not run on the current RTL | `make test-gate-x` |
 | line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.3% of lines, 98.6% of branches, every cover point | `make coverage` |
@@ -230,23 +230,22 @@ Not built or not run yet:
   laid out whole, at 4 antennas and 4 layers or as a sub-block that holds
   its worst register path at the layout size (`syn/README.md`, "What is
   laid out"). The constraints of `871ce59` launch and capture every port
-  with the clock insertion of its own corner's tree, and six runs closed
+  with the clock insertion of its own corner's tree, and seven runs closed
   with them (no negative slack at WC and BC, no unrouted net, no router DRC
   violation): `mtr_gram_zf_layout`, `mtr_apply_out_layout`,
   `mtr_demap_param_layout` and `mtr_ldl_scale_layout` on the RTL of
-  `2260ec2`, and `mtr_dlout_out_layout` and `mtr_csr_host_layout` on the RTL
-  of `7bc479a`; the files of each sub-block are the same on this tree.
+  `2260ec2`, `mtr_dlout_out_layout` and `mtr_csr_host_layout` on the RTL of
+  `7bc479a`, and `mtr_admm_small` (46,642 cells, setup +21.3 ps at WC) in
+  its second attempt on the RTL of `a8e42b0`; the files of each run are the
+  same on this tree.
   Other files of `mtr_apply`, `mtr_demap`, `mtr_dlout` and `mtr_csr` have
   changed since the unit syntheses that put each unit's worst register
   path inside its sub-block, and those syntheses have not run again.
   `mtr_ldl_scale_layout` closes at +10.3 ps of setup at WC on an input path.
-  `mtr_admm_small` (44,736 cells, RTL `e239522`, the earlier constraints of
-  one 120 ps insertion at both corners) reached finish with every net routed
-  and no DRC violation but missed setup at WC by 18.9 ps on the input path
-  from `csr_ten_rst` to the net drain count. That is its first attempt. The
-  count is now formed from registers and cleared from a registered copy of
-  the reset, which gives that path 473 ps more slack in synthesis, and the
-  second attempt has not run. `mtr_io_out_layout` has not started: like
+  The first attempt of `mtr_admm_small` (earlier constraints) missed setup
+  at WC by 18.9 ps on the soft reset into the net drain count, which is now
+  formed from registers and cleared from a registered copy of the reset.
+  `mtr_io_out_layout` has not started: like
   `mtr_cmem_layout` and a run of `mtr_sched`, it has a port-to-port path
   whose budget must come from `make synth-top` on the current RTL.
   `mtr_sched` has no sub-block that holds its worst path (from one tenant's

@@ -544,7 +544,8 @@ violations, the flow time (the sum of the step logs) and the largest peak memory
 Every run in the first table used the constraints and sign-off script of commit `871ce59` (the
 port clock insertion per corner above) and the RTL of the commit in its row. The files of each sub-block are the same
 on the current tree. The runs took two to four cores each, beside one or two other layout runs
-and the RTL and test jobs of other work, at a load of 5 to 14.
+and the RTL and test jobs of other work, at a load of 5 to 14. `mtr_admm_small` took seven cores
+and ran alone.
 
 | unit | run | what the run leaves out | cells | area (um²) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | DRC | flow time | peak memory | RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -554,14 +555,17 @@ and the RTL and test jobs of other work, at a load of 5 to 14.
 | `mtr_ldl` | `mtr_ldl_scale_layout` | the elimination (row reads, operand stage, complex multipliers and write-back arithmetic), the pivot floor with its per-layer store, the rounding of the L^H row, and the control and output | 43,270 | 5,213.6 | 43.5% | +10.3 / +868.1 | +60.3 / +25.1 | 0 | 0 | 80.5 min | 11.6 GB | `2260ec2` |
 | `mtr_dlout` | `mtr_dlout_out_layout` | the gain select and gain products, the power sums, reports, clip counters and read port | 34,004 | 3,970.5 | 41.4% | +843.4 / +1,218.9 | +65.2 / +28.3 | 0 | 0 | 27.6 min | 9.5 GB | `7bc479a` |
 | `mtr_csr` | `mtr_csr_host_layout` | the tenant pages and event logs, the APB decode and read mux | 16,451 | 2,170.3 | 43.3% | +877.8 / +1,240.1 | +47.1 / +20.9 | 0 | 0 | 21.8 min | 5.5 GB | `7bc479a` |
+| `mtr_admm` | `mtr_admm_small`, second attempt | three of the four tiles (one tile at 4 x 4) | 46,642 | 13,131.2 | 42.1% | +21.3 / +860.7 | +54.7 / +9.5 | 0 | 0 | 31.9 min | 17.1 GB | `a8e42b0` |
 
 The worst setup paths at WC are input paths with the latest launch of the clock tree:
 `scale_gram[336]` into the matrix store of `mtr_ldl_scale_layout` (+10.3 ps) and `sums[232]` into
 `wide_y[122]` of `mtr_apply_out_layout` (+27.5 ps). The unit's worst register path in
-`mtr_ldl_scale_layout`, `rcp_k_pipe[6][0]` to `w_prod_im_s1[2][46]`, has +664.5 ps.
+`mtr_ldl_scale_layout`, `rcp_k_pipe[6][0]` to `w_prod_im_s1[2][46]`, has +664.5 ps. In
+`mtr_admm_small` the worst setup path at WC runs from the input `sch_adm_start_aslot` to
+`slot_state[5]` (+21.3 ps), and the soft reset paths into the drain count no longer lead.
 
-Runs with the earlier constraints, one clock insertion of 120 ps at both corners, which no longer
-count for sign-off:
+The first attempt of `mtr_admm_small` ran with the earlier constraints, one clock insertion of
+120 ps at both corners:
 
 | unit | run | what the run leaves out | cells | area (um²) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | DRC | flow time | peak memory | RTL | RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -586,8 +590,7 @@ SYN_SIZE=small SYN_CORES=1` before and after that change gives:
 | worst setup of the unit, WC / BC | +360.7 / +986.2 ps | +697.0 / +1,149.5 ps, from `sch_adm_start_nvec[4]` to `u_drain/adm_sch_drain_cnt[1]` |
 | worst register-to-register setup | +1,725.2 ps | +1,717.8 ps |
 
-The second layout attempt, with the constraints of `871ce59`, has not run. It needs about 17 GB,
-so it runs alone among the layout runs.
+The second attempt, with the constraints of `871ce59` and this RTL (`a8e42b0`), closed (first table).
 
 `mtr_admm_small` was resumed from its global-routing result of the earlier run (the unit's
 files are unchanged). Its first detailed-routing pass took 1 h 39 min at up to 14.4 GB and left
