@@ -22,14 +22,19 @@ void slot_strobe_soon(Multi& m) {
   m.env.strobe_in(kHold);
 }
 
+bool same_beat(const mtr::Beat& want, const LlrBeat& got) {
+  if (got.last != want.last) return false;
+  for (int w = 0; w < want.data.width / 32; ++w) {
+    if (got.data[w] != uint32_t(want.data.get(32 * w, 32))) return false;
+  }
+  return true;
+}
+
 // Whether a received packet carries exactly the given beats.
 bool same_llr(const std::vector<mtr::Beat>& want, const LlrPacket& got) {
   if (got.beats.size() != want.size()) return false;
   for (size_t k = 0; k < want.size(); ++k) {
-    if (got.beats[k].last != want[k].last) return false;
-    for (int w = 0; w < want[k].data.width / 32; ++w) {
-      if (got.beats[k].data[w] != uint32_t(want[k].data.get(32 * w, 32))) return false;
-    }
+    if (!same_beat(want[k], got.beats[k])) return false;
   }
   return true;
 }
@@ -495,6 +500,236 @@ void test_job_id_wrap_dl(Env& env) {
   if (malformed != 15) env.fail("CNT_ABORT_1 " + num(malformed) + ", expected 15");
 }
 
+// DL POWER SUM OF AN ABORTED JOB, SIXTEEN JOBS BEFORE ONE WITH ITS JOB ID
+// Job A gets the layer vectors of its first batch only and ends with DEADLINE
+// at L(t), so its power sum is partial and never latched. Fifteen DL jobs end
+// MALFORMED at the head, and job B then takes A's job id. B's DL_POWER_a must
+// be the model's sum over B's own samples. The report that B would give with
+// A's partial sum carried in is computed as well and must differ, so the test
+// can see a sum that does not restart at B.
+void test_dl_power_wrap(Env& env) {
+  Multi m(env);
+  const int t = 0;
+  const int nprb = 8;
+  m.bring_up(1u << t, kSym, [&](int, mtr::TenantCfg& c) {
+    c.kinds = 0xF;
+    c.nprb = nprb;
+    c.zf_sigma2 = 1u << 31;
+    c.zf_power = 1u << 29;
+    c.dl_lead = 0;
+  });
+  env.watchdog_cycles = 20 * kSym;
+  env.dl.stall_prob = 0.0;
+  mtr::Rng rng(env.seed * 93 + 1);
+  mtr::DlOut model(m.b.sz);
+  mtr::DlOut carried(m.b.sz);  // B's first vector without the restart
+  const int s1 = (env.slot() + 1) & 0xFF;
+  const int s2 = (s1 + 1) & 0xFF;
+  EstJob zf = m.make_est(t, s1, kLay, 0xF, 0, nprb, rng, mtr::KIND_ZF);
+  m.start_est(t, zf, true);
+  m.finish_est({{t, &zf}}, 100000);
+
+  std::vector<DlStream> jobs;
+  jobs.reserve(2);
+  jobs.push_back(make_dl(m, t, zf, s2, 1, 0, nprb, kLay, rng));
+  jobs.push_back(make_dl(m, t, zf, s2, kSymsPerSlot - 1, 0, nprb, kLay, rng));
+  DlStream& a = jobs[0];
+  DlStream& b = jobs[1];
+  const std::vector<mtr::Batch> batches = mtr::job_batch_list(a.job.desc, m.b.cfg[t]);
+  if (batches.size() < 2) env.fatal("job A has a single batch, so no abort leaves a partial sum");
+  const size_t kept = size_t(batches[0].nvec);
+
+  // Job A, first batch only, then its deadline
+  env.advance_to(s1, kSymsPerSlot - 1);
+  env.strobe_in(kHold);
+  a.jid = m.b.admitted[t] % 16;
+  const int jid_a = a.jid;
+  const std::vector<mtr::CVec> head(a.job.s.begin(), a.job.s.begin() + long(kept));
+  const mtr::DlResult cut = mtr::dl_job(m.b.sz, a.job.desc, m.b.cfg[t], zf.bank, head, t, mtr::ST_DEADLINE);
+  m.b.expect_dl(t, a.name + " (deadline)", cut.beats);
+  m.b.expect_completion(t, cut.completion, a.name);
+  m.b.push_ok(t, a.job.desc);
+  const uint64_t entries_before = env.dl.tenant_entries[t];
+  m.b.schedule_dl(t, a.job, env.cycle() + 16, 0.5, kept);
+  if (!env.wait_until([&] { return env.dl.tenant_entries[t] >= entries_before + kept; }, 4000, "first batch of job A on dl_ant_m")) {
+    return;
+  }
+  env.step(200);
+  env.advance_to(s2, 1);
+  env.strobe_in(kHold);
+  run_to_end(m, uint64_t(4) * kSym);
+  m.b.check_completions(t, 20000);
+  const std::vector<uint32_t> log = m.b.read_error_log(t);
+  const uint32_t want = mtr::error_entry(kElJob, mtr::ST_DEADLINE, a.job.desc.tag, (mtr::JOB_DL << 4) | jid_a);
+  if (log.size() != 1 || log[0] != want) {
+    env.fail("error log after job A: " + (log.empty() ? std::string("empty") : hex32(log[0])) + ", expected " + hex32(want) + ", " +
+             num(long(log.size())) + " entries");
+  }
+  account_dl(m, model, a, kept);
+  account_dl(m, carried, a, kept);
+  m.b.check_dl_registers(t, model, "after job A");
+
+  // Fifteen jobs that end at the head
+  push_malformed_wrap(env, m, t, b.job.desc, 2, 11, mtr::JOB_DL, "DL", jid_a);
+
+  // Job B with A's job id
+  if (m.b.admitted[t] % 16 != jid_a) env.fail("job B does not take the job id of job A");
+  expect_and_push(m, b);
+  m.b.schedule_dl(t, b.job, env.cycle() + 16, 0.5);
+  run_to_end(m, uint64_t(4) * kSym);
+  m.b.check_completions(t, 20000);
+  account_dl(m, model, b, b.job.s.size());
+  std::vector<uint32_t> gains;
+  for (int k = 0; k < m.b.sz.ant; ++k) gains.push_back(mtr::dl_gain(m.b.cfg[t], k));
+  const size_t total = b.job.s.size();
+  for (size_t k = 0; k < total; ++k) carried.step(t, b.jid, false, k + 1 == total, b.job.expected.precoded[k], gains);
+
+  // The report with A's partial sum must differ from B's own.
+  int differ = 0;
+  int reported_carried = 0;
+  for (int k = 0; k < m.b.sz.ant; ++k) {
+    differ += carried.power(t, k) != model.power(t, k);
+    reported_carried += env.read(tenant_reg(t, kDlPower + 4 * uint32_t(k))) == carried.power(t, k);
+  }
+  env.note("job B takes job id " + num(jid_a) + " of job A after " + num(long(kept)) + " counted vectors of A; antenna 0 DL_POWER " +
+           num(long(model.power(t, 0))) + " expected, " + num(long(carried.power(t, 0))) + " with A's partial sum, " +
+           num(differ) + " of " + num(m.b.sz.ant) + " antennas differ");
+  if (differ == 0) env.fail("A's partial sum changes no report of B, the test cannot see a sum carried into B");
+  if (reported_carried == m.b.sz.ant) env.note("every DL_POWER_a of B carries the partial sum of job A");
+  m.b.check_dl_registers(t, model, "after job B");
+  check_clean(m, t, {mtr::ST_MALFORMED, mtr::ST_DEADLINE});
+  const uint32_t malformed = env.read(tenant_reg(t, kCntAbort + 4 * mtr::ST_MALFORMED));
+  if (malformed != 15) env.fail("CNT_ABORT_1 " + num(malformed) + ", expected 15");
+  const uint32_t late = env.read(tenant_reg(t, kCntAbort + 4 * mtr::ST_DEADLINE));
+  if (late != 1) env.fail("CNT_ABORT_2 " + num(late) + ", expected 1");
+}
+
+// DL RECORD WHOSE HEADER READ FAULTS BETWEEN TWO BATCHES OF AN UL JOB
+// An MMSE bank of two groups and a ZF bank of three are built, and the
+// partition then shrinks with the tenant disabled, so that the ZF bank starts
+// lower and its third record lies past the new limit. UL job U starts at
+// CFG_LLR_SCALE 0x60 with its first batch, 0x1A0 is committed at the next slot
+// strobe, and DL job F, whose only record is that third one, runs before U's
+// second batch. F must end with PARTITION and leave no packet, and every LLR
+// of U must take 0x60, the scale of its own first header.
+void test_dl_fault_scale(Env& env) {
+  Multi m(env);
+  const int t = 0;
+  const int rec = m.b.sz.rec_words();
+  const int zf_groups = 3;
+  const int ul_prbs = 8;
+  m.noise_std = 1200.0;
+  m.bring_up(1u << t, kSym, [&](int, mtr::TenantCfg& c) {
+    c.kinds = 0xF;
+    c.nprb = 4 * zf_groups;
+    c.zf_sigma2 = 1u << 31;
+    c.zf_power = 1u << 29;
+    c.dl_lead = 0;
+    c.llr_scale = 0x0060;
+    c.ul_deadline = uint16_t(8 * kSym);
+    c.cmem_limit = c.cmem_base + 2 * zf_groups * rec;
+  });
+  env.watchdog_cycles = 20 * kSym;
+  mtr::Rng rng(env.seed * 97 + 5);
+  const int s1 = (env.slot() + 1) & 0xFF;
+  const int s2 = (s1 + 1) & 0xFF;
+  EstJob mmse = m.make_est(t, s1, kLay, 0xF, 0, ul_prbs, rng);
+  m.start_est(t, mmse, true);
+  m.finish_est({{t, &mmse}}, 100000);
+  EstJob zf = m.make_est(t, s2, kLay, 0xF, 0, 4 * zf_groups, rng, mtr::KIND_ZF);
+  m.start_est(t, zf, true);
+  m.finish_est({{t, &zf}}, 100000);
+
+  // Partition of two records a bank
+  m.b.enable(0);
+  const uint32_t limit = uint32_t(m.b.cfg[t].cmem_base + 2 * 2 * rec);
+  if (env.apb(true, host_tenant_reg(t, kHostCmemLimit), limit).slverr) env.fail("CMEM_LIMIT of an idle disabled tenant refused");
+  m.b.cfg[t].cmem_limit = int(limit);
+  m.b.enable(1u << t);
+  if (env.read(kHostTenEn) != (1u << t)) env.fail("tenant not enabled again after the CMEM_LIMIT write");
+
+  Stream u = m.make_ul(t, mmse, s1, kSymsPerSlot - 1, 0, ul_prbs, mtr::MOD_QAM64, rng);
+  DlStream f = make_dl(m, t, zf, s2, 1, 4 * (zf_groups - 1), 4, kLay, rng);
+  const std::vector<mtr::Batch> ul_batches = mtr::job_batch_list(u.job.desc, m.b.cfg[t]);
+  const std::vector<mtr::Batch> dl_batches = mtr::job_batch_list(f.job.desc, m.b.cfg[t]);
+  if (ul_batches.size() < 2) env.fatal("job U has a single batch");
+
+  // Bank and record addresses after the shrink, from the model's bank rules
+  mtr::BankTable probe = m.banks[t];
+  const int ul_bank = probe.bind(s1);
+  const int dl_bank = probe.bind(s2);
+  if (ul_bank != 0 || dl_bank != 1) env.fatal("U binds bank " + num(ul_bank) + " and F bank " + num(dl_bank) + ", expected 0 and 1");
+  const int bundle = 2 << m.b.cfg[t].bundle;
+  const int header = mtr::BankTable::bank_base(m.b.cfg[t], 1) + rec * (dl_batches[0].group - zf.desc.prb0 / bundle);
+  const int ul_end = mtr::BankTable::bank_base(m.b.cfg[t], 0) + rec * (ul_batches.back().group - mmse.desc.prb0 / bundle + 1);
+  if (header < int(limit)) env.fatal("the header of F at word " + num(header) + " lies inside the partition");
+  if (ul_end > int(limit)) env.fatal("the records of U end at word " + num(ul_end) + ", past the partition");
+
+  // U at the scale of its first header, and the scale that must not reach it
+  const uint16_t first_scale = m.b.cfg[t].llr_scale;
+  const uint16_t next_scale = 0x01A0;
+  u.job.expected = mtr::ul_job(m.b.sz, u.job.desc, m.b.cfg[t], mmse.bank, u.job.y, t);
+  mtr::TenantCfg late = m.b.cfg[t];
+  late.llr_scale = next_scale;
+  const std::vector<mtr::Beat> late_beats = mtr::ul_job(m.b.sz, u.job.desc, late, mmse.bank, u.job.y, t).beats;
+  if (late_beats == u.job.expected.beats) env.fail("the two LLR scales give the same LLRs, the test cannot see a wrong one");
+  expect_and_push(m, u);
+  m.b.expect_completion(t, mtr::completion_entry(f.job.desc.tag, mtr::ST_PARTITION, mtr::JOB_DL, 0), f.name + " (partition)");
+  f.jid = m.b.admitted[t] % 16;
+  m.b.push_ok(t, f.job.desc);
+
+  // First batch of U before the commit
+  env.advance_to(s1, kSymsPerSlot - 1);
+  env.strobe_in(kHold);
+  if (!env.wait_until([&] { return ((env.read(tenant_reg(t, kStatus)) >> 11) & 1) != 0; }, 4000, "U receiving")) return;
+  const size_t half = size_t(ul_batches[1].first_vec);
+  const uint64_t beats_before = env.sink.beats;
+  send_vectors(env, t, u.job, 0, half);
+  if (!env.wait_until([&] { return env.sink.beats > beats_before; }, 4000, "first LLR beat of U")) return;
+  env.step(200);
+
+  // New scale committed, then F
+  m.b.cfg[t].llr_scale = next_scale;
+  m.b.write_config(t);
+  slot_strobe_soon(m);
+  if (env.read(tenant_reg(t, kCommit)) & 1) env.fail("COMMIT still set after the slot strobe");
+  m.b.schedule_dl(t, f.job, env.cycle() + 16, 0.5);
+  if (!env.wait_until([&] { return env.read(tenant_reg(t, kCntCmemFault)) != 0; }, 4000, "read fault of F's record")) return;
+  env.step(100);
+
+  // Rest of U
+  send_vectors(env, t, u.job, half, u.job.y.size());
+  run_to_end(m, uint64_t(4) * kSym);
+  m.b.check_completions(t, 20000);
+  if (!m.b.received_log[t].empty()) {
+    const LlrPacket& p = m.b.received_log[t].back();
+    size_t first = 0;
+    const std::vector<mtr::Beat>& want = u.job.expected.beats;
+    while (first < p.beats.size() && first < want.size() && same_beat(want[first], p.beats[first])) ++first;
+    if (first < p.beats.size()) {
+      size_t late_same = 0;
+      for (size_t k = first + 1; k < p.beats.size() && k < late_beats.size(); ++k) late_same += same_beat(late_beats[k], p.beats[k]);
+      env.note("U differs from beat " + num(long(first)) + " of " + num(long(p.beats.size())) + ", and " + num(long(late_same)) +
+               " of the beats after it equal the model's packet at scale " + hex32(next_scale));
+    }
+  }
+
+  // Faults of F's record
+  const uint32_t faults = env.read(tenant_reg(t, kCntCmemFault));
+  if (faults != uint32_t(rec)) env.fail("CNT_CMEM_FAULT " + num(faults) + ", expected " + num(rec) + ", one per word of F's record");
+  const std::vector<uint32_t> log = m.b.read_error_log(t);
+  const uint32_t want = mtr::error_entry(kElCmem, 0, 0, header);
+  if (log.empty() || log[0] != want) {
+    env.fail("first error-log entry " + (log.empty() ? std::string("missing") : hex32(log[0])) + ", expected the read fault " + hex32(want) +
+             " of F's header");
+  }
+  env.note("U at scale " + hex32(first_scale) + ", F's header at word " + num(header) + " past the limit " + num(long(limit)) + ", " +
+           num(faults) + " read faults");
+  check_clean(m, t, {mtr::ST_PARTITION});
+  const uint32_t partition = env.read(tenant_reg(t, kCntAbort + 4 * mtr::ST_PARTITION));
+  if (partition != 1) env.fail("CNT_ABORT_5 " + num(partition) + ", expected 1");
+}
+
 }  // namespace
 
 const std::vector<TestCase>& end_tests() {
@@ -503,6 +738,8 @@ const std::vector<TestCase>& end_tests() {
       {"reset_closed_dl", test_reset_closed_dl},
       {"job_id_wrap_ul", test_job_id_wrap_ul},
       {"job_id_wrap_dl", test_job_id_wrap_dl},
+      {"dl_power_wrap", test_dl_power_wrap},
+      {"dl_fault_scale", test_dl_fault_scale},
   };
   return tests;
 }

@@ -112,12 +112,14 @@ TOP_CASES += \
 	auto_budget_lowered:205 \
 	hold_order:5
 
-# Soft reset against ended jobs, and job starts sixteen jobs apart
+# Soft reset against ended jobs, job starts sixteen jobs apart, and a faulted DL header
 TOP_CASES += \
 	reset_closed_ul:210 \
 	reset_closed_dl:211 \
 	job_id_wrap_ul:212 \
-	job_id_wrap_dl:213
+	job_id_wrap_dl:213 \
+	dl_power_wrap:214 \
+	dl_fault_scale:215
 
 # Tests listed here run at 8 antennas and 4 layers only, because their cases do not need the
 # full-size array and the layout build runs them in a fraction of the time.

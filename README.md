@@ -208,20 +208,25 @@ This is not release 1.0. A release also needs `make pnr` to close and
 - A batch chosen the cycle before its tenant's soft reset has its
   prefetch accepted in the reset cycle, and the specification does not say
   when `sch_ap_pf_drop` reaches `mtr_demap` against that record's header.
-  A DL record whose header word faults reads as an MMSE header, and with
-  the first-batch flag it samples `CFG_LLR_SCALE` into the held UL scale of
-  its tenant.
+- `dl_fault_scale` fails at both sizes (known failure). A DL record whose
+  header read faults reads as an MMSE header, and with the first-batch flag
+  it samples `CFG_LLR_SCALE` into the held UL scale of its tenant. In the
+  test the tenant's partition shrinks while it is idle, so that a ZF record
+  lies past the new limit, and an UL job that started at scale 0x60 takes
+  0x1A0, committed before the faulted DL job, from its second batch on. The
+  specification calls every header of kind MMSE an UL header (registers,
+  LLR scale per UL job), so it does not say which scale a faulted DL header
+  leaves. The test follows the rule that every batch of an UL job uses the
+  scale of its first header.
 - Admission may miss a charge at a strobe (found by reading, not by a
   test): the valid bits of the charge entries are read in the third stage
   of admission and cleared at every `sym_stb`, so for a job charged to the
   interval that a strobe between its push and that stage ends, the
   interval's charge may read as zero.
-- The DL power sum of an aborted DL job is not shown at the top level to
-  stay out of the next job with the same job id (the model self-test and
-  the `mtr_dlout` unit test cover it). The existing reset tests state their
-  reset outcomes themselves instead of taking them from the model's soft
-  reset functions, which only the new reset tests use. No test drives a
-  `csr_ten_rst` pulse without `csr_ten_in_rst`, which `mtr_csr` never does.
+- The existing reset tests state their reset outcomes themselves instead
+  of taking them from the model's soft reset functions, which only the new
+  reset tests use. No test drives a `csr_ten_rst` pulse without
+  `csr_ten_in_rst`, which `mtr_csr` never does.
 
 Not built or not run yet:
 
