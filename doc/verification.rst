@@ -1002,6 +1002,25 @@ never a change of job id.
        committed, fifteen MALFORMED DL jobs, then B with A's job id. B
        must copy and use the new gains, and its ``DL_POWER_a`` and
        ``DL_CLIP_a`` must equal the model's.
+   * - dl_power_wrap
+     - 214
+     - ZF bank of 8 PRBs. DL job A gets the layer vectors of its first
+       batch only and ends with DEADLINE at L(t), with those vectors and
+       one all-zero entry on ``dl_ant_m``, while ``DL_POWER_a`` and
+       ``DL_REPORT`` stay zero. Fifteen MALFORMED DL jobs follow, then B
+       with A's job id. B's ``DL_POWER_a`` must equal the model's sum over
+       B's own samples, and the report that B would give with A's partial
+       sum carried in must differ from it on at least one antenna.
+   * - dl_fault_scale
+     - 215
+     - MMSE bank of 2 groups and ZF bank of 3, then the partition shrinks
+       to two records a bank while the tenant is idle and disabled, so the
+       third ZF record lies past the limit. UL job U runs its first batch at
+       ``CFG_LLR_SCALE`` 0x60, 0x1A0 is committed at the next slot strobe,
+       and DL job F on that third record runs before U's second batch. F
+       must end with PARTITION and leave no packet, ``CNT_CMEM_FAULT`` must
+       count one fault per record word, the first error-log entry must be
+       the read fault of F's header, and every LLR of U must take 0x60.
 
 Results on the RTL before these rules, one run each at both sizes
 (``make top-run-<test>``, ``make top-small-run-<test>``):
@@ -1044,6 +1063,16 @@ cfg_strobe_edge, cfg_commit_batch, dl_layers) pass at both sizes, as do
 ``make test-model``, ``make test-mtr_demap`` and ``make test-mtr_dlout``.
 The unit testbenches mark a job start where their own stimulus begins a
 job.
+
+On the current RTL dl_power_wrap passes at both sizes. On antenna 0 B
+reports 155,506 at full size and 699,833 at 8 x 4, and with A's partial
+sum of 48 vectors carried in it would report 226,169 and 1,247,759, and
+every other antenna would differ as well.
+dl_fault_scale fails at both sizes and is a known failure. F ends with
+PARTITION after 25 read faults at full size (4 at 8 x 4). U's packet of
+108 beats matches the model up to beat 53, beat 54 first differs at the
+first LLR of vector 48, the first vector of the second batch, and the 53
+beats after it all equal the model's packet at 0x1A0.
 
 Scheduler accounting tests
 --------------------------
