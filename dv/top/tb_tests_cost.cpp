@@ -800,6 +800,150 @@ void test_hold_order(Env& env) {
   if (met == 0) env.fail("no drain turn was chosen while another tenant's turn was pending, the test shows nothing");
 }
 
+// TWO ADMM CARRIERS AT LOW K
+// Two tenants each run an ADMM carrier over the whole band, K = 2 on 273 PRBs
+// at full size and K = 1 on 160 PRBs at 8 antennas and 4 layers, where half of
+// a tenant's coefficient memory holds ten ADMM groups of 16 PRBs. The
+// full-size groups are 8 PRBs, because a bank of 4-PRB ADMM groups does not
+// fit half of a tenant's memory, and the batches and the cost are the same.
+// Each tenant reserves the model's cost of its job. SYM_CYCLES is 11,400 at
+// full size, and at the layout size both reservations plus the array time
+// that the reserved-share bound leaves uncharged, so the bound gives each
+// tenant its reservation in every interval at either size. RATE is the
+// largest that passes the share check with a ring peak bound inside a
+// tenant's half of the ingress ring (+rate overrides it). Every symbol of a
+// slot has a job of each tenant, its vectors at RATE from the strobe, and
+// llr_m is never stalled. Every job must end OK with the model's LLRs and
+// its last LLR inside its interval, the entries in tenant order.
+void test_admm_two_carriers(Env& env) {
+  Multi m(env);
+  const mtr::Sizes& sz = m.b.sz;
+  const int symbols = std::min(env.plusarg("symbols", kSymsPerSlot), kSymsPerSlot);
+  const int iter = kFullSize ? 2 : 1;
+  const int prbs = kFullSize ? 273 : 160;
+  mtr::TenantCfg carrier;
+  carrier.nprb = prbs;
+  carrier.bundle = kFullSize ? mtr::BUN_8 : mtr::BUN_16;
+  carrier.kinds = 0xF;
+  mtr::Desc job;
+  job.type = mtr::JOB_UL;
+  job.nprb = prbs;
+  job.layers = kLay;
+  job.kind = mtr::KIND_ADMM;
+  job.iter = iter;
+  const uint32_t cost = mtr::job_cost(sz, job, carrier);
+  const uint32_t uncharged = mtr::uncharged_bound(sz, true);
+  const int sym = kFullSize ? 11400 : int(2 * cost + uncharged);
+  if (2 * cost + uncharged > uint32_t(sym)) {
+    env.fail(say("two reservations of %u and %u uncharged cycles exceed SYM_CYCLES %d", cost, uncharged, sym));
+  }
+
+  // Largest RATE that the share check and the ring bound allow
+  const int ring = sz.aing_depth() / 2;
+  int rate = 0;
+  mtr::RingRow row;
+  for (int r = 1; r < 256; ++r) {
+    std::vector<mtr::TenantLoad> mix(2);
+    for (mtr::TenantLoad& load : mix) {
+      load.job = job;
+      load.cfg = carrier;
+      load.cfg.rsv = uint16_t(cost);
+      load.cfg.rate = r;
+    }
+    const mtr::RingRow next = mtr::ring_row(sz, mix, sym);
+    if (!next.admitted || !next.share_ok || next.peak[0] > ring) break;
+    rate = r;
+    row = next;
+  }
+  if (rate == 0) env.fatal("no RATE passes the share check with a ring peak bound inside the ring");
+  env.note(say("ADMM carrier of %d PRBs at K = %d costs %u (drain term %u), quantum %d, RATE up to %d with a ring peak "
+               "bound of %d in %d entries, SYM_CYCLES %d",
+               prbs, iter, cost, mtr::drain_term(sz, job, carrier), row.quanta[0], rate, row.peak[0], ring, sym));
+  rate = env.plusarg("rate", rate);
+  const double arrival = double(rate) / 256.0;
+  env.note(say("vectors at RATE %d, %.3f per cycle per tenant", rate, arrival));
+
+  m.bring_up(0x3, sym, [&](int, mtr::TenantCfg& c) {
+    c.nprb = prbs;
+    c.bundle = carrier.bundle;
+    c.kinds = 0xF;
+    c.rsv = uint16_t(cost);
+    c.rate = rate;
+    c.ul_deadline = uint16_t(sym - 1);
+  });
+  env.watchdog_cycles = uint64_t(4) * uint64_t(sym);
+  env.max_failures = 200;
+  const int s1 = (env.slot() + 1) & 0xFF;
+  std::vector<mtr::Rng> rng;
+  for (int t = 0; t < 2; ++t) rng.emplace_back(env.seed * 65537ull + uint64_t(t));
+  std::vector<EstJob> est;
+  for (int t = 0; t < 2; ++t) est.push_back(m.make_est(t, s1, kLay, 0xF, 0, prbs, rng[size_t(t)], mtr::KIND_ADMM));
+  for (int t = 0; t < 2; ++t) m.start_est(t, est[size_t(t)], true);
+  m.finish_est({{0, &est[0]}, {1, &est[1]}}, 400000);
+
+  std::vector<Stream> jobs;
+  jobs.reserve(size_t(2 * symbols));
+  Cues cues;
+  for (int k = 0; k < symbols; ++k) {
+    for (int t = 0; t < 2; ++t) {
+      jobs.push_back(m.make_ul(t, est[size_t(t)], s1, k, 0, prbs, mtr::MOD_QAM256, rng[size_t(t)], iter));
+      cues.ul(jobs.back(), s1, k, uint64_t(16 + t), arrival);
+    }
+  }
+  for (Stream& s : jobs) expect_and_push(m, s);
+  StrobeTimes times;
+  times.arm(env, cues, m);
+  ring_levels().clear_peaks();
+  start_logs(env);
+  env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
+  env.strobe_in(200);
+  run_to_end(m, uint64_t(symbols + 3) * uint64_t(sym));
+  env.on_strobe = nullptr;
+  stop_logs();
+  for (int t = 0; t < 2; ++t) {
+    m.b.check_completions(t, 20000);
+    check_clean(m, t);
+  }
+
+  // Spacing of consecutive ADMM batch starts after a full batch, against its charge
+  std::vector<std::string> problems;
+  const std::vector<AdmmBatch> batches = admm_batches(drain_log(), mtr::tiles(sz), &problems);
+  for (const std::string& text : problems) env.fail("drain probe: " + text);
+  std::vector<int64_t> gaps;
+  for (size_t k = 1; k < batches.size(); ++k) {
+    if (batches[k - 1].nvec == 48 && batches[k - 1].start && batches[k].start) {
+      gaps.push_back(int64_t(batches[k].start) - int64_t(batches[k - 1].start));
+    }
+  }
+  std::sort(gaps.begin(), gaps.end());
+  const uint32_t charge = mtr::batch_cost(sz, mtr::KIND_ADMM, 48, iter);
+  if (!gaps.empty()) {
+    env.note("MEASURE " + env.test_name +
+             say(": %zu ADMM batches, the start after a 48-vector batch follows it by %lld to %lld cycles (median %lld) "
+                 "against a charge of %u",
+                 batches.size(), (long long)gaps.front(), (long long)gaps.back(), (long long)gaps[gaps.size() / 2], charge));
+  }
+
+  // Every job OK with its last LLR inside its interval, and the ADMM box
+  std::vector<Stream*> all;
+  for (Stream& s : jobs) all.push_back(&s);
+  const int late = check_in_interval(m, all, times, sym);
+  int deadline = 0;
+  int64_t latest = 0;
+  for (const Stream& s : jobs) {
+    const LlrPacket* p = m.packet_of(s.tenant, size_t(s.order));
+    if (p == nullptr) continue;
+    deadline += p->status == mtr::ST_DEADLINE ? 1 : 0;
+    latest = std::max(latest, int64_t(p->last_cycle) - int64_t(times.of(s.job.desc.slot, s.job.desc.sym)));
+    if (p->status == mtr::ST_OK) check_box(m, s, est[size_t(s.tenant)], *p);
+  }
+  env.note("MEASURE " + env.test_name +
+           say(": %d of %zu jobs late or not OK, %d ended DEADLINE, the latest last LLR %lld cycles after its strobe "
+               "(interval %d)",
+               late, jobs.size(), deadline, (long long)latest, sym));
+  check_drain_ring_peaks(env, m.b, rings_of(m.b, 0x3), 0x3, 0x3, {jobs[0].job.desc, jobs[1].job.desc});
+}
+
 }  // namespace
 
 const std::vector<TestCase>& cost_tests() {
@@ -807,6 +951,7 @@ const std::vector<TestCase>& cost_tests() {
       {"admm_short_batch_cost", test_admm_short_batch_cost},
       {"auto_budget_lowered", test_auto_budget_lowered},
       {"hold_order", test_hold_order},
+      {"admm_two_carriers", test_admm_two_carriers},
   };
   return tests;
 }

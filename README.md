@@ -194,7 +194,13 @@ This is not release 1.0. A release also needs `make pnr` to close and
   against 11,400, so one tenant's load can make the other miss. The wait
   and reserved-share checks do not count the cycles in which another
   tenant's record holds the tile set, and no bound covers the wait of an
-  ADMM batch behind another batch's iterations. No test drives this case.
+  ADMM batch behind another batch's iterations. `admm_two_carriers` fails
+  at full size (known failure). At RATE 99, the largest whose ring bound
+  fits, an ADMM batch starts 97 cycles after a 48-vector batch, and in each
+  of the 14 symbols of the slot one tenant's job ends OVERFLOW with its ring
+  at 1,024 entries against a bound of 1,005, while the other ends OK 10,174
+  to 10,182 cycles after its strobe. With `+rate=80` all 28 jobs end
+  DEADLINE.
 - After a soft reset a tenant's complete packets stay in its egress
   partition until its consumer takes them. If the host then disables the
   tenant and gives the partition to another tenant, the kept beats can be
