@@ -1147,8 +1147,8 @@ them right. The faults found:
      - None yet. A second tile shadow set (one per started batch) gives
        the gap of the cost section back. Charging the chain instead would
        refuse the ADMM and MMSE pair of the requirements.
-     - README, known issues; the model-ring known failure shows the same
-       wait for one ADMM tenant.
+     - admm_two_carriers at full size (known failure); the model-ring
+       known failure shows the same wait for one ADMM tenant.
    * - While another tenant's ADMM record holds the tile shadow set, T's
        ADMM batch is not ready, so neither the wait-bound check nor the
        reserved-share check counts the cycles it waits.

@@ -1868,6 +1868,22 @@ batch holds 36 cycles of tile ops and not 9.
        and completion entry against the model. It fails when no drain turn
        is chosen within L + BATCH_HOLD cycles of another tenant's turn of
        length L, because the case then shows nothing
+   * - admm_two_carriers
+     - 214
+     - two tenants with an ADMM carrier each over the whole band, K = 2 on
+       273 PRBs in 8-PRB groups at full size (two banks of 4-PRB ADMM
+       groups do not fit half of a tenant's coefficient memory, and the
+       batches are the same), K = 1 on 160 PRBs in 16-PRB groups at 8 x 4,
+       the most that half of a tenant's memory holds there. RSV is the
+       model's job cost (5,055 and 2,976), SYM_CYCLES is 11,400 at full size
+       and both reservations plus the uncharged time X of the reserved-share
+       bound at 8 x 4 (8,352), and RATE is the largest that passes the share
+       check with a ring peak bound with drain turns inside half of the
+       ingress ring (99 and 106, ``+rate`` overrides it). A job of each
+       tenant on every symbol of a slot, its vectors at RATE from the
+       strobe, ``llr_m`` always ready, the UL deadline at the next strobe. Every job must end OK with the model's
+       LLRs and its last LLR inside its interval, the entries in order and
+       the ring peaks within the bound
 
 The seed of hold_order is one of the 61 of seeds 1 to 300 at which
 ``a_hold_order`` fired at 8 x 4 on the checker that took the lowest live
@@ -1875,6 +1891,23 @@ entry of its queue as the oldest hold. In every one of them the assertion
 was the only failure, every LLR and completion entry matching the model.
 At full size none of those seeds fired it, and seed 5 passes there with two
 turns chosen while another tenant's turn may be pending.
+
+admm_two_carriers fails at full size and is a known failure. The start of
+an ADMM batch follows a 48-vector batch by 97 cycles (97 to 105 over 1,442
+batches), against its charge of 72, because the next ADMM record waits for
+the previous batch's first tile op. In each of the 14 symbols one tenant's
+antenna ring reaches its 1,024 entries, against the model's bound of 1,005,
+and that job ends OVERFLOW after 2,377 to 2,449 of its 4,914 beats. The
+other tenant's job ends OK with its last LLR 10,174 to 10,182 cycles after
+its strobe. No job ends DEADLINE. We also ran it with ``+rate=80``, where
+all 28 jobs end DEADLINE with 4,105 to 4,157 beats and their last LLR
+11,410 to 11,428 cycles after the strobe, the rings peaking at 780 against
+a bound of 440, and with ``+rate=128``, one vector per cycle on the port,
+where the model's ring bound is 1,722 and one job per symbol ends OVERFLOW
+again. At 8 x 4 the batch starts follow 82 cycles apart against a charge of
+72, and the test passes: all 28 jobs end OK with their last LLR 6,640 to
+6,817 cycles after the strobe of an 8,352-cycle interval, and the ring
+peaks are 639 and 624 against a bound of 1,011.
 
 We ran the new tests and ``admm_bundle2_k8`` on the RTL before the tile
 term, the AUTO budgets and the hold-order checker were changed in it:
