@@ -312,6 +312,9 @@ class LlrSink {
   uint64_t ready_cycles = 0;
   uint64_t valid_not_ready = 0;
   int credits_held(int t) const { return outstanding_[t]; }
+  // Credits of tenant t handed out from the next cycle on, one per cycle, as if the consumer had
+  // freed that much room.
+  void grant(int t, int credits) { to_grant_[t] += credits; }
 
  private:
   Env& env_;

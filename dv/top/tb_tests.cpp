@@ -1459,6 +1459,7 @@ const std::vector<TestCase>& all_tests() {
     for (const TestCase& t : ring_tests()) list.push_back(t);
     for (const TestCase& t : cost_tests()) list.push_back(t);
     for (const TestCase& t : end_tests()) list.push_back(t);
+    for (const TestCase& t : reset_tests()) list.push_back(t);
     return list;
   }();
   return tests;

@@ -24,5 +24,6 @@ const std::vector<TestCase>& drain_tests();
 const std::vector<TestCase>& ring_tests();
 const std::vector<TestCase>& cost_tests();
 const std::vector<TestCase>& end_tests();
+const std::vector<TestCase>& reset_tests();
 
 }  // namespace tb

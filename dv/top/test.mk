@@ -119,15 +119,20 @@ TOP_CASES += \
 	job_id_wrap_ul:212 \
 	job_id_wrap_dl:213
 
+# Soft reset against a moved egress partition and against close reports of other tenants
+TOP_CASES += \
+	reset_kept_partition:214 \
+	reset_close_contention:215
+
 # Tests listed here run at 8 antennas and 4 layers only, because their cases do not need the
 # full-size array and the layout build runs them in a fraction of the time.
-TOP_FULL_SKIP := arb_auto_late_mmse arb_drain_reset arb_admm_cover arb_drain_egress
+TOP_FULL_SKIP := arb_auto_late_mmse arb_drain_reset arb_admm_cover arb_drain_egress reset_close_contention
 TOP_FULL_CASES = $(filter-out $(addsuffix :%,$(TOP_FULL_SKIP)),$(TOP_CASES))
 TOP_FULL_NAMES = $(foreach c,$(TOP_FULL_CASES),$(word 1,$(subst :, ,$(c))))
 
 # Tests that run longest at either size, in that order. They start first, so that no slot
 # waits on one of them at the end.
-TOP_LONG := isolation isolation_mix isolation_admm arb_drain_reset isolation_admm_load isolation_admm_fast dl_zf_beside_mmse egress_share throughput2 throughput2_burst sched_flood mix4 arb_shift_ring admm_k5_mmse admm_mmse_mix arrival_profiles latency \
+TOP_LONG := isolation isolation_mix isolation_admm arb_drain_reset reset_close_contention isolation_admm_load isolation_admm_fast dl_zf_beside_mmse egress_share throughput2 throughput2_burst sched_flood mix4 arb_shift_ring admm_k5_mmse admm_mmse_mix arrival_profiles latency \
 	four_tenants four_tenants_admm filter_build ul_dl_boundary dl_layers dl_est_load admm_iters
 long_first = $(filter $(1),$(TOP_LONG)) $(filter-out $(TOP_LONG),$(1))
 

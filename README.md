@@ -77,8 +77,8 @@ CI runs `.ci/run`, which installs what the flow needs and then calls
 `make ci`. `make test` runs the top-level tests at full size and again at
 8 antennas and 4 layers, with the formal checkers bound beside the RTL
 ones. Four drain-turn tests (`arb_auto_late_mmse`, `arb_drain_reset`,
-`arb_admm_cover` and `arb_drain_egress`) and the `isolation_drain`
-scenarios run at 8 antennas and 4 layers only. Seven tests run at full size
+`arb_admm_cover` and `arb_drain_egress`), `reset_close_contention` and
+the `isolation_drain` scenarios run at 8 antennas and 4 layers only. Seven tests run at full size
 only: the two-carrier tests `throughput2`, `throughput2_burst`,
 `arrival_profiles`, `admm_mmse_mix`, `dl_zf_beside_mmse` and
 `egress_share`, whose carriers do not fit the smaller coefficient memory,
@@ -195,16 +195,26 @@ This is not release 1.0. A release also needs `make pnr` to close and
   and reserved-share checks do not count the cycles in which another
   tenant's record holds the tile set, and no bound covers the wait of an
   ADMM batch behind another batch's iterations. No test drives this case.
-- After a soft reset a tenant's complete packets stay in its egress
-  partition until its consumer takes them. If the host then disables the
-  tenant and gives the partition to another tenant, the kept beats can be
-  overwritten, and no register shows when the partition is empty.
+- `reset_kept_partition` fails at both sizes (known failure). After a soft
+  reset a tenant's complete packets stay in its egress partition until its
+  consumer takes them, and no register shows when the partition is empty.
+  A disabled tenant whose jobs have all ended is no longer counted, so the
+  host page accepts another tenant on its egress range. In the test tenant
+  1 is enabled on tenant 0's range while tenant 0's two kept packets (63
+  beats) wait for credits, and every one of those beats then leaves with
+  the LLRs of tenant 1's packets. Tenant 1's own packets are correct.
 - Whether a tenant's packet is kept at its soft reset follows its close
-  report, and close reports of all tenants leave one per cycle, so another
-  tenant's report in the same cycle can push it into the reset cycle and
-  the packet is then discarded with RESET. The specification leaves open
-  whether a RESET beat owed at a second soft reset is sent once or twice,
-  and the cycle of an EST post at the reset.
+  report, and close reports of all tenants leave one per cycle, so by the
+  specification another tenant's report in the same cycle can push it into
+  the reset cycle and the packet is then discarded with RESET.
+  `reset_close_contention` (8 x 4) makes term closes of three tenants meet
+  the vector close of the reset tenant, and the reverse, with the reset
+  around the last cycle that keeps the packet. In 104 runs no outcome
+  differed from the runs where the closes do not meet, and the entry and
+  the packet agreed in every run. The test sees closes only at the ports,
+  so it does not show that two reports fell in one cycle. The
+  specification leaves open whether a RESET beat owed at a second soft
+  reset is sent once or twice, and the cycle of an EST post at the reset.
 - A batch chosen the cycle before its tenant's soft reset has its
   prefetch accepted in the reset cycle, and the specification does not say
   when `sch_ap_pf_drop` reaches `mtr_demap` against that record's header.
