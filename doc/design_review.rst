@@ -1190,7 +1190,8 @@ them right. The faults found:
      - None yet. Keep the tenant counted and locked while its partition,
        output queue or an owed RESET beat holds anything, and give the host
        an egress-empty bit.
-     - README, known issues.
+     - The top-level test reset_kept_partition at both sizes, a known
+       failure (README, known issues).
    * - Soft reset: a packet counts as complete by its close report, and
        close reports of all tenants leave one per cycle. T's close can be
        pushed into the reset cycle by another tenant's report in the same
@@ -1199,7 +1200,8 @@ them right. The faults found:
      - medium
      - None yet. Define completeness by the write of the last beat by the
        cycle before the reset, and post such closes during the reset.
-     - README, known issues.
+     - The top-level test reset_close_contention at 8 x 4, which found no
+       outcome changed by meeting closes (README, known issues).
    * - Soft reset: the Reset section says that only what belongs to jobs
        that have not ended is discarded, while both coefficient banks of
        the tenant are emptied, ready ones included.

@@ -1045,6 +1045,90 @@ cfg_strobe_edge, cfg_commit_batch, dl_layers) pass at both sizes, as do
 The unit testbenches mark a job start where their own stimulus begins a
 job.
 
+Soft reset against a moved partition and other tenants' closes
+--------------------------------------------------------------
+
+Two cases of the review of the changed plan are driven at the ports. The
+outcome of the reset tenant's packet comes from ``ul_soft_reset``. Whether
+the packet was complete at the reset is not visible at the ports, so the
+tests take it from the tenant's completion entry and check that ``llr_m``
+carries the model's packet for that entry: the whole packet with its own
+status, or the beats presented up to the reset cycle and one RESET beat, or
+nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - what it covers
+   * - reset_kept_partition
+     - 214
+     - tenants 0 (T) and 1 (U), egress partitions of 2,048 beats at 0 and
+       2,048. T's consumer grants no credit, so T's two UL jobs of 24
+       vectors (64-QAM and 256-QAM, 63 beats) close whole in its partition
+       and post OK. T is soft reset and both tenants are disabled. U's
+       ``EGR_BASE`` and ``EGR_SIZE`` are set to T's range and U is enabled,
+       which the model's host check accepts because T is no longer counted.
+       U runs one EST job and two UL jobs of the same sizes, and only then
+       does T's consumer grant credits. It passes when the host page refuses
+       the move or the enable, or when T's packets leave whole with the
+       model's LLRs, its entries stay OK and U's packets and entries are the
+       model's
+   * - reset_close_contention
+     - 215
+     - four tenants, one MMSE bank of 2 PRBs and one UL job of 24 vectors
+       each, every run from ``rst_n`` with the same stimulus. A short job
+       sends 12 vectors and later a 13th with TLAST, so a term closes its
+       packet with LENGTH, and a full job closes with its last vector. In the
+       first phase T (tenant 3, ``+reset_tenant``) is full and the other
+       three are short, in the second T is short and the others are full. In
+       each phase a run with the short TLAST beats late gives the TLAST
+       beats, eleven late runs with the ``TEN_RST`` pready 10 to 0 cycles
+       before T's TLAST beat give the first pready p that keeps T's packet,
+       and 13 positions of the short TLAST beats move the term closes across
+       the vector close of the other side, each with the pready from p - 1 to
+       p + 2 (shifted with T's short beat in the second phase). In every run
+       T's entry and packet must agree as above, and the others' packets and
+       entries must be the model's. Outcomes other than in the late runs at
+       the same pready are printed and do not fail, because the interface
+       specification decides the outcome by the cycle of T's close report,
+       which no port shows
+
+Vector closes of two tenants cannot meet in one cycle, because the demapper
+delivers one vector per cycle, so the case of the review (same job sizes,
+vectors in lockstep) needs a term close. We ran it first in that form, with
+the reset swept against T's TLAST beat. The TLAST beats of the four tenants
+left 18 to 30 cycles apart, and the last reset that kept T's packet moved
+from 6 to 15 cycles before that beat, because T's beats then waited behind
+the other tenants' beats on ``llr_m``.
+
+Results on the current RTL (``make top-small-run-<test>``,
+``make top-run-<test>``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - result
+   * - reset_kept_partition
+     - fails at both sizes (known failure). The host page accepts the move
+       and the enable, U's packets and entries match the model, and every
+       beat of T's two packets (27 and 36 beats) leaves with the LLRs of U's
+       packets. With U left on its own range the same test passes at 8 x 4,
+       so the kept packets and their expected outcome are right and only the
+       move breaks them
+   * - reset_close_contention
+     - passes at 8 x 4 in 1.9 minutes. With T full its TLAST beat leaves 210
+       cycles after the start and the packet is kept from a pready 6 cycles
+       before it. With T short its packet is kept from 3 cycles before its
+       TLAST beat. In all 104 runs with meeting closes the outcome is the one
+       of the late runs, also with T as tenant 0 in both phases and as
+       tenant 1 in the first. Where the closes met, the TLAST beats of the
+       other tenants left up to 7 cycles later than their neighbours' runs
+       would place them, while T's outcome stayed. The test does not run at
+       full size
+
 Scheduler accounting tests
 --------------------------
 
