@@ -312,7 +312,9 @@ CloseRun close_run(Env& env, const CloseCase& c) {
     const Stream& s = jobs[size_t(t)];
     const size_t n = s.job.y.size();
     if (is_short(t)) {
-      for (size_t k = 0; k < size_t(kCloseShort); ++k) send_vector(m, s, k, false, start + uint64_t(kTen) * k + uint64_t(t));
+      for (size_t k = 0; k < size_t(kCloseShort); ++k) {
+        send_vector(m, s, k, false, start + uint64_t(kTen) * k + uint64_t(t));
+      }
       send_vector(m, s, size_t(kCloseShort), true, start + uint64_t(c.term_at) + uint64_t(order++));
     } else if (t == T) {
       for (size_t k = 0; k < n; ++k) send_vector(m, s, k, k + 1 == n, start + kCloseTStart + 2 * k);
@@ -426,7 +428,9 @@ std::string close_phase(Env& env, int T, bool t_short, int* runs) {
     if (env.fail_count() > env.max_failures) return "";
     const bool kept = run.status != mtr::ST_RESET;
     if (kept && first_kept < 0) first_kept = at;
-    if (!kept && first_kept >= 0) env.fail(phase + ", late runs: discarded at pready " + num(long(at)) + " after kept at " + num(long(first_kept)));
+    if (!kept && first_kept >= 0) {
+      env.fail(phase + ", late runs: discarded at pready " + num(long(at)) + " after kept at " + num(long(first_kept)));
+    }
   }
   if (first_kept < 0 || first_kept == ref.tlast - kCloseBefore) {
     env.fail(phase + ", late runs: no change from discarded to kept between pready " + num(long(ref.tlast - kCloseBefore)) +
