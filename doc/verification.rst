@@ -1086,6 +1086,7 @@ nothing.
        each phase a run with the short TLAST beats late gives the TLAST
        beats, eleven late runs with the ``TEN_RST`` pready 10 to 0 cycles
        before T's TLAST beat give the first pready p that keeps T's packet,
+       the same eleven with the other tenants idle give it for T alone,
        and 13 positions of the short TLAST beats move the term closes across
        the vector close of the other side, each with the pready from p - 1 to
        p + 2 (shifted with T's short beat in the second phase). In every run
@@ -1119,15 +1120,16 @@ Results on the current RTL (``make top-small-run-<test>``,
        so the kept packets and their expected outcome are right and only the
        move breaks them
    * - reset_close_contention
-     - passes at 8 x 4 in 1.9 minutes. With T full its TLAST beat leaves 210
+     - passes at 8 x 4 in 2.2 minutes. With T full its TLAST beat leaves 210
        cycles after the start and the packet is kept from a pready 6 cycles
        before it. With T short its packet is kept from 3 cycles before its
-       TLAST beat. In all 104 runs with meeting closes the outcome is the one
-       of the late runs, also with T as tenant 0 in both phases and as
-       tenant 1 in the first. Where the closes met, the TLAST beats of the
-       other tenants left up to 7 cycles later than their neighbours' runs
-       would place them, while T's outcome stayed. The test does not run at
-       full size
+       TLAST beat. Both are the same with the other tenants idle. In all 104
+       runs with meeting closes the outcome is the one of the late runs,
+       also with T as tenant 0 in both phases and as tenant 1 in the first.
+       Where the closes met, another tenant's TLAST beat left up to 6 cycles
+       later than one step of its short beat accounts for, and T's outcome
+       did not change. The test does not run at full size, because it shows
+       no other outcome at 8 x 4
 
 Scheduler accounting tests
 --------------------------

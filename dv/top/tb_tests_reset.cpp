@@ -202,7 +202,8 @@ void test_reset_kept_partition(Env& env) {
 // In each phase a run with the short TLAST beats long after the other packets
 // (late) and no reset gives the TLAST beats, late runs with the TEN_RST
 // pready swept up to T's TLAST beat give the first pready that keeps T's
-// packet, and then the short TLAST beats are swept so that the term closes
+// packet, the same sweep with the other tenants idle gives it for T alone,
+// and then the short TLAST beats are swept so that the term closes
 // pass the vector close of the other side, each with the pready from one
 // before the first keeping one to kTen - 2 after it. In every run T's entry
 // and packet must agree (whole with its own status, or cut and RESET as the
@@ -221,6 +222,7 @@ constexpr int64_t kCloseSweep = 6;     // short TLAST positions on either side o
 struct CloseCase {
   int tenant = kTen - 1;
   bool t_short = false;  // T's job is the short one
+  bool alone = false;    // the other tenants push and send nothing
   int64_t term_at = 0;   // first short TLAST beat after the start
   int64_t reset_at = -1; // TEN_RST pready after the start, -1 for no reset
   int64_t latency = 0;   // TEN_RST pready after the write starts
@@ -290,8 +292,10 @@ CloseRun close_run(Env& env, const CloseCase& c) {
   // T's packet is checked against the outcome once its entry is known.
   m.b.scored[T] = false;
   auto is_short = [&](int t) { return (t == T) == c.t_short; };
+  auto sends = [&](int t) { return t == T || !c.alone; };
   for (int t = 0; t < kTen; ++t) {
     Stream& s = jobs[size_t(t)];
+    if (!sends(t)) continue;
     if (t != T && is_short(t)) {
       m.b.expect_packet(t, s.name + ", short", short_packet(m, s, ests[size_t(t)]), s.job.desc.layers, s.job.desc.mod);
       m.b.expect_completion(t, mtr::completion_entry(s.job.desc.tag, mtr::ST_LENGTH, mtr::JOB_UL, 0),
@@ -302,7 +306,9 @@ CloseRun close_run(Env& env, const CloseCase& c) {
     m.b.push_ok(t, s.job.desc);
   }
   for (int t = 0; t < kTen; ++t) {
-    env.wait_until([&] { return (env.read(tenant_reg(t, kStatus)) >> 11) & 1; }, 2000, "UL job receiving");
+    if (sends(t)) {
+      env.wait_until([&] { return (env.read(tenant_reg(t, kStatus)) >> 11) & 1; }, 2000, "UL job receiving");
+    }
   }
 
   // Vectors: heads interleaved, a full T after them, short TLAST beats in consecutive cycles
@@ -311,6 +317,7 @@ CloseRun close_run(Env& env, const CloseCase& c) {
   for (int t = 0; t < kTen; ++t) {
     const Stream& s = jobs[size_t(t)];
     const size_t n = s.job.y.size();
+    if (!sends(t)) continue;
     if (is_short(t)) {
       for (size_t k = 0; k < size_t(kCloseShort); ++k) {
         send_vector(m, s, k, false, start + uint64_t(kTen) * k + uint64_t(t));
@@ -405,7 +412,7 @@ std::string list_of(const std::vector<int64_t>& cycles) {
 }
 
 // One phase of the sweep. Returns the (short TLAST, pready) pairs whose outcome differs from the late runs.
-std::string close_phase(Env& env, int T, bool t_short, int* runs) {
+std::string close_phase(Env& env, int T, bool t_short, int* runs, int64_t* kept_from, int64_t* alone) {
   const std::string phase = t_short ? "T short" : "T full";
   CloseCase c;
   c.tenant = T;
@@ -440,8 +447,23 @@ std::string close_phase(Env& env, int T, bool t_short, int* runs) {
   env.note(phase + ", late runs: kept from pready " + num(long(first_kept)) + ", " + num(long(ref.tlast - first_kept)) +
            " cycles before T's TLAST beat");
 
+  // The same pready with the other tenants idle
+  CloseCase idle = c;
+  idle.alone = true;
+  int64_t first_alone = -1;
+  for (int64_t at = ref.tlast - kCloseBefore; at <= ref.tlast; ++at) {
+    idle.reset_at = at;
+    const CloseRun run = close_run(env, idle);
+    if (env.fail_count() > env.max_failures) return "";
+    if (run.status != mtr::ST_RESET && first_alone < 0) first_alone = at;
+  }
+  *alone = first_alone;
+  env.note(phase + ", other tenants idle: kept from pready " +
+           (first_alone < 0 ? std::string("none of the runs") : num(long(first_alone))));
+
   // Term closes across the vector close of the other side. With T full they meet T's close; with T
   // short T's term close meets the last full packet's close, and the pready moves with the short beat.
+  *kept_from = first_kept;
   int64_t meet = 0;
   int64_t target = 0;
   if (t_short) {
@@ -484,8 +506,12 @@ void test_reset_close_contention(Env& env) {
   const int T = env.plusarg("reset_tenant", kTen - 1);
   if (T < 0 || T >= kTen) env.fatal("+reset_tenant must name a tenant of the build");
   int runs = 0;
-  const std::string full = close_phase(env, T, false, &runs);
-  const std::string part = close_phase(env, T, true, &runs);
+  int64_t kept_from[2] = {-1, -1};
+  int64_t alone[2] = {-1, -1};
+  const std::string full = close_phase(env, T, false, &runs, &kept_from[0], &alone[0]);
+  const std::string part = close_phase(env, T, true, &runs, &kept_from[1], &alone[1]);
+  env.note("MEASURE reset_close_contention: first keeping pready late / others idle: T full " + num(long(kept_from[0])) +
+           " / " + num(long(alone[0])) + ", T short " + num(long(kept_from[1])) + " / " + num(long(alone[1])));
   env.note("MEASURE reset_close_contention: " + num(runs) + " runs with term and vector closes meeting, outcome of tenant " +
            num(T) + " other than in the late runs at (short TLAST, pready): T full" +
            (full.empty() ? std::string(" none") : full) + ", T short" + (part.empty() ? std::string(" none") : part));
