@@ -188,19 +188,18 @@ This is not release 1.0. A release also needs `make pnr` to close and
 - Two ADMM carriers at low K pass admission and every host check but
   cannot be served (design review, changed plan). There is one tile shadow
   set, so an ADMM record is chosen only after the previous ADMM batch's
-  first tile op, and a 48-vector batch follows the previous one 98 cycles
+  first tile op, and a 48-vector batch follows the previous one 97 cycles
   after its first op, against a charge of 72 at K = 2. Two 273-PRB
-  carriers at K = 2 (5,055 each) need about 13,450 cycles per symbol
+  carriers at K = 2 (5,055 each) need about 13,390 cycles per symbol
   against 11,400, so one tenant's load can make the other miss. The wait
   and reserved-share checks do not count the cycles in which another
   tenant's record holds the tile set, and no bound covers the wait of an
   ADMM batch behind another batch's iterations. `admm_two_carriers` fails
   at full size (known failure). At RATE 99, the largest whose ring bound
-  fits, an ADMM batch starts 97 cycles after a 48-vector batch, and in each
-  of the 14 symbols of the slot one tenant's job ends OVERFLOW with its ring
-  at 1,024 entries against a bound of 1,005, while the other ends OK 10,174
-  to 10,182 cycles after its strobe. With `+rate=80` all 28 jobs end
-  DEADLINE.
+  fits, in each of the 14 symbols of the slot one tenant's job ends
+  OVERFLOW with its ring at 1,024 entries against a bound of 1,005, while
+  the other ends OK 10,174 to 10,182 cycles after its strobe. With
+  `+rate=80` all 28 jobs end DEADLINE.
 - `reset_kept_partition` fails at both sizes (known failure). After a soft
   reset a tenant's complete packets stay in its egress partition until its
   consumer takes them, and no register shows when the partition is empty.
