@@ -113,6 +113,155 @@ void test_late_refusal(Env& env) {
 }
 
 
+// STROBE DURING ADMISSION, FULL INTERVAL
+// Each trial fills interval x from the interval before its push, then places
+// sym_stb -2 to +7 cycles from the csr_sch_push_valid cycle (the second access
+// cycle of the DESC2 write) of a 1-PRB job charged to x, so that the strobe
+// falls in every stage of its admission. The job must be refused with
+// VE_ADMIT, as validate_push refuses it at the push cycle. Two jobs: UL of the
+// push symbol (charged to the push interval) and DL of the next symbol at a
+// lead of a whole symbol (the interval before it). After the strobe a 1-PRB
+// probe charged to x, where a push can still reach it, must be refused as
+// well. Every EL_PUSH entry and completion follows.
+void test_admit_strobe_charge(Env& env) {
+  Flow f(env);
+  f.bring_up(24, mtr::BUN_4, [&](mtr::TenantCfg& c) {
+    c.kinds = (1u << mtr::KIND_MMSE) | (1u << mtr::KIND_ZF);
+    c.rsv = 400;
+    c.dl_lead = uint16_t(f.sym_cycles);
+  });
+  const int t = f.t;
+  mtr::AdmitState model;
+  model.slot = env.slot();
+  model.sym = env.symbol();
+  env.on_strobe = [&](int, int symbol, uint64_t) { model.strobe(symbol == 0); };
+  const mtr::TenantCfg& cfg = f.b.cfg[t];
+
+  auto job = [&](int type, int64_t x, int nprb) {
+    mtr::Desc d;
+    d.type = type;
+    d.tag = f.next_tag++ & 0xFF;
+    const int64_t s = env.symbol() + (x - model.index);
+    d.slot = int(env.slot() + s / kSymsPerSlot) & 0xFF;
+    d.sym = int(s % kSymsPerSlot);
+    d.prb0 = 0;
+    d.nprb = nprb;
+    d.mask = 0xF;
+    d.layers = 1;
+    d.kind = type == mtr::JOB_DL ? mtr::KIND_ZF : mtr::KIND_MMSE;
+    d.mod = mtr::MOD_QPSK;
+    return d;
+  };
+  std::vector<mtr::Desc> admitted;
+  std::vector<uint32_t> refused;
+  auto record = [&](const mtr::Desc& d, const ApbResult& r, int want, const std::string& what) {
+    if (r.slverr != (want != mtr::VE_NONE)) {
+      env.fail(what + ": push " + (r.slverr ? "refused" : "admitted") + ", the model gives code " + std::to_string(want));
+    }
+    if (r.slverr) {
+      refused.push_back(mtr::error_entry(kElPush, want, d.tag, d.type));
+    } else {
+      admitted.push_back(d);
+    }
+  };
+  auto push = [&](const mtr::Desc& d, const std::string& what) {
+    model.queued = 0;
+    model.unpopped = 0;
+    const int want = mtr::validate_push(f.b.sz, d, cfg, f.b.host, model);
+    record(d, f.b.push(t, d), want, what);
+    return want;
+  };
+  auto strobe_now = [&]() {
+    const uint64_t count = env.strobe_count();
+    env.strobe_in(1);
+    env.wait_until([&] { return env.strobe_count() != count; }, 10, "placed strobe");
+  };
+
+  const char* names[2] = {"UL of the push symbol", "DL at a whole-symbol lead"};
+  int trials = 0, wrong = 0;
+  for (int kind = 0; kind < 2; ++kind) {
+    for (int offset = -2; offset <= 7; ++offset, ++trials) {
+      const std::string what = std::string(names[kind]) + ", strobe at " + (offset < 0 ? "" : "+") + std::to_string(offset);
+      while (env.symbol() > 9) {
+        strobe_now();
+        env.step(20);
+      }
+      env.step(20);
+      const int64_t first = model.index + 1;
+      const int64_t view = offset < 0 ? first + 1 : first;
+      const int64_t x = kind == 0 ? view : view - 1;
+
+      // fill x from the interval before the push, until a 1-PRB job no longer fits
+      const uint32_t one = mtr::job_cost(f.b.sz, job(mtr::JOB_UL, x, 1), cfg);
+      const uint32_t wide = mtr::job_cost(f.b.sz, job(mtr::JOB_UL, x, 16), cfg);
+      uint32_t sum = 0;
+      while (sum + wide <= cfg.rsv) {
+        if (push(job(mtr::JOB_UL, x, 16), what + ", fill") != mtr::VE_NONE) env.fail(what + ": the model refuses a fill");
+        sum += wide;
+      }
+      while (sum + one <= cfg.rsv) {
+        if (push(job(mtr::JOB_UL, x, 1), what + ", fill") != mtr::VE_NONE) env.fail(what + ": the model refuses a fill");
+        sum += one;
+      }
+      strobe_now();
+      env.step(20);
+
+      // the job, with the strobe placed against its push cycle
+      const mtr::Desc d = kind == 0 ? job(mtr::JOB_UL, view, 1) : job(mtr::JOB_DL, view + 1, 1);
+      mtr::AdmitState at_push = model;
+      at_push.queued = 0;
+      at_push.unpopped = 0;
+      if (offset < 0) at_push.strobe(env.symbol() == kSymsPerSlot - 1);
+      const int want = mtr::validate_push(f.b.sz, d, cfg, f.b.host, at_push);
+      if (want != mtr::VE_ADMIT) env.fail(what + ": the model gives code " + std::to_string(want) + " to a job over a full interval");
+      if (want == mtr::VE_NONE) model.charge = at_push.charge;
+      std::array<uint32_t, 3> w = d.pack();
+      env.write(tenant_reg(t, kDesc0), w[0]);
+      env.write(tenant_reg(t, kDesc1), w[1]);
+      env.strobe_in(2 + offset);
+      const uint64_t setup = env.cycle();
+      const ApbResult r = env.apb(true, tenant_reg(t, kDesc2), w[2]);
+      if (env.last_sym_stb() != setup + 2 + uint64_t(offset) || r.access_cycles != 9) {
+        env.fail(what + ": strobe at cycle " + std::to_string(long(env.last_sym_stb() - setup)) + " of the write, " +
+                 std::to_string(r.access_cycles) + " access cycles, the placement is lost");
+      }
+      if (r.slverr != (want != mtr::VE_NONE)) ++wrong;
+      record(d, r, want, what);
+      env.step(10);
+
+      // a probe of the charge of x, where a push can still reach it
+      if (x >= model.index) {
+        push(job(mtr::JOB_UL, x, 1), what + ", probe");
+      } else if (x == model.index - 1) {
+        push(job(mtr::JOB_DL, x + 2, 1), what + ", probe");
+      }
+
+      // entries of the admitted jobs, which end at the head without a bank or after their deadline
+      env.step(200);
+      for (const mtr::Desc& a : admitted) {
+        const uint32_t got = env.read(tenant_reg(t, kCqHead));
+        const int status = int(got >> 8) & 0xF;
+        if ((got >> 31) == 0 || int(got & 0xFF) != a.tag || int(got >> 12 & 3) != a.type ||
+            (status != mtr::ST_NOT_READY && status != mtr::ST_DEADLINE)) {
+          env.fail(what + ": completion " + hex32(got) + " for tag " + std::to_string(a.tag));
+        }
+      }
+      admitted.clear();
+      std::vector<uint32_t> log;
+      for (uint32_t e : f.b.read_error_log(t)) {
+        if (((e >> 4) & 0xF) == kElPush) log.push_back(e);
+      }
+      if (log != refused) {
+        env.fail(what + ": " + std::to_string(log.size()) + " EL_PUSH entries, expected " + std::to_string(refused.size()));
+      }
+      refused.clear();
+    }
+  }
+  env.on_strobe = nullptr;
+  env.note("MEASURE admit_strobe_charge: " + std::to_string(trials) + " pushes across a strobe, " + std::to_string(wrong) +
+           " verdicts differ from the model");
+}
+
 // SHORT-BATCH FLOOD BESIDE A TENANT AT ITS FULL RESERVATION
 // Tenant A runs 2-PRB groups, so every batch holds 12 or 24 vectors and
 // costs SPAN. Each symbol it gets two 1-PRB jobs and three jobs that start
@@ -554,6 +703,7 @@ void test_isolation_admm_fast(Env& env) { run_admm_load(env, true); }
 const std::vector<TestCase>& sched_tests() {
   static const std::vector<TestCase> tests = {
       {"late_refusal", test_late_refusal},
+      {"admit_strobe_charge", test_admit_strobe_charge},
       {"sched_flood", test_sched_flood},
       {"mix4", test_mix4},
       {"isolation_admm_load", test_isolation_admm_load},

@@ -78,6 +78,7 @@ TOP_CASES := \
 	cfg_dl_gain_job:188 \
 	cfg_strobe_edge:189 \
 	late_refusal:176 \
+	admit_strobe_charge:214 \
 	sched_flood:177 \
 	mix4:178 \
 	isolation_mix:179 \

@@ -1633,6 +1633,183 @@ int main(int argc, char** argv) {
     std::printf("credit_late_auto: %zu late charges, %d round ends\n", late_log.size() - before, rounds);
   };
 
+  // STROBE DURING ADMISSION
+  // A job's interval is taken in its push cycle, and its charge must be the sum of every job
+  // admitted to that interval before it, whichever stage of admission a sym_stb falls in. Each
+  // trial fills interval x from the interval before the push, places the strobe at an offset of
+  // -2 to +7 cycles from the push cycle, and pushes a job charged to x that exceeds R_T by one
+  // cycle. Verdicts and the charges, read back through a refused and an admitted probe, come from
+  // the model's admission rule. Four jobs: UL of the current symbol and DL of the next symbol at a
+  // short lead (both charged to the push interval), DL of the next symbol at a lead of a whole
+  // symbol (the interval before), and UL of the next symbol (the interval after).
+  auto strobe_charge_case = [&]() {
+    strobes = false;
+    mtr::Sizes sz;
+    sz.ant = kAnt, sz.lay = kLay, sz.ten = kTen;
+    mtr::HostCfg host;
+    host.sym_cycles = kSymCycles;
+    mtr::TenantCfg cfg[kTen];
+    mtr::AdmitState model;
+    for (int t = 0; t < kTen; ++t) {
+      cfg[t].nprb = 64, cfg[t].bundle = bundle_code, cfg[t].kinds = 0xF, cfg[t].admm_budget = 4;
+      cfg[t].fbud = 40, cfg[t].cmem_base = t * kPart, cfg[t].cmem_limit = (t + 1) * kPart;
+      qsetp(dut->csr_cfg_kinds, 4 * t, 4, 0xF);
+    }
+    auto rsv_of = [&](int t, long value) {
+      set_rsv(t, (int)value);
+      cfg[t].rsv = (uint16_t)value;
+    };
+    auto lead_of = [&](int t, int value) {
+      qsetp(dut->csr_cfg_dl_lead, 16 * t, 16, value);
+      cfg[t].dl_lead = (uint16_t)value;
+    };
+    auto model_desc = [](const Desc& d) {
+      mtr::Desc m;
+      m.type = d.type, m.tag = d.tag, m.slot = d.slot, m.sym = d.sym, m.prb0 = d.prb0, m.nprb = d.nprb;
+      m.mask = d.mask, m.layers = d.layers, m.kind = d.kind, m.mod = d.mod, m.iter = d.iter;
+      return m;
+    };
+    // Verdict at the current time, which charges the model when it admits.
+    auto model_push = [&](int t, const Desc& d) {
+      model.index = sym_index, model.slot = slot, model.sym = sym;
+      model.queued = 0, model.unpopped = 0;
+      return mtr::validate_push(sz, model_desc(d), cfg[t], host, model);
+    };
+    auto cost_of = [&](int t, const Desc& d) {
+      const long own = job_cost(d, bundle_code, 4);
+      const long want = mtr::job_cost(sz, model_desc(d), cfg[t]);
+      check(own == want, "job cost of the strobe case against the model", own, want);
+      return want;
+    };
+    auto charge_of = [&](long x) {
+      auto it = model.charge.find(x);
+      return it == model.charge.end() ? 0L : (long)it->second;
+    };
+    auto aim = [&](Desc& d, long x) {
+      const long s = sym + (x - sym_index);
+      d.slot = (slot + (int)(s / 14)) & 255;
+      d.sym = (int)(s % 14);
+    };
+    int tag = 0;
+    auto job = [&](int type, long x) {
+      Desc d;
+      d.type = type, d.kind = type == DL ? ZF : MMSE, d.prb0 = 0, d.nprb = 4, d.layers = 1;
+      d.tag = 0x40 + (tag++ & 0x7F);
+      aim(d, x);
+      return d;
+    };
+    auto admitted = [&](int t, const Desc& d, int got) {
+      if (got == VE_NONE) ten[t].expect.push_back({d.tag, -1});
+    };
+    // Push with sym_stb in cycle p + offset, p the push cycle. The model's verdict is taken at p.
+    auto push_across = [&](int t, const Desc& d, int offset, int& want) {
+      for (int c = -2; c < 0; ++c) {
+        force_stb = c == offset;
+        step();
+      }
+      want = model_push(t, d);
+      dut->csr_sch_push_valid = 1;
+      dut->csr_sch_push_tenant = t;
+      dut->csr_sch_push_desc[0] = d.type | (d.tag << 8) | ((d.slot & 255) << 16) | (d.sym << 24);
+      dut->csr_sch_push_desc[1] = d.prb0 | (d.nprb << 16);
+      dut->csr_sch_push_desc[2] = d.mask | (d.layers << 8) | (d.kind << 16) | (d.mod << 20) | (d.iter << 24);
+      int got = -1, done_at = -1;
+      for (int c = 0; c <= 7; ++c) {
+        force_stb = c == offset;
+        step();
+        if (dut->sch_csr_push_done) {
+          check(done_at < 0, "one push_done", done_at, -1);
+          done_at = c + 1;
+          got = dut->sch_csr_push_err;
+        }
+      }
+      check(done_at == 6, "push_done six cycles after the push", done_at, 6);
+      return got;
+    };
+
+    const char* names[4] = {"UL of the push symbol", "DL at a short lead", "DL at a whole-symbol lead",
+                            "UL of the next symbol"};
+    int trials = 0, wrong = 0, probes = 0, wrong_probes = 0;
+    for (int kind = 0; kind < 4; ++kind) {
+      for (int offset = -2; offset <= 7; ++offset, ++trials) {
+        const int t = trials % kTen;
+        char what[160];
+        while (sym > 9) {
+          force_stb = true;
+          run(20);
+        }
+        const long first = sym_index + 1;
+        const long view = offset < 0 ? first + 1 : first;
+        const long x = kind <= 1 ? view : kind == 2 ? view - 1 : view + 1;
+
+        // fill interval x from the interval before the push
+        rsv_of(t, 60000);
+        Desc fill = job(UL, x);
+        fill.nprb = 8 + trials % 5;
+        int want = model_push(t, fill);
+        int got = push(t, fill);
+        check(want == VE_NONE && got == VE_NONE, "fill of the interval admitted", got, want);
+        admitted(t, fill, got);
+        run(30);
+        force_stb = true;
+        run(60);
+
+        // the job, one cycle over R_T
+        lead_of(t, kind == 2 ? kSymCycles : 200);
+        Desc d = job(kind == 0 ? UL : kind == 3 ? UL : DL, kind == 0 ? view : view + 1);
+        const long charged = charge_of(x);
+        rsv_of(t, charged + cost_of(t, d) - 1);
+        got = push_across(t, d, offset, want);
+        std::snprintf(what, sizeof(what), "%s, strobe at %+d: verdict", names[kind], offset);
+        check(want == VE_ADMIT, "the model refuses a job over a full interval", want, VE_ADMIT);
+        check(got == want, what, got, want);
+        if (got != want) {
+          ++wrong;
+          std::printf("strobe_charge: %s, strobe at %+d, interval charge %ld: code %d, model %d\n", names[kind], offset,
+                      charged, got, want);
+        }
+        admitted(t, d, got);
+        run(30);
+
+        // the interval's charge, once the strobe has passed, where a push can still reach it
+        const long now = sym_index;
+        if (x >= now - 1) {
+          Desc probe = x >= now ? job(UL, x) : job(DL, x + 2);
+          lead_of(t, x >= now ? 200 : kSymCycles);
+          const long sum = charge_of(x);
+          const long cost = cost_of(t, probe);
+          for (int fits = 0; fits <= 1; ++fits) {
+            rsv_of(t, sum + cost - 1 + fits);
+            want = model_push(t, probe);
+            got = push(t, probe);
+            check(want == (fits ? VE_NONE : VE_ADMIT), "model verdict of a probe", want, fits ? VE_NONE : VE_ADMIT);
+            std::snprintf(what, sizeof(what), "%s, strobe at %+d: probe of the charge at R_T %ld", names[kind], offset,
+                          sum + cost - 1 + fits);
+            check(got == want, what, got, want);
+            ++probes;
+            if (got != want) {
+              ++wrong_probes;
+              std::printf("strobe_charge: %s, strobe at %+d, probe at R_T = charge %ld + cost %ld %s: code %d, model %d\n",
+                          names[kind], offset, sum, cost, fits ? "" : "- 1", got, want);
+            }
+            admitted(t, probe, got);
+            probe.tag = 0x40 + (tag++ & 0x7F);
+            run(20);
+          }
+        }
+        run(30);
+      }
+    }
+    for (int t = 0; t < kTen; ++t) {
+      lead_of(t, 200);
+      rsv_of(t, 2000);
+      qsetp(dut->csr_cfg_kinds, 4 * t, 4, 0x7);
+    }
+    finish("strobe case completions");
+    std::printf("strobe_charge: %d pushes across a strobe, %d verdicts differ from the model, %d of %d probes differ\n",
+                trials, wrong, wrong_probes, probes);
+  };
+
   // RESET
   dut->clk = 0;
   dut->rst_n = 0;
@@ -1657,7 +1834,7 @@ int main(int argc, char** argv) {
         {"credit_late_auto", credit_late_auto_case}, {"credit_dl", credit_dl_case},
         {"drain_same_job", drain_same_job_case},   {"drain_room", drain_room_case},
         {"drain_two_slots", drain_two_slots_case}, {"drain_reset", drain_reset_case},
-        {"drain_hold_order", drain_hold_order_case}};
+        {"drain_hold_order", drain_hold_order_case}, {"strobe_charge", strobe_charge_case}};
     bool known = false;
     strobes = true;
     while (!(slot == 0 && sym == 0)) step();
