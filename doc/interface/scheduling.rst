@@ -307,9 +307,11 @@ one tenant share the charge of an interval, also across a slot boundary
 (an UL job of symbol 13 and a DL job of symbol 0 of the next slot). A job is
 admitted only if the charge of its interval plus its cost is at most
 ``csr_host_rsv``. Admission adds the cost to the charge and nothing ever
-refunds it, not even when the job is aborted. EST jobs cost no array
-cycles. Their groups are charged per target slot against ``csr_host_fbud``
-in the same way.
+refunds it, not even when the job is aborted. An interval keeps its charge
+after it ends, because a DL job of the next symbol at a lead of a whole
+symbol is charged to the interval before the current one. EST jobs cost no
+array cycles. Their groups are charged per target slot against
+``csr_host_fbud`` in the same way.
 
 Examples at the full size with 4-PRB bundles, where 273 PRBs form 68 groups
 of 4 PRBs and one of 1 PRB (``make model-examples`` prints them from the
@@ -1433,4 +1435,6 @@ Requests that meet
      - the window and the interval are those of the ``csr_sch_push_valid``
        cycle, the second access cycle of the ``DESC2`` write. A strobe
        counts for the push when it comes no later than the first access
-       cycle, and a strobe from the second access cycle on does not
+       cycle, and a strobe from the second access cycle on does not. The
+       push is checked against the whole charge of that interval, also
+       when the strobe ends the interval before the push completes

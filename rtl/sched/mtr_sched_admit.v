@@ -124,8 +124,10 @@ module mtr_sched_admit #(
   localparam GANT_W = 9;  // antennas of the groups in a mask
   localparam [GANT_W-1:0] GROUP_ANT = LANE_ANT[GANT_W-1:0];
   // The charge table covers the intervals from one before the current one to the end of the
-  // admission window, 3 SYMS + 1 in all (6 index bits at 14 symbols per slot).
-  localparam CHG_IDX_W = $clog2(3 * SYMS + 1);
+  // admission window, 3 SYMS + 1 in all, and one more for a push whose admission spans a strobe
+  // (6 index bits at 14 symbols per slot).
+  localparam CHG_IDX_W = $clog2(3 * SYMS + 2);
+  localparam [CHG_IDX_W-1:0] CHG_NEWEST = 3 * SYMS;  // interval entering the window at a strobe
   localparam CHG_TAG_W = IDX_W - CHG_IDX_W;
   localparam CHG_DEPTH = TEN * (1 << CHG_IDX_W);
   localparam CHG_AW = $clog2(CHG_DEPTH);
@@ -344,6 +346,7 @@ module mtr_sched_admit #(
   wire done_rst = push_done && csr_ten_rst[commit_tenant];  // reset in the push_done cycle
   wire chg_write = chg_we && !done_rst;
   wire [CHG_AW-1:0] chg_raddr = {s2_ten, s2_charge_idx[CHG_IDX_W-1:0]};
+  wire [CHG_IDX_W-1:0] chg_entering = time_idx[CHG_IDX_W-1:0] + CHG_NEWEST;
 
   mtr_sram_1r1w #(
       .DEPTH(CHG_DEPTH),
@@ -798,8 +801,9 @@ module mtr_sched_admit #(
     chg_wdata     <= {s5_charge_idx[IDX_W-1-:CHG_TAG_W], s5_total[CYC_W-1:0]};
   end
 
-  // Interval entries are valid only after a write, and the entry of the interval that just
-  // ended is invalidated at every strobe, so stale RAM contents never count.
+  // Interval entries are valid only after a write. A strobe invalidates the entry of the interval
+  // that enters the admission window, never the one that ends, because a push in flight and a DL
+  // job at a lead of a whole symbol still read the charge of the interval before the current one.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       chg_valid <= {CHG_DEPTH{1'b0}};
@@ -811,7 +815,7 @@ module mtr_sched_admit #(
     end else begin
       for (i = 0; i < TEN; i = i + 1) begin
         if (sym_stb) begin
-          chg_valid[{i[TEN_W-1:0], time_idx[CHG_IDX_W-1:0]}] <= 1'b0;
+          chg_valid[{i[TEN_W-1:0], chg_entering}] <= 1'b0;
         end
       end
       if (chg_write) begin
