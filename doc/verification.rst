@@ -1338,6 +1338,63 @@ in the last 32 cycles of a reservation, 130 ADMM batches of 2 PRBs over a
 symbol). Their plans now follow the new cost, and both pass at both
 sizes.
 
+Strobe during admission
+-----------------------
+
+A push is checked against the charge of the interval of its
+``csr_sch_push_valid`` cycle, and that charge must hold every job admitted
+to the interval before it. The scheduler reads the charge in the third
+stage of admission, three cycles after the push cycle, and writes the new
+sum in the ``push_done`` cycle. A ``sym_stb`` can end the push's interval
+in between, and a DL job of the next symbol at a lead of a whole symbol is
+charged to the interval that the last strobe ended.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - what it covers
+   * - ``strobe_charge`` case of the scheduler unit test
+     - 23 (full size), 24 (8 x 4)
+     - 40 trials, each with ``sym_stb`` 2 cycles before to 7 cycles after
+       the push cycle, for four jobs: UL of the push symbol, DL of the next
+       symbol at a lead of 200 cycles, DL of the next symbol at a lead of a
+       whole symbol, and UL of the next symbol. Each trial fills the job's
+       interval from the interval before the push and sets R_T one cycle
+       below the filled charge plus the job's cost. The verdict must match
+       ``validate_push``, and after the strobe, wherever a push can still
+       reach the interval, a probe must be refused at R_T equal to the
+       charge plus its cost less one and admitted at R_T equal to that sum.
+       Costs are checked against the testbench's own cost rule
+   * - admit_strobe_charge
+     - 214
+     - the same from the ports at R_T 400, 20 trials of a 1-PRB UL job of
+       the push symbol and a 1-PRB DL job at a lead of a whole symbol, each
+       over a full interval and refused by ``validate_push``. The strobe
+       must fall in the cycle intended (the ``DESC2`` write takes nine
+       access cycles), and a 1-PRB probe after the strobe, every
+       ``EL_PUSH`` entry and the completions of the admitted fills are
+       checked as well
+
+Both fail at both sizes on the RTL that cleared the entry of the ending
+interval at every strobe. The UL job of the push symbol and the DL job at
+the short lead are admitted over their full interval when the strobe comes
+0, 1 or 2 cycles after the push cycle. The DL job at a lead of a whole
+symbol is admitted at every offset, because its interval's entry was
+cleared by the strobe that ended it, and so is every probe that reaches
+the interval before the current one. The unit case found 16 of 40 verdicts
+and 18 of 64 probes wrong at each size, and ``admit_strobe_charge`` showed
+the same until it stopped at 20 failures in its 17th trial. A strobe now
+clears the entry of the interval that enters the admission window, and both
+pass at both sizes.
+
+On that RTL every case of the scheduler unit test passes at both sizes, as
+do ``charge_ul_dl``, ``late_refusal``, ``cfg_strobe_edge``,
+``cov_push_window``, ``desc_errors``, ``sched_flood``,
+``admm_short_batch_cost``, ``auto_budget_lowered``, ``hold_order`` and the
+``arb_*`` tests, each at the sizes it runs at in ``make test``.
+
 Turn-credit arbiter tests
 -------------------------
 
@@ -2285,7 +2342,7 @@ of the specification.
      - 2
      - 1 in the ops flow, 2 in the EST flow
      - symbol strobes per slot, which sets the admission window and the
-       charge table (3 ``SYMS`` + 1 intervals, rounded up to a power of two)
+       charge table (3 ``SYMS`` + 2 intervals, rounded up to a power of two)
 
 At ``SYMS=1`` an EST job of the next slot is already past its bind point
 when it is admitted (the DL lead is a whole symbol), so the EST flow keeps

@@ -211,11 +211,6 @@ This is not release 1.0. A release also needs `make pnr` to close and
   A DL record whose header word faults reads as an MMSE header, and with
   the first-batch flag it samples `CFG_LLR_SCALE` into the held UL scale of
   its tenant.
-- Admission may miss a charge at a strobe (found by reading, not by a
-  test): the valid bits of the charge entries are read in the third stage
-  of admission and cleared at every `sym_stb`, so for a job charged to the
-  interval that a strobe between its push and that stage ends, the
-  interval's charge may read as zero.
 - The DL power sum of an aborted DL job is not shown at the top level to
   stay out of the next job with the same job id (the model self-test and
   the `mtr_dlout` unit test cover it). The existing reset tests state their
