@@ -1393,7 +1393,9 @@ On that RTL every case of the scheduler unit test passes at both sizes, as
 do ``charge_ul_dl``, ``late_refusal``, ``cfg_strobe_edge``,
 ``cov_push_window``, ``desc_errors``, ``sched_flood``,
 ``admm_short_batch_cost``, ``auto_budget_lowered``, ``hold_order`` and the
-``arb_*`` tests, each at the sizes it runs at in ``make test``.
+``arb_*`` tests, each at the sizes it runs at in ``make test``, and the
+five ``mtr_sched`` tasks of ``make formal``, whose tables grow from 4 to 8
+entries per tenant at ``SYMS=1``.
 
 Turn-credit arbiter tests
 -------------------------
