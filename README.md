@@ -233,11 +233,6 @@ This is not release 1.0. A release also needs `make pnr` to close and
   LLR scale per UL job), so it does not say which scale a faulted DL header
   leaves. The test follows the rule that every batch of an UL job uses the
   scale of its first header.
-- Admission may miss a charge at a strobe (found by reading, not by a
-  test): the valid bits of the charge entries are read in the third stage
-  of admission and cleared at every `sym_stb`, so for a job charged to the
-  interval that a strobe between its push and that stage ends, the
-  interval's charge may read as zero.
 - The existing reset tests state their reset outcomes themselves instead
   of taking them from the model's soft reset functions, which only the new
   reset tests use. No test drives a `csr_ten_rst` pulse without
