@@ -1860,21 +1860,44 @@ batch holds 36 cycles of tile ops and not 9.
        starts, and then five times with U's push 6 to 10 cycles before
        that start, so that U is in admission while V binds and E claims.
        LLRs exact and no checker firing in every part
-   * - hold_order
-     - 5
+   * - hold_order, hold_order_s8
+     - 5, 8
      - four tenants, ADMM (0 and 2) and AUTO (1 and 3) at K of 1 to 8 on
        2-PRB groups, UL jobs of one to three PRBs filling each reservation in
        four symbols, ``llr_m`` TREADY low on up to 30% of cycles, every LLR
-       and completion entry against the model. It fails when no drain turn
-       is chosen within L + BATCH_HOLD cycles of another tenant's turn of
-       length L, because the case then shows nothing
+       and completion entry against the model. The AUTO budget is one or two
+       groups per four groups of the carrier (1 or 2 at 8 x 4, 2 or 4 at full
+       size). A slot in which no drain turn is chosen within L + BATCH_HOLD
+       cycles of another tenant's turn of length L is followed by a slot of
+       new jobs, and the test fails when three slots show no such turn,
+       because the case then shows nothing
 
 The seed of hold_order is one of the 61 of seeds 1 to 300 at which
 ``a_hold_order`` fired at 8 x 4 on the checker that took the lowest live
 entry of its queue as the oldest hold. In every one of them the assertion
 was the only failure, every LLR and completion entry matching the model.
-At full size none of those seeds fired it, and seed 5 passes there with two
-turns chosen while another tenant's turn may be pending.
+At full size none of those seeds fired it.
+
+We ran hold_order over seeds 1 to 20 at 8 x 4 and at full size. At 8 x 4
+every seed passed in its first slot, with 1 to 11 turns chosen while
+another tenant's turn may be pending. At full size seeds 8, 9, 10, 12, 15
+and 19 failed on the last check alone, with every LLR and completion entry
+matching the model and no checker firing. The AUTO budgets were then 1 or
+2 of the eight groups, so the AUTO tenants had few drain turns, and the
+test ran one slot. With the budgets scaled and further slots, seeds 1 to
+60 pass at both sizes, all at 8 x 4 and 57 at full size in the first slot,
+the other three in the second. ``hold_order_s8`` keeps seed 8, which
+failed at full size before the change.
+
+The other tests of this section, ``admm_bundle2_k8``, ``cfg_commit_auto``,
+the tests of the soft reset of ended jobs and of job starts, and the
+turn-credit and drain-turn tests passed at seeds 1 to 20 at 8 x 4 and 1 to
+5 at full size, where they run (``arb_disable_live`` and ``arb_shift_ring``
+also at seeds 6 to 20 at full size). ``isolation_drain`` passed one
+scenario at each of seeds 1 to 20. Apart from ``arb_disable_live``,
+``arb_drain_egress``, ``arb_shift_ring`` and ``isolation_drain``, these
+tests take the same schedule at every seed, because the seed draws only
+their data, so the sweep adds no new interleaving for them.
 
 We ran the new tests and ``admm_bundle2_k8`` on the RTL before the tile
 term, the AUTO budgets and the hold-order checker were changed in it:

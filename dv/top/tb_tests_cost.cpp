@@ -686,9 +686,14 @@ void test_hold_order(Env& env) {
   const int sym = kFullSize ? 4000 : 3000;
   const int symbols = 4;
   const int carrier = kFullSize ? 16 : 8;
+  const int max_slots = 3;
   mtr::Rng rng(env.seed * 0x9E3779B97F4A7C15ull + 5);
+
+  // The AUTO budget scales with the groups of the carrier, so that up to a quarter or a half of an
+  // AUTO bank is ADMM at both sizes. One or two of the eight groups at full size left the AUTO
+  // tenants few drain turns.
   int budget[kTen];
-  for (int t = 0; t < kTen; ++t) budget[t] = 1 + int(rng.below(2));
+  for (int t = 0; t < kTen; ++t) budget[t] = (1 + int(rng.below(2))) * carrier / 8;
   m.bring_up(0xF, sym, [&](int t, mtr::TenantCfg& c) {
     c.kinds = 0xF;
     c.nprb = carrier;
@@ -704,99 +709,113 @@ void test_hold_order(Env& env) {
   m.several_per_symbol = true;
   const double stall = 0.3 * rng.uniform();
   env.sink.stall_prob = stall;
-  const int s1 = (env.slot() + 1) & 0xFF;
 
+  // Whether two drain turns meet depends on the drawn jobs, so a slot that shows no meeting is
+  // followed by another slot of fresh jobs, up to max_slots. Banks and jobs of every slot are kept,
+  // because the bench holds pointers to them.
   std::vector<mtr::AdmitState> st(kTen);
-  std::vector<EstJob> est;
-  est.reserve(kTen);
-  for (int t = 0; t < kTen; ++t) {
-    est.push_back(m.make_est(t, s1, kLay, 0xF, 0, carrier, rng, t % 2 ? mtr::KIND_AUTO : mtr::KIND_ADMM));
-    sync_time(m, st[size_t(t)]);
-    const int key = st[size_t(t)].admitted;
-    if (mtr::validate_push(m.b.sz, est.back().desc, m.b.cfg[t], m.b.host, st[size_t(t)]) != mtr::VE_NONE)
-      env.fatal("the model refuses an EST job");
-    st[size_t(t)].autos.est_claimed(key, m.banks[t].last);
-  }
-  for (int t = 0; t < kTen; ++t) m.start_est(t, est[size_t(t)], true);
-  std::vector<std::pair<int, EstJob*>> done;
-  for (int t = 0; t < kTen; ++t) done.push_back({t, &est[size_t(t)]});
-  m.finish_est(done, 400000);
-  for (int t = 0; t < kTen; ++t) {
-    st[size_t(t)].autos.est_ended(st[size_t(t)].admitted - 1);
-    st[size_t(t)].queued = 0;
-    st[size_t(t)].unpopped = 0;
-  }
+  std::vector<std::vector<EstJob>> est_of_slot(static_cast<size_t>(max_slots));
+  std::vector<std::vector<Stream>> jobs_of_slot(static_cast<size_t>(max_slots));
+  int turns = 0, met = 0, slots = 0;
+  while (slots < max_slots && met == 0 && env.fail_count() == 0) {
+    const int s1 = (env.slot() + 1) & 0xFF;
+    std::vector<EstJob>& est = est_of_slot[size_t(slots)];
+    std::vector<Stream>& jobs = jobs_of_slot[size_t(slots)];
+    ++slots;
 
-  // Jobs of every symbol while the model admits them, at most 15 per tenant
-  std::vector<Stream> jobs;
-  jobs.reserve(size_t(kTen * 16));
-  std::vector<std::vector<Stream*>> queue(static_cast<size_t>(kTen));
-  int count[kTen] = {0, 0, 0, 0};
-  for (int k = 0; k < symbols; ++k) {
+    // Banks
+    est.reserve(kTen);
     for (int t = 0; t < kTen; ++t) {
-      for (int tries = 0; tries < 4 && count[t] < 15; ++tries) {
-        const int nprb = 1 + int(rng.below(3));
-        const int prb0 = int(rng.below(uint32_t(carrier - nprb + 1)));
-        const int iter = 1 + int(rng.below(8));
-        Stream s = m.make_ul(t, est[size_t(t)], s1, k, prb0, nprb, int(rng.below(4)), rng, iter);
-        sync_time(m, st[size_t(t)]);
-        mtr::AdmitState trial = st[size_t(t)];
-        if (mtr::validate_push(m.b.sz, s.job.desc, m.b.cfg[t], m.b.host, trial) != mtr::VE_NONE) continue;
-        jobs.push_back(s);
-        if (push_against_model(m, st[size_t(t)], jobs.back(), jobs.back().name)) queue[size_t(t)].push_back(&jobs.back());
-        ++count[t];
+      est.push_back(m.make_est(t, s1, kLay, 0xF, 0, carrier, rng, t % 2 ? mtr::KIND_AUTO : mtr::KIND_ADMM));
+      sync_time(m, st[size_t(t)]);
+      const int key = st[size_t(t)].admitted;
+      if (mtr::validate_push(m.b.sz, est.back().desc, m.b.cfg[t], m.b.host, st[size_t(t)]) != mtr::VE_NONE)
+        env.fatal("the model refuses an EST job");
+      st[size_t(t)].autos.est_claimed(key, m.banks[t].last);
+    }
+    for (int t = 0; t < kTen; ++t) m.start_est(t, est[size_t(t)], true);
+    std::vector<std::pair<int, EstJob*>> done;
+    for (int t = 0; t < kTen; ++t) done.push_back({t, &est[size_t(t)]});
+    m.finish_est(done, 400000);
+    int first_key[kTen];
+    for (int t = 0; t < kTen; ++t) {
+      st[size_t(t)].autos.est_ended(st[size_t(t)].admitted - 1);
+      st[size_t(t)].queued = 0;
+      st[size_t(t)].unpopped = 0;
+      first_key[t] = st[size_t(t)].admitted;
+    }
+
+    // Jobs of every symbol while the model admits them, at most 15 per tenant
+    jobs.reserve(size_t(kTen * 16));
+    std::vector<std::vector<Stream*>> queue(static_cast<size_t>(kTen));
+    int count[kTen] = {0, 0, 0, 0};
+    for (int k = 0; k < symbols; ++k) {
+      for (int t = 0; t < kTen; ++t) {
+        for (int tries = 0; tries < 4 && count[t] < 15; ++tries) {
+          const int nprb = 1 + int(rng.below(3));
+          const int prb0 = int(rng.below(uint32_t(carrier - nprb + 1)));
+          const int iter = 1 + int(rng.below(8));
+          Stream s = m.make_ul(t, est[size_t(t)], s1, k, prb0, nprb, int(rng.below(4)), rng, iter);
+          sync_time(m, st[size_t(t)]);
+          mtr::AdmitState trial = st[size_t(t)];
+          if (mtr::validate_push(m.b.sz, s.job.desc, m.b.cfg[t], m.b.host, trial) != mtr::VE_NONE) continue;
+          jobs.push_back(s);
+          if (push_against_model(m, st[size_t(t)], jobs.back(), jobs.back().name)) queue[size_t(t)].push_back(&jobs.back());
+          ++count[t];
+        }
       }
     }
-  }
-  env.note(say("jobs per tenant %d, %d, %d, %d; AUTO budgets %d and %d; llr_m TREADY low on %.0f%% of cycles", count[0],
-               count[1], count[2], count[3], budget[1], budget[3], 100.0 * stall));
+    env.note(say("slot %d: jobs per tenant %d, %d, %d, %d; AUTO budgets %d and %d; llr_m TREADY low on %.0f%% of cycles", s1,
+                 count[0], count[1], count[2], count[3], budget[1], budget[3], 100.0 * stall));
 
-  // A job's vectors are taken only once it is bound, and at most two UL jobs of a tenant are, so
-  // each job sends from its strobe, after the tenant's job before it, once the job two ahead of it
-  // has its packet.
-  Cues none;
-  StrobeTimes times;
-  times.arm(env, none, m);
-  start_logs(env);
-  env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
-  env.strobe_in(200);
-  const uint64_t end = env.cycle() + uint64_t(symbols + 4) * sym;
-  size_t next[kTen] = {0, 0, 0, 0};
-  uint64_t free_at[kTen] = {0, 0, 0, 0};
-  while (m.b.packets_pending() && env.cycle() < end && env.fail_count() <= env.max_failures) {
-    for (int t = 0; t < kTen; ++t) {
-      const std::vector<Stream*>& q = queue[size_t(t)];
-      if (next[t] >= q.size()) continue;
-      Stream* s = q[next[t]];
-      const uint64_t strobe = times.of(s1, s->job.desc.sym);
-      if (strobe == 0) continue;
-      if (next[t] >= 2 && m.packet_of(t, size_t(q[next[t] - 2]->order)) == nullptr) continue;
-      const uint64_t at = std::max(std::max(env.cycle() + 8, free_at[t]), strobe + 16 + uint64_t(5 * t));
-      free_at[t] = m.schedule(*s, at, 0.5) + 1;
-      ++next[t];
+    // A job's vectors are taken only once it is bound, and at most two UL jobs of a tenant are, so
+    // each job sends from its strobe, after the tenant's job before it, once the job two ahead of it
+    // has its packet.
+    Cues none;
+    StrobeTimes times;
+    times.arm(env, none, m);
+    start_logs(env);
+    env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
+    env.strobe_in(200);
+    const uint64_t end = env.cycle() + uint64_t(symbols + 4) * sym;
+    size_t next[kTen] = {0, 0, 0, 0};
+    uint64_t free_at[kTen] = {0, 0, 0, 0};
+    while (m.b.packets_pending() && env.cycle() < end && env.fail_count() <= env.max_failures) {
+      for (int t = 0; t < kTen; ++t) {
+        const std::vector<Stream*>& q = queue[size_t(t)];
+        if (next[t] >= q.size()) continue;
+        Stream* s = q[next[t]];
+        const uint64_t strobe = times.of(s1, s->job.desc.sym);
+        if (strobe == 0) continue;
+        if (next[t] >= 2 && m.packet_of(t, size_t(q[next[t] - 2]->order)) == nullptr) continue;
+        const uint64_t at = std::max(std::max(env.cycle() + 8, free_at[t]), strobe + 16 + uint64_t(5 * t));
+        free_at[t] = m.schedule(*s, at, 0.5) + 1;
+        ++next[t];
+      }
+      env.step();
+      m.b.check_packets();
     }
-    env.step();
-    m.b.check_packets();
-  }
-  m.b.drain(2000);
-  env.on_strobe = nullptr;
-  for (int t = 0; t < kTen; ++t) {
-    m.b.check_completions(t, 20000);
-    check_clean(m, t);
-  }
+    m.b.drain(2000);
+    env.on_strobe = nullptr;
+    for (int t = 0; t < kTen; ++t) {
+      m.b.check_completions(t, 20000);
+      check_clean(m, t);
+      for (int key = first_key[t]; key < st[size_t(t)].admitted; ++key) st[size_t(t)].autos.bound(key);
+    }
 
-  // Drain turns chosen while another tenant's turn of L slots may still be pending, that is within
-  // L + BATCH_HOLD cycles of its choice
-  int turns = 0, met = 0;
-  const Choice* last = nullptr;
-  for (const Choice& c : choice_log().choices) {
-    if (!c.drain) continue;
-    ++turns;
-    if (last && c.tenant != last->tenant && c.cycle - last->cycle <= uint64_t(last->cost + mtr::batch_hold(m.b.sz))) ++met;
-    last = &c;
+    // Drain turns chosen while another tenant's turn of L slots may still be pending, that is
+    // within L + BATCH_HOLD cycles of its choice
+    const Choice* last = nullptr;
+    for (const Choice& c : choice_log().choices) {
+      if (!c.drain) continue;
+      ++turns;
+      if (last && c.tenant != last->tenant && c.cycle - last->cycle <= uint64_t(last->cost + mtr::batch_hold(m.b.sz))) ++met;
+      last = &c;
+    }
+    stop_logs();
   }
-  stop_logs();
-  env.note("MEASURE " + env.test_name + say(": %d drain turns, %d chosen while another tenant's turn may be pending", turns, met));
+  env.note("MEASURE " + env.test_name + say(": %d drain turns, %d chosen while another tenant's turn may be pending, %d slots",
+                                            turns, met, slots));
   if (met == 0) env.fail("no drain turn was chosen while another tenant's turn was pending, the test shows nothing");
 }
 
@@ -807,6 +826,7 @@ const std::vector<TestCase>& cost_tests() {
       {"admm_short_batch_cost", test_admm_short_batch_cost},
       {"auto_budget_lowered", test_auto_budget_lowered},
       {"hold_order", test_hold_order},
+      {"hold_order_s8", test_hold_order},
   };
   return tests;
 }

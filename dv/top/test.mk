@@ -110,7 +110,8 @@ TOP_CASES += \
 TOP_CASES += \
 	admm_short_batch_cost:204 \
 	auto_budget_lowered:205 \
-	hold_order:5
+	hold_order:5 \
+	hold_order_s8:8
 
 # Soft reset against ended jobs, and job starts sixteen jobs apart
 TOP_CASES += \
