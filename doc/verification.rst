@@ -1869,7 +1869,7 @@ batch holds 36 cycles of tile ops and not 9.
        groups per four groups of the carrier (1 or 2 at 8 x 4, 2 or 4 at full
        size). A slot in which no drain turn is chosen within L + BATCH_HOLD
        cycles of another tenant's turn of length L is followed by a slot of
-       new jobs, and the test fails when three slots show no such turn,
+       new jobs, and the test fails when five slots show no such turn,
        because the case then shows nothing
 
 The seed of hold_order is one of the 61 of seeds 1 to 300 at which
@@ -1885,16 +1885,19 @@ and 19 failed on the last check alone, with every LLR and completion entry
 matching the model and no checker firing. The AUTO budgets were then 1 or
 2 of the eight groups, so the AUTO tenants had few drain turns, and the
 test ran one slot. With the budgets scaled and further slots, seeds 1 to
-60 pass at both sizes, all at 8 x 4 and 57 at full size in the first slot,
-the other three in the second. ``hold_order_s8`` keeps seed 8, which
-failed at full size before the change.
+60 pass at 8 x 4, all in the first slot, and seeds 1 to 200 at full size,
+182 in the first slot, 15 in the second and 3 in the third. The margin at
+full size is thin: 59 of the 200 seeds show one such turn and 64 two.
+``hold_order_s8`` keeps seed 8, which failed at full size before the
+change.
 
 The other tests of this section, ``admm_bundle2_k8``, ``cfg_commit_auto``,
 the tests of the soft reset of ended jobs and of job starts, and the
 turn-credit and drain-turn tests passed at seeds 1 to 20 at 8 x 4 and 1 to
-5 at full size, where they run (``arb_disable_live`` and ``arb_shift_ring``
-also at seeds 6 to 20 at full size). ``isolation_drain`` passed one
-scenario at each of seeds 1 to 20. Apart from ``arb_disable_live``,
+5 at full size, where they run. ``arb_disable_live``, ``arb_drain_egress``
+and ``arb_shift_ring`` passed at seeds 1 to 100 at 8 x 4, the first and
+last also at seeds 1 to 20 at full size, and ``isolation_drain`` passed one
+scenario at each of seeds 1 to 100. Apart from ``arb_disable_live``,
 ``arb_drain_egress``, ``arb_shift_ring`` and ``isolation_drain``, these
 tests take the same schedule at every seed, because the seed draws only
 their data, so the sweep adds no new interleaving for them.

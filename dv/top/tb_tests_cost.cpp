@@ -686,7 +686,7 @@ void test_hold_order(Env& env) {
   const int sym = kFullSize ? 4000 : 3000;
   const int symbols = 4;
   const int carrier = kFullSize ? 16 : 8;
-  const int max_slots = 3;
+  const int max_slots = 5;
   mtr::Rng rng(env.seed * 0x9E3779B97F4A7C15ull + 5);
 
   // The AUTO budget scales with the groups of the carrier, so that up to a quarter or a half of an
