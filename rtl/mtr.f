@@ -31,6 +31,7 @@ rtl/demap/mtr_demap_layer.v
 rtl/demap/mtr_demap_param.v
 rtl/dlout/mtr_dlout.v
 rtl/dlout/mtr_dlout_gain.v
+rtl/dlout/mtr_dlout_lane.v
 rtl/dlout/mtr_dlout_out.v
 rtl/dlout/mtr_dlout_power.v
 rtl/dlout/mtr_dlout_round.v

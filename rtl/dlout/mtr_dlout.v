@@ -83,20 +83,18 @@ module mtr_dlout #(
   genvar g;
 
   // STAGE 1, INPUT AND GAIN SELECT
-  reg                   valid_s1;
-  reg  [     OPM_W-1:0] meta_s1;
-  reg  [    AVEC_W-1:0] y_s1;
-  reg  [ANT*GAIN_W-1:0] gain_s1;
+  reg              valid_s1;
+  reg  [OPM_W-1:0] meta_s1;
 
-  wire [     TEN_W-1:0] in_tenant = ap_dl_meta[OPM_TEN_LSB+:TEN_W];
-  wire                  in_first = ap_dl_meta[OPM_FIRST_BIT];
-  wire                  in_rst = csr_ten_rst[in_tenant] || csr_ten_in_rst[in_tenant];
+  wire [TEN_W-1:0] in_tenant = ap_dl_meta[OPM_TEN_LSB+:TEN_W];
+  wire             in_first = ap_dl_meta[OPM_FIRST_BIT];
+  wire             in_rst = csr_ten_rst[in_tenant] || csr_ten_in_rst[in_tenant];
 
   // The job start travels beside the vector to the power sums of stage 5.
-  reg                   start_s1;
-  reg                   start_s2;
-  reg                   start_s3;
-  reg                   start_s4;
+  reg              start_s1;
+  reg              start_s2;
+  reg              start_s3;
+  reg              start_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,25 +132,18 @@ module mtr_dlout #(
   // The gains are taken at the first vector of a batch and held for the rest of it. DL batches
   // never interleave on this port. The committed gains trail a take by one cycle, so a batch of
   // the same tenant starting in that cycle keeps the gains just taken.
-  always @(posedge clk) begin
-    if (ap_dl_valid) begin
-      y_s1 <= ap_dl_y;
-    end
-    if (ap_dl_valid && in_first && !dlo_csr_gain_take[in_tenant]) begin
-      if (take) begin
-        gain_s1 <= csr_cfg_dl_gain_shadow[in_tenant*ANT*GAIN_W+:ANT*GAIN_W];
-      end else begin
-        gain_s1 <= csr_cfg_dl_gain[in_tenant*ANT*GAIN_W+:ANT*GAIN_W];
-      end
-    end
-  end
+  wire gain_load = ap_dl_valid && in_first && !dlo_csr_gain_take[in_tenant];
+  wire [ANT*GAIN_W-1:0] gain_select = take ?
+      csr_cfg_dl_gain_shadow[in_tenant*ANT*GAIN_W+:ANT*GAIN_W] :
+      csr_cfg_dl_gain[in_tenant*ANT*GAIN_W+:ANT*GAIN_W];
 
   // STAGE 2, COMPLEX PRODUCT
   // The rounding half is added with the products, so the next stage only shifts and saturates.
-  reg                 valid_s2;
-  reg [    OPM_W-1:0] meta_s2;
-  reg [ANT*SUM_W-1:0] biased_i_s2;  // yI gI - yQ gQ + 2^13
-  reg [ANT*SUM_W-1:0] biased_q_s2;  // yI gQ + yQ gI + 2^13
+  reg valid_s2;
+  reg [OPM_W-1:0] meta_s2;
+
+  wire [ANT*SUM_W-1:0] biased_i_s2;  // yI gI - yQ gQ + 2^13
+  wire [ANT*SUM_W-1:0] biased_q_s2;  // yI gQ + yQ gI + 2^13
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -164,28 +155,24 @@ module mtr_dlout #(
     end
   end
 
+  // Each antenna keeps its sample, gain and product registers in one lane.
   generate
     for (g = 0; g < ANT; g = g + 1) begin : g_prod
-      wire [SUM_W-1:0] biased_i;
-      wire [SUM_W-1:0] biased_q;
-
-      mtr_dlout_gain #(
-          .SMP_W(SMP_W),
-          .FRAC (GAIN_FRAC),
-          .SUM_W(SUM_W)
-      ) u_gain (
-          .y       (y_s1[CPX_W*g+:CPX_W]),
-          .gain    (gain_s1[GAIN_W*g+:GAIN_W]),
-          .biased_i(biased_i),
-          .biased_q(biased_q)
+      mtr_dlout_lane #(
+          .ANT      (ANT),
+          .LAY      (LAY),
+          .TEN      (TEN),
+          .GAIN_FRAC(GAIN_FRAC)
+      ) u_lane (
+          .clk        (clk),
+          .y_load     (ap_dl_valid),
+          .y_in       (ap_dl_y[CPX_W*g+:CPX_W]),
+          .gain_load  (gain_load),
+          .gain_in    (gain_select[GAIN_W*g+:GAIN_W]),
+          .valid_s1   (valid_s1),
+          .biased_i_s2(biased_i_s2[SUM_W*g+:SUM_W]),
+          .biased_q_s2(biased_q_s2[SUM_W*g+:SUM_W])
       );
-
-      always @(posedge clk) begin
-        if (valid_s1) begin
-          biased_i_s2[SUM_W*g+:SUM_W] <= biased_i;
-          biased_q_s2[SUM_W*g+:SUM_W] <= biased_q;
-        end
-      end
     end
   endgenerate
 
