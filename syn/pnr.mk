@@ -10,7 +10,7 @@ PNR_CORES ?= 2
 # no run that holds their worst path yet.
 PNR_RUNS  ?= mtr_admm_small mtr_io_out_layout mtr_dlout_out_layout mtr_ldl_scale_layout \
              mtr_apply_out_layout mtr_demap_param_layout mtr_csr_host_layout mtr_gram_zf_layout \
-             mtr_cmem_layout
+             mtr_dlout_lane_layout mtr_cmem_layout
 PNR_TARGETS = $(addprefix pnr-,$(PNR_RUNS))
 
 pnr_size = $(lastword $(subst _, ,$(1)))
