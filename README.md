@@ -162,8 +162,8 @@ below).
 | deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 39 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`, M03, M14, M21 and M27 put back): 31 killed, 6 proved equivalent by eqy, 2 waived, 1 left the table because its line is gone | `make mutants` |
 | full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | `mtr_top` with the eleven unit abstracts of the earlier RTL: setup +106.0 ps WC and +942.8 ps BC, worst path between units +1,301.7 ps, hold +6.1 / +15.0 ps; every unit's register paths pass, also in `mtr_sched` (+916.1 ps), `mtr_csr` (+2,033.2 ps) and `mtr_io` (+1,002.3 ps) after the arbiter revision; port-to-port paths of five units fail only their half-period unit budgets, two macro holds miss at unit level; `mtr_top` not timed again (`syn/README.md`) | `make synth` |
 | layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4, each corner with its own clock insertion at the ports | no negative setup or hold slack, every net routed, no router DRC violation | seven runs closed with the constraints of `871ce59`, each holding its unit's worst register path at the layout size (setup WC / BC, hold WC / BC, ps): `mtr_gram_zf_layout` (+1,148.3 / +1,376.9, +62.9 / +26.7), `mtr_apply_out_layout` (+27.5 / +862.4, +56.8 / +27.9), `mtr_demap_param_layout` (+1,136.1 / +1,385.8, +56.5 / +24.6), `mtr_ldl_scale_layout` (+10.3 / +868.1, +60.3 / +25.1), all four on the RTL of `2260ec2`, and `mtr_dlout_out_layout` (+843.4 / +1,218.9, +65.2 / +28.3) and `mtr_csr_host_layout` (+877.8 / +1,240.1, +47.1 / +20.9) on the RTL of `7bc479a`, 0 unrouted, 0 DRC; and `mtr_admm_small` in its second attempt (+21.3 / +860.7, +54.7 / +9.5) on the RTL of `a8e42b0`; the other units have no closed run (`syn/README.md`) | `make pnr-report` |
-| layout-size netlists of the units in six groups inside the RTL of the others, `mmse_layers` in every group, `admm_iters` and `dl_layers` beside `mtr_io`, `mtr_admm` and `mtr_dlout`, in Verilator | passes | on the RTL of `5095a91`: five groups pass (ten units), the `mtr_filt` group has not finished its build; not run on the current RTL | `make test-gate` |
-| the same groups from unknown state through reset in Icarus | every control output known from the first cycle after reset | all six groups pass on the RTL of `5095a91`; not run on the current RTL | `make test-gate-x` |
+| layout-size netlists of the units in six groups inside the RTL of the others, `mmse_layers` in every group, `admm_iters` and `dl_layers` beside `mtr_io`, `mtr_admm` and `mtr_dlout`, in Verilator | passes | all six groups pass (eleven units); `demap` on the RTL of `a89af40`, the other five on `5af6576`, whose RTL differs only in the module split of `mtr_dlout`, proved equivalent | `make test-gate` |
+| the same groups from unknown state through reset in Icarus | every control output known from the first cycle after reset | all six groups pass, on the same trees | `make test-gate-x` |
 | line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.3% of lines, 98.6% of branches, every cover point | `make coverage` |
 | SymbiYosys proofs and covers at two tenants: scheduler completion order and ownership, arbitration and wait bound, coefficient-memory partition, bank starts and banks, FIFO | every proof passes | 18 of 18 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
 
@@ -176,8 +176,8 @@ model alone.
 
 ## Known issues
 
-This is not release 1.0. A release also needs `make pnr` to close and
-`make test-gate` to pass, and neither does yet.
+This is not release 1.0. A release also needs `make pnr` to close, which
+it does not yet.
 
 - With the drain term in the job cost two top-level mixes no longer fit a
   symbol interval: `four_tenants_admm` at the full size (the reservations
@@ -237,6 +237,19 @@ This is not release 1.0. A release also needs `make pnr` to close and
   of taking them from the model's soft reset functions, which only the new
   reset tests use. No test drives a `csr_ten_rst` pulse without
   `csr_ten_in_rst`, which `mtr_csr` never does.
+- The scheduler checker's `a_share_occupancy` fires when two `sym_stb`
+  pulses come one or two cycles apart, because the interval is then too
+  short for a tenant without requests to count as lapsed. Strobes are a
+  symbol apart in use, and `admit_strobe_charge` leaves 20 cycles between
+  the strobes it places.
+- Most of the newest top-level tests take the same schedule at every seed,
+  since the seed draws only their data, so a seed sweep adds no
+  interleaving for them. Only `arb_disable_live`, `arb_drain_egress`,
+  `arb_shift_ring`, `hold_order` and `isolation_drain` change their
+  schedule with the seed. At full size `hold_order` shows the case it
+  checks with little margin (one or two meeting drain turns at 123 of 200
+  seeds), so a change of the scheduler can move its fixed seeds into later
+  slots.
 
 Not built or not run yet:
 
@@ -269,12 +282,6 @@ Not built or not run yet:
   so that split is not on this tree. The SDC gives port-to-port paths the
   budgets of the enclosing design from one table, checked by
   `make pnr-report`.
-- `make test-gate` does not pass, because its `mtr_filt` group (542,685
-  cells) has not run, and neither gate-level target has run on the current
-  RTL: the figures are from the RTL of `5095a91`. Its Verilator translation was stopped after 31
-  minutes at 3.6 GB to leave memory for the layout runs. The other five
-  groups, which hold the other ten units, pass, and `make test-gate-x`
-  passes in all six (`syn/README.md`, "Gate level").
 - Port-to-port paths required by the port contracts fail their two
   half-period budgets at the unit: `mtr_cmem` bind and claim answers
   -669.8 ps after two attempts, `mtr_io` soft reset to `io_sch_closed_valid`
@@ -291,7 +298,8 @@ Not built or not run yet:
   both corners (`syn/README.md`). `mtr_apply` was not, and `mtr_top` has not
   been timed with the new abstracts. The job-start flag that the prefetch of
   `mtr_apply` now carries to the record header and to the first DL vector
-  has not been synthesized.
+  has been synthesized at the layout size only (`syn/README.md`, "What is
+  laid out").
 - `make synth` takes hours on a loaded machine (about 35 minutes of ABC for
   `mtr_ldl` and `mtr_gram` alone, and `mtr_filt` longer), so the whole run
   does not fit the 90 minutes we aimed at with `make -j2 synth`.

@@ -414,25 +414,24 @@ the unit's worst register-to-register path of `make synth-unit SYN_SIZE=layout` 
 start and its end) and every macro type the unit uses.
 
 The worst register paths at the layout size come from `make synth-unit SYN_TOP=<unit>
-SYN_SIZE=layout`. The rows of `mtr_filt`, `mtr_apply`, `mtr_gram`, `mtr_demap` are from the RTL of
-`66fd200`, whose files of these units are the same on the current tree. `mtr_csr` and `mtr_sched`
-are from `59f4bff`, and `mtr_io`, `mtr_dlout` and `mtr_ldl` from the RTL in which their sub-blocks
-were split out or last moved (`bf35568`, `3f44ddf`, `fc028c9`, the same files as the current
-tree):
+SYN_SIZE=layout` on the RTL of `95023c8`, `mtr_sched` on `5af6576` (the charge table kept past its
+strobe) and `mtr_dlout` on `a89af40` (the gain product in one module per antenna). The files of
+every unit are the same on the current tree. The syntheses took 2 to 14 minutes per unit and 37
+minutes for `mtr_filt`, at 0.3 to 2.6 GB.
 
 | unit | cells at the layout size | worst register path, WC slack and depth | macros at the layout size | run that holds it |
 |---|---|---|---|---|
 | `mtr_filt` | 542,685 | `u_out/u_var/var_len[4]` to `u_out/header[152]`, +1,076.3 ps, 43 | filter buffer (eight `fakeregfile_32x46`) | none. The path runs from `mtr_filt_var` into the header of `mtr_filt_out`, and the next one, +1,077.9 ps, from `pipe_i` of `mtr_filt_inv` into `mtr_filt_intf` |
-| `mtr_apply` | 252,093 | `u_out/wide_tile_s6` to `u_out/wide_y[30]`, +1,379.0 ps, 35 | none | `mtr_apply_out_layout` (25,669 cells in the unit's synthesis) |
-| `mtr_gram` | 168,264 | `u_zf/u_recip/out_mant[18]` to `u_zf/prod[55]`, +1,535.7 ps, 31 | none (the H buffer is 4,096 bits of flip-flops) | `mtr_gram_zf_layout` (12,926 cells) |
+| `mtr_apply` | 249,269 | `u_out/wide_tile_s6` to `u_out/wide_y[83]`, +1,507.8 ps, 34 | none | `mtr_apply_out_layout` |
+| `mtr_gram` | 168,264 | `u_zf/u_recip/out_mant[18]` to `u_zf/prod[55]`, +1,535.7 ps, 31 | none (the H buffer is 4,096 bits of flip-flops) | `mtr_gram_zf_layout` |
 | `mtr_ldl` | 126,976 | `u_scale/rcp_k_pipe[6][1]` to `u_scale/w_prod_re_s1[1][45]`, +1,303.0 ps, 38 | none | `mtr_ldl_scale_layout` (38,432 cells alone), closed |
-| `mtr_dlout` | 127,302 | `u_out/dlo_io_vec[235]` to `u_out/power_s4[255]`, +1,565.4 ps, 32 | none | `mtr_dlout_out_layout` (31,712 cells in the unit's synthesis, 32,496 alone), closed |
-| `mtr_demap` | 103,044 | `u_param/g_lane[1].mu_h1[1]` to `u_param/g_lane[1].prod_dly[0][28]`, +1,494.7 ps, 33 | none | `mtr_demap_param_layout` (26,632 cells; the same path is in `u_admm_param`) |
-| `mtr_io` | 76,765 | `u_out.u_egress/used[46]` to `u_out.u_pack/partial[235]`, +1,779.3 ps, 28 | 196 `fakeregfile_128x64` (rings, egress banks, DL queue) | `mtr_io_out_layout` (32,892 cells with the 96 macros of the egress banks), not laid out yet (below) |
-| `mtr_csr` | 78,765 | `u_host/csr_host_rate[3]` to `u_host/u_check/ring_s5[20]`, +1,995.2 ps, 21 (RTL `e239522`, with the doubled share check) | none | `mtr_csr_host_layout` (14,063 cells), closed in its second attempt |
-| `mtr_sched` | 125,382 | `u_jobs/g_ten[2].u_ten.cand_dl` to `u_jobs/g_ten[3].u_ten.u_ul/debt[17]`, +1,197.9 ps, 42 | charge table (two `fakeregfile_128x64`) | none. The path runs from one tenant's registered offer through the arbiter of `mtr_sched_issue` to another tenant's debt in `mtr_sched_jobs`, so a sub-block that holds it needs the offers, the arbiter and the debts in one module |
-| `mtr_admm` | 64,704 (earlier run) | not taken | 42 `fakeregfile_128x64` at the small size | `mtr_admm_small` (the whole unit at its small size) |
-| `mtr_cmem` | 9,026 (earlier run) | whole unit | eight `fakeram7_64x256` | `mtr_cmem_layout` (the whole unit) |
+| `mtr_dlout` | 127,873 | `g_prod[0].u_lane.y_s1[4]` to `g_prod[0].u_lane.biased_i_s2[32]`, +1,573.9 ps, 32, the same in every lane; the worst path of `u_out`, `dlo_io_vec[2]` to `power_s4[30]`, has +1,595.1 ps | none | `mtr_dlout_lane_layout` (8,830 cells alone), with `mtr_dlout_out_layout` for the output and power stage |
+| `mtr_demap` | 102,983 | `u_param/g_lane[0].prod_dly[0][162]` to `u_param/g_lane[0].part_lo_h8[38]`, +1,583.7 ps, 31 | none | `mtr_demap_param_layout` (the same path is in `u_admm_param`) |
+| `mtr_io` | 78,430 | `u_out.u_egress/used[44]` to `u_out.u_pack/wr_ptr[9]`, +1,725.7 ps, 29 | 196 `fakeregfile_128x64` (rings, egress banks, DL queue) | `mtr_io_out_layout` (32,892 cells with the 96 macros of the egress banks), not laid out yet (below) |
+| `mtr_csr` | 78,765 | `u_host/csr_host_rate[3]` to `u_host/u_check/ring_s5[20]`, +1,995.2 ps, 21 | none | `mtr_csr_host_layout` (14,063 cells), closed in its second attempt |
+| `mtr_sched` | 136,453 | `u_jobs/g_ten[2].u_ten/off_dl` to `u_jobs/g_ten[3].u_ten/u_ul/debt[10]`, +871.2 ps, 47 | charge table (two `fakeregfile_128x64`) | none. The path runs from one tenant's registered offer through the arbiter of `mtr_sched_issue` to another tenant's debt in `mtr_sched_jobs`, so a sub-block that holds it needs the offers, the arbiter and the debts in one module |
+| `mtr_admm` | 67,433 | `u_diff_ram` macro output of bank 1 to `u_issue/g_value[12].u_penalty/prod_s2[40]`, +1,689.7 ps, 28 | 42 `fakeregfile_128x64` at the small size | `mtr_admm_small` (the whole unit at its small size) |
+| `mtr_cmem` | 9,026 | whole unit (`u_banks/bank_tag[25]` to `u_banks/bank_tag[16]`, +2,329.6 ps, 14) | eight `fakeram7_64x256` | `mtr_cmem_layout` (the whole unit) |
 
 The sub-blocks `mtr_io_out`, `mtr_dlout_out` and `mtr_ldl_scale` were split out of their units
 for these runs. Each split moves module boundaries only, and a Yosys equivalence proof of the
@@ -440,6 +439,14 @@ unit before and after the split at the layout size (`equiv_make`, `equiv_simple`
 `equiv_induct`, one-off scripts) passed for all three, besides the unit and top-level tests of
 the unit. For `mtr_ldl` the eight W multipliers were cut out of the proof, since they are the
 same text in both designs and SAT did not finish with them.
+
+In `mtr_dlout` the gain product of stage 2 and the output and power stages are within 21 ps of
+each other, and the job-start change was enough to move the worst path from one to the other
+(+1,386.2 ps in the gain product before the split, in that synthesis). Each antenna's stage-1
+sample and gain registers and its product are therefore a module of their own, `mtr_dlout_lane`,
+laid out as `mtr_dlout_lane_layout` beside `mtr_dlout_out_layout`, so that either path is in a
+run. The equivalence proof of `mtr_dlout` before and after this split at the layout size proved
+all 9,369 `$equiv` cells in `equiv_simple`.
 
 `mtr_ldl_scale` has since taken in the matrix store with its load and write-back, and the pivot
 reciprocal (`mtr_recip`). Every input port now faces a register or a short path, the longest
@@ -618,12 +625,12 @@ is in exactly one group, and a group is kept small enough to build in about 8 GB
 
 | group | netlists | cells | Verilator tests |
 |---|---|---|---|
-| `io` | `mtr_io`, `mtr_cmem`, `mtr_admm` | 142,543 | `mmse_layers`, `admm_iters`, `dl_layers` |
-| `gram` | `mtr_gram`, `mtr_ldl` | 294,629 | `mmse_layers` |
-| `apply` | `mtr_apply` | 252,093 | `mmse_layers` |
+| `io` | `mtr_io`, `mtr_cmem`, `mtr_admm` | 154,889 | `mmse_layers`, `admm_iters`, `dl_layers` |
+| `gram` | `mtr_gram`, `mtr_ldl` | 295,240 | `mmse_layers` |
+| `apply` | `mtr_apply` | 249,269 | `mmse_layers` |
 | `filt` | `mtr_filt` | 542,685 | `mmse_layers` |
-| `sched` | `mtr_sched`, `mtr_csr` | 195,657 | `mmse_layers` |
-| `demap` | `mtr_demap`, `mtr_dlout` | 229,760 | `mmse_layers`, `admm_iters`, `dl_layers` |
+| `sched` | `mtr_sched`, `mtr_csr` | 215,218 | `mmse_layers` |
+| `demap` | `mtr_demap`, `mtr_dlout` | 230,856 | `mmse_layers`, `admm_iters`, `dl_layers` |
 
 The cells are Yosys cells with the macros, from the synthesis report of each unit.
 
@@ -664,7 +671,7 @@ Verilator does not read the UDP tables of the sequential cells, so `dv/gate/asap
 the two flip-flops that `dff.v` lacks (`DFFASRHQNx1` and `DFFHQx4`). The build leaves out the
 bound checkers of `rtl/checkers.f` and `dv/formal/checkers.f`, which reach into the RTL
 hierarchy, and keeps the probe of `dv/top/tb_probe.sv`, which binds to unit ports only. Verilator
-exits before the C++ is compiled (two jobs, `GATE_JOBS`), so that its memory is free for the
+exits before the C++ is compiled (two jobs by default, `GATE_JOBS`), so that its memory is free for the
 compiler. The C++ is compiled at `-O0` (`GATE_OPT`): at `-Os` a netlist file took about ten times
 longer to compile, and the compile, not the run, bounds a group.
 
@@ -687,39 +694,28 @@ An unknown value from an RTL unit fails the test like one from a netlist.
 
 ### Gate-level results
 
-Every figure below comes from the RTL and the harness of commit `5095a91`. The netlist of every
-unit was synthesized from files of its own folder, `rtl/common` and the includes it reads that
-are equal to those of this commit. The RTL has changed since (the drain turns, the soft reset
-against completion, the job-start flag, the tile term and the AUTO budgets), and neither
-gate-level target has run on it. Times are wall-clock times on the shared
-machine (8 cores, 24 GiB, with three layout runs of other blocks beside ours, at a load near 20),
-and memory is the peak resident set of the largest process (`/usr/bin/time -v`).
+Both targets pass in every group. The netlists are those of the unit syntheses in "What is laid
+out" (`make synth-unit SYN_SIZE=layout` writes the same Yosys netlist that `make syn-netlist`
+does), so every unit's netlist is built from the files of that unit on the current tree. The
+groups ran one at a time on a machine with no layout run, the C++ compile with five or six jobs
+(`GATE_JOBS`). Memory is the peak resident set of the largest process (`/usr/bin/time -v`).
 
-The unit netlists took from under a minute (`mtr_cmem`) to 23 minutes (`mtr_gram`) and
-32 minutes (`mtr_ldl`) on one core each, and 1 hour 23 minutes for `mtr_filt`, at 0.2 to 1.2 GB.
-
-| group | Verilator build | build memory | test run | `make test-gate-<group>` | Icarus build and run | Icarus memory | `make test-gate-x-<group>` |
-|---|---|---|---|---|---|---|---|
-| `io` | about 20 min | 2.5 GB | 41 s, 156 s, 125 s | passes | 1 min 56 s | 1.6 GB | passes |
-| `gram` | 31 min 37 s | 4.5 GB | 52 s | passes | 1 min 54 s | 2.9 GB | passes |
-| `apply` | 20 min 10 s | 3.4 GB | 124 s | passes | 4 min 44 s | 2.4 GB | passes |
-| `filt` | not finished | 3.6 GB when stopped | not run | fails | 2 min 15 s | 5.4 GB | passes |
-| `sched` | 14 min 50 s | 3.0 GB | 77 s | passes | 4 min 0 s | 2.1 GB | passes |
-| `demap` | 21 min 1 s | 3.5 GB | 69 s, 285 s, 262 s | passes | 2 min 33 s | 2.3 GB | passes |
+| group | tree | Verilator build | test runs | build and run memory | `make test-gate-<group>` | Icarus build and run | Icarus memory | `make test-gate-x-<group>` |
+|---|---|---|---|---|---|---|---|---|
+| `io` | `5af6576` | 4.0 min | 5 s, 22 s, 19 s | 2.6 GB | passes | 38 s | 1.7 GB | passes |
+| `gram` | `5af6576` | 6.8 min | 8 s | 4.3 GB | passes | 44 s | 2.8 GB | passes |
+| `apply` | `5af6576` | 4.4 min | 8 s | 3.2 GB | passes | 32 s | 2.3 GB | passes |
+| `filt` | `5af6576` | 21.7 min | 42 s | 8.4 GB | passes | 1 min 28 s | 5.1 GB | passes |
+| `sched` | `5af6576` | 3.7 min | 6 s | 3.0 GB | passes | 1 min 16 s | 2.3 GB | passes |
+| `demap` | `a89af40` | 5.1 min | 9 s, 38 s, 28 s | 3.4 GB | passes | 53 s | 2.2 GB | passes |
 
 The test runs are `mmse_layers`, then `admm_iters` and `dl_layers` where the group has them.
-The build of `io` was interrupted once in its C++ compile and resumed, so its time is the sum of
-a 12-minute translation and a 7-minute compile of the same tree. The `gram` build includes about
-two minutes in which we held Verilator stopped while the machine had less than 1 GB free. Every
-LLR, DL sample, completion entry and register read of the tests matched the model.
-
-`make test-gate-x` passes in every group. `make test-gate-filt` has not passed, so
-`make test-gate` fails. The Verilator translation of
-`mtr_filt` (542,685 cells) with the RTL of the other ten units was stopped after 31 minutes
-(19 minutes of CPU time) at 3.6 GB, before it had written any C++, because the layout runs
-beside it left less than 1 GB free and the `gram` build, which had not passed yet, needed the
-memory. From the other groups we expect its translation to take about twice as long as that of
-`gram`, and the target fails until it is run.
+Every LLR, DL sample, completion entry and register read of the tests matched the model. The
+RTL units around the netlists are those of the tree in each row. `5af6576` differs from the
+current tree in `mtr_dlout` only, whose split into one module per antenna was proved equivalent
+(What is laid out), and `a89af40` has the current RTL. `gram`, `apply` and `filt` also passed on
+`95023c8`, before the change of the charge table in `mtr_sched`, beside other jobs (builds of
+20.5, 6.7 and 23.7 minutes).
 
 The first Icarus run from unknown state, with `mtr_cmem` and `mtr_admm` as netlists, failed:
 the four lanes of `dl_ant_m_tlast` were unknown in every cycle after reset, because `mtr_io_dlq`
