@@ -161,7 +161,7 @@ below).
 | 100 + 40 + 40 + 20 MHz at 256-QAM, ADMM on the 20 MHz tenant, 10% TREADY low, 3 symbols: ring peak of the 100 MHz tenant | within its bound of 778 | 131 entries | `make test` (mix4) |
 | deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 39 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`, M03, M14, M21 and M27 put back): 31 killed, 6 proved equivalent by eqy, 2 waived, 1 left the table because its line is gone | `make mutants` |
 | full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | `mtr_top` with the eleven unit abstracts of the earlier RTL: setup +106.0 ps WC and +942.8 ps BC, worst path between units +1,301.7 ps, hold +6.1 / +15.0 ps; every unit's register paths pass, also in `mtr_sched` (+916.1 ps), `mtr_csr` (+2,033.2 ps) and `mtr_io` (+1,002.3 ps) after the arbiter revision; port-to-port paths of five units fail only their half-period unit budgets, two macro holds miss at unit level; `mtr_top` not timed again (`syn/README.md`) | `make synth` |
-| layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4, each corner with its own clock insertion at the ports | no negative setup or hold slack, every net routed, no router DRC violation | seven runs closed with the constraints of `871ce59`, each holding its unit's worst register path at the layout size (setup WC / BC, hold WC / BC, ps): `mtr_gram_zf_layout` (+1,148.3 / +1,376.9, +62.9 / +26.7), `mtr_apply_out_layout` (+27.5 / +862.4, +56.8 / +27.9), `mtr_demap_param_layout` (+1,136.1 / +1,385.8, +56.5 / +24.6), `mtr_ldl_scale_layout` (+10.3 / +868.1, +60.3 / +25.1), all four on the RTL of `2260ec2`, and `mtr_dlout_out_layout` (+843.4 / +1,218.9, +65.2 / +28.3) and `mtr_csr_host_layout` (+877.8 / +1,240.1, +47.1 / +20.9) on the RTL of `7bc479a`, 0 unrouted, 0 DRC; and `mtr_admm_small` in its second attempt (+21.3 / +860.7, +54.7 / +9.5) on the RTL of `a8e42b0`; the other units have no closed run (`syn/README.md`) | `make pnr-report` |
+| layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4, each corner with its own clock insertion at the ports | no negative setup or hold slack, every net routed, no router DRC violation | eight runs closed with the constraints of `871ce59`, each holding its unit's worst register path at the layout size (setup WC / BC, hold WC / BC, ps): `mtr_gram_zf_layout` (+1,148.3 / +1,376.9, +62.9 / +26.7), `mtr_apply_out_layout` (+27.5 / +862.4, +56.8 / +27.9), `mtr_demap_param_layout` (+1,136.1 / +1,385.8, +56.5 / +24.6), `mtr_ldl_scale_layout` (+10.3 / +868.1, +60.3 / +25.1), all four on the RTL of `2260ec2`, and `mtr_dlout_out_layout` (+843.4 / +1,218.9, +65.2 / +28.3) and `mtr_csr_host_layout` (+877.8 / +1,240.1, +47.1 / +20.9) on the RTL of `7bc479a`, `mtr_dlout_lane_layout` (+1,147.6 / +1,371.4, +46.5 / +16.8) on the RTL of `a89af40`, 0 unrouted, 0 DRC; and `mtr_admm_small` in its second attempt (+21.3 / +860.7, +54.7 / +9.5) on the RTL of `a8e42b0`; the other units have no closed run (`syn/README.md`) | `make pnr-report` |
 | layout-size netlists of the units in six groups inside the RTL of the others, `mmse_layers` in every group, `admm_iters` and `dl_layers` beside `mtr_io`, `mtr_admm` and `mtr_dlout`, in Verilator | passes | all six groups pass (eleven units); `demap` on the RTL of `a89af40`, the other five on `5af6576`, whose RTL differs only in the module split of `mtr_dlout`, proved equivalent | `make test-gate` |
 | the same groups from unknown state through reset in Icarus | every control output known from the first cycle after reset | all six groups pass, on the same trees | `make test-gate-x` |
 | line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.3% of lines, 98.6% of branches, every cover point | `make coverage` |
@@ -258,17 +258,18 @@ Not built or not run yet:
   laid out whole, at 4 antennas and 4 layers or as a sub-block that holds
   its worst register path at the layout size (`syn/README.md`, "What is
   laid out"). The constraints of `871ce59` launch and capture every port
-  with the clock insertion of its own corner's tree, and seven runs closed
+  with the clock insertion of its own corner's tree, and eight runs closed
   with them (no negative slack at WC and BC, no unrouted net, no router DRC
   violation): `mtr_gram_zf_layout`, `mtr_apply_out_layout`,
   `mtr_demap_param_layout` and `mtr_ldl_scale_layout` on the RTL of
   `2260ec2`, `mtr_dlout_out_layout` and `mtr_csr_host_layout` on the RTL of
-  `7bc479a`, and `mtr_admm_small` (46,642 cells, setup +21.3 ps at WC) in
-  its second attempt on the RTL of `a8e42b0`; the files of each run are the
-  same on this tree.
-  Other files of `mtr_apply`, `mtr_demap`, `mtr_dlout` and `mtr_csr` have
-  changed since the unit syntheses that put each unit's worst register
-  path inside its sub-block, and those syntheses have not run again.
+  `7bc479a`, `mtr_dlout_lane_layout` on the RTL of `a89af40`, and
+  `mtr_admm_small` (46,642 cells, setup +21.3 ps at WC) in its second
+  attempt on the RTL of `a8e42b0`; the files of each run are the same on
+  this tree. The unit syntheses at the layout size on the final RTL keep
+  each unit's worst register path inside its run. In `mtr_dlout` the gain
+  product of one antenna and the output and power stage are 21 ps apart,
+  so both are laid out.
   `mtr_ldl_scale_layout` closes at +10.3 ps of setup at WC on an input path.
   The first attempt of `mtr_admm_small` (earlier constraints) missed setup
   at WC by 18.9 ps on the soft reset into the net drain count, which is now
@@ -307,16 +308,15 @@ Not built or not run yet:
   for `mtr_cmul`, a 9% spread of `mtr_apply`'s area and 60 ps of its
   worst slack). The operand paths of `mtr_apply` keep 166 ps of margin
   before placement, and one `io_ap_lvec` bit reaches 64 multipliers.
-- CI time: a fresh-clone `.ci/run` with an empty HOME on `384ad90`, on
-  eight cores with no other job beside it, passed (315 passed, 0 failed, 3
-  known failures, formal 18 of 18, mutants as in their table) in 17.1
-  minutes of wall time and 95.5 CPU minutes, at a peak of 3.4 GB, with
-  99.3% of lines and 98.6% of branches covered and every cover point hit.
-  Later commits touch only the README and `syn/README.md`. This tree was
-  not run on two cores. The last two-core run, on `e239522` before the
-  tests of the soft reset against completion, the job start, the tile term
-  and the AUTO budgets, took 38.4 minutes of wall time and 75.8 CPU minutes
-  under `taskset -c 0,1`, so this tree should take about 48 minutes there.
+- CI time: a fresh-clone `.ci/run` with an empty HOME on `95023c8`,
+  pinned to two cores (`taskset -c 0,1`) while unit syntheses and
+  gate-level builds used the other six, passed (315 passed, 0 failed, 3
+  known failures, formal 18 of 18, mutants as in their table) in 43.4
+  minutes of wall time and 82.5 CPU minutes, at a peak of 3.4 GB. The tests
+  added since then (two ADMM carriers, the soft reset against a moved
+  partition and against other tenants' closes, the DL power sum across a
+  job-id wrap, the faulted DL header, the strobe during admission and
+  `hold_order_s8`) were not run on two cores.
 - Formal: the whole scheduler is proved only to a bound. With the full
   environment `mtr_sched/bmc` ends at depth 16 (admissions, aborts and
   activations, no array op). Array, tile and DL ops and UL and DL OK

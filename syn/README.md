@@ -425,7 +425,7 @@ minutes for `mtr_filt`, at 0.3 to 2.6 GB.
 | `mtr_apply` | 249,269 | `u_out/wide_tile_s6` to `u_out/wide_y[83]`, +1,507.8 ps, 34 | none | `mtr_apply_out_layout` |
 | `mtr_gram` | 168,264 | `u_zf/u_recip/out_mant[18]` to `u_zf/prod[55]`, +1,535.7 ps, 31 | none (the H buffer is 4,096 bits of flip-flops) | `mtr_gram_zf_layout` |
 | `mtr_ldl` | 126,976 | `u_scale/rcp_k_pipe[6][1]` to `u_scale/w_prod_re_s1[1][45]`, +1,303.0 ps, 38 | none | `mtr_ldl_scale_layout` (38,432 cells alone), closed |
-| `mtr_dlout` | 127,873 | `g_prod[0].u_lane.y_s1[4]` to `g_prod[0].u_lane.biased_i_s2[32]`, +1,573.9 ps, 32, the same in every lane; the worst path of `u_out`, `dlo_io_vec[2]` to `power_s4[30]`, has +1,595.1 ps | none | `mtr_dlout_lane_layout` (8,830 cells alone), with `mtr_dlout_out_layout` for the output and power stage |
+| `mtr_dlout` | 127,873 | `g_prod[0].u_lane.y_s1[4]` to `g_prod[0].u_lane.biased_i_s2[32]`, +1,573.9 ps, 32, the same in every lane; the worst path of `u_out`, `dlo_io_vec[2]` to `power_s4[30]`, has +1,595.1 ps | none | `mtr_dlout_lane_layout` (8,830 cells alone), with `mtr_dlout_out_layout` for the output and power stage, both closed |
 | `mtr_demap` | 102,983 | `u_param/g_lane[0].prod_dly[0][162]` to `u_param/g_lane[0].part_lo_h8[38]`, +1,583.7 ps, 31 | none | `mtr_demap_param_layout` (the same path is in `u_admm_param`) |
 | `mtr_io` | 78,430 | `u_out.u_egress/used[44]` to `u_out.u_pack/wr_ptr[9]`, +1,725.7 ps, 29 | 196 `fakeregfile_128x64` (rings, egress banks, DL queue) | `mtr_io_out_layout` (32,892 cells with the 96 macros of the egress banks), not laid out yet (below) |
 | `mtr_csr` | 78,765 | `u_host/csr_host_rate[3]` to `u_host/u_check/ring_s5[20]`, +1,995.2 ps, 21 | none | `mtr_csr_host_layout` (14,063 cells), closed in its second attempt |
@@ -552,7 +552,7 @@ Every run in the first table used the constraints and sign-off script of commit 
 port clock insertion per corner above) and the RTL of the commit in its row. The files of each sub-block are the same
 on the current tree. The runs took two to four cores each, beside one or two other layout runs
 and the RTL and test jobs of other work, at a load of 5 to 14. `mtr_admm_small` took seven cores
-and ran alone.
+and ran alone, and `mtr_dlout_lane_layout` six cores alone (8.3 minutes of wall time).
 
 | unit | run | what the run leaves out | cells | area (um²) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | DRC | flow time | peak memory | RTL |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -561,6 +561,7 @@ and ran alone.
 | `mtr_demap` | `mtr_demap_param_layout` | the layer datapaths, the ADMM parameter unit (the same module) and the header path | 26,585 | 3,547.7 | 40.8% | +1,136.1 / +1,385.8 | +56.5 / +24.6 | 0 | 0 | 26.7 min | 7.9 GB | `2260ec2` |
 | `mtr_ldl` | `mtr_ldl_scale_layout` | the elimination (row reads, operand stage, complex multipliers and write-back arithmetic), the pivot floor with its per-layer store, the rounding of the L^H row, and the control and output | 43,270 | 5,213.6 | 43.5% | +10.3 / +868.1 | +60.3 / +25.1 | 0 | 0 | 80.5 min | 11.6 GB | `2260ec2` |
 | `mtr_dlout` | `mtr_dlout_out_layout` | the gain select and gain products, the power sums, reports, clip counters and read port | 34,004 | 3,970.5 | 41.4% | +843.4 / +1,218.9 | +65.2 / +28.3 | 0 | 0 | 27.6 min | 9.5 GB | `7bc479a` |
+| `mtr_dlout` | `mtr_dlout_lane_layout` | seven of the eight lanes, the gain select and take, the output register, the power sums, reports, clip counters and read port | 8,665 | 1,043.9 | 40.0% | +1,147.6 / +1,371.4 | +46.5 / +16.8 | 0 | 0 | 7.4 min | 4.1 GB | `a89af40` |
 | `mtr_csr` | `mtr_csr_host_layout` | the tenant pages and event logs, the APB decode and read mux | 16,451 | 2,170.3 | 43.3% | +877.8 / +1,240.1 | +47.1 / +20.9 | 0 | 0 | 21.8 min | 5.5 GB | `7bc479a` |
 | `mtr_admm` | `mtr_admm_small`, second attempt | three of the four tiles (one tile at 4 x 4) | 46,642 | 13,131.2 | 42.1% | +21.3 / +860.7 | +54.7 / +9.5 | 0 | 0 | 31.9 min | 17.1 GB | `a8e42b0` |
 
