@@ -1230,4 +1230,5 @@ them right. The faults found:
        of the tenant is running.
      - low
      - None yet. Carry the path (UL or DL) with the header.
-     - README, known issues.
+     - The top-level test dl_fault_scale at both sizes, a known failure
+       (README, known issues).
