@@ -316,7 +316,13 @@ Not built or not run yet:
   added since then (two ADMM carriers, the soft reset against a moved
   partition and against other tenants' closes, the DL power sum across a
   job-id wrap, the faulted DL header, the strobe during admission and
-  `hold_order_s8`) were not run on two cores.
+  `hold_order_s8`) were not run on two cores. On eight cores with no other
+  job beside it, a fresh-clone run with an empty HOME on `19440bc` (later
+  commits touch only documents) passed: 325 passed, 0 failed, 8 known
+  failures, formal 18 of 18, mutants as in their table, 99.4% of lines and
+  98.6% of branches covered and every cover point hit, in 18.5 minutes of
+  wall time and 103.0 CPU minutes at a peak of 3.4 GB. From the CPU time
+  the two-core run of this tree should take about 54 minutes.
 - Formal: the whole scheduler is proved only to a bound. With the full
   environment `mtr_sched/bmc` ends at depth 16 (admissions, aborts and
   activations, no array op). Array, tile and DL ops and UL and DL OK
