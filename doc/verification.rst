@@ -2380,10 +2380,10 @@ each job.
 Results
 ~~~~~~~
 
-``make coverage COV_REUSE=1`` in a fresh-clone ``.ci/run`` on the runs of
-``make test``, 67 runs (the top-level tests at the layout size, the
+``make coverage COV_REUSE=1`` in a fresh-clone ``.ci/run`` on ``19440bc``, on the runs of
+``make test``, 101 runs (the top-level tests at the layout size, the
 isolation scenarios counting once per run of ten, and five unit
-testbenches), all passing:
+testbenches), all passing or known failures:
 
 .. list-table::
    :header-rows: 1
@@ -2392,56 +2392,46 @@ testbenches), all passing:
      - lines
      - branches
    * - admm
-     - 45 of 45, 100.0%
-     - 84 of 88, 95.5%
+     - 58 of 58, 100.0%
+     - 131 of 136, 96.3%
    * - apply
      - 40 of 40, 100.0%
      - 90 of 90, 100.0%
    * - cmem
-     - 24 of 25, 96.0%
+     - 23 of 25, 92.0%
      - 61 of 64, 95.3%
    * - common
      - 558 of 558, 100.0%
      - 66 of 66, 100.0%
    * - csr
-     - 147 of 148, 99.3%
-     - 135 of 136, 99.3%
+     - 153 of 153, 100.0%
+     - 113 of 114, 99.1%
    * - demap
-     - 46 of 46, 100.0%
-     - 80 of 80, 100.0%
+     - 48 of 48, 100.0%
+     - 86 of 86, 100.0%
    * - dlout
-     - 27 of 27, 100.0%
-     - 36 of 36, 100.0%
+     - 28 of 28, 100.0%
+     - 42 of 42, 100.0%
    * - filt
-     - 222 of 225, 98.7%
-     - 342 of 350, 97.7%
+     - 223 of 225, 99.1%
+     - 344 of 350, 98.3%
    * - gram
      - 72 of 72, 100.0%
-     - 118 of 122, 96.7%
+     - 119 of 122, 97.5%
    * - io
-     - 115 of 118, 97.5%
-     - 212 of 214, 99.1%
+     - 129 of 132, 97.7%
+     - 230 of 232, 99.1%
    * - ldl
-     - 55 of 55, 100.0%
-     - 71 of 72, 98.6%
+     - 61 of 63, 96.8%
+     - 73 of 74, 98.6%
    * - sched
-     - 143 of 143, 100.0%
-     - 344 of 348, 98.9%
+     - 213 of 214, 99.5%
+     - 458 of 462, 99.1%
    * - total
-     - 1,494 of 1,502, 99.5%
-     - 1,639 of 1,666, 98.4%
+     - 1,606 of 1,616, 99.4%
+     - 1,813 of 1,838, 98.6%
 
-All 66 cover points were hit, among them both sides of every window edge,
-23 records that cross a sub-bank, 126 UL ops with a clipped layer, 313
-short reserved batches, 69 choices of a wide carrier beside three others
-(``mix4`` and ``isolation_mix``) and two filter builds with a configuration
-committed in the middle (the settings tests).
-
-Earlier results on the same RTL, before the three sampled points were made
-specific and the ``mtr_csr`` testbench wrote data: 51 runs, 99.4% of lines,
-98.1% of branches and 59 of 59 cover points. Before the new tests of the
-coverage section the total was 97.4% of lines and 95.9% of branches, and 16
-cover points were missed.
+All 66 cover points were hit (``build/cov/missed.txt`` lists the lines and branches left).
 
 ``make coverage-full NUM=2`` ran 40 testbenches in 19 minutes before the
 builds were shared and reached 99.5% of lines and 98.5% of branches. It was
