@@ -334,6 +334,7 @@ Ingress and egress (``mtr_io``)
 Array (``mtr_apply``, ``mtr_demap``)
   * Prefetch: ``sch_ap_pf_valid``, ``sch_ap_pf_tenant``,
     ``sch_ap_pf_job_start`` (the first batch of its job),
+    ``sch_ap_pf_ul`` (a batch of an UL job, low for a DL batch),
     ``sch_ap_pf_addr`` (record base),
     ``ap_sch_pf_ready`` (shadow set free). ``ap_sch_pf_done``
     pulse with ``ap_sch_pf_fault``.
@@ -344,8 +345,11 @@ Array (``mtr_apply``, ``mtr_demap``)
     cycle as the pop ``sch_io_rd_valid``. The op with ``first`` set swaps the
     shadow set in, and may only issue after ``ap_sch_pf_done``.
   * ``ap_dm_hdr_valid``, ``ap_dm_hdr`` (CMEM_W): header word of the record being
-    prefetched, with ``ap_dm_hdr_tenant`` and ``ap_dm_hdr_job_start`` of
-    its prefetch. A header with the job start takes a new LLR scale.
+    prefetched, with ``ap_dm_hdr_tenant``, ``ap_dm_hdr_job_start`` and
+    ``ap_dm_hdr_ul`` of its prefetch. A header is an UL header when
+    ``ap_dm_hdr_ul`` is high, whatever its kind. An UL header with the job
+    start takes a new LLR scale, and ``mtr_demap`` and ``mtr_admm`` ignore
+    DL headers.
     ``ap_dm_valid``, ``ap_dm_meta``, ``ap_dm_x`` (LAY x 32, Q3.12).
 
 APB side (``mtr_csr``)
@@ -378,8 +382,8 @@ ADMM detection (``mtr_admm``)
     field, into the tile shadow set. ``ap_sch_pf_ready`` is high while the
     full shadow set is free, ``ap_sch_pf_tready`` while the tile shadow set is
     free. A batch of an ADMM or AUTO bank is chosen only when both are high.
-  * The header goes to ``mtr_demap`` with ``ap_dm_hdr_aslot``. Headers of
-    ADMM records fill the demapper's parameter set of that tenant and slot,
+  * The header goes to ``mtr_demap`` with ``ap_dm_hdr_aslot``. UL headers of
+    kind ADMM fill the demapper's parameter set of that tenant and slot,
     not its full-op shadow set.
   * Matched-filter ops are full ops with ``PATH_ADMM``. Their output appears
     on ``ap_dm_valid``, ``ap_dm_meta``, ``ap_dm_x`` as for MMSE, and

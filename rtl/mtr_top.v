@@ -407,6 +407,7 @@ module mtr_top #(
   wire sch_ap_pf_valid;
   wire [TEN_W-1:0] sch_ap_pf_tenant;
   wire sch_ap_pf_job_start;
+  wire sch_ap_pf_ul;
   wire [CMEM_AW-1:0] sch_ap_pf_addr;
   wire ap_sch_pf_ready;
   wire ap_sch_pf_done;
@@ -425,6 +426,7 @@ module mtr_top #(
   wire [CMEM_W-1:0] ap_dm_hdr;
   wire [TEN_W-1:0] ap_dm_hdr_tenant;
   wire ap_dm_hdr_job_start;
+  wire ap_dm_hdr_ul;
   wire ap_dm_valid;
   wire [OPM_W-1:0] ap_dm_meta;
   wire [LVEC_W-1:0] ap_dm_x;
@@ -880,6 +882,7 @@ module mtr_top #(
       .sch_ap_pf_valid     (sch_ap_pf_valid),
       .sch_ap_pf_tenant    (sch_ap_pf_tenant),
       .sch_ap_pf_job_start (sch_ap_pf_job_start),
+      .sch_ap_pf_ul        (sch_ap_pf_ul),
       .sch_ap_pf_addr      (sch_ap_pf_addr),
       .sch_ap_pf_aslot     (sch_ap_pf_aslot),
       .ap_sch_pf_ready     (ap_sch_pf_ready),
@@ -1214,6 +1217,7 @@ module mtr_top #(
       .sch_ap_pf_valid  (sch_ap_pf_valid),
       .sch_ap_pf_tenant (sch_ap_pf_tenant),
       .sch_ap_pf_job_start(sch_ap_pf_job_start),
+      .sch_ap_pf_ul     (sch_ap_pf_ul),
       .sch_ap_pf_addr   (sch_ap_pf_addr),
       .sch_ap_pf_aslot  (sch_ap_pf_aslot),
       .ap_sch_pf_ready  (ap_sch_pf_ready),
@@ -1241,6 +1245,7 @@ module mtr_top #(
       .ap_dm_hdr_tenant (ap_dm_hdr_tenant),
       .ap_dm_hdr_aslot  (ap_dm_hdr_aslot),
       .ap_dm_hdr_job_start(ap_dm_hdr_job_start),
+      .ap_dm_hdr_ul     (ap_dm_hdr_ul),
       .ap_dm_valid      (ap_dm_valid),
       .ap_dm_meta       (ap_dm_meta),
       .ap_dm_x          (ap_dm_x),
@@ -1267,6 +1272,7 @@ module mtr_top #(
       .ap_dm_hdr_tenant (ap_dm_hdr_tenant),
       .ap_dm_hdr_aslot  (ap_dm_hdr_aslot),
       .ap_dm_hdr_job_start(ap_dm_hdr_job_start),
+      .ap_dm_hdr_ul     (ap_dm_hdr_ul),
       .ap_dm_valid      (ap_dm_valid),
       .ap_dm_meta       (ap_dm_meta),
       .ap_dm_x          (ap_dm_x),
@@ -1315,6 +1321,7 @@ module mtr_top #(
       .ap_dm_hdr           (ap_dm_hdr),
       .ap_dm_hdr_tenant    (ap_dm_hdr_tenant),
       .ap_dm_hdr_aslot     (ap_dm_hdr_aslot),
+      .ap_dm_hdr_ul        (ap_dm_hdr_ul),
       .adm_dm_valid        (adm_dm_valid),
       .adm_dm_meta         (adm_dm_meta),
       .adm_dm_x            (adm_dm_x),

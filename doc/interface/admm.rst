@@ -284,10 +284,11 @@ Ports
      - in
      - 1
      - an MMSE result uses the demapper in the next cycle
-   * - ap_dm_hdr_valid, ap_dm_hdr, ap_dm_hdr_tenant, ap_dm_hdr_aslot
+   * - ap_dm_hdr_valid, ap_dm_hdr, ap_dm_hdr_tenant, ap_dm_hdr_aslot,
+       ap_dm_hdr_ul
      - in
-     - 1, ``CMEM_W``, ``TEN_W``, 1
-     - prefetched header, beta is taken from ADMM headers
+     - 1, ``CMEM_W``, ``TEN_W``, 1, 1
+     - prefetched header, beta is taken from UL headers of kind ADMM
    * - adm_dm_valid, adm_dm_meta, adm_dm_x
      - out
      - 1, ``OPM_W``, ``LVEC_W``
@@ -310,8 +311,9 @@ iterating or draining.
 * Start. ``sch_adm_start_valid`` for an idle slot makes it filling with the
   tenant, K, nvec and meta of the batch. The slot is busy from the next
   cycle. Its beta is the one of the last ADMM header seen with that tenant
-  and slot (``ap_dm_hdr_valid`` with kind ``KIND_ADMM``), which the scheduler
-  prefetches before the start. It is read when the tile ops issue.
+  and slot (``ap_dm_hdr_valid`` with ``ap_dm_hdr_ul`` high and kind
+  ``KIND_ADMM``), which the scheduler prefetches before the start. It is
+  read when the tile ops issue.
 * Filling. Results on ``ap_dm_valid`` with ``PATH_ADMM``, the slot's tenant and
   ``OPM_ASLOT`` are the matched-filter outputs of vectors 0 to nvec-1 in
   order. The slot becomes iterating in the cycle after the last one.
@@ -534,13 +536,15 @@ Demapper
 ``mtr_demap`` keeps one ADMM parameter set per tenant and slot, besides its
 MMSE shadow and active sets.
 
-* A header on ``ap_dm_hdr_valid`` with kind ``KIND_ADMM`` is computed by a
-  second parameter pipeline, with the arithmetic of the detection section,
+* An UL header (``ap_dm_hdr_ul`` high) of kind ``KIND_ADMM`` is computed by
+  a second parameter pipeline, with the arithmetic of the detection section,
   into the set of ``ap_dm_hdr_tenant`` and ``ap_dm_hdr_aslot``. It never
-  waits, and the set is complete ``LAY`` / 2 + 11 cycles after the header. Headers of
-  other kinds go to the MMSE pending header as before.
+  waits, and the set is complete ``LAY`` / 2 + 11 cycles after the header.
+  UL headers of kind ``KIND_MMSE`` go to the MMSE pending header, and DL
+  headers go nowhere.
 * ``sch_ap_pf_drop`` applies to the MMSE sets only when the last header was
-  not an ADMM header. A dropped ADMM header leaves its set unused.
+  an UL header of kind ``KIND_MMSE``. A dropped ADMM header leaves its set
+  unused.
 * An op on ``ap_dm_valid`` is demapped only when its path is ``PATH_MMSE``.
   Other ops produce no output and do not swap the MMSE sets.
 * A final vector on ``adm_dm_valid`` is demapped with the set of its meta's

@@ -39,8 +39,9 @@ From the next cycle ``mtr_apply`` reads the ``REC_WORDS`` words of the record,
 base address first, one word per cycle with ``ap_cm_rd_tenant`` set to
 ``sch_ap_pf_tenant``. The header word is registered and passed to ``mtr_demap``
 on ``ap_dm_hdr`` one cycle after it returns, which is three cycles after its
-read. ``ap_dm_hdr_tenant`` and ``ap_dm_hdr_job_start`` carry
-``sch_ap_pf_tenant`` and ``sch_ap_pf_job_start`` of the prefetch with it. Words 1 to ``REC_CWORDS``
+read. ``ap_dm_hdr_tenant``, ``ap_dm_hdr_job_start`` and ``ap_dm_hdr_ul``
+carry ``sch_ap_pf_tenant``, ``sch_ap_pf_job_start`` and ``sch_ap_pf_ul`` of
+the prefetch with it. Words 1 to ``REC_CWORDS``
 fill the shadow set. ``ap_sch_pf_done`` pulses in the cycle after the last word
 returned, with ``ap_sch_pf_fault`` high when any of the words returned a
 fault (a faulted word is zero, so the record is used as read).
@@ -58,7 +59,7 @@ fault (a faulted word is zero, so the record is used as read).
      - word 0 returns on ``cm_ap_rd_data``
    * - 4
      - ``ap_dm_hdr_valid``, ``ap_dm_hdr``, ``ap_dm_hdr_tenant``,
-       ``ap_dm_hdr_job_start``
+       ``ap_dm_hdr_job_start``, ``ap_dm_hdr_ul``
    * - ``REC_WORDS`` + 3
      - ``ap_sch_pf_done``, ``ap_sch_pf_fault``
 
@@ -68,7 +69,8 @@ later. A prefetched record stays in the shadow set until such an op arrives
 or the scheduler abandons it with ``sch_ap_pf_drop`` (its job was aborted or
 the prefetch faulted). A drop in cycle c frees the shadow set from cycle
 c + 1, and the demapper discards the parameters of that header, also when
-they are still being computed. The demapper swaps its parameters at the
+they are still being computed. The drop of a DL record leaves the demapper
+as it is. The demapper swaps its parameters at the
 same op as the array.
 
 .. list-table:: Timing, cycles counted from the op issue
@@ -233,7 +235,11 @@ the tenant of the prefetch. The side words and the header's tshift (bits
 after the last side word returned, with ``ap_sch_pf_fault`` covering every
 word and ``ap_sch_pf_kind`` the header's kind. A record of any other kind
 is read without the side slot. A faulted header reads as kind 0
-(``KIND_MMSE``).
+(``KIND_MMSE``), also the header of a DL record. The demapper and
+``mtr_admm`` therefore never take the direction from the kind. They act
+only on headers with ``ap_dm_hdr_ul`` high, and the kind of such a header
+then picks the MMSE shadow set (``KIND_MMSE``, as a faulted header reads)
+or the ADMM set of its slot (``KIND_ADMM``).
 
 * A prefetch runs from the cycle after its accept until its last word has
   returned. ``ap_sch_pf_tready`` is therefore high in the cycle of
@@ -246,7 +252,8 @@ is read without the side slot. A faulted header reads as kind 0
   until the next tile op with the first flag, or until a
   ``sch_ap_pf_drop`` of its record before the record was swapped in.
 * ``ap_dm_hdr_aslot`` carries ``sch_ap_pf_aslot`` of the prefetch with the
-  header, as ``ap_dm_hdr_job_start`` carries ``sch_ap_pf_job_start``.
+  header, as ``ap_dm_hdr_job_start`` carries ``sch_ap_pf_job_start`` and
+  ``ap_dm_hdr_ul`` carries ``sch_ap_pf_ul``.
 * ``ap_dl_job_start`` is high with the result of the first op of a
   ``PATH_DL`` batch whose record was prefetched with
   ``sch_ap_pf_job_start``, and low in every other cycle. The flag is kept
@@ -311,7 +318,8 @@ the first of a job (``ap_dm_hdr_job_start`` high), and the scale of the
 tenant's previous UL header otherwise, so every batch of a job uses one
 value. The rule is given under when settings are sampled in the registers
 section. The demapper keeps one held scale per tenant, which ``rst_n``
-clears, and every UL header writes it.
+clears, and every UL header writes it. A DL header (``ap_dm_hdr_ul`` low)
+neither reads nor writes it and loads no parameter set.
 
 Per-op computation
 ~~~~~~~~~~~~~~~~~~
@@ -412,6 +420,11 @@ Ports of mtr_demap
      - in
      - 1
      - the header's batch is the first of its job
+   * - ap_dm_hdr_ul
+     - in
+     - 1
+     - the header's batch belongs to an UL job, the demapper ignores a
+       header with this bit low
    * - ap_dm_valid, ap_dm_meta, ap_dm_x
      - in
      - 1, OPM_W, LVEC_W

@@ -560,8 +560,14 @@ LLR scale per UL job
 Every batch of an UL job (MMSE, ADMM or AUTO) uses one LLR scale.
 ``mtr_demap`` samples the committed ``CFG_LLR_SCALE`` of tenant t once per
 job, in the cycle in which the record header of the job's first batch
-arrives on ``ap_dm_hdr_valid``, and holds it for every batch of the job. An
-UL header is a header of kind MMSE or ADMM.
+arrives on ``ap_dm_hdr_valid``, and holds it for every batch of the job.
+
+An UL header is the header of a record that the scheduler prefetched for a
+batch of an UL job. The scheduler marks such a prefetch with
+``sch_ap_pf_ul``, and ``mtr_apply`` passes the bit on with the header
+(``ap_dm_hdr_ul``). The kind of the header does not decide it, because a
+faulted header reads as kind MMSE. A DL header, faulted or not, neither
+samples nor changes the held scale of its tenant.
 
 The job start is marked by the scheduler, never found by comparing job
 ids. Job ids are completion-queue positions, so a job can have the id of
@@ -574,8 +580,8 @@ committed scale of that cycle. Every other UL header of t uses the scale of
 t's previous UL header, which belongs to the same job because a tenant's UL
 batches are chosen in job order.
 
-A dropped record counts as a header, so a later header of the same job keeps
-the scale that the dropped one sampled. A soft reset needs no rule of its
+The header of a dropped UL record still counts, so a later header of the
+same job keeps the scale that the dropped one sampled. A soft reset needs no rule of its
 own, because the jobs of the tenant that have not ended are discarded and
 the first header after the reset is the first of a job. A header in the
 ``slot_stb`` cycle of a commit samples the old value and one in the cycle

@@ -582,7 +582,10 @@ before, so it marks the first batch of every job whatever the job ids of
 the jobs before it. A job whose first batch is dropped or faults ends, and
 no later batch of it is chosen. ``mtr_apply`` passes the flag on with the
 record header and with the first vector of a DL batch (see when settings
-are sampled in the registers section). A choice is not made until ``DM_GAP`` - 1 cycles after the previous accept. The
+are sampled in the registers section). ``sch_ap_pf_ul`` is high for a batch
+of an UL job (MMSE, ADMM or AUTO) and low for a DL batch, and ``mtr_apply``
+returns it with the header, which makes the header an UL header or a DL
+header (LLR scale per UL job in the registers section). A choice is not made until ``DM_GAP`` - 1 cycles after the previous accept. The
 first op of the batch issues in the cycle after the last slot of the items
 ahead of it, no earlier than the cycle after ``ap_sch_pf_done`` and no earlier than
 ``DM_FIRST`` cycles after the accept. Ops then issue one per cycle, each with

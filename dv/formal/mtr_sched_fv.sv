@@ -243,6 +243,7 @@ module mtr_sched_fv #(
   wire sch_ap_pf_valid;
   wire [TEN_W-1:0] sch_ap_pf_tenant;
   wire sch_ap_pf_job_start;
+  wire sch_ap_pf_ul;
   wire [CMEM_AW-1:0] sch_ap_pf_addr;
   wire sch_ap_pf_aslot;
   wire sch_ap_pf_drop;
@@ -421,6 +422,7 @@ module mtr_sched_fv #(
       .sch_ap_pf_valid      (sch_ap_pf_valid),
       .sch_ap_pf_tenant     (sch_ap_pf_tenant),
       .sch_ap_pf_job_start  (sch_ap_pf_job_start),
+      .sch_ap_pf_ul         (sch_ap_pf_ul),
       .sch_ap_pf_addr       (sch_ap_pf_addr),
       .sch_ap_pf_aslot      (sch_ap_pf_aslot),
       .ap_sch_pf_ready      (ap_sch_pf_ready),

@@ -34,6 +34,7 @@ module mtr_admm #(
     ap_dm_hdr,
     ap_dm_hdr_tenant,
     ap_dm_hdr_aslot,
+    ap_dm_hdr_ul,
     adm_dm_valid,
     adm_dm_meta,
     adm_dm_x,
@@ -117,6 +118,7 @@ module mtr_admm #(
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [TEN_W-1:0] ap_dm_hdr_tenant;
   input wire ap_dm_hdr_aslot;
+  input wire ap_dm_hdr_ul;  // the header belongs to a batch of an UL job
 
   // TO THE DEMAPPER AND CSR
   output reg adm_dm_valid;
@@ -149,7 +151,7 @@ module mtr_admm #(
   wire mf_done = mf_take && (slot_fill[mf_slot] == slot_nvec[mf_slot] - 1'b1);
 
   wire [BSLOT_W-1:0] hdr_slot = {ap_dm_hdr_tenant, ap_dm_hdr_aslot};
-  wire hdr_admm = ap_dm_hdr_valid && (ap_dm_hdr[HD_KIND_LSB+:2] == KIND_ADMM);
+  wire hdr_admm = ap_dm_hdr_valid && ap_dm_hdr_ul && (ap_dm_hdr[HD_KIND_LSB+:2] == KIND_ADMM);
 
   wire iter_pop;
   wire [BSLOT_W-1:0] iter_head;

@@ -10,6 +10,7 @@ module mtr_apply #(
     sch_ap_pf_valid,
     sch_ap_pf_tenant,
     sch_ap_pf_job_start,
+    sch_ap_pf_ul,
     sch_ap_pf_addr,
     sch_ap_pf_aslot,
     ap_sch_pf_ready,
@@ -37,6 +38,7 @@ module mtr_apply #(
     ap_dm_hdr_tenant,
     ap_dm_hdr_aslot,
     ap_dm_hdr_job_start,
+    ap_dm_hdr_ul,
     ap_dm_valid,
     ap_dm_meta,
     ap_dm_x,
@@ -75,6 +77,7 @@ module mtr_apply #(
   input wire sch_ap_pf_valid;
   input wire [TEN_W-1:0] sch_ap_pf_tenant;
   input wire sch_ap_pf_job_start;  // the record is the first batch of its job
+  input wire sch_ap_pf_ul;  // the record is for a batch of an UL job
   input wire [CMEM_AW-1:0] sch_ap_pf_addr;
   input wire sch_ap_pf_aslot;
   output wire ap_sch_pf_ready;
@@ -110,6 +113,7 @@ module mtr_apply #(
   output wire [TEN_W-1:0] ap_dm_hdr_tenant;
   output wire ap_dm_hdr_aslot;
   output wire ap_dm_hdr_job_start;
+  output wire ap_dm_hdr_ul;
   output reg ap_dm_valid;
   output reg [OPM_W-1:0] ap_dm_meta;
   output wire [LVEC_W-1:0] ap_dm_x;
@@ -145,6 +149,7 @@ module mtr_apply #(
       .sch_ap_pf_valid(sch_ap_pf_valid),
       .sch_ap_pf_tenant(sch_ap_pf_tenant),
       .sch_ap_pf_job_start(sch_ap_pf_job_start),
+      .sch_ap_pf_ul(sch_ap_pf_ul),
       .sch_ap_pf_addr(sch_ap_pf_addr),
       .sch_ap_pf_aslot(sch_ap_pf_aslot),
       .sch_ap_pf_drop(sch_ap_pf_drop),
@@ -164,6 +169,7 @@ module mtr_apply #(
       .ap_dm_hdr_tenant(ap_dm_hdr_tenant),
       .ap_dm_hdr_aslot(ap_dm_hdr_aslot),
       .ap_dm_hdr_job_start(ap_dm_hdr_job_start),
+      .ap_dm_hdr_ul(ap_dm_hdr_ul),
       .full_swap(full_swap_s1),
       .tile_swap(tile_swap_next),
       .word_valid(word_valid),

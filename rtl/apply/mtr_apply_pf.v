@@ -10,6 +10,7 @@ module mtr_apply_pf #(
     sch_ap_pf_valid,
     sch_ap_pf_tenant,
     sch_ap_pf_job_start,
+    sch_ap_pf_ul,
     sch_ap_pf_addr,
     sch_ap_pf_aslot,
     sch_ap_pf_drop,
@@ -29,6 +30,7 @@ module mtr_apply_pf #(
     ap_dm_hdr_tenant,
     ap_dm_hdr_aslot,
     ap_dm_hdr_job_start,
+    ap_dm_hdr_ul,
     full_swap,
     tile_swap,
     word_valid,
@@ -58,6 +60,7 @@ module mtr_apply_pf #(
   input wire sch_ap_pf_valid;
   input wire [TEN_W-1:0] sch_ap_pf_tenant;
   input wire sch_ap_pf_job_start;
+  input wire sch_ap_pf_ul;
   input wire [CMEM_AW-1:0] sch_ap_pf_addr;
   input wire sch_ap_pf_aslot;
   input wire sch_ap_pf_drop;
@@ -81,6 +84,7 @@ module mtr_apply_pf #(
   output reg [TEN_W-1:0] ap_dm_hdr_tenant;
   output reg ap_dm_hdr_aslot;
   output reg ap_dm_hdr_job_start;
+  output reg ap_dm_hdr_ul;
 
   // SHADOW SETS
   input wire full_swap;  // the full shadow set became active
@@ -98,6 +102,7 @@ module mtr_apply_pf #(
   reg  [CMEM_AW-1:0] rd_addr;
   reg  [  TEN_W-1:0] rd_tenant;
   reg                rd_job_start;
+  reg                rd_ul;
   reg                rd_aslot;
   reg                pf_busy;
   reg                ret_fault;
@@ -131,6 +136,7 @@ module mtr_apply_pf #(
       rd_addr <= {CMEM_AW{1'b0}};
       rd_tenant <= {TEN_W{1'b0}};
       rd_job_start <= 1'b0;
+      rd_ul <= 1'b0;
       rd_aslot <= 1'b0;
     end else if (pf_accept) begin
       rd_active <= 1'b1;
@@ -139,6 +145,7 @@ module mtr_apply_pf #(
       rd_addr <= sch_ap_pf_addr;
       rd_tenant <= sch_ap_pf_tenant;
       rd_job_start <= sch_ap_pf_job_start;
+      rd_ul <= sch_ap_pf_ul;
       rd_aslot <= sch_ap_pf_aslot;
     end else if (rd_last_main) begin
       rd_active <= hdr_admm;
@@ -232,6 +239,7 @@ module mtr_apply_pf #(
       ap_dm_hdr           <= cm_ap_rd_data;
       ap_dm_hdr_tenant    <= rd_tenant;
       ap_dm_hdr_job_start <= rd_job_start;
+      ap_dm_hdr_ul        <= rd_ul;
       ap_dm_hdr_aslot     <= rd_aslot;
     end
   end

@@ -12,6 +12,7 @@ module mtr_apply_chk #(
     input wire             rst_n,
     input wire             sch_ap_pf_valid,
     input wire             sch_ap_pf_job_start,
+    input wire             sch_ap_pf_ul,
     input wire             ap_sch_pf_ready,
     input wire             ap_sch_pf_tready,
     input wire             ap_sch_pf_done,
@@ -20,6 +21,7 @@ module mtr_apply_chk #(
     input wire             cm_ap_rd_valid,
     input wire             ap_dm_hdr_valid,
     input wire             ap_dm_hdr_job_start,
+    input wire             ap_dm_hdr_ul,
     input wire             sch_ap_op_valid,
     input wire [OPM_W-1:0] sch_ap_op_meta,
     input wire             adm_ap_tile_valid,
@@ -146,15 +148,18 @@ module mtr_apply_chk #(
   // The flag of the last accepted prefetch belongs to the record in the shadow set, which the
   // next first op swaps in, so it reaches the header and the batch's first DL vector.
   logic record_start;
+  logic record_ul;
   logic [WIDE_LATENCY:1] dl_start_pipe;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       record_start  <= 1'b0;
+      record_ul     <= 1'b0;
       dl_start_pipe <= '0;
     end else begin
       if (pf_accept) begin
         record_start <= sch_ap_pf_job_start;
+        record_ul    <= sch_ap_pf_ul;
       end
       dl_start_pipe <= {
         dl_start_pipe[WIDE_LATENCY-1:1],
@@ -166,6 +171,8 @@ module mtr_apply_chk #(
   a_header_job_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       ap_dm_hdr_valid |-> ap_dm_hdr_job_start == record_start);
+  a_header_ul :
+  assert property (@(posedge clk) disable iff (!rst_n) ap_dm_hdr_valid |-> ap_dm_hdr_ul == record_ul);
   a_dl_job_start :
   assert property (@(posedge clk) disable iff (!rst_n)
       settled >= WIDE_LATENCY |-> ap_dl_job_start == dl_start_pipe[WIDE_LATENCY]);
@@ -197,6 +204,7 @@ bind mtr_apply mtr_apply_chk #(
     .rst_n(rst_n),
     .sch_ap_pf_valid(sch_ap_pf_valid),
     .sch_ap_pf_job_start(sch_ap_pf_job_start),
+    .sch_ap_pf_ul(sch_ap_pf_ul),
     .ap_sch_pf_ready(ap_sch_pf_ready),
     .ap_sch_pf_tready(ap_sch_pf_tready),
     .ap_sch_pf_done(ap_sch_pf_done),
@@ -205,6 +213,7 @@ bind mtr_apply mtr_apply_chk #(
     .cm_ap_rd_valid(cm_ap_rd_valid),
     .ap_dm_hdr_valid(ap_dm_hdr_valid),
     .ap_dm_hdr_job_start(ap_dm_hdr_job_start),
+    .ap_dm_hdr_ul(ap_dm_hdr_ul),
     .sch_ap_op_valid(sch_ap_op_valid),
     .sch_ap_op_meta(sch_ap_op_meta),
     .adm_ap_tile_valid(adm_ap_tile_valid),

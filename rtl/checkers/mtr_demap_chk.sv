@@ -10,11 +10,16 @@ module mtr_demap_chk #(
     parameter TEN_LSB = 0,
     parameter TEN_W = 2,
     parameter ASLOT_BIT = 18,
-    parameter NSLOT = 8
+    parameter NSLOT = 8,
+    parameter SCALES_W = 64
 ) (
     input wire                 clk,
     input wire                 rst_n,
     input wire                 ap_dm_hdr_valid,
+    input wire                 any_hdr_valid,
+    input wire                 any_hdr_ul,
+    input wire [ SCALES_W-1:0] job_scale,
+    input wire                 admm_pend_valid,
     input wire                 ap_dm_valid,
     input wire [    OPM_W-1:0] ap_dm_meta,
     input wire                 adm_dm_valid,
@@ -55,6 +60,35 @@ module mtr_demap_chk #(
   a_busy_needs_free_shadow :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> !shadow_full);
 
+  // DL HEADERS
+  logic                dl_hdr_q;
+  logic [SCALES_W-1:0] scale_q;
+  logic [   NSLOT-1:0] set_ok_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dl_hdr_q <= 1'b0;
+    end else begin
+      dl_hdr_q <= any_hdr_valid && !any_hdr_ul;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    scale_q  <= job_scale;
+    set_ok_q <= admm_set_ok;
+  end
+
+  a_dl_header_keeps_scale :
+  assert property (@(posedge clk) disable iff (!rst_n) dl_hdr_q |-> job_scale == scale_q);
+  a_dl_header_keeps_admm_sets :
+  assert property (@(posedge clk) disable iff (!rst_n) dl_hdr_q |-> (set_ok_q & ~admm_set_ok) == '0);
+  a_dl_header_no_mmse_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      any_hdr_valid && !any_hdr_ul && !pend_valid |=> !pend_valid);
+  a_dl_header_no_admm_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      any_hdr_valid && !any_hdr_ul && !admm_pend_valid |=> !admm_pend_valid);
+
   // SWAP ONLY AFTER A COMPLETE SET
   wire mmse_valid = ap_dm_valid && ap_dm_meta[PATH_LSB+:2] == 2'd0;
 
@@ -93,11 +127,16 @@ bind mtr_demap mtr_demap_chk #(
     .TEN_LSB(OPM_TEN_LSB),
     .TEN_W(TEN_W),
     .ASLOT_BIT(OPM_ASLOT_BIT),
-    .NSLOT(NSLOT)
+    .NSLOT(NSLOT),
+    .SCALES_W(TEN * SCALE_W)
 ) u_mtr_demap_chk (
     .clk(clk),
     .rst_n(rst_n),
     .ap_dm_hdr_valid(hdr_mmse),
+    .any_hdr_valid(ap_dm_hdr_valid),
+    .any_hdr_ul(ap_dm_hdr_ul),
+    .job_scale(job_scale),
+    .admm_pend_valid(u_admm_param.pend_valid),
     .ap_dm_valid(ap_dm_valid),
     .ap_dm_meta(ap_dm_meta),
     .adm_dm_valid(adm_dm_valid),

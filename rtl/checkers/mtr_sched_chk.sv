@@ -22,6 +22,7 @@ module mtr_sched_chk #(
     sch_io_lskip_valid,
     sch_io_lskip_tenant,
     sch_ap_pf_valid,
+    sch_ap_pf_ul,
     ap_sch_pf_done,
     ap_sch_pf_fault,
     ap_sch_pf_ready,
@@ -105,6 +106,7 @@ module mtr_sched_chk #(
   input wire sch_io_lskip_valid;
   input wire [TEN_W-1:0] sch_io_lskip_tenant;
   input wire sch_ap_pf_valid;
+  input wire sch_ap_pf_ul;
   input wire ap_sch_pf_done;
   input wire ap_sch_pf_fault;
   input wire ap_sch_pf_ready;
@@ -220,6 +222,22 @@ module mtr_sched_chk #(
   end
   a_one_prefetch :
   assert property (@(posedge clk) disable iff (!rst_n) sch_ap_pf_valid |-> !pf_busy);
+
+  // DIRECTION OF A PREFETCH
+  // No batch is chosen between a promote and its first op, so the first op belongs to the last
+  // prefetch.
+  reg pf_ul;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pf_ul <= 1'b0;
+    end else if (sch_ap_pf_valid) begin
+      pf_ul <= sch_ap_pf_ul;
+    end
+  end
+  a_first_op_direction :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sch_ap_op_valid && sch_ap_op_meta[OPM_FIRST_BIT]) |->
+      ((sch_ap_op_meta[OPM_PATH_LSB+:OPM_PATH_W] == PATH_DL) == !pf_ul));
 
   // PUSH HANDSHAKE
   reg push_busy;
@@ -1023,6 +1041,7 @@ bind mtr_sched mtr_sched_chk #(
     .sch_io_lskip_valid  (sch_io_lskip_valid),
     .sch_io_lskip_tenant (sch_io_lskip_tenant),
     .sch_ap_pf_valid     (sch_ap_pf_valid),
+    .sch_ap_pf_ul        (sch_ap_pf_ul),
     .ap_sch_pf_done      (ap_sch_pf_done),
     .ap_sch_pf_fault     (ap_sch_pf_fault),
     .ap_sch_pf_ready     (ap_sch_pf_ready),

@@ -12,6 +12,7 @@ module mtr_demap #(
     ap_dm_hdr_tenant,
     ap_dm_hdr_aslot,
     ap_dm_hdr_job_start,
+    ap_dm_hdr_ul,
     ap_dm_valid,
     ap_dm_meta,
     ap_dm_x,
@@ -53,6 +54,7 @@ module mtr_demap #(
   input wire [TEN_W-1:0] ap_dm_hdr_tenant;
   input wire ap_dm_hdr_aslot;
   input wire ap_dm_hdr_job_start;  // the header opens the first batch of a job
+  input wire ap_dm_hdr_ul;  // the header belongs to a batch of an UL job
   input wire ap_dm_valid;
   input wire [OPM_W-1:0] ap_dm_meta;
   input wire [LVEC_W-1:0] ap_dm_x;
@@ -80,9 +82,13 @@ module mtr_demap #(
   wire [LVEC_W-1:0] in_x = adm_dm_valid ? adm_dm_x : ap_dm_x;
 
   // HEADER ROUTING
-  // ZF headers belong to downlink batches, which never reach the demapper.
-  wire              hdr_admm = ap_dm_hdr_valid && (ap_dm_hdr[HD_KIND_LSB+:2] == KIND_ADMM);
-  wire              hdr_mmse = ap_dm_hdr_valid && (ap_dm_hdr[HD_KIND_LSB+:2] == KIND_MMSE);
+  // The direction comes from the scheduler, never from the kind, because a faulted DL header
+  // reads as kind MMSE.
+  wire              hdr_ul = ap_dm_hdr_valid && ap_dm_hdr_ul;
+  wire              hdr_admm = hdr_ul && (ap_dm_hdr[HD_KIND_LSB+:2] == KIND_ADMM);
+  wire              hdr_mmse = hdr_ul && (ap_dm_hdr[HD_KIND_LSB+:2] == KIND_MMSE);
+
+  // A drop abandons the record of the last header, UL or DL, so a DL header clears the flag.
   reg               last_hdr_mmse;
 
   always @(posedge clk or negedge rst_n) begin
@@ -96,7 +102,6 @@ module mtr_demap #(
   // LLR SCALE PER JOB
   // The header of a job's first batch samples the committed scale, and the later headers of the
   // job reuse it. A tenant's UL headers arrive in job order, so one held scale per tenant serves.
-  wire hdr_ul = hdr_mmse || hdr_admm;
   reg [TEN*SCALE_W-1:0] job_scale;
 
   wire [SCALE_W-1:0] hdr_scale = ap_dm_hdr_job_start ?

@@ -129,6 +129,7 @@ module mtr_sched #(
     sch_ap_pf_valid,
     sch_ap_pf_tenant,
     sch_ap_pf_job_start,
+    sch_ap_pf_ul,
     sch_ap_pf_addr,
     sch_ap_pf_aslot,
     ap_sch_pf_ready,
@@ -336,6 +337,7 @@ module mtr_sched #(
   output wire sch_ap_pf_valid;
   output wire [TEN_W-1:0] sch_ap_pf_tenant;
   output wire sch_ap_pf_job_start;  // first batch of its job
+  output wire sch_ap_pf_ul;  // batch of an UL job
   output wire [CMEM_AW-1:0] sch_ap_pf_addr;
   output wire sch_ap_pf_aslot;
   input wire ap_sch_pf_ready;
@@ -504,6 +506,7 @@ module mtr_sched #(
       .sch_ap_pf_valid     (sch_ap_pf_valid),
       .sch_ap_pf_tenant    (sch_ap_pf_tenant),
       .sch_ap_pf_job_start (sch_ap_pf_job_start),
+      .sch_ap_pf_ul        (sch_ap_pf_ul),
       .sch_ap_pf_addr      (sch_ap_pf_addr),
       .sch_ap_pf_aslot     (sch_ap_pf_aslot),
       .ap_sch_pf_ready     (ap_sch_pf_ready),

@@ -36,6 +36,7 @@ module mtr_sched_issue #(
     sch_ap_pf_valid,
     sch_ap_pf_tenant,
     sch_ap_pf_job_start,
+    sch_ap_pf_ul,
     sch_ap_pf_addr,
     sch_ap_pf_aslot,
     ap_sch_pf_ready,
@@ -128,6 +129,7 @@ module mtr_sched_issue #(
   output reg sch_ap_pf_valid;
   output reg [TEN_W-1:0] sch_ap_pf_tenant;
   output reg sch_ap_pf_job_start;
+  output reg sch_ap_pf_ul;  // the batch belongs to an UL job
   output reg [AW-1:0] sch_ap_pf_addr;
   output reg sch_ap_pf_aslot;
   input wire ap_sch_pf_ready;
@@ -438,6 +440,7 @@ module mtr_sched_issue #(
       sch_ap_pf_addr <= cand_addr[pick*AW+:AW];
       sch_ap_pf_aslot <= cand_aslot[pick];
       sch_ap_pf_job_start <= cand_start[pick];
+      sch_ap_pf_ul <= !cand_dl[pick];
       nxt_slotted <= (cand_kind[pick*D2_KIND_W+:D2_KIND_W] == KIND_ADMM) || (cand_kind[pick*D2_KIND_W+:D2_KIND_W] == KIND_AUTO);
       nxt_auto <= (cand_kind[pick*D2_KIND_W+:D2_KIND_W] == KIND_AUTO);
       nxt_rsv <= any_rsv;

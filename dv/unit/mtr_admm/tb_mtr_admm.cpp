@@ -1,5 +1,6 @@
 // mtr_admm between an emulated scheduler and array: every modulation and K = 1 to 8, batches of
 // 12 to 48 vectors filling while others iterate, random demapper back-pressure and soft resets.
+// DL headers of kind ADMM for slots in use come between, and must not change their beta.
 // The emulated array computes the tile ops and the final vectors are compared with the
 // reference model.
 
@@ -121,6 +122,7 @@ class Bench {
   uint64_t vectors = 0;
   uint64_t compared = 0;
   uint64_t tile_ops = 0;
+  uint64_t dl_hits = 0;  // DL headers of kind ADMM naming a reserved or busy slot
   int gapless = 0;
 
   void fail(const std::string& what) {
@@ -292,16 +294,33 @@ class Bench {
           top_->ap_dm_hdr_valid = 1;
           top_->ap_dm_hdr_tenant = b.tenant;
           top_->ap_dm_hdr_aslot = slot;
+          top_->ap_dm_hdr_ul = 1;
           put_bits(top_->ap_dm_hdr, word);
           tile_shadow_ = b.set;
           shadow_full = true;
           pf_batch = static_cast<int>(next_pf++);
           pf_cycle = cycle_;
         }
+      } else if (rng_() % 8 == 0) {
+        // DL header with a random beta
+        mtr::Header h;
+        h.kind = mtr::KIND_ADMM;
+        h.layers = kLay;
+        h.mu.assign(kLay, 0);
+        h.v.assign(kLay, 0);
+        h.beta = static_cast<uint32_t>(rng_() % (1u << 23));
+        const int id = static_cast<int>(rng_() % kSlots);
+        top_->ap_dm_hdr_valid = 1;
+        top_->ap_dm_hdr_tenant = id / 2;
+        top_->ap_dm_hdr_aslot = id % 2;
+        top_->ap_dm_hdr_ul = 0;
+        put_bits(top_->ap_dm_hdr, mtr::header_pack(sizes(), h));
+        if (reserved[id] || ((top_->adm_sch_slot_busy >> id) & 1)) ++dl_hits;
       } else {
         mtr::Bits junk(kCmemW);
         for (int i = 0; i < kCmemW; i += 32) junk.set(i, 32, static_cast<uint32_t>(rng_()));
         put_bits(top_->ap_dm_hdr, junk);
+        top_->ap_dm_hdr_ul = rng_() % 2;
       }
 
       // FULL OP, HOLD OR IDLE SLOT IN THIS CYCLE, unless mtr_admm claimed it
@@ -903,6 +922,9 @@ int main(int argc, char** argv) {
               " nonzero counts, %" PRIu64 " counts lowered by tile ops to come\n",
               bench.stats.owner_ahead, bench.stats.fallback, bench.stats.two_draining, bench.stats.second_older,
               bench.stats.holds, bench.stats.counts, bench.stats.coming_ops);
+
+  std::printf("DL headers: %" PRIu64 " of kind ADMM named a slot in use\n", bench.dl_hits);
+  if (bench.dl_hits == 0) bench.fail("no DL header of kind ADMM named a slot in use");
 
   if (bench.vectors == 0) bench.fail("no final vector");
   if (bench.failures == 0) {

@@ -69,6 +69,7 @@ struct Batch {
   int side_addr = 0;
   int tenant = 0;
   bool job_start = false;  // first batch of its job
+  bool ul = true;          // batch of an UL job
   int aslot = 0;
   int layers = kLay;
   int fault_word = -1;  // word of the read sequence that faults
@@ -172,6 +173,7 @@ class Bench {
     b.kind = path == kPathAdmm ? mtr::KIND_ADMM : path == kPathDl ? mtr::KIND_ZF : mtr::KIND_MMSE;
     b.tenant = static_cast<int>(rng_() % kTen);
     b.job_start = rng_() % 2 == 0;
+    b.ul = path != kPathDl;
     b.aslot = static_cast<int>(rng_() % 2);
     b.layers = 1 + static_cast<int>(rng_() % kLay);
 
@@ -277,6 +279,7 @@ class Bench {
         top_->sch_ap_pf_valid = 1;
         top_->sch_ap_pf_tenant = b.tenant;
         top_->sch_ap_pf_job_start = b.job_start;
+        top_->sch_ap_pf_ul = b.ul;
         top_->sch_ap_pf_addr = b.addr;
         top_->sch_ap_pf_aslot = b.aslot;
         pf_active = static_cast<int>(pf_next);
@@ -398,6 +401,7 @@ class Bench {
         if (static_cast<int>(top_->ap_dm_hdr_tenant) != b.tenant) fail("header tenant");
         if (static_cast<int>(top_->ap_dm_hdr_aslot) != b.aslot) fail("header ADMM slot");
         if (static_cast<bool>(top_->ap_dm_hdr_job_start) != b.job_start) fail("header job start");
+        if (static_cast<bool>(top_->ap_dm_hdr_ul) != b.ul) fail("header direction");
         ++headers_;
       }
       if (static_cast<bool>(top_->ap_sch_pf_done) != done_due) fail("ap_sch_pf_done timing");

@@ -1,6 +1,7 @@
 // Headers and layer vectors through mtr_demap: TS 38.211 labels of exact constellation points,
 // full-scale and saturating inputs, random batches bit-exact against the reference model, and
-// one LLR scale per job, sampled at the header that carries the scheduler's job start.
+// one LLR scale per job, sampled at the header that carries the scheduler's job start. DL headers
+// between UL batches, faulted or not, leave the scale and the parameter sets alone.
 
 #include <cinttypes>
 #include <cmath>
@@ -75,6 +76,7 @@ struct Batch {
   bool job_start = true;    // first batch of its job, ap_dm_hdr_job_start
   bool last_of_job = true;  // the batch holds the last vector of its job
   bool dropped = false;     // MMSE record abandoned with sch_ap_pf_drop, no ops
+  bool ul = true;           // batch of an UL job, ap_dm_hdr_ul
   int commit = -1;          // committed scale of the tenant from the header's cycle on
   std::vector<mtr::CVec> xs;
   std::vector<std::vector<unsigned>> labels;  // per op and layer, empty when not a label test
@@ -115,6 +117,8 @@ class Bench {
   uint64_t early_starts = 0;  // job starts before the previous job's last op, committed scale changed
   uint64_t dropped_holds = 0;  // headers that keep the scale of a dropped header of their job
   uint64_t repeated_ids = 0;   // job starts with the job id of the tenant's previous job, new scale
+  uint64_t dl_headers = 0;
+  uint64_t dl_holds = 0;  // UL headers after a DL header of their tenant that kept a changed scale
   int saturated = 0;
   uint64_t checked = 0;
   uint64_t admm_ops = 0;
@@ -141,6 +145,7 @@ class Bench {
       ever_header_[t] = false;
       open_[t] = false;
       dropped_job_[t] = -1;
+      dl_since_[t] = false;
     }
     top_->rst_n = 1;
     top_->eval();
@@ -252,6 +257,7 @@ class Bench {
   // the demapper.
   void assign_jobs(std::vector<Batch>& batches) {
     for (Batch& b : batches) {
+      if (!b.ul) continue;
       b.jid = next_jid_[b.tenant];
       b.last_of_job = rng_() % 2 == 0;
       if (b.last_of_job && rng_() % 4 != 0) next_jid_[b.tenant] = (next_jid_[b.tenant] + 1) % 16;
@@ -262,6 +268,7 @@ class Bench {
   // when it names another job. The model sees the job by its serial number.
   void mark_starts(std::vector<Batch>& batches) {
     for (Batch& b : batches) {
+      if (!b.ul) continue;
       const int t = b.tenant;
       b.job_start = !open_[t] || open_jid_[t] != b.jid;
       if (b.job_start) open_job_[t] = ++job_serial_;
@@ -293,6 +300,30 @@ class Bench {
     return b;
   }
 
+  // DL record of a tenant. A faulted one reads as all zero (kind MMSE) and is dropped. Otherwise
+  // its header has random fields and any kind, and its ops take the DL path past the demapper.
+  Batch dl_batch(int tenant, bool faulted, int commit) {
+    Batch b;
+    b.label = "dl";
+    b.ul = false;
+    b.tenant = tenant;
+    b.commit = commit;
+    b.job_start = faulted || rng_() % 2 == 0;
+    b.dropped = faulted;
+    b.hdr = base_header();
+    if (!faulted) {
+      b.hdr.kind = static_cast<int>(rng_() % 4);
+      b.hdr.shift = static_cast<int>(rng_() % 64);
+      b.hdr.vexp = static_cast<int>(rng_() % 48) - 36;
+      b.aslot = static_cast<int>(rng_() % 2);
+      for (int k = 0; k < kLay; ++k) {
+        b.hdr.mu[k] = static_cast<int>(rng_() & 0xFFFF);
+        b.hdr.v[k] = static_cast<int>(rng_() & 0xFFFF);
+      }
+    }
+    return b;
+  }
+
   void run(std::vector<Batch> batches, bool assign = true) {
     if (assign) assign_jobs(batches);
     mark_starts(batches);
@@ -307,6 +338,12 @@ class Bench {
     uint64_t prev_end = 0;
     for (size_t i = 0; i < batches.size(); ++i) {
       headers[header] = static_cast<int>(i);
+      if (!batches[i].ul) {
+        // the DL batch's ops, if any, go past the demapper
+        if (batches[i].dropped) drops[header + kHeaderToFirst - 1] = static_cast<int>(i);
+        header += kHeaderToFirst;
+        continue;
+      }
       if (batches[i].dropped) {
         // the next header follows once the dropped record's parameters are abandoned
         if (batches[i].last_of_job) last_issue[i] = header;
@@ -336,7 +373,7 @@ class Bench {
         job_end[i] = last_issue[i];
       } else {
         for (size_t j = i + 1; j < batches.size(); ++j) {
-          if (batches[j].tenant == batches[i].tenant) {
+          if (batches[j].ul && batches[j].tenant == batches[i].tenant) {
             job_end[i] = job_end[j];
             break;
           }
@@ -367,13 +404,26 @@ class Bench {
         scale_[batches[h->second].tenant] = static_cast<uint16_t>(batches[h->second].commit);
         drive_scales();
       }
-      if (h != headers.end()) {
+      if (h == headers.end()) {
+        mtr::Bits junk(kCmemW);
+        for (int i = 0; i < kCmemW; i += 32) junk.set(i, 32, rng_());
+        put_bits(top_->ap_dm_hdr, junk);
+        top_->ap_dm_hdr_ul = rng_() % 2;
+      } else {
         const Batch& b = batches[h->second];
         top_->ap_dm_hdr_valid = 1;
         top_->ap_dm_hdr_tenant = b.tenant;
         top_->ap_dm_hdr_aslot = b.aslot;
         top_->ap_dm_hdr_job_start = b.job_start;
-        put_bits(top_->ap_dm_hdr, mtr::header_pack(sizes(), b.hdr));
+        top_->ap_dm_hdr_ul = b.ul;
+        // a faulted read returns zero words
+        put_bits(top_->ap_dm_hdr, b.ul || !b.dropped ? mtr::header_pack(sizes(), b.hdr) : mtr::Bits(kCmemW));
+      }
+      if (h != headers.end() && !batches[h->second].ul) {
+        ++dl_headers;
+        dl_since_[batches[h->second].tenant] = true;
+      } else if (h != headers.end()) {
+        const Batch& b = batches[h->second];
         // Count the job starts that arrive before the previous job of the tenant has issued its
         // last op, with a changed committed scale. Waiting for that op would keep the old scale.
         const int t = b.tenant;
@@ -387,7 +437,9 @@ class Bench {
           ++held_headers;
           if (scale_[t] != held_[t]) ++held_changes;
           if (dropped_job_[t] == b.job && scale_[t] != held_[t]) ++dropped_holds;
+          if (dl_since_[t] && scale_[t] != held_[t]) ++dl_holds;
         }
+        dl_since_[t] = false;
         dropped_job_[t] = b.dropped ? b.job : -1;
         held_[t] = scale;
         ever_header_[t] = true;
@@ -395,10 +447,6 @@ class Bench {
         prev_job_end_[t] = job_end[h->second];
         params[h->second] = mtr::demap_params(sizes(), b.hdr, scale);
         scale_at_header_[h->second] = scale;
-      } else {
-        mtr::Bits junk(kCmemW);
-        for (int i = 0; i < kCmemW; i += 32) junk.set(i, 32, rng_());
-        put_bits(top_->ap_dm_hdr, junk);
       }
 
       top_->ap_dm_valid = 0;
@@ -556,6 +604,7 @@ class Bench {
   uint64_t prev_job_end_[kTen] = {};  // last op issue of the previous header's job
   int last_jid_[kTen] = {};
   int dropped_job_[kTen] = {};  // job of the tenant's previous header when that one was dropped
+  bool dl_since_[kTen] = {};    // a DL header of the tenant came after its last UL header
   mtr::DemapScale scale_model_{sizes()};
   uint16_t held_[kTen] = {};
 };
@@ -603,8 +652,11 @@ int main(int argc, char** argv) {
   for (int round = 0; round < 4; ++round) {
     std::vector<Batch> batches;
     for (int i = 0; i < 30; ++i) {
-      if (bench.rng()() % 8 == 0) {
+      const int pick = static_cast<int>(bench.rng()() % 8);
+      if (pick == 0) {
         batches.push_back(bench.dropped_batch(static_cast<int>(bench.rng()() % kTen), 0, false, -1));
+      } else if (pick == 1) {
+        batches.push_back(bench.dl_batch(static_cast<int>(bench.rng()() % kTen), bench.rng()() % 2 == 0, -1));
       } else {
         batches.push_back(bench.random_batch(1 + static_cast<int>(bench.rng()() % 24)));
       }
@@ -636,6 +688,20 @@ int main(int argc, char** argv) {
     bench.run(batches, false);
   }
 
+  // A DL record of the same tenant between two batches of an UL job, with a new scale committed
+  // at its header. Its read faults, so the header reads as kind MMSE with the job start flag.
+  // The UL job keeps its scale, and so does the next one after a DL header that is not faulted.
+  {
+    std::vector<Batch> batches;
+    batches.push_back(bench.mmse_batch(1, 8, 20, false, 0x0060));
+    batches.push_back(bench.dl_batch(1, true, 0x01A0));
+    batches.push_back(bench.mmse_batch(1, 8, 20, true, 0x01A0));
+    batches.push_back(bench.mmse_batch(1, 9, 20, false, 0x0044));
+    batches.push_back(bench.dl_batch(1, false, 0x0101));
+    batches.push_back(bench.mmse_batch(1, 9, 20, true, 0x0101));
+    bench.run(batches, false);
+  }
+
   std::printf("LLR scale: %" PRIu64 " headers sampled it, %" PRIu64 " kept their job's, %" PRIu64
               " of those while the committed value differed, %" PRIu64 " jobs started before the previous"
               " job's last op, %" PRIu64 " headers kept a dropped header's scale, %" PRIu64
@@ -648,6 +714,9 @@ int main(int argc, char** argv) {
   if (bench.early_starts == 0) bench.fail("no job started with a new scale before the previous job's last op");
   if (bench.dropped_holds == 0) bench.fail("no header kept the scale of a dropped header of its job");
   if (bench.repeated_ids == 0) bench.fail("no job with the previous job's id took a new scale");
+  std::printf("DL headers: %" PRIu64 ", %" PRIu64 " UL headers after one kept their job's changed scale\n",
+              bench.dl_headers, bench.dl_holds);
+  if (bench.dl_holds == 0) bench.fail("no UL header after a DL header kept its job's scale");
 
   if (bench.failures == 0) {
     std::printf("PASS mtr_demap %" PRIu64 " vectors bit-exact\n", bench.checked);

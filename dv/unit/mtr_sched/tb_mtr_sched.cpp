@@ -299,6 +299,7 @@ int main(int argc, char** argv) {
   int cur_b_ops = 0, cur_b_nvec = 0;
   long tile_clash = 0;
   long job_starts = 0;  // first ops of batches that start a job
+  long ul_prefetches = 0, dl_prefetches = 0;
   // DL FIFO: entries stored, writes on their way, and the drain toward dl_ant_m
   int dlq_stored = 0, dlq_max = 0, dlq_force = -1;
   bool dlq_drain = true;
@@ -548,6 +549,10 @@ int main(int argc, char** argv) {
         bool admm = b.bank_kind == ADMM || (b.bank_kind == AUTO && (rec & 1));
         b.path = admm ? 1 : (b.bank_kind == ZF ? 2 : 0);
         b.job_start = dut->sch_ap_pf_job_start;
+        // the direction follows the bank of the record, a ZF bank serving a DL job only
+        const bool dl_bank = b.bank_kind == ZF;
+        check(dut->sch_ap_pf_ul == !dl_bank, "prefetch direction from the bank", dut->sch_ap_pf_ul, !dl_bank);
+        (dl_bank ? dl_prefetches : ul_prefetches)++;
         pf_kind_now = admm ? ADMM : MMSE;
         if (admm && b.bank_kind == AUTO) late_log.push_back({(long)cycle, pf_ten});
         if (admm) pf_timer += kSlotWords;
@@ -3177,6 +3182,8 @@ int main(int argc, char** argv) {
   for (int t = 0; t < kTen; ++t) check(ten[t].expect.empty(), "all completions", ten[t].expect.size(), 0);
   std::printf("%ld batches started a job\n", job_starts);
   check(job_starts > 0, "batches that start a job", job_starts, 1);
+  std::printf("%ld UL and %ld DL prefetches, direction checked\n", ul_prefetches, dl_prefetches);
+  check(ul_prefetches > 0 && dl_prefetches > 0, "prefetches of both directions", dl_prefetches, 1);
   if (errors == 0) {
     std::printf("PASS mtr_sched ant %d lay %d (%" PRIu64 " cycles)\n", kAnt, kLay, cycle);
     return 0;
