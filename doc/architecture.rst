@@ -358,8 +358,15 @@ APB side (``mtr_csr``)
     ``sch_csr_cq_count`` (5 per tenant).
   * Live tenants: ``sch_csr_live`` (1 per tenant), high while the tenant
     has an admitted job whose completion entry has not been written yet.
-    The host page counts such a tenant in its checks and keeps its host
-    registers locked, and ``mtr_io`` keeps its rings and egress partition.
+    ``mtr_io`` keeps the rings and egress partition of such a tenant.
+  * Egress busy: ``io_csr_egr_busy`` (1 per tenant, registered in
+    ``mtr_io``), high while the tenant's egress holds a beat not yet
+    transferred on ``llr_m``, an open packet or a RESET beat owed.
+    ``mtr_csr`` registers it again on entry.
+  * The host page counts a tenant while its ``TEN_EN`` bit,
+    ``sch_csr_live`` or its egress busy bit is high. A counted tenant is in
+    every host check and its host registers are locked, and ``TEN_STATUS``
+    shows both the counted and the busy bits.
   * Events: ``<u>_csr_ev_valid``, ``_tenant``, ``_src`` (4), ``_code`` (4),
     ``_tag`` (8), ``_info`` (16) from ``sch``, ``io``, ``gr``, ``ldl`` and
     ``cm``. Counter pulses ``<u>_csr_cnt_<name>`` per tenant.

@@ -190,6 +190,7 @@ module mtr_top #(
   wire [TEN*5-1:0] sch_csr_cq_count;
   wire [TEN*32-1:0] sch_csr_status;
   wire [TEN-1:0] sch_csr_live;
+  wire [TEN-1:0] io_csr_egr_busy;
   wire [TEN-1:0] sch_csr_cnt_admit;
   wire [TEN-1:0] sch_csr_cnt_done;
   /* verilator lint_off UNUSEDSIGNAL */
@@ -562,6 +563,7 @@ module mtr_top #(
       .sch_csr_cq_count   (sch_csr_cq_count),
       .sch_csr_status     (sch_csr_status),
       .sch_csr_live       (sch_csr_live),
+      .io_csr_egr_busy    (io_csr_egr_busy),
       .ev_valid           ({cm_csr_ev_valid, ldl_csr_ev_valid, gr_csr_ev_valid, io_csr_ev_valid,
                             sch_csr_ev_valid}),
       .ev_tenant          ({cm_csr_ev_tenant, ldl_csr_ev_tenant, gr_csr_ev_tenant, io_csr_ev_tenant,
@@ -644,6 +646,7 @@ module mtr_top #(
       .csr_ten_rst         (csr_ten_rst),
       .csr_ten_in_rst      (csr_ten_in_rst),
       .sch_csr_live        (sch_csr_live),
+      .io_csr_egr_busy     (io_csr_egr_busy),
       .io_csr_ev_valid     (io_csr_ev_valid),
       .io_csr_ev_tenant    (io_csr_ev_tenant),
       .io_csr_ev_src       (io_csr_ev_src),

@@ -26,6 +26,9 @@
 #define MTR_LOCKSTEP_COUNT       0x01Cu
 #define MTR_HOST_ERR_LOG         0x020u
 #define MTR_HOST_ERR_COUNT       0x024u
+#define MTR_TEN_STATUS           0x02Cu
+#define MTR_TEN_STATUS_COUNTED(t) (1u << (t))
+#define MTR_TEN_STATUS_BUSY(t)   (1u << (8u + (t)))
 
 /* host block of tenant t */
 #define MTR_HOST_TENANT(t)       (0x040u + 0x40u * (t))

@@ -84,6 +84,11 @@ Host page
      - RO
      - 0
      - reads zero, writes are ignored
+   * - 0x02C
+     - TEN_STATUS
+     - RO
+     - 0
+     - bit t: tenant t is counted, bit 8 + t: tenant t's egress is busy
    * - 0x040 + 0x40 t
      - CMEM_BASE
      - RW
@@ -141,14 +146,31 @@ Host page
      - 0
      - [7:0] peak arrival rate r_T in 1/256 vectors per cycle
 
-A tenant is counted while its ``TEN_EN`` bit is set and while it is live,
-that is, while it has admitted jobs whose completion entries have not been
-written yet. The per-tenant host registers (0x040 to
+A tenant is counted while its ``TEN_EN`` bit is set, while it is live (it
+has admitted jobs whose completion entries have not been written yet) and
+while its egress is busy (the egress still holds a beat of it that has not
+transferred on ``llr_m``, an open packet or a RESET beat owed, see the
+streams section, egress partitions). The per-tenant host registers (0x040 to
 0x068 + 0x40 t) of a counted tenant are locked. A write to one of them is
 refused with ``pslverr``, sets HOST_IRQ_STATUS bit 1 and logs an
 ``EL_CONFIG`` entry with the tenant in the tag field, and the register keeps
 its value. A disabled tenant therefore stays locked, and stays in the sums
-of the host checks, until its last admitted job has ended.
+and overlap rules of the host checks, until its last admitted job has ended
+and its last beat has left on ``llr_m``. This also holds for packets that a
+soft reset keeps.
+
+The lock and the checks take ``TEN_EN`` and live as they are in the first
+cycle of the access phase. The egress state reaches the host page through
+a register, so they take it as it was one cycle earlier. In cycle n the host
+page sees tenant t's egress as busy when the egress held anything of t in
+cycle n - 2, where a beat that transfers on ``llr_m`` in that cycle no longer
+counts. An access therefore sees the egress of t empty when its first access
+cycle comes two or more cycles after the handshake of t's last beat.
+``TEN_STATUS`` is loaded in every cycle with the counted and busy bits of
+that cycle, so a read returns them as they were in its setup cycle. The
+host polls ``TEN_STATUS`` until a tenant is no longer counted before it
+gives that tenant's partitions to another tenant. A tenant becomes busy only
+while it is live, so the rise of the busy bit needs no timing of its own.
 
 Host checks
 ^^^^^^^^^^^
@@ -158,8 +180,8 @@ per-tenant register can change only while its tenant is not counted, and
 such a tenant enters no rule, so the checks run on two writes: a write of
 ``SYM_CYCLES`` and a write of ``TEN_EN`` that sets a bit. The written value
 is applied only when every rule below holds with it, for every tenant
-enabled after the write. The checks take each tenant as live or not as it
-is in the first cycle of the access phase.
+enabled after the write. Each tenant is taken as counted or not at the
+instant given above.
 
 With n the number of counted tenants, Q_u = max(1, RSV_u >> ``QSHIFT``) the
 turn quantum of tenant u (the quantum of the batch arbiter, see the

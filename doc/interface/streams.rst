@@ -96,9 +96,9 @@ Antenna vectors sit in one 1R1W SRAM of ``AING_DEPTH`` (2,048) words of
 address after the last word of the range is its first word. The ring is
 full when it holds ``aing_size_T`` vectors. The host changes a partition
 only while the tenant is not counted (see the host page), and the ring of a
-tenant that is not counted or is in reset is held empty. A disabled tenant
-that is still live (``sch_csr_live``) keeps its ring, so its admitted jobs
-pop their vectors to the end.
+tenant that is neither enabled nor live, or is in reset, is held empty. A
+disabled tenant that is still live (``sch_csr_live``) keeps its ring, so its
+admitted jobs pop their vectors to the end.
 
 Per cycle at most one vector is written and one popped. Occupancy, reported
 as ``io_sch_avail`` of T, is updated at the end of the cycle as
@@ -232,12 +232,34 @@ when it is chosen for ``llr_m``, two or more cycles before it is presented
 issues a batch only when the room covers all the beats the batch can
 complete, so the partition never overflows.
 
-A disabled tenant keeps its egress partition while it is live, and once it
-is no longer counted its pointers return to the partition base after its
-last beat has been read out. Its last packets can therefore still leave
-after its host registers are unlocked, and the host must not give the
-partition to another tenant before they have left. A soft reset does not
-remove complete packets.
+A disabled tenant keeps its egress partition while it is live, and its last
+packets leave on ``llr_m`` after its jobs have ended. A soft reset does not
+remove complete packets either. So that no other tenant is placed on beats
+that are still waiting, ``mtr_io`` reports per tenant whether its egress is
+busy (``io_csr_egr_busy``), and the host page counts a busy tenant like an
+enabled one (see the registers section, host page). A disabled tenant
+therefore stays counted until its last beat has left, and until then the
+host page refuses a partition of another tenant that overlaps its own and
+keeps its own ``EGR_BASE`` and ``EGR_SIZE`` locked.
+
+``io_csr_egr_busy`` bit T is registered. It is high in cycle n + 1 when in
+cycle n the egress holds any of the following of T:
+
+* an open packet, or an open of cycle n - 1;
+* a beat address that is assigned and not yet read out, which includes the
+  beats of packets kept by a soft reset;
+* a last beat waiting to be written, or a partial beat whose packet has
+  closed;
+* a beat read out and not yet presented (unless a soft reset has discarded
+  it), or presented and not transferred in cycle n;
+* a packet begun on ``llr_m`` whose TLAST beat has not been presented, or a
+  RESET beat owed.
+
+The bit falls in the cycle after the handshake of T's last beat when
+nothing else of T is left. Once T is neither enabled nor live and every beat
+of T has been read out, T's pointers return to the partition base. A tenant
+that is not counted therefore always has an empty partition with its
+pointers at its base.
 
 The room uses a copy of ``egr_size_T`` registered one cycle after
 ``csr_host_egr_size``, which keeps the host page off ``io_sch_egr_room``.
@@ -291,15 +313,15 @@ reset, and the output queue has space. The beat is chosen as follows:
 The chosen tenant's counter then drops by one. A round end costs no cycle,
 and a tenant without beats or credits leaves its share to the others, so the
 port is work-conserving. A counter is cleared by ``rst_n`` and while its
-tenant is not counted or in soft reset. The weights are registered one cycle
-after ``csr_host_rate``, and RATE can change only while its tenant is not
-counted, so a counter never exceeds its weight.
+tenant is neither enabled nor live, or in soft reset. The weights are
+registered one cycle after ``csr_host_rate``, and RATE can change only while
+its tenant is not counted, so a counter never exceeds its weight.
 
 The share follows from the round rule. A round cannot end while T competes
 with s_T > 0, so in a round during which T competes throughout, T gets
 exactly w_T beats and another tenant u at most w_u. Let SW be the sum of the
-weights of the counted tenants (enabled, or with an admitted job not yet
-complete). In any L consecutive choices made while T competes, at least
+weights of the tenants that are enabled or have an admitted job not yet
+complete. In any L consecutive choices made while T competes, at least
 
    w_T (L - 2 (SW - w_T)) / SW
 
@@ -408,9 +430,11 @@ packets that are still in the partition, and T's next packets are written
 behind them.
 
 Kept beats leave on ``llr_m`` in order and unchanged, exactly as without the
-reset. Those already read out (at most five, in the output queue) can be
-presented while the reset lasts, and the others are read out after it, with
-the egress share and credits as usual. A beat of T already presented on
+reset. They, and a RESET beat owed, keep T's egress busy, so T stays counted
+by the host page until they have left, also when T is disabled. Those
+already read out (at most five, in the output queue) can be presented while
+the reset lasts, and the others are read out after it, with the egress share
+and credits as usual. A beat of T already presented on
 ``llr_m`` stays there until it transfers.
 
 When the last beat of T presented on ``llr_m`` up to cycle r was not a TLAST
@@ -515,6 +539,11 @@ contract, ``mtr_io`` has these ports.
      - out
      - TEN
      - counted drops on ``ul_ant_s`` and ``lay_s``
+   * - io_csr_egr_busy
+     - out
+     - TEN
+     - registered, the egress holds something of the tenant (egress
+       partitions above)
    * - dlo_io_valid, dlo_io_meta, dlo_io_vec
      - in
      - 1, OPM_W, AVEC_W

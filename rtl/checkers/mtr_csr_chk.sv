@@ -20,6 +20,10 @@ module mtr_csr_chk #(
     input logic [31:0] csr_wdata_q,
     input logic csr_dlo_rd_valid,
     input logic [TEN-1:0] sch_csr_live,
+    input logic [TEN-1:0] io_csr_egr_busy,
+    input logic [TEN-1:0] host_counted,
+    input logic host_locked,
+    input logic [31:0] prdata,
     input logic [TEN-1:0] csr_ten_en,
     input logic [15:0] csr_host_sym_cycles,
     input logic [TEN*16-1:0] csr_host_rsv,
@@ -47,6 +51,9 @@ module mtr_csr_chk #(
   localparam int CMB_W = $clog2(8 * ANT * LAY) + 1;
   localparam logic [9:0] H_TEN_EN = 10'h002;
   localparam logic [9:0] H_SYM = 10'h004;
+  localparam logic [9:0] H_STATUS = 10'h00B;
+  localparam logic [9:0] H_BLOCK0 = 10'h010;  // first word of tenant 0's host block
+  localparam logic [3:0] T_LAST = 4'hA;  // RATE, the last word of a host block
 
   // APB RESPONSE
   a_ready_in_access :
@@ -84,7 +91,8 @@ module mtr_csr_chk #(
 
   // HOST PAGE RULES
   // Integer form of the checks: partitions, EGR_SIZE, the RSV sum, the turn share and the ring
-  // window, over the tenants enabled by en and counted by en | live.
+  // window, over the tenants enabled by en and counted by en | live, where live also holds the
+  // tenants whose egress is busy.
   function automatic bit host_rules(input logic [TEN-1:0] en, input int sym,
                                     input logic [TEN-1:0] live);
     int n;
@@ -163,6 +171,29 @@ module mtr_csr_chk #(
     return ok;
   endfunction
 
+  // COUNTED TENANTS
+  // The host page takes the egress state through a register, so the checker uses the busy bits
+  // of the cycle before.
+  logic [  TEN-1:0] busy_seen;
+  logic [  TEN-1:0] counted_now;
+  logic [2*TEN-1:0] status_now;  // {busy, counted} as TEN_STATUS loads them
+  logic [2*TEN-1:0] status_held;
+  assign counted_now = csr_ten_en | sch_csr_live | busy_seen;
+  assign status_now  = {busy_seen, counted_now};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_seen   <= '0;
+      status_held <= '0;
+    end else begin
+      busy_seen   <= io_csr_egr_busy;
+      status_held <= status_now;
+    end
+  end
+
+  a_counted_set :
+  assert property (@(posedge clk) disable iff (!rst_n) host_counted == counted_now);
+
   // Host writes that wait for the checks, decided in the first access cycle.
   logic chk_start;
   logic [TEN-1:0] chk_en;
@@ -211,7 +242,7 @@ module mtr_csr_chk #(
       end
       if (chk_start && !chk_pending) begin
         chk_pending <= 1'b1;
-        chk_expect  <= host_rules(chk_en, chk_sym, sch_csr_live);
+        chk_expect  <= host_rules(chk_en, chk_sym, sch_csr_live | busy_seen);
         chk_is_sym  <= (csr_word_q == H_SYM);
         chk_en_q    <= chk_en;
         chk_sym_q   <= 16'(chk_sym);
@@ -223,7 +254,7 @@ module mtr_csr_chk #(
   end
 
   // A checked write is refused exactly when a rule fails for the written value, with sch_csr_live
-  // as it stood in the first access cycle.
+  // as it stood in the first access cycle and the egress busy bits of the cycle before.
   a_check_verdict :
   assert property (@(posedge clk) disable iff (!rst_n) (pready && chk_pending) |-> (pslverr == !chk_expect));
 
@@ -236,11 +267,44 @@ module mtr_csr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (pready && pslverr) |-> (config_now == config_before));
 
   // The configuration in force always meets the rules, because a counted tenant's registers are
-  // locked and a tenant leaves the counted set only after its jobs have ended.
+  // locked and a tenant leaves the counted set only after its jobs have ended and its egress is
+  // empty.
   a_rules_hold :
   assert property (@(posedge clk) disable iff (!rst_n) host_rules(
-      csr_ten_en, int'(csr_host_sym_cycles), sch_csr_live
+      csr_ten_en, int'(csr_host_sym_cycles), sch_csr_live | busy_seen
   ));
+
+  // HOST BLOCK LOCK
+  // A write of a host block word of a tenant whose egress is busy is refused, whatever its
+  // enable and live bits.
+  logic block_write;
+  logic [TEN_W-1:0] block_tenant;
+  assign block_write = (csr_state == ST_FINISH) && csr_wr_q && (csr_page_q == 4'd0) &&
+      (csr_word_q >= H_BLOCK0) && (csr_word_q < H_BLOCK0 + 10'(16 * TEN)) &&
+      (csr_word_q[3:0] <= T_LAST);
+  assign block_tenant = TEN_W'((csr_word_q - H_BLOCK0) >> 4);
+
+  a_busy_locks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_write && busy_seen[block_tenant] |-> host_locked ##1 (pready && pslverr));
+
+  a_lock_only_counted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_write && !counted_now[block_tenant] |-> !host_locked ##1 (pready && !pslverr));
+
+  // TEN_STATUS
+  // A read returns the counted and busy bits of its setup cycle.
+  logic status_read;
+  assign status_read = (csr_state == ST_FINISH) && !csr_wr_q && (csr_page_q == 4'd0) &&
+      (csr_word_q == H_STATUS);
+
+  logic [31:0] status_word;
+  assign status_word = 32'(status_held[TEN-1:0]) | (32'(status_held[2*TEN-1:TEN]) << 8);
+
+  a_status_read :
+  assert property (@(posedge clk) disable iff (!rst_n) status_read |=> (prdata == $past(
+      status_word
+  )));
 
 endmodule
 
@@ -264,6 +328,10 @@ bind mtr_csr mtr_csr_chk #(
     .csr_wdata_q        (csr_wdata_q),
     .csr_dlo_rd_valid   (csr_dlo_rd_valid),
     .sch_csr_live       (sch_csr_live),
+    .io_csr_egr_busy    (io_csr_egr_busy),
+    .host_counted       (u_host.host_counted),
+    .host_locked        (host_locked),
+    .prdata             (prdata),
     .csr_ten_en         (csr_ten_en),
     .csr_host_sym_cycles(csr_host_sym_cycles),
     .csr_host_rsv       (csr_host_rsv),

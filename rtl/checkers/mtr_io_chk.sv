@@ -62,7 +62,9 @@ module mtr_io_chk #(
     input wire [      TEN_W-1:0] s1_ten,
     input wire [              3:0] queue_valid,
     input wire [              3:0] queue_kill,
-    input wire [      TEN_W-1:0] queue_ten[4]
+    input wire [      TEN_W-1:0] queue_ten[4],
+    input wire [        TEN-1:0] io_csr_egr_busy,
+    input wire [        TEN-1:0] egr_park
 );
 
   // AXI4-STREAM HOLD ON LLR_M
@@ -286,6 +288,35 @@ module mtr_io_chk #(
         (egr_done[g] <= egr_ready[g]) && (egr_done[g] <= egr_used[g]));
   end
 
+  // EGRESS BUSY
+  // io_csr_egr_busy is registered. A tenant with a reported close whose last beat has not left, a
+  // presented beat or an open packet must show it, and one that shows it neither while it is
+  // neither enabled nor live must be parked at its partition base.
+  logic [TEN-1:0] idle_seen;  // neither enabled nor live in the cycle before
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_seen <= '1;
+    end else begin
+      idle_seen <= ~(csr_ten_en | sch_csr_live);
+    end
+  end
+
+  for (genvar g = 0; g < TEN; g++) begin : g_busy
+    a_busy_closed_packet :
+    assert property (@(posedge clk) disable iff (!rst_n) closes_owed[g] != '0 |-> io_csr_egr_busy[g]);
+    a_busy_presented :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        llr_m_tvalid && (llr_m_tdest == 2'(g)) |-> io_csr_egr_busy[g]);
+    a_busy_open_packet :
+    assert property (@(posedge clk) disable iff (!rst_n) opened[2*g+:2] != 2'd0 |-> io_csr_egr_busy[g]);
+    a_busy_kept_beats :
+    assert property (@(posedge clk) disable iff (!rst_n) egr_used[g] != '0 |=> io_csr_egr_busy[g]);
+    a_idle_empty_parked :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        idle_seen[g] && !io_csr_egr_busy[g] |-> egr_park[g] && (egr_used[g] == '0));
+  end
+
 endmodule
 
 bind mtr_io mtr_io_chk #(
@@ -350,5 +381,7 @@ bind mtr_io mtr_io_chk #(
     .s1_ten(u_out.u_egress.s1_ten),
     .queue_valid(u_out.u_egress.queue_valid),
     .queue_kill(u_out.u_egress.queue_kill),
-    .queue_ten(u_out.u_egress.queue_ten)
+    .queue_ten(u_out.u_egress.queue_ten),
+    .io_csr_egr_busy(io_csr_egr_busy),
+    .egr_park(u_out.egr_park)
 );

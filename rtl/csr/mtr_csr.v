@@ -40,6 +40,7 @@ module mtr_csr #(
     output wire [                    TEN*8-1:0] csr_host_rate,
     output wire [                         15:0] csr_host_sym_cycles,
     input  wire [                      TEN-1:0] sch_csr_live,         // admitted jobs not completed
+    input  wire [                      TEN-1:0] io_csr_egr_busy,      // egress not yet empty
 
     // TENANT CONFIGURATION, committed
     output wire [     TEN*9-1:0] csr_cfg_nprb,
@@ -242,7 +243,8 @@ module mtr_csr #(
       .csr_host_egr_size   (csr_host_egr_size),
       .csr_host_rate       (csr_host_rate),
       .csr_host_sym_cycles (csr_host_sym_cycles),
-      .sch_csr_live        (sch_csr_live)
+      .sch_csr_live        (sch_csr_live),
+      .io_csr_egr_busy     (io_csr_egr_busy)
   );
 
   // ROUTE EVENTS TO TENANT LOGS

@@ -11,6 +11,7 @@ module mtr_csr_check #(
     check_en,
     check_sym,
     check_live,
+    check_busy,
     host_rsv,
     host_rate,
     host_cmem_base,
@@ -68,6 +69,7 @@ module mtr_csr_check #(
   input wire [TEN-1:0] check_en;  // enable mask after the write
   input wire [SYM_CYC_W-1:0] check_sym;  // SYM_CYCLES after the write
   input wire [TEN-1:0] check_live;
+  input wire [TEN-1:0] check_busy;  // egress not yet empty
 
   input wire [TEN*RSV_W-1:0] host_rsv;
   input wire [TEN*RATE_W-1:0] host_rate;
@@ -89,7 +91,7 @@ module mtr_csr_check #(
   genvar h;
 
   // STAGE 1: COUNTED TENANTS, QUANTA, PARTITION ENDS
-  wire [TEN-1:0] counted = check_en | check_live;
+  wire [TEN-1:0] counted = check_en | check_live | check_busy;
   reg [COUNT_W-1:0] count;
   always @(*) begin
     count = {COUNT_W{1'b0}};

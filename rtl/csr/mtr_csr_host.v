@@ -33,7 +33,8 @@ module mtr_csr_host #(
     csr_host_egr_size,
     csr_host_rate,
     csr_host_sym_cycles,
-    sch_csr_live
+    sch_csr_live,
+    io_csr_egr_busy
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -60,6 +61,7 @@ module mtr_csr_host #(
   localparam IRQ_W = 2;
   localparam IRQ_LOCKSTEP = 0;  // HOST_IRQ_STATUS bits
   localparam IRQ_CONFIG = 1;
+  localparam STATUS_BUSY_LSB = 8;  // TEN_STATUS egress busy field
   localparam HOST_SRC = 2;  // host log sources
   localparam LOG_ENTRY_W = LOG_INFO_W - 1 + LOG_TAG_W + LOG_SRC_W + LOG_CODE_W;
   localparam LOG_DEPTH = 16;
@@ -85,6 +87,7 @@ module mtr_csr_host #(
   localparam [WORD_W-1:0] H_LOCK = 'h007;
   localparam [WORD_W-1:0] H_ERRLOG = 'h008;
   localparam [WORD_W-1:0] H_ERRCNT = 'h009;
+  localparam [WORD_W-1:0] H_STATUS = 'h00B;
   localparam [WORD_W-1:0] H_TBLOCK = 'h010;  // first word of tenant 0's host block
   localparam [BLOCK_W-1:0] TBLOCK_FIRST = H_TBLOCK[WORD_W-1:BLOCK_SHIFT];
 
@@ -134,6 +137,7 @@ module mtr_csr_host #(
   output wire [TEN*RATE_W-1:0] csr_host_rate;
   output wire [SYM_CYC_W-1:0] csr_host_sym_cycles;
   input wire [TEN-1:0] sch_csr_live;  // admitted jobs not completed
+  input wire [TEN-1:0] io_csr_egr_busy;  // the egress holds something of the tenant
 
   // HOST REGISTERS
   reg [SYM_CYC_W-1:0] host_sym_cycles;
@@ -155,6 +159,27 @@ module mtr_csr_host #(
   reg [TEN-1:0] host_rst_pulse;
   reg host_cfg_event;
   reg [LOG_TAG_W-1:0] host_cfg_tag;  // refused tenant block, enable mask, or all ones for SYM_CYCLES
+
+  // COUNTED TENANTS
+  // The egress state enters through a register, so it reaches the lock, the checks and the read
+  // data from a flop and adds no path between ports of this block. TEN_STATUS is a registered copy
+  // for the same reason, because live reaches the counted set at once.
+  reg [TEN-1:0] host_egr_busy;
+  wire [TEN-1:0] host_counted = csr_ten_en | sch_csr_live | host_egr_busy;
+  reg [TEN-1:0] host_status_counted;
+  reg [TEN-1:0] host_status_busy;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_egr_busy       <= {TEN{1'b0}};
+      host_status_counted <= {TEN{1'b0}};
+      host_status_busy    <= {TEN{1'b0}};
+    end else begin
+      host_egr_busy       <= io_csr_egr_busy;
+      host_status_counted <= host_counted;
+      host_status_busy    <= host_egr_busy;
+    end
+  end
 
   // HOST LOG
   wire [DATA_W-1:0] host_log_head;
@@ -197,7 +222,7 @@ module mtr_csr_host #(
     host_locked = 1'b0;
     for (t = 0; t < TEN; t = t + 1) begin
       if ((host_word[WORD_W-1:BLOCK_SHIFT] == (TBLOCK_FIRST + t[BLOCK_W-1:0])) &&
-          (host_word[BLOCK_SHIFT-1:0] <= T_RATE) && (csr_ten_en[t] || sch_csr_live[t])) begin
+          (host_word[BLOCK_SHIFT-1:0] <= T_RATE) && host_counted[t]) begin
         host_locked = 1'b1;
       end
     end
@@ -242,6 +267,7 @@ module mtr_csr_host #(
       .check_en       (host_sym_word ? csr_ten_en : host_wdata[TEN-1:0]),
       .check_sym      (host_sym_word ? host_wdata[SYM_CYC_W-1:0] : host_sym_cycles),
       .check_live     (sch_csr_live),
+      .check_busy     (host_egr_busy),
       .host_rsv       (host_rsv),
       .host_rate      (host_rate),
       .host_cmem_base (host_cmem_base),
@@ -273,6 +299,10 @@ module mtr_csr_host #(
       H_LOCK: host_rdata = host_lockstep;
       H_ERRLOG: host_rdata = host_log_head;
       H_ERRCNT: host_rdata = {host_log_lost, {(DATA_W - 1 - LOG_COUNT_W) {1'b0}}, host_log_count};
+      H_STATUS: begin
+        host_rdata[TEN-1:0] = host_status_counted;
+        host_rdata[STATUS_BUSY_LSB+:TEN] = host_status_busy;
+      end
       default: begin
         for (t = 0; t < TEN; t = t + 1) begin
           if (host_word[WORD_W-1:BLOCK_SHIFT] == (TBLOCK_FIRST + t[BLOCK_W-1:0])) begin

@@ -43,6 +43,7 @@ module mtr_io #(
     csr_ten_rst,
     csr_ten_in_rst,
     sch_csr_live,
+    io_csr_egr_busy,
     io_csr_ev_valid,
     io_csr_ev_tenant,
     io_csr_ev_src,
@@ -181,6 +182,7 @@ module mtr_io #(
   input wire [TEN-1:0] csr_ten_rst;
   input wire [TEN-1:0] csr_ten_in_rst;
   input wire [TEN-1:0] sch_csr_live;  // admitted jobs not completed
+  output wire [TEN-1:0] io_csr_egr_busy;  // registered, the egress holds something of the tenant
 
   // EVENTS AND COUNTERS
   output reg io_csr_ev_valid;
@@ -498,6 +500,7 @@ module mtr_io #(
       .csr_ten_en          (csr_ten_en),
       .sch_csr_live        (sch_csr_live),
       .ten_idle            (ten_idle),
+      .io_csr_egr_busy     (io_csr_egr_busy),
       .csr_host_egr_base   (csr_host_egr_base),
       .csr_host_egr_size   (csr_host_egr_size),
       .csr_host_rate       (csr_host_rate),

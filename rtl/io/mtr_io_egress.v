@@ -34,7 +34,8 @@ module mtr_io_egress #(
     llr_m_tready,
     llr_m_tlast,
     llr_m_tdest,
-    llr_m_tuser
+    llr_m_tuser,
+    busy
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -94,6 +95,9 @@ module mtr_io_egress #(
   output wire llr_m_tlast;
   output wire [TID_W-1:0] llr_m_tdest;
   output wire [LLR_TUSER_W-1:0] llr_m_tuser;
+
+  // EGRESS STATE PER TENANT
+  output reg [TEN-1:0] busy;  // beats not yet transferred, a packet begun on llr_m, a RESET beat owed
 
   integer t;
   integer q;
@@ -347,6 +351,22 @@ module mtr_io_egress #(
     end
   end
 
+  // BUSY
+  // A presented beat that transfers in this cycle no longer counts, so that the registered copy
+  // falls in the cycle after the last beat of the tenant has left.
+  always @(*) begin
+    for (t = 0; t < TEN; t = t + 1) begin
+      busy[t] = (used[t] != {CW{1'b0}}) || (s1_valid && (s1_ten == t[TEN_W-1:0])) ||
+          (out_valid && !llr_m_tready && (out_ten == t[TEN_W-1:0])) || reset_close[t] ||
+          mid_packet[t];
+      for (q = 0; q < QUEUE_DEPTH; q = q + 1) begin
+        if (queue_valid[q] && !queue_kill[q] && (queue_ten[q] == t[TEN_W-1:0])) begin
+          busy[t] = 1'b1;
+        end
+      end
+    end
+  end
+
   // ACCOUNTING
   reg [TEN-1:0] take;
   reg [TEN-1:0] take_ram;
@@ -453,9 +473,10 @@ module mtr_io_egress #(
   end
 
   // PARKING
-  // The beats of a tenant that is no longer counted still leave on llr_m. Its read pointer and the
-  // packer's write pointer return to the partition base only once the last one has been chosen.
-  // After a soft reset the packer writes on behind the kept packets.
+  // A tenant that is neither enabled nor live can still have beats waiting, and the host page
+  // counts it until they have left. Its read pointer and the packer's write pointer return to the
+  // partition base once the last one has been chosen. After a soft reset the packer writes on
+  // behind the kept packets.
   generate
     for (g = 0; g < TEN; g = g + 1) begin : g_park
       assign egr_park[g] = ten_idle[g] && (used[g] == {CW{1'b0}});

@@ -11,6 +11,7 @@ module mtr_io_out #(
     csr_ten_en,
     sch_csr_live,
     ten_idle,
+    io_csr_egr_busy,
     csr_host_egr_base,
     csr_host_egr_size,
     csr_host_rate,
@@ -53,6 +54,7 @@ module mtr_io_out #(
   input wire [TEN-1:0] csr_ten_en;
   input wire [TEN-1:0] sch_csr_live;  // admitted jobs not completed
   output reg [TEN-1:0] ten_idle;  // neither enabled nor live
+  output reg [TEN-1:0] io_csr_egr_busy;  // the egress holds something of the tenant
 
   // CONFIGURATION
   input wire [TEN*EGR_CW-1:0] csr_host_egr_base;
@@ -103,6 +105,8 @@ module mtr_io_out #(
 
   // A parked tenant holds its write pointer at the partition base like a reset one.
   wire [TEN-1:0] egr_park;
+  wire [TEN-1:0] pack_busy;
+  wire [TEN-1:0] egress_busy;
   wire [TEN*EGR_CW-1:0] egr_hold_ptr;
   wire [TEN-1:0] pack_hold = ten_rst | egr_park;
 
@@ -157,7 +161,8 @@ module mtr_io_out #(
       .commit_tail_ten     (commit_tail_ten),
       .closed_hot          (closed_hot),
       .closed_ten          (closed_ten),
-      .closed_addr         (closed_addr)
+      .closed_addr         (closed_addr),
+      .busy                (pack_busy)
   );
 
   // EGRESS AND LLR_M
@@ -195,7 +200,19 @@ module mtr_io_out #(
       .llr_m_tready   (llr_m_tready),
       .llr_m_tlast    (llr_m_tlast),
       .llr_m_tdest    (llr_m_tdest),
-      .llr_m_tuser    (llr_m_tuser)
+      .llr_m_tuser    (llr_m_tuser),
+      .busy           (egress_busy)
   );
+
+  // EGRESS BUSY
+  // Registered so that the host page reads no path from the egress state. The host page counts a
+  // tenant while this is high, so a tenant that is not counted has no beat left and is parked.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      io_csr_egr_busy <= {TEN{1'b0}};
+    end else begin
+      io_csr_egr_busy <= pack_busy | egress_busy;
+    end
+  end
 
 endmodule

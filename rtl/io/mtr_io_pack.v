@@ -36,7 +36,8 @@ module mtr_io_pack #(
     commit_tail_ten,
     closed_hot,
     closed_ten,
-    closed_addr
+    closed_addr,
+    busy
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -103,6 +104,9 @@ module mtr_io_pack #(
   output wire [TEN-1:0] closed_hot;  // before the reset gate
   output wire [TEN_W-1:0] closed_ten;
   output wire [CW-1:0] closed_addr;  // last beat of the packet
+
+  // PACKER STATE PER TENANT
+  output reg [TEN-1:0] busy;  // an open or opening packet, a beat being assigned, a last beat
 
   integer t;
 
@@ -605,5 +609,15 @@ module mtr_io_pack #(
   assign closed_hot  = report_hot_p3;
   assign closed_ten  = report_ten_p3;
   assign closed_addr = report_addr_p3;
+
+  // BUSY
+  // A beat address enters the egress count one cycle after its vector or term, so the alloc
+  // pulse covers the cycle between the close and the count.
+  always @(*) begin
+    for (t = 0; t < TEN; t = t + 1) begin
+      busy[t] = open_p1[t] || (open_count[t] != 2'd0) || (alloc[2*t+:2] != 2'd0) || closing[t] ||
+          tail_valid[t];
+    end
+  end
 
 endmodule

@@ -201,6 +201,7 @@ struct TenantHost {
 struct HostModel {
   uint32_t en = 0;
   uint32_t live = 0;
+  uint32_t busy = 0;  // egress not yet empty
   uint32_t sym = MTR_SYM_CYCLES_RESET;
   TenantHost reg[TEN] = {};
 
@@ -221,14 +222,14 @@ struct HostModel {
   }
   // Smallest AING_SIZE and LING_SIZE that the ring check takes for tenant t with the mask enabled.
   uint32_t ring_min(int t, uint32_t mask) const {
-    const int64_t need = (int64_t)reg[t].rate * window(t, mask | live);
+    const int64_t need = (int64_t)reg[t].rate * window(t, mask | live | busy);
     return (uint32_t)(RING_FIX + (need + 255) / 256);
   }
   static bool overlap(int64_t base_a, int64_t size_a, int64_t base_b, int64_t size_b) {
     return std::max(base_a, base_b) < std::min(base_a + size_a, base_b + size_b);
   }
   bool accepts(uint32_t mask, uint32_t sym_value) const {
-    const uint32_t counted = mask | live;
+    const uint32_t counted = mask | live | busy;
     int64_t rsv_sum = 0, sq = 0;
     for (int u = 0; u < TEN; u++) {
       if ((counted >> u) & 1) {
@@ -271,6 +272,15 @@ static void set_live(uint32_t live) {
   tick();
 }
 
+// The host page registers the egress state, so it takes effect one cycle after the port.
+static void set_busy(uint32_t busy) {
+  model.busy = busy;
+  dut->io_csr_egr_busy = busy;
+  tick();
+}
+
+static uint32_t status_word(uint32_t counted, uint32_t busy) { return counted | (busy << 8); }
+
 // A host write goes to the DUT and the model, and pslverr must match the model's verdict. A refusal
 // must raise HOST_IRQ_STATUS bit 1 and log one EL_CONFIG entry with the tag of its kind.
 static bool host_wr(uint32_t addr, uint32_t value, const std::string& what) {
@@ -294,7 +304,7 @@ static bool host_wr(uint32_t addr, uint32_t value, const std::string& what) {
   } else if (addr >= MTR_HOST_TENANT(0) && addr < MTR_HOST_TENANT(TEN) && ((addr - MTR_HOST_TENANT(0)) % 0x40) <= 0x28) {
     const int t = (int)((addr - MTR_HOST_TENANT(0)) / 0x40);
     tag = (uint32_t)t;
-    if (((model.en | model.live) >> t) & 1) {
+    if (((model.en | model.live | model.busy) >> t) & 1) {
       expect_err = true;
     } else {
       TenantHost& r = model.reg[t];
@@ -343,6 +353,7 @@ static void check_host_regs(const std::string& what) {
   }
   check(same, what + ": host registers as the model holds them");
   check(dut->csr_ten_en == model.en && dut->csr_host_sym_cycles == model.sym, what + ": enable and symbol buses");
+  check(rd(MTR_TEN_STATUS) == status_word(model.en | model.live | model.busy, model.busy), what + ": TEN_STATUS");
 }
 
 static void setup_tenant(int t, uint32_t cbase, uint32_t climit, uint32_t abase, uint32_t asize,
@@ -368,6 +379,7 @@ static void quarter_tenant(int t, uint32_t ring, uint32_t rsv, uint32_t rate) {
 
 static void host_clear() {
   set_live(0);
+  set_busy(0);
   host_wr(MTR_TEN_EN, 0, "disable all");
   host_wr(MTR_SYM_CYCLES, MTR_SYM_CYCLES_RESET, "symbol length");
 }
@@ -524,6 +536,60 @@ static void check_enable_breaks_earlier() {
   check(!host_wr(MTR_TEN_EN, 0x3, "both with rings for two"), "both enabled with rings for two");
 }
 
+// A tenant whose egress still holds beats stays counted after it is disabled and no longer live.
+// TEN_STATUS shows the counted and busy bits as they stood in the setup cycle of the read.
+static void check_egress_busy() {
+  host_clear();
+  const uint32_t q = CMEM_DEPTH / TEN;
+  check(rd(MTR_TEN_STATUS) == 0, "TEN_STATUS with no tenant counted");
+  setup_tenant(0, 0, q, 0, 512, 0, 512, 0, 300, 3000);
+  host_wr(MTR_RATE(0), 0, "tenant 0 rate");
+  host_wr(MTR_RATE(1), 0, "tenant 1 rate");
+  check(!host_wr(MTR_TEN_EN, 0x1, "tenant 0 on egress 0 to 299"), "tenant 0 enabled");
+  check(rd(MTR_TEN_STATUS) == status_word(0x1, 0), "TEN_STATUS of an enabled tenant");
+
+  // kept packets after a soft reset, then the disable
+  set_busy(0x1);
+  check(rd(MTR_TEN_STATUS) == status_word(0x1, 0x1), "TEN_STATUS of an enabled tenant with egress busy");
+  check(!host_wr(MTR_TEN_EN, 0x0, "disable tenant 0 with beats waiting"), "disable with beats waiting accepted");
+  check(last_waits == 1, "the disable takes one wait state");
+  check(rd(MTR_TEN_STATUS) == status_word(0x1, 0x1), "TEN_STATUS of a disabled tenant with egress busy");
+  check(host_wr(MTR_EGR_BASE(0), 1024, "EGR_BASE of a tenant with egress busy"), "EGR_BASE locked while busy");
+  check(host_wr(MTR_RSV(0), 100, "RSV of a tenant with egress busy"), "RSV locked while busy");
+  check(rd(MTR_EGR_BASE(0)) == 0 && rd(MTR_RSV(0)) == 3000, "refused writes leave the values");
+
+  // another tenant on the same egress entries
+  setup_tenant(1, q, 2 * q, 512, 512, 512, 512, 0, 300, 3000);
+  check(host_wr(MTR_TEN_EN, 0x2, "tenant 1 on the busy egress partition"), "overlap with a busy partition refused");
+  check(dut->csr_ten_en == 0, "no tenant enabled after the refusal");
+  check_host_regs("after the refusal beside a busy partition");
+  host_wr(MTR_SYM_CYCLES, 2999, "SYM_CYCLES below the RSV of a busy tenant");
+  check(rd(MTR_SYM_CYCLES) == MTR_SYM_CYCLES_RESET, "a busy tenant keeps its RSV in the sum");
+
+  // TEN_STATUS samples the port in the cycle before the setup cycle
+  dut->io_csr_egr_busy = 0;
+  check(rd(MTR_TEN_STATUS) == status_word(0x1, 0x1), "TEN_STATUS of the setup cycle, busy falls in it");
+  check(rd(MTR_TEN_STATUS) == 0, "TEN_STATUS once the egress is empty");
+  model.busy = 0;
+  check(!wr(MTR_TEN_STATUS, 0xFFFFFFFFu), "write of TEN_STATUS is ignored without pslverr");
+  check(rd(MTR_TEN_STATUS) == 0, "TEN_STATUS after a write");
+  check(!host_wr(MTR_TEN_EN, 0x2, "tenant 1 once the partition is empty"), "tenant 1 accepted once the egress is empty");
+  check(rd(MTR_TEN_STATUS) == status_word(0x2, 0), "TEN_STATUS of tenant 1");
+
+  // a live tenant is counted, its busy bit stays with its egress
+  set_live(0x2);
+  set_busy(0x2);
+  check(!host_wr(MTR_TEN_EN, 0x0, "disable tenant 1 with live jobs"), "disable of a live tenant accepted");
+  check(rd(MTR_TEN_STATUS) == status_word(0x2, 0x2), "TEN_STATUS of a live tenant with egress busy");
+  set_live(0);
+  check(rd(MTR_TEN_STATUS) == status_word(0x2, 0x2), "TEN_STATUS once live falls");
+  check(host_wr(MTR_EGR_SIZE(1), 200, "EGR_SIZE after live falls with egress busy"), "EGR_SIZE locked while busy");
+  set_busy(0);
+  check(rd(MTR_TEN_STATUS) == 0, "TEN_STATUS once both fall");
+  check(!host_wr(MTR_EGR_SIZE(1), 200, "EGR_SIZE once the egress is empty"), "EGR_SIZE unlocked once empty");
+  check_host_regs("after the egress busy case");
+}
+
 // A disabled tenant with live jobs keeps its quantum and RSV in the sums and its host block locked.
 static void check_live_tenant() {
   host_clear();
@@ -662,8 +728,10 @@ static void check_random_host(uint32_t seed) {
       host_wr(MTR_TEN_EN, rng() & 0xFu, "random enable");
     } else if (op < 88) {
       host_wr(MTR_SYM_CYCLES, (uint32_t)pick(4000, 16000), "random symbol length");
-    } else {
+    } else if (op < 94) {
       set_live((model.live & rng()) | (model.en & rng() & 0xFu));
+    } else {
+      set_busy((model.busy & rng()) | ((model.en | model.live) & rng() & 0xFu));
     }
     if (step % 100 == 99) check_host_regs("random host steps");
   }
@@ -695,6 +763,7 @@ int main(int argc, char** argv) {
   dut->dlo_csr_report_jid = 0;
   dut->dlo_csr_gain_take = 0;
   dut->sch_csr_live = 0;
+  dut->io_csr_egr_busy = 0;
   clear_events();
   for (int i = 0; i < 5; i++) {
     tick();
@@ -1044,6 +1113,7 @@ int main(int argc, char** argv) {
   check_short_quantum();
   check_enable_breaks_earlier();
   check_live_tenant();
+  check_egress_busy();
   check_sym_write();
   const WorkedMix mixes[] = {
       {"two 100 MHz MMSE", 2, {5700, 5700, 0, 0}, {100, 100, 0, 0}, {500, 500, 0, 0}, {612, 612, 0, 0}},

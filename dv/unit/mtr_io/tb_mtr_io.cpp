@@ -193,6 +193,23 @@ int main(int argc, char** argv) {
   bool log_transfers = false;
   uint64_t ready_cycles = 0;            // cycles with TREADY high, while logging
 
+  // EGRESS BUSY AGAINST THE SCOREBOARD
+  // A tenant with no open job and no expected beat left has nothing in the egress, so its registered
+  // busy bit must be low after the edge. One that had something in the cycle before and still has
+  // something other than an open of this cycle must show it.
+  std::vector<bool> pending_before(kTen, false);
+  uint64_t busy_checked_at = ~uint64_t(0);
+  auto check_busy = [&](const std::vector<bool>& pending_now, const std::vector<bool>& held_now, uint64_t at) {
+    const bool follows = busy_checked_at + 1 == at;
+    for (int t = 0; t < kTen; ++t) {
+      const bool busy = (dut->io_csr_egr_busy >> t) & 1;
+      if (!pending_now[t] && busy) fail("egress busy with nothing left, tenant", t, -1);
+      if (follows && pending_before[t] && held_now[t] && !busy) fail("egress not busy with beats left, tenant", t, -1);
+    }
+    pending_before = pending_now;
+    busy_checked_at = at;
+  };
+
   // One cycle of egress traffic. Returns after the clock edge.
   auto egress_cycle = [&](double ready_p, double credit_p, bool allow_new, int reset_ten) {
     idle();
@@ -310,7 +327,14 @@ int main(int argc, char** argv) {
       --outstanding[t];
       ++jobs_done[t];
     }
+    const uint64_t at = cycle;
+    std::vector<bool> pending(kTen), held_now(kTen);
+    for (int t = 0; t < kTen; ++t) {
+      pending[t] = !jobs[t].empty() || !expect[t].empty();
+      held_now[t] = !expect[t].empty() || (!jobs[t].empty() && jobs[t].front().open_cycle < at);
+    }
     tick();
+    check_busy(pending, held_now, at);
   };
 
   // PHASE 1: RANDOM TRAFFIC WITH BACKPRESSURE
@@ -1025,6 +1049,167 @@ int main(int argc, char** argv) {
     credit_prob.clear();
     dut->sch_io_rx_act = 0;
     std::printf("disable: %zu beats waiting when the tenant went idle\n", waiting);
+  }
+
+  // PHASE 7: EGRESS BUSY
+  // Tenant 3 holds a closed packet under TREADY low and no credits, is disabled and soft reset, and
+  // stays busy until the packet's last beat has transferred. Then a packet cut on llr_m by a soft
+  // reset keeps it busy, with an empty partition, until its RESET beat has transferred.
+  {
+    const int t = 3;
+    const uint32_t all = (1u << kTen) - 1;
+    auto busy = [&]() { return bool((dut->io_csr_egr_busy >> t) & 1); };
+    auto room = [&]() { return int((dut->io_sch_egr_room >> (kEgrCw * t)) & ((1u << kEgrCw) - 1)); };
+    auto quiet = [&]() {
+      idle();
+      dut->llr_m_tready = 0;
+    };
+    auto vector = [&](std::vector<int>& llrs, int jid, bool lastj) {
+      quiet();
+      const int n = kLay * 8;
+      for (int i = 0; i < n; ++i) {
+        const int x = pick(0, 63);
+        llrs.push_back(x);
+        for (int b = 0; b < 6; ++b) {
+          const int bit = 6 * i + b;
+          uint32_t& word = dut->dm_io_llr[bit / 32];
+          word = (word & ~(1u << (bit % 32))) | (uint32_t((x >> b) & 1) << (bit % 32));
+        }
+      }
+      dut->dm_io_valid = 1;
+      dut->dm_io_meta = t | (jid << 2) | (3 << 6) | (kLay << 8) | (int(lastj) << 15);
+    };
+    // Drives TREADY high with one credit per listed beat and checks each transferred beat of the
+    // tenant against the list. The bit must stay high up to the last beat's handshake.
+    auto drain = [&](std::deque<Expected>& want, int limit) {
+      const int credits = int(want.size());
+      for (int i = 0; i < limit && !want.empty(); ++i) {
+        quiet();
+        dut->llr_m_tready = 1;
+        dut->llr_credit = i < credits ? 1u << t : 0;
+        dut->eval();
+        const bool handshake = dut->llr_m_tvalid && dut->llr_m_tdest == t;
+        if (!busy()) fail("egress busy low before the last beat, cycle of the drain", i, -1);
+        if (handshake) {
+          const Expected& e = want.front();
+          bool ok = e.last == bool(dut->llr_m_tlast) && e.user == int(dut->llr_m_tuser);
+          for (int w = 0; w < kBeatWords && ok; ++w) ok = e.data[w] == dut->llr_m_tdata[w];
+          if (!ok) fail("busy case, beat mismatch", int(want.size()), -1);
+          want.pop_front();
+        }
+        tick();
+      }
+      if (!want.empty()) fail("busy case, beats not delivered", long(want.size()), 0);
+    };
+    for (int k = 0; k < kTen; ++k) {
+      if (!expect[k].empty() || !jobs[k].empty()) fail("beats left before the busy case", k, -1);
+    }
+    // a full reset clears the credits left from the phases before
+    idle();
+    dut->rst_n = 0;
+    for (int i = 0; i < 3; ++i) tick();
+    dut->rst_n = 1;
+    held = false;
+    dut->csr_ten_en = all;
+    dut->sch_csr_live = 0;
+    quiet();
+    tick();
+    if (busy()) fail("busy case, tenant busy before its open", 1, 0);
+
+    // the open sets the bit in the second cycle, and the kept beats hold it
+    quiet();
+    dut->sch_io_open = 1u << t;
+    dut->sch_io_open_jid = 1u << (4 * t);
+    tick();
+    if (busy()) fail("busy case, bit after the open cycle", 1, 0);
+    quiet();
+    tick();
+    if (!busy()) fail("busy case, bit in the second cycle after the open", 0, 1);
+    std::vector<int> llrs;
+    vector(llrs, 1, false);
+    tick();
+    vector(llrs, 1, true);
+    tick();
+    int reports = 0;
+    for (int i = 0; i < 10; ++i) {
+      quiet();
+      dut->eval();
+      reports += dut->io_sch_closed_valid && dut->io_sch_closed_tenant == t;
+      tick();
+      if (!busy()) fail("busy case, bit while the packet closes", 0, 1);
+    }
+    if (reports != 1) fail("busy case, close report", reports, 1);
+    std::deque<Expected> packet = pack_packet(llrs, kStOk, false);
+    const int beats = int(packet.size());
+    if (room() != egr_part - beats) fail("busy case, room with the closed packet", room(), egr_part - beats);
+
+    // disabled and soft reset: the closed packet is kept and the bit holds
+    dut->csr_ten_en = all & ~(1u << t);
+    quiet();
+    tick();
+    quiet();
+    dut->csr_ten_rst = 1u << t;
+    dut->csr_ten_in_rst = 1u << t;
+    tick();
+    for (int i = 0; i < 40; ++i) {
+      quiet();
+      dut->csr_ten_in_rst = i < 15 ? 1u << t : 0;
+      tick();
+      if (!busy()) fail("busy case, bit across the soft reset, cycle", i, -1);
+    }
+    if (room() != egr_part - beats) fail("busy case, room after the reset", room(), egr_part - beats);
+
+    // the bit falls in the cycle after the last beat's handshake
+    drain(packet, 40);
+    if (busy()) fail("busy case, bit in the cycle after the last beat", 1, 0);
+    quiet();
+    tick();
+    if (busy()) fail("busy case, bit once empty", 1, 0);
+    if (room() != egr_part) fail("busy case, room once empty", room(), egr_part);
+
+    // a packet cut on llr_m by a soft reset owes a RESET beat, and the bit waits for it
+    dut->csr_ten_en = all;
+    quiet();
+    dut->sch_io_open = 1u << t;
+    dut->sch_io_open_jid = 2u << (4 * t);
+    tick();
+    quiet();
+    tick();
+    std::vector<int> cut;
+    for (int v = 0; v < 3; ++v) {
+      vector(cut, 2, false);
+      tick();
+    }
+    std::deque<Expected> first = pack_packet(cut, kStOk, false);
+    first.resize(1);
+    first.front().last = false;
+    first.front().user = 0;
+    drain(first, 40);
+    for (int i = 0; i < 5; ++i) {
+      quiet();
+      tick();
+      if (dut->llr_m_tvalid) fail("busy case, beat presented without credit", 1, 0);
+    }
+    dut->csr_ten_en = all & ~(1u << t);
+    quiet();
+    dut->csr_ten_rst = 1u << t;
+    dut->csr_ten_in_rst = 1u << t;
+    tick();
+    for (int i = 0; i < 40; ++i) {
+      quiet();
+      dut->csr_ten_in_rst = i < 15 ? 1u << t : 0;
+      tick();
+      if (!busy()) fail("busy case, bit with a RESET beat owed, cycle", i, -1);
+    }
+    if (room() != egr_part) fail("busy case, room with only a RESET beat owed", room(), egr_part);
+    std::deque<Expected> reset_beat;
+    reset_beat.push_back({Beat(kBeatWords, 0), true, kStReset});
+    drain(reset_beat, 40);
+    if (busy()) fail("busy case, bit in the cycle after the RESET beat", 1, 0);
+    dut->csr_ten_en = all;
+    quiet();
+    tick();
+    std::printf("busy: kept packet of %d beats and a RESET beat\n", beats);
   }
 
   std::printf("%" PRIu64 " cycles, %" PRIu64 " errors\n", cycle, errors);
