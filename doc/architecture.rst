@@ -363,10 +363,13 @@ APB side (``mtr_csr``)
     ``mtr_io``), high while the tenant's egress holds a beat not yet
     transferred on ``llr_m``, an open packet or a RESET beat owed.
     ``mtr_csr`` registers it again on entry.
-  * The host page counts a tenant while its ``TEN_EN`` bit,
-    ``sch_csr_live`` or its egress busy bit is high. A counted tenant is in
-    every host check and its host registers are locked, and ``TEN_STATUS``
-    shows both the counted and the busy bits.
+  * The host page counts a tenant while its ``TEN_EN`` bit or
+    ``sch_csr_live`` is high. A counted tenant is in every host check and
+    its host registers are locked. A tenant whose egress is busy keeps its
+    egress partition in the overlap rule and its ``EGR_BASE``, ``EGR_SIZE``
+    and ``RATE`` locked, also when it is no longer counted, and ``mtr_io``
+    keeps its egress share counter while the bit is high. ``TEN_STATUS``
+    shows the counted and the busy bits.
   * Events: ``<u>_csr_ev_valid``, ``_tenant``, ``_src`` (4), ``_code`` (4),
     ``_tag`` (8), ``_info`` (16) from ``sch``, ``io``, ``gr``, ``ldl`` and
     ``cm``. Counter pulses ``<u>_csr_cnt_<name>`` per tenant.

@@ -146,18 +146,24 @@ Host page
      - 0
      - [7:0] peak arrival rate r_T in 1/256 vectors per cycle
 
-A tenant is counted while its ``TEN_EN`` bit is set, while it is live (it
-has admitted jobs whose completion entries have not been written yet) and
-while its egress is busy (the egress still holds a beat of it that has not
-transferred on ``llr_m``, an open packet or a RESET beat owed, see the
-streams section, egress partitions). The per-tenant host registers (0x040 to
-0x068 + 0x40 t) of a counted tenant are locked. A write to one of them is
-refused with ``pslverr``, sets HOST_IRQ_STATUS bit 1 and logs an
-``EL_CONFIG`` entry with the tenant in the tag field, and the register keeps
-its value. A disabled tenant therefore stays locked, and stays in the sums
-and overlap rules of the host checks, until its last admitted job has ended
-and its last beat has left on ``llr_m``. This also holds for packets that a
-soft reset keeps.
+A tenant is counted while its ``TEN_EN`` bit is set and while it is live,
+that is, while it has admitted jobs whose completion entries have not been
+written yet. The per-tenant host registers (0x040 to 0x068 + 0x40 t) of a
+counted tenant are locked. A write to one of them is refused with
+``pslverr``, sets HOST_IRQ_STATUS bit 1 and logs an ``EL_CONFIG`` entry with
+the tenant in the tag field, and the register keeps its value. A disabled
+tenant therefore stays locked, and stays in the sums of the host checks,
+until its last admitted job has ended.
+
+A tenant's egress is busy while the egress still holds a beat of it that
+has not transferred on ``llr_m``, an open packet or a RESET beat owed (see
+the streams section, egress partitions). This includes packets that a soft
+reset keeps. While a tenant is counted or its egress is busy, its
+``EGR_BASE``, ``EGR_SIZE`` and ``RATE`` are locked in the same way, and its
+egress partition stays in the egress overlap rule of the host checks,
+because its last beats still leave through that partition with RATE as
+their weight. A tenant that is busy but not counted enters no other rule,
+and its other host registers are unlocked.
 
 The lock and the checks take ``TEN_EN`` and live as they are in the first
 cycle of the access phase. The egress state reaches the host page through
@@ -167,21 +173,24 @@ cycle n - 2, where a beat that transfers on ``llr_m`` in that cycle no longer
 counts. An access therefore sees the egress of t empty when its first access
 cycle comes two or more cycles after the handshake of t's last beat.
 ``TEN_STATUS`` is loaded in every cycle with the counted and busy bits of
-that cycle, so a read returns them as they were in its setup cycle. The
-host polls ``TEN_STATUS`` until a tenant is no longer counted before it
-gives that tenant's partitions to another tenant. A tenant becomes busy only
-while it is live, so the rise of the busy bit needs no timing of its own.
+that cycle, so a read returns them as they were in its setup cycle. Before
+the host gives a tenant's egress range to another tenant, it polls
+``TEN_STATUS`` until that tenant's busy bit is clear. Its other partitions
+can be given away as soon as it is no longer counted. A tenant becomes busy
+only while it is live, so the rise of the busy bit needs no timing of its
+own.
 
 Host checks
 ^^^^^^^^^^^
 
 We check the settings whenever a write changes a term of the rules. A
-per-tenant register can change only while its tenant is not counted, and
-such a tenant enters no rule, so the checks run on two writes: a write of
-``SYM_CYCLES`` and a write of ``TEN_EN`` that sets a bit. The written value
-is applied only when every rule below holds with it, for every tenant
-enabled after the write. Each tenant is taken as counted or not at the
-instant given above.
+per-tenant register can change only while its tenant is not counted. Such a
+tenant enters no rule, except with its egress partition while its egress is
+busy, and then ``EGR_BASE`` and ``EGR_SIZE`` are locked. So the checks run
+on two writes: a write of ``SYM_CYCLES`` and a write of ``TEN_EN`` that sets
+a bit. The written value is applied only when every rule below holds with
+it, for every tenant enabled after the write. The checks take each
+tenant's counted and busy bits at the instants given above.
 
 With n the number of counted tenants, Q_u = max(1, RSV_u >> ``QSHIFT``) the
 turn quantum of tenant u (the quantum of the batch arbiter, see the
@@ -193,7 +202,9 @@ rules are:
   (CMEM_BASE < CMEM_LIMIT <= CMEM_DEPTH, and base + size at most the depth
   for the antenna ring, the layer ring and the egress partition);
 * no partition of an enabled tenant shares an entry with the same partition
-  of another counted tenant (a partition of size zero shares none);
+  of another counted tenant, and no egress partition of an enabled tenant
+  shares an entry with that of another tenant whose egress is busy (a
+  partition of size zero shares none);
 * EGR_SIZE >= 2 for every enabled tenant;
 * share check, for every enabled tenant T:
   RATE_T x SQ x F_T <= 256 x Q_T, where F_T = 2 when

@@ -236,11 +236,13 @@ A disabled tenant keeps its egress partition while it is live, and its last
 packets leave on ``llr_m`` after its jobs have ended. A soft reset does not
 remove complete packets either. So that no other tenant is placed on beats
 that are still waiting, ``mtr_io`` reports per tenant whether its egress is
-busy (``io_csr_egr_busy``), and the host page counts a busy tenant like an
-enabled one (see the registers section, host page). A disabled tenant
-therefore stays counted until its last beat has left, and until then the
-host page refuses a partition of another tenant that overlaps its own and
-keeps its own ``EGR_BASE`` and ``EGR_SIZE`` locked.
+busy (``io_csr_egr_busy``). A tenant's egress partition stays in the egress
+overlap rule of the host page, and its ``EGR_BASE``, ``EGR_SIZE`` and
+``RATE`` stay locked, until its last beat has left (see the registers
+section, host page). Its RSV, quantum and other partitions leave the host
+checks as soon as it is neither enabled nor live. Beats leave only with
+credits, so when the consumer never returns them, only ``rst_n`` frees the
+range.
 
 ``io_csr_egr_busy`` bit T is registered. It is high in cycle n + 1 when in
 cycle n the egress holds any of the following of T:
@@ -258,8 +260,8 @@ cycle n the egress holds any of the following of T:
 The bit falls in the cycle after the handshake of T's last beat when
 nothing else of T is left. Once T is neither enabled nor live and every beat
 of T has been read out, T's pointers return to the partition base. A tenant
-that is not counted therefore always has an empty partition with its
-pointers at its base.
+that is neither counted nor busy therefore always has an empty partition
+with its pointers at its base.
 
 The room uses a copy of ``egr_size_T`` registered one cycle after
 ``csr_host_egr_size``, which keeps the host page off ``io_sch_egr_room``.
@@ -312,16 +314,20 @@ reset, and the output queue has space. The beat is chosen as follows:
 
 The chosen tenant's counter then drops by one. A round end costs no cycle,
 and a tenant without beats or credits leaves its share to the others, so the
-port is work-conserving. A counter is cleared by ``rst_n`` and while its
-tenant is neither enabled nor live, or in soft reset. The weights are
-registered one cycle after ``csr_host_rate``, and RATE can change only while
-its tenant is not counted, so a counter never exceeds its weight.
+port is work-conserving. A counter is cleared by ``rst_n``, while its
+tenant is in soft reset, and while its tenant is neither enabled nor live
+and its ``io_csr_egr_busy`` bit is low. A disabled tenant whose last beats
+still wait therefore competes at its weight until they have left. The
+weights are registered one cycle after ``csr_host_rate``, and RATE can
+change only while its tenant is neither counted nor busy, so a counter never
+exceeds its weight.
 
 The share follows from the round rule. A round cannot end while T competes
 with s_T > 0, so in a round during which T competes throughout, T gets
 exactly w_T beats and another tenant u at most w_u. Let SW be the sum of the
-weights of the tenants that are enabled or have an admitted job not yet
-complete. In any L consecutive choices made while T competes, at least
+weights of the tenants that are enabled, have an admitted job not yet
+complete or have their egress busy. In any L consecutive choices made while
+T competes, at least
 
    w_T (L - 2 (SW - w_T)) / SW
 
@@ -430,20 +436,21 @@ packets that are still in the partition, and T's next packets are written
 behind them.
 
 Kept beats leave on ``llr_m`` in order and unchanged, exactly as without the
-reset. They, and a RESET beat owed, keep T's egress busy, so T stays counted
-by the host page until they have left, also when T is disabled. Those
-already read out (at most five, in the output queue) can be presented while
-the reset lasts, and the others are read out after it, with the egress share
-and credits as usual. A beat of T already presented on
-``llr_m`` stays there until it transfers.
+reset. They, and a RESET beat owed, keep T's egress busy, so T's egress
+partition stays reserved on the host page until they have left, also when T
+is disabled. Those already read out (at most five, in the output queue) can
+be presented while the reset lasts, and the others are read out after it,
+with the egress share and credits as usual. A beat of T already presented
+on ``llr_m`` stays there until it transfers.
 
 When the last beat of T presented on ``llr_m`` up to cycle r was not a TLAST
 beat and its packet is not complete, the packet is cut. T's next beat after
 the reset is then one all-zero beat with TLAST and ST_RESET, sent like any
-beat (it needs a credit), and it goes ahead of T's later packets, also when a
-further soft reset comes before it is sent. When the packet is complete, its
-remaining beats are kept and no RESET beat is sent. Packets that are not
-complete and had not begun on ``llr_m`` are discarded whole.
+beat (it needs a credit), and it goes ahead of T's later packets. T owes at
+most one RESET beat. A further soft reset before it is sent keeps it and
+adds none. When the packet is complete, its remaining beats are kept and no
+RESET beat is sent. Packets that are not complete and had not begun on
+``llr_m`` are discarded whole.
 
 DL antenna output
 ~~~~~~~~~~~~~~~~~

@@ -53,6 +53,8 @@ module mtr_csr_chk #(
   localparam logic [9:0] H_SYM = 10'h004;
   localparam logic [9:0] H_STATUS = 10'h00B;
   localparam logic [9:0] H_BLOCK0 = 10'h010;  // first word of tenant 0's host block
+  localparam logic [3:0] T_EGR_BASE = 4'h6;
+  localparam logic [3:0] T_EGR_SIZE = 4'h7;
   localparam logic [3:0] T_LAST = 4'hA;  // RATE, the last word of a host block
 
   // APB RESPONSE
@@ -91,10 +93,10 @@ module mtr_csr_chk #(
 
   // HOST PAGE RULES
   // Integer form of the checks: partitions, EGR_SIZE, the RSV sum, the turn share and the ring
-  // window, over the tenants enabled by en and counted by en | live, where live also holds the
-  // tenants whose egress is busy.
+  // window, over the tenants enabled by en and counted by en | live. A tenant whose egress is busy
+  // enters the egress overlap alone.
   function automatic bit host_rules(input logic [TEN-1:0] en, input int sym,
-                                    input logic [TEN-1:0] live);
+                                    input logic [TEN-1:0] live, input logic [TEN-1:0] busy);
     int n;
     int sq;
     int rsv_sum;
@@ -152,6 +154,8 @@ module mtr_csr_chk #(
                     int'(csr_host_ling_size[u*12+:12])
                 ))
               ok = 0;
+          end
+          if (u != t && (counted[u] || busy[u])) begin
             if (shared(
                     int'(csr_host_egr_base[t*13+:13]),
                     int'(csr_host_egr_size[t*13+:13]),
@@ -178,7 +182,7 @@ module mtr_csr_chk #(
   logic [  TEN-1:0] counted_now;
   logic [2*TEN-1:0] status_now;  // {busy, counted} as TEN_STATUS loads them
   logic [2*TEN-1:0] status_held;
-  assign counted_now = csr_ten_en | sch_csr_live | busy_seen;
+  assign counted_now = csr_ten_en | sch_csr_live;
   assign status_now  = {busy_seen, counted_now};
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -242,7 +246,7 @@ module mtr_csr_chk #(
       end
       if (chk_start && !chk_pending) begin
         chk_pending <= 1'b1;
-        chk_expect  <= host_rules(chk_en, chk_sym, sch_csr_live | busy_seen);
+        chk_expect  <= host_rules(chk_en, chk_sym, sch_csr_live, busy_seen);
         chk_is_sym  <= (csr_word_q == H_SYM);
         chk_en_q    <= chk_en;
         chk_sym_q   <= 16'(chk_sym);
@@ -267,30 +271,40 @@ module mtr_csr_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (pready && pslverr) |-> (config_now == config_before));
 
   // The configuration in force always meets the rules, because a counted tenant's registers are
-  // locked and a tenant leaves the counted set only after its jobs have ended and its egress is
-  // empty.
+  // locked, a tenant leaves the counted set only after its jobs have ended, and a busy tenant's
+  // egress partition stays locked until it is empty.
   a_rules_hold :
   assert property (@(posedge clk) disable iff (!rst_n) host_rules(
-      csr_ten_en, int'(csr_host_sym_cycles), sch_csr_live | busy_seen
+      csr_ten_en, int'(csr_host_sym_cycles), sch_csr_live, busy_seen
   ));
 
   // HOST BLOCK LOCK
-  // A write of a host block word of a tenant whose egress is busy is refused, whatever its
-  // enable and live bits.
+  // Every host block word of a counted tenant is locked. EGR_BASE, EGR_SIZE and RATE of a tenant
+  // whose egress is busy are locked as well, whatever its enable and live bits, and no other word
+  // is locked.
   logic block_write;
+  logic block_egress;
   logic [TEN_W-1:0] block_tenant;
+  logic block_held;
   assign block_write = (csr_state == ST_FINISH) && csr_wr_q && (csr_page_q == 4'd0) &&
       (csr_word_q >= H_BLOCK0) && (csr_word_q < H_BLOCK0 + 10'(16 * TEN)) &&
       (csr_word_q[3:0] <= T_LAST);
+  assign block_egress = (csr_word_q[3:0] == T_EGR_BASE) || (csr_word_q[3:0] == T_EGR_SIZE) ||
+      (csr_word_q[3:0] == T_LAST);
   assign block_tenant = TEN_W'((csr_word_q - H_BLOCK0) >> 4);
+  assign block_held = counted_now[block_tenant] || (busy_seen[block_tenant] && block_egress);
+
+  a_counted_locks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      block_write && counted_now[block_tenant] |-> host_locked ##1 (pready && pslverr));
 
   a_busy_locks :
   assert property (@(posedge clk) disable iff (!rst_n)
-      block_write && busy_seen[block_tenant] |-> host_locked ##1 (pready && pslverr));
+      block_write && busy_seen[block_tenant] && block_egress |-> host_locked ##1 (pready && pslverr));
 
-  a_lock_only_counted :
+  a_lock_only_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      block_write && !counted_now[block_tenant] |-> !host_locked ##1 (pready && !pslverr));
+      block_write && !block_held |-> !host_locked ##1 (pready && !pslverr));
 
   // TEN_STATUS
   // A read returns the counted and busy bits of its setup cycle.

@@ -367,7 +367,7 @@ bind mtr_io mtr_io_chk #(
     .tail_any(u_out.u_pack.tail_any),
     .tail_bank(u_out.u_pack.tail_addr[u_out.u_pack.tail_pick][0]),
     .csr_host_rate(csr_host_rate),
-    .share_clear(ten_rst | ten_idle),
+    .share_clear(ten_rst | (ten_idle & ~io_csr_egr_busy)),
     .eligible(u_out.u_egress.eligible),
     .pick_any(u_out.u_egress.pick_any),
     .pick(u_out.u_egress.pick),

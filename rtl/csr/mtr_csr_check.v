@@ -69,7 +69,7 @@ module mtr_csr_check #(
   input wire [TEN-1:0] check_en;  // enable mask after the write
   input wire [SYM_CYC_W-1:0] check_sym;  // SYM_CYCLES after the write
   input wire [TEN-1:0] check_live;
-  input wire [TEN-1:0] check_busy;  // egress not yet empty
+  input wire [TEN-1:0] check_busy;  // egress not yet empty, in the egress overlap only
 
   input wire [TEN*RSV_W-1:0] host_rsv;
   input wire [TEN*RATE_W-1:0] host_rate;
@@ -91,7 +91,7 @@ module mtr_csr_check #(
   genvar h;
 
   // STAGE 1: COUNTED TENANTS, QUANTA, PARTITION ENDS
-  wire [TEN-1:0] counted = check_en | check_live | check_busy;
+  wire [TEN-1:0] counted = check_en | check_live;
   reg [COUNT_W-1:0] count;
   always @(*) begin
     count = {COUNT_W{1'b0}};
@@ -103,6 +103,7 @@ module mtr_csr_check #(
   reg valid_s1;
   reg [TEN-1:0] en_s1;
   reg [TEN-1:0] counted_s1;
+  reg [TEN-1:0] egr_held_s1;  // counted or egress busy
   reg [SYM_CYC_W-1:0] sym_s1;
   reg [COUNT_W-1:0] count_s1;
   reg [TEN*TURN_Q_W-1:0] quantum_s1;  // zero for a tenant not counted
@@ -121,6 +122,7 @@ module mtr_csr_check #(
       valid_s1       <= 1'b0;
       en_s1          <= {TEN{1'b0}};
       counted_s1     <= {TEN{1'b0}};
+      egr_held_s1    <= {TEN{1'b0}};
       sym_s1         <= {SYM_CYC_W{1'b0}};
       count_s1       <= {COUNT_W{1'b0}};
       quantum_s1     <= {TEN * TURN_Q_W{1'b0}};
@@ -134,11 +136,12 @@ module mtr_csr_check #(
       aing_excess_s1 <= {TEN * SIZE_W{1'b0}};
       ling_excess_s1 <= {TEN * SIZE_W{1'b0}};
     end else begin
-      valid_s1   <= check_start;
-      en_s1      <= check_en;
-      counted_s1 <= counted;
-      sym_s1     <= check_sym;
-      count_s1   <= count;
+      valid_s1    <= check_start;
+      en_s1       <= check_en;
+      counted_s1  <= counted;
+      egr_held_s1 <= counted | check_busy;
+      sym_s1      <= check_sym;
+      count_s1    <= count;
       for (t = 0; t < TEN; t = t + 1) begin
         quantum_s1[t*TURN_Q_W+:TURN_Q_W] <= counted[t] ?
             (host_rsv[t*RSV_W+QSHIFT+:TURN_Q_W] |
@@ -198,7 +201,8 @@ module mtr_csr_check #(
   end
 
   // Partitions of T and u clash when both are non-empty and each starts before the other ends.
-  // CMEM partitions are compared as they stand, because a counted tenant has base < limit.
+  // CMEM partitions are compared as they stand, because a counted tenant has base < limit. A
+  // tenant that is only egress busy enters with its egress partition alone.
   wire [TEN*TEN-1:0] clash_pair;
   generate
     for (g = 0; g < TEN; g = g + 1) begin : g_clash_t
@@ -224,8 +228,8 @@ module mtr_csr_check #(
               (host_egr_size[h*EGB_W+:EGB_W] != {EGB_W{1'b0}}) &&
               ({1'b0, host_egr_base[g*EGB_W+:EGB_W]} < egr_end_s1[h*(EGB_W+1)+:EGB_W+1]) &&
               ({1'b0, host_egr_base[h*EGB_W+:EGB_W]} < egr_end_s1[g*(EGB_W+1)+:EGB_W+1]);
-          assign clash_pair[g*TEN+h] = counted_s1[h] &&
-              (cmem_clash || aing_clash || ling_clash || egr_clash);
+          assign clash_pair[g*TEN+h] = (counted_s1[h] && (cmem_clash || aing_clash || ling_clash)) ||
+              (egr_held_s1[h] && egr_clash);
         end
       end
     end

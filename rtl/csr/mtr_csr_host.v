@@ -113,7 +113,7 @@ module mtr_csr_host #(
   input wire [WORD_W-1:0] host_word;
   input wire [DATA_W-1:0] host_wdata;
   output reg [DATA_W-1:0] host_rdata;
-  output reg host_locked;  // the word is in the host block of a counted tenant
+  output reg host_locked;  // a locked word of a tenant host block
   output wire host_chk_need;  // the write waits for the check
   output wire host_chk_done;
   output wire host_chk_ok;
@@ -165,7 +165,7 @@ module mtr_csr_host #(
   // data from a flop and adds no path between ports of this block. TEN_STATUS is a registered copy
   // for the same reason, because live reaches the counted set at once.
   reg [TEN-1:0] host_egr_busy;
-  wire [TEN-1:0] host_counted = csr_ten_en | sch_csr_live | host_egr_busy;
+  wire [TEN-1:0] host_counted = csr_ten_en | sch_csr_live;
   reg [TEN-1:0] host_status_counted;
   reg [TEN-1:0] host_status_busy;
 
@@ -218,11 +218,17 @@ module mtr_csr_host #(
   assign irq_host = |(host_irq_status & host_irq_enable);
 
   // LOCKED HOST BLOCK
+  // The egress words of a busy tenant stay locked after it leaves the counted set, because its
+  // kept beats still leave through that partition at that weight.
+  wire host_egr_word = (host_word[BLOCK_SHIFT-1:0] == T_EGR_BASE) ||
+      (host_word[BLOCK_SHIFT-1:0] == T_EGR_SIZE) || (host_word[BLOCK_SHIFT-1:0] == T_RATE);
+
   always @(*) begin
     host_locked = 1'b0;
     for (t = 0; t < TEN; t = t + 1) begin
       if ((host_word[WORD_W-1:BLOCK_SHIFT] == (TBLOCK_FIRST + t[BLOCK_W-1:0])) &&
-          (host_word[BLOCK_SHIFT-1:0] <= T_RATE) && host_counted[t]) begin
+          (host_word[BLOCK_SHIFT-1:0] <= T_RATE) &&
+          (host_counted[t] || (host_egr_busy[t] && host_egr_word))) begin
         host_locked = 1'b1;
       end
     end

@@ -35,7 +35,8 @@ module mtr_io_egress #(
     llr_m_tlast,
     llr_m_tdest,
     llr_m_tuser,
-    busy
+    busy,
+    busy_q
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -98,6 +99,7 @@ module mtr_io_egress #(
 
   // EGRESS STATE PER TENANT
   output reg [TEN-1:0] busy;  // beats not yet transferred, a packet begun on llr_m, a RESET beat owed
+  input wire [TEN-1:0] busy_q;  // busy of the cycle before, packer included
 
   integer t;
   integer q;
@@ -412,8 +414,9 @@ module mtr_io_egress #(
         credit[t] <= (credit_sum[t] > {1'b0, CREDIT_MAX}) ? CREDIT_MAX[CREDIT_W-1:0] :
             credit_sum[t][CREDIT_W-1:0];
 
-        // a round end refills every counter, the chosen beat takes one
-        if (ten_rst[t] || ten_idle[t]) begin
+        // A round end refills every counter, the chosen beat takes one. An idle tenant keeps its
+        // counter while its last beats wait, so that they leave at its weight.
+        if (ten_rst[t] || (ten_idle[t] && !busy_q[t])) begin
           share[t] <= {RATE_W{1'b0}};
         end else if (round_end) begin
           share[t] <= weight[t] - {{(RATE_W - 1) {1'b0}}, take[t]};
@@ -474,9 +477,9 @@ module mtr_io_egress #(
 
   // PARKING
   // A tenant that is neither enabled nor live can still have beats waiting, and the host page
-  // counts it until they have left. Its read pointer and the packer's write pointer return to the
-  // partition base once the last one has been chosen. After a soft reset the packer writes on
-  // behind the kept packets.
+  // keeps its partition locked until they have left. Its read pointer and the packer's write
+  // pointer return to the partition base once the last one has been chosen. After a soft reset the
+  // packer writes on behind the kept packets.
   generate
     for (g = 0; g < TEN; g = g + 1) begin : g_park
       assign egr_park[g] = ten_idle[g] && (used[g] == {CW{1'b0}});

@@ -201,12 +201,14 @@ module mtr_io_out #(
       .llr_m_tlast    (llr_m_tlast),
       .llr_m_tdest    (llr_m_tdest),
       .llr_m_tuser    (llr_m_tuser),
-      .busy           (egress_busy)
+      .busy           (egress_busy),
+      .busy_q         (io_csr_egr_busy)
   );
 
   // EGRESS BUSY
-  // Registered so that the host page reads no path from the egress state. The host page counts a
-  // tenant while this is high, so a tenant that is not counted has no beat left and is parked.
+  // Registered so that the host page reads no path from the egress state. While it is high the
+  // host page keeps the tenant's egress partition and RATE locked and enables no other tenant
+  // on that partition.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       io_csr_egr_busy <= {TEN{1'b0}};

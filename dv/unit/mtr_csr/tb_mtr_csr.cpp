@@ -201,7 +201,7 @@ struct TenantHost {
 struct HostModel {
   uint32_t en = 0;
   uint32_t live = 0;
-  uint32_t busy = 0;  // egress not yet empty
+  uint32_t busy = 0;  // egress not yet empty, enters the egress overlap and its lock only
   uint32_t sym = MTR_SYM_CYCLES_RESET;
   TenantHost reg[TEN] = {};
 
@@ -222,14 +222,14 @@ struct HostModel {
   }
   // Smallest AING_SIZE and LING_SIZE that the ring check takes for tenant t with the mask enabled.
   uint32_t ring_min(int t, uint32_t mask) const {
-    const int64_t need = (int64_t)reg[t].rate * window(t, mask | live | busy);
+    const int64_t need = (int64_t)reg[t].rate * window(t, mask | live);
     return (uint32_t)(RING_FIX + (need + 255) / 256);
   }
   static bool overlap(int64_t base_a, int64_t size_a, int64_t base_b, int64_t size_b) {
     return std::max(base_a, base_b) < std::min(base_a + size_a, base_b + size_b);
   }
   bool accepts(uint32_t mask, uint32_t sym_value) const {
-    const uint32_t counted = mask | live | busy;
+    const uint32_t counted = mask | live;
     int64_t rsv_sum = 0, sq = 0;
     for (int u = 0; u < TEN; u++) {
       if ((counted >> u) & 1) {
@@ -245,14 +245,15 @@ struct HostModel {
       if (a.aing_base + a.aing_size > MTR_AING_DEPTH || a.ling_base + a.ling_size > MTR_LING_DEPTH) return false;
       if (a.egr_base + a.egr_size > (uint32_t)EGR_DEPTH || a.egr_size < 2) return false;
       for (int u = 0; u < TEN; u++) {
-        if (u == t || !((counted >> u) & 1)) continue;
+        if (u == t) continue;
         const TenantHost& b = reg[u];
-        if (overlap(a.cmem_base, (int64_t)a.cmem_limit - a.cmem_base, b.cmem_base, (int64_t)b.cmem_limit - b.cmem_base) ||
-            overlap(a.aing_base, a.aing_size, b.aing_base, b.aing_size) ||
-            overlap(a.ling_base, a.ling_size, b.ling_base, b.ling_size) ||
-            overlap(a.egr_base, a.egr_size, b.egr_base, b.egr_size)) {
+        if (((counted >> u) & 1) &&
+            (overlap(a.cmem_base, (int64_t)a.cmem_limit - a.cmem_base, b.cmem_base, (int64_t)b.cmem_limit - b.cmem_base) ||
+             overlap(a.aing_base, a.aing_size, b.aing_base, b.aing_size) ||
+             overlap(a.ling_base, a.ling_size, b.ling_base, b.ling_size))) {
           return false;
         }
+        if ((((counted | busy) >> u) & 1) && overlap(a.egr_base, a.egr_size, b.egr_base, b.egr_size)) return false;
       }
       if ((int64_t)a.rate * sq * mtr::share_factor(SIZES, (int)quantum(t)) > 256 * quantum(t)) return false;
       const int64_t need = (int64_t)a.rate * window(t, counted);
@@ -303,12 +304,14 @@ static bool host_wr(uint32_t addr, uint32_t value, const std::string& what) {
     if (!expect_err) model.sym = sym;
   } else if (addr >= MTR_HOST_TENANT(0) && addr < MTR_HOST_TENANT(TEN) && ((addr - MTR_HOST_TENANT(0)) % 0x40) <= 0x28) {
     const int t = (int)((addr - MTR_HOST_TENANT(0)) / 0x40);
+    const uint32_t word = (addr - MTR_HOST_TENANT(0)) % 0x40;
+    const bool egress_word = word == 0x18 || word == 0x1C || word == 0x28;  // EGR_BASE, EGR_SIZE, RATE
     tag = (uint32_t)t;
-    if (((model.en | model.live | model.busy) >> t) & 1) {
+    if ((((model.en | model.live) >> t) & 1) || (((model.busy >> t) & 1) && egress_word)) {
       expect_err = true;
     } else {
       TenantHost& r = model.reg[t];
-      switch ((addr - MTR_HOST_TENANT(0)) % 0x40) {
+      switch (word) {
         case 0x00: r.cmem_base = value & CMEM_FIELD; break;
         case 0x04: r.cmem_limit = value & CMEM_FIELD; break;
         case 0x08: r.aing_base = value & 0xFFFu; break;
@@ -353,7 +356,7 @@ static void check_host_regs(const std::string& what) {
   }
   check(same, what + ": host registers as the model holds them");
   check(dut->csr_ten_en == model.en && dut->csr_host_sym_cycles == model.sym, what + ": enable and symbol buses");
-  check(rd(MTR_TEN_STATUS) == status_word(model.en | model.live | model.busy, model.busy), what + ": TEN_STATUS");
+  check(rd(MTR_TEN_STATUS) == status_word(model.en | model.live, model.busy), what + ": TEN_STATUS");
 }
 
 static void setup_tenant(int t, uint32_t cbase, uint32_t climit, uint32_t abase, uint32_t asize,
@@ -536,54 +539,95 @@ static void check_enable_breaks_earlier() {
   check(!host_wr(MTR_TEN_EN, 0x3, "both with rings for two"), "both enabled with rings for two");
 }
 
-// A tenant whose egress still holds beats stays counted after it is disabled and no longer live.
-// TEN_STATUS shows the counted and busy bits as they stood in the setup cycle of the read.
+// A disabled tenant whose egress still holds beats leaves the counted set at once. Its egress
+// partition stays in the egress overlap and its EGR_BASE, EGR_SIZE and RATE stay locked until the
+// egress is empty, while its RSV leaves the sum and its other host registers unlock. TEN_STATUS
+// shows the counted and busy bits as they stood in the setup cycle of the read.
 static void check_egress_busy() {
   host_clear();
   const uint32_t q = CMEM_DEPTH / TEN;
   check(rd(MTR_TEN_STATUS) == 0, "TEN_STATUS with no tenant counted");
-  setup_tenant(0, 0, q, 0, 512, 0, 512, 0, 300, 3000);
+  setup_tenant(0, 0, q, 0, 512, 0, 512, 0, 300, 5700);
+  setup_tenant(1, q, 2 * q, 512, 512, 512, 512, 1024, 300, 5700);
   host_wr(MTR_RATE(0), 0, "tenant 0 rate");
   host_wr(MTR_RATE(1), 0, "tenant 1 rate");
-  check(!host_wr(MTR_TEN_EN, 0x1, "tenant 0 on egress 0 to 299"), "tenant 0 enabled");
-  check(rd(MTR_TEN_STATUS) == status_word(0x1, 0), "TEN_STATUS of an enabled tenant");
+  host_wr(MTR_RATE(2), 0, "tenant 2 rate");
+  check(!host_wr(MTR_TEN_EN, 0x3, "tenants 0 and 1 at RSV 5,700"), "tenants 0 and 1 enabled");
+  check(rd(MTR_TEN_STATUS) == status_word(0x3, 0), "TEN_STATUS of two enabled tenants");
 
-  // kept packets after a soft reset, then the disable
+  // kept packets of tenant 0 after a soft reset, then the disable
   set_busy(0x1);
-  check(rd(MTR_TEN_STATUS) == status_word(0x1, 0x1), "TEN_STATUS of an enabled tenant with egress busy");
-  check(!host_wr(MTR_TEN_EN, 0x0, "disable tenant 0 with beats waiting"), "disable with beats waiting accepted");
+  check(rd(MTR_TEN_STATUS) == status_word(0x3, 0x1), "TEN_STATUS of an enabled tenant with egress busy");
+  check(host_wr(MTR_CMEM_BASE(0), 16, "CMEM_BASE of an enabled busy tenant"), "CMEM_BASE locked while enabled");
+  check(!host_wr(MTR_TEN_EN, 0x2, "disable tenant 0 with beats waiting"), "disable with beats waiting accepted");
   check(last_waits == 1, "the disable takes one wait state");
-  check(rd(MTR_TEN_STATUS) == status_word(0x1, 0x1), "TEN_STATUS of a disabled tenant with egress busy");
-  check(host_wr(MTR_EGR_BASE(0), 1024, "EGR_BASE of a tenant with egress busy"), "EGR_BASE locked while busy");
-  check(host_wr(MTR_RSV(0), 100, "RSV of a tenant with egress busy"), "RSV locked while busy");
-  check(rd(MTR_EGR_BASE(0)) == 0 && rd(MTR_RSV(0)) == 3000, "refused writes leave the values");
+  check(rd(MTR_TEN_STATUS) == status_word(0x2, 0x1), "TEN_STATUS of a disabled tenant with egress busy");
 
-  // another tenant on the same egress entries
-  setup_tenant(1, q, 2 * q, 512, 512, 512, 512, 0, 300, 3000);
-  check(host_wr(MTR_TEN_EN, 0x2, "tenant 1 on the busy egress partition"), "overlap with a busy partition refused");
-  check(dut->csr_ten_en == 0, "no tenant enabled after the refusal");
+  // the egress words stay locked, the others unlock
+  check(host_wr(MTR_EGR_BASE(0), 2048, "EGR_BASE of a busy tenant"), "EGR_BASE locked while busy");
+  check(host_wr(MTR_EGR_SIZE(0), 200, "EGR_SIZE of a busy tenant"), "EGR_SIZE locked while busy");
+  check(host_wr(MTR_RATE(0), 50, "RATE of a busy tenant"), "RATE locked while busy");
+  check(rd(MTR_EGR_BASE(0)) == 0 && rd(MTR_EGR_SIZE(0)) == 300 && rd(MTR_RATE(0)) == 0,
+        "refused writes leave the egress words");
+  check(!host_wr(MTR_CMEM_BASE(0), 16, "CMEM_BASE of a busy tenant no longer counted"), "CMEM_BASE unlocked");
+  check(!host_wr(MTR_RSV(0), 5000, "RSV of a busy tenant no longer counted"), "RSV unlocked");
+  check(rd(MTR_CMEM_BASE(0)) == 16 && rd(MTR_RSV(0)) == 5000, "accepted writes of a busy tenant");
+  host_wr(MTR_RSV(0), 5700, "RSV of the busy tenant back to 5,700");
+
+  // the busy tenant's RSV is out of the sum
+  check(!host_wr(MTR_SYM_CYCLES, 5700, "SYM_CYCLES at the RSV of tenant 1 alone"), "SYM_CYCLES 5,700 accepted");
+  check(!host_wr(MTR_SYM_CYCLES, MTR_SYM_CYCLES_RESET, "SYM_CYCLES back"), "SYM_CYCLES 11,400 accepted");
+
+  // a new tenant beside tenant 1 on partitions of its own, then on the busy egress range
+  setup_tenant(2, 2 * q, 3 * q, 1024, 512, 1024, 512, 2048, 300, 5700);
+  check(!host_wr(MTR_TEN_EN, 0x6, "tenant 2 at RSV 5,700 beside tenant 1 and busy tenant 0"),
+        "a new tenant accepted with the busy tenant's RSV out of the sum");
+  check(rd(MTR_TEN_STATUS) == status_word(0x6, 0x1), "TEN_STATUS with tenants 1 and 2 enabled");
+  check(!host_wr(MTR_TEN_EN, 0x2, "disable tenant 2"), "tenant 2 disabled");
+  check(!host_wr(MTR_EGR_BASE(2), 200, "tenant 2 on the busy egress range"), "EGR_BASE of tenant 2 written");
+  check(host_wr(MTR_TEN_EN, 0x6, "tenant 2 on the busy egress partition"), "overlap with a busy egress partition refused");
+  check(dut->csr_ten_en == 0x2, "tenant 2 stays disabled after the refusal");
   check_host_regs("after the refusal beside a busy partition");
-  host_wr(MTR_SYM_CYCLES, 2999, "SYM_CYCLES below the RSV of a busy tenant");
-  check(rd(MTR_SYM_CYCLES) == MTR_SYM_CYCLES_RESET, "a busy tenant keeps its RSV in the sum");
+
+  // the other partitions of the busy tenant are free
+  host_wr(MTR_EGR_BASE(2), 2048, "tenant 2 egress back on its own range");
+  host_wr(MTR_CMEM_BASE(2), 0, "tenant 2 CMEM_BASE on the busy tenant's range");
+  host_wr(MTR_CMEM_LIMIT(2), q, "tenant 2 CMEM_LIMIT on the busy tenant's range");
+  host_wr(MTR_AING_BASE(2), 0, "tenant 2 AING_BASE on the busy tenant's range");
+  host_wr(MTR_LING_BASE(2), 0, "tenant 2 LING_BASE on the busy tenant's range");
+  check(!host_wr(MTR_TEN_EN, 0x6, "tenant 2 on the busy tenant's other partitions"),
+        "the busy tenant's CMEM and rings are free");
+  check(!host_wr(MTR_TEN_EN, 0x0, "disable tenants 1 and 2"), "tenants 1 and 2 disabled");
 
   // TEN_STATUS samples the port in the cycle before the setup cycle
   dut->io_csr_egr_busy = 0;
-  check(rd(MTR_TEN_STATUS) == status_word(0x1, 0x1), "TEN_STATUS of the setup cycle, busy falls in it");
+  check(rd(MTR_TEN_STATUS) == status_word(0, 0x1), "TEN_STATUS of the setup cycle, busy falls in it");
   check(rd(MTR_TEN_STATUS) == 0, "TEN_STATUS once the egress is empty");
   model.busy = 0;
   check(!wr(MTR_TEN_STATUS, 0xFFFFFFFFu), "write of TEN_STATUS is ignored without pslverr");
   check(rd(MTR_TEN_STATUS) == 0, "TEN_STATUS after a write");
-  check(!host_wr(MTR_TEN_EN, 0x2, "tenant 1 once the partition is empty"), "tenant 1 accepted once the egress is empty");
-  check(rd(MTR_TEN_STATUS) == status_word(0x2, 0), "TEN_STATUS of tenant 1");
+  check(!host_wr(MTR_EGR_BASE(0), 2048, "EGR_BASE once the egress is empty"), "EGR_BASE unlocked once empty");
+  host_wr(MTR_EGR_BASE(0), 0, "EGR_BASE of tenant 0 back to 0");
+  check(!host_wr(MTR_EGR_BASE(2), 200, "tenant 2 on tenant 0's egress range"), "EGR_BASE of tenant 2 written");
+  host_wr(MTR_CMEM_BASE(2), 2 * q, "tenant 2 CMEM_BASE");
+  host_wr(MTR_CMEM_LIMIT(2), 3 * q, "tenant 2 CMEM_LIMIT");
+  host_wr(MTR_AING_BASE(2), 1024, "tenant 2 AING_BASE");
+  host_wr(MTR_LING_BASE(2), 1024, "tenant 2 LING_BASE");
+  check(!host_wr(MTR_TEN_EN, 0x4, "tenant 2 once tenant 0's partition is empty"), "tenant 2 accepted once the egress is empty");
+  check(rd(MTR_TEN_STATUS) == status_word(0x4, 0), "TEN_STATUS of tenant 2");
+  check(!host_wr(MTR_TEN_EN, 0x0, "disable tenant 2"), "tenant 2 disabled");
 
-  // a live tenant is counted, its busy bit stays with its egress
+  // a live tenant is counted, and once live falls only its egress words stay locked
+  check(!host_wr(MTR_TEN_EN, 0x2, "tenant 1 alone"), "tenant 1 enabled");
   set_live(0x2);
   set_busy(0x2);
   check(!host_wr(MTR_TEN_EN, 0x0, "disable tenant 1 with live jobs"), "disable of a live tenant accepted");
   check(rd(MTR_TEN_STATUS) == status_word(0x2, 0x2), "TEN_STATUS of a live tenant with egress busy");
+  check(host_wr(MTR_FBUD(1), 3, "FBUD of a live tenant"), "FBUD locked while live");
   set_live(0);
-  check(rd(MTR_TEN_STATUS) == status_word(0x2, 0x2), "TEN_STATUS once live falls");
+  check(rd(MTR_TEN_STATUS) == status_word(0, 0x2), "TEN_STATUS once live falls");
   check(host_wr(MTR_EGR_SIZE(1), 200, "EGR_SIZE after live falls with egress busy"), "EGR_SIZE locked while busy");
+  check(!host_wr(MTR_FBUD(1), 3, "FBUD after live falls with egress busy"), "FBUD unlocked once live falls");
   set_busy(0);
   check(rd(MTR_TEN_STATUS) == 0, "TEN_STATUS once both fall");
   check(!host_wr(MTR_EGR_SIZE(1), 200, "EGR_SIZE once the egress is empty"), "EGR_SIZE unlocked once empty");

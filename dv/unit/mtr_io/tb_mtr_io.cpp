@@ -586,9 +586,11 @@ int main(int argc, char** argv) {
   // PHASE 4: EGRESS SHARE, ONE TENANT SLOW ON CREDITS
   // Tenants 0 and 1 fill their partitions with TREADY low, then drain together. A model of the share
   // rule predicts every beat's tenant while both compete. Tenant 0 then runs out of credits and gets
-  // them back slowly, and tenant 1 must take every cycle the port offers.
-  {
+  // them back slowly, and tenant 1 must take every cycle the port offers. In the second run tenant 0
+  // is disabled once its packet has closed, and its waiting beats still compete at its weight.
+  for (int variant = 0; variant < 2; ++variant) {
     const int a = 0, b = 1, nvec = 400;
+    const uint32_t all = (1u << kTen) - 1;
     const int beats_each = nvec * 3 / 2;  // 16 layers at 256-QAM, 1.5 beats per vector
     const int credits_a = 400;
     const int in_flight = 5;              // four-beat queue and the output register
@@ -674,6 +676,7 @@ int main(int argc, char** argv) {
       granted_a += granted_a < credits_a;
     }
     if (!transfers.empty()) fail("beats sent with TREADY low", transfers.size(), 0);
+    if (variant == 1) dut->csr_ten_en = all & ~(1u << a);
 
     // both drain at full rate while tenant 0 has credits left
     credit_prob[a] = 0.0;
@@ -712,8 +715,8 @@ int main(int argc, char** argv) {
           weight_sum - in_flight;
       if (count[t] < bound) fail("beats below the stated share, tenant", count[t], long(bound));
     }
-    std::printf("share: %d beats compared, tenant 0 %d (weight %d), tenant 1 %d (weight %d)\n", compared,
-                count[a], model.weight[a], count[b], model.weight[b]);
+    std::printf("share%s: %d beats compared, tenant 0 %d (weight %d), tenant 1 %d (weight %d)\n",
+                variant ? ", tenant 0 disabled" : "", compared, count[a], model.weight[a], count[b], model.weight[b]);
 
     // tenant 0 slow on credits, tenant 1 takes every cycle that TREADY offers
     const size_t slow_start = transfers.size();
@@ -748,6 +751,7 @@ int main(int argc, char** argv) {
     for (int t = 0; t < kTen; ++t) {
       if (!expect[t].empty() || !jobs[t].empty()) fail("beats left after the share case, tenant", t, -1);
     }
+    dut->csr_ten_en = all;
   }
 
   auto send_vector = [&](int t, int slot, int sym, bool sos, bool last, uint32_t tag, uint32_t lanes) {
