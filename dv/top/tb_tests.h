@@ -25,5 +25,6 @@ const std::vector<TestCase>& ring_tests();
 const std::vector<TestCase>& cost_tests();
 const std::vector<TestCase>& end_tests();
 const std::vector<TestCase>& reset_tests();
+const std::vector<TestCase>& shadow_tests();
 
 }  // namespace tb

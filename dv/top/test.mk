@@ -132,6 +132,12 @@ TOP_CASES += \
 	reset_kept_partition:217 \
 	reset_close_contention:218
 
+# Soft reset against the tile shadow sets and against a waiting demapper parameter set
+TOP_CASES += \
+	review_pf_drop_sweep:250 \
+	review_dummy_order:251 \
+	review_dl_drop:252
+
 # Tests listed here run at 8 antennas and 4 layers only, because their cases do not need the
 # full-size array and the layout build runs them in a fraction of the time.
 TOP_FULL_SKIP := arb_auto_late_mmse arb_drain_reset arb_admm_cover arb_drain_egress reset_close_contention
@@ -141,7 +147,8 @@ TOP_FULL_NAMES = $(foreach c,$(TOP_FULL_CASES),$(word 1,$(subst :, ,$(c))))
 # Tests that run longest at either size, in that order. They start first, so that no slot
 # waits on one of them at the end.
 TOP_LONG := isolation isolation_mix isolation_admm arb_drain_reset reset_close_contention isolation_admm_load isolation_admm_fast dl_zf_beside_mmse egress_share throughput2 throughput2_burst sched_flood mix4 arb_shift_ring admm_k5_mmse admm_mmse_mix arrival_profiles latency \
-	four_tenants four_tenants_admm admm_two_carriers filter_build ul_dl_boundary dl_layers dl_est_load admm_iters
+	four_tenants four_tenants_admm admm_two_carriers filter_build ul_dl_boundary dl_layers dl_est_load admm_iters \
+	review_dl_drop review_pf_drop_sweep review_dummy_order
 long_first = $(filter $(1),$(TOP_LONG)) $(filter-out $(TOP_LONG),$(1))
 
 TOP_NAMES := $(foreach c,$(TOP_CASES),$(word 1,$(subst :, ,$(c))))
