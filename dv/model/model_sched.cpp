@@ -257,6 +257,15 @@ std::vector<int> host_quanta(const std::vector<HostTenant>& tenants) {
   return q;
 }
 
+uint32_t ten_status(const std::vector<HostTenant>& tenants) {
+  uint32_t v = 0;
+  for (size_t t = 0; t < tenants.size(); ++t) {
+    if (tenants[t].counted()) v |= 1u << t;
+    if (tenants[t].egr_busy) v |= 1u << (8 + t);
+  }
+  return v;
+}
+
 int ring_need(const Sizes& sz, int rate, int q_t, int sum_q, int n) {
   const int64_t others = n - 1;
   const int64_t window = ring_hold(sz) + 2 * others * tile_max(sz) + 2 * int64_t(sum_q - q_t) +

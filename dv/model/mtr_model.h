@@ -745,11 +745,12 @@ int share_factor(const Sizes& sz, int q_t);
 
 // HOST PAGE
 
-// Host-page registers of one tenant and whether it counts (enabled, or live with an admitted job
-// whose completion entry is not yet written).
+// Host-page registers of one tenant and whether it counts (enabled, live with an admitted job
+// whose completion entry is not yet written, or with anything of it left in its egress partition).
 struct HostTenant {
   bool enabled = false;
   bool live = false;
+  bool egr_busy = false;          // a beat, open packet or owed RESET beat not yet sent on llr_m
   int rsv = 0;
   int rate = 0;
   int aing_base = 0, aing_size = 0;
@@ -757,7 +758,7 @@ struct HostTenant {
   int egr_base = 0, egr_size = 0;
   int cmem_base = 0, cmem_limit = 0;
 
-  bool counted() const { return enabled || live; }
+  bool counted() const { return enabled || live || egr_busy; }
 };
 
 struct HostVerdict {
@@ -771,6 +772,9 @@ HostVerdict host_check(const Sizes& sz, const std::vector<HostTenant>& after_wri
 
 // Quanta of the counted tenants, zero for the others.
 std::vector<int> host_quanta(const std::vector<HostTenant>& tenants);
+
+// TEN_STATUS: bit t tenant t counted, bit 8 + t its egress busy.
+uint32_t ten_status(const std::vector<HostTenant>& tenants);
 
 // Smallest AING_SIZE and LING_SIZE the ring check accepts for a tenant of quantum q_t among n counted
 // tenants whose quanta sum to sum_q: RING_FIX + ceil(RATE (RING_HOLD + 2 (n - 1) TILE_MAX +

@@ -50,6 +50,7 @@ constexpr uint32_t kHostLockstepCount = 0x01C;
 constexpr uint32_t kHostErrLog = 0x020;
 constexpr uint32_t kHostErrCount = 0x024;
 constexpr uint32_t kHostBacklog = 0x028;  // former BACKLOG_CYCLES, reads zero and ignores writes
+constexpr uint32_t kHostTenStatus = 0x02C;
 constexpr uint32_t kHostCmemBase = 0x040;
 constexpr uint32_t kHostCmemLimit = 0x044;
 constexpr uint32_t kHostAingBase = 0x048;

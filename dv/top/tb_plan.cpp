@@ -375,10 +375,11 @@ int report_ring_peaks(Env& env, const mtr::Sizes& sz, const MixRings& rings, con
 }
 
 // HOST PAGE VIEW
-mtr::HostTenant host_of(const mtr::TenantCfg& c, bool enabled, bool live) {
+mtr::HostTenant host_of(const mtr::TenantCfg& c, bool enabled, bool live, bool egr_busy) {
   mtr::HostTenant h;
   h.enabled = enabled;
   h.live = live;
+  h.egr_busy = egr_busy;
   h.rsv = c.rsv;
   h.rate = c.rate;
   h.aing_base = c.aing_base;
@@ -392,9 +393,11 @@ mtr::HostTenant host_of(const mtr::TenantCfg& c, bool enabled, bool live) {
   return h;
 }
 
-std::vector<mtr::HostTenant> host_view(const Bench& b, unsigned enabled, unsigned live) {
+std::vector<mtr::HostTenant> host_view(const Bench& b, unsigned enabled, unsigned live, unsigned egr_busy) {
   std::vector<mtr::HostTenant> v;
-  for (int t = 0; t < kTen; ++t) v.push_back(host_of(b.cfg[t], (enabled >> t) & 1, (live >> t) & 1));
+  for (int t = 0; t < kTen; ++t) {
+    v.push_back(host_of(b.cfg[t], (enabled >> t) & 1, (live >> t) & 1, (egr_busy >> t) & 1));
+  }
   return v;
 }
 

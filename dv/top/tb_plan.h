@@ -121,8 +121,9 @@ int check_drain_ring_peaks(Env& env, const Bench& b, const MixRings& rings, unsi
 void account_dl(Multi& m, mtr::DlOut& model, const DlStream& s, size_t vectors);
 
 // ARBITER BENCH
-// Host-page view of the bench's tenants, those of enabled counted as enabled and those of live as live.
-std::vector<mtr::HostTenant> host_view(const Bench& b, unsigned enabled, unsigned live);
+// Host-page view of the bench's tenants, those of enabled counted as enabled, those of live as live
+// and those of egr_busy with beats left in their egress partitions.
+std::vector<mtr::HostTenant> host_view(const Bench& b, unsigned enabled, unsigned live, unsigned egr_busy = 0);
 // Quanta of the tenants of counted, zero for the others.
 std::vector<int> quanta_of(const Bench& b, unsigned counted);
 // Both rings of every tenant of mask at the smallest size the ring check takes among the tenants

@@ -44,7 +44,8 @@ void test_registers(Env& env) {
                          {kHostLockstepCount, 0},
                          {kHostErrLog, 0},
                          {kHostErrCount, 0},
-                         {kHostBacklog, 0}};
+                         {kHostBacklog, 0},
+                         {kHostTenStatus, 0}};
   for (const Expect& e : host) {
     uint32_t got = env.read(e.addr);
     if (got != e.value) env.fail("host " + hex32(e.addr) + " reads " + hex32(got) + ", reset " + hex32(e.value));
@@ -126,6 +127,13 @@ void test_registers(Env& env) {
     }
     env.write(kHostIrqStatus, 2);
   };
+  // No tenant is live or holds egress beats here, so TEN_STATUS follows TEN_EN.
+  auto ten_status = [&](const std::string& what) {
+    const uint32_t got = env.read(kHostTenStatus);
+    if (got != mtr::ten_status(view)) {
+      env.fail(what + ": TEN_STATUS " + hex32(got) + ", expected " + hex32(mtr::ten_status(view)));
+    }
+  };
   // A TEN_EN write against the model, and against the plan (accept or refuse).
   auto enable = [&](uint32_t mask, bool plan, const std::string& what) {
     std::vector<mtr::HostTenant> after = view;
@@ -143,6 +151,7 @@ void test_registers(Env& env) {
       if (env.read(kHostTenEn) != before) env.fail(what + ": TEN_EN changed by a refused write");
       refusal_logged(what);
     }
+    ten_status(what);
     return r;
   };
   const int depth = b.sz.cmem_depth();
@@ -206,6 +215,12 @@ void test_registers(Env& env) {
   if (off.slverr) env.fail("clearing a TEN_EN bit refused");
   if (off.access_cycles != 2) env.fail("clearing TEN_EN write took " + std::to_string(off.access_cycles) + " access cycles");
   if (env.read(kHostTenEn) != 1) env.fail("TEN_EN after clearing tenant 1");
+  view[1].enabled = false;
+  ten_status("tenant 1 disabled");
+
+  // TEN_STATUS is read only, so a write leaves it as it was.
+  env.apb(true, kHostTenStatus, 0xFFFF);
+  ten_status("write of TEN_STATUS");
 }
 
 // EST THEN UL AT 1, 4 AND 16 LAYERS, QPSK TO 256-QAM, PARTIAL GROUPS

@@ -26,166 +26,386 @@ bool same_packet(const std::vector<mtr::Beat>& want, const LlrPacket& got) {
   return true;
 }
 
-void expect_outcome(Multi& m, int t, const Stream& s, const std::vector<mtr::Beat>& beats, int status,
-                    const std::string& what) {
-  if (!beats.empty()) {
-    ExpectedPacket e;
-    e.name = s.name + ", " + what;
-    e.beats = beats;
-    e.layers = s.job.desc.layers;
-    e.bits = mtr::mod_bits(s.job.desc.mod);
-    e.x = s.job.expected.x;
-    m.b.expected[t].push_back(e);
+// EGRESS PARTITIONS HELD BY A TENANT THAT IS NO LONGER ENABLED
+constexpr int kKeptSym = 2000;
+// Reads of TEN_STATUS whose first access cycle comes this many cycles after a tenant's last beat
+// must show the tenant gone. The interface specification gives no cycle count for the clear,
+// only a registered busy flag, so this is a small bound rather than an exact figure.
+constexpr uint64_t kBusyClear = 8;
+
+uint32_t mine(int t) { return (1u << t) | (1u << (8 + t)); }
+
+void check_status(Env& env, uint32_t want, const std::string& what) {
+  const uint32_t got = env.read(kHostTenStatus);
+  if (got != want) env.fail(what + ": TEN_STATUS " + hex32(got) + ", expected " + hex32(want));
+}
+
+// A host write that must be refused: pslverr, the register unchanged, HOST_IRQ_STATUS bit 1 and one
+// EL_CONFIG entry with the given tag.
+void expect_refused(Env& env, Bench& b, uint32_t addr, uint32_t value, uint32_t tag, const std::string& what) {
+  const uint32_t before = env.read(addr);
+  const ApbResult r = env.apb(true, addr, value);
+  if (!r.slverr) env.fail(what + ": write of " + hex32(value) + " to " + hex32(addr) + " accepted");
+  if (env.read(addr) != before) env.fail(what + ": " + hex32(addr) + " changed by a refused write");
+  if (!(env.read(kHostIrqStatus) & 2)) env.fail(what + ": HOST_IRQ_STATUS bit 1 not set");
+  const std::vector<uint32_t> log = b.read_host_error_log();
+  if (log.size() != 1 || ((log[0] >> 4) & 0xF) != kElConfig || ((log[0] >> 8) & 0xFF) != tag) {
+    env.fail(what + ": " + num(long(log.size())) + " host error log entries, first " +
+             (log.empty() ? std::string("none") : hex32(log[0])) + ", expected EL_CONFIG with tag " + num(tag));
   }
-  m.b.expect_completion(t, mtr::completion_entry(s.job.desc.tag, status, mtr::JOB_UL, 0), s.name + ", " + what);
+  env.write(kHostIrqStatus, 2);
+}
+
+void expect_accepted(Env& env, uint32_t addr, uint32_t value, const std::string& what) {
+  const ApbResult r = env.apb(true, addr, value);
+  if (r.slverr) env.fail(what + ": write of " + hex32(value) + " to " + hex32(addr) + " refused");
+  if (env.read(addr) != value) env.fail(what + ": " + hex32(addr) + " reads " + hex32(env.read(addr)));
+}
+
+// Cmem, both rings and the tenant's quarter of each; the egress partition is set by the test.
+void quarter(const mtr::Sizes& sz, int t, mtr::TenantCfg& c) {
+  const int cmem = sz.cmem_depth() / 4;
+  c.cmem_base = cmem * t;
+  c.cmem_limit = cmem * (t + 1);
+  c.aing_base = 512 * t;
+  c.aing_size = 512;
+  c.ling_base = 512 * t;
+  c.ling_size = 512;
+}
+
+// Steps until tenant t's expected packets are in and reads TEN_STATUS all the while, then on
+// until kBusyClear cycles past t's last beat. Reads up to that beat must show t counted and
+// busy, later reads past kBusyClear must show neither, and the other bits must read rest.
+void drain_watching(Multi& m, int t, uint32_t rest, uint64_t max_cycles, const std::string& what) {
+  Env& env = m.env;
+  std::vector<std::pair<uint64_t, uint32_t>> reads;
+  auto sample = [&] {
+    const ApbResult r = env.apb(false, kHostTenStatus);
+    reads.push_back({r.done_cycle + 1 - uint64_t(r.access_cycles), r.rdata});
+    m.b.check_packets();
+  };
+  const uint64_t end = env.cycle() + max_cycles;
+  while (!m.b.expected[t].empty() && env.cycle() < end && env.fail_count() <= env.max_failures) sample();
+  if (!m.b.expected[t].empty() || m.b.received_log[t].empty()) {
+    for (const ExpectedPacket& e : m.b.expected[t]) env.fail(what + ": packet not received: " + e.name);
+    m.b.expected[t].clear();
+    return;
+  }
+  const uint64_t last = m.b.received_log[t].back().last_cycle;
+  while (env.cycle() < last + 2 * kBusyClear) sample();
+
+  int bad = 0;
+  int64_t cleared = -1;
+  for (const auto& r : reads) {
+    const uint64_t at = r.first;
+    const uint32_t value = r.second;
+    std::string wrong;
+    if ((value & ~mine(t)) != rest) wrong = "other tenants' bits";
+    if (at <= last && (value & mine(t)) != mine(t)) wrong = "tenant " + num(t) + " not counted and busy up to its last beat";
+    if (at > last + kBusyClear && (value & mine(t)) != 0) wrong = "tenant " + num(t) + " still shown";
+    if (!wrong.empty() && bad++ < 4) {
+      env.fail(what + ": TEN_STATUS " + hex32(value) + " read at cycle " + num(long(at)) + ", " +
+               num(long(int64_t(at) - int64_t(last))) + " cycles after the last beat: " + wrong);
+    }
+    if (at > last && (value & mine(t)) == 0 && cleared < 0) cleared = int64_t(at - last);
+  }
+  env.note(what + ": " + num(long(reads.size())) + " TEN_STATUS reads, tenant " + num(t) + " gone from the read " +
+           (cleared < 0 ? std::string("never") : num(long(cleared)) + " cycles") + " after its last beat");
 }
 
 // SOFT RESET, THEN THE EGRESS PARTITION GIVEN TO ANOTHER TENANT
-// T's consumer gives no credit, so T's two packets wait whole in its egress
-// partition when their OK entries are posted. T is soft reset, which keeps
-// both, and disabled with every job ended, so it is no longer counted. U is
-// then given T's egress range and enabled, and runs one EST and two UL jobs
-// of the same sizes before T's consumer grants credits. Either the host page
-// refuses the move or the enable, or T's packets leave whole with the model's
-// LLRs and U's packets and entries are the model's.
+// A and B have egress ranges of 300 beats at 0 and 2,048, and only A is enabled. A's two UL
+// jobs end OK with llr_m_tready low, so both packets wait whole in its egress partition and its
+// first beat is held on llr_m. A is soft reset, which keeps both, and disabled. Its egress is
+// busy, so it stays counted: its own registers are locked, B may move its egress range onto
+// A's but may not be enabled there. Once llr_m_tready is high A's packets leave as the model
+// keeps them, A leaves TEN_STATUS, and B is enabled on the range and runs one EST and two UL
+// jobs of the same sizes.
 void test_reset_kept_partition(Env& env) {
-  constexpr int T = 0;
-  constexpr int U = 1;
-  constexpr int kNprb = 2;
-  const unsigned both = (1u << T) | (1u << U);
+  constexpr int A = 0;
+  constexpr int B = 1;
+  constexpr int kEstPrb = 4;
+  constexpr int kUlPrb = 2;
+  Multi m(env);
+  m.several_per_symbol = true;
+  m.bring_up((1u << A) | (1u << B), kKeptSym, [&](int t, mtr::TenantCfg& c) {
+    c.nprb = kEstPrb;
+    c.ul_deadline = uint16_t(2 * kKeptSym);
+    c.rsv = 900;
+    quarter(m.b.sz, t, c);
+    c.egr_base = t == A ? 0 : 2048;
+    c.egr_size = 300;
+  });
+  env.watchdog_cycles = 20 * kKeptSym;
+  check_status(env, (1u << A) | (1u << B), "both enabled");
+  env.write(kHostTenEn, 1u << A);
+  check_status(env, 1u << A, "tenant " + num(A) + " enabled alone");
+  mtr::Rng rng(env.seed * 101 + 1);
+
+  // A's EST job, and its UL jobs with llr_m_tready low
+  const int s1 = (env.slot() + 1) & 0xFF;
+  EstJob est_a = m.make_est(A, s1, kLay, 0xF, 0, kEstPrb, rng);
+  m.start_est(A, est_a, true);
+  m.finish_est({{A, &est_a}}, 100000);
+  const auto before = previous_symbol(s1, 0);
+  if (env.slot() != before.first) env.fatal("tenant A's EST job ended after slot " + num(before.first));
+  std::vector<Stream> kept;
+  kept.reserve(2);
+  kept.push_back(m.make_ul(A, est_a, s1, 0, 0, kUlPrb, mtr::MOD_QAM256, rng));
+  kept.push_back(m.make_ul(A, est_a, s1, 1, 0, kUlPrb, mtr::MOD_QAM64, rng));
+  env.sink.stall_prob = 1.0;
+  Cues cues;
+  for (Stream& s : kept) {
+    m.track(&s);
+    m.b.expect_completion(A, s.job.expected.completion, s.name);
+    m.b.push_ok(A, s.job.desc);
+    cues.ul(s, s1, s.job.desc.sym, 16, 0.5);
+  }
+  cues.arm(m);
+  env.advance_to(before.first, before.second);
+  if (!env.wait_until([&] { return cq_count(env, A) >= 2; }, 4 * kKeptSym, "entries of A's UL jobs")) return;
+  env.on_strobe = nullptr;
+  m.b.check_completions(A, 100);
+  env.step(100);
+  size_t kept_beats = 0;
+  for (const Stream& s : kept) kept_beats += s.job.expected.beats.size();
+  if (env.sink.beats != 0) env.fail("a beat transferred with llr_m_tready low");
+  if (!env.dut->llr_m_tvalid || int(env.dut->llr_m_tdest & 3) != A) {
+    env.fail("no beat of tenant " + num(A) + " presented on llr_m");
+  } else {
+    const mtr::Beat& first = kept[0].job.expected.beats[0];
+    for (int w = 0; w < m.b.sz.llr_beat_w() / 32; ++w) {
+      if (env.dut->llr_m_tdata[w] != uint32_t(first.data.get(32 * w, 32))) {
+        env.fail("the beat held on llr_m is not the first beat of " + kept[0].name);
+        break;
+      }
+    }
+  }
+  check_status(env, mine(A), "tenant " + num(A) + " enabled with both packets in its egress");
+
+  // Soft reset with both packets complete and the first beat presented
+  std::vector<mtr::ResetPacket> packets;
+  for (size_t k = 0; k < kept.size(); ++k) {
+    mtr::ResetPacket p;
+    p.beats = kept[k].job.expected.beats;
+    p.complete = true;
+    p.presented = k == 0 ? 1 : 0;
+    packets.push_back(p);
+  }
+  const mtr::ResetOutcome out = mtr::ul_soft_reset(m.b.sz, A, packets);
+  for (size_t k = 0; k < kept.size(); ++k) {
+    if (out.status[k] != mtr::ST_OK) env.fail("the model ends " + kept[k].name + " other than OK at the reset");
+    ExpectedPacket e;
+    e.name = kept[k].name + ", kept";
+    e.beats = out.packets[k];
+    e.layers = kept[k].job.desc.layers;
+    e.bits = mtr::mod_bits(kept[k].job.desc.mod);
+    e.x = kept[k].job.expected.x;
+    m.b.expected[A].push_back(e);
+  }
+  env.write(kHostTenRst, 1u << A);
+  env.wait_until([&] { return ((env.read(kHostTenRst) >> A) & 1) == 0; }, 100, "end of the soft reset");
+  check_status(env, mine(A), "tenant " + num(A) + " after its soft reset");
+  env.write(kHostTenEn, 0);
+  check_status(env, mine(A), "tenant " + num(A) + " disabled with its kept packets");
+  env.note("tenant " + num(A) + " reset and disabled with " + num(long(kept_beats)) + " beats of two complete packets " +
+           "in beats " + num(m.b.cfg[A].egr_base) + " to " + num(m.b.cfg[A].egr_base + m.b.cfg[A].egr_size - 1));
+
+  // A stays counted: its registers are locked, and B is not enabled on A's range
+  const mtr::TenantCfg& ca = m.b.cfg[A];
+  mtr::TenantCfg& cb = m.b.cfg[B];
+  expect_refused(env, m.b, host_tenant_reg(A, kHostEgrBase), 1024, uint32_t(A),
+                 "EGR_BASE of tenant " + num(A) + " while its egress is busy");
+  expect_accepted(env, host_tenant_reg(B, kHostEgrBase), uint32_t(ca.egr_base),
+                  "EGR_BASE of tenant " + num(B) + ", not counted");
+  cb.egr_base = ca.egr_base;
+  const mtr::HostVerdict busy = mtr::host_check(m.b.sz, host_view(m.b, 1u << B, 0, 1u << A), kKeptSym);
+  const mtr::HostVerdict idle = mtr::host_check(m.b.sz, host_view(m.b, 1u << B, 0, 0), kKeptSym);
+  if (busy.ok || !idle.ok) env.fail("the model's host check does not turn on tenant " + num(A) + "'s busy egress alone");
+  expect_refused(env, m.b, kHostTenEn, 1u << B, 1u << B,
+                 "TEN_EN of tenant " + num(B) + " on tenant " + num(A) + "'s busy egress (" + busy.why + ")");
+  check_status(env, mine(A), "after the refused enable");
+
+  // A's consumer takes its beats
+  const size_t checked = m.b.packets_checked;
+  env.sink.stall_prob = 0.0;
+  drain_watching(m, A, 0, 20000, "tenant " + num(A) + "'s kept packets");
+  if (m.b.packets_checked - checked != kept.size()) {
+    env.fail(num(long(m.b.packets_checked - checked)) + " of tenant " + num(A) + "'s kept packets checked");
+  }
+  check_status(env, 0, "tenant " + num(A) + "'s egress empty");
+
+  // B enabled on the range A left, with one EST and two UL jobs
+  if (!idle.ok) return;
+  expect_accepted(env, kHostTenEn, 1u << B, "TEN_EN of tenant " + num(B) + " on the range that tenant " + num(A) + " left");
+  check_status(env, 1u << B, "tenant " + num(B) + " enabled");
+  const int s2 = (env.slot() + 2) & 0xFF;
+  EstJob est_b = m.make_est(B, s2, kLay, 0xF, 0, kEstPrb, rng);
+  m.start_est(B, est_b, true);
+  m.finish_est({{B, &est_b}}, 100000);
+  const auto before_b = previous_symbol(s2, 0);
+  if (env.slot() == s2) env.fatal("tenant B's EST job ended in slot " + num(s2));
+  std::vector<Stream> fresh;
+  fresh.reserve(2);
+  fresh.push_back(m.make_ul(B, est_b, s2, 0, 0, kUlPrb, mtr::MOD_QAM256, rng));
+  fresh.push_back(m.make_ul(B, est_b, s2, 1, 0, kUlPrb, mtr::MOD_QAM64, rng));
+  Cues cues_b;
+  for (Stream& s : fresh) {
+    expect_and_push(m, s);
+    cues_b.ul(s, s2, s.job.desc.sym, 16, 0.5);
+  }
+  cues_b.arm(m);
+  env.advance_to(before_b.first, before_b.second);
+  run_to_end(m, 4 * kKeptSym);
+  env.on_strobe = nullptr;
+  m.b.check_completions(B, 4000);
+  if (cq_count(env, A) != 0) env.fail("tenant " + num(A) + " has a completion entry after its reset");
+  env.note("tenant " + num(B) + ": " + num(long(m.b.received_log[B].size())) + " packets received, " +
+           num(long(m.b.packets_checked - checked - kept.size())) + " checked");
+  check_clean(m, A);
+  check_clean(m, B);
+}
+
+// EGRESS BUSY WITHOUT A RESET
+// T runs one EST and two UL jobs beside U while T's consumer gives no credit, so both
+// packets wait whole in T's egress partition when their entries are written. T is then
+// disabled. With every job of T ended it is counted only because its egress is busy, and
+// must stay in every host check: its registers are locked, V's enable on a range that
+// overlaps T's egress is refused, and a SYM_CYCLES below the RSV sum with T is refused. Once
+// T's consumer grants credits, T's packets leave as the model has them, T leaves TEN_STATUS,
+// and the same writes are accepted. V then runs a job on the range T left.
+void test_egress_busy_unlock(Env& env) {
+  constexpr int T = 2;
+  constexpr int U = 0;
+  constexpr int V = 3;
+  constexpr int kEstPrb = 4;
+  constexpr int kUlPrb = 2;
+  const int rsv[kTen] = {600, 0, 800, 600};
+  const int egr_base[kTen] = {0, 0, 1024, 1400};
+  const int egr_size[kTen] = {600, 0, 600, 400};
+  const int egr_apart = 2048;  // V's range clear of T's, for the model's reference verdicts
   env.sink.buffer_beats[T] = 0;
   Multi m(env);
   m.several_per_symbol = true;
-  m.bring_up(both, kSym, [&](int, mtr::TenantCfg& c) {
-    c.nprb = 4;
-    c.ul_deadline = uint16_t(2 * kSym);
-  });
-  env.watchdog_cycles = 20 * kSym;
-  mtr::Rng rng(env.seed * 101 + 1);
+  auto setup = [&](int t, mtr::TenantCfg& c) {
+    c.nprb = kEstPrb;
+    c.ul_deadline = uint16_t(2 * kKeptSym);
+    c.rsv = uint16_t(rsv[t]);
+    c.rate = t == T ? 100 : 20;
+    quarter(m.b.sz, t, c);
+    c.egr_base = egr_base[t];
+    c.egr_size = egr_size[t];
+  };
+  m.bring_up((1u << T) | (1u << U), kKeptSym, setup);
+  env.watchdog_cycles = 20 * kKeptSym;
+  check_status(env, (1u << T) | (1u << U), "T and U enabled");
+  mtr::Rng rng(env.seed * 107 + 3);
+
+  // V's host page, V disabled
+  m.b.default_tenant(V, kEstPrb, 1);
+  setup(V, m.b.cfg[V]);
+  m.b.cfg[V].rho = m.b.cfg[U].rho;
+  m.b.cfg[V].llr_scale = m.b.cfg[U].llr_scale;
+  m.b.cfg[V].fbud = m.b.cfg[U].fbud;
+  m.b.setup_host(V);
+  m.b.write_config(V);
+  check_status(env, (1u << T) | (1u << U), "V set up, not enabled");
+
+  // T's jobs without a credit
   const int s1 = (env.slot() + 1) & 0xFF;
-  const int s2 = (s1 + 2) & 0xFF;
-  EstJob est_t = m.make_est(T, s1, kLay, 0xF, 0, kNprb, rng);
+  EstJob est_t = m.make_est(T, s1, kLay, 0xF, 0, kEstPrb, rng);
   m.start_est(T, est_t, true);
   m.finish_est({{T, &est_t}}, 100000);
-
-  // T's packets complete without a credit
-  std::vector<Stream> kept;
-  kept.reserve(2);
-  kept.push_back(m.make_ul(T, est_t, s1, kSymsPerSlot - 1, 0, kNprb, mtr::MOD_QAM64, rng));
-  kept.push_back(m.make_ul(T, est_t, s1, kSymsPerSlot - 1, 0, kNprb, mtr::MOD_QAM256, rng));
-  env.advance_to(s1, kSymsPerSlot - 1);
-  env.strobe_in(kHold);
-  const uint64_t beats_before = env.sink.beats;
-  for (Stream& s : kept) {
-    m.track(&s);
-    m.b.push_ok(T, s.job.desc);
+  const auto before = previous_symbol(s1, 3);
+  if (env.slot() != ((s1 - 1) & 0xFF)) env.fatal("tenant T's EST job ended after slot " + num((s1 - 1) & 0xFF));
+  std::vector<Stream> held;
+  held.reserve(2);
+  held.push_back(m.make_ul(T, est_t, s1, 3, 0, kUlPrb, mtr::MOD_QAM16, rng));
+  held.push_back(m.make_ul(T, est_t, s1, 4, 0, kUlPrb, mtr::MOD_QAM64, rng));
+  Cues cues;
+  for (Stream& s : held) {
+    expect_and_push(m, s);
+    cues.ul(s, s1, s.job.desc.sym, 16, 0.5);
   }
-  uint64_t at = env.cycle() + 16;
-  for (const Stream& s : kept) at = m.schedule(s, at, 0.5) + 2;
-  if (!env.wait_until([&] { return cq_count(env, T) >= 2; }, 20000, "OK entries of T's jobs")) return;
+  cues.arm(m);
+  env.advance_to(before.first, before.second);
+  if (!env.wait_until([&] { return cq_count(env, T) >= 2; }, 4 * kKeptSym, "entries of T's UL jobs")) return;
+  env.on_strobe = nullptr;
   env.step(100);
-  if (env.sink.beats != beats_before || env.dut->llr_m_tvalid) env.fail("a beat of T was presented without a credit");
+  m.b.check_completions(T, 100);
+  if (env.sink.beats != 0 || env.dut->llr_m_tvalid) env.fail("a beat of T was presented without a credit");
+  check_status(env, (1u << U) | mine(T), "T enabled with both packets in its egress");
 
-  // Soft reset with both packets complete
-  std::vector<mtr::ResetPacket> packets;
-  size_t kept_beats = 0;
-  for (const Stream& s : kept) {
-    mtr::ResetPacket p;
-    p.beats = s.job.expected.beats;
-    p.complete = true;
-    packets.push_back(p);
-    kept_beats += p.beats.size();
-  }
-  const mtr::ResetOutcome out = mtr::ul_soft_reset(m.b.sz, T, packets);
-  for (size_t k = 0; k < kept.size(); ++k) expect_outcome(m, T, kept[k], out.packets[k], out.status[k], "kept");
-  env.write(kHostTenRst, 1u << T);
-  env.wait_until([&] { return ((env.read(kHostTenRst) >> T) & 1) == 0; }, 100, "end of the soft reset");
-  env.note("tenant " + num(T) + " reset with " + num(long(kept_beats)) + " beats of two complete packets in beats " +
-           num(m.b.cfg[T].egr_base) + " to " + num(m.b.cfg[T].egr_base + m.b.cfg[T].egr_size - 1));
+  // T disabled and held counted by its egress
+  env.write(kHostTenEn, 1u << U);
+  const uint32_t busy_status = (1u << U) | mine(T);
+  check_status(env, busy_status, "T disabled with both packets in its egress");
+  expect_refused(env, m.b, host_tenant_reg(T, kHostRsv), 100, uint32_t(T), "RSV of T while its egress is busy");
+  expect_refused(env, m.b, host_tenant_reg(T, kHostEgrSize), 300, uint32_t(T), "EGR_SIZE of T while its egress is busy");
+  expect_refused(env, m.b, host_tenant_reg(T, kHostCmemLimit), uint32_t(m.b.cfg[T].cmem_base + 1), uint32_t(T),
+                 "CMEM_LIMIT of T while its egress is busy");
 
-  // T disabled, U moved onto T's egress range and enabled
-  env.write(kHostTenEn, 0);
-  mtr::TenantCfg& cu = m.b.cfg[U];
-  const mtr::TenantCfg& ct = m.b.cfg[T];
-  const ApbResult base = env.apb(true, host_tenant_reg(U, kHostEgrBase), uint32_t(ct.egr_base));
-  const ApbResult size = env.apb(true, host_tenant_reg(U, kHostEgrSize), uint32_t(ct.egr_size));
-  const bool moved = !base.slverr && !size.slverr;
-  if (moved) {
-    cu.egr_base = ct.egr_base;
-    cu.egr_size = ct.egr_size;
+  // V on a range that overlaps T's egress
+  const unsigned uv = (1u << U) | (1u << V);
+  const mtr::HostVerdict refuse_v = mtr::host_check(m.b.sz, host_view(m.b, uv, 0, 1u << T), kKeptSym);
+  mtr::TenantCfg& cv = m.b.cfg[V];
+  cv.egr_base = egr_apart;
+  const mtr::HostVerdict apart_v = mtr::host_check(m.b.sz, host_view(m.b, uv, 0, 1u << T), kKeptSym);
+  cv.egr_base = egr_base[V];
+  const mtr::HostVerdict accept_v = mtr::host_check(m.b.sz, host_view(m.b, uv, 0, 0), kKeptSym);
+  if (refuse_v.ok || !apart_v.ok || !accept_v.ok) {
+    env.fail("the model's host check does not turn on the overlap of V with T's busy egress alone");
   }
-  if (env.read(host_tenant_reg(U, kHostEgrBase)) != uint32_t(cu.egr_base) ||
-      env.read(host_tenant_reg(U, kHostEgrSize)) != uint32_t(cu.egr_size)) {
-    env.fail("EGR_BASE or EGR_SIZE of tenant " + num(U) + " does not read back as written or kept");
-  }
-  const mtr::HostVerdict verdict = mtr::host_check(m.b.sz, host_tenants(m.b, 1u << U), kSym);
-  const ApbResult enable = env.apb(true, kHostTenEn, 1u << U);
-  const bool running = !enable.slverr;
-  if (!moved) {
-    env.note("the host page refused the write of tenant " + num(U) + "'s egress partition");
-  } else if (!running) {
-    env.note("the host page refused to enable tenant " + num(U) + " on tenant " + num(T) +
-             "'s egress range while its kept packets wait (the model's host check " +
-             (verdict.ok ? std::string("accepts it") : "refuses it: " + verdict.why) + ")");
-  } else {
-    if (!verdict.ok) env.fail("TEN_EN accepted a mix that the model's host check refuses: " + verdict.why);
-    env.note("tenant " + num(U) + " enabled on beats " + num(cu.egr_base) + " to " +
-             num(cu.egr_base + cu.egr_size - 1) + " with tenant " + num(T) + "'s packets still there");
-  }
+  expect_refused(env, m.b, kHostTenEn, uv, uv, "TEN_EN of V over T's busy egress (" + refuse_v.why + ")");
 
-  // U's jobs, before T's consumer takes anything
-  std::vector<Stream> fresh;
-  fresh.reserve(2);
-  if (running) {
-    EstJob est_u = m.make_est(U, s2, kLay, 0xF, 0, kNprb, rng);
-    m.start_est(U, est_u, true);
-    m.finish_est({{U, &est_u}}, 100000);
-    fresh.push_back(m.make_ul(U, est_u, s2, kSymsPerSlot - 1, 0, kNprb, mtr::MOD_QAM64, rng));
-    fresh.push_back(m.make_ul(U, est_u, s2, kSymsPerSlot - 1, 0, kNprb, mtr::MOD_QAM256, rng));
-    env.advance_to(s2, kSymsPerSlot - 1);
-    env.strobe_in(kHold);
-    for (Stream& s : fresh) expect_and_push(m, s);
-    at = env.cycle() + 16;
-    for (const Stream& s : fresh) at = m.schedule(s, at, 0.5) + 2;
-    env.wait_until([&] { m.b.check_packets(); return m.b.expected[U].empty(); }, 20000, "tenant U's packets");
-    m.b.check_completions(U, 4000);
-  }
+  // A SYM_CYCLES that holds U's reservation but not T's as well
+  const int short_sym = rsv[U] + rsv[T] - 1;
+  const mtr::HostVerdict refuse_sym = mtr::host_check(m.b.sz, host_view(m.b, 1u << U, 0, 1u << T), short_sym);
+  const mtr::HostVerdict accept_sym = mtr::host_check(m.b.sz, host_view(m.b, 1u << U, 0, 0), short_sym);
+  if (refuse_sym.ok || !accept_sym.ok) env.fail("the model's SYM_CYCLES check does not turn on T's busy egress alone");
+  expect_refused(env, m.b, kHostSymCycles, uint32_t(short_sym), 0xFF,
+                 "SYM_CYCLES " + num(short_sym) + " with T counted (" + refuse_sym.why + ")");
+  check_status(env, busy_status, "after the refused writes");
 
-  // T's consumer drains
+  // T's consumer takes its beats
+  size_t beats = 0;
+  for (const Stream& s : held) beats += s.job.expected.beats.size();
   const size_t checked = m.b.packets_checked;
-  env.sink.grant(T, 2 * int(kept_beats));
-  m.b.drain(20000);
-  m.b.check_completions(T, 4000);
-  env.note("tenant " + num(T) + ": " + num(long(m.b.received_log[T].size())) + " packets received after the move, " +
-           num(long(m.b.packets_checked - checked)) + " packets checked");
-
-  // Where T's beats came from
-  for (size_t k = 0; k < m.b.received_log[T].size(); ++k) {
-    const LlrPacket& p = m.b.received_log[T][k];
-    size_t own = 0;
-    size_t of_u = 0;
-    for (size_t b = 0; b < p.beats.size(); ++b) {
-      auto holds = [&](const std::vector<mtr::Beat>& beats) {
-        if (b >= beats.size()) return false;
-        for (int w = 0; w < beats[b].data.width / 32; ++w) {
-          if (p.beats[b].data[w] != uint32_t(beats[b].data.get(32 * w, 32))) return false;
-        }
-        return true;
-      };
-      if (k < kept.size() && holds(kept[k].job.expected.beats)) ++own;
-      for (const Stream& s : fresh) {
-        if (holds(s.job.expected.beats)) {
-          ++of_u;
-          break;
-        }
-      }
-    }
-    env.note("tenant " + num(T) + " packet " + num(long(k)) + ": " + num(long(p.beats.size())) + " beats, " +
-             num(long(own)) + " with its own LLRs, " + num(long(of_u)) + " with the LLRs of tenant " + num(U) +
-             "'s packets");
+  env.sink.grant(T, int(beats));
+  drain_watching(m, T, 1u << U, 20000, "T's packets");
+  if (m.b.packets_checked - checked != held.size()) {
+    env.fail(num(long(m.b.packets_checked - checked)) + " of T's packets checked");
   }
+  check_status(env, 1u << U, "T's egress empty");
+
+  // The same writes once T has left
+  expect_accepted(env, host_tenant_reg(T, kHostRsv), uint32_t(rsv[T]), "RSV of T after its egress emptied");
+  expect_accepted(env, kHostSymCycles, uint32_t(short_sym), "SYM_CYCLES " + num(short_sym) + " without T");
+  expect_accepted(env, kHostSymCycles, uint32_t(kKeptSym), "SYM_CYCLES back to " + num(kKeptSym));
+  if (env.read(tenant_reg(V, kCommit)) & 1) env.fail("V's commit still pending a slot after its write");
+  expect_accepted(env, kHostTenEn, uv, "TEN_EN of V on the range T left");
+  check_status(env, uv, "U and V enabled");
+
+  // V's job on the range T left
+  const int s2 = (env.slot() + 2) & 0xFF;
+  EstJob est_v = m.make_est(V, s2, kLay, 0xF, 0, kEstPrb, rng);
+  m.start_est(V, est_v, true);
+  m.finish_est({{V, &est_v}}, 100000);
+  if (env.slot() == s2) env.fatal("tenant V's EST job ended in slot " + num(s2));
+  Stream job_v = m.make_ul(V, est_v, s2, 0, 0, kUlPrb, mtr::MOD_QAM256, rng);
+  expect_and_push(m, job_v);
+  Cues cues_v;
+  cues_v.ul(job_v, s2, 0, 16, 0.5);
+  cues_v.arm(m);
+  const auto before_v = previous_symbol(s2, 0);
+  env.advance_to(before_v.first, before_v.second);
+  run_to_end(m, 4 * kKeptSym);
+  env.on_strobe = nullptr;
+  m.b.check_completions(V, 4000);
+  if (cq_count(env, T) != 0) env.fail("T has a completion entry after its jobs");
   check_clean(m, T);
   check_clean(m, U);
+  check_clean(m, V);
 }
 
 // CLOSE REPORTS OF OTHER TENANTS AT T'S CLOSE
@@ -522,6 +742,7 @@ void test_reset_close_contention(Env& env) {
 const std::vector<TestCase>& reset_tests() {
   static const std::vector<TestCase> tests = {
       {"reset_kept_partition", test_reset_kept_partition},
+      {"egress_busy_unlock", test_egress_busy_unlock},
       {"reset_close_contention", test_reset_close_contention},
   };
   return tests;

@@ -132,6 +132,10 @@ TOP_CASES += \
 	reset_kept_partition:217 \
 	reset_close_contention:218
 
+# Egress partition of a disabled tenant counted until its last beat has left
+TOP_CASES += \
+	egress_busy_unlock:230
+
 # Tests listed here run at 8 antennas and 4 layers only, because their cases do not need the
 # full-size array and the layout build runs them in a fraction of the time.
 TOP_FULL_SKIP := arb_auto_late_mmse arb_drain_reset arb_admm_cover arb_drain_egress reset_close_contention
