@@ -1063,9 +1063,10 @@ void test_arb_enable_refused(Env& env) {
 // DISABLE OF A TENANT WITH ADMITTED JOBS WHILE A 100 MHZ TENANT STREAMS
 // F runs one UL job over its carrier per symbol at its peak rate. D runs a
 // backlog of jobs, and once all of D's vectors are in it is disabled. D stays
-// counted until its last job has its entry, so its host registers must refuse
-// writes until then and take them after. D's jobs all complete with the
-// model's LLRs, and F's packets are bit-identical to F alone with no OVERFLOW.
+// counted until its last job has its entry and its last beat has left on
+// llr_m, so its host registers must refuse writes until then and take them
+// after. D's jobs all complete with the model's LLRs, and F's packets are
+// bit-identical to F alone with no OVERFLOW.
 std::vector<std::vector<uint32_t>> run_disable(Env& env, bool with_d) {
   Multi m(env);
   const int D = 0, F = 1;
@@ -1148,7 +1149,11 @@ std::vector<std::vector<uint32_t>> run_disable(Env& env, bool with_d) {
     next_try = env.cycle() + 40;
     const uint32_t count = env.read(tenant_reg(D, kCqCount)) & 0x1F;
     if (count == uint32_t(symbols) && all_done_at == 0) all_done_at = env.cycle();
+    // The host page sees D's egress two cycles late (registers section, host page).
+    const bool d_sent = m.b.expected[D].empty() && !m.b.received_log[D].empty();
+    const uint64_t unlock_at = d_sent ? std::max(all_done_at, m.b.received_log[D].back().last_cycle + 2) : 0;
     const ApbResult r = env.apb(true, rsv_reg, m.b.cfg[D].rsv);
+    const uint64_t first_access = r.done_cycle + 1 - uint64_t(r.access_cycles);
     const uint32_t after = env.read(tenant_reg(D, kCqCount)) & 0x1F;
     if (r.slverr) {
       ++refused;
@@ -1159,13 +1164,15 @@ std::vector<std::vector<uint32_t>> run_disable(Env& env, bool with_d) {
           env.fail("refused write of D's RSV: host error log " + (log.empty() ? std::string("empty") : hex32(log[0])));
         env.write(kHostIrqStatus, 0x3);
       }
-      if (all_done_at != 0 && env.cycle() > all_done_at + 40)
-        env.fail(say("D's host registers still refuse a write %llu cycles after its last completion entry was visible",
-                     (unsigned long long)(env.cycle() - all_done_at)));
+      if (all_done_at != 0 && d_sent && env.cycle() > unlock_at + 40)
+        env.fail(say("D's host registers still refuse a write %llu cycles after its last completion entry was "
+                     "visible and its last beat had left",
+                     (unsigned long long)(env.cycle() - unlock_at)));
     } else {
       accepted_at = env.cycle();
       if (after != uint32_t(symbols))
         env.fail(say("D's RSV written while %u of its %d jobs had a completion entry", after, symbols));
+      if (!d_sent || first_access < unlock_at) env.fail("D's RSV written before its last beat had left on llr_m");
     }
   }
   m.b.drain(2000);
@@ -1181,9 +1188,11 @@ std::vector<std::vector<uint32_t>> run_disable(Env& env, bool with_d) {
     for (const Choice& c : choice_log().choices) d_choices += c.tenant == D && c.cycle > disabled_at ? 1 : 0;
     for (const ArrayEvent& e : array_log().events) d_ops += e.op_tenant == D && e.cycle > disabled_at ? 1 : 0;
     env.note(say("after the disable D was chosen %d times and issued %d ops", d_choices, d_ops));
-    env.note(say("D's RSV refused %d times while D was live, accepted at cycle %llu", refused, (unsigned long long)accepted_at));
+    env.note(say("D's RSV refused %d times while D was counted, accepted at cycle %llu, last beat of D at cycle %llu",
+                 refused, (unsigned long long)accepted_at,
+                 (unsigned long long)(m.b.received_log[D].empty() ? 0 : m.b.received_log[D].back().last_cycle)));
     if (!disabled) env.fail("D was never disabled");
-    if (refused == 0) env.fail("no write to D's host registers was tried while D was live, the lock was not exercised");
+    if (refused == 0) env.fail("no write to D's host registers was tried while D was counted, the lock was not exercised");
     if (accepted_at == 0) env.fail("D's host registers never took a write after its last job ended");
   }
   const int over = int(env.read(tenant_reg(F, kCntAbort + 4 * mtr::ST_OVERFLOW)));

@@ -28,10 +28,10 @@ bool same_packet(const std::vector<mtr::Beat>& want, const LlrPacket& got) {
 
 // EGRESS PARTITIONS HELD BY A TENANT THAT IS NO LONGER ENABLED
 constexpr int kKeptSym = 2000;
-// Reads of TEN_STATUS whose first access cycle comes this many cycles after a tenant's last beat
-// must show the tenant gone. The interface specification gives no cycle count for the clear,
-// only a registered busy flag, so this is a small bound rather than an exact figure.
-constexpr uint64_t kBusyClear = 8;
+// A read of TEN_STATUS returns the bits of its setup cycle, and the host page sees the egress two
+// cycles late, so a read whose first access cycle comes up to this many cycles after the handshake
+// of a tenant's last beat still shows the tenant busy, and a later one does not.
+constexpr uint64_t kStatusLag = 2;
 
 uint32_t mine(int t) { return (1u << t) | (1u << (8 + t)); }
 
@@ -74,9 +74,11 @@ void quarter(const mtr::Sizes& sz, int t, mtr::TenantCfg& c) {
 }
 
 // Steps until tenant t's expected packets are in and reads TEN_STATUS all the while, then on
-// until kBusyClear cycles past t's last beat. Reads up to that beat must show t counted and
-// busy, later reads past kBusyClear must show neither, and the other bits must read rest.
-void drain_watching(Multi& m, int t, uint32_t rest, uint64_t max_cycles, const std::string& what) {
+// for a few cycles. Reads up to kStatusLag cycles after t's last beat must show t counted and
+// busy, later ones neither, and the other bits must read rest. Only t may send on llr_m. The
+// read after the last beat starts at once, or one cycle later with gone_probe, so that its
+// first access cycle is the last one that shows t or the first one that does not.
+void drain_watching(Multi& m, int t, uint32_t rest, uint64_t max_cycles, bool gone_probe, const std::string& what) {
   Env& env = m.env;
   std::vector<std::pair<uint64_t, uint32_t>> reads;
   auto sample = [&] {
@@ -84,15 +86,28 @@ void drain_watching(Multi& m, int t, uint32_t rest, uint64_t max_cycles, const s
     reads.push_back({r.done_cycle + 1 - uint64_t(r.access_cycles), r.rdata});
     m.b.check_packets();
   };
+  size_t total = 0;
+  for (const ExpectedPacket& e : m.b.expected[t]) total += e.beats.size();
+  const uint64_t from = env.sink.beats;
   const uint64_t end = env.cycle() + max_cycles;
-  while (!m.b.expected[t].empty() && env.cycle() < end && env.fail_count() <= env.max_failures) sample();
+  auto going = [&] { return !m.b.expected[t].empty() && env.cycle() < end && env.fail_count() <= env.max_failures; };
+
+  // Reads while more than a few beats are left, then single cycles up to the last beat
+  while (going() && env.sink.beats - from + 8 < total) sample();
+  while (going()) {
+    env.step();
+    m.b.check_packets();
+  }
   if (!m.b.expected[t].empty() || m.b.received_log[t].empty()) {
     for (const ExpectedPacket& e : m.b.expected[t]) env.fail(what + ": packet not received: " + e.name);
     m.b.expected[t].clear();
     return;
   }
   const uint64_t last = m.b.received_log[t].back().last_cycle;
-  while (env.cycle() < last + 2 * kBusyClear) sample();
+  if (env.cycle() != last + 1) env.fail(what + ": the last beat was seen late");
+  if (gone_probe) env.step();
+  sample();
+  while (env.cycle() < last + 16) sample();
 
   int bad = 0;
   int64_t cleared = -1;
@@ -101,8 +116,9 @@ void drain_watching(Multi& m, int t, uint32_t rest, uint64_t max_cycles, const s
     const uint32_t value = r.second;
     std::string wrong;
     if ((value & ~mine(t)) != rest) wrong = "other tenants' bits";
-    if (at <= last && (value & mine(t)) != mine(t)) wrong = "tenant " + num(t) + " not counted and busy up to its last beat";
-    if (at > last + kBusyClear && (value & mine(t)) != 0) wrong = "tenant " + num(t) + " still shown";
+    const bool shown = at <= last + kStatusLag;
+    if (shown && (value & mine(t)) != mine(t)) wrong = "tenant " + num(t) + " not counted and busy";
+    if (!shown && (value & mine(t)) != 0) wrong = "tenant " + num(t) + " still shown";
     if (!wrong.empty() && bad++ < 4) {
       env.fail(what + ": TEN_STATUS " + hex32(value) + " read at cycle " + num(long(at)) + ", " +
                num(long(int64_t(at) - int64_t(last))) + " cycles after the last beat: " + wrong);
@@ -229,7 +245,7 @@ void test_reset_kept_partition(Env& env) {
   // A's consumer takes its beats
   const size_t checked = m.b.packets_checked;
   env.sink.stall_prob = 0.0;
-  drain_watching(m, A, 0, 20000, "tenant " + num(A) + "'s kept packets");
+  drain_watching(m, A, 0, 20000, false, "tenant " + num(A) + "'s kept packets");
   if (m.b.packets_checked - checked != kept.size()) {
     env.fail(num(long(m.b.packets_checked - checked)) + " of tenant " + num(A) + "'s kept packets checked");
   }
@@ -372,7 +388,7 @@ void test_egress_busy_unlock(Env& env) {
   for (const Stream& s : held) beats += s.job.expected.beats.size();
   const size_t checked = m.b.packets_checked;
   env.sink.grant(T, int(beats));
-  drain_watching(m, T, 1u << U, 20000, "T's packets");
+  drain_watching(m, T, 1u << U, 20000, true, "T's packets");
   if (m.b.packets_checked - checked != held.size()) {
     env.fail(num(long(m.b.packets_checked - checked)) + " of T's packets checked");
   }
