@@ -257,6 +257,12 @@ std::vector<int> host_quanta(const std::vector<HostTenant>& tenants) {
   return q;
 }
 
+bool host_reg_locked(const HostTenant& h, HostReg reg) {
+  if (h.counted()) return true;
+  const bool egress_term = reg == HREG_EGR_BASE || reg == HREG_EGR_SIZE || reg == HREG_RATE;
+  return egress_term && h.egr_busy;
+}
+
 uint32_t ten_status(const std::vector<HostTenant>& tenants) {
   uint32_t v = 0;
   for (size_t t = 0; t < tenants.size(); ++t) {
@@ -339,10 +345,11 @@ HostVerdict host_check(const Sizes& sz, const std::vector<HostTenant>& after, in
       if (!inside) return refuse(t, std::string(kName[p]) + " partition outside its memory");
     }
     for (int u = 0; u < n_ten; ++u) {
-      if (u == t || !after[u].counted()) continue;
+      if (u == t || !after[u].holds_egress()) continue;
       const std::array<Span, 4> theirs = spans(after[u]);
       for (int p = 0; p < 4; ++p) {
-        if (overlap(mine[p], theirs[p]))
+        const bool held = p == 2 ? after[u].holds_egress() : after[u].counted();
+        if (held && overlap(mine[p], theirs[p]))
           return refuse(t, std::string(kName[p]) + " partition overlaps tenant " + std::to_string(u));
       }
     }

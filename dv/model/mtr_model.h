@@ -745,8 +745,23 @@ int share_factor(const Sizes& sz, int q_t);
 
 // HOST PAGE
 
-// Host-page registers of one tenant and whether it counts (enabled, live with an admitted job
-// whose completion entry is not yet written, or with anything of it left in its egress partition).
+// Per-tenant host registers, in address order from CMEM_BASE at 0x040 + 0x40 t.
+enum HostReg : int {
+  HREG_CMEM_BASE = 0,
+  HREG_CMEM_LIMIT = 1,
+  HREG_AING_BASE = 2,
+  HREG_AING_SIZE = 3,
+  HREG_LING_BASE = 4,
+  HREG_LING_SIZE = 5,
+  HREG_EGR_BASE = 6,
+  HREG_EGR_SIZE = 7,
+  HREG_RSV = 8,
+  HREG_FBUD = 9,
+  HREG_RATE = 10
+};
+
+// Host-page registers of one tenant, whether it counts (enabled, or live with an admitted job
+// whose completion entry is not yet written) and whether its egress is busy.
 struct HostTenant {
   bool enabled = false;
   bool live = false;
@@ -758,7 +773,9 @@ struct HostTenant {
   int egr_base = 0, egr_size = 0;
   int cmem_base = 0, cmem_limit = 0;
 
-  bool counted() const { return enabled || live || egr_busy; }
+  bool counted() const { return enabled || live; }
+  // In the egress overlap rule, as a tenant whose partition others must not share
+  bool holds_egress() const { return counted() || egr_busy; }
 };
 
 struct HostVerdict {
@@ -767,8 +784,13 @@ struct HostVerdict {
 };
 
 // Accept or refuse the state after a host write: partitions, EGR_SIZE, RSV sum, share and ring checks
-// for every enabled tenant against the counted tenants.
+// for every enabled tenant against the counted tenants, and the egress overlap against the tenants
+// that are counted or egress busy.
 HostVerdict host_check(const Sizes& sz, const std::vector<HostTenant>& after_write, int sym_cycles);
+
+// A write of host register reg of this tenant is refused: every register while it is counted,
+// and EGR_BASE, EGR_SIZE and RATE also while its egress is busy.
+bool host_reg_locked(const HostTenant& h, HostReg reg);
 
 // Quanta of the counted tenants, zero for the others.
 std::vector<int> host_quanta(const std::vector<HostTenant>& tenants);

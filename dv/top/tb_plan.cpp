@@ -401,6 +401,8 @@ std::vector<mtr::HostTenant> host_view(const Bench& b, unsigned enabled, unsigne
   return v;
 }
 
+mtr::HostReg host_reg_of(uint32_t reg) { return mtr::HostReg((reg - kHostCmemBase) / 4); }
+
 std::vector<int> quanta_of(const Bench& b, unsigned counted) {
   return mtr::host_quanta(host_view(b, counted, 0));
 }

@@ -124,6 +124,8 @@ void account_dl(Multi& m, mtr::DlOut& model, const DlStream& s, size_t vectors);
 // Host-page view of the bench's tenants, those of enabled counted as enabled, those of live as live
 // and those of egr_busy with beats left in their egress partitions.
 std::vector<mtr::HostTenant> host_view(const Bench& b, unsigned enabled, unsigned live, unsigned egr_busy = 0);
+// The model's name of a per-tenant host register given by its tenant 0 address (kHostCmemBase to kHostRate).
+mtr::HostReg host_reg_of(uint32_t reg);
 // Quanta of the tenants of counted, zero for the others.
 std::vector<int> quanta_of(const Bench& b, unsigned counted);
 // Both rings of every tenant of mask at the smallest size the ring check takes among the tenants

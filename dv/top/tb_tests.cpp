@@ -5,6 +5,7 @@
 #include <cstdio>
 
 #include "tb_flow.h"
+#include "tb_plan.h"
 
 namespace tb {
 
@@ -202,21 +203,42 @@ void test_registers(Env& env) {
     env.write(kHostIrqStatus, 2);
   }
 
-  ApbResult locked = env.apb(true, host_tenant_reg(1, kHostRsv), 100);
-  if (!locked.slverr) env.fail("host setting of an enabled tenant written");
-  if (env.read(host_tenant_reg(1, kHostRsv)) != uint32_t(rsv1)) env.fail("host setting of an enabled tenant changed");
-  std::vector<uint32_t> entries = b.read_host_error_log();
-  if (entries.size() != 1 || ((entries[0] >> 4) & 0xF) != kElConfig || ((entries[0] >> 8) & 0xFF) != 1) {
-    env.fail(std::to_string(entries.size()) + " host error log entries after a locked write, first " +
-             (entries.empty() ? std::string("none") : hex32(entries[0])) + ", expected EL_CONFIG with tag 1");
-  }
-  env.write(kHostIrqStatus, 2);
+  // Writes of tenant 1's host registers, refused or taken as the model's lock has it. A refused
+  // write keeps the register, a taken one writes back the value it had.
+  auto host_write = [&](int t, uint32_t reg, uint32_t value, const std::string& what) {
+    const uint32_t addr = host_tenant_reg(t, reg);
+    const uint32_t before = env.read(addr);
+    const bool locked = mtr::host_reg_locked(view[size_t(t)], host_reg_of(reg));
+    const ApbResult r = env.apb(true, addr, value);
+    if (r.slverr != locked) {
+      env.fail(what + ": write of " + hex32(addr) + " " + (r.slverr ? "refused" : "taken") + ", the model " +
+               (locked ? "locks it" : "leaves it open"));
+    }
+    const uint32_t want = r.slverr ? before : value;
+    if (env.read(addr) != want) env.fail(what + ": " + hex32(addr) + " reads " + hex32(env.read(addr)));
+    std::vector<uint32_t> entries = b.read_host_error_log();
+    const size_t logged = r.slverr ? 1 : 0;
+    if (entries.size() != logged ||
+        (logged && (((entries[0] >> 4) & 0xF) != kElConfig || ((entries[0] >> 8) & 0xFF) != uint32_t(t)))) {
+      env.fail(what + ": " + std::to_string(entries.size()) + " host error log entries, first " +
+               (entries.empty() ? std::string("none") : hex32(entries[0])) +
+               (logged ? ", expected EL_CONFIG with tag " + std::to_string(t) : ", expected none"));
+    }
+    env.write(kHostIrqStatus, 2);
+  };
+  if (!mtr::host_reg_locked(view[1], mtr::HREG_RSV)) env.fail("the model leaves RSV of an enabled tenant open");
+  host_write(1, kHostRsv, 100, "RSV of enabled tenant 1");
+  host_write(1, kHostEgrBase, 0, "EGR_BASE of enabled tenant 1");
+  host_write(1, kHostFbud, 3, "FBUD of enabled tenant 1");
   const ApbResult off = env.apb(true, kHostTenEn, 1);
   if (off.slverr) env.fail("clearing a TEN_EN bit refused");
   if (off.access_cycles != 2) env.fail("clearing TEN_EN write took " + std::to_string(off.access_cycles) + " access cycles");
   if (env.read(kHostTenEn) != 1) env.fail("TEN_EN after clearing tenant 1");
   view[1].enabled = false;
   ten_status("tenant 1 disabled");
+  for (uint32_t reg = kHostCmemBase; reg <= kHostRate; reg += 4) {
+    host_write(1, reg, env.read(host_tenant_reg(1, reg)), "tenant 1 disabled, idle");
+  }
 
   // TEN_STATUS is read only, so a write leaves it as it was.
   env.apb(true, kHostTenStatus, 0xFFFF);

@@ -1063,10 +1063,12 @@ void test_arb_enable_refused(Env& env) {
 // DISABLE OF A TENANT WITH ADMITTED JOBS WHILE A 100 MHZ TENANT STREAMS
 // F runs one UL job over its carrier per symbol at its peak rate. D runs a
 // backlog of jobs, and once all of D's vectors are in it is disabled. D stays
-// counted until its last job has its entry and its last beat has left on
-// llr_m, so its host registers must refuse writes until then and take them
-// after. D's jobs all complete with the model's LLRs, and F's packets are
-// bit-identical to F alone with no OVERFLOW.
+// counted until its last job has its entry, and its egress stays busy until
+// its last beat has left on llr_m. Writes of D's RSV and RATE are tried all
+// the while, and each is refused or taken as the model's lock has it: RSV
+// opens with the last completion entry, RATE with the last beat as well. D's
+// jobs all complete with the model's LLRs, and F's packets are bit-identical
+// to F alone with no OVERFLOW.
 std::vector<std::vector<uint32_t>> run_disable(Env& env, bool with_d) {
   Multi m(env);
   const int D = 0, F = 1;
@@ -1116,10 +1118,17 @@ std::vector<std::vector<uint32_t>> run_disable(Env& env, bool with_d) {
   // D is disabled once its last vector is in
   bool disabled = !with_d;
   uint64_t in_since = 0, disabled_at = 0;
-  int refused = 0;
   start_logs(env);
-  uint64_t accepted_at = 0, all_done_at = 0, next_try = 0;
-  const uint32_t rsv_reg = host_tenant_reg(D, kHostRsv);
+  uint64_t next_try = 0;
+  // Per register: writes refused, taken, and left unjudged because D's last entry came during them
+  struct Tries {
+    uint32_t reg;
+    const char* name;
+    int refused = 0, taken = 0, unjudged = 0;
+    uint64_t first_taken = 0;
+  };
+  Tries tries[2] = {{kHostRsv, "RSV"}, {kHostRate, "RATE"}};
+  int split = 0;  // tries with RSV taken and RATE refused
   const uint64_t end = env.cycle() + uint64_t(symbols + 4) * uint64_t(sym);
   auto d_accepted = [&]() {
     size_t n = 0, want = 0;
@@ -1129,6 +1138,57 @@ std::vector<std::vector<uint32_t>> run_disable(Env& env, bool with_d) {
       want += j.job.y.size();
     }
     return n == want;
+  };
+  // One write of each register with its own value. D is live while CQ_COUNT is below its job
+  // count, and its egress is busy until two cycles after its last beat (registers section, host
+  // page). A write whose access D's last entry may have met is not judged.
+  auto try_writes = [&]() {
+    const bool done_before = (env.read(tenant_reg(D, kCqCount)) & 0x1F) == uint32_t(symbols);
+    bool taken[2] = {false, false}, judged[2] = {false, false};
+    uint64_t first_access[2] = {0, 0};
+    for (int k = 0; k < 2; ++k) {
+      const ApbResult r = env.apb(true, host_tenant_reg(D, tries[k].reg), k == 0 ? m.b.cfg[D].rsv : m.b.cfg[D].rate);
+      first_access[k] = r.done_cycle + 1 - uint64_t(r.access_cycles);
+      taken[k] = !r.slverr;
+      m.b.check_packets();
+    }
+    const bool live_after = (env.read(tenant_reg(D, kCqCount)) & 0x1F) != uint32_t(symbols);
+    const bool d_sent = m.b.expected[D].empty() && !m.b.received_log[D].empty();
+    const uint64_t last = d_sent ? m.b.received_log[D].back().last_cycle : 0;
+    for (int k = 0; k < 2; ++k) {
+      Tries& w = tries[k];
+      if (!done_before && !live_after) {
+        ++w.unjudged;
+        continue;
+      }
+      judged[k] = true;
+      const unsigned busy = d_sent && first_access[k] >= last + 2 ? 0u : 1u << D;
+      const mtr::HostTenant h = host_view(m.b, 1u << F, done_before ? 0u : 1u << D, busy)[D];
+      const bool locked = mtr::host_reg_locked(h, host_reg_of(w.reg));
+      if (taken[k] == locked) {
+        env.fail(say("%s of D %s at cycle %llu with D %s and its egress %s, the model %s", w.name,
+                     taken[k] ? "taken" : "refused", (unsigned long long)first_access[k], h.live ? "live" : "not live",
+                     busy ? "busy" : "empty", locked ? "locks it" : "leaves it open"));
+      }
+    }
+    for (int k = 0; k < 2; ++k) {
+      if (taken[k]) {
+        ++tries[k].taken;
+        if (tries[k].first_taken == 0) tries[k].first_taken = first_access[k];
+      } else {
+        ++tries[k].refused;
+      }
+    }
+    if (judged[0] && judged[1] && taken[0] && !taken[1]) ++split;
+    if (!taken[0] || !taken[1]) {
+      const std::vector<uint32_t> log = m.b.read_host_error_log();
+      const size_t want = size_t(!taken[0]) + size_t(!taken[1]);
+      bool bad = log.size() != want;
+      for (uint32_t entry : log) bad = bad || ((entry >> 4) & 0xF) != kElConfig || ((entry >> 8) & 0xFF) != uint32_t(D);
+      if (bad) env.fail(say("%zu refused writes of D's registers: %zu host error log entries", want, log.size()));
+      if (!((env.read(kHostIrqStatus) >> 1) & 1)) env.fail("refused write of D's registers does not set HOST_IRQ_STATUS bit 1");
+      env.write(kHostIrqStatus, 0x3);
+    }
   };
   while (m.b.packets_pending() && env.cycle() < end && env.fail_count() <= env.max_failures) {
     feed.step();
@@ -1145,35 +1205,11 @@ std::vector<std::vector<uint32_t>> run_disable(Env& env, bool with_d) {
       env.write(kHostIrqStatus, 0x3);
       m.b.read_host_error_log();
     }
-    if (!disabled || accepted_at != 0 || env.cycle() < next_try) continue;
-    next_try = env.cycle() + 40;
-    const uint32_t count = env.read(tenant_reg(D, kCqCount)) & 0x1F;
-    if (count == uint32_t(symbols) && all_done_at == 0) all_done_at = env.cycle();
-    // The host page sees D's egress two cycles late (registers section, host page).
-    const bool d_sent = m.b.expected[D].empty() && !m.b.received_log[D].empty();
-    const uint64_t unlock_at = d_sent ? std::max(all_done_at, m.b.received_log[D].back().last_cycle + 2) : 0;
-    const ApbResult r = env.apb(true, rsv_reg, m.b.cfg[D].rsv);
-    const uint64_t first_access = r.done_cycle + 1 - uint64_t(r.access_cycles);
-    const uint32_t after = env.read(tenant_reg(D, kCqCount)) & 0x1F;
-    if (r.slverr) {
-      ++refused;
-      if (refused == 1) {
-        if (!((env.read(kHostIrqStatus) >> 1) & 1)) env.fail("refused write of D's RSV does not set HOST_IRQ_STATUS bit 1");
-        const std::vector<uint32_t> log = m.b.read_host_error_log();
-        if (log.size() != 1 || ((log[0] >> 4) & 0xF) != kElConfig || ((log[0] >> 8) & 0xFF) != uint32_t(D))
-          env.fail("refused write of D's RSV: host error log " + (log.empty() ? std::string("empty") : hex32(log[0])));
-        env.write(kHostIrqStatus, 0x3);
-      }
-      if (all_done_at != 0 && d_sent && env.cycle() > unlock_at + 40)
-        env.fail(say("D's host registers still refuse a write %llu cycles after its last completion entry was "
-                     "visible and its last beat had left",
-                     (unsigned long long)(env.cycle() - unlock_at)));
-    } else {
-      accepted_at = env.cycle();
-      if (after != uint32_t(symbols))
-        env.fail(say("D's RSV written while %u of its %d jobs had a completion entry", after, symbols));
-      if (!d_sent || first_access < unlock_at) env.fail("D's RSV written before its last beat had left on llr_m");
-    }
+    if (!disabled || tries[1].taken != 0 || env.cycle() < next_try) continue;
+    // Tries close together once D's last entry is in, so that the writes meet its last beats
+    const bool d_done = (env.read(tenant_reg(D, kCqCount)) & 0x1F) == uint32_t(symbols);
+    next_try = env.cycle() + (d_done ? 4 : 40);
+    try_writes();
   }
   m.b.drain(2000);
   env.on_strobe = nullptr;
@@ -1184,16 +1220,20 @@ std::vector<std::vector<uint32_t>> run_disable(Env& env, bool with_d) {
   }
   stop_logs();
   if (with_d) {
+    if (disabled && tries[1].taken == 0) try_writes();
     int d_choices = 0, d_ops = 0;
     for (const Choice& c : choice_log().choices) d_choices += c.tenant == D && c.cycle > disabled_at ? 1 : 0;
     for (const ArrayEvent& e : array_log().events) d_ops += e.op_tenant == D && e.cycle > disabled_at ? 1 : 0;
     env.note(say("after the disable D was chosen %d times and issued %d ops", d_choices, d_ops));
-    env.note(say("D's RSV refused %d times while D was counted, accepted at cycle %llu, last beat of D at cycle %llu",
-                 refused, (unsigned long long)accepted_at,
-                 (unsigned long long)(m.b.received_log[D].empty() ? 0 : m.b.received_log[D].back().last_cycle)));
+    for (const Tries& w : tries) {
+      env.note(say("D's %s refused %d times, taken %d times from cycle %llu, %d writes unjudged", w.name, w.refused,
+                   w.taken, (unsigned long long)w.first_taken, w.unjudged));
+      if (w.refused == 0) env.fail(std::string("no write of D's ") + w.name + " was refused, the lock was not exercised");
+      if (w.taken == 0) env.fail(std::string("D's ") + w.name + " never took a write");
+    }
+    env.note(say("last beat of D at cycle %llu, %d tries took RSV and refused RATE",
+                 (unsigned long long)(m.b.received_log[D].empty() ? 0 : m.b.received_log[D].back().last_cycle), split));
     if (!disabled) env.fail("D was never disabled");
-    if (refused == 0) env.fail("no write to D's host registers was tried while D was counted, the lock was not exercised");
-    if (accepted_at == 0) env.fail("D's host registers never took a write after its last job ended");
   }
   const int over = int(env.read(tenant_reg(F, kCntAbort + 4 * mtr::ST_OVERFLOW)));
   if (over) env.fail(say("F: %d OVERFLOW aborts", over));

@@ -33,8 +33,6 @@ constexpr int kKeptSym = 2000;
 // of a tenant's last beat still shows the tenant busy, and a later one does not.
 constexpr uint64_t kStatusLag = 2;
 
-uint32_t mine(int t) { return (1u << t) | (1u << (8 + t)); }
-
 void check_status(Env& env, uint32_t want, const std::string& what) {
   const uint32_t got = env.read(kHostTenStatus);
   if (got != want) env.fail(what + ": TEN_STATUS " + hex32(got) + ", expected " + hex32(want));
@@ -56,10 +54,41 @@ void expect_refused(Env& env, Bench& b, uint32_t addr, uint32_t value, uint32_t 
   env.write(kHostIrqStatus, 2);
 }
 
-void expect_accepted(Env& env, uint32_t addr, uint32_t value, const std::string& what) {
+void expect_accepted(Env& env, Bench& b, uint32_t addr, uint32_t value, const std::string& what) {
   const ApbResult r = env.apb(true, addr, value);
   if (r.slverr) env.fail(what + ": write of " + hex32(value) + " to " + hex32(addr) + " refused");
   if (env.read(addr) != value) env.fail(what + ": " + hex32(addr) + " reads " + hex32(env.read(addr)));
+  if (env.read(kHostIrqStatus) & 2) {
+    env.fail(what + ": HOST_IRQ_STATUS bit 1 set by an accepted write");
+    b.read_host_error_log();
+    env.write(kHostIrqStatus, 2);
+  }
+}
+
+// A write of host register reg of tenant t, refused or taken as the model's lock decides for
+// the tenant as h has it. plan is what the case needs (true: taken).
+void lock_write(Env& env, Bench& b, const mtr::HostTenant& h, int t, uint32_t reg, uint32_t value, bool plan,
+                const std::string& what) {
+  const bool open = !mtr::host_reg_locked(h, host_reg_of(reg));
+  if (open != plan) env.fail(what + ": the model " + (open ? "takes" : "refuses") + " the write against the plan");
+  if (open) {
+    expect_accepted(env, b, host_tenant_reg(t, reg), value, what);
+  } else {
+    expect_refused(env, b, host_tenant_reg(t, reg), value, uint32_t(t), what);
+  }
+}
+
+// A TEN_EN or SYM_CYCLES write, refused or taken as the model's host check decides. plan is what
+// the case needs (true: taken).
+void check_write(Env& env, Bench& b, uint32_t addr, uint32_t value, const mtr::HostVerdict& v, bool plan,
+                 const std::string& what) {
+  const std::string said = v.ok ? std::string("takes it") : "refuses it: " + v.why;
+  if (v.ok != plan) env.fail(what + ": the model " + said + ", against the plan");
+  if (v.ok) {
+    expect_accepted(env, b, addr, value, what + " (the model " + said + ")");
+  } else {
+    expect_refused(env, b, addr, value, addr == kHostSymCycles ? 0xFF : value, what + " (the model " + said + ")");
+  }
 }
 
 // Cmem, both rings and the tenant's quarter of each; the egress partition is set by the test.
@@ -74,11 +103,12 @@ void quarter(const mtr::Sizes& sz, int t, mtr::TenantCfg& c) {
 }
 
 // Steps until tenant t's expected packets are in and reads TEN_STATUS all the while, then on
-// for a few cycles. Reads up to kStatusLag cycles after t's last beat must show t counted and
-// busy, later ones neither, and the other bits must read rest. Only t may send on llr_m. The
-// read after the last beat starts at once, or one cycle later with gone_probe, so that its
-// first access cycle is the last one that shows t or the first one that does not.
-void drain_watching(Multi& m, int t, uint32_t rest, uint64_t max_cycles, bool gone_probe, const std::string& what) {
+// for a few cycles. Reads up to kStatusLag cycles after t's last beat must return busy, later
+// ones idle. Only t may send on llr_m. The read after the last beat starts at once, or one
+// cycle later with gone_probe, so that its first access cycle is the last one that shows t
+// busy or the first one that does not.
+void drain_watching(Multi& m, int t, uint32_t busy, uint32_t idle, uint64_t max_cycles, bool gone_probe,
+                    const std::string& what) {
   Env& env = m.env;
   std::vector<std::pair<uint64_t, uint32_t>> reads;
   auto sample = [&] {
@@ -114,29 +144,25 @@ void drain_watching(Multi& m, int t, uint32_t rest, uint64_t max_cycles, bool go
   for (const auto& r : reads) {
     const uint64_t at = r.first;
     const uint32_t value = r.second;
-    std::string wrong;
-    if ((value & ~mine(t)) != rest) wrong = "other tenants' bits";
-    const bool shown = at <= last + kStatusLag;
-    if (shown && (value & mine(t)) != mine(t)) wrong = "tenant " + num(t) + " not counted and busy";
-    if (!shown && (value & mine(t)) != 0) wrong = "tenant " + num(t) + " still shown";
-    if (!wrong.empty() && bad++ < 4) {
+    const uint32_t want = at <= last + kStatusLag ? busy : idle;
+    if (value != want && bad++ < 4) {
       env.fail(what + ": TEN_STATUS " + hex32(value) + " read at cycle " + num(long(at)) + ", " +
-               num(long(int64_t(at) - int64_t(last))) + " cycles after the last beat: " + wrong);
+               num(long(int64_t(at) - int64_t(last))) + " cycles after the last beat, expected " + hex32(want));
     }
-    if (at > last && (value & mine(t)) == 0 && cleared < 0) cleared = int64_t(at - last);
+    if (at > last && value == idle && cleared < 0) cleared = int64_t(at - last);
   }
-  env.note(what + ": " + num(long(reads.size())) + " TEN_STATUS reads, tenant " + num(t) + " gone from the read " +
+  env.note(what + ": " + num(long(reads.size())) + " TEN_STATUS reads, tenant " + num(t) + " idle from the read " +
            (cleared < 0 ? std::string("never") : num(long(cleared)) + " cycles") + " after its last beat");
 }
 
 // SOFT RESET, THEN THE EGRESS PARTITION GIVEN TO ANOTHER TENANT
 // A and B have egress ranges of 300 beats at 0 and 2,048, and only A is enabled. A's two UL
 // jobs end OK with llr_m_tready low, so both packets wait whole in its egress partition and its
-// first beat is held on llr_m. A is soft reset, which keeps both, and disabled. Its egress is
-// busy, so it stays counted: its own registers are locked, B may move its egress range onto
-// A's but may not be enabled there. Once llr_m_tready is high A's packets leave as the model
-// keeps them, A leaves TEN_STATUS, and B is enabled on the range and runs one EST and two UL
-// jobs of the same sizes.
+// first beat is held on llr_m. A is soft reset, which keeps both, and disabled. A is then no
+// longer counted, but its egress is busy: its EGR_BASE is locked and its RSV is not, B may
+// move its egress range onto A's but may not be enabled there. Once llr_m_tready is high A's
+// packets leave as the model keeps them, A's busy bit falls, and B is enabled on the range and
+// runs one EST and two UL jobs of the same sizes.
 void test_reset_kept_partition(Env& env) {
   constexpr int A = 0;
   constexpr int B = 1;
@@ -153,9 +179,10 @@ void test_reset_kept_partition(Env& env) {
     c.egr_size = 300;
   });
   env.watchdog_cycles = 20 * kKeptSym;
-  check_status(env, (1u << A) | (1u << B), "both enabled");
+  auto status = [&](unsigned enabled, unsigned busy) { return mtr::ten_status(host_view(m.b, enabled, 0, busy)); };
+  check_status(env, status((1u << A) | (1u << B), 0), "both enabled");
   env.write(kHostTenEn, 1u << A);
-  check_status(env, 1u << A, "tenant " + num(A) + " enabled alone");
+  check_status(env, status(1u << A, 0), "tenant " + num(A) + " enabled alone");
   mtr::Rng rng(env.seed * 101 + 1);
 
   // A's EST job, and its UL jobs with llr_m_tready low
@@ -197,7 +224,7 @@ void test_reset_kept_partition(Env& env) {
       }
     }
   }
-  check_status(env, mine(A), "tenant " + num(A) + " enabled with both packets in its egress");
+  check_status(env, status(1u << A, 1u << A), "tenant " + num(A) + " enabled with both packets in its egress");
 
   // Soft reset with both packets complete and the first beat presented
   std::vector<mtr::ResetPacket> packets;
@@ -221,40 +248,43 @@ void test_reset_kept_partition(Env& env) {
   }
   env.write(kHostTenRst, 1u << A);
   env.wait_until([&] { return ((env.read(kHostTenRst) >> A) & 1) == 0; }, 100, "end of the soft reset");
-  check_status(env, mine(A), "tenant " + num(A) + " after its soft reset");
+  check_status(env, status(1u << A, 1u << A), "tenant " + num(A) + " after its soft reset");
   env.write(kHostTenEn, 0);
-  check_status(env, mine(A), "tenant " + num(A) + " disabled with its kept packets");
+  const uint32_t busy_status = status(0, 1u << A);
+  check_status(env, busy_status, "tenant " + num(A) + " disabled with its kept packets");
   env.note("tenant " + num(A) + " reset and disabled with " + num(long(kept_beats)) + " beats of two complete packets " +
            "in beats " + num(m.b.cfg[A].egr_base) + " to " + num(m.b.cfg[A].egr_base + m.b.cfg[A].egr_size - 1));
 
-  // A stays counted: its registers are locked, and B is not enabled on A's range
+  // A's egress terms stay locked, its other registers do not, and B is not enabled on A's range
   const mtr::TenantCfg& ca = m.b.cfg[A];
   mtr::TenantCfg& cb = m.b.cfg[B];
-  expect_refused(env, m.b, host_tenant_reg(A, kHostEgrBase), 1024, uint32_t(A),
-                 "EGR_BASE of tenant " + num(A) + " while its egress is busy");
-  expect_accepted(env, host_tenant_reg(B, kHostEgrBase), uint32_t(ca.egr_base),
-                  "EGR_BASE of tenant " + num(B) + ", not counted");
+  const mtr::HostTenant a_busy = host_view(m.b, 0, 0, 1u << A)[A];
+  lock_write(env, m.b, a_busy, A, kHostEgrBase, 1024, false, "EGR_BASE of tenant " + num(A) + " while its egress is busy");
+  lock_write(env, m.b, a_busy, A, kHostRsv, uint32_t(ca.rsv), true, "RSV of tenant " + num(A) + " while its egress is busy");
+  lock_write(env, m.b, host_view(m.b, 0, 0, 0)[B], B, kHostEgrBase, uint32_t(ca.egr_base), true,
+             "EGR_BASE of tenant " + num(B) + ", not counted");
   cb.egr_base = ca.egr_base;
   const mtr::HostVerdict busy = mtr::host_check(m.b.sz, host_view(m.b, 1u << B, 0, 1u << A), kKeptSym);
   const mtr::HostVerdict idle = mtr::host_check(m.b.sz, host_view(m.b, 1u << B, 0, 0), kKeptSym);
-  if (busy.ok || !idle.ok) env.fail("the model's host check does not turn on tenant " + num(A) + "'s busy egress alone");
-  expect_refused(env, m.b, kHostTenEn, 1u << B, 1u << B,
-                 "TEN_EN of tenant " + num(B) + " on tenant " + num(A) + "'s busy egress (" + busy.why + ")");
-  check_status(env, mine(A), "after the refused enable");
+  if (!idle.ok) env.fail("the model refuses tenant " + num(B) + " on the range with tenant " + num(A) + " idle: " + idle.why);
+  check_write(env, m.b, kHostTenEn, 1u << B, busy, false,
+              "TEN_EN of tenant " + num(B) + " on tenant " + num(A) + "'s busy egress");
+  check_status(env, busy_status, "after the refused enable");
 
   // A's consumer takes its beats
   const size_t checked = m.b.packets_checked;
   env.sink.stall_prob = 0.0;
-  drain_watching(m, A, 0, 20000, false, "tenant " + num(A) + "'s kept packets");
+  drain_watching(m, A, busy_status, status(0, 0), 20000, false, "tenant " + num(A) + "'s kept packets");
   if (m.b.packets_checked - checked != kept.size()) {
     env.fail(num(long(m.b.packets_checked - checked)) + " of tenant " + num(A) + "'s kept packets checked");
   }
-  check_status(env, 0, "tenant " + num(A) + "'s egress empty");
+  check_status(env, status(0, 0), "tenant " + num(A) + "'s egress empty");
 
   // B enabled on the range A left, with one EST and two UL jobs
   if (!idle.ok) return;
-  expect_accepted(env, kHostTenEn, 1u << B, "TEN_EN of tenant " + num(B) + " on the range that tenant " + num(A) + " left");
-  check_status(env, 1u << B, "tenant " + num(B) + " enabled");
+  check_write(env, m.b, kHostTenEn, 1u << B, idle, true,
+              "TEN_EN of tenant " + num(B) + " on the range that tenant " + num(A) + " left");
+  check_status(env, status(1u << B, 0), "tenant " + num(B) + " enabled");
   const int s2 = (env.slot() + 2) & 0xFF;
   EstJob est_b = m.make_est(B, s2, kLay, 0xF, 0, kEstPrb, rng);
   m.start_est(B, est_b, true);
@@ -285,20 +315,23 @@ void test_reset_kept_partition(Env& env) {
 // EGRESS BUSY WITHOUT A RESET
 // T runs one EST and two UL jobs beside U while T's consumer gives no credit, so both
 // packets wait whole in T's egress partition when their entries are written. T is then
-// disabled. With every job of T ended it is counted only because its egress is busy, and
-// must stay in every host check: its registers are locked, V's enable on a range that
-// overlaps T's egress is refused, and a SYM_CYCLES below the RSV sum with T is refused. Once
-// T's consumer grants credits, T's packets leave as the model has them, T leaves TEN_STATUS,
-// and the same writes are accepted. V then runs a job on the range T left.
+// disabled. With every job of T ended it is no longer counted, but its egress is busy. Its
+// RSV and CMEM_LIMIT take writes, its EGR_BASE, EGR_SIZE and RATE do not, V's enable on a
+// range that overlaps T's egress is refused, and a SYM_CYCLES that holds U's reservation but
+// not T's as well is taken. C, on partitions of its own, is enabled with an RSV that fits
+// beside U only without T's. Once T's consumer grants credits, T's packets leave as the model
+// has them, T's busy bit falls, and the egress writes and V's enable are taken. V then runs a
+// job on the range T left.
 void test_egress_busy_unlock(Env& env) {
-  constexpr int T = 2;
   constexpr int U = 0;
+  constexpr int C = 1;
+  constexpr int T = 2;
   constexpr int V = 3;
   constexpr int kEstPrb = 4;
   constexpr int kUlPrb = 2;
-  const int rsv[kTen] = {600, 0, 800, 600};
-  const int egr_base[kTen] = {0, 0, 1024, 1400};
-  const int egr_size[kTen] = {600, 0, 600, 400};
+  const int rsv[kTen] = {600, 1000, 800, 600};
+  const int egr_base[kTen] = {0, 3000, 1024, 1400};
+  const int egr_size[kTen] = {600, 300, 600, 400};
   const int egr_apart = 2048;  // V's range clear of T's, for the model's reference verdicts
   env.sink.buffer_beats[T] = 0;
   Multi m(env);
@@ -314,18 +347,22 @@ void test_egress_busy_unlock(Env& env) {
   };
   m.bring_up((1u << T) | (1u << U), kKeptSym, setup);
   env.watchdog_cycles = 20 * kKeptSym;
-  check_status(env, (1u << T) | (1u << U), "T and U enabled");
+  auto view = [&](unsigned enabled, unsigned busy) { return host_view(m.b, enabled, 0, busy); };
+  auto status = [&](unsigned enabled, unsigned busy) { return mtr::ten_status(view(enabled, busy)); };
+  check_status(env, status((1u << T) | (1u << U), 0), "T and U enabled");
   mtr::Rng rng(env.seed * 107 + 3);
 
-  // V's host page, V disabled
-  m.b.default_tenant(V, kEstPrb, 1);
-  setup(V, m.b.cfg[V]);
-  m.b.cfg[V].rho = m.b.cfg[U].rho;
-  m.b.cfg[V].llr_scale = m.b.cfg[U].llr_scale;
-  m.b.cfg[V].fbud = m.b.cfg[U].fbud;
-  m.b.setup_host(V);
-  m.b.write_config(V);
-  check_status(env, (1u << T) | (1u << U), "V set up, not enabled");
+  // Host pages of V and C, both disabled
+  for (int t : {V, C}) {
+    m.b.default_tenant(t, kEstPrb, 1);
+    setup(t, m.b.cfg[t]);
+    m.b.cfg[t].rho = m.b.cfg[U].rho;
+    m.b.cfg[t].llr_scale = m.b.cfg[U].llr_scale;
+    m.b.cfg[t].fbud = m.b.cfg[U].fbud;
+    m.b.setup_host(t);
+    m.b.write_config(t);
+  }
+  check_status(env, status((1u << T) | (1u << U), 0), "V and C set up, not enabled");
 
   // T's jobs without a credit
   const int s1 = (env.slot() + 1) & 0xFF;
@@ -350,57 +387,79 @@ void test_egress_busy_unlock(Env& env) {
   env.step(100);
   m.b.check_completions(T, 100);
   if (env.sink.beats != 0 || env.dut->llr_m_tvalid) env.fail("a beat of T was presented without a credit");
-  check_status(env, (1u << U) | mine(T), "T enabled with both packets in its egress");
+  check_status(env, status((1u << U) | (1u << T), 1u << T), "T enabled with both packets in its egress");
 
-  // T disabled and held counted by its egress
+  // T disabled, not counted, its egress busy
   env.write(kHostTenEn, 1u << U);
-  const uint32_t busy_status = (1u << U) | mine(T);
+  const uint32_t busy_status = status(1u << U, 1u << T);
   check_status(env, busy_status, "T disabled with both packets in its egress");
-  expect_refused(env, m.b, host_tenant_reg(T, kHostRsv), 100, uint32_t(T), "RSV of T while its egress is busy");
-  expect_refused(env, m.b, host_tenant_reg(T, kHostEgrSize), 300, uint32_t(T), "EGR_SIZE of T while its egress is busy");
-  expect_refused(env, m.b, host_tenant_reg(T, kHostCmemLimit), uint32_t(m.b.cfg[T].cmem_base + 1), uint32_t(T),
-                 "CMEM_LIMIT of T while its egress is busy");
+  mtr::TenantCfg& ct = m.b.cfg[T];
+  const mtr::HostTenant t_busy = view(1u << U, 1u << T)[T];
+  const std::string busy_text = " of T while its egress is busy";
+  lock_write(env, m.b, t_busy, T, kHostEgrBase, uint32_t(egr_apart), false, "EGR_BASE" + busy_text);
+  lock_write(env, m.b, t_busy, T, kHostEgrSize, 300, false, "EGR_SIZE" + busy_text);
+  lock_write(env, m.b, t_busy, T, kHostRate, 50, false, "RATE" + busy_text);
+  lock_write(env, m.b, t_busy, T, kHostRsv, 100, true, "RSV" + busy_text);
+  lock_write(env, m.b, t_busy, T, kHostRsv, uint32_t(rsv[T]), true, "RSV" + busy_text + ", back");
+  lock_write(env, m.b, t_busy, T, kHostCmemLimit, uint32_t(ct.cmem_base + 1), true, "CMEM_LIMIT" + busy_text);
+  lock_write(env, m.b, t_busy, T, kHostCmemLimit, uint32_t(ct.cmem_limit), true, "CMEM_LIMIT" + busy_text + ", back");
 
   // V on a range that overlaps T's egress
   const unsigned uv = (1u << U) | (1u << V);
-  const mtr::HostVerdict refuse_v = mtr::host_check(m.b.sz, host_view(m.b, uv, 0, 1u << T), kKeptSym);
   mtr::TenantCfg& cv = m.b.cfg[V];
   cv.egr_base = egr_apart;
-  const mtr::HostVerdict apart_v = mtr::host_check(m.b.sz, host_view(m.b, uv, 0, 1u << T), kKeptSym);
+  const mtr::HostVerdict apart_v = mtr::host_check(m.b.sz, view(uv, 1u << T), kKeptSym);
   cv.egr_base = egr_base[V];
-  const mtr::HostVerdict accept_v = mtr::host_check(m.b.sz, host_view(m.b, uv, 0, 0), kKeptSym);
-  if (refuse_v.ok || !apart_v.ok || !accept_v.ok) {
-    env.fail("the model's host check does not turn on the overlap of V with T's busy egress alone");
-  }
-  expect_refused(env, m.b, kHostTenEn, uv, uv, "TEN_EN of V over T's busy egress (" + refuse_v.why + ")");
+  const mtr::HostVerdict idle_v = mtr::host_check(m.b.sz, view(uv, 0), kKeptSym);
+  if (!apart_v.ok || !idle_v.ok) env.fail("the model refuses V apart from T's egress or with T idle");
+  check_write(env, m.b, kHostTenEn, uv, mtr::host_check(m.b.sz, view(uv, 1u << T), kKeptSym), false,
+              "TEN_EN of V over T's busy egress");
 
   // A SYM_CYCLES that holds U's reservation but not T's as well
   const int short_sym = rsv[U] + rsv[T] - 1;
-  const mtr::HostVerdict refuse_sym = mtr::host_check(m.b.sz, host_view(m.b, 1u << U, 0, 1u << T), short_sym);
-  const mtr::HostVerdict accept_sym = mtr::host_check(m.b.sz, host_view(m.b, 1u << U, 0, 0), short_sym);
-  if (refuse_sym.ok || !accept_sym.ok) env.fail("the model's SYM_CYCLES check does not turn on T's busy egress alone");
-  expect_refused(env, m.b, kHostSymCycles, uint32_t(short_sym), 0xFF,
-                 "SYM_CYCLES " + num(short_sym) + " with T counted (" + refuse_sym.why + ")");
-  check_status(env, busy_status, "after the refused writes");
+  {
+    std::vector<mtr::HostTenant> counted = view(1u << U, 0);
+    counted[T].live = true;
+    if (mtr::host_check(m.b.sz, counted, short_sym).ok) env.fail("the model takes SYM_CYCLES " + num(short_sym) + " with T counted");
+  }
+  check_write(env, m.b, kHostSymCycles, uint32_t(short_sym), mtr::host_check(m.b.sz, view(1u << U, 1u << T), short_sym),
+              true, "SYM_CYCLES " + num(short_sym) + " with T's egress busy");
+  check_write(env, m.b, kHostSymCycles, uint32_t(kKeptSym), mtr::host_check(m.b.sz, view(1u << U, 1u << T), kKeptSym),
+              true, "SYM_CYCLES back to " + num(kKeptSym));
+
+  // C beside U with an RSV that fits only without T's
+  const unsigned uc = (1u << U) | (1u << C);
+  {
+    std::vector<mtr::HostTenant> counted = view(uc, 0);
+    counted[T].live = true;
+    if (mtr::host_check(m.b.sz, counted, kKeptSym).ok) env.fail("the model takes C beside U with T counted");
+  }
+  check_write(env, m.b, kHostTenEn, uc, mtr::host_check(m.b.sz, view(uc, 1u << T), kKeptSym), true,
+              "TEN_EN of C, its RSV beside U's and T's busy egress");
+  check_status(env, status(uc, 1u << T), "C enabled beside T's busy egress");
+  env.write(kHostTenEn, 1u << U);
+  check_status(env, busy_status, "C disabled again");
 
   // T's consumer takes its beats
   size_t beats = 0;
   for (const Stream& s : held) beats += s.job.expected.beats.size();
   const size_t checked = m.b.packets_checked;
   env.sink.grant(T, int(beats));
-  drain_watching(m, T, 1u << U, 20000, true, "T's packets");
+  drain_watching(m, T, busy_status, status(1u << U, 0), 20000, true, "T's packets");
   if (m.b.packets_checked - checked != held.size()) {
     env.fail(num(long(m.b.packets_checked - checked)) + " of T's packets checked");
   }
-  check_status(env, 1u << U, "T's egress empty");
+  check_status(env, status(1u << U, 0), "T's egress empty");
 
-  // The same writes once T has left
-  expect_accepted(env, host_tenant_reg(T, kHostRsv), uint32_t(rsv[T]), "RSV of T after its egress emptied");
-  expect_accepted(env, kHostSymCycles, uint32_t(short_sym), "SYM_CYCLES " + num(short_sym) + " without T");
-  expect_accepted(env, kHostSymCycles, uint32_t(kKeptSym), "SYM_CYCLES back to " + num(kKeptSym));
+  // The egress writes and V's enable once T has left
+  const mtr::HostTenant t_idle = view(1u << U, 0)[T];
+  lock_write(env, m.b, t_idle, T, kHostEgrSize, 300, true, "EGR_SIZE of T after its egress emptied");
+  lock_write(env, m.b, t_idle, T, kHostEgrSize, uint32_t(egr_size[T]), true, "EGR_SIZE of T, back");
+  lock_write(env, m.b, t_idle, T, kHostEgrBase, uint32_t(egr_base[T]), true, "EGR_BASE of T after its egress emptied");
+  lock_write(env, m.b, t_idle, T, kHostRate, uint32_t(ct.rate), true, "RATE of T after its egress emptied");
   if (env.read(tenant_reg(V, kCommit)) & 1) env.fail("V's commit still pending a slot after its write");
-  expect_accepted(env, kHostTenEn, uv, "TEN_EN of V on the range T left");
-  check_status(env, uv, "U and V enabled");
+  check_write(env, m.b, kHostTenEn, uv, idle_v, true, "TEN_EN of V on the range T left");
+  check_status(env, status(uv, 0), "U and V enabled");
 
   // V's job on the range T left
   const int s2 = (env.slot() + 2) & 0xFF;

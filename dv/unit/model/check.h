@@ -30,6 +30,7 @@ void test_job_settings();
 // HOST PAGE AND ARBITRATION
 void test_ring_need();
 void test_host_check();
+void test_host_egress_busy();
 void test_arbiter_traces();
 void test_arbiter_random();
 void test_reserved_share();

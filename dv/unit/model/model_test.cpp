@@ -1323,6 +1323,7 @@ int main(int argc, char** argv) {
   test_job_settings();
   test_ring_need();
   test_host_check();
+  test_host_egress_busy();
   test_arbiter_traces();
   test_arbiter_random();
   test_reserved_share();

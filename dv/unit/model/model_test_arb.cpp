@@ -244,6 +244,73 @@ void test_host_check() {
   CHECK(host_check(sz, none, 0).ok, "empty page");
 }
 
+// A disabled tenant with beats left in its egress: only its egress partition stays in the rules,
+// and only its EGR_BASE, EGR_SIZE and RATE stay locked.
+void test_host_egress_busy() {
+  const Sizes sz = full_sizes();
+  std::vector<HostTenant> page = {host_tenant(0, 5700, 100, 500), host_tenant(1, 5700, 100, 500),
+                                  host_tenant(2, 2000, 20, 500), host_tenant(3, 2000, 20, 500)};
+  for (HostTenant& h : page) h.enabled = false;
+  HostTenant& busy = page[1];
+  busy.egr_busy = true;
+  page[0].enabled = true;
+
+  // TEN_STATUS
+  CHECK(ten_status(page) == 0x201, "TEN_STATUS 0x%x with tenant 1 busy only", ten_status(page));
+  page[2].live = true;
+  CHECK(ten_status(page) == 0x205, "TEN_STATUS 0x%x with tenant 2 live", ten_status(page));
+  page[2].live = false;
+  busy.enabled = true;
+  CHECK(ten_status(page) == 0x203, "TEN_STATUS 0x%x with tenant 1 enabled and busy", ten_status(page));
+  busy.enabled = false;
+  CHECK(host_quanta(page) == std::vector<int>({178, 0, 0, 0}), "busy tenant left out of the quanta");
+
+  // Locks
+  for (int r = HREG_CMEM_BASE; r <= HREG_RATE; ++r) {
+    const HostReg reg = HostReg(r);
+    const bool egress_term = reg == HREG_EGR_BASE || reg == HREG_EGR_SIZE || reg == HREG_RATE;
+    CHECK(host_reg_locked(busy, reg) == egress_term, "register %d of a busy tenant locked %d", r,
+          int(host_reg_locked(busy, reg)));
+    CHECK(host_reg_locked(page[0], reg), "register %d of an enabled tenant open", r);
+    HostTenant live = page[2];
+    live.live = true;
+    CHECK(host_reg_locked(live, reg), "register %d of a live tenant open", r);
+    CHECK(!host_reg_locked(page[2], reg), "register %d of an idle tenant locked", r);
+  }
+
+  // RSV sum, share and ring checks without the busy tenant: tenant 2 at RSV 5,700 fits beside tenant
+  // 0 only while tenant 1 is out of the sums.
+  page[2] = host_tenant(2, 5700, 100, 500);
+  HostVerdict v = host_check(sz, page, 11400);
+  CHECK(v.ok, "RSV of a busy tenant left out: %s", v.why.c_str());
+  busy.live = true;
+  CHECK(!host_check(sz, page, 11400).ok, "RSV of a live tenant kept");
+  busy.live = false;
+  CHECK(host_check(sz, page, 2 * 5700).ok && !host_check(sz, page, 2 * 5700 - 1).ok, "SYM_CYCLES without the busy tenant");
+
+  // Overlaps: cmem and rings may share the busy tenant's entries, egress may not.
+  page[2].cmem_base = busy.cmem_base;
+  page[2].cmem_limit = busy.cmem_limit;
+  page[2].aing_base = page[2].ling_base = busy.aing_base;
+  v = host_check(sz, page, 11400);
+  CHECK(v.ok, "cmem and rings over a busy tenant's: %s", v.why.c_str());
+  page[2].egr_base = busy.egr_base + busy.egr_size - 2;
+  v = host_check(sz, page, 11400);
+  CHECK(!v.ok && v.why == "tenant 2: egress partition overlaps tenant 1", "egress over a busy tenant's: %s",
+        v.why.c_str());
+  busy.egr_busy = false;
+  CHECK(host_check(sz, page, 11400).ok, "egress over an idle tenant's");
+  busy.egr_busy = true;
+  page[2].egr_base = busy.egr_base + busy.egr_size;
+  CHECK(host_check(sz, page, 11400).ok, "egress next to a busy tenant's");
+
+  // Two busy tenants on one range refuse nothing, since neither is enabled.
+  page[2].enabled = false;
+  page[2].egr_busy = true;
+  page[2].egr_base = busy.egr_base;
+  CHECK(host_check(sz, page, 11400).ok, "busy tenants sharing a range");
+}
+
 // TURN CREDIT ARBITER
 
 struct Step {
