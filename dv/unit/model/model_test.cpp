@@ -1335,6 +1335,7 @@ int main(int argc, char** argv) {
   test_drain_bounds();
   test_drain_ring();
   test_drain_simulation();
+  test_tile_shadow_sets();
   if (g_failures == 0) {
     std::printf("PASS model self-test, %d checks\n", g_checks);
     return 0;

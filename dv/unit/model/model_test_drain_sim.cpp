@@ -14,10 +14,10 @@ using namespace mtr;
 
 // ARRAY, ADMM SLOTS AND DEMAPPER, CYCLE BY CYCLE
 //
-// The issue stage, the tile ops of mtr_admm, the owner of every free demapper cycle and the drain
-// offers follow the scheduling and ADMM sections. Each tenant's next batch or drain offer goes to
-// the model's TurnArbiter, and a chosen drain queues as a hold item. Egress room and soft resets
-// are not simulated.
+// The issue stage, the two tile shadow sets, the tile ops of mtr_admm, the owner of every free
+// demapper cycle and the drain offers follow the scheduling and ADMM sections. Each tenant's next
+// batch or drain offer goes to the model's TurnArbiter, and a chosen drain queues as a hold item.
+// Egress room, soft resets and record drops are not simulated.
 
 namespace {
 
@@ -50,6 +50,11 @@ struct SimResult {
   std::vector<int64_t> ring_peak;
   std::vector<uint64_t> latest_end;  // per tenant, latest last op or final vector after the job's push
   std::vector<uint64_t> latest_op;   // per tenant, latest last op after the job's push
+  std::vector<std::pair<uint64_t, int>> first_ops;  // first op of every ADMM batch: cycle, tenant
+  int most_waiting = 0;            // started ADMM batches waiting for their first tile op at once
+  int most_waiting_own = 0;        // the same for one tenant
+  uint64_t set_overfull = 0;       // records loaded with no tile shadow set free
+  uint64_t set_out_of_order = 0;   // first tile ops that found another batch's set oldest
 };
 
 enum SlotState { SLOT_IDLE, SLOT_RESERVED, SLOT_FILLING, SLOT_ITERATING, SLOT_DRAINING };
@@ -83,6 +88,7 @@ struct SimSlot {
   uint64_t drain_from = kNever;
   uint64_t finished = 0;           // order of finishing the iterations
   uint64_t last_tile = 0;
+  uint64_t first_tile = kNever;
   int tiles_issued = 0;
   bool turn = false;
   uint64_t offer_from = 0;         // first cycle of the offer of its turn
@@ -138,6 +144,13 @@ struct TileSchedule {
   std::vector<uint64_t> prev;      // issue cycle of op j in the previous iteration
 };
 
+// A tile shadow set loaded with the record of a batch of an ADMM or AUTO bank, counted from the
+// choice because the prefetch holds ap_sch_pf_tready low until it ends.
+struct TileShadow {
+  int tenant = -1, aslot = -1;
+  uint64_t free_from = kNever;
+};
+
 struct MfResult {
   uint64_t at = 0;
   int tenant = 0, aslot = 0;
@@ -145,8 +158,9 @@ struct MfResult {
 
 class DrainSim {
  public:
-  DrainSim(const Sizes& sz, const std::vector<SimTenantSpec>& specs, uint64_t seed, int sym_cycles)
-      : sz_(sz), rng_(seed), sym_(sym_cycles), arb_(sz, rsv_of(specs)) {
+  DrainSim(const Sizes& sz, const std::vector<SimTenantSpec>& specs, uint64_t seed, int sym_cycles,
+           int tile_sets = 2)
+      : sz_(sz), rng_(seed), sym_(sym_cycles), tile_sets_(tile_sets), arb_(sz, rsv_of(specs)) {
     for (const SimTenantSpec& s : specs) {
       SimTenant t;
       t.spec = s;
@@ -169,6 +183,10 @@ class DrainSim {
   void push_job(int t);
   void arrivals(int t);
   bool candidate(int t, ArbCandidate& c, const SimJob** job) const;
+  bool pf_ready(uint64_t c) const;
+  bool pf_tready(uint64_t c) const;
+  int waiting_first_tile(int t) const;
+  void free_tile_set(int t, int aslot, uint64_t c, bool first_tile);
   bool tile_ready(uint64_t c) const;
   void array_slot(uint64_t c);
   void demapper(uint64_t c);
@@ -181,6 +199,7 @@ class DrainSim {
   Sizes sz_;
   Rng rng_;
   int sym_;
+  int tile_sets_;
   TurnArbiter arb_;
   std::vector<SimTenant> ten_;
   std::vector<int> quanta_;
@@ -192,9 +211,7 @@ class DrainSim {
   uint64_t last_first_op_ = 0;
   bool any_first_op_ = false;
   int last_owner_ = -1;
-  bool tready_ = true;
-  int shadow_tenant_ = -1, shadow_slot_ = -1;
-  uint64_t tready_at_ = 0;
+  std::deque<TileShadow> shadow_;  // in load order
   uint64_t finish_order_ = 0;
   uint64_t last_choice_ = 0;
   bool any_choice_ = false;
@@ -266,10 +283,49 @@ bool DrainSim::candidate(int t, ArbCandidate& c, const SimJob** job) const {
   int in_use = 0;
   for (const SimSlot& s : tn.slot) in_use += s.state != SLOT_IDLE;
   bool slot_ok = in_use == 0;
-  if (j.desc.kind == KIND_ADMM) slot_ok = in_use < 2 && tready_;
-  if (j.desc.kind == KIND_AUTO) slot_ok = in_use == 0 && tready_;
+  const bool tile_ok = pf_ready(now_) && pf_tready(now_) && waiting_first_tile(t) == 0;
+  if (j.desc.kind == KIND_ADMM) slot_ok = in_use < 2 && tile_ok;
+  if (j.desc.kind == KIND_AUTO) slot_ok = in_use == 0 && tile_ok;
   c.valid = vectors && slot_ok;
   return c.valid;
+}
+
+// No batch waits for its prefetch or its first op, and the full shadow set was swapped in two
+// cycles ago at least.
+bool DrainSim::pf_ready(uint64_t c) const {
+  for (const Item& it : queue_) {
+    if (!it.hold && !it.started) return false;
+  }
+  return !any_first_op_ || c >= last_first_op_ + 2;
+}
+
+bool DrainSim::pf_tready(uint64_t c) const {
+  int used = 0;
+  for (const TileShadow& s : shadow_) used += s.free_from > c;
+  return used < tile_sets_;
+}
+
+// Started ADMM batches of tenant t still waiting for their first tile op, which counts from the
+// cycle after it as ap_sch_pf_tready does.
+int DrainSim::waiting_first_tile(int t) const {
+  int n = 0;
+  for (const SimSlot& s : ten_[size_t(t)].slot)
+    n += s.state >= SLOT_FILLING && (s.first_tile == kNever || s.first_tile >= now_);
+  return n;
+}
+
+// A first tile op takes the oldest loaded set, which must be its own batch's. An AUTO batch whose
+// record is MMSE frees the set counted for it.
+void DrainSim::free_tile_set(int t, int aslot, uint64_t c, bool first_tile) {
+  for (TileShadow& s : shadow_) {
+    if (s.free_from != kNever) continue;
+    if (s.tenant == t && s.aslot == aslot) {
+      s.free_from = c + 1;
+      return;
+    }
+    if (first_tile) break;
+  }
+  ++result_.set_out_of_order;
 }
 
 int DrainSim::oldest_draining(int t, uint64_t c) const {
@@ -419,9 +475,9 @@ void DrainSim::array_slot(uint64_t c) {
   if (tile_ready(c)) {
     TileSchedule& ts = iterating_.front();
     SimSlot& sl = ten_[size_t(ts.tenant)].slot[ts.aslot];
-    if (ts.i == 0 && ts.j == 0 && ts.tenant == shadow_tenant_ && ts.aslot == shadow_slot_) {
-      tready_at_ = c + 1;
-      shadow_tenant_ = -1;
+    if (ts.i == 0 && ts.j == 0) {
+      free_tile_set(ts.tenant, ts.aslot, c, true);
+      sl.first_tile = c;
     }
     owner_.push_back(ts.tenant);
     ts.prev[size_t(ts.j)] = c;
@@ -473,6 +529,7 @@ void DrainSim::array_slot(uint64_t c) {
         last_first_op_ = c;
         any_first_op_ = true;
         if (it.kind == KIND_ADMM) {
+          result_.first_ops.push_back({c, it.tenant});
           SimSlot& sl = tn.slot[it.aslot];
           sl.state = SLOT_FILLING;
           sl.job = it.job;
@@ -548,9 +605,8 @@ void DrainSim::choose(int t, const ArbChoice& ch, uint64_t c) {
       tn.slot[it.aslot].state = SLOT_RESERVED;
       tn.slot[it.aslot].v = b.nvec;
       tn.slot[it.aslot].iter = j.desc.iter;
-      tready_ = false;
-      shadow_tenant_ = t;
-      shadow_slot_ = it.aslot;
+      if (!pf_tready(c + 1)) ++result_.set_overfull;
+      shadow_.push_back(TileShadow{t, it.aslot, kNever});
       const bool admm = j.desc.kind == KIND_ADMM || j.group_admm[size_t(b.group - j.batches[0].group)];
       if (admm) {
         ++j.admm_left;
@@ -579,7 +635,7 @@ SimResult DrainSim::run(uint64_t cycles) {
     in.auto_report.assign(size_t(n), AUTO_NONE);
     in.withhold.assign(size_t(n), false);
     in.sym_stb = c % uint64_t(sym_) == 0;
-    if (!tready_ && shadow_tenant_ < 0 && c >= tready_at_) tready_ = true;
+    while (!shadow_.empty() && shadow_.front().free_from <= c) shadow_.pop_front();
 
     // SYMBOL AND ARRIVALS
     if (in.sym_stb) {
@@ -608,6 +664,15 @@ SimResult DrainSim::run(uint64_t cycles) {
       }
     }
     demapper(c);
+    {
+      int waiting = 0;
+      for (int t = 0; t < n; ++t) {
+        const int own = waiting_first_tile(t);
+        result_.most_waiting_own = std::max(result_.most_waiting_own, own);
+        waiting += own;
+      }
+      result_.most_waiting = std::max(result_.most_waiting, waiting);
+    }
 
     // AUTO REPORT
     for (Item& it : queue_) {
@@ -619,9 +684,8 @@ SimResult DrainSim::run(uint64_t cycles) {
       it.kind = admm ? KIND_ADMM : KIND_MMSE;
       if (!admm) {
         tn.slot[it.aslot].state = SLOT_IDLE;
+        free_tile_set(it.tenant, it.aslot, c, false);
         it.aslot = -1;
-        shadow_tenant_ = -1;
-        tready_at_ = c + 1;
       }
     }
 
@@ -852,6 +916,12 @@ static void report(const char* name, const Sizes& sz, const SimResult& r) {
   CHECK(r.term_over == 0, "%s at %d antennas: %llu jobs drained past their admission term", name, sz.ant,
         (unsigned long long)r.term_over);
   CHECK(r.least_credit > -cost_max(sz), "%s at %d antennas: a credit fell to %d", name, sz.ant, r.least_credit);
+  CHECK(r.set_overfull == 0 && r.set_out_of_order == 0,
+        "%s at %d antennas: %llu records loaded without a free tile shadow set, %llu first tile ops out of load order",
+        name, sz.ant, (unsigned long long)r.set_overfull, (unsigned long long)r.set_out_of_order);
+  CHECK(r.most_waiting_own <= 1 && r.most_waiting <= 2,
+        "%s at %d antennas: %d batches of one tenant and %d in all waiting for their first tile op", name, sz.ant,
+        r.most_waiting_own, r.most_waiting);
   std::printf("note: drain sim %s at %d antennas: %llu choices in consecutive cycles (%llu of one tenant), least "
               "credit %d\n",
               name, sz.ant, (unsigned long long)r.back_to_back, (unsigned long long)r.stale_twice, r.least_credit);
@@ -1042,5 +1112,85 @@ void test_drain_simulation() {
       const std::string name = "random " + std::to_string(seed);
       report(name.c_str(), sz, sim.run(11400 * 4));
     }
+  }
+}
+
+// TILE SHADOW SETS
+
+// First ops of the ADMM batches of a run from cycle from on: spacing of consecutive first ops of any
+// tenant, and the first ops that follow one of the other tenant.
+struct FirstOpSpacing {
+  uint64_t batches = 0, alternations = 0;
+  uint64_t longest = 0;
+  double mean = 0.0;
+};
+
+static FirstOpSpacing first_op_spacing(const SimResult& r, uint64_t from) {
+  FirstOpSpacing f;
+  uint64_t first = 0, last = 0;
+  int last_tenant = -1;
+  for (const std::pair<uint64_t, int>& op : r.first_ops) {
+    if (op.first < from) continue;
+    if (f.batches == 0) first = op.first;
+    else {
+      f.longest = std::max(f.longest, op.first - last);
+      if (op.second != last_tenant) ++f.alternations;
+    }
+    last = op.first;
+    last_tenant = op.second;
+    ++f.batches;
+  }
+  if (f.batches > 1) f.mean = double(last - first) / double(f.batches - 1);
+  return f;
+}
+
+// Two ADMM K = 2 tenants with 48-vector batches and every vector in: with two tile shadow sets each
+// tenant's record loads while the other's batch waits for its first tile op, so the tenants alternate
+// and first ops follow each other by the batch charge. One tenant alone waits for its own older
+// batch's first tile op and is spaced by more. One set makes the pair wait as the tenant alone does,
+// and the same check must then fail.
+void test_tile_shadow_sets() {
+  for (const Sizes& sz : {full_sizes(), layout_sizes()}) {
+    const int charge = int(batch_cost(sz, KIND_ADMM, 48, 2));
+    const uint64_t cycles = 11400 * 2, from = 2000;
+    auto run = [&](int sets, int tenants, SimResult& r) {
+      std::vector<SimTenantSpec> mix;
+      for (int t = 0; t < tenants; ++t) {
+        mix.push_back(backlog_tenant(KIND_ADMM, 5000, 2));
+        mix.back().job = [](Rng&, int) { return sim_job(KIND_ADMM, 272, 2); };
+      }
+      DrainSim sim(sz, mix, 60 + uint64_t(sets * 2 + tenants), 11400, sets);
+      r = sim.run(cycles);
+      const FirstOpSpacing f = first_op_spacing(r, from);
+      std::printf("note: %d tile shadow sets, %d ADMM K = 2 tenants at %d antennas: %llu batches, %llu alternations, "
+                  "first ops %.2f cycles apart on average and %llu at most, charge %d\n",
+                  sets, tenants, sz.ant, (unsigned long long)f.batches, (unsigned long long)f.alternations, f.mean,
+                  (unsigned long long)f.longest, charge);
+      return f;
+    };
+    auto at_charge = [&](const FirstOpSpacing& f) {
+      return f.batches > 100 && f.alternations + 1 == f.batches && f.longest <= uint64_t(charge);
+    };
+
+    SimResult pair, alone, single;
+    const FirstOpSpacing two = run(2, 2, pair);
+    report("two ADMM K = 2 tenants", sz, pair);
+    CHECK(at_charge(two), "two sets at %d antennas: %llu of %llu first ops alternate, longest spacing %llu against the "
+          "charge %d", sz.ant, (unsigned long long)two.alternations, (unsigned long long)two.batches,
+          (unsigned long long)two.longest, charge);
+    CHECK(pair.most_waiting == 2 && pair.most_waiting_own == 1,
+          "two sets at %d antennas: %d batches waiting for a first tile op at once, %d of one tenant", sz.ant,
+          pair.most_waiting, pair.most_waiting_own);
+
+    const FirstOpSpacing own = run(2, 1, alone);
+    report("one ADMM K = 2 tenant", sz, alone);
+    CHECK(own.batches > 100 && own.mean > charge && alone.most_waiting == 1,
+          "one tenant at %d antennas: first ops %.2f apart against the charge %d, %d waiting", sz.ant, own.mean, charge,
+          alone.most_waiting);
+
+    const FirstOpSpacing one = run(1, 2, single);
+    CHECK(!at_charge(one) && one.mean > charge && single.most_waiting == 1,
+          "one set at %d antennas: first ops %.2f apart against the charge %d, %d waiting", sz.ant, one.mean, charge,
+          single.most_waiting);
   }
 }

@@ -395,11 +395,11 @@ Limitations:
   beside an MMSE tenant (RSV 3,776) that pushes without pause peaks at
   1,118 ring entries in the model's cycle simulation, against the model's
   bound of 891 from the own extra ring. Its next-but-one batch waits for
-  the tile shadow set and for its older slot to drain on the next batch's
-  tile ops, so it is never ready at its own choice point, and each of these
-  waits lets a batch of the other tenant in. Its jobs then issue their
-  last op up to 11,324 cycles after their strobe and send their last
-  vector at 11,534. The own extra ring counts no such wait for ADMM
+  the first tile op of its own older batch and for its older slot to drain
+  on the next batch's tile ops, so it is never ready at its own choice
+  point, and each of these waits lets a batch of the other tenant in. Its
+  jobs then issue their last op up to 11,324 cycles after their strobe and
+  send their last vector at 11,570. The own extra ring counts no such wait for ADMM
   tenants.
 - The ring bound of the host page holds at every round-end shift for a
   tenant at one array cycle per vector: a quantum of 24 or more (RSV of
