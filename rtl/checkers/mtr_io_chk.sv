@@ -64,7 +64,8 @@ module mtr_io_chk #(
     input wire [              3:0] queue_kill,
     input wire [      TEN_W-1:0] queue_ten[4],
     input wire [        TEN-1:0] io_csr_egr_busy,
-    input wire [        TEN-1:0] egr_park
+    input wire [        TEN-1:0] egr_park,
+    input wire [        TEN-1:0] reset_owed
 );
 
   // AXI4-STREAM HOLD ON LLR_M
@@ -288,6 +289,42 @@ module mtr_io_chk #(
         (egr_done[g] <= egr_ready[g]) && (egr_done[g] <= egr_used[g]));
   end
 
+  // RESET BEATS
+  // A RESET beat closes a packet begun on llr_m, so however many soft resets come before it
+  // leaves, a tenant owes one. The egress keeps the debt as a flag, and a RESET beat that has been
+  // chosen counts against it until it transfers.
+  logic [TEN-1:0] port_mid;  // last beat of the tenant on llr_m had no TLAST
+  logic [1:0] reset_on_way[TEN];
+  logic [TEN-1:0] reset_out_now;
+
+  wire beat_out = llr_m_tvalid && llr_m_tready;
+
+  always_comb begin
+    for (int t = 0; t < TEN; t++) begin
+      reset_out_now[t] = beat_out && llr_m_tlast && (llr_m_tuser == ST_RESET_CODE) &&
+          (llr_m_tdest == 2'(t));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_mid <= '0;
+      for (int t = 0; t < TEN; t++) reset_on_way[t] <= '0;
+    end else begin
+      for (int t = 0; t < TEN; t++) begin
+        if (beat_out && (llr_m_tdest == 2'(t))) port_mid[t] <= !llr_m_tlast;
+        reset_on_way[t] <= reset_on_way[t] + 2'(take[t] && reset_owed[t]) - 2'(reset_out_now[t]);
+      end
+    end
+  end
+
+  for (genvar g = 0; g < TEN; g++) begin : g_reset_beat
+    a_reset_beat_cuts_packet :
+    assert property (@(posedge clk) disable iff (!rst_n) reset_out_now[g] |-> port_mid[g]);
+    a_reset_beat_owed_once :
+    assert property (@(posedge clk) disable iff (!rst_n) 3'(reset_on_way[g]) + 3'(reset_owed[g]) <= 3'd1);
+  end
+
   // EGRESS BUSY
   // io_csr_egr_busy is registered. A tenant with a reported close whose last beat has not left, a
   // presented beat or an open packet must show it, and one that shows it neither while it is
@@ -383,5 +420,6 @@ bind mtr_io mtr_io_chk #(
     .queue_kill(u_out.u_egress.queue_kill),
     .queue_ten(u_out.u_egress.queue_ten),
     .io_csr_egr_busy(io_csr_egr_busy),
-    .egr_park(u_out.egr_park)
+    .egr_park(u_out.egr_park),
+    .reset_owed(u_out.u_egress.reset_close)
 );

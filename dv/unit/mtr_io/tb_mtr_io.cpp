@@ -1216,6 +1216,193 @@ int main(int argc, char** argv) {
     std::printf("busy: kept packet of %d beats and a RESET beat\n", beats);
   }
 
+  // PHASE 8: ONE RESET BEAT FOR SEVERAL SOFT RESETS
+  // Tenant 1 has sent two beats of a packet on llr_m and has no credits left when a soft reset cuts
+  // the packet, so it owes a RESET beat. Before any credit returns, a second soft reset comes after
+  // the first has ended (variant 0), a second and a third (variant 1), or a second pulse while the
+  // first still lasts (variant 2). In variant 3 a closed packet waits behind the owed beat at the
+  // second reset and another is written after it. The credits then release exactly one RESET beat
+  // ahead of those packets, and the busy bit falls in the cycle after the tenant's last beat.
+  for (int variant = 0; variant < 4; ++variant) {
+    const int t = 1;
+    const uint32_t all = (1u << kTen) - 1;
+    auto busy = [&]() { return bool((dut->io_csr_egr_busy >> t) & 1); };
+    auto room = [&]() { return int((dut->io_sch_egr_room >> (kEgrCw * t)) & ((1u << kEgrCw) - 1)); };
+    auto quiet = [&]() {
+      idle();
+      dut->llr_m_tready = 0;
+      dut->csr_ten_in_rst = 0;
+    };
+
+    // Ticks, and when asked checks that the tenant is busy and has nothing on llr_m.
+    auto step = [&](bool silent) {
+      tick();
+      if (!silent) return;
+      if (!busy()) fail("one-reset case, busy low while the tenant holds a packet or a RESET beat", 0, 1);
+      if (dut->llr_m_tvalid && dut->llr_m_tdest == t) {
+        fail("one-reset case, beat presented without credit", 1, 0);
+      }
+    };
+    auto soft_reset = [&](int second_pulse) {
+      for (int i = 0; i < 16; ++i) {
+        quiet();
+        dut->csr_ten_rst = (i == 0 || i == second_pulse) ? 1u << t : 0;
+        dut->csr_ten_in_rst = 1u << t;
+        step(true);
+      }
+    };
+    auto stay = [&](int cycles) {
+      for (int i = 0; i < cycles; ++i) {
+        quiet();
+        step(true);
+      }
+    };
+
+    // Opens a packet and writes nvec vectors of all layers at 256-QAM. A closed packet must be
+    // reported once, an open one not at all.
+    auto packet = [&](int jid, int nvec, bool close, bool silent) {
+      std::vector<int> llrs;
+      quiet();
+      dut->sch_io_open = 1u << t;
+      dut->sch_io_open_jid = uint32_t(jid) << (4 * t);
+      step(silent);
+      quiet();
+      step(silent);
+      int reports = 0;
+      for (int v = 0; v < nvec + 10; ++v) {
+        quiet();
+        if (v < nvec) {
+          const int n = kLay * 8;
+          for (int i = 0; i < n; ++i) {
+            const int x = pick(0, 63);
+            llrs.push_back(x);
+            for (int b = 0; b < 6; ++b) {
+              const int bit = 6 * i + b;
+              uint32_t& word = dut->dm_io_llr[bit / 32];
+              word = (word & ~(1u << (bit % 32))) | (uint32_t((x >> b) & 1) << (bit % 32));
+            }
+          }
+          dut->dm_io_valid = 1;
+          dut->dm_io_meta = t | (jid << 2) | (3 << 6) | (kLay << 8) | (int(close && v == nvec - 1) << 15);
+        }
+        dut->eval();
+        if (dut->io_sch_closed_valid && dut->io_sch_closed_tenant == t) {
+          ++reports;
+          if (int(dut->io_sch_closed_jid) != jid) {
+            fail("one-reset case, jid of the close report", dut->io_sch_closed_jid, jid);
+          }
+          if (int(dut->io_sch_closed_status) != kStOk) {
+            fail("one-reset case, close status", dut->io_sch_closed_status, kStOk);
+          }
+        }
+        step(silent);
+      }
+      if (reports != int(close)) fail("one-reset case, close reports", reports, int(close));
+      return llrs;
+    };
+
+    // Drives TREADY high for a number of cycles, with one credit in each of the first ones. Every
+    // beat of the tenant must be the next in the list, and none may follow. With fall set, the bit
+    // must be high until the last beat's handshake and low from the cycle after.
+    auto deliver = [&](std::deque<Expected> want, int credits, int cycles, bool fall) {
+      const size_t total = want.size();
+      int last_at = -1;
+      for (int i = 0; i < cycles; ++i) {
+        quiet();
+        dut->llr_m_tready = 1;
+        dut->llr_credit = i < credits ? 1u << t : 0;
+        dut->eval();
+        if (fall && !want.empty() && !busy()) {
+          fail("one-reset case, busy low before the last beat, beats left", long(want.size()), 0);
+        }
+        if (dut->llr_m_tvalid && dut->llr_m_tdest == t) {
+          if (want.empty()) {
+            fail("one-reset case, beat after the expected ones, user", dut->llr_m_tuser, -1);
+          } else {
+            const Expected& e = want.front();
+            bool ok = e.last == bool(dut->llr_m_tlast) && e.user == int(dut->llr_m_tuser);
+            for (int w = 0; w < kBeatWords && ok; ++w) ok = e.data[w] == dut->llr_m_tdata[w];
+            if (!ok) {
+              fail("one-reset case, beat mismatch, beat", long(total - want.size()), -1);
+              std::printf("  word0 got %08x expected %08x last %d/%d user %d/%d\n", dut->llr_m_tdata[0],
+                          e.data[0], dut->llr_m_tlast, e.last, dut->llr_m_tuser, e.user);
+            }
+            want.pop_front();
+            if (want.empty()) last_at = i;
+          }
+        }
+        tick();
+        if (fall && last_at >= 0 && busy()) {
+          fail("one-reset case, busy high after the last beat, cycles after", i - last_at, -1);
+        }
+      }
+      if (!want.empty()) fail("one-reset case, beats missing", long(want.size()), 0);
+    };
+
+    // a full reset clears the credits of the phases before
+    idle();
+    dut->rst_n = 0;
+    for (int i = 0; i < 3; ++i) tick();
+    dut->rst_n = 1;
+    held = false;
+    dut->csr_ten_en = all;
+    dut->sch_csr_live = 0;
+    quiet();
+    tick();
+    if (busy()) fail("one-reset case, busy before the first open", 1, 0);
+
+    // two beats of the cut packet leave, the rest waits without credits
+    std::vector<int> cut = packet(5, 3, false, false);
+    std::deque<Expected> begun = pack_packet(cut, kStOk, false);
+    begun.resize(2);
+    for (Expected& e : begun) {
+      e.last = false;
+      e.user = 0;
+    }
+    deliver(begun, 2, 30, false);
+    stay(5);
+
+    // soft resets before any credit, in variant 3 with an open in the first cycle after the first
+    std::vector<int> kept, later;
+    soft_reset(variant == 2 ? 6 : -1);
+    if (variant == 3) {
+      kept = packet(6, 2, true, true);
+    } else {
+      stay(8);
+    }
+    if (variant != 2) {
+      soft_reset(-1);
+      stay(8);
+    }
+    if (variant == 1) {
+      soft_reset(-1);
+      stay(8);
+    }
+    if (variant == 3) later = packet(7, 1, true, true);
+    stay(20);
+
+    std::deque<Expected> want;
+    want.push_back({Beat(kBeatWords, 0), true, kStReset});
+    if (variant == 3) {
+      for (auto& e : pack_packet(kept, kStOk, false)) want.push_back(e);
+      for (auto& e : pack_packet(later, kStOk, false)) want.push_back(e);
+    }
+    const int waiting = int(want.size()) - 1;
+    if (room() != egr_part - waiting) {
+      fail("one-reset case, room while the RESET beat is owed", room(), egr_part - waiting);
+    }
+
+    // two credits more than beats, so that a second RESET beat would have one
+    deliver(want, int(want.size()) + 2, 60, true);
+
+    // the next packet takes the two spare credits and leaves without a RESET beat
+    std::vector<int> next = packet(8, 4, true, false);
+    std::deque<Expected> next_beats = pack_packet(next, kStOk, false);
+    deliver(next_beats, int(next_beats.size()) - 2, 60, true);
+    if (room() != egr_part) fail("one-reset case, room once empty", room(), egr_part);
+    std::printf("one reset beat: variant %d, %d packet beats behind it\n", variant, waiting);
+  }
+
   std::printf("%" PRIu64 " cycles, %" PRIu64 " errors\n", cycle, errors);
   if (cycle >= kWatchdog) fail("watchdog", cycle, kWatchdog);
   dut->final();
