@@ -1144,17 +1144,21 @@ them right. The faults found:
        symbol against 11,400, so the backlog grows, and one tenant's load
        makes the other miss.
      - high
-     - None yet. A second tile shadow set (one per started batch) gives
-       the gap of the cost section back. Charging the chain instead would
-       refuse the ADMM and MMSE pair of the requirements.
-     - admm_two_carriers at full size (known failure); the model-ring
-       known failure shows the same wait for one ADMM tenant.
+     - A second tile shadow set in ``mtr_apply``, and a tenant's next
+       ADMM or AUTO batch waits only for the first tile op of its own
+       started batch (review of the changed plan below). Charging the
+       chain instead would refuse the ADMM and MMSE pair of the
+       requirements.
+     - admm_two_carriers at full size and admm_tile_order at both sizes,
+       the ``mtr_apply`` unit test and checker, and the drain simulation
+       of the model's self-test.
    * - While another tenant's ADMM record holds the tile shadow set, T's
        ADMM batch is not ready, so neither the wait-bound check nor the
        reserved-share check counts the cycles it waits.
      - medium
-     - None yet. Count such a cycle as offered in both checks once the
-       fault above is fixed.
+     - None yet. With two tile sets T waits only while the records of
+       two other batches hold both. Count such a cycle as offered in both
+       checks.
      - README, known issues.
    * - No bound covers the wait of an ADMM batch from its last matched
        filter result to its first tile op behind another batch's
@@ -1187,11 +1191,13 @@ them right. The faults found:
        the partition and overwrite the kept beats, and no register shows
        when the partition is empty.
      - high
-     - None yet. Keep the tenant counted and locked while its partition,
-       output queue or an owed RESET beat holds anything, and give the host
-       an egress-empty bit.
-     - The top-level test reset_kept_partition at both sizes, a known
-       failure (README, known issues).
+     - A tenant whose egress holds a beat, an open packet or an owed
+       RESET beat stays in the egress overlap rule of the host page, with
+       its ``EGR_BASE``, ``EGR_SIZE`` and ``RATE`` locked, and
+       ``TEN_STATUS`` shows it (review of the changed plan below).
+     - The top-level tests reset_kept_partition and egress_busy_unlock at
+       both sizes, the ``mtr_csr`` and ``mtr_io`` unit tests and
+       checkers.
    * - Soft reset: a packet counts as complete by its close report, and
        close reports of all tenants leave one per cycle. T's close can be
        pushed into the reset cycle by another tenant's report in the same
@@ -1214,21 +1220,154 @@ them right. The faults found:
        close-report invariant that calls every post a report, were left
        open or stated too widely.
      - low
-     - None yet.
-     - README, known issues.
+     - A tenant owes at most one RESET beat, and a further soft reset
+       before it is sent adds none (streams, tenant soft reset). The cycle
+       of an EST post at the reset and the close-report invariant stay
+       open.
+     - The ``mtr_io`` unit test (two and three soft resets before the
+       RESET beat) and its checker; the rest in the README, known
+       issues.
    * - Job start: a batch chosen the cycle before its tenant's soft reset
        has its prefetch accepted in the reset cycle. The specification does
        not say when ``sch_ap_pf_drop`` reaches ``mtr_demap`` against the
        header of that record.
      - medium
-     - None yet. Send the drop in or after the cycle of the record's
-       ``ap_sch_pf_done`` and state that it applies to that header.
-     - README, known issues.
+     - The scheduler sends the drop in or after the cycle of the
+       record's ``ap_sch_pf_done``, and the drop applies to the last
+       header, UL or DL. The array interface states both.
+     - The top-level tests review_pf_drop_sweep and review_dl_drop at
+       both sizes, and the ``mtr_apply`` checker.
    * - Job start: a DL record whose header word faults reads as an MMSE
        header, and with the first-batch flag it samples
        ``CFG_LLR_SCALE`` into the tenant's held UL scale while an UL job
        of the tenant is running.
      - low
-     - None yet. Carry the path (UL or DL) with the header.
-     - The top-level test dl_fault_scale at both sizes, a known failure
-       (README, known issues).
+     - The scheduler names the direction of every prefetch
+       (``sch_ap_pf_ul``), ``mtr_apply`` returns it with the header
+       (``ap_dm_hdr_ul``), and only UL headers sample or change the held
+       scale or load a parameter set.
+     - The top-level tests dl_fault_scale and dl_fault_scale_first at
+       both sizes, the ``mtr_demap`` unit test and checker.
+
+Review of the changed plan: tile shadow sets, counted egress and UL headers
+---------------------------------------------------------------------------
+
+The three mends of the faults above (a second tile shadow set in
+``mtr_apply``, a tenant kept on the host page while its egress holds beats,
+with ``TEN_STATUS``, and the direction of every prefetch carried to the
+demapper) were reviewed from the requirements, the changed plan and the
+specification alone. The review recomputed the gap between consecutive
+first ops of ADMM batches with a cycle model of the choice, prefetch,
+tile-op and drain rules, at K = 1, 2, 3 and 8, at both sizes, for 48-vector
+and 12-vector batches, with one and with two ADMM tenants.
+
+With two ADMM tenants the second set gives the gap of the cost section
+back. At the full size and 48 vectors the gaps are 60, 72, 84 and 144 at
+K = 1, 2, 3 and 8, equal to the charges, against 96, 96, 96 and 155 with one
+set. At 8 antennas and 4 layers they are 72, 96, 120 and 240 against 83,
+107, 131 and 251. Batches of 12 vectors stay below their charges, and pairs
+of tenants at different K come out at their mean charge. The review also
+found these parts right: the sets are freed in load order, a faulted ADMM
+header takes no set while a faulted side word's set is freed by its drop,
+the per-slot demapper sets and beta are untouched by the second set, the
+counted state and the busy flag taken in the first access cycle can only
+refuse a write that would pass a cycle later, and the UL flag closes the
+case of the faulted DL header.
+
+Building the plan showed one more fault, listed last. The faults found:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - A drop during a running ADMM prefetch. A's batch waits for its
+       first tile op with set X loaded, B's ADMM record is being read into
+       set Y, and B is soft reset before the read ends. "The newer set" is
+       then X, so either A's batch iterates with B's inverse or Y stays
+       loaded with no batch and every later first tile op takes the wrong
+       set.
+     - high
+     - The scheduler already holds every drop to the cycle of its record's
+       ``ap_sch_pf_done`` or later, so the newest set is always the
+       dropped record's. The array interface states it, and the
+       ``mtr_apply`` checker keeps its own queue of loaded sets and asserts
+       that a drop never frees the set of a started batch.
+     - The top-level test review_pf_drop_sweep at both sizes (B reset in
+       every cycle from its accept to two cycles after its
+       ``ap_sch_pf_done``), admm_tile_order, the ``mtr_apply`` unit test.
+   * - Dummy first tile ops with two sets. Two started batches can wait
+       for their first tile op. If a reset tenant owes one dummy for two
+       batches, a set is lost for good, and if the dummy loses its place in
+       start order, a younger batch of another tenant takes the older
+       inverse.
+     - high
+     - ``mtr_admm`` already keeps one dummy per started slot in its
+       iteration queue, in start order. The ADMM section states that at
+       most two batches wait for a first tile op, one per set and at most
+       one per tenant (last row).
+     - The top-level tests review_dummy_order and admm_tile_order at
+       both sizes, the ``mtr_admm`` checker (at most one waiting batch per
+       tenant, two in all).
+   * - The second set does nothing for a lone ADMM tenant. Its batch
+       n + 2 also needs n's slot, which is free only once n has drained, so
+       its first ops are 84, 90, 96 and 155 cycles apart at K = 1, 2, 3 and
+       8 against charges of 60, 72, 84 and 144. The model-ring case keeps
+       this wait.
+     - medium
+     - The specification states that the gap of the cost section holds
+       when ADMM batches of two tenants alternate, and that one tenant's
+       batches n and n + 2 are also spaced by n's drain, which the own
+       extra ring covers only in part.
+     - model-ring (known failure), and the top-level test admm_k1_gap
+       at full size (each first op against the later of the cost gap and
+       the slot's drain).
+   * - A drop of a DL record. X's MMSE batch has had its first op and its
+       parameters wait in the demapper. Y's DL batch is prefetched, and Y
+       is soft reset. If the demapper ignores DL headers, the last header it
+       took is X's, and the drop discards X's parameters.
+     - high
+     - The demapper takes its last-header flag at every header, UL or DL,
+       so a DL header clears it and a drop of a DL record changes no
+       demapper state. ``mtr_admm`` keeps no state for a drop.
+     - The top-level test review_dl_drop at both sizes (Y reset 0 to 10
+       cycles after its accept), the ``mtr_demap`` unit test and checker.
+   * - A disabled tenant with a stalled consumer would stay counted for
+       good. Its kept packets or owed RESET beat need credits that never
+       come, so with the planned rule it stays in the RSV sum, SQ and n and
+       every host register stays locked, and a tenant on other partitions
+       is refused for ever.
+     - medium
+     - Only the egress overlap rule takes a tenant whose egress is busy,
+       and only its ``EGR_BASE``, ``EGR_SIZE`` and ``RATE`` stay locked.
+       Its egress share keeps its weight while it drains. With a consumer
+       that never returns credits, only ``rst_n`` frees the range.
+     - The ``mtr_csr`` unit test (a new tenant beside the busy one on
+       other partitions accepted, one on its egress range refused), the
+       top-level test egress_busy_unlock at both sizes, the model's
+       self-test of the host rules.
+   * - A second soft reset with a RESET beat owed could be read as owing a
+       second beat, which leaves the fall of the busy bit and
+       ``TEN_STATUS`` open.
+     - low
+     - A tenant owes at most one RESET beat. The busy bit falls in the
+       cycle after the last beat's transfer when nothing else is held.
+     - The ``mtr_io`` unit test (second and third soft resets before the
+       RESET beat, one during the first reset) and the checker's
+       a_reset_beat_owed_once.
+   * - The drain term rests on a job's next batch being chosen only after
+       the batch's first tile op. With two sets the next batch of the same
+       tenant can be chosen before it, and the model's drain simulation
+       then showed two drain turns inside one job and a turn credit of
+       -190 against the floor of -143.
+     - high
+     - A batch of an ADMM or AUTO bank of T is offered only while no
+       started ADMM batch of T waits for its first tile op
+       (``adm_sch_tile_wait``). Two tenants still alternate on the two
+       sets.
+     - The model's drain simulation (every check of the drain term and
+       the credit floor), the ``mtr_sched`` unit test and checker,
+       admm_two_carriers.

@@ -605,7 +605,10 @@ ends with ``ap_sch_pf_fault`` drops its batch, gives back its vectors and
 aborts the job with PARTITION. Whenever the scheduler abandons a prefetched
 record, because its prefetch faulted or its tenant went into soft reset, it
 pulses ``sch_ap_pf_drop``. This includes a batch whose first op a soft reset
-stops after the batch became current. The next prefetch waits for
+stops after the batch became current. A drop comes in the cycle of its
+record's ``ap_sch_pf_done`` or later, never while the prefetch runs, so it
+always abandons the record in the shadow set and, for an ADMM record, the
+tile shadow set loaded with it. The next prefetch waits for
 ``ap_sch_pf_ready`` as usual.
 
 Result latency

@@ -185,29 +185,15 @@ it does not yet.
   `isolation_admm_load` at the layout size (3,072 against 3,000). The host
   page refuses both mixes, and the tests keep their form.
 
-- Two ADMM carriers at low K pass admission and every host check but
-  cannot be served (design review, changed plan). There is one tile shadow
-  set, so an ADMM record is chosen only after the previous ADMM batch's
-  first tile op, and a 48-vector batch follows the previous one 97 cycles
-  after its first op, against a charge of 72 at K = 2. Two 273-PRB
-  carriers at K = 2 (5,055 each) need about 13,390 cycles per symbol
-  against 11,400, so one tenant's load can make the other miss. The wait
-  and reserved-share checks do not count the cycles in which another
-  tenant's record holds the tile set, and no bound covers the wait of an
-  ADMM batch behind another batch's iterations. `admm_two_carriers` fails
-  at full size (known failure). At RATE 99, the largest whose ring bound
-  fits, in each of the 14 symbols of the slot one tenant's job ends
-  OVERFLOW with its ring at 1,024 entries against a bound of 1,005, while
-  the other ends OK 10,174 to 10,182 cycles after its strobe. With
-  `+rate=80` all 28 jobs end DEADLINE.
-- `reset_kept_partition` fails at both sizes (known failure). After a soft
-  reset a tenant's complete packets stay in its egress partition until its
-  consumer takes them, and no register shows when the partition is empty.
-  A disabled tenant whose jobs have all ended is no longer counted, so the
-  host page accepts another tenant on its egress range. In the test tenant
-  1 is enabled on tenant 0's range while tenant 0's two kept packets (63
-  beats) wait for credits, and every one of those beats then leaves with
-  the LLRs of tenant 1's packets. Tenant 1's own packets are correct.
+- With two tile shadow sets an ADMM or AUTO batch still waits while the
+  records of two other batches hold both sets, and the wait and
+  reserved-share checks do not count such a cycle as offered. No bound
+  covers the wait of an ADMM batch from its last matched-filter result to
+  its first tile op behind another batch's iterations. One ADMM tenant
+  alone gains nothing from the second set, because its batch n + 2 also
+  waits for batch n's slot to drain: `admm_k1_gap` measures 82 and 97
+  cycles between first ops at K = 2 against a charge of 72 (see
+  `model-ring` below).
 - Whether a tenant's packet is kept at its soft reset follows its close
   report, and close reports of all tenants leave one per cycle, so by the
   specification another tenant's report in the same cycle can push it into
@@ -217,22 +203,8 @@ it does not yet.
   around the last cycle that keeps the packet. In 104 runs no outcome
   differed from the runs where the closes do not meet, and the entry and
   the packet agreed in every run. The test sees closes only at the ports,
-  so it does not show that two reports fell in one cycle. The
-  specification leaves open whether a RESET beat owed at a second soft
-  reset is sent once or twice, and the cycle of an EST post at the reset.
-- A batch chosen the cycle before its tenant's soft reset has its
-  prefetch accepted in the reset cycle, and the specification does not say
-  when `sch_ap_pf_drop` reaches `mtr_demap` against that record's header.
-- `dl_fault_scale` fails at both sizes (known failure). A DL record whose
-  header read faults reads as an MMSE header, and with the first-batch flag
-  it samples `CFG_LLR_SCALE` into the held UL scale of its tenant. In the
-  test the tenant's partition shrinks while it is idle, so that a ZF record
-  lies past the new limit, and an UL job that started at scale 0x60 takes
-  0x1A0, committed before the faulted DL job, from its second batch on. The
-  specification calls every header of kind MMSE an UL header (registers,
-  LLR scale per UL job), so it does not say which scale a faulted DL header
-  leaves. The test follows the rule that every batch of an UL job uses the
-  scale of its first header.
+  so it does not show that two reports fell in one cycle.  The
+  specification leaves open the cycle of an EST post at the reset.
 - The existing reset tests state their reset outcomes themselves instead
   of taking them from the model's soft reset functions, which only the new
   reset tests use. No test drives a `csr_ten_rst` pulse without
@@ -447,10 +419,11 @@ Limitations:
   latency, and it does not guard its own arrays against a descriptor
   larger than the build; cfg_auto_count_reset accepts three or four
   written groups, because no port shows when a header word is accepted.
-- A tenant's last packets can still be leaving `llr_m` after its host
-  registers unlock, so the host must not give its egress partition to
-  another tenant before they have left, also after a soft reset, which
-  keeps the tenant's complete packets.
+- A tenant whose consumer never returns credits keeps its egress range
+  (and its `EGR_BASE`, `EGR_SIZE` and `RATE`) for good, because its kept
+  packets or its owed RESET beat never leave. Only `rst_n` frees it. Its
+  array share and its other partitions are free once it is disabled and
+  its jobs have ended.
 - A tenant can be chosen in the first cycle of its soft reset, and that
   batch is dropped like any batch chosen but not started.
 - A `mtr_admm` tile op can still issue in the cycle of its tenant's soft
