@@ -203,7 +203,7 @@ it does not yet.
   around the last cycle that keeps the packet. In 104 runs no outcome
   differed from the runs where the closes do not meet, and the entry and
   the packet agreed in every run. The test sees closes only at the ports,
-  so it does not show that two reports fell in one cycle.  The
+  so it does not show that two reports fell in one cycle. The
   specification leaves open the cycle of an EST post at the reset.
 - The existing reset tests state their reset outcomes themselves instead
   of taking them from the model's soft reset functions, which only the new
