@@ -339,7 +339,8 @@ Array (``mtr_apply``, ``mtr_demap``)
     pulse with ``ap_sch_pf_fault``.
   * ``sch_ap_pf_drop`` pulse: the scheduler abandons the loaded record (its
     job was aborted or its prefetch faulted). ``mtr_apply`` frees the shadow
-    set and ``mtr_demap`` drops the parameters of its header.
+    set, and for an ADMM record the tile shadow set loaded with it, and
+    ``mtr_demap`` drops the parameters of its header.
   * Op: ``sch_ap_op_valid`` and ``sch_ap_op_meta`` (OPM_W), issued in the same
     cycle as the pop ``sch_io_rd_valid``. The op with ``first`` set swaps the
     shadow set in, and may only issue after ``ap_sch_pf_done``.
@@ -375,9 +376,11 @@ ADMM detection (``mtr_admm``)
     batch. ``ap_sch_pf_kind`` (2) is the record kind from the header, valid
     with ``ap_sch_pf_done``. An ADMM record is followed by the ``TREC_WORDS``
     words of its inverse slot, whose cmem address is in the header's slot
-    field, into the tile shadow set. ``ap_sch_pf_ready`` is high while the
-    full shadow set is free, ``ap_sch_pf_tready`` while the tile shadow set is
-    free. A batch of an ADMM or AUTO bank is chosen only when both are high.
+    field, into one of two tile shadow sets. ``ap_sch_pf_ready`` is high while
+    the full shadow set is free, ``ap_sch_pf_tready`` while a tile shadow set
+    is free. A batch of an ADMM or AUTO bank is chosen only when both are high.
+    The next ADMM record therefore waits only for the first tile op of the
+    batch before the previous one.
   * The header goes to ``mtr_demap`` with ``ap_dm_hdr_aslot``. Headers of
     ADMM records fill the demapper's parameter set of that tenant and slot,
     not its full-op shadow set.
@@ -396,7 +399,7 @@ ADMM detection (``mtr_admm``)
   * Tile ops belong to ``mtr_admm``. ``adm_sch_tile_next`` high in cycle c
     claims array cycle c + 1 for a tile op, and ``sch_ap_op_valid`` is low in
     c + 1. In c + 1 ``mtr_admm`` raises ``adm_ap_tile_valid`` with
-    ``adm_ap_tile_first`` (swap the tile shadow set in) and
+    ``adm_ap_tile_first`` (swap the older loaded tile shadow set in) and
     ``adm_ap_tile_tag`` (``ADM_TAG_W``, returned unchanged), and presents the
     ``TILES`` u vectors on ``adm_ap_u`` (``TVEC_W``, tile 0 in the low bits) two
     cycles later, as ``mtr_io`` does for a pop. ``mtr_apply`` returns

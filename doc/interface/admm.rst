@@ -154,11 +154,27 @@ The result is a Q3.12 vector per tile on ``ap_adm_x``, in the layout of
 ``adm_ap_u``. The tiles share one coefficient set, and nothing carries over
 from one tile op to the next besides the set.
 
-The array keeps a tile shadow set and a tile active set. A prefetch of an
-ADMM record loads the header's tshift and the side slot into the tile
-shadow set. A tile op with ``adm_ap_tile_first`` swaps it in, and that op
-and every later tile op use it. ``ap_sch_pf_tready`` is high again from the
-cycle after such an op.
+The array keeps two tile shadow sets and a tile active set. A prefetch of
+an ADMM record loads the header's tshift and the side slot into a free tile
+shadow set. The loaded sets are taken in load order: a tile op with
+``adm_ap_tile_first`` swaps the older one in, and that op and every later
+tile op use it. The set is free again from the cycle after such an op.
+``mtr_admm`` must therefore send exactly one tile op with the first flag for
+every started batch, in start order. A ``sch_ap_pf_drop`` of an ADMM record
+frees the set loaded with it, which is always the newer one, because the
+record was never swapped in.
+
+.. list-table:: Tile shadow set requests that meet in one cycle
+   :header-rows: 1
+
+   * - in one cycle
+     - result
+   * - tile op with the first flag and the end of an ADMM prefetch
+     - both, the older set is taken and the new record's set stays loaded
+   * - tile op with the first flag and ``sch_ap_pf_drop`` of an ADMM record
+     - both sets are free from the next cycle
+   * - tile op with the first flag while no tile shadow set is loaded
+     - the active set is kept (an ``mtr_admm`` fault, asserted)
 
 .. list-table:: Tile op timing, cycles counted from ``adm_ap_tile_valid``
    :header-rows: 1
@@ -329,7 +345,8 @@ iterating or draining.
 The scheduler starts a batch only in an idle slot, after the ADMM prefetch
 of the batch is done, and issues every matched-filter op of a started batch
 unless the tenant is soft reset. Because an ADMM prefetch needs a free tile
-shadow set, at most one started batch has not yet issued its first tile op.
+shadow set, at most two started batches have not yet issued their first tile
+op.
 
 Tile op order
 ^^^^^^^^^^^^^
@@ -493,9 +510,9 @@ of T can still issue in the cycle of the pulse itself, and its result is
 discarded like the others. A batch of T that had
 started but not yet issued its first tile op still gets that one tile op,
 with u = 0 and the first flag, in its turn. Its result is discarded. This
-frees the tile shadow set holding its A^-1, because the scheduler would
-otherwise never see ``ap_sch_pf_tready`` again. Other tenants are not
-affected.
+frees the tile shadow set holding its A^-1, so the next batch's first tile
+op takes its own set and ``ap_sch_pf_tready`` rises again. Other tenants are
+not affected.
 
 Requests that meet
 ^^^^^^^^^^^^^^^^^^

@@ -197,10 +197,11 @@ their row sums are added before the rounding.
      - 1, ADM_TAG_W, TVEC_W
      - tile op result and its tag, unchanged
 
-The tile sets sit beside the full-op sets. A prefetch loads the tile shadow
-set only for a record of kind ``KIND_ADMM``, and a tile op with the first
-flag swaps it in. Full ops and tile ops can alternate cycle by cycle, each
-with its own active set, so neither needs a reload.
+The tile sets sit beside the full-op sets. A prefetch loads one of the two
+tile shadow sets only for a record of kind ``KIND_ADMM``, and a tile op with
+the first flag swaps in the older loaded one, as the tile op of the ADMM
+detection section states. Full ops and tile ops can alternate cycle by
+cycle, each with its own active set, so neither needs a reload.
 
 .. list-table:: Tile op timing, cycles counted from ``adm_ap_tile_valid``
    :header-rows: 1
@@ -210,8 +211,8 @@ with its own active set, so neither needs a reload.
    * - 0
      - ``adm_ap_tile_valid``, ``adm_ap_tile_first``, ``adm_ap_tile_tag``
    * - 1
-     - the tile shadow set becomes active when the op has the first flag,
-       ``ap_sch_pf_tready`` is high again
+     - the older loaded tile shadow set becomes active when the op has the
+       first flag, and it is free again
    * - 2
      - ``adm_ap_u`` is sampled
    * - 7
@@ -229,7 +230,7 @@ An ADMM record is read as an MMSE record and then, without a gap, the
 ``TREC_WORDS`` words of its side slot, from the address in the header's
 slot field (header bits [63:48], the low ``CMEM_AW`` bits). Both parts use
 the tenant of the prefetch. The side words and the header's tshift (bits
-[45:40]) fill the tile shadow set. ``ap_sch_pf_done`` pulses in the cycle
+[45:40]) fill a free tile shadow set. ``ap_sch_pf_done`` pulses in the cycle
 after the last side word returned, with ``ap_sch_pf_fault`` covering every
 word and ``ap_sch_pf_kind`` the header's kind. A record of any other kind
 is read without the side slot. A faulted header reads as kind 0
@@ -237,13 +238,13 @@ is read without the side slot. A faulted header reads as kind 0
 
 * A prefetch runs from the cycle after its accept until its last word has
   returned. ``ap_sch_pf_tready`` is therefore high in the cycle of
-  ``ap_sch_pf_done`` of an MMSE or ZF record when the tile shadow set is
+  ``ap_sch_pf_done`` of an MMSE or ZF record when a tile shadow set is
   free.
 * ``ap_sch_pf_ready`` is high while no prefetch runs and the full shadow set
   is free.
-* ``ap_sch_pf_tready`` is high while no prefetch runs and the tile shadow
-  set is free. The tile shadow set is full from the end of an ADMM prefetch
-  until the next tile op with the first flag, or until a
+* ``ap_sch_pf_tready`` is high while no prefetch runs and at least one of
+  the two tile shadow sets is free. A set is loaded from the end of an ADMM
+  prefetch until a tile op with the first flag takes it, or until a
   ``sch_ap_pf_drop`` of its record before the record was swapped in.
 * ``ap_dm_hdr_aslot`` carries ``sch_ap_pf_aslot`` of the prefetch with the
   header, as ``ap_dm_hdr_job_start`` carries ``sch_ap_pf_job_start``.

@@ -131,7 +131,9 @@ module mtr_apply #(
   wire [WORD_W-1:0] word_index;
   wire              shadow_full;
   wire              shadow_job_start;
-  wire              tshadow_full;
+  wire [       1:0] tile_loaded;
+  wire              tile_oldest;
+  wire              tile_load_set;
   reg               full_swap_s1;
   wire              tile_swap_next;
 
@@ -170,18 +172,21 @@ module mtr_apply #(
       .word_index(word_index),
       .shadow_full(shadow_full),
       .shadow_job_start(shadow_job_start),
-      .tshadow_full(tshadow_full)
+      .tile_loaded(tile_loaded),
+      .tile_oldest(tile_oldest),
+      .tile_load_set(tile_load_set)
   );
 
   // SHADOW SETS
   localparam [WORD_W-1:0] SIDE_FIRST = REC_WORDS[WORD_W-1:0];
 
   reg [COEF_SET_W-1:0] coef_shadow;
-  reg [   TCOEF_W-1:0] tcoef_shadow;
+  reg [ 2*TCOEF_W-1:0] tcoef_shadow;  // two tile sets, set 1 in the high half
   reg [   SHIFT_W-1:0] shift_shadow;
-  reg [   SHIFT_W-1:0] tshift_shadow;
+  reg [ 2*SHIFT_W-1:0] tshift_shadow;
 
   genvar word;
+  genvar set;
   generate
     for (word = 0; word < REC_CWORDS; word = word + 1) begin : g_word
       localparam [WORD_W-1:0] WORD_INDEX = word + 1;
@@ -194,49 +199,59 @@ module mtr_apply #(
     end
 
     // The last side word can carry more bits than the tile set holds.
-    for (word = 0; word < TREC_WORDS; word = word + 1) begin : g_side
-      localparam [WORD_W-1:0] WORD_INDEX = SIDE_FIRST + word[WORD_W-1:0];
-      localparam USED_W = (TCOEF_W - word * CMEM_W < CMEM_W) ? TCOEF_W - word * CMEM_W : CMEM_W;
+    for (set = 0; set < 2; set = set + 1) begin : g_tile_shadow
+      localparam [0:0] SET_ID = set;
 
+      for (word = 0; word < TREC_WORDS; word = word + 1) begin : g_side
+        localparam [WORD_W-1:0] WORD_INDEX = SIDE_FIRST + word[WORD_W-1:0];
+        localparam USED_W = (TCOEF_W - word * CMEM_W < CMEM_W) ? TCOEF_W - word * CMEM_W : CMEM_W;
+
+        always @(posedge clk) begin
+          if (word_valid && (word_index == WORD_INDEX) && (tile_load_set == SET_ID)) begin
+            tcoef_shadow[set*TCOEF_W+word*CMEM_W+:USED_W] <= cm_ap_rd_data[USED_W-1:0];
+          end
+        end
+      end
+
+      // The tile shift is taken with the first side word, so an MMSE prefetch that runs while
+      // both tile sets wait for their tile ops leaves them alone.
       always @(posedge clk) begin
-        if (word_valid && (word_index == WORD_INDEX)) begin
-          tcoef_shadow[word*CMEM_W+:USED_W] <= cm_ap_rd_data[USED_W-1:0];
+        if (word_valid && (word_index == SIDE_FIRST) && (tile_load_set == SET_ID)) begin
+          tshift_shadow[set*SHIFT_W+:SHIFT_W] <= ap_dm_hdr[HD_TSHIFT_LSB+:SHIFT_W];
         end
       end
     end
   endgenerate
 
-  // The tile shift is taken with the first side word, so an MMSE prefetch that runs while a
-  // side slot waits for its tile op leaves the tile shadow set alone.
   always @(posedge clk) begin
     if (word_valid && (word_index == {WORD_W{1'b0}})) begin
       shift_shadow <= cm_ap_rd_data[HD_SHIFT_LSB+:SHIFT_W];
     end
-    if (word_valid && (word_index == SIDE_FIRST)) begin
-      tshift_shadow <= ap_dm_hdr[HD_TSHIFT_LSB+:SHIFT_W];
-    end
   end
 
   // SWAPS
-  // A swap is decided at issue and registered, once per tile row and once here for the shift
-  // and the shadow state.
+  // A swap is decided at issue and registered, with the oldest tile set, once per tile row and
+  // once here for the shift and the shadow state.
   wire [PATH_W-1:0] issue_path = sch_ap_op_meta[OPM_PATH_LSB+:PATH_W];
   wire full_swap_next = sch_ap_op_valid && sch_ap_op_meta[OPM_FIRST_BIT] && shadow_full;
   wire full_swap_dl_next = (issue_path == PATH_DL);
   reg tile_swap_s1;
+  reg tile_set_s1;
   reg [SHIFT_W-1:0] shift_active;
   reg [SHIFT_W-1:0] tshift_active;
   reg [TCOEF_W-1:0] tcoef_active;
 
-  assign tile_swap_next = adm_ap_tile_valid && adm_ap_tile_first && tshadow_full;
+  assign tile_swap_next = adm_ap_tile_valid && adm_ap_tile_first && (tile_loaded != 2'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       full_swap_s1 <= 1'b0;
       tile_swap_s1 <= 1'b0;
+      tile_set_s1  <= 1'b0;
     end else begin
       full_swap_s1 <= full_swap_next;
       tile_swap_s1 <= tile_swap_next;
+      tile_set_s1  <= tile_oldest;
     end
   end
 
@@ -245,7 +260,7 @@ module mtr_apply #(
       shift_active <= shift_shadow;
     end
     if (tile_swap_s1) begin
-      tshift_active <= tshift_shadow;
+      tshift_active <= tile_set_s1 ? tshift_shadow[SHIFT_W+:SHIFT_W] : tshift_shadow[0+:SHIFT_W];
     end
   end
 
@@ -253,18 +268,22 @@ module mtr_apply #(
   generate
     for (row = 0; row < LAY; row = row + 1) begin : g_trow
       reg swap;
+      reg swap_set;
 
       (* keep *) always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          swap <= 1'b0;
+          swap     <= 1'b0;
+          swap_set <= 1'b0;
         end else begin
-          swap <= tile_swap_next;
+          swap     <= tile_swap_next;
+          swap_set <= tile_oldest;
         end
       end
 
       always @(posedge clk) begin
         if (swap) begin
-          tcoef_active[row*TROW_W+:TROW_W] <= tcoef_shadow[row*TROW_W+:TROW_W];
+          tcoef_active[row*TROW_W+:TROW_W] <= swap_set ?
+              tcoef_shadow[TCOEF_W+row*TROW_W+:TROW_W] : tcoef_shadow[row*TROW_W+:TROW_W];
         end
       end
     end

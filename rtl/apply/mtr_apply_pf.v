@@ -35,7 +35,9 @@ module mtr_apply_pf #(
     word_index,
     shadow_full,
     shadow_job_start,
-    tshadow_full
+    tile_loaded,
+    tile_oldest,
+    tile_load_set
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -84,12 +86,14 @@ module mtr_apply_pf #(
 
   // SHADOW SETS
   input wire full_swap;  // the full shadow set became active
-  input wire tile_swap;  // the tile shadow set became active
+  input wire tile_swap;  // the oldest tile shadow set became active
   output wire word_valid;  // a word of the prefetch returns on cm_ap_rd_data
   output reg [WORD_W-1:0] word_index;  // record words first, then the side words
   output reg shadow_full;
   output reg shadow_job_start;  // the full shadow set holds the first record of a job
-  output reg tshadow_full;
+  output reg [1:0] tile_loaded;  // tile shadow sets loaded, 0 to 2
+  output reg tile_oldest;  // the tile shadow set that the next first tile op takes
+  output wire tile_load_set;  // the tile shadow set that side words fill
 
   // READ SIDE
   reg                rd_active;
@@ -118,7 +122,8 @@ module mtr_apply_pf #(
   assign ret_last = word_valid && (hdr_admm ? (word_index == LAST_ALL) : (word_index == LAST_WORD));
 
   assign ap_sch_pf_ready = !pf_busy && !shadow_full;
-  assign ap_sch_pf_tready = !pf_busy && !tshadow_full;
+  assign ap_sch_pf_tready = !pf_busy && (tile_loaded != 2'd2);
+  assign tile_load_set = tile_oldest ^ (tile_loaded == 2'd1);
   assign ap_cm_rd_valid = rd_active;
   assign ap_cm_rd_tenant = rd_tenant;
   assign ap_cm_rd_addr = rd_addr;
@@ -191,14 +196,19 @@ module mtr_apply_pf #(
   end
 
   // SHADOW STATE
-  // A drop abandons the record in the full shadow set, and with it the side slot of an ADMM
-  // record. A side slot whose record was already swapped in waits for its tile op instead.
+  // The tile shadow sets are filled and taken in load order. A drop abandons the record in the full
+  // shadow set and, for an ADMM record, the tile set loaded with it, which is always the newer one.
+  // A tile set whose record was already swapped in waits for its first tile op instead.
+  wire tile_load = ret_last && hdr_admm;
+  wire tile_drop = sch_ap_pf_drop && shadow_admm;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       shadow_full      <= 1'b0;
       shadow_admm      <= 1'b0;
       shadow_job_start <= 1'b0;
-      tshadow_full     <= 1'b0;
+      tile_loaded      <= 2'd0;
+      tile_oldest      <= 1'b0;
     end else begin
       if (ret_last) begin
         shadow_full      <= 1'b1;
@@ -210,10 +220,9 @@ module mtr_apply_pf #(
         shadow_job_start <= 1'b0;
       end
 
-      if (ret_last && hdr_admm) begin
-        tshadow_full <= 1'b1;
-      end else if (tile_swap || (sch_ap_pf_drop && shadow_admm)) begin
-        tshadow_full <= 1'b0;
+      tile_loaded <= tile_loaded + {1'b0, tile_load} - {1'b0, tile_swap} - {1'b0, tile_drop};
+      if (tile_swap) begin
+        tile_oldest <= !tile_oldest;
       end
     end
   end

@@ -34,8 +34,12 @@ module mtr_apply_chk #(
     input wire             ap_adm_valid,
     input wire [TAG_W-1:0] ap_adm_tag,
     input wire             pf_busy,
+    input wire             sch_ap_pf_drop,
     input wire             shadow_full,
-    input wire             tshadow_full
+    input wire             shadow_admm,
+    input wire [      1:0] tile_loaded,
+    input wire             tile_oldest,
+    input wire             tile_load_set
 );
 
   localparam LATENCY = 9;
@@ -43,6 +47,7 @@ module mtr_apply_chk #(
   localparam ALL_WORDS = REC_WORDS + TREC_WORDS;
   localparam [1:0] KIND_ADMM = 2'd1;
   localparam [1:0] PATH_MMSE = 2'd0;
+  localparam [1:0] PATH_ADMM = 2'd1;
   localparam [1:0] PATH_DL = 2'd2;
 
   // $past reaches back before reset in the first cycles, so those checks wait for a full history.
@@ -99,18 +104,95 @@ module mtr_apply_chk #(
   a_header_first :
   assert property (@(posedge clk) disable iff (!rst_n) ap_dm_hdr_valid |-> returns == 1);
 
-  // SIDE SLOT ONLY INTO A FREE TILE SHADOW SET
+  // TILE SHADOW SETS
+  // A reference queue of the loaded tile sets in load order, each marked once the batch of its
+  // record has started. The design's count leads it by the cycle of ap_sch_pf_done.
+  wire tile_push = ap_sch_pf_done && (ap_sch_pf_kind == KIND_ADMM);
+  wire tile_take = adm_ap_tile_valid && adm_ap_tile_first;
+  wire tile_drop = sch_ap_pf_drop && shadow_admm;
+  wire admm_start = sch_ap_op_valid && sch_ap_op_meta[FIRST_BIT] && shadow_full && shadow_admm;
+  wire [1:0] start_path = sch_ap_op_meta[PATH_LSB+:2];
+  int queued;
+  logic [1:0] queued_set;  // entry 0 is the oldest
+  logic [1:0] queued_started;
+  logic load_set_seen;
+  int queued_next;
+  logic [1:0] set_next;
+  logic [1:0] started_next;
+
+  always_comb begin
+    queued_next  = queued;
+    set_next     = queued_set;
+    started_next = queued_started;
+    if (admm_start && queued_next > 0) begin
+      started_next[queued_next-1] = 1'b1;
+    end
+    if (tile_take && queued_next > 0) begin
+      set_next[0] = set_next[1];
+      started_next[0] = started_next[1];
+      started_next[1] = 1'b0;
+      queued_next = queued_next - 1;
+    end
+    if (tile_drop && queued_next > 0) begin
+      started_next[queued_next-1] = 1'b0;
+      queued_next = queued_next - 1;
+    end
+    if (tile_push && queued_next < 2) begin
+      set_next[queued_next] = load_set_seen;
+      started_next[queued_next] = 1'b0;
+      queued_next = queued_next + 1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued         <= 0;
+      queued_set     <= '0;
+      queued_started <= '0;
+      load_set_seen  <= 1'b0;
+    end else begin
+      queued         <= queued_next;
+      queued_set     <= set_next;
+      queued_started <= started_next;
+      if (cm_ap_rd_valid && returns == REC_WORDS) begin
+        load_set_seen <= tile_load_set;
+      end
+    end
+  end
+
+  a_tile_loaded_max :
+  assert property (@(posedge clk) disable iff (!rst_n) tile_loaded <= 2'd2);
+  a_tile_loaded_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(tile_loaded) == queued + int'(tile_push));
+  a_tready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ap_sch_pf_tready == (!pf_busy && tile_loaded != 2'd2));
   a_side_when_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ap_cm_rd_valid && reads >= REC_WORDS |-> !tshadow_full);
+      ap_cm_rd_valid && reads >= REC_WORDS |-> tile_loaded != 2'd2);
+  a_side_into_free_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cm_ap_rd_valid && returns >= REC_WORDS |-> !(queued >= 1 && queued_set[0] == tile_load_set)
+      && !(queued == 2 && queued_set[1] == tile_load_set));
+  a_push_into_room :
+  assert property (@(posedge clk) disable iff (!rst_n) tile_push |-> queued < 2 || tile_take);
+  a_tile_first_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) tile_take |-> tile_loaded != 2'd0 && queued > 0);
+  a_tile_take_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) tile_take |-> tile_oldest == queued_set[0]);
+  a_tile_take_started :
+  assert property (@(posedge clk) disable iff (!rst_n) tile_take |-> queued_started[0]);
+  a_drop_unstarted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tile_drop |-> queued > 0 && !queued_started[queued-1]);
+  a_admm_start_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      admm_start |-> queued > 0 && !queued_started[queued-1] && start_path == PATH_ADMM);
 
   // SWAP ONLY AFTER A COMPLETE PREFETCH
   a_first_after_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       sch_ap_op_valid && sch_ap_op_meta[FIRST_BIT] |-> shadow_full);
-  a_tile_first_after_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      adm_ap_tile_valid && adm_ap_tile_first |-> tshadow_full);
 
   // ONE OP PER CYCLE
   a_full_or_tile :
@@ -218,7 +300,11 @@ bind mtr_apply mtr_apply_chk #(
     .ap_dl_job_start(ap_dl_job_start),
     .ap_adm_valid(ap_adm_valid),
     .ap_adm_tag(ap_adm_tag),
+    .sch_ap_pf_drop(sch_ap_pf_drop),
     .pf_busy(u_pf.pf_busy),
     .shadow_full(shadow_full),
-    .tshadow_full(tshadow_full)
+    .shadow_admm(u_pf.shadow_admm),
+    .tile_loaded(tile_loaded),
+    .tile_oldest(tile_oldest),
+    .tile_load_set(tile_load_set)
 );

@@ -73,6 +73,7 @@ struct Batch {
   int layers = kLay;
   int fault_word = -1;  // word of the read sequence that faults
   bool drop = false;    // prefetched and then dropped, no ops
+  bool dummy = false;   // one first tile op with u = 0
   std::vector<mtr::CVec> vecs;
   std::vector<std::vector<mtr::CVec>> tile_u;  // per tile op, one u vector per tile
 
@@ -96,6 +97,14 @@ struct Expect {
 struct Options {
   int tile_percent = 0;   // chance of a tile op in a cycle where one is ready
   bool saturating = false;
+  bool tile_wait = false;  // an ADMM batch's tile ops wait until the next ADMM record is loaded
+};
+
+// Tile shadow set events of one run, as the bench's own count saw them.
+struct TileStats {
+  int most_loaded = 0;   // largest number of loaded tile sets
+  int newer_drops = 0;   // drops of an ADMM record while the older tile set waited for its tile op
+  int dummies = 0;       // first tile ops with u = 0 that end their batch
 };
 
 class Bench {
@@ -223,10 +232,33 @@ class Bench {
     return b;
   }
 
+  // An ADMM batch cancelled before its first tile op: mtr_admm still sends that one op, with u = 0.
+  Batch make_dummy(int nvec) {
+    Batch b = make_batch(kPathAdmm, nvec, 1, false, false);
+    for (mtr::CVec& u : b.tile_u[0]) u.assign(kLay, mtr::CInt{});
+    b.dummy = true;
+    return b;
+  }
+
   // Runs the batches in order. Each batch is prefetched as soon as the array takes it. The tile
   // ops of an ADMM batch start after its first matched-filter op and are mixed with full ops.
-  void run(std::vector<Batch>& batches, const Options& opt) {
+  TileStats run(std::vector<Batch>& batches, const Options& opt) {
     place(batches);
+    TileStats stats;
+
+    // With tile_wait, batch n's tile ops start once the records up to the next ADMM batch that
+    // is not dropped are loaded, so two tile sets are loaded before n's first tile op.
+    std::vector<size_t> tile_gate(batches.size(), 0);
+    for (size_t n = 0; n < batches.size(); ++n) {
+      if (!opt.tile_wait) continue;
+      tile_gate[n] = batches.size();
+      for (size_t m = n + 1; m < batches.size(); ++m) {
+        if (batches[m].path == kPathAdmm && !batches[m].drop) {
+          tile_gate[n] = m + 1;
+          break;
+        }
+      }
+    }
 
     size_t pf_next = 0;
     size_t op_batch = 0;
@@ -238,7 +270,7 @@ class Bench {
     std::deque<size_t> sessions;  // ADMM batches whose tile ops are still to issue
     size_t tile_index = 0;
     bool full_shadow = false;     // the array's shadow sets as the spec describes them
-    bool tile_shadow = false;
+    int tile_sets = 0;            // loaded tile shadow sets, two at most
     int full_free_at = -1;        // cycles until a pending release shows on the ready flags
     int tile_free_at = -1;
     uint64_t ops_issued = 0;
@@ -254,7 +286,7 @@ class Bench {
     while (pending()) {
       if (cycle_ - start > kWatchdog) {
         fail("watchdog, the array stopped making progress");
-        return;
+        return stats;
       }
 
       // READY FLAGS
@@ -263,11 +295,12 @@ class Bench {
           cycle_ == pf_accept + batches[pf_active].read_addrs().size() + 3;
       if (done_due) {
         full_shadow = true;
-        if (batches[pf_active].kind == mtr::KIND_ADMM) tile_shadow = true;
+        if (batches[pf_active].kind == mtr::KIND_ADMM) ++tile_sets;
       }
+      stats.most_loaded = std::max(stats.most_loaded, tile_sets);
       const bool running = pf_active >= 0 && !done_due;
       if (static_cast<bool>(top_->ap_sch_pf_ready) != (!running && !full_shadow)) fail("ap_sch_pf_ready");
-      if (static_cast<bool>(top_->ap_sch_pf_tready) != (!running && !tile_shadow)) fail("ap_sch_pf_tready");
+      if (static_cast<bool>(top_->ap_sch_pf_tready) != (!running && tile_sets < 2)) fail("ap_sch_pf_tready");
 
       // PREFETCH, an ADMM record only into a free tile shadow set
       top_->sch_ap_pf_valid = 0;
@@ -291,7 +324,7 @@ class Bench {
       top_->adm_ap_tile_valid = 0;
       top_->adm_ap_tile_first = 0;
       const bool full_ready = op_batch < batches.size() && loaded > op_batch;
-      const bool tile_ready = !sessions.empty();
+      const bool tile_ready = !sessions.empty() && (tile_index != 0 || loaded >= tile_gate[sessions.front()]);
       bool take_tile = tile_ready && static_cast<int>(rng_() % 100) < opt.tile_percent;
       if (tile_ready && !full_ready) take_tile = true;
       bool issued = false;
@@ -303,8 +336,8 @@ class Bench {
         top_->adm_ap_tile_first = tile_index == 0;
         top_->adm_ap_tile_tag = tag;
         if (tile_index == 0) {
-          tile_shadow = false;
-          tile_free_at = -1;
+          --tile_sets;
+          stats.dummies += b.dummy;
         }
         Expect e;
         e.cycle = cycle_ + kWideLatency;
@@ -322,7 +355,10 @@ class Bench {
         const Batch& b = batches[op_batch];
         top_->sch_ap_pf_drop = 1;
         full_free_at = 1;
-        if (b.kind == mtr::KIND_ADMM) tile_free_at = 1;
+        if (b.kind == mtr::KIND_ADMM) {
+          tile_free_at = 1;
+          if (tile_sets == 2) ++stats.newer_drops;
+        }
         ++op_batch;
       } else if (full_ready) {
         const Batch& b = batches[op_batch];
@@ -415,7 +451,7 @@ class Bench {
 
       // RELEASES SEEN ON THE READY FLAGS
       if (full_free_at > 0 && --full_free_at == 0) full_shadow = false;
-      if (tile_free_at > 0 && --tile_free_at == 0) tile_shadow = false;
+      if (tile_free_at > 0 && --tile_free_at == 0) --tile_sets;
     }
 
     std::printf("%" PRIu64 " full ops and %" PRIu64 " tile ops over %" PRIu64 " cycles, %" PRIu64
@@ -424,6 +460,8 @@ class Bench {
     if (gaps != 0) fail("ops of one batch did not issue back to back");
     if (headers_ != static_cast<int>(batches.size())) fail("header count");
     headers_ = 0;
+    if (tile_sets != 0) fail("tile shadow sets left loaded after the run");
+    return stats;
   }
 
   uint64_t outputs() const { return outputs_; }
@@ -650,6 +688,31 @@ int main(int argc, char** argv) {
     Options rare;
     rare.tile_percent = 10;
     bench.run(batches, rare);
+  }
+
+  // Two ADMM records loaded before the older batch's first tile op, tile ops that take the sets in
+  // load order, a drop of the newer record while the older set waits for its tile op, and a batch
+  // cancelled before its first tile op. With one tile shadow set the second record cannot load.
+  {
+    std::vector<Batch> batches;
+    batches.push_back(bench.make_batch(kPathAdmm, 8, 6, false, false));
+    batches.push_back(bench.make_batch(kPathAdmm, 10, 9, false, false));
+    batches.push_back(bench.make_batch(kPathMmse, 5, 0, false, false));
+    batches.push_back(bench.make_drop(kPathAdmm));
+    batches.push_back(bench.make_batch(kPathAdmm, 7, 4, false, false));
+    batches.push_back(bench.make_dummy(3));
+    batches.push_back(bench.make_batch(kPathAdmm, 6, 5, false, false));
+    batches.push_back(bench.make_batch(kPathDl, 4, 0, false, false));
+    batches.push_back(bench.make_batch(kPathAdmm, 12, 3, false, false));
+    Options wait;
+    wait.tile_wait = true;
+    wait.tile_percent = 30;
+    const TileStats stats = bench.run(batches, wait);
+    std::printf("tile sets: at most %d loaded, %d drops of the newer record, %d dummy first tile ops\n",
+                stats.most_loaded, stats.newer_drops, stats.dummies);
+    if (stats.most_loaded != 2) bench.fail("two tile shadow sets were never loaded at once");
+    if (stats.newer_drops != 1) bench.fail("the newer ADMM record was not dropped beside a waiting tile set");
+    if (stats.dummies != 1) bench.fail("the dummy first tile op did not run");
   }
 
   // Full-scale samples and coefficients with small shifts saturate on every path.
