@@ -378,9 +378,13 @@ ADMM detection (``mtr_admm``)
     words of its inverse slot, whose cmem address is in the header's slot
     field, into one of two tile shadow sets. ``ap_sch_pf_ready`` is high while
     the full shadow set is free, ``ap_sch_pf_tready`` while a tile shadow set
-    is free. A batch of an ADMM or AUTO bank is chosen only when both are high.
-    The next ADMM record therefore waits only for the first tile op of the
-    batch before the previous one.
+    is free. A batch of an ADMM or AUTO bank of tenant T is chosen only when
+    both are high and no started ADMM batch of T waits for its first tile op.
+    At most two batches then wait for a first tile op, at most one per
+    tenant. The second set helps when ADMM batches of two tenants alternate,
+    because each tenant's next record loads while the other's batch waits. A
+    lone ADMM tenant gains nothing from it: its batch n + 1 waits for n's
+    first tile op, and n + 2 waits for n's slot, that is for n's drain.
   * The header goes to ``mtr_demap`` with ``ap_dm_hdr_aslot``. Headers of
     ADMM records fill the demapper's parameter set of that tenant and slot,
     not its full-op shadow set.
@@ -396,6 +400,11 @@ ADMM detection (``mtr_admm``)
   * ``adm_sch_slot_busy`` (``TEN`` x ``ASLOTS``, level): high from the cycle
     after the start of a slot until the cycle after its last final vector
     went to the demapper.
+  * ``adm_sch_tile_wait`` (``TEN``, registered level): high from the cycle
+    after a start of the tenant, low again from the cycle of that batch's
+    first tile op, a dummy one of a cancelled batch included. The scheduler
+    holds the tenant's ADMM and AUTO batches on its own start in the start
+    cycle and on this level after it.
   * Tile ops belong to ``mtr_admm``. ``adm_sch_tile_next`` high in cycle c
     claims array cycle c + 1 for a tile op, and ``sch_ap_op_valid`` is low in
     c + 1. In c + 1 ``mtr_admm`` raises ``adm_ap_tile_valid`` with

@@ -1233,8 +1233,9 @@ choice (tenant, class, cost and the deficit before it) in builds that define
      - 4
      - the same with the 20 MHz tenant on MMSE. An MMSE batch between two
        ADMM batches lets both into one round, because an ADMM prefetch
-       waits for the first tile op of the ADMM batch before it, so the
-       fast tenant's round is longest here
+       waits for a free tile shadow set and for the first tile op of its
+       own tenant's ADMM batch before it, so the fast tenant's round is
+       longest here
    * - isolation_admm
      - 4
      - the isolation scenarios with B as the 100 MHz MMSE tenant and A
@@ -1428,10 +1429,10 @@ that counts tile ops, one process per test on the shared machine:
      - ``make test``, ``make test-isolation``
 
 With the 20 MHz tenant on ADMM as well (a first version of
-``isolation_admm_load``) the fast tenant's ring peak was 97, because an ADMM
-prefetch waits for the first tile op of the ADMM batch before it, so at
-most one ADMM batch of the slower tenants fits between two turns of the
-fast tenant. An MMSE batch between two ADMM batches removes that wait,
+``isolation_admm_load``, run with one tile shadow set) the fast tenant's
+ring peak was 97, because an ADMM prefetch then waited for the first tile
+op of the ADMM batch before it, so at most one ADMM batch of the slower
+tenants fitted between two turns of the fast tenant. An MMSE batch between two ADMM batches removes that wait,
 which is why ``isolation_admm_fast`` is the worst case for the fast tenant
 that we found. The OVERFLOW aborts of ``isolation_admm_load`` are on the
 AUTO tenants themselves. Their round condition does not hold with their
@@ -2092,22 +2093,30 @@ scenario at each of seeds 1 to 100. Apart from ``arb_disable_live``,
 tests take the same schedule at every seed, because the seed draws only
 their data, so the sweep adds no new interleaving for them.
 
-admm_two_carriers fails at full size and is a known failure. The start of
-an ADMM batch follows a 48-vector batch by 97 cycles (97 to 105 over 1,442
-batches), against its charge of 72, because the next ADMM record waits for
-the previous batch's first tile op. In each of the 14 symbols one tenant's
-antenna ring reaches its 1,024 entries, against the model's bound of 1,005,
-and that job ends OVERFLOW after 2,377 to 2,449 of its 4,914 beats. The
-other tenant's job ends OK with its last LLR 10,174 to 10,182 cycles after
-its strobe. No job ends DEADLINE. We also ran it with ``+rate=80``, where
-all 28 jobs end DEADLINE with 4,105 to 4,157 beats and their last LLR
-11,410 to 11,428 cycles after the strobe, the rings peaking at 780 against
-a bound of 440, and with ``+rate=128``, one vector per cycle on the port,
-where the model's ring bound is 1,722 and one job per symbol ends OVERFLOW
-again. At 8 x 4 the batch starts follow 82 cycles apart against a charge of
-72, and the test passes: all 28 jobs end OK with their last LLR 6,640 to
-6,817 cycles after the strobe of an 8,352-cycle interval, and the ring
-peaks are 639 and 624 against a bound of 1,011.
+With one tile shadow set, admm_two_carriers failed at full size. The start
+of an ADMM batch followed a 48-vector batch by 97 cycles (97 to 105 over
+1,442 batches), against its charge of 72, because the next ADMM record
+waited for the previous batch's first tile op. In each of the 14 symbols one
+tenant's antenna ring reached its 1,024 entries, against the model's bound
+of 1,005, and that job ended OVERFLOW after 2,377 to 2,449 of its 4,914
+beats. The other tenant's job ended OK with its last LLR 10,174 to 10,182
+cycles after its strobe. No job ended DEADLINE. We also ran it with
+``+rate=80``, where all 28 jobs ended DEADLINE with 4,105 to 4,157 beats
+and their last LLR 11,410 to 11,428 cycles after the strobe, the rings
+peaking at 780 against a bound of 440, and with ``+rate=128``, one vector
+per cycle on the port, where the model's ring bound is 1,722 and one job per
+symbol ended OVERFLOW again. At 8 x 4 the batch starts followed 82 cycles
+apart against a charge of 72, and the test passed.
+
+With two tile shadow sets and the first tile op wait of the scheduling
+section (ADMM batches) the test passes at both sizes. At full size the
+start after a 48-vector batch follows it by 48 to 76 cycles (median 72)
+over 1,932 ADMM batches, all 28 jobs end OK with their last LLR 10,083 to
+10,119 cycles after the strobe, and the ring peaks are 497 and 524 against
+a bound of 1,005. At 8 x 4 the median spacing is also 72, all 28 jobs end
+OK with their last LLR 5,942 to 6,014 cycles after the strobe of an
+8,352-cycle interval, and the ring peaks are 408 and 432 against a bound
+of 1,011.
 
 We ran the new tests and ``admm_bundle2_k8`` on the RTL before the tile
 term, the AUTO budgets and the hold-order checker were changed in it:

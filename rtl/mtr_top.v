@@ -486,6 +486,7 @@ module mtr_top #(
   wire [TEN_W-1:0] sch_adm_own_tenant;
   wire [TEN*BATCH_W-1:0] adm_sch_drain_cnt;
   wire [TEN-1:0] adm_sch_drain_aslot;
+  wire [TEN-1:0] adm_sch_tile_wait;
   wire adm_ap_tile_valid;
   wire adm_ap_tile_first;
   wire [ADM_TAG_W-1:0] adm_ap_tile_tag;
@@ -902,6 +903,7 @@ module mtr_top #(
       .sch_adm_own_tenant  (sch_adm_own_tenant),
       .adm_sch_drain_cnt   (adm_sch_drain_cnt),
       .adm_sch_drain_aslot (adm_sch_drain_aslot),
+      .adm_sch_tile_wait   (adm_sch_tile_wait),
       .sch_io_lrx_act(sch_io_lrx_act),
       .sch_io_lrx_slot(sch_io_lrx_slot),
       .sch_io_lrx_sym(sch_io_lrx_sym),
@@ -1300,6 +1302,7 @@ module mtr_top #(
       .sch_adm_own_tenant  (sch_adm_own_tenant),
       .adm_sch_drain_cnt   (adm_sch_drain_cnt),
       .adm_sch_drain_aslot (adm_sch_drain_aslot),
+      .adm_sch_tile_wait   (adm_sch_tile_wait),
       .adm_ap_tile_valid   (adm_ap_tile_valid),
       .adm_ap_tile_first   (adm_ap_tile_first),
       .adm_ap_tile_tag     (adm_ap_tile_tag),

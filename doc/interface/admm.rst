@@ -280,6 +280,11 @@ Ports
      - out
      - ``TEN``
      - slot of the tenant's oldest draining slot, registered
+   * - adm_sch_tile_wait
+     - out
+     - ``TEN``
+     - a started batch of the tenant has not had its first tile op,
+       registered
    * - adm_ap_tile_valid, adm_ap_tile_first, adm_ap_tile_tag
      - out
      - 1, 1, ``ADM_TAG_W``
@@ -344,9 +349,17 @@ iterating or draining.
 
 The scheduler starts a batch only in an idle slot, after the ADMM prefetch
 of the batch is done, and issues every matched-filter op of a started batch
-unless the tenant is soft reset. Because an ADMM prefetch needs a free tile
-shadow set, at most two started batches have not yet issued their first tile
-op.
+unless the tenant is soft reset. An ADMM prefetch needs a free tile shadow
+set, and the scheduler chooses no batch of an ADMM or AUTO bank of a tenant
+while a started batch of that tenant waits for its first tile op. At most
+two started batches have therefore not yet had their first tile op, and at
+most one of them per tenant.
+
+``adm_sch_tile_wait[T]`` shows that wait. It is high from the cycle after
+the start of a batch of T to the cycle before that batch's first tile op on
+``adm_ap_tile_valid``, and the dummy first tile op of a cancelled batch ends
+it like any other. The scheduler covers the start cycle itself from its own
+start (see batches and issue in the scheduling section).
 
 Tile op order
 ^^^^^^^^^^^^^
@@ -511,8 +524,10 @@ discarded like the others. A batch of T that had
 started but not yet issued its first tile op still gets that one tile op,
 with u = 0 and the first flag, in its turn. Its result is discarded. This
 frees the tile shadow set holding its A^-1, so the next batch's first tile
-op takes its own set and ``ap_sch_pf_tready`` rises again. Other tenants are
-not affected.
+op takes its own set and ``ap_sch_pf_tready`` rises again. It also ends T's
+wait on ``adm_sch_tile_wait``. Until then T's slot is idle but its batch is
+still queued for iteration, and the wait keeps the scheduler from starting
+another batch of T in it. Other tenants are not affected.
 
 Requests that meet
 ^^^^^^^^^^^^^^^^^^

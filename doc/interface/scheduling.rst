@@ -276,8 +276,10 @@ The term follows from three facts of the drain turn.
 * A batch of an ADMM job gets no turn while the job's next batch has a free
   ADMM slot (offer rule 5). Its turn needs both slots held, by the batch and
   by the next batch b' of the same job, and b' past its last matched-filter
-  op. b' is chosen only after the batch's first tile op (the tile shadow
-  set), so its first op comes at least P_A + 2 cycles later, and from there
+  op. b' is chosen only after the batch's first tile op, because no batch of
+  an ADMM bank of the tenant is chosen while a started ADMM batch of the
+  tenant waits for its first tile op (see ADMM batches). Its first op
+  therefore comes at least P_A + 2 cycles later, and from there
   its v' matched-filter ops and K v' / ``TILES`` tile ops own the free
   demapper cycles that drain the batch. For v' >= v this covers all of v,
   and no turn comes. A batch followed by a smaller one within the job can
@@ -653,9 +655,11 @@ reservation on it. Besides the conditions above, a batch is ready only when:
    * - MMSE
      - neither slot of the tenant is in use
    * - ADMM
-     - a slot of the tenant is free and ``ap_sch_pf_tready`` is high
+     - a slot of the tenant is free, ``ap_sch_pf_tready`` is high and the
+       tenant does not wait for a first tile op
    * - AUTO
-     - neither slot of the tenant is in use and ``ap_sch_pf_tready`` is high
+     - neither slot of the tenant is in use, ``ap_sch_pf_tready`` is high and
+       the tenant does not wait for a first tile op
    * - ZF
      - none
 
@@ -666,6 +670,25 @@ batch of an AUTO bank may turn out to be either kind, so it waits in the
 same way. An AUTO tenant's ADMM groups therefore do not overlap their
 iterations with the tenant's next batch. Other tenants use the array
 meanwhile.
+
+A tenant waits for a first tile op from the start of one of its ADMM
+batches (``sch_adm_start_valid``, in the cycle of the batch's first
+matched-filter op) until that batch has had its first tile op. The
+scheduler takes the start cycle from its own start and every later cycle
+from ``adm_sch_tile_wait``, which ``mtr_admm`` raises in the cycle after the
+start (ADMM detection, slots). Like every readiness term, the wait of cycle
+c withholds the offer of cycle c + 1. A choice in the cycle after a start
+therefore finds the tenant's batch not offered, and no choice falls in the
+start cycle itself, because the full shadow set still holds the starting
+batch's record then (see cost and admission). A batch cancelled by a soft
+reset before its first tile op still gets a dummy one, which ends the
+wait. A batch of an AUTO bank whose record turns out MMSE starts no ADMM
+batch and causes no wait.
+
+The wait rule keeps at most one batch of each tenant between its start and
+its first tile op. The other tenants can take the second tile shadow set in
+that time, so two ADMM tenants whose batches alternate keep the spacing of
+the cost section.
 
 When a batch of an ADMM or AUTO bank is chosen, the lowest free slot is
 reserved and named on ``sch_ap_pf_aslot``. ``ap_sch_pf_kind`` with

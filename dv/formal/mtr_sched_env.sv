@@ -50,6 +50,7 @@ module mtr_sched_env #(
     input wire [2*TEN-1:0] adm_sch_slot_busy,
     input wire [TEN*BATCH_W-1:0] adm_sch_drain_cnt,
     input wire [  TEN-1:0] adm_sch_drain_aslot,
+    input wire [  TEN-1:0] adm_sch_tile_wait,
     input wire             flt_sch_est_done,
     input wire [TEN_W-1:0] flt_sch_est_tenant,
     input wire [      3:0] flt_sch_est_jid,
@@ -232,6 +233,29 @@ module mtr_sched_env #(
     end
   end
 
+  // FIRST TILE OP WAIT
+  // A tenant's level is zero after reset, rises exactly in the cycle after a start of the tenant and
+  // may fall in any cycle, as the first tile op can come at any time.
+  reg [TEN-1:0] wait_q;
+  reg [TEN-1:0] start_ten_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_q      <= {TEN{1'b0}};
+      start_ten_q <= {TEN{1'b0}};
+    end else begin
+      wait_q      <= adm_sch_tile_wait;
+      start_ten_q <= sch_adm_start_valid ? ({{(TEN - 1) {1'b0}}, 1'b1} << sch_adm_start_tenant) : {TEN{1'b0}};
+    end
+  end
+  always @* begin
+    if (init) begin
+      assume (adm_sch_tile_wait == {TEN{1'b0}});
+    end else begin
+      assume ((adm_sch_tile_wait & ~wait_q & ~start_ten_q) == {TEN{1'b0}});
+      assume ((start_ten_q & ~adm_sch_tile_wait) == {TEN{1'b0}});
+    end
+  end
+
   // DRAIN COUNT
   // The count of a tenant may load any value up to BATCH_MAX, and its slot may change, only in the
   // cycle after the slot it shows goes idle. Otherwise the count only counts down or clears, and it
@@ -353,6 +377,7 @@ bind mtr_sched mtr_sched_env #(
     .adm_sch_slot_busy   (adm_sch_slot_busy),
     .adm_sch_drain_cnt   (adm_sch_drain_cnt),
     .adm_sch_drain_aslot (adm_sch_drain_aslot),
+    .adm_sch_tile_wait   (adm_sch_tile_wait),
     .flt_sch_est_done    (flt_sch_est_done),
     .flt_sch_est_tenant  (flt_sch_est_tenant),
     .flt_sch_est_jid     (flt_sch_est_jid),

@@ -27,6 +27,7 @@ module mtr_sched_fv #(
     tile_next,
     drain_cnt,
     drain_aslot,
+    tile_wait,
     closed_valid,
     closed_jid,
     closed_status,
@@ -67,6 +68,7 @@ module mtr_sched_fv #(
   input wire tile_next;
   input wire [TEN*BATCH_W-1:0] drain_cnt;
   input wire [TEN-1:0] drain_aslot;
+  input wire [TEN-1:0] tile_wait;
   input wire closed_valid;
   input wire [TAG_JID_W-1:0] closed_jid;
   input wire [ST_CODE_W-1:0] closed_status;
@@ -171,6 +173,7 @@ module mtr_sched_fv #(
   wire adm_sch_tile_next = tile_next;
   wire [TEN*BATCH_W-1:0] adm_sch_drain_cnt = drain_cnt;
   wire [TEN-1:0] adm_sch_drain_aslot = drain_aslot;
+  wire [TEN-1:0] adm_sch_tile_wait = tile_wait;
 
   // SCHEDULER OUTPUTS
   wire sch_csr_push_done;
@@ -443,6 +446,7 @@ module mtr_sched_fv #(
       .sch_adm_own_tenant   (sch_adm_own_tenant),
       .adm_sch_drain_cnt    (adm_sch_drain_cnt),
       .adm_sch_drain_aslot  (adm_sch_drain_aslot),
+      .adm_sch_tile_wait    (adm_sch_tile_wait),
       .sch_io_lrx_act       (sch_io_lrx_act),
       .sch_io_lrx_slot      (sch_io_lrx_slot),
       .sch_io_lrx_sym       (sch_io_lrx_sym),

@@ -19,6 +19,7 @@ module mtr_admm #(
     adm_sch_tile_next,
     adm_sch_drain_cnt,
     adm_sch_drain_aslot,
+    adm_sch_tile_wait,
     adm_ap_tile_valid,
     adm_ap_tile_first,
     adm_ap_tile_tag,
@@ -91,6 +92,7 @@ module mtr_admm #(
   output wire adm_sch_tile_next;
   output wire [TEN*BATCH_W-1:0] adm_sch_drain_cnt;
   output wire [TEN-1:0] adm_sch_drain_aslot;
+  output reg [TEN-1:0] adm_sch_tile_wait;  // a started batch of the tenant has no first tile op yet
 
   // TILE OPS
   output wire adm_ap_tile_valid;
@@ -136,6 +138,7 @@ module mtr_admm #(
   reg [NSLOT-1:0] slot_queued;  // waits for or runs its tile ops
   reg [NSLOT-1:0] slot_opened;  // its first tile op was issued
   reg [NSLOT-1:0] slot_dummy;  // cancelled before its first tile op
+  wire [NSLOT-1:0] slot_wait_next;  // started and waiting for its first tile op, next cycle
 
   wire [BSLOT_W-1:0] start_slot = {sch_adm_start_tenant, sch_adm_start_aslot};
   wire start_hold = csr_ten_rst[sch_adm_start_tenant] || csr_ten_in_rst[sch_adm_start_tenant];
@@ -233,6 +236,25 @@ module mtr_admm #(
       end
 
       assign adm_sch_slot_busy[slot] = (slot_state[slot] != ST_IDLE);
+
+      // A dummy first tile op pops the entry, so it ends the wait like a live one.
+      assign slot_wait_next[slot] = (start_take && (start_slot == SLOT_ID)) ||
+          (slot_queued[slot] && !slot_opened[slot] && !opening && !(is_head && iter_pop));
+    end
+  endgenerate
+
+  // FIRST TILE OP WAIT
+  // Registered from the next state, so the level rises in the cycle after the batch start.
+  genvar tenant;
+  generate
+    for (tenant = 0; tenant < TEN; tenant = tenant + 1) begin : g_tile_wait
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          adm_sch_tile_wait[tenant] <= 1'b0;
+        end else begin
+          adm_sch_tile_wait[tenant] <= |slot_wait_next[tenant*ASLOTS+:ASLOTS];
+        end
+      end
     end
   endgenerate
 

@@ -27,6 +27,7 @@ module mtr_admm_chk #(
     input wire                     start_take,
     input wire                     start_hold,
     input wire                     start_idle,
+    input wire [        TEN_W-1:0] start_tenant,
     input wire                     adm_sch_tile_next,
     input wire                     adm_ap_tile_valid,
     input wire [    ADM_TAG_W-1:0] adm_ap_tile_tag,
@@ -66,6 +67,8 @@ module mtr_admm_chk #(
     input wire [        NSLOT-1:0] slot_busy,
     input wire [        NSLOT-1:0] slot_queued,
     input wire [        NSLOT-1:0] slot_dummy,
+    input wire [        NSLOT-1:0] slot_opened,
+    input wire [          TEN-1:0] adm_sch_tile_wait,
     input wire [        NSLOT-1:0] head_onehot,
     input wire [              1:0] head_state,
     input wire                     head_valid,
@@ -272,6 +275,24 @@ module mtr_admm_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       fire_live |-> head_valid && !head_dummy && head_state == ST_ITER);
 
+  // FIRST TILE OP WAIT
+  // A started batch holds a tile shadow set until its first tile op, so at most two wait, and the
+  // scheduler starts no batch of a tenant while another of its batches waits.
+  logic [NSLOT-1:0] slot_waiting;
+  assign slot_waiting = slot_queued & ~slot_opened;
+
+  a_two_waiting_at_most :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(slot_waiting) <= 2);
+  a_wait_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) start_take |=> adm_sch_tile_wait[start_tenant]);
+  for (genvar tenant = 0; tenant < TEN; tenant++) begin : g_wait
+    a_one_waiting_per_tenant :
+    assert property (@(posedge clk) disable iff (!rst_n) !(&slot_waiting[2*tenant+:2]));
+    a_wait_level :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        adm_sch_tile_wait[tenant] == |slot_waiting[2*tenant+:2]);
+  end
+
   // ONE WRITER PER MEMORY
   // The matched filter memory is written only by results, lambda and d only by non-final
   // write-backs and the final memory only by final write-backs, so no two in one cycle.
@@ -335,6 +356,7 @@ bind mtr_admm mtr_admm_chk #(
     .start_take(start_take),
     .start_hold(start_hold),
     .start_idle(slot_state[start_slot] == 2'd0),
+    .start_tenant(sch_adm_start_tenant),
     .adm_sch_tile_next(adm_sch_tile_next),
     .adm_ap_tile_valid(adm_ap_tile_valid),
     .adm_ap_tile_tag(adm_ap_tile_tag),
@@ -374,6 +396,8 @@ bind mtr_admm mtr_admm_chk #(
     .slot_busy(adm_sch_slot_busy),
     .slot_queued(slot_queued),
     .slot_dummy(slot_dummy),
+    .slot_opened(slot_opened),
+    .adm_sch_tile_wait(adm_sch_tile_wait),
     .head_onehot(iter_head_valid ? NSLOT'(1) << iter_head : '0),
     .head_state(slot_state[iter_head]),
     .head_valid(iter_head_valid),

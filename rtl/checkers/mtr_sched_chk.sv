@@ -55,6 +55,7 @@ module mtr_sched_chk #(
     sch_adm_start_tenant,
     sch_adm_start_aslot,
     adm_sch_slot_busy,
+    adm_sch_tile_wait,
     io_sch_dlq_room,
     dl_commit,
     turn_credit,
@@ -140,6 +141,7 @@ module mtr_sched_chk #(
   input wire [TEN_W-1:0] sch_adm_start_tenant;
   input wire sch_adm_start_aslot;
   input wire [TEN*ASLOTS-1:0] adm_sch_slot_busy;
+  input wire [TEN-1:0] adm_sch_tile_wait;
   input wire [DLQ_AW:0] io_sch_dlq_room;
   input wire [DL_COMMIT_W-1:0] dl_commit;
   input wire [TEN*CREDIT_W-1:0] turn_credit;
@@ -385,6 +387,33 @@ module mtr_sched_chk #(
   wire [31:0] choice_cost = pick_drain ? pick_len : full_cost(pick_n) + (pick_admm ? tile_ops(pick_n, pick_iter) : 0);
   wire [31:0] choice_hold = pick_drain ? pick_len : full_cost(pick_n);
   wire [31:0] choice_tiles = pick_drain ? 0 : tile_ops(pick_n, pick_iter);
+
+  // FIRST TILE OP WAIT
+  // mtr_admm shows a started batch from the cycle after its start to its first tile op. A batch of
+  // an ADMM or AUTO bank is chosen only when no batch of its tenant waits, in the cycle of the offer
+  // and in that of the choice.
+  wire [TEN-1:0] start_one = sch_adm_start_valid ? ({{(TEN - 1) {1'b0}}, 1'b1} << sch_adm_start_tenant) :
+      {TEN{1'b0}};
+  wire [TEN-1:0] waiting = start_one | adm_sch_tile_wait;
+  reg [TEN-1:0] start_one_q;
+  reg [TEN-1:0] waiting_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_one_q <= {TEN{1'b0}};
+      waiting_q   <= {TEN{1'b0}};
+    end else begin
+      start_one_q <= start_one;
+      waiting_q   <= waiting;
+    end
+  end
+  wire [D2_KIND_W-1:0] pick_kind = cand_kind[pick*D2_KIND_W+:D2_KIND_W];
+  wire pick_slotted = !pick_drain && ((pick_kind == KIND_ADMM) || (pick_kind == KIND_AUTO));
+
+  a_wait_after_start :
+  assert property (@(posedge clk) disable iff (!rst_n) (start_one_q & ~adm_sch_tile_wait) == {TEN{1'b0}});
+  a_no_choice_while_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chosen && pick_slotted |-> !waiting[pick] && !waiting_q[pick]);
   wire [31:0] deficit[0:TEN-1];
   wire [31:0] rsv_now[0:TEN-1];
   genvar gd;
@@ -1056,6 +1085,7 @@ bind mtr_sched mtr_sched_chk #(
     .sch_adm_start_tenant(sch_adm_start_tenant),
     .sch_adm_start_aslot (sch_adm_start_aslot),
     .adm_sch_slot_busy   (adm_sch_slot_busy),
+    .adm_sch_tile_wait   (adm_sch_tile_wait),
     .io_sch_dlq_room     (io_sch_dlq_room),
     .dl_commit           (dl_commit),
     .turn_credit         (turn_credit),

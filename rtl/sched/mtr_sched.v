@@ -151,6 +151,7 @@ module mtr_sched #(
     sch_adm_own_tenant,
     adm_sch_drain_cnt,
     adm_sch_drain_aslot,
+    adm_sch_tile_wait,
     sch_io_lrx_act,
     sch_io_lrx_slot,
     sch_io_lrx_sym,
@@ -360,6 +361,7 @@ module mtr_sched #(
   output wire [TEN_W-1:0] sch_adm_own_tenant;
   input wire [TEN*BATCH_W-1:0] adm_sch_drain_cnt;
   input wire [TEN-1:0] adm_sch_drain_aslot;
+  input wire [TEN-1:0] adm_sch_tile_wait;
 
   // DOWNLINK
   output wire [TEN-1:0] sch_io_lrx_act;
@@ -687,6 +689,7 @@ module mtr_sched #(
       .ap_sch_pf_tready     (ap_sch_pf_tready),
       .adm_sch_drain_cnt    (adm_sch_drain_cnt),
       .adm_sch_drain_aslot  (adm_sch_drain_aslot),
+      .adm_sch_tile_wait    (adm_sch_tile_wait),
       .hold_busy            (hold_busy),
       .ten_item             (ten_item),
       .egr_size             (egr_size),

@@ -149,6 +149,7 @@ module mtr_sched_jobs #(
     choose_rsv,
     adm_sch_slot_busy,
     ap_sch_pf_tready,
+    adm_sch_tile_wait,
     adm_sch_drain_cnt,
     adm_sch_drain_aslot,
     hold_busy,
@@ -355,6 +356,7 @@ module mtr_sched_jobs #(
   input wire choose_rsv;
   input wire [TEN*SLOT_N-1:0] adm_sch_slot_busy;
   input wire ap_sch_pf_tready;
+  input wire [TEN-1:0] adm_sch_tile_wait;
   input wire [TEN*BATCH_W-1:0] adm_sch_drain_cnt;
   input wire [TEN-1:0] adm_sch_drain_aslot;
   input wire [TEN-1:0] hold_busy;
@@ -794,6 +796,7 @@ module mtr_sched_jobs #(
           .choose_rsv(choose_rsv),
           .slot_busy(adm_sch_slot_busy[t*ASLOTS+:ASLOTS]),
           .pf_tready(ap_sch_pf_tready),
+          .tile_wait(adm_sch_tile_wait[t]),
           .slot_rel(slot_rel[t]),
           .slot_rel_slot(slot_rel_slot[t]),
           .auto_admm(auto_admm[t]),

@@ -110,6 +110,7 @@ module mtr_sched_ten #(
     choose_rsv,
     slot_busy,
     pf_tready,
+    tile_wait,
     slot_rel,
     slot_rel_slot,
     auto_admm,
@@ -299,6 +300,7 @@ module mtr_sched_ten #(
   input wire choose_rsv;
   input wire [ASLOTS-1:0] slot_busy;
   input wire pf_tready;
+  input wire tile_wait;  // mtr_admm level, from the cycle after a batch start
   input wire slot_rel;
   input wire slot_rel_slot;
   input wire auto_admm;
@@ -668,6 +670,9 @@ module mtr_sched_ten #(
     end
   end
 
+  // The wait level of mtr_admm rises in the cycle after a start, so the start covers its own cycle.
+  wire tile_hold = tile_wait || adm_start;
+
   mtr_sched_ul #(
       .ANT   (ANT),
       .LAY   (LAY),
@@ -757,6 +762,7 @@ module mtr_sched_ten #(
       .choose_gnt     (choose_gnt && !off_dl && !off_drain),
       .slot_busy      (slot_busy),
       .pf_tready      (pf_tready),
+      .tile_wait      (tile_hold),
       .slot_rel       (slot_rel),
       .slot_rel_slot  (slot_rel_slot),
       .auto_extra     (auto_extra),
@@ -861,6 +867,7 @@ module mtr_sched_ten #(
       .choose_gnt     (choose_gnt && off_dl && !off_drain),
       .slot_busy      ({ASLOTS{1'b0}}),
       .pf_tready      (1'b1),
+      .tile_wait      (1'b0),
       .slot_rel       (1'b0),
       .slot_rel_slot  (1'b0),
       .auto_extra     (dl_extra_unused),

@@ -89,6 +89,7 @@ module mtr_sched_ul #(
     choose_gnt,
     slot_busy,
     pf_tready,
+    tile_wait,
     slot_rel,
     slot_rel_slot,
     auto_extra,
@@ -212,6 +213,7 @@ module mtr_sched_ul #(
   // ADMM SLOTS
   input wire [ASLOTS-1:0] slot_busy;
   input wire pf_tready;
+  input wire tile_wait;  // a started ADMM batch of the tenant has not issued its first tile op
   input wire slot_rel;  // the reservation of a slot ends
   input wire slot_rel_slot;
   output wire [CYC_W-1:0] auto_extra;  // charge when an AUTO batch gets an ADMM record
@@ -407,8 +409,8 @@ module mtr_sched_ul #(
   always @* begin
     case (job_kind[ij])
       KIND_MMSE: slot_ok = slot_idle;
-      KIND_ADMM: slot_ok = slot_free && pf_tready;
-      KIND_AUTO: slot_ok = slot_idle && pf_tready;
+      KIND_ADMM: slot_ok = slot_free && pf_tready && !tile_wait;
+      KIND_AUTO: slot_ok = slot_idle && pf_tready && !tile_wait;
       default:   slot_ok = 1'b1;
     endcase
   end

@@ -57,6 +57,7 @@ struct Traffic {
   uint64_t reset_after = 0;      // soft reset of reset_tenant from then on, 0 for none
   int reset_tenant = 0;
   bool reset_draining = false;   // reset in the middle of a drain instead of while a batch fills
+  int tile_sets = 1;             // tile shadow sets of the emulated array
 };
 
 // Cases the model saw, so that a scenario can require its own
@@ -69,6 +70,8 @@ struct DrainStats {
   uint64_t holds = 0;            // holds whose slot drained in time
   uint64_t counts = 0;           // nonzero counts compared
   uint64_t coming_ops = 0;       // counts lowered by tile ops still to issue in the other slot
+  uint64_t two_waiting = 0;      // cycles with batches of two tenants waiting for their first tile op
+  uint64_t own_wait = 0;         // cycles in which only its tenant's waiting batch holds a prefetch
 };
 
 template <typename W>
@@ -198,7 +201,8 @@ class Bench {
     uint64_t pf_cycle = 0;
     std::deque<int> filling;  // started, MF ops still to issue
     bool tile_next = false;
-    bool shadow_full = false;
+    std::deque<mtr::TileSet> loaded;  // tile shadow sets in load order
+    int waiting[kTen] = {};           // started batches without their first tile op, per tenant
     bool reserved[kSlots] = {};
     const uint64_t start_cycle = cycle_;
     bool reset_done = traffic.reset_after == 0;
@@ -242,7 +246,7 @@ class Bench {
         if (pf_batch >= 0 && batches_[pf_batch].tenant == traffic.reset_tenant) {
           // the scheduler drops a prefetched record of a reset tenant
           batches_[pf_batch].cancelled = true;
-          shadow_full = false;
+          loaded.pop_back();
           pf_batch = -1;
         }
         if (hold_.active && hold_.tenant == traffic.reset_tenant) hold_.active = false;
@@ -270,8 +274,12 @@ class Bench {
         tile_results_.erase(tile);
       }
 
-      // PREFETCH: one record at a time, into a free tile shadow set and an idle slot
-      if (pf_batch < 0 && !shadow_full && next_pf < batches_.size() && rst_cycles_ == 0) {
+      // PREFETCH: one record at a time, into a free tile shadow set and an idle slot, and not while a
+      // batch of its tenant waits for its first tile op
+      const bool set_free = static_cast<int>(loaded.size()) < traffic.tile_sets;
+      const bool own_wait = next_pf < batches_.size() && waiting[batches_[next_pf].tenant] > 0;
+      if (pf_batch < 0 && set_free && own_wait && rst_cycles_ == 0) ++stats.own_wait;
+      if (pf_batch < 0 && set_free && !own_wait && next_pf < batches_.size() && rst_cycles_ == 0) {
         Batch& b = batches_[next_pf];
         int slot = -1;
         for (int s = 0; s < 2 && slot < 0; ++s) {
@@ -293,8 +301,7 @@ class Bench {
           top_->ap_dm_hdr_tenant = b.tenant;
           top_->ap_dm_hdr_aslot = slot;
           put_bits(top_->ap_dm_hdr, word);
-          tile_shadow_ = b.set;
-          shadow_full = true;
+          loaded.push_back(b.set);
           pf_batch = static_cast<int>(next_pf++);
           pf_cycle = cycle_;
         }
@@ -381,9 +388,17 @@ class Bench {
         p.cycle = cycle_;
         p.tag = top_->adm_ap_tile_tag;
         if (top_->adm_ap_tile_first) {
-          if (!shadow_full) fail("first tile op without a loaded tile set");
-          tile_active_ = tile_shadow_;
-          shadow_full = false;
+          if (loaded.empty()) {
+            fail("first tile op without a loaded tile set");
+          } else {
+            tile_active_ = loaded.front();
+            loaded.pop_front();
+          }
+          if (slot_owner >= 0 && waiting[slot_owner] > 0) {
+            --waiting[slot_owner];
+          } else {
+            fail("first tile op of a tenant without a waiting batch");
+          }
           ++first_ops_;
         }
         p.set = tile_active_;
@@ -391,6 +406,20 @@ class Bench {
         ++tile_ops;
       }
       owner_of_slot_[cycle_] = slot_owner;
+
+      // The wait level shows the batches started before this cycle that have not had their first
+      // tile op by it.
+      int tenants_waiting = 0;
+      for (int t = 0; t < kTen; ++t) {
+        const bool level = (top_->adm_sch_tile_wait >> t) & 1u;
+        if (level != (waiting[t] > 0)) {
+          fail("tenant " + std::to_string(t) + " tile wait " + std::to_string(level) + ", expected " +
+               std::to_string(waiting[t] > 0));
+        }
+        tenants_waiting += waiting[t] > 0;
+      }
+      if (tenants_waiting == 2) ++stats.two_waiting;
+      if (top_->sch_adm_start_valid) ++waiting[top_->sch_adm_start_tenant];
       if (!pending_tiles_.empty() && pending_tiles_.front().cycle + 2 == cycle_) {
         const PendingTile p = pending_tiles_.front();
         pending_tiles_.pop_front();
@@ -737,7 +766,6 @@ class Bench {
   std::map<uint64_t, FullResult> full_results_;
   std::map<uint64_t, TileResult> tile_results_;
   std::deque<PendingTile> pending_tiles_;
-  mtr::TileSet tile_shadow_;
   mtr::TileSet tile_active_;
   int first_ops_ = 0;
   std::vector<uint64_t> tile_cycles_;
@@ -864,6 +892,26 @@ int main(int argc, char** argv) {
     require(bench.stats.two_draining - before.two_draining - from_slot1, "vector sent from slot 0 ahead of a draining slot 1");
   }
   std::printf("two draining slots: %" PRIu64 " vectors in all\n", bench.vectors);
+
+  // two tile shadow sets: batches of tenants 0 and 1 mostly alternate, so two batches wait for their
+  // first tile op at once, a tenant's next batch waits for its own batch's first tile op, and a
+  // soft reset of tenant 1 cancels one of its batches before that op
+  {
+    std::vector<Batch> batches;
+    const int order[] = {0, 1, 0, 1, 1, 0, 1, 0, 0, 1, 0, 1};
+    for (int tenant : order) batches.push_back(bench.make_batch(random_mod(), random_iter(3), 48, tenant));
+    Traffic traffic;
+    traffic.tile_sets = 2;
+    traffic.mmse_percent = 30;
+    traffic.reset_after = 400;
+    traffic.reset_tenant = 1;
+    const DrainStats before = bench.stats;
+    bench.run(batches, traffic);
+    require(bench.stats.two_waiting - before.two_waiting, "cycle with two tenants waiting for a first tile op");
+    require(bench.stats.own_wait - before.own_wait, "prefetch held by its tenant's waiting batch");
+  }
+  std::printf("two tile sets: %" PRIu64 " vectors in all, %" PRIu64 " cycles with two tenants waiting\n",
+              bench.vectors, bench.stats.two_waiting);
 
   // idle slots owned by a tenant without batches, whose cycles fall to the others
   {

@@ -290,9 +290,27 @@ int main(int argc, char** argv) {
   // ADMM neighbour: tile cycles claimed ahead, the tile shadow set and the batches in flight
   std::set<long> tile_cycles;
   long tile_free_at = 0;
-  bool tshadow_full = false;
-  long tshadow_free_at = LONG_MAX;
+  std::deque<long> tile_sets;  // loaded tile shadow sets in load order, each free from its cycle
+  int tile_set_count = 1;      // tile shadow sets of the modelled array
+  size_t tile_sets_most = 0;
+  long choices_beside_wait = 0;  // ADMM or AUTO choices while another tenant's batch waits for its first tile op
   bool tready_last = true;
+  // First tile op wait of mtr_admm: a tenant's level is high from the cycle after its batch start to
+  // the cycle before the batch's first tile op, LONG_MAX until the tile ops are placed.
+  long twait_start[kTen], twait_until[kTen];
+  int twait_aslot[kTen] = {};
+  for (int t = 0; t < kTen; ++t) twait_start[t] = -1, twait_until[t] = -1;
+  auto tile_waiting = [&](int t, long c) {  // a started batch of t has not had its first tile op by c
+    return twait_start[t] >= 0 && c >= twait_start[t] && (twait_until[t] == LONG_MAX || c <= twait_until[t] + 1);
+  };
+  auto place_tile_set = [&](long free_at) {
+    for (long& f : tile_sets) {
+      if (f == LONG_MAX) {
+        f = free_at;
+        break;
+      }
+    }
+  };
   int pf_kind_now = 0;
   std::deque<PfBatch> pf_q;
   PfBatch cur_b;
@@ -403,8 +421,14 @@ int main(int argc, char** argv) {
     dut->ap_sch_pf_fault = (pf_timer == 0) && pf_faulting;
     dut->ap_sch_pf_ready = (pf_timer < 0) && !shadow_full && !pf_hold;
     dut->ap_sch_pf_kind = pf_kind_now;
-    if (tshadow_full && (long)cycle >= tshadow_free_at) tshadow_full = false, tshadow_free_at = LONG_MAX;
-    dut->ap_sch_pf_tready = !tshadow_full && !tready_low;
+    while (!tile_sets.empty() && (long)cycle >= tile_sets.front()) tile_sets.pop_front();
+    dut->ap_sch_pf_tready = ((int)tile_sets.size() < tile_set_count) && !tready_low;
+    {
+      uint32_t level = 0;
+      for (int t = 0; t < kTen; ++t)
+        if (twait_start[t] >= 0 && (long)cycle > twait_start[t] && (long)cycle <= twait_until[t]) level |= 1u << t;
+      dut->adm_sch_tile_wait = level;
+    }
     {
       uint32_t busy = 0;
       for (int t = 0; t < kTen; ++t)
@@ -557,13 +581,16 @@ int main(int argc, char** argv) {
         for (int k = 0; k < 2; ++k) used[k] = tt.resv[k] || (c >= tt.busy_from[k] && c <= tt.busy_until[k]);
         if (b.slotted) {
           check(tready_last, "ADMM or AUTO choice with the tile shadow set busy", 0, 1);
+          check(!tile_waiting(pf_ten, c), "ADMM or AUTO choice while a batch of the tenant waits for its first tile op",
+                c - twait_start[pf_ten], -1);
+          for (int u = 0; u < kTen; ++u) choices_beside_wait += (u != pf_ten) && tile_waiting(u, c);
           check(!used[b.aslot], "ADMM choice of a slot in use", b.aslot, -1);
           if (b.bank_kind == AUTO) check(!used[0] && !used[1], "AUTO choice with a slot in use", used[0] + used[1], 0);
           tt.resv[b.aslot] = true;
         } else if (b.bank_kind == MMSE) {
           check(!used[0] && !used[1], "MMSE choice before the tenant's ADMM batches drained", used[0] + used[1], 0);
         }
-        if (admm) tshadow_full = true, tshadow_free_at = LONG_MAX;
+        if (admm) tile_sets.push_back(LONG_MAX), tile_sets_most = std::max(tile_sets_most, tile_sets.size());
         pf_q.push_back(b);
       }
       shadow_full = false;
@@ -576,6 +603,7 @@ int main(int argc, char** argv) {
     tready_last = dut->ap_sch_pf_tready;
     if (dut->sch_ap_pf_drop && !pf_q.empty()) {
       if (pf_q.back().slotted) ten[pf_q.back().ten].resv[pf_q.back().aslot] = false;
+      if (pf_q.back().path == 1 && !tile_sets.empty()) tile_sets.pop_back();
       pf_q.pop_back();
     }
     if (dut->sch_ap_op_valid && tile_cycles.count((long)cycle)) tile_clash++;
@@ -625,6 +653,9 @@ int main(int argc, char** argv) {
           dslot_meta[t * 2 + aslot] = dut->sch_adm_start_meta;
           tt.resv[aslot] = false;
           tt.starts++;
+          twait_start[t] = (long)cycle;
+          twait_until[t] = LONG_MAX;
+          twait_aslot[t] = aslot;
           cur_b_nvec = dut->sch_adm_start_nvec;
         }
       }
@@ -645,7 +676,8 @@ int main(int argc, char** argv) {
           }
         tt.tile_ops += (long)tt.iter * ntile;
         tile_free_at = base + (long)(tt.iter - 1) * len + ntile;
-        tshadow_free_at = base + 1;
+        place_tile_set(base + 1);
+        twait_until[t] = base - 1;
         if (drain_model) {
           drain_from[t * 2 + cur_b.aslot] = tile_free_at - 1 + 11;
           dslot_nvec[t * 2 + cur_b.aslot] = cur_b_ops;
@@ -860,6 +892,17 @@ int main(int argc, char** argv) {
         const int n = mtr::admm_drain_count(dslot, t, owned, (reset >> t) & 1, &a);
         qset(drain_cnt_in, 6 * t, 6, n);
         drain_aslot_in |= (uint32_t)a << t;
+      }
+    }
+    // A batch whose tenant is reset before its last matched-filter op still gets its first tile op.
+    for (int t = 0; t < kTen; ++t) {
+      if (((dut->csr_ten_rst >> t) & 1) && twait_start[t] >= 0 && twait_until[t] == LONG_MAX) {
+        const long at = std::max((long)cycle + 2, tile_free_at);
+        tile_cycles.insert(at);
+        tile_slot[at] = t * 2 + twait_aslot[t];
+        tile_free_at = at + 1;
+        place_tile_set(at + 1);
+        twait_until[t] = at - 1;
       }
     }
     while (!tile_cycles.empty() && *tile_cycles.begin() < (long)cycle) tile_cycles.erase(tile_cycles.begin());
@@ -1617,6 +1660,70 @@ int main(int argc, char** argv) {
     ten[3].feed_burst = 1;
   };
 
+  // FIRST TILE OP WAIT
+  // The array model has two tile shadow sets. Tenant 1 runs an ADMM job alone, and then tenants 1 and
+  // 2 run ADMM jobs side by side. A batch is held while its tenant's batch before it waits for its
+  // first tile op, also with a tile set free, and the other tenant's batch takes that set.
+  auto tile_wait_case = [&]() {
+    tile_set_count = 2;
+    while (!(sym == 2)) run(1);
+    const int target = (slot + 1) & 255;
+    for (int t = 1; t <= 2; ++t) {
+      set_rsv(t, 60000);
+      ten[t].iter = 2;
+      ten[t].eager_slot = target;
+      Desc est;
+      est.type = EST, est.kind = ADMM, est.slot = target, est.prb0 = 0, est.nprb = 16, est.layers = 4;
+      est.iter = 2, est.tag = 180 + 8 * t;
+      expect_push("EST job of the tile wait case", t, est, VE_NONE, ST_OK);
+    }
+    auto admm_job = [&](int t, int sym_at, int tag) {
+      Desc ul;
+      ul.type = UL, ul.slot = target, ul.sym = sym_at, ul.prb0 = 0, ul.nprb = 16, ul.layers = 4, ul.kind = ADMM;
+      ul.iter = 2, ul.mod = 1, ul.tag = tag;
+      expect_push("ADMM job of the tile wait case", t, ul, VE_NONE, ST_OK);
+    };
+    auto level_of = [&](int t) {
+      return twait_start[t] >= 0 && (long)cycle > twait_start[t] && (long)cycle <= twait_until[t];
+    };
+
+    // alone: the next batch waits with the second tile set free
+    admm_job(1, 0, 190);
+    long held = 0;
+    const long starts_alone = ten[1].starts;
+    for (int i = 0; i < 16 * kSymCycles && !ten[1].expect.empty(); ++i) {
+      run(1);
+      held += level_of(1) && (int)tile_sets.size() < 2 && ten[1].avail >= 96;
+    }
+    check(ten[1].expect.empty(), "ADMM job of tenant 1 alone completes", ten[1].expect.size(), 0);
+    check(held > 0, "cycles in which only the tenant's own wait holds its next ADMM batch", held, 1);
+    const long alone = ten[1].starts - starts_alone;
+
+    // side by side: each tenant's batch takes the set left free by the other's waiting batch
+    const long beside_before = choices_beside_wait;
+    tile_sets_most = 0;
+    admm_job(1, 1, 191);
+    admm_job(2, 1, 199);
+    finish("tile wait case completions");
+    const long beside = choices_beside_wait - beside_before;
+
+    // one-PRB jobs of 12 vectors: the next choice can come in the cycle after a start, which the
+    // tenant's own start covers before mtr_admm shows the level
+    for (int k = 0; k < 4; ++k) {
+      Desc ul;
+      ul.type = UL, ul.slot = target, ul.sym = 2 + k, ul.prb0 = 4 * k, ul.nprb = 1, ul.layers = 4, ul.kind = ADMM;
+      ul.iter = 2, ul.mod = 1, ul.tag = 192 + k;
+      expect_push("one-PRB ADMM job of the tile wait case", 1, ul, VE_NONE, ST_OK);
+    }
+    finish("one-PRB tile wait case completions");
+    check(beside > 0, "ADMM choices while the other tenant's batch waits for its first tile op", beside, 1);
+    check((long)tile_sets_most == 2, "both tile shadow sets loaded at once", (long)tile_sets_most, 2);
+    std::printf("tile_wait: %ld starts alone with %ld held cycles, %ld choices beside a waiting batch, %zu sets loaded\n",
+                alone, held, beside, tile_sets_most);
+    for (int t = 1; t <= 2; ++t) ten[t].iter = 1, ten[t].eager_slot = -1;
+    tile_set_count = 1;
+  };
+
   auto credit_late_auto_case = [&]() {
     CreditJob jobs[kTen];
     jobs[0].rsv = 100, jobs[0].kind = AUTO, jobs[0].iter = 8, jobs[0].nprb = 16;  // quantum 3
@@ -1834,7 +1941,8 @@ int main(int argc, char** argv) {
         {"credit_late_auto", credit_late_auto_case}, {"credit_dl", credit_dl_case},
         {"drain_same_job", drain_same_job_case},   {"drain_room", drain_room_case},
         {"drain_two_slots", drain_two_slots_case}, {"drain_reset", drain_reset_case},
-        {"drain_hold_order", drain_hold_order_case}, {"strobe_charge", strobe_charge_case}};
+        {"drain_hold_order", drain_hold_order_case}, {"strobe_charge", strobe_charge_case},
+        {"tile_wait", tile_wait_case}};
     bool known = false;
     strobes = true;
     while (!(slot == 0 && sym == 0)) step();

@@ -21,6 +21,7 @@ test-mtr_sched-full:
 	$(call vl_run,mtr_sched/drain_reset_full,$(BUILD)/unit/mtr_sched/full,23,+case=drain_reset)
 	$(call vl_run,mtr_sched/drain_hold_order_full,$(BUILD)/unit/mtr_sched/full,23,+case=drain_hold_order)
 	$(call vl_run,mtr_sched/strobe_charge_full,$(BUILD)/unit/mtr_sched/full,23,+case=strobe_charge)
+	$(call vl_run,mtr_sched/tile_wait_full,$(BUILD)/unit/mtr_sched/full,23,+case=tile_wait)
 
 test-mtr_sched-small:
 	$(call vl_test,mtr_sched/small,mtr_sched,ANT=8 LAY=4 TEN=4,$(MTR_SCHED_TB),22,+define+MTR_TURN_HOOK +define+MTR_CHOICE_HOOK +define+MTR_ISSUE_HOOK)
@@ -36,3 +37,4 @@ test-mtr_sched-small:
 	$(call vl_run,mtr_sched/drain_reset_small,$(BUILD)/unit/mtr_sched/small,24,+case=drain_reset)
 	$(call vl_run,mtr_sched/drain_hold_order_small,$(BUILD)/unit/mtr_sched/small,24,+case=drain_hold_order)
 	$(call vl_run,mtr_sched/strobe_charge_small,$(BUILD)/unit/mtr_sched/small,24,+case=strobe_charge)
+	$(call vl_run,mtr_sched/tile_wait_small,$(BUILD)/unit/mtr_sched/small,24,+case=tile_wait)
