@@ -185,17 +185,21 @@ extern "C" void mtr_sched_choice(int tenant, int reserved, int cost, int deficit
   log.choices.push_back(c);
 }
 
-// Called by the array probe bound to mtr_top in every cycle with an op, a tile op or a prefetch event.
-void tb_array_event(int op_tenant, int op_path, int tile, int pf_tenant, int pf_kind) {
+// Called by the array probe bound to mtr_top in every cycle with an op, a tile op, a prefetch event or a drop.
+void tb_array_event(int op_tenant, int op_path, int op_first, int tile, int tile_first, int pf_tenant, int pf_kind,
+                    int pf_drop) {
   tb::ArrayLog& log = tb::array_log();
   if (log.env == nullptr) return;
   tb::ArrayEvent e;
   e.cycle = log.env->cycle();
   e.op_tenant = op_tenant;
   e.op_path = op_path;
+  e.op_first = op_first != 0;
   e.tile = tile != 0;
+  e.tile_first = tile_first != 0;
   e.pf_tenant = pf_tenant;
   e.pf_kind = pf_kind;
+  e.pf_drop = pf_drop != 0;
   log.events.push_back(e);
 }
 

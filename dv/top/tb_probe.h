@@ -58,9 +58,12 @@ struct ArrayEvent {
   uint64_t cycle = 0;
   int op_tenant = -1;  // tenant of the full op in this cycle, -1 for none
   int op_path = 0;
-  bool tile = false;   // a tile op in this cycle
-  int pf_tenant = -1;  // prefetch sent for this tenant
-  int pf_kind = -1;    // record kind reported with ap_sch_pf_done
+  bool op_first = false;    // the op is the first of its batch
+  bool tile = false;        // a tile op in this cycle
+  bool tile_first = false;  // the tile op carries adm_ap_tile_first
+  int pf_tenant = -1;       // prefetch sent for this tenant
+  int pf_kind = -1;         // record kind reported with ap_sch_pf_done
+  bool pf_drop = false;     // sch_ap_pf_drop
 };
 
 struct ArrayLog {

@@ -216,7 +216,7 @@ bind mtr_dlout mtr_tb_instant_dlout #(
     .ap_dl_meta (ap_dl_meta)
 );
 
-// Array use and prefetch kinds at the top level, and the carrier width that the
+// Array use, prefetch kinds and drops at the top level, and the carrier width that the
 // scheduler sees around every push.
 
 /* verilator coverage_off */
@@ -230,8 +230,10 @@ module mtr_tb_array_probe #(
     sch_ap_op_valid,
     sch_ap_op_meta,
     adm_ap_tile_valid,
+    adm_ap_tile_first,
     sch_ap_pf_valid,
     sch_ap_pf_tenant,
+    sch_ap_pf_drop,
     ap_sch_pf_done,
     ap_sch_pf_kind,
     csr_sch_push_valid,
@@ -249,8 +251,10 @@ module mtr_tb_array_probe #(
   input wire sch_ap_op_valid;
   input wire [OPM_W-1:0] sch_ap_op_meta;
   input wire adm_ap_tile_valid;
+  input wire adm_ap_tile_first;
   input wire sch_ap_pf_valid;
   input wire [TEN_W-1:0] sch_ap_pf_tenant;
+  input wire sch_ap_pf_drop;
   input wire ap_sch_pf_done;
   input wire [1:0] ap_sch_pf_kind;
   input wire csr_sch_push_valid;
@@ -260,9 +264,12 @@ module mtr_tb_array_probe #(
   import "DPI-C" function void tb_array_event(
     input int op_tenant,
     input int op_path,
+    input int op_first,
     input int tile,
+    input int tile_first,
     input int pf_tenant,
-    input int pf_kind
+    input int pf_kind,
+    input int pf_drop
   );
   import "DPI-C" function void tb_push_nprb(
     input int tenant,
@@ -277,11 +284,12 @@ module mtr_tb_array_probe #(
 
   // OPS, TILE OPS AND PREFETCHES
   always @(posedge clk) begin
-    if (rst_n && (sch_ap_op_valid || adm_ap_tile_valid || sch_ap_pf_valid || ap_sch_pf_done))
+    if (rst_n && (sch_ap_op_valid || adm_ap_tile_valid || sch_ap_pf_valid || ap_sch_pf_done || sch_ap_pf_drop))
       tb_array_event(sch_ap_op_valid ? int'(sch_ap_op_meta[OPM_TEN_LSB+:2]) : -1,
-                     int'(sch_ap_op_meta[OPM_PATH_LSB+:2]), int'(adm_ap_tile_valid),
-                     sch_ap_pf_valid ? int'(sch_ap_pf_tenant) : -1,
-                     ap_sch_pf_done ? int'(ap_sch_pf_kind) : -1);
+                     int'(sch_ap_op_meta[OPM_PATH_LSB+:2]),
+                     int'(sch_ap_op_valid && sch_ap_op_meta[OPM_FIRST_BIT]), int'(adm_ap_tile_valid),
+                     int'(adm_ap_tile_valid && adm_ap_tile_first), sch_ap_pf_valid ? int'(sch_ap_pf_tenant) : -1,
+                     ap_sch_pf_done ? int'(ap_sch_pf_kind) : -1, int'(sch_ap_pf_drop));
   end
 
   // CARRIER WIDTH IN THE PUSH CYCLE AND THE CYCLE AFTER
@@ -317,8 +325,10 @@ bind mtr_top mtr_tb_array_probe #(
     .sch_ap_op_valid    (sch_ap_op_valid),
     .sch_ap_op_meta     (sch_ap_op_meta),
     .adm_ap_tile_valid  (adm_ap_tile_valid),
+    .adm_ap_tile_first  (adm_ap_tile_first),
     .sch_ap_pf_valid    (sch_ap_pf_valid),
     .sch_ap_pf_tenant   (sch_ap_pf_tenant),
+    .sch_ap_pf_drop     (sch_ap_pf_drop),
     .ap_sch_pf_done     (ap_sch_pf_done),
     .ap_sch_pf_kind     (ap_sch_pf_kind),
     .csr_sch_push_valid (csr_sch_push_valid),

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cstdio>
+#include <deque>
 #include <map>
 #include <string>
 
@@ -963,6 +964,480 @@ void test_admm_two_carriers(Env& env) {
   check_drain_ring_peaks(env, m.b, rings_of(m.b, 0x3), 0x3, 0x3, {jobs[0].job.desc, jobs[1].job.desc});
 }
 
+
+// TILE SHADOW SETS
+// The tile shadow sets as the array log shows them. The prefetch of an ADMM record fills one, a
+// tile op with the first flag frees the oldest, and a drop of an ADMM record that is still in the
+// full shadow set frees the newest.
+struct TileSets {
+  std::deque<int> loaded;      // tenant of every full tile shadow set, oldest first
+  int pf_tenant = -1;          // tenant of the prefetch in flight
+  int shadow_kind = -1;        // kind of the record in the full shadow set, -1 while it is free
+  int shadow_tenant = -1;
+  int most = 0;                // most tile shadow sets full at once
+  int pairs[kTen][kTen] = {};  // ADMM loads behind a full set of another tenant, [older][newer]
+  size_t next = 0;             // next event of the array log
+  std::vector<std::string> problems;
+
+  void apply(const ArrayEvent& e) {
+    if (e.tile_first) {
+      if (loaded.empty()) {
+        problems.push_back(say("first tile op at cycle %llu with no tile shadow set full", (unsigned long long)e.cycle));
+      } else {
+        loaded.pop_front();
+      }
+    }
+    if (e.op_first) shadow_kind = -1;
+    if (e.pf_kind >= 0) {
+      shadow_kind = e.pf_kind;
+      shadow_tenant = pf_tenant;
+      if (e.pf_kind == mtr::KIND_ADMM && pf_tenant >= 0) {
+        if (loaded.size() == 1 && loaded.front() != pf_tenant) ++pairs[loaded.front()][pf_tenant];
+        loaded.push_back(pf_tenant);
+        most = std::max(most, int(loaded.size()));
+        if (loaded.size() > 2) {
+          problems.push_back(say("ADMM record loaded at cycle %llu with both tile shadow sets full", (unsigned long long)e.cycle));
+        }
+      }
+    }
+    if (e.pf_drop) {
+      if (shadow_kind == mtr::KIND_ADMM) {
+        if (loaded.empty()) {
+          problems.push_back(say("drop of an ADMM record at cycle %llu with no tile shadow set full", (unsigned long long)e.cycle));
+        } else {
+          loaded.pop_back();
+        }
+      }
+      shadow_kind = -1;
+    }
+    if (e.pf_tenant >= 0) pf_tenant = e.pf_tenant;
+  }
+  void update() {
+    const std::vector<ArrayEvent>& events = array_log().events;
+    while (next < events.size()) apply(events[next++]);
+  }
+  // State before cycle c, from a fresh replay of the log.
+  static TileSets before(uint64_t c) {
+    TileSets sets;
+    for (const ArrayEvent& e : array_log().events) {
+      if (e.cycle >= c) break;
+      sets.apply(e);
+    }
+    return sets;
+  }
+  int cross() const {
+    int n = 0;
+    for (int a = 0; a < kTen; ++a) {
+      for (int b = 0; b < kTen; ++b) n += a != b ? pairs[a][b] : 0;
+    }
+    return n;
+  }
+};
+
+// Two ADMM tenants on 4-PRB groups with their own channels, K = 1 for tenant 0 and K = 8 for
+// tenant 1, each with RSV half of SYM_CYCLES.
+constexpr int kTileCarrier = 16;
+constexpr int kTileIter[2] = {1, 8};
+
+void tile_bring_up(Multi& m, int sym) {
+  m.bring_up(0x3, sym, [&](int, mtr::TenantCfg& c) {
+    c.kinds = 1u << mtr::KIND_ADMM;
+    c.nprb = kTileCarrier;
+    c.bundle = mtr::BUN_4;
+    c.rsv = uint16_t(sym / 2);
+    c.rate = 24;
+    c.ul_deadline = uint16_t(2 * sym);
+    c.fbud = 80;
+  });
+  m.env.watchdog_cycles = 20 * uint64_t(sym);
+  m.several_per_symbol = true;
+}
+
+// Jobs of both tenants in every symbol while the model admits them, at most per_tenant each.
+// Their shapes give batches of 12, 24 and 48 vectors, and a 5-PRB job from PRB 3 has a short
+// batch ahead of a long one.
+void tile_jobs(Multi& m, const std::vector<EstJob>& est, int s1, int symbols, int per_tenant, mtr::Rng& rng,
+               std::vector<Stream>& jobs, std::vector<std::vector<Stream*>>& queue) {
+  struct Shape {
+    int prb0, nprb;
+  };
+  const Shape shapes[] = {{0, 4}, {5, 1}, {3, 5}, {8, 8}, {12, 2}, {4, 4}, {9, 1}, {0, 16}};
+  std::vector<mtr::AdmitState> st(2);
+  for (mtr::AdmitState& a : st) sync_time(m, a);
+  jobs.reserve(size_t(2 * per_tenant));
+  queue.assign(2, {});
+  int count[2] = {0, 0};
+  for (int k = 0; k < symbols; ++k) {
+    for (int t = 0; t < 2; ++t) {
+      for (int tries = 0; tries < 6 && count[t] < per_tenant; ++tries) {
+        const Shape& shape = shapes[rng.below(sizeof(shapes) / sizeof(shapes[0]))];
+        Stream s = m.make_ul(t, est[size_t(t)], s1, k, shape.prb0, shape.nprb, int(rng.below(4)), rng, kTileIter[t]);
+        sync_time(m, st[size_t(t)]);
+        mtr::AdmitState trial = st[size_t(t)];
+        if (mtr::validate_push(m.b.sz, s.job.desc, m.b.cfg[t], m.b.host, trial) != mtr::VE_NONE) continue;
+        jobs.push_back(s);
+        if (push_against_model(m, st[size_t(t)], jobs.back(), jobs.back().name)) queue[size_t(t)].push_back(&jobs.back());
+        ++count[t];
+      }
+    }
+  }
+  m.env.note(say("jobs: %d of tenant 0 at K = %d, %d of tenant 1 at K = %d", count[0], kTileIter[0], count[1], kTileIter[1]));
+}
+
+// Each job sends at one vector per cycle from its strobe, after the tenant's job before it, once
+// the job two ahead of it has its packet (a job's vectors are taken only once it is bound).
+struct TileFeed {
+  size_t next[2] = {0, 0};
+  uint64_t free_at[2] = {0, 0};
+  bool stopped[2] = {false, false};
+  void step(Multi& m, const std::vector<std::vector<Stream*>>& queue, const StrobeTimes& times, int s1) {
+    for (int t = 0; t < 2; ++t) {
+      const std::vector<Stream*>& q = queue[size_t(t)];
+      if (stopped[t] || next[t] >= q.size()) continue;
+      Stream* s = q[next[t]];
+      const uint64_t strobe = times.of(s1, s->job.desc.sym);
+      if (strobe == 0) continue;
+      if (next[t] >= 2 && m.packet_of(t, size_t(q[next[t] - 2]->order)) == nullptr) continue;
+      const uint64_t at = std::max(std::max(m.env.cycle() + 8, free_at[t]), strobe + 16 + uint64_t(3 * t));
+      free_at[t] = m.schedule(*s, at, 1.0) + 1;
+      ++next[t];
+    }
+  }
+};
+
+int first_of_kind(const std::vector<DrainEvent>& events, int kind, int tenant, uint64_t from) {
+  for (size_t k = 0; k < events.size(); ++k) {
+    if (events[k].kind == kind && events[k].tenant == tenant && events[k].cycle >= from) return int(k);
+  }
+  return -1;
+}
+
+// SOFT RESET WITH BOTH TILE SHADOW SETS FULL
+// The same two tenants run again, and tenant R is soft reset in the first cycles in which both
+// tile shadow sets are full, R's record and the other tenant's record N. With older set, R's
+// record is the older one and its batch has started, so the reset cancels the batch before its
+// first tile op, and its dummy first tile op must free R's set and leave N's to N's own first tile
+// op. Otherwise R's record is the newer one, still in the full shadow set, and its drop must free
+// R's set. N's jobs run on after the reset, so a set that stays full stops them, and every LLR of
+// N must match the model.
+void run_tile_reset(Env& env, int r, bool older) {
+  const int n = 1 - r;
+  const std::string what = say("soft reset of tenant %d with its record the %s of both full tile shadow sets", r,
+                               older ? "older" : "newer");
+  Multi m(env);
+  const int sym = kFullSize ? 4000 : 3000;
+  tile_bring_up(m, sym);
+  mtr::Rng rng(env.seed * 0x9E3779B97F4A7C15ull + (older ? 11 : 13));
+  const int s1 = (env.slot() + 1) & 0xFF;
+  std::vector<EstJob> est;
+  for (int t = 0; t < 2; ++t) est.push_back(m.make_est(t, s1, kLay, 0xF, 0, kTileCarrier, rng, mtr::KIND_ADMM));
+  for (int t = 0; t < 2; ++t) m.start_est(t, est[size_t(t)], true);
+  m.finish_est({{0, &est[0]}, {1, &est[1]}}, 400000);
+  std::vector<Stream> jobs;
+  std::vector<std::vector<Stream*>> queue;
+  tile_jobs(m, est, s1, 3, 10, rng, jobs, queue);
+
+  Cues none;
+  StrobeTimes times;
+  times.arm(env, none, m);
+  start_logs(env);
+  env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
+  env.strobe_in(200);
+  TileFeed feed;
+  TileSets sets;
+  uint64_t written = 0;
+  const uint64_t end = env.cycle() + uint64_t(6) * uint64_t(sym);
+  while (m.b.packets_pending() && env.cycle() < end && env.fail_count() <= env.max_failures) {
+    feed.step(m, queue, times, s1);
+    env.step();
+    m.b.check_packets();
+    sets.update();
+    if (written || sets.loaded.size() != 2) continue;
+    const bool hit = older ? sets.loaded[0] == r && sets.loaded[1] == n
+                           : sets.loaded[0] == n && sets.loaded[1] == r && sets.shadow_kind == mtr::KIND_ADMM &&
+                                 sets.shadow_tenant == r;
+    if (!hit) continue;
+    m.b.scored[r] = false;
+    m.b.expected[r].clear();
+    m.b.completions[r].clear();
+    feed.stopped[r] = true;
+    env.ant.flush_tenant(r);
+    written = env.cycle();
+    env.write(kHostTenRst, 1u << r);
+  }
+  m.b.drain(4000);
+  env.on_strobe = nullptr;
+  stop_logs();
+  const std::vector<DrainEvent>& drain = drain_log().events;
+  if (!written) {
+    env.fail(what + ": both tile shadow sets were never full with the records wanted, the case did not occur");
+    return;
+  }
+  env.wait_until([&] { return ((env.read(kHostTenRst) >> r) & 1) == 0; }, 200, "end of the soft reset");
+  m.pop_all(r);
+  m.b.check_completions(n, 20000);
+  check_clean(m, n);
+  for (const Stream& s : jobs) {
+    if (s.tenant != n) continue;
+    const LlrPacket* p = m.packet_of(n, size_t(s.order));
+    if (p) check_box(m, s, est[size_t(n)], *p);
+  }
+
+  // The pulse must find both sets full as wanted
+  const int pulse_at = first_of_kind(drain, kDrainReset, r, written);
+  if (pulse_at < 0) {
+    env.fail(what + ": no csr_ten_rst of the tenant after the HOST_TEN_RST write");
+    return;
+  }
+  const uint64_t pulse = drain[size_t(pulse_at)].cycle;
+  const TileSets at = TileSets::before(pulse);
+  const bool kept = at.loaded.size() == 2 && (older ? at.loaded[0] == r && at.loaded[1] == n
+                                                    : at.loaded[0] == n && at.loaded[1] == r && at.shadow_kind == mtr::KIND_ADMM);
+  std::vector<std::string> problems;
+  const std::vector<AdmmBatch> batches = admm_batches(drain_log(), mtr::tiles(m.b.sz), &problems);
+  for (const std::string& text : problems) env.fail(what + ": drain probe: " + text);
+  int cancelled = 0, drops = 0, n_after = 0;
+  for (const AdmmBatch& b : batches) {
+    if (b.tenant == r && b.dropped && b.first_tile >= pulse && b.tile_ops == 1) ++cancelled;
+    if (b.tenant == n && b.start > pulse) ++n_after;
+  }
+  for (const ArrayEvent& e : array_log().events) drops += e.pf_drop && e.cycle >= pulse ? 1 : 0;
+  env.note("MEASURE " + env.test_name +
+           say(": %s, write at cycle %llu, pulse at %llu; %s; %d cancelled batches with one dummy tile op, %d drops; "
+               "%d batches of tenant %d after the reset",
+               what.c_str(), (unsigned long long)written, (unsigned long long)pulse,
+               kept ? "both sets still full at the pulse" : "the sets had changed by the pulse", cancelled, drops, n_after, n));
+  if (!kept) env.fail(what + ": the tile shadow sets changed between the write and the pulse, the case did not occur");
+  if (older && cancelled == 0) env.fail(what + ": no batch of the tenant ended with its dummy first tile op after the pulse");
+  if (!older && drops == 0) env.fail(what + ": no record dropped after the pulse");
+  if (n_after == 0) env.fail(what + say(": tenant %d started no ADMM batch after the reset, the test shows nothing", n));
+}
+
+// TWO ADMM RECORDS AHEAD OF A FIRST TILE OP
+// Tenants 0 and 1 run ADMM at K = 1 and K = 8 on their own channels, with jobs of one to sixteen
+// PRBs on 4-PRB groups, so that batches of 12 to 48 vectors of both tenants interleave. Every job
+// sends at one vector per cycle, so the next ADMM record is prefetched while the one before it
+// waits for its first tile op. The array log must show both tile shadow sets full at once with
+// records of both tenants, in both orders, and every LLR must match the model. Then each tenant in
+// turn is soft reset with both sets full (run_tile_reset), once as the older record and once as
+// the newer.
+void test_admm_tile_order(Env& env) {
+  {
+    Multi m(env);
+    const int sym = kFullSize ? 4000 : 3000;
+    tile_bring_up(m, sym);
+    mtr::Rng rng(env.seed * 0x9E3779B97F4A7C15ull + 7);
+    const int s1 = (env.slot() + 1) & 0xFF;
+    std::vector<EstJob> est;
+    for (int t = 0; t < 2; ++t) est.push_back(m.make_est(t, s1, kLay, 0xF, 0, kTileCarrier, rng, mtr::KIND_ADMM));
+    if (est[0].bank.words == est[1].bank.words) env.fatal("the two tenants' banks are the same, a swapped set would not show");
+    for (int t = 0; t < 2; ++t) m.start_est(t, est[size_t(t)], true);
+    m.finish_est({{0, &est[0]}, {1, &est[1]}}, 400000);
+    std::vector<Stream> jobs;
+    std::vector<std::vector<Stream*>> queue;
+    tile_jobs(m, est, s1, 4, 14, rng, jobs, queue);
+
+    Cues none;
+    StrobeTimes times;
+    times.arm(env, none, m);
+    start_logs(env);
+    env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
+    env.strobe_in(200);
+    TileFeed feed;
+    const uint64_t end = env.cycle() + uint64_t(8) * uint64_t(sym);
+    while (m.b.packets_pending() && env.cycle() < end && env.fail_count() <= env.max_failures) {
+      feed.step(m, queue, times, s1);
+      env.step();
+      m.b.check_packets();
+    }
+    m.b.drain(4000);
+    env.on_strobe = nullptr;
+    for (int t = 0; t < 2; ++t) {
+      m.b.check_completions(t, 20000);
+      check_clean(m, t);
+    }
+    for (const Stream& s : jobs) {
+      const LlrPacket* p = m.packet_of(s.tenant, size_t(s.order));
+      if (p) check_box(m, s, est[size_t(s.tenant)], *p);
+    }
+    TileSets sets;
+    sets.update();
+    std::vector<std::string> problems;
+    const std::vector<AdmmBatch> batches = admm_batches(drain_log(), mtr::tiles(m.b.sz), &problems);
+    stop_logs();
+    for (const std::string& text : sets.problems) env.fail("tile shadow sets: " + text);
+    for (const std::string& text : problems) env.fail("drain probe: " + text);
+    env.note("MEASURE " + env.test_name +
+             say(": %zu ADMM batches, at most %d tile shadow sets full at once, %d loads of tenant 1 behind tenant 0's "
+                 "set and %d of tenant 0 behind tenant 1's",
+                 batches.size(), sets.most, sets.pairs[0][1], sets.pairs[1][0]));
+    if (sets.most < 2) env.fail("no ADMM record was loaded before the older record's first tile op, the case did not occur");
+    if (sets.pairs[0][1] == 0 || sets.pairs[1][0] == 0) {
+      env.fail("both tile shadow sets were not full with the two tenants' records in both orders");
+    }
+  }
+  run_tile_reset(env, 0, true);
+  run_tile_reset(env, 1, true);
+  run_tile_reset(env, 0, false);
+}
+
+// ADMM BATCH SPACING AT LOW K
+// One tenant runs an ADMM carrier of 273 PRBs on 8-PRB groups at 16 layers, one job at K = 2 in
+// symbol 0 and one at K = 1 in symbol 1, with RSV the larger job cost. Its antenna ring is kept
+// near two batches and a half, so that its next batch is always ready. From one batch's first op
+// to the next one's the array may spend at most max(v, SPAN) cycles besides the tile ops, the
+// drain turns and two cycles per strobe in between (cost and admission, the batch spacing). Each
+// job must run from its first vector to its last LLR within its cost, plus the fill of its first
+// batch, the prefetch of its first record (P_A, the choice and the accept, 5 cycles to the op
+// and 2 for the ring count), the drain bound of its last two batches and 7 cycles from
+// dm_io_valid to llr_m.
+void test_admm_k1_gap(Env& env) {
+  Multi m(env);
+  const mtr::Sizes& sz = m.b.sz;
+  const int t = 0;
+  const int sym = 11400;
+  const int prbs = kFullSize ? 273 : 64;
+  const int iters[2] = {2, 1};
+  mtr::TenantCfg carrier;
+  carrier.nprb = prbs;
+  carrier.bundle = mtr::BUN_8;
+  mtr::Desc like;
+  like.type = mtr::JOB_UL;
+  like.nprb = prbs;
+  like.layers = kLay;
+  like.kind = mtr::KIND_ADMM;
+  uint32_t rsv = 0;
+  for (int iter : iters) {
+    like.iter = iter;
+    rsv = std::max(rsv, mtr::job_cost(sz, like, carrier));
+  }
+  m.bring_up(1u << t, sym, [&](int, mtr::TenantCfg& c) {
+    c.kinds = 1u << mtr::KIND_ADMM;
+    c.nprb = prbs;
+    c.bundle = carrier.bundle;
+    c.rsv = uint16_t(rsv);
+    c.ul_deadline = uint16_t(sym - 1);
+  });
+  env.watchdog_cycles = 4 * uint64_t(sym);
+  mtr::Rng rng(env.seed * 0x2545F4914F6CDD1Dull + 3);
+  const int s1 = (env.slot() + 1) & 0xFF;
+  EstJob est = m.make_est(t, s1, kLay, 0xF, 0, prbs, rng, mtr::KIND_ADMM);
+  m.start_est(t, est, true);
+  m.finish_est({{t, &est}}, 400000);
+
+  std::vector<Stream> jobs;
+  jobs.reserve(2);
+  for (int k = 0; k < 2; ++k) jobs.push_back(m.make_ul(t, est, s1, k, 0, prbs, mtr::MOD_QAM16, rng, iters[k]));
+  mtr::AdmitState st;
+  std::vector<int> jids;
+  for (Stream& s : jobs) {
+    jids.push_back(m.b.admitted[t] % 16);
+    if (!push_against_model(m, st, s, s.name)) env.fatal(s.name + ": refused");
+  }
+
+  const int span = mtr::span_cycles(sz);
+  const int pa = mtr::prefetch_cycles(sz, mtr::KIND_ADMM);
+  const std::vector<int> quanta = quanta_of(m.b, 1u << t);
+  StrobeTimes times;
+  Cues none;
+  times.arm(env, none, m);
+  std::vector<uint64_t> strobes;
+  auto timed = env.on_strobe;
+  env.on_strobe = [&](int slot, int symbol, uint64_t cycle) {
+    strobes.push_back(cycle);
+    timed(slot, symbol, cycle);
+  };
+  start_logs(env);
+  env.advance_to((s1 - 1) & 0xFF, kSymsPerSlot - 1);
+  env.strobe_in(200);
+  // One feeder per job, each from its own strobe, so that each job has the array to itself
+  std::vector<Feeder> feeds(jobs.size(), Feeder(m));
+  for (size_t k = 0; k < jobs.size(); ++k) feeds[k].add(&jobs[k]);
+  std::vector<bool> armed(jobs.size(), false);
+  const uint64_t end = env.cycle() + uint64_t(4) * uint64_t(sym);
+  while (m.b.packets_pending() && env.cycle() < end && env.fail_count() <= env.max_failures) {
+    for (size_t k = 0; k < jobs.size(); ++k) {
+      if (!armed[k] && times.of(s1, int(k)) != 0) {
+        feeds[k].set_target(t, 2 * mtr::batch_hold(sz) + 24, times.of(s1, int(k)) + 16);
+        armed[k] = true;
+      }
+      feeds[k].step();
+    }
+    env.step();
+    m.b.check_packets();
+  }
+  m.b.drain(4000);
+  env.on_strobe = nullptr;
+  stop_logs();
+  m.b.check_completions(t, 20000);
+  check_clean(m, t);
+
+  std::vector<std::string> problems;
+  const std::vector<AdmmBatch> batches = admm_batches(drain_log(), mtr::tiles(sz), &problems);
+  for (const std::string& text : problems) env.fail("drain probe: " + text);
+  const std::vector<ArrayEvent>& events = array_log().events;
+  for (size_t k = 0; k < jobs.size(); ++k) {
+    const Stream& s = jobs[k];
+    const LlrPacket* p = m.packet_of(t, size_t(s.order));
+    if (p == nullptr || s.accepted.size() != s.job.y.size()) {
+      env.fail(s.name + ": no packet, or not every vector accepted");
+      continue;
+    }
+    check_box(m, s, est, *p);
+    const int jid = jids[k];
+    std::vector<const AdmmBatch*> own;
+    for (const AdmmBatch& b : batches) {
+      if (b.tenant == t && b.jid == jid && b.start >= s.accepted.front() && b.start <= p->last_cycle) own.push_back(&b);
+    }
+    const std::vector<int> sizes = mtr::job_batches(s.job.desc, m.b.cfg[t]);
+    if (own.size() != sizes.size()) {
+      env.fail(s.name + say(": %zu ADMM batches seen, the job has %zu", own.size(), sizes.size()));
+      continue;
+    }
+
+    // Batch spacing besides tile ops, drain turns and strobes
+    int worst = -1 << 30, over = 0;
+    int64_t widest = 0;
+    for (size_t b = 0; b + 1 < own.size(); ++b) {
+      const uint64_t from = own[b]->start, to = own[b + 1]->start;
+      int tiles = 0, turns = 0, strobe = 0;
+      for (const ArrayEvent& e : events) tiles += e.tile && e.cycle >= from && e.cycle < to ? 1 : 0;
+      for (const Choice& c : choice_log().choices) turns += c.drain && c.cycle >= from && c.cycle < to ? c.cost : 0;
+      for (uint64_t c : strobes) strobe += c >= from && c < to ? 2 : 0;
+      const int64_t gap = int64_t(to - from);
+      const int64_t spent = gap - tiles - turns - strobe;
+      const int allowed = std::max(sizes[b], span);
+      widest = std::max(widest, gap);
+      worst = std::max(worst, int(spent) - allowed);
+      if (spent > allowed) {
+        if (over < 4) {
+          env.note(s.name + say(": batch %zu starts %lld cycles after batch %zu, %d tile ops, %d drain cycles, %lld besides "
+                                "them against max(v, SPAN) %d",
+                                b + 1, (long long)gap, b, tiles, turns, (long long)spent, allowed));
+        }
+        ++over;
+      }
+    }
+
+    // First vector to last LLR
+    const uint32_t cost = mtr::job_cost(sz, s.job.desc, m.b.cfg[t]);
+    const uint64_t fill = s.accepted[size_t(sizes[0] - 1)] - s.accepted.front();
+    const uint64_t first_op = uint64_t(pa) + 8;
+    const int older = sizes.size() > 1 ? sizes[sizes.size() - 2] : 0;
+    const uint64_t end_bound = mtr::job_end_drain_bound(sz, quanta, size_t(t), older, sizes.back()) + 7;
+    const uint64_t bound = fill + first_op + cost + end_bound;
+    const uint64_t took = p->last_cycle - s.accepted.front();
+    env.note("MEASURE " + env.test_name + " " + s.name +
+             say(": K = %d, %zu batches, first vector to last LLR %llu cycles against a bound of %llu (cost %u, fill %llu, "
+                 "first op %llu, end %llu); batch starts up to %lld apart, %d gaps over max(v, SPAN), the worst by %d",
+                 s.job.desc.iter, own.size(), (unsigned long long)took, (unsigned long long)bound, cost,
+                 (unsigned long long)fill, (unsigned long long)first_op, (unsigned long long)end_bound, (long long)widest,
+                 over, worst));
+    if (over) env.fail(s.name + say(": %d of %zu batch gaps exceed max(v, SPAN) besides tile ops and drain turns", over, own.size() - 1));
+    if (took > bound) env.fail(s.name + say(": first vector to last LLR %llu cycles, above the bound of %llu", (unsigned long long)took, (unsigned long long)bound));
+  }
+}
+
 }  // namespace
 
 const std::vector<TestCase>& cost_tests() {
@@ -972,6 +1447,8 @@ const std::vector<TestCase>& cost_tests() {
       {"hold_order", test_hold_order},
       {"hold_order_s8", test_hold_order},
       {"admm_two_carriers", test_admm_two_carriers},
+      {"admm_tile_order", test_admm_tile_order},
+      {"admm_k1_gap", test_admm_k1_gap},
   };
   return tests;
 }

@@ -730,6 +730,154 @@ void test_dl_fault_scale(Env& env) {
   if (partition != 1) env.fail("CNT_ABORT_5 " + num(partition) + ", expected 1");
 }
 
+
+// DL HEADER BETWEEN TWO UL JOBS
+// An MMSE bank of two groups and a ZF bank of three are built. With fault set, the partition then
+// shrinks as in dl_fault_scale, so that the ZF bank's third record lies past the new limit. UL job
+// U1 runs whole at CFG_LLR_SCALE 0x60, 0x1A0 is committed at the next slot strobe, DL job F over
+// the third group runs, and UL job U2 follows. Every LLR of U1 must take 0x60, and U2's own first
+// header must sample 0x1A0 for both of its batches. With fault F ends with PARTITION and leaves no
+// packet, and without it F's record is valid and its antenna vectors must match the model.
+void run_fault_between(Env& env, bool fault) {
+  Multi m(env);
+  const int t = 0;
+  const int rec = m.b.sz.rec_words();
+  const int zf_groups = 3;
+  const int ul_prbs = 8;
+  const std::string variant = fault ? "faulted DL header" : "valid DL header";
+  m.noise_std = 1200.0;
+  m.bring_up(1u << t, kSym, [&](int, mtr::TenantCfg& c) {
+    c.kinds = 0xF;
+    c.nprb = 4 * zf_groups;
+    c.zf_sigma2 = 1u << 31;
+    c.zf_power = 1u << 29;
+    c.dl_lead = 0;
+    c.llr_scale = 0x0060;
+    c.ul_deadline = uint16_t(8 * kSym);
+    c.cmem_limit = c.cmem_base + 2 * zf_groups * rec;
+  });
+  env.watchdog_cycles = 20 * kSym;
+  mtr::Rng rng(env.seed * 101 + (fault ? 7 : 9));
+  const int s1 = (env.slot() + 1) & 0xFF;
+  const int s2 = (s1 + 1) & 0xFF;
+  EstJob mmse = m.make_est(t, s1, kLay, 0xF, 0, ul_prbs, rng);
+  m.start_est(t, mmse, true);
+  m.finish_est({{t, &mmse}}, 100000);
+  EstJob zf = m.make_est(t, s2, kLay, 0xF, 0, 4 * zf_groups, rng, mtr::KIND_ZF);
+  m.start_est(t, zf, true);
+  m.finish_est({{t, &zf}}, 100000);
+
+  // Partition of two records a bank
+  uint32_t limit = uint32_t(m.b.cfg[t].cmem_limit);
+  if (fault) {
+    m.b.enable(0);
+    limit = uint32_t(m.b.cfg[t].cmem_base + 2 * 2 * rec);
+    if (env.apb(true, host_tenant_reg(t, kHostCmemLimit), limit).slverr) env.fail("CMEM_LIMIT of an idle disabled tenant refused");
+    m.b.cfg[t].cmem_limit = int(limit);
+    m.b.enable(1u << t);
+    if (env.read(kHostTenEn) != (1u << t)) env.fail("tenant not enabled again after the CMEM_LIMIT write");
+  }
+
+  Stream u1 = m.make_ul(t, mmse, s1, kSymsPerSlot - 2, 0, ul_prbs, mtr::MOD_QAM64, rng);
+  Stream u2 = m.make_ul(t, mmse, s1, kSymsPerSlot - 1, 0, ul_prbs, mtr::MOD_QAM16, rng);
+  DlStream f = make_dl(m, t, zf, s2, 1, 4 * (zf_groups - 1), 4, kLay, rng);
+  const std::vector<mtr::Batch> ul_batches = mtr::job_batch_list(u2.job.desc, m.b.cfg[t]);
+  const std::vector<mtr::Batch> dl_batches = mtr::job_batch_list(f.job.desc, m.b.cfg[t]);
+  if (ul_batches.size() < 2) env.fatal("job U2 has a single batch");
+  mtr::BankTable probe = m.banks[t];
+  if (probe.bind(s1) != 0 || probe.bind(s2) != 1) env.fatal("the UL jobs and F do not bind banks 0 and 1");
+  const int bundle = 2 << m.b.cfg[t].bundle;
+  const int header = mtr::BankTable::bank_base(m.b.cfg[t], 1) + rec * (dl_batches[0].group - zf.desc.prb0 / bundle);
+  if (fault && header < int(limit)) env.fatal("the header of F at word " + num(header) + " lies inside the partition");
+  if (!fault && header + rec > int(limit)) env.fatal("the record of F at word " + num(header) + " lies past the partition");
+
+  // U1 at the old scale, U2 at the new one, and the packets of the other scale that must not come
+  const uint16_t old_scale = m.b.cfg[t].llr_scale;
+  const uint16_t new_scale = 0x01A0;
+  mtr::TenantCfg at_new = m.b.cfg[t];
+  at_new.llr_scale = new_scale;
+  u1.job.expected = mtr::ul_job(m.b.sz, u1.job.desc, m.b.cfg[t], mmse.bank, u1.job.y, t);
+  u2.job.expected = mtr::ul_job(m.b.sz, u2.job.desc, at_new, mmse.bank, u2.job.y, t);
+  const std::vector<mtr::Beat> u1_new = mtr::ul_job(m.b.sz, u1.job.desc, at_new, mmse.bank, u1.job.y, t).beats;
+  const std::vector<mtr::Beat> u2_old = mtr::ul_job(m.b.sz, u2.job.desc, m.b.cfg[t], mmse.bank, u2.job.y, t).beats;
+  if (u1_new == u1.job.expected.beats || u2_old == u2.job.expected.beats) {
+    env.fail(variant + ": the two LLR scales give the same LLRs, the test cannot see a wrong one");
+  }
+  expect_and_push(m, u1);
+  if (fault) {
+    m.b.expect_completion(t, mtr::completion_entry(f.job.desc.tag, mtr::ST_PARTITION, mtr::JOB_DL, 0), f.name + " (partition)");
+    f.jid = m.b.admitted[t] % 16;
+    m.b.push_ok(t, f.job.desc);
+  } else {
+    expect_and_push(m, f);
+  }
+  expect_and_push(m, u2);
+
+  // U1 whole before the commit
+  env.advance_to(s1, kSymsPerSlot - 1);
+  env.strobe_in(kHold);
+  if (!env.wait_until([&] { return ((env.read(tenant_reg(t, kStatus)) >> 11) & 1) != 0; }, 4000, "U1 receiving")) return;
+  send_vectors(env, t, u1.job, 0, u1.job.y.size());
+  if (!env.wait_until(
+          [&] {
+            m.b.check_packets();
+            return !m.b.received_log[t].empty();
+          },
+          8000, "packet of U1")) {
+    return;
+  }
+  env.step(200);
+
+  // New scale committed, then F
+  m.b.cfg[t].llr_scale = new_scale;
+  m.b.write_config(t);
+  slot_strobe_soon(m);
+  if (env.read(tenant_reg(t, kCommit)) & 1) env.fail("COMMIT still set after the slot strobe");
+  const uint32_t faults_before = env.read(tenant_reg(t, kCntCmemFault));
+  m.b.schedule_dl(t, f.job, env.cycle() + 16, 0.5);
+  if (fault) {
+    if (!env.wait_until([&] { return env.read(tenant_reg(t, kCntCmemFault)) != faults_before; }, 4000, "read fault of F's record")) return;
+  } else {
+    if (!env.wait_until(
+            [&] {
+              m.b.check_packets();
+              return !m.b.dl_log[t].empty();
+            },
+            8000, "DL packet of F")) {
+      return;
+    }
+  }
+  env.step(100);
+
+  // U2 from its first header on
+  if (!env.wait_until([&] { return ((env.read(tenant_reg(t, kStatus)) >> 11) & 1) != 0; }, 4000, "U2 receiving")) return;
+  send_vectors(env, t, u2.job, 0, u2.job.y.size());
+  run_to_end(m, uint64_t(4) * kSym);
+  m.b.check_completions(t, 20000);
+  for (size_t k = 0; k < m.b.received_log[t].size() && k < 2; ++k) {
+    const LlrPacket& p = m.b.received_log[t][k];
+    const std::vector<mtr::Beat>& other = k == 0 ? u1_new : u2_old;
+    if (same_llr(other, p)) {
+      env.note(variant + (k == 0 ? ": U1 carries the LLRs of scale " + hex32(new_scale) : ": U2 carries the LLRs of scale " + hex32(old_scale)));
+    }
+  }
+
+  const uint32_t faults = env.read(tenant_reg(t, kCntCmemFault)) - faults_before;
+  if (faults != uint32_t(fault ? rec : 0)) {
+    env.fail(variant + ": CNT_CMEM_FAULT rose by " + num(faults) + ", expected " + num(fault ? rec : 0));
+  }
+  env.note(variant + ": U1 at scale " + hex32(old_scale) + ", U2 at " + hex32(new_scale) + ", F's header at word " + num(header) +
+           ", limit " + num(long(limit)) + ", " + num(faults) + " read faults");
+  check_clean(m, t, fault ? std::vector<int>{mtr::ST_PARTITION} : std::vector<int>{});
+  const uint32_t partition = env.read(tenant_reg(t, kCntAbort + 4 * mtr::ST_PARTITION));
+  if (partition != (fault ? 1u : 0u)) env.fail(variant + ": CNT_ABORT_5 " + num(partition) + ", expected " + num(fault ? 1 : 0));
+}
+
+void test_dl_fault_scale_first(Env& env) {
+  run_fault_between(env, true);
+  run_fault_between(env, false);
+}
+
 }  // namespace
 
 const std::vector<TestCase>& end_tests() {
@@ -740,6 +888,7 @@ const std::vector<TestCase>& end_tests() {
       {"job_id_wrap_dl", test_job_id_wrap_dl},
       {"dl_power_wrap", test_dl_power_wrap},
       {"dl_fault_scale", test_dl_fault_scale},
+      {"dl_fault_scale_first", test_dl_fault_scale_first},
   };
   return tests;
 }

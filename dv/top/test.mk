@@ -132,6 +132,12 @@ TOP_CASES += \
 	reset_kept_partition:217 \
 	reset_close_contention:218
 
+# Two tile shadow sets and UL headers named by the scheduler
+TOP_CASES += \
+	admm_tile_order:240 \
+	admm_k1_gap:241 \
+	dl_fault_scale_first:242
+
 # Tests listed here run at 8 antennas and 4 layers only, because their cases do not need the
 # full-size array and the layout build runs them in a fraction of the time.
 TOP_FULL_SKIP := arb_auto_late_mmse arb_drain_reset arb_admm_cover arb_drain_egress reset_close_contention
@@ -141,7 +147,7 @@ TOP_FULL_NAMES = $(foreach c,$(TOP_FULL_CASES),$(word 1,$(subst :, ,$(c))))
 # Tests that run longest at either size, in that order. They start first, so that no slot
 # waits on one of them at the end.
 TOP_LONG := isolation isolation_mix isolation_admm arb_drain_reset reset_close_contention isolation_admm_load isolation_admm_fast dl_zf_beside_mmse egress_share throughput2 throughput2_burst sched_flood mix4 arb_shift_ring admm_k5_mmse admm_mmse_mix arrival_profiles latency \
-	four_tenants four_tenants_admm admm_two_carriers filter_build ul_dl_boundary dl_layers dl_est_load admm_iters
+	four_tenants four_tenants_admm admm_two_carriers admm_tile_order admm_k1_gap filter_build ul_dl_boundary dl_layers dl_est_load admm_iters
 long_first = $(filter $(1),$(TOP_LONG)) $(filter-out $(TOP_LONG),$(1))
 
 TOP_NAMES := $(foreach c,$(TOP_CASES),$(word 1,$(subst :, ,$(c))))
@@ -312,8 +318,9 @@ test-isolation-admm-slot:
 # dl_zf_beside_mmse, egress_share: two 100 MHz carriers at 16 layers and their rings and egress
 # arb_drain_job_end: two drain turns allow more at 8 x 4 than the MMSE backlog of 2,048 ring
 # entries and 16 queued jobs lasts, so the case would show nothing there
+# admm_k1_gap: the batch spacing of a 273-PRB ADMM carrier at K = 2 and K = 1 against its charge
 TOP_SMALL_SKIP := throughput2 throughput2_burst arrival_profiles admm_mmse_mix dl_zf_beside_mmse egress_share \
-	arb_drain_job_end
+	arb_drain_job_end admm_k1_gap
 TOP_SMALL_CASES := $(filter-out $(addsuffix :%,$(TOP_SMALL_SKIP)),$(TOP_CASES))
 TOP_SMALL_NAMES := $(foreach c,$(TOP_SMALL_CASES),$(word 1,$(subst :, ,$(c))))
 
