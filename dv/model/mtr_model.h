@@ -745,11 +745,27 @@ int share_factor(const Sizes& sz, int q_t);
 
 // HOST PAGE
 
-// Host-page registers of one tenant and whether it counts (enabled, or live with an admitted job
-// whose completion entry is not yet written).
+// Per-tenant host registers, in address order from CMEM_BASE at 0x040 + 0x40 t.
+enum HostReg : int {
+  HREG_CMEM_BASE = 0,
+  HREG_CMEM_LIMIT = 1,
+  HREG_AING_BASE = 2,
+  HREG_AING_SIZE = 3,
+  HREG_LING_BASE = 4,
+  HREG_LING_SIZE = 5,
+  HREG_EGR_BASE = 6,
+  HREG_EGR_SIZE = 7,
+  HREG_RSV = 8,
+  HREG_FBUD = 9,
+  HREG_RATE = 10
+};
+
+// Host-page registers of one tenant, whether it counts (enabled, or live with an admitted job
+// whose completion entry is not yet written) and whether its egress is busy.
 struct HostTenant {
   bool enabled = false;
   bool live = false;
+  bool egr_busy = false;          // a beat, open packet or owed RESET beat not yet sent on llr_m
   int rsv = 0;
   int rate = 0;
   int aing_base = 0, aing_size = 0;
@@ -758,6 +774,8 @@ struct HostTenant {
   int cmem_base = 0, cmem_limit = 0;
 
   bool counted() const { return enabled || live; }
+  // In the egress overlap rule, as a tenant whose partition others must not share
+  bool holds_egress() const { return counted() || egr_busy; }
 };
 
 struct HostVerdict {
@@ -766,11 +784,19 @@ struct HostVerdict {
 };
 
 // Accept or refuse the state after a host write: partitions, EGR_SIZE, RSV sum, share and ring checks
-// for every enabled tenant against the counted tenants.
+// for every enabled tenant against the counted tenants, and the egress overlap against the tenants
+// that are counted or egress busy.
 HostVerdict host_check(const Sizes& sz, const std::vector<HostTenant>& after_write, int sym_cycles);
+
+// A write of host register reg of this tenant is refused: every register while it is counted,
+// and EGR_BASE, EGR_SIZE and RATE also while its egress is busy.
+bool host_reg_locked(const HostTenant& h, HostReg reg);
 
 // Quanta of the counted tenants, zero for the others.
 std::vector<int> host_quanta(const std::vector<HostTenant>& tenants);
+
+// TEN_STATUS: bit t tenant t counted, bit 8 + t its egress busy.
+uint32_t ten_status(const std::vector<HostTenant>& tenants);
 
 // Smallest AING_SIZE and LING_SIZE the ring check accepts for a tenant of quantum q_t among n counted
 // tenants whose quanta sum to sum_q: RING_FIX + ceil(RATE (RING_HOLD + 2 (n - 1) TILE_MAX +

@@ -26,166 +26,461 @@ bool same_packet(const std::vector<mtr::Beat>& want, const LlrPacket& got) {
   return true;
 }
 
-void expect_outcome(Multi& m, int t, const Stream& s, const std::vector<mtr::Beat>& beats, int status,
-                    const std::string& what) {
-  if (!beats.empty()) {
-    ExpectedPacket e;
-    e.name = s.name + ", " + what;
-    e.beats = beats;
-    e.layers = s.job.desc.layers;
-    e.bits = mtr::mod_bits(s.job.desc.mod);
-    e.x = s.job.expected.x;
-    m.b.expected[t].push_back(e);
+// EGRESS PARTITIONS HELD BY A TENANT THAT IS NO LONGER ENABLED
+constexpr int kKeptSym = 2000;
+// A read of TEN_STATUS returns the bits of its setup cycle, and the host page sees the egress two
+// cycles late, so a read whose first access cycle comes up to this many cycles after the handshake
+// of a tenant's last beat still shows the tenant busy, and a later one does not.
+constexpr uint64_t kStatusLag = 2;
+
+void check_status(Env& env, uint32_t want, const std::string& what) {
+  const uint32_t got = env.read(kHostTenStatus);
+  if (got != want) env.fail(what + ": TEN_STATUS " + hex32(got) + ", expected " + hex32(want));
+}
+
+// A host write that must be refused: pslverr, the register unchanged, HOST_IRQ_STATUS bit 1 and one
+// EL_CONFIG entry with the given tag.
+void expect_refused(Env& env, Bench& b, uint32_t addr, uint32_t value, uint32_t tag, const std::string& what) {
+  const uint32_t before = env.read(addr);
+  const ApbResult r = env.apb(true, addr, value);
+  if (!r.slverr) env.fail(what + ": write of " + hex32(value) + " to " + hex32(addr) + " accepted");
+  if (env.read(addr) != before) env.fail(what + ": " + hex32(addr) + " changed by a refused write");
+  if (!(env.read(kHostIrqStatus) & 2)) env.fail(what + ": HOST_IRQ_STATUS bit 1 not set");
+  const std::vector<uint32_t> log = b.read_host_error_log();
+  if (log.size() != 1 || ((log[0] >> 4) & 0xF) != kElConfig || ((log[0] >> 8) & 0xFF) != tag) {
+    env.fail(what + ": " + num(long(log.size())) + " host error log entries, first " +
+             (log.empty() ? std::string("none") : hex32(log[0])) + ", expected EL_CONFIG with tag " + num(tag));
   }
-  m.b.expect_completion(t, mtr::completion_entry(s.job.desc.tag, status, mtr::JOB_UL, 0), s.name + ", " + what);
+  env.write(kHostIrqStatus, 2);
+}
+
+void expect_accepted(Env& env, Bench& b, uint32_t addr, uint32_t value, const std::string& what) {
+  const ApbResult r = env.apb(true, addr, value);
+  if (r.slverr) env.fail(what + ": write of " + hex32(value) + " to " + hex32(addr) + " refused");
+  if (env.read(addr) != value) env.fail(what + ": " + hex32(addr) + " reads " + hex32(env.read(addr)));
+  if (env.read(kHostIrqStatus) & 2) {
+    env.fail(what + ": HOST_IRQ_STATUS bit 1 set by an accepted write");
+    b.read_host_error_log();
+    env.write(kHostIrqStatus, 2);
+  }
+}
+
+// A write of host register reg of tenant t, refused or taken as the model's lock decides for
+// the tenant as h has it. plan is what the case needs (true: taken).
+void lock_write(Env& env, Bench& b, const mtr::HostTenant& h, int t, uint32_t reg, uint32_t value, bool plan,
+                const std::string& what) {
+  const bool open = !mtr::host_reg_locked(h, host_reg_of(reg));
+  if (open != plan) env.fail(what + ": the model " + (open ? "takes" : "refuses") + " the write against the plan");
+  if (open) {
+    expect_accepted(env, b, host_tenant_reg(t, reg), value, what);
+  } else {
+    expect_refused(env, b, host_tenant_reg(t, reg), value, uint32_t(t), what);
+  }
+}
+
+// A TEN_EN or SYM_CYCLES write, refused or taken as the model's host check decides. plan is what
+// the case needs (true: taken).
+void check_write(Env& env, Bench& b, uint32_t addr, uint32_t value, const mtr::HostVerdict& v, bool plan,
+                 const std::string& what) {
+  const std::string said = v.ok ? std::string("takes it") : "refuses it: " + v.why;
+  if (v.ok != plan) env.fail(what + ": the model " + said + ", against the plan");
+  if (v.ok) {
+    expect_accepted(env, b, addr, value, what + " (the model " + said + ")");
+  } else {
+    expect_refused(env, b, addr, value, addr == kHostSymCycles ? 0xFF : value, what + " (the model " + said + ")");
+  }
+}
+
+// Cmem, both rings and the tenant's quarter of each; the egress partition is set by the test.
+void quarter(const mtr::Sizes& sz, int t, mtr::TenantCfg& c) {
+  const int cmem = sz.cmem_depth() / 4;
+  c.cmem_base = cmem * t;
+  c.cmem_limit = cmem * (t + 1);
+  c.aing_base = 512 * t;
+  c.aing_size = 512;
+  c.ling_base = 512 * t;
+  c.ling_size = 512;
+}
+
+// Steps until tenant t's expected packets are in and reads TEN_STATUS all the while, then on
+// for a few cycles. Reads up to kStatusLag cycles after t's last beat must return busy, later
+// ones idle. Only t may send on llr_m. The read after the last beat starts at once, or one
+// cycle later with gone_probe, so that its first access cycle is the last one that shows t
+// busy or the first one that does not.
+void drain_watching(Multi& m, int t, uint32_t busy, uint32_t idle, uint64_t max_cycles, bool gone_probe,
+                    const std::string& what) {
+  Env& env = m.env;
+  std::vector<std::pair<uint64_t, uint32_t>> reads;
+  auto sample = [&] {
+    const ApbResult r = env.apb(false, kHostTenStatus);
+    reads.push_back({r.done_cycle + 1 - uint64_t(r.access_cycles), r.rdata});
+    m.b.check_packets();
+  };
+  size_t total = 0;
+  for (const ExpectedPacket& e : m.b.expected[t]) total += e.beats.size();
+  const uint64_t from = env.sink.beats;
+  const uint64_t end = env.cycle() + max_cycles;
+  auto going = [&] { return !m.b.expected[t].empty() && env.cycle() < end && env.fail_count() <= env.max_failures; };
+
+  // Reads while more than a few beats are left, then single cycles up to the last beat
+  while (going() && env.sink.beats - from + 8 < total) sample();
+  while (going()) {
+    env.step();
+    m.b.check_packets();
+  }
+  if (!m.b.expected[t].empty() || m.b.received_log[t].empty()) {
+    for (const ExpectedPacket& e : m.b.expected[t]) env.fail(what + ": packet not received: " + e.name);
+    m.b.expected[t].clear();
+    return;
+  }
+  const uint64_t last = m.b.received_log[t].back().last_cycle;
+  if (env.cycle() != last + 1) env.fail(what + ": the last beat was seen late");
+  if (gone_probe) env.step();
+  sample();
+  while (env.cycle() < last + 16) sample();
+
+  int bad = 0;
+  int64_t cleared = -1;
+  for (const auto& r : reads) {
+    const uint64_t at = r.first;
+    const uint32_t value = r.second;
+    const uint32_t want = at <= last + kStatusLag ? busy : idle;
+    if (value != want && bad++ < 4) {
+      env.fail(what + ": TEN_STATUS " + hex32(value) + " read at cycle " + num(long(at)) + ", " +
+               num(long(int64_t(at) - int64_t(last))) + " cycles after the last beat, expected " + hex32(want));
+    }
+    if (at > last && value == idle && cleared < 0) cleared = int64_t(at - last);
+  }
+  env.note(what + ": " + num(long(reads.size())) + " TEN_STATUS reads, tenant " + num(t) + " idle from the read " +
+           (cleared < 0 ? std::string("never") : num(long(cleared)) + " cycles") + " after its last beat");
 }
 
 // SOFT RESET, THEN THE EGRESS PARTITION GIVEN TO ANOTHER TENANT
-// T's consumer gives no credit, so T's two packets wait whole in its egress
-// partition when their OK entries are posted. T is soft reset, which keeps
-// both, and disabled with every job ended, so it is no longer counted. U is
-// then given T's egress range and enabled, and runs one EST and two UL jobs
-// of the same sizes before T's consumer grants credits. Either the host page
-// refuses the move or the enable, or T's packets leave whole with the model's
-// LLRs and U's packets and entries are the model's.
+// A and B have egress ranges of 300 beats at 0 and 2,048, and only A is enabled. A's two UL
+// jobs end OK with llr_m_tready low, so both packets wait whole in its egress partition and its
+// first beat is held on llr_m. A is soft reset, which keeps both, and disabled. A is then no
+// longer counted, but its egress is busy: its EGR_BASE is locked and its RSV is not, B may
+// move its egress range onto A's but may not be enabled there. Once llr_m_tready is high A's
+// packets leave as the model keeps them, A's busy bit falls, and B is enabled on the range and
+// runs one EST and two UL jobs of the same sizes.
 void test_reset_kept_partition(Env& env) {
-  constexpr int T = 0;
-  constexpr int U = 1;
-  constexpr int kNprb = 2;
-  const unsigned both = (1u << T) | (1u << U);
+  constexpr int A = 0;
+  constexpr int B = 1;
+  constexpr int kEstPrb = 4;
+  constexpr int kUlPrb = 2;
+  Multi m(env);
+  m.several_per_symbol = true;
+  m.bring_up((1u << A) | (1u << B), kKeptSym, [&](int t, mtr::TenantCfg& c) {
+    c.nprb = kEstPrb;
+    c.ul_deadline = uint16_t(2 * kKeptSym);
+    c.rsv = 900;
+    quarter(m.b.sz, t, c);
+    c.egr_base = t == A ? 0 : 2048;
+    c.egr_size = 300;
+  });
+  env.watchdog_cycles = 20 * kKeptSym;
+  auto status = [&](unsigned enabled, unsigned busy) { return mtr::ten_status(host_view(m.b, enabled, 0, busy)); };
+  check_status(env, status((1u << A) | (1u << B), 0), "both enabled");
+  env.write(kHostTenEn, 1u << A);
+  check_status(env, status(1u << A, 0), "tenant " + num(A) + " enabled alone");
+  mtr::Rng rng(env.seed * 101 + 1);
+
+  // A's EST job, and its UL jobs with llr_m_tready low
+  const int s1 = (env.slot() + 1) & 0xFF;
+  EstJob est_a = m.make_est(A, s1, kLay, 0xF, 0, kEstPrb, rng);
+  m.start_est(A, est_a, true);
+  m.finish_est({{A, &est_a}}, 100000);
+  const auto before = previous_symbol(s1, 0);
+  if (env.slot() != before.first) env.fatal("tenant A's EST job ended after slot " + num(before.first));
+  std::vector<Stream> kept;
+  kept.reserve(2);
+  kept.push_back(m.make_ul(A, est_a, s1, 0, 0, kUlPrb, mtr::MOD_QAM256, rng));
+  kept.push_back(m.make_ul(A, est_a, s1, 1, 0, kUlPrb, mtr::MOD_QAM64, rng));
+  env.sink.stall_prob = 1.0;
+  Cues cues;
+  for (Stream& s : kept) {
+    m.track(&s);
+    m.b.expect_completion(A, s.job.expected.completion, s.name);
+    m.b.push_ok(A, s.job.desc);
+    cues.ul(s, s1, s.job.desc.sym, 16, 0.5);
+  }
+  cues.arm(m);
+  env.advance_to(before.first, before.second);
+  if (!env.wait_until([&] { return cq_count(env, A) >= 2; }, 4 * kKeptSym, "entries of A's UL jobs")) return;
+  env.on_strobe = nullptr;
+  m.b.check_completions(A, 100);
+  env.step(100);
+  size_t kept_beats = 0;
+  for (const Stream& s : kept) kept_beats += s.job.expected.beats.size();
+  if (env.sink.beats != 0) env.fail("a beat transferred with llr_m_tready low");
+  if (!env.dut->llr_m_tvalid || int(env.dut->llr_m_tdest & 3) != A) {
+    env.fail("no beat of tenant " + num(A) + " presented on llr_m");
+  } else {
+    const mtr::Beat& first = kept[0].job.expected.beats[0];
+    for (int w = 0; w < m.b.sz.llr_beat_w() / 32; ++w) {
+      if (env.dut->llr_m_tdata[w] != uint32_t(first.data.get(32 * w, 32))) {
+        env.fail("the beat held on llr_m is not the first beat of " + kept[0].name);
+        break;
+      }
+    }
+  }
+  check_status(env, status(1u << A, 1u << A), "tenant " + num(A) + " enabled with both packets in its egress");
+
+  // Soft reset with both packets complete and the first beat presented
+  std::vector<mtr::ResetPacket> packets;
+  for (size_t k = 0; k < kept.size(); ++k) {
+    mtr::ResetPacket p;
+    p.beats = kept[k].job.expected.beats;
+    p.complete = true;
+    p.presented = k == 0 ? 1 : 0;
+    packets.push_back(p);
+  }
+  const mtr::ResetOutcome out = mtr::ul_soft_reset(m.b.sz, A, packets);
+  for (size_t k = 0; k < kept.size(); ++k) {
+    if (out.status[k] != mtr::ST_OK) env.fail("the model ends " + kept[k].name + " other than OK at the reset");
+    ExpectedPacket e;
+    e.name = kept[k].name + ", kept";
+    e.beats = out.packets[k];
+    e.layers = kept[k].job.desc.layers;
+    e.bits = mtr::mod_bits(kept[k].job.desc.mod);
+    e.x = kept[k].job.expected.x;
+    m.b.expected[A].push_back(e);
+  }
+  env.write(kHostTenRst, 1u << A);
+  env.wait_until([&] { return ((env.read(kHostTenRst) >> A) & 1) == 0; }, 100, "end of the soft reset");
+  check_status(env, status(1u << A, 1u << A), "tenant " + num(A) + " after its soft reset");
+  env.write(kHostTenEn, 0);
+  const uint32_t busy_status = status(0, 1u << A);
+  check_status(env, busy_status, "tenant " + num(A) + " disabled with its kept packets");
+  env.note("tenant " + num(A) + " reset and disabled with " + num(long(kept_beats)) + " beats of two complete packets " +
+           "in beats " + num(m.b.cfg[A].egr_base) + " to " + num(m.b.cfg[A].egr_base + m.b.cfg[A].egr_size - 1));
+
+  // A's egress terms stay locked, its other registers do not, and B is not enabled on A's range
+  const mtr::TenantCfg& ca = m.b.cfg[A];
+  mtr::TenantCfg& cb = m.b.cfg[B];
+  const mtr::HostTenant a_busy = host_view(m.b, 0, 0, 1u << A)[A];
+  lock_write(env, m.b, a_busy, A, kHostEgrBase, 1024, false, "EGR_BASE of tenant " + num(A) + " while its egress is busy");
+  lock_write(env, m.b, a_busy, A, kHostRsv, uint32_t(ca.rsv), true, "RSV of tenant " + num(A) + " while its egress is busy");
+  lock_write(env, m.b, host_view(m.b, 0, 0, 0)[B], B, kHostEgrBase, uint32_t(ca.egr_base), true,
+             "EGR_BASE of tenant " + num(B) + ", not counted");
+  cb.egr_base = ca.egr_base;
+  const mtr::HostVerdict busy = mtr::host_check(m.b.sz, host_view(m.b, 1u << B, 0, 1u << A), kKeptSym);
+  const mtr::HostVerdict idle = mtr::host_check(m.b.sz, host_view(m.b, 1u << B, 0, 0), kKeptSym);
+  if (!idle.ok) env.fail("the model refuses tenant " + num(B) + " on the range with tenant " + num(A) + " idle: " + idle.why);
+  check_write(env, m.b, kHostTenEn, 1u << B, busy, false,
+              "TEN_EN of tenant " + num(B) + " on tenant " + num(A) + "'s busy egress");
+  check_status(env, busy_status, "after the refused enable");
+
+  // A's consumer takes its beats
+  const size_t checked = m.b.packets_checked;
+  env.sink.stall_prob = 0.0;
+  drain_watching(m, A, busy_status, status(0, 0), 20000, false, "tenant " + num(A) + "'s kept packets");
+  if (m.b.packets_checked - checked != kept.size()) {
+    env.fail(num(long(m.b.packets_checked - checked)) + " of tenant " + num(A) + "'s kept packets checked");
+  }
+  check_status(env, status(0, 0), "tenant " + num(A) + "'s egress empty");
+
+  // B enabled on the range A left, with one EST and two UL jobs
+  if (!idle.ok) return;
+  check_write(env, m.b, kHostTenEn, 1u << B, idle, true,
+              "TEN_EN of tenant " + num(B) + " on the range that tenant " + num(A) + " left");
+  check_status(env, status(1u << B, 0), "tenant " + num(B) + " enabled");
+  const int s2 = (env.slot() + 2) & 0xFF;
+  EstJob est_b = m.make_est(B, s2, kLay, 0xF, 0, kEstPrb, rng);
+  m.start_est(B, est_b, true);
+  m.finish_est({{B, &est_b}}, 100000);
+  const auto before_b = previous_symbol(s2, 0);
+  if (env.slot() == s2) env.fatal("tenant B's EST job ended in slot " + num(s2));
+  std::vector<Stream> fresh;
+  fresh.reserve(2);
+  fresh.push_back(m.make_ul(B, est_b, s2, 0, 0, kUlPrb, mtr::MOD_QAM256, rng));
+  fresh.push_back(m.make_ul(B, est_b, s2, 1, 0, kUlPrb, mtr::MOD_QAM64, rng));
+  Cues cues_b;
+  for (Stream& s : fresh) {
+    expect_and_push(m, s);
+    cues_b.ul(s, s2, s.job.desc.sym, 16, 0.5);
+  }
+  cues_b.arm(m);
+  env.advance_to(before_b.first, before_b.second);
+  run_to_end(m, 4 * kKeptSym);
+  env.on_strobe = nullptr;
+  m.b.check_completions(B, 4000);
+  if (cq_count(env, A) != 0) env.fail("tenant " + num(A) + " has a completion entry after its reset");
+  env.note("tenant " + num(B) + ": " + num(long(m.b.received_log[B].size())) + " packets received, " +
+           num(long(m.b.packets_checked - checked - kept.size())) + " checked");
+  check_clean(m, A);
+  check_clean(m, B);
+}
+
+// EGRESS BUSY WITHOUT A RESET
+// T runs one EST and two UL jobs beside U while T's consumer gives no credit, so both
+// packets wait whole in T's egress partition when their entries are written. T is then
+// disabled. With every job of T ended it is no longer counted, but its egress is busy. Its
+// RSV and CMEM_LIMIT take writes, its EGR_BASE, EGR_SIZE and RATE do not, V's enable on a
+// range that overlaps T's egress is refused, and a SYM_CYCLES that holds U's reservation but
+// not T's as well is taken. C, on partitions of its own, is enabled with an RSV that fits
+// beside U only without T's. Once T's consumer grants credits, T's packets leave as the model
+// has them, T's busy bit falls, and the egress writes and V's enable are taken. V then runs a
+// job on the range T left.
+void test_egress_busy_unlock(Env& env) {
+  constexpr int U = 0;
+  constexpr int C = 1;
+  constexpr int T = 2;
+  constexpr int V = 3;
+  constexpr int kEstPrb = 4;
+  constexpr int kUlPrb = 2;
+  const int rsv[kTen] = {600, 1000, 800, 600};
+  const int egr_base[kTen] = {0, 3000, 1024, 1400};
+  const int egr_size[kTen] = {600, 300, 600, 400};
+  const int egr_apart = 2048;  // V's range clear of T's, for the model's reference verdicts
   env.sink.buffer_beats[T] = 0;
   Multi m(env);
   m.several_per_symbol = true;
-  m.bring_up(both, kSym, [&](int, mtr::TenantCfg& c) {
-    c.nprb = 4;
-    c.ul_deadline = uint16_t(2 * kSym);
-  });
-  env.watchdog_cycles = 20 * kSym;
-  mtr::Rng rng(env.seed * 101 + 1);
+  auto setup = [&](int t, mtr::TenantCfg& c) {
+    c.nprb = kEstPrb;
+    c.ul_deadline = uint16_t(2 * kKeptSym);
+    c.rsv = uint16_t(rsv[t]);
+    c.rate = t == T ? 100 : 20;
+    quarter(m.b.sz, t, c);
+    c.egr_base = egr_base[t];
+    c.egr_size = egr_size[t];
+  };
+  m.bring_up((1u << T) | (1u << U), kKeptSym, setup);
+  env.watchdog_cycles = 20 * kKeptSym;
+  auto view = [&](unsigned enabled, unsigned busy) { return host_view(m.b, enabled, 0, busy); };
+  auto status = [&](unsigned enabled, unsigned busy) { return mtr::ten_status(view(enabled, busy)); };
+  check_status(env, status((1u << T) | (1u << U), 0), "T and U enabled");
+  mtr::Rng rng(env.seed * 107 + 3);
+
+  // Host pages of V and C, both disabled
+  for (int t : {V, C}) {
+    m.b.default_tenant(t, kEstPrb, 1);
+    setup(t, m.b.cfg[t]);
+    m.b.cfg[t].rho = m.b.cfg[U].rho;
+    m.b.cfg[t].llr_scale = m.b.cfg[U].llr_scale;
+    m.b.cfg[t].fbud = m.b.cfg[U].fbud;
+    m.b.setup_host(t);
+    m.b.write_config(t);
+  }
+  check_status(env, status((1u << T) | (1u << U), 0), "V and C set up, not enabled");
+
+  // T's jobs without a credit
   const int s1 = (env.slot() + 1) & 0xFF;
-  const int s2 = (s1 + 2) & 0xFF;
-  EstJob est_t = m.make_est(T, s1, kLay, 0xF, 0, kNprb, rng);
+  EstJob est_t = m.make_est(T, s1, kLay, 0xF, 0, kEstPrb, rng);
   m.start_est(T, est_t, true);
   m.finish_est({{T, &est_t}}, 100000);
-
-  // T's packets complete without a credit
-  std::vector<Stream> kept;
-  kept.reserve(2);
-  kept.push_back(m.make_ul(T, est_t, s1, kSymsPerSlot - 1, 0, kNprb, mtr::MOD_QAM64, rng));
-  kept.push_back(m.make_ul(T, est_t, s1, kSymsPerSlot - 1, 0, kNprb, mtr::MOD_QAM256, rng));
-  env.advance_to(s1, kSymsPerSlot - 1);
-  env.strobe_in(kHold);
-  const uint64_t beats_before = env.sink.beats;
-  for (Stream& s : kept) {
-    m.track(&s);
-    m.b.push_ok(T, s.job.desc);
+  const auto before = previous_symbol(s1, 3);
+  if (env.slot() != ((s1 - 1) & 0xFF)) env.fatal("tenant T's EST job ended after slot " + num((s1 - 1) & 0xFF));
+  std::vector<Stream> held;
+  held.reserve(2);
+  held.push_back(m.make_ul(T, est_t, s1, 3, 0, kUlPrb, mtr::MOD_QAM16, rng));
+  held.push_back(m.make_ul(T, est_t, s1, 4, 0, kUlPrb, mtr::MOD_QAM64, rng));
+  Cues cues;
+  for (Stream& s : held) {
+    expect_and_push(m, s);
+    cues.ul(s, s1, s.job.desc.sym, 16, 0.5);
   }
-  uint64_t at = env.cycle() + 16;
-  for (const Stream& s : kept) at = m.schedule(s, at, 0.5) + 2;
-  if (!env.wait_until([&] { return cq_count(env, T) >= 2; }, 20000, "OK entries of T's jobs")) return;
+  cues.arm(m);
+  env.advance_to(before.first, before.second);
+  if (!env.wait_until([&] { return cq_count(env, T) >= 2; }, 4 * kKeptSym, "entries of T's UL jobs")) return;
+  env.on_strobe = nullptr;
   env.step(100);
-  if (env.sink.beats != beats_before || env.dut->llr_m_tvalid) env.fail("a beat of T was presented without a credit");
+  m.b.check_completions(T, 100);
+  if (env.sink.beats != 0 || env.dut->llr_m_tvalid) env.fail("a beat of T was presented without a credit");
+  check_status(env, status((1u << U) | (1u << T), 1u << T), "T enabled with both packets in its egress");
 
-  // Soft reset with both packets complete
-  std::vector<mtr::ResetPacket> packets;
-  size_t kept_beats = 0;
-  for (const Stream& s : kept) {
-    mtr::ResetPacket p;
-    p.beats = s.job.expected.beats;
-    p.complete = true;
-    packets.push_back(p);
-    kept_beats += p.beats.size();
-  }
-  const mtr::ResetOutcome out = mtr::ul_soft_reset(m.b.sz, T, packets);
-  for (size_t k = 0; k < kept.size(); ++k) expect_outcome(m, T, kept[k], out.packets[k], out.status[k], "kept");
-  env.write(kHostTenRst, 1u << T);
-  env.wait_until([&] { return ((env.read(kHostTenRst) >> T) & 1) == 0; }, 100, "end of the soft reset");
-  env.note("tenant " + num(T) + " reset with " + num(long(kept_beats)) + " beats of two complete packets in beats " +
-           num(m.b.cfg[T].egr_base) + " to " + num(m.b.cfg[T].egr_base + m.b.cfg[T].egr_size - 1));
+  // T disabled, not counted, its egress busy
+  env.write(kHostTenEn, 1u << U);
+  const uint32_t busy_status = status(1u << U, 1u << T);
+  check_status(env, busy_status, "T disabled with both packets in its egress");
+  mtr::TenantCfg& ct = m.b.cfg[T];
+  const mtr::HostTenant t_busy = view(1u << U, 1u << T)[T];
+  const std::string busy_text = " of T while its egress is busy";
+  lock_write(env, m.b, t_busy, T, kHostEgrBase, uint32_t(egr_apart), false, "EGR_BASE" + busy_text);
+  lock_write(env, m.b, t_busy, T, kHostEgrSize, 300, false, "EGR_SIZE" + busy_text);
+  lock_write(env, m.b, t_busy, T, kHostRate, 50, false, "RATE" + busy_text);
+  lock_write(env, m.b, t_busy, T, kHostRsv, 100, true, "RSV" + busy_text);
+  lock_write(env, m.b, t_busy, T, kHostRsv, uint32_t(rsv[T]), true, "RSV" + busy_text + ", back");
+  lock_write(env, m.b, t_busy, T, kHostCmemLimit, uint32_t(ct.cmem_base + 1), true, "CMEM_LIMIT" + busy_text);
+  lock_write(env, m.b, t_busy, T, kHostCmemLimit, uint32_t(ct.cmem_limit), true, "CMEM_LIMIT" + busy_text + ", back");
 
-  // T disabled, U moved onto T's egress range and enabled
-  env.write(kHostTenEn, 0);
-  mtr::TenantCfg& cu = m.b.cfg[U];
-  const mtr::TenantCfg& ct = m.b.cfg[T];
-  const ApbResult base = env.apb(true, host_tenant_reg(U, kHostEgrBase), uint32_t(ct.egr_base));
-  const ApbResult size = env.apb(true, host_tenant_reg(U, kHostEgrSize), uint32_t(ct.egr_size));
-  const bool moved = !base.slverr && !size.slverr;
-  if (moved) {
-    cu.egr_base = ct.egr_base;
-    cu.egr_size = ct.egr_size;
-  }
-  if (env.read(host_tenant_reg(U, kHostEgrBase)) != uint32_t(cu.egr_base) ||
-      env.read(host_tenant_reg(U, kHostEgrSize)) != uint32_t(cu.egr_size)) {
-    env.fail("EGR_BASE or EGR_SIZE of tenant " + num(U) + " does not read back as written or kept");
-  }
-  const mtr::HostVerdict verdict = mtr::host_check(m.b.sz, host_tenants(m.b, 1u << U), kSym);
-  const ApbResult enable = env.apb(true, kHostTenEn, 1u << U);
-  const bool running = !enable.slverr;
-  if (!moved) {
-    env.note("the host page refused the write of tenant " + num(U) + "'s egress partition");
-  } else if (!running) {
-    env.note("the host page refused to enable tenant " + num(U) + " on tenant " + num(T) +
-             "'s egress range while its kept packets wait (the model's host check " +
-             (verdict.ok ? std::string("accepts it") : "refuses it: " + verdict.why) + ")");
-  } else {
-    if (!verdict.ok) env.fail("TEN_EN accepted a mix that the model's host check refuses: " + verdict.why);
-    env.note("tenant " + num(U) + " enabled on beats " + num(cu.egr_base) + " to " +
-             num(cu.egr_base + cu.egr_size - 1) + " with tenant " + num(T) + "'s packets still there");
-  }
+  // V on a range that overlaps T's egress
+  const unsigned uv = (1u << U) | (1u << V);
+  mtr::TenantCfg& cv = m.b.cfg[V];
+  cv.egr_base = egr_apart;
+  const mtr::HostVerdict apart_v = mtr::host_check(m.b.sz, view(uv, 1u << T), kKeptSym);
+  cv.egr_base = egr_base[V];
+  const mtr::HostVerdict idle_v = mtr::host_check(m.b.sz, view(uv, 0), kKeptSym);
+  if (!apart_v.ok || !idle_v.ok) env.fail("the model refuses V apart from T's egress or with T idle");
+  check_write(env, m.b, kHostTenEn, uv, mtr::host_check(m.b.sz, view(uv, 1u << T), kKeptSym), false,
+              "TEN_EN of V over T's busy egress");
 
-  // U's jobs, before T's consumer takes anything
-  std::vector<Stream> fresh;
-  fresh.reserve(2);
-  if (running) {
-    EstJob est_u = m.make_est(U, s2, kLay, 0xF, 0, kNprb, rng);
-    m.start_est(U, est_u, true);
-    m.finish_est({{U, &est_u}}, 100000);
-    fresh.push_back(m.make_ul(U, est_u, s2, kSymsPerSlot - 1, 0, kNprb, mtr::MOD_QAM64, rng));
-    fresh.push_back(m.make_ul(U, est_u, s2, kSymsPerSlot - 1, 0, kNprb, mtr::MOD_QAM256, rng));
-    env.advance_to(s2, kSymsPerSlot - 1);
-    env.strobe_in(kHold);
-    for (Stream& s : fresh) expect_and_push(m, s);
-    at = env.cycle() + 16;
-    for (const Stream& s : fresh) at = m.schedule(s, at, 0.5) + 2;
-    env.wait_until([&] { m.b.check_packets(); return m.b.expected[U].empty(); }, 20000, "tenant U's packets");
-    m.b.check_completions(U, 4000);
+  // A SYM_CYCLES that holds U's reservation but not T's as well
+  const int short_sym = rsv[U] + rsv[T] - 1;
+  {
+    std::vector<mtr::HostTenant> counted = view(1u << U, 0);
+    counted[T].live = true;
+    if (mtr::host_check(m.b.sz, counted, short_sym).ok) env.fail("the model takes SYM_CYCLES " + num(short_sym) + " with T counted");
   }
+  check_write(env, m.b, kHostSymCycles, uint32_t(short_sym), mtr::host_check(m.b.sz, view(1u << U, 1u << T), short_sym),
+              true, "SYM_CYCLES " + num(short_sym) + " with T's egress busy");
+  check_write(env, m.b, kHostSymCycles, uint32_t(kKeptSym), mtr::host_check(m.b.sz, view(1u << U, 1u << T), kKeptSym),
+              true, "SYM_CYCLES back to " + num(kKeptSym));
 
-  // T's consumer drains
+  // C beside U with an RSV that fits only without T's
+  const unsigned uc = (1u << U) | (1u << C);
+  {
+    std::vector<mtr::HostTenant> counted = view(uc, 0);
+    counted[T].live = true;
+    if (mtr::host_check(m.b.sz, counted, kKeptSym).ok) env.fail("the model takes C beside U with T counted");
+  }
+  check_write(env, m.b, kHostTenEn, uc, mtr::host_check(m.b.sz, view(uc, 1u << T), kKeptSym), true,
+              "TEN_EN of C, its RSV beside U's and T's busy egress");
+  check_status(env, status(uc, 1u << T), "C enabled beside T's busy egress");
+  env.write(kHostTenEn, 1u << U);
+  check_status(env, busy_status, "C disabled again");
+
+  // T's consumer takes its beats
+  size_t beats = 0;
+  for (const Stream& s : held) beats += s.job.expected.beats.size();
   const size_t checked = m.b.packets_checked;
-  env.sink.grant(T, 2 * int(kept_beats));
-  m.b.drain(20000);
-  m.b.check_completions(T, 4000);
-  env.note("tenant " + num(T) + ": " + num(long(m.b.received_log[T].size())) + " packets received after the move, " +
-           num(long(m.b.packets_checked - checked)) + " packets checked");
-
-  // Where T's beats came from
-  for (size_t k = 0; k < m.b.received_log[T].size(); ++k) {
-    const LlrPacket& p = m.b.received_log[T][k];
-    size_t own = 0;
-    size_t of_u = 0;
-    for (size_t b = 0; b < p.beats.size(); ++b) {
-      auto holds = [&](const std::vector<mtr::Beat>& beats) {
-        if (b >= beats.size()) return false;
-        for (int w = 0; w < beats[b].data.width / 32; ++w) {
-          if (p.beats[b].data[w] != uint32_t(beats[b].data.get(32 * w, 32))) return false;
-        }
-        return true;
-      };
-      if (k < kept.size() && holds(kept[k].job.expected.beats)) ++own;
-      for (const Stream& s : fresh) {
-        if (holds(s.job.expected.beats)) {
-          ++of_u;
-          break;
-        }
-      }
-    }
-    env.note("tenant " + num(T) + " packet " + num(long(k)) + ": " + num(long(p.beats.size())) + " beats, " +
-             num(long(own)) + " with its own LLRs, " + num(long(of_u)) + " with the LLRs of tenant " + num(U) +
-             "'s packets");
+  env.sink.grant(T, int(beats));
+  drain_watching(m, T, busy_status, status(1u << U, 0), 20000, true, "T's packets");
+  if (m.b.packets_checked - checked != held.size()) {
+    env.fail(num(long(m.b.packets_checked - checked)) + " of T's packets checked");
   }
+  check_status(env, status(1u << U, 0), "T's egress empty");
+
+  // The egress writes and V's enable once T has left
+  const mtr::HostTenant t_idle = view(1u << U, 0)[T];
+  lock_write(env, m.b, t_idle, T, kHostEgrSize, 300, true, "EGR_SIZE of T after its egress emptied");
+  lock_write(env, m.b, t_idle, T, kHostEgrSize, uint32_t(egr_size[T]), true, "EGR_SIZE of T, back");
+  lock_write(env, m.b, t_idle, T, kHostEgrBase, uint32_t(egr_base[T]), true, "EGR_BASE of T after its egress emptied");
+  lock_write(env, m.b, t_idle, T, kHostRate, uint32_t(ct.rate), true, "RATE of T after its egress emptied");
+  if (env.read(tenant_reg(V, kCommit)) & 1) env.fail("V's commit still pending a slot after its write");
+  check_write(env, m.b, kHostTenEn, uv, idle_v, true, "TEN_EN of V on the range T left");
+  check_status(env, status(uv, 0), "U and V enabled");
+
+  // V's job on the range T left
+  const int s2 = (env.slot() + 2) & 0xFF;
+  EstJob est_v = m.make_est(V, s2, kLay, 0xF, 0, kEstPrb, rng);
+  m.start_est(V, est_v, true);
+  m.finish_est({{V, &est_v}}, 100000);
+  if (env.slot() == s2) env.fatal("tenant V's EST job ended in slot " + num(s2));
+  Stream job_v = m.make_ul(V, est_v, s2, 0, 0, kUlPrb, mtr::MOD_QAM256, rng);
+  expect_and_push(m, job_v);
+  Cues cues_v;
+  cues_v.ul(job_v, s2, 0, 16, 0.5);
+  cues_v.arm(m);
+  const auto before_v = previous_symbol(s2, 0);
+  env.advance_to(before_v.first, before_v.second);
+  run_to_end(m, 4 * kKeptSym);
+  env.on_strobe = nullptr;
+  m.b.check_completions(V, 4000);
+  if (cq_count(env, T) != 0) env.fail("T has a completion entry after its jobs");
   check_clean(m, T);
   check_clean(m, U);
+  check_clean(m, V);
 }
 
 // CLOSE REPORTS OF OTHER TENANTS AT T'S CLOSE
@@ -522,6 +817,7 @@ void test_reset_close_contention(Env& env) {
 const std::vector<TestCase>& reset_tests() {
   static const std::vector<TestCase> tests = {
       {"reset_kept_partition", test_reset_kept_partition},
+      {"egress_busy_unlock", test_egress_busy_unlock},
       {"reset_close_contention", test_reset_close_contention},
   };
   return tests;
