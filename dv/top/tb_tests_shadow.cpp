@@ -148,6 +148,7 @@ struct ShadowRun {
   int64_t l_tile = -1;     // L's first tile op
   int64_t s_last_tile = -1;
   int64_t pulse = -1;      // csr_ten_rst of the reset tenant
+  int drops = 0;           // sch_ap_pf_drop pulses of the first phase
   ResetTiming timing;
   int gaps = 0;
   int64_t median = -1;
@@ -246,6 +247,7 @@ ShadowRun shadow_run(Env& env, const ShadowPlan& plan) {
     }
     if (b.tenant == kS && r.s_last_tile < 0 && b.last_tile) r.s_last_tile = int64_t(b.last_tile - start);
   }
+  for (const ArrayEvent& e : array_log().events) r.drops += e.pf_drop ? 1 : 0;
   r.s_accept = first_prefetch(kS, start);
   r.l_accept = first_prefetch(kL, start);
   r.l_done = prefetch_done_after(r.l_accept, start);
@@ -359,8 +361,8 @@ void test_review_pf_drop_sweep(Env& env) {
     ++runs;
     const std::string what = say("B reset %lld cycles after its prefetch accept", (long long)(at - ref.l_accept));
     check_shadow_run(env, what, run, ref, at);
-    env.note(what + say(": later batches %lld cycles apart at the median, %lld at most", (long long)run.median,
-                        (long long)run.widest));
+    env.note(what + say(": %d sch_ap_pf_drop, B's start %lld, later batches %lld cycles apart at the median, %lld at most",
+                        run.drops, (long long)run.l_start, (long long)run.median, (long long)run.widest));
   }
   env.note("MEASURE " + env.test_name +
            say(": %d runs, B reset from its prefetch accept to %lld cycles after it (ap_sch_pf_done at %lld), A %s", runs,
