@@ -119,7 +119,23 @@ The expected values are known answers that do not come from the model:
   bursts, 153 for four 50 MHz tenants, 171 for two 100 MHz tenants), and
   the latency bound of a 1-PRB job with one and two tenants on ``llr_m``;
 * bank claims and binds through every case of the claim rule, tags 128
-  apart, and the activation checks.
+  apart, and the activation checks;
+* the host page with a disabled tenant whose egress is busy: ``TEN_STATUS``
+  words, only its ``EGR_BASE``, ``EGR_SIZE`` and ``RATE`` locked, its RSV
+  out of the sum (a third tenant at RSV 5,700 fits beside one at 5,700 at a
+  ``SYM_CYCLES`` of 11,400), its coefficient memory and rings free to
+  another tenant and its egress range refused to one.
+
+The self-test also runs the model's cycle simulation of the array, the
+ADMM slots and the demapper, which keeps two tile shadow sets in load order
+and offers a batch of an ADMM or AUTO bank only while no started ADMM batch
+of its tenant waits for its first tile op. Every run checks that no record
+loads without a free set, that first tile ops take the sets in load order,
+and that at most one batch per tenant and two in all wait for a first tile
+op. Two ADMM tenants at K = 2 with 48-vector batches must alternate, with
+first ops spaced by at most the batch charge (72 at full size, 96 at 8 x 4).
+One tenant alone must be spaced by more, and the same check must fail with
+one set.
 
 ``make test-model-py`` runs ``dv/py/crosscheck.py`` against a dump of 40
 seeded cases from the model (both build sizes, random masks and layer
@@ -192,7 +208,11 @@ watchdog.
    * - test
      - what it covers
    * - registers
-     - reset values, access types, host-page refusals, one wait state
+     - reset values, access types, host-page refusals, one wait state,
+       ``TEN_STATUS`` after reset and after every ``TEN_EN`` write, and a
+       write of every host register of an enabled and then an idle tenant,
+       each taken or refused as the model's lock (``host_reg_locked``) has
+       it
    * - mmse_layers, mmse_masks, mmse_bundles
      - EST then UL jobs at 1, 4 and 16 layers, antenna masks down to one
        layer on one antenna group, 2- to 16-PRB bundles with partial groups,
@@ -731,12 +751,12 @@ follows these rules:
   ``CFG_NPRB``, ``CFG_BUNDLE`` and ``CFG_KINDS``, and the job keeps them
   for its cost interval, lead points and deadline checks
   (``push_settings``, ``ul_deadline_cycle``, ``lead_point_cycle``).
-* ``CFG_LLR_SCALE`` is taken at the job's first header on
+* ``CFG_LLR_SCALE`` is taken at the job's first UL header on
   ``ap_dm_hdr_valid`` (the header of the batch that the scheduler marks as
-  the job's first, or the first header after ``rst_n`` or a soft reset)
+  the job's first, or the first UL header after ``rst_n`` or a soft reset)
   and holds for every batch (``DemapScale``, and ``ul_job`` with one scale
-  for the job). Job ids repeat every sixteen jobs, so the model never
-  compares them.
+  for the job). A DL header, faulted or not, leaves the held scale alone.
+  Job ids repeat every sixteen jobs, so the model never compares them.
 * A commit marks the DL gains pending. The first vector of the tenant's
   next DL job (of the batch marked as the job's first) copies the shadow
   gains of its cycle, so a ``DL_GAIN_a`` write after the strobe is taken
@@ -961,7 +981,9 @@ leaves it alone. The model gives the outcome per packet
 
 A job starts at the batch that the scheduler marks as its first. The LLR
 scale, the gain copy and the restart of the DL power sum follow that mark,
-never a change of job id.
+never a change of job id. Only a header whose prefetch the scheduler marked
+as UL (``sch_ap_pf_ul``, returned as ``ap_dm_hdr_ul``) samples the scale, so
+a faulted DL record, which reads as kind MMSE, leaves it alone.
 
 .. list-table::
    :header-rows: 1
@@ -1021,6 +1043,16 @@ never a change of job id.
        must end with PARTITION and leave no packet, ``CNT_CMEM_FAULT`` must
        count one fault per record word, the first error-log entry must be
        the read fault of F's header, and every LLR of U must take 0x60.
+   * - dl_fault_scale_first
+     - 242
+     - the same banks, with F between two UL jobs instead of inside one.
+       U1 (8 PRBs, 64-QAM) runs whole at 0x60, 0x1A0 is committed, F runs,
+       and U2 (two batches) follows. Every LLR of U1 must take 0x60 and
+       both batches of U2 the 0x1A0 of its own first header. The test runs
+       twice, with F's record past the shrunk limit (PARTITION, no packet,
+       one fault per record word) and with the partition left whole (F's
+       DL packet against the model, no fault). The model's LLRs at the other
+       scale must differ for both UL jobs, or the test fails
 
 Results on the RTL before these rules, one run each at both sizes
 (``make top-run-<test>``, ``make top-small-run-<test>``):
@@ -1068,14 +1100,13 @@ On the current RTL dl_power_wrap passes at both sizes. On antenna 0 B
 reports 155,506 at full size and 699,833 at 8 x 4, and with A's partial
 sum of 48 vectors carried in it would report 226,169 and 1,247,759, and
 every other antenna would differ as well.
-dl_fault_scale fails at both sizes and is a known failure. F ends with
-PARTITION after 25 read faults at full size (4 at 8 x 4). U's packet of
-108 beats matches the model up to beat 53, beat 54 first differs at the
-first LLR of vector 48, the first vector of the second batch, and the 53
-beats after it all equal the model's packet at 0x1A0.
+dl_fault_scale and dl_fault_scale_first pass at both sizes. On the RTL
+that took every header of kind MMSE as an UL header, dl_fault_scale failed
+at both sizes: U's packet differed from beat 54 on, the first LLR of its
+second batch, and took 0x1A0 from there.
 
-Soft reset against a moved partition and other tenants' closes
---------------------------------------------------------------
+Soft reset against a moved partition, busy egress and other tenants' closes
+---------------------------------------------------------------------------
 
 Two cases of the review of the changed plan are driven at the ports. The
 outcome of the reset tenant's packet comes from ``ul_soft_reset``. Whether
@@ -1085,6 +1116,27 @@ carries the model's packet for that entry: the whole packet with its own
 status, or the beats presented up to the reset cycle and one RESET beat, or
 nothing.
 
+A disabled tenant whose egress still holds beats of it keeps its egress
+partition in the overlap rule of the host page, with its ``EGR_BASE``,
+``EGR_SIZE`` and ``RATE`` locked, until its last beat has left (registers
+section, host page). ``reset_kept_partition`` and ``egress_busy_unlock``
+check this rule at the ports:
+
+* Every host write is judged by the model. A register write must be taken
+  or refused as ``host_reg_locked`` has it, and a ``TEN_EN`` or
+  ``SYM_CYCLES`` write as ``host_check`` has it. A refusal must give
+  ``pslverr``, HOST_IRQ_STATUS bit 1 and one ``EL_CONFIG`` entry, and leave
+  the register as it was.
+* ``TEN_STATUS`` is compared with the model's ``ten_status`` after every
+  step, and read back to back while the tenant's last beats leave. A read
+  returns the bits of its setup cycle, and the host page sees the egress two
+  cycles late, so a read whose first access cycle comes up to two cycles
+  after the handshake of the tenant's last beat must show the tenant busy
+  and a later one must not. The read after the last beat starts so that its
+  first access cycle is the last that must show the tenant
+  (``reset_kept_partition``) or the first that must not
+  (``egress_busy_unlock``).
+
 .. list-table::
    :header-rows: 1
 
@@ -1093,17 +1145,31 @@ nothing.
      - what it covers
    * - reset_kept_partition
      - 217
-     - tenants 0 (T) and 1 (U), egress partitions of 2,048 beats at 0 and
-       2,048. T's consumer grants no credit, so T's two UL jobs of 24
-       vectors (64-QAM and 256-QAM, 63 beats) close whole in its partition
-       and post OK. T is soft reset and both tenants are disabled. U's
-       ``EGR_BASE`` and ``EGR_SIZE`` are set to T's range and U is enabled,
-       which the model's host check accepts because T is no longer counted.
-       U runs one EST job and two UL jobs of the same sizes, and only then
-       does T's consumer grant credits. It passes when the host page refuses
-       the move or the enable, or when T's packets leave whole with the
-       model's LLRs, its entries stay OK and U's packets and entries are the
-       model's
+     - tenants 0 (A) and 1 (B), egress partitions of 300 beats at 0 and
+       2,048, only A enabled. A's two UL jobs of 24 vectors (256-QAM and
+       64-QAM) end OK with ``llr_m_tready`` low, so both packets wait whole
+       in A's partition and A's first beat is held on ``llr_m``. A is soft
+       reset, which keeps both, and disabled, so ``TEN_STATUS`` shows it
+       busy and not counted. A's ``EGR_BASE`` must refuse a write and its
+       RSV take one. B, not counted, takes A's range in its ``EGR_BASE``,
+       and B's enable there must be refused. Then ``llr_m_tready`` rises,
+       A's packets must leave as ``ul_soft_reset`` keeps them and A's busy
+       bit must fall, and B is enabled on the range and runs one EST job and
+       two UL jobs of the same sizes against the model
+   * - egress_busy_unlock
+     - 230
+     - four tenants. T (tenant 2) runs one EST and two UL jobs of 24
+       vectors beside U (tenant 0) with no credits on ``llr_m``, so both of
+       T's packets close whole in its partition. T is disabled with its
+       jobs ended. Its RSV and ``CMEM_LIMIT`` must take writes and its
+       ``EGR_BASE``, ``EGR_SIZE`` and ``RATE`` refuse them, V's enable on a
+       range that overlaps T's egress must be refused, a ``SYM_CYCLES``
+       that holds U's reservation but not T's as well must be taken, and C,
+       on partitions of its own, must be enabled with an RSV that fits
+       beside U only without T's. The model must refuse the last two with T
+       counted. Once T's consumer grants credits, T's packets must match
+       the model and its busy bit fall, T's egress writes and V's enable
+       must be taken, and V runs a job on the range that T left
    * - reset_close_contention
      - 218
      - four tenants, one MMSE bank of 2 PRBs and one UL job of 24 vectors
@@ -1142,12 +1208,12 @@ Results on the current RTL (``make top-small-run-<test>``,
    * - test
      - result
    * - reset_kept_partition
-     - fails at both sizes (known failure). The host page accepts the move
-       and the enable, U's packets and entries match the model, and every
-       beat of T's two packets (27 and 36 beats) leaves with the LLRs of U's
-       packets. With U left on its own range the same test passes at 8 x 4,
-       so the kept packets and their expected outcome are right and only the
-       move breaks them
+     - passes at both sizes. On the host page that counted a tenant only
+       while it was enabled or live, the enable of the other tenant on the
+       range was accepted and every beat of the two kept packets (63 beats)
+       left with the LLRs of that tenant's packets
+   * - egress_busy_unlock
+     - passes at both sizes
    * - reset_close_contention
      - passes at 8 x 4 in 2.2 minutes. With T full its TLAST beat leaves 210
        cycles after the start and the packet is kept from a pready 6 cycles
@@ -1159,6 +1225,45 @@ Results on the current RTL (``make top-small-run-<test>``,
        later than one step of its short beat accounts for, and T's outcome
        did not change. The test does not run at full size, because it shows
        no other outcome at 8 x 4
+
+The unit testbenches and bound checkers of ``mtr_io`` and ``mtr_csr`` check
+the busy bit and the host rule at the unit ports:
+
+* ``mtr_io`` (``make test-mtr_io``): the registered busy bit of every tenant
+  is compared with the scoreboard in every cycle. A directed phase holds a
+  closed packet of tenant 3 under TREADY low and no credits, disables and
+  soft resets the tenant, and requires the bit high until the handshake of
+  the packet's last beat and low from the cycle after. A packet cut on
+  ``llr_m`` by a soft reset then keeps the bit high, with the partition
+  empty, until its RESET beat has transferred. Another phase cuts a packet
+  of tenant 1 after two beats with no credits left, and before any credit
+  returns a second soft reset follows the first, or a second and a third,
+  or a second pulse comes while the first lasts, or a packet opened in the
+  first cycle after the reset closes before the second reset and another is
+  written after it. Credits, two more than the expected beats, must then
+  release exactly one RESET beat ahead of those packets, and the next
+  packet must leave without one. A second egress share run disables the
+  slow tenant once its packet has closed, and its waiting beats must still
+  compete at its weight. The checker asserts that the bit covers a closed
+  packet whose last beat has not left, a presented beat, an open packet and
+  kept beats, that an idle tenant without the bit is parked at its base with
+  an empty partition, that a RESET beat on ``llr_m`` closes a packet begun
+  there (``a_reset_beat_cuts_packet``), and that the owed flag plus the
+  RESET beats chosen and not yet transferred never exceed one per tenant
+  (``a_reset_beat_owed_once``).
+* ``mtr_csr`` (``make test-mtr_csr``): a tenant at RSV 5,700 with its egress
+  busy is disabled beside another at 5,700. Its ``EGR_BASE``, ``EGR_SIZE``
+  and ``RATE`` must refuse writes while its ``CMEM_BASE`` and RSV take
+  them, a third tenant at RSV 5,700 must be enabled beside the second, and
+  then refused on the busy egress range but accepted on the busy tenant's
+  coefficient memory and rings. ``TEN_STATUS`` is read after every step,
+  including the read whose setup cycle meets the fall of the bit, and the
+  random host traffic drives the busy bits as well. The checker asserts the
+  counted set, the lock of every host word of a counted tenant and of the
+  three egress words of a busy one and of no other word
+  (``a_counted_locks``, ``a_busy_locks``, ``a_lock_only_held``), the
+  ``TEN_STATUS`` read (``a_status_read``), and the host rules with busy
+  tenants in the egress overlap.
 
 Scheduler accounting tests
 --------------------------
@@ -1577,10 +1682,12 @@ batch of v < SPAN vectors and two cycles per strobe.
      - 2
      - A 100 MHz tenant F at 256-QAM and 10% TREADY low, then the same
        beside D, which is disabled once its last vectors are in its ring.
-       D's host registers must refuse writes (``pslverr``,
-       HOST_IRQ_STATUS bit 1, ``EL_CONFIG`` with D in the tag) until its
-       last job has its entry and take them after, D's jobs end exactly,
-       and F's packets equal F alone with no OVERFLOW.
+       Writes of D's RSV and RATE are tried all the while and must be taken
+       or refused as the model's lock has it (``pslverr``, HOST_IRQ_STATUS
+       bit 1, ``EL_CONFIG`` with D in the tag): RSV opens with D's last
+       completion entry, RATE only once D's last beat has also left on
+       ``llr_m``. Each must be refused at least once and taken once. D's
+       jobs end exactly, and F's packets equal F alone with no OVERFLOW.
    * - arb_enable_refused
      - 2
      - Enables that the model refuses for the sake of a tenant enabled
@@ -1660,9 +1767,11 @@ RTL before it (batch arbiter and old host page) in the last column:
        needed)
    * - arb_disable_live
      - 193
-     - pass, D's RSV refused twice while D is live and then accepted, F
-       identical to F alone
-     - pass
+     - pass (current RTL), D's RSV refused twice while D is live, 101
+       tries between its last entry and its last beat take RSV and refuse
+       RATE, RATE taken after the last beat, F identical to F alone
+     - pass (current RTL), RSV refused twice, 5 tries take RSV and refuse
+       RATE
      - fail: D's RSV written while D had a job running
    * - arb_enable_refused
      - 194
@@ -2093,30 +2202,18 @@ scenario at each of seeds 1 to 100. Apart from ``arb_disable_live``,
 tests take the same schedule at every seed, because the seed draws only
 their data, so the sweep adds no new interleaving for them.
 
-With one tile shadow set, admm_two_carriers failed at full size. The start
-of an ADMM batch followed a 48-vector batch by 97 cycles (97 to 105 over
-1,442 batches), against its charge of 72, because the next ADMM record
-waited for the previous batch's first tile op. In each of the 14 symbols one
-tenant's antenna ring reached its 1,024 entries, against the model's bound
-of 1,005, and that job ended OVERFLOW after 2,377 to 2,449 of its 4,914
-beats. The other tenant's job ended OK with its last LLR 10,174 to 10,182
-cycles after its strobe. No job ended DEADLINE. We also ran it with
-``+rate=80``, where all 28 jobs ended DEADLINE with 4,105 to 4,157 beats
-and their last LLR 11,410 to 11,428 cycles after the strobe, the rings
-peaking at 780 against a bound of 440, and with ``+rate=128``, one vector
-per cycle on the port, where the model's ring bound is 1,722 and one job per
-symbol ended OVERFLOW again. At 8 x 4 the batch starts followed 82 cycles
-apart against a charge of 72, and the test passed.
-
-With two tile shadow sets and the first tile op wait of the scheduling
-section (ADMM batches) the test passes at both sizes. At full size the
-start after a 48-vector batch follows it by 48 to 76 cycles (median 72)
-over 1,932 ADMM batches, all 28 jobs end OK with their last LLR 10,083 to
-10,119 cycles after the strobe, and the ring peaks are 497 and 524 against
-a bound of 1,005. At 8 x 4 the median spacing is also 72, all 28 jobs end
-OK with their last LLR 5,942 to 6,014 cycles after the strobe of an
-8,352-cycle interval, and the ring peaks are 408 and 432 against a bound
-of 1,011.
+admm_two_carriers passes at both sizes. At full size all 28 jobs end OK
+with their last LLR 10,083 to 10,119 cycles after their strobe, the start
+of an ADMM batch follows a 48-vector batch by 48 to 76 cycles (median 72,
+1,932 batches) against its charge of 72, and the ring peaks are 497 and 524 against a
+bound of 1,005. At 8 x 4 the median spacing is also 72, all 28 jobs end OK
+with their last LLR 5,942 to 6,014 cycles after the strobe of an
+8,352-cycle interval, and the ring peaks are 408 and 432 against a bound of
+1,011. On the RTL with one tile shadow set the test fails at full size. The
+next ADMM record waits there for the previous batch's first tile op, so a
+batch starts 97 to 105 cycles after a 48-vector batch, and in each of the
+14 symbols one tenant's ring reaches its 1,024 entries and that job ends
+OVERFLOW.
 
 We ran the new tests and ``admm_bundle2_k8`` on the RTL before the tile
 term, the AUTO budgets and the hold-order checker were changed in it:
@@ -2169,6 +2266,166 @@ failures. ``four_tenants_admm`` at full size now asks for reservations of
 11,703 cycles, because the 1-PRB batch of its 133-PRB ADMM job at K = 8
 holds 96 cycles of tile ops. ``admm_mmse_mix`` takes the ADMM carrier's
 reservation from the model (5,883) and gives the same figures as before.
+
+Tile shadow sets and UL headers
+-------------------------------
+
+``mtr_apply`` keeps two tile shadow sets. An ADMM prefetch fills a free
+set, a tile op with the first flag takes the oldest loaded set, and a drop
+of an ADMM record frees the newer one. A batch of an ADMM or AUTO bank of
+tenant T is offered only while no started ADMM batch of T waits for its
+first tile op (``adm_sch_tile_wait``), so at most two batches wait, one per
+tenant, and the batches of two ADMM tenants alternate on the two sets. The
+scheduler also marks every prefetch as UL or DL (``sch_ap_pf_ul``), and only
+UL headers sample the LLR scale or load a parameter set in the demapper
+(``dl_fault_scale_first`` above covers the scale at the ports).
+
+The array probe of the turn-credit tests also logs every first op, first
+tile op and ``sch_ap_pf_drop``, and the harness replays the tile shadow
+sets from that log. The drain probe of the drain-turn tests gives each ADMM
+batch's start, tile ops and final vectors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - size
+     - what it covers
+   * - admm_tile_order
+     - 240
+     - both
+     - two ADMM tenants on their own channels at K = 1 and K = 8, 16-PRB
+       carriers on 4-PRB groups, RSV half of ``SYM_CYCLES``, jobs of 1 to
+       16 PRBs, so that batches of 12, 24 and 48 vectors of both tenants
+       interleave, each job's vectors at one per cycle. The log must show
+       both sets full at once with the records of both tenants in both
+       orders, no ADMM record loaded with both sets full and no first tile
+       op without a loaded set, and every LLR must match the model and lie
+       inside the box. Three more runs soft reset a tenant while both sets
+       are full: tenant 0 and then tenant 1 with its record the older one,
+       whose started batch is cancelled before its first tile op and whose
+       dummy first tile op must free its set, and tenant 0 with its record
+       the newer one, whose drop must find both sets full. The other
+       tenant's LLRs must match the model and it must start ADMM batches
+       after the reset
+   * - admm_k1_gap
+     - 241
+     - full
+     - one tenant with a 273-PRB ADMM carrier at 16 layers on 8-PRB groups,
+       a job at K = 2 and one at K = 1 in the next symbol, RSV the larger
+       job cost, its ring kept near two and a half batches. The first op of
+       batch b + 1 must come by the later of batch b's first op plus
+       max(v, SPAN) and the last final vector of the batch that held b + 1's
+       ADMM slot before plus P_A + 7, each plus the tile ops, drain turns and
+       two cycles per strobe up to that op. The time from each job's first
+       vector to its last LLR is printed against its cost, not bounded,
+       because an ADMM job has no latency bound
+   * - review_pf_drop_sweep
+     - 250
+     - both
+     - three ADMM tenants. S iterates a 12-vector batch at K = 8, W's batch
+       starts during those iterations and waits for its first tile op, and
+       L's ADMM record is prefetched while W's set is loaded. L is soft
+       reset with its ``csr_ten_rst`` in every cycle from its prefetch
+       accept to two cycles after its ``ap_sch_pf_done``, one run each from
+       ``rst_n``. S's and W's LLRs must match the model and L's job must end
+       RESET with no packet. Then S, W and L run one more job each, two of
+       them 16 PRBs at K = 2 sent together, whose batch starts must follow a
+       48-vector batch by no more than the batch charge at the median
+   * - review_dummy_order
+     - 251
+     - both
+     - the same tenants, with T (W) soft reset once U's (L's) younger batch
+       has started, at 24 cycles spread up to T's first tile op in a
+       reference run. T's dummy first tile op must take T's set, so U's and
+       S's LLRs match the model, T's job ends RESET with no packet, and the
+       later jobs end OK with the same spacing check
+   * - review_dl_drop
+     - 252
+     - both
+     - X's 12-vector MMSE batch is chosen first, and Y's 12-vector DL batch
+       behind X's first op while X's demapper parameters wait for that op.
+       Y's prefetch accept is moved over every cycle up to the last before
+       X's first op reaches the demapper, and for each Y is soft reset 0 to
+       10 cycles after its accept. X's LLRs must match the model in every
+       run and Y's job must end RESET with no DL entry
+
+The review tests start every run from ``rst_n`` with the same stimulus and
+send later vectors from prefetch accepts seen by the array probe, so a
+reference run fixes the cycles on which the sweep places the ``TEN_RST``
+pready.
+
+The unit testbenches and bound checkers cover the rest:
+
+* ``mtr_apply`` (``make test-mtr_apply``): a run with two ADMM records
+  loaded before the older batch's first tile op, tile ops that take the
+  sets in load order, a drop of the newer record while the older set waits
+  for its tile op, and a batch cancelled before its first tile op, whose
+  dummy first tile op frees its set. The checker keeps a reference queue of
+  the loaded sets and asserts the count, ``ap_sch_pf_tready`` (no prefetch
+  running and a set free), that side words fill only a free set, that a
+  first tile op takes the oldest set and that set's batch has started, and
+  that a drop frees only a set whose batch has not started
+  (``a_drop_unstarted``). ``a_header_ul`` checks that a header carries the
+  direction of its prefetch.
+* ``mtr_admm`` (``make test-mtr_admm``): the wait level is checked in every
+  cycle. A run with two tile sets has batches of tenants 0 and 1 mostly
+  alternating, so two batches wait at once, a tenant's next batch waits for
+  its own, and a soft reset of tenant 1 cancels one of its batches before
+  its first tile op. DL headers of kind ADMM for slots in use must leave
+  beta alone. The checker asserts the level against the slot flags
+  (``a_wait_level``), the level after every start, at most one waiting batch
+  per tenant and two in all.
+* ``mtr_sched`` (``make test-mtr_sched``): the testbench models the level
+  and two tile sets, checks every ADMM and AUTO choice against the wait and
+  ``sch_ap_pf_ul`` against the bank of every prefetch. The ``tile_wait``
+  case (seeds 23 at full size and 24 at 8 x 4) holds a lone tenant with a
+  set free, lets two tenants use both sets, and runs one-PRB batches whose
+  next choice can follow a start at once, before ``mtr_admm`` shows the
+  level. The checker asserts the level in the cycle after every start, that
+  no ADMM or AUTO batch of a waiting tenant is chosen
+  (``a_no_choice_while_waiting``), and that the first op of a batch has
+  the DL path exactly when its prefetch was not UL
+  (``a_first_op_direction``).
+* ``mtr_demap`` (``make test-mtr_demap``): faulted and plain DL headers
+  come between the batches of UL jobs, and the testbench fails unless some
+  UL header after a DL header keeps its job's scale against a changed
+  committed one. A directed phase puts a faulted DL header of the same
+  tenant, with a new scale committed at it, between two batches of an UL
+  job, and a plain one between the batches of the next job. Both jobs keep
+  their scales. The checker asserts that a DL header keeps the held scales and
+  the ADMM parameter sets and loads no MMSE or ADMM set
+  (``a_dl_header_keeps_scale``, ``a_dl_header_keeps_admm_sets``,
+  ``a_dl_header_no_mmse_set``, ``a_dl_header_no_admm_set``).
+
+Results on the current RTL, one run each (``make top-run-<test>``,
+``make top-small-run-<test>``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - full size
+     - 8 x 4
+   * - admm_tile_order
+     - pass, 38 ADMM batches, both sets full with 14 loads of tenant 1
+       behind tenant 0's set and 8 the other way. Each reset run found both
+       sets full as wanted, the two runs with the older record each ended
+       one batch with its dummy tile op, and the other tenant started 13, 13
+       and 17 batches after the reset
+     - pass, 38 ADMM batches, 12 loads each way, reset runs as at full size
+       with 14, 23 and 11 batches of the other tenant after the reset
+   * - admm_k1_gap
+     - fails. Batch 1 of both jobs has its first op 96 cycles after batch 0,
+       against 72 at K = 2 and 60 at K = 1, and every batch of the K = 1
+       job is late (68 of 68, by up to 36 cycles), the next ones also 96
+       cycles apart against 83 from the slot term. The tenant's next batch
+       waits for the first tile op of its own batch before it (the first
+       tile op wait), which neither term allows. Each job takes about 6,690
+       cycles from its first vector to its last LLR, against costs of 5,055
+       and 4,227
+     - runs at full size only
 
 Coverage
 --------
@@ -2576,7 +2833,9 @@ contracts of the neighbouring units:
   ``BATCH_MAX`` in the cycle after a pulse, may load any value up to
   ``BATCH_MAX`` with a new ``adm_sch_drain_aslot`` only in the cycle after
   the slot that it shows goes idle, and otherwise only counts down or
-  clears, ``flt_sch_est_done`` only for the active EST job
+  clears, a first tile op wait (``adm_sch_tile_wait``) that is zero after
+  reset, is high for a tenant in the cycle after each of its batch starts,
+  rises at no other time and may fall in any cycle, ``flt_sch_est_done`` only for the active EST job
   of its tenant, and ``io_sch_closed`` (``io_sch_dclosed``) only for a
   packet whose last op has issued or whose term was sent.
 
