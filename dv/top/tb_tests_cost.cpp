@@ -1300,17 +1300,21 @@ void test_admm_tile_order(Env& env) {
 // One tenant runs an ADMM carrier of 273 PRBs on 8-PRB groups at 16 layers, one job at K = 2 in
 // symbol 0 and one at K = 1 in symbol 1, with RSV the larger job cost. Its antenna ring is kept
 // near two batches and a half, so that its next batch always has its vectors. A batch of an
-// ADMM bank is then ready once a slot of the tenant is free, and the cost section gives the
-// spacing from there. Batch b + 1 must have its first op by the later of
-// * batch b's first op plus max(v, SPAN), and
+// ADMM bank is then ready once a slot of the tenant is free and the tenant's last batch has had
+// its first tile op, and the cost section gives the spacing from there. Batch b + 1 must have its
+// first op by the latest of
+// * batch b's first op plus max(v, SPAN),
 // * the last final vector of the batch that held b + 1's slot before, plus P_A + 7 (the slot is
 //   idle in the next cycle, the choice and the accept follow, and the first op W + 5 cycles
-//   after the accept),
+//   after the accept), and
+// * batch b's first tile op plus P_A + 6 (the wait is low in that cycle, the choice and the
+//   accept follow, then W + 5 cycles and no fewer than DM_FIRST),
 // each plus the tile ops, the drain turns and two cycles per strobe from its start to b + 1's
-// first op, because a tile op or a turn takes the array cycle before any full op.
-// With a single tile shadow set the next record also waits for the previous batch's first tile
-// op, which neither term allows. The time from each job's first vector to its last LLR is
-// measured against its cost.
+// first op, because a tile op or a turn takes the array cycle before any full op. The third term
+// counts tile ops only from its own earliest first op on, because the choice and the prefetch
+// before it leave the array to batch b's tile ops. A design that ends the wait one tile op later
+// then fails, at K = 1 in every batch.
+// The time from each job's first vector to its last LLR is measured against its cost.
 void test_admm_k1_gap(Env& env) {
   Multi m(env);
   const mtr::Sizes& sz = m.b.sz;
@@ -1357,6 +1361,8 @@ void test_admm_k1_gap(Env& env) {
 
   const int span = mtr::span_cycles(sz);
   const int slot_lag = mtr::prefetch_cycles(sz, mtr::KIND_ADMM) + 7;
+  const int record_words = mtr::prefetch_cycles(sz, mtr::KIND_ADMM) - 1;
+  const int tile_lag = 2 + std::max(record_words + 5, sz.lay / 2 + 9);
   StrobeTimes times;
   Cues none;
   times.arm(env, none, m);
@@ -1396,6 +1402,16 @@ void test_admm_k1_gap(Env& env) {
   const std::vector<AdmmBatch> batches = admm_batches(drain_log(), mtr::tiles(sz), &problems);
   for (const std::string& text : problems) env.fail("drain probe: " + text);
   const std::vector<ArrayEvent>& events = array_log().events;
+
+  // First tile ops in start order, one for every started batch
+  std::vector<uint64_t> tile_firsts;
+  for (const ArrayEvent& e : events) {
+    if (e.tile && e.tile_first) tile_firsts.push_back(e.cycle);
+  }
+  if (tile_firsts.size() != batches.size()) {
+    env.fail(say("array probe: %zu first tile ops for %zu started ADMM batches", tile_firsts.size(), batches.size()));
+  }
+
   for (size_t k = 0; k < jobs.size(); ++k) {
     const Stream& s = jobs[k];
     const LlrPacket* p = m.packet_of(t, size_t(s.order));
@@ -1415,48 +1431,61 @@ void test_admm_k1_gap(Env& env) {
       continue;
     }
 
-    // First op of every batch after the first against the later of the two terms
-    int over = 0, by_slot = 0, worst = -1 << 30;
-    int64_t widest = 0;
+    // First op of every batch after the first against the latest of the three terms
+    int over = 0, by_slot = 0, by_tile = 0, worst = -1 << 30;
+    std::vector<int64_t> gaps;
     for (size_t b = 0; b + 1 < own.size(); ++b) {
       const AdmmBatch& cur = batches[own[b]];
       const AdmmBatch& next = batches[own[b + 1]];
       const uint64_t from = cur.start, to = next.start;
-      auto besides = [&](uint64_t a) {
+      auto besides = [&](uint64_t a, uint64_t tiles_from) {
         int cycles = 0;
-        for (const ArrayEvent& e : events) cycles += e.tile && e.cycle >= a && e.cycle < to ? 1 : 0;
+        for (const ArrayEvent& e : events) cycles += e.tile && e.cycle >= tiles_from && e.cycle < to ? 1 : 0;
         for (const Choice& c : choice_log().choices) cycles += c.drain && c.cycle >= a && c.cycle < to ? c.cost : 0;
         for (uint64_t c : strobes) cycles += c >= a && c < to ? 2 : 0;
         return uint64_t(cycles);
       };
-      const uint64_t spaced = from + uint64_t(std::max(sizes[b], span)) + besides(from);
+      const uint64_t spaced = from + uint64_t(std::max(sizes[b], span)) + besides(from, from);
       uint64_t slot_free = 0;
       for (size_t q = own[b + 1]; q-- > 0;) {
         if (batches[q].tenant == t && batches[q].aslot == next.aslot) {
-          slot_free = batches[q].last_final + uint64_t(slot_lag) + besides(batches[q].last_final);
+          slot_free = batches[q].last_final + uint64_t(slot_lag) + besides(batches[q].last_final, batches[q].last_final);
           break;
         }
       }
-      const uint64_t allowed = std::max(spaced, slot_free);
-      by_slot += slot_free > spaced ? 1 : 0;
-      widest = std::max(widest, int64_t(to - from));
+      uint64_t tile_free = 0;
+      if (own[b] < tile_firsts.size() && tile_firsts[own[b]] >= from) {
+        const uint64_t first_tile = tile_firsts[own[b]];
+        tile_free = first_tile + uint64_t(tile_lag) + besides(first_tile, first_tile + uint64_t(tile_lag));
+      } else {
+        env.fail(s.name + say(": batch %zu has no first tile op in the array log", b));
+      }
+      const uint64_t allowed = std::max(spaced, std::max(slot_free, tile_free));
+      by_slot += slot_free == allowed && slot_free > spaced ? 1 : 0;
+      by_tile += tile_free == allowed && tile_free > std::max(spaced, slot_free) ? 1 : 0;
+      gaps.push_back(int64_t(to - from));
       worst = std::max(worst, int(int64_t(to) - int64_t(allowed)));
       if (to > allowed) {
         if (over < 4) {
           env.note(s.name + say(": batch %zu has its first op %lld cycles after batch %zu, allowed %lld after it (max(v, SPAN) "
-                                "term %lld, slot term %lld)",
+                                "term %lld, slot term %lld, tile wait term %lld)",
                                 b + 1, (long long)(to - from), b, (long long)(allowed - from), (long long)(spaced - from),
-                                (long long)slot_free - (long long)from));
+                                (long long)slot_free - (long long)from, (long long)tile_free - (long long)from));
         }
         ++over;
       }
     }
+    std::sort(gaps.begin(), gaps.end());
+    const int64_t least = gaps.empty() ? 0 : gaps.front();
+    const int64_t median = gaps.empty() ? 0 : gaps[gaps.size() / 2];
+    const int64_t widest = gaps.empty() ? 0 : gaps.back();
     const uint32_t cost = mtr::job_cost(sz, s.job.desc, m.b.cfg[t]);
     const uint64_t took = p->last_cycle - s.accepted.front();
     env.note("MEASURE " + env.test_name + " " + s.name +
-             say(": K = %d, %zu batches, first vector to last LLR %llu cycles against a job cost of %u; first ops up to "
-                 "%lld apart, %d of them set by a slot to free, %d late, the latest by %d",
-                 s.job.desc.iter, own.size(), (unsigned long long)took, cost, (long long)widest, by_slot, over, worst));
+             say(": K = %d, %zu batches, first vector to last LLR %llu cycles against a job cost of %u; first ops %lld to "
+                 "%lld apart (median %lld), %d set by a slot to free and %d by the tile wait, %d late, smallest margin %d",
+                 s.job.desc.iter, own.size(), (unsigned long long)took, cost, (long long)least, (long long)widest,
+                 (long long)median, by_slot, by_tile, over, -worst));
     if (over) env.fail(s.name + say(": %d of %zu batches have their first op later than the batch spacing allows", over, own.size() - 1));
   }
 }
