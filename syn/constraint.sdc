@@ -33,20 +33,20 @@ if { ![info exists ::env(SYN_LAYOUT_RUN)] } {
 #
 #   top           ports        dir     -max     -min   source run and RTL
 set port_budgets {
-  {mtr_csr_host   host_word*      input   230.7    50.7   {make syn-budget SYN_TOP=mtr_csr SYN_SIZE=layout SYN_BUDGET_INST=u_host, RTL 59f4bff}}
-  {mtr_csr_host   host_wdata*     input   223.6    48.1   {make syn-budget SYN_TOP=mtr_csr SYN_SIZE=layout SYN_BUDGET_INST=u_host, RTL 59f4bff}}
-  {mtr_csr_host   sch_csr_live*   input  1560.0    25.0   {make syn-budget SYN_TOP=mtr_csr SYN_SIZE=layout SYN_BUDGET_INST=u_host, RTL 59f4bff}}
-  {mtr_csr_host   host_rdata*     output  107.5    20.0   {make syn-budget SYN_TOP=mtr_csr SYN_SIZE=layout SYN_BUDGET_INST=u_host, RTL 59f4bff}}
-  {mtr_csr_host   host_locked*    output   96.7    17.8   {make syn-budget SYN_TOP=mtr_csr SYN_SIZE=layout SYN_BUDGET_INST=u_host, RTL 59f4bff}}
-  {mtr_csr_host   host_chk_need*  output  152.7    19.3   {make syn-budget SYN_TOP=mtr_csr SYN_SIZE=layout SYN_BUDGET_INST=u_host, RTL 59f4bff}}
+  {mtr_csr_host   host_word*      input   253.6    50.7   {make syn-budget SYN_TOP=mtr_csr SYN_SIZE=layout SYN_BUDGET_INST=u_host, RTL a594157}}
+  {mtr_csr_host   host_wdata*     input   221.1    48.1   {make syn-budget SYN_TOP=mtr_csr SYN_SIZE=layout SYN_BUDGET_INST=u_host, RTL a594157}}
+  {mtr_csr_host   sch_csr_live*   input  1560.0    25.0   {make syn-budget SYN_TOP=mtr_csr SYN_SIZE=layout SYN_BUDGET_INST=u_host, RTL a594157}}
+  {mtr_csr_host   host_rdata*     output  109.0    19.8   {make syn-budget SYN_TOP=mtr_csr SYN_SIZE=layout SYN_BUDGET_INST=u_host, RTL a594157}}
+  {mtr_csr_host   host_locked*    output   90.9    17.1   {make syn-budget SYN_TOP=mtr_csr SYN_SIZE=layout SYN_BUDGET_INST=u_host, RTL a594157}}
+  {mtr_csr_host   host_chk_need*  output  150.3    18.0   {make syn-budget SYN_TOP=mtr_csr SYN_SIZE=layout SYN_BUDGET_INST=u_host, RTL a594157}}
 }
 #   top           from          to             own delay (ps)  reason
 set port_paths {
-  {mtr_csr_host   host_word     host_rdata     470.3  {the word index of the APB access selects the read data}}
-  {mtr_csr_host   host_word     host_locked    291.2  {the word index picks the tenant whose lock answers the access}}
-  {mtr_csr_host   host_word     host_chk_need  333.4  {a write asks for the page check by the word it writes}}
-  {mtr_csr_host   host_wdata    host_chk_need  167.2  {a write of TEN_EN asks for it by the tenants its data enables}}
-  {mtr_csr_host   sch_csr_live  host_locked    128.0  {a tenant with live jobs locks its registers}}
+  {mtr_csr_host   host_word     host_rdata     487.4  {the word index of the APB access selects the read data}}
+  {mtr_csr_host   host_word     host_locked    383.4  {the word index picks the tenant whose lock answers the access}}
+  {mtr_csr_host   host_word     host_chk_need  393.4  {a write asks for the page check by the word it writes}}
+  {mtr_csr_host   host_wdata    host_chk_need  160.3  {a write of TEN_EN asks for it by the tenants its data enables}}
+  {mtr_csr_host   sch_csr_live  host_locked    291.6  {a tenant with live jobs locks its registers}}
 }
 
 # PORT DELAYS

@@ -190,10 +190,11 @@ it does not yet.
   reserved-share checks do not count such a cycle as offered. No bound
   covers the wait of an ADMM batch from its last matched-filter result to
   its first tile op behind another batch's iterations. One ADMM tenant
-  alone gains nothing from the second set, because its batch n + 2 also
-  waits for batch n's slot to drain: `admm_k1_gap` measures 82 and 97
-  cycles between first ops at K = 2 against a charge of 72 (see
-  `model-ring` below).
+  alone gains nothing from the second set, because its next batch waits
+  for the first tile op of its own batch before it, and its batch n + 2
+  also for batch n's slot to drain: `admm_k1_gap` measures 96 cycles
+  between first ops at K = 1 and at K = 2, against charges of 60 and 72
+  (see `model-ring` below).
 - Whether a tenant's packet is kept at its soft reset follows its close
   report, and close reports of all tenants leave one per cycle, so by the
   specification another tenant's report in the same cycle can push it into

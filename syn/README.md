@@ -414,23 +414,24 @@ the unit's worst register-to-register path of `make synth-unit SYN_SIZE=layout` 
 start and its end) and every macro type the unit uses.
 
 The worst register paths at the layout size come from `make synth-unit SYN_TOP=<unit>
-SYN_SIZE=layout` on the RTL of `95023c8`, `mtr_sched` on `5af6576` (the charge table kept past its
-strobe) and `mtr_dlout` on `a89af40` (the gain product in one module per antenna). The files of
-every unit are the same on the current tree. The syntheses took 2 to 14 minutes per unit and 37
-minutes for `mtr_filt`, at 0.3 to 2.6 GB.
+SYN_SIZE=layout` on the current RTL: `mtr_apply`, `mtr_sched` and `mtr_admm` on `f15ef11`,
+`mtr_csr`, `mtr_io` and `mtr_demap` on `a594157` (their files are the same on `f15ef11`), and the
+other five units on `b3077a0`, whose files are the same on the current tree. The syntheses took 2
+to 14 minutes per unit and 43 minutes for `mtr_filt`, one core each beside other jobs, at
+0.3 to 2.6 GB.
 
 | unit | cells at the layout size | worst register path, WC slack and depth | macros at the layout size | run that holds it |
 |---|---|---|---|---|
 | `mtr_filt` | 542,685 | `u_out/u_var/var_len[4]` to `u_out/header[152]`, +1,076.3 ps, 43 | filter buffer (eight `fakeregfile_32x46`) | none. The path runs from `mtr_filt_var` into the header of `mtr_filt_out`, and the next one, +1,077.9 ps, from `pipe_i` of `mtr_filt_inv` into `mtr_filt_intf` |
-| `mtr_apply` | 249,269 | `u_out/wide_tile_s6` to `u_out/wide_y[83]`, +1,507.8 ps, 34 | none | `mtr_apply_out_layout` |
+| `mtr_apply` | 256,149 | `u_out/wide_half_s6[2]` to `u_out/wide_y[85]`, +1,569.2 ps, 31 | none | `mtr_apply_out_layout` |
 | `mtr_gram` | 168,264 | `u_zf/u_recip/out_mant[18]` to `u_zf/prod[55]`, +1,535.7 ps, 31 | none (the H buffer is 4,096 bits of flip-flops) | `mtr_gram_zf_layout` |
 | `mtr_ldl` | 126,976 | `u_scale/rcp_k_pipe[6][1]` to `u_scale/w_prod_re_s1[1][45]`, +1,303.0 ps, 38 | none | `mtr_ldl_scale_layout` (38,432 cells alone), closed |
 | `mtr_dlout` | 127,873 | `g_prod[0].u_lane.y_s1[4]` to `g_prod[0].u_lane.biased_i_s2[32]`, +1,573.9 ps, 32, the same in every lane; the worst path of `u_out`, `dlo_io_vec[2]` to `power_s4[30]`, has +1,595.1 ps | none | `mtr_dlout_lane_layout` (8,830 cells alone), with `mtr_dlout_out_layout` for the output and power stage, both closed |
-| `mtr_demap` | 102,983 | `u_param/g_lane[0].prod_dly[0][162]` to `u_param/g_lane[0].part_lo_h8[38]`, +1,583.7 ps, 31 | none | `mtr_demap_param_layout` (the same path is in `u_admm_param`) |
-| `mtr_io` | 78,430 | `u_out.u_egress/used[44]` to `u_out.u_pack/wr_ptr[9]`, +1,725.7 ps, 29 | 196 `fakeregfile_128x64` (rings, egress banks, DL queue) | `mtr_io_out_layout` (32,892 cells with the 96 macros of the egress banks), not laid out yet (below) |
-| `mtr_csr` | 78,765 | `u_host/csr_host_rate[3]` to `u_host/u_check/ring_s5[20]`, +1,995.2 ps, 21 | none | `mtr_csr_host_layout` (14,063 cells), closed in its second attempt |
-| `mtr_sched` | 136,453 | `u_jobs/g_ten[2].u_ten/off_dl` to `u_jobs/g_ten[3].u_ten/u_ul/debt[10]`, +871.2 ps, 47 | charge table (two `fakeregfile_128x64`) | none. The path runs from one tenant's registered offer through the arbiter of `mtr_sched_issue` to another tenant's debt in `mtr_sched_jobs`, so a sub-block that holds it needs the offers, the arbiter and the debts in one module |
-| `mtr_admm` | 67,433 | `u_diff_ram` macro output of bank 1 to `u_issue/g_value[12].u_penalty/prod_s2[40]`, +1,689.7 ps, 28 | 42 `fakeregfile_128x64` at the small size | `mtr_admm_small` (the whole unit at its small size) |
+| `mtr_demap` | 103,173 | `u_param/g_lane[0].prod_dly[0][162]` to `u_param/g_lane[0].part_lo_h8[38]`, +1,583.7 ps, 31 | none | `mtr_demap_param_layout` (the same path is in `u_admm_param`) |
+| `mtr_io` | 78,032 | `u_out.u_egress/used[17]` to `u_out.u_pack/partial[107]`, +1,644.2 ps, 31 | 196 `fakeregfile_128x64` (rings, egress banks, DL queue) | `mtr_io_out_layout` (32,892 cells with the 96 macros of the egress banks), not laid out yet (below) |
+| `mtr_csr` | 77,740 | `u_host/csr_host_rate[10]` to `u_host/u_check/ring_s5[43]`, +1,913.9 ps, 25 | none | `mtr_csr_host_layout`, closed |
+| `mtr_sched` | 135,902 | `u_jobs/g_ten[2].u_ten/off_dl` to `u_jobs/g_ten[3].u_ten/u_dl/debt[17]`, +897.1 ps, 47 | charge table (two `fakeregfile_128x64`) | none. The path runs from one tenant's registered offer through the arbiter of `mtr_sched_issue` to another tenant's debt in `mtr_sched_jobs`, so a sub-block that holds it needs the offers, the arbiter and the debts in one module |
+| `mtr_admm` | 67,279 | `u_diff_ram` macro output of bank 0 to `u_issue/g_value[0].u_penalty/prod_s2[39]`, +1,749.0 ps, 27 | 42 `fakeregfile_128x64` at the small size | `mtr_admm_small` (the whole unit at its small size) |
 | `mtr_cmem` | 9,026 | whole unit (`u_banks/bank_tag[25]` to `u_banks/bank_tag[16]`, +2,329.6 ps, 14) | eight `fakeram7_64x256` | `mtr_cmem_layout` (the whole unit) |
 
 The sub-blocks `mtr_io_out`, `mtr_dlout_out` and `mtr_ldl_scale` were split out of their units
@@ -491,15 +492,15 @@ and checks, for every path of the table, that the period less both -max budgets 
 the path's own delay, so no budget is eased. A port-to-port path that the table misses keeps
 its two half-period budgets and fails the run's own timing. The table holds the five paths of
 `mtr_csr_host`, all from `make syn-budget SYN_TOP=mtr_csr SYN_SIZE=layout SYN_BUDGET_INST=u_host`
-on the RTL of `59f4bff` (the same `mtr_csr` files as the current tree):
+on the RTL of `a594157` (the same `mtr_csr` files as the current tree):
 
 | path | why it is combinational | -max in / out (ps) | -min in / out (ps) | own delay (ps) |
 |---|---|---|---|---|
-| `host_word` to `host_rdata` | the word index of the APB access selects the read data | 230.7 / 107.5 | 50.7 / 20.0 | 470.3 |
-| `host_word` to `host_locked` | the word index picks the tenant whose lock answers | 230.7 / 96.7 | 50.7 / 17.8 | 291.2 |
-| `host_word` to `host_chk_need` | a write asks for the page check by the word it writes | 230.7 / 152.7 | 50.7 / 19.3 | 333.4 |
-| `host_wdata` to `host_chk_need` | a write of `TEN_EN` asks for it by the tenants it enables | 223.6 / 152.7 | 48.1 / 19.3 | 167.2 |
-| `sch_csr_live` to `host_locked` | a tenant with live jobs locks its registers (an input port of `mtr_csr`, so its budget is the unit's own) | 1,560.0 / 96.7 | 25.0 / 17.8 | 128.0 |
+| `host_word` to `host_rdata` | the word index of the APB access selects the read data | 253.6 / 109.0 | 50.7 / 19.8 | 487.4 |
+| `host_word` to `host_locked` | the word index picks the tenant whose lock answers | 253.6 / 90.9 | 50.7 / 17.1 | 383.4 |
+| `host_word` to `host_chk_need` | a write asks for the page check by the word it writes | 253.6 / 150.3 | 50.7 / 18.0 | 393.4 |
+| `host_wdata` to `host_chk_need` | a write of `TEN_EN` asks for it by the tenants it enables | 221.1 / 150.3 | 48.1 / 18.0 | 160.3 |
+| `sch_csr_live` to `host_locked` | a tenant with live jobs locks its registers (an input port of `mtr_csr`, so its budget is the unit's own) | 1,560.0 / 90.9 | 25.0 / 17.1 | 291.6 |
 
 The unit-level paths of `mtr_cmem`, `mtr_io`, `mtr_sched`, `mtr_filt` and `mtr_gram` (the table
 of failing paths of the units above) get their figures from `make synth-top` once it has run on
@@ -551,7 +552,9 @@ violations, the flow time (the sum of the step logs) and the largest peak memory
 Every run in the first table used the constraints and sign-off script of commit `871ce59` (the
 port clock insertion per corner above) and the RTL of the commit in its row. The files of each sub-block are the same
 on the current tree. The runs took two to four cores each, beside one or two other layout runs
-and the RTL and test jobs of other work, at a load of 5 to 14. `mtr_admm_small` took seven cores
+and the RTL and test jobs of other work, at a load of 5 to 14. `mtr_csr_host_layout` ran again on
+the RTL that keeps a tenant with a busy egress on the host page, with three cores beside unit
+syntheses and test builds. `mtr_admm_small` took seven cores
 and ran alone, and `mtr_dlout_lane_layout` six cores alone (8.3 minutes of wall time).
 
 | unit | run | what the run leaves out | cells | area (um²) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | DRC | flow time | peak memory | RTL |
@@ -562,7 +565,7 @@ and ran alone, and `mtr_dlout_lane_layout` six cores alone (8.3 minutes of wall 
 | `mtr_ldl` | `mtr_ldl_scale_layout` | the elimination (row reads, operand stage, complex multipliers and write-back arithmetic), the pivot floor with its per-layer store, the rounding of the L^H row, and the control and output | 43,270 | 5,213.6 | 43.5% | +10.3 / +868.1 | +60.3 / +25.1 | 0 | 0 | 80.5 min | 11.6 GB | `2260ec2` |
 | `mtr_dlout` | `mtr_dlout_out_layout` | the gain select and gain products, the power sums, reports, clip counters and read port | 34,004 | 3,970.5 | 41.4% | +843.4 / +1,218.9 | +65.2 / +28.3 | 0 | 0 | 27.6 min | 9.5 GB | `7bc479a` |
 | `mtr_dlout` | `mtr_dlout_lane_layout` | seven of the eight lanes, the gain select and take, the output register, the power sums, reports, clip counters and read port | 8,665 | 1,043.9 | 40.0% | +1,147.6 / +1,371.4 | +46.5 / +16.8 | 0 | 0 | 7.4 min | 4.1 GB | `a89af40` |
-| `mtr_csr` | `mtr_csr_host_layout` | the tenant pages and event logs, the APB decode and read mux | 16,451 | 2,170.3 | 43.3% | +877.8 / +1,240.1 | +47.1 / +20.9 | 0 | 0 | 21.8 min | 5.5 GB | `7bc479a` |
+| `mtr_csr` | `mtr_csr_host_layout` | the tenant pages and event logs, the APB decode and read mux | 16,475 | 2,182.4 | 43.5% | +879.6 / +1,250.3 | +50.7 / +22.6 | 0 | 0 | 48.9 min | 5.4 GB | `a594157` |
 | `mtr_admm` | `mtr_admm_small`, second attempt | three of the four tiles (one tile at 4 x 4) | 46,642 | 13,131.2 | 42.1% | +21.3 / +860.7 | +54.7 / +9.5 | 0 | 0 | 31.9 min | 17.1 GB | `a8e42b0` |
 
 The worst setup paths at WC are input paths with the latest launch of the clock tree:
