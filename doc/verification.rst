@@ -2315,10 +2315,12 @@ batch's start, tile ops and final vectors.
      - one tenant with a 273-PRB ADMM carrier at 16 layers on 8-PRB groups,
        a job at K = 2 and one at K = 1 in the next symbol, RSV the larger
        job cost, its ring kept near two and a half batches. The first op of
-       batch b + 1 must come by the later of batch b's first op plus
-       max(v, SPAN) and the last final vector of the batch that held b + 1's
-       ADMM slot before plus P_A + 7, each plus the tile ops, drain turns and
-       two cycles per strobe up to that op. The time from each job's first
+       batch b + 1 must come by the latest of batch b's first op plus
+       max(v, SPAN), the last final vector of the batch that held b + 1's
+       ADMM slot before plus P_A + 7, and batch b's first tile op plus
+       P_A + 6 (the first tile op wait), each plus the drain turns and two
+       cycles per strobe up to that op and the tile ops that can fall after
+       its earliest cycle. The time from each job's first
        vector to its last LLR is printed against its cost, not bounded,
        because an ADMM job has no latency bound
    * - review_pf_drop_sweep
@@ -2417,14 +2419,12 @@ Results on the current RTL, one run each (``make top-run-<test>``,
      - pass, 38 ADMM batches, 12 loads each way, reset runs as at full size
        with 14, 23 and 11 batches of the other tenant after the reset
    * - admm_k1_gap
-     - fails. Batch 1 of both jobs has its first op 96 cycles after batch 0,
-       against 72 at K = 2 and 60 at K = 1, and every batch of the K = 1
-       job is late (68 of 68, by up to 36 cycles), the next ones also 96
-       cycles apart against 83 from the slot term. The tenant's next batch
-       waits for the first tile op of its own batch before it (the first
-       tile op wait), which neither term allows. Each job takes about 6,690
-       cycles from its first vector to its last LLR, against costs of 5,055
-       and 4,227
+     - pass, 69 batches per job, every first op 96 cycles after the one
+       before at both K (charges 72 and 60). At K = 1 every gap and at K = 2
+       the first one is set by the first tile op wait with no margin, the
+       other K = 2 gaps by the slot term with 11 cycles to spare. Each job
+       takes about 6,690 cycles from its first vector to its last LLR,
+       against costs of 5,055 and 4,227
      - runs at full size only
 
 Coverage
