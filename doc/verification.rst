@@ -2732,7 +2732,7 @@ ownership of banks and ADMM slots, the partition check of ``mtr_cmem`` and
 the FIFO. Every proof runs at two tenants and small sizes. Yosys reads the
 RTL through ``rtl/mtr.f`` with ``read_slang``, and ``make formal`` runs each
 proof as one sby task, two at a time. A task that ends in any state other
-than proved or covered, or runs past ``FORMAL_TIMEOUT`` (600 s), fails.
+than proved or covered, or runs past ``FORMAL_TIMEOUT`` (1,200 s), fails.
 
 The Yosys formal flow takes a clocked ``assert property`` of one
 expression only, so every property in ``dv/formal`` is written that way,

@@ -4,7 +4,9 @@
 SBY ?= sby
 FORMAL_DIR := $(BUILD)/formal
 FORMAL_RESULTS := $(FORMAL_DIR)/results.txt
-FORMAL_TIMEOUT ?= 600
+# The deepest BMC (mtr_sched_issue:wait, depth 28) takes 9 to 11 minutes under the load of a full
+# CI run, so a task has 20 minutes before its time-out counts as a failure.
+FORMAL_TIMEOUT ?= 1200
 FORMAL_JOBS ?= 2
 FORMAL_PROOFS := \
 	mtr_sched:deep_ops \

@@ -147,6 +147,7 @@ below).
 | drain turns: an AUTO tenant beside an admitted MMSE backlog that stays back to back longer than the drain bound | drain wait within the model's bound, LLRs exact, no deadline miss | 632 cycles against 2,320 at full size, 1,256 against 4,158 at 8 x 4 (8,900 and 8,120 before the drain turns) | `make test` (arb_auto_drain) |
 | drain turns: late AUTO batch beside an MMSE tenant (8 x 4), a job end with both slots draining (full size) | within the model's bound | 584 against 3,657 (7,160 before); 341 against 4,590 (8,189 before) | `make test` (arb_auto_late_mmse, arb_drain_job_end) |
 | ring at shifted round ends: 50 + 40 + 30 + 20 MHz at RSV 1,632, 1,312, 992 and 736 (one short quantum), rings at the host page's smallest, 10% TREADY low | no OVERFLOW, no deadline miss, peaks within the model's bound | passes at both sizes; peaks 96, 96, 96 and 61 of 445, 397, 348 and 298 at full size | `make test` (arb_shift_ring) |
+| two ADMM carriers of 273 PRBs at K = 2 (RSV 5,700 each), 14 symbols | every admitted job OK | 28 of 28 OK, last LLR 10,083 to 10,119 cycles after the strobe, batch spacing median 72 against a charge of 72, ring peaks 497 and 524 of 1,005 | `make test` (admm_two_carriers) |
 | one ADMM (K = 3) and one MMSE 100 MHz carrier, 10% TREADY low, MMSE reservation 3,776 beside 5,883 (with the drain and tile terms) | 11,400 cycles | 11,129 to 11,189 cycles over three symbols; ADMM ring peak 390 of its bound 891 | `make test` (admm_mmse_mix) |
 | fixed-point MMSE symbol error against double precision, 2,000 i.i.d. Rayleigh 64x16 channels (bit-accurate model) | at least 38 dB below signal | 67.9 dB below signal | `make test-accuracy` |
 | uncoded 64-QAM BER at 1e-3, fixed point against double precision, MMSE (bit-accurate model) | within 0.3 dB | 0.05 dB (5.86 dB against 5.81 dB) | `make test-accuracy` |
@@ -161,7 +162,7 @@ below).
 | 100 + 40 + 40 + 20 MHz at 256-QAM, ADMM on the 20 MHz tenant, 10% TREADY low, 3 symbols: ring peak of the 100 MHz tenant | within its bound of 778 | 131 entries | `make test` (mix4) |
 | deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 39 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`, M03, M14, M21 and M27 put back): 31 killed, 6 proved equivalent by eqy, 2 waived, 1 left the table because its line is gone | `make mutants` |
 | full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | `mtr_top` with the eleven unit abstracts of the earlier RTL: setup +106.0 ps WC and +942.8 ps BC, worst path between units +1,301.7 ps, hold +6.1 / +15.0 ps; every unit's register paths pass, also in `mtr_sched` (+916.1 ps), `mtr_csr` (+2,033.2 ps) and `mtr_io` (+1,002.3 ps) after the arbiter revision; port-to-port paths of five units fail only their half-period unit budgets, two macro holds miss at unit level; `mtr_top` not timed again (`syn/README.md`) | `make synth` |
-| layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4, each corner with its own clock insertion at the ports | no negative setup or hold slack, every net routed, no router DRC violation | eight runs closed with the constraints of `871ce59`, each holding its unit's worst register path at the layout size (setup WC / BC, hold WC / BC, ps): `mtr_gram_zf_layout` (+1,148.3 / +1,376.9, +62.9 / +26.7), `mtr_apply_out_layout` (+27.5 / +862.4, +56.8 / +27.9), `mtr_demap_param_layout` (+1,136.1 / +1,385.8, +56.5 / +24.6), `mtr_ldl_scale_layout` (+10.3 / +868.1, +60.3 / +25.1), all four on the RTL of `2260ec2`, and `mtr_dlout_out_layout` (+843.4 / +1,218.9, +65.2 / +28.3) and `mtr_csr_host_layout` (+877.8 / +1,240.1, +47.1 / +20.9) on the RTL of `7bc479a`, `mtr_dlout_lane_layout` (+1,147.6 / +1,371.4, +46.5 / +16.8) on the RTL of `a89af40`, 0 unrouted, 0 DRC; and `mtr_admm_small` in its second attempt (+21.3 / +860.7, +54.7 / +9.5) on the RTL of `a8e42b0`; the other units have no closed run (`syn/README.md`) | `make pnr-report` |
+| layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4, each corner with its own clock insertion at the ports | no negative setup or hold slack, every net routed, no router DRC violation | eight runs closed with the constraints of `871ce59`, each holding its unit's worst register path at the layout size (setup WC / BC, hold WC / BC, ps): `mtr_gram_zf_layout` (+1,148.3 / +1,376.9, +62.9 / +26.7), `mtr_apply_out_layout` (+27.5 / +862.4, +56.8 / +27.9), `mtr_demap_param_layout` (+1,136.1 / +1,385.8, +56.5 / +24.6), `mtr_ldl_scale_layout` (+10.3 / +868.1, +60.3 / +25.1), all four on the RTL of `2260ec2`, and `mtr_dlout_out_layout` (+843.4 / +1,218.9, +65.2 / +28.3) on the RTL of `7bc479a`, `mtr_csr_host_layout` (+801.1 / +1,168.1, +54.5 / +22.5) on the RTL of `a594157` with the port budgets of `6325460`, `mtr_dlout_lane_layout` (+1,147.6 / +1,371.4, +46.5 / +16.8) on the RTL of `a89af40`, 0 unrouted, 0 DRC; and `mtr_admm_small` in its second attempt (+21.3 / +860.7, +54.7 / +9.5) on the RTL of `a8e42b0`, before the UL header qualifier and the first tile op wait, whose run on the current RTL was stopped unfinished; the other units have no closed run (`syn/README.md`) | `make pnr-report` |
 | layout-size netlists of the units in six groups inside the RTL of the others, `mmse_layers` in every group, `admm_iters` and `dl_layers` beside `mtr_io`, `mtr_admm` and `mtr_dlout`, in Verilator | passes | all six groups pass (eleven units); `demap` on the RTL of `a89af40`, the other five on `5af6576`, whose RTL differs only in the module split of `mtr_dlout`, proved equivalent | `make test-gate` |
 | the same groups from unknown state through reset in Icarus | every control output known from the first cycle after reset | all six groups pass, on the same trees | `make test-gate-x` |
 | line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.4% of lines, 98.6% of branches, every cover point (CI run on `19440bc`) | `make coverage` |
