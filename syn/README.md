@@ -708,28 +708,26 @@ An unknown value from an RTL unit fails the test like one from a netlist.
 
 ### Gate-level results
 
-Both targets pass in every group. The netlists are those of the unit syntheses in "What is laid
-out" (`make synth-unit SYN_SIZE=layout` writes the same Yosys netlist that `make syn-netlist`
-does), so every unit's netlist is built from the files of that unit on the current tree. The
-groups ran one at a time on a machine with no layout run, the C++ compile with five or six jobs
-(`GATE_JOBS`). Memory is the peak resident set of the largest process (`/usr/bin/time -v`).
+Both targets pass in every group on the current RTL. The netlists are those of the unit
+syntheses in "What is laid out" (`make synth-unit SYN_SIZE=layout` writes the same Yosys netlist
+that `make syn-netlist` does), so every unit's netlist is built from the files of that unit on
+the current tree. The RTL units around the netlists and the harness are those of the tree in each
+row, whose RTL is the same as the current tree's. The groups ran beside a layout run, other
+groups or a CI run, with two C++ jobs each (`GATE_JOBS`), so the times are longer than on an
+idle machine. Memory is the peak resident set of the largest process (`/usr/bin/time`), where
+it was measured.
 
 | group | tree | Verilator build | test runs | build and run memory | `make test-gate-<group>` | Icarus build and run | Icarus memory | `make test-gate-x-<group>` |
 |---|---|---|---|---|---|---|---|---|
-| `io` | `5af6576` | 4.0 min | 5 s, 22 s, 19 s | 2.6 GB | passes | 38 s | 1.7 GB | passes |
-| `gram` | `5af6576` | 6.8 min | 8 s | 4.3 GB | passes | 44 s | 2.8 GB | passes |
-| `apply` | `5af6576` | 4.4 min | 8 s | 3.2 GB | passes | 32 s | 2.3 GB | passes |
-| `filt` | `5af6576` | 21.7 min | 42 s | 8.4 GB | passes | 1 min 28 s | 5.1 GB | passes |
-| `sched` | `5af6576` | 3.7 min | 6 s | 3.0 GB | passes | 1 min 16 s | 2.3 GB | passes |
-| `demap` | `a89af40` | 5.1 min | 9 s, 38 s, 28 s | 3.4 GB | passes | 53 s | 2.2 GB | passes |
+| `io` | `f15ef11` | 8.8 min | 27 s, 74 s, 64 s | not measured | passes | 78 s | 1.8 GB | passes |
+| `gram` | `4c5259e` | 17.1 min | 29 s | 4.5 GB | passes | 85 s | 3.0 GB | passes |
+| `apply` | `f15ef11` | 10.2 min | 50 s | not measured | passes | 77 s | 2.5 GB | passes |
+| `filt` | `4c5259e` | 58.3 min, beside a CI run | 78 s | 8.8 GB | passes | 8.1 min, beside a CI run | 5.4 GB | passes |
+| `sched` | `f15ef11` | 7.8 min | 14 s | not measured | passes | 132 s | 2.4 GB | passes |
+| `demap` | `4c5259e` | 11.3 min | 58 s, 200 s, 112 s | 3.6 GB | passes | 72 s | 2.3 GB | passes |
 
 The test runs are `mmse_layers`, then `admm_iters` and `dl_layers` where the group has them.
-Every LLR, DL sample, completion entry and register read of the tests matched the model. The
-RTL units around the netlists are those of the tree in each row. `5af6576` differs from the
-current tree in `mtr_dlout` only, whose split into one module per antenna was proved equivalent
-(What is laid out), and `a89af40` has the current RTL. `gram`, `apply` and `filt` also passed on
-`95023c8`, before the change of the charge table in `mtr_sched`, beside other jobs (builds of
-20.5, 6.7 and 23.7 minutes).
+Every LLR, DL sample, completion entry and register read of the tests matched the model.
 
 The first Icarus run from unknown state, with `mtr_cmem` and `mtr_admm` as netlists, failed:
 the four lanes of `dl_ant_m_tlast` were unknown in every cycle after reset, because `mtr_io_dlq`
