@@ -2646,8 +2646,8 @@ each job.
 Results
 ~~~~~~~
 
-``make coverage COV_REUSE=1`` in a fresh-clone ``.ci/run`` on ``19440bc``, on the runs of
-``make test``, 101 runs (the top-level tests at the layout size, the
+``make coverage COV_REUSE=1`` in a fresh-clone ``.ci/run`` on ``9fc1f90``, on the runs of
+``make test``, 109 runs (the top-level tests at the layout size, the
 isolation scenarios counting once per run of ten, and five unit
 testbenches), all passing or known failures:
 
@@ -2658,11 +2658,11 @@ testbenches), all passing or known failures:
      - lines
      - branches
    * - admm
-     - 58 of 58, 100.0%
-     - 131 of 136, 96.3%
+     - 59 of 59, 100.0%
+     - 134 of 138, 97.1%
    * - apply
      - 40 of 40, 100.0%
-     - 90 of 90, 100.0%
+     - 94 of 94, 100.0%
    * - cmem
      - 23 of 25, 92.0%
      - 61 of 64, 95.3%
@@ -2670,8 +2670,8 @@ testbenches), all passing or known failures:
      - 558 of 558, 100.0%
      - 66 of 66, 100.0%
    * - csr
-     - 153 of 153, 100.0%
-     - 113 of 114, 99.1%
+     - 155 of 155, 100.0%
+     - 115 of 116, 99.1%
    * - demap
      - 48 of 48, 100.0%
      - 86 of 86, 100.0%
@@ -2685,17 +2685,17 @@ testbenches), all passing or known failures:
      - 72 of 72, 100.0%
      - 119 of 122, 97.5%
    * - io
-     - 129 of 132, 97.7%
-     - 230 of 232, 99.1%
+     - 135 of 138, 97.8%
+     - 234 of 236, 99.2%
    * - ldl
      - 61 of 63, 96.8%
      - 73 of 74, 98.6%
    * - sched
      - 213 of 214, 99.5%
-     - 458 of 462, 99.1%
+     - 459 of 462, 99.4%
    * - total
-     - 1,606 of 1,616, 99.4%
-     - 1,813 of 1,838, 98.6%
+     - 1,615 of 1,625, 99.4%
+     - 1,827 of 1,850, 98.8%
 
 All 66 cover points were hit (``build/cov/missed.txt`` lists the lines and branches left).
 
