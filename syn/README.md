@@ -551,8 +551,7 @@ violations, the flow time (the sum of the step logs) and the largest peak memory
 
 Every run in the first table used the constraints and sign-off script of commit `871ce59` (the
 port clock insertion per corner above) and the RTL of the commit in its row. The files of each
-sub-block are the same on the current tree, except those of `mtr_admm`, whose run predates the
-UL header qualifier and the first tile op wait (below). The runs took two to four cores each, beside one or two other layout runs
+sub-block are the same on the current tree. The runs took two to four cores each, beside one or two other layout runs
 and the RTL and test jobs of other work, at a load of 5 to 14. `mtr_csr_host_layout` ran on the RTL
 that keeps a tenant with a busy egress on the host page, with the port budgets of `6325460`
 taken from the unit synthesis of that RTL, on six cores beside two gate-level builds. A first
@@ -563,8 +562,8 @@ setup, +50.7 / +22.6 ps hold, 48.9 min on three cores), and the budgets then cha
 `mtr_admm_small` on the RTL with the first tile op wait (`f15ef11`) was stopped in its first
 detailed-routing optimization pass (30% done, 6,046 violations left) after 64 minutes on five
 cores beside gate-level builds, at 16.8 GB, so that the CI run could finish within the session.
-Global routing had found no setup violation. It is not an attempt, and the run in the table is
-on the RTL of `a8e42b0`, before the UL header qualifier and `adm_sch_tile_wait`. `mtr_admm_small` took seven cores
+Global routing had found no setup violation. It is not an attempt. The run in the table ran
+afterwards on the same RTL, alone with seven cores. `mtr_admm_small` took seven cores
 and ran alone, and `mtr_dlout_lane_layout` six cores alone (8.3 minutes of wall time).
 
 | unit | run | what the run leaves out | cells | area (um²) | utilization | setup WC / BC (ps) | hold WC / BC (ps) | unrouted | DRC | flow time | peak memory | RTL |
@@ -576,7 +575,7 @@ and ran alone, and `mtr_dlout_lane_layout` six cores alone (8.3 minutes of wall 
 | `mtr_dlout` | `mtr_dlout_out_layout` | the gain select and gain products, the power sums, reports, clip counters and read port | 34,004 | 3,970.5 | 41.4% | +843.4 / +1,218.9 | +65.2 / +28.3 | 0 | 0 | 27.6 min | 9.5 GB | `7bc479a` |
 | `mtr_dlout` | `mtr_dlout_lane_layout` | seven of the eight lanes, the gain select and take, the output register, the power sums, reports, clip counters and read port | 8,665 | 1,043.9 | 40.0% | +1,147.6 / +1,371.4 | +46.5 / +16.8 | 0 | 0 | 7.4 min | 4.1 GB | `a89af40` |
 | `mtr_csr` | `mtr_csr_host_layout` | the tenant pages and event logs, the APB decode and read mux | 16,476 | 2,181.6 | 43.5% | +801.1 / +1,168.1 | +54.5 / +22.5 | 0 | 0 | 27.3 min | 6.4 GB | `a594157` |
-| `mtr_admm` | `mtr_admm_small`, second attempt | three of the four tiles (one tile at 4 x 4) | 46,642 | 13,131.2 | 42.1% | +21.3 / +860.7 | +54.7 / +9.5 | 0 | 0 | 31.9 min | 17.1 GB | `a8e42b0` |
+| `mtr_admm` | `mtr_admm_small`, on the current RTL | three of the four tiles (one tile at 4 x 4) | 48,338 | 13,279.8 | 42.3% | +128.9 / +921.5 | +47.2 / +18.9 | 0 | 0 | 72.2 min | 17.3 GB | `f15ef11` |
 
 The worst setup paths at WC are input paths with the latest launch of the clock tree:
 `scale_gram[336]` into the matrix store of `mtr_ldl_scale_layout` (+10.3 ps) and `sums[232]` into
