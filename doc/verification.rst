@@ -137,6 +137,12 @@ first ops spaced by at most the batch charge (72 at full size, 96 at 8 x 4).
 One tenant alone must be spaced by more, and the same check must fail with
 one set.
 
+``make model-lone`` runs the same simulation for one ADMM or AUTO job
+alone, over every kind, bundle, K and group count that a bank holds, and
+at the rated symbol beside an MMSE carrier. It prints the symbol lengths
+of the scheduling section and the jobs that end after their interval. It
+checks only that every job ends, so it is not part of ``make test``.
+
 ``make test-model-py`` runs ``dv/py/crosscheck.py`` against a dump of 40
 seeded cases from the model (both build sizes, random masks and layer
 counts). NumPy and SciPy solve the MMSE filter and the RZF precoder on

@@ -315,6 +315,42 @@ symbol is charged to the interval before the current one. EST jobs cost no
 array cycles. Their groups are charged per target slot against
 ``csr_host_fbud`` in the same way.
 
+The charge holds a job inside its interval only while the tenant's batches
+follow each other on the array at their cost. A tenant's next ADMM batch
+waits for its own previous batch's first tile op and for the slot of the
+batch two before, and a batch of an AUTO bank waits for both slots of its
+tenant to be idle (see ADMM batches). The charge counts none of these
+waits. When the ADMM batches of two tenants alternate, each tenant's waits
+are filled by the other's batches. A tenant whose batches do not alternate
+with another tenant's is spaced by its own waits, so a job whose cost fits
+the interval can still end after it. A job that costs c and ends e cycles
+after its strobe then misses its deadline for every ``SYM_CYCLES`` from c
+to e. Admission keeps every job of such a tenant inside its interval from
+the following ``SYM_CYCLES`` on, taken from the reference model over every
+kind, bundle, K and group count that a bank holds, one job alone with its
+vectors arriving at 255/256 per cycle (``make model-lone``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - tenant
+     - full size
+     - 8 antennas, 4 layers
+   * - ADMM
+     - 10,698 (4-PRB groups, K = 8, 69 groups)
+     - 17,204 (16-PRB groups, K = 8, 18 groups)
+   * - AUTO, every group ADMM
+     - 25,774 (2-PRB groups, K = 8, 132 groups)
+     - 21,964 (16-PRB groups, K = 8, 18 groups)
+
+At the rated 11,400 cycles every lone ADMM job of the full size ends inside
+its interval. A lone AUTO tenant whose groups turn out ADMM can end after
+it (354 of the model's 1,741 admitted jobs). Beside an MMSE carrier of 273
+PRBs, whose batches take the array at each of the tenant's waits, the
+largest ADMM or AUTO job that fits the rest of the interval and of cmem ends
+after it in 8 of 32 ADMM cases (K = 6 to 8) and 31 of 32 AUTO cases. The
+README lists these cases.
+
 Examples at the full size with 4-PRB bundles, where 273 PRBs form 68 groups
 of 4 PRBs and one of 1 PRB (``make model-examples`` prints them from the
 reference model):

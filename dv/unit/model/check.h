@@ -47,3 +47,4 @@ void test_drain_ring();
 void test_drain_simulation();
 void test_drain_ring_simulation();
 void test_tile_shadow_sets();
+void lone_admm_table();

@@ -1292,6 +1292,12 @@ int main(int argc, char** argv) {
     std::printf("FAIL model ring simulation, %d of %d checks failed\n", g_failures, g_checks);
     return 1;
   }
+  // The lone ADMM tenant table prints the smallest symbol length of the scheduling section.
+  if (argc > 1 && std::string(argv[1]) == "lone") {
+    lone_admm_table();
+    std::printf("%s lone tenant table, %d checks\n", g_failures == 0 ? "PASS" : "FAIL", g_checks);
+    return g_failures == 0 ? 0 : 1;
+  }
   test_sizes();
   test_recip();
   test_rsqrt();

@@ -1194,3 +1194,143 @@ void test_tile_shadow_sets() {
           single.most_waiting);
   }
 }
+
+// LONE ADMM OR AUTO TENANT
+//
+// A tenant whose ADMM batches do not alternate with another tenant's is spaced by its own waits:
+// its next batch waits for the first tile op of its previous batch and for the slot of the batch
+// two before, and a batch of an AUTO bank for both of its slots to be idle. The charge counts none
+// of these. For every kind, bundle, K and group count that a bank holds (AUTO with every group
+// ADMM), one job is pushed at a strobe with its vectors at the highest rate (255 / 256 per cycle),
+// and its last result is taken from the simulation. With the deadline one cycle before the next
+// strobe, a job that costs c and ends e cycles after its strobe misses it at every SYM_CYCLES from c
+// to e, so the smallest SYM_CYCLES from which on admission keeps every such job inside its interval
+// is one above the latest e with e >= c. The rated symbol is checked alone, and beside an MMSE
+// carrier of 273 PRBs with the largest job of each kind, bundle and K whose cost and two banks fit
+// beside it, the two jobs pushed at the same strobe and no later jobs.
+namespace {
+
+struct LoneRun {
+  int kind = 0, bundle = 0, iter = 0, groups = 0, batches = 0;
+  uint32_t cost = 0;
+  uint64_t end = 0;
+};
+
+const char* lone_name(const LoneRun& r) {
+  static const char* bundles[4] = {"2-PRB", "4-PRB", "8-PRB", "16-PRB"};
+  static char text[96];
+  std::snprintf(text, sizeof text, "%s %s groups K %d, %d groups", r.kind == KIND_ADMM ? "ADMM" : "AUTO",
+                bundles[r.bundle], r.iter, r.groups);
+  return text;
+}
+
+SimTenantSpec lone_spec(int kind, int bundle, int iter, int groups, Desc* d) {
+  const int nprb = std::min(groups * (2 << bundle), 273);
+  SimTenantSpec s = fixed_tenant(kind, nprb, iter, 0, 255, kind == KIND_AUTO ? groups : 0, bundle);
+  s.auto_admm_percent = 100;
+  *d = sim_job(kind, nprb, iter);
+  return s;
+}
+
+}  // namespace
+
+void lone_admm_table() {
+  constexpr int kRated = 11400;
+  for (const Sizes& sz : {full_sizes(), layout_sizes()}) {
+    std::vector<LoneRun> runs;
+    for (int kind : {KIND_ADMM, KIND_AUTO}) {
+      for (int bundle = BUN_2; bundle <= BUN_16; ++bundle) {
+        for (int k = 1; k <= 8; ++k) {
+          for (int g = 1; (g - 1) * (2 << bundle) < 273; ++g) {
+            Desc d;
+            SimTenantSpec s = lone_spec(kind, bundle, k, g, &d);
+            if (bank_words(sz, d, s.cfg) > sz.cmem_depth() / 2) break;
+            LoneRun r;
+            r.kind = kind;
+            r.bundle = bundle;
+            r.iter = k;
+            r.groups = g;
+            r.cost = job_cost(sz, d, s.cfg);
+            r.batches = int(job_batch_list(d, s.cfg).size());
+            s.cfg.rsv = uint16_t(std::min<uint32_t>(r.cost, 65535));
+            DrainSim sim(sz, {s}, 1000 + uint64_t(g), 65535);
+            const SimResult res = sim.run(60000);
+            CHECK(res.term_checks == 1 && res.latest_end[0] > 0, "lone %s at %d antennas ended %llu times", lone_name(r),
+                  sz.ant, (unsigned long long)res.term_checks);
+            r.end = res.latest_end[0];
+            runs.push_back(r);
+          }
+          const LoneRun& last = runs.back();
+          std::printf("lone at %d antennas, %s: cost %u, last result %llu cycles after its strobe, %.1f cycles a "
+                      "batch against %.1f charged\n",
+                      sz.ant, lone_name(last), last.cost, (unsigned long long)last.end,
+                      double(last.end) / last.batches, double(last.cost) / last.batches);
+        }
+      }
+    }
+    for (int kind : {KIND_ADMM, KIND_AUTO}) {
+      const LoneRun* worst = nullptr;
+      const LoneRun* rated = nullptr;
+      int past = 0, of = 0;
+      for (const LoneRun& r : runs) {
+        if (r.kind != kind) continue;
+        if (r.end >= r.cost && (worst == nullptr || r.end > worst->end)) worst = &r;
+        if (r.cost > uint32_t(kRated)) continue;
+        ++of;
+        if (r.end >= uint64_t(kRated)) {
+          ++past;
+          if (rated == nullptr || r.end > rated->end) rated = &r;
+        }
+      }
+      std::printf("SYM_CYCLES for a lone %s tenant at %d antennas: at least %llu (%s: cost %u, last result %llu)\n",
+                  kind == KIND_ADMM ? "ADMM" : "AUTO", sz.ant, (unsigned long long)(worst ? worst->end + 1 : 0),
+                  worst ? lone_name(*worst) : "none", worst ? worst->cost : 0u,
+                  (unsigned long long)(worst ? worst->end : 0));
+      std::printf("SYM_CYCLES %d, lone %s tenant at %d antennas: %d of %d admitted jobs end past the interval%s%s\n",
+                  kRated, kind == KIND_ADMM ? "ADMM" : "AUTO", sz.ant, past, of, rated ? ", latest " : "",
+                  rated ? lone_name(*rated) : "");
+      if (rated) std::printf("  (cost %u, last result %llu)\n", rated->cost, (unsigned long long)rated->end);
+    }
+
+    // The rated symbol beside an MMSE carrier of 273 PRBs, one job of each tenant per symbol.
+    const Desc mmse = sim_job(KIND_MMSE, 273, 1);
+    const int room = kRated - int(job_cost(sz, mmse, TenantCfg()));
+    const int cmem_room = (sz.cmem_depth() - 2 * bank_words(sz, mmse, TenantCfg())) / 2;
+    if (cmem_room <= 0) {
+      std::printf("SYM_CYCLES %d at %d antennas: an MMSE carrier of 273 PRBs leaves no cmem for a second carrier\n",
+                  kRated, sz.ant);
+      continue;
+    }
+    int past = 0, cases = 0;
+    for (int kind : {KIND_ADMM, KIND_AUTO}) {
+      for (int bundle = BUN_2; bundle <= BUN_16; ++bundle) {
+        for (int k = 1; k <= 8; ++k) {
+          // The largest job that fits the rest of the interval and, with two banks, the rest of cmem.
+          const LoneRun* big = nullptr;
+          for (const LoneRun& r : runs) {
+            if (r.kind != kind || r.bundle != bundle || r.iter != k || r.cost > uint32_t(room)) continue;
+            Desc d;
+            const SimTenantSpec s = lone_spec(kind, bundle, k, r.groups, &d);
+            if (bank_words(sz, d, s.cfg) <= cmem_room) big = &r;
+          }
+          if (big == nullptr) continue;
+          Desc d;
+          SimTenantSpec s = lone_spec(kind, bundle, k, big->groups, &d);
+          s.cfg.rsv = uint16_t(big->cost);
+          SimTenantSpec m = fixed_tenant(KIND_MMSE, 273, 1, kRated - int(big->cost), 255);
+          DrainSim sim(sz, {s, m}, 2000 + uint64_t(kind * 64 + bundle * 8 + k), 65535);
+          const SimResult res = sim.run(60000);
+          ++cases;
+          const bool over = res.latest_end[0] >= uint64_t(kRated) || res.latest_end[1] >= uint64_t(kRated);
+          past += over;
+          std::printf("SYM_CYCLES %d at %d antennas, %s beside MMSE (RSV %u and %d): last results %llu and %llu "
+                      "cycles after their strobe%s\n",
+                      kRated, sz.ant, lone_name(*big), big->cost, kRated - int(big->cost), (unsigned long long)res.latest_end[0],
+                      (unsigned long long)res.latest_end[1], over ? ", past the interval" : "");
+        }
+      }
+    }
+    std::printf("SYM_CYCLES %d at %d antennas beside an MMSE carrier: %d of %d cases end past the interval\n", kRated,
+                sz.ant, past, cases);
+  }
+}

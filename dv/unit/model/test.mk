@@ -21,9 +21,11 @@ $(MODEL_LIB): $(MODEL_OBJS)
 model_cxx = { $(call lib_make,$(MODEL_LIB)) > $(MODEL_DIR)/lib.log 2>&1 && $(MODEL_CXX) $(MODEL_CXXFLAGS) -o $(1) $(2) $(MODEL_LIB) > $(1).build.log 2>&1; }
 
 # SELF-TEST
+MODEL_TEST_SRCS := dv/unit/model/model_test.cpp dv/unit/model/model_test_admm_dl.cpp dv/unit/model/model_test_arb.cpp dv/unit/model/model_test_drain.cpp dv/unit/model/model_test_drain_sim.cpp
+
 test-model:
 	@mkdir -p $(MODEL_DIR); log=$(MODEL_DIR)/run.log; \
-	if ! $(call model_cxx,$(MODEL_DIR)/model_test,dv/unit/model/model_test.cpp dv/unit/model/model_test_admm_dl.cpp dv/unit/model/model_test_arb.cpp dv/unit/model/model_test_drain.cpp dv/unit/model/model_test_drain_sim.cpp); then \
+	if ! $(call model_cxx,$(MODEL_DIR)/model_test,$(MODEL_TEST_SRCS)); then \
 	  tail -n 20 $(MODEL_DIR)/lib.log $(MODEL_DIR)/model_test.build.log; \
 	  echo "FAIL model (build, see $(MODEL_DIR))" | tee -a $(TEST_RESULTS); \
 	elif $(MODEL_DIR)/model_test > $$log 2>&1 && grep -q '^PASS' $$log && ! grep -q '^FAIL' $$log; then \
@@ -51,6 +53,15 @@ model-examples:
 	@$(call model_cxx,$(MODEL_DIR)/model_examples,dv/unit/model/model_examples.cpp) || \
 	  { tail -n 20 $(MODEL_DIR)/lib.log $(MODEL_DIR)/model_examples.build.log; exit 1; }
 	@$(MODEL_DIR)/model_examples
+
+# SYMBOL LENGTH that admission needs for an ADMM or AUTO tenant whose batches do not alternate with
+# another tenant's, and the rated symbol beside an MMSE carrier, from the model's cycle simulation
+.PHONY: model-lone
+model-lone:
+	@mkdir -p $(MODEL_DIR)
+	@$(call model_cxx,$(MODEL_DIR)/model_test,$(MODEL_TEST_SRCS)) || \
+	  { tail -n 20 $(MODEL_DIR)/lib.log $(MODEL_DIR)/model_test.build.log; exit 1; }
+	@$(MODEL_DIR)/model_test lone
 
 # PYTHON CROSS-CHECKS of the double path and the QAM labels
 test-model-py:

@@ -236,21 +236,20 @@ Not built or not run yet:
   with them (no negative slack at WC and BC, no unrouted net, no router DRC
   violation): `mtr_gram_zf_layout`, `mtr_apply_out_layout`,
   `mtr_demap_param_layout` and `mtr_ldl_scale_layout` on the RTL of
-  `2260ec2`, `mtr_dlout_out_layout` and `mtr_csr_host_layout` on the RTL of
-  `7bc479a`, `mtr_dlout_lane_layout` on the RTL of `a89af40`, and
-  `mtr_admm_small` (46,642 cells, setup +21.3 ps at WC) in its second
-  attempt on the RTL of `a8e42b0`; the files of each run are the same on
-  this tree. The unit syntheses at the layout size on the final RTL keep
-  each unit's worst register path inside its run. In `mtr_dlout` the gain
-  product of one antenna and the output and power stage are 21 ps apart,
-  so both are laid out.
+  `2260ec2`, `mtr_dlout_out_layout` on the RTL of `7bc479a`,
+  `mtr_dlout_lane_layout` on the RTL of `a89af40`, `mtr_csr_host_layout`
+  on the RTL of `a594157` with the port budgets of `6325460`, and
+  `mtr_admm_small` (48,338 cells, setup +128.9 ps at WC) on the RTL of
+  `f15ef11`. The files of each run are the same on this tree, and the
+  constraints differ from each run's only in the port budgets of
+  `mtr_csr_host`, which only its own run uses. The unit syntheses at the
+  layout size on the final RTL keep each unit's worst register path inside
+  its run. In `mtr_dlout` the gain product of one antenna and the output
+  and power stage are 21 ps apart, so both are laid out.
   `mtr_ldl_scale_layout` closes at +10.3 ps of setup at WC on an input path.
-  The first attempt of `mtr_admm_small` (earlier constraints) missed setup
-  at WC by 18.9 ps on the soft reset into the net drain count, which is now
-  formed from registers and cleared from a registered copy of the reset.
-  `mtr_io_out_layout` has not started: like
-  `mtr_cmem_layout` and a run of `mtr_sched`, it has a port-to-port path
-  whose budget must come from `make synth-top` on the current RTL.
+  `mtr_io_out_layout` has not started: like `mtr_cmem_layout` and a run of
+  `mtr_sched`, it has a port-to-port path whose budget must come from
+  `make synth-top` on the current RTL.
   `mtr_sched` has no sub-block that holds its worst path (from one tenant's
   offer through the arbiter to another tenant's debt), and in `mtr_filt` the
   worst path moved into `mtr_filt_prod` when its sub-blocks were split out,
