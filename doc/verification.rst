@@ -2323,6 +2323,24 @@ batch's start, tile ops and final vectors.
        its earliest cycle. The time from each job's first
        vector to its last LLR is printed against its cost, not bounded,
        because an ADMM job has no latency bound
+   * - interval_admm_lone
+     - 260
+     - full
+     - one tenant alone with a 273-PRB ADMM carrier on 4-PRB groups, one
+       job at K = 8 (cost 10,023), ``SYM_CYCLES``, RSV and strobe spacing
+       11,400, UL deadline 11,399, vectors at RATE 255 from the strobe
+       (held back only while the ring is full), ``llr_m`` always ready.
+       The block and the model must admit the job, it must end OK with the
+       model's packet, every ADMM batch must be seen, and its last LLR must
+       leave before the next strobe
+   * - interval_auto_lone
+     - 261
+     - full
+     - the same with an AUTO carrier at K = 2, ADMM budget 255 and an AUTO
+       threshold that makes every group ADMM (cost 8,235). The model's bank
+       and ``CNT_AUTO_ADMM`` must show 69 ADMM groups, and every batch the
+       tenant starts must be an ADMM batch, or the case did not occur.
+       Asserts as above
    * - review_pf_drop_sweep
      - 250
      - both
@@ -2425,6 +2443,15 @@ Results on the current RTL, one run each (``make top-run-<test>``,
        other K = 2 gaps by the slot term with 11 cycles to spare. Each job
        takes about 6,690 cycles from its first vector to its last LLR,
        against costs of 5,055 and 4,227
+     - runs at full size only
+   * - interval_admm_lone
+     - pass, last LLR 10,710 cycles after the strobe, 155.2 cycles a batch
+       against 145.3 charged over 69 batches
+     - runs at full size only
+   * - interval_auto_lone
+     - known failure, the job ends with DEADLINE after 63 of 69 batches
+       (3,024 vectors), 180.0 cycles a batch against 119.3 charged, because
+       an AUTO batch waits for both slots of its tenant to be idle
      - runs at full size only
 
 Coverage

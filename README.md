@@ -196,6 +196,13 @@ it does not yet.
   also for batch n's slot to drain: `admm_k1_gap` measures 96 cycles
   between first ops at K = 1 and at K = 2, against charges of 60 and 72
   (see `model-ring` below).
+- `interval_auto_lone` fails (known failure). A batch of an AUTO bank is
+  chosen only when both slots of its tenant are idle, and the job cost
+  does not count that wait. One AUTO tenant alone at K = 2 over 273 PRBs
+  with every group ADMM costs 8,235 cycles but runs 180 cycles a batch
+  against 119 charged, so the job ends with DEADLINE after 63 of its 69
+  batches. The same carrier as ADMM at K = 8 (`interval_admm_lone`) ends
+  10,710 cycles after its strobe.
 - Whether a tenant's packet is kept at its soft reset follows its close
   report, and close reports of all tenants leave one per cycle, so by the
   specification another tenant's report in the same cycle can push it into
