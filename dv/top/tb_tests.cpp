@@ -1498,6 +1498,7 @@ const std::vector<TestCase>& all_tests() {
     for (const TestCase& t : end_tests()) list.push_back(t);
     for (const TestCase& t : reset_tests()) list.push_back(t);
     for (const TestCase& t : shadow_tests()) list.push_back(t);
+    for (const TestCase& t : interval_mix_tests()) list.push_back(t);
     return list;
   }();
   return tests;

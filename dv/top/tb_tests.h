@@ -26,5 +26,6 @@ const std::vector<TestCase>& cost_tests();
 const std::vector<TestCase>& end_tests();
 const std::vector<TestCase>& reset_tests();
 const std::vector<TestCase>& shadow_tests();
+const std::vector<TestCase>& interval_mix_tests();
 
 }  // namespace tb

@@ -148,6 +148,10 @@ TOP_CASES += \
 	review_dummy_order:251 \
 	review_dl_drop:252
 
+# ADMM carrier beside an MMSE carrier that fill the interval between them
+TOP_CASES += \
+	interval_admm_mmse:262
+
 # Tests listed here run at 8 antennas and 4 layers only, because their cases do not need the
 # full-size array and the layout build runs them in a fraction of the time.
 TOP_FULL_SKIP := arb_auto_late_mmse arb_drain_reset arb_admm_cover arb_drain_egress reset_close_contention
@@ -158,7 +162,7 @@ TOP_FULL_NAMES = $(foreach c,$(TOP_FULL_CASES),$(word 1,$(subst :, ,$(c))))
 # waits on one of them at the end.
 TOP_LONG := isolation isolation_mix isolation_admm arb_drain_reset reset_close_contention isolation_admm_load isolation_admm_fast dl_zf_beside_mmse egress_share throughput2 throughput2_burst sched_flood mix4 arb_shift_ring admm_k5_mmse admm_mmse_mix arrival_profiles latency \
 	four_tenants four_tenants_admm admm_two_carriers admm_tile_order admm_k1_gap filter_build ul_dl_boundary dl_layers dl_est_load admm_iters \
-	review_dl_drop review_pf_drop_sweep review_dummy_order
+	review_dl_drop review_pf_drop_sweep review_dummy_order interval_admm_mmse
 long_first = $(filter $(1),$(TOP_LONG)) $(filter-out $(TOP_LONG),$(1))
 
 TOP_NAMES := $(foreach c,$(TOP_CASES),$(word 1,$(subst :, ,$(c))))
@@ -330,8 +334,9 @@ test-isolation-admm-slot:
 # arb_drain_job_end: two drain turns allow more at 8 x 4 than the MMSE backlog of 2,048 ring
 # entries and 16 queued jobs lasts, so the case would show nothing there
 # admm_k1_gap: the batch spacing of a 273-PRB ADMM carrier at K = 2 and K = 1 against its charge
+# interval_admm_mmse: a 264-PRB ADMM carrier at K = 6 and a 273-PRB MMSE carrier sharing SYM_CYCLES 11,400
 TOP_SMALL_SKIP := throughput2 throughput2_burst arrival_profiles admm_mmse_mix dl_zf_beside_mmse egress_share \
-	arb_drain_job_end admm_k1_gap
+	arb_drain_job_end admm_k1_gap interval_admm_mmse
 TOP_SMALL_CASES := $(filter-out $(addsuffix :%,$(TOP_SMALL_SKIP)),$(TOP_CASES))
 TOP_SMALL_NAMES := $(foreach c,$(TOP_SMALL_CASES),$(word 1,$(subst :, ,$(c))))
 
