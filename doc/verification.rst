@@ -2427,6 +2427,59 @@ Results on the current RTL, one run each (``make top-run-<test>``,
        against costs of 5,055 and 4,227
      - runs at full size only
 
+ADMM and MMSE carriers sharing one interval
+-------------------------------------------
+
+Admission charges an ADMM job its cost, and the host page keeps the sum of
+RSV at or below ``SYM_CYCLES``. We fill the interval with two carriers and
+check that each one still ends within its symbol. The test runs at full
+size only, because the coefficient memory of the layout build cannot hold
+both banks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seed
+     - what it covers
+   * - interval_admm_mmse
+     - 262
+     - tenant 0 runs a 264-PRB ADMM job on 4-PRB groups at K = 6 with RSV
+       8,016 (its cost), tenant 1 a 273-PRB MMSE job with RSV 3,384
+       (cost 3,303), ``SYM_CYCLES`` 11,400 and ``CFG_UL_DEADLINE`` 11,399
+       for both, 256-QAM at 16 layers. RATE is the highest that passes
+       the share check (180 and 75). Each tenant's vectors are sent at
+       255/256 per cycle from the strobe of the job's symbol and kept below
+       its ring size, and ``llr_m`` is always ready. The ADMM job runs first
+       alone and then beside the MMSE job, each run from reset with the
+       same strobe timing. Every push must be admitted as the model admits
+       it, every job must end OK with the model's packet and its last LLR
+       before the next strobe, and tenant 0's packet must be the same in
+       both runs
+
+Results on the current RTL (``make top-run-interval_admm_mmse``, about
+20 s):
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - ADMM job
+     - MMSE job
+   * - alone
+     - OK, last LLR 8,769 cycles after the strobe, 66 batches whose
+       starts are 130 cycles apart (charge 120 per batch)
+     - not run
+   * - together
+     - DEADLINE, last beat 11,410 cycles after the strobe, 65 batches
+       started 132 cycles apart at the median, 175 on average and at most
+       264
+     - OK, last LLR 7,540 cycles after the strobe
+
+The test fails and is listed as a known failure. Each ADMM batch waits for
+its own previous batch's first tile op and then for the other tenant's
+batches at its turn, and the batch charge does not count these waits.
+
 Coverage
 --------
 

@@ -196,6 +196,16 @@ it does not yet.
   also for batch n's slot to drain: `admm_k1_gap` measures 96 cycles
   between first ops at K = 1 and at K = 2, against charges of 60 and 72
   (see `model-ring` below).
+- An ADMM carrier admitted at its job cost can miss its symbol beside an
+  MMSE carrier that takes the rest of the interval. In
+  `interval_admm_mmse` a 264-PRB job at K = 6 has RSV 8,016, its cost,
+  and a 273-PRB MMSE job has RSV 3,384, together exactly SYM_CYCLES
+  11,400. Alone the ADMM job's last LLR leaves 8,769 cycles after its
+  strobe. Beside the MMSE job it ends with DEADLINE 11,410 cycles after
+  it, with batch starts 175 cycles apart on average against a charge of
+  120. Each ADMM batch waits for its own previous batch's first tile op
+  and then for the other tenant's batches at its turn, and the charge
+  does not count these waits. The MMSE job ends OK after 7,540 cycles.
 - Whether a tenant's packet is kept at its soft reset follows its close
   report, and close reports of all tenants leave one per cycle, so by the
   specification another tenant's report in the same cycle can push it into
