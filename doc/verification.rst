@@ -2347,6 +2347,16 @@ batch's start, tile ops and final vectors.
        and ``CNT_AUTO_ADMM`` must show 69 ADMM groups, and every batch the
        tenant starts must be an ADMM batch, or the case did not occur.
        Asserts as above
+   * - interval_admm_mmse
+     - 262
+     - full
+     - a 264-PRB ADMM carrier on 4-PRB groups at K = 6 with RSV 8,016 (its
+       cost), first alone and then beside a 273-PRB MMSE carrier with RSV
+       3,384, each run from reset with the same strobe timing, 256-QAM at
+       16 layers, RATE 180 and 75 (the highest that pass the share check),
+       vectors at 255/256 per cycle from the strobe. Every job must end OK
+       with the model's packet and its last LLR before the next strobe, and
+       the ADMM packet beside the MMSE carrier must equal the one alone
    * - review_pf_drop_sweep
      - 250
      - both
@@ -2458,6 +2468,12 @@ Results on the current RTL, one run each (``make top-run-<test>``,
      - known failure, the job ends with DEADLINE after 63 of 69 batches
        (3,024 vectors), 180.0 cycles a batch against 119.3 charged, because
        an AUTO batch waits for both slots of its tenant to be idle
+     - runs at full size only
+   * - interval_admm_mmse
+     - known failure: alone the ADMM job ends OK at 8,769 cycles after its
+       strobe (batch starts 130 apart against a charge of 120), beside the
+       MMSE carrier with DEADLINE at 11,410 (starts 175 apart on average,
+       at most 264), the MMSE job OK at 7,540
      - runs at full size only
 
 Coverage

@@ -570,4 +570,56 @@ DrainWaits check_drain_waits(Env& env, const std::string& what, const std::vecto
   return r;
 }
 
+// ADMISSION AGAINST THE MODEL
+
+// The model's admission state of tenant t at the block's current slot and symbol.
+void sync_time(Multi& m, mtr::AdmitState& st) {
+  st.index = int64_t(m.env.strobe_count());
+  st.slot = m.env.slot();
+  st.sym = m.env.symbol();
+}
+
+// Push of a data job that must be admitted exactly when the model admits it. A job that the block
+// admits is tracked and expected to end OK with the model's LLRs, whatever the model said, so a
+// job admitted against the model also shows how it ends. Returns whether the block admitted it.
+bool push_against_model(Multi& m, mtr::AdmitState& st, Stream& s, const std::string& what) {
+  const int t = s.tenant;
+  sync_time(m, st);
+  mtr::AdmitState after = st;
+  const int want = mtr::validate_push(m.b.sz, s.job.desc, m.b.cfg[t], m.b.host, after);
+  const ApbResult r = m.b.push(t, s.job.desc);
+  const bool admitted = !r.slverr;
+  if (admitted != (want == mtr::VE_NONE)) {
+    m.env.fail(what + ": the block " + (admitted ? "admits" : "refuses") + " the push, the model gives code " +
+               std::to_string(want));
+  }
+  if (!admitted) {
+    const std::vector<uint32_t> log = m.b.read_error_log(t);
+    const uint32_t entry = mtr::error_entry(kElPush, want == mtr::VE_NONE ? mtr::VE_ADMIT : want, s.job.desc.tag, mtr::JOB_UL);
+    if (std::find(log.begin(), log.end(), entry) == log.end()) {
+      m.env.fail(what + ": no entry " + hex32(entry) + " in the error log after the refusal");
+    }
+  } else {
+    m.track(&s);
+    m.expect(s);
+  }
+  if (want == mtr::VE_NONE) st = after;
+  return admitted;
+}
+
+// EST job pushed through the model's admission, so that its AUTO budget and bank count for the
+// tenant's later AUTO jobs, then built and ended.
+void run_est(Multi& m, mtr::AdmitState& st, int t, EstJob& est) {
+  sync_time(m, st);
+  const int key = st.admitted;
+  const int want = mtr::validate_push(m.b.sz, est.desc, m.b.cfg[t], m.b.host, st);
+  if (want != mtr::VE_NONE) m.env.fatal("the model refuses the EST job with code " + std::to_string(want));
+  st.autos.est_claimed(key, m.banks[t].last);
+  m.start_est(t, est, true);
+  m.finish_est({{t, &est}}, 400000);
+  st.autos.est_ended(key);
+  st.queued = 0;
+  st.unpopped = 0;
+}
+
 }  // namespace tb

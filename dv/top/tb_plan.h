@@ -36,6 +36,18 @@ class Cues {
   std::vector<Cue> list;
 };
 
+// The model's admission state of tenant t at the block's current slot and symbol.
+void sync_time(Multi& m, mtr::AdmitState& st);
+
+// Push of a data job that must be admitted exactly when the model admits it. A job that the block
+// admits is tracked and expected to end OK with the model's LLRs. Returns whether the block
+// admitted it.
+bool push_against_model(Multi& m, mtr::AdmitState& st, Stream& s, const std::string& what);
+
+// EST job through the model's admission, so that its AUTO budget and bank count for the tenant's
+// later AUTO jobs, then built and ended.
+void run_est(Multi& m, mtr::AdmitState& st, int t, EstJob& est);
+
 // Steps until every expected packet is in, checking packets on the way.
 bool run_to_end(Multi& m, uint64_t max_cycles);
 // Expected packet and entry of an UL stream, then its push.

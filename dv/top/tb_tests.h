@@ -27,5 +27,6 @@ const std::vector<TestCase>& end_tests();
 const std::vector<TestCase>& reset_tests();
 const std::vector<TestCase>& shadow_tests();
 const std::vector<TestCase>& interval_tests();
+const std::vector<TestCase>& interval_mix_tests();
 
 }  // namespace tb

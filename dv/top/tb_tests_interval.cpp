@@ -22,46 +22,6 @@ std::string say(const char* format, Args... args) {
   return buf;
 }
 
-void sync_time(Multi& m, mtr::AdmitState& st) {
-  st.index = int64_t(m.env.strobe_count());
-  st.slot = m.env.slot();
-  st.sym = m.env.symbol();
-}
-
-// EST job through the model's admission, so that an AUTO bank's budget counts for b* of the UL job.
-void run_est(Multi& m, mtr::AdmitState& st, int t, EstJob& est) {
-  sync_time(m, st);
-  const int key = st.admitted;
-  const int want = mtr::validate_push(m.b.sz, est.desc, m.b.cfg[t], m.b.host, st);
-  if (want != mtr::VE_NONE) m.env.fatal(say("the model refuses the EST job with code %d", want));
-  st.autos.est_claimed(key, m.banks[t].last);
-  m.start_est(t, est, true);
-  m.finish_est({{t, &est}}, 400000);
-  st.autos.est_ended(key);
-  st.queued = 0;
-  st.unpopped = 0;
-}
-
-// Push that the block must admit, and the model too. The job is scored against the model
-// whatever the model said, so a disagreement also shows how the job ends.
-bool push_admitted(Multi& m, mtr::AdmitState& st, Stream& s) {
-  const int t = s.tenant;
-  sync_time(m, st);
-  mtr::AdmitState after = st;
-  const int want = mtr::validate_push(m.b.sz, s.job.desc, m.b.cfg[t], m.b.host, after);
-  const ApbResult r = m.b.push(t, s.job.desc);
-  if (want != mtr::VE_NONE) m.env.fail(s.name + say(": the model refuses the job with code %d", want));
-  if (r.slverr) {
-    m.env.fail(s.name + ": the block refuses the job");
-    for (uint32_t e : m.b.read_error_log(t)) m.env.note("error log " + hex32(e));
-    return false;
-  }
-  m.track(&s);
-  m.expect(s);
-  if (want == mtr::VE_NONE) st = after;
-  return true;
-}
-
 struct LonePlan {
   int kind = mtr::KIND_ADMM;
   int iter = 8;
@@ -129,7 +89,8 @@ void run_lone(Env& env, const LonePlan& plan) {
   const int jid = m.b.admitted[t] % 16;
   env.note(say("%s: %d groups, %zu batches, K = %d, cost %u against RSV %d", job.name.c_str(), groups, sizes.size(),
                plan.iter, cost, int(m.b.cfg[t].rsv)));
-  const bool admitted = push_admitted(m, st, job);
+  const bool admitted = push_against_model(m, st, job, job.name);
+  if (!admitted) env.fail(job.name + ": the block refuses the job");
 
   // RUN
   uint64_t strobe = 0, next = 0;

@@ -196,13 +196,40 @@ it does not yet.
   also for batch n's slot to drain: `admm_k1_gap` measures 96 cycles
   between first ops at K = 1 and at K = 2, against charges of 60 and 72
   (see `model-ring` below).
-- `interval_auto_lone` fails (known failure). A batch of an AUTO bank is
-  chosen only when both slots of its tenant are idle, and the job cost
-  does not count that wait. One AUTO tenant alone at K = 2 over 273 PRBs
-  with every group ADMM costs 8,235 cycles but runs 180 cycles a batch
-  against 119 charged, so the job ends with DEADLINE after 63 of its 69
-  batches. The same carrier as ADMM at K = 8 (`interval_admm_lone`) ends
-  10,710 cycles after its strobe.
+- The job cost does not count a tenant's own waits: its next ADMM batch
+  waits for the first tile op of its previous batch and for the slot of the
+  batch two before, and a batch of an AUTO bank waits for both of its slots
+  to be idle. Admission can therefore admit a job that ends after its
+  interval. The scheduling section gives the smallest `SYM_CYCLES` that
+  keeps a tenant whose batches do not alternate with another tenant's
+  inside its interval (`make model-lone`: 10,698 for ADMM and 25,774 for
+  AUTO at the full size). At the rated 11,400 cycles the model ends 354 of
+  1,741 admitted lone AUTO jobs with every group ADMM after the interval
+  (at worst 4,746 cycles after it), 3 of 630 lone ADMM jobs at 8 antennas
+  and 4 layers, and, beside an MMSE carrier of 273 PRBs, 8 of 32 ADMM and
+  31 of 32 AUTO carriers. Three full-size tests show it at the top level:
+  - `interval_admm_lone` passes: an ADMM carrier of 273 PRBs at K = 8
+    (cost 10,023) ends 10,710 cycles after its strobe, 155.2 cycles a batch
+    against 145.3 charged.
+  - `interval_auto_lone` fails (known failure): the same carrier as AUTO at
+    K = 2 with every group ADMM (cost 8,235) runs 180 cycles a batch
+    against 119.3 charged and ends with DEADLINE after 63 of its 69
+    batches.
+  - `interval_admm_mmse` fails (known failure): an ADMM carrier of 264 PRBs
+    at K = 6 with RSV 8,016, its cost, ends OK 8,769 cycles after its strobe
+    alone, but beside an MMSE carrier of 273 PRBs with RSV 3,384 it ends
+    with DEADLINE at 11,410, so the other tenant's load makes it miss its
+    symbol. Its batch starts are 175 cycles apart on average against a
+    charge of 120, because each batch also waits for the other tenant's
+    batches at its turn.
+
+  In both lone tests the tenant's antenna ring also fills at RATE 255, and
+  the feeder holds the last vectors back (689 and 1,314 cycles). A stream
+  that cannot be held back would overflow the ring, and the host page
+  accepts the setting. This has not been checked against the ring-size
+  rule of the host page. A mend of the cost needs
+  a charge for these waits or other batch rules, and an independent review
+  of the changed plan.
 - Whether a tenant's packet is kept at its soft reset follows its close
   report, and close reports of all tenants leave one per cycle, so by the
   specification another tenant's report in the same cycle can push it into
