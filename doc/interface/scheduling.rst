@@ -323,12 +323,13 @@ tenant to be idle (see ADMM batches). The charge counts none of these
 waits. When the ADMM batches of two tenants alternate, each tenant's waits
 are filled by the other's batches. A tenant whose batches do not alternate
 with another tenant's is spaced by its own waits, so a job whose cost fits
-the interval can still end after it. A job that costs c and ends e cycles
-after its strobe then misses its deadline for every ``SYM_CYCLES`` from c
-to e. Admission keeps every job of such a tenant inside its interval from
-the following ``SYM_CYCLES`` on, taken from the reference model over every
-kind, bundle, K and group count that a bank holds, one job alone with its
-vectors arriving at 255/256 per cycle (``make model-lone``):
+the interval can still end after it. With the deadline one cycle before
+the next strobe, a job that costs c and ends e cycles after its strobe
+misses it for every ``SYM_CYCLES`` from c to e. Admission keeps every job
+of such a tenant inside its interval when ``SYM_CYCLES`` is at least the
+figure below. The figures come from the reference model over every kind,
+bundle, K and group count that a bank holds, with one job alone and its
+vectors arriving at 255/256 per cycle (``make model-lone``).
 
 .. list-table::
    :header-rows: 1

@@ -78,13 +78,15 @@ CI runs `.ci/run`, which installs what the flow needs and then calls
 8 antennas and 4 layers, with the formal checkers bound beside the RTL
 ones. Four drain-turn tests (`arb_auto_late_mmse`, `arb_drain_reset`,
 `arb_admm_cover` and `arb_drain_egress`), `reset_close_contention` and
-the `isolation_drain` scenarios run at 8 antennas and 4 layers only. Seven tests run at full size
-only: the two-carrier tests `throughput2`, `throughput2_burst`,
-`arrival_profiles`, `admm_mmse_mix`, `dl_zf_beside_mmse` and
-`egress_share`, whose carriers do not fit the smaller coefficient memory,
-and `arb_drain_job_end`, whose case needs an MMSE backlog that outlasts two
-drain turns, more than the 2,048 ring entries and 16 queued jobs hold at
-that size. Every build and run of `make test` shares `nproc` job slots
+the `isolation_drain` scenarios run at 8 antennas and 4 layers only. Eleven
+tests run at full size only. The two-carrier tests `throughput2`,
+`throughput2_burst`, `arrival_profiles`, `admm_mmse_mix`,
+`dl_zf_beside_mmse`, `egress_share` and `interval_admm_mmse` have carriers
+that do not fit the smaller coefficient memory, and so do the 273-PRB ADMM
+and AUTO carriers of `admm_k1_gap`, `interval_admm_lone` and
+`interval_auto_lone`. `arb_drain_job_end` needs an MMSE backlog that
+outlasts two drain turns, more than the 2,048 ring entries and 16 queued
+jobs hold at that size. Every build and run of `make test` shares `nproc` job slots
 (`NUM`), the longest top-level tests first. `make ci` runs lint, test, elab
 and formal side by side in those slots. Coverage then merges the data that
 the test runs wrote, because the layout-size top and the unit testbenches
@@ -119,6 +121,7 @@ Longer runs are kept out of CI, which holds a shorter form of each:
 | `make test-isolation-admm-slot` | the 100 MHz tenant beside ADMM and AUTO load at K = 8 (`isolation_admm_load`, `isolation_admm_fast`) over a whole slot at full size | 3 symbols at both sizes |
 | `make test-throughput2-slot` | both two-carrier throughput cases over a whole slot of 14 symbols at full size | 4 symbols of each |
 | `make test-mix4-slot` | 100 + 40 + 40 + 20 MHz at peak load over a whole slot at full size (`mix4`) | 3 symbols at both sizes |
+| `make model-lone` | the model's cycle simulation of every ADMM and AUTO job that a bank holds, alone and at the rated symbol beside an MMSE carrier, which gives the symbol lengths of the scheduling section | not run; `interval_admm_lone`, `interval_auto_lone` and `interval_admm_mmse` run three of its cases at the top level |
 | `make coverage-full` | coverage with every unit testbench added | the top-level tests and five unit testbenches |
 | `make synth` | every unit alone at full size, then `mtr_top` with the unit abstracts | not run |
 | `make pnr` | layout of the units and sub-blocks of `PNR_RUNS`, then `make pnr-report` | not run |
