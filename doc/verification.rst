@@ -2695,7 +2695,7 @@ each job.
 Results
 ~~~~~~~
 
-``make coverage COV_REUSE=1`` in a fresh-clone ``.ci/run`` on ``9fc1f90``, on the runs of
+``make coverage COV_REUSE=1`` in a fresh-clone ``.ci/run`` on ``a416d94``, on the runs of
 ``make test``, 109 runs (the top-level tests at the layout size, the
 isolation scenarios counting once per run of ten, and five unit
 testbenches), all passing or known failures:
