@@ -20,7 +20,6 @@ rtl/apply/mtr_apply_tile.v
 rtl/apply/mtr_apply_pf.v
 rtl/apply/mtr_apply_out.v
 rtl/cmem/mtr_cmem.v
-rtl/cmem/mtr_cmem_banks.v
 rtl/csr/mtr_csr.v
 rtl/csr/mtr_csr_check.v
 rtl/csr/mtr_csr_host.v
@@ -72,4 +71,5 @@ rtl/sched/mtr_sched_time.v
 rtl/sched/mtr_sched_ul.v
 rtl/sched/mtr_sched_req.v
 rtl/sched/mtr_sched_ev.v
+rtl/sched/mtr_sched_banks.v
 rtl/mtr_top.v

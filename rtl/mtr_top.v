@@ -124,6 +124,8 @@ module mtr_top #(
   wire [TEN-1:0] csr_ten_en;
   wire [TEN-1:0] csr_ten_rst;
   wire [TEN-1:0] csr_ten_in_rst;
+  wire [TEN-1:0] csr_ten_rst_next;
+  wire [TEN-1:0] csr_ten_in_rst_next;
   wire [TEN*16-1:0] csr_host_rsv;
   wire [TEN*8-1:0] csr_host_fbud;
   wire [TEN*CMB_W-1:0] csr_host_cmem_base;
@@ -326,7 +328,6 @@ module mtr_top #(
 
   // FILT TO CMEM AND SCHEDULER
   wire flt_cm_wr_valid;
-  wire flt_cm_wr_ready;
   wire [TEN_W-1:0] flt_cm_wr_tenant;
   wire [CMEM_AW-1:0] flt_cm_wr_addr;
   wire [CMEM_W-1:0] flt_cm_wr_data;
@@ -339,39 +340,6 @@ module mtr_top #(
   wire flt_sch_est_fault;
 
   // BANKS
-  wire sch_cm_claim_valid;
-  wire [TEN_W-1:0] sch_cm_claim_tenant;
-  wire [SLOT_W-1:0] sch_cm_claim_slot;
-  wire [1:0] sch_cm_claim_kind;
-  wire [LAY_W-1:0] sch_cm_claim_layers;
-  wire [3:0] sch_cm_claim_mask;
-  wire [1:0] sch_cm_claim_bundle;
-  wire [PRB_W-1:0] sch_cm_claim_prb0;
-  wire [PRB_W-1:0] sch_cm_claim_nprb;
-  wire cm_sch_claim_ok;
-  wire cm_sch_claim_bank;
-  wire [CMEM_AW-1:0] cm_sch_claim_base;
-  wire sch_cm_ready_valid;
-  wire [TEN_W-1:0] sch_cm_ready_tenant;
-  wire sch_cm_ready_bank;
-  wire sch_cm_cancel_valid;
-  wire [TEN_W-1:0] sch_cm_cancel_tenant;
-  wire sch_cm_cancel_bank;
-  wire sch_cm_bind_valid;
-  wire [TEN_W-1:0] sch_cm_bind_tenant;
-  wire [SLOT_W-1:0] sch_cm_bind_slot;
-  wire cm_sch_bind_ok;
-  wire cm_sch_bind_bank;
-  wire [CMEM_AW-1:0] cm_sch_bind_base;
-  wire [1:0] cm_sch_bind_kind;
-  wire [LAY_W-1:0] cm_sch_bind_layers;
-  wire [3:0] cm_sch_bind_mask;
-  wire [1:0] cm_sch_bind_bundle;
-  wire [PRB_W-1:0] cm_sch_bind_prb0;
-  wire [PRB_W-1:0] cm_sch_bind_nprb;
-  wire sch_cm_rel_valid;
-  wire [TEN_W-1:0] sch_cm_rel_tenant;
-  wire sch_cm_rel_bank;
 
   // INGRESS AND EGRESS CONTROL
   wire [TEN-1:0] sch_io_rx_act;
@@ -506,6 +474,15 @@ module mtr_top #(
       .rst_n_sync(rst_n_sync)
   );
 
+  // STREAM INPUT READY
+  // No stream input accepts a beat in reset. The gate sits here, after the synchronizer register,
+  // so that no unit has a path from its reset input to an output. The ingress streams never stall.
+  wire gr_est_s_tready;
+
+  assign ul_ant_s_tready = {LANES{rst_n_sync}};
+  assign lay_s_tready = rst_n_sync;
+  assign est_s_tready = rst_n_sync && gr_est_s_tready;
+
   // REGISTERS
   mtr_csr #(
       .ANT(ANT),
@@ -528,6 +505,8 @@ module mtr_top #(
       .csr_ten_en         (csr_ten_en),
       .csr_ten_rst        (csr_ten_rst),
       .csr_ten_in_rst     (csr_ten_in_rst),
+      .csr_ten_rst_next   (csr_ten_rst_next),
+      .csr_ten_in_rst_next(csr_ten_in_rst_next),
       .csr_host_rsv       (csr_host_rsv),
       .csr_host_fbud      (csr_host_fbud),
       .csr_host_cmem_base (csr_host_cmem_base),
@@ -615,13 +594,11 @@ module mtr_top #(
       .rst_n               (rst_n_sync),
       .ul_ant_s_tdata      (ul_ant_s_tdata),
       .ul_ant_s_tvalid     (ul_ant_s_tvalid),
-      .ul_ant_s_tready     (ul_ant_s_tready),
       .ul_ant_s_tlast      (ul_ant_s_tlast),
       .ul_ant_s_tid        (ul_ant_s_tid),
       .ul_ant_s_tuser      (ul_ant_s_tuser),
       .lay_s_tdata         (lay_s_tdata),
       .lay_s_tvalid        (lay_s_tvalid),
-      .lay_s_tready        (lay_s_tready),
       .lay_s_tlast         (lay_s_tlast),
       .lay_s_tid           (lay_s_tid),
       .lay_s_tuser         (lay_s_tuser),
@@ -646,8 +623,8 @@ module mtr_top #(
       .csr_host_egr_size   (csr_host_egr_size),
       .csr_host_rate       (csr_host_rate),
       .csr_ten_en          (csr_ten_en),
-      .csr_ten_rst         (csr_ten_rst),
-      .csr_ten_in_rst      (csr_ten_in_rst),
+      .csr_ten_rst_next         (csr_ten_rst_next),
+      .csr_ten_in_rst_next(csr_ten_in_rst_next),
       .sch_csr_live        (sch_csr_live),
       .io_csr_egr_busy     (io_csr_egr_busy),
       .io_csr_ev_valid     (io_csr_ev_valid),
@@ -771,8 +748,8 @@ module mtr_top #(
       .sym_stb             (sym_stb),
       .slot_stb            (slot_stb),
       .csr_ten_en          (csr_ten_en),
-      .csr_ten_rst         (csr_ten_rst),
-      .csr_ten_in_rst      (csr_ten_in_rst),
+      .csr_ten_rst_next         (csr_ten_rst_next),
+      .csr_ten_in_rst_next(csr_ten_in_rst_next),
       .csr_host_rsv        (csr_host_rsv),
       .csr_host_fbud       (csr_host_fbud),
       .csr_host_sym_cycles (csr_host_sym_cycles),
@@ -819,39 +796,6 @@ module mtr_top #(
       .flt_sch_est_jid     (flt_sch_est_jid),
       .flt_sch_est_nfloor  (flt_sch_est_nfloor),
       .flt_sch_est_fault   (flt_sch_est_fault),
-      .sch_cm_claim_valid  (sch_cm_claim_valid),
-      .sch_cm_claim_tenant (sch_cm_claim_tenant),
-      .sch_cm_claim_slot   (sch_cm_claim_slot),
-      .sch_cm_claim_kind   (sch_cm_claim_kind),
-      .sch_cm_claim_layers (sch_cm_claim_layers),
-      .sch_cm_claim_mask   (sch_cm_claim_mask),
-      .sch_cm_claim_bundle (sch_cm_claim_bundle),
-      .sch_cm_claim_prb0   (sch_cm_claim_prb0),
-      .sch_cm_claim_nprb   (sch_cm_claim_nprb),
-      .cm_sch_claim_ok     (cm_sch_claim_ok),
-      .cm_sch_claim_bank   (cm_sch_claim_bank),
-      .cm_sch_claim_base   (cm_sch_claim_base),
-      .sch_cm_ready_valid  (sch_cm_ready_valid),
-      .sch_cm_ready_tenant (sch_cm_ready_tenant),
-      .sch_cm_ready_bank   (sch_cm_ready_bank),
-      .sch_cm_cancel_valid (sch_cm_cancel_valid),
-      .sch_cm_cancel_tenant(sch_cm_cancel_tenant),
-      .sch_cm_cancel_bank  (sch_cm_cancel_bank),
-      .sch_cm_bind_valid   (sch_cm_bind_valid),
-      .sch_cm_bind_tenant  (sch_cm_bind_tenant),
-      .sch_cm_bind_slot    (sch_cm_bind_slot),
-      .cm_sch_bind_ok      (cm_sch_bind_ok),
-      .cm_sch_bind_bank    (cm_sch_bind_bank),
-      .cm_sch_bind_base    (cm_sch_bind_base),
-      .cm_sch_bind_kind    (cm_sch_bind_kind),
-      .cm_sch_bind_layers  (cm_sch_bind_layers),
-      .cm_sch_bind_mask    (cm_sch_bind_mask),
-      .cm_sch_bind_bundle  (cm_sch_bind_bundle),
-      .cm_sch_bind_prb0    (cm_sch_bind_prb0),
-      .cm_sch_bind_nprb    (cm_sch_bind_nprb),
-      .sch_cm_rel_valid    (sch_cm_rel_valid),
-      .sch_cm_rel_tenant   (sch_cm_rel_tenant),
-      .sch_cm_rel_bank     (sch_cm_rel_bank),
       .sch_io_rx_act       (sch_io_rx_act),
       .sch_io_rx_slot      (sch_io_rx_slot),
       .sch_io_rx_sym       (sch_io_rx_sym),
@@ -953,7 +897,7 @@ module mtr_top #(
       .rst_n              (rst_n_sync),
       .est_s_tdata        (est_s_tdata),
       .est_s_tvalid       (est_s_tvalid),
-      .est_s_tready       (est_s_tready),
+      .est_s_tready       (gr_est_s_tready),
       .est_s_tlast        (est_s_tlast),
       .est_s_tid          (est_s_tid),
       .est_s_tuser        (est_s_tuser),
@@ -1123,15 +1067,16 @@ module mtr_top #(
       .flt_csr_auto_tenant(flt_csr_auto_tenant),
       .flt_csr_auto_bank  (flt_csr_auto_bank),
       .flt_csr_auto_admm  (flt_csr_auto_admm),
-      .csr_ten_rst        (csr_ten_rst),
-      .csr_ten_in_rst     (csr_ten_in_rst),
+      .csr_ten_rst_next        (csr_ten_rst_next),
+      .csr_ten_in_rst_next(csr_ten_in_rst_next),
       .flt_gr_hb_re       (flt_gr_hb_re),
       .flt_gr_hb_raddr    (flt_gr_hb_raddr),
       .gr_flt_hb_rdata    (gr_flt_hb_rdata),
       .flt_gr_hb_free     (flt_gr_hb_free),
       .flt_gr_hb_free_slot(flt_gr_hb_free_slot),
       .flt_cm_wr_valid    (flt_cm_wr_valid),
-      .flt_cm_wr_ready    (flt_cm_wr_ready),
+      .ap_cm_rd_valid     (ap_cm_rd_valid),
+      .ap_cm_rd_addr      (ap_cm_rd_addr),
       .flt_cm_wr_tenant   (flt_cm_wr_tenant),
       .flt_cm_wr_addr     (flt_cm_wr_addr),
       .flt_cm_wr_data     (flt_cm_wr_data),
@@ -1159,45 +1104,11 @@ module mtr_top #(
       .cm_ap_rd_data       (cm_ap_rd_data),
       .cm_ap_rd_fault      (cm_ap_rd_fault),
       .flt_cm_wr_valid     (flt_cm_wr_valid),
-      .flt_cm_wr_ready     (flt_cm_wr_ready),
       .flt_cm_wr_tenant    (flt_cm_wr_tenant),
       .flt_cm_wr_addr      (flt_cm_wr_addr),
       .flt_cm_wr_data      (flt_cm_wr_data),
       .cm_flt_fault        (cm_flt_fault),
       .cm_flt_fault_tenant (cm_flt_fault_tenant),
-      .sch_cm_claim_valid  (sch_cm_claim_valid),
-      .sch_cm_claim_tenant (sch_cm_claim_tenant),
-      .sch_cm_claim_slot   (sch_cm_claim_slot),
-      .sch_cm_claim_kind   (sch_cm_claim_kind),
-      .sch_cm_claim_layers (sch_cm_claim_layers),
-      .sch_cm_claim_mask   (sch_cm_claim_mask),
-      .sch_cm_claim_bundle (sch_cm_claim_bundle),
-      .sch_cm_claim_prb0   (sch_cm_claim_prb0),
-      .sch_cm_claim_nprb   (sch_cm_claim_nprb),
-      .cm_sch_claim_ok     (cm_sch_claim_ok),
-      .cm_sch_claim_bank   (cm_sch_claim_bank),
-      .cm_sch_claim_base   (cm_sch_claim_base),
-      .sch_cm_ready_valid  (sch_cm_ready_valid),
-      .sch_cm_ready_tenant (sch_cm_ready_tenant),
-      .sch_cm_ready_bank   (sch_cm_ready_bank),
-      .sch_cm_cancel_valid (sch_cm_cancel_valid),
-      .sch_cm_cancel_tenant(sch_cm_cancel_tenant),
-      .sch_cm_cancel_bank  (sch_cm_cancel_bank),
-      .sch_cm_bind_valid   (sch_cm_bind_valid),
-      .sch_cm_bind_tenant  (sch_cm_bind_tenant),
-      .sch_cm_bind_slot    (sch_cm_bind_slot),
-      .cm_sch_bind_ok      (cm_sch_bind_ok),
-      .cm_sch_bind_bank    (cm_sch_bind_bank),
-      .cm_sch_bind_base    (cm_sch_bind_base),
-      .cm_sch_bind_kind    (cm_sch_bind_kind),
-      .cm_sch_bind_layers  (cm_sch_bind_layers),
-      .cm_sch_bind_mask    (cm_sch_bind_mask),
-      .cm_sch_bind_bundle  (cm_sch_bind_bundle),
-      .cm_sch_bind_prb0    (cm_sch_bind_prb0),
-      .cm_sch_bind_nprb    (cm_sch_bind_nprb),
-      .sch_cm_rel_valid    (sch_cm_rel_valid),
-      .sch_cm_rel_tenant   (sch_cm_rel_tenant),
-      .sch_cm_rel_bank     (sch_cm_rel_bank),
       .csr_host_cmem_base  (csr_host_cmem_base),
       .csr_host_cmem_limit (csr_host_cmem_limit),
       .csr_ten_rst         (csr_ten_rst),

@@ -20,6 +20,10 @@ else ifeq ($(SYN_SIZE),layout)
 # elaborate at 4 x 4, and mtr_top does not.
 else ifeq ($(SYN_SIZE),small)
   SYN_PARAMS = ANT 4 LAY 4 TEN 4
+  # The scheduler also takes its descriptor and completion queues at the depth of its proofs.
+  ifeq ($(SYN_TOP),mtr_sched)
+    SYN_PARAMS += QUEUE_DEPTH 4 CQ_DEPTH 4
+  endif
 else
   $(error SYN_SIZE must be full, layout or small)
 endif

@@ -17,7 +17,7 @@ module mtr_cmem_data_chk #(
     input wire                       cm_ap_rd_fault,
     input wire [         CMEM_W-1:0] cm_ap_rd_data,
     input wire                       flt_cm_wr_valid,
-    input wire                       flt_cm_wr_ready,
+    input wire                       wr_take,
     input wire [          TEN_W-1:0] flt_cm_wr_tenant,
     input wire [        CMEM_AW-1:0] flt_cm_wr_addr,
     input wire [         CMEM_W-1:0] flt_cm_wr_data,
@@ -54,7 +54,7 @@ module mtr_cmem_data_chk #(
       wr_valid_q1 <= 1'b0;
     end else begin
       rd_valid_q1 <= ap_cm_rd_valid;
-      wr_valid_q1 <= flt_cm_wr_valid && flt_cm_wr_ready;
+      wr_valid_q1 <= wr_take;
     end
   end
 
@@ -127,7 +127,7 @@ bind mtr_cmem mtr_cmem_data_chk #(
     .cm_ap_rd_fault     (cm_ap_rd_fault),
     .cm_ap_rd_data      (cm_ap_rd_data),
     .flt_cm_wr_valid    (flt_cm_wr_valid),
-    .flt_cm_wr_ready    (flt_cm_wr_ready),
+    .wr_take            (wr_take),
     .flt_cm_wr_tenant   (flt_cm_wr_tenant),
     .flt_cm_wr_addr     (flt_cm_wr_addr),
     .flt_cm_wr_data     (flt_cm_wr_data),

@@ -19,7 +19,7 @@ module mtr_cmem_part_chk #(
     input wire                       cm_ap_rd_fault,
     input wire [         CMEM_W-1:0] cm_ap_rd_data,
     input wire                       flt_cm_wr_valid,
-    input wire                       flt_cm_wr_ready,
+    input wire                       wr_take,
     input wire [          TEN_W-1:0] flt_cm_wr_tenant,
     input wire [        CMEM_AW-1:0] flt_cm_wr_addr,
     input wire                       cm_flt_fault,
@@ -46,7 +46,6 @@ module mtr_cmem_part_chk #(
     end
   endfunction
 
-  wire wr_take = flt_cm_wr_valid && flt_cm_wr_ready;
 
   // ACCESS HISTORY FROM THE PORTS
   reg rd_valid_q1;
@@ -103,10 +102,10 @@ module mtr_cmem_part_chk #(
   end
 
   // READ WINS OVER WRITE
-  a_wr_ready_rule :
+  a_wr_take_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flt_cm_wr_ready == !(ap_cm_rd_valid && (ap_cm_rd_addr[CMEM_SUB_W-1:0] ==
-      flt_cm_wr_addr[CMEM_SUB_W-1:0])));
+      wr_take == (flt_cm_wr_valid && !(ap_cm_rd_valid && (ap_cm_rd_addr[CMEM_SUB_W-1:0] ==
+      flt_cm_wr_addr[CMEM_SUB_W-1:0]))));
   a_rd_never_delayed :
   assert property (@(posedge clk) disable iff (!rst_n) cm_ap_rd_valid == rd_valid_q2);
   a_one_access_per_sub :
@@ -182,7 +181,7 @@ bind mtr_cmem mtr_cmem_part_chk #(
     .cm_ap_rd_fault     (cm_ap_rd_fault),
     .cm_ap_rd_data      (cm_ap_rd_data),
     .flt_cm_wr_valid    (flt_cm_wr_valid),
-    .flt_cm_wr_ready    (flt_cm_wr_ready),
+    .wr_take            (wr_take),
     .flt_cm_wr_tenant   (flt_cm_wr_tenant),
     .flt_cm_wr_addr     (flt_cm_wr_addr),
     .cm_flt_fault       (cm_flt_fault),

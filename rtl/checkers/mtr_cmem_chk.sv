@@ -17,7 +17,7 @@ module mtr_cmem_chk #(
     input wire                       cm_ap_rd_fault,
     input wire [         CMEM_W-1:0] cm_ap_rd_data,
     input wire                       flt_cm_wr_valid,
-    input wire                       flt_cm_wr_ready,
+    input wire                       wr_take,
     input wire [          TEN_W-1:0] flt_cm_wr_tenant,
     input wire [        CMEM_AW-1:0] flt_cm_wr_addr,
     input wire [         CMEM_W-1:0] flt_cm_wr_data,
@@ -61,8 +61,7 @@ module mtr_cmem_chk #(
   endclocking
   default disable iff (!rst_n || !live[0]);
 
-  wire wr_take = flt_cm_wr_valid && flt_cm_wr_ready;
-  wire wr_wait = flt_cm_wr_valid && !flt_cm_wr_ready;
+  wire wr_wait = flt_cm_wr_valid && !wr_take;
   wire [TEN_W+CMEM_AW+CMEM_W-1:0] wr_payload = {flt_cm_wr_tenant, flt_cm_wr_addr, flt_cm_wr_data};
   wire [TEN_W+CMEM_AW-1:0] rd_request = {ap_cm_rd_tenant, ap_cm_rd_addr};
   wire [TEN_W+CMEM_AW-1:0] wr_request = {flt_cm_wr_tenant, flt_cm_wr_addr};
@@ -76,8 +75,8 @@ module mtr_cmem_chk #(
   wire wr_inside_s1 = in_partition(wr_tenant_s1, wr_addr_s1);
 
   // WRITE WAITS ONLY FOR A READ ON ITS SUB-BANK
-  a_wr_ready_rule :
-  assert property (flt_cm_wr_ready == !(ap_cm_rd_valid && rd_sub == wr_sub));
+  a_wr_take_rule :
+  assert property (wr_take == (flt_cm_wr_valid && !(ap_cm_rd_valid && rd_sub == wr_sub)));
 
   // WRITE PAYLOAD HELD WHILE WAITING
   a_wr_hold :
@@ -132,7 +131,7 @@ bind mtr_cmem mtr_cmem_chk #(
     .cm_ap_rd_fault(cm_ap_rd_fault),
     .cm_ap_rd_data(cm_ap_rd_data),
     .flt_cm_wr_valid(flt_cm_wr_valid),
-    .flt_cm_wr_ready(flt_cm_wr_ready),
+    .wr_take        (wr_take),
     .flt_cm_wr_tenant(flt_cm_wr_tenant),
     .flt_cm_wr_addr(flt_cm_wr_addr),
     .flt_cm_wr_data(flt_cm_wr_data),

@@ -96,7 +96,7 @@ bind mtr_filt mtr_filt_chk #(
     .ldl_flt_valid(ldl_flt_valid),
     .flt_ldl_ready(flt_ldl_ready),
     .flt_cm_wr_valid(flt_cm_wr_valid),
-    .flt_cm_wr_ready(flt_cm_wr_ready),
+    .flt_cm_wr_ready(u_out.flt_cm_wr_ready),
     .flt_cm_wr_tenant(flt_cm_wr_tenant),
     .flt_cm_wr_addr(flt_cm_wr_addr),
     .flt_cm_wr_data(flt_cm_wr_data),

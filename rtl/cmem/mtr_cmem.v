@@ -1,4 +1,4 @@
-// Coefficient SRAM with per-tenant partitions and the bank table.
+// Coefficient SRAM with per-tenant partitions.
 
 module mtr_cmem #(
     parameter ANT = 64,
@@ -14,45 +14,11 @@ module mtr_cmem #(
     cm_ap_rd_data,
     cm_ap_rd_fault,
     flt_cm_wr_valid,
-    flt_cm_wr_ready,
     flt_cm_wr_tenant,
     flt_cm_wr_addr,
     flt_cm_wr_data,
     cm_flt_fault,
     cm_flt_fault_tenant,
-    sch_cm_claim_valid,
-    sch_cm_claim_tenant,
-    sch_cm_claim_slot,
-    sch_cm_claim_kind,
-    sch_cm_claim_layers,
-    sch_cm_claim_mask,
-    sch_cm_claim_bundle,
-    sch_cm_claim_prb0,
-    sch_cm_claim_nprb,
-    cm_sch_claim_ok,
-    cm_sch_claim_bank,
-    cm_sch_claim_base,
-    sch_cm_ready_valid,
-    sch_cm_ready_tenant,
-    sch_cm_ready_bank,
-    sch_cm_cancel_valid,
-    sch_cm_cancel_tenant,
-    sch_cm_cancel_bank,
-    sch_cm_bind_valid,
-    sch_cm_bind_tenant,
-    sch_cm_bind_slot,
-    cm_sch_bind_ok,
-    cm_sch_bind_bank,
-    cm_sch_bind_base,
-    cm_sch_bind_kind,
-    cm_sch_bind_layers,
-    cm_sch_bind_mask,
-    cm_sch_bind_bundle,
-    cm_sch_bind_prb0,
-    cm_sch_bind_nprb,
-    sch_cm_rel_valid,
-    sch_cm_rel_tenant,
-    sch_cm_rel_bank,
     csr_host_cmem_base,
     csr_host_cmem_limit,
     csr_ten_rst,
@@ -73,7 +39,6 @@ module mtr_cmem #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam BOUND_W = CMEM_AW + 1;  // partition bound, CMEM_DEPTH included
-  localparam MASK_W = LANES;
   localparam ROW_W = CMEM_AW - CMEM_SUB_W;
 
   localparam [3:0] FAULT_READ = 4'd0;
@@ -93,51 +58,11 @@ module mtr_cmem #(
 
   // RECORD WRITE
   input wire flt_cm_wr_valid;
-  output wire flt_cm_wr_ready;
   input wire [TEN_W-1:0] flt_cm_wr_tenant;
   input wire [CMEM_AW-1:0] flt_cm_wr_addr;
   input wire [CMEM_W-1:0] flt_cm_wr_data;
   output wire cm_flt_fault;
   output wire [TEN_W-1:0] cm_flt_fault_tenant;
-
-  // CLAIM
-  input wire sch_cm_claim_valid;
-  input wire [TEN_W-1:0] sch_cm_claim_tenant;
-  input wire [SLOT_W-1:0] sch_cm_claim_slot;
-  input wire [1:0] sch_cm_claim_kind;
-  input wire [LAY_W-1:0] sch_cm_claim_layers;
-  input wire [MASK_W-1:0] sch_cm_claim_mask;
-  input wire [1:0] sch_cm_claim_bundle;
-  input wire [PRB_W-1:0] sch_cm_claim_prb0;
-  input wire [PRB_W-1:0] sch_cm_claim_nprb;
-  output wire cm_sch_claim_ok;
-  output wire cm_sch_claim_bank;
-  output wire [CMEM_AW-1:0] cm_sch_claim_base;
-
-  // READY AND CANCEL
-  input wire sch_cm_ready_valid;
-  input wire [TEN_W-1:0] sch_cm_ready_tenant;
-  input wire sch_cm_ready_bank;
-  input wire sch_cm_cancel_valid;
-  input wire [TEN_W-1:0] sch_cm_cancel_tenant;
-  input wire sch_cm_cancel_bank;
-
-  // BIND AND RELEASE
-  input wire sch_cm_bind_valid;
-  input wire [TEN_W-1:0] sch_cm_bind_tenant;
-  input wire [SLOT_W-1:0] sch_cm_bind_slot;
-  output wire cm_sch_bind_ok;
-  output wire cm_sch_bind_bank;
-  output wire [CMEM_AW-1:0] cm_sch_bind_base;
-  output wire [1:0] cm_sch_bind_kind;
-  output wire [LAY_W-1:0] cm_sch_bind_layers;
-  output wire [MASK_W-1:0] cm_sch_bind_mask;
-  output wire [1:0] cm_sch_bind_bundle;
-  output wire [PRB_W-1:0] cm_sch_bind_prb0;
-  output wire [PRB_W-1:0] cm_sch_bind_nprb;
-  input wire sch_cm_rel_valid;
-  input wire [TEN_W-1:0] sch_cm_rel_tenant;
-  input wire sch_cm_rel_bank;
 
   // HOST CONFIGURATION
   input wire [TEN*BOUND_W-1:0] csr_host_cmem_base;
@@ -198,9 +123,11 @@ module mtr_cmem #(
   reg pend_pick_valid;
   reg [TEN_W-1:0] pend_pick;
 
-  // WRITE READY
-  // A write waits only for a read on its sub-bank, whatever either tenant's partition.
-  assign flt_cm_wr_ready = rst_n &&
+  // WRITE COLLISION
+  // A write waits only for a read on its sub-bank, whatever either tenant's partition. mtr_filt
+  // applies the same rule to the same two requests, so no ready signal runs from the read port to
+  // the filter.
+  wire wr_take = flt_cm_wr_valid &&
       !(ap_cm_rd_valid && (ap_cm_rd_addr[CMEM_SUB_W-1:0] == flt_cm_wr_addr[CMEM_SUB_W-1:0]));
 
   // REQUEST REGISTERS
@@ -210,7 +137,7 @@ module mtr_cmem #(
       wr_valid_s1 <= 1'b0;
     end else begin
       rd_valid_s1 <= ap_cm_rd_valid;
-      wr_valid_s1 <= flt_cm_wr_valid && flt_cm_wr_ready;
+      wr_valid_s1 <= wr_take;
     end
   end
 
@@ -219,7 +146,7 @@ module mtr_cmem #(
       rd_tenant_s1 <= ap_cm_rd_tenant;
       rd_addr_s1   <= ap_cm_rd_addr;
     end
-    if (flt_cm_wr_valid && flt_cm_wr_ready) begin
+    if (wr_take) begin
       wr_tenant_s1 <= flt_cm_wr_tenant;
       wr_addr_s1   <= flt_cm_wr_addr;
       wr_data_s1   <= flt_cm_wr_data;
@@ -363,51 +290,5 @@ module mtr_cmem #(
       end
     end
   end
-
-  // BANK REQUESTS
-  mtr_cmem_banks #(
-      .ANT(ANT),
-      .LAY(LAY),
-      .TEN(TEN)
-  ) u_banks (
-      .clk(clk),
-      .rst_n(rst_n),
-      .sch_cm_claim_valid(sch_cm_claim_valid),
-      .sch_cm_claim_tenant(sch_cm_claim_tenant),
-      .sch_cm_claim_slot(sch_cm_claim_slot),
-      .sch_cm_claim_kind(sch_cm_claim_kind),
-      .sch_cm_claim_layers(sch_cm_claim_layers),
-      .sch_cm_claim_mask(sch_cm_claim_mask),
-      .sch_cm_claim_bundle(sch_cm_claim_bundle),
-      .sch_cm_claim_prb0(sch_cm_claim_prb0),
-      .sch_cm_claim_nprb(sch_cm_claim_nprb),
-      .cm_sch_claim_ok(cm_sch_claim_ok),
-      .cm_sch_claim_bank(cm_sch_claim_bank),
-      .cm_sch_claim_base(cm_sch_claim_base),
-      .sch_cm_ready_valid(sch_cm_ready_valid),
-      .sch_cm_ready_tenant(sch_cm_ready_tenant),
-      .sch_cm_ready_bank(sch_cm_ready_bank),
-      .sch_cm_cancel_valid(sch_cm_cancel_valid),
-      .sch_cm_cancel_tenant(sch_cm_cancel_tenant),
-      .sch_cm_cancel_bank(sch_cm_cancel_bank),
-      .sch_cm_bind_valid(sch_cm_bind_valid),
-      .sch_cm_bind_tenant(sch_cm_bind_tenant),
-      .sch_cm_bind_slot(sch_cm_bind_slot),
-      .cm_sch_bind_ok(cm_sch_bind_ok),
-      .cm_sch_bind_bank(cm_sch_bind_bank),
-      .cm_sch_bind_base(cm_sch_bind_base),
-      .cm_sch_bind_kind(cm_sch_bind_kind),
-      .cm_sch_bind_layers(cm_sch_bind_layers),
-      .cm_sch_bind_mask(cm_sch_bind_mask),
-      .cm_sch_bind_bundle(cm_sch_bind_bundle),
-      .cm_sch_bind_prb0(cm_sch_bind_prb0),
-      .cm_sch_bind_nprb(cm_sch_bind_nprb),
-      .sch_cm_rel_valid(sch_cm_rel_valid),
-      .sch_cm_rel_tenant(sch_cm_rel_tenant),
-      .sch_cm_rel_bank(sch_cm_rel_bank),
-      .csr_host_cmem_base(csr_host_cmem_base),
-      .csr_host_cmem_limit(csr_host_cmem_limit),
-      .csr_ten_rst(csr_ten_rst)
-  );
 
 endmodule

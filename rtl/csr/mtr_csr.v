@@ -27,6 +27,8 @@ module mtr_csr #(
     output wire [                      TEN-1:0] csr_ten_en,
     output wire [                      TEN-1:0] csr_ten_rst,
     output wire [                      TEN-1:0] csr_ten_in_rst,
+    output wire [                      TEN-1:0] csr_ten_rst_next,     // the two above, a cycle ahead
+    output wire [                      TEN-1:0] csr_ten_in_rst_next,
     output wire [                   TEN*16-1:0] csr_host_rsv,
     output wire [                    TEN*8-1:0] csr_host_fbud,
     output wire [TEN*($clog2(8*ANT*LAY)+1)-1:0] csr_host_cmem_base,
@@ -127,6 +129,7 @@ module mtr_csr #(
   localparam [1:0] ST_FINISH = 2'd3;
 
   // words handled here
+  localparam [9:0] W_TEN_RST = 10'h003;  // host page
   localparam [9:0] W_DESC2 = 10'h012;
   localparam [9:0] W_CLIP0 = 10'h180;  // DL_CLIP_a at W_CLIP0 + a
   localparam [9:0] W_POWER0 = 10'h200;  // DL_POWER_a at W_POWER0 + a
@@ -209,6 +212,15 @@ module mtr_csr #(
     end
   end
 
+  // SOFT RESET, NEXT CYCLE
+  // The units whose outputs react in the first cycle of a soft reset keep their own copy of it,
+  // loaded from these. They follow the TEN_RST write of the host page.
+  wire [TEN-1:0] host_rst_last;
+  wire host_rst_write = csr_do_write && (csr_page_q == 4'd0) && (csr_word_q == W_TEN_RST);
+
+  assign csr_ten_rst_next = {TEN{host_rst_write}} & csr_wdata_q[TEN-1:0] & ~csr_ten_in_rst;
+  assign csr_ten_in_rst_next = csr_ten_rst_next | (csr_ten_in_rst & ~host_rst_last);
+
   // HOST PAGE
   mtr_csr_host #(
       .ANT(ANT),
@@ -231,6 +243,7 @@ module mtr_csr #(
       .csr_ten_en          (csr_ten_en),
       .csr_ten_rst         (csr_ten_rst),
       .csr_ten_in_rst      (csr_ten_in_rst),
+      .host_rst_last       (host_rst_last),
       .csr_host_rsv        (csr_host_rsv),
       .csr_host_fbud       (csr_host_fbud),
       .csr_host_cmem_base  (csr_host_cmem_base),

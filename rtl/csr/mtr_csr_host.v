@@ -21,6 +21,7 @@ module mtr_csr_host #(
     csr_ten_en,
     csr_ten_rst,
     csr_ten_in_rst,
+    host_rst_last,
     csr_host_rsv,
     csr_host_fbud,
     csr_host_cmem_base,
@@ -124,6 +125,7 @@ module mtr_csr_host #(
   output reg [TEN-1:0] csr_ten_en;
   output wire [TEN-1:0] csr_ten_rst;
   output wire [TEN-1:0] csr_ten_in_rst;
+  output wire [TEN-1:0] host_rst_last;  // the soft reset ends after this cycle
   output wire [TEN*RSV_W-1:0] csr_host_rsv;
   output wire [TEN*FBUD_W-1:0] csr_host_fbud;
   output wire [TEN*CMB_W-1:0] csr_host_cmem_base;
@@ -213,6 +215,7 @@ module mtr_csr_host #(
   generate
     for (g = 0; g < TEN; g = g + 1) begin : g_rst
       assign csr_ten_in_rst[g] = (host_rst_timer[g*RST_CNT_W+:RST_CNT_W] != {RST_CNT_W{1'b0}});
+      assign host_rst_last[g] = (host_rst_timer[g*RST_CNT_W+:RST_CNT_W] == RST_ONE);
     end
   endgenerate
   assign irq_host = |(host_irq_status & host_irq_enable);

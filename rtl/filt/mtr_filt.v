@@ -35,8 +35,8 @@ module mtr_filt #(
     ldl_flt_zf_power,
     ldl_flt_auto_thr,
     ldl_flt_admm_budget,
-    csr_ten_rst,
-    csr_ten_in_rst,
+    csr_ten_rst_next,
+    csr_ten_in_rst_next,
     flt_csr_auto_valid,
     flt_csr_auto_tenant,
     flt_csr_auto_bank,
@@ -47,7 +47,8 @@ module mtr_filt #(
     flt_gr_hb_free,
     flt_gr_hb_free_slot,
     flt_cm_wr_valid,
-    flt_cm_wr_ready,
+    ap_cm_rd_valid,
+    ap_cm_rd_addr,
     flt_cm_wr_tenant,
     flt_cm_wr_addr,
     flt_cm_wr_data,
@@ -145,8 +146,8 @@ module mtr_filt #(
   output wire [TEN_W-1:0] flt_csr_auto_tenant;
   output wire flt_csr_auto_bank;
   output wire flt_csr_auto_admm;
-  input wire [TEN-1:0] csr_ten_rst;
-  input wire [TEN-1:0] csr_ten_in_rst;
+  input wire [TEN-1:0] csr_ten_rst_next;
+  input wire [TEN-1:0] csr_ten_in_rst_next;
 
   // H BUFFER
   output wire flt_gr_hb_re;
@@ -157,7 +158,8 @@ module mtr_filt #(
 
   // CMEM WRITE
   output wire flt_cm_wr_valid;
-  input wire flt_cm_wr_ready;
+  input wire ap_cm_rd_valid;  // reads of mtr_apply, which a write gives way to
+  input wire [CMEM_AW-1:0] ap_cm_rd_addr;
   output wire [TEN_W-1:0] flt_cm_wr_tenant;
   output wire [CMEM_AW-1:0] flt_cm_wr_addr;
   output wire [CMEM_W-1:0] flt_cm_wr_data;
@@ -236,8 +238,18 @@ module mtr_filt #(
 
   // SOFT RESET
   // A group of a tenant in soft reset still runs through the stages, so that
-  // its H buffer slot is freed in order, but nothing of it is written.
-  wire [TEN-1:0] rst_hit = csr_ten_rst | csr_ten_in_rst;
+  // its H buffer slot is freed in order, but nothing of it is written. The unit takes the soft
+  // reset a cycle ahead and registers it, as mtr_filt_out does for the coefficient writes.
+  reg [TEN-1:0] rst_hit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rst_hit <= {TEN{1'b0}};
+    end else begin
+      rst_hit <= csr_ten_rst_next | csr_ten_in_rst_next;
+    end
+  end
+
   wire [TEN_W-1:0] tenant_in = tag_in[TAG_W-1-:TEN_W];
   reg drop_in;
   reg [1:0] u_drop;
@@ -556,8 +568,8 @@ module mtr_filt #(
       .out_side_word(out_side_word),
       .out_side_data(out_side_data),
       .out_side_tshift(out_side_tshift),
-      .csr_ten_rst(csr_ten_rst),
-      .csr_ten_in_rst(csr_ten_in_rst),
+      .csr_ten_rst_next(csr_ten_rst_next),
+      .csr_ten_in_rst_next(csr_ten_in_rst_next),
       .out_zf(zctx_out[ZCTX_W-1]),
       .out_zf_gain(w_gain[w_rsel]),
       .out_zf_shift(w_gshift[w_rsel]),
@@ -568,7 +580,8 @@ module mtr_filt #(
       .out_rd_addr(out_rd_addr),
       .out_rd_data(out_rd_data),
       .flt_cm_wr_valid(flt_cm_wr_valid),
-      .flt_cm_wr_ready(flt_cm_wr_ready),
+      .ap_cm_rd_valid(ap_cm_rd_valid),
+      .ap_cm_rd_addr(ap_cm_rd_addr),
       .flt_cm_wr_tenant(flt_cm_wr_tenant),
       .flt_cm_wr_addr(flt_cm_wr_addr),
       .flt_cm_wr_data(flt_cm_wr_data),

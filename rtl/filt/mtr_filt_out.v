@@ -33,8 +33,8 @@ module mtr_filt_out #(
     out_side_word,
     out_side_data,
     out_side_tshift,
-    csr_ten_rst,
-    csr_ten_in_rst,
+    csr_ten_rst_next,
+    csr_ten_in_rst_next,
     out_zf,
     out_zf_gain,
     out_zf_shift,
@@ -45,7 +45,8 @@ module mtr_filt_out #(
     out_rd_addr,
     out_rd_data,
     flt_cm_wr_valid,
-    flt_cm_wr_ready,
+    ap_cm_rd_valid,
+    ap_cm_rd_addr,
     flt_cm_wr_tenant,
     flt_cm_wr_addr,
     flt_cm_wr_data,
@@ -142,8 +143,8 @@ module mtr_filt_out #(
   output wire [SIDE_IDX_W-1:0] out_side_word;
   input wire [CMEM_W-1:0] out_side_data;
   input wire [5:0] out_side_tshift;
-  input wire [TEN-1:0] csr_ten_rst;
-  input wire [TEN-1:0] csr_ten_in_rst;
+  input wire [TEN-1:0] csr_ten_rst_next;
+  input wire [TEN-1:0] csr_ten_in_rst_next;
   input wire out_zf;
   input wire [GM_W-1:0] out_zf_gain;
   input wire [5:0] out_zf_shift;
@@ -158,7 +159,10 @@ module mtr_filt_out #(
 
   // CMEM WRITE
   output wire flt_cm_wr_valid;
-  input wire flt_cm_wr_ready;
+  input wire ap_cm_rd_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the sub-bank bits
+  input wire [CMEM_AW-1:0] ap_cm_rd_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire [TEN_W-1:0] flt_cm_wr_tenant;
   output wire [CMEM_AW-1:0] flt_cm_wr_addr;
   output wire [CMEM_W-1:0] flt_cm_wr_data;
@@ -207,7 +211,18 @@ module mtr_filt_out #(
   reg [FLEN_W-1:0] zf_fshift;
 
   // SOFT RESET
-  wire [TEN-1:0] rst_hit = csr_ten_rst | csr_ten_in_rst;
+  // An own copy of the soft reset of mtr_filt, loaded from its next value, so that the coefficient
+  // write valid, which stops in the first cycle of a reset, starts at a register of this block.
+  reg [TEN-1:0] rst_hit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rst_hit <= {TEN{1'b0}};
+    end else begin
+      rst_hit <= csr_ten_rst_next | csr_ten_in_rst_next;
+    end
+  end
+
   wire drop_now = drop || rst_hit[tenant];
 
   always @(posedge clk or negedge rst_n) begin
@@ -510,6 +525,11 @@ module mtr_filt_out #(
   assign out_side_word = side_word;
   assign wq_in_valid = (head_push || word_push || side_push) && !drop_now;
   assign wq_in_data = {auto_group, bank, push_flags, jid, tenant, word_addr, word_data};
+
+  // A write transfers unless a read of mtr_apply addresses its sub-bank in the same cycle, the
+  // collision rule that mtr_cmem applies to the same requests.
+  wire flt_cm_wr_ready = !(ap_cm_rd_valid &&
+      (ap_cm_rd_addr[CMEM_SUB_W-1:0] == flt_cm_wr_addr[CMEM_SUB_W-1:0]));
 
   mtr_fifo #(
       .WIDTH(WQ_W),

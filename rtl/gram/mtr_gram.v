@@ -317,7 +317,7 @@ module mtr_gram #(
     end
   end
 
-  assign est_s_tready = rst_n && (open || (hb_busy != {SLOTS{1'b1}})) && !(open && at_last && handoff_busy);
+  assign est_s_tready = (open || (hb_busy != {SLOTS{1'b1}})) && !(open && at_last && handoff_busy);
 
   // ROW MASKING
   wire [ANT_IDX_W-1:0] row_index = act_open ? {ANT_IDX_W{1'b0}} : open_rows;

@@ -9,13 +9,11 @@ module mtr_io #(
     rst_n,
     ul_ant_s_tdata,
     ul_ant_s_tvalid,
-    ul_ant_s_tready,
     ul_ant_s_tlast,
     ul_ant_s_tid,
     ul_ant_s_tuser,
     lay_s_tdata,
     lay_s_tvalid,
-    lay_s_tready,
     lay_s_tlast,
     lay_s_tid,
     lay_s_tuser,
@@ -40,8 +38,8 @@ module mtr_io #(
     csr_host_egr_size,
     csr_host_rate,
     csr_ten_en,
-    csr_ten_rst,
-    csr_ten_in_rst,
+    csr_ten_rst_next,
+    csr_ten_in_rst_next,
     sch_csr_live,
     io_csr_egr_busy,
     io_csr_ev_valid,
@@ -140,7 +138,6 @@ module mtr_io #(
   // UL ANTENNA LANES
   input wire [LANES*LANE_W-1:0] ul_ant_s_tdata;
   input wire [LANES-1:0] ul_ant_s_tvalid;
-  output wire [LANES-1:0] ul_ant_s_tready;
   input wire [LANES-1:0] ul_ant_s_tlast;
   input wire [LANES*TID_W-1:0] ul_ant_s_tid;
   input wire [LANES*UL_TUSER_W-1:0] ul_ant_s_tuser;
@@ -148,7 +145,6 @@ module mtr_io #(
   // LAYER SYMBOLS
   input wire [LVEC_W-1:0] lay_s_tdata;
   input wire lay_s_tvalid;
-  output wire lay_s_tready;
   input wire lay_s_tlast;
   input wire [TID_W-1:0] lay_s_tid;
   input wire [UL_TUSER_W-1:0] lay_s_tuser;
@@ -179,8 +175,8 @@ module mtr_io #(
   input wire [TEN*EGR_CW-1:0] csr_host_egr_size;
   input wire [TEN*8-1:0] csr_host_rate;
   input wire [TEN-1:0] csr_ten_en;
-  input wire [TEN-1:0] csr_ten_rst;
-  input wire [TEN-1:0] csr_ten_in_rst;
+  input wire [TEN-1:0] csr_ten_rst_next;
+  input wire [TEN-1:0] csr_ten_in_rst_next;
   input wire [TEN-1:0] sch_csr_live;  // admitted jobs not completed
   output wire [TEN-1:0] io_csr_egr_busy;  // registered, the egress holds something of the tenant
 
@@ -273,23 +269,23 @@ module mtr_io #(
 
   integer t;
 
-  // Ring pointers load their partition base in the first cycle after rst_n.
-  reg            init_cycle;
-  wire [TEN-1:0] ten_rst = csr_ten_rst | csr_ten_in_rst | {TEN{init_cycle}};
+  // SOFT RESET
+  // The soft reset is loaded from its next value, so that the outputs that react in its first
+  // cycle start at a register. It is also set in the first cycle after rst_n, in which the ring
+  // pointers load their partition base.
+  wire [TEN-1:0] ten_rst_next = csr_ten_rst_next | csr_ten_in_rst_next;
+  reg  [TEN-1:0] ten_rst;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      init_cycle <= 1'b1;
+      ten_rst <= {TEN{1'b1}};
     end else begin
-      init_cycle <= 1'b0;
+      ten_rst <= ten_rst_next;
     end
   end
 
   wire [TEN-1:0] ten_idle;  // neither enabled nor live, registered in u_out
 
-  // Input streams never stall, so TREADY follows the synchronized reset only.
-  assign ul_ant_s_tready = {LANES{rst_n}};
-  assign lay_s_tready = rst_n;
 
   // LANE REGISTERS
   reg [        LANES-1:0] lane_valid_s1;
@@ -496,7 +492,7 @@ module mtr_io #(
   ) u_out (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .ten_rst             (ten_rst),
+      .ten_rst_next        (ten_rst_next),
       .csr_ten_en          (csr_ten_en),
       .sch_csr_live        (sch_csr_live),
       .ten_idle            (ten_idle),

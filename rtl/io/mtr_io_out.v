@@ -7,7 +7,7 @@ module mtr_io_out #(
 ) (
     clk,
     rst_n,
-    ten_rst,
+    ten_rst_next,
     csr_ten_en,
     sch_csr_live,
     ten_idle,
@@ -50,7 +50,7 @@ module mtr_io_out #(
 
   input wire clk;
   input wire rst_n;
-  input wire [TEN-1:0] ten_rst;
+  input wire [TEN-1:0] ten_rst_next;
   input wire [TEN-1:0] csr_ten_en;
   input wire [TEN-1:0] sch_csr_live;  // admitted jobs not completed
   output reg [TEN-1:0] ten_idle;  // neither enabled nor live
@@ -100,6 +100,19 @@ module mtr_io_out #(
       ten_idle <= {TEN{1'b1}};
     end else begin
       ten_idle <= ~(csr_ten_en | sch_csr_live);
+    end
+  end
+
+  // SOFT RESET
+  // An own copy of the soft reset of mtr_io, so that the close report of its first cycle starts at
+  // a register of this block.
+  reg [TEN-1:0] ten_rst;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ten_rst <= {TEN{1'b1}};
+    end else begin
+      ten_rst <= ten_rst_next;
     end
   end
 

@@ -14,8 +14,8 @@ module mtr_sched #(
     sym_stb,
     slot_stb,
     csr_ten_en,
-    csr_ten_rst,
-    csr_ten_in_rst,
+    csr_ten_rst_next,
+    csr_ten_in_rst_next,
     csr_host_rsv,
     csr_host_fbud,
     csr_host_sym_cycles,
@@ -62,39 +62,6 @@ module mtr_sched #(
     flt_sch_est_jid,
     flt_sch_est_nfloor,
     flt_sch_est_fault,
-    sch_cm_claim_valid,
-    sch_cm_claim_tenant,
-    sch_cm_claim_slot,
-    sch_cm_claim_kind,
-    sch_cm_claim_layers,
-    sch_cm_claim_mask,
-    sch_cm_claim_bundle,
-    sch_cm_claim_prb0,
-    sch_cm_claim_nprb,
-    cm_sch_claim_ok,
-    cm_sch_claim_bank,
-    cm_sch_claim_base,
-    sch_cm_ready_valid,
-    sch_cm_ready_tenant,
-    sch_cm_ready_bank,
-    sch_cm_cancel_valid,
-    sch_cm_cancel_tenant,
-    sch_cm_cancel_bank,
-    sch_cm_bind_valid,
-    sch_cm_bind_tenant,
-    sch_cm_bind_slot,
-    cm_sch_bind_ok,
-    cm_sch_bind_bank,
-    cm_sch_bind_base,
-    cm_sch_bind_kind,
-    cm_sch_bind_layers,
-    cm_sch_bind_mask,
-    cm_sch_bind_bundle,
-    cm_sch_bind_prb0,
-    cm_sch_bind_nprb,
-    sch_cm_rel_valid,
-    sch_cm_rel_tenant,
-    sch_cm_rel_bank,
     sch_io_rx_act,
     sch_io_rx_slot,
     sch_io_rx_sym,
@@ -211,8 +178,8 @@ module mtr_sched #(
 
   // CONFIGURATION
   input wire [TEN-1:0] csr_ten_en;
-  input wire [TEN-1:0] csr_ten_rst;
-  input wire [TEN-1:0] csr_ten_in_rst;
+  input wire [TEN-1:0] csr_ten_rst_next;
+  input wire [TEN-1:0] csr_ten_in_rst_next;
   input wire [TEN*CYC_W-1:0] csr_host_rsv;
   input wire [TEN*GROUP_W-1:0] csr_host_fbud;
   input wire [CYC_W-1:0] csr_host_sym_cycles;
@@ -264,40 +231,40 @@ module mtr_sched #(
   input wire [GROUP_W-1:0] flt_sch_est_nfloor;
   input wire flt_sch_est_fault;
 
-  // BANKS
-  output wire sch_cm_claim_valid;
-  output wire [TEN_W-1:0] sch_cm_claim_tenant;
-  output wire [SLOT_W-1:0] sch_cm_claim_slot;
-  output wire [1:0] sch_cm_claim_kind;
-  output wire [LAY_W-1:0] sch_cm_claim_layers;
-  output wire [D2_MASK_W-1:0] sch_cm_claim_mask;
-  output wire [1:0] sch_cm_claim_bundle;
-  output wire [PRB_W-1:0] sch_cm_claim_prb0;
-  output wire [PRB_W-1:0] sch_cm_claim_nprb;
-  input wire cm_sch_claim_ok;
-  input wire cm_sch_claim_bank;
-  input wire [CMEM_AW-1:0] cm_sch_claim_base;
-  output wire sch_cm_ready_valid;
-  output wire [TEN_W-1:0] sch_cm_ready_tenant;
-  output wire sch_cm_ready_bank;
-  output wire sch_cm_cancel_valid;
-  output wire [TEN_W-1:0] sch_cm_cancel_tenant;
-  output wire sch_cm_cancel_bank;
-  output wire sch_cm_bind_valid;
-  output wire [TEN_W-1:0] sch_cm_bind_tenant;
-  output wire [SLOT_W-1:0] sch_cm_bind_slot;
-  input wire cm_sch_bind_ok;
-  input wire cm_sch_bind_bank;
-  input wire [CMEM_AW-1:0] cm_sch_bind_base;
-  input wire [1:0] cm_sch_bind_kind;
-  input wire [LAY_W-1:0] cm_sch_bind_layers;
-  input wire [D2_MASK_W-1:0] cm_sch_bind_mask;
-  input wire [1:0] cm_sch_bind_bundle;
-  input wire [PRB_W-1:0] cm_sch_bind_prb0;
-  input wire [PRB_W-1:0] cm_sch_bind_nprb;
-  output wire sch_cm_rel_valid;
-  output wire [TEN_W-1:0] sch_cm_rel_tenant;
-  output wire sch_cm_rel_bank;
+  // BANK REQUESTS AND ANSWERS
+  wire sch_cm_claim_valid;
+  wire [TEN_W-1:0] sch_cm_claim_tenant;
+  wire [SLOT_W-1:0] sch_cm_claim_slot;
+  wire [1:0] sch_cm_claim_kind;
+  wire [LAY_W-1:0] sch_cm_claim_layers;
+  wire [D2_MASK_W-1:0] sch_cm_claim_mask;
+  wire [1:0] sch_cm_claim_bundle;
+  wire [PRB_W-1:0] sch_cm_claim_prb0;
+  wire [PRB_W-1:0] sch_cm_claim_nprb;
+  wire cm_sch_claim_ok;
+  wire cm_sch_claim_bank;
+  wire [CMEM_AW-1:0] cm_sch_claim_base;
+  wire sch_cm_ready_valid;
+  wire [TEN_W-1:0] sch_cm_ready_tenant;
+  wire sch_cm_ready_bank;
+  wire sch_cm_cancel_valid;
+  wire [TEN_W-1:0] sch_cm_cancel_tenant;
+  wire sch_cm_cancel_bank;
+  wire sch_cm_bind_valid;
+  wire [TEN_W-1:0] sch_cm_bind_tenant;
+  wire [SLOT_W-1:0] sch_cm_bind_slot;
+  wire cm_sch_bind_ok;
+  wire cm_sch_bind_bank;
+  wire [CMEM_AW-1:0] cm_sch_bind_base;
+  wire [1:0] cm_sch_bind_kind;
+  wire [LAY_W-1:0] cm_sch_bind_layers;
+  wire [D2_MASK_W-1:0] cm_sch_bind_mask;
+  wire [1:0] cm_sch_bind_bundle;
+  wire [PRB_W-1:0] cm_sch_bind_prb0;
+  wire [PRB_W-1:0] cm_sch_bind_nprb;
+  wire sch_cm_rel_valid;
+  wire [TEN_W-1:0] sch_cm_rel_tenant;
+  wire sch_cm_rel_bank;
 
   // INGRESS AND EGRESS
   output wire [TEN-1:0] sch_io_rx_act;
@@ -458,6 +425,23 @@ module mtr_sched #(
   wire [CYC_W-1:0] turn_late_ops;
   wire choose_slot;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // SOFT RESET
+  // The CSR soft reset is loaded here from its next value, so that the op valids and the push
+  // answer, which react in the first cycle of a reset, start at a register of this unit.
+  reg [TEN-1:0] csr_ten_rst;
+  reg [TEN-1:0] csr_ten_in_rst;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      csr_ten_rst <= {TEN{1'b0}};
+      csr_ten_in_rst <= {TEN{1'b0}};
+    end else begin
+      csr_ten_rst <= csr_ten_rst_next;
+      csr_ten_in_rst <= csr_ten_in_rst_next;
+    end
+  end
+
   wire [TEN-1:0] gate = csr_ten_rst | csr_ten_in_rst;
 
   // The host changes a partition size only while its tenant is not counted, so a registered copy
@@ -809,5 +793,50 @@ module mtr_sched #(
       .sch_io_term_status  (sch_io_term_status)
   );
 
+  // COEFFICIENT BANKS
+  mtr_sched_banks #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_banks (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .sch_cm_claim_valid  (sch_cm_claim_valid),
+      .sch_cm_claim_tenant (sch_cm_claim_tenant),
+      .sch_cm_claim_slot   (sch_cm_claim_slot),
+      .sch_cm_claim_kind   (sch_cm_claim_kind),
+      .sch_cm_claim_layers (sch_cm_claim_layers),
+      .sch_cm_claim_mask   (sch_cm_claim_mask),
+      .sch_cm_claim_bundle (sch_cm_claim_bundle),
+      .sch_cm_claim_prb0   (sch_cm_claim_prb0),
+      .sch_cm_claim_nprb   (sch_cm_claim_nprb),
+      .cm_sch_claim_ok     (cm_sch_claim_ok),
+      .cm_sch_claim_bank   (cm_sch_claim_bank),
+      .cm_sch_claim_base   (cm_sch_claim_base),
+      .sch_cm_ready_valid  (sch_cm_ready_valid),
+      .sch_cm_ready_tenant (sch_cm_ready_tenant),
+      .sch_cm_ready_bank   (sch_cm_ready_bank),
+      .sch_cm_cancel_valid (sch_cm_cancel_valid),
+      .sch_cm_cancel_tenant(sch_cm_cancel_tenant),
+      .sch_cm_cancel_bank  (sch_cm_cancel_bank),
+      .sch_cm_bind_valid   (sch_cm_bind_valid),
+      .sch_cm_bind_tenant  (sch_cm_bind_tenant),
+      .sch_cm_bind_slot    (sch_cm_bind_slot),
+      .cm_sch_bind_ok      (cm_sch_bind_ok),
+      .cm_sch_bind_bank    (cm_sch_bind_bank),
+      .cm_sch_bind_base    (cm_sch_bind_base),
+      .cm_sch_bind_kind    (cm_sch_bind_kind),
+      .cm_sch_bind_layers  (cm_sch_bind_layers),
+      .cm_sch_bind_mask    (cm_sch_bind_mask),
+      .cm_sch_bind_bundle  (cm_sch_bind_bundle),
+      .cm_sch_bind_prb0    (cm_sch_bind_prb0),
+      .cm_sch_bind_nprb    (cm_sch_bind_nprb),
+      .sch_cm_rel_valid    (sch_cm_rel_valid),
+      .sch_cm_rel_tenant   (sch_cm_rel_tenant),
+      .sch_cm_rel_bank     (sch_cm_rel_bank),
+      .csr_host_cmem_base  (csr_host_cmem_base),
+      .csr_host_cmem_limit (csr_host_cmem_limit),
+      .csr_ten_rst         (csr_ten_rst)
+  );
 
 endmodule

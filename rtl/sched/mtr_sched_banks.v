@@ -1,6 +1,6 @@
 // Bank state of every tenant with claim, ready, cancel, bind and release.
 
-module mtr_cmem_banks #(
+module mtr_sched_banks #(
     parameter ANT = 64,
     parameter LAY = 16,
     parameter TEN = 4
