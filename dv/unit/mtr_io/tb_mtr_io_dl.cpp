@@ -116,8 +116,8 @@ int main(int argc, char** argv) {
   dut->rst_n = 0;
   dut->csr_ten_en = 0;
   dut->sch_csr_live = 0;
-  dut->csr_ten_rst = 0;
-  dut->csr_ten_in_rst = 0;
+  dut->csr_ten_rst_next = 0;
+  dut->csr_ten_in_rst_next = 0;
   dut->sch_io_lrx_act = 0;
   dut->sch_io_lrx_next_act = 0;
   // Tenant 2's four-vector ring is the last four words of the memory, so its overflow case fills
@@ -239,11 +239,12 @@ int main(int argc, char** argv) {
     }
     if (status != kStLength) fail("length status", status, kStLength);
 
-    // soft reset empties the ring of tenant 2 only
+    // soft reset empties the ring of tenant 2 only, driven a cycle ahead
     idle();
-    dut->csr_ten_rst = 1u << t2;
+    dut->csr_ten_rst_next = 1u << t2;
     tick();
-    dut->csr_ten_rst = 0;
+    dut->csr_ten_rst_next = 0;
+    tick();
     tick();
     if (lavail(t2) != 0) fail("layer ring after soft reset", lavail(t2), 0);
     if (lavail(t3) != 1) fail("layer ring of another tenant after reset", lavail(t3), 1);
@@ -264,6 +265,7 @@ int main(int argc, char** argv) {
   std::vector<int> written(kTen, 0);             // vectors of the oldest packet in the FIFO
   std::vector<int> next_jid(kTen, 0);
   std::vector<int> reset_left(kTen, 0);
+  uint32_t rst_coming = 0, in_rst_coming = 0;   // the soft reset of the next cycle
   std::vector<int> entries_out(kTen, 0), packets_closed(kTen, 0), resets(kTen, 0);
   int vec_prev = 0;
   uint64_t full_cycles = 0, held_cycles = 0;
@@ -287,18 +289,10 @@ int main(int argc, char** argv) {
     }
     dut->dl_ant_m_tready = ready;
 
-    // soft reset, one at a time
-    uint32_t in_rst = 0, rst_pulse = 0;
+    // Soft reset, one at a time. It is chosen a cycle ahead, as mtr_csr gives it.
+    const uint32_t rst_pulse = rst_coming, in_rst = in_rst_coming;
     for (int t = 0; t < kTen; ++t) {
-      if (reset_left[t] > 0) {
-        in_rst |= 1u << t;
-        --reset_left[t];
-      }
-    }
-    if (in_rst == 0 && coin(reset_p)) {
-      int t = pick(0, kTen - 1);
-      rst_pulse = 1u << t;
-      reset_left[t] = kResetCycles - 1;
+      if (!((rst_pulse >> t) & 1)) continue;
       ++resets[t];
       // the oldest packet with entries gets a terminating entry, the rest vanish
       if (!open[t].empty() && written[t] > 0) {
@@ -307,8 +301,21 @@ int main(int argc, char** argv) {
       open[t].clear();
       written[t] = 0;
     }
-    dut->csr_ten_rst = rst_pulse;
-    dut->csr_ten_in_rst = in_rst;
+    rst_coming = 0;
+    in_rst_coming = 0;
+    for (int t = 0; t < kTen; ++t) {
+      if (reset_left[t] > 0) {
+        in_rst_coming |= 1u << t;
+        --reset_left[t];
+      }
+    }
+    if (in_rst_coming == 0 && coin(reset_p)) {
+      const int t = pick(0, kTen - 1);
+      rst_coming = 1u << t;
+      reset_left[t] = kResetCycles - 1;
+    }
+    dut->csr_ten_rst_next = rst_coming;
+    dut->csr_ten_in_rst_next = in_rst_coming | rst_coming;
     const uint32_t in_reset = in_rst | rst_pulse;
 
     // room seen by the scheduler, less the vector still on its way
@@ -468,7 +475,8 @@ int main(int argc, char** argv) {
   for (int i = 0; i < 20000 && cycle < kWatchdog; ++i) {
     bool busy = false;
     for (int t = 0; t < kTen; ++t) {
-      busy = busy || !open[t].empty() || !expect[t].empty() || !reports[t].empty() || reset_left[t];
+      busy = busy || !open[t].empty() || !expect[t].empty() || !reports[t].empty() || reset_left[t] ||
+             ((in_rst_coming >> t) & 1);
     }
     if (!busy) break;
     dl_cycle(0.9, false, 0.0);
