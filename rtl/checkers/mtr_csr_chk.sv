@@ -25,6 +25,10 @@ module mtr_csr_chk #(
     input logic host_locked,
     input logic [31:0] prdata,
     input logic [TEN-1:0] csr_ten_en,
+    input logic [TEN-1:0] csr_ten_rst,
+    input logic [TEN-1:0] csr_ten_in_rst,
+    input logic [TEN-1:0] csr_ten_rst_next,
+    input logic [TEN-1:0] csr_ten_in_rst_next,
     input logic [15:0] csr_host_sym_cycles,
     input logic [TEN*16-1:0] csr_host_rsv,
     input logic [TEN*8-1:0] csr_host_fbud,
@@ -66,6 +70,17 @@ module mtr_csr_chk #(
 
   a_error_with_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+
+  // SOFT RESET A CYCLE AHEAD
+  a_rst_next :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> csr_ten_rst == $past(
+      csr_ten_rst_next
+  ));
+
+  a_in_rst_next :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> csr_ten_in_rst == $past(
+      csr_ten_in_rst_next
+  ));
 
   // PUSH HANDSHAKE
   a_push_one_cycle :
@@ -347,6 +362,10 @@ bind mtr_csr mtr_csr_chk #(
     .host_locked        (host_locked),
     .prdata             (prdata),
     .csr_ten_en         (csr_ten_en),
+    .csr_ten_rst        (csr_ten_rst),
+    .csr_ten_in_rst     (csr_ten_in_rst),
+    .csr_ten_rst_next   (csr_ten_rst_next),
+    .csr_ten_in_rst_next(csr_ten_in_rst_next),
     .csr_host_sym_cycles(csr_host_sym_cycles),
     .csr_host_rsv       (csr_host_rsv),
     .csr_host_fbud      (csr_host_fbud),

@@ -34,6 +34,20 @@ static std::vector<uint32_t> pushed;
 static int pop_pulses[TEN];
 static int rst_pulses[TEN];
 static int last_waits = 0;  // access cycles before the one with pready
+static uint64_t last_pready = 0;  // cycle of the last pready
+
+// SOFT RESET MODEL
+// A TEN_RST write starts the 16-cycle reset of each tenant whose bit is one and who is not in reset
+// in the access cycle, the cycle before pready. The pulse and the reset start in the pready cycle.
+// A TEN_RST read returns the tenants in reset in its access cycle.
+static const int RST_CYCLES = 16;
+static const uint32_t TEN_MASK = (1u << TEN) - 1;
+static int rst_timer[TEN];
+static uint32_t rst_in_before = 0;                // tenants in reset in the cycle before
+static uint32_t rst_next_seen = 0, in_rst_next_seen = 0;  // the _next outputs of the cycle before
+static bool rst_next_valid = false;
+static uint64_t rst_start[TEN];                   // pready cycle of the last reset started
+static int rst_next_checks = 0;
 
 // mtr_dlout read port stand-in, answers with a word that names the request
 static int dl_reads = 0;
@@ -68,9 +82,46 @@ static uint32_t bits64(uint64_t sig, int lsb, int width) {
   return (uint32_t)((sig >> lsb) & ((width == 32) ? 0xFFFFFFFFull : ((1ull << width) - 1)));
 }
 
+// One cycle of the soft reset model, with the DUT showing the cycle before its clock edge.
+static void soft_reset_model() {
+  if (!dut->rst_n) {
+    for (int t = 0; t < TEN; t++) rst_timer[t] = 0;
+    rst_in_before = 0;
+    rst_next_valid = false;
+    return;
+  }
+  const bool ten_rst_word = dut->psel && dut->penable && dut->pready && (dut->paddr >> 12) == 0 &&
+                            ((dut->paddr >> 2) & 0x3FF) == (MTR_TEN_RST >> 2);
+  uint32_t pulse = 0;
+  if (ten_rst_word && dut->pwrite) pulse = dut->pwdata & TEN_MASK & ~rst_in_before;
+  if (ten_rst_word && !dut->pwrite) check((dut->prdata & TEN_MASK) == rst_in_before, "TEN_RST read against the model");
+  uint32_t in_rst = 0;
+  for (int t = 0; t < TEN; t++) {
+    if ((pulse >> t) & 1) {
+      rst_timer[t] = RST_CYCLES;
+      rst_start[t] = cycle_count;
+    } else if (rst_timer[t] > 0) {
+      rst_timer[t]--;
+    }
+    if (rst_timer[t] > 0) in_rst |= 1u << t;
+  }
+  check(dut->csr_ten_rst == pulse, "csr_ten_rst against the model");
+  check(dut->csr_ten_in_rst == in_rst, "csr_ten_in_rst against the model");
+  if (rst_next_valid) {
+    check(rst_next_seen == pulse, "csr_ten_rst_next against the next cycle's pulse");
+    check(in_rst_next_seen == in_rst, "csr_ten_in_rst_next against the next cycle's reset");
+    rst_next_checks++;
+  }
+  rst_in_before = in_rst;
+}
+
 static void tick() {
   dut->clk = 0;
   dut->eval();
+  soft_reset_model();
+  rst_next_seen = dut->csr_ten_rst_next;
+  in_rst_next_seen = dut->csr_ten_in_rst_next;
+  rst_next_valid = dut->rst_n;
   // scheduler stand-in answers a push after a few cycles
   dut->sch_csr_push_done = 0;
   if (dut->csr_sch_push_valid) {
@@ -126,6 +177,7 @@ static uint32_t apb(bool write, uint32_t addr, uint32_t data, bool* err) {
     }
   }
   last_waits = waits;
+  last_pready = cycle_count;
   uint32_t rdata = dut->prdata;
   if (err) *err = dut->pslverr;
   tick();
@@ -144,6 +196,15 @@ static bool wr(uint32_t addr, uint32_t data) {
   bool err = false;
   apb(true, addr, data, &err);
   return err;
+}
+
+// An access of one wait state whose pready falls in the given cycle.
+static uint32_t apb_at(uint64_t pready_cycle, bool write, uint32_t addr, uint32_t data) {
+  while (cycle_count + 2 < pready_cycle) tick();
+  bool err = false;
+  const uint32_t rdata = apb(write, addr, data, &err);
+  check(!err && last_pready == pready_cycle, "access placed on its cycle");
+  return rdata;
 }
 
 static void clear_events() {
@@ -961,12 +1022,38 @@ int main(int argc, char** argv) {
   check(pop_pulses[2] == before, "empty CQ read does not pop");
 
   // SOFT RESET TIMING
+  // Every cycle is also checked against the soft reset model in tick().
   check(!wr(MTR_TEN_RST, 0x4), "TEN_RST write");
   check(rst_pulses[2] == 1 && rst_pulses[0] == 0, "one reset pulse for tenant 2");
+  check(rst_start[2] == last_pready, "soft reset starts in the pready cycle");
   check(rd(MTR_TEN_RST) == 0x4, "TEN_RST reads one while active");
+  const uint64_t start2 = rst_start[2];
+
+  // a write of tenants 1 and 2 while 2 is in reset starts tenant 1 only
+  apb_at(start2 + 8, true, MTR_TEN_RST, 0x6);
+  check(rst_pulses[2] == 1 && rst_pulses[1] == 1, "a write during the reset starts only the idle tenant");
+  const uint64_t start1 = rst_start[1];
+  check(start1 == start2 + 8, "second reset starts in its pready cycle");
+
+  // the last cycle of tenant 2's reset, then the first without it
+  check(apb_at(start2 + 16, false, MTR_TEN_RST, 0) == 0x6, "TEN_RST read in the last cycle of the reset");
+  check(apb_at(start2 + 20, false, MTR_TEN_RST, 0) == 0x2, "TEN_RST read after the reset of tenant 2");
+
+  // A write whose access cycle is the last reset cycle is ignored, one a cycle later is taken.
+  apb_at(start1 + 16, true, MTR_TEN_RST, 0x2);
+  check(rst_pulses[1] == 1, "a write in the last reset cycle is ignored");
+  for (int i = 0; i < 20; i++) tick();
+  check(!wr(MTR_TEN_RST, 0x8), "TEN_RST write of tenant 3");
+  const uint64_t start3 = rst_start[3];
+  apb_at(start3 + 17, true, MTR_TEN_RST, 0x8);
+  check(rst_pulses[3] == 2 && rst_start[3] == start3 + 17, "a write right after the reset starts a new one");
+  check(rd(MTR_TEN_RST) == 0x8, "TEN_RST reads one for the new reset");
+
   for (int i = 0; i < 20; i++) tick();
   check(rd(MTR_TEN_RST) == 0, "soft reset ends");
   check(rd(MTR_TENANT_PAGE(1) + MTR_CFG_RHO) == 0x12345678u, "configuration kept across soft reset");
+  check(rst_next_checks > 0, "next-cycle soft reset outputs checked");
+  printf("soft reset: %d cycles of the next-cycle outputs checked\n", rst_next_checks);
 
   // RANKING
   uint32_t* rank_words = words(dut->gr_csr_rank);
