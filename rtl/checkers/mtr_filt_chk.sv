@@ -1,17 +1,19 @@
 // Bound assertions for the filter build.
 
 module mtr_filt_chk #(
-    parameter CMEM_AW = 13,
-    parameter CMEM_W  = 1024,
-    parameter TEN_W   = 2,
-    parameter TEN     = 4
+    parameter CMEM_AW    = 13,
+    parameter CMEM_W     = 1024,
+    parameter CMEM_SUB_W = 5,
+    parameter TEN_W      = 2,
+    parameter TEN        = 4
 ) (
     input wire               clk,
     input wire               rst_n,
     input wire               ldl_flt_valid,
     input wire               flt_ldl_ready,
     input wire               flt_cm_wr_valid,
-    input wire               flt_cm_wr_ready,
+    input wire               ap_cm_rd_valid,
+    input wire [CMEM_AW-1:0] ap_cm_rd_addr,
     input wire [  TEN_W-1:0] flt_cm_wr_tenant,
     input wire [CMEM_AW-1:0] flt_cm_wr_addr,
     input wire [ CMEM_W-1:0] flt_cm_wr_data,
@@ -36,15 +38,29 @@ module mtr_filt_chk #(
 );
 
   // WRITE HANDSHAKE
-  // A waiting word is withdrawn only when its tenant enters soft reset.
+  // A write transfers unless a read of the same cycle addresses its sub-bank. A waiting word is
+  // withdrawn only when its tenant enters soft reset.
+  wire flt_cm_wr_ready = !(ap_cm_rd_valid &&
+      (ap_cm_rd_addr[CMEM_SUB_W-1:0] == flt_cm_wr_addr[CMEM_SUB_W-1:0]));
+
   a_wr_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flt_cm_wr_valid && !flt_cm_wr_ready |=> rst_hit[$past(flt_cm_wr_tenant)] || flt_cm_wr_valid &&
-      $stable(
+      flt_cm_wr_valid && !flt_cm_wr_ready |=> rst_hit[$past(
+      flt_cm_wr_tenant
+  )] || flt_cm_wr_valid && $stable(
       flt_cm_wr_addr
   ) && $stable(
       flt_cm_wr_tenant
   ) && $stable(
+      flt_cm_wr_data
+  ));
+
+  // A taken word is not presented again.
+  a_wr_taken_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flt_cm_wr_valid && flt_cm_wr_ready |=> !flt_cm_wr_valid || !$stable(
+      flt_cm_wr_addr
+  ) || !$stable(
       flt_cm_wr_data
   ));
 
@@ -69,8 +85,9 @@ module mtr_filt_chk #(
   // ADMM AND AUTO
   // The AUTO count follows a written header, three cycles after its accept.
   a_auto_pulse_after_header :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      flt_csr_auto_valid |-> $past(flt_cm_wr_valid && flt_cm_wr_ready, 3));
+  assert property (@(posedge clk) disable iff (!rst_n) flt_csr_auto_valid |-> $past(
+      flt_cm_wr_valid && flt_cm_wr_ready, 3
+  ));
   a_side_words_only_admm :
   assert property (@(posedge clk) disable iff (!rst_n) side_push |-> out_admm && !head_push_any);
 
@@ -86,17 +103,19 @@ module mtr_filt_chk #(
 endmodule
 
 bind mtr_filt mtr_filt_chk #(
-    .CMEM_AW(CMEM_AW),
-    .CMEM_W (CMEM_W),
-    .TEN_W  (TEN_W),
-    .TEN    (TEN)
+    .CMEM_AW   (CMEM_AW),
+    .CMEM_W    (CMEM_W),
+    .CMEM_SUB_W(CMEM_SUB_W),
+    .TEN_W     (TEN_W),
+    .TEN       (TEN)
 ) u_mtr_filt_chk (
     .clk(clk),
     .rst_n(rst_n),
     .ldl_flt_valid(ldl_flt_valid),
     .flt_ldl_ready(flt_ldl_ready),
     .flt_cm_wr_valid(flt_cm_wr_valid),
-    .flt_cm_wr_ready(u_out.flt_cm_wr_ready),
+    .ap_cm_rd_valid(ap_cm_rd_valid),
+    .ap_cm_rd_addr(ap_cm_rd_addr),
     .flt_cm_wr_tenant(flt_cm_wr_tenant),
     .flt_cm_wr_addr(flt_cm_wr_addr),
     .flt_cm_wr_data(flt_cm_wr_data),

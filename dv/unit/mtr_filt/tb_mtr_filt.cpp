@@ -23,6 +23,7 @@ constexpr int kTen = 4;
 constexpr int kRecWords = 3 * kAnt / 8 + 1;
 constexpr int kCmemW = 64 * kLay;
 constexpr int kCmemDepth = 8 * kAnt * kLay;
+constexpr int kCmemSubs = kCmemDepth >= 8192 ? 32 : 8;  // sub-banks, coefficient memory section
 constexpr int kSideWords = (3 * kLay + 7) / 8;
 constexpr int kGroupBudget = 300;
 constexpr uint64_t kWatchdog = 200000;
@@ -471,9 +472,10 @@ int main(int argc, char** argv) {
   dut->rst_n = 0;
   dut->ldl_flt_valid = 0;
   dut->ldl_flt_drop = 0;
-  dut->csr_ten_rst = 0;
-  dut->csr_ten_in_rst = 0;
-  dut->flt_cm_wr_ready = 0;
+  dut->csr_ten_rst_next = 0;
+  dut->csr_ten_in_rst_next = 0;
+  dut->ap_cm_rd_valid = 0;
+  dut->ap_cm_rd_addr = 0;
   dut->cm_flt_fault = 0;
   dut->eval();
   for (int i = 0; i < 4; ++i) {
@@ -509,6 +511,9 @@ int main(int argc, char** argv) {
   int reset_tenant = 0;
   int hb_addr = -1;
   uint64_t cycle = 0;
+  uint64_t writes_taken = 0, writes_held = 0;
+  int taken_addr = -1;  // address of the write taken in the cycle before
+  mtr::Bits taken_data(kCmemW);
 
   for (; cycle < kWatchdog && got_done.size() < expect_done.size(); ++cycle) {
     rate_phase = next_group >= throughput_first;
@@ -572,13 +577,7 @@ int main(int argc, char** argv) {
       }
     }
 
-    // soft reset
-    dut->csr_ten_rst = (reset_left == 16) ? (1u << reset_tenant) : 0;
-    dut->csr_ten_in_rst = (reset_left > 0) ? (1u << reset_tenant) : 0;
-    if (reset_left > 0) --reset_left;
-
     // cmem side
-    dut->flt_cm_wr_ready = rate_phase || rng.uniform() < 0.75;
     dut->cm_flt_fault = 0;
     while (!faults.empty() && faults.front().first < cycle) faults.pop_front();
     if (!faults.empty() && faults.front().first == cycle) {
@@ -586,6 +585,33 @@ int main(int argc, char** argv) {
       dut->cm_flt_fault_tenant = faults.front().second;
     }
     dut->eval();
+
+    // Prefetch reads of mtr_apply, often on the sub-bank of the waiting write. In the throughput
+    // run they keep off it, so that no write waits there.
+    const bool keep_off = rate_phase && throughput_groups > 0;
+    const int write_sub = static_cast<int>(dut->flt_cm_wr_addr) % kCmemSubs;
+    const bool read = rng.uniform() < 0.6;
+    int read_addr = static_cast<int>(rng.below(kCmemDepth));
+    if (read && (keep_off ? read_addr % kCmemSubs == write_sub : rng.uniform() < 0.4)) {
+      read_addr = read_addr - read_addr % kCmemSubs + (keep_off ? (write_sub + 1) % kCmemSubs : write_sub);
+    }
+    dut->ap_cm_rd_valid = read;
+    dut->ap_cm_rd_addr = static_cast<uint32_t>(read_addr);
+    dut->eval();
+
+    // the collision rule of the coefficient memory
+    const bool same_sub = read && read_addr % kCmemSubs == write_sub;
+    const bool write_taken = dut->flt_cm_wr_valid && !same_sub;
+    if (dut->flt_cm_wr_valid) {
+      writes_taken += write_taken;
+      writes_held += !write_taken;
+      if (static_cast<int>(dut->flt_cm_wr_addr) == taken_addr &&
+          get_bits(dut->flt_cm_wr_data, kCmemW) == taken_data) {
+        fail("write presented again after it was taken, address " + std::to_string(taken_addr));
+      }
+    }
+    taken_addr = write_taken ? static_cast<int>(dut->flt_cm_wr_addr) : -1;
+    if (write_taken) taken_data = get_bits(dut->flt_cm_wr_data, kCmemW);
 
     // events of this cycle
     if (offer && dut->flt_ldl_ready) {
@@ -601,7 +627,7 @@ int main(int argc, char** argv) {
     }
     hb_addr = dut->flt_gr_hb_re ? static_cast<int>(dut->flt_gr_hb_raddr) : -1;
     if (dut->flt_gr_hb_free) slot_busy[dut->flt_gr_hb_free_slot] = false;
-    if (dut->flt_cm_wr_valid && dut->flt_cm_wr_ready) {
+    if (write_taken) {
       const int addr = static_cast<int>(dut->flt_cm_wr_addr);
       written[addr] = get_bits(dut->flt_cm_wr_data, kCmemW);
       ++written_count[addr];
@@ -627,6 +653,12 @@ int main(int argc, char** argv) {
                               static_cast<bool>(dut->flt_sch_est_fault)});
       done_cycle.push_back(cycle);
     }
+
+    // Soft reset, driven a cycle ahead as mtr_csr gives it. The reset of a dropped group starts
+    // in the cycle after its last beat and lasts 16 cycles.
+    dut->csr_ten_rst_next = (reset_left == 16) ? (1u << reset_tenant) : 0;
+    dut->csr_ten_in_rst_next = (reset_left > 0) ? (1u << reset_tenant) : 0;
+    if (reset_left > 0) --reset_left;
 
     dut->clk = 1;
     dut->eval();
@@ -737,6 +769,9 @@ int main(int argc, char** argv) {
   std::printf("records %d words checked, %zu jobs, %" PRIu64 " cycles, worst group interval %" PRIu64
               " cycles\n",
               words_checked, got_done.size(), cycle, worst);
+  std::printf("cmem writes: %" PRIu64 " taken, %" PRIu64 " held by a read on their sub-bank\n", writes_taken,
+              writes_held);
+  if (writes_held == 0) fail("no write held by a read on its sub-bank");
   if (worst > kGroupBudget) fail("group interval above " + std::to_string(kGroupBudget));
 
   dut->final();
