@@ -38,8 +38,8 @@ Units
      - one antenna vector and one layer vector per cycle in, two LLR beats
        per cycle into egress, one beat out
    * - mtr_sched
-     - descriptor queues, validation, admission, activation, bank binding,
-       batch formation, array issue, deadlines, completion queues
+     - descriptor queues, validation, admission, activation, bank state and
+       binding, batch formation, array issue, deadlines, completion queues
      - one full op per cycle
    * - mtr_gram
      - Gram upper triangle, block exponent, H buffer, user norms and ranking
@@ -51,7 +51,7 @@ Units
      - A^-1, MMSE filter, gain and error variance per layer, record writes
      - at most 300 cycles per group
    * - mtr_cmem
-     - coefficient SRAM, partition check, bank state and binding
+     - coefficient SRAM, partition check
      - one prefetch read and one filter write per cycle
    * - mtr_apply
      - 1,024 complex MACs, coefficient prefetch, active and shadow sets
@@ -90,8 +90,11 @@ Configuration from mtr_csr
 flat bus, named ``csr_cfg_<register>`` (tenant pages, ``TEN`` copies) and
 ``csr_host_<register>`` (host page). Shadow copies never leave the unit.
 Tenant configuration changes only in the cycle of a slot strobe.
-``csr_ten_rst`` is a one-cycle pulse per tenant (soft reset) and
-``csr_ten_en`` the enable bit per tenant.
+``csr_ten_rst`` is a one-cycle pulse per tenant (soft reset),
+``csr_ten_in_rst`` is high for the 16 cycles of the reset and ``csr_ten_en``
+is the enable bit per tenant. ``csr_ten_rst_next`` and
+``csr_ten_in_rst_next`` give the soft reset a cycle ahead, for the units
+that register their own copy (port to port paths below).
 
 Events into mtr_csr
 ~~~~~~~~~~~~~~~~~~~
@@ -113,20 +116,27 @@ travels from ``mtr_gram`` through ``mtr_ldl`` to ``mtr_filt`` with a tag of
 tenant, job id, group index, last-group flag, kind, layers, mask, bank base
 and H buffer slot. ``mtr_filt`` reads H rows from the H buffer inside
 ``mtr_gram`` (read latency one cycle) and frees the slot when the group's
-record is written. ``mtr_filt`` writes records with a valid and ready
-handshake (``flt_cm_wr_*``: tenant, address, data) and reports the end of an
-EST job (``flt_sch_est_done``: tenant, job id, floored group count).
+record is written. ``mtr_filt`` writes records on ``flt_cm_wr_*`` (valid,
+tenant, address, data) and reports the end of an EST job
+(``flt_sch_est_done``: tenant, job id, floored group count). There is no
+ready. ``mtr_filt`` and ``mtr_cmem`` both see the prefetch read of
+``mtr_apply`` (``ap_cm_rd_valid``, ``ap_cm_rd_addr``) and apply the same
+collision rule to it, so they agree on the cycle in which a write transfers.
 ``mtr_cmem`` returns a partition fault to ``mtr_filt`` and to ``mtr_csr``.
 
 Bank binding
 ~~~~~~~~~~~~
 
-``mtr_cmem`` keeps two banks per tenant. ``mtr_sched`` claims a bank for an
-EST job (``sch_cm_claim_*``) and gets the bank index and base in the same
-cycle, binds a bank for a data job (``sch_cm_bind_*``) and gets bank index,
-base, kind, layers, mask, bundle, first PRB and PRB count in the same cycle,
-and releases a bank reference (``sch_cm_rel_*``). ``mtr_filt`` marks the
-bank ready at the end of the EST job (``flt_cm_done_*``).
+Each tenant has two banks in cmem. Their state sits in the bank table
+``mtr_sched_banks``, instantiated as ``u_banks`` inside ``mtr_sched``. The
+scheduler claims a bank for an EST job (``sch_cm_claim_*``) and gets the bank
+index and base in the same cycle, binds a bank for a data job
+(``sch_cm_bind_*``) and gets bank index, base, kind, layers, mask, bundle,
+first PRB and PRB count in the same cycle, and releases a bank reference
+(``sch_cm_rel_*``). The bank becomes ready when its EST job ends well
+(``sch_cm_ready_*``) and empty when the job is aborted (``sch_cm_cancel_*``).
+These are wires inside ``mtr_sched``. ``mtr_cmem`` keeps the SRAM and the
+partition check.
 
 Array path
 ~~~~~~~~~~
@@ -192,6 +202,9 @@ gains cost no extra flops.
    * - csr_ten_in_rst
      - 1
      - soft reset in progress (host page)
+   * - csr_ten_rst_next, csr_ten_in_rst_next
+     - 1 each
+     - the two above, a cycle ahead
    * - csr_host_rsv
      - 16
      - reserved array cycles per symbol R_T, and the quantum of the turn
@@ -284,12 +297,17 @@ EST job and filter pipeline
     check).
 
 cmem
-  * Write: ``flt_cm_wr_valid``, ``flt_cm_wr_ready``, ``flt_cm_wr_tenant``,
-    ``flt_cm_wr_addr`` (CMEM_AW), ``flt_cm_wr_data`` (CMEM_W). A refused write
-    returns ``cm_flt_fault`` pulse with ``cm_flt_fault_tenant``.
+  * Write: ``flt_cm_wr_valid``, ``flt_cm_wr_tenant``, ``flt_cm_wr_addr``
+    (CMEM_AW), ``flt_cm_wr_data`` (CMEM_W). The write transfers in a cycle
+    where ``ap_cm_rd_valid`` is low or the read addresses another sub-bank,
+    and ``mtr_filt`` takes ``ap_cm_rd_valid`` and ``ap_cm_rd_addr`` to apply
+    the same rule. A refused write returns ``cm_flt_fault`` pulse with
+    ``cm_flt_fault_tenant``.
   * Read: ``ap_cm_rd_valid``, ``ap_cm_rd_tenant``, ``ap_cm_rd_addr``. Two
     cycles later ``cm_ap_rd_valid``, ``cm_ap_rd_data``, ``cm_ap_rd_fault`` (data
     zero on a fault). Reads are never refused for a conflict.
+
+Bank table (inside ``mtr_sched``)
   * Claim for an EST job (answer in the same cycle): ``sch_cm_claim_valid``,
     ``_tenant``, ``_slot``, ``_kind``, ``_layers``, ``_mask``, ``_bundle``,
     ``_prb0``, ``_nprb``; ``cm_sch_claim_ok``, ``cm_sch_claim_bank``,
@@ -536,6 +554,33 @@ Pipelines
 * ``mtr_admm`` registers the tile result and runs the box step in two
   stages, so lambda, d and the final values are written in cycle 10 of the
   12-cycle tile round trip, before the next iteration reads them.
+
+Port to port paths
+~~~~~~~~~~~~~~~~~~
+
+A layout run of a unit gives every port half the clock period as input or
+output delay, so no unit has a combinational path from an input port to an
+output port. Where the interface reacts in the same cycle, we cut the path
+as follows:
+
+* Soft reset. Outputs of ``mtr_sched``, ``mtr_io`` and ``mtr_filt`` react in
+  the first cycle of a soft reset. These units take ``csr_ten_rst_next`` and
+  ``csr_ten_in_rst_next`` and register their own copy, as do ``mtr_io_out``
+  and ``mtr_filt_out`` inside them. ``mtr_csr`` forms the next values from
+  its registered APB write of ``TEN_RST`` and from the last count of each
+  reset timer, so the copies equal ``csr_ten_rst`` and ``csr_ten_in_rst`` in
+  every cycle. In ``mtr_io`` the copy is set for every tenant in the first
+  cycle after ``rst_n``, in which the ring pointers load their partition
+  bases. The other units take ``csr_ten_rst`` and ``csr_ten_in_rst``.
+* Stream TREADY. ``mtr_top`` drives ``ul_ant_s_tready`` and ``lay_s_tready``
+  from the synchronized reset and ANDs the TREADY of ``mtr_gram`` with it for
+  ``est_s_tready``, after the synchronizer register. No unit gates an output
+  with its ``rst_n`` input.
+* Coefficient writes. ``mtr_filt`` applies the read and write collision rule
+  to the read request of ``mtr_apply`` itself, in place of a ready from
+  ``mtr_cmem``.
+* Bank table. Claims and binds are answered by ``mtr_sched_banks`` inside
+  ``mtr_sched``, so the answer path starts and ends at scheduler registers.
 
 Memories
 ~~~~~~~~

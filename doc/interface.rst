@@ -404,7 +404,8 @@ Requests that meet
        A write of ``COMMIT`` whose first access cycle is the strobe cycle or
        later waits for the next strobe
    * - cmem prefetch read and filter write on one sub-bank
-     - the read is served, the write waits one cycle
+     - the read is served, the write waits for a cycle without a read on its
+       sub-bank
    * - credit return and a beat sent on ``llr_m`` for one tenant in one
        cycle
      - both count, the credit counter is unchanged

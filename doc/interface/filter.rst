@@ -67,8 +67,10 @@ the gram event port (``gr_csr_ev_*``) never fires.
 
 ``est_s_tready`` is low while no H buffer slot is free and no group is open,
 or while a group has ``ANT``-1 rows and the hand-off to ``mtr_ldl`` is still
-occupied by the previous group. It is low during reset. It depends on no
-other condition, so the shared filter pipeline alone throttles ``est_s``.
+occupied by the previous group. It depends on no other condition, so the
+shared filter pipeline alone throttles ``est_s``. ``mtr_gram`` does not gate
+it with ``rst_n``. ``mtr_top`` ANDs it with the synchronized reset, so
+``est_s_tready`` is low during reset at the block port.
 
 Masking
 ^^^^^^^
@@ -387,10 +389,12 @@ Soft reset
 ~~~~~~~~~~
 
 A tenant is in soft reset in every cycle where its ``csr_ten_rst`` or
-``csr_ten_in_rst`` bit is high. A group is dropped when its tenant is in
-soft reset in any cycle between its completion in ``mtr_gram`` and the
-acceptance of its header word by ``mtr_cmem``. Nothing of a dropped group is
-written to cmem, it adds nothing to the floored-group count of
+``csr_ten_in_rst`` bit is high. ``mtr_filt`` takes both a cycle ahead
+(``csr_ten_rst_next`` and ``csr_ten_in_rst_next``) and registers their OR,
+so its copy is high in those same cycles. A group is dropped when its
+tenant is in soft reset in any cycle between its completion in ``mtr_gram``
+and the acceptance of its header word by ``mtr_cmem``. Nothing of a dropped
+group is written to cmem, it adds nothing to the floored-group count of
 ``flt_sch_est_done`` and it sends no AUTO pulse. The pivot pulse
 (``ldl_csr_cnt_floor``) and the pivot event come from ``mtr_ldl`` at the end
 of the factorization, so they are sent for a floored group whose tenant
@@ -412,12 +416,12 @@ The next job of the tenant starts from group 0 as usual.
   have started goes on to ``mtr_filt`` with ``ldl_flt_drop`` high from the
   cycle after the first cycle of the reset. The flag is registered to keep
   the reset inputs off the boundary, and ``mtr_filt`` sees the reset of
-  that first cycle on its own inputs.
+  that first cycle in its own copy.
 * ``mtr_filt`` passes a dropped group through its stages in order, so its
   H buffer slot is freed by the product stage as usual, but pushes none of
   its words. A word already queued for cmem whose tenant is in soft reset is
   removed at the head of the queue, and ``flt_cm_wr_valid`` falls for it even
-  if it was waiting for ``flt_cm_wr_ready``.
+  if it was waiting behind a read on its sub-bank.
 
 Reciprocal and inverse square root
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

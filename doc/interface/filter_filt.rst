@@ -231,7 +231,7 @@ header (word 0) goes last, because the noise term needs every coefficient of
 the group. No reader takes a record before its EST job is done.
 
 ADMM record and AUTO choice
-^^^^^^^^^^^^^^^^^^^^^^^^^^
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 An ADMM record is built as the ADMM detection section defines it. Every
 quantity it needs is already in the filter: the masked H rows, E, N(rho),
@@ -288,8 +288,13 @@ Handshakes and completion
 * The filter product reads the H rows of the group's slot with
   ``flt_gr_hb_re`` and pulses ``flt_gr_hb_free`` for the slot once its
   last row has been read, before the record is written.
-* Records go out on ``flt_cm_wr_*`` in group order. A write that waits for
-  ``flt_cm_wr_ready`` keeps its payload.
+* Records go out on ``flt_cm_wr_*`` in group order. ``mtr_filt`` has no
+  ready input. It takes the prefetch read of ``mtr_apply``
+  (``ap_cm_rd_valid``, ``ap_cm_rd_addr``) and applies the collision rule of
+  the coefficient memory (timing and collisions) itself: the word on
+  ``flt_cm_wr_*`` transfers in every cycle where no read addresses its
+  sub-bank, as ``mtr_cmem`` takes it, and otherwise keeps its payload for
+  the next cycle.
 * Per tenant, a floored-group count and a fault flag start at zero on group 0
   of a job. Every floored group adds one (saturating at 255) and every
   ``cm_flt_fault`` of the tenant sets the flag. Two cycles after the last word

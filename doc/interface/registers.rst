@@ -673,5 +673,15 @@ Soft reset timing
 
 A write of one to ``TEN_RST`` bit t raises the soft reset of tenant t for 16
 cycles, starting in the cycle in which the write completes (``pready`` high).
-``csr_ten_rst`` pulses in that first cycle. ``TEN_RST`` bit t
-reads one during those cycles. A second write during them is ignored.
+``csr_ten_rst`` pulses in that first cycle and ``csr_ten_in_rst`` is high in
+all 16. ``TEN_RST`` bit t reads one during those cycles. A write is ignored
+for a tenant that is in soft reset in the first cycle of the write's access
+phase, so a write whose ``pready`` comes in the cycle after the 16 cycles is
+ignored too, and one a cycle later starts a new reset.
+
+``mtr_csr`` also drives both signals a cycle ahead. In every cycle
+``csr_ten_rst_next`` and ``csr_ten_in_rst_next`` equal ``csr_ten_rst`` and
+``csr_ten_in_rst`` of the next cycle. The units whose outputs react in the
+first cycle of a soft reset (``mtr_sched``, ``mtr_io`` and ``mtr_filt``)
+register their own copy from these, so those outputs start at a register
+and the units see the reset in the same cycles as the others.

@@ -10,9 +10,10 @@ Ingress matching
 ~~~~~~~~~~~~~~~~
 
 ``ul_ant_s_tready`` (all lanes) and ``lay_s_tready`` are high in every cycle
-that ``rst_n`` is high, whatever the tenants do. A beat presented in cycle t
-is registered and matched in cycle t+1 against the receiving job of its
-tenant in cycle t+1 (defined below). A written vector is counted in
+the block is out of reset, whatever the tenants do. ``mtr_top`` drives them
+from the synchronized reset, so they are not ports of ``mtr_io``. A beat
+presented in cycle t is registered and matched in cycle t+1 against the
+receiving job of its tenant in cycle t+1 (defined below). A written vector is counted in
 ``io_sch_avail`` from cycle t+2, and ``io_sch_rx_done`` pulses in cycle t+2
 when the beat ended the receive.
 
@@ -415,7 +416,10 @@ its last beat is in the egress SRAM. Let r be the first cycle of the reset
 (``csr_ten_rst`` high). A packet whose close is reported in cycle r - 1 or
 earlier is complete, and its job has ended with the reported status. A close
 that would be reported in cycle r or later is never reported, so its packet
-is not complete and ``mtr_sched`` ends its job with RESET.
+is not complete and ``mtr_sched`` ends its job with RESET. ``mtr_io`` loads
+its own copy of the reset from ``csr_ten_rst_next`` and
+``csr_ten_in_rst_next``, so at its ports r is the cycle after the one with
+``csr_ten_rst_next`` high.
 
 While T is in soft reset (``csr_ten_rst`` or ``csr_ten_in_rst`` high):
 
@@ -504,8 +508,9 @@ Requests that meet in mtr_io
 Ports of mtr_io
 ~~~~~~~~~~~~~~~
 
-Besides the stream ports of the block and the ingress and egress port
-contract, ``mtr_io`` has these ports.
+Besides the stream ports of the block, other than ``ul_ant_s_tready`` and
+``lay_s_tready``, and the ingress and egress port contract, ``mtr_io`` has
+these ports.
 
 .. list-table::
    :header-rows: 1
@@ -530,10 +535,17 @@ contract, ``mtr_io`` has these ports.
      - in
      - TEN x 8
      - RATE of every tenant, the weights of the egress share
-   * - csr_ten_en, csr_ten_rst, csr_ten_in_rst
+   * - csr_ten_en
      - in
      - TEN
-     - tenant enable, soft reset pulse and soft reset in progress
+     - tenant enable
+   * - csr_ten_rst_next, csr_ten_in_rst_next
+     - in
+     - TEN
+     - soft reset pulse and soft reset in progress of the next cycle,
+       registered inside. The copy holds every tenant in soft reset in the
+       first cycle after ``rst_n``, in which the ring pointers load their
+       partition bases
    * - io_csr_ev_valid, _tenant, _src, _code, _tag, _info
      - out
      - 1, 2, 4, 4, 8, 16
