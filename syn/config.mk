@@ -76,6 +76,11 @@ export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND LAYOUT
 export CORE_UTILIZATION  = 40
+# The 96 register files of the egress banks take about 77,000 um2 with their halos, the whole core
+# at 40%, and macro placement finds no room for the cells. That run is floorplanned at 25%.
+ifeq ($(SYN_TOP),mtr_io_out)
+  export CORE_UTILIZATION = 25
+endif
 export PLACE_DENSITY     = 0.60
 export GDS_ALLOW_EMPTY   = fake.*
 

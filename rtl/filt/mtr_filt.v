@@ -508,6 +508,12 @@ module mtr_filt #(
   // PRODUCT BUFFER
   wire out_rd_en;
   wire [FBUF_AW-1:0] out_rd_addr;
+  wire signed [6:0] quant_mmse_z;
+  wire quant_zf;
+  wire [FLEN_W-1:0] quant_zf_fshift;
+  wire [GM_W-1:0] quant_zf_gain;
+  wire signed [6:0] quant_zf_z;
+  wire [4*COEF_CPX_W-1:0] quant_chunk;
   wire [FWORD_W-1:0] out_rd_data;
 
   mtr_sram_1r1w #(
@@ -578,7 +584,12 @@ module mtr_filt #(
       .out_free(out_free),
       .out_rd_en(out_rd_en),
       .out_rd_addr(out_rd_addr),
-      .out_rd_data(out_rd_data),
+      .quant_mmse_z(quant_mmse_z),
+      .quant_zf(quant_zf),
+      .quant_zf_fshift(quant_zf_fshift),
+      .quant_zf_gain(quant_zf_gain),
+      .quant_zf_z(quant_zf_z),
+      .quant_chunk(quant_chunk),
       .flt_cm_wr_valid(flt_cm_wr_valid),
       .ap_cm_rd_valid(ap_cm_rd_valid),
       .ap_cm_rd_addr(ap_cm_rd_addr),
@@ -596,6 +607,22 @@ module mtr_filt #(
       .flt_csr_auto_tenant(flt_csr_auto_tenant),
       .flt_csr_auto_bank(flt_csr_auto_bank),
       .flt_csr_auto_admm(flt_csr_auto_admm)
+  );
+
+  // QUANTIZER
+  mtr_filt_quant #(
+      .ANT(ANT),
+      .LAY(LAY),
+      .TEN(TEN)
+  ) u_quant (
+      .clk(clk),
+      .quant_in(out_rd_data),
+      .quant_mmse_z(quant_mmse_z),
+      .quant_zf(quant_zf),
+      .quant_zf_fshift(quant_zf_fshift),
+      .quant_zf_gain(quant_zf_gain),
+      .quant_zf_z(quant_zf_z),
+      .quant_chunk(quant_chunk)
   );
 
   // DROP FLAGS OF THE BUFFERS

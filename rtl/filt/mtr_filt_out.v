@@ -43,7 +43,12 @@ module mtr_filt_out #(
     out_free,
     out_rd_en,
     out_rd_addr,
-    out_rd_data,
+    quant_mmse_z,
+    quant_zf,
+    quant_zf_fshift,
+    quant_zf_gain,
+    quant_zf_z,
+    quant_chunk,
     flt_cm_wr_valid,
     ap_cm_rd_valid,
     ap_cm_rd_addr,
@@ -71,9 +76,6 @@ module mtr_filt_out #(
 
   localparam ENT_W = 24;
   localparam QUADS = ANT / 4;
-  localparam PROD_W = ENT_W + SMP_W + 1;
-  localparam F_W = PROD_W + 4;
-  localparam FWORD_W = 4 * 2 * F_W;
   localparam FBUF_DEPTH = 2 * LAY * QUADS;
   localparam FBUF_AW = $clog2(FBUF_DEPTH);
   localparam HALF_AW = FBUF_AW - 1;
@@ -155,7 +157,14 @@ module mtr_filt_out #(
   // PRODUCT BUFFER READ
   output wire out_rd_en;
   output wire [FBUF_AW-1:0] out_rd_addr;
-  input wire [FWORD_W-1:0] out_rd_data;
+
+  // QUANTIZER
+  output wire signed [6:0] quant_mmse_z;
+  output wire quant_zf;
+  output wire [FLEN_W-1:0] quant_zf_fshift;
+  output wire [GM_W-1:0] quant_zf_gain;
+  output wire signed [6:0] quant_zf_z;
+  input wire [CHUNK_W-1:0] quant_chunk;  // three cycles after the read data
 
   // CMEM WRITE
   output wire flt_cm_wr_valid;
@@ -398,22 +407,13 @@ module mtr_filt_out #(
   reg [1:0] quant_valid;
   reg [1:0] quant_end;
   reg [IDX_W-1:0] quant_layer[0:1];
-  wire [CHUNK_W-1:0] quant_chunk;
 
-  mtr_filt_quant #(
-      .ANT(ANT),
-      .LAY(LAY),
-      .TEN(TEN)
-  ) u_quant (
-      .clk(clk),
-      .quant_in(out_rd_data),
-      .quant_mmse_z(coef_shift),
-      .quant_zf(zf),
-      .quant_zf_fshift(zf_fshift),
-      .quant_zf_gain(zf_gain),
-      .quant_zf_z(zf_z),
-      .quant_chunk(quant_chunk)
-  );
+  // The quantizer sits in mtr_filt beside the product buffer and takes its settings from here.
+  assign quant_mmse_z = coef_shift;
+  assign quant_zf = zf;
+  assign quant_zf_fshift = zf_fshift;
+  assign quant_zf_gain = zf_gain;
+  assign quant_zf_z = zf_z;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
