@@ -6,11 +6,10 @@ PNR_ROOT   = $(abspath $(BUILD))/pnr
 PNR_CORES ?= 2
 
 # mtr_top and most units are too large to lay out at the layout size on this machine, so a run
-# is a whole unit, a unit at the small size, or a sub-block of a unit. mtr_filt and mtr_sched have
-# no run that holds their worst path yet.
-PNR_RUNS  ?= mtr_admm_small mtr_io_out_layout mtr_dlout_out_layout mtr_ldl_scale_layout \
-             mtr_apply_out_layout mtr_demap_param_layout mtr_csr_host_layout mtr_gram_zf_layout \
-             mtr_dlout_lane_layout mtr_cmem_layout
+# is a whole unit, a unit at the small size, or a sub-block of a unit.
+PNR_RUNS  ?= mtr_sched_small mtr_admm_small mtr_io_out_layout mtr_filt_out_layout \
+             mtr_dlout_out_layout mtr_ldl_scale_layout mtr_apply_out_layout mtr_demap_param_layout \
+             mtr_csr_host_layout mtr_gram_zf_layout mtr_dlout_lane_layout mtr_cmem_layout
 PNR_TARGETS = $(addprefix pnr-,$(PNR_RUNS))
 
 pnr_size = $(lastword $(subst _, ,$(1)))
