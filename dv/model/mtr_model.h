@@ -984,7 +984,7 @@ std::vector<BatchBound> ul_latency_bound(const Sizes& sz, const Desc& d, const T
                                          const std::vector<uint64_t>& vector_cycle,
                                          const LatencyAllowance& allow);
 
-// BANK STATE (one tenant's two banks in mtr_cmem)
+// BANK STATE (one tenant's two banks in the bank table of mtr_sched)
 
 class BankTable {
  public:
