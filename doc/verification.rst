@@ -2841,11 +2841,12 @@ The assumptions sit in formal-only modules (``*_env.sv``, ``*_fv.sv``,
 asserted in the first cycle and is free afterwards. The rest are the
 contracts of the neighbouring units:
 
-* ``mtr_cmem``: the scheduler holds at most four bank references per
-  tenant (two UL and two DL jobs). The host changes a tenant's base or
-  limit only while the tenant is disabled, and no claim or bind of that
-  tenant is made in the cycle of the change or in the first cycle after
-  reset (see the partition note below).
+* ``mtr_sched_banks`` (the bank table inside ``mtr_sched``): the scheduler
+  holds at most four bank references per tenant (two UL and two DL jobs).
+  The host changes a tenant's base or limit only while the tenant is
+  disabled, and no claim or bind of that tenant is made in the cycle of the
+  change or in the first cycle after reset (see the partition note below).
+  ``mtr_cmem`` has free requests and free partitions.
 * ``mtr_sched_cq`` alone: its drivers post only to open entries, never
   twice to one entry in a cycle, reserve only with room and never in a
   soft reset. These are assertions of the same checker, turned into
@@ -2959,12 +2960,13 @@ tasks alone, two at a time, with ``mtr_sched_budget_chk`` bound.
      - a read outside the partition answers with the fault and zero data,
        a write outside is dropped with ``cm_flt_fault`` for its tenant, no
        sub-bank is enabled outside the partition, counter pulses for the
-       own tenant only, ``flt_cm_wr_ready`` low exactly on a read of the
-       same sub-bank, every read answered two cycles later
+       own tenant only, a write taken (``wr_take``) unless a read of the
+       same sub-bank is presented, every read answered two cycles later
      - 2
      - ``mtr_cmem_part_chk``, ``mtr_cmem_chk``
    * - ``mtr_cmem/banks``
-     - ``TEN=2``, ``ANT=8 LAY=4``, host changes while disabled
+     - ``mtr_sched_banks`` alone, ``TEN=2``, ``ANT=8 LAY=4``, host changes
+       while disabled
      - abc pdr, unbounded
      - claim and bind against a model of the bank rules (grant, bank
        choice, newer bank, ready and cancel), a claim only of a bank that
@@ -2988,8 +2990,9 @@ tasks alone, two at a time, with ``mtr_sched_budget_chk`` bound.
    * - ``mtr_cmem/cover``
      - ``TEN=2``, ``ANT=8 LAY=4``
      - cover, 12
-     - a read fault, a claim and a bind granted together, and a claim and a
-       bind granted after the host moved tenant 0's partition
+     - a read fault, and in ``mtr_sched_banks`` a claim and a bind granted
+       together and a claim and a bind granted after the host moved tenant
+       0's partition
      - 1
      - ``mtr_cmem_part_chk``, ``mtr_cmem_bank_chk``
    * - ``mtr_sched_cq``

@@ -29,34 +29,18 @@ Ports
      - out
      - 1, CMEM_W, 1
      - read answer, exactly two cycles after the request
-   * - flt_cm_wr_valid, flt_cm_wr_ready
-     - in, out
+   * - flt_cm_wr_valid
+     - in
      - 1
-     - record write handshake
+     - record write request, no ready signal (see the collision rule)
    * - flt_cm_wr_tenant, flt_cm_wr_addr, flt_cm_wr_data
      - in
      - TEN_W, CMEM_AW, CMEM_W
-     - record write payload, held while valid and not ready
+     - record write payload, held until the write transfers
    * - cm_flt_fault, cm_flt_fault_tenant
      - out
      - 1, TEN_W
-     - an accepted write was dropped by the partition check
-   * - sch_cm_claim_*, cm_sch_claim_*
-     - in, out
-     - see the port contract
-     - bank claim for an EST job, answered in the same cycle
-   * - sch_cm_ready_*, sch_cm_cancel_*
-     - in
-     - 1, TEN_W, 1
-     - end of an EST job
-   * - sch_cm_bind_*, cm_sch_bind_*
-     - in, out
-     - see the port contract
-     - bank bind for a data job, answered in the same cycle
-   * - sch_cm_rel_valid, sch_cm_rel_tenant, sch_cm_rel_bank
-     - in
-     - 1, TEN_W, 1
-     - drop one reference
+     - a transferred write was dropped by the partition check
    * - csr_host_cmem_base, csr_host_cmem_limit
      - in
      - TEN x (CMEM_AW + 1)
@@ -85,9 +69,9 @@ partitions disjoint. The check is made on every read and every write:
 
 * A read outside the partition does not enable any sub-bank. Its answer has
   ``cm_ap_rd_fault`` high and ``cm_ap_rd_data`` zero.
-* A write outside the partition is accepted by the handshake as usual and
-  then dropped. ``cm_flt_fault`` pulses with the tenant two cycles after the
-  acceptance, which is one cycle after the write reached its sub-bank.
+* A write outside the partition transfers as usual and is then dropped.
+  ``cm_flt_fault`` pulses with the tenant two cycles after the transfer,
+  which is one cycle after the write reached its sub-bank.
 * Both raise an ``EL_CMEM`` event for the tenant of the access and for no
   other tenant.
 
@@ -101,21 +85,27 @@ A read presented in cycle t reaches its sub-bank in cycle t+1, and its answer
 (``cm_ap_rd_valid`` high) is on the outputs in cycle t+2. Reads are never
 refused and never delayed.
 
-A write transfers in a cycle where ``flt_cm_wr_valid`` and
-``flt_cm_wr_ready`` are both high, and reaches its sub-bank in the next cycle.
-``flt_cm_wr_ready`` is low in exactly the cycles where ``ap_cm_rd_valid`` is
-high and the read and the write address the same sub-bank
-(``ap_cm_rd_addr mod CMEM_SUBS == flt_cm_wr_addr mod CMEM_SUBS``). The
-collision rule looks only at the sub-bank bits. It does not depend on the
-tenants, on the partitions or on whether either access will fault, so a
-write never waits on a condition of any tenant. Because a prefetch reads
-consecutive addresses, a waiting write is accepted in the next cycle unless
-the read stream itself stays on that sub-bank.
+The write has no ready signal. Instead, ``mtr_filt`` and ``mtr_cmem`` apply
+one collision rule to the same read and write requests, and both see the
+same outcome in the same cycle:
 
-A read and an accepted write to the same word in one cycle cannot meet in the
-SRAM (the write was refused). A read of a word written earlier returns the
-new data when the write transferred at least one cycle before the read was
-presented.
+* A write transfers in a cycle where ``flt_cm_wr_valid`` is high, unless
+  ``ap_cm_rd_valid`` is high and the read and the write address the same
+  sub-bank (``ap_cm_rd_addr mod CMEM_SUBS == flt_cm_wr_addr mod CMEM_SUBS``).
+* A write that does not transfer stays on ``flt_cm_wr_*`` unchanged in the
+  next cycle, and the rule is applied again.
+* A transferred write reaches its sub-bank in the next cycle.
+
+The rule looks only at the sub-bank bits. It does not depend on the tenants,
+on the partitions or on whether either access will fault, so a write never
+waits on a condition of any tenant. Because a prefetch reads consecutive
+addresses, a waiting write transfers in the next cycle unless the read
+stream itself stays on that sub-bank.
+
+A read and a write to the same word in one cycle never meet in the SRAM,
+because the write does not transfer in that cycle. A read of a word written
+earlier returns the new data when the write transferred at least one cycle
+before the read was presented.
 
 Fault events
 ~~~~~~~~~~~~
@@ -140,6 +130,14 @@ fault of T is reported on ``cm_ap_rd_fault``, and ``cm_csr_cnt_wrfault``
 
 Banks
 ~~~~~
+
+The bank table that assigns the memory to EST and data jobs is part of
+``mtr_sched`` (module ``mtr_sched_banks``, instance ``u_banks``), so a claim
+or bind is answered inside the scheduler and no bank signal crosses the
+``mtr_cmem`` ports. Its requests and answers keep the ``sch_cm_`` and
+``cm_sch_`` names as internal signals of ``mtr_sched``. ``mtr_cmem`` has no
+notion of banks and checks every access against the tenant's whole
+partition.
 
 Each tenant has two banks inside its partition. With ``half = floor((limit_T -
 base_T) / 2)``, bank 0 starts at ``base_T`` and bank 1 at ``base_T + half``.
@@ -231,10 +229,10 @@ ready, cancel or release in that cycle takes effect from the next cycle. The
 requests of one tenant in one cycle (one claim, one bind, one release, one
 ready, one cancel) all apply.
 
-**Soft reset.** In the cycle ``csr_ten_rst`` is high for tenant T, T's claim
-and bind are refused, T's other requests are ignored, and both of T's banks
-become empty with ``refs`` zero. The records in the SRAM are left as they
-are.
+**Soft reset.** In the cycle of tenant T's soft reset (``csr_ten_rst`` high
+for T, which ``mtr_sched`` keeps as its own register), T's claim and bind are
+refused, T's other requests are ignored, and both of T's banks become empty
+with ``refs`` zero. The records in the SRAM are left as they are.
 
 Records
 ~~~~~~~
