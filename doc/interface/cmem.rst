@@ -93,7 +93,9 @@ same outcome in the same cycle:
   ``ap_cm_rd_valid`` is high and the read and the write address the same
   sub-bank (``ap_cm_rd_addr mod CMEM_SUBS == flt_cm_wr_addr mod CMEM_SUBS``).
 * A write that does not transfer stays on ``flt_cm_wr_*`` unchanged in the
-  next cycle, and the rule is applied again.
+  next cycle, and the rule is applied again. The only exception is a word
+  that ``mtr_filt`` drops because its tenant is in soft reset (see the filter
+  build section).
 * A transferred write reaches its sub-bank in the next cycle.
 
 The rule looks only at the sub-bank bits. It does not depend on the tenants,
