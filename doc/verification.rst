@@ -3384,7 +3384,10 @@ table (``make mutants``, in four parts because of the time on the loaded
 machine), with the same outcome for every row that was in the table
 before. Of the four rows put back, M03 and M27 are killed by
 ``backpressure``, M14 is equivalent and M21 is killed by
-``ul_abort_tenant3``. Earlier runs:
+``ul_abort_tenant3``. When the collision rule of ``mtr_cmem`` became its
+internal write accept (``wr_take``), M08 was put on that line with the same
+fault (``&&`` to ``||``) and run again. ``mmse_bundles`` kills it through
+``a_wr_take_rule`` a few cycles after reset. Earlier runs:
 
 All rows were run on the merged RTL with the catching test of the table.
 Two later merges changed ``mtr_cmem_banks``, ``mtr_csr``, ``mtr_io_egress``
