@@ -16,3 +16,4 @@ rtl/checkers/mtr_sched_arb_chk.sv
 rtl/checkers/mtr_sched_cq_chk.sv
 rtl/checkers/mtr_sched_start_chk.sv
 rtl/checkers/mtr_sched_close_chk.sv
+rtl/checkers/mtr_top_chk.sv

@@ -7,6 +7,7 @@ rtl/common/mtr_rsqrt.v
 rtl/common/mtr_rst_sync.v
 rtl/common/mtr_sram_1r1w.v
 rtl/common/mtr_sram_1rw.v
+rtl/common/mtr_bank_pick.v
 rtl/admm/mtr_admm.v
 rtl/admm/mtr_admm_bank.v
 rtl/admm/mtr_admm_box.v
@@ -20,6 +21,7 @@ rtl/apply/mtr_apply_tile.v
 rtl/apply/mtr_apply_pf.v
 rtl/apply/mtr_apply_out.v
 rtl/cmem/mtr_cmem.v
+rtl/cmem/mtr_cmem_banks.v
 rtl/csr/mtr_csr.v
 rtl/csr/mtr_csr_check.v
 rtl/csr/mtr_csr_host.v
@@ -71,5 +73,4 @@ rtl/sched/mtr_sched_time.v
 rtl/sched/mtr_sched_ul.v
 rtl/sched/mtr_sched_req.v
 rtl/sched/mtr_sched_ev.v
-rtl/sched/mtr_sched_banks.v
 rtl/mtr_top.v

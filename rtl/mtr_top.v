@@ -385,6 +385,38 @@ module mtr_top #(
   wire sch_ap_op_valid;
   wire [OPM_W-1:0] sch_ap_op_meta;
   wire [AVEC_W-1:0] io_ap_vec;
+  wire sch_cm_claim_valid;
+  wire [TEN_W-1:0] sch_cm_claim_tenant;
+  wire [SLOT_W-1:0] sch_cm_claim_slot;
+  wire [1:0] sch_cm_claim_kind;
+  wire [LAY_W-1:0] sch_cm_claim_layers;
+  wire [3:0] sch_cm_claim_mask;
+  wire [1:0] sch_cm_claim_bundle;
+  wire [PRB_W-1:0] sch_cm_claim_prb0;
+  wire [PRB_W-1:0] sch_cm_claim_nprb;
+  wire sch_cm_ready_valid;
+  wire [TEN_W-1:0] sch_cm_ready_tenant;
+  wire sch_cm_ready_bank;
+  wire sch_cm_cancel_valid;
+  wire [TEN_W-1:0] sch_cm_cancel_tenant;
+  wire sch_cm_cancel_bank;
+  wire sch_cm_bind_valid;
+  wire [TEN_W-1:0] sch_cm_bind_tenant;
+  wire [SLOT_W-1:0] sch_cm_bind_slot;
+  wire sch_cm_rel_valid;
+  wire [TEN_W-1:0] sch_cm_rel_tenant;
+  wire sch_cm_rel_bank;
+  wire [2*TEN-1:0] cm_sch_bank_ready;
+  wire [2*TEN-1:0] cm_sch_bank_idle;
+  wire [2*TEN*SLOT_W-1:0] cm_sch_bank_tag;
+  wire [TEN-1:0] cm_sch_bank_last;
+  wire [2*TEN*CMEM_AW-1:0] cm_sch_bank_base;
+  wire [2*TEN*2-1:0] cm_sch_bank_kind;
+  wire [2*TEN*LAY_W-1:0] cm_sch_bank_layers;
+  wire [2*TEN*4-1:0] cm_sch_bank_mask;
+  wire [2*TEN*2-1:0] cm_sch_bank_bundle;
+  wire [2*TEN*PRB_W-1:0] cm_sch_bank_prb0;
+  wire [2*TEN*PRB_W-1:0] cm_sch_bank_nprb;
   wire ap_cm_rd_valid;
   wire [TEN_W-1:0] ap_cm_rd_tenant;
   wire [CMEM_AW-1:0] ap_cm_rd_addr;
@@ -745,6 +777,38 @@ module mtr_top #(
   ) u_sched (
       .clk                 (clk),
       .rst_n               (rst_n_sync),
+      .sch_cm_claim_valid  (sch_cm_claim_valid),
+      .sch_cm_claim_tenant (sch_cm_claim_tenant),
+      .sch_cm_claim_slot   (sch_cm_claim_slot),
+      .sch_cm_claim_kind   (sch_cm_claim_kind),
+      .sch_cm_claim_layers (sch_cm_claim_layers),
+      .sch_cm_claim_mask   (sch_cm_claim_mask),
+      .sch_cm_claim_bundle (sch_cm_claim_bundle),
+      .sch_cm_claim_prb0   (sch_cm_claim_prb0),
+      .sch_cm_claim_nprb   (sch_cm_claim_nprb),
+      .sch_cm_ready_valid  (sch_cm_ready_valid),
+      .sch_cm_ready_tenant (sch_cm_ready_tenant),
+      .sch_cm_ready_bank   (sch_cm_ready_bank),
+      .sch_cm_cancel_valid (sch_cm_cancel_valid),
+      .sch_cm_cancel_tenant(sch_cm_cancel_tenant),
+      .sch_cm_cancel_bank  (sch_cm_cancel_bank),
+      .sch_cm_bind_valid   (sch_cm_bind_valid),
+      .sch_cm_bind_tenant  (sch_cm_bind_tenant),
+      .sch_cm_bind_slot    (sch_cm_bind_slot),
+      .sch_cm_rel_valid    (sch_cm_rel_valid),
+      .sch_cm_rel_tenant   (sch_cm_rel_tenant),
+      .sch_cm_rel_bank     (sch_cm_rel_bank),
+      .cm_sch_bank_ready   (cm_sch_bank_ready),
+      .cm_sch_bank_idle    (cm_sch_bank_idle),
+      .cm_sch_bank_tag     (cm_sch_bank_tag),
+      .cm_sch_bank_last    (cm_sch_bank_last),
+      .cm_sch_bank_base    (cm_sch_bank_base),
+      .cm_sch_bank_kind    (cm_sch_bank_kind),
+      .cm_sch_bank_layers  (cm_sch_bank_layers),
+      .cm_sch_bank_mask    (cm_sch_bank_mask),
+      .cm_sch_bank_bundle  (cm_sch_bank_bundle),
+      .cm_sch_bank_prb0    (cm_sch_bank_prb0),
+      .cm_sch_bank_nprb    (cm_sch_bank_nprb),
       .sym_stb             (sym_stb),
       .slot_stb            (slot_stb),
       .csr_ten_en          (csr_ten_en),
@@ -1097,6 +1161,38 @@ module mtr_top #(
   ) u_cmem (
       .clk                 (clk),
       .rst_n               (rst_n_sync),
+      .sch_cm_claim_valid  (sch_cm_claim_valid),
+      .sch_cm_claim_tenant (sch_cm_claim_tenant),
+      .sch_cm_claim_slot   (sch_cm_claim_slot),
+      .sch_cm_claim_kind   (sch_cm_claim_kind),
+      .sch_cm_claim_layers (sch_cm_claim_layers),
+      .sch_cm_claim_mask   (sch_cm_claim_mask),
+      .sch_cm_claim_bundle (sch_cm_claim_bundle),
+      .sch_cm_claim_prb0   (sch_cm_claim_prb0),
+      .sch_cm_claim_nprb   (sch_cm_claim_nprb),
+      .sch_cm_ready_valid  (sch_cm_ready_valid),
+      .sch_cm_ready_tenant (sch_cm_ready_tenant),
+      .sch_cm_ready_bank   (sch_cm_ready_bank),
+      .sch_cm_cancel_valid (sch_cm_cancel_valid),
+      .sch_cm_cancel_tenant(sch_cm_cancel_tenant),
+      .sch_cm_cancel_bank  (sch_cm_cancel_bank),
+      .sch_cm_bind_valid   (sch_cm_bind_valid),
+      .sch_cm_bind_tenant  (sch_cm_bind_tenant),
+      .sch_cm_bind_slot    (sch_cm_bind_slot),
+      .sch_cm_rel_valid    (sch_cm_rel_valid),
+      .sch_cm_rel_tenant   (sch_cm_rel_tenant),
+      .sch_cm_rel_bank     (sch_cm_rel_bank),
+      .cm_sch_bank_ready   (cm_sch_bank_ready),
+      .cm_sch_bank_idle    (cm_sch_bank_idle),
+      .cm_sch_bank_tag     (cm_sch_bank_tag),
+      .cm_sch_bank_last    (cm_sch_bank_last),
+      .cm_sch_bank_base    (cm_sch_bank_base),
+      .cm_sch_bank_kind    (cm_sch_bank_kind),
+      .cm_sch_bank_layers  (cm_sch_bank_layers),
+      .cm_sch_bank_mask    (cm_sch_bank_mask),
+      .cm_sch_bank_bundle  (cm_sch_bank_bundle),
+      .cm_sch_bank_prb0    (cm_sch_bank_prb0),
+      .cm_sch_bank_nprb    (cm_sch_bank_nprb),
       .ap_cm_rd_valid      (ap_cm_rd_valid),
       .ap_cm_rd_tenant     (ap_cm_rd_tenant),
       .ap_cm_rd_addr       (ap_cm_rd_addr),

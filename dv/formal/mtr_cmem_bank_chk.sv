@@ -209,7 +209,7 @@ module mtr_cmem_bank_chk #(
 
 endmodule
 
-bind mtr_sched_banks mtr_cmem_bank_chk #(
+bind mtr_sched mtr_cmem_bank_chk #(
     .TEN    (TEN),
     .TEN_W  (TEN_W),
     .CMEM_AW(CMEM_AW)

@@ -62,6 +62,38 @@ module mtr_sched #(
     flt_sch_est_jid,
     flt_sch_est_nfloor,
     flt_sch_est_fault,
+    sch_cm_claim_valid,
+    sch_cm_claim_tenant,
+    sch_cm_claim_slot,
+    sch_cm_claim_kind,
+    sch_cm_claim_layers,
+    sch_cm_claim_mask,
+    sch_cm_claim_bundle,
+    sch_cm_claim_prb0,
+    sch_cm_claim_nprb,
+    sch_cm_ready_valid,
+    sch_cm_ready_tenant,
+    sch_cm_ready_bank,
+    sch_cm_cancel_valid,
+    sch_cm_cancel_tenant,
+    sch_cm_cancel_bank,
+    sch_cm_bind_valid,
+    sch_cm_bind_tenant,
+    sch_cm_bind_slot,
+    sch_cm_rel_valid,
+    sch_cm_rel_tenant,
+    sch_cm_rel_bank,
+    cm_sch_bank_ready,
+    cm_sch_bank_idle,
+    cm_sch_bank_tag,
+    cm_sch_bank_last,
+    cm_sch_bank_base,
+    cm_sch_bank_kind,
+    cm_sch_bank_layers,
+    cm_sch_bank_mask,
+    cm_sch_bank_bundle,
+    cm_sch_bank_prb0,
+    cm_sch_bank_nprb,
     sch_io_rx_act,
     sch_io_rx_slot,
     sch_io_rx_sym,
@@ -231,28 +263,28 @@ module mtr_sched #(
   input wire [GROUP_W-1:0] flt_sch_est_nfloor;
   input wire flt_sch_est_fault;
 
-  // BANK REQUESTS AND ANSWERS
-  wire sch_cm_claim_valid;
-  wire [TEN_W-1:0] sch_cm_claim_tenant;
-  wire [SLOT_W-1:0] sch_cm_claim_slot;
-  wire [1:0] sch_cm_claim_kind;
-  wire [LAY_W-1:0] sch_cm_claim_layers;
-  wire [D2_MASK_W-1:0] sch_cm_claim_mask;
-  wire [1:0] sch_cm_claim_bundle;
-  wire [PRB_W-1:0] sch_cm_claim_prb0;
-  wire [PRB_W-1:0] sch_cm_claim_nprb;
+  // BANKS
+  output wire sch_cm_claim_valid;
+  output wire [TEN_W-1:0] sch_cm_claim_tenant;
+  output wire [SLOT_W-1:0] sch_cm_claim_slot;
+  output wire [1:0] sch_cm_claim_kind;
+  output wire [LAY_W-1:0] sch_cm_claim_layers;
+  output wire [D2_MASK_W-1:0] sch_cm_claim_mask;
+  output wire [1:0] sch_cm_claim_bundle;
+  output wire [PRB_W-1:0] sch_cm_claim_prb0;
+  output wire [PRB_W-1:0] sch_cm_claim_nprb;
   wire cm_sch_claim_ok;
   wire cm_sch_claim_bank;
   wire [CMEM_AW-1:0] cm_sch_claim_base;
-  wire sch_cm_ready_valid;
-  wire [TEN_W-1:0] sch_cm_ready_tenant;
-  wire sch_cm_ready_bank;
-  wire sch_cm_cancel_valid;
-  wire [TEN_W-1:0] sch_cm_cancel_tenant;
-  wire sch_cm_cancel_bank;
-  wire sch_cm_bind_valid;
-  wire [TEN_W-1:0] sch_cm_bind_tenant;
-  wire [SLOT_W-1:0] sch_cm_bind_slot;
+  output wire sch_cm_ready_valid;
+  output wire [TEN_W-1:0] sch_cm_ready_tenant;
+  output wire sch_cm_ready_bank;
+  output wire sch_cm_cancel_valid;
+  output wire [TEN_W-1:0] sch_cm_cancel_tenant;
+  output wire sch_cm_cancel_bank;
+  output wire sch_cm_bind_valid;
+  output wire [TEN_W-1:0] sch_cm_bind_tenant;
+  output wire [SLOT_W-1:0] sch_cm_bind_slot;
   wire cm_sch_bind_ok;
   wire cm_sch_bind_bank;
   wire [CMEM_AW-1:0] cm_sch_bind_base;
@@ -262,9 +294,20 @@ module mtr_sched #(
   wire [1:0] cm_sch_bind_bundle;
   wire [PRB_W-1:0] cm_sch_bind_prb0;
   wire [PRB_W-1:0] cm_sch_bind_nprb;
-  wire sch_cm_rel_valid;
-  wire [TEN_W-1:0] sch_cm_rel_tenant;
-  wire sch_cm_rel_bank;
+  output wire sch_cm_rel_valid;
+  output wire [TEN_W-1:0] sch_cm_rel_tenant;
+  output wire sch_cm_rel_bank;
+  input wire [2*TEN-1:0] cm_sch_bank_ready;
+  input wire [2*TEN-1:0] cm_sch_bank_idle;
+  input wire [2*TEN*SLOT_W-1:0] cm_sch_bank_tag;
+  input wire [TEN-1:0] cm_sch_bank_last;
+  input wire [2*TEN*CMEM_AW-1:0] cm_sch_bank_base;
+  input wire [2*TEN*2-1:0] cm_sch_bank_kind;
+  input wire [2*TEN*LAY_W-1:0] cm_sch_bank_layers;
+  input wire [2*TEN*D2_MASK_W-1:0] cm_sch_bank_mask;
+  input wire [2*TEN*2-1:0] cm_sch_bank_bundle;
+  input wire [2*TEN*PRB_W-1:0] cm_sch_bank_prb0;
+  input wire [2*TEN*PRB_W-1:0] cm_sch_bank_nprb;
 
   // INGRESS AND EGRESS
   output wire [TEN-1:0] sch_io_rx_act;
@@ -793,50 +836,43 @@ module mtr_sched #(
       .sch_io_term_status  (sch_io_term_status)
   );
 
-  // COEFFICIENT BANKS
-  mtr_sched_banks #(
+  // BANK ANSWERS
+  // The bank table of mtr_cmem answers claims and binds by the rule it applies to its own state,
+  // evaluated here from its registers in the cycle of the request.
+  mtr_bank_pick #(
       .ANT(ANT),
       .LAY(LAY),
       .TEN(TEN)
-  ) u_banks (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .sch_cm_claim_valid  (sch_cm_claim_valid),
-      .sch_cm_claim_tenant (sch_cm_claim_tenant),
-      .sch_cm_claim_slot   (sch_cm_claim_slot),
-      .sch_cm_claim_kind   (sch_cm_claim_kind),
-      .sch_cm_claim_layers (sch_cm_claim_layers),
-      .sch_cm_claim_mask   (sch_cm_claim_mask),
-      .sch_cm_claim_bundle (sch_cm_claim_bundle),
-      .sch_cm_claim_prb0   (sch_cm_claim_prb0),
-      .sch_cm_claim_nprb   (sch_cm_claim_nprb),
-      .cm_sch_claim_ok     (cm_sch_claim_ok),
-      .cm_sch_claim_bank   (cm_sch_claim_bank),
-      .cm_sch_claim_base   (cm_sch_claim_base),
-      .sch_cm_ready_valid  (sch_cm_ready_valid),
-      .sch_cm_ready_tenant (sch_cm_ready_tenant),
-      .sch_cm_ready_bank   (sch_cm_ready_bank),
-      .sch_cm_cancel_valid (sch_cm_cancel_valid),
-      .sch_cm_cancel_tenant(sch_cm_cancel_tenant),
-      .sch_cm_cancel_bank  (sch_cm_cancel_bank),
-      .sch_cm_bind_valid   (sch_cm_bind_valid),
-      .sch_cm_bind_tenant  (sch_cm_bind_tenant),
-      .sch_cm_bind_slot    (sch_cm_bind_slot),
-      .cm_sch_bind_ok      (cm_sch_bind_ok),
-      .cm_sch_bind_bank    (cm_sch_bind_bank),
-      .cm_sch_bind_base    (cm_sch_bind_base),
-      .cm_sch_bind_kind    (cm_sch_bind_kind),
-      .cm_sch_bind_layers  (cm_sch_bind_layers),
-      .cm_sch_bind_mask    (cm_sch_bind_mask),
-      .cm_sch_bind_bundle  (cm_sch_bind_bundle),
-      .cm_sch_bind_prb0    (cm_sch_bind_prb0),
-      .cm_sch_bind_nprb    (cm_sch_bind_nprb),
-      .sch_cm_rel_valid    (sch_cm_rel_valid),
-      .sch_cm_rel_tenant   (sch_cm_rel_tenant),
-      .sch_cm_rel_bank     (sch_cm_rel_bank),
-      .csr_host_cmem_base  (csr_host_cmem_base),
-      .csr_host_cmem_limit (csr_host_cmem_limit),
-      .csr_ten_rst         (csr_ten_rst)
+  ) u_bank_pick (
+      .bank_ready  (cm_sch_bank_ready),
+      .bank_idle   (cm_sch_bank_idle),
+      .bank_tag    (cm_sch_bank_tag),
+      .bank_last   (cm_sch_bank_last),
+      .bank_base   (cm_sch_bank_base),
+      .bank_kind   (cm_sch_bank_kind),
+      .bank_layers (cm_sch_bank_layers),
+      .bank_mask   (cm_sch_bank_mask),
+      .bank_bundle (cm_sch_bank_bundle),
+      .bank_prb0   (cm_sch_bank_prb0),
+      .bank_nprb   (cm_sch_bank_nprb),
+      .ten_rst     (csr_ten_rst),
+      .claim_valid (sch_cm_claim_valid),
+      .claim_tenant(sch_cm_claim_tenant),
+      .bind_valid  (sch_cm_bind_valid),
+      .bind_tenant (sch_cm_bind_tenant),
+      .bind_slot   (sch_cm_bind_slot),
+      .claim_ok    (cm_sch_claim_ok),
+      .claim_bank  (cm_sch_claim_bank),
+      .claim_base  (cm_sch_claim_base),
+      .bind_ok     (cm_sch_bind_ok),
+      .bind_bank   (cm_sch_bind_bank),
+      .bind_base   (cm_sch_bind_base),
+      .bind_kind   (cm_sch_bind_kind),
+      .bind_layers (cm_sch_bind_layers),
+      .bind_mask   (cm_sch_bind_mask),
+      .bind_bundle (cm_sch_bind_bundle),
+      .bind_prb0   (cm_sch_bind_prb0),
+      .bind_nprb   (cm_sch_bind_nprb)
   );
 
 endmodule
