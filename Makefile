@@ -31,7 +31,7 @@ SLANG_FLAGS := -q -Werror --error-limit 20 -f $(RTL_F) -f $(CHK_F) -f $(FORMAL_C
 VFLAGS := --assert --x-assign unique --x-initial unique -O2 \
 	--quiet +1364-2005ext+v -Irtl/include $(VLT) -f $(CHK_F) -f $(FORMAL_CHK_F)
 
-.PHONY: all ci lint elab test format format-check clean
+.PHONY: all ci lint elab elab-ports test format format-check clean
 all: ci
 
 # LINT
@@ -51,7 +51,7 @@ lint:
 
 # ELABORATION CHECKS
 # Every top and size runs as its own Yosys job, all at once.
-elab:
+elab: elab-ports
 	@mkdir -p $(BUILD)/elab; pids=""; for top in $(ELAB_TOPS); do for set in $(SIZE_SETS); do \
 	  gen=$$(echo ",$$set" | sed 's/,/ -G/g'); \
 	  log=$(BUILD)/elab/$$top-$$(echo $$set | tr -d ',=').log; \
@@ -60,6 +60,27 @@ elab:
 	      > /dev/null 2>&1 || { grep -E '^(Warning|ERROR)' $$log | head -n 60; \
 	      echo "elab of $$top $$set failed, see $$log"; exit 1; } ) & pids="$$pids $$!"; \
 	done; done; status=0; for pid in $$pids; do wait $$pid || status=1; done; exit $$status
+
+# PORT-TO-PORT PATHS
+# Every layout run gives each port half the period, so no unit and no top of a layout run may have
+# a path from an input port to an output port without a register. The only ones allowed are the
+# paths that the port_paths table of syn/constraint.sdc budgets, from the inputs it names.
+PORT_TOPS ?= $(SYN_UNITS) $(filter-out $(SYN_UNITS),$(foreach run,$(PNR_RUNS),$(call pnr_top,$(run))))
+PORT_SEQ := $$dff,$$adff,$$dffe,$$adffe,$$sdff,$$sdffe,$$sdffce,$$aldff,$$dffsr,$$mem_v2,$$memrd_v2
+
+elab-ports:
+	@mkdir -p $(BUILD)/elab; pids=""; for top in $(PORT_TOPS); do \
+	  log=$(BUILD)/elab/ports-$$top.log; list=$(BUILD)/elab/ports-$$top.txt; rm -f $$list; \
+	  ( $(YOSYS) -q -l $$log -p "read_slang -f $(RTL_F) --top $$top -G ANT=8 -G LAY=4 -G TEN=4" \
+	      -p "hierarchy -check; proc; flatten; opt_clean; opt -fast" \
+	      -p 'tee -q -o '"$$list"' select -list o:* %ci*:-$(PORT_SEQ) i:* %i' > /dev/null 2>&1 && \
+	      [ -f $$list ] || { echo "port check of $$top did not run, see $$log"; exit 1; }; \
+	    allowed=$$(sed -n '/^set port_paths {/,/^}/p' syn/constraint.sdc | awk -v t="{$$top" '$$1 == t {print $$2}' | sort -u | tr '\n' ' '); \
+	    bad=$$(sed 's,.*/,,' $$list | grep -vxF -e _none_ $$(for a in $$allowed; do echo "-e $$a"; done)); \
+	    if [ -n "$$bad" ]; then echo "$$top: input to output paths from" $$bad; exit 1; fi; \
+	    echo "ports $$top: $$(wc -l < $$list) inputs reach an output, allowed: $${allowed:-none}" ) & \
+	  pids="$$pids $$!"; \
+	done; status=0; for pid in $$pids; do wait $$pid || status=1; done; exit $$status
 
 # TESTS
 # $(call vl_build,DIR,TOP,PARAMS,CPP_SOURCES[,EXTRA_VFLAGS[,MAKE_ARGS[,TB_CFLAGS]]]) builds DIR/sim, log in

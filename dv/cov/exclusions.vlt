@@ -25,5 +25,5 @@ coverage_off -file "*rtl/gram/mtr_gram_rank.v" -lines 33-68
 
 // FULL CASES
 // The two-bit APB state register has an arm for each of its four values.
-// line 412: default: csr_state <= ST_IDLE;
-coverage_off -file "*rtl/csr/mtr_csr.v" -lines 412
+// line 425: default: csr_state <= ST_IDLE;
+coverage_off -file "*rtl/csr/mtr_csr.v" -lines 425
