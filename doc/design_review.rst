@@ -1371,3 +1371,145 @@ Building the plan showed one more fault, listed last. The faults found:
      - The model's drain simulation (every check of the drain term and
        the credit floor), the ``mtr_sched`` unit test and checker,
        admm_two_carriers.
+
+Review of the changed plan: no port-to-port path in a unit
+----------------------------------------------------------
+
+The plan removes every combinational path from an input to an output port
+of a unit, so that each layout run meets the half-period port budgets of
+the one SDC. The bank table moved into ``mtr_sched`` (``mtr_sched_banks``),
+``mtr_sched``, ``mtr_io`` and ``mtr_filt`` register their own copies of the
+soft reset from ``csr_ten_rst_next`` and ``csr_ten_in_rst_next``, the write
+collision rule is evaluated in both ``mtr_cmem`` and ``mtr_filt``, and the
+TREADY of ``ul_ant_s``, ``lay_s`` and ``est_s`` is gated with the
+synchronized reset in ``mtr_top``. The review worked from the requirements,
+the plan and the RTL of the change.
+
+We found the transfers at the ``mtr_top`` ports unchanged. Every copy of the
+soft reset loads in the same edge the value that the host page loads, which
+is a pulse when TEN_RST is written with the bit set while the tenant's timer
+is zero, and in reset until the cycle after the timer reads one. All copies
+are reset by the same ``rst_n_sync``, so they equal ``csr_ten_rst`` and
+``csr_ten_in_rst`` in every cycle after reset. The copies in ``mtr_io``
+reset to all ones and load at the first edge, which is exactly the cycle of
+the old ``init_cycle``. The two collision rules are the same expression on
+the same nets, with ``CMEM_SUB_W`` from the same parameters at 8 x 4 and
+64 x 16, and a write that is not valid cannot transfer on either side, also
+from unknown state. The stream TREADYs follow the same ``rst_n_sync`` net
+as before. The partition check of every access stays in ``mtr_cmem`` and
+reads the host registers itself, so a wrong bank start from the moved table
+still faults instead of crossing a partition, and a soft reset still
+empties the tenant's banks in the cycle of ``csr_ten_rst``.
+
+We checked the aim with Yosys, selecting the input cone of every output
+port up to flip-flops and memory write ports, on every unit and every
+laid-out sub-block at 8 x 4 and on every unit but ``mtr_apply`` at 64 x 16.
+No unit has a port-to-port path. On the RTL before the change the same check
+finds the paths that the README lists for ``mtr_cmem``, ``mtr_io``,
+``mtr_sched``, ``mtr_filt`` and ``mtr_gram``. Only ``mtr_csr_host`` keeps
+some (row 5). The change adds no long path. ``mtr_sched`` synthesized at the
+layout size with its full queue depth meets setup by 426.3 ps at WC, and its
+paths through the bank table (a queue read pointer through ``u_req`` and
+``u_banks`` to the job head) arrive at 1.1 to 1.4 ns with at least 1,748 ps
+of slack. In ``mtr_filt_out`` the path from ``ap_cm_rd_addr`` to the write
+queue takes 253 ps after the input budget and meets setup by 1,278 ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 30 32
+
+   * - failing case
+     - severity
+     - fix
+     - covered by
+   * - The formal tasks of ``mtr_sched`` had free bank answers. With the
+       table inside, a cover added to the environment of ``mtr_sched/bmc``
+       reaches a granted claim in step 11, but no ready bank and no granted
+       bind within the 16 steps of the task, where the RTL before the change
+       grants a bind in step 11. The task still passes, so no property is
+       checked on a trace with a bound data job. ``mtr_sched_fv`` drives the
+       removed ports, so ``deep_est``, ``deep_ops`` and both cover tasks no
+       longer elaborate, and ``mtr_cmem_fv`` likewise.
+     - high
+     - Cut ``u_banks`` in every ``mtr_sched`` task, keep the environment's
+       assumptions on its outputs, and add covers of a granted claim and
+       bind to ``bmc``. Prove ``mtr_sched_banks`` alone in the ``banks``
+       and ``bases`` tasks with the free-request harness of ``mtr_cmem``
+       moved to it. Its assumptions become checks of the scheduler: at most
+       four references per tenant (``a_references_bounded``), no claim or
+       bind in the first cycle after reset, and none of a tenant whose
+       partition changes in that cycle, asserted in ``mtr_cmem_bank_chk``.
+     - not yet covered. The bind cover of ``mtr_sched/bmc`` and the
+       retargeted ``mtr_cmem`` tasks.
+   * - The soft reset is evaluated twice, in ``mtr_csr`` for the copies and
+       in ``mtr_csr_host`` for ``csr_ten_rst``, which seven units still use.
+       A change to one, such as dropping ``~csr_ten_in_rst`` from
+       ``csr_ten_rst_next``, pulses the copies in ``mtr_sched``, ``mtr_io``
+       and ``mtr_filt`` on a TEN_RST write during a running reset while the
+       other units see none. No assertion compares the copies with each
+       other or with the host page.
+     - medium
+     - Load the pulse and the timer of the host page from the same
+       next-state terms, so the rule is written once. Assert in
+       ``mtr_csr_chk`` that ``csr_ten_rst`` and ``csr_ten_in_rst`` equal
+       the previous cycle's next values, and in a checker bound to
+       ``mtr_top`` that every copy equals them in every cycle after reset.
+     - not yet covered. Both assertions in every top-level test.
+   * - The collision rule is written twice. ``a_wr_take_rule`` in the
+       ``mtr_cmem`` checker and in ``mtr_cmem_part_chk`` restates the line
+       of ``mtr_cmem`` and fails only if that line is edited.
+       ``a_wr_hold`` catches a word that the filter drops while
+       ``mtr_cmem`` waits, but nothing catches a word that ``mtr_cmem``
+       takes while the filter keeps it. The word is then written twice, and
+       a write outside the partition is logged and counted twice.
+     - medium
+     - Assert in a checker bound to ``mtr_top`` that the filter's accept
+       equals ``wr_take`` of ``mtr_cmem`` in every cycle. The cmem section
+       states the transfer condition as the contract of both units.
+     - not yet covered. The assertion in every top-level test, and row 4.
+   * - Mutant M08 names the text ``flt_cm_wr_ready = rst_n &&`` in
+       ``mtr_cmem.v``, which the change removed, so its row fails and
+       ``make mutants`` fails.
+     - medium
+     - Move M08 to the line that now does the job, ``wire wr_take =
+       flt_cm_wr_valid &&`` in ``mtr_cmem.v``, with the same operator. The
+       fault makes the two collision rules disagree, so it also tests row
+       3.
+     - not yet covered. M08 against mmse_bundles.
+   * - ``mtr_csr_host_layout`` keeps its port-to-port paths (from
+       ``host_word`` to ``host_rdata``, ``host_locked`` and
+       ``host_chk_need``, from ``host_wdata`` to ``host_chk_need`` and from
+       ``sch_csr_live`` to ``host_locked``) and its budget table in the SDC,
+       so one layout run still needs special budgets. Nothing stops a later
+       change from adding such a path to a unit before a layout run.
+     - medium
+     - Lay out ``mtr_csr`` whole, which has no such path, or keep the
+       table and say in the README that this run is the exception. Add the
+       input cone check above to ``make elab`` for every unit and laid-out
+       sub-block.
+     - not yet covered. ``make elab`` with the check.
+   * - The bank table, the ping-pong swap and the ready flags, which the
+       requirements place in ``mtr_cmem``, are now in ``mtr_sched``. The
+       architecture, the cmem interface section and the bank binding
+       section still describe the bank ports, ``flt_cm_wr_ready``, the
+       TREADY outputs of ``mtr_io`` and ``mtr_gram``, and ``mtr_top`` as
+       wiring only.
+     - medium
+     - State where the banks are and why, move the bank rules to the
+       scheduling section, give the transfer condition of record writes
+       without a ready, and list the TREADY gates of ``mtr_top``.
+     - reviewed text.
+   * - ``syn/config.mk`` gives ``mtr_sched`` at the small size queue depths
+       of 4 instead of 16. No run of ``PNR_RUNS`` uses it, and a layout at
+       that size would not hold the queues the block ships with.
+     - low
+     - Drop it, or name the run that needs it in the README with the full
+       depth timed by ``make synth``.
+     - reviewed text.
+   * - The coverage exclusion of the APB state default arm names line 412
+       of ``mtr_csr.v``. The new lines moved the arm to line 425, so the
+       exclusion now hides the branch on ``sch_csr_push_done`` and leaves
+       the default arm counted.
+     - low
+     - Move the exclusion to line 425.
+     - ``make coverage``.
