@@ -1,4 +1,4 @@
-// Claim, ready, cancel, bind, release and bank starts of mtr_sched_banks against the spec.
+// Claim, ready, cancel, bind, release and bank starts of the bank table and its answers.
 
 #include <cinttypes>
 #include <cstdio>
@@ -10,7 +10,7 @@
 #include <vector>
 
 #include "../../model/mtr_model.h"
-#include "Vmtr_sched_banks.h"
+#include "Vmtr_cmem_banks_tb.h"
 #include "verilated.h"
 
 namespace {
@@ -84,12 +84,12 @@ int main(int argc, char** argv) {
   context->commandArgs(argc, argv);
   const char* seed_arg = context->commandArgsPlusMatch("seed=");
   const uint32_t seed = (seed_arg && *seed_arg) ? std::strtoul(seed_arg + 6, nullptr, 10) : 1;
-  std::printf("mtr_sched_banks ANT %d LAY %d TEN %d seed %u\n", kAnt, kLay, kTen, seed);
+  std::printf("mtr_cmem_banks ANT %d LAY %d TEN %d seed %u\n", kAnt, kLay, kTen, seed);
   std::mt19937_64 rng(seed);
   auto coin = [&](double p) { return std::uniform_real_distribution<double>(0, 1)(rng) < p; };
   auto pick = [&](int lo, int hi) { return std::uniform_int_distribution<int>(lo, hi)(rng); };
 
-  auto dut = std::make_unique<Vmtr_sched_banks>(context.get());
+  auto dut = std::make_unique<Vmtr_cmem_banks_tb>(context.get());
   uint64_t cycle = 0;
   std::map<std::string, int> errors;
   int error_total = 0;
@@ -615,13 +615,13 @@ int main(int argc, char** argv) {
   for (const auto& note : model_notes) std::printf("NOTE model differs from the spec: %s\n", note.c_str());
   if (cycle >= kWatchdog) fail("watchdog", cycle, kWatchdog);
   for (const char* name : {"reset", "directed", "random"}) {
-    std::printf("%s mtr_sched_banks %s\n", errors[name] == 0 ? "PASS" : "FAIL", name);
+    std::printf("%s mtr_cmem_banks %s\n", errors[name] == 0 ? "PASS" : "FAIL", name);
   }
   dut->final();
   if (error_total == 0) {
-    std::printf("PASS mtr_sched_banks\n");
+    std::printf("PASS mtr_cmem_banks\n");
     return 0;
   }
-  std::printf("FAIL mtr_sched_banks (%d errors)\n", error_total);
+  std::printf("FAIL mtr_cmem_banks (%d errors)\n", error_total);
   return 1;
 }
