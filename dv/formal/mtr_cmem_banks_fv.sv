@@ -1,6 +1,6 @@
-// Formal harness of the bank table with free requests and host partition changes.
+// Formal harness of the bank table and its answers with free requests and host partition changes.
 
-module mtr_sched_banks_fv #(
+module mtr_cmem_banks_fv #(
     parameter ANT = 8,
     parameter LAY = 4,
     parameter TEN = 2
@@ -149,7 +149,7 @@ module mtr_sched_banks_fv #(
     end
   endgenerate
 
-  mtr_sched_banks #(
+  mtr_cmem_banks_tb #(
       .ANT(ANT),
       .LAY(LAY),
       .TEN(TEN)

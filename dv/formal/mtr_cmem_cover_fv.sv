@@ -97,7 +97,7 @@ module mtr_cmem_cover_fv #(
       .csr_ten_rst        (csr_ten_rst)
   );
 
-  mtr_sched_banks_fv #(
+  mtr_cmem_banks_fv #(
       .ANT(ANT),
       .LAY(LAY),
       .TEN(TEN)
