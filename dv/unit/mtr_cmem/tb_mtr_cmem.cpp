@@ -1,4 +1,5 @@
-// Partition check, write collisions and fault events of mtr_cmem against the spec.
+// Partition check, write collisions, fault events and the exported bank table of mtr_cmem against
+// the spec.
 
 #include <algorithm>
 #include <cinttypes>
@@ -9,6 +10,7 @@
 #include <random>
 #include <set>
 #include <string>
+#include <type_traits>
 #include <vector>
 
 #include "Vmtr_cmem.h"
@@ -31,11 +33,54 @@ constexpr int kDepth = 8 * kAnt * kLay;
 constexpr int kAw = clog2(kDepth);
 constexpr int kSubs = kDepth >= 8192 ? 32 : 8;
 constexpr int kBoundW = kAw + 1;
+constexpr int kLayW = clog2(kLay + 1);
+constexpr int kSlotW = 8;
+constexpr int kPrbW = 9;
+constexpr int kMaskW = 4;
 constexpr uint64_t kWatchdog = 400000;
 
 constexpr int kElCmem = 3;
 
 using Word = std::vector<uint32_t>;
+
+// Bank requests of one cycle, all idle by default.
+struct BankStim {
+  bool claim_valid = false;
+  int claim_tenant = 0;
+  int claim_slot = 0;
+  int claim_kind = 0;
+  int claim_layers = 0;
+  int claim_mask = 0;
+  int claim_bundle = 0;
+  int claim_prb0 = 0;
+  int claim_nprb = 0;
+  bool ready_valid = false;
+  int ready_tenant = 0;
+  int ready_bank = 0;
+  bool bind_valid = false;
+  int bind_tenant = 0;
+  int bind_slot = 0;
+  bool rel_valid = false;
+  int rel_tenant = 0;
+  int rel_bank = 0;
+};
+
+// Bits [lsb +: width] of an output port, narrow or wide.
+template <typename T>
+uint64_t port_bits(const T& port, int lsb, int width) {
+  uint64_t value = 0;
+  for (int i = 0; i < width; ++i) {
+    const int bit = lsb + i;
+    uint64_t b;
+    if constexpr (std::is_integral_v<T>) {
+      b = (static_cast<uint64_t>(port) >> bit) & 1;
+    } else {
+      b = (port[bit / 32] >> (bit % 32)) & 1;
+    }
+    value |= b << i;
+  }
+  return value;
+}
 
 struct Partition {
   int base[kTen];
@@ -55,6 +100,7 @@ struct Stim {
   int wr_addr = 0;
   Word wr_data = Word(kWords32, 0);
   unsigned ten_rst = 0;
+  BankStim bank;
 };
 
 // Registered outputs expected in the next cycle.
@@ -133,6 +179,27 @@ int main(int argc, char** argv) {
     dut->flt_cm_wr_addr = s.wr_addr;
     for (int i = 0; i < kWords32; ++i) dut->flt_cm_wr_data[i] = s.wr_data[i];
     dut->csr_ten_rst = s.ten_rst;
+    dut->sch_cm_claim_valid = s.bank.claim_valid;
+    dut->sch_cm_claim_tenant = s.bank.claim_tenant;
+    dut->sch_cm_claim_slot = s.bank.claim_slot;
+    dut->sch_cm_claim_kind = s.bank.claim_kind;
+    dut->sch_cm_claim_layers = s.bank.claim_layers;
+    dut->sch_cm_claim_mask = s.bank.claim_mask;
+    dut->sch_cm_claim_bundle = s.bank.claim_bundle;
+    dut->sch_cm_claim_prb0 = s.bank.claim_prb0;
+    dut->sch_cm_claim_nprb = s.bank.claim_nprb;
+    dut->sch_cm_ready_valid = s.bank.ready_valid;
+    dut->sch_cm_ready_tenant = s.bank.ready_tenant;
+    dut->sch_cm_ready_bank = s.bank.ready_bank;
+    dut->sch_cm_cancel_valid = 0;
+    dut->sch_cm_cancel_tenant = 0;
+    dut->sch_cm_cancel_bank = 0;
+    dut->sch_cm_bind_valid = s.bank.bind_valid;
+    dut->sch_cm_bind_tenant = s.bank.bind_tenant;
+    dut->sch_cm_bind_slot = s.bank.bind_slot;
+    dut->sch_cm_rel_valid = s.bank.rel_valid;
+    dut->sch_cm_rel_tenant = s.bank.rel_tenant;
+    dut->sch_cm_rel_bank = s.bank.rel_bank;
     uint64_t base = 0, limit = 0;
     const uint64_t bound_mask = (uint64_t(1) << kBoundW) - 1;
     for (int t = 0; t < kTen; ++t) {
@@ -308,6 +375,9 @@ int main(int argc, char** argv) {
     check("cm_ap_rd_valid in reset", dut->cm_ap_rd_valid, 0);
     check("cm_flt_fault in reset", dut->cm_flt_fault, 0);
     check("cm_csr_ev_valid in reset", dut->cm_csr_ev_valid, 0);
+    check("cm_sch_bank_ready in reset", port_bits(dut->cm_sch_bank_ready, 0, 2 * kTen), 0);
+    check("cm_sch_bank_idle in reset", port_bits(dut->cm_sch_bank_idle, 0, 2 * kTen),
+          (1 << (2 * kTen)) - 1);
     tick();
   }
   drive(Stim());
@@ -533,9 +603,132 @@ int main(int argc, char** argv) {
     read_word(t, w.wr_addr);
     settle();
   }
+  // BANK TABLE EXPORT
+  // The answers to claims and binds are formed in the scheduler and tested with the bank table.
+  // Here the exported registers must follow one claim, ready, bind and release of a tenant, with
+  // every other tenant's entries left as they were.
+  phase = "banks";
+  {
+    const int t = pick(0, kTen - 1);
+    const int half = (part.limit[t] - part.base[t]) / 2;
+    BankStim claim;
+    claim.claim_valid = true;
+    claim.claim_tenant = t;
+    claim.claim_slot = pick(0, 255);
+    claim.claim_kind = pick(0, 3);
+    claim.claim_layers = pick(1, kLay);
+    claim.claim_mask = pick(1, 15);
+    claim.claim_bundle = pick(0, 3);
+    claim.claim_prb0 = pick(0, 272);
+    claim.claim_nprb = pick(1, 273);
+
+    // entry 2 t + bank of every exported field, against the expected ready and idle bits
+    auto check_entry = [&](const std::string& what, int bank, bool ready, bool idle) {
+      const int e = 2 * t + bank;
+      check(what + " cm_sch_bank_ready", port_bits(dut->cm_sch_bank_ready, e, 1), ready);
+      check(what + " cm_sch_bank_idle", port_bits(dut->cm_sch_bank_idle, e, 1), idle);
+      check(what + " cm_sch_bank_base", port_bits(dut->cm_sch_bank_base, e * kAw, kAw),
+            part.base[t] + (bank ? half : 0));
+    };
+    auto check_fields = [&](const std::string& what, int bank) {
+      const int e = 2 * t + bank;
+      check(what + " cm_sch_bank_tag", port_bits(dut->cm_sch_bank_tag, e * kSlotW, kSlotW),
+            claim.claim_slot);
+      check(what + " cm_sch_bank_kind", port_bits(dut->cm_sch_bank_kind, e * 2, 2),
+            claim.claim_kind);
+      check(what + " cm_sch_bank_layers", port_bits(dut->cm_sch_bank_layers, e * kLayW, kLayW),
+            claim.claim_layers);
+      check(what + " cm_sch_bank_mask", port_bits(dut->cm_sch_bank_mask, e * kMaskW, kMaskW),
+            claim.claim_mask);
+      check(what + " cm_sch_bank_bundle", port_bits(dut->cm_sch_bank_bundle, e * 2, 2),
+            claim.claim_bundle);
+      check(what + " cm_sch_bank_prb0", port_bits(dut->cm_sch_bank_prb0, e * kPrbW, kPrbW),
+            claim.claim_prb0);
+      check(what + " cm_sch_bank_nprb", port_bits(dut->cm_sch_bank_nprb, e * kPrbW, kPrbW),
+            claim.claim_nprb);
+    };
+    // no other tenant has a ready or busy bank
+    auto check_others = [&](const std::string& what) {
+      const unsigned own = 3u << (2 * t);
+      const unsigned all = (1u << (2 * kTen)) - 1;
+      check(what + " other tenants ready",
+            port_bits(dut->cm_sch_bank_ready, 0, 2 * kTen) & ~own, 0);
+      check(what + " other tenants idle",
+            port_bits(dut->cm_sch_bank_idle, 0, 2 * kTen) & ~own, all & ~own);
+    };
+    auto bank_step = [&](const BankStim& b) {
+      Stim s;
+      s.bank = b;
+      step(s);
+      dut->eval();
+    };
+
+    Stim clear;
+    clear.ten_rst = (1u << kTen) - 1;
+    step(clear);
+    dut->eval();
+    check_entry("after soft reset, bank 0", 0, false, true);
+    check_entry("after soft reset, bank 1", 1, false, true);
+    check_others("after soft reset");
+
+    // both empty, so the claim takes bank 0, which is building
+    bank_step(claim);
+    check_entry("claimed", 0, false, false);
+    check_fields("claimed", 0);
+    check_entry("claimed, bank 1", 1, false, true);
+    check_others("claimed");
+
+    BankStim ready;
+    ready.ready_valid = true;
+    ready.ready_tenant = t;
+    ready.ready_bank = 0;
+    bank_step(ready);
+    check_entry("ready", 0, true, true);
+    check_fields("ready", 0);
+    check("ready cm_sch_bank_last", port_bits(dut->cm_sch_bank_last, t, 1), 0);
+
+    BankStim bind;
+    bind.bind_valid = true;
+    bind.bind_tenant = t;
+    bind.bind_slot = claim.claim_slot;
+    bank_step(bind);
+    check_entry("bound", 0, true, false);
+    check_fields("bound", 0);
+    check_others("bound");
+
+    // bank 0 is bound, so a second claim takes bank 1, and readying it moves last
+    BankStim second = claim;
+    second.claim_slot = (claim.claim_slot + 1) & 0xFF;
+    bank_step(second);
+    check_entry("second claim, bank 1", 1, false, false);
+    check("second claim cm_sch_bank_tag",
+          port_bits(dut->cm_sch_bank_tag, (2 * t + 1) * kSlotW, kSlotW), second.claim_slot);
+    ready.ready_bank = 1;
+    bank_step(ready);
+    check_entry("second ready, bank 1", 1, true, true);
+    check("second ready cm_sch_bank_last", port_bits(dut->cm_sch_bank_last, t, 1), 1);
+
+    BankStim release;
+    release.rel_valid = true;
+    release.rel_tenant = t;
+    release.rel_bank = 0;
+    bank_step(release);
+    check_entry("released", 0, true, true);
+    check_fields("released", 0);
+    check_others("released");
+
+    // a soft reset empties both banks again
+    Stim reset_one;
+    reset_one.ten_rst = 1u << t;
+    step(reset_one);
+    dut->eval();
+    check_entry("soft reset, bank 0", 0, false, true);
+    check_entry("soft reset, bank 1", 1, false, true);
+  }
+
   // RESULTS
   if (cycle >= kWatchdog) fail("watchdog", cycle, kWatchdog);
-  for (const char* name : {"reset", "partition", "collision"}) {
+  for (const char* name : {"reset", "partition", "collision", "banks"}) {
     std::printf("%s mtr_cmem %s\n", errors[name] == 0 ? "PASS" : "FAIL", name);
   }
   dut->final();
