@@ -85,7 +85,7 @@ First review
      - high
      - Banks carry a slot tag, and a job binds the newest ready bank whose
        tag is at or before its target slot.
-     - ``mtr_sched_banks`` unit test (bind by slot tag) and top-level test
+     - ``mtr_cmem_banks`` unit test (bind by slot tag) and top-level test
        ul_dl_boundary (UL of slot n beside DL of slot n+1 on both tenants,
        each identical to the tenant running alone).
    * - One write port per ADMM state memory for both batch buffers lost a

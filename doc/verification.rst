@@ -2841,12 +2841,15 @@ The assumptions sit in formal-only modules (``*_env.sv``, ``*_fv.sv``,
 asserted in the first cycle and is free afterwards. The rest are the
 contracts of the neighbouring units:
 
-* ``mtr_sched_banks`` (the bank table inside ``mtr_sched``): the scheduler
-  holds at most four bank references per tenant (two UL and two DL jobs).
-  The host changes a tenant's base or limit only while the tenant is
-  disabled, and no claim or bind of that tenant is made in the cycle of the
-  change or in the first cycle after reset (see the partition note below).
-  ``mtr_cmem`` has free requests and free partitions.
+* ``mtr_cmem_banks_fv`` (the bank table of ``mtr_cmem`` and one instance
+  of the answer rule that ``mtr_sched`` applies to its exported registers,
+  wired as in the top level by the testbench wrapper
+  ``mtr_cmem_banks_tb``): the scheduler holds at most four bank references
+  per tenant (two UL and two DL jobs). The host changes a tenant's base or
+  limit only while the tenant is disabled, and no claim or bind of that
+  tenant is made in the cycle of the change or in the first cycle after
+  reset (see the partition note below). ``mtr_cmem_fv`` has free accesses
+  and free partitions, and its bank table is left idle.
 * ``mtr_sched_cq`` alone: its drivers post only to open entries, never
   twice to one entry in a cycle, reserve only with room and never in a
   soft reset. These are assertions of the same checker, turned into
@@ -2936,7 +2939,9 @@ took 10.5 minutes of wall time and its tasks 16.3 minutes in all. An
 earlier run without the invariants of ``mtr_sched_item_chk`` left
 ``mtr_sched_issue/gap`` undecided at 600 s. The rows of ``mtr_sched/bmc``,
 ``deep_est``, ``deep_ops`` and ``cover_est`` show a later run of those
-tasks alone, two at a time, with ``mtr_sched_budget_chk`` bound.
+tasks alone, two at a time, with ``mtr_sched_budget_chk`` bound. The rows
+of ``mtr_cmem/banks``, ``bases`` and ``cover`` show a run of those tasks
+on the bank table of ``mtr_cmem`` with its answer rule, two at a time.
 
 .. list-table::
    :header-rows: 1
@@ -2965,21 +2970,21 @@ tasks alone, two at a time, with ``mtr_sched_budget_chk`` bound.
      - 2
      - ``mtr_cmem_part_chk``, ``mtr_cmem_chk``
    * - ``mtr_cmem/banks``
-     - ``mtr_sched_banks`` alone, ``TEN=2``, ``ANT=8 LAY=4``, host changes
-       while disabled
+     - ``mtr_cmem_banks`` and ``mtr_bank_pick`` alone, ``TEN=2``,
+       ``ANT=8 LAY=4``, host changes while disabled
      - abc pdr, unbounded
-     - claim and bind against a model of the bank rules (grant, bank
-       choice, newer bank, ready and cancel), a claim only of a bank that
-       is neither building nor referenced, a bind only of a ready bank,
-       never the same bank to a claim and a bind
-     - 2
+     - claim and bind answers against a model of the bank rules (grant,
+       bank choice, newer bank, ready and cancel), a claim only of a bank
+       that is neither building nor referenced, a bind only of a ready
+       bank, never the same bank to a claim and a bind
+     - 9
      - ``mtr_cmem_bank_chk``
    * - ``mtr_cmem/bases``
      - as above
      - k-induction, 3 (unbounded)
      - the start returned with a granted claim or bind is the bank start of
        the tenant's current partition
-     - 1
+     - 2
      - ``mtr_cmem_bank_chk``
    * - ``mtr_cmem/data``
      - ``TEN=2``, ``ANT=4 LAY=2``
@@ -2990,10 +2995,10 @@ tasks alone, two at a time, with ``mtr_sched_budget_chk`` bound.
    * - ``mtr_cmem/cover``
      - ``TEN=2``, ``ANT=8 LAY=4``
      - cover, 12
-     - a read fault, and in ``mtr_sched_banks`` a claim and a bind granted
-       together and a claim and a bind granted after the host moved tenant
-       0's partition
-     - 1
+     - a read fault, and from the bank table with its answer rule a claim
+       and a bind granted together and a claim and a bind granted after the
+       host moved tenant 0's partition
+     - 3
      - ``mtr_cmem_part_chk``, ``mtr_cmem_bank_chk``
    * - ``mtr_sched_cq``
      - one queue of 16 entries

@@ -49,6 +49,15 @@ Ports
      - in
      - TEN
      - tenant soft reset pulse
+   * - sch_cm_claim_*, sch_cm_ready_*, sch_cm_cancel_*, sch_cm_bind_*,
+       sch_cm_rel_*
+     - in
+     - see Banks
+     - bank requests of ``mtr_sched``
+   * - cm_sch_bank_*
+     - out
+     - see Banks
+     - registers of the bank table
    * - cm_csr_ev_*
      - out
      - 1, TEN_W, 4, 4, 8, 16
@@ -133,22 +142,91 @@ fault of T is reported on ``cm_ap_rd_fault``, and ``cm_csr_cnt_wrfault``
 Banks
 ~~~~~
 
-The bank table that assigns the memory to EST and data jobs is part of
-``mtr_sched`` (module ``mtr_sched_banks``, instance ``u_banks``), so a claim
-or bind is answered inside the scheduler and no bank signal crosses the
-``mtr_cmem`` ports. Its requests and answers keep the ``sch_cm_`` and
-``cm_sch_`` names as internal signals of ``mtr_sched``. ``mtr_cmem`` has no
-notion of banks and checks every access against the tenant's whole
-partition.
+The bank table that assigns the memory to EST and data jobs, with the
+ping-pong banks and ready flags of every tenant, is held in ``mtr_cmem``
+(module ``mtr_cmem_banks``, instance ``u_banks``). ``mtr_sched`` sends its
+claim, ready, cancel, bind and release requests on the ``sch_cm_`` ports,
+and ``mtr_cmem`` exports the table registers on the ``cm_sch_bank_`` ports.
+No answer crosses the ports. ``mtr_sched`` forms the claim and bind answers
+(``cm_sch_claim_*`` and ``cm_sch_bind_*``, internal signals of
+``mtr_sched``) from the exported registers in the cycle of the request. It
+uses the same rule (module ``mtr_bank_pick``) that the table applies to
+update itself, so both units see the same grant and bank in the same cycle.
+The bank state does not change the partition check, which is made against
+the tenant's whole partition.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - description
+   * - sch_cm_claim_valid, sch_cm_claim_tenant, sch_cm_claim_slot
+     - in
+     - 1, TEN_W, 8
+     - claim of a bank for an EST job, with the slot tag of its first slot
+   * - sch_cm_claim_kind, sch_cm_claim_layers, sch_cm_claim_mask,
+       sch_cm_claim_bundle, sch_cm_claim_prb0, sch_cm_claim_nprb
+     - in
+     - 2, LAY_W, 4, 2, 9, 9
+     - fields of the EST job, stored by a granted claim
+   * - sch_cm_ready_valid, sch_cm_ready_tenant, sch_cm_ready_bank
+     - in
+     - 1, TEN_W, 1
+     - a building bank is complete
+   * - sch_cm_cancel_valid, sch_cm_cancel_tenant, sch_cm_cancel_bank
+     - in
+     - 1, TEN_W, 1
+     - a building bank is given up
+   * - sch_cm_bind_valid, sch_cm_bind_tenant, sch_cm_bind_slot
+     - in
+     - 1, TEN_W, 8
+     - bind of a data job with its target slot
+   * - sch_cm_rel_valid, sch_cm_rel_tenant, sch_cm_rel_bank
+     - in
+     - 1, TEN_W, 1
+     - a data job releases its bank
+   * - cm_sch_bank_ready
+     - out
+     - 2 TEN
+     - state is ready
+   * - cm_sch_bank_idle
+     - out
+     - 2 TEN
+     - refs is zero and state is not building
+   * - cm_sch_bank_tag
+     - out
+     - 2 TEN x 8
+     - slot tag
+   * - cm_sch_bank_last
+     - out
+     - TEN
+     - ``last`` bit of each tenant
+   * - cm_sch_bank_base
+     - out
+     - 2 TEN x CMEM_AW
+     - bank start register
+   * - cm_sch_bank_kind, cm_sch_bank_layers, cm_sch_bank_mask,
+       cm_sch_bank_bundle, cm_sch_bank_prb0, cm_sch_bank_nprb
+     - out
+     - 2 TEN x (2, LAY_W, 4, 2, 9, 9)
+     - fields stored by the last granted claim
+
+Every output carries one entry per bank, entry e = 2 T + bank for bank 0 or
+1 of tenant T, at bits [e w +: w] for a field of w bits. Each output is a
+register of the table or a function of registers alone. Requests take
+effect from the next cycle, so the exported values in the cycle of a
+request are the state at the start of that cycle.
 
 Each tenant has two banks inside its partition. With ``half = floor((limit_T -
 base_T) / 2)``, bank 0 starts at ``base_T`` and bank 1 at ``base_T + half``.
 For an empty partition ``half`` is zero.
 A bank holds ``floor(half / REC_WORDS)`` records, and ``mtr_sched`` validates
 an EST job against that count. ``cm_sch_claim_base`` and ``cm_sch_bind_base``
-return the bank start from a register per bank, which follows the partition
-one cycle later. The answer in the cycle of the request is therefore only a
-multiplexer. The host changes a partition only while its tenant is disabled,
+return the bank start from a register per bank (``cm_sch_bank_base``), which
+follows the partition one cycle later. The answer in the cycle of the request
+is therefore only a multiplexer. The host changes a partition only while its tenant is disabled,
 but the admitted jobs of a disabled tenant still run, so a claim or bind of
 that tenant in the first cycle after the write returns the start of the old
 partition. The host must therefore let the tenant's jobs drain before it moves
@@ -232,8 +310,8 @@ requests of one tenant in one cycle (one claim, one bind, one release, one
 ready, one cancel) all apply.
 
 **Soft reset.** In the cycle of tenant T's soft reset (``csr_ten_rst`` high
-for T, which ``mtr_sched`` keeps as its own register), T's claim and bind are
-refused, T's other requests are ignored, and both of T's banks become empty
+for T, which ``mtr_sched`` keeps as its own register with the same value),
+T's claim and bind are refused, T's other requests are ignored, and both of T's banks become empty
 with ``refs`` zero. The records in the SRAM are left as they are.
 
 Records
