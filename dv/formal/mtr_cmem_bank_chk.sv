@@ -1,4 +1,4 @@
-// Ping-pong bank table of mtr_sched_banks against a model of the claim and bind rules.
+// Claim and bind answers of the ping-pong bank table against a model of the claim and bind rules.
 
 // The disable conditions sample rst_n on the clock while the design uses it asynchronously.
 /* verilator lint_off SYNCASYNCNET */
