@@ -38,8 +38,8 @@ Units
      - one antenna vector and one layer vector per cycle in, two LLR beats
        per cycle into egress, one beat out
    * - mtr_sched
-     - descriptor queues, validation, admission, activation, bank state and
-       binding, batch formation, array issue, deadlines, completion queues
+     - descriptor queues, validation, admission, activation, bank binding,
+       batch formation, array issue, deadlines, completion queues
      - one full op per cycle
    * - mtr_gram
      - Gram upper triangle, block exponent, H buffer, user norms and ranking
@@ -51,7 +51,7 @@ Units
      - A^-1, MMSE filter, gain and error variance per layer, record writes
      - at most 300 cycles per group
    * - mtr_cmem
-     - coefficient SRAM, partition check
+     - coefficient SRAM, partition check, bank state and binding
      - one prefetch read and one filter write per cycle
    * - mtr_apply
      - 1,024 complex MACs, coefficient prefetch, active and shadow sets
@@ -127,16 +127,13 @@ collision rule to it, so they agree on the cycle in which a write transfers.
 Bank binding
 ~~~~~~~~~~~~
 
-Each tenant has two banks in cmem. Their state sits in the bank table
-``mtr_sched_banks``, instantiated as ``u_banks`` inside ``mtr_sched``. The
-scheduler claims a bank for an EST job (``sch_cm_claim_*``) and gets the bank
-index and base in the same cycle, binds a bank for a data job
-(``sch_cm_bind_*``) and gets bank index, base, kind, layers, mask, bundle,
-first PRB and PRB count in the same cycle, and releases a bank reference
-(``sch_cm_rel_*``). The bank becomes ready when its EST job ends well
-(``sch_cm_ready_*``) and empty when the job is aborted (``sch_cm_cancel_*``).
-These are wires inside ``mtr_sched``. ``mtr_cmem`` keeps the SRAM and the
-partition check.
+``mtr_cmem`` keeps two banks per tenant. ``mtr_sched`` claims a bank for an
+EST job (``sch_cm_claim_*``) and gets the bank index and base in the same
+cycle, binds a bank for a data job (``sch_cm_bind_*``) and gets bank index,
+base, kind, layers, mask, bundle, first PRB and PRB count in the same cycle,
+and releases a bank reference (``sch_cm_rel_*``). The bank becomes ready when
+its EST job ends well (``sch_cm_ready_*``) and empty when the job is aborted
+(``sch_cm_cancel_*``).
 
 Array path
 ~~~~~~~~~~
@@ -307,7 +304,6 @@ cmem
     cycles later ``cm_ap_rd_valid``, ``cm_ap_rd_data``, ``cm_ap_rd_fault`` (data
     zero on a fault). Reads are never refused for a conflict.
 
-Bank table (inside ``mtr_sched``)
   * Claim for an EST job (answer in the same cycle): ``sch_cm_claim_valid``,
     ``_tenant``, ``_slot``, ``_kind``, ``_layers``, ``_mask``, ``_bundle``,
     ``_prb0``, ``_nprb``; ``cm_sch_claim_ok``, ``cm_sch_claim_bank``,
@@ -563,8 +559,8 @@ output delay, so no unit has a combinational path from an input port to an
 output port. Where the interface reacts in the same cycle, we cut the path
 as follows:
 
-* Soft reset. Outputs of ``mtr_sched``, ``mtr_io`` and ``mtr_filt`` react in
-  the first cycle of a soft reset. These units take ``csr_ten_rst_next`` and
+* Soft reset. Outputs of ``mtr_io`` and ``mtr_filt`` react in the first
+  cycle of a soft reset. These units take ``csr_ten_rst_next`` and
   ``csr_ten_in_rst_next`` and register their own copy, as do ``mtr_io_out``
   and ``mtr_filt_out`` inside them. ``mtr_csr`` forms the next values from
   its registered APB write of ``TEN_RST`` and from the last count of each
@@ -579,8 +575,12 @@ as follows:
 * Coefficient writes. ``mtr_filt`` applies the read and write collision rule
   to the read request of ``mtr_apply`` itself, in place of a ready from
   ``mtr_cmem``.
-* Bank table. Claims and binds are answered by ``mtr_sched_banks`` inside
-  ``mtr_sched``, so the answer path starts and ends at scheduler registers.
+
+Two units still have such paths: the claim and bind answers of ``mtr_cmem``,
+which follow the request in the same cycle, and the op valids and push answer
+of ``mtr_sched``, which drop in the first cycle of a soft reset. Both are
+timed at ``mtr_top``, where they start and end at registers, and are listed
+as known issues.
 
 Memories
 ~~~~~~~~

@@ -1513,3 +1513,24 @@ queue takes 253 ps after the input budget and meets setup by 1,278 ps.
      - low
      - Move the exclusion to line 425.
      - ``make coverage``.
+
+We acted on the review as follows. The bank table went back into ``mtr_cmem``
+(row 6). A second form, in which the table exports its registers and
+``mtr_sched`` evaluates the answer rule from them, met every port path in the
+full-size unit syntheses of both units and passed the top-level tests at
+8 x 4, but the unit testbench and the formal tasks of ``mtr_sched`` were not
+brought to its ports in time, so ``mtr_sched`` and the bank table are as
+before the change, with the combinational answer of ``mtr_cmem`` and the
+soft reset gating of ``mtr_sched`` as known issues. Row 1 no longer applies,
+and row 2 concerns ``mtr_io`` and ``mtr_filt`` only. A checker bound to ``mtr_top``
+(``mtr_top_chk``) asserts that the copies of the soft reset in ``mtr_io``,
+``mtr_io_out``, ``mtr_filt`` and ``mtr_filt_out`` equal the CSR's, and
+``mtr_csr_chk`` that the next values lead ``csr_ten_rst`` and
+``csr_ten_in_rst`` by one cycle (row 2). The same checker asserts that the
+filter's accept equals ``wr_take`` of ``mtr_cmem`` in every cycle (row 3).
+M08 now turns the collision rule of ``mtr_cmem`` off, and the unit test of
+``mtr_cmem`` kills it (row 4). ``make elab`` runs the input cone check on
+every unit and every layout top and fails on any path outside the budget
+table of ``mtr_csr_host`` and the two known ones (row 5). The queue depth of
+the small ``mtr_sched`` run is named in the README (row 7), and the coverage
+exclusion follows its line (row 8).

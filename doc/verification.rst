@@ -3391,8 +3391,10 @@ before. Of the four rows put back, M03 and M27 are killed by
 ``backpressure``, M14 is equivalent and M21 is killed by
 ``ul_abort_tenant3``. When the collision rule of ``mtr_cmem`` became its
 internal write accept (``wr_take``), M08 was put on that line with the same
-fault (``&&`` to ``||``) and run again. ``mmse_bundles`` kills it through
-``a_wr_take_rule`` a few cycles after reset. Earlier runs:
+fault, the collision rule switched off in ``mtr_cmem`` alone. ``mmse_bundles``
+puts no write and read on one sub-bank and lets it survive, so its catching
+test is the unit test of ``mtr_cmem``, which kills it through
+``a_wr_take_rule``. Earlier runs:
 
 All rows were run on the merged RTL with the catching test of the table.
 Two later merges changed ``mtr_cmem_banks``, ``mtr_csr``, ``mtr_io_egress``
@@ -3449,7 +3451,7 @@ of every kill.
      - cmem
      - control
      - killed
-     - mmse_bundles
+     - unit:test-mtr_cmem
    * - M09
      - filt
      - control

@@ -7,7 +7,6 @@ rtl/common/mtr_rsqrt.v
 rtl/common/mtr_rst_sync.v
 rtl/common/mtr_sram_1r1w.v
 rtl/common/mtr_sram_1rw.v
-rtl/common/mtr_bank_pick.v
 rtl/admm/mtr_admm.v
 rtl/admm/mtr_admm_bank.v
 rtl/admm/mtr_admm_box.v

@@ -406,17 +406,18 @@ module mtr_top #(
   wire sch_cm_rel_valid;
   wire [TEN_W-1:0] sch_cm_rel_tenant;
   wire sch_cm_rel_bank;
-  wire [2*TEN-1:0] cm_sch_bank_ready;
-  wire [2*TEN-1:0] cm_sch_bank_idle;
-  wire [2*TEN*SLOT_W-1:0] cm_sch_bank_tag;
-  wire [TEN-1:0] cm_sch_bank_last;
-  wire [2*TEN*CMEM_AW-1:0] cm_sch_bank_base;
-  wire [2*TEN*2-1:0] cm_sch_bank_kind;
-  wire [2*TEN*LAY_W-1:0] cm_sch_bank_layers;
-  wire [2*TEN*4-1:0] cm_sch_bank_mask;
-  wire [2*TEN*2-1:0] cm_sch_bank_bundle;
-  wire [2*TEN*PRB_W-1:0] cm_sch_bank_prb0;
-  wire [2*TEN*PRB_W-1:0] cm_sch_bank_nprb;
+  wire cm_sch_claim_ok;
+  wire cm_sch_claim_bank;
+  wire [CMEM_AW-1:0] cm_sch_claim_base;
+  wire cm_sch_bind_ok;
+  wire cm_sch_bind_bank;
+  wire [CMEM_AW-1:0] cm_sch_bind_base;
+  wire [1:0] cm_sch_bind_kind;
+  wire [LAY_W-1:0] cm_sch_bind_layers;
+  wire [3:0] cm_sch_bind_mask;
+  wire [1:0] cm_sch_bind_bundle;
+  wire [PRB_W-1:0] cm_sch_bind_prb0;
+  wire [PRB_W-1:0] cm_sch_bind_nprb;
   wire ap_cm_rd_valid;
   wire [TEN_W-1:0] ap_cm_rd_tenant;
   wire [CMEM_AW-1:0] ap_cm_rd_addr;
@@ -777,6 +778,18 @@ module mtr_top #(
   ) u_sched (
       .clk                 (clk),
       .rst_n               (rst_n_sync),
+      .cm_sch_claim_ok     (cm_sch_claim_ok),
+      .cm_sch_claim_bank   (cm_sch_claim_bank),
+      .cm_sch_claim_base   (cm_sch_claim_base),
+      .cm_sch_bind_ok      (cm_sch_bind_ok),
+      .cm_sch_bind_bank    (cm_sch_bind_bank),
+      .cm_sch_bind_base    (cm_sch_bind_base),
+      .cm_sch_bind_kind    (cm_sch_bind_kind),
+      .cm_sch_bind_layers  (cm_sch_bind_layers),
+      .cm_sch_bind_mask    (cm_sch_bind_mask),
+      .cm_sch_bind_bundle  (cm_sch_bind_bundle),
+      .cm_sch_bind_prb0    (cm_sch_bind_prb0),
+      .cm_sch_bind_nprb    (cm_sch_bind_nprb),
       .sch_cm_claim_valid  (sch_cm_claim_valid),
       .sch_cm_claim_tenant (sch_cm_claim_tenant),
       .sch_cm_claim_slot   (sch_cm_claim_slot),
@@ -798,22 +811,11 @@ module mtr_top #(
       .sch_cm_rel_valid    (sch_cm_rel_valid),
       .sch_cm_rel_tenant   (sch_cm_rel_tenant),
       .sch_cm_rel_bank     (sch_cm_rel_bank),
-      .cm_sch_bank_ready   (cm_sch_bank_ready),
-      .cm_sch_bank_idle    (cm_sch_bank_idle),
-      .cm_sch_bank_tag     (cm_sch_bank_tag),
-      .cm_sch_bank_last    (cm_sch_bank_last),
-      .cm_sch_bank_base    (cm_sch_bank_base),
-      .cm_sch_bank_kind    (cm_sch_bank_kind),
-      .cm_sch_bank_layers  (cm_sch_bank_layers),
-      .cm_sch_bank_mask    (cm_sch_bank_mask),
-      .cm_sch_bank_bundle  (cm_sch_bank_bundle),
-      .cm_sch_bank_prb0    (cm_sch_bank_prb0),
-      .cm_sch_bank_nprb    (cm_sch_bank_nprb),
       .sym_stb             (sym_stb),
       .slot_stb            (slot_stb),
       .csr_ten_en          (csr_ten_en),
-      .csr_ten_rst_next         (csr_ten_rst_next),
-      .csr_ten_in_rst_next(csr_ten_in_rst_next),
+      .csr_ten_rst         (csr_ten_rst),
+      .csr_ten_in_rst      (csr_ten_in_rst),
       .csr_host_rsv        (csr_host_rsv),
       .csr_host_fbud       (csr_host_fbud),
       .csr_host_sym_cycles (csr_host_sym_cycles),
@@ -1161,6 +1163,18 @@ module mtr_top #(
   ) u_cmem (
       .clk                 (clk),
       .rst_n               (rst_n_sync),
+      .cm_sch_claim_ok     (cm_sch_claim_ok),
+      .cm_sch_claim_bank   (cm_sch_claim_bank),
+      .cm_sch_claim_base   (cm_sch_claim_base),
+      .cm_sch_bind_ok      (cm_sch_bind_ok),
+      .cm_sch_bind_bank    (cm_sch_bind_bank),
+      .cm_sch_bind_base    (cm_sch_bind_base),
+      .cm_sch_bind_kind    (cm_sch_bind_kind),
+      .cm_sch_bind_layers  (cm_sch_bind_layers),
+      .cm_sch_bind_mask    (cm_sch_bind_mask),
+      .cm_sch_bind_bundle  (cm_sch_bind_bundle),
+      .cm_sch_bind_prb0    (cm_sch_bind_prb0),
+      .cm_sch_bind_nprb    (cm_sch_bind_nprb),
       .sch_cm_claim_valid  (sch_cm_claim_valid),
       .sch_cm_claim_tenant (sch_cm_claim_tenant),
       .sch_cm_claim_slot   (sch_cm_claim_slot),
@@ -1182,17 +1196,6 @@ module mtr_top #(
       .sch_cm_rel_valid    (sch_cm_rel_valid),
       .sch_cm_rel_tenant   (sch_cm_rel_tenant),
       .sch_cm_rel_bank     (sch_cm_rel_bank),
-      .cm_sch_bank_ready   (cm_sch_bank_ready),
-      .cm_sch_bank_idle    (cm_sch_bank_idle),
-      .cm_sch_bank_tag     (cm_sch_bank_tag),
-      .cm_sch_bank_last    (cm_sch_bank_last),
-      .cm_sch_bank_base    (cm_sch_bank_base),
-      .cm_sch_bank_kind    (cm_sch_bank_kind),
-      .cm_sch_bank_layers  (cm_sch_bank_layers),
-      .cm_sch_bank_mask    (cm_sch_bank_mask),
-      .cm_sch_bank_bundle  (cm_sch_bank_bundle),
-      .cm_sch_bank_prb0    (cm_sch_bank_prb0),
-      .cm_sch_bank_nprb    (cm_sch_bank_nprb),
       .ap_cm_rd_valid      (ap_cm_rd_valid),
       .ap_cm_rd_tenant     (ap_cm_rd_tenant),
       .ap_cm_rd_addr       (ap_cm_rd_addr),

@@ -32,7 +32,7 @@ Ports
    * - flt_cm_wr_valid
      - in
      - 1
-     - record write request, no ready signal (see the collision rule)
+     - record write request, transfers under the collision rule below
    * - flt_cm_wr_tenant, flt_cm_wr_addr, flt_cm_wr_data
      - in
      - TEN_W, CMEM_AW, CMEM_W
@@ -40,7 +40,23 @@ Ports
    * - cm_flt_fault, cm_flt_fault_tenant
      - out
      - 1, TEN_W
-     - a transferred write was dropped by the partition check
+     - an accepted write was dropped by the partition check
+   * - sch_cm_claim_*, cm_sch_claim_*
+     - in, out
+     - see the port contract
+     - bank claim for an EST job, answered in the same cycle
+   * - sch_cm_ready_*, sch_cm_cancel_*
+     - in
+     - 1, TEN_W, 1
+     - end of an EST job
+   * - sch_cm_bind_*, cm_sch_bind_*
+     - in, out
+     - see the port contract
+     - bank bind for a data job, answered in the same cycle
+   * - sch_cm_rel_valid, sch_cm_rel_tenant, sch_cm_rel_bank
+     - in
+     - 1, TEN_W, 1
+     - drop one reference
    * - csr_host_cmem_base, csr_host_cmem_limit
      - in
      - TEN x (CMEM_AW + 1)
@@ -49,15 +65,6 @@ Ports
      - in
      - TEN
      - tenant soft reset pulse
-   * - sch_cm_claim_*, sch_cm_ready_*, sch_cm_cancel_*, sch_cm_bind_*,
-       sch_cm_rel_*
-     - in
-     - see Banks
-     - bank requests of ``mtr_sched``
-   * - cm_sch_bank_*
-     - out
-     - see Banks
-     - registers of the bank table
    * - cm_csr_ev_*
      - out
      - 1, TEN_W, 4, 4, 8, 16
@@ -78,9 +85,9 @@ partitions disjoint. The check is made on every read and every write:
 
 * A read outside the partition does not enable any sub-bank. Its answer has
   ``cm_ap_rd_fault`` high and ``cm_ap_rd_data`` zero.
-* A write outside the partition transfers as usual and is then dropped.
-  ``cm_flt_fault`` pulses with the tenant two cycles after the transfer,
-  which is one cycle after the write reached its sub-bank.
+* A write outside the partition is accepted by the handshake as usual and
+  then dropped. ``cm_flt_fault`` pulses with the tenant two cycles after the
+  acceptance, which is one cycle after the write reached its sub-bank.
 * Both raise an ``EL_CMEM`` event for the tenant of the access and for no
   other tenant.
 
@@ -94,29 +101,22 @@ A read presented in cycle t reaches its sub-bank in cycle t+1, and its answer
 (``cm_ap_rd_valid`` high) is on the outputs in cycle t+2. Reads are never
 refused and never delayed.
 
-The write has no ready signal. Instead, ``mtr_filt`` and ``mtr_cmem`` apply
-one collision rule to the same read and write requests, and both see the
-same outcome in the same cycle:
+A write transfers in a cycle where ``flt_cm_wr_valid`` is high, except when
+``ap_cm_rd_valid`` is high and the read and the write address the same
+sub-bank (``ap_cm_rd_addr mod CMEM_SUBS == flt_cm_wr_addr mod CMEM_SUBS``),
+and reaches its sub-bank in the next cycle. There is no ready signal:
+``mtr_filt`` sees the same read request and applies the same rule, so both
+units agree on the cycle in which a write transfers. The
+collision rule looks only at the sub-bank bits. It does not depend on the
+tenants, on the partitions or on whether either access will fault, so a
+write never waits on a condition of any tenant. Because a prefetch reads
+consecutive addresses, a waiting write is accepted in the next cycle unless
+the read stream itself stays on that sub-bank.
 
-* A write transfers in a cycle where ``flt_cm_wr_valid`` is high, unless
-  ``ap_cm_rd_valid`` is high and the read and the write address the same
-  sub-bank (``ap_cm_rd_addr mod CMEM_SUBS == flt_cm_wr_addr mod CMEM_SUBS``).
-* A write that does not transfer stays on ``flt_cm_wr_*`` unchanged in the
-  next cycle, and the rule is applied again. The only exception is a word
-  that ``mtr_filt`` drops because its tenant is in soft reset (see the filter
-  build section).
-* A transferred write reaches its sub-bank in the next cycle.
-
-The rule looks only at the sub-bank bits. It does not depend on the tenants,
-on the partitions or on whether either access will fault, so a write never
-waits on a condition of any tenant. Because a prefetch reads consecutive
-addresses, a waiting write transfers in the next cycle unless the read
-stream itself stays on that sub-bank.
-
-A read and a write to the same word in one cycle never meet in the SRAM,
-because the write does not transfer in that cycle. A read of a word written
-earlier returns the new data when the write transferred at least one cycle
-before the read was presented.
+A read and an accepted write to the same word in one cycle cannot meet in the
+SRAM (the write was refused). A read of a word written earlier returns the
+new data when the write transferred at least one cycle before the read was
+presented.
 
 Fault events
 ~~~~~~~~~~~~
@@ -142,91 +142,14 @@ fault of T is reported on ``cm_ap_rd_fault``, and ``cm_csr_cnt_wrfault``
 Banks
 ~~~~~
 
-The bank table that assigns the memory to EST and data jobs, with the
-ping-pong banks and ready flags of every tenant, is held in ``mtr_cmem``
-(module ``mtr_cmem_banks``, instance ``u_banks``). ``mtr_sched`` sends its
-claim, ready, cancel, bind and release requests on the ``sch_cm_`` ports,
-and ``mtr_cmem`` exports the table registers on the ``cm_sch_bank_`` ports.
-No answer crosses the ports. ``mtr_sched`` forms the claim and bind answers
-(``cm_sch_claim_*`` and ``cm_sch_bind_*``, internal signals of
-``mtr_sched``) from the exported registers in the cycle of the request. It
-uses the same rule (module ``mtr_bank_pick``) that the table applies to
-update itself, so both units see the same grant and bank in the same cycle.
-The bank state does not change the partition check, which is made against
-the tenant's whole partition.
-
-.. list-table::
-   :header-rows: 1
-
-   * - port
-     - dir
-     - width
-     - description
-   * - sch_cm_claim_valid, sch_cm_claim_tenant, sch_cm_claim_slot
-     - in
-     - 1, TEN_W, 8
-     - claim of a bank for an EST job, with the slot tag of its first slot
-   * - sch_cm_claim_kind, sch_cm_claim_layers, sch_cm_claim_mask,
-       sch_cm_claim_bundle, sch_cm_claim_prb0, sch_cm_claim_nprb
-     - in
-     - 2, LAY_W, 4, 2, 9, 9
-     - fields of the EST job, stored by a granted claim
-   * - sch_cm_ready_valid, sch_cm_ready_tenant, sch_cm_ready_bank
-     - in
-     - 1, TEN_W, 1
-     - a building bank is complete
-   * - sch_cm_cancel_valid, sch_cm_cancel_tenant, sch_cm_cancel_bank
-     - in
-     - 1, TEN_W, 1
-     - a building bank is given up
-   * - sch_cm_bind_valid, sch_cm_bind_tenant, sch_cm_bind_slot
-     - in
-     - 1, TEN_W, 8
-     - bind of a data job with its target slot
-   * - sch_cm_rel_valid, sch_cm_rel_tenant, sch_cm_rel_bank
-     - in
-     - 1, TEN_W, 1
-     - a data job releases its bank
-   * - cm_sch_bank_ready
-     - out
-     - 2 TEN
-     - state is ready
-   * - cm_sch_bank_idle
-     - out
-     - 2 TEN
-     - refs is zero and state is not building
-   * - cm_sch_bank_tag
-     - out
-     - 2 TEN x 8
-     - slot tag
-   * - cm_sch_bank_last
-     - out
-     - TEN
-     - ``last`` bit of each tenant
-   * - cm_sch_bank_base
-     - out
-     - 2 TEN x CMEM_AW
-     - bank start register
-   * - cm_sch_bank_kind, cm_sch_bank_layers, cm_sch_bank_mask,
-       cm_sch_bank_bundle, cm_sch_bank_prb0, cm_sch_bank_nprb
-     - out
-     - 2 TEN x (2, LAY_W, 4, 2, 9, 9)
-     - fields stored by the last granted claim
-
-Every output carries one entry per bank, entry e = 2 T + bank for bank 0 or
-1 of tenant T, at bits [e w +: w] for a field of w bits. Each output is a
-register of the table or a function of registers alone. Requests take
-effect from the next cycle, so the exported values in the cycle of a
-request are the state at the start of that cycle.
-
 Each tenant has two banks inside its partition. With ``half = floor((limit_T -
 base_T) / 2)``, bank 0 starts at ``base_T`` and bank 1 at ``base_T + half``.
 For an empty partition ``half`` is zero.
 A bank holds ``floor(half / REC_WORDS)`` records, and ``mtr_sched`` validates
 an EST job against that count. ``cm_sch_claim_base`` and ``cm_sch_bind_base``
-return the bank start from a register per bank (``cm_sch_bank_base``), which
-follows the partition one cycle later. The answer in the cycle of the request
-is therefore only a multiplexer. The host changes a partition only while its tenant is disabled,
+return the bank start from a register per bank, which follows the partition
+one cycle later. The answer in the cycle of the request is therefore only a
+multiplexer. The host changes a partition only while its tenant is disabled,
 but the admitted jobs of a disabled tenant still run, so a claim or bind of
 that tenant in the first cycle after the write returns the start of the old
 partition. The host must therefore let the tenant's jobs drain before it moves
@@ -309,10 +232,10 @@ ready, cancel or release in that cycle takes effect from the next cycle. The
 requests of one tenant in one cycle (one claim, one bind, one release, one
 ready, one cancel) all apply.
 
-**Soft reset.** In the cycle of tenant T's soft reset (``csr_ten_rst`` high
-for T, which ``mtr_sched`` keeps as its own register with the same value),
-T's claim and bind are refused, T's other requests are ignored, and both of T's banks become empty
-with ``refs`` zero. The records in the SRAM are left as they are.
+**Soft reset.** In the cycle ``csr_ten_rst`` is high for tenant T, T's claim
+and bind are refused, T's other requests are ignored, and both of T's banks
+become empty with ``refs`` zero. The records in the SRAM are left as they
+are.
 
 Records
 ~~~~~~~

@@ -682,6 +682,6 @@ ignored too, and one a cycle later starts a new reset.
 ``mtr_csr`` also drives both signals a cycle ahead. In every cycle
 ``csr_ten_rst_next`` and ``csr_ten_in_rst_next`` equal ``csr_ten_rst`` and
 ``csr_ten_in_rst`` of the next cycle. The units whose outputs react in the
-first cycle of a soft reset (``mtr_sched``, ``mtr_io`` and ``mtr_filt``)
+first cycle of a soft reset (``mtr_io`` and ``mtr_filt``)
 register their own copy from these, so those outputs start at a register
 and the units see the reset in the same cycles as the others.

@@ -29,10 +29,10 @@ COV_TARGETS := test-top-small-all test-mtr_ldl-recip24 test-mtr_ldl-rsqrt24 test
 
 COV_RUNS_FULL := $(COV_RUNS) mtr_admm/small:62 mtr_cmem/small:52 mtr_demap/small:52 mtr_dlout/small:72 \
 	mtr_filt/small:42 mtr_gram/small:42 mtr_io/small:32 mtr_io/dl_small:34 mtr_ldl/small:32 \
-	mtr_sched/small:22 mtr_cmem_banks/small:54 mtr_fifo/d4w8:11 mtr_fifo/d2w64:13
+	mtr_sched/small:22 mtr_fifo/d4w8:11 mtr_fifo/d2w64:13
 COV_TARGETS_FULL := $(COV_TARGETS) test-mtr_admm-small test-mtr_cmem-small test-mtr_demap-small \
 	test-mtr_dlout-small test-mtr_filt test-mtr_gram-small test-mtr_io-small test-mtr_io-dl_small \
-	test-mtr_ldl-small test-mtr_sched-small test-mtr_cmem_banks-small test-mtr_fifo-d4w8 test-mtr_fifo-d2w64
+	test-mtr_ldl-small test-mtr_sched-small test-mtr_fifo-d4w8 test-mtr_fifo-d2w64
 
 # With COV_REUSE=1 (make ci) the runs of make test count, read from TEST_RESULTS. Otherwise the
 # targets that hold the runs are made first, with their results in COV_DIR.

@@ -1,4 +1,4 @@
-// Claim and bind answers of the ping-pong bank table against a model of the claim and bind rules.
+// Ping-pong bank table of the coefficient memory against a model of the claim and bind rules.
 
 // The disable conditions sample rst_n on the clock while the design uses it asynchronously.
 /* verilator lint_off SYNCASYNCNET */
@@ -209,7 +209,7 @@ module mtr_cmem_bank_chk #(
 
 endmodule
 
-bind mtr_sched mtr_cmem_bank_chk #(
+bind mtr_cmem mtr_cmem_bank_chk #(
     .TEN    (TEN),
     .TEN_W  (TEN_W),
     .CMEM_AW(CMEM_AW)

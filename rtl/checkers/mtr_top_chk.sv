@@ -7,18 +7,8 @@ module mtr_top_chk #(
     input logic rst_n,
     input logic flt_take,
     input logic cm_take,
-    input logic sch_claim_ok,
-    input logic sch_claim_bank,
-    input logic sch_bind_ok,
-    input logic sch_bind_bank,
-    input logic cm_claim_ok,
-    input logic cm_claim_bank,
-    input logic cm_bind_ok,
-    input logic cm_bind_bank,
     input logic [TEN-1:0] csr_ten_rst,
     input logic [TEN-1:0] csr_ten_in_rst,
-    input logic [TEN-1:0] sch_ten_rst,
-    input logic [TEN-1:0] sch_ten_in_rst,
     input logic [TEN-1:0] flt_rst_hit,
     input logic [TEN-1:0] flt_out_rst_hit,
     input logic [TEN-1:0] io_ten_rst,
@@ -40,18 +30,7 @@ module mtr_top_chk #(
   a_write_take_agree :
   assert property (@(posedge clk) disable iff (!rst_n) flt_take == cm_take);
 
-  // BANK ANSWERS, mtr_sched against the bank table of mtr_cmem
-  a_claim_agree :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sch_claim_ok == cm_claim_ok && sch_claim_bank == cm_claim_bank);
-  a_bind_agree :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sch_bind_ok == cm_bind_ok && sch_bind_bank == cm_bind_bank);
-
   // SOFT RESET COPIES
-  a_sched_reset_copy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sch_ten_rst == csr_ten_rst && sch_ten_in_rst == csr_ten_in_rst);
   a_filt_reset_copy :
   assert property (@(posedge clk) disable iff (!rst_n)
       flt_rst_hit == (csr_ten_rst | csr_ten_in_rst) &&
@@ -70,18 +49,8 @@ bind mtr_top mtr_top_chk #(
     .rst_n          (rst_n_sync),
     .flt_take       (flt_cm_wr_valid && u_filt.u_out.flt_cm_wr_ready),
     .cm_take        (u_cmem.wr_take),
-    .sch_claim_ok   (u_sched.cm_sch_claim_ok),
-    .sch_claim_bank (u_sched.cm_sch_claim_bank),
-    .sch_bind_ok    (u_sched.cm_sch_bind_ok),
-    .sch_bind_bank  (u_sched.cm_sch_bind_bank),
-    .cm_claim_ok    (u_cmem.u_banks.claim_grant),
-    .cm_claim_bank  (u_cmem.u_banks.claim_pick),
-    .cm_bind_ok     (u_cmem.u_banks.bind_grant),
-    .cm_bind_bank   (u_cmem.u_banks.bind_pick),
     .csr_ten_rst    (csr_ten_rst),
     .csr_ten_in_rst (csr_ten_in_rst),
-    .sch_ten_rst    (u_sched.csr_ten_rst),
-    .sch_ten_in_rst (u_sched.csr_ten_in_rst),
     .flt_rst_hit    (u_filt.rst_hit),
     .flt_out_rst_hit(u_filt.u_out.rst_hit),
     .io_ten_rst     (u_io.ten_rst),

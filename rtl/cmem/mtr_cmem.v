@@ -28,6 +28,9 @@ module mtr_cmem #(
     sch_cm_claim_bundle,
     sch_cm_claim_prb0,
     sch_cm_claim_nprb,
+    cm_sch_claim_ok,
+    cm_sch_claim_bank,
+    cm_sch_claim_base,
     sch_cm_ready_valid,
     sch_cm_ready_tenant,
     sch_cm_ready_bank,
@@ -37,20 +40,18 @@ module mtr_cmem #(
     sch_cm_bind_valid,
     sch_cm_bind_tenant,
     sch_cm_bind_slot,
+    cm_sch_bind_ok,
+    cm_sch_bind_bank,
+    cm_sch_bind_base,
+    cm_sch_bind_kind,
+    cm_sch_bind_layers,
+    cm_sch_bind_mask,
+    cm_sch_bind_bundle,
+    cm_sch_bind_prb0,
+    cm_sch_bind_nprb,
     sch_cm_rel_valid,
     sch_cm_rel_tenant,
     sch_cm_rel_bank,
-    cm_sch_bank_ready,
-    cm_sch_bank_idle,
-    cm_sch_bank_tag,
-    cm_sch_bank_last,
-    cm_sch_bank_base,
-    cm_sch_bank_kind,
-    cm_sch_bank_layers,
-    cm_sch_bank_mask,
-    cm_sch_bank_bundle,
-    cm_sch_bank_prb0,
-    cm_sch_bank_nprb,
     csr_host_cmem_base,
     csr_host_cmem_limit,
     csr_ten_rst,
@@ -71,6 +72,7 @@ module mtr_cmem #(
   /* verilator lint_on UNUSEDPARAM */
 
   localparam BOUND_W = CMEM_AW + 1;  // partition bound, CMEM_DEPTH included
+  localparam MASK_W = LANES;
   localparam ROW_W = CMEM_AW - CMEM_SUB_W;
 
   localparam [3:0] FAULT_READ = 4'd0;
@@ -96,41 +98,44 @@ module mtr_cmem #(
   output wire cm_flt_fault;
   output wire [TEN_W-1:0] cm_flt_fault_tenant;
 
-  // BANK REQUESTS
+  // CLAIM
   input wire sch_cm_claim_valid;
   input wire [TEN_W-1:0] sch_cm_claim_tenant;
   input wire [SLOT_W-1:0] sch_cm_claim_slot;
   input wire [1:0] sch_cm_claim_kind;
   input wire [LAY_W-1:0] sch_cm_claim_layers;
-  input wire [LANES-1:0] sch_cm_claim_mask;
+  input wire [MASK_W-1:0] sch_cm_claim_mask;
   input wire [1:0] sch_cm_claim_bundle;
   input wire [PRB_W-1:0] sch_cm_claim_prb0;
   input wire [PRB_W-1:0] sch_cm_claim_nprb;
+  output wire cm_sch_claim_ok;
+  output wire cm_sch_claim_bank;
+  output wire [CMEM_AW-1:0] cm_sch_claim_base;
+
+  // READY AND CANCEL
   input wire sch_cm_ready_valid;
   input wire [TEN_W-1:0] sch_cm_ready_tenant;
   input wire sch_cm_ready_bank;
   input wire sch_cm_cancel_valid;
   input wire [TEN_W-1:0] sch_cm_cancel_tenant;
   input wire sch_cm_cancel_bank;
+
+  // BIND AND RELEASE
   input wire sch_cm_bind_valid;
   input wire [TEN_W-1:0] sch_cm_bind_tenant;
   input wire [SLOT_W-1:0] sch_cm_bind_slot;
+  output wire cm_sch_bind_ok;
+  output wire cm_sch_bind_bank;
+  output wire [CMEM_AW-1:0] cm_sch_bind_base;
+  output wire [1:0] cm_sch_bind_kind;
+  output wire [LAY_W-1:0] cm_sch_bind_layers;
+  output wire [MASK_W-1:0] cm_sch_bind_mask;
+  output wire [1:0] cm_sch_bind_bundle;
+  output wire [PRB_W-1:0] cm_sch_bind_prb0;
+  output wire [PRB_W-1:0] cm_sch_bind_nprb;
   input wire sch_cm_rel_valid;
   input wire [TEN_W-1:0] sch_cm_rel_tenant;
   input wire sch_cm_rel_bank;
-
-  // BANK TABLE, entry 2 t + bank
-  output wire [2*TEN-1:0] cm_sch_bank_ready;
-  output wire [2*TEN-1:0] cm_sch_bank_idle;
-  output wire [2*TEN*SLOT_W-1:0] cm_sch_bank_tag;
-  output wire [TEN-1:0] cm_sch_bank_last;
-  output wire [2*TEN*CMEM_AW-1:0] cm_sch_bank_base;
-  output wire [2*TEN*2-1:0] cm_sch_bank_kind;
-  output wire [2*TEN*LAY_W-1:0] cm_sch_bank_layers;
-  output wire [2*TEN*LANES-1:0] cm_sch_bank_mask;
-  output wire [2*TEN*2-1:0] cm_sch_bank_bundle;
-  output wire [2*TEN*PRB_W-1:0] cm_sch_bank_prb0;
-  output wire [2*TEN*PRB_W-1:0] cm_sch_bank_nprb;
 
   // HOST CONFIGURATION
   input wire [TEN*BOUND_W-1:0] csr_host_cmem_base;
@@ -359,49 +364,50 @@ module mtr_cmem #(
     end
   end
 
-  // BANK TABLE
+  // BANK REQUESTS
   mtr_cmem_banks #(
       .ANT(ANT),
       .LAY(LAY),
       .TEN(TEN)
   ) u_banks (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .sch_cm_claim_valid  (sch_cm_claim_valid),
-      .sch_cm_claim_tenant (sch_cm_claim_tenant),
-      .sch_cm_claim_slot   (sch_cm_claim_slot),
-      .sch_cm_claim_kind   (sch_cm_claim_kind),
-      .sch_cm_claim_layers (sch_cm_claim_layers),
-      .sch_cm_claim_mask   (sch_cm_claim_mask),
-      .sch_cm_claim_bundle (sch_cm_claim_bundle),
-      .sch_cm_claim_prb0   (sch_cm_claim_prb0),
-      .sch_cm_claim_nprb   (sch_cm_claim_nprb),
-      .sch_cm_ready_valid  (sch_cm_ready_valid),
-      .sch_cm_ready_tenant (sch_cm_ready_tenant),
-      .sch_cm_ready_bank   (sch_cm_ready_bank),
-      .sch_cm_cancel_valid (sch_cm_cancel_valid),
+      .clk(clk),
+      .rst_n(rst_n),
+      .sch_cm_claim_valid(sch_cm_claim_valid),
+      .sch_cm_claim_tenant(sch_cm_claim_tenant),
+      .sch_cm_claim_slot(sch_cm_claim_slot),
+      .sch_cm_claim_kind(sch_cm_claim_kind),
+      .sch_cm_claim_layers(sch_cm_claim_layers),
+      .sch_cm_claim_mask(sch_cm_claim_mask),
+      .sch_cm_claim_bundle(sch_cm_claim_bundle),
+      .sch_cm_claim_prb0(sch_cm_claim_prb0),
+      .sch_cm_claim_nprb(sch_cm_claim_nprb),
+      .cm_sch_claim_ok(cm_sch_claim_ok),
+      .cm_sch_claim_bank(cm_sch_claim_bank),
+      .cm_sch_claim_base(cm_sch_claim_base),
+      .sch_cm_ready_valid(sch_cm_ready_valid),
+      .sch_cm_ready_tenant(sch_cm_ready_tenant),
+      .sch_cm_ready_bank(sch_cm_ready_bank),
+      .sch_cm_cancel_valid(sch_cm_cancel_valid),
       .sch_cm_cancel_tenant(sch_cm_cancel_tenant),
-      .sch_cm_cancel_bank  (sch_cm_cancel_bank),
-      .sch_cm_bind_valid   (sch_cm_bind_valid),
-      .sch_cm_bind_tenant  (sch_cm_bind_tenant),
-      .sch_cm_bind_slot    (sch_cm_bind_slot),
-      .sch_cm_rel_valid    (sch_cm_rel_valid),
-      .sch_cm_rel_tenant   (sch_cm_rel_tenant),
-      .sch_cm_rel_bank     (sch_cm_rel_bank),
-      .csr_host_cmem_base  (csr_host_cmem_base),
-      .csr_host_cmem_limit (csr_host_cmem_limit),
-      .csr_ten_rst         (csr_ten_rst),
-      .cm_sch_bank_ready   (cm_sch_bank_ready),
-      .cm_sch_bank_idle    (cm_sch_bank_idle),
-      .cm_sch_bank_tag     (cm_sch_bank_tag),
-      .cm_sch_bank_last    (cm_sch_bank_last),
-      .cm_sch_bank_base    (cm_sch_bank_base),
-      .cm_sch_bank_kind    (cm_sch_bank_kind),
-      .cm_sch_bank_layers  (cm_sch_bank_layers),
-      .cm_sch_bank_mask    (cm_sch_bank_mask),
-      .cm_sch_bank_bundle  (cm_sch_bank_bundle),
-      .cm_sch_bank_prb0    (cm_sch_bank_prb0),
-      .cm_sch_bank_nprb    (cm_sch_bank_nprb)
+      .sch_cm_cancel_bank(sch_cm_cancel_bank),
+      .sch_cm_bind_valid(sch_cm_bind_valid),
+      .sch_cm_bind_tenant(sch_cm_bind_tenant),
+      .sch_cm_bind_slot(sch_cm_bind_slot),
+      .cm_sch_bind_ok(cm_sch_bind_ok),
+      .cm_sch_bind_bank(cm_sch_bind_bank),
+      .cm_sch_bind_base(cm_sch_bind_base),
+      .cm_sch_bind_kind(cm_sch_bind_kind),
+      .cm_sch_bind_layers(cm_sch_bind_layers),
+      .cm_sch_bind_mask(cm_sch_bind_mask),
+      .cm_sch_bind_bundle(cm_sch_bind_bundle),
+      .cm_sch_bind_prb0(cm_sch_bind_prb0),
+      .cm_sch_bind_nprb(cm_sch_bind_nprb),
+      .sch_cm_rel_valid(sch_cm_rel_valid),
+      .sch_cm_rel_tenant(sch_cm_rel_tenant),
+      .sch_cm_rel_bank(sch_cm_rel_bank),
+      .csr_host_cmem_base(csr_host_cmem_base),
+      .csr_host_cmem_limit(csr_host_cmem_limit),
+      .csr_ten_rst(csr_ten_rst)
   );
 
 endmodule

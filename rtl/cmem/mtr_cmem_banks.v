@@ -1,4 +1,4 @@
-// Bank table of every tenant with claim, ready, cancel, bind and release.
+// Bank state of every tenant with claim, ready, cancel, bind and release.
 
 module mtr_cmem_banks #(
     parameter ANT = 64,
@@ -16,6 +16,9 @@ module mtr_cmem_banks #(
     sch_cm_claim_bundle,
     sch_cm_claim_prb0,
     sch_cm_claim_nprb,
+    cm_sch_claim_ok,
+    cm_sch_claim_bank,
+    cm_sch_claim_base,
     sch_cm_ready_valid,
     sch_cm_ready_tenant,
     sch_cm_ready_bank,
@@ -25,23 +28,21 @@ module mtr_cmem_banks #(
     sch_cm_bind_valid,
     sch_cm_bind_tenant,
     sch_cm_bind_slot,
+    cm_sch_bind_ok,
+    cm_sch_bind_bank,
+    cm_sch_bind_base,
+    cm_sch_bind_kind,
+    cm_sch_bind_layers,
+    cm_sch_bind_mask,
+    cm_sch_bind_bundle,
+    cm_sch_bind_prb0,
+    cm_sch_bind_nprb,
     sch_cm_rel_valid,
     sch_cm_rel_tenant,
     sch_cm_rel_bank,
     csr_host_cmem_base,
     csr_host_cmem_limit,
-    csr_ten_rst,
-    cm_sch_bank_ready,
-    cm_sch_bank_idle,
-    cm_sch_bank_tag,
-    cm_sch_bank_last,
-    cm_sch_bank_base,
-    cm_sch_bank_kind,
-    cm_sch_bank_layers,
-    cm_sch_bank_mask,
-    cm_sch_bank_bundle,
-    cm_sch_bank_prb0,
-    cm_sch_bank_nprb
+    csr_ten_rst
 );
 
   // Each module reads only some of the shared sizes and codes.
@@ -71,6 +72,9 @@ module mtr_cmem_banks #(
   input wire [1:0] sch_cm_claim_bundle;
   input wire [PRB_W-1:0] sch_cm_claim_prb0;
   input wire [PRB_W-1:0] sch_cm_claim_nprb;
+  output wire cm_sch_claim_ok;
+  output wire cm_sch_claim_bank;
+  output wire [CMEM_AW-1:0] cm_sch_claim_base;
 
   // READY AND CANCEL
   input wire sch_cm_ready_valid;
@@ -84,6 +88,15 @@ module mtr_cmem_banks #(
   input wire sch_cm_bind_valid;
   input wire [TEN_W-1:0] sch_cm_bind_tenant;
   input wire [SLOT_W-1:0] sch_cm_bind_slot;
+  output wire cm_sch_bind_ok;
+  output wire cm_sch_bind_bank;
+  output wire [CMEM_AW-1:0] cm_sch_bind_base;
+  output wire [1:0] cm_sch_bind_kind;
+  output wire [LAY_W-1:0] cm_sch_bind_layers;
+  output wire [MASK_W-1:0] cm_sch_bind_mask;
+  output wire [1:0] cm_sch_bind_bundle;
+  output wire [PRB_W-1:0] cm_sch_bind_prb0;
+  output wire [PRB_W-1:0] cm_sch_bind_nprb;
   input wire sch_cm_rel_valid;
   input wire [TEN_W-1:0] sch_cm_rel_tenant;
   input wire sch_cm_rel_bank;
@@ -92,19 +105,6 @@ module mtr_cmem_banks #(
   input wire [TEN*BOUND_W-1:0] csr_host_cmem_base;
   input wire [TEN*BOUND_W-1:0] csr_host_cmem_limit;
   input wire [TEN-1:0] csr_ten_rst;
-
-  // BANK TABLE TO THE SCHEDULER, entry 2 t + bank
-  output wire [BANKS-1:0] cm_sch_bank_ready;
-  output wire [BANKS-1:0] cm_sch_bank_idle;  // no reference and not building
-  output wire [BANKS*SLOT_W-1:0] cm_sch_bank_tag;
-  output wire [TEN-1:0] cm_sch_bank_last;  // bank that became ready most recently
-  output wire [BANKS*CMEM_AW-1:0] cm_sch_bank_base;
-  output wire [BANKS*2-1:0] cm_sch_bank_kind;
-  output wire [BANKS*LAY_W-1:0] cm_sch_bank_layers;
-  output wire [BANKS*MASK_W-1:0] cm_sch_bank_mask;
-  output wire [BANKS*2-1:0] cm_sch_bank_bundle;
-  output wire [BANKS*PRB_W-1:0] cm_sch_bank_prb0;
-  output wire [BANKS*PRB_W-1:0] cm_sch_bank_nprb;
 
   integer i;
 
@@ -119,6 +119,23 @@ module mtr_cmem_banks #(
   reg [PRB_W-1:0] bank_nprb[0:BANKS-1];
   reg [REF_W-1:0] bank_refs[0:BANKS-1];
   reg [TEN-1:0] last_ready;  // bank that became ready most recently
+
+  // Bank 1 is the newer of two ready banks. Equal tags, or tags half the
+  // serial space apart, fall back to the order in which they became ready.
+  function newer_one;
+    input [SLOT_W-1:0] tag0;
+    input [SLOT_W-1:0] tag1;
+    input last;
+    reg [SLOT_W-1:0] diff;
+    begin
+      diff = tag0 - tag1;
+      if (diff[SLOT_W-2:0] == {(SLOT_W - 1) {1'b0}}) begin
+        newer_one = last;
+      end else begin
+        newer_one = diff[SLOT_W-1];
+      end
+    end
+  endfunction
 
   // A limit below the base counts as an empty partition. The low bit of the span and
   // the carry out of the start are dropped by design.
@@ -159,72 +176,72 @@ module mtr_cmem_banks #(
     end
   end
 
-  // TABLE EXPORT
-  // The scheduler forms the claim and bind answers from these registers with the same rule as
-  // below, so that no request port of this unit reaches an output.
-  genvar gb;
+  // PER-TENANT ANSWERS
+  // Every tenant's bind and claim answers are formed in parallel from its own banks, and the
+  // request tenant only selects among them at the end. The answer leaves in the cycle of the
+  // request, so this keeps the request ports a few gates away from the answer ports.
+  wire [TEN-1:0] ten_bind_ok;
+  wire [TEN-1:0] ten_bind_pick;
+  wire [TEN-1:0] ten_claim_ok;
+  wire [TEN-1:0] ten_claim_pick;
+
+  genvar gt;
   generate
-    for (gb = 0; gb < BANKS; gb = gb + 1) begin : g_export
-      assign cm_sch_bank_ready[gb] = bank_state[gb] == BANK_READY;
-      assign cm_sch_bank_idle[gb] = (bank_refs[gb] == {REF_W{1'b0}}) &&
-          (bank_state[gb] != BANK_BUILDING);
-      assign cm_sch_bank_tag[gb*SLOT_W+:SLOT_W] = bank_tag[gb];
-      assign cm_sch_bank_base[gb*CMEM_AW+:CMEM_AW] = bank_base[gb];
-      assign cm_sch_bank_kind[gb*2+:2] = bank_kind[gb];
-      assign cm_sch_bank_layers[gb*LAY_W+:LAY_W] = bank_layers[gb];
-      assign cm_sch_bank_mask[gb*MASK_W+:MASK_W] = bank_mask[gb];
-      assign cm_sch_bank_bundle[gb*2+:2] = bank_bundle[gb];
-      assign cm_sch_bank_prb0[gb*PRB_W+:PRB_W] = bank_prb0[gb];
-      assign cm_sch_bank_nprb[gb*PRB_W+:PRB_W] = bank_nprb[gb];
+    for (gt = 0; gt < TEN; gt = gt + 1) begin : g_answer
+      localparam [TEN_W-1:0] TENANT = gt;
+
+      // bank state alone
+      wire ready0 = bank_state[2*gt] == BANK_READY;
+      wire ready1 = bank_state[2*gt+1] == BANK_READY;
+      wire idle0 = (bank_refs[2*gt] == {REF_W{1'b0}}) && (bank_state[2*gt] != BANK_BUILDING);
+      wire idle1 = (bank_refs[2*gt+1] == {REF_W{1'b0}}) && (bank_state[2*gt+1] != BANK_BUILDING);
+      wire newer1 = newer_one(bank_tag[2*gt], bank_tag[2*gt+1], last_ready[gt]);
+      wire both_pick = (ready0 && ready1) ? !newer1 : ready0;
+
+      // bind candidates for the requested slot
+      wire [SLOT_W-1:0] age0 = sch_cm_bind_slot - bank_tag[2*gt];
+      wire [SLOT_W-1:0] age1 = sch_cm_bind_slot - bank_tag[2*gt+1];
+      wire cand0 = ready0 && !age0[SLOT_W-1];
+      wire cand1 = ready1 && !age1[SLOT_W-1];
+
+      assign ten_bind_ok[gt]   = cand0 || cand1;
+      assign ten_bind_pick[gt] = (cand0 && cand1) ? newer1 : cand1;
+
+      // A bank bound in this cycle already carries a reference, so it is not free.
+      wire bound = sch_cm_bind_valid && (sch_cm_bind_tenant == TENANT) && ten_bind_ok[gt];
+      wire free0 = idle0 && !(bound && !ten_bind_pick[gt]);
+      wire free1 = idle1 && !(bound && ten_bind_pick[gt]);
+
+      assign ten_claim_ok[gt]   = free0 || free1;
+      assign ten_claim_pick[gt] = (free0 && free1) ? both_pick : free1;
     end
   endgenerate
 
-  assign cm_sch_bank_last = last_ready;
-
-  // GRANTS
-  wire claim_grant;
-  wire claim_pick;
-  wire bind_grant;
-  wire bind_pick;
+  // BIND
+  wire bind_pick = ten_bind_pick[sch_cm_bind_tenant];
+  wire bind_grant = sch_cm_bind_valid && ten_bind_ok[sch_cm_bind_tenant] &&
+      !csr_ten_rst[sch_cm_bind_tenant];
   wire [TEN_W:0] bind_entry = {sch_cm_bind_tenant, bind_pick};
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  mtr_bank_pick #(
-      .ANT(ANT),
-      .LAY(LAY),
-      .TEN(TEN)
-  ) u_pick (
-      .bank_ready  (cm_sch_bank_ready),
-      .bank_idle   (cm_sch_bank_idle),
-      .bank_tag    (cm_sch_bank_tag),
-      .bank_last   (cm_sch_bank_last),
-      .bank_base   (cm_sch_bank_base),
-      .bank_kind   (cm_sch_bank_kind),
-      .bank_layers (cm_sch_bank_layers),
-      .bank_mask   (cm_sch_bank_mask),
-      .bank_bundle (cm_sch_bank_bundle),
-      .bank_prb0   (cm_sch_bank_prb0),
-      .bank_nprb   (cm_sch_bank_nprb),
-      .ten_rst     (csr_ten_rst),
-      .claim_valid (sch_cm_claim_valid),
-      .claim_tenant(sch_cm_claim_tenant),
-      .bind_valid  (sch_cm_bind_valid),
-      .bind_tenant (sch_cm_bind_tenant),
-      .bind_slot   (sch_cm_bind_slot),
-      .claim_ok    (claim_grant),
-      .claim_bank  (claim_pick),
-      .claim_base  (),
-      .bind_ok     (bind_grant),
-      .bind_bank   (bind_pick),
-      .bind_base   (),
-      .bind_kind   (),
-      .bind_layers (),
-      .bind_mask   (),
-      .bind_bundle (),
-      .bind_prb0   (),
-      .bind_nprb   ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
+  assign cm_sch_bind_ok = bind_grant;
+  assign cm_sch_bind_bank = bind_grant && bind_pick;
+  assign cm_sch_bind_base = bind_grant ? bank_base[bind_entry] : {CMEM_AW{1'b0}};
+  assign cm_sch_bind_kind = bind_grant ? bank_kind[bind_entry] : 2'd0;
+  assign cm_sch_bind_layers = bind_grant ? bank_layers[bind_entry] : {LAY_W{1'b0}};
+  assign cm_sch_bind_mask = bind_grant ? bank_mask[bind_entry] : {MASK_W{1'b0}};
+  assign cm_sch_bind_bundle = bind_grant ? bank_bundle[bind_entry] : 2'd0;
+  assign cm_sch_bind_prb0 = bind_grant ? bank_prb0[bind_entry] : {PRB_W{1'b0}};
+  assign cm_sch_bind_nprb = bind_grant ? bank_nprb[bind_entry] : {PRB_W{1'b0}};
+
+  // CLAIM
+  wire claim_pick = ten_claim_pick[sch_cm_claim_tenant];
+  wire claim_grant = sch_cm_claim_valid && ten_claim_ok[sch_cm_claim_tenant] &&
+      !csr_ten_rst[sch_cm_claim_tenant];
+
+  assign cm_sch_claim_ok = claim_grant;
+  assign cm_sch_claim_bank = claim_grant && claim_pick;
+  assign cm_sch_claim_base = claim_grant ? bank_base[{sch_cm_claim_tenant, claim_pick}] :
+      {CMEM_AW{1'b0}};
 
   // STATE UPDATE
   always @(posedge clk or negedge rst_n) begin

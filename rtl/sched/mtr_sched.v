@@ -14,8 +14,8 @@ module mtr_sched #(
     sym_stb,
     slot_stb,
     csr_ten_en,
-    csr_ten_rst_next,
-    csr_ten_in_rst_next,
+    csr_ten_rst,
+    csr_ten_in_rst,
     csr_host_rsv,
     csr_host_fbud,
     csr_host_sym_cycles,
@@ -71,6 +71,9 @@ module mtr_sched #(
     sch_cm_claim_bundle,
     sch_cm_claim_prb0,
     sch_cm_claim_nprb,
+    cm_sch_claim_ok,
+    cm_sch_claim_bank,
+    cm_sch_claim_base,
     sch_cm_ready_valid,
     sch_cm_ready_tenant,
     sch_cm_ready_bank,
@@ -80,20 +83,18 @@ module mtr_sched #(
     sch_cm_bind_valid,
     sch_cm_bind_tenant,
     sch_cm_bind_slot,
+    cm_sch_bind_ok,
+    cm_sch_bind_bank,
+    cm_sch_bind_base,
+    cm_sch_bind_kind,
+    cm_sch_bind_layers,
+    cm_sch_bind_mask,
+    cm_sch_bind_bundle,
+    cm_sch_bind_prb0,
+    cm_sch_bind_nprb,
     sch_cm_rel_valid,
     sch_cm_rel_tenant,
     sch_cm_rel_bank,
-    cm_sch_bank_ready,
-    cm_sch_bank_idle,
-    cm_sch_bank_tag,
-    cm_sch_bank_last,
-    cm_sch_bank_base,
-    cm_sch_bank_kind,
-    cm_sch_bank_layers,
-    cm_sch_bank_mask,
-    cm_sch_bank_bundle,
-    cm_sch_bank_prb0,
-    cm_sch_bank_nprb,
     sch_io_rx_act,
     sch_io_rx_slot,
     sch_io_rx_sym,
@@ -210,8 +211,8 @@ module mtr_sched #(
 
   // CONFIGURATION
   input wire [TEN-1:0] csr_ten_en;
-  input wire [TEN-1:0] csr_ten_rst_next;
-  input wire [TEN-1:0] csr_ten_in_rst_next;
+  input wire [TEN-1:0] csr_ten_rst;
+  input wire [TEN-1:0] csr_ten_in_rst;
   input wire [TEN*CYC_W-1:0] csr_host_rsv;
   input wire [TEN*GROUP_W-1:0] csr_host_fbud;
   input wire [CYC_W-1:0] csr_host_sym_cycles;
@@ -273,9 +274,9 @@ module mtr_sched #(
   output wire [1:0] sch_cm_claim_bundle;
   output wire [PRB_W-1:0] sch_cm_claim_prb0;
   output wire [PRB_W-1:0] sch_cm_claim_nprb;
-  wire cm_sch_claim_ok;
-  wire cm_sch_claim_bank;
-  wire [CMEM_AW-1:0] cm_sch_claim_base;
+  input wire cm_sch_claim_ok;
+  input wire cm_sch_claim_bank;
+  input wire [CMEM_AW-1:0] cm_sch_claim_base;
   output wire sch_cm_ready_valid;
   output wire [TEN_W-1:0] sch_cm_ready_tenant;
   output wire sch_cm_ready_bank;
@@ -285,29 +286,18 @@ module mtr_sched #(
   output wire sch_cm_bind_valid;
   output wire [TEN_W-1:0] sch_cm_bind_tenant;
   output wire [SLOT_W-1:0] sch_cm_bind_slot;
-  wire cm_sch_bind_ok;
-  wire cm_sch_bind_bank;
-  wire [CMEM_AW-1:0] cm_sch_bind_base;
-  wire [1:0] cm_sch_bind_kind;
-  wire [LAY_W-1:0] cm_sch_bind_layers;
-  wire [D2_MASK_W-1:0] cm_sch_bind_mask;
-  wire [1:0] cm_sch_bind_bundle;
-  wire [PRB_W-1:0] cm_sch_bind_prb0;
-  wire [PRB_W-1:0] cm_sch_bind_nprb;
+  input wire cm_sch_bind_ok;
+  input wire cm_sch_bind_bank;
+  input wire [CMEM_AW-1:0] cm_sch_bind_base;
+  input wire [1:0] cm_sch_bind_kind;
+  input wire [LAY_W-1:0] cm_sch_bind_layers;
+  input wire [D2_MASK_W-1:0] cm_sch_bind_mask;
+  input wire [1:0] cm_sch_bind_bundle;
+  input wire [PRB_W-1:0] cm_sch_bind_prb0;
+  input wire [PRB_W-1:0] cm_sch_bind_nprb;
   output wire sch_cm_rel_valid;
   output wire [TEN_W-1:0] sch_cm_rel_tenant;
   output wire sch_cm_rel_bank;
-  input wire [2*TEN-1:0] cm_sch_bank_ready;
-  input wire [2*TEN-1:0] cm_sch_bank_idle;
-  input wire [2*TEN*SLOT_W-1:0] cm_sch_bank_tag;
-  input wire [TEN-1:0] cm_sch_bank_last;
-  input wire [2*TEN*CMEM_AW-1:0] cm_sch_bank_base;
-  input wire [2*TEN*2-1:0] cm_sch_bank_kind;
-  input wire [2*TEN*LAY_W-1:0] cm_sch_bank_layers;
-  input wire [2*TEN*D2_MASK_W-1:0] cm_sch_bank_mask;
-  input wire [2*TEN*2-1:0] cm_sch_bank_bundle;
-  input wire [2*TEN*PRB_W-1:0] cm_sch_bank_prb0;
-  input wire [2*TEN*PRB_W-1:0] cm_sch_bank_nprb;
 
   // INGRESS AND EGRESS
   output wire [TEN-1:0] sch_io_rx_act;
@@ -468,23 +458,6 @@ module mtr_sched #(
   wire [CYC_W-1:0] turn_late_ops;
   wire choose_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // SOFT RESET
-  // The CSR soft reset is loaded here from its next value, so that the op valids and the push
-  // answer, which react in the first cycle of a reset, start at a register of this unit.
-  reg [TEN-1:0] csr_ten_rst;
-  reg [TEN-1:0] csr_ten_in_rst;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      csr_ten_rst <= {TEN{1'b0}};
-      csr_ten_in_rst <= {TEN{1'b0}};
-    end else begin
-      csr_ten_rst <= csr_ten_rst_next;
-      csr_ten_in_rst <= csr_ten_in_rst_next;
-    end
-  end
-
   wire [TEN-1:0] gate = csr_ten_rst | csr_ten_in_rst;
 
   // The host changes a partition size only while its tenant is not counted, so a registered copy
@@ -836,43 +809,5 @@ module mtr_sched #(
       .sch_io_term_status  (sch_io_term_status)
   );
 
-  // BANK ANSWERS
-  // The bank table of mtr_cmem answers claims and binds by the rule it applies to its own state,
-  // evaluated here from its registers in the cycle of the request.
-  mtr_bank_pick #(
-      .ANT(ANT),
-      .LAY(LAY),
-      .TEN(TEN)
-  ) u_bank_pick (
-      .bank_ready  (cm_sch_bank_ready),
-      .bank_idle   (cm_sch_bank_idle),
-      .bank_tag    (cm_sch_bank_tag),
-      .bank_last   (cm_sch_bank_last),
-      .bank_base   (cm_sch_bank_base),
-      .bank_kind   (cm_sch_bank_kind),
-      .bank_layers (cm_sch_bank_layers),
-      .bank_mask   (cm_sch_bank_mask),
-      .bank_bundle (cm_sch_bank_bundle),
-      .bank_prb0   (cm_sch_bank_prb0),
-      .bank_nprb   (cm_sch_bank_nprb),
-      .ten_rst     (csr_ten_rst),
-      .claim_valid (sch_cm_claim_valid),
-      .claim_tenant(sch_cm_claim_tenant),
-      .bind_valid  (sch_cm_bind_valid),
-      .bind_tenant (sch_cm_bind_tenant),
-      .bind_slot   (sch_cm_bind_slot),
-      .claim_ok    (cm_sch_claim_ok),
-      .claim_bank  (cm_sch_claim_bank),
-      .claim_base  (cm_sch_claim_base),
-      .bind_ok     (cm_sch_bind_ok),
-      .bind_bank   (cm_sch_bind_bank),
-      .bind_base   (cm_sch_bind_base),
-      .bind_kind   (cm_sch_bind_kind),
-      .bind_layers (cm_sch_bind_layers),
-      .bind_mask   (cm_sch_bind_mask),
-      .bind_bundle (cm_sch_bind_bundle),
-      .bind_prb0   (cm_sch_bind_prb0),
-      .bind_nprb   (cm_sch_bind_nprb)
-  );
 
 endmodule

@@ -1,6 +1,6 @@
 UNIT_TESTS += test-mtr_cmem
 
-MTR_CMEM_TB = dv/unit/mtr_cmem/tb_mtr_cmem.cpp
+MTR_CMEM_TB = dv/unit/mtr_cmem/tb_mtr_cmem.cpp $(MODEL_LIB)
 
 # Each build is its own target, so that make -j builds them side by side.
 .PHONY: test-mtr_cmem-full test-mtr_cmem-small

@@ -165,7 +165,7 @@ below).
 | 100 + 40 + 40 + 20 MHz at 256-QAM, ADMM on the 20 MHz tenant, 10% TREADY low, 3 symbols: ring peak of the 100 MHz tenant | within its bound of 778 | 131 entries | `make test` (mix4) |
 | deliberate one-line RTL faults (mutants) caught by the tests | every row killed or proved equivalent, at most two waived | 39 rows (30 drawn first, 6 added for `mtr_admm` and `mtr_dlout`, M03, M14, M21 and M27 put back): 31 killed, 6 proved equivalent by eqy, 2 waived, 1 left the table because its line is gone | `make mutants` |
 | full-size timing at 320 MHz, slow and fast corners (asap7, no placement) | no negative slack | `mtr_top` with the eleven unit abstracts of the earlier RTL: setup +106.0 ps WC and +942.8 ps BC, worst path between units +1,301.7 ps, hold +6.1 / +15.0 ps; every unit's register paths pass, also in `mtr_sched` (+916.1 ps), `mtr_csr` (+2,033.2 ps) and `mtr_io` (+1,002.3 ps) after the arbiter revision; port-to-port paths of five units fail only their half-period unit budgets, two macro holds miss at unit level; `mtr_top` not timed again (`syn/README.md`) | `make synth` |
-| layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4, each corner with its own clock insertion at the ports | no negative setup or hold slack, every net routed, no router DRC violation | eight runs closed with the constraints of `871ce59`, each holding its unit's worst register path at the layout size (setup WC / BC, hold WC / BC, ps): `mtr_gram_zf_layout` (+1,148.3 / +1,376.9, +62.9 / +26.7), `mtr_apply_out_layout` (+27.5 / +862.4, +56.8 / +27.9), `mtr_demap_param_layout` (+1,136.1 / +1,385.8, +56.5 / +24.6), `mtr_ldl_scale_layout` (+10.3 / +868.1, +60.3 / +25.1), all four on the RTL of `2260ec2`, and `mtr_dlout_out_layout` (+843.4 / +1,218.9, +65.2 / +28.3) on the RTL of `7bc479a`, `mtr_csr_host_layout` (+801.1 / +1,168.1, +54.5 / +22.5) on the RTL of `a594157` with the port budgets of `6325460`, `mtr_dlout_lane_layout` (+1,147.6 / +1,371.4, +46.5 / +16.8) on the RTL of `a89af40`, 0 unrouted, 0 DRC; and `mtr_admm_small` (+128.9 / +921.5, +47.2 / +18.9) on the RTL of `f15ef11`; the other units have no closed run (`syn/README.md`) | `make pnr-report` |
+| layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4, each corner with its own clock insertion at the ports | no negative setup or hold slack, every net routed, no router DRC violation | eight runs closed with the constraints of `871ce59`, each holding its unit's worst register path at the layout size (setup WC / BC, hold WC / BC, ps): `mtr_gram_zf_layout` (+1,148.3 / +1,376.9, +62.9 / +26.7), `mtr_apply_out_layout` (+27.5 / +862.4, +56.8 / +27.9), `mtr_demap_param_layout` (+1,136.1 / +1,385.8, +56.5 / +24.6), `mtr_ldl_scale_layout` (+10.3 / +868.1, +60.3 / +25.1), all four on the RTL of `2260ec2`, and `mtr_dlout_out_layout` (+843.4 / +1,218.9, +65.2 / +28.3) on the RTL of `7bc479a`, `mtr_csr_host_layout` (+801.1 / +1,168.1, +54.5 / +22.5) on the RTL of `a594157` with the port budgets of `6325460`, `mtr_dlout_lane_layout` (+1,147.6 / +1,371.4, +46.5 / +16.8) on the RTL of `a89af40`, 0 unrouted, 0 DRC; `mtr_admm_small` (+128.9 / +921.5, +47.2 / +18.9) on the RTL of `f15ef11`, and `mtr_filt_out_layout` (+203.2 / +953.7, +53.9 / +24.7) on the RTL of `fee3c2f`, which holds the earlier worst path of `mtr_filt` only; `mtr_cmem_layout` misses setup by 897.9 ps at WC (`19cd708`), `mtr_io_out_layout` and `mtr_sched_small` did not finish detailed routing in the memory of the machine, and `mtr_csr_host_layout` was not repeated after its file changed (`syn/README.md`) | `make pnr-report` |
 | layout-size netlists of the units in six groups inside the RTL of the others, `mmse_layers` in every group, `admm_iters` and `dl_layers` beside `mtr_io`, `mtr_admm` and `mtr_dlout`, in Verilator | passes | all six groups pass (eleven units) on the current RTL (trees `f15ef11` and `4c5259e`) | `make test-gate` |
 | the same groups from unknown state through reset in Icarus | every control output known from the first cycle after reset | all six groups pass, on the same trees | `make test-gate-x` |
 | line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.4% of lines, 98.8% of branches, every cover point (CI run on `a416d94`) | `make coverage` |
@@ -264,46 +264,36 @@ it does not yet.
 
 Not built or not run yet:
 
-- Layout (`make pnr`) has not closed for every unit, so `make pnr-report`
-  fails. At the layout size `mtr_top` has 1,632,440 cells, so every unit is
-  laid out whole, at 4 antennas and 4 layers or as a sub-block that holds
-  its worst register path at the layout size (`syn/README.md`, "What is
-  laid out"). The constraints of `871ce59` launch and capture every port
-  with the clock insertion of its own corner's tree, and eight runs closed
-  with them (no negative slack at WC and BC, no unrouted net, no router DRC
-  violation): `mtr_gram_zf_layout`, `mtr_apply_out_layout`,
-  `mtr_demap_param_layout` and `mtr_ldl_scale_layout` on the RTL of
-  `2260ec2`, `mtr_dlout_out_layout` on the RTL of `7bc479a`,
-  `mtr_dlout_lane_layout` on the RTL of `a89af40`, `mtr_csr_host_layout`
-  on the RTL of `a594157` with the port budgets of `6325460`, and
-  `mtr_admm_small` (48,338 cells, setup +128.9 ps at WC) on the RTL of
-  `f15ef11`. The files of each run are the same on this tree, and the
-  constraints differ from each run's only in the port budgets of
-  `mtr_csr_host`, which only its own run uses. The unit syntheses at the
-  layout size on the final RTL keep each unit's worst register path inside
-  its run. In `mtr_dlout` the gain product of one antenna and the output
-  and power stage are 21 ps apart, so both are laid out.
-  `mtr_ldl_scale_layout` closes at +10.3 ps of setup at WC on an input path.
-  `mtr_io_out_layout` has not started: like `mtr_cmem_layout` and a run of
-  `mtr_sched`, it has a port-to-port path whose budget must come from
-  `make synth-top` on the current RTL.
-  `mtr_sched` has no sub-block that holds its worst path (from one tenant's
-  offer through the arbiter to another tenant's debt), and in `mtr_filt` the
-  worst path moved into `mtr_filt_prod` when its sub-blocks were split out,
-  so that split is not on this tree. The SDC gives port-to-port paths the
-  budgets of the enclosing design from one table, checked by
-  `make pnr-report`.
-- Port-to-port paths required by the port contracts fail their two
-  half-period budgets at the unit: `mtr_cmem` bind and claim answers
-  -669.8 ps after two attempts, `mtr_io` soft reset to `io_sch_closed_valid`
-  -332.4 ps, `mtr_sched` soft reset to the op valids and
-  push result -290.6 ps, `mtr_filt` soft reset to `flt_cm_wr_valid`
-  -162.2 ps, and `rst_n` to the stream TREADY outputs of `mtr_io` and
-  `mtr_gram` -23.3 ps. They passed at `mtr_top` with the abstracts of the
-  earlier RTL (`syn/README.md`), and `mtr_top` has not been timed with the
-  abstracts of the revised `mtr_sched`, `mtr_csr` and `mtr_io`. The abstracts ignore input slew and keep
-  only the longest clock-to-output arc, so crossing figures are a little
-  optimistic before placement.
+- Layout (`make pnr`) does not pass, so `make pnr-report` fails. At the layout size `mtr_top`
+  has 1,632,440 cells, so every unit is laid out whole, at 4 antennas and 4 layers or as a
+  sub-block that holds its worst register path at the layout size (`syn/README.md`, "What is
+  laid out"). `PNR_RUNS` now names a run for every unit. Nine runs closed (table above); the
+  misses, each with its best figure:
+  - `mtr_cmem_layout` misses setup at WC by 897.9 ps on the combinational bind and claim answer
+    (run on `19cd708`). A mend that keeps the bank table in `mtr_cmem`, exports its registers
+    and evaluates the answer rule in `mtr_sched` too reached +26.7 ps after global routing and
+    +598.7 ps in the full-size unit synthesis, but the testbench and the formal tasks of
+    `mtr_sched` were not brought to its ports in time, so it is not on this tree.
+  - `mtr_sched_small` (86,714 cells) and `mtr_io_out_layout` (floorplanned at 25% so that its
+    96 egress macros fit) were killed by the kernel in detailed routing at 20.9 and 23.6 GB.
+    Global routing met setup (+26.9 ps for `mtr_sched_small` on the RTL with its own soft reset
+    copy) and hold. Neither has finished on this machine, and `mtr_sched` still has its soft
+    reset port-to-port path (below).
+  - In `mtr_filt` the unit synthesis of the current RTL puts the worst register path into
+    `mtr_filt_inv` (`pipe_i` to `u_intf/tau_s0`, +965.2 ps), which no run holds;
+    `mtr_filt_out_layout` closed and holds the worst path of the earlier RTL. The filter
+    buffer macros are in no run.
+  - `mtr_csr_host_layout` closed on `a594157`; `mtr_csr_host` has gained one output since and
+    the run was not repeated.
+- Two port contracts still make a path from an input port to an output port, which fails the
+  half-period budgets of a unit run and is timed at `mtr_top` only: the bind and claim answers
+  of `mtr_cmem` (-669.8 ps at WC in the full-size unit synthesis) and the soft reset gating of
+  the op valids and push answer of `mtr_sched` (-246.9 ps). `make elab` reports both as known
+  failures and fails on any other such path. The paths of `mtr_io`, `mtr_filt` and `mtr_gram`
+  are gone: the soft reset reaches `mtr_io` and `mtr_filt` a cycle ahead and each registers its
+  own copy, `mtr_filt` applies the write collision rule itself, and `mtr_top` gates the stream
+  TREADYs with the synchronized reset. `mtr_io`, `mtr_filt` and `mtr_cmem` were not synthesized
+  at full size again after these changes.
 - `mtr_sched`, `mtr_csr` and `mtr_io` were synthesized again at full size
   after the arbiter revision, and every register path of each passes at
   both corners (`syn/README.md`). `mtr_apply` was not, and `mtr_top` has not

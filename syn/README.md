@@ -269,52 +269,67 @@ count and area include the macros.
 ### Units
 
 Every row comes from `make synth-unit SYN_TOP=<unit>` at full size, on the RTL of the commit in
-the last column. The turn credits, the host-page checks, the egress share and the DL FIFO of
-128 vectors changed `mtr_sched`, `mtr_csr` and `mtr_io`, whose rows are from runs of that RTL.
-The other units' own files are unchanged since their runs, but the shared include files gained
-constants (the arbiter and ring-check constants, `DLQ_DEPTH`), so `make syn-check` finds
-their RTL records stale and `mtr_top` has not been timed with them. `mtr_apply` was not run
-again, and its row is from the earlier run. The prefetch of `mtr_apply` has changed since
-(`e3bd04f`, the job id of a batch in the record header), and that RTL has not been synthesized.
+the last column. `mtr_csr` and `mtr_gram` were run on the RTL that removed their port-to-port
+paths (below), whose files are those of the current tree. `mtr_io`, `mtr_filt` and `mtr_cmem`
+changed in the same way and were not run at full size again, so their rows are from the earlier
+RTL, with the port-to-port paths that it had. The other units' own files are unchanged since their
+runs, but the shared include files gained constants (the arbiter and ring-check constants,
+`DLQ_DEPTH`), so `make syn-check` finds their RTL records stale and `mtr_top` has not been timed
+with them. The prefetch of `mtr_apply` has changed since its run (`e3bd04f`, the job id of a
+batch in the record header), and that RTL has not been synthesized at full size.
 
 | unit | cells | area (um²) | setup WC (ps) | setup BC (ps) | internal setup WC (ps) | hold WC (ps) | hold BC (ps) | RTL commit |
 |---|---|---|---|---|---|---|---|---|
 | `mtr_apply` | 7,742,944 | 926,159 | +165.9 | +888.7 | +1,136.7 | +6.1 | +15.0 | `ba3bd77` |
 | `mtr_io` | 244,840 | 293,473 | -332.4 | -159.1 | +1,002.3 | +6.1 | -2.0 | `113014e` |
 | `mtr_dlout` | 976,236 | 118,568 | +827.8 | +1,213.3 | +1,476.5 | +6.1 | +15.0 | `e1cd06c` |
-| `mtr_gram` | 1,522,307 | 189,777 | -23.3 | -8.8 | +1,590.8 | +6.1 | +7.1 | `60f6c6c` |
+| `mtr_gram` | 1,526,563 | 190,271 | +661.3 | +1,141.0 | +1,590.8 | +6.1 | +7.1 | `4973ea1` |
 | `mtr_ldl` | 567,321 | 69,284 | +160.6 | +903.0 | +761.8 | +29.6 | +25.9 | `f6aa3c4` |
 | `mtr_filt` | 1,855,929 | 234,997 | -162.2 | -74.7 | +199.2 | +25.6 | +7.5 | `60f6c6c` |
 | `mtr_demap` | 260,601 | 34,156 | +1,132.5 | +1,357.5 | +1,530.5 | +7.6 | +17.1 | `e1cd06c` |
 | `mtr_admm` | 454,244 | 94,455 | +710.9 | +1,168.2 | +732.7 | -25.0 | -25.0 | `60f6c6c` |
 | `mtr_cmem` | 81,318 | 359,557 | -669.8 | -312.5 | +2,091.8 | +6.1 | +15.0 | `f6aa3c4` |
-| `mtr_csr` | 164,879 | 22,416 | +894.7 | +1,248.2 | +2,033.2 | +6.1 | +15.0 | `2fdc4f2` |
+| `mtr_csr` | 166,164 | 22,433 | +909.3 | +1,252.1 | +2,048.3 | +6.1 | +15.0 | `9501c9f` |
 | `mtr_sched` | 129,760 | 17,824 | -246.9 | -117.0 | +978.2 | +6.1 | +1.1 | `a7941e0` |
 
-Every register-to-register path of every unit meets 3,125 ps at both corners. The failing
-figures above are paths from an input port to an output port, or the hold of a flop that
-drives a macro data pin. Each of them is timed at `mtr_top` (below). The tightest
-register-to-register path is in `mtr_filt`, 62 levels from `u_inv/layers` to `u_inv/exp_min`
-(+199.2 ps at WC, +1,720.4 ps at BC). In `mtr_sched` the turn credits give a 48-level path from one
-tenant's registered offer through the arbiter to another tenant's interval deficit (+978.2 ps
-at WC). `adm_sch_tile_next` and the drain count ports reach no output, and their worst path ends
-in the count of slots ahead of the next choice (+947.8 ps at WC). The offers are registers, so the path starts at the offer and not in a job table.
+Every register-to-register path of every unit meets 3,125 ps at both corners, and so does every
+port of `mtr_csr` and `mtr_gram`. The failing setup figures are port-to-port paths (below), and
+the two holds are those of a flop that drives a macro data pin. The tightest register-to-register path is in `mtr_filt`, 62 levels from
+`u_inv/layers` to `u_inv/exp_min` (+199.2 ps at WC, +1,720.4 ps at BC). In `mtr_sched` the turn
+credits give a 48-level path from one tenant's registered offer through the arbiter to another
+tenant's interval deficit (+978.2 ps at WC).
 
-### Failing paths of the units
+### Paths between the ports of a unit
 
 A path from an input port to an output port meets its two half-period budgets only with no
-logic at all (1,560 + 1,560 ps leave 5 ps of the period). The written port contracts make the
-following paths combinational, so they fail at the unit and are timed at `mtr_top`, where both
-ends are registers of the neighbouring units:
+logic at all (1,560 + 1,560 ps leave 5 ps of the period, and a layout run's clock insertion
+leaves less). `make elab` selects the input cone of every output port up to the flip-flops and
+memories of each unit and each top of a layout run at 8 x 4, and fails on any input port in it,
+except the budgeted paths of `mtr_csr_host` (see "Budgets of port-to-port paths") and the two
+known failures `mtr_cmem` and `mtr_sched` (`PORT_KNOWN`), which it reports. Four port contracts
+are kept with the logic placed so that each path starts and ends at a register:
+
+| contract | how the unit keeps it |
+|---|---|
+| a soft reset acts in its first cycle (closing the egress in `mtr_io`, dropping a queued coefficient write in `mtr_filt`) | `mtr_csr` gives `csr_ten_rst_next` and `csr_ten_in_rst_next`, and these units, `mtr_io_out` and `mtr_filt_out` register their own copies of the soft reset from them |
+| a coefficient write waits for a read on its sub-bank | `mtr_filt` and `mtr_cmem` evaluate the same collision rule on the read and write requests, so there is no ready signal |
+| no stream input accepts a transfer in reset | `mtr_top` gates the TREADY of `ul_ant_s`, `lay_s` and `est_s` with the synchronized reset |
+
+A checker bound to `mtr_top` asserts that the two evaluations of the collision rule agree and
+that every copy of the soft reset equals the CSR's in every cycle after reset.
+
+Two contracts still make port-to-port paths, each timed at `mtr_top` only:
 
 | unit | slack WC / BC (ps) | depth | path | contract |
 |---|---|---|---|---|
 | `mtr_cmem` | -669.8 / -312.5 | 15 | `sch_cm_bind_slot`, `sch_cm_bind_tenant`, `sch_cm_claim_tenant` to every field of the bind and claim answers | bind and claim are answered in the cycle of the request |
-| `mtr_io` | -332.4 / -159.1 | 7 | `csr_ten_in_rst`, `csr_ten_rst`, `csr_ten_en` to `io_sch_closed_valid` | a soft reset closes the tenant's egress in its first cycle |
 | `mtr_sched` | -246.9 / -117.0 | 7 | `csr_ten_rst`, `csr_ten_in_rst` to `sch_io_lrd_valid`, `sch_io_rd_valid`, `sch_adm_start_valid`, `sch_ap_op_valid`, `sch_csr_push_err` and `sch_csr_cnt_admit` | ops of a tenant stop at once on its soft reset, and a push in the reset cycle is refused |
-| `mtr_gram` | -23.3 / -8.8 | 1 | `rst_n` to `est_s_tready` | no port accepts a transfer in reset |
-| `mtr_io` | -16.4 / -4.5 | 1 | `rst_n` to `ul_ant_s_tready`, `lay_s_tready` | no port accepts a transfer in reset |
-| `mtr_filt` | -162.2 / -74.7 | 5 | `csr_ten_in_rst` to `flt_cm_wr_valid` | a queued coefficient write stops in the first cycle of its tenant's soft reset |
+
+We built both mends (the bank table exporting its registers with the answer rule evaluated in
+`mtr_sched` as well, and `mtr_sched` registering its own soft reset copy). Unit syntheses at full
+size then gave +598.7 ps (`mtr_cmem`) and +334.0 ps (`mtr_sched`) at WC with every port path met,
+and the top-level tests at 8 x 4 passed, but the unit testbench and the formal tasks of
+`mtr_sched` were not brought to the new ports in time, so neither mend is on this tree.
 
 Hold: `mtr_io` misses the 50 ps macro hold by 2.0 ps at BC from `u_dlpkt/vec_data` to
 `wdata_in` of the downlink queue macros (2,048 endpoints, no logic between), with ideal clocks.
@@ -329,7 +344,7 @@ Paths fixed in the RTL by this work, with their figures before the fix:
 
 - `mtr_io`, `csr_ten_en` to `io_sch_closed_valid` (-470.1 / -221.5 ps, 11 levels), after the
   hold of a tenant that is neither enabled nor live began to wait for its last egress beats. The
-  hold is now a register, and the path is back to the soft reset term (-332.4 ps, 7 levels).
+  hold is now a register. The soft reset term is a register of `mtr_io_out` too (above).
 - `mtr_sched`, internal, 71 levels from the job table of one tenant through the arbiter to
   the deficit of another (-155.5 ps). Each tenant registers its offer (ready, class, UL or DL,
   cost), and the arbiter chooses among the offers of the cycle before. `TURN` becomes
@@ -367,10 +382,12 @@ Paths fixed in the RTL by this work, with their figures before the fix:
 runs of that commit (`syn-check` passed, no stale abstract). The netlist holds the eleven units
 as black boxes and the reset synchronizer.
 
-It has not been run on the RTL of the units table above. The abstracts of `mtr_apply` and
-`mtr_io` were not made again for lack of machine time. `make syn-check` finds the other nine
-current and stops at the two missing ones. The unit paths whose figures changed (such as the
-soft reset paths of `mtr_sched`, now -225.4 ps at WC) have not been timed at `mtr_top`.
+It has not been run on the RTL of the units table above, whose ports have changed since (the
+soft reset a cycle ahead, the collision rule inputs of `mtr_filt`, the TREADY gates of
+`mtr_top`). `make synth-top` needs the abstracts of every unit on the current
+RTL, and `mtr_apply`, `mtr_io`, `mtr_filt`, `mtr_cmem`, `mtr_dlout`, `mtr_ldl`, `mtr_demap` and
+`mtr_admm` were not synthesized again at full size for lack of machine time. The figures below are those of
+the earlier RTL.
 
 | cells (units and top) | area (um²) | setup WC (ps) | setup BC (ps) | worst unit crossing WC (ps) | hold WC (ps) | hold BC (ps) |
 |---|---|---|---|---|---|---|
@@ -390,7 +407,7 @@ worst path between two units (`WORST 20 UNIT CROSSINGS` in the log) has +1,301.7
 | +1,571.6 | `u_sched/sch_io_lskip_cnt[3]` | `u_io` |
 | +1,821.4 | `u_sched/sch_cm_bind_slot[1]` through `u_cmem` to `cm_sch_claim_base[12]` | `u_sched` |
 
-So every port-to-port path of the unit table passes at `mtr_top`, the combinational bind and
+So every port-to-port path of the earlier RTL passed at `mtr_top`, the combinational bind and
 claim answer of `mtr_cmem` included. The worst hold between two units is +52.2 ps at BC
 (`u_apply/ap_dm_x[510]` to the m-memory macros in `u_admm`), which is optimistic by up to the
 limits in "Accuracy of the abstracts". The worst hold overall is an input port at its 25 ps
@@ -422,15 +439,15 @@ to 14 minutes per unit and 43 minutes for `mtr_filt`, one core each beside other
 
 | unit | cells at the layout size | worst register path, WC slack and depth | macros at the layout size | run that holds it |
 |---|---|---|---|---|
-| `mtr_filt` | 542,685 | `u_out/u_var/var_len[4]` to `u_out/header[152]`, +1,076.3 ps, 43 | filter buffer (eight `fakeregfile_32x46`) | none. The path runs from `mtr_filt_var` into the header of `mtr_filt_out`, and the next one, +1,077.9 ps, from `pipe_i` of `mtr_filt_inv` into `mtr_filt_intf` |
+| `mtr_filt` | 539,810 | `u_inv/pipe_i[1][0]` to `u_inv/u_intf/tau_s0[46]`, +965.2 ps, 48 (RTL `3d18dc2`); on the earlier RTL `u_out/u_var/var_len[4]` to `u_out/header[152]`, +1,076.3 ps, 43 | filter buffer (eight `fakeregfile_32x46`) | `mtr_filt_out_layout` holds the path of the earlier RTL and closed; no run holds the `mtr_filt_inv` path (89,700 cells with `mtr_filt_intf`) or the filter buffer |
 | `mtr_apply` | 256,149 | `u_out/wide_half_s6[2]` to `u_out/wide_y[85]`, +1,569.2 ps, 31 | none | `mtr_apply_out_layout` |
 | `mtr_gram` | 168,264 | `u_zf/u_recip/out_mant[18]` to `u_zf/prod[55]`, +1,535.7 ps, 31 | none (the H buffer is 4,096 bits of flip-flops) | `mtr_gram_zf_layout` |
 | `mtr_ldl` | 126,976 | `u_scale/rcp_k_pipe[6][1]` to `u_scale/w_prod_re_s1[1][45]`, +1,303.0 ps, 38 | none | `mtr_ldl_scale_layout` (38,432 cells alone), closed |
 | `mtr_dlout` | 127,873 | `g_prod[0].u_lane.y_s1[4]` to `g_prod[0].u_lane.biased_i_s2[32]`, +1,573.9 ps, 32, the same in every lane; the worst path of `u_out`, `dlo_io_vec[2]` to `power_s4[30]`, has +1,595.1 ps | none | `mtr_dlout_lane_layout` (8,830 cells alone), with `mtr_dlout_out_layout` for the output and power stage, both closed |
 | `mtr_demap` | 103,173 | `u_param/g_lane[0].prod_dly[0][162]` to `u_param/g_lane[0].part_lo_h8[38]`, +1,583.7 ps, 31 | none | `mtr_demap_param_layout` (the same path is in `u_admm_param`) |
-| `mtr_io` | 78,032 | `u_out.u_egress/used[17]` to `u_out.u_pack/partial[107]`, +1,644.2 ps, 31 | 196 `fakeregfile_128x64` (rings, egress banks, DL queue) | `mtr_io_out_layout` (32,892 cells with the 96 macros of the egress banks), not laid out yet (below) |
+| `mtr_io` | 78,032 | `u_out.u_egress/used[17]` to `u_out.u_pack/partial[107]`, +1,644.2 ps, 31 | 196 `fakeregfile_128x64` (rings, egress banks, DL queue) | `mtr_io_out_layout` (32,892 cells with the 96 macros of the egress banks), not closed (below) |
 | `mtr_csr` | 77,740 | `u_host/csr_host_rate[10]` to `u_host/u_check/ring_s5[43]`, +1,913.9 ps, 25 | none | `mtr_csr_host_layout`, closed |
-| `mtr_sched` | 135,902 | `u_jobs/g_ten[2].u_ten/off_dl` to `u_jobs/g_ten[3].u_ten/u_dl/debt[17]`, +897.1 ps, 47 | charge table (two `fakeregfile_128x64`) | none. The path runs from one tenant's registered offer through the arbiter of `mtr_sched_issue` to another tenant's debt in `mtr_sched_jobs`, so a sub-block that holds it needs the offers, the arbiter and the debts in one module |
+| `mtr_sched` | 135,902 | `u_jobs/g_ten[2].u_ten/off_dl` to `u_jobs/g_ten[3].u_ten/u_dl/debt[17]`, +897.1 ps, 47 | charge table (two `fakeregfile_128x64`) | `mtr_sched_small` (the whole unit at 4 x 4 with queues of depth 4, 86,714 cells), not closed (below) |
 | `mtr_admm` | 67,279 | `u_diff_ram` macro output of bank 0 to `u_issue/g_value[0].u_penalty/prod_s2[39]`, +1,749.0 ps, 27 | 42 `fakeregfile_128x64` at the small size | `mtr_admm_small` (the whole unit at its small size) |
 | `mtr_cmem` | 9,026 | whole unit (`u_banks/bank_tag[25]` to `u_banks/bank_tag[16]`, +2,329.6 ps, 14) | eight `fakeram7_64x256` | `mtr_cmem_layout` (the whole unit) |
 
@@ -458,19 +475,29 @@ in both designs, proved all 12,141 `$equiv` cells in `equiv_simple` and left non
 `equiv_induct`. The unit test of `mtr_ldl` and the top-level tests `mmse_layers` and
 `pivot_floor` at 8 x 4 passed on the moved RTL.
 
-What keeps the remaining runs from counting:
+What keeps the remaining runs from closing:
 
-- `mtr_io_out` has one port-to-port path, `ten_rst` to `io_sch_closed_valid` (the close report
-  of a soft reset in its first cycle, -187.5 ps in the sub-block's own synthesis). In `mtr_io`
-  the same path runs from the input `csr_ten_in_rst` to the output port, so its budget must come
-  from `make synth-top`, which has not been run on this RTL.
-- `mtr_cmem` (bind and claim answers) and `mtr_sched` (soft reset to the op valids) have
-  port-to-port paths of the same kind, whose budgets also need `make synth-top`.
-- In `mtr_filt` the two paths above are within 2 ps, so synthesis noise decides which one is
-  worst. A split of `mtr_filt_var`, `mtr_filt_intf` and the product buffer into small modules
-  was tried; in its unit synthesis the worst path moved into `mtr_filt_prod`
-  (`u_prod/fn_part[0][9]` to `u_prod/fn_square[0][41]`, +1,096.5 ps), which no sub-block holds,
-  and its equivalence proof did not finish, so it is not on this tree.
+- `mtr_cmem_layout` still has the port-to-port path of the bind and claim answers (above), which
+  misses setup at WC by 897.9 ps in the run on `19cd708`. Its run on the RTL with the exported
+  bank table reached +26.7 ps of setup after global routing and was then killed by the kernel
+  for memory in detailed routing (13.0 GB beside two other runs), which is not an attempt. That
+  RTL is not on this tree.
+- `mtr_io_out_layout` stopped in macro placement at 40% utilization, because the 96 register
+  files of the egress banks and their halos fill the core. It is floorplanned at 25% now
+  (`syn/config.mk`), placed and routed globally with hold met, and was killed by the kernel for
+  memory in detailed routing at 23.6 GB, alone with one other run. It needs more memory than the
+  machine has at this floorplan.
+- `mtr_sched_small` is the whole unit at its small size (86,714 cells). Its run on the RTL with
+  the registered soft reset copy reached +26.9 ps of setup after global routing and was killed
+  for memory in detailed routing at 20.9 GB. On this tree it also keeps the soft reset path
+  above.
+- In `mtr_filt` the worst register path moves between `mtr_filt_out` and `mtr_filt_inv` from
+  one synthesis to the next (1.6 ps apart on `60f6c6c`). The quantizer now sits in `mtr_filt`
+  beside the product buffer, so `mtr_filt_out` (variance, header, write queue) is 36,000 cells and
+  closed as `mtr_filt_out_layout`, but on its own RTL the unit synthesis puts the worst path into
+  `mtr_filt_inv` (+965.2 ps), which no run holds.
+- `mtr_csr_host_layout` closed on `a594157`; its file has gained the `host_rst_last` output for
+  the soft reset a cycle ahead, and the run was not repeated.
 
 ### Budgets of port-to-port paths
 
@@ -551,7 +578,9 @@ violations, the flow time (the sum of the step logs) and the largest peak memory
 
 Every run in the first table used the constraints and sign-off script of commit `871ce59` (the
 port clock insertion per corner above) and the RTL of the commit in its row. The files of each
-sub-block are the same on the current tree. The runs took two to four cores each, beside one or two other layout runs
+sub-block are the same on the current tree, except the `host_rst_last` output that
+`mtr_csr_host` has gained since its run. `mtr_filt_out_layout` ran on two cores beside the
+detailed routing of `mtr_io_out_layout` and `mtr_sched_small`. The runs took two to four cores each, beside one or two other layout runs
 and the RTL and test jobs of other work, at a load of 5 to 14. `mtr_csr_host_layout` ran on the RTL
 that keeps a tenant with a busy egress on the host page, with the port budgets of `6325460`
 taken from the unit synthesis of that RTL, on six cores beside two gate-level builds. A first
@@ -575,6 +604,7 @@ and ran alone, and `mtr_dlout_lane_layout` six cores alone (8.3 minutes of wall 
 | `mtr_dlout` | `mtr_dlout_out_layout` | the gain select and gain products, the power sums, reports, clip counters and read port | 34,004 | 3,970.5 | 41.4% | +843.4 / +1,218.9 | +65.2 / +28.3 | 0 | 0 | 27.6 min | 9.5 GB | `7bc479a` |
 | `mtr_dlout` | `mtr_dlout_lane_layout` | seven of the eight lanes, the gain select and take, the output register, the power sums, reports, clip counters and read port | 8,665 | 1,043.9 | 40.0% | +1,147.6 / +1,371.4 | +46.5 / +16.8 | 0 | 0 | 7.4 min | 4.1 GB | `a89af40` |
 | `mtr_csr` | `mtr_csr_host_layout` | the tenant pages and event logs, the APB decode and read mux | 16,476 | 2,181.6 | 43.5% | +801.1 / +1,168.1 | +54.5 / +22.5 | 0 | 0 | 27.3 min | 6.4 GB | `a594157` |
+| `mtr_filt` | `mtr_filt_out_layout` | the inverse, interference, product, side, gain and quantizer stages and the filter buffer | 39,099 | 4,707.0 | 42.4% | +203.2 / +953.7 | +53.9 / +24.7 | 0 | 0 | 132.2 min | 10.4 GB | `fee3c2f` |
 | `mtr_admm` | `mtr_admm_small`, on the current RTL | three of the four tiles (one tile at 4 x 4) | 48,338 | 13,279.8 | 42.3% | +128.9 / +921.5 | +47.2 / +18.9 | 0 | 0 | 72.2 min | 17.3 GB | `f15ef11` |
 
 The worst setup paths at WC are input paths with the latest launch of the clock tree:
