@@ -2757,6 +2757,25 @@ report prints a FAIL line for lines and for branches and the target exits
 non-zero. An exclusion whose recorded text differs from its line fails the
 report with the expected and the found text.
 
+Port-to-port paths and unit copies
+----------------------------------
+
+Where a unit keeps its own copy of another unit's state or evaluates the
+same rule, a checker bound to ``mtr_top`` (``mtr_top_chk``) asserts in every
+top-level test that the copies agree: the soft reset copies of ``mtr_io``,
+``mtr_io_out``, ``mtr_filt`` and ``mtr_filt_out`` equal ``csr_ten_rst`` or
+``csr_ten_in_rst`` of ``mtr_csr``, and the write accept of ``mtr_filt``
+equals ``wr_take`` of ``mtr_cmem``. ``mtr_csr_chk`` asserts that
+``csr_ten_rst_next`` and ``csr_ten_in_rst_next`` lead the two outputs by one
+cycle, and the unit test of ``mtr_csr`` checks them against its own model of
+``TEN_RST``, with writes during a reset and in the cycles around its end. The
+unit tests of ``mtr_io`` and ``mtr_filt`` drive the soft reset a cycle ahead.
+The first-cycle partition load of ``mtr_io`` (the reset value of its copy)
+cannot be seen at the unit's ports, because the idle-tenant hold loads the
+same bases. ``make elab`` checks that no unit and no top of a layout run has
+a path from an input port to an output port outside the budget table of the
+SDC, and lists the two known ones (``mtr_cmem``, ``mtr_sched``).
+
 Not yet covered
 ---------------
 
@@ -2841,15 +2860,11 @@ The assumptions sit in formal-only modules (``*_env.sv``, ``*_fv.sv``,
 asserted in the first cycle and is free afterwards. The rest are the
 contracts of the neighbouring units:
 
-* ``mtr_cmem_banks_fv`` (the bank table of ``mtr_cmem`` and one instance
-  of the answer rule that ``mtr_sched`` applies to its exported registers,
-  wired as in the top level by the testbench wrapper
-  ``mtr_cmem_banks_tb``): the scheduler holds at most four bank references
-  per tenant (two UL and two DL jobs). The host changes a tenant's base or
+* ``mtr_cmem``: the scheduler holds at most four bank references per
+  tenant (two UL and two DL jobs). The host changes a tenant's base or
   limit only while the tenant is disabled, and no claim or bind of that
   tenant is made in the cycle of the change or in the first cycle after
-  reset (see the partition note below). ``mtr_cmem_fv`` has free accesses
-  and free partitions, and its bank table is left idle.
+  reset (see the partition note below).
 * ``mtr_sched_cq`` alone: its drivers post only to open entries, never
   twice to one entry in a cycle, reserve only with room and never in a
   soft reset. These are assertions of the same checker, turned into
@@ -2939,9 +2954,7 @@ took 10.5 minutes of wall time and its tasks 16.3 minutes in all. An
 earlier run without the invariants of ``mtr_sched_item_chk`` left
 ``mtr_sched_issue/gap`` undecided at 600 s. The rows of ``mtr_sched/bmc``,
 ``deep_est``, ``deep_ops`` and ``cover_est`` show a later run of those
-tasks alone, two at a time, with ``mtr_sched_budget_chk`` bound. The rows
-of ``mtr_cmem/banks``, ``bases`` and ``cover`` show a run of those tasks
-on the bank table of ``mtr_cmem`` with its answer rule, two at a time.
+tasks alone, two at a time, with ``mtr_sched_budget_chk`` bound.
 
 .. list-table::
    :header-rows: 1
@@ -2970,21 +2983,20 @@ on the bank table of ``mtr_cmem`` with its answer rule, two at a time.
      - 2
      - ``mtr_cmem_part_chk``, ``mtr_cmem_chk``
    * - ``mtr_cmem/banks``
-     - ``mtr_cmem_banks`` and ``mtr_bank_pick`` alone, ``TEN=2``,
-       ``ANT=8 LAY=4``, host changes while disabled
+     - ``TEN=2``, ``ANT=8 LAY=4``, host changes while disabled
      - abc pdr, unbounded
-     - claim and bind answers against a model of the bank rules (grant,
-       bank choice, newer bank, ready and cancel), a claim only of a bank
-       that is neither building nor referenced, a bind only of a ready
-       bank, never the same bank to a claim and a bind
-     - 9
+     - claim and bind against a model of the bank rules (grant, bank
+       choice, newer bank, ready and cancel), a claim only of a bank that
+       is neither building nor referenced, a bind only of a ready bank,
+       never the same bank to a claim and a bind
+     - 2
      - ``mtr_cmem_bank_chk``
    * - ``mtr_cmem/bases``
      - as above
      - k-induction, 3 (unbounded)
      - the start returned with a granted claim or bind is the bank start of
        the tenant's current partition
-     - 2
+     - 1
      - ``mtr_cmem_bank_chk``
    * - ``mtr_cmem/data``
      - ``TEN=2``, ``ANT=4 LAY=2``
@@ -2995,10 +3007,9 @@ on the bank table of ``mtr_cmem`` with its answer rule, two at a time.
    * - ``mtr_cmem/cover``
      - ``TEN=2``, ``ANT=8 LAY=4``
      - cover, 12
-     - a read fault, and from the bank table with its answer rule a claim
-       and a bind granted together and a claim and a bind granted after the
-       host moved tenant 0's partition
-     - 3
+     - a read fault, a claim and a bind granted together, and a claim and a
+       bind granted after the host moved tenant 0's partition
+     - 1
      - ``mtr_cmem_part_chk``, ``mtr_cmem_bank_chk``
    * - ``mtr_sched_cq``
      - one queue of 16 entries
