@@ -168,7 +168,7 @@ below).
 | layout at 320 MHz, slow and fast corners (asap7, routed), units and sub-blocks at the layout size or 4 x 4, each corner with its own clock insertion at the ports | no negative setup or hold slack, every net routed, no router DRC violation | eight runs closed with the constraints of `871ce59`, each holding its unit's worst register path at the layout size (setup WC / BC, hold WC / BC, ps): `mtr_gram_zf_layout` (+1,148.3 / +1,376.9, +62.9 / +26.7), `mtr_apply_out_layout` (+27.5 / +862.4, +56.8 / +27.9), `mtr_demap_param_layout` (+1,136.1 / +1,385.8, +56.5 / +24.6), `mtr_ldl_scale_layout` (+10.3 / +868.1, +60.3 / +25.1), all four on the RTL of `2260ec2`, and `mtr_dlout_out_layout` (+843.4 / +1,218.9, +65.2 / +28.3) on the RTL of `7bc479a`, `mtr_csr_host_layout` (+801.1 / +1,168.1, +54.5 / +22.5) on the RTL of `a594157` with the port budgets of `6325460`, `mtr_dlout_lane_layout` (+1,147.6 / +1,371.4, +46.5 / +16.8) on the RTL of `a89af40`, 0 unrouted, 0 DRC; `mtr_admm_small` (+128.9 / +921.5, +47.2 / +18.9) on the RTL of `f15ef11`, and `mtr_filt_out_layout` (+203.2 / +953.7, +53.9 / +24.7) on the RTL of `fee3c2f`, which holds the earlier worst path of `mtr_filt` only; `mtr_cmem_layout` misses setup by 897.9 ps at WC (`19cd708`), `mtr_io_out_layout` and `mtr_sched_small` did not finish detailed routing in the memory of the machine, and `mtr_csr_host_layout` was not repeated after its file changed (`syn/README.md`) | `make pnr-report` |
 | layout-size netlists of the units in six groups inside the RTL of the others, `mmse_layers` in every group, `admm_iters` and `dl_layers` beside `mtr_io`, `mtr_admm` and `mtr_dlout`, in Verilator | passes | all six groups pass (eleven units) on the current RTL (trees `f15ef11` and `4c5259e`) | `make test-gate` |
 | the same groups from unknown state through reset in Icarus | every control output known from the first cycle after reset | all six groups pass, on the same trees | `make test-gate-x` |
-| line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.4% of lines, 98.8% of branches, every cover point (CI run on `a416d94`) | `make coverage` |
+| line and branch coverage of the RTL, layout-size top and five unit testbenches | 90% of lines and branches, every cover point of the test plan | 99.4% of lines, 98.8% of branches, every cover point (CI run on `444167a`) | `make coverage` |
 | SymbiYosys proofs and covers at two tenants: scheduler completion order and ownership, arbitration and wait bound, coefficient-memory partition, bank starts and banks, FIFO | every proof passes | 18 of 18 (unbounded where stated, BMC depths in `doc/verification.rst`) | `make formal` |
 
 The RTL is bit-matched against the same model by the unit tests of
@@ -308,12 +308,13 @@ Not built or not run yet:
   for `mtr_cmul`, a 9% spread of `mtr_apply`'s area and 60 ps of its
   worst slack). The operand paths of `mtr_apply` keep 166 ps of margin
   before placement, and one `io_ap_lvec` bit reaches 64 multipliers.
-- CI time: a fresh-clone `.ci/run` with an empty HOME on `a416d94` (later
-  commits touch only documents), on eight cores with nothing beside it,
-  passed: 346 passed, 0 failed, 5 known failures, formal 18 of 18, mutants
-  as in their table, 99.4% of lines and 98.8% of branches covered and every
-  cover point hit, in 16.6 minutes of wall time and 92 CPU minutes. Its
-  peak memory was not measured. It was not run on two cores. From the CPU
+- CI time: a fresh-clone `.ci/run` with an empty HOME on `444167a` (later
+  commits touch only documents), on eight cores beside one formal job of
+  other work, passed: 346 passed, 0 failed, 5 known failures, formal 18 of
+  18, mutants as in their table, 99.4% of lines and 98.8% of branches
+  covered and every cover point hit, in 26 minutes of wall time. An
+  earlier run on `a416d94` with nothing beside it took 16.6 minutes and 92
+  CPU minutes. Peak memory was not measured. It was not run on two cores. From the CPU
   time a two-core run should take about 50 minutes, within the 75 we aim
   at. The deepest BMC of `mtr_sched_issue` takes 6.5 minutes of it (9 to 11
   under load, time-out 20 minutes).
